@@ -1,0 +1,106 @@
+Arithmetic
+==========
+
+This is the bit-exact arithmetic of a detection job in exact mode. It is part of the interface specification: the
+reference model in dv/model/ computes the same values from this text, and the LLRs the block writes must equal the
+model's. The factorization step and the report arithmetic are given in full in :doc:`ldl`.
+
+Notation
+--------
+
+* ``rnd(v, s)`` for s > 0 is ``(v + 2^(s-1)) >> s`` with an arithmetic shift, which rounds halves up.
+  ``rnd(v, 0) = v``.
+* ``sat_n(v)`` clamps v to ``[-(2^(n-1) - 1), 2^(n-1) - 1]``. Saturation is symmetric everywhere.
+* ``fp`` denotes IEEE 754 binary32 with round to nearest even on every operation and no fused multiply-add.
+  Subnormal results are flushed to +0; in the ranges below they do not occur.
+* Complex products on integers are exact: ``re = ar*br - ai*bi``, ``im = ar*bi + ai*br``.
+
+The signal model is ``y = H s + n`` per subcarrier, with unit-energy symbols and independent noise of variance
+``sigma_p^2`` on port p, all in IQ LSB units. The block computes the MMSE filter of the whitened channel
+``H' = R^-1/2 H`` with ``R = diag(sigma_p^2)``, which is ``(H'^H H' + I)^-1 H'^H R^-1/2``.
+
+Tile exponents
+--------------
+
+Samples of disabled ports are set to zero first. A channel tile (the L layer columns of one PRB, 32 ports each) and
+an IQ tile (12 subcarriers by 32 ports of one PRB and OFDM symbol) each get one exponent: the largest n from 0 to 15
+for which every I and Q value v of the tile satisfies ``-32768 <= v * 2^n <= 32767``. An all-zero tile gets 15. The
+mantissas are ``Hm = H * 2^eh`` and ``Ym = y * 2^ey``, exact in 16 bits.
+
+For example, a tile whose largest value is 1000 and smallest is -700 gets n = 5, because 1000 * 32 = 32000 fits and
+1000 * 64 does not. A port of zeros beside a full-scale port leaves n = 0 and every bit of the full-scale port.
+
+Whitening
+---------
+
+Once per job, for every enabled port, ``v_p = max(var_p, 1)`` is written as ``f_p * 4^k_p`` with integer
+``k_p >= 0`` and ``1 <= f_p < 4``. With ``kmin`` the smallest ``k_p`` over enabled ports, the port's factor is the
+16-bit ``wp_p``, approximately ``2^15 * 2^-(k_p - kmin) / sqrt(f_p)`` and at most 32767, so that
+``1/sigma_p = wp_p * 2^-(15 + kmin)``. Disabled ports have ``wp_p = 0``. :doc:`ldl` gives the exact computation (a
+reciprocal square root by table and one Newton step). With no port enabled, kmin is 0.
+
+On the array, ``Hw = sat_16(rnd(Hm * wp, 15))`` for I and Q of every sample, so that ``H' = Hw * 2^-E`` with
+``E = eh + kmin``.
+
+Gram matrix
+-----------
+
+``G'_ij = sum over p of conj(Hw_pi) * Hw_pj`` for ``0 <= i <= j < 8`` (36 entries, exact in 40-bit signed I and Q).
+Entries involving layers at or above L are zero. The true regularized matrix is ``A = G' * 2^-2E + I``.
+
+Factorization and scalars
+-------------------------
+
+:doc:`ldl` specifies the binary32 steps: the conversion of G' and the added identity, the LDL^H factorization with
+every pivot floored at 1, the reliability test that erases layers whose pivot is too small to resolve, the inverse
+diagonal ``a_i = (A^-1)_ii`` formed as a sum of positive terms and clamped to ``[1/A_ii, 1]``, ``U_i = 1 - a_i``,
+``SINR_i = U_i / a_i``, and the per-layer constants.
+
+The LLR-domain scale of layer i is ``lambda_i = c_Q * s / a_i`` with ``s = llr_scale / 256`` and ``c_Q = 4 d_Q``,
+where ``d_Q`` is half the spacing of the unit-energy constellation: 1/sqrt(2), 1/sqrt(10), 1/sqrt(42) and 1/sqrt(170)
+for QPSK, 16-QAM, 64-QAM and 256-QAM. The breakpoint spacing is ``beta_i = 2 * d_Q * lambda_i * U_i``, rounded to an
+unsigned 18-bit integer. The factorization unit hands the array ``M = diag(lambda) A^-1`` as 16-bit mantissas
+``M16`` with one exponent ``em``, so that ``M = M16 * 2^-em``, and ``beta_i``. An erased layer has a zero row, zero
+beta and zero lambda.
+
+A worked case: one QPSK layer with ``a = 1/1001`` (30 dB) and ``llr_scale = 256`` gives
+``lambda = 2.83 * 1001``, ``U = 1000/1001`` and ``beta = 2 * 0.707 * lambda * U = 4000``.
+
+Weights
+-------
+
+``Wm_ip = sum over j of M16_ij * conj(Hw_pj)``, exact in 40 bits. Each row i gets the exponent
+``sw_i = max(0, P_i - 15)``, where ``P_i`` is the bit length of the largest magnitude among the I and Q parts of row
+i (the bit length of 0 is 0), and ``W16 = sat_16(rnd(Wm, sw_i))``. The noise weighting of the columns follows:
+``Wc_ip = sat_16(rnd(W16_ip * wp_p, 15))``.
+
+Apply
+-----
+
+For each subcarrier of each data symbol, ``acc_i = sum over p of Wc_ip * Ym_p`` exactly in 40 bits. With
+``S_i = em + eh + 2*kmin + ey - sw_i``, the LLR-domain value is ``x_i = sat_18(rnd(acc_i, S_i))`` for ``S_i >= 0`` and
+``x_i = sat_18(acc_i * 2^-S_i)`` otherwise, for I and Q separately. Then ``x_i`` approximates
+``lambda_i * (A^-1 H'^H R^-1/2 y)_i`` in LLR LSBs, and a constellation point of layer i lies at an odd multiple of
+``beta_i / 2``.
+
+LLRs
+----
+
+Each axis of a layer carries half of its bits: I carries b0, b2, b4 and b6, Q carries b1, b3, b5 and b7, as in the
+Gray mappings of TS 38.211 section 5.1. The axis levels are the odd integers ``t`` with ``|t| <= 2^(Qm/2) - 1``, each
+labelled with the bits that the 38.211 mapping gives it. With x the axis value and beta the layer's spacing, the
+metric of level t is ``M(t) = t^2 * beta - 4 * t * x``, an exact integer, and the LLR of bit b is
+
+``LLR_b = (min of M(t) over levels whose bit b is 1  -  min of M(t) over levels whose bit b is 0) / 8``
+
+which is an exact integer, saturated to ``[-127, 127]``. This is the max-log LLR, positive for bit 0. For QPSK it
+reduces to ``LLR = x``; for the sign bit of 16-QAM it is x inside ``|x| <= beta`` and ``2x - beta * sign(x)`` beyond.
+
+EVM samples
+-----------
+
+For each non-erased layer and axis, the hard decision ``t_hat`` is the level nearest to ``2x / beta``, with a tie
+going to the level of smaller magnitude. With ``e2 = 2x - t_hat * beta``, the quantized error is
+``q = min(63, floor(32 * |e2| / beta))`` and the sample is ``q_I^2 + q_Q^2``. A sample of 1024 corresponds to an error
+of ``d_Q`` on both axes. The report's mse of a layer is ``(sum of samples) * d_Q^2 / (1024 * re_count)``, computed
+as :doc:`ldl` states.

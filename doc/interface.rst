@@ -1,0 +1,546 @@
+Sotkamo-MIMO interface specification
+====================================
+
+Sotkamo-MIMO is driven through memory. Software writes 64-byte job descriptors into a ring, writes the new ring
+tail to a doorbell register, and the block fetches each descriptor, reads the tables, channel estimates and IQ
+samples it names, and writes 8-bit LLRs, per-layer reports and a completion entry back to memory. This document
+gives everything that can be seen at the block's ports: signals, registers, memory formats, arithmetic results,
+ordering and errors. The arithmetic itself is specified in :doc:`arithmetic`, which is part of this specification.
+
+Ports
+-----
+
+The top module is ``smo_top``. Parameter ``PRECODER`` selects the build: 0 is the uplink detector, 1 adds the
+downlink precoder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - The only clock, 480 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low reset, asserted asynchronously, released through a two-flop synchronizer inside the block
+   * - ``s_axil_*``
+     - sub
+     - 12 / 32
+     - AXI4-Lite subordinate for the registers: ``awvalid awready awaddr awprot wvalid wready wdata wstrb
+       bvalid bready bresp arvalid arready araddr arprot rvalid rready rdata rresp``
+   * - ``m_axi_ar*``, ``m_axi_r*``
+     - mgr
+     - 48 / 512
+     - AXI4 read channels: ``arvalid arready arid[4:0] araddr[47:0] arlen arsize arburst arlock arcache arprot
+       arqos rvalid rready rid rdata rresp rlast``
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - mgr
+     - 48 / 512
+     - AXI4 write channels: ``awvalid awready awid[4:0] awaddr[47:0] awlen awsize awburst awlock awcache awprot
+       awqos wvalid wready wdata wstrb[63:0] wlast bvalid bready bid bresp``
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, ``OR(IRQ_STATUS & IRQ_ENABLE)``
+
+Register port
+~~~~~~~~~~~~~
+
+The register port accepts one write and one read per cycle. AW and W may arrive in either order or together, and
+B is returned once both have been taken. WSTRB is ignored, so every write writes the whole 32-bit register. An
+access to an offset not in the register table returns SLVERR; a read of it returns 0 and a write has no effect. A
+read and a write that reach the same register in the same cycle are ordered write-after-read: the read returns the
+value before the write. Reads and writes on separate channels are otherwise unordered with respect to each other,
+as AXI4-Lite allows.
+
+Memory port
+~~~~~~~~~~~
+
+Every burst is INCR with 64-byte beats (``AxSIZE = 6``), ``AxCACHE = 0011``, ``AxPROT = 000``, ``AxLOCK = 0`` and
+``AxQOS = 0``, and no burst crosses a 4 KiB boundary.
+
+Reads use IDs 0 to 31 with at most one burst outstanding per ID, so at most 32 reads are outstanding. A read burst
+is at most 24 beats. Responses of different IDs may return in any order and their R beats may interleave. A beat
+with ``rresp`` SLVERR or DECERR is a read error of that beat.
+
+Writes all use ID 0, so their responses return in order. Up to 128 write bursts are outstanding. A write burst is
+at most 16 beats, W beats follow AW order, and ``wstrb`` marks exactly the bytes the block writes. A write response
+of SLVERR or DECERR is a write error.
+
+Reset
+~~~~~
+
+There is one clock domain and one reset, so a reset always resets the whole block. While ``rst_n`` is low, and for
+two rising edges of ``clk`` after it rises, every ready and valid output of both AXI ports and ``irq`` are low and
+no transfer is accepted. The first transfer can be accepted at the third rising edge after ``rst_n`` rises. After
+reset every register holds its reset value, both rings are empty and no job is held.
+
+An AXI manager cannot abandon transactions, so the block must be reset together with the memory fabric it talks
+to, or once ``STATUS.IDLE`` is set. Software reaches idle by clearing ``CTRL.ENABLE`` and waiting for the jobs
+already fetched to complete. A reset with transactions in flight leaves those transactions to the fabric's reset.
+
+Registers
+---------
+
+All registers are 32 bits wide. Reserved bits read as 0 and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 16 8 12 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x534D4F01
+     - Block identifier and version
+   * - 0x004
+     - BUILD
+     - RO
+     - PRECODER
+     - bit 0: precoder present
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - bit 0 ENABLE: descriptors are fetched while set
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x1
+     - bit 0 IDLE: no job held and no transaction outstanding; bit 1 HALTED; bits 3:2 number of jobs held (0 to 2)
+   * - 0x010
+     - DESC_BASE_LO
+     - RW
+     - 0
+     - Descriptor ring base, address bits 31:6 (bits 5:0 read 0)
+   * - 0x014
+     - DESC_BASE_HI
+     - RW
+     - 0
+     - bits 15:0: address bits 47:32
+   * - 0x018
+     - DESC_SIZE
+     - RW
+     - 0
+     - bits 3:0: log2 of the number of descriptor entries, 0 to 12
+   * - 0x01C
+     - DESC_TAIL
+     - RW
+     - 0
+     - bits 11:0 tail index, bit 16 wrap. A write is the doorbell.
+   * - 0x020
+     - DESC_HEAD
+     - RO
+     - 0
+     - bits 11:0 index of the next descriptor the block fetches, bit 16 wrap
+   * - 0x030
+     - CPL_BASE_LO
+     - RW
+     - 0
+     - Completion ring base, address bits 31:6
+   * - 0x034
+     - CPL_BASE_HI
+     - RW
+     - 0
+     - bits 15:0: address bits 47:32
+   * - 0x038
+     - CPL_SIZE
+     - RW
+     - 0
+     - bits 3:0: log2 of the number of completion entries, 0 to 12
+   * - 0x03C
+     - CPL_TAIL
+     - RO
+     - 0
+     - bits 11:0 index of the next entry the block writes, bit 16 wrap
+   * - 0x040
+     - CPL_HEAD
+     - RW
+     - 0
+     - bits 11:0 index of the next entry software reads, bit 16 wrap
+   * - 0x050
+     - IRQ_STATUS
+     - RO
+     - 0
+     - bit 0 DONE, bit 1 JOB_ERROR, bit 2 RING_ERROR, bit 3 FATAL
+   * - 0x054
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Enable of each IRQ_STATUS bit
+   * - 0x058
+     - IRQ_CLEAR
+     - WO
+     - n/a
+     - Writing 1 to a bit clears that IRQ_STATUS bit; reads return 0
+   * - 0x060
+     - ERR_LOG
+     - RW
+     - 0
+     - bits 7:0 status, 15:8 detail, 28:16 descriptor index with its wrap bit in bit 28, bit 31 valid. Any write
+       clears it.
+   * - 0x070
+     - PERF_BUSY
+     - RO
+     - 0
+     - Cycles in which at least one job was held, wrapping
+   * - 0x074
+     - PERF_ARRAY
+     - RO
+     - 0
+     - Cycles in which the complex-MAC array issued a multiply, wrapping
+   * - 0x078
+     - PERF_CTRL
+     - WO
+     - n/a
+     - Writing 1 to bit 0 clears both performance counters
+
+Rings
+~~~~~
+
+Both rings hold ``N = 2^SIZE`` entries of 64 bytes at a 64-byte-aligned base. A ring pointer is an index below N
+with a wrap bit that toggles each time the index wraps. Taking ``{wrap, index}`` as a number modulo 2N, the
+occupancy is ``(tail - head) mod 2N``; the ring is empty when head equals tail and full when the indices are equal
+and the wrap bits differ.
+
+The ring registers (DESC_BASE_LO, DESC_BASE_HI, DESC_SIZE, CPL_BASE_LO, CPL_BASE_HI, CPL_SIZE) take a write only
+while ``CTRL.ENABLE`` is clear and ``STATUS.IDLE`` is set. At any other time the write is ignored and still answered
+OKAY. A write to DESC_SIZE that is taken also sets DESC_HEAD and DESC_TAIL to zero, and one to CPL_SIZE sets
+CPL_HEAD and CPL_TAIL to zero.
+
+A doorbell (a write to DESC_TAIL) is accepted when the index bits at and above DESC_SIZE are zero and the occupancy
+from DESC_HEAD to the new tail is at least the current occupancy and at most N. The tail therefore never moves
+backwards and never passes the ring size; writing the current tail again is accepted and changes nothing. Any other
+doorbell is ignored and sets ``IRQ_STATUS.RING_ERROR``. Doorbells are accepted whatever ``CTRL.ENABLE`` is. Software
+must write a descriptor before the doorbell that covers it; the block may read any descriptor between head and tail
+as soon as the doorbell is accepted. A doorbell written while the block is reading the ring only extends the
+range it reads.
+
+A write to CPL_HEAD is accepted under the same rule against CPL_TAIL (the occupancy from the new head to CPL_TAIL
+must not exceed the current one), and otherwise ignored with ``RING_ERROR`` set.
+
+Interrupt
+~~~~~~~~~
+
+``IRQ_STATUS.DONE`` is set each time a completion entry has been written and acknowledged, and ``JOB_ERROR`` as
+well when that entry's status is not OK. ``RING_ERROR`` marks a rejected doorbell or CPL_HEAD write. ``FATAL`` marks
+a completion write that failed. When a cause arises in the same cycle as a write to IRQ_CLEAR for the same bit, the
+bit stays set. ``irq`` is a level and stays high while any enabled status bit is set.
+
+``ERR_LOG`` records the first job since it was last cleared whose completion status is not OK.
+
+Memory formats
+--------------
+
+Memory is little-endian. Base addresses use bits 47:0; bits 63:48 of every 64-bit address field and bits 5:0 of
+every base address are ignored. Samples are int16 I followed by int16 Q.
+
+Descriptor
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - Offset
+     - Field
+     - Type
+     - Meaning
+   * - 0x00
+     - iq_base
+     - u64
+     - IQ grid, detection jobs; downlink layer symbols, precoding jobs
+   * - 0x08
+     - chan_base
+     - u64
+     - Channel estimates
+   * - 0x10
+     - noise_base
+     - u64
+     - Noise table, detection jobs. Precoding jobs: bits 31:0 alpha as binary32, bits 35:32 output shift
+   * - 0x18
+     - group_base
+     - u64
+     - PRB group table
+   * - 0x20
+     - ue_base
+     - u64
+     - UE table
+   * - 0x28
+     - report_base
+     - u64
+     - Report records, detection jobs; downlink output grid, precoding jobs
+   * - 0x30
+     - iq_stride
+     - u32
+     - Bytes from one OFDM symbol of the grid to the next; bits 5:0 ignored
+   * - 0x34
+     - port_mask
+     - u32
+     - Bit p enables receive port p
+   * - 0x38
+     - symbol_mask
+     - u16
+     - Bit l set: OFDM symbol l (0 to 13) carries data; bits 15:14 ignored
+   * - 0x3A
+     - n_groups
+     - u8
+     - Number of PRB groups, 1 to 64
+   * - 0x3B
+     - n_ues
+     - u8
+     - Number of UEs, 1 to 32
+   * - 0x3C
+     - mode
+     - u8
+     - bits 1:0 job type (0 detection, 1 precoding), bit 2 SSOR, bits 6:4 SSOR sweeps (1 to 4); bits 3 and 7 ignored
+   * - 0x3D
+     - omega
+     - u8
+     - SSOR relaxation factor, value/128
+   * - 0x3E
+     - llr_scale
+     - u16
+     - Q8.8, LLR LSBs per nat
+
+Tables and data
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Object
+     - Layout
+   * - Group entry, 16 B
+     - 0x0 first_prb u16, 0x2 prb_count u16, 0x4 n_ue u8, 0x5 to 0x7 reserved, 0x8 to 0xF ue[0..7] u8 (UE
+       indices). Entry g is at ``group_base + 16g``.
+   * - UE entry, 16 B
+     - 0x0 llr_base u64, 0x8 prb_total u16, 0xA n_layers u8, 0xB reserved, 0xC qm u32 where bits 4v+3:4v hold
+       Qm of layer v (2 QPSK, 4 16-QAM, 6 64-QAM, 8 256-QAM). Entry u is at ``ue_base + 16u``.
+   * - Noise table, 128 B
+     - 32 u32 values, port p at ``noise_base + 4p``, noise variance in IQ LSB squared
+   * - Channel estimates
+     - Sample of port p, layer slot j, PRB n at ``chan_base + 1024n + 128j + 4p``
+   * - IQ grid
+     - Sample of port p, subcarrier k of PRB n, OFDM symbol l at ``iq_base + l*iq_stride + 128(12n + k) + 4p``
+   * - Report record, 16 B
+     - Record r at ``report_base + 16r``: 0x0 sinr binary32, 0x4 mse binary32, 0x8 re_count u32, 0xC prb_count u32
+   * - Completion entry, 64 B
+     - 0x0 status u8, 0x1 detail u8, 0x2 descriptor index u16 (bits 11:0 index, bit 12 wrap), 0x4 cycles u32,
+       0x8 llr_bytes u32, 0xC report_count u32, 0x10 to 0x3F zero
+
+A group's layers are its UEs' layers, taken in the order the group lists its UEs and within a UE in layer order. A
+group with L layers uses channel layer slots 0 to L-1 in that order. The sum of layers over a group's UEs is at
+most 8. Modulation belongs to the UE, so a UE has the same modulation per layer in every group it appears in.
+
+A disabled port (port_mask bit clear) takes no part in the job. An enabled port whose noise variance is 0 is treated
+as having variance 1.
+
+Report records follow UE order and layer order: the record of layer v of UE u is ``r = (n_layers of UEs 0 to u-1)
++ v``. ``sinr`` is the mean over the layer's non-erased PRBs of the linear SINR the block computed for that PRB
+(0 when there is none) and ``prb_count`` the number of those PRBs. ``mse`` is the mean squared error per resource
+element relative to unit symbol energy, measured against the hard decision over the layer's non-erased REs (0 when
+there is none), and ``re_count`` the number of those REs. :doc:`arithmetic` gives the exact computation.
+
+The completion entry's ``cycles`` field counts clock cycles from the cycle the block requested the descriptor read
+to the cycle it requested the completion write. ``llr_bytes`` counts LLR bytes written and ``report_count`` the
+report records written.
+
+LLR order
+~~~~~~~~~
+
+The LLRs of UE u go to its own buffer at llr_base in the order of NR layer mapping and frequency-first resource
+mapping, so that the buffer is the UE's codeword ready for the decoder. Let ``N_u = 12 * prb_total`` be the UE's
+allocated subcarriers and ``B_u`` the sum of Qm over its layers. For data symbol l (the count of data symbols before
+it in symbol_mask), allocation subcarrier k (the UE's PRBs in ascending order, 12 subcarriers each) and layer v, the
+Qm LLRs of that resource element and layer are the bytes starting at
+
+``llr_base + (l * N_u + k) * B_u + sum of Qm(v') for v' < v``
+
+in the bit order b(0) to b(Qm-1) of TS 38.211 section 5.1. One (UE, PRB, data symbol) is a contiguous run of
+``12 * B_u`` bytes, and the runs of neighbouring PRBs of the same UE and data symbol abut. Each byte of
+``prb_total * 12 * n_data_symbols * B_u`` is written exactly once and no other byte of the buffer is written.
+
+An LLR is a signed 8-bit value from -127 to 127; -128 is never written. A positive value means bit 0 is more likely.
+
+Jobs
+----
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+While ``CTRL.ENABLE`` is set, ``HALTED`` is clear and a job slot is free, the block fetches the descriptor at
+DESC_HEAD and then advances DESC_HEAD. There are two job slots, so the next job's descriptor and tables are read
+while the current job is in the datapath. Jobs take the slots alternately, starting with slot 0 after reset.
+
+For each job the block reads, in this order, the descriptor, the UE table (``ceil(n_ues/4)`` beats), the group table
+(``ceil(n_groups/4)`` beats, a validation pass that keeps nothing) and, for detection jobs that passed validation,
+the noise table (2 beats). It then works through the groups in table order, the PRBs of each group in ascending
+order and, for each PRB, its data symbols in ascending order. It reads each group table beat a second time while it
+generates that work, so software must leave the group table unchanged until the job completes. The UE table, the
+noise table and the descriptor may be reused once the job's last PRB has been read, which software cannot observe,
+so in practice they too stay unchanged until completion.
+
+The per-PRB processing, which PRB's weights are formed when, and which reads are in flight at a time, are not
+visible at the ports except through timing and the order of reads. The channel estimates of a PRB are read before
+the IQ samples of the PRB before it.
+
+Writes of different (UE, PRB, data symbol) runs may be issued in any order. Runs of neighbouring PRBs can share a
+beat; each run is written by its own bursts with only its own bytes strobed, so the result is the same in any
+order. Every run is split at each 4 KiB boundary it crosses.
+
+A detection job writes its report records after its last LLR write has been issued, as 64-byte beats holding four
+records each, with only the job's records strobed.
+
+A job completes when all of its LLR and report writes have their responses and every job before it in the ring has
+completed. Then the block writes its completion entry at CPL_TAIL. When that write's response is OKAY, CPL_TAIL
+advances and IRQ_STATUS is updated. Jobs therefore complete in ring order. If the completion ring is full the block
+waits, holding the job, until software advances CPL_HEAD; the datapath then backs up behind it.
+
+Clearing ``CTRL.ENABLE`` stops the fetching of new descriptors; jobs already fetched run to completion. A register
+write during a job changes only what the register table says it changes: ring registers ignore writes while the
+block is enabled or busy, doorbells extend the work, and IRQ and ERR_LOG writes take effect at once.
+
+Validation
+~~~~~~~~~~
+
+A detection job is checked before any of its data is read. The descriptor is checked first, then the UE table, then
+the group table entry by entry, and last the UE PRB totals. When a check fails, the job reads nothing more, writes
+no LLR and no report, and completes with status DESC_ERROR and the rule number below as its detail. When several
+rules fail within one of those four steps, any of them may be reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Detail
+     - Rule that failed
+   * - 1
+     - n_groups is 0 or more than 64
+   * - 2
+     - n_ues is 0 or more than 32
+   * - 14
+     - SSOR mode with omega 0
+   * - 15
+     - SSOR mode with sweeps 0 or more than 4
+   * - 16
+     - no data symbol: ``symbol_mask[13:0]`` is zero
+   * - 17
+     - job type 2 or 3
+   * - 10
+     - a UE with n_layers 0 or more than 8
+   * - 11
+     - a layer below n_layers whose Qm is not 2, 4, 6 or 8
+   * - 13
+     - more than 64 layers over all UEs
+   * - 3
+     - a group with prb_count 0
+   * - 4
+     - a group with n_ue 0 or more than 8
+   * - 5
+     - a group whose first_prb is below the previous group's first_prb + prb_count (not ascending, or overlapping)
+   * - 6
+     - a group whose first_prb + prb_count exceeds 273
+   * - 7
+     - a UE index at or above n_ues
+   * - 8
+     - a UE listed twice in one group
+   * - 9
+     - a group whose UEs have more than 8 layers together
+   * - 12
+     - a UE whose prb_total differs from the sum of prb_count over the groups that list it
+
+Reserved fields are not checked. A precoding job in the uplink build completes with status UNSUPPORTED and detail
+1, and an SSOR job in a build without the SSOR unit with UNSUPPORTED and detail 2, in both cases after the descriptor
+read and without reading tables.
+
+Completion status
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - OK
+     - The job ran and every write was acknowledged OKAY
+   * - 1
+     - DESC_ERROR
+     - Validation failed; detail is the rule
+   * - 2
+     - FETCH_ERROR
+     - A read of the descriptor, UE table or group table (either pass) returned an error
+   * - 3
+     - READ_ERROR
+     - A read of the noise table, channel estimates or IQ samples returned an error
+   * - 4
+     - WRITE_ERROR
+     - An LLR or report write returned an error
+   * - 5
+     - UNSUPPORTED
+     - The build lacks the job type; detail 1 precoding, 2 SSOR
+
+When several apply, the status is the first in the order DESC_ERROR, UNSUPPORTED, FETCH_ERROR, READ_ERROR,
+WRITE_ERROR.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Outcome
+   * - Descriptor or table fails validation
+     - DESC_ERROR; no noise, channel or IQ read; no LLR or report written
+   * - Read error on the descriptor or a table
+     - FETCH_ERROR. If it hits the group table during the second pass, the job's work stops there; LLRs already
+       issued are written
+   * - Read error on the noise table
+     - READ_ERROR; no channel or IQ read
+   * - Read error on channel or IQ data
+     - The job's data from the failing beat on, in the order the block requested it, is dropped. No further read is
+       issued for the job, reads in flight drain, writes already issued complete, reports are written, and the job
+       completes with READ_ERROR. Bytes of the LLR buffer that are written hold the values they would have had
+       without the error; which bytes are written is not specified. The next job is unaffected.
+   * - Write error on an LLR or report write
+     - The job runs to its end and completes with WRITE_ERROR
+   * - Write error on a completion entry
+     - Fatal: HALTED and FATAL are set, no further descriptor is fetched, every job in flight finishes its datapath
+       and writes, no further completion entry is written and CPL_TAIL stops. Only a reset clears HALTED
+   * - Doorbell or CPL_HEAD write outside the ring rules
+     - Ignored; RING_ERROR set
+
+A job slot is reused only after every read of the job has returned and every write has been acknowledged, so a
+late beat never reaches a later job.
+
+Test memory
+-----------
+
+The performance figures hold for a memory whose read latency, from the AR handshake to the burst's first R beat,
+and write-response latency, from the last W beat to B, are each uniform from 240 to 720 cycles and independent per
+burst, with R beats of a burst delivered back to back unless another burst's beats interleave. A longer-tailed
+distribution with the same mean needs a larger reorder buffer than the block has.
+
+Performance
+-----------
+
+A full-slot job (273 PRBs, 12 data symbols, 8 layers, 256-QAM, exact mode) completes within 220,000 cycles of its
+doorbell against the test memory, with PERF_ARRAY at least 65% of the job's cycles. The measured figures and the make
+target that measured them are in the README.
