@@ -1,0 +1,250 @@
+Architecture
+============
+
+Sotkamo-MIMO equalizes one PRB at a time. For each PRB we read the 32 x L channel, scale each port by its noise,
+form the MMSE weights on one array of complex multipliers, run the PRB's data symbols through those weights and turn
+the results into LLRs. The weights never leave the block. Everything runs on one 480 MHz clock, and the only
+multipliers are the 256 of the array and the few of the factorization unit. This note explains how the units share
+that work. The port-level behaviour is in :doc:`interface` and the bit-exact arithmetic in :doc:`arithmetic`.
+
+Dataflow
+--------
+
+::
+
+   AXI4-Lite --> smo_jobq --PRB commands--> smo_rd_dma ==AR/R==> memory
+                   ^   ^  \                   |  (in-order reorder buffer, 320 beats)
+                   |   |   +-- job config --+ v
+                   |   |                    | smo_tile --> smo_seq <==> smo_cmac (8 x 8 CMAC, 256 multipliers)
+                   |   |                    |              |    ^
+                   |   |                    +---------> smo_ldl (LDL^H, reciprocals, 4 CMAC)
+                   |   |                                   |    \
+                   |   |                                   v     smo_sinr (statistics, reports)
+                   |   +-- job done ---- smo_wr_dma <-- smo_demap     |
+                   +---- completion ------ ^  ^-------- reports ------+
+                                           ==AW/W/B==> memory
+
+Every link between units is a valid/ready stream whose items carry their job slot. A job's work is a sequence of
+PRB commands followed by an end-of-job command. The end-of-job command travels the same path as the data, through
+the read DMA, the tile unit, the sequencer, the demapper and the write DMA, so when the write DMA sees it every
+earlier write of the job has been issued. The write DMA reports the job done only once that marker, the job's report
+records and every write response have arrived. This closes the hole where a job with a read error could complete
+while its earlier LLRs were still in the datapath.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Unit
+     - Job
+   * - smo_jobq
+     - Register file, descriptor ring and doorbell, two job slots, the validation pass over the descriptor and
+       tables, the noise read, the PRB command generator that re-reads the group table lazily, completion entries
+       in ring order, interrupt and performance counters
+   * - smo_rd_dma
+     - Read burst planner and the 320-beat reorder buffer that returns every beat in request order whatever order
+       the memory answers in
+   * - smo_tile
+     - Builds channel tiles and (PRB, symbol) IQ tiles, zeroes disabled ports, sets one block-floating-point
+       exponent per tile, holds two of each
+   * - smo_seq
+     - Schedules the array per PRB one PRB ahead, keeps the weights-valid scoreboard, computes the output shift,
+       drops a failed job's data
+   * - smo_cmac
+     - 8 x 8 complex MACs, four real 16 x 16 multipliers each, 40-bit accumulators, registered row adder trees,
+       four weight registers per CMAC
+   * - smo_ldl
+     - Per-job whitening factors, per-PRB LDL^H of A = G + I in binary32, reciprocal and reciprocal square root by
+       table and Newton step, inverse diagonal, per-layer scalars, M = diag(lambda) A^-1; scalar service for smo_sinr
+   * - smo_sinr
+     - Per-layer SINR and EVM accumulation per job slot, report records at job end
+   * - smo_demap
+     - Max-log LLRs for two layer values a cycle, QPSK to 256-QAM, and EVM samples
+   * - smo_wr_dma
+     - LLR run assembly and addressing, report and completion writes, write response counting per job slot
+
+The math per PRB
+----------------
+
+With ``R = diag(sigma_p^2)`` and unit-energy symbols, the MMSE filter of the whitened channel ``H' = R^-1/2 H`` is
+``(H'^H H' + I)^-1 H'^H R^-1/2``. Writing ``G = H'^H H'`` and ``A = G + I``, we compute per PRB:
+
+1. ``H' = R^-1/2 H`` on the array, with per-port factors from the factorization unit's reciprocal square root,
+   once per job.
+2. The upper triangle of G on the array, 36 entries.
+3. ``A = L D L^H`` in binary32 on the factorization unit. Every pivot of G + I is at least 1 in exact arithmetic, so
+   a computed pivot is floored at 1. A pivot below ``A_jj * 2^-12`` cannot be resolved in binary32 (the Gram of two
+   identical columns at high power is the example), and the layers that depend on it are erased instead of being
+   reported at a false high SINR.
+4. Because ``A = G + I``, ``W H = A^-1 G = I - A^-1``. The gain on layer i is therefore ``U_i = 1 - a_i`` with
+   ``a_i = (A^-1)_ii``, and we compute ``a_i`` as a sum of positive terms from the factors. ``1 - U_i`` is never
+   formed by subtraction: at 30 dB it is about 2^-15 and the difference of two nearly equal numbers would be noise.
+   The post-equalization noise and interference of layer i has variance ``U_i a_i`` and the SINR is ``U_i / a_i``.
+5. Row i of ``A^-1`` is scaled by ``lambda_i = c_Q s / a_i``. This removes the bias (a division by ``U_i``) and
+   applies the SINR in one factor, so the apply output is already in LLR units.
+6. The array forms ``W = diag(lambda) A^-1 H'^H R^-1/2`` into its weight registers and applies it to every data
+   subcarrier. For Gray QAM each max-log LLR is a piecewise-linear function of one axis of ``x_i`` with integer
+   slopes and breakpoints at multiples of ``beta_i``, so the demapper needs no multiplier.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Quantity
+     - Format
+   * - Channel and IQ samples
+     - 16-bit I and Q mantissas with one 4-bit exponent per tile (0 to 15)
+   * - Whitening factors
+     - 16-bit unsigned ``wp`` per port and one 4-bit ``kmin`` per job
+   * - Whitened channel Hw
+     - 16-bit I and Q, exponent ``E = eh + kmin``
+   * - Gram entries and array accumulators
+     - 40-bit signed I and Q, exact
+   * - Factorization, scalars, reports
+     - binary32, round to nearest even, four complex MACs
+   * - M = diag(lambda) A^-1
+     - 16-bit I and Q with one signed 8-bit exponent ``em`` per PRB
+   * - Weights W16 and Wc
+     - 16-bit I and Q with one exponent ``sw_i`` per layer
+   * - LLR-domain values x
+     - 18-bit signed I and Q in LLR LSBs
+   * - Breakpoint spacing beta
+     - 18-bit unsigned in LLR LSBs
+   * - LLRs
+     - 8-bit signed, saturated to -127 to 127
+
+The rounding points are the tile exponents (exact), whitening and column scaling (round half up to 16 bits), the
+conversion of G' to binary32, every binary32 operation, the conversion of M to 16 bits, the row exponent of W (round
+half up to 16 bits) and the output shift to x (round half up, saturated to 18 bits). :doc:`arithmetic` gives each.
+
+The array and its schedule
+--------------------------
+
+The array is eight rows of eight CMACs. Row i is layer i. CMAC (i, c) holds the weights of ports c, c + 8, c + 16
+and c + 24, so an apply takes four cycles per subcarrier: in cycle t the eight ports 8t to 8t + 7 are broadcast down
+the columns, each CMAC multiplies one weight by one sample, and the row's adder tree and accumulator add up the 32
+terms of ``x_i`` over the four cycles. A PRB with fewer layers leaves rows idle, but still takes four cycles per
+subcarrier, so the slot time does not depend on the layer mix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Array work per PRB (8 layers, 12 data symbols)
+     - Complex MACs
+     - Cycles
+   * - Whitening
+     - 256
+     - 4
+   * - Gram, upper triangle
+     - 1,152
+     - 18 to 32
+   * - W formation and column scaling
+     - 2,304
+     - 36
+   * - Apply, 144 subcarriers x 8 layers x 32 ports
+     - 36,864
+     - 576
+   * - Total
+     -
+     - about 650
+
+Weight formation runs one PRB ahead. While PRB p is applied, the sequencer slots the whitening and Gram of PRB p+1
+into the array and the factorization unit works on A(p+1) in the background. When the apply of p ends, W(p+1) is
+formed into the weight registers. The factorization therefore has the 576 cycles of an apply to finish. A job with
+few data symbols has a short apply and the array then waits for the factorization; that case is what the SSOR mode
+of the plan is for.
+
+Each multiplier has two pipeline stages, and the complex add and the accumulate have stages of their own. Two
+40-bit carry-propagate adds do not fit one 2.083 ns cycle at the slow corner, so every level of a row adder tree is
+registered.
+
+Memory traffic
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Stream
+     - Bytes per PRB
+     - Beats per cycle at 650 cycles a PRB
+   * - Channel reads
+     - 1,024
+     - 0.02
+   * - IQ reads
+     - 18,432
+     - 0.44
+   * - LLR writes, 256-QAM
+     - 9,216
+     - 0.22
+
+The reorder buffer releases beats in request order, so one slow burst holds back every later one. With read
+latency uniform from 240 to 720 cycles a beat waits about 600 cycles on average, so about 280 beats must be in
+flight to carry 0.47 beats a cycle. The buffer has 320. A burst is issued only when its beats are reserved, and a
+control read (descriptor, tables, noise) only when its consumer can take it the moment it reaches the head of the
+buffer, because a stalled head blocks everything behind it. For the same reason the group table is read twice: once
+to validate it, consuming each beat as it arrives, and again one beat at a time while PRB commands are generated.
+
+The channel of PRB p+1 is requested before the IQ tiles of PRB p, because its weights must be ready when the apply
+of p ends. The tile unit holds two channel tiles, so the in-order stream never waits for a buffer that only a later
+item of the same stream could free.
+
+Writes all use one ID, so responses return in order. Each (UE, PRB, data symbol) run is its own burst, split at
+4 KiB boundaries. Eight single-layer UEs make 96 runs per PRB, about 0.15 a cycle, and at a mean response latency of
+480 cycles about 90 must be outstanding, so the write DMA allows 128 and counts them per job slot with a FIFO of
+slot tags.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Storage
+     - Size
+   * - Read reorder buffer
+     - 20 KiB
+   * - IQ tile buffer, two tiles
+     - 3 KiB
+   * - Channel tile buffer, two PRBs
+     - 2 KiB
+   * - UE tables, two job slots
+     - 1 KiB
+   * - LLR staging
+     - 1 KiB
+   * - Report accumulators, 64 UE layers per slot, two slots
+     - 1.25 KiB
+   * - Total (the specification's limit is 32 KiB for the uplink build)
+     - 28.25 KiB
+
+Arrays over 4,096 bits sit behind the ``smo_ram_1r1w`` and ``smo_ram_1rw`` wrappers, which map them to ASAP7 macros.
+The weight registers, the whitening factors and the per-UE address counters are flops and are not counted. The
+plan's SSOR state (3 KiB) is not built yet. The SRAM figure of record is the sum of the wrappers' capacities in the
+synthesis report.
+
+Jobs and ordering
+-----------------
+
+Two job slots let the next job's descriptor and tables be read and checked while the current job is in the
+datapath. Jobs complete in ring order. A slot is freed only after every read of its job has returned and every write
+has been acknowledged, so a late beat can never meet a reused slot. If the completion ring is full, retirement
+waits and the datapath backs up behind it.
+
+A read error on channel or IQ data is carried in order with the bad beat. From that beat on the sequencer drops the
+job's data, the read DMA issues no further reads for the job and drains those in flight, and the end-of-job marker
+carries the error status to the write DMA and the job queue. The next job is unaffected.
+
+Reset
+-----
+
+``rst_n`` resets every flop that holds control state. Its release is synchronized by ``smo_rst_sync``, so the block
+accepts its first transfer on the third clock edge after ``rst_n`` rises. There is one clock domain and no partial
+reset.
