@@ -1,0 +1,212 @@
+Arithmetic of smo_ldl and smo_sinr
+==================================
+
+This is the exact arithmetic of the factorization unit (smo_ldl) and of the report unit (smo_sinr). The reference
+model reproduces it bit for bit, and the RTL follows it. Only the order of operations that produce a value is
+fixed here; the hardware may schedule independent operations in any order.
+
+Notation
+--------
+
+All floating-point values are IEEE binary32. ``a + b``, ``a - b`` and ``a * b`` written inside ``fp( )`` are single
+binary32 operations, rounded to nearest even. There is no fused multiply-add. A result below the smallest normal
+number is flushed to +0, and an operand with a zero exponent field is read as zero; neither happens for inputs in
+range. Multiplying by a power of two (``x * 2^k``) and negating are exact and are done on the exponent or sign
+field. Every value this document defines as an output is the same whatever sign a zero intermediate carries, so
+signed zeros need no rule.
+
+For complex values ``a = (ar, ai)`` and ``b = (br, bi)`` we use these operations.
+
+========================= ===============================================================================
+operation                 definition
+========================= ===============================================================================
+``cmul(a, b)``            ``( fp(fp(ar*br) - fp(ai*bi)) , fp(fp(ar*bi) + fp(ai*br)) )``
+``acc(c, a, b)``          ``( fp(cr + pr) , fp(ci + pi) )`` with ``p = cmul(a, b)``
+``scale(a, x)``           ``( fp(ar*x) , fp(ai*x) )`` for a real ``x``
+``conj(a)``               ``(ar, -ai)``, exact
+========================= ===============================================================================
+
+``n`` is the number of layers of the PRB (1 to 8). Indices run from 0 to n-1.
+
+Reciprocal and reciprocal square root
+-------------------------------------
+
+Both functions start from a 256-entry table and take one Newton step in binary32. Every table entry lies in
+[0.5, 1), so it is stored as the 23 fraction bits of a binary32 value with biased exponent 126. The tables are
+written by ``rtl/gen/gen_recip_table.py`` into ``rtl/smo_ldl_table.sv``. Entry ``i`` is the binary32 value nearest
+to the exact real number below (no entry lies at a tie).
+
+========== ========================================= ==========================================================
+table      index ``i``                               entry ``T[i]``
+========== ========================================= ==========================================================
+recip      fraction bits 22:15 of the operand        ``1 / (1 + (i + 0.5)/256)``, that is ``512 / (513 + 2i)``
+rsqrt      ``i < 128``: operand in [1, 2),           ``1 / sqrt(1 + (i + 0.5)/128)``
+           ``i = fraction bits 22:16``
+rsqrt      ``i >= 128``: operand in [2, 4),          ``1 / sqrt(2 * (1 + (i - 128 + 0.5)/128))``
+           ``i = 128 + fraction bits 22:16``
+========== ========================================= ==========================================================
+
+``recip(x)`` for a positive normal ``x = m * 2^e`` with ``m`` in [1, 2):
+
+#. ``y0 = T_recip[i]``, ``m`` = ``x`` with its exponent field set to 127.
+#. ``t = fp(m * y0)``, ``u = fp(2.0 - t)``, ``y1 = fp(y0 * u)``.
+#. ``recip(x) = y1 * 2^-e`` (exact). ``y1`` lies in (0.5, 1].
+
+``recip(x)`` of zero or of a negative value is +0. The factorization never asks for one.
+
+``rsqrt(f)`` is only used for ``f`` in [1, 4):
+
+#. ``y0 = T_rsqrt[i]`` with the index of the table above, ``h = f * 2^-1`` (exact).
+#. ``t = fp(y0 * y0)``, ``t2 = fp(h * t)``, ``u = fp(1.5 - t2)``, ``y1 = fp(y0 * u)``.
+#. ``rsqrt(f) = y1``.
+
+The Newton step lands low by about the square of the seed error. With an 8-bit index the seed is within about
+2^-9, so ``recip`` carries a relative error of up to about 2^-18, always downwards. The reliability test below
+is sized for that.
+
+Whitening factors (once per job)
+--------------------------------
+
+For each enabled port ``p`` (port_mask bit set):
+
+#. ``v = min(max(var_p, 1), 0xFFFFFF00)`` as an unsigned integer. The upper clamp keeps ``fp(v)`` below 2^32, so
+   ``k`` below stays at most 15.
+#. ``x = fp(v)`` (unsigned integer to binary32, round to nearest even). ``E`` is the unbiased exponent of ``x``
+   (0 to 31), ``k_p = floor(E / 2)``, ``f_p = x * 4^-k_p`` (exact, in [1, 4)).
+#. ``r_p = rsqrt(f_p)`` and ``R_p = r_p * 2^24``, an integer in (2^23, 2^24].
+
+``kmin`` is the smallest ``k_p`` over enabled ports. With ``s_p = k_p - kmin``,
+``wp_p = min(32767, (R_p + 2^(8 + s_p)) >> (9 + s_p))``, which is ``round_half_up(2^(15 - s_p) * r_p)``.
+Disabled ports have ``wp_p = 0``. With no enabled port, ``kmin = 0`` and every ``wp_p = 0``.
+
+Conversion of the Gram entries
+------------------------------
+
+The Gram entry of row ``i`` and column ``j`` (``i <= j < n``) arrives as 40-bit signed integers ``G'`` with the
+exponent ``E``. Entries with a row or column at or above ``n`` are ignored.
+
+#. ``A_ij = ( fp(G'_re) * 2^-2E , fp(G'_im) * 2^-2E )`` for ``i < j``, where ``fp( )`` converts a signed integer
+   to binary32 with round to nearest even.
+#. ``A_ii = fp(fp(G'_ii,re) * 2^-2E + 1.0)``, real. The imaginary part of a diagonal entry is ignored.
+
+Factorization
+-------------
+
+The factorization works in place on the upper triangle ``S`` (``S = A`` at the start). For ``j = 0, 1, .., n-1``
+in turn:
+
+#. ``p_j = Re S_jj`` (the pivot before the floor).
+#. Reliability: pivot ``j`` is unreliable when ``fp(p_j * 2^12) < A_jj``. A negative or zero pivot is always
+   unreliable.
+#. Floor: ``d_j = p_j`` if ``p_j >= 1.0``, else ``d_j = 1.0``. ``r_j = recip(d_j)``.
+#. Row of the factor, stored negated: ``N_jt = -scale(S_jt, r_j)`` for ``t = j+1 .. n-1``.
+   (``-N_jt`` is ``conj(L_tj)`` of ``A = L D L^H``.)
+#. Update: for every ``i`` and ``t`` with ``j < i <= t < n``, ``S_it = acc(S_it, conj(S_ji), N_jt)``.
+   On the diagonal (``t = i``) only the real part is kept.
+
+For a fixed entry the updates therefore run for ``j`` ascending, which is
+``S_it = (((A_it - u_0) - u_1) - ..)`` evaluated left to right.
+
+Layer ``i`` is erased when any pivot ``j >= i`` is unreliable. The test compares the pivot with the diagonal it
+came from: below a ratio of 2^-12 the downward error of ``recip`` (about 2^-18 of ``A_jj``) is more than 2^-6 of
+the pivot itself, so the pivot, and every ``a_i`` that uses ``r_j``, cannot be trusted. Identical UE columns are
+the typical case. There the true second pivot is about 2, while the computed one can be 2 + 2^12 for Gram entries
+of 2^30. The test erases both layers, so their LLRs are zero instead of wrong at full confidence.
+
+Inverse of the factor
+---------------------
+
+``Z`` is the inverse of the unit upper factor ``L^H``. It is built in place of ``N`` (``Z_it = N_it`` at the
+start, ``i < t``). For ``k = 1 .. n-2``, and for every ``i < k`` and ``t > k``:
+``Z_it = acc(Z_it, Z_ik, N_kt)``. For a fixed entry the terms are added for ``k`` ascending, so
+``Z_it = N_it + sum_{k=i+1}^{t-1} cmul(Z_ik, N_kt)`` evaluated left to right. ``Z_ii = 1``.
+
+Inverse of A
+------------
+
+``A^-1 = Z D^-1 Z^H``, so for ``i <= j``, ``(A^-1)_ij = sum_{k>=j} Z_ik r_k conj(Z_jk)``:
+
+#. ``P_ik = scale(Z_ik, r_k)`` for ``k > i``, and ``P_ii = (r_i, 0)``.
+#. ``B_ij = P_ij``, then for ``k = j+1 .. n-1`` in ascending order ``B_ij = acc(B_ij, P_ik, conj(Z_jk))``.
+#. ``B_ij`` is ``(A^-1)_ij`` for ``i < j``. The raw diagonal is ``a_i' = Re B_ii``.
+
+Every term of ``Re B_ii`` is a product of two numbers of the same sign, so ``a_i'`` is a sum of positive terms
+and keeps its relative precision at high SINR. The gain is never formed as one minus a value close to one.
+
+Per-layer scalars
+-----------------
+
+=========================== ====================================================================================
+value                       definition
+=========================== ====================================================================================
+``a_i``                     ``min(max(a_i', recip(A_ii)), 1.0)``
+``U_i``                     ``fp(1.0 - a_i)``
+``ra_i``                    ``recip(a_i)``
+``SINR_i``                  ``fp(U_i * ra_i)``
+``s``                       ``llr_scale / 256``, exact
+``k_i``                     ``fp(c_Q * s)``, or +0 when layer ``i`` is erased
+``lambda_i``                ``fp(k_i * ra_i)``
+``beta_i``                  ``min(2^18 - 1, round_half_up(fp(fp(lambda_i * U_i) * e_Q)))``
+=========================== ====================================================================================
+
+``round_half_up`` of a non-negative binary32 value adds one half and truncates. The constants depend on the
+layer's modulation and are binary32 bit patterns:
+
+=========== ============== ============== ============== ==============
+constant    QPSK           16-QAM         64-QAM         256-QAM
+=========== ============== ============== ============== ==============
+``d_Q``     0x3F3504F3     0x3EA1E89B     0x3E1E01B3     0x3D9D130E
+``c_Q``     0x403504F3     0x3FA1E89B     0x3F1E01B3     0x3E9D130E
+``e_Q``     0x3FB504F3     0x3F21E89B     0x3E9E01B3     0x3E1D130E
+``dd_Q``    0x3F000000     0x3DCCCCCD     0x3CC30C31     0x3BC0C0C1
+=========== ============== ============== ============== ==============
+
+``d_Q`` is the binary32 value nearest to ``1/sqrt(2)``, ``1/sqrt(10)``, ``1/sqrt(42)`` and ``1/sqrt(170)``,
+``c_Q = 4 d_Q`` and ``e_Q = 2 d_Q`` (both exact), and ``dd_Q`` is the binary32 value nearest to ``d_Q^2``
+(1/2, 1/10, 1/42, 1/170), used by smo_sinr.
+
+Rows of M
+---------
+
+``M = diag(lambda) A^-1``:
+
+* ``M_ij = scale(B_ij, lambda_i)`` for ``i < j``,
+* ``M_ij = scale(conj(B_ji), lambda_i)`` for ``i > j``,
+* ``M_ii = (fp(lambda_i * a_i), 0)``.
+
+An erased layer has ``lambda_i = 0``, so its row is zero and ``beta_i = 0``.
+
+``em`` is ``14 - Emax``, where ``Emax`` is the largest unbiased exponent over the real and imaginary parts of all
+nonzero ``M_ij``. Then ``max |Re|, |Im|`` times ``2^em`` lies in [2^14, 2^15). When every entry is zero,
+``em = 0``. Each part of ``M16_ij`` is ``M_ij * 2^em`` rounded half away from zero to an integer and saturated to
+``[-32767, 32767]``. Rows and columns at or above ``n`` are zero.
+
+Per-layer statistics
+--------------------
+
+Each PRB gives one statistic per layer ``i < n``: ``sinr = SINR_i``, ``gain = U_i`` and ``inv_diag = a_i``, or all
+three +0 with the erased flag set when the layer is erased.
+
+Scalar service
+--------------
+
+smo_sinr asks smo_ldl for single binary32 operations: ``fp(a * b)``, ``fp(a + b)`` and ``recip(a)`` as defined
+above.
+
+Report arithmetic (smo_sinr)
+----------------------------
+
+Each job slot keeps, per report record ``r``, a binary32 sum ``ssum_r`` (starting at +0), an integer PRB count
+``np_r``, an integer error sum ``esum_r`` and an integer RE count ``nre_r``.
+
+* For each statistic of the record that is not erased, in arrival order: ``ssum_r = fp(ssum_r + sinr)`` and
+  ``np_r = np_r + 1``.
+* For each valid EVM lane of the record: ``esum_r = esum_r + err_sq`` and ``nre_r = nre_r + 1``.
+
+At the end of the job, with ``fp( )`` of an integer the conversion with round to nearest even:
+
+* ``sinr_r = fp(ssum_r * recip(fp(np_r)))``, or +0 when ``np_r = 0``,
+* ``mse_r = fp(fp(fp(esum_r) * dd_Q) * recip(fp(nre_r) * 2^10))``, or +0 when ``nre_r = 0``,
+* ``re_count = nre_r`` and ``prb_count = np_r``,
+
+where ``dd_Q`` is the constant of the record's modulation.
