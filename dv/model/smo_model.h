@@ -21,6 +21,7 @@ int smo_mem_load(const char *path);
 int smo_model_job(int64_t desc_addr, int desc_index_wrap, int precoder_build);
 int smo_model_expect(int64_t addr, unsigned char *v);
 void smo_model_cpl(int handle, int *status, int *detail, int *llr_bytes, int *report_count);
+int smo_model_detail_ok(int handle, int detail);
 int smo_model_job_bytes(int handle);
 int smo_model_stat(int handle, int seq_prb, int layer, int *sinr_bits, int *erased);
 void smo_model_retire(int handle);

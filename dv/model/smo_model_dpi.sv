@@ -15,6 +15,9 @@ package smo_model_dpi;
   import "DPI-C" function void smo_model_cpl(int handle, output int status, output int detail,
                                              output int llr_bytes, output int report_count);
   import "DPI-C" function int smo_model_job_bytes(int handle);
+
+  // 1 if detail is one the job may report (a DESC_ERROR job may name any rule failing in its step)
+  import "DPI-C" function int smo_model_detail_ok(int handle, int detail);
   import "DPI-C" function int smo_model_stat(int handle, int seq_prb, int layer, output int sinr_bits,
                                              output int erased);
   import "DPI-C" function void smo_model_retire(int handle);
