@@ -148,8 +148,8 @@ module smo_top
   // Reset synchronizer
   smo_rst_sync u_rst_sync (
       .clk(clk),
-      .rst_in_n(rst_n),
-      .rst_out_n(rst_sync_n)
+      .rst_n(rst_n),
+      .rst_sync_n(rst_sync_n)
   );
 
   // Job queue and registers
