@@ -101,210 +101,242 @@ static cfloat_t cscale(cfloat_t a, float s) {
   return a;
 }
 
-static cfloat_t csub(cfloat_t a, cfloat_t b) {
-  a.re = fsub(a.re, b.re);
-  a.im = fsub(a.im, b.im);
-  return a;
-}
-
 static cfloat_t cadd(cfloat_t a, cfloat_t b) {
   a.re = fadd(a.re, b.re);
   a.im = fadd(a.im, b.im);
   return a;
 }
 
-static float cnorm(cfloat_t a) { return fadd(fmul(a.re, a.re), fmul(a.im, a.im)); }
 
 /* Reciprocal and reciprocal square root */
 
-static float recip_seed[256];
-static float rsqrt_seed[2][256];
-static int seeds_ready;
+static float recip_table[256];
+static float rsqrt_table[256];
+static int tables_ready;
 
-static void make_seeds(void) {
+/* Nearest integer to sqrt(num / den), found exactly (num <= 2^56, den < 512, so no product overflows) */
+static uint64_t round_sqrt(uint64_t num, uint64_t den) {
+  uint64_t c = (uint64_t)sqrt((double)num / (double)den);
+
+  while ((c + 1) * (c + 1) * den <= num) c++;
+  while (c * c * den > num) c--;
+  if ((2 * c + 1) * (2 * c + 1) * den < 4 * num) c++;
+  return c;
+}
+
+/* Each entry is the binary32 value nearest to the exact seed, a 24-bit mantissa times 2^-24 */
+static void make_tables(void) {
+  uint64_t num = 1ull << 33;
   int i;
 
   for (i = 0; i < 256; i++) {
-    double m = 1.0 + (i + 0.5) / 256.0;
-    recip_seed[i] = (float)(1.0 / m);
-    rsqrt_seed[0][i] = (float)(1.0 / sqrt(m));
-    rsqrt_seed[1][i] = (float)(1.0 / sqrt(2.0 * m));
+    uint64_t den = 513 + 2 * (uint64_t)i;
+    uint64_t mant = num / den;
+    if (2 * (num % den) > den) mant++;
+    recip_table[i] = ldexpf((float)mant, -24);
+    if (i < 128)
+      rsqrt_table[i] = ldexpf((float)round_sqrt(1ull << 56, 257 + 2 * (uint64_t)i), -24);
+    else
+      rsqrt_table[i] = ldexpf((float)round_sqrt(1ull << 55, 257 + 2 * (uint64_t)(i - 128)), -24);
   }
-  seeds_ready = 1;
+  tables_ready = 1;
 }
 
-float smo_recip(float m) {
-  uint32_t bits = float_bits(m);
-  int exponent = (int)((bits >> 23) & 0xFF) - 127;
-  float mant = bits_float((bits & 0x7FFFFF) | 0x3F800000u);
-  float y;
-
-  if (!seeds_ready) make_seeds();
-  y = recip_seed[(bits >> 15) & 0xFF];
-  y = fmul(y, fsub(2.0f, fmul(mant, y)));
-  return flush(ldexpf(y, -exponent));
+float smo_table_entry(int which, int index) {
+  if (!tables_ready) make_tables();
+  return which ? rsqrt_table[index & 255] : recip_table[index & 255];
 }
 
-float smo_rsqrt(float m) {
-  uint32_t bits = float_bits(m);
+float smo_recip(float x) {
+  uint32_t bits = float_bits(x);
   int exponent = (int)((bits >> 23) & 0xFF) - 127;
-  int odd = exponent & 1;
-  float mant = bits_float((bits & 0x7FFFFF) | 0x3F800000u);
-  float y;
+  float m, y0, t, u, y1;
 
-  if (!seeds_ready) make_seeds();
-  if (odd) mant = fmul(mant, 2.0f);
-  y = rsqrt_seed[odd][(bits >> 15) & 0xFF];
-  y = fmul(y, fsub(1.5f, fmul(fmul(fmul(0.5f, mant), y), y)));
-  return flush(ldexpf(y, -((exponent - odd) / 2)));
+  if (!tables_ready) make_tables();
+  if ((bits >> 31) || !((bits >> 23) & 0xFF)) return 0.0f;
+  m = bits_float((bits & 0x7FFFFF) | 0x3F800000u);
+  y0 = recip_table[(bits >> 15) & 0xFF];
+  t = fmul(m, y0);
+  u = fsub(2.0f, t);
+  y1 = fmul(y0, u);
+  return flush(ldexpf(y1, -exponent));
+}
+
+/* Only for f in [1, 4) */
+float smo_rsqrt(float f) {
+  uint32_t bits = float_bits(f);
+  int index = (int)((bits >> 16) & 0x7F) + (f >= 2.0f ? 128 : 0);
+  float h = ldexpf(f, -1);
+  float y0, t, t2, u;
+
+  if (!tables_ready) make_tables();
+  y0 = rsqrt_table[index];
+  t = fmul(y0, y0);
+  t2 = fmul(h, t);
+  u = fsub(1.5f, t2);
+  return fmul(y0, u);
 }
 
 /* Whitening factors */
 
 void smo_whiten_factors(const uint32_t *noise, uint32_t port_mask, smo_whiten_t *out) {
   int k[SMO_PORTS];
-  float f[SMO_PORTS];
+  int64_t big_r[SMO_PORTS];
   int kmin = -1;
   int p;
 
   for (p = 0; p < SMO_PORTS; p++) {
     uint32_t v = noise[p] ? noise[p] : 1;
-    k[p] = (smo_bit_length(v) - 1) / 2;
-    f[p] = ldexpf((float)v, -2 * k[p]);
+    float x, f;
+    int exponent;
+    if (v > 0xFFFFFF00u) v = 0xFFFFFF00u;
+    x = (float)v;
+    exponent = (int)((float_bits(x) >> 23) & 0xFF) - 127;
+    k[p] = exponent / 2;
+    f = ldexpf(x, -2 * k[p]);
+    big_r[p] = (int64_t)ldexp((double)smo_rsqrt(f), 24);
     if ((port_mask >> p) & 1)
       if (kmin < 0 || k[p] < kmin) kmin = k[p];
   }
   out->kmin = kmin < 0 ? 0 : kmin;
   for (p = 0; p < SMO_PORTS; p++) {
-    double w;
+    int shift = k[p] - out->kmin;
+    int64_t w;
     if (!((port_mask >> p) & 1)) {
       out->wp[p] = 0;
       continue;
     }
-    w = floor(ldexp((double)smo_rsqrt(f[p]), 15 - (k[p] - out->kmin)) + 0.5);
-    out->wp[p] = w > 32767.0 ? 32767 : (int32_t)w;
+    w = (big_r[p] + ((int64_t)1 << (8 + shift))) >> (9 + shift);
+    out->wp[p] = (int32_t)(w > 32767 ? 32767 : w);
   }
 }
 
-/* Modulation constants */
+/* Modulation constants: d_Q, c_Q = 4 d_Q, e_Q = 2 d_Q and dd_Q, the value nearest d_Q^2 */
 
-static float half_spacing(int qm) {
-  switch (qm) {
-    case 2: return bits_float(0x3F3504F3u);  /* 1/sqrt(2) */
-    case 4: return bits_float(0x3EA1E89Bu);  /* 1/sqrt(10) */
-    case 6: return bits_float(0x3E1E01B3u);  /* 1/sqrt(42) */
-    default: return bits_float(0x3D9D130Eu); /* 1/sqrt(170) */
-  }
-}
+static int qm_index(int qm) { return qm == 2 ? 0 : qm == 4 ? 1 : qm == 6 ? 2 : 3; }
+
+static const uint32_t d_q_bits[4] = {0x3F3504F3u, 0x3EA1E89Bu, 0x3E1E01B3u, 0x3D9D130Eu};
+static const uint32_t c_q_bits[4] = {0x403504F3u, 0x3FA1E89Bu, 0x3F1E01B3u, 0x3E9D130Eu};
+static const uint32_t e_q_bits[4] = {0x3FB504F3u, 0x3F21E89Bu, 0x3E9E01B3u, 0x3E1D130Eu};
+static const uint32_t dd_q_bits[4] = {0x3F000000u, 0x3DCCCCCDu, 0x3CC30C31u, 0x3BC0C0C1u};
+
+float smo_half_spacing(int qm) { return bits_float(d_q_bits[qm_index(qm)]); }
 
 /* Factorization, scalars and the scaled inverse of one PRB */
 
-void smo_ldl_prb(int layers, const smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *qm,
+void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *qm,
                  uint16_t llr_scale, smo_ldl_out_t *out) {
-  cfloat_t a[SMO_LAYERS][SMO_LAYERS];
-  cfloat_t l[SMO_LAYERS][SMO_LAYERS];
-  cfloat_t x[SMO_LAYERS][SMO_LAYERS];
-  float d[SMO_LAYERS];
-  float r[SMO_LAYERS];
-  float aii[SMO_LAYERS];
-  float u[SMO_LAYERS];
+  cfloat_t s[SMO_LAYERS][SMO_LAYERS];
+  cfloat_t neg[SMO_LAYERS][SMO_LAYERS];
+  cfloat_t z[SMO_LAYERS][SMO_LAYERS];
+  cfloat_t pz[SMO_LAYERS][SMO_LAYERS];
+  cfloat_t b[SMO_LAYERS][SMO_LAYERS];
   cfloat_t m[SMO_LAYERS][SMO_LAYERS];
-  float scale = ldexpf(1.0f, -2 * e);
-  float s = ldexpf((float)llr_scale, -8);
+  float a_diag[SMO_LAYERS];
+  float r[SMO_LAYERS];
+  float scale_2e = ldexpf(1.0f, -2 * e);
+  float llr_s = ldexpf((float)llr_scale, -8);
   float largest = 0.0f;
   int unreliable = -1;
-  int i, j, k;
+  int n = layers;
+  int i, j, k, t;
 
   memset(out, 0, sizeof(*out));
-  memset(l, 0, sizeof(l));
-  memset(x, 0, sizeof(x));
-  out->layers = layers;
+  memset(s, 0, sizeof(s));
+  memset(neg, 0, sizeof(neg));
+  memset(z, 0, sizeof(z));
+  memset(m, 0, sizeof(m));
+  out->layers = n;
 
-  /* A from the Gram matrix */
-  for (i = 0; i < layers; i++)
-    for (j = i; j < layers; j++) {
-      a[i][j].re = fmul((float)gram[i][j].re, scale);
-      a[i][j].im = fmul((float)gram[i][j].im, scale);
-      if (i == j) {
-        a[i][i].re = fadd(a[i][i].re, 1.0f);
-        a[i][i].im = 0.0f;
+  /* Conversion of the Gram entries */
+  for (i = 0; i < n; i++) {
+    a_diag[i] = fadd(fmul((float)gram[i][i].re, scale_2e), 1.0f);
+    s[i][i].re = a_diag[i];
+    for (j = i + 1; j < n; j++) {
+      s[i][j].re = fmul((float)gram[i][j].re, scale_2e);
+      s[i][j].im = fmul((float)gram[i][j].im, scale_2e);
+    }
+  }
+
+  /* LDL^H in place on the upper triangle */
+  for (j = 0; j < n; j++) {
+    float p = s[j][j].re;
+    if (!(fmul(p, 4096.0f) >= a_diag[j]) || p <= 0.0f) unreliable = j;
+    r[j] = smo_recip(p >= 1.0f ? p : 1.0f);
+    for (t = j + 1; t < n; t++) {
+      cfloat_t v = cscale(s[j][t], r[j]);
+      neg[j][t].re = -v.re;
+      neg[j][t].im = -v.im;
+    }
+    for (i = j + 1; i < n; i++)
+      for (t = i; t < n; t++) {
+        s[i][t] = cadd(s[i][t], cmul(cconj(s[j][i]), neg[j][t]));
+        if (t == i) s[i][i].im = 0.0f;
       }
-      a[j][i] = cconj(a[i][j]);
-    }
-
-  /* LDL^H with pivot floor and reliability test */
-  for (j = 0; j < layers; j++) {
-    float dj = a[j][j].re;
-    for (k = 0; k < j; k++) dj = fsub(dj, fmul(cnorm(l[j][k]), d[k]));
-    if (ldexpf(dj, 12) < a[j][j].re) unreliable = j;
-    d[j] = dj < 1.0f ? 1.0f : dj;
-    r[j] = smo_recip(d[j]);
-    l[j][j].re = 1.0f;
-    for (i = j + 1; i < layers; i++) {
-      cfloat_t v = a[i][j];
-      for (k = 0; k < j; k++) v = csub(v, cscale(cmul(l[i][k], cconj(l[j][k])), d[k]));
-      l[i][j] = cscale(v, r[j]);
-    }
   }
 
-  /* X = L^-1 by forward substitution */
-  for (j = 0; j < layers; j++) {
-    x[j][j].re = 1.0f;
-    for (i = j + 1; i < layers; i++) {
-      cfloat_t v = {0.0f, 0.0f};
-      for (k = j; k < i; k++) v = cadd(v, cmul(l[i][k], x[k][j]));
-      x[i][j].re = -v.re;
-      x[i][j].im = -v.im;
+  /* Z, the inverse of L^H */
+  for (t = 0; t < n; t++)
+    for (i = 0; i < t; i++) {
+      cfloat_t v = neg[i][t];
+      for (k = i + 1; k < t; k++) v = cadd(v, cmul(z[i][k], neg[k][t]));
+      z[i][t] = v;
     }
-  }
 
-  /* Inverse diagonal, gain, SINR, LLR scale and spacing */
-  for (i = 0; i < layers; i++) {
-    float ai = 0.0f;
-    float lo, ri, dq;
-    for (k = i; k < layers; k++) ai = fadd(ai, fmul(cnorm(x[k][i]), r[k]));
-    aii[i] = a[i][i].re;
-    lo = smo_recip(aii[i]);
-    if (ai < lo) ai = lo;
+  /* B = Z D^-1 Z^H on and above the diagonal */
+  for (i = 0; i < n; i++) {
+    pz[i][i].re = r[i];
+    pz[i][i].im = 0.0f;
+    for (k = i + 1; k < n; k++) pz[i][k] = cscale(z[i][k], r[k]);
+  }
+  for (i = 0; i < n; i++)
+    for (j = i; j < n; j++) {
+      cfloat_t v = pz[i][j];
+      for (k = j + 1; k < n; k++) v = cadd(v, cmul(pz[i][k], cconj(z[j][k])));
+      b[i][j] = v;
+    }
+
+  /* Per-layer scalars */
+  for (i = 0; i < n; i++) {
+    int q = qm_index(qm[i]);
+    float floor_a = smo_recip(a_diag[i]);
+    float ai = b[i][i].re;
+    float u, ra, kq, product;
+    double rounded;
+    if (ai < floor_a) ai = floor_a;
     if (ai > 1.0f) ai = 1.0f;
-    u[i] = fsub(1.0f, ai);
-    ri = smo_recip(ai);
-    dq = half_spacing(qm[i]);
-    out->a[i] = ai;
+    u = fsub(1.0f, ai);
+    ra = smo_recip(ai);
     out->erased[i] = i <= unreliable;
-    if (out->erased[i]) continue;
-    out->sinr[i] = fmul(u[i], ri);
-    out->lambda[i] = fmul(fmul(fmul(4.0f, dq), s), ri);
-    {
-      float b = fmul(fmul(fmul(2.0f, dq), out->lambda[i]), u[i]);
-      double rb = floor((double)b + 0.5);
-      out->beta[i] = rb > 262143.0 ? 262143u : (uint32_t)rb;
-    }
+    out->a[i] = ai;
+    out->gain[i] = u;
+    out->sinr[i] = fmul(u, ra);
+    kq = out->erased[i] ? 0.0f : fmul(bits_float(c_q_bits[q]), llr_s);
+    out->lambda[i] = fmul(kq, ra);
+    product = fmul(fmul(out->lambda[i], u), bits_float(e_q_bits[q]));
+    rounded = floor((double)product + 0.5);
+    out->beta[i] = rounded > 262143.0 ? 262143u : (uint32_t)rounded;
   }
 
-  /* M = diag(lambda) A^-1 */
-  for (i = 0; i < layers; i++)
-    for (j = 0; j < layers; j++) {
-      cfloat_t v = {0.0f, 0.0f};
-      int k0 = i > j ? i : j;
-      if (out->erased[i]) {
-        m[i][j] = v;
-        continue;
-      }
-      for (k = k0; k < layers; k++) v = cadd(v, cscale(cmul(cconj(x[k][i]), x[k][j]), r[k]));
-      m[i][j] = cscale(v, out->lambda[i]);
+  /* Rows of M and their common exponent */
+  for (i = 0; i < n; i++)
+    for (j = 0; j < n; j++) {
+      if (i < j)
+        m[i][j] = cscale(b[i][j], out->lambda[i]);
+      else if (i > j)
+        m[i][j] = cscale(cconj(b[j][i]), out->lambda[i]);
+      else
+        m[i][i].re = fmul(out->lambda[i], out->a[i]);
       if (fabsf(m[i][j].re) > largest) largest = fabsf(m[i][j].re);
       if (fabsf(m[i][j].im) > largest) largest = fabsf(m[i][j].im);
     }
-
-  /* One exponent for the block */
   if (largest > 0.0f) {
     int exponent;
     frexpf(largest, &exponent);
     out->em = 15 - exponent;
   }
-  for (i = 0; i < layers; i++)
-    for (j = 0; j < layers; j++) {
+  for (i = 0; i < n; i++)
+    for (j = 0; j < n; j++) {
       double re = round((double)ldexpf(m[i][j].re, out->em));
       double im = round((double)ldexpf(m[i][j].im, out->em));
       out->m16[i][j].re = (int64_t)(re > 32767.0 ? 32767.0 : re < -32767.0 ? -32767.0 : re);
@@ -314,7 +346,7 @@ void smo_ldl_prb(int layers, const smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int 
 
 /* Weights of one PRB from M16 and the whitened channel */
 
-void smo_weights_prb(const smo_ldl_out_t *ldl, const smo_whiten_t *whiten, const int16_t hw[SMO_PORTS][SMO_LAYERS][2],
+void smo_weights_prb(const smo_ldl_out_t *ldl, const smo_whiten_t *whiten, int16_t hw[SMO_PORTS][SMO_LAYERS][2],
                      smo_weights_t *out) {
   smo_cint_t wm[SMO_PORTS];
   int layers = ldl->layers;
@@ -424,7 +456,9 @@ int smo_evm_axis(int qm, uint32_t beta, int32_t x) {
   return (int)(q > 63 ? 63 : q);
 }
 
-/* Report means */
+/* Report arithmetic */
+
+float smo_fadd(float a, float b) { return fadd(a, b); }
 
 float smo_report_sinr(float sum, uint32_t count) {
   if (!count) return 0.0f;
@@ -432,7 +466,7 @@ float smo_report_sinr(float sum, uint32_t count) {
 }
 
 float smo_report_mse(uint64_t err_sum, uint32_t re_count, int qm) {
-  float dq = half_spacing(qm);
+  float dd = bits_float(dd_q_bits[qm_index(qm)]);
   if (!re_count) return 0.0f;
-  return fmul(fmul((float)err_sum, fmul(dq, dq)), smo_recip(fmul((float)re_count, 1024.0f)));
+  return fmul(fmul((float)err_sum, dd), smo_recip(ldexpf((float)re_count, 10)));
 }

@@ -31,6 +31,7 @@ typedef struct {
   uint32_t beta[SMO_LAYERS];
   float sinr[SMO_LAYERS];
   float a[SMO_LAYERS];
+  float gain[SMO_LAYERS];
   float lambda[SMO_LAYERS];
   smo_cint_t m16[SMO_LAYERS][SMO_LAYERS];
 } smo_ldl_out_t;
@@ -49,12 +50,15 @@ int smo_bit_length(uint64_t v);
 int smo_tile_exponent(const int16_t *values, int count);
 
 float smo_recip(float m);
-float smo_rsqrt(float m);
+float smo_rsqrt(float f);
+float smo_table_entry(int which, int index);
+float smo_half_spacing(int qm);
+float smo_fadd(float a, float b);
 void smo_whiten_factors(const uint32_t *noise, uint32_t port_mask, smo_whiten_t *out);
 
-void smo_ldl_prb(int layers, const smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *qm,
+void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *qm,
                  uint16_t llr_scale, smo_ldl_out_t *out);
-void smo_weights_prb(const smo_ldl_out_t *ldl, const smo_whiten_t *whiten, const int16_t hw[SMO_PORTS][SMO_LAYERS][2],
+void smo_weights_prb(const smo_ldl_out_t *ldl, const smo_whiten_t *whiten, int16_t hw[SMO_PORTS][SMO_LAYERS][2],
                      smo_weights_t *out);
 
 int smo_llr_axis(int qm, uint32_t beta, int32_t x, int8_t *llr);

@@ -395,11 +395,11 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
         stat->sinr_bits[i] = ldl.erased[i] ? 0 : float_bits(ldl.sinr[i]);
         if (!ldl.erased[i]) {
           record_acc_t *a = &acc[layer[i].record];
-          a->sinr_sum = a->sinr_sum + ldl.sinr[i];
+          a->sinr_sum = smo_fadd(a->sinr_sum, ldl.sinr[i]);
           a->prb_count++;
         }
       }
-      smo_weights_prb(&ldl, &whiten, (const int16_t(*)[SMO_LAYERS][2])hw, &weights);
+      smo_weights_prb(&ldl, &whiten, hw, &weights);
 
       /* Apply, demap and place */
       for (sym = 0; sym < n_symbols; sym++) {

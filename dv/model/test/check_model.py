@@ -2,11 +2,13 @@
 """Checks of the reference model against independent double-precision computations."""
 
 import argparse
+import ctypes
 import itertools
 import math
 import os
 import sys
 import time
+from fractions import Fraction
 
 import numpy as np
 
@@ -276,6 +278,192 @@ def check_validation(model, log):
     return failures == 0
 
 
+def float32_nearest(numerator, denominator_squared=None, denominator=None):
+    """Nearest binary32 in [0.5, 1) to numerator/denominator or to sqrt(numerator/denominator_squared), exactly."""
+    if denominator is not None:
+        scaled = Fraction(numerator * 2 ** 24, denominator)
+        mant = math.floor(scaled + Fraction(1, 2))
+    else:
+        target = Fraction(numerator * 2 ** 48, denominator_squared)
+        mant = math.isqrt(math.floor(target))
+        while (mant + Fraction(1, 2)) ** 2 < target:
+            mant += 1
+    return np.float32(mant / 2 ** 24)
+
+
+def check_tables(model, rng, log):
+    failures = 0
+    model.lib.smo_table_entry.restype = ctypes.c_float
+    model.lib.smo_recip.restype = ctypes.c_float
+    model.lib.smo_recip.argtypes = [ctypes.c_float]
+    model.lib.smo_rsqrt.restype = ctypes.c_float
+    model.lib.smo_rsqrt.argtypes = [ctypes.c_float]
+    for i in range(256):
+        want_recip = float32_nearest(512, denominator=513 + 2 * i)
+        if i < 128:
+            want_rsqrt = float32_nearest(256, denominator_squared=257 + 2 * i)
+        else:
+            want_rsqrt = float32_nearest(128, denominator_squared=257 + 2 * (i - 128))
+        if model.lib.smo_table_entry(0, i) != want_recip or model.lib.smo_table_entry(1, i) != want_rsqrt:
+            failures += 1
+            log("table entry %d differs from the exact seed" % i)
+    worst_recip = 0.0
+    worst_rsqrt = 0.0
+    for x in np.concatenate([rng.uniform(1.0, 2.0, 3000), 2.0 ** rng.uniform(-20, 40, 3000)]):
+        x = float(np.float32(x))
+        y = model.lib.smo_recip(x)
+        # the Newton step lands low; the last rounding may add up to one unit above the exact value
+        error = (y - 1.0 / x) * x
+        worst_recip = max(worst_recip, abs(error))
+        if error > 2.0 ** -22 or abs(error) > 2.0 ** -17:
+            failures += 1
+            log("recip(%r) = %r, relative error %.3g" % (x, y, error))
+    for f in rng.uniform(1.0, 4.0, 3000):
+        f = float(np.float32(f))
+        y = model.lib.smo_rsqrt(f)
+        error = y * math.sqrt(f) - 1.0
+        worst_rsqrt = max(worst_rsqrt, abs(error))
+        if abs(error) > 2.0 ** -16:
+            failures += 1
+            log("rsqrt(%r) = %r, relative error %.3g" % (f, y, error))
+    log("tables and Newton steps: worst relative error recip %.3g, rsqrt %.3g, %d failures" %
+        (worst_recip, worst_rsqrt, failures))
+    return failures == 0
+
+
+class WhitenStruct(ctypes.Structure):
+    _fields_ = [("kmin", ctypes.c_int), ("wp", ctypes.c_int32 * 32)]
+
+
+def check_whitening(model, rng, log):
+    failures = 0
+    for trial in range(300):
+        noise = [int(v) for v in np.minimum(2.0 ** rng.uniform(0, 32, 32), 2 ** 32 - 1)]
+        noise[int(rng.integers(0, 32))] = 0
+        mask = int(rng.integers(0, 2 ** 32)) if trial % 3 else 0xFFFFFFFF
+        out = WhitenStruct()
+        model.lib.smo_whiten_factors((ctypes.c_uint32 * 32)(*noise), ctypes.c_uint32(mask), ctypes.byref(out))
+        enabled = [p for p in range(32) if (mask >> p) & 1]
+        if not enabled:
+            continue
+        v = {p: min(max(noise[p], 1), 0xFFFFFF00) for p in enabled}
+        kmin = min((v[p].bit_length() - 1) // 2 for p in enabled)
+        for p in range(32):
+            if p not in v:
+                want = 0
+            else:
+                want = min(32767.0, 2.0 ** (15 + kmin) / math.sqrt(v[p]))
+            # the factor is within one LSB of the exact one, plus the 2^-17 relative error of the Newton step
+            if abs(out.wp[p] - want) > 1.0 + want * 2.0 ** -16:
+                failures += 1
+                if failures <= 5:
+                    log("whitening port %d var %d: wp %d, exact %.3f" % (p, noise[p], out.wp[p], want))
+        if out.kmin != kmin:
+            failures += 1
+            log("whitening kmin %d, want %d" % (out.kmin, kmin))
+    log("whitening check: %d failures" % failures)
+    return failures == 0
+
+
+def check_identical_columns(model, rng, log):
+    """Two UEs on identical channels: the pivot test must erase both layers, so their LLRs are zero."""
+    ues = [(1, [2]), (1, [2])]
+    job = Job(ues, [(0, 1, [0, 1])], symbol_mask=0x0001)
+    job.write_tables(model)
+    job.write_noise(model, [1] * 32)
+    column = quantize((rng.standard_normal(32) + 1j * rng.standard_normal(32)) * 4000)
+    job.write_channel(model, 0, np.stack([column, column], axis=1))
+    s = qam_map(rng.integers(0, 2, (12, 2, 2)), 2)
+    job.write_iq(model, 0, 0, quantize(s @ np.stack([column, column], axis=1).T))
+    handle = model.job()
+    stats = [model.stat(handle, 0, j) for j in range(2)]
+    llr = model.expect(job.llr_base(0), 24)
+    model.retire(handle)
+    ok = all(erased for _, erased in stats) and not llr.any()
+    log("identical columns: stats %s, LLRs all zero %s" % (stats, not llr.any()))
+    return ok
+
+
+def double_evm(h, variance, y, column, qm):
+    """Quantized EVM samples of one layer from the unbiased MMSE estimate in double."""
+    v = np.maximum(np.asarray(variance, dtype=np.float64), 1.0)
+    hw = h / np.sqrt(v)[:, None]
+    a_inv = np.linalg.inv(hw.conj().T @ hw + np.eye(h.shape[1]))
+    w = a_inv @ hw.conj().T / np.sqrt(v)[None, :]
+    gain = 1.0 - np.real(a_inv[column, column])
+    d_q = 1.0 / math.sqrt({2: 2, 4: 10, 6: 42, 8: 170}[qm])
+    estimate = (y @ w[column]) / gain / d_q
+    top = (1 << (qm // 2)) - 1
+    samples = []
+    for z in estimate:
+        q = []
+        for part in (z.real, z.imag):
+            level = min(top, max(-top, 2 * math.floor(part / 2) + 1))
+            q.append(min(63, math.floor(32 * abs(part - level))))
+        samples.append(q[0] ** 2 + q[1] ** 2)
+    return samples
+
+
+def check_reports(model, rng, log):
+    """Report records against the double-precision SINR of each PRB and EVM samples computed in double."""
+    failures = 0
+    ues = [(2, [4, 4]), (1, [2]), (1, [6]), (1, [8])]
+    groups = [(0, 3, [0, 1]), (4, 2, [2, 1]), (8, 2, [3])]
+    # 16 LSBs per nat keeps beta of the 256-QAM layer near 70, so its integer rounding does not bias the EVM
+    job = Job(ues, groups, symbol_mask=0x0FF0, llr_scale=16 * 256)
+    job.write_tables(model)
+    amplitude = 2000.0
+    variance = np.full(32, round(amplitude ** 2 * 10 ** (-0.5)))
+    job.write_noise(model, variance)
+    channels = {}
+    received = {}
+    for first, count, members in groups:
+        layers = job.group_layers(members)
+        for prb in range(first, first + count):
+            h = random_channel(rng, layers, amplitude)
+            channels[prb] = h
+            job.write_channel(model, prb, h)
+            for sym in job.symbols:
+                s = np.zeros((12, layers), dtype=np.complex128)
+                column = 0
+                for u in members:
+                    for v in range(ues[u][0]):
+                        s[:, column] = qam_map(rng.integers(0, 2, (12, ues[u][1][v])), ues[u][1][v])
+                        column += 1
+                noise = (rng.standard_normal((12, 32)) + 1j * rng.standard_normal((12, 32))) * math.sqrt(
+                    variance[0] / 2)
+                received[(prb, sym)] = quantize(s @ h.T + noise)
+                job.write_iq(model, prb, sym, received[(prb, sym)])
+    handle = model.job()
+    raw = model.expect(0x5000, 16 * 5).astype(np.uint8)
+    records = np.frombuffer(raw.tobytes(), dtype=[("sinr", "<f4"), ("mse", "<f4"), ("re", "<u4"), ("prb", "<u4")])
+    start = [0, 2, 3, 4]
+    for u, (n_layers, qms) in enumerate(ues):
+        for v in range(n_layers):
+            rec = records[start[u] + v]
+            sinrs = []
+            samples = []
+            for first, count, members in groups:
+                if u not in members:
+                    continue
+                column = sum(ues[w][0] for w in members[:members.index(u)]) + v
+                for prb in range(first, first + count):
+                    sinrs.append(reference_sinr(channels[prb], variance, 0xFFFFFFFF)[column])
+                    for sym in job.symbols:
+                        samples += double_evm(channels[prb], variance, received[(prb, sym)], column, qms[v])
+            d_q2 = 1.0 / {2: 2, 4: 10, 6: 42, 8: 170}[qms[v]]
+            want_sinr = float(np.mean(sinrs))
+            want_mse = sum(samples) * d_q2 / (1024.0 * len(samples))
+            ok = rec["prb"] == len(sinrs) and rec["re"] == len(samples)
+            ok = ok and abs(10 * math.log10(rec["sinr"] / want_sinr)) < 0.25
+            ok = ok and abs(rec["mse"] / want_mse - 1.0) < 0.05
+            if not ok:
+                failures += 1
+            log("report ue %d layer %d: sinr %.3f (double %.3f), mse %.5f (double %.5f), prbs %d, res %d" %
+                (u, v, rec["sinr"], want_sinr, rec["mse"], want_mse, rec["prb"], rec["re"]))
+    model.retire(handle)
+    return failures == 0
+
 def check_full_slot(model, rng, log):
     ues = [(8, [8] * 8)]
     job = Job(ues, [(0, 273, [0])], symbol_mask=0x3FFC)
@@ -304,9 +492,13 @@ def main():
     results = {}
     results["llr_unit"] = check_llr_unit(model, rng, print)
     results["evm_unit"] = check_evm_unit(model, rng, print)
+    results["tables"] = check_tables(model, rng, print)
+    results["whitening"] = check_whitening(model, rng, print)
     results["validation"] = check_validation(model, print)
+    results["identical_columns"] = check_identical_columns(model, rng, print)
     results["sinr"] = check_sinr(model, rng, print)
     results["llr_signs"] = check_llr_signs(model, rng, print)
+    results["reports"] = check_reports(model, rng, print)
     if not args.skip_full_slot:
         results["full_slot"] = check_full_slot(model, rng, print)
     failed = [name for name, ok in results.items() if not ok]
