@@ -370,7 +370,7 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
       load_channel(d, prb, layers, h, &eh);
       for (p = 0; p < SMO_PORTS; p++)
         for (j = 0; j < layers; j++) {
-          int64_t hr = (int64_t)h[p][j][0] << eh, hi = (int64_t)h[p][j][1] << eh;
+          int64_t hr = (int64_t)h[p][j][0] * (1 << eh), hi = (int64_t)h[p][j][1] * (1 << eh);
           hw[p][j][0] = (int16_t)smo_sat(smo_rnd(hr * whiten.wp[p], 15), 16);
           hw[p][j][1] = (int16_t)smo_sat(smo_rnd(hi * whiten.wp[p], 15), 16);
         }
@@ -410,8 +410,8 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
         for (k = 0; k < SMO_RE_PER_PRB; k++) {
           int64_t ym[SMO_PORTS][2];
           for (p = 0; p < SMO_PORTS; p++) {
-            ym[p][0] = (int64_t)y[k][p][0] << ey;
-            ym[p][1] = (int64_t)y[k][p][1] << ey;
+            ym[p][0] = (int64_t)y[k][p][0] * (1 << ey);
+            ym[p][1] = (int64_t)y[k][p][1] * (1 << ey);
           }
           for (i = 0; i < layers; i++) {
             const layer_ctx_t *lc = &layer[i];
