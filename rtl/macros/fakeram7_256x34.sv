@@ -1,0 +1,31 @@
+// Simulation model of the ASAP7 fakeram7_256x34 macro, one port without write mask
+module fakeram7_256x34 (
+    input logic clk,
+    input logic ce_in,
+    input logic we_in,
+    input logic [7:0] addr_in,
+    input logic [33:0] wd_in,
+    output logic [33:0] rd_out
+);
+
+  logic [33:0] mem[256];
+
+  // An unknown enable or address spoils the whole array, so that X on the
+  // controls shows up as wrong read data instead of passing unseen.
+  always_ff @(posedge clk) begin
+    if (ce_in === 1'b1 && we_in === 1'b1 && !$isunknown(addr_in)) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in !== 1'b0 && we_in !== 1'b0) begin
+      mem <= '{default: 'x};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ce_in === 1'b1 && we_in === 1'b0) begin
+      rd_out <= mem[addr_in];
+    end else if (ce_in !== 1'b0 && we_in !== 1'b1) begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
