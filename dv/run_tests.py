@@ -1,0 +1,291 @@
+#!/usr/bin/env python3
+"""Run the tests listed in dv/**/tests.list and report one line per test."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+LOG_DIR = ROOT / "build" / "tests"
+DEFAULT_TIMEOUT = 300
+KINDS = ("sim", "script")
+SIM_KEYS = {"files", "top", "seed", "plusargs", "params", "defines", "random_init", "timeout", "expect"}
+SCRIPT_KEYS = {"cmd", "timeout", "expect"}
+PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
+
+# A line that reports a failure. Simulators print "ERROR:", "FATAL:",
+# "%Error" or "Error:"; testbenches print "TEST FAILED".
+FAIL_LINE = re.compile(
+    r"TEST FAILED|%Error|%Fatal|\bERROR\b|\bFATAL\b|(^|\s)Error:|[Aa]ssertion (failed|failure)|AssertFail"
+)
+
+
+class Test:
+    def __init__(self, name, kind, fields, origin):
+        self.name = name
+        self.kind = kind
+        self.fields = fields
+        self.origin = origin
+        self.problem = None
+        self.verdict = None
+        self.reason = ""
+        self.seconds = 0.0
+
+    @property
+    def known_fail(self):
+        return self.problem is None and self.fields.get("expect") == "known-fail"
+
+    @property
+    def timeout(self):
+        return int(self.fields.get("timeout", DEFAULT_TIMEOUT))
+
+
+def parse_list(path):
+    tests = []
+    rel = path.relative_to(ROOT)
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        origin = f"{rel}:{number}"
+        try:
+            words = shlex.split(line, comments=True)
+        except ValueError as error:
+            tests.append(broken(origin, f"cannot split the line: {error}"))
+            continue
+        if not words:
+            continue
+        if len(words) < 2:
+            tests.append(broken(origin, "a test needs a name and a kind"))
+            continue
+        name, kind, rest = words[0], words[1], words[2:]
+        fields = {}
+        test = Test(name, kind, fields, origin)
+        for word in rest:
+            key, equals, value = word.partition("=")
+            if not equals or not key:
+                test.problem = f"field '{word}' is not key=value"
+                break
+            if key in fields:
+                test.problem = f"field '{key}' given twice"
+                break
+            fields[key] = value
+        if test.problem is None:
+            test.problem = check_fields(test)
+        tests.append(test)
+    return tests
+
+
+def broken(origin, problem):
+    test = Test(origin, "?", {}, origin)
+    test.problem = problem
+    return test
+
+
+def check_fields(test):
+    if not re.fullmatch(r"[A-Za-z0-9_.-]+", test.name):
+        return f"name '{test.name}' may hold only letters, digits, '_', '.' and '-'"
+    if test.kind not in KINDS:
+        return f"unknown kind '{test.kind}'"
+    allowed = SIM_KEYS if test.kind == "sim" else SCRIPT_KEYS
+    unknown = sorted(set(test.fields) - allowed)
+    if unknown:
+        return f"unknown field(s) {', '.join(unknown)}"
+    required = ("files", "top") if test.kind == "sim" else ("cmd",)
+    missing = [key for key in required if not test.fields.get(key)]
+    if missing:
+        return f"missing field(s) {', '.join(missing)}"
+    if "expect" in test.fields and test.fields["expect"] != "known-fail":
+        return "expect takes only known-fail"
+    for key in ("timeout", "seed"):
+        if key in test.fields and not test.fields[key].isdigit():
+            return f"{key} must be a whole number"
+    return None
+
+
+def format_pairs(text, template_variable):
+    """Turn 'A=1,B' into the simulator's own words for each pair."""
+    if not text:
+        return ""
+    template = os.environ.get(template_variable)
+    if not template:
+        raise RuntimeError(f"{template_variable} is not set (run the tests through make)")
+    words = []
+    for pair in text.split(","):
+        name, _, value = pair.partition("=")
+        words.append(template.format(name=name, value=value))
+    return " ".join(words)
+
+
+def sim_command(test, workdir, seed_override):
+    template = os.environ.get("SIM_CMD")
+    if not template:
+        raise RuntimeError("SIM_CMD is not set (run the tests through make)")
+    files = ROOT / test.fields["files"]
+    if not files.is_file():
+        raise RuntimeError(f"file list {test.fields['files']} is missing")
+    seed = seed_override if seed_override is not None else test.fields.get("seed", "1")
+    random_init = ""
+    if test.fields.get("random_init"):
+        init_template = os.environ.get("SIM_RANDOM_INIT")
+        if not init_template:
+            raise RuntimeError("SIM_RANDOM_INIT is not set (run the tests through make)")
+        random_init = init_template.format(seed=seed, module=test.fields["random_init"])
+    return template.format(
+        files=shlex.quote(test.fields["files"]),
+        top=test.fields["top"],
+        seed=seed,
+        plusargs=test.fields.get("plusargs", ""),
+        params=format_pairs(test.fields.get("params", ""), "SIM_PARAM"),
+        defines=format_pairs(test.fields.get("defines", ""), "SIM_DEFINE"),
+        random_init=random_init,
+        workdir=shlex.quote(str(workdir)),
+        name=test.name,
+    )
+
+
+def judge(log_text):
+    passed = False
+    for line in log_text.splitlines():
+        if FAIL_LINE.search(line):
+            return f"log reports: {line.strip()[:120]}"
+        if PASS_LINE.match(line):
+            passed = True
+    if not passed:
+        return "no TEST PASSED line"
+    return None
+
+
+def run_one(test, seed_override):
+    start = time.monotonic()
+    log_path = LOG_DIR / f"{test.name}.log"
+    workdir = LOG_DIR / test.name
+    workdir.mkdir(parents=True, exist_ok=True)
+    try:
+        if test.kind == "sim":
+            command = sim_command(test, workdir, seed_override)
+        else:
+            command = test.fields["cmd"]
+    except (RuntimeError, KeyError, ValueError, IndexError) as error:
+        log_path.write_text(f"not run: {error}\n")
+        return "FAIL", f"not run: {error}", time.monotonic() - start
+
+    environment = dict(os.environ, TEST_NAME=test.name, TEST_WORKDIR=str(workdir))
+    header = f"# {test.origin}\n# {command}\n"
+    with open(log_path, "w") as log:
+        log.write(header)
+        log.flush()
+        process = subprocess.Popen(
+            ["bash", "-c", command],
+            cwd=ROOT,
+            stdout=log,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            env=environment,
+            start_new_session=True,
+        )
+        try:
+            code = process.wait(timeout=test.timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "FAIL", f"timed out after {test.timeout} s", time.monotonic() - start
+
+    seconds = time.monotonic() - start
+    text = log_path.read_text(errors="replace")[len(header):]
+    if code != 0:
+        return "FAIL", f"exit code {code}", seconds
+    reason = judge(text)
+    if reason:
+        return "FAIL", reason, seconds
+    return "PASS", "", seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("patterns", nargs="*", help="test names or globs, also comma-separated")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--seed", help="run every simulation with this seed")
+    parser.add_argument("--list", action="store_true", help="list the tests and stop")
+    parser.add_argument("--summary", type=Path, help="also write the closing lines to this file")
+    args = parser.parse_args()
+
+    lists = sorted((ROOT / "dv").glob("**/tests.list"))
+    tests = [test for path in lists for test in parse_list(path)]
+
+    seen = {}
+    for test in tests:
+        if test.name in seen and test.problem is None:
+            test.problem = f"name already used at {seen[test.name]}"
+        seen.setdefault(test.name, test.origin)
+
+    patterns = [word for text in args.patterns for word in text.split(",") if word]
+    if patterns:
+        tests = [t for t in tests if any(fnmatch.fnmatchcase(t.name, p) for p in patterns)]
+
+    if args.list:
+        for test in tests:
+            marker = "  (known-fail)" if test.known_fail else ""
+            print(f"{test.name:40} {test.kind:7} {test.origin}{marker}")
+        return 0
+
+    LOG_DIR.mkdir(parents=True, exist_ok=True)
+    if args.summary and args.summary.exists():
+        args.summary.unlink()
+    if not tests:
+        print("no test matches" if patterns else "no tests listed")
+        print("0 passed, 0 failed")
+        return 1
+
+    print_lock = threading.Lock()
+
+    def report(test):
+        label = test.verdict
+        if test.known_fail:
+            label = "KNOWN-FAIL" if test.verdict == "FAIL" else "PASS*"
+        note = f"  {test.reason}" if test.reason else ""
+        if test.verdict == "FAIL" and test.problem is None:
+            note += f"  (build/tests/{test.name}.log)"
+        if test.known_fail and test.verdict == "PASS":
+            note += "  passes but is marked known-fail"
+        with print_lock:
+            print(f"{label:10} {test.name:40} {test.seconds:7.1f} s{note}", flush=True)
+
+    runnable = []
+    for test in tests:
+        if test.problem:
+            test.verdict, test.reason = "FAIL", f"bad entry at {test.origin}: {test.problem}"
+            report(test)
+        else:
+            runnable.append(test)
+
+    def task(test):
+        # A test that is not run stays FAIL; only a finished run can pass
+        test.verdict = "FAIL"
+        test.verdict, test.reason, test.seconds = run_one(test, args.seed)
+        report(test)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for future in [pool.submit(task, test) for test in runnable]:
+            future.result()
+
+    passed = sum(1 for t in tests if t.verdict == "PASS")
+    failed = sum(1 for t in tests if t.verdict == "FAIL" and not t.known_fail)
+    known_failing = sum(1 for t in tests if t.verdict == "FAIL" and t.known_fail)
+    known_passing = sum(1 for t in tests if t.verdict == "PASS" and t.known_fail)
+    closing = (f"known-fail: {known_failing} still failing, {known_passing} now passing\n"
+               f"{passed} passed, {failed} failed\n")
+    print(closing, end="")
+    if args.summary:
+        args.summary.write_text(closing)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
