@@ -1,0 +1,56 @@
+# Synthesis of one top with gatesyn, run by the synth target of tools/tools.mk
+# Words: top, file list, SDC, output folder, Liberty files, cells not to use,
+# parameters (NAME=VALUE), reset input, threads.
+
+lassign $argv top file_list sdc out_dir libs dont_use params reset threads
+
+foreach lib $libs {
+  read_liberty $lib
+}
+if {[llength $dont_use] > 0} {
+  set_dont_use -quiet $dont_use
+}
+
+# Plain file lists only: one path a line, +incdir+ allowed
+set files {}
+set includes {}
+set list_file [open $file_list]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  if {[string match "+incdir+*" $line]} {
+    foreach dir [lrange [split $line "+"] 2 end] {
+      if {$dir ne ""} {
+        lappend includes -include $dir
+      }
+    }
+    continue
+  }
+  if {[string match "-*" $line]} {
+    error "synth.tcl: $file_list holds '$line', which this script does not take"
+  }
+  lappend files $line
+}
+close $list_file
+
+set rtl_options [list -top $top {*}$includes]
+foreach param $params {
+  lappend rtl_options -parameter $param
+}
+read_rtl {*}$rtl_options {*}$files
+
+set_reset_inputs $reset
+set_design_rules -same_polarity
+set_thread_count $threads
+read_sdc $sdc
+
+synthesize -stages $out_dir/stages
+
+report_results > $out_dir/results.txt
+report_cell_usage > $out_dir/cells.txt
+report_memories > $out_dir/memories.txt
+report_estimate > $out_dir/estimate.txt
+report_checks -path_count 20 > $out_dir/timing.txt
+write_netlist $out_dir/netlist.v

@@ -1,0 +1,166 @@
+#!/usr/bin/env python3
+"""Summary of one gatesyn run of tools/synth.tcl, written to summary.txt."""
+
+import gzip
+import re
+import sys
+from pathlib import Path
+
+MACRO_NAME = re.compile(r"^(fakeram7|fakeregfile)_(\d+)x(\d+)$")
+CONSTANT = re.compile(r"^\d+'[bodh][0-9a-fA-FxXzZ_]+$")
+INSTANCE = re.compile(r"\s*\S+\s*\(")
+
+
+class Missing(Exception):
+    pass
+
+
+def read(path):
+    if path.is_file():
+        return path.read_text(errors="replace")
+    packed = path.with_name(path.name + ".gz")
+    if packed.is_file():
+        with gzip.open(packed, "rt", errors="replace") as handle:
+            return handle.read()
+    raise Missing(f"{path} is missing")
+
+
+def results(out_dir):
+    text = read(out_dir / "results.txt")
+    figures = {}
+    for key in ("cells", "registers", "area", "worst slack"):
+        match = re.search(rf"^{key} (\S+)$", text, re.MULTILINE)
+        if not match:
+            raise Missing(f"results.txt has no '{key}' line")
+        figures[key] = match.group(1)
+    return figures
+
+
+def layout_estimate(out_dir):
+    log = read(out_dir / "synth.log")
+    match = re.search(r"\[FLOW-040\] (.*)$", log, re.MULTILINE)
+    if not match:
+        raise Missing("synth.log has no FLOW-040 note")
+    note = match.group(1)
+    met = re.search(r"is met with (-?[\d.]+) ps to spare", note)
+    missed = re.search(r"is missed by (-?[\d.]+) ps", note)
+    if met:
+        return met.group(1)
+    if missed:
+        return f"-{missed.group(1)}"
+    if "no path is timed" in note:
+        return "none (no path is timed)"
+    raise Missing(f"cannot read the slack in FLOW-040: {note}")
+
+
+def macros(out_dir):
+    """Count macro instances of the flat cell list and their capacity in bits."""
+    text = read(out_dir / "cells.txt")
+    counts = {}
+    for line in text.splitlines():
+        words = line.split()
+        if len(words) == 3 and MACRO_NAME.match(words[2]) and words[0].isdigit():
+            counts[words[2]] = counts.get(words[2], 0) + int(words[0])
+    bits = 0
+    for name, count in counts.items():
+        match = MACRO_NAME.match(name)
+        bits += count * int(match.group(2)) * int(match.group(3))
+    return counts, bits
+
+
+def flop_memories(out_dir):
+    text = read(out_dir / "memories.txt")
+    return [line for line in text.splitlines() if line.strip() and not line.startswith("#")]
+
+
+def balanced(text, start):
+    """Text inside the parentheses that open at text[start], and the index after them."""
+    depth = 0
+    for index in range(start, len(text)):
+        if text[index] == "(":
+            depth += 1
+        elif text[index] == ")":
+            depth -= 1
+            if depth == 0:
+                return text[start + 1:index], index + 1
+    raise Missing("unbalanced parentheses in a stage netlist")
+
+
+def named_items(text):
+    """Map .NAME(value) items of a parameter or port list."""
+    items = {}
+    for match in re.finditer(r"\.(\w+)\s*\(", text):
+        value, _ = balanced(text, match.end() - 1)
+        items.setdefault(match.group(1), value.strip())
+    return items
+
+
+def multipliers(out_dir):
+    """Word-level products with two signal operands, after word-level optimisation."""
+    ladder = read(out_dir / "stages" / "ladder.txt")
+    stage_file = None
+    for line in ladder.splitlines():
+        words = line.split("\t")
+        if len(words) >= 3 and words[0] == "stage" and words[1] == "sums":
+            stage_file = words[2]
+    if stage_file is None:
+        raise Missing("stages/ladder.txt names no 'sums' stage")
+    text = read(out_dir / "stages" / stage_file)
+    shapes = {}
+    for cell in re.finditer(r"\\\$mul\s*#\s*\(", text):
+        parameters, after = balanced(text, cell.end() - 1)
+        instance = INSTANCE.match(text, after)
+        if not instance:
+            raise Missing(f"cannot read a $mul cell in {stage_file}")
+        connections, _ = balanced(text, instance.end() - 1)
+        parameter_values = named_items(parameters)
+        pins = named_items(connections)
+        if "A" not in pins or "B" not in pins:
+            raise Missing(f"a $mul cell in {stage_file} lacks an operand")
+        if CONSTANT.match(pins["A"]) or CONSTANT.match(pins["B"]):
+            continue
+        widths = []
+        for key in ("A_WIDTH", "B_WIDTH"):
+            width = re.match(r"\d+'d(\d+)$", parameter_values.get(key, ""))
+            widths.append(width.group(1) if width else "?")
+        shape = "x".join(widths)
+        shapes[shape] = shapes.get(shape, 0) + 1
+    return shapes
+
+
+def main():
+    out_dir = Path(sys.argv[1])
+    lines = []
+    try:
+        figures = results(out_dir)
+        estimate = layout_estimate(out_dir)
+        macro_counts, macro_bits = macros(out_dir)
+        memories = flop_memories(out_dir)
+        products = multipliers(out_dir)
+    except Missing as problem:
+        print(f"synthesis summary: {problem}", file=sys.stderr)
+        return 1
+
+    lines.append(f"top folder:           {out_dir}")
+    lines.append(f"cells:                {figures['cells']}")
+    lines.append(f"registers:            {figures['registers']}")
+    lines.append(f"area (um2):           {figures['area']}")
+    lines.append(f"worst slack (ps):     {estimate} by the layout estimate, "
+                 f"{figures['worst slack']} with ideal clocks")
+    total_products = sum(products.values())
+    detail = ", ".join(f"{count} of {shape}" for shape, count in sorted(products.items()))
+    lines.append(f"real multipliers:     {total_products}" + (f" ({detail})" if detail else ""))
+    detail = ", ".join(f"{count} {name}" for name, count in sorted(macro_counts.items()))
+    lines.append(f"SRAM macro capacity:  {macro_bits} bits ({macro_bits / 8192:g} KiB)"
+                 + (f" from {detail}" if detail else ""))
+    lines.append(f"flop memories:        {len(memories)}")
+    for memory in memories:
+        lines.append(f"  {memory}")
+    text = "\n".join(lines) + "\n"
+    (out_dir / "summary.txt").write_text(text)
+    print(text, end="")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,24 @@
+# Commands of the simulator, synthesis and equivalence tools, included by the Makefile
+
+# Simulator: the test runner fills in the fields in braces
+SIM_CMD := poppy sim -f {files} --top {top} --seed {seed} {params} {defines} {random_init} {plusargs}
+SIM_PARAM := -pvalue+{name}={value}
+SIM_DEFINE := +define+{name}={value}
+SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
+export SIM_CMD SIM_PARAM SIM_DEFINE SIM_RANDOM_INIT
+
+# Design rule check of one build
+# $(call elab_cmd,top,file list,parameters NAME=VALUE,log)
+elab_cmd = gatesyn lint --top $(1) --rules chip --no-latches --threads $(JOBS) \
+	$(addprefix -G ,$(3)) \
+	$(addprefix --ours ,$(MACRO_MODELS)) \
+	$(addprefix --blackbox ,$(MACRO_NAMES)) \
+	-f $(2) > $(4) 2>&1
+
+# Synthesis of one top into a folder, then its summary
+# $(call synth_cmd,top,file list,parameters NAME=VALUE,folder)
+synth_cmd = gatesyn tools/synth.tcl $(1) $(2) $(SDC) $(4) \
+	"$(SYNTH_LIBS)" "$(DONT_USE_CELLS)" "$(3)" rst_n $(JOBS) > $(4)/synth.log 2>&1 \
+	&& python3 tools/synth_summary.py $(4)
+
+TOOL_VERSIONS_CMD := gatesyn --version; poppy --version; eqcheck --version; laypnr -version
