@@ -1,0 +1,110 @@
+# Sotkamo-MIMO: lint, tests, design rule check and synthesis
+
+SHELL := bash
+.SHELLFLAGS := -eo pipefail -c
+
+JOBS ?= $(shell nproc)
+T ?=
+UNIT ?= smo_top
+BUILD ?= uplink
+
+# Builds of smo_top
+BUILDS := uplink precoder
+LIST_uplink ?= rtl/smo_uplink.f
+LIST_precoder ?= rtl/smo_precoder.f
+PRECODER_uplink := 0
+PRECODER_precoder := 1
+
+MACRO_LIST := rtl/macros/macros.f
+MACRO_MODELS := $(shell cat $(MACRO_LIST))
+MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
+LINT_WAIVERS := rtl/lint_waivers.vlt
+SDC := syn/smo.sdc
+
+# ASAP7 slow corner, RVT cells, macros last
+PLATFORM_DIR := $(FLOW_HOME)/platforms/asap7
+LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+SLOW_LIBS := $(LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_LIBS := $(SLOW_LIBS) $(addprefix $(LIB_DIR)/,$(addsuffix .lib,$(MACRO_NAMES)))
+DONT_USE_CELLS := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
+
+include tools/tools.mk
+
+.SECONDEXPANSION:
+
+.PHONY: all ci lint test elab synth mutants format format-check tool-versions clean
+
+all: lint test elab
+
+ci:
+	status=0; \
+	$(MAKE) --no-print-directory lint || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	$(MAKE) --no-print-directory elab || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
+	exit $$status
+
+# Plain file lists for synthesis and the rule check: no checkers, no macro models
+.PRECIOUS: build/design/%.f
+build/design/%.f: $$(LIST_$$*)
+	@mkdir -p $(@D)
+	grep -v -E '_chk\.sv|rtl/macros/' $< > $@
+
+lint: $(addprefix lint-,$(BUILDS))
+
+# Verilator -Wall covers the shipped RTL. The bound checkers are linted at
+# Verilator's default level, because -Wall counts every "disable iff" as a
+# synchronous use of an asynchronous reset.
+lint-%: build/design/%.f $$(LIST_$$*)
+	@mkdir -p build/lint
+	verilator --lint-only -Wall --top-module smo_top -GPRECODER=$(PRECODER_$*) \
+		$(LINT_WAIVERS) -f $(MACRO_LIST) -f $< > build/lint/$*_verilator.log 2>&1 \
+		|| { cat build/lint/$*_verilator.log; exit 1; }
+	verilator --lint-only --top-module smo_top -GPRECODER=$(PRECODER_$*) \
+		$(LINT_WAIVERS) -f $(MACRO_LIST) -f $(LIST_$*) > build/lint/$*_checkers.log 2>&1 \
+		|| { cat build/lint/$*_checkers.log; exit 1; }
+	slang -Werror --top smo_top -G PRECODER=$(PRECODER_$*) \
+		-f $(MACRO_LIST) -f $(LIST_$*) > build/lint/$*_slang.log 2>&1 \
+		|| { cat build/lint/$*_slang.log; exit 1; }
+	@echo "lint $*: clean"
+
+test:
+	python3 dv/run_tests.py -j $(JOBS) --summary build/tests/summary.txt $(T)
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%: build/design/%.f
+	@mkdir -p build/elab
+	$(call elab_cmd,smo_top,$<,PRECODER=$(PRECODER_$*),build/elab/$*.log) \
+		|| { cat build/elab/$*.log; exit 1; }
+	@echo "elab $*: clean"
+
+SYNTH_DIR := build/synth/$(UNIT)$(if $(filter precoder,$(BUILD)),_precoder)
+
+synth: build/design/$(BUILD).f
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)
+	$(call synth_cmd,$(UNIT),$<,$(if $(filter smo_top,$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR)) \
+		|| { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
+
+mutants:
+	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }
+	python3 dv/mutants/run_mutants.py
+
+format:
+	verible-verilog-format --inplace $(SV_FILES)
+
+format-check:
+	verible-verilog-format --verify $(SV_FILES)
+
+tool-versions:
+	@$(TOOL_VERSIONS_CMD)
+
+clean:
+	rm -rf build
