@@ -1,0 +1,7 @@
+rtl/smo_pkg.sv
+-f rtl/macros/macros.f
+rtl/smo_ram_1r1w.sv
+rtl/smo_fifo.sv
+rtl/smo_demap.sv
+rtl/smo_demap_chk.sv
+dv/units/demap/tb_smo_demap.sv
