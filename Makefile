@@ -36,9 +36,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 include tools/tools.mk
 
-.SECONDEXPANSION:
-
-.PHONY: all ci lint test elab synth mutants format format-check tool-versions clean
+.PHONY: all ci lint test elab synth mutants format format-check tool-versions clean FORCE
 
 all: lint test elab
 
@@ -52,16 +50,17 @@ ci:
 
 # Plain file lists for synthesis and the rule check: no checkers, no macro models
 .PRECIOUS: build/design/%.f
-build/design/%.f: $$(LIST_$$*)
+build/design/%.f: FORCE
+	@test -f "$(LIST_$*)" || { echo "file list '$(LIST_$*)' of build '$*' is missing"; exit 1; }
 	@mkdir -p $(@D)
-	grep -v -E '_chk\.sv|rtl/macros/' $< > $@
+	grep -v -E '_chk\.sv|rtl/macros/' $(LIST_$*) > $@
 
 lint: $(addprefix lint-,$(BUILDS))
 
 # Verilator -Wall covers the shipped RTL. The bound checkers are linted at
 # Verilator's default level, because -Wall counts every "disable iff" as a
 # synchronous use of an asynchronous reset.
-lint-%: build/design/%.f $$(LIST_$$*)
+lint-%: build/design/%.f
 	@mkdir -p build/lint
 	verilator --lint-only -Wall --top-module smo_top -GPRECODER=$(PRECODER_$*) \
 		$(LINT_WAIVERS) -f $(MACRO_LIST) -f $< > build/lint/$*_verilator.log 2>&1 \
@@ -101,7 +100,7 @@ format:
 	verible-verilog-format --inplace $(SV_FILES)
 
 format-check:
-	verible-verilog-format --verify $(SV_FILES)
+	verible-verilog-format --verify --inplace $(SV_FILES)
 
 tool-versions:
 	@$(TOOL_VERSIONS_CMD)
