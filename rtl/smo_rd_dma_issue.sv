@@ -1,0 +1,200 @@
+// Burst issue: merges control reads and planned requests into one ordered
+// request stream, splits each request into bursts of at most one tile that
+// stay inside a 4 KiB page, and issues a burst only when a read ID is free and
+// all its beats are reserved in the reorder buffer.
+module smo_rd_dma_issue
+  import smo_pkg::*;
+  import smo_rd_dma_pkg::*;
+(
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    output logic                                   m_axi_arvalid,
+    input  logic                                   m_axi_arready,
+    output logic            [    SMO_AXI_ID_W-1:0] m_axi_arid,
+    output smo_addr_t                              m_axi_araddr,
+    output logic            [   SMO_AXI_LEN_W-1:0] m_axi_arlen,
+    input  logic                                   jobq_rd_ctl_req_valid,
+    output logic                                   jobq_rd_ctl_req_ready,
+    input  smo_rd_ctl_req_t                        jobq_rd_ctl_req,
+    input  logic                                   plan_issue_req_valid,
+    output logic                                   plan_issue_req_ready,
+    input  smo_rd_req_t                            plan_issue_req,
+    input  logic            [       SMO_SLOTS-1:0] top_issue_drop,
+    output logic                                   issue_rob_meta_valid,
+    input  logic                                   rob_issue_meta_ready,
+    output smo_rd_meta_t                           issue_rob_meta,
+    output logic                                   issue_rob_alloc_valid,
+    output smo_rd_alloc_t                          issue_rob_alloc,
+    input  logic            [SMO_AXI_READ_IDS-1:0] rob_issue_id_busy,
+    input  logic                                   rob_issue_release
+);
+
+  localparam logic [RD_ROB_CNT_W-1:0] ROB_BEATS = RD_ROB_CNT_W'(SMO_ROB_BEATS);
+  localparam logic [RD_BEATS_W-1:0] MAX_BURST = RD_BEATS_W'(RD_MAX_BURST);
+
+  logic                             load_free;
+  logic                             take_ctl;
+  logic                             take_plan;
+  smo_rd_req_t                      ctl_req;
+  smo_rd_req_t                      load_req;
+  logic                             load_dropped;
+  logic                             load_push;
+  logic                             load_burst;
+
+  logic                             cur_valid_q;
+  logic        [RD_BEAT_ADDR_W-1:0] cur_addr_q;
+  logic        [    RD_BEATS_W-1:0] cur_remain_q;
+  smo_slot_t                        cur_slot_q;
+  logic                             cur_data_q;
+
+  logic        [      RD_BEATS_W:0] page_left;
+  logic        [    RD_BEATS_W-1:0] burst_len;
+  logic                             id_avail;
+  logic        [  SMO_AXI_ID_W-1:0] id_free;
+  logic                             ar_free;
+  logic                             fire;
+  logic        [  RD_ROB_IDX_W-1:0] rob_tail_q;
+  logic        [    RD_ROB_IDX_W:0] rob_tail_sum;
+  logic        [  RD_ROB_CNT_W-1:0] rob_free_q;
+
+  // Control read as a request
+  always_comb begin
+    ctl_req = '0;
+    ctl_req.meta.kind = jobq_rd_ctl_req.kind;
+    ctl_req.meta.slot = jobq_rd_ctl_req.slot;
+    ctl_req.meta.beats = RD_BEATS_W'(jobq_rd_ctl_req.beats_m1) + 1'b1;
+    ctl_req.addr = jobq_rd_ctl_req.addr[SMO_AXI_ADDR_W-1:6];
+  end
+
+  // Request intake, control reads first. A request is taken whole, so a
+  // request that has started is finished even after a read error of its
+  // slot. Data requests of a dropped slot that have not started are thrown
+  // away here, and only their command-entry release is kept.
+  assign load_free = !cur_valid_q && rob_issue_meta_ready;
+  assign take_ctl = load_free && jobq_rd_ctl_req_valid;
+  assign take_plan = load_free && !jobq_rd_ctl_req_valid && plan_issue_req_valid;
+  assign jobq_rd_ctl_req_ready = load_free;
+  assign plan_issue_req_ready = load_free && !jobq_rd_ctl_req_valid;
+
+  always_comb begin
+    load_req = take_ctl ? ctl_req : plan_issue_req;
+    load_dropped = take_plan && rd_kind_is_data(plan_issue_req.meta.kind) &&
+        top_issue_drop[plan_issue_req.meta.slot];
+    if (load_dropped) begin
+      load_req.meta.silent = 1'b1;
+      load_req.meta.beats  = '0;
+    end
+  end
+
+  assign load_push = (take_ctl || take_plan) && !(load_dropped && !load_req.meta.retire);
+  assign load_burst = load_push && load_req.meta.beats != '0;
+
+  assign issue_rob_meta_valid = load_push;
+  assign issue_rob_meta = load_req.meta;
+
+  // Burst length: the rest of the request, one tile, or up to the page end
+  assign page_left = 7'd64 - 7'(cur_addr_q[RD_PAGE_BEATS_W-1:0]);
+
+  always_comb begin
+    burst_len = cur_remain_q;
+    if (burst_len > MAX_BURST) begin
+      burst_len = MAX_BURST;
+    end
+    if (7'(burst_len) > page_left) begin
+      burst_len = RD_BEATS_W'(page_left);
+    end
+  end
+
+  // Lowest free read ID
+  always_comb begin
+    id_avail = 1'b0;
+    id_free  = '0;
+    for (int id = SMO_AXI_READ_IDS - 1; id >= 0; id--) begin
+      if (!rob_issue_id_busy[id]) begin
+        id_avail = 1'b1;
+        id_free  = SMO_AXI_ID_W'(id);
+      end
+    end
+  end
+
+  assign ar_free = !m_axi_arvalid || m_axi_arready;
+  assign fire = cur_valid_q && id_avail && ar_free && RD_ROB_CNT_W'(burst_len) <= rob_free_q;
+
+  // Current request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid_q <= 1'b0;
+    end else if (load_burst) begin
+      cur_valid_q <= 1'b1;
+    end else if (fire && burst_len == cur_remain_q) begin
+      cur_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_addr_q   <= '0;
+      cur_remain_q <= '0;
+      cur_slot_q   <= '0;
+      cur_data_q   <= 1'b0;
+    end else if (load_burst) begin
+      cur_addr_q   <= load_req.addr;
+      cur_remain_q <= load_req.meta.beats;
+      cur_slot_q   <= load_req.meta.slot;
+      cur_data_q   <= rd_kind_is_data(load_req.meta.kind);
+    end else if (fire) begin
+      cur_addr_q   <= cur_addr_q + RD_BEAT_ADDR_W'(burst_len);
+      cur_remain_q <= cur_remain_q - burst_len;
+    end
+  end
+
+  // Reorder buffer reservation
+  assign rob_tail_sum = {1'b0, rob_tail_q} + (RD_ROB_IDX_W + 1)'(burst_len);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_tail_q <= '0;
+    end else if (fire) begin
+      rob_tail_q <= rob_tail_sum >= (RD_ROB_IDX_W + 1)'(SMO_ROB_BEATS)
+          ? RD_ROB_IDX_W'(rob_tail_sum - (RD_ROB_IDX_W + 1)'(SMO_ROB_BEATS))
+          : RD_ROB_IDX_W'(rob_tail_sum);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_free_q <= ROB_BEATS;
+    end else if (fire || rob_issue_release) begin
+      rob_free_q <= rob_free_q - (fire ? RD_ROB_CNT_W'(burst_len) : '0)
+          + RD_ROB_CNT_W'(rob_issue_release);
+    end
+  end
+
+  assign issue_rob_alloc_valid = fire;
+  assign issue_rob_alloc.id = id_free;
+  assign issue_rob_alloc.rob_ptr = rob_tail_q;
+  assign issue_rob_alloc.slot = cur_slot_q;
+  assign issue_rob_alloc.data = cur_data_q;
+
+  // Address channel register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_arvalid <= 1'b0;
+    end else if (ar_free) begin
+      m_axi_arvalid <= fire;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axi_arid   <= '0;
+      m_axi_araddr <= '0;
+      m_axi_arlen  <= '0;
+    end else if (fire) begin
+      m_axi_arid   <= id_free;
+      m_axi_araddr <= {cur_addr_q, 6'b0};
+      m_axi_arlen  <= SMO_AXI_LEN_W'(burst_len - 1'b1);
+    end
+  end
+
+endmodule

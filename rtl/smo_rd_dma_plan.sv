@@ -1,0 +1,250 @@
+// Read planner: turns PRB commands into channel, IQ tile and end-of-job
+// requests in release order. The channel of each command is requested at
+// once, and the IQ tiles of a command wait until the channel of the next one
+// (or its end-of-job) has been requested. One request leaves per cycle.
+module smo_rd_dma_plan
+  import smo_pkg::*;
+  import smo_rd_dma_pkg::*;
+(
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            jobq_rd_cmd_valid,
+    output logic                            jobq_rd_cmd_ready,
+    // The planner reads only the addressing fields, the store keeps the rest
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  smo_prb_cmd_t                    jobq_rd_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                            store_plan_free,
+    input  logic         [RD_CMD_IDX_W-1:0] store_plan_idx,
+    output logic                            plan_store_write,
+    input  logic         [   SMO_SLOTS-1:0] top_plan_drop,
+    output logic                            plan_top_take_valid,
+    output smo_slot_t                       plan_top_take_slot,
+    output logic                            plan_top_take_eoj,
+    output logic                            plan_top_eoj_valid,
+    output smo_slot_t                       plan_top_eoj_slot,
+    output logic                            plan_issue_req_valid,
+    input  logic                            plan_issue_req_ready,
+    output smo_rd_req_t                     plan_issue_req
+);
+
+  typedef enum logic [1:0] {
+    PLAN_IDLE,
+    PLAN_CHAN,
+    PLAN_IQ,
+    PLAN_EOJ
+  } plan_state_e;
+
+  plan_state_e                      state_q;
+  logic                             out_free;
+  logic                             take;
+  logic                             discard;
+  logic                             emit;
+  smo_rd_req_t                      emit_req;
+
+  // Command being taken
+  smo_slot_t                        cur_slot_q;
+  logic                             cur_eoj_q;
+  logic                             cur_dropped_q;
+  logic        [  RD_CMD_IDX_W-1:0] cur_idx_q;
+  logic        [RD_BEAT_ADDR_W-1:0] cur_chan_addr_q;
+  logic        [    RD_BEATS_W-1:0] cur_chan_beats_q;
+  logic        [RD_BEAT_ADDR_W-1:0] cur_iq_addr_q;
+  logic        [RD_BEAT_ADDR_W-1:0] cur_iq_stride_q;
+  logic        [   SMO_SYMBOLS-1:0] cur_mask_q;
+
+  // Command whose IQ tiles are due
+  logic                             pend_valid_q;
+  smo_slot_t                        pend_slot_q;
+  logic        [  RD_CMD_IDX_W-1:0] pend_idx_q;
+  logic        [RD_BEAT_ADDR_W-1:0] pend_addr_q;
+  logic        [RD_BEAT_ADDR_W-1:0] pend_stride_q;
+  logic        [   SMO_SYMBOLS-1:0] pend_mask_q;
+  logic        [     SMO_SYM_W-1:0] pend_symbol_q;
+  logic        [     SMO_SYM_W-1:0] pend_data_symbol_q;
+
+  logic                             iq_dropped;
+  logic                             iq_step;
+  logic                             iq_done;
+  logic                             chan_dropped;
+  logic                             promote;
+
+  assign out_free = !plan_issue_req_valid || plan_issue_req_ready;
+
+  // Command intake
+  assign discard = !jobq_rd_cmd.eoj && top_plan_drop[jobq_rd_cmd.slot];
+  assign jobq_rd_cmd_ready = state_q == PLAN_IDLE && (discard || store_plan_free);
+  assign take = jobq_rd_cmd_valid && jobq_rd_cmd_ready && !discard;
+  assign plan_store_write = take;
+
+  assign plan_top_take_valid = take;
+  assign plan_top_take_slot = jobq_rd_cmd.slot;
+  assign plan_top_take_eoj = jobq_rd_cmd.eoj;
+
+  // Request choice per state
+  assign chan_dropped = top_plan_drop[cur_slot_q];
+  assign iq_dropped = top_plan_drop[pend_slot_q] || pend_mask_q == '0;
+  assign iq_done = iq_dropped || pend_mask_q[SMO_SYMBOLS-1:1] == '0;
+  assign iq_step = state_q == PLAN_IQ && (out_free || (!iq_dropped && !pend_mask_q[0]));
+
+  always_comb begin
+    emit = 1'b0;
+    emit_req = '0;
+    emit_req.meta.slot = cur_slot_q;
+    emit_req.meta.cmd_idx = cur_idx_q;
+    unique case (state_q)
+      PLAN_CHAN: begin
+        emit = out_free;
+        emit_req.meta.kind = SMO_RD_CHAN;
+        emit_req.meta.silent = chan_dropped;
+        emit_req.meta.retire = chan_dropped;
+        emit_req.meta.beats = chan_dropped ? '0 : cur_chan_beats_q;
+        emit_req.addr = cur_chan_addr_q;
+      end
+      PLAN_IQ: begin
+        emit = out_free && (iq_dropped || pend_mask_q[0]);
+        emit_req.meta.kind = SMO_RD_IQ;
+        emit_req.meta.slot = pend_slot_q;
+        emit_req.meta.cmd_idx = pend_idx_q;
+        emit_req.meta.silent = iq_dropped;
+        emit_req.meta.retire = iq_done;
+        emit_req.meta.beats = iq_dropped ? '0 : RD_BEATS_W'(SMO_IQ_TILE_BEATS);
+        emit_req.meta.symbol = pend_symbol_q;
+        emit_req.meta.data_symbol = pend_data_symbol_q;
+        emit_req.addr = pend_addr_q;
+      end
+      PLAN_EOJ: begin
+        emit = out_free;
+        emit_req.meta.kind = SMO_RD_EOJ;
+        emit_req.meta.retire = 1'b1;
+      end
+      default: begin
+        emit = 1'b0;
+      end
+    endcase
+  end
+
+  // The command just taken becomes the pending one once the older pending
+  // command has had its IQ tiles requested.
+  assign promote = (state_q == PLAN_CHAN && out_free && !pend_valid_q)
+      || (state_q == PLAN_IQ && iq_step && iq_done && !cur_eoj_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= PLAN_IDLE;
+    end else begin
+      unique case (state_q)
+        PLAN_IDLE: begin
+          if (take) begin
+            state_q <= !jobq_rd_cmd.eoj ? PLAN_CHAN : (pend_valid_q ? PLAN_IQ : PLAN_EOJ);
+          end
+        end
+        PLAN_CHAN: begin
+          if (out_free) begin
+            state_q <= pend_valid_q ? PLAN_IQ : PLAN_IDLE;
+          end
+        end
+        PLAN_IQ: begin
+          if (iq_step && iq_done) begin
+            state_q <= cur_eoj_q ? PLAN_EOJ : PLAN_IDLE;
+          end
+        end
+        PLAN_EOJ: begin
+          if (out_free) begin
+            state_q <= PLAN_IDLE;
+          end
+        end
+        default: state_q <= PLAN_IDLE;
+      endcase
+    end
+  end
+
+  // Taken command
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_slot_q <= '0;
+      cur_eoj_q <= 1'b0;
+      cur_idx_q <= '0;
+      cur_chan_addr_q <= '0;
+      cur_chan_beats_q <= '0;
+      cur_iq_addr_q <= '0;
+      cur_iq_stride_q <= '0;
+      cur_mask_q <= '0;
+    end else if (take) begin
+      cur_slot_q <= jobq_rd_cmd.slot;
+      cur_eoj_q <= jobq_rd_cmd.eoj;
+      cur_idx_q <= store_plan_idx;
+      cur_chan_addr_q <= jobq_rd_cmd.chan_addr[SMO_AXI_ADDR_W-1:6];
+      cur_chan_beats_q <= RD_BEATS_W'({jobq_rd_cmd.n_layers, 1'b0});
+      cur_iq_addr_q <= jobq_rd_cmd.iq_addr[SMO_AXI_ADDR_W-1:6];
+      cur_iq_stride_q <= RD_BEAT_ADDR_W'(jobq_rd_cmd.iq_stride[31:6]);
+      cur_mask_q <= jobq_rd_cmd.symbol_mask;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_dropped_q <= 1'b0;
+    end else if (take) begin
+      cur_dropped_q <= 1'b0;
+    end else if (state_q == PLAN_CHAN && out_free && chan_dropped) begin
+      cur_dropped_q <= 1'b1;
+    end
+  end
+
+  // Pending command and its symbol walk
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_valid_q <= 1'b0;
+    end else if (promote) begin
+      pend_valid_q <= !cur_dropped_q && !(state_q == PLAN_CHAN && chan_dropped);
+    end else if (state_q == PLAN_EOJ && out_free) begin
+      pend_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_slot_q <= '0;
+      pend_idx_q <= '0;
+      pend_addr_q <= '0;
+      pend_stride_q <= '0;
+      pend_mask_q <= '0;
+      pend_symbol_q <= '0;
+      pend_data_symbol_q <= '0;
+    end else if (promote) begin
+      pend_slot_q <= cur_slot_q;
+      pend_idx_q <= cur_idx_q;
+      pend_addr_q <= cur_iq_addr_q;
+      pend_stride_q <= cur_iq_stride_q;
+      pend_mask_q <= cur_mask_q;
+      pend_symbol_q <= '0;
+      pend_data_symbol_q <= '0;
+    end else if (iq_step) begin
+      pend_addr_q <= pend_addr_q + pend_stride_q;
+      pend_mask_q <= pend_mask_q >> 1;
+      pend_symbol_q <= pend_symbol_q + 1'b1;
+      pend_data_symbol_q <= pend_data_symbol_q + SMO_SYM_W'(pend_mask_q[0]);
+    end
+  end
+
+  // End-of-job marks the end of the slot's drop window
+  assign plan_top_eoj_valid = state_q == PLAN_EOJ && out_free;
+  assign plan_top_eoj_slot  = cur_slot_q;
+
+  // Request register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_issue_req_valid <= 1'b0;
+    end else if (out_free) begin
+      plan_issue_req_valid <= emit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_free && emit) begin
+      plan_issue_req <= emit_req;
+    end
+  end
+
+endmodule
