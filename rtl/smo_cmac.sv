@@ -1,13 +1,191 @@
-// Placeholder body: ports only, outputs held at zero until the unit is written
+// Complex-MAC array: 8 rows by 8 columns of CMACs, 256 real 16x16 multipliers.
+// smo_seq issues one operation a cycle with no handshake, and every result
+// comes back at a fixed latency with the tag of its operation. Operand A of
+// CMAC (i, c) is row bus i or one of its four weight registers, operand B is
+// column bus c; rows sum through registered adder trees, and the CMAC
+// accumulators serve the Gram and weight-formation passes.
 module smo_cmac
   import smo_pkg::*;
 (
-    input  logic clk,
-    input  logic rst_n,
-    input  smo_cmac_pkg::smo_cmac_op_t seq_cmac_op,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  smo_cmac_pkg::smo_cmac_op_t  seq_cmac_op,
     output smo_cmac_pkg::smo_cmac_res_t cmac_seq_res
 );
 
-  assign cmac_seq_res = '0;
+  import smo_cmac_pkg::*;
+
+  localparam int unsigned LAST_STAGE = 7;
+
+  typedef struct packed {
+    logic                      valid;
+    smo_cmac_mode_e            mode;
+    logic                      first;
+    logic                      last;
+    logic [SMO_CMAC_REG_W-1:0] reg_sel;
+    logic                      gram_shift;
+  } ctl_t;
+
+  ctl_t ctl_q[1:LAST_STAGE];
+  smo_cmac_tag_t tag_q[1:LAST_STAGE];
+  logic [SMO_CMAC_ROWS-1:0][SMO_CMAC_SHIFT_W-1:0] shift_q[1:4];
+  ctl_t ctl_in;
+  logic op_load;
+  logic op_use_reg;
+
+  smo_cmac_sum_t [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0] sum_s3;
+  smo_cacc_t [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0] acc_s4;
+  smo_cint16_t [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0] white_s4;
+  logic [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0][SMO_CMAC_MAG_W-1:0] mag_s5;
+  smo_cacc_t [SMO_CMAC_ROWS-1:0] row_sum_s7;
+  logic [SMO_CMAC_ROWS-1:0][SMO_CMAC_MAG_W-1:0] row_mag_q;
+  smo_cacc_t [SMO_CMAC_COLS-1:0] gram_q;
+  smo_cint16_t [SMO_CMAC_COLS-1:0] white;
+
+  function automatic logic multiplies(input smo_cmac_mode_e mode);
+    return mode != SMO_CMAC_IDLE && mode != SMO_CMAC_MARK;
+  endfunction
+
+  function automatic logic is_mode(input logic valid, input smo_cmac_mode_e actual,
+                                   input smo_cmac_mode_e mode);
+    return valid && actual == mode;
+  endfunction
+
+  // Operation decode
+  assign ctl_in.valid = seq_cmac_op.valid;
+  assign ctl_in.mode = seq_cmac_op.mode;
+  assign ctl_in.first = seq_cmac_op.first;
+  assign ctl_in.last = seq_cmac_op.last;
+  assign ctl_in.reg_sel = seq_cmac_op.reg_sel;
+  assign ctl_in.gram_shift = seq_cmac_op.gram_shift;
+
+  assign op_load = seq_cmac_op.valid && multiplies(seq_cmac_op.mode);
+  assign op_use_reg = seq_cmac_op.mode == SMO_CMAC_APPLY || seq_cmac_op.mode == SMO_CMAC_WSCALE;
+
+  // Control pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 1; s <= LAST_STAGE; s++) begin
+        ctl_q[s] <= '0;
+      end
+    end else begin
+      ctl_q[1] <= ctl_in;
+      for (int s = 2; s <= LAST_STAGE; s++) begin
+        ctl_q[s] <= ctl_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_cmac_op.valid) begin
+      tag_q[1] <= seq_cmac_op.tag;
+    end
+    for (int s = 2; s <= LAST_STAGE; s++) begin
+      if (ctl_q[s-1].valid) begin
+        tag_q[s] <= tag_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_cmac_op.valid) begin
+      shift_q[1] <= seq_cmac_op.row_shift;
+    end
+    for (int s = 2; s <= 4; s++) begin
+      if (ctl_q[s-1].valid) begin
+        shift_q[s] <= shift_q[s-1];
+      end
+    end
+  end
+
+  // Cells
+  for (genvar i = 0; i < SMO_CMAC_ROWS; i++) begin : g_row
+    for (genvar c = 0; c < SMO_CMAC_COLS; c++) begin : g_col
+      smo_cmac_cell #(
+          .DIAG(i == c)
+      ) u_cell (
+          .clk(clk),
+          .op_load(op_load),
+          .op_use_reg(op_use_reg),
+          .op_reg_sel(seq_cmac_op.reg_sel),
+          .op_row(seq_cmac_op.row_data[i]),
+          .op_col(seq_cmac_op.col_data[c]),
+          .prod_en_s1(ctl_q[1].valid && multiplies(ctl_q[1].mode)),
+          .sum_en_s2(ctl_q[2].valid && multiplies(ctl_q[2].mode)),
+          .conj_a_s2(ctl_q[2].mode == SMO_CMAC_GRAM),
+          .conj_b_s2(ctl_q[2].mode == SMO_CMAC_WSIZE || ctl_q[2].mode == SMO_CMAC_WLOAD),
+          .acc_en_s3(is_mode(
+              ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_GRAM
+          ) || is_mode(
+              ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WSIZE
+          ) || is_mode(
+              ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WLOAD
+          )),
+          .acc_first_s3(ctl_q[3].first),
+          .gram_shift_s3(ctl_q[3].gram_shift),
+          .gram_below((i == SMO_CMAC_ROWS - 1) ? '0 : acc_s4[(i+1)%SMO_CMAC_ROWS][c]),
+          .scale_wr_s3(is_mode(ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WSCALE)),
+          .white_en_s3(is_mode(ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WHITEN)),
+          .reg_sel_s3(ctl_q[3].reg_sel),
+          .load_wr_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WLOAD) && ctl_q[4].last),
+          .size_en_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WSIZE) && ctl_q[4].last),
+          .reg_sel_s4(ctl_q[4].reg_sel),
+          .load_shift_s4(shift_q[4][i]),
+          .sum_s3(sum_s3[i][c]),
+          .acc_s4(acc_s4[i][c]),
+          .white_s4(white_s4[i][c]),
+          .mag_s5(mag_s5[i][c])
+      );
+    end
+
+    // Row tree
+    smo_cmac_tree u_tree (
+        .clk         (clk),
+        .level1_en_s3(is_mode(ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_APPLY)),
+        .level2_en_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_APPLY)),
+        .level3_en_s5(is_mode(ctl_q[5].valid, ctl_q[5].mode, SMO_CMAC_APPLY)),
+        .acc_en_s6   (is_mode(ctl_q[6].valid, ctl_q[6].mode, SMO_CMAC_APPLY)),
+        .acc_first_s6(ctl_q[6].first),
+        .sum_s3      (sum_s3[i]),
+        .row_sum_s7  (row_sum_s7[i])
+    );
+
+    // Row size
+    always_ff @(posedge clk) begin
+      if (is_mode(ctl_q[5].valid, ctl_q[5].mode, SMO_CMAC_WSIZE) && ctl_q[5].last) begin
+        row_mag_q[i] <= mag_s5[i][0] | mag_s5[i][1] | mag_s5[i][2] | mag_s5[i][3] |
+                        mag_s5[i][4] | mag_s5[i][5] | mag_s5[i][6] | mag_s5[i][7];
+      end
+    end
+  end
+
+  // Gram readout from the top row
+  always_ff @(posedge clk) begin
+    if (ctl_q[3].gram_shift) begin
+      gram_q <= acc_s4[0];
+    end
+  end
+
+  for (genvar c = 0; c < SMO_CMAC_COLS; c++) begin : g_white
+    assign white[c] = white_s4[c][c];
+  end
+
+  // Results
+  always_comb begin
+    cmac_seq_res = '0;
+    cmac_seq_res.valid = is_mode(ctl_q[7].valid, ctl_q[7].mode, SMO_CMAC_MARK) ||
+        (is_mode(ctl_q[7].valid, ctl_q[7].mode, SMO_CMAC_APPLY) && ctl_q[7].last);
+    cmac_seq_res.tag = tag_q[7];
+    cmac_seq_res.row_sum = row_sum_s7;
+    cmac_seq_res.white_valid = is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WHITEN);
+    cmac_seq_res.white_tag = tag_q[4];
+    cmac_seq_res.white = white;
+    cmac_seq_res.size_valid = is_mode(ctl_q[6].valid, ctl_q[6].mode, SMO_CMAC_WSIZE) &&
+        ctl_q[6].last;
+    cmac_seq_res.size_tag = tag_q[6];
+    cmac_seq_res.row_mag = row_mag_q;
+    cmac_seq_res.gram_valid = ctl_q[4].gram_shift;
+    cmac_seq_res.gram = gram_q;
+  end
 
 endmodule

@@ -1,0 +1,6 @@
+rtl/smo_pkg.sv
+rtl/smo_cmac_pkg.sv
+rtl/smo_cmac_cell.sv
+rtl/smo_cmac_tree.sv
+rtl/smo_cmac.sv
+dv/units/cmac/tb_smo_cmac.sv
