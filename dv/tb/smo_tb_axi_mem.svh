@@ -1,0 +1,281 @@
+// AXI4 memory subordinate on the block's manager port
+
+typedef class smo_tb_scoreboard;
+
+class smo_tb_rd_burst;
+  longint unsigned addr;
+  int len;
+  int id;
+  int beat;
+  longint unsigned ready_cycle;
+  int err_beat = -1;
+  bit [1:0] err_resp;
+endclass
+
+class smo_tb_wr_burst;
+  longint unsigned addr;
+  int len;
+  int beat;
+  longint unsigned seq;
+  longint unsigned ready_cycle;
+  bit err;
+  bit [1:0] resp;
+  int job_index = -1;
+  smo_tb_region_e region;
+endclass
+
+// Error on bursts that start in [low, high): skip the first `skip` of them, then fail `count`
+class smo_tb_err_rule;
+  longint unsigned low;
+  longint unsigned high;
+  int skip;
+  int count;
+  bit [1:0] resp = SMO_AXI_RESP_SLVERR;
+  int extra_latency;
+  int hits;
+
+  function new(longint unsigned low, longint unsigned high, int skip = 0, int count = 1);
+    this.low = low;
+    this.high = high;
+    this.skip = skip;
+    this.count = count;
+  endfunction
+
+  function bit take(longint unsigned addr);
+    if (addr < low || addr >= high || count == 0) return 0;
+    if (skip > 0) begin
+      skip--;
+      return 0;
+    end
+    count--;
+    hits++;
+    return 1;
+  endfunction
+endclass
+
+class smo_tb_axi_mem;
+  virtual smo_tb_axi_if vif;
+  smo_tb_cfg cfg;
+  smo_tb_rng rng;
+  smo_tb_scoreboard sb;
+
+  smo_tb_err_rule rd_rules[$];
+  smo_tb_err_rule wr_rules[$];
+  bit [SMO_AXI_READ_IDS-1:0] rd_id_stall;
+
+  // Read state
+  smo_tb_rd_burst rd_q[SMO_AXI_READ_IDS][$];
+  int rd_pending;
+  int rd_current = -1;
+  bit r_valid_q;
+  bit ar_ready_q;
+
+  // Write state
+  smo_tb_wr_burst aw_q[$];
+  smo_tb_wr_burst b_q[$];
+  smo_beat_t w_data_q[$];
+  smo_strb_t w_strb_q[$];
+  bit w_last_q[$];
+  bit aw_ready_q;
+  bit w_ready_q;
+  bit b_valid_q;
+  longint unsigned last_b_ready;
+  longint unsigned wr_seq;
+
+  // Statistics
+  longint unsigned reads_accepted;
+  longint unsigned read_beats;
+  longint unsigned writes_accepted;
+  longint unsigned write_beats;
+
+  function new(virtual smo_tb_axi_if vif, smo_tb_cfg cfg, smo_tb_rng rng);
+    this.vif = vif;
+    this.cfg = cfg;
+    this.rng = rng;
+  endfunction
+
+  function void clear();
+    foreach (rd_q[id]) rd_q[id].delete();
+    rd_pending = 0;
+    rd_current = -1;
+    r_valid_q = 0;
+    ar_ready_q = 0;
+    aw_q.delete();
+    b_q.delete();
+    w_data_q.delete();
+    w_strb_q.delete();
+    w_last_q.delete();
+    aw_ready_q = 0;
+    w_ready_q = 0;
+    b_valid_q = 0;
+    last_b_ready = 0;
+  endfunction
+
+  task drive_idle();
+    vif.arready <= 1'b0;
+    vif.rvalid <= 1'b0;
+    vif.rid <= '0;
+    vif.rdata <= '0;
+    vif.rresp <= '0;
+    vif.rlast <= 1'b0;
+    vif.awready <= 1'b0;
+    vif.wready <= 1'b0;
+    vif.bvalid <= 1'b0;
+    vif.bid <= '0;
+    vif.bresp <= '0;
+  endtask
+
+  task run();
+    clear();
+    drive_idle();
+    forever begin
+      @(posedge vif.clk);
+      if (!vif.rst_n) begin
+        if (rd_pending > 0 || aw_q.size() > 0 || b_q.size() > 0 || r_valid_q || b_valid_q)
+          smo_tb_note($sformatf("memory: reset drops %0d reads and %0d writes in flight", rd_pending,
+                                aw_q.size() + b_q.size()));
+        clear();
+        drive_idle();
+        continue;
+      end
+      step_read_address();
+      step_read_data();
+      step_write_address();
+      step_write_data();
+      pair_writes();
+      step_write_response();
+    end
+  endtask
+
+  function void step_read_address();
+    if (ar_ready_q && vif.arvalid) begin
+      smo_tb_rd_burst burst = new();
+      burst.addr = 64'(vif.araddr);
+      burst.len = int'(vif.arlen);
+      burst.id = int'(vif.arid);
+      burst.ready_cycle = smo_tb_cycle + rng.range(cfg.rd_latency_min, cfg.rd_latency_max);
+      foreach (rd_rules[i]) begin
+        if (rd_rules[i].take(burst.addr)) begin
+          burst.err_beat = rng.range(0, burst.len);
+          burst.err_resp = rd_rules[i].resp;
+          burst.ready_cycle += rd_rules[i].extra_latency;
+          break;
+        end
+      end
+      rd_q[burst.id].push_back(burst);
+      rd_pending++;
+      reads_accepted++;
+      sb.on_read_burst(burst.addr, burst.len, burst.id, burst.err_beat >= 0);
+    end
+    ar_ready_q = rng.chance(cfg.arready_pct);
+    vif.arready <= ar_ready_q;
+  endfunction
+
+  function void step_read_data();
+    if (r_valid_q && vif.rready) begin
+      smo_tb_rd_burst burst = rd_q[rd_current][0];
+      read_beats++;
+      burst.beat++;
+      if (burst.beat > burst.len) begin
+        void'(rd_q[rd_current].pop_front());
+        rd_pending--;
+        rd_current = -1;
+      end
+      r_valid_q = 0;
+    end
+    if (!r_valid_q && rd_pending > 0 && rng.chance(cfg.rvalid_pct)) begin
+      int next = -1;
+      if (rd_current >= 0 && rd_q[rd_current].size() > 0 && rd_q[rd_current][0].beat > 0 &&
+          !rng.chance(cfg.interleave_pct))
+        next = rd_current;
+      else begin
+        int ready_ids[$];
+        for (int id = 0; id < SMO_AXI_READ_IDS; id++)
+          if (rd_q[id].size() > 0 && rd_q[id][0].ready_cycle <= smo_tb_cycle && !rd_id_stall[id])
+            ready_ids.push_back(id);
+        if (ready_ids.size() > 0) next = ready_ids[rng.range(0, ready_ids.size() - 1)];
+      end
+      if (next >= 0) begin
+        smo_tb_rd_burst burst = rd_q[next][0];
+        bit [511:0] data;
+        smo_mem_rd_beat(burst.addr + 64 * burst.beat, data);
+        rd_current = next;
+        r_valid_q = 1;
+        vif.rid <= 5'(next);
+        vif.rdata <= data;
+        vif.rresp <= (burst.beat == burst.err_beat) ? burst.err_resp : SMO_AXI_RESP_OKAY;
+        vif.rlast <= (burst.beat == burst.len);
+      end
+    end
+    vif.rvalid <= r_valid_q;
+  endfunction
+
+  function void step_write_address();
+    if (aw_ready_q && vif.awvalid) begin
+      smo_tb_wr_burst burst = new();
+      burst.addr = 64'(vif.awaddr);
+      burst.len = int'(vif.awlen);
+      burst.seq = wr_seq++;
+      burst.resp = SMO_AXI_RESP_OKAY;
+      foreach (wr_rules[i]) begin
+        if (wr_rules[i].take(burst.addr)) begin
+          burst.err = 1;
+          burst.resp = wr_rules[i].resp;
+          break;
+        end
+      end
+      aw_q.push_back(burst);
+      writes_accepted++;
+      sb.on_write_burst(burst);
+    end
+    aw_ready_q = rng.chance(cfg.awready_pct);
+    vif.awready <= aw_ready_q;
+  endfunction
+
+  function void step_write_data();
+    if (w_ready_q && vif.wvalid) begin
+      w_data_q.push_back(vif.wdata);
+      w_strb_q.push_back(vif.wstrb);
+      w_last_q.push_back(vif.wlast);
+      write_beats++;
+    end
+    w_ready_q = rng.chance(cfg.wready_pct);
+    vif.wready <= w_ready_q;
+  endfunction
+
+  // Beats meet their AW in order; the data is stored unless the burst fails
+  function void pair_writes();
+    while (aw_q.size() > 0 && w_data_q.size() > 0) begin
+      smo_tb_wr_burst burst = aw_q[0];
+      longint unsigned addr = (burst.addr & ~64'h3F) + 64 * burst.beat;
+      smo_beat_t data = w_data_q.pop_front();
+      smo_strb_t strb = w_strb_q.pop_front();
+      void'(w_last_q.pop_front());
+      sb.on_write_beat(burst, addr, data, strb);
+      if (!burst.err) smo_mem_wr_beat(addr, data, strb);
+      burst.beat++;
+      if (burst.beat > burst.len) begin
+        longint unsigned ready = smo_tb_cycle + rng.range(cfg.wr_latency_min, cfg.wr_latency_max);
+        void'(aw_q.pop_front());
+        if (ready < last_b_ready) ready = last_b_ready;
+        last_b_ready = ready;
+        burst.ready_cycle = ready;
+        b_q.push_back(burst);
+      end
+    end
+  endfunction
+
+  function void step_write_response();
+    if (b_valid_q && vif.bready) begin
+      smo_tb_wr_burst burst = b_q.pop_front();
+      sb.on_write_response(burst);
+      b_valid_q = 0;
+    end
+    if (!b_valid_q && b_q.size() > 0 && b_q[0].ready_cycle <= smo_tb_cycle && rng.chance(cfg.bvalid_pct)) begin
+      b_valid_q = 1;
+      vif.bid <= '0;
+      vif.bresp <= b_q[0].resp;
+    end
+    vif.bvalid <= b_valid_q;
+  endfunction
+endclass

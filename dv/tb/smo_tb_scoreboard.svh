@@ -1,0 +1,502 @@
+// Scoreboard: expected results from the reference model, checked against the block's memory traffic
+
+class smo_tb_sb_job;
+  smo_tb_job plan;
+  int number;
+  int desc_index;
+  longint unsigned desc_addr;
+  int handle;
+  int slot;
+
+  // Model results at doorbell time, test intent and injected errors
+  int model_status;
+  int model_detail;
+  int model_llr_bytes;
+  int model_report_count;
+  int model_bytes;
+  int intent_status = -1;
+  int intent_detail = -1;
+  int injected_status;
+  bit noise_failed;
+
+  // Observed traffic
+  int reads[10];
+  longint unsigned good_bytes;
+  longint unsigned llr_bytes_seen;
+  longint unsigned report_bytes_seen;
+  int outstanding;
+  bit [63:0] written[longint unsigned];
+  bit stat_seen[int];
+  bit stat_erased[int];
+  bit [31:0] stat_sinr[int];
+  int expected_stats;
+  int prb_seq[int];
+  int prb_group[int];
+  int group_report[$];
+
+  bit entry_seen;
+  bit done;
+  bit [511:0] entry;
+  longint unsigned doorbell_cycle;
+  longint unsigned entry_cycle;
+  longint unsigned done_cycle;
+
+  // Address ranges of the job
+  longint unsigned range_low[$];
+  longint unsigned range_high[$];
+  smo_tb_region_e range_kind[$];
+
+  function void add_range(longint unsigned low, longint unsigned length, smo_tb_region_e kind);
+    if (length == 0) return;
+    range_low.push_back(low);
+    range_high.push_back(low + length);
+    range_kind.push_back(kind);
+  endfunction
+
+  function smo_tb_region_e region_of(longint unsigned addr);
+    foreach (range_low[i]) if (addr >= range_low[i] && addr < range_high[i]) return range_kind[i];
+    return SMO_TB_REGION_NONE;
+  endfunction
+
+  function int expected_status();
+    return smo_tb_status_merge(model_status, injected_status);
+  endfunction
+
+  // Validation stops the reads at the step that failed
+  function bit read_allowed(smo_tb_region_e kind);
+    int rule = model_detail;
+    if (model_status == 5) return kind == SMO_TB_REGION_DESC;
+    if (model_status != 1) begin
+      if (noise_failed && (kind == SMO_TB_REGION_CHAN || kind == SMO_TB_REGION_IQ)) return 0;
+      return 1;
+    end
+    case (kind)
+      SMO_TB_REGION_DESC: return 1;
+      SMO_TB_REGION_UE: return !(rule inside {1, 2, 14, 15, 16, 17});
+      SMO_TB_REGION_GROUP: return rule inside {3, 4, 5, 6, 7, 8, 9, 12};
+      default: return 0;
+    endcase
+  endfunction
+
+  function void build_ranges();
+    smo_tb_job p = plan;
+    int seq = 0;
+    int report_base_index[$];
+    int total = 0;
+    add_range(desc_addr, 64, SMO_TB_REGION_DESC);
+    add_range(p.base(p.ue_base), 64 * ((p.n_ues + 3) / 4), SMO_TB_REGION_UE);
+    add_range(p.base(p.group_base), 64 * ((p.n_groups + 3) / 4), SMO_TB_REGION_GROUP);
+    add_range(p.base(p.noise_base), SMO_NOISE_BYTES, SMO_TB_REGION_NOISE);
+    add_range(p.base(p.chan_base), 64'(SMO_MAX_PRB) * SMO_CHAN_PRB_BYTES, SMO_TB_REGION_CHAN);
+    add_range(p.base(p.iq_base), p.iq_span(), SMO_TB_REGION_IQ);
+    if (model_status inside {1, 5}) return;
+    foreach (p.ues[u]) begin
+      report_base_index.push_back(total);
+      total += p.ues[u].n_layers;
+      add_range(p.base(p.ues[u].llr_base), p.llr_length(u), SMO_TB_REGION_LLR);
+    end
+    add_range(p.base(p.report_base), 16 * total, SMO_TB_REGION_REPORT);
+
+    // PRB order and report index of each (PRB, layer)
+    foreach (p.groups[g]) begin
+      int layers = 0;
+      for (int i = 0; i < p.groups[g].n_ue; i++) begin
+        int u = p.groups[g].ue[i];
+        for (int v = 0; v < p.ues[u].n_layers; v++) group_report.push_back(report_base_index[u] + v);
+        layers += p.ues[u].n_layers;
+      end
+      for (int k = 0; k < 8 - layers; k++) group_report.push_back(-1);
+      for (int prb = p.groups[g].first_prb; prb < p.groups[g].first_prb + p.groups[g].prb_count; prb++) begin
+        prb_seq[prb] = seq++;
+        prb_group[prb] = g;
+        expected_stats += layers;
+      end
+    end
+  endfunction
+endclass
+
+class smo_tb_scoreboard;
+  int precoder_build;
+  smo_tb_sb_job pending[$];
+  smo_tb_sb_job finished[$];
+  int jobs_since_reset;
+
+  // Rings as software set them up
+  longint unsigned desc_base;
+  int desc_log2;
+  longint unsigned cpl_base;
+  int cpl_log2;
+  int cpl_tail_seen;
+  int sw_cpl_head;
+  bit [511:0] cpl_entries[int];
+  bit fatal_seen;
+  bit fatal_expected;
+  int entries_written;
+
+  // SINR monitor
+  int sinr_fd;
+  longint unsigned stats_total;
+
+  // Memory traffic
+  longint unsigned bytes_checked;
+  int cache_index = -1;
+
+  function new(int precoder_build, string sinr_dump_path);
+    this.precoder_build = precoder_build;
+    sinr_fd = $fopen(sinr_dump_path, "w");
+    if (sinr_fd == 0) smo_tb_fail($sformatf("cannot open SINR dump %s", sinr_dump_path));
+    else $fdisplay(sinr_fd, "# job desc_index seq_prb prb layer report_idx erased sinr_hex sinr");
+  endfunction
+
+  function void set_rings(longint unsigned desc_base, int desc_log2, longint unsigned cpl_base, int cpl_log2);
+    this.desc_base = desc_base;
+    this.desc_log2 = desc_log2;
+    this.cpl_base = cpl_base;
+    this.cpl_log2 = cpl_log2;
+    cpl_tail_seen = 0;
+    sw_cpl_head = 0;
+  endfunction
+
+  function void reset();
+    foreach (pending[i]) smo_model_retire(pending[i].handle);
+    pending.delete();
+    jobs_since_reset = 0;
+    cpl_tail_seen = 0;
+    sw_cpl_head = 0;
+    cpl_entries.delete();
+    fatal_seen = 0;
+    fatal_expected = 0;
+    cache_index = -1;
+  endfunction
+
+  // Doorbell: the model takes the job from memory as it is now
+  function smo_tb_sb_job add_job(longint unsigned desc_addr, int desc_index, int intent_status = -1,
+                                 int intent_detail = -1);
+    smo_tb_sb_job job = new();
+    job.plan = new();
+    job.plan.read_from(desc_addr);
+    job.desc_addr = desc_addr;
+    job.desc_index = desc_index;
+    job.number = jobs_since_reset++;
+    job.slot = job.number % SMO_SLOTS;
+    job.intent_status = intent_status;
+    job.intent_detail = intent_detail;
+    job.doorbell_cycle = smo_tb_cycle;
+    job.handle = smo_model_job(longint'(desc_addr), desc_index, precoder_build);
+    if (job.handle < 0) smo_tb_fail($sformatf("model refused job at %h", desc_addr));
+    smo_model_cpl(job.handle, job.model_status, job.model_detail, job.model_llr_bytes, job.model_report_count);
+    job.model_bytes = smo_model_job_bytes(job.handle);
+    if (intent_status >= 0 && (intent_status != job.model_status ||
+                               (intent_detail >= 0 && intent_detail != job.model_detail)))
+      smo_tb_fail($sformatf("model gives %s/%0d for job %0d, the test meant %s/%0d",
+                            smo_tb_status_name(job.model_status), job.model_detail, job.number,
+                            smo_tb_status_name(intent_status), intent_detail));
+    job.build_ranges();
+    pending.push_back(job);
+    cache_index = -1;
+    return job;
+  endfunction
+
+  function int job_at(longint unsigned addr, output smo_tb_region_e kind, input bit want_desc = 0);
+    if (cache_index >= 0 && cache_index < pending.size()) begin
+      kind = pending[cache_index].region_of(addr);
+      if (kind != SMO_TB_REGION_NONE && kind != SMO_TB_REGION_DESC) return cache_index;
+    end
+    foreach (pending[i]) begin
+      kind = pending[i].region_of(addr);
+      if (kind == SMO_TB_REGION_DESC && want_desc && pending[i].reads[SMO_TB_REGION_DESC] > 0) continue;
+      if (kind != SMO_TB_REGION_NONE) begin
+        cache_index = i;
+        return i;
+      end
+    end
+    kind = SMO_TB_REGION_NONE;
+    return -1;
+  endfunction
+
+  function bit in_cpl_ring(longint unsigned addr);
+    return addr >= cpl_base && addr < cpl_base + (64'd64 << cpl_log2);
+  endfunction
+
+  // AR channel
+  function void on_read_burst(longint unsigned addr, int len, int id, bit err);
+    smo_tb_region_e kind;
+    int i = job_at(addr, kind, 1);
+    smo_tb_sb_job job;
+    if (i < 0) begin
+      smo_tb_fail($sformatf("read of %0d beats at %h belongs to no pending job", len + 1, addr));
+      return;
+    end
+    job = pending[i];
+    job.reads[kind] += len + 1;
+    if (smo_tb_verbose)
+      smo_tb_note($sformatf("AR job %0d %s %h len %0d id %0d%s", job.number, kind.name(), addr, len, id, err ? " (error)" : ""));
+    if (!job.read_allowed(kind))
+      smo_tb_fail($sformatf("job %0d (%s detail %0d) reads %s at %h", job.number,
+                            smo_tb_status_name(job.model_status), job.model_detail, kind.name(), addr));
+    if (err) begin
+      case (kind)
+        SMO_TB_REGION_DESC, SMO_TB_REGION_UE, SMO_TB_REGION_GROUP:
+        job.injected_status = smo_tb_status_merge(job.injected_status, 2);
+        default: job.injected_status = smo_tb_status_merge(job.injected_status, 3);
+      endcase
+      if (kind == SMO_TB_REGION_NOISE) job.noise_failed = 1;
+      smo_tb_note($sformatf("memory: read error injected on %s burst at %h of job %0d", kind.name(), addr,
+                            job.number));
+    end
+  endfunction
+
+  // AW channel
+  function void on_write_burst(smo_tb_wr_burst burst);
+    smo_tb_region_e kind;
+    longint unsigned addr = burst.addr & ~64'h3F;
+    int i;
+    if (in_cpl_ring(addr)) begin
+      burst.region = SMO_TB_REGION_CPL;
+      if (burst.err) fatal_expected = 1;
+      foreach (pending[k]) begin
+        if (pending[k].entry_seen) continue;
+        if (pending[k].outstanding != 0)
+          smo_tb_fail($sformatf("completion write of job %0d issued with %0d of its writes unanswered",
+                                pending[k].number, pending[k].outstanding));
+        break;
+      end
+      return;
+    end
+    i = job_at(addr, kind);
+    if (i < 0 || !(kind inside {SMO_TB_REGION_LLR, SMO_TB_REGION_REPORT})) begin
+      smo_tb_fail($sformatf("write burst at %h (%0d beats) outside every LLR buffer, report area and ring",
+                            burst.addr, burst.len + 1));
+      return;
+    end
+    burst.job_index = pending[i].number;
+    if (smo_tb_verbose)
+      smo_tb_note($sformatf("AW job %0d %s %h len %0d%s", pending[i].number, kind.name(), burst.addr, burst.len,
+                            burst.err ? " (error)" : ""));
+    burst.region = kind;
+    pending[i].outstanding++;
+    if (pending[i].entry_seen) smo_tb_fail($sformatf("job %0d writes after its completion entry", pending[i].number));
+    if (burst.err) begin
+      pending[i].injected_status = smo_tb_status_merge(pending[i].injected_status, 4);
+      smo_tb_note($sformatf("memory: write error injected on %s burst at %h of job %0d", kind.name(), burst.addr,
+                            pending[i].number));
+    end
+  endfunction
+
+  function smo_tb_sb_job find_job(int number);
+    foreach (pending[i]) if (pending[i].number == number) return pending[i];
+    return null;
+  endfunction
+
+  // W beat, paired with its AW
+  function void on_write_beat(smo_tb_wr_burst burst, longint unsigned addr, smo_beat_t data, smo_strb_t strb);
+    smo_tb_sb_job job;
+    bit [63:0] mask;
+    if (burst.region == SMO_TB_REGION_CPL) begin
+      check_entry(addr, data, strb, burst.err);
+      return;
+    end
+    job = find_job(burst.job_index);
+    if (job == null) return;
+    mask = job.written.exists(addr) ? job.written[addr] : '0;
+    if ((mask & strb) != 0) smo_tb_fail($sformatf("job %0d writes bytes of beat %h twice (strobes %h)", job.number,
+                                                  addr, mask & strb));
+    job.written[addr] = mask | strb;
+    for (int b = 0; b < 64; b++) begin
+      byte unsigned expected;
+      byte unsigned seen;
+      smo_tb_region_e kind;
+      if (!strb[b]) continue;
+      seen = data[8*b+:8];
+      kind = job.region_of(addr + b);
+      if (kind == SMO_TB_REGION_LLR) job.llr_bytes_seen++;
+      else if (kind == SMO_TB_REGION_REPORT) job.report_bytes_seen++;
+      else begin
+        smo_tb_fail($sformatf("job %0d writes byte %h outside its buffers", job.number, addr + b));
+        continue;
+      end
+      bytes_checked++;
+      if (smo_model_expect(longint'(addr + b), expected) == 0) begin
+        smo_tb_fail($sformatf("job %0d writes byte %h that the model does not expect", job.number, addr + b));
+        continue;
+      end
+      // Reports of a job cut short hold partial means
+      if (kind == SMO_TB_REGION_REPORT && job.injected_status inside {2, 3}) continue;
+      if (seen != expected)
+        smo_tb_fail($sformatf("job %0d %s byte %h is %02h, model %02h", job.number, kind.name(), addr + b, seen,
+                              expected));
+      else job.good_bytes++;
+    end
+  endfunction
+
+  function void on_write_response(smo_tb_wr_burst burst);
+    smo_tb_sb_job job;
+    if (burst.region == SMO_TB_REGION_CPL) begin
+      complete_entry(burst);
+      return;
+    end
+    job = find_job(burst.job_index);
+    if (job == null) return;
+    job.outstanding--;
+  endfunction
+
+  function void check_entry(longint unsigned addr, smo_beat_t data, smo_strb_t strb, bit err);
+    smo_tb_sb_job job = null;
+    int status = int'(data[7:0]);
+    int detail = int'(data[15:8]);
+    int desc_index = int'(data[31:16]);
+    int cycles = int'(data[63:32]);
+    int llr_bytes = int'(data[95:64]);
+    int report_count = int'(data[127:96]);
+    int ring_size = 1 << cpl_log2;
+    int occupancy = (cpl_tail_seen - sw_cpl_head) & (2 * ring_size - 1);
+    int expected;
+    if (fatal_seen) smo_tb_fail("completion entry written after a fatal completion write error");
+    if (strb != '1) smo_tb_fail($sformatf("completion entry at %h written with strobes %h", addr, strb));
+    if (addr != cpl_base + 64 * (cpl_tail_seen & (ring_size - 1)))
+      smo_tb_fail($sformatf("completion entry at %h, expected ring index %0d", addr, cpl_tail_seen & (ring_size - 1)));
+    if (occupancy >= ring_size)
+      smo_tb_fail($sformatf("completion entry written into a full ring (tail %0h head %0h)", cpl_tail_seen,
+                            sw_cpl_head));
+    foreach (pending[i]) begin
+      if (!pending[i].entry_seen) begin
+        job = pending[i];
+        break;
+      end
+    end
+    if (job == null) begin
+      smo_tb_fail($sformatf("completion entry at %h with no job pending", addr));
+      return;
+    end
+    job.entry_seen = 1;
+    job.entry = data;
+    job.entry_cycle = smo_tb_cycle;
+    cpl_entries[cpl_tail_seen] = data;
+    cpl_tail_seen = (cpl_tail_seen + 1) & (2 * ring_size - 1);
+    entries_written++;
+    expected = job.expected_status();
+
+    if (desc_index != job.desc_index)
+      smo_tb_fail($sformatf("job %0d entry desc_index %0h, expected %0h", job.number, desc_index, job.desc_index));
+    if (job.outstanding != 0)
+      smo_tb_fail($sformatf("job %0d entry written with %0d of its writes unanswered", job.number, job.outstanding));
+    if (status != expected)
+      smo_tb_fail($sformatf("job %0d status %s, expected %s", job.number, smo_tb_status_name(status),
+                            smo_tb_status_name(expected)));
+    if (expected inside {1, 5}) begin
+      if (detail != job.model_detail)
+        smo_tb_fail($sformatf("job %0d detail %0d, expected %0d", job.number, detail, job.model_detail));
+    end else if (detail != 0) smo_tb_fail($sformatf("job %0d detail %0d, expected 0", job.number, detail));
+    if (cycles == 0) smo_tb_fail($sformatf("job %0d entry cycles is 0", job.number));
+    if (data[511:128] != '0) smo_tb_fail($sformatf("job %0d entry reserved bytes not zero", job.number));
+
+    // Byte counts
+    if (llr_bytes != int'(job.llr_bytes_seen))
+      smo_tb_fail($sformatf("job %0d llr_bytes %0d, %0d LLR bytes seen on the bus", job.number, llr_bytes,
+                            job.llr_bytes_seen));
+    if (64'(report_count) * 16 != job.report_bytes_seen)
+      smo_tb_fail($sformatf("job %0d report_count %0d, %0d report bytes seen", job.number, report_count,
+                            job.report_bytes_seen));
+    case (expected)
+      0, 4: begin
+        if (llr_bytes != job.model_llr_bytes || report_count != job.model_report_count)
+          smo_tb_fail($sformatf("job %0d llr_bytes %0d report_count %0d, model %0d %0d", job.number, llr_bytes,
+                                report_count, job.model_llr_bytes, job.model_report_count));
+        if (job.good_bytes != 64'(job.model_bytes))
+          smo_tb_fail($sformatf("job %0d wrote %0d correct bytes, model expects %0d", job.number, job.good_bytes,
+                                job.model_bytes));
+        if (job.stat_seen.num() != job.expected_stats)
+          smo_tb_fail($sformatf("job %0d gave %0d SINR stats, expected %0d", job.number, job.stat_seen.num(),
+                                job.expected_stats));
+      end
+      3: begin
+        if (report_count != job.model_report_count)
+          smo_tb_fail($sformatf("job %0d report_count %0d, model %0d", job.number, report_count,
+                                job.model_report_count));
+      end
+      1, 5: begin
+        if (llr_bytes != 0 || report_count != 0)
+          smo_tb_fail($sformatf("job %0d rejected but llr_bytes %0d report_count %0d", job.number, llr_bytes,
+                                report_count));
+      end
+      default: ;
+    endcase
+    smo_tb_note($sformatf("job %0d entry: %s detail %0d llr_bytes %0d reports %0d cycles %0d", job.number,
+                          smo_tb_status_name(status), detail, llr_bytes, report_count, cycles));
+  endfunction
+
+  function void complete_entry(smo_tb_wr_burst burst);
+    smo_tb_sb_job job = null;
+    foreach (pending[i]) begin
+      if (pending[i].entry_seen) begin
+        job = pending[i];
+        pending.delete(i);
+        break;
+      end
+    end
+    cache_index = -1;
+    if (job == null) return;
+    if (burst.resp != SMO_AXI_RESP_OKAY) begin
+      fatal_seen = 1;
+      cpl_tail_seen = (cpl_tail_seen - 1) & ((2 << cpl_log2) - 1);
+      smo_tb_note($sformatf("memory: completion write of job %0d failed", job.number));
+    end
+    job.done = 1;
+    job.done_cycle = smo_tb_cycle;
+    smo_model_retire(job.handle);
+    finished.push_back(job);
+  endfunction
+
+  // SINR statistics stream inside the block
+  function void on_stat(smo_layer_stat_t stat);
+    smo_tb_sb_job job = null;
+    int key;
+    int seq;
+    int sinr_bits;
+    int erased;
+    int report_idx;
+    int group;
+    foreach (pending[i]) begin
+      if (pending[i].slot == int'(stat.slot) && !pending[i].entry_seen) begin
+        job = pending[i];
+        break;
+      end
+    end
+    stats_total++;
+    if (job == null) begin
+      smo_tb_fail($sformatf("SINR stat for slot %0d with no job in it", stat.slot));
+      return;
+    end
+    if (!job.prb_seq.exists(int'(stat.prb))) begin
+      smo_tb_fail($sformatf("job %0d SINR stat for PRB %0d outside its groups", job.number, stat.prb));
+      return;
+    end
+    seq = job.prb_seq[int'(stat.prb)];
+    key = 8 * int'(stat.prb) + int'(stat.layer);
+    if (job.stat_seen.exists(key))
+      smo_tb_fail($sformatf("job %0d SINR stat for PRB %0d layer %0d twice", job.number, stat.prb, stat.layer));
+    job.stat_seen[key] = 1;
+    job.stat_erased[key] = stat.erased;
+    job.stat_sinr[key] = stat.sinr;
+    group = job.prb_group[int'(stat.prb)];
+    group = 8 * group + int'(stat.layer);
+    report_idx = (group < job.group_report.size()) ? job.group_report[group] : -1;
+    if (report_idx != int'(stat.report_idx))
+      smo_tb_fail($sformatf("job %0d PRB %0d layer %0d report_idx %0d, expected %0d", job.number, stat.prb,
+                            stat.layer, stat.report_idx, report_idx));
+    if (smo_model_stat(job.handle, seq, int'(stat.layer), sinr_bits, erased) == 0)
+      smo_tb_fail($sformatf("job %0d: model has no stat for PRB %0d (seq %0d) layer %0d", job.number, stat.prb, seq,
+                            stat.layer));
+    else if (32'(sinr_bits) != stat.sinr || erased != int'(stat.erased))
+      smo_tb_fail($sformatf("job %0d PRB %0d layer %0d SINR %08h erased %0d, model %08h erased %0d", job.number,
+                            stat.prb, stat.layer, stat.sinr, stat.erased, sinr_bits, erased));
+    if (sinr_fd != 0)
+      $fdisplay(sinr_fd, "%0d %04h %0d %0d %0d %0d %0d %08h %g", job.number, job.desc_index, seq, stat.prb,
+                stat.layer, stat.report_idx, stat.erased, stat.sinr, smo_tb_fp32_real(stat.sinr));
+  endfunction
+
+  function void close();
+    if (sinr_fd != 0) $fclose(sinr_fd);
+    sinr_fd = 0;
+  endfunction
+endclass

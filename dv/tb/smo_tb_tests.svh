@@ -1,0 +1,771 @@
+// Top-level tests
+
+localparam bit [15:0] SMO_TB_SLOT_SYMBOLS = 16'h37FB;  // 12 data symbols, DM-RS on 2 and 11
+
+class smo_tb_test;
+  smo_tb_env env;
+  int ok_jobs;
+
+  virtual function void configure(smo_tb_cfg cfg);
+  endfunction
+
+  virtual task run();
+  endtask
+
+  function smo_tb_rng rng();
+    return env.builder.rng;
+  endfunction
+
+  function smo_tb_job_shape shape(int ues_max = 4, int groups_max = 4, int prb_max = 12, int symbols_max = 3,
+                                  int groups_min = 1);
+    smo_tb_job_shape s = new();
+    s.groups_min = groups_min;
+    s.ues_max = ues_max;
+    s.groups_max = groups_max;
+    s.prb_max = prb_max;
+    s.symbols_max = symbols_max;
+    s.srandom(rng().next32());
+    if (!s.randomize()) smo_tb_fail("job shape did not randomize");
+    return s;
+  endfunction
+
+  function smo_tb_job random_job(int ues_max = 4, int groups_max = 4, int prb_max = 12, int symbols_max = 3,
+                                int groups_min = 1);
+    smo_tb_job_shape s = shape(ues_max, groups_max, prb_max, symbols_max, groups_min);
+    smo_tb_job job = env.builder.random_job(s);
+    env.builder.finalize(job, s.junk_fields);
+    env.builder.write(job);
+    return job;
+  endfunction
+
+  function void set_ue(smo_tb_ue ue, int n_layers, int qm[8]);
+    ue.n_layers = n_layers;
+    ue.qm = qm;
+  endfunction
+
+  function void set_group_ues(smo_tb_group group, int n_ue, int ue[8]);
+    group.n_ue = n_ue;
+    group.ue = ue;
+  endfunction
+
+  function smo_tb_job placed(smo_tb_job job);
+    env.builder.finalize(job);
+    env.builder.write(job);
+    return job;
+  endfunction
+endclass
+
+// One PRB, one QPSK layer, plus the register reset values
+class smo_tb_test_smoke extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 40_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job;
+    env.regs.expect_reg(SMO_REG_ID, SMO_ID_VALUE);
+    env.regs.expect_reg(SMO_REG_BUILD, 32'(env.precoder_build));
+    env.regs.expect_reg(SMO_REG_STATUS, 32'h1);
+    env.init_block();
+    job = placed(env.builder.simple_job(5, 1, 1, 2, SMO_TB_SLOT_SYMBOLS));
+    env.submit(job, 0);
+    env.wait_completed(1);
+  endtask
+endclass
+
+// Several random small jobs under random backpressure
+class smo_tb_test_random extends smo_tb_test;
+  int jobs = 6;
+  int backpressure = 70;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    void'($value$plusargs("jobs=%d", jobs));
+    void'($value$plusargs("backpressure=%d", backpressure));
+    cfg.backpressure(backpressure);
+    cfg.watchdog_cycles = 60_000 + 40_000 * jobs;
+  endfunction
+
+  virtual task run();
+    env.init_block();
+    for (int i = 0; i < jobs; i++) begin
+      env.submit(random_job(), 0);
+      if (rng().chance(30)) env.regs.wait_cycles(rng().range(0, 3000));
+    end
+    env.wait_completed(jobs);
+  endtask
+endclass
+
+// Full slot: 273 PRBs, 12 data symbols, 8 layers of 256-QAM, as one UE or eight
+class smo_tb_test_full_slot extends smo_tb_test;
+  int ues = 1;
+  localparam int unsigned CYCLE_LIMIT = 220_000;
+  localparam int unsigned ARRAY_PERCENT = 65;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    void'($value$plusargs("ues=%d", ues));
+    cfg.watchdog_cycles = 600_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job = env.builder.simple_job(0, SMO_MAX_PRB, 8, 8, SMO_TB_SLOT_SYMBOLS);
+    bit [31:0] array_cycles;
+    bit [31:0] busy_cycles;
+    longint unsigned doorbell_cycle;
+    longint unsigned cycles;
+    real array_share;
+    if (ues == 8) begin
+      job.ues.delete();
+      for (int u = 0; u < 8; u++) begin
+        smo_tb_ue ue = new();
+        ue.n_layers = 1;
+        ue.qm = '{8, 0, 0, 0, 0, 0, 0, 0};
+        job.ues.push_back(ue);
+        job.groups[0].ue[u] = u;
+      end
+      job.groups[0].n_ue = 8;
+    end
+    for (int p = 0; p < 32; p++) begin
+      job.chan_shift[p] = 3;
+      job.iq_shift[p] = 1;
+      job.noise[p] = 32'(rng().range(200, 800));
+    end
+    job.llr_scale = 16'h0200;
+    void'(placed(job));
+    env.init_block();
+    env.regs.wr(SMO_REG_PERF_CTRL, 32'h1);
+    env.submit(job, 0);
+    doorbell_cycle = smo_tb_cycle;
+    env.wait_completed(1);
+    cycles = env.irq_rise_cycle - doorbell_cycle;
+    env.regs.rd(SMO_REG_PERF_ARRAY, array_cycles);
+    env.regs.rd(SMO_REG_PERF_BUSY, busy_cycles);
+    array_share = 100.0 * real'(array_cycles) / real'(cycles);
+    $display("PERF full_slot ues=%0d doorbell_to_irq=%0d cycles (limit %0d) PERF_ARRAY=%0d PERF_BUSY=%0d array=%.1f%% (limit %0d%%)",
+             ues, cycles, CYCLE_LIMIT, array_cycles, busy_cycles, array_share, ARRAY_PERCENT);
+    if (cycles > CYCLE_LIMIT) smo_tb_fail($sformatf("full slot took %0d cycles, limit %0d", cycles, CYCLE_LIMIT));
+    if (array_share < real'(ARRAY_PERCENT))
+      smo_tb_fail($sformatf("array busy %.1f%% of the job, limit %0d%%", array_share, ARRAY_PERCENT));
+  endtask
+endclass
+
+// Two UEs whose channel columns are identical, with the smallest noise: both layers must be erased
+class smo_tb_test_identical_columns extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 60_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job = env.builder.simple_job(10, 3, 1, 4, 16'h0011);
+    smo_tb_ue second = new();
+    smo_tb_sb_job sb_job;
+    second.n_layers = 1;
+    second.qm = '{4, 0, 0, 0, 0, 0, 0, 0};
+    job.ues.push_back(second);
+    job.groups[0].n_ue = 2;
+    job.groups[0].ue[1] = 1;
+    job.identical_columns = 2;
+    for (int p = 0; p < 32; p++) begin
+      job.noise[p] = 1;
+      job.chan_shift[p] = 0;
+    end
+    void'(placed(job));
+    env.init_block();
+    env.queue_job(job, 0, -1, sb_job);
+    env.doorbell();
+    env.wait_completed(1);
+    foreach (sb_job.stat_erased[key])
+      if (!sb_job.stat_erased[key]) smo_tb_fail($sformatf("identical columns: PRB %0d layer %0d not erased", key / 8, key % 8));
+    if (sb_job.stat_erased.num() != 6) smo_tb_fail($sformatf("identical columns: %0d stats seen, expected 6", sb_job.stat_erased.num()));
+    for (int u = 0; u < 2; u++) begin
+      longint unsigned base = job.base(job.ues[u].llr_base);
+      for (longint unsigned i = 0; i < job.llr_length(u); i++)
+        if (smo_mem_rd8(base + i) != 0) begin
+          smo_tb_fail($sformatf("identical columns: UE %0d LLR byte %0d is %0d, erased layers give 0", u, i, smo_mem_rd8(base + i)));
+          break;
+        end
+    end
+  endtask
+endclass
+
+// A 1-layer QPSK group beside an 8-layer group mixing QPSK and 256-QAM in one RE
+class smo_tb_test_mixed_groups extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 80_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job = env.builder.simple_job(20, 2, 1, 2, 16'h0C06);
+    smo_tb_group wide = new();
+    int qm_a[8] = '{2, 8, 2, 8, 0, 0, 0, 0};
+    int qm_b[8] = '{8, 2, 4, 6, 0, 0, 0, 0};
+    for (int k = 0; k < 2; k++) begin
+      smo_tb_ue ue = new();
+      ue.n_layers = 4;
+      if (k == 0) ue.qm = qm_a;
+      else ue.qm = qm_b;
+      job.ues.push_back(ue);
+    end
+    wide.first_prb = 22;
+    wide.prb_count = 3;
+    wide.n_ue = 2;
+    wide.ue = '{1, 2, 0, 0, 0, 0, 0, 0};
+    job.groups.push_back(wide);
+    void'(placed(job));
+    env.init_block();
+    env.submit(job, 0);
+    env.wait_completed(1);
+  endtask
+endclass
+
+// An all-zero port beside a full-scale one
+class smo_tb_test_zero_port extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 60_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job = env.builder.simple_job(100, 4, 4, 6, 16'h0104);
+    job.zero_ports = 32'h0000_0001;
+    job.full_ports = 32'h0000_0002;
+    job.noise[0] = 0;
+    void'(placed(job));
+    env.init_block();
+    env.submit(job, 0);
+    env.wait_completed(1);
+  endtask
+endclass
+
+// Small rings that wrap several times, doorbells back to back
+class smo_tb_test_ring_wrap extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 200_000;
+    cfg.fast_memory();
+  endfunction
+
+  virtual task run();
+    int jobs = 11;
+    env.desc_log2 = 2;
+    env.cpl_log2 = 1;
+    env.init_block();
+    for (int i = 0; i < jobs; i++) begin
+      smo_tb_sb_job sb_job;
+      env.queue_job(random_job(2, 2, 3, 1), 0, -1, sb_job);
+      env.doorbell();
+    end
+    env.wait_completed(jobs);
+  endtask
+endclass
+
+// Two jobs on one doorbell with multi-beat group tables, then a 64-group job
+class smo_tb_test_multi_group extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 300_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_sb_job sb_job;
+    smo_tb_job big;
+    env.init_block();
+    for (int i = 0; i < 2; i++) env.queue_job(random_job(6, 9, 14, 1, 5), 0, -1, sb_job);
+    env.doorbell();
+    big = env.builder.simple_job(0, 1, 1, 2, 16'h0100);
+    big.groups.delete();
+    for (int g = 0; g < 64; g++) begin
+      smo_tb_group group = new();
+      group.first_prb = 4 * g + rng().range(0, 2);
+      group.prb_count = 1;
+      group.n_ue = 1;
+      group.ue = '{0, 0, 0, 0, 0, 0, 0, 0};
+      big.groups.push_back(group);
+    end
+    set_ue(big.ues[0], 2, '{4, 2, 0, 0, 0, 0, 0, 0});
+    void'(placed(big));
+    env.queue_job(big, 0, -1, sb_job);
+    env.doorbell();
+    env.wait_completed(3);
+  endtask
+endclass
+
+// One validation rule broken per test; DESC_ERROR with its detail, no data read, nothing written
+class smo_tb_test_desc_rule extends smo_tb_test;
+  int rule = 1;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    void'($value$plusargs("rule=%d", rule));
+    cfg.watchdog_cycles = 60_000;
+  endfunction
+
+  function smo_tb_job base_job();
+    smo_tb_job job = env.builder.simple_job(8, 4, 2, 4, 16'h0101);
+    smo_tb_ue other = new();
+    smo_tb_group group = new();
+    other.n_layers = 3;
+    other.qm = '{2, 6, 8, 0, 0, 0, 0, 0};
+    job.ues.push_back(other);
+    group.first_prb = 20;
+    group.prb_count = 2;
+    group.n_ue = 2;
+    group.ue = '{1, 0, 0, 0, 0, 0, 0, 0};
+    job.groups.push_back(group);
+    env.builder.finalize(job);
+    return job;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job = base_job();
+    smo_tb_job good = base_job();
+    int status = 1;
+    int detail = rule;
+    case (rule)
+      0: begin
+        job.mode = 8'h01;
+        status = 5;
+        detail = 1;
+      end
+      1: job.n_groups = rng().chance(50) ? 0 : 65;
+      2: job.n_ues = rng().chance(50) ? 0 : 33;
+      3: job.groups[1].prb_count = 0;
+      4: job.groups[0].n_ue = 0;
+      5: begin
+        job.groups[1].first_prb = 10;
+        job.groups[0].first_prb = 8;
+      end
+      6: begin
+        job.groups[1].first_prb = 272;
+        job.groups[1].prb_count = 2;
+      end
+      7: job.groups[1].ue[1] = 2;
+      8: job.groups[1].ue[1] = 1;
+      9: begin
+        set_ue(job.ues[1], 7, '{2, 4, 6, 8, 2, 4, 6, 0});
+      end
+      10: begin
+        set_ue(job.ues[0], rng().chance(50) ? 0 : 9, '{4, 4, 4, 4, 4, 4, 4, 4});
+      end
+      11: job.ues[1].qm[2] = rng().chance(50) ? 3 : 0;
+      12: job.ues[1].prb_total = 7;
+      13: begin
+        job.ues.delete();
+        for (int u = 0; u < 9; u++) begin
+          smo_tb_ue ue = new();
+          ue.n_layers = 8;
+          ue.qm = '{2, 2, 2, 2, 2, 2, 2, 2};
+          ue.llr_base = 64'h0000_5B00_0000_0000;
+          job.ues.push_back(ue);
+        end
+        job.ues[0].prb_total = 4;
+        job.ues[1].prb_total = 2;
+        set_group_ues(job.groups[0], 1, '{0, 0, 0, 0, 0, 0, 0, 0});
+        set_group_ues(job.groups[1], 1, '{1, 0, 0, 0, 0, 0, 0, 0});
+        job.n_ues = 9;
+      end
+      14: begin
+        job.mode = 8'h14;
+        job.omega = 0;
+      end
+      15: begin
+        job.mode = rng().chance(50) ? 8'h04 : 8'h54;
+        job.omega = 8'd128;
+      end
+      16: job.symbol_mask = 16'hC000;
+      17: job.mode = rng().chance(50) ? 8'h02 : 8'h03;
+      default: smo_tb_fail($sformatf("no such rule %0d", rule));
+    endcase
+    job.write_tables();
+    env.builder.write(good);
+    env.init_block();
+    env.submit(job, status, detail);
+    env.submit(good, 0);
+    env.wait_completed(2);
+    if (env.sb.finished.size() >= 1) begin
+      smo_tb_sb_job rejected = env.sb.finished[0];
+      if (rejected.reads[SMO_TB_REGION_NOISE] + rejected.reads[SMO_TB_REGION_CHAN] + rejected.reads[SMO_TB_REGION_IQ] != 0)
+        smo_tb_fail("rejected job read data");
+    end
+  endtask
+endclass
+
+// Read error in the middle of a job's data; the next job is unaffected
+class smo_tb_test_read_error extends smo_tb_test;
+  bit slow;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    slow = $test$plusargs("slow");
+    cfg.watchdog_cycles = 300_000;
+    if (slow) begin
+      cfg.rd_latency_min = 700;
+      cfg.rd_latency_max = 1400;
+      cfg.rvalid_pct = 60;
+      cfg.wr_latency_min = 5;
+      cfg.wr_latency_max = 20;
+    end
+  endfunction
+
+  virtual task run();
+    smo_tb_job first = env.builder.simple_job(30, 12, 4, 6, 16'h0410);
+    smo_tb_job second;
+    smo_tb_job third;
+    smo_tb_err_rule rule;
+    void'(placed(first));
+    second = random_job(3, 3, 8, 2);
+    third = random_job(3, 3, 8, 2);
+    rule = new(first.base(first.iq_base), first.base(first.iq_base) + first.iq_span(), rng().range(6, 14), 1);
+    if (slow) rule.extra_latency = 600;
+    env.mem.rd_rules.push_back(rule);
+    env.init_block();
+    env.submit(first, 0);
+    env.submit(second, 0);
+    if (slow) env.submit(third, 0);
+    env.wait_completed(slow ? 3 : 2);
+    if (rule.hits != 1) smo_tb_fail("the read error was never injected");
+    if (env.sb.finished.size() > 0 && env.sb.finished[0].entry[7:0] != 8'd3)
+      smo_tb_fail("the failing job did not end with READ_ERR");
+  endtask
+endclass
+
+// Read errors on descriptor, UE table, group table (both passes) and noise
+class smo_tb_test_fetch_error extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 300_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job jobs[6];
+    smo_tb_err_rule rule;
+    longint unsigned desc_addr;
+    for (int i = 0; i < 6; i++) jobs[i] = random_job(5, 6, 12, 2);
+    env.init_block();
+
+    // Descriptor of job 0
+    desc_addr = env.desc_base;
+    rule = new(desc_addr, desc_addr + 64, 0, 1);
+    env.mem.rd_rules.push_back(rule);
+    // UE table of job 1, validation pass and second pass of the group table of jobs 2 and 3
+    rule = new(jobs[1].base(jobs[1].ue_base), jobs[1].base(jobs[1].ue_base) + 64, 0, 1);
+    env.mem.rd_rules.push_back(rule);
+    rule = new(jobs[2].base(jobs[2].group_base), jobs[2].base(jobs[2].group_base) + 64, 0, 1);
+    env.mem.rd_rules.push_back(rule);
+    rule = new(jobs[3].base(jobs[3].group_base), jobs[3].base(jobs[3].group_base) + 64, 1, 1);
+    env.mem.rd_rules.push_back(rule);
+    // Noise of job 4
+    rule = new(jobs[4].base(jobs[4].noise_base), jobs[4].base(jobs[4].noise_base) + 128, 0, 1);
+    env.mem.rd_rules.push_back(rule);
+    for (int i = 0; i < 6; i++) env.submit(jobs[i], 0);
+    env.wait_completed(6);
+    foreach (env.mem.rd_rules[i])
+      if (env.mem.rd_rules[i].hits != 1) smo_tb_fail($sformatf("read error rule %0d never hit", i));
+  endtask
+endclass
+
+// Write errors on an LLR burst and on a report burst
+class smo_tb_test_write_error extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 300_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job jobs[3];
+    smo_tb_err_rule rule;
+    for (int i = 0; i < 3; i++) jobs[i] = random_job(3, 3, 8, 2);
+    rule = new(jobs[0].base(jobs[0].ues[0].llr_base), jobs[0].base(jobs[0].ues[0].llr_base) + jobs[0].llr_length(0), 1, 1);
+    env.mem.wr_rules.push_back(rule);
+    rule = new(jobs[1].base(jobs[1].report_base), jobs[1].base(jobs[1].report_base) + 16 * jobs[1].total_layers(), 0, 1);
+    env.mem.wr_rules.push_back(rule);
+    env.init_block();
+    for (int i = 0; i < 3; i++) env.submit(jobs[i], 0);
+    env.wait_completed(3);
+    foreach (env.mem.wr_rules[i])
+      if (env.mem.wr_rules[i].hits != 1) smo_tb_fail($sformatf("write error rule %0d never hit", i));
+  endtask
+endclass
+
+// Completion ring of two entries left unread: the block must wait, then resume
+class smo_tb_test_cpl_full extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 300_000;
+    cfg.fast_memory();
+  endfunction
+
+  virtual task run();
+    bit [31:0] tail;
+    int jobs = 5;
+    env.cpl_log2 = 1;
+    env.init_block(1, 4'h0);
+    env.service_enabled = 0;
+    for (int i = 0; i < jobs; i++) env.submit(random_job(2, 2, 3, 1), 0);
+    env.regs.wait_cycles(30_000);
+    env.regs.rd(SMO_REG_CPL_TAIL, tail);
+    if (tail != 32'h0001_0000) smo_tb_fail($sformatf("CPL_TAIL %08h with a full ring of two, expected 00010000", tail));
+    if (env.sb.entries_written != 2) smo_tb_fail($sformatf("%0d entries written into a ring of two", env.sb.entries_written));
+    env.set_irq_enable(4'hF);
+    env.service_enabled = 1;
+    env.wait_completed(jobs);
+  endtask
+endclass
+
+// Completion write error: HALTED and FATAL, nothing fetched or completed after it
+class smo_tb_test_cpl_write_error extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 200_000;
+    cfg.fast_memory();
+  endfunction
+
+  virtual task run();
+    smo_tb_err_rule rule;
+    bit [31:0] status;
+    env.init_block();
+    rule = new(env.cpl_base + 64, env.cpl_base + 128, 0, 1);
+    env.mem.wr_rules.push_back(rule);
+    for (int i = 0; i < 4; i++) env.submit(random_job(2, 2, 3, 1), 0);
+    env.wait_completed(1);
+    env.regs.wait_cycles(40_000);
+    env.regs.rd(SMO_REG_STATUS, status);
+    if (!status[1]) smo_tb_fail($sformatf("STATUS %08h after a completion write error, HALTED expected", status));
+    if (!(env.irq_status_seen[3])) smo_tb_fail("FATAL never raised");
+    if (env.completed != 1) smo_tb_fail($sformatf("%0d completions reached software, expected 1", env.completed));
+    env.regs.expect_reg(SMO_REG_CPL_TAIL, 32'h1);
+    env.reset_block(10, 1);
+    env.init_block();
+    env.completed = 0;
+    env.submit(random_job(2, 2, 3, 1), 0);
+    env.wait_completed(1);
+  endtask
+endclass
+
+// Reset in the middle of traffic, an access in the first cycle after it, then a clean job
+class smo_tb_test_reset_traffic extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 200_000;
+    cfg.backpressure(80);
+  endfunction
+
+  virtual task run();
+    env.init_block();
+    for (int i = 0; i < 3; i++) env.submit(random_job(4, 4, 10, 3), 0);
+    env.regs.wait_cycles(rng().range(3000, 9000));
+    env.reset_block(rng().range(1, 20), 1);
+    env.regs.expect_reg(SMO_REG_STATUS, 32'h1);
+    env.regs.expect_reg(SMO_REG_DESC_HEAD, 32'h0);
+    env.regs.expect_reg(SMO_REG_IRQ_STATUS, 32'h0);
+    env.init_block();
+    env.completed = 0;
+    env.submit(random_job(), 0);
+    env.submit(random_job(), 0);
+    env.wait_completed(2);
+  endtask
+endclass
+
+// Register map: reset values, access rules, unmapped offsets
+class smo_tb_test_regs extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 20_000;
+    cfg.axil_delay_max = 3;
+    cfg.axil_ready_delay_max = 3;
+  endfunction
+
+  virtual task run();
+    bit [31:0] data;
+    bit [1:0] resp;
+    bit [11:0] rw_regs[4] = '{SMO_REG_DESC_BASE_LO, SMO_REG_DESC_BASE_HI, SMO_REG_CPL_BASE_LO, SMO_REG_CPL_BASE_HI};
+    bit [31:0] rw_masks[4] = '{32'hFFFF_FFC0, 32'h0000_FFFF, 32'hFFFF_FFC0, 32'h0000_FFFF};
+    bit [11:0] zero_regs[] = '{SMO_REG_CTRL, SMO_REG_DESC_BASE_LO, SMO_REG_DESC_BASE_HI, SMO_REG_DESC_SIZE,
+                               SMO_REG_DESC_TAIL, SMO_REG_DESC_HEAD, SMO_REG_CPL_BASE_LO, SMO_REG_CPL_BASE_HI,
+                               SMO_REG_CPL_SIZE, SMO_REG_CPL_TAIL, SMO_REG_CPL_HEAD, SMO_REG_IRQ_STATUS,
+                               SMO_REG_IRQ_ENABLE, SMO_REG_IRQ_CLEAR, SMO_REG_ERR_LOG, SMO_REG_PERF_BUSY,
+                               SMO_REG_PERF_ARRAY};
+    env.regs.expect_reg(SMO_REG_ID, SMO_ID_VALUE);
+    env.regs.expect_reg(SMO_REG_BUILD, 32'(env.precoder_build));
+    env.regs.expect_reg(SMO_REG_STATUS, 32'h1);
+    foreach (zero_regs[i]) env.regs.expect_reg(zero_regs[i], 32'h0);
+
+    // Writable fields
+    foreach (rw_regs[i]) begin
+      bit [31:0] value = rng().next32();
+      env.regs.wr(rw_regs[i], value);
+      env.regs.expect_reg(rw_regs[i], value & rw_masks[i]);
+    end
+    env.regs.wr(SMO_REG_DESC_SIZE, 32'h3);
+    env.regs.expect_reg(SMO_REG_DESC_SIZE, 32'h3, 32'hF);
+    env.regs.wr(SMO_REG_IRQ_ENABLE, 32'hF);
+    env.regs.expect_reg(SMO_REG_IRQ_ENABLE, 32'hF, 32'hF);
+    env.regs.wr(SMO_REG_IRQ_ENABLE, 32'h0);
+
+    // Read-only registers keep their value
+    env.regs.wr(SMO_REG_ID, 32'h0);
+    env.regs.expect_reg(SMO_REG_ID, SMO_ID_VALUE);
+
+    // Unmapped offsets: SLVERR, reads return 0
+    for (int k = 0; k < 6; k++) begin
+      bit [11:0] addr = 12'h100 + 12'(4 * rng().range(0, 900));
+      env.regs.read(addr, data, resp);
+      if (resp != SMO_AXI_RESP_SLVERR || data != 0)
+        smo_tb_fail($sformatf("unmapped read %03h gave %08h resp %0d", addr, data, resp));
+      env.regs.write(addr, rng().next32(), resp);
+      if (resp != SMO_AXI_RESP_SLVERR) smo_tb_fail($sformatf("unmapped write %03h resp %0d", addr, resp));
+    end
+
+    // Ring registers ignore writes while enabled
+    env.regs.wr(SMO_REG_CTRL, 32'h1);
+    env.regs.wr(SMO_REG_DESC_SIZE, 32'h5);
+    env.regs.expect_reg(SMO_REG_DESC_SIZE, 32'h3, 32'hF);
+    env.regs.wr(SMO_REG_CTRL, 32'h0);
+    env.regs.expect_reg(SMO_REG_CTRL, 32'h0);
+  endtask
+endclass
+
+// Doorbells and CPL_HEAD writes outside the ring rules
+class smo_tb_test_ring_error extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 40_000;
+  endfunction
+
+  task expect_ring_error(string what);
+    bit [31:0] status;
+    env.regs.rd(SMO_REG_IRQ_STATUS, status);
+    if (!status[SMO_IRQ_RING_ERROR]) smo_tb_fail($sformatf("%s did not set RING_ERROR", what));
+    env.regs.wr(SMO_REG_IRQ_CLEAR, 32'h4);
+    env.regs.expect_reg(SMO_REG_IRQ_STATUS, 32'h0, 32'h4);
+  endtask
+
+  virtual task run();
+    env.desc_log2 = 2;
+    env.init_block(0, 4'h0);
+    env.regs.wr(SMO_REG_DESC_TAIL, 32'h0000_0004);
+    expect_ring_error("doorbell index beyond the ring");
+    env.regs.wr(SMO_REG_DESC_TAIL, 32'h0001_0001);
+    expect_ring_error("doorbell past the ring size");
+    env.regs.expect_reg(SMO_REG_DESC_TAIL, 32'h0);
+    env.regs.wr(SMO_REG_CPL_HEAD, 32'h0000_0001);
+    expect_ring_error("CPL_HEAD ahead of CPL_TAIL");
+    env.regs.expect_reg(SMO_REG_CPL_HEAD, 32'h0);
+    env.regs.wr(SMO_REG_DESC_TAIL, 32'h0000_0000);
+    env.regs.expect_reg(SMO_REG_IRQ_STATUS, 32'h0, 32'h4);
+    env.set_irq_enable(4'h4);
+    env.service_enabled = 0;
+    env.regs.wr(SMO_REG_DESC_TAIL, 32'h0000_0007);
+    env.regs.wait_cycles(4);
+    if (env.axil_vif.irq !== 1'b1) smo_tb_fail("irq low with RING_ERROR enabled");
+    expect_ring_error("doorbell index 7 in a ring of four");
+    env.regs.wait_cycles(4);
+    if (env.axil_vif.irq !== 1'b0) smo_tb_fail("irq high after RING_ERROR cleared");
+    env.set_irq_enable(4'hF);
+    env.service_enabled = 1;
+    env.regs.wr(SMO_REG_CTRL, 32'h1);
+    env.submit(random_job(2, 2, 3, 1), 0);
+    env.wait_completed(1);
+  endtask
+endclass
+
+// NumPy-generated case image with its sidecar
+class smo_tb_test_case extends smo_tb_test;
+  string image;
+  int jobs;
+  int expect_status[int];
+  int expect_detail[int];
+
+  virtual function void configure(smo_tb_cfg cfg);
+    if (!$value$plusargs("case=%s", image)) smo_tb_fail("+case=IMAGE missing");
+    cfg.watchdog_cycles = 600_000;
+    void'($value$plusargs("watchdog=%d", cfg.watchdog_cycles));
+  endfunction
+
+  function bit read_sidecar(string path);
+    int fd = $fopen(path, "r");
+    string line;
+    string key;
+    longint unsigned value;
+    int index;
+    int status;
+    int detail;
+    if (fd == 0) return 0;
+    while ($fgets(line, fd) > 0) begin
+      if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
+      if ($sscanf(line, "expect %d %d %d", index, status, detail) == 3) begin
+        expect_status[index] = status;
+        expect_detail[index] = detail;
+      end else if ($sscanf(line, "%s %h", key, value) == 2) begin
+        case (key)
+          "desc_base": env.desc_base = value;
+          "desc_size_log2": env.desc_log2 = int'(value);
+          "cpl_base": env.cpl_base = value;
+          "cpl_size_log2": env.cpl_log2 = int'(value);
+          "jobs": jobs = int'(value);
+          default: smo_tb_fail($sformatf("sidecar %s: unknown key %s", path, key));
+        endcase
+      end else smo_tb_fail($sformatf("sidecar %s: cannot parse '%s'", path, line));
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+
+  virtual task run();
+    int loaded;
+    smo_tb_sb_job sb_job;
+    if (image.len() == 0) return;
+    loaded = smo_mem_load(image);
+    if (loaded < 0) begin
+      smo_tb_fail($sformatf("case image %s did not load", image));
+      return;
+    end
+    if (!read_sidecar({image, ".txt"})) begin
+      smo_tb_fail($sformatf("sidecar %s.txt missing", image));
+      return;
+    end
+    smo_tb_note($sformatf("case %s: %0d bytes, %0d jobs", image, loaded, jobs));
+    if (jobs < 1 || jobs > (1 << env.desc_log2)) begin
+      smo_tb_fail($sformatf("case %s: %0d jobs do not fit the ring", image, jobs));
+      return;
+    end
+    env.init_block();
+    for (int i = 0; i < jobs; i++) begin
+      sb_job = env.sb.add_job(env.desc_base + 64 * i, i, expect_status.exists(i) ? expect_status[i] : -1,
+                              expect_detail.exists(i) ? expect_detail[i] : -1);
+      env.desc_tail++;
+    end
+    env.doorbell();
+    env.wait_completed(jobs);
+  endtask
+endclass
+
+// Choose the test by name
+function automatic smo_tb_test smo_tb_make_test(string name);
+  smo_tb_test_smoke smoke;
+  smo_tb_test_random random;
+  smo_tb_test_full_slot full_slot;
+  smo_tb_test_identical_columns identical_columns;
+  smo_tb_test_mixed_groups mixed_groups;
+  smo_tb_test_zero_port zero_port;
+  smo_tb_test_ring_wrap ring_wrap;
+  smo_tb_test_multi_group multi_group;
+  smo_tb_test_desc_rule desc_rule;
+  smo_tb_test_read_error read_error;
+  smo_tb_test_fetch_error fetch_error;
+  smo_tb_test_write_error write_error;
+  smo_tb_test_cpl_full cpl_full;
+  smo_tb_test_cpl_write_error cpl_write_error;
+  smo_tb_test_reset_traffic reset_traffic;
+  smo_tb_test_regs regs;
+  smo_tb_test_ring_error ring_error;
+  smo_tb_test_case case_image;
+  case (name)
+    "smoke": begin smoke = new(); return smoke; end
+    "random": begin random = new(); return random; end
+    "full_slot": begin full_slot = new(); return full_slot; end
+    "identical_columns": begin identical_columns = new(); return identical_columns; end
+    "mixed_groups": begin mixed_groups = new(); return mixed_groups; end
+    "zero_port": begin zero_port = new(); return zero_port; end
+    "ring_wrap": begin ring_wrap = new(); return ring_wrap; end
+    "multi_group": begin multi_group = new(); return multi_group; end
+    "desc_rule": begin desc_rule = new(); return desc_rule; end
+    "read_error": begin read_error = new(); return read_error; end
+    "fetch_error": begin fetch_error = new(); return fetch_error; end
+    "write_error": begin write_error = new(); return write_error; end
+    "cpl_full": begin cpl_full = new(); return cpl_full; end
+    "cpl_write_error": begin cpl_write_error = new(); return cpl_write_error; end
+    "reset_traffic": begin reset_traffic = new(); return reset_traffic; end
+    "regs": begin regs = new(); return regs; end
+    "ring_error": begin ring_error = new(); return ring_error; end
+    "case": begin case_image = new(); return case_image; end
+    default: return null;
+  endcase
+endfunction

@@ -1,0 +1,12 @@
+-f rtl/smo_precoder.f
+-f rtl/smo_sim_checkers.f
++incdir+dv/tb
+dv/model/smo_model_dpi.sv
+dv/model/smo_mem.c
+dv/model/smo_arith.c
+dv/model/smo_model.c
+dv/tb/smo_tb_axi_if.sv
+dv/tb/smo_tb_axil_if.sv
+dv/tb/smo_tb_axi_chk.sv
+dv/tb/smo_tb_pkg.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,165 @@
+// Top-level testbench of smo_top
+module tb_top;
+  import smo_pkg::*;
+  import smo_tb_pkg::*;
+
+  parameter bit PRECODER = 1'b0;
+
+  logic clk;
+  smo_tb_axil_if axil (.clk(clk));
+  smo_tb_axi_if axi (
+      .clk  (clk),
+      .rst_n(axil.rst_n)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  initial axil.rst_n = 1'b0;
+
+  always @(posedge clk) smo_tb_cycle <= smo_tb_cycle + 1;
+
+  smo_top #(
+      .PRECODER(PRECODER)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (axil.rst_n),
+      .s_axil_awvalid(axil.awvalid),
+      .s_axil_awready(axil.awready),
+      .s_axil_awaddr (axil.awaddr),
+      .s_axil_awprot (axil.awprot),
+      .s_axil_wvalid (axil.wvalid),
+      .s_axil_wready (axil.wready),
+      .s_axil_wdata  (axil.wdata),
+      .s_axil_wstrb  (axil.wstrb),
+      .s_axil_bvalid (axil.bvalid),
+      .s_axil_bready (axil.bready),
+      .s_axil_bresp  (axil.bresp),
+      .s_axil_arvalid(axil.arvalid),
+      .s_axil_arready(axil.arready),
+      .s_axil_araddr (axil.araddr),
+      .s_axil_arprot (axil.arprot),
+      .s_axil_rvalid (axil.rvalid),
+      .s_axil_rready (axil.rready),
+      .s_axil_rdata  (axil.rdata),
+      .s_axil_rresp  (axil.rresp),
+      .irq           (axil.irq),
+      .m_axi_arvalid (axi.arvalid),
+      .m_axi_arready (axi.arready),
+      .m_axi_arid    (axi.arid),
+      .m_axi_araddr  (axi.araddr),
+      .m_axi_arlen   (axi.arlen),
+      .m_axi_arsize  (axi.arsize),
+      .m_axi_arburst (axi.arburst),
+      .m_axi_arlock  (axi.arlock),
+      .m_axi_arcache (axi.arcache),
+      .m_axi_arprot  (axi.arprot),
+      .m_axi_arqos   (axi.arqos),
+      .m_axi_rvalid  (axi.rvalid),
+      .m_axi_rready  (axi.rready),
+      .m_axi_rid     (axi.rid),
+      .m_axi_rdata   (axi.rdata),
+      .m_axi_rresp   (axi.rresp),
+      .m_axi_rlast   (axi.rlast),
+      .m_axi_awvalid (axi.awvalid),
+      .m_axi_awready (axi.awready),
+      .m_axi_awid    (axi.awid),
+      .m_axi_awaddr  (axi.awaddr),
+      .m_axi_awlen   (axi.awlen),
+      .m_axi_awsize  (axi.awsize),
+      .m_axi_awburst (axi.awburst),
+      .m_axi_awlock  (axi.awlock),
+      .m_axi_awcache (axi.awcache),
+      .m_axi_awprot  (axi.awprot),
+      .m_axi_awqos   (axi.awqos),
+      .m_axi_wvalid  (axi.wvalid),
+      .m_axi_wready  (axi.wready),
+      .m_axi_wdata   (axi.wdata),
+      .m_axi_wstrb   (axi.wstrb),
+      .m_axi_wlast   (axi.wlast),
+      .m_axi_bvalid  (axi.bvalid),
+      .m_axi_bready  (axi.bready),
+      .m_axi_bid     (axi.bid),
+      .m_axi_bresp   (axi.bresp)
+  );
+
+  smo_tb_axi_chk u_axi_chk (.axi(axi));
+
+  // Ports quiet in reset and for two edges after it
+  int unsigned edges_after_reset;
+  always @(posedge clk or negedge axil.rst_n) begin
+    if (!axil.rst_n) edges_after_reset <= 0;
+    else if (edges_after_reset < 3) edges_after_reset <= edges_after_reset + 1;
+  end
+
+  wire [10:0] quiet_outputs = {
+    axil.awready, axil.wready, axil.arready, axil.bvalid, axil.rvalid, axil.irq,
+    axi.arvalid, axi.awvalid, axi.wvalid, axi.rready, axi.bready
+  };
+
+  always @(posedge clk) begin
+    if (!axil.rst_n || edges_after_reset < 2) begin
+      a_reset_quiet :
+      assert (quiet_outputs == '0)
+      else $error("reset: outputs %b active %0d edges after reset", quiet_outputs, edges_after_reset);
+    end
+  end
+
+  // SINR monitor on the statistics stream inside the block
+  smo_tb_env env;
+  longint unsigned watchdog_end;
+
+  always @(posedge clk) begin
+    if (env != null && axil.rst_n && u_dut.ldl_sinr_stat_valid && u_dut.ldl_sinr_stat_ready)
+      env.sb.on_stat(u_dut.ldl_sinr_stat);
+  end
+
+  initial begin
+    smo_tb_cfg cfg;
+    smo_tb_test test;
+    string name;
+    longint unsigned seed;
+    cfg = new();
+    name = "smoke";
+    // The simulator's seed picks the stimulus unless +seed is given
+    seed = {$urandom(), $urandom()};
+    void'($value$plusargs("test=%s", name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("sinr_dump=%s", cfg.sinr_dump_path));
+    smo_tb_verbose = $test$plusargs("verbose");
+    cfg.test_name = name;
+    cfg.seed = seed;
+    test = smo_tb_make_test(name);
+    if (test == null) begin
+      $display("TEST FAILED: no test named %s", name);
+      $fatal(1, "unknown test");
+    end
+    test.configure(cfg);
+    void'($value$plusargs("watchdog=%d", cfg.watchdog_cycles));
+    env = new(cfg, axi, axil, int'(PRECODER));
+    test.env = env;
+    $display("test %s seed %0d precoder %0d watchdog %0d cycles", name, seed, PRECODER, cfg.watchdog_cycles);
+    env.start();
+    watchdog_end = smo_tb_cycle + cfg.watchdog_cycles;
+    fork
+      begin
+        test.run();
+        env.final_check();
+      end
+      begin
+        wait (smo_tb_cycle >= watchdog_end);
+        smo_tb_fail($sformatf("watchdog: test still running at cycle %0d", watchdog_end));
+      end
+    join_any
+    env.sb.close();
+    env.report_stats();
+    $display("simulated %0d cycles", smo_tb_cycle);
+    if (smo_tb_fail_count == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED: %0d mismatches, first: %s", smo_tb_fail_count, smo_tb_first_fail);
+      $fatal(1, "test failed");
+    end
+  end
+endmodule
