@@ -1,6 +1,4 @@
-# Synthesis of one top with gatesyn, run by the synth target of tools/tools.mk
-# Words: top, file list, SDC, output folder, Liberty files, cells not to use,
-# parameters (NAME=VALUE), reset input, threads.
+# Synthesis of one top, called by synth_cmd in tools.mk
 
 lassign $argv top file_list sdc out_dir libs dont_use params reset threads
 

@@ -16,12 +16,13 @@ class Missing(Exception):
 
 
 def read(path):
-    if path.is_file():
-        return path.read_text(errors="replace")
-    packed = path.with_name(path.name + ".gz")
-    if packed.is_file():
-        with gzip.open(packed, "rt", errors="replace") as handle:
-            return handle.read()
+    """Text of a report or stage, which gatesyn may have packed with gzip."""
+    for candidate in (path, path.with_name(path.name + ".gz")):
+        if candidate.is_file():
+            data = candidate.read_bytes()
+            if data[:2] == b"\x1f\x8b":
+                data = gzip.decompress(data)
+            return data.decode(errors="replace")
     raise Missing(f"{path} is missing")
 
 
@@ -106,6 +107,8 @@ def multipliers(out_dir):
     if stage_file is None:
         raise Missing("stages/ladder.txt names no 'sums' stage")
     text = read(out_dir / "stages" / stage_file)
+    if not re.search(r"^\s*module\b", text, re.MULTILINE):
+        raise Missing(f"stages/{stage_file} holds no module")
     shapes = {}
     for cell in re.finditer(r"\\\$mul\s*#\s*\(", text):
         parameters, after = balanced(text, cell.end() - 1)
