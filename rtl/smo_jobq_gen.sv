@@ -1,0 +1,512 @@
+// PRB command generator of the job queue.
+// For one validated job at a time we send the ldl and sinr configurations,
+// then re-read the group table one beat at a time into a small set of entry
+// registers (a read is issued only for a free entry, so its beat is taken on
+// arrival). A loader builds the next group's context from the UE records while
+// the current group issues one command per PRB, and the end-of-job command
+// closes the job. LLR run addresses come from per-UE running offsets.
+module smo_jobq_gen
+  import smo_pkg::*;
+  import smo_jobq_pkg::*;
+#(
+    parameter int unsigned GROUP_BEATS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [SMO_SLOTS-1:0] core_gen_ready,
+    input smo_slot_t core_oldest_slot,
+    output logic gen_start,
+    output smo_slot_t gen_start_slot,
+    input smo_jobq_job_t [SMO_SLOTS-1:0] val_job,
+    input logic [SMO_SLOTS-1:0][SMO_PORTS-1:0][SMO_VAR_W-1:0] val_noise,
+    input smo_mod_e [SMO_SLOTS-1:0][SMO_MAX_UE_LAYERS-1:0] val_report_mod,
+    output logic gen_ue_rd_en,
+    output logic [JOBQ_UE_ADDR_W-1:0] gen_ue_rd_addr,
+    input smo_jobq_ue_rec_t gen_ue_rd_data,
+    output logic gen_req_valid,
+    input logic gen_req_grant,
+    output smo_rd_ctl_req_t gen_req,
+    input logic gen_beat_valid,
+    input smo_rd_ctl_beat_t gen_beat,
+    input logic rd_jobq_abort_valid,
+    input smo_slot_t rd_jobq_abort,
+    output logic jobq_rd_cmd_valid,
+    input logic jobq_rd_cmd_ready,
+    output smo_prb_cmd_t jobq_rd_cmd,
+    output logic jobq_ldl_cfg_valid,
+    input logic jobq_ldl_cfg_ready,
+    output smo_job_cfg_t jobq_ldl_cfg,
+    output logic jobq_sinr_cfg_valid,
+    input logic jobq_sinr_cfg_ready,
+    output smo_rpt_cfg_t jobq_sinr_cfg,
+    output logic gen_eoj,
+    output smo_slot_t gen_eoj_slot,
+    output smo_status_e gen_eoj_status,
+    output logic gen_busy
+);
+
+  localparam int unsigned LANES = SMO_BEAT_BYTES / SMO_GROUP_BYTES;
+  localparam int unsigned PTR_W = (GROUP_BEATS > 1) ? $clog2(GROUP_BEATS) : 1;
+  localparam int unsigned COUNT_W = $clog2(GROUP_BEATS + 1);
+  localparam int unsigned STEP_W = JOBQ_BPR_W + 4;
+  localparam logic [JOBQ_IQ_OFFSET_W-1:0] IQ_PRB_STEP = JOBQ_IQ_OFFSET_W'(SMO_IQ_TILE_BYTES);
+
+  // Context of one group: static part built by the loader
+  typedef struct packed {
+    logic [SMO_PRB_W-1:0]                        first_prb;
+    logic [SMO_PRB_W-1:0]                        prb_count;
+    logic [JOBQ_IQ_OFFSET_W-1:0]                 iq_offset;
+    logic                                        last_group;
+    logic [SMO_LAYER_CNT_W-1:0]                  n_layers;
+    smo_layer_ctx_t [SMO_LAYERS-1:0]             layer;
+    logic [SMO_GROUP_UES-1:0]                    ue_valid;
+    logic [SMO_GROUP_UES-1:0][SMO_UE_W-1:0]      ue_index;
+    logic [SMO_GROUP_UES-1:0][JOBQ_BASE_W-1:0]   llr_base;
+    logic [SMO_GROUP_UES-1:0][JOBQ_STRIDE_W-1:0] sym_stride;
+    logic [SMO_GROUP_UES-1:0][JOBQ_BPR_W-1:0]    bytes_per_re;
+  } group_ctx_t;
+
+  // Job state
+  logic                active_q;
+  smo_slot_t           slot_q;
+  smo_jobq_job_t       job;
+  logic                stop_q;
+  smo_status_e         stop_status_q;
+  logic                all_issued_q;
+  logic                eoj_loaded_q;
+  logic                eoj_done_q;
+  logic                first_cmd_q;
+  logic          [4:0] beats_issued_q;
+  logic          [4:0] beats_total;
+  logic          [4:0] outstanding_q;
+  logic          [6:0] groups_loaded_q;
+  logic                cfg_done;
+  logic                start;
+  smo_slot_t           start_slot;
+
+  assign job         = val_job[slot_q];
+  assign beats_total = 5'((job.n_groups + 7'd3) >> 2);
+
+  // Job selection, the older one first
+  always_comb begin
+    start = !active_q && |core_gen_ready;
+    start_slot = core_gen_ready[core_oldest_slot] ? core_oldest_slot : !core_oldest_slot;
+  end
+
+  assign gen_start      = start;
+  assign gen_start_slot = start_slot;
+  assign gen_busy       = active_q;
+
+  // Configuration outputs
+  logic          ldl_valid_q;
+  smo_job_cfg_t  ldl_q;
+  logic          sinr_valid_q;
+  smo_rpt_cfg_t  sinr_q;
+  smo_jobq_job_t start_job;
+  smo_job_cfg_t  ldl_next;
+  smo_rpt_cfg_t  sinr_next;
+
+  assign start_job = val_job[start_slot];
+
+  always_comb begin
+    ldl_next = '0;
+    ldl_next.slot = start_slot;
+    ldl_next.job_type = start_job.job_type;
+    ldl_next.ssor = start_job.ssor;
+    ldl_next.sweeps = start_job.sweeps;
+    ldl_next.omega = start_job.omega;
+    ldl_next.llr_scale = start_job.llr_scale;
+    ldl_next.alpha = start_job.alpha;
+    ldl_next.port_mask = start_job.port_mask;
+    // Precode jobs read no noise table, so the slot holds an older job's values
+    ldl_next.noise_var = (start_job.job_type == SMO_JOB_PRECODE) ? '0 : val_noise[start_slot];
+    sinr_next = '0;
+    sinr_next.slot = start_slot;
+    sinr_next.report_base = {start_job.report_base, 6'd0};
+    sinr_next.report_count = start_job.report_count;
+    for (int record = 0; record < SMO_MAX_UE_LAYERS; record++) begin
+      sinr_next.report_mod[record] = ((SMO_REPORT_W + 1)'(record) < start_job.report_count) ?
+          val_report_mod[start_slot][record] : SMO_MOD_QPSK;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ldl_valid_q  <= 1'b0;
+      ldl_q        <= '0;
+      sinr_valid_q <= 1'b0;
+      sinr_q       <= '0;
+    end else begin
+      if (start) begin
+        ldl_valid_q <= 1'b1;
+        ldl_q       <= ldl_next;
+      end else if (jobq_ldl_cfg_ready) begin
+        ldl_valid_q <= 1'b0;
+      end
+      if (start) begin
+        sinr_valid_q <= 1'b1;
+        sinr_q       <= sinr_next;
+      end else if (jobq_sinr_cfg_ready) begin
+        sinr_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign jobq_ldl_cfg_valid  = ldl_valid_q;
+  assign jobq_ldl_cfg        = ldl_q;
+  assign jobq_sinr_cfg_valid = sinr_valid_q;
+  assign jobq_sinr_cfg       = sinr_q;
+  assign cfg_done            = !ldl_valid_q && !sinr_valid_q;
+
+  // Group table re-read into entry registers
+  smo_jobq_group_t [GROUP_BEATS-1:0][LANES-1:0] entry_q;
+  logic            [      PTR_W-1:0]            entry_wr_q;
+  logic            [      PTR_W-1:0]            entry_rd_q;
+  logic            [    COUNT_W-1:0]            entry_count_q;
+  logic            [            1:0]            entry_lane_q;
+  logic                                         beat_take;
+  logic                                         entry_pop;
+  logic                                         load_start;
+
+  assign gen_req_valid = active_q && !stop_q && beats_issued_q < beats_total &&
+      (5'(entry_count_q) + outstanding_q) < 5'(GROUP_BEATS);
+  always_comb begin
+    gen_req = '0;
+    gen_req.slot = slot_q;
+    gen_req.kind = SMO_RD_GROUP_GEN;
+    gen_req.addr = {job.group_base + JOBQ_BASE_W'(beats_issued_q), 6'd0};
+    gen_req.beats_m1 = '0;
+  end
+
+  assign beat_take = gen_beat_valid && active_q && !stop_q && !gen_beat.err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_q <= '0;
+    end else if (beat_take) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        smo_group_t group;
+        group = smo_group_t'(gen_beat.data[lane*128+:128]);
+        entry_q[entry_wr_q][lane].first_prb <= group.first_prb[SMO_PRB_W-1:0];
+        entry_q[entry_wr_q][lane].prb_count <= group.prb_count[SMO_PRB_W-1:0];
+        // A table changed under the job must not hang the loader
+        entry_q[entry_wr_q][lane].n_ue <= (group.n_ue == 8'd0) ? 4'd1 :
+            (group.n_ue > 8'(SMO_GROUP_UES)) ? 4'(SMO_GROUP_UES) : group.n_ue[3:0];
+        for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
+          entry_q[entry_wr_q][lane].ue[entry] <= group.ue[entry][SMO_UE_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_wr_q    <= '0;
+      entry_rd_q    <= '0;
+      entry_count_q <= '0;
+    end else if (start) begin
+      entry_wr_q    <= '0;
+      entry_rd_q    <= '0;
+      entry_count_q <= '0;
+    end else begin
+      if (beat_take) begin
+        entry_wr_q <= (entry_wr_q == PTR_W'(GROUP_BEATS - 1)) ? '0 : entry_wr_q + 1'b1;
+      end
+      if (entry_pop) begin
+        entry_rd_q <= (entry_rd_q == PTR_W'(GROUP_BEATS - 1)) ? '0 : entry_rd_q + 1'b1;
+      end
+      entry_count_q <= entry_count_q + COUNT_W'(beat_take) - COUNT_W'(entry_pop);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_issued_q <= '0;
+      outstanding_q  <= '0;
+    end else begin
+      if (start) begin
+        beats_issued_q <= '0;
+      end else if (gen_req_valid && gen_req_grant) begin
+        beats_issued_q <= beats_issued_q + 1'b1;
+      end
+      outstanding_q <= outstanding_q + 5'(gen_req_valid && gen_req_grant) - 5'(gen_beat_valid);
+    end
+  end
+
+  // Loader: one UE record read a cycle, layers appended in group order
+  logic                                  load_active_q;
+  smo_jobq_group_t                       load_group_q;
+  logic            [SMO_LAYER_CNT_W-1:0] load_issue_q;
+  logic                                  load_ret_valid_q;
+  logic            [SMO_LAYER_CNT_W-1:0] load_ret_index_q;
+  logic            [SMO_LAYER_CNT_W-1:0] load_layers_q;
+  logic                                  next_valid_q;
+  group_ctx_t                            next_q;
+  smo_jobq_group_t                       head_group;
+  logic                                  load_last_group;
+  logic                                  activate;
+
+  assign head_group = entry_q[entry_rd_q][entry_lane_q];
+  assign load_last_group = groups_loaded_q == job.n_groups - 7'd1;
+  assign load_start = active_q && !stop_q && !load_active_q && !next_valid_q && entry_count_q != '0 &&
+      groups_loaded_q < job.n_groups;
+  assign entry_pop = load_start && (entry_lane_q == 2'(LANES - 1) || load_last_group);
+
+  assign gen_ue_rd_en = load_active_q && load_issue_q < load_group_q.n_ue;
+  assign gen_ue_rd_addr = {slot_q, load_group_q.ue[load_issue_q[SMO_LAYER_W-1:0]]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_active_q    <= 1'b0;
+      load_group_q     <= '0;
+      load_issue_q     <= '0;
+      load_ret_valid_q <= 1'b0;
+      load_ret_index_q <= '0;
+      load_layers_q    <= '0;
+      entry_lane_q     <= '0;
+      groups_loaded_q  <= '0;
+      next_valid_q     <= 1'b0;
+      next_q           <= '0;
+    end else if (start) begin
+      load_active_q    <= 1'b0;
+      load_ret_valid_q <= 1'b0;
+      entry_lane_q     <= '0;
+      groups_loaded_q  <= '0;
+      next_valid_q     <= 1'b0;
+    end else begin
+      load_ret_valid_q <= gen_ue_rd_en;
+      load_ret_index_q <= load_issue_q;
+      if (gen_ue_rd_en) begin
+        load_issue_q <= load_issue_q + 1'b1;
+      end
+      if (activate) begin
+        next_valid_q <= 1'b0;
+      end
+      if (load_start) begin
+        load_active_q <= 1'b1;
+        load_group_q <= head_group;
+        load_issue_q <= '0;
+        load_layers_q <= '0;
+        entry_lane_q <= entry_pop ? '0 : entry_lane_q + 1'b1;
+        groups_loaded_q <= groups_loaded_q + 1'b1;
+        next_q <= '0;
+        next_q.first_prb <= head_group.first_prb;
+        next_q.prb_count <= head_group.prb_count;
+        next_q.iq_offset <= (JOBQ_IQ_OFFSET_W'(head_group.first_prb) << 10) +
+            (JOBQ_IQ_OFFSET_W'(head_group.first_prb) << 9);
+        next_q.last_group <= load_last_group;
+      end else if (load_ret_valid_q && load_active_q) begin
+        logic [  SMO_LAYER_W-1:0] ue_pos;
+        logic [SMO_LAYER_CNT_W:0] layers_end;
+        ue_pos = load_ret_index_q[SMO_LAYER_W-1:0];
+        layers_end = (SMO_LAYER_CNT_W + 1)'(load_layers_q) + (SMO_LAYER_CNT_W + 1)'(gen_ue_rd_data.n_layers);
+        next_q.ue_valid[ue_pos]     <= 1'b1;
+        next_q.ue_index[ue_pos]     <= load_group_q.ue[ue_pos];
+        next_q.llr_base[ue_pos]     <= gen_ue_rd_data.llr_base;
+        next_q.sym_stride[ue_pos]   <= gen_ue_rd_data.sym_stride;
+        next_q.bytes_per_re[ue_pos] <= gen_ue_rd_data.bytes_per_re;
+        for (int layer = 0; layer < SMO_LAYERS; layer++) begin
+          logic [SMO_LAYER_CNT_W-1:0] ue_layer;
+          ue_layer = SMO_LAYER_CNT_W'(layer) - load_layers_q;
+          if (SMO_LAYER_CNT_W'(layer) >= load_layers_q && ue_layer < gen_ue_rd_data.n_layers) begin
+            next_q.layer[layer].ue_slot <= ue_pos;
+            next_q.layer[layer].mod <= gen_ue_rd_data.mod[ue_layer[SMO_LAYER_W-1:0]];
+            next_q.layer[layer].report_idx <= gen_ue_rd_data.report_base + SMO_REPORT_W'(ue_layer);
+            next_q.layer[layer].byte_offset <= gen_ue_rd_data.byte_offset[ue_layer[SMO_LAYER_W-1:0]];
+          end
+        end
+        load_layers_q <= (layers_end > (SMO_LAYER_CNT_W + 1)'(SMO_LAYERS)) ?
+            SMO_LAYER_CNT_W'(SMO_LAYERS) : layers_end[SMO_LAYER_CNT_W-1:0];
+        next_q.n_layers <= (layers_end > (SMO_LAYER_CNT_W + 1)'(SMO_LAYERS)) ?
+            SMO_LAYER_CNT_W'(SMO_LAYERS) : layers_end[SMO_LAYER_CNT_W-1:0];
+        if (load_ret_index_q == load_group_q.n_ue - 1'b1) begin
+          load_active_q <= 1'b0;
+          next_valid_q  <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Current group and per-UE running offsets
+  logic                                                   cur_valid_q;
+  group_ctx_t                                             cur_q;
+  logic         [       SMO_PRB_W-1:0]                    cur_prb_q;
+  logic         [       SMO_PRB_W-1:0]                    cur_left_q;
+  logic         [JOBQ_IQ_OFFSET_W-1:0]                    cur_iq_offset_q;
+  logic         [   SMO_GROUP_UES-1:0][JOBQ_OFFSET_W-1:0] cur_offset_q;
+  logic         [   SMO_GROUP_UES-1:0][       STEP_W-1:0] cur_step_q;
+  logic         [     SMO_MAX_UES-1:0][JOBQ_OFFSET_W-1:0] run_offset_q;
+  logic                                                   issue;
+  logic                                                   issue_last;
+  logic                                                   cmd_free;
+  logic                                                   cmd_valid_q;
+  smo_prb_cmd_t                                           cmd_q;
+  logic                                                   load_eoj;
+
+  assign cmd_free   = !cmd_valid_q || jobq_rd_cmd_ready;
+  assign activate   = active_q && !stop_q && !cur_valid_q && next_valid_q;
+  assign issue      = active_q && !stop_q && cur_valid_q && cfg_done && cmd_free;
+  assign issue_last = cur_left_q == SMO_PRB_W'(1);
+  assign load_eoj   = active_q && (all_issued_q || stop_q) && !eoj_loaded_q && cfg_done && cmd_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid_q     <= 1'b0;
+      cur_q           <= '0;
+      cur_prb_q       <= '0;
+      cur_left_q      <= '0;
+      cur_iq_offset_q <= '0;
+      cur_offset_q    <= '0;
+      cur_step_q      <= '0;
+    end else if (start) begin
+      cur_valid_q <= 1'b0;
+    end else if (activate) begin
+      cur_valid_q     <= 1'b1;
+      cur_q           <= next_q;
+      cur_prb_q       <= next_q.first_prb;
+      cur_left_q      <= next_q.prb_count;
+      cur_iq_offset_q <= next_q.iq_offset;
+      for (int ue = 0; ue < SMO_GROUP_UES; ue++) begin
+        cur_offset_q[ue] <= run_offset_q[next_q.ue_index[ue]];
+        // 12 subcarriers of LLRs per PRB: 8 B + 4 B
+        cur_step_q[ue] <= (STEP_W'(next_q.bytes_per_re[ue]) << 3) + (STEP_W'(next_q.bytes_per_re[ue]) << 2);
+      end
+    end else if (issue) begin
+      cur_prb_q       <= cur_prb_q + 1'b1;
+      cur_left_q      <= cur_left_q - 1'b1;
+      cur_iq_offset_q <= cur_iq_offset_q + IQ_PRB_STEP;
+      for (int ue = 0; ue < SMO_GROUP_UES; ue++) begin
+        cur_offset_q[ue] <= cur_offset_q[ue] + JOBQ_OFFSET_W'(cur_step_q[ue]);
+      end
+      if (issue_last) begin
+        cur_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // A group's last PRB hands its UEs' offsets on to later groups
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_offset_q <= '0;
+    end else if (start) begin
+      run_offset_q <= '0;
+    end else if (issue && issue_last) begin
+      for (int ue = 0; ue < SMO_GROUP_UES; ue++) begin
+        if (cur_q.ue_valid[ue]) begin
+          run_offset_q[cur_q.ue_index[ue]] <= cur_offset_q[ue] + JOBQ_OFFSET_W'(cur_step_q[ue]);
+        end
+      end
+    end
+  end
+
+  // PRB and end-of-job commands
+  smo_prb_cmd_t prb_cmd;
+  smo_prb_cmd_t eoj_cmd;
+
+  always_comb begin
+    prb_cmd = '0;
+    prb_cmd.slot = slot_q;
+    prb_cmd.eoj_status = SMO_ST_OK;
+    prb_cmd.job_first = first_cmd_q;
+    prb_cmd.job_last = issue_last && cur_q.last_group;
+    prb_cmd.prb = cur_prb_q;
+    prb_cmd.n_layers = cur_q.n_layers;
+    prb_cmd.port_mask = job.port_mask;
+    prb_cmd.symbol_mask = job.symbol_mask;
+    prb_cmd.chan_addr = {job.chan_base, 6'd0} + (SMO_AXI_ADDR_W'(cur_prb_q) << 10);
+    prb_cmd.iq_addr = {job.iq_base, 6'd0} + SMO_AXI_ADDR_W'(cur_iq_offset_q);
+    prb_cmd.iq_stride = job.iq_stride;
+    for (int layer = 0; layer < SMO_LAYERS; layer++) begin
+      if (SMO_LAYER_CNT_W'(layer) < cur_q.n_layers) begin
+        prb_cmd.layer[layer] = cur_q.layer[layer];
+      end
+    end
+    for (int ue = 0; ue < SMO_GROUP_UES; ue++) begin
+      if (cur_q.ue_valid[ue]) begin
+        prb_cmd.ue[ue].valid = 1'b1;
+        prb_cmd.ue[ue].run_addr = {cur_q.llr_base[ue], 6'd0} + SMO_AXI_ADDR_W'(cur_offset_q[ue]);
+        prb_cmd.ue[ue].sym_stride = cur_q.sym_stride[ue];
+        prb_cmd.ue[ue].bytes_per_re = cur_q.bytes_per_re[ue];
+      end
+    end
+    eoj_cmd = '0;
+    eoj_cmd.eoj = 1'b1;
+    eoj_cmd.eoj_status = stop_status_q;
+    eoj_cmd.slot = slot_q;
+    eoj_cmd.port_mask = job.port_mask;
+    eoj_cmd.symbol_mask = job.symbol_mask;
+    eoj_cmd.iq_stride = job.iq_stride;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+      cmd_q       <= '0;
+    end else if (issue) begin
+      cmd_valid_q <= 1'b1;
+      cmd_q       <= prb_cmd;
+    end else if (load_eoj) begin
+      cmd_valid_q <= 1'b1;
+      cmd_q       <= eoj_cmd;
+    end else if (jobq_rd_cmd_ready) begin
+      cmd_valid_q <= 1'b0;
+    end
+  end
+
+  assign jobq_rd_cmd_valid = cmd_valid_q;
+  assign jobq_rd_cmd       = cmd_q;
+  assign gen_eoj           = cmd_valid_q && jobq_rd_cmd_ready && cmd_q.eoj;
+  assign gen_eoj_slot      = cmd_q.slot;
+  assign gen_eoj_status    = cmd_q.eoj_status;
+
+  // Job control
+  logic abort_hit;
+
+  assign abort_hit = rd_jobq_abort_valid && active_q && rd_jobq_abort == slot_q && !eoj_loaded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q      <= 1'b0;
+      slot_q        <= '0;
+      stop_q        <= 1'b0;
+      stop_status_q <= SMO_ST_OK;
+      all_issued_q  <= 1'b0;
+      eoj_loaded_q  <= 1'b0;
+      eoj_done_q    <= 1'b0;
+      first_cmd_q   <= 1'b0;
+    end else if (start) begin
+      active_q      <= 1'b1;
+      slot_q        <= start_slot;
+      stop_q        <= 1'b0;
+      stop_status_q <= SMO_ST_OK;
+      all_issued_q  <= 1'b0;
+      eoj_loaded_q  <= 1'b0;
+      eoj_done_q    <= 1'b0;
+      first_cmd_q   <= 1'b1;
+    end else if (active_q) begin
+      if (gen_beat_valid && !stop_q && gen_beat.err) begin
+        stop_q        <= 1'b1;
+        stop_status_q <= SMO_ST_FETCH_ERROR;
+      end else if (abort_hit) begin
+        stop_q <= 1'b1;
+      end
+      if (issue) begin
+        first_cmd_q <= 1'b0;
+        if (issue_last && cur_q.last_group) begin
+          all_issued_q <= 1'b1;
+        end
+      end
+      if (load_eoj) begin
+        eoj_loaded_q <= 1'b1;
+      end
+      if (gen_eoj) begin
+        eoj_done_q <= 1'b1;
+      end
+      // Table beats still in flight are drained before the next job starts
+      if ((eoj_done_q || gen_eoj) && outstanding_q == '0 && !gen_beat_valid) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+endmodule

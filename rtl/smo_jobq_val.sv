@@ -1,0 +1,813 @@
+// Descriptor fetch and validation pass of the job queue.
+// One job at a time, we read the descriptor, the UE table, the group table and
+// the noise table, checking every beat the cycle it arrives, so the control
+// beats never wait at the head of the reorder buffer. The first beat that fails
+// (a read error or a broken rule) decides the job's status and nothing more is
+// read. A walk over the UE table then derives each UE's LLR stride with a
+// shift-add sequence and fills the slot's record of per-UE contexts.
+module smo_jobq_val
+  import smo_pkg::*;
+  import smo_jobq_pkg::*;
+#(
+    parameter bit PRECODER = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic regs_enable,
+    input logic regs_halted,
+    input logic regs_desc_pending,
+    input smo_addr_t regs_desc_base,
+    input logic [JOBQ_PTR_W-1:0] regs_desc_head,
+    output logic val_desc_advance,
+    input logic [SMO_SLOTS-1:0] core_slot_held,
+    output logic val_fetch,
+    output smo_slot_t val_fetch_slot,
+    output logic val_req_valid,
+    input logic val_req_grant,
+    output smo_rd_ctl_req_t val_req,
+    input logic val_beat_valid,
+    input smo_rd_ctl_beat_t val_beat,
+    output logic val_done,
+    output smo_slot_t val_done_slot,
+    output logic val_done_datapath,
+    output smo_status_e val_done_status,
+    output logic [7:0] val_done_detail,
+    output smo_jobq_job_t [SMO_SLOTS-1:0] val_job,
+    output logic [SMO_SLOTS-1:0][SMO_PORTS-1:0][SMO_VAR_W-1:0] val_noise,
+    output smo_mod_e [SMO_SLOTS-1:0][SMO_MAX_UE_LAYERS-1:0] val_report_mod,
+    output logic val_ue_wr_en,
+    output logic [JOBQ_UE_ADDR_W-1:0] val_ue_wr_addr,
+    output smo_jobq_ue_rec_t val_ue_wr_data,
+    output logic val_busy
+);
+
+  localparam int unsigned LANES = SMO_BEAT_BYTES / SMO_UE_BYTES;
+  localparam int unsigned TOTAL_W = 14;
+
+  typedef enum logic [3:0] {
+    VAL_IDLE,
+    VAL_DESC,
+    VAL_UE_REQ,
+    VAL_UE,
+    VAL_GROUP_REQ,
+    VAL_GROUP,
+    VAL_TOTALS,
+    VAL_NOISE_REQ,
+    VAL_NOISE,
+    VAL_WALK,
+    VAL_FINISH
+  } val_state_e;
+
+  val_state_e                         state_q;
+  smo_slot_t                          next_slot_q;
+  smo_slot_t                          slot_q;
+  logic             [JOBQ_BASE_W-1:0] ue_base_q;
+  logic             [JOBQ_BASE_W-1:0] noise_base_q;
+  logic             [            7:0] n_ues_q;
+  logic             [            7:0] n_groups_q;
+  logic                               precode_q;
+  logic                               job_fail;
+  smo_status_e                        fail_status;
+  logic             [            7:0] fail_detail_q;
+  logic                               datapath_q;
+  logic                               noise_read_q;
+  logic             [            4:0] beat_count_q;
+  logic             [            4:0] beats_m1_q;
+
+  // Input beat register
+  logic                               beat_valid_q;
+  smo_rd_ctl_beat_t                   beat_q;
+  logic             [            4:0] beat_index_q;
+  logic                               beat_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+      beat_q       <= '0;
+      beat_index_q <= '0;
+      beat_last_q  <= 1'b0;
+      beat_count_q <= '0;
+    end else begin
+      beat_valid_q <= val_beat_valid;
+      if (val_beat_valid) begin
+        beat_q       <= val_beat;
+        beat_index_q <= beat_count_q;
+        beat_last_q  <= beat_count_q == beats_m1_q;
+        beat_count_q <= (beat_count_q == beats_m1_q) ? '0 : beat_count_q + 1'b1;
+      end
+    end
+  end
+
+  // Descriptor checks
+  smo_desc_t       desc;
+  logic            desc_rule_fail;
+  logic      [7:0] desc_rule;
+  logic            desc_unsupported;
+  logic      [7:0] desc_unsupported_detail;
+
+  assign desc = smo_desc_t'(beat_q.data);
+
+  always_comb begin
+    desc_rule_fail = 1'b1;
+    desc_rule = SMO_RULE_NONE;
+    if (desc.n_groups == 8'd0 || desc.n_groups > 8'(SMO_MAX_GROUPS)) begin
+      desc_rule = SMO_RULE_GROUP_COUNT;
+    end else if (desc.n_ues == 8'd0 || desc.n_ues > 8'(SMO_MAX_UES)) begin
+      desc_rule = SMO_RULE_UE_COUNT;
+    end else if (desc.mode.ssor && desc.omega == 8'd0) begin
+      desc_rule = SMO_RULE_OMEGA;
+    end else if (desc.mode.ssor && (desc.mode.sweeps == 3'd0 || desc.mode.sweeps > 3'd4)) begin
+      desc_rule = SMO_RULE_SWEEPS;
+    end else if (desc.symbol_mask[SMO_SYMBOLS-1:0] == '0) begin
+      desc_rule = SMO_RULE_NO_SYMBOL;
+    end else if (desc.mode.job_type[1]) begin
+      desc_rule = SMO_RULE_JOB_TYPE;
+    end else begin
+      desc_rule_fail = 1'b0;
+    end
+    // No SSOR unit in this build, so every SSOR job is unsupported
+    desc_unsupported = 1'b1;
+    desc_unsupported_detail = SMO_UNSUP_SSOR;
+    if (desc.mode.job_type == SMO_JOB_PRECODE && !PRECODER) begin
+      desc_unsupported_detail = SMO_UNSUP_PRECODE;
+    end else if (!desc.mode.ssor) begin
+      desc_unsupported = 1'b0;
+    end
+  end
+
+  // UE table checks, four UEs a beat
+  logic     [SMO_MAX_UES-1:0][SMO_LAYER_CNT_W-1:0] ue_layers_q;
+  logic     [SMO_MAX_UES-1:0][        SMO_PRB_W:0] ue_prb_total_q;
+  logic     [SMO_MAX_UES-1:0][     JOBQ_BPR_W-1:0] ue_bpr_q;
+  logic     [SMO_MAX_UES-1:0][   SMO_REPORT_W-1:0] ue_report_base_q;
+  logic     [SMO_MAX_UES-1:0][    JOBQ_BASE_W-1:0] ue_llr_base_q;
+  smo_mod_e [SMO_MAX_UES-1:0][     SMO_LAYERS-1:0] ue_mod_q;
+  logic     [    TOTAL_W-1:0]                      ue_total_q;
+
+  smo_ue_t  [      LANES-1:0]                      ue_lane;
+  logic     [      LANES-1:0]                      ue_present;
+  logic     [      LANES-1:0]                      ue_bad_layers;
+  logic     [      LANES-1:0]                      ue_bad_mod;
+  logic     [      LANES-1:0][     JOBQ_BPR_W-1:0] ue_bpr;
+  logic     [      LANES-1:0][        TOTAL_W-1:0] ue_base;
+  smo_mod_e [      LANES-1:0][     SMO_LAYERS-1:0] ue_mod;
+  logic     [    TOTAL_W-1:0]                      ue_total_next;
+  logic                                            ue_bad_total;
+
+  always_comb begin
+    ue_total_next = ue_total_q;
+    for (int lane = 0; lane < LANES; lane++) begin
+      ue_lane[lane] = smo_ue_t'(beat_q.data[lane*128+:128]);
+      ue_present[lane] = ({beat_index_q, 2'(lane)} < 7'(n_ues_q));
+      ue_bad_layers[lane] = ue_lane[lane].n_layers == 8'd0 || ue_lane[lane].n_layers > 8'(SMO_LAYERS);
+      ue_bad_mod[lane] = 1'b0;
+      ue_bpr[lane] = '0;
+      for (int layer = 0; layer < SMO_LAYERS; layer++) begin
+        logic [3:0] qm;
+        qm = ue_lane[lane].qm[layer];
+        ue_mod[lane][layer] = smo_mod_e'(qm[2:1] - 2'd1);
+        if (8'(layer) < ue_lane[lane].n_layers) begin
+          if (qm != 4'd2 && qm != 4'd4 && qm != 4'd6 && qm != 4'd8) begin
+            ue_bad_mod[lane] = 1'b1;
+          end
+          ue_bpr[lane] = ue_bpr[lane] + JOBQ_BPR_W'(qm);
+        end
+      end
+      ue_base[lane] = ue_total_next;
+      if (ue_present[lane]) begin
+        ue_total_next = ue_total_next + TOTAL_W'(ue_lane[lane].n_layers);
+      end
+    end
+    ue_bad_total = ue_total_next > TOTAL_W'(SMO_MAX_UE_LAYERS);
+  end
+
+  logic ue_beat;
+  logic ue_lane_fail;
+  logic [7:0] ue_lane_rule;
+
+  assign ue_beat = beat_valid_q && beat_q.kind == SMO_RD_UE;
+
+  always_comb begin
+    ue_lane_fail = 1'b1;
+    ue_lane_rule = SMO_RULE_NONE;
+    if (|(ue_present & ue_bad_layers)) begin
+      ue_lane_rule = SMO_RULE_UE_LAYERS;
+    end else if (|(ue_present & ue_bad_mod)) begin
+      ue_lane_rule = SMO_RULE_MODULATION;
+    end else if (ue_bad_total) begin
+      ue_lane_rule = SMO_RULE_TOTAL_LAYERS;
+    end else begin
+      ue_lane_fail = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ue_layers_q      <= '0;
+      ue_prb_total_q   <= '0;
+      ue_bpr_q         <= '0;
+      ue_report_base_q <= '0;
+      ue_llr_base_q    <= '0;
+      ue_mod_q         <= '0;
+    end else if (ue_beat) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [SMO_UE_W-1:0] ue;
+        ue = {beat_index_q[2:0], 2'(lane)};
+        if (ue_present[lane]) begin
+          ue_layers_q[ue] <= ue_lane[lane].n_layers[SMO_LAYER_CNT_W-1:0];
+          ue_prb_total_q[ue] <= {
+            |ue_lane[lane].prb_total[15:SMO_PRB_W], ue_lane[lane].prb_total[SMO_PRB_W-1:0]
+          };
+          ue_bpr_q[ue] <= ue_bpr[lane];
+          ue_report_base_q[ue] <= ue_base[lane][SMO_REPORT_W-1:0];
+          ue_llr_base_q[ue] <= ue_lane[lane].llr_base[SMO_AXI_ADDR_W-1:6];
+          ue_mod_q[ue] <= ue_mod[lane];
+        end
+      end
+    end
+  end
+
+  // Group table checks, stage 1: per-group rules and UE lookups
+  smo_group_t [LANES-1:0]                                         grp_lane;
+  logic       [LANES-1:0]                                         grp_present;
+  logic       [LANES-1:0][             16:0]                      grp_end;
+  logic       [LANES-1:0]                                         grp_fail;
+  logic       [LANES-1:0][              7:0]                      grp_rule;
+  logic       [LANES-1:0][  SMO_MAX_UES-1:0]                      grp_listed;
+  logic       [LANES-1:0][SMO_GROUP_UES-1:0][SMO_LAYER_CNT_W-1:0] grp_layers;
+  logic       [     16:0]                                         grp_last_end;
+  logic       [     16:0]                                         grp_end_q;
+  logic                                                           grp_beat;
+
+  assign grp_beat = beat_valid_q && beat_q.kind == SMO_RD_GROUP_VAL;
+
+  always_comb begin
+    grp_last_end = grp_end_q;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [16:0] previous_end;
+      logic [SMO_GROUP_UES-1:0] listed_entry;
+      grp_lane[lane] = smo_group_t'(beat_q.data[lane*128+:128]);
+      grp_present[lane] = ({beat_index_q, 2'(lane)} < 7'(n_groups_q));
+      grp_end[lane] = 17'(grp_lane[lane].first_prb) + 17'(grp_lane[lane].prb_count);
+      previous_end = (lane == 0) ? grp_end_q : grp_end[(lane+LANES-1)%LANES];
+      if (grp_present[lane]) begin
+        grp_last_end = grp_end[lane];
+      end
+      for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
+        listed_entry[entry] = 8'(entry) < grp_lane[lane].n_ue;
+      end
+      grp_fail[lane] = 1'b1;
+      grp_rule[lane] = SMO_RULE_NONE;
+      if (grp_lane[lane].prb_count == 16'd0) begin
+        grp_rule[lane] = SMO_RULE_GROUP_NO_PRB;
+      end else if (grp_lane[lane].n_ue == 8'd0 || grp_lane[lane].n_ue > 8'(SMO_GROUP_UES)) begin
+        grp_rule[lane] = SMO_RULE_GROUP_UE_COUNT;
+      end else if (17'(grp_lane[lane].first_prb) < previous_end) begin
+        grp_rule[lane] = SMO_RULE_GROUP_ORDER;
+      end else if (grp_end[lane] > 17'(SMO_MAX_PRB)) begin
+        grp_rule[lane] = SMO_RULE_PRB_RANGE;
+      end else begin
+        grp_fail[lane] = 1'b0;
+        for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
+          if (listed_entry[entry] && grp_lane[lane].ue[entry] >= n_ues_q) begin
+            grp_fail[lane] = 1'b1;
+            grp_rule[lane] = SMO_RULE_UE_INDEX;
+          end
+        end
+        if (!grp_fail[lane]) begin
+          for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
+            for (int other = entry + 1; other < SMO_GROUP_UES; other++) begin
+              if (listed_entry[other] && grp_lane[lane].ue[entry] == grp_lane[lane].ue[other]) begin
+                grp_fail[lane] = 1'b1;
+                grp_rule[lane] = SMO_RULE_UE_REPEATED;
+              end
+            end
+          end
+        end
+      end
+      for (int ue = 0; ue < SMO_MAX_UES; ue++) begin
+        grp_listed[lane][ue] = 1'b0;
+        for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
+          if (listed_entry[entry] && grp_lane[lane].ue[entry] == 8'(ue)) begin
+            grp_listed[lane][ue] = 1'b1;
+          end
+        end
+      end
+      for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
+        grp_layers[lane][entry] = listed_entry[entry] ?
+            ue_layers_q[grp_lane[lane].ue[entry][SMO_UE_W-1:0]] : '0;
+      end
+    end
+  end
+
+  logic                                                     g1_valid_q;
+  logic                                                     g1_last_q;
+  logic                                                     g1_err_q;
+  logic [LANES-1:0]                                         g1_present_q;
+  logic [LANES-1:0]                                         g1_fail_q;
+  logic [LANES-1:0][              7:0]                      g1_rule_q;
+  logic [LANES-1:0][  SMO_MAX_UES-1:0]                      g1_listed_q;
+  logic [LANES-1:0][SMO_GROUP_UES-1:0][SMO_LAYER_CNT_W-1:0] g1_layers_q;
+  logic [LANES-1:0][    SMO_PRB_W-1:0]                      g1_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g1_valid_q   <= 1'b0;
+      g1_last_q    <= 1'b0;
+      g1_err_q     <= 1'b0;
+      g1_present_q <= '0;
+      g1_fail_q    <= '0;
+      g1_rule_q    <= '0;
+      g1_listed_q  <= '0;
+      g1_layers_q  <= '0;
+      g1_count_q   <= '0;
+    end else begin
+      g1_valid_q <= grp_beat;
+      if (grp_beat) begin
+        g1_last_q    <= beat_last_q;
+        g1_err_q     <= beat_q.err;
+        g1_present_q <= grp_present;
+        g1_fail_q    <= grp_fail & grp_present;
+        g1_rule_q    <= grp_rule;
+        g1_listed_q  <= grp_listed;
+        g1_layers_q  <= grp_layers;
+        for (int lane = 0; lane < LANES; lane++) begin
+          g1_count_q[lane] <= grp_lane[lane].prb_count[SMO_PRB_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grp_end_q <= '0;
+    end else if (state_q == VAL_GROUP_REQ) begin
+      grp_end_q <= '0;
+    end else if (grp_beat && !beat_q.err) begin
+      grp_end_q <= grp_last_end;
+    end
+  end
+
+  // Group table checks, stage 2: layer sums and per-UE PRB totals
+  logic [      LANES-1:0]              g2_layers_fail;
+  logic                                g2_fail;
+  logic [            7:0]              g2_rule;
+  logic [SMO_MAX_UES-1:0][SMO_PRB_W:0] prb_sum_q;
+  logic [SMO_MAX_UES-1:0][SMO_PRB_W:0] prb_sum_next;
+
+  always_comb begin
+    g2_fail = 1'b0;
+    g2_rule = SMO_RULE_NONE;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [SMO_LAYER_CNT_W+2:0] layer_sum;
+      layer_sum = '0;
+      for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
+        layer_sum = layer_sum + (SMO_LAYER_CNT_W + 3)'(g1_layers_q[lane][entry]);
+      end
+      g2_layers_fail[lane] = g1_present_q[lane] && layer_sum > (SMO_LAYER_CNT_W + 3)'(SMO_LAYERS);
+    end
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (g1_fail_q[lane]) begin
+        g2_fail = 1'b1;
+        g2_rule = g1_rule_q[lane];
+      end else if (g2_layers_fail[lane]) begin
+        g2_fail = 1'b1;
+        g2_rule = SMO_RULE_GROUP_LAYERS;
+      end
+    end
+    for (int ue = 0; ue < SMO_MAX_UES; ue++) begin
+      prb_sum_next[ue] = prb_sum_q[ue];
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (g1_present_q[lane] && g1_listed_q[lane][ue]) begin
+          prb_sum_next[ue] = prb_sum_next[ue] + (SMO_PRB_W + 1)'(g1_count_q[lane]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prb_sum_q <= '0;
+    end else if (state_q == VAL_GROUP_REQ) begin
+      prb_sum_q <= '0;
+    end else if (g1_valid_q && !g1_err_q) begin
+      prb_sum_q <= prb_sum_next;
+    end
+  end
+
+  // Rule 12: a UE's PRB total against the groups that list it
+  logic totals_fail;
+
+  always_comb begin
+    totals_fail = 1'b0;
+    for (int ue = 0; ue < SMO_MAX_UES; ue++) begin
+      if (8'(ue) < n_ues_q && ue_prb_total_q[ue] != prb_sum_q[ue]) begin
+        totals_fail = 1'b1;
+      end
+    end
+  end
+
+  // UE walk: stride by shift-add, report modulations and byte offsets
+  logic                                walk_active_q;
+  logic     [       SMO_UE_W-1:0]      walk_ue_q;
+  logic     [                3:0]      walk_step_q;
+  logic     [  JOBQ_STRIDE_W-1:0]      walk_acc_q;
+  logic     [                5:0]      walk_run_q;
+  logic     [     SMO_LAYERS-1:0][5:0] walk_offset_q;
+  logic                                walk_start;
+  logic                                walk_last_ue;
+  logic     [      SMO_PRB_W-1:0]      walk_prb;
+  logic     [     JOBQ_BPR_W-1:0]      walk_bpr;
+  smo_mod_e [     SMO_LAYERS-1:0]      walk_mod;
+  logic     [SMO_LAYER_CNT_W-1:0]      walk_layers;
+  logic     [   SMO_REPORT_W-1:0]      walk_report_base;
+  logic     [                2:0]      walk_layer;
+  logic     [                7:0]      walk_half;
+
+  assign walk_prb         = ue_prb_total_q[walk_ue_q][SMO_PRB_W-1:0];
+  assign walk_bpr         = ue_bpr_q[walk_ue_q];
+  assign walk_mod         = ue_mod_q[walk_ue_q];
+  assign walk_layers      = ue_layers_q[walk_ue_q];
+  assign walk_report_base = ue_report_base_q[walk_ue_q];
+  assign walk_layer       = walk_step_q[2:0];
+  assign walk_half        = {2'd0, walk_bpr[JOBQ_BPR_W-1:1]};
+  assign walk_last_ue     = 8'(walk_ue_q) == n_ues_q - 8'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_active_q <= 1'b0;
+      walk_ue_q     <= '0;
+      walk_step_q   <= '0;
+      walk_acc_q    <= '0;
+      walk_run_q    <= '0;
+      walk_offset_q <= '0;
+    end else if (walk_start) begin
+      walk_active_q <= 1'b1;
+      walk_ue_q     <= '0;
+      walk_step_q   <= '0;
+      walk_acc_q    <= '0;
+      walk_run_q    <= '0;
+    end else if (walk_active_q) begin
+      if (walk_step_q == 4'd8) begin
+        walk_step_q <= '0;
+        walk_acc_q  <= '0;
+        walk_run_q  <= '0;
+        walk_ue_q   <= walk_ue_q + 1'b1;
+        if (walk_last_ue) begin
+          walk_active_q <= 1'b0;
+        end
+      end else begin
+        walk_step_q <= walk_step_q + 1'b1;
+        // Product prb_total * bytes_per_re / 2, one bit of the multiplier a step
+        if (walk_step_q < 4'd6 && walk_half[walk_step_q[2:0]]) begin
+          walk_acc_q <= walk_acc_q + (JOBQ_STRIDE_W'(walk_prb) << walk_step_q[2:0]);
+        end
+        walk_offset_q[walk_layer] <= walk_run_q;
+        walk_run_q <= walk_run_q + {3'd0, walk_mod[walk_layer], 1'b0} + 6'd2;
+      end
+    end
+  end
+
+  // UE record write, stride = 12 * prb_total * bytes_per_re = 24 * product
+  assign val_ue_wr_en   = walk_active_q && walk_step_q == 4'd8;
+  assign val_ue_wr_addr = {slot_q, walk_ue_q};
+  always_comb begin
+    val_ue_wr_data              = '0;
+    val_ue_wr_data.llr_base     = ue_llr_base_q[walk_ue_q];
+    val_ue_wr_data.sym_stride   = (walk_acc_q << 4) + (walk_acc_q << 3);
+    val_ue_wr_data.bytes_per_re = walk_bpr;
+    val_ue_wr_data.report_base  = walk_report_base;
+    val_ue_wr_data.n_layers     = walk_layers;
+    val_ue_wr_data.mod          = walk_mod;
+    val_ue_wr_data.byte_offset  = walk_offset_q;
+  end
+
+  // Report modulation table of the slot
+  smo_mod_e [SMO_SLOTS-1:0][SMO_MAX_UE_LAYERS-1:0] report_mod_q;
+  logic [SMO_REPORT_W-1:0] walk_report_index;
+
+  assign walk_report_index = walk_report_base + SMO_REPORT_W'(walk_layer);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_mod_q <= '0;
+    end else if (walk_active_q && walk_step_q < 4'd8 && 4'(walk_layer) < walk_layers) begin
+      report_mod_q[slot_q][walk_report_index] <= walk_mod[walk_layer];
+    end
+  end
+
+  // Noise table of the slot
+  logic [SMO_SLOTS-1:0][SMO_PORTS-1:0][SMO_VAR_W-1:0] noise_q;
+  logic noise_beat;
+
+  assign noise_beat = beat_valid_q && beat_q.kind == SMO_RD_NOISE;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_q <= '0;
+    end else if (noise_beat) begin
+      for (int port = 0; port < SMO_PORTS / 2; port++) begin
+        noise_q[slot_q][{beat_index_q[0], 4'(port)}] <= beat_q.data[port*SMO_VAR_W+:SMO_VAR_W];
+      end
+    end
+  end
+
+  // Job fields of the slot
+  smo_jobq_job_t [SMO_SLOTS-1:0] job_q;
+  logic desc_beat;
+
+  assign desc_beat = beat_valid_q && beat_q.kind == SMO_RD_DESC && state_q == VAL_DESC;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_q <= '0;
+    end else if (desc_beat) begin
+      job_q[slot_q].chan_base <= desc.chan_base[SMO_AXI_ADDR_W-1:6];
+      job_q[slot_q].iq_base <= desc.iq_base[SMO_AXI_ADDR_W-1:6];
+      job_q[slot_q].group_base <= desc.group_base[SMO_AXI_ADDR_W-1:6];
+      job_q[slot_q].report_base <= desc.report_base[SMO_AXI_ADDR_W-1:6];
+      job_q[slot_q].iq_stride <= {desc.iq_stride[31:6], 6'd0};
+      job_q[slot_q].port_mask <= desc.port_mask;
+      job_q[slot_q].symbol_mask <= desc.symbol_mask[SMO_SYMBOLS-1:0];
+      job_q[slot_q].n_groups <= desc.n_groups[6:0];
+      job_q[slot_q].job_type <= desc.mode.job_type;
+      job_q[slot_q].ssor <= desc.mode.ssor;
+      job_q[slot_q].sweeps <= desc.mode.sweeps;
+      job_q[slot_q].omega <= desc.omega;
+      job_q[slot_q].llr_scale <= desc.llr_scale;
+      job_q[slot_q].alpha <= (desc.mode.job_type == SMO_JOB_PRECODE) ? desc.noise_base[31:0] : '0;
+    end else if (state_q == VAL_TOTALS) begin
+      job_q[slot_q].report_count <= ue_total_q[SMO_REPORT_W:0];
+    end
+  end
+
+  // Pass control
+  logic pass_end;
+  logic finish;
+  smo_status_e finish_status;
+  logic [7:0] finish_detail;
+
+  assign pass_end = (state_q == VAL_UE && ue_beat && beat_last_q) ||
+      (state_q == VAL_GROUP && g1_valid_q && g1_last_q) ||
+      (state_q == VAL_NOISE && noise_beat && beat_last_q);
+
+  // A broken rule outranks a read error in the same pass, so checking goes on
+  // past a bad beat, which itself is left out of the checks
+  logic rule_fail_q;
+  logic read_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rule_fail_q   <= 1'b0;
+      read_error_q  <= 1'b0;
+      fail_detail_q <= '0;
+      ue_total_q    <= '0;
+    end else if (state_q == VAL_DESC) begin
+      rule_fail_q   <= 1'b0;
+      read_error_q  <= 1'b0;
+      fail_detail_q <= '0;
+      ue_total_q    <= '0;
+    end else if (ue_beat) begin
+      if (beat_q.err) begin
+        read_error_q <= 1'b1;
+      end else begin
+        ue_total_q <= ue_total_next;
+        if (ue_lane_fail && !rule_fail_q) begin
+          rule_fail_q   <= 1'b1;
+          fail_detail_q <= ue_lane_rule;
+        end
+      end
+    end else if (g1_valid_q) begin
+      if (g1_err_q) begin
+        read_error_q <= 1'b1;
+      end else if (g2_fail && !rule_fail_q) begin
+        rule_fail_q   <= 1'b1;
+        fail_detail_q <= g2_rule;
+      end
+    end else if (noise_beat && beat_q.err) begin
+      read_error_q <= 1'b1;
+    end
+  end
+
+  assign job_fail = rule_fail_q || read_error_q;
+
+  always_comb begin
+    fail_status = SMO_ST_OK;
+    if (rule_fail_q) begin
+      fail_status = SMO_ST_DESC_ERROR;
+    end else if (read_error_q) begin
+      fail_status = noise_read_q ? SMO_ST_READ_ERROR : SMO_ST_FETCH_ERROR;
+    end
+  end
+
+  // Requests
+  logic [4:0] req_beats_m1;
+
+  always_comb begin
+    val_req_valid = 1'b0;
+    val_req = '0;
+    val_req.slot = slot_q;
+    req_beats_m1 = '0;
+    unique case (state_q)
+      VAL_IDLE: begin
+        val_req_valid = regs_enable && !regs_halted && regs_desc_pending && !core_slot_held[next_slot_q];
+        val_req.slot = next_slot_q;
+        val_req.kind = SMO_RD_DESC;
+        val_req.addr = regs_desc_base + (SMO_AXI_ADDR_W'(regs_desc_head[JOBQ_RING_W-1:0]) << 6);
+      end
+      VAL_UE_REQ: begin
+        val_req_valid = 1'b1;
+        val_req.kind  = SMO_RD_UE;
+        val_req.addr  = {ue_base_q, 6'd0};
+        req_beats_m1  = 5'((n_ues_q - 8'd1) >> 2);
+      end
+      VAL_GROUP_REQ: begin
+        val_req_valid = !job_fail;
+        val_req.kind  = SMO_RD_GROUP_VAL;
+        val_req.addr  = {job_q[slot_q].group_base, 6'd0};
+        req_beats_m1  = 5'((n_groups_q - 8'd1) >> 2);
+      end
+      VAL_NOISE_REQ: begin
+        val_req_valid = 1'b1;
+        val_req.kind  = SMO_RD_NOISE;
+        val_req.addr  = {noise_base_q, 6'd0};
+        req_beats_m1  = 5'd1;
+      end
+      default: val_req_valid = 1'b0;
+    endcase
+    val_req.beats_m1 = req_beats_m1;
+  end
+
+  assign val_fetch      = state_q == VAL_IDLE && val_req_valid && val_req_grant;
+  assign val_fetch_slot = next_slot_q;
+
+  // Sequencing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= VAL_IDLE;
+      next_slot_q  <= '0;
+      slot_q       <= '0;
+      ue_base_q    <= '0;
+      noise_base_q <= '0;
+      n_ues_q      <= '0;
+      n_groups_q   <= '0;
+      precode_q    <= 1'b0;
+      beats_m1_q   <= '0;
+      datapath_q   <= 1'b0;
+      noise_read_q <= 1'b0;
+    end else begin
+      if (val_req_valid && val_req_grant) begin
+        beats_m1_q <= val_req.beats_m1;
+      end
+      unique case (state_q)
+        VAL_IDLE: begin
+          if (val_fetch) begin
+            slot_q      <= next_slot_q;
+            next_slot_q <= next_slot_q + 1'b1;
+            state_q     <= VAL_DESC;
+          end
+        end
+        VAL_DESC: begin
+          if (desc_beat) begin
+            ue_base_q    <= desc.ue_base[SMO_AXI_ADDR_W-1:6];
+            noise_base_q <= desc.noise_base[SMO_AXI_ADDR_W-1:6];
+            n_ues_q      <= desc.n_ues;
+            n_groups_q   <= desc.n_groups;
+            precode_q    <= desc.mode.job_type == SMO_JOB_PRECODE;
+            datapath_q   <= 1'b0;
+            noise_read_q <= 1'b0;
+            if (beat_q.err || desc_rule_fail || desc_unsupported) begin
+              state_q <= VAL_FINISH;
+            end else begin
+              state_q <= VAL_UE_REQ;
+            end
+          end
+        end
+        VAL_UE_REQ: begin
+          if (val_req_grant) begin
+            state_q <= VAL_UE;
+          end
+        end
+        VAL_UE: begin
+          if (pass_end) begin
+            state_q <= VAL_GROUP_REQ;
+          end
+        end
+        VAL_GROUP_REQ: begin
+          if (job_fail) begin
+            state_q <= VAL_FINISH;
+          end else if (val_req_grant) begin
+            state_q <= VAL_GROUP;
+          end
+        end
+        VAL_GROUP: begin
+          if (pass_end) begin
+            state_q <= VAL_TOTALS;
+          end
+        end
+        VAL_TOTALS: begin
+          if (job_fail || totals_fail) begin
+            state_q <= VAL_FINISH;
+          end else if (precode_q) begin
+            state_q <= VAL_WALK;
+          end else begin
+            state_q <= VAL_NOISE_REQ;
+          end
+        end
+        VAL_NOISE_REQ: begin
+          if (val_req_grant) begin
+            noise_read_q <= 1'b1;
+            state_q <= VAL_NOISE;
+          end
+        end
+        VAL_NOISE: begin
+          if (pass_end) begin
+            state_q <= VAL_WALK;
+          end
+        end
+        VAL_WALK: begin
+          if (!walk_active_q) begin
+            datapath_q <= !job_fail;
+            state_q    <= VAL_FINISH;
+          end
+        end
+        VAL_FINISH: begin
+          if (!walk_active_q) begin
+            state_q <= VAL_IDLE;
+          end
+        end
+        default: state_q <= VAL_IDLE;
+      endcase
+    end
+  end
+
+  // The walk starts once the UE table has passed and overlaps the group pass
+  assign walk_start = state_q == VAL_GROUP_REQ && !job_fail && val_req_grant;
+
+  // Result of the job, decided in VAL_FINISH from the state that led there
+  logic              desc_fail_q;
+  smo_status_e       desc_status_q;
+  logic        [7:0] desc_detail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_fail_q   <= 1'b0;
+      desc_status_q <= SMO_ST_OK;
+      desc_detail_q <= '0;
+    end else if (desc_beat) begin
+      desc_fail_q <= beat_q.err || desc_rule_fail || desc_unsupported;
+      if (beat_q.err) begin
+        desc_status_q <= SMO_ST_FETCH_ERROR;
+        desc_detail_q <= '0;
+      end else if (desc_rule_fail) begin
+        desc_status_q <= SMO_ST_DESC_ERROR;
+        desc_detail_q <= desc_rule;
+      end else begin
+        desc_status_q <= SMO_ST_UNSUPPORTED;
+        desc_detail_q <= desc_unsupported_detail;
+      end
+    end
+  end
+
+  logic totals_fail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      totals_fail_q <= 1'b0;
+    end else if (state_q == VAL_DESC) begin
+      totals_fail_q <= 1'b0;
+    end else if (state_q == VAL_TOTALS && !job_fail && totals_fail) begin
+      totals_fail_q <= 1'b1;
+    end
+  end
+
+  // A failing job waits for a walk in progress, which writes the slot's records
+  assign finish = state_q == VAL_FINISH && !walk_active_q;
+
+  always_comb begin
+    finish_status = SMO_ST_OK;
+    finish_detail = '0;
+    if (desc_fail_q) begin
+      finish_status = desc_status_q;
+      finish_detail = desc_detail_q;
+    end else if (job_fail) begin
+      finish_status = fail_status;
+      finish_detail = fail_detail_q;
+    end else if (totals_fail_q) begin
+      finish_status = SMO_ST_DESC_ERROR;
+      finish_detail = SMO_RULE_UE_PRB_TOTAL;
+    end
+  end
+
+  assign val_done          = finish;
+  assign val_done_slot     = slot_q;
+  assign val_done_datapath = datapath_q;
+  assign val_done_status   = finish_status;
+  assign val_done_detail   = finish_detail;
+  assign val_job           = job_q;
+  assign val_noise         = noise_q;
+  assign val_report_mod    = report_mod_q;
+  assign val_desc_advance  = desc_beat;
+  assign val_busy          = state_q != VAL_IDLE || walk_active_q;
+
+endmodule
