@@ -1,6 +1,7 @@
 // AXI4 protocol checks on the block's manager port
 module smo_tb_axi_chk
   import smo_pkg::*;
+  import smo_tb_pkg::smo_tb_assert_fail;
 (
     smo_tb_axi_if axi
 );
@@ -28,62 +29,62 @@ module smo_tb_axi_chk
   assert property (axi.arvalid && !axi.arready |=> axi.arvalid && $stable(
       {axi.arid, axi.araddr, axi.arlen, axi.arsize, axi.arburst}
   ))
-  else $error("AXI: AR changed or dropped before arready");
+  else smo_tb_assert_fail($sformatf("AXI: AR changed or dropped before arready"));
   a_ar_fields :
   assert property (axi.arvalid |-> axi.arsize == SMO_AXI_SIZE_BEAT && axi.arburst == SMO_AXI_BURST_INCR &&
                    axi.arcache == SMO_AXI_CACHE && axi.arprot == 3'b000 && !axi.arlock && axi.arqos == 4'd0)
-  else $error("AXI: AR attributes arsize=%0d arburst=%0d arcache=%0h", axi.arsize, axi.arburst, axi.arcache);
+  else smo_tb_assert_fail($sformatf("AXI: AR attributes arsize=%0d arburst=%0d arcache=%0h", axi.arsize, axi.arburst, axi.arcache));
   a_ar_len :
   assert property (axi.arvalid |-> axi.arlen < MAX_READ_BEATS)
-  else $error("AXI: arlen %0d above 23", axi.arlen);
+  else smo_tb_assert_fail($sformatf("AXI: arlen %0d above 23", axi.arlen));
   a_ar_align :
   assert property (axi.arvalid |-> axi.araddr[5:0] == 6'd0)
-  else $error("AXI: araddr %h not beat aligned", axi.araddr);
+  else smo_tb_assert_fail($sformatf("AXI: araddr %h not beat aligned", axi.araddr));
   a_ar_page :
   assert property (axi.arvalid |-> (int'(axi.araddr[11:0]) + (int'(axi.arlen) + 1) * SMO_BEAT_BYTES) <= PAGE_BYTES)
-  else $error("AXI: read burst at %h len %0d crosses 4 KiB", axi.araddr, axi.arlen);
+  else smo_tb_assert_fail($sformatf("AXI: read burst at %h len %0d crosses 4 KiB", axi.araddr, axi.arlen));
   a_ar_id_free :
   assert property (ar_fire |-> !read_id_busy[axi.arid])
-  else $error("AXI: second read burst on ID %0d", axi.arid);
+  else smo_tb_assert_fail($sformatf("AXI: second read burst on ID %0d", axi.arid));
   a_reads_limit :
   assert property (ar_fire |-> reads_outstanding < SMO_AXI_READ_IDS)
-  else $error("AXI: more than 32 reads outstanding");
+  else smo_tb_assert_fail($sformatf("AXI: more than 32 reads outstanding"));
 
   // Write address and data channels
   a_aw_stable :
   assert property (axi.awvalid && !axi.awready |=> axi.awvalid && $stable(
       {axi.awid, axi.awaddr, axi.awlen, axi.awsize, axi.awburst}
   ))
-  else $error("AXI: AW changed or dropped before awready");
+  else smo_tb_assert_fail($sformatf("AXI: AW changed or dropped before awready"));
   a_w_stable :
   assert property (axi.wvalid && !axi.wready |=> axi.wvalid && $stable({axi.wdata, axi.wstrb, axi.wlast}))
-  else $error("AXI: W changed or dropped before wready");
+  else smo_tb_assert_fail($sformatf("AXI: W changed or dropped before wready"));
   a_aw_fields :
   assert property (axi.awvalid |-> axi.awid == '0 && axi.awsize == SMO_AXI_SIZE_BEAT &&
                    axi.awburst == SMO_AXI_BURST_INCR && axi.awcache == SMO_AXI_CACHE &&
                    axi.awprot == 3'b000 && !axi.awlock && axi.awqos == 4'd0)
-  else $error("AXI: AW attributes awid=%0d awsize=%0d awburst=%0d", axi.awid, axi.awsize, axi.awburst);
+  else smo_tb_assert_fail($sformatf("AXI: AW attributes awid=%0d awsize=%0d awburst=%0d", axi.awid, axi.awsize, axi.awburst));
   a_aw_len :
   assert property (axi.awvalid |-> axi.awlen < MAX_WRITE_BEATS)
-  else $error("AXI: awlen %0d above 15", axi.awlen);
+  else smo_tb_assert_fail($sformatf("AXI: awlen %0d above 15", axi.awlen));
   a_aw_page :
   assert property (axi.awvalid |->
                    (int'({axi.awaddr[11:6], 6'd0}) + (int'(axi.awlen) + 1) * SMO_BEAT_BYTES) <= PAGE_BYTES)
-  else $error("AXI: write burst at %h len %0d crosses 4 KiB", axi.awaddr, axi.awlen);
+  else smo_tb_assert_fail($sformatf("AXI: write burst at %h len %0d crosses 4 KiB", axi.awaddr, axi.awlen));
   a_writes_limit :
   assert property (aw_fire |-> writes_outstanding < SMO_AXI_MAX_WRITES)
-  else $error("AXI: more than 128 writes outstanding");
+  else smo_tb_assert_fail($sformatf("AXI: more than 128 writes outstanding"));
   a_w_strobe :
   assert property (axi.wvalid |-> axi.wstrb != '0)
-  else $error("AXI: W beat with no byte strobed");
+  else smo_tb_assert_fail($sformatf("AXI: W beat with no byte strobed"));
 
   // Responses only for outstanding bursts
   a_r_known :
   assert property (r_fire |-> read_id_busy[axi.rid])
-  else $error("AXI: R beat on idle ID %0d", axi.rid);
+  else smo_tb_assert_fail($sformatf("AXI: R beat on idle ID %0d", axi.rid));
   a_b_known :
   assert property (b_fire |-> writes_outstanding > 0)
-  else $error("AXI: B with no write outstanding");
+  else smo_tb_assert_fail($sformatf("AXI: B with no write outstanding"));
 
   always_ff @(posedge axi.clk or negedge axi.rst_n) begin
     if (!axi.rst_n) begin
@@ -129,16 +130,16 @@ module smo_tb_axi_chk
                      w_beat_count >= aw_beats_q[w_beats_q.size()]) begin
           a_wlast_missing :
           assert (0)
-          else $error("AXI: W burst of %0d beats has no WLAST on its last beat", w_beat_count);
+          else smo_tb_assert_fail($sformatf("AXI: W burst of %0d beats has no WLAST on its last beat", w_beat_count));
         end
       end
       while (aw_beats_q.size() > 0 && w_beats_q.size() > 0) begin
         a_wlast_position :
         assert (aw_beats_q[0] == w_beats_q[0])
-        else $error("AXI: WLAST after %0d beats, AWLEN gives %0d", w_beats_q[0], aw_beats_q[0]);
+        else smo_tb_assert_fail($sformatf("AXI: WLAST after %0d beats, AWLEN gives %0d", w_beats_q[0], aw_beats_q[0]));
         a_w_strobe_offset :
         assert ((w_first_strb_q[0] & ((64'd1 << aw_offset_q[0]) - 64'd1)) == '0)
-        else $error("AXI: first W beat strobes bytes below AWADDR offset %0d", aw_offset_q[0]);
+        else smo_tb_assert_fail($sformatf("AXI: first W beat strobes bytes below AWADDR offset %0d", aw_offset_q[0]));
         void'(aw_beats_q.pop_front());
         void'(aw_offset_q.pop_front());
         void'(w_beats_q.pop_front());

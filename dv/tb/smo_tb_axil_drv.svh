@@ -64,6 +64,7 @@ class smo_tb_axil_drv;
     do @(posedge vif.clk); while (!(vif.bvalid && vif.rst_n));
     resp = vif.bresp;
     vif.bready <= 1'b0;
+    if (smo_tb_verbose) smo_tb_note($sformatf("register write %03h = %08h resp %0d", addr, data, resp));
     write_lock.put();
   endtask
 
@@ -81,6 +82,7 @@ class smo_tb_axil_drv;
     data = vif.rdata;
     resp = vif.rresp;
     vif.rready <= 1'b0;
+    if (smo_tb_verbose) smo_tb_note($sformatf("register read %03h = %08h resp %0d", addr, data, resp));
     read_lock.put();
   endtask
 

@@ -13,6 +13,11 @@ function automatic void smo_tb_fail(string message);
     $display("[%0d] MISMATCH: %s", smo_tb_cycle, message);
 endfunction
 
+function automatic void smo_tb_assert_fail(string message);
+  $error("%s", message);
+  smo_tb_fail(message);
+endfunction
+
 function automatic void smo_tb_note(string message);
   $display("[%0d] %s", smo_tb_cycle, message);
 endfunction

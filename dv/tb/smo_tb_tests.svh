@@ -358,6 +358,7 @@ class smo_tb_test_desc_rule extends smo_tb_test;
         set_group_ues(job.groups[0], 1, '{0, 0, 0, 0, 0, 0, 0, 0});
         set_group_ues(job.groups[1], 1, '{1, 0, 0, 0, 0, 0, 0, 0});
         job.n_ues = 9;
+        job.ue_base = env.builder.alloc(16 * 9);
       end
       14: begin
         job.mode = 8'h14;

@@ -101,7 +101,7 @@ module tb_top;
     if (!axil.rst_n || edges_after_reset < 2) begin
       a_reset_quiet :
       assert (quiet_outputs == '0)
-      else $error("reset: outputs %b active %0d edges after reset", quiet_outputs, edges_after_reset);
+      else smo_tb_assert_fail($sformatf("reset: outputs %b active %0d edges after reset", quiet_outputs, edges_after_reset));
     end
   end
 
