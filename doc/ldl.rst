@@ -73,10 +73,10 @@ For each enabled port ``p`` (port_mask bit set):
    ``k`` below stays at most 15.
 #. ``x = fp(v)`` (unsigned integer to binary32, round to nearest even). ``E`` is the unbiased exponent of ``x``
    (0 to 31), ``k_p = floor(E / 2)``, ``f_p = x * 4^-k_p`` (exact, in [1, 4)).
-#. ``r_p = rsqrt(f_p)`` and ``R_p = r_p * 2^24``, an integer in (2^23, 2^24].
+#. ``r_p = rsqrt(f_p)``. It lies close to (0.25, 1]; the Newton step can land just below 0.5 for ``f_p`` near 4.
 
 ``kmin`` is the smallest ``k_p`` over enabled ports. With ``s_p = k_p - kmin``,
-``wp_p = min(32767, (R_p + 2^(8 + s_p)) >> (9 + s_p))``, which is ``round_half_up(2^(15 - s_p) * r_p)``.
+``wp_p = min(32767, floor(r_p * 2^(15 - s_p) + 1/2))``, computed exactly (round half up of the exact product).
 Disabled ports have ``wp_p = 0``. With no enabled port, ``kmin = 0`` and every ``wp_p = 0``.
 
 Conversion of the Gram entries

@@ -1,6 +1,11 @@
-// Scalar service types between smo_sinr and smo_ldl
+// Scalar service between smo_sinr and smo_ldl, and the internal operation types of smo_ldl
 package smo_ldl_pkg;
   import smo_pkg::*;
+
+  // Scalar service operations
+  localparam logic [2:0] SMO_SCALAR_MUL = 3'd0;
+  localparam logic [2:0] SMO_SCALAR_ADD = 3'd1;
+  localparam logic [2:0] SMO_SCALAR_RECIP = 3'd2;
 
   typedef struct packed {
     logic [2:0] op;
@@ -13,5 +18,131 @@ package smo_ldl_pkg;
     logic [3:0] tag;
     smo_fp32_t  result;
   } smo_scalar_rsp_t;
+
+  // Register file address: bank and index
+  localparam int unsigned LDL_LANES = 4;
+  localparam int unsigned LDL_ADDR_W = 9;
+  localparam int unsigned LDL_TRI = 36;
+
+  typedef enum logic [2:0] {
+    LDL_BANK_S     = 3'd0,
+    LDL_BANK_N     = 3'd1,
+    LDL_BANK_P     = 3'd2,
+    LDL_BANK_B     = 3'd3,
+    LDL_BANK_LAYER = 3'd4,
+    LDL_BANK_CONST = 3'd5
+  } ldl_bank_e;
+
+  // Per-layer scalars: index = kind * 8 + layer
+  typedef enum logic [3:0] {
+    LDL_SC_DIAG  = 4'd0,
+    LDL_SC_RDIAG = 4'd1,
+    LDL_SC_GAIN  = 4'd2,
+    LDL_SC_RGAIN = 4'd3,
+    LDL_SC_U     = 4'd4,
+    LDL_SC_SINR  = 4'd5,
+    LDL_SC_K     = 4'd6,
+    LDL_SC_LAM   = 4'd7,
+    LDL_SC_T     = 4'd8,
+    LDL_SC_T2    = 4'd9
+  } ldl_scalar_e;
+
+  localparam int unsigned LDL_SCALARS = 80;
+
+  // Constants: index 0 zero, 1 one, 8 + layer c_Q or zero when erased, 16 + layer e_Q, 24 LLR scale
+  localparam logic [5:0] LDL_CONST_ZERO = 6'd0;
+  localparam logic [5:0] LDL_CONST_ONE = 6'd1;
+  localparam logic [5:0] LDL_CONST_CQ = 6'd8;
+  localparam logic [5:0] LDL_CONST_EQ = 6'd16;
+  localparam logic [5:0] LDL_CONST_SCALE = 6'd24;
+
+  typedef struct packed {
+    ldl_bank_e  bank;
+    logic [6:0] index;
+  } ldl_addr_t;
+
+  typedef enum logic [1:0] {
+    LDL_PRE_NONE  = 2'd0,
+    LDL_PRE_FLOOR = 2'd1,
+    LDL_PRE_CLAMP = 2'd2
+  } ldl_pre_e;
+
+  typedef struct packed {
+    logic      valid;
+    ldl_addr_t dst;
+    ldl_addr_t c;
+    ldl_addr_t a;
+    ldl_addr_t b;
+    logic      conj_a;
+    logic      conj_b;
+    logic      subtract;
+    logic      m_entry;
+  } ldl_lane_op_t;
+
+  typedef struct packed {
+    logic                   valid;
+    ldl_pre_e               pre;
+    ldl_addr_t              src;
+    ldl_addr_t              aux;
+    ldl_addr_t              dst;
+    ldl_addr_t              side;
+    logic [SMO_LAYER_W-1:0] pivot;
+  } ldl_recip_op_t;
+
+  typedef struct packed {
+    logic                         valid;
+    ldl_lane_op_t [LDL_LANES-1:0] lane;
+    ldl_recip_op_t                recip;
+  } ldl_group_t;
+
+  // Program phases, in program order within a column and after the last column
+  typedef enum logic [4:0] {
+    LDL_PH_RCP   = 5'd0,
+    LDL_PH_RCPA  = 5'd1,
+    LDL_PH_BACC  = 5'd2,
+    LDL_PH_NROW  = 5'd3,
+    LDL_PH_PCOMP = 5'd4,
+    LDL_PH_UPD   = 5'd5,
+    LDL_PH_ZUPD  = 5'd6,
+    LDL_PH_RCPCL = 5'd7,
+    LDL_PH_K     = 5'd8,
+    LDL_PH_U     = 5'd9,
+    LDL_PH_LAM   = 5'd10,
+    LDL_PH_SNR   = 5'd11,
+    LDL_PH_T     = 5'd12,
+    LDL_PH_T2    = 5'd13,
+    LDL_PH_MUP   = 5'd14,
+    LDL_PH_MLO   = 5'd15,
+    LDL_PH_MDG   = 5'd16,
+    LDL_PH_DONE  = 5'd17
+  } ldl_phase_e;
+
+  // Upper-triangle index of (row, col), row <= col
+  function automatic logic [5:0] ldl_tri(input logic [3:0] row, input logic [3:0] col);
+    logic [5:0] row_base;
+    unique case (row[2:0])
+      3'd0: row_base = 6'd0;
+      3'd1: row_base = 6'd8;
+      3'd2: row_base = 6'd15;
+      3'd3: row_base = 6'd21;
+      3'd4: row_base = 6'd26;
+      3'd5: row_base = 6'd30;
+      3'd6: row_base = 6'd33;
+      default: row_base = 6'd35;
+    endcase
+    return row_base + 6'(col - row);
+  endfunction
+
+  function automatic ldl_addr_t ldl_tri_addr(input ldl_bank_e bank, input logic [3:0] row, input logic [3:0] col);
+    return '{bank: bank, index: {1'b0, ldl_tri(row, col)}};
+  endfunction
+
+  function automatic ldl_addr_t ldl_scalar_addr(input ldl_scalar_e kind, input logic [3:0] layer);
+    return '{bank: LDL_BANK_LAYER, index: {kind[3:0], layer[2:0]}};
+  endfunction
+
+  function automatic ldl_addr_t ldl_const_addr(input logic [5:0] index);
+    return '{bank: LDL_BANK_CONST, index: {1'b0, index}};
+  endfunction
 
 endpackage

@@ -1,0 +1,11 @@
+rtl/smo_pkg.sv
+rtl/smo_ldl_pkg.sv
+rtl/smo_ldl_table.sv
+rtl/smo_ldl_fmul.sv
+rtl/smo_ldl_fadd.sv
+rtl/smo_ldl_cmac.sv
+rtl/smo_ldl_recip.sv
+rtl/smo_ldl_prog.sv
+rtl/smo_ldl.sv
+rtl/smo_ldl_chk.sv
+dv/units/ldl/tb_ldl.sv

@@ -1,0 +1,447 @@
+// Reference model of smo_ldl written from doc/ldl.rst, with the channel generator of the unit testbench
+#include <math.h>
+#include <stdint.h>
+#include <string.h>
+
+#define PORTS 32
+#define LAYERS 8
+
+typedef struct {
+  float re;
+  float im;
+} cfloat;
+
+static uint32_t bits_of(float x) {
+  uint32_t v;
+  memcpy(&v, &x, 4);
+  return v;
+}
+
+static float float_of(uint32_t v) {
+  float x;
+  memcpy(&x, &v, 4);
+  return x;
+}
+
+// Seed tables from their formulas, by exact integer rounding
+static uint32_t recip_seed(int index) {
+  uint64_t num = (uint64_t)512 << 24;
+  uint64_t den = 513 + 2 * (uint64_t)index;
+  uint64_t q = (2 * num + den) / (2 * den);
+  return (126u << 23) | (uint32_t)(q - (1u << 23));
+}
+
+static uint32_t rsqrt_seed(int index) {
+  uint64_t d = index < 128 ? 257 + 2 * (uint64_t)index : 514 + 4 * (uint64_t)(index - 128);
+  const uint64_t target = (uint64_t)1 << 58;
+  uint64_t q = (uint64_t)(268435456.0L / sqrtl((long double)d));
+  while ((2 * q + 1) * (2 * q + 1) * d < target) q++;
+  while ((2 * q - 1) * (2 * q - 1) * d > target) q--;
+  return (126u << 23) | (uint32_t)(q - (1u << 23));
+}
+
+static float model_recip(float x) {
+  uint32_t v = bits_of(x);
+  if ((v >> 31) || ((v >> 23) & 0xFF) == 0) return 0.0f;
+  int e = (int)((v >> 23) & 0xFF) - 127;
+  float m = float_of((127u << 23) | (v & 0x7FFFFF));
+  float y0 = float_of(recip_seed((v >> 15) & 0xFF));
+  float t = m * y0;
+  float u = 2.0f - t;
+  float y1 = y0 * u;
+  return ldexpf(y1, -e);
+}
+
+static float model_rsqrt(float f) {
+  uint32_t v = bits_of(f);
+  int index = (((v >> 23) & 0xFF) == 128 ? 128 : 0) + ((v >> 16) & 0x7F);
+  float y0 = float_of(rsqrt_seed(index));
+  float h = ldexpf(f, -1);
+  float t = y0 * y0;
+  float t2 = h * t;
+  float u = 1.5f - t2;
+  return y0 * u;
+}
+
+static cfloat cmul(cfloat a, cfloat b) {
+  float rr = a.re * b.re;
+  float ii = a.im * b.im;
+  float ri = a.re * b.im;
+  float ir = a.im * b.re;
+  cfloat p = {rr - ii, ri + ir};
+  return p;
+}
+
+static cfloat acc(cfloat c, cfloat a, cfloat b) {
+  cfloat p = cmul(a, b);
+  cfloat z = {c.re + p.re, c.im + p.im};
+  return z;
+}
+
+static cfloat scale(cfloat a, float x) {
+  cfloat z = {a.re * x, a.im * x};
+  return z;
+}
+
+static cfloat conjf_(cfloat a) {
+  cfloat z = {a.re, -a.im};
+  return z;
+}
+
+static cfloat negc(cfloat a) {
+  cfloat z = {-a.re, -a.im};
+  return z;
+}
+
+static const uint32_t cq_bits[4] = {0x403504F3, 0x3FA1E89B, 0x3F1E01B3, 0x3E9D130E};
+static const uint32_t eq_bits[4] = {0x3FB504F3, 0x3F21E89B, 0x3E9E01B3, 0x3E1D130E};
+static const uint32_t dd_bits[4] = {0x3F000000, 0x3DCCCCCD, 0x3CC30C31, 0x3BC0C0C1};
+
+int ldl_model_scalar(int op, int a, int b) {
+  float x = float_of((uint32_t)a);
+  float y = float_of((uint32_t)b);
+  if (op == 0) return (int)bits_of(x * y);
+  if (op == 1) return (int)bits_of(x + y);
+  return (int)bits_of(model_recip(x));
+}
+
+int ldl_model_dd(int mod) { return (int)dd_bits[mod & 3]; }
+
+void ldl_model_whiten(const int *var, int mask, int *wp, int *kmin) {
+  int k[PORTS];
+  float f[PORTS];
+  int any = 0;
+  int low = 15;
+  for (int p = 0; p < PORTS; p++) {
+    uint32_t v = (uint32_t)var[p];
+    if (v < 1) v = 1;
+    if (v > 0xFFFFFF00u) v = 0xFFFFFF00u;
+    float x = (float)v;
+    int e = (int)((bits_of(x) >> 23) & 0xFF) - 127;
+    k[p] = e / 2;
+    f[p] = ldexpf(x, -2 * k[p]);
+    if ((mask >> p) & 1) {
+      any = 1;
+      if (k[p] < low) low = k[p];
+    }
+  }
+  if (!any) low = 0;
+  *kmin = low;
+  for (int p = 0; p < PORTS; p++) {
+    if (!((mask >> p) & 1)) {
+      wp[p] = 0;
+      continue;
+    }
+    float r = model_rsqrt(f[p]);
+    double w = floor(ldexp((double)r, 15 - (k[p] - low)) + 0.5);
+    wp[p] = w > 32767.0 ? 32767 : (int)w;
+  }
+}
+
+// One PRB. gram holds 36 entries (row-major upper triangle) as re, im pairs.
+void ldl_model_prb(int n, int e, const int64_t *gram, const int *mods, int llr_scale, int *m16, int *em,
+                   int *beta, int *erased, int *sinr_bits, int *gain_bits, int *invd_bits, double *residual,
+                   double *min_pivot) {
+  cfloat S[LAYERS][LAYERS], A[LAYERS][LAYERS], N[LAYERS][LAYERS], P[LAYERS][LAYERS], B[LAYERS][LAYERS];
+  cfloat M[LAYERS][LAYERS];
+  float adiag[LAYERS], r[LAYERS];
+  int unreliable[LAYERS];
+  memset(S, 0, sizeof S);
+  memset(N, 0, sizeof N);
+  memset(P, 0, sizeof P);
+  memset(B, 0, sizeof B);
+  memset(M, 0, sizeof M);
+
+  // Conversion
+  int index = 0;
+  for (int i = 0; i < LAYERS; i++) {
+    for (int j = i; j < LAYERS; j++, index++) {
+      if (j >= n) continue;
+      float re = ldexpf((float)gram[2 * index], -2 * e);
+      float im = ldexpf((float)gram[2 * index + 1], -2 * e);
+      if (i == j) {
+        re = re + 1.0f;
+        im = 0.0f;
+        adiag[i] = re;
+      }
+      S[i][j].re = re;
+      S[i][j].im = im;
+      A[i][j] = S[i][j];
+    }
+  }
+
+  // Factorization
+  *min_pivot = 1e30;
+  for (int j = 0; j < n; j++) {
+    float p = S[j][j].re;
+    if (p < *min_pivot) *min_pivot = p;
+    unreliable[j] = ldexpf(p, 12) < adiag[j];
+    float d = p >= 1.0f ? p : 1.0f;
+    r[j] = model_recip(d);
+    for (int t = j + 1; t < n; t++) N[j][t] = negc(scale(S[j][t], r[j]));
+    for (int i = j + 1; i < n; i++) {
+      for (int t = i; t < n; t++) S[i][t] = acc(S[i][t], conjf_(S[j][i]), N[j][t]);
+    }
+  }
+
+  // Inverse of the factor, in place of N
+  for (int k = 1; k <= n - 2; k++) {
+    for (int i = 0; i < k; i++) {
+      for (int t = k + 1; t < n; t++) N[i][t] = acc(N[i][t], N[i][k], N[k][t]);
+    }
+  }
+
+  // Inverse of A
+  for (int i = 0; i < n; i++) {
+    P[i][i].re = r[i];
+    P[i][i].im = 0.0f;
+    for (int k = i + 1; k < n; k++) P[i][k] = scale(N[i][k], r[k]);
+  }
+  for (int i = 0; i < n; i++) {
+    for (int j = i; j < n; j++) {
+      B[i][j] = P[i][j];
+      for (int k = j + 1; k < n; k++) B[i][j] = acc(B[i][j], P[i][k], conjf_(N[j][k]));
+    }
+  }
+
+  // Per-layer scalars
+  float gain[LAYERS], lam[LAYERS];
+  float s = ldexpf((float)llr_scale, -8);
+  for (int i = 0; i < n; i++) {
+    erased[i] = 0;
+    for (int j = i; j < n; j++) erased[i] |= unreliable[j];
+    float a = B[i][i].re;
+    float ra_low = model_recip(adiag[i]);
+    if (a < ra_low) a = ra_low;
+    if (a > 1.0f) a = 1.0f;
+    gain[i] = a;
+    float u = 1.0f - a;
+    float ra = model_recip(a);
+    float sinr = u * ra;
+    float k = erased[i] ? 0.0f : float_of(cq_bits[mods[i] & 3]) * s;
+    lam[i] = k * ra;
+    float t = lam[i] * u;
+    float t2 = t * float_of(eq_bits[mods[i] & 3]);
+    double b = floor((double)t2 + 0.5);
+    beta[i] = b > 262143.0 ? 262143 : (int)b;
+    sinr_bits[i] = erased[i] ? 0 : (int)bits_of(sinr);
+    gain_bits[i] = erased[i] ? 0 : (int)bits_of(u);
+    invd_bits[i] = erased[i] ? 0 : (int)bits_of(a);
+  }
+  for (int i = n; i < LAYERS; i++) {
+    beta[i] = 0;
+    erased[i] = 0;
+  }
+
+  // Rows of M and their block exponent
+  int emax = 0;
+  for (int i = 0; i < n; i++) {
+    for (int j = 0; j < n; j++) {
+      if (i < j) M[i][j] = scale(B[i][j], lam[i]);
+      else if (i > j) M[i][j] = scale(conjf_(B[j][i]), lam[i]);
+      else {
+        M[i][i].re = lam[i] * gain[i];
+        M[i][i].im = 0.0f;
+      }
+      int ere = (bits_of(M[i][j].re) >> 23) & 0xFF;
+      int eim = (bits_of(M[i][j].im) >> 23) & 0xFF;
+      if (ere > emax) emax = ere;
+      if (eim > emax) emax = eim;
+    }
+  }
+  *em = emax == 0 ? 0 : 141 - emax;
+  for (int i = 0; i < LAYERS; i++) {
+    for (int j = 0; j < LAYERS; j++) {
+      for (int part = 0; part < 2; part++) {
+        int value = 0;
+        if (i < n && j < n) {
+          double x = ldexp((double)(part ? M[i][j].im : M[i][j].re), *em);
+          double mag = floor(fabs(x) + 0.5);
+          if (mag > 32767.0) mag = 32767.0;
+          value = x < 0 ? -(int)mag : (int)mag;
+        }
+        m16[(i * LAYERS + j) * 2 + part] = value;
+      }
+    }
+  }
+
+  // Residual of A times the computed inverse, scaled by sqrt(A_jj / A_ii)
+  double worst = 0.0;
+  for (int i = 0; i < n; i++) {
+    for (int j = 0; j < n; j++) {
+      double sum_re = 0.0, sum_im = 0.0;
+      for (int k = 0; k < n; k++) {
+        double ar = i <= k ? A[i][k].re : A[k][i].re;
+        double ai = i <= k ? A[i][k].im : -A[k][i].im;
+        double br = k <= j ? B[k][j].re : B[j][k].re;
+        double bi = k <= j ? B[k][j].im : -B[j][k].im;
+        if (k == j) bi = 0.0;
+        sum_re += ar * br - ai * bi;
+        sum_im += ar * bi + ai * br;
+      }
+      if (i == j) sum_re -= 1.0;
+      double mag = sqrt(sum_re * sum_re + sum_im * sum_im) * sqrt((double)adiag[j] / (double)adiag[i]);
+      if (mag > worst) worst = mag;
+    }
+  }
+  *residual = worst;
+}
+
+// Largest difference in dB between the reported SINR of a layer that is not erased and the SINR from a
+// double-precision inverse of the same binary32 A
+double ldl_model_sinr_error_db(int n, int e, const int64_t *gram) {
+  double ar[LAYERS][2 * LAYERS], ai[LAYERS][2 * LAYERS];
+  float adiag[LAYERS];
+  int index = 0;
+  memset(ar, 0, sizeof ar);
+  memset(ai, 0, sizeof ai);
+  for (int i = 0; i < LAYERS; i++) {
+    for (int j = i; j < LAYERS; j++, index++) {
+      if (j >= n) continue;
+      float re = ldexpf((float)gram[2 * index], -2 * e);
+      float im = ldexpf((float)gram[2 * index + 1], -2 * e);
+      if (i == j) {
+        re = re + 1.0f;
+        im = 0.0f;
+        adiag[i] = re;
+      }
+      ar[i][j] = re;
+      ai[i][j] = im;
+      ar[j][i] = re;
+      ai[j][i] = -im;
+    }
+    ar[i][n + i] = 1.0;
+  }
+  // Gauss-Jordan on [A | I]
+  for (int c = 0; c < n; c++) {
+    double pr = ar[c][c], pi = ai[c][c], mag = pr * pr + pi * pi;
+    double ir = pr / mag, ii = -pi / mag;
+    for (int k = 0; k < 2 * n; k++) {
+      double xr = ar[c][k] * ir - ai[c][k] * ii, xi = ar[c][k] * ii + ai[c][k] * ir;
+      ar[c][k] = xr;
+      ai[c][k] = xi;
+    }
+    for (int r = 0; r < n; r++) {
+      if (r == c) continue;
+      double fr = ar[r][c], fi = ai[r][c];
+      for (int k = 0; k < 2 * n; k++) {
+        ar[r][k] -= fr * ar[c][k] - fi * ai[c][k];
+        ai[r][k] -= fr * ai[c][k] + fi * ar[c][k];
+      }
+    }
+  }
+  (void)adiag;
+  int64_t dummy_gram[72];
+  memcpy(dummy_gram, gram, sizeof dummy_gram);
+  int mods[LAYERS] = {0}, m16[128], em, beta[LAYERS], erased[LAYERS], sinr_bits[LAYERS], gain_bits[LAYERS];
+  int invd_bits[LAYERS];
+  double residual, min_pivot;
+  ldl_model_prb(n, e, dummy_gram, mods, 256, m16, &em, beta, erased, sinr_bits, gain_bits, invd_bits, &residual,
+                &min_pivot);
+  double worst = 0.0;
+  for (int i = 0; i < n; i++) {
+    if (erased[i]) continue;
+    double a = ar[i][n + i];
+    double exact = (1.0 - a) / a;
+    double got = float_of((uint32_t)sinr_bits[i]);
+    if (exact <= 0.0 || got <= 0.0) {
+      if (fabs(exact - got) > 1e-6) worst = 99.0;
+      continue;
+    }
+    double diff = fabs(10.0 * log10(got / exact));
+    if (diff > worst) worst = diff;
+  }
+  return worst;
+}
+
+// Test channels: kind 0 i.i.d., 1 correlated across layers (rho 0.7), 2 layers 0 and 1 identical with tiny
+// noise, 3 identical columns of constant entries with every Gram entry exactly 2^30
+static uint64_t rng_state;
+
+static double uniform01(void) {
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 7;
+  rng_state ^= rng_state << 17;
+  return ((rng_state >> 11) + 0.5) / 9007199254740992.0;
+}
+
+static double gauss(void) { return sqrt(-2.0 * log(uniform01())) * cos(6.283185307179586 * uniform01()); }
+
+void ldl_gen_prb(int seed, int kind, int n, int snr_db, int64_t *gram, int *e) {
+  double hr[PORTS][LAYERS], hi[PORTS][LAYERS];
+  int hw_re[PORTS][LAYERS], hw_im[PORTS][LAYERS];
+  rng_state = 0x9E3779B97F4A7C15ull ^ ((uint64_t)(uint32_t)seed * 0xD1B54A32D192ED03ull);
+  for (int w = 0; w < 8; w++) uniform01();
+  double sigma = sqrt(pow(10.0, snr_db / 10.0) / 2.0);
+  for (int p = 0; p < PORTS; p++) {
+    for (int l = 0; l < LAYERS; l++) {
+      hr[p][l] = gauss() * sigma;
+      hi[p][l] = gauss() * sigma;
+    }
+  }
+  if (kind == 1) {
+    // Cholesky factor of rho^|i-j| applied across layers
+    double rho = 0.7, c[LAYERS][LAYERS];
+    memset(c, 0, sizeof c);
+    for (int i = 0; i < LAYERS; i++) {
+      for (int j = 0; j <= i; j++) {
+        double sum = pow(rho, i - j);
+        for (int k = 0; k < j; k++) sum -= c[i][k] * c[j][k];
+        c[i][j] = i == j ? sqrt(sum) : sum / c[j][j];
+      }
+    }
+    for (int p = 0; p < PORTS; p++) {
+      double tr[LAYERS], ti[LAYERS];
+      for (int i = 0; i < LAYERS; i++) {
+        tr[i] = 0.0;
+        ti[i] = 0.0;
+        for (int k = 0; k <= i; k++) {
+          tr[i] += c[i][k] * hr[p][k];
+          ti[i] += c[i][k] * hi[p][k];
+        }
+      }
+      for (int i = 0; i < LAYERS; i++) {
+        hr[p][i] = tr[i];
+        hi[p][i] = ti[i];
+      }
+    }
+  }
+  double peak = 1e-9;
+  for (int p = 0; p < PORTS; p++) {
+    for (int l = 0; l < n; l++) {
+      if (fabs(hr[p][l]) > peak) peak = fabs(hr[p][l]);
+      if (fabs(hi[p][l]) > peak) peak = fabs(hi[p][l]);
+    }
+  }
+  int exponent = 0;
+  while (exponent < 30 && peak * pow(2.0, exponent + 1) <= 32767.0) exponent++;
+  if (kind == 3) exponent = 1;
+  for (int p = 0; p < PORTS; p++) {
+    for (int l = 0; l < LAYERS; l++) {
+      hw_re[p][l] = (int)lround(hr[p][l] * pow(2.0, exponent));
+      hw_im[p][l] = (int)lround(hi[p][l] * pow(2.0, exponent));
+      if (kind == 3) {
+        // 16 ports of 2^14 at E = 1: G' = 16 * 2^28 = 2^32, G = 2^32 * 2^-2 = 2^30
+        hw_re[p][l] = p < 16 ? 16384 : 0;
+        hw_im[p][l] = 0;
+      }
+    }
+    if (kind == 2 && n >= 2) {
+      hw_re[p][1] = hw_re[p][0] + (p == 3 ? 1 : 0);
+      hw_im[p][1] = hw_im[p][0] - (p == 17 ? 1 : 0);
+    }
+  }
+  int index = 0;
+  for (int i = 0; i < LAYERS; i++) {
+    for (int j = i; j < LAYERS; j++, index++) {
+      int64_t re = 0, im = 0;
+      for (int p = 0; p < PORTS; p++) {
+        re += (int64_t)hw_re[p][i] * hw_re[p][j] + (int64_t)hw_im[p][i] * hw_im[p][j];
+        im += (int64_t)hw_re[p][i] * hw_im[p][j] - (int64_t)hw_im[p][i] * hw_re[p][j];
+      }
+      gram[2 * index] = re;
+      gram[2 * index + 1] = im;
+    }
+  }
+  *e = exponent;
+}

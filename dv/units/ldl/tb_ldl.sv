@@ -1,0 +1,470 @@
+// Unit testbench of smo_ldl against the model of doc/ldl.rst (ldl_model.c)
+module tb_ldl;
+  import smo_pkg::*;
+  import smo_ldl_pkg::*;
+
+  import "DPI-C" function void ldl_gen_prb(
+    input int seed,
+    input int kind,
+    input int n,
+    input int snr_db,
+    output longint gram[72],
+    output int e
+  );
+  import "DPI-C" function void ldl_model_prb(
+    input int n,
+    input int e,
+    input longint gram[72],
+    input int mods[8],
+    input int llr_scale,
+    output int m16[128],
+    output int em,
+    output int beta[8],
+    output int erased[8],
+    output int sinr_bits[8],
+    output int gain_bits[8],
+    output int invd_bits[8],
+    output real residual,
+    output real min_pivot
+  );
+  import "DPI-C" function void ldl_model_whiten(
+    input int variance[32],
+    input int mask,
+    output int wp[32],
+    output int kmin
+  );
+  import "DPI-C" function int ldl_model_scalar(
+    input int op,
+    input int a,
+    input int b
+  );
+  import "DPI-C" function real ldl_model_sinr_error_db(
+    input int n,
+    input int e,
+    input longint gram[72]
+  );
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam real RESIDUAL_BOUND = 0.03125;
+  localparam real SINR_ERROR_DB = 0.05;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic jobq_ldl_cfg_valid;
+  logic jobq_ldl_cfg_ready;
+  smo_job_cfg_t jobq_ldl_cfg;
+  logic ldl_seq_whiten_valid;
+  logic ldl_seq_whiten_ready;
+  smo_whiten_t ldl_seq_whiten;
+  logic seq_ldl_gram_valid;
+  logic seq_ldl_gram_ready;
+  smo_gram_t seq_ldl_gram;
+  logic ldl_seq_minv_valid;
+  logic ldl_seq_minv_ready;
+  smo_minv_row_t ldl_seq_minv;
+  logic ldl_sinr_stat_valid;
+  logic ldl_sinr_stat_ready;
+  smo_layer_stat_t ldl_sinr_stat;
+  logic sinr_ldl_req_valid;
+  logic sinr_ldl_req_ready;
+  smo_scalar_req_t sinr_ldl_req;
+  logic ldl_sinr_rsp_valid;
+  smo_scalar_rsp_t ldl_sinr_rsp;
+
+  smo_ldl dut (.*);
+
+  // Test state
+  int errors = 0;
+  int cycle = 0;
+  int gap_percent = 30;
+  int stall_percent = 30;
+  bit service_on = 1'b0;
+  smo_minv_row_t exp_rows[$];
+  smo_layer_stat_t exp_stats[$];
+  smo_whiten_t exp_whiten[$];
+  int prb_start_cycle[$];
+  int worst_cycles = 0;
+  int prb_count = 0;
+  int erased_layers = 0;
+  real worst_residual = 0.0;
+  real worst_sinr_db = 0.0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string reason);
+    errors++;
+    if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, reason);
+  endtask
+
+  initial begin
+    #(2 * WATCHDOG_CYCLES);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG_CYCLES);
+    $finish;
+  end
+
+  // Random ready on every output
+  always @(posedge clk) begin
+    ldl_seq_minv_ready   <= ($urandom_range(0, 99) >= stall_percent);
+    ldl_sinr_stat_ready  <= ($urandom_range(0, 99) >= stall_percent);
+    ldl_seq_whiten_ready <= ($urandom_range(0, 99) >= stall_percent);
+  end
+
+  // Output checks
+  always @(posedge clk) begin
+    if (rst_n && ldl_seq_minv_valid && ldl_seq_minv_ready) begin
+      if (exp_rows.size() == 0) begin
+        fail("unexpected M row");
+      end else begin
+        smo_minv_row_t expected = exp_rows.pop_front();
+        if (ldl_seq_minv !== expected) begin
+          fail($sformatf(
+               "row %0d of PRB %0d: got em %0d beta %0d erased %0d v0 %h, expected em %0d beta %0d erased %0d v0 %h",
+               ldl_seq_minv.row,
+               ldl_seq_minv.prb,
+               ldl_seq_minv.exponent,
+               ldl_seq_minv.beta,
+               ldl_seq_minv.erased,
+               ldl_seq_minv.value,
+               expected.exponent,
+               expected.beta,
+               expected.erased,
+               expected.value
+               ));
+        end
+        if (expected.last && prb_start_cycle.size() > 0) begin
+          int spent = cycle - prb_start_cycle.pop_front();
+          if (spent > worst_cycles && stall_percent == 0 && gap_percent == 0) worst_cycles = spent;
+        end
+      end
+    end
+    if (rst_n && ldl_sinr_stat_valid && ldl_sinr_stat_ready) begin
+      if (exp_stats.size() == 0) begin
+        fail("unexpected statistic");
+      end else begin
+        smo_layer_stat_t expected = exp_stats.pop_front();
+        if (ldl_sinr_stat !== expected) begin
+          fail($sformatf(
+               "stat layer %0d PRB %0d: got %h expected %h",
+               ldl_sinr_stat.layer,
+               ldl_sinr_stat.prb,
+               ldl_sinr_stat,
+               expected
+               ));
+        end
+      end
+    end
+    if (rst_n && ldl_seq_whiten_valid && ldl_seq_whiten_ready) begin
+      if (exp_whiten.size() == 0) begin
+        fail("unexpected whitening factors");
+      end else begin
+        smo_whiten_t expected = exp_whiten.pop_front();
+        if (ldl_seq_whiten !== expected) begin
+          for (int port = 0; port < 32; port++) begin
+            if (ldl_seq_whiten.wp[port] !== expected.wp[port]) begin
+              fail($sformatf(
+                   "whitening port %0d: got kmin %0d wp %0d, expected kmin %0d wp %0d",
+                   port,
+                   ldl_seq_whiten.kmin,
+                   ldl_seq_whiten.wp[port],
+                   expected.kmin,
+                   expected.wp[port]
+                   ));
+            end
+          end
+          if (ldl_seq_whiten.kmin !== expected.kmin || ldl_seq_whiten.slot !== expected.slot) begin
+            fail("whitening kmin or slot");
+          end
+        end
+      end
+    end
+  end
+
+  // Scalar service traffic with its own expected results by tag
+  int srv_expected[16];
+  bit srv_pending[16];
+  int srv_sent = 0;
+  int srv_checked = 0;
+
+  function automatic int random_float(input int low_exp, input int high_exp, input bit positive);
+    int unsigned value = $urandom();
+    value[30:23] = 8'($urandom_range(low_exp, high_exp));
+    if (positive) value[31] = 1'b0;
+    return int'(value);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sinr_ldl_req_valid <= 1'b0;
+      for (int tag = 0; tag < 16; tag++) srv_pending[tag] = 1'b0;
+    end else begin
+      if (ldl_sinr_rsp_valid) begin
+        if (!srv_pending[ldl_sinr_rsp.tag]) begin
+          fail($sformatf("service response with unknown tag %0d", ldl_sinr_rsp.tag));
+        end else if (ldl_sinr_rsp.result !== srv_expected[ldl_sinr_rsp.tag]) begin
+          fail($sformatf(
+               "service tag %0d: got %h expected %h",
+               ldl_sinr_rsp.tag,
+               ldl_sinr_rsp.result,
+               srv_expected[ldl_sinr_rsp.tag]
+               ));
+        end
+        srv_pending[ldl_sinr_rsp.tag] = 1'b0;
+        srv_checked++;
+      end
+      if (sinr_ldl_req_valid && sinr_ldl_req_ready) begin
+        sinr_ldl_req_valid <= 1'b0;
+      end else if (!sinr_ldl_req_valid && service_on && $urandom_range(0, 3) == 0) begin
+        int tag = srv_sent % 16;
+        if (!srv_pending[tag]) begin
+          smo_scalar_req_t req;
+          req.op = 3'($urandom_range(0, 2));
+          req.tag = 4'(tag);
+          req.a = random_float(100, 150, req.op == SMO_SCALAR_RECIP);
+          req.b = random_float(100, 150, 1'b0);
+          srv_expected[tag] = ldl_model_scalar(int'(req.op), int'(req.a), int'(req.b));
+          srv_pending[tag] = 1'b1;
+          srv_sent++;
+          sinr_ldl_req <= req;
+          sinr_ldl_req_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Stimulus
+  task automatic random_gap();
+    while ($urandom_range(0, 99) < gap_percent) @(posedge clk);
+  endtask
+
+  task automatic send_cfg(input smo_slot_t slot, input int mask, input int llr_scale, input int var_kind);
+    int variance[32];
+    int wp[32];
+    int kmin;
+    smo_whiten_t expected;
+    smo_job_cfg_t cfg;
+    cfg = '0;
+    for (int port = 0; port < 32; port++) begin
+      unique case (var_kind)
+        0: variance[port] = int'($urandom_range(1, 4000));
+        1: variance[port] = int'($urandom() >> $urandom_range(0, 31));
+        default: variance[port] = (port % 5 == 0) ? 0 : int'(32'hFFFF_FFF0 - port);
+      endcase
+      cfg.noise_var[port] = variance[port];
+    end
+    cfg.slot = slot;
+    cfg.port_mask = mask;
+    cfg.llr_scale = 16'(llr_scale);
+    slot_scale[slot] = llr_scale;
+    ldl_model_whiten(variance, mask, wp, kmin);
+    expected.slot = slot;
+    expected.kmin = 4'(kmin);
+    for (int port = 0; port < 32; port++) expected.wp[port] = 16'(wp[port]);
+    exp_whiten.push_back(expected);
+    random_gap();
+    jobq_ldl_cfg <= cfg;
+    jobq_ldl_cfg_valid <= 1'b1;
+    do @(posedge clk); while (!jobq_ldl_cfg_ready);
+    jobq_ldl_cfg_valid <= 1'b0;
+  endtask
+
+  task automatic send_prb(input smo_slot_t slot, input int prb, input int n, input int kind, input int snr_db,
+                          input int seed, input int llr_scale);
+    longint gram[72];
+    int e;
+    int mods[8];
+    int m16[128];
+    int em;
+    int beta[8];
+    int erased[8];
+    int sinr_bits[8];
+    int gain_bits[8];
+    int invd_bits[8];
+    real residual;
+    real min_pivot;
+    smo_layer_ctx_t [SMO_LAYERS-1:0] ctx;
+    int index;
+    bit any_erased;
+
+    ldl_gen_prb(seed, kind, n, snr_db, gram, e);
+    for (int layer = 0; layer < 8; layer++) begin
+      mods[layer] = $urandom_range(0, 3);
+      ctx[layer] = '0;
+      ctx[layer].mod = smo_mod_e'(mods[layer]);
+      ctx[layer].report_idx = 6'($urandom_range(0, 63));
+    end
+    ldl_model_prb(n, e, gram, mods, slot_scale[slot], m16, em, beta, erased, sinr_bits, gain_bits, invd_bits, residual,
+                  min_pivot);
+
+    // Checks on the model's own arithmetic
+    any_erased = 1'b0;
+    for (int layer = 0; layer < n; layer++) any_erased |= erased[layer];
+    if (!any_erased) begin
+      if (residual > worst_residual) worst_residual = residual;
+      if (residual > RESIDUAL_BOUND) fail($sformatf("residual %g above bound, kind %0d n %0d", residual, kind, n));
+      if (min_pivot <= 0.0) fail("non-positive pivot without erasure");
+    end
+    if ((kind == 3 || (kind == 2 && snr_db >= 30)) && n >= 2 && !(erased[0] && erased[1])) begin
+      fail($sformatf("identical columns not erased: kind %0d n %0d snr %0d", kind, n, snr_db));
+    end
+    begin
+      real sinr_db = ldl_model_sinr_error_db(n, e, gram);
+      if (sinr_db > worst_sinr_db) worst_sinr_db = sinr_db;
+      if (sinr_db > SINR_ERROR_DB) fail($sformatf("SINR of a kept layer off by %g dB, kind %0d", sinr_db, kind));
+    end
+    if ((kind == 0 || kind == 1) && any_erased) fail($sformatf("erasure on a regular channel, kind %0d", kind));
+    for (int layer = 0; layer < n; layer++) erased_layers += erased[layer];
+
+    for (int row = 0; row < 8; row++) begin
+      smo_minv_row_t expected;
+      expected = '0;
+      expected.slot = slot;
+      expected.prb = 9'(prb);
+      expected.row = 3'(row);
+      expected.last = (row == 7);
+      expected.exponent = 8'(em);
+      expected.erased = erased[row][0];
+      expected.beta = 18'(beta[row]);
+      for (int col = 0; col < 8; col++) begin
+        expected.value[col].re = 16'(m16[(row*8+col)*2]);
+        expected.value[col].im = 16'(m16[(row*8+col)*2+1]);
+      end
+      exp_rows.push_back(expected);
+    end
+    for (int layer = 0; layer < n; layer++) begin
+      smo_layer_stat_t stat;
+      stat.slot = slot;
+      stat.prb = 9'(prb);
+      stat.layer = 3'(layer);
+      stat.report_idx = ctx[layer].report_idx;
+      stat.last = (layer == n - 1);
+      stat.erased = erased[layer][0];
+      stat.gain = gain_bits[layer];
+      stat.inv_diag = invd_bits[layer];
+      stat.sinr = sinr_bits[layer];
+      exp_stats.push_back(stat);
+    end
+
+    index = 0;
+    for (int row = 0; row < 8; row++) begin
+      for (int col = row; col < 8; col++) begin
+        smo_gram_t item;
+        random_gap();
+        item = '0;
+        item.slot = slot;
+        item.prb = 9'(prb);
+        item.n_layers = 4'(n);
+        item.layer = ctx;
+        item.exponent = 5'(e);
+        item.row = 3'(row);
+        item.col = 3'(col);
+        item.last = (index == 35);
+        item.value.re = 40'(gram[2*index]);
+        item.value.im = 40'(gram[2*index+1]);
+        seq_ldl_gram <= item;
+        seq_ldl_gram_valid <= 1'b1;
+        do begin
+          @(posedge clk);
+          if (index == 0 && seq_ldl_gram_ready) prb_start_cycle.push_back(cycle);
+        end while (!seq_ldl_gram_ready);
+        seq_ldl_gram_valid <= 1'b0;
+        index++;
+      end
+    end
+    prb_count++;
+  endtask
+
+  task automatic wait_idle();
+    int guard = 0;
+    while ((exp_rows.size() != 0 || exp_stats.size() != 0 || exp_whiten.size() != 0) && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 20000) fail("outputs did not drain");
+  endtask
+
+  int seed_base;
+  int slot_scale[2];
+
+  initial begin
+    jobq_ldl_cfg_valid = 1'b0;
+    seq_ldl_gram_valid = 1'b0;
+    jobq_ldl_cfg = '0;
+    seq_ldl_gram = '0;
+    if (!$value$plusargs("seed=%d", seed_base)) seed_base = 1;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Directed: review case of identical columns at 2^30, and identical columns with tiny noise
+    send_cfg(1'b0, 32'hFFFF_FFFF, 256, 0);
+    for (int n = 2; n <= 8; n += 3) send_prb(1'b0, n, n, 3, 0, seed_base + n, 256);
+    for (int snr = 0; snr <= 40; snr += 10) send_prb(1'b0, 10 + snr, 2 + snr / 10, 2, snr, seed_base + snr, 256);
+    wait_idle();
+
+    // Cycle count at full rate, eight layers
+    gap_percent   = 0;
+    stall_percent = 0;
+    send_cfg(1'b1, 32'hFFFF_FFFF, 1000, 0);
+    wait_idle();
+    repeat (10) @(posedge clk);
+    for (int rep = 0; rep < 4; rep++) begin
+      send_prb(1'b1, 100 + rep, 8, rep % 2, 30, seed_base * 7 + rep, 1000);
+      wait_idle();
+    end
+    gap_percent = 30;
+    stall_percent = 30;
+
+    // Random: 1 to 8 layers, i.i.d. and correlated, 0 to 30 dB, with service traffic
+    service_on = 1'b1;
+    send_cfg(1'b1, int'($urandom()), int'($urandom_range(1, 65535)), 1);
+    for (int rep = 0; rep < 60; rep++) begin
+      send_prb(smo_slot_t'(rep % 2), rep, $urandom_range(1, 8), $urandom_range(0, 1), $urandom_range(0, 30),
+               seed_base * 1000 + rep, int'($urandom_range(1, 65535)));
+      if (rep % 20 == 7) wait_idle();
+      if (rep % 20 == 7) send_cfg(smo_slot_t'(rep % 2), int'($urandom()), int'($urandom_range(1, 65535)), rep % 3);
+    end
+    wait_idle();
+
+    // Reset in the middle of a PRB, then a transfer in the first cycle after reset
+    fork
+      send_prb(1'b0, 200, 8, 0, 20, seed_base + 200, 256);
+    join_none
+    repeat (40) @(posedge clk);
+    rst_n <= 1'b0;
+    disable fork;
+    seq_ldl_gram_valid <= 1'b0;
+    jobq_ldl_cfg_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    exp_rows.delete();
+    exp_stats.delete();
+    exp_whiten.delete();
+    prb_start_cycle.delete();
+    slot_scale[0] = 0;
+    slot_scale[1] = 0;
+    rst_n <= 1'b1;
+    gap_percent = 0;
+    send_cfg(1'b0, 32'h0000_FFFF, 512, 2);
+    send_prb(1'b0, 201, 4, 1, 25, seed_base + 201, 512);
+    gap_percent = 30;
+    send_prb(1'b1, 202, 1, 0, 5, seed_base + 202, 100);
+    wait_idle();
+    send_cfg(1'b1, 0, 300, 0);
+    send_prb(1'b1, 203, 3, 0, 15, seed_base + 203, 300);
+    wait_idle();
+    service_on = 1'b0;
+    repeat (100) @(posedge clk);
+
+    $display("PRBs %0d, erased layers %0d, worst residual %g (bound %g), service %0d of %0d checked", prb_count,
+             erased_layers, worst_residual, RESIDUAL_BOUND, srv_checked, srv_sent);
+    $display("worst SINR difference of kept layers from a double-precision inverse: %g dB (bound %g)", worst_sinr_db,
+             SINR_ERROR_DB);
+    $display("cycles from first Gram entry to last M row, 8 layers, no stalls: %0d", worst_cycles);
+    if (srv_checked == 0) fail("no service response checked");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

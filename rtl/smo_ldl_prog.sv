@@ -1,0 +1,337 @@
+// Operation sequence of one PRB's factorization, inverse and per-layer scalars. The generator walks the phases
+// of doc/ldl.rst in a fixed order and hands out one group at a time: up to four independent lane operations of
+// one phase, or one reciprocal. The issue logic in smo_ldl checks the scoreboard and takes the group.
+module smo_ldl_prog
+  import smo_pkg::*;
+  import smo_ldl_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             start,
+    input  logic       [SMO_LAYER_CNT_W-1:0] layers,
+    input  logic                             advance,
+    output ldl_group_t                       group_q,
+    output logic                             busy_q
+);
+
+  typedef logic signed [5:0] coord_t;
+
+  typedef struct packed {
+    coord_t x_lo;
+    coord_t x_hi;
+    coord_t y_lo;
+    coord_t y_hi;
+  } range_t;
+
+  ldl_phase_e       phase_q;
+  logic       [3:0] col_q;
+  coord_t           x_q;
+  coord_t           y_q;
+
+  coord_t           last;
+  assign last = coord_t'(layers) - 6'sd1;
+
+  // Loop bounds of a phase; y bounds are for the given x
+  function automatic range_t phase_range(input ldl_phase_e phase, input logic [3:0] col, input coord_t x);
+    coord_t column;
+    range_t range;
+    column = coord_t'(col);
+    range  = '{x_lo: 6'sd0, x_hi: 6'sd0, y_lo: 6'sd0, y_hi: last};
+    unique case (phase)
+      LDL_PH_RCP: begin
+        range.y_lo = column;
+        range.y_hi = column;
+      end
+      LDL_PH_BACC: begin
+        range.x_hi = column - 6'sd2;
+        range.y_lo = x;
+        range.y_hi = column - 6'sd2;
+      end
+      LDL_PH_NROW: range.y_lo = column + 6'sd1;
+      LDL_PH_PCOMP: range.y_hi = column - 6'sd1;
+      LDL_PH_UPD: begin
+        range.x_lo = column + 6'sd1;
+        range.x_hi = last;
+        range.y_lo = x;
+      end
+      LDL_PH_ZUPD: begin
+        range.x_hi = column - 6'sd1;
+        range.y_lo = column + 6'sd1;
+      end
+      LDL_PH_MUP: begin
+        range.x_hi = last - 6'sd1;
+        range.y_lo = x + 6'sd1;
+      end
+      LDL_PH_MLO: begin
+        range.x_lo = 6'sd1;
+        range.x_hi = last;
+        range.y_hi = x - 6'sd1;
+      end
+      LDL_PH_DONE: range.x_hi = -6'sd1;
+      default: ;
+    endcase
+    return range;
+  endfunction
+
+  function automatic logic is_recip_phase(input ldl_phase_e phase);
+    return phase inside {LDL_PH_RCP, LDL_PH_RCPA, LDL_PH_RCPCL};
+  endfunction
+
+  // Entry of B, or of P where B has no accumulation (last column)
+  function automatic ldl_addr_t b_addr(input logic [3:0] row, input coord_t col);
+    return ldl_tri_addr((col == last) ? LDL_BANK_P : LDL_BANK_B, row, 4'(col));
+  endfunction
+
+  function automatic ldl_lane_op_t lane_op(input ldl_phase_e phase, input logic [3:0] col, input coord_t x,
+                                           input coord_t y);
+    ldl_lane_op_t op;
+    logic [3:0] row;
+    logic [3:0] other;
+    logic [3:0] k;
+    row = 4'(x);
+    other = 4'(y);
+    k = col - 4'd1;
+    op = '0;
+    op.valid = 1'b1;
+    op.c = ldl_const_addr(LDL_CONST_ZERO);
+    unique case (phase)
+      LDL_PH_BACC: begin
+        op.dst = ldl_tri_addr(LDL_BANK_B, row, other);
+        op.c = (other + 4'd1 == k) ? ldl_tri_addr(LDL_BANK_P, row, other) : ldl_tri_addr(LDL_BANK_B, row, other);
+        op.a = ldl_tri_addr(LDL_BANK_P, row, k);
+        op.b = ldl_tri_addr(LDL_BANK_N, other, k);
+        op.conj_b = 1'b1;
+      end
+      LDL_PH_NROW: begin
+        op.dst = ldl_tri_addr(LDL_BANK_N, col, other);
+        op.a = ldl_tri_addr(LDL_BANK_S, col, other);
+        op.b = ldl_tri_addr(LDL_BANK_P, col, col);
+        op.subtract = 1'b1;
+      end
+      LDL_PH_PCOMP: begin
+        op.dst = ldl_tri_addr(LDL_BANK_P, other, col);
+        op.a   = ldl_tri_addr(LDL_BANK_N, other, col);
+        op.b   = ldl_tri_addr(LDL_BANK_P, col, col);
+      end
+      LDL_PH_UPD: begin
+        op.dst = ldl_tri_addr(LDL_BANK_S, row, other);
+        op.c = op.dst;
+        op.a = ldl_tri_addr(LDL_BANK_S, col, row);
+        op.conj_a = 1'b1;
+        op.b = ldl_tri_addr(LDL_BANK_N, col, other);
+      end
+      LDL_PH_ZUPD: begin
+        op.dst = ldl_tri_addr(LDL_BANK_N, row, other);
+        op.c   = op.dst;
+        op.a   = ldl_tri_addr(LDL_BANK_N, row, col);
+        op.b   = ldl_tri_addr(LDL_BANK_N, col, other);
+      end
+      LDL_PH_K: begin
+        op.dst = ldl_scalar_addr(LDL_SC_K, other);
+        op.a   = ldl_const_addr(LDL_CONST_CQ + 6'(other));
+        op.b   = ldl_const_addr(LDL_CONST_SCALE);
+      end
+      LDL_PH_U: begin
+        op.dst = ldl_scalar_addr(LDL_SC_U, other);
+        op.c = ldl_const_addr(LDL_CONST_ONE);
+        op.a = ldl_scalar_addr(LDL_SC_GAIN, other);
+        op.b = ldl_const_addr(LDL_CONST_ONE);
+        op.subtract = 1'b1;
+      end
+      LDL_PH_LAM: begin
+        op.dst = ldl_scalar_addr(LDL_SC_LAM, other);
+        op.a   = ldl_scalar_addr(LDL_SC_K, other);
+        op.b   = ldl_scalar_addr(LDL_SC_RGAIN, other);
+      end
+      LDL_PH_SNR: begin
+        op.dst = ldl_scalar_addr(LDL_SC_SINR, other);
+        op.a   = ldl_scalar_addr(LDL_SC_U, other);
+        op.b   = ldl_scalar_addr(LDL_SC_RGAIN, other);
+      end
+      LDL_PH_T: begin
+        op.dst = ldl_scalar_addr(LDL_SC_T, other);
+        op.a   = ldl_scalar_addr(LDL_SC_LAM, other);
+        op.b   = ldl_scalar_addr(LDL_SC_U, other);
+      end
+      LDL_PH_T2: begin
+        op.dst = ldl_scalar_addr(LDL_SC_T2, other);
+        op.a   = ldl_scalar_addr(LDL_SC_T, other);
+        op.b   = ldl_const_addr(LDL_CONST_EQ + 6'(other));
+      end
+      LDL_PH_MUP: begin
+        op.dst = ldl_tri_addr(LDL_BANK_N, row, other);
+        op.a = b_addr(4'(x), y);
+        op.b = ldl_scalar_addr(LDL_SC_LAM, row);
+        op.m_entry = 1'b1;
+      end
+      LDL_PH_MLO: begin
+        op.dst = ldl_tri_addr(LDL_BANK_P, other, row);
+        op.a = b_addr(4'(y), x);
+        op.conj_a = 1'b1;
+        op.b = ldl_scalar_addr(LDL_SC_LAM, row);
+        op.m_entry = 1'b1;
+      end
+      LDL_PH_MDG: begin
+        op.dst = b_addr(4'(y), y);
+        op.a = ldl_scalar_addr(LDL_SC_GAIN, other);
+        op.b = ldl_scalar_addr(LDL_SC_LAM, other);
+        op.m_entry = 1'b1;
+      end
+      default: op.valid = 1'b0;
+    endcase
+    return op;
+  endfunction
+
+  function automatic ldl_recip_op_t recip_op(input ldl_phase_e phase, input logic [3:0] col, input coord_t y);
+    ldl_recip_op_t op;
+    logic [3:0] layer;
+    layer = 4'(y);
+    op = '0;
+    op.valid = 1'b1;
+    op.aux = ldl_const_addr(LDL_CONST_ZERO);
+    op.side = ldl_const_addr(LDL_CONST_ZERO);
+    unique case (phase)
+      LDL_PH_RCP: begin
+        op.pre   = LDL_PRE_FLOOR;
+        op.src   = ldl_tri_addr(LDL_BANK_S, col, col);
+        op.aux   = ldl_scalar_addr(LDL_SC_DIAG, col);
+        op.dst   = ldl_tri_addr(LDL_BANK_P, col, col);
+        op.pivot = col[2:0];
+      end
+      LDL_PH_RCPA: begin
+        op.src = ldl_scalar_addr(LDL_SC_DIAG, layer);
+        op.dst = ldl_scalar_addr(LDL_SC_RDIAG, layer);
+      end
+      LDL_PH_RCPCL: begin
+        op.pre  = LDL_PRE_CLAMP;
+        op.src  = b_addr(4'(y), y);
+        op.aux  = ldl_scalar_addr(LDL_SC_RDIAG, layer);
+        op.dst  = ldl_scalar_addr(LDL_SC_RGAIN, layer);
+        op.side = ldl_scalar_addr(LDL_SC_GAIN, layer);
+      end
+      default: op.valid = 1'b0;
+    endcase
+    return op;
+  endfunction
+
+  // Next phase and column
+  function automatic logic [8:0] next_phase(input ldl_phase_e phase, input logic [3:0] col);
+    ldl_phase_e phase_next;
+    logic [3:0] col_next;
+    col_next = col;
+    unique case (phase)
+      LDL_PH_RCP: phase_next = (col == 4'd0) ? LDL_PH_RCPA : LDL_PH_BACC;
+      LDL_PH_RCPA: phase_next = LDL_PH_BACC;
+      LDL_PH_BACC: phase_next = (col == 4'(layers)) ? LDL_PH_RCPCL : LDL_PH_NROW;
+      LDL_PH_NROW: phase_next = LDL_PH_PCOMP;
+      LDL_PH_PCOMP: phase_next = LDL_PH_UPD;
+      LDL_PH_UPD: phase_next = LDL_PH_ZUPD;
+      LDL_PH_ZUPD: begin
+        col_next   = col + 4'd1;
+        phase_next = (col_next == 4'(layers)) ? LDL_PH_BACC : LDL_PH_RCP;
+      end
+      LDL_PH_RCPCL: phase_next = LDL_PH_K;
+      LDL_PH_K: phase_next = LDL_PH_U;
+      LDL_PH_U: phase_next = LDL_PH_LAM;
+      LDL_PH_LAM: phase_next = LDL_PH_SNR;
+      LDL_PH_SNR: phase_next = LDL_PH_T;
+      LDL_PH_T: phase_next = LDL_PH_T2;
+      LDL_PH_T2: phase_next = LDL_PH_MUP;
+      LDL_PH_MUP: phase_next = LDL_PH_MLO;
+      LDL_PH_MLO: phase_next = LDL_PH_MDG;
+      default: phase_next = LDL_PH_DONE;
+    endcase
+    return {phase_next, col_next};
+  endfunction
+
+  // Group generation
+  ldl_group_t       group_d;
+  ldl_phase_e       phase_d;
+  logic       [3:0] col_d;
+  coord_t           x_d;
+  coord_t           y_d;
+
+  always_comb begin
+    range_t range;
+    range_t range_next;
+    coord_t x;
+    coord_t y;
+    logic in_phase;
+    logic [8:0] phase_col;
+    int unsigned slots;
+    range_next = '0;
+    phase_col = '0;
+
+    group_d = '0;
+    group_d.valid = (phase_q != LDL_PH_DONE);
+    x = x_q;
+    y = y_q;
+    range = phase_range(phase_q, col_q, x);
+    in_phase = (x >= range.x_lo) && (x <= range.x_hi) && (y >= range.y_lo) && (y <= range.y_hi);
+    slots = is_recip_phase(phase_q) ? 1 : LDL_LANES;
+
+    for (int unsigned lane = 0; lane < LDL_LANES; lane++) begin
+      if (lane < slots && in_phase) begin
+        if (is_recip_phase(phase_q)) begin
+          group_d.recip = recip_op(phase_q, col_q, y);
+        end else begin
+          group_d.lane[lane] = lane_op(phase_q, col_q, x, y);
+        end
+        if (y < range.y_hi) begin
+          y = y + 6'sd1;
+        end else begin
+          x = x + 6'sd1;
+          range = phase_range(phase_q, col_q, x);
+          y = range.y_lo;
+        end
+        in_phase = (x <= range.x_hi) && (y <= range.y_hi);
+      end
+    end
+
+    phase_d = phase_q;
+    col_d = col_q;
+    x_d = x;
+    y_d = y;
+    if (!in_phase && phase_q != LDL_PH_DONE) begin
+      phase_col = next_phase(phase_q, col_q);
+      phase_d = ldl_phase_e'(phase_col[8:4]);
+      col_d = phase_col[3:0];
+      range_next = phase_range(phase_d, col_d, 6'sd0);
+      x_d = range_next.x_lo;
+      range_next = phase_range(phase_d, col_d, range_next.x_lo);
+      y_d = range_next.y_lo;
+    end
+  end
+
+  // State
+  logic load_group;
+  assign load_group = !group_q.valid || advance;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= LDL_PH_DONE;
+      col_q <= '0;
+      x_q <= '0;
+      y_q <= '0;
+      group_q <= '0;
+      busy_q <= 1'b0;
+    end else if (start) begin
+      phase_q <= LDL_PH_RCP;
+      col_q <= '0;
+      x_q <= '0;
+      y_q <= '0;
+      group_q <= '0;
+      busy_q <= 1'b1;
+    end else if (load_group) begin
+      phase_q <= phase_d;
+      col_q <= col_d;
+      x_q <= x_d;
+      y_q <= y_d;
+      group_q <= group_d;
+      if (phase_q == LDL_PH_DONE && !group_q.valid) begin
+        busy_q <= 1'b0;
+      end
+    end
+  end
+
+endmodule
