@@ -1,0 +1,45 @@
+rtl/smo_pkg.sv
+rtl/smo_cmac_pkg.sv
+rtl/smo_jobq_pkg.sv
+rtl/smo_ldl_pkg.sv
+rtl/smo_rd_dma_pkg.sv
+rtl/smo_seq_pkg.sv
+rtl/smo_wr_dma_pkg.sv
+rtl/smo_rst_sync.sv
+rtl/smo_ram_1r1w.sv
+rtl/smo_ram_1rw.sv
+rtl/smo_fifo.sv
+rtl/smo_skid.sv
+rtl/smo_cmac.sv
+rtl/smo_cmac_cell.sv
+rtl/smo_cmac_tree.sv
+rtl/smo_demap.sv
+rtl/smo_jobq.sv
+rtl/smo_jobq_cpl.sv
+rtl/smo_jobq_gen.sv
+rtl/smo_jobq_regs.sv
+rtl/smo_jobq_val.sv
+rtl/smo_ldl.sv
+rtl/smo_ldl_cmac.sv
+rtl/smo_ldl_fadd.sv
+rtl/smo_ldl_fmul.sv
+rtl/smo_ldl_prog.sv
+rtl/smo_ldl_recip.sv
+rtl/smo_ldl_table.sv
+rtl/smo_rd_dma.sv
+rtl/smo_rd_dma_issue.sv
+rtl/smo_rd_dma_plan.sv
+rtl/smo_rd_dma_rob.sv
+rtl/smo_seq.sv
+rtl/smo_seq_out.sv
+rtl/smo_sinr.sv
+rtl/smo_tile.sv
+rtl/smo_wr_dma.sv
+rtl/smo_wr_dma_out.sv
+rtl/smo_wr_dma_pack.sv
+rtl/smo_top.sv
+rtl/smo_demap_chk.sv
+rtl/smo_fifo_chk.sv
+rtl/smo_ldl_chk.sv
+rtl/smo_rd_dma_chk.sv
+rtl/smo_tile_chk.sv
