@@ -110,8 +110,12 @@ module tb_top;
   longint unsigned watchdog_end;
 
   always @(posedge clk) begin
-    if (env != null && axil.rst_n && u_dut.ldl_sinr_stat_valid && u_dut.ldl_sinr_stat_ready)
+    if (env != null && axil.rst_n && u_dut.ldl_sinr_stat_valid && u_dut.ldl_sinr_stat_ready) begin
+      if (smo_tb_verbose)
+        smo_tb_note($sformatf("stat slot %0d prb %0d layer %0d", u_dut.ldl_sinr_stat.slot, u_dut.ldl_sinr_stat.prb,
+                              u_dut.ldl_sinr_stat.layer));
       env.sb.on_stat(u_dut.ldl_sinr_stat);
+    end
   end
 
   initial begin
