@@ -306,31 +306,51 @@ module smo_ldl
     WHITEN_SEND
   } whiten_e;
 
-  whiten_e                                    whiten_q;
-  smo_slot_t                                  cfg_slot_q;
-  logic      [SMO_PORTS-1:0]                  cfg_mask_q;
-  logic      [SMO_PORTS-1:0][  SMO_VAR_W-1:0] cfg_var_q;
-  logic      [ SMO_PORT_W:0]                  whiten_port_q;
-  logic      [ SMO_PORT_W:0]                  whiten_done_q;
-  logic      [SMO_PORTS-1:0][            3:0] port_k_q;
-  logic      [SMO_PORTS-1:0][           31:0] port_f_q;
-  logic      [          3:0]                  kmin_q;
-  logic                                       any_port_q;
-  logic      [SMO_PORTS-1:0][SMO_WHITE_W-1:0] wp_q;
-  logic                                       whiten_issue;
+  whiten_e                                     whiten_q;
+  smo_slot_t                                   cfg_slot_q;
+  logic      [ SMO_PORTS-1:0]                  cfg_mask_q;
+  logic      [ SMO_PORTS-1:0][  SMO_VAR_W-1:0] cfg_var_q;
+  logic      [  SMO_PORT_W:0]                  whiten_port_q;
+  logic      [  SMO_PORT_W:0]                  whiten_done_q;
+  logic      [ SMO_PORTS-1:0][            3:0] port_k_q;
+  logic      [ SMO_PORTS-1:0][           31:0] port_f_q;
+  logic      [           3:0]                  kmin_q;
+  logic                                        any_port_q;
+  logic      [ SMO_PORTS-1:0][SMO_WHITE_W-1:0] wp_q;
+  logic                                        whiten_issue;
 
   // Current port: clamp, convert, split into f * 4^k
-  logic      [         31:0]                  port_var;
-  logic      [         45:0]                  port_norm;
-  logic      [         30:0]                  port_fp;
-  logic      [          3:0]                  port_k;
-  logic      [         31:0]                  port_f;
+  logic      [          31:0]                  port_var;
+  logic      [          45:0]                  port_norm;
+  logic      [          30:0]                  port_fp;
+  logic      [           3:0]                  port_k;
+  logic      [          31:0]                  port_f;
+
+  logic      [          31:0]                  port_var_q;
+  logic      [SMO_PORT_W-1:0]                  convert_port_q;
 
   always_comb begin
     port_var = cfg_var_q[whiten_port_q[SMO_PORT_W-1:0]];
     if (port_var == 32'd0) port_var = 32'd1;
     if (port_var > VAR_MAX) port_var = VAR_MAX;
-    port_norm = normalize40({port_var, 8'd0});
+  end
+
+  logic convert_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_var_q <= '0;
+      convert_port_q <= '0;
+      convert_valid_q <= 1'b0;
+    end else begin
+      port_var_q <= port_var;
+      convert_port_q <= whiten_port_q[SMO_PORT_W-1:0];
+      convert_valid_q <= (whiten_q == WHITEN_CONVERT) && !whiten_port_q[SMO_PORT_W];
+    end
+  end
+
+  always_comb begin
+    port_norm = normalize40({port_var_q, 8'd0});
     port_fp = 31'(round_fp(1'b0, port_norm[39:0], port_norm[45:40], 11'sd158));
     port_k = 4'((port_fp[30:23] - 8'd127) >> 1);
     port_f = {1'b0, port_fp[30:23] - {3'd0, port_k, 1'b0}, port_fp[22:0]};
@@ -368,14 +388,17 @@ module smo_ldl
           end
         end
         WHITEN_CONVERT: begin
-          port_k_q[whiten_port_q[SMO_PORT_W-1:0]] <= port_k;
-          port_f_q[whiten_port_q[SMO_PORT_W-1:0]] <= port_f;
-          if (cfg_mask_q[whiten_port_q[SMO_PORT_W-1:0]]) begin
-            any_port_q <= 1'b1;
-            if (port_k < kmin_q) kmin_q <= port_k;
+          // The selected variance is registered first (port_var_q), so conversion trails selection by a cycle
+          if (convert_valid_q) begin
+            port_k_q[convert_port_q] <= port_k;
+            port_f_q[convert_port_q] <= port_f;
+            if (cfg_mask_q[convert_port_q]) begin
+              any_port_q <= 1'b1;
+              if (port_k < kmin_q) kmin_q <= port_k;
+            end
           end
           whiten_port_q <= whiten_port_q + 1'b1;
-          if (whiten_port_q == (SMO_PORT_W + 1)'(SMO_PORTS - 1)) begin
+          if (whiten_port_q == (SMO_PORT_W + 1)'(SMO_PORTS)) begin
             whiten_port_q <= '0;
             whiten_q <= WHITEN_ISSUE;
           end

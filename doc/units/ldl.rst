@@ -1,0 +1,117 @@
+smo_ldl
+=======
+
+smo_ldl turns each PRB's Gram matrix into the rows of M = diag(lambda) A^-1 that smo_seq needs for the weights,
+and gives smo_sinr one statistic per layer. It also computes the job's whitening factors and serves single
+binary32 operations for smo_sinr. The arithmetic is defined bit for bit in doc/ldl.rst. This note covers the
+hardware.
+
+Operation
+---------
+
+A PRB goes through three steps. The Gram entries are converted to binary32 as they arrive (A = G + I, with the
++1 added on the diagonal by a binary32 adder in the load path). A fixed program then runs the factorization, the
+inverse of the factor, the inverse of A, the per-layer scalars and M. Finally the eight rows of M are rounded to
+16-bit block floating point and sent, together with the per-layer statistics.
+
+The program lives in ``smo_ldl_prog``. It walks the phases of doc/ldl.rst column by column and hands out one group
+a cycle: up to four independent complex multiply-accumulates of the same phase, or one reciprocal. The issue
+logic in ``smo_ldl`` checks every source and destination of the group against a scoreboard (one pending bit per
+register) and issues the whole group or nothing. Operations that can fill the reciprocal latency of column j (the
+accumulation terms of the inverse that use column j-1, and the inverse of the factor) are placed right after the
+reciprocal of pivot j, so they run while the next pivot is on its way.
+
+The next PRB's Gram entries are accepted while the current PRB's rows are being sent, because M is kept in
+registers that the load does not touch.
+
+Units and pipeline
+------------------
+
+========================= ======================================================================= =========
+unit                      contents                                                                latency
+========================= ======================================================================= =========
+``smo_ldl_cmac`` (x4)     four binary32 multipliers, two adders for the product, two to accumulate 9
+``smo_ldl_recip``         256-entry seed table, three multipliers and one adder (Newton step)     14
+Gram load path            integer to binary32, scaling by 2^-2E, +1 on the diagonal               5
+========================= ======================================================================= =========
+
+The binary32 multiplier (``smo_ldl_fmul``) has three stages: two 24x12 partial products, their sum, then
+normalization and rounding. The adder (``smo_ldl_fadd``) has three stages: ordering by magnitude, alignment and
+add, then normalization and rounding. With the operand read, a dependent lane operation can issue 11 cycles after
+its producer, and a dependent use of a reciprocal 16 cycles after it.
+
+The scalar service takes one request into a one-entry buffer (``sinr_ldl_req_ready`` is low while it is full).
+A multiply or add issues on lane 3 in a cycle where the program does not use lane 3, a reciprocal in a cycle where
+neither the program nor the whitening uses the reciprocal unit. A 16-bit reservation vector keeps two results
+from reaching ``ldl_sinr_rsp`` in the same cycle. Responses carry the request's tag and may return out of order.
+
+Storage
+-------
+
+All storage is flops; no array is over 4,096 bits.
+
+=============================== ============================ =======
+array                           contents                     bits
+=============================== ============================ =======
+S bank, 36 x 64                 A, then the factorization    2,304
+N bank, 36 x 64                 factor rows, inverse factor  2,304
+P bank, 36 x 64                 reciprocal pivots, P, M      2,304
+B bank, 36 x 64                 A^-1 accumulation, M         2,304
+per-layer scalars, 80 x 32      a, U, SINR, lambda, beta     2,560
+whitening, 32 x (4 + 32 + 16)   k, f and wp per port         1,664
+=============================== ============================ =======
+
+Measured figures
+----------------
+
+================================================ =============== ==============================================
+figure                                           value           how measured
+================================================ =============== ==============================================
+cycles from first Gram entry to last row of M,   415             ``tb_ldl`` (``dv/units/ldl/tests.list``),
+8 layers, Gram at one entry a cycle, no stalls                   printed at the end of every run
+per-PRB budget (apply of the previous PRB)       576             requirement
+worst scaled residual of A A^-1 - I              1.2e-3          ``tb_ldl`` seeds 1 to 3
+stated bound of that residual                    2^-5            checked on every PRB without an erased layer
+worst SINR error of a kept layer against a       0.0095 dB       ``tb_ldl`` seeds 1 to 3
+double-precision inverse of the same A
+================================================ =============== ==============================================
+
+The residual is ``max |(A Ainv - I)_ij| * sqrt(A_jj / A_ii)`` in double precision, where ``Ainv`` is the binary32
+inverse that the design computes (``B`` of doc/ldl.rst, the same values that M is formed from) and ``A`` is the
+binary32 A. The scaling removes the spread of layer powers. The bound of 2^-5 follows from the reciprocal's
+relative error of about 2^-18 and the reliability threshold: a kept pivot is at least 2^-12 of its diagonal, so
+the error of a kept layer's entries stays below about 2^-6 of their size.
+
+Identical columns
+-----------------
+
+The testbench has two directed cases for identical UE columns. In the first, every Gram entry is exactly 2^30 (16
+ports of 2^14 at E = 1), for 2, 5 and 8 layers. The computed second pivot lands thousands of times above the true
+value of 2, as expected, but it fails the reliability test (its ratio to A_11 is below 2^-12), so layers 0 and 1
+are erased and their rows, lambda and beta are zero. In the second, layers 0 and 1 differ by one LSB on two ports,
+at 0 to 40 dB. At 30 and 40 dB both layers are erased. Below that the pivot stays above 2^-12 of the diagonal,
+nothing is erased, and the reported SINR agrees with a double-precision inverse to within the figure above. No
+i.i.d. or correlated channel from 0 to 30 dB is erased in any run.
+
+Assertions
+----------
+
+``smo_ldl_chk`` checks that every output holds valid and payload until taken, that every input does the same,
+that Gram entries are in the upper triangle with one to eight layers, that the rows of a PRB leave in order, that
+erased rows and statistics are zero, and that the count of operations in flight stays bounded.
+
+Testbench
+---------
+
+``dv/units/ldl/tb_ldl.sv`` drives configurations, Gram entries and scalar requests with random gaps, and random
+ready on every output. The expected values come from ``ldl_model.c``, which follows doc/ldl.rst with C ``float``
+arithmetic and builds its seed tables from the formulas by integer arithmetic (independently of the table
+generator). The channels are i.i.d. Rayleigh and exponentially correlated (rho 0.7 across layers) at 0 to 30 dB
+with 1 to 8 layers, plus the identical-column cases. A reset is applied in the middle of a PRB, and the first
+transfer after it is a configuration in the first cycle.
+
+Known limits
+------------
+
+* Precode jobs (A = G + alpha I) and SSOR jobs are not handled: every job is treated as a detect job.
+* Synthesis at 480 MHz: see the figure below.
