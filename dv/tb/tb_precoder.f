@@ -1,5 +1,5 @@
 -f rtl/smo_precoder.f
--f rtl/smo_sim_checkers.f
+-f rtl/macros/macros.f
 +incdir+dv/tb
 dv/model/smo_model_dpi.sv
 dv/model/smo_mem.c

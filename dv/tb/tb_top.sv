@@ -15,7 +15,8 @@ module tb_top;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  initial axil.rst_n = 1'b0;
+  // rst_n starts high and falls at time 0, so that asynchronous resets see an edge even from a random state
+  initial axil.rst_n = 1'b1;
 
   always @(posedge clk) smo_tb_cycle <= smo_tb_cycle + 1;
 
