@@ -1,0 +1,894 @@
+// Unit testbench of smo_wr_dma: jobs from the placement formula, an AXI write subordinate and a
+// byte-level scoreboard
+module tb_smo_wr_dma;
+  import smo_pkg::*;
+
+  localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
+  localparam int unsigned STALL_LIMIT = 20_000;
+
+  logic clk;
+  logic rst_n;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [SMO_AXI_ID_W-1:0] m_axi_awid;
+  smo_addr_t m_axi_awaddr;
+  logic [SMO_AXI_LEN_W-1:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic m_axi_awlock;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic [3:0] m_axi_awqos;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  smo_beat_t m_axi_wdata;
+  smo_strb_t m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [SMO_AXI_ID_W-1:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic seq_wr_cmd_valid;
+  logic seq_wr_cmd_ready;
+  smo_prb_cmd_t seq_wr_cmd;
+  logic demap_wr_llr_valid;
+  logic demap_wr_llr_ready;
+  smo_llr_t demap_wr_llr;
+  logic sinr_wr_rpt_valid;
+  logic sinr_wr_rpt_ready;
+  smo_rpt_wr_t sinr_wr_rpt;
+  logic jobq_wr_cpl_valid;
+  logic jobq_wr_cpl_ready;
+  smo_cpl_wr_t jobq_wr_cpl;
+  logic wr_jobq_cpl_resp_valid;
+  logic wr_jobq_cpl_resp;
+  logic wr_jobq_done_valid;
+  smo_job_done_t wr_jobq_done;
+
+  smo_wr_dma u_dut (.*);
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Settings from plusargs
+  int unsigned aw_ready_pct;
+  int unsigned w_ready_pct;
+  int unsigned gap_pct;
+  int unsigned err_per_mille;
+  int unsigned lat_min;
+  int unsigned lat_max;
+  string test_name;
+
+  // Scoreboard: expected bytes, the job that owns them, and bytes already written
+  byte unsigned exp_byte[longint];
+  int exp_job[longint];
+  bit written[longint];
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned last_progress;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors < 20) $display("mismatch at cycle %0d: %s", cycle, message);
+  endtask
+
+  // Jobs
+  typedef struct {
+    int slot;
+    smo_status_e eoj_status;
+    int llr_bytes;
+    int report_beats;
+    bit write_error;
+    int outstanding;
+    bit eoj_sent;
+    bit rpt_done_sent;
+    bit done;
+    longint cpl_addr;
+  } job_t;
+
+  job_t jobs[$];
+  smo_prb_cmd_t cmd_q[int][$];
+  smo_llr_t llr_q[int][$];
+  smo_rpt_wr_t rpt_q[int][$];
+  int slot_job[2];
+  int next_job_for_slot[2][$];
+  int jobs_done;
+  longint next_addr;
+
+  function automatic longint alloc(longint bytes, longint align);
+    longint base;
+    base = ((next_addr + align - 1) / align) * align;
+    next_addr = base + bytes + 64 * $urandom_range(0, 40);
+    return base;
+  endfunction
+
+  task automatic expect_byte(longint addr, byte unsigned value, int job);
+    if (exp_byte.exists(addr)) fail($sformatf("byte %h expected twice", addr));
+    exp_byte[addr] = value;
+    exp_job[addr]  = job;
+  endtask
+
+  // One job: UEs with their layers, groups of PRBs, data symbols, an optional cut
+  // ue_layers/qm describe UEs; groups list UE indices; cut_prb < 0 means no read error.
+  task automatic make_job(int n_ues, int ue_layers[], int ue_qm[][], int group_ues[][],
+                          int group_prbs[], int n_sym, int cut_prb, int cut_sym,
+                          longint forced_base);
+    int job;
+    int slot;
+    longint llr_base[];
+    int bytes_per_re[];
+    int prb_total[];
+    int prbs_done[];
+    int prb_counter;
+    bit stopped;
+    job_t entry;
+    job = jobs.size();
+    slot = job % 2;
+    entry = '{
+        slot: slot,
+        eoj_status: SMO_ST_OK,
+        llr_bytes: 0,
+        report_beats: 0,
+        write_error: 0,
+        outstanding: 0,
+        eoj_sent: 0,
+        rpt_done_sent: 0,
+        done: 0,
+        cpl_addr: 0
+    };
+    llr_base = new[n_ues];
+    bytes_per_re = new[n_ues];
+    prb_total = new[n_ues];
+    prbs_done = new[n_ues];
+    for (int u = 0; u < n_ues; u++) begin
+      bytes_per_re[u] = 0;
+      for (int v = 0; v < ue_layers[u]; v++) bytes_per_re[u] += ue_qm[u][v];
+      prb_total[u] = 0;
+      prbs_done[u] = 0;
+    end
+    foreach (group_ues[g]) begin
+      foreach (group_ues[g][i]) prb_total[group_ues[g][i]] += group_prbs[g];
+    end
+    for (int u = 0; u < n_ues; u++) begin
+      longint size;
+      size = longint'(n_sym) * 12 * prb_total[u] * bytes_per_re[u];
+      if (forced_base >= 0 && u == 0) begin
+        llr_base[u] = forced_base;
+        if (next_addr < forced_base + size) next_addr = forced_base + size + 4096;
+      end else begin
+        llr_base[u] = alloc(size, 64);
+      end
+    end
+    if ($test$plusargs("debug")) begin
+      for (int u = 0; u < n_ues; u++) begin
+        $display("job %0d ue %0d base %h B %0d prbs %0d syms %0d cut %0d/%0d", job, u, llr_base[u],
+                 bytes_per_re[u], prb_total[u], n_sym, cut_prb, cut_sym);
+      end
+    end
+    cmd_q[job] = {};
+    llr_q[job] = {};
+    rpt_q[job] = {};
+    prb_counter = 0;
+    stopped = 0;
+    foreach (group_ues[g]) begin
+      for (int p = 0; p < group_prbs[g] && !stopped; p++) begin
+        smo_prb_cmd_t cmd;
+        int layer_ue[8];
+        int layer_v[8];
+        int layer_off[8];
+        int n_layers;
+        int sym_end;
+        cmd = '0;
+        cmd.slot = 1'(slot);
+        cmd.prb = SMO_PRB_W'(prb_counter);
+        n_layers = 0;
+        foreach (group_ues[g][i]) begin
+          int u;
+          int offset;
+          u = group_ues[g][i];
+          offset = 0;
+          cmd.ue[i].valid = 1'b1;
+          cmd.ue[i].run_addr = llr_base[u] + longint'(12 * prbs_done[u]) * bytes_per_re[u];
+          cmd.ue[i].sym_stride = 18'(12 * prb_total[u] * bytes_per_re[u]);
+          cmd.ue[i].bytes_per_re = 7'(bytes_per_re[u]);
+          for (int v = 0; v < ue_layers[u]; v++) begin
+            cmd.layer[n_layers].ue_slot = 3'(i);
+            cmd.layer[n_layers].mod = smo_mod_e'(ue_qm[u][v] / 2 - 1);
+            cmd.layer[n_layers].byte_offset = 6'(offset);
+            cmd.layer[n_layers].report_idx = '0;
+            layer_ue[n_layers] = u;
+            layer_v[n_layers] = v;
+            layer_off[n_layers] = offset;
+            offset += ue_qm[u][v];
+            n_layers++;
+          end
+        end
+        cmd.n_layers = SMO_LAYER_CNT_W'(n_layers);
+        cmd_q[job].push_back(cmd);
+        sym_end = (prb_counter == cut_prb) ? cut_sym : n_sym;
+        for (int l = 0; l < sym_end; l++) begin
+          for (int k = 0; k < 12; k++) begin
+            for (int q = 0; q < 4; q++) begin
+              smo_llr_t item;
+              item = '0;
+              item.slot = 1'(slot);
+              item.prb = SMO_PRB_W'(prb_counter);
+              item.data_symbol = SMO_SYM_W'(l);
+              item.re = SMO_RE_W'(k);
+              item.last_re = q == 3;
+              item.last_symbol = k == 11 && q == 3;
+              item.last_prb = prb_counter != cut_prb && l == n_sym - 1 && k == 11 && q == 3;
+              for (int lane = 0; lane < 2; lane++) begin
+                int j;
+                j = 2 * q + lane;
+                item.lane[lane].layer = 3'(j);
+                for (int b = 0; b < 8; b++) item.lane[lane].llr[b] = 8'($urandom);
+                if (j < n_layers) begin
+                  int u;
+                  int qm;
+                  longint addr;
+                  u = layer_ue[j];
+                  qm = ue_qm[u][layer_v[j]];
+                  item.lane[lane].valid = 1'b1;
+                  item.lane[lane].mod = smo_mod_e'(qm / 2 - 1);
+                  // Placement of spec section 4
+                  addr = llr_base[u] + (longint'(l) * 12 * prb_total[u]
+                      + 12 * prbs_done[u] + k) * bytes_per_re[u] + layer_off[j];
+                  for (int b = 0; b < qm; b++) begin
+                    expect_byte(addr + b, item.lane[lane].llr[b], job);
+                  end
+                end
+              end
+              llr_q[job].push_back(item);
+            end
+          end
+        end
+        if (prb_counter == cut_prb) begin
+          smo_llr_t item;
+          item = '0;
+          item.slot = 1'(slot);
+          item.prb = SMO_PRB_W'(prb_counter);
+          item.last_prb = 1'b1;
+          llr_q[job].push_back(item);
+          stopped = 1;
+          entry.eoj_status = SMO_ST_READ_ERROR;
+        end
+        // Bytes of complete runs
+        for (int i = 0; i < group_ues[g].size(); i++) begin
+          entry.llr_bytes += 12 * bytes_per_re[group_ues[g][i]] * sym_end;
+        end
+        foreach (group_ues[g][i]) prbs_done[group_ues[g][i]]++;
+        prb_counter++;
+      end
+    end
+    // End of job
+    begin
+      smo_llr_t item;
+      item = '0;
+      item.eoj = 1'b1;
+      item.eoj_status = entry.eoj_status;
+      item.slot = 1'(slot);
+      llr_q[job].push_back(item);
+    end
+    // Report beats: one record per layer, then the done item
+    begin
+      int records;
+      longint base;
+      records = 0;
+      for (int u = 0; u < n_ues; u++) records += ue_layers[u];
+      base = alloc(16 * records, 64);
+      for (int beat = 0; beat * 4 < records; beat++) begin
+        smo_rpt_wr_t rpt;
+        rpt = '0;
+        rpt.slot = 1'(slot);
+        rpt.addr = base + 64 * beat;
+        for (int b = 0; b < 64; b++) begin
+          rpt.data[8*b+:8] = 8'($urandom);
+          if (beat * 64 + b < 16 * records) begin
+            rpt.strb[b] = 1'b1;
+            expect_byte(rpt.addr + b, rpt.data[8*b+:8], job);
+          end
+        end
+        rpt_q[job].push_back(rpt);
+        entry.report_beats++;
+      end
+      begin
+        smo_rpt_wr_t rpt;
+        rpt = '0;
+        rpt.done = 1'b1;
+        rpt.slot = 1'(slot);
+        rpt_q[job].push_back(rpt);
+      end
+    end
+    entry.cpl_addr = alloc(64, 64);
+    jobs.push_back(entry);
+    next_job_for_slot[slot].push_back(job);
+  endtask
+
+  // Random job: up to 8 UEs, groups of up to 8 layers, mixed modulations
+  task automatic random_job(int max_prbs, bit allow_cut);
+    int n_ues;
+    int ue_layers[];
+    int ue_qm[][];
+    int group_ues[][];
+    int group_prbs[];
+    int n_groups;
+    int n_sym;
+    int cut_prb;
+    int cut_sym;
+    int total_prbs;
+    n_ues = $urandom_range(1, 8);
+    ue_layers = new[n_ues];
+    ue_qm = new[n_ues];
+    for (int u = 0; u < n_ues; u++) begin
+      ue_layers[u] = $urandom_range(1, 4);
+      ue_qm[u] = new[ue_layers[u]];
+      for (int v = 0; v < ue_layers[u]; v++) ue_qm[u][v] = 2 * $urandom_range(1, 4);
+    end
+    n_groups   = $urandom_range(1, 3);
+    group_ues  = new[n_groups];
+    group_prbs = new[n_groups];
+    total_prbs = 0;
+    for (int g = 0; g < n_groups; g++) begin
+      int layers;
+      int picks  [$];
+      layers = 0;
+      for (int u = 0; u < n_ues; u++) begin
+        if ($urandom_range(0, 2) != 0 && layers + ue_layers[u] <= 8) begin
+          picks.push_back(u);
+          layers += ue_layers[u];
+        end
+      end
+      if (picks.size() == 0) picks.push_back(0);
+      picks.shuffle();
+      group_ues[g] = new[picks.size()];
+      foreach (picks[i]) group_ues[g][i] = picks[i];
+      group_prbs[g] = $urandom_range(1, max_prbs);
+      total_prbs += group_prbs[g];
+    end
+    n_sym   = $urandom_range(1, 4);
+    cut_prb = -1;
+    cut_sym = 0;
+    if (allow_cut && $urandom_range(0, 3) == 0) begin
+      cut_prb = $urandom_range(0, total_prbs - 1);
+      cut_sym = $urandom_range(0, n_sym - 1);
+    end
+    make_job(n_ues, ue_layers, ue_qm, group_ues, group_prbs, n_sym, cut_prb, cut_sym, -1);
+  endtask
+
+  // Drivers release a job's items only while the job holds its slot
+  int cmd_job;
+  int llr_job;
+  int rpt_job;
+  bit driving;
+  bit in_reset;
+
+  function automatic int active_job(int slot);
+    return slot_job[slot];
+  endfunction
+
+  // The streams take jobs in order; a job starts once the previous job of its slot is done
+  int cmd_order[$];
+  int llr_order[$];
+  int rpt_order[$];
+
+  function automatic bit job_started(int job);
+    return job >= 0 && slot_job[jobs[job].slot] == job;
+  endfunction
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      seq_wr_cmd_valid   <= 1'b0;
+      demap_wr_llr_valid <= 1'b0;
+      sinr_wr_rpt_valid  <= 1'b0;
+    end else begin
+      // Commands
+      if (seq_wr_cmd_valid && seq_wr_cmd_ready) last_progress <= cycle;
+      if (!seq_wr_cmd_valid || seq_wr_cmd_ready) begin
+        seq_wr_cmd_valid <= 1'b0;
+        while (cmd_order.size() > 0 && cmd_q[cmd_order[0]].size() == 0)
+        void'(cmd_order.pop_front());
+        if (driving && cmd_order.size() > 0 && job_started(
+                cmd_order[0]
+            ) && $urandom_range(
+                0, 99
+            ) >= gap_pct) begin
+          seq_wr_cmd <= cmd_q[cmd_order[0]].pop_front();
+          seq_wr_cmd_valid <= 1'b1;
+        end
+      end
+      // LLR items
+      if (demap_wr_llr_valid && demap_wr_llr_ready) begin
+        last_progress <= cycle;
+        if (demap_wr_llr.eoj) jobs[slot_job[demap_wr_llr.slot]].eoj_sent = 1;
+      end
+      if (!demap_wr_llr_valid || demap_wr_llr_ready) begin
+        demap_wr_llr_valid <= 1'b0;
+        while (llr_order.size() > 0 && llr_q[llr_order[0]].size() == 0)
+        void'(llr_order.pop_front());
+        if (driving && llr_order.size() > 0 && job_started(
+                llr_order[0]
+            ) && $urandom_range(
+                0, 99
+            ) >= gap_pct) begin
+          demap_wr_llr <= llr_q[llr_order[0]].pop_front();
+          demap_wr_llr_valid <= 1'b1;
+        end
+      end
+      // Report beats
+      if (sinr_wr_rpt_valid && sinr_wr_rpt_ready) begin
+        last_progress <= cycle;
+        if (sinr_wr_rpt.done) jobs[slot_job[sinr_wr_rpt.slot]].rpt_done_sent = 1;
+      end
+      if (!sinr_wr_rpt_valid || sinr_wr_rpt_ready) begin
+        sinr_wr_rpt_valid <= 1'b0;
+        while (rpt_order.size() > 0 && rpt_q[rpt_order[0]].size() == 0)
+        void'(rpt_order.pop_front());
+        if (driving && rpt_order.size() > 0 && job_started(
+                rpt_order[0]
+            ) && $urandom_range(
+                0, 99
+            ) >= gap_pct + 20) begin
+          sinr_wr_rpt <= rpt_q[rpt_order[0]].pop_front();
+          sinr_wr_rpt_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Completion entries: one per finished job, written after its done pulse
+  int cpl_pending[$];
+  int cpl_wait[$];
+  int cpl_sent;
+  int cpl_resp_seen;
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      jobq_wr_cpl_valid <= 1'b0;
+    end else begin
+      if (jobq_wr_cpl_valid && jobq_wr_cpl_ready) begin
+        cpl_sent++;
+      end
+      if (!jobq_wr_cpl_valid || jobq_wr_cpl_ready) begin
+        jobq_wr_cpl_valid <= 1'b0;
+        if (cpl_pending.size() > 0 && $urandom_range(0, 99) >= gap_pct) begin
+          int job;
+          smo_cpl_wr_t entry;
+          job = cpl_pending.pop_front();
+          entry.addr = jobs[job].cpl_addr;
+          entry.entry = smo_cpl_t'({
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom,
+            $urandom
+          });
+          for (int b = 0; b < 64; b++) begin
+            expect_byte(entry.addr + b, entry.entry[8*b+:8], -1 - job);
+          end
+          jobq_wr_cpl <= entry;
+          jobq_wr_cpl_valid <= 1'b1;
+          cpl_wait.push_back(job);
+        end
+      end
+    end
+  end
+
+  // AXI write subordinate
+  typedef struct {
+    longint addr;
+    int len;
+    int job;
+    int beats_seen;
+  } burst_t;
+
+  burst_t aw_log[$];
+  burst_t w_pending[$];
+  int aw_count;
+  int w_burst_count;
+  int outstanding;
+  int max_outstanding;
+  longint resp_time[$];
+  logic [1:0] resp_code[$];
+  int resp_job[$];
+  longint last_resp_time;
+  int aw_trace_addr[$];
+
+  always @(posedge clk) begin
+    m_axi_awready <= !in_reset && $urandom_range(0, 99) < aw_ready_pct;
+    m_axi_wready  <= !in_reset && $urandom_range(0, 99) < w_ready_pct;
+  end
+
+  function automatic int owner(longint addr);
+    if (!exp_job.exists(addr)) return -1000000;
+    return exp_job[addr];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!in_reset && m_axi_awvalid && m_axi_awready) begin
+      burst_t burst;
+      longint first_beat;
+      longint last_byte;
+      last_progress <= cycle;
+      if (m_axi_awid != 0 || m_axi_awsize != 3'd6 || m_axi_awburst != 2'b01
+          || m_axi_awcache != 4'b0011 || m_axi_awlock != 0 || m_axi_awprot != 0
+          || m_axi_awqos != 0)
+        fail("AW attributes");
+      if (m_axi_awlen > 15) fail($sformatf("AWLEN %0d", m_axi_awlen));
+      first_beat = longint'(m_axi_awaddr) & ~longint'(63);
+      last_byte  = first_beat + 64 * (longint'(m_axi_awlen) + 1) - 1;
+      if ((first_beat >> 12) != (last_byte >> 12)) begin
+        fail($sformatf("burst at %h len %0d crosses 4 KiB", m_axi_awaddr, m_axi_awlen));
+      end
+      burst.addr = longint'(m_axi_awaddr);
+      burst.len = int'(m_axi_awlen);
+      burst.job = owner(longint'(m_axi_awaddr));
+      burst.beats_seen = 0;
+      if (burst.job == -1000000) fail($sformatf("AW to unexpected address %h", m_axi_awaddr));
+      else if (burst.job >= 0) jobs[burst.job].outstanding++;
+      aw_log.push_back(burst);
+      if ($test$plusargs("debug"))
+        $display("%0d AW %h len %0d job %0d", cycle, m_axi_awaddr, m_axi_awlen, burst.job);
+      w_pending.push_back(burst);
+      aw_count++;
+      outstanding++;
+      if (outstanding > max_outstanding) max_outstanding = outstanding;
+      if (outstanding > 128) fail("more than 128 bursts outstanding");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!in_reset && m_axi_wvalid && m_axi_wready) begin
+      last_progress <= cycle;
+      if (w_pending.size() == 0) begin
+        fail("W beat before its AW");
+      end else begin
+        longint beat_addr;
+        beat_addr = (w_pending[0].addr & ~longint'(63)) + 64 * w_pending[0].beats_seen;
+        for (int b = 0; b < 64; b++) begin
+          if (m_axi_wstrb[b]) begin
+            longint addr;
+            addr = beat_addr + b;
+            if (addr < w_pending[0].addr) fail($sformatf("strobe below AWADDR at %h", addr));
+            if (!exp_byte.exists(addr)) begin
+              fail($sformatf("byte %h written but not expected", addr));
+            end else if (written.exists(addr)) begin
+              fail($sformatf("byte %h written twice", addr));
+            end else if (exp_byte[addr] != m_axi_wdata[8*b+:8]) begin
+              fail($sformatf("byte %h is %h, expected %h", addr, m_axi_wdata[8*b+:8], exp_byte[addr]
+                   ));
+            end
+            written[addr] = 1;
+          end
+        end
+        if (m_axi_wlast != (w_pending[0].beats_seen == w_pending[0].len)) fail("WLAST");
+        w_pending[0].beats_seen++;
+        if (m_axi_wlast) begin
+          burst_t done_burst;
+          logic [1:0] code;
+          longint when;
+          done_burst = w_pending.pop_front();
+          code = ($urandom_range(0, 999) < err_per_mille) ? 2'b10 : 2'b00;
+          if (code != 0 && done_burst.job >= 0) jobs[done_burst.job].write_error = 1;
+          when = cycle + $urandom_range(lat_min, lat_max);
+          if (when <= last_resp_time) when = last_resp_time + 1;
+          last_resp_time = when;
+          resp_time.push_back(when);
+          resp_code.push_back(code);
+          resp_job.push_back(done_burst.job);
+        end
+      end
+    end
+  end
+
+  // Responses in order, each after its latency
+  always @(posedge clk) begin
+    if (in_reset) begin
+      m_axi_bvalid <= 1'b0;
+    end else begin
+      if (m_axi_bvalid && m_axi_bready) begin
+        int job;
+        job = resp_job.pop_front();
+        void'(resp_time.pop_front());
+        void'(resp_code.pop_front());
+        outstanding--;
+        if (job >= 0) jobs[job].outstanding--;
+      end
+      if (!m_axi_bvalid || m_axi_bready) begin
+        if (resp_time.size() > 0 && resp_time[0] <= cycle) begin
+          m_axi_bvalid <= 1'b1;
+          m_axi_bresp <= resp_code[0];
+          m_axi_bid <= '0;
+        end else begin
+          m_axi_bvalid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Completion responses and done pulses
+  always @(posedge clk) begin
+    if (!in_reset && wr_jobq_cpl_resp_valid) begin
+      cpl_resp_seen++;
+    end
+    if (!in_reset && wr_jobq_done_valid) begin
+      int job;
+      smo_status_e status;
+      job = slot_job[wr_jobq_done.slot];
+      last_progress <= cycle;
+      if (job < 0) begin
+        fail("done pulse for an idle slot");
+      end else begin
+        status = jobs[job].eoj_status;
+        if (status == SMO_ST_OK && jobs[job].write_error) status = SMO_ST_WRITE_ERROR;
+        if (jobs[job].outstanding != 0)
+          fail($sformatf("job %0d done with %0d writes outstanding", job, jobs[job].outstanding));
+        if (!jobs[job].eoj_sent || !jobs[job].rpt_done_sent) fail("done before the end items");
+        if (wr_jobq_done.status != status)
+          fail($sformatf("job %0d status %0d expected %0d", job, wr_jobq_done.status, status));
+        if (wr_jobq_done.llr_bytes != jobs[job].llr_bytes) begin
+          fail(
+              $sformatf(
+              "job %0d llr_bytes %0d expected %0d", job, wr_jobq_done.llr_bytes, jobs[job].llr_bytes
+              ));
+        end
+        // Every byte of the job must already be in memory
+        foreach (exp_job[addr]) begin
+          if (exp_job[addr] == job && !written.exists(addr)) begin
+            fail($sformatf("job %0d done but byte %h not written", job, addr));
+            break;
+          end
+        end
+        jobs[job].done = 1;
+        jobs_done++;
+        cpl_pending.push_back(job);
+        slot_job[wr_jobq_done.slot] = -1;
+        if (next_job_for_slot[wr_jobq_done.slot].size() > 0) begin
+          slot_job[wr_jobq_done.slot] = next_job_for_slot[wr_jobq_done.slot].pop_front();
+        end
+      end
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES || (driving && cycle - last_progress > STALL_LIMIT)) begin
+      $display("TEST FAILED: watchdog at cycle %0d (last progress %0d)", cycle, last_progress);
+      $display(
+          "  slots %0d %0d, llr queue head job %0d, llr valid %b ready %b item eoj %b slot %0d",
+          slot_job[0], slot_job[1], llr_order.size() > 0 ? llr_order[0] : -1, demap_wr_llr_valid,
+          demap_wr_llr_ready, demap_wr_llr.eoj, demap_wr_llr.slot);
+      $display("  cmd valid %b ready %b, rpt valid %b ready %b, outstanding %0d", seq_wr_cmd_valid,
+               seq_wr_cmd_ready, sinr_wr_rpt_valid, sinr_wr_rpt_ready, outstanding);
+      $finish;
+    end
+  end
+
+  task automatic start_jobs(int first);
+    for (int j = first; j < jobs.size(); j++) begin
+      cmd_order.push_back(j);
+      llr_order.push_back(j);
+      rpt_order.push_back(j);
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (slot_job[s] < 0 && next_job_for_slot[s].size() > 0) begin
+        slot_job[s] = next_job_for_slot[s].pop_front();
+      end
+    end
+    driving = 1'b1;
+  endtask
+
+  task automatic wait_jobs();
+    while (jobs_done < jobs.size() || cpl_resp_seen < jobs.size() || outstanding != 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic clear_all();
+    exp_byte.delete();
+    exp_job.delete();
+    written.delete();
+    jobs.delete();
+    cmd_q.delete();
+    llr_q.delete();
+    rpt_q.delete();
+    cmd_order.delete();
+    llr_order.delete();
+    rpt_order.delete();
+    next_job_for_slot[0].delete();
+    next_job_for_slot[1].delete();
+    slot_job[0] = -1;
+    slot_job[1] = -1;
+    jobs_done   = 0;
+    cpl_pending.delete();
+    cpl_wait.delete();
+    cpl_sent = 0;
+    cpl_resp_seen = 0;
+    aw_log.delete();
+    w_pending.delete();
+    resp_time.delete();
+    resp_code.delete();
+    resp_job.delete();
+    outstanding = 0;
+    last_resp_time = 0;
+  endtask
+
+  task automatic final_checks(string label);
+    int missing;
+    missing = 0;
+    foreach (exp_byte[addr]) begin
+      if (!written.exists(addr)) begin
+        missing++;
+        if (missing < 5) fail($sformatf("%s: byte %h never written", label, addr));
+      end
+    end
+    if (cpl_resp_seen != jobs.size())
+      fail($sformatf("%s: %0d completion responses for %0d jobs", label, cpl_resp_seen, jobs.size()
+           ));
+  endtask
+
+  // Directed 4 KiB case: one UE, eight 256-QAM layers, base on a 4 KiB boundary
+  task automatic run_split_case();
+    int ue_layers[];
+    int ue_qm[][];
+    int group_ues[][];
+    int group_prbs[];
+    longint base;
+    bit found_low;
+    bit found_high;
+    ue_layers = '{8};
+    ue_qm = new[1];
+    ue_qm[0] = '{8, 8, 8, 8, 8, 8, 8, 8};
+    group_ues = new[1];
+    group_ues[0] = '{0};
+    group_prbs = '{8};
+    base = 64'h0000_0001_0000;
+    next_addr = 64'h0000_0100_0000;
+    make_job(1, ue_layers, ue_qm, group_ues, group_prbs, 2, -1, 0, base);
+    start_jobs(0);
+    wait_jobs();
+    // Run of PRB 5 in the first data symbol covers offsets 3840 to 4607
+    found_low  = 0;
+    found_high = 0;
+    foreach (aw_log[i]) begin
+      if (aw_log[i].addr == base + 3840) begin
+        found_low = 1;
+        if (aw_log[i].len != 3) fail($sformatf("low part len %0d, expected 3", aw_log[i].len));
+        if (i + 1 >= aw_log.size() || aw_log[i+1].addr != base + 4096 || aw_log[i+1].len != 7) begin
+          fail("high part of the PRB 5 run is not the next burst at base+4096 with AWLEN 7");
+        end else begin
+          found_high = 1;
+        end
+      end
+    end
+    if (!found_low || !found_high) fail("PRB 5 run was not split at the 4 KiB boundary");
+    final_checks("split");
+    $display("split case: %0d bursts", aw_log.size());
+  endtask
+
+  // Rate case: eight single-layer 256-QAM UEs, items at full rate
+  task automatic run_rate_case(int prbs);
+    int ue_layers[];
+    int ue_qm[][];
+    int group_ues[][];
+    int group_prbs[];
+    int unsigned start_cycle;
+    int unsigned items;
+    ue_layers = new[8];
+    ue_qm = new[8];
+    group_ues = new[1];
+    group_ues[0] = new[8];
+    for (int u = 0; u < 8; u++) begin
+      ue_layers[u] = 1;
+      ue_qm[u] = '{8};
+      group_ues[0][u] = u;
+    end
+    group_prbs = '{prbs};
+    make_job(8, ue_layers, ue_qm, group_ues, group_prbs, 12, -1, 0, -1);
+    items = llr_q[0].size();
+    start_cycle = cycle;
+    start_jobs(0);
+    while (llr_q[0].size() > 0 || demap_wr_llr_valid) @(posedge clk);
+    $display("rate case: %0d LLR items taken in %0d cycles, %0d PRBs, %0d per PRB", items,
+             cycle - start_cycle, prbs, (cycle - start_cycle) / prbs);
+    if ((cycle - start_cycle) > 650 * prbs) begin
+      fail($sformatf(
+           "rate: %0d cycles for %0d PRBs, limit %0d", cycle - start_cycle, prbs, 650 * prbs));
+    end
+    wait_jobs();
+    $display("rate case: most bursts outstanding %0d", max_outstanding);
+    final_checks("rate");
+  endtask
+
+  task automatic run_random(int count, int max_prbs, bit allow_cut);
+    int first;
+    first = jobs.size();
+    for (int j = 0; j < count; j++) random_job(max_prbs, allow_cut);
+    start_jobs(first);
+    wait_jobs();
+    final_checks("random");
+  endtask
+
+  task automatic apply_reset();
+    in_reset = 1'b1;
+    driving = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    clear_all();
+    #1 rst_n = 1'b1;
+    in_reset = 1'b0;
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    last_progress = 0;
+    driving = 1'b0;
+    in_reset = 1'b1;
+    rst_n = 1'b0;
+    max_outstanding = 0;
+    next_addr = 64'h0000_0100_0000;
+    clear_all();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("aw_ready=%d", aw_ready_pct)) aw_ready_pct = 70;
+    if (!$value$plusargs("w_ready=%d", w_ready_pct)) w_ready_pct = 70;
+    if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 20;
+    if (!$value$plusargs("err=%d", err_per_mille)) err_per_mille = 0;
+    lat_min = 240;
+    lat_max = 720;
+    if ($test$plusargs("short_latency")) begin
+      lat_min = 1;
+      lat_max = 40;
+    end
+    seq_wr_cmd_valid = 1'b0;
+    demap_wr_llr_valid = 1'b0;
+    sinr_wr_rpt_valid = 1'b0;
+    jobq_wr_cpl_valid = 1'b0;
+    m_axi_bvalid = 1'b0;
+    m_axi_bresp = '0;
+    m_axi_bid = '0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    in_reset = 1'b0;
+
+    if (test_name == "split") begin
+      run_split_case();
+    end else if (test_name == "rate") begin
+      run_rate_case(12);
+    end else if (test_name == "reset") begin
+      // Reset while jobs are in flight, then fresh jobs from the first cycle after reset
+      for (int j = 0; j < 6; j++) random_job(4, 1);
+      start_jobs(0);
+      repeat (3000) @(posedge clk);
+      apply_reset();
+      next_addr = 64'h0000_2000_0000;
+      run_random(10, 4, 1);
+    end else begin
+      run_random(24, 5, 1);
+    end
+
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d mismatches", errors);
+    end else if (written.size() == 0) begin
+      $display("TEST FAILED: nothing written");
+    end else begin
+      $display("%0d jobs, %0d bytes checked, most bursts outstanding %0d", jobs.size(),
+               written.size(), max_outstanding);
+      $display("TEST PASSED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,138 @@
+// Assertions bound into smo_wr_dma
+module smo_wr_dma_chk
+  import smo_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input smo_addr_t m_axi_awaddr,
+    input logic [SMO_AXI_LEN_W-1:0] m_axi_awlen,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input smo_beat_t m_axi_wdata,
+    input smo_strb_t m_axi_wstrb,
+    input logic m_axi_wlast,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+    input logic seq_wr_cmd_valid,
+    input logic seq_wr_cmd_ready,
+    input smo_prb_cmd_t seq_wr_cmd,
+    input logic demap_wr_llr_valid,
+    input logic demap_wr_llr_ready,
+    input smo_llr_t demap_wr_llr,
+    input logic sinr_wr_rpt_valid,
+    input logic sinr_wr_rpt_ready,
+    input smo_rpt_wr_t sinr_wr_rpt,
+    input logic jobq_wr_cpl_valid,
+    input logic jobq_wr_cpl_ready,
+    input smo_cpl_wr_t jobq_wr_cpl,
+    input logic wr_jobq_done_valid,
+    input smo_job_done_t wr_jobq_done,
+    input logic aw_push,
+    input logic aw_fifo_ready,
+    input logic w_push,
+    input logic w_fifo_ready,
+    input logic tag_push,
+    input logic tag_fifo_ready,
+    input logic tag_valid,
+    input logic [7:0] tag_count,
+    input logic [SMO_SLOTS-1:0][7:0] outstanding_q,
+    input logic [SMO_SLOTS-1:0] llr_eoj_q,
+    input logic [SMO_SLOTS-1:0] rpt_done_q,
+    input logic done_go,
+    input smo_slot_t done_slot,
+    input logic [3:0] aw_ahead_q,
+    input logic in_burst_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Input handshakes
+  a_cmd_held :
+  assert property (seq_wr_cmd_valid && !seq_wr_cmd_ready |=> seq_wr_cmd_valid);
+  a_cmd_stable :
+  assert property (seq_wr_cmd_valid && !seq_wr_cmd_ready |=> $stable(seq_wr_cmd));
+  a_llr_held :
+  assert property (demap_wr_llr_valid && !demap_wr_llr_ready |=> demap_wr_llr_valid);
+  a_llr_stable :
+  assert property (demap_wr_llr_valid && !demap_wr_llr_ready |=> $stable(demap_wr_llr));
+  a_rpt_held :
+  assert property (sinr_wr_rpt_valid && !sinr_wr_rpt_ready |=> sinr_wr_rpt_valid);
+  a_rpt_stable :
+  assert property (sinr_wr_rpt_valid && !sinr_wr_rpt_ready |=> $stable(sinr_wr_rpt));
+  a_cpl_held :
+  assert property (jobq_wr_cpl_valid && !jobq_wr_cpl_ready |=> jobq_wr_cpl_valid);
+  a_cpl_stable :
+  assert property (jobq_wr_cpl_valid && !jobq_wr_cpl_ready |=> $stable(jobq_wr_cpl));
+
+  // AXI handshakes
+  a_aw_held :
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid);
+  a_aw_stable :
+  assert property (m_axi_awvalid && !m_axi_awready |=> $stable({m_axi_awaddr, m_axi_awlen}));
+  a_w_held :
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid);
+  a_w_stable :
+  assert property (m_axi_wvalid && !m_axi_wready |=> $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
+
+  // Bursts: at most 16 beats, never across 4 KiB, first W beat after its AW
+  a_aw_len :
+  assert property (m_axi_awvalid |-> m_axi_awlen <= 8'd15);
+  a_aw_4k :
+  assert property (m_axi_awvalid
+                   |-> ({1'b0, m_axi_awaddr[11:6]} + {3'b0, m_axi_awlen[3:0]}) < 7'd64);
+  a_w_after_aw :
+  assert property (m_axi_wvalid && !in_burst_q |-> aw_ahead_q != '0);
+  a_w_strobe :
+  assert property (m_axi_wvalid |-> m_axi_wstrb != '0);
+
+  // Queues are pushed only with room, and every response has its tag
+  a_aw_room :
+  assert property (aw_push |-> aw_fifo_ready);
+  a_w_room :
+  assert property (w_push |-> w_fifo_ready);
+  a_tag_room :
+  assert property (tag_push |-> tag_fifo_ready);
+  a_b_tagged :
+  assert property (m_axi_bvalid |-> tag_valid);
+  a_outstanding_max :
+  assert property (tag_count <= 8'(SMO_AXI_MAX_WRITES));
+  a_slot_counts :
+  assert property (9'(outstanding_q[0]) + 9'(outstanding_q[1]) <= 9'(tag_count));
+
+  // End-of-job ordering: after a slot's LLR end item no LLR item of that slot enters until the
+  // job is done, and done needs both end items and no outstanding response
+  logic [SMO_SLOTS-1:0] eoj_in_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eoj_in_q <= '0;
+    end else begin
+      for (int s = 0; s < SMO_SLOTS; s++) begin
+        if (wr_jobq_done_valid && wr_jobq_done.slot == smo_slot_t'(s)) begin
+          eoj_in_q[s] <= 1'b0;
+        end else if (demap_wr_llr_valid && demap_wr_llr_ready && demap_wr_llr.eoj
+                     && demap_wr_llr.slot == smo_slot_t'(s)) begin
+          eoj_in_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_no_llr_after_eoj :
+  assert property (demap_wr_llr_valid && demap_wr_llr_ready |-> !eoj_in_q[demap_wr_llr.slot]);
+  a_done_after_eoj :
+  assert property (wr_jobq_done_valid |-> eoj_in_q[wr_jobq_done.slot]);
+  a_done_drained :
+  assert property (done_go |-> llr_eoj_q[done_slot] && rpt_done_q[done_slot]
+                   && outstanding_q[done_slot] == '0);
+
+endmodule
+
+bind smo_wr_dma smo_wr_dma_chk u_chk (.*);

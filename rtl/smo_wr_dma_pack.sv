@@ -1,0 +1,431 @@
+// LLR packer of smo_wr_dma: pairs each PRB command with its LLR items and turns them into runs.
+// The bytes of one UE arrive in run order (RE by RE, its layers in order), so each UE has one
+// 64-byte accumulator that fills at its own pointer and is written to staging whenever a word
+// completes. A finished run leaves its last partial word pending, flushed when the write port is
+// free. Each (PRB, data symbol) becomes one token once all its runs are staged.
+module smo_wr_dma_pack
+  import smo_pkg::*;
+  import smo_wr_dma_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic seq_wr_cmd_valid,
+    output logic seq_wr_cmd_ready,
+    // Only the run fields of the command and the slot and PRB-end tags of an item matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input smo_prb_cmd_t seq_wr_cmd,
+    input logic llr_valid,
+    output logic llr_ready,
+    input smo_llr_t llr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic ctx_valid,
+    input logic ctx_ready,
+    output wr_ctx_t ctx,
+    output logic tok_valid,
+    input logic tok_ready,
+    output wr_tok_t tok,
+    output logic stage_wr_en,
+    output logic [STAGE_ADDR_W-1:0] stage_wr_addr,
+    output smo_beat_t stage_wr_data,
+    input stage_ptr_t free_ptr
+);
+
+  localparam int unsigned UES = SMO_GROUP_UES;
+  localparam int unsigned LANES = 2;
+  localparam int unsigned BYTES = SMO_BEAT_BYTES;
+  localparam int unsigned BYTE_W = 6;
+
+  typedef logic [BYTES-1:0][7:0] word_bytes_t;
+
+  typedef enum logic {
+    PACK_IDLE,
+    PACK_ACTIVE
+  } pack_state_e;
+
+  // A staging slot may be written once the writer has released it
+  function automatic logic slot_free(input stage_ptr_t slot, input stage_ptr_t released);
+    stage_ptr_t ahead;
+    ahead = slot - released;
+    return !ahead[STAGE_PTR_W-1];
+  endfunction
+
+  pack_state_e state_q;
+  smo_slot_t slot_q;
+  logic [SMO_LAYERS-1:0][2:0] layer_ue_q;
+  logic [UES-1:0] ue_valid_q;
+  logic [UES-1:0][RUN_BYTES_W-1:0] run_bytes_q;
+  logic [UES-1:0][SYM_WORDS_W-1:0] word_base_q;
+  logic [SYM_WORDS_W-1:0] sym_words_q;
+
+  // PRB setup: run lengths, words and word offsets of the command's UEs
+  wr_ctx_t ctx_next;
+
+  always_comb begin
+    logic [SYM_WORDS_W-1:0] running;
+    running = '0;
+    ctx_next = '0;
+    ctx_next.slot = seq_wr_cmd.slot;
+    for (int u = 0; u < UES; u++) begin
+      logic [RUN_BYTES_W-1:0] bytes;
+      bytes = (RUN_BYTES_W'(seq_wr_cmd.ue[u].bytes_per_re) << 3)
+          + (RUN_BYTES_W'(seq_wr_cmd.ue[u].bytes_per_re) << 2);
+      ctx_next.ue[u].valid = seq_wr_cmd.ue[u].valid;
+      ctx_next.ue[u].run_addr = seq_wr_cmd.ue[u].run_addr;
+      ctx_next.ue[u].sym_stride = seq_wr_cmd.ue[u].sym_stride;
+      ctx_next.ue[u].run_bytes = bytes;
+      ctx_next.ue[u].words = seq_wr_cmd.ue[u].valid ? RUN_WORDS_W'((bytes + 10'd63) >> 6) : '0;
+      ctx_next.ue[u].word_base = running;
+      running = running + SYM_WORDS_W'(ctx_next.ue[u].words);
+    end
+    ctx_next.sym_words = running;
+  end
+
+  logic start_prb;
+  assign start_prb = state_q == PACK_IDLE && llr_valid && !llr.eoj && seq_wr_cmd_valid && ctx_ready;
+  assign seq_wr_cmd_ready = start_prb;
+  assign ctx_valid = start_prb;
+  assign ctx = ctx_next;
+
+  always_ff @(posedge clk) begin
+    if (start_prb) begin
+      slot_q <= seq_wr_cmd.slot;
+      sym_words_q <= ctx_next.sym_words;
+      for (int l = 0; l < SMO_LAYERS; l++) begin
+        layer_ue_q[l] <= seq_wr_cmd.layer[l].ue_slot;
+      end
+      for (int u = 0; u < UES; u++) begin
+        ue_valid_q[u]  <= seq_wr_cmd.ue[u].valid;
+        run_bytes_q[u] <= ctx_next.ue[u].run_bytes;
+        word_base_q[u] <= ctx_next.ue[u].word_base;
+      end
+    end
+  end
+
+  // Per-UE run state
+  logic [UES-1:0][RUN_BYTES_W-1:0] pos_q;
+  logic [UES-1:0] done_q;
+  logic [UES-1:0] pend_q;
+  stage_ptr_t [UES-1:0] pend_slot_q;
+  word_bytes_t acc_q[UES];
+
+  // Symbol and token state
+  logic sym_active_q;
+  stage_ptr_t sym_base_q;
+  stage_ptr_t alloc_ptr_q;
+  logic tok_wait_q;
+  logic tok_this_prb_q;
+  wr_tok_t tok_q;
+  logic [LANES-1:0] lane_done_q;
+
+  // Lane decode
+  logic [LANES-1:0] lane_act;
+  logic [LANES-1:0] lane_use;
+  logic [LANES-1:0][2:0] lane_ue;
+  logic [LANES-1:0][3:0] lane_qm;
+  logic [LANES-1:0][BYTE_W-1:0] lane_ptr;
+  logic same_ue;
+  logic split;
+
+  always_comb begin
+    logic [BYTE_W:0] end0;
+    logic [BYTE_W:0] end1_alone;
+    for (int l = 0; l < LANES; l++) begin
+      lane_act[l] = !llr.eoj && llr.lane[l].valid && !lane_done_q[l];
+      lane_ue[l]  = layer_ue_q[llr.lane[l].layer];
+      lane_qm[l]  = {1'b0, 2'(llr.lane[l].mod), 1'b0} + 4'd2;
+    end
+    same_ue = lane_ue[0] == lane_ue[1];
+    lane_ptr[0] = pos_q[lane_ue[0]][BYTE_W-1:0];
+    lane_ptr[1] = pos_q[lane_ue[1]][BYTE_W-1:0]
+        + ((same_ue && lane_act[0]) ? BYTE_W'(lane_qm[0]) : '0);
+    // Two different UEs completing a word at once take two cycles, lane 0 first
+    end0 = {1'b0, lane_ptr[0]} + (BYTE_W + 1)'(lane_qm[0]);
+    end1_alone = {1'b0, pos_q[lane_ue[1]][BYTE_W-1:0]} + (BYTE_W + 1)'(lane_qm[1]);
+    split = lane_act[0] && lane_act[1] && !same_ue && end0[BYTE_W] && end1_alone[BYTE_W];
+    lane_use[0] = lane_act[0];
+    lane_use[1] = lane_act[1] && !split;
+  end
+
+  // Lane bytes rotated to their place in a 64-byte word
+  word_bytes_t [LANES-1:0] lane_image;
+  logic [LANES-1:0][BYTES-1:0] lane_mask;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      word_bytes_t bytes;
+      logic [BYTES-1:0] mask;
+      bytes = '0;
+      mask  = '0;
+      for (int b = 0; b < 8; b++) begin
+        bytes[b] = llr.lane[l].llr[b];
+        mask[b]  = 4'(b) < lane_qm[l];
+      end
+      lane_image[l] = word_bytes_t'({bytes, bytes} >> (8 * (BYTES - int'(lane_ptr[l]))));
+      lane_mask[l]  = BYTES'({mask, mask} >> (BYTES - int'(lane_ptr[l])));
+      if (lane_ptr[l] == '0) begin
+        lane_image[l] = bytes;
+        lane_mask[l]  = mask;
+      end
+    end
+  end
+
+  // Per-UE totals for this item
+  logic [UES-1:0][LANES-1:0] hit;
+  logic [UES-1:0][RUN_BYTES_W-1:0] new_pos;
+  logic [UES-1:0] wraps;
+  logic [UES-1:0] completes;
+  logic [UES-1:0] touched;
+
+  always_comb begin
+    for (int u = 0; u < UES; u++) begin
+      logic [4:0] total;
+      total = '0;
+      for (int l = 0; l < LANES; l++) begin
+        hit[u][l] = lane_use[l] && lane_ue[l] == 3'(u);
+        if (hit[u][l]) begin
+          total = total + 5'(lane_qm[l]);
+        end
+      end
+      touched[u] = hit[u] != '0;
+      new_pos[u] = pos_q[u] + RUN_BYTES_W'(total);
+      wraps[u] = touched[u] && new_pos[u][RUN_BYTES_W-1:BYTE_W] != pos_q[u][RUN_BYTES_W-1:BYTE_W];
+      completes[u] = touched[u] && new_pos[u] == run_bytes_q[u];
+    end
+  end
+
+  // The one UE completing a word this cycle, and its staging slot
+  logic wrap_any;
+  logic [2:0] wrap_ue;
+  stage_ptr_t wrap_slot;
+
+  always_comb begin
+    wrap_any = 1'b0;
+    wrap_ue  = '0;
+    for (int u = UES - 1; u >= 0; u--) begin
+      if (wraps[u]) begin
+        wrap_any = 1'b1;
+        wrap_ue  = 3'(u);
+      end
+    end
+    wrap_slot = sym_base_q + stage_ptr_t'(word_base_q[wrap_ue])
+        + stage_ptr_t'(pos_q[wrap_ue][RUN_BYTES_W-1:BYTE_W]);
+  end
+
+  // Item flow
+  logic any_act;
+  logic pend_block;
+  logic item_valid;
+  logic sym_start;
+  logic proceed;
+  logic consume;
+  logic all_done;
+  logic prb_last;
+  logic tok_push;
+  logic sym_close;
+  logic tok_merge;
+  logic tok_empty;
+  logic eoj_take;
+  logic [UES-1:0] done_next;
+
+  assign any_act = lane_act != '0;
+  assign pend_block = (touched & pend_q) != '0;
+  assign item_valid = llr_valid && state_q == PACK_ACTIVE && !llr.eoj;
+  assign tok_push = tok_wait_q && pend_q == '0;
+  assign tok_valid = tok_push || (eoj_take && !tok_wait_q);
+  assign tok = tok_wait_q ? tok_q : '{
+          eoj: 1'b1,
+          eoj_status: llr.eoj_status,
+          slot: llr.slot,
+          run_mask: '0,
+          base: alloc_ptr_q,
+          words: '0,
+          last_prb: 1'b0
+      };
+  assign done_next = done_q | completes;
+  assign all_done = (done_next & ue_valid_q) == ue_valid_q;
+  assign prb_last = llr.last_prb && !split;
+
+  // A symbol opens on its first lane; closing one while an older token still waits must stall
+  assign sym_start = item_valid && !sym_active_q && any_act;
+
+  always_comb begin
+    proceed = item_valid && !sym_start && !pend_block;
+    if (wrap_any && !slot_free(wrap_slot, free_ptr)) begin
+      proceed = 1'b0;
+    end
+    if (sym_active_q && (all_done || prb_last) && tok_wait_q) begin
+      proceed = 1'b0;
+    end
+    // An empty PRB end may only mark a waiting token of its own PRB, and not while it leaves
+    if (!sym_active_q && prb_last && tok_wait_q && (!tok_this_prb_q || (tok_push && tok_ready))) begin
+      proceed = 1'b0;
+    end
+  end
+
+  assign consume   = proceed && !split;
+  assign sym_close = proceed && sym_active_q && (all_done || prb_last);
+  assign tok_merge = consume && prb_last && !sym_active_q && tok_wait_q;
+  assign tok_empty = consume && prb_last && !sym_active_q && !tok_wait_q;
+  assign eoj_take  = llr_valid && llr.eoj && state_q == PACK_IDLE && !tok_wait_q && tok_ready;
+  assign llr_ready = consume || eoj_take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= PACK_IDLE;
+    end else if (start_prb) begin
+      state_q <= PACK_ACTIVE;
+    end else if (consume && prb_last) begin
+      state_q <= PACK_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_done_q <= '0;
+    end else if (consume) begin
+      lane_done_q <= '0;
+    end else if (proceed && split) begin
+      lane_done_q[0] <= 1'b1;
+    end
+  end
+
+  // Symbol bookkeeping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_active_q <= 1'b0;
+      sym_base_q   <= '0;
+      alloc_ptr_q  <= '0;
+    end else if (sym_start) begin
+      sym_active_q <= 1'b1;
+      sym_base_q   <= alloc_ptr_q;
+      alloc_ptr_q  <= alloc_ptr_q + stage_ptr_t'(sym_words_q);
+    end else if (sym_close) begin
+      sym_active_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tok_wait_q <= 1'b0;
+    end else if (sym_close || tok_empty) begin
+      tok_wait_q <= 1'b1;
+    end else if (tok_push && tok_ready) begin
+      tok_wait_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tok_this_prb_q <= 1'b0;
+    end else if (start_prb) begin
+      tok_this_prb_q <= 1'b0;
+    end else if (sym_close) begin
+      tok_this_prb_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sym_close) begin
+      tok_q.eoj <= 1'b0;
+      tok_q.eoj_status <= SMO_ST_OK;
+      tok_q.slot <= slot_q;
+      tok_q.run_mask <= done_next & ue_valid_q;
+      tok_q.base <= sym_base_q;
+      tok_q.words <= sym_words_q;
+      tok_q.last_prb <= prb_last;
+    end else if (tok_empty) begin
+      tok_q.eoj <= 1'b0;
+      tok_q.eoj_status <= SMO_ST_OK;
+      tok_q.slot <= slot_q;
+      tok_q.run_mask <= '0;
+      tok_q.base <= alloc_ptr_q;
+      tok_q.words <= '0;
+      tok_q.last_prb <= 1'b1;
+    end else if (tok_merge) begin
+      tok_q.last_prb <= 1'b1;
+    end
+  end
+
+  // Pending final word of a finished run: the lowest UE whose slot is free goes next
+  logic pend_go;
+  logic [2:0] pend_ue;
+
+  always_comb begin
+    pend_go = 1'b0;
+    pend_ue = '0;
+    for (int u = UES - 1; u >= 0; u--) begin
+      if (pend_q[u] && slot_free(pend_slot_q[u], free_ptr)) begin
+        pend_go = 1'b1;
+        pend_ue = 3'(u);
+      end
+    end
+    if (proceed && wrap_any) begin
+      pend_go = 1'b0;
+    end
+  end
+
+  // Run state and accumulators
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_q <= '0;
+      done_q <= '0;
+      pend_q <= '0;
+      pend_slot_q <= '0;
+    end else begin
+      for (int u = 0; u < UES; u++) begin
+        if (sym_start) begin
+          pos_q[u]  <= '0;
+          done_q[u] <= 1'b0;
+        end else if (proceed && touched[u]) begin
+          pos_q[u]  <= new_pos[u];
+          done_q[u] <= done_next[u];
+        end
+        if (proceed && completes[u] && new_pos[u][BYTE_W-1:0] != '0) begin
+          pend_q[u] <= 1'b1;
+          pend_slot_q[u] <= sym_base_q + stage_ptr_t'(word_base_q[u])
+              + stage_ptr_t'(new_pos[u][RUN_BYTES_W-1:BYTE_W]);
+        end else if (pend_go && pend_ue == 3'(u)) begin
+          pend_q[u] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar u = 0; u < UES; u++) begin : g_acc
+    always_ff @(posedge clk) begin
+      if (proceed && touched[u]) begin
+        for (int p = 0; p < BYTES; p++) begin
+          if (hit[u][0] && lane_mask[0][p]) begin
+            acc_q[u][p] <= lane_image[0][p];
+          end else if (hit[u][1] && lane_mask[1][p]) begin
+            acc_q[u][p] <= lane_image[1][p];
+          end
+        end
+      end
+    end
+  end
+
+  // Staging write: a completed word takes the port, else a pending final word
+  always_comb begin
+    word_bytes_t acc_sel;
+    logic [BYTE_W-1:0] start;
+    acc_sel = acc_q[(proceed&&wrap_any)?wrap_ue : pend_ue];
+    start = pos_q[wrap_ue][BYTE_W-1:0];
+    stage_wr_en = (proceed && wrap_any) || pend_go;
+    stage_wr_addr = STAGE_ADDR_W'(pend_slot_q[pend_ue]);
+    stage_wr_data = acc_sel;
+    if (proceed && wrap_any) begin
+      stage_wr_addr = STAGE_ADDR_W'(wrap_slot);
+      for (int p = 0; p < BYTES; p++) begin
+        if (BYTE_W'(p) >= start) begin
+          if (hit[wrap_ue][0] && lane_mask[0][p]) begin
+            stage_wr_data[8*p+:8] = lane_image[0][p];
+          end else if (hit[wrap_ue][1] && lane_mask[1][p]) begin
+            stage_wr_data[8*p+:8] = lane_image[1][p];
+          end
+        end
+      end
+    end
+  end
+
+endmodule
