@@ -1,0 +1,807 @@
+// Unit testbench of smo_seq with smo_cmac: stubs for tile, ldl, demap and the write DMA
+module tb_smo_seq;
+  import smo_pkg::*;
+  import smo_cmac_pkg::*;
+
+  localparam int unsigned PORTS = SMO_PORTS;
+  localparam int unsigned MAX_PRB = 48;
+  localparam int unsigned MAX_JOBS = 16;
+
+  typedef struct packed {
+    longint re;
+    longint im;
+  } cplx_t;
+
+  logic clk;
+  logic rst_n;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned watchdog;
+
+  // DUT signals
+  smo_chan_tile_t [1:0] tile_seq_chan;
+  logic seq_tile_chan_rd_en;
+  logic seq_tile_chan_rd_buf;
+  logic [SMO_LAYER_W-1:0] seq_tile_chan_rd_col;
+  logic [1:0] seq_tile_chan_rd_word;
+  smo_word8_t tile_seq_chan_rd_data;
+  logic seq_tile_chan_wr_en;
+  logic seq_tile_chan_wr_buf;
+  logic [SMO_LAYER_W-1:0] seq_tile_chan_wr_col;
+  logic [1:0] seq_tile_chan_wr_word;
+  smo_word8_t seq_tile_chan_wr_data;
+  logic seq_tile_chan_release;
+  logic seq_tile_chan_release_buf;
+  logic tile_seq_iq_valid;
+  logic tile_seq_iq_ready;
+  smo_iq_word_t tile_seq_iq;
+  logic seq_ldl_gram_valid;
+  logic seq_ldl_gram_ready;
+  smo_gram_t seq_ldl_gram;
+  logic ldl_seq_minv_valid;
+  logic ldl_seq_minv_ready;
+  smo_minv_row_t ldl_seq_minv;
+  logic ldl_seq_whiten_valid;
+  logic ldl_seq_whiten_ready;
+  smo_whiten_t ldl_seq_whiten;
+  smo_cmac_op_t seq_cmac_op;
+  smo_cmac_res_t cmac_seq_res;
+  logic seq_demap_valid;
+  logic seq_demap_ready;
+  smo_dm_in_t seq_demap;
+  logic seq_wr_cmd_valid;
+  logic seq_wr_cmd_ready;
+  smo_prb_cmd_t seq_wr_cmd;
+  logic seq_jobq_array_busy;
+
+  smo_seq u_seq (.*);
+
+  smo_cmac u_cmac (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .seq_cmac_op (seq_cmac_op),
+      .cmac_seq_res(cmac_seq_res)
+  );
+
+  // Test knobs
+  int demap_ready_pct;
+  int cmd_ready_pct;
+  int iq_valid_pct;
+  int ldl_latency_min;
+  int ldl_latency_max;
+
+  // Stimulus tables, one entry per PRB of the run
+  int prb_count;
+  int prb_job[MAX_PRB];
+  int prb_num[MAX_PRB];
+  int prb_layers[MAX_PRB];
+  int prb_syms[MAX_PRB];
+  int prb_eh[MAX_PRB];
+  int prb_em[MAX_PRB];
+  bit prb_chan_err[MAX_PRB];
+  int prb_iq_err_sym[MAX_PRB];
+  smo_prb_cmd_t prb_cmd[MAX_PRB];
+  cplx_t hm[MAX_PRB][PORTS][SMO_LAYERS];
+  cplx_t m16[MAX_PRB][SMO_LAYERS][SMO_LAYERS];
+  int prb_beta[MAX_PRB][SMO_LAYERS];
+  bit prb_erased[MAX_PRB][SMO_LAYERS];
+  int job_count;
+  int job_slot[MAX_JOBS];
+  int job_kmin[MAX_JOBS];
+  int job_wp[MAX_JOBS][PORTS];
+  bit job_bad[MAX_JOBS];
+  int job_first_prb[MAX_JOBS];
+  int job_last_prb[MAX_JOBS];
+
+  // Expected items by key, and what arrived
+  smo_dm_in_t expect_item[longint];
+  bit seen_item[longint];
+  int items_seen;
+  int eoj_seen[MAX_JOBS];
+  int segments_open;
+  int closes_seen;
+  int cmds_seen;
+  int segments_seen;
+  int last_key;
+  int gram_prb;
+  int gram_entries;
+  smo_cacc_t gram_got[SMO_GRAM_ENTRIES];
+  int minv_pending_prb[$];
+  int minv_due[$];
+  int busy_cycles;
+  int run_cycles;
+  int first_item_cycle[MAX_PRB];
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    if ($test$plusargs("trace") && cycle > 9700 && cycle < 9800 && seq_cmac_op.valid)
+      $display(
+          "%0d op mode %0d k %0d first %0d last %0d eng %0d",
+          cycle,
+          seq_cmac_op.mode,
+          seq_cmac_op.reg_sel,
+          seq_cmac_op.first,
+          seq_cmac_op.last,
+          u_seq.engine_q
+      );
+    cycle <= cycle + 1;
+    if (rst_n && seq_jobq_array_busy) busy_cycles <= busy_cycles + 1;
+    if (cycle > watchdog) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors < 30) $display("ERROR: %s (cycle %0d)", what, cycle);
+  endtask
+
+  // Spec arithmetic
+  function automatic longint rnd(input longint v, input int s);
+    if (s <= 0) return v;
+    return (v + (longint'(1) <<< (s - 1))) >>> s;
+  endfunction
+
+  function automatic longint sat(input longint v, input int n);
+    longint limit = (longint'(1) <<< (n - 1)) - 1;
+    if (v > limit) return limit;
+    if (v < -limit) return -limit;
+    return v;
+  endfunction
+
+  function automatic int bit_length(input longint v);
+    int n = 0;
+    while (v > 0) begin
+      n++;
+      v = v >>> 1;
+    end
+    return n;
+  endfunction
+
+  function automatic longint rand16();
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return -32768;
+      1: return 32767;
+      2: return 0;
+      default: return longint'($signed(16'($urandom)));
+    endcase
+  endfunction
+
+  function automatic longint x_value(input longint acc, input int s);
+    if (s >= 0) return sat(rnd(acc, s), SMO_X_W);
+    if (-s >= 30)
+      return acc == 0 ? 0 : sat(acc < 0 ? -(longint'(1) <<< 30) : (longint'(1) <<< 30), SMO_X_W);
+    return sat(acc <<< (-s), SMO_X_W);
+  endfunction
+
+  function automatic longint item_key(input int g, input int dsym, input int re, input int q);
+    return ((longint'(g) * 16 + dsym) * 16 + re) * 4 + q;
+  endfunction
+
+  function automatic cplx_t hw_of(input int g, input int p, input int j);
+    cplx_t  v = '{0, 0};
+    longint factor = job_wp[prb_job[g]][p];
+    if (j < prb_layers[g]) begin
+      v.re = sat(rnd(hm[g][p][j].re * factor, 15), 16);
+      v.im = sat(rnd(hm[g][p][j].im * factor, 15), 16);
+    end
+    return v;
+  endfunction
+
+  // Expected Gram entry (i <= j) of a PRB
+  function automatic cplx_t gram_of(input int g, input int i, input int j);
+    cplx_t s = '{0, 0};
+    for (int p = 0; p < PORTS; p++) begin
+      cplx_t a = hw_of(g, p, i);
+      cplx_t b = hw_of(g, p, j);
+      s.re += a.re * b.re + a.im * b.im;
+      s.im += a.re * b.im - a.im * b.re;
+    end
+    return s;
+  endfunction
+
+  // IQ sample of a PRB, data symbol, RE and port, from a hash so that it needs no storage
+  function automatic cplx_t ym_of(input int g, input int dsym, input int re, input int p);
+    cplx_t v;
+    int unsigned h = (g * 7919 + dsym * 104729 + re * 1299709 + p * 15485863) ^ 32'h5bd1e995;
+    h = h * 32'h01000193 ^ (h >> 13);
+    h = h * 32'h01000193 ^ (h >> 15);
+    v.re = longint'($signed(16'(h)));
+    v.im = longint'($signed(16'(h >> 16)));
+    if ((h & 32'hff00_0000) == 32'h0300_0000) v.re = -32768;
+    return v;
+  endfunction
+
+  function automatic int ey_of(input int g, input int dsym);
+    return (g * 5 + dsym * 3) % 16;
+  endfunction
+
+  // Expected items of a PRB, from spec arithmetic
+  task automatic build_expect(input int g);
+    cplx_t wc[SMO_LAYERS][PORTS];
+    int sw[SMO_LAYERS];
+    int job = prb_job[g];
+    for (int i = 0; i < SMO_LAYERS; i++) begin
+      cplx_t wm[PORTS];
+      longint peak = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        wm[p] = '{0, 0};
+        for (int j = 0; j < prb_layers[g]; j++) begin
+          cplx_t h = hw_of(g, p, j);
+          wm[p].re += m16[g][i][j].re * h.re + m16[g][i][j].im * h.im;
+          wm[p].im += m16[g][i][j].im * h.re - m16[g][i][j].re * h.im;
+        end
+        if (wm[p].re > peak) peak = wm[p].re;
+        if (-wm[p].re > peak) peak = -wm[p].re;
+        if (wm[p].im > peak) peak = wm[p].im;
+        if (-wm[p].im > peak) peak = -wm[p].im;
+      end
+      sw[i] = bit_length(peak) > 15 ? bit_length(peak) - 15 : 0;
+      for (int p = 0; p < PORTS; p++) begin
+        cplx_t w16;
+        w16.re = sat(rnd(wm[p].re, sw[i]), 16);
+        w16.im = sat(rnd(wm[p].im, sw[i]), 16);
+        wc[i][p].re = sat(rnd(w16.re * job_wp[job][p], 15), 16);
+        wc[i][p].im = sat(rnd(w16.im * job_wp[job][p], 15), 16);
+      end
+    end
+    for (int d = 0; d < prb_syms[g]; d++) begin
+      for (int re = 0; re < SMO_RE_PER_PRB; re++) begin
+        longint acc_re[SMO_LAYERS];
+        longint acc_im[SMO_LAYERS];
+        for (int i = 0; i < SMO_LAYERS; i++) begin
+          acc_re[i] = 0;
+          acc_im[i] = 0;
+          for (int p = 0; p < PORTS; p++) begin
+            cplx_t y = ym_of(g, d, re, p);
+            acc_re[i] += wc[i][p].re * y.re - wc[i][p].im * y.im;
+            acc_im[i] += wc[i][p].re * y.im + wc[i][p].im * y.re;
+          end
+        end
+        for (int q = 0; q < 4; q++) begin
+          smo_dm_in_t it = '0;
+          it.slot = smo_slot_t'(job_slot[job]);
+          it.prb = prb_num[g];
+          it.data_symbol = d;
+          it.re = re;
+          it.last_re = q == 3;
+          it.last_symbol = q == 3 && re == 11;
+          it.last_prb = q == 3 && re == 11 && d == prb_syms[g] - 1;
+          for (int n = 0; n < 2; n++) begin
+            int i = 2 * q + n;
+            int s = prb_em[g] + prb_eh[g] + 2 * job_kmin[job] + ey_of(g, d) - sw[i];
+            it.lane[n].valid = i < prb_layers[g];
+            it.lane[n].layer = i;
+            it.lane[n].report_idx = prb_cmd[g].layer[i].report_idx;
+            it.lane[n].mod = prb_cmd[g].layer[i].mod;
+            if (i < prb_layers[g] && !prb_erased[g][i]) begin
+              it.lane[n].beta = prb_beta[g][i];
+              it.lane[n].x_re = SMO_X_W'(x_value(acc_re[i], s));
+              it.lane[n].x_im = SMO_X_W'(x_value(acc_im[i], s));
+            end
+          end
+          expect_item[item_key(g, d, re, q)] = it;
+        end
+      end
+    end
+  endtask
+
+  // Job set-up: PRBs with random channels, M matrices and layer contexts
+  task automatic add_job(input int prbs, input int layers, input int syms, input int err_kind);
+    int job = job_count++;
+    job_slot[job] = job % 2;
+    job_kmin[job] = $urandom_range(0, 3);
+    job_bad[job]  = err_kind != 0;
+    for (int p = 0; p < PORTS; p++) begin
+      job_wp[job][p] = ($urandom_range(0, 7) == 0) ?
+          0 : (($urandom_range(0, 3) == 0) ? 32767 : $urandom_range(1, 32767));
+    end
+    job_first_prb[job] = prb_count;
+    for (int n = 0; n < prbs; n++) begin
+      int g = prb_count++;
+      int l = layers == 0 ? $urandom_range(1, 8) : layers;
+      prb_job[g] = job;
+      prb_num[g] = 3 * n + 1;
+      prb_layers[g] = l;
+      prb_syms[g] = syms;
+      prb_eh[g] = $urandom_range(0, 15);
+      prb_em[g] = $urandom_range(0, 24) - 4;
+      prb_chan_err[g] = err_kind == 1 && n == prbs / 2;
+      prb_iq_err_sym[g] = (err_kind == 2 && n == prbs / 2) ? syms / 2 : -1;
+      prb_cmd[g] = '0;
+      prb_cmd[g].slot = smo_slot_t'(job_slot[job]);
+      prb_cmd[g].job_first = n == 0;
+      prb_cmd[g].job_last = n == prbs - 1;
+      prb_cmd[g].prb = prb_num[g];
+      prb_cmd[g].n_layers = l;
+      for (int i = 0; i < SMO_LAYERS; i++) begin
+        prb_cmd[g].layer[i].report_idx = 6'($urandom_range(0, 63));
+        prb_cmd[g].layer[i].mod = smo_mod_e'($urandom_range(0, 3));
+        prb_cmd[g].layer[i].byte_offset = 6'(i);
+        prb_erased[g][i] = i < l && $urandom_range(0, 9) == 0;
+        prb_beta[g][i] = (i < l && !prb_erased[g][i]) ? $urandom_range(1, 262143) : 0;
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        for (int j = 0; j < SMO_LAYERS; j++) begin
+          hm[g][p][j].re = j < l ? rand16() : 0;
+          hm[g][p][j].im = j < l ? rand16() : 0;
+        end
+      end
+      for (int i = 0; i < SMO_LAYERS; i++) begin
+        for (int j = 0; j < SMO_LAYERS; j++) begin
+          bit zero = i >= l || j >= l || prb_erased[g][i];
+          m16[g][i][j].re = zero ? 0 : (rand16() == -32768 ? -32767 : rand16());
+          m16[g][i][j].im = zero ? 0 : longint'($signed(16'($urandom_range(0, 65534) - 32767)));
+        end
+      end
+    end
+    job_last_prb[job] = prb_count - 1;
+  endtask
+
+  // Tile stub: two channel buffers, the IQ stream in rd_dma order
+  bit chan_busy[2];
+  int chan_prb[2];
+  smo_word8_t chan_mem[2][SMO_LAYERS][4];
+  smo_iq_word_t iq_queue[$];
+  int next_chan_buf;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tile_seq_chan_rd_data <= '0;
+    end else begin
+      if (seq_tile_chan_rd_en) begin
+        tile_seq_chan_rd_data <= chan_mem[seq_tile_chan_rd_buf][seq_tile_chan_rd_col][seq_tile_chan_rd_word];
+        if (!chan_busy[seq_tile_chan_rd_buf]) fail("read of a free channel buffer");
+      end
+      if (seq_tile_chan_wr_en) begin
+        chan_mem[seq_tile_chan_wr_buf][seq_tile_chan_wr_col][seq_tile_chan_wr_word] <= seq_tile_chan_wr_data;
+        if (!chan_busy[seq_tile_chan_wr_buf]) fail("write to a free channel buffer");
+      end
+      if (seq_tile_chan_release) begin
+        if (!chan_busy[seq_tile_chan_release_buf]) fail("release of a free channel buffer");
+        chan_busy[seq_tile_chan_release_buf] <= 1'b0;
+        tile_seq_chan[seq_tile_chan_release_buf].valid <= 1'b0;
+      end
+    end
+  end
+
+  task automatic place_chan(input int g);
+    int b = next_chan_buf;
+    while (chan_busy[b]) @(posedge clk);
+    for (int j = 0; j < SMO_LAYERS; j++) begin
+      for (int w = 0; w < 4; w++) begin
+        for (int c = 0; c < 8; c++) begin
+          chan_mem[b][j][w][c].re = 16'(hm[g][8*w+c][j].re);
+          chan_mem[b][j][w][c].im = 16'(hm[g][8*w+c][j].im);
+        end
+      end
+    end
+    chan_busy[b] = 1'b1;
+    chan_prb[b]  = g;
+    tile_seq_chan[b].valid <= 1'b1;
+    tile_seq_chan[b].err <= prb_chan_err[g];
+    tile_seq_chan[b].exponent <= SMO_EXP_W'(prb_eh[g]);
+    tile_seq_chan[b].cmd <= prb_cmd[g];
+    next_chan_buf = 1 - b;
+    @(posedge clk);
+  endtask
+
+  task automatic push_iq(input int g, input int d);
+    while (iq_queue.size() >= 96) @(posedge clk);
+    for (int re = 0; re < SMO_RE_PER_PRB; re++) begin
+      for (int w = 0; w < 4; w++) begin
+        smo_iq_word_t it = '0;
+        it.err = prb_iq_err_sym[g] == d;
+        it.slot = prb_cmd[g].slot;
+        it.prb = prb_num[g];
+        it.symbol = d + 1;
+        it.data_symbol = d;
+        it.last_symbol = d == prb_syms[g] - 1;
+        it.re = re;
+        it.word = w;
+        it.last = re == 11 && w == 3;
+        it.exponent = ey_of(g, d);
+        it.cmd = prb_cmd[g];
+        for (int c = 0; c < 8; c++) begin
+          cplx_t y = ym_of(g, d, re, 8 * w + c);
+          it.data[c].re = 16'(y.re);
+          it.data[c].im = 16'(y.im);
+        end
+        iq_queue.push_back(it);
+      end
+    end
+  endtask
+
+  task automatic push_eoj(input int job);
+    smo_iq_word_t it = '0;
+    it.eoj = 1'b1;
+    it.slot = smo_slot_t'(job_slot[job]);
+    it.cmd.eoj = 1'b1;
+    it.cmd.slot = smo_slot_t'(job_slot[job]);
+    it.cmd.eoj_status = job_bad[job] ? SMO_ST_READ_ERROR : SMO_ST_OK;
+    while (iq_queue.size() >= 96) @(posedge clk);
+    iq_queue.push_back(it);
+  endtask
+
+  // Stream order of rd_dma: the channel of PRB p+1 before the IQ of PRB p
+  task automatic run_stream();
+    for (int job = 0; job < job_count; job++) begin
+      for (int g = job_first_prb[job]; g <= job_last_prb[job]; g++) begin
+        if (g == job_first_prb[job]) place_chan(g);
+        if (g < job_last_prb[job]) place_chan(g + 1);
+        for (int d = 0; d < prb_syms[g]; d++) push_iq(g, d);
+      end
+      push_eoj(job);
+    end
+  endtask
+
+  // IQ stream driver with random valid gaps; a presented word stays until taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tile_seq_iq_valid <= 1'b0;
+      tile_seq_iq <= '0;
+    end else begin
+      if (tile_seq_iq_valid && tile_seq_iq_ready) void'(iq_queue.pop_front());
+      if (!tile_seq_iq_valid || tile_seq_iq_ready) begin
+        if (iq_queue.size() > 0 && $urandom_range(0, 99) < iq_valid_pct) begin
+          tile_seq_iq_valid <= 1'b1;
+          tile_seq_iq <= iq_queue[0];
+        end else begin
+          tile_seq_iq_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Whitening factors, one message a job in job order
+  int whiten_next;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ldl_seq_whiten_valid <= 1'b0;
+    end else begin
+      if (ldl_seq_whiten_valid && ldl_seq_whiten_ready) begin
+        ldl_seq_whiten_valid <= 1'b0;
+        whiten_next = whiten_next + 1;
+      end else if (!ldl_seq_whiten_valid && whiten_next < job_count && $urandom_range(
+              0, 3
+          ) == 0) begin
+        ldl_seq_whiten_valid <= 1'b1;
+        ldl_seq_whiten.slot  <= smo_slot_t'(job_slot[whiten_next]);
+        ldl_seq_whiten.kmin  <= SMO_EXP_W'(job_kmin[whiten_next]);
+        for (int p = 0; p < PORTS; p++)
+        ldl_seq_whiten.wp[p] <= SMO_WHITE_W'(job_wp[whiten_next][p]);
+      end
+    end
+  end
+
+  // ldl stub: checks each Gram entry, answers with M after a random latency
+  int minv_row;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ldl_seq_minv_valid <= 1'b0;
+      seq_ldl_gram_ready <= 1'b0;
+      minv_row = 0;
+      gram_entries = 0;
+    end else begin
+      seq_ldl_gram_ready <= $urandom_range(0, 3) != 0;
+      if (seq_ldl_gram_valid && seq_ldl_gram_ready) begin
+        automatic int g = -1;
+        for (int n = 0; n < prb_count; n++) begin
+          if (prb_cmd[n].slot == seq_ldl_gram.slot && prb_num[n] == seq_ldl_gram.prb &&
+              n >= gram_prb) begin
+            g = n;
+            break;
+          end
+        end
+        if (g < 0) begin
+          fail($sformatf("Gram of unknown PRB %0d", seq_ldl_gram.prb));
+        end else begin
+          automatic int i = seq_ldl_gram.row;
+          automatic int j = seq_ldl_gram.col;
+          automatic cplx_t e = gram_of(g, i, j);
+          checks++;
+          if (i > j || $signed(
+                  seq_ldl_gram.value.re
+              ) != e.re || $signed(
+                  seq_ldl_gram.value.im
+              ) != e.im)
+            fail($sformatf(
+                 "Gram (%0d,%0d) of PRB %0d: %0d,%0d expected %0d,%0d",
+                 i,
+                 j,
+                 g,
+                 $signed(
+                     seq_ldl_gram.value.re
+                 ),
+                 $signed(
+                     seq_ldl_gram.value.im
+                 ),
+                 e.re,
+                 e.im
+                 ));
+          if (seq_ldl_gram.exponent != prb_eh[g] + job_kmin[prb_job[g]]) fail("Gram exponent");
+          if (seq_ldl_gram.n_layers != prb_layers[g]) fail("Gram layer count");
+          gram_entries++;
+          if (seq_ldl_gram.last) begin
+            if ($test$plusargs("trace")) $display("gram of PRB %0d at %0d", g, cycle);
+            if (gram_entries != SMO_GRAM_ENTRIES) fail("Gram entry count");
+            gram_entries = 0;
+            gram_prb = g + 1;
+            build_expect(g);
+            minv_pending_prb.push_back(g);
+            minv_due.push_back(cycle + $urandom_range(ldl_latency_min, ldl_latency_max));
+          end
+        end
+      end
+      if (ldl_seq_minv_valid && ldl_seq_minv_ready) begin
+        if (ldl_seq_minv.last) begin
+          ldl_seq_minv_valid <= 1'b0;
+          void'(minv_pending_prb.pop_front());
+          void'(minv_due.pop_front());
+          minv_row = 0;
+        end else begin
+          minv_row = minv_row + 1;
+        end
+      end
+      if (minv_pending_prb.size() > 0 && cycle >= minv_due[0] &&
+          !(ldl_seq_minv_valid && ldl_seq_minv_ready && ldl_seq_minv.last)) begin
+        automatic int g = minv_pending_prb[0];
+        ldl_seq_minv_valid <= 1'b1;
+        ldl_seq_minv.slot <= prb_cmd[g].slot;
+        ldl_seq_minv.prb <= prb_num[g];
+        ldl_seq_minv.row <= minv_row;
+        ldl_seq_minv.last <= minv_row == 7;
+        ldl_seq_minv.exponent <= SMO_MEXP_W'(prb_em[g]);
+        ldl_seq_minv.erased <= prb_erased[g][minv_row];
+        ldl_seq_minv.beta <= SMO_BETA_W'(prb_beta[g][minv_row]);
+        for (int j = 0; j < SMO_LAYERS; j++) begin
+          ldl_seq_minv.value[j].re <= 16'(m16[g][minv_row][j].re);
+          ldl_seq_minv.value[j].im <= 16'(m16[g][minv_row][j].im);
+        end
+      end
+    end
+  end
+
+  // Demap and write DMA stubs
+  int last_g;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_demap_ready  <= 1'b0;
+      seq_wr_cmd_ready <= 1'b0;
+    end else begin
+      seq_demap_ready  <= $urandom_range(0, 99) < demap_ready_pct;
+      seq_wr_cmd_ready <= $urandom_range(0, 99) < cmd_ready_pct;
+      if (seq_wr_cmd_valid && seq_wr_cmd_ready) begin
+        cmds_seen++;
+        if (seq_wr_cmd.eoj) fail("end-of-job on the command stream");
+      end
+      if (seq_demap_valid && seq_demap_ready) begin
+        automatic smo_dm_in_t it = seq_demap;
+        if (it.eoj) begin
+          automatic int job = -1;
+          for (int n = 0; n < job_count; n++) begin
+            if (job_slot[n] == it.slot && eoj_seen[n] == 0 && job < 0) job = n;
+          end
+          if (job < 0) fail("unexpected end-of-job item");
+          else begin
+            eoj_seen[job] = 1;
+            if (it.eoj_status != (job_bad[job] ? SMO_ST_READ_ERROR : SMO_ST_OK))
+              fail("end-of-job status");
+            if (segments_open != 0) fail("end-of-job inside an open PRB");
+          end
+        end else begin
+          automatic int g = -1;
+          for (int n = 0; n < prb_count; n++) begin
+            if (prb_cmd[n].slot == it.slot && prb_num[n] == it.prb && eoj_seen[prb_job[n]] == 0 && g < 0)
+              g = n;
+          end
+          if (g < 0) begin
+            fail($sformatf("item of unknown PRB %0d", it.prb));
+          end else if (it.lane[0].valid || it.lane[0].layer != 0 || !it.last_prb) begin
+            automatic int q = it.lane[0].layer / 2;
+            automatic longint key = item_key(g, it.data_symbol, it.re, q);
+            if (segments_open == 0) begin
+              segments_open = 1;
+              segments_seen++;
+              if (cmds_seen < segments_seen) fail("item before its write command");
+              first_item_cycle[g] = cycle;
+            end
+            if (!expect_item.exists(key)) begin
+              fail($sformatf(
+                   "item without expectation prb %0d sym %0d re %0d", g, it.data_symbol, it.re));
+            end else begin
+              checks++;
+              if (seen_item.exists(key)) fail("item twice");
+              seen_item[key] = 1'b1;
+              items_seen++;
+              if (it != expect_item[key]) begin
+                fail($sformatf(
+                     "PRB %0d sym %0d re %0d item %0d: got %h expected %h",
+                     g,
+                     it.data_symbol,
+                     it.re,
+                     q,
+                     it,
+                     expect_item[key]
+                     ));
+              end
+            end
+            if (it.last_prb) segments_open = 0;
+          end else begin
+            // empty closing item of a PRB cut short
+            if (segments_open == 0) fail("closing item outside a PRB");
+            if (!job_bad[prb_job[g]]) fail("closing item in a good job");
+            segments_open = 0;
+            closes_seen++;
+          end
+        end
+      end
+    end
+  end
+
+  // Every item of a good job arrived
+  task automatic check_complete();
+    for (int job = 0; job < job_count; job++) begin
+      if (eoj_seen[job] == 0) fail($sformatf("job %0d: no end-of-job item", job));
+      if (!job_bad[job]) begin
+        for (int g = job_first_prb[job]; g <= job_last_prb[job]; g++) begin
+          for (int d = 0; d < prb_syms[g]; d++) begin
+            for (int re = 0; re < SMO_RE_PER_PRB; re++) begin
+              for (int q = 0; q < 4; q++) begin
+                if (!seen_item.exists(item_key(g, d, re, q))) begin
+                  fail($sformatf("job %0d PRB %0d sym %0d re %0d item %0d missing", job, g, d, re, q
+                       ));
+                  return;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+    if (cmds_seen != segments_seen)
+      fail($sformatf("%0d commands for %0d PRB segments", cmds_seen, segments_seen));
+  endtask
+
+  task automatic clear_run();
+    prb_count = 0;
+    job_count = 0;
+    whiten_next = 0;
+    gram_prb = 0;
+    next_chan_buf = 0;
+    chan_busy[0] = 1'b0;
+    chan_busy[1] = 1'b0;
+    iq_queue.delete();
+    tile_seq_iq_valid <= 1'b0;
+    expect_item.delete();
+    seen_item.delete();
+    minv_pending_prb.delete();
+    minv_due.delete();
+    items_seen = 0;
+    segments_open = 0;
+    cmds_seen = 0;
+    segments_seen = 0;
+    for (int n = 0; n < MAX_JOBS; n++) eoj_seen[n] = 0;
+    tile_seq_chan <= '0;
+  endtask
+
+  task automatic wait_done();
+    int idle = 0;
+    while (idle < 2000) begin
+      @(posedge clk);
+      if (iq_queue.size() == 0 && !seq_demap_valid && minv_pending_prb.size() == 0) idle++;
+      else idle = 0;
+    end
+  endtask
+
+  initial begin
+    int seed;
+    string mode;
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    busy_cycles = 0;
+    closes_seen = 0;
+    watchdog = 2000000;
+    rst_n = 1'b0;
+    tile_seq_chan = '0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    demap_ready_pct = 100;
+    cmd_ready_pct = 100;
+    iq_valid_pct = 100;
+    ldl_latency_min = 300;
+    ldl_latency_max = 400;
+    clear_run();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    if (mode == "perf") begin
+      // one full-rate job: 8 layers, 12 data symbols, ldl at its budget
+      add_job(12, 8, 12, 0);
+      fork
+        run_stream();
+      join_none
+      begin
+        int start = cycle;
+        int first_cycles;
+        wait_done();
+        run_cycles   = cycle - start - 2000;
+        first_cycles = first_item_cycle[prb_count-1] - first_item_cycle[1];
+        $display("perf: %0d PRBs, %0d cycles per PRB in steady state, array busy %0d%% of the run",
+                 prb_count, first_cycles / (prb_count - 2), (100 * busy_cycles) / run_cycles);
+        if (first_cycles / (prb_count - 2) > 750) fail("more than 750 cycles per PRB");
+      end
+    end else if (mode == "errors") begin
+      demap_ready_pct = 60;
+      cmd_ready_pct = 50;
+      iq_valid_pct = 70;
+      ldl_latency_min = 20;
+      ldl_latency_max = 200;
+      add_job(4, 0, 2, 0);
+      add_job(5, 0, 3, 2);
+      add_job(3, 0, 2, 0);
+      add_job(5, 0, 2, 1);
+      add_job(3, 0, 2, 0);
+      fork
+        run_stream();
+      join_none
+      wait_done();
+    end else begin
+      demap_ready_pct = 70;
+      cmd_ready_pct = 60;
+      iq_valid_pct = 80;
+      ldl_latency_min = 10;
+      ldl_latency_max = 500;
+      for (int j = 0; j < 5; j++) add_job($urandom_range(1, 4), 0, $urandom_range(1, 3), 0);
+      add_job(3, 8, 12, 0);
+      fork
+        run_stream();
+      join_none
+      wait_done();
+    end
+    check_complete();
+
+    // reset in mid-traffic, then a fresh run whose first transfer follows reset at once
+    if (mode != "perf") begin
+      clear_run();
+      add_job(3, 0, 2, 0);
+      fork
+        run_stream();
+      join_none
+      repeat (700) @(posedge clk);
+      disable fork;
+      $display("reset at cycle %0d", cycle);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      clear_run();
+      @(posedge clk);
+      add_job(2, 0, 2, 0);
+      add_job(2, 8, 1, 0);
+      rst_n <= 1'b1;
+      fork
+        run_stream();
+      join_none
+      wait_done();
+      check_complete();
+    end
+
+    if (errors == 0 && checks > 0) begin
+      $display("seq: %0d checks, %0d closing items", checks, closes_seen);
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,44 @@
+// Types shared by smo_seq and its output stage
+package smo_seq_pkg;
+  import smo_pkg::*;
+  import smo_cmac_pkg::*;
+
+  localparam int unsigned SMO_SEQ_SHIFT_W = 10;
+  localparam int unsigned SMO_SEQ_OUT_DEPTH = 20;
+  localparam int unsigned SMO_SEQ_ITEMS_PER_RE = SMO_LAYERS / 2;
+
+  typedef enum logic [1:0] {
+    SMO_SEQ_TAG_RE    = 2'd0,
+    SMO_SEQ_TAG_CLOSE = 2'd1,
+    SMO_SEQ_TAG_EOJ   = 2'd2
+  } smo_seq_tag_kind_e;
+
+  // Operation tag as seq packs it; col and word name a whitened or sized word
+  typedef struct packed {
+    logic [7:0]             spare;
+    smo_seq_tag_kind_e      kind;
+    logic                   ctx;
+    smo_slot_t              slot;
+    logic [SMO_PRB_W-1:0]   prb;
+    logic [SMO_SYM_W-1:0]   data_symbol;
+    logic [SMO_RE_W-1:0]    re;
+    logic                   last_symbol;
+    logic                   first_seg;
+    logic [SMO_EXP_W-1:0]   ey;
+    smo_status_e            eoj_status;
+    logic [SMO_LAYER_W-1:0] col;
+    logic [1:0]             word;
+  } smo_seq_tag_t;
+
+  // What the output stage needs of a PRB whose weights are in the array
+  typedef struct packed {
+    smo_slot_t                                  slot;
+    logic [SMO_PRB_W-1:0]                       prb;
+    logic [SMO_LAYER_CNT_W-1:0]                 n_layers;
+    smo_layer_ctx_t [SMO_LAYERS-1:0]            layer;
+    logic [SMO_LAYERS-1:0][SMO_SEQ_SHIFT_W-1:0] shift_base;
+    logic [SMO_LAYERS-1:0][SMO_BETA_W-1:0]      beta;
+    logic [SMO_LAYERS-1:0]                      erased;
+  } smo_seq_out_ctx_t;
+
+endpackage
