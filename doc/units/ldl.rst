@@ -114,4 +114,13 @@ Known limits
 ------------
 
 * Precode jobs (A = G + alpha I) and SSOR jobs are not handled: every job is treated as a detect job.
-* Synthesis at 480 MHz: see the figure below.
+* Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth UNIT=smo_ldl``
+  with ``LIST_uplink`` set to a list of the nine smo_ldl files, because the uplink build list did not exist yet)
+  reports a worst slack of -237 ps with ideal clocks (+40 ps by the layout estimate), 242,684 cells, 26,177
+  registers and 38 multipliers of 24x12. The worst path runs inside ``smo_ldl_prog``, from the phase register
+  through the four chained loop-index steps of one group to the next index. The first run's worst path (-218 ps,
+  the whitening variance select and conversion) was fixed by a register stage. The generator path needs its
+  next group computed a cycle ahead, which is not done.
+* The unit testbench builds in Verilator (``--binary --timing --assert``) but fails there: the whitening
+  expectations from the C model come back as zeros, so the DPI array passing under Verilator needs a look. It
+  passes under the simulator on seeds 1 to 3.

@@ -3,6 +3,10 @@
 #include <stdint.h>
 #include <string.h>
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 #define PORTS 32
 #define LAYERS 8
 
@@ -445,3 +449,7 @@ void ldl_gen_prb(int seed, int kind, int n, int snr_db, int64_t *gram, int *e) {
   }
   *e = exponent;
 }
+
+#ifdef __cplusplus
+}
+#endif
