@@ -60,9 +60,9 @@ module smo_demap_chk
   a_evm_credit :
   assert property (evm_credit_q == 5'($countones(stage_evm_q)) + evm_count);
   a_llr_credit_max :
-  assert property (llr_credit_q <= LLR_DEPTH);
+  assert property (llr_credit_q <= 5'(LLR_DEPTH));
   a_evm_credit_max :
-  assert property (evm_credit_q <= EVM_DEPTH);
+  assert property (evm_credit_q <= 5'(EVM_DEPTH));
 
   // LLR bytes: symmetric range, zero beyond Qm and in invalid lanes
   function automatic logic llr_item_ok(smo_llr_t item);
@@ -83,7 +83,7 @@ module smo_demap_chk
   // EVM samples within 2 * 63^2 and only on valid lanes
   for (genvar lane = 0; lane < 2; lane++) begin : g_evm_lane
     a_evm_range :
-    assert property (demap_sinr_evm_valid |-> demap_sinr_evm.lane[lane].err_sq <= EVM_SQ_MAX);
+    assert property (demap_sinr_evm_valid |-> demap_sinr_evm.lane[lane].err_sq <= SMO_EVM_SQ_W'(EVM_SQ_MAX));
     a_evm_invalid_zero :
     assert property (demap_sinr_evm_valid && !demap_sinr_evm.lane[lane].valid
                      |-> demap_sinr_evm.lane[lane].err_sq == '0);

@@ -1,0 +1,85 @@
+smo_demap
+=========
+
+The demapper turns two equalized layer values a cycle into 8-bit max-log LLRs and, for every
+lane with a nonzero beta, one quantized EVM sample. It has no multiplier. Each item from smo_seq
+gives one item to smo_wr_dma with the same tags, and end-of-job items pass to both outputs.
+
+Operation
+---------
+
+Each axis of a lane is handled on its own: the I value gives the even bits b0, b2, b4, b6 and the
+Q value the odd bits. For a 2^m-level Gray PAM with the labelling of TS 38.211 section 5.1 the
+sign-bit LLR (min over t with the bit set, less min over t with the bit clear, of
+t^2 beta - 4 t x, divided by 8) equals
+
+    sign(x) * sum over j = 0 .. 2^(m-1)-1 of max(0, |x| - j*beta)
+
+and the next bit is the sign bit of the (m-1)-bit PAM seen at x' = 2^(m-2)*beta - |x|. We fold
+the value once per level, so 256-QAM takes four levels and QPSK one. Beta times 0 to 7 is formed
+by shifts and one add each. Every term is clamped to 127 before the sum, which is exact because
+the terms are never negative, and the sum is saturated to 127 and given the sign. Bytes above
+Qm and every byte of an invalid lane are zero.
+
+For the EVM sample the hard decision comes from the level-0 terms: the region r is the number of
+breakpoints j*beta strictly below |x|, so a tie takes the level nearer zero, and
+|e| = |2(|x| - r*beta) - beta|. Six restoring shift-and-subtract steps give
+q = min(63, floor(32|e|/beta)), and a 64-entry constant table squares it. The lane's sample is
+q_re^2 + q_im^2.
+
+Example: 16-QAM with beta = 10 and x = 13 gives b0 = 13 + (13 - 10) = 16 and b2 = 10 - 13 = -3.
+The nearest level is t = 3, e = 26 - 30 = -4 and q = floor(128/10) = 12.
+
+Pipeline and flow control
+-------------------------
+
+======  ==================================================================
+stage   work
+======  ==================================================================
+s1      input register
+s2      beta multiples
+s3-s6   fold levels 0 to 3 (terms and the next value)
+s4-s7   sum and saturation of each level's terms, LLR item pushed from s7
+s3-s4   EVM region and error
+s5-s10  six division steps, EVM item pushed from s11
+======  ==================================================================
+
+The pipeline never stalls. An item is taken only while both output FIFOs (16 entries each) have
+room for every item in flight, counted by two credit counters, so a stall on either output stops
+the input and nothing else. Ready is low in reset and rises the cycle after it. The FIFOs are
+flops (2,736 and 816 bits), and there is no RAM.
+
+Assertions
+----------
+
+smo_demap_chk checks valid and payload stability on the input and both outputs, that a FIFO
+push always finds room, that each credit counter equals the items in flight plus those queued,
+that LLR bytes never read -128 and are zero above Qm and on invalid lanes, and that an EVM
+sample is at most 2 * 63^2, zero on an invalid lane, and that an EVM item is never empty.
+
+Verification
+------------
+
+The testbench (dv/units/demap) compares every output item with a model written from the
+definitions above: it computes each LLR as the difference of minima over all 2^m labelled levels
+and the hard decision by searching all levels. The sweep covers every modulation with 21 beta
+values from 0 to 262,143, every x in a window around the constellation for small beta, the
+breakpoints j*beta and their neighbours, and the extremes of x. Random traffic mixes
+modulations in one item, invalid and erased lanes and end-of-job items, with 30% input gaps,
+40% and 80% backpressure and a reset in mid-traffic with an item waiting in the first cycle
+after it.
+
+=====================  ========================================================
+test                   result (``make test T='demap*'``)
+=====================  ========================================================
+demap_sweep            23,013 items in 23,025 cycles at full rate, all equal
+demap_random           random items, reset, heavy backpressure, all equal
+demap_all              both, about 55,000 items
+demap_random_init      as demap_random from a random start state
+=====================  ========================================================
+
+Known limits
+------------
+
+Timing at 480 MHz has not been measured by synthesis yet. The longest stages are a 24-bit
+three-input add with a clamp (fold levels) and a 20-bit compare and subtract (division steps).

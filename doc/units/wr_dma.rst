@@ -1,0 +1,126 @@
+smo_wr_dma
+==========
+
+The write DMA is the block's only AXI4 write manager. It writes the LLR runs of every
+(UE, PRB, data symbol), the report beats from smo_sinr and the completion entries from
+smo_jobq, counts the outstanding responses of each job slot, and tells smo_jobq when a job's
+writes are all acknowledged.
+
+Operation
+---------
+
+The unit has three parts.
+
+``smo_wr_dma_pack`` pairs each command on ``seq_wr_cmd`` with the LLR items of that PRB, up to
+the item with ``last_prb``. Because a group lists its UEs in order and each UE's layers in order,
+the bytes of one UE arrive in the order of its run (RE 0 all layers, RE 1, and so on). Each of the
+eight UE positions of the group therefore has one 64-byte accumulator that fills at its own byte
+pointer. When a word completes it is written to staging, and a finished run leaves its last
+partial word pending until the staging write port is free. Each run starts on a staging word, so
+runs never share a word. When every run of a (PRB, data symbol) is staged, a token goes to the
+writer.
+
+``smo_wr_dma_out`` takes tokens, report beats and completion entries one at a time. For a token it
+visits the group's UEs in order and writes each run at ``run_addr + data_symbol * sym_stride``
+(kept as a running sum, so no multiply). The staging words of a run are read one a beat and
+shifted to the memory alignment, so beat i is made of words i and i-1. The run is one burst with
+exact strobes, or two bursts if it crosses a 4 KiB boundary. Neighbouring runs that share a beat
+go out as separate bursts with disjoint strobes.
+
+The top level holds the queues (AW, W, a 128-entry FIFO of response tags), the staging RAM and the
+per-slot accounting. The first W beat of a burst waits until its AW has been accepted.
+
+Example: one UE with eight 256-QAM layers and ``llr_base`` on a 4 KiB boundary has 768-byte
+runs. The run of PRB 5 in the first data symbol covers offsets 3,840 to 4,607 and is written as
+AWADDR base+3,840 with AWLEN 3, then base+4,096 with AWLEN 7.
+
+Job completion
+--------------
+
+Every burst pushes a tag (slot, or completion entry) when it is queued, and every B response
+pops one, because responses of one ID return in order. A slot's counter counts its LLR and report
+bursts. ``wr_jobq_done`` pulses for a slot once its LLR end-of-job item has passed the writer,
+its report ``done`` item has arrived and its counter is zero. The status is the end-of-job
+status, or WRITE_ERROR if that is OK and a response of the slot was SLVERR or DECERR. llr_bytes
+is the sum of 12*B_u over the runs written. A completion entry's response gives one
+``wr_jobq_cpl_resp`` pulse (1 for an error).
+
+The end-of-job item follows every LLR item of its job through smo_demap, the packer, the token
+FIFO and the writer, so a job is never reported done while its LLRs are still in the block.
+
+A PRB cut short by a read error ends with an empty item with ``last_prb``. The runs that are
+complete by then are written. The partly filled symbol is dropped and its staging words are
+released without a write.
+
+Storage and rate
+----------------
+
+========================  =========================================================
+storage                   size
+========================  =========================================================
+staging RAM               32 words of 64 bytes (smo_ram_1r1w, 12 fakeregfile_32x46)
+UE accumulators           8 x 512 bits of flops
+W queue                   4 x 577 bits of flops
+response tags             128 x 2 bits of flops
+PRB contexts, tokens      2 x 694 and 4 x 32 bits of flops
+========================  =========================================================
+
+A (PRB, data symbol) needs at most 19 staging words. Thirty-two words let the next symbol fill
+while the previous one drains. The wrapper maps both 16 and 32 words of 512 bits to the same
+12 macros (17,664 bits), so the larger depth costs no SRAM beyond what 16 would.
+
+The packer takes one item a cycle, except one cycle at the start of each data symbol and one
+extra cycle for an item whose two lanes complete words of two different UEs. The writer needs
+two cycles per run plus one per beat.
+
+Assertions
+----------
+
+smo_wr_dma_chk checks valid and payload stability on all four input streams and on AW and W,
+AWLEN at most 15, no burst across 4 KiB, no W beat before its AW, nonzero strobes, pushes only
+into queues with room, a tag for every response, at most 128 bursts outstanding, per-slot counts
+within the tag count, no LLR item of a slot after its end-of-job item until the slot's done
+pulse, and a done pulse only after both end items and the last response.
+
+Verification
+------------
+
+The testbench (dv/units/wr_dma) builds jobs of up to eight UEs with one to four layers of mixed
+modulation, one to three PRB groups and one to four data symbols, and places every LLR byte by the
+formula ``llr_base + (l*N_u + k)*B_u + sum of Qm of earlier layers``, written from the
+specification and not from the command fields. A quarter of the jobs are cut short by a read
+error. The AXI subordinate model takes AW and W with random ready, answers each burst in order
+240 to 720 cycles after its last beat, and can return SLVERR. Its byte-level scoreboard fails on a
+byte written twice, a byte not expected, a wrong value, a strobe below AWADDR, a burst across
+4 KiB, a wrong WLAST, more than 128 bursts outstanding, and a byte never written. At every done
+pulse it checks status, llr_bytes, that the job has no response outstanding and that its bytes
+are all in memory.
+
+======================  ==================================================================
+test                    what it covers (``make test T='wr_dma*'``)
+======================  ==================================================================
+wr_dma_split_4k         the 4 KiB case above, AW addresses and lengths checked
+wr_dma_random           24 random jobs with gaps and backpressure
+wr_dma_random_errors    5% write errors, heavy backpressure on every side
+wr_dma_slow_aw          AWREADY 3%, staging full, pending words held back
+wr_dma_fast_memory      1 to 40 cycle responses, no input gaps
+wr_dma_reset            reset with jobs in flight, then ten jobs from the first cycle
+wr_dma_rate             eight single-layer 256-QAM UEs, 12 PRBs of 12 symbols at full rate
+wr_dma_random_init      random jobs from a random start state
+======================  ==================================================================
+
+Measured with ``make test T='wr_dma_rate'``: 6,913 LLR items taken in 7,778 cycles, 648 cycles
+per PRB against the 650 the array takes, with at most 113 bursts outstanding.
+
+Known limits
+------------
+
+- The rate case has little margin (648 of 650 cycles per PRB). The losses are the cycle at the
+  start of each data symbol and the extra cycle when two UEs complete a word in the same item.
+- The staging is 2 KiB where the plan budgeted 1 KiB, although its SRAM (12 macros) is the same
+  as for 1 KiB with this wrapper. The accumulators are 512 bytes of flops.
+- Timing at 480 MHz has not been measured by synthesis. The longest path is expected in the
+  packer, from the item through the UE pointer, the byte rotation and the staging-slot check to
+  the accumulator enables.
+- The packer relies on items of a PRB coming in data-symbol then RE order, with the layers of
+  each RE in lane order, and on data symbols of a PRB being consecutive from 0.
