@@ -33,11 +33,11 @@ For example, a tile whose largest value is 1000 and smallest is -700 gets n = 5,
 Whitening
 ---------
 
-Once per job, for every enabled port, ``v_p = max(var_p, 1)`` is written as ``f_p * 4^k_p`` with integer
+Once per job, for every enabled port, ``v_p = min(max(var_p, 1), 0xFFFFFF00)`` is written as ``f_p * 4^k_p`` with integer
 ``k_p >= 0`` and ``1 <= f_p < 4``. With ``kmin`` the smallest ``k_p`` over enabled ports, the port's factor is the
 16-bit ``wp_p``, approximately ``2^15 * 2^-(k_p - kmin) / sqrt(f_p)`` and at most 32767, so that
 ``1/sigma_p = wp_p * 2^-(15 + kmin)``. Disabled ports have ``wp_p = 0``. :doc:`ldl` gives the exact computation (a
-reciprocal square root by table and one Newton step). With no port enabled, kmin is 0.
+reciprocal square root by table and one Newton step). With no port enabled, kmin is 0. The upper clamp keeps kmin within its 4 bits.
 
 On the array, ``Hw = sat_16(rnd(Hm * wp, 15))`` for I and Q of every sample, so that ``H' = Hw * 2^-E`` with
 ``E = eh + kmin``.
