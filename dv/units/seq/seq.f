@@ -4,9 +4,12 @@ rtl/smo_cmac_pkg.sv
 rtl/smo_seq_pkg.sv
 rtl/smo_ram_1r1w.sv
 rtl/smo_fifo.sv
+rtl/smo_fifo_chk.sv
 rtl/smo_cmac_cell.sv
 rtl/smo_cmac_tree.sv
 rtl/smo_cmac.sv
+rtl/smo_cmac_chk.sv
 rtl/smo_seq_out.sv
 rtl/smo_seq.sv
+rtl/smo_seq_chk.sv
 dv/units/seq/tb_smo_seq.sv
