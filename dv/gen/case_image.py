@@ -1,0 +1,335 @@
+#!/usr/bin/env python3
+"""Builds a memory image, its sidecar and the double-precision MMSE reference from a case definition."""
+
+import argparse
+import json
+import struct
+import sys
+from pathlib import Path
+
+import numpy as np
+
+try:
+    from py3gpp import nrSymbolModulate
+except ImportError:
+    sys.exit("case_image: py3gpp is not installed (pip install py3gpp==0.6.0)")
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+CASE_DIR = ROOT / "dv" / "tests" / "cases"
+
+PORTS = 32
+SUBCARRIERS = 12
+SYMBOLS = 14
+MAX_PRBS = 273
+INT16_MAX = 32767
+PIVOT_RATIO = 4096.0
+
+# Memory map of a case image
+DESC_BASE = 0x7000_0000_0000
+CPL_BASE = 0x7100_0000_0000
+RING_LOG2 = 2
+UE_BASE = 0x0000_1000_0000
+GROUP_BASE = 0x0000_1000_1000
+NOISE_BASE = 0x0000_1000_2000
+REPORT_BASE = 0x0000_1000_3000
+CHAN_BASE = 0x0000_2000_0000
+IQ_BASE = 0x0000_3000_0000
+IQ_STRIDE = MAX_PRBS * SUBCARRIERS * PORTS * 4
+LLR_BASE = 0x0000_4000_0000
+LLR_SPACING = 0x0100_0000
+
+MODULATIONS = {"QPSK": 2, "16QAM": 4, "64QAM": 6, "256QAM": 8}
+
+# Erasure decisions within this factor of the pivot threshold are left open,
+# because the block's whitening factors carry about 2^-15 relative error and
+# the cancellation in a near-singular pivot multiplies it by up to 4096.
+ERASE_MARGIN = 2.0
+
+
+def load_case(name):
+    path = Path(name)
+    if not path.suffix:
+        path = CASE_DIR / f"{name}.json"
+    case = json.loads(path.read_text())
+    case.setdefault("name", path.stem)
+    return case
+
+
+class Layout:
+    """Group lanes, UE layers and report indices of a case."""
+
+    def __init__(self, case):
+        self.ues = []
+        for ue in case["ues"]:
+            mods = ue["modulation"]
+            if isinstance(mods, str):
+                mods = [mods] * ue["layers"]
+            self.ues.append([MODULATIONS[m] for m in mods])
+        self.ue_names = []
+        for ue in case["ues"]:
+            mods = ue["modulation"]
+            self.ue_names.append([mods] * ue["layers"] if isinstance(mods, str) else list(mods))
+        self.report_first = np.cumsum([0] + [len(q) for q in self.ues]).tolist()
+        self.groups = case["groups"]
+        self.prb_total = [0] * len(self.ues)
+        for group in self.groups:
+            for u in group["ues"]:
+                self.prb_total[u] += group["prb_count"]
+
+    def lanes(self, group):
+        """(ue, layer, report index, byte offset) of each lane of a group."""
+        out = []
+        for u in group["ues"]:
+            offset = 0
+            for v, qm in enumerate(self.ues[u]):
+                out.append((u, v, self.report_first[u] + v, offset))
+                offset += qm
+        return out
+
+    def work_order(self):
+        """(group index, prb) in the block's work order."""
+        return [(g, group["first_prb"] + i) for g, group in enumerate(self.groups) for i in range(group["prb_count"])]
+
+
+def correlation_factor(case):
+    channel = case["channel"]
+    if channel["model"] == "rayleigh":
+        return None
+    if channel["model"] == "exponential":
+        index = np.arange(PORTS)
+        return np.linalg.cholesky(channel["rho"] ** np.abs(index[:, None] - index[None, :]))
+    raise ValueError(f"unknown channel model {channel['model']}")
+
+
+def port_gains(case):
+    gains = np.ones(PORTS)
+    for port, gain_db in case.get("port_gain_db", {}).items():
+        gains[int(port)] = 10.0 ** (gain_db / 20.0)
+    for port in case.get("zero_ports", []):
+        gains[port] = 0.0
+    return gains
+
+
+def draw_channels(case, layout, rng):
+    """Unit-power channel of every PRB in work order, ports x lanes."""
+    factor = correlation_factor(case)
+    gains = port_gains(case)
+    channels = []
+    for g, _ in layout.work_order():
+        lanes = len(layout.lanes(layout.groups[g]))
+        h = (rng.standard_normal((PORTS, lanes)) + 1j * rng.standard_normal((PORTS, lanes))) / np.sqrt(2.0)
+        if factor is not None:
+            h = factor @ h
+        for first, second in case.get("identical_lanes", []):
+            h[:, second] = h[:, first]
+        channels.append(gains[:, None] * h)
+    return channels
+
+
+def noise_profile(case, rng):
+    """Noise variance per port relative to a unit-power channel entry."""
+    spread = case.get("noise_spread_db", 0.0)
+    offsets_db = rng.uniform(-spread / 2.0, spread / 2.0, PORTS) if spread else np.zeros(PORTS)
+    variance = 10.0 ** ((offsets_db - case["snr_db"]) / 10.0)
+    for port in case.get("zero_ports", []):
+        variance[port] = 0.0
+    return variance
+
+
+def quantize(values):
+    re = np.clip(np.round(values.real), -INT16_MAX, INT16_MAX).astype(np.int64)
+    im = np.clip(np.round(values.imag), -INT16_MAX, INT16_MAX).astype(np.int64)
+    return re, im
+
+
+def reference_prb(h, variance, port_mask):
+    """MMSE SINR per lane and the block's erasure rule, in double precision."""
+    ports = [p for p in range(PORTS) if (port_mask >> p) & 1]
+    v = np.maximum(variance[ports].astype(np.float64), 1.0)
+    hw = h[ports, :] / np.sqrt(v)[:, None]
+    a = hw.conj().T @ hw + np.eye(h.shape[1])
+    inverse_diag = np.real(np.diag(np.linalg.inv(a)))
+    sinr = (1.0 - inverse_diag) / inverse_diag
+
+    # LDL^H pivots with the floor at 1, as the factorization takes them
+    size = a.shape[0]
+    lower = np.eye(size, dtype=complex)
+    pivots = np.zeros(size)
+    ratio = np.zeros(size)
+    for j in range(size):
+        d = np.real(a[j, j]) - sum(abs(lower[j, k]) ** 2 * pivots[k] for k in range(j))
+        ratio[j] = d * PIVOT_RATIO / np.real(a[j, j])
+        pivots[j] = max(d, 1.0)
+        for i in range(j + 1, size):
+            lower[i, j] = (a[i, j] - sum(lower[i, k] * np.conj(lower[j, k]) * pivots[k] for k in range(j))) / pivots[j]
+
+    # Lane i is erased when any pivot j >= i is unreliable
+    erase = []
+    for i in range(size):
+        worst = ratio[i:].min()
+        if worst < 1.0 / ERASE_MARGIN:
+            erase.append("1")
+        elif worst < ERASE_MARGIN:
+            erase.append("a")
+        else:
+            erase.append("0")
+    return sinr, erase
+
+
+def modulate(rng, qm, name, count):
+    bits = rng.integers(0, 2, count * qm)
+    return np.asarray(nrSymbolModulate(bits, name), dtype=complex)
+
+
+class Image:
+    def __init__(self):
+        self.lines = []
+
+    def put(self, addr, data):
+        data = bytes(data)
+        for start in range(0, len(data), 1536):
+            self.lines.append(f"{addr + start:012x} {data[start:start + 1536].hex()}")
+
+    def write(self, path, header):
+        with open(path, "w") as f:
+            f.write(f"# {header}\n")
+            f.write("\n".join(self.lines))
+            f.write("\n")
+
+
+def symbol_mask(case):
+    mask = 0
+    for symbol in case["data_symbols"]:
+        mask |= 1 << symbol
+    return mask
+
+
+def descriptor(case, layout):
+    mode = 0
+    return struct.pack(
+        "<QQQQQQIIHBBBBH",
+        IQ_BASE,
+        CHAN_BASE,
+        NOISE_BASE,
+        GROUP_BASE,
+        UE_BASE,
+        REPORT_BASE,
+        IQ_STRIDE,
+        int(case.get("port_mask", "ffffffff"), 16),
+        symbol_mask(case),
+        len(layout.groups),
+        len(layout.ues),
+        mode,
+        0,
+        case.get("llr_scale", 512),
+    )
+
+
+def ue_table(layout):
+    data = b""
+    for u, qms in enumerate(layout.ues):
+        qm_word = 0
+        for v, qm in enumerate(qms):
+            qm_word |= qm << (4 * v)
+        data += struct.pack("<QHBBI", LLR_BASE + u * LLR_SPACING, layout.prb_total[u], len(qms), 0, qm_word)
+    return data
+
+
+def group_table(layout):
+    data = b""
+    for group in layout.groups:
+        ues = list(group["ues"]) + [0] * (8 - len(group["ues"]))
+        data += struct.pack("<HHB3x8B", group["first_prb"], group["prb_count"], len(group["ues"]), *ues)
+    return data
+
+
+def build(case, out_dir):
+    out_dir = Path(out_dir)
+    out_dir.mkdir(parents=True, exist_ok=True)
+    name = case["name"]
+    seed = case["seed"]
+    rng = np.random.default_rng(seed["value"])
+    layout = Layout(case)
+    port_mask = int(case.get("port_mask", "ffffffff"), 16)
+
+    # Channels, noise and the common scale
+    channels = draw_channels(case, layout, rng)
+    variance = noise_profile(case, rng)
+    power = np.mean([np.sum(np.abs(h) ** 2, axis=1) for h in channels], axis=0) + variance
+    scale = case.get("full_scale", 0.25) * INT16_MAX / np.sqrt(power.max())
+    if "noise_var_lsb2" in case:
+        table = np.full(PORTS, case["noise_var_lsb2"], dtype=np.int64)
+    else:
+        table = np.round(variance * scale**2).astype(np.int64)
+    for port in case.get("zero_ports", []):
+        table[port] = 0
+
+    image = Image()
+    image.put(DESC_BASE, descriptor(case, layout))
+    image.put(UE_BASE, ue_table(layout))
+    image.put(GROUP_BASE, group_table(layout))
+    image.put(NOISE_BASE, struct.pack("<32I", *table.tolist()))
+
+    reference = []
+    clipped = 0
+    symbols = sorted(case["data_symbols"])
+    for seq, (g, prb) in enumerate(layout.work_order()):
+        group = layout.groups[g]
+        lanes = layout.lanes(group)
+        h_re, h_im = quantize(channels[seq] * scale)
+        hq = h_re + 1j * h_im
+
+        chan = np.zeros((len(lanes), PORTS, 2), dtype="<i2")
+        chan[:, :, 0] = h_re.T
+        chan[:, :, 1] = h_im.T
+        image.put(CHAN_BASE + prb * 1024, chan.tobytes())
+
+        for symbol in symbols:
+            x = np.stack([modulate(rng, layout.ues[u][v], layout.ue_names[u][v], SUBCARRIERS) for u, v, _, _ in lanes])
+            noise = (rng.standard_normal((PORTS, SUBCARRIERS)) + 1j * rng.standard_normal((PORTS, SUBCARRIERS)))
+            y = hq @ x + noise * np.sqrt(table / 2.0)[:, None]
+            clipped += int(np.sum(np.abs(y.real) > INT16_MAX) + np.sum(np.abs(y.imag) > INT16_MAX))
+            y_re, y_im = quantize(y)
+            iq = np.zeros((SUBCARRIERS, PORTS, 2), dtype="<i2")
+            iq[:, :, 0] = y_re.T
+            iq[:, :, 1] = y_im.T
+            image.put(IQ_BASE + symbol * IQ_STRIDE + prb * SUBCARRIERS * PORTS * 4, iq.tobytes())
+
+        sinr, erase = reference_prb(hq, table, port_mask)
+        for lane, (u, v, report, _) in enumerate(lanes):
+            reference.append((0, seq, prb, lane, report, sinr[lane], erase[lane]))
+
+    image_path = out_dir / f"{name}.hex"
+    image.write(image_path, f"generated by dv/gen/case_image.py from case {name}, seed {seed['name']} ({seed['value']})")
+
+    with open(f"{image_path}.txt", "w") as f:
+        f.write(f"# generated by dv/gen/case_image.py from case {name}\n")
+        f.write(f"desc_base {DESC_BASE:x}\n")
+        f.write(f"desc_size_log2 {RING_LOG2:x}\n")
+        f.write(f"cpl_base {CPL_BASE:x}\n")
+        f.write(f"cpl_size_log2 {RING_LOG2:x}\n")
+        f.write("jobs 1\n")
+        f.write("expect 0 0 0\n")
+
+    with open(out_dir / f"{name}.ref.txt", "w") as f:
+        f.write(f"# generated by dv/gen/case_image.py from case {name}: double-precision MMSE SINR per PRB and layer\n")
+        f.write(f"# scale {scale:.6g} LSB per unit channel entry, {clipped} IQ values clipped\n")
+        f.write("# job seq_prb prb layer report_idx sinr erased\n")
+        for job, seq, prb, lane, report, value, erased in reference:
+            f.write(f"{job} {seq} {prb} {lane} {report} {value:.9e} {erased}\n")
+    return image_path, out_dir / f"{name}.ref.txt", clipped
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", help="case name in dv/tests/cases, or a path to a case file")
+    parser.add_argument("--out", default=None, help="output folder (build/gen/cases/NAME)")
+    args = parser.parse_args()
+    case = load_case(args.case)
+    out = args.out or ROOT / "build" / "gen" / "cases" / case["name"]
+    image, reference, clipped = build(case, out)
+    print(f"case {case['name']}: image {image}, reference {reference}, {clipped} IQ values clipped")
+
+
+if __name__ == "__main__":
+    main()

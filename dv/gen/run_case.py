@@ -1,0 +1,124 @@
+#!/usr/bin/env python3
+"""Generates a case, runs it on the reference model or on smo_top, and checks the SINR statistics."""
+
+import argparse
+import ctypes
+import os
+import struct
+import subprocess
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import case_image  # noqa: E402
+
+ROOT = case_image.ROOT
+MODEL_DIR = ROOT / "dv" / "model"
+MODEL_SOURCES = ["smo_mem.c", "smo_arith.c", "smo_model.c"]
+STATUS_NAMES = ["OK", "DESC_ERROR", "FETCH_ERROR", "READ_ERROR", "WRITE_ERROR", "UNSUPPORTED"]
+
+
+def build_model(out_dir):
+    library = out_dir / "libsmo_model.so"
+    sources = [str(MODEL_DIR / name) for name in MODEL_SOURCES]
+    flags = ["-std=c99", "-O2", "-ffp-contract=off", "-fPIC", "-shared"]
+    subprocess.run(["gcc", *flags, "-o", str(library), *sources, "-lm"], check=True)
+    return library
+
+
+def run_model(image, dump, out_dir):
+    """Runs the job of the image on the reference model and writes its statistics like the testbench."""
+    lib = ctypes.CDLL(str(build_model(out_dir)))
+    lib.smo_mem_load.argtypes = [ctypes.c_char_p]
+    lib.smo_model_job.argtypes = [ctypes.c_int64, ctypes.c_int, ctypes.c_int]
+    int_ptr = ctypes.POINTER(ctypes.c_int)
+    lib.smo_model_cpl.argtypes = [ctypes.c_int, int_ptr, int_ptr, int_ptr, int_ptr]
+    lib.smo_model_stat.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, int_ptr, int_ptr]
+
+    lib.smo_mem_clear()
+    loaded = lib.smo_mem_load(str(image).encode())
+    if loaded < 0:
+        print(f"model: image {image} did not load")
+        return False
+    handle = lib.smo_model_job(case_image.DESC_BASE, 0, 0)
+    fields = [ctypes.c_int() for _ in range(4)]
+    lib.smo_model_cpl(handle, *[ctypes.byref(f) for f in fields])
+    status, detail, llr_bytes, report_count = (f.value for f in fields)
+    name = STATUS_NAMES[status] if 0 <= status < len(STATUS_NAMES) else str(status)
+    print(f"model: {loaded} bytes loaded, status {name} detail {detail}, {llr_bytes} LLR bytes, "
+          f"{report_count} report records")
+
+    bits, erased = ctypes.c_int(), ctypes.c_int()
+    count = 0
+    with open(dump, "w") as f:
+        f.write("# job desc_index seq_prb prb layer report_idx erased sinr_hex sinr (reference model)\n")
+        seq = 0
+        while lib.smo_model_stat(handle, seq, 0, ctypes.byref(bits), ctypes.byref(erased)):
+            layer = 0
+            while lib.smo_model_stat(handle, seq, layer, ctypes.byref(bits), ctypes.byref(erased)):
+                word = bits.value & 0xFFFFFFFF
+                value = struct.unpack("<f", struct.pack("<I", word))[0]
+                f.write(f"0 0000 {seq} - {layer} - {erased.value} {word:08x} {value:g}\n")
+                count += 1
+                layer += 1
+            seq += 1
+    lib.smo_model_retire(handle)
+    print(f"model: {count} statistics")
+    return status == 0
+
+
+def run_top(image, dump, seed, watchdog):
+    """Runs the case test of the top-level testbench through the runner's simulator command."""
+    template = os.environ.get("SIM_CMD")
+    if not template:
+        print("top: SIM_CMD is not set (run the test through make)")
+        return False
+    plusargs = f"+test=case +case={image} +sinr_dump={dump}"
+    if watchdog:
+        plusargs += f" +watchdog={watchdog}"
+    command = template.format(files="dv/tb/tb.f", top="tb_top", seed=seed, plusargs=plusargs, params="",
+                              defines="", random_init="", workdir=str(dump.parent), name=image.stem)
+    print(f"top: {command}", flush=True)
+    result = subprocess.run(["bash", "-c", command], cwd=ROOT)
+    return result.returncode == 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", help="case name in dv/tests/cases")
+    parser.add_argument("--target", choices=["model", "top"], required=True)
+    parser.add_argument("--watchdog", type=int, default=0, help="cycle watchdog of the testbench")
+    args = parser.parse_args()
+
+    case = case_image.load_case(args.case)
+    out_dir = ROOT / "build" / "gen" / args.target / case["name"]
+    image, reference, clipped = case_image.build(case, out_dir)
+    print(f"case {case['name']}: {case['title']}; seed {case['seed']['name']}, {clipped} IQ values clipped",
+          flush=True)
+
+    dump = out_dir / f"{case['name']}.sinr.txt"
+    if dump.exists():
+        dump.unlink()
+    if args.target == "model":
+        ran = run_model(image, dump, out_dir)
+    else:
+        ran = run_top(image, dump, case["seed"]["value"], args.watchdog)
+
+    if not dump.exists():
+        print(f"TEST FAILED: no SINR dump from the {args.target} run")
+        return 1
+    checked = subprocess.run([sys.executable, str(Path(__file__).with_name("sinr_check.py")), "--ref",
+                              str(reference), "--dump", str(dump)]).returncode == 0
+    if not ran:
+        print(f"TEST FAILED: the {args.target} run did not complete the job as expected")
+        return 1
+    if not checked:
+        print("TEST FAILED: SINR statistics outside the reference")
+        return 1
+    print("TEST PASSED")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
