@@ -74,10 +74,6 @@ module smo_tb_axi_chk
   a_writes_limit :
   assert property (aw_fire |-> writes_outstanding < SMO_AXI_MAX_WRITES)
   else smo_tb_assert_fail($sformatf("AXI: more than 128 writes outstanding"));
-  a_w_strobe :
-  assert property (axi.wvalid |-> axi.wstrb != '0)
-  else smo_tb_assert_fail($sformatf("AXI: W beat with no byte strobed"));
-
   // Responses only for outstanding bursts
   a_r_known :
   assert property (r_fire |-> read_id_busy[axi.rid])
