@@ -99,7 +99,7 @@ module smo_seq_chk
 
   // Output space is never reserved beyond the FIFO
   a_space :
-  assert property (@(posedge clk) disable iff (!rst_n) free_items <= SMO_SEQ_OUT_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(free_items) <= SMO_SEQ_OUT_DEPTH)
   else $error("smo_seq: output FIFO space overbooked");
 
   // Every demap item's lanes at or above the layer count are invalid and eoj items carry no lane

@@ -1,0 +1,117 @@
+Array sequencer (smo_seq)
+=========================
+
+smo_seq keeps the complex-MAC array busy one PRB ahead. While PRB p is applied, a background engine prepares
+PRB p+1: it whitens the channel tile, forms the Gram matrix and sends it to smo_ldl, and once the rows of M come
+back it runs a sizing pass that finds each weight row's exponent ``sw_i``. When the apply of p has issued its
+last word, the engine loads W(p+1) into the array and scales its columns, and the apply of p+1 starts. Engine
+operations take priority, and apply operations fill every other array cycle.
+
+Per-PRB engine steps
+--------------------
+
+==================  ========================  =========================================================
+Step                Array cycles (L layers)   What happens
+==================  ========================  =========================================================
+whitening           4L                        ``Hw = sat16(rnd(Hm * wp, 15))``, written back to the tile
+                                              buffer and into an 8x8 transposer, one word block at a time
+Gram                32                        one outer product a port, from the transposer
+readout             0 (rides on apply)        eight ``gram_shift`` cycles, then 36 entries to smo_ldl
+sizing              4L                        ``Wm`` per word block, OR of magnitudes per row, ``sw_i``
+load                4L                        ``Wm`` again, rounded by ``sw_i`` into the weight registers
+column scaling      4                         ``Wc = sat16(rnd(W16 * wp, 15))``
+==================  ========================  =========================================================
+
+Only the load and the column scaling wait for the previous apply, so about 4L + 4 cycles and two short
+write-to-read waits per PRB fall between two applies. The sizing pass recomputes ``Wm`` because the weight
+registers hold 16 bits and the row exponent needs all 32 ports first.
+
+The whitening factors of each job slot (``wp``, ``kmin``) are kept from ``ldl_seq_whiten`` until the slot's
+end-of-job item passes. The x shift ``S_i = em + eh + 2*kmin + ey - sw_i`` is formed per layer when the weights
+are handed to the apply, and the output stage rounds and saturates each sum to 18 bits as the arithmetic
+specification states.
+
+Schedule invariant
+------------------
+
+No IQ word enters the array before the weights of its PRB are complete. The apply path takes an IQ word only
+while the apply context holds the word's slot and PRB and at least the ``WSCALE`` write latency has passed
+since the last column scaling. The checker keeps its own scoreboard from the operations on ``seq_cmac_op``
+(cleared by any ``WLOAD``, set four cycles after the last ``WSCALE``) and asserts it on every ``APPLY``
+operation (``a_weights_before_apply``).
+
+Output
+------
+
+Each RE becomes four ``seq_demap`` items of two lanes (lanes 2q and 2q+1), items of a PRB in data-symbol then RE
+order. The tags are set as follows.
+
+===============  ===================================================================================
+Flag             Set on
+===============  ===================================================================================
+``last_re``      the fourth item of an RE
+``last_symbol``  the last item of a (PRB, data symbol), RE 11
+``last_prb``     the last item of the PRB, or the empty item that closes a PRB cut by an error
+===============  ===================================================================================
+
+Lanes at or above L are invalid. An erased layer has beta 0 and x 0. The closing item has no valid lane, lane 0
+layer 0, and all three flags set. The write command of a PRB is sent on ``seq_wr_cmd`` no later than its first
+item; an item that opens a PRB waits for it.
+
+The array has no handshake, so the issuing side reserves room in the 20-item output FIFO (four items an RE,
+one a marker) before an operation enters the array. End-of-job and closing items travel through the array as
+``MARK`` operations and so stay in order with the apply results.
+
+Errors
+------
+
+A job slot starts dropping when seq sees a channel tile with ``err``, an IQ word with ``err``, or the job's
+end-of-job item. From then on its IQ words are taken and discarded, its channel tiles are released unused, and a
+PRB being prepared is abandoned at its next step (its M rows are still taken if its Gram was sent). If the
+apply of a PRB had started, an empty closing item ends it. The end-of-job item is forwarded after that. The
+drop ends at the next channel tile of that slot with ``job_first`` set.
+
+Storage
+-------
+
+All state is in flops: whitening factors for two slots (1 Kibit), transposer (2 Kibit), M (2 Kibit), Gram
+buffer (36 entries, 2.9 Kibit) and the output FIFO (20 items, 3.3 Kibit, through ``smo_fifo``).
+
+Checks
+------
+
+``rtl/smo_seq_chk.sv`` asserts the handshakes of ``seq_ldl_gram``, ``seq_demap``, ``seq_wr_cmd`` and the IQ
+input, the weights scoreboard above, that an applied IQ word matches the apply context, the four-cycle spacing of
+sum results that the output stage needs, that output space is never overbooked, and that end-of-job items carry
+no lane.
+
+The testbench ``dv/units/seq/tb_smo_seq.sv`` runs smo_seq with the real smo_cmac and stubs of the tile,
+smo_ldl, smo_demap and smo_wr_dma. The ldl stub checks every Gram entry against the testbench's own model and
+answers with random M matrices (erased rows included) after a random latency. Every demap item is compared
+bit-exactly with the model's x, beta and tags for random channels and 1 to 8 layers.
+
+=========================  ==============================================================================
+Test                       What it checks
+=========================  ==============================================================================
+``seq_full_rate_alder``    12 PRBs of 8 layers and 12 data symbols at full rate, ldl latency 300 to 400;
+                           measures cycles per PRB and array occupancy
+``seq_random_rowan``       random jobs and layer counts, backpressure on demap and write commands, IQ
+``seq_random_hazel``       valid gaps, ldl latency 10 to 500, then a reset in mid-traffic and a new run
+``seq_errors_aspen``       an IQ tile error and a channel tile error in two of five jobs, closing items,
+                           end-of-job forwarding and status, other jobs complete and exact
+=========================  ==============================================================================
+
+Measured
+--------
+
+``make test T=seq_full_rate_alder`` reports 716 cycles per 8-layer PRB with 12 data symbols in steady state
+and the array busy 93% of the run. The target is about 650 cycles, so this is a miss of about 10%, caused by the
+second weight pass and the whitening being limited to one tile word a cycle.
+
+Known limits
+------------
+
+* 716 cycles per PRB against a target of about 650 (see above).
+* A PRB whose Gram was sent before its job started dropping still reaches smo_ldl, which then reports its
+  statistics for a job that ends with READ_ERROR.
+* The checker's scoreboard has not been shown to fail on a planted fault.
