@@ -38,8 +38,11 @@ rtl/smo_wr_dma.sv
 rtl/smo_wr_dma_out.sv
 rtl/smo_wr_dma_pack.sv
 rtl/smo_top.sv
+rtl/smo_cmac_chk.sv
 rtl/smo_demap_chk.sv
 rtl/smo_fifo_chk.sv
 rtl/smo_ldl_chk.sv
 rtl/smo_rd_dma_chk.sv
+rtl/smo_seq_chk.sv
 rtl/smo_tile_chk.sv
+rtl/smo_wr_dma_chk.sv
