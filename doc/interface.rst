@@ -70,7 +70,8 @@ is at most 24 beats. Responses of different IDs may return in any order and thei
 with ``rresp`` SLVERR or DECERR is a read error of that beat.
 
 Writes all use ID 0, so their responses return in order. Up to 128 write bursts are outstanding. A write burst is
-at most 16 beats, W beats follow AW order, and ``wstrb`` marks exactly the bytes the block writes. A write response
+at most 16 beats, W beats follow AW order, and ``wstrb`` marks exactly the bytes the block writes. AWADDR is
+the first byte the burst writes, so it may be unaligned, and the first beat is then strobed from that byte on. A write response
 of SLVERR or DECERR is a write error.
 
 Reset
