@@ -181,7 +181,7 @@ float smo_rsqrt(float f) {
 
 void smo_whiten_factors(const uint32_t *noise, uint32_t port_mask, smo_whiten_t *out) {
   int k[SMO_PORTS];
-  int64_t big_r[SMO_PORTS];
+  float r[SMO_PORTS];
   int kmin = -1;
   int p;
 
@@ -194,20 +194,20 @@ void smo_whiten_factors(const uint32_t *noise, uint32_t port_mask, smo_whiten_t 
     exponent = (int)((float_bits(x) >> 23) & 0xFF) - 127;
     k[p] = exponent / 2;
     f = ldexpf(x, -2 * k[p]);
-    big_r[p] = (int64_t)ldexp((double)smo_rsqrt(f), 24);
+    r[p] = smo_rsqrt(f);
     if ((port_mask >> p) & 1)
       if (kmin < 0 || k[p] < kmin) kmin = k[p];
   }
   out->kmin = kmin < 0 ? 0 : kmin;
   for (p = 0; p < SMO_PORTS; p++) {
-    int shift = k[p] - out->kmin;
-    int64_t w;
+    double w;
     if (!((port_mask >> p) & 1)) {
       out->wp[p] = 0;
       continue;
     }
-    w = (big_r[p] + ((int64_t)1 << (8 + shift))) >> (9 + shift);
-    out->wp[p] = (int32_t)(w > 32767 ? 32767 : w);
+    /* exact in double: r has 24 significant bits */
+    w = floor(ldexp((double)r[p], 15 - (k[p] - out->kmin)) + 0.5);
+    out->wp[p] = (int32_t)(w > 32767.0 ? 32767.0 : w);
   }
 }
 
