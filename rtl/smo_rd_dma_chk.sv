@@ -218,6 +218,9 @@ module smo_rd_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(
       u_rob.rob_valid_q
   )) + 32'(u_issue.rob_free_q) <= SMO_ROB_BEATS);
+  a_head_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob.head_valid_q == u_rob.rob_valid_q[u_rob.rob_head_q]);
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) u_rob.item_valid_s1 |-> u_rob.out_in_ready);
 

@@ -56,6 +56,7 @@ module smo_rd_dma_issue
   logic        [  RD_ROB_IDX_W-1:0] rob_tail_q;
   logic        [    RD_ROB_IDX_W:0] rob_tail_sum;
   logic        [  RD_ROB_CNT_W-1:0] rob_free_q;
+  logic                             release_q;
 
   // Control read as a request
   always_comb begin
@@ -161,12 +162,21 @@ module smo_rd_dma_issue
     end
   end
 
+  // A released slot is counted free one cycle late, which keeps the
+  // release decision out of this adder's path
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= rob_issue_release;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rob_free_q <= ROB_BEATS;
-    end else if (fire || rob_issue_release) begin
-      rob_free_q <= rob_free_q - (fire ? RD_ROB_CNT_W'(burst_len) : '0)
-          + RD_ROB_CNT_W'(rob_issue_release);
+    end else if (fire || release_q) begin
+      rob_free_q <= rob_free_q - (fire ? RD_ROB_CNT_W'(burst_len) : '0) + RD_ROB_CNT_W'(release_q);
     end
   end
 

@@ -66,6 +66,8 @@ module smo_rd_dma_rob
   logic                                       read_s0;
   logic         [              SMO_SLOTS-1:0] rel_err_q;
   logic                                       head_err;
+  logic                                       head_valid_q;
+  logic         [           RD_ROB_IDX_W-1:0] rob_head_inc;
 
   logic                                       item_valid_s1;
   logic                                       item_data_s1;
@@ -216,17 +218,32 @@ module smo_rd_dma_rob
   assign zero_item = meta_head.beats == '0;
   assign last_beat = beat_cnt_q == meta_head.beats - 1'b1;
   assign credit = 32'(out_count) + 32'(item_valid_s1) < RD_OUT_DEPTH;
-  assign fire_s0 = meta_valid && credit && (zero_item || rob_valid_q[rob_head_q]);
+  assign fire_s0 = meta_valid && credit && (zero_item || head_valid_q);
   assign read_s0 = fire_s0 && !zero_item;
   assign meta_pop = fire_s0 && (zero_item || last_beat);
   assign head_err = rob_err_q[rob_head_q];
   assign rob_issue_release = read_s0;
 
+  // The head's valid bit is kept in a flop of its own, looked up one cycle
+  // ahead for both possible next heads, so the 320-way lookup stays out of
+  // the release decision
+  assign rob_head_inc = rob_head_q == ROB_LAST ? '0 : rob_head_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else if (read_s0) begin
+      head_valid_q <= rob_valid_q[rob_head_inc] || (r_valid_s0 && r_ptr_s0 == rob_head_inc);
+    end else begin
+      head_valid_q <= rob_valid_q[rob_head_q] || (r_valid_s0 && r_ptr_s0 == rob_head_q);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rob_head_q <= '0;
     end else if (read_s0) begin
-      rob_head_q <= rob_head_q == ROB_LAST ? '0 : rob_head_q + 1'b1;
+      rob_head_q <= rob_head_inc;
     end
   end
 

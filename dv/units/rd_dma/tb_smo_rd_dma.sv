@@ -21,6 +21,7 @@ module tb_smo_rd_dma;
   int unsigned cfg_perf_prbs = 40;
   int unsigned cfg_max_cycles = 2000000;
   int unsigned cfg_directed = 0;
+  int unsigned cfg_perf_limit = 0;
 
   localparam int unsigned IDLE_LIMIT = 20000;
   localparam int unsigned AR_AFTER_ERROR_LIMIT = 6;
@@ -389,7 +390,7 @@ module tb_smo_rd_dma;
         cmd.job_last = p == job.n_prb - 1;
         cmd.prb = SMO_PRB_W'(prb % 273);
         cmd.n_layers = perf ? 4'd8 : 4'($urandom_range(8, 1));
-        cmd.symbol_mask = perf ? 14'b11_1111_1111_1011 : 14'($urandom_range(14'h3FFF, 1));
+        cmd.symbol_mask = perf ? 14'b11_1111_1101_1011 : 14'($urandom_range(14'h3FFF, 1));
         cmd.chan_addr = chan_base + 48'(prb % 273) * 1024 + (perf ? 0 : 48'($urandom_range(63)));
         cmd.iq_addr = iq_base + 48'(prb % 273) * 1536;
         cmd.iq_stride = stride;
@@ -707,6 +708,7 @@ module tb_smo_rd_dma;
     void'($value$plusargs("PERF_PRBS=%d", cfg_perf_prbs));
     void'($value$plusargs("MAX_CYCLES=%d", cfg_max_cycles));
     void'($value$plusargs("DIRECTED=%d", cfg_directed));
+    void'($value$plusargs("PERF_LIMIT=%d", cfg_perf_limit));
     ctl_err_en = cfg_err_permille != 0;
 
     if (cfg_perf != 0) begin
@@ -766,6 +768,9 @@ module tb_smo_rd_dma;
       $display(
           "PERF sustained data rate %0.3f beats per cycle over %0d cycles (latency %0d to %0d)",
           rate, last_beat_cycle - first_beat_cycle + 1, cfg_lat_min, cfg_lat_max);
+      if (cfg_perf_limit != 0 && last_beat_cycle - first_beat_cycle + 1 > longint'(cfg_perf_limit)) begin
+        fail($sformatf("read stream took longer than %0d cycles", cfg_perf_limit));
+      end
     end
     if (errors == 0) begin
       $display("TEST PASSED");

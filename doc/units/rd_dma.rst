@@ -1,0 +1,162 @@
+smo_rd_dma
+==========
+
+smo_rd_dma does every read of the block. It turns jobq's control reads and PRB commands into AXI4 read bursts on
+up to 32 IDs, puts the returning beats into a 320-beat reorder buffer in any order, and releases them strictly in
+request order: control beats to jobq, channel and IQ beats and end-of-job markers to smo_tile. Because every
+beat has its place reserved before its burst goes out, ``m_axi_rready`` stays high from the cycle after reset.
+
+Operation
+---------
+
+The unit has three parts, each in its own file.
+
+``smo_rd_dma_plan`` takes PRB commands and writes the release order. For command p it requests the channel
+(2L beats at ``chan_addr``) at once. The IQ tiles of p (24 beats each, one per data symbol in ascending order, at
+``iq_addr + symbol * iq_stride`` with bits 5:0 of both ignored) are requested only after the channel of the next
+command, or at once if the next command is the end-of-job. The end-of-job command becomes a zero-beat marker
+after the job's last tile. A job of PRBs p0, p1, p2 is therefore released as::
+
+   CHAN(p0) CHAN(p1) IQ(p0)... CHAN(p2) IQ(p1)... IQ(p2)... EOJ
+
+The planner emits one request a cycle. It walks the 14 symbols one per cycle with a running address, so no
+multiplier is needed, and it takes the next command as soon as the current one has been planned.
+
+``smo_rd_dma_issue`` merges control reads (first) and planned requests into one ordered stream, and splits each
+request into bursts of at most 24 beats that never cross a 4 KiB page. A burst goes out when a read ID is free
+(lowest free ID), all its beats can be reserved at the tail of the reorder buffer, and the AR register is free or
+being taken. Each burst writes its ID's entry: the reorder slot of its first beat, its job slot, and whether it
+reads data. The request's tags go into a 32-entry request list when the request is taken.
+
+``smo_rd_dma_rob`` writes each R beat at its ID's current slot and steps that slot, so beats of different IDs may
+arrive interleaved and in any order. A valid bit per slot tells the release side that the beat is there. The
+release side walks the request list and the buffer head together and sends one beat or one marker a cycle into a
+four-entry output queue. The PRB command (927 bits) is not stored per beat: commands wait in a four-entry command
+store, and each released item carries only its two-bit entry number. The store entry is freed when the last item
+that names it leaves the unit.
+
+Read errors
+-----------
+
+An R beat with ``rresp`` SLVERR or DECERR carries ``err`` to its consumer. A data beat with an error also opens the
+drop window of its job slot, if the job's end-of-job has not been planned yet:
+
+* requests of that slot that have not started are thrown away, and the pending IQ tiles are not requested;
+* further PRB commands of the slot are taken and discarded up to its end-of-job command;
+* reads in flight are drained and released in order, so every beat that was requested still appears once;
+* ``rd_jobq_abort`` pulses once with the slot, provided the job's end-of-job command has not been taken yet.
+
+A request whose first burst has gone out is finished, so a tile is never cut in half. In the testbench at most
+six bursts of a job went out after its first bad beat reached the unit (the limit the test enforces). On release,
+a sticky per-slot flag records a bad data beat, and the job's end-of-job marker has ``eoj_status`` raised from OK
+to READ_ERROR. A control read error goes to jobq in ``err`` and does not touch the data path.
+
+Pipeline and latency
+--------------------
+
+============================== ===================================================================
+path                           cycles
+============================== ===================================================================
+command to its channel's AR    4 (take, plan, request intake, burst issue), plus arready
+R beat to reorder buffer       2 (input register, then the RAM write and the ID step)
+buffer head to output          2 (RAM read, output queue), one beat a cycle
+============================== ===================================================================
+
+Storage
+-------
+
+================================ ============================================= ==========
+storage                          contents                                      bits
+================================ ============================================= ==========
+reorder buffer, smo_ram_1r1w     512 x 320, beat data                          163,840
+per-slot valid and error bits    320 + 320, flops                              640
+command store                    4 x 927, flops                                3,708
+request list, smo_fifo           32 x 22, flops                                704
+output queue, smo_fifo           4 x 532, flops                                2,128
+read ID table                    32 x (9 + 1 + 1) + 32 busy bits, flops        384
+================================ ============================================= ==========
+
+The RAM wrapper maps the reorder buffer to 8 x 5 fakeregfile_64x64, exactly 20 KiB.
+
+Throughput
+----------
+
+The reorder buffer is the limit. With in-order release a beat waits for the slowest burst ahead of it, so the
+buffer must hold about 280 beats at 0.47 beats per cycle and a latency uniform from 240 to 720 cycles. The
+testbench measures a full-slot job (273 PRBs, 8 layers, 12 data symbols, 304 beats a PRB) against that memory,
+with no backpressure on the outputs.
+
+====================================== ============================================================ ==========
+test                                   result                                                       target
+====================================== ============================================================ ==========
+``make test T=rd_dma_perf_full_slot``  0.465 beats per cycle, 82,992 beats in 178,492 cycles         0.47
+====================================== ============================================================ ==========
+
+Over seeds 505 to 508 the rate was 0.465 to 0.470 beats per cycle (176,518 to 178,492 cycles), so the unit sits
+at the plan's 0.47 and a little under it on some seeds. The test fails if the full-slot read stream takes more
+than the job's 220,000-cycle limit. The rate falls with a long-tailed latency of the same mean, as the plan states.
+
+Synthesis
+---------
+
+``make synth UNIT=smo_rd_dma`` gave 34,428 cells and 40 fakeregfile_64x64 (20 KiB). Worst slack is +3 ps by the
+layout estimate. With ideal clocks and no buffering it is -1,253 ps, on the R stage: the beat's ID selects its
+slot pointer through a 32-to-1 multiplexer, which feeds the RAM write address and the pointer increment. The
+release stage keeps the head's valid bit in its own flop (looked up one cycle ahead), so the 320-to-1 lookup of
+the valid bits is no longer on the release decision.
+
+Checker
+-------
+
+``smo_rd_dma_chk`` is bound to the unit and asserts:
+
+* the head's valid flop agrees with the valid bit it stands for;
+* every handshake: AR, the control read requests, the PRB commands, the control beats and the data items hold
+  valid and payload until taken;
+* AXI rules: ARLEN at most 23, aligned address, no burst crosses 4 KiB, an ID is not reused while open, R beats
+  belong to an open ID, RLAST falls on the burst's last beat, rready stays high once up;
+* quiet outputs in reset;
+* data stream: first and last on exactly 2L beats of a channel tile and 24 of an IQ tile, markers only between
+  tiles, and each IQ tile follows the channel of its own PRB or of the next one;
+* bookkeeping: a beat lands only in an empty reserved slot, reserved plus filled slots stay within 320, the
+  request list and output queue are never pushed full, the command store is never overfilled, an ID is handed
+  out only while free, and an abort comes with its slot's drop window.
+
+Testbench
+---------
+
+``dv/units/rd_dma/tb_smo_rd_dma.sv`` holds an AXI read memory (random arready, latency per burst, out-of-order and
+interleaved beats across IDs, random rvalid gaps, SLVERR and DECERR by address), a jobq stub that sends jobs of
+random PRB commands and random control reads, and a model that writes the expected release order from the rules
+above. Every beat is compared with the memory contents, tags and command. A job with a bad beat must show a prefix
+of its expected items that holds the first bad tile, then its end-of-job with READ_ERROR. The test also checks
+that no burst of the job is still open at its end-of-job, the number of bursts after the error, and that the abort
+came when it should. The command driver takes jobq's shortcut after an abort and sends the end-of-job at once.
+
+========================== ===============================================================================
+test                       contents
+========================== ===============================================================================
+rd_dma_directed_pages      channel and IQ tiles across 4 KiB pages, 1 and 8 layers, one and 14 symbols,
+                           a job with no PRB, control reads of up to 32 beats at page ends
+rd_dma_random_lark         random jobs, memory latency 240 to 720
+rd_dma_backpressure_wren   heavy backpressure on arready, rvalid, tile and commands
+rd_dma_short_latency_tern  latency 4 to 40, many jobs, errors
+rd_dma_errors_hawk         errors in 60% of the jobs
+rd_dma_reset_owl           reset in mid-traffic, a command taken in the first cycle after reset
+rd_dma_perf_full_slot      the throughput measurement above
+========================== ===============================================================================
+
+All run under the simulator and build with Verilator (``--binary --timing --assert``).
+
+Limits
+------
+
+* The command store holds four commands, so short PRBs (one or two data symbols) keep about three PRBs in
+  flight. That is enough for the rate the datapath reaches on such jobs, but it was not measured.
+* Up to six bursts of a failing job can still go out after its first bad beat (requests already taken are
+  finished).
+* The unit relies on jobq issuing a control read only when it can take all of its beats, as the interface
+  requires. A stalled control beat at the buffer head stops all data behind it.
+* The R stage (ID table lookup, RAM write address, pointer step) is the longest path. It meets the layout
+  estimate with 3 ps to spare. If it fails after placement, the lookup can move one stage earlier, with a
+  bypass for two beats of the same ID in a row.

@@ -1,0 +1,135 @@
+smo_tile
+========
+
+smo_tile sits between smo_rd_dma and smo_seq. It gathers the in-order beat stream into channel tiles (L columns of
+32 ports, 2L beats) and IQ tiles (one PRB and one OFDM symbol, 12 REs of 32 ports, 24 beats), zeroes the disabled
+ports and finds one block-floating-point exponent per tile. Two channel tiles are held for seq to read and write,
+and IQ tiles leave as a stream of 48 words each, with the job's end-of-job items in their place in that stream.
+
+Operation
+---------
+
+Beats enter through a two-entry register slice, so ``rd_tile_data_ready`` is a flop. On the way in, the ports whose
+``cmd.port_mask`` bit is 0 are set to zero, and every I and Q value of the beat is folded into a 15-bit OR of
+magnitudes (a negative value is inverted first). When the tile's last beat arrives, the exponent is the count of
+leading zeros of that OR. This is exactly the largest n in 0..15 with every value times 2^n inside int16, and an
+all-zero tile gets 15. Zero values add nothing to the OR, so an all-zero port next to a full-scale port leaves the
+exponent at 0 and every bit of the full-scale port is kept.
+
+The data is written unshifted. The shift by the exponent is done on the way out, so a tile is complete, with its
+exponent, in the cycle after its last beat:
+
+* channel reads: seq gives buffer, column and word, and 8 samples (ports 8w to 8w+7) come back one cycle later,
+  shifted by the tile's exponent ``eh``;
+* IQ words: each word is shifted by the tile's ``ey`` before it enters a four-word output queue.
+
+Channel buffers fill alternately from buffer 0 after reset. A channel beat waits while the buffer it must fill
+still holds a tile, and in any cycle seq writes a word (seq's write takes the channel RAM's write port). The
+status ``tile_seq_chan[b]`` (valid, err, exponent, command) is set with the last beat, and seq's release clears it.
+A word that seq has written back is returned exactly as written, without the shift. Columns at or above the tile's
+layer count read as zero, unless seq wrote them.
+
+IQ buffers are used alternately too. A tile or an end-of-job item takes the next buffer once that buffer's last
+word has left the output queue. The drain side reads one word a cycle from the oldest unread buffer and sends
+RE 0 to 11, word 0 to 3, with the tile's exponent, symbol tags, ``last_symbol`` (no data symbol above it in the
+command's mask) and ``err`` (any beat of the tile had an error) on every word. An end-of-job item is one word with
+``eoj`` and ``last`` set, the end-of-job command (with its status) and zero data.
+
+Why the stream never stalls for good
+------------------------------------
+
+smo_rd_dma releases PRB p+1's channel before PRB p's IQ tiles, and a job's end-of-job after its last tile::
+
+   CHAN(p) IQ(p-1)... CHAN(p+1) IQ(p)... CHAN(p+2) IQ(p+1)...
+
+When CHAN(p+2) arrives, the two channel buffers hold p and p+1, and it waits for p's buffer. Seq frees that buffer
+once it has formed W(p), which needs only channel p and, at most, the IQ tiles of p-1 for the apply before it.
+All of those are ahead of CHAN(p+2) in the stream. So every wait is on a buffer that earlier items can free. At a
+job boundary the buffer holds the last PRB of a job whose end-of-job item has already gone by. The IQ side is the
+same: IQ(p) waits only for seq to take older IQ words, and seq takes them once W of their PRB exists, from a
+channel that came earlier.
+
+The checker asserts the channel half of this argument directly: whenever a channel beat waits for its buffer, the
+PRB in that buffer has seen its last IQ tile or its job's end-of-job. With the stream order broken on purpose
+(the IQ of PRB p moved behind the channel of p+2, in a scratch copy of the testbench) that assertion fires and the
+testbench hangs, as expected.
+
+This relies on seq freeing a channel buffer without waiting for any later item, including the buffers of a job
+that ends early after a read error.
+
+Storage
+-------
+
+The RAM wrapper picks the macros, here fakeregfile_32x46.
+
+=================================== ==================================================== ===========
+storage                             organization                                         synthesized
+=================================== ==================================================== ===========
+channel buffers, 2 x smo_ram_1r1w   256 x 32 each. Bank k holds words with word[0] = k,  17,664 bits
+                                    at {buffer, column, word[1]}, so a beat fills both
+IQ buffers, 3 x smo_ram_1r1w        256 x 32 each. Word g of a tile is in bank g mod 3   26,496 bits
+                                    at offset g div 3, walked with running counters
+channel and IQ status, flops        2 x 927 + 2 x 942 command and tags                   3,738 bits
+input slice, flops                  2 x 1,470                                            2,940 bits
+=================================== ==================================================== ===========
+
+Three IQ banks of depth 32 keep the IQ storage at 3.2 KiB. Two banks of depth 48 would map to 4 KiB.
+
+Pipeline and latency
+--------------------
+
+=================================== ===========================================================
+path                                cycles
+=================================== ===========================================================
+input slice                         1
+last beat to ``tile_seq_chan`` valid 1
+last beat to first IQ word valid     3 (buffer unread flag, RAM read, output queue)
+channel read                        data in the cycle after ``seq_tile_chan_rd_en``
+IQ output                           one word a cycle
+=================================== ===========================================================
+
+Checker
+-------
+
+``smo_tile_chk`` asserts: valid and payload held until taken on ``rd_tile_data`` and ``tile_seq_iq``; quiet
+outputs in reset; seq reads, writes and releases only buffers that hold a tile; channel buffers fill alternately
+from buffer 0; the no-stall rule above; the RE and word order of IQ words and ``last`` on word 47; end-of-job
+items only between tiles; the output queue is never pushed full.
+
+Testbench
+---------
+
+``dv/units/tile/tb_smo_tile.sv`` drives jobs in the order smo_rd_dma releases them, with random valid gaps, random
+layer counts, port masks and symbol masks, bad beats, and tiles drawn from four patterns: random, small values of
+random size, all zero, and a full-scale port next to an all-zero port. A seq stub checks each channel buffer's
+status, reads every word of all eight columns, sometimes writes words back and reads them again, and releases the
+buffer after a random hold. It takes IQ words of a PRB only after it has read that PRB's channel, as seq does. The
+expected values come from a model that computes the exponent from its definition (the largest n that keeps every
+value times 2^n in range) and the shifted samples.
+
+========================= ================================================================================
+test                      contents
+========================= ================================================================================
+tile_random_heron         random jobs and gaps
+tile_full_rate_swift      no gaps on input, IQ output or seq reads, no hold before release
+tile_backpressure_crane   heavy gaps and backpressure, seq writes in every tile, 40% tiles with bad beats
+tile_reset_stork          reset in mid-traffic, a beat presented in the first cycle after reset
+========================= ================================================================================
+
+All run under the simulator and build with Verilator (``--binary --timing --assert``).
+
+Synthesis
+---------
+
+``make synth UNIT=smo_tile`` gave 31,694 cells and 30 fakeregfile_32x46 (5.39 KiB). Worst slack is +10 ps by the
+layout estimate, and -51 ps with ideal clocks, on the IQ status write (the fill pointer fans out to 942 status
+flops).
+
+Limits
+------
+
+* ``rd_tile_data_ready`` rises one cycle after reset (input slice), so a beat presented in the first cycle after
+  reset is taken in the second. The testbench checks that it is taken, not when.
+* The channel read path puts a 16-bit shifter after the RAM output in the same cycle. It met timing in the
+  estimate above, but is worth watching after placement.
+* A seq read and write of the same word in one cycle returns the old data.
