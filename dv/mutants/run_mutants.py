@@ -1,0 +1,195 @@
+#!/usr/bin/env python3
+"""Applies each mutant of mutants.tsv to a copy of the repository and runs its test there."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = Path(__file__).with_name("mutants.tsv")
+WAIVERS = Path(__file__).with_name("waivers.tsv")
+WORK = ROOT / "build" / "mutants"
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test"]
+MAX_WAIVERS = 2
+LINT_LIST = "rtl/smo_uplink.f"
+RESULT_LINE = re.compile(r"^(PASS\*?|FAIL|KNOWN-FAIL)\s+(\S+)\s+[\d.]+ s(.*)$")
+
+
+def read_table(path, columns):
+    rows = []
+    for line in path.read_text().splitlines():
+        if line.startswith("#") or not line.strip() or line.startswith(columns[0] + "\t"):
+            continue
+        fields = line.split("\t")
+        if len(fields) != len(columns):
+            raise ValueError(f"{path.name}: row '{line[:60]}' has {len(fields)} fields, not {len(columns)}")
+        rows.append(dict(zip(columns, fields)))
+    return rows
+
+
+def copy_repository(target):
+    """The committed tree, or the files as they lie where there is no repository."""
+    if target.exists():
+        shutil.rmtree(target)
+    if (ROOT / ".git").exists():
+        target.mkdir(parents=True)
+        archive = subprocess.run(["git", "archive", "HEAD"], cwd=ROOT, capture_output=True, check=True)
+        subprocess.run(["tar", "-x", "-C", str(target)], input=archive.stdout, check=True)
+    else:
+        ignore = shutil.ignore_patterns("build", "__pycache__")
+        shutil.copytree(ROOT, target, ignore=ignore, symlinks=True)
+
+
+def apply(row, copy):
+    """Puts the new text on the row's line in the copy; returns a problem or None."""
+    path = copy / row["file"]
+    if not path.exists():
+        return "line gone: file missing"
+    lines = path.read_text().split("\n")
+    number = int(row["line"]) - 1
+    if not (0 <= number < len(lines) and lines[number].strip() == row["old"]):
+        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+        if len(matches) != 1:
+            return "line gone" if not matches else f"line moved and found {len(matches)} times"
+        number = matches[0]
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    path.write_text("\n".join(lines))
+    return None
+
+
+def lint(copy, log):
+    listing = copy / LINT_LIST
+    if not listing.exists():
+        return f"{LINT_LIST} missing"
+    command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "smo_top",
+               "rtl/lint_waivers.vlt", "-f", "rtl/macros/macros.f", "-f", LINT_LIST]
+    with open(log, "w") as out:
+        result = subprocess.run(command, cwd=copy, stdout=out, stderr=subprocess.STDOUT)
+    return None if result.returncode == 0 else f"does not build (lint, see {log.relative_to(ROOT)})"
+
+
+def run_test(copy, pattern, log, jobs):
+    """Runs the test glob with the project's runner in the copy; returns the runner's result lines."""
+    command = [sys.executable, "dv/run_tests.py", "-j", str(jobs), pattern]
+    with open(log, "w") as out:
+        subprocess.run(command, cwd=copy, stdout=out, stderr=subprocess.STDOUT)
+    results = []
+    for line in log.read_text().splitlines():
+        match = RESULT_LINE.match(line)
+        if match:
+            results.append((match.group(1), match.group(2), match.group(3).strip()))
+    return results
+
+
+def judge(results):
+    """killed, survived or timeout from the runner's lines of one mutant run."""
+    if not results:
+        return "not-run", "the runner ran no test"
+    failures = [(name, reason) for verdict, name, reason in results if verdict == "FAIL"]
+    kills = [(n, r) for n, r in failures if not r.startswith(("timed out", "not run", "bad entry"))]
+    if kills:
+        return "killed", f"{kills[0][0]}: {kills[0][1]}"
+    if failures:
+        return "timeout", f"{failures[0][0]}: {failures[0][1]}"
+    return "survived", f"{len(results)} tests passed"
+
+
+def run_mutant(row, baseline, jobs):
+    copy = WORK / row["id"]
+    copy_repository(copy)
+    problem = apply(row, copy)
+    if problem:
+        return "not-run", problem
+    problem = lint(copy, WORK / f"{row['id']}.lint.log")
+    if problem:
+        return "build-error", problem
+    if baseline.get(row["test"]) is not True:
+        return "not-run", f"test {row['test']} fails without the mutant"
+    verdict, reason = judge(run_test(copy, row["test"], WORK / f"{row['id']}.log", jobs))
+    shutil.rmtree(copy, ignore_errors=True)
+    return verdict, reason
+
+
+def run_baseline(patterns, jobs):
+    copy = WORK / "baseline"
+    copy_repository(copy)
+    outcome = {}
+    for pattern in sorted(patterns):
+        results = run_test(copy, pattern, WORK / f"baseline_{re.sub(r'[^A-Za-z0-9_]', '_', pattern)}.log", jobs)
+        clean = bool(results) and all(verdict.startswith("PASS") or verdict == "KNOWN-FAIL"
+                                      for verdict, _, _ in results)
+        outcome[pattern] = clean
+        print(f"baseline {pattern:14} {'passes' if clean else 'FAILS'} ({len(results)} tests)", flush=True)
+    return outcome
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="run only these mutants")
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
+                        help="mutants run at once")
+    args = parser.parse_args()
+
+    if not os.environ.get("SIM_CMD"):
+        print("mutants: SIM_CMD is not set (run through make mutants)")
+        print("0 passed, 1 failed")
+        return 1
+    try:
+        rows = read_table(TABLE, COLUMNS)
+        waivers = {w["id"]: w["reason"] for w in read_table(WAIVERS, ["id", "reason"])} if WAIVERS.exists() else {}
+    except (OSError, ValueError) as error:
+        print(f"mutants: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids]
+    if not rows:
+        print("mutants: no mutant in the table")
+        print("0 passed, 1 failed")
+        return 1
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    baseline = run_baseline({r["test"] for r in rows}, 2)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run_mutant, row, baseline, 2): row for row in rows}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            try:
+                results[row["id"]] = future.result()
+            except Exception as error:  # a crash of one run is that mutant's failure
+                results[row["id"]] = ("not-run", f"crashed: {error}")
+            verdict, reason = results[row["id"]]
+            print(f"{row['id']} {row['unit']:7} {row['class']:8} {verdict:12} {reason[:110]}", flush=True)
+
+    passed = failed = 0
+    waived = 0
+    with open(WORK / "results.tsv", "w") as out:
+        out.write("id\tunit\tclass\ttest\tresult\tdetail\n")
+        for row in rows:
+            verdict, reason = results[row["id"]]
+            if verdict == "survived" and row["id"] in waivers and waived < MAX_WAIVERS:
+                verdict, reason = "waived", waivers[row["id"]]
+                waived += 1
+            if verdict in ("killed", "waived"):
+                passed += 1
+            else:
+                failed += 1
+            out.write(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['test']}\t{verdict}\t{reason}\n")
+
+    counts = {}
+    for verdict, _ in results.values():
+        counts[verdict] = counts.get(verdict, 0) + 1
+    print("mutants: " + ", ".join(f"{n} {v}" for v, n in sorted(counts.items())) + f", {waived} waived")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
