@@ -42,7 +42,7 @@ module smo_rd_dma
 );
 
   // Command entries
-  smo_prb_cmd_t                         store_cmd_q           [RD_CMD_ENTRIES];
+  smo_prb_cmd_t                         store_cmd_q            [RD_CMD_ENTRIES];
   logic          [  RD_CMD_ENTRIES-1:0] store_done_q;
   logic          [    RD_CMD_IDX_W-1:0] store_head_q;
   logic          [    RD_CMD_IDX_W-1:0] store_tail_q;
@@ -55,6 +55,8 @@ module smo_rd_dma
   logic          [       SMO_SLOTS-1:0] slot_busy_q;
   logic          [       SMO_SLOTS-1:0] slot_open_q;
   logic          [       SMO_SLOTS-1:0] slot_drop_q;
+  logic          [       SMO_SLOTS-1:0] slot_generation_q;
+  logic                                 rob_top_err_generation;
   logic                                 plan_top_take_valid;
   smo_slot_t                            plan_top_take_slot;
   logic                                 plan_top_take_eoj;
@@ -124,6 +126,7 @@ module smo_rd_dma
       .plan_issue_req_ready(plan_issue_req_ready),
       .plan_issue_req(plan_issue_req),
       .top_issue_drop(slot_drop_q),
+      .top_issue_generation(slot_generation_q),
       .issue_rob_meta_valid(issue_rob_meta_valid),
       .rob_issue_meta_ready(rob_issue_meta_ready),
       .issue_rob_meta(issue_rob_meta),
@@ -151,6 +154,7 @@ module smo_rd_dma
       .rob_issue_release(rob_issue_release),
       .rob_top_err_valid(rob_top_err_valid),
       .rob_top_err_slot(rob_top_err_slot),
+      .rob_top_err_generation(rob_top_err_generation),
       .rob_top_out_valid(rob_top_out_valid),
       .top_rob_out_ready(top_rob_out_ready),
       .rob_top_out(rob_top_out)
@@ -227,7 +231,19 @@ module smo_rd_dma
     end
   end
 
+  // Each planned end-of-job flips its slot's generation. A late bad beat of
+  // an older job on the same slot carries the old generation and is ignored
+  // here; its own end-of-job still reports it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_generation_q <= '0;
+    end else if (plan_top_eoj_valid) begin
+      slot_generation_q[plan_top_eoj_slot] <= !slot_generation_q[plan_top_eoj_slot];
+    end
+  end
+
   assign err_new = rob_top_err_valid && slot_busy_q[rob_top_err_slot]
+      && rob_top_err_generation == slot_generation_q[rob_top_err_slot]
       && !slot_drop_q[rob_top_err_slot]
       && !(plan_top_eoj_valid && plan_top_eoj_slot == rob_top_err_slot);
 

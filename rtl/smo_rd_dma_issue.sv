@@ -20,6 +20,7 @@ module smo_rd_dma_issue
     output logic                                   plan_issue_req_ready,
     input  smo_rd_req_t                            plan_issue_req,
     input  logic            [       SMO_SLOTS-1:0] top_issue_drop,
+    input  logic            [       SMO_SLOTS-1:0] top_issue_generation,
     output logic                                   issue_rob_meta_valid,
     input  logic                                   rob_issue_meta_ready,
     output smo_rd_meta_t                           issue_rob_meta,
@@ -46,6 +47,7 @@ module smo_rd_dma_issue
   logic        [    RD_BEATS_W-1:0] cur_remain_q;
   smo_slot_t                        cur_slot_q;
   logic                             cur_data_q;
+  logic                             cur_generation_q;
 
   logic        [      RD_BEATS_W:0] page_left;
   logic        [    RD_BEATS_W-1:0] burst_len;
@@ -134,15 +136,17 @@ module smo_rd_dma_issue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_addr_q   <= '0;
+      cur_addr_q <= '0;
       cur_remain_q <= '0;
-      cur_slot_q   <= '0;
-      cur_data_q   <= 1'b0;
+      cur_slot_q <= '0;
+      cur_data_q <= 1'b0;
+      cur_generation_q <= 1'b0;
     end else if (load_burst) begin
-      cur_addr_q   <= load_req.addr;
+      cur_addr_q <= load_req.addr;
       cur_remain_q <= load_req.meta.beats;
-      cur_slot_q   <= load_req.meta.slot;
-      cur_data_q   <= rd_kind_is_data(load_req.meta.kind);
+      cur_slot_q <= load_req.meta.slot;
+      cur_data_q <= rd_kind_is_data(load_req.meta.kind);
+      cur_generation_q <= top_issue_generation[load_req.meta.slot];
     end else if (fire) begin
       cur_addr_q   <= cur_addr_q + RD_BEAT_ADDR_W'(burst_len);
       cur_remain_q <= cur_remain_q - burst_len;
@@ -185,6 +189,7 @@ module smo_rd_dma_issue
   assign issue_rob_alloc.rob_ptr = rob_tail_q;
   assign issue_rob_alloc.slot = cur_slot_q;
   assign issue_rob_alloc.data = cur_data_q;
+  assign issue_rob_alloc.generation = cur_generation_q;
 
   // Address channel register
   always_ff @(posedge clk or negedge rst_n) begin

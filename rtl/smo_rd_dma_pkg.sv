@@ -37,6 +37,7 @@ package smo_rd_dma_pkg;
     logic [SMO_AXI_ID_W-1:0] id;
     logic [RD_ROB_IDX_W-1:0] rob_ptr;
     smo_slot_t               slot;
+    logic                    generation;
     logic                    data;
   } smo_rd_alloc_t;
 

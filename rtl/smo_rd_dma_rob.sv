@@ -27,6 +27,7 @@ module smo_rd_dma_rob
     output logic                                 rob_issue_release,
     output logic                                 rob_top_err_valid,
     output smo_slot_t                            rob_top_err_slot,
+    output logic                                 rob_top_err_generation,
     output logic                                 rob_top_out_valid,
     input  logic                                 top_rob_out_ready,
     output smo_rd_out_t                          rob_top_out
@@ -36,9 +37,10 @@ module smo_rd_dma_rob
   localparam logic [RD_ROB_IDX_W-1:0] ROB_LAST = RD_ROB_IDX_W'(SMO_ROB_BEATS - 1);
 
   // Read ID table
-  logic         [           RD_ROB_IDX_W-1:0] id_ptr_q      [SMO_AXI_READ_IDS];
-  smo_slot_t                                  id_slot_q     [SMO_AXI_READ_IDS];
+  logic         [           RD_ROB_IDX_W-1:0] id_ptr_q        [SMO_AXI_READ_IDS];
+  smo_slot_t                                  id_slot_q       [SMO_AXI_READ_IDS];
   logic         [       SMO_AXI_READ_IDS-1:0] id_data_q;
+  logic         [       SMO_AXI_READ_IDS-1:0] id_generation_q;
   logic         [       SMO_AXI_READ_IDS-1:0] id_busy_q;
 
   // R intake, stage 0
@@ -128,14 +130,16 @@ module smo_rd_dma_rob
         id_slot_q[id] <= '0;
       end
       id_data_q <= '0;
+      id_generation_q <= '0;
     end else begin
       if (r_valid_s0) begin
         id_ptr_q[r_id_s0] <= r_ptr_s0 == ROB_LAST ? '0 : r_ptr_s0 + 1'b1;
       end
       if (issue_rob_alloc_valid) begin
-        id_ptr_q[issue_rob_alloc.id]  <= issue_rob_alloc.rob_ptr;
+        id_ptr_q[issue_rob_alloc.id] <= issue_rob_alloc.rob_ptr;
         id_slot_q[issue_rob_alloc.id] <= issue_rob_alloc.slot;
         id_data_q[issue_rob_alloc.id] <= issue_rob_alloc.data;
+        id_generation_q[issue_rob_alloc.id] <= issue_rob_alloc.generation;
       end
     end
   end
@@ -160,10 +164,12 @@ module smo_rd_dma_rob
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rob_top_err_valid <= 1'b0;
-      rob_top_err_slot  <= '0;
+      rob_top_err_slot <= '0;
+      rob_top_err_generation <= 1'b0;
     end else begin
       rob_top_err_valid <= r_valid_s0 && r_err_s0 && id_data_q[r_id_s0];
-      rob_top_err_slot  <= id_slot_q[r_id_s0];
+      rob_top_err_slot <= id_slot_q[r_id_s0];
+      rob_top_err_generation <= id_generation_q[r_id_s0];
     end
   end
 

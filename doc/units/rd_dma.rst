@@ -46,6 +46,10 @@ drop window of its job slot, if the job's end-of-job has not been planned yet:
 * reads in flight are drained and released in order, so every beat that was requested still appears once;
 * ``rd_jobq_abort`` pulses once with the slot, provided the job's end-of-job command has not been taken yet.
 
+Each burst records its slot's generation bit, which flips whenever an end-of-job of that slot is planned. A late
+bad beat of an older job on the same slot therefore does not open the window of the newer job. Its own end-of-job
+marker still reports it.
+
 A request whose first burst has gone out is finished, so a tile is never cut in half. In the testbench at most
 six bursts of a job went out after its first bad beat reached the unit (the limit the test enforces). On release,
 a sticky per-slot flag records a bad data beat, and the job's end-of-job marker has ``eoj_status`` raised from OK
@@ -131,7 +135,8 @@ random PRB commands and random control reads, and a model that writes the expect
 above. Every beat is compared with the memory contents, tags and command. A job with a bad beat must show a prefix
 of its expected items that holds the first bad tile, then its end-of-job with READ_ERROR. The test also checks
 that no burst of the job is still open at its end-of-job, the number of bursts after the error, and that the abort
-came when it should. The command driver takes jobq's shortcut after an abort and sends the end-of-job at once.
+came when it should. The command driver takes jobq's shortcut after an abort and sends the end-of-job at once. The stub starts a job on a slot while
+the older job of that slot may still have reads in flight, which is harder than what jobq does.
 
 ========================== ===============================================================================
 test                       contents
