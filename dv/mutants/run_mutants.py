@@ -53,10 +53,13 @@ def apply(row, copy):
     lines = path.read_text().split("\n")
     number = int(row["line"]) - 1
     if not (0 <= number < len(lines) and lines[number].strip() == row["old"]):
-        matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
-        if len(matches) != 1:
-            return "line gone" if not matches else f"line moved and found {len(matches)} times"
-        number = matches[0]
+        # The line moved: take the copy nearest to its drawn place, unless two are equally near
+        matches = sorted((abs(i - number), i) for i, line in enumerate(lines) if line.strip() == row["old"])
+        if not matches:
+            return "line gone"
+        if len(matches) > 1 and matches[0][0] == matches[1][0]:
+            return f"line moved and found {len(matches)} times at equal distance"
+        number = matches[0][1]
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     path.write_text("\n".join(lines))
@@ -112,6 +115,11 @@ def run_mutant(row, baseline, jobs):
     if baseline.get(row["test"]) is not True:
         return "not-run", f"test {row['test']} fails without the mutant"
     verdict, reason = judge(run_test(copy, row["test"], WORK / f"{row['id']}.log", jobs))
+
+    # Keep the failing logs beside the summary, drop the copy
+    for log in (copy / "build" / "tests").glob("*.log"):
+        if log.stem in reason.split(":")[0]:
+            shutil.copy(log, WORK / f"{row['id']}.{log.name}")
     shutil.rmtree(copy, ignore_errors=True)
     return verdict, reason
 
