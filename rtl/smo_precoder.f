@@ -41,6 +41,7 @@ rtl/smo_top.sv
 rtl/smo_cmac_chk.sv
 rtl/smo_demap_chk.sv
 rtl/smo_fifo_chk.sv
+rtl/smo_jobq_chk.sv
 rtl/smo_ldl_chk.sv
 rtl/smo_rd_dma_chk.sv
 rtl/smo_seq_chk.sv
