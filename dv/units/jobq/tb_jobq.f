@@ -1,0 +1,13 @@
+rtl/smo_pkg.sv
+rtl/smo_jobq_pkg.sv
+-f rtl/macros/macros.f
+rtl/smo_ram_1r1w.sv
+rtl/smo_jobq_regs.sv
+rtl/smo_jobq_val.sv
+rtl/smo_jobq_gen.sv
+rtl/smo_jobq_cpl.sv
+rtl/smo_jobq.sv
+rtl/smo_jobq_chk.sv
+dv/units/jobq/smo_jobq_tb_pkg.sv
++incdir+dv/units/jobq
+dv/units/jobq/tb_jobq.sv

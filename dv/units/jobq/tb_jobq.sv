@@ -1,0 +1,1063 @@
+// Unit testbench of smo_jobq: register driver, rd_dma, ldl, sinr and wr_dma stand-ins, and a model
+`timescale 1ns / 1ps
+module tb_jobq;
+  import smo_pkg::*;
+  import smo_jobq_tb_pkg::*;
+
+  parameter bit PRECODER = 1'b0;
+
+  // Clock, reset and cycle count
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cyc = 0;
+  int errors = 0;
+  string test_name;
+  longint watchdog_limit = 400000;
+  initial
+    if ($value$plusargs("WATCHDOG=%d", watchdog_limit)) $display("watchdog %0d", watchdog_limit);
+
+  always #1 clk = !clk;
+
+  always @(posedge clk) begin
+    cyc <= cyc + 1;
+    if (cyc > watchdog_limit) begin
+      $display("TEST FAILED: watchdog at cycle %0d in test %s", cyc, test_name);
+      $finish;
+    end
+  end
+
+  function automatic void fail(input string message);
+    errors++;
+    $display("ERROR (cycle %0d): %s", cyc, message);
+    if (errors > 20) begin
+      $display("TEST FAILED: too many errors");
+      $finish;
+    end
+  endfunction
+
+  // DUT ports
+  logic                                     s_axil_awvalid = 0;
+  logic                                     s_axil_awready;
+  logic             [  SMO_AXIL_ADDR_W-1:0] s_axil_awaddr = 0;
+  logic             [                  2:0] s_axil_awprot = 0;
+  logic                                     s_axil_wvalid = 0;
+  logic                                     s_axil_wready;
+  logic             [  SMO_AXIL_DATA_W-1:0] s_axil_wdata = 0;
+  logic             [SMO_AXIL_DATA_W/8-1:0] s_axil_wstrb = 4'hF;
+  logic                                     s_axil_bvalid;
+  logic                                     s_axil_bready = 0;
+  logic             [                  1:0] s_axil_bresp;
+  logic                                     s_axil_arvalid = 0;
+  logic                                     s_axil_arready;
+  logic             [  SMO_AXIL_ADDR_W-1:0] s_axil_araddr = 0;
+  logic             [                  2:0] s_axil_arprot = 0;
+  logic                                     s_axil_rvalid;
+  logic                                     s_axil_rready = 0;
+  logic             [  SMO_AXIL_DATA_W-1:0] s_axil_rdata;
+  logic             [                  1:0] s_axil_rresp;
+  logic                                     irq;
+  logic                                     jobq_rd_ctl_req_valid;
+  logic                                     jobq_rd_ctl_req_ready = 0;
+  smo_rd_ctl_req_t                          jobq_rd_ctl_req;
+  logic                                     rd_jobq_ctl_beat_valid = 0;
+  logic                                     rd_jobq_ctl_beat_ready;
+  smo_rd_ctl_beat_t                         rd_jobq_ctl_beat = '0;
+  logic                                     jobq_rd_cmd_valid;
+  logic                                     jobq_rd_cmd_ready = 0;
+  smo_prb_cmd_t                             jobq_rd_cmd;
+  logic                                     rd_jobq_abort_valid = 0;
+  smo_slot_t                                rd_jobq_abort = 0;
+  logic                                     jobq_ldl_cfg_valid;
+  logic                                     jobq_ldl_cfg_ready = 0;
+  smo_job_cfg_t                             jobq_ldl_cfg;
+  logic                                     jobq_sinr_cfg_valid;
+  logic                                     jobq_sinr_cfg_ready = 0;
+  smo_rpt_cfg_t                             jobq_sinr_cfg;
+  logic                                     jobq_wr_cpl_valid;
+  logic                                     jobq_wr_cpl_ready = 0;
+  smo_cpl_wr_t                              jobq_wr_cpl;
+  logic                                     wr_jobq_cpl_resp_valid = 0;
+  logic                                     wr_jobq_cpl_resp = 0;
+  logic                                     wr_jobq_done_valid = 0;
+  smo_job_done_t                            wr_jobq_done = '0;
+  logic                                     seq_jobq_array_busy = 0;
+
+  smo_jobq #(
+      .PRECODER(PRECODER)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .irq(irq),
+      .jobq_rd_ctl_req_valid(jobq_rd_ctl_req_valid),
+      .jobq_rd_ctl_req_ready(jobq_rd_ctl_req_ready),
+      .jobq_rd_ctl_req(jobq_rd_ctl_req),
+      .rd_jobq_ctl_beat_valid(rd_jobq_ctl_beat_valid),
+      .rd_jobq_ctl_beat_ready(rd_jobq_ctl_beat_ready),
+      .rd_jobq_ctl_beat(rd_jobq_ctl_beat),
+      .jobq_rd_cmd_valid(jobq_rd_cmd_valid),
+      .jobq_rd_cmd_ready(jobq_rd_cmd_ready),
+      .jobq_rd_cmd(jobq_rd_cmd),
+      .rd_jobq_abort_valid(rd_jobq_abort_valid),
+      .rd_jobq_abort(rd_jobq_abort),
+      .jobq_ldl_cfg_valid(jobq_ldl_cfg_valid),
+      .jobq_ldl_cfg_ready(jobq_ldl_cfg_ready),
+      .jobq_ldl_cfg(jobq_ldl_cfg),
+      .jobq_sinr_cfg_valid(jobq_sinr_cfg_valid),
+      .jobq_sinr_cfg_ready(jobq_sinr_cfg_ready),
+      .jobq_sinr_cfg(jobq_sinr_cfg),
+      .jobq_wr_cpl_valid(jobq_wr_cpl_valid),
+      .jobq_wr_cpl_ready(jobq_wr_cpl_ready),
+      .jobq_wr_cpl(jobq_wr_cpl),
+      .wr_jobq_cpl_resp_valid(wr_jobq_cpl_resp_valid),
+      .wr_jobq_cpl_resp(wr_jobq_cpl_resp),
+      .wr_jobq_done_valid(wr_jobq_done_valid),
+      .wr_jobq_done(wr_jobq_done),
+      .seq_jobq_array_busy(seq_jobq_array_busy)
+  );
+
+  // Memory model: 64-byte beats, unwritten beats read as zero
+  logic [511:0] mem[longint];
+  bit read_error_at[longint];
+  bit gen_error_at[longint];
+
+  function automatic void mem_write(input longint addr, input longint value, input int bytes);
+    for (int b = 0; b < bytes; b++) begin
+      longint a;
+      logic [511:0] beat;
+      a = addr + b;
+      beat = mem.exists(a >> 6) ? mem[a>>6] : '0;
+      beat[(a&63)*8+:8] = 8'(value >> (8 * b));
+      mem[a>>6] = beat;
+    end
+  endfunction
+
+  function automatic logic [511:0] mem_beat(input longint addr);
+    return mem.exists(addr >> 6) ? mem[addr>>6] : '0;
+  endfunction
+
+  // Stand-in behaviour knobs
+  int ready_pct = 70;
+  int beat_gap_pct = 30;
+  int lat_min = 2;
+  int lat_max = 40;
+  int done_min = 5;
+  int done_max = 200;
+  int resp_min = 2;
+  int resp_max = 60;
+
+  // Software view
+  longint desc_base;
+  longint cpl_base;
+  int desc_size;
+  int cpl_size;
+  int sw_tail;
+  int sw_cpl_head;
+  int exp_cpl_tail;
+  job_c ring_jobs[$];
+  job_c fetch_queue[$];
+  job_c cpl_queue[$];
+  job_c slot_job[2];
+  int completed;
+  bit fatal_seen;
+  bit auto_cpl_head = 1;
+  int next_job_id = 1;
+
+  // Model: validation outcome and expected commands, from the specification
+  function automatic bit beat_bad(input longint addr);
+    return read_error_at.exists(addr >> 6);
+  endfunction
+
+  function automatic int qm_of(job_c j, int u, int v);
+    return j.u_qm[u][v];
+  endfunction
+
+  function automatic void model(job_c j);
+    int step_rules[$];
+    bit step_error;
+    int total;
+    bit unsupported;
+    int unsupported_detail;
+    j.exp_details.delete();
+    j.exp_cmds.delete();
+    foreach (j.exp_reads[k]) j.exp_reads[k] = 0;
+    j.exp_datapath = 0;
+    j.report_count = 0;
+    j.exp_reads[SMO_RD_DESC] = 1;
+    // Descriptor
+    if (beat_bad(desc_base + 64 * (j.desc_index & ((1 << desc_size) - 1)))) begin
+      j.exp_status = SMO_ST_FETCH_ERROR;
+      return;
+    end
+    if (j.n_groups == 0 || j.n_groups > 64) step_rules.push_back(1);
+    if (j.n_ues == 0 || j.n_ues > 32) step_rules.push_back(2);
+    if (j.ssor && j.omega == 0) step_rules.push_back(14);
+    if (j.ssor && (j.sweeps == 0 || j.sweeps > 4)) step_rules.push_back(15);
+    if ((j.symbol_mask & 16'h3FFF) == 0) step_rules.push_back(16);
+    if (j.job_type >= 2) step_rules.push_back(17);
+    if (step_rules.size() != 0) begin
+      j.exp_status  = SMO_ST_DESC_ERROR;
+      j.exp_details = step_rules;
+      return;
+    end
+    unsupported = 0;
+    if (j.job_type == 1 && !PRECODER) begin
+      unsupported = 1;
+      unsupported_detail = 1;
+    end else if (j.ssor) begin
+      unsupported = 1;
+      unsupported_detail = 2;
+    end
+    if (unsupported) begin
+      j.exp_status = SMO_ST_UNSUPPORTED;
+      j.exp_details.push_back(unsupported_detail);
+      return;
+    end
+    // UE table: errored beats are left out
+    j.exp_reads[SMO_RD_UE] = 1;
+    step_error = 0;
+    total = 0;
+    for (int b = 0; b < (j.n_ues + 3) / 4; b++) begin
+      if (beat_bad(j.ue_base + 64 * b)) begin
+        step_error = 1;
+        continue;
+      end
+      for (int u = 4 * b; u < 4 * b + 4 && u < j.n_ues; u++) begin
+        if (j.u_layers[u] == 0 || j.u_layers[u] > 8) step_rules.push_back(10);
+        for (int v = 0; v < j.u_layers[u] && v < 8; v++) begin
+          int q;
+          q = j.u_qm[u][v];
+          if (q != 2 && q != 4 && q != 6 && q != 8) step_rules.push_back(11);
+        end
+        total += j.u_layers[u];
+      end
+      if (total > 64) step_rules.push_back(13);
+    end
+    if (step_rules.size() != 0) begin
+      j.exp_status  = SMO_ST_DESC_ERROR;
+      j.exp_details = step_rules;
+      return;
+    end
+    if (step_error) begin
+      j.exp_status = SMO_ST_FETCH_ERROR;
+      return;
+    end
+    // Group table
+    j.exp_reads[SMO_RD_GROUP_VAL] = 1;
+    begin
+      int prev_end;
+      int prb_sum  [MAX_UES];
+      prev_end = 0;
+      foreach (prb_sum[u]) prb_sum[u] = 0;
+      for (int b = 0; b < (j.n_groups + 3) / 4; b++) begin
+        if (beat_bad(j.group_base + 64 * b)) begin
+          step_error = 1;
+          continue;
+        end
+        for (int g = 4 * b; g < 4 * b + 4 && g < j.n_groups; g++) begin
+          int layer_sum;
+          if (j.g_count[g] == 0) step_rules.push_back(3);
+          if (j.g_nue[g] == 0 || j.g_nue[g] > 8) step_rules.push_back(4);
+          if (j.g_first[g] < prev_end) step_rules.push_back(5);
+          if (j.g_first[g] + j.g_count[g] > 273) step_rules.push_back(6);
+          layer_sum = 0;
+          for (int e = 0; e < j.g_nue[g] && e < 8; e++) begin
+            if (j.g_ue[g][e] >= j.n_ues) step_rules.push_back(7);
+            else begin
+              layer_sum += j.u_layers[j.g_ue[g][e]];
+              prb_sum[j.g_ue[g][e]] += j.g_count[g];
+            end
+            for (int o = 0; o < e; o++) if (j.g_ue[g][o] == j.g_ue[g][e]) step_rules.push_back(8);
+          end
+          if (layer_sum > 8) step_rules.push_back(9);
+          prev_end = j.g_first[g] + j.g_count[g];
+        end
+      end
+      if (step_rules.size() != 0) begin
+        j.exp_status  = SMO_ST_DESC_ERROR;
+        j.exp_details = step_rules;
+        return;
+      end
+      if (step_error) begin
+        j.exp_status = SMO_ST_FETCH_ERROR;
+        return;
+      end
+      for (int u = 0; u < j.n_ues; u++) begin
+        if (j.u_prb_total[u] != prb_sum[u]) step_rules.push_back(12);
+      end
+      if (step_rules.size() != 0) begin
+        j.exp_status  = SMO_ST_DESC_ERROR;
+        j.exp_details = step_rules;
+        return;
+      end
+    end
+    // Noise table
+    if (j.job_type == 0) begin
+      j.exp_reads[SMO_RD_NOISE] = 1;
+      if (beat_bad(j.noise_base) || beat_bad(j.noise_base + 64)) begin
+        j.exp_status = SMO_ST_READ_ERROR;
+        return;
+      end
+    end
+    // Datapath
+    j.exp_datapath = 1;
+    j.exp_reads[SMO_RD_GROUP_GEN] = 1;
+    j.report_count = total;
+    j.exp_status = SMO_ST_OK;
+    if (j.write_error) j.exp_status = SMO_ST_WRITE_ERROR;
+    begin
+      int report_base[MAX_UES];
+      int prbs_done  [MAX_UES];
+      int rb;
+      int cmd_total;
+      int cmd_index;
+      rb = 0;
+      for (int u = 0; u < j.n_ues; u++) begin
+        report_base[u] = rb;
+        rb += j.u_layers[u];
+        prbs_done[u] = 0;
+      end
+      cmd_total = 0;
+      for (int g = 0; g < j.n_groups; g++) cmd_total += j.g_count[g];
+      cmd_index = 0;
+      for (int g = 0; g < j.n_groups; g++) begin
+        for (int p = j.g_first[g]; p < j.g_first[g] + j.g_count[g]; p++) begin
+          smo_prb_cmd_t c;
+          int layer;
+          c = '0;
+          c.slot = 0;
+          c.eoj_status = SMO_ST_OK;
+          c.job_first = cmd_index == 0;
+          c.job_last = cmd_index == cmd_total - 1;
+          c.prb = SMO_PRB_W'(p);
+          c.port_mask = j.port_mask;
+          c.symbol_mask = 14'(j.symbol_mask);
+          c.chan_addr = SMO_AXI_ADDR_W'((j.chan_base & 64'hFFFF_FFFF_FFC0) + 1024 * p);
+          c.iq_addr = SMO_AXI_ADDR_W'((j.iq_base & 64'hFFFF_FFFF_FFC0) + 1536 * p);
+          c.iq_stride = j.iq_stride & 32'hFFFF_FFC0;
+          layer = 0;
+          for (int e = 0; e < j.g_nue[g]; e++) begin
+            int u;
+            int bpr;
+            int byte_offset;
+            u   = j.g_ue[g][e];
+            bpr = 0;
+            for (int v = 0; v < j.u_layers[u]; v++) bpr += j.u_qm[u][v];
+            c.ue[e].valid = 1'b1;
+            c.ue[e].run_addr = SMO_AXI_ADDR_W'((j.u_llr[u] & 64'hFFFF_FFFF_FFC0) +
+                longint'(12 * prbs_done[u]) * bpr);
+            c.ue[e].sym_stride = 18'(12 * j.u_prb_total[u] * bpr);
+            c.ue[e].bytes_per_re = 7'(bpr);
+            byte_offset = 0;
+            for (int v = 0; v < j.u_layers[u]; v++) begin
+              c.layer[layer].ue_slot = 3'(e);
+              c.layer[layer].mod = smo_mod_e'(j.u_qm[u][v] / 2 - 1);
+              c.layer[layer].report_idx = SMO_REPORT_W'(report_base[u] + v);
+              c.layer[layer].byte_offset = 6'(byte_offset);
+              byte_offset += j.u_qm[u][v];
+              layer++;
+            end
+          end
+          c.n_layers = SMO_LAYER_CNT_W'(layer);
+          j.exp_cmds.push_back(c);
+          cmd_index++;
+          for (int e = 0; e < j.g_nue[g]; e++) prbs_done[j.g_ue[g][e]]++;
+        end
+      end
+    end
+    // A read error on the re-read group table
+    for (int b = 0; b < (j.n_groups + 3) / 4; b++) begin
+      if (beat_bad(j.group_base + 64 * b)) j.exp_status = SMO_ST_FETCH_ERROR;
+    end
+  endfunction
+
+  // Writing a job into memory
+  function automatic void store_job(job_c j, int ring_index);
+    longint d;
+    d = desc_base + 64 * ring_index;
+    mem_write(d + 8'h00, j.iq_base, 8);
+    mem_write(d + 8'h08, j.chan_base, 8);
+    mem_write(d + 8'h10, (j.job_type == 1) ? 64'h0000_000A_3F00_0000 : j.noise_base, 8);
+    mem_write(d + 8'h18, j.group_base, 8);
+    mem_write(d + 8'h20, j.ue_base, 8);
+    mem_write(d + 8'h28, j.report_base, 8);
+    mem_write(d + 8'h30, j.iq_stride, 4);
+    mem_write(d + 8'h34, j.port_mask, 4);
+    mem_write(d + 8'h38, j.symbol_mask, 2);
+    mem_write(d + 8'h3A, j.n_groups, 1);
+    mem_write(d + 8'h3B, j.n_ues, 1);
+    mem_write(d + 8'h3C,
+              (j.job_type & 3) | (j.ssor << 2) | ((j.sweeps & 7) << 4) | 8'h88 * $urandom_range(0, 1
+              ), 1);
+    mem_write(d + 8'h3D, j.omega, 1);
+    mem_write(d + 8'h3E, j.llr_scale, 2);
+    for (int g = 0; g < MAX_GROUPS; g++) begin
+      longint a;
+      a = j.group_base + 16 * g;
+      mem_write(a, j.g_first[g], 2);
+      mem_write(a + 2, j.g_count[g], 2);
+      mem_write(a + 4, j.g_nue[g], 1);
+      mem_write(a + 5, $urandom, 3);
+      for (int e = 0; e < 8; e++) mem_write(a + 8 + e, j.g_ue[g][e], 1);
+    end
+    for (int u = 0; u < MAX_UES; u++) begin
+      longint a;
+      longint qm;
+      a  = j.ue_base + 16 * u;
+      qm = 0;
+      for (int v = 0; v < 8; v++) qm |= longint'(j.u_qm[u][v] & 15) << (4 * v);
+      mem_write(a, j.u_llr[u], 8);
+      mem_write(a + 8, j.u_prb_total[u], 2);
+      mem_write(a + 10, j.u_layers[u], 1);
+      mem_write(a + 11, $urandom, 1);
+      mem_write(a + 12, qm, 4);
+    end
+    for (int p = 0; p < 32; p++) mem_write(j.noise_base + 4 * p, j.noise[p], 4);
+  endfunction
+
+  // AXI4-Lite driver
+  task automatic reg_write(input int addr, input int unsigned data, input int exp_resp = 0);
+    fork
+      begin
+        repeat ($urandom_range(0, 2)) @(posedge clk);
+        s_axil_awvalid <= 1'b1;
+        s_axil_awaddr  <= 12'(addr);
+        do @(posedge clk); while (!s_axil_awready);
+        s_axil_awvalid <= 1'b0;
+      end
+      begin
+        repeat ($urandom_range(0, 2)) @(posedge clk);
+        s_axil_wvalid <= 1'b1;
+        s_axil_wdata  <= data;
+        do @(posedge clk); while (!s_axil_wready);
+        s_axil_wvalid <= 1'b0;
+      end
+    join
+    s_axil_bready <= 1'b1;
+    do @(posedge clk); while (!s_axil_bvalid);
+    if (s_axil_bresp != 2'(exp_resp))
+      fail($sformatf("write 0x%03x: bresp %0d, expected %0d", addr, s_axil_bresp, exp_resp));
+    s_axil_bready <= 1'b0;
+  endtask
+
+  task automatic reg_read(input int addr, output int unsigned data, input int exp_resp = 0);
+    s_axil_arvalid <= 1'b1;
+    s_axil_araddr  <= 12'(addr);
+    do @(posedge clk); while (!s_axil_arready);
+    s_axil_arvalid <= 1'b0;
+    s_axil_rready  <= 1'b1;
+    do @(posedge clk); while (!s_axil_rvalid);
+    data = s_axil_rdata;
+    if (s_axil_rresp != 2'(exp_resp))
+      fail($sformatf("read 0x%03x: rresp %0d, expected %0d", addr, s_axil_rresp, exp_resp));
+    s_axil_rready <= 1'b0;
+  endtask
+
+  task automatic reg_expect(input int addr, input int unsigned value,
+                            input int unsigned mask = 32'hFFFF_FFFF);
+    int unsigned data;
+    reg_read(addr, data);
+    if ((data & mask) != (value & mask))
+      fail($sformatf("register 0x%03x reads 0x%08x, expected 0x%08x", addr, data, value));
+  endtask
+
+  // rd_dma stand-in: control beats in request order after a random delay
+  typedef struct {
+    smo_rd_ctl_beat_t beat;
+    longint due;
+  } beat_entry_t;
+  beat_entry_t beats[$];
+  longint last_due;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats.delete();
+      last_due = 0;
+      rd_jobq_ctl_beat_valid <= 1'b0;
+      jobq_rd_ctl_req_ready  <= 1'b0;
+    end else begin
+      if (rd_jobq_ctl_beat_valid && !rd_jobq_ctl_beat_ready)
+        fail("control beat presented while jobq is not ready");
+      if (rd_jobq_ctl_beat_valid) void'(beats.pop_front());
+      if (jobq_rd_ctl_req_valid && jobq_rd_ctl_req_ready) begin
+        smo_rd_ctl_req_t r;
+        job_c j;
+        longint due;
+        r = jobq_rd_ctl_req;
+        if (r.kind == SMO_RD_DESC) begin
+          if (fetch_queue.size() == 0) fail("descriptor fetched with no descriptor pending");
+          else begin
+            j = fetch_queue.pop_front();
+            if (r.addr != SMO_AXI_ADDR_W'(desc_base + 64 * (j.desc_index & ((1 << desc_size) - 1))))
+              fail($sformatf("descriptor read at 0x%012x, expected index %0d", r.addr, j.desc_index
+                   ));
+            if (slot_job[r.slot] != null) fail($sformatf("slot %0d taken while held", r.slot));
+            slot_job[r.slot] = j;
+            j.t_desc = cyc;
+            if (r.beats_m1 != 0) fail("descriptor read longer than one beat");
+          end
+        end
+        j = slot_job[r.slot];
+        if (j == null) fail($sformatf("control read kind %0d for empty slot %0d", r.kind, r.slot));
+        else begin
+          j.reads_seen[r.kind] = 1;
+          if (!j.exp_reads[r.kind])
+            fail($sformatf("job %0d: unexpected control read kind %0d", j.id, r.kind));
+          case (r.kind)
+            SMO_RD_UE:
+            if (r.addr != SMO_AXI_ADDR_W'(j.ue_base) || r.beats_m1 != 5'((j.n_ues - 1) / 4))
+              fail($sformatf("job %0d: UE read addr 0x%012x beats %0d", j.id, r.addr, r.beats_m1 + 1
+                   ));
+            SMO_RD_GROUP_VAL:
+            if (r.addr != SMO_AXI_ADDR_W'(j.group_base) || r.beats_m1 != 5'((j.n_groups - 1) / 4))
+              fail($sformatf(
+                   "job %0d: group read addr 0x%012x beats %0d", j.id, r.addr, r.beats_m1 + 1));
+            SMO_RD_NOISE:
+            if (r.addr != SMO_AXI_ADDR_W'(j.noise_base) || r.beats_m1 != 5'd1)
+              fail($sformatf(
+                   "job %0d: noise read addr 0x%012x beats %0d", j.id, r.addr, r.beats_m1 + 1));
+            SMO_RD_GROUP_GEN:
+            if (r.beats_m1 != 0 || r.addr < SMO_AXI_ADDR_W'(j.group_base) ||
+                r.addr >= SMO_AXI_ADDR_W'(j.group_base + 64 * ((j.n_groups + 3) / 4)) || r.addr[5:0] != 0)
+              fail($sformatf("job %0d: group re-read at 0x%012x", j.id, r.addr));
+            default: ;
+          endcase
+        end
+        due = cyc + $urandom_range(lat_min, lat_max);
+        if (due < last_due) due = last_due;
+        last_due = due;
+        for (int b = 0; b <= r.beats_m1; b++) begin
+          beat_entry_t e;
+          longint a;
+          a = longint'(r.addr) + 64 * b;
+          e.beat = '0;
+          e.beat.slot = r.slot;
+          e.beat.kind = r.kind;
+          e.beat.last = b == r.beats_m1;
+          e.beat.err = read_error_at.exists(a >> 6) ||
+              (r.kind == SMO_RD_GROUP_GEN && gen_error_at.exists(a >> 6));
+          e.beat.data = e.beat.err ? {16{$urandom}} : mem_beat(a);
+          e.due = due;
+          beats.push_back(e);
+        end
+      end
+      jobq_rd_ctl_req_ready <= $urandom_range(0, 99) < ready_pct;
+      if (beats.size() != 0 && $urandom_range(0, 99) >= beat_gap_pct) begin
+        beat_entry_t e;
+        e = beats[0];
+        if (e.due <= cyc) begin
+          rd_jobq_ctl_beat_valid <= 1'b1;
+          rd_jobq_ctl_beat <= e.beat;
+        end else begin
+          rd_jobq_ctl_beat_valid <= 1'b0;
+        end
+      end else begin
+        rd_jobq_ctl_beat_valid <= 1'b0;
+      end
+    end
+  end
+
+  // PRB commands, configurations and aborts
+  typedef struct {
+    smo_slot_t slot;
+    longint due;
+    smo_status_e status;
+    int llr_bytes;
+  } done_entry_t;
+  done_entry_t dones[$];
+  longint last_done_due;
+  int abort_pending_slot = -1;
+  longint abort_due;
+
+  function automatic void check_cmd(job_c j, smo_prb_cmd_t c);
+    smo_prb_cmd_t e;
+    if (j.eoj_seen) begin
+      fail($sformatf("job %0d: command after its end-of-job", j.id));
+      return;
+    end
+    if (!j.ldl_seen || !j.sinr_seen)
+      fail($sformatf("job %0d: command before both configurations", j.id));
+    if (c.eoj) begin
+      j.eoj_seen   = 1;
+      j.eoj_status = c.eoj_status;
+      if (!j.aborted && j.exp_status != SMO_ST_FETCH_ERROR && j.cmds_seen != j.exp_cmds.size())
+        fail($sformatf(
+             "job %0d: end-of-job after %0d of %0d commands", j.id, j.cmds_seen, j.exp_cmds.size()
+             ));
+      if (j.exp_status == SMO_ST_FETCH_ERROR && c.eoj_status != SMO_ST_FETCH_ERROR)
+        fail($sformatf("job %0d: end-of-job status %0d, expected FETCH_ERROR", j.id, c.eoj_status));
+      if (j.exp_status != SMO_ST_FETCH_ERROR && c.eoj_status != SMO_ST_OK)
+        fail($sformatf("job %0d: end-of-job status %0d, expected OK", j.id, c.eoj_status));
+      return;
+    end
+    if (j.cmds_seen >= j.exp_cmds.size()) begin
+      fail($sformatf("job %0d: more commands than PRBs", j.id));
+      return;
+    end
+    if (j.aborted) begin
+      j.cmds_after_abort++;
+      if (j.cmds_after_abort > 2)
+        fail($sformatf("job %0d: PRB commands go on after the abort", j.id));
+    end
+    e = j.exp_cmds[j.cmds_seen];
+    e.slot = c.slot;
+    if (c.slot != slot_of(j)) fail($sformatf("job %0d: command slot %0d", j.id, c.slot));
+    if (c !== e) begin
+      fail($sformatf(
+           "job %0d command %0d (PRB %0d) differs from the model", j.id, j.cmds_seen, e.prb));
+      if (c.prb != e.prb) $display("  prb %0d, expected %0d", c.prb, e.prb);
+      if (c.chan_addr != e.chan_addr)
+        $display("  chan_addr %x, expected %x", c.chan_addr, e.chan_addr);
+      if (c.iq_addr != e.iq_addr) $display("  iq_addr %x, expected %x", c.iq_addr, e.iq_addr);
+      if (c.n_layers != e.n_layers)
+        $display("  n_layers %0d, expected %0d", c.n_layers, e.n_layers);
+      if (c.layer != e.layer) $display("  layer %x, expected %x", c.layer, e.layer);
+      for (int u = 0; u < 8; u++)
+      if (c.ue[u] != e.ue[u]) $display("  ue %0d: %x, expected %x", u, c.ue[u], e.ue[u]);
+      if (c.job_first != e.job_first || c.job_last != e.job_last)
+        $display(
+            "  first/last %b%b expected %b%b", c.job_first, c.job_last, e.job_first, e.job_last
+        );
+      if (c.port_mask != e.port_mask || c.symbol_mask != e.symbol_mask || c.iq_stride != e.iq_stride)
+        $display("  masks or stride differ");
+    end
+    j.cmds_seen++;
+    cmds_checked++;
+  endfunction
+
+  function automatic int slot_of(job_c j);
+    for (int s = 0; s < 2; s++) if (slot_job[s] == j) return s;
+    return -1;
+  endfunction
+
+  // LLR placement: every byte of a UE's buffer written exactly once by the commands of a job
+  bit placement_check = 1;
+  int placement_bytes[longint];
+  job_c placement_job;
+
+  function automatic void placement_add(job_c j, smo_prb_cmd_t c);
+    int n_symbols;
+    n_symbols = 0;
+    for (int l = 0; l < 14; l++) if (c.symbol_mask[l]) n_symbols++;
+    for (int layer = 0; layer < c.n_layers; layer++) begin
+      int e;
+      int qm;
+      e  = c.layer[layer].ue_slot;
+      qm = 2 * (int'(c.layer[layer].mod) + 1);
+      for (int l = 0; l < n_symbols; l++) begin
+        for (int k = 0; k < 12; k++) begin
+          longint a;
+          a = longint'(c.ue[e].run_addr) + longint'(l) * c.ue[e].sym_stride + k * c.ue[e].bytes_per_re +
+              c.layer[layer].byte_offset;
+          for (int b = 0; b < qm; b++) begin
+            if (placement_bytes.exists(a + b))
+              fail($sformatf("job %0d: LLR byte 0x%012x written twice", j.id, a + b));
+            placement_bytes[a+b] = 1;
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void placement_finish(job_c j);
+    longint expected;
+    int n_symbols;
+    n_symbols = 0;
+    for (int l = 0; l < 14; l++) if (j.symbol_mask[l]) n_symbols++;
+    expected = 0;
+    for (int u = 0; u < j.n_ues; u++) begin
+      longint base;
+      longint size;
+      int bpr;
+      bpr = 0;
+      for (int v = 0; v < j.u_layers[u]; v++) bpr += j.u_qm[u][v];
+      base = j.u_llr[u] & 64'hFFFF_FFFF_FFC0;
+      size = longint'(n_symbols) * 12 * j.u_prb_total[u] * bpr;
+      expected += size;
+      foreach (placement_bytes[a]) begin
+        if (a >= base && a < base + size) placement_bytes[a] = 2;
+      end
+    end
+    foreach (placement_bytes[a]) begin
+      if (placement_bytes[a] != 2) begin
+        fail($sformatf("job %0d: LLR byte 0x%012x outside every UE buffer", j.id, a));
+        break;
+      end
+    end
+    if (placement_bytes.num() != expected)
+      fail($sformatf(
+           "job %0d: %0d LLR bytes placed, expected %0d", j.id, placement_bytes.num(), expected));
+    placement_bytes.delete();
+  endfunction
+
+  int cmd_ready_pct = 70;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dones.delete();
+      last_done_due = 0;
+      abort_pending_slot = -1;
+      jobq_rd_cmd_ready   <= 1'b0;
+      jobq_ldl_cfg_ready  <= 1'b0;
+      jobq_sinr_cfg_ready <= 1'b0;
+      rd_jobq_abort_valid <= 1'b0;
+      wr_jobq_done_valid  <= 1'b0;
+    end else begin
+      // Configurations
+      if (jobq_ldl_cfg_valid && jobq_ldl_cfg_ready) begin
+        job_c j;
+        j = slot_job[jobq_ldl_cfg.slot];
+        if (j == null || !j.exp_datapath) fail("ldl configuration for a job that has no datapath");
+        else begin
+          if (j.ldl_seen) fail($sformatf("job %0d: second ldl configuration", j.id));
+          j.ldl_seen = 1;
+          if (jobq_ldl_cfg.job_type != 2'(j.job_type) || jobq_ldl_cfg.llr_scale != 16'(j.llr_scale) ||
+              jobq_ldl_cfg.port_mask != j.port_mask || jobq_ldl_cfg.ssor != 1'(j.ssor))
+            fail($sformatf("job %0d: ldl configuration fields differ", j.id));
+          for (int p = 0; p < 32; p++) begin
+            if (j.job_type == 0 && jobq_ldl_cfg.noise_var[p] != j.noise[p])
+              fail($sformatf(
+                   "job %0d: noise of port %0d is 0x%08x, expected 0x%08x",
+                   j.id,
+                   p,
+                   jobq_ldl_cfg.noise_var[p],
+                   j.noise[p]
+                   ));
+          end
+        end
+      end
+      if (jobq_sinr_cfg_valid && jobq_sinr_cfg_ready) begin
+        job_c j;
+        j = slot_job[jobq_sinr_cfg.slot];
+        if (j == null || !j.exp_datapath) fail("sinr configuration for a job that has no datapath");
+        else begin
+          int r;
+          if (j.sinr_seen) fail($sformatf("job %0d: second sinr configuration", j.id));
+          j.sinr_seen = 1;
+          if (jobq_sinr_cfg.report_base != SMO_AXI_ADDR_W'(j.report_base & 64'hFFFF_FFFF_FFC0) ||
+              jobq_sinr_cfg.report_count != 7'(j.report_count))
+            fail($sformatf(
+                 "job %0d: sinr base or count differ (count %0d, expected %0d)",
+                 j.id,
+                 jobq_sinr_cfg.report_count,
+                 j.report_count
+                 ));
+          r = 0;
+          for (int u = 0; u < j.n_ues; u++) begin
+            for (int v = 0; v < j.u_layers[u]; v++) begin
+              if (jobq_sinr_cfg.report_mod[r] != smo_mod_e'(j.u_qm[u][v] / 2 - 1))
+                fail($sformatf("job %0d: report %0d modulation differs", j.id, r));
+              r++;
+            end
+          end
+        end
+      end
+      // PRB commands
+      if (jobq_rd_cmd_valid && jobq_rd_cmd_ready) begin
+        job_c j;
+        j = slot_job[jobq_rd_cmd.slot];
+        if (j == null || !j.exp_datapath) fail("PRB command for a job that has no datapath");
+        else begin
+          check_cmd(j, jobq_rd_cmd);
+          if (!jobq_rd_cmd.eoj && placement_check) placement_add(j, jobq_rd_cmd);
+          if (jobq_rd_cmd.eoj) begin
+            done_entry_t d;
+            smo_status_e s;
+            if (placement_check && !j.aborted && j.exp_status != SMO_ST_FETCH_ERROR)
+              placement_finish(j);
+            else placement_bytes.delete();
+            // rd_dma upgrades a job with a data read error, wr_dma adds write errors
+            s = smo_status_e'(jobq_rd_cmd.eoj_status);
+            if (s == SMO_ST_OK && j.aborted) s = SMO_ST_READ_ERROR;
+            if (s == SMO_ST_OK && j.write_error) s = SMO_ST_WRITE_ERROR;
+            j.exp_status = (jobq_rd_cmd.eoj_status == SMO_ST_FETCH_ERROR) ? SMO_ST_FETCH_ERROR : s;
+            d.slot = jobq_rd_cmd.slot;
+            d.due = cyc + $urandom_range(done_min, done_max);
+            if (d.due <= last_done_due) d.due = last_done_due + 1;
+            last_done_due = d.due;
+            d.status = s;
+            d.llr_bytes = j.llr_bytes;
+            dones.push_back(d);
+          end else if (j.abort_after >= 0 && j.cmds_seen == j.abort_after + 1 && abort_pending_slot < 0) begin
+            abort_pending_slot = jobq_rd_cmd.slot;
+            abort_due = cyc + $urandom_range(0, 20);
+          end
+        end
+      end
+      jobq_rd_cmd_ready   <= $urandom_range(0, 99) < cmd_ready_pct;
+      jobq_ldl_cfg_ready  <= $urandom_range(0, 99) < ready_pct;
+      jobq_sinr_cfg_ready <= $urandom_range(0, 99) < ready_pct;
+      // Abort pulse; commands issued after it are flagged from the cycle after
+      rd_jobq_abort_valid <= 1'b0;
+      if (abort_pending_slot >= 0 && cyc >= abort_due) begin
+        job_c j;
+        j = slot_job[abort_pending_slot];
+        rd_jobq_abort_valid <= 1'b1;
+        rd_jobq_abort <= smo_slot_t'(abort_pending_slot);
+        if (j != null && !j.eoj_seen) j.aborted = 1;
+        abort_pending_slot = -1;
+      end
+      // Done pulses
+      wr_jobq_done_valid <= 1'b0;
+      if (dones.size() != 0 && dones[0].due <= cyc) begin
+        done_entry_t d;
+        job_c j;
+        d = dones.pop_front();
+        wr_jobq_done_valid <= 1'b1;
+        wr_jobq_done.slot <= d.slot;
+        wr_jobq_done.status <= d.status;
+        wr_jobq_done.llr_bytes <= d.llr_bytes;
+        j = slot_job[d.slot];
+        if (j != null) j.done_sent = 1;
+      end
+    end
+  end
+
+  // wr_dma stand-in for completion entries
+  typedef struct {
+    longint due;
+    bit err;
+    job_c job;
+  } resp_entry_t;
+  resp_entry_t resps[$];
+  longint cpl_first_valid;
+  bit cpl_waiting;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resps.delete();
+      cpl_waiting = 0;
+      jobq_wr_cpl_ready <= 1'b0;
+      wr_jobq_cpl_resp_valid <= 1'b0;
+    end else begin
+      if (jobq_wr_cpl_valid && !cpl_waiting) begin
+        cpl_waiting = 1;
+        cpl_first_valid = cyc;
+      end
+      if (jobq_wr_cpl_valid && jobq_wr_cpl_ready) begin
+        job_c j;
+        smo_cpl_t entry;
+        cpl_waiting = 0;
+        entry = jobq_wr_cpl.entry;
+        if (fatal_seen) fail("completion entry written after the block halted");
+        if (cpl_queue.size() == 0) fail("completion entry with no job expected");
+        else begin
+          j = cpl_queue.pop_front();
+          check_completion(j, entry, jobq_wr_cpl.addr);
+          begin
+            resp_entry_t r;
+            r.due = cyc + $urandom_range(resp_min, resp_max);
+            r.err = j.cpl_error;
+            r.job = j;
+            resps.push_back(r);
+          end
+        end
+      end
+      jobq_wr_cpl_ready <= $urandom_range(0, 99) < ready_pct;
+      wr_jobq_cpl_resp_valid <= 1'b0;
+      if (resps.size() != 0 && resps[0].due <= cyc) begin
+        resp_entry_t r;
+        r = resps.pop_front();
+        wr_jobq_cpl_resp_valid <= 1'b1;
+        wr_jobq_cpl_resp <= r.err;
+        if (slot_of(r.job) >= 0) slot_job[slot_of(r.job)] = null;
+        if (r.err) fatal_seen = 1;
+        else begin
+          exp_cpl_tail = (exp_cpl_tail + 1) & ((2 << cpl_size) - 1);
+          completed++;
+        end
+      end
+    end
+  end
+
+  int entries_checked = 0;
+  int entries_ok = 0;
+  int cmds_checked = 0;
+
+  function automatic void check_completion(job_c j, smo_cpl_t entry, smo_addr_t addr);
+    bit detail_ok;
+    longint exp_addr;
+    int exp_index;
+    exp_addr = cpl_base + 64 * (exp_cpl_tail & ((1 << cpl_size) - 1));
+    if (addr != SMO_AXI_ADDR_W'(exp_addr))
+      fail($sformatf("job %0d: completion at 0x%012x, expected 0x%012x", j.id, addr, exp_addr));
+    if (entry.status != smo_status_e'(j.exp_status))
+      fail($sformatf("job %0d: status %0d, expected %0d", j.id, entry.status, j.exp_status));
+    detail_ok = (j.exp_details.size() == 0) ? (entry.detail == 0) : 0;
+    foreach (j.exp_details[k]) if (entry.detail == 8'(j.exp_details[k])) detail_ok = 1;
+    if (!detail_ok)
+      fail($sformatf("job %0d: detail %0d, expected one of %p", j.id, entry.detail, j.exp_details));
+    exp_index = (((j.desc_index >> desc_size) & 1) << 12) | (j.desc_index & ((1 << desc_size) - 1));
+    if (entry.desc_index != 16'(exp_index))
+      fail($sformatf(
+           "job %0d: desc_index 0x%04x, expected 0x%04x", j.id, entry.desc_index, exp_index));
+    if (entry.cycles != 32'(cpl_first_valid - j.t_desc))
+      fail($sformatf(
+           "job %0d: cycles %0d, expected %0d", j.id, entry.cycles, cpl_first_valid - j.t_desc));
+    if (entry.llr_bytes != (j.exp_datapath ? 32'(j.llr_bytes) : 32'd0))
+      fail($sformatf("job %0d: llr_bytes %0d", j.id, entry.llr_bytes));
+    if (entry.report_count != (j.exp_datapath ? 32'(j.report_count) : 32'd0))
+      fail($sformatf(
+           "job %0d: report_count %0d, expected %0d", j.id, entry.report_count, j.report_count));
+    if (entry.reserved != '0) fail($sformatf("job %0d: reserved bytes not zero", j.id));
+    entries_checked++;
+    if (entry.status == SMO_ST_OK) entries_ok++;
+    if (j.exp_datapath && !j.done_sent)
+      fail($sformatf("job %0d: completed before its datapath reported done", j.id));
+    if (j.exp_datapath && (!j.eoj_seen || !j.ldl_seen || !j.sinr_seen))
+      fail($sformatf("job %0d: completed without its configurations and end-of-job", j.id));
+    if (!j.exp_datapath && (j.cmds_seen != 0 || j.eoj_seen || j.ldl_seen || j.sinr_seen))
+      fail($sformatf("job %0d: a failed job reached the datapath", j.id));
+    for (int k = 0; k < 8; k++) begin
+      if (j.exp_reads[k] && !j.reads_seen[k] && k != SMO_RD_GROUP_GEN)
+        fail($sformatf("job %0d: control read kind %0d missing", j.id, k));
+    end
+  endfunction
+
+  // Software actions
+  task automatic setup_rings(input int dsize, input int csize);
+    desc_size = dsize;
+    cpl_size  = csize;
+    desc_base = 64'h0000_0500_0000_1000;
+    cpl_base  = 64'h0000_0600_0000_2000;
+    reg_write(SMO_REG_CTRL, 0);
+    reg_write(SMO_REG_DESC_BASE_LO, 32'(desc_base));
+    reg_write(SMO_REG_DESC_BASE_HI, 32'(desc_base >> 32));
+    reg_write(SMO_REG_DESC_SIZE, dsize);
+    reg_write(SMO_REG_CPL_BASE_LO, 32'(cpl_base));
+    reg_write(SMO_REG_CPL_BASE_HI, 32'(cpl_base >> 32));
+    reg_write(SMO_REG_CPL_SIZE, csize);
+    reg_write(SMO_REG_IRQ_ENABLE, 32'hF);
+    sw_tail = 0;
+    sw_cpl_head = 0;
+    exp_cpl_tail = 0;
+    reg_write(SMO_REG_CTRL, 1);
+  endtask
+
+  // Put a job in the ring (no doorbell)
+  function automatic void post_job(job_c j);
+    j.desc_index = sw_tail;
+    store_job(j, sw_tail & ((1 << desc_size) - 1));
+    model(j);
+    sw_tail = (sw_tail + 1) & ((2 << desc_size) - 1);
+    ring_jobs.push_back(j);
+    fetch_queue.push_back(j);
+    cpl_queue.push_back(j);
+  endfunction
+
+  task automatic doorbell();
+    reg_write(SMO_REG_DESC_TAIL,
+              ((sw_tail >> desc_size) << 16) | (sw_tail & ((1 << desc_size) - 1)));
+  endtask
+
+  // Wait until the ring has room for one more descriptor
+  task automatic wait_ring_space();
+    int unsigned value;
+    int head;
+    forever begin
+      reg_read(SMO_REG_DESC_HEAD, value);
+      head = (((value >> 16) & 1) << desc_size) | (value & 12'hFFF);
+      if (((sw_tail - head) & ((2 << desc_size) - 1)) < (1 << desc_size)) break;
+      doorbell();
+      repeat (20) @(posedge clk);
+      consume_cpl();
+    end
+  endtask
+
+  // Software reads every completion entry written so far
+  task automatic consume_cpl();
+    int unsigned value;
+    if (auto_cpl_head) begin
+      int head;
+      reg_read(SMO_REG_CPL_TAIL, value);
+      head = ((value >> 16) & 1) << cpl_size | (value & 12'hFFF);
+      if (head != sw_cpl_head) begin
+        sw_cpl_head = head;
+        reg_write(SMO_REG_CPL_HEAD, value);
+      end
+    end
+  endtask
+
+  // Software consumes completions and frees ring space
+  task automatic service(input longint max_cycles, input int target);
+    longint stop;
+    stop = cyc + max_cycles;
+    while (completed < target && !fatal_seen && cyc < stop) begin
+      int unsigned value;
+      repeat (20) @(posedge clk);
+      consume_cpl();
+    end
+    if (completed < target && !fatal_seen)
+      fail($sformatf("only %0d of %0d jobs completed", completed, target));
+  endtask
+
+  task automatic wait_idle(input longint max_cycles);
+    int unsigned value;
+    longint stop;
+    stop = cyc + max_cycles;
+    do begin
+      repeat (10) @(posedge clk);
+      reg_read(SMO_REG_STATUS, value);
+    end while (!value[0] && cyc < stop);
+    if (!value[0]) fail("block not idle");
+  endtask
+
+  task automatic reset_block(input int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Forget everything the testbench expects, as after a reset of the block and its memory side
+  task automatic forget();
+    ring_jobs.delete();
+    fetch_queue.delete();
+    cpl_queue.delete();
+    slot_job[0] = null;
+    slot_job[1] = null;
+    completed   = 0;
+    fatal_seen  = 0;
+    read_error_at.delete();
+    placement_bytes.delete();
+  endtask
+
+  job_c j;
+
+  `include "tb_jobq_tests.svh"
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
+    $display("test %s", test_name);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    run_test(test_name);
+    repeat (20) @(posedge clk);
+    $display("%0d completions checked (%0d OK), %0d PRB commands checked", entries_checked,
+             entries_ok, cmds_checked);
+    if (entries_checked == 0 && test_name != "regs") fail("no completion entry was checked");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,182 @@
+// Assertions of smo_jobq, bound into every instance
+module smo_jobq_chk
+  import smo_pkg::*;
+  import smo_jobq_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  s_axil_bvalid,
+    input logic                                  s_axil_bready,
+    input logic            [                1:0] s_axil_bresp,
+    input logic                                  s_axil_rvalid,
+    input logic                                  s_axil_rready,
+    input logic            [SMO_AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic            [                1:0] s_axil_rresp,
+    input logic                                  jobq_rd_ctl_req_valid,
+    input logic                                  jobq_rd_ctl_req_ready,
+    input smo_rd_ctl_req_t                       jobq_rd_ctl_req,
+    input logic                                  rd_jobq_ctl_beat_valid,
+    input logic                                  rd_jobq_ctl_beat_ready,
+    input logic                                  jobq_rd_cmd_valid,
+    input logic                                  jobq_rd_cmd_ready,
+    input smo_prb_cmd_t                          jobq_rd_cmd,
+    input logic                                  jobq_ldl_cfg_valid,
+    input logic                                  jobq_ldl_cfg_ready,
+    input smo_job_cfg_t                          jobq_ldl_cfg,
+    input logic                                  jobq_sinr_cfg_valid,
+    input logic                                  jobq_sinr_cfg_ready,
+    input smo_rpt_cfg_t                          jobq_sinr_cfg,
+    input logic                                  jobq_wr_cpl_valid,
+    input logic                                  jobq_wr_cpl_ready,
+    input smo_cpl_wr_t                           jobq_wr_cpl,
+    input logic                                  wr_jobq_cpl_resp_valid,
+    input logic                                  wr_jobq_done_valid,
+    input smo_job_done_t                         wr_jobq_done,
+    input logic                                  regs_enable,
+    input logic                                  regs_halted,
+    input logic                                  regs_cpl_full,
+    input logic                                  val_fetch,
+    input smo_slot_t                             val_fetch_slot,
+    input logic            [      SMO_SLOTS-1:0] cpl_slot_held,
+    input smo_slot_t                             cpl_oldest_slot,
+    input logic                                  gen_start,
+    input smo_slot_t                             gen_start_slot,
+    input logic                                  gen_busy,
+    input logic                                  gen_beat_valid,
+    input logic            [                5:0] ctl_outstanding_q,
+    input logic                                  val_ue_wr_en,
+    input logic            [ JOBQ_UE_ADDR_W-1:0] val_ue_wr_addr,
+    input logic                                  gen_ue_rd_en,
+    input logic            [ JOBQ_UE_ADDR_W-1:0] gen_ue_rd_addr,
+    input logic                                  core_idle
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Handshakes: valid held and payload stable until taken
+  a_bvalid_held :
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  a_rvalid_held :
+  assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ) && $stable(
+      s_axil_rresp
+  ));
+  a_ctl_req_held :
+  assert property (jobq_rd_ctl_req_valid && !jobq_rd_ctl_req_ready |=> jobq_rd_ctl_req_valid && $stable(
+      jobq_rd_ctl_req
+  ));
+  a_cmd_held :
+  assert property (jobq_rd_cmd_valid && !jobq_rd_cmd_ready |=> jobq_rd_cmd_valid && $stable(
+      jobq_rd_cmd
+  ));
+  a_ldl_cfg_held :
+  assert property (jobq_ldl_cfg_valid && !jobq_ldl_cfg_ready |=> jobq_ldl_cfg_valid && $stable(
+      jobq_ldl_cfg
+  ));
+  a_sinr_cfg_held :
+  assert property (jobq_sinr_cfg_valid && !jobq_sinr_cfg_ready |=> jobq_sinr_cfg_valid && $stable(
+      jobq_sinr_cfg
+  ));
+  a_cpl_held :
+  assert property (jobq_wr_cpl_valid && !jobq_wr_cpl_ready |=> jobq_wr_cpl_valid && $stable(
+      jobq_wr_cpl
+  ));
+
+  // Control beats are taken the cycle they arrive, and every one was asked for
+  a_ctl_beat_taken :
+  assert property (rd_jobq_ctl_beat_valid |-> rd_jobq_ctl_beat_ready);
+  a_ctl_beat_expected :
+  assert property (rd_jobq_ctl_beat_valid |-> ctl_outstanding_q != '0);
+  a_gen_beat_owner :
+  assert property (gen_beat_valid |-> gen_busy);
+
+  // Control reads start on a beat
+  a_ctl_req_aligned :
+  assert property (jobq_rd_ctl_req_valid |-> jobq_rd_ctl_req.addr[5:0] == '0);
+
+  // No descriptor fetch while disabled or halted, and only into a free slot
+  a_fetch_allowed :
+  assert property (val_fetch |-> regs_enable && !regs_halted && !cpl_slot_held[val_fetch_slot]);
+
+  // Completions: never into a full ring, never after the halt
+  a_cpl_room :
+  assert property ($rose(jobq_wr_cpl_valid) |-> !regs_cpl_full && !regs_halted);
+
+  // The UE records are never read and written at one address in one cycle
+  a_ue_ram_port :
+  assert property (!(val_ue_wr_en && gen_ue_rd_en && val_ue_wr_addr == gen_ue_rd_addr));
+
+  // STATUS.IDLE means no job held
+  a_idle_empty :
+  assert property (core_idle |-> cpl_slot_held == '0);
+
+  // Job order per slot: configurations before the first PRB command, one job
+  // open on the command stream at a time, and no completion of a datapath job
+  // before wr_dma has reported it done
+  logic [SMO_SLOTS-1:0] dp_q;
+  logic [SMO_SLOTS-1:0] done_q;
+  logic [SMO_SLOTS-1:0] ldl_q;
+  logic [SMO_SLOTS-1:0] sinr_q;
+  logic [SMO_SLOTS-1:0] open_q;
+  logic                 cpl_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dp_q      <= '0;
+      done_q    <= '0;
+      ldl_q     <= '0;
+      sinr_q    <= '0;
+      open_q    <= '0;
+      cpl_req_q <= 1'b0;
+    end else begin
+      if (gen_start) begin
+        dp_q[gen_start_slot]   <= 1'b1;
+        done_q[gen_start_slot] <= 1'b0;
+      end
+      if (wr_jobq_done_valid) begin
+        done_q[wr_jobq_done.slot] <= 1'b1;
+      end
+      if (jobq_ldl_cfg_valid && jobq_ldl_cfg_ready) begin
+        ldl_q[jobq_ldl_cfg.slot] <= 1'b1;
+      end
+      if (jobq_sinr_cfg_valid && jobq_sinr_cfg_ready) begin
+        sinr_q[jobq_sinr_cfg.slot] <= 1'b1;
+      end
+      if (jobq_rd_cmd_valid && jobq_rd_cmd_ready) begin
+        open_q[jobq_rd_cmd.slot] <= !jobq_rd_cmd.eoj;
+        if (jobq_rd_cmd.eoj) begin
+          ldl_q[jobq_rd_cmd.slot]  <= 1'b0;
+          sinr_q[jobq_rd_cmd.slot] <= 1'b0;
+        end
+      end
+      if (jobq_wr_cpl_valid && jobq_wr_cpl_ready) begin
+        cpl_req_q <= 1'b1;
+      end
+      if (wr_jobq_cpl_resp_valid) begin
+        cpl_req_q <= 1'b0;
+        dp_q[cpl_oldest_slot] <= 1'b0;
+      end
+      if (val_fetch) begin
+        dp_q[val_fetch_slot] <= 1'b0;
+      end
+    end
+  end
+
+  a_cfg_first :
+  assert property (jobq_rd_cmd_valid |-> ldl_q[jobq_rd_cmd.slot] && sinr_q[jobq_rd_cmd.slot]);
+  a_one_job_open :
+  assert property (jobq_rd_cmd_valid |-> !open_q[!jobq_rd_cmd.slot]);
+  a_done_expected :
+  assert property (wr_jobq_done_valid |-> dp_q[wr_jobq_done.slot] && !done_q[wr_jobq_done.slot]);
+  a_cpl_after_done :
+  assert property (jobq_wr_cpl_valid |-> !dp_q[cpl_oldest_slot] || done_q[cpl_oldest_slot]);
+  a_cpl_one_at_a_time :
+  assert property (jobq_wr_cpl_valid |-> !cpl_req_q);
+
+endmodule
+
+bind smo_jobq smo_jobq_chk u_chk (.*);
