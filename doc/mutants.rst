@@ -99,11 +99,12 @@ not build or its line is gone.
 Running
 -------
 
-``make mutants`` runs ``dv/mutants/run_mutants.py``. It first runs every named test on an unchanged copy, because
-a test that fails without the mutant cannot kill it. Then for each row it extracts the committed tree into
-``build/mutants/ID/``, puts the new text on the line (on the nearest copy of the old text if the line has moved),
-and lints the whole design with Verilator. A mutant that does not lint is a build error. Otherwise the named test
-glob runs in the copy through the project's test runner, and the result is one of:
+``make mutants`` runs ``dv/mutants/run_mutants.py``. It first lints each drawn unit and runs every named test
+on an unchanged copy, because a test that fails without the mutant cannot kill it. Then for each row it extracts
+the committed tree into ``build/mutants/ID/``, puts the new text on the line (on the nearest copy of the old text
+if the line has moved), and lints the unit's top module with Verilator, from the uplink file list. A mutant that
+does not lint is a build error. Otherwise the named test glob runs in the copy through the project's test runner,
+and the result is one of:
 
 .. list-table::
    :header-rows: 1

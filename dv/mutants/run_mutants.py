@@ -66,12 +66,20 @@ def apply(row, copy):
     return None
 
 
-def lint(copy, log):
+def lint(copy, log, top="smo_top"):
+    """Verilator lint of one module of the design, from the build's file list."""
     listing = copy / LINT_LIST
     if not listing.exists():
         return f"{LINT_LIST} missing"
-    command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "smo_top",
-               "rtl/lint_waivers.vlt", "-f", "rtl/macros/macros.f", "-f", LINT_LIST]
+
+    # Files listed but not present are left out; they belong to other units
+    present = copy / "build" / "lint_files.f"
+    present.parent.mkdir(parents=True, exist_ok=True)
+    names = [line.strip() for line in listing.read_text().splitlines() if line.strip() and not line.startswith("#")]
+    present.write_text("\n".join(name for name in names if name.startswith(("-", "+")) or (copy / name).exists()))
+
+    command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", top,
+               "rtl/lint_waivers.vlt", "-f", "rtl/macros/macros.f", "-f", str(present)]
     with open(log, "w") as out:
         result = subprocess.run(command, cwd=copy, stdout=out, stderr=subprocess.STDOUT)
     return None if result.returncode == 0 else f"does not build (lint, see {log.relative_to(ROOT)})"
@@ -109,7 +117,9 @@ def run_mutant(row, baseline, jobs):
     problem = apply(row, copy)
     if problem:
         return "not-run", problem
-    problem = lint(copy, WORK / f"{row['id']}.lint.log")
+    if not baseline[f"lint {row['unit']}"]:
+        return "not-run", f"smo_{row['unit']} does not build without the mutant"
+    problem = lint(copy, WORK / f"{row['id']}.lint.log", f"smo_{row['unit']}")
     if problem:
         return "build-error", problem
     if baseline.get(row["test"]) is not True:
@@ -124,10 +134,14 @@ def run_mutant(row, baseline, jobs):
     return verdict, reason
 
 
-def run_baseline(patterns, jobs):
+def run_baseline(units, patterns, jobs):
+    """Lint and tests of the unchanged tree; a mutant is judged only where both are clean."""
     copy = WORK / "baseline"
     copy_repository(copy)
     outcome = {}
+    for unit in sorted(units):
+        outcome[f"lint {unit}"] = lint(copy, WORK / f"baseline_{unit}.lint.log", f"smo_{unit}") is None
+        print(f"baseline lint {unit:8} {'clean' if outcome[f'lint {unit}'] else 'FAILS'}", flush=True)
     for pattern in sorted(patterns):
         results = run_test(copy, pattern, WORK / f"baseline_{re.sub(r'[^A-Za-z0-9_]', '_', pattern)}.log", jobs)
         clean = bool(results) and all(verdict.startswith("PASS") or verdict == "KNOWN-FAIL"
@@ -163,7 +177,7 @@ def main():
         return 1
 
     WORK.mkdir(parents=True, exist_ok=True)
-    baseline = run_baseline({r["test"] for r in rows}, 2)
+    baseline = run_baseline({r["unit"] for r in rows}, {r["test"] for r in rows}, 2)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_mutant, row, baseline, 2): row for row in rows}
