@@ -207,6 +207,11 @@ module smo_jobq_cpl
   assign cpl_oldest_slot = ptr_q;
   assign cpl_jobs_held = 2'(held_q[0]) + 2'(held_q[1]);
 
+  // The entry address needs only the tail index
+  logic unused_tail_wrap;
+
+  assign unused_tail_wrap = regs_cpl_tail[JOBQ_RING_W];
+
   for (genvar slot = 0; slot < SMO_SLOTS; slot++) begin : g_slot
     assign cpl_slot_held[slot] = held_q[slot];
     assign cpl_gen_ready[slot] = held_q[slot] && phase_q[slot] == SLOT_GEN_WAIT;

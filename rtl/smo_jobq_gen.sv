@@ -67,25 +67,37 @@ module smo_jobq_gen
   } group_ctx_t;
 
   // Job state
-  logic                active_q;
-  smo_slot_t           slot_q;
-  smo_jobq_job_t       job;
-  logic                stop_q;
-  smo_status_e         stop_status_q;
-  logic                all_issued_q;
-  logic                eoj_loaded_q;
-  logic                eoj_done_q;
-  logic                first_cmd_q;
-  logic          [4:0] beats_issued_q;
-  logic          [4:0] beats_total;
-  logic          [4:0] outstanding_q;
-  logic          [6:0] groups_loaded_q;
-  logic                cfg_done;
-  logic                start;
-  smo_slot_t           start_slot;
+  logic                          active_q;
+  smo_slot_t                     slot_q;
+  logic        [JOBQ_BASE_W-1:0] job_chan_base;
+  logic        [JOBQ_BASE_W-1:0] job_iq_base;
+  logic        [JOBQ_BASE_W-1:0] job_group_base;
+  logic        [           31:0] job_iq_stride;
+  logic        [  SMO_PORTS-1:0] job_port_mask;
+  logic        [SMO_SYMBOLS-1:0] job_symbol_mask;
+  logic        [            6:0] job_n_groups;
+  logic                          stop_q;
+  smo_status_e                   stop_status_q;
+  logic                          all_issued_q;
+  logic                          eoj_loaded_q;
+  logic                          eoj_done_q;
+  logic                          first_cmd_q;
+  logic        [            4:0] beats_issued_q;
+  logic        [            4:0] beats_total;
+  logic        [            4:0] outstanding_q;
+  logic        [            6:0] groups_loaded_q;
+  logic                          cfg_done;
+  logic                          start;
+  smo_slot_t                     start_slot;
 
-  assign job         = val_job[slot_q];
-  assign beats_total = 5'((job.n_groups + 7'd3) >> 2);
+  assign job_chan_base   = val_job[slot_q].chan_base;
+  assign job_iq_base     = val_job[slot_q].iq_base;
+  assign job_group_base  = val_job[slot_q].group_base;
+  assign job_iq_stride   = val_job[slot_q].iq_stride;
+  assign job_port_mask   = val_job[slot_q].port_mask;
+  assign job_symbol_mask = val_job[slot_q].symbol_mask;
+  assign job_n_groups    = val_job[slot_q].n_groups;
+  assign beats_total     = 5'((job_n_groups + 7'd3) >> 2);
 
   // Job selection, the older one first
   always_comb begin
@@ -98,34 +110,32 @@ module smo_jobq_gen
   assign gen_busy       = active_q;
 
   // Configuration outputs
-  logic          ldl_valid_q;
-  smo_job_cfg_t  ldl_q;
-  logic          sinr_valid_q;
-  smo_rpt_cfg_t  sinr_q;
-  smo_jobq_job_t start_job;
-  smo_job_cfg_t  ldl_next;
-  smo_rpt_cfg_t  sinr_next;
+  logic         ldl_valid_q;
+  smo_job_cfg_t ldl_q;
+  logic         sinr_valid_q;
+  smo_rpt_cfg_t sinr_q;
+  smo_job_cfg_t ldl_next;
+  smo_rpt_cfg_t sinr_next;
 
-  assign start_job = val_job[start_slot];
 
   always_comb begin
     ldl_next = '0;
     ldl_next.slot = start_slot;
-    ldl_next.job_type = start_job.job_type;
-    ldl_next.ssor = start_job.ssor;
-    ldl_next.sweeps = start_job.sweeps;
-    ldl_next.omega = start_job.omega;
-    ldl_next.llr_scale = start_job.llr_scale;
-    ldl_next.alpha = start_job.alpha;
-    ldl_next.port_mask = start_job.port_mask;
+    ldl_next.job_type = val_job[start_slot].job_type;
+    ldl_next.ssor = val_job[start_slot].ssor;
+    ldl_next.sweeps = val_job[start_slot].sweeps;
+    ldl_next.omega = val_job[start_slot].omega;
+    ldl_next.llr_scale = val_job[start_slot].llr_scale;
+    ldl_next.alpha = val_job[start_slot].alpha;
+    ldl_next.port_mask = val_job[start_slot].port_mask;
     // Precode jobs read no noise table, so the slot holds an older job's values
-    ldl_next.noise_var = (start_job.job_type == SMO_JOB_PRECODE) ? '0 : val_noise[start_slot];
+    ldl_next.noise_var = (val_job[start_slot].job_type == SMO_JOB_PRECODE) ? '0 : val_noise[start_slot];
     sinr_next = '0;
     sinr_next.slot = start_slot;
-    sinr_next.report_base = {start_job.report_base, 6'd0};
-    sinr_next.report_count = start_job.report_count;
+    sinr_next.report_base = {val_job[start_slot].report_base, 6'd0};
+    sinr_next.report_count = val_job[start_slot].report_count;
     for (int record = 0; record < SMO_MAX_UE_LAYERS; record++) begin
-      sinr_next.report_mod[record] = ((SMO_REPORT_W + 1)'(record) < start_job.report_count) ?
+      sinr_next.report_mod[record] = ((SMO_REPORT_W + 1)'(record) < val_job[start_slot].report_count) ?
           val_report_mod[start_slot][record] : SMO_MOD_QPSK;
     end
   end
@@ -174,26 +184,36 @@ module smo_jobq_gen
     gen_req = '0;
     gen_req.slot = slot_q;
     gen_req.kind = SMO_RD_GROUP_GEN;
-    gen_req.addr = {job.group_base + JOBQ_BASE_W'(beats_issued_q), 6'd0};
+    gen_req.addr = {job_group_base + JOBQ_BASE_W'(beats_issued_q), 6'd0};
     gen_req.beats_m1 = '0;
   end
 
   assign beat_take = gen_beat_valid && active_q && !stop_q && !gen_beat.err;
+
+  // Group entries of an arriving beat, reserved bytes unchecked
+  smo_group_t [LANES-1:0] beat_groups;
+  logic [LANES-1:0] unused_reserved;
+
+  assign beat_groups = gen_beat.data;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      unused_reserved[lane] = ^beat_groups[lane].reserved;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_q <= '0;
     end else if (beat_take) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        smo_group_t group;
-        group = smo_group_t'(gen_beat.data[lane*128+:128]);
-        entry_q[entry_wr_q][lane].first_prb <= group.first_prb[SMO_PRB_W-1:0];
-        entry_q[entry_wr_q][lane].prb_count <= group.prb_count[SMO_PRB_W-1:0];
+        entry_q[entry_wr_q][lane].first_prb <= beat_groups[lane].first_prb[SMO_PRB_W-1:0];
+        entry_q[entry_wr_q][lane].prb_count <= beat_groups[lane].prb_count[SMO_PRB_W-1:0];
         // A table changed under the job must not hang the loader
-        entry_q[entry_wr_q][lane].n_ue <= (group.n_ue == 8'd0) ? 4'd1 :
-            (group.n_ue > 8'(SMO_GROUP_UES)) ? 4'(SMO_GROUP_UES) : group.n_ue[3:0];
+        entry_q[entry_wr_q][lane].n_ue <= (beat_groups[lane].n_ue == 8'd0) ? 4'd1 :
+            (beat_groups[lane].n_ue > 8'(SMO_GROUP_UES)) ? 4'(SMO_GROUP_UES) : beat_groups[lane].n_ue[3:0];
         for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
-          entry_q[entry_wr_q][lane].ue[entry] <= group.ue[entry][SMO_UE_W-1:0];
+          entry_q[entry_wr_q][lane].ue[entry] <= beat_groups[lane].ue[entry][SMO_UE_W-1:0];
         end
       end
     end
@@ -247,9 +267,9 @@ module smo_jobq_gen
   logic                                  activate;
 
   assign head_group = entry_q[entry_rd_q][entry_lane_q];
-  assign load_last_group = groups_loaded_q == job.n_groups - 7'd1;
+  assign load_last_group = groups_loaded_q == job_n_groups - 7'd1;
   assign load_start = active_q && !stop_q && !load_active_q && !next_valid_q && entry_count_q != '0 &&
-      groups_loaded_q < job.n_groups;
+      groups_loaded_q < job_n_groups;
   assign entry_pop = load_start && (entry_lane_q == 2'(LANES - 1) || load_last_group);
 
   assign gen_ue_rd_en = load_active_q && load_issue_q < load_group_q.n_ue;
@@ -411,11 +431,11 @@ module smo_jobq_gen
     prb_cmd.job_last = issue_last && cur_q.last_group;
     prb_cmd.prb = cur_prb_q;
     prb_cmd.n_layers = cur_q.n_layers;
-    prb_cmd.port_mask = job.port_mask;
-    prb_cmd.symbol_mask = job.symbol_mask;
-    prb_cmd.chan_addr = {job.chan_base, 6'd0} + (SMO_AXI_ADDR_W'(cur_prb_q) << 10);
-    prb_cmd.iq_addr = {job.iq_base, 6'd0} + SMO_AXI_ADDR_W'(cur_iq_offset_q);
-    prb_cmd.iq_stride = job.iq_stride;
+    prb_cmd.port_mask = job_port_mask;
+    prb_cmd.symbol_mask = job_symbol_mask;
+    prb_cmd.chan_addr = {job_chan_base, 6'd0} + (SMO_AXI_ADDR_W'(cur_prb_q) << 10);
+    prb_cmd.iq_addr = {job_iq_base, 6'd0} + SMO_AXI_ADDR_W'(cur_iq_offset_q);
+    prb_cmd.iq_stride = job_iq_stride;
     for (int layer = 0; layer < SMO_LAYERS; layer++) begin
       if (SMO_LAYER_CNT_W'(layer) < cur_q.n_layers) begin
         prb_cmd.layer[layer] = cur_q.layer[layer];
@@ -433,9 +453,9 @@ module smo_jobq_gen
     eoj_cmd.eoj = 1'b1;
     eoj_cmd.eoj_status = stop_status_q;
     eoj_cmd.slot = slot_q;
-    eoj_cmd.port_mask = job.port_mask;
-    eoj_cmd.symbol_mask = job.symbol_mask;
-    eoj_cmd.iq_stride = job.iq_stride;
+    eoj_cmd.port_mask = job_port_mask;
+    eoj_cmd.symbol_mask = job_symbol_mask;
+    eoj_cmd.iq_stride = job_iq_stride;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -458,6 +478,12 @@ module smo_jobq_gen
   assign gen_eoj           = cmd_valid_q && jobq_rd_cmd_ready && cmd_q.eoj;
   assign gen_eoj_slot      = cmd_q.slot;
   assign gen_eoj_status    = cmd_q.eoj_status;
+
+  // Group positions come from the current-group counters, beat tags are known
+  logic unused_gen;
+
+  assign unused_gen = ^{gen_beat.slot, gen_beat.kind, gen_beat.last, load_group_q.first_prb, load_group_q.prb_count,
+                        cur_q.first_prb, cur_q.prb_count, cur_q.iq_offset};
 
   // Job control
   logic abort_hit;

@@ -176,7 +176,7 @@ module smo_jobq_regs
 
   function automatic logic word_is(input logic [WORD_W-1:0] word,
                                    input logic [SMO_AXIL_ADDR_W-1:0] offset);
-    return word == offset[SMO_AXIL_ADDR_W-1:2];
+    return {word, 2'b00} == offset;
   endfunction
 
   always_comb begin
@@ -334,9 +334,9 @@ module smo_jobq_regs
   end
 
   // Descriptor ring pointers
-  logic [JOBQ_RING_W:0] desc_head_next_index;
+  logic [JOBQ_PTR_W:0] desc_head_next_index;
 
-  assign desc_head_next_index = {1'b0, desc_head_index_q} + 1'b1;
+  assign desc_head_next_index = {2'b00, desc_head_index_q} + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -366,9 +366,9 @@ module smo_jobq_regs
   end
 
   // Completion ring pointers
-  logic [JOBQ_RING_W:0] cpl_tail_next_index;
+  logic [JOBQ_PTR_W:0] cpl_tail_next_index;
 
-  assign cpl_tail_next_index = {1'b0, cpl_tail_index_q} + 1'b1;
+  assign cpl_tail_next_index = {2'b00, cpl_tail_index_q} + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -543,6 +543,11 @@ module smo_jobq_regs
       r_valid_q <= 1'b0;
     end
   end
+
+  // Byte lanes within a register are not decoded
+  logic unused_byte_address;
+
+  assign unused_byte_address = ^{s_axil_araddr[1:0], aw_addr_q[1:0]};
 
   // Core view
   logic [JOBQ_PTR_W:0] cpl_entries;

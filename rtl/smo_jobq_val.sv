@@ -810,4 +810,9 @@ module smo_jobq_val
   assign val_desc_advance  = desc_beat;
   assign val_busy          = state_q != VAL_IDLE || walk_active_q;
 
+  // Beats are counted here, and the slot of a beat is always the job's own
+  logic unused_val;
+
+  assign unused_val = ^{regs_desc_head[JOBQ_RING_W], beat_q.slot, beat_q.last};
+
 endmodule
