@@ -177,6 +177,10 @@ module smo_jobq_chk
   a_cpl_one_at_a_time :
   assert property (jobq_wr_cpl_valid |-> !cpl_req_q);
 
+  logic unused_done;
+
+  assign unused_done = ^{wr_jobq_done.status, wr_jobq_done.llr_bytes};
+
 endmodule
 
 bind smo_jobq smo_jobq_chk u_chk (.*);
