@@ -59,7 +59,7 @@ the top-level tests pass, against ``top_smoke``.
    * - ``jobq``
      - 3
      - 1
-     - not yet (no committed unit tests)
+     - yes
    * - ``rd_dma``
      - 3
      - 1
@@ -133,7 +133,7 @@ was read.
 Results
 -------
 
-The last run of ``make mutants`` ran the 13 rows drawn so far, of which 11 were killed and 2 survived. No row has a build
+The last run of ``make mutants`` ran the 17 rows drawn so far, of which 13 were killed and 4 survived. No row has a build
 error, and none is waived.
 
 .. list-table::
@@ -210,11 +210,31 @@ error, and none is waived.
      - data
      - survived
      - nothing, see below
+   * - m14
+     - jobq
+     - control
+     - survived
+     - nothing, see below
+   * - m15
+     - jobq
+     - control
+     - killed
+     - DESC_TAIL read back in ``jobq_regs_alder``
+   * - m16
+     - jobq
+     - control
+     - killed
+     - STATUS read back in ``jobq_regs_alder``
+   * - m17
+     - jobq
+     - data
+     - survived
+     - nothing, see below
 
 Survivors
 ---------
 
-Both survivors are open. The verification side works without reading the RTL, so we cannot tell from the line
+All four survivors are open. The verification side works without reading the RTL, so we cannot tell from the line
 alone whether either change is equivalent. Each needs a unit test that catches it or an equivalence proof, and
 until then ``make mutants`` fails on them.
 
@@ -225,6 +245,12 @@ until then ``make mutants`` fails on them.
 * m13 sets ``chan_mag_q`` to all ones instead of zero. If that assignment is only the reset value, and every
   channel tile overwrites the register before it is used, the change is equivalent. Otherwise a tile whose
   exponent depends on the start value is missing from the ``tile_*`` tests.
+
+* m14 sets ``first_cmd_q`` to one instead of zero in the PRB command generator. No ``jobq_*`` test sees a
+  difference, so either the flag is set again before every job or no test looks at what it marks.
+* m17 clears ``g2_fail`` where the validation pass sets it, which should let a broken group rule through. No
+  ``jobq_*`` test breaks that rule in a way the change affects. The top-level tests ``top_desc_rule_03`` to
+  ``_09`` break each group rule and may catch it, but the row names the unit's own tests, as drawn.
 
 An attempt to prove m13 equivalent with a sequential miter did not get past reading the RAM macro models, which
 use ``$isunknown``. It was not repeated.
