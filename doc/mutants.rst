@@ -133,8 +133,8 @@ was read.
 Results
 -------
 
-The last run of ``make mutants`` ran the 17 rows drawn so far, of which 13 were killed and 4 survived. No row has a build
-error, and none is waived.
+The last run of ``make mutants`` ran the 17 rows drawn so far, of which 13 were killed and 4 survived.
+No row has a build error, and none is waived.
 
 .. list-table::
    :header-rows: 1
@@ -234,8 +234,8 @@ error, and none is waived.
 Survivors
 ---------
 
-All four survivors are open. The verification side works without reading the RTL, so we cannot tell from the line
-alone whether either change is equivalent. Each needs a unit test that catches it or an equivalence proof, and
+All four survivors are open. The verification side works without reading the RTL, so we cannot tell from the
+line alone whether a change is equivalent. Each needs a unit test that catches it or an equivalence proof, and
 until then ``make mutants`` fails on them.
 
 * m01 changes ``ctl_q[s-1].valid`` to ``ctl_q[s-0].valid`` in the array's control pipeline, so a stage tests its
