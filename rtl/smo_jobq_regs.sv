@@ -73,49 +73,50 @@ module smo_jobq_regs
   endfunction
 
   // Register state
-  logic                       ready_en_q;
-  logic                       enable_q;
-  logic                       halted_q;
-  logic [               31:6] desc_base_lo_q;
-  logic [               15:0] desc_base_hi_q;
-  logic [                3:0] desc_size_q;
-  logic [    JOBQ_RING_W-1:0] desc_tail_index_q;
-  logic                       desc_tail_wrap_q;
-  logic [    JOBQ_RING_W-1:0] desc_head_index_q;
-  logic                       desc_head_wrap_q;
-  logic [               31:6] cpl_base_lo_q;
-  logic [               15:0] cpl_base_hi_q;
-  logic [                3:0] cpl_size_q;
-  logic [    JOBQ_RING_W-1:0] cpl_tail_index_q;
-  logic                       cpl_tail_wrap_q;
-  logic [    JOBQ_RING_W-1:0] cpl_head_index_q;
-  logic                       cpl_head_wrap_q;
-  logic [      SMO_IRQ_W-1:0] irq_status_q;
-  logic [      SMO_IRQ_W-1:0] irq_enable_q;
-  logic [               31:0] err_log_q;
-  logic [               31:0] perf_busy_q;
-  logic [               31:0] perf_array_q;
+  logic                            ready_en_q;
+  logic                            enable_q;
+  logic                            halted_q;
+  logic [               31:6]      desc_base_lo_q;
+  logic [               15:0]      desc_base_hi_q;
+  logic [                3:0]      desc_size_q;
+  logic [    JOBQ_RING_W-1:0]      desc_tail_index_q;
+  logic                            desc_tail_wrap_q;
+  logic [    JOBQ_RING_W-1:0]      desc_head_index_q;
+  logic                            desc_head_wrap_q;
+  logic [               31:6]      cpl_base_lo_q;
+  logic [               15:0]      cpl_base_hi_q;
+  logic [                3:0]      cpl_size_q;
+  logic [    JOBQ_RING_W-1:0]      cpl_tail_index_q;
+  logic                            cpl_tail_wrap_q;
+  logic [    JOBQ_RING_W-1:0]      cpl_head_index_q;
+  logic                            cpl_head_wrap_q;
+  logic [      SMO_IRQ_W-1:0]      irq_status_q;
+  logic [      SMO_IRQ_W-1:0]      irq_enable_q;
+  logic [               31:0]      err_log_q;
+  logic [               31:0]      perf_busy_q;
+  logic [               31:0]      perf_array_q;
 
   // Write channel holding registers
-  logic                       aw_valid_q;
-  logic [SMO_AXIL_ADDR_W-1:0] aw_addr_q;
-  logic                       w_valid_q;
-  logic [SMO_AXIL_DATA_W-1:0] w_data_q;
-  logic                       b_valid_q;
-  logic [                1:0] b_resp_q;
-  logic                       r_valid_q;
-  logic [SMO_AXIL_DATA_W-1:0] r_data_q;
-  logic [                1:0] r_resp_q;
-  logic                       wr_fire;
-  logic                       rd_fire;
+  logic                            aw_valid_q;
+  logic [SMO_AXIL_ADDR_W-1:0]      aw_addr_q;
+  logic                            w_valid_q;
+  logic [SMO_AXIL_DATA_W-1:0]      w_data_q;
+  logic [                1:0]      b_count_q;
+  logic [                1:0][1:0] b_resp_q;
+  logic                            r_valid_q;
+  logic [SMO_AXIL_DATA_W-1:0]      r_data_q;
+  logic [                1:0]      r_resp_q;
+  logic                            wr_fire;
+  logic                            rd_fire;
 
-  assign wr_fire        = aw_valid_q && w_valid_q && (!b_valid_q || s_axil_bready);
+  // Two write responses can wait, so a write commits without looking at bready
+  assign wr_fire        = aw_valid_q && w_valid_q && b_count_q != 2'd2;
   assign rd_fire        = s_axil_arvalid && s_axil_arready;
   assign s_axil_awready = ready_en_q && (!aw_valid_q || wr_fire);
   assign s_axil_wready  = ready_en_q && (!w_valid_q || wr_fire);
   assign s_axil_arready = ready_en_q && (!r_valid_q || s_axil_rready);
-  assign s_axil_bvalid  = b_valid_q;
-  assign s_axil_bresp   = b_resp_q;
+  assign s_axil_bvalid  = b_count_q != 2'd0;
+  assign s_axil_bresp   = b_resp_q[0];
   assign s_axil_rvalid  = r_valid_q;
   assign s_axil_rdata   = r_data_q;
   assign s_axil_rresp   = r_resp_q;
@@ -469,16 +470,25 @@ module smo_jobq_regs
     end
   end
 
-  // Write response
+  // Write responses, oldest in entry 0
+  logic       b_pop;
+  logic [1:0] b_resp_new;
+
+  assign b_pop      = s_axil_bvalid && s_axil_bready;
+  assign b_resp_new = wr_mapped ? SMO_AXI_RESP_OKAY : SMO_AXI_RESP_SLVERR;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid_q <= 1'b0;
-      b_resp_q  <= SMO_AXI_RESP_OKAY;
-    end else if (wr_fire) begin
-      b_valid_q <= 1'b1;
-      b_resp_q  <= wr_mapped ? SMO_AXI_RESP_OKAY : SMO_AXI_RESP_SLVERR;
-    end else if (s_axil_bready) begin
-      b_valid_q <= 1'b0;
+      b_count_q <= '0;
+      b_resp_q  <= '0;
+    end else begin
+      b_count_q <= b_count_q + 2'(wr_fire) - 2'(b_pop);
+      if (b_pop) begin
+        b_resp_q[0] <= b_resp_q[1];
+      end
+      if (wr_fire) begin
+        b_resp_q[b_count_q-2'(b_pop)] <= b_resp_new;
+      end
     end
   end
 

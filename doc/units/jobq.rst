@@ -1,0 +1,184 @@
+Job queue (smo_jobq)
+====================
+
+smo_jobq is the block's front end. It holds the AXI4-Lite registers, fetches descriptors from the ring, checks each
+job against the validation rules, expands a valid job into one PRB command per PRB for smo_rd_dma, and writes the
+completion entries. Two job slots are used alternately, starting with slot 0 after reset, so the next job can be
+fetched and checked while the current one is in the datapath. The unit is split into four parts.
+
+=================  ====================================================================================
+Module             Job
+=================  ====================================================================================
+``smo_jobq_regs``  AXI4-Lite port, register file, ring pointers, doorbell and CPL_HEAD checks,
+                   interrupt causes, ERR_LOG, PERF_BUSY and PERF_ARRAY
+``smo_jobq_val``   Descriptor fetch, validation pass over the descriptor, UE table and group table, noise
+                   read, and the walk that derives the per-UE records
+``smo_jobq_gen``   ldl and sinr configurations, group table re-read, PRB and end-of-job commands
+``smo_jobq_cpl``   Slot tracking, completion entries, CPL_TAIL advance, fatal halt
+``smo_jobq``       Connects the parts, the UE record RAM and the control read arbiter
+=================  ====================================================================================
+
+Operation
+---------
+
+While CTRL.ENABLE is set, the block is not halted, the ring holds a descriptor and the next slot is free,
+``smo_jobq_val`` issues a one-beat DESC read at ``DESC_BASE + 64 * DESC_HEAD.index``. DESC_HEAD advances when that
+beat arrives. The job then reads, in this order and each only if everything before it passed: the UE table
+(``ceil(n_ues/4)`` beats), the group table (``ceil(n_groups/4)`` beats, kind GROUP_VAL) and the noise table (2 beats,
+detect jobs only). Every beat is checked in the cycle after it arrives, so ``rd_jobq_ctl_beat_ready`` is tied high
+and a control beat never holds the head of the reorder buffer.
+
+When the descriptor fails a rule, or the job is a precode job in the uplink build or an SSOR job (this build has
+no SSOR unit), no table is read. A job that fails reads nothing more, sends nothing to the datapath and completes
+with its status and detail in ring order.
+
+Once the UE table has passed, a walk over the UEs runs beside the group pass. For each UE it takes nine cycles:
+eight steps that form ``prb_total * bytes_per_re / 2`` one multiplier bit a step, the byte offset of each layer as a
+running sum and the report modulation of each layer, and one cycle that writes the UE record. The record holds the
+LLR base, ``sym_stride = N_u * B_u`` (24 times the product, as two shifts and an add), ``B_u``, the report index of
+the UE's layer 0, the layer count, and the modulation and byte offset of each layer.
+
+A validated job waits for the generator, which takes the older of the waiting jobs. It loads the ldl configuration
+(with the noise table) and the sinr configuration (report base, count and the modulation of every record) into
+their output registers. PRB commands start once both have been taken. The group table is read again one beat at a
+time (kind GROUP_GEN) into four entry registers, and a read is issued only when an entry is free for its beat. A
+loader turns the next group into a context (one UE record read a cycle, its layers appended in group order) while
+the current group issues one command per PRB. A one-PRB group therefore never waits for its own table read or its
+UE records. The run address of a UE is ``llr_base + offset``, where the offset grows by ``12 * B_u`` per PRB of the
+UE and is handed from group to group in a 32-entry register file cleared at job start. The channel and IQ
+addresses are ``chan_base + (prb << 10)`` and ``iq_base + 1536 * prb``, the latter kept as a running sum. After the
+last PRB the end-of-job command follows (``eoj_status`` OK, or FETCH_ERROR after a GROUP_GEN read error).
+
+A datapath job completes after ``wr_jobq_done`` for its slot, so never before its end-of-job command has passed
+rd_dma, tile, seq, demap and wr_dma. Completions are written in ring order at ``CPL_BASE + 64 * CPL_TAIL.index``,
+one at a time, and wait while the completion ring is full. On an OKAY response CPL_TAIL advances, DONE is set
+(JOB_ERROR too if the status is not OK), ERR_LOG records the job if it holds no error, and the slot is released.
+
+Status of a job
+---------------
+
+=====================================  ====================================================================
+Event                                  Completion
+=====================================  ====================================================================
+read error on the descriptor           FETCH_ERROR
+descriptor rule                        DESC_ERROR, detail = rule
+precode job (uplink build), SSOR job   UNSUPPORTED, detail 1 or 2
+UE or group table rule                 DESC_ERROR, detail = rule (also when a beat of the same table
+                                       had a read error)
+read error on the UE or group table    FETCH_ERROR
+rule 12 (PRB totals)                   DESC_ERROR 12, checked after a clean group pass
+read error on the noise table          READ_ERROR, no datapath
+GROUP_GEN read error                   end-of-job with FETCH_ERROR at once, completion FETCH_ERROR
+``rd_jobq_abort`` for the slot         end-of-job at once, completion from ``wr_jobq_done``
+datapath job                           ``wr_jobq_done.status``, unless the end-of-job carried FETCH_ERROR
+=====================================  ====================================================================
+
+``llr_bytes`` comes from ``wr_jobq_done``. ``report_count`` is the job's UE layer count for every job that reached
+the datapath, and 0 otherwise. ``cycles`` counts from the cycle in which the DESC read request is transferred to
+the first cycle in which the completion request is valid.
+
+Registers and software rules
+----------------------------
+
+The register map and its reset values follow the interface specification. The points below are choices this unit
+makes where the specification leaves room.
+
+* Address bits 1:0 are not decoded. WSTRB, AWPROT and ARPROT are ignored. A write to a read-only register is
+  ignored with OKAY.
+* A DESC_SIZE or CPL_SIZE value above 12 is stored as 12.
+* A CPL_HEAD write is accepted when its index fits the ring and it moves the head forward by at most the current
+  occupancy. Otherwise it is ignored and RING_ERROR is set. The doorbell follows the specification's rule.
+* A job recorded in ERR_LOG in the same cycle as a write to ERR_LOG stays recorded. A PERF_CTRL clear wins over the
+  count of the same cycle. irq is registered, one cycle after IRQ_STATUS.
+* The ready outputs stay low for one cycle after ``rst_n`` rises inside the unit.
+* After a completion write error the block is halted. Jobs already fetched finish their datapath, and each is then
+  released without a completion entry, so STATUS returns to IDLE with HALTED set.
+
+Pipeline and latency
+--------------------
+
+========================================  ==================================================================
+Step                                      Cycles
+========================================  ==================================================================
+descriptor beat to UE read request        3 (beat register, check, request register)
+UE or group beat checked                  1 (UE), 2 (group), one beat a cycle
+UE walk                                   9 per UE, beside the group pass
+PRB commands within a group               one a cycle while rd_dma takes them
+gap between groups                        one cycle, once the loader has the next group (n_ue + 2 cycles)
+end-of-job to completion request          ``wr_jobq_done`` plus 1
+completion write                          one entry in flight
+========================================  ==================================================================
+
+The arithmetic in the command path is one 48-bit add per address, so no path holds more than one wide adder.
+
+Storage
+-------
+
+==========================  ================  ==========================================================
+Storage                     Size              Kind
+==========================  ================  ==========================================================
+UE records, 2 slots x 32    64 x 141 bits     ``smo_ram_1r1w``
+validation scratch per UE   32 x 79 bits      flops, for the job being checked
+descriptor fields           2 x 322 bits      flops
+noise tables                2 x 1,024 bits    flops
+report modulations          2 x 128 bits      flops
+group entry registers       4 x 248 bits      flops
+run offsets                 32 x 18 bits      flops
+==========================  ================  ==========================================================
+
+Assertions
+----------
+
+``rtl/smo_jobq_chk.sv`` is bound into every instance. It checks that valid is held and the payload stable until
+taken on ``jobq_rd_ctl_req``, ``jobq_rd_cmd``, both configurations, ``jobq_wr_cpl`` and the AXI4-Lite B and R
+channels. It checks that control beats are taken on arrival and never arrive unasked, that GROUP_GEN beats arrive
+only while the generator runs, and that no descriptor is fetched while disabled, halted or into a held slot. Per
+slot it checks that both configurations precede the first PRB command, that only one job is open on the command
+stream, that ``wr_jobq_done`` arrives only for a job in the datapath, and that a datapath job's completion is never
+requested before its done pulse. Completion requests never start into a full ring or after the halt, and STATUS.IDLE
+implies that no slot is held.
+
+Verification
+------------
+
+The testbench in ``dv/units/jobq`` drives the AXI4-Lite port like a driver and plays rd_dma (control beats from a
+memory model, in order, after random latency and with random gaps, read errors at chosen beat addresses, PRB
+commands under random backpressure, aborts), ldl and sinr (configurations under backpressure) and wr_dma (done
+pulses after random delays, completion writes with random ready and injected response errors). Expected values
+come from a model in the testbench written from the specification: validation status and the set of allowed
+details, the control reads a job may issue, every field of every PRB command, both configurations, and the
+completion entry. Every command stream is also checked against the LLR placement formula by marking every byte each
+command implies and checking that each UE's buffer is covered exactly once.
+
+====================  ==============================================================================
+Test                  What it checks
+====================  ==============================================================================
+``jobq_regs_*``       Reset values, unmapped SLVERR, WSTRB ignored, ring registers locked while enabled,
+                      size clamp, doorbell rules (backwards, past the end, index too large, same tail,
+                      full), CPL_HEAD rule, IRQ_CLEAR, irq output, ERR_LOG clear, PERF_ARRAY and PERF_CTRL
+``jobq_rules_*``      One job per validation rule (1 to 17, several rules with two cases), both
+                      UNSUPPORTED details, read errors on descriptor, UE, group and noise tables, a rule
+                      breaking after a read error in the same table, ERR_LOG holding the first failure
+``jobq_prb_*``        Valid jobs up to 64 groups and 32 UEs, one-PRB groups, an unaligned LLR base
+``jobq_ring_*``       Two-entry rings with back-to-back and repeated doorbells, bad doorbells between them
+``jobq_cpl_full_*``   Completions stop at a full two-entry ring and resume after CPL_HEAD moves
+``jobq_fatal_*``      A completion write error halts the block, no later entry, STATUS IDLE and HALTED
+``jobq_errors_*``     Aborts from rd_dma, GROUP_GEN read errors, write errors
+``jobq_random_*``     100 jobs mixing valid jobs, broken rules, read errors, aborts and SSOR jobs under
+                      random ring sizes, latencies and backpressure
+``jobq_reset_*``      Reset in mid-traffic, a write and a read in the first cycle after it, jobs after it
+====================  ==============================================================================
+
+``make test T='jobq*'`` runs all 15 listed tests under the simulator. A planted-fault check on copies of the RTL
+(completion without waiting for done, a lost run offset, a doorbell without the backwards check, a stalled control
+beat) was caught by the testbench or the checker in each case.
+
+Known limits
+------------
+
+* Completions are written one at a time, so each job's retirement waits for the previous entry's write response.
+* Validation handles one job at a time, and the walk adds up to 288 cycles for 32 UEs, mostly hidden behind the
+  group and noise reads.
+* Precode jobs in the precoder build pass the same validation, skip the noise read and carry alpha in the ldl
+  configuration. No unit downstream consumes them yet, and no test covers that build.
+* The cases of a read and a write to one register in the same cycle, and reads overlapping writes, are not tested.
