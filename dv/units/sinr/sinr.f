@@ -1,0 +1,7 @@
+rtl/smo_pkg.sv
+rtl/smo_ldl_pkg.sv
+rtl/smo_ldl_fadd.sv
+rtl/smo_sinr.sv
+rtl/smo_sinr_chk.sv
+dv/units/sinr/tb_smo_sinr.sv
+dv/units/sinr/sinr_model.c

@@ -1,0 +1,638 @@
+// Unit testbench of smo_sinr against the report arithmetic of doc/ldl.rst (sinr_model.c)
+module tb_smo_sinr;
+  import smo_pkg::*;
+  import smo_ldl_pkg::*;
+
+  import "DPI-C" function int sinr_model_mul(
+    input int a,
+    input int b
+  );
+  import "DPI-C" function int sinr_model_add(
+    input int a,
+    input int b
+  );
+  import "DPI-C" function int sinr_model_recip(input int a);
+  import "DPI-C" function void sinr_model_record(
+    input  int sum,
+    input  int prbs,
+    input  int err,
+    input  int res,
+    input  int modulation,
+    output int sinr,
+    output int mse
+  );
+
+  localparam int RECORDS = SMO_MAX_UE_LAYERS;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic jobq_sinr_cfg_valid = 1'b0;
+  logic jobq_sinr_cfg_ready;
+  smo_rpt_cfg_t jobq_sinr_cfg = '0;
+  logic ldl_sinr_stat_valid = 1'b0;
+  logic ldl_sinr_stat_ready;
+  smo_layer_stat_t ldl_sinr_stat = '0;
+  logic demap_sinr_evm_valid = 1'b0;
+  logic demap_sinr_evm_ready;
+  smo_evm_t demap_sinr_evm = '0;
+  logic sinr_ldl_req_valid;
+  logic sinr_ldl_req_ready = 1'b0;
+  smo_scalar_req_t sinr_ldl_req;
+  logic ldl_sinr_rsp_valid = 1'b0;
+  smo_scalar_rsp_t ldl_sinr_rsp = '0;
+  logic sinr_wr_rpt_valid;
+  logic sinr_wr_rpt_ready = 1'b0;
+  smo_rpt_wr_t sinr_wr_rpt;
+
+  smo_sinr dut (.*);
+
+  // Knobs
+  string mode = "random";
+  int jobs = 16;
+  int gap = 30;
+  int stall = 30;
+  int srv_stall = 30;
+  int reset_at = 0;
+  int max_prbs = 4;
+  int max_symbols = 2;
+  int watchdog = 2000000;
+  int srv_latency_min = 2;
+  int srv_latency_max = 40;
+
+  // Test state
+  int errors = 0;
+  int cycle = 0;
+  bit flush = 1'b0;
+  bit slot_free[SMO_SLOTS] = '{1'b1, 1'b1};
+  int jobs_made = 0;
+  int jobs_done = 0;
+  int jobs_dropped = 0;
+  int beats_checked = 0;
+  int records_checked = 0;
+  int zero_records = 0;
+  int evm_stalls = 0;
+  int srv_requests = 0;
+  int report_cycles_worst = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string reason);
+    errors++;
+    if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, reason);
+  endtask
+
+  // ---------------------------------------------------------------------------------------------------------
+  // Jobs and the expected report
+
+  typedef struct {
+    int job;
+    smo_layer_stat_t stat;
+  } stat_item_t;
+
+  typedef struct {
+    int job;
+    int stats_before;
+    smo_evm_t evm;
+  } evm_item_t;
+
+  typedef struct {
+    int job;
+    smo_rpt_wr_t item;
+  } out_item_t;
+
+  smo_rpt_cfg_t cfg_q[$];
+  int cfg_job_q[$];
+  stat_item_t stat_q[$];
+  evm_item_t evm_q[$];
+  out_item_t exp_q[$];
+  bit cfg_taken[int];
+  int stats_total[int];
+  int stats_taken[int];
+  int eoj_cycle[int];
+
+  // Record mapping of a PRB: how each layer picks its record
+  typedef enum int {
+    PICK_DISTINCT,
+    PICK_ANY,
+    PICK_SAME
+  } pick_e;
+
+  function automatic int random_sinr();
+    int unsigned value = $urandom();
+    value[31] = 1'b0;
+    value[30:23] = 8'($urandom_range(112, 140));
+    return int'(value);
+  endfunction
+
+  function automatic int random_err_sq();
+    int q_re = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 63) : $urandom_range(0, 8);
+    int q_im = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 63) : $urandom_range(0, 8);
+    return q_re * q_re + q_im * q_im;
+  endfunction
+
+  // Builds one job: configuration, statistics, EVM items, end-of-job item, expected beats and done item.
+  // evm_only and stat_only name records that get samples without statistics and the reverse.
+  task automatic make_job(input smo_slot_t slot, input int count, input smo_status_e status,
+                          input int n_prbs, input int symbols_max, input int evm_only,
+                          input int stat_only);
+    int id = jobs_made;
+    smo_rpt_cfg_t cfg;
+    int sum[RECORDS];
+    int prbs[RECORDS];
+    int err[RECORDS];
+    int res[RECORDS];
+    int stats = 0;
+    smo_addr_t base;
+
+    jobs_made++;
+    if (evm_only >= count) evm_only = -1;
+    if (stat_only >= count) stat_only = -1;
+    cfg = '0;
+    cfg.slot = slot;
+    base = 48'({$urandom(), $urandom()});
+    base[5:0] = 6'($urandom());
+    cfg.report_base = base;
+    cfg.report_count = 7'(count);
+    for (int record = 0; record < RECORDS; record++) begin
+      cfg.report_mod[record] = smo_mod_e'($urandom_range(0, 3));
+      sum[record] = 0;
+      prbs[record] = 0;
+      err[record] = 0;
+      res[record] = 0;
+    end
+    cfg_q.push_back(cfg);
+    cfg_job_q.push_back(id);
+    cfg_taken[id] = 1'b0;
+
+    for (int prb = 0; prb < n_prbs && count > 0; prb++) begin
+      int n = $urandom_range(1, 8);
+      int record_of[8];
+      bit erased[8];
+      pick_e pick;
+      int symbols = $urandom_range(1, symbols_max);
+      bit drop_evm = ($urandom_range(0, 9) == 0);
+      unique case ($urandom_range(
+          0, 9
+      ))
+        0, 1: pick = PICK_ANY;
+        2: pick = PICK_SAME;
+        default: pick = PICK_DISTINCT;
+      endcase
+      for (int layer = 0; layer < n; layer++) begin
+        unique case (pick)
+          PICK_SAME: record_of[layer] = (layer == 0) ? $urandom_range(0, count - 1) : record_of[0];
+          PICK_ANY:  record_of[layer] = $urandom_range(0, count - 1);
+          default:   record_of[layer] = (prb * 8 + layer * 3 + id) % count;
+        endcase
+        if (record_of[layer] == evm_only || record_of[layer] == stat_only) record_of[layer] = 0;
+        erased[layer] = ($urandom_range(0, 9) == 0);
+      end
+      if (stat_only >= 0 && prb == 0) begin
+        record_of[0] = stat_only;
+        erased[0] = 1'b0;
+      end
+
+      // Statistics of the PRB
+      for (int layer = 0; layer < n; layer++) begin
+        stat_item_t item;
+        item.job = id;
+        item.stat = '0;
+        item.stat.slot = slot;
+        item.stat.prb = 9'(prb);
+        item.stat.layer = 3'(layer);
+        item.stat.report_idx = 6'(record_of[layer]);
+        item.stat.last = (layer == n - 1);
+        item.stat.erased = erased[layer];
+        if (!erased[layer]) begin
+          item.stat.sinr = random_sinr();
+          item.stat.gain = $urandom();
+          item.stat.inv_diag = $urandom();
+          sum[record_of[layer]] = sinr_model_add(sum[record_of[layer]], item.stat.sinr);
+          prbs[record_of[layer]]++;
+        end
+        stat_q.push_back(item);
+        stats++;
+      end
+
+      // EVM items: per symbol and RE, lanes (2q, 2q+1)
+      for (int symbol = 0; symbol < symbols && !drop_evm; symbol++) begin
+        for (int re = 0; re < 12; re++) begin
+          for (int pair = 0; pair < (n + 1) / 2; pair++) begin
+            evm_item_t item;
+            bit any = 1'b0;
+            item.job = id;
+            item.stats_before = stats;
+            item.evm = '0;
+            item.evm.slot = slot;
+            for (int lane = 0; lane < 2; lane++) begin
+              int layer = 2 * pair + lane;
+              int record = (layer < n) ? record_of[layer] : 0;
+              if (layer < n && !erased[layer] && record != stat_only) begin
+                item.evm.lane[lane].valid = 1'b1;
+                item.evm.lane[lane].report_idx = 6'(record);
+                item.evm.lane[lane].err_sq = 13'(random_err_sq());
+                err[record] += int'(item.evm.lane[lane].err_sq);
+                res[record]++;
+                any = 1'b1;
+              end
+            end
+            if (any || $urandom_range(0, 19) == 0) evm_q.push_back(item);
+          end
+        end
+      end
+    end
+
+    // Samples for a record that has no statistics
+    if (evm_only >= 0 && evm_only < count) begin
+      for (int sample = 0; sample < 30; sample ++) begin
+        evm_item_t item;
+        item.job = id;
+        item.stats_before = stats;
+        item.evm = '0;
+        item.evm.slot = slot;
+        item.evm.lane[0].valid = 1'b1;
+        item.evm.lane[0].report_idx = 6'(evm_only);
+        item.evm.lane[0].err_sq = 13'(random_err_sq());
+        err[evm_only] += int'(item.evm.lane[0].err_sq);
+        res[evm_only]++;
+        evm_q.push_back(item);
+      end
+    end
+
+    // End of job
+    begin
+      evm_item_t item;
+      item.job = id;
+      item.stats_before = stats;
+      item.evm = '0;
+      item.evm.eoj = 1'b1;
+      item.evm.eoj_status = status;
+      item.evm.slot = slot;
+      item.evm.lane[0].valid = 1'($urandom_range(0, 1));
+      evm_q.push_back(item);
+    end
+    stats_total[id] = stats;
+    stats_taken[id] = 0;
+
+    // Expected beats, then the done item
+    if (status != SMO_ST_FETCH_ERROR && count > 0) begin
+      for (int beat = 0; beat < (count + 3) / 4; beat++) begin
+        out_item_t out;
+        out.job = id;
+        out.item = '0;
+        out.item.slot = slot;
+        out.item.addr = {base[47:6], 6'd0} + 48'(64 * beat);
+        for (int index = 0; index < 4; index++) begin
+          int record = 4 * beat + index;
+          if (record < count) begin
+            int sinr_bits;
+            int mse_bits;
+            smo_report_t rec;
+            sinr_model_record(sum[record], prbs[record], err[record], res[record],
+                              int'(cfg.report_mod[record]), sinr_bits, mse_bits);
+            rec.sinr = sinr_bits;
+            rec.mse = mse_bits;
+            rec.re_count = res[record];
+            rec.prb_count = prbs[record];
+            if (prbs[record] == 0 || res[record] == 0) zero_records++;
+            out.item.data[128*index+:128] = rec;
+            out.item.strb[16*index+:16]   = '1;
+          end
+        end
+        exp_q.push_back(out);
+      end
+    end
+    begin
+      out_item_t out;
+      out.job = id;
+      out.item = '0;
+      out.item.done = 1'b1;
+      out.item.slot = slot;
+      exp_q.push_back(out);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------------------
+  // Drivers with random gaps; statistics and samples of a job wait for its configuration, and the end-of-job
+  // item waits for every statistic of the job
+
+  int cfg_job_now;
+  int stat_job_now;
+  int evm_job_now;
+
+  always @(posedge clk) begin
+    if (rst_n && jobq_sinr_cfg_valid && jobq_sinr_cfg_ready) cfg_taken[cfg_job_now] = 1'b1;
+    if (flush) begin
+      jobq_sinr_cfg_valid <= 1'b0;
+    end else if (!jobq_sinr_cfg_valid || (rst_n && jobq_sinr_cfg_ready)) begin
+      if (cfg_q.size() > 0 && $urandom_range(0, 99) >= gap) begin
+        jobq_sinr_cfg <= cfg_q.pop_front();
+        cfg_job_now <= cfg_job_q.pop_front();
+        jobq_sinr_cfg_valid <= 1'b1;
+      end else begin
+        jobq_sinr_cfg_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ldl_sinr_stat_valid && ldl_sinr_stat_ready) stats_taken[stat_job_now]++;
+    if (flush) begin
+      ldl_sinr_stat_valid <= 1'b0;
+    end else if (!ldl_sinr_stat_valid || (rst_n && ldl_sinr_stat_ready)) begin
+      if (stat_q.size() > 0 && cfg_taken[stat_q[0].job] && $urandom_range(0, 99) >= gap) begin
+        automatic stat_item_t item = stat_q.pop_front();
+        ldl_sinr_stat <= item.stat;
+        stat_job_now <= item.job;
+        ldl_sinr_stat_valid <= 1'b1;
+      end else begin
+        ldl_sinr_stat_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && demap_sinr_evm_valid && !demap_sinr_evm_ready && !demap_sinr_evm.eoj) evm_stalls++;
+    if (rst_n && demap_sinr_evm_valid && demap_sinr_evm_ready && demap_sinr_evm.eoj)
+      eoj_cycle[evm_job_now] = cycle;
+    if (flush) begin
+      demap_sinr_evm_valid <= 1'b0;
+    end else if (!demap_sinr_evm_valid || (rst_n && demap_sinr_evm_ready)) begin
+      if (evm_q.size() > 0 && cfg_taken[evm_q[0].job] && stats_taken[evm_q[0].job] >= evm_q[0].stats_before
+          && $urandom_range(
+              0, 99
+          ) >= gap) begin
+        automatic evm_item_t item = evm_q.pop_front();
+        demap_sinr_evm <= item.evm;
+        evm_job_now <= item.job;
+        demap_sinr_evm_valid <= 1'b1;
+      end else begin
+        demap_sinr_evm_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------------------
+  // Report output: random ready, in-order comparison
+
+  always @(posedge clk) sinr_wr_rpt_ready <= ($urandom_range(0, 99) >= stall);
+
+  always @(posedge clk) begin
+    if (rst_n && sinr_wr_rpt_valid && sinr_wr_rpt_ready) begin
+      if (exp_q.size() == 0) begin
+        fail("report item without a job");
+      end else begin
+        automatic out_item_t   expected = exp_q.pop_front();
+        automatic smo_rpt_wr_t got = sinr_wr_rpt;
+        if (got.done !== expected.item.done || got.slot !== expected.item.slot) begin
+          fail($sformatf(
+               "job %0d: got done %0d slot %0d, expected done %0d slot %0d",
+               expected.job,
+               got.done,
+               got.slot,
+               expected.item.done,
+               expected.item.slot
+               ));
+        end else if (got.done) begin
+          automatic int spent = cycle - eoj_cycle[expected.job];
+          if (spent > report_cycles_worst) report_cycles_worst = spent;
+          slot_free[got.slot] = 1'b1;
+          jobs_done++;
+        end else begin
+          if (got.addr !== expected.item.addr || got.strb !== expected.item.strb) begin
+            fail($sformatf(
+                 "job %0d: beat at %h strobes %h, expected %h strobes %h",
+                 expected.job,
+                 got.addr,
+                 got.strb,
+                 expected.item.addr,
+                 expected.item.strb
+                 ));
+          end
+          for (int index = 0; index < 4; index++) begin
+            if (expected.item.strb[16*index]) begin
+              automatic smo_report_t want = expected.item.data[128*index+:128];
+              automatic smo_report_t have = got.data[128*index+:128];
+              records_checked++;
+              if (have !== want) begin
+                fail($sformatf(
+                     "job %0d record %0d: got sinr %h mse %h res %0d prbs %0d, expected %h %h %0d %0d",
+                     expected.job,
+                     int'((got.addr - expected.item.addr) >> 4) + index,
+                     have.sinr,
+                     have.mse,
+                     have.re_count,
+                     have.prb_count,
+                     want.sinr,
+                     want.mse,
+                     want.re_count,
+                     want.prb_count
+                     ));
+              end
+            end
+          end
+          beats_checked++;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------------------
+  // Scalar service stub: random ready, each result after a random latency (2 to 40 cycles unless set), out of
+  // order
+
+  typedef struct {
+    logic [3:0] tag;
+    int result;
+    int due;
+  } pending_t;
+
+  pending_t srv_pending[$];
+  bit srv_busy[16];
+
+  always @(posedge clk) begin
+    if (flush || !rst_n) begin
+      srv_pending.delete();
+      for (int tag = 0; tag < 16; tag++) srv_busy[tag] = 1'b0;
+      sinr_ldl_req_ready <= 1'b0;
+      ldl_sinr_rsp_valid <= 1'b0;
+    end else begin
+      ldl_sinr_rsp_valid <= 1'b0;
+      if (srv_pending.size() > 0) begin
+        automatic int pick = -1;
+        for (int index = 0; index < srv_pending.size(); index++) begin
+          if (srv_pending[index].due <= cycle && (pick < 0 || srv_pending[index].due < srv_pending[pick].due)) begin
+            pick = index;
+          end
+        end
+        if (pick >= 0) begin
+          ldl_sinr_rsp_valid <= 1'b1;
+          ldl_sinr_rsp.tag <= srv_pending[pick].tag;
+          ldl_sinr_rsp.result <= srv_pending[pick].result;
+          srv_busy[srv_pending[pick].tag] = 1'b0;
+          srv_pending.delete(pick);
+        end
+      end
+      if (sinr_ldl_req_valid && sinr_ldl_req_ready) begin
+        automatic pending_t entry;
+        srv_requests++;
+        if (srv_busy[sinr_ldl_req.tag])
+          fail($sformatf("service tag %0d reused while in flight", sinr_ldl_req.tag));
+        entry.tag = sinr_ldl_req.tag;
+        unique case (sinr_ldl_req.op)
+          SMO_SCALAR_MUL:   entry.result = sinr_model_mul(sinr_ldl_req.a, sinr_ldl_req.b);
+          SMO_SCALAR_ADD:   entry.result = sinr_model_add(sinr_ldl_req.a, sinr_ldl_req.b);
+          SMO_SCALAR_RECIP: entry.result = sinr_model_recip(sinr_ldl_req.a);
+          default: begin
+            fail($sformatf("service op %0d", sinr_ldl_req.op));
+            entry.result = 0;
+          end
+        endcase
+        entry.due = cycle + $urandom_range(srv_latency_min, srv_latency_max);
+        srv_busy[entry.tag] = 1'b1;
+        srv_pending.push_back(entry);
+      end
+      sinr_ldl_req_ready <= ($urandom_range(0, 99) >= srv_stall);
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------------------
+  // Sequences
+
+  // Emulates the job queue: a slot is reused once its done item has been seen
+  task automatic next_job(input int count, input smo_status_e status, input int n_prbs,
+                          input int symbols_max, input int evm_only, input int stat_only);
+    smo_slot_t slot = smo_slot_t'(jobs_made % SMO_SLOTS);
+    while (!slot_free[slot]) @(posedge clk);
+    slot_free[slot] = 1'b0;
+    make_job(slot, count, status, n_prbs, symbols_max, evm_only, stat_only);
+  endtask
+
+  task automatic random_job();
+    int count;
+    smo_status_e status;
+    unique case ($urandom_range(
+        0, 19
+    ))
+      0: count = 0;
+      1, 2: count = 64;
+      default: count = $urandom_range(1, 64);
+    endcase
+    unique case ($urandom_range(
+        0, 9
+    ))
+      0: status = SMO_ST_READ_ERROR;
+      1: status = SMO_ST_FETCH_ERROR;
+      default: status = SMO_ST_OK;
+    endcase
+    next_job(count, status, $urandom_range(1, max_prbs), max_symbols, ($urandom_range(0, 3
+             ) == 0) ? 1 : -1, ($urandom_range(0, 3) == 0) ? 2 : -1);
+  endtask
+
+  task automatic wait_drained();
+    int guard = 0;
+    while ((jobs_done + jobs_dropped < jobs_made || exp_q.size() != 0) && guard < watchdog) begin
+      @(posedge clk);
+      guard++;
+    end
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    jobs_dropped = jobs_made - jobs_done;
+    cfg_q.delete();
+    cfg_job_q.delete();
+    stat_q.delete();
+    evm_q.delete();
+    exp_q.delete();
+    slot_free[0] = 1'b1;
+    slot_free[1] = 1'b1;
+    repeat (3) @(negedge clk);
+  endtask
+
+  initial begin
+    void'($value$plusargs("mode=%s", mode));
+    void'($value$plusargs("jobs=%d", jobs));
+    void'($value$plusargs("gap=%d", gap));
+    void'($value$plusargs("stall=%d", stall));
+    void'($value$plusargs("srv_stall=%d", srv_stall));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($value$plusargs("max_prbs=%d", max_prbs));
+    void'($value$plusargs("max_symbols=%d", max_symbols));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("srv_latency_min=%d", srv_latency_min));
+    void'($value$plusargs("srv_latency_max=%d", srv_latency_max));
+    if (mode == "full_rate") begin
+      gap = 0;
+      stall = 0;
+      srv_stall = 0;
+    end
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    unique case (mode)
+      "directed": begin
+        // Back-to-back jobs on both slots with the same records, then the special cases
+        next_job(64, SMO_ST_OK, 3, 2, -1, -1);
+        next_job(64, SMO_ST_OK, 3, 2, -1, -1);
+        next_job(64, SMO_ST_OK, 2, 1, 5, 6);
+        next_job(0, SMO_ST_OK, 0, 1, -1, -1);
+        next_job(5, SMO_ST_READ_ERROR, 2, 2, -1, -1);
+        next_job(8, SMO_ST_FETCH_ERROR, 2, 1, -1, -1);
+        next_job(3, SMO_ST_OK, 1, 1, 1, 2);
+        next_job(1, SMO_ST_OK, 1, 1, -1, -1);
+      end
+      "full_rate": begin
+        for (int job = 0; job < jobs; job++) next_job(64, SMO_ST_OK, max_prbs, max_symbols, -1, -1);
+      end
+      default: begin
+        for (int job = 0; job < jobs; job++) begin
+          random_job();
+          if (reset_at > 0 && job == jobs / 2) begin
+            while (cycle < reset_at) @(posedge clk);
+            apply_reset();
+            // A configuration waits at the input when reset is released
+            random_job();
+            while (!jobq_sinr_cfg_valid) @(negedge clk);
+            rst_n = 1'b1;
+          end
+        end
+      end
+    endcase
+
+    wait_drained();
+    repeat (50) @(posedge clk);
+    if (jobs_done + jobs_dropped != jobs_made)
+      fail($sformatf("%0d of %0d jobs done", jobs_done, jobs_made - jobs_dropped));
+    if (exp_q.size() != 0) fail($sformatf("%0d report items missing", exp_q.size()));
+    if (srv_pending.size() != 0) fail("service responses still pending");
+    if (sinr_wr_rpt_valid) fail("report item left at the output");
+    if (records_checked == 0) fail("no record checked");
+    if (mode == "full_rate" && evm_stalls != 0)
+      fail($sformatf("EVM input stalled %0d cycles at full rate", evm_stalls));
+    $display(
+        "jobs %0d done, %0d dropped by reset; beats %0d, records %0d (%0d with a zero count), service requests %0d",
+        jobs_done, jobs_dropped, beats_checked, records_checked, zero_records, srv_requests);
+    $display("EVM input stalls %0d; worst cycles from end-of-job item to done item %0d",
+             evm_stalls, report_cycles_worst);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    int limit;
+    limit = 2000000;
+    void'($value$plusargs("watchdog=%d", limit));
+    repeat (limit) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", limit);
+    $finish;
+  end
+
+endmodule
