@@ -407,31 +407,55 @@ module smo_jobq_val
     end
   end
 
-  // UE walk: stride by shift-add, report modulations and byte offsets
+  // UE walk: stride by shift-add, report modulations and byte offsets. The
+  // next UE's fields are loaded on the last step of the one before, so the
+  // 32-way selection stays off the adder path.
   logic                                walk_active_q;
   logic     [       SMO_UE_W-1:0]      walk_ue_q;
   logic     [                3:0]      walk_step_q;
   logic     [  JOBQ_STRIDE_W-1:0]      walk_acc_q;
+  logic     [  JOBQ_STRIDE_W-1:0]      walk_addend_q;
+  logic     [                5:0]      walk_multiplier_q;
   logic     [                5:0]      walk_run_q;
   logic     [     SMO_LAYERS-1:0][5:0] walk_offset_q;
+  logic     [     JOBQ_BPR_W-1:0]      walk_bpr_q;
+  smo_mod_e [     SMO_LAYERS-1:0]      walk_mod_q;
+  logic     [SMO_LAYER_CNT_W-1:0]      walk_layers_q;
+  logic     [   SMO_REPORT_W-1:0]      walk_report_base_q;
+  logic     [    JOBQ_BASE_W-1:0]      walk_llr_base_q;
   logic                                walk_start;
   logic                                walk_last_ue;
-  logic     [      SMO_PRB_W-1:0]      walk_prb;
-  logic     [     JOBQ_BPR_W-1:0]      walk_bpr;
-  smo_mod_e [     SMO_LAYERS-1:0]      walk_mod;
-  logic     [SMO_LAYER_CNT_W-1:0]      walk_layers;
-  logic     [   SMO_REPORT_W-1:0]      walk_report_base;
+  logic                                walk_load;
+  logic     [       SMO_UE_W-1:0]      walk_load_ue;
   logic     [                2:0]      walk_layer;
-  logic     [                7:0]      walk_half;
 
-  assign walk_prb         = ue_prb_total_q[walk_ue_q][SMO_PRB_W-1:0];
-  assign walk_bpr         = ue_bpr_q[walk_ue_q];
-  assign walk_mod         = ue_mod_q[walk_ue_q];
-  assign walk_layers      = ue_layers_q[walk_ue_q];
-  assign walk_report_base = ue_report_base_q[walk_ue_q];
-  assign walk_layer       = walk_step_q[2:0];
-  assign walk_half        = {2'd0, walk_bpr[JOBQ_BPR_W-1:1]};
-  assign walk_last_ue     = 8'(walk_ue_q) == n_ues_q - 8'd1;
+  assign walk_layer   = walk_step_q[2:0];
+  assign walk_last_ue = 8'(walk_ue_q) == n_ues_q - 8'd1;
+  assign walk_load    = walk_start || (walk_active_q && walk_step_q == 4'd8);
+  assign walk_load_ue = walk_start ? '0 : walk_ue_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_addend_q      <= '0;
+      walk_multiplier_q  <= '0;
+      walk_bpr_q         <= '0;
+      walk_mod_q         <= '0;
+      walk_layers_q      <= '0;
+      walk_report_base_q <= '0;
+      walk_llr_base_q    <= '0;
+    end else if (walk_load) begin
+      walk_addend_q      <= JOBQ_STRIDE_W'(ue_prb_total_q[walk_load_ue][SMO_PRB_W-1:0]);
+      walk_multiplier_q  <= ue_bpr_q[walk_load_ue][JOBQ_BPR_W-1:1];
+      walk_bpr_q         <= ue_bpr_q[walk_load_ue];
+      walk_mod_q         <= ue_mod_q[walk_load_ue];
+      walk_layers_q      <= ue_layers_q[walk_load_ue];
+      walk_report_base_q <= ue_report_base_q[walk_load_ue];
+      walk_llr_base_q    <= ue_llr_base_q[walk_load_ue];
+    end else if (walk_active_q) begin
+      walk_addend_q     <= walk_addend_q << 1;
+      walk_multiplier_q <= walk_multiplier_q >> 1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -459,11 +483,11 @@ module smo_jobq_val
       end else begin
         walk_step_q <= walk_step_q + 1'b1;
         // Product prb_total * bytes_per_re / 2, one bit of the multiplier a step
-        if (walk_step_q < 4'd6 && walk_half[walk_step_q[2:0]]) begin
-          walk_acc_q <= walk_acc_q + (JOBQ_STRIDE_W'(walk_prb) << walk_step_q[2:0]);
+        if (walk_multiplier_q[0]) begin
+          walk_acc_q <= walk_acc_q + walk_addend_q;
         end
         walk_offset_q[walk_layer] <= walk_run_q;
-        walk_run_q <= walk_run_q + {3'd0, walk_mod[walk_layer], 1'b0} + 6'd2;
+        walk_run_q <= walk_run_q + {3'd0, walk_mod_q[walk_layer], 1'b0} + 6'd2;
       end
     end
   end
@@ -473,12 +497,12 @@ module smo_jobq_val
   assign val_ue_wr_addr = {slot_q, walk_ue_q};
   always_comb begin
     val_ue_wr_data              = '0;
-    val_ue_wr_data.llr_base     = ue_llr_base_q[walk_ue_q];
+    val_ue_wr_data.llr_base     = walk_llr_base_q;
     val_ue_wr_data.sym_stride   = (walk_acc_q << 4) + (walk_acc_q << 3);
-    val_ue_wr_data.bytes_per_re = walk_bpr;
-    val_ue_wr_data.report_base  = walk_report_base;
-    val_ue_wr_data.n_layers     = walk_layers;
-    val_ue_wr_data.mod          = walk_mod;
+    val_ue_wr_data.bytes_per_re = walk_bpr_q;
+    val_ue_wr_data.report_base  = walk_report_base_q;
+    val_ue_wr_data.n_layers     = walk_layers_q;
+    val_ue_wr_data.mod          = walk_mod_q;
     val_ue_wr_data.byte_offset  = walk_offset_q;
   end
 
@@ -486,13 +510,13 @@ module smo_jobq_val
   smo_mod_e [SMO_SLOTS-1:0][SMO_MAX_UE_LAYERS-1:0] report_mod_q;
   logic [SMO_REPORT_W-1:0] walk_report_index;
 
-  assign walk_report_index = walk_report_base + SMO_REPORT_W'(walk_layer);
+  assign walk_report_index = walk_report_base_q + SMO_REPORT_W'(walk_layer);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_mod_q <= '0;
-    end else if (walk_active_q && walk_step_q < 4'd8 && 4'(walk_layer) < walk_layers) begin
-      report_mod_q[slot_q][walk_report_index] <= walk_mod[walk_layer];
+    end else if (walk_active_q && walk_step_q < 4'd8 && 4'(walk_layer) < walk_layers_q) begin
+      report_mod_q[slot_q][walk_report_index] <= walk_mod_q[walk_layer];
     end
   end
 
