@@ -97,6 +97,8 @@ makes where the specification leaves room.
 Pipeline and latency
 --------------------
 
+The figures below follow from the design. They were not measured separately.
+
 ========================================  ==================================================================
 Step                                      Cycles
 ========================================  ==================================================================
@@ -125,6 +127,25 @@ report modulations          2 x 128 bits      flops
 group entry registers       4 x 248 bits      flops
 run offsets                 32 x 18 bits      flops
 ==========================  ================  ==========================================================
+
+Synthesis
+---------
+
+``make synth UNIT=smo_jobq`` (uplink file list, ASAP7 slow corner, 480 MHz) gives these figures.
+
+=========================  ===============================================
+Figure                     Value
+=========================  ===============================================
+cells                      63,409
+registers                  13,390
+worst slack, ideal clocks  +49 ps
+worst slack, layout est.   +82 ps
+SRAM macros                8 fakeregfile_32x46, 11,776 bits (1.44 KiB)
+real multipliers           0
+=========================  ===============================================
+
+Most of the registers hold per-slot job state: the two noise tables and the ldl configuration register
+(about 3,100 bits together), the validation scratch (2,500), the group contexts and the command register.
 
 Assertions
 ----------
