@@ -45,5 +45,6 @@ rtl/smo_jobq_chk.sv
 rtl/smo_ldl_chk.sv
 rtl/smo_rd_dma_chk.sv
 rtl/smo_seq_chk.sv
+rtl/smo_sinr_chk.sv
 rtl/smo_tile_chk.sv
 rtl/smo_wr_dma_chk.sv
