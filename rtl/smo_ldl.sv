@@ -11,7 +11,10 @@ module smo_ldl
     input logic rst_n,
     input logic jobq_ldl_cfg_valid,
     output logic jobq_ldl_cfg_ready,
+    // Job type, SSOR settings and alpha are not used yet: every job is factorized as a detect job
+    /* verilator lint_off UNUSEDSIGNAL */
     input smo_job_cfg_t jobq_ldl_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic ldl_seq_whiten_valid,
     input logic ldl_seq_whiten_ready,
     output smo_whiten_t ldl_seq_whiten,
@@ -57,7 +60,8 @@ module smo_ldl
   endfunction
 
   // Round a left-justified magnitude to binary32; exp_msb is the biased exponent of bit 39
-  function automatic logic [31:0] round_fp(input logic sign, input logic [39:0] justified, input logic [5:0] lead_zeros,
+  function automatic logic [31:0] round_fp(input logic sign, input logic [39:0] justified,
+                                           input logic [5:0] lead_zeros,
                                            input logic signed [10:0] exp_msb);
     logic        [24:0] mant;
     logic               unused_hidden;
@@ -214,7 +218,8 @@ module smo_ldl
         if (addr.index[6:3] == 4'(LDL_CONST_CQ >> 3)) begin
           return {32'd0, erased[layer] ? 32'd0 : const_cq(layer_ctx_q[layer].mod)};
         end
-        if (addr.index[6:3] == 4'(LDL_CONST_EQ >> 3)) return {32'd0, const_eq(layer_ctx_q[layer].mod)};
+        if (addr.index[6:3] == 4'(LDL_CONST_EQ >> 3))
+          return {32'd0, const_eq(layer_ctx_q[layer].mod)};
         if (addr.index == 7'(LDL_CONST_SCALE)) return {32'd0, scale_q[prb_slot_q]};
         return 64'd0;
       end
@@ -380,7 +385,9 @@ module smo_ldl
             cfg_slot_q <= jobq_ldl_cfg.slot;
             cfg_mask_q <= jobq_ldl_cfg.port_mask;
             cfg_var_q <= jobq_ldl_cfg.noise_var;
-            scale_q[jobq_ldl_cfg.slot] <= round_fp(1'b0, scale_norm[39:0], scale_norm[45:40], 11'sd134);
+            scale_q[jobq_ldl_cfg.slot] <= round_fp(
+                1'b0, scale_norm[39:0], scale_norm[45:40], 11'sd134
+            );
             whiten_port_q <= '0;
             kmin_q <= 4'hF;
             any_port_q <= 1'b0;
@@ -455,15 +462,23 @@ module smo_ldl
     );
   end
 
+  // A service operation takes lane 3 only when the waiting group does not use it, whether the group fires or
+  // not. The operand registers then load from the group's sources without waiting for the scoreboard, which
+  // keeps the issue decision off the register-file read path. Operands loaded for a group that does not fire
+  // are never tagged valid, and the lane captures its operands every cycle, so they are simply dropped.
   assign srv_lane_issue = srv_valid_q && (srv_req_q.op != SMO_SCALAR_RECIP) &&
-      !(fire && group_q.lane[LDL_LANES-1].valid) && !rsp_busy_q[LANE_LAT+1];
+      !group_q.lane[LDL_LANES-1].valid && !rsp_busy_q[LANE_LAT+1];
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LDL_LANES; lane++) begin
-      if (fire && group_q.lane[lane].valid) begin
-        lane_c_q[lane]   <= rf_read(group_q.lane[lane].c);
-        lane_a_q[lane]   <= rf_read(group_q.lane[lane].a) ^ (group_q.lane[lane].conj_a ? {FP_SIGN, 32'd0} : 64'd0);
-        lane_b_q[lane]   <= rf_read(group_q.lane[lane].b) ^ (group_q.lane[lane].conj_b ? {FP_SIGN, 32'd0} : 64'd0);
+      if (group_q.lane[lane].valid) begin
+        lane_c_q[lane] <= rf_read(group_q.lane[lane].c);
+        lane_a_q[lane] <= rf_read(
+            group_q.lane[lane].a
+        ) ^ (group_q.lane[lane].conj_a ? {FP_SIGN, 32'd0} : 64'd0);
+        lane_b_q[lane] <= rf_read(
+            group_q.lane[lane].b
+        ) ^ (group_q.lane[lane].conj_b ? {FP_SIGN, 32'd0} : 64'd0);
         lane_sub_q[lane] <= group_q.lane[lane].subtract;
       end else if (lane == LDL_LANES - 1 && srv_lane_issue) begin
         lane_c_q[lane]   <= {32'd0, (srv_req_q.op == SMO_SCALAR_ADD) ? srv_req_q.a : 32'd0};
@@ -493,7 +508,13 @@ module smo_ldl
               tag: 4'd0
           };
         end else if (lane == LDL_LANES - 1 && srv_lane_issue) begin
-          lane_tag_q[lane][0] <= '{valid: 1'b1, service: 1'b1, m_entry: 1'b0, dst: '0, tag: srv_req_q.tag};
+          lane_tag_q[lane][0] <= '{
+              valid: 1'b1,
+              service: 1'b1,
+              m_entry: 1'b0,
+              dst: '0,
+              tag: srv_req_q.tag
+          };
         end
         for (int stage = 1; stage <= LANE_LAT; stage++) begin
           lane_tag_q[lane][stage] <= lane_tag_q[lane][stage-1];
@@ -583,7 +604,13 @@ module smo_ldl
     end else begin
       recip_tag_q[0] <= '0;
       if (fire && group_q.recip.valid) begin
-        recip_tag_q[0] <= '{valid: 1'b1, kind: RECIP_TO_RF, dst: group_q.recip.dst, port: '0, tag: '0};
+        recip_tag_q[0] <= '{
+            valid: 1'b1,
+            kind: RECIP_TO_RF,
+            dst: group_q.recip.dst,
+            port: '0,
+            tag: '0
+        };
       end else if (whiten_issue) begin
         recip_tag_q[0] <= '{
             valid: 1'b1,
@@ -593,7 +620,13 @@ module smo_ldl
             tag: '0
         };
       end else if (srv_recip_issue) begin
-        recip_tag_q[0] <= '{valid: 1'b1, kind: RECIP_TO_SERVICE, dst: '0, port: '0, tag: srv_req_q.tag};
+        recip_tag_q[0] <= '{
+            valid: 1'b1,
+            kind: RECIP_TO_SERVICE,
+            dst: '0,
+            port: '0,
+            tag: srv_req_q.tag
+        };
       end
       for (int stage = 1; stage <= RECIP_LAT; stage++) begin
         recip_tag_q[stage] <= recip_tag_q[stage-1];
@@ -607,7 +640,7 @@ module smo_ldl
   logic [25:0] wp_value;
 
   always_comb begin
-    wp_root  = {3'b001, recip_result[22:0]};
+    wp_root = {3'b001, recip_result[22:0]};
     wp_shift = 6'd8 + 6'(port_k_q[recip_tag_q[RECIP_LAT].port] - kmin_q) + 6'(8'd127 - recip_result[30:23]);
     wp_value = (wp_root + (26'd1 << (wp_shift - 6'd1))) >> wp_shift;
   end
@@ -654,7 +687,10 @@ module smo_ldl
       ldl_sinr_rsp_valid <= 1'b0;
       if (lane_tag_q[LDL_LANES-1][LANE_LAT].valid && lane_tag_q[LDL_LANES-1][LANE_LAT].service) begin
         ldl_sinr_rsp_valid <= 1'b1;
-        ldl_sinr_rsp <= '{tag: lane_tag_q[LDL_LANES-1][LANE_LAT].tag, result: lane_z[LDL_LANES-1][31:0]};
+        ldl_sinr_rsp <= '{
+            tag: lane_tag_q[LDL_LANES-1][LANE_LAT].tag,
+            result: lane_z[LDL_LANES-1][31:0]
+        };
       end else if (recip_tag_q[RECIP_LAT].valid && recip_tag_q[RECIP_LAT].kind == RECIP_TO_SERVICE) begin
         ldl_sinr_rsp_valid <= 1'b1;
         ldl_sinr_rsp <= '{tag: recip_tag_q[RECIP_LAT].tag, result: recip_result};
@@ -694,7 +730,7 @@ module smo_ldl
       gram_sign_q[0] <= {seq_ldl_gram.value.im[SMO_ACC_W-1], seq_ldl_gram.value.re[SMO_ACC_W-1]};
       gram_mag_q[0]  <= seq_ldl_gram.value.re[SMO_ACC_W-1] ? 40'(-seq_ldl_gram.value.re) : seq_ldl_gram.value.re;
       gram_mag_q[1]  <= seq_ldl_gram.value.im[SMO_ACC_W-1] ? 40'(-seq_ldl_gram.value.im) : seq_ldl_gram.value.im;
-      gram_exp_q[0]  <= 11'sd166 - 11'sd2 * $signed({6'd0, seq_ldl_gram.exponent});
+      gram_exp_q[0] <= 11'sd166 - 11'sd2 * $signed({6'd0, seq_ldl_gram.exponent});
     end
     for (int part = 0; part < 2; part++) begin
       gram_norm_q[part] <= normalize40(gram_mag_q[part]);
@@ -793,10 +829,12 @@ module smo_ldl
 
   always_ff @(posedge clk) begin
     if (gram_tag_q[GRAM_LAT].valid) begin
-      rf_write(ldl_tri_addr(LDL_BANK_S, {1'b0, gram_tag_q[GRAM_LAT].row}, {1'b0, gram_tag_q[GRAM_LAT].col}), {
+      rf_write(ldl_tri_addr(
+               LDL_BANK_S, {1'b0, gram_tag_q[GRAM_LAT].row}, {1'b0, gram_tag_q[GRAM_LAT].col}), {
                gram_tag_q[GRAM_LAT].diag ? 32'd0 : gram_im_q[2], gram_sum_re});
       if (gram_tag_q[GRAM_LAT].diag) begin
-        rf_write(ldl_scalar_addr(LDL_SC_DIAG, {1'b0, gram_tag_q[GRAM_LAT].row}), {32'd0, gram_sum_re});
+        rf_write(ldl_scalar_addr(LDL_SC_DIAG, {1'b0, gram_tag_q[GRAM_LAT].row}), {32'd0, gram_sum_re
+                 });
       end
     end
     for (int lane = 0; lane < LDL_LANES; lane++) begin
@@ -838,7 +876,9 @@ module smo_ldl
 
       // Clear on write
       if (gram_tag_q[GRAM_LAT].valid) begin
-        pend_update(ldl_tri_addr(LDL_BANK_S, {1'b0, gram_tag_q[GRAM_LAT].row}, {1'b0, gram_tag_q[GRAM_LAT].col}), 1'b0);
+        pend_update(ldl_tri_addr(
+                    LDL_BANK_S, {1'b0, gram_tag_q[GRAM_LAT].row}, {1'b0, gram_tag_q[GRAM_LAT].col}),
+                    1'b0);
         if (gram_tag_q[GRAM_LAT].diag) begin
           pend_update(ldl_scalar_addr(LDL_SC_DIAG, {1'b0, gram_tag_q[GRAM_LAT].row}), 1'b0);
         end

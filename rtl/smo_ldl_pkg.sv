@@ -133,13 +133,17 @@ package smo_ldl_pkg;
     return row_base + 6'(col - row);
   endfunction
 
-  function automatic ldl_addr_t ldl_tri_addr(input ldl_bank_e bank, input logic [3:0] row, input logic [3:0] col);
+  function automatic ldl_addr_t ldl_tri_addr(input ldl_bank_e bank, input logic [3:0] row,
+                                             input logic [3:0] col);
     return '{bank: bank, index: {1'b0, ldl_tri(row, col)}};
   endfunction
 
+  // Layer indices are four bits wide in the program, and only layers 0 to 7 address a scalar
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic ldl_addr_t ldl_scalar_addr(input ldl_scalar_e kind, input logic [3:0] layer);
     return '{bank: LDL_BANK_LAYER, index: {kind[3:0], layer[2:0]}};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic ldl_addr_t ldl_const_addr(input logic [5:0] index);
     return '{bank: LDL_BANK_CONST, index: {1'b0, index}};

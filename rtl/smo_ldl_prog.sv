@@ -16,13 +16,6 @@ module smo_ldl_prog
 
   typedef logic signed [5:0] coord_t;
 
-  typedef struct packed {
-    coord_t x_lo;
-    coord_t x_hi;
-    coord_t y_lo;
-    coord_t y_hi;
-  } range_t;
-
   ldl_phase_e       phase_q;
   logic       [3:0] col_q;
   coord_t           x_q;
@@ -31,59 +24,124 @@ module smo_ldl_prog
   coord_t           last;
   assign last = coord_t'(layers) - 6'sd1;
 
-  // Loop bounds of a phase; y bounds are for the given x
-  function automatic range_t phase_range(input ldl_phase_e phase, input logic [3:0] col, input coord_t x);
-    coord_t column;
-    range_t range;
-    column = coord_t'(col);
-    range  = '{x_lo: 6'sd0, x_hi: 6'sd0, y_lo: 6'sd0, y_hi: last};
-    unique case (phase)
-      LDL_PH_RCP: begin
-        range.y_lo = column;
-        range.y_hi = column;
-      end
-      LDL_PH_BACC: begin
-        range.x_hi = column - 6'sd2;
-        range.y_lo = x;
-        range.y_hi = column - 6'sd2;
-      end
-      LDL_PH_NROW: range.y_lo = column + 6'sd1;
-      LDL_PH_PCOMP: range.y_hi = column - 6'sd1;
-      LDL_PH_UPD: begin
-        range.x_lo = column + 6'sd1;
-        range.x_hi = last;
-        range.y_lo = x;
-      end
-      LDL_PH_ZUPD: begin
-        range.x_hi = column - 6'sd1;
-        range.y_lo = column + 6'sd1;
-      end
-      LDL_PH_MUP: begin
-        range.x_hi = last - 6'sd1;
-        range.y_lo = x + 6'sd1;
-      end
-      LDL_PH_MLO: begin
-        range.x_lo = 6'sd1;
-        range.x_hi = last;
-        range.y_hi = x - 6'sd1;
-      end
-      LDL_PH_DONE: range.x_hi = -6'sd1;
-      default: ;
-    endcase
-    return range;
-  endfunction
-
   function automatic logic is_recip_phase(input ldl_phase_e phase);
     return phase inside {LDL_PH_RCP, LDL_PH_RCPA, LDL_PH_RCPCL};
   endfunction
+
+  // Loop bounds of a phase. The column-dependent bounds are kept in a register for the current phase, and
+  // the bounds that follow x or the layer count are picked by mode, so that the four chained steps of a group
+  // only compare and increment.
+  typedef enum logic [1:0] {
+    BOUND_CONST  = 2'd0,
+    BOUND_X      = 2'd1,
+    BOUND_X_NEXT = 2'd2,
+    BOUND_X_PREV = 2'd3
+  } y_mode_e;
+
+  typedef enum logic [1:0] {
+    LIMIT_CONST     = 2'd0,
+    LIMIT_LAST      = 2'd1,
+    LIMIT_LAST_PREV = 2'd2
+  } limit_mode_e;
+
+  typedef struct packed {
+    logic        recip;
+    coord_t      x_lo;
+    coord_t      x_hi;
+    limit_mode_e x_hi_mode;
+    coord_t      y_lo;
+    y_mode_e     y_lo_mode;
+    coord_t      y_hi;
+    y_mode_e     y_hi_mode;
+    limit_mode_e y_hi_limit;
+  } bounds_t;
+
+  function automatic bounds_t phase_bounds(input ldl_phase_e phase, input logic [3:0] col);
+    coord_t  column;
+    bounds_t bounds;
+    column = coord_t'(col);
+    bounds = '{
+        recip: is_recip_phase(phase),
+        x_lo: 6'sd0,
+        x_hi: 6'sd0,
+        x_hi_mode: LIMIT_CONST,
+        y_lo: 6'sd0,
+        y_lo_mode: BOUND_CONST,
+        y_hi: 6'sd0,
+        y_hi_mode: BOUND_CONST,
+        y_hi_limit: LIMIT_LAST
+    };
+    unique case (phase)
+      LDL_PH_RCP: begin
+        bounds.y_lo = column;
+        bounds.y_hi = column;
+        bounds.y_hi_limit = LIMIT_CONST;
+      end
+      LDL_PH_BACC: begin
+        bounds.x_hi = column - 6'sd2;
+        bounds.y_lo_mode = BOUND_X;
+        bounds.y_hi = column - 6'sd2;
+        bounds.y_hi_limit = LIMIT_CONST;
+      end
+      LDL_PH_NROW: bounds.y_lo = column + 6'sd1;
+      LDL_PH_PCOMP: begin
+        bounds.y_hi = column - 6'sd1;
+        bounds.y_hi_limit = LIMIT_CONST;
+      end
+      LDL_PH_UPD: begin
+        bounds.x_lo = column + 6'sd1;
+        bounds.x_hi_mode = LIMIT_LAST;
+        bounds.y_lo_mode = BOUND_X;
+      end
+      LDL_PH_ZUPD: begin
+        bounds.x_hi = column - 6'sd1;
+        bounds.y_lo = column + 6'sd1;
+      end
+      LDL_PH_MUP: begin
+        bounds.x_hi_mode = LIMIT_LAST_PREV;
+        bounds.y_lo_mode = BOUND_X_NEXT;
+      end
+      LDL_PH_MLO: begin
+        bounds.x_lo = 6'sd1;
+        bounds.x_hi_mode = LIMIT_LAST;
+        bounds.y_hi_mode = BOUND_X_PREV;
+      end
+      LDL_PH_DONE: bounds.x_hi = -6'sd1;
+      default: ;
+    endcase
+    return bounds;
+  endfunction
+
+  function automatic coord_t limit_of(input limit_mode_e mode, input coord_t value);
+    unique case (mode)
+      LIMIT_LAST: return last;
+      LIMIT_LAST_PREV: return last - 6'sd1;
+      default: return value;
+    endcase
+  endfunction
+
+  function automatic coord_t y_lo_of(input y_mode_e mode, input coord_t value, input coord_t x);
+    unique case (mode)
+      BOUND_X: return x;
+      BOUND_X_NEXT: return x + 6'sd1;
+      default: return value;
+    endcase
+  endfunction
+
+  function automatic coord_t y_hi_of(input y_mode_e mode, input limit_mode_e limit,
+                                     input coord_t value, input coord_t x);
+    if (mode == BOUND_X_PREV) return x - 6'sd1;
+    return limit_of(limit, value);
+  endfunction
+
 
   // Entry of B, or of P where B has no accumulation (last column)
   function automatic ldl_addr_t b_addr(input logic [3:0] row, input coord_t col);
     return ldl_tri_addr((col == last) ? LDL_BANK_P : LDL_BANK_B, row, 4'(col));
   endfunction
 
-  function automatic ldl_lane_op_t lane_op(input ldl_phase_e phase, input logic [3:0] col, input coord_t x,
-                                           input coord_t y);
+  function automatic ldl_lane_op_t lane_op(input ldl_phase_e phase, input logic [3:0] col,
+                                           input coord_t x, input coord_t y);
     ldl_lane_op_t op;
     logic [3:0] row;
     logic [3:0] other;
@@ -97,7 +155,8 @@ module smo_ldl_prog
     unique case (phase)
       LDL_PH_BACC: begin
         op.dst = ldl_tri_addr(LDL_BANK_B, row, other);
-        op.c = (other + 4'd1 == k) ? ldl_tri_addr(LDL_BANK_P, row, other) : ldl_tri_addr(LDL_BANK_B, row, other);
+        op.c = (other + 4'd1 == k) ? ldl_tri_addr(LDL_BANK_P, row, other) :
+            ldl_tri_addr(LDL_BANK_B, row, other);
         op.a = ldl_tri_addr(LDL_BANK_P, row, k);
         op.b = ldl_tri_addr(LDL_BANK_N, other, k);
         op.conj_b = 1'b1;
@@ -182,7 +241,8 @@ module smo_ldl_prog
     return op;
   endfunction
 
-  function automatic ldl_recip_op_t recip_op(input ldl_phase_e phase, input logic [3:0] col, input coord_t y);
+  function automatic ldl_recip_op_t recip_op(input ldl_phase_e phase, input logic [3:0] col,
+                                             input coord_t y);
     ldl_recip_op_t op;
     logic [3:0] layer;
     layer = 4'(y);
@@ -250,56 +310,63 @@ module smo_ldl_prog
   logic       [3:0] col_d;
   coord_t           x_d;
   coord_t           y_d;
+  bounds_t          bounds_q;
+  bounds_t          bounds_d;
 
   always_comb begin
-    range_t range;
-    range_t range_next;
     coord_t x;
     coord_t y;
     logic in_phase;
     logic [8:0] phase_col;
+    ldl_phase_e phase_next;
+    logic [3:0] col_next;
+    bounds_t bounds_next;
     int unsigned slots;
-    range_next = '0;
-    phase_col = '0;
 
     group_d = '0;
     group_d.valid = (phase_q != LDL_PH_DONE);
     x = x_q;
     y = y_q;
-    range = phase_range(phase_q, col_q, x);
-    in_phase = (x >= range.x_lo) && (x <= range.x_hi) && (y >= range.y_lo) && (y <= range.y_hi);
-    slots = is_recip_phase(phase_q) ? 1 : LDL_LANES;
+    in_phase = (x >= bounds_q.x_lo) && (x <= limit_of(bounds_q.x_hi_mode, bounds_q.x_hi)) &&
+        (y >= y_lo_of(bounds_q.y_lo_mode, bounds_q.y_lo, x)) &&
+        (y <= y_hi_of(bounds_q.y_hi_mode, bounds_q.y_hi_limit, bounds_q.y_hi, x));
+    slots = bounds_q.recip ? 1 : LDL_LANES;
 
     for (int unsigned lane = 0; lane < LDL_LANES; lane++) begin
       if (lane < slots && in_phase) begin
-        if (is_recip_phase(phase_q)) begin
+        if (bounds_q.recip) begin
           group_d.recip = recip_op(phase_q, col_q, y);
         end else begin
           group_d.lane[lane] = lane_op(phase_q, col_q, x, y);
         end
-        if (y < range.y_hi) begin
+        if (y < y_hi_of(bounds_q.y_hi_mode, bounds_q.y_hi_limit, bounds_q.y_hi, x)) begin
           y = y + 6'sd1;
         end else begin
           x = x + 6'sd1;
-          range = phase_range(phase_q, col_q, x);
-          y = range.y_lo;
+          y = y_lo_of(bounds_q.y_lo_mode, bounds_q.y_lo, x);
         end
-        in_phase = (x <= range.x_hi) && (y <= range.y_hi);
+        in_phase = (x <= limit_of(bounds_q.x_hi_mode, bounds_q.x_hi)) &&
+            (y <= y_hi_of(bounds_q.y_hi_mode, bounds_q.y_hi_limit, bounds_q.y_hi, x));
       end
     end
 
+    // The next phase depends on registers only, so it is ready in parallel with the chain above
+    phase_col = next_phase(phase_q, col_q);
+    phase_next = ldl_phase_e'(phase_col[8:4]);
+    col_next = phase_col[3:0];
+    bounds_next = phase_bounds(phase_next, col_next);
+
     phase_d = phase_q;
     col_d = col_q;
+    bounds_d = bounds_q;
     x_d = x;
     y_d = y;
     if (!in_phase && phase_q != LDL_PH_DONE) begin
-      phase_col = next_phase(phase_q, col_q);
-      phase_d = ldl_phase_e'(phase_col[8:4]);
-      col_d = phase_col[3:0];
-      range_next = phase_range(phase_d, col_d, 6'sd0);
-      x_d = range_next.x_lo;
-      range_next = phase_range(phase_d, col_d, range_next.x_lo);
-      y_d = range_next.y_lo;
+      phase_d = phase_next;
+      col_d = col_next;
+      bounds_d = bounds_next;
+      x_d = bounds_next.x_lo;
+      y_d = y_lo_of(bounds_next.y_lo_mode, bounds_next.y_lo, bounds_next.x_lo);
     end
   end
 
@@ -310,6 +377,7 @@ module smo_ldl_prog
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       phase_q <= LDL_PH_DONE;
+      bounds_q <= phase_bounds(LDL_PH_DONE, 4'd0);
       col_q <= '0;
       x_q <= '0;
       y_q <= '0;
@@ -317,6 +385,7 @@ module smo_ldl_prog
       busy_q <= 1'b0;
     end else if (start) begin
       phase_q <= LDL_PH_RCP;
+      bounds_q <= phase_bounds(LDL_PH_RCP, 4'd0);
       col_q <= '0;
       x_q <= '0;
       y_q <= '0;
@@ -324,6 +393,7 @@ module smo_ldl_prog
       busy_q <= 1'b1;
     end else if (load_group) begin
       phase_q <= phase_d;
+      bounds_q <= bounds_d;
       col_q <= col_d;
       x_q <= x_d;
       y_q <= y_d;
