@@ -25,7 +25,8 @@ module tb_smo_sinr;
   localparam int RECORDS = SMO_MAX_UE_LAYERS;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // rst_n starts high and falls at time 0, so that asynchronous resets see an edge in a two-state simulator
+  logic rst_n = 1'b1;
   always #1 clk = ~clk;
 
   logic jobq_sinr_cfg_valid = 1'b0;
@@ -557,6 +558,7 @@ module tb_smo_sinr;
   endtask
 
   initial begin
+    rst_n = 1'b0;
     void'($value$plusargs("mode=%s", mode));
     void'($value$plusargs("jobs=%d", jobs));
     void'($value$plusargs("gap=%d", gap));
