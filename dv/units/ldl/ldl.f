@@ -9,3 +9,4 @@ rtl/smo_ldl_prog.sv
 rtl/smo_ldl.sv
 rtl/smo_ldl_chk.sv
 dv/units/ldl/tb_ldl.sv
+dv/units/ldl/ldl_model.c

@@ -49,7 +49,8 @@ module tb_ldl;
   localparam real SINR_ERROR_DB = 0.05;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  // rst_n starts high and falls at time 0, so that asynchronous resets see an edge in a two-state simulator
+  logic rst_n = 1'b1;
   always #1 clk = ~clk;
 
   logic jobq_ldl_cfg_valid;
@@ -76,6 +77,8 @@ module tb_ldl;
   smo_ldl dut (.*);
 
   // Test state
+  int seed_base;
+  int slot_scale[2];
   int errors = 0;
   int cycle = 0;
   int gap_percent = 30;
@@ -117,7 +120,7 @@ module tb_ldl;
       if (exp_rows.size() == 0) begin
         fail("unexpected M row");
       end else begin
-        smo_minv_row_t expected = exp_rows.pop_front();
+        automatic smo_minv_row_t expected = exp_rows.pop_front();
         if (ldl_seq_minv !== expected) begin
           fail($sformatf(
                "row %0d of PRB %0d: got em %0d beta %0d erased %0d v0 %h, expected em %0d beta %0d erased %0d v0 %h",
@@ -134,7 +137,7 @@ module tb_ldl;
                ));
         end
         if (expected.last && prb_start_cycle.size() > 0) begin
-          int spent = cycle - prb_start_cycle.pop_front();
+          automatic int spent = cycle - prb_start_cycle.pop_front();
           if (spent > worst_cycles && stall_percent == 0 && gap_percent == 0) worst_cycles = spent;
         end
       end
@@ -143,7 +146,7 @@ module tb_ldl;
       if (exp_stats.size() == 0) begin
         fail("unexpected statistic");
       end else begin
-        smo_layer_stat_t expected = exp_stats.pop_front();
+        automatic smo_layer_stat_t expected = exp_stats.pop_front();
         if (ldl_sinr_stat !== expected) begin
           fail($sformatf(
                "stat layer %0d PRB %0d: got %h expected %h",
@@ -159,7 +162,7 @@ module tb_ldl;
       if (exp_whiten.size() == 0) begin
         fail("unexpected whitening factors");
       end else begin
-        smo_whiten_t expected = exp_whiten.pop_front();
+        automatic smo_whiten_t expected = exp_whiten.pop_front();
         if (ldl_seq_whiten !== expected) begin
           for (int port = 0; port < 32; port++) begin
             if (ldl_seq_whiten.wp[port] !== expected.wp[port]) begin
@@ -216,7 +219,7 @@ module tb_ldl;
       if (sinr_ldl_req_valid && sinr_ldl_req_ready) begin
         sinr_ldl_req_valid <= 1'b0;
       end else if (!sinr_ldl_req_valid && service_on && $urandom_range(0, 3) == 0) begin
-        int tag = srv_sent % 16;
+        automatic int tag = srv_sent % 16;
         if (!srv_pending[tag]) begin
           smo_scalar_req_t req;
           req.op = 3'($urandom_range(0, 2));
@@ -238,7 +241,8 @@ module tb_ldl;
     while ($urandom_range(0, 99) < gap_percent) @(posedge clk);
   endtask
 
-  task automatic send_cfg(input smo_slot_t slot, input int mask, input int llr_scale, input int var_kind);
+  task automatic send_cfg(input smo_slot_t slot, input int mask, input int llr_scale,
+                          input int var_kind);
     int variance[32];
     int wp[32];
     int kmin;
@@ -269,8 +273,8 @@ module tb_ldl;
     jobq_ldl_cfg_valid <= 1'b0;
   endtask
 
-  task automatic send_prb(input smo_slot_t slot, input int prb, input int n, input int kind, input int snr_db,
-                          input int seed, input int llr_scale);
+  task automatic send_prb(input smo_slot_t slot, input int prb, input int n, input int kind,
+                          input int snr_db, input int seed, input int llr_scale);
     longint gram[72];
     int e;
     int mods[8];
@@ -294,15 +298,16 @@ module tb_ldl;
       ctx[layer].mod = smo_mod_e'(mods[layer]);
       ctx[layer].report_idx = 6'($urandom_range(0, 63));
     end
-    ldl_model_prb(n, e, gram, mods, slot_scale[slot], m16, em, beta, erased, sinr_bits, gain_bits, invd_bits, residual,
-                  min_pivot);
+    ldl_model_prb(n, e, gram, mods, slot_scale[slot], m16, em, beta, erased, sinr_bits, gain_bits,
+                  invd_bits, residual, min_pivot);
 
     // Checks on the model's own arithmetic
     any_erased = 1'b0;
     for (int layer = 0; layer < n; layer++) any_erased |= erased[layer];
     if (!any_erased) begin
       if (residual > worst_residual) worst_residual = residual;
-      if (residual > RESIDUAL_BOUND) fail($sformatf("residual %g above bound, kind %0d n %0d", residual, kind, n));
+      if (residual > RESIDUAL_BOUND)
+        fail($sformatf("residual %g above bound, kind %0d n %0d", residual, kind, n));
       if (min_pivot <= 0.0) fail("non-positive pivot without erasure");
     end
     if ((kind == 3 || (kind == 2 && snr_db >= 30)) && n >= 2 && !(erased[0] && erased[1])) begin
@@ -311,9 +316,11 @@ module tb_ldl;
     begin
       real sinr_db = ldl_model_sinr_error_db(n, e, gram);
       if (sinr_db > worst_sinr_db) worst_sinr_db = sinr_db;
-      if (sinr_db > SINR_ERROR_DB) fail($sformatf("SINR of a kept layer off by %g dB, kind %0d", sinr_db, kind));
+      if (sinr_db > SINR_ERROR_DB)
+        fail($sformatf("SINR of a kept layer off by %g dB, kind %0d", sinr_db, kind));
     end
-    if ((kind == 0 || kind == 1) && any_erased) fail($sformatf("erasure on a regular channel, kind %0d", kind));
+    if ((kind == 0 || kind == 1) && any_erased)
+      fail($sformatf("erasure on a regular channel, kind %0d", kind));
     for (int layer = 0; layer < n; layer++) erased_layers += erased[layer];
 
     for (int row = 0; row < 8; row++) begin
@@ -384,10 +391,8 @@ module tb_ldl;
     if (guard >= 20000) fail("outputs did not drain");
   endtask
 
-  int seed_base;
-  int slot_scale[2];
-
   initial begin
+    rst_n = 1'b0;
     jobq_ldl_cfg_valid = 1'b0;
     seq_ldl_gram_valid = 1'b0;
     jobq_ldl_cfg = '0;
@@ -400,7 +405,8 @@ module tb_ldl;
     // Directed: review case of identical columns at 2^30, and identical columns with tiny noise
     send_cfg(1'b0, 32'hFFFF_FFFF, 256, 0);
     for (int n = 2; n <= 8; n += 3) send_prb(1'b0, n, n, 3, 0, seed_base + n, 256);
-    for (int snr = 0; snr <= 40; snr += 10) send_prb(1'b0, 10 + snr, 2 + snr / 10, 2, snr, seed_base + snr, 256);
+    for (int snr = 0; snr <= 40; snr += 10)
+    send_prb(1'b0, 10 + snr, 2 + snr / 10, 2, snr, seed_base + snr, 256);
     wait_idle();
 
     // Cycle count at full rate, eight layers
@@ -420,10 +426,11 @@ module tb_ldl;
     service_on = 1'b1;
     send_cfg(1'b1, int'($urandom()), int'($urandom_range(1, 65535)), 1);
     for (int rep = 0; rep < 60; rep++) begin
-      send_prb(smo_slot_t'(rep % 2), rep, $urandom_range(1, 8), $urandom_range(0, 1), $urandom_range(0, 30),
-               seed_base * 1000 + rep, int'($urandom_range(1, 65535)));
+      send_prb(smo_slot_t'(rep % 2), rep, $urandom_range(1, 8), $urandom_range(0, 1),
+               $urandom_range(0, 30), seed_base * 1000 + rep, int'($urandom_range(1, 65535)));
       if (rep % 20 == 7) wait_idle();
-      if (rep % 20 == 7) send_cfg(smo_slot_t'(rep % 2), int'($urandom()), int'($urandom_range(1, 65535)), rep % 3);
+      if (rep % 20 == 7)
+        send_cfg(smo_slot_t'(rep % 2), int'($urandom()), int'($urandom_range(1, 65535)), rep % 3);
     end
     wait_idle();
 
@@ -456,10 +463,12 @@ module tb_ldl;
     service_on = 1'b0;
     repeat (100) @(posedge clk);
 
-    $display("PRBs %0d, erased layers %0d, worst residual %g (bound %g), service %0d of %0d checked", prb_count,
-             erased_layers, worst_residual, RESIDUAL_BOUND, srv_checked, srv_sent);
-    $display("worst SINR difference of kept layers from a double-precision inverse: %g dB (bound %g)", worst_sinr_db,
-             SINR_ERROR_DB);
+    $display(
+        "PRBs %0d, erased layers %0d, worst residual %g (bound %g), service %0d of %0d checked",
+        prb_count, erased_layers, worst_residual, RESIDUAL_BOUND, srv_checked, srv_sent);
+    $display(
+        "worst SINR difference of kept layers from a double-precision inverse: %g dB (bound %g)",
+        worst_sinr_db, SINR_ERROR_DB);
     $display("cycles from first Gram entry to last M row, 8 layers, no stalls: %0d", worst_cycles);
     if (srv_checked == 0) fail("no service response checked");
     if (errors == 0) $display("TEST PASSED");
