@@ -41,6 +41,11 @@ read_rtl {*}$rtl_options {*}$files
 
 set_reset_inputs $reset
 set_design_rules -same_polarity
+
+# Registers move over logic, so that a product register written behind a
+# multiplier ends up inside it. Datapath registers without a reset move too.
+set_retiming -reset [list $reset 0] -unreset -join_stages
+
 set_thread_count $threads
 read_sdc $sdc
 
@@ -51,4 +56,5 @@ report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 report_estimate > $out_dir/estimate.txt
 report_checks -path_count 20 > $out_dir/timing.txt
+write_hints $out_dir/hints
 write_netlist $out_dir/netlist.v
