@@ -15,7 +15,8 @@ module smo_cmac
 
   import smo_cmac_pkg::*;
 
-  localparam int unsigned LAST_STAGE = 7;
+  localparam int unsigned LAST_STAGE = 8;
+  localparam int unsigned LOAD_STAGE = 5;
 
   typedef struct packed {
     logic                      valid;
@@ -28,16 +29,16 @@ module smo_cmac
 
   ctl_t ctl_q[1:LAST_STAGE];
   smo_cmac_tag_t tag_q[1:LAST_STAGE];
-  logic [SMO_CMAC_ROWS-1:0][SMO_CMAC_SHIFT_W-1:0] shift_q[1:4];
+  logic [SMO_CMAC_ROWS-1:0][SMO_CMAC_SHIFT_W-1:0] shift_q[1:LOAD_STAGE];
   ctl_t ctl_in;
   logic op_load;
   logic op_use_reg;
 
-  smo_cmac_sum_t [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0] sum_s3;
-  smo_cacc_t [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0] acc_s4;
-  smo_cint16_t [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0] white_s4;
-  logic [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0][SMO_CMAC_MAG_W-1:0] mag_s5;
-  smo_cacc_t [SMO_CMAC_ROWS-1:0] row_sum_s7;
+  smo_cmac_sum_t [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0] sum_s4;
+  smo_cacc_t [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0] acc_s5;
+  smo_cint16_t [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0] white_s5;
+  logic [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0][SMO_CMAC_MAG_W-1:0] mag_s6;
+  smo_cacc_t [SMO_CMAC_ROWS-1:0] row_sum_s8;
   logic [SMO_CMAC_ROWS-1:0][SMO_CMAC_MAG_W-1:0] row_mag_q;
   smo_cacc_t [SMO_CMAC_COLS-1:0] gram_q;
   smo_cint16_t [SMO_CMAC_COLS-1:0] white;
@@ -91,7 +92,7 @@ module smo_cmac
     if (seq_cmac_op.valid) begin
       shift_q[1] <= seq_cmac_op.row_shift;
     end
-    for (int s = 2; s <= 4; s++) begin
+    for (int s = 2; s <= LOAD_STAGE; s++) begin
       if (ctl_q[s-1].valid) begin
         shift_q[s] <= shift_q[s-1];
       end
@@ -110,81 +111,80 @@ module smo_cmac
           .op_reg_sel(seq_cmac_op.reg_sel),
           .op_row(seq_cmac_op.row_data[i]),
           .op_col(seq_cmac_op.col_data[c]),
-          .prod_en_s1(ctl_q[1].valid && multiplies(ctl_q[1].mode)),
-          .sum_en_s2(ctl_q[2].valid && multiplies(ctl_q[2].mode)),
-          .conj_a_s2(ctl_q[2].mode == SMO_CMAC_GRAM),
-          .conj_b_s2(ctl_q[2].mode == SMO_CMAC_WSIZE || ctl_q[2].mode == SMO_CMAC_WLOAD),
-          .acc_en_s3(is_mode(
-              ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_GRAM
+          .sum_en_s3(ctl_q[3].valid && multiplies(ctl_q[3].mode)),
+          .conj_a_s3(ctl_q[3].mode == SMO_CMAC_GRAM),
+          .conj_b_s3(ctl_q[3].mode == SMO_CMAC_WSIZE || ctl_q[3].mode == SMO_CMAC_WLOAD),
+          .acc_en_s4(is_mode(
+              ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_GRAM
           ) || is_mode(
-              ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WSIZE
+              ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WSIZE
           ) || is_mode(
-              ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WLOAD
+              ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WLOAD
           )),
-          .acc_first_s3(ctl_q[3].first),
-          .gram_shift_s3(ctl_q[3].gram_shift),
-          .gram_below((i == SMO_CMAC_ROWS - 1) ? '0 : acc_s4[(i+1)%SMO_CMAC_ROWS][c]),
-          .scale_wr_s3(is_mode(ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WSCALE)),
-          .white_en_s3(is_mode(ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WHITEN)),
-          .reg_sel_s3(ctl_q[3].reg_sel),
-          .load_wr_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WLOAD) && ctl_q[4].last),
-          .size_en_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WSIZE) && ctl_q[4].last),
+          .acc_first_s4(ctl_q[4].first),
+          .gram_shift_s4(ctl_q[4].gram_shift),
+          .gram_below((i == SMO_CMAC_ROWS - 1) ? '0 : acc_s5[(i+1)%SMO_CMAC_ROWS][c]),
+          .scale_wr_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WSCALE)),
+          .white_en_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WHITEN)),
           .reg_sel_s4(ctl_q[4].reg_sel),
-          .load_shift_s4(shift_q[4][i]),
-          .sum_s3(sum_s3[i][c]),
-          .acc_s4(acc_s4[i][c]),
-          .white_s4(white_s4[i][c]),
-          .mag_s5(mag_s5[i][c])
+          .load_wr_s5(is_mode(ctl_q[5].valid, ctl_q[5].mode, SMO_CMAC_WLOAD) && ctl_q[5].last),
+          .size_en_s5(is_mode(ctl_q[5].valid, ctl_q[5].mode, SMO_CMAC_WSIZE) && ctl_q[5].last),
+          .reg_sel_s5(ctl_q[5].reg_sel),
+          .load_shift_s5(shift_q[LOAD_STAGE][i]),
+          .sum_s4(sum_s4[i][c]),
+          .acc_s5(acc_s5[i][c]),
+          .white_s5(white_s5[i][c]),
+          .mag_s6(mag_s6[i][c])
       );
     end
 
     // Row tree
     smo_cmac_tree u_tree (
         .clk         (clk),
-        .level1_en_s3(is_mode(ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_APPLY)),
-        .level2_en_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_APPLY)),
-        .level3_en_s5(is_mode(ctl_q[5].valid, ctl_q[5].mode, SMO_CMAC_APPLY)),
-        .acc_en_s6   (is_mode(ctl_q[6].valid, ctl_q[6].mode, SMO_CMAC_APPLY)),
-        .acc_first_s6(ctl_q[6].first),
-        .sum_s3      (sum_s3[i]),
-        .row_sum_s7  (row_sum_s7[i])
+        .level1_en_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_APPLY)),
+        .level2_en_s5(is_mode(ctl_q[5].valid, ctl_q[5].mode, SMO_CMAC_APPLY)),
+        .level3_en_s6(is_mode(ctl_q[6].valid, ctl_q[6].mode, SMO_CMAC_APPLY)),
+        .acc_en_s7   (is_mode(ctl_q[7].valid, ctl_q[7].mode, SMO_CMAC_APPLY)),
+        .acc_first_s7(ctl_q[7].first),
+        .sum_s4      (sum_s4[i]),
+        .row_sum_s8  (row_sum_s8[i])
     );
 
     // Row size
     always_ff @(posedge clk) begin
-      if (is_mode(ctl_q[5].valid, ctl_q[5].mode, SMO_CMAC_WSIZE) && ctl_q[5].last) begin
-        row_mag_q[i] <= mag_s5[i][0] | mag_s5[i][1] | mag_s5[i][2] | mag_s5[i][3] |
-                        mag_s5[i][4] | mag_s5[i][5] | mag_s5[i][6] | mag_s5[i][7];
+      if (is_mode(ctl_q[6].valid, ctl_q[6].mode, SMO_CMAC_WSIZE) && ctl_q[6].last) begin
+        row_mag_q[i] <= mag_s6[i][0] | mag_s6[i][1] | mag_s6[i][2] | mag_s6[i][3] |
+                        mag_s6[i][4] | mag_s6[i][5] | mag_s6[i][6] | mag_s6[i][7];
       end
     end
   end
 
   // Gram readout from the top row
   always_ff @(posedge clk) begin
-    if (ctl_q[3].gram_shift) begin
-      gram_q <= acc_s4[0];
+    if (ctl_q[4].gram_shift) begin
+      gram_q <= acc_s5[0];
     end
   end
 
   for (genvar c = 0; c < SMO_CMAC_COLS; c++) begin : g_white
-    assign white[c] = white_s4[c][c];
+    assign white[c] = white_s5[c][c];
   end
 
   // Results
   always_comb begin
     cmac_seq_res = '0;
-    cmac_seq_res.valid = is_mode(ctl_q[7].valid, ctl_q[7].mode, SMO_CMAC_MARK) ||
-        (is_mode(ctl_q[7].valid, ctl_q[7].mode, SMO_CMAC_APPLY) && ctl_q[7].last);
-    cmac_seq_res.tag = tag_q[7];
-    cmac_seq_res.row_sum = row_sum_s7;
-    cmac_seq_res.white_valid = is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WHITEN);
-    cmac_seq_res.white_tag = tag_q[4];
+    cmac_seq_res.valid = is_mode(ctl_q[8].valid, ctl_q[8].mode, SMO_CMAC_MARK) ||
+        (is_mode(ctl_q[8].valid, ctl_q[8].mode, SMO_CMAC_APPLY) && ctl_q[8].last);
+    cmac_seq_res.tag = tag_q[8];
+    cmac_seq_res.row_sum = row_sum_s8;
+    cmac_seq_res.white_valid = is_mode(ctl_q[5].valid, ctl_q[5].mode, SMO_CMAC_WHITEN);
+    cmac_seq_res.white_tag = tag_q[5];
     cmac_seq_res.white = white;
-    cmac_seq_res.size_valid = is_mode(ctl_q[6].valid, ctl_q[6].mode, SMO_CMAC_WSIZE) &&
-        ctl_q[6].last;
-    cmac_seq_res.size_tag = tag_q[6];
+    cmac_seq_res.size_valid = is_mode(ctl_q[7].valid, ctl_q[7].mode, SMO_CMAC_WSIZE) &&
+        ctl_q[7].last;
+    cmac_seq_res.size_tag = tag_q[7];
     cmac_seq_res.row_mag = row_mag_q;
-    cmac_seq_res.gram_valid = ctl_q[4].gram_shift;
+    cmac_seq_res.gram_valid = ctl_q[5].gram_shift;
     cmac_seq_res.gram = gram_q;
   end
 

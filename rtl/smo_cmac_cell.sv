@@ -15,28 +15,27 @@ module smo_cmac_cell
     input  logic          [  SMO_CMAC_REG_W-1:0] op_reg_sel,
     input  smo_cint16_t                          op_row,
     input  smo_cint16_t                          op_col,
-    // product and complex add
-    input  logic                                 prod_en_s1,
-    input  logic                                 sum_en_s2,
-    input  logic                                 conj_a_s2,
-    input  logic                                 conj_b_s2,
-    // accumulate, scale write-back and readout, driven by stage 3 control
-    input  logic                                 acc_en_s3,
-    input  logic                                 acc_first_s3,
-    input  logic                                 gram_shift_s3,
+    // complex add
+    input  logic                                 sum_en_s3,
+    input  logic                                 conj_a_s3,
+    input  logic                                 conj_b_s3,
+    // accumulate, scale write-back and readout, driven by stage 4 control
+    input  logic                                 acc_en_s4,
+    input  logic                                 acc_first_s4,
+    input  logic                                 gram_shift_s4,
     input  smo_cacc_t                            gram_below,
-    input  logic                                 scale_wr_s3,
-    input  logic                                 white_en_s3,
-    input  logic          [  SMO_CMAC_REG_W-1:0] reg_sel_s3,
-    // weight load and row size, driven by stage 4 control
-    input  logic                                 load_wr_s4,
-    input  logic                                 size_en_s4,
+    input  logic                                 scale_wr_s4,
+    input  logic                                 white_en_s4,
     input  logic          [  SMO_CMAC_REG_W-1:0] reg_sel_s4,
-    input  logic          [SMO_CMAC_SHIFT_W-1:0] load_shift_s4,
-    output smo_cmac_sum_t                        sum_s3,
-    output smo_cacc_t                            acc_s4,
-    output smo_cint16_t                          white_s4,
-    output logic          [  SMO_CMAC_MAG_W-1:0] mag_s5
+    // weight load and row size, driven by stage 5 control
+    input  logic                                 load_wr_s5,
+    input  logic                                 size_en_s5,
+    input  logic          [  SMO_CMAC_REG_W-1:0] reg_sel_s5,
+    input  logic          [SMO_CMAC_SHIFT_W-1:0] load_shift_s5,
+    output smo_cmac_sum_t                        sum_s4,
+    output smo_cacc_t                            acc_s5,
+    output smo_cint16_t                          white_s5,
+    output logic          [  SMO_CMAC_MAG_W-1:0] mag_s6
 );
 
   localparam int unsigned ROUND_W = SMO_ACC_W + 1;
@@ -45,11 +44,19 @@ module smo_cmac_cell
 
   smo_cint16_t                         regs_q     [SMO_CMAC_REGS];
   smo_cint16_t                         a_s1;
+  // Every cell keeps its own copy of the column operand. Joined into one
+  // register a column, it would drive sixteen multipliers and their shared
+  // recoding logic from one net, which misses the clock.
+  (* keep *)
   smo_cint16_t                         b_s1;
   logic signed   [SMO_CMAC_PROD_W-1:0] prod_rr_s2;
   logic signed   [SMO_CMAC_PROD_W-1:0] prod_ii_s2;
   logic signed   [SMO_CMAC_PROD_W-1:0] prod_ri_s2;
   logic signed   [SMO_CMAC_PROD_W-1:0] prod_ir_s2;
+  logic signed   [SMO_CMAC_PROD_W-1:0] prod_rr_s3;
+  logic signed   [SMO_CMAC_PROD_W-1:0] prod_ii_s3;
+  logic signed   [SMO_CMAC_PROD_W-1:0] prod_ri_s3;
+  logic signed   [SMO_CMAC_PROD_W-1:0] prod_ir_s3;
   smo_cmac_sum_t                       sum_q;
   smo_cacc_t                           acc_q;
   smo_cint16_t                         scaled;
@@ -89,60 +96,67 @@ module smo_cmac_cell
     end
   end
 
-  // Products
+  // Products over two stages. Both registers run without an enable so that
+  // synthesis can retime the first one into the multiplier; they only move
+  // when the operand registers do.
   always_ff @(posedge clk) begin
-    if (prod_en_s1) begin
-      prod_rr_s2 <= a_s1.re * b_s1.re;
-      prod_ii_s2 <= a_s1.im * b_s1.im;
-      prod_ri_s2 <= a_s1.re * b_s1.im;
-      prod_ir_s2 <= a_s1.im * b_s1.re;
-    end
+    prod_rr_s2 <= a_s1.re * b_s1.re;
+    prod_ii_s2 <= a_s1.im * b_s1.im;
+    prod_ri_s2 <= a_s1.re * b_s1.im;
+    prod_ir_s2 <= a_s1.im * b_s1.re;
+  end
+
+  always_ff @(posedge clk) begin
+    prod_rr_s3 <= prod_rr_s2;
+    prod_ii_s3 <= prod_ii_s2;
+    prod_ri_s3 <= prod_ri_s2;
+    prod_ir_s3 <= prod_ir_s2;
   end
 
   // Complex add. Conjugation is folded into the signs so that -32768 needs no negation.
   always_ff @(posedge clk) begin
-    if (sum_en_s2) begin
-      if (conj_a_s2) begin
-        sum_q.re <= SMO_CMAC_SUM_W'(prod_rr_s2) + SMO_CMAC_SUM_W'(prod_ii_s2);
-        sum_q.im <= SMO_CMAC_SUM_W'(prod_ri_s2) - SMO_CMAC_SUM_W'(prod_ir_s2);
-      end else if (conj_b_s2) begin
-        sum_q.re <= SMO_CMAC_SUM_W'(prod_rr_s2) + SMO_CMAC_SUM_W'(prod_ii_s2);
-        sum_q.im <= SMO_CMAC_SUM_W'(prod_ir_s2) - SMO_CMAC_SUM_W'(prod_ri_s2);
+    if (sum_en_s3) begin
+      if (conj_a_s3) begin
+        sum_q.re <= SMO_CMAC_SUM_W'(prod_rr_s3) + SMO_CMAC_SUM_W'(prod_ii_s3);
+        sum_q.im <= SMO_CMAC_SUM_W'(prod_ri_s3) - SMO_CMAC_SUM_W'(prod_ir_s3);
+      end else if (conj_b_s3) begin
+        sum_q.re <= SMO_CMAC_SUM_W'(prod_rr_s3) + SMO_CMAC_SUM_W'(prod_ii_s3);
+        sum_q.im <= SMO_CMAC_SUM_W'(prod_ir_s3) - SMO_CMAC_SUM_W'(prod_ri_s3);
       end else begin
-        sum_q.re <= SMO_CMAC_SUM_W'(prod_rr_s2) - SMO_CMAC_SUM_W'(prod_ii_s2);
-        sum_q.im <= SMO_CMAC_SUM_W'(prod_ri_s2) + SMO_CMAC_SUM_W'(prod_ir_s2);
+        sum_q.re <= SMO_CMAC_SUM_W'(prod_rr_s3) - SMO_CMAC_SUM_W'(prod_ii_s3);
+        sum_q.im <= SMO_CMAC_SUM_W'(prod_ri_s3) + SMO_CMAC_SUM_W'(prod_ir_s3);
       end
     end
   end
 
-  assign sum_s3 = sum_q;
+  assign sum_s4 = sum_q;
 
   // Accumulator and Gram readout chain
   always_ff @(posedge clk) begin
-    if (gram_shift_s3) begin
+    if (gram_shift_s4) begin
       acc_q <= gram_below;
-    end else if (acc_en_s3) begin
-      acc_q.re <= (acc_first_s3 ? '0 : acc_q.re) + SMO_ACC_W'(sum_q.re);
-      acc_q.im <= (acc_first_s3 ? '0 : acc_q.im) + SMO_ACC_W'(sum_q.im);
+    end else if (acc_en_s4) begin
+      acc_q.re <= (acc_first_s4 ? '0 : acc_q.re) + SMO_ACC_W'(sum_q.re);
+      acc_q.im <= (acc_first_s4 ? '0 : acc_q.im) + SMO_ACC_W'(sum_q.im);
     end
   end
 
-  assign acc_s4 = acc_q;
+  assign acc_s5 = acc_q;
 
   // Scaling by a real factor with rounding at 15 bits
   assign scaled.re = round_sat(SMO_ACC_W'(sum_q.re), SMO_CMAC_SHIFT_W'(SMO_CMAC_SCALE_SHIFT));
   assign scaled.im = round_sat(SMO_ACC_W'(sum_q.im), SMO_CMAC_SHIFT_W'(SMO_CMAC_SCALE_SHIFT));
 
   // Weight rounding by the row exponent
-  assign loaded.re = round_sat(acc_q.re, load_shift_s4);
-  assign loaded.im = round_sat(acc_q.im, load_shift_s4);
+  assign loaded.re = round_sat(acc_q.re, load_shift_s5);
+  assign loaded.im = round_sat(acc_q.im, load_shift_s5);
 
   // Local weight registers
   for (genvar k = 0; k < SMO_CMAC_REGS; k++) begin : g_reg
     always_ff @(posedge clk) begin
-      if (scale_wr_s3 && reg_sel_s3 == k) begin
+      if (scale_wr_s4 && reg_sel_s4 == k) begin
         regs_q[k] <= scaled;
-      end else if (load_wr_s4 && reg_sel_s4 == k) begin
+      end else if (load_wr_s5 && reg_sel_s5 == k) begin
         regs_q[k] <= loaded;
       end
     end
@@ -152,27 +166,27 @@ module smo_cmac_cell
   if (DIAG) begin : g_white
     smo_cint16_t white_q;
     always_ff @(posedge clk) begin
-      if (white_en_s3) begin
+      if (white_en_s4) begin
         white_q <= scaled;
       end
     end
-    assign white_s4 = white_q;
+    assign white_s5 = white_q;
   end else begin : g_no_white
-    assign white_s4 = '0;
+    assign white_s5 = '0;
     /* verilator lint_off UNUSEDSIGNAL */
     // the whitening enable reaches every cell; only the diagonal keeps a result
     logic unused_white;
-    assign unused_white = white_en_s3;
+    assign unused_white = white_en_s4;
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
   // Row size: OR of the magnitudes, whose bit length is that of the largest
   always_ff @(posedge clk) begin
-    if (size_en_s4) begin
+    if (size_en_s5) begin
       mag_q <= magnitude(acc_q.re) | magnitude(acc_q.im);
     end
   end
 
-  assign mag_s5 = mag_q;
+  assign mag_s6 = mag_q;
 
 endmodule

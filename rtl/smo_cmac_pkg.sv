@@ -77,12 +77,12 @@ package smo_cmac_pkg;
   } smo_cmac_res_t;
 
   // Latencies from the cycle an operation is on seq_cmac_op
-  localparam int unsigned SMO_CMAC_WHITE_LAT = 4;
-  localparam int unsigned SMO_CMAC_GRAM_LAT = 4;
-  localparam int unsigned SMO_CMAC_SIZE_LAT = 6;
-  localparam int unsigned SMO_CMAC_SUM_LAT = 7;
+  localparam int unsigned SMO_CMAC_WHITE_LAT = 5;
+  localparam int unsigned SMO_CMAC_GRAM_LAT = 5;
+  localparam int unsigned SMO_CMAC_SIZE_LAT = 7;
+  localparam int unsigned SMO_CMAC_SUM_LAT = 8;
   // First cycle an operation may read a register written by WSCALE or WLOAD
-  localparam int unsigned SMO_CMAC_WSCALE_WR_LAT = 4;
-  localparam int unsigned SMO_CMAC_WLOAD_WR_LAT = 5;
+  localparam int unsigned SMO_CMAC_WSCALE_WR_LAT = 5;
+  localparam int unsigned SMO_CMAC_WLOAD_WR_LAT = 6;
 
 endpackage

@@ -5,13 +5,13 @@ module smo_cmac_tree
   import smo_cmac_pkg::*;
 (
     input  logic                              clk,
-    input  logic                              level1_en_s3,
-    input  logic                              level2_en_s4,
-    input  logic                              level3_en_s5,
-    input  logic                              acc_en_s6,
-    input  logic                              acc_first_s6,
-    input  smo_cmac_sum_t [SMO_CMAC_COLS-1:0] sum_s3,
-    output smo_cacc_t                         row_sum_s7
+    input  logic                              level1_en_s4,
+    input  logic                              level2_en_s5,
+    input  logic                              level3_en_s6,
+    input  logic                              acc_en_s7,
+    input  logic                              acc_first_s7,
+    input  smo_cmac_sum_t [SMO_CMAC_COLS-1:0] sum_s4,
+    output smo_cacc_t                         row_sum_s8
 );
 
   localparam int unsigned L1_W = SMO_CMAC_SUM_W + 1;
@@ -29,9 +29,9 @@ module smo_cmac_tree
   // Level 1
   for (genvar n = 0; n < 4; n++) begin : g_level1
     always_ff @(posedge clk) begin
-      if (level1_en_s3) begin
-        level1_re_q[n] <= L1_W'(sum_s3[2*n].re) + L1_W'(sum_s3[2*n+1].re);
-        level1_im_q[n] <= L1_W'(sum_s3[2*n].im) + L1_W'(sum_s3[2*n+1].im);
+      if (level1_en_s4) begin
+        level1_re_q[n] <= L1_W'(sum_s4[2*n].re) + L1_W'(sum_s4[2*n+1].re);
+        level1_im_q[n] <= L1_W'(sum_s4[2*n].im) + L1_W'(sum_s4[2*n+1].im);
       end
     end
   end
@@ -39,7 +39,7 @@ module smo_cmac_tree
   // Level 2
   for (genvar n = 0; n < 2; n++) begin : g_level2
     always_ff @(posedge clk) begin
-      if (level2_en_s4) begin
+      if (level2_en_s5) begin
         level2_re_q[n] <= L2_W'(level1_re_q[2*n]) + L2_W'(level1_re_q[2*n+1]);
         level2_im_q[n] <= L2_W'(level1_im_q[2*n]) + L2_W'(level1_im_q[2*n+1]);
       end
@@ -48,7 +48,7 @@ module smo_cmac_tree
 
   // Level 3
   always_ff @(posedge clk) begin
-    if (level3_en_s5) begin
+    if (level3_en_s6) begin
       level3_re_q <= L3_W'(level2_re_q[0]) + L3_W'(level2_re_q[1]);
       level3_im_q <= L3_W'(level2_im_q[0]) + L3_W'(level2_im_q[1]);
     end
@@ -56,12 +56,12 @@ module smo_cmac_tree
 
   // Row accumulator over the words of one RE
   always_ff @(posedge clk) begin
-    if (acc_en_s6) begin
-      acc_q.re <= (acc_first_s6 ? '0 : acc_q.re) + SMO_ACC_W'(level3_re_q);
-      acc_q.im <= (acc_first_s6 ? '0 : acc_q.im) + SMO_ACC_W'(level3_im_q);
+    if (acc_en_s7) begin
+      acc_q.re <= (acc_first_s7 ? '0 : acc_q.re) + SMO_ACC_W'(level3_re_q);
+      acc_q.im <= (acc_first_s7 ? '0 : acc_q.im) + SMO_ACC_W'(level3_im_q);
     end
   end
 
-  assign row_sum_s7 = acc_q;
+  assign row_sum_s8 = acc_q;
 
 endmodule

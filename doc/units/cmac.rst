@@ -43,13 +43,21 @@ Latencies count from the cycle the operation is on ``seq_cmac_op``.
 ==============================  =======  ==========================================================
 Result                          Cycles   Stages
 ==============================  =======  ==========================================================
-``white``                       4        operands, products, complex add, round
-``gram`` after ``gram_shift``   4        operands, products, complex add, shift
-row size (``size_valid``)       6        ..., accumulate, magnitude, row OR
-row sums (``valid``)            7        ..., complex add, three tree levels, row accumulator
-weight write, ``WSCALE``        4        first operation that may read the register
-weight write, ``WLOAD``         5        first operation that may read the register
+``white``                       5        operands, two product stages, complex add, round
+``gram`` after ``gram_shift``   5        operands, two product stages, complex add, shift
+row size (``size_valid``)       7        ..., accumulate, magnitude, row OR
+row sums (``valid``)            8        ..., complex add, three tree levels, row accumulator
+weight write, ``WSCALE``        5        first operation that may read the register
+weight write, ``WLOAD``         6        first operation that may read the register
 ==============================  =======  ==========================================================
+
+Each 16x16 product is written into two registers in a row, with exactly one ``*`` per real multiplier.
+Neither register has an enable, because synthesis retimes the first one into the multiplier (see
+``tools/README.rst``), so the multiply is spread over two clock cycles. The product registers only change
+when the operand registers load, so they do not toggle while the array is idle. The column operand
+register is marked ``keep`` in every CMAC. Without it synthesis joins the eight equal registers of a
+column, and one net then drives sixteen multipliers and the recoding logic they share, which misses the
+clock.
 
 Each adder tree level is registered, so every stage holds a single carry-propagate add. ``APPLY`` never
 touches the CMAC accumulators, so a Gram readout can ride on apply operations.
@@ -58,7 +66,7 @@ Storage
 -------
 
 Weight registers: 64 CMACs by four complex 16-bit values (8 Kibit of flops). Accumulators: 64 by 80 bits.
-No RAM.
+Product registers before retiming: 64 CMACs by two stages of four 32-bit products (16 Kibit). No RAM.
 
 Checks
 ------
@@ -78,25 +86,33 @@ Measured
 --------
 
 Synthesis at 480 MHz, ASAP7 slow corner, of smo_cmac alone with
-``make synth UNIT=smo_cmac LIST_uplink=build/cmac/syn.f`` (the list holds ``rtl/smo_pkg.sv``,
-``rtl/smo_cmac_pkg.sv`` and the three array files):
+``make synth UNIT=smo_cmac BUILD=cmac LIST_cmac=build/cmac/syn.f``, where the list holds
+``rtl/smo_pkg.sv``, ``rtl/smo_cmac_pkg.sv`` and the three array files. Two changes were tried. The first
+added the second product stage and retiming alone, and the second also kept one column operand register
+per CMAC. The table gives the first figures without either, then both tries.
 
-======================  =============================================
-Figure                  Value
-======================  =============================================
-real multipliers        256, all 16x16
-cells                   330,854
-registers               36,981
-area                    45,676 um2
-worst slack             -143 ps by the layout estimate, -300 ps with ideal clocks
-======================  =============================================
+======================  ===================  ===================  ===================
+Figure                  one product stage    two stages           two stages, kept
+                                                                  column operand
+======================  ===================  ===================  ===================
+real multipliers        256, all 16x16       256, all 16x16       256, all 16x16
+cells                   330,854              326,824              323,781
+registers               36,981               36,705               45,143
+area                    45,676 um2           44,867 um2           45,864 um2
+slack, layout estimate  -143 ps              -16 ps               +6 ps
+slack, ideal clocks     -300 ps              -245 ps              -186 ps
+======================  ===================  ===================  ===================
+
+The last column is the RTL as it stands. Retiming moved 35,452 register bits and made 33,645 new ones.
+The multiplier count is read from the word-level stage before retiming, as ``tools/README.rst`` explains.
 
 Known limits
 ------------
 
-The worst path runs from the column operand register through a multiplier into the product register. The
-operand register is shared by the eight rows of a column after synthesis merges equal flops, and the 16x16
-multiply itself takes about 1.9 ns. The period is therefore missed by the figure above. Splitting the
-multiplier into partial products in the RTL would change the multiplier count that the requirements read from
-the synthesis report, so the fix is a second product stage with register retiming in synthesis, which has not
-been done yet.
+* The clock is met by the layout estimate with 6 ps to spare, which is within the estimate's own error,
+  and it is missed by 186 ps with ideal clocks, where wires are sized by fan-out. The worst path there
+  runs through a retimed register with a fan-out of 16 and then the multiplier's partial-product
+  adders. This is the better of the two tries that were allowed, so it stands as the figure to beat
+  after layout.
+* The synthesis tool's self-check proved every step of the retimed netlist but the register moves, which it only
+  simulated. No equivalence job has been run against the retimed netlist yet.
