@@ -15,7 +15,10 @@ inverse of the factor, the inverse of A, the per-layer scalars and M. Finally th
 16-bit block floating point and sent, together with the per-layer statistics.
 
 The program lives in ``smo_ldl_prog``. It walks the phases of doc/ldl.rst column by column and hands out one group
-a cycle: up to four independent complex multiply-accumulates of the same phase, or one reciprocal. The issue
+a cycle: up to four independent complex multiply-accumulates of the same phase, or one reciprocal. The loop
+bounds of the current phase are kept in a register, with the bounds that follow the row index or the layer
+count picked by a mode, and the bounds of the next phase are formed from registers only. The four chained
+index steps of a group are then plain compares and increments. The issue
 logic in ``smo_ldl`` checks every source and destination of the group against a scoreboard (one pending bit per
 register) and issues the whole group or nothing. Operations that can fill the reciprocal latency of column j (the
 accumulation terms of the inverse that use column j-1, and the inverse of the factor) are placed right after the
@@ -41,8 +44,10 @@ add, then normalization and rounding. With the operand read, a dependent lane op
 its producer, and a dependent use of a reciprocal 16 cycles after it.
 
 The scalar service takes one request into a one-entry buffer (``sinr_ldl_req_ready`` is low while it is full).
-A multiply or add issues on lane 3 in a cycle where the program does not use lane 3, a reciprocal in a cycle where
-neither the program nor the whitening uses the reciprocal unit. A 16-bit reservation vector keeps two results
+A multiply or add issues on lane 3 in a cycle where the waiting group has no operation on lane 3, whether that
+group issues or not, and a reciprocal in a cycle where neither the program nor the whitening uses the reciprocal
+unit. The lane operand registers load from the waiting group's sources every cycle, so the scoreboard decision
+only sets the lane's valid tag and stays off the register-file read path. A 16-bit reservation vector keeps two results
 from reaching ``ldl_sinr_rsp`` in the same cycle. Responses carry the request's tag and may return out of order.
 
 Storage
@@ -104,23 +109,31 @@ Testbench
 ---------
 
 ``dv/units/ldl/tb_ldl.sv`` drives configurations, Gram entries and scalar requests with random gaps, and random
-ready on every output. The expected values come from ``ldl_model.c``, which follows doc/ldl.rst with C ``float``
+ready on every output. Scalar requests use all sixteen tags, so responses come back out of order. The expected values come from ``ldl_model.c``, which follows doc/ldl.rst with C ``float``
 arithmetic and builds its seed tables from the formulas by integer arithmetic (independently of the table
 generator). The channels are i.i.d. Rayleigh and exponentially correlated (rho 0.7 across layers) at 0 to 30 dB
 with 1 to 8 layers, plus the identical-column cases. A reset is applied in the middle of a PRB, and the first
-transfer after it is a configuration in the first cycle.
+transfer after it is a configuration in the first cycle. The tests (``make test T='ldl_*'``) pass under the
+simulator on seeds 1 to 3.
 
 Known limits
 ------------
 
 * Precode jobs (A = G + alpha I) and SSOR jobs are not handled: every job is treated as a detect job.
-* Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth UNIT=smo_ldl``
-  with ``LIST_uplink`` set to a list of the nine smo_ldl files, because the uplink build list did not exist yet)
-  reports a worst slack of -237 ps with ideal clocks (+40 ps by the layout estimate), 242,684 cells, 26,177
-  registers and 38 multipliers of 24x12. The worst path runs inside ``smo_ldl_prog``, from the phase register
-  through the four chained loop-index steps of one group to the next index. The first run's worst path (-218 ps,
-  the whitening variance select and conversion) was fixed by a register stage. The generator path needs its
-  next group computed a cycle ahead, which is not done.
-* The unit testbench builds in Verilator (``--binary --timing --assert``) but fails there: the whitening
-  expectations from the C model come back as zeros, so the DPI array passing under Verilator needs a look. It
-  passes under the simulator on seeds 1 to 3.
+* Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth
+  UNIT=smo_ldl``) reports a worst slack of -118 ps with ideal clocks (+48 ps by the layout estimate), 243,072
+  cells, 26,180 registers and 38 multipliers of 24x12. Two changes were made for timing, and both keep every
+  result and the cycle count of 415: the loop bounds of the program are registered (the index chain of the
+  group generator was the worst path, at -237 ps), and the lane operand registers no longer wait for the
+  issue decision (the next worst path, at -260 ps, from the group through the scoreboard to the lane 3
+  operand). The paths that remain are the Gram input conversion from the ``seq_ldl_gram`` port (-118 ps with
+  the input delay of the constraints), the first stage of the binary32 multiplier with its two 24x12 partial
+  products (-95 ps) and the multipliers of the reciprocal unit (-72 ps). They need another register stage in
+  the multiplier or the load path, which changes the unit's latencies, and are not fixed. In smo_sinr, which
+  uses ``smo_ldl_fadd``, the adder's normalize-and-round stage is the worst path (-120 ps).
+* The unit testbench does not pass in Verilator (``--binary --timing --assert``). Its expected values used to
+  read as zeros there: the testbench declared its per-transfer locals with initializers in static always
+  blocks, which run once at time 0 in Verilator. Those locals are now automatic, and the scalar requests now
+  use all sixteen tags. In Verilator the run now checks the first PRB and the whitening factors and then
+  stops at the second PRB, where the waiting group never issues (in the phase after the first reciprocals),
+  until the cycle watchdog ends the run. The simulator does not show this, and the cause is not yet found.
