@@ -403,7 +403,9 @@ beat; each run is written by its own bursts with only its own bytes strobed, so 
 order. Every run is split at each 4 KiB boundary it crosses.
 
 A detection job writes its report records after its last LLR write has been issued, as 64-byte beats holding four
-records each, with only the job's records strobed.
+records each, with only the job's records strobed. Reports are written by every detection job that completes
+with OK, READ_ERROR after its noise table was read, or WRITE_ERROR. A job that completes with any other status,
+or whose noise read failed, writes no report and its completion entry has ``report_count`` 0.
 
 A job completes when all of its LLR and report writes have their responses and every job before it in the ring has
 completed. Then the block writes its completion entry at CPL_TAIL. When that write's response is OKAY, CPL_TAIL
@@ -512,9 +514,9 @@ Errors
      - DESC_ERROR; no noise, channel or IQ read; no LLR or report written
    * - Read error on the descriptor or a table
      - FETCH_ERROR. If it hits the group table during the second pass, the job's work stops there; LLRs already
-       issued are written
+       issued are written and no report is written
    * - Read error on the noise table
-     - READ_ERROR; no channel or IQ read
+     - READ_ERROR; no channel or IQ read, no LLR or report written
    * - Read error on channel or IQ data
      - The job's data from the failing beat on, in the order the block requested it, is dropped. No further read is
        issued for the job, reads in flight drain, writes already issued complete, reports are written, and the job
