@@ -997,7 +997,13 @@ module smo_ldl
   logic        row_a_load;
   logic        row_b_load;
 
-  assign row_b_load = row_a_valid_q && (!ldl_seq_minv_valid || ldl_seq_minv_ready);
+  logic        stats_sent;
+
+  // The last row waits until smo_sinr has taken every statistic of the PRB. Its receipt then tells smo_seq
+  // that the statistics are in, so seq can let the job's end-of-job item follow them.
+  assign stats_sent = (stat_index_q == layers_q) && !ldl_sinr_stat_valid;
+  assign row_b_load = row_a_valid_q && (!ldl_seq_minv_valid || ldl_seq_minv_ready) &&
+      (row_a_index_q != 3'(SMO_LAYERS - 1) || stats_sent);
   assign row_a_load = (ctrl_q == CTRL_OUTPUT) && (row_index_q < 4'(SMO_LAYERS)) && (!row_a_valid_q || row_b_load);
 
   function automatic ldl_addr_t m_addr(input logic [3:0] row, input logic [3:0] col);

@@ -72,8 +72,35 @@ module smo_ldl_chk
                    ldl_sinr_stat_valid && ldl_sinr_stat.erased |-> ldl_sinr_stat.sinr == '0);
   assert property (@(posedge clk) disable iff (!rst_n) smo_ldl.in_flight_q <= 7'd40);
 
+  // The last row of a PRB leaves only after smo_sinr has taken the PRB's last statistic
+  logic                      stats_in_q;
+  smo_slot_t                 stats_slot_q;
+  logic      [SMO_PRB_W-1:0] stats_prb_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_in_q   <= 1'b0;
+      stats_slot_q <= '0;
+      stats_prb_q  <= '0;
+    end else begin
+      if (ldl_seq_minv_valid && ldl_seq_minv_ready && ldl_seq_minv.last) stats_in_q <= 1'b0;
+      if (ldl_sinr_stat_valid && ldl_sinr_stat_ready && ldl_sinr_stat.last) begin
+        stats_in_q   <= 1'b1;
+        stats_slot_q <= ldl_sinr_stat.slot;
+        stats_prb_q  <= ldl_sinr_stat.prb;
+      end
+    end
+  end
+
+  a_last_row_after_stats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldl_seq_minv_valid && ldl_seq_minv.last |-> stats_in_q && stats_slot_q == ldl_seq_minv.slot
+                   && stats_prb_q == ldl_seq_minv.prb);
+
   // Only one service result a cycle, and never one without a request in flight
-  assert property (@(posedge clk) disable iff (!rst_n) ldl_sinr_rsp_valid |-> !$isunknown(ldl_sinr_rsp));
+  assert property (@(posedge clk) disable iff (!rst_n) ldl_sinr_rsp_valid |-> !$isunknown(
+      ldl_sinr_rsp
+  ));
 
 endmodule
 

@@ -27,6 +27,15 @@ reciprocal of pivot j, so they run while the next pivot is on its way.
 The next PRB's Gram entries are accepted while the current PRB's rows are being sent, because M is kept in
 registers that the load does not touch.
 
+The statistics of a PRB leave one a cycle on ``ldl_sinr_stat`` while rows 0 to 6 go out on ``ldl_seq_minv``.
+Row 7 (``last`` = 1) is held back until smo_sinr has taken every statistic of the PRB, and it becomes valid
+at the earliest in the cycle after the last statistic was taken. A consumer that has received row 7 therefore
+knows that the PRB's statistics are in smo_sinr. smo_seq relies on this when a job stops early after a read
+error: it forwards the job's end-of-job item only after it has received row 7 of every Gram it sent for the
+job, so no statistic can reach smo_sinr after the job's end and land in the report or in the next job of the
+slot. The statistics are sent in the first cycles of the output, so with smo_sinr taking one a cycle the wait
+adds one cycle to a PRB of eight layers (row 7 waits for the valid of the eighth statistic to drop).
+
 Units and pipeline
 ------------------
 
@@ -72,7 +81,7 @@ Measured figures
 ================================================ =============== ==============================================
 figure                                           value           how measured
 ================================================ =============== ==============================================
-cycles from first Gram entry to last row of M,   415             ``tb_ldl`` (``dv/units/ldl/tests.list``),
+cycles from first Gram entry to last row of M,   416             ``tb_ldl`` (``dv/units/ldl/tests.list``),
 8 layers, Gram at one entry a cycle, no stalls                   printed at the end of every run
 per-PRB budget (apply of the previous PRB)       576             requirement
 worst scaled residual of A A^-1 - I              1.2e-3          ``tb_ldl`` seeds 1 to 3
@@ -103,7 +112,9 @@ Assertions
 
 ``smo_ldl_chk`` checks that every output holds valid and payload until taken, that every input does the same,
 that Gram entries are in the upper triangle with one to eight layers, that the rows of a PRB leave in order, that
-erased rows and statistics are zero, and that the count of operations in flight stays bounded.
+erased rows and statistics are zero, and that the count of operations in flight stays bounded. The assertion
+``a_last_row_after_stats`` checks that row 7 is valid only after the last statistic of the same slot and PRB
+has been taken.
 
 Testbench
 ---------
@@ -123,7 +134,7 @@ Known limits
 * Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth
   UNIT=smo_ldl``) reports a worst slack of -118 ps with ideal clocks (+48 ps by the layout estimate), 243,072
   cells, 26,180 registers and 38 multipliers of 24x12. Two changes were made for timing, and both keep every
-  result and the cycle count of 415: the loop bounds of the program are registered (the index chain of the
+  result and the cycle count (then 415): the loop bounds of the program are registered (the index chain of the
   group generator was the worst path, at -237 ps), and the lane operand registers no longer wait for the
   issue decision (the next worst path, at -260 ps, from the group through the scoreboard to the lane 3
   operand). The paths that remain are the Gram input conversion from the ``seq_ldl_gram`` port (-118 ps with
