@@ -95,6 +95,9 @@ module smo_seq
   logic             [       SMO_SLOTS-1:0]                                        drop_set;
   logic             [       SMO_SLOTS-1:0]                                        drop_clear;
   logic             [       SMO_SLOTS-1:0]                                        drop_now;
+  logic             [       SMO_SLOTS-1:0]                                        iq_drop_q;
+  logic             [       SMO_SLOTS-1:0]                                        iq_drop_set;
+  logic             [       SMO_SLOTS-1:0]                                        iq_drop_clear;
   logic             [       SMO_SLOTS-1:0]                                        white_clear;
 
   // Engine
@@ -221,6 +224,17 @@ module smo_seq
       end
     end
     assign drop_now[s] = (drop_q[s] && !drop_clear[s]) || drop_set[s];
+
+    // IQ words are dropped from an error up to the job's end-of-job item
+    // only. The next job of the slot may send IQ words before its first
+    // channel tile is taken, and these must wait rather than be dropped.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        iq_drop_q[s] <= 1'b0;
+      end else if (iq_drop_set[s] || iq_drop_clear[s]) begin
+        iq_drop_q[s] <= iq_drop_set[s];
+      end
+    end
   end
 
   // Engine
@@ -232,6 +246,7 @@ module smo_seq
       (chan.err || (drop_q[chan.cmd.slot] && !chan.cmd.job_first));
   assign eng_issue = engine_q == ENG_WHITEN || engine_q == ENG_GRAM || engine_q == ENG_SIZE ||
       engine_q == ENG_LOAD || engine_q == ENG_SCALE;
+
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -580,6 +595,8 @@ module smo_seq
   always_comb begin
     drop_set = '0;
     drop_clear = '0;
+    iq_drop_set = '0;
+    iq_drop_clear = '0;
     white_clear = '0;
     iq_take = 1'b0;
     iq_apply = 1'b0;
@@ -587,8 +604,14 @@ module smo_seq
     close_mark = 1'b0;
     wr_cmd_load = 1'b0;
     if (chan_skip || chan_take) begin
-      if (chan.cmd.job_first) drop_clear[chan.cmd.slot] = 1'b1;
-      if (chan.err) drop_set[chan.cmd.slot] = 1'b1;
+      if (chan.cmd.job_first) begin
+        drop_clear[chan.cmd.slot] = 1'b1;
+        iq_drop_clear[chan.cmd.slot] = 1'b1;
+      end
+      if (chan.err) begin
+        drop_set[chan.cmd.slot] = 1'b1;
+        iq_drop_set[chan.cmd.slot] = 1'b1;
+      end
     end
     if (apply_active_q && apply_started_q && drop_q[apply_slot_q]) begin
       close_mark = !eng_issue && result_gap_q == '0 && free_items >= FREE_W'(1);
@@ -600,9 +623,11 @@ module smo_seq
           iq_take = 1'b1;
           iq_mark = 1'b1;
           white_clear[tile_seq_iq.slot] = 1'b1;
+          iq_drop_clear[tile_seq_iq.slot] = 1'b1;
         end
-      end else if (tile_seq_iq.err || drop_q[tile_seq_iq.slot]) begin
+      end else if (tile_seq_iq.err || iq_drop_q[tile_seq_iq.slot]) begin
         drop_set[tile_seq_iq.slot] = 1'b1;
+        iq_drop_set[tile_seq_iq.slot] = 1'b1;
         iq_take = 1'b1;
       end else if (apply_active_q && apply_wait_q == '0 && apply_slot_q == tile_seq_iq.slot &&
                    apply_prb_q == tile_seq_iq.prb && !eng_issue &&

@@ -66,10 +66,15 @@ Errors
 ------
 
 A job slot starts dropping when seq sees a channel tile with ``err``, an IQ word with ``err``, or the job's
-end-of-job item. From then on its IQ words are taken and discarded, its channel tiles are released unused, and a
-PRB being prepared is abandoned at its next step (its M rows are still taken if its Gram was sent). If the
-apply of a PRB had started, an empty closing item ends it. The end-of-job item is forwarded after that. The
-drop ends at the next channel tile of that slot with ``job_first`` set.
+end-of-job item. From then on its channel tiles are released unused, and a PRB being prepared is abandoned
+at its next step (its M rows are still taken if its Gram was sent). If the apply of a PRB had started, an
+empty closing item ends it. The end-of-job item is forwarded after that. The drop of channel tiles ends at
+the next channel tile of that slot with ``job_first`` set.
+
+IQ words are dropped by a flag of their own, which only the two errors set and which the end-of-job item
+(or a ``job_first`` channel tile) clears. The next job of a slot can send its first IQ words before its
+first channel tile is taken, for example while its whitening factors are still on their way, and those
+words must wait for their weights rather than be dropped as the old job's data.
 
 Storage
 -------
@@ -88,7 +93,10 @@ no lane.
 The testbench ``dv/units/seq/tb_smo_seq.sv`` runs smo_seq with the real smo_cmac and stubs of the tile,
 smo_ldl, smo_demap and smo_wr_dma. The ldl stub checks every Gram entry against the testbench's own model and
 answers with random M matrices (erased rows included) after a random latency. Every demap item is compared
-bit-exactly with the model's x, beta and tags for random channels and 1 to 8 layers.
+bit-exactly with the model's x, beta and tags for random channels and 1 to 8 layers. The testbench also
+builds and passes under Verilator with ``--binary --timing --assert``, for example
+``verilator --binary --timing --assert --top-module tb_smo_seq -f dv/units/seq/seq.f -Mdir build/seq/vl``
+and then ``build/seq/vl/Vtb_smo_seq +seed=17 +mode=random`` with the plusargs of ``tests.list``.
 
 =========================  ==============================================================================
 Test                       What it checks

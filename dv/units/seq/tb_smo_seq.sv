@@ -183,12 +183,12 @@ module tb_smo_seq;
   endfunction
 
   function automatic longint item_key(input int g, input int dsym, input int re, input int q);
-    return ((longint'(g) * 16 + dsym) * 16 + re) * 4 + q;
+    return ((longint'(g) * 16 + longint'(dsym)) * 16 + longint'(re)) * 4 + longint'(q);
   endfunction
 
   function automatic cplx_t hw_of(input int g, input int p, input int j);
     cplx_t  v = '{0, 0};
-    longint factor = job_wp[prb_job[g]][p];
+    longint factor = longint'(job_wp[prb_job[g]][p]);
     if (j < prb_layers[g]) begin
       v.re = sat(rnd(hm[g][p][j].re * factor, 15), 16);
       v.im = sat(rnd(hm[g][p][j].im * factor, 15), 16);
@@ -269,9 +269,9 @@ module tb_smo_seq;
         for (int q = 0; q < 4; q++) begin
           smo_dm_in_t it = '0;
           it.slot = smo_slot_t'(job_slot[job]);
-          it.prb = prb_num[g];
-          it.data_symbol = d;
-          it.re = re;
+          it.prb = SMO_PRB_W'(prb_num[g]);
+          it.data_symbol = SMO_SYM_W'(d);
+          it.re = SMO_RE_W'(re);
           it.last_re = q == 3;
           it.last_symbol = q == 3 && re == 11;
           it.last_prb = q == 3 && re == 11 && d == prb_syms[g] - 1;
@@ -279,11 +279,11 @@ module tb_smo_seq;
             int i = 2 * q + n;
             int s = prb_em[g] + prb_eh[g] + 2 * job_kmin[job] + ey_of(g, d) - sw[i];
             it.lane[n].valid = i < prb_layers[g];
-            it.lane[n].layer = i;
+            it.lane[n].layer = SMO_LAYER_W'(i);
             it.lane[n].report_idx = prb_cmd[g].layer[i].report_idx;
             it.lane[n].mod = prb_cmd[g].layer[i].mod;
             if (i < prb_layers[g] && !prb_erased[g][i]) begin
-              it.lane[n].beta = prb_beta[g][i];
+              it.lane[n].beta = SMO_BETA_W'(prb_beta[g][i]);
               it.lane[n].x_re = SMO_X_W'(x_value(acc_re[i], s));
               it.lane[n].x_im = SMO_X_W'(x_value(acc_im[i], s));
             end
@@ -320,8 +320,8 @@ module tb_smo_seq;
       prb_cmd[g].slot = smo_slot_t'(job_slot[job]);
       prb_cmd[g].job_first = n == 0;
       prb_cmd[g].job_last = n == prbs - 1;
-      prb_cmd[g].prb = prb_num[g];
-      prb_cmd[g].n_layers = l;
+      prb_cmd[g].prb = SMO_PRB_W'(prb_num[g]);
+      prb_cmd[g].n_layers = SMO_LAYER_CNT_W'(l);
       for (int i = 0; i < SMO_LAYERS; i++) begin
         prb_cmd[g].layer[i].report_idx = 6'($urandom_range(0, 63));
         prb_cmd[g].layer[i].mod = smo_mod_e'($urandom_range(0, 3));
@@ -352,11 +352,23 @@ module tb_smo_seq;
   smo_word8_t chan_mem[2][SMO_LAYERS][4];
   smo_iq_word_t iq_queue[$];
   int next_chan_buf;
+  smo_chan_tile_t chan_next[2];
+  bit chan_post[2];
 
+  // The tile status is driven from here only. place_chan posts a new tile,
+  // and only clear_run drops a post, because a post may come in the very
+  // cycle that reset is released.
   always @(posedge clk) begin
     if (!rst_n) begin
       tile_seq_chan_rd_data <= '0;
+      tile_seq_chan <= '0;
     end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (chan_post[b]) begin
+          tile_seq_chan[b] <= chan_next[b];
+          chan_post[b] = 1'b0;
+        end
+      end
       if (seq_tile_chan_rd_en) begin
         tile_seq_chan_rd_data <= chan_mem[seq_tile_chan_rd_buf][seq_tile_chan_rd_col][seq_tile_chan_rd_word];
         if (!chan_busy[seq_tile_chan_rd_buf]) fail("read of a free channel buffer");
@@ -385,11 +397,12 @@ module tb_smo_seq;
       end
     end
     chan_busy[b] = 1'b1;
-    chan_prb[b]  = g;
-    tile_seq_chan[b].valid <= 1'b1;
-    tile_seq_chan[b].err <= prb_chan_err[g];
-    tile_seq_chan[b].exponent <= SMO_EXP_W'(prb_eh[g]);
-    tile_seq_chan[b].cmd <= prb_cmd[g];
+    chan_prb[b] = g;
+    chan_next[b].valid = 1'b1;
+    chan_next[b].err = prb_chan_err[g];
+    chan_next[b].exponent = SMO_EXP_W'(prb_eh[g]);
+    chan_next[b].cmd = prb_cmd[g];
+    chan_post[b] = 1'b1;
     next_chan_buf = 1 - b;
     @(posedge clk);
   endtask
@@ -401,14 +414,14 @@ module tb_smo_seq;
         smo_iq_word_t it = '0;
         it.err = prb_iq_err_sym[g] == d;
         it.slot = prb_cmd[g].slot;
-        it.prb = prb_num[g];
-        it.symbol = d + 1;
-        it.data_symbol = d;
+        it.prb = SMO_PRB_W'(prb_num[g]);
+        it.symbol = SMO_SYM_W'(d + 1);
+        it.data_symbol = SMO_SYM_W'(d);
         it.last_symbol = d == prb_syms[g] - 1;
-        it.re = re;
-        it.word = w;
+        it.re = SMO_RE_W'(re);
+        it.word = 2'(w);
         it.last = re == 11 && w == 3;
-        it.exponent = ey_of(g, d);
+        it.exponent = SMO_EXP_W'(ey_of(g, d));
         it.cmd = prb_cmd[g];
         for (int c = 0; c < 8; c++) begin
           cplx_t y = ym_of(g, d, re, 8 * w + c);
@@ -495,7 +508,7 @@ module tb_smo_seq;
       if (seq_ldl_gram_valid && seq_ldl_gram_ready) begin
         automatic int g = -1;
         for (int n = 0; n < prb_count; n++) begin
-          if (prb_cmd[n].slot == seq_ldl_gram.slot && prb_num[n] == seq_ldl_gram.prb &&
+          if (prb_cmd[n].slot == seq_ldl_gram.slot && prb_num[n] == int'(seq_ldl_gram.prb) &&
               n >= gram_prb) begin
             g = n;
             break;
@@ -504,15 +517,15 @@ module tb_smo_seq;
         if (g < 0) begin
           fail($sformatf("Gram of unknown PRB %0d", seq_ldl_gram.prb));
         end else begin
-          automatic int i = seq_ldl_gram.row;
-          automatic int j = seq_ldl_gram.col;
+          automatic int i = int'(seq_ldl_gram.row);
+          automatic int j = int'(seq_ldl_gram.col);
           automatic cplx_t e = gram_of(g, i, j);
           checks++;
-          if (i > j || $signed(
+          if (i > j || longint'($signed(
                   seq_ldl_gram.value.re
-              ) != e.re || $signed(
+              )) != e.re || longint'($signed(
                   seq_ldl_gram.value.im
-              ) != e.im)
+              )) != e.im)
             fail($sformatf(
                  "Gram (%0d,%0d) of PRB %0d: %0d,%0d expected %0d,%0d",
                  i,
@@ -527,8 +540,9 @@ module tb_smo_seq;
                  e.re,
                  e.im
                  ));
-          if (seq_ldl_gram.exponent != prb_eh[g] + job_kmin[prb_job[g]]) fail("Gram exponent");
-          if (seq_ldl_gram.n_layers != prb_layers[g]) fail("Gram layer count");
+          if (int'(seq_ldl_gram.exponent) != prb_eh[g] + job_kmin[prb_job[g]])
+            fail("Gram exponent");
+          if (int'(seq_ldl_gram.n_layers) != prb_layers[g]) fail("Gram layer count");
           gram_entries++;
           if (seq_ldl_gram.last) begin
             if ($test$plusargs("trace")) $display("gram of PRB %0d at %0d", g, cycle);
@@ -556,8 +570,8 @@ module tb_smo_seq;
         automatic int g = minv_pending_prb[0];
         ldl_seq_minv_valid <= 1'b1;
         ldl_seq_minv.slot <= prb_cmd[g].slot;
-        ldl_seq_minv.prb <= prb_num[g];
-        ldl_seq_minv.row <= minv_row;
+        ldl_seq_minv.prb <= SMO_PRB_W'(prb_num[g]);
+        ldl_seq_minv.row <= SMO_LAYER_W'(minv_row);
         ldl_seq_minv.last <= minv_row == 7;
         ldl_seq_minv.exponent <= SMO_MEXP_W'(prb_em[g]);
         ldl_seq_minv.erased <= prb_erased[g][minv_row];
@@ -588,7 +602,7 @@ module tb_smo_seq;
         if (it.eoj) begin
           automatic int job = -1;
           for (int n = 0; n < job_count; n++) begin
-            if (job_slot[n] == it.slot && eoj_seen[n] == 0 && job < 0) job = n;
+            if (job_slot[n] == int'(it.slot) && eoj_seen[n] == 0 && job < 0) job = n;
           end
           if (job < 0) fail("unexpected end-of-job item");
           else begin
@@ -600,14 +614,15 @@ module tb_smo_seq;
         end else begin
           automatic int g = -1;
           for (int n = 0; n < prb_count; n++) begin
-            if (prb_cmd[n].slot == it.slot && prb_num[n] == it.prb && eoj_seen[prb_job[n]] == 0 && g < 0)
+            if (prb_cmd[n].slot == it.slot && prb_num[n] == int'(it.prb) && eoj_seen[prb_job[n]] == 0 &&
+                g < 0)
               g = n;
           end
           if (g < 0) begin
             fail($sformatf("item of unknown PRB %0d", it.prb));
           end else if (it.lane[0].valid || it.lane[0].layer != 0 || !it.last_prb) begin
-            automatic int q = it.lane[0].layer / 2;
-            automatic longint key = item_key(g, it.data_symbol, it.re, q);
+            automatic int q = int'(it.lane[0].layer) / 2;
+            automatic longint key = item_key(g, int'(it.data_symbol), int'(it.re), q);
             if (segments_open == 0) begin
               segments_open = 1;
               segments_seen++;
@@ -676,11 +691,9 @@ module tb_smo_seq;
     job_count = 0;
     whiten_next = 0;
     gram_prb = 0;
-    next_chan_buf = 0;
     chan_busy[0] = 1'b0;
     chan_busy[1] = 1'b0;
     iq_queue.delete();
-    tile_seq_iq_valid <= 1'b0;
     expect_item.delete();
     seen_item.delete();
     minv_pending_prb.delete();
@@ -690,7 +703,8 @@ module tb_smo_seq;
     cmds_seen = 0;
     segments_seen = 0;
     for (int n = 0; n < MAX_JOBS; n++) eoj_seen[n] = 0;
-    tile_seq_chan <= '0;
+    chan_post[0] = 1'b0;
+    chan_post[1] = 1'b0;
   endtask
 
   task automatic wait_done();
@@ -712,7 +726,6 @@ module tb_smo_seq;
     closes_seen = 0;
     watchdog = 2000000;
     rst_n = 1'b0;
-    tile_seq_chan = '0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
@@ -732,8 +745,8 @@ module tb_smo_seq;
         run_stream();
       join_none
       begin
-        int start = cycle;
-        int first_cycles;
+        automatic int start = cycle;
+        automatic int first_cycles;
         wait_done();
         run_cycles   = cycle - start - 2000;
         first_cycles = first_item_cycle[prb_count-1] - first_item_cycle[1];
@@ -784,6 +797,8 @@ module tb_smo_seq;
       rst_n <= 1'b0;
       @(posedge clk);
       clear_run();
+      // the DUT restarts at channel buffer 0 only after a reset
+      next_chan_buf = 0;
       @(posedge clk);
       add_job(2, 0, 2, 0);
       add_job(2, 8, 1, 0);
