@@ -56,7 +56,7 @@ module smo_seq
   localparam int unsigned WAIT_W = 3;
   localparam int unsigned LAST_RE = SMO_RE_PER_PRB - 1;
   // Cycles between the last select of a weight write and the first select that reads it
-  localparam logic [WAIT_W-1:0] LOAD_WAIT = WAIT_W'(SMO_CMAC_WLOAD_WR_LAT);
+  localparam logic [WAIT_W-1:0] LOAD_WAIT = WAIT_W'(SMO_CMAC_WLOAD_WR_LAT - 1);
   localparam logic [WAIT_W-1:0] SCALE_WAIT = WAIT_W'(SMO_CMAC_WSCALE_WR_LAT);
 
   typedef enum logic [3:0] {
@@ -71,7 +71,6 @@ module smo_seq
     ENG_SIZE_WAIT,
     ENG_FREE,
     ENG_LOAD,
-    ENG_LOAD_WAIT,
     ENG_SCALE,
     ENG_SCALE_WAIT
   } engine_e;
@@ -116,6 +115,8 @@ module smo_seq
   logic             [ SMO_LAYER_CNT_W-1:0]                                        gram_rows_q;
   logic             [          WAIT_W-1:0]                                        wait_q;
   logic                                                                           eng_issue;
+  logic                                                                           scale_go;
+  logic             [ SMO_LAYER_CNT_W+1:0]                                        load_margin;
   logic                                                                           eng_last_col;
   logic                                                                           chan_take;
   logic                                                                           chan_skip;
@@ -247,6 +248,21 @@ module smo_seq
   assign eng_issue = engine_q == ENG_WHITEN || engine_q == ENG_GRAM || engine_q == ENG_SIZE ||
       engine_q == ENG_LOAD || engine_q == ENG_SCALE;
 
+  // Column scaling starts straight after the load. Register k was last
+  // written (3 - k) * L selects before register 3, so it may be scaled once
+  // the wait for register 3 is down to that margin.
+  always_comb begin
+    unique case (eng_word_q)
+      2'd0:
+      load_margin = (SMO_LAYER_CNT_W + 2)'({eng_layers_q, 1'b0}) +
+                          (SMO_LAYER_CNT_W + 2)'(eng_layers_q);
+      2'd1: load_margin = (SMO_LAYER_CNT_W + 2)'({eng_layers_q, 1'b0});
+      2'd2: load_margin = (SMO_LAYER_CNT_W + 2)'(eng_layers_q);
+      default: load_margin = '0;
+    endcase
+  end
+
+  assign scale_go = (SMO_LAYER_CNT_W + 2)'(wait_q) <= load_margin;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,7 +365,7 @@ module smo_seq
           if (eng_drop_q || drop_now[eng_slot_q]) begin
             buf_q <= !buf_q;
             engine_q <= ENG_CHAN;
-          end else if (!apply_active_q) begin
+          end else if (!apply_active_q || apply_end) begin
             engine_q <= ENG_LOAD;
           end
         end
@@ -361,19 +377,16 @@ module smo_seq
             if (eng_word_q == 2'(WORDS - 1)) begin
               buf_q <= !buf_q;
               wait_q <= LOAD_WAIT;
-              engine_q <= ENG_LOAD_WAIT;
+              engine_q <= ENG_SCALE;
             end
           end
         end
-        ENG_LOAD_WAIT: begin
-          if (wait_q == '0) begin
-            engine_q <= ENG_SCALE;
-          end
-        end
         ENG_SCALE: begin
-          eng_word_q <= eng_word_q + 1'b1;
-          if (eng_word_q == 2'(WORDS - 1)) begin
-            engine_q <= ENG_SCALE_WAIT;
+          if (scale_go) begin
+            eng_word_q <= eng_word_q + 1'b1;
+            if (eng_word_q == 2'(WORDS - 1)) begin
+              engine_q <= ENG_SCALE_WAIT;
+            end
           end
         end
         ENG_SCALE_WAIT: begin
@@ -698,7 +711,7 @@ module smo_seq
         end
       end
       ENG_SCALE: begin
-        sel.op.valid = 1'b1;
+        sel.op.valid = scale_go;
         sel.op.mode = SMO_CMAC_WSCALE;
         sel.op.first = 1'b1;
         sel.op.last = 1'b1;

@@ -71,9 +71,10 @@ Product registers before retiming: 64 CMACs by two stages of four 32-bit product
 Checks
 ------
 
-``rtl/smo_cmac_chk.sv`` asserts that a ``WSCALE`` write never meets a ``WLOAD`` write (they land one stage
-apart), that ``gram_shift`` never rides on an accumulating operation, and that a valid operation has a known
-mode.
+``rtl/smo_cmac_chk.sv`` asserts that a ``WSCALE`` write never meets a ``WLOAD`` write in the same register
+(they land one stage apart), that no operation reads a weight register sooner than the ``WLOAD`` write
+latency after the register's last load, that ``gram_shift`` never rides on an accumulating operation, and
+that a valid operation has a known mode.
 
 The testbench ``dv/units/cmac/tb_smo_cmac.sv`` checks every mode against its own model of the arithmetic
 specification (whitening, Gram, weight sizing and loading with a saturating row, column scaling and apply),

@@ -22,9 +22,13 @@ load                4L                        ``Wm`` again, rounded by ``sw_i`` 
 column scaling      4                         ``Wc = sat16(rnd(W16 * wp, 15))``
 ==================  ========================  =========================================================
 
-Only the load and the column scaling wait for the previous apply, so about 4L + 4 cycles and two short
-write-to-read waits per PRB fall between two applies. The sizing pass recomputes ``Wm`` because the weight
-registers hold 16 bits and the row exponent needs all 32 ports first.
+Only the load and the column scaling wait for the previous apply. The load starts in the cycle after the
+last IQ word of the previous PRB is selected, and the column scaling follows the load at once. Register k
+was last written (3 - k) * L cycles before register 3, so it is scaled as soon as that margin covers the
+load write latency, and only register 3 (and register 2 when L is below 3) waits. With 8 layers this
+leaves 4L + 4 array cycles and two short waits between two applies (one of two cycles before the scaling
+of register 3, and the scaling write latency before the first IQ word). The sizing pass recomputes ``Wm``
+because the weight registers hold 16 bits and the row exponent needs all 32 ports first.
 
 The whitening factors of each job slot (``wp``, ``kmin``) are kept from ``ldl_seq_whiten`` until the slot's
 end-of-job item passes. The x shift ``S_i = em + eh + 2*kmin + ey - sw_i`` is formed per layer when the weights
@@ -112,14 +116,23 @@ Test                       What it checks
 Measured
 --------
 
-``make test T=seq_full_rate_alder`` reports 716 cycles per 8-layer PRB with 12 data symbols in steady state
-and the array busy 93% of the run. The target is about 650 cycles, so this is a miss of about 10%, caused by the
-second weight pass and the whitening being limited to one tile word a cycle.
+``make test T=seq_full_rate_alder`` reports 711 cycles per 8-layer PRB with 12 data symbols in steady state
+and the array busy 94% of the run. The target is about 650 cycles, so this is a miss of about 9%.
+
+The apply alone takes 576 cycles (four words for each of 144 REs), and it uses all 64 CMACs every cycle at
+full rate, so every engine operation costs one cycle of the PRB, whether it runs beside an apply or between
+two. The engine needs 132 of them with 8 layers: whitening 32, Gram 32, sizing 32, load 32 and column
+scaling 4. That puts the floor of this schedule at 708 cycles. Running the sizing of p+1 during the apply of
+p, which the engine already does, gains nothing here, because the apply leaves no array cycle free while
+IQ words arrive at full rate. Reaching about 650 needs fewer engine cycles, for example whitening more than
+one tile word a cycle (the tile buffer reads one word a cycle, and only the eight diagonal CMACs work) or a
+single weight pass (which needs the full-precision ``Wm`` of all four words kept in every CMAC, about 18
+Kibit of flops). Neither has been built.
 
 Known limits
 ------------
 
-* 716 cycles per PRB against a target of about 650 (see above).
+* 711 cycles per PRB against a target of about 650 (see above).
 * A PRB whose Gram was sent before its job started dropping still reaches smo_ldl, which then reports its
   statistics for a job that ends with READ_ERROR.
 * The checker's scoreboard has not been shown to fail on a planted fault.
