@@ -125,7 +125,14 @@ arithmetic and builds its seed tables from the formulas by integer arithmetic (i
 generator). The channels are i.i.d. Rayleigh and exponentially correlated (rho 0.7 across layers) at 0 to 30 dB
 with 1 to 8 layers, plus the identical-column cases. A reset is applied in the middle of a PRB, and the first
 transfer after it is a configuration in the first cycle. The tests (``make test T='ldl_*'``) pass under the
-simulator on seeds 1 to 3.
+simulator on seeds 1 to 3, and ``ldl_verilator`` builds the same testbench in Verilator (``--binary --timing
+--assert``) and passes on seeds 1 to 3.
+
+Gram entries are driven by one ``always`` block that writes valid once a cycle. This is a workaround. A
+stimulus task that drops valid after a transfer and raises it again for the next entry in the same time step
+loses the second write in Verilator 5.052, which keeps the first of two nonblocking writes to one variable made
+in one time step by a process that waits on an event. The entry is then counted as sent while valid stays low,
+and the PRB waits forever on the scoreboard bits of the missing entries.
 
 Known limits
 ------------
@@ -142,9 +149,3 @@ Known limits
   products (-95 ps) and the multipliers of the reciprocal unit (-72 ps). They need another register stage in
   the multiplier or the load path, which changes the unit's latencies, and are not fixed. In smo_sinr, which
   uses ``smo_ldl_fadd``, the adder's normalize-and-round stage is the worst path (-120 ps).
-* The unit testbench does not pass in Verilator (``--binary --timing --assert``). Its expected values used to
-  read as zeros there: the testbench declared its per-transfer locals with initializers in static always
-  blocks, which run once at time 0 in Verilator. Those locals are now automatic, and the scalar requests now
-  use all sixteen tags. In Verilator the run now checks the first PRB and the whitening factors and then
-  stops at the second PRB, where the waiting group never issues (in the phase after the first reciprocals),
-  until the cycle watchdog ends the run. The simulator does not show this, and the cause is not yet found.

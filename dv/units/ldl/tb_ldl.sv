@@ -59,7 +59,7 @@ module tb_ldl;
   logic ldl_seq_whiten_valid;
   logic ldl_seq_whiten_ready;
   smo_whiten_t ldl_seq_whiten;
-  logic seq_ldl_gram_valid;
+  logic seq_ldl_gram_valid = 1'b0;
   logic seq_ldl_gram_ready;
   smo_gram_t seq_ldl_gram;
   logic ldl_seq_minv_valid;
@@ -236,6 +236,34 @@ module tb_ldl;
     end
   end
 
+  // Gram driver
+  //
+  // Entries are driven from this block, which writes valid once a cycle. A stimulus task that drops valid after
+  // a transfer and raises it again for the next entry in the same time step loses the second write when built
+  // with --timing in Verilator 5.052 (the first nonblocking write of the step wins there), so the entry was
+  // counted as sent while valid stayed low.
+  smo_gram_t gram_queue[$];
+  int gram_taken = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_ldl_gram_valid <= 1'b0;
+    end else begin
+      if (seq_ldl_gram_valid && seq_ldl_gram_ready) begin
+        if (seq_ldl_gram.row == '0 && seq_ldl_gram.col == '0) prb_start_cycle.push_back(cycle);
+        gram_taken <= gram_taken + 1;
+      end
+      if (!seq_ldl_gram_valid || seq_ldl_gram_ready) begin
+        if (gram_queue.size() != 0 && $urandom_range(0, 99) >= gap_percent) begin
+          seq_ldl_gram <= gram_queue.pop_front();
+          seq_ldl_gram_valid <= 1'b1;
+        end else begin
+          seq_ldl_gram_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Stimulus
   task automatic random_gap();
     while ($urandom_range(0, 99) < gap_percent) @(posedge clk);
@@ -289,6 +317,7 @@ module tb_ldl;
     real min_pivot;
     smo_layer_ctx_t [SMO_LAYERS-1:0] ctx;
     int index;
+    int target;
     bit any_erased;
 
     ldl_gen_prb(seed, kind, n, snr_db, gram, e);
@@ -303,14 +332,14 @@ module tb_ldl;
 
     // Checks on the model's own arithmetic
     any_erased = 1'b0;
-    for (int layer = 0; layer < n; layer++) any_erased |= erased[layer];
+    for (int layer = 0; layer < n; layer++) any_erased |= (erased[layer] != 0);
     if (!any_erased) begin
       if (residual > worst_residual) worst_residual = residual;
       if (residual > RESIDUAL_BOUND)
         fail($sformatf("residual %g above bound, kind %0d n %0d", residual, kind, n));
       if (min_pivot <= 0.0) fail("non-positive pivot without erasure");
     end
-    if ((kind == 3 || (kind == 2 && snr_db >= 30)) && n >= 2 && !(erased[0] && erased[1])) begin
+    if ((kind == 3 || (kind == 2 && snr_db >= 30)) && n >= 2 && !(erased[0] != 0 && erased[1] != 0)) begin
       fail($sformatf("identical columns not erased: kind %0d n %0d snr %0d", kind, n, snr_db));
     end
     begin
@@ -353,11 +382,11 @@ module tb_ldl;
       exp_stats.push_back(stat);
     end
 
-    index = 0;
+    index  = 0;
+    target = gram_taken + 36;
     for (int row = 0; row < 8; row++) begin
       for (int col = row; col < 8; col++) begin
         smo_gram_t item;
-        random_gap();
         item = '0;
         item.slot = slot;
         item.prb = 9'(prb);
@@ -369,16 +398,11 @@ module tb_ldl;
         item.last = (index == 35);
         item.value.re = 40'(gram[2*index]);
         item.value.im = 40'(gram[2*index+1]);
-        seq_ldl_gram <= item;
-        seq_ldl_gram_valid <= 1'b1;
-        do begin
-          @(posedge clk);
-          if (index == 0 && seq_ldl_gram_ready) prb_start_cycle.push_back(cycle);
-        end while (!seq_ldl_gram_ready);
-        seq_ldl_gram_valid <= 1'b0;
+        gram_queue.push_back(item);
         index++;
       end
     end
+    do @(posedge clk); while (gram_taken != target);
     prb_count++;
   endtask
 
@@ -394,9 +418,7 @@ module tb_ldl;
   initial begin
     rst_n = 1'b0;
     jobq_ldl_cfg_valid = 1'b0;
-    seq_ldl_gram_valid = 1'b0;
     jobq_ldl_cfg = '0;
-    seq_ldl_gram = '0;
     if (!$value$plusargs("seed=%d", seed_base)) seed_base = 1;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -441,7 +463,7 @@ module tb_ldl;
     repeat (40) @(posedge clk);
     rst_n <= 1'b0;
     disable fork;
-    seq_ldl_gram_valid <= 1'b0;
+    gram_queue.delete();
     jobq_ldl_cfg_valid <= 1'b0;
     repeat (3) @(posedge clk);
     exp_rows.delete();
