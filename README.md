@@ -1,0 +1,63 @@
+# Sotkamo-MIMO
+
+Soft-output MMSE MIMO detector for a 32-port, 8-layer 5G NR uplink, in hand-written SystemVerilog. One array of
+64 complex MACs (256 real 16x16 multipliers) forms the MMSE weights of each PRB and applies them to the PRB's data
+symbols, and a max-log demapper writes 8-bit LLRs in NR codeword order, ready for the LDPC decoder. The block is
+driven by 64-byte job descriptors in a ring in memory, a doorbell register over AXI4-Lite, and one 512-bit AXI4
+manager for all data.
+
+```
+ AXI4-Lite --> smo_jobq --PRB commands--> smo_rd_dma ==AR/R==> memory
+                  ^   |                       |  in-order reorder buffer, 320 beats
+                  |   +--job config--+        v
+                  |                  |     smo_tile --> smo_seq <==> smo_cmac (8 x 8 CMAC)
+                  |                  +---> smo_ldl <------'  |
+                  |                    (LDL^H, binary32)     v
+                  |                          |           smo_demap --> smo_sinr (reports)
+                  +-- done / completion -- smo_wr_dma <-------'-------------'
+                                             ==AW/W/B==> memory
+```
+
+## Features
+
+- Exact-mode MMSE detection per PRB: noise whitening, Gram matrix, LDL^H factorization of G + I in binary32,
+  bias removal and SINR scaling folded into the weights, weight apply at four array cycles per subcarrier for any
+  layer count from 1 to 8.
+- QPSK, 16-QAM, 64-QAM and 256-QAM per layer, mixed in one PRB; exact max-log LLRs saturated to 8 bits.
+- Up to 64 PRB groups, 32 UEs and 64 UE layers per job; per-UE LLR addressing in NR layer-mapping and
+  frequency-first order; per-layer SINR and EVM report records; completion ring and level interrupt.
+- Two job slots, read reorder buffer for 32 outstanding reads in any order, 128 outstanding writes, 4 KiB burst
+  splitting, read and write errors confined to their own job.
+- Two builds from one top, `smo_top #(.PRECODER(0|1))`. The precoder unit and SSOR mode are specified but not
+  built yet (see `doc/known_issues.rst`).
+
+## Measured results
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| Full-slot job, one 8-layer UE, 256-QAM, doorbell to interrupt | at most 220,000 cycles | 201,493 cycles | `make test T=top_full_slot_one_ue` |
+| Same job as eight 1-layer UEs | at most 220,000 cycles | 212,139 cycles | `make test T=top_full_slot_eight_ues` |
+| Array busy during the full-slot job | at least 65% | 95.9% (one UE), 91.1% (eight UEs) | the same tests, PERF_ARRAY / cycles |
+| Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0005 dB | `make test T='top_case_accuracy_*'` |
+| SRAM of the uplink build | at most 32 KiB | see `doc/known_issues.rst` | `make synth` |
+| Real multipliers in the array | exactly 256 | 256 (16x16) | `make synth UNIT=smo_cmac` |
+
+The full-slot figures are against the test memory of `doc/interface.rst` (read and write-response latency uniform
+from 240 to 720 cycles).
+
+## Using it
+
+The specification is `doc/interface.rst` with `doc/arithmetic.rst` and `doc/ldl.rst`; the design is described in
+`doc/architecture.rst` and `doc/units/`. Software sees the block through `sw/include/smo_regs.h`.
+
+| Command | What it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make test` | every unit and top-level test; `make test T='glob'` selects |
+| `make elab` | design-rule check of both builds (latches, loops, undriven and multiply driven nets) |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make synth` | synthesis at 480 MHz on ASAP7, slow corner; `UNIT=` selects a unit |
+| `make ci` | lint, test, elab and mutants: the test command of `.ci/run` |
+
+`.ci/run` installs what the checks need and runs `make ci`. The tools that run each step, and their versions, are
+listed in `tools/README.rst`. Python packages (numpy, py3gpp) are installed into a venv under `build/`.
