@@ -60,9 +60,11 @@ rsqrt      ``i >= 128``: operand in [2, 4),          ``1 / sqrt(2 * (1 + (i - 12
 #. ``t = fp(y0 * y0)``, ``t2 = fp(h * t)``, ``u = fp(1.5 - t2)``, ``y1 = fp(y0 * u)``.
 #. ``rsqrt(f) = y1``.
 
-The Newton step lands low by about the square of the seed error. With an 8-bit index the seed is within about
-2^-9, so ``recip`` carries a relative error of up to about 2^-18, always downwards. The reliability test below
-is sized for that.
+In exact arithmetic the Newton step lands low by about the square of the seed error. With an 8-bit index the
+seed is within about 2^-9, so ``recip`` carries a relative error of up to about 2^-18, mostly downwards. The
+binary32 roundings of ``t``, ``u`` and ``y1`` can still put the result above the true reciprocal, by up to
+about one unit in the last place of ``y1`` (a relative error of up to about 1.5e-7). The reliability test
+below is sized for an error of 2^-18 in either direction.
 
 Whitening factors (once per job)
 --------------------------------
@@ -108,7 +110,7 @@ For a fixed entry the updates therefore run for ``j`` ascending, which is
 ``S_it = (((A_it - u_0) - u_1) - ..)`` evaluated left to right.
 
 Layer ``i`` is erased when any pivot ``j >= i`` is unreliable. The test compares the pivot with the diagonal it
-came from: below a ratio of 2^-12 the downward error of ``recip`` (about 2^-18 of ``A_jj``) is more than 2^-6 of
+came from: below a ratio of 2^-12 the error of ``recip`` (about 2^-18 of ``A_jj``) is more than 2^-6 of
 the pivot itself, so the pivot, and every ``a_i`` that uses ``r_j``, cannot be trusted. Identical UE columns are
 the typical case. There the true second pivot is about 2, while the computed one can be 2 + 2^12 for Gram entries
 of 2^30. The test erases both layers, so their LLRs are zero instead of wrong at full confidence.
