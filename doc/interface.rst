@@ -52,7 +52,7 @@ downlink precoder.
 Register port
 ~~~~~~~~~~~~~
 
-The register port accepts one write and one read per cycle. AW and W may arrive in either order or together, and
+The register port accepts one write and one read per cycle. Address bits 1:0 are not decoded. AW and W may arrive in either order or together, and
 B is returned once both have been taken. WSTRB is ignored, so every write writes the whole 32-bit register. An
 access to an offset not in the register table returns SLVERR; a read of it returns 0 and a write has no effect. A
 read and a write that reach the same register in the same cycle are ordered write-after-read: the read returns the
@@ -89,7 +89,8 @@ already fetched to complete. A reset with transactions in flight leaves those tr
 Registers
 ---------
 
-All registers are 32 bits wide. Reserved bits read as 0 and ignore writes.
+All registers are 32 bits wide. Reserved bits read as 0 and ignore writes, and a write to a read-only register
+is ignored and answered OKAY. A DESC_SIZE or CPL_SIZE value above 12 is stored as 12.
 
 .. list-table::
    :header-rows: 1
@@ -237,7 +238,8 @@ Interrupt
 ``IRQ_STATUS.DONE`` is set each time a completion entry has been written and acknowledged, and ``JOB_ERROR`` as
 well when that entry's status is not OK. ``RING_ERROR`` marks a rejected doorbell or CPL_HEAD write. ``FATAL`` marks
 a completion write that failed. When a cause arises in the same cycle as a write to IRQ_CLEAR for the same bit, the
-bit stays set. ``irq`` is a level and stays high while any enabled status bit is set.
+bit stays set. ``irq`` is a level and stays high while any enabled status bit is set. It is registered, so it follows
+IRQ_STATUS and IRQ_ENABLE one cycle later.
 
 ``ERR_LOG`` records the first job since it was last cleared whose completion status is not OK.
 
@@ -465,9 +467,10 @@ rules fail within one of those four steps, any of them may be reported.
    * - 12
      - a UE whose prb_total differs from the sum of prb_count over the groups that list it
 
-Reserved fields are not checked. A precoding job in the uplink build completes with status UNSUPPORTED and detail
-1, and an SSOR job in a build without the SSOR unit with UNSUPPORTED and detail 2, in both cases after the descriptor
-read and without reading tables.
+Reserved fields are not checked. A precoding job in a build without the precoder unit completes with status
+UNSUPPORTED and detail 1, and an SSOR job in a build without the SSOR unit with UNSUPPORTED and detail 2, in both
+cases after the descriptor read and without reading tables. The descriptor rules (1, 2 and 14 to 17) are checked
+first, so a descriptor that breaks one of them completes with DESC_ERROR instead.
 
 Completion status
 ~~~~~~~~~~~~~~~~~
@@ -496,7 +499,7 @@ Completion status
      - An LLR or report write returned an error
    * - 5
      - UNSUPPORTED
-     - The build lacks the job type; detail 1 precoding, 2 SSOR
+     - The build lacks the unit for the job; detail 1 precoding, 2 SSOR
 
 When several apply, the status is the first in the order DESC_ERROR, UNSUPPORTED, FETCH_ERROR, READ_ERROR,
 WRITE_ERROR.
@@ -526,7 +529,8 @@ Errors
      - The job runs to its end and completes with WRITE_ERROR
    * - Write error on a completion entry
      - Fatal: HALTED and FATAL are set, no further descriptor is fetched, every job in flight finishes its datapath
-       and writes, no further completion entry is written and CPL_TAIL stops. Only a reset clears HALTED
+       and writes and is then dropped without a completion entry, and CPL_TAIL stops. STATUS.IDLE sets once they
+       are done. Only a reset clears HALTED
    * - Doorbell or CPL_HEAD write outside the ring rules
      - Ignored; RING_ERROR set
 
