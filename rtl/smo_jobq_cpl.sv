@@ -105,6 +105,8 @@ module smo_jobq_cpl
       fetch_error_q  <= '0;
     end else begin
       for (int slot = 0; slot < SMO_SLOTS; slot++) begin
+        smo_status_e done_status;
+        done_status = fetch_error_q[slot] ? SMO_ST_FETCH_ERROR : wr_jobq_done.status;
         if (val_fetch && val_fetch_slot == smo_slot_t'(slot)) begin
           held_q[slot]        <= 1'b1;
           phase_q[slot]       <= SLOT_VAL;
@@ -125,12 +127,17 @@ module smo_jobq_cpl
         if (gen_eoj && gen_eoj_slot == smo_slot_t'(slot)) begin
           fetch_error_q[slot] <= gen_eoj_status == SMO_ST_FETCH_ERROR;
         end
-        // A table read error outranks the data errors the datapath reports
+        // A table read error outranks the data errors the datapath reports. Only
+        // OK, READ_ERROR and WRITE_ERROR jobs write reports, so others count none.
         if (wr_jobq_done_valid && wr_jobq_done.slot == smo_slot_t'(slot) && phase_q[slot] == SLOT_DATAPATH) begin
           phase_q[slot]     <= SLOT_FINAL;
-          status_q[slot]    <= fetch_error_q[slot] ? SMO_ST_FETCH_ERROR : wr_jobq_done.status;
+          status_q[slot]    <= done_status;
           detail_q[slot]    <= '0;
           llr_bytes_q[slot] <= wr_jobq_done.llr_bytes;
+          if (done_status != SMO_ST_OK && done_status != SMO_ST_READ_ERROR &&
+              done_status != SMO_ST_WRITE_ERROR) begin
+            report_count_q[slot] <= '0;
+          end
         end
         if (release_slot && ptr_q == smo_slot_t'(slot)) begin
           held_q[slot] <= 1'b0;

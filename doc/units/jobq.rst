@@ -73,8 +73,9 @@ GROUP_GEN read error                   end-of-job with FETCH_ERROR at once, comp
 datapath job                           ``wr_jobq_done.status``, unless the end-of-job carried FETCH_ERROR
 =====================================  ====================================================================
 
-``llr_bytes`` comes from ``wr_jobq_done``. ``report_count`` is the job's UE layer count for every job that reached
-the datapath, and 0 otherwise. ``cycles`` counts from the cycle in which the DESC read request is transferred to
+``llr_bytes`` comes from ``wr_jobq_done``. ``report_count`` is the job's UE layer count when the job reached the
+datapath and completes OK, READ_ERROR or WRITE_ERROR, because only those jobs write reports. It is 0 for every other
+job, including a datapath job that completes FETCH_ERROR after a GROUP_GEN read error. ``cycles`` counts from the cycle in which the DESC read request is transferred to
 the first cycle in which the completion request is valid.
 
 Registers and software rules
@@ -178,8 +179,9 @@ Test                  What it checks
                       size clamp, doorbell rules (backwards, past the end, index too large, same tail,
                       full), CPL_HEAD rule, IRQ_CLEAR, irq output, ERR_LOG clear, PERF_ARRAY and PERF_CTRL
 ``jobq_rules_*``      One job per validation rule (1 to 17, several rules with two cases), both
-                      UNSUPPORTED details, read errors on descriptor, UE, group and noise tables, a rule
-                      breaking after a read error in the same table, ERR_LOG holding the first failure
+                      UNSUPPORTED details, read errors on descriptor, UE, group and noise tables and on
+                      the group table's second pass (FETCH_ERROR, ``report_count`` 0), a rule breaking
+                      after a read error in the same table, ERR_LOG holding the first failure
 ``jobq_prb_*``        Valid jobs up to 64 groups and 32 UEs, one-PRB groups, an unaligned LLR base
 ``jobq_ring_*``       Two-entry rings with back-to-back and repeated doorbells, bad doorbells between them
 ``jobq_cpl_full_*``   Completions stop at a full two-entry ring and resume after CPL_HEAD moves

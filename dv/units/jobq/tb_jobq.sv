@@ -385,7 +385,8 @@ module tb_jobq;
     end
     // A read error on the re-read group table
     for (int b = 0; b < (j.n_groups + 3) / 4; b++) begin
-      if (beat_bad(j.group_base + 64 * b)) j.exp_status = SMO_ST_FETCH_ERROR;
+      if (beat_bad(j.group_base + 64 * b) || gen_error_at.exists((j.group_base + 64 * b) >> 6))
+        j.exp_status = SMO_ST_FETCH_ERROR;
     end
   endfunction
 
@@ -896,6 +897,7 @@ module tb_jobq;
     bit detail_ok;
     longint exp_addr;
     int exp_index;
+    int exp_reports;
     exp_addr = cpl_base + 64 * (exp_cpl_tail & ((1 << cpl_size) - 1));
     if (addr != SMO_AXI_ADDR_W'(exp_addr))
       fail($sformatf("job %0d: completion at 0x%012x, expected 0x%012x", j.id, addr, exp_addr));
@@ -914,9 +916,12 @@ module tb_jobq;
            "job %0d: cycles %0d, expected %0d", j.id, entry.cycles, cpl_first_valid - j.t_desc));
     if (entry.llr_bytes != (j.exp_datapath ? 32'(j.llr_bytes) : 32'd0))
       fail($sformatf("job %0d: llr_bytes %0d", j.id, entry.llr_bytes));
-    if (entry.report_count != (j.exp_datapath ? 32'(j.report_count) : 32'd0))
+    // Only jobs that end OK, READ_ERROR in the datapath or WRITE_ERROR write reports
+    exp_reports = (j.exp_datapath && j.exp_status inside {SMO_ST_OK, SMO_ST_READ_ERROR, SMO_ST_WRITE_ERROR}) ?
+        j.report_count : 0;
+    if (entry.report_count != 32'(exp_reports))
       fail($sformatf(
-           "job %0d: report_count %0d, expected %0d", j.id, entry.report_count, j.report_count));
+           "job %0d: report_count %0d, expected %0d", j.id, entry.report_count, exp_reports));
     if (entry.reserved != '0) fail($sformatf("job %0d: reserved bytes not zero", j.id));
     entries_checked++;
     if (entry.status == SMO_ST_OK) entries_ok++;

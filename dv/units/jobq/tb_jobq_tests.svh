@@ -293,6 +293,11 @@ task automatic test_rules();
   j = base_job();
   read_error_at[(j.noise_base+64)>>6] = 1;
   run_one(j);
+  // A read error on the second pass of the group table: FETCH_ERROR and no reports
+  j = base_job();
+  gen_error_at[(j.group_base+64)>>6] = 1;
+  run_one(j);
+  if (j.exp_status != SMO_ST_FETCH_ERROR) fail("the group re-read error case is not a FETCH_ERROR job");
   // A broken rule after a read error in the same table outranks it
   j = base_job();
   read_error_at[j.ue_base>>6] = 1;
@@ -420,8 +425,6 @@ task automatic test_errors();
     endcase
     wait_ring_space();
     post_job(j);
-    if (gen_error_at.exists(j.group_base >> 6) || gen_error_at.exists((j.group_base + 64) >> 6))
-      j.exp_status = SMO_ST_FETCH_ERROR;
     doorbell();
   end
   service(200000, 10);
