@@ -1,5 +1,4 @@
 /* Transaction-level reference model of the MIMO detector */
-#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -471,7 +470,7 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
   }
 }
 
-static void run_job(job_t *job, uint64_t desc_addr, int precoder_build) {
+static void run_job(job_t *job, uint64_t desc_addr) {
   uint8_t raw[MAX_GROUPS * 16];
   desc_t d;
   ue_t ues[MAX_UES];
@@ -482,18 +481,13 @@ static void run_job(job_t *job, uint64_t desc_addr, int precoder_build) {
   smo_mem_read(desc_addr & BASE_MASK, raw, 64);
   parse_desc(raw, &d);
 
-  if (d.job_type == 1) {
-    if (!precoder_build) {
-      job->status = STATUS_UNSUPPORTED;
-      job->detail = 1;
-    } else {
-      fprintf(stderr, "smo_model: precoding jobs are not modelled, job at 0x%llx left empty\n",
-              (unsigned long long)desc_addr);
-    }
+  /* Descriptor rules come before the missing units */
+  mask = check_desc(&d);
+  if (!mask && d.job_type == 1) {
+    job->status = STATUS_UNSUPPORTED;
+    job->detail = 1;
     return;
   }
-
-  mask = check_desc(&d);
   if (!mask && d.ssor) {
     job->status = STATUS_UNSUPPORTED;
     job->detail = 2;
@@ -531,12 +525,14 @@ static job_t *get_job(int handle) {
 int smo_model_job(int64_t desc_addr, int desc_index_wrap, int precoder_build) {
   job_t *job = (job_t *)calloc(1, sizeof(job_t));
 
+  /* Neither build contains the precoder unit, so the build changes no result */
   (void)desc_index_wrap;
+  (void)precoder_build;
   if (job_count == job_capacity) {
     job_capacity = job_capacity ? 2 * job_capacity : 64;
     jobs = (job_t **)realloc(jobs, (size_t)job_capacity * sizeof(job_t *));
   }
-  run_job(job, (uint64_t)desc_addr & ADDR_MASK, precoder_build);
+  run_job(job, (uint64_t)desc_addr & ADDR_MASK);
   jobs[job_count] = job;
   return job_count++;
 }

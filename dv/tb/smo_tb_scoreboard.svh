@@ -18,6 +18,7 @@ class smo_tb_sb_job;
   int intent_detail = -1;
   int injected_status;
   bit noise_failed;
+  bit fetch_failed_early;
 
   // Observed traffic
   int reads[10];
@@ -62,11 +63,26 @@ class smo_tb_sb_job;
     return smo_tb_status_merge(model_status, injected_status);
   endfunction
 
+  // Reports come from OK, WRITE_ERROR and READ_ERROR jobs whose noise table arrived
+  function bit writes_reports();
+    int status = expected_status();
+    if (status inside {0, 4}) return 1;
+    return status == 3 && !noise_failed;
+  endfunction
+
+  // LLRs are written unless the job stopped before its data
+  function bit writes_llrs();
+    int status = expected_status();
+    if (status inside {1, 5} || noise_failed || fetch_failed_early) return 0;
+    return 1;
+  endfunction
+
   // Validation stops the reads at the step that failed
   function bit read_allowed(smo_tb_region_e kind);
     int rule = model_detail;
     if (model_status == 5) return kind == SMO_TB_REGION_DESC;
     if (model_status != 1) begin
+      if (fetch_failed_early && kind inside {SMO_TB_REGION_NOISE, SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ}) return 0;
       if (noise_failed && (kind == SMO_TB_REGION_CHAN || kind == SMO_TB_REGION_IQ)) return 0;
       return 1;
     end
@@ -241,6 +257,11 @@ class smo_tb_scoreboard;
         default: job.injected_status = smo_tb_status_merge(job.injected_status, 3);
       endcase
       if (kind == SMO_TB_REGION_NOISE) job.noise_failed = 1;
+
+      // A table that fails during validation ends the job before its noise; the group table's second pass does not
+      if (kind inside {SMO_TB_REGION_DESC, SMO_TB_REGION_UE}) job.fetch_failed_early = 1;
+      if (kind == SMO_TB_REGION_GROUP && job.reads[kind] - (len + 1) < (job.plan.n_groups + 3) / 4)
+        job.fetch_failed_early = 1;
       smo_tb_note($sformatf("memory: read error injected on %s burst at %h of job %0d", kind.name(), addr,
                             job.number));
     end
@@ -275,6 +296,13 @@ class smo_tb_scoreboard;
                             burst.err ? " (error)" : ""));
     burst.region = kind;
     pending[i].outstanding++;
+    if (kind == SMO_TB_REGION_REPORT && !pending[i].writes_reports())
+      smo_tb_fail($sformatf("job %0d writes reports at %h although it ends with %s%s", pending[i].number, burst.addr,
+                            smo_tb_status_name(pending[i].expected_status()),
+                            pending[i].noise_failed ? " after a noise read error" : ""));
+    if (kind == SMO_TB_REGION_LLR && !pending[i].writes_llrs())
+      smo_tb_fail($sformatf("job %0d writes LLRs at %h although it stopped before its data", pending[i].number,
+                            burst.addr));
     if (pending[i].entry_seen) smo_tb_fail($sformatf("job %0d writes after its completion entry", pending[i].number));
     if (burst.err) begin
       pending[i].injected_status = smo_tb_status_merge(pending[i].injected_status, 4);
@@ -410,9 +438,20 @@ class smo_tb_scoreboard;
                                 job.expected_stats));
       end
       3: begin
-        if (report_count != job.model_report_count)
-          smo_tb_fail($sformatf("job %0d report_count %0d, model %0d", job.number, report_count,
-                                job.model_report_count));
+        if (report_count != (job.noise_failed ? 0 : job.model_report_count))
+          smo_tb_fail($sformatf("job %0d report_count %0d, expected %0d (model %0d%s)", job.number, report_count,
+                                job.noise_failed ? 0 : job.model_report_count, job.model_report_count,
+                                job.noise_failed ? ", noise read failed" : ""));
+        if (job.noise_failed && llr_bytes != 0)
+          smo_tb_fail($sformatf("job %0d llr_bytes %0d after a noise read error, expected 0", job.number, llr_bytes));
+      end
+      2: begin
+        if (report_count != 0)
+          smo_tb_fail($sformatf("job %0d report_count %0d after a fetch error, expected 0", job.number,
+                                report_count));
+        if (job.fetch_failed_early && llr_bytes != 0)
+          smo_tb_fail($sformatf("job %0d llr_bytes %0d after a fetch error during validation, expected 0", job.number,
+                                llr_bytes));
       end
       1, 5: begin
         if (llr_bytes != 0 || report_count != 0)

@@ -243,6 +243,9 @@ def check_validation(model, log):
         ("ssor sweeps 5", {"mode": 0x54, "omega": 100}, 1, 15),
         ("ssor job", {"mode": 0x24, "omega": 100}, 5, 2),
         ("precode job", {"mode": 0x01}, 5, 1),
+        ("precode job, precoder build", {"mode": 0x01, "precoder": 1}, 5, 1),
+        ("precode job without groups", {"mode": 0x01, "n_groups": 0}, 1, 1),
+        ("precode job without symbols", {"mode": 0x01, "symbol_mask": 0x8000}, 1, 16),
         ("ue layers 0", {"ues": [(0, []), (1, [2])]}, 1, 10),
         ("ue layers 9", {"ues": [(9, [2] * 8), (1, [2])]}, 1, 10),
         ("bad modulation", {"ues": [(2, [4, 5]), (1, [2])]}, 1, 11),
@@ -265,7 +268,7 @@ def check_validation(model, log):
         job.write_tables(model, n_groups=change.get("n_groups"), n_ues=change.get("n_ues"),
                          prb_total=change.get("prb_total"))
         job.write_noise(model, [100] * 32)
-        handle = model.job()
+        handle = model.job(precoder_build=change.get("precoder", 0))
         status, detail, llr_bytes, report_count = model.cpl(handle)
         ok = model.lib.smo_model_detail_ok(handle, want_detail)
         if status != want_status or not ok or (status and (llr_bytes or report_count or model.lib.smo_model_job_bytes(

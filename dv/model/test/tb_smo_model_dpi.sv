@@ -89,6 +89,11 @@ module tb_smo_model_dpi;
     expect_equal("status of a precoding job", status, 5);
     expect_equal("detail of a precoding job", detail, 1);
     smo_model_retire(handle);
+    handle = smo_model_job(64'h1000, 0, 1);
+    smo_model_cpl(handle, status, detail, llr_bytes, report_count);
+    expect_equal("status of a precoding job, precoder build", status, 5);
+    expect_equal("detail of a precoding job, precoder build", detail, 1);
+    smo_model_retire(handle);
 
     // One QPSK layer, PRBs 7 and 8, one data symbol, zero data
     write_job(1, 0);
