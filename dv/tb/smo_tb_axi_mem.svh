@@ -35,9 +35,9 @@ class smo_tb_err_rule;
   int hits;
 
   function new(longint unsigned low, longint unsigned high, int skip = 0, int count = 1);
-    this.low = low;
-    this.high = high;
-    this.skip = skip;
+    this.low   = low;
+    this.high  = high;
+    this.skip  = skip;
     this.count = count;
   endfunction
 
@@ -98,7 +98,7 @@ class smo_tb_axi_mem;
     foreach (rd_q[id]) rd_q[id].delete();
     rd_pending = 0;
     rd_current = -1;
-    r_valid_q = 0;
+    r_valid_q  = 0;
     ar_ready_q = 0;
     aw_q.delete();
     b_q.delete();
@@ -132,8 +132,11 @@ class smo_tb_axi_mem;
       @(posedge vif.clk);
       if (!vif.rst_n) begin
         if (rd_pending > 0 || aw_q.size() > 0 || b_q.size() > 0 || r_valid_q || b_valid_q)
-          smo_tb_note($sformatf("memory: reset drops %0d reads and %0d writes in flight", rd_pending,
-                                aw_q.size() + b_q.size()));
+          smo_tb_note($sformatf(
+                      "memory: reset drops %0d reads and %0d writes in flight",
+                      rd_pending,
+                      aw_q.size() + b_q.size()
+                      ));
         clear();
         drive_idle();
         continue;
@@ -186,22 +189,24 @@ class smo_tb_axi_mem;
     if (!r_valid_q && rd_pending > 0 && rng.chance(cfg.rvalid_pct)) begin
       int next = -1;
       if (rd_current >= 0 && rd_q[rd_current].size() > 0 && rd_q[rd_current][0].beat > 0 &&
-          !rng.chance(cfg.interleave_pct))
+          !rng.chance(
+              cfg.interleave_pct
+          ))
         next = rd_current;
       else begin
         int ready_ids[$];
         for (int id = 0; id < SMO_AXI_READ_IDS; id++)
-          if (rd_q[id].size() > 0 && rd_q[id][0].ready_cycle <= smo_tb_cycle && !rd_id_stall[id])
-            ready_ids.push_back(id);
-        if (ready_ids.size() > 0) next = ready_ids[rng.range(0, ready_ids.size() - 1)];
+        if (rd_q[id].size() > 0 && rd_q[id][0].ready_cycle <= smo_tb_cycle && !rd_id_stall[id])
+          ready_ids.push_back(id);
+        if (ready_ids.size() > 0) next = ready_ids[rng.range(0, ready_ids.size()-1)];
       end
       if (next >= 0) begin
         smo_tb_rd_burst burst = rd_q[next][0];
         bit [511:0] data;
         smo_mem_rd_beat(burst.addr + 64 * burst.beat, data);
         rd_current = next;
-        r_valid_q = 1;
-        vif.rid <= 5'(next);
+        r_valid_q  = 1;
+        vif.rid   <= 5'(next);
         vif.rdata <= data;
         vif.rresp <= (burst.beat == burst.err_beat) ? burst.err_resp : SMO_AXI_RESP_OKAY;
         vif.rlast <= (burst.beat == burst.len);
@@ -214,12 +219,12 @@ class smo_tb_axi_mem;
     if (aw_ready_q && vif.awvalid) begin
       smo_tb_wr_burst burst = new();
       burst.addr = 64'(vif.awaddr);
-      burst.len = int'(vif.awlen);
-      burst.seq = wr_seq++;
+      burst.len  = int'(vif.awlen);
+      burst.seq  = wr_seq++;
       burst.resp = SMO_AXI_RESP_OKAY;
       foreach (wr_rules[i]) begin
         if (wr_rules[i].take(burst.addr)) begin
-          burst.err = 1;
+          burst.err  = 1;
           burst.resp = wr_rules[i].resp;
           break;
         end
@@ -271,9 +276,11 @@ class smo_tb_axi_mem;
       sb.on_write_response(burst);
       b_valid_q = 0;
     end
-    if (!b_valid_q && b_q.size() > 0 && b_q[0].ready_cycle <= smo_tb_cycle && rng.chance(cfg.bvalid_pct)) begin
+    if (!b_valid_q && b_q.size() > 0 && b_q[0].ready_cycle <= smo_tb_cycle && rng.chance(
+            cfg.bvalid_pct
+        )) begin
       b_valid_q = 1;
-      vif.bid <= '0;
+      vif.bid   <= '0;
       vif.bresp <= b_q[0].resp;
     end
     vif.bvalid <= b_valid_q;

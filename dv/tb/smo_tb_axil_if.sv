@@ -10,20 +10,20 @@ interface smo_tb_axil_if (
   logic                       awvalid;
   logic                       awready;
   logic [SMO_AXIL_ADDR_W-1:0] awaddr;
-  logic [2:0]                 awprot;
+  logic [                2:0] awprot;
   logic                       wvalid;
   logic                       wready;
   logic [SMO_AXIL_DATA_W-1:0] wdata;
-  logic [3:0]                 wstrb;
+  logic [                3:0] wstrb;
   logic                       bvalid;
   logic                       bready;
-  logic [1:0]                 bresp;
+  logic [                1:0] bresp;
   logic                       arvalid;
   logic                       arready;
   logic [SMO_AXIL_ADDR_W-1:0] araddr;
-  logic [2:0]                 arprot;
+  logic [                2:0] arprot;
   logic                       rvalid;
   logic                       rready;
   logic [SMO_AXIL_DATA_W-1:0] rdata;
-  logic [1:0]                 rresp;
+  logic [                1:0] rresp;
 endinterface

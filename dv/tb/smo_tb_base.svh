@@ -36,7 +36,7 @@ endfunction
 
 function automatic real smo_tb_fp32_real(bit [31:0] bits);
   real mantissa = real'(bits[22:0]) / 8388608.0;
-  int exponent = int'(bits[30:23]);
+  int  exponent = int'(bits[30:23]);
   real value;
   if (exponent == 0) value = mantissa * 2.0 ** (-126);
   else value = (1.0 + mantissa) * 2.0 ** (exponent - 127);

@@ -29,7 +29,8 @@ class smo_tb_env;
   longint unsigned irq_rise_cycle;
   bit irq_last;
 
-  function new(smo_tb_cfg cfg, virtual smo_tb_axi_if axi_vif, virtual smo_tb_axil_if axil_vif, int precoder_build);
+  function new(smo_tb_cfg cfg, virtual smo_tb_axi_if axi_vif, virtual smo_tb_axil_if axil_vif,
+               int precoder_build);
     smo_tb_rng mem_rng;
     smo_tb_rng regs_rng;
     smo_tb_rng job_rng;
@@ -64,14 +65,14 @@ class smo_tb_env;
   // Reset in the middle of traffic; the memory model and scoreboard drop everything with the block
   task reset_block(int unsigned cycles, bit access_after = 1);
     bit [31:0] id_value;
-    bit [1:0] resp;
+    bit [ 1:0] resp;
     service_enabled = 0;
     wait (!service_busy);
     @(posedge axil_vif.clk);
     axil_vif.rst_n <= 1'b0;
     sb.reset();
-    desc_tail = 0;
-    cpl_head = 0;
+    desc_tail  = 0;
+    cpl_head   = 0;
     irq_enable = 0;
     repeat (cycles) @(posedge axil_vif.clk);
     axil_vif.rst_n <= 1'b1;
@@ -110,7 +111,7 @@ class smo_tb_env;
     regs.expect_reg(SMO_REG_CPL_TAIL, 32'h0);
     sb.set_rings(desc_base, desc_log2, cpl_base, cpl_log2);
     desc_tail = 0;
-    cpl_head = 0;
+    cpl_head  = 0;
     set_irq_enable(irq_mask);
     if (enable) regs.wr(SMO_REG_CTRL, 32'h1);
     service_enabled = 1;
@@ -144,7 +145,8 @@ class smo_tb_env;
   endtask
 
   // Descriptor into the ring; the model sees the job now, the doorbell may come later
-  task queue_job(smo_tb_job job, int intent_status = -1, int intent_detail = -1, output smo_tb_sb_job sb_job);
+  task queue_job(smo_tb_job job, int intent_status = -1, int intent_detail = -1,
+                 output smo_tb_sb_job sb_job);
     longint unsigned addr;
     wait_desc_room();
     addr = desc_base + 64 * (desc_tail & ((1 << desc_log2) - 1));
@@ -168,7 +170,8 @@ class smo_tb_env;
     while (completed < count) begin
       @(posedge axil_vif.clk);
       if (max_cycles != 0 && smo_tb_cycle - start > max_cycles) begin
-        smo_tb_fail($sformatf("%0d of %0d jobs completed after %0d cycles", completed, count, max_cycles));
+        smo_tb_fail($sformatf(
+                    "%0d of %0d jobs completed after %0d cycles", completed, count, max_cycles));
         return;
       end
     end
@@ -202,9 +205,11 @@ class smo_tb_env;
       bit [511:0] entry;
       longint unsigned addr = cpl_base + 64 * (cpl_head & (size - 1));
       for (int b = 0; b < 64; b++) entry[8*b+:8] = smo_mem_rd8(addr + b);
-      if (!sb.cpl_entries.exists(cpl_head)) smo_tb_fail($sformatf("CPL_TAIL passes entry %0h never written", cpl_head));
+      if (!sb.cpl_entries.exists(cpl_head))
+        smo_tb_fail($sformatf("CPL_TAIL passes entry %0h never written", cpl_head));
       else if (sb.cpl_entries[cpl_head] != entry)
-        smo_tb_fail($sformatf("completion entry %0h in memory differs from the one written", cpl_head));
+        smo_tb_fail($sformatf(
+                    "completion entry %0h in memory differs from the one written", cpl_head));
       status_count[entry[2:0]]++;
       completed++;
       cpl_head = (cpl_head + 1) & (2 * size - 1);
@@ -224,7 +229,9 @@ class smo_tb_env;
       if (axil_vif.irq && !irq_last) irq_rise_cycle = smo_tb_cycle;
       irq_last = axil_vif.irq;
       if (axil_vif.irq !== 1'b0 && (!axil_vif.rst_n || (irq_enable == 0 && smo_tb_cycle > irq_enable_cycle + 8)))
-        smo_tb_fail($sformatf("irq is %b with IRQ_ENABLE %h, rst_n %b", axil_vif.irq, irq_enable, axil_vif.rst_n));
+        smo_tb_fail(
+            $sformatf(
+            "irq is %b with IRQ_ENABLE %h, rst_n %b", axil_vif.irq, irq_enable, axil_vif.rst_n));
     end
   endtask
 
@@ -233,9 +240,11 @@ class smo_tb_env;
     bit [31:0] status;
     repeat (200) @(posedge axil_vif.clk);
     if (expect_idle) begin
-      if (sb.pending.size() != 0) smo_tb_fail($sformatf("%0d jobs never completed", sb.pending.size()));
+      if (sb.pending.size() != 0)
+        smo_tb_fail($sformatf("%0d jobs never completed", sb.pending.size()));
       regs.rd(SMO_REG_STATUS, status);
-      if (status[0] != 1'b1 || status[3:2] != 2'd0) smo_tb_fail($sformatf("STATUS %08h at the end, expected idle", status));
+      if (status[0] != 1'b1 || status[3:2] != 2'd0)
+        smo_tb_fail($sformatf("STATUS %08h at the end, expected idle", status));
     end
     service_enabled = 0;
     wait (!service_busy);
@@ -247,8 +256,15 @@ class smo_tb_env;
   endtask
 
   function void report_stats();
-    smo_tb_note($sformatf("stats: %0d reads (%0d beats), %0d writes (%0d beats), %0d bytes checked, %0d SINR stats, %0d entries",
-                          mem.reads_accepted, mem.read_beats, mem.writes_accepted, mem.write_beats, sb.bytes_checked,
-                          sb.stats_total, sb.entries_written));
+    smo_tb_note($sformatf(
+                "stats: %0d reads (%0d beats), %0d writes (%0d beats), %0d bytes checked, %0d SINR stats, %0d entries",
+                mem.reads_accepted,
+                mem.read_beats,
+                mem.writes_accepted,
+                mem.write_beats,
+                sb.bytes_checked,
+                sb.stats_total,
+                sb.entries_written
+                ));
   endfunction
 endclass

@@ -102,7 +102,8 @@ class smo_tb_job;
   function int group_layers(int g);
     int total = 0;
     for (int i = 0; i < groups[g].n_ue && i < 8; i++)
-      if (groups[g].ue[i] >= 0 && groups[g].ue[i] < ues.size()) total += ues[groups[g].ue[i]].n_layers;
+    if (groups[g].ue[i] >= 0 && groups[g].ue[i] < ues.size())
+      total += ues[groups[g].ue[i]].n_layers;
     return total;
   endfunction
 
@@ -198,11 +199,16 @@ class smo_tb_job;
     foreach (groups[g]) begin
       int layers = group_layers(g);
       if (layers > 8) layers = 8;
-      for (int prb = groups[g].first_prb; prb < groups[g].first_prb + groups[g].prb_count && prb < SMO_MAX_PRB;
-           prb++) begin
+      for (
+          int prb = groups[g].first_prb;
+          prb < groups[g].first_prb + groups[g].prb_count && prb < SMO_MAX_PRB;
+          prb++
+      ) begin
         smo_beat_t column[2];
         for (int j = 0; j < layers; j++) begin
-          longint unsigned addr = base(chan_base) + 64'(prb) * SMO_CHAN_PRB_BYTES + 64'(j) * SMO_CHAN_COL_BYTES;
+          longint unsigned addr = base(
+              chan_base
+          ) + 64'(prb) * SMO_CHAN_PRB_BYTES + 64'(j) * SMO_CHAN_COL_BYTES;
           if (j == 0 || j >= identical_columns) begin
             column[0] = sample_beat(rng, 0, chan_shift);
             column[1] = sample_beat(rng, 1, chan_shift);
@@ -213,8 +219,9 @@ class smo_tb_job;
         for (int l = 0; l < 14; l++) begin
           if (!symbol_mask[l]) continue;
           for (int b = 0; b < SMO_IQ_TILE_BEATS; b++) begin
-            longint unsigned addr = base(iq_base) + 64'(l) * (64'(iq_stride) & ~64'h3F) +
-                64'(prb) * SMO_IQ_TILE_BYTES + 64'(b) * 64;
+            longint unsigned addr = base(
+                iq_base
+            ) + 64'(l) * (64'(iq_stride) & ~64'h3F) + 64'(prb) * SMO_IQ_TILE_BYTES + 64'(b) * 64;
             smo_mem_wr_beat(addr, sample_beat(rng, b % 2, iq_shift), strb_all);
           end
         end
@@ -244,9 +251,9 @@ class smo_tb_job;
       smo_tb_ue ue = new();
       longint unsigned entry = base(ue_base) + 16 * u;
       bit [31:0] qm_word = 32'(smo_tb_rd_mem(entry + 12, 4));
-      ue.llr_base = smo_tb_rd_mem(entry, 8);
+      ue.llr_base  = smo_tb_rd_mem(entry, 8);
       ue.prb_total = int'(smo_tb_rd_mem(entry + 8, 2));
-      ue.n_layers = int'(smo_tb_rd_mem(entry + 10, 1));
+      ue.n_layers  = int'(smo_tb_rd_mem(entry + 10, 1));
       for (int v = 0; v < 8; v++) ue.qm[v] = int'(qm_word[4*v+:4]);
       ues.push_back(ue);
     end
@@ -296,8 +303,14 @@ class smo_tb_job_shape;
     noise_log2 inside {[0 : 28]};
     llr_scale inside {[64 : 2048]};
     mod_choice inside {[0 : 4]};
-    all_ports dist {1 := 4, 0 := 1};
-    junk_fields dist {1 := 1, 0 := 1};
+    all_ports dist {
+      1 := 4,
+      0 := 1
+    };
+    junk_fields dist {
+      1 := 1,
+      0 := 1
+    };
   }
 endclass
 
@@ -336,7 +349,8 @@ class smo_tb_job_builder;
   endfunction
 
   // Empty job with one group of one UE
-  function smo_tb_job simple_job(int first_prb, int prb_count, int layers, int qm, bit [15:0] symbol_mask);
+  function smo_tb_job simple_job(int first_prb, int prb_count, int layers, int qm,
+                                 bit [15:0] symbol_mask);
     smo_tb_job job = new();
     smo_tb_ue ue = new();
     smo_tb_group group = new();
@@ -380,7 +394,8 @@ class smo_tb_job_builder;
 
     // Group PRB ranges, ascending and disjoint
     for (int g = 0; g < int'(shape.n_groups); g++) sizes.push_back(1);
-    for (int k = int'(shape.n_groups); k < int'(shape.prb_span); k++) sizes[rng.range(0, shape.n_groups - 1)]++;
+    for (int k = int'(shape.n_groups); k < int'(shape.prb_span); k++)
+    sizes[rng.range(0, shape.n_groups-1)]++;
     spare = SMO_MAX_PRB - int'(shape.prb_span);
     start = rng.range(0, (spare < 40) ? spare : 40);
     spare -= start;
@@ -411,8 +426,10 @@ class smo_tb_job_builder;
         job.groups[g].n_ue++;
         layers += job.ues[u].n_layers;
       end
-      for (int i = job.groups[g].n_ue; i < 8; i++) job.groups[g].ue[i] = shape.junk_fields ? rng.range(0, 255) : 0;
-      if (shape.junk_fields) for (int i = 0; i < 3; i++) job.groups[g].reserved[i] = 8'(rng.range(0, 255));
+      for (int i = job.groups[g].n_ue; i < 8; i++)
+      job.groups[g].ue[i] = shape.junk_fields ? rng.range(0, 255) : 0;
+      if (shape.junk_fields)
+        for (int i = 0; i < 3; i++) job.groups[g].reserved[i] = 8'(rng.range(0, 255));
     end
 
     // Data symbols
@@ -435,7 +452,8 @@ class smo_tb_job_builder;
   function void finalize(smo_tb_job job, bit junk_fields = 0);
     foreach (job.ues[u]) job.ues[u].prb_total = 0;
     foreach (job.groups[g])
-      for (int i = 0; i < job.groups[g].n_ue; i++) job.ues[job.groups[g].ue[i]].prb_total += job.groups[g].prb_count;
+    for (int i = 0; i < job.groups[g].n_ue; i++)
+    job.ues[job.groups[g].ue[i]].prb_total += job.groups[g].prb_count;
     job.n_ues = job.ues.size();
     job.n_groups = job.groups.size();
     foreach (job.ues[u]) job.ues[u].llr_base = alloc(job.llr_length(u), rng.chance(30));
@@ -451,7 +469,8 @@ class smo_tb_job_builder;
       job.iq_base |= {16'(rng.range(1, 65535)), 42'd0, 6'(rng.range(0, 63))};
       job.chan_base |= {16'(rng.range(0, 65535)), 48'd0};
       job.report_base |= {16'(rng.range(0, 65535)), 42'd0, 6'(rng.range(0, 63))};
-      foreach (job.ues[u]) job.ues[u].llr_base |= {16'(rng.range(0, 65535)), 42'd0, 6'(rng.range(0, 63))};
+      foreach (job.ues[u])
+      job.ues[u].llr_base |= {16'(rng.range(0, 65535)), 42'd0, 6'(rng.range(0, 63))};
     end
   endfunction
 

@@ -82,7 +82,8 @@ class smo_tb_sb_job;
     int rule = model_detail;
     if (model_status == 5) return kind == SMO_TB_REGION_DESC;
     if (model_status != 1) begin
-      if (fetch_failed_early && kind inside {SMO_TB_REGION_NOISE, SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ}) return 0;
+      if (fetch_failed_early && kind inside {SMO_TB_REGION_NOISE, SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ})
+        return 0;
       if (noise_failed && (kind == SMO_TB_REGION_CHAN || kind == SMO_TB_REGION_IQ)) return 0;
       return 1;
     end
@@ -118,12 +119,17 @@ class smo_tb_sb_job;
       int layers = 0;
       for (int i = 0; i < p.groups[g].n_ue; i++) begin
         int u = p.groups[g].ue[i];
-        for (int v = 0; v < p.ues[u].n_layers; v++) group_report.push_back(report_base_index[u] + v);
+        for (int v = 0; v < p.ues[u].n_layers; v++)
+        group_report.push_back(report_base_index[u] + v);
         layers += p.ues[u].n_layers;
       end
       for (int k = 0; k < 8 - layers; k++) group_report.push_back(-1);
-      for (int prb = p.groups[g].first_prb; prb < p.groups[g].first_prb + p.groups[g].prb_count; prb++) begin
-        prb_seq[prb] = seq++;
+      for (
+          int prb = p.groups[g].first_prb;
+          prb < p.groups[g].first_prb + p.groups[g].prb_count;
+          prb++
+      ) begin
+        prb_seq[prb]   = seq++;
         prb_group[prb] = g;
         expected_stats += layers;
       end
@@ -164,7 +170,8 @@ class smo_tb_scoreboard;
     else $fdisplay(sinr_fd, "# job desc_index seq_prb prb layer report_idx erased sinr_hex sinr");
   endfunction
 
-  function void set_rings(longint unsigned desc_base, int desc_log2, longint unsigned cpl_base, int cpl_log2);
+  function void set_rings(longint unsigned desc_base, int desc_log2, longint unsigned cpl_base,
+                          int cpl_log2);
     this.desc_base = desc_base;
     this.desc_log2 = desc_log2;
     this.cpl_base = cpl_base;
@@ -200,13 +207,23 @@ class smo_tb_scoreboard;
     job.doorbell_cycle = smo_tb_cycle;
     job.handle = smo_model_job(longint'(desc_addr), desc_index, precoder_build);
     if (job.handle < 0) smo_tb_fail($sformatf("model refused job at %h", desc_addr));
-    smo_model_cpl(job.handle, job.model_status, job.model_detail, job.model_llr_bytes, job.model_report_count);
+    smo_model_cpl(job.handle, job.model_status, job.model_detail, job.model_llr_bytes,
+                  job.model_report_count);
     job.model_bytes = smo_model_job_bytes(job.handle);
     if (intent_status >= 0 && (intent_status != job.model_status ||
                                (intent_detail >= 0 && intent_detail != job.model_detail)))
-      smo_tb_fail($sformatf("model gives %s/%0d for job %0d, the test meant %s/%0d",
-                            smo_tb_status_name(job.model_status), job.model_detail, job.number,
-                            smo_tb_status_name(intent_status), intent_detail));
+      smo_tb_fail($sformatf(
+                  "model gives %s/%0d for job %0d, the test meant %s/%0d",
+                  smo_tb_status_name(
+                      job.model_status
+                  ),
+                  job.model_detail,
+                  job.number,
+                  smo_tb_status_name(
+                      intent_status
+                  ),
+                  intent_detail
+                  ));
     job.build_ranges();
     pending.push_back(job);
     cache_index = -1;
@@ -220,7 +237,8 @@ class smo_tb_scoreboard;
     end
     foreach (pending[i]) begin
       kind = pending[i].region_of(addr);
-      if (kind == SMO_TB_REGION_DESC && want_desc && pending[i].reads[SMO_TB_REGION_DESC] > 0) continue;
+      if (kind == SMO_TB_REGION_DESC && want_desc && pending[i].reads[SMO_TB_REGION_DESC] > 0)
+        continue;
       if (kind != SMO_TB_REGION_NONE) begin
         cache_index = i;
         return i;
@@ -246,10 +264,26 @@ class smo_tb_scoreboard;
     job = pending[i];
     job.reads[kind] += len + 1;
     if (smo_tb_verbose)
-      smo_tb_note($sformatf("AR job %0d %s %h len %0d id %0d%s", job.number, kind.name(), addr, len, id, err ? " (error)" : ""));
+      smo_tb_note($sformatf(
+                  "AR job %0d %s %h len %0d id %0d%s",
+                  job.number,
+                  kind.name(),
+                  addr,
+                  len,
+                  id,
+                  err ? " (error)" : ""
+                  ));
     if (!job.read_allowed(kind))
-      smo_tb_fail($sformatf("job %0d (%s detail %0d) reads %s at %h", job.number,
-                            smo_tb_status_name(job.model_status), job.model_detail, kind.name(), addr));
+      smo_tb_fail($sformatf(
+                  "job %0d (%s detail %0d) reads %s at %h",
+                  job.number,
+                  smo_tb_status_name(
+                      job.model_status
+                  ),
+                  job.model_detail,
+                  kind.name(),
+                  addr
+                  ));
     if (err) begin
       case (kind)
         SMO_TB_REGION_DESC, SMO_TB_REGION_UE, SMO_TB_REGION_GROUP:
@@ -262,8 +296,10 @@ class smo_tb_scoreboard;
       if (kind inside {SMO_TB_REGION_DESC, SMO_TB_REGION_UE}) job.fetch_failed_early = 1;
       if (kind == SMO_TB_REGION_GROUP && job.reads[kind] - (len + 1) < (job.plan.n_groups + 3) / 4)
         job.fetch_failed_early = 1;
-      smo_tb_note($sformatf("memory: read error injected on %s burst at %h of job %0d", kind.name(), addr,
-                            job.number));
+      smo_tb_note(
+          $sformatf(
+          "memory: read error injected on %s burst at %h of job %0d", kind.name(), addr, job.number
+          ));
     end
   endfunction
 
@@ -278,36 +314,62 @@ class smo_tb_scoreboard;
       foreach (pending[k]) begin
         if (pending[k].entry_seen) continue;
         if (pending[k].outstanding != 0)
-          smo_tb_fail($sformatf("completion write of job %0d issued with %0d of its writes unanswered",
-                                pending[k].number, pending[k].outstanding));
+          smo_tb_fail($sformatf(
+                      "completion write of job %0d issued with %0d of its writes unanswered",
+                      pending[k].number,
+                      pending[k].outstanding
+                      ));
         break;
       end
       return;
     end
     i = job_at(addr, kind);
     if (i < 0 || !(kind inside {SMO_TB_REGION_LLR, SMO_TB_REGION_REPORT})) begin
-      smo_tb_fail($sformatf("write burst at %h (%0d beats) outside every LLR buffer, report area and ring",
-                            burst.addr, burst.len + 1));
+      smo_tb_fail($sformatf(
+                  "write burst at %h (%0d beats) outside every LLR buffer, report area and ring",
+                  burst.addr,
+                  burst.len + 1
+                  ));
       return;
     end
     burst.job_index = pending[i].number;
     if (smo_tb_verbose)
-      smo_tb_note($sformatf("AW job %0d %s %h len %0d%s", pending[i].number, kind.name(), burst.addr, burst.len,
-                            burst.err ? " (error)" : ""));
+      smo_tb_note($sformatf(
+                  "AW job %0d %s %h len %0d%s",
+                  pending[i].number,
+                  kind.name(),
+                  burst.addr,
+                  burst.len,
+                  burst.err ? " (error)" : ""
+                  ));
     burst.region = kind;
     pending[i].outstanding++;
     if (kind == SMO_TB_REGION_REPORT && !pending[i].writes_reports())
-      smo_tb_fail($sformatf("job %0d writes reports at %h although it ends with %s%s", pending[i].number, burst.addr,
-                            smo_tb_status_name(pending[i].expected_status()),
-                            pending[i].noise_failed ? " after a noise read error" : ""));
+      smo_tb_fail($sformatf(
+                  "job %0d writes reports at %h although it ends with %s%s",
+                  pending[i].number,
+                  burst.addr,
+                  smo_tb_status_name(
+                      pending[i].expected_status()
+                  ),
+                  pending[i].noise_failed ? " after a noise read error" : ""
+                  ));
     if (kind == SMO_TB_REGION_LLR && !pending[i].writes_llrs())
-      smo_tb_fail($sformatf("job %0d writes LLRs at %h although it stopped before its data", pending[i].number,
-                            burst.addr));
-    if (pending[i].entry_seen) smo_tb_fail($sformatf("job %0d writes after its completion entry", pending[i].number));
+      smo_tb_fail($sformatf(
+                  "job %0d writes LLRs at %h although it stopped before its data",
+                  pending[i].number,
+                  burst.addr
+                  ));
+    if (pending[i].entry_seen)
+      smo_tb_fail($sformatf("job %0d writes after its completion entry", pending[i].number));
     if (burst.err) begin
       pending[i].injected_status = smo_tb_status_merge(pending[i].injected_status, 4);
-      smo_tb_note($sformatf("memory: write error injected on %s burst at %h of job %0d", kind.name(), burst.addr,
-                            pending[i].number));
+      smo_tb_note($sformatf(
+                  "memory: write error injected on %s burst at %h of job %0d",
+                  kind.name(),
+                  burst.addr,
+                  pending[i].number
+                  ));
     end
   endfunction
 
@@ -317,7 +379,8 @@ class smo_tb_scoreboard;
   endfunction
 
   // W beat, paired with its AW
-  function void on_write_beat(smo_tb_wr_burst burst, longint unsigned addr, smo_beat_t data, smo_strb_t strb);
+  function void on_write_beat(smo_tb_wr_burst burst, longint unsigned addr, smo_beat_t data,
+                              smo_strb_t strb);
     smo_tb_sb_job job;
     bit [63:0] mask;
     if (burst.region == SMO_TB_REGION_CPL) begin
@@ -327,12 +390,14 @@ class smo_tb_scoreboard;
     job = find_job(burst.job_index);
     if (job == null) return;
     mask = job.written.exists(addr) ? job.written[addr] : '0;
-    if ((mask & strb) != 0) smo_tb_fail($sformatf("job %0d writes bytes of beat %h twice (strobes %h)", job.number,
-                                                  addr, mask & strb));
+    if ((mask & strb) != 0)
+      smo_tb_fail(
+          $sformatf(
+          "job %0d writes bytes of beat %h twice (strobes %h)", job.number, addr, mask & strb));
     job.written[addr] = mask | strb;
     for (int b = 0; b < 64; b++) begin
-      byte unsigned expected;
-      byte unsigned seen;
+      byte unsigned   expected;
+      byte unsigned   seen;
       smo_tb_region_e kind;
       if (!strb[b]) continue;
       seen = data[8*b+:8];
@@ -345,14 +410,21 @@ class smo_tb_scoreboard;
       end
       bytes_checked++;
       if (smo_model_expect(longint'(addr + b), expected) == 0) begin
-        smo_tb_fail($sformatf("job %0d writes byte %h that the model does not expect", job.number, addr + b));
+        smo_tb_fail($sformatf(
+                    "job %0d writes byte %h that the model does not expect", job.number, addr + b));
         continue;
       end
       // Reports of a job cut short hold partial means
       if (kind == SMO_TB_REGION_REPORT && job.injected_status inside {2, 3}) continue;
       if (seen != expected)
-        smo_tb_fail($sformatf("job %0d %s byte %h is %02h, model %02h", job.number, kind.name(), addr + b, seen,
-                              expected));
+        smo_tb_fail($sformatf(
+                    "job %0d %s byte %h is %02h, model %02h",
+                    job.number,
+                    kind.name(),
+                    addr + b,
+                    seen,
+                    expected
+                    ));
       else job.good_bytes++;
     end
   endfunction
@@ -380,12 +452,19 @@ class smo_tb_scoreboard;
     int occupancy = (cpl_tail_seen - sw_cpl_head) & (2 * ring_size - 1);
     int expected;
     if (fatal_seen) smo_tb_fail("completion entry written after a fatal completion write error");
-    if (strb != '1) smo_tb_fail($sformatf("completion entry at %h written with strobes %h", addr, strb));
+    if (strb != '1)
+      smo_tb_fail($sformatf("completion entry at %h written with strobes %h", addr, strb));
     if (addr != cpl_base + 64 * (cpl_tail_seen & (ring_size - 1)))
-      smo_tb_fail($sformatf("completion entry at %h, expected ring index %0d", addr, cpl_tail_seen & (ring_size - 1)));
+      smo_tb_fail(
+          $sformatf(
+          "completion entry at %h, expected ring index %0d", addr, cpl_tail_seen & (ring_size - 1)
+          ));
     if (occupancy >= ring_size)
-      smo_tb_fail($sformatf("completion entry written into a full ring (tail %0h head %0h)", cpl_tail_seen,
-                            sw_cpl_head));
+      smo_tb_fail($sformatf(
+                  "completion entry written into a full ring (tail %0h head %0h)",
+                  cpl_tail_seen,
+                  sw_cpl_head
+                  ));
     foreach (pending[i]) begin
       if (!pending[i].entry_seen) begin
         job = pending[i];
@@ -405,63 +484,125 @@ class smo_tb_scoreboard;
     expected = job.expected_status();
 
     if (desc_index != job.desc_index)
-      smo_tb_fail($sformatf("job %0d entry desc_index %0h, expected %0h", job.number, desc_index, job.desc_index));
+      smo_tb_fail(
+          $sformatf(
+          "job %0d entry desc_index %0h, expected %0h", job.number, desc_index, job.desc_index));
     if (job.outstanding != 0)
-      smo_tb_fail($sformatf("job %0d entry written with %0d of its writes unanswered", job.number, job.outstanding));
+      smo_tb_fail(
+          $sformatf(
+          "job %0d entry written with %0d of its writes unanswered", job.number, job.outstanding));
     if (status != expected)
-      smo_tb_fail($sformatf("job %0d status %s, expected %s", job.number, smo_tb_status_name(status),
-                            smo_tb_status_name(expected)));
+      smo_tb_fail($sformatf(
+                  "job %0d status %s, expected %s",
+                  job.number,
+                  smo_tb_status_name(
+                      status
+                  ),
+                  smo_tb_status_name(
+                      expected
+                  )
+                  ));
     if (expected inside {1, 5}) begin
       if (detail != job.model_detail)
-        smo_tb_fail($sformatf("job %0d detail %0d, expected %0d", job.number, detail, job.model_detail));
-    end else if (detail != 0) smo_tb_fail($sformatf("job %0d detail %0d, expected 0", job.number, detail));
+        smo_tb_fail($sformatf(
+                    "job %0d detail %0d, expected %0d", job.number, detail, job.model_detail));
+    end else if (detail != 0)
+      smo_tb_fail($sformatf("job %0d detail %0d, expected 0", job.number, detail));
     if (cycles == 0) smo_tb_fail($sformatf("job %0d entry cycles is 0", job.number));
-    if (data[511:128] != '0) smo_tb_fail($sformatf("job %0d entry reserved bytes not zero", job.number));
+    if (data[511:128] != '0)
+      smo_tb_fail($sformatf("job %0d entry reserved bytes not zero", job.number));
 
     // Byte counts
     if (llr_bytes != int'(job.llr_bytes_seen))
-      smo_tb_fail($sformatf("job %0d llr_bytes %0d, %0d LLR bytes seen on the bus", job.number, llr_bytes,
-                            job.llr_bytes_seen));
+      smo_tb_fail($sformatf(
+                  "job %0d llr_bytes %0d, %0d LLR bytes seen on the bus",
+                  job.number,
+                  llr_bytes,
+                  job.llr_bytes_seen
+                  ));
     if (64'(report_count) * 16 != job.report_bytes_seen)
-      smo_tb_fail($sformatf("job %0d report_count %0d, %0d report bytes seen", job.number, report_count,
-                            job.report_bytes_seen));
+      smo_tb_fail($sformatf(
+                  "job %0d report_count %0d, %0d report bytes seen",
+                  job.number,
+                  report_count,
+                  job.report_bytes_seen
+                  ));
     case (expected)
       0, 4: begin
         if (llr_bytes != job.model_llr_bytes || report_count != job.model_report_count)
-          smo_tb_fail($sformatf("job %0d llr_bytes %0d report_count %0d, model %0d %0d", job.number, llr_bytes,
-                                report_count, job.model_llr_bytes, job.model_report_count));
+          smo_tb_fail($sformatf(
+                      "job %0d llr_bytes %0d report_count %0d, model %0d %0d",
+                      job.number,
+                      llr_bytes,
+                      report_count,
+                      job.model_llr_bytes,
+                      job.model_report_count
+                      ));
         if (job.good_bytes != 64'(job.model_bytes))
-          smo_tb_fail($sformatf("job %0d wrote %0d correct bytes, model expects %0d", job.number, job.good_bytes,
-                                job.model_bytes));
+          smo_tb_fail($sformatf(
+                      "job %0d wrote %0d correct bytes, model expects %0d",
+                      job.number,
+                      job.good_bytes,
+                      job.model_bytes
+                      ));
         if (job.stat_seen.num() != job.expected_stats)
-          smo_tb_fail($sformatf("job %0d gave %0d SINR stats, expected %0d", job.number, job.stat_seen.num(),
-                                job.expected_stats));
+          smo_tb_fail($sformatf(
+                      "job %0d gave %0d SINR stats, expected %0d",
+                      job.number,
+                      job.stat_seen.num(),
+                      job.expected_stats
+                      ));
       end
       3: begin
         if (report_count != (job.noise_failed ? 0 : job.model_report_count))
-          smo_tb_fail($sformatf("job %0d report_count %0d, expected %0d (model %0d%s)", job.number, report_count,
-                                job.noise_failed ? 0 : job.model_report_count, job.model_report_count,
-                                job.noise_failed ? ", noise read failed" : ""));
+          smo_tb_fail($sformatf(
+                      "job %0d report_count %0d, expected %0d (model %0d%s)",
+                      job.number,
+                      report_count,
+                      job.noise_failed ? 0 : job.model_report_count,
+                      job.model_report_count,
+                      job.noise_failed ? ", noise read failed" : ""
+                      ));
         if (job.noise_failed && llr_bytes != 0)
-          smo_tb_fail($sformatf("job %0d llr_bytes %0d after a noise read error, expected 0", job.number, llr_bytes));
+          smo_tb_fail(
+              $sformatf(
+              "job %0d llr_bytes %0d after a noise read error, expected 0", job.number, llr_bytes));
       end
       2: begin
         if (report_count != 0)
-          smo_tb_fail($sformatf("job %0d report_count %0d after a fetch error, expected 0", job.number,
-                                report_count));
+          smo_tb_fail(
+              $sformatf(
+              "job %0d report_count %0d after a fetch error, expected 0", job.number, report_count
+              ));
         if (job.fetch_failed_early && llr_bytes != 0)
-          smo_tb_fail($sformatf("job %0d llr_bytes %0d after a fetch error during validation, expected 0", job.number,
-                                llr_bytes));
+          smo_tb_fail($sformatf(
+                      "job %0d llr_bytes %0d after a fetch error during validation, expected 0",
+                      job.number,
+                      llr_bytes
+                      ));
       end
       1, 5: begin
         if (llr_bytes != 0 || report_count != 0)
-          smo_tb_fail($sformatf("job %0d rejected but llr_bytes %0d report_count %0d", job.number, llr_bytes,
-                                report_count));
+          smo_tb_fail($sformatf(
+                      "job %0d rejected but llr_bytes %0d report_count %0d",
+                      job.number,
+                      llr_bytes,
+                      report_count
+                      ));
       end
       default: ;
     endcase
-    smo_tb_note($sformatf("job %0d entry: %s detail %0d llr_bytes %0d reports %0d cycles %0d", job.number,
-                          smo_tb_status_name(status), detail, llr_bytes, report_count, cycles));
+    smo_tb_note($sformatf(
+                "job %0d entry: %s detail %0d llr_bytes %0d reports %0d cycles %0d",
+                job.number,
+                smo_tb_status_name(
+                    status
+                ),
+                detail,
+                llr_bytes,
+                report_count,
+                cycles
+                ));
   endfunction
 
   function void complete_entry(smo_tb_wr_burst burst);
@@ -507,13 +648,16 @@ class smo_tb_scoreboard;
       return;
     end
     if (!job.prb_seq.exists(int'(stat.prb))) begin
-      smo_tb_fail($sformatf("job %0d SINR stat for PRB %0d outside its groups", job.number, stat.prb));
+      smo_tb_fail($sformatf("job %0d SINR stat for PRB %0d outside its groups", job.number, stat.prb
+                  ));
       return;
     end
     seq = job.prb_seq[int'(stat.prb)];
     key = 8 * int'(stat.prb) + int'(stat.layer);
     if (job.stat_seen.exists(key))
-      smo_tb_fail($sformatf("job %0d SINR stat for PRB %0d layer %0d twice", job.number, stat.prb, stat.layer));
+      smo_tb_fail($sformatf(
+                  "job %0d SINR stat for PRB %0d layer %0d twice", job.number, stat.prb, stat.layer
+                  ));
     job.stat_seen[key] = 1;
     job.stat_erased[key] = stat.erased;
     job.stat_sinr[key] = stat.sinr;
@@ -521,17 +665,49 @@ class smo_tb_scoreboard;
     group = 8 * group + int'(stat.layer);
     report_idx = (group < job.group_report.size()) ? job.group_report[group] : -1;
     if (report_idx != int'(stat.report_idx))
-      smo_tb_fail($sformatf("job %0d PRB %0d layer %0d report_idx %0d, expected %0d", job.number, stat.prb,
-                            stat.layer, stat.report_idx, report_idx));
+      smo_tb_fail($sformatf(
+                  "job %0d PRB %0d layer %0d report_idx %0d, expected %0d",
+                  job.number,
+                  stat.prb,
+                  stat.layer,
+                  stat.report_idx,
+                  report_idx
+                  ));
     if (smo_model_stat(job.handle, seq, int'(stat.layer), sinr_bits, erased) == 0)
-      smo_tb_fail($sformatf("job %0d: model has no stat for PRB %0d (seq %0d) layer %0d", job.number, stat.prb, seq,
-                            stat.layer));
+      smo_tb_fail($sformatf(
+                  "job %0d: model has no stat for PRB %0d (seq %0d) layer %0d",
+                  job.number,
+                  stat.prb,
+                  seq,
+                  stat.layer
+                  ));
     else if (32'(sinr_bits) != stat.sinr || erased != int'(stat.erased))
-      smo_tb_fail($sformatf("job %0d PRB %0d layer %0d SINR %08h erased %0d, model %08h erased %0d", job.number,
-                            stat.prb, stat.layer, stat.sinr, stat.erased, sinr_bits, erased));
+      smo_tb_fail($sformatf(
+                  "job %0d PRB %0d layer %0d SINR %08h erased %0d, model %08h erased %0d",
+                  job.number,
+                  stat.prb,
+                  stat.layer,
+                  stat.sinr,
+                  stat.erased,
+                  sinr_bits,
+                  erased
+                  ));
     if (sinr_fd != 0)
-      $fdisplay(sinr_fd, "%0d %04h %0d %0d %0d %0d %0d %08h %g", job.number, job.desc_index, seq, stat.prb,
-                stat.layer, stat.report_idx, stat.erased, stat.sinr, smo_tb_fp32_real(stat.sinr));
+      $fdisplay(
+          sinr_fd,
+          "%0d %04h %0d %0d %0d %0d %0d %08h %g",
+          job.number,
+          job.desc_index,
+          seq,
+          stat.prb,
+          stat.layer,
+          stat.report_idx,
+          stat.erased,
+          stat.sinr,
+          smo_tb_fp32_real(
+              stat.sinr
+          )
+      );
   endfunction
 
   function void close();

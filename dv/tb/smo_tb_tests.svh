@@ -16,8 +16,8 @@ class smo_tb_test;
     return env.builder.rng;
   endfunction
 
-  function smo_tb_job_shape shape(int ues_max = 4, int groups_max = 4, int prb_max = 12, int symbols_max = 3,
-                                  int groups_min = 1);
+  function smo_tb_job_shape shape(int ues_max = 4, int groups_max = 4, int prb_max = 12,
+                                  int symbols_max = 3, int groups_min = 1);
     smo_tb_job_shape s = new();
     s.groups_min = groups_min;
     s.ues_max = ues_max;
@@ -29,8 +29,8 @@ class smo_tb_test;
     return s;
   endfunction
 
-  function smo_tb_job random_job(int ues_max = 4, int groups_max = 4, int prb_max = 12, int symbols_max = 3,
-                                int groups_min = 1);
+  function smo_tb_job random_job(int ues_max = 4, int groups_max = 4, int prb_max = 12,
+                                 int symbols_max = 3, int groups_min = 1);
     smo_tb_job_shape s = shape(ues_max, groups_max, prb_max, symbols_max, groups_min);
     smo_tb_job job = env.builder.random_job(s);
     env.builder.finalize(job, s.junk_fields);
@@ -45,7 +45,7 @@ class smo_tb_test;
 
   function void set_group_ues(smo_tb_group group, int n_ue, int ue[8]);
     group.n_ue = n_ue;
-    group.ue = ue;
+    group.ue   = ue;
   endfunction
 
   function smo_tb_job placed(smo_tb_job job);
@@ -140,11 +140,14 @@ class smo_tb_test_full_slot extends smo_tb_test;
     env.regs.rd(SMO_REG_PERF_ARRAY, array_cycles);
     env.regs.rd(SMO_REG_PERF_BUSY, busy_cycles);
     array_share = 100.0 * real'(array_cycles) / real'(cycles);
-    $display("PERF full_slot ues=%0d doorbell_to_irq=%0d cycles (limit %0d) PERF_ARRAY=%0d PERF_BUSY=%0d array=%.1f%% (limit %0d%%)",
-             ues, cycles, CYCLE_LIMIT, array_cycles, busy_cycles, array_share, ARRAY_PERCENT);
-    if (cycles > CYCLE_LIMIT) smo_tb_fail($sformatf("full slot took %0d cycles, limit %0d", cycles, CYCLE_LIMIT));
+    $display(
+        "PERF full_slot ues=%0d doorbell_to_irq=%0d cycles (limit %0d) PERF_ARRAY=%0d PERF_BUSY=%0d array=%.1f%% (limit %0d%%)",
+        ues, cycles, CYCLE_LIMIT, array_cycles, busy_cycles, array_share, ARRAY_PERCENT);
+    if (cycles > CYCLE_LIMIT)
+      smo_tb_fail($sformatf("full slot took %0d cycles, limit %0d", cycles, CYCLE_LIMIT));
     if (array_share < real'(ARRAY_PERCENT))
-      smo_tb_fail($sformatf("array busy %.1f%% of the job, limit %0d%%", array_share, ARRAY_PERCENT));
+      smo_tb_fail($sformatf("array busy %.1f%% of the job, limit %0d%%", array_share, ARRAY_PERCENT
+                  ));
   endtask
 endclass
 
@@ -174,15 +177,25 @@ class smo_tb_test_identical_columns extends smo_tb_test;
     env.doorbell();
     env.wait_completed(1);
     foreach (sb_job.stat_erased[key])
-      if (!sb_job.stat_erased[key]) smo_tb_fail($sformatf("identical columns: PRB %0d layer %0d not erased", key / 8, key % 8));
-    if (sb_job.stat_erased.num() != 6) smo_tb_fail($sformatf("identical columns: %0d stats seen, expected 6", sb_job.stat_erased.num()));
+      if (!sb_job.stat_erased[key])
+        smo_tb_fail($sformatf("identical columns: PRB %0d layer %0d not erased", key / 8, key % 8));
+    if (sb_job.stat_erased.num() != 6)
+      smo_tb_fail($sformatf(
+                  "identical columns: %0d stats seen, expected 6", sb_job.stat_erased.num()));
     for (int u = 0; u < 2; u++) begin
       longint unsigned base = job.base(job.ues[u].llr_base);
       for (longint unsigned i = 0; i < job.llr_length(u); i++)
-        if (smo_mem_rd8(base + i) != 0) begin
-          smo_tb_fail($sformatf("identical columns: UE %0d LLR byte %0d is %0d, erased layers give 0", u, i, smo_mem_rd8(base + i)));
-          break;
-        end
+      if (smo_mem_rd8(base + i) != 0) begin
+        smo_tb_fail($sformatf(
+                    "identical columns: UE %0d LLR byte %0d is %0d, erased layers give 0",
+                    u,
+                    i,
+                    smo_mem_rd8(
+                        base + i
+                    )
+                    ));
+        break;
+      end
     end
   endtask
 endclass
@@ -227,7 +240,7 @@ class smo_tb_test_zero_port extends smo_tb_test;
     smo_tb_job job = env.builder.simple_job(100, 4, 4, 6, 16'h0104);
     job.zero_ports = 32'h0000_0001;
     job.full_ports = 32'h0000_0002;
-    job.noise[0] = 0;
+    job.noise[0]   = 0;
     void'(placed(job));
     env.init_block();
     env.submit(job, 0);
@@ -245,7 +258,7 @@ class smo_tb_test_ring_wrap extends smo_tb_test;
   virtual task run();
     int jobs = 11;
     env.desc_log2 = 2;
-    env.cpl_log2 = 1;
+    env.cpl_log2  = 1;
     env.init_block();
     for (int i = 0; i < jobs; i++) begin
       smo_tb_sb_job sb_job;
@@ -319,8 +332,8 @@ class smo_tb_test_desc_rule extends smo_tb_test;
     case (rule)
       0: begin
         job.mode = 8'h01;
-        status = 5;
-        detail = 1;
+        status   = 5;
+        detail   = 1;
       end
       1: job.n_groups = rng().chance(50) ? 0 : 65;
       2: job.n_ues = rng().chance(50) ? 0 : 33;
@@ -357,15 +370,15 @@ class smo_tb_test_desc_rule extends smo_tb_test;
         job.ues[1].prb_total = 2;
         set_group_ues(job.groups[0], 1, '{0, 0, 0, 0, 0, 0, 0, 0});
         set_group_ues(job.groups[1], 1, '{1, 0, 0, 0, 0, 0, 0, 0});
-        job.n_ues = 9;
+        job.n_ues   = 9;
         job.ue_base = env.builder.alloc(16 * 9);
       end
       14: begin
-        job.mode = 8'h14;
+        job.mode  = 8'h14;
         job.omega = 0;
       end
       15: begin
-        job.mode = rng().chance(50) ? 8'h04 : 8'h54;
+        job.mode  = rng().chance(50) ? 8'h04 : 8'h54;
         job.omega = 8'd128;
       end
       16: job.symbol_mask = 16'hC000;
@@ -410,7 +423,18 @@ class smo_tb_test_read_error extends smo_tb_test;
     void'(placed(first));
     second = random_job(3, 3, 8, 2);
     third = random_job(3, 3, 8, 2);
-    rule = new(first.base(first.iq_base), first.base(first.iq_base) + first.iq_span(), rng().range(6, 14), 1);
+    rule = new(
+        first.base(
+            first.iq_base
+        ),
+        first.base(
+            first.iq_base
+        ) + first.iq_span(),
+        rng().range(
+            6, 14
+        ),
+        1
+    );
     if (slow) rule.extra_latency = 600;
     env.mem.rd_rules.push_back(rule);
     env.init_block();
@@ -468,15 +492,36 @@ class smo_tb_test_write_error extends smo_tb_test;
     smo_tb_job jobs[3];
     smo_tb_err_rule rule;
     for (int i = 0; i < 3; i++) jobs[i] = random_job(3, 3, 8, 2);
-    rule = new(jobs[0].base(jobs[0].ues[0].llr_base), jobs[0].base(jobs[0].ues[0].llr_base) + jobs[0].llr_length(0), 1, 1);
+    rule = new(
+        jobs[0].base(
+            jobs[0].ues[0].llr_base
+        ),
+        jobs[0].base(
+            jobs[0].ues[0].llr_base
+        ) + jobs[0].llr_length(
+            0
+        ),
+        1,
+        1
+    );
     env.mem.wr_rules.push_back(rule);
-    rule = new(jobs[1].base(jobs[1].report_base), jobs[1].base(jobs[1].report_base) + 16 * jobs[1].total_layers(), 0, 1);
+    rule = new(
+        jobs[1].base(
+            jobs[1].report_base
+        ),
+        jobs[1].base(
+            jobs[1].report_base
+        ) + 16 * jobs[1].total_layers(),
+        0,
+        1
+    );
     env.mem.wr_rules.push_back(rule);
     env.init_block();
     for (int i = 0; i < 3; i++) env.submit(jobs[i], 0);
     env.wait_completed(3);
     foreach (env.mem.wr_rules[i])
-      if (env.mem.wr_rules[i].hits != 1) smo_tb_fail($sformatf("write error rule %0d never hit", i));
+      if (env.mem.wr_rules[i].hits != 1)
+        smo_tb_fail($sformatf("write error rule %0d never hit", i));
   endtask
 endclass
 
@@ -496,8 +541,10 @@ class smo_tb_test_cpl_full extends smo_tb_test;
     for (int i = 0; i < jobs; i++) env.submit(random_job(2, 2, 3, 1), 0);
     env.regs.wait_cycles(30_000);
     env.regs.rd(SMO_REG_CPL_TAIL, tail);
-    if (tail != 32'h0001_0000) smo_tb_fail($sformatf("CPL_TAIL %08h with a full ring of two, expected 00010000", tail));
-    if (env.sb.entries_written != 2) smo_tb_fail($sformatf("%0d entries written into a ring of two", env.sb.entries_written));
+    if (tail != 32'h0001_0000)
+      smo_tb_fail($sformatf("CPL_TAIL %08h with a full ring of two, expected 00010000", tail));
+    if (env.sb.entries_written != 2)
+      smo_tb_fail($sformatf("%0d entries written into a ring of two", env.sb.entries_written));
     env.set_irq_enable(4'hF);
     env.service_enabled = 1;
     env.wait_completed(jobs);
@@ -521,9 +568,11 @@ class smo_tb_test_cpl_write_error extends smo_tb_test;
     env.wait_completed(1);
     env.regs.wait_cycles(40_000);
     env.regs.rd(SMO_REG_STATUS, status);
-    if (!status[1]) smo_tb_fail($sformatf("STATUS %08h after a completion write error, HALTED expected", status));
+    if (!status[1])
+      smo_tb_fail($sformatf("STATUS %08h after a completion write error, HALTED expected", status));
     if (!(env.irq_status_seen[3])) smo_tb_fail("FATAL never raised");
-    if (env.completed != 1) smo_tb_fail($sformatf("%0d completions reached software, expected 1", env.completed));
+    if (env.completed != 1)
+      smo_tb_fail($sformatf("%0d completions reached software, expected 1", env.completed));
     env.regs.expect_reg(SMO_REG_CPL_TAIL, 32'h1);
     env.reset_block(10, 1);
     env.init_block();
@@ -567,13 +616,32 @@ class smo_tb_test_regs extends smo_tb_test;
   virtual task run();
     bit [31:0] data;
     bit [1:0] resp;
-    bit [11:0] rw_regs[4] = '{SMO_REG_DESC_BASE_LO, SMO_REG_DESC_BASE_HI, SMO_REG_CPL_BASE_LO, SMO_REG_CPL_BASE_HI};
+    bit [11:0] rw_regs[4] = '{
+        SMO_REG_DESC_BASE_LO,
+        SMO_REG_DESC_BASE_HI,
+        SMO_REG_CPL_BASE_LO,
+        SMO_REG_CPL_BASE_HI
+    };
     bit [31:0] rw_masks[4] = '{32'hFFFF_FFC0, 32'h0000_FFFF, 32'hFFFF_FFC0, 32'h0000_FFFF};
-    bit [11:0] zero_regs[] = '{SMO_REG_CTRL, SMO_REG_DESC_BASE_LO, SMO_REG_DESC_BASE_HI, SMO_REG_DESC_SIZE,
-                               SMO_REG_DESC_TAIL, SMO_REG_DESC_HEAD, SMO_REG_CPL_BASE_LO, SMO_REG_CPL_BASE_HI,
-                               SMO_REG_CPL_SIZE, SMO_REG_CPL_TAIL, SMO_REG_CPL_HEAD, SMO_REG_IRQ_STATUS,
-                               SMO_REG_IRQ_ENABLE, SMO_REG_IRQ_CLEAR, SMO_REG_ERR_LOG, SMO_REG_PERF_BUSY,
-                               SMO_REG_PERF_ARRAY};
+    bit [11:0] zero_regs[] = '{
+        SMO_REG_CTRL,
+        SMO_REG_DESC_BASE_LO,
+        SMO_REG_DESC_BASE_HI,
+        SMO_REG_DESC_SIZE,
+        SMO_REG_DESC_TAIL,
+        SMO_REG_DESC_HEAD,
+        SMO_REG_CPL_BASE_LO,
+        SMO_REG_CPL_BASE_HI,
+        SMO_REG_CPL_SIZE,
+        SMO_REG_CPL_TAIL,
+        SMO_REG_CPL_HEAD,
+        SMO_REG_IRQ_STATUS,
+        SMO_REG_IRQ_ENABLE,
+        SMO_REG_IRQ_CLEAR,
+        SMO_REG_ERR_LOG,
+        SMO_REG_PERF_BUSY,
+        SMO_REG_PERF_ARRAY
+    };
     env.regs.expect_reg(SMO_REG_ID, SMO_ID_VALUE);
     env.regs.expect_reg(SMO_REG_BUILD, 32'(env.precoder_build));
     env.regs.expect_reg(SMO_REG_STATUS, 32'h1);
@@ -602,7 +670,8 @@ class smo_tb_test_regs extends smo_tb_test;
       if (resp != SMO_AXI_RESP_SLVERR || data != 0)
         smo_tb_fail($sformatf("unmapped read %03h gave %08h resp %0d", addr, data, resp));
       env.regs.write(addr, rng().next32(), resp);
-      if (resp != SMO_AXI_RESP_SLVERR) smo_tb_fail($sformatf("unmapped write %03h resp %0d", addr, resp));
+      if (resp != SMO_AXI_RESP_SLVERR)
+        smo_tb_fail($sformatf("unmapped write %03h resp %0d", addr, resp));
     end
 
     // Ring registers ignore writes while enabled
@@ -679,7 +748,9 @@ class smo_tb_test_case extends smo_tb_test;
     int status;
     int detail;
     if (fd == 0) return 0;
-    while ($fgets(line, fd) > 0) begin
+    while ($fgets(
+        line, fd
+    ) > 0) begin
       if (line.len() == 0 || line[0] == "#" || line[0] == "\n") continue;
       if ($sscanf(line, "expect %d %d %d", index, status, detail) == 3) begin
         expect_status[index] = status;
@@ -719,8 +790,15 @@ class smo_tb_test_case extends smo_tb_test;
     end
     env.init_block();
     for (int i = 0; i < jobs; i++) begin
-      sb_job = env.sb.add_job(env.desc_base + 64 * i, i, expect_status.exists(i) ? expect_status[i] : -1,
-                              expect_detail.exists(i) ? expect_detail[i] : -1);
+      sb_job = env.sb.add_job(
+          env.desc_base + 64 * i,
+          i,
+          expect_status.exists(
+              i
+          ) ? expect_status[i] : -1,
+          expect_detail.exists(
+              i) ? expect_detail[i] : -1
+      );
       env.desc_tail++;
     end
     env.doorbell();
@@ -749,24 +827,78 @@ function automatic smo_tb_test smo_tb_make_test(string name);
   smo_tb_test_ring_error ring_error;
   smo_tb_test_case case_image;
   case (name)
-    "smoke": begin smoke = new(); return smoke; end
-    "random": begin random = new(); return random; end
-    "full_slot": begin full_slot = new(); return full_slot; end
-    "identical_columns": begin identical_columns = new(); return identical_columns; end
-    "mixed_groups": begin mixed_groups = new(); return mixed_groups; end
-    "zero_port": begin zero_port = new(); return zero_port; end
-    "ring_wrap": begin ring_wrap = new(); return ring_wrap; end
-    "multi_group": begin multi_group = new(); return multi_group; end
-    "desc_rule": begin desc_rule = new(); return desc_rule; end
-    "read_error": begin read_error = new(); return read_error; end
-    "fetch_error": begin fetch_error = new(); return fetch_error; end
-    "write_error": begin write_error = new(); return write_error; end
-    "cpl_full": begin cpl_full = new(); return cpl_full; end
-    "cpl_write_error": begin cpl_write_error = new(); return cpl_write_error; end
-    "reset_traffic": begin reset_traffic = new(); return reset_traffic; end
-    "regs": begin regs = new(); return regs; end
-    "ring_error": begin ring_error = new(); return ring_error; end
-    "case": begin case_image = new(); return case_image; end
+    "smoke": begin
+      smoke = new();
+      return smoke;
+    end
+    "random": begin
+      random = new();
+      return random;
+    end
+    "full_slot": begin
+      full_slot = new();
+      return full_slot;
+    end
+    "identical_columns": begin
+      identical_columns = new();
+      return identical_columns;
+    end
+    "mixed_groups": begin
+      mixed_groups = new();
+      return mixed_groups;
+    end
+    "zero_port": begin
+      zero_port = new();
+      return zero_port;
+    end
+    "ring_wrap": begin
+      ring_wrap = new();
+      return ring_wrap;
+    end
+    "multi_group": begin
+      multi_group = new();
+      return multi_group;
+    end
+    "desc_rule": begin
+      desc_rule = new();
+      return desc_rule;
+    end
+    "read_error": begin
+      read_error = new();
+      return read_error;
+    end
+    "fetch_error": begin
+      fetch_error = new();
+      return fetch_error;
+    end
+    "write_error": begin
+      write_error = new();
+      return write_error;
+    end
+    "cpl_full": begin
+      cpl_full = new();
+      return cpl_full;
+    end
+    "cpl_write_error": begin
+      cpl_write_error = new();
+      return cpl_write_error;
+    end
+    "reset_traffic": begin
+      reset_traffic = new();
+      return reset_traffic;
+    end
+    "regs": begin
+      regs = new();
+      return regs;
+    end
+    "ring_error": begin
+      ring_error = new();
+      return ring_error;
+    end
+    "case": begin
+      case_image = new();
+      return case_image;
+    end
     default: return null;
   endcase
 endfunction

@@ -94,15 +94,27 @@ module tb_top;
   end
 
   wire [10:0] quiet_outputs = {
-    axil.awready, axil.wready, axil.arready, axil.bvalid, axil.rvalid, axil.irq,
-    axi.arvalid, axi.awvalid, axi.wvalid, axi.rready, axi.bready
+    axil.awready,
+    axil.wready,
+    axil.arready,
+    axil.bvalid,
+    axil.rvalid,
+    axil.irq,
+    axi.arvalid,
+    axi.awvalid,
+    axi.wvalid,
+    axi.rready,
+    axi.bready
   };
 
   always @(posedge clk) begin
     if (!axil.rst_n || edges_after_reset < 2) begin
       a_reset_quiet :
       assert (quiet_outputs == '0)
-      else smo_tb_assert_fail($sformatf("reset: outputs %b active %0d edges after reset", quiet_outputs, edges_after_reset));
+      else
+        smo_tb_assert_fail(
+            $sformatf(
+            "reset: outputs %b active %0d edges after reset", quiet_outputs, edges_after_reset));
     end
   end
 
@@ -113,8 +125,12 @@ module tb_top;
   always @(posedge clk) begin
     if (env != null && axil.rst_n && u_dut.ldl_sinr_stat_valid && u_dut.ldl_sinr_stat_ready) begin
       if (smo_tb_verbose)
-        smo_tb_note($sformatf("stat slot %0d prb %0d layer %0d", u_dut.ldl_sinr_stat.slot, u_dut.ldl_sinr_stat.prb,
-                              u_dut.ldl_sinr_stat.layer));
+        smo_tb_note($sformatf(
+                    "stat slot %0d prb %0d layer %0d",
+                    u_dut.ldl_sinr_stat.slot,
+                    u_dut.ldl_sinr_stat.prb,
+                    u_dut.ldl_sinr_stat.layer
+                    ));
       env.sb.on_stat(u_dut.ldl_sinr_stat);
     end
   end
@@ -124,7 +140,7 @@ module tb_top;
     smo_tb_test test;
     string name;
     longint unsigned seed;
-    cfg = new();
+    cfg  = new();
     name = "smoke";
     // The simulator's seed picks the stimulus unless +seed is given
     seed = {$urandom(), $urandom()};
@@ -143,7 +159,8 @@ module tb_top;
     void'($value$plusargs("watchdog=%d", cfg.watchdog_cycles));
     env = new(cfg, axi, axil, int'(PRECODER));
     test.env = env;
-    $display("test %s seed %0d precoder %0d watchdog %0d cycles", name, seed, PRECODER, cfg.watchdog_cycles);
+    $display("test %s seed %0d precoder %0d watchdog %0d cycles", name, seed, PRECODER,
+             cfg.watchdog_cycles);
     env.start();
     watchdog_end = smo_tb_cycle + cfg.watchdog_cycles;
     fork

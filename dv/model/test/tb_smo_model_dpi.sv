@@ -62,7 +62,8 @@ module tb_smo_model_dpi;
     smo_mem_wr8(64'hFFFF_FFFF_FFFF, 8'h5A);
     expect_equal("top byte", smo_mem_rd8(64'hFFFF_FFFF_FFFF), 8'h5A);
 
-    if (!$value$plusargs("image=%s", image)) image = "build/tests/model_dpi/smo_model_dpi_image.txt";
+    if (!$value$plusargs("image=%s", image))
+      image = "build/tests/model_dpi/smo_model_dpi_image.txt";
     fd = $fopen(image, "w");
     $fdisplay(fd, "# test image");
     $fdisplay(fd, "0000_0000_2000 0102030405");
