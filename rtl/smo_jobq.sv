@@ -146,9 +146,7 @@ module smo_jobq
   smo_jobq_ue_rec_t                                                            val_ue_wr_data;
   logic                                                                        val_busy;
 
-  smo_jobq_val #(
-      .PRECODER(PRECODER)
-  ) u_val (
+  smo_jobq_val u_val (
       .clk(clk),
       .rst_n(rst_n),
       .regs_enable(regs_enable),

@@ -126,10 +126,8 @@ module smo_jobq_gen
     ldl_next.sweeps = val_job[start_slot].sweeps;
     ldl_next.omega = val_job[start_slot].omega;
     ldl_next.llr_scale = val_job[start_slot].llr_scale;
-    ldl_next.alpha = val_job[start_slot].alpha;
     ldl_next.port_mask = val_job[start_slot].port_mask;
-    // Precode jobs read no noise table, so the slot holds an older job's values
-    ldl_next.noise_var = (val_job[start_slot].job_type == SMO_JOB_PRECODE) ? '0 : val_noise[start_slot];
+    ldl_next.noise_var = val_noise[start_slot];
     sinr_next = '0;
     sinr_next.slot = start_slot;
     sinr_next.report_base = {val_job[start_slot].report_base, 6'd0};

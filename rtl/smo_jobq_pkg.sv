@@ -37,7 +37,6 @@ package smo_jobq_pkg;
     logic [2:0]             sweeps;
     logic [7:0]             omega;
     logic [15:0]            llr_scale;
-    smo_fp32_t              alpha;
     logic [SMO_REPORT_W:0]  report_count;
   } smo_jobq_job_t;
 

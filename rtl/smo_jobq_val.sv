@@ -8,9 +8,7 @@
 module smo_jobq_val
   import smo_pkg::*;
   import smo_jobq_pkg::*;
-#(
-    parameter bit PRECODER = 1'b0
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic regs_enable,
@@ -65,7 +63,6 @@ module smo_jobq_val
   logic             [JOBQ_BASE_W-1:0] noise_base_q;
   logic             [            7:0] n_ues_q;
   logic             [            7:0] n_groups_q;
-  logic                               precode_q;
   logic                               job_fail;
   smo_status_e                        fail_status;
   logic             [            7:0] fail_detail_q;
@@ -125,10 +122,11 @@ module smo_jobq_val
     end else begin
       desc_rule_fail = 1'b0;
     end
-    // No SSOR unit in this build, so every SSOR job is unsupported
+    // Neither build has a precoder or SSOR unit yet, so both kinds of job are
+    // unsupported, the precoder build included
     desc_unsupported = 1'b1;
     desc_unsupported_detail = SMO_UNSUP_SSOR;
-    if (desc.mode.job_type == SMO_JOB_PRECODE && !PRECODER) begin
+    if (desc.mode.job_type == SMO_JOB_PRECODE) begin
       desc_unsupported_detail = SMO_UNSUP_PRECODE;
     end else if (!desc.mode.ssor) begin
       desc_unsupported = 1'b0;
@@ -559,7 +557,6 @@ module smo_jobq_val
       job_q[slot_q].sweeps <= desc.mode.sweeps;
       job_q[slot_q].omega <= desc.omega;
       job_q[slot_q].llr_scale <= desc.llr_scale;
-      job_q[slot_q].alpha <= (desc.mode.job_type == SMO_JOB_PRECODE) ? desc.noise_base[31:0] : '0;
     end else if (state_q == VAL_TOTALS) begin
       job_q[slot_q].report_count <= ue_total_q[SMO_REPORT_W:0];
     end
@@ -675,7 +672,6 @@ module smo_jobq_val
       noise_base_q <= '0;
       n_ues_q      <= '0;
       n_groups_q   <= '0;
-      precode_q    <= 1'b0;
       beats_m1_q   <= '0;
       datapath_q   <= 1'b0;
       noise_read_q <= 1'b0;
@@ -697,7 +693,6 @@ module smo_jobq_val
             noise_base_q <= desc.noise_base[SMO_AXI_ADDR_W-1:6];
             n_ues_q      <= desc.n_ues;
             n_groups_q   <= desc.n_groups;
-            precode_q    <= desc.mode.job_type == SMO_JOB_PRECODE;
             datapath_q   <= 1'b0;
             noise_read_q <= 1'b0;
             if (beat_q.err || desc_rule_fail || desc_unsupported) begin
@@ -732,8 +727,6 @@ module smo_jobq_val
         VAL_TOTALS: begin
           if (job_fail || totals_fail) begin
             state_q <= VAL_FINISH;
-          end else if (precode_q) begin
-            state_q <= VAL_WALK;
           end else begin
             state_q <= VAL_NOISE_REQ;
           end

@@ -28,8 +28,9 @@ beat arrives. The job then reads, in this order and each only if everything befo
 detect jobs only). Every beat is checked in the cycle after it arrives, so ``rd_jobq_ctl_beat_ready`` is tied high
 and a control beat never holds the head of the reorder buffer.
 
-When the descriptor fails a rule, or the job is a precode job in the uplink build or an SSOR job (this build has
-no SSOR unit), no table is read. A job that fails reads nothing more, sends nothing to the datapath and completes
+When the descriptor fails a rule, or the job is a precoding or SSOR job, no table is read. Neither build holds a
+precoder or SSOR unit yet, so both kinds of job complete UNSUPPORTED in both builds, and ``PRECODER`` only sets the
+BUILD register. A job that fails reads nothing more, sends nothing to the datapath and completes
 with its status and detail in ring order.
 
 Once the UE table has passed, a walk over the UEs runs beside the group pass. For each UE it takes nine cycles:
@@ -62,7 +63,7 @@ Event                                  Completion
 =====================================  ====================================================================
 read error on the descriptor           FETCH_ERROR
 descriptor rule                        DESC_ERROR, detail = rule
-precode job (uplink build), SSOR job   UNSUPPORTED, detail 1 or 2
+precoding job, SSOR job               UNSUPPORTED, detail 1 or 2
 UE or group table rule                 DESC_ERROR, detail = rule (also when a beat of the same table
                                        had a read error)
 read error on the UE or group table    FETCH_ERROR
@@ -122,7 +123,7 @@ Storage                     Size              Kind
 ==========================  ================  ==========================================================
 UE records, 2 slots x 32    64 x 141 bits     ``smo_ram_1r1w``
 validation scratch per UE   32 x 79 bits      flops, for the job being checked
-descriptor fields           2 x 322 bits      flops
+descriptor fields           2 x 290 bits      flops
 noise tables                2 x 1,024 bits    flops
 report modulations          2 x 128 bits      flops
 group entry registers       4 x 248 bits      flops
@@ -187,12 +188,14 @@ Test                  What it checks
 ``jobq_cpl_full_*``   Completions stop at a full two-entry ring and resume after CPL_HEAD moves
 ``jobq_fatal_*``      A completion write error halts the block, no later entry, STATUS IDLE and HALTED
 ``jobq_errors_*``     Aborts from rd_dma, GROUP_GEN read errors, write errors
-``jobq_random_*``     100 jobs mixing valid jobs, broken rules, read errors, aborts and SSOR jobs under
-                      random ring sizes, latencies and backpressure
+``jobq_random_*``     100 jobs mixing valid jobs, broken rules, read errors, aborts, SSOR and precoding
+                      jobs under random ring sizes, latencies and backpressure
 ``jobq_reset_*``      Reset in mid-traffic, a write and a read in the first cycle after it, jobs after it
+``jobq_*_precoder_*`` The regs, rules and random tests in the precoder build (``PRECODER=1``): BUILD reads
+                      1 and precoding jobs still complete UNSUPPORTED with detail 1
 ====================  ==============================================================================
 
-``make test T='jobq*'`` runs all 15 listed tests under the simulator. The same testbench builds in Verilator
+``make test T='jobq*'`` runs all 18 listed tests under the simulator. The same testbench builds in Verilator
 with ``--binary --timing --assert -CFLAGS -O0 --output-split 5000`` (about 2.5 minutes) and passes all nine tests
 there on seed 11. With the default optimization the largest generated file did not finish compiling in 25 minutes. A planted-fault check on copies of the RTL
 (completion without waiting for done, a lost run offset, a doorbell without the backwards check, a stalled control
@@ -204,6 +207,6 @@ Known limits
 * Completions are written one at a time, so each job's retirement waits for the previous entry's write response.
 * Validation handles one job at a time, and the walk adds up to 288 cycles for 32 UEs, mostly hidden behind the
   group and noise reads.
-* Precode jobs in the precoder build pass the same validation, skip the noise read and carry alpha in the ldl
-  configuration. No unit downstream consumes them yet, and no test covers that build.
+* Precoding jobs are not run in either build. Alpha and the output shift in the descriptor's noise_base field are
+  not read, and a job that breaks a descriptor rule as well completes DESC_ERROR as the specification orders.
 * The cases of a read and a write to one register in the same cycle, and reads overlapping writes, are not tested.

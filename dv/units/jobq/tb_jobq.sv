@@ -218,8 +218,9 @@ module tb_jobq;
       j.exp_details = step_rules;
       return;
     end
+    // No build holds a precoder unit yet, so precoding jobs are unsupported in both
     unsupported = 0;
-    if (j.job_type == 1 && !PRECODER) begin
+    if (j.job_type == 1) begin
       unsupported = 1;
       unsupported_detail = 1;
     end else if (j.ssor) begin
@@ -1050,7 +1051,7 @@ module tb_jobq;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
-    $display("test %s", test_name);
+    $display("test %s, PRECODER %0d", test_name, PRECODER);
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;

@@ -194,7 +194,7 @@ task automatic test_rules();
   j = base_job();
   j.symbol_mask = 16'hC000;
   run_one(j);
-  // Rule 17 and the precode job
+  // Rule 17 and the precoding job, unsupported in both builds
   j = base_job();
   j.job_type = 2;
   run_one(j);
@@ -203,6 +203,13 @@ task automatic test_rules();
   run_one(j);
   j = base_job();
   j.job_type = 1;
+  run_one(j);
+  if (j.exp_status != SMO_ST_UNSUPPORTED) fail("the precoding job is not expected UNSUPPORTED");
+  j = base_job();
+  j.job_type = 1;
+  j.ssor = 1;
+  j.omega = 100;
+  j.sweeps = 2;
   run_one(j);
   // Rule 10
   j = base_job();
@@ -449,6 +456,7 @@ task automatic test_random(input int jobs);
       6: j.abort_after = $urandom_range(0, 3);
       7: j.write_error = 1;
       8: j.ssor = 1;
+      9: j.job_type = 1;
       default: ;
     endcase
     if (kind == 8) begin
