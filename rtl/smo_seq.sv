@@ -121,6 +121,7 @@ module smo_seq
   logic                                                                           chan_take;
   logic                                                                           chan_skip;
   logic                                                                           eng_release;
+  logic                                                                           eng_gram_open;
   smo_cint16_t      [            COLS-1:0][            ROWS-1:0]                  trans_q;
   smo_cint16_t      [            ROWS-1:0][            ROWS-1:0]                  m_q;
   logic             [            ROWS-1:0][      SMO_BETA_W-1:0]                  beta_q;
@@ -397,6 +398,11 @@ module smo_seq
     end
   end
 
+  // A Gram in smo_ldl until its last M row is back. smo_ldl sends the PRB's
+  // statistics to smo_sinr before that row, so holding the slot's end-of-job
+  // item until then keeps every statistic of a job ahead of its end-of-job.
+  assign eng_gram_open = engine_q == ENG_READOUT_WAIT || engine_q == ENG_WAIT_M;
+
   // Tile buffer release: skipped tiles, abandoned PRBs, and after the last weight read
   assign eng_release = chan_skip ||
       (engine_q == ENG_READOUT && (eng_drop_q || drop_now[eng_slot_q])) ||
@@ -631,7 +637,8 @@ module smo_seq
     end else if (tile_seq_iq_valid) begin
       if (tile_seq_iq.eoj) begin
         drop_set[tile_seq_iq.slot] = 1'b1;
-        if (!(apply_active_q && apply_slot_q == tile_seq_iq.slot) && !eng_issue &&
+        if (!(apply_active_q && apply_slot_q == tile_seq_iq.slot) &&
+            !(eng_gram_open && eng_slot_q == tile_seq_iq.slot) && !eng_issue &&
             result_gap_q == '0 && free_items >= FREE_W'(1)) begin
           iq_take = 1'b1;
           iq_mark = 1'b1;

@@ -15,6 +15,9 @@ module smo_seq_chk
     input logic                                            seq_wr_cmd_valid,
     input logic                                            seq_wr_cmd_ready,
     input smo_prb_cmd_t                                    seq_wr_cmd,
+    input logic                                            ldl_seq_minv_valid,
+    input logic                                            ldl_seq_minv_ready,
+    input smo_minv_row_t                                   ldl_seq_minv,
     input logic                                            tile_seq_iq_valid,
     input logic                                            tile_seq_iq_ready,
     input smo_iq_word_t                                    tile_seq_iq,
@@ -27,9 +30,13 @@ module smo_seq_chk
     input logic          [$clog2(SMO_SEQ_OUT_DEPTH+1)-1:0] free_items
 );
 
-  logic       weights_ready_q;
-  logic [2:0] scale_age_q;
-  logic       scale_seen_q;
+  logic                 weights_ready_q;
+  logic [          2:0] scale_age_q;
+  logic                 scale_seen_q;
+  logic [SMO_SLOTS-1:0] gram_open_q;
+  logic [SMO_SLOTS-1:0] gram_start;
+  logic [SMO_SLOTS-1:0] gram_end;
+  logic [SMO_SLOTS-1:0] gram_open;
 
   // Handshakes: valid held and payload stable until taken
   a_gram_stable :
@@ -101,6 +108,30 @@ module smo_seq_chk
   a_space :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_items) <= SMO_SEQ_OUT_DEPTH)
   else $error("smo_seq: output FIFO space overbooked");
+
+  // Gram of a slot open from its first entry taken to its last M row taken
+  for (genvar s = 0; s < SMO_SLOTS; s++) begin : g_slot
+    assign gram_start[s] = seq_ldl_gram_valid && seq_ldl_gram_ready && seq_ldl_gram.slot == s &&
+        seq_ldl_gram.row == '0 && seq_ldl_gram.col == '0;
+    assign gram_end[s] = ldl_seq_minv_valid && ldl_seq_minv_ready && ldl_seq_minv.last &&
+        ldl_seq_minv.slot == s;
+    assign gram_open[s] = gram_start[s] || (gram_open_q[s] && !gram_end[s]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        gram_open_q[s] <= 1'b0;
+      end else begin
+        gram_open_q[s] <= gram_open[s];
+      end
+    end
+  end
+
+  // smo_ldl sends a PRB's statistics before its last M row, so an end-of-job
+  // item that waits for that row follows every statistic of its job
+  a_eoj_after_last_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_seq_iq_valid && tile_seq_iq_ready && tile_seq_iq.eoj |-> !gram_open[tile_seq_iq.slot])
+  else $error("smo_seq: end-of-job item taken while a Gram of its slot waits for M");
 
   // Every demap item's lanes at or above the layer count are invalid and eoj items carry no lane
   a_eoj_empty :

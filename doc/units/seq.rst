@@ -75,6 +75,17 @@ at its next step (its M rows are still taken if its Gram was sent). If the apply
 empty closing item ends it. The end-of-job item is forwarded after that. The drop of channel tiles ends at
 the next channel tile of that slot with ``job_first`` set.
 
+The end-of-job item of a slot waits while the engine holds a Gram of that slot in smo_ldl, which is from
+the readout that starts the Gram send until seq takes the PRB's M row with ``last`` set, dropping or not. The
+reason is the statistics. smo_ldl factorizes every Gram it receives and sends that PRB's per-layer statistics
+to smo_sinr, and it makes the last M row valid only after smo_sinr has taken all of them. Without the wait, a
+job cut by a read error could pass its end-of-job item to smo_sinr (through smo_demap) ahead of the
+statistics of a PRB that was already in smo_ldl, so the report would miss them or the next job of the slot
+would pick them up. The wait cannot deadlock, because smo_ldl's rows depend only on the Gram already sent
+and on smo_sinr taking statistics, and neither waits for the end-of-job item. In normal operation the wait
+never happens, because the end-of-job item follows the job's last IQ tile, which needs the weights of the
+last PRB.
+
 IQ words are dropped by a flag of their own, which only the two errors set and which the end-of-job item
 (or a ``job_first`` channel tile) clears. The next job of a slot can send its first IQ words before its
 first channel tile is taken, for example while its whitening factors are still on their way, and those
@@ -91,27 +102,38 @@ Checks
 
 ``rtl/smo_seq_chk.sv`` asserts the handshakes of ``seq_ldl_gram``, ``seq_demap``, ``seq_wr_cmd`` and the IQ
 input, the weights scoreboard above, that an applied IQ word matches the apply context, the four-cycle spacing of
-sum results that the output stage needs, that output space is never overbooked, and that end-of-job items carry
-no lane.
+sum results that the output stage needs, that output space is never overbooked, that end-of-job items carry
+no lane, and that an end-of-job item is never taken while a Gram of its slot is open (``a_eoj_after_last_row``).
+The checker keeps that flag per slot from the transfers alone: it is set by the first entry of a Gram taken by
+smo_ldl and cleared by the M row with ``last`` taken by seq, and taking the end-of-job item in that same cycle
+is allowed.
 
 The testbench ``dv/units/seq/tb_smo_seq.sv`` runs smo_seq with the real smo_cmac and stubs of the tile,
 smo_ldl, smo_demap and smo_wr_dma. The ldl stub checks every Gram entry against the testbench's own model and
-answers with random M matrices (erased rows included) after a random latency. Every demap item is compared
+answers with random M matrices (erased rows included) after a random latency. It also fails the test when
+an end-of-job item is taken while a Gram of the item's slot is being sent or still waits for its last M row,
+and counts the cycles such an item waits (the figure is printed at the end). In ``seq_errors_slow_ldl_willow``
+one end-of-job item waits 39 cycles under the simulator. With the wait taken out of the RTL in a scratch copy,
+that test fails on the stub's check and on ``a_eoj_after_last_row``. Every demap item is compared
 bit-exactly with the model's x, beta and tags for random channels and 1 to 8 layers. The testbench also
 builds and passes under Verilator with ``--binary --timing --assert``, for example
 ``verilator --binary --timing --assert --top-module tb_smo_seq -f dv/units/seq/seq.f -Mdir build/seq/vl``
 and then ``build/seq/vl/Vtb_smo_seq +seed=17 +mode=random`` with the plusargs of ``tests.list``.
 
-=========================  ==============================================================================
-Test                       What it checks
-=========================  ==============================================================================
-``seq_full_rate_alder``    12 PRBs of 8 layers and 12 data symbols at full rate, ldl latency 300 to 400;
-                           measures cycles per PRB and array occupancy
-``seq_random_rowan``       random jobs and layer counts, backpressure on demap and write commands, IQ
-``seq_random_hazel``       valid gaps, ldl latency 10 to 500, then a reset in mid-traffic and a new run
-``seq_errors_aspen``       an IQ tile error and a channel tile error in two of five jobs, closing items,
-                           end-of-job forwarding and status, other jobs complete and exact
-=========================  ==============================================================================
+================================  =======================================================================
+Test                              What it checks
+================================  =======================================================================
+``seq_full_rate_alder``           12 PRBs of 8 layers and 12 data symbols at full rate, ldl latency 300
+                                  to 400; measures cycles per PRB and array occupancy
+``seq_random_rowan``              random jobs and layer counts, backpressure on demap and write commands,
+                                  IQ valid gaps, ldl latency 10 to 500, then a reset in mid-traffic and a
+                                  new run
+``seq_random_hazel``              as ``seq_random_rowan`` on another seed
+``seq_errors_aspen``              an IQ tile error and a channel tile error in two of five jobs, closing
+                                  items, end-of-job forwarding and status, other jobs complete and exact
+``seq_errors_slow_ldl_willow``    as ``seq_errors_aspen`` with an ldl latency of 300 to 900 cycles, so
+                                  that an end-of-job item arrives while a Gram of its slot waits for M
+================================  =======================================================================
 
 Measured
 --------
@@ -134,5 +156,5 @@ Known limits
 
 * 711 cycles per PRB against a target of about 650 (see above).
 * A PRB whose Gram was sent before its job started dropping still reaches smo_ldl, which then reports its
-  statistics for a job that ends with READ_ERROR.
+  statistics for a job that ends with READ_ERROR. They reach smo_sinr before the job's end-of-job item.
 * The checker's scoreboard has not been shown to fail on a planted fault.

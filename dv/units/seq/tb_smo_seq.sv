@@ -110,6 +110,7 @@ module tb_smo_seq;
   int minv_pending_prb[$];
   int minv_due[$];
   int busy_cycles;
+  int eoj_wait_cycles;
   int run_cycles;
   int first_item_cycle[MAX_PRB];
 
@@ -497,6 +498,7 @@ module tb_smo_seq;
 
   // ldl stub: checks each Gram entry, answers with M after a random latency
   int minv_row;
+  int gram_slot;
   always @(posedge clk) begin
     if (!rst_n) begin
       ldl_seq_minv_valid <= 1'b0;
@@ -504,6 +506,21 @@ module tb_smo_seq;
       minv_row = 0;
       gram_entries = 0;
     end else begin
+      // An end-of-job item may pass only once every M row of its slot's sent Grams is taken
+      if (tile_seq_iq_valid && tile_seq_iq.eoj) begin
+        automatic bit gram_busy = 1'b0;
+        for (int n = 0; n < minv_pending_prb.size(); n++) begin
+          if (int'(prb_cmd[minv_pending_prb[n]].slot) == int'(tile_seq_iq.slot) &&
+              !(n == 0 && ldl_seq_minv_valid && ldl_seq_minv_ready && ldl_seq_minv.last))
+            gram_busy = 1'b1;
+        end
+        if (gram_entries > 0 && gram_slot == int'(tile_seq_iq.slot)) gram_busy = 1'b1;
+        if (seq_ldl_gram_valid && seq_ldl_gram_ready && seq_ldl_gram.slot == tile_seq_iq.slot)
+          gram_busy = 1'b1;
+        if (gram_busy && tile_seq_iq_ready)
+          fail("end-of-job item taken before the last M row of its slot");
+        if (gram_busy && !tile_seq_iq_ready) eoj_wait_cycles++;
+      end
       seq_ldl_gram_ready <= $urandom_range(0, 3) != 0;
       if (seq_ldl_gram_valid && seq_ldl_gram_ready) begin
         automatic int g = -1;
@@ -544,6 +561,7 @@ module tb_smo_seq;
             fail("Gram exponent");
           if (int'(seq_ldl_gram.n_layers) != prb_layers[g]) fail("Gram layer count");
           gram_entries++;
+          gram_slot = int'(seq_ldl_gram.slot);
           if (seq_ldl_gram.last) begin
             if ($test$plusargs("trace")) $display("gram of PRB %0d at %0d", g, cycle);
             if (gram_entries != SMO_GRAM_ENTRIES) fail("Gram entry count");
@@ -724,6 +742,7 @@ module tb_smo_seq;
     cycle = 0;
     busy_cycles = 0;
     closes_seen = 0;
+    eoj_wait_cycles = 0;
     watchdog = 2000000;
     rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -760,6 +779,10 @@ module tb_smo_seq;
       iq_valid_pct = 70;
       ldl_latency_min = 20;
       ldl_latency_max = 200;
+      if ($test$plusargs("slow_ldl")) begin
+        ldl_latency_min = 300;
+        ldl_latency_max = 900;
+      end
       add_job(4, 0, 2, 0);
       add_job(5, 0, 3, 2);
       add_job(3, 0, 2, 0);
@@ -811,7 +834,8 @@ module tb_smo_seq;
     end
 
     if (errors == 0 && checks > 0) begin
-      $display("seq: %0d checks, %0d closing items", checks, closes_seen);
+      $display("seq: %0d checks, %0d closing items, %0d cycles of end-of-job items waiting for M",
+               checks, closes_seen, eoj_wait_cycles);
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
