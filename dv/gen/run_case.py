@@ -11,7 +11,10 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import numpy as np  # noqa: E402
+
 import case_image  # noqa: E402
+import effective_sinr  # noqa: E402
 
 ROOT = case_image.ROOT
 MODEL_DIR = ROOT / "dv" / "model"
@@ -27,20 +30,27 @@ def build_model(out_dir):
     return library
 
 
-def run_model(image, dump, out_dir):
-    """Runs the job of the image on the reference model and writes its statistics like the testbench."""
+def load_model(out_dir):
     lib = ctypes.CDLL(str(build_model(out_dir)))
     lib.smo_mem_load.argtypes = [ctypes.c_char_p]
     lib.smo_model_job.argtypes = [ctypes.c_int64, ctypes.c_int, ctypes.c_int]
     int_ptr = ctypes.POINTER(ctypes.c_int)
     lib.smo_model_cpl.argtypes = [ctypes.c_int, int_ptr, int_ptr, int_ptr, int_ptr]
     lib.smo_model_stat.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, int_ptr, int_ptr]
+    lib.smo_model_beta.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, int_ptr]
+    lib.smo_model_expect.argtypes = [ctypes.c_int64, ctypes.POINTER(ctypes.c_ubyte)]
+    return lib
 
+
+def run_model(lib, image, dump):
+    """Runs the job of the image on the reference model and writes its statistics like the testbench.
+
+    Returns whether the job completed OK and its handle, which the caller retires."""
     lib.smo_mem_clear()
     loaded = lib.smo_mem_load(str(image).encode())
     if loaded < 0:
         print(f"model: image {image} did not load")
-        return False
+        return False, -1
     handle = lib.smo_model_job(case_image.DESC_BASE, 0, 0)
     fields = [ctypes.c_int() for _ in range(4)]
     lib.smo_model_cpl(handle, *[ctypes.byref(f) for f in fields])
@@ -63,12 +73,11 @@ def run_model(image, dump, out_dir):
                 count += 1
                 layer += 1
             seq += 1
-    lib.smo_model_retire(handle)
     print(f"model: {count} statistics")
-    return status == 0
+    return status == 0, handle
 
 
-def run_top(image, dump, seed, watchdog):
+def run_top(image, dump, seed, watchdog, llr_dump=None):
     """Runs the case test of the top-level testbench through the runner's simulator command."""
     template = os.environ.get("SIM_CMD")
     if not template:
@@ -77,6 +86,8 @@ def run_top(image, dump, seed, watchdog):
     plusargs = f"+test=case +case={image} +sinr_dump={dump}"
     if watchdog:
         plusargs += f" +watchdog={watchdog}"
+    if llr_dump:
+        plusargs += f" +llr_dump={llr_dump}"
     command = template.format(files="dv/tb/tb.f", top="tb_top", seed=seed, plusargs=plusargs, params="",
                               defines="", random_init="", workdir=str(dump.parent), name=image.stem)
     print(f"top: {command}", flush=True)
@@ -98,23 +109,48 @@ def main():
           flush=True)
 
     dump = out_dir / f"{case['name']}.sinr.txt"
-    if dump.exists():
-        dump.unlink()
+    llr_dump = out_dir / f"{case['name']}.llr.txt"
+    effective = case.get("effective_sinr", False)
+    for stale in (dump, llr_dump):
+        if stale.exists():
+            stale.unlink()
+    lib = load_model(out_dir)
     if args.target == "model":
-        ran = run_model(image, dump, out_dir)
+        ran, handle = run_model(lib, image, dump)
     else:
-        ran = run_top(image, dump, case["seed"]["value"], args.watchdog)
+        ran = run_top(image, dump, case["seed"]["value"], args.watchdog, llr_dump if effective else None)
 
     if not dump.exists():
         print(f"TEST FAILED: no SINR dump from the {args.target} run")
         return 1
     checked = subprocess.run([sys.executable, str(Path(__file__).with_name("sinr_check.py")), "--ref",
                               str(reference), "--dump", str(dump)]).returncode == 0
+
+    # Effective SINR from the LLRs, with beta and erasures from the model
+    effective_ok = True
+    if effective and ran:
+        layout = case_image.Layout(case)
+        if args.target == "model":
+            buffers = effective_sinr.llrs_from_model(lib, case, layout)
+        elif llr_dump.exists():
+            _, handle = run_model(lib, image, out_dir / f"{case['name']}.model.sinr.txt")
+            buffers = effective_sinr.llrs_from_dump(llr_dump, case, layout)
+        else:
+            print("TEST FAILED: no LLR dump from the top run")
+            return 1
+        beta, erased = effective_sinr.model_layer_values(lib, handle, layout)
+        sent = np.load(out_dir / f"{case['name']}.sent.npy")
+        effective_ok = effective_sinr.check(case, layout, sent, effective_sinr.read_reference(reference), beta,
+                                            erased, buffers)
+
     if not ran:
         print(f"TEST FAILED: the {args.target} run did not complete the job as expected")
         return 1
     if not checked:
         print("TEST FAILED: SINR statistics outside the reference")
+        return 1
+    if not effective_ok:
+        print("TEST FAILED: effective SINR of the LLRs outside the reference")
         return 1
     print("TEST PASSED")
     return 0

@@ -233,3 +233,24 @@ int smo_mem_load(const char *path) {
   fclose(f);
   return bad ? -1 : (int)total;
 }
+
+/* Bytes of [addr, addr + length) in the image format, 64 a line */
+int smo_mem_dump(const char *path, int64_t addr, int64_t length, int append) {
+  FILE *f = fopen(path, append ? "a" : "w");
+  uint64_t a = (uint64_t)addr & ADDR_MASK;
+  int64_t done = 0;
+
+  if (!f || length < 0) {
+    if (f) fclose(f);
+    return -1;
+  }
+  while (done < length) {
+    int64_t count = length - done < 64 ? length - done : 64;
+    int64_t i;
+    fprintf(f, "%012llx ", (unsigned long long)(a + (uint64_t)done));
+    for (i = 0; i < count; i++) fprintf(f, "%02x", smo_mem_rd8((int64_t)(a + (uint64_t)(done + i))));
+    fputc('\n', f);
+    done += count;
+  }
+  return fclose(f) == 0 ? (int)(length > 0x7FFFFFFF ? 0x7FFFFFFF : length) : -1;
+}

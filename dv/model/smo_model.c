@@ -83,6 +83,7 @@ typedef struct {
 typedef struct {
   int layers;
   uint32_t sinr_bits[SMO_LAYERS];
+  uint32_t beta[SMO_LAYERS];
   uint8_t erased[SMO_LAYERS];
 } prb_stat_t;
 
@@ -392,6 +393,7 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
       for (i = 0; i < layers; i++) {
         stat->erased[i] = (uint8_t)ldl.erased[i];
         stat->sinr_bits[i] = ldl.erased[i] ? 0 : float_bits(ldl.sinr[i]);
+        stat->beta[i] = ldl.beta[i];
         if (!ldl.erased[i]) {
           record_acc_t *a = &acc[layer[i].record];
           a->sinr_sum = smo_fadd(a->sinr_sum, ldl.sinr[i]);
@@ -589,6 +591,16 @@ int smo_model_stat(int handle, int seq_prb, int layer, int *sinr_bits, int *eras
   if (layer < 0 || layer >= job->prbs[seq_prb].layers) return 0;
   *sinr_bits = (int)job->prbs[seq_prb].sinr_bits[layer];
   *erased = job->prbs[seq_prb].erased[layer];
+  return 1;
+}
+
+int smo_model_beta(int handle, int seq_prb, int layer, int *beta) {
+  job_t *job = get_job(handle);
+
+  *beta = 0;
+  if (!job || seq_prb < 0 || seq_prb >= job->n_prbs) return 0;
+  if (layer < 0 || layer >= job->prbs[seq_prb].layers) return 0;
+  *beta = (int)job->prbs[seq_prb].beta[layer];
   return 1;
 }
 

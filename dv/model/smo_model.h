@@ -17,6 +17,7 @@ unsigned char smo_mem_rd8(int64_t addr);
 void smo_mem_rd_beat(int64_t addr, smo_bitvec_t *data);
 void smo_mem_wr_beat(int64_t addr, const smo_bitvec_t *data, const smo_bitvec_t *strb);
 int smo_mem_load(const char *path);
+int smo_mem_dump(const char *path, int64_t addr, int64_t length, int append);
 
 int smo_model_job(int64_t desc_addr, int desc_index_wrap, int precoder_build);
 int smo_model_expect(int64_t addr, unsigned char *v);
@@ -24,6 +25,7 @@ void smo_model_cpl(int handle, int *status, int *detail, int *llr_bytes, int *re
 int smo_model_detail_ok(int handle, int detail);
 int smo_model_job_bytes(int handle);
 int smo_model_stat(int handle, int seq_prb, int layer, int *sinr_bits, int *erased);
+int smo_model_beta(int handle, int seq_prb, int layer, int *beta);
 void smo_model_retire(int handle);
 
 #ifdef __cplusplus

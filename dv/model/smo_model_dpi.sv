@@ -18,6 +18,12 @@ package smo_model_dpi;
     input bit [63:0] strb
   );
   import "DPI-C" function int smo_mem_load(string path);
+  import "DPI-C" function int smo_mem_dump(
+    string path,
+    longint addr,
+    longint length,
+    int append
+  );
 
   // reference model
   import "DPI-C" function int smo_model_job(
@@ -49,6 +55,12 @@ package smo_model_dpi;
     int layer,
     output int sinr_bits,
     output int erased
+  );
+  import "DPI-C" function int smo_model_beta(
+    int handle,
+    int seq_prb,
+    int layer,
+    output int beta
   );
   import "DPI-C" function void smo_model_retire(int handle);
 

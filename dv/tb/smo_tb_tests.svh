@@ -729,6 +729,7 @@ endclass
 // NumPy-generated case image with its sidecar
 class smo_tb_test_case extends smo_tb_test;
   string image;
+  string llr_dump;
   int jobs;
   int expect_status[int];
   int expect_detail[int];
@@ -803,7 +804,24 @@ class smo_tb_test_case extends smo_tb_test;
     end
     env.doorbell();
     env.wait_completed(jobs);
+    if ($value$plusargs("llr_dump=%s", llr_dump)) dump_llrs(llr_dump);
   endtask
+
+  // LLR buffers as the block left them, for the NumPy checks
+  function void dump_llrs(string path);
+    int append = 0;
+    foreach (env.sb.finished[j]) begin
+      smo_tb_job plan = env.sb.finished[j].plan;
+      foreach (plan.ues[u]) begin
+        longint base = longint'(plan.base(plan.ues[u].llr_base));
+        longint length = longint'(plan.llr_length(u));
+        if (smo_mem_dump(path, base, length, append) < 0)
+          smo_tb_fail($sformatf("cannot write the LLR dump %s", path));
+        append = 1;
+      end
+    end
+    smo_tb_note($sformatf("LLR buffers of %0d jobs written to %s", env.sb.finished.size(), path));
+  endfunction
 endclass
 
 // Choose the test by name

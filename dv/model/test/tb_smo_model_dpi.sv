@@ -45,7 +45,7 @@ module tb_smo_model_dpi;
     bit [511:0] beat;
     bit [63:0] strobe;
     byte unsigned value;
-    int handle, status, detail, llr_bytes, report_count, sinr_bits, erased, fd;
+    int handle, status, detail, llr_bytes, report_count, sinr_bits, erased, beta, fd;
     string image;
 
     // Memory store
@@ -73,6 +73,12 @@ module tb_smo_model_dpi;
     expect_equal("loaded byte", smo_mem_rd8(64'h2004), 5);
     expect_equal("loaded byte", smo_mem_rd8(64'h3000), 8'hAA);
     expect_equal("missing image", smo_mem_load("no_such_image.txt"), -1);
+    expect_equal("bytes dumped", smo_mem_dump({image, ".dump"}, 64'h2001, 70, 0), 70);
+    expect_equal("bytes appended", smo_mem_dump({image, ".dump"}, 64'h3000, 1, 1), 1);
+    smo_mem_clear();
+    expect_equal("dump loaded", smo_mem_load({image, ".dump"}), 71);
+    expect_equal("dumped byte", smo_mem_rd8(64'h2004), 5);
+    expect_equal("appended byte", smo_mem_rd8(64'h3000), 8'hAA);
 
     // Rejected jobs
     write_job(0, 0);
@@ -114,6 +120,9 @@ module tb_smo_model_dpi;
     expect_equal("stat of PRB 1", smo_model_stat(handle, 1, 0, sinr_bits, erased), 1);
     expect_equal("stat erased", erased, 0);
     expect_equal("stat of PRB 2", smo_model_stat(handle, 2, 0, sinr_bits, erased), 0);
+    expect_equal("beta of PRB 1", smo_model_beta(handle, 1, 0, beta), 1);
+    expect_equal("beta without signal", beta, 0);
+    expect_equal("beta of PRB 2", smo_model_beta(handle, 2, 0, beta), 0);
     expect_equal("stat of layer 1", smo_model_stat(handle, 0, 1, sinr_bits, erased), 0);
     smo_model_retire(handle);
     expect_equal("retired job", smo_model_expect(64'h0800_0000, value), 0);
