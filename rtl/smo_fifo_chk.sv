@@ -96,6 +96,77 @@ module smo_fifo_chk #(
         count != '0 |-> ##[0:HEAD_LATENCY] out_valid);
   end
 
+  // Properties also proved formally (dv/formal/fifo). The flop FIFO and the
+  // register slice offer a held word at once, the RAM FIFO within a cycle.
+  localparam int OFFER_LATENCY = (HAS_COUNT && WIDTH * DEPTH > 4096) ? 1 : 0;
+  localparam int HELD_WIDTH = $clog2(DEPTH + 1);
+
+  logic                  up_q;
+  logic [HELD_WIDTH-1:0] held_q;
+  logic                  track_busy_q;
+  logic [HELD_WIDTH-1:0] track_ahead_q;
+  logic [     WIDTH-1:0] track_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_q   <= 1'b0;
+      held_q <= '0;
+    end else begin
+      up_q <= 1'b1;
+      if (push != pop) begin
+        held_q <= push ? held_q + 1'b1 : held_q - 1'b1;
+      end
+    end
+  end
+
+  a_held_max :
+  assert property (@(posedge clk) disable iff (!rst_n) held_q <= HELD_WIDTH'(DEPTH));
+  a_push_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> held_q != HELD_WIDTH'(DEPTH));
+  a_valid_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> held_q != '0);
+  a_ready_when_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      up_q |-> in_ready == (held_q != HELD_WIDTH'(DEPTH)));
+  a_held_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_q != '0 |-> ##[0:OFFER_LATENCY] out_valid);
+
+  if (HAS_COUNT) begin : g_count_held
+    a_count_held :
+    assert property (@(posedge clk) disable iff (!rst_n) count == held_q);
+  end
+
+  // Tracked word: the next word pushed while none is tracked. It must leave
+  // after exactly the words that were ahead of it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_busy_q  <= 1'b0;
+      track_ahead_q <= '0;
+    end else if (track_busy_q && pop) begin
+      if (track_ahead_q == '0) begin
+        track_busy_q <= 1'b0;
+      end else begin
+        track_ahead_q <= track_ahead_q - 1'b1;
+      end
+    end else if (!track_busy_q && push) begin
+      track_busy_q  <= 1'b1;
+      track_ahead_q <= held_q - HELD_WIDTH'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!track_busy_q && push) begin
+      track_data_q <= in_data;
+    end
+  end
+
+  a_track_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) track_busy_q |-> track_ahead_q < held_q);
+  a_track_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_busy_q && pop && track_ahead_q == '0 |-> out_data === track_data_q);
+
 endmodule
 
 bind smo_fifo smo_fifo_chk #(
