@@ -36,7 +36,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab synth mutants format format-check tool-versions clean FORCE
+.PHONY: all ci lint test elab synth mutants formal format format-check tool-versions clean FORCE
 
 all: lint test elab
 
@@ -95,6 +95,25 @@ synth: build/design/$(BUILD).f
 mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }
 	python3 dv/mutants/run_mutants.py
+
+# Proofs: one SymbiYosys job per unit under dv/formal, each task must end PASS
+FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
+
+formal:
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: no proof jobs under dv/formal"; exit 1; }
+	@mkdir -p build/formal
+	status=0; \
+	for job in $(FORMAL_JOBS); do \
+		name=$$(basename $$job .sby); \
+		tasks=$$(sby --dumptasks $$job | wc -l); \
+		sby -f -j $(JOBS) --prefix build/formal/$$name $$job > build/formal/$$name.log 2>&1 || status=1; \
+		grep -E '\] DONE \(' build/formal/$$name.log || true; \
+		passed=$$(grep -c -E '\] DONE \(PASS' build/formal/$$name.log || true); \
+		if [ "$$passed" -ne "$$tasks" ]; then \
+			echo "formal $$name: $$passed of $$tasks tasks passed"; status=1; \
+		fi; \
+	done; \
+	exit $$status
 
 format:
 	verible-verilog-format --inplace $(SV_FILES)
