@@ -47,6 +47,26 @@ function automatic job_c base_job();
   return j;
 endfunction
 
+// Add UEs to one group until it holds more than eight layers, if the job has enough UEs
+function automatic void add_layers_past_eight(job_c j);
+  int g;
+  int layer_sum;
+  g = $urandom_range(0, j.n_groups - 1);
+  layer_sum = 0;
+  for (int e = 0; e < j.g_nue[g]; e++) layer_sum += j.u_layers[j.g_ue[g][e]];
+  for (int u = 0; u < j.n_ues && j.g_nue[g] < 8 && layer_sum <= 8; u++) begin
+    bit listed;
+    listed = 0;
+    for (int e = 0; e < j.g_nue[g]; e++) if (j.g_ue[g][e] == u) listed = 1;
+    if (!listed) begin
+      j.g_ue[g][j.g_nue[g]] = u;
+      j.g_nue[g]++;
+      layer_sum += j.u_layers[u];
+      j.u_prb_total[u] += j.g_count[g];
+    end
+  end
+endfunction
+
 // Post one job, ring the doorbell and wait for its completion
 task automatic run_one(job_c j);
   int target;
@@ -273,12 +293,29 @@ task automatic test_rules();
   j.u_prb_total[3] -= 1;
   j.u_prb_total[2] += 1;
   run_one(j);
-  // Rule 9: 3 + 3 + 3 layers
+  // Rule 9: nine layers in the first group of a beat (1 + 2 + 1 + 3 + 2) and in the last
+  // (3 + 2 + 3 + 1), with the PRB totals kept right
   j = base_job();
-  j.g_nue[4] = 4;
+  j.g_nue[4] = 5;
   j.g_ue[4][3] = 2;
-  j.u_prb_total[2] += 2;
+  j.g_ue[4][4] = 1;
+  j.u_prb_total[2] += j.g_count[4];
+  j.u_prb_total[1] += j.g_count[4];
   run_one(j);
+  j = base_job();
+  j.g_nue[3] = 4;
+  j.g_ue[3][2] = 2;
+  j.g_ue[3][3] = 0;
+  j.u_prb_total[2] += j.g_count[3];
+  j.u_prb_total[0] += j.g_count[3];
+  run_one(j);
+  // Exactly eight layers in a group is allowed (3 + 1 + 1 + 3)
+  j = base_job();
+  j.g_nue[1] = 4;
+  j.g_ue[1][3] = 5;
+  j.u_prb_total[5] += j.g_count[1];
+  run_one(j);
+  if (j.exp_status != SMO_ST_OK) fail("the eight-layer group job is not expected OK");
   // Rule 12
   j = base_job();
   j.u_prb_total[3] += 1;
@@ -457,6 +494,7 @@ task automatic test_random(input int jobs);
       7: j.write_error = 1;
       8: j.ssor = 1;
       9: j.job_type = 1;
+      10: add_layers_past_eight(j);
       default: ;
     endcase
     if (kind == 8) begin
