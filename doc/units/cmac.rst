@@ -79,7 +79,9 @@ that a valid operation has a known mode.
 The testbench ``dv/units/cmac/tb_smo_cmac.sv`` checks every mode against its own model of the arithmetic
 specification (whitening, Gram, weight sizing and loading with a saturating row, column scaling and apply),
 with operands that include full scale and -32768, random idle gaps, apply operations interleaved with the Gram
-pass, markers, and a reset in mid-traffic followed by an operation in the first cycle after it. Tests:
+pass, markers, and a reset in mid-traffic followed by an operation in the first cycle after it. Only a ``WLOAD``
+with ``last`` set uses ``row_shift``, so every other operation carries a random one. A load that took its
+shift from an earlier operation, for example across an idle gap, then shows up in the apply results. Tests:
 ``cmac_modes_birch`` and ``cmac_modes_spruce`` (``make test T='cmac_*'``). It also builds and runs under
 Verilator with ``--binary --timing --assert``.
 

@@ -78,15 +78,15 @@ Three IQ banks of depth 32 keep the IQ storage at 3.2 KiB. Two banks of depth 48
 Pipeline and latency
 --------------------
 
-=================================== ===========================================================
-path                                cycles
-=================================== ===========================================================
-input slice                         1
-last beat to ``tile_seq_chan`` valid 1
-last beat to first IQ word valid     3 (buffer unread flag, RAM read, output queue)
-channel read                        data in the cycle after ``seq_tile_chan_rd_en``
-IQ output                           one word a cycle
-=================================== ===========================================================
+====================================== ===========================================================
+path                                   cycles
+====================================== ===========================================================
+input slice                            1
+last beat to ``tile_seq_chan`` valid   1
+last beat to first IQ word valid       3 (buffer unread flag, RAM read, output queue)
+channel read                           data in the cycle after ``seq_tile_chan_rd_en``
+IQ output                              one word a cycle
+====================================== ===========================================================
 
 Checker
 -------
@@ -114,6 +114,9 @@ tile_random_heron         random jobs and gaps
 tile_full_rate_swift      no gaps on input, IQ output or seq reads, no hold before release
 tile_backpressure_crane   heavy gaps and backpressure, seq writes in every tile, 40% tiles with bad beats
 tile_reset_stork          reset in mid-traffic, a beat presented in the first cycle after reset
+tile_reset_no_first_egret as tile_reset_stork, and the first channel tile after reset has no ``first`` on its
+                          first beat and small values, so a magnitude OR that the reset did not clear
+                          would lower its exponent
 ========================= ================================================================================
 
 All run under the simulator and build with Verilator (``--binary --timing --assert``).
@@ -128,6 +131,9 @@ flops).
 Limits
 ------
 
+* ``tile_reset_no_first_egret`` drives a stream that smo_rd_dma never sends (rd_dma always sets ``first``).
+  It checks that a reset clears the running magnitude OR and beat position, which in a stream that keeps to the
+  framing rule are always overwritten by the first beat of a tile.
 * ``rd_tile_data_ready`` rises one cycle after reset (input slice), so a beat presented in the first cycle after
   reset is taken in the second. The testbench checks that it is taken, not when.
 * The channel read path puts a 16-bit shifter after the RAM output in the same cycle. It met timing in the

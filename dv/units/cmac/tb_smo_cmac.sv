@@ -120,7 +120,11 @@ module tb_smo_cmac;
     return o;
   endfunction
 
+  // Only a WLOAD with last uses row_shift, so every other operation carries a random one
   task automatic issue(input smo_cmac_op_t o);
+    if (!(o.mode == SMO_CMAC_WLOAD && o.last)) begin
+      for (int i = 0; i < ROWS; i++) o.row_shift[i] = SMO_CMAC_SHIFT_W'($urandom);
+    end
     op <= o;
     @(posedge clk);
     while ($urandom_range(

@@ -1,4 +1,8 @@
 // Unit testbench of smo_tile: rd_dma-ordered beat stream, seq stub, spec model
+
+// The model's sample vectors are up to 13 kbit wide, and Verilator counts
+// their zero fill ('0) as an over-long replication.
+/* verilator lint_off WIDTHCONCAT */
 module tb_smo_tile;
   import smo_pkg::*;
 
@@ -11,6 +15,7 @@ module tb_smo_tile;
   int unsigned cfg_hold_max = 40;
   int unsigned cfg_err_pct = 10;
   int unsigned cfg_reset_at = 0;
+  int unsigned cfg_reset_no_first = 0;
   int unsigned cfg_max_cycles = 400000;
 
   localparam int unsigned IDLE_LIMIT = 5000;
@@ -132,8 +137,8 @@ module tb_smo_tile;
       end
       default: begin
         if (port == 3) begin
-          re = $urandom_range(1) ? 16'h8000 : 16'h7FFF;
-          im = $urandom_range(1) ? 16'h7FFF : 16'h8001;
+          re = $urandom_range(1) != 0 ? 16'h8000 : 16'h7FFF;
+          im = $urandom_range(1) != 0 ? 16'h7FFF : 16'h8001;
         end else if (port == 4) begin
           re = '0;
           im = '0;
@@ -169,6 +174,10 @@ module tb_smo_tile;
   iq_exp_t iq_exp_q[$];
   int job_count = 0;
 
+  // Pattern and scale of the next channel tile, random when negative
+  int chan_pattern_next = -1;
+  int chan_scale_next = -1;
+
   function automatic void push_tile(smo_rd_kind_e kind, smo_prb_cmd_t cmd, int symbol,
                                     int data_symbol);
     int rows;
@@ -183,6 +192,11 @@ module tb_smo_tile;
     beats = 2 * rows;
     pattern = $urandom_range(3);
     scale = $urandom_range(14);
+    if (kind == SMO_RD_CHAN && chan_pattern_next >= 0) begin
+      pattern = chan_pattern_next;
+      scale = chan_scale_next;
+      chan_pattern_next = -1;
+    end
     err_beat = chance(cfg_err_pct) ? $urandom_range(beats - 1) : -1;
     raw = '0;
     masked = '0;
@@ -521,7 +535,7 @@ module tb_smo_tile;
   // Watchdog and phases
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (rst_n && cycle - last_progress > IDLE_LIMIT) begin
+    if (rst_n && cycle - last_progress > longint'(IDLE_LIMIT)) begin
       $display("TEST FAILED: watchdog, no progress for %0d cycles", IDLE_LIMIT);
       $finish;
     end
@@ -546,6 +560,7 @@ module tb_smo_tile;
     void'($value$plusargs("HOLD_MAX=%d", cfg_hold_max));
     void'($value$plusargs("ERR_PCT=%d", cfg_err_pct));
     void'($value$plusargs("RESET_AT=%d", cfg_reset_at));
+    void'($value$plusargs("RESET_NO_FIRST=%d", cfg_reset_no_first));
     void'($value$plusargs("MAX_CYCLES=%d", cfg_max_cycles));
 
     for (int j = 0; j < int'(cfg_jobs); j++) make_job();
@@ -562,7 +577,25 @@ module tb_smo_tile;
       iq_exp_q.delete();
       formed.delete();
       job_count = 0;
+      // Small values, so that the tile's exponent is well above 0
+      if (cfg_reset_no_first != 0) begin
+        chan_pattern_next = 1;
+        chan_scale_next   = $urandom_range(8, 3);
+      end
       for (int j = 0; j < int'(cfg_jobs); j++) make_job();
+
+      // The first channel tile after reset comes without first on its first
+      // beat. rd_dma always sets it, but a reset must leave nothing of the
+      // cut tile behind, so the tile is still sized from its own beats only.
+      if (cfg_reset_no_first != 0) begin
+        foreach (drive_q[n]) begin
+          if (drive_q[n].kind == SMO_RD_CHAN) begin
+            drive_q[n].first = 1'b0;
+            $display("first cleared on beat %0d, expected exponent %0d", n, chan_exp_q[0].exponent);
+            break;
+          end
+        end
+      end
       // The first beat is presented in the first cycle after reset
       preload = 1'b1;
       repeat (2) @(posedge clk);
