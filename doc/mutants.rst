@@ -45,8 +45,8 @@ line the same way. Declarations, comments and assertions are never drawn.
    * - ``index-off-by-one``
      - ``[i]`` becomes ``[i + 1]``, a constant index moves by one
 
-The shares below add up to 15 control and 15 data mutants. Units without a testbench of their own are drawn when
-the top-level tests pass, against ``top_smoke``.
+The shares below add up to 15 control and 15 data mutants. Every unit has a testbench of its own, and a unit's
+rows name its own tests.
 
 .. list-table::
    :header-rows: 1

@@ -25,12 +25,9 @@ SHARES = {
     "wr_dma": (1, 2),
 }
 
-# Test glob that runs a unit's own tests; units without a testbench of their own use the top level
-TESTS = {
-    "seq": "top_smoke",
-    "sinr": "top_smoke",
-    "wr_dma": "top_smoke",
-}
+# Test glob that runs a unit's own tests; a unit without a testbench of its own would be listed here with a
+# top-level test
+TESTS = {}
 
 HEADER = [
     "# Deliberate test bugs: one-line RTL faults that the named test must catch. They are applied to a copy",
