@@ -39,13 +39,13 @@ adds one cycle to a PRB of eight layers (row 7 waits for the valid of the eighth
 Units and pipeline
 ------------------
 
-========================= ======================================================================= =========
-unit                      contents                                                                latency
-========================= ======================================================================= =========
-``smo_ldl_cmac`` (x4)     four binary32 multipliers, two adders for the product, two to accumulate 9
-``smo_ldl_recip``         256-entry seed table, three multipliers and one adder (Newton step)     14
-Gram load path            integer to binary32, scaling by 2^-2E, +1 on the diagonal               5
-========================= ======================================================================= =========
+========================= ======================================================================== =========
+unit                      contents                                                                 latency
+========================= ======================================================================== =========
+``smo_ldl_cmac`` (x4)     four binary32 multipliers, two adders for the product, two to accumulate  9
+``smo_ldl_recip``         256-entry seed table, three multipliers and one adder (Newton step)      14
+Gram load path            integer to binary32, scaling by 2^-2E, +1 on the diagonal                5
+========================= ======================================================================== =========
 
 The binary32 multiplier (``smo_ldl_fmul``) has three stages: two 24x12 partial products, their sum, then
 normalization and rounding. The adder (``smo_ldl_fadd``) has three stages: ordering by magnitude, alignment and
@@ -83,7 +83,7 @@ figure                                           value           how measured
 ================================================ =============== ==============================================
 cycles from first Gram entry to last row of M,   416             ``tb_ldl`` (``dv/units/ldl/tests.list``),
 8 layers, Gram at one entry a cycle, no stalls                   printed at the end of every run
-per-PRB budget (apply of the previous PRB)       576             requirement
+per-PRB budget (apply of the previous PRB)       576             requirement, checked by ``tb_ldl``
 worst scaled residual of A A^-1 - I              1.2e-3          ``tb_ldl`` seeds 1 to 3
 stated bound of that residual                    2^-5            checked on every PRB without an erased layer
 worst SINR error of a kept layer against a       0.0095 dB       ``tb_ldl`` seeds 1 to 3
@@ -139,13 +139,24 @@ Known limits
 
 * Precode jobs (A = G + alpha I) and SSOR jobs are not handled: every job is treated as a detect job.
 * Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth
-  UNIT=smo_ldl``) reports a worst slack of -118 ps with ideal clocks (+48 ps by the layout estimate), 243,072
-  cells, 26,180 registers and 38 multipliers of 24x12. Two changes were made for timing, and both keep every
-  result and the cycle count (then 415): the loop bounds of the program are registered (the index chain of the
-  group generator was the worst path, at -237 ps), and the lane operand registers no longer wait for the
-  issue decision (the next worst path, at -260 ps, from the group through the scoreboard to the lane 3
-  operand). The paths that remain are the Gram input conversion from the ``seq_ldl_gram`` port (-118 ps with
-  the input delay of the constraints), the first stage of the binary32 multiplier with its two 24x12 partial
-  products (-95 ps) and the multipliers of the reciprocal unit (-72 ps). They need another register stage in
-  the multiplier or the load path, which changes the unit's latencies, and are not fixed. In smo_sinr, which
-  uses ``smo_ldl_fadd``, the adder's normalize-and-round stage is the worst path (-120 ps).
+  UNIT=smo_ldl``, with register retiming enabled in the synthesis script) reports a worst slack of -141 ps with
+  ideal clocks (+35 ps by the layout estimate), 242,729 cells, 26,180 registers and 38 multipliers of 24x12.
+  The retiming trial found no gain and left the unit as written. The worst paths are the first stage of the
+  binary32 multiplier, from a lane operand register through its fanout into the 24x12 partial products (-141
+  ps), the issue decision into the scoreboard bits (-141 ps), the block exponent of M into the rounding of the
+  output rows (-139 ps), the loop bounds of the program (-123 ps) and the normalize-and-round stage of the
+  reciprocal unit's adder (-114 ps).
+* Two attempts with more register stages were synthesized and then dropped, because both were worse for this
+  unit. Both kept every result bit-exact and passed the unit and top-level tests. The first gave the adder four
+  stages (normalization and rounding split), the multiplier an operand register of its own, and registered the
+  block exponent: -186 ps with ideal clocks, because synthesis merged the copied operand registers back and
+  the partial products stayed the worst path, and 506 cycles a PRB. The second gave the adder five stages
+  (alignment and add split too) and the multiplier four 24x6 partial products: synthesis then retimed the unit
+  and reported -397 ps with ideal clocks (-19 ps by the layout estimate), at 553 cycles a PRB. The unit keeps
+  the three-stage multiplier and adder, so the figures above stand.
+* Earlier figures of the same paths, before retiming was enabled in synthesis: -118 ps worst slack, with the
+  Gram input conversion from the ``seq_ldl_gram`` port (-118 ps), the multiplier's first stage (-95 ps) and the
+  multipliers of the reciprocal unit (-72 ps). Two changes were made for timing then, and both keep every result:
+  the loop bounds of the program are registered (the index chain of the group generator was the worst path, at
+  -237 ps), and the lane operand registers no longer wait for the issue decision (the next worst path, at -260
+  ps, from the group through the scoreboard to the lane 3 operand).

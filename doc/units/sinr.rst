@@ -119,7 +119,8 @@ figure                                               value         how measured
 EVM input stalls at two samples a cycle              0             ``sinr_full_rate_swift`` (``make test``)
 cycles from end-of-job item to done item, 64         731           ``sinr_full_rate_swift``, service latency
 records, no backpressure                                           12 to 20 cycles
-worst slack at 480 MHz, slow corner, ideal clocks    -120 ps       ``make synth UNIT=smo_sinr``
+worst slack at 480 MHz, slow corner, ideal clocks    -120 ps       ``make synth UNIT=smo_sinr`` (+2 ps by the
+                                                                   layout estimate)
 cells, registers                                     62,376,       ``make synth UNIT=smo_sinr``
                                                      13,984
 ==================================================== ============= =============================================
@@ -128,8 +129,13 @@ Known limits
 ------------
 
 * Timing at 480 MHz is not met. The worst path is the normalize-and-round stage of the binary32 adder
-  (``smo_ldl_fadd``), which smo_sinr shares with smo_ldl. Splitting that stage changes the adder's latency
-  in smo_ldl as well, and is not done.
+  (``smo_ldl_fadd``), which smo_sinr shares with smo_ldl. Synthesis retimes registers, but its trial found no
+  gain here and left the unit as written. Two attempts with more adder stages were synthesized, both
+  bit-exact and passing the report tests. With normalization and rounding in separate stages (four stages)
+  the worst slack was -93 ps, now in the alignment and add stage. With alignment and add split as well (five
+  stages) it was -41 ps, in the load of a report entry. Both were dropped, because the same adder made
+  smo_ldl slower in both attempts (see doc/units/ldl.rst). An adder of its own for smo_sinr, with five stages,
+  is the way to close this path without touching smo_ldl.
 * A report of 64 records takes about 700 cycles with a 12 to 20 cycle service. A job that is shorter than
   its predecessor's report therefore waits for the report before its slot is free again.
 * The accumulators do not saturate. Their widths cover the largest job of the specification only.

@@ -47,6 +47,7 @@ module tb_ldl;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam real RESIDUAL_BOUND = 0.03125;
   localparam real SINR_ERROR_DB = 0.05;
+  localparam int PRB_BUDGET_CYCLES = 576;
 
   logic clk = 1'b0;
   // rst_n starts high and falls at time 0, so that asynchronous resets see an edge in a two-state simulator
@@ -493,6 +494,8 @@ module tb_ldl;
         worst_sinr_db, SINR_ERROR_DB);
     $display("cycles from first Gram entry to last M row, 8 layers, no stalls: %0d", worst_cycles);
     if (srv_checked == 0) fail("no service response checked");
+    if (worst_cycles == 0 || worst_cycles > PRB_BUDGET_CYCLES)
+      fail($sformatf("PRB took %0d cycles, budget %0d", worst_cycles, PRB_BUDGET_CYCLES));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
