@@ -1,0 +1,14 @@
+`verilator_config
+
+// Coverage counts the shipped RTL only: no points in the testbench, the bound checkers or the RAM macro models
+coverage_off -file "dv/*"
+coverage_off -file "rtl/*_chk.sv"
+coverage_off -file "rtl/macros/*"
+
+// The testbench adds int offsets to 64-bit addresses and ring pointers on purpose
+lint_off -rule WIDTHEXPAND -file "dv/tb/*"
+lint_off -rule WIDTHTRUNC -file "dv/tb/*"
+
+// Only with line coverage: the counters inside the register decode function count as side effects of the case
+// items that call it, which changes no value
+lint_off -rule SIDEEFFECT -file "rtl/smo_jobq_regs.sv"
