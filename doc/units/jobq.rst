@@ -201,6 +201,17 @@ there on seed 11. With the default optimization the largest generated file did n
 (completion without waiting for done, a lost run offset, a doorbell without the backwards check, a stalled control
 beat) was caught by the testbench or the checker in each case.
 
+Of the unit's rows in ``dv/mutants/mutants.tsv``, m17 stops flagging rule 9 and is killed by ``jobq_rules_*`` and
+``jobq_random_*``, which break that rule in the first and the last group of a beat and in random jobs. m14 resets
+``first_cmd_q`` to 1 instead of 0, which cannot be seen at the ports. The flag only feeds ``job_first`` of a PRB
+command, a command is issued only while a job is active, and the job start that makes it active sets the flag in
+any case. ``dv/units/jobq/formal/prove_gen_change.py m14 --check`` proves this with a SymbiYosys miter of
+``smo_jobq_gen`` against the changed copy, in which every output must be equal for every input sequence from reset
+(latch correspondence, then PDR, about 1.5 minutes). With ``--check`` it also runs two changes that do matter (no
+``job_first`` on a new job, ``active_q`` set in reset), and the miter must find a trace for each. m14 is waived in
+``dv/mutants/waivers.tsv`` on that proof. ``dv/mutants/run_mutants.py m14 m16 m17`` gave m14 survived and waived,
+m16 and m17 killed.
+
 Known limits
 ------------
 
