@@ -36,7 +36,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab synth mutants formal format format-check tool-versions clean FORCE
+.PHONY: all ci lint test elab synth mutants formal coverage format format-check tool-versions clean FORCE
 
 all: lint test elab
 
@@ -46,6 +46,7 @@ ci:
 	$(MAKE) --no-print-directory test || status=1; \
 	$(MAKE) --no-print-directory elab || status=1; \
 	$(MAKE) --no-print-directory mutants || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
 	exit $$status
 
 # Plain file lists for synthesis and the rule check: no checkers, no macro models
@@ -114,6 +115,39 @@ formal:
 		fi; \
 	done; \
 	exit $$status
+
+# Line and branch coverage of rtl/ from top-level tests built with Verilator
+COV_DIR := build/coverage
+COV_FLOOR := 90
+COV_TESTS := random_small_b fetch_error read_error_slow regs desc_rule_07 desc_rule_13 ring_wrap \
+	cpl_write_error write_error backpressure_all reset_traffic
+COV_ARGS_random_small_b := +seed=112 +test=random +jobs=6 +backpressure=85
+COV_ARGS_fetch_error := +seed=163 +test=fetch_error
+COV_ARGS_read_error_slow := +seed=162 +test=read_error +slow
+COV_ARGS_regs := +seed=103 +test=regs
+COV_ARGS_desc_rule_07 := +seed=147 +test=desc_rule +rule=7
+COV_ARGS_desc_rule_13 := +seed=153 +test=desc_rule +rule=13
+COV_ARGS_ring_wrap := +seed=134 +test=ring_wrap
+COV_ARGS_cpl_write_error := +seed=166 +test=cpl_write_error
+COV_ARGS_write_error := +seed=164 +test=write_error
+COV_ARGS_backpressure_all := +seed=113 +test=random +jobs=4 +backpressure=35
+COV_ARGS_reset_traffic := +seed=167 +test=reset_traffic
+
+$(COV_DIR)/obj/Vtb_top: FORCE
+	@mkdir -p $(COV_DIR)
+	verilator --binary --timing --assert --coverage-line --coverage-user --top-module tb_top \
+		-f dv/tb/tb.f dv/tb/coverage.vlt --Mdir $(COV_DIR)/obj -j $(JOBS) > $(COV_DIR)/build.log 2>&1 \
+		|| { tail -n 30 $(COV_DIR)/build.log; exit 1; }
+
+$(COV_DIR)/%.dat: $(COV_DIR)/obj/Vtb_top
+	@rm -f $@
+	$< $(COV_ARGS_$*) +sinr_dump=$(COV_DIR)/$*.sinr.txt +verilator+coverage+file+$@ > $(COV_DIR)/$*.log 2>&1 \
+		&& grep -qx 'TEST PASSED' $(COV_DIR)/$*.log && ! grep -q -E 'TEST FAILED|%Error' $(COV_DIR)/$*.log \
+		|| { rm -f $@; echo "coverage: top_$* failed, see $(COV_DIR)/$*.log"; exit 1; }
+
+coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS)))
+	verilator_coverage --write-info $(COV_DIR)/rtl.info $^
+	python3 dv/tb/coverage_summary.py $(COV_DIR)/rtl.info $(COV_FLOOR)
 
 format:
 	verible-verilog-format --inplace $(SV_FILES)
