@@ -138,10 +138,10 @@ Synthesis
 =========================  ===============================================
 Figure                     Value
 =========================  ===============================================
-cells                      63,409
-registers                  13,390
-worst slack, ideal clocks  +49 ps
-worst slack, layout est.   +82 ps
+cells                      62,652
+registers                  13,293
+worst slack, ideal clocks  +39 ps
+worst slack, layout est.   +107 ps
 SRAM macros                8 fakeregfile_32x46, 11,776 bits (1.44 KiB)
 real multipliers           0
 =========================  ===============================================
@@ -196,8 +196,10 @@ Test                  What it checks
 ====================  ==============================================================================
 
 ``make test T='jobq*'`` runs all 18 listed tests under the simulator. The same testbench builds in Verilator
-with ``--binary --timing --assert -CFLAGS -O0 --output-split 5000`` (about 2.5 minutes) and passes all nine tests
-there on seed 11. With the default optimization the largest generated file did not finish compiling in 25 minutes. A planted-fault check on copies of the RTL
+with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``, once with ``-GPRECODER=0`` and once
+with ``-GPRECODER=1`` (about 3.5 minutes each), and passes all 18 listed tests there with their seeds. The
+``-Wno-fatal`` is needed for the testbench's own width warnings. With the default optimization the largest
+generated file did not finish compiling in 25 minutes. A planted-fault check on copies of the RTL
 (completion without waiting for done, a lost run offset, a doorbell without the backwards check, a stalled control
 beat) was caught by the testbench or the checker in each case.
 
