@@ -39,8 +39,11 @@ manager for all data.
 | Same job as eight 1-layer UEs | at most 220,000 cycles | 212,139 cycles | `make test T=top_full_slot_eight_ues` |
 | Array busy during the full-slot job | at least 65% | 95.9% (one UE), 91.1% (eight UEs) | the same tests, PERF_ARRAY / cycles |
 | Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0005 dB | `make test T='top_case_accuracy_*'` |
-| SRAM of the uplink build | at most 32 KiB | see `doc/known_issues.rst` | `make synth` |
-| Real multipliers in the array | exactly 256 | 256 (16x16) | `make synth UNIT=smo_cmac` |
+| Effective SINR of QPSK layers measured from the LLRs, 0 to 30 dB after equalization, both channel models | within 0.25 dB | within 0.082 dB | `make test T='top_case_effective_sinr_*'` |
+| SRAM of the uplink build | at most 32 KiB | 28.625 KiB (40 fakeregfile_64x64, 48 fakeregfile_32x46) | `make synth` |
+| Real 16x16 multipliers in the array | exactly 256 | 256 (the factorization unit adds 38 of 24x12) | `make synth` |
+| Line and branch coverage of `rtl/` | 90% each | 97.1% of lines, 94.5% of branches | `make coverage` |
+| Worst setup slack at 480 MHz, slow corner, before layout | no negative slack after layout | 0 ps by the synthesis layout estimate, -1,627 ps unbuffered under ideal clocks | `make synth` |
 
 The full-slot figures are against the test memory of `doc/interface.rst` (read and write-response latency uniform
 from 240 to 720 cycles).
@@ -57,7 +60,8 @@ The specification is `doc/interface.rst` with `doc/arithmetic.rst` and `doc/ldl.
 | `make elab` | design-rule check of both builds (latches, loops, undriven and multiply driven nets) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make synth` | synthesis at 480 MHz on ASAP7, slow corner; `UNIT=` selects a unit |
-| `make ci` | lint, test, elab and mutants: the test command of `.ci/run` |
+| `make coverage` | line and branch coverage of `rtl/` from top-level tests under Verilator |
+| `make ci` | lint, test, elab, mutants and coverage: the test command of `.ci/run` |
 
 `.ci/run` installs what the checks need and runs `make ci`. The tools that run each step, and their versions, are
 listed in `tools/README.rst`. Python packages (numpy, py3gpp) are installed into a venv under `build/`.
