@@ -31,6 +31,13 @@ Mode              Operation
                   with apply results.
 ================  ==========================================================================================
 
+Every operation carries ``first`` and ``last``. A pass that accumulates sets ``first`` on its first
+operation and ``last`` on its last one: a Gram pass runs over the 32 ports, a ``WSIZE`` or ``WLOAD`` pass over
+the L layers, and an ``APPLY`` pass over the four words of an RE. ``WHITEN`` and ``WSCALE`` accumulate nothing,
+so each of their operations is a pass of its own and sets both flags. The array reads ``first`` in the
+accumulating modes and ``last`` only in ``APPLY``, ``WSIZE`` and ``WLOAD``, so a wrong flag in the other modes
+changes no result. smo_seq keeps the rule in every mode all the same, and its testbench checks it.
+
 Conjugation is folded into the signs of the complex add, so a part of -32768 never needs negating. Every
 rounding uses ``rnd(v, s) = ((v >>> (s - 1)) + 1) >>> 1``, which equals the specification's
 ``(v + 2^(s-1)) >>> s``.

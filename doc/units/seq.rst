@@ -115,7 +115,14 @@ an end-of-job item is taken while a Gram of the item's slot is being sent or sti
 and counts the cycles such an item waits (the figure is printed at the end). In ``seq_errors_slow_ldl_willow``
 one end-of-job item waits 39 cycles under the simulator. With the wait taken out of the RTL in a scratch copy,
 that test fails on the stub's check and on ``a_eoj_after_last_row``. Every demap item is compared
-bit-exactly with the model's x, beta and tags for random channels and 1 to 8 layers. The testbench also
+bit-exactly with the model's x, beta and tags for random channels and 1 to 8 layers. A monitor on
+``seq_cmac_op`` checks the pass framing of ``doc/units/cmac.rst`` in every test: each Gram pass is 32
+operations with ``first`` on the first and ``last`` on the 32nd, each sizing and load pass is L operations
+(L of the PRB whose M came back last), each RE's apply is words 0 to 3 from registers 0 to 3, and every
+whitening and scaling operation has both flags set. The array ignores ``last`` on Gram and whitening
+operations, so a wrong flag there reaches no result and no other check sees it. With ``last`` cleared on
+whitening operations, or set at the end of every word block of a Gram pass, in a scratch copy of the RTL,
+all 62 top-level tests still pass. The testbench also
 builds and passes under Verilator with ``--binary --timing --assert``, for example
 ``verilator --binary --timing --assert --top-module tb_smo_seq -f dv/units/seq/seq.f -Mdir build/seq/vl``
 and then ``build/seq/vl/Vtb_smo_seq +seed=17 +mode=random`` with the plusargs of ``tests.list``.

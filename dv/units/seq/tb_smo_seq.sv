@@ -113,6 +113,10 @@ module tb_smo_seq;
   int eoj_wait_cycles;
   int run_cycles;
   int first_item_cycle[MAX_PRB];
+  int formed_layers;
+  smo_cmac_mode_e pass_mode;
+  int pass_ops;
+  int apply_words;
 
   initial begin
     clk = 1'b0;
@@ -576,6 +580,7 @@ module tb_smo_seq;
       if (ldl_seq_minv_valid && ldl_seq_minv_ready) begin
         if (ldl_seq_minv.last) begin
           ldl_seq_minv_valid <= 1'b0;
+          formed_layers <= prb_layers[minv_pending_prb[0]];
           void'(minv_pending_prb.pop_front());
           void'(minv_due.pop_front());
           minv_row = 0;
@@ -599,6 +604,59 @@ module tb_smo_seq;
           ldl_seq_minv.value[j].im <= 16'(m16[g][minv_row][j].im);
         end
       end
+    end
+  end
+
+  // Array operation framing. A pass that accumulates opens with first and
+  // closes with last: a Gram over the 32 ports, a sizing or load pass over
+  // the L layers of the PRB whose M came back last, an apply over the four
+  // words of an RE. Whitening and column scaling accumulate nothing, so each
+  // of their operations is a pass of its own with both flags set. The array
+  // ignores the flags in some modes, so a wrong flag there changes no result
+  // and only this check sees it.
+  function automatic int pass_length(input smo_cmac_mode_e mode);
+    return mode == SMO_CMAC_GRAM ? PORTS : formed_layers;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pass_ops = 0;
+      apply_words = 0;
+    end else if (seq_cmac_op.valid) begin
+      automatic smo_cmac_op_t op = seq_cmac_op;
+      automatic string mode = op.mode.name();
+      automatic string flags = $sformatf("first %0b last %0b", op.first, op.last);
+      case (op.mode)
+        SMO_CMAC_WHITEN, SMO_CMAC_WSCALE: begin
+          if (!op.first || !op.last) fail({mode, " operation with ", flags});
+        end
+        SMO_CMAC_GRAM, SMO_CMAC_WSIZE, SMO_CMAC_WLOAD: begin
+          automatic int length;
+          if (op.first) begin
+            if (pass_ops != 0) fail({mode, " pass opened inside a ", pass_mode.name(), " pass"});
+            pass_mode = op.mode;
+            pass_ops  = 0;
+          end else if (pass_ops == 0) begin
+            fail({mode, " operation outside a pass"});
+            pass_mode = op.mode;
+          end else if (op.mode != pass_mode) begin
+            fail({mode, " operation inside a ", pass_mode.name(), " pass"});
+          end
+          pass_ops++;
+          length = pass_length(pass_mode);
+          if (op.last != (pass_ops == length))
+            fail($sformatf("%s operation %0d of %0d with %s", mode, pass_ops, length, flags));
+          if (op.last || pass_ops >= length) pass_ops = 0;
+        end
+        SMO_CMAC_APPLY: begin
+          if (op.first != (apply_words == 0) || op.last != (apply_words == 3) ||
+              int'(op.reg_sel) != apply_words)
+            fail($sformatf(
+                 "apply word %0d from register %0d with %s", apply_words, op.reg_sel, flags));
+          apply_words = (apply_words + 1) % 4;
+        end
+        default: ;
+      endcase
     end
   end
 
@@ -700,6 +758,8 @@ module tb_smo_seq;
         end
       end
     end
+    if (pass_ops != 0) fail($sformatf("%s pass left open", pass_mode.name()));
+    if (apply_words != 0) fail("apply of an RE left open");
     if (cmds_seen != segments_seen)
       fail($sformatf("%0d commands for %0d PRB segments", cmds_seen, segments_seen));
   endtask
