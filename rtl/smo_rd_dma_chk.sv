@@ -224,6 +224,286 @@ module smo_rd_dma_chk
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) u_rob.item_valid_s1 |-> u_rob.out_in_ready);
 
+  // Reorder buffer properties also proved formally (dv/formal/rd_dma). We keep
+  // our own owner per slot and check that each beat lands in a slot of its
+  // own burst, once, and that slots are released in order, each once.
+  localparam int unsigned ROB_ITEM_W = 16;
+  localparam int unsigned ROB_PROGRESS_LATENCY = 3;
+
+  logic [SMO_ROB_BEATS-1:0] rob_owned_q;
+  logic [SMO_ROB_BEATS-1:0] rob_filled_q;
+  logic [ SMO_AXI_ID_W-1:0] rob_owner_q         [   SMO_ROB_BEATS];
+  logic [ RD_ROB_IDX_W-1:0] rob_next_slot_q     [SMO_AXI_READ_IDS];
+  logic [   RD_BEATS_W-1:0] rob_remain_q        [SMO_AXI_READ_IDS];
+  logic [ RD_ROB_IDX_W-1:0] rob_head_q;
+  logic                     rob_beat_s0_q;
+  logic [ RD_ROB_IDX_W-1:0] rob_beat_slot_s0_q;
+  logic                     rob_alloc_free;
+  logic                     rob_beat;
+  logic                     rob_pop;
+  logic [   ROB_ITEM_W-1:0] rob_unreserved_q;
+  logic [   ROB_ITEM_W-1:0] rob_items_q;
+  logic [   ROB_ITEM_W-1:0] rob_unreserved_left;
+  logic [   ROB_ITEM_W-1:0] rob_items_left;
+  logic [   ROB_ITEM_W-1:0] rob_meta_items;
+  logic [   ROB_ITEM_W-1:0] rob_alloc_len;
+
+  function automatic logic [RD_ROB_IDX_W-1:0] rob_step(logic [RD_ROB_IDX_W-1:0] slot,
+                                                       int unsigned k);
+    int unsigned sum = int'(slot) + k;
+    return RD_ROB_IDX_W'(sum >= SMO_ROB_BEATS ? sum - SMO_ROB_BEATS : sum);
+  endfunction
+
+  assign rob_beat = m_axi_rvalid && m_axi_rready;
+  assign rob_pop = u_rob.rob_top_out_valid && u_rob.top_rob_out_ready;
+  assign rob_alloc_len = ROB_ITEM_W'(u_issue.burst_len);
+  assign rob_unreserved_left = rob_unreserved_q - (issue_rob_alloc_valid ? rob_alloc_len : '0);
+  assign rob_items_left = rob_items_q - ROB_ITEM_W'(rob_pop);
+
+  // A request of n beats leaves as n items, a marker as one
+  always_comb begin
+    rob_meta_items = '0;
+    if (issue_rob_meta_valid) begin
+      rob_meta_items = u_rob.issue_rob_meta.beats == '0 ? ROB_ITEM_W'(1)
+          : ROB_ITEM_W'(u_rob.issue_rob_meta.beats);
+    end
+  end
+
+  always_comb begin
+    rob_alloc_free = 1'b1;
+    for (int k = 0; k < int'(RD_MAX_BURST); k++) begin
+      if (k < int'(rob_alloc_len) && rob_owned_q[rob_step(issue_rob_alloc.rob_ptr, k)]) begin
+        rob_alloc_free = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_owned_q <= '0;
+      rob_filled_q <= '0;
+      rob_head_q <= '0;
+      rob_beat_s0_q <= 1'b0;
+      rob_unreserved_q <= '0;
+      rob_items_q <= '0;
+      for (int id = 0; id < SMO_AXI_READ_IDS; id++) begin
+        rob_next_slot_q[id] <= '0;
+        rob_remain_q[id] <= '0;
+      end
+    end else begin
+      rob_beat_s0_q <= rob_beat;
+      rob_unreserved_q <= rob_unreserved_left
+          + (issue_rob_meta_valid ? ROB_ITEM_W'(u_rob.issue_rob_meta.beats) : '0);
+      rob_items_q <= rob_items_left + rob_meta_items;
+      if (issue_rob_alloc_valid) begin
+        rob_next_slot_q[issue_rob_alloc.id] <= issue_rob_alloc.rob_ptr;
+        rob_remain_q[issue_rob_alloc.id] <= RD_BEATS_W'(rob_alloc_len);
+        for (int k = 0; k < int'(RD_MAX_BURST); k++) begin
+          if (k < int'(rob_alloc_len)) begin
+            rob_owned_q[rob_step(issue_rob_alloc.rob_ptr, k)] <= 1'b1;
+            rob_owner_q[rob_step(issue_rob_alloc.rob_ptr, k)] <= issue_rob_alloc.id;
+          end
+        end
+      end
+      if (rob_beat) begin
+        rob_next_slot_q[m_axi_rid] <= rob_step(rob_next_slot_q[m_axi_rid], 1);
+        rob_remain_q[m_axi_rid] <= rob_remain_q[m_axi_rid] - 1'b1;
+      end
+      if (rob_beat_s0_q) begin
+        rob_filled_q[rob_beat_slot_s0_q] <= 1'b1;
+      end
+      if (u_rob.rob_issue_release) begin
+        rob_head_q <= rob_step(rob_head_q, 1);
+        rob_owned_q[rob_head_q] <= 1'b0;
+        rob_filled_q[rob_head_q] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rob_beat) begin
+      rob_beat_slot_s0_q <= rob_next_slot_q[m_axi_rid];
+    end
+  end
+
+  a_rob_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_rob_alloc_valid |-> rob_alloc_free);
+  a_rob_beat_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob.r_valid_s0 |-> rob_beat_s0_q && u_rob.r_ptr_s0 == rob_beat_slot_s0_q);
+  a_rob_slot_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob.r_valid_s0 |-> rob_owned_q[u_rob.r_ptr_s0]
+      && rob_owner_q[u_rob.r_ptr_s0] == u_rob.r_id_s0 && !rob_filled_q[u_rob.r_ptr_s0]);
+  a_rob_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob.rob_issue_release |-> u_rob.rob_head_q == rob_head_q && rob_filled_q[rob_head_q]);
+  a_rob_no_extra_item :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_pop |-> rob_items_q != '0);
+
+  // Tracked beat: one beat of the next request taken while none is tracked,
+  // at an offset that moves on with each request. It must leave as the item
+  // its request position says, with its own data, error and tags.
+  logic                            rob_track_busy_q;
+  logic                            rob_track_reserved_q;
+  logic                            rob_track_arrived_q;
+  logic         [  ROB_ITEM_W-1:0] rob_track_reserve_ahead_q;
+  logic         [  ROB_ITEM_W-1:0] rob_track_out_ahead_q;
+  logic         [SMO_AXI_ID_W-1:0] rob_track_id_q;
+  logic         [  RD_BEATS_W-1:0] rob_track_index_q;
+  smo_rd_meta_t                    rob_track_meta_q;
+  logic                            rob_track_first_q;
+  logic                            rob_track_last_q;
+  smo_beat_t                       rob_track_data_q;
+  logic                            rob_track_err_q;
+  logic         [  RD_BEATS_W-1:0] rob_track_turn_q;
+  logic         [  RD_BEATS_W-1:0] rob_id_ahead_q            [SMO_AXI_READ_IDS];
+  logic         [  RD_BEATS_W-1:0] rob_track_offset;
+  logic                            rob_track_start;
+  logic                            rob_track_in_burst;
+  logic                            rob_track_beat;
+  logic                            rob_track_leaves;
+  logic         [  ROB_ITEM_W-1:0] rob_missing;
+  logic                            rob_all_there;
+  logic         [             1:0] rob_there_age_q;
+
+  assign rob_track_offset = rob_track_turn_q < u_rob.issue_rob_meta.beats
+      ? rob_track_turn_q : u_rob.issue_rob_meta.beats - 1'b1;
+  assign rob_track_start = !rob_track_busy_q && issue_rob_meta_valid
+      && u_rob.issue_rob_meta.beats != '0;
+  assign rob_track_in_burst = rob_track_busy_q && !rob_track_reserved_q && issue_rob_alloc_valid
+      && rob_track_reserve_ahead_q < rob_alloc_len;
+  assign rob_track_beat = rob_track_busy_q && rob_track_reserved_q && !rob_track_arrived_q
+      && rob_beat && m_axi_rid == rob_track_id_q && rob_track_index_q == '0;
+  assign rob_track_leaves = rob_track_busy_q && rob_pop && rob_track_out_ahead_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_track_busy_q <= 1'b0;
+      rob_track_reserved_q <= 1'b0;
+      rob_track_arrived_q <= 1'b0;
+      rob_track_reserve_ahead_q <= '0;
+      rob_track_out_ahead_q <= '0;
+      rob_track_id_q <= '0;
+      rob_track_index_q <= '0;
+      rob_track_turn_q <= '0;
+      for (int id = 0; id < SMO_AXI_READ_IDS; id++) begin
+        rob_id_ahead_q[id] <= '0;
+      end
+    end else if (rob_track_start) begin
+      rob_track_busy_q <= 1'b1;
+      rob_track_reserved_q <= 1'b0;
+      rob_track_arrived_q <= 1'b0;
+      rob_track_reserve_ahead_q <= rob_unreserved_left + ROB_ITEM_W'(rob_track_offset);
+      rob_track_out_ahead_q <= rob_items_left + ROB_ITEM_W'(rob_track_offset);
+      rob_track_turn_q <= rob_track_turn_q + 1'b1;
+      for (int id = 0; id < SMO_AXI_READ_IDS; id++) begin
+        if (issue_rob_alloc_valid && issue_rob_alloc.id == SMO_AXI_ID_W'(id)) begin
+          rob_id_ahead_q[id] <= RD_BEATS_W'(rob_alloc_len);
+        end else begin
+          rob_id_ahead_q[id] <= rob_remain_q[id]
+              - RD_BEATS_W'(rob_beat && m_axi_rid == SMO_AXI_ID_W'(id));
+        end
+      end
+    end else if (rob_track_busy_q) begin
+      if (!rob_track_reserved_q && issue_rob_alloc_valid) begin
+        if (rob_track_in_burst) begin
+          rob_track_reserved_q <= 1'b1;
+          rob_track_id_q <= issue_rob_alloc.id;
+          rob_track_index_q <= RD_BEATS_W'(rob_track_reserve_ahead_q);
+        end else begin
+          rob_track_reserve_ahead_q <= rob_track_reserve_ahead_q - rob_alloc_len;
+        end
+      end
+      for (int id = 0; id < SMO_AXI_READ_IDS; id++) begin
+        if (issue_rob_alloc_valid && issue_rob_alloc.id == SMO_AXI_ID_W'(id)) begin
+          if (rob_track_reserved_q) begin
+            rob_id_ahead_q[id] <= '0;
+          end else if (rob_track_in_burst) begin
+            rob_id_ahead_q[id] <= RD_BEATS_W'(rob_track_reserve_ahead_q);
+          end else begin
+            rob_id_ahead_q[id] <= RD_BEATS_W'(rob_alloc_len);
+          end
+        end else if (rob_beat && m_axi_rid == SMO_AXI_ID_W'(id) && rob_id_ahead_q[id] != '0) begin
+          rob_id_ahead_q[id] <= rob_id_ahead_q[id] - 1'b1;
+        end
+      end
+      if (rob_track_reserved_q && !rob_track_arrived_q && rob_beat
+          && m_axi_rid == rob_track_id_q) begin
+        if (rob_track_index_q == '0) begin
+          rob_track_arrived_q <= 1'b1;
+        end else begin
+          rob_track_index_q <= rob_track_index_q - 1'b1;
+        end
+      end
+      if (rob_pop) begin
+        if (rob_track_out_ahead_q == '0) begin
+          rob_track_busy_q <= 1'b0;
+        end else begin
+          rob_track_out_ahead_q <= rob_track_out_ahead_q - 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rob_track_start) begin
+      rob_track_meta_q  <= u_rob.issue_rob_meta;
+      rob_track_first_q <= rob_track_offset == '0;
+      rob_track_last_q  <= rob_track_offset == u_rob.issue_rob_meta.beats - 1'b1;
+    end
+    if (rob_track_beat) begin
+      rob_track_data_q <= u_rob.m_axi_rdata;
+      rob_track_err_q  <= u_rob.m_axi_rresp[1];
+    end
+  end
+
+  always_comb begin
+    rob_missing = '0;
+    if (!rob_track_reserved_q) begin
+      rob_missing = rob_track_reserve_ahead_q + 1'b1;
+    end else if (!rob_track_arrived_q) begin
+      rob_missing = ROB_ITEM_W'(1);
+    end
+    for (int id = 0; id < SMO_AXI_READ_IDS; id++) begin
+      rob_missing = rob_missing + ROB_ITEM_W'(rob_id_ahead_q[id]);
+    end
+  end
+
+  assign rob_all_there = rob_track_busy_q && rob_missing == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_there_age_q <= '0;
+    end else if (!rob_all_there) begin
+      rob_there_age_q <= '0;
+    end else if (int'(rob_there_age_q) < ROB_PROGRESS_LATENCY) begin
+      rob_there_age_q <= rob_there_age_q + 1'b1;
+    end
+  end
+
+  a_rob_track_arrived :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_track_leaves |-> rob_track_arrived_q);
+  a_rob_track_item :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_track_leaves |-> u_rob.rob_top_out.data == rob_track_data_q
+      && u_rob.rob_top_out.err == rob_track_err_q
+      && u_rob.rob_top_out.kind == rob_track_meta_q.kind
+      && u_rob.rob_top_out.slot == rob_track_meta_q.slot
+      && u_rob.rob_top_out.cmd_idx == rob_track_meta_q.cmd_idx
+      && u_rob.rob_top_out.symbol == rob_track_meta_q.symbol
+      && u_rob.rob_top_out.data_symbol == rob_track_meta_q.data_symbol
+      && u_rob.rob_top_out.silent == rob_track_meta_q.silent
+      && u_rob.rob_top_out.first == rob_track_first_q
+      && u_rob.rob_top_out.last == rob_track_last_q
+      && u_rob.rob_top_out.retire == (rob_track_meta_q.retire && rob_track_last_q));
+
+  // From three cycles after the last beat up to the tracked one has arrived,
+  // an item is offered every cycle until the tracked one has left
+  a_rob_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_all_there && int'(rob_there_age_q) == ROB_PROGRESS_LATENCY |-> u_rob.rob_top_out_valid);
+
 endmodule
 
 bind smo_rd_dma smo_rd_dma_chk u_chk (.*);
