@@ -142,6 +142,14 @@ Test                              What it checks
                                   that an end-of-job item arrives while a Gram of its slot waits for M
 ================================  =======================================================================
 
+A drawn mutant of smo_seq that no test can catch is checked for equivalence with
+``python3 dv/units/seq/formal/prove_equivalent.py ID --control OTHER``. The script applies the row to a copy
+of the RTL and runs eqy on smo_seq against it, with one partition per signal so that every register is a cut
+point. It passes only when the row is proved equivalent and each control row, a change known to matter, is
+not. Mutant m20 runs the loop that forms ``shift_base`` one entry past the last layer, and that write lands on
+an entry that does not exist. It was proved equivalent this way in about three minutes with eight jobs, with
+m21 as the control, and is waived in ``dv/mutants/waivers.tsv``.
+
 Measured
 --------
 
