@@ -4,6 +4,7 @@ set -euo pipefail
 
 build=build/ldl/verilator
 rm -rf "$build"
+mkdir -p "$build"
 verilator --binary --timing --assert --top-module tb_ldl -Mdir "$build" -f dv/units/ldl/ldl.f -j 4
 
 for seed in "$@"; do
