@@ -123,7 +123,11 @@ Testbench
 ready on every output. Scalar requests use all sixteen tags, so responses come back out of order. The expected values come from ``ldl_model.c``, which follows doc/ldl.rst with C ``float``
 arithmetic and builds its seed tables from the formulas by integer arithmetic (independently of the table
 generator). The channels are i.i.d. Rayleigh and exponentially correlated (rho 0.7 across layers) at 0 to 30 dB
-with 1 to 8 layers, plus the identical-column cases. A reset is applied in the middle of a PRB, and the first
+with 1 to 8 layers, plus the identical-column cases. Every run starts with a directed case of the scalar
+service, which asks for the reciprocal of +0, -0, subnormal and negative operands (result +0) alternating with
+valid ones, including operands whose reciprocal is flushed to +0. It runs once on an idle unit, once beside the
+whitening and twice beside a PRB, so the reciprocal unit also sees these operands next to the program's own.
+``ldl_service_recip`` runs this case alone. A reset is applied in the middle of a PRB, and the first
 transfer after it is a configuration in the first cycle. The tests (``make test T='ldl_*'``) pass under the
 simulator on seeds 1 to 3, and ``ldl_verilator`` builds the same testbench in Verilator (``--binary --timing
 --assert``) and passes on seeds 1 to 3.

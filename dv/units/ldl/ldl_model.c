@@ -1,4 +1,5 @@
 // Reference model of smo_ldl written from doc/ldl.rst, with the channel generator of the unit testbench
+#include <float.h>
 #include <math.h>
 #include <stdint.h>
 #include <string.h>
@@ -53,7 +54,8 @@ static float model_recip(float x) {
   float t = m * y0;
   float u = 2.0f - t;
   float y1 = y0 * u;
-  return ldexpf(y1, -e);
+  float r = ldexpf(y1, -e);
+  return r < FLT_MIN ? 0.0f : r;
 }
 
 static float model_rsqrt(float f) {

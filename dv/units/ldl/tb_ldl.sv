@@ -48,6 +48,7 @@ module tb_ldl;
   localparam real RESIDUAL_BOUND = 0.03125;
   localparam real SINR_ERROR_DB = 0.05;
   localparam int PRB_BUDGET_CYCLES = 576;
+  localparam int RECIP_PAIRS = 12;
 
   logic clk = 1'b0;
   // rst_n starts high and falls at time 0, so that asynchronous resets see an edge in a two-state simulator
@@ -85,6 +86,7 @@ module tb_ldl;
   int gap_percent = 30;
   int stall_percent = 30;
   bit service_on = 1'b0;
+  bit directed_only = 1'b0;
   smo_minv_row_t exp_rows[$];
   smo_layer_stat_t exp_stats[$];
   smo_whiten_t exp_whiten[$];
@@ -188,8 +190,15 @@ module tb_ldl;
   // Scalar service traffic with its own expected results by tag
   int srv_expected[16];
   bit srv_pending[16];
+  bit srv_directed_tag[16];
   int srv_sent = 0;
   int srv_checked = 0;
+  int srv_directed_checked = 0;
+  smo_scalar_req_t srv_directed[$];
+
+  function automatic bit random_req();
+    return $urandom_range(0, 3) == 0;
+  endfunction
 
   function automatic int random_float(input int low_exp, input int high_exp, input bit positive);
     int unsigned value = $urandom();
@@ -214,19 +223,25 @@ module tb_ldl;
                srv_expected[ldl_sinr_rsp.tag]
                ));
         end
+        if (srv_directed_tag[ldl_sinr_rsp.tag]) srv_directed_checked++;
         srv_pending[ldl_sinr_rsp.tag] = 1'b0;
         srv_checked++;
       end
       if (sinr_ldl_req_valid && sinr_ldl_req_ready) begin
         sinr_ldl_req_valid <= 1'b0;
-      end else if (!sinr_ldl_req_valid && service_on && $urandom_range(0, 3) == 0) begin
+      end else if (!sinr_ldl_req_valid && (srv_directed.size() != 0 || (service_on && random_req()))) begin
         automatic int tag = srv_sent % 16;
         if (!srv_pending[tag]) begin
           smo_scalar_req_t req;
-          req.op = 3'($urandom_range(0, 2));
+          srv_directed_tag[tag] = (srv_directed.size() != 0);
+          if (srv_directed.size() != 0) begin
+            req = srv_directed.pop_front();
+          end else begin
+            req.op = 3'($urandom_range(0, 2));
+            req.a  = random_float(100, 150, req.op == SMO_SCALAR_RECIP);
+            req.b  = random_float(100, 150, 1'b0);
+          end
           req.tag = 4'(tag);
-          req.a = random_float(100, 150, req.op == SMO_SCALAR_RECIP);
-          req.b = random_float(100, 150, 1'b0);
           srv_expected[tag] = ldl_model_scalar(int'(req.op), int'(req.a), int'(req.b));
           srv_pending[tag] = 1'b1;
           srv_sent++;
@@ -407,6 +422,74 @@ module tb_ldl;
     prb_count++;
   endtask
 
+  // Reciprocals of zero, negative and subnormal operands (result +0), each followed by a valid one so that
+  // a flag that lands on the wrong operation shows on either side
+  task automatic service_recip_directed();
+    localparam logic [31:0] INVALID[RECIP_PAIRS] = '{
+        32'h0000_0000,
+        32'h8000_0000,
+        32'h0000_0001,
+        32'h007F_FFFF,
+        32'h8000_0001,
+        32'h807F_FFFF,
+        32'hBF80_0000,
+        32'hC020_0000,
+        32'h8080_0000,
+        32'hFF7F_FFFF,
+        32'hFF80_0000,
+        32'h0040_0000
+    };
+    localparam logic [31:0] VALID[RECIP_PAIRS] = '{
+        32'h3F80_0000,
+        32'h0080_0000,
+        32'h4040_0000,
+        32'h3F7F_FFFF,
+        32'h7E00_0000,
+        32'h7E80_0000,
+        32'h7F7F_FFFF,
+        32'h0080_0001,
+        32'h3FFF_FFFF,
+        32'h4B80_0000,
+        32'h3400_0000,
+        32'h3F80_0001
+    };
+    int first_count = srv_directed_checked;
+    int guard = 0;
+    for (int pair = 0; pair < RECIP_PAIRS; pair++) begin
+      smo_scalar_req_t req;
+      req = '0;
+      req.op = SMO_SCALAR_RECIP;
+      req.b = random_float(100, 150, 1'b0);
+      req.a = INVALID[pair];
+      srv_directed.push_back(req);
+      req.a = VALID[pair];
+      srv_directed.push_back(req);
+    end
+    while (srv_directed_checked - first_count < 2 * RECIP_PAIRS && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 20000) fail("directed reciprocals not answered");
+  endtask
+
+  task automatic finish_test();
+    repeat (100) @(posedge clk);
+    $display(
+        "PRBs %0d, erased layers %0d, worst residual %g (bound %g), service %0d of %0d checked",
+        prb_count, erased_layers, worst_residual, RESIDUAL_BOUND, srv_checked, srv_sent);
+    $display(
+        "worst SINR difference of kept layers from a double-precision inverse: %g dB (bound %g)",
+        worst_sinr_db, SINR_ERROR_DB);
+    $display("directed reciprocals checked: %0d", srv_directed_checked);
+    $display("cycles from first Gram entry to last M row, 8 layers, no stalls: %0d", worst_cycles);
+    if (srv_checked == 0) fail("no service response checked");
+    if (!directed_only && (worst_cycles == 0 || worst_cycles > PRB_BUDGET_CYCLES))
+      fail($sformatf("PRB took %0d cycles, budget %0d", worst_cycles, PRB_BUDGET_CYCLES));
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  endtask
+
   task automatic wait_idle();
     int guard = 0;
     while ((exp_rows.size() != 0 || exp_stats.size() != 0 || exp_whiten.size() != 0) && guard < 20000) begin
@@ -421,9 +504,32 @@ module tb_ldl;
     jobq_ldl_cfg_valid = 1'b0;
     jobq_ldl_cfg = '0;
     if (!$value$plusargs("seed=%d", seed_base)) seed_base = 1;
+    if ($test$plusargs("service_recip")) directed_only = 1'b1;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    // Directed: invalid reciprocals alone, then beside the whitening and the program's reciprocals
+    service_recip_directed();
+    fork
+      send_cfg(1'b0, 32'hFFFF_FFFF, 256, 1);
+      service_recip_directed();
+    join
+    fork
+      begin
+        send_prb(1'b0, 300, 8, 0, 20, seed_base + 300, 256);
+        send_prb(1'b0, 301, 3, 1, 10, seed_base + 301, 256);
+      end
+      begin
+        service_recip_directed();
+        service_recip_directed();
+      end
+    join
+    wait_idle();
+    if (srv_directed_checked != 4 * RECIP_PAIRS * 2)
+      fail($sformatf("directed reciprocals: %0d answered", srv_directed_checked));
+
+    if (directed_only) finish_test();
 
     // Directed: review case of identical columns at 2^30, and identical columns with tiny noise
     send_cfg(1'b0, 32'hFFFF_FFFF, 256, 0);
@@ -484,21 +590,7 @@ module tb_ldl;
     send_prb(1'b1, 203, 3, 0, 15, seed_base + 203, 300);
     wait_idle();
     service_on = 1'b0;
-    repeat (100) @(posedge clk);
-
-    $display(
-        "PRBs %0d, erased layers %0d, worst residual %g (bound %g), service %0d of %0d checked",
-        prb_count, erased_layers, worst_residual, RESIDUAL_BOUND, srv_checked, srv_sent);
-    $display(
-        "worst SINR difference of kept layers from a double-precision inverse: %g dB (bound %g)",
-        worst_sinr_db, SINR_ERROR_DB);
-    $display("cycles from first Gram entry to last M row, 8 layers, no stalls: %0d", worst_cycles);
-    if (srv_checked == 0) fail("no service response checked");
-    if (worst_cycles == 0 || worst_cycles > PRB_BUDGET_CYCLES)
-      fail($sformatf("PRB took %0d cycles, budget %0d", worst_cycles, PRB_BUDGET_CYCLES));
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule
