@@ -133,6 +133,141 @@ module smo_wr_dma_chk
   assert property (done_go |-> llr_eoj_q[done_slot] && rpt_done_q[done_slot]
                    && outstanding_q[done_slot] == '0);
 
+  // Job accounting, also proved formally (dv/formal/wr_dma). We keep our own
+  // queue of the bursts in flight in AW order and our own job state per slot,
+  // and compare the unit's counts, responses and done pulses with them. The
+  // slot of a completion entry's burst is not used and may be unknown.
+  localparam int unsigned ACC_DONE_LATENCY = 2;
+
+  typedef struct packed {
+    logic      cpl;
+    smo_slot_t slot;
+  } acc_burst_t;
+
+  acc_burst_t                        acc_queue          [        $];
+  logic        [SMO_SLOTS-1:0][ 7:0] acc_expected_q;
+  logic        [SMO_SLOTS-1:0]       acc_eoj_q;
+  logic        [SMO_SLOTS-1:0]       acc_rpt_q;
+  logic        [SMO_SLOTS-1:0]       acc_err_q;
+  smo_status_e                       acc_status_q       [SMO_SLOTS];
+  logic        [SMO_SLOTS-1:0][31:0] acc_bytes_q;
+  logic        [SMO_SLOTS-1:0]       acc_drained_q;
+  logic        [SMO_SLOTS-1:0][ 1:0] acc_wait_q;
+  logic                              acc_cpl_due_q;
+  logic                              acc_cpl_err_q;
+  logic                              acc_b_fire;
+  acc_burst_t                        acc_head;
+  acc_burst_t                        acc_tag_out;
+  logic                              acc_b_error;
+  logic                              acc_cpl_resp_valid;
+  logic                              acc_cpl_resp;
+  smo_slot_t                         acc_done_slot;
+  smo_status_e                       acc_done_status;
+
+  assign acc_b_fire = m_axi_bvalid && m_axi_bready;
+  assign acc_tag_out = acc_burst_t'(u_tag_fifo.out_data);
+  // BRESP and the completion response are not ports of this checker, so we
+  // reach them through the unit's module name
+  assign acc_b_error = smo_wr_dma.m_axi_bresp[1];
+  assign acc_cpl_resp_valid = smo_wr_dma.wr_jobq_cpl_resp_valid;
+  assign acc_cpl_resp = smo_wr_dma.wr_jobq_cpl_resp;
+  assign acc_done_slot = wr_jobq_done.slot;
+  assign acc_done_status = (acc_status_q[acc_done_slot] == SMO_ST_OK && acc_err_q[acc_done_slot])
+      ? SMO_ST_WRITE_ERROR : acc_status_q[acc_done_slot];
+
+  always_comb begin
+    acc_head = '0;
+    if (acc_queue.size() != 0) begin
+      acc_head = acc_queue[0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_queue.delete();
+      acc_expected_q <= '0;
+      acc_eoj_q <= '0;
+      acc_rpt_q <= '0;
+      acc_err_q <= '0;
+      acc_bytes_q <= '0;
+      acc_drained_q <= '0;
+      acc_wait_q <= '0;
+      acc_cpl_due_q <= 1'b0;
+      acc_cpl_err_q <= 1'b0;
+      for (int s = 0; s < SMO_SLOTS; s++) begin
+        acc_status_q[s] <= SMO_ST_OK;
+      end
+    end else begin
+      if (acc_b_fire && acc_queue.size() != 0) begin
+        void'(acc_queue.pop_front());
+      end
+      if (u_out.tag_push) begin
+        acc_queue.push_back('{cpl: u_out.tag_cpl, slot: u_out.tag_slot});
+      end
+      acc_cpl_due_q <= acc_b_fire && acc_head.cpl;
+      acc_cpl_err_q <= acc_b_error;
+      for (int s = 0; s < SMO_SLOTS; s++) begin
+        logic issue;
+        logic retire;
+        logic ready;
+        logic done;
+        issue  = u_out.tag_push && !u_out.tag_cpl && u_out.tag_slot == smo_slot_t'(s);
+        retire = acc_b_fire && !acc_head.cpl && acc_head.slot == smo_slot_t'(s);
+        ready  = acc_eoj_q[s] && acc_rpt_q[s] && acc_expected_q[s] == '0;
+        done   = wr_jobq_done_valid && wr_jobq_done.slot == smo_slot_t'(s);
+        acc_expected_q[s] <= acc_expected_q[s] + 8'(issue) - 8'(retire);
+        acc_drained_q[s] <= acc_expected_q[s] == '0;
+        acc_wait_q[s] <= (ready && !done && acc_wait_q[s] != '1) ? acc_wait_q[s] + 1'b1 : '0;
+        if (done) begin
+          acc_eoj_q[s]   <= 1'b0;
+          acc_rpt_q[s]   <= 1'b0;
+          acc_err_q[s]   <= 1'b0;
+          acc_bytes_q[s] <= '0;
+        end else begin
+          if (u_out.llr_eoj_valid && u_out.llr_eoj_slot == smo_slot_t'(s)) begin
+            acc_eoj_q[s] <= 1'b1;
+            acc_status_q[s] <= u_out.llr_eoj_status;
+          end
+          if (u_out.rpt_done_valid && u_out.rpt_done_slot == smo_slot_t'(s)) begin
+            acc_rpt_q[s] <= 1'b1;
+          end
+          if (retire && acc_b_error) begin
+            acc_err_q[s] <= 1'b1;
+          end
+          if (u_out.llr_bytes_valid && u_out.llr_bytes_slot == smo_slot_t'(s)) begin
+            acc_bytes_q[s] <= acc_bytes_q[s] + 32'(u_out.llr_bytes);
+          end
+        end
+      end
+    end
+  end
+
+  a_acc_burst_tagged :
+  assert property (u_out.aw_push == u_out.tag_push);
+  a_acc_response_own :
+  assert property (acc_b_fire |-> acc_queue.size() != 0 && acc_tag_out.cpl == acc_head.cpl
+                   && (acc_head.cpl || acc_tag_out.slot == acc_head.slot));
+  a_acc_count_0 :
+  assert property (outstanding_q[0] == acc_expected_q[0]);
+  a_acc_count_1 :
+  assert property (outstanding_q[1] == acc_expected_q[1]);
+  a_acc_cpl_resp :
+  assert property (acc_cpl_resp_valid == acc_cpl_due_q);
+  a_acc_cpl_error :
+  assert property (acc_cpl_resp_valid |-> acc_cpl_resp == acc_cpl_err_q);
+  a_acc_done_items :
+  assert property (wr_jobq_done_valid |-> acc_eoj_q[acc_done_slot] && acc_rpt_q[acc_done_slot]);
+  a_acc_done_drained :
+  assert property (wr_jobq_done_valid |-> acc_drained_q[acc_done_slot]);
+  a_acc_done_status :
+  assert property (wr_jobq_done_valid |-> wr_jobq_done.status == acc_done_status);
+  a_acc_done_bytes :
+  assert property (wr_jobq_done_valid |-> wr_jobq_done.llr_bytes == acc_bytes_q[acc_done_slot]);
+  a_acc_done_soon_0 :
+  assert property (int'(acc_wait_q[0]) <= ACC_DONE_LATENCY);
+  a_acc_done_soon_1 :
+  assert property (int'(acc_wait_q[1]) <= ACC_DONE_LATENCY);
+
 endmodule
 
 bind smo_wr_dma smo_wr_dma_chk u_chk (.*);
