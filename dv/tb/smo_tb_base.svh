@@ -125,7 +125,7 @@ class smo_tb_cfg;
   int unsigned axil_delay_max = 0;
   int unsigned axil_ready_delay_max = 0;
 
-  string sinr_dump_path = "sinr_stat.txt";
+  string sinr_dump_path = "build/sinr_stat.txt";
 
   function void backpressure(int unsigned percent);
     arready_pct = percent;
