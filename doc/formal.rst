@@ -1,0 +1,201 @@
+Formal proofs
+=============
+
+``make formal`` proves, with SymbiYosys, the properties that random simulation is most likely to miss: that data
+leaves in order with nothing lost or duplicated, that a buffer slot belongs to one owner at a time, and that
+progress comes within a stated bound. It covers the shared FIFO and register slice, the read reorder buffer and
+the write DMA's job accounting, each at a small size. Every job lives in ``dv/formal/<unit>/`` as one ``.sby``
+file and one harness module, and the target fails unless every task of every job ends in PASS. A failed
+property, an induction step that does not close, a time-out (set in each job, at most 30 minutes a task) or a
+tool error all fail it. A single job runs from the repository root as, for example,
+``sby -f --prefix build/formal/rd_dma dv/formal/rd_dma/rd_dma.sby``, with a task name at the end to run one task.
+
+How the proofs are built
+------------------------
+
+Each harness instantiates the unit, drives its inputs freely within the assumptions listed below and checks its
+properties as immediate assertions, which is the form the proof tool reads. Ordering and loss are checked with
+a tracked item: the solver picks one word, beat or burst of its choice, and the harness counts how many items
+are ahead of it. The item must come out exactly when that count runs out, with its own data. Because the solver
+may pick any item and any data, this rules out reordering, loss and duplication for all of them.
+
+Every proof task is a full proof by k-induction. For that the harness also asserts invariants that tie the unit's
+internal state to its own bookkeeping (pointers against counts, slot owners, where the tracked item sits). These
+invariants are proved together with the properties, never assumed. Every proof task has a cover task beside it
+that must reach the interesting cases (a full FIFO, a wrapped buffer, the tracked item leaving, the longest
+wait), so a proof cannot pass only because its assumptions rule everything out.
+
+The reorder buffer and the write DMA take their sizes from package constants, not from parameters. Their jobs
+therefore copy the packages (``smo_pkg``, and ``smo_rd_dma_pkg`` for the reorder buffer) into the proof's work
+folder with a few constants replaced (``dv/formal/resize_pkg.py``), and stop if a constant is not found exactly
+once. The RTL files are read as they are.
+
+Results
+-------
+
+==========================  =========================================  ==========================
+Job and task                Size                                       Kind
+==========================  =========================================  ==========================
+``fifo`` flops_depth1       smo_fifo, 8 bits, depth 1                  full proof, k-induction, 8
+``fifo`` flops_depth4       smo_fifo, 8 bits, depth 4                  full proof, k-induction, 8
+``fifo`` flops_depth5       smo_fifo, 8 bits, depth 5                  full proof, k-induction, 8
+``fifo`` ram_depth96        smo_fifo, 46 bits, depth 96 (RAM path,     full proof, k-induction, 8
+                            three fakeregfile_32x46 rows)
+``fifo`` skid               smo_skid, 8 bits                           full proof, k-induction, 8
+``rd_dma`` rob              smo_rd_dma_rob, 8 slots, 4 read IDs,       full proof, k-induction, 3
+                            8-bit beats, request list of 4
+``wr_dma`` accounting       smo_wr_dma, 4 writes outstanding,          full proof, k-induction, 6
+                            2 job slots, 8-bit beats
+==========================  =========================================  ==========================
+
+The number after k-induction is the induction length, which is also the depth of the base case checked from
+reset. One ``make formal`` took 124 seconds on the development machine, 117 of them in the reorder buffer's
+induction.
+
+The cover tasks run to depth 16 (FIFO and write DMA), 12 (RAM FIFO) and 20 (reorder buffer). The FIFO jobs use
+Yices, the other two Bitwuzla, which closed the reorder buffer's induction in two minutes where Yices had not
+finished after nine.
+
+FIFO and register slice
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Both sides are driven freely, and reset may come at any cycle. Proved for each size:
+
+* the tracked word leaves after exactly the words that were ahead of it, with its own data;
+* ``count`` equals the words held, which never exceed the depth;
+* no push is taken when full and no word is offered when empty;
+* ``in_ready`` is high exactly when the FIFO is not full, from the second cycle after reset;
+* an offered word stays valid and unchanged until taken;
+* a held word is offered at once by the flop FIFO and the register slice, and within one cycle by the RAM FIFO.
+
+The RAM FIFO proof reads the ``fakeregfile_32x46`` macro through a two-state model of its pins
+(``dv/formal/fifo/fakeregfile_32x46.sv``). The simulation model's handling of unknown enables is left out,
+because the prover has no X.
+
+The cover run showed that a full FIFO never takes a word, even in a cycle where it also hands one out, because
+``in_ready`` is registered from the count.
+
+Read reorder buffer
+~~~~~~~~~~~~~~~~~~~
+
+The harness plays the burst issue side and the AXI memory. Constants replaced: ``SMO_ROB_BEATS`` = 8,
+``SMO_AXI_DATA_W`` = 8, ``SMO_AXI_ID_W`` = 2, ``SMO_AXI_READ_IDS`` = 4 and ``RD_META_DEPTH`` = 4. The output
+queue keeps its four entries. The environment may:
+
+* push a request of 0 to 12 beats whenever the request list has room;
+* reserve a burst of 1 to 8 beats of requests already pushed, in order at the tail, on any ID that is not busy,
+  when that many slots are free (a released slot counts as free from the next cycle);
+* return the beats of open bursts in any interleaving across IDs, in order within an ID, from the cycle after
+  the reservation, with any response code;
+* take the output whenever it likes.
+
+Proved:
+
+* a beat is written only into an empty slot that its own burst reserved, at the position its beat count gives,
+  so no beat of one ID overwrites a slot of another, and each slot is filled once per reservation;
+* slots are released in reservation order, each once and only when filled;
+* the tracked beat leaves as the item its request position predicts, with its data and error flag and its
+  request's tags (kind, slot, symbols, command entry, silent, first, last, retire), and no item leaves that was
+  not requested;
+* the output queue is never pushed when full, and an ID stays busy while its burst has beats due;
+* from the fourth cycle after the last beat up to and including the tracked one is taken on the R channel, an
+  item is offered in every cycle until the tracked beat has left. With a ready consumer, a beat whose burst and
+  all earlier beats are in therefore leaves at most 4 + n cycles after the last of them was taken, where n is
+  the number of items ahead of it.
+
+Write DMA job accounting
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The packer and the writer are cut out of ``smo_wr_dma``, so the bursts they queue, their slots, the end-of-job
+and report-done items and the byte counts come from the solver. The accounting, the AW, W and tag queues and the
+AXI ports are the real RTL. Constants replaced: ``SMO_AXI_MAX_WRITES`` = 4 and ``SMO_AXI_DATA_W`` = 8. The
+environment follows the writer's contract:
+
+* every burst pushes its AW entry and its response tag in the same cycle, and only with room in both queues;
+  W beats are pushed only with room;
+* a job's byte counts come before its end-of-job item and its bursts before both end items, and nothing of a
+  slot's next job comes before the slot's done pulse;
+* the subordinate answers accepted bursts in order, with any response code. It is not held back until the last
+  W beat, which allows more than AXI does.
+
+Proved:
+
+* each slot's outstanding count equals the bursts of that slot queued and not yet answered, so every issue and
+  every response is counted once, in its own slot;
+* every response pops the tag of the burst it answers, and a completion entry's response gives one
+  ``wr_jobq_cpl_resp`` pulse with its error bit;
+* ``wr_jobq_done`` comes only after both end items of the slot and while no burst of the slot is outstanding,
+  with the end-of-job status (WRITE_ERROR if that is OK and a response of the slot failed) and the byte count of
+  the job;
+* a slot whose end items are in and whose responses have all returned is reported within two cycles. The cover
+  task reaches the two-cycle case, in which the other slot is reported first.
+
+Assertions in simulation
+------------------------
+
+Each proved property is also written as a concurrent assertion in the unit's bound checker, so it runs in every
+unit and top-level test. There the tracked item is not chosen by a solver: it is the next word or request taken
+while none is tracked, and the tracked beat of a request moves on by one with each request.
+
+=================  ================================================================================================
+Checker            Assertions
+=================  ================================================================================================
+smo_fifo_chk       ``a_held_max``, ``a_push_not_full``, ``a_valid_not_empty``, ``a_ready_when_room``,
+                   ``a_held_offered``, ``a_count_held``, ``a_track_inside``, ``a_track_order``, and the existing
+                   ``a_out_hold``
+smo_rd_dma_chk     ``a_rob_alloc_free``, ``a_rob_beat_slot``, ``a_rob_slot_owner``, ``a_rob_release_order``,
+                   ``a_rob_no_extra_item``, ``a_rob_track_arrived``, ``a_rob_track_item``, ``a_rob_progress``
+smo_wr_dma_chk     ``a_acc_burst_tagged``, ``a_acc_response_own``, ``a_acc_count_0`` and ``_1``,
+                   ``a_acc_cpl_resp``, ``a_acc_cpl_error``, ``a_acc_done_items``, ``a_acc_done_drained``,
+                   ``a_acc_done_status``, ``a_acc_done_bytes``, ``a_acc_done_soon_0`` and ``_1``
+=================  ================================================================================================
+
+In the full unit ``a_rob_alloc_free`` checks the real issue side's reservation, which the proof replaces, and
+``a_acc_burst_tagged`` checks the writer's contract that the proof assumes. These assertions pass in
+``make test T='common*'``, ``T='seq*'``, ``T='rd_dma*'``, ``T='wr_dma*'`` and ``T='top*'``.
+
+Checking the proofs
+-------------------
+
+Before the proofs were committed, each of the deliberate test bugs below was applied to a copy of the RTL under
+``build/`` and the proof was run against the copy. Each one failed the proof: FAIL means a counterexample from
+reset, UNKNOWN an induction step that did not close, and both fail ``make formal``.
+
+====  ==================  ===================================================================  ======================
+Bug   File                Change                                                               Proof result
+====  ==================  ===================================================================  ======================
+f1    smo_fifo.sv         flop read pointer wraps to 1 instead of 0                            UNKNOWN, pointers
+f2    smo_fifo.sv         ``in_ready`` from the current count instead of the next one          FAIL, ready when room
+f3    smo_fifo.sv         RAM bypass taken while a RAM read is in flight                       FAIL, word count split
+f4    smo_fifo.sv         RAM read started with two words already in the buffer                FAIL, buffer front
+f5    smo_fifo.sv         output buffer shifts on every pop                                    FAIL, buffer word
+f6    smo_skid.sv         ``in_ready`` ignores a full skid register                            FAIL, ready when room
+r1    smo_rd_dma_rob.sv   an ID's slot pointer wraps one slot early                            UNKNOWN, ID pointer
+r2    smo_rd_dma_rob.sv   the buffer RAM read at the next head instead of the head             UNKNOWN, tracked item
+w1    smo_wr_dma.sv       done without waiting for the slot's responses                        FAIL, done drained
+w2    smo_wr_dma.sv       a response retired in the slot of the burst being queued             FAIL, slot count
+w3    smo_wr_dma.sv       every response of a slot marked as a write error                     FAIL, slot flags
+====  ==================  ===================================================================  ======================
+
+A further change to smo_skid (loading the main register from the input whenever a word is pushed) passed the
+proof. It is equivalent, because the register slice takes a word only while its skid register is empty.
+f2, f4, r1, r2, w2 and w3 were also run in the unit testbenches, and the new checker assertions fired on each.
+
+What is not covered
+-------------------
+
+* Only the sizes in the table are proved. The full sizes (320 slots and 32 IDs, 128 writes outstanding,
+  512-bit beats) rest on the RTL being written in terms of the same constants, and on simulation.
+* The RAM FIFO is proved only with three rows of ``fakeregfile_32x46``. Other macro tilings are checked by the
+  RAM wrapper's unit tests.
+* Reorder buffer: each beat's error flag is proved to travel with it, but the rest of the read-error path
+  (``rob_top_err``, the sticky per-slot error and ``read_error`` on end-of-job markers, the job generation) is
+  not proved, nor are the planner and the burst issue. The issue side
+  in the harness may reserve a burst across two requests, which the real one never does.
+* Write DMA: the packer and the writer are not proved, so the rule that a job's end-of-job item follows its last
+  LLR burst rests on simulation, as do AW and W ordering and burst addresses. The accounting drops an end item or
+  byte count that reaches a slot in the cycle its previous job finishes; the proof assumes, as the job queue
+  guarantees, that a slot's next job starts only after its done pulse.
+* The proofs count time in clock cycles and see reset once a cycle, so a reset pulse that starts and ends
+  between two edges is not covered.
+* The other units (job queue, tile, array, sequencer, factorization, SINR, demapper) have no formal proofs.
