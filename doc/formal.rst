@@ -194,8 +194,8 @@ What is not covered
   in the harness may reserve a burst across two requests, which the real one never does.
 * Write DMA: the packer and the writer are not proved, so the rule that a job's end-of-job item follows its last
   LLR burst rests on simulation, as do AW and W ordering and burst addresses. The accounting drops an end item or
-  byte count that reaches a slot in the cycle its previous job finishes; the proof assumes, as the job queue
-  guarantees, that a slot's next job starts only after its done pulse.
+  byte count that reaches a slot in the cycle its previous job finishes. The proof assumes that a slot's next job
+  starts only after its done pulse, which is what the job queue's slot phases give (read, not proved).
 * The proofs count time in clock cycles and see reset once a cycle, so a reset pulse that starts and ends
   between two edges is not covered.
 * The other units (job queue, tile, array, sequencer, factorization, SINR, demapper) have no formal proofs.

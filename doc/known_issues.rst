@@ -108,8 +108,9 @@ Verification
   reset).
 * A precoding job with the SSOR bit set completes with detail 1; the specification does not rank the two details.
 * smo_wr_dma drops a slot's end-of-job item, report-done item or LLR byte count that arrives in the cycle the
-  slot's previous job finishes. The job queue starts a slot's next job only after its done pulse, so this does not
-  happen in the block, and the write DMA's proof assumes it (:doc:`formal`).
+  slot's previous job finishes. Going by the job queue's slot phases, a slot is handed to a new job only after the
+  previous job's done pulse, so this is not expected in the block. That was read from the RTL, not proved, and the
+  write DMA's proof assumes it (:doc:`formal`).
 * The reorder buffer and the write DMA are proved at reduced sizes only (8 slots and 4 read IDs, 4 writes
   outstanding, 8-bit beats); their full sizes are checked by simulation (:doc:`formal`).
 
