@@ -47,6 +47,7 @@ ci:
 	$(MAKE) --no-print-directory elab || status=1; \
 	$(MAKE) --no-print-directory mutants || status=1; \
 	$(MAKE) --no-print-directory coverage || status=1; \
+	$(MAKE) --no-print-directory formal || status=1; \
 	exit $$status
 
 # Plain file lists for synthesis and the rule check: no checkers, no macro models

@@ -61,7 +61,8 @@ The specification is `doc/interface.rst` with `doc/arithmetic.rst` and `doc/ldl.
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make synth` | synthesis at 480 MHz on ASAP7, slow corner; `UNIT=` selects a unit |
 | `make coverage` | line and branch coverage of `rtl/` from top-level tests under Verilator |
-| `make ci` | lint, test, elab, mutants and coverage: the test command of `.ci/run` |
+| `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`) |
+| `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
 
 `.ci/run` installs what the checks need and runs `make ci`. The tools that run each step, and their versions, are
 listed in `tools/README.rst`. Python packages (numpy, py3gpp) are installed into a venv under `build/`.
