@@ -75,11 +75,11 @@ rows name its own tests.
    * - ``ldl``
      - 1
      - 3
-     - not yet (committed test list unreadable)
+     - yes
    * - ``seq``
      - 2
      - 2
-     - not yet (top level not running)
+     - yes
    * - ``demap``
      - 1
      - 2
@@ -87,11 +87,11 @@ rows name its own tests.
    * - ``sinr``
      - 1
      - 1
-     - not yet (top level not running)
+     - yes
    * - ``wr_dma``
      - 1
      - 2
-     - not yet (top level not running)
+     - yes
 
 The table is committed before any run. Later draws only add rows, and a row leaves the table only when it does
 not build or its line is gone.
@@ -133,12 +133,12 @@ was read.
 Results
 -------
 
-The last run of ``make mutants`` ran the 17 rows drawn so far, of which 13 were killed and 4 survived.
-No row has a build error, and none is waived.
+The last run of ``make mutants`` ran all 30 rows: 28 were killed and 2 survived as equivalent changes, each proved
+and waived. No row had a build error or a time-out. The reason below is the first failing check the run printed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 10 12 14 56
+   :widths: 8 10 12 12 58
 
    * - Row
      - Unit
@@ -148,109 +148,150 @@ No row has a build error, and none is waived.
    * - m01
      - cmac
      - control
-     - survived
-     - nothing, see below
+     - killed
+     - ``cmac_modes_birch``, wrong value (apply row 0)
    * - m02
      - cmac
      - data
      - killed
-     - ``cmac_modes_*``, wrong whitening column
+     - ``cmac_modes_birch``, wrong value (white col 0)
    * - m03
      - cmac
      - data
      - killed
-     - ``cmac_modes_*``, unexpected whitening result
+     - ``cmac_modes_birch``, unexpected whitening result
    * - m04
      - demap
      - control
      - killed
-     - demapper checker assertion in ``demap_random``
+     - ``demap_sweep``, its checks or assertions
    * - m05
      - demap
      - data
      - killed
-     - demapper checker assertion in ``demap_random``
+     - ``demap_sweep``, its checks or assertions
    * - m06
      - demap
      - data
      - killed
-     - LLR mismatches in ``demap_sweep`` and ``demap_random``
+     - ``demap_random``, data mismatches
    * - m07
      - rd_dma
      - control
      - killed
-     - early end-of-job without a read error in ``rd_dma_reset_owl``
+     - ``rd_dma_reset_owl``, early end-of-job of job 7 without a read error
    * - m08
      - rd_dma
      - control
      - killed
-     - read ID reused while outstanding, and a checker assertion
+     - ``rd_dma_directed_pages``, its checks or assertions
    * - m09
      - rd_dma
      - control
      - killed
-     - every ``rd_dma_*`` test (applied six lines lower, where the line moved)
+     - ``rd_dma_directed_pages``, its checks or assertions
    * - m10
      - rd_dma
      - data
      - killed
-     - AR attributes in ``rd_dma_directed_pages``
+     - ``rd_dma_directed_pages``, AR attributes
    * - m11
      - tile
      - control
      - killed
-     - IQ position check and a checker assertion in ``tile_random_heron``
+     - ``tile_full_rate_swift``, its checks or assertions
    * - m12
      - tile
      - control
      - killed
-     - IQ data mismatch in ``tile_random_heron``
+     - ``tile_random_heron``, wrong IQ data (RE 0 word 1)
    * - m13
      - tile
      - data
-     - survived
-     - nothing, see below
+     - killed
+     - ``tile_reset_no_first_egret``, channel exponent 0 expected 12
    * - m14
      - jobq
      - control
-     - survived
-     - nothing, see below
+     - waived
+     - equivalent, proof in ``dv/mutants/waivers.tsv``
    * - m15
      - jobq
      - control
      - killed
-     - DESC_TAIL read back in ``jobq_regs_alder``
+     - ``jobq_regs_alder``, register 0x01c reads 0x00000000, expected 0x00000005
    * - m16
      - jobq
      - control
      - killed
-     - STATUS read back in ``jobq_regs_alder``
+     - ``jobq_regs_alder``, register 0x00c reads 0x00000000, expected 0x00000001
    * - m17
      - jobq
      - data
-     - survived
-     - nothing, see below
-
-Survivors
----------
-
-All four survivors are open. The verification side works without reading the RTL, so we cannot tell from the
-line alone whether a change is equivalent. Each needs a unit test that catches it or an equivalence proof, and
-until then ``make mutants`` fails on them.
-
-* m01 changes ``ctl_q[s-1].valid`` to ``ctl_q[s-0].valid`` in the array's control pipeline, so a stage tests its
-  own valid bit instead of the previous stage's. No ``cmac_*`` test sees a difference, which suggests that the
-  condition only gates a load whose result the unit tests never observe, or that the payload is also loaded
-  through another path.
-* m13 sets ``chan_mag_q`` to all ones instead of zero. If that assignment is only the reset value, and every
-  channel tile overwrites the register before it is used, the change is equivalent. Otherwise a tile whose
-  exponent depends on the start value is missing from the ``tile_*`` tests.
-
-* m14 sets ``first_cmd_q`` to one instead of zero in the PRB command generator. No ``jobq_*`` test sees a
-  difference, so either the flag is set again before every job or no test looks at what it marks.
-* m17 clears ``g2_fail`` where the validation pass sets it, which should let a broken group rule through. No
-  ``jobq_*`` test breaks that rule in a way the change affects. The top-level tests ``top_desc_rule_03`` to
-  ``_09`` break each group rule and may catch it, but the row names the unit's own tests, as drawn.
-
-An attempt to prove m13 equivalent with a sequential miter did not get past reading the RAM macro models, which
-use ``$isunknown``. It was not repeated.
+     - killed
+     - ``jobq_rules_alder``, job 28: unexpected control read kind 3
+   * - m18
+     - seq
+     - control
+     - killed
+     - ``seq_random_rowan``, SMO_CMAC_GRAM operation 8 of 32 with first 0 last 1
+   * - m19
+     - seq
+     - control
+     - killed
+     - ``seq_full_rate_alder``, SMO_CMAC_WHITEN operation with first 1 last 0
+   * - m20
+     - seq
+     - data
+     - waived
+     - equivalent, proof in ``dv/mutants/waivers.tsv``
+   * - m21
+     - seq
+     - data
+     - killed
+     - ``seq_random_rowan``, wrong value (PRB 1 sym 0 re 0 item)
+   * - m22
+     - wr_dma
+     - control
+     - killed
+     - ``wr_dma_split_4k``, cycle watchdog
+   * - m23
+     - wr_dma
+     - data
+     - killed
+     - ``wr_dma_split_4k``, cycle watchdog
+   * - m24
+     - wr_dma
+     - data
+     - killed
+     - ``wr_dma_split_4k``, data mismatches
+   * - m25
+     - ldl
+     - control
+     - killed
+     - ``ldl_seed1``, its checks or assertions
+   * - m26
+     - ldl
+     - data
+     - killed
+     - ``ldl_seed1``, wrong value (scalar service)
+   * - m27
+     - ldl
+     - data
+     - killed
+     - ``ldl_seed1``, wrong value (scalar service)
+   * - m28
+     - ldl
+     - data
+     - killed
+     - ``ldl_seed2``, wrong value (statistic of layer 2)
+   * - m29
+     - sinr
+     - control
+     - killed
+     - ``sinr_directed_oak``, its checks or assertions
+   * - m30
+     - sinr
+     - data
+     - killed
+     - ``sinr_directed_oak``, wrong value (job 0 record)
