@@ -79,9 +79,9 @@ Performance and sizes
 
 * The sequencer takes 711 cycles per 8-layer PRB with 12 data symbols, against about 650 in the plan, because the
   weights are formed in two passes (the row exponent needs all 32 ports before any value is rounded) and whitening
-  reads one tile word per cycle. The full-slot target holds (201,493 cycles, ``make test T=top_full_slot_one_ue``).
+  reads one tile word per cycle. The full-slot target holds (199,718 cycles, ``make test T=top_full_slot_one_ue``).
 * The write DMA has 2 cycles per PRB of margin at eight single-layer 256-QAM UEs (648 of 650,
-  ``make test T=wr_dma_rate``). The full slot as eight UEs takes 212,139 cycles, 3.6% under the limit.
+  ``make test T=wr_dma_rate``). The full slot as eight UEs takes 210,957 cycles, 4.1% under the limit.
 * The full-slot read stream reaches 0.465 to 0.470 beats per cycle over seeds, against the plan's 0.47
   (``make test T=rd_dma_perf_full_slot``).
 * The LLR staging is 2 KiB (a (PRB, symbol) of word-aligned runs needs up to 19 beats), not the plan's 1 KiB, and the

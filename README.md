@@ -35,9 +35,9 @@ manager for all data.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Full-slot job, one 8-layer UE, 256-QAM, doorbell to interrupt | at most 220,000 cycles | 201,493 cycles | `make test T=top_full_slot_one_ue` |
-| Same job as eight 1-layer UEs | at most 220,000 cycles | 212,139 cycles | `make test T=top_full_slot_eight_ues` |
-| Array busy during the full-slot job | at least 65% | 95.9% (one UE), 91.1% (eight UEs) | the same tests, PERF_ARRAY / cycles |
+| Full-slot job, one 8-layer UE, 256-QAM, doorbell to interrupt | at most 220,000 cycles | 199,718 cycles | `make test T=top_full_slot_one_ue` |
+| Same job as eight 1-layer UEs | at most 220,000 cycles | 210,957 cycles | `make test T=top_full_slot_eight_ues` |
+| Array busy during the full-slot job | at least 65% | 96.8% (one UE), 91.6% (eight UEs) | the same tests, PERF_ARRAY / cycles |
 | Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0005 dB | `make test T='top_case_accuracy_*'` |
 | Effective SINR of QPSK layers measured from the LLRs, 0 to 30 dB after equalization, both channel models | within 0.25 dB | within 0.082 dB | `make test T='top_case_effective_sinr_*'` |
 | SRAM of the uplink build | at most 32 KiB | 28.625 KiB (40 fakeregfile_64x64, 48 fakeregfile_32x46) | `make synth` |
