@@ -498,11 +498,21 @@ module smo_rd_dma_chk
       && u_rob.rob_top_out.last == rob_track_last_q
       && u_rob.rob_top_out.retire == (rob_track_meta_q.retire && rob_track_last_q));
 
-  // From three cycles after the last beat up to the tracked one has arrived,
+  // From the fourth cycle after the last beat up to the tracked one is taken,
   // an item is offered every cycle until the tracked one has left
   a_rob_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
       rob_all_there && int'(rob_there_age_q) == ROB_PROGRESS_LATENCY |-> u_rob.rob_top_out_valid);
+
+  // Every beat taken reaches the buffer's write stage, and an ID stays busy
+  // while its burst has beats due
+  a_rob_beat_written :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_beat_s0_q |-> u_rob.r_valid_s0);
+  for (genvar id = 0; id < SMO_AXI_READ_IDS; id++) begin : g_rob_id
+    a_rob_id_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rob_remain_q[id] != '0 |-> rob_issue_id_busy[id]);
+  end
 
 endmodule
 

@@ -268,6 +268,19 @@ module smo_wr_dma_chk
   a_acc_done_soon_1 :
   assert property (int'(acc_wait_q[1]) <= ACC_DONE_LATENCY);
 
+  // The writer's order that the proof assumes: a job's byte counts come before
+  // its end-of-job item and its bursts before both end items, each end item
+  // comes once, and the slot's next job waits for the done pulse
+  a_acc_eoj_once :
+  assert property (u_out.llr_eoj_valid |-> !acc_eoj_q[u_out.llr_eoj_slot]);
+  a_acc_rpt_once :
+  assert property (u_out.rpt_done_valid |-> !acc_rpt_q[u_out.rpt_done_slot]);
+  a_acc_bytes_before_eoj :
+  assert property (u_out.llr_bytes_valid |-> !acc_eoj_q[u_out.llr_bytes_slot]);
+  a_acc_burst_before_end :
+  assert property (u_out.tag_push && !u_out.tag_cpl
+                   |-> !(acc_eoj_q[u_out.tag_slot] && acc_rpt_q[u_out.tag_slot]));
+
 endmodule
 
 bind smo_wr_dma smo_wr_dma_chk u_chk (.*);
