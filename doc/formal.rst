@@ -143,15 +143,19 @@ Checker            Assertions
 smo_fifo_chk       ``a_held_max``, ``a_push_not_full``, ``a_valid_not_empty``, ``a_ready_when_room``,
                    ``a_held_offered``, ``a_count_held``, ``a_track_inside``, ``a_track_order``, and the existing
                    ``a_out_hold``
-smo_rd_dma_chk     ``a_rob_alloc_free``, ``a_rob_beat_slot``, ``a_rob_slot_owner``, ``a_rob_release_order``,
-                   ``a_rob_no_extra_item``, ``a_rob_track_arrived``, ``a_rob_track_item``, ``a_rob_progress``
-smo_wr_dma_chk     ``a_acc_burst_tagged``, ``a_acc_response_own``, ``a_acc_count_0`` and ``_1``,
-                   ``a_acc_cpl_resp``, ``a_acc_cpl_error``, ``a_acc_done_items``, ``a_acc_done_drained``,
-                   ``a_acc_done_status``, ``a_acc_done_bytes``, ``a_acc_done_soon_0`` and ``_1``
+smo_rd_dma_chk     ``a_rob_alloc_free``, ``a_rob_beat_slot``, ``a_rob_beat_written``, ``a_rob_slot_owner``,
+                   ``a_rob_release_order``, ``a_rob_no_extra_item``, ``a_rob_id_busy``, ``a_rob_track_arrived``,
+                   ``a_rob_track_item``, ``a_rob_progress``, and the existing ``a_out_room``
+smo_wr_dma_chk     ``a_acc_response_own``, ``a_acc_count_0`` and ``_1``, ``a_acc_cpl_resp``, ``a_acc_cpl_error``,
+                   ``a_acc_done_items``, ``a_acc_done_drained``, ``a_acc_done_status``, ``a_acc_done_bytes``,
+                   ``a_acc_done_soon_0`` and ``_1``, and the existing ``a_b_tagged``; for the assumptions
+                   ``a_acc_burst_tagged``, ``a_acc_eoj_once``, ``a_acc_rpt_once``, ``a_acc_bytes_before_eoj``,
+                   ``a_acc_burst_before_end`` and the existing ``a_aw_room``, ``a_tag_room``, ``a_w_room``
 =================  ================================================================================================
 
 In the full unit ``a_rob_alloc_free`` checks the real issue side's reservation, which the proof replaces, and
-``a_acc_burst_tagged`` checks the writer's contract that the proof assumes. These assertions pass in
+the last group of the write DMA checks in simulation the writer's contract that its proof assumes. The
+invariants that only serve the induction are not repeated in the checkers. These assertions pass in
 ``make test T='common*'``, ``T='seq*'``, ``T='rd_dma*'``, ``T='wr_dma*'`` and ``T='top*'``.
 
 Checking the proofs
