@@ -469,7 +469,8 @@ rules fail within one of those four steps, any of them may be reported.
 
 Reserved fields are not checked. A precoding job in a build without the precoder unit completes with status
 UNSUPPORTED and detail 1, and an SSOR job in a build without the SSOR unit with UNSUPPORTED and detail 2, in both
-cases after the descriptor read and without reading tables. The descriptor rules (1, 2 and 14 to 17) are checked
+cases after the descriptor read and without reading tables. A precoding job with the SSOR bit set reports detail
+1. The descriptor rules (1, 2 and 14 to 17) are checked
 first, so a descriptor that breaks one of them completes with DESC_ERROR instead.
 
 Completion status

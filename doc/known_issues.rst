@@ -100,13 +100,13 @@ Verification
   branch coverage of ``rtl/`` only.
 * ``make coverage`` runs eleven top-level tests under Verilator. Verilator counts procedural lines only, so
   continuous assignments carry no line points.
-* Mutant m14 (the reset value of the job queue's first-command flag) is waived as equivalent, proved by a
-  SymbiYosys miter of ``smo_jobq_gen`` (``dv/mutants/waivers.tsv``).
+* Two mutants are waived as equivalent changes, which uses both waivers the requirements allow: m14 (the reset
+  value of the job queue's first-command flag, proved by a SymbiYosys miter of ``smo_jobq_gen``) and m20 (an
+  out-of-range pass of a loop in the sequencer, proved by eqy). The proofs are named in ``dv/mutants/waivers.tsv``.
 * The cmac, seq and tile testbenches draw different random sequences under Verilator than under Poppy, so a seed
   does not give the same run in both.
 * The ldl unit testbench leaves 2 to 4 scalar-service results per run unchecked (requests in flight at its mid-run
   reset).
-* A precoding job with the SSOR bit set completes with detail 1; the specification does not rank the two details.
 * smo_wr_dma drops a slot's end-of-job item, report-done item or LLR byte count that arrives in the cycle the
   slot's previous job finishes. Going by the job queue's slot phases, a slot is handed to a new job only after the
   previous job's done pulse, so this is not expected in the block. That was read from the RTL, not proved, and the
