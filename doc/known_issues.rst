@@ -103,8 +103,8 @@ Verification
 * Two mutants are waived as equivalent changes, which uses both waivers the requirements allow: m14 (the reset
   value of the job queue's first-command flag, proved by a SymbiYosys miter of ``smo_jobq_gen``) and m20 (an
   out-of-range pass of a loop in the sequencer, proved by eqy). The proofs are named in ``dv/mutants/waivers.tsv``.
-* The cmac, seq and tile testbenches draw different random sequences under Verilator than under Poppy, so a seed
-  does not give the same run in both.
+* The cmac, seq and tile testbenches draw different random sequences under Verilator than under the simulator of
+  ``make test``, so a seed does not give the same run in both.
 * The ldl unit testbench leaves 2 to 4 scalar-service results per run unchecked (requests in flight at its mid-run
   reset).
 * smo_wr_dma drops a slot's end-of-job item, report-done item or LLR byte count that arrives in the cycle the
