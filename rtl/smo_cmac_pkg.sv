@@ -76,6 +76,20 @@ package smo_cmac_pkg;
     smo_cacc_t [SMO_CMAC_COLS-1:0]                gram;
   } smo_cmac_res_t;
 
+  // smo_ssor -> smo_seq: one array operation of an SSOR product pass. A pass is GRAM-mode operations
+  // (accumulate set) framed by first and last, followed by eight readout shifts (shift set, no accumulate).
+  // The accumulators belong to smo_ssor from the grant of the pass's first operation until the grant of the
+  // shift with free set. A shift may ride on an apply operation in the same cycle.
+  typedef struct packed {
+    logic                            accumulate;
+    logic                            first;
+    logic                            last;
+    logic                            shift;
+    logic                            free;
+    smo_cint16_t [SMO_CMAC_ROWS-1:0] row_data;
+    smo_cint16_t [SMO_CMAC_COLS-1:0] col_data;
+  } smo_ssor_op_t;
+
   // Latencies from the cycle an operation is on seq_cmac_op
   localparam int unsigned SMO_CMAC_WHITE_LAT = 5;
   localparam int unsigned SMO_CMAC_GRAM_LAT = 5;

@@ -6,6 +6,7 @@ package smo_ldl_pkg;
   localparam logic [2:0] SMO_SCALAR_MUL = 3'd0;
   localparam logic [2:0] SMO_SCALAR_ADD = 3'd1;
   localparam logic [2:0] SMO_SCALAR_RECIP = 3'd2;
+  localparam logic [2:0] SMO_SCALAR_RSQRT = 3'd3;
 
   typedef struct packed {
     logic [2:0] op;

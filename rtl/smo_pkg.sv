@@ -256,6 +256,7 @@ package smo_pkg;
     logic                                  eoj;
     smo_status_e                           eoj_status;
     smo_slot_t                             slot;
+    logic                                  ssor;
     logic                                  job_first;
     logic                                  job_last;
     logic [SMO_PRB_W-1:0]                  prb;
