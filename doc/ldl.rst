@@ -192,8 +192,25 @@ three +0 with the erased flag set when the layer is erased.
 Scalar service
 --------------
 
-smo_sinr asks smo_ldl for single binary32 operations: ``fp(a * b)``, ``fp(a + b)`` and ``recip(a)`` as defined
-above.
+smo_sinr and smo_ssor ask smo_ldl for single binary32 operations. The operand ``b`` is used by the multiply and
+the add only.
+
+=============== ====== ===============================================================================
+operation       code   result
+=============== ====== ===============================================================================
+``MUL``         0      ``fp(a * b)``
+``ADD``         1      ``fp(a + b)``
+``RECIP``       2      ``recip(a)`` as defined above
+``RSQRT``       3      ``rsqrt(a)`` for any positive normal ``a``, defined below
+=============== ====== ===============================================================================
+
+For ``RSQRT`` we write ``a = f * 4^k`` with ``f`` in [1, 4) and an integer ``k``. With ``E`` the unbiased
+exponent of ``a``, ``k = floor(E / 2)`` and ``f`` is ``a`` with its unbiased exponent set to ``E - 2k`` (0 or 1).
+The result is ``rsqrt(f) * 2^-k``, where ``rsqrt(f)`` is the table-and-Newton value above and the scaling is
+exact. For example ``a = 8.0`` gives ``k = 1`` and ``f = 2.0``, so the result is ``rsqrt(2.0) * 2^-1``. The
+result is always a normal number, because ``rsqrt(f)`` lies close to (0.5, 1] and ``k`` lies between -63 and
+64. ``RSQRT`` of zero, of a negative value or of a subnormal is +0. An exponent field of 255 is read like any
+other (``E = 128``), so infinity and NaN give a finite result. Neither requester sends them.
 
 Report arithmetic (smo_sinr)
 ----------------------------

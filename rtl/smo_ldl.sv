@@ -2,7 +2,7 @@
 // M = diag(lambda) A^-1 for smo_seq, exactly as doc/ldl.rst defines them. A fixed program (smo_ldl_prog) issues
 // up to four complex multiply-accumulates and one reciprocal a cycle against a register file with a scoreboard.
 // The same units compute the job's whitening factors and, in cycles the program leaves free, the scalar service
-// for smo_sinr.
+// for smo_sinr and smo_ssor.
 module smo_ldl
   import smo_pkg::*;
   import smo_ldl_pkg::*;
@@ -31,13 +31,21 @@ module smo_ldl
     output logic sinr_ldl_req_ready,
     input smo_ldl_pkg::smo_scalar_req_t sinr_ldl_req,
     output logic ldl_sinr_rsp_valid,
-    output smo_ldl_pkg::smo_scalar_rsp_t ldl_sinr_rsp
+    output smo_ldl_pkg::smo_scalar_rsp_t ldl_sinr_rsp,
+    input logic ssor_ldl_req_valid,
+    output logic ssor_ldl_req_ready,
+    input smo_ldl_pkg::smo_scalar_req_t ssor_ldl_req,
+    output logic ldl_ssor_rsp_valid,
+    output smo_ldl_pkg::smo_scalar_rsp_t ldl_ssor_rsp
 );
 
   localparam int LANE_LAT = 9;
   localparam int RECIP_LAT = 14;
   localparam int GRAM_LAT = 5;
   localparam int RSP_SLOTS = 16;
+  localparam int REQUESTERS = 2;
+  localparam int REQ_SINR = 0;
+  localparam int REQ_SSOR = 1;
   localparam logic [31:0] FP_ONE = 32'h3F80_0000;
   localparam logic [31:0] FP_SIGN = 32'h8000_0000;
   localparam logic [31:0] VAR_MAX = 32'hFFFF_FF00;
@@ -292,13 +300,64 @@ module smo_ldl
   // ---------------------------------------------------------------------------------------------------------
   // Scalar service request buffer
 
-  logic                            srv_valid_q;
-  smo_scalar_req_t                 srv_req_q;
-  logic            [RSP_SLOTS-1:0] rsp_busy_q;
-  logic                            srv_lane_issue;
-  logic                            srv_recip_issue;
+  logic            [REQUESTERS-1:0]                srv_valid_q;
+  smo_scalar_req_t [REQUESTERS-1:0]                srv_req_q;
+  logic            [REQUESTERS-1:0][RSP_SLOTS-1:0] rsp_busy_q;
+  logic            [REQUESTERS-1:0]                srv_lane_ok;
+  logic            [REQUESTERS-1:0]                srv_recip_ok;
+  logic                                            srv_favor_ssor_q;
+  logic                                            srv_lane_pick;
+  logic                                            srv_recip_pick;
+  smo_scalar_req_t                                 srv_lane_req;
+  logic            [           2:0]                srv_recip_op;
+  logic            [           3:0]                srv_recip_tag;
+  logic            [          31:0]                srv_recip_a;
+  logic                                            srv_lane_issue;
+  logic                                            srv_recip_issue;
+  logic                                            srv_recip_rsqrt;
+  logic            [          31:0]                srv_recip_operand;
+  logic            [           7:0]                srv_recip_shift;
+  logic            [REQUESTERS-1:0]                srv_rsp_valid_q;
+  smo_scalar_rsp_t [REQUESTERS-1:0]                srv_rsp_q;
 
-  assign sinr_ldl_req_ready = !srv_valid_q;
+  assign sinr_ldl_req_ready = !srv_valid_q[REQ_SINR];
+  assign ssor_ldl_req_ready = !srv_valid_q[REQ_SSOR];
+  assign ldl_sinr_rsp_valid = srv_rsp_valid_q[REQ_SINR];
+  assign ldl_sinr_rsp = srv_rsp_q[REQ_SINR];
+  assign ldl_ssor_rsp_valid = srv_rsp_valid_q[REQ_SSOR];
+  assign ldl_ssor_rsp = srv_rsp_q[REQ_SSOR];
+
+  // A request may issue only if no earlier response of its requester is due later, so responses keep the
+  // request order. A reciprocal is never overtaken, and a multiply or add waits while an earlier reciprocal of
+  // its requester is due after it.
+  always_comb begin
+    for (int req = 0; req < REQUESTERS; req++) begin
+      logic to_recip;
+      to_recip = srv_req_q[req].op inside {SMO_SCALAR_RECIP, SMO_SCALAR_RSQRT};
+      srv_lane_ok[req] = srv_valid_q[req] && !to_recip && (rsp_busy_q[req][RSP_SLOTS-1:LANE_LAT+1] == '0);
+      srv_recip_ok[req] = srv_valid_q[req] && to_recip && !rsp_busy_q[req][RECIP_LAT+1];
+    end
+  end
+
+  // Round robin between the requesters: when both can use the same unit, the one not served last wins
+  assign srv_lane_pick = srv_lane_ok[REQ_SSOR] && (!srv_lane_ok[REQ_SINR] || srv_favor_ssor_q);
+  assign srv_recip_pick = srv_recip_ok[REQ_SSOR] && (!srv_recip_ok[REQ_SINR] || srv_favor_ssor_q);
+  assign srv_lane_req = srv_req_q[srv_lane_pick];
+  assign srv_recip_op = srv_req_q[srv_recip_pick].op;
+  assign srv_recip_tag = srv_req_q[srv_recip_pick].tag;
+  assign srv_recip_a = srv_req_q[srv_recip_pick].a;
+
+  // Reciprocal square root: x = f * 4^k with f in [1, 4), result rsqrt(f) * 2^-k
+  always_comb begin
+    srv_recip_rsqrt   = (srv_recip_op == SMO_SCALAR_RSQRT);
+
+    // k = floor((e - 127) / 2) = floor((e + 1) / 2) - 64 for the biased exponent e
+    srv_recip_shift   = 8'(({1'b0, srv_recip_a[30:23]} + 9'd1) >> 1) - 8'd64;
+    srv_recip_operand = srv_recip_a;
+    if (srv_recip_rsqrt) begin
+      srv_recip_operand = {1'b0, srv_recip_a[23] ? 8'd127 : 8'd128, srv_recip_a[22:0]};
+    end
+  end
 
   // ---------------------------------------------------------------------------------------------------------
   // Whitening factors
@@ -439,6 +498,7 @@ module smo_ldl
   typedef struct packed {
     logic       valid;
     logic       service;
+    logic       requester;
     logic       m_entry;
     ldl_addr_t  dst;
     logic [3:0] tag;
@@ -466,8 +526,7 @@ module smo_ldl
   // not. The operand registers then load from the group's sources without waiting for the scoreboard, which
   // keeps the issue decision off the register-file read path. Operands loaded for a group that does not fire
   // are never tagged valid, and the lane captures its operands every cycle, so they are simply dropped.
-  assign srv_lane_issue = srv_valid_q && (srv_req_q.op != SMO_SCALAR_RECIP) &&
-      !group_q.lane[LDL_LANES-1].valid && !rsp_busy_q[LANE_LAT+1];
+  assign srv_lane_issue = (|srv_lane_ok) && !group_q.lane[LDL_LANES-1].valid;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LDL_LANES; lane++) begin
@@ -481,9 +540,11 @@ module smo_ldl
         ) ^ (group_q.lane[lane].conj_b ? {FP_SIGN, 32'd0} : 64'd0);
         lane_sub_q[lane] <= group_q.lane[lane].subtract;
       end else if (lane == LDL_LANES - 1 && srv_lane_issue) begin
-        lane_c_q[lane]   <= {32'd0, (srv_req_q.op == SMO_SCALAR_ADD) ? srv_req_q.a : 32'd0};
-        lane_a_q[lane]   <= {32'd0, (srv_req_q.op == SMO_SCALAR_ADD) ? srv_req_q.b : srv_req_q.a};
-        lane_b_q[lane]   <= {32'd0, (srv_req_q.op == SMO_SCALAR_ADD) ? FP_ONE : srv_req_q.b};
+        lane_c_q[lane] <= {32'd0, (srv_lane_req.op == SMO_SCALAR_ADD) ? srv_lane_req.a : 32'd0};
+        lane_a_q[lane] <= {
+          32'd0, (srv_lane_req.op == SMO_SCALAR_ADD) ? srv_lane_req.b : srv_lane_req.a
+        };
+        lane_b_q[lane] <= {32'd0, (srv_lane_req.op == SMO_SCALAR_ADD) ? FP_ONE : srv_lane_req.b};
         lane_sub_q[lane] <= 1'b0;
       end
     end
@@ -503,6 +564,7 @@ module smo_ldl
           lane_tag_q[lane][0] <= '{
               valid: 1'b1,
               service: 1'b0,
+              requester: 1'b0,
               m_entry: group_q.lane[lane].m_entry,
               dst: group_q.lane[lane].dst,
               tag: 4'd0
@@ -511,9 +573,10 @@ module smo_ldl
           lane_tag_q[lane][0] <= '{
               valid: 1'b1,
               service: 1'b1,
+              requester: srv_lane_pick,
               m_entry: 1'b0,
               dst: '0,
-              tag: srv_req_q.tag
+              tag: srv_lane_req.tag
           };
         end
         for (int stage = 1; stage <= LANE_LAT; stage++) begin
@@ -538,6 +601,10 @@ module smo_ldl
     ldl_addr_t             dst;
     logic [SMO_PORT_W-1:0] port;
     logic [3:0]            tag;
+    logic                  requester;
+    logic                  rsqrt;
+    logic                  zero;
+    logic [7:0]            shift;
   } recip_tag_t;
 
   logic       [31:0] recip_src_q;
@@ -551,8 +618,7 @@ module smo_ldl
   logic              recip_unreliable;
   logic       [31:0] recip_result;
 
-  assign srv_recip_issue = srv_valid_q && (srv_req_q.op == SMO_SCALAR_RECIP) &&
-      !(fire && group_q.recip.valid) && !whiten_issue && !rsp_busy_q[RECIP_LAT+1];
+  assign srv_recip_issue = (|srv_recip_ok) && !(fire && group_q.recip.valid) && !whiten_issue;
 
   // Pivot floor and reliability test, or the clamp of the gain
   always_comb begin
@@ -591,8 +657,8 @@ module smo_ldl
       recip_pivot_q <= group_q.recip.pivot;
     end else begin
       recip_pre_q   <= LDL_PRE_NONE;
-      recip_rsqrt_q <= whiten_issue;
-      recip_src_q   <= whiten_issue ? port_f_q[whiten_port_q[SMO_PORT_W-1:0]] : srv_req_q.a;
+      recip_rsqrt_q <= whiten_issue || srv_recip_rsqrt;
+      recip_src_q   <= whiten_issue ? port_f_q[whiten_port_q[SMO_PORT_W-1:0]] : srv_recip_operand;
     end
   end
 
@@ -609,7 +675,11 @@ module smo_ldl
             kind: RECIP_TO_RF,
             dst: group_q.recip.dst,
             port: '0,
-            tag: '0
+            tag: '0,
+            requester: 1'b0,
+            rsqrt: 1'b0,
+            zero: 1'b0,
+            shift: '0
         };
       end else if (whiten_issue) begin
         recip_tag_q[0] <= '{
@@ -617,7 +687,11 @@ module smo_ldl
             kind: RECIP_TO_WHITEN,
             dst: '0,
             port: whiten_port_q[SMO_PORT_W-1:0],
-            tag: '0
+            tag: '0,
+            requester: 1'b0,
+            rsqrt: 1'b0,
+            zero: 1'b0,
+            shift: '0
         };
       end else if (srv_recip_issue) begin
         recip_tag_q[0] <= '{
@@ -625,7 +699,11 @@ module smo_ldl
             kind: RECIP_TO_SERVICE,
             dst: '0,
             port: '0,
-            tag: srv_req_q.tag
+            tag: srv_recip_tag,
+            requester: srv_recip_pick,
+            rsqrt: srv_recip_rsqrt,
+            zero: srv_recip_a[31] || (srv_recip_a[30:23] == 8'd0),
+            shift: srv_recip_shift
         };
       end
       for (int stage = 1; stage <= RECIP_LAT; stage++) begin
@@ -663,37 +741,68 @@ module smo_ldl
   end
 
   // ---------------------------------------------------------------------------------------------------------
-  // Scalar service buffer and responses
+  // Scalar service buffers and responses
+
+  logic [REQUESTERS-1:0] srv_take;
+  logic [REQUESTERS-1:0] srv_issued;
+  logic [REQUESTERS-1:0] srv_lane_done;
+  logic [REQUESTERS-1:0] srv_recip_done;
+  logic [          31:0] srv_rsqrt_result;
+
+  assign srv_take = {
+    ssor_ldl_req_valid && ssor_ldl_req_ready, sinr_ldl_req_valid && sinr_ldl_req_ready
+  };
+
+  always_comb begin
+    logic [7:0] scaled_exp;
+    scaled_exp = recip_result[30:23] - recip_tag_q[RECIP_LAT].shift;
+    srv_rsqrt_result = recip_tag_q[RECIP_LAT].zero ? 32'd0 : {1'b0, scaled_exp, recip_result[22:0]};
+    for (int req = 0; req < REQUESTERS; req++) begin
+      srv_issued[req] = (srv_lane_issue && srv_lane_pick == req[0]) ||
+          (srv_recip_issue && srv_recip_pick == req[0]);
+      srv_lane_done[req] = lane_tag_q[LDL_LANES-1][LANE_LAT].valid &&
+          lane_tag_q[LDL_LANES-1][LANE_LAT].service && lane_tag_q[LDL_LANES-1][LANE_LAT].requester == req[0];
+      srv_recip_done[req] = recip_tag_q[RECIP_LAT].valid && recip_tag_q[RECIP_LAT].kind == RECIP_TO_SERVICE &&
+          recip_tag_q[RECIP_LAT].requester == req[0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      srv_valid_q <= 1'b0;
+      srv_valid_q <= '0;
       srv_req_q <= '0;
+      srv_favor_ssor_q <= 1'b0;
       rsp_busy_q <= '0;
-      ldl_sinr_rsp_valid <= 1'b0;
-      ldl_sinr_rsp <= '0;
+      srv_rsp_valid_q <= '0;
+      srv_rsp_q <= '0;
     end else begin
-      if (sinr_ldl_req_valid && sinr_ldl_req_ready) begin
-        srv_valid_q <= 1'b1;
-        srv_req_q   <= sinr_ldl_req;
-      end else if (srv_lane_issue || srv_recip_issue) begin
-        srv_valid_q <= 1'b0;
-      end
+      if (srv_issued[REQ_SINR] && !srv_issued[REQ_SSOR]) srv_favor_ssor_q <= 1'b1;
+      if (srv_issued[REQ_SSOR] && !srv_issued[REQ_SINR]) srv_favor_ssor_q <= 1'b0;
 
-      rsp_busy_q <= rsp_busy_q >> 1;
-      if (srv_lane_issue) rsp_busy_q[LANE_LAT] <= 1'b1;
-      if (srv_recip_issue) rsp_busy_q[RECIP_LAT] <= 1'b1;
+      for (int req = 0; req < REQUESTERS; req++) begin
+        if (srv_take[req]) begin
+          srv_valid_q[req] <= 1'b1;
+          srv_req_q[req]   <= (req == REQ_SSOR) ? ssor_ldl_req : sinr_ldl_req;
+        end else if (srv_issued[req]) begin
+          srv_valid_q[req] <= 1'b0;
+        end
 
-      ldl_sinr_rsp_valid <= 1'b0;
-      if (lane_tag_q[LDL_LANES-1][LANE_LAT].valid && lane_tag_q[LDL_LANES-1][LANE_LAT].service) begin
-        ldl_sinr_rsp_valid <= 1'b1;
-        ldl_sinr_rsp <= '{
-            tag: lane_tag_q[LDL_LANES-1][LANE_LAT].tag,
-            result: lane_z[LDL_LANES-1][31:0]
-        };
-      end else if (recip_tag_q[RECIP_LAT].valid && recip_tag_q[RECIP_LAT].kind == RECIP_TO_SERVICE) begin
-        ldl_sinr_rsp_valid <= 1'b1;
-        ldl_sinr_rsp <= '{tag: recip_tag_q[RECIP_LAT].tag, result: recip_result};
+        rsp_busy_q[req] <= rsp_busy_q[req] >> 1;
+        if (srv_lane_issue && srv_lane_pick == req[0]) rsp_busy_q[req][LANE_LAT] <= 1'b1;
+        if (srv_recip_issue && srv_recip_pick == req[0]) rsp_busy_q[req][RECIP_LAT] <= 1'b1;
+
+        srv_rsp_valid_q[req] <= srv_lane_done[req] || srv_recip_done[req];
+        if (srv_lane_done[req]) begin
+          srv_rsp_q[req] <= '{
+              tag: lane_tag_q[LDL_LANES-1][LANE_LAT].tag,
+              result: lane_z[LDL_LANES-1][31:0]
+          };
+        end else if (srv_recip_done[req]) begin
+          srv_rsp_q[req] <= '{
+              tag: recip_tag_q[RECIP_LAT].tag,
+              result: recip_tag_q[RECIP_LAT].rsqrt ? srv_rsqrt_result : recip_result
+          };
+        end
       end
     end
   end

@@ -24,7 +24,12 @@ module smo_ldl_chk
     input logic sinr_ldl_req_ready,
     input smo_scalar_req_t sinr_ldl_req,
     input logic ldl_sinr_rsp_valid,
-    input smo_scalar_rsp_t ldl_sinr_rsp
+    input smo_scalar_rsp_t ldl_sinr_rsp,
+    input logic ssor_ldl_req_valid,
+    input logic ssor_ldl_req_ready,
+    input smo_scalar_req_t ssor_ldl_req,
+    input logic ldl_ssor_rsp_valid,
+    input smo_scalar_rsp_t ldl_ssor_rsp
 );
 
   // Outputs hold until taken
@@ -53,6 +58,10 @@ module smo_ldl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    sinr_ldl_req_valid && !sinr_ldl_req_ready |=> sinr_ldl_req_valid && $stable(
       sinr_ldl_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ssor_ldl_req_valid && !ssor_ldl_req_ready |=> ssor_ldl_req_valid && $stable(
+      ssor_ldl_req
   ));
 
   // Gram entries are upper triangle, and a PRB has one to eight layers
@@ -97,10 +106,91 @@ module smo_ldl_chk
                    ldl_seq_minv_valid && ldl_seq_minv.last |-> stats_in_q && stats_slot_q == ldl_seq_minv.slot
                    && stats_prb_q == ldl_seq_minv.prb);
 
-  // Only one service result a cycle, and never one without a request in flight
+  // Service responses are known and come back in request order for each requester
   assert property (@(posedge clk) disable iff (!rst_n) ldl_sinr_rsp_valid |-> !$isunknown(
       ldl_sinr_rsp
   ));
+  assert property (@(posedge clk) disable iff (!rst_n) ldl_ssor_rsp_valid |-> !$isunknown(
+      ldl_ssor_rsp
+  ));
+
+  localparam int REQUESTERS = 2;
+  localparam int ORDER_DEPTH = 16;
+  localparam int WAIT_LIMIT = 16;
+
+  logic [REQUESTERS-1:0] req_take;
+  logic [REQUESTERS-1:0][3:0] req_tag;
+  logic [REQUESTERS-1:0] rsp_valid;
+  logic [REQUESTERS-1:0][3:0] rsp_tag;
+  logic [REQUESTERS-1:0][ORDER_DEPTH-1:0][3:0] order_tag_q;
+  logic [REQUESTERS-1:0][4:0] order_count_q;
+
+  assign req_take = {
+    ssor_ldl_req_valid && ssor_ldl_req_ready, sinr_ldl_req_valid && sinr_ldl_req_ready
+  };
+  assign req_tag = {ssor_ldl_req.tag, sinr_ldl_req.tag};
+  assign rsp_valid = {ldl_ssor_rsp_valid, ldl_sinr_rsp_valid};
+  assign rsp_tag = {ldl_ssor_rsp.tag, ldl_sinr_rsp.tag};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_tag_q   <= '0;
+      order_count_q <= '0;
+    end else begin
+      for (int req = 0; req < REQUESTERS; req++) begin
+        logic [4:0] count;
+        count = order_count_q[req];
+        if (rsp_valid[req] && count != 5'd0) begin
+          for (int entry = 0; entry < ORDER_DEPTH - 1; entry++) begin
+            order_tag_q[req][entry] <= order_tag_q[req][entry+1];
+          end
+          count = count - 5'd1;
+        end
+        if (req_take[req] && count < 5'(ORDER_DEPTH)) begin
+          order_tag_q[req][count[3:0]] <= req_tag[req];
+          count = count + 5'd1;
+        end
+        order_count_q[req] <= count;
+      end
+    end
+  end
+
+  for (genvar req = 0; req < REQUESTERS; req++) begin : g_order
+    a_rsp_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     rsp_valid[req] |-> order_count_q[req] != 5'd0 && rsp_tag[req] == order_tag_q[req][0]);
+    a_order_depth :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     req_take[req] && !rsp_valid[req] |-> order_count_q[req] < 5'(ORDER_DEPTH));
+  end
+
+  // A buffered request waits only for the program, the whitening and its own earlier responses. Cycles in
+  // which the unit it needs is taken do not count, so the limit holds whatever the program does.
+  logic [REQUESTERS-1:0][4:0] srv_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srv_wait_q <= '0;
+    end else begin
+      for (int req = 0; req < REQUESTERS; req++) begin
+        logic to_recip;
+        logic unit_taken;
+        to_recip = smo_ldl.srv_req_q[req].op inside {SMO_SCALAR_RECIP, SMO_SCALAR_RSQRT};
+        unit_taken = to_recip ? (smo_ldl.fire && smo_ldl.group_q.recip.valid) || smo_ldl.whiten_issue :
+            smo_ldl.group_q.lane[LDL_LANES-1].valid;
+        if (!smo_ldl.srv_valid_q[req] || smo_ldl.srv_issued[req]) begin
+          srv_wait_q[req] <= '0;
+        end else if (!unit_taken && srv_wait_q[req] != 5'h1F) begin
+          srv_wait_q[req] <= srv_wait_q[req] + 5'd1;
+        end
+      end
+    end
+  end
+
+  for (genvar req = 0; req < REQUESTERS; req++) begin : g_wait
+    a_service_no_starve :
+    assert property (@(posedge clk) disable iff (!rst_n) srv_wait_q[req] < 5'(WAIT_LIMIT));
+  end
 
 endmodule
 

@@ -341,7 +341,14 @@ module smo_top
       .sinr_ldl_req_ready(sinr_ldl_req_ready),
       .sinr_ldl_req(sinr_ldl_req),
       .ldl_sinr_rsp_valid(ldl_sinr_rsp_valid),
-      .ldl_sinr_rsp(ldl_sinr_rsp)
+      .ldl_sinr_rsp(ldl_sinr_rsp),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .ssor_ldl_req_valid(1'b0),
+      .ssor_ldl_req_ready(),
+      .ssor_ldl_req('0),
+      .ldl_ssor_rsp_valid(),
+      .ldl_ssor_rsp()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // SINR and reports

@@ -3,7 +3,7 @@ smo_ldl
 
 smo_ldl turns each PRB's Gram matrix into the rows of M = diag(lambda) A^-1 that smo_seq needs for the weights,
 and gives smo_sinr one statistic per layer. It also computes the job's whitening factors and serves single
-binary32 operations for smo_sinr. The arithmetic is defined bit for bit in doc/ldl.rst. This note covers the
+binary32 operations for smo_sinr and smo_ssor. The arithmetic is defined bit for bit in doc/ldl.rst. This note covers the
 hardware.
 
 Operation
@@ -52,12 +52,52 @@ normalization and rounding. The adder (``smo_ldl_fadd``) has three stages: order
 add, then normalization and rounding. With the operand read, a dependent lane operation can issue 11 cycles after
 its producer, and a dependent use of a reciprocal 16 cycles after it.
 
-The scalar service takes one request into a one-entry buffer (``sinr_ldl_req_ready`` is low while it is full).
+Scalar service
+--------------
+
+Two requesters share the scalar service, smo_sinr and smo_ssor. Each has its own port, with the same request
+and response types (``smo_scalar_req_t``, ``smo_scalar_rsp_t``) and the same rules.
+
+====================== ====== ==================================================================
+port                   dir    meaning
+====================== ====== ==================================================================
+``sinr_ldl_req_valid`` in     request from smo_sinr (op, tag, a, b)
+``sinr_ldl_req_ready`` out    low while the smo_sinr request buffer is full
+``ldl_sinr_rsp_valid`` out    one-cycle response to smo_sinr (tag, result), no ready
+``ssor_ldl_req_valid`` in     request from smo_ssor
+``ssor_ldl_req_ready`` out    low while the smo_ssor request buffer is full
+``ldl_ssor_rsp_valid`` out    one-cycle response to smo_ssor, no ready
+====================== ====== ==================================================================
+
+Each port takes one request into a one-entry buffer, and ready is low while the buffer is full, so a requester
+can hand over a request every second cycle at most. A response carries the request's tag, and the responses of
+one port come back in the order of its requests. A requester must not reuse a tag that is still waiting for its
+response, and it must take every response in the cycle it is valid.
+
 A multiply or add issues on lane 3 in a cycle where the waiting group has no operation on lane 3, whether that
-group issues or not, and a reciprocal in a cycle where neither the program nor the whitening uses the reciprocal
-unit. The lane operand registers load from the waiting group's sources every cycle, so the scoreboard decision
-only sets the lane's valid tag and stays off the register-file read path. A 16-bit reservation vector keeps two results
-from reaching ``ldl_sinr_rsp`` in the same cycle. Responses carry the request's tag and may return out of order.
+group issues or not. A reciprocal or reciprocal square root issues in a cycle where neither the program nor the
+whitening uses the reciprocal unit. The lane operand registers load from the waiting group's sources every
+cycle, so the scoreboard decision only sets the lane's valid tag and stays off the register-file read path.
+
+The order of the responses is kept at issue. Each port has a 16-bit reservation vector with one bit per cycle
+ahead, set for the cycle in which an issued operation returns. A request issues only if no bit of its port is
+set at or beyond the cycle of its own response. A reciprocal (16 cycles from issue to response) therefore never
+waits, and a multiply or add (11 cycles) waits until the port's last reciprocal is less than 11 cycles from its
+response, at most five cycles.
+
+The units are shared in this order of priority:
+
+#. the program of the current PRB (lanes and reciprocal),
+#. the whitening of a new job (reciprocal only),
+#. the two service ports, in round robin.
+
+When both ports can issue on the same unit in the same cycle, the port that was not served last wins, and a
+port that was served alone in a cycle loses the next tie. The service only fills cycles that the program and the
+whitening leave free, so it never delays a PRB (``tb_ldl`` measures the same 416 cycles with both ports busy).
+The program in turn cannot hold a unit forever: every PRB ends with an output phase in which no group is
+waiting, and the whitening issues 32 operations a job. Responses have no ready and the buffers never wait on
+each other, so there is no cycle of waits and the arbitration cannot deadlock. The checker asserts that a
+buffered request never waits more than 15 cycles in which the unit it needs is free.
 
 Storage
 -------
@@ -112,22 +152,28 @@ Assertions
 
 ``smo_ldl_chk`` checks that every output holds valid and payload until taken, that every input does the same,
 that Gram entries are in the upper triangle with one to eight layers, that the rows of a PRB leave in order, that
-erased rows and statistics are zero, and that the count of operations in flight stays bounded. The assertion
+erased rows and statistics are zero, and that the count of operations in flight stays bounded. On the service
+ports it checks that the responses of each port follow the order of its requests (``a_rsp_in_order``) and that
+no buffered request waits more than 15 cycles of a free unit (``a_service_no_starve``). The assertion
 ``a_last_row_after_stats`` checks that row 7 is valid only after the last statistic of the same slot and PRB
 has been taken.
 
 Testbench
 ---------
 
-``dv/units/ldl/tb_ldl.sv`` drives configurations, Gram entries and scalar requests with random gaps, and random
-ready on every output. Scalar requests use all sixteen tags, so responses come back out of order. The expected values come from ``ldl_model.c``, which follows doc/ldl.rst with C ``float``
+``dv/units/ldl/tb_ldl.sv`` drives configurations, Gram entries and scalar requests on both service ports with
+random gaps, and random ready on every output. Requests on both ports use all sixteen tags and all four
+operations, and each port checks that its responses arrive in request order. The expected values come from ``ldl_model.c``, which follows doc/ldl.rst with C ``float``
 arithmetic and builds its seed tables from the formulas by integer arithmetic (independently of the table
 generator). The channels are i.i.d. Rayleigh and exponentially correlated (rho 0.7 across layers) at 0 to 30 dB
 with 1 to 8 layers, plus the identical-column cases. Every run starts with a directed case of the scalar
-service, which asks for the reciprocal of +0, -0, subnormal and negative operands (result +0) alternating with
-valid ones, including operands whose reciprocal is flushed to +0. It runs once on an idle unit, once beside the
-whitening and twice beside a PRB, so the reciprocal unit also sees these operands next to the program's own.
-``ldl_service_recip`` runs this case alone. A reset is applied in the middle of a PRB, and the first
+service. On the smo_sinr port it asks for the reciprocal of +0, -0, subnormal and negative operands (result +0)
+alternating with valid ones, including operands whose reciprocal is flushed to +0. At the same time the smo_ssor
+port asks for the reciprocal square root of the same invalid operands, alternating with edges of ``f`` (1, just
+below 2 and 4) and of the exponent range. The case runs once on an idle unit, once beside the whitening and twice
+beside a PRB, so the reciprocal unit also sees these operands next to the program's own. Both ports then send at
+full rate for 2,000 cycles on an idle unit and beside a whitening, and again while the PRBs of the cycle count
+run. ``ldl_service_recip`` runs these cases alone. A reset is applied in the middle of a PRB, and the first
 transfer after it is a configuration in the first cycle. The tests (``make test T='ldl_*'``) pass under the
 simulator on seeds 1 to 3, and ``ldl_verilator`` builds the same testbench in Verilator (``--binary --timing
 --assert``) and passes on seeds 1 to 3.

@@ -69,6 +69,19 @@ static float model_rsqrt(float f) {
   return y0 * u;
 }
 
+// Any positive normal x = f * 4^k with f in [1, 4): rsqrt(f) * 2^-k. Worked on the bits, so that an exponent
+// field of 255 is read like any other.
+static float model_rsqrt_scalar(float x) {
+  uint32_t v = bits_of(x);
+  int biased = (int)((v >> 23) & 0xFF);
+  if ((v >> 31) || biased == 0) return 0.0f;
+  int unbiased = biased - 127;
+  int odd = unbiased & 1;
+  int k = (unbiased - odd) / 2;
+  float f = float_of(((uint32_t)(127 + odd) << 23) | (v & 0x7FFFFF));
+  return ldexpf(model_rsqrt(f), -k);
+}
+
 static cfloat cmul(cfloat a, cfloat b) {
   float rr = a.re * b.re;
   float ii = a.im * b.im;
@@ -108,6 +121,7 @@ int ldl_model_scalar(int op, int a, int b) {
   float y = float_of((uint32_t)b);
   if (op == 0) return (int)bits_of(x * y);
   if (op == 1) return (int)bits_of(x + y);
+  if (op == 3) return (int)bits_of(model_rsqrt_scalar(x));
   return (int)bits_of(model_recip(x));
 }
 

@@ -49,6 +49,9 @@ module tb_ldl;
   localparam real SINR_ERROR_DB = 0.05;
   localparam int PRB_BUDGET_CYCLES = 576;
   localparam int RECIP_PAIRS = 12;
+  localparam int RSQRT_PAIRS = 12;
+  localparam int PORT_SINR = 0;
+  localparam int PORT_SSOR = 1;
 
   logic clk = 1'b0;
   // rst_n starts high and falls at time 0, so that asynchronous resets see an edge in a two-state simulator
@@ -75,6 +78,11 @@ module tb_ldl;
   smo_scalar_req_t sinr_ldl_req;
   logic ldl_sinr_rsp_valid;
   smo_scalar_rsp_t ldl_sinr_rsp;
+  logic ssor_ldl_req_valid;
+  logic ssor_ldl_req_ready;
+  smo_scalar_req_t ssor_ldl_req;
+  logic ldl_ssor_rsp_valid;
+  smo_scalar_rsp_t ldl_ssor_rsp;
 
   smo_ldl dut (.*);
 
@@ -86,6 +94,7 @@ module tb_ldl;
   int gap_percent = 30;
   int stall_percent = 30;
   bit service_on = 1'b0;
+  bit service_flood = 1'b0;
   bit directed_only = 1'b0;
   smo_minv_row_t exp_rows[$];
   smo_layer_stat_t exp_stats[$];
@@ -187,17 +196,22 @@ module tb_ldl;
     end
   end
 
-  // Scalar service traffic with its own expected results by tag
-  int srv_expected[16];
-  bit srv_pending[16];
-  bit srv_directed_tag[16];
-  int srv_sent = 0;
-  int srv_checked = 0;
+  // Scalar service traffic on both ports. Each port keeps its expected results by tag and the order of its
+  // requests, because responses must come back in request order for each port.
+  int srv_expected[2][16];
+  bit srv_pending[2][16];
+  bit srv_directed_tag[2][16];
+  int srv_order_sinr[$];
+  int srv_order_ssor[$];
+  int srv_sent[2] = '{0, 0};
+  int srv_checked[2] = '{0, 0};
+  int srv_dropped[2] = '{0, 0};
   int srv_directed_checked = 0;
-  smo_scalar_req_t srv_directed[$];
+  smo_scalar_req_t srv_directed_sinr[$];
+  smo_scalar_req_t srv_directed_ssor[$];
 
   function automatic bit random_req();
-    return $urandom_range(0, 3) == 0;
+    return service_flood || $urandom_range(0, 3) == 0;
   endfunction
 
   function automatic int random_float(input int low_exp, input int high_exp, input bit positive);
@@ -207,46 +221,120 @@ module tb_ldl;
     return int'(value);
   endfunction
 
+  // Operand of a reciprocal square root: mostly positive normal over the whole exponent range
+  function automatic int random_rsqrt_operand();
+    int unsigned value = $urandom();
+    unique case ($urandom_range(
+        0, 9
+    ))
+      0: value[30:23] = 8'd0;
+      1: value[31] = 1'b1;
+      default: begin
+        value[31] = 1'b0;
+        value[30:23] = 8'($urandom_range(1, 254));
+      end
+    endcase
+    return int'(value);
+  endfunction
+
+  function automatic bit directed_waiting(input int port);
+    return port == PORT_SINR ? srv_directed_sinr.size() != 0 : srv_directed_ssor.size() != 0;
+  endfunction
+
+  function automatic void reset_port(input int port);
+    for (int tag = 0; tag < 16; tag++) begin
+      if (srv_pending[port][tag]) srv_dropped[port]++;
+      srv_pending[port][tag] = 1'b0;
+    end
+    if (port == PORT_SINR) srv_order_sinr.delete();
+    else srv_order_ssor.delete();
+  endfunction
+
+  task automatic check_rsp(input int port, input smo_scalar_rsp_t rsp);
+    int expected_tag;
+    string name = port == PORT_SINR ? "sinr" : "ssor";
+    if (port == PORT_SINR)
+      expected_tag = srv_order_sinr.size() != 0 ? srv_order_sinr.pop_front() : -1;
+    else expected_tag = srv_order_ssor.size() != 0 ? srv_order_ssor.pop_front() : -1;
+    if (!srv_pending[port][rsp.tag]) begin
+      fail($sformatf("%s service response with unknown tag %0d", name, rsp.tag));
+      return;
+    end
+    if (int'(rsp.tag) != expected_tag) begin
+      fail($sformatf(
+           "%s service response tag %0d out of order, expected tag %0d", name, rsp.tag, expected_tag
+           ));
+    end
+    if (rsp.result !== srv_expected[port][rsp.tag]) begin
+      fail($sformatf(
+           "%s service tag %0d: got %h expected %h",
+           name,
+           rsp.tag,
+           rsp.result,
+           srv_expected[port][rsp.tag]
+           ));
+    end
+    if (srv_directed_tag[port][rsp.tag]) srv_directed_checked++;
+    srv_pending[port][rsp.tag] = 1'b0;
+    srv_checked[port]++;
+  endtask
+
+  // Next request of a port, or 0 when the port has nothing to send this cycle
+  function automatic bit next_req(input int port, output smo_scalar_req_t req);
+    int tag = srv_sent[port] % 16;
+    req = '0;
+    if (!directed_waiting(port) && !(service_on && random_req())) return 1'b0;
+    if (srv_pending[port][tag]) return 1'b0;
+    srv_directed_tag[port][tag] = directed_waiting(port);
+    if (directed_waiting(port)) begin
+      req = port == PORT_SINR ? srv_directed_sinr.pop_front() : srv_directed_ssor.pop_front();
+    end else begin
+      req.op = 3'($urandom_range(0, 3));
+      req.a  = random_float(100, 150, req.op == SMO_SCALAR_RECIP);
+      req.b  = random_float(100, 150, 1'b0);
+      if (req.op == SMO_SCALAR_RSQRT) req.a = random_rsqrt_operand();
+    end
+    req.tag = 4'(tag);
+    srv_expected[port][tag] = ldl_model_scalar(int'(req.op), int'(req.a), int'(req.b));
+    srv_pending[port][tag] = 1'b1;
+    if (port == PORT_SINR) srv_order_sinr.push_back(tag);
+    else srv_order_ssor.push_back(tag);
+    srv_sent[port]++;
+    return 1'b1;
+  endfunction
+
+  // A port may present a new request in the cycle after a transfer
   always @(posedge clk) begin
     if (!rst_n) begin
       sinr_ldl_req_valid <= 1'b0;
-      for (int tag = 0; tag < 16; tag++) srv_pending[tag] = 1'b0;
+      reset_port(PORT_SINR);
     end else begin
-      if (ldl_sinr_rsp_valid) begin
-        if (!srv_pending[ldl_sinr_rsp.tag]) begin
-          fail($sformatf("service response with unknown tag %0d", ldl_sinr_rsp.tag));
-        end else if (ldl_sinr_rsp.result !== srv_expected[ldl_sinr_rsp.tag]) begin
-          fail($sformatf(
-               "service tag %0d: got %h expected %h",
-               ldl_sinr_rsp.tag,
-               ldl_sinr_rsp.result,
-               srv_expected[ldl_sinr_rsp.tag]
-               ));
-        end
-        if (srv_directed_tag[ldl_sinr_rsp.tag]) srv_directed_checked++;
-        srv_pending[ldl_sinr_rsp.tag] = 1'b0;
-        srv_checked++;
-      end
-      if (sinr_ldl_req_valid && sinr_ldl_req_ready) begin
-        sinr_ldl_req_valid <= 1'b0;
-      end else if (!sinr_ldl_req_valid && (srv_directed.size() != 0 || (service_on && random_req()))) begin
-        automatic int tag = srv_sent % 16;
-        if (!srv_pending[tag]) begin
-          smo_scalar_req_t req;
-          srv_directed_tag[tag] = (srv_directed.size() != 0);
-          if (srv_directed.size() != 0) begin
-            req = srv_directed.pop_front();
-          end else begin
-            req.op = 3'($urandom_range(0, 2));
-            req.a  = random_float(100, 150, req.op == SMO_SCALAR_RECIP);
-            req.b  = random_float(100, 150, 1'b0);
-          end
-          req.tag = 4'(tag);
-          srv_expected[tag] = ldl_model_scalar(int'(req.op), int'(req.a), int'(req.b));
-          srv_pending[tag] = 1'b1;
-          srv_sent++;
+      if (ldl_sinr_rsp_valid) check_rsp(PORT_SINR, ldl_sinr_rsp);
+      if (!sinr_ldl_req_valid || sinr_ldl_req_ready) begin
+        smo_scalar_req_t req;
+        if (next_req(PORT_SINR, req)) begin
           sinr_ldl_req <= req;
           sinr_ldl_req_valid <= 1'b1;
+        end else begin
+          sinr_ldl_req_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ssor_ldl_req_valid <= 1'b0;
+      reset_port(PORT_SSOR);
+    end else begin
+      if (ldl_ssor_rsp_valid) check_rsp(PORT_SSOR, ldl_ssor_rsp);
+      if (!ssor_ldl_req_valid || ssor_ldl_req_ready) begin
+        smo_scalar_req_t req;
+        if (next_req(PORT_SSOR, req)) begin
+          ssor_ldl_req <= req;
+          ssor_ldl_req_valid <= 1'b1;
+        end else begin
+          ssor_ldl_req_valid <= 1'b0;
         end
       end
     end
@@ -422,8 +510,9 @@ module tb_ldl;
     prb_count++;
   endtask
 
-  // Reciprocals of zero, negative and subnormal operands (result +0), each followed by a valid one so that
-  // a flag that lands on the wrong operation shows on either side
+  // Reciprocals on the smo_sinr port and reciprocal square roots on the smo_ssor port, both of zero, negative
+  // and subnormal operands (result +0), each followed by a valid one so that a flag that lands on the wrong
+  // operation shows on either side
   task automatic service_recip_directed();
     localparam logic [31:0] INVALID[RECIP_PAIRS] = '{
         32'h0000_0000,
@@ -453,6 +542,21 @@ module tb_ldl;
         32'h3400_0000,
         32'h3F80_0001
     };
+    // Edges of the reciprocal square root: f at 1, just below 2 and 4, and the ends of the exponent range
+    localparam logic [31:0] RSQRT_VALID[RSQRT_PAIRS] = '{
+        32'h3F80_0000,
+        32'h4080_0000,
+        32'h407F_FFFF,
+        32'h3FFF_FFFF,
+        32'h0080_0000,
+        32'h0100_0000,
+        32'h7F7F_FFFF,
+        32'h7F00_0000,
+        32'h3E80_0001,
+        32'h4F80_0000,
+        32'h0000_0001,
+        32'h3F7F_FFFF
+    };
     int first_count = srv_directed_checked;
     int guard = 0;
     for (int pair = 0; pair < RECIP_PAIRS; pair++) begin
@@ -461,11 +565,21 @@ module tb_ldl;
       req.op = SMO_SCALAR_RECIP;
       req.b = random_float(100, 150, 1'b0);
       req.a = INVALID[pair];
-      srv_directed.push_back(req);
+      srv_directed_sinr.push_back(req);
       req.a = VALID[pair];
-      srv_directed.push_back(req);
+      srv_directed_sinr.push_back(req);
     end
-    while (srv_directed_checked - first_count < 2 * RECIP_PAIRS && guard < 20000) begin
+    for (int pair = 0; pair < RSQRT_PAIRS; pair++) begin
+      smo_scalar_req_t req;
+      req = '0;
+      req.op = SMO_SCALAR_RSQRT;
+      req.b = random_float(100, 150, 1'b0);
+      req.a = INVALID[pair];
+      srv_directed_ssor.push_back(req);
+      req.a = RSQRT_VALID[pair];
+      srv_directed_ssor.push_back(req);
+    end
+    while (srv_directed_checked - first_count < 2 * (RECIP_PAIRS + RSQRT_PAIRS) && guard < 20000) begin
       @(posedge clk);
       guard++;
     end
@@ -474,15 +588,20 @@ module tb_ldl;
 
   task automatic finish_test();
     repeat (100) @(posedge clk);
-    $display(
-        "PRBs %0d, erased layers %0d, worst residual %g (bound %g), service %0d of %0d checked",
-        prb_count, erased_layers, worst_residual, RESIDUAL_BOUND, srv_checked, srv_sent);
+    $display("PRBs %0d, erased layers %0d, worst residual %g (bound %g)", prb_count, erased_layers,
+             worst_residual, RESIDUAL_BOUND);
+    $display("service: smo_sinr port %0d of %0d checked, smo_ssor port %0d of %0d checked",
+             srv_checked[0], srv_sent[0], srv_checked[1], srv_sent[1]);
     $display(
         "worst SINR difference of kept layers from a double-precision inverse: %g dB (bound %g)",
         worst_sinr_db, SINR_ERROR_DB);
     $display("directed reciprocals checked: %0d", srv_directed_checked);
     $display("cycles from first Gram entry to last M row, 8 layers, no stalls: %0d", worst_cycles);
-    if (srv_checked == 0) fail("no service response checked");
+    if (srv_checked[PORT_SINR] == 0 || srv_checked[PORT_SSOR] == 0)
+      fail("a service port had no response checked");
+    if (srv_checked[PORT_SINR] + srv_dropped[PORT_SINR] != srv_sent[PORT_SINR] ||
+        srv_checked[PORT_SSOR] + srv_dropped[PORT_SSOR] != srv_sent[PORT_SSOR])
+      fail("service requests left unanswered");
     if (!directed_only && (worst_cycles == 0 || worst_cycles > PRB_BUDGET_CYCLES))
       fail($sformatf("PRB took %0d cycles, budget %0d", worst_cycles, PRB_BUDGET_CYCLES));
     if (errors == 0) $display("TEST PASSED");
@@ -526,8 +645,18 @@ module tb_ldl;
       end
     join
     wait_idle();
-    if (srv_directed_checked != 4 * RECIP_PAIRS * 2)
+    if (srv_directed_checked != 4 * 2 * (RECIP_PAIRS + RSQRT_PAIRS))
       fail($sformatf("directed reciprocals: %0d answered", srv_directed_checked));
+
+    // Both ports at full rate on an idle unit, then beside a job's whitening
+    service_on = 1'b1;
+    service_flood = 1'b1;
+    repeat (2000) @(posedge clk);
+    send_cfg(1'b0, 32'hFFFF_FFFF, 256, 1);
+    wait_idle();
+    service_on = 1'b0;
+    service_flood = 1'b0;
+    repeat (40) @(posedge clk);
 
     if (directed_only) finish_test();
 
@@ -538,9 +667,12 @@ module tb_ldl;
     send_prb(1'b0, 10 + snr, 2 + snr / 10, 2, snr, seed_base + snr, 256);
     wait_idle();
 
-    // Cycle count at full rate, eight layers
-    gap_percent   = 0;
+    // Cycle count at full rate, eight layers, with both service ports at full rate. The service takes only
+    // what the program leaves free, so the count must not change.
+    gap_percent = 0;
     stall_percent = 0;
+    service_on = 1'b1;
+    service_flood = 1'b1;
     send_cfg(1'b1, 32'hFFFF_FFFF, 1000, 0);
     wait_idle();
     repeat (10) @(posedge clk);
@@ -548,6 +680,7 @@ module tb_ldl;
       send_prb(1'b1, 100 + rep, 8, rep % 2, 30, seed_base * 7 + rep, 1000);
       wait_idle();
     end
+    service_flood = 1'b0;
     gap_percent = 30;
     stall_percent = 30;
 
