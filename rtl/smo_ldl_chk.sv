@@ -175,10 +175,10 @@ module smo_ldl_chk
       for (int req = 0; req < REQUESTERS; req++) begin
         logic to_recip;
         logic unit_taken;
-        to_recip = smo_ldl.srv_req_q[req].op inside {SMO_SCALAR_RECIP, SMO_SCALAR_RSQRT};
-        unit_taken = to_recip ? (smo_ldl.fire && smo_ldl.group_q.recip.valid) || smo_ldl.whiten_issue :
+        to_recip = smo_ldl.u_service.srv_req_q[req].op inside {SMO_SCALAR_RECIP, SMO_SCALAR_RSQRT};
+        unit_taken = to_recip ? (smo_ldl.fire && smo_ldl.group_q.recip.valid) || smo_ldl.whiten_recip_issue :
             smo_ldl.group_q.lane[LDL_LANES-1].valid;
-        if (!smo_ldl.srv_valid_q[req] || smo_ldl.srv_issued[req]) begin
+        if (!smo_ldl.u_service.srv_valid_q[req] || smo_ldl.u_service.srv_issued[req]) begin
           srv_wait_q[req] <= '0;
         end else if (!unit_taken && srv_wait_q[req] != 5'h1F) begin
           srv_wait_q[req] <= srv_wait_q[req] + 5'd1;

@@ -150,4 +150,128 @@ package smo_ldl_pkg;
     return '{bank: LDL_BANK_CONST, index: {1'b0, index}};
   endfunction
 
+  // Service request identity, carried with an operation to its response
+  typedef struct packed {
+    logic       requester;
+    logic [3:0] tag;
+  } ldl_srv_id_t;
+
+  // Reciprocal square root of the service: result exponent correction and the +0 of an invalid operand
+  typedef struct packed {
+    ldl_srv_id_t id;
+    logic        rsqrt;
+    logic        zero;
+    logic [7:0]  shift;
+  } ldl_srv_recip_t;
+
+  // Operation in flight on a lane: the register it writes, or the service request it answers
+  typedef struct packed {
+    logic        valid;
+    logic        service;
+    logic        m_entry;
+    ldl_addr_t   dst;
+    ldl_srv_id_t srv;
+  } ldl_lane_tag_t;
+
+  // Binary32 helpers
+  localparam logic [15:0] LDL_WP_MAX = 16'd32767;
+  localparam logic [17:0] LDL_BETA_MAX = 18'h3FFFF;
+
+  // Leading-zero count and left-justified magnitude of a 40-bit value
+  function automatic logic [45:0] ldl_normalize40(input logic [39:0] magnitude);
+    logic [5:0] lead_zeros;
+    lead_zeros = 6'd40;
+    for (int bit_index = 0; bit_index < 40; bit_index++) begin
+      if (magnitude[bit_index]) begin
+        lead_zeros = 6'(39 - bit_index);
+      end
+    end
+    return {lead_zeros, magnitude << lead_zeros};
+  endfunction
+
+  // Round a left-justified magnitude to binary32; exp_msb is the biased exponent of bit 39
+  function automatic logic [31:0] ldl_round_fp(input logic sign, input logic [39:0] justified,
+                                               input logic [5:0] lead_zeros,
+                                               input logic signed [10:0] exp_msb);
+    logic        [24:0] mant;
+    logic               unused_hidden;
+    logic               round_up;
+    logic signed [10:0] exponent;
+    if (lead_zeros == 6'd40) begin
+      return 32'd0;
+    end
+    round_up = justified[15] & ((|justified[14:0]) | justified[16]);
+    mant = {1'b0, justified[39:16]} + 25'(round_up);
+    unused_hidden = mant[23];
+    exponent = exp_msb - 11'(lead_zeros) + (mant[24] ? 11'sd1 : 11'sd0);
+    if (exponent <= 11'sd0) begin
+      return 32'd0;
+    end
+    return {sign, exponent[7:0], mant[24] ? 23'd0 : mant[22:0]};
+  endfunction
+
+  function automatic logic ldl_fp_less(input logic [31:0] a, input logic [31:0] b);
+    logic a_zero;
+    logic b_zero;
+    a_zero = (a[30:23] == 8'd0);
+    b_zero = (b[30:23] == 8'd0);
+    if (a_zero && b_zero) return 1'b0;
+    if (a_zero) return !b[31];
+    if (b_zero) return a[31];
+    if (a[31] != b[31]) return a[31];
+    return a[31] ? (a[30:0] > b[30:0]) : (a[30:0] < b[30:0]);
+  endfunction
+
+  function automatic logic [31:0] ldl_const_cq(input smo_mod_e modulation);
+    unique case (modulation)
+      SMO_MOD_QPSK: return 32'h4035_04F3;
+      SMO_MOD_16QAM: return 32'h3FA1_E89B;
+      SMO_MOD_64QAM: return 32'h3F1E_01B3;
+      default: return 32'h3E9D_130E;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] ldl_const_eq(input smo_mod_e modulation);
+    unique case (modulation)
+      SMO_MOD_QPSK: return 32'h3FB5_04F3;
+      SMO_MOD_16QAM: return 32'h3F21_E89B;
+      SMO_MOD_64QAM: return 32'h3E9E_01B3;
+      default: return 32'h3E1D_130E;
+    endcase
+  endfunction
+
+  // Round half away from zero of x * 2^scale, saturated to 16 bits
+  function automatic logic [15:0] ldl_to_m16(input logic [31:0] value,
+                                             input logic signed [7:0] scale);
+    logic signed [10:0] exponent;
+    logic [5:0] shift;
+    logic [39:0] mant;
+    logic [39:0] magnitude;
+    logic [15:0] limited;
+    if (value[30:23] == 8'd0) return 16'd0;
+    exponent = $signed({3'b000, value[30:23]}) - 11'sd127 + 11'(scale);
+    if (exponent < -11'sd2) return 16'd0;
+    shift = 6'(11'sd23 - exponent);
+    mant = {16'd0, 1'b1, value[22:0]};
+    magnitude = (mant + (40'd1 << (shift - 6'd1))) >> shift;
+    limited = (magnitude > 40'(LDL_WP_MAX)) ? LDL_WP_MAX : magnitude[15:0];
+    return value[31] ? 16'(-limited) : limited;
+  endfunction
+
+  // Round half up of a non-negative value, saturated to 18 bits
+  function automatic logic [17:0] ldl_to_beta(input logic [31:0] value);
+    logic signed [10:0] exponent;
+    logic [5:0] shift;
+    logic [39:0] mant;
+    logic [39:0] magnitude;
+    if (value[31] || value[30:23] == 8'd0) return 18'd0;
+    exponent = $signed({3'b000, value[30:23]}) - 11'sd127;
+    if (exponent < -11'sd1) return 18'd0;
+    if (exponent >= 11'sd18) return LDL_BETA_MAX;
+    shift = 6'(11'sd23 - exponent);
+    mant = {16'd0, 1'b1, value[22:0]};
+    magnitude = (mant + (40'd1 << (shift - 6'd1))) >> shift;
+    return (magnitude > 40'(LDL_BETA_MAX)) ? LDL_BETA_MAX : magnitude[17:0];
+  endfunction
+
 endpackage

@@ -23,9 +23,14 @@ rtl/smo_ldl.sv
 rtl/smo_ldl_cmac.sv
 rtl/smo_ldl_fadd.sv
 rtl/smo_ldl_fmul.sv
+rtl/smo_ldl_gram.sv
+rtl/smo_ldl_lanes.sv
+rtl/smo_ldl_out.sv
 rtl/smo_ldl_prog.sv
 rtl/smo_ldl_recip.sv
+rtl/smo_ldl_service.sv
 rtl/smo_ldl_table.sv
+rtl/smo_ldl_whiten.sv
 rtl/smo_rd_dma.sv
 rtl/smo_rd_dma_issue.sv
 rtl/smo_rd_dma_plan.sv

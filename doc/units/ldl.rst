@@ -36,6 +36,24 @@ job, so no statistic can reach smo_sinr after the job's end and land in the repo
 slot. The statistics are sent in the first cycles of the output, so with smo_sinr taking one a cycle the wait
 adds one cycle to a PRB of eight layers (row 7 waits for the valid of the eighth statistic to drop).
 
+Modules
+-------
+
+``smo_ldl`` holds the control, the register file with its scoreboard, the issue logic and the reciprocal unit's
+front end (pivot floor, reliability test and gain clamp). The other parts are modules of their own.
+
+========================= ==========================================================================
+module                    contents
+========================= ==========================================================================
+``smo_ldl_prog``          operation program: one group of lane operations or one reciprocal a cycle
+``smo_ldl_lanes``         the four lanes with their operand registers and result tags
+``smo_ldl_gram``          Gram load path
+``smo_ldl_whiten``        whitening factors of a job
+``smo_ldl_service``       request buffers, arbitration and responses of the scalar service
+``smo_ldl_out``           rounding and output of the rows of M, and the per-layer statistics
+``smo_ldl_pkg``           types, program encoding and the binary32 conversion helpers
+========================= ==========================================================================
+
 Units and pipeline
 ------------------
 

@@ -1,0 +1,106 @@
+// Gram entry load path: each 40-bit entry is converted to binary32, scaled by 2^-2E and, on the diagonal, has
+// one added, five cycles after it was taken.
+module smo_ldl_gram
+  import smo_pkg::*;
+  import smo_ldl_pkg::*;
+#(
+    parameter int GRAM_LAT = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic gram_accept,
+    input logic gram_first,
+    input logic [SMO_LAYER_CNT_W-1:0] load_layers_q,
+    // The PRB context of an entry is captured by smo_ldl
+    /* verilator lint_off UNUSEDSIGNAL */
+    input smo_gram_t seq_ldl_gram,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic gram_rf_valid,
+    output logic gram_rf_diag,
+    output logic [2:0] gram_rf_row,
+    output logic [2:0] gram_rf_col,
+    output logic [63:0] gram_rf_value
+);
+
+  localparam logic [31:0] FP_ONE = 32'h3F80_0000;
+
+  typedef struct packed {
+    logic       valid;
+    logic       diag;
+    logic [2:0] row;
+    logic [2:0] col;
+  } gram_tag_t;
+
+  gram_tag_t          gram_tag_q   [GRAM_LAT+1];
+  logic signed [10:0] gram_exp_q   [         2];
+  logic        [ 1:0] gram_sign_q  [         2];
+  logic        [39:0] gram_mag_q   [         2];
+  logic        [45:0] gram_norm_q  [         2];
+  logic        [31:0] gram_fp_q    [         2];
+  logic        [31:0] gram_im_q    [         3];
+  logic        [31:0] gram_sum_re;
+  logic               gram_diag_s2;
+
+  always_ff @(posedge clk) begin
+    if (gram_accept) begin
+      gram_sign_q[0] <= {seq_ldl_gram.value.im[SMO_ACC_W-1], seq_ldl_gram.value.re[SMO_ACC_W-1]};
+      gram_mag_q[0]  <= seq_ldl_gram.value.re[SMO_ACC_W-1] ? 40'(-seq_ldl_gram.value.re) : seq_ldl_gram.value.re;
+      gram_mag_q[1]  <= seq_ldl_gram.value.im[SMO_ACC_W-1] ? 40'(-seq_ldl_gram.value.im) : seq_ldl_gram.value.im;
+      gram_exp_q[0] <= 11'sd166 - 11'sd2 * $signed({6'd0, seq_ldl_gram.exponent});
+    end
+    for (int part = 0; part < 2; part++) begin
+      gram_norm_q[part] <= ldl_normalize40(gram_mag_q[part]);
+      gram_fp_q[part] <= ldl_round_fp(
+          gram_sign_q[1][part], gram_norm_q[part][39:0], gram_norm_q[part][45:40], gram_exp_q[1]
+      );
+    end
+    gram_exp_q[1]  <= gram_exp_q[0];
+    gram_sign_q[1] <= gram_sign_q[0];
+    gram_im_q[0]   <= gram_fp_q[1];
+    gram_im_q[1]   <= gram_im_q[0];
+    gram_im_q[2]   <= gram_im_q[1];
+  end
+
+  assign gram_diag_s2 = gram_tag_q[2].diag;
+
+  smo_ldl_fadd u_gram_add (
+      .clk(clk),
+      .a(gram_fp_q[0]),
+      .b(gram_diag_s2 ? FP_ONE : 32'd0),
+      .result_s3(gram_sum_re)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage <= GRAM_LAT; stage++) begin
+        gram_tag_q[stage] <= '0;
+      end
+    end else begin
+      gram_tag_q[0] <= '0;
+      if (gram_accept) begin
+        gram_tag_q[0] <= '{
+            valid:
+            (
+            seq_ldl_gram.row <= seq_ldl_gram.col
+            ) && (
+            {1'b0, seq_ldl_gram.col} < (gram_first ? seq_ldl_gram.n_layers : load_layers_q)
+            ),
+            diag: (seq_ldl_gram.row == seq_ldl_gram.col),
+            row: seq_ldl_gram.row,
+            col: seq_ldl_gram.col
+        };
+      end
+      for (int stage = 1; stage <= GRAM_LAT; stage++) begin
+        gram_tag_q[stage] <= gram_tag_q[stage-1];
+      end
+    end
+  end
+
+  // The imaginary part of a diagonal entry is dropped
+  assign gram_rf_valid = gram_tag_q[GRAM_LAT].valid;
+  assign gram_rf_diag  = gram_tag_q[GRAM_LAT].diag;
+  assign gram_rf_row   = gram_tag_q[GRAM_LAT].row;
+  assign gram_rf_col   = gram_tag_q[GRAM_LAT].col;
+  assign gram_rf_value = {gram_tag_q[GRAM_LAT].diag ? 32'd0 : gram_im_q[2], gram_sum_re};
+
+endmodule

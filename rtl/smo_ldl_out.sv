@@ -1,0 +1,144 @@
+// Output of one PRB: the eight rows of M rounded to 16-bit block floating point for smo_seq, and one statistic
+// per layer for smo_sinr. Rows are read from the register file one a cycle (stage A) and rounded (stage B). Row
+// 7 is held back until smo_sinr has taken the PRB's last statistic.
+module smo_ldl_out
+  import smo_pkg::*;
+  import smo_ldl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_out_start,
+    input logic ctrl_out_clear,
+    input logic [SMO_LAYER_CNT_W-1:0] layers_q,
+    input smo_slot_t prb_slot_q,
+    input logic [SMO_PRB_W-1:0] prb_index_q,
+    // Only the report index of a layer is sent with its statistic
+    /* verilator lint_off UNUSEDSIGNAL */
+    input smo_layer_ctx_t [SMO_LAYERS-1:0] layer_ctx_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [SMO_LAYERS-1:0] erased,
+    input logic [7:0] max_exp_q,
+    output logic [SMO_LAYER_W-1:0] out_rf_row,
+    input logic [SMO_LAYERS-1:0][63:0] rf_out_row,
+    input logic [SMO_LAYERS-1:0][31:0] rf_out_beta,
+    input logic [SMO_LAYERS-1:0][31:0] rf_out_gain,
+    input logic [SMO_LAYERS-1:0][31:0] rf_out_inv_diag,
+    input logic [SMO_LAYERS-1:0][31:0] rf_out_sinr,
+    output logic ldl_seq_minv_valid,
+    input logic ldl_seq_minv_ready,
+    output smo_minv_row_t ldl_seq_minv,
+    output logic ldl_sinr_stat_valid,
+    input logic ldl_sinr_stat_ready,
+    output smo_layer_stat_t ldl_sinr_stat,
+    output logic output_done
+);
+
+  logic [SMO_LAYER_W:0] row_index_q;
+  logic [SMO_LAYER_W:0] stat_index_q;
+
+  assign out_rf_row = row_index_q[SMO_LAYER_W-1:0];
+
+  logic signed [7:0] m_exponent;
+  assign m_exponent = (max_exp_q == 8'd0) ? 8'sd0 : 8'(9'd141 - {1'b0, max_exp_q});
+
+  // Stage A: raw row
+  logic        row_a_valid_q;
+  logic [ 2:0] row_a_index_q;
+  logic [63:0] row_a_value_q  [SMO_LAYERS];
+  logic [31:0] row_a_beta_q;
+  logic        row_a_erased_q;
+  logic        row_a_used_q;
+  logic        row_a_load;
+  logic        row_b_load;
+
+  logic        stats_sent;
+
+  // The last row waits until smo_sinr has taken every statistic of the PRB. Its receipt then tells smo_seq
+  // that the statistics are in, so seq can let the job's end-of-job item follow them.
+  assign stats_sent = (stat_index_q == layers_q) && !ldl_sinr_stat_valid;
+  assign row_b_load = row_a_valid_q && (!ldl_seq_minv_valid || ldl_seq_minv_ready) &&
+      (row_a_index_q != 3'(SMO_LAYERS - 1) || stats_sent);
+  assign row_a_load = ctrl_out_start && (row_index_q < 4'(SMO_LAYERS)) && (!row_a_valid_q || row_b_load);
+
+  always_ff @(posedge clk) begin
+    if (row_a_load) begin
+      row_a_index_q  <= row_index_q[2:0];
+      row_a_used_q   <= (row_index_q < layers_q);
+      row_a_erased_q <= erased[row_index_q[2:0]] && (row_index_q < layers_q);
+      row_a_beta_q   <= rf_out_beta[row_index_q[2:0]];
+      for (int col = 0; col < SMO_LAYERS; col++) begin
+        row_a_value_q[col] <= (row_index_q < layers_q && col < int'(layers_q)) ?
+            rf_out_row[col] : 64'd0;
+      end
+    end
+  end
+
+  // Stage B: rounded row
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ldl_seq_minv_valid <= 1'b0;
+      ldl_seq_minv <= '0;
+      row_a_valid_q <= 1'b0;
+      row_index_q <= '0;
+    end else begin
+      if (row_b_load) begin
+        ldl_seq_minv_valid <= 1'b1;
+        ldl_seq_minv.slot <= prb_slot_q;
+        ldl_seq_minv.prb <= prb_index_q;
+        ldl_seq_minv.row <= row_a_index_q;
+        ldl_seq_minv.last <= (row_a_index_q == 3'(SMO_LAYERS - 1));
+        ldl_seq_minv.exponent <= m_exponent;
+        ldl_seq_minv.erased <= row_a_erased_q;
+        ldl_seq_minv.beta <= row_a_used_q ? ldl_to_beta(row_a_beta_q) : '0;
+        for (int col = 0; col < SMO_LAYERS; col++) begin
+          ldl_seq_minv.value[col].re <= ldl_to_m16(row_a_value_q[col][31:0], m_exponent);
+          ldl_seq_minv.value[col].im <= ldl_to_m16(row_a_value_q[col][63:32], m_exponent);
+        end
+      end else if (ldl_seq_minv_ready) begin
+        ldl_seq_minv_valid <= 1'b0;
+      end
+
+      if (row_a_load) begin
+        row_a_valid_q <= 1'b1;
+        row_index_q   <= row_index_q + 1'b1;
+      end else if (row_b_load) begin
+        row_a_valid_q <= 1'b0;
+      end
+      if (ctrl_out_clear) row_index_q <= '0;
+    end
+  end
+
+  // Statistics
+  logic stat_load;
+  assign stat_load = ctrl_out_start && (stat_index_q < layers_q) &&
+      (!ldl_sinr_stat_valid || ldl_sinr_stat_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ldl_sinr_stat_valid <= 1'b0;
+      ldl_sinr_stat <= '0;
+      stat_index_q <= '0;
+    end else begin
+      if (stat_load) begin
+        ldl_sinr_stat_valid <= 1'b1;
+        ldl_sinr_stat.slot <= prb_slot_q;
+        ldl_sinr_stat.prb <= prb_index_q;
+        ldl_sinr_stat.layer <= stat_index_q[2:0];
+        ldl_sinr_stat.report_idx <= layer_ctx_q[stat_index_q[2:0]].report_idx;
+        ldl_sinr_stat.last <= (stat_index_q + 1'b1 == layers_q);
+        ldl_sinr_stat.erased <= erased[stat_index_q[2:0]];
+        ldl_sinr_stat.gain <= erased[stat_index_q[2:0]] ? 32'd0 : rf_out_gain[stat_index_q[2:0]];
+        ldl_sinr_stat.inv_diag <= erased[stat_index_q[2:0]] ? 32'd0 : rf_out_inv_diag[stat_index_q[2:0]];
+        ldl_sinr_stat.sinr <= erased[stat_index_q[2:0]] ? 32'd0 : rf_out_sinr[stat_index_q[2:0]];
+        stat_index_q <= stat_index_q + 1'b1;
+      end else if (ldl_sinr_stat_ready) begin
+        ldl_sinr_stat_valid <= 1'b0;
+      end
+      if (ctrl_out_clear) stat_index_q <= '0;
+    end
+  end
+
+  assign output_done = (row_index_q == 4'(SMO_LAYERS)) && !row_a_valid_q && !ldl_seq_minv_valid &&
+      (stat_index_q == layers_q) && !ldl_sinr_stat_valid;
+
+endmodule

@@ -1,0 +1,190 @@
+// Whitening factors of a job, from the reciprocal square root of each port's noise variance. Each variance is
+// clamped, converted to binary32 and split into f * 4^k, then f goes to the shared reciprocal unit in cycles the
+// program leaves free, and the results are scaled against the smallest k of the enabled ports.
+module smo_ldl_whiten
+  import smo_pkg::*;
+  import smo_ldl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic jobq_ldl_cfg_valid,
+    output logic jobq_ldl_cfg_ready,
+    // Job type, SSOR settings and alpha are not used yet: every job is factorized as a detect job
+    /* verilator lint_off UNUSEDSIGNAL */
+    input smo_job_cfg_t jobq_ldl_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic ldl_seq_whiten_valid,
+    input logic ldl_seq_whiten_ready,
+    output smo_whiten_t ldl_seq_whiten,
+    input logic prog_whiten_recip_busy,
+    output logic whiten_recip_issue,
+    output logic [SMO_PORT_W-1:0] whiten_recip_port,
+    output logic [31:0] whiten_recip_operand,
+    input logic recip_whiten_done,
+    input logic [SMO_PORT_W-1:0] recip_whiten_port,
+    input logic [30:0] recip_whiten_result,
+    output logic [SMO_SLOTS-1:0][31:0] whiten_prog_scale_q
+);
+
+  localparam logic [31:0] VAR_MAX = 32'hFFFF_FF00;
+
+  typedef enum logic [2:0] {
+    WHITEN_IDLE,
+    WHITEN_CONVERT,
+    WHITEN_ISSUE,
+    WHITEN_WAIT,
+    WHITEN_SEND
+  } whiten_e;
+
+  whiten_e                                     whiten_q;
+  smo_slot_t                                   cfg_slot_q;
+  logic      [ SMO_PORTS-1:0]                  cfg_mask_q;
+  logic      [ SMO_PORTS-1:0][  SMO_VAR_W-1:0] cfg_var_q;
+  logic      [  SMO_PORT_W:0]                  whiten_port_q;
+  logic      [  SMO_PORT_W:0]                  whiten_done_q;
+  logic      [ SMO_PORTS-1:0][            3:0] port_k_q;
+  logic      [ SMO_PORTS-1:0][           31:0] port_f_q;
+  logic      [           3:0]                  kmin_q;
+  logic                                        any_port_q;
+  logic      [ SMO_PORTS-1:0][SMO_WHITE_W-1:0] wp_q;
+
+  // Current port: clamp, convert, split into f * 4^k
+  logic      [          31:0]                  port_var;
+  logic      [          45:0]                  port_norm;
+  logic      [          30:0]                  port_fp;
+  logic      [           3:0]                  port_k;
+  logic      [          31:0]                  port_f;
+
+  logic      [          31:0]                  port_var_q;
+  logic      [SMO_PORT_W-1:0]                  convert_port_q;
+
+  always_comb begin
+    port_var = cfg_var_q[whiten_port_q[SMO_PORT_W-1:0]];
+    if (port_var == 32'd0) port_var = 32'd1;
+    if (port_var > VAR_MAX) port_var = VAR_MAX;
+  end
+
+  logic convert_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_var_q <= '0;
+      convert_port_q <= '0;
+      convert_valid_q <= 1'b0;
+    end else begin
+      port_var_q <= port_var;
+      convert_port_q <= whiten_port_q[SMO_PORT_W-1:0];
+      convert_valid_q <= (whiten_q == WHITEN_CONVERT) && !whiten_port_q[SMO_PORT_W];
+    end
+  end
+
+  always_comb begin
+    port_norm = ldl_normalize40({port_var_q, 8'd0});
+    port_fp = 31'(ldl_round_fp(1'b0, port_norm[39:0], port_norm[45:40], 11'sd158));
+    port_k = 4'((port_fp[30:23] - 8'd127) >> 1);
+    port_f = {1'b0, port_fp[30:23] - {3'd0, port_k, 1'b0}, port_fp[22:0]};
+  end
+
+  assign jobq_ldl_cfg_ready = (whiten_q == WHITEN_IDLE);
+  assign whiten_recip_issue = (whiten_q == WHITEN_ISSUE) && !prog_whiten_recip_busy;
+  assign whiten_recip_port = whiten_port_q[SMO_PORT_W-1:0];
+  assign whiten_recip_operand = port_f_q[whiten_port_q[SMO_PORT_W-1:0]];
+
+  // LLR scale of the configured job as binary32: llr_scale / 256
+  logic [45:0] scale_norm;
+  assign scale_norm = ldl_normalize40({jobq_ldl_cfg.llr_scale, 24'd0});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      whiten_q <= WHITEN_IDLE;
+      cfg_slot_q <= '0;
+      cfg_mask_q <= '0;
+      cfg_var_q <= '0;
+      whiten_port_q <= '0;
+      kmin_q <= '0;
+      any_port_q <= 1'b0;
+      whiten_prog_scale_q <= '0;
+    end else begin
+      unique case (whiten_q)
+        WHITEN_IDLE: begin
+          if (jobq_ldl_cfg_valid) begin
+            cfg_slot_q <= jobq_ldl_cfg.slot;
+            cfg_mask_q <= jobq_ldl_cfg.port_mask;
+            cfg_var_q <= jobq_ldl_cfg.noise_var;
+            whiten_prog_scale_q[jobq_ldl_cfg.slot] <= ldl_round_fp(
+                1'b0, scale_norm[39:0], scale_norm[45:40], 11'sd134
+            );
+            whiten_port_q <= '0;
+            kmin_q <= 4'hF;
+            any_port_q <= 1'b0;
+            whiten_q <= WHITEN_CONVERT;
+          end
+        end
+        WHITEN_CONVERT: begin
+          // The selected variance is registered first (port_var_q), so conversion trails selection by a cycle
+          if (convert_valid_q) begin
+            port_k_q[convert_port_q] <= port_k;
+            port_f_q[convert_port_q] <= port_f;
+            if (cfg_mask_q[convert_port_q]) begin
+              any_port_q <= 1'b1;
+              if (port_k < kmin_q) kmin_q <= port_k;
+            end
+          end
+          whiten_port_q <= whiten_port_q + 1'b1;
+          if (whiten_port_q == (SMO_PORT_W + 1)'(SMO_PORTS)) begin
+            whiten_port_q <= '0;
+            whiten_q <= WHITEN_ISSUE;
+          end
+        end
+        WHITEN_ISSUE: begin
+          if (!any_port_q) kmin_q <= '0;
+          if (whiten_recip_issue) begin
+            whiten_port_q <= whiten_port_q + 1'b1;
+            if (whiten_port_q == (SMO_PORT_W + 1)'(SMO_PORTS - 1)) begin
+              whiten_q <= WHITEN_WAIT;
+            end
+          end
+        end
+        WHITEN_WAIT: begin
+          if (whiten_done_q == (SMO_PORT_W + 1)'(SMO_PORTS)) whiten_q <= WHITEN_SEND;
+        end
+        WHITEN_SEND: begin
+          if (ldl_seq_whiten_ready) whiten_q <= WHITEN_IDLE;
+        end
+        default: whiten_q <= WHITEN_IDLE;
+      endcase
+    end
+  end
+
+  assign ldl_seq_whiten_valid = (whiten_q == WHITEN_SEND);
+  assign ldl_seq_whiten = '{slot: cfg_slot_q, kmin: kmin_q, wp: wp_q};
+
+  // Whitening factor from the reciprocal square root: round_half_up(r * 2^(15 - s)), s = k - kmin
+  logic [25:0] wp_root;
+  logic [ 5:0] wp_shift;
+  logic [25:0] wp_value;
+
+  always_comb begin
+    wp_root = {3'b001, recip_whiten_result[22:0]};
+    wp_shift = 6'd8 + 6'(port_k_q[recip_whiten_port] - kmin_q) + 6'(8'd127 - recip_whiten_result[30:23]);
+    wp_value = (wp_root + (26'd1 << (wp_shift - 6'd1))) >> wp_shift;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wp_q <= '0;
+      whiten_done_q <= '0;
+    end else begin
+      if (whiten_q == WHITEN_CONVERT) whiten_done_q <= '0;
+      if (recip_whiten_done) begin
+        whiten_done_q <= whiten_done_q + 1'b1;
+        if (!cfg_mask_q[recip_whiten_port]) begin
+          wp_q[recip_whiten_port] <= '0;
+        end else begin
+          wp_q[recip_whiten_port] <= (wp_value > 26'(LDL_WP_MAX)) ? LDL_WP_MAX : wp_value[15:0];
+        end
+      end
+    end
+  end
+
+endmodule
