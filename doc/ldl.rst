@@ -135,6 +135,46 @@ Inverse of A
 Every term of ``Re B_ii`` is a product of two numbers of the same sign, so ``a_i'`` is a sum of positive terms
 and keeps its relative precision at high SINR. The gain is never formed as one minus a value close to one.
 
+Accuracy of the inverse
+-----------------------
+
+The accuracy of the computed inverse ``X`` (``B`` above, completed as a Hermitian matrix) is measured by the
+scaled residual ``r = max_ij |(A X - I)_ij| * sqrt(A_jj / A_ii)``, evaluated in double precision with ``A`` the
+binary32 matrix after conversion. This is the largest entry of ``A~ X~ - I`` for the equilibrated matrix
+``A~ = S A S`` with ``S = diag(A_ii^-1/2)`` and ``X~ = S^-1 X S^-1``, so the spread of layer powers drops out.
+For every PRB in which no layer is erased
+
+``r <= (eps + 4 n u) * g_max <= (eps + 4 n u) * 2^12``
+
+where ``u = 2^-24``, ``eps = 3.86e-6`` (2^-17.98) is the largest relative error of ``recip`` over all 2^23
+mantissas, and ``g_max`` is the largest ``A_ii (A^-1)_ii``, the largest diagonal entry of the scaled inverse. The
+second form holds where ``g_max <= 2^12`` and gives 0.0178 for two layers and 0.0236 for eight.
+
+The derivation goes as follows. The unit uses the same ``r_j`` in the row of the factor, in the update and in the
+inverse. Apart from binary32 rounding it therefore computes the exact inverse of ``A + Delta``, where ``Delta``
+is diagonal with ``Delta_jj = 1/r_j - d_j``, so ``|Delta_jj| <= eps d_j <= eps A_jj``. Then
+``A X - I = -Delta X``, and entry ``(j, k)`` of the scaled residual is ``Delta_jj / A_jj`` times ``X~_jk``.
+For a positive definite matrix ``|X~_jk| <= sqrt(X~_jj X~_kk) <= g_max``, which gives ``eps g_max``. Each entry
+of ``S``, ``Z`` and ``B`` goes through at most ``n - 1`` multiply-accumulate steps of about four roundings each.
+Taken to first order and amplified in the same way, they add ``4 n u g_max``. This term is an estimate of the
+first-order rounding and not a strict worst case.
+
+The reliability rule is what keeps ``g_max`` small. With two layers the scaled inverse has
+``g_0 = g_1 = A_11 / d_1``, so a kept pair has ``g_max <= 2^12``. For the last layer of any PRB,
+``g_(n-1) = A_(n-1)(n-1) / d_(n-1) <= 2^12`` as well in exact arithmetic. For three or more layers the rule does not bound
+``g_max`` in general. Take layer 1 as layer 0 plus a small difference, and layer 2 as mostly twenty times that
+difference. At 30 to 50 dB every pivot stays above ``2^-12 A_jj``, partly because the computed pivots are
+mostly rounding error, yet ``g_max`` reaches 10^4 to 10^6. The residual is then far above ``2^-6`` and the SINR
+of the kept layers is off by up to 9 dB (``ldl_three_layer_dependence``, a known failure). Erasing a layer whose
+``A_ii a_i'`` exceeds 2^12 would close this gap but is not part of the arithmetic.
+
+PRBs with an erased layer are left out of the bound. The erased layers are always layers 0 to ``J``, where ``J``
+is the last unreliable pivot, and their pivots are by definition those for which the error of ``recip``,
+amplified by ``A_jj / d_j``, exceeds 2^-6. The block of the kept layers is the inverse of a Schur complement
+formed through those pivots, so ``A X - I`` is not small even in the rows and columns of the kept layers. The
+outputs of the erased layers are zero, and the SINR of the kept layers is compared with a double-precision
+inverse instead.
+
 Per-layer scalars
 -----------------
 

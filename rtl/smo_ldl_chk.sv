@@ -81,6 +81,28 @@ module smo_ldl_chk
                    ldl_sinr_stat_valid && ldl_sinr_stat.erased |-> ldl_sinr_stat.sinr == '0);
   assert property (@(posedge clk) disable iff (!rst_n) smo_ldl.in_flight_q <= 7'd40);
 
+  // Pivots: after the floor every pivot is at least one, and the raw pivot p is unreliable when it is zero,
+  // negative or subnormal, or when p * 2^12 < A_jj
+  logic        pivot_test;
+  logic [ 8:0] pivot_exp_scaled;
+  logic [31:0] pivot_raw;
+  logic [31:0] pivot_diag;
+  logic        pivot_low;
+
+  assign pivot_test = (smo_ldl.recip_pre_q == LDL_PRE_FLOOR);
+  assign pivot_raw = smo_ldl.recip_src_q;
+  assign pivot_diag = smo_ldl.recip_aux_q;
+  assign pivot_exp_scaled = {1'b0, pivot_raw[30:23]} + 9'd12;
+  assign pivot_low = pivot_raw[31] || pivot_raw[30:23] == 8'd0 ||
+      pivot_exp_scaled < {1'b0, pivot_diag[30:23]} ||
+      (pivot_exp_scaled == {1'b0, pivot_diag[30:23]} && pivot_raw[22:0] < pivot_diag[22:0]);
+
+  a_pivot_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pivot_test |-> !smo_ldl.recip_operand[31] && smo_ldl.recip_operand[30:23] >= 8'd127);
+  a_pivot_reliability :
+  assert property (@(posedge clk) disable iff (!rst_n) pivot_test |-> smo_ldl.recip_unreliable == pivot_low);
+
   // The last row of a PRB leaves only after smo_sinr has taken the PRB's last statistic
   logic                      stats_in_q;
   smo_slot_t                 stats_slot_q;

@@ -142,17 +142,21 @@ figure                                           value           how measured
 cycles from first Gram entry to last row of M,   416             ``tb_ldl`` (``dv/units/ldl/tests.list``),
 8 layers, Gram at one entry a cycle, no stalls                   printed at the end of every run
 per-PRB budget (apply of the previous PRB)       576             requirement, checked by ``tb_ldl``
-worst scaled residual of A A^-1 - I              1.2e-3          ``tb_ldl`` seeds 1 to 3
-stated bound of that residual                    2^-5            checked on every PRB without an erased layer
+worst scaled residual of A A^-1 - I              1.18e-3         ``tb_ldl`` seeds 1 to 3 (``make test
+                                                                 T='ldl_seed*'``)
+stated bound of that residual, eight layers      0.0236          doc/ldl.rst, checked by ``tb_ldl`` on every
+                                                                 PRB without an erased layer
+worst residual / ``(eps + 4 n u) g_max``         0.77            ``tb_ldl`` seeds 1 to 3
+largest ``g_max`` of a PRB with no erased layer  2137            ``tb_ldl`` seeds 1 to 3, limit 2^12
+largest relative error of ``recip``              3.85e-6         ``tb_ldl``, all 2^23 mantissas of the model
 worst SINR error of a kept layer against a       0.0095 dB       ``tb_ldl`` seeds 1 to 3
 double-precision inverse of the same A
 ================================================ =============== ==============================================
 
-The residual is ``max |(A Ainv - I)_ij| * sqrt(A_jj / A_ii)`` in double precision, where ``Ainv`` is the binary32
-inverse that the design computes (``B`` of doc/ldl.rst, the same values that M is formed from) and ``A`` is the
-binary32 A. The scaling removes the spread of layer powers. The bound of 2^-5 follows from the reciprocal's
-relative error of about 2^-18 and the reliability threshold: a kept pivot is at least 2^-12 of its diagonal, so
-the error of a kept layer's entries stays below about 2^-6 of their size.
+The residual and its bound are defined in doc/ldl.rst ("Accuracy of the inverse"). ``tb_ldl`` takes the
+residual from the model, whose rows of M the unit matches bit for bit, and checks both forms of the bound and
+the limit ``g_max <= 2^12`` on every PRB with no erased layer. ``ldl_three_layer_dependence`` runs channels on
+which the reliability rule misses, and is expected to fail.
 
 Identical columns
 -----------------
@@ -170,7 +174,10 @@ Assertions
 
 ``smo_ldl_chk`` checks that every output holds valid and payload until taken, that every input does the same,
 that Gram entries are in the upper triangle with one to eight layers, that the rows of a PRB leave in order, that
-erased rows and statistics are zero, and that the count of operations in flight stays bounded. On the service
+erased rows and statistics are zero, and that the count of operations in flight stays bounded. At every pivot
+it checks that the pivot after the floor is at least one (``a_pivot_floor``) and recomputes the reliability
+test of the raw pivot, which also marks a zero, negative or subnormal pivot (``a_pivot_reliability``). Both run
+in the unit and in every top-level test. On the service
 ports it checks that the responses of each port follow the order of its requests (``a_rsp_in_order``) and that
 no buffered request waits more than 15 cycles of a free unit (``a_service_no_starve``). The assertion
 ``a_last_row_after_stats`` checks that row 7 is valid only after the last statistic of the same slot and PRB

@@ -161,7 +161,7 @@ void ldl_model_whiten(const int *var, int mask, int *wp, int *kmin) {
 // One PRB. gram holds 36 entries (row-major upper triangle) as re, im pairs.
 void ldl_model_prb(int n, int e, const int64_t *gram, const int *mods, int llr_scale, int *m16, int *em,
                    int *beta, int *erased, int *sinr_bits, int *gain_bits, int *invd_bits, double *residual,
-                   double *min_pivot) {
+                   double *min_pivot, double *g_max) {
   cfloat S[LAYERS][LAYERS], A[LAYERS][LAYERS], N[LAYERS][LAYERS], P[LAYERS][LAYERS], B[LAYERS][LAYERS];
   cfloat M[LAYERS][LAYERS];
   float adiag[LAYERS], r[LAYERS];
@@ -305,6 +305,24 @@ void ldl_model_prb(int n, int e, const int64_t *gram, const int *mods, int llr_s
     }
   }
   *residual = worst;
+
+  // Largest diagonal of the scaled inverse, g_i = A_ii (A^-1)_ii
+  *g_max = 0.0;
+  for (int i = 0; i < n; i++) {
+    double g = (double)adiag[i] * (double)B[i][i].re;
+    if (g > *g_max) *g_max = g;
+  }
+}
+
+// Largest relative error of recip over every mantissa, in either direction
+double ldl_model_recip_error(void) {
+  double worst = 0.0;
+  for (uint32_t m = 0; m < (1u << 23); m++) {
+    float x = float_of((127u << 23) | m);
+    double err = fabs((double)model_recip(x) * (double)x - 1.0);
+    if (err > worst) worst = err;
+  }
+  return worst;
 }
 
 // Largest difference in dB between the reported SINR of a layer that is not erased and the SINR from a
@@ -355,9 +373,9 @@ double ldl_model_sinr_error_db(int n, int e, const int64_t *gram) {
   memcpy(dummy_gram, gram, sizeof dummy_gram);
   int mods[LAYERS] = {0}, m16[128], em, beta[LAYERS], erased[LAYERS], sinr_bits[LAYERS], gain_bits[LAYERS];
   int invd_bits[LAYERS];
-  double residual, min_pivot;
+  double residual, min_pivot, g_max;
   ldl_model_prb(n, e, dummy_gram, mods, 256, m16, &em, beta, erased, sinr_bits, gain_bits, invd_bits, &residual,
-                &min_pivot);
+                &min_pivot, &g_max);
   double worst = 0.0;
   for (int i = 0; i < n; i++) {
     if (erased[i]) continue;
@@ -375,7 +393,8 @@ double ldl_model_sinr_error_db(int n, int e, const int64_t *gram) {
 }
 
 // Test channels: kind 0 i.i.d., 1 correlated across layers (rho 0.7), 2 layers 0 and 1 identical with tiny
-// noise, 3 identical columns of constant entries with every Gram entry exactly 2^30
+// noise, 3 identical columns of constant entries with every Gram entry exactly 2^30, 4 three layers close to
+// dependent: layer 1 is layer 0 plus a small difference, and layer 2 is mostly 20 times that difference
 static uint64_t rng_state;
 
 static double uniform01(void) {
@@ -424,6 +443,15 @@ void ldl_gen_prb(int seed, int kind, int n, int snr_db, int64_t *gram, int *e) {
         hr[p][i] = tr[i];
         hi[p][i] = ti[i];
       }
+    }
+  }
+  if (kind == 4 && n >= 3) {
+    for (int p = 0; p < PORTS; p++) {
+      double diff_re = 0.04 * hr[p][1], diff_im = 0.04 * hi[p][1];
+      hr[p][1] = hr[p][0] + diff_re;
+      hi[p][1] = hi[p][0] + diff_im;
+      hr[p][2] = 20.0 * diff_re + 0.1 * hr[p][0] + 0.0005 * hr[p][2];
+      hi[p][2] = 20.0 * diff_im + 0.1 * hi[p][0] + 0.0005 * hi[p][2];
     }
   }
   double peak = 1e-9;

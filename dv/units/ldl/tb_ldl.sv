@@ -25,8 +25,10 @@ module tb_ldl;
     output int gain_bits[8],
     output int invd_bits[8],
     output real residual,
-    output real min_pivot
+    output real min_pivot,
+    output real g_max
   );
+  import "DPI-C" function real ldl_model_recip_error();
   import "DPI-C" function void ldl_model_whiten(
     input int variance[32],
     input int mask,
@@ -45,7 +47,10 @@ module tb_ldl;
   );
 
   localparam int WATCHDOG_CYCLES = 400000;
-  localparam real RESIDUAL_BOUND = 0.03125;
+  // Residual bound of doc/ldl.rst: r <= (EPS + 4 n u) g_max, with g_max <= 2^12 where the reliability rule holds
+  localparam real RECIP_EPS = 3.86e-6;
+  localparam real UNIT_ROUND = 5.9604644775390625e-8;
+  localparam real G_CAP = 4096.0;
   localparam real SINR_ERROR_DB = 0.05;
   localparam int PRB_BUDGET_CYCLES = 576;
   localparam int RECIP_PAIRS = 12;
@@ -104,6 +109,8 @@ module tb_ldl;
   int prb_count = 0;
   int erased_layers = 0;
   real worst_residual = 0.0;
+  real worst_residual_ratio = 0.0;
+  real worst_g_max = 0.0;
   real worst_sinr_db = 0.0;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -419,6 +426,8 @@ module tb_ldl;
     int invd_bits[8];
     real residual;
     real min_pivot;
+    real g_max;
+    real rounding;
     smo_layer_ctx_t [SMO_LAYERS-1:0] ctx;
     int index;
     int target;
@@ -432,15 +441,41 @@ module tb_ldl;
       ctx[layer].report_idx = 6'($urandom_range(0, 63));
     end
     ldl_model_prb(n, e, gram, mods, slot_scale[slot], m16, em, beta, erased, sinr_bits, gain_bits,
-                  invd_bits, residual, min_pivot);
+                  invd_bits, residual, min_pivot, g_max);
 
     // Checks on the model's own arithmetic
     any_erased = 1'b0;
     for (int layer = 0; layer < n; layer++) any_erased |= (erased[layer] != 0);
     if (!any_erased) begin
+      rounding = RECIP_EPS + 4.0 * n * UNIT_ROUND;
       if (residual > worst_residual) worst_residual = residual;
-      if (residual > RESIDUAL_BOUND)
-        fail($sformatf("residual %g above bound, kind %0d n %0d", residual, kind, n));
+      if (residual / (rounding * g_max) > worst_residual_ratio)
+        worst_residual_ratio = residual / (rounding * g_max);
+      if (g_max > worst_g_max) worst_g_max = g_max;
+      if (g_max > G_CAP) begin
+        fail($sformatf(
+             "kept PRB with g_max %g above 2^12, kind %0d n %0d snr %0d", g_max, kind, n, snr_db));
+      end
+      if (residual > rounding * g_max) begin
+        fail($sformatf(
+             "residual %g above (eps + 4nu) g_max = %g, kind %0d n %0d snr %0d",
+             residual,
+             rounding * g_max,
+             kind,
+             n,
+             snr_db
+             ));
+      end
+      if (residual > rounding * G_CAP) begin
+        fail($sformatf(
+             "residual %g above the bound %g, kind %0d n %0d snr %0d",
+             residual,
+             rounding * G_CAP,
+             kind,
+             n,
+             snr_db
+             ));
+      end
       if (min_pivot <= 0.0) fail("non-positive pivot without erasure");
     end
     if ((kind == 3 || (kind == 2 && snr_db >= 30)) && n >= 2 && !(erased[0] != 0 && erased[1] != 0)) begin
@@ -588,8 +623,11 @@ module tb_ldl;
 
   task automatic finish_test();
     repeat (100) @(posedge clk);
-    $display("PRBs %0d, erased layers %0d, worst residual %g (bound %g)", prb_count, erased_layers,
-             worst_residual, RESIDUAL_BOUND);
+    $display("PRBs %0d, erased layers %0d, worst residual %g (bound %g for 8 layers)", prb_count,
+             erased_layers, worst_residual, (RECIP_EPS + 32.0 * UNIT_ROUND) * G_CAP);
+    $display(
+        "worst residual / ((eps + 4nu) g_max): %g, worst g_max of a PRB with no erased layer: %g",
+        worst_residual_ratio, worst_g_max);
     $display("service: smo_sinr port %0d of %0d checked, smo_ssor port %0d of %0d checked",
              srv_checked[0], srv_sent[0], srv_checked[1], srv_sent[1]);
     $display(
@@ -624,9 +662,28 @@ module tb_ldl;
     jobq_ldl_cfg = '0;
     if (!$value$plusargs("seed=%d", seed_base)) seed_base = 1;
     if ($test$plusargs("service_recip")) directed_only = 1'b1;
+    begin
+      real recip_error = ldl_model_recip_error();
+      $display("largest relative error of recip: %g (bound %g)", recip_error, RECIP_EPS);
+      if (recip_error > RECIP_EPS) fail("recip error above the figure of doc/ldl.rst");
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+
+    // Three layers close to dependent, which pass the reliability test with g_max above 2^12
+    if ($test$plusargs("three_layer_dependence")) begin
+      directed_only = 1'b1;
+      service_on = 1'b1;
+      send_cfg(1'b0, 32'hFFFF_FFFF, 256, 0);
+      for (int snr = 30; snr <= 50; snr += 10) begin
+        for (int rep = 0; rep < 3; rep++)
+        send_prb(1'b0, 400 + snr + rep, 3, 4, snr, seed_base + rep, 256);
+      end
+      wait_idle();
+      service_on = 1'b0;
+      finish_test();
+    end
 
     // Directed: invalid reciprocals alone, then beside the whitening and the program's reciprocals
     service_recip_directed();
