@@ -663,7 +663,8 @@ module tb_ldl;
     if (!$value$plusargs("seed=%d", seed_base)) seed_base = 1;
     if ($test$plusargs("service_recip")) directed_only = 1'b1;
     begin
-      real recip_error = ldl_model_recip_error();
+      real recip_error;
+      recip_error = ldl_model_recip_error();
       $display("largest relative error of recip: %g (bound %g)", recip_error, RECIP_EPS);
       if (recip_error > RECIP_EPS) fail("recip error above the figure of doc/ldl.rst");
     end
