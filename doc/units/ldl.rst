@@ -90,7 +90,8 @@ port                   dir    meaning
 Each port takes one request into a one-entry buffer, and ready is low while the buffer is full, so a requester
 can hand over a request every second cycle at most. A response carries the request's tag, and the responses of
 one port come back in the order of its requests. A requester must not reuse a tag that is still waiting for its
-response, and it must take every response in the cycle it is valid.
+response, and it must take every response in the cycle it is valid. Operation codes 4 to 7 are reserved and
+are executed as a multiply.
 
 A multiply or add issues on lane 3 in a cycle where the waiting group has no operation on lane 3, whether that
 group issues or not. A reciprocal or reciprocal square root issues in a cycle where neither the program nor the
@@ -109,8 +110,9 @@ The units are shared in this order of priority:
 #. the whitening of a new job (reciprocal only),
 #. the two service ports, in round robin.
 
-When both ports can issue on the same unit in the same cycle, the port that was not served last wins, and a
-port that was served alone in a cycle loses the next tie. The service only fills cycles that the program and the
+When both ports can issue on the same unit in the same cycle, a one-bit pointer picks the winner. It moves to
+the other port whenever only one port is served in a cycle, so a port that loses a tie wins the next one. The
+service only fills cycles that the program and the
 whitening leave free, so it never delays a PRB (``tb_ldl`` measures the same 416 cycles with both ports busy).
 The program in turn cannot hold a unit forever: every PRB ends with an output phase in which no group is
 waiting, and the whitening issues 32 operations a job. Responses have no ready and the buffers never wait on
