@@ -216,13 +216,20 @@ Known limits
 
 * Precode jobs (A = G + alpha I) and SSOR jobs are not handled: every job is treated as a detect job.
 * Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth
-  UNIT=smo_ldl``, with register retiming enabled in the synthesis script) reports a worst slack of -141 ps with
-  ideal clocks (+35 ps by the layout estimate), 242,729 cells, 26,180 registers and 38 multipliers of 24x12.
-  The retiming trial found no gain and left the unit as written. The worst paths are the first stage of the
-  binary32 multiplier, from a lane operand register through its fanout into the 24x12 partial products (-141
-  ps), the issue decision into the scoreboard bits (-141 ps), the block exponent of M into the rounding of the
-  output rows (-139 ps), the loop bounds of the program (-123 ps) and the normalize-and-round stage of the
-  reciprocal unit's adder (-114 ps).
+  UNIT=smo_ldl``, with register retiming enabled in the synthesis script) reports a worst slack of -246 ps with
+  ideal clocks (+12 ps by the layout estimate), 245,437 cells, 26,475 registers and 38 multipliers of 24x12.
+  The retiming trial found no gain and left the unit as written. The twenty worst paths all lie in the
+  program's group chain (``smo_ldl_prog``), from the x and y registers through the four chained steps of a
+  group into the group register (-246 ps) and into the next x, y and loop bounds (-215 ps).
+* The same script gave -141 ps (+35 ps) before the unit was split into modules and the second service port was
+  added, and -146 ps (+70 ps) with the second port alone. The split moves no logic across a register, but
+  synthesis builds the program's chain differently once the text changes. The worst paths of the unit as it
+  was are listed below. One attempt at the chain after the split, a constant table for the upper-triangle
+  index in place of its adder (bit-exact), gave -383 ps (+26 ps) and was dropped.
+* Paths of the unit before the split: the first stage of the binary32 multiplier, from a lane operand register
+  through its fanout into the 24x12 partial products (-141 ps), the issue decision into the scoreboard bits
+  (-141 ps), the block exponent of M into the rounding of the output rows (-139 ps), the loop bounds of the
+  program (-123 ps) and the normalize-and-round stage of the reciprocal unit's adder (-114 ps).
 * Two attempts with more register stages were synthesized and then dropped, because both were worse for this
   unit. Both kept every result bit-exact and passed the unit and top-level tests. The first gave the adder four
   stages (normalization and rounding split), the multiplier an operand register of its own, and registered the
