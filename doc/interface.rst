@@ -5,7 +5,8 @@ Sotkamo-MIMO is driven through memory. Software writes 64-byte job descriptors i
 tail to a doorbell register, and the block fetches each descriptor, reads the tables, channel estimates and IQ
 samples it names, and writes 8-bit LLRs, per-layer reports and a completion entry back to memory. This document
 gives everything that can be seen at the block's ports: signals, registers, memory formats, arithmetic results,
-ordering and errors. The arithmetic itself is specified in :doc:`arithmetic`, which is part of this specification.
+ordering and errors. The arithmetic itself is specified in :doc:`arithmetic`, which is part of this specification,
+and the weight formation of SSOR jobs in :doc:`ssor`, which is part of it too.
 
 Ports
 -----
@@ -311,7 +312,7 @@ Descriptor
    * - 0x3D
      - omega
      - u8
-     - SSOR relaxation factor, value/128
+     - SSOR relaxation factor, value/128 (1 to 255, so the factor lies in (0, 2))
    * - 0x3E
      - llr_scale
      - u16
@@ -388,6 +389,10 @@ While ``CTRL.ENABLE`` is set, ``HALTED`` is clear and a job slot is free, the bl
 DESC_HEAD and then advances DESC_HEAD. There are two job slots, so the next job's descriptor and tables are read
 while the current job is in the datapath. Jobs take the slots alternately, starting with slot 0 after reset.
 
+An exact job and an SSOR job may hold the two slots together. The weights of every PRB of one mode are formed
+before the first PRB of the other mode starts its weight formation, so a job of either mode sees the same results
+as if it ran alone. Only the timing shows the change of mode.
+
 For each job the block reads, in this order, the descriptor, the UE table (``ceil(n_ues/4)`` beats), the group table
 (``ceil(n_groups/4)`` beats, a validation pass that keeps nothing) and, for detection jobs that passed validation,
 the noise table (2 beats). It then works through the groups in table order, the PRBs of each group in ascending
@@ -437,7 +442,7 @@ rules fail within one of those four steps, any of them may be reported.
    * - 2
      - n_ues is 0 or more than 32
    * - 14
-     - SSOR mode with omega 0
+     - SSOR mode with omega 0 (1 to 255 give a factor in (0, 2))
    * - 15
      - SSOR mode with sweeps 0 or more than 4
    * - 16
@@ -468,10 +473,10 @@ rules fail within one of those four steps, any of them may be reported.
      - a UE whose prb_total differs from the sum of prb_count over the groups that list it
 
 Reserved fields are not checked. A precoding job in a build without the precoder unit completes with status
-UNSUPPORTED and detail 1, and an SSOR job in a build without the SSOR unit with UNSUPPORTED and detail 2, in both
-cases after the descriptor read and without reading tables. A precoding job with the SSOR bit set reports detail
-1. The descriptor rules (1, 2 and 14 to 17) are checked
-first, so a descriptor that breaks one of them completes with DESC_ERROR instead.
+UNSUPPORTED and detail 1, after the descriptor read and without reading tables. A precoding job with the SSOR bit
+set reports detail 1. SSOR mode is built in both builds, so an SSOR detection job never completes UNSUPPORTED.
+The descriptor rules (1, 2 and 14 to 17) are checked first, so a descriptor that breaks one of them completes with
+DESC_ERROR instead.
 
 Completion status
 ~~~~~~~~~~~~~~~~~
@@ -500,7 +505,7 @@ Completion status
      - An LLR or report write returned an error
    * - 5
      - UNSUPPORTED
-     - The build lacks the unit for the job; detail 1 precoding, 2 SSOR
+     - The build lacks the unit for the job; detail 1 precoding (detail 2 is no longer used)
 
 When several apply, the status is the first in the order DESC_ERROR, UNSUPPORTED, FETCH_ERROR, READ_ERROR,
 WRITE_ERROR.

@@ -1,85 +1,263 @@
 SSOR mode
 =========
 
-SSOR mode serves short jobs, such as mini-slots of up to four data symbols, that cannot wait for the factorization
-unit. It is specified here and is not built yet: an SSOR job currently completes with status UNSUPPORTED, detail 2
-(see :doc:`known_issues`).
+SSOR mode forms the weights of a PRB without the factorization unit. smo_ssor takes the same Gram entries that
+smo_ldl takes in exact mode and hands back the same outputs: the eight rows of ``M = diag(lambda) P`` as 16-bit
+mantissas with one exponent ``em``, ``beta_i``, the erased flags and the per-layer statistics. Here P is an
+approximate inverse of ``A = G + I`` built on the complex-MAC array, and everything after the rows of M (weight
+sizing, load, column scaling, apply, demapper and reports) is the exact-mode path of :doc:`arithmetic`, so the
+weights are ``W = diag(lambda) P H'^H R^-1/2``.
 
-Why the sweeps alone are not enough
------------------------------------
+The job's symmetric SOR sweeps give the starting point. Once per PRB the array runs the job's one to four sweeps on
+the eight unit vectors, which gives the sweep operator T (column k is the result for input ``e_k``). Because the
+sweeps are linear, ``T y_MF`` is exactly what the sweeps would give on each subcarrier from the diagonal initial
+guess. The sweeps alone are not accurate enough, and correction steps with the job's own T can diverge, so a
+fixed operator that converges for every A the block can see then corrects T into P. The arithmetic below is
+bit-exact: ``dv/gen/ssor_fixed.py`` implements it, and the RTL and the reference model must produce the same bits.
 
-The plan ran one to four symmetric Gauss-Seidel sweeps per subcarrier from the diagonal initial guess
-``s0 = D^-1 y_MF`` and estimated the gain from the diagonal of A in Schur form. Both parts fail the accuracy target
-of 1 dB from exact mode.
+Notation
+--------
 
-The sweeps converge too slowly on correlated channels. Take two layers with correlation 0.7 and ``A_ii = 2^15``.
-The initial guess leaves ``0.7 s1`` in layer 2, and each sweep at omega = 1 multiplies it by 0.49, so 0.168 s1 is
-left after two sweeps, an SINR near 15 dB against 42 dB for exact MMSE.
+``rnd``, ``sat_n`` and ``fp`` are those of :doc:`arithmetic`, and ``recip`` is that of :doc:`ldl`. ``n`` is the
+layer count of the PRB and indices run from 0 to n-1. Rows and columns at or above n are zero in every matrix, and
+``I`` is the identity of size n (zero on the diagonal at or above n). ``omega`` is the descriptor byte (1 to 255),
+so the relaxation factor is ``w = omega / 128``, and ``m`` is the job's sweep count (1 to 4).
 
-The Schur estimate ``a_i = 1 / max(1, A_ii - sum_{j != i} |A_ij|^2 / A_jj)`` fails in both directions. With eight
-layers and ``A_ij = 2^15 * 0.7^|i-j|`` the bracket is negative for layers 2 to 7, which are then erased although
-their SINR is about 40 dB. With unit directions ``h1 = (0, 1)``, ``h2 = (1, 0)``, ``h3 = (0.954, 0.3)`` at equal
-power it reports about 45 dB for layer 1, whose true SINR is 13 dB, because h2 and h3 together span h1.
+``rsqrt(x)`` for a positive normal binary32 ``x`` is formed from the rsqrt of :doc:`ldl`: with ``Ex`` the unbiased
+exponent of x and ``q = floor(Ex / 2)``, ``f = x * 4^-q`` lies in [1, 4) and ``rsqrt(x) = rsqrt(f) * 2^-q``. The
+scalings by powers of two are exact.
 
-Settled design
+Block floating point
+~~~~~~~~~~~~~~~~~~~~
+
+A matrix X is held as 16-bit mantissas ``Xm`` (real and imaginary parts in ``[-32767, 32767]``) and an exponent, so
+that ``X = Xm * 2^-e``. Unless stated otherwise a matrix has one exponent. Row exponents (``X_ab = Xm_ab * 2^-e_a``)
+and column exponents are used where noted.
+
+Normalization, written ``nrm``, turns an exact value into this format. Let V be a matrix whose entries are exact
+binary fractions. For the whole matrix (or for one row, where row exponents are used), let ``top`` be the largest
+``floor(log2 |v|) + 1`` over every nonzero real or imaginary part v. The exponent is ``e = 15 - top`` and each part
+becomes ``sat_16(rnd(v * 2^(e + s), s))``, where s is any shift that makes ``v * 2^(e + s)`` an integer (the result
+does not depend on s). The largest part then lies in ``[2^14, 2^15]`` before saturation, and a value of exactly
+``2^15`` after rounding is saturated to 32767. A zero matrix (or row) gets ``e = 0`` and zero mantissas.
+
+Sums and differences of matrices in this format, and the subtraction of ``I`` or ``w I``, are formed exactly before
+``nrm``. For example the residual ``I - A P`` is formed from the exact product, so its small entries keep their
+precision and get an exponent of their own.
+
+Product pass
+~~~~~~~~~~~~
+
+A product pass computes ``C = X Y``, that is ``C_ab = sum_{k<n} X_ak Y_kb`` for every a and b. Operation k of the
+pass puts ``conj(X_{.,k})`` on the row bus and ``Y_{k,.}`` on the column bus, and the array in GRAM mode accumulates
+``conj(row) * col`` in every CMAC. The sums are exact: the mantissa products are at most 2^31 in each part and a pass
+adds at most eight of them, so every result fits in 40 bits. The exponent of ``C_ab`` is ``e_X + e_Y``, where X may
+have row exponents and Y column exponents (they do not depend on k). Whenever the table below writes ``X^H``, the
+mantissas are read transposed and conjugated from the stored X, which costs nothing.
+
+A pass takes n operations plus eight readout shifts. A diagonal scaling is a pass with a diagonal operand.
+
+Input scaling
+-------------
+
+The Gram entries arrive as in exact mode: ``G'_ij`` for ``i <= j`` as 40-bit signed integers and the exponent E,
+with ``A = G' * 2^-2E + I``. The block works on ``A' = G' + 2^2E I = A * 2^2E``, which is an exact integer matrix.
+
+#. ``A'_ii = Re G'_ii + 2^2E`` (the imaginary part of a diagonal entry is ignored). It is at least 1.
+#. ``b_i`` is the bit length of ``A'_ii`` and ``t_i = floor((b_i - 14) / 2)``, which can be negative.
+#. ``Am_ij = sat_16(rnd(A'_ij, t_i + t_j))`` for ``i <= j``, real and imaginary parts separately. A negative shift
+   is an exact left shift. ``Am_ji = conj(Am_ij)`` and ``Im Am_ii = 0``.
+
+``Am`` has exponent 0 and its diagonal lies in ``[2^13, 2^15]``, so ``A = 2^-2E * Dt Am Dt`` with
+``Dt = diag(2^t_i)`` up to the rounding of Am. Because A is Hermitian positive definite, every off-diagonal entry
+of Am is below its diagonal scale and 16 bits hold it. For example, a layer 30 dB above another leaves both
+diagonals in range, because each layer gets its own ``t_i``.
+
+Unit diagonal
+-------------
+
+``x_i = fp(Am_ii)`` (exact), ``y_i = rsqrt(x_i)`` and ``r_i = floor(y_i * 2^21 + 1/2)``, which lies in
+[11585, 23170]. ``Rd`` is the diagonal matrix of the ``r_i`` with exponent 21.
+
+=====  =================================  ===================================================================
+pass   product                            result
+=====  =================================  ===================================================================
+1      ``Am Rd``                          ``Y = nrm(Am Rd)``
+2      ``Rd Y``                           ``Ah``: the lower triangle and diagonal of the exact product, the
+                                          upper triangle set to the conjugate of the lower, ``Im`` of the
+                                          diagonal set to 0, then ``nrm``
+3      ``Wd Ah``                          ``Aw = nrm(Wd Ah)``, where ``Wd = omega I`` with exponent 7
+=====  =================================  ===================================================================
+
+``Ah`` is ``Rd A Rd`` in exact arithmetic up to the power-of-two scaling, a Hermitian matrix with a unit diagonal
+(to within the rounding of ``r_i``), and ``Aw = w Ah``. Nothing in SSOR and Gauss-Seidel changes under such a
+diagonal scaling, so from here on the block works on ``Ah``, whose diagonal D is I, and the iteration for A is
+recovered exactly at the end.
+
+Sweep operator
 --------------
 
-Once per PRB the array runs the job's sweeps on the eight unit vectors, which gives the sweep operator T as an 8 x 8
-matrix (column k is the result for input ``e_k`` from initial guess ``e_k / A_kk``). Correction steps
-``P <- P + T (I - A P)``, starting from ``P = T``, then refine it into an approximate inverse of A. The gain,
-interference and noise of layer i follow from ``P G`` and ``P G P^H``: the gain is ``(PG)_ii``, the interference
-``sum_{j != i} |(PG)_ij|^2`` and the noise ``(P G P^H)_ii``, and lambda, beta and the SINR are formed from these
-exactly as in exact mode. The weights are ``diag(lambda) P H'^H R^-1/2``, so the apply is that of exact mode.
+With D = I and ``Ah = I + Lh + Lh^H`` (``Lh`` strictly lower), a forward SOR half-sweep for the right-hand sides
+``B`` is ``X <- X + w (I + w Lh)^-1 (B - Ah X)`` and the backward half uses ``(I + w Lh^H)^-1``, which is the
+conjugate transpose of the forward factor. With ``F = (I + w Lh)^-1`` and ``B = I`` this reads
+``X <- X + F (w I - Aw X)``. N is nilpotent (``N^8 = 0``), so ``(I + N)^-1 = (I - N)(I + N^2)(I + N^4)`` exactly.
 
-The number of correction steps was settled with ``dv/gen/ssor_corrections.py`` (100 channels per point, two sweeps,
-omega = 1, seed name ``ssor-corrections-study``). The table gives the worst per-layer loss in dB against
-double-precision MMSE.
+The factor ``Fac(S)`` of a Hermitian S with strictly lower part ``N`` (the mantissas of S below the diagonal with
+S's exponent) takes four passes:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 16 12 12 12 12 12 12 14
+=====  ======================================  ===========================================
+step   product                                 result
+=====  ======================================  ===========================================
+a      ``N N``                                 ``N2 = nrm(N N)``
+b      ``N2 N2``                               ``N4 = nrm(N2 N2)``
+c      ``nrm(I - N) nrm(I + N2)``              ``Fa = nrm(...)``
+d      ``Fa nrm(I + N4)``                      ``Fac(S) = nrm(...)``
+=====  ======================================  ===========================================
 
-   * - Channel
-     - SNR
-     - 0 steps
-     - 2 steps
-     - 4 steps
-     - 6 steps
-     - 7 steps
-     - 8 steps
-   * - i.i.d.
-     - 30 dB
-     - 26.14
-     - 0.69
-     - 0.00
-     - 0.00
-     - 0.00
-     - 0.00
-   * - rho 0.7
-     - 10 dB
-     - 26.94
-     - 5.01
-     - 0.38
-     - 0.02
-     - 0.01
-     - 0.00
-   * - rho 0.7
-     - 20 dB
-     - 33.76
-     - 13.72
-     - 2.56
-     - 0.12
-     - 0.02
-     - 0.00
-   * - rho 0.7
-     - 30 dB
-     - 48.77
-     - 23.97
-     - 10.47
-     - 1.44
-     - 0.35
-     - 0.08
+``F = Fac(Aw)``. T starts at ``X = I`` (mantissa 2^14, exponent 14) and each of the m sweeps runs:
 
-Seven steps is the first count under 1 dB everywhere, so SSOR mode uses eight, which leaves margin for the
-fixed-point arithmetic. Each step costs two 8 x 8 by 8 x 8 complex products, about 16 array cycles, so the whole
-per-PRB inverse takes about 150 array cycles and no factorization.
+#. ``X <- nrm(X + F nrm(w I - Aw X))`` (forward half),
+#. ``X <- nrm(X + F^H nrm(w I - Aw X))`` (backward half),
+
+where ``w I`` is ``omega`` on the diagonal with exponent 7. In the first forward half ``X = I``, so ``Aw X`` is
+``Aw`` itself and needs no pass. Each other half takes two passes (``Aw X``, then the factor times the residual).
+After the m sweeps, ``T = X``. In exact arithmetic ``Rd T Rd``, scaled by ``2^2E Dt^-1 .. Dt^-1``, is the sweep
+operator of A for the job's omega and sweep count, with initial guess ``D^-1 y``.
+
+Correction
+----------
+
+The fixed operator is the symmetric Gauss-Seidel operator of ``Ah`` (omega 1) from a zero initial guess:
+``F1 = Fac(Ah)`` and ``T0 = nrm(F1^H F1)``. Six squarings turn it into ``C``, and one correction step refines T:
+
+#. ``C <- T0``, then six times: ``C <- nrm(C + C nrm(I - Ah C))``.
+#. ``P = nrm(T + C nrm(I - Ah T))``.
+
+Every ``Ah C`` and ``Ah T`` is a pass whose 40-bit result has I subtracted exactly before ``nrm``.
+
+This converges for every Hermitian positive definite A, whatever the job's omega and sweep count. In exact
+arithmetic ``T0^-1 = (I + Lh)(I + Lh^H) = Ah + Lh Lh^H``, which is at least ``Ah``, so the Hermitian matrix
+``Ah^1/2 T0 Ah^1/2`` has its eigenvalues in (0, 1] and ``I - Ah T0`` has its eigenvalues in [0, 1). Each squaring
+gives ``I - Ah C' = (I - Ah C)^2``, so after six ``I - Ah C = (I - Ah T0)^64``. The job's sweeps satisfy
+``I - Ah T = (I - Ah Bw)^m (I - Ah)``, where ``Bw`` is the SSOR operator from a zero guess. For every omega in (0, 2)
+the same argument (``Bw^-1 - Ah`` is ``(1-w)I + w Lh`` times its conjugate transpose, divided by ``w (2 - w)``)
+puts the eigenvalues of ``I - Ah Bw`` in [0, 1), and those of ``I - Ah`` lie in (1 - n, 1) because ``Ah`` has
+trace n. In the norm weighted by ``Ah^1/2`` the error of T is therefore at most n - 1 = 7 and that of P at most
+``7 rho0^64``, where ``rho0 < 1`` is the largest eigenvalue of ``I - Ah T0``.
+
+The job's T is only the starting point, so its rounding does not accumulate: the residual ``I - Ah T`` is
+measured again from ``Ah``. Correction steps with the job's own T instead of C diverge on correlated channels,
+because ``I - Ah T`` contains the Jacobi factor ``I - Ah``. For ``A = 2^15 * 0.7^|i-j| + I`` its spectral radius is
+1.47 at omega 1.5 with two sweeps and 1.06 at omega 1 with one sweep.
+
+Gain, noise and interference
+----------------------------
+
+Write ``rho_i = r_i * 2^-21`` for the value on the diagonal of ``Rd``. When P is the inverse of ``Ah``,
+``A^-1 = 2^2E Dt^-1 Rd P Rd Dt^-1``, and with ``G = A - I = 2^-2E Dt Gm Dt``, where
+``Gm = Am - diag(2^(2E - 2t_i))``, the filter's response is ``(A^-1 G)_ij = 2^-t_i rho_i Z_ij 2^t_j`` with
+``Z = P Rd Gm``. The block measures gain, interference and noise of the filter it actually uses, so the formulas
+below hold for any P. ``Rd Am`` is ``Y^H``, so ``Rd Gm`` needs no pass.
+
+=====  ======================  ================================================================================
+pass   product                 result
+=====  ======================  ================================================================================
+Z      ``P RG``                ``RG = nrm(Y^H - Rd diag(2^(2E - 2t_i)))``,, the diagonal term formed exactly;
+                               ``Zx`` is the exact product and ``Z = nrm(Zx)`` with row exponents
+PR     ``P Rd``                ``PR = nrm(P Rd)``
+V      ``Z V^H``               ``V = nrm(Vx)`` with row exponents, where ``Vx_ij = Z_ij 2^(2t_j - 2E)`` for
+                               ``j != i`` plus ``PR_ij`` for every j, formed exactly; ``Vs`` is the exact product
+=====  ======================  ================================================================================
+
+For layer i the gain is ``(A^-1 G)_ii``, the interference ``sum_{j != i} |(A^-1 G)_ij|^2`` and the noise
+``(A^-1 G A^-H)_ii``. The sum of interference and noise is ``rho_i^2 2^(2E - 2t_i) sum_j Z_ij conj(Vx_ij)``, which
+is why V holds both terms and one pass gives both. In binary32, with ``e_Z`` and ``e_V`` the exponents of the
+diagonal entry of ``Zx`` and ``Vs`` and every ``fp`` of an integer rounding to nearest even:
+
+=========== =====================================================================================
+value       definition
+=========== =====================================================================================
+``rf_i``    ``fp(r_i)``, exact
+``q_i``     ``fp(rf_i * rf_i)``
+``g_i``     ``fp(rf_i * fp(Re Zx_ii)) * 2^(-21 - e_Z)``
+``v_i``     ``fp(q_i * fp(Re Vs_ii)) * 2^(2E - 42 - 2t_i - e_V)``
+=========== =====================================================================================
+
+Layer i is erased when ``g_i < 2^-10`` or ``v_i <= 0`` (both compared in binary32). Its gain then cannot be told
+from the rounding of P, or its noise estimate has cancelled. An erased layer gets a zero row of M, ``beta_i = 0``,
+``lambda_i = 0`` and a statistic of three +0 values with the erased flag set, as in exact mode. Two identical UE
+columns with little noise are the typical case where the gain survives but the SINR comes out near 0 dB, which is
+the true SINR of the filter P.
+
+Per-layer scalars
+-----------------
+
+The unbiased estimate of layer i is ``x / g_i`` with SINR ``g_i^2 / v_i``. ``lambda_i`` removes the bias and applies
+the SINR in one factor, ``lambda_i = c_Q s g_i / v_i``, which is exact mode's ``c_Q s / a_i`` when P is the exact
+inverse (then ``g_i = 1 - a_i`` and ``v_i = a_i (1 - a_i)``). The operations, in this order, for a layer that is
+not erased:
+
+=========== =====================================================================================
+value       definition
+=========== =====================================================================================
+``rv_i``    ``recip(v_i)``
+``gr_i``    ``fp(g_i * rv_i)``
+``SINR_i``  ``fp(g_i * gr_i)``
+``k_i``     ``fp(c_Q * s)`` with ``s = llr_scale / 256``
+``lambda_i`` ``fp(k_i * gr_i)``
+``beta_i``  ``min(2^18 - 1, round_half_up(fp(fp(lambda_i * g_i) * e_Q)))``
+``ia_i``    ``recip(gr_i)``
+``c_i``     ``fp(lambda_i * rf_i)``
+=========== =====================================================================================
+
+The constants ``c_Q`` and ``e_Q`` are those of :doc:`ldl`. The statistic of layer i is ``sinr = SINR_i``,
+``gain = g_i`` and ``inv_diag = ia_i`` (``v_i / g_i``, which is ``a_i`` for the exact inverse).
+
+Rows of M
+---------
+
+``c_i`` is written as ``cm_i * 2^-ec_i`` with ``cm_i = floor(c_i * 2^(14 - p_i) + 1/2)``, where ``p_i`` is the
+unbiased exponent of ``c_i``; when that gives 2^15 it is replaced by 2^14 and ``p_i`` by ``p_i + 1``. Then
+``ec_i = 14 - p_i``. An erased layer has ``cm_i = 0`` and ``ec_i = 0``. ``Cd`` is the diagonal matrix of the
+``cm_i`` with row exponents ``ec_i``.
+
+The last pass is ``Cd PR``. Its exact entry ``(a, b)`` has the exponent ``ec_a + e_PR + 21 - 2E + t_a + t_b``, and
+``nrm`` of the whole matrix gives ``M16`` and ``em``, so that ``M = M16 * 2^-em``. The largest part of M16 lies in
+``[2^14, 2^15)`` as in exact mode, but the rounding is half up. The model checks on every PRB it runs that ``em`` fits its
+signed 8-bit field.
+
+Schedule
+--------
+
+The passes of one PRB, with m sweeps:
+
+================================  ============  ================================================
+group                             passes        depends on
+================================  ============  ================================================
+unit diagonal (1 to 3)            3             Gram entries, ``r_i``
+factor of ``Ah`` and ``T0``       5             ``Ah``
+factor of ``Aw``                  4             ``Aw``
+sweeps                            4m - 1        ``F``, ``Aw``
+squarings                         12            ``T0``, ``Ah``
+correction                        2             ``C``, ``T``
+Z, PR, V, M                       4             ``P``, then the scalars
+total                             29 + 4m       33, 37, 41 and 45 passes for m = 1 to 4
+================================  ============  ================================================
+
+Every pass has K = n operations. The two chains (the job's factor and sweeps, the fixed factor and squarings) are
+independent, so their passes can alternate while the other chain waits for a readout. A pass holds the
+accumulators for n cycles plus eight readout cycles. An 8-layer PRB with two sweeps therefore takes 296
+multiplier cycles and holds the accumulators for 37 x 16 = 592 cycles, and with the Gram pass (32 + 8) the
+accumulators are busy for at least 632 cycles a PRB. Exact mode is bound by smo_ldl at about 416 cycles a PRB for
+a 273-PRB, one 8-layer UE, 256-QAM job with two data symbols, so SSOR mode does not reach exact mode's speed with
+this pass list.
+
+The scalar service gets, per layer, one rsqrt, then ``q``, ``g``, ``v`` (three products), and for a layer that is
+not erased two recips and seven products (``gr``, ``SINR``, ``k``, ``lambda``, the two of beta and ``c``). That is at
+most 13 requests a layer, 104 for eight layers.
+
+Accuracy
+--------
+
+The count of six squarings is provisional. ``dv/gen/ssor_corrections.py`` settles it on the bit-accurate model; its
+table will replace this paragraph.
