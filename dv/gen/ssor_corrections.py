@@ -115,7 +115,9 @@ def main():
     parser.add_argument("--sweeps", type=int, default=2)
     parser.add_argument("--points", default="0:0,0:10,0:20,0:30,0.7:0,0.7:10,0.7:20,0.7:30")
     parser.add_argument("--seed", default=SEED_NAME)
+    parser.add_argument("--limit-db", type=float, help="exit 1 when a worst loss reaches this figure")
     args = parser.parse_args()
+    missed = []
     counts = [int(c) for c in args.squarings.split(",")]
     print(f"# {args.channels} channels a point, seed {args.seed}, omega {args.omega}/128, {args.sweeps} sweeps")
     print("# rho snr_db squarings worst_loss_db p99.9_loss_db worst_report_error_db erased_layers")
@@ -128,6 +130,13 @@ def main():
             result = evaluate(h, snr_db, args.omega, args.sweeps, squarings)
             print(f"{rho:g} {snr_db:g} {squarings} {result['worst_loss']:.2f} {result['p999_loss']:.2f} "
                   f"{result['worst_report']:.2f} {result['erased']}  ({time.time() - start:.0f} s)", flush=True)
+            if args.limit_db is not None and not result["worst_loss"] < args.limit_db:
+                missed.append(f"rho {rho:g}, {snr_db:g} dB, {squarings} squarings: {result['worst_loss']:.2f} dB")
+    if missed:
+        print("loss at or above the limit: " + "; ".join(missed))
+        sys.exit(1)
+    if args.limit_db is not None:
+        print("TEST PASSED")
 
 
 if __name__ == "__main__":

@@ -1,0 +1,212 @@
+#!/usr/bin/env python3
+"""Checks the SSOR fixed-point model on hand-built Gram matrices against double-precision references."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import ssor_fixed  # noqa: E402
+
+LAYERS = 8
+failures = []
+
+
+def check(condition, message):
+    print(("ok    " if condition else "FAIL  ") + message)
+    if not condition:
+        failures.append(message)
+
+
+def run(a, omega=128, sweeps=2, exponent=0, qm=8):
+    """Run the model on A = G' 2^-2E + I given as the complex matrix A (n x n, Hermitian)."""
+    n = a.shape[0]
+    gram = np.zeros((LAYERS, LAYERS), complex)
+    gram[:n, :n] = (a - np.eye(n)) * 4.0 ** exponent
+    gram = np.round(gram.real) + 1j * np.round(gram.imag)
+    out = ssor_fixed.ssor_batch(gram.real[None].astype(np.int64), gram.imag[None].astype(np.int64), [exponent], [n],
+                                np.full((1, LAYERS), qm), omega, sweeps, 256, keep=True)
+    return {key: value[0] if isinstance(value, np.ndarray) else value for key, value in out.items()}, gram[:n, :n]
+
+
+def inverse_from_model(out, n, exponent, key="p"):
+    """A^-1 in true units from a matrix the model keeps in the unit-diagonal domain."""
+    x = ssor_fixed.value(out[key])[0][:n, :n]
+    rho = out["r16"][:n] * 2.0 ** -21 * 2.0 ** -out["shift"][:n] * 2.0 ** exponent
+    return rho[:, None] * x * rho[None, :]
+
+
+def filter_sinr(m, g):
+    """SINR of the filter m on the matched-filter output, whose noise covariance is G."""
+    mg = m @ g
+    gain = np.abs(np.diag(mg)) ** 2
+    interference = np.sum(np.abs(mg) ** 2, axis=1) - gain
+    noise = np.real(np.diag(m @ g @ m.conj().T))
+    total = interference + noise
+    return np.divide(gain, total, out=np.zeros_like(gain), where=total > 0)
+
+
+def m_matrix(out, n):
+    return ((out["m_re"] + 1j * out["m_im"]) * 2.0 ** -out["em"])[:n, :n]
+
+
+def db(x):
+    return 10 * np.log10(np.maximum(x, 1e-30))
+
+
+def textbook_sweeps(a, omega, sweeps):
+    """Per-vector symmetric SOR from the diagonal guess, column k for input e_k."""
+    n = a.shape[0]
+    d = np.real(np.diag(a))
+    t = np.zeros((n, n), complex)
+    for k in range(n):
+        b = np.zeros(n, complex)
+        b[k] = 1
+        s = b / d
+        for _ in range(sweeps):
+            for order in (range(n), reversed(range(n))):
+                for i in order:
+                    rest = b[i] - a[i] @ s + a[i, i] * s[i]
+                    s[i] = (1 - omega) * s[i] + omega / d[i] * rest
+        t[:, k] = s
+    return t
+
+
+def identical_columns():
+    rng = np.random.default_rng(1)
+    h = rng.standard_normal((32, 1)) + 1j * rng.standard_normal((32, 1))
+    h = np.hstack([h, h]) * 300
+    a = h.conj().T @ h + np.eye(2)
+    out, gram = run(a)
+    exact = 1 / np.real(np.diag(np.linalg.inv(a))) - 1
+    for i in range(2):
+        reported = out["sinr"][i]
+        check(out["erased"][i] or db(reported) < 3.0,
+              f"identical columns: layer {i} erased or near 0 dB (reported {db(reported):.1f} dB, "
+              f"MMSE {db(exact[i]):.1f} dB)")
+    true = filter_sinr(m_matrix(out, 2), gram)
+    for i in range(2):
+        if not out["erased"][i]:
+            check(abs(db(out["sinr"][i]) - db(true[i])) < 1.0,
+                  f"identical columns: layer {i} reported SINR within 1 dB of its filter's true SINR")
+
+
+def correlated_eight():
+    index = np.arange(LAYERS)
+    a = 2.0 ** 15 * 0.7 ** np.abs(index[:, None] - index[None, :]) + np.eye(LAYERS)
+    out, gram = run(a)
+    exact = 1 / np.real(np.diag(np.linalg.inv(a))) - 1
+    true = filter_sinr(m_matrix(out, LAYERS), gram)
+    check(not np.any(out["erased"]), "0.7 correlation, eight layers: no layer erased")
+    check(np.max(db(exact) - db(true)) < 1.0,
+          f"0.7 correlation, eight layers: worst loss {np.max(db(exact) - db(true)):.3f} dB below 1 dB")
+    check(np.max(np.abs(db(out["sinr"]) - db(exact))) < 1.0,
+          f"0.7 correlation, eight layers: reported SINR within 1 dB of MMSE "
+          f"(worst {np.max(np.abs(db(out['sinr']) - db(exact))):.3f} dB)")
+
+
+def unit_directions_case():
+    h = np.array([[0.0, 1.0, 0.954], [1.0, 0.0, 0.3]]) * np.sqrt(2.0 ** 15)
+    a = h.conj().T @ h + np.eye(3)
+    out, gram = run(a)
+    exact = 1 / np.real(np.diag(np.linalg.inv(a))) - 1
+    true = filter_sinr(m_matrix(out, 3), gram)
+    return out, exact, true
+
+
+def unit_directions():
+    out, exact, true = unit_directions_case()
+    reported = db(out["sinr"][0])
+    check(reported < db(exact[0]) + 0.5 and reported < 20.0,
+          f"unit directions: layer 0 reported {reported:.2f} dB, not above MMSE {db(exact[0]):.2f} dB")
+    for i in range(3):
+        if not out["erased"][i]:
+            check(abs(db(out["sinr"][i]) - db(true[i])) < 1.0,
+                  f"unit directions: layer {i} reported {db(out['sinr'][i]):.2f} dB, its filter's true SINR "
+                  f"{db(true[i]):.2f} dB")
+
+
+def unit_directions_mmse():
+    out, exact, true = unit_directions_case()
+    for i in range(3):
+        check(db(exact[i]) - db(true[i]) < 1.0,
+              f"unit directions: layer {i} reaches {db(true[i]):.2f} dB against MMSE {db(exact[i]):.2f} dB")
+
+
+def complex_two_by_two():
+    a = np.array([[2.0 ** 30 + 1, (0.5 + 0.4j) * 2.0 ** 30], [(0.5 - 0.4j) * 2.0 ** 30, 2.0 ** 30 + 1]])
+    out, _ = run(a, sweeps=4, exponent=0)
+    inverse = np.linalg.inv(a)
+    wrong = np.linalg.inv(a.conj())
+    p = inverse_from_model(out, 2, 0)
+    t = inverse_from_model(out, 2, 0, "sweep_op")
+    for name, x in (("P", p), ("T", t)):
+        right_error = np.abs(x - inverse).max() / np.abs(inverse).max()
+        wrong_error = np.abs(x - wrong).max() / np.abs(wrong).max()
+        check(right_error < 0.02 and wrong_error > 0.3,
+              f"complex 2 x 2: {name} is A^-1 to {right_error:.2e}, the conjugate's inverse only to {wrong_error:.2f}")
+
+
+def sweeps_match_textbook():
+    rng = np.random.default_rng(5)
+    for omega, sweeps in ((128, 1), (64, 2), (192, 3), (255, 4), (1, 1)):
+        h = (rng.standard_normal((32, LAYERS)) + 1j * rng.standard_normal((32, LAYERS))) * 20
+        a = h.conj().T @ h + np.eye(LAYERS)
+        out, gram = run(a, omega=omega, sweeps=sweeps)
+        reference = textbook_sweeps(gram + np.eye(LAYERS), omega / 128, sweeps)
+        t = inverse_from_model(out, LAYERS, 0, "sweep_op")
+        error = np.abs(t - reference).max() / np.abs(reference).max()
+        check(error < 2e-3, f"sweep operator at omega {omega}/128, {sweeps} sweeps: {error:.1e} from the textbook sweeps")
+
+
+def extreme_omega():
+    rng = np.random.default_rng(9)
+    index = np.arange(32)
+    factor = np.linalg.cholesky(0.7 ** np.abs(index[:, None] - index[None, :]))
+    worst = 0.0
+    for trial in range(20):
+        h = factor @ (rng.standard_normal((32, LAYERS)) + 1j * rng.standard_normal((32, LAYERS))) * 30
+        a = h.conj().T @ h + np.eye(LAYERS)
+        exact = 1 / np.real(np.diag(np.linalg.inv(a))) - 1
+        for omega in (1, 255):
+            out, gram = run(a, omega=omega, sweeps=1 + trial % 4)
+            worst = max(worst, np.max(db(exact) - db(filter_sinr(m_matrix(out, LAYERS), gram))))
+    check(worst < 1.0, f"omega 1/128 and 255/128 on 20 correlated channels at 30 dB: worst loss {worst:.3f} dB")
+
+
+def single_layer():
+    a = np.array([[1001.0]])
+    out, _ = run(a, exponent=3, qm=2)
+    check(abs(out["sinr"][0] - 1000) < 1.0, f"one layer at 30 dB: SINR {out['sinr'][0]:.2f}")
+    check(abs(int(out["beta"][0]) - 4000) <= 2, f"one QPSK layer at 30 dB: beta {out['beta'][0]} (exact mode 4000)")
+    check(not np.any(out["m_re"][1:]) and not np.any(out["m_re"][:, 1:]), "one layer: rows and columns above 0 are zero")
+
+
+CASES = {
+    "identical_columns": identical_columns,
+    "correlated_eight": correlated_eight,
+    "unit_directions": unit_directions,
+    "unit_directions_mmse": unit_directions_mmse,
+    "complex_two_by_two": complex_two_by_two,
+    "sweeps_match_textbook": sweeps_match_textbook,
+    "extreme_omega": extreme_omega,
+    "single_layer": single_layer,
+}
+
+
+def main():
+    names = sys.argv[1:] or list(CASES)
+    for name in names:
+        if name not in CASES:
+            sys.exit(f"unknown case {name}; cases: {' '.join(CASES)}")
+        CASES[name]()
+    if failures:
+        print(f"{len(failures)} check(s) failed")
+        sys.exit(1)
+    print("TEST PASSED")
+
+
+if __name__ == "__main__":
+    main()
