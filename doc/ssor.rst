@@ -37,9 +37,9 @@ and column exponents are used where noted.
 Normalization, written ``nrm``, turns an exact value into this format. Let V be a matrix whose entries are exact
 binary fractions. For the whole matrix (or for one row, where row exponents are used), let ``top`` be the largest
 ``floor(log2 |v|) + 1`` over every nonzero real or imaginary part v. The exponent is ``e = 15 - top`` and each part
-becomes ``sat_16(rnd(v * 2^(e + s), s))``, where s is any shift that makes ``v * 2^(e + s)`` an integer (the result
-does not depend on s). The largest part then lies in ``[2^14, 2^15]`` before saturation, and a value of exactly
-``2^15`` after rounding is saturated to 32767. A zero matrix (or row) gets ``e = 0`` and zero mantissas.
+becomes ``sat_16(floor(v * 2^e + 1/2))``, which is the ``rnd`` of :doc:`arithmetic` (half up) applied to the exact
+value. The largest part then lies in ``[2^14, 2^15]`` after rounding, and a part that rounds to ``2^15`` is saturated
+to 32767. A zero matrix (or row) gets ``e = 0`` and zero mantissas.
 
 Sums and differences of matrices in this format, and the subtraction of ``I`` or ``w I``, are formed exactly before
 ``nrm``. For example the residual ``I - A P`` is formed from the exact product, so its small entries keep their
@@ -63,7 +63,8 @@ Input scaling
 The Gram entries arrive as in exact mode: ``G'_ij`` for ``i <= j`` as 40-bit signed integers and the exponent E,
 with ``A = G' * 2^-2E + I``. The block works on ``A' = G' + 2^2E I = A * 2^2E``, which is an exact integer matrix.
 
-#. ``A'_ii = Re G'_ii + 2^2E`` (the imaginary part of a diagonal entry is ignored). It is at least 1.
+#. ``A'_ii = Re G'_ii + 2^2E`` (the imaginary part of a diagonal entry is ignored), which is at least 1, and
+   ``A'_ij = G'_ij`` for ``i < j``.
 #. ``b_i`` is the bit length of ``A'_ii`` and ``t_i = floor((b_i - 14) / 2)``, which can be negative.
 #. ``Am_ij = sat_16(rnd(A'_ij, t_i + t_j))`` for ``i <= j``, real and imaginary parts separately. A negative shift
    is an exact left shift. ``Am_ji = conj(Am_ij)`` and ``Im Am_ii = 0``.
@@ -89,10 +90,10 @@ pass   product                            result
 3      ``Wd Ah``                          ``Aw = nrm(Wd Ah)``, where ``Wd = omega I`` with exponent 7
 =====  =================================  ===================================================================
 
-``Ah`` is ``Rd A Rd`` in exact arithmetic up to the power-of-two scaling, a Hermitian matrix with a unit diagonal
-(to within the rounding of ``r_i``), and ``Aw = w Ah``. Nothing in SSOR and Gauss-Seidel changes under such a
-diagonal scaling, so from here on the block works on ``Ah``, whose diagonal D is I, and the iteration for A is
-recovered exactly at the end.
+``Ah = Rd Am Rd`` is A scaled on both sides by one positive diagonal matrix, a Hermitian matrix with a unit
+diagonal (to within the rounding of ``r_i``), and ``Aw = w Ah``. SOR and Gauss-Seidel iterates follow such a
+scaling exactly, so from here on the block works on ``Ah``, whose diagonal D is I, and the operators for A are
+recovered from those of ``Ah`` by the same scaling.
 
 Sweep operator
 --------------
@@ -121,8 +122,8 @@ d      ``Fa nrm(I + N4)``                      ``Fac(S) = nrm(...)``
 
 where ``w I`` is ``omega`` on the diagonal with exponent 7. In the first forward half ``X = I``, so ``Aw X`` is
 ``Aw`` itself and needs no pass. Each other half takes two passes (``Aw X``, then the factor times the residual).
-After the m sweeps, ``T = X``. In exact arithmetic ``Rd T Rd``, scaled by ``2^2E Dt^-1 .. Dt^-1``, is the sweep
-operator of A for the job's omega and sweep count, with initial guess ``D^-1 y``.
+After the m sweeps, ``T = X``. In exact arithmetic ``2^2E Dt^-1 Rd T Rd Dt^-1`` is the sweep operator of A for the
+job's omega and sweep count, with initial guess ``D^-1 y``.
 
 Correction
 ----------
@@ -148,7 +149,7 @@ trace n. In the norm weighted by ``Ah^1/2`` the error of T is therefore at most 
 The job's T is only the starting point, so its rounding does not accumulate: the residual ``I - Ah T`` is
 measured again from ``Ah``. Correction steps with the job's own T instead of C diverge on correlated channels,
 because ``I - Ah T`` contains the Jacobi factor ``I - Ah``. For ``A = 2^15 * 0.7^|i-j| + I`` its spectral radius is
-1.47 at omega 1.5 with two sweeps and 1.06 at omega 1 with one sweep.
+1.47 at omega 1.5 with two sweeps and 1.06 at omega 1 with one sweep, while ``rho0`` is 0.49.
 
 Gain, noise and interference
 ----------------------------
@@ -162,11 +163,12 @@ below hold for any P. ``Rd Am`` is ``Y^H``, so ``Rd Gm`` needs no pass.
 =====  ======================  ================================================================================
 pass   product                 result
 =====  ======================  ================================================================================
-Z      ``P RG``                ``RG = nrm(Y^H - Rd diag(2^(2E - 2t_i)))``,, the diagonal term formed exactly;
-                               ``Zx`` is the exact product and ``Z = nrm(Zx)`` with row exponents
+Z      ``P RG``                ``Zx``, the exact product, and ``Z = nrm(Zx)`` with row exponents. The operand is
+                               ``RG = nrm(Y^H - Rd diag(2^(2E - 2t_i)))`` with the diagonal term formed exactly.
 PR     ``P Rd``                ``PR = nrm(P Rd)``
-V      ``Z V^H``               ``V = nrm(Vx)`` with row exponents, where ``Vx_ij = Z_ij 2^(2t_j - 2E)`` for
-                               ``j != i`` plus ``PR_ij`` for every j, formed exactly; ``Vs`` is the exact product
+V      ``Z V^H``               ``Vs``, the exact product. The operand is ``V = nrm(Vx)`` with row exponents, where
+                               ``Vx_ij = PR_ij + Z_ij 2^(2t_j - 2E)`` for ``j != i`` and ``Vx_ii = PR_ii``, formed
+                               exactly.
 =====  ======================  ================================================================================
 
 For layer i the gain is ``(A^-1 G)_ii``, the interference ``sum_{j != i} |(A^-1 G)_ij|^2`` and the noise
@@ -185,9 +187,10 @@ value       definition
 
 Layer i is erased when ``g_i < 2^-10`` or ``v_i <= 0`` (both compared in binary32). Its gain then cannot be told
 from the rounding of P, or its noise estimate has cancelled. An erased layer gets a zero row of M, ``beta_i = 0``,
-``lambda_i = 0`` and a statistic of three +0 values with the erased flag set, as in exact mode. Two identical UE
-columns with little noise are the typical case where the gain survives but the SINR comes out near 0 dB, which is
-the true SINR of the filter P.
+``lambda_i = 0`` and a statistic of three +0 values with the erased flag set, as in exact mode. With two identical
+UE columns and little noise, for example, one layer falls below the gain floor and is erased, and the other
+reports about 0 dB, which is the true SINR of its filter. No layer is reported at a high SINR, because v measures
+the interference that the filter leaves.
 
 Per-layer scalars
 -----------------
@@ -197,18 +200,18 @@ the SINR in one factor, ``lambda_i = c_Q s g_i / v_i``, which is exact mode's ``
 inverse (then ``g_i = 1 - a_i`` and ``v_i = a_i (1 - a_i)``). The operations, in this order, for a layer that is
 not erased:
 
-=========== =====================================================================================
-value       definition
-=========== =====================================================================================
-``rv_i``    ``recip(v_i)``
-``gr_i``    ``fp(g_i * rv_i)``
-``SINR_i``  ``fp(g_i * gr_i)``
-``k_i``     ``fp(c_Q * s)`` with ``s = llr_scale / 256``
+============ =====================================================================================
+value        definition
+============ =====================================================================================
+``rv_i``     ``recip(v_i)``
+``gr_i``     ``fp(g_i * rv_i)``
+``SINR_i``   ``fp(g_i * gr_i)``
+``k_i``      ``fp(c_Q * s)`` with ``s = llr_scale / 256``
 ``lambda_i`` ``fp(k_i * gr_i)``
-``beta_i``  ``min(2^18 - 1, round_half_up(fp(fp(lambda_i * g_i) * e_Q)))``
-``ia_i``    ``recip(gr_i)``
-``c_i``     ``fp(lambda_i * rf_i)``
-=========== =====================================================================================
+``beta_i``   ``min(2^18 - 1, round_half_up(fp(fp(lambda_i * g_i) * e_Q)))``
+``ia_i``     ``recip(gr_i)``
+``c_i``      ``fp(lambda_i * rf_i)``
+============ =====================================================================================
 
 The constants ``c_Q`` and ``e_Q`` are those of :doc:`ldl`. The statistic of layer i is ``sinr = SINR_i``,
 ``gain = g_i`` and ``inv_diag = ia_i`` (``v_i / g_i``, which is ``a_i`` for the exact inverse).
@@ -217,14 +220,14 @@ Rows of M
 ---------
 
 ``c_i`` is written as ``cm_i * 2^-ec_i`` with ``cm_i = floor(c_i * 2^(14 - p_i) + 1/2)``, where ``p_i`` is the
-unbiased exponent of ``c_i``; when that gives 2^15 it is replaced by 2^14 and ``p_i`` by ``p_i + 1``. Then
+unbiased exponent of ``c_i``. When that gives 2^15, ``cm_i`` becomes 2^14 and ``p_i`` becomes ``p_i + 1``. Then
 ``ec_i = 14 - p_i``. An erased layer has ``cm_i = 0`` and ``ec_i = 0``. ``Cd`` is the diagonal matrix of the
 ``cm_i`` with row exponents ``ec_i``.
 
 The last pass is ``Cd PR``. Its exact entry ``(a, b)`` has the exponent ``ec_a + e_PR + 21 - 2E + t_a + t_b``, and
 ``nrm`` of the whole matrix gives ``M16`` and ``em``, so that ``M = M16 * 2^-em``. The largest part of M16 lies in
-``[2^14, 2^15)`` as in exact mode, but the rounding is half up. The model checks on every PRB it runs that ``em`` fits its
-signed 8-bit field.
+``[2^14, 2^15)`` as in exact mode, but the rounding is half up. The model checks on every PRB it runs that ``em``
+fits its signed 8-bit field.
 
 Schedule
 --------
