@@ -262,5 +262,135 @@ most 13 requests a layer, 104 for eight layers.
 Accuracy
 --------
 
-The count of six squarings is provisional. ``dv/gen/ssor_corrections.py`` settles it on the bit-accurate model; its
-table will replace this paragraph.
+The count of six squarings was settled on the bit-accurate model with ``python3 dv/gen/ssor_corrections.py``
+(10,000 channels a point drawn as ``dv/gen/case_image.py`` draws them, seed name ``ssor-squarings-larch``, omega
+128/128, two sweeps). The script forms the Gram entries as the block does, from 16-bit channel tiles and whitening
+factors, runs the model and measures the true SINR of each layer of the filter ``M H'^H`` on the unquantized
+channel. The table gives the worst per-layer loss in dB against double-precision MMSE over all channels of a point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 12 12 12 12 26
+
+   * - Channel
+     - SNR
+     - 4 squarings
+     - 5 squarings
+     - 6 squarings
+     - 7 squarings
+     - Reported SINR error, 6 squarings
+   * - i.i.d.
+     - 0 dB
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - i.i.d.
+     - 10 dB
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - i.i.d.
+     - 20 dB
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - i.i.d.
+     - 30 dB
+     - 0.03
+     - 0.03
+     - 0.03
+     - 0.03
+     - 0.03
+   * - rho 0.7
+     - 0 dB
+     - 0.35
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - rho 0.7
+     - 10 dB
+     - 4.06
+     - 0.06
+     - 0.00
+     - 0.00
+     - 0.00
+   * - rho 0.7
+     - 20 dB
+     - 12.51
+     - 0.62
+     - 0.01
+     - 0.01
+     - 0.01
+   * - rho 0.7
+     - 30 dB
+     - 22.41
+     - 4.37
+     - 0.13
+     - 0.13
+     - 0.10
+
+The reported SINR error is the largest difference between the reported SINR and the true SINR of the same
+filter. Six squarings is the first count under 1 dB at every point, and no layer was erased. The i.i.d. figure at
+30 dB is the loss of the block's 16-bit channel and weights, which exact mode has too.
+``make test T=gen_ssor_squarings_corr07_30db`` repeats the hardest point on 2,000 channels and fails at 1 dB.
+
+The job's omega and sweep count change only the starting point. With six squarings at rho 0.7 on the same
+10,000 channels (``--squarings 6 --points 0.7:20,0.7:30 --omega W --sweeps M``), the worst loss is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20
+
+   * - omega
+     - sweeps
+     - 20 dB
+     - 30 dB
+   * - 1/128
+     - 1
+     - 0.04
+     - 0.74
+   * - 1/128
+     - 4
+     - 0.03
+     - 0.53
+   * - 64/128
+     - 1
+     - 0.01
+     - 0.15
+   * - 64/128
+     - 4
+     - 0.01
+     - 0.15
+   * - 192/128
+     - 1
+     - 0.02
+     - 0.27
+   * - 192/128
+     - 4
+     - 0.01
+     - 0.10
+   * - 255/128
+     - 1
+     - 0.05
+     - 0.71
+   * - 255/128
+     - 4
+     - 0.04
+     - 0.59
+
+The extreme factors start furthest from the inverse and take most of the margin. A second draw of 50,000 channels
+at omega 1/128 with one sweep (seed name ``ssor-squarings-birch``) gave 0.49 dB with six squarings and 0.36 dB
+with seven.
+
+Rank-deficient channels are the weak spot. With three layers on two ports (``h1 = (0, 1)``, ``h2 = (1, 0)``,
+``h3 = (0.954, 0.3)`` at 45 dB each) layer 0 reaches 9.9 dB against 13.3 dB for MMSE, and reports 9.9 dB, so its
+LLRs are not overconfident. The null direction of the channel leaves one eigenvalue of ``Ah`` about 2^15 below
+the others, which six squarings do not resolve (``make test T=gen_ssor_unit_directions_mmse``, listed as a known
+failure).
