@@ -248,12 +248,28 @@ total                             29 + 4m       33, 37, 41 and 45 passes for m =
 ================================  ============  ================================================
 
 Every pass has K = n operations. The two chains (the job's factor and sweeps, the fixed factor and squarings) are
-independent, so their passes can alternate while the other chain waits for a readout. A pass holds the
-accumulators for n cycles plus eight readout cycles. An 8-layer PRB with two sweeps therefore takes 296
-multiplier cycles and holds the accumulators for 37 x 16 = 592 cycles, and with the Gram pass (32 + 8) the
-accumulators are busy for at least 632 cycles a PRB. Exact mode is bound by smo_ldl at about 416 cycles a PRB for
-a 273-PRB, one 8-layer UE, 256-QAM job with two data symbols, so SSOR mode does not reach exact mode's speed with
-this pass list.
+independent, so their passes can alternate while the other chain waits for a readout. When omega is 128, ``Aw``
+equals ``Ah`` bit for bit (``nrm`` depends only on the exact value), so ``F`` equals ``F1`` and pass 3 and the
+factor of ``Aw`` can be skipped, which leaves 24 + 4m passes. An operation whose row or column operand is all
+zero (the first and last operation of ``N N``, for example) may also be skipped, because it adds nothing.
+
+A pass holds the accumulators for n cycles plus eight readout cycles. For an 8-layer PRB:
+
+===========  ============  ==================  =====================
+sweeps       passes        multiplier cycles   accumulator cycles
+===========  ============  ==================  =====================
+1            33 (28)       264 (224)           528 (448)
+2            37 (32)       296 (256)           592 (512)
+3            41 (36)       328 (288)           656 (576)
+4            45 (40)       360 (320)           720 (640)
+===========  ============  ==================  =====================
+
+The figures in parentheses hold for omega 128. The Gram pass of the next PRB holds the accumulators for another
+40 cycles, and the engine's whitening, sizing, load and scaling (132 cycles) and the apply (four cycles a
+subcarrier and data symbol) also need the multipliers. For the speed budget, a 273-PRB job with one 8-layer UE,
+256-QAM and two data symbols, the apply takes 96 cycles a PRB, so two sweeps at omega 128 need at least
+256 + 132 + 96 = 484 multiplier cycles and 552 accumulator cycles a PRB. Exact mode is bound by smo_ldl at about 416
+cycles a PRB on that job, so SSOR mode with this pass list is slower than exact mode.
 
 The scalar service gets, per layer, one rsqrt, then ``q``, ``g``, ``v`` (three products), and for a layer that is
 not erased two recips and seven products (``gr``, ``SINR``, ``k``, ``lambda``, the two of beta and ``c``). That is at

@@ -184,6 +184,14 @@ def single_layer():
     check(not np.any(out["m_re"][1:]) and not np.any(out["m_re"][:, 1:]), "one layer: rows and columns above 0 are zero")
 
 
+def omega_one_shares_factor():
+    rng = np.random.default_rng(11)
+    h = (rng.standard_normal((32, LAYERS)) + 1j * rng.standard_normal((32, LAYERS))) * 25
+    out, _ = run(h.conj().T @ h + np.eye(LAYERS), omega=128)
+    same = all(np.array_equal(getattr(out["ahat"], k), getattr(out["ahat_omega"], k)) for k in ("re", "im", "e"))
+    check(same, "omega 128: the scaled matrix equals the unit-diagonal matrix bit for bit")
+
+
 CASES = {
     "identical_columns": identical_columns,
     "correlated_eight": correlated_eight,
@@ -193,6 +201,7 @@ CASES = {
     "sweeps_match_textbook": sweeps_match_textbook,
     "extreme_omega": extreme_omega,
     "single_layer": single_layer,
+    "omega_one_shares_factor": omega_one_shares_factor,
 }
 
 
