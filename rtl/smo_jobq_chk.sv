@@ -122,6 +122,7 @@ module smo_jobq_chk
   logic [SMO_SLOTS-1:0] ldl_q;
   logic [SMO_SLOTS-1:0] sinr_q;
   logic [SMO_SLOTS-1:0] open_q;
+  logic [SMO_SLOTS-1:0] ssor_q;
   logic                 cpl_req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -131,6 +132,7 @@ module smo_jobq_chk
       ldl_q     <= '0;
       sinr_q    <= '0;
       open_q    <= '0;
+      ssor_q    <= '0;
       cpl_req_q <= 1'b0;
     end else begin
       if (gen_start) begin
@@ -141,7 +143,8 @@ module smo_jobq_chk
         done_q[wr_jobq_done.slot] <= 1'b1;
       end
       if (jobq_ldl_cfg_valid && jobq_ldl_cfg_ready) begin
-        ldl_q[jobq_ldl_cfg.slot] <= 1'b1;
+        ldl_q[jobq_ldl_cfg.slot]  <= 1'b1;
+        ssor_q[jobq_ldl_cfg.slot] <= jobq_ldl_cfg.ssor && jobq_ldl_cfg.job_type == SMO_JOB_DETECT;
       end
       if (jobq_sinr_cfg_valid && jobq_sinr_cfg_ready) begin
         sinr_q[jobq_sinr_cfg.slot] <= 1'b1;
@@ -170,6 +173,10 @@ module smo_jobq_chk
   assert property (jobq_rd_cmd_valid |-> ldl_q[jobq_rd_cmd.slot] && sinr_q[jobq_rd_cmd.slot]);
   a_one_job_open :
   assert property (jobq_rd_cmd_valid |-> !open_q[!jobq_rd_cmd.slot]);
+  a_cmd_ssor :
+  assert property (jobq_rd_cmd_valid && !jobq_rd_cmd.eoj |-> jobq_rd_cmd.ssor == ssor_q[jobq_rd_cmd.slot]);
+  a_eoj_no_ssor :
+  assert property (jobq_rd_cmd_valid && jobq_rd_cmd.eoj |-> !jobq_rd_cmd.ssor);
   a_done_expected :
   assert property (wr_jobq_done_valid |-> dp_q[wr_jobq_done.slot] && !done_q[wr_jobq_done.slot]);
   a_cpl_after_done :

@@ -424,6 +424,7 @@ module smo_jobq_gen
   always_comb begin
     prb_cmd = '0;
     prb_cmd.slot = slot_q;
+    prb_cmd.ssor = val_job[slot_q].ssor && val_job[slot_q].job_type == SMO_JOB_DETECT;
     prb_cmd.eoj_status = SMO_ST_OK;
     prb_cmd.job_first = first_cmd_q;
     prb_cmd.job_last = issue_last && cur_q.last_group;

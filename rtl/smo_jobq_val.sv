@@ -122,15 +122,9 @@ module smo_jobq_val
     end else begin
       desc_rule_fail = 1'b0;
     end
-    // Neither build has a precoder or SSOR unit yet, so both kinds of job are
-    // unsupported, the precoder build included
-    desc_unsupported = 1'b1;
-    desc_unsupported_detail = SMO_UNSUP_SSOR;
-    if (desc.mode.job_type == SMO_JOB_PRECODE) begin
-      desc_unsupported_detail = SMO_UNSUP_PRECODE;
-    end else if (!desc.mode.ssor) begin
-      desc_unsupported = 1'b0;
-    end
+    // No build holds the precoder yet, the precoder build included
+    desc_unsupported = desc.mode.job_type == SMO_JOB_PRECODE;
+    desc_unsupported_detail = SMO_UNSUP_PRECODE;
   end
 
   // UE table checks, four UEs a beat

@@ -28,9 +28,10 @@ beat arrives. The job then reads, in this order and each only if everything befo
 detect jobs only). Every beat is checked in the cycle after it arrives, so ``rd_jobq_ctl_beat_ready`` is tied high
 and a control beat never holds the head of the reorder buffer.
 
-When the descriptor fails a rule, or the job is a precoding or SSOR job, no table is read. Neither build holds a
-precoder or SSOR unit yet, so both kinds of job complete UNSUPPORTED in both builds, and ``PRECODER`` only sets the
-BUILD register. A job that fails reads nothing more, sends nothing to the datapath and completes
+When the descriptor fails a rule, or the job is a precoding job, no table is read. Neither build holds the
+precoder yet, so a precoding job completes UNSUPPORTED with detail 1 in both builds, and ``PRECODER`` only sets the
+BUILD register. An SSOR detection job is checked like any other detection job, with rules 14 and 15 on top, and
+runs in both builds. A job that fails reads nothing more, sends nothing to the datapath and completes
 with its status and detail in ring order.
 
 Once the UE table has passed, a walk over the UEs runs beside the group pass. For each UE it takes nine cycles:
@@ -48,7 +49,9 @@ the current group issues one command per PRB. A one-PRB group therefore never wa
 UE records. The run address of a UE is ``llr_base + offset``, where the offset grows by ``12 * B_u`` per PRB of the
 UE and is handed from group to group in a 32-entry register file cleared at job start. The channel and IQ
 addresses are ``chan_base + (prb << 10)`` and ``iq_base + 1536 * prb``, the latter kept as a running sum. After the
-last PRB the end-of-job command follows (``eoj_status`` OK, or FETCH_ERROR after a GROUP_GEN read error).
+last PRB the end-of-job command follows (``eoj_status`` OK, or FETCH_ERROR after a GROUP_GEN read error). Every
+PRB command of an SSOR job has ``ssor`` set, and the end-of-job command never has. The ldl configuration carries
+``ssor``, ``sweeps`` and ``omega`` as the descriptor gives them.
 
 A datapath job completes after ``wr_jobq_done`` for its slot, so never before its end-of-job command has passed
 rd_dma, tile, seq, demap and wr_dma. Completions are written in ring order at ``CPL_BASE + 64 * CPL_TAIL.index``,
@@ -63,7 +66,7 @@ Event                                  Completion
 =====================================  ====================================================================
 read error on the descriptor           FETCH_ERROR
 descriptor rule                        DESC_ERROR, detail = rule
-precoding job, SSOR job               UNSUPPORTED, detail 1 or 2
+precoding job                          UNSUPPORTED, detail 1
 UE or group table rule                 DESC_ERROR, detail = rule (also when a beat of the same table
                                        had a read error)
 read error on the UE or group table    FETCH_ERROR
@@ -158,7 +161,8 @@ channels. It checks that control beats are taken on arrival and never arrive una
 only while the generator runs, and that no descriptor is fetched while disabled, halted or into a held slot. Per
 slot it checks that both configurations precede the first PRB command, that only one job is open on the command
 stream, that ``wr_jobq_done`` arrives only for a job in the datapath, and that a datapath job's completion is never
-requested before its done pulse. Completion requests never start into a full ring or after the halt, and STATUS.IDLE
+requested before its done pulse. The ``ssor`` flag of every PRB command matches the ldl configuration of its
+job (set only for an SSOR detection job), and it is clear on every end-of-job command. Completion requests never start into a full ring or after the halt, and STATUS.IDLE
 implies that no slot is held.
 
 Verification
@@ -173,32 +177,37 @@ details, the control reads a job may issue, every field of every PRB command, bo
 completion entry. Every command stream is also checked against the LLR placement formula by marking every byte each
 command implies and checking that each UE's buffer is covered exactly once.
 
-====================  ==============================================================================
-Test                  What it checks
-====================  ==============================================================================
-``jobq_regs_*``       Reset values, unmapped SLVERR, WSTRB ignored, ring registers locked while enabled,
-                      size clamp, doorbell rules (backwards, past the end, index too large, same tail,
-                      full), CPL_HEAD rule, IRQ_CLEAR, irq output, ERR_LOG clear, PERF_ARRAY and PERF_CTRL
-``jobq_rules_*``      One job per validation rule (1 to 17, several rules with two cases), both
-                      UNSUPPORTED details, read errors on descriptor, UE, group and noise tables and on
-                      the group table's second pass (FETCH_ERROR, ``report_count`` 0), a rule breaking
-                      after a read error in the same table, ERR_LOG holding the first failure
-``jobq_prb_*``        Valid jobs up to 64 groups and 32 UEs, one-PRB groups, an unaligned LLR base
-``jobq_ring_*``       Two-entry rings with back-to-back and repeated doorbells, bad doorbells between them
-``jobq_cpl_full_*``   Completions stop at a full two-entry ring and resume after CPL_HEAD moves
-``jobq_fatal_*``      A completion write error halts the block, no later entry, STATUS IDLE and HALTED
-``jobq_errors_*``     Aborts from rd_dma, GROUP_GEN read errors, write errors
-``jobq_random_*``     100 jobs mixing valid jobs, broken rules, read errors, aborts, SSOR and precoding
-                      jobs under random ring sizes, latencies and backpressure
-``jobq_reset_*``      Reset in mid-traffic, a write and a read in the first cycle after it, jobs after it
-``jobq_*_precoder_*`` The regs, rules and random tests in the precoder build (``PRECODER=1``): BUILD reads
-                      1 and precoding jobs still complete UNSUPPORTED with detail 1
-====================  ==============================================================================
+======================  ==============================================================================
+Test                    What it checks
+======================  ==============================================================================
+``jobq_regs_*``         Reset values, unmapped SLVERR, WSTRB ignored, ring registers locked while enabled,
+                        size clamp, doorbell rules (backwards, past the end, index too large, same tail,
+                        full), CPL_HEAD rule, IRQ_CLEAR, irq output, ERR_LOG clear, PERF_ARRAY and PERF_CTRL
+``jobq_rules_*``        One job per validation rule (1 to 17, several rules with two cases), a good SSOR
+                        job that runs, the precoding job's UNSUPPORTED detail, read errors on descriptor,
+                        UE, group and noise tables and on the group table's second pass (FETCH_ERROR,
+                        ``report_count`` 0), a rule breaking after a read error in the same table, ERR_LOG
+                        holding the first failure
+``jobq_prb_*``          Valid jobs up to 64 groups and 32 UEs, one-PRB groups, an unaligned LLR base
+``jobq_ssor_*``         Twelve valid jobs alternating SSOR and plain detection, so both slots hold one of
+                        each, with ``sweeps`` and ``omega`` left set in some plain jobs. The ``ssor`` flag is
+                        checked on every command and the count of flagged commands must match the model's
+``jobq_ring_*``         Two-entry rings with back-to-back and repeated doorbells, bad doorbells between them
+``jobq_cpl_full_*``     Completions stop at a full two-entry ring and resume after CPL_HEAD moves
+``jobq_fatal_*``        A completion write error halts the block, no later entry, STATUS IDLE and HALTED
+``jobq_errors_*``       Aborts from rd_dma, GROUP_GEN read errors, write errors
+``jobq_random_*``       100 jobs mixing valid jobs, broken rules, read errors, aborts, SSOR and precoding
+                        jobs under random ring sizes, latencies and backpressure
+``jobq_reset_*``        Reset in mid-traffic, a write and a read in the first cycle after it, jobs after it
+``jobq_*_precoder_*``   The regs, rules, ssor and random tests in the precoder build (``PRECODER=1``):
+                        BUILD reads 1 and precoding jobs still complete UNSUPPORTED with detail 1
+======================  ==============================================================================
 
-``make test T='jobq*'`` runs all 18 listed tests under the simulator. The same testbench builds in Verilator
+``make test T='jobq*'`` runs all 21 listed tests under the simulator. The same testbench builds in Verilator
 with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``, once with ``-GPRECODER=0`` and once
-with ``-GPRECODER=1`` (about 3.5 minutes each), and passes all 18 listed tests there with their seeds. The
-``-Wno-fatal`` is needed for the testbench's own width warnings. With the default optimization the largest
+with ``-GPRECODER=1`` (about 3.5 minutes each), and passed the 18 tests listed before the ``jobq_ssor_*`` tests
+were added. The SSOR change has not been run in Verilator. The ``-Wno-fatal`` is needed for the testbench's own
+width warnings. With the default optimization the largest
 generated file did not finish compiling in 25 minutes. A planted-fault check on copies of the RTL
 (completion without waiting for done, a lost run offset, a doorbell without the backwards check, a stalled control
 beat) was caught by the testbench or the checker in each case.

@@ -191,11 +191,9 @@ module tb_jobq;
   endfunction
 
   function automatic void model(job_c j);
-    int step_rules[$];
+    int step_rules [$];
     bit step_error;
     int total;
-    bit unsupported;
-    int unsupported_detail;
     j.exp_details.delete();
     j.exp_cmds.delete();
     foreach (j.exp_reads[k]) j.exp_reads[k] = 0;
@@ -218,18 +216,11 @@ module tb_jobq;
       j.exp_details = step_rules;
       return;
     end
-    // No build holds a precoder unit yet, so precoding jobs are unsupported in both
-    unsupported = 0;
+    // No build holds a precoder unit yet, so precoding jobs are unsupported in both.
+    // SSOR detection jobs run in both builds.
     if (j.job_type == 1) begin
-      unsupported = 1;
-      unsupported_detail = 1;
-    end else if (j.ssor) begin
-      unsupported = 1;
-      unsupported_detail = 2;
-    end
-    if (unsupported) begin
       j.exp_status = SMO_ST_UNSUPPORTED;
-      j.exp_details.push_back(unsupported_detail);
+      j.exp_details.push_back(1);
       return;
     end
     // UE table: errored beats are left out
@@ -346,6 +337,7 @@ module tb_jobq;
           c = '0;
           c.slot = 0;
           c.eoj_status = SMO_ST_OK;
+          c.ssor = 1'(j.ssor);
           c.job_first = cmd_index == 0;
           c.job_last = cmd_index == cmd_total - 1;
           c.prb = SMO_PRB_W'(p);
@@ -598,6 +590,7 @@ module tb_jobq;
     if (!j.ldl_seen || !j.sinr_seen)
       fail($sformatf("job %0d: command before both configurations", j.id));
     if (c.eoj) begin
+      if (c.ssor) fail($sformatf("job %0d: end-of-job command with the SSOR flag", j.id));
       j.eoj_seen   = 1;
       j.eoj_status = c.eoj_status;
       if (!j.aborted && j.exp_status != SMO_ST_FETCH_ERROR && j.cmds_seen != j.exp_cmds.size())
@@ -621,6 +614,10 @@ module tb_jobq;
     end
     e = j.exp_cmds[j.cmds_seen];
     e.slot = c.slot;
+    if (c.ssor != e.ssor)
+      fail($sformatf(
+           "job %0d command %0d: SSOR flag %0d, expected %0d", j.id, j.cmds_seen, c.ssor, e.ssor));
+    if (c.ssor) ssor_cmds_checked++;
     if (c.slot != slot_of(j)) fail($sformatf("job %0d: command slot %0d", j.id, c.slot));
     if (c !== e) begin
       fail($sformatf(
@@ -732,7 +729,8 @@ module tb_jobq;
           if (j.ldl_seen) fail($sformatf("job %0d: second ldl configuration", j.id));
           j.ldl_seen = 1;
           if (jobq_ldl_cfg.job_type != 2'(j.job_type) || jobq_ldl_cfg.llr_scale != 16'(j.llr_scale) ||
-              jobq_ldl_cfg.port_mask != j.port_mask || jobq_ldl_cfg.ssor != 1'(j.ssor))
+              jobq_ldl_cfg.port_mask != j.port_mask || jobq_ldl_cfg.ssor != 1'(j.ssor) ||
+              jobq_ldl_cfg.sweeps != 3'(j.sweeps) || jobq_ldl_cfg.omega != 8'(j.omega))
             fail($sformatf("job %0d: ldl configuration fields differ", j.id));
           for (int p = 0; p < 32; p++) begin
             if (j.job_type == 0 && jobq_ldl_cfg.noise_var[p] != j.noise[p])
@@ -893,6 +891,7 @@ module tb_jobq;
   int entries_checked = 0;
   int entries_ok = 0;
   int cmds_checked = 0;
+  int ssor_cmds_checked = 0;
 
   function automatic void check_completion(job_c j, smo_cpl_t entry, smo_addr_t addr);
     bit detail_ok;
@@ -1058,8 +1057,8 @@ module tb_jobq;
     @(posedge clk);
     run_test(test_name);
     repeat (20) @(posedge clk);
-    $display("%0d completions checked (%0d OK), %0d PRB commands checked", entries_checked,
-             entries_ok, cmds_checked);
+    $display("%0d completions checked (%0d OK), %0d PRB commands checked, %0d with the SSOR flag",
+             entries_checked, entries_ok, cmds_checked, ssor_cmds_checked);
     if (entries_checked == 0 && test_name != "regs") fail("no completion entry was checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

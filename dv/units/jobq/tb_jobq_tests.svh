@@ -189,7 +189,7 @@ task automatic test_rules();
   j = base_job();
   j.n_ues = 33;
   run_one(j);
-  // Rules 14 and 15, SSOR unsupported
+  // Rules 14 and 15, then a good SSOR job, which runs
   j = base_job();
   j.ssor = 1;
   j.omega = 0;
@@ -210,6 +210,7 @@ task automatic test_rules();
   j.omega = 100;
   j.sweeps = 4;
   run_one(j);
+  if (j.exp_status != SMO_ST_OK) fail("the good SSOR job is not expected OK");
   // Rule 16
   j = base_job();
   j.symbol_mask = 16'hC000;
@@ -377,6 +378,38 @@ task automatic test_prb();
   end
   doorbell();
   service(200000, 12);
+endtask
+
+// SSOR and plain detection jobs alternating, so that both slots hold one of
+// each, and the flag is checked on every command
+task automatic test_ssor();
+  int expected;
+  setup_rings(3, 3);
+  expected = 0;
+  for (int n = 0; n < 12; n++) begin
+    job_c j;
+    j = new(next_job_id++);
+    j.randomize_valid(8, 8, 4);
+    if (n % 2 == 0 || n == 7) begin
+      j.ssor   = 1;
+      j.sweeps = $urandom_range(1, 4);
+      j.omega  = $urandom_range(1, 255);
+    end else if (n % 4 == 1) begin
+      // Fields an SSOR job uses, left set in a plain job
+      j.sweeps = 7;
+      j.omega  = $urandom_range(0, 255);
+    end
+    wait_ring_space();
+    post_job(j);
+    if (j.exp_status != SMO_ST_OK)
+      fail($sformatf("job %0d of the SSOR test is not a valid job (%0d)", j.id, j.exp_status));
+    if (j.ssor) expected += j.exp_cmds.size();
+    if (n % 3 == 2) doorbell();
+  end
+  doorbell();
+  service(200000, 12);
+  if (ssor_cmds_checked != expected)
+    fail($sformatf("%0d commands had the SSOR flag, expected %0d", ssor_cmds_checked, expected));
 endtask
 
 // Ring wrap with back-to-back doorbells and bad doorbells in between
@@ -573,6 +606,7 @@ task automatic run_test(input string name);
     "regs": test_regs();
     "rules": test_rules();
     "prb": test_prb();
+    "ssor": test_ssor();
     "ring": test_ring();
     "cpl_full": test_cpl_full();
     "fatal": test_fatal();
