@@ -101,7 +101,7 @@ Sweep operator
 With D = I and ``Ah = I + Lh + Lh^H`` (``Lh`` strictly lower), a forward SOR half-sweep for the right-hand sides
 ``B`` is ``X <- X + w (I + w Lh)^-1 (B - Ah X)`` and the backward half uses ``(I + w Lh^H)^-1``, which is the
 conjugate transpose of the forward factor. With ``F = (I + w Lh)^-1`` and ``B = I`` this reads
-``X <- X + F (w I - Aw X)``. N is nilpotent (``N^8 = 0``), so ``(I + N)^-1 = (I - N)(I + N^2)(I + N^4)`` exactly.
+``X <- X + F (w I - Aw X)``. A strictly lower N of size 8 has ``N^8 = 0``, so ``(I + N)^-1 = (I - N)(I + N^2)(I + N^4)`` exactly.
 
 The factor ``Fac(S)`` of a Hermitian S with strictly lower part ``N`` (the mantissas of S below the diagonal with
 S's exponent) takes four passes:
