@@ -101,7 +101,8 @@ Sweep operator
 With D = I and ``Ah = I + Lh + Lh^H`` (``Lh`` strictly lower), a forward SOR half-sweep for the right-hand sides
 ``B`` is ``X <- X + w (I + w Lh)^-1 (B - Ah X)`` and the backward half uses ``(I + w Lh^H)^-1``, which is the
 conjugate transpose of the forward factor. With ``F = (I + w Lh)^-1`` and ``B = I`` this reads
-``X <- X + F (w I - Aw X)``. A strictly lower N of size 8 has ``N^8 = 0``, so ``(I + N)^-1 = (I - N)(I + N^2)(I + N^4)`` exactly.
+``X <- X + F (w I - Aw X)``. A strictly lower N of size 8 has ``N^8 = 0``, so
+``(I + N)^-1 = (I - N)(I + N^2)(I + N^4)`` exactly.
 
 The factor ``Fac(S)`` of a Hermitian S with strictly lower part ``N`` (the mantissas of S below the diagonal with
 S's exponent) takes four passes:
@@ -410,3 +411,8 @@ Rank-deficient channels are the weak spot. With three layers on two ports (``h1 
 LLRs are not overconfident. The null direction of the channel leaves one eigenvalue of ``Ah`` about 2^15 below
 the others, which six squarings do not resolve (``make test T=gen_ssor_unit_directions_mmse``, listed as a known
 failure).
+
+Layers of very different power expose the output format rather than the iteration. On 20 correlated channels with
+layers from 0 to 30 dB side by side, P itself is within 0.02 dB of MMSE, but the 16-bit M with one exponent loses
+up to 16 dB on the weakest layer. A double-precision emulation of exact mode's 16-bit M loses 15 dB on the same
+channels, so both modes share the limit (``make test T=gen_ssor_weak_strong_mmse``, listed as a known failure).

@@ -184,6 +184,48 @@ def single_layer():
     check(not np.any(out["m_re"][1:]) and not np.any(out["m_re"][:, 1:]), "one layer: rows and columns above 0 are zero")
 
 
+def exact_mode_m16(a):
+    """M = diag(1/a_i) A^-1 rounded to 16 bits with one exponent, as exact mode hands it over (double precision)."""
+    inverse = np.linalg.inv(a)
+    m = np.diag(1 / np.real(np.diag(inverse))) @ inverse
+    em = 14 - np.floor(np.log2(max(np.abs(m.real).max(), np.abs(m.imag).max())))
+    scaled = m * 2.0 ** em
+    rounded = np.sign(scaled.real) * np.floor(np.abs(scaled.real) + 0.5) + \
+        1j * np.sign(scaled.imag) * np.floor(np.abs(scaled.imag) + 0.5)
+    return rounded * 2.0 ** -em
+
+
+def weak_beside_strong_losses():
+    """Worst loss per channel of P itself, of SSOR's 16-bit M and of exact mode's 16-bit M."""
+    rng = np.random.default_rng(13)
+    index = np.arange(32)
+    factor = np.linalg.cholesky(0.7 ** np.abs(index[:, None] - index[None, :]))
+    power_db = np.array([0, 30, 5, 25, 10, 20, 15, 30])
+    losses = []
+    for _ in range(20):
+        h = factor @ (rng.standard_normal((32, LAYERS)) + 1j * rng.standard_normal((32, LAYERS))) / np.sqrt(2)
+        h = h * 10.0 ** (power_db / 20.0)
+        a = h.conj().T @ h + np.eye(LAYERS)
+        out, gram = run(a, exponent=4)
+        g = gram / 256.0
+        mmse = db(1 / np.real(np.diag(np.linalg.inv(a))) - 1)
+        filters = (inverse_from_model(out, LAYERS, 4), m_matrix(out, LAYERS), exact_mode_m16(g + np.eye(LAYERS)))
+        losses.append([np.max(mmse - db(filter_sinr(f, g))) for f in filters])
+    return np.max(np.array(losses), axis=0)
+
+
+def weak_beside_strong():
+    p_loss, _, _ = weak_beside_strong_losses()
+    check(p_loss < 1.0, f"layers from 0 to 30 dB side by side, 20 correlated channels: P itself loses at most "
+                        f"{p_loss:.3f} dB")
+
+
+def weak_beside_strong_mmse():
+    _, m_loss, exact_loss = weak_beside_strong_losses()
+    check(m_loss < 1.0, f"layers from 0 to 30 dB side by side: the 16-bit M loses up to {m_loss:.2f} dB "
+                        f"(exact mode's 16-bit M, emulated: {exact_loss:.2f} dB)")
+
+
 def omega_one_shares_factor():
     rng = np.random.default_rng(11)
     h = (rng.standard_normal((32, LAYERS)) + 1j * rng.standard_normal((32, LAYERS))) * 25
@@ -202,6 +244,8 @@ CASES = {
     "extreme_omega": extreme_omega,
     "single_layer": single_layer,
     "omega_one_shares_factor": omega_one_shares_factor,
+    "weak_beside_strong": weak_beside_strong,
+    "weak_beside_strong_mmse": weak_beside_strong_mmse,
 }
 
 
