@@ -276,6 +276,17 @@ The scalar service gets, per layer, one rsqrt, then ``q``, ``g``, ``v`` (three p
 not erased two recips and seven products (``gr``, ``SINR``, ``k``, ``lambda``, the two of beta and ``c``). That is at
 most 13 requests a layer, 104 for eight layers.
 
+Model and vectors
+-----------------
+
+``dv/gen/ssor_fixed.py`` gives ``ssor_prb`` for one PRB and ``ssor_batch`` for many at once. Run as a script, it
+writes the inputs and outputs of random PRBs for testbenches, for example
+``python3 dv/gen/ssor_fixed.py --count 200 --mixed --omega 192 --sweeps 3 --vectors build/ssor_vectors.txt``. Each
+PRB is a ``prb`` line (E, n, omega, sweeps, llr_scale and the Qm of each layer), its ``gram`` entries (i, j, real
+and imaginary part), ``em``, eight ``row`` lines (erased flag, beta and the 16 mantissas) and n ``stat`` lines with
+the binary32 bit patterns of sinr, gain and inv_diag. ``--mixed`` draws one to eight layers at powers from 0 to
+30 dB.
+
 Accuracy
 --------
 

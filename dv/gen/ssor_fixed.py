@@ -358,25 +358,69 @@ def value(x):
     return (x.re + 1j * x.im) * np.ldexp(1.0, -x.e)
 
 
+def random_prbs(rng, count, rho, mixed):
+    """Gram entries of count PRBs from correlated channels, with random layer counts and powers when mixed."""
+    index = np.arange(32)
+    factor = np.linalg.cholesky(rho ** np.abs(index[:, None] - index[None, :])) if rho else np.eye(32)
+    prbs = []
+    for _ in range(count):
+        layers = int(rng.integers(1, LAYERS + 1)) if mixed else LAYERS
+        power_db = rng.uniform(0, 30, LAYERS) if mixed else np.full(LAYERS, 20.0)
+        h = factor @ (rng.standard_normal((32, LAYERS)) + 1j * rng.standard_normal((32, LAYERS))) / np.sqrt(2)
+        exponent = int(rng.integers(4, 10))
+        hw = np.round(h * 10 ** (power_db / 20) * 2.0 ** exponent * 0.3)
+        gram = hw.conj().T @ hw
+        gram = np.round(gram.real) + 1j * np.round(gram.imag)
+        qm = rng.choice([2, 4, 6, 8], LAYERS)
+        prbs.append((gram, exponent, layers, qm))
+    return prbs
+
+
+def f32_hex(x):
+    return f"{int(np.float32(x).view(np.uint32)):08x}"
+
+
+def write_vectors(path, prbs, omega, sweeps, llr_scale):
+    lines = ["# SSOR vectors written by dv/gen/ssor_fixed.py: inputs, rows of M and statistics per PRB"]
+    for number, (gram, exponent, layers, qm) in enumerate(prbs):
+        out = ssor_prb(gram, exponent, layers, qm, omega, sweeps, llr_scale)
+        lines.append(f"prb {number} E {exponent} n {layers} omega {omega} sweeps {sweeps} llr_scale {llr_scale} "
+                     f"qm {' '.join(str(int(q)) for q in qm)}")
+        for i in range(layers):
+            for j in range(i, layers):
+                lines.append(f"gram {i} {j} {int(gram[i, j].real)} {int(gram[i, j].imag)}")
+        lines.append(f"em {int(out['em'])}")
+        for i in range(LAYERS):
+            values = " ".join(f"{int(out['m_re'][i, j])} {int(out['m_im'][i, j])}" for j in range(LAYERS))
+            lines.append(f"row {i} erased {int(out['erased'][i])} beta {int(out['beta'][i])} {values}")
+        for i in range(layers):
+            lines.append(f"stat {i} erased {int(out['erased'][i])} sinr {f32_hex(out['sinr'][i])} "
+                         f"gain {f32_hex(out['gain'][i])} inv_diag {f32_hex(out['inv_diag'][i])}")
+    Path(path).write_text("\n".join(lines) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--count", type=int, default=1, help="PRBs")
     parser.add_argument("--rho", type=float, default=0.7)
-    parser.add_argument("--snr-db", type=float, default=20.0)
+    parser.add_argument("--mixed", action="store_true", help="random layer counts, powers 0 to 30 dB")
     parser.add_argument("--omega", type=int, default=128)
     parser.add_argument("--sweeps", type=int, default=2)
-    parser.add_argument("--seed", default="ssor-fixed-demo")
+    parser.add_argument("--llr-scale", type=int, default=256)
+    parser.add_argument("--seed", default="ssor-fixed-aspen")
+    parser.add_argument("--vectors", help="write inputs and outputs of every PRB to this file")
     args = parser.parse_args()
-    rng = np.random.default_rng(sum(args.seed.encode()))
-    h = (rng.standard_normal((32, LAYERS)) + 1j * rng.standard_normal((32, LAYERS))) / np.sqrt(2)
-    if args.rho:
-        idx = np.arange(32)
-        h = np.linalg.cholesky(args.rho ** np.abs(idx[:, None] - idx[None, :])) @ h
-    hw = np.round(h * np.sqrt(10 ** (args.snr_db / 10)) * 2 ** 8)
-    gram = hw.conj().T @ hw
-    out = ssor_prb(np.round(gram), 8, LAYERS, [8] * LAYERS, args.omega, args.sweeps, 256)
-    print("em", out["em"], "beta", out["beta"].tolist())
-    print("sinr_db", np.round(10 * np.log10(np.maximum(out["sinr"], 1e-30)), 2).tolist())
-    print("erased", out["erased"].astype(int).tolist())
+    rng = np.random.default_rng(int.from_bytes(args.seed.encode(), "little") % (1 << 63))
+    prbs = random_prbs(rng, args.count, args.rho, args.mixed)
+    if args.vectors:
+        write_vectors(args.vectors, prbs, args.omega, args.sweeps, args.llr_scale)
+        print(f"{len(prbs)} PRBs written to {args.vectors}")
+        return
+    for gram, exponent, layers, qm in prbs:
+        out = ssor_prb(gram, exponent, layers, qm, args.omega, args.sweeps, args.llr_scale)
+        print("n", layers, "em", int(out["em"]), "beta", out["beta"][:layers].tolist())
+        print("sinr_db", np.round(10 * np.log10(np.maximum(out["sinr"][:layers], 1e-30)), 2).tolist())
+        print("erased", out["erased"][:layers].astype(int).tolist())
 
 
 if __name__ == "__main__":

@@ -234,6 +234,20 @@ def omega_one_shares_factor():
     check(same, "omega 128: the scaled matrix equals the unit-diagonal matrix bit for bit")
 
 
+def batch_matches_single():
+    rng = np.random.default_rng(17)
+    prbs = ssor_fixed.random_prbs(rng, 24, 0.7, mixed=True)
+    gram = np.array([p[0] for p in prbs])
+    batch = ssor_fixed.ssor_batch(gram.real.astype(np.int64), gram.imag.astype(np.int64), [p[1] for p in prbs],
+                                  [p[2] for p in prbs], np.array([p[3] for p in prbs]), 200, 3, 300)
+    same = True
+    for number, (g, exponent, layers, qm) in enumerate(prbs):
+        single = ssor_fixed.ssor_prb(g, exponent, layers, qm, 200, 3, 300)
+        for key in ("m_re", "m_im", "em", "beta", "erased", "sinr", "gain", "inv_diag"):
+            same &= np.array_equal(batch[key][number], single[key])
+    check(same, "24 PRBs with one to eight layers: the batch gives the same bits as one PRB at a time")
+
+
 CASES = {
     "identical_columns": identical_columns,
     "correlated_eight": correlated_eight,
@@ -246,6 +260,7 @@ CASES = {
     "omega_one_shares_factor": omega_one_shares_factor,
     "weak_beside_strong": weak_beside_strong,
     "weak_beside_strong_mmse": weak_beside_strong_mmse,
+    "batch_matches_single": batch_matches_single,
 }
 
 
