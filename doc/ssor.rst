@@ -24,8 +24,9 @@ layer count of the PRB and indices run from 0 to n-1. Rows and columns at or abo
 so the relaxation factor is ``w = omega / 128``, and ``m`` is the job's sweep count (1 to 4).
 
 ``rsqrt(x)`` for a positive normal binary32 ``x`` is formed from the rsqrt of :doc:`ldl`: with ``Ex`` the unbiased
-exponent of x and ``q = floor(Ex / 2)``, ``f = x * 4^-q`` lies in [1, 4) and ``rsqrt(x) = rsqrt(f) * 2^-q``. The
-scalings by powers of two are exact.
+exponent of x and ``q = floor(Ex / 2)``, ``f = x * 4^-q`` lies in [1, 4) and ``rsqrt(x) = rsqrt(f) * 2^-q``. As in
+:doc:`ldl`, a binary32 value times a power of two is exact and is done on the exponent field, and ``fp`` of an
+integer is the conversion with round to nearest even.
 
 Block floating point
 ~~~~~~~~~~~~~~~~~~~~
@@ -175,7 +176,7 @@ V      ``Z V^H``               ``Vs``, the exact product. The operand is ``V = n
 For layer i the gain is ``(A^-1 G)_ii``, the interference ``sum_{j != i} |(A^-1 G)_ij|^2`` and the noise
 ``(A^-1 G A^-H)_ii``. The sum of interference and noise is ``rho_i^2 2^(2E - 2t_i) sum_j Z_ij conj(Vx_ij)``, which
 is why V holds both terms and one pass gives both. In binary32, with ``e_Z`` and ``e_V`` the exponents of the
-diagonal entry of ``Zx`` and ``Vs`` and every ``fp`` of an integer rounding to nearest even:
+diagonal entry of ``Zx`` and ``Vs``:
 
 =========== =====================================================================================
 value       definition
