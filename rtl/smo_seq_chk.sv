@@ -18,6 +18,16 @@ module smo_seq_chk
     input logic                                            ldl_seq_minv_valid,
     input logic                                            ldl_seq_minv_ready,
     input smo_minv_row_t                                   ldl_seq_minv,
+    input logic                                            seq_ssor_gram_valid,
+    input logic                                            seq_ssor_gram_ready,
+    input smo_gram_t                                       seq_ssor_gram,
+    input logic                                            ssor_seq_minv_valid,
+    input logic                                            ssor_seq_minv_ready,
+    input smo_minv_row_t                                   ssor_seq_minv,
+    input logic                                            ssor_seq_op_valid,
+    input logic                                            seq_ssor_op_ready,
+    input smo_ssor_op_t                                    ssor_seq_op,
+    input logic                                            seq_jobq_array_busy,
     input logic                                            tile_seq_iq_valid,
     input logic                                            tile_seq_iq_ready,
     input smo_iq_word_t                                    tile_seq_iq,
@@ -37,6 +47,20 @@ module smo_seq_chk
   logic [SMO_SLOTS-1:0] gram_start;
   logic [SMO_SLOTS-1:0] gram_end;
   logic [SMO_SLOTS-1:0] gram_open;
+  logic                 ldl_busy_q;
+  logic                 ssor_busy_q;
+  logic                 ldl_start;
+  logic                 ssor_start;
+  logic                 ssor_take;
+  logic                 ssor_acc_take;
+  logic                 ssor_shift_take;
+  logic                 ssor_pass_q;
+  logic                 cmac_accumulates;
+  logic                 eng_acc_op;
+  logic                 eng_shift;
+  logic                 eng_gram_pass_q;
+  logic                 eng_weight_pass_q;
+  logic [          3:0] eng_shifts_q;
 
   // Handshakes: valid held and payload stable until taken
   a_gram_stable :
@@ -45,6 +69,13 @@ module smo_seq_chk
       seq_ldl_gram
   ))
   else $error("smo_seq: Gram entry dropped or changed before it was taken");
+
+  a_ssor_gram_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_ssor_gram_valid && !seq_ssor_gram_ready |=> seq_ssor_gram_valid && $stable(
+      seq_ssor_gram
+  ))
+  else $error("smo_seq: SSOR Gram entry dropped or changed before it was taken");
 
   a_demap_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -109,12 +140,20 @@ module smo_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_items) <= SMO_SEQ_OUT_DEPTH)
   else $error("smo_seq: output FIFO space overbooked");
 
-  // Gram of a slot open from its first entry taken to its last M row taken
+  // Gram of a slot open from its first entry taken to its last M row taken,
+  // in smo_ldl or in smo_ssor
+  assign ldl_start = seq_ldl_gram_valid && seq_ldl_gram_ready && seq_ldl_gram.row == '0 &&
+      seq_ldl_gram.col == '0;
+  assign ssor_start = seq_ssor_gram_valid && seq_ssor_gram_ready && seq_ssor_gram.row == '0 &&
+      seq_ssor_gram.col == '0;
+
   for (genvar s = 0; s < SMO_SLOTS; s++) begin : g_slot
-    assign gram_start[s] = seq_ldl_gram_valid && seq_ldl_gram_ready && seq_ldl_gram.slot == s &&
-        seq_ldl_gram.row == '0 && seq_ldl_gram.col == '0;
-    assign gram_end[s] = ldl_seq_minv_valid && ldl_seq_minv_ready && ldl_seq_minv.last &&
-        ldl_seq_minv.slot == s;
+    assign gram_start[s] = (ldl_start && seq_ldl_gram.slot == s) ||
+        (ssor_start && seq_ssor_gram.slot == s);
+    assign gram_end[s] = (ldl_seq_minv_valid && ldl_seq_minv_ready && ldl_seq_minv.last &&
+                          ldl_seq_minv.slot == s) ||
+        (ssor_seq_minv_valid && ssor_seq_minv_ready && ssor_seq_minv.last &&
+         ssor_seq_minv.slot == s);
     assign gram_open[s] = gram_start[s] || (gram_open_q[s] && !gram_end[s]);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -126,7 +165,7 @@ module smo_seq_chk
     end
   end
 
-  // smo_ldl sends a PRB's statistics before its last M row, so an end-of-job
+  // smo_ldl and smo_ssor send a PRB's statistics before its last M row, so an end-of-job
   // item that waits for that row follows every statistic of its job
   a_eoj_after_last_row :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -138,6 +177,119 @@ module smo_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_demap_valid && seq_demap.eoj |-> !seq_demap.lane[0].valid && !seq_demap.lane[1].valid)
   else $error("smo_seq: end-of-job item with a valid lane");
+
+  // Mode change: one of smo_ldl and smo_ssor has PRBs in flight at a time
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ldl_busy_q  <= 1'b0;
+      ssor_busy_q <= 1'b0;
+    end else begin
+      if (ldl_start) begin
+        ldl_busy_q <= 1'b1;
+      end else if (ldl_seq_minv_valid && ldl_seq_minv_ready && ldl_seq_minv.last) begin
+        ldl_busy_q <= 1'b0;
+      end
+      if (ssor_start) begin
+        ssor_busy_q <= 1'b1;
+      end else if (ssor_seq_minv_valid && ssor_seq_minv_ready && ssor_seq_minv.last) begin
+        ssor_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  a_modes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ldl_start && ssor_busy_q) && !(ssor_start && ldl_busy_q) && !(ldl_start && ssor_start))
+  else $error("smo_seq: Gram sent to one weight unit while the other holds a PRB");
+
+  a_minv_from_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ldl_seq_minv_ready && ssor_seq_minv_ready))
+  else $error("smo_seq: M rows taken from both weight units at once");
+
+  // Array operations of smo_ssor, in the cycle of their grant
+  assign ssor_take = ssor_seq_op_valid && seq_ssor_op_ready;
+  assign ssor_acc_take = ssor_take && ssor_seq_op.accumulate;
+  assign ssor_shift_take = ssor_take && !ssor_seq_op.accumulate && ssor_seq_op.shift;
+  assign cmac_accumulates = seq_cmac_op.valid && (seq_cmac_op.mode == SMO_CMAC_GRAM ||
+      seq_cmac_op.mode == SMO_CMAC_WSIZE || seq_cmac_op.mode == SMO_CMAC_WLOAD);
+  assign eng_acc_op = cmac_accumulates && !ssor_acc_take;
+  assign eng_shift = seq_cmac_op.gram_shift && !ssor_shift_take;
+
+  a_ssor_op_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ssor_seq_op_valid && !seq_ssor_op_ready |=> ssor_seq_op_valid && $stable(
+      ssor_seq_op
+  ))
+  else $error("smo_seq: smo_ssor withdrew or changed an operation before its grant");
+
+  a_ssor_op_on_array :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ssor_acc_take |-> seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_GRAM &&
+      seq_cmac_op.first == ssor_seq_op.first && seq_cmac_op.last == ssor_seq_op.last &&
+      seq_cmac_op.row_data == ssor_seq_op.row_data && seq_cmac_op.col_data == ssor_seq_op.col_data &&
+      !seq_cmac_op.gram_shift)
+  else $error("smo_seq: granted SSOR operation is not the array operation of its cycle");
+
+  a_ssor_shift_on_array :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ssor_shift_take |-> seq_cmac_op.gram_shift && !cmac_accumulates)
+  else $error("smo_seq: granted SSOR shift is not on the array in its cycle");
+
+  // A shift never rides on an operation that accumulates, as the shift would win
+  a_shift_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cmac_op.gram_shift |-> !cmac_accumulates)
+  else $error("smo_seq: Gram shift on an accumulating operation");
+
+  // Accumulator ownership. smo_ssor holds the accumulators from its first
+  // granted operation to the grant of its free shift. The engine holds them
+  // from a Gram operation to its eighth readout shift, and through each
+  // sizing and load pass.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ssor_pass_q <= 1'b0;
+      eng_gram_pass_q <= 1'b0;
+      eng_weight_pass_q <= 1'b0;
+      eng_shifts_q <= '0;
+    end else begin
+      if (ssor_take && ssor_seq_op.free) begin
+        ssor_pass_q <= 1'b0;
+      end else if (ssor_acc_take) begin
+        ssor_pass_q <= 1'b1;
+      end
+      if (eng_acc_op && seq_cmac_op.mode == SMO_CMAC_GRAM) begin
+        eng_gram_pass_q <= 1'b1;
+        eng_shifts_q <= '0;
+      end else if (eng_shift) begin
+        eng_shifts_q <= eng_shifts_q + 1'b1;
+        if (eng_shifts_q == 4'(SMO_LAYERS - 1)) begin
+          eng_gram_pass_q <= 1'b0;
+        end
+      end
+      if (eng_acc_op && seq_cmac_op.mode != SMO_CMAC_GRAM) begin
+        eng_weight_pass_q <= !seq_cmac_op.last;
+      end
+    end
+  end
+
+  a_engine_outside_ssor_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (eng_acc_op || eng_shift) |-> !ssor_pass_q && !ssor_acc_take && !ssor_shift_take)
+  else $error("smo_seq: engine used the accumulators while smo_ssor held them");
+
+  a_ssor_outside_engine_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ssor_acc_take || ssor_shift_take) |-> !eng_gram_pass_q && !eng_weight_pass_q)
+  else $error("smo_seq: smo_ssor used the accumulators during an engine pass");
+
+  a_ssor_shift_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) ssor_shift_take |-> ssor_pass_q)
+  else $error("smo_seq: SSOR shift granted outside an SSOR pass");
+
+  // Array busy counts every cycle with a multiply, SSOR operations included
+  a_array_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_jobq_array_busy == (seq_cmac_op.valid && seq_cmac_op.mode != SMO_CMAC_MARK))
+  else $error("smo_seq: array busy flag does not match the array operation");
 
 endmodule
 

@@ -1,4 +1,4 @@
-// Types shared by smo_seq and its output stage
+// Types shared by smo_seq, its engine, issue and output stages
 package smo_seq_pkg;
   import smo_pkg::*;
   import smo_cmac_pkg::*;
@@ -40,5 +40,18 @@ package smo_seq_pkg;
     logic [SMO_LAYERS-1:0][SMO_BETA_W-1:0]      beta;
     logic [SMO_LAYERS-1:0]                      erased;
   } smo_seq_out_ctx_t;
+
+  // Where the row or column operand of an operation comes from
+  typedef enum logic [1:0] {
+    SMO_SEQ_SRC_NONE,
+    SMO_SEQ_SRC_TILE
+  } smo_seq_source_e;
+
+  // An operation at the select stage; tile operands are filled in one cycle later
+  typedef struct packed {
+    smo_cmac_op_t    op;
+    smo_seq_source_e row_source;
+    smo_seq_source_e col_source;
+  } smo_seq_issue_t;
 
 endpackage

@@ -32,7 +32,10 @@ rtl/smo_rd_dma_plan.sv
 rtl/smo_rd_dma_rob.sv
 rtl/smo_seq.sv
 rtl/smo_seq_out.sv
+rtl/smo_seq_eng.sv
+rtl/smo_seq_issue.sv
 rtl/smo_sinr.sv
+rtl/smo_stat_mux.sv
 rtl/smo_tile.sv
 rtl/smo_wr_dma.sv
 rtl/smo_wr_dma_out.sv
@@ -46,5 +49,6 @@ rtl/smo_ldl_chk.sv
 rtl/smo_rd_dma_chk.sv
 rtl/smo_seq_chk.sv
 rtl/smo_sinr_chk.sv
+rtl/smo_stat_mux_chk.sv
 rtl/smo_tile_chk.sv
 rtl/smo_wr_dma_chk.sv

@@ -10,6 +10,9 @@ rtl/smo_cmac_tree.sv
 rtl/smo_cmac.sv
 rtl/smo_cmac_chk.sv
 rtl/smo_seq_out.sv
+rtl/smo_seq_eng.sv
+rtl/smo_seq_issue.sv
 rtl/smo_seq.sv
 rtl/smo_seq_chk.sv
+dv/units/seq/tb_seq_ssor.sv
 dv/units/seq/tb_smo_seq.sv
