@@ -133,6 +133,21 @@ module smo_top
   logic ldl_sinr_stat_valid;
   logic ldl_sinr_stat_ready;
   smo_layer_stat_t ldl_sinr_stat;
+  logic seq_ssor_gram_valid;
+  logic seq_ssor_gram_ready;
+  smo_gram_t seq_ssor_gram;
+  logic ssor_seq_minv_valid;
+  logic ssor_seq_minv_ready;
+  smo_minv_row_t ssor_seq_minv;
+  logic ssor_seq_op_valid;
+  logic seq_ssor_op_ready;
+  smo_cmac_pkg::smo_ssor_op_t ssor_seq_op;
+  logic ssor_sinr_stat_valid;
+  logic ssor_sinr_stat_ready;
+  smo_layer_stat_t ssor_sinr_stat;
+  logic mux_sinr_stat_valid;
+  logic mux_sinr_stat_ready;
+  smo_layer_stat_t mux_sinr_stat;
   logic sinr_ldl_req_valid;
   logic sinr_ldl_req_ready;
   smo_ldl_pkg::smo_scalar_req_t sinr_ldl_req;
@@ -299,6 +314,15 @@ module smo_top
       .ldl_seq_whiten_valid(ldl_seq_whiten_valid),
       .ldl_seq_whiten_ready(ldl_seq_whiten_ready),
       .ldl_seq_whiten(ldl_seq_whiten),
+      .seq_ssor_gram_valid(seq_ssor_gram_valid),
+      .seq_ssor_gram_ready(seq_ssor_gram_ready),
+      .seq_ssor_gram(seq_ssor_gram),
+      .ssor_seq_minv_valid(ssor_seq_minv_valid),
+      .ssor_seq_minv_ready(ssor_seq_minv_ready),
+      .ssor_seq_minv(ssor_seq_minv),
+      .ssor_seq_op_valid(ssor_seq_op_valid),
+      .seq_ssor_op_ready(seq_ssor_op_ready),
+      .ssor_seq_op(ssor_seq_op),
       .seq_cmac_op(seq_cmac_op),
       .cmac_seq_res(cmac_seq_res),
       .seq_demap_valid(seq_demap_valid),
@@ -344,6 +368,38 @@ module smo_top
       .ldl_sinr_rsp(ldl_sinr_rsp)
   );
 
+  // SSOR weight formation. The unit is not in the design yet: its inputs to
+  // the sequencer are held idle, so a PRB of an SSOR job would wait for its
+  // Gram to be taken.
+  assign seq_ssor_gram_ready = 1'b0;
+  assign ssor_seq_minv_valid = 1'b0;
+  assign ssor_seq_minv = '0;
+  assign ssor_seq_op_valid = 1'b0;
+  assign ssor_seq_op = '0;
+  assign ssor_sinr_stat_valid = 1'b0;
+  assign ssor_sinr_stat = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_ssor;
+  assign unused_ssor = ^{seq_ssor_gram_valid, seq_ssor_gram, ssor_seq_minv_ready, seq_ssor_op_ready,
+                         ssor_sinr_stat_ready};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Statistics of both weight units into one stream
+  smo_stat_mux u_stat_mux (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ldl_sinr_stat_valid(ldl_sinr_stat_valid),
+      .ldl_sinr_stat_ready(ldl_sinr_stat_ready),
+      .ldl_sinr_stat(ldl_sinr_stat),
+      .ssor_sinr_stat_valid(ssor_sinr_stat_valid),
+      .ssor_sinr_stat_ready(ssor_sinr_stat_ready),
+      .ssor_sinr_stat(ssor_sinr_stat),
+      .mux_sinr_stat_valid(mux_sinr_stat_valid),
+      .mux_sinr_stat_ready(mux_sinr_stat_ready),
+      .mux_sinr_stat(mux_sinr_stat)
+  );
+
   // SINR and reports
   smo_sinr u_sinr (
       .clk(clk),
@@ -351,9 +407,9 @@ module smo_top
       .jobq_sinr_cfg_valid(jobq_sinr_cfg_valid),
       .jobq_sinr_cfg_ready(jobq_sinr_cfg_ready),
       .jobq_sinr_cfg(jobq_sinr_cfg),
-      .ldl_sinr_stat_valid(ldl_sinr_stat_valid),
-      .ldl_sinr_stat_ready(ldl_sinr_stat_ready),
-      .ldl_sinr_stat(ldl_sinr_stat),
+      .ldl_sinr_stat_valid(mux_sinr_stat_valid),
+      .ldl_sinr_stat_ready(mux_sinr_stat_ready),
+      .ldl_sinr_stat(mux_sinr_stat),
       .demap_sinr_evm_valid(demap_sinr_evm_valid),
       .demap_sinr_evm_ready(demap_sinr_evm_ready),
       .demap_sinr_evm(demap_sinr_evm),
