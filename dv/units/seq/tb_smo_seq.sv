@@ -54,6 +54,19 @@ module tb_smo_seq;
   logic seq_wr_cmd_ready;
   smo_prb_cmd_t seq_wr_cmd;
   logic seq_jobq_array_busy;
+  logic seq_ssor_gram_valid;
+  logic seq_ssor_gram_ready;
+  smo_gram_t seq_ssor_gram;
+  logic ssor_seq_minv_valid;
+  logic ssor_seq_minv_ready;
+  smo_minv_row_t ssor_seq_minv;
+  logic ssor_seq_op_valid;
+  logic seq_ssor_op_ready;
+  smo_ssor_op_t ssor_seq_op;
+
+  logic ssor_start;
+  logic ssor_start_at_reset;
+  logic ssor_busy;
 
   smo_seq u_seq (.*);
 
@@ -109,6 +122,16 @@ module tb_smo_seq;
   smo_cacc_t gram_got[SMO_GRAM_ENTRIES];
   int minv_pending_prb[$];
   int minv_due[$];
+  int ssor_pending_prb[$];
+  int ssor_due[$];
+  int ssor_latency_min;
+  int ssor_latency_max;
+  int ssor_prbs_formed;
+  int ssor_job_pct;
+  int ssor_wait_max;
+  logic rst_n_q;
+  int reset_offers;
+  int ssor_free_wait_max;
   int busy_cycles;
   int eoj_wait_cycles;
   int run_cycles;
@@ -132,10 +155,16 @@ module tb_smo_seq;
           seq_cmac_op.reg_sel,
           seq_cmac_op.first,
           seq_cmac_op.last,
-          u_seq.engine_q
+          u_seq.u_eng.engine_q
       );
     cycle <= cycle + 1;
     if (rst_n && seq_jobq_array_busy) busy_cycles <= busy_cycles + 1;
+    // an SSOR operation offered in the first cycle after reset
+    rst_n_q <= rst_n;
+    if (rst_n && !rst_n_q && ssor_start_at_reset) begin
+      if (ssor_seq_op_valid) reset_offers++;
+      else fail("no SSOR operation offered in the first cycle after reset");
+    end
     if (cycle > watchdog) begin
       $display("TEST FAILED: watchdog at cycle %0d", cycle);
       $finish;
@@ -299,8 +328,13 @@ module tb_smo_seq;
     end
   endtask
 
+  function automatic bit ssor_job();
+    return ssor_job_pct > 0 && $urandom_range(0, 99) < ssor_job_pct;
+  endfunction
+
   // Job set-up: PRBs with random channels, M matrices and layer contexts
-  task automatic add_job(input int prbs, input int layers, input int syms, input int err_kind);
+  task automatic add_job(input int prbs, input int layers, input int syms, input int err_kind,
+                         input bit ssor = 1'b0);
     int job = job_count++;
     job_slot[job] = job % 2;
     job_kmin[job] = $urandom_range(0, 3);
@@ -323,6 +357,7 @@ module tb_smo_seq;
       prb_iq_err_sym[g] = (err_kind == 2 && n == prbs / 2) ? syms / 2 : -1;
       prb_cmd[g] = '0;
       prb_cmd[g].slot = smo_slot_t'(job_slot[job]);
+      prb_cmd[g].ssor = ssor;
       prb_cmd[g].job_first = n == 0;
       prb_cmd[g].job_last = n == prbs - 1;
       prb_cmd[g].prb = SMO_PRB_W'(prb_num[g]);
@@ -500,14 +535,102 @@ module tb_smo_seq;
     end
   end
 
-  // ldl stub: checks each Gram entry, answers with M after a random latency
+  // Weight-unit stubs. smo_ldl and smo_ssor each check every Gram entry they
+  // take and answer with M after a random latency; smo_ssor also runs its
+  // product passes on the array first. Both sides live in one block, so that
+  // the end-of-job check sees the queues before this cycle's updates.
   int minv_row;
+  int ssor_minv_row;
   int gram_slot;
+
+  tb_seq_ssor u_ssor (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (ssor_start),
+      .start_at_reset   (ssor_start_at_reset),
+      .busy             (ssor_busy),
+      .ssor_seq_op_valid(ssor_seq_op_valid),
+      .seq_ssor_op_ready(seq_ssor_op_ready),
+      .ssor_seq_op      (ssor_seq_op),
+      .cmac_seq_res     (cmac_seq_res)
+  );
+
+  // One Gram entry taken by either unit; gives the PRB when it was the last
+  task automatic take_gram(input smo_gram_t e, input bit ssor, output int done);
+    int g = -1;
+    done = -1;
+    for (int n = 0; n < prb_count; n++) begin
+      if (prb_cmd[n].slot == e.slot && prb_num[n] == int'(e.prb) && n >= gram_prb) begin
+        g = n;
+        break;
+      end
+    end
+    if (g < 0) begin
+      fail($sformatf("Gram of unknown PRB %0d", e.prb));
+    end else begin
+      automatic int i = int'(e.row);
+      automatic int j = int'(e.col);
+      automatic cplx_t v = gram_of(g, i, j);
+      checks++;
+      if (prb_cmd[g].ssor != ssor)
+        fail($sformatf("Gram of PRB %0d sent to the wrong weight unit", g));
+      if (i > j || longint'($signed(e.value.re)) != v.re || longint'($signed(e.value.im)) != v.im)
+        fail($sformatf(
+             "Gram (%0d,%0d) of PRB %0d: %0d,%0d expected %0d,%0d",
+             i,
+             j,
+             g,
+             $signed(
+                 e.value.re
+             ),
+             $signed(
+                 e.value.im
+             ),
+             v.re,
+             v.im
+             ));
+      if (int'(e.exponent) != prb_eh[g] + job_kmin[prb_job[g]]) fail("Gram exponent");
+      if (int'(e.n_layers) != prb_layers[g]) fail("Gram layer count");
+      if (minv_pending_prb.size() + ssor_pending_prb.size() != 0)
+        fail("Gram sent while another PRB waits for M");
+      gram_entries++;
+      gram_slot = int'(e.slot);
+      if (e.last) begin
+        if (gram_entries != SMO_GRAM_ENTRIES) fail("Gram entry count");
+        gram_entries = 0;
+        gram_prb = g + 1;
+        build_expect(g);
+        done = g;
+      end
+    end
+  endtask
+
+  function automatic smo_minv_row_t minv_of(input int g, input int row);
+    smo_minv_row_t m = '0;
+    m.slot = prb_cmd[g].slot;
+    m.prb = SMO_PRB_W'(prb_num[g]);
+    m.row = SMO_LAYER_W'(row);
+    m.last = row == 7;
+    m.exponent = SMO_MEXP_W'(prb_em[g]);
+    m.erased = prb_erased[g][row];
+    m.beta = SMO_BETA_W'(prb_beta[g][row]);
+    for (int j = 0; j < SMO_LAYERS; j++) begin
+      m.value[j].re = 16'(m16[g][row][j].re);
+      m.value[j].im = 16'(m16[g][row][j].im);
+    end
+    return m;
+  endfunction
+
   always @(posedge clk) begin
+    automatic bit ssor_new = 1'b0;
+    ssor_start <= 1'b0;
     if (!rst_n) begin
-      ldl_seq_minv_valid <= 1'b0;
-      seq_ldl_gram_ready <= 1'b0;
+      ldl_seq_minv_valid  <= 1'b0;
+      seq_ldl_gram_ready  <= 1'b0;
+      ssor_seq_minv_valid <= 1'b0;
+      seq_ssor_gram_ready <= 1'b0;
       minv_row = 0;
+      ssor_minv_row = 0;
       gram_entries = 0;
     end else begin
       // An end-of-job item may pass only once every M row of its slot's sent Grams is taken
@@ -518,65 +641,44 @@ module tb_smo_seq;
               !(n == 0 && ldl_seq_minv_valid && ldl_seq_minv_ready && ldl_seq_minv.last))
             gram_busy = 1'b1;
         end
+        for (int n = 0; n < ssor_pending_prb.size(); n++) begin
+          if (int'(prb_cmd[ssor_pending_prb[n]].slot) == int'(tile_seq_iq.slot) &&
+              !(n == 0 && ssor_seq_minv_valid && ssor_seq_minv_ready && ssor_seq_minv.last))
+            gram_busy = 1'b1;
+        end
         if (gram_entries > 0 && gram_slot == int'(tile_seq_iq.slot)) gram_busy = 1'b1;
         if (seq_ldl_gram_valid && seq_ldl_gram_ready && seq_ldl_gram.slot == tile_seq_iq.slot)
+          gram_busy = 1'b1;
+        if (seq_ssor_gram_valid && seq_ssor_gram_ready && seq_ssor_gram.slot == tile_seq_iq.slot)
           gram_busy = 1'b1;
         if (gram_busy && tile_seq_iq_ready)
           fail("end-of-job item taken before the last M row of its slot");
         if (gram_busy && !tile_seq_iq_ready) eoj_wait_cycles++;
       end
-      seq_ldl_gram_ready <= $urandom_range(0, 3) != 0;
+
+      // Gram entries
+      seq_ldl_gram_ready  <= $urandom_range(0, 3) != 0;
+      seq_ssor_gram_ready <= seq_ssor_gram_valid && $urandom_range(0, 3) != 0;
       if (seq_ldl_gram_valid && seq_ldl_gram_ready) begin
-        automatic int g = -1;
-        for (int n = 0; n < prb_count; n++) begin
-          if (prb_cmd[n].slot == seq_ldl_gram.slot && prb_num[n] == int'(seq_ldl_gram.prb) &&
-              n >= gram_prb) begin
-            g = n;
-            break;
-          end
-        end
-        if (g < 0) begin
-          fail($sformatf("Gram of unknown PRB %0d", seq_ldl_gram.prb));
-        end else begin
-          automatic int i = int'(seq_ldl_gram.row);
-          automatic int j = int'(seq_ldl_gram.col);
-          automatic cplx_t e = gram_of(g, i, j);
-          checks++;
-          if (i > j || longint'($signed(
-                  seq_ldl_gram.value.re
-              )) != e.re || longint'($signed(
-                  seq_ldl_gram.value.im
-              )) != e.im)
-            fail($sformatf(
-                 "Gram (%0d,%0d) of PRB %0d: %0d,%0d expected %0d,%0d",
-                 i,
-                 j,
-                 g,
-                 $signed(
-                     seq_ldl_gram.value.re
-                 ),
-                 $signed(
-                     seq_ldl_gram.value.im
-                 ),
-                 e.re,
-                 e.im
-                 ));
-          if (int'(seq_ldl_gram.exponent) != prb_eh[g] + job_kmin[prb_job[g]])
-            fail("Gram exponent");
-          if (int'(seq_ldl_gram.n_layers) != prb_layers[g]) fail("Gram layer count");
-          gram_entries++;
-          gram_slot = int'(seq_ldl_gram.slot);
-          if (seq_ldl_gram.last) begin
-            if ($test$plusargs("trace")) $display("gram of PRB %0d at %0d", g, cycle);
-            if (gram_entries != SMO_GRAM_ENTRIES) fail("Gram entry count");
-            gram_entries = 0;
-            gram_prb = g + 1;
-            build_expect(g);
-            minv_pending_prb.push_back(g);
-            minv_due.push_back(cycle + $urandom_range(ldl_latency_min, ldl_latency_max));
-          end
+        automatic int g;
+        take_gram(seq_ldl_gram, 1'b0, g);
+        if (g >= 0) begin
+          minv_pending_prb.push_back(g);
+          minv_due.push_back(cycle + $urandom_range(ldl_latency_min, ldl_latency_max));
         end
       end
+      if (seq_ssor_gram_valid && seq_ssor_gram_ready) begin
+        automatic int g;
+        take_gram(seq_ssor_gram, 1'b1, g);
+        if (g >= 0) begin
+          ssor_new = 1'b1;
+          ssor_pending_prb.push_back(g);
+          ssor_due.push_back(cycle + $urandom_range(ssor_latency_min, ssor_latency_max));
+          ssor_start <= 1'b1;
+        end
+      end
+
+      // M rows from smo_ldl
       if (ldl_seq_minv_valid && ldl_seq_minv_ready) begin
         if (ldl_seq_minv.last) begin
           ldl_seq_minv_valid <= 1'b0;
@@ -590,19 +692,28 @@ module tb_smo_seq;
       end
       if (minv_pending_prb.size() > 0 && cycle >= minv_due[0] &&
           !(ldl_seq_minv_valid && ldl_seq_minv_ready && ldl_seq_minv.last)) begin
-        automatic int g = minv_pending_prb[0];
         ldl_seq_minv_valid <= 1'b1;
-        ldl_seq_minv.slot <= prb_cmd[g].slot;
-        ldl_seq_minv.prb <= SMO_PRB_W'(prb_num[g]);
-        ldl_seq_minv.row <= SMO_LAYER_W'(minv_row);
-        ldl_seq_minv.last <= minv_row == 7;
-        ldl_seq_minv.exponent <= SMO_MEXP_W'(prb_em[g]);
-        ldl_seq_minv.erased <= prb_erased[g][minv_row];
-        ldl_seq_minv.beta <= SMO_BETA_W'(prb_beta[g][minv_row]);
-        for (int j = 0; j < SMO_LAYERS; j++) begin
-          ldl_seq_minv.value[j].re <= 16'(m16[g][minv_row][j].re);
-          ldl_seq_minv.value[j].im <= 16'(m16[g][minv_row][j].im);
+        ldl_seq_minv <= minv_of(minv_pending_prb[0], minv_row);
+      end
+
+      // M rows from smo_ssor, once its passes are done
+      if (ssor_seq_minv_valid && ssor_seq_minv_ready) begin
+        if (ssor_seq_minv.last) begin
+          ssor_seq_minv_valid <= 1'b0;
+          formed_layers <= prb_layers[ssor_pending_prb[0]];
+          void'(ssor_pending_prb.pop_front());
+          void'(ssor_due.pop_front());
+          ssor_minv_row = 0;
+          ssor_prbs_formed++;
+        end else begin
+          ssor_minv_row = ssor_minv_row + 1;
         end
+      end
+      if (ssor_pending_prb.size() > 0 && cycle >= ssor_due[0] &&
+          (ssor_seq_minv_valid || (!ssor_busy && !ssor_start && !ssor_new)) &&
+          !(ssor_seq_minv_valid && ssor_seq_minv_ready && ssor_seq_minv.last)) begin
+        ssor_seq_minv_valid <= 1'b1;
+        ssor_seq_minv <= minv_of(ssor_pending_prb[0], ssor_minv_row);
       end
     end
   end
@@ -622,7 +733,8 @@ module tb_smo_seq;
     if (!rst_n) begin
       pass_ops = 0;
       apply_words = 0;
-    end else if (seq_cmac_op.valid) begin
+    end else if (seq_cmac_op.valid &&
+                 !(ssor_seq_op_valid && seq_ssor_op_ready && ssor_seq_op.accumulate)) begin
       automatic smo_cmac_op_t op = seq_cmac_op;
       automatic string mode = op.mode.name();
       automatic string flags = $sformatf("first %0b last %0b", op.first, op.last);
@@ -776,6 +888,8 @@ module tb_smo_seq;
     seen_item.delete();
     minv_pending_prb.delete();
     minv_due.delete();
+    ssor_pending_prb.delete();
+    ssor_due.delete();
     items_seen = 0;
     segments_open = 0;
     cmds_seen = 0;
@@ -789,7 +903,9 @@ module tb_smo_seq;
     int idle = 0;
     while (idle < 2000) begin
       @(posedge clk);
-      if (iq_queue.size() == 0 && !seq_demap_valid && minv_pending_prb.size() == 0) idle++;
+      if (iq_queue.size() == 0 && !seq_demap_valid && minv_pending_prb.size() == 0 &&
+          ssor_pending_prb.size() == 0 && !ssor_busy)
+        idle++;
       else idle = 0;
     end
   endtask
@@ -813,25 +929,60 @@ module tb_smo_seq;
     iq_valid_pct = 100;
     ldl_latency_min = 300;
     ldl_latency_max = 400;
+    ssor_latency_min = 20;
+    ssor_latency_max = 300;
+    ssor_prbs_formed = 0;
+    reset_offers = 0;
+    ssor_start_at_reset = 1'b0;
+    if (!$value$plusargs("ssor_jobs=%d", ssor_job_pct)) ssor_job_pct = 0;
+    if (!$value$plusargs("ssor_wait_max=%d", ssor_wait_max)) ssor_wait_max = 2;
+    if (!$value$plusargs("ssor_free_wait_max=%d", ssor_free_wait_max)) ssor_free_wait_max = 200;
+    if (!$value$plusargs("ssor_free=%d", u_ssor.free_pct)) u_ssor.free_pct = 0;
     clear_run();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
     if (mode == "perf") begin
-      // one full-rate job: 8 layers, 12 data symbols, ldl at its budget
-      add_job(12, 8, 12, 0);
+      // one full-rate job: 8 layers, 12 data symbols, ldl at its budget. An
+      // SSOR job runs 18 passes of eight products a PRB with no gaps.
+      automatic bit ssor = $test$plusargs("ssor");
+      if (ssor) begin
+        u_ssor.pass_min = 18;
+        u_ssor.pass_max = 18;
+        u_ssor.ops_min = 8;
+        u_ssor.ops_max = 8;
+        u_ssor.gap_pct = 0;
+        u_ssor.pass_gap_max = 0;
+        ssor_latency_min = 0;
+        ssor_latency_max = 0;
+      end
+      add_job(12, 8, 12, 0, ssor);
       fork
         run_stream();
       join_none
       begin
         automatic int start = cycle;
         automatic int first_cycles;
+        automatic int period;
+        automatic int ssor_ops_per_prb = u_ssor.acc_ops / 12;
         wait_done();
-        run_cycles   = cycle - start - 2000;
+        run_cycles = cycle - start - 2000;
         first_cycles = first_item_cycle[prb_count-1] - first_item_cycle[1];
+        period = first_cycles / (prb_count - 2);
+        ssor_ops_per_prb = u_ssor.acc_ops / prb_count;
         $display("perf: %0d PRBs, %0d cycles per PRB in steady state, array busy %0d%% of the run",
-                 prb_count, first_cycles / (prb_count - 2), (100 * busy_cycles) / run_cycles);
-        if (first_cycles / (prb_count - 2) > 750) fail("more than 750 cycles per PRB");
+                 prb_count, period, (100 * busy_cycles) / run_cycles);
+        if (ssor) begin
+          // The apply (576 cycles) and the engine's 132 operations take one
+          // array cycle each; so does every SSOR product, and a readout shift none.
+          $display("perf: %0d SSOR products and %0d shifts a PRB", ssor_ops_per_prb,
+                   u_ssor.shift_ops / prb_count);
+          if (period > 576 + 132 + ssor_ops_per_prb + 8)
+            fail($sformatf(
+                 "%0d cycles per SSOR PRB, more than the apply, engine and products need", period));
+        end else if (period > 750) begin
+          fail("more than 750 cycles per PRB");
+        end
       end
     end else if (mode == "errors") begin
       demap_ready_pct = 60;
@@ -843,11 +994,12 @@ module tb_smo_seq;
         ldl_latency_min = 300;
         ldl_latency_max = 900;
       end
-      add_job(4, 0, 2, 0);
-      add_job(5, 0, 3, 2);
-      add_job(3, 0, 2, 0);
-      add_job(5, 0, 2, 1);
-      add_job(3, 0, 2, 0);
+      // with SSOR jobs, the two jobs cut by an error are SSOR jobs
+      add_job(4, 0, 2, 0, ssor_job_pct >= 100);
+      add_job(5, 0, 3, 2, ssor_job_pct > 0);
+      add_job(3, 0, 2, 0, ssor_job_pct >= 100);
+      add_job(5, 0, 2, 1, ssor_job_pct > 0);
+      add_job(3, 0, 2, 0, ssor_job_pct >= 100);
       fork
         run_stream();
       join_none
@@ -858,8 +1010,9 @@ module tb_smo_seq;
       iq_valid_pct = 80;
       ldl_latency_min = 10;
       ldl_latency_max = 500;
-      for (int j = 0; j < 5; j++) add_job($urandom_range(1, 4), 0, $urandom_range(1, 3), 0);
-      add_job(3, 8, 12, 0);
+      for (int j = 0; j < 5; j++)
+      add_job($urandom_range(1, 4), 0, $urandom_range(1, 3), 0, ssor_job());
+      add_job(3, 8, 12, 0, ssor_job());
       fork
         run_stream();
       join_none
@@ -870,7 +1023,7 @@ module tb_smo_seq;
     // reset in mid-traffic, then a fresh run whose first transfer follows reset at once
     if (mode != "perf") begin
       clear_run();
-      add_job(3, 0, 2, 0);
+      add_job(3, 0, 2, 0, ssor_job_pct > 0);
       fork
         run_stream();
       join_none
@@ -878,20 +1031,53 @@ module tb_smo_seq;
       disable fork;
       $display("reset at cycle %0d", cycle);
       rst_n <= 1'b0;
+      // with SSOR jobs, smo_ssor offers an operation in the first cycle after reset
+      ssor_start_at_reset = ssor_job_pct > 0;
       @(posedge clk);
       clear_run();
       // the DUT restarts at channel buffer 0 only after a reset
       next_chan_buf = 0;
       @(posedge clk);
-      add_job(2, 0, 2, 0);
+      add_job(2, 0, 2, 0, ssor_job_pct > 0);
       add_job(2, 8, 1, 0);
       rst_n <= 1'b1;
+      @(posedge clk);
+      ssor_start_at_reset <= 1'b0;
       fork
         run_stream();
       join_none
       wait_done();
       check_complete();
     end
+
+    // smo_ssor's operations: every product checked, bounded waits, shifts never wait
+    errors += u_ssor.errors;
+    checks += u_ssor.checks;
+    if (u_ssor.passes_done > 0 || ssor_prbs_formed > 0) begin
+      $display("ssor: %0d PRBs formed, %0d passes, %0d products, %0d readout rows checked",
+               ssor_prbs_formed, u_ssor.passes_done, u_ssor.acc_ops, u_ssor.checks);
+      $display(
+          "ssor: longest wait %0d cycles for a product (%0d for a pass's first), %0d for a shift",
+          u_ssor.acc_wait_max, u_ssor.first_wait_max, u_ssor.shift_wait_max);
+      $display("ssor: longest wait %0d cycles for a product of a pass outside a PRB",
+               u_ssor.free_wait_max);
+      $display("ssor: %0d operations offered in the first cycle after reset", reset_offers);
+      if (u_ssor.free_wait_max > ssor_free_wait_max)
+        fail($sformatf(
+             "an SSOR product outside a PRB waited %0d cycles, more than %0d",
+             u_ssor.free_wait_max,
+             ssor_free_wait_max
+             ));
+      if (u_ssor.acc_wait_max > ssor_wait_max)
+        fail($sformatf(
+             "an SSOR product waited %0d cycles, more than %0d", u_ssor.acc_wait_max, ssor_wait_max
+             ));
+      if (u_ssor.shift_wait_max != 0) fail("an SSOR readout shift waited for the array");
+    end
+    if (ssor_job_pct > 0 && (ssor_prbs_formed == 0 || u_ssor.checks == 0))
+      fail("no SSOR PRB formed in a run with SSOR jobs");
+    if (ssor_job_pct > 0 && mode != "perf" && reset_offers == 0)
+      fail("no SSOR operation offered at the end of reset");
 
     if (errors == 0 && checks > 0) begin
       $display("seq: %0d checks, %0d closing items, %0d cycles of end-of-job items waiting for M",
