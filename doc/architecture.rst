@@ -59,6 +59,11 @@ Units
    * - smo_ldl
      - Per-job whitening factors, per-PRB LDL^H of A = G + I in binary32, reciprocal and reciprocal square root by
        table and Newton step, inverse diagonal, per-layer scalars, M = diag(lambda) A^-1; scalar service for smo_sinr
+   * - smo_ssor
+     - Per-PRB approximate inverse for SSOR jobs from the Gram matrix, by product passes that the sequencer
+       grants on the array, with scalar work on the factorization unit; M rows and statistics as in exact mode
+   * - smo_stat_mux
+     - Merges the per-layer statistics of smo_ldl and smo_ssor into smo_sinr, one PRB's group at a time
    * - smo_sinr
      - Per-layer SINR and EVM accumulation per job slot, report records at job end
    * - smo_demap
@@ -160,6 +165,29 @@ into the array and the factorization unit works on A(p+1) in the background. Whe
 formed into the weight registers. The factorization therefore has the 576 cycles of an apply to finish. A job with
 few data symbols has a short apply and the array then waits for the factorization; that case is what the SSOR mode
 of the plan is for.
+
+A PRB of an SSOR job goes the same way up to its Gram readout. The sequencer then sends the Gram to smo_ssor instead
+of smo_ldl, and smo_ssor forms M with matrix products that it runs on the array itself. It offers one array
+operation at a time and the sequencer grants it: its own engine first, then smo_ssor's products, then the apply.
+A product takes one array cycle that the apply would otherwise use, and a readout shift rides on an apply cycle
+for free. The accumulators belong to one owner at a time, either the sequencer's engine during its Gram, sizing
+and load passes or smo_ssor during its product passes. The M rows come back to the sequencer, and from there on
+the PRB is handled exactly as in exact mode. The links of smo_ssor are drawn below (the main diagram shows exact
+mode).
+
+::
+
+   smo_seq ---- Gram ----> smo_ssor ---- scalar requests ----> smo_ldl
+   smo_seq <--- M rows --- smo_ssor <--- scalar results ------ smo_ldl
+   smo_seq <-- operations -- smo_ssor <-- readout rows -- smo_cmac
+   smo_ldl ---- statistics ----+
+                               +--> smo_stat_mux --> smo_sinr
+   smo_ssor --- statistics ----+
+
+The sequencer prepares one PRB at a time, and it takes all of a PRB's M rows before it sends the next Gram. So
+smo_ldl and smo_ssor never hold PRBs at the same time, even when the two job slots hold jobs of different modes.
+Both units send a PRB's statistics before its last M row, so their two statistics streams reach smo_sinr one after
+the other through ``smo_stat_mux`` and never interleave. The details are in :doc:`units/seq`.
 
 Each multiplier has two pipeline stages, and the complex add and the accumulate have stages of their own. Two
 40-bit carry-propagate adds do not fit one 2.083 ns cycle at the slow corner, so every level of a row adder tree is

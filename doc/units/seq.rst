@@ -2,10 +2,24 @@ Array sequencer (smo_seq)
 =========================
 
 smo_seq keeps the complex-MAC array busy one PRB ahead. While PRB p is applied, a background engine prepares
-PRB p+1: it whitens the channel tile, forms the Gram matrix and sends it to smo_ldl, and once the rows of M come
-back it runs a sizing pass that finds each weight row's exponent ``sw_i``. When the apply of p has issued its
-last word, the engine loads W(p+1) into the array and scales its columns, and the apply of p+1 starts. Engine
-operations take priority, and apply operations fill every other array cycle.
+PRB p+1: it whitens the channel tile, forms the Gram matrix and sends it to smo_ldl (or to smo_ssor for a PRB of
+an SSOR job), and once the rows of M come back it runs a sizing pass that finds each weight row's exponent
+``sw_i``. When the apply of p has issued its last word, the engine loads W(p+1) into the array and scales its
+columns, and the apply of p+1 starts. Engine operations take priority, smo_ssor's products come next, and apply
+operations fill every other array cycle.
+
+The unit is split over four files.
+
+=======================  ==============================================================================
+File                     Contents
+=======================  ==============================================================================
+``smo_seq.sv``           whitening factors and drop state per slot, apply context, IQ and marker path,
+                         operation select, instances of the three below
+``smo_seq_eng.sv``       the engine: channel tiles, transposer, Gram readout and sender, M rows, sizing,
+                         the engine's own operations
+``smo_seq_issue.sv``     the two-stage issue pipeline and the array arbitration with smo_ssor
+``smo_seq_out.sv``       output stage, items for smo_demap and the write commands
+=======================  ==============================================================================
 
 Per-PRB engine steps
 --------------------
@@ -35,6 +49,83 @@ end-of-job item passes. The x shift ``S_i = em + eh + 2*kmin + ey - sw_i`` is fo
 are handed to the apply, and the output stage rounds and saturates each sum to 18 bits as the arithmetic
 specification states.
 
+SSOR PRBs
+---------
+
+A PRB command with ``ssor`` set is prepared exactly as any other PRB up to the end of its Gram readout. The 36
+entries then go to smo_ssor on ``seq_ssor_gram`` instead of ``seq_ldl_gram`` (same type, same order, same
+content), and the rows of M come back on ``ssor_seq_minv``. Sizing, load, column scaling, apply and output do
+not know the mode. The mode is taken from the channel tile's command when the engine takes the tile.
+
+Exact and SSOR jobs can share the two job slots. The engine finishes the weight formation of a PRB, with every M
+row taken, before it takes the next channel tile, so only one of smo_ldl and smo_ssor ever holds a PRB. This gives
+the mode change rule for free: every PRB of one mode has its M rows back before a Gram of the other mode is sent.
+Because each unit sends a PRB's statistics before its last M row, the two statistics streams reach smo_sinr one
+after the other and never interleave (see ``smo_stat_mux`` below). The end-of-job wait of "Errors" covers a Gram
+held in smo_ssor in the same way as one held in smo_ldl.
+
+In ``smo_top`` the statistics of both units pass through ``smo_stat_mux`` on their way to smo_sinr. It forwards
+a PRB's items as one group, from the first to the one with ``last`` set, and its checker asserts that the two
+sources never offer statistics at the same time.
+
+Array arbitration
+-----------------
+
+Three parties issue array operations: the engine, smo_ssor and the apply (IQ words and markers). The CMAC
+accumulators and the Gram shift chain are one resource, and two kinds of pass use it:
+
+* the engine's Gram pass, from its first ``GRAM`` operation to its eighth readout shift, and each sizing and
+  load pass, from its first to its last operation;
+* an SSOR product pass, from the grant of its first operation to the grant of its shift with ``free`` set.
+
+smo_ssor offers one operation at a time on ``ssor_seq_op``, and a granted operation goes onto ``seq_cmac_op``
+in the cycle of its grant. The operations of the engine and the apply are chosen at the select stage and reach the
+array two cycles later, with a tile operand filled in on the way. An SSOR product (``accumulate`` set) therefore
+needs an array slot that the select stage left empty two cycles before. We call that a reservation. A readout
+shift of smo_ssor needs no slot of its own, because ``gram_shift`` is independent of ``valid`` and may ride on
+any operation that does not accumulate in the CMACs. The engine's own readout shifts ride in the same way.
+
+The select stage picks, in this order:
+
+1. an engine operation;
+2. a reservation for smo_ssor;
+3. an IQ word, a closing marker or an end-of-job marker.
+
+A reservation is made for an offered product only when there are more products known to come than reservations
+already in the pipeline. An offered product that is not granted is still offered two cycles later, and one
+without ``last`` is followed by at least one more, so at most two are known. We never reserve a slot that
+smo_ssor cannot fill unless it leaves gaps inside a pass. Beside a full-rate apply this gives smo_ssor two array
+cycles in three during a pass. A product may also take a slot that is empty anyway (no apply word was ready),
+so beside an idle apply a pass runs at one product a cycle.
+
+``seq_ssor_op_ready`` is set in a reserved slot, in an empty slot while smo_ssor holds the accumulators, and for
+an operation without ``accumulate`` whenever smo_ssor holds the accumulators and the slot's operation does not
+accumulate. Note that it depends on ``ssor_seq_op.accumulate`` in the same cycle. smo_ssor must not make its
+valid or its operation depend on ``seq_ssor_op_ready`` combinationally.
+
+A pass may start only when the other owner leaves the accumulators alone:
+
+* smo_ssor may open a pass only while the engine is outside its Gram phase (first whitening to the eighth
+  readout shift) and outside its sizing and load passes. Once open, the rest of its pass is never held back by
+  this rule.
+* The engine's first Gram, sizing or load operation waits while smo_ssor holds the accumulators or has a
+  reservation in flight. Apply words may use the cycles of that wait.
+
+The spacing follows from the array. An accumulating operation adds into the accumulator at stage 4 and a shift
+moves it at stage 4 too, with the shift winning when both are set, so a shift must never ride on an accumulating
+operation. Sizing and load read the accumulators at stage 5 of their last operation, which is before the next
+operation's stage-4 write. A new pass may therefore start in the cycle after the last shift or the last sizing or
+load operation of the previous one, and both owners are held to that. The engine keeps two cycles more than
+needed, because it sees the end of an SSOR pass only through a register.
+
+In normal operation smo_ssor runs its passes while the engine waits for its M rows, so the engine never has to
+wait for it. An SSOR product then waits at most two cycles for its grant, and a readout shift is granted in the
+cycle it is offered. A pass that smo_ssor opens while the engine waits in the free state (for the apply of the
+previous PRB to end) delays the load of the next weights by the rest of that pass.
+
+``seq_jobq_array_busy`` (the ``PERF_ARRAY`` count) is set in every cycle whose array operation multiplies, SSOR
+products included.
+
 Schedule invariant
 ------------------
 
@@ -42,7 +133,8 @@ No IQ word enters the array before the weights of its PRB are complete. The appl
 while the apply context holds the word's slot and PRB and at least the ``WSCALE`` write latency has passed
 since the last column scaling. The checker keeps its own scoreboard from the operations on ``seq_cmac_op``
 (cleared by any ``WLOAD``, set four cycles after the last ``WSCALE``) and asserts it on every ``APPLY``
-operation (``a_weights_before_apply``).
+operation (``a_weights_before_apply``). SSOR products never write a weight register, so they leave the
+scoreboard alone, and the rule holds for SSOR PRBs because their weights are loaded by the same engine steps.
 
 Output
 ------
@@ -75,14 +167,14 @@ at its next step (its M rows are still taken if its Gram was sent). If the apply
 empty closing item ends it. The end-of-job item is forwarded after that. The drop of channel tiles ends at
 the next channel tile of that slot with ``job_first`` set.
 
-The end-of-job item of a slot waits while the engine holds a Gram of that slot in smo_ldl, which is from
-the readout that starts the Gram send until seq takes the PRB's M row with ``last`` set, dropping or not. The
-reason is the statistics. smo_ldl factorizes every Gram it receives and sends that PRB's per-layer statistics
-to smo_sinr, and it makes the last M row valid only after smo_sinr has taken all of them. Without the wait, a
+The end-of-job item of a slot waits while the engine holds a Gram of that slot in smo_ldl or smo_ssor, which is
+from the readout that starts the Gram send until seq takes the PRB's M row with ``last`` set, dropping or not.
+The reason is the statistics. Both units form weights for every Gram they receive and send that PRB's per-layer
+statistics to smo_sinr, and they make the last M row valid only after smo_sinr has taken all of them. Without the wait, a
 job cut by a read error could pass its end-of-job item to smo_sinr (through smo_demap) ahead of the
 statistics of a PRB that was already in smo_ldl, so the report would miss them or the next job of the slot
-would pick them up. The wait cannot deadlock, because smo_ldl's rows depend only on the Gram already sent
-and on smo_sinr taking statistics, and neither waits for the end-of-job item. In normal operation the wait
+would pick them up. The wait cannot deadlock, because the rows depend only on the Gram already sent, on smo_sinr
+taking statistics and, for smo_ssor, on array cycles, and none of these waits for the end-of-job item. In normal operation the wait
 never happens, because the end-of-job item follows the job's last IQ tile, which needs the weights of the
 last PRB.
 
@@ -105,11 +197,37 @@ input, the weights scoreboard above, that an applied IQ word matches the apply c
 sum results that the output stage needs, that output space is never overbooked, that end-of-job items carry
 no lane, and that an end-of-job item is never taken while a Gram of its slot is open (``a_eoj_after_last_row``).
 The checker keeps that flag per slot from the transfers alone: it is set by the first entry of a Gram taken by
-smo_ldl and cleared by the M row with ``last`` taken by seq, and taking the end-of-job item in that same cycle
-is allowed.
+smo_ldl or smo_ssor and cleared by the M row with ``last`` taken by seq, and taking the end-of-job item in that
+same cycle is allowed.
+
+For SSOR mode and the arbitration the checker also asserts, again from the ports alone:
+
+========================================  ==========================================================
+Assertion                                 Rule
+========================================  ==========================================================
+``a_ssor_gram_stable``                    handshake of ``seq_ssor_gram``
+``a_modes_apart``                         no Gram goes to one weight unit while the other holds a PRB
+``a_minv_from_owner``                     M rows are never taken from both units at once
+``a_ssor_op_stable``                      smo_ssor keeps an offered operation until its grant
+``a_ssor_op_on_array``                    a granted product is the ``GRAM`` operation on ``seq_cmac_op``
+                                          in its grant cycle, with its flags and operands
+``a_ssor_shift_on_array``                 a granted shift sets ``gram_shift`` in its grant cycle
+``a_shift_alone``                         no shift rides on an accumulating operation
+``a_engine_outside_ssor_pass``            no engine accumulation or shift while smo_ssor holds the
+                                          accumulators, nor in the cycle of an SSOR grant
+``a_ssor_outside_engine_pass``            no SSOR product or shift during an engine Gram, sizing or
+                                          load pass
+``a_ssor_shift_in_pass``                  an SSOR shift belongs to an open SSOR pass
+``a_array_busy``                          ``seq_jobq_array_busy`` is set exactly in the cycles that
+                                          multiply
+========================================  ==========================================================
+
+``rtl/smo_stat_mux_chk.sv`` asserts that every statistic out is exactly one statistic in, unchanged, that the
+output handshake holds, that a group of one source is never cut by the other, and that the two sources never
+offer at once.
 
 The testbench ``dv/units/seq/tb_smo_seq.sv`` runs smo_seq with the real smo_cmac and stubs of the tile,
-smo_ldl, smo_demap and smo_wr_dma. The ldl stub checks every Gram entry against the testbench's own model and
+smo_ldl, smo_ssor, smo_demap and smo_wr_dma. The ldl stub checks every Gram entry against the testbench's own model and
 answers with random M matrices (erased rows included) after a random latency. It also fails the test when
 an end-of-job item is taken while a Gram of the item's slot is being sent or still waits for its last M row,
 and counts the cycles such an item waits (the figure is printed at the end). In ``seq_errors_slow_ldl_willow``
@@ -122,7 +240,25 @@ operations with ``first`` on the first and ``last`` on the 32nd, each sizing and
 whitening and scaling operation has both flags set. The array ignores ``last`` on Gram and whitening
 operations, so a wrong flag there reaches no result and no other check sees it. With ``last`` cleared on
 whitening operations, or set at the end of every word block of a Gram pass, in a scratch copy of the RTL,
-all 62 top-level tests still pass. The testbench also
+all 62 top-level tests still pass.
+
+The smo_ssor stand-in (``dv/units/seq/tb_seq_ssor.sv``) takes the Gram like the ldl stub and runs a burst of
+two to five product passes for each SSOR PRB before its M rows may go out. Each pass has 1 to 12 products of
+random operands, with random gaps inside the pass and between passes, and then its eight readout shifts. The
+stand-in works out ``C = X Y`` itself, with ``X(i, k)`` the conjugate of row operand i of product k and
+``Y(k, c)`` column operand c, and checks every readout row that the real smo_cmac returns, five cycles after its
+shift. It records how long each product and each shift waited for its grant. With ``+ssor_free`` it also opens
+single passes at random times, outside any PRB, so that they meet the engine's own passes. After a reset in
+mid-traffic it offers a product while reset is still applied, so that the offer is there in the first cycle
+after reset, and the testbench checks that it was. The framing monitor leaves SSOR products out, because their
+pass length is smo_ssor's.
+
+The tests with SSOR jobs fail when a product of a PRB's burst waits more than two cycles (``+ssor_wait_max``),
+a product of a pass outside a PRB more than 200 cycles (``+ssor_free_wait_max``), or a shift any cycle at all.
+In a scratch copy of the RTL, each of three planted faults fails ``seq_ssor_free_passes_oak``: the engine
+ignoring smo_ssor's hold on the accumulators (``a_engine_outside_ssor_pass``, ``a_ssor_outside_engine_pass``
+and wrong products in the stand-in), smo_ssor opening a pass during an engine pass (the same checks), and an
+end-of-job item taken in a reserved slot (the framing monitor, then the watchdog). The testbench also
 builds and passes under Verilator with ``--binary --timing --assert``, for example
 ``verilator --binary --timing --assert --top-module tb_smo_seq -f dv/units/seq/seq.f -Mdir build/seq/vl``
 and then ``build/seq/vl/Vtb_smo_seq +seed=17 +mode=random`` with the plusargs of ``tests.list``.
@@ -140,6 +276,19 @@ Test                              What it checks
                                   items, end-of-job forwarding and status, other jobs complete and exact
 ``seq_errors_slow_ldl_willow``    as ``seq_errors_aspen`` with an ldl latency of 300 to 900 cycles, so
                                   that an end-of-job item arrives while a Gram of its slot waits for M
+``seq_ssor_full_rate_birch``      as ``seq_full_rate_alder`` for one SSOR job, 18 passes of eight
+                                  products a PRB offered without gaps; the cycles per PRB must not exceed
+                                  576 + 132 + the products a PRB + 8, so a shift may cost no cycle
+``seq_ssor_mixed_elm``            as ``seq_random_rowan`` with half the jobs in SSOR mode, so both slots
+                                  hold jobs of both modes and the mode changes often; an SSOR product
+                                  offered in the first cycle after the reset
+``seq_ssor_mixed_maple``          as ``seq_ssor_mixed_elm`` on another seed
+``seq_ssor_only_cedar``           as ``seq_ssor_mixed_elm`` with every job in SSOR mode
+``seq_ssor_free_passes_oak``      as ``seq_ssor_mixed_elm`` with passes outside any PRB, which meet the
+                                  engine's Gram, sizing and load passes
+``seq_ssor_errors_pine``          as ``seq_errors_aspen`` with both jobs that are cut by an error in SSOR
+                                  mode
+``seq_ssor_errors_slow_larch``    as ``seq_errors_slow_ldl_willow`` with every job in SSOR mode
 ================================  =======================================================================
 
 A drawn mutant of smo_seq that no test can catch is checked for equivalence with
@@ -155,6 +304,11 @@ Measured
 
 ``make test T=seq_full_rate_alder`` reports 711 cycles per 8-layer PRB with 12 data symbols in steady state
 and the array busy 94% of the run. The target is about 650 cycles, so this is a miss of about 9%.
+
+``make test T=seq_ssor_full_rate_birch`` reports 855 cycles per SSOR PRB of the same shape, with 144 products
+and 144 readout shifts a PRB and the array busy 96% of the run. That is the 711 of exact mode plus one cycle
+for each product. The shifts cost nothing, and every product waited at most two cycles for its grant. The 144
+products stand in for smo_ssor, whose real count per PRB is its own.
 
 The apply alone takes 576 cycles (four words for each of 144 REs), and it uses all 64 CMACs every cycle at
 full rate, so every engine operation costs one cycle of the PRB, whether it runs beside an apply or between
@@ -173,3 +327,11 @@ Known limits
 * A PRB whose Gram was sent before its job started dropping still reaches smo_ldl, which then reports its
   statistics for a job that ends with READ_ERROR. They reach smo_sinr before the job's end-of-job item.
 * The checker's scoreboard has not been shown to fail on a planted fault.
+* Beside a full-rate apply an SSOR pass gets two array cycles in three, because a reservation is made two
+  cycles ahead and only for products already known to come.
+* A reservation that smo_ssor does not use (it left a gap inside its pass) is an array cycle lost to the apply.
+* ``tile_seq_iq_ready`` depends on ``ssor_seq_op_valid`` and the ``accumulate``, ``first`` and ``last`` bits
+  of ``ssor_seq_op`` in the same cycle, through the reservation. Timing of that path has not been looked at
+  on its own.
+* The SSOR stand-in runs its passes before M is sent. A unit that opens passes while the engine waits to load
+  the next weights would delay that load, which ``seq_ssor_free_passes_oak`` exercises but does not measure.
