@@ -224,7 +224,10 @@ Assertion                                 Rule
 
 ``rtl/smo_stat_mux_chk.sv`` asserts that every statistic out is exactly one statistic in, unchanged, that the
 output handshake holds, that a group of one source is never cut by the other, and that the two sources never
-offer at once.
+offer at once. ``seq_stat_mux_poplar`` (``dv/units/seq/tb_smo_stat_mux.sv``) sends 400 groups of one to
+eight statistics from randomly chosen sources, one group at a time, with gaps and backpressure, and checks that
+every statistic comes out unchanged and in order. Because the sources never overlap, the group lock itself is
+not exercised by it.
 
 The testbench ``dv/units/seq/tb_smo_seq.sv`` runs smo_seq with the real smo_cmac and stubs of the tile,
 smo_ldl, smo_ssor, smo_demap and smo_wr_dma. The ldl stub checks every Gram entry against the testbench's own model and
