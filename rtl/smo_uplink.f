@@ -2,6 +2,7 @@ rtl/smo_pkg.sv
 rtl/smo_cmac_pkg.sv
 rtl/smo_jobq_pkg.sv
 rtl/smo_ldl_pkg.sv
+rtl/smo_ssor_pkg.sv
 rtl/smo_rd_dma_pkg.sv
 rtl/smo_seq_pkg.sv
 rtl/smo_wr_dma_pkg.sv
@@ -33,6 +34,14 @@ rtl/smo_rd_dma_rob.sv
 rtl/smo_seq.sv
 rtl/smo_seq_out.sv
 rtl/smo_sinr.sv
+rtl/smo_ssor_prog.sv
+rtl/smo_ssor_sprog.sv
+rtl/smo_ssor_load.sv
+rtl/smo_ssor_issue.sv
+rtl/smo_ssor_fmt.sv
+rtl/smo_ssor_scalar.sv
+rtl/smo_ssor_out.sv
+rtl/smo_ssor.sv
 rtl/smo_tile.sv
 rtl/smo_wr_dma.sv
 rtl/smo_wr_dma_out.sv
@@ -46,5 +55,6 @@ rtl/smo_ldl_chk.sv
 rtl/smo_rd_dma_chk.sv
 rtl/smo_seq_chk.sv
 rtl/smo_sinr_chk.sv
+rtl/smo_ssor_chk.sv
 rtl/smo_tile_chk.sv
 rtl/smo_wr_dma_chk.sv

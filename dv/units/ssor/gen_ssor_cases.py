@@ -1,0 +1,147 @@
+#!/usr/bin/env python3
+"""Writes the PRBs of one smo_ssor test and the expected outputs of the bit-accurate model."""
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[3]
+PORTS = 32
+LAYERS = 8
+
+
+def seed_of(name):
+    return sum((i + 1) * b for i, b in enumerate(name.encode()))
+
+
+def channel(rng, layers, rho):
+    h = (rng.standard_normal((PORTS, layers)) + 1j * rng.standard_normal((PORTS, layers))) / np.sqrt(2)
+    if rho > 0:
+        idx = np.arange(PORTS)
+        h = np.linalg.cholesky(rho ** np.abs(idx[:, None] - idx[None, :])) @ h
+    return h
+
+
+def quantize(h, snr_db):
+    """Whitened channel as 16-bit samples Hw with H' = Hw * 2^-E."""
+    h = h * np.sqrt(10 ** (snr_db / 10))
+    peak = max(np.max(np.abs(h.real)), np.max(np.abs(h.imag)), 1e-9)
+    e = int(np.clip(np.floor(np.log2(30000 / peak)), 0, 30))
+    hw = np.round(h * 2.0 ** e)
+    hw = np.clip(hw.real, -32767, 32767) + 1j * np.clip(hw.imag, -32767, 32767)
+    return hw.astype(np.complex128), e
+
+
+def gram_of(hw, layers):
+    re = np.zeros((LAYERS, LAYERS), dtype=np.int64)
+    im = np.zeros((LAYERS, LAYERS), dtype=np.int64)
+    hr = hw.real.astype(np.int64)
+    hi = hw.imag.astype(np.int64)
+    for i in range(layers):
+        for j in range(i, layers):
+            re[i, j] = int(np.sum(hr[:, i] * hr[:, j] + hi[:, i] * hi[:, j]))
+            im[i, j] = int(np.sum(hr[:, i] * hi[:, j] - hi[:, i] * hr[:, j]))
+    return re, im
+
+
+def make_prb(rng, kind, layers, snr_db):
+    if kind == "identical":
+        h = channel(rng, layers, 0.0)
+        h[:, 1] = h[:, 0]
+    elif kind == "two_by_two":
+        h = channel(rng, layers, 0.0)
+        h[:, 1] = 0.6 * h[:, 0] * np.exp(0.7j) + 0.8 * h[:, 1]
+    else:
+        h = channel(rng, layers, 0.7 if kind == "correlated" else 0.0)
+    if kind == "zero_power":
+        h[:, layers - 1] = 0
+    hw, e = quantize(h, snr_db)
+    re, im = gram_of(hw, layers)
+    return re, im, e
+
+
+def expected(model, prb):
+    if model is None:
+        return None
+    return model.ssor_prb(prb)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed-name", required=True)
+    parser.add_argument("--prbs", type=int, default=24)
+    parser.add_argument("--mode", choices=("random", "perf", "directed"), default="random")
+    parser.add_argument("--structure-only", action="store_true",
+                        help="no expected values: only tags, order and the handshake rules are checked")
+    parser.add_argument("--reset", action="store_true", help="reset once in mid-traffic")
+    args = parser.parse_args()
+
+    rng = np.random.default_rng(seed_of(args.seed_name))
+    model = None
+    if not args.structure_only:
+        sys.path.insert(0, str(ROOT / "dv" / "gen"))
+        import ssor_fixed as model  # noqa: E402
+
+    lines = []
+    perf = args.mode == "perf"
+    if perf:
+        lines.append("options 1 1 100 0 100 4 4")
+    else:
+        lines.append(f"options 1 0 {rng.integers(30, 95)} 10 {rng.integers(40, 95)} 3 24")
+    if args.structure_only:
+        lines[0] = "options 0" + lines[0][len("options 1"):]
+
+    slot_job = {}
+    reset_at = int(rng.integers(args.prbs // 3, 2 * args.prbs // 3)) if args.reset else -1
+    for index in range(args.prbs):
+        slot = int(rng.integers(0, 2))
+        if index == reset_at:
+            # The reset clears the settings of both slots
+            slot_job = {}
+        new_job = slot not in slot_job or rng.random() < 0.15
+        if new_job:
+            sweeps = int(rng.integers(1, 5))
+            omega = int(rng.choice([128, 192, 16, int(rng.integers(1, 255))]))
+            scale = int(rng.choice([256, 128, 512, int(rng.integers(1, 65535))]))
+            slot_job[slot] = (sweeps, omega, scale)
+        sweeps, omega, scale = slot_job[slot]
+        if args.mode == "directed":
+            kinds = ("two_by_two", "identical", "zero_power", "iid", "correlated")
+            kind = kinds[index % len(kinds)]
+        else:
+            kind = "correlated" if rng.random() < 0.5 else "iid"
+        layers = 8 if perf else int(rng.integers(1, 9))
+        if kind in ("two_by_two", "identical"):
+            layers = 2 if kind == "two_by_two" else max(layers, 2)
+        snr_db = int(rng.integers(0, 31))
+        re, im, e = make_prb(rng, kind, layers, snr_db)
+        mods = [int(rng.integers(0, 4)) for _ in range(LAYERS)]
+        reports = [int(rng.integers(0, 64)) for _ in range(LAYERS)]
+        prb = dict(slot=slot, prb=int(rng.integers(0, 273)), layers=layers, exponent=e, sweeps=sweeps, omega=omega,
+                   llr_scale=scale, mods=mods, gram_re=re, gram_im=im)
+        result = expected(model, prb)
+        em = result["em"] if result else 0
+        head = [1 if new_job else 0, sweeps, omega, scale, 1 if index == reset_at else 0, slot, prb["prb"], layers, e,
+                em]
+        ctx = " ".join(f"{mods[l]} {reports[l]}" for l in range(LAYERS))
+        lines.append("prb " + " ".join(str(v) for v in head) + " " + ctx)
+        entry = 0
+        for i in range(LAYERS):
+            for j in range(i, LAYERS):
+                lines.append(f"g {entry} {re[i, j]} {im[i, j]}")
+                entry += 1
+        if result:
+            for r in range(LAYERS):
+                values = " ".join(f"{int(v)}" for pair in result["m16"][r] for v in pair)
+                lines.append(f"m {r} {int(result['erased'][r])} {int(result['beta'][r])} {values}")
+            for l in range(layers):
+                lines.append(f"s {l} {result['gain'][l]:08x} {result['inv_diag'][l]:08x} {result['sinr'][l]:08x}")
+    out = Path(args.out)
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text("\n".join(lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,193 @@
+// Assertions on the streams, the pass framing and the invariants of smo_ssor
+module smo_ssor_chk
+  import smo_pkg::*;
+  import smo_cmac_pkg::*;
+  import smo_ldl_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            jobq_ldl_cfg_valid,
+    input logic            jobq_ldl_cfg_ready,
+    input smo_job_cfg_t    jobq_ldl_cfg,
+    input logic            seq_ssor_gram_valid,
+    input logic            seq_ssor_gram_ready,
+    input smo_gram_t       seq_ssor_gram,
+    input logic            ssor_seq_op_valid,
+    input logic            seq_ssor_op_ready,
+    input smo_ssor_op_t    ssor_seq_op,
+    input smo_cmac_res_t   cmac_seq_res,
+    input logic            ssor_ldl_req_valid,
+    input logic            ssor_ldl_req_ready,
+    input smo_scalar_req_t ssor_ldl_req,
+    input logic            ldl_ssor_rsp_valid,
+    input smo_scalar_rsp_t ldl_ssor_rsp,
+    input logic            ssor_seq_minv_valid,
+    input logic            ssor_seq_minv_ready,
+    input smo_minv_row_t   ssor_seq_minv,
+    input logic            ssor_sinr_stat_valid,
+    input logic            ssor_sinr_stat_ready,
+    input smo_layer_stat_t ssor_sinr_stat,
+    input logic            row_due,
+    input logic            fmt_pass_valid
+);
+
+  // Outputs hold until taken
+  a_op_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ssor_seq_op_valid && !seq_ssor_op_ready |=> ssor_seq_op_valid && $stable(
+      ssor_seq_op
+  ));
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ssor_ldl_req_valid && !ssor_ldl_req_ready |=> ssor_ldl_req_valid && $stable(
+      ssor_ldl_req
+  ));
+  a_minv_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ssor_seq_minv_valid && !ssor_seq_minv_ready |=> ssor_seq_minv_valid && $stable(
+      ssor_seq_minv
+  ));
+  a_stat_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ssor_sinr_stat_valid && !ssor_sinr_stat_ready |=> ssor_sinr_stat_valid && $stable(
+      ssor_sinr_stat
+  ));
+
+  // Inputs hold until taken
+  a_gram_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_ssor_gram_valid && !seq_ssor_gram_ready |=> seq_ssor_gram_valid && $stable(
+      seq_ssor_gram
+  ));
+  a_gram_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_ssor_gram_valid |-> seq_ssor_gram.row <= seq_ssor_gram.col
+                   && seq_ssor_gram.n_layers inside {[1 : SMO_LAYERS]});
+
+  // Operations: each either accumulates or shifts, with the flags of its kind and no -32768 operand
+  function automatic logic has_min(input smo_ssor_op_t op);
+    for (int unsigned k = 0; k < SMO_LAYERS; k++) begin
+      if (op.row_data[k].re == -16'sd32768 || op.row_data[k].im == -16'sd32768) return 1'b1;
+      if (op.col_data[k].re == -16'sd32768 || op.col_data[k].im == -16'sd32768) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_op_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ssor_seq_op_valid |-> ssor_seq_op.accumulate != ssor_seq_op.shift);
+  a_op_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ssor_seq_op_valid |-> (ssor_seq_op.shift || !ssor_seq_op.free)
+                   && (ssor_seq_op.accumulate || (!ssor_seq_op.first && !ssor_seq_op.last)));
+  a_op_no_min :
+  assert property (@(posedge clk) disable iff (!rst_n) ssor_seq_op_valid |-> !has_min(ssor_seq_op));
+
+  // Pass framing from the grants: first opens a pass, last ends the accumulation, eight shifts follow and the
+  // eighth frees the accumulators
+  logic       in_pass_q;
+  logic       in_shift_q;
+  logic [3:0] shifts_q;
+  logic       grant;
+  assign grant = ssor_seq_op_valid && seq_ssor_op_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_pass_q  <= 1'b0;
+      in_shift_q <= 1'b0;
+      shifts_q   <= '0;
+    end else if (grant) begin
+      if (ssor_seq_op.first) in_pass_q <= 1'b1;
+      if (ssor_seq_op.accumulate && ssor_seq_op.last) begin
+        in_shift_q <= 1'b1;
+        shifts_q   <= '0;
+      end
+      if (ssor_seq_op.shift) shifts_q <= shifts_q + 4'd1;
+      if (ssor_seq_op.free) begin
+        in_pass_q  <= 1'b0;
+        in_shift_q <= 1'b0;
+      end
+    end
+  end
+
+  a_first_opens :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant && !in_pass_q |-> ssor_seq_op.accumulate && ssor_seq_op.first);
+  a_no_first_inside :
+  assert property (@(posedge clk) disable iff (!rst_n) grant && in_pass_q |-> !ssor_seq_op.first);
+  a_shifts_after_last :
+  assert property (@(posedge clk) disable iff (!rst_n) grant && in_shift_q |-> ssor_seq_op.shift);
+  a_accumulate_before_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant && in_pass_q && !in_shift_q |-> ssor_seq_op.accumulate);
+  a_free_on_eighth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   grant && ssor_seq_op.shift |-> ssor_seq_op.free == (shifts_q == 4'(SMO_LAYERS - 1)));
+
+  // Every readout row the unit takes is a row the array sends
+  a_row_due :
+  assert property (@(posedge clk) disable iff (!rst_n) row_due |-> cmac_seq_res.gram_valid);
+
+  // The readout keeps at most two passes
+  a_fmt_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   fmt_pass_valid |-> !smo_ssor.u_fmt.queue_valid_q[1]
+                   || smo_ssor.u_fmt.row_last);
+
+  // Scalar service: no response without a request in flight
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldl_ssor_rsp_valid |-> smo_ssor.u_scalar.pending_q != '0);
+  a_rsp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) ldl_ssor_rsp_valid |-> !$isunknown(
+      ldl_ssor_rsp
+  ));
+
+  // Rows of a PRB leave in order, and erased rows are zero
+  a_rows_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ssor_seq_minv_valid && ssor_seq_minv_ready && !ssor_seq_minv.last
+                   |=> !ssor_seq_minv_valid || ssor_seq_minv.row == $past(
+      ssor_seq_minv.row
+  ) + 1'b1);
+  a_erased_row_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ssor_seq_minv_valid && ssor_seq_minv.erased
+                   |-> ssor_seq_minv.value == '0 && ssor_seq_minv.beta == '0);
+  a_erased_stat_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ssor_sinr_stat_valid && ssor_sinr_stat.erased
+                   |-> ssor_sinr_stat.sinr == '0 && ssor_sinr_stat.gain == '0 && ssor_sinr_stat.inv_diag == '0);
+
+  // The last row of a PRB leaves only after smo_sinr has taken the PRB's last statistic
+  logic                      stats_in_q;
+  smo_slot_t                 stats_slot_q;
+  logic      [SMO_PRB_W-1:0] stats_prb_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stats_in_q   <= 1'b0;
+      stats_slot_q <= '0;
+      stats_prb_q  <= '0;
+    end else begin
+      if (ssor_seq_minv_valid && ssor_seq_minv_ready && ssor_seq_minv.last) stats_in_q <= 1'b0;
+      if (ssor_sinr_stat_valid && ssor_sinr_stat_ready && ssor_sinr_stat.last) begin
+        stats_in_q   <= 1'b1;
+        stats_slot_q <= ssor_sinr_stat.slot;
+        stats_prb_q  <= ssor_sinr_stat.prb;
+      end
+    end
+  end
+
+  a_last_row_after_stats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ssor_seq_minv_valid && ssor_seq_minv.last |-> stats_in_q && stats_slot_q == ssor_seq_minv.slot
+                   && stats_prb_q == ssor_seq_minv.prb);
+
+  // Configuration observed only on a transfer
+  logic unused_cfg;
+  assign unused_cfg = ^{jobq_ldl_cfg_valid, jobq_ldl_cfg_ready, jobq_ldl_cfg};
+
+endmodule
+
+bind smo_ssor smo_ssor_chk u_chk (.*);
