@@ -38,8 +38,6 @@ module smo_ssor
 
   import smo_ssor_pkg::*;
 
-  localparam int unsigned CORRECTIONS = 8;
-
   typedef enum logic [1:0] {
     CTX_FREE = 2'd0,
     CTX_LOAD = 2'd1,
@@ -56,13 +54,13 @@ module smo_ssor
   typedef struct packed {
     smo_slot_t                       slot;
     logic [SMO_PRB_W-1:0]            prb;
-    logic [SMO_LAYER_CNT_W-1:0]      layers;
     smo_layer_ctx_t [SMO_LAYERS-1:0] layer;
-    logic [SMO_EXP_W:0]              exponent;
-    job_t                            job;
+    logic [2:0]                      sweeps;
+    logic [15:0]                     llr_scale;
   } header_t;
 
-  // Job settings per slot
+  // Job settings per slot. A slot's next job is configured only after its PRBs are done, so a PRB
+  // waiting in the Gram capture still finds the settings of its own job when it gets a context.
   job_t [SMO_SLOTS-1:0] job_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -83,46 +81,45 @@ module smo_ssor
   logic            [   SSOR_CTX-1:0][           2:0]                 loop_q;
   logic            [   SSOR_CTX-1:0]                                 busy_q;
   header_t         [   SSOR_CTX-1:0]                                 header_q;
+  ssor_prb_t       [   SSOR_CTX-1:0]                                 prb_q;
   ssor_ctx_t                                                         load_ptr_q;
   ssor_ctx_t                                                         out_ptr_q;
   ssor_step_t      [   SSOR_CTX-1:0]                                 step;
 
   // Matrix store
   ssor_mat16_t     [   SSOR_CTX-1:0][ SSOR_MATS-1:0]                 mat_q;
-  ssor_exp_t       [   SSOR_CTX-1:0][ SSOR_MATS-1:0]                 mat_exp_q;
+  ssor_exps_t      [   SSOR_CTX-1:0][ SSOR_MATS-1:0]                 mat_exp_q;
   ssor_row16_t     [   SSOR_CTX-1:0][ SSOR_VECS-1:0]                 vec_q;
-  ssor_exp_t       [   SSOR_CTX-1:0][ SSOR_VECS-1:0]                 vec_exp_q;
-  smo_fp32_t       [   SSOR_CTX-1:0][ SSOR_CAPS-1:0][SMO_LAYERS-1:0] cap_q;
+  ssor_exps_t      [   SSOR_CTX-1:0][ SSOR_VECS-1:0]                 vec_exp_q;
+  smo_fp32_t       [   SSOR_CTX-1:0][           1:0][SMO_LAYERS-1:0] cap_q;
+  ssor_exps_t      [   SSOR_CTX-1:0][           1:0]                 cap_exp_q;
   ssor_layer_res_t [   SSOR_CTX-1:0][SMO_LAYERS-1:0]                 res_q;
 
   // Unit connections
   logic                                                              load_start;
   smo_gram_t                                                         load_header;
+  logic            [ SMO_LAYERS-1:0][           5:0]                 load_shift;
   logic                                                              load_wr_valid;
-  ssor_mat_t                                                         load_wr_mat;
   logic            [SMO_LAYER_W-1:0]                                 load_wr_row;
   ssor_row16_t                                                       load_wr_data;
-  ssor_exp_t                                                         load_wr_exp;
   logic                                                              load_done;
   logic                                                              issue_valid;
   logic                                                              issue_ready;
-  ssor_pass_t                                                        issue_pass;
+  ssor_ctx_t                                                         issue_ctx;
   logic                                                              fmt_pass_valid;
   ssor_pass_t                                                        fmt_pass;
-  ssor_exp_t                                                         fmt_exp;
-  logic                                                              fmt_shift;
+  logic                                                              fmt_row;
   logic                                                              fmt_wr_valid;
   ssor_ctx_t                                                         fmt_wr_ctx;
   ssor_mat_t                                                         fmt_wr_mat;
   logic            [SMO_LAYER_W-1:0]                                 fmt_wr_row;
   ssor_row16_t                                                       fmt_wr_data;
-  logic                                                              fmt_wr_exp_valid;
   ssor_exp_t                                                         fmt_wr_exp;
   logic                                                              cap_valid;
   ssor_ctx_t                                                         cap_ctx;
-  logic            [ SSOR_CAP_W-1:0]                                 cap_index;
+  logic                                                              cap_index;
   logic            [SMO_LAYER_W-1:0]                                 cap_layer;
-  smo_cacc_t                                                         cap_value;
+  logic signed     [  SMO_ACC_W-1:0]                                 cap_value;
   ssor_exp_t                                                         cap_exp;
   logic                                                              pass_done;
   ssor_ctx_t                                                         pass_done_ctx;
@@ -130,13 +127,15 @@ module smo_ssor
   logic                                                              scalar_start;
   ssor_ctx_t                                                         scalar_ctx_q;
   logic                                                              scalar_busy;
-  logic                                                              scalar_done;
+  logic                                                              scalar_early;
+  logic                                                              scalar_late;
+  ssor_row16_t                                                       scalar_vec;
+  ssor_exps_t                                                        scalar_vec_exp;
+  ssor_exps_t                                                        scalar_gvec_exp;
   ssor_layer_res_t [ SMO_LAYERS-1:0]                                 scalar_res;
-  ssor_row16_t                                                       scalar_lambda;
-  ssor_exp_t                                                         scalar_lambda_exp;
   logic                                                              out_done;
 
-  // Gram capture and scaling
+  // Gram capture and input scaling
   smo_ssor_load u_load (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -146,11 +145,10 @@ module smo_ssor
       .ctl_load_ready     (state_q[load_ptr_q] == CTX_FREE),
       .load_ctl_start     (load_start),
       .load_ctl_header    (load_header),
+      .load_ctl_shift     (load_shift),
       .load_store_wr_valid(load_wr_valid),
-      .load_store_wr_mat  (load_wr_mat),
       .load_store_wr_row  (load_wr_row),
       .load_store_wr_data (load_wr_data),
-      .load_store_wr_exp  (load_wr_exp),
       .load_ctl_done      (load_done)
   );
 
@@ -162,26 +160,27 @@ module smo_ssor
     );
   end
 
-  // Array arbitration: the older PRB first
-  logic      [SSOR_CTX-1:0] wants_array;
-  ssor_ctx_t                issue_ctx;
+  // Array and readout, the older PRB first
+  logic [SSOR_CTX-1:0] wants_array;
 
   always_comb begin
     for (int unsigned c = 0; c < SSOR_CTX; c++) begin
-      wants_array[c] = state_q[c] == CTX_RUN && !busy_q[c] && step[c].kind == SSOR_STEP_PASS;
+      wants_array[c] = state_q[c] == CTX_RUN && !busy_q[c] &&
+          (step[c].kind == SSOR_STEP_PASS || step[c].kind == SSOR_STEP_ADD);
     end
     issue_ctx = wants_array[out_ptr_q] ? out_ptr_q : out_ptr_q + 1'b1;
   end
 
   assign issue_valid = |wants_array;
-  assign issue_pass  = '{ctx: issue_ctx, step: step[issue_ctx]};
 
   smo_ssor_issue u_issue (
       .clk                 (clk),
       .rst_n               (rst_n),
       .ctl_issue_valid     (issue_valid),
       .ctl_issue_ready     (issue_ready),
-      .ctl_issue_pass      (issue_pass),
+      .ctl_issue_ctx       (issue_ctx),
+      .ctl_issue_step      (step[issue_ctx]),
+      .ctl_issue_prb       (prb_q),
       .store_mat           (mat_q),
       .store_mat_exp       (mat_exp_q),
       .store_vec           (vec_q),
@@ -191,45 +190,51 @@ module smo_ssor
       .ssor_seq_op         (ssor_seq_op),
       .issue_fmt_pass_valid(fmt_pass_valid),
       .issue_fmt_pass      (fmt_pass),
-      .issue_fmt_exp       (fmt_exp),
-      .issue_fmt_shift     (fmt_shift)
+      .issue_fmt_row       (fmt_row)
   );
 
   smo_ssor_fmt u_fmt (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .issue_fmt_pass_valid  (fmt_pass_valid),
-      .issue_fmt_pass        (fmt_pass),
-      .issue_fmt_exp         (fmt_exp),
-      .issue_fmt_shift       (fmt_shift),
-      .cmac_seq_res          (cmac_seq_res),
-      .fmt_store_wr_valid    (fmt_wr_valid),
-      .fmt_store_wr_ctx      (fmt_wr_ctx),
-      .fmt_store_wr_mat      (fmt_wr_mat),
-      .fmt_store_wr_row      (fmt_wr_row),
-      .fmt_store_wr_data     (fmt_wr_data),
-      .fmt_store_wr_exp_valid(fmt_wr_exp_valid),
-      .fmt_store_wr_exp      (fmt_wr_exp),
-      .fmt_cap_valid         (cap_valid),
-      .fmt_cap_ctx           (cap_ctx),
-      .fmt_cap_index         (cap_index),
-      .fmt_cap_layer         (cap_layer),
-      .fmt_cap_value         (cap_value),
-      .fmt_cap_exp           (cap_exp),
-      .fmt_ctl_done_valid    (pass_done),
-      .fmt_ctl_done_ctx      (pass_done_ctx),
-      .fmt_row_due           (row_due)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .issue_fmt_pass_valid(fmt_pass_valid),
+      .issue_fmt_pass      (fmt_pass),
+      .issue_fmt_row       (fmt_row),
+      .cmac_seq_res        (cmac_seq_res),
+      .store_mat           (mat_q),
+      .store_mat_exp       (mat_exp_q),
+      .store_vec           (vec_q),
+      .store_vec_exp       (vec_exp_q),
+      .ctl_fmt_prb         (prb_q),
+      .fmt_store_wr_valid  (fmt_wr_valid),
+      .fmt_store_wr_ctx    (fmt_wr_ctx),
+      .fmt_store_wr_mat    (fmt_wr_mat),
+      .fmt_store_wr_row    (fmt_wr_row),
+      .fmt_store_wr_data   (fmt_wr_data),
+      .fmt_store_wr_exp    (fmt_wr_exp),
+      .fmt_cap_valid       (cap_valid),
+      .fmt_cap_ctx         (cap_ctx),
+      .fmt_cap_index       (cap_index),
+      .fmt_cap_layer       (cap_layer),
+      .fmt_cap_value       (cap_value),
+      .fmt_cap_exp         (cap_exp),
+      .fmt_ctl_done_valid  (pass_done),
+      .fmt_ctl_done_ctx    (pass_done_ctx),
+      .fmt_row_due         (row_due)
   );
 
   // Scalar phase, one PRB at a time
-  logic      [SSOR_CTX-1:0] wants_scalar;
-  ssor_ctx_t                scalar_pick;
+  logic        [SSOR_CTX-1:0] wants_scalar;
+  ssor_ctx_t                  scalar_pick;
+  ssor_row16_t                am_diag;
+  ssor_mat16_t                am;
 
   always_comb begin
     for (int unsigned c = 0; c < SSOR_CTX; c++) begin
       wants_scalar[c] = state_q[c] == CTX_RUN && !busy_q[c] && step[c].kind == SSOR_STEP_SCALAR;
     end
     scalar_pick = wants_scalar[out_ptr_q] ? out_ptr_q : out_ptr_q + 1'b1;
+    am = mat_q[scalar_ctx_q][SSOR_MAT_AM];
+    for (int unsigned l = 0; l < SMO_LAYERS; l++) am_diag[l] = am[l][l];
   end
 
   assign scalar_start = |wants_scalar && !scalar_busy;
@@ -243,24 +248,29 @@ module smo_ssor
   end
 
   smo_ssor_scalar u_scalar (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ctl_scalar_start     (scalar_start),
-      .ctl_scalar_pc        (step[scalar_pick].target[SSOR_SPC_W-1:0]),
-      .ctl_scalar_layers    (header_q[scalar_ctx_q].layers),
-      .ctl_scalar_layer_ctx (header_q[scalar_ctx_q].layer),
-      .ctl_scalar_llr_scale (header_q[scalar_ctx_q].job.llr_scale),
-      .ctl_scalar_cap       (cap_q[scalar_ctx_q]),
-      .scalar_ctl_busy      (scalar_busy),
-      .scalar_ctl_done      (scalar_done),
-      .scalar_ctl_res       (scalar_res),
-      .scalar_ctl_lambda    (scalar_lambda),
-      .scalar_ctl_lambda_exp(scalar_lambda_exp),
-      .ssor_ldl_req_valid   (ssor_ldl_req_valid),
-      .ssor_ldl_req_ready   (ssor_ldl_req_ready),
-      .ssor_ldl_req         (ssor_ldl_req),
-      .ldl_ssor_rsp_valid   (ldl_ssor_rsp_valid),
-      .ldl_ssor_rsp         (ldl_ssor_rsp)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ctl_scalar_start    (scalar_start),
+      .ctl_scalar_pc       (step[scalar_pick].target[SSOR_SPC_W-1:0]),
+      .ctl_scalar_prb      (prb_q[scalar_ctx_q]),
+      .ctl_scalar_layer_ctx(header_q[scalar_ctx_q].layer),
+      .ctl_scalar_llr_scale(header_q[scalar_ctx_q].llr_scale),
+      .ctl_scalar_am_diag  (am_diag),
+      .ctl_scalar_r        (vec_q[scalar_ctx_q][SSOR_VEC_R[SSOR_VEC_W-1:0]]),
+      .ctl_scalar_cap      (cap_q[scalar_ctx_q]),
+      .ctl_scalar_cap_exp  (cap_exp_q[scalar_ctx_q]),
+      .scalar_ctl_busy     (scalar_busy),
+      .scalar_ctl_early    (scalar_early),
+      .scalar_ctl_late     (scalar_late),
+      .scalar_ctl_vec      (scalar_vec),
+      .scalar_ctl_vec_exp  (scalar_vec_exp),
+      .scalar_ctl_gvec_exp (scalar_gvec_exp),
+      .scalar_ctl_res      (scalar_res),
+      .ssor_ldl_req_valid  (ssor_ldl_req_valid),
+      .ssor_ldl_req_ready  (ssor_ldl_req_ready),
+      .ssor_ldl_req        (ssor_ldl_req),
+      .ldl_ssor_rsp_valid  (ldl_ssor_rsp_valid),
+      .ldl_ssor_rsp        (ldl_ssor_rsp)
   );
 
   // Context control
@@ -288,14 +298,17 @@ module smo_ssor
         if (state_q[c] == CTX_RUN && !busy_q[c]) begin
           unique case (step[c].kind)
             SSOR_STEP_LOOP: begin
-              if (32'(loop_q[c]) + 1 < ((step[c].loop == SSOR_LOOP_SWEEP) ?
-                                        32'(header_q[c].job.sweeps) : CORRECTIONS)) begin
+              if (step[c].loop == SSOR_LOOP_SWEEP ? 32'(loop_q[c]) + 2 < 32'(header_q[c].sweeps) :
+                  32'(loop_q[c]) + 1 < SSOR_CORRECTIONS) begin
                 loop_q[c] <= loop_q[c] + 3'd1;
                 pc_q[c]   <= step[c].target;
               end else begin
                 loop_q[c] <= '0;
                 pc_q[c]   <= pc_q[c] + 1'b1;
               end
+            end
+            SSOR_STEP_SKIP: begin
+              pc_q[c] <= (header_q[c].sweeps == 3'd1) ? step[c].target : pc_q[c] + 1'b1;
             end
             SSOR_STEP_DONE: state_q[c] <= CTX_OUT;
             default: ;
@@ -309,7 +322,7 @@ module smo_ssor
         pc_q[pass_done_ctx]   <= pc_q[pass_done_ctx] + 1'b1;
       end
       if (scalar_start) busy_q[scalar_pick] <= 1'b1;
-      if (scalar_done) begin
+      if (scalar_early || scalar_late) begin
         busy_q[scalar_ctx_q] <= 1'b0;
         pc_q[scalar_ctx_q]   <= pc_q[scalar_ctx_q] + 1'b1;
       end
@@ -326,10 +339,15 @@ module smo_ssor
       header_q[load_ptr_q] <= '{
           slot: load_header.slot,
           prb: load_header.prb,
-          layers: load_header.n_layers,
           layer: load_header.layer,
+          sweeps: job_q[load_header.slot].sweeps,
+          llr_scale: job_q[load_header.slot].llr_scale
+      };
+      prb_q[load_ptr_q] <= '{
+          layers: load_header.n_layers,
+          omega: job_q[load_header.slot].omega,
           exponent: load_header.exponent,
-          job: job_q[load_header.slot]
+          shift: load_shift
       };
     end
   end
@@ -337,37 +355,45 @@ module smo_ssor
   // Store writes
   always_ff @(posedge clk) begin
     if (load_wr_valid) begin
-      mat_q[load_ptr_q][load_wr_mat][load_wr_row] <= load_wr_data;
-      mat_exp_q[load_ptr_q][load_wr_mat] <= load_wr_exp;
+      mat_q[load_ptr_q][SSOR_MAT_AM][load_wr_row] <= load_wr_data;
+      mat_exp_q[load_ptr_q][SSOR_MAT_AM][load_wr_row] <= '0;
     end
     if (fmt_wr_valid) begin
       mat_q[fmt_wr_ctx][fmt_wr_mat][fmt_wr_row] <= fmt_wr_data;
+      mat_exp_q[fmt_wr_ctx][fmt_wr_mat][fmt_wr_row] <= fmt_wr_exp;
     end
-    if (fmt_wr_exp_valid) begin
-      mat_exp_q[fmt_wr_ctx][fmt_wr_mat] <= fmt_wr_exp;
+    if (scalar_early) begin
+      vec_q[scalar_ctx_q][SSOR_VEC_R[SSOR_VEC_W-1:0]] <= scalar_vec;
+      vec_exp_q[scalar_ctx_q][SSOR_VEC_R[SSOR_VEC_W-1:0]] <= scalar_vec_exp;
+      vec_q[scalar_ctx_q][SSOR_VEC_G[SSOR_VEC_W-1:0]] <= scalar_vec;
+      vec_exp_q[scalar_ctx_q][SSOR_VEC_G[SSOR_VEC_W-1:0]] <= scalar_gvec_exp;
     end
-    if (scalar_done) begin
-      vec_q[scalar_ctx_q][SSOR_VEC_LAMBDA] <= scalar_lambda;
-      vec_exp_q[scalar_ctx_q][SSOR_VEC_LAMBDA] <= scalar_lambda_exp;
+    if (scalar_late) begin
+      vec_q[scalar_ctx_q][SSOR_VEC_C[SSOR_VEC_W-1:0]] <= scalar_vec;
+      vec_exp_q[scalar_ctx_q][SSOR_VEC_C[SSOR_VEC_W-1:0]] <= scalar_vec_exp;
       res_q[scalar_ctx_q] <= scalar_res;
     end
     if (cap_valid) begin
-      cap_q[cap_ctx][cap_index][cap_layer] <= ssor_int_to_fp(cap_value.re, cap_exp);
+      cap_q[cap_ctx][cap_index][cap_layer] <= ssor_int_to_fp(cap_value);
+      cap_exp_q[cap_ctx][cap_index][cap_layer] <= cap_exp;
     end
   end
 
   // Output of the oldest PRB
+  ssor_exp_t em;
+  assign em = mat_exp_q[out_ptr_q][SSOR_MAT_M][0];
+
   smo_ssor_out u_out (
       .clk                 (clk),
       .rst_n               (rst_n),
       .ctl_out_valid       (state_q[out_ptr_q] == CTX_OUT),
       .ctl_out_slot        (header_q[out_ptr_q].slot),
       .ctl_out_prb         (header_q[out_ptr_q].prb),
-      .ctl_out_layers      (header_q[out_ptr_q].layers),
+      .ctl_out_layers      (prb_q[out_ptr_q].layers),
       .ctl_out_layer_ctx   (header_q[out_ptr_q].layer),
       .ctl_out_res         (res_q[out_ptr_q]),
-      .ctl_out_m           (mat_q[out_ptr_q][SSOR_MAT_R]),
-      .ctl_out_em          (mat_exp_q[out_ptr_q][SSOR_MAT_R]),
+      .ctl_out_m           (mat_q[out_ptr_q][SSOR_MAT_M]),
+      .ctl_out_em          (em[SMO_MEXP_W-1:0]),
       .out_ctl_done        (out_done),
       .ssor_seq_minv_valid (ssor_seq_minv_valid),
       .ssor_seq_minv_ready (ssor_seq_minv_ready),

@@ -1,101 +1,89 @@
-// Readout of SSOR product passes. The eight rows of a pass arrive a fixed latency after their shifts are
-// granted. Each row is optionally negated and given the identity, kept at full width, and its diagonal entry
-// can be captured for the scalar phase. After row 7 the rounding shift is fixed (from the largest bit length
-// of the pass or from the program) and the rows are rounded to 16 bits, one a cycle, into the matrix store.
+// Readout and normalization of SSOR passes. The rows of a pass arrive a fixed latency after their shifts are
+// granted (or after the row strobes of an add step). Each entry is the exact sum of the first term (the product,
+// or a stored matrix for an add step) and the second term, with an exponent per entry. All rows are kept at full
+// width until the last one is in, because the exponent of nrm depends on the whole matrix (or row). Then the
+// rows are rounded to 16 bits, one a cycle, into the matrix store.
 module smo_ssor_fmt
   import smo_pkg::*;
   import smo_ssor_pkg::*;
 (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
-    // passes as they start, and every granted shift
-    input  logic                                          issue_fmt_pass_valid,
-    input  ssor_pass_t                                    issue_fmt_pass,
-    input  ssor_exp_t                                     issue_fmt_exp,
-    input  logic                                          issue_fmt_shift,
-    // array results
-    input  smo_cmac_pkg::smo_cmac_res_t                   cmac_seq_res,
-    // rows of the result to the matrix store
-    output logic                                          fmt_store_wr_valid,
-    output ssor_ctx_t                                     fmt_store_wr_ctx,
-    output ssor_mat_t                                     fmt_store_wr_mat,
-    output logic                        [SMO_LAYER_W-1:0] fmt_store_wr_row,
-    output ssor_row16_t                                   fmt_store_wr_data,
-    output logic                                          fmt_store_wr_exp_valid,
-    output ssor_exp_t                                     fmt_store_wr_exp,
-    // captured diagonal entries at full width
-    output logic                                          fmt_cap_valid,
-    output ssor_ctx_t                                     fmt_cap_ctx,
-    output logic                        [ SSOR_CAP_W-1:0] fmt_cap_index,
-    output logic                        [SMO_LAYER_W-1:0] fmt_cap_layer,
-    output smo_cacc_t                                     fmt_cap_value,
-    output ssor_exp_t                                     fmt_cap_exp,
+    input  logic                                                         clk,
+    input  logic                                                         rst_n,
+    // passes as they start, and a strobe for every row
+    input  logic                                                         issue_fmt_pass_valid,
+    input  ssor_pass_t                                                   issue_fmt_pass,
+    input  logic                                                         issue_fmt_row,
+    // array results, matrix store and PRB values for the terms
+    input  smo_cmac_pkg::smo_cmac_res_t                                  cmac_seq_res,
+    input  ssor_mat16_t                 [   SSOR_CTX-1:0][SSOR_MATS-1:0] store_mat,
+    input  ssor_exps_t                  [   SSOR_CTX-1:0][SSOR_MATS-1:0] store_mat_exp,
+    input  ssor_row16_t                 [   SSOR_CTX-1:0][SSOR_VECS-1:0] store_vec,
+    input  ssor_exps_t                  [   SSOR_CTX-1:0][SSOR_VECS-1:0] store_vec_exp,
+    input  ssor_prb_t                   [   SSOR_CTX-1:0]                ctl_fmt_prb,
+    // rows of the result to the store
+    output logic                                                         fmt_store_wr_valid,
+    output ssor_ctx_t                                                    fmt_store_wr_ctx,
+    output ssor_mat_t                                                    fmt_store_wr_mat,
+    output logic                        [SMO_LAYER_W-1:0]                fmt_store_wr_row,
+    output ssor_row16_t                                                  fmt_store_wr_data,
+    output ssor_exp_t                                                    fmt_store_wr_exp,
+    // diagonal entries of the exact product
+    output logic                                                         fmt_cap_valid,
+    output ssor_ctx_t                                                    fmt_cap_ctx,
+    output logic                                                         fmt_cap_index,
+    output logic                        [SMO_LAYER_W-1:0]                fmt_cap_layer,
+    output logic signed                 [  SMO_ACC_W-1:0]                fmt_cap_value,
+    output ssor_exp_t                                                    fmt_cap_exp,
     // a pass is written back
-    output logic                                          fmt_ctl_done_valid,
-    output ssor_ctx_t                                     fmt_ctl_done_ctx,
-    // readout rows expected by the timing, for the checker
-    output logic                                          fmt_row_due
+    output logic                                                         fmt_ctl_done_valid,
+    output ssor_ctx_t                                                    fmt_ctl_done_ctx,
+    // readout rows expected from the array, for the checker
+    output logic                                                         fmt_row_due
 );
 
   import smo_cmac_pkg::*;
 
+  localparam ssor_exp_t EYE_EXP = 10'sd14;
+  localparam ssor_exp_t OMEGA_EXP = 10'sd7;
+  localparam logic signed [SMO_IQ_W-1:0] EYE_VALUE = 16'sd16384;
   localparam int unsigned QUEUE = 2;
+  localparam ssor_exp_t NO_TOP = -10'sd512;
 
-  typedef struct packed {
-    ssor_pass_t pass;
-    ssor_exp_t  exp;
-  } entry_t;
+  // Pass queue: pushed at the start, popped when the last row arrives
+  ssor_pass_t [            QUEUE-1:0] queue_q;
+  logic       [            QUEUE-1:0] queue_valid_q;
+  logic       [SMO_CMAC_GRAM_LAT-1:0] due_q;
+  logic       [      SMO_LAYER_W-1:0] row_q;
+  logic                               row_take;
+  logic                               row_last;
+  ssor_pass_t                         head;
+  ssor_prb_t                          prb;
 
-  entry_t      [            QUEUE-1:0] queue_q;
-  logic        [            QUEUE-1:0] queue_valid_q;
-  logic        [SMO_CMAC_GRAM_LAT-1:0] due_q;
-  logic        [      SMO_LAYER_W-1:0] row_q;
-  ssor_row40_t [       SMO_LAYERS-1:0] rows_q;
-  logic        [        SMO_ACC_W-1:0] mag_q;
-  logic                                round_active_q;
-  logic        [      SMO_LAYER_W-1:0] round_row_q;
-  entry_t                              round_entry_q;
-  logic        [    SSOR_BITLEN_W-1:0] round_shift_q;
-  ssor_row40_t                         row_in;
-  logic        [        SMO_ACC_W-1:0] row_mag;
-  logic                                row_take;
-  logic                                row_last;
-  logic        [    SSOR_BITLEN_W-1:0] block_length;
-  logic        [    SSOR_BITLEN_W-1:0] shift_next;
-  logic                                pop;
-  entry_t                              head;
-
-  // Shift grants delayed to the readout
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       due_q <= '0;
     end else begin
-      due_q <= {due_q[SMO_CMAC_GRAM_LAT-2:0], issue_fmt_shift};
+      due_q <= {due_q[SMO_CMAC_GRAM_LAT-2:0], issue_fmt_row};
     end
   end
 
   assign row_take = due_q[SMO_CMAC_GRAM_LAT-1];
-  assign fmt_row_due = row_take;
+  assign fmt_row_due = row_take && head.step.kind == SSOR_STEP_PASS;
   assign head = queue_q[0];
+  assign prb = ctl_fmt_prb[head.ctx];
   assign row_last = row_take && row_q == 3'(SMO_LAYERS - 1);
-  assign pop = row_last;
 
-  // Pass queue: the issue pushes at pass start, the readout pops after row 7
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue_valid_q <= '0;
+      row_q <= '0;
     end else begin
+      if (row_take) row_q <= row_q + 3'd1;
       unique case ({
-        issue_fmt_pass_valid, pop
+        issue_fmt_pass_valid, row_last
       })
-        2'b10: begin
-          if (queue_valid_q[0]) queue_valid_q[1] <= 1'b1;
-          else queue_valid_q[0] <= 1'b1;
-        end
-        2'b01: begin
-          queue_valid_q[0] <= queue_valid_q[1];
-          queue_valid_q[1] <= 1'b0;
-        end
+        2'b10:   queue_valid_q <= {queue_valid_q[0], 1'b1};
+        2'b01:   queue_valid_q <= {1'b0, queue_valid_q[1]};
         default: ;
       endcase
     end
@@ -103,111 +91,327 @@ module smo_ssor_fmt
 
   always_ff @(posedge clk) begin
     unique case ({
-      issue_fmt_pass_valid, pop
+      issue_fmt_pass_valid, row_last
     })
       2'b10: begin
-        if (queue_valid_q[0]) queue_q[1] <= '{pass: issue_fmt_pass, exp: issue_fmt_exp};
-        else queue_q[0] <= '{pass: issue_fmt_pass, exp: issue_fmt_exp};
+        if (queue_valid_q[0]) queue_q[1] <= issue_fmt_pass;
+        else queue_q[0] <= issue_fmt_pass;
       end
       2'b01:   queue_q[0] <= queue_q[1];
       2'b11: begin
         if (queue_valid_q[1]) begin
           queue_q[0] <= queue_q[1];
-          queue_q[1] <= '{pass: issue_fmt_pass, exp: issue_fmt_exp};
+          queue_q[1] <= issue_fmt_pass;
         end else begin
-          queue_q[0] <= '{pass: issue_fmt_pass, exp: issue_fmt_exp};
+          queue_q[0] <= issue_fmt_pass;
         end
       end
       default: ;
     endcase
   end
 
-  // Identity and sign of an incoming row
+  // Terms of row a of the stored operands
+  function automatic logic masked(input ssor_mask_e mask, input int unsigned row,
+                                  input int unsigned col);
+    unique case (mask)
+      SSOR_MASK_LOWER: return row <= col;
+      SSOR_MASK_OFFDIAG: return row == col;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic smo_cint16_t term_value(input ssor_src_t source, input int unsigned row,
+                                             input int unsigned col, input ssor_mat16_t mat,
+                                             input ssor_row16_t vec, input ssor_prb_t prb);
+    smo_cint16_t value;
+    value = '0;
+    unique case (source.kind)
+      SSOR_SRC_MAT:
+      value = source.herm ? '{re: mat[col][row].re, im: -mat[col][row].im} : mat[row][col];
+      SSOR_SRC_VEC: if (row == col) value = vec[row];
+      SSOR_SRC_EYE: if (row == col && SMO_LAYER_CNT_W'(row) < prb.layers) value.re = EYE_VALUE;
+      SSOR_SRC_OMEGA:
+      if (row == col && SMO_LAYER_CNT_W'(row) < prb.layers) value.re = 16'($unsigned(prb.omega));
+      default: ;
+    endcase
+    if (masked(source.mask, row, col)) value = '0;
+    return value;
+  endfunction
+
+  function automatic ssor_exp_t term_exp(input ssor_src_t source, input int unsigned row,
+                                         input int unsigned col, input ssor_exps_t mat_exp,
+                                         input ssor_exps_t vec_exp);
+    unique case (source.kind)
+      SSOR_SRC_MAT: return source.herm ? mat_exp[col] : mat_exp[row];
+      SSOR_SRC_VEC: return vec_exp[row];
+      SSOR_SRC_EYE: return EYE_EXP;
+      SSOR_SRC_OMEGA: return OMEGA_EXP;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic ssor_exp_t adjust_exp(input ssor_adjust_e adjust, input int unsigned row,
+                                           input int unsigned col, input ssor_prb_t prb);
+    ssor_exp_t two_e;
+    two_e = ssor_exp_t'(2 * prb.exponent);
+    unique case (adjust)
+      SSOR_ADJ_COLSHIFT: return two_e - ssor_exp_t'(2 * $signed(prb.shift[col]));
+      SSOR_ADJ_MOUT:
+      return ssor_exp_t'(21) - two_e + ssor_exp_t'($signed(
+          prb.shift[row]
+      )) + ssor_exp_t'($signed(
+          prb.shift[col]
+      ));
+      default: return '0;
+    endcase
+  endfunction
+
+  // Stage 1: operands of the row
+  typedef struct packed {
+    logic                   valid;
+    logic                   last;
+    logic [SMO_LAYER_W-1:0] row;
+  } stage_t;
+
+  stage_t s1_q;
+  stage_t s2_q;
+  stage_t s3_q;
+  ssor_pass_t s1_pass_q;
+  ssor_pass_t s2_pass_q;
+  ssor_pass_t s3_pass_q;
+  smo_cacc_t [SMO_LAYERS-1:0] s1_first_q;
+  ssor_exps_t s1_first_exp_q;
+  smo_cint16_t [SMO_LAYERS-1:0] s1_second_q;
+  ssor_exps_t s1_second_exp_q;
+
+  smo_cacc_t [SMO_LAYERS-1:0] first;
+  ssor_exps_t first_exp;
+  smo_cint16_t [SMO_LAYERS-1:0] second;
+  ssor_exps_t second_exp;
+
   always_comb begin
     for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-      row_in[b] = cmac_seq_res.gram[b];
-      if (head.pass.step.negate) begin
-        row_in[b].re = -row_in[b].re;
-        row_in[b].im = -row_in[b].im;
+      automatic ssor_src_t   term0 = head.step.term0;
+      automatic ssor_src_t   term1 = head.step.term1;
+      automatic smo_cint16_t stored;
+      if (head.step.kind == SSOR_STEP_PASS) begin
+        first[b] = cmac_seq_res.gram[b];
+        first_exp[b] = head.x_exp[row_q] + head.y_exp[b];
+      end else begin
+        stored = term_value(
+          term0,
+          32'(row_q),
+          b,
+          store_mat[head.ctx][term0.id],
+          store_vec[head.ctx][term0.id[SSOR_VEC_W-1:0]],
+          prb
+        );
+        first[b].re = SMO_ACC_W'(stored.re);
+        first[b].im = SMO_ACC_W'(stored.im);
+        first_exp[b] = term_exp(
+          term0,
+          32'(row_q),
+          b,
+          store_mat_exp[head.ctx][term0.id],
+          store_vec_exp[head.ctx][term0.id[SSOR_VEC_W-1:0]]
+        );
       end
-      if (head.pass.step.add_ident && row_q == 3'(b)) begin
-        row_in[b].re = row_in[b].re + (SMO_ACC_W'(1) << head.exp[SSOR_BITLEN_W-1:0]);
-      end
-    end
-    row_mag = '0;
-    for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-      row_mag = row_mag | ssor_magnitude(row_in[b].re) | ssor_magnitude(row_in[b].im);
+      first_exp[b] = first_exp[b] + adjust_exp(head.step.adjust, 32'(row_q), b, prb);
+      second[b] = term_value(
+        term1,
+        32'(row_q),
+        b,
+        store_mat[head.ctx][term1.id],
+        store_vec[head.ctx][term1.id[SSOR_VEC_W-1:0]],
+        prb
+      );
+      second_exp[b] = term_exp(
+        term1,
+        32'(row_q),
+        b,
+        store_mat_exp[head.ctx][term1.id],
+        store_vec_exp[head.ctx][term1.id[SSOR_VEC_W-1:0]]
+      );
     end
   end
 
-  // Row capture
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_q <= '0;
-    end else if (row_take) begin
-      row_q <= row_q + 3'd1;
+      s1_q <= '0;
+      s2_q <= '0;
+      s3_q <= '0;
+    end else begin
+      s1_q <= '{valid: row_take, last: row_last, row: row_q};
+      s2_q <= s1_q;
+      s3_q <= s2_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (row_take) begin
-      rows_q[row_q] <= row_in;
-      mag_q <= (row_q == '0) ? row_mag : (mag_q | row_mag);
+      s1_pass_q       <= head;
+      s1_first_q      <= first;
+      s1_first_exp_q  <= first_exp;
+      s1_second_q     <= second;
+      s1_second_exp_q <= second_exp;
     end
   end
 
-  // Diagonal capture
-  assign fmt_cap_valid = row_take && head.pass.step.capture_diag;
-  assign fmt_cap_ctx   = head.pass.ctx;
-  assign fmt_cap_index = head.pass.step.capture;
+  // Diagonal capture of the exact product
+  assign fmt_cap_valid = row_take && head.step.capture != SSOR_CAP_NONE;
+  assign fmt_cap_ctx   = head.ctx;
+  assign fmt_cap_index = head.step.capture == SSOR_CAP_V;
   assign fmt_cap_layer = row_q;
-  assign fmt_cap_value = row_in[row_q];
-  assign fmt_cap_exp   = head.exp;
+  assign fmt_cap_value = cmac_seq_res.gram[row_q].re;
+  assign fmt_cap_exp   = first_exp[row_q];
 
-  // Rounding shift
-  assign block_length  = ssor_bitlen(mag_q | row_mag);
-  always_comb begin
-    unique case (head.pass.step.shift_mode)
-      SSOR_SHIFT_FIXED: shift_next = head.pass.step.shift_fixed;
-      default: shift_next = (block_length > 6'd15) ? block_length - 6'd15 : '0;
-    endcase
+  // Stage 2: both terms aligned to the larger exponent of the entry, with their signs
+  ssor_cwide_t [SMO_LAYERS-1:0] s2_first_q;
+  ssor_cwide_t [SMO_LAYERS-1:0] s2_second_q;
+  ssor_exps_t s2_exp_q;
+
+  always_ff @(posedge clk) begin
+    if (s1_q.valid) begin
+      s2_pass_q <= s1_pass_q;
+      for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
+        automatic logic first_zero = s1_first_q[b] == '0;
+        automatic logic second_zero = s1_second_q[b] == '0;
+        automatic ssor_exp_t e = s1_first_exp_q[b];
+        automatic ssor_wide_t first_re = ssor_wide_t'(s1_first_q[b].re);
+        automatic ssor_wide_t first_im = ssor_wide_t'(s1_first_q[b].im);
+        automatic ssor_wide_t second_re = ssor_wide_t'(s1_second_q[b].re);
+        automatic ssor_wide_t second_im = ssor_wide_t'(s1_second_q[b].im);
+        if (first_zero || (!second_zero && s1_second_exp_q[b] > e)) e = s1_second_exp_q[b];
+        if (second_zero) e = s1_first_exp_q[b];
+        if (s1_pass_q.step.prod_negate || s1_pass_q.step.term0.negate) begin
+          first_re = -first_re;
+          first_im = -first_im;
+        end
+        if (s1_pass_q.step.term1.negate) begin
+          second_re = -second_re;
+          second_im = -second_im;
+        end
+        s2_first_q[b].re <= first_zero ? '0 : first_re <<< (e - s1_first_exp_q[b]);
+        s2_first_q[b].im <= first_zero ? '0 : first_im <<< (e - s1_first_exp_q[b]);
+        s2_second_q[b].re <= second_zero ? '0 : second_re <<< (e - s1_second_exp_q[b]);
+        s2_second_q[b].im <= second_zero ? '0 : second_im <<< (e - s1_second_exp_q[b]);
+        s2_exp_q[b] <= e;
+      end
+    end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      round_active_q <= 1'b0;
-      round_row_q    <= '0;
-    end else if (row_last) begin
-      round_active_q <= 1'b1;
-      round_row_q    <= '0;
-    end else if (round_active_q) begin
-      round_row_q <= round_row_q + 3'd1;
-      if (round_row_q == 3'(SMO_LAYERS - 1)) round_active_q <= 1'b0;
+  // Stage 3: the exact sum
+  ssor_cwide_t [SMO_LAYERS-1:0] s3_sum_q;
+  ssor_exps_t s3_exp_q;
+
+  always_ff @(posedge clk) begin
+    if (s2_q.valid) begin
+      s3_pass_q <= s2_pass_q;
+      s3_exp_q  <= s2_exp_q;
+      for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
+        s3_sum_q[b].re <= s2_first_q[b].re + s2_second_q[b].re;
+        s3_sum_q[b].im <= s2_first_q[b].im + s2_second_q[b].im;
+      end
+    end
+  end
+
+  // Stage 4: the row into the buffer, with the largest floor(log2 |v|) + 1 of the entries nrm looks at
+  ssor_cwide_t [SMO_LAYERS-1:0][SMO_LAYERS-1:0] rows_q;
+  ssor_exps_t [SMO_LAYERS-1:0] rows_exp_q;
+  ssor_exp_t [SMO_LAYERS-1:0] row_top_q;
+  ssor_exp_t matrix_top_q;
+  ssor_exp_t row_top;
+
+  always_comb begin
+    row_top = NO_TOP;
+    for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
+      automatic logic [SSOR_WIDE_W-1:0] magnitude = ssor_magnitude(s3_sum_q[b].re);
+      automatic ssor_exp_t top;
+      if (!(s3_pass_q.step.sym && 3'(b) == s3_q.row)) begin
+        magnitude = magnitude | ssor_magnitude(s3_sum_q[b].im);
+      end
+      top = ssor_exp_t'(ssor_bitlen(magnitude)) - s3_exp_q[b];
+      if (magnitude != '0 && !(s3_pass_q.step.sym && 3'(b) > s3_q.row) && top > row_top)
+        row_top = top;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (row_last) begin
-      round_entry_q <= head;
-      round_shift_q <= shift_next;
+    if (s3_q.valid) begin
+      rows_q[s3_q.row] <= s3_sum_q;
+      rows_exp_q[s3_q.row] <= s3_exp_q;
+      row_top_q[s3_q.row] <= row_top;
+      matrix_top_q <= (s3_q.row == '0 || row_top > matrix_top_q) ? row_top : matrix_top_q;
     end
   end
 
-  // Rows out, rounded
-  assign fmt_store_wr_valid = round_active_q;
-  assign fmt_store_wr_ctx   = round_entry_q.pass.ctx;
-  assign fmt_store_wr_mat   = round_entry_q.pass.step.dst;
-  assign fmt_store_wr_row   = round_row_q;
+  // Rounding, one row a cycle from the cycle after the last row is in
+  typedef enum logic [1:0] {
+    RND_IDLE  = 2'd0,
+    RND_START = 2'd1,
+    RND_ROWS  = 2'd2
+  } rnd_state_e;
+
+  rnd_state_e rnd_state_q;
+  logic [SMO_LAYER_W-1:0] rnd_row_q;
+  ssor_pass_t rnd_pass_q;
+  ssor_exp_t rnd_matrix_exp_q;
+  logic s4_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_last_q   <= 1'b0;
+      rnd_state_q <= RND_IDLE;
+      rnd_row_q   <= '0;
+    end else begin
+      s4_last_q <= s3_q.valid && s3_q.last;
+      if (s4_last_q) begin
+        rnd_state_q <= RND_ROWS;
+        rnd_row_q   <= '0;
+      end else if (rnd_state_q == RND_ROWS) begin
+        rnd_row_q <= rnd_row_q + 3'd1;
+        if (rnd_row_q == 3'(SMO_LAYERS - 1)) rnd_state_q <= RND_IDLE;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_q.valid && s3_q.last) rnd_pass_q <= s3_pass_q;
+    if (s4_last_q) begin
+      rnd_matrix_exp_q <= (matrix_top_q == NO_TOP) ? '0 : ssor_exp_t'(15) - matrix_top_q;
+    end
+  end
+
+  ssor_exp_t row_exp;
+  assign row_exp = rnd_pass_q.step.row_norm ?
+      ((row_top_q[rnd_row_q] == NO_TOP) ? '0 : ssor_exp_t'(15) - row_top_q[rnd_row_q]) : rnd_matrix_exp_q;
+
   always_comb begin
     for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-      fmt_store_wr_data[b].re = ssor_round(rows_q[round_row_q][b].re, round_shift_q);
-      fmt_store_wr_data[b].im = ssor_round(rows_q[round_row_q][b].im, round_shift_q);
+      automatic ssor_cwide_t value = rows_q[rnd_row_q][b];
+      automatic ssor_exp_t   e = rows_exp_q[rnd_row_q][b];
+      automatic ssor_exp_t   shift;
+      if (rnd_pass_q.step.sym && 3'(b) > rnd_row_q) begin
+        value.re = rows_q[b][rnd_row_q].re;
+        value.im = -rows_q[b][rnd_row_q].im;
+        e = rows_exp_q[b][rnd_row_q];
+      end
+      if (rnd_pass_q.step.sym && 3'(b) == rnd_row_q) value.im = '0;
+      shift = e - row_exp;
+      if (shift > ssor_exp_t'(63)) shift = ssor_exp_t'(63);
+      if (shift < -ssor_exp_t'(63)) shift = -ssor_exp_t'(63);
+      fmt_store_wr_data[b].re = ssor_round(value.re, ssor_shift_t'(shift));
+      fmt_store_wr_data[b].im = ssor_round(value.im, ssor_shift_t'(shift));
     end
   end
-  assign fmt_store_wr_exp_valid = round_active_q && round_row_q == '0;
-  assign fmt_store_wr_exp = round_entry_q.exp - ssor_exp_t'(round_shift_q);
 
-  assign fmt_ctl_done_valid = round_active_q && round_row_q == 3'(SMO_LAYERS - 1);
-  assign fmt_ctl_done_ctx = round_entry_q.pass.ctx;
+  assign fmt_store_wr_valid = rnd_state_q == RND_ROWS;
+  assign fmt_store_wr_ctx   = rnd_pass_q.ctx;
+  assign fmt_store_wr_mat   = rnd_pass_q.step.dst;
+  assign fmt_store_wr_row   = rnd_row_q;
+  assign fmt_store_wr_exp   = row_exp;
+
+  assign fmt_ctl_done_valid = rnd_state_q == RND_ROWS && rnd_row_q == 3'(SMO_LAYERS - 1);
+  assign fmt_ctl_done_ctx   = rnd_pass_q.ctx;
 
 endmodule

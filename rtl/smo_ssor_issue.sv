@@ -1,114 +1,146 @@
-// Array operations of one SSOR product pass. A pass is one or two segments of GRAM-mode operations (op k puts
-// conj(X[a][k]) on row a and Y[k][b] on column b), then eight readout shifts, the last one with free set. The
-// next operation is formed from the matrix store while the current one waits for its grant, so a granted
-// operation is followed by the next one in the following cycle.
+// Array operations of the SSOR passes. A product pass is n GRAM-mode operations, where op k puts conj(X[a][k])
+// on row a and Y[k][b] on column b, then eight readout shifts, the last one with free set. An add step uses no
+// operation and sends eight row strobes to the readout instead. The next operation is formed from the matrix
+// store while the current one waits for its grant, so a granted operation is followed by the next one in the
+// following cycle.
 module smo_ssor_issue
   import smo_pkg::*;
   import smo_ssor_pkg::*;
 (
     input  logic                                                     clk,
     input  logic                                                     rst_n,
-    // pass start from the context control
+    // step start from the context control
     input  logic                                                     ctl_issue_valid,
     output logic                                                     ctl_issue_ready,
-    input  ssor_pass_t                                               ctl_issue_pass,
-    // matrix store, read by the operand select
+    input  ssor_ctx_t                                                ctl_issue_ctx,
+    input  ssor_step_t                                               ctl_issue_step,
+    input  ssor_prb_t                  [SSOR_CTX-1:0]                ctl_issue_prb,
+    // matrix store
     input  ssor_mat16_t                [SSOR_CTX-1:0][SSOR_MATS-1:0] store_mat,
-    input  ssor_exp_t                  [SSOR_CTX-1:0][SSOR_MATS-1:0] store_mat_exp,
+    input  ssor_exps_t                 [SSOR_CTX-1:0][SSOR_MATS-1:0] store_mat_exp,
     input  ssor_row16_t                [SSOR_CTX-1:0][SSOR_VECS-1:0] store_vec,
-    input  ssor_exp_t                  [SSOR_CTX-1:0][SSOR_VECS-1:0] store_vec_exp,
+    input  ssor_exps_t                 [SSOR_CTX-1:0][SSOR_VECS-1:0] store_vec_exp,
     // operations to the sequencer
     output logic                                                     ssor_seq_op_valid,
     input  logic                                                     seq_ssor_op_ready,
     output smo_cmac_pkg::smo_ssor_op_t                               ssor_seq_op,
-    // readout bookkeeping: the pass and its product exponent, and every granted shift
+    // readout bookkeeping: the pass with its exponents, and a strobe for every row
     output logic                                                     issue_fmt_pass_valid,
     output ssor_pass_t                                               issue_fmt_pass,
-    output ssor_exp_t                                                issue_fmt_exp,
-    output logic                                                     issue_fmt_shift
+    output logic                                                     issue_fmt_row
 );
 
   import smo_cmac_pkg::*;
 
-  localparam ssor_exp_t IDENT_EXP = 8'sd14;
-  localparam logic signed [SMO_IQ_W-1:0] IDENT_VALUE = 16'sd16384;
+  localparam logic signed [SMO_IQ_W-1:0] EYE_VALUE = 16'sd16384;
+  localparam ssor_exp_t EYE_EXP = 10'sd14;
+  localparam ssor_exp_t OMEGA_EXP = 10'sd7;
+  localparam int unsigned ADD_GAP = 2;
 
-  typedef enum logic [1:0] {
-    GEN_IDLE  = 2'd0,
-    GEN_ACC   = 2'd1,
-    GEN_SHIFT = 2'd2
+  typedef enum logic [2:0] {
+    GEN_IDLE  = 3'd0,
+    GEN_ACC   = 3'd1,
+    GEN_SHIFT = 3'd2,
+    GEN_GAP   = 3'd3,
+    GEN_ROWS  = 3'd4
   } gen_state_e;
 
   gen_state_e         gen_state_q;
-  ssor_pass_t         gen_pass_q;
-  logic               gen_seg_q;
-  logic         [3:0] gen_k_q;
+  ssor_ctx_t          gen_ctx_q;
+  ssor_step_t         gen_step_q;
+  logic         [3:0] gen_count_q;
+  logic         [2:0] gen_k_q;
   logic         [2:0] gen_shift_q;
-  logic               gen_first_q;
+  logic         [1:0] gen_gap_q;
   logic               op_take;
   logic               gen_load;
   smo_ssor_op_t       gen_op;
-  ssor_seg_t          seg;
-  logic               seg_last_op;
-  logic               acc_last_op;
-  ssor_mat16_t        x_mat;
-  ssor_mat16_t        y_mat;
-  ssor_row16_t        x_vec;
-  ssor_row16_t        y_vec;
+  ssor_prb_t          prb;
+  logic               start;
 
   function automatic smo_cint16_t conj16(input smo_cint16_t value);
     return '{re: value.re, im: -value.im};
   endfunction
 
-  function automatic ssor_exp_t operand_exp(input logic y_side, input logic [2:0] form,
-                                            input ssor_exp_t mat_exp, input ssor_exp_t vec_exp);
-    if (form == (y_side ? 3'(SSOR_Y_IDENT) : 3'(SSOR_X_IDENT))) return IDENT_EXP;
-    if (form == (y_side ? 3'(SSOR_Y_DIAG) : 3'(SSOR_X_DIAG))) return vec_exp;
-    return mat_exp;
+  function automatic logic masked(input ssor_mask_e mask, input int unsigned row,
+                                  input int unsigned col);
+    unique case (mask)
+      SSOR_MASK_LOWER: return row <= col;
+      SSOR_MASK_OFFDIAG: return row == col;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Entry (row, col) of a source matrix
+  function automatic smo_cint16_t entry(input ssor_src_t source, input int unsigned row,
+                                        input int unsigned col, input ssor_mat16_t mat,
+                                        input ssor_row16_t vec, input ssor_prb_t prb);
+    smo_cint16_t value;
+    value = '0;
+    unique case (source.kind)
+      SSOR_SRC_MAT: value = source.herm ? conj16(mat[col][row]) : mat[row][col];
+      SSOR_SRC_VEC: if (row == col) value = vec[row];
+      SSOR_SRC_EYE: if (row == col && SMO_LAYER_CNT_W'(row) < prb.layers) value.re = EYE_VALUE;
+      SSOR_SRC_OMEGA:
+      if (row == col && SMO_LAYER_CNT_W'(row) < prb.layers) value.re = 16'($unsigned(prb.omega));
+      default: ;
+    endcase
+    if (masked(source.mask, row, col)) value = '0;
+    return value;
+  endfunction
+
+  // Exponent of row a (X side) or column b (Y side) of a product operand
+  function automatic ssor_exp_t operand_exp(input ssor_src_t source, input logic y_side,
+                                            input int unsigned index, input ssor_exps_t mat_exp,
+                                            input ssor_exps_t vec_exp);
+    unique case (source.kind)
+      SSOR_SRC_MAT: return (source.herm == y_side) ? mat_exp[index] : mat_exp[0];
+      SSOR_SRC_VEC: return vec_exp[index];
+      SSOR_SRC_EYE: return EYE_EXP;
+      SSOR_SRC_OMEGA: return OMEGA_EXP;
+      default: return '0;
+    endcase
   endfunction
 
   // Operation register: the next operation loads when the current one is granted or none is held
   assign op_take = ssor_seq_op_valid && seq_ssor_op_ready;
-  assign gen_load = gen_state_q != GEN_IDLE && (!ssor_seq_op_valid || seq_ssor_op_ready);
+  assign gen_load = (gen_state_q == GEN_ACC || gen_state_q == GEN_SHIFT) &&
+      (!ssor_seq_op_valid || seq_ssor_op_ready);
 
-  // Pass start, in the cycle the generator is idle
-  assign ctl_issue_ready = gen_state_q == GEN_IDLE;
+  // A product pass starts once the generator is idle, an add step once the last shift is granted too
+  assign ctl_issue_ready = gen_state_q == GEN_IDLE &&
+      (ctl_issue_step.kind == SSOR_STEP_PASS || !ssor_seq_op_valid);
+  assign start = ctl_issue_valid && ctl_issue_ready;
 
   // Operand select
-  assign seg = gen_pass_q.step.seg[gen_seg_q];
-  assign x_mat = store_mat[gen_pass_q.ctx][seg.x_mat];
-  assign y_mat = store_mat[gen_pass_q.ctx][seg.y_mat];
-  assign x_vec = store_vec[gen_pass_q.ctx][seg.x_mat[SSOR_VEC_W-1:0]];
-  assign y_vec = store_vec[gen_pass_q.ctx][seg.y_mat[SSOR_VEC_W-1:0]];
-
-  assign seg_last_op = gen_k_q == seg.count - 4'd1;
-  assign acc_last_op = seg_last_op && (gen_seg_q || gen_pass_q.step.seg[1].count == '0);
+  assign prb = ctl_issue_prb[gen_ctx_q];
 
   always_comb begin
     gen_op = '0;
     if (gen_state_q == GEN_ACC) begin
       gen_op.accumulate = 1'b1;
-      gen_op.first = gen_first_q;
-      gen_op.last = acc_last_op;
+      gen_op.first = gen_k_q == '0;
+      gen_op.last = 4'(gen_k_q) == gen_count_q - 4'd1;
       for (int unsigned a = 0; a < SMO_LAYERS; a++) begin
-        unique case (seg.x_form)
-          SSOR_X_MAT: gen_op.row_data[a] = conj16(x_mat[a][gen_k_q[2:0]]);
-          SSOR_X_HERM: gen_op.row_data[a] = x_mat[gen_k_q[2:0]][a];
-          SSOR_X_DIAG: gen_op.row_data[a] = (gen_k_q[2:0] == 3'(a)) ? conj16(x_vec[a]) : '0;
-          SSOR_X_IDENT:
-          gen_op.row_data[a] = (gen_k_q[2:0] == 3'(a)) ? '{re: IDENT_VALUE, im: '0} : '0;
-          default: gen_op.row_data[a] = '0;
-        endcase
+        gen_op.row_data[a] = conj16(
+          entry(
+            gen_step_q.x,
+            a,
+            32'(gen_k_q),
+            store_mat[gen_ctx_q][gen_step_q.x.id],
+            store_vec[gen_ctx_q][gen_step_q.x.id[SSOR_VEC_W-1:0]],
+            prb)
+        );
       end
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-        unique case (seg.y_form)
-          SSOR_Y_MAT: gen_op.col_data[b] = y_mat[gen_k_q[2:0]][b];
-          SSOR_Y_HERM: gen_op.col_data[b] = conj16(y_mat[b][gen_k_q[2:0]]);
-          SSOR_Y_DIAG: gen_op.col_data[b] = (gen_k_q[2:0] == 3'(b)) ? y_vec[b] : '0;
-          SSOR_Y_IDENT:
-          gen_op.col_data[b] = (gen_k_q[2:0] == 3'(b)) ? '{re: IDENT_VALUE, im: '0} : '0;
-          default: gen_op.col_data[b] = '0;
-        endcase
+        gen_op.col_data[b] = entry(
+          gen_step_q.y,
+          32'(gen_k_q),
+          b,
+          store_mat[gen_ctx_q][gen_step_q.y.id],
+          store_vec[gen_ctx_q][gen_step_q.y.id[SSOR_VEC_W-1:0]],
+          prb
+        );
       end
     end else if (gen_state_q == GEN_SHIFT) begin
       gen_op.shift = 1'b1;
@@ -120,37 +152,47 @@ module smo_ssor_issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen_state_q <= GEN_IDLE;
-      gen_seg_q   <= 1'b0;
       gen_k_q     <= '0;
       gen_shift_q <= '0;
-      gen_first_q <= 1'b0;
-    end else if (ctl_issue_valid && ctl_issue_ready) begin
-      gen_state_q <= GEN_ACC;
-      gen_seg_q   <= 1'b0;
+      gen_gap_q   <= '0;
+      gen_count_q <= '0;
+    end else if (start) begin
+      gen_state_q <= (ctl_issue_step.kind == SSOR_STEP_PASS) ? GEN_ACC : GEN_GAP;
       gen_k_q     <= '0;
       gen_shift_q <= '0;
-      gen_first_q <= 1'b1;
-    end else if (gen_load) begin
-      gen_first_q <= 1'b0;
-      if (gen_state_q == GEN_ACC) begin
-        if (!seg_last_op) begin
-          gen_k_q <= gen_k_q + 4'd1;
-        end else if (!acc_last_op) begin
-          gen_seg_q <= 1'b1;
-          gen_k_q   <= '0;
-        end else begin
-          gen_state_q <= GEN_SHIFT;
+      gen_gap_q   <= 2'(ADD_GAP - 1);
+      gen_count_q <= 4'(ctl_issue_prb[ctl_issue_ctx].layers);
+    end else begin
+      unique case (gen_state_q)
+        GEN_ACC: begin
+          if (gen_load) begin
+            if (gen_op.last) gen_state_q <= GEN_SHIFT;
+            gen_k_q <= gen_k_q + 3'd1;
+          end
         end
-      end else begin
-        gen_shift_q <= gen_shift_q + 3'd1;
-        if (gen_op.free) gen_state_q <= GEN_IDLE;
-      end
+        GEN_SHIFT: begin
+          if (gen_load) begin
+            gen_shift_q <= gen_shift_q + 3'd1;
+            if (gen_op.free) gen_state_q <= GEN_IDLE;
+          end
+        end
+        GEN_GAP: begin
+          gen_gap_q <= gen_gap_q - 2'd1;
+          if (gen_gap_q == '0) gen_state_q <= GEN_ROWS;
+        end
+        GEN_ROWS: begin
+          gen_shift_q <= gen_shift_q + 3'd1;
+          if (gen_shift_q == 3'(SMO_LAYERS - 1)) gen_state_q <= GEN_IDLE;
+        end
+        default: gen_state_q <= GEN_IDLE;
+      endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ctl_issue_valid && ctl_issue_ready) begin
-      gen_pass_q <= ctl_issue_pass;
+    if (start) begin
+      gen_ctx_q  <= ctl_issue_ctx;
+      gen_step_q <= ctl_issue_step;
     end
   end
 
@@ -171,22 +213,29 @@ module smo_ssor_issue
   end
 
   // Readout bookkeeping
-  ssor_seg_t start_seg;
-  assign start_seg = ctl_issue_pass.step.seg[0];
+  always_comb begin
+    issue_fmt_pass = '0;
+    issue_fmt_pass.ctx = ctl_issue_ctx;
+    issue_fmt_pass.step = ctl_issue_step;
+    for (int unsigned i = 0; i < SMO_LAYERS; i++) begin
+      issue_fmt_pass.x_exp[i] = operand_exp(
+        ctl_issue_step.x,
+        1'b0,
+        i,
+        store_mat_exp[ctl_issue_ctx][ctl_issue_step.x.id],
+        store_vec_exp[ctl_issue_ctx][ctl_issue_step.x.id[SSOR_VEC_W-1:0]]
+      );
+      issue_fmt_pass.y_exp[i] = operand_exp(
+        ctl_issue_step.y,
+        1'b1,
+        i,
+        store_mat_exp[ctl_issue_ctx][ctl_issue_step.y.id],
+        store_vec_exp[ctl_issue_ctx][ctl_issue_step.y.id[SSOR_VEC_W-1:0]]
+      );
+    end
+  end
 
-  assign issue_fmt_pass_valid = ctl_issue_valid && ctl_issue_ready;
-  assign issue_fmt_pass = ctl_issue_pass;
-  assign issue_fmt_exp = operand_exp(
-      1'b0,
-      start_seg.x_form,
-      store_mat_exp[ctl_issue_pass.ctx][start_seg.x_mat],
-      store_vec_exp[ctl_issue_pass.ctx][start_seg.x_mat[SSOR_VEC_W-1:0]]
-  ) + operand_exp(
-      1'b1,
-      start_seg.y_form,
-      store_mat_exp[ctl_issue_pass.ctx][start_seg.y_mat],
-      store_vec_exp[ctl_issue_pass.ctx][start_seg.y_mat[SSOR_VEC_W-1:0]]
-  );
-  assign issue_fmt_shift = op_take && ssor_seq_op.shift;
+  assign issue_fmt_pass_valid = start;
+  assign issue_fmt_row = (op_take && ssor_seq_op.shift) || gen_state_q == GEN_ROWS;
 
 endmodule

@@ -15,7 +15,7 @@ module smo_ssor_out
     input  smo_layer_ctx_t  [     SMO_LAYERS-1:0] ctl_out_layer_ctx,
     input  ssor_layer_res_t [     SMO_LAYERS-1:0] ctl_out_res,
     input  ssor_mat16_t                           ctl_out_m,
-    input  ssor_exp_t                             ctl_out_em,
+    input  logic signed     [     SMO_MEXP_W-1:0] ctl_out_em,
     output logic                                  out_ctl_done,
     // rows of M to the sequencer
     output logic                                  ssor_seq_minv_valid,

@@ -1,153 +1,206 @@
-// Pass program, matrix store and scalar types of smo_ssor
+// Pass program, matrix store and scalar types of smo_ssor (doc/ssor.rst)
 package smo_ssor_pkg;
   import smo_pkg::*;
 
-  // PRBs in flight and matrices kept per PRB
+  // PRBs in flight, matrices and vectors kept per PRB
   localparam int unsigned SSOR_CTX = 2;
   localparam int unsigned SSOR_CTX_W = $clog2(SSOR_CTX);
-  localparam int unsigned SSOR_MATS = 6;
-  localparam int unsigned SSOR_MAT_W = $clog2(SSOR_MATS);
-  localparam int unsigned SSOR_VECS = 2;
-  localparam int unsigned SSOR_VEC_W = $clog2(SSOR_VECS);
+  localparam int unsigned SSOR_MATS = 11;
+  localparam int unsigned SSOR_MAT_W = 4;
+  localparam int unsigned SSOR_VECS = 3;
+  localparam int unsigned SSOR_VEC_W = 2;
   localparam int unsigned SSOR_PC_W = 6;
   localparam int unsigned SSOR_SPC_W = 5;
-  localparam int unsigned SSOR_SREGS = 8;
+  localparam int unsigned SSOR_SREGS = 16;
   localparam int unsigned SSOR_SREG_W = $clog2(SSOR_SREGS);
-  localparam int unsigned SSOR_CAPS = 4;
-  localparam int unsigned SSOR_CAP_W = $clog2(SSOR_CAPS);
-  localparam int unsigned SSOR_OPS_W = 5;
-  localparam int unsigned SSOR_BITLEN_W = 6;
-  localparam int unsigned SSOR_TICKET_W = 4;
+  localparam int unsigned SSOR_EXP_W = 10;
+  localparam int unsigned SSOR_WIDE_W = 64;
+  localparam int unsigned SSOR_LEN_W = 7;
+  localparam int unsigned SSOR_SHIFT_W = 8;
+  localparam int unsigned SSOR_CORRECTIONS = 6;
 
-  typedef logic signed [SMO_MEXP_W-1:0] ssor_exp_t;
+  typedef logic signed [SSOR_EXP_W-1:0] ssor_exp_t;
+  typedef logic signed [SSOR_SHIFT_W-1:0] ssor_shift_t;
   typedef logic [SSOR_CTX_W-1:0] ssor_ctx_t;
   typedef logic [SSOR_MAT_W-1:0] ssor_mat_t;
-  typedef logic [SSOR_VEC_W-1:0] ssor_vec_t;
+  typedef logic signed [SSOR_WIDE_W-1:0] ssor_wide_t;
   typedef smo_cint16_t [SMO_LAYERS-1:0] ssor_row16_t;
   typedef ssor_row16_t [SMO_LAYERS-1:0] ssor_mat16_t;
-  typedef smo_cacc_t [SMO_LAYERS-1:0] ssor_row40_t;
+  typedef ssor_exp_t [SMO_LAYERS-1:0] ssor_exps_t;
 
-  // Matrix slots of a PRB context
-  localparam ssor_mat_t SSOR_MAT_A = 3'd0;
-  localparam ssor_mat_t SSOR_MAT_G = 3'd1;
-  localparam ssor_mat_t SSOR_MAT_T = 3'd2;
-  localparam ssor_mat_t SSOR_MAT_P = 3'd3;
-  localparam ssor_mat_t SSOR_MAT_R = 3'd4;
-  localparam ssor_mat_t SSOR_MAT_Q = 3'd5;
-
-  // Per-layer 16-bit vectors of a context
-  localparam ssor_vec_t SSOR_VEC_D = 1'd0;
-  localparam ssor_vec_t SSOR_VEC_LAMBDA = 1'd1;
-
-  // Row bus operand of op k: row_data[a] = conj(X[a][k])
-  typedef enum logic [2:0] {
-    SSOR_X_ZERO  = 3'd0,
-    SSOR_X_MAT   = 3'd1,
-    SSOR_X_HERM  = 3'd2,
-    SSOR_X_DIAG  = 3'd3,
-    SSOR_X_IDENT = 3'd4
-  } ssor_x_form_e;
-
-  // Column bus operand of op k: col_data[b] = Y[k][b]
-  typedef enum logic [2:0] {
-    SSOR_Y_ZERO  = 3'd0,
-    SSOR_Y_MAT   = 3'd1,
-    SSOR_Y_HERM  = 3'd2,
-    SSOR_Y_DIAG  = 3'd3,
-    SSOR_Y_IDENT = 3'd4
-  } ssor_y_form_e;
-
-  // Shift of the readout rounding
-  typedef enum logic [1:0] {
-    SSOR_SHIFT_BLOCK = 2'd0,
-    SSOR_SHIFT_FIXED = 2'd1,
-    SSOR_SHIFT_FINAL = 2'd2
-  } ssor_shift_e;
-
-  // One segment of operations: count ops with the same operand forms
   typedef struct packed {
-    logic [3:0]   count;
-    ssor_x_form_e x_form;
-    ssor_mat_t    x_mat;
-    ssor_y_form_e y_form;
-    ssor_mat_t    y_mat;
-  } ssor_seg_t;
+    ssor_wide_t im;
+    ssor_wide_t re;
+  } ssor_cwide_t;
 
-  // Program step kinds
+  // Matrix slots of a context. A slot is reused once its first matrix is dead.
+  localparam ssor_mat_t SSOR_MAT_AM = 4'd0;
+  localparam ssor_mat_t SSOR_MAT_T1 = 4'd0;
+  localparam ssor_mat_t SSOR_MAT_RG = 4'd0;
+  localparam ssor_mat_t SSOR_MAT_Y = 4'd1;
+  localparam ssor_mat_t SSOR_MAT_AH = 4'd2;
+  localparam ssor_mat_t SSOR_MAT_AW = 4'd3;
+  localparam ssor_mat_t SSOR_MAT_Z = 4'd3;
+  localparam ssor_mat_t SSOR_MAT_F1 = 4'd4;
+  localparam ssor_mat_t SSOR_MAT_PR = 4'd4;
+  localparam ssor_mat_t SSOR_MAT_F = 4'd5;
+  localparam ssor_mat_t SSOR_MAT_V = 4'd5;
+  localparam ssor_mat_t SSOR_MAT_N2 = 4'd6;
+  localparam ssor_mat_t SSOR_MAT_X = 4'd6;
+  localparam ssor_mat_t SSOR_MAT_N4 = 4'd7;
+  localparam ssor_mat_t SSOR_MAT_RES = 4'd7;
+  localparam ssor_mat_t SSOR_MAT_T2 = 4'd8;
+  localparam ssor_mat_t SSOR_MAT_VS = 4'd8;
+  localparam ssor_mat_t SSOR_MAT_M = 4'd8;
+  localparam ssor_mat_t SSOR_MAT_C = 4'd9;
+  localparam ssor_mat_t SSOR_MAT_P = 4'd10;
+
+  // Diagonal vectors of a context: Rd, Rd diag(2^(2E - 2t)) and Cd
+  localparam ssor_mat_t SSOR_VEC_R = 4'd0;
+  localparam ssor_mat_t SSOR_VEC_G = 4'd1;
+  localparam ssor_mat_t SSOR_VEC_C = 4'd2;
+
+  // Matrix source of a pass operand or of a term of an exact sum
+  typedef enum logic [2:0] {
+    SSOR_SRC_NONE  = 3'd0,
+    SSOR_SRC_MAT   = 3'd1,
+    SSOR_SRC_VEC   = 3'd2,
+    SSOR_SRC_EYE   = 3'd3,
+    SSOR_SRC_OMEGA = 3'd4
+  } ssor_src_e;
+
+  typedef enum logic [1:0] {
+    SSOR_MASK_ALL     = 2'd0,
+    SSOR_MASK_LOWER   = 2'd1,
+    SSOR_MASK_OFFDIAG = 2'd2
+  } ssor_mask_e;
+
+  typedef struct packed {
+    ssor_src_e  kind;
+    ssor_mat_t  id;
+    logic       herm;
+    ssor_mask_e mask;
+    logic       negate;
+  } ssor_src_t;
+
+  // Exponent offsets of the first term
+  typedef enum logic [1:0] {
+    SSOR_ADJ_NONE     = 2'd0,
+    SSOR_ADJ_COLSHIFT = 2'd1,
+    SSOR_ADJ_MOUT     = 2'd2
+  } ssor_adjust_e;
+
+  // Diagonal entries kept at full width for the scalars
+  typedef enum logic [1:0] {
+    SSOR_CAP_NONE = 2'd0,
+    SSOR_CAP_Z    = 2'd1,
+    SSOR_CAP_V    = 2'd2
+  } ssor_capture_e;
+
   typedef enum logic [2:0] {
     SSOR_STEP_PASS   = 3'd0,
-    SSOR_STEP_SCALAR = 3'd1,
-    SSOR_STEP_LOOP   = 3'd2,
-    SSOR_STEP_DONE   = 3'd3
+    SSOR_STEP_ADD    = 3'd1,
+    SSOR_STEP_SCALAR = 3'd2,
+    SSOR_STEP_LOOP   = 3'd3,
+    SSOR_STEP_SKIP   = 3'd4,
+    SSOR_STEP_DONE   = 3'd5
   } ssor_step_e;
 
-  // Loop counters of a context: sweeps and correction steps
   typedef enum logic [0:0] {
     SSOR_LOOP_SWEEP   = 1'd0,
     SSOR_LOOP_CORRECT = 1'd1
   } ssor_loop_e;
 
+  // One step of the pass program. A pass sums X Y (or term0 for an add step) and term1 exactly, then
+  // normalizes the sum into dst.
   typedef struct packed {
-    ssor_step_e               kind;
-    ssor_seg_t [1:0]          seg;
-    ssor_mat_t                dst;
-    ssor_shift_e              shift_mode;
-    logic [SSOR_BITLEN_W-1:0] shift_fixed;
-    logic                     negate;
-    logic                     add_ident;
-    logic                     capture_diag;
-    logic [SSOR_CAP_W-1:0]    capture;
-    ssor_loop_e               loop;
-    logic [SSOR_PC_W-1:0]     target;
+    ssor_step_e           kind;
+    ssor_src_t            x;
+    ssor_src_t            y;
+    logic                 prod_negate;
+    ssor_src_t            term0;
+    ssor_src_t            term1;
+    ssor_adjust_e         adjust;
+    logic                 sym;
+    logic                 row_norm;
+    ssor_capture_e        capture;
+    ssor_mat_t            dst;
+    ssor_loop_e           loop;
+    logic [SSOR_PC_W-1:0] target;
   } ssor_step_t;
 
-  // A pass as the issue and readout see it
+  // Per-PRB values the passes need besides the store
+  typedef struct packed {
+    logic [SMO_LAYER_CNT_W-1:0] layers;
+    logic [7:0]                 omega;
+    logic [SMO_EXP_W:0]         exponent;
+    logic [SMO_LAYERS-1:0][5:0] shift;
+  } ssor_prb_t;
+
+  // A pass as the issue and the readout see it: the step and the exponents of the product
   typedef struct packed {
     ssor_ctx_t  ctx;
     ssor_step_t step;
+    ssor_exps_t x_exp;
+    ssor_exps_t y_exp;
   } ssor_pass_t;
 
-  // Scalar program: one operation for every layer of the PRB
-  typedef enum logic [2:0] {
-    SSOR_SOP_MUL   = 3'd0,
-    SSOR_SOP_ADD   = 3'd1,
-    SSOR_SOP_RECIP = 3'd2,
-    SSOR_SOP_RSQRT = 3'd3,
-    SSOR_SOP_CLAMP = 3'd4,
-    SSOR_SOP_DONE  = 3'd7
+  // Scalar program
+  typedef enum logic [3:0] {
+    SSOR_SOP_MUL   = 4'd0,
+    SSOR_SOP_ADD   = 4'd1,
+    SSOR_SOP_RECIP = 4'd2,
+    SSOR_SOP_RSQRT = 4'd3,
+    SSOR_SOP_GAIN  = 4'd4,
+    SSOR_SOP_EARLY = 4'd5,
+    SSOR_SOP_LATE  = 4'd6
   } ssor_sop_e;
 
-  // Scalar operand: a register of the layer, a captured array value or a constant
-  typedef enum logic [2:0] {
-    SSOR_SRC_REG   = 3'd0,
-    SSOR_SRC_CAP   = 3'd1,
-    SSOR_SRC_ONE   = 3'd2,
-    SSOR_SRC_CQ    = 3'd3,
-    SSOR_SRC_EQ    = 3'd4,
-    SSOR_SRC_SCALE = 3'd5,
-    SSOR_SRC_NEG1  = 3'd6
-  } ssor_src_e;
+  typedef enum logic [3:0] {
+    SSOR_OPD_REG   = 4'd0,
+    SSOR_OPD_AMDG  = 4'd1,
+    SSOR_OPD_RF    = 4'd2,
+    SSOR_OPD_CAPZ  = 4'd3,
+    SSOR_OPD_CAPV  = 4'd4,
+    SSOR_OPD_ONE   = 4'd5,
+    SSOR_OPD_CQ    = 4'd6,
+    SSOR_OPD_EQ    = 4'd7,
+    SSOR_OPD_SCALE = 4'd8
+  } ssor_opd_e;
 
   typedef struct packed {
-    ssor_src_e              kind;
+    ssor_opd_e              kind;
     logic [SSOR_SREG_W-1:0] index;
   } ssor_operand_t;
 
+  // wait: every earlier result must be back; live: erased layers are skipped
   typedef struct packed {
     ssor_sop_e              op;
+    logic                   wait_all;
+    logic                   live;
     ssor_operand_t          a;
     ssor_operand_t          b;
     logic [SSOR_SREG_W-1:0] dst;
   } ssor_sinstr_t;
 
-  // Scalar registers that the output and the last pass read
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SREG_GAIN = 3'd0;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SREG_INV = 3'd1;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SREG_SINR = 3'd2;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SREG_LAMBDA = 3'd3;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SREG_BETA = 3'd4;
+  // Scalar registers
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_Y = 4'd0;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_Q = 4'd1;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_TG = 4'd2;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_TV = 4'd3;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_G = 4'd4;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_V = 4'd5;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_RV = 4'd6;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_GR = 4'd7;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_SINR = 4'd8;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_K = 4'd9;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_LAM = 4'd10;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_T3 = 4'd11;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_T4 = 4'd12;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_IA = 4'd13;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_C = 4'd14;
 
-  // Per-layer results of the scalar phase
+  // Per-layer results of a PRB
   typedef struct packed {
     logic                  erased;
     logic [SMO_BETA_W-1:0] beta;
@@ -176,110 +229,125 @@ package smo_ssor_pkg;
   endfunction
 
   // Bit length of a magnitude
-  function automatic logic [SSOR_BITLEN_W-1:0] ssor_bitlen(input logic [SMO_ACC_W-1:0] value);
-    logic [SSOR_BITLEN_W-1:0] length;
+  function automatic logic [SSOR_LEN_W-1:0] ssor_bitlen(input logic [SSOR_WIDE_W-1:0] value);
+    logic [SSOR_LEN_W-1:0] length;
     length = '0;
-    for (int unsigned b = 0; b < SMO_ACC_W; b++) begin
-      if (value[b]) length = SSOR_BITLEN_W'(b + 1);
+    for (int unsigned b = 0; b < SSOR_WIDE_W; b++) begin
+      if (value[b]) length = SSOR_LEN_W'(b + 1);
     end
     return length;
   endfunction
 
-  function automatic logic [SMO_ACC_W-1:0] ssor_magnitude(input logic signed [SMO_ACC_W-1:0] value);
-    return value[SMO_ACC_W-1] ? SMO_ACC_W'(-value) : SMO_ACC_W'(value);
+  function automatic logic [SSOR_WIDE_W-1:0] ssor_magnitude(input ssor_wide_t value);
+    return value[SSOR_WIDE_W-1] ? SSOR_WIDE_W'(-value) : SSOR_WIDE_W'(value);
   endfunction
 
-  // sat16(rnd(v, s)) of doc/arithmetic.rst
-  function automatic logic signed [SMO_IQ_W-1:0] ssor_round(
-      input logic signed [SMO_ACC_W-1:0] value, input logic [SSOR_BITLEN_W-1:0] shift);
-    logic signed [SMO_ACC_W:0] wide;
-    wide = (SMO_ACC_W + 1)'(value);
-    if (shift != '0) begin
-      wide = (wide >>> (shift - 1'b1)) + 1'sb1;
+  // sat16(rnd(v, s)) for s > 0 and sat16(v * 2^-s) for s <= 0
+  function automatic logic signed [SMO_IQ_W-1:0] ssor_round(input ssor_wide_t value,
+                                                            input ssor_shift_t shift);
+    ssor_wide_t wide;
+    if (shift > 0) begin
+      if (shift >= ssor_shift_t'(SSOR_WIDE_W)) return '0;
+      wide = (value >>> (shift - 8'sd1)) + 64'sd1;
       wide = wide >>> 1;
+    end else begin
+      if (value != '0 && shift < -ssor_shift_t'(16)) return value < 0 ? -16'sd32767 : 16'sd32767;
+      wide = value <<< (-shift);
     end
-    if (wide > 41'sd32767) return 16'sd32767;
-    if (wide < -41'sd32767) return -16'sd32767;
+    if (wide > 64'sd32767) return 16'sd32767;
+    if (wide < -64'sd32767) return -16'sd32767;
     return wide[SMO_IQ_W-1:0];
   endfunction
 
-
-  // Signed integer times 2^-scale to binary32, round to nearest even, zero to +0
-  function automatic smo_fp32_t ssor_int_to_fp(input logic signed [SMO_ACC_W-1:0] value,
-                                               input ssor_exp_t scale);
-    logic [SMO_ACC_W-1:0] magnitude;
-    logic [SSOR_BITLEN_W-1:0] length;
-    logic [SMO_ACC_W+24:0] aligned;
+  // Signed integer to binary32, round to nearest even, zero to +0
+  function automatic smo_fp32_t ssor_int_to_fp(input logic signed [SMO_ACC_W-1:0] value);
+    logic [SSOR_WIDE_W-1:0] magnitude;
+    logic [SSOR_LEN_W-1:0] length;
+    logic [SSOR_WIDE_W-1:0] aligned;
     logic [23:0] mantissa;
     logic round_bit;
     logic sticky;
     logic [24:0] rounded;
-    logic signed [9:0] exponent;
-    magnitude = ssor_magnitude(value);
+    logic [7:0] exponent;
+    magnitude = ssor_magnitude(SSOR_WIDE_W'(value));
     if (magnitude == '0) return '0;
     length = ssor_bitlen(magnitude);
-    // Put the leading one at bit SMO_ACC_W + 24
-    aligned = (SMO_ACC_W + 25)'(magnitude) << (SMO_ACC_W + 25 - 32'(length));
-    mantissa = aligned[SMO_ACC_W+24-:24];
-    round_bit = aligned[SMO_ACC_W];
-    sticky = |aligned[SMO_ACC_W-1:0];
+    aligned = magnitude << (SSOR_WIDE_W - 32'(length));
+    mantissa = aligned[SSOR_WIDE_W-1-:24];
+    round_bit = aligned[SSOR_WIDE_W-25];
+    sticky = |aligned[SSOR_WIDE_W-26:0];
     rounded = {1'b0, mantissa} + 25'(round_bit && (sticky || mantissa[0]));
-    exponent = 10'sd127 + 10'(length) - 10'sd1 - 10'(scale);
+    exponent = 8'(32'd126 + 32'(length));
     if (rounded[24]) begin
-      exponent = exponent + 10'sd1;
+      exponent = exponent + 8'd1;
       rounded  = rounded >> 1;
     end
-    if (exponent <= 10'sd0) return '0;
-    return {value[SMO_ACC_W-1], exponent[7:0], rounded[22:0]};
+    return {value[SMO_ACC_W-1], exponent, rounded[22:0]};
   endfunction
 
-  // llr_scale / 256, exact
-  function automatic smo_fp32_t ssor_scale_fp(input logic [15:0] llr_scale);
-    return ssor_int_to_fp(SMO_ACC_W'(llr_scale), 8'sd8);
+  // x * 2^k of a binary32 value, exact while the result is normal; zero and tiny results give +0
+  function automatic smo_fp32_t ssor_scale2(input smo_fp32_t value, input ssor_exp_t amount);
+    logic signed [SSOR_EXP_W+1:0] exponent;
+    if (value[30:23] == '0) return '0;
+    exponent = (SSOR_EXP_W + 2)'(value[30:23]) + (SSOR_EXP_W + 2)'(amount);
+    if (exponent <= 0) return '0;
+    if (exponent >= 255) return {value[31], 8'hFF, 23'd0};
+    return {value[31], exponent[7:0], value[22:0]};
   endfunction
 
-  // Compare of binary32 values as sign and magnitude
-  function automatic logic ssor_fp_less(input smo_fp32_t a, input smo_fp32_t b);
-    if (a[31] != b[31]) return a[31] && (a[30:0] != '0 || b[30:0] != '0);
-    if (a[31]) return a[30:0] > b[30:0];
-    return a[30:0] < b[30:0];
+  // Compares of binary32 values, false for a NaN
+  function automatic logic ssor_fp_nan(input smo_fp32_t value);
+    return value[30:23] == 8'hFF && value[22:0] != '0;
   endfunction
 
-  function automatic smo_fp32_t ssor_fp_min(input smo_fp32_t a, input smo_fp32_t b);
-    return ssor_fp_less(b, a) ? b : a;
+  function automatic logic ssor_fp_above_zero(input smo_fp32_t value);
+    return !value[31] && value[30:0] != '0 && !ssor_fp_nan(value);
   endfunction
 
-  function automatic smo_fp32_t ssor_fp_max(input smo_fp32_t a, input smo_fp32_t b);
-    return ssor_fp_less(a, b) ? b : a;
+  // value >= limit for a positive limit
+  function automatic logic ssor_fp_at_least(input smo_fp32_t value, input smo_fp32_t limit);
+    return !value[31] && !ssor_fp_nan(value) && value[30:0] >= limit[30:0];
   endfunction
 
-  // min(2^18 - 1, round_half_up(x)) of a binary32 value, zero when negative
+  // Positive normal c as cm * 2^(p - 14) with cm = floor(c * 2^(14 - p) + 1/2) in [2^14, 2^15)
+  function automatic logic [SMO_IQ_W+7:0] ssor_fp_to_mantissa(input smo_fp32_t value);
+    logic [ 7:0] power;
+    logic [15:0] mantissa;
+    logic [24:0] rounded;
+    power = 8'(int'(value[30:23]) - 127);
+    rounded = (25'({1'b1, value[22:0]}) + 25'd256) >> 9;
+    mantissa = rounded[15:0];
+    if (rounded == 25'd32768) begin
+      mantissa = 16'd16384;
+      power = power + 8'd1;
+    end
+    return {power, mantissa};
+  endfunction
+
+  // min(2^18 - 1, floor(x + 1/2)) of a non-negative binary32 value
   function automatic logic [SMO_BETA_W-1:0] ssor_fp_to_beta(input smo_fp32_t value);
     logic [47:0] fixed;
     int exponent;
     if (value[31] || value[30:23] == '0) return '0;
     exponent = int'(value[30:23]) - 127;
-    if (exponent >= SMO_BETA_W) return '1;
+    if (exponent >= int'(SMO_BETA_W)) return '1;
     if (exponent < -1) return '0;
-    // value * 2^1 as a fixed-point number with 23 + 1 fraction bits dropped after the add
     fixed = 48'({1'b1, value[22:0]}) << (exponent + 1);
-    fixed = (fixed >> 23) + 48'd1;
-    fixed = fixed >> 1;
+    fixed = ((fixed >> 23) + 48'd1) >> 1;
     if (fixed >= 48'(2 ** SMO_BETA_W - 1)) return '1;
     return fixed[SMO_BETA_W-1:0];
   endfunction
 
-  // Non-negative binary32 value as a 16-bit integer scaled so that exponent emax maps to [2^14, 2^15)
-  function automatic logic signed [SMO_IQ_W-1:0] ssor_fp_to_q14(input smo_fp32_t value,
-                                                                input logic [7:0] emax);
-    logic [ 7:0] drop;
-    logic [24:0] fixed;
+  // r = floor(y * 2^21 + 1/2) of a positive binary32 value below 2^-5
+  function automatic logic signed [SMO_IQ_W-1:0] ssor_fp_to_r(input smo_fp32_t value);
+    logic [47:0] fixed;
+    int exponent;
     if (value[31] || value[30:23] == '0) return '0;
-    drop = emax - value[30:23] + 8'd9;
-    if (drop > 8'd24) return '0;
-    fixed = 25'({1'b1, value[22:0]}) >> (drop - 8'd1);
-    fixed = (fixed + 25'd1) >> 1;
-    if (fixed > 25'd32767) return 16'sd32767;
+    exponent = int'(value[30:23]) - 127 + 21;
+    if (exponent < -1) return '0;
+    if (exponent > 14) return 16'sd32767;
+    fixed = 48'({1'b1, value[22:0]}) << (exponent + 1);
+    fixed = ((fixed >> 23) + 48'd1) >> 1;
     return fixed[SMO_IQ_W-1:0];
   endfunction
 

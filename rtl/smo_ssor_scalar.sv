@@ -1,73 +1,92 @@
 // Per-layer binary32 scalars of one SSOR PRB at a time. A short program runs each of its operations for every
-// layer of the PRB, sending multiplies, adds, reciprocals and square-root reciprocals to the scalar service of
-// smo_ldl and doing compares locally. An operation waits until every result of the one before it is back, which
-// keeps the bookkeeping to one counter while the layers still overlap in the service's pipeline.
+// layer of the PRB: multiplies, reciprocals and square-root reciprocals go to the scalar service of smo_ldl,
+// and the scalings by powers of two, the erase test and the conversions to integers are done here. An
+// operation marked wait_all issues only when every earlier result is back. Requests carry the index of a
+// table entry that holds the layer and register the result belongs to.
 module smo_ssor_scalar
   import smo_pkg::*;
   import smo_ssor_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    // PRB to work on
-    input logic ctl_scalar_start,
-    input logic [SSOR_SPC_W-1:0] ctl_scalar_pc,
-    input logic [SMO_LAYER_CNT_W-1:0] ctl_scalar_layers,
-    input smo_layer_ctx_t [SMO_LAYERS-1:0] ctl_scalar_layer_ctx,
-    input logic [15:0] ctl_scalar_llr_scale,
-    input smo_fp32_t [SSOR_CAPS-1:0][SMO_LAYERS-1:0] ctl_scalar_cap,
-    output logic scalar_ctl_busy,
-    output logic scalar_ctl_done,
-    output ssor_layer_res_t [SMO_LAYERS-1:0] scalar_ctl_res,
-    output ssor_row16_t scalar_ctl_lambda,
-    output ssor_exp_t scalar_ctl_lambda_exp,
+    input  logic                                                          clk,
+    input  logic                                                          rst_n,
+    // PRB to work on, with the values the program reads
+    input  logic                                                          ctl_scalar_start,
+    input  logic                         [SSOR_SPC_W-1:0]                 ctl_scalar_pc,
+    input  ssor_prb_t                                                     ctl_scalar_prb,
+    input  smo_layer_ctx_t               [SMO_LAYERS-1:0]                 ctl_scalar_layer_ctx,
+    input  logic                         [          15:0]                 ctl_scalar_llr_scale,
+    input  ssor_row16_t                                                   ctl_scalar_am_diag,
+    input  ssor_row16_t                                                   ctl_scalar_r,
+    input  smo_fp32_t                    [           1:0][SMO_LAYERS-1:0] ctl_scalar_cap,
+    input  ssor_exps_t                   [           1:0]                 ctl_scalar_cap_exp,
+    output logic                                                          scalar_ctl_busy,
+    // results: the vectors at the end of the first run, the layer results and Cd at the end of the second
+    output logic                                                          scalar_ctl_early,
+    output logic                                                          scalar_ctl_late,
+    output ssor_row16_t                                                   scalar_ctl_vec,
+    output ssor_exps_t                                                    scalar_ctl_vec_exp,
+    output ssor_exps_t                                                    scalar_ctl_gvec_exp,
+    output ssor_layer_res_t              [SMO_LAYERS-1:0]                 scalar_ctl_res,
     // scalar service
-    output logic ssor_ldl_req_valid,
-    input logic ssor_ldl_req_ready,
-    output smo_ldl_pkg::smo_scalar_req_t ssor_ldl_req,
-    input logic ldl_ssor_rsp_valid,
-    input smo_ldl_pkg::smo_scalar_rsp_t ldl_ssor_rsp
+    output logic                                                          ssor_ldl_req_valid,
+    input  logic                                                          ssor_ldl_req_ready,
+    output smo_ldl_pkg::smo_scalar_req_t                                  ssor_ldl_req,
+    input  logic                                                          ldl_ssor_rsp_valid,
+    input  smo_ldl_pkg::smo_scalar_rsp_t                                  ldl_ssor_rsp
 );
 
   import smo_ldl_pkg::*;
 
   localparam smo_fp32_t FP_ONE = 32'h3F80_0000;
-  localparam smo_fp32_t FP_NEG_ONE = 32'hBF80_0000;
+  localparam smo_fp32_t GAIN_FLOOR = 32'h3A80_0000;
+  localparam int unsigned TAGS = 16;
 
   typedef enum logic [1:0] {
-    SC_IDLE   = 2'd0,
-    SC_RUN    = 2'd1,
-    SC_FINISH = 2'd2
+    SC_IDLE = 2'd0,
+    SC_RUN  = 2'd1
   } sc_state_e;
+
+  typedef struct packed {
+    logic [SMO_LAYER_W-1:0] layer;
+    logic [SSOR_SREG_W-1:0] dst;
+  } pending_t;
 
   sc_state_e                                          state_q;
   logic         [     SSOR_SPC_W-1:0]                 pc_q;
   logic         [SMO_LAYER_CNT_W-1:0]                 layer_q;
   logic         [                4:0]                 pending_q;
+  logic         [                3:0]                 tag_q;
+  pending_t     [           TAGS-1:0]                 table_q;
   smo_fp32_t    [     SMO_LAYERS-1:0][SSOR_SREGS-1:0] sreg_q;
+  logic         [     SMO_LAYERS-1:0]                 erased_q;
   ssor_sinstr_t                                       instr;
-  logic                                               instr_remote;
+  logic                                               remote;
+  logic                                               finish;
   logic                                               layers_done;
+  logic                                               skip;
+  logic                                               can_issue;
   logic                                               issue;
-  logic                                               req_load;
+  logic                                               req_free;
   smo_fp32_t                                          operand_a;
   smo_fp32_t                                          operand_b;
   logic         [    SMO_LAYER_W-1:0]                 layer;
-  logic         [    SMO_LAYER_W-1:0]                 rsp_layer;
+  pending_t                                           rsp_entry;
 
   function automatic smo_fp32_t fetch(
       input ssor_operand_t operand, input logic [SMO_LAYER_W-1:0] lane,
-      input smo_fp32_t [SMO_LAYERS-1:0][SSOR_SREGS-1:0] regs,
-      input smo_fp32_t [SSOR_CAPS-1:0][SMO_LAYERS-1:0] caps,
+      input smo_fp32_t [SMO_LAYERS-1:0][SSOR_SREGS-1:0] regs, input ssor_row16_t am_diag,
+      input ssor_row16_t r, input smo_fp32_t [1:0][SMO_LAYERS-1:0] caps,
       input smo_layer_ctx_t [SMO_LAYERS-1:0] ctx, input logic [15:0] llr_scale);
     unique case (operand.kind)
-      SSOR_SRC_REG: return regs[lane][operand.index];
-      SSOR_SRC_CAP: return caps[operand.index[SSOR_CAP_W-1:0]][lane];
-      SSOR_SRC_ONE: return FP_ONE;
-      SSOR_SRC_NEG1: return FP_NEG_ONE;
-      SSOR_SRC_CQ: return ssor_cq(ctx[lane].mod);
-      SSOR_SRC_EQ: return ssor_eq(ctx[lane].mod);
-      SSOR_SRC_SCALE: return ssor_scale_fp(llr_scale);
-      default: return '0;
+      SSOR_OPD_REG: return regs[lane][operand.index];
+      SSOR_OPD_AMDG: return ssor_int_to_fp(SMO_ACC_W'(am_diag[lane].re));
+      SSOR_OPD_RF: return ssor_int_to_fp(SMO_ACC_W'(r[lane].re));
+      SSOR_OPD_CAPZ: return caps[0][lane];
+      SSOR_OPD_CAPV: return caps[1][lane];
+      SSOR_OPD_CQ: return ssor_cq(ctx[lane].mod);
+      SSOR_OPD_EQ: return ssor_eq(ctx[lane].mod);
+      SSOR_OPD_SCALE: return ssor_scale2(ssor_int_to_fp(SMO_ACC_W'(llr_scale)), -ssor_exp_t'(8));
+      default: return FP_ONE;
     endcase
   endfunction
 
@@ -78,24 +97,41 @@ module smo_ssor_scalar
   );
 
   assign layer = layer_q[SMO_LAYER_W-1:0];
-  assign instr_remote = instr.op inside {SSOR_SOP_MUL, SSOR_SOP_ADD, SSOR_SOP_RECIP, SSOR_SOP_RSQRT};
-  assign layers_done = layer_q == ctl_scalar_layers;
+  assign remote = instr.op inside {SSOR_SOP_MUL, SSOR_SOP_ADD, SSOR_SOP_RECIP, SSOR_SOP_RSQRT};
+  assign finish = instr.op inside {SSOR_SOP_EARLY, SSOR_SOP_LATE};
+  assign layers_done = layer_q == ctl_scalar_prb.layers;
+  assign skip = instr.live && erased_q[layer];
   assign operand_a = fetch(
-      instr.a, layer, sreg_q, ctl_scalar_cap, ctl_scalar_layer_ctx, ctl_scalar_llr_scale
+      instr.a,
+      layer,
+      sreg_q,
+      ctl_scalar_am_diag,
+      ctl_scalar_r,
+      ctl_scalar_cap,
+      ctl_scalar_layer_ctx,
+      ctl_scalar_llr_scale
   );
   assign operand_b = fetch(
-      instr.b, layer, sreg_q, ctl_scalar_cap, ctl_scalar_layer_ctx, ctl_scalar_llr_scale
+      instr.b,
+      layer,
+      sreg_q,
+      ctl_scalar_am_diag,
+      ctl_scalar_r,
+      ctl_scalar_cap,
+      ctl_scalar_layer_ctx,
+      ctl_scalar_llr_scale
   );
 
-  // Issue: one layer a cycle, remote operations when the request register is free
-  assign req_load = !ssor_ldl_req_valid || ssor_ldl_req_ready;
-  assign issue = state_q == SC_RUN && instr.op != SSOR_SOP_DONE && !layers_done &&
-      (!instr_remote || req_load);
+  // Issue: one layer a cycle, remote operations when the request register and a tag are free
+  assign req_free = !ssor_ldl_req_valid || ssor_ldl_req_ready;
+  assign can_issue = state_q == SC_RUN && !finish && !layers_done &&
+      (!instr.wait_all || layer_q != '0 || (pending_q == '0 && !ssor_ldl_req_valid));
+  assign issue = can_issue && (skip || !remote || (req_free && pending_q < 5'(TAGS)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ssor_ldl_req_valid <= 1'b0;
-    end else if (issue && instr_remote) begin
+    end else if (issue && remote && !skip) begin
       ssor_ldl_req_valid <= 1'b1;
     end else if (ssor_ldl_req_ready) begin
       ssor_ldl_req_valid <= 1'b0;
@@ -103,16 +139,17 @@ module smo_ssor_scalar
   end
 
   always_ff @(posedge clk) begin
-    if (issue && instr_remote) begin
-      ssor_ldl_req.op  <= instr.op;
-      ssor_ldl_req.tag <= {1'b0, layer};
+    if (issue && remote && !skip) begin
+      ssor_ldl_req.op  <= instr.op[2:0];
+      ssor_ldl_req.tag <= tag_q;
       ssor_ldl_req.a   <= operand_a;
       ssor_ldl_req.b   <= operand_b;
+      table_q[tag_q]   <= '{layer: layer, dst: instr.dst};
     end
   end
 
   // Sequence
-  assign rsp_layer = ldl_ssor_rsp.tag[SMO_LAYER_W-1:0];
+  assign rsp_entry = table_q[ldl_ssor_rsp.tag];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,8 +157,10 @@ module smo_ssor_scalar
       pc_q      <= '0;
       layer_q   <= '0;
       pending_q <= '0;
+      tag_q     <= '0;
     end else begin
-      pending_q <= pending_q + 5'(issue && instr_remote) - 5'(ldl_ssor_rsp_valid);
+      pending_q <= pending_q + 5'(issue && remote && !skip) - 5'(ldl_ssor_rsp_valid);
+      if (issue && remote && !skip) tag_q <= tag_q + 4'd1;
       unique case (state_q)
         SC_IDLE: begin
           if (ctl_scalar_start) begin
@@ -130,63 +169,95 @@ module smo_ssor_scalar
             layer_q <= '0;
           end
         end
-        SC_RUN: begin
+        default: begin
           if (issue) begin
             layer_q <= layer_q + 1'b1;
-          end else if (instr.op == SSOR_SOP_DONE) begin
-            state_q <= SC_FINISH;
-          end else if (layers_done && pending_q == '0 && !ssor_ldl_req_valid) begin
+          end else if (finish && pending_q == '0 && !ssor_ldl_req_valid) begin
+            state_q <= SC_IDLE;
+          end else if (layers_done) begin
             pc_q    <= pc_q + 1'b1;
             layer_q <= '0;
           end
         end
-        default: state_q <= SC_IDLE;
       endcase
     end
   end
 
+  assign scalar_ctl_busy = state_q != SC_IDLE;
+  assign scalar_ctl_early = state_q == SC_RUN && instr.op == SSOR_SOP_EARLY && pending_q == '0 &&
+      !ssor_ldl_req_valid;
+  assign scalar_ctl_late = state_q == SC_RUN && instr.op == SSOR_SOP_LATE && pending_q == '0 &&
+      !ssor_ldl_req_valid;
+
+  // Gain and noise of a layer, and its erase test
+  smo_fp32_t gain;
+  smo_fp32_t noise;
+  ssor_exp_t gain_shift;
+  ssor_exp_t noise_shift;
+
+  assign gain_shift = -ssor_exp_t'(21) - ctl_scalar_cap_exp[0][layer];
+  assign noise_shift = ssor_exp_t'(2 * ctl_scalar_prb.exponent) - ssor_exp_t'(42) -
+      ssor_exp_t'(2 * $signed(
+      ctl_scalar_prb.shift[layer]
+  )) - ctl_scalar_cap_exp[1][layer];
+  assign gain = ssor_scale2(sreg_q[layer][SSOR_SR_TG], gain_shift);
+  assign noise = ssor_scale2(sreg_q[layer][SSOR_SR_TV], noise_shift);
+
   // Registers: service results and local operations
   always_ff @(posedge clk) begin
-    if (ctl_scalar_start && state_q == SC_IDLE) begin
-      sreg_q <= '0;
-    end else begin
-      if (ldl_ssor_rsp_valid) begin
-        sreg_q[rsp_layer][instr.dst] <= ldl_ssor_rsp.result;
-      end
-      if (issue && instr.op == SSOR_SOP_CLAMP) begin
-        sreg_q[layer][instr.dst] <= ssor_fp_min(ssor_fp_max(operand_a, operand_b), FP_ONE);
+    if (ldl_ssor_rsp_valid) begin
+      sreg_q[rsp_entry.layer][rsp_entry.dst] <= ldl_ssor_rsp.result;
+    end
+    if (issue && instr.op == SSOR_SOP_GAIN) begin
+      sreg_q[layer][SSOR_SR_G] <= gain;
+      sreg_q[layer][SSOR_SR_V] <= noise;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erased_q <= '0;
+    end else if (ctl_scalar_start && state_q == SC_IDLE) begin
+      erased_q <= '0;
+    end else if (issue && instr.op == SSOR_SOP_GAIN) begin
+      // g >= 2^-10 and v > 0, both false for a NaN
+      erased_q[layer] <= !ssor_fp_at_least(gain, GAIN_FLOOR) || !ssor_fp_above_zero(noise);
+    end
+  end
+
+  // Vectors: Rd and its Gm scaling after the first run, Cd after the second
+  logic [SMO_LAYERS-1:0][7:0] c_exp;
+  always_comb begin
+    for (int unsigned l = 0; l < SMO_LAYERS; l++) begin
+      scalar_ctl_vec[l] = '0;
+      scalar_ctl_vec_exp[l] = '0;
+      scalar_ctl_gvec_exp[l] = ssor_exp_t'(21) + ssor_exp_t'(2 * $signed(ctl_scalar_prb.shift[l])) -
+          ssor_exp_t'(2 * ctl_scalar_prb.exponent);
+      c_exp[l] = '0;
+      if (SMO_LAYER_CNT_W'(l) < ctl_scalar_prb.layers) begin
+        if (instr.op == SSOR_SOP_EARLY) begin
+          scalar_ctl_vec[l].re  = ssor_fp_to_r(sreg_q[l][SSOR_SR_Y]);
+          scalar_ctl_vec_exp[l] = ssor_exp_t'(21);
+        end else if (!erased_q[l] && ssor_fp_above_zero(sreg_q[l][SSOR_SR_C])) begin
+          {c_exp[l], scalar_ctl_vec[l].re} = ssor_fp_to_mantissa(sreg_q[l][SSOR_SR_C]);
+          scalar_ctl_vec_exp[l] = ssor_exp_t'(14) - ssor_exp_t'($signed(c_exp[l]));
+        end
       end
     end
   end
 
-  assign scalar_ctl_busy = state_q != SC_IDLE;
-  assign scalar_ctl_done = state_q == SC_FINISH;
-
-  // Results of the PRB
-  logic [7:0] lambda_emax;
+  // Layer results
   always_comb begin
-    lambda_emax = '0;
     for (int unsigned l = 0; l < SMO_LAYERS; l++) begin
-      if (SMO_LAYER_CNT_W'(l) < ctl_scalar_layers && sreg_q[l][SSOR_SREG_LAMBDA][30:23] > lambda_emax) begin
-        lambda_emax = sreg_q[l][SSOR_SREG_LAMBDA][30:23];
+      scalar_ctl_res[l] = '0;
+      scalar_ctl_res[l].erased = erased_q[l];
+      if (!erased_q[l]) begin
+        scalar_ctl_res[l].beta = ssor_fp_to_beta(sreg_q[l][SSOR_SR_T4]);
+        scalar_ctl_res[l].gain = sreg_q[l][SSOR_SR_G];
+        scalar_ctl_res[l].inv_diag = sreg_q[l][SSOR_SR_IA];
+        scalar_ctl_res[l].sinr = sreg_q[l][SSOR_SR_SINR];
       end
     end
-  end
-
-  always_comb begin
-    for (int unsigned l = 0; l < SMO_LAYERS; l++) begin
-      scalar_ctl_res[l].erased = 1'b0;
-      scalar_ctl_res[l].gain = sreg_q[l][SSOR_SREG_GAIN];
-      scalar_ctl_res[l].inv_diag = sreg_q[l][SSOR_SREG_INV];
-      scalar_ctl_res[l].sinr = sreg_q[l][SSOR_SREG_SINR];
-      scalar_ctl_res[l].beta = ssor_fp_to_beta(sreg_q[l][SSOR_SREG_BETA]);
-      scalar_ctl_lambda[l] = '{
-          re: ssor_fp_to_q14(sreg_q[l][SSOR_SREG_LAMBDA], lambda_emax),
-          im: '0
-      };
-    end
-    scalar_ctl_lambda_exp = ssor_exp_t'(8'sd14) -
-        ssor_exp_t'($signed({1'b0, lambda_emax}) - 9'sd127);
   end
 
 endmodule

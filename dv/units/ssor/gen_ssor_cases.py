@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Writes the PRBs of one smo_ssor test and the expected outputs of the bit-accurate model."""
 import argparse
+import os
 import sys
 from pathlib import Path
 
@@ -64,7 +65,19 @@ def make_prb(rng, kind, layers, snr_db):
 def expected(model, prb):
     if model is None:
         return None
-    return model.ssor_prb(prb)
+    gram = prb["gram_re"] + 1j * prb["gram_im"]
+    qm = [2 * (m + 1) for m in prb["mods"]]
+    out = model.ssor_prb(gram, prb["exponent"], prb["layers"], qm, prb["omega"], prb["sweeps"], prb["llr_scale"])
+    bits = {key: np.asarray(out[key], np.float32).view(np.uint32) for key in ("gain", "inv_diag", "sinr")}
+    return {
+        "em": int(out["em"]),
+        "m16": [[(int(out["m_re"][r, c]), int(out["m_im"][r, c])) for c in range(LAYERS)] for r in range(LAYERS)],
+        "erased": [bool(v) for v in out["erased"]],
+        "beta": [int(v) for v in out["beta"]],
+        "gain": [int(v) for v in bits["gain"]],
+        "inv_diag": [int(v) for v in bits["inv_diag"]],
+        "sinr": [int(v) for v in bits["sinr"]],
+    }
 
 
 def main():
@@ -81,7 +94,7 @@ def main():
     rng = np.random.default_rng(seed_of(args.seed_name))
     model = None
     if not args.structure_only:
-        sys.path.insert(0, str(ROOT / "dv" / "gen"))
+        sys.path.insert(0, os.environ.get("SSOR_MODEL_DIR", str(ROOT / "dv" / "gen")))
         import ssor_fixed as model  # noqa: E402
 
     lines = []

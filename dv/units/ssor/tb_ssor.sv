@@ -368,7 +368,8 @@ module tb_ssor;
       holding <= 1'b0;
     end else if (foreign_ops > 0) begin
       foreign_ops <= foreign_ops - 1;
-    end else if (!holding && ssor_seq_op_valid && ssor_seq_op.first && !perf_mode && chance(
+    end else if (!holding && ssor_seq_op_valid && !seq_ssor_op_ready && ssor_seq_op.first && !perf_mode &&
+                 chance(
             foreign_percent
         )) begin
       foreign_ops <= 4 + 8;
@@ -600,6 +601,78 @@ module tb_ssor;
           end
         end
       end
+    end
+  end
+
+  // Trace of the passes of context 0 for debugging, with +trace
+  int trace;
+  int trace_pass;
+  initial begin
+    trace = $test$plusargs("trace");
+    trace_pass = 0;
+  end
+
+  always @(posedge clk) begin
+    if (trace && rst_n && dut.fmt_wr_valid && dut.fmt_wr_ctx == 0) begin
+      if (dut.fmt_wr_row == 0) begin
+        $display("trace pass %0d pc %0d dst %0d", trace_pass, dut.pc_q[0], dut.fmt_wr_mat);
+        trace_pass <= trace_pass + 1;
+      end
+      $write("trace  row %0d e %0d:", dut.fmt_wr_row, dut.fmt_wr_exp);
+      for (int c = 0; c < 8; c++) $write(" %0d,%0d", dut.fmt_wr_data[c].re, dut.fmt_wr_data[c].im);
+      $write("\n");
+    end
+    if (trace && rst_n && ssor_seq_op_valid && seq_ssor_op_ready && cycle < 3000)
+      $display(
+          "trace op %0d acc %0d first %0d last %0d shift %0d free %0d row0 %0d,%0d col0 %0d,%0d col1 %0d,%0d",
+          cycle,
+          ssor_seq_op.accumulate,
+          ssor_seq_op.first,
+          ssor_seq_op.last,
+          ssor_seq_op.shift,
+          ssor_seq_op.free,
+          ssor_seq_op.row_data[0].re,
+          ssor_seq_op.row_data[0].im,
+          ssor_seq_op.col_data[0].re,
+          ssor_seq_op.col_data[0].im,
+          ssor_seq_op.col_data[1].re,
+          ssor_seq_op.col_data[1].im
+      );
+    if (trace && rst_n && dut.load_wr_valid && cycle < 3000) begin
+      $write("trace load row %0d shift %0d %0d:", dut.load_wr_row, $signed(dut.u_load.shift_q[0]),
+             $signed(dut.u_load.shift_q[1]));
+      for (int c = 0; c < 8; c++)
+      $write(" %0d,%0d", dut.load_wr_data[c].re, dut.load_wr_data[c].im);
+      $write("\n");
+    end
+    if (trace && rst_n && ssor_ldl_req_valid && ssor_ldl_req_ready && cycle < 3000)
+      $display(
+          "trace req op %0d tag %0d a %h b %h",
+          ssor_ldl_req.op,
+          ssor_ldl_req.tag,
+          ssor_ldl_req.a,
+          ssor_ldl_req.b
+      );
+    if (trace && rst_n && ldl_ssor_rsp_valid && cycle < 3000)
+      $display("trace rsp tag %0d %h", ldl_ssor_rsp.tag, ldl_ssor_rsp.result);
+    if (trace && rst_n && dut.scalar_early && dut.scalar_ctx_q == 0) begin
+      $write("trace early r:");
+      for (int c = 0; c < 8; c++) $write(" %0d", dut.scalar_vec[c].re);
+      $write("\n");
+    end
+    if (trace && rst_n && dut.scalar_late && dut.scalar_ctx_q == 0) begin
+      for (int c = 0; c < 8; c++)
+      $display(
+          "trace late %0d: g %h v %h erased %0d capz %h/%0d capv %h/%0d",
+          c,
+          dut.u_scalar.sreg_q[c][4],
+          dut.u_scalar.sreg_q[c][5],
+          dut.u_scalar.erased_q[c],
+          dut.cap_q[0][0][c],
+          dut.cap_exp_q[0][0][c],
+          dut.cap_q[0][1][c],
+          dut.cap_exp_q[0][1][c]
+      );
     end
   end
 
