@@ -80,6 +80,21 @@ def expected(model, prb):
     }
 
 
+def check_two_by_two(prb, result):
+    """The model's M must be diag(lambda) A^-1, not the inverse with the off-diagonal entry conjugated."""
+    g = (prb["gram_re"] + 1j * prb["gram_im"])[:2, :2].astype(complex) * 2.0 ** (-2 * prb["exponent"])
+    g = np.triu(g) + np.triu(g, 1).conj().T
+    a = g + np.eye(2)
+    m = np.array([[complex(*result["m16"][r][c]) for c in range(2)] for r in range(2)]) * 2.0 ** -result["em"]
+    kept = [r for r in range(2) if not result["erased"][r]]
+    for inverse, name in ((np.linalg.inv(a), "A^-1"), (np.linalg.inv(a.conj()), "conj(A)^-1")):
+        error = max(np.abs(m[r] / m[r, r] - inverse[r] / inverse[r, r]).max() for r in kept) if kept else 0.0
+        if name == "A^-1" and error > 0.05:
+            raise SystemExit(f"two-by-two case: M is {error:.3f} away from diag(lambda) A^-1")
+        if name != "A^-1" and kept and error < 0.05 and abs(a[0, 1].imag) > 0.1 * abs(a[0, 1]):
+            raise SystemExit("two-by-two case: M matches the inverse with the conjugated entry")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
@@ -113,10 +128,14 @@ def main():
         if index == reset_at:
             # The reset clears the settings of both slots
             slot_job = {}
-        new_job = slot not in slot_job or rng.random() < 0.15
+        new_job = slot not in slot_job or rng.random() < 0.15 or args.mode == "directed"
         if new_job:
             sweeps = int(rng.integers(1, 5))
             omega = int(rng.choice([128, 192, 16, int(rng.integers(1, 255))]))
+            if args.mode == "directed":
+                # every sweep count with omega 1.0, 1.5, 0.125, and the extremes of the byte
+                sweeps = 1 + index % 4
+                omega = (128, 192, 16, 1, 255)[(index // 4) % 5]
             scale = int(rng.choice([256, 128, 512, int(rng.integers(1, 65535))]))
             slot_job[slot] = (sweeps, omega, scale)
         sweeps, omega, scale = slot_job[slot]
@@ -135,6 +154,8 @@ def main():
         prb = dict(slot=slot, prb=int(rng.integers(0, 273)), layers=layers, exponent=e, sweeps=sweeps, omega=omega,
                    llr_scale=scale, mods=mods, gram_re=re, gram_im=im)
         result = expected(model, prb)
+        if result and kind == "two_by_two":
+            check_two_by_two(prb, result)
         em = result["em"] if result else 0
         head = [1 if new_job else 0, sweeps, omega, scale, 1 if index == reset_at else 0, slot, prb["prb"], layers, e,
                 em]
