@@ -152,6 +152,23 @@ module smo_ssor
       .load_ctl_done      (load_done)
   );
 
+  function automatic ssor_ctx_t next_ctx(input ssor_ctx_t ctx);
+    return (32'(ctx) == SSOR_CTX - 1) ? '0 : ctx + 1'b1;
+  endfunction
+
+  // The context that wants a unit and holds the oldest PRB
+  function automatic ssor_ctx_t oldest(input logic [SSOR_CTX-1:0] wants, input ssor_ctx_t out_ptr);
+    ssor_ctx_t pick;
+    ssor_ctx_t ctx;
+    pick = out_ptr;
+    ctx  = out_ptr;
+    for (int unsigned age = 0; age < SSOR_CTX; age++) begin
+      if (wants[ctx] && !wants[pick]) pick = ctx;
+      ctx = next_ctx(ctx);
+    end
+    return pick;
+  endfunction
+
   // Programs
   for (genvar c = 0; c < SSOR_CTX; c++) begin : g_prog
     smo_ssor_prog u_prog (
@@ -168,7 +185,7 @@ module smo_ssor
       wants_array[c] = state_q[c] == CTX_RUN && !busy_q[c] &&
           (step[c].kind == SSOR_STEP_PASS || step[c].kind == SSOR_STEP_ADD);
     end
-    issue_ctx = wants_array[out_ptr_q] ? out_ptr_q : out_ptr_q + 1'b1;
+    issue_ctx = oldest(wants_array, out_ptr_q);
   end
 
   assign issue_valid = |wants_array;
@@ -232,7 +249,7 @@ module smo_ssor
     for (int unsigned c = 0; c < SSOR_CTX; c++) begin
       wants_scalar[c] = state_q[c] == CTX_RUN && !busy_q[c] && step[c].kind == SSOR_STEP_SCALAR;
     end
-    scalar_pick = wants_scalar[out_ptr_q] ? out_ptr_q : out_ptr_q + 1'b1;
+    scalar_pick = oldest(wants_scalar, out_ptr_q);
     am = mat_q[scalar_ctx_q][SSOR_MAT_AM];
     for (int unsigned l = 0; l < SMO_LAYERS; l++) am_diag[l] = am[l][l];
   end
@@ -291,7 +308,7 @@ module smo_ssor
       end
       if (load_done) begin
         state_q[load_ptr_q] <= CTX_RUN;
-        load_ptr_q <= load_ptr_q + 1'b1;
+        load_ptr_q <= next_ctx(load_ptr_q);
       end
 
       for (int unsigned c = 0; c < SSOR_CTX; c++) begin
@@ -329,7 +346,7 @@ module smo_ssor
 
       if (out_done) begin
         state_q[out_ptr_q] <= CTX_FREE;
-        out_ptr_q <= out_ptr_q + 1'b1;
+        out_ptr_q <= next_ctx(out_ptr_q);
       end
     end
   end

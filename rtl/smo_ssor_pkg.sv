@@ -173,10 +173,9 @@ package smo_ssor_pkg;
     logic [SSOR_SREG_W-1:0] index;
   } ssor_operand_t;
 
-  // wait: every earlier result must be back; live: erased layers are skipped
+  // live: erased layers are skipped
   typedef struct packed {
     ssor_sop_e              op;
-    logic                   wait_all;
     logic                   live;
     ssor_operand_t          a;
     ssor_operand_t          b;

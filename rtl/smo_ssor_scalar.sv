@@ -1,8 +1,8 @@
 // Per-layer binary32 scalars of one SSOR PRB at a time. A short program runs each of its operations for every
 // layer of the PRB: multiplies, reciprocals and square-root reciprocals go to the scalar service of smo_ldl,
-// and the scalings by powers of two, the erase test and the conversions to integers are done here. An
-// operation marked wait_all issues only when every earlier result is back. Requests carry the index of a
-// table entry that holds the layer and register the result belongs to.
+// and the scalings by powers of two, the erase test and the conversions to integers are done here. A layer's
+// operation waits on a scoreboard bit per layer and register, so the layers overlap in the service's pipeline.
+// Requests carry the index of a table entry that holds the layer and register the result belongs to.
 module smo_ssor_scalar
   import smo_pkg::*;
   import smo_ssor_pkg::*;
@@ -71,6 +71,7 @@ module smo_ssor_scalar
   smo_fp32_t                                          operand_b;
   logic         [    SMO_LAYER_W-1:0]                 layer;
   pending_t                                           rsp_entry;
+  logic         [     SMO_LAYERS-1:0][SSOR_SREGS-1:0] busy_q;
 
   function automatic smo_fp32_t fetch(
       input ssor_operand_t operand, input logic [SMO_LAYER_W-1:0] lane,
@@ -125,7 +126,8 @@ module smo_ssor_scalar
   // Issue: one layer a cycle, remote operations when the request register and a tag are free
   assign req_free = !ssor_ldl_req_valid || ssor_ldl_req_ready;
   assign can_issue = state_q == SC_RUN && !finish && !layers_done &&
-      (!instr.wait_all || layer_q != '0 || (pending_q == '0 && !ssor_ldl_req_valid));
+      !(instr.a.kind == SSOR_OPD_REG && busy_q[layer][instr.a.index]) &&
+      !(instr.b.kind == SSOR_OPD_REG && busy_q[layer][instr.b.index]);
   assign issue = can_issue && (skip || !remote || (req_free && pending_q < 5'(TAGS)));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -202,6 +204,16 @@ module smo_ssor_scalar
   )) - ctl_scalar_cap_exp[1][layer];
   assign gain = ssor_scale2(sreg_q[layer][SSOR_SR_TG], gain_shift);
   assign noise = ssor_scale2(sreg_q[layer][SSOR_SR_TV], noise_shift);
+
+  // Scoreboard: a register of a layer is busy from its request until its result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+    end else begin
+      if (ldl_ssor_rsp_valid) busy_q[rsp_entry.layer][rsp_entry.dst] <= 1'b0;
+      if (issue && remote && !skip) busy_q[layer][instr.dst] <= 1'b1;
+    end
+  end
 
   // Registers: service results and local operations
   always_ff @(posedge clk) begin

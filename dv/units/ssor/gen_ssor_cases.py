@@ -115,7 +115,7 @@ def main():
     lines = []
     perf = args.mode == "perf"
     if perf:
-        lines.append("options 1 1 100 0 100 4 4")
+        lines.append("options 1 1 100 0 100 12 16")
     else:
         lines.append(f"options 1 0 {rng.integers(30, 95)} 10 {rng.integers(40, 95)} 3 24")
     if args.structure_only:
