@@ -400,6 +400,13 @@ module smo_ssor
   ssor_exp_t em;
   assign em = mat_exp_q[out_ptr_q][SSOR_MAT_M][0];
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the Gram header and the job configuration bring more fields than SSOR needs, em fits its 8-bit field (the
+  // model checks it on every PRB), and the expected readout rows are for the checker
+  logic unused_signals;
+  assign unused_signals = ^{load_header, em, row_due, jobq_ldl_cfg};
+  /* verilator lint_on UNUSEDSIGNAL */
+
   smo_ssor_out u_out (
       .clk                 (clk),
       .rst_n               (rst_n),

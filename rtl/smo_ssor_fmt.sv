@@ -110,7 +110,8 @@ module smo_ssor_fmt
     endcase
   end
 
-  // Terms of row a of the stored operands
+  // Terms of row a of the stored operands. Each reads only the fields of its source kind.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic masked(input ssor_mask_e mask, input int unsigned row,
                                   input int unsigned col);
     unique case (mask)
@@ -122,16 +123,17 @@ module smo_ssor_fmt
 
   function automatic smo_cint16_t term_value(input ssor_src_t source, input int unsigned row,
                                              input int unsigned col, input ssor_mat16_t mat,
-                                             input ssor_row16_t vec, input ssor_prb_t prb);
+                                             input ssor_row16_t vec, input ssor_prb_t values);
     smo_cint16_t value;
     value = '0;
     unique case (source.kind)
       SSOR_SRC_MAT:
       value = source.herm ? '{re: mat[col][row].re, im: -mat[col][row].im} : mat[row][col];
       SSOR_SRC_VEC: if (row == col) value = vec[row];
-      SSOR_SRC_EYE: if (row == col && SMO_LAYER_CNT_W'(row) < prb.layers) value.re = EYE_VALUE;
+      SSOR_SRC_EYE: if (row == col && SMO_LAYER_CNT_W'(row) < values.layers) value.re = EYE_VALUE;
       SSOR_SRC_OMEGA:
-      if (row == col && SMO_LAYER_CNT_W'(row) < prb.layers) value.re = 16'($unsigned(prb.omega));
+      if (row == col && SMO_LAYER_CNT_W'(row) < values.layers)
+        value.re = 16'($unsigned(values.omega));
       default: ;
     endcase
     if (masked(source.mask, row, col)) value = '0;
@@ -151,11 +153,11 @@ module smo_ssor_fmt
   endfunction
 
   function automatic ssor_exp_t adjust_exp(input ssor_adjust_e adjust, input int unsigned row,
-                                           input int unsigned col, input ssor_prb_t prb);
+                                           input int unsigned col, input ssor_prb_t values);
     ssor_exp_t two_e;
-    two_e = ssor_exp_t'(2 * prb.exponent);
+    two_e = ssor_exp_t'(2 * values.exponent);
     unique case (adjust)
-      SSOR_ADJ_COLSHIFT: return two_e - ssor_exp_t'(2 * $signed(prb.shift[col]));
+      SSOR_ADJ_COLSHIFT: return two_e - ssor_exp_t'(2 * $signed(values.shift[col]));
       SSOR_ADJ_MOUT:
       return ssor_exp_t'(21) - two_e + ssor_exp_t'($signed(
           prb.shift[row]
@@ -165,6 +167,7 @@ module smo_ssor_fmt
       default: return '0;
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Stage 1: operands of the row
   typedef struct packed {
@@ -413,5 +416,11 @@ module smo_ssor_fmt
 
   assign fmt_ctl_done_valid = rnd_state_q == RND_ROWS && rnd_row_q == 3'(SMO_LAYERS - 1);
   assign fmt_ctl_done_ctx   = rnd_pass_q.ctx;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the readout takes only the Gram rows of the array results, and the rounding only part of a pass
+  logic unused_signals;
+  assign unused_signals = ^{cmac_seq_res, rnd_pass_q};
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -71,18 +71,20 @@ module smo_ssor_issue
     endcase
   endfunction
 
-  // Entry (row, col) of a source matrix
+  // Entry (row, col) of a source matrix. Each reads only the fields of its source kind.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic smo_cint16_t entry(input ssor_src_t source, input int unsigned row,
                                         input int unsigned col, input ssor_mat16_t mat,
-                                        input ssor_row16_t vec, input ssor_prb_t prb);
+                                        input ssor_row16_t vec, input ssor_prb_t values);
     smo_cint16_t value;
     value = '0;
     unique case (source.kind)
       SSOR_SRC_MAT: value = source.herm ? conj16(mat[col][row]) : mat[row][col];
       SSOR_SRC_VEC: if (row == col) value = vec[row];
-      SSOR_SRC_EYE: if (row == col && SMO_LAYER_CNT_W'(row) < prb.layers) value.re = EYE_VALUE;
+      SSOR_SRC_EYE: if (row == col && SMO_LAYER_CNT_W'(row) < values.layers) value.re = EYE_VALUE;
       SSOR_SRC_OMEGA:
-      if (row == col && SMO_LAYER_CNT_W'(row) < prb.layers) value.re = 16'($unsigned(prb.omega));
+      if (row == col && SMO_LAYER_CNT_W'(row) < values.layers)
+        value.re = 16'($unsigned(values.omega));
       default: ;
     endcase
     if (masked(source.mask, row, col)) value = '0;
@@ -101,6 +103,7 @@ module smo_ssor_issue
       default: return '0;
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Operation register: the next operation loads when the current one is granted or none is held
   assign op_take = ssor_seq_op_valid && seq_ssor_op_ready;
@@ -237,5 +240,11 @@ module smo_ssor_issue
 
   assign issue_fmt_pass_valid = start;
   assign issue_fmt_row = (op_take && ssor_seq_op.shift) || gen_state_q == GEN_ROWS;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the terms and the output fields of a step belong to the readout
+  logic unused_step;
+  assign unused_step = ^gen_step_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

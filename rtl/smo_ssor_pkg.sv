@@ -294,7 +294,8 @@ package smo_ssor_pkg;
     return {value[31], exponent[7:0], value[22:0]};
   endfunction
 
-  // Compares of binary32 values, false for a NaN
+  // Compares of binary32 values, false for a NaN. The sign of a positive limit is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic ssor_fp_nan(input smo_fp32_t value);
     return value[30:23] == 8'hFF && value[22:0] != '0;
   endfunction
@@ -322,6 +323,7 @@ package smo_ssor_pkg;
     end
     return {power, mantissa};
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // min(2^18 - 1, floor(x + 1/2)) of a non-negative binary32 value
   function automatic logic [SMO_BETA_W-1:0] ssor_fp_to_beta(input smo_fp32_t value);

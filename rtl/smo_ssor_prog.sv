@@ -88,12 +88,12 @@ module smo_ssor_prog
   endfunction
 
   function automatic ssor_step_t control(input ssor_step_e kind, input ssor_loop_e loop,
-                                         input int unsigned target);
+                                         input logic [SSOR_PC_W-1:0] target);
     ssor_step_t result;
     result = '0;
     result.kind = kind;
     result.loop = loop;
-    result.target = SSOR_PC_W'(target);
+    result.target = target;
     return result;
   endfunction
 

@@ -258,6 +258,12 @@ module smo_ssor_scalar
     end
   end
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  // omega is read by the passes only
+  logic unused_prb;
+  assign unused_prb = ^ctl_scalar_prb.omega;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Layer results
   always_comb begin
     for (int unsigned l = 0; l < SMO_LAYERS; l++) begin
