@@ -318,7 +318,37 @@ module smo_ssor_fmt
     end
   end
 
-  // Stage 4: the row into the buffer, with the largest floor(log2 |v|) + 1 of the entries nrm looks at
+  // Stage 4: magnitudes of the parts that nrm looks at (the lower triangle of a symmetrized pass)
+  stage_t s4_q;
+  ssor_pass_t s4_pass_q;
+  ssor_cwide_t [SMO_LAYERS-1:0] s4_sum_q;
+  ssor_exps_t s4_exp_q;
+  logic [SMO_LAYERS-1:0][SSOR_WIDE_W-1:0] s4_mag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_q <= '0;
+    end else begin
+      s4_q <= s3_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_q.valid) begin
+      s4_pass_q <= s3_pass_q;
+      s4_sum_q  <= s3_sum_q;
+      s4_exp_q  <= s3_exp_q;
+      for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
+        s4_mag_q[b] <= ssor_magnitude(s3_sum_q[b].re);
+        if (!(s3_pass_q.step.sym && 3'(b) == s3_q.row)) begin
+          s4_mag_q[b] <= ssor_magnitude(s3_sum_q[b].re) | ssor_magnitude(s3_sum_q[b].im);
+        end
+        if (s3_pass_q.step.sym && 3'(b) > s3_q.row) s4_mag_q[b] <= '0;
+      end
+    end
+  end
+
+  // Stage 5: the row into the buffer, with the largest floor(log2 |v|) + 1 of its entries
   ssor_cwide_t [SMO_LAYERS-1:0][SMO_LAYERS-1:0] rows_q;
   ssor_exps_t [SMO_LAYERS-1:0] rows_exp_q;
   ssor_exp_t [SMO_LAYERS-1:0] row_top_q;
@@ -328,59 +358,56 @@ module smo_ssor_fmt
   always_comb begin
     row_top = NO_TOP;
     for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-      automatic logic [SSOR_WIDE_W-1:0] magnitude = ssor_magnitude(s3_sum_q[b].re);
-      automatic ssor_exp_t top;
-      if (!(s3_pass_q.step.sym && 3'(b) == s3_q.row)) begin
-        magnitude = magnitude | ssor_magnitude(s3_sum_q[b].im);
-      end
-      top = ssor_exp_t'(ssor_bitlen(magnitude)) - s3_exp_q[b];
-      if (magnitude != '0 && !(s3_pass_q.step.sym && 3'(b) > s3_q.row) && top > row_top)
-        row_top = top;
+      automatic ssor_exp_t top = ssor_exp_t'(ssor_bitlen(s4_mag_q[b])) - s4_exp_q[b];
+      if (s4_mag_q[b] != '0 && top > row_top) row_top = top;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s3_q.valid) begin
-      rows_q[s3_q.row] <= s3_sum_q;
-      rows_exp_q[s3_q.row] <= s3_exp_q;
-      row_top_q[s3_q.row] <= row_top;
-      matrix_top_q <= (s3_q.row == '0 || row_top > matrix_top_q) ? row_top : matrix_top_q;
+    if (s4_q.valid) begin
+      rows_q[s4_q.row] <= s4_sum_q;
+      rows_exp_q[s4_q.row] <= s4_exp_q;
+      row_top_q[s4_q.row] <= row_top;
+      matrix_top_q <= (s4_q.row == '0 || row_top > matrix_top_q) ? row_top : matrix_top_q;
     end
   end
 
-  // Rounding, one row a cycle from the cycle after the last row is in
-  typedef enum logic [1:0] {
-    RND_IDLE  = 2'd0,
-    RND_START = 2'd1,
-    RND_ROWS  = 2'd2
-  } rnd_state_e;
-
-  rnd_state_e rnd_state_q;
+  // Rounding from the cycle after the last row is in: the shift of a row, then its rounding and the write
+  logic rnd_active_q;
   logic [SMO_LAYER_W-1:0] rnd_row_q;
   ssor_pass_t rnd_pass_q;
   ssor_exp_t rnd_matrix_exp_q;
-  logic s4_last_q;
+  logic s5_last_q;
+  logic wr_valid_q;
+  logic [SMO_LAYER_W-1:0] wr_row_q;
+  ssor_exp_t wr_exp_q;
+  ssor_ctx_t wr_ctx_q;
+  ssor_mat_t wr_mat_q;
+  ssor_pre_t [SMO_LAYERS-1:0] wr_re_q;
+  ssor_pre_t [SMO_LAYERS-1:0] wr_im_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s4_last_q   <= 1'b0;
-      rnd_state_q <= RND_IDLE;
-      rnd_row_q   <= '0;
+      s5_last_q <= 1'b0;
+      rnd_active_q <= 1'b0;
+      rnd_row_q <= '0;
+      wr_valid_q <= 1'b0;
     end else begin
-      s4_last_q <= s3_q.valid && s3_q.last;
-      if (s4_last_q) begin
-        rnd_state_q <= RND_ROWS;
-        rnd_row_q   <= '0;
-      end else if (rnd_state_q == RND_ROWS) begin
+      s5_last_q  <= s4_q.valid && s4_q.last;
+      wr_valid_q <= rnd_active_q;
+      if (s5_last_q) begin
+        rnd_active_q <= 1'b1;
+        rnd_row_q <= '0;
+      end else if (rnd_active_q) begin
         rnd_row_q <= rnd_row_q + 3'd1;
-        if (rnd_row_q == 3'(SMO_LAYERS - 1)) rnd_state_q <= RND_IDLE;
+        if (rnd_row_q == 3'(SMO_LAYERS - 1)) rnd_active_q <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s3_q.valid && s3_q.last) rnd_pass_q <= s3_pass_q;
-    if (s4_last_q) begin
+    if (s4_q.valid && s4_q.last) rnd_pass_q <= s4_pass_q;
+    if (s5_last_q) begin
       rnd_matrix_exp_q <= (matrix_top_q == NO_TOP) ? '0 : ssor_exp_t'(15) - matrix_top_q;
     end
   end
@@ -389,33 +416,46 @@ module smo_ssor_fmt
   assign row_exp = rnd_pass_q.step.row_norm ?
       ((row_top_q[rnd_row_q] == NO_TOP) ? '0 : ssor_exp_t'(15) - row_top_q[rnd_row_q]) : rnd_matrix_exp_q;
 
-  always_comb begin
-    for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-      automatic ssor_cwide_t value = rows_q[rnd_row_q][b];
-      automatic ssor_exp_t   e = rows_exp_q[rnd_row_q][b];
-      automatic ssor_exp_t   shift;
-      if (rnd_pass_q.step.sym && 3'(b) > rnd_row_q) begin
-        value.re = rows_q[b][rnd_row_q].re;
-        value.im = -rows_q[b][rnd_row_q].im;
-        e = rows_exp_q[b][rnd_row_q];
+  always_ff @(posedge clk) begin
+    if (rnd_active_q) begin
+      wr_row_q <= rnd_row_q;
+      wr_exp_q <= row_exp;
+      wr_ctx_q <= rnd_pass_q.ctx;
+      wr_mat_q <= rnd_pass_q.step.dst;
+      for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
+        automatic ssor_cwide_t value = rows_q[rnd_row_q][b];
+        automatic ssor_exp_t e = rows_exp_q[rnd_row_q][b];
+        automatic ssor_exp_t shift;
+        if (rnd_pass_q.step.sym && 3'(b) > rnd_row_q) begin
+          value.re = rows_q[b][rnd_row_q].re;
+          value.im = -rows_q[b][rnd_row_q].im;
+          e = rows_exp_q[b][rnd_row_q];
+        end
+        if (rnd_pass_q.step.sym && 3'(b) == rnd_row_q) value.im = '0;
+        shift = e - row_exp;
+        if (shift > ssor_exp_t'(64)) shift = ssor_exp_t'(64);
+        if (shift < -ssor_exp_t'(64)) shift = -ssor_exp_t'(64);
+        wr_re_q[b] <= ssor_round_shift(value.re, ssor_shift_t'(shift));
+        wr_im_q[b] <= ssor_round_shift(value.im, ssor_shift_t'(shift));
       end
-      if (rnd_pass_q.step.sym && 3'(b) == rnd_row_q) value.im = '0;
-      shift = e - row_exp;
-      if (shift > ssor_exp_t'(63)) shift = ssor_exp_t'(63);
-      if (shift < -ssor_exp_t'(63)) shift = -ssor_exp_t'(63);
-      fmt_store_wr_data[b].re = ssor_round(value.re, ssor_shift_t'(shift));
-      fmt_store_wr_data[b].im = ssor_round(value.im, ssor_shift_t'(shift));
     end
   end
 
-  assign fmt_store_wr_valid = rnd_state_q == RND_ROWS;
-  assign fmt_store_wr_ctx   = rnd_pass_q.ctx;
-  assign fmt_store_wr_mat   = rnd_pass_q.step.dst;
-  assign fmt_store_wr_row   = rnd_row_q;
-  assign fmt_store_wr_exp   = row_exp;
+  always_comb begin
+    for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
+      fmt_store_wr_data[b].re = ssor_round_finish(wr_re_q[b]);
+      fmt_store_wr_data[b].im = ssor_round_finish(wr_im_q[b]);
+    end
+  end
 
-  assign fmt_ctl_done_valid = rnd_state_q == RND_ROWS && rnd_row_q == 3'(SMO_LAYERS - 1);
-  assign fmt_ctl_done_ctx   = rnd_pass_q.ctx;
+  assign fmt_store_wr_valid = wr_valid_q;
+  assign fmt_store_wr_ctx = wr_ctx_q;
+  assign fmt_store_wr_mat = wr_mat_q;
+  assign fmt_store_wr_row = wr_row_q;
+  assign fmt_store_wr_exp = wr_exp_q;
+
+  assign fmt_ctl_done_valid = wr_valid_q && wr_row_q == 3'(SMO_LAYERS - 1);
+  assign fmt_ctl_done_ctx = wr_ctx_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the readout takes only the Gram rows of the array results, and the rounding only part of a pass

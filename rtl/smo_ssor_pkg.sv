@@ -241,21 +241,47 @@ package smo_ssor_pkg;
     return value[SSOR_WIDE_W-1] ? SSOR_WIDE_W'(-value) : SSOR_WIDE_W'(value);
   endfunction
 
-  // sat16(rnd(v, s)) for s > 0 and sat16(v * 2^-s) for s <= 0
-  function automatic logic signed [SMO_IQ_W-1:0] ssor_round(input ssor_wide_t value,
-                                                            input ssor_shift_t shift);
-    ssor_wide_t wide;
+  // sat16(rnd(v, s)) for s > 0 and sat16(v * 2^-s) for s <= 0, in two halves for a pipeline register between
+  // them: the shift first, then the rounding increment and the saturation on a narrow word
+  typedef struct packed {
+    logic       right;
+    logic       saturate;
+    logic       negative;
+    ssor_wide_t value;
+  } ssor_pre_t;
+
+  function automatic ssor_pre_t ssor_round_shift(input ssor_wide_t value, input ssor_shift_t shift);
+    ssor_pre_t pre;
+    pre.right = shift > 0;
+    pre.saturate = 1'b0;
+    pre.negative = value[SSOR_WIDE_W-1];
     if (shift > 0) begin
-      if (shift >= ssor_shift_t'(SSOR_WIDE_W)) return '0;
-      wide = (value >>> (shift - 8'sd1)) + 64'sd1;
-      wide = wide >>> 1;
+      pre.value = value >>> ((shift > 8'sd64 ? 8'sd64 : shift) - 8'sd1);
     end else begin
-      if (value != '0 && shift < -ssor_shift_t'(16)) return value < 0 ? -16'sd32767 : 16'sd32767;
-      wide = value <<< (-shift);
+      pre.saturate = value != '0 && shift < -8'sd16;
+      pre.value = value <<< (shift < -8'sd16 ? 8'sd16 : -shift);
     end
-    if (wide > 64'sd32767) return 16'sd32767;
-    if (wide < -64'sd32767) return -16'sd32767;
-    return wide[SMO_IQ_W-1:0];
+    return pre;
+  endfunction
+
+  function automatic logic signed [SMO_IQ_W-1:0] ssor_round_finish(input ssor_pre_t pre);
+    logic signed [18:0] narrow;
+    logic fits;
+    if (pre.right) begin
+      fits = pre.value[63:17] == '0 || pre.value[63:17] == '1;
+      narrow = ($signed(pre.value[18:0]) + 19'sd1) >>> 1;
+    end else begin
+      fits = pre.value[63:15] == '0 || pre.value[63:15] == '1;
+      narrow = $signed(pre.value[18:0]);
+    end
+    if (pre.saturate || !fits) return pre.negative ? -16'sd32767 : 16'sd32767;
+    if (narrow > 19'sd32767) return 16'sd32767;
+    if (narrow < -19'sd32767) return -16'sd32767;
+    return narrow[SMO_IQ_W-1:0];
+  endfunction
+
+  function automatic logic signed [SMO_IQ_W-1:0] ssor_round(input ssor_wide_t value, input ssor_shift_t shift);
+    return ssor_round_finish(ssor_round_shift(value, shift));
   endfunction
 
   // Signed integer to binary32, round to nearest even, zero to +0
