@@ -130,8 +130,8 @@ job's omega and sweep count, with initial guess ``D^-1 y``.
 Correction
 ----------
 
-The fixed operator is the symmetric Gauss-Seidel operator of ``Ah`` (omega 1) from a zero initial guess:
-``F1 = Fac(Ah)`` and ``T0 = nrm(F1^H F1)``. Six squarings turn it into ``C``, and one correction step refines T:
+The fixed operator is the symmetric Gauss-Seidel operator of ``Ah`` (omega 1) from a zero initial guess,
+``T0 = nrm(F1^H F1)`` with ``F1 = Fac(Ah)``. Six squarings turn it into ``C``, and one correction step refines T:
 
 #. ``C <- T0``, then six times: ``C <- nrm(C + C nrm(I - Ah C))``.
 #. ``P = nrm(T + C nrm(I - Ah T))``.
