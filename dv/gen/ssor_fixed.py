@@ -48,7 +48,9 @@ def exponent_of(x):
 
 
 def scale2(x, k):
-    return np.ldexp(np.asarray(x, np.float32), np.asarray(k, np.int64)).astype(np.float32)
+    """x * 2^k with a result below the smallest normal flushed to +0."""
+    y = np.ldexp(np.asarray(x, np.float32), np.asarray(k, np.int64)).astype(np.float32)
+    return np.where(np.abs(y) < np.float32(2.0 ** -126), np.float32(0.0), y).astype(np.float32)
 
 
 def recip(x):
