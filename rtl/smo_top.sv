@@ -145,6 +145,11 @@ module smo_top
   logic ssor_sinr_stat_valid;
   logic ssor_sinr_stat_ready;
   smo_layer_stat_t ssor_sinr_stat;
+  logic ssor_ldl_req_valid;
+  logic ssor_ldl_req_ready;
+  smo_ldl_pkg::smo_scalar_req_t ssor_ldl_req;
+  logic ldl_ssor_rsp_valid;
+  smo_ldl_pkg::smo_scalar_rsp_t ldl_ssor_rsp;
   logic mux_sinr_stat_valid;
   logic mux_sinr_stat_ready;
   smo_layer_stat_t mux_sinr_stat;
@@ -366,31 +371,39 @@ module smo_top
       .sinr_ldl_req(sinr_ldl_req),
       .ldl_sinr_rsp_valid(ldl_sinr_rsp_valid),
       .ldl_sinr_rsp(ldl_sinr_rsp),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .ssor_ldl_req_valid(1'b0),
-      .ssor_ldl_req_ready(),
-      .ssor_ldl_req('0),
-      .ldl_ssor_rsp_valid(),
-      .ldl_ssor_rsp()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .ssor_ldl_req_valid(ssor_ldl_req_valid),
+      .ssor_ldl_req_ready(ssor_ldl_req_ready),
+      .ssor_ldl_req(ssor_ldl_req),
+      .ldl_ssor_rsp_valid(ldl_ssor_rsp_valid),
+      .ldl_ssor_rsp(ldl_ssor_rsp)
   );
 
-  // SSOR weight formation. The unit is not in the design yet: its inputs to
-  // the sequencer are held idle, so a PRB of an SSOR job would wait for its
-  // Gram to be taken.
-  assign seq_ssor_gram_ready = 1'b0;
-  assign ssor_seq_minv_valid = 1'b0;
-  assign ssor_seq_minv = '0;
-  assign ssor_seq_op_valid = 1'b0;
-  assign ssor_seq_op = '0;
-  assign ssor_sinr_stat_valid = 1'b0;
-  assign ssor_sinr_stat = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_ssor;
-  assign unused_ssor = ^{seq_ssor_gram_valid, seq_ssor_gram, ssor_seq_minv_ready, seq_ssor_op_ready,
-                         ssor_sinr_stat_ready};
-  /* verilator lint_on UNUSEDSIGNAL */
+  // SSOR weight formation
+  smo_ssor u_ssor (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .jobq_ldl_cfg_valid(jobq_ldl_cfg_valid),
+      .jobq_ldl_cfg_ready(jobq_ldl_cfg_ready),
+      .jobq_ldl_cfg(jobq_ldl_cfg),
+      .seq_ssor_gram_valid(seq_ssor_gram_valid),
+      .seq_ssor_gram_ready(seq_ssor_gram_ready),
+      .seq_ssor_gram(seq_ssor_gram),
+      .ssor_seq_op_valid(ssor_seq_op_valid),
+      .seq_ssor_op_ready(seq_ssor_op_ready),
+      .ssor_seq_op(ssor_seq_op),
+      .cmac_seq_res(cmac_seq_res),
+      .ssor_ldl_req_valid(ssor_ldl_req_valid),
+      .ssor_ldl_req_ready(ssor_ldl_req_ready),
+      .ssor_ldl_req(ssor_ldl_req),
+      .ldl_ssor_rsp_valid(ldl_ssor_rsp_valid),
+      .ldl_ssor_rsp(ldl_ssor_rsp),
+      .ssor_seq_minv_valid(ssor_seq_minv_valid),
+      .ssor_seq_minv_ready(ssor_seq_minv_ready),
+      .ssor_seq_minv(ssor_seq_minv),
+      .ssor_sinr_stat_valid(ssor_sinr_stat_valid),
+      .ssor_sinr_stat_ready(ssor_sinr_stat_ready),
+      .ssor_sinr_stat(ssor_sinr_stat)
+  );
 
   // Statistics of both weight units into one stream
   smo_stat_mux u_stat_mux (
