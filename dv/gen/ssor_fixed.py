@@ -107,7 +107,9 @@ def shift_round(values, shift):
             v, s = int(v), int(s)
             out.ravel()[index] = (v + (1 << (s - 1))) >> s if s > 0 else v << -s
         return out.astype(np.int64)
-    right = np.maximum(shift, 0)
+    # A shift of 62 already rounds every value the model forms (under 2^58) to zero, and int64 shifts of 64
+    # or more are undefined in NumPy, so longer shifts are cut to 62.
+    right = np.minimum(np.maximum(shift, 0), 62)
     left = np.maximum(-shift, 0)
     half = np.where(right > 0, np.left_shift(np.int64(1), np.maximum(right - 1, 0)), 0)
     return np.where(right > 0, np.right_shift(values + half, right), np.left_shift(values, left))
