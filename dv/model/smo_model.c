@@ -5,6 +5,7 @@
 #include "smo_arith.h"
 #include "smo_mem.h"
 #include "smo_model.h"
+#include "smo_ssor_model.h"
 
 #define ADDR_MASK 0xFFFFFFFFFFFFull
 #define BASE_MASK 0xFFFFFFFFFFC0ull
@@ -85,6 +86,7 @@ typedef struct {
   uint32_t sinr_bits[SMO_LAYERS];
   uint32_t beta[SMO_LAYERS];
   uint8_t erased[SMO_LAYERS];
+  int32_t weight[SMO_LAYERS][SMO_PORTS][2];
 } prb_stat_t;
 
 typedef struct {
@@ -387,8 +389,11 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
           gram[i][j].im = im;
         }
 
-      /* Factorization and per-layer statistics */
-      smo_ldl_prb(layers, gram, eh + whiten.kmin, qm, d->llr_scale, &ldl);
+      /* Factorization or SSOR inverse, and per-layer statistics */
+      if (d->ssor)
+        smo_ssor_prb(layers, gram, eh + whiten.kmin, qm, d->llr_scale, d->sweeps, d->omega, &ldl);
+      else
+        smo_ldl_prb(layers, gram, eh + whiten.kmin, qm, d->llr_scale, &ldl);
       stat->layers = layers;
       for (i = 0; i < layers; i++) {
         stat->erased[i] = (uint8_t)ldl.erased[i];
@@ -401,6 +406,11 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
         }
       }
       smo_weights_prb(&ldl, &whiten, hw, &weights);
+      for (i = 0; i < layers; i++)
+        for (p = 0; p < SMO_PORTS; p++) {
+          stat->weight[i][p][0] = (int32_t)weights.wc[i][p].re;
+          stat->weight[i][p][1] = (int32_t)weights.wc[i][p].im;
+        }
 
       /* Apply, demap and place */
       for (sym = 0; sym < n_symbols; sym++) {
@@ -490,12 +500,6 @@ static void run_job(job_t *job, uint64_t desc_addr) {
     job->detail = 1;
     return;
   }
-  if (!mask && d.ssor) {
-    job->status = STATUS_UNSUPPORTED;
-    job->detail = 2;
-    return;
-  }
-
   if (!mask) {
     smo_mem_read(d.ue_base, raw, (size_t)d.n_ues * 16);
     for (i = 0; i < d.n_ues; i++) parse_ue(raw + 16 * i, &ues[i]);
@@ -601,6 +605,18 @@ int smo_model_beta(int handle, int seq_prb, int layer, int *beta) {
   if (!job || seq_prb < 0 || seq_prb >= job->n_prbs) return 0;
   if (layer < 0 || layer >= job->prbs[seq_prb].layers) return 0;
   *beta = (int)job->prbs[seq_prb].beta[layer];
+  return 1;
+}
+
+int smo_model_weight(int handle, int seq_prb, int layer, int port, int *re, int *im) {
+  job_t *job = get_job(handle);
+
+  *re = 0;
+  *im = 0;
+  if (!job || seq_prb < 0 || seq_prb >= job->n_prbs) return 0;
+  if (layer < 0 || layer >= job->prbs[seq_prb].layers || port < 0 || port >= SMO_PORTS) return 0;
+  *re = job->prbs[seq_prb].weight[layer][port][0];
+  *im = job->prbs[seq_prb].weight[layer][port][1];
   return 1;
 }
 

@@ -26,6 +26,7 @@ int smo_model_detail_ok(int handle, int detail);
 int smo_model_job_bytes(int handle);
 int smo_model_stat(int handle, int seq_prb, int layer, int *sinr_bits, int *erased);
 int smo_model_beta(int handle, int seq_prb, int layer, int *beta);
+int smo_model_weight(int handle, int seq_prb, int layer, int port, int *re, int *im);
 void smo_model_retire(int handle);
 
 #ifdef __cplusplus

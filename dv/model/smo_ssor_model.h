@@ -1,0 +1,18 @@
+/* SSOR approximate inverse of one PRB */
+#ifndef SMO_SSOR_MODEL_H
+#define SMO_SSOR_MODEL_H
+
+#include "smo_arith.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+void smo_ssor_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *qm, uint16_t llr_scale,
+                  int sweeps, int omega, smo_ldl_out_t *out);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
