@@ -110,8 +110,24 @@ def port_gains(case):
     return gains
 
 
+def gram_factor(channel, lanes):
+    """A small matrix C whose Gram C^H C is the one the case asks for, in units of the noise variance."""
+    if channel["gram"] == "exponential":
+        index = np.arange(lanes)
+        target = channel["diag"] * channel["rho"] ** np.abs(index[:, None] - index[None, :])
+        return np.linalg.cholesky(target).conj().T
+    if channel["gram"] == "columns":
+        columns = np.array(channel["columns"], dtype=float).T
+        if columns.shape[1] != lanes:
+            raise ValueError(f"{columns.shape[1]} columns for {lanes} lanes")
+        return np.sqrt(channel["diag"]) * columns / np.linalg.norm(columns, axis=0)
+    raise ValueError(f"unknown Gram {channel['gram']}")
+
+
 def draw_channels(case, layout, rng):
     """Unit-power channel of every PRB in work order, ports x lanes."""
+    if case["channel"]["model"] == "gram":
+        return draw_gram_channels(case, layout, rng)
     factor = correlation_factor(case)
     gains = port_gains(case)
     channels = []
@@ -123,6 +139,18 @@ def draw_channels(case, layout, rng):
         for first, second in case.get("identical_lanes", []):
             h[:, second] = h[:, first]
         channels.append(gains[:, None] * h)
+    return channels
+
+
+def draw_gram_channels(case, layout, rng):
+    """Channels with a fixed Gram, turned into 32 ports by a random orthonormal basis per PRB."""
+    channels = []
+    for g, _ in layout.work_order():
+        small = gram_factor(case["channel"], len(layout.lanes(layout.groups[g])))
+        rows = small.shape[0]
+        basis = rng.standard_normal((PORTS, rows)) + 1j * rng.standard_normal((PORTS, rows))
+        basis, _ = np.linalg.qr(basis)
+        channels.append(basis @ small)
     return channels
 
 
@@ -177,8 +205,9 @@ def reference_prb(h, variance, port_mask):
 
 
 def modulate(rng, qm, name, count):
+    """Symbols and their bits, one row of qm bits per symbol."""
     bits = rng.integers(0, 2, count * qm)
-    return np.asarray(nrSymbolModulate(bits, name), dtype=complex)
+    return np.asarray(nrSymbolModulate(bits, name), dtype=complex), bits.reshape(count, qm)
 
 
 class Image:
@@ -204,8 +233,16 @@ def symbol_mask(case):
     return mask
 
 
+def mode_fields(case):
+    """Mode and omega bytes: exact mode, or SSOR with its sweeps and omega (value/128)."""
+    ssor = case.get("ssor")
+    if not ssor:
+        return 0, 0
+    return 0x04 | (ssor["sweeps"] << 4), ssor["omega"]
+
+
 def descriptor(case, layout):
-    mode = 0
+    mode, omega = mode_fields(case)
     return struct.pack(
         "<QQQQQQIIHBBBBH",
         IQ_BASE,
@@ -220,7 +257,7 @@ def descriptor(case, layout):
         len(layout.groups),
         len(layout.ues),
         mode,
-        0,
+        omega,
         case.get("llr_scale", 512),
     )
 
@@ -275,11 +312,14 @@ def build(case, out_dir):
     symbols = sorted(case["data_symbols"])
     max_lanes = max(len(layout.lanes(group)) for group in layout.groups)
     sent = np.zeros((len(layout.work_order()), len(symbols), max_lanes, SUBCARRIERS), dtype=complex)
+    sent_bits = np.zeros((len(layout.work_order()), len(symbols), max_lanes, SUBCARRIERS, 8), dtype=np.int8)
+    quantized = []
     for seq, (g, prb) in enumerate(layout.work_order()):
         group = layout.groups[g]
         lanes = layout.lanes(group)
         h_re, h_im = quantize(channels[seq] * scale)
         hq = h_re + 1j * h_im
+        quantized.append(hq)
 
         chan = np.zeros((len(lanes), PORTS, 2), dtype="<i2")
         chan[:, :, 0] = h_re.T
@@ -287,8 +327,11 @@ def build(case, out_dir):
         image.put(CHAN_BASE + prb * 1024, chan.tobytes())
 
         for index, symbol in enumerate(symbols):
-            x = np.stack([modulate(rng, layout.ues[u][v], layout.ue_names[u][v], SUBCARRIERS) for u, v, _, _ in lanes])
+            drawn = [modulate(rng, layout.ues[u][v], layout.ue_names[u][v], SUBCARRIERS) for u, v, _, _ in lanes]
+            x = np.stack([symbols_of_lane for symbols_of_lane, _ in drawn])
             sent[seq, index, :len(lanes)] = x
+            for lane, (_, bits) in enumerate(drawn):
+                sent_bits[seq, index, lane, :, :bits.shape[1]] = bits
             noise = (rng.standard_normal((PORTS, SUBCARRIERS)) + 1j * rng.standard_normal((PORTS, SUBCARRIERS)))
             y = hq @ x + noise * np.sqrt(table / 2.0)[:, None]
             clipped += int(np.sum(np.abs(y.real) > INT16_MAX) + np.sum(np.abs(y.imag) > INT16_MAX))
@@ -316,6 +359,14 @@ def build(case, out_dir):
 
     # Transmitted symbols by work order, data symbol, lane and subcarrier
     np.save(out_dir / f"{name}.sent.npy", sent)
+    np.save(out_dir / f"{name}.bits.npy", sent_bits)
+
+    # Quantized channel of every PRB by work order (ports x lanes) and the noise table, for the weight checks
+    channel_out = np.zeros((len(quantized), PORTS, max_lanes), dtype=complex)
+    for seq, hq in enumerate(quantized):
+        channel_out[seq, :, :hq.shape[1]] = hq
+    np.save(out_dir / f"{name}.chan.npy", channel_out)
+    np.save(out_dir / f"{name}.noise.npy", table)
 
     with open(out_dir / f"{name}.ref.txt", "w") as f:
         f.write(f"# generated by dv/gen/case_image.py from case {name}: double-precision MMSE SINR per PRB and layer\n")

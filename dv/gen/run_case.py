@@ -15,10 +15,11 @@ import numpy as np  # noqa: E402
 
 import case_image  # noqa: E402
 import effective_sinr  # noqa: E402
+import weight_checks  # noqa: E402
 
 ROOT = case_image.ROOT
 MODEL_DIR = ROOT / "dv" / "model"
-MODEL_SOURCES = ["smo_mem.c", "smo_arith.c", "smo_model.c"]
+MODEL_SOURCES = ["smo_mem.c", "smo_arith.c", "smo_model.c", "smo_ssor_model.c"]
 STATUS_NAMES = ["OK", "DESC_ERROR", "FETCH_ERROR", "READ_ERROR", "WRITE_ERROR", "UNSUPPORTED"]
 
 
@@ -39,6 +40,7 @@ def load_model(out_dir):
     lib.smo_model_stat.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, int_ptr, int_ptr]
     lib.smo_model_beta.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, int_ptr]
     lib.smo_model_expect.argtypes = [ctypes.c_int64, ctypes.POINTER(ctypes.c_ubyte)]
+    lib.smo_model_weight.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.c_int, int_ptr, int_ptr]
     return lib
 
 
@@ -77,18 +79,25 @@ def run_model(lib, image, dump):
     return status == 0, handle
 
 
-def run_top(image, dump, seed, watchdog, llr_dump=None):
+def run_top(image, dump, seed, watchdog, llr_dump=None, build="uplink"):
     """Runs the case test of the top-level testbench through the runner's simulator command."""
     template = os.environ.get("SIM_CMD")
     if not template:
         print("top: SIM_CMD is not set (run the test through make)")
         return False
+    files, params = "dv/tb/tb.f", ""
+    if build == "precoder":
+        param_template = os.environ.get("SIM_PARAM")
+        if not param_template:
+            print("top: SIM_PARAM is not set (run the test through make)")
+            return False
+        files, params = "dv/tb/tb_precoder.f", param_template.format(name="PRECODER", value=1)
     plusargs = f"+test=case +case={image} +sinr_dump={dump}"
     if watchdog:
         plusargs += f" +watchdog={watchdog}"
     if llr_dump:
         plusargs += f" +llr_dump={llr_dump}"
-    command = template.format(files="dv/tb/tb.f", top="tb_top", seed=seed, plusargs=plusargs, params="",
+    command = template.format(files=files, top="tb_top", seed=seed, plusargs=plusargs, params=params,
                               defines="", random_init="", workdir=str(dump.parent), name=image.stem)
     print(f"top: {command}", flush=True)
     result = subprocess.run(["bash", "-c", command], cwd=ROOT)
@@ -100,10 +109,12 @@ def main():
     parser.add_argument("case", help="case name in dv/tests/cases")
     parser.add_argument("--target", choices=["model", "top"], required=True)
     parser.add_argument("--watchdog", type=int, default=0, help="cycle watchdog of the testbench")
+    parser.add_argument("--build", choices=["uplink", "precoder"], default="uplink", help="build of smo_top")
     args = parser.parse_args()
 
     case = case_image.load_case(args.case)
-    out_dir = ROOT / "build" / "gen" / args.target / case["name"]
+    target_dir = args.target if args.build == "uplink" else f"{args.target}_{args.build}"
+    out_dir = ROOT / "build" / "gen" / target_dir / case["name"]
     image, reference, clipped = case_image.build(case, out_dir)
     print(f"case {case['name']}: {case['title']}; seed {case['seed']['name']}, {clipped} IQ values clipped",
           flush=True)
@@ -111,6 +122,9 @@ def main():
     dump = out_dir / f"{case['name']}.sinr.txt"
     llr_dump = out_dir / f"{case['name']}.llr.txt"
     effective = case.get("effective_sinr", False)
+    signs = case.get("sign_check", False)
+    weights = case.get("weight_sinr", False)
+    limit_db = case.get("sinr_limit_db", 0.25)
     for stale in (dump, llr_dump):
         if stale.exists():
             stale.unlink()
@@ -118,13 +132,14 @@ def main():
     if args.target == "model":
         ran, handle = run_model(lib, image, dump)
     else:
-        ran = run_top(image, dump, case["seed"]["value"], args.watchdog, llr_dump if effective else None)
+        ran = run_top(image, dump, case["seed"]["value"], args.watchdog, llr_dump if effective or signs else None,
+                      args.build)
 
     if not dump.exists():
         print(f"TEST FAILED: no SINR dump from the {args.target} run")
         return 1
     checked = subprocess.run([sys.executable, str(Path(__file__).with_name("sinr_check.py")), "--ref",
-                              str(reference), "--dump", str(dump)]).returncode == 0
+                              str(reference), "--dump", str(dump), "--limit-db", str(limit_db)]).returncode == 0
 
     # Effective SINR from the LLRs, with beta and erasures from the model
     effective_ok = True
@@ -143,6 +158,28 @@ def main():
         effective_ok = effective_sinr.check(case, layout, sent, effective_sinr.read_reference(reference), beta,
                                             erased, buffers)
 
+    # Weight SINR and confident LLR signs, with weights, beta and erasures from the model
+    weights_ok = True
+    signs_ok = True
+    if (weights or signs) and ran:
+        layout = case_image.Layout(case)
+        if args.target == "top":
+            _, handle = run_model(lib, image, out_dir / f"{case['name']}.model.sinr.txt")
+        _, erased = effective_sinr.model_layer_values(lib, handle, layout)
+        if weights:
+            weights_ok = weight_checks.check_weight_sinr(lib, handle, case, layout, out_dir,
+                                                         effective_sinr.read_reference(reference), erased, limit_db)
+        if signs:
+            if args.target == "model":
+                buffers = effective_sinr.llrs_from_model(lib, case, layout)
+            elif llr_dump.exists():
+                buffers = effective_sinr.llrs_from_dump(llr_dump, case, layout)
+            else:
+                print("TEST FAILED: no LLR dump from the top run")
+                return 1
+            bits = np.load(out_dir / f"{case['name']}.bits.npy")
+            signs_ok = weight_checks.check_confident_signs(case, layout, bits, buffers, erased)
+
     if not ran:
         print(f"TEST FAILED: the {args.target} run did not complete the job as expected")
         return 1
@@ -151,6 +188,12 @@ def main():
         return 1
     if not effective_ok:
         print("TEST FAILED: effective SINR of the LLRs outside the reference")
+        return 1
+    if not weights_ok:
+        print("TEST FAILED: SINR of the weights outside the reference")
+        return 1
+    if not signs_ok:
+        print("TEST FAILED: LLRs at full confidence with the wrong sign")
         return 1
     print("TEST PASSED")
     return 0

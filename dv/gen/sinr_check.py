@@ -39,7 +39,7 @@ def read_dump(path):
     return rows, problems
 
 
-def compare(reference, dump_rows, problems):
+def compare(reference, dump_rows, problems, limit_db=LIMIT_DB):
     seen = set()
     deviations = defaultdict(list)
     erased_agree = 0
@@ -71,7 +71,7 @@ def compare(reference, dump_rows, problems):
             continue
         deviation = 10.0 * math.log10(sinr / ref_sinr)
         deviations[(key[0], ref_report)].append(deviation)
-        if abs(deviation) > LIMIT_DB:
+        if abs(deviation) > limit_db:
             problems.append(f"{where}: {10 * math.log10(sinr):.3f} dB against {10 * math.log10(ref_sinr):.3f} dB")
     for key in sorted(set(reference) - seen):
         problems.append(f"job {key[0]} PRB #{key[1]} layer {key[2]}: no statistic in the dump")
@@ -83,11 +83,12 @@ def main():
     parser.add_argument("--ref", required=True, help="reference written by case_image.py")
     parser.add_argument("--dump", required=True, help="SINR statistics dump")
     parser.add_argument("--quiet", action="store_true", help="print only the verdict line")
+    parser.add_argument("--limit-db", type=float, default=LIMIT_DB, help="largest deviation per statistic")
     args = parser.parse_args()
 
     reference = read_reference(args.ref)
     dump_rows, problems = read_dump(args.dump)
-    deviations, erased_agree = compare(reference, dump_rows, problems)
+    deviations, erased_agree = compare(reference, dump_rows, problems, args.limit_db)
 
     if not args.quiet:
         print(f"{'job':>3} {'report':>6} {'PRBs':>5} {'max dB':>8} {'mean dB':>8} {'ref mean dB':>11}")
@@ -105,7 +106,7 @@ def main():
     if not reference:
         problems.append("the reference is empty")
     verdict = "PASS" if not problems else "FAIL"
-    print(f"SINR accuracy {verdict}: {compared} statistics within {worst:.4f} dB (limit {LIMIT_DB} dB), "
+    print(f"SINR accuracy {verdict}: {compared} statistics within {worst:.4f} dB (limit {args.limit_db} dB), "
           f"{erased_agree} erased as predicted, {len(problems)} mismatches")
     return 0 if verdict == "PASS" else 1
 

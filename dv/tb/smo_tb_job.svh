@@ -89,6 +89,23 @@ class smo_tb_job;
     return raw & SMO_TB_ADDR_MASK;
   endfunction
 
+  // SSOR mode with its sweeps and omega (value/128); bits 3 and 7 of mode stay as they are
+  function void set_ssor(int sweeps, int omega_value);
+    mode[2] = 1'b1;
+    mode[6:4] = 3'(sweeps);
+    omega = 8'(omega_value);
+  endfunction
+
+  function void set_exact();
+    mode[2] = 1'b0;
+    mode[6:4] = 3'd0;
+    omega = 8'd0;
+  endfunction
+
+  function bit is_ssor();
+    return mode[2];
+  endfunction
+
   function int data_symbols();
     return smo_tb_popcount(64'(symbol_mask[13:0]));
   endfunction

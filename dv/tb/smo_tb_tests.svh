@@ -53,6 +53,23 @@ class smo_tb_test;
     env.builder.write(job);
     return job;
   endfunction
+
+  // SSOR mode from +ssor_sweeps and +ssor_omega when given
+  function void apply_ssor(smo_tb_job job);
+    int sweeps;
+    int omega_value = 128;
+    if (!$value$plusargs("ssor_sweeps=%d", sweeps)) return;
+    void'($value$plusargs("ssor_omega=%d", omega_value));
+    job.set_ssor(sweeps, omega_value);
+  endfunction
+
+  // Random sweeps and omega, half of them from the values the cases use, with the ignored mode bit 3 at times
+  function void random_ssor(smo_tb_job job);
+    int usual[6] = '{64, 128, 160, 192, 1, 255};
+    int omega_value = rng().chance(50) ? usual[rng().range(0, 5)] : rng().range(1, 255);
+    job.set_ssor(rng().range(1, 4), omega_value);
+    if (rng().chance(20)) job.mode[3] = 1'b1;
+  endfunction
 endclass
 
 // One PRB, one QPSK layer, plus the register reset values
@@ -223,6 +240,7 @@ class smo_tb_test_mixed_groups extends smo_tb_test;
     wide.n_ue = 2;
     wide.ue = '{1, 2, 0, 0, 0, 0, 0, 0};
     job.groups.push_back(wide);
+    apply_ssor(job);
     void'(placed(job));
     env.init_block();
     env.submit(job, 0);
@@ -241,6 +259,7 @@ class smo_tb_test_zero_port extends smo_tb_test;
     job.zero_ports = 32'h0000_0001;
     job.full_ports = 32'h0000_0002;
     job.noise[0]   = 0;
+    apply_ssor(job);
     void'(placed(job));
     env.init_block();
     env.submit(job, 0);
@@ -824,6 +843,206 @@ class smo_tb_test_case extends smo_tb_test;
   endfunction
 endclass
 
+// SSOR jobs of 8 and 4 layers, one doorbell each
+class smo_tb_test_ssor_smoke extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 80_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job wide = env.builder.simple_job(40, 3, 8, 6, 16'h0018);
+    smo_tb_job narrow = env.builder.simple_job(7, 2, 4, 4, 16'h0201);
+    wide.set_ssor(2, 128);
+    narrow.set_ssor(1, 160);
+    void'(placed(wide));
+    void'(placed(narrow));
+    env.init_block();
+    env.submit(wide, 0);
+    env.submit(narrow, 0);
+    env.wait_completed(2);
+  endtask
+endclass
+
+// Exact and SSOR jobs on one doorbell sharing the two slots, or alternating across ring wraps
+class smo_tb_test_ssor_mode_change extends smo_tb_test;
+  bit wrap;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    wrap = $test$plusargs("wrap");
+    cfg.watchdog_cycles = wrap ? 250_000 : 200_000;
+    if (wrap) cfg.fast_memory();
+  endfunction
+
+  virtual task run();
+    smo_tb_sb_job sb_job;
+    smo_tb_job job;
+    int jobs = 0;
+    if (wrap) begin
+      env.desc_log2 = 2;
+      env.cpl_log2  = 1;
+    end
+    env.init_block();
+
+    // Exact then SSOR on one doorbell
+    job = random_job(3, 2, 6, 2);
+    env.queue_job(job, 0, -1, sb_job);
+    job = random_job(3, 2, 6, 2);
+    random_ssor(job);
+    env.queue_job(job, 0, -1, sb_job);
+    env.doorbell();
+    jobs += 2;
+    if (!wrap) env.wait_completed(jobs);
+
+    // SSOR and exact alternating, each pair on one doorbell
+    for (int i = 0; i < (wrap ? 5 : 2); i++) begin
+      job = random_job(2, 2, wrap ? 3 : 6, wrap ? 1 : 2);
+      random_ssor(job);
+      env.queue_job(job, 0, -1, sb_job);
+      job = random_job(2, 2, wrap ? 3 : 6, wrap ? 1 : 2);
+      env.queue_job(job, 0, -1, sb_job);
+      env.doorbell();
+      jobs += 2;
+    end
+    env.wait_completed(jobs);
+  endtask
+endclass
+
+// Read error in the middle of an SSOR job; the exact job after it is unaffected
+class smo_tb_test_ssor_read_error extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 300_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job first = env.builder.simple_job(30, 12, 8, 6, 16'h0410);
+    smo_tb_job second;
+    smo_tb_job third;
+    smo_tb_err_rule rule;
+    first.set_ssor(2, 128);
+    void'(placed(first));
+    second = random_job(3, 3, 8, 2);
+    third = random_job(3, 3, 8, 2);
+    random_ssor(third);
+    rule = new(first.base(first.iq_base), first.base(first.iq_base) + first.iq_span(), rng().range(6, 14), 1);
+    env.mem.rd_rules.push_back(rule);
+    env.init_block();
+    env.submit(first, 0);
+    env.submit(second, 0);
+    env.submit(third, 0);
+    env.wait_completed(3);
+    if (rule.hits != 1) smo_tb_fail("the read error was never injected");
+    if (env.sb.finished.size() > 0 && env.sb.finished[0].entry[7:0] != 8'd3)
+      smo_tb_fail("the failing SSOR job did not end with READ_ERR");
+    if (env.sb.finished.size() > 1 && env.sb.finished[1].entry[7:0] != 8'd0)
+      smo_tb_fail("the exact job after the failing SSOR job did not end with OK");
+  endtask
+endclass
+
+// Reset in the middle of SSOR jobs, an access in the first cycle after it, then an SSOR and an exact job
+class smo_tb_test_ssor_reset extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 200_000;
+    cfg.backpressure(80);
+  endfunction
+
+  virtual task run();
+    smo_tb_job job;
+    env.init_block();
+    for (int i = 0; i < 3; i++) begin
+      job = random_job(4, 4, 10, 3);
+      random_ssor(job);
+      env.submit(job, 0);
+    end
+    env.regs.wait_cycles(rng().range(3000, 9000));
+    env.reset_block(rng().range(1, 20), 1);
+    env.regs.expect_reg(SMO_REG_STATUS, 32'h1);
+    env.regs.expect_reg(SMO_REG_DESC_HEAD, 32'h0);
+    env.regs.expect_reg(SMO_REG_IRQ_STATUS, 32'h0);
+    env.init_block();
+    env.completed = 0;
+    job = random_job();
+    random_ssor(job);
+    env.submit(job, 0);
+    env.submit(random_job(), 0);
+    env.wait_completed(2);
+  endtask
+endclass
+
+// Random exact and SSOR jobs under backpressure
+class smo_tb_test_ssor_random extends smo_tb_test;
+  int jobs = 8;
+  int backpressure = 70;
+  int ssor_percent = 60;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    void'($value$plusargs("jobs=%d", jobs));
+    void'($value$plusargs("backpressure=%d", backpressure));
+    void'($value$plusargs("ssor_percent=%d", ssor_percent));
+    cfg.backpressure(backpressure);
+    cfg.watchdog_cycles = 60_000 + 40_000 * jobs;
+  endfunction
+
+  virtual task run();
+    env.init_block();
+    for (int i = 0; i < jobs; i++) begin
+      smo_tb_job job = random_job();
+      if (rng().chance(ssor_percent)) random_ssor(job);
+      env.submit(job, 0);
+      if (rng().chance(30)) env.regs.wait_cycles(rng().range(0, 3000));
+    end
+    env.wait_completed(jobs);
+  endtask
+endclass
+
+// 273 PRBs, one 8-layer 256-QAM UE, a few data symbols: exact mode, then SSOR mode on the same data
+class smo_tb_test_ssor_speed extends smo_tb_test;
+  int symbols = 2;
+  int sweeps = 2;
+  int omega_value = 128;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    void'($value$plusargs("symbols=%d", symbols));
+    void'($value$plusargs("ssor_sweeps=%d", sweeps));
+    void'($value$plusargs("ssor_omega=%d", omega_value));
+    cfg.watchdog_cycles = 800_000;
+  endfunction
+
+  task timed_job(smo_tb_job job, string mode_name, output longint unsigned cycles);
+    longint unsigned doorbell_cycle;
+    int done_before = env.completed;
+    env.submit(job, 0);
+    doorbell_cycle = smo_tb_cycle;
+    env.wait_completed(done_before + 1);
+    if (env.irq_rise_cycle < doorbell_cycle) smo_tb_fail($sformatf("no interrupt after the %s job", mode_name));
+    cycles = env.irq_rise_cycle - doorbell_cycle;
+    $display("PERF speed mode=%s prbs=%0d layers=8 qam=256 data_symbols=%0d doorbell_to_irq=%0d cycles",
+             mode_name, SMO_MAX_PRB, symbols, cycles);
+  endtask
+
+  virtual task run();
+    bit [15:0] mask = '0;
+    smo_tb_job job;
+    longint unsigned exact_cycles;
+    longint unsigned ssor_cycles;
+    for (int l = 0; l < symbols; l++) mask[3+l] = 1'b1;
+    job = env.builder.simple_job(0, SMO_MAX_PRB, 8, 8, mask);
+    for (int p = 0; p < 32; p++) begin
+      job.chan_shift[p] = 3;
+      job.iq_shift[p] = 1;
+      job.noise[p] = 32'(rng().range(200, 800));
+    end
+    job.llr_scale = 16'h0200;
+    void'(placed(job));
+    env.init_block();
+    timed_job(job, "exact", exact_cycles);
+    job.set_ssor(sweeps, omega_value);
+    timed_job(job, $sformatf("ssor_sweeps%0d", sweeps), ssor_cycles);
+    if (symbols == 2 && ssor_cycles > exact_cycles)
+      smo_tb_fail($sformatf("SSOR job took %0d cycles, exact mode %0d at 2 data symbols", ssor_cycles, exact_cycles
+                  ));
+  endtask
+endclass
+
 // Choose the test by name
 function automatic smo_tb_test smo_tb_make_test(string name);
   smo_tb_test_smoke smoke;
@@ -844,6 +1063,12 @@ function automatic smo_tb_test smo_tb_make_test(string name);
   smo_tb_test_regs regs;
   smo_tb_test_ring_error ring_error;
   smo_tb_test_case case_image;
+  smo_tb_test_ssor_smoke ssor_smoke;
+  smo_tb_test_ssor_mode_change ssor_mode_change;
+  smo_tb_test_ssor_read_error ssor_read_error;
+  smo_tb_test_ssor_reset ssor_reset;
+  smo_tb_test_ssor_random ssor_random;
+  smo_tb_test_ssor_speed ssor_speed;
   case (name)
     "smoke": begin
       smoke = new();
@@ -916,6 +1141,30 @@ function automatic smo_tb_test smo_tb_make_test(string name);
     "case": begin
       case_image = new();
       return case_image;
+    end
+    "ssor_smoke": begin
+      ssor_smoke = new();
+      return ssor_smoke;
+    end
+    "ssor_mode_change": begin
+      ssor_mode_change = new();
+      return ssor_mode_change;
+    end
+    "ssor_read_error": begin
+      ssor_read_error = new();
+      return ssor_read_error;
+    end
+    "ssor_reset": begin
+      ssor_reset = new();
+      return ssor_reset;
+    end
+    "ssor_random": begin
+      ssor_random = new();
+      return ssor_random;
+    end
+    "ssor_speed": begin
+      ssor_speed = new();
+      return ssor_speed;
     end
     default: return null;
   endcase
