@@ -945,6 +945,18 @@ class smo_tb_test_ssor_reset extends smo_tb_test;
     cfg.backpressure(80);
   endfunction
 
+  // Until an SSOR job without its completion entry has read IQ samples
+  task wait_ssor_data(int limit);
+    for (int cycle = 0; cycle < limit; cycle++) begin
+      foreach (env.sb.pending[i])
+        if (env.sb.pending[i].plan.is_ssor() && !env.sb.pending[i].entry_seen &&
+            env.sb.pending[i].reads[SMO_TB_REGION_IQ] > 0)
+          return;
+      env.regs.wait_cycles(1);
+    end
+    smo_tb_fail($sformatf("no SSOR job read IQ samples within %0d cycles, so the reset would miss it", limit));
+  endtask
+
   virtual task run();
     smo_tb_job job;
     env.init_block();
@@ -953,7 +965,8 @@ class smo_tb_test_ssor_reset extends smo_tb_test;
       random_ssor(job);
       env.submit(job, 0);
     end
-    env.regs.wait_cycles(rng().range(3000, 9000));
+    wait_ssor_data(50_000);
+    env.regs.wait_cycles(rng().range(0, 1500));
     env.reset_block(rng().range(1, 20), 1);
     env.regs.expect_reg(SMO_REG_STATUS, 32'h1);
     env.regs.expect_reg(SMO_REG_DESC_HEAD, 32'h0);
