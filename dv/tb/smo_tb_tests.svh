@@ -921,9 +921,20 @@ class smo_tb_test_ssor_read_error extends smo_tb_test;
     first.set_ssor(2, 128);
     void'(placed(first));
     second = random_job(3, 3, 8, 2);
-    third = random_job(3, 3, 8, 2);
+    third  = random_job(3, 3, 8, 2);
     random_ssor(third);
-    rule = new(first.base(first.iq_base), first.base(first.iq_base) + first.iq_span(), rng().range(6, 14), 1);
+    rule = new(
+        first.base(
+            first.iq_base
+        ),
+        first.base(
+            first.iq_base
+        ) + first.iq_span(),
+        rng().range(
+            6, 14
+        ),
+        1
+    );
     env.mem.rd_rules.push_back(rule);
     env.init_block();
     env.submit(first, 0);
@@ -949,12 +960,14 @@ class smo_tb_test_ssor_reset extends smo_tb_test;
   task wait_ssor_data(int limit);
     for (int cycle = 0; cycle < limit; cycle++) begin
       foreach (env.sb.pending[i])
-        if (env.sb.pending[i].plan.is_ssor() && !env.sb.pending[i].entry_seen &&
+      if (env.sb.pending[i].plan.is_ssor() && !env.sb.pending[i].entry_seen &&
             env.sb.pending[i].reads[SMO_TB_REGION_IQ] > 0)
-          return;
+        return;
       env.regs.wait_cycles(1);
     end
-    smo_tb_fail($sformatf("no SSOR job read IQ samples within %0d cycles, so the reset would miss it", limit));
+    smo_tb_fail($sformatf(
+                "no SSOR job read IQ samples within %0d cycles, so the reset would miss it", limit
+                ));
   endtask
 
   virtual task run();
@@ -1026,10 +1039,12 @@ class smo_tb_test_ssor_speed extends smo_tb_test;
     env.submit(job, 0);
     doorbell_cycle = smo_tb_cycle;
     env.wait_completed(done_before + 1);
-    if (env.irq_rise_cycle < doorbell_cycle) smo_tb_fail($sformatf("no interrupt after the %s job", mode_name));
+    if (env.irq_rise_cycle < doorbell_cycle)
+      smo_tb_fail($sformatf("no interrupt after the %s job", mode_name));
     cycles = env.irq_rise_cycle - doorbell_cycle;
-    $display("PERF speed mode=%s prbs=%0d layers=8 qam=256 data_symbols=%0d doorbell_to_irq=%0d cycles",
-             mode_name, SMO_MAX_PRB, symbols, cycles);
+    $display(
+        "PERF speed mode=%s prbs=%0d layers=8 qam=256 data_symbols=%0d doorbell_to_irq=%0d cycles",
+        mode_name, SMO_MAX_PRB, symbols, cycles);
   endtask
 
   virtual task run();
@@ -1051,8 +1066,9 @@ class smo_tb_test_ssor_speed extends smo_tb_test;
     job.set_ssor(sweeps, omega_value);
     timed_job(job, $sformatf("ssor_sweeps%0d", sweeps), ssor_cycles);
     if (symbols == 2 && ssor_cycles > exact_cycles)
-      smo_tb_fail($sformatf("SSOR job took %0d cycles, exact mode %0d at 2 data symbols", ssor_cycles, exact_cycles
-                  ));
+      smo_tb_fail(
+          $sformatf(
+          "SSOR job took %0d cycles, exact mode %0d at 2 data symbols", ssor_cycles, exact_cycles));
   endtask
 endclass
 
