@@ -139,7 +139,8 @@ def main():
         print(f"TEST FAILED: no SINR dump from the {args.target} run")
         return 1
     checked = subprocess.run([sys.executable, str(Path(__file__).with_name("sinr_check.py")), "--ref",
-                              str(reference), "--dump", str(dump), "--limit-db", str(limit_db)]).returncode == 0
+                              str(reference), "--dump", str(dump), "--limit-db", str(limit_db), "--erasure",
+                              "ssor" if case.get("ssor") else "ldl"]).returncode == 0
 
     # Effective SINR from the LLRs, with beta and erasures from the model
     effective_ok = True

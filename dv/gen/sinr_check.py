@@ -9,6 +9,20 @@ from collections import defaultdict
 
 LIMIT_DB = 0.25
 
+# SSOR mode erases a layer whose filter gain is below 2^-10. Against the MMSE gain SINR / (1 + SINR) we require
+# an erasure below 2^-11 and allow one up to 2^-9, the same factor of two either way as the pivot rule. A layer
+# that exact mode may erase (an unreliable pivot) may be erased in SSOR mode too, but need not be.
+SSOR_GAIN_FLOOR = 2.0 ** -10
+
+
+def ssor_erasure(sinr, pivots):
+    gain = sinr / (1.0 + sinr)
+    if gain < SSOR_GAIN_FLOOR / 2.0:
+        return "1"
+    if gain < SSOR_GAIN_FLOOR * 2.0 or pivots != "0":
+        return "a"
+    return "0"
+
 
 def read_reference(path):
     rows = {}
@@ -39,7 +53,7 @@ def read_dump(path):
     return rows, problems
 
 
-def compare(reference, dump_rows, problems, limit_db=LIMIT_DB):
+def compare(reference, dump_rows, problems, limit_db=LIMIT_DB, erasure="ldl"):
     seen = set()
     deviations = defaultdict(list)
     erased_agree = 0
@@ -52,6 +66,8 @@ def compare(reference, dump_rows, problems, limit_db=LIMIT_DB):
             problems.append(f"job {key[0]} PRB #{key[1]} layer {key[2]}: statistic not in the reference")
             continue
         ref_prb, ref_report, ref_sinr, ref_erased = reference[key]
+        if erasure == "ssor":
+            ref_erased = ssor_erasure(ref_sinr, ref_erased)
         where = f"job {key[0]} PRB {ref_prb} (#{key[1]}) layer {key[2]}"
         if prb is not None and prb != ref_prb:
             problems.append(f"{where}: tagged with PRB {prb}")
@@ -59,12 +75,15 @@ def compare(reference, dump_rows, problems, limit_db=LIMIT_DB):
             problems.append(f"{where}: tagged with report index {report}, expected {ref_report}")
         if erased:
             if ref_erased == "0":
-                problems.append(f"{where}: erased, but the reference pivots are reliable")
+                reason = f"the reference gain is {ref_sinr / (1 + ref_sinr):.3g} and its pivots are reliable" \
+                    if erasure == "ssor" else "the reference pivots are reliable"
+                problems.append(f"{where}: erased, but {reason}")
             else:
                 erased_agree += 1
             continue
         if ref_erased == "1":
-            problems.append(f"{where}: not erased, but a reference pivot is unreliable")
+            problems.append(f"{where}: not erased, but the reference rules it out" if erasure == "ssor" else
+                            f"{where}: not erased, but a reference pivot is unreliable")
             continue
         if not sinr > 0.0 or math.isinf(sinr):
             problems.append(f"{where}: SINR {sinr!r} is not a positive number")
@@ -84,11 +103,13 @@ def main():
     parser.add_argument("--dump", required=True, help="SINR statistics dump")
     parser.add_argument("--quiet", action="store_true", help="print only the verdict line")
     parser.add_argument("--limit-db", type=float, default=LIMIT_DB, help="largest deviation per statistic")
+    parser.add_argument("--erasure", choices=["ldl", "ssor"], default="ldl",
+                        help="erasures predicted from the LDL pivots (exact mode) or from the MMSE gain (SSOR mode)")
     args = parser.parse_args()
 
     reference = read_reference(args.ref)
     dump_rows, problems = read_dump(args.dump)
-    deviations, erased_agree = compare(reference, dump_rows, problems, args.limit_db)
+    deviations, erased_agree = compare(reference, dump_rows, problems, args.limit_db, args.erasure)
 
     if not args.quiet:
         print(f"{'job':>3} {'report':>6} {'PRBs':>5} {'max dB':>8} {'mean dB':>8} {'ref mean dB':>11}")

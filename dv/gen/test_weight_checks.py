@@ -44,15 +44,25 @@ def weight_scenarios(rng):
     ]
 
 
-def sinr_verdict(reference, rows, path, limit):
+def sinr_verdict(reference, rows, path, limit, erasure="ldl"):
     with open(path, "w") as f:
         f.write("# job desc_index seq_prb prb layer report_idx erased sinr_hex sinr\n")
-        for job, seq, prb, layer, report, value in rows:
+        for job, seq, prb, layer, report, value, *erased in rows:
             word = np.float32(value).view(np.uint32)
-            f.write(f"{job} 0000 {seq} {prb} {layer} {report} 0 {int(word):08x} {value:g}\n")
+            f.write(f"{job} 0000 {seq} {prb} {layer} {report} {int(bool(erased and erased[0]))} {int(word):08x} "
+                    f"{value:g}\n")
     result = subprocess.run([sys.executable, str(CHECK), "--ref", str(reference), "--dump", str(path), "--quiet",
-                             "--limit-db", str(limit)], capture_output=True, text=True)
+                             "--limit-db", str(limit), "--erasure", erasure], capture_output=True, text=True)
     return result.returncode == 0, result.stdout.strip()
+
+
+def reference_rows(reference):
+    rows = []
+    for line in open(reference):
+        if not line.startswith("#"):
+            job, seq, prb, layer, report_index, value, _ = line.split()
+            rows.append([int(job), int(seq), int(prb), int(layer), int(report_index), float(value)])
+    return rows
 
 
 def llr_buffers(case, layout, bits, value):
@@ -94,16 +104,29 @@ def main():
 
     # SINR statistics against a 1 dB limit
     _, reference, _ = case_image.build(case_image.load_case("ssor_accuracy_rayleigh_10db"), out)
-    rows = []
-    for line in open(reference):
-        if not line.startswith("#"):
-            job, seq, prb, layer, report_index, value, _ = line.split()
-            rows.append([int(job), int(seq), int(prb), int(layer), int(report_index), float(value)])
+    rows = reference_rows(reference)
     for title, index, db, expect_pass in [("0.9 dB high, limit 1 dB", 4, 0.9, True),
                                           ("1.1 dB low, limit 1 dB", 11, -1.1, False)]:
         changed = [list(r) for r in rows]
         changed[index][5] *= 10 ** (db / 10)
         passed, line = sinr_verdict(reference, changed, out / f"dump_{index}.txt", 1.0)
+        report(title, passed, expect_pass, line)
+
+    # Erasures in SSOR mode: a good layer must not be erased, a layer exact mode may erase may go either way
+    erased_good = [list(r) for r in rows]
+    erased_good[6] = erased_good[6][:5] + [0.0, 1]
+    passed, line = sinr_verdict(reference, erased_good, out / "dump_erased_good.txt", 1.0, "ssor")
+    report("SSOR erases a 10 dB layer", passed, False, line)
+    _, identical, _ = case_image.build(case_image.load_case("ssor_identical_columns_low_noise"), out)
+    pairs = reference_rows(identical)
+    for title, erase_first, expect_pass in [("SSOR erases one of two identical", 1, True),
+                                            ("SSOR keeps both identical columns", 0, True)]:
+        rows_identical = [list(r) + [0] for r in pairs]
+        if erase_first:
+            for r in rows_identical:
+                if r[3] == 0:
+                    r[5], r[6] = 0.0, 1
+        passed, line = sinr_verdict(identical, rows_identical, out / f"dump_identical_{erase_first}.txt", 1.0, "ssor")
         report(title, passed, expect_pass, line)
 
     # Confident signs on the mixed case
