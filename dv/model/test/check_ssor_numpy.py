@@ -139,6 +139,39 @@ def first_stage_difference(lib, py, layers):
     return "no intermediate matrix differs"
 
 
+# Rounding reaches 3.4e-3 of the largest entry at omega 255 with four sweeps; a wrong sweep equation (row of A
+# conjugated, halves swapped, wrong relaxation) moves T by 0.1 or more
+SWEEP_TOLERANCE = 2.0 ** -6
+
+
+def stage_matrix(lib, stage, layers):
+    re, im, e = ctypes.c_int(), ctypes.c_int(), ctypes.c_int()
+    out = np.zeros((layers, layers), dtype=complex)
+    for i in range(layers):
+        for j in range(layers):
+            lib.smo_ssor_stage(stage, i, j, ctypes.byref(re), ctypes.byref(im), ctypes.byref(e))
+            out[i, j] = (re.value + 1j * im.value) * 2.0 ** -e.value
+    return out
+
+
+def textbook_sweeps(ah, omega, sweeps):
+    """Symmetric SOR in double precision, one unit vector at a time, from the initial guess D^-1 e_k (D = I)."""
+    layers = ah.shape[0]
+    w = omega / 128.0
+    t = np.zeros((layers, layers), dtype=complex)
+    for k in range(layers):
+        b = np.zeros(layers, dtype=complex)
+        b[k] = 1.0
+        s = b / np.real(np.diag(ah))
+        for _ in range(sweeps):
+            for order in (range(layers), range(layers - 1, -1, -1)):
+                for i in order:
+                    rest = b[i] - ah[i] @ s + ah[i, i] * s[i]
+                    s[i] = (1.0 - w) * s[i] + w * rest / np.real(ah[i, i])
+        t[:, k] = s
+    return t
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", default="build/model_ssor")
@@ -154,6 +187,9 @@ def main():
     rng = np.random.default_rng(sum(SEED_NAME.encode()))
     failures = 0
     erased = 0
+    worst_sweep = 0.0
+    planted_tried = 0
+    planted_caught = 0
     worst = {}
     for trial in range(args.prbs):
         layers, gram_re, gram_im, exponent, desc = draw_prb(rng, lib, trial)
@@ -164,6 +200,17 @@ def main():
         c_out = run_c(lib, layers, gram_re, gram_im, exponent, qm, llr_scale, sweeps, omega)
         py = ssor_fixed.ssor_prb(gram_re + 1j * gram_im, exponent, layers, qm, omega, sweeps, llr_scale)
         found = differences(c_out, py, layers)
+
+        # The sweep operator against textbook sweeps on the model's own Ah, which both fixed-point models could miss
+        t_ref = textbook_sweeps(stage_matrix(lib, 1, layers), omega, sweeps)
+        if trial < 80 and layers > 1 and omega >= 64:
+            planted = textbook_sweeps(stage_matrix(lib, 1, layers).conj(), omega, sweeps)
+            planted_tried += 1
+            planted_caught += np.max(np.abs(planted - t_ref)) / np.max(np.abs(t_ref)) > SWEEP_TOLERANCE
+        sweep_error = np.max(np.abs(stage_matrix(lib, 3, layers) - t_ref)) / np.max(np.abs(t_ref))
+        worst_sweep = max(worst_sweep, sweep_error)
+        if sweep_error > SWEEP_TOLERANCE:
+            found.append(f"sweep operator {sweep_error:.2e} from textbook sweeps")
         erased += sum(int(c_out.erased[i]) for i in range(layers))
         key = (sweeps, omega)
         worst[key] = worst.get(key, 0) + 1
@@ -177,6 +224,11 @@ def main():
     errors = lib.smo_ssor_error_count()
     print(f"{args.prbs} PRBs, sweeps 1 to 4, omega {sorted(set(o for _, o in worst))[:3]}.. and "
           f"{len(set(o for _, o in worst))} values in all, {erased} layers erased by both models")
+    print(f"sweep operator within {worst_sweep:.2e} of textbook double-precision sweeps (limit {SWEEP_TOLERANCE:.2e}); "
+          f"textbook sweeps on conj(Ah) are beyond it on {planted_caught} of {planted_tried} PRBs (omega 64 and up)")
+    if planted_caught * 2 < planted_tried or not planted_tried:
+        print("TEST FAILED: the textbook comparison would not see a conjugated sweep equation")
+        return 1
     print(f"SSOR cross-check: {failures} PRBs differ, {errors} model range errors")
     if failures or errors:
         print("TEST FAILED: the reference model and dv/gen/ssor_fixed.py disagree")
