@@ -1,0 +1,381 @@
+// Pass program, matrix store and scalar types of smo_ssor (doc/ssor.rst)
+package smo_ssor_pkg;
+  import smo_pkg::*;
+
+  // PRBs in flight, matrices and vectors kept per PRB
+  localparam int unsigned SSOR_CTX = 2;
+  localparam int unsigned SSOR_CTX_W = $clog2(SSOR_CTX);
+  localparam int unsigned SSOR_MATS = 11;
+  localparam int unsigned SSOR_MAT_W = 4;
+  localparam int unsigned SSOR_VECS = 3;
+  localparam int unsigned SSOR_VEC_W = 2;
+  localparam int unsigned SSOR_PC_W = 6;
+  localparam int unsigned SSOR_SPC_W = 5;
+  localparam int unsigned SSOR_SREGS = 16;
+  localparam int unsigned SSOR_SREG_W = $clog2(SSOR_SREGS);
+  localparam int unsigned SSOR_EXP_W = 10;
+  localparam int unsigned SSOR_WIDE_W = 64;
+  localparam int unsigned SSOR_LEN_W = 7;
+  localparam int unsigned SSOR_SHIFT_W = 8;
+  localparam int unsigned SSOR_CORRECTIONS = 6;
+
+  typedef logic signed [SSOR_EXP_W-1:0] ssor_exp_t;
+  typedef logic signed [SSOR_SHIFT_W-1:0] ssor_shift_t;
+  typedef logic [SSOR_CTX_W-1:0] ssor_ctx_t;
+  typedef logic [SSOR_MAT_W-1:0] ssor_mat_t;
+  typedef logic signed [SSOR_WIDE_W-1:0] ssor_wide_t;
+  typedef smo_cint16_t [SMO_LAYERS-1:0] ssor_row16_t;
+  typedef ssor_row16_t [SMO_LAYERS-1:0] ssor_mat16_t;
+  typedef ssor_exp_t [SMO_LAYERS-1:0] ssor_exps_t;
+
+  typedef struct packed {
+    ssor_wide_t im;
+    ssor_wide_t re;
+  } ssor_cwide_t;
+
+  // Matrix slots of a context. A slot is reused once its first matrix is dead.
+  localparam ssor_mat_t SSOR_MAT_AM = 4'd0;
+  localparam ssor_mat_t SSOR_MAT_T1 = 4'd0;
+  localparam ssor_mat_t SSOR_MAT_RG = 4'd0;
+  localparam ssor_mat_t SSOR_MAT_Y = 4'd1;
+  localparam ssor_mat_t SSOR_MAT_AH = 4'd2;
+  localparam ssor_mat_t SSOR_MAT_AW = 4'd3;
+  localparam ssor_mat_t SSOR_MAT_Z = 4'd3;
+  localparam ssor_mat_t SSOR_MAT_F1 = 4'd4;
+  localparam ssor_mat_t SSOR_MAT_PR = 4'd4;
+  localparam ssor_mat_t SSOR_MAT_F = 4'd5;
+  localparam ssor_mat_t SSOR_MAT_V = 4'd5;
+  localparam ssor_mat_t SSOR_MAT_N2 = 4'd6;
+  localparam ssor_mat_t SSOR_MAT_X = 4'd6;
+  localparam ssor_mat_t SSOR_MAT_N4 = 4'd7;
+  localparam ssor_mat_t SSOR_MAT_RES = 4'd7;
+  localparam ssor_mat_t SSOR_MAT_T2 = 4'd8;
+  localparam ssor_mat_t SSOR_MAT_VS = 4'd8;
+  localparam ssor_mat_t SSOR_MAT_M = 4'd8;
+  localparam ssor_mat_t SSOR_MAT_C = 4'd9;
+  localparam ssor_mat_t SSOR_MAT_P = 4'd10;
+
+  // Diagonal vectors of a context: Rd, Rd diag(2^(2E - 2t)) and Cd
+  localparam ssor_mat_t SSOR_VEC_R = 4'd0;
+  localparam ssor_mat_t SSOR_VEC_G = 4'd1;
+  localparam ssor_mat_t SSOR_VEC_C = 4'd2;
+
+  // Matrix source of a pass operand or of a term of an exact sum
+  typedef enum logic [2:0] {
+    SSOR_SRC_NONE  = 3'd0,
+    SSOR_SRC_MAT   = 3'd1,
+    SSOR_SRC_VEC   = 3'd2,
+    SSOR_SRC_EYE   = 3'd3,
+    SSOR_SRC_OMEGA = 3'd4
+  } ssor_src_e;
+
+  typedef enum logic [1:0] {
+    SSOR_MASK_ALL     = 2'd0,
+    SSOR_MASK_LOWER   = 2'd1,
+    SSOR_MASK_OFFDIAG = 2'd2
+  } ssor_mask_e;
+
+  typedef struct packed {
+    ssor_src_e  kind;
+    ssor_mat_t  id;
+    logic       herm;
+    ssor_mask_e mask;
+    logic       negate;
+  } ssor_src_t;
+
+  // Exponent offsets of the first term
+  typedef enum logic [1:0] {
+    SSOR_ADJ_NONE     = 2'd0,
+    SSOR_ADJ_COLSHIFT = 2'd1,
+    SSOR_ADJ_MOUT     = 2'd2
+  } ssor_adjust_e;
+
+  // Diagonal entries kept at full width for the scalars
+  typedef enum logic [1:0] {
+    SSOR_CAP_NONE = 2'd0,
+    SSOR_CAP_Z    = 2'd1,
+    SSOR_CAP_V    = 2'd2
+  } ssor_capture_e;
+
+  typedef enum logic [2:0] {
+    SSOR_STEP_PASS   = 3'd0,
+    SSOR_STEP_ADD    = 3'd1,
+    SSOR_STEP_SCALAR = 3'd2,
+    SSOR_STEP_LOOP   = 3'd3,
+    SSOR_STEP_SKIP   = 3'd4,
+    SSOR_STEP_DONE   = 3'd5
+  } ssor_step_e;
+
+  typedef enum logic [0:0] {
+    SSOR_LOOP_SWEEP   = 1'd0,
+    SSOR_LOOP_CORRECT = 1'd1
+  } ssor_loop_e;
+
+  // One step of the pass program. A pass sums X Y (or term0 for an add step) and term1 exactly, then
+  // normalizes the sum into dst.
+  typedef struct packed {
+    ssor_step_e           kind;
+    ssor_src_t            x;
+    ssor_src_t            y;
+    logic                 prod_negate;
+    ssor_src_t            term0;
+    ssor_src_t            term1;
+    ssor_adjust_e         adjust;
+    logic                 sym;
+    logic                 row_norm;
+    ssor_capture_e        capture;
+    ssor_mat_t            dst;
+    ssor_loop_e           loop;
+    logic [SSOR_PC_W-1:0] target;
+  } ssor_step_t;
+
+  // Per-PRB values the passes need besides the store
+  typedef struct packed {
+    logic [SMO_LAYER_CNT_W-1:0] layers;
+    logic [7:0]                 omega;
+    logic [SMO_EXP_W:0]         exponent;
+    logic [SMO_LAYERS-1:0][5:0] shift;
+  } ssor_prb_t;
+
+  // A pass as the issue and the readout see it: the step and the exponents of the product
+  typedef struct packed {
+    ssor_ctx_t  ctx;
+    ssor_step_t step;
+    ssor_exps_t x_exp;
+    ssor_exps_t y_exp;
+  } ssor_pass_t;
+
+  // Scalar program
+  typedef enum logic [3:0] {
+    SSOR_SOP_MUL   = 4'd0,
+    SSOR_SOP_ADD   = 4'd1,
+    SSOR_SOP_RECIP = 4'd2,
+    SSOR_SOP_RSQRT = 4'd3,
+    SSOR_SOP_GAIN  = 4'd4,
+    SSOR_SOP_EARLY = 4'd5,
+    SSOR_SOP_LATE  = 4'd6
+  } ssor_sop_e;
+
+  typedef enum logic [3:0] {
+    SSOR_OPD_REG   = 4'd0,
+    SSOR_OPD_AMDG  = 4'd1,
+    SSOR_OPD_RF    = 4'd2,
+    SSOR_OPD_CAPZ  = 4'd3,
+    SSOR_OPD_CAPV  = 4'd4,
+    SSOR_OPD_ONE   = 4'd5,
+    SSOR_OPD_CQ    = 4'd6,
+    SSOR_OPD_EQ    = 4'd7,
+    SSOR_OPD_SCALE = 4'd8
+  } ssor_opd_e;
+
+  typedef struct packed {
+    ssor_opd_e              kind;
+    logic [SSOR_SREG_W-1:0] index;
+  } ssor_operand_t;
+
+  // live: erased layers are skipped
+  typedef struct packed {
+    ssor_sop_e              op;
+    logic                   live;
+    ssor_operand_t          a;
+    ssor_operand_t          b;
+    logic [SSOR_SREG_W-1:0] dst;
+  } ssor_sinstr_t;
+
+  // Scalar registers
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_Y = 4'd0;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_Q = 4'd1;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_TG = 4'd2;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_TV = 4'd3;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_G = 4'd4;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_V = 4'd5;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_RV = 4'd6;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_GR = 4'd7;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_SINR = 4'd8;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_K = 4'd9;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_LAM = 4'd10;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_T3 = 4'd11;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_T4 = 4'd12;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_IA = 4'd13;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_C = 4'd14;
+
+  // Per-layer results of a PRB
+  typedef struct packed {
+    logic                  erased;
+    logic [SMO_BETA_W-1:0] beta;
+    smo_fp32_t             gain;
+    smo_fp32_t             inv_diag;
+    smo_fp32_t             sinr;
+  } ssor_layer_res_t;
+
+  // Constants of the modulation orders (doc/ldl.rst)
+  function automatic smo_fp32_t ssor_cq(input smo_mod_e mod);
+    unique case (mod)
+      SMO_MOD_QPSK: return 32'h403504F3;
+      SMO_MOD_16QAM: return 32'h3FA1E89B;
+      SMO_MOD_64QAM: return 32'h3F1E01B3;
+      default: return 32'h3E9D130E;
+    endcase
+  endfunction
+
+  function automatic smo_fp32_t ssor_eq(input smo_mod_e mod);
+    unique case (mod)
+      SMO_MOD_QPSK: return 32'h3FB504F3;
+      SMO_MOD_16QAM: return 32'h3F21E89B;
+      SMO_MOD_64QAM: return 32'h3E9E01B3;
+      default: return 32'h3E1D130E;
+    endcase
+  endfunction
+
+  // Bit length of a magnitude
+  function automatic logic [SSOR_LEN_W-1:0] ssor_bitlen(input logic [SSOR_WIDE_W-1:0] value);
+    logic [SSOR_LEN_W-1:0] length;
+    length = '0;
+    for (int unsigned b = 0; b < SSOR_WIDE_W; b++) begin
+      if (value[b]) length = SSOR_LEN_W'(b + 1);
+    end
+    return length;
+  endfunction
+
+  function automatic logic [SSOR_WIDE_W-1:0] ssor_magnitude(input ssor_wide_t value);
+    return value[SSOR_WIDE_W-1] ? SSOR_WIDE_W'(-value) : SSOR_WIDE_W'(value);
+  endfunction
+
+  // sat16(rnd(v, s)) for s > 0 and sat16(v * 2^-s) for s <= 0, in two halves for a pipeline register between
+  // them: the shift first, then the rounding increment and the saturation on a narrow word
+  typedef struct packed {
+    logic       right;
+    logic       saturate;
+    logic       negative;
+    ssor_wide_t value;
+  } ssor_pre_t;
+
+  function automatic ssor_pre_t ssor_round_shift(input ssor_wide_t value, input ssor_shift_t shift);
+    ssor_pre_t pre;
+    pre.right = shift > 0;
+    pre.saturate = 1'b0;
+    pre.negative = value[SSOR_WIDE_W-1];
+    if (shift > 0) begin
+      pre.value = value >>> ((shift > 8'sd64 ? 8'sd64 : shift) - 8'sd1);
+    end else begin
+      pre.saturate = value != '0 && shift < -8'sd16;
+      pre.value = value <<< (shift < -8'sd16 ? 8'sd16 : -shift);
+    end
+    return pre;
+  endfunction
+
+  function automatic logic signed [SMO_IQ_W-1:0] ssor_round_finish(input ssor_pre_t pre);
+    logic signed [18:0] narrow;
+    logic fits;
+    if (pre.right) begin
+      fits = pre.value[63:17] == '0 || pre.value[63:17] == '1;
+      narrow = ($signed(pre.value[18:0]) + 19'sd1) >>> 1;
+    end else begin
+      fits = pre.value[63:15] == '0 || pre.value[63:15] == '1;
+      narrow = $signed(pre.value[18:0]);
+    end
+    if (pre.saturate || !fits) return pre.negative ? -16'sd32767 : 16'sd32767;
+    if (narrow > 19'sd32767) return 16'sd32767;
+    if (narrow < -19'sd32767) return -16'sd32767;
+    return narrow[SMO_IQ_W-1:0];
+  endfunction
+
+  function automatic logic signed [SMO_IQ_W-1:0] ssor_round(input ssor_wide_t value, input ssor_shift_t shift);
+    return ssor_round_finish(ssor_round_shift(value, shift));
+  endfunction
+
+  // Signed integer to binary32, round to nearest even, zero to +0
+  function automatic smo_fp32_t ssor_int_to_fp(input logic signed [SMO_ACC_W-1:0] value);
+    logic [SSOR_WIDE_W-1:0] magnitude;
+    logic [SSOR_LEN_W-1:0] length;
+    logic [SSOR_WIDE_W-1:0] aligned;
+    logic [23:0] mantissa;
+    logic round_bit;
+    logic sticky;
+    logic [24:0] rounded;
+    logic [7:0] exponent;
+    magnitude = ssor_magnitude(SSOR_WIDE_W'(value));
+    if (magnitude == '0) return '0;
+    length = ssor_bitlen(magnitude);
+    aligned = magnitude << (SSOR_WIDE_W - 32'(length));
+    mantissa = aligned[SSOR_WIDE_W-1-:24];
+    round_bit = aligned[SSOR_WIDE_W-25];
+    sticky = |aligned[SSOR_WIDE_W-26:0];
+    rounded = {1'b0, mantissa} + 25'(round_bit && (sticky || mantissa[0]));
+    exponent = 8'(32'd126 + 32'(length));
+    if (rounded[24]) begin
+      exponent = exponent + 8'd1;
+      rounded  = rounded >> 1;
+    end
+    return {value[SMO_ACC_W-1], exponent, rounded[22:0]};
+  endfunction
+
+  // x * 2^k of a binary32 value, exact while the result is normal; zero and tiny results give +0
+  function automatic smo_fp32_t ssor_scale2(input smo_fp32_t value, input ssor_exp_t amount);
+    logic signed [SSOR_EXP_W+1:0] exponent;
+    if (value[30:23] == '0) return '0;
+    exponent = (SSOR_EXP_W + 2)'(value[30:23]) + (SSOR_EXP_W + 2)'(amount);
+    if (exponent <= 0) return '0;
+    if (exponent >= 255) return {value[31], 8'hFF, 23'd0};
+    return {value[31], exponent[7:0], value[22:0]};
+  endfunction
+
+  // Compares of binary32 values, false for a NaN. The sign of a positive limit is not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic ssor_fp_nan(input smo_fp32_t value);
+    return value[30:23] == 8'hFF && value[22:0] != '0;
+  endfunction
+
+  function automatic logic ssor_fp_above_zero(input smo_fp32_t value);
+    return !value[31] && value[30:0] != '0 && !ssor_fp_nan(value);
+  endfunction
+
+  // value >= limit for a positive limit
+  function automatic logic ssor_fp_at_least(input smo_fp32_t value, input smo_fp32_t limit);
+    return !value[31] && !ssor_fp_nan(value) && value[30:0] >= limit[30:0];
+  endfunction
+
+  // Positive normal c as cm * 2^(p - 14) with cm = floor(c * 2^(14 - p) + 1/2) in [2^14, 2^15)
+  function automatic logic [SMO_IQ_W+7:0] ssor_fp_to_mantissa(input smo_fp32_t value);
+    logic [ 7:0] power;
+    logic [15:0] mantissa;
+    logic [24:0] rounded;
+    power = 8'(int'(value[30:23]) - 127);
+    rounded = (25'({1'b1, value[22:0]}) + 25'd256) >> 9;
+    mantissa = rounded[15:0];
+    if (rounded == 25'd32768) begin
+      mantissa = 16'd16384;
+      power = power + 8'd1;
+    end
+    return {power, mantissa};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // min(2^18 - 1, floor(x + 1/2)) of a non-negative binary32 value
+  function automatic logic [SMO_BETA_W-1:0] ssor_fp_to_beta(input smo_fp32_t value);
+    logic [47:0] fixed;
+    int exponent;
+    if (value[31] || value[30:23] == '0) return '0;
+    exponent = int'(value[30:23]) - 127;
+    if (exponent >= int'(SMO_BETA_W)) return '1;
+    if (exponent < -1) return '0;
+    fixed = 48'({1'b1, value[22:0]}) << (exponent + 1);
+    fixed = ((fixed >> 23) + 48'd1) >> 1;
+    if (fixed >= 48'(2 ** SMO_BETA_W - 1)) return '1;
+    return fixed[SMO_BETA_W-1:0];
+  endfunction
+
+  // r = floor(y * 2^21 + 1/2) of a positive binary32 value below 2^-5
+  function automatic logic signed [SMO_IQ_W-1:0] ssor_fp_to_r(input smo_fp32_t value);
+    logic [47:0] fixed;
+    int exponent;
+    if (value[31] || value[30:23] == '0) return '0;
+    exponent = int'(value[30:23]) - 127 + 21;
+    if (exponent < -1) return '0;
+    if (exponent > 14) return 16'sd32767;
+    fixed = 48'({1'b1, value[22:0]}) << (exponent + 1);
+    fixed = ((fixed >> 23) + 48'd1) >> 1;
+    return fixed[SMO_IQ_W-1:0];
+  endfunction
+
+endpackage
