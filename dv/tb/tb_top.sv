@@ -118,20 +118,20 @@ module tb_top;
     end
   end
 
-  // SINR monitor on the statistics stream inside the block
+  // SINR monitor on the statistics stream into smo_sinr, which carries both exact and SSOR statistics
   smo_tb_env env;
   longint unsigned watchdog_end;
 
   always @(posedge clk) begin
-    if (env != null && axil.rst_n && u_dut.ldl_sinr_stat_valid && u_dut.ldl_sinr_stat_ready) begin
+    if (env != null && axil.rst_n && u_dut.mux_sinr_stat_valid && u_dut.mux_sinr_stat_ready) begin
       if (smo_tb_verbose)
         smo_tb_note($sformatf(
                     "stat slot %0d prb %0d layer %0d",
-                    u_dut.ldl_sinr_stat.slot,
-                    u_dut.ldl_sinr_stat.prb,
-                    u_dut.ldl_sinr_stat.layer
+                    u_dut.mux_sinr_stat.slot,
+                    u_dut.mux_sinr_stat.prb,
+                    u_dut.mux_sinr_stat.layer
                     ));
-      env.sb.on_stat(u_dut.ldl_sinr_stat);
+      env.sb.on_stat(u_dut.mux_sinr_stat);
     end
   end
 
