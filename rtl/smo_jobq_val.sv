@@ -219,298 +219,60 @@ module smo_jobq_val
     end
   end
 
-  // Group table checks, stage 1: per-group rules and UE lookups
-  smo_group_t [LANES-1:0]                                         grp_lane;
-  logic       [LANES-1:0]                                         grp_present;
-  logic       [LANES-1:0][             16:0]                      grp_end;
-  logic       [LANES-1:0]                                         grp_fail;
-  logic       [LANES-1:0][              7:0]                      grp_rule;
-  logic       [LANES-1:0][  SMO_MAX_UES-1:0]                      grp_listed;
-  logic       [LANES-1:0][SMO_GROUP_UES-1:0][SMO_LAYER_CNT_W-1:0] grp_layers;
-  logic       [     16:0]                                         grp_last_end;
-  logic       [     16:0]                                         grp_end_q;
-  logic                                                           grp_beat;
+  // Group table checks
+  logic       g1_valid_q;
+  logic       g1_last_q;
+  logic       g1_err_q;
+  logic       g2_fail;
+  logic [7:0] g2_rule;
+  logic       totals_fail;
+  logic       grp_beat;
 
   assign grp_beat = beat_valid_q && beat_q.kind == SMO_RD_GROUP_VAL;
 
-  always_comb begin
-    grp_last_end = grp_end_q;
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic [16:0] previous_end;
-      logic [SMO_GROUP_UES-1:0] listed_entry;
-      grp_lane[lane] = smo_group_t'(beat_q.data[lane*128+:128]);
-      grp_present[lane] = ({beat_index_q, 2'(lane)} < 7'(n_groups_q));
-      grp_end[lane] = 17'(grp_lane[lane].first_prb) + 17'(grp_lane[lane].prb_count);
-      previous_end = (lane == 0) ? grp_end_q : grp_end[(lane+LANES-1)%LANES];
-      if (grp_present[lane]) begin
-        grp_last_end = grp_end[lane];
-      end
-      for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
-        listed_entry[entry] = 8'(entry) < grp_lane[lane].n_ue;
-      end
-      grp_fail[lane] = 1'b1;
-      grp_rule[lane] = SMO_RULE_NONE;
-      if (grp_lane[lane].prb_count == 16'd0) begin
-        grp_rule[lane] = SMO_RULE_GROUP_NO_PRB;
-      end else if (grp_lane[lane].n_ue == 8'd0 || grp_lane[lane].n_ue > 8'(SMO_GROUP_UES)) begin
-        grp_rule[lane] = SMO_RULE_GROUP_UE_COUNT;
-      end else if (17'(grp_lane[lane].first_prb) < previous_end) begin
-        grp_rule[lane] = SMO_RULE_GROUP_ORDER;
-      end else if (grp_end[lane] > 17'(SMO_MAX_PRB)) begin
-        grp_rule[lane] = SMO_RULE_PRB_RANGE;
-      end else begin
-        grp_fail[lane] = 1'b0;
-        for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
-          if (listed_entry[entry] && grp_lane[lane].ue[entry] >= n_ues_q) begin
-            grp_fail[lane] = 1'b1;
-            grp_rule[lane] = SMO_RULE_UE_INDEX;
-          end
-        end
-        if (!grp_fail[lane]) begin
-          for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
-            for (int other = entry + 1; other < SMO_GROUP_UES; other++) begin
-              if (listed_entry[other] && grp_lane[lane].ue[entry] == grp_lane[lane].ue[other]) begin
-                grp_fail[lane] = 1'b1;
-                grp_rule[lane] = SMO_RULE_UE_REPEATED;
-              end
-            end
-          end
-        end
-      end
-      for (int ue = 0; ue < SMO_MAX_UES; ue++) begin
-        grp_listed[lane][ue] = 1'b0;
-        for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
-          if (listed_entry[entry] && grp_lane[lane].ue[entry] == 8'(ue)) begin
-            grp_listed[lane][ue] = 1'b1;
-          end
-        end
-      end
-      for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
-        grp_layers[lane][entry] = listed_entry[entry] ?
-            ue_layers_q[grp_lane[lane].ue[entry][SMO_UE_W-1:0]] : '0;
-      end
-    end
-  end
+  smo_jobq_val_group u_group (
+      .clk(clk),
+      .rst_n(rst_n),
+      .val_group_clear(state_q == VAL_GROUP_REQ),
+      .val_group_beat(grp_beat),
+      .val_group_data(beat_q),
+      .val_group_index(beat_index_q),
+      .val_group_last(beat_last_q),
+      .val_group_n_groups(n_groups_q[6:0]),
+      .val_group_n_ues(n_ues_q),
+      .val_group_ue_layers(ue_layers_q),
+      .val_group_ue_prb_total(ue_prb_total_q),
+      .group_val_valid(g1_valid_q),
+      .group_val_last(g1_last_q),
+      .group_val_err(g1_err_q),
+      .group_val_fail(g2_fail),
+      .group_val_rule(g2_rule),
+      .group_val_totals_fail(totals_fail)
+  );
 
-  logic                                                     g1_valid_q;
-  logic                                                     g1_last_q;
-  logic                                                     g1_err_q;
-  logic [LANES-1:0]                                         g1_present_q;
-  logic [LANES-1:0]                                         g1_fail_q;
-  logic [LANES-1:0][              7:0]                      g1_rule_q;
-  logic [LANES-1:0][  SMO_MAX_UES-1:0]                      g1_listed_q;
-  logic [LANES-1:0][SMO_GROUP_UES-1:0][SMO_LAYER_CNT_W-1:0] g1_layers_q;
-  logic [LANES-1:0][    SMO_PRB_W-1:0]                      g1_count_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      g1_valid_q   <= 1'b0;
-      g1_last_q    <= 1'b0;
-      g1_err_q     <= 1'b0;
-      g1_present_q <= '0;
-      g1_fail_q    <= '0;
-      g1_rule_q    <= '0;
-      g1_listed_q  <= '0;
-      g1_layers_q  <= '0;
-      g1_count_q   <= '0;
-    end else begin
-      g1_valid_q <= grp_beat;
-      if (grp_beat) begin
-        g1_last_q    <= beat_last_q;
-        g1_err_q     <= beat_q.err;
-        g1_present_q <= grp_present;
-        g1_fail_q    <= grp_fail & grp_present;
-        g1_rule_q    <= grp_rule;
-        g1_listed_q  <= grp_listed;
-        g1_layers_q  <= grp_layers;
-        for (int lane = 0; lane < LANES; lane++) begin
-          g1_count_q[lane] <= grp_lane[lane].prb_count[SMO_PRB_W-1:0];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      grp_end_q <= '0;
-    end else if (state_q == VAL_GROUP_REQ) begin
-      grp_end_q <= '0;
-    end else if (grp_beat && !beat_q.err) begin
-      grp_end_q <= grp_last_end;
-    end
-  end
-
-  // Group table checks, stage 2: layer sums and per-UE PRB totals
-  logic [      LANES-1:0]              g2_layers_fail;
-  logic                                g2_fail;
-  logic [            7:0]              g2_rule;
-  logic [SMO_MAX_UES-1:0][SMO_PRB_W:0] prb_sum_q;
-  logic [SMO_MAX_UES-1:0][SMO_PRB_W:0] prb_sum_next;
-
-  always_comb begin
-    g2_fail = 1'b0;
-    g2_rule = SMO_RULE_NONE;
-    for (int lane = 0; lane < LANES; lane++) begin
-      logic [SMO_LAYER_CNT_W+2:0] layer_sum;
-      layer_sum = '0;
-      for (int entry = 0; entry < SMO_GROUP_UES; entry++) begin
-        layer_sum = layer_sum + (SMO_LAYER_CNT_W + 3)'(g1_layers_q[lane][entry]);
-      end
-      g2_layers_fail[lane] = g1_present_q[lane] && layer_sum > (SMO_LAYER_CNT_W + 3)'(SMO_LAYERS);
-    end
-    for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (g1_fail_q[lane]) begin
-        g2_fail = 1'b1;
-        g2_rule = g1_rule_q[lane];
-      end else if (g2_layers_fail[lane]) begin
-        g2_fail = 1'b1;
-        g2_rule = SMO_RULE_GROUP_LAYERS;
-      end
-    end
-    for (int ue = 0; ue < SMO_MAX_UES; ue++) begin
-      prb_sum_next[ue] = prb_sum_q[ue];
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (g1_present_q[lane] && g1_listed_q[lane][ue]) begin
-          prb_sum_next[ue] = prb_sum_next[ue] + (SMO_PRB_W + 1)'(g1_count_q[lane]);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prb_sum_q <= '0;
-    end else if (state_q == VAL_GROUP_REQ) begin
-      prb_sum_q <= '0;
-    end else if (g1_valid_q && !g1_err_q) begin
-      prb_sum_q <= prb_sum_next;
-    end
-  end
-
-  // Rule 12: a UE's PRB total against the groups that list it
-  logic totals_fail;
-
-  always_comb begin
-    totals_fail = 1'b0;
-    for (int ue = 0; ue < SMO_MAX_UES; ue++) begin
-      if (8'(ue) < n_ues_q && ue_prb_total_q[ue] != prb_sum_q[ue]) begin
-        totals_fail = 1'b1;
-      end
-    end
-  end
-
-  // UE walk: stride by shift-add, report modulations and byte offsets. The
-  // next UE's fields are loaded on the last step of the one before, so the
-  // 32-way selection stays off the adder path.
-  logic                                walk_active_q;
-  logic     [       SMO_UE_W-1:0]      walk_ue_q;
-  logic     [                3:0]      walk_step_q;
-  logic     [  JOBQ_STRIDE_W-1:0]      walk_acc_q;
-  logic     [  JOBQ_STRIDE_W-1:0]      walk_addend_q;
-  logic     [                5:0]      walk_multiplier_q;
-  logic     [                5:0]      walk_run_q;
-  logic     [     SMO_LAYERS-1:0][5:0] walk_offset_q;
-  logic     [     JOBQ_BPR_W-1:0]      walk_bpr_q;
-  smo_mod_e [     SMO_LAYERS-1:0]      walk_mod_q;
-  logic     [SMO_LAYER_CNT_W-1:0]      walk_layers_q;
-  logic     [   SMO_REPORT_W-1:0]      walk_report_base_q;
-  logic     [    JOBQ_BASE_W-1:0]      walk_llr_base_q;
-  logic                                walk_start;
-  logic                                walk_last_ue;
-  logic                                walk_load;
-  logic     [       SMO_UE_W-1:0]      walk_load_ue;
-  logic     [                2:0]      walk_layer;
-
-  assign walk_layer   = walk_step_q[2:0];
-  assign walk_last_ue = 8'(walk_ue_q) == n_ues_q - 8'd1;
-  assign walk_load    = walk_start || (walk_active_q && walk_step_q == 4'd8);
-  assign walk_load_ue = walk_start ? '0 : walk_ue_q + 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_addend_q      <= '0;
-      walk_multiplier_q  <= '0;
-      walk_bpr_q         <= '0;
-      walk_mod_q         <= '0;
-      walk_layers_q      <= '0;
-      walk_report_base_q <= '0;
-      walk_llr_base_q    <= '0;
-    end else if (walk_load) begin
-      walk_addend_q      <= JOBQ_STRIDE_W'(ue_prb_total_q[walk_load_ue][SMO_PRB_W-1:0]);
-      walk_multiplier_q  <= ue_bpr_q[walk_load_ue][JOBQ_BPR_W-1:1];
-      walk_bpr_q         <= ue_bpr_q[walk_load_ue];
-      walk_mod_q         <= ue_mod_q[walk_load_ue];
-      walk_layers_q      <= ue_layers_q[walk_load_ue];
-      walk_report_base_q <= ue_report_base_q[walk_load_ue];
-      walk_llr_base_q    <= ue_llr_base_q[walk_load_ue];
-    end else if (walk_active_q) begin
-      walk_addend_q     <= walk_addend_q << 1;
-      walk_multiplier_q <= walk_multiplier_q >> 1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_active_q <= 1'b0;
-      walk_ue_q     <= '0;
-      walk_step_q   <= '0;
-      walk_acc_q    <= '0;
-      walk_run_q    <= '0;
-      walk_offset_q <= '0;
-    end else if (walk_start) begin
-      walk_active_q <= 1'b1;
-      walk_ue_q     <= '0;
-      walk_step_q   <= '0;
-      walk_acc_q    <= '0;
-      walk_run_q    <= '0;
-    end else if (walk_active_q) begin
-      if (walk_step_q == 4'd8) begin
-        walk_step_q <= '0;
-        walk_acc_q  <= '0;
-        walk_run_q  <= '0;
-        walk_ue_q   <= walk_ue_q + 1'b1;
-        if (walk_last_ue) begin
-          walk_active_q <= 1'b0;
-        end
-      end else begin
-        walk_step_q <= walk_step_q + 1'b1;
-        // Product prb_total * bytes_per_re / 2, one bit of the multiplier a step
-        if (walk_multiplier_q[0]) begin
-          walk_acc_q <= walk_acc_q + walk_addend_q;
-        end
-        walk_offset_q[walk_layer] <= walk_run_q;
-        walk_run_q <= walk_run_q + {3'd0, walk_mod_q[walk_layer], 1'b0} + 6'd2;
-      end
-    end
-  end
-
-  // UE record write, stride = 12 * prb_total * bytes_per_re = 24 * product
-  assign val_ue_wr_en   = walk_active_q && walk_step_q == 4'd8;
-  assign val_ue_wr_addr = {slot_q, walk_ue_q};
-  always_comb begin
-    val_ue_wr_data              = '0;
-    val_ue_wr_data.llr_base     = walk_llr_base_q;
-    val_ue_wr_data.sym_stride   = (walk_acc_q << 4) + (walk_acc_q << 3);
-    val_ue_wr_data.bytes_per_re = walk_bpr_q;
-    val_ue_wr_data.report_base  = walk_report_base_q;
-    val_ue_wr_data.n_layers     = walk_layers_q;
-    val_ue_wr_data.mod          = walk_mod_q;
-    val_ue_wr_data.byte_offset  = walk_offset_q;
-  end
-
-  // Report modulation table of the slot
+  // UE walk
+  logic walk_active_q;
+  logic walk_start;
   smo_mod_e [SMO_SLOTS-1:0][SMO_MAX_UE_LAYERS-1:0] report_mod_q;
-  logic [SMO_REPORT_W-1:0] walk_report_index;
 
-  assign walk_report_index = walk_report_base_q + SMO_REPORT_W'(walk_layer);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      report_mod_q <= '0;
-    end else if (walk_active_q && walk_step_q < 4'd8 && 4'(walk_layer) < walk_layers_q) begin
-      report_mod_q[slot_q][walk_report_index] <= walk_mod_q[walk_layer];
-    end
-  end
+  smo_jobq_val_walk u_walk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .val_walk_start(walk_start),
+      .val_walk_slot(slot_q),
+      .val_walk_n_ues(n_ues_q),
+      .val_walk_prb_total(ue_prb_total_q),
+      .val_walk_bpr(ue_bpr_q),
+      .val_walk_mod(ue_mod_q),
+      .val_walk_layers(ue_layers_q),
+      .val_walk_report_base(ue_report_base_q),
+      .val_walk_llr_base(ue_llr_base_q),
+      .walk_val_active(walk_active_q),
+      .walk_val_report_mod(report_mod_q),
+      .walk_ue_wr_en(val_ue_wr_en),
+      .walk_ue_wr_addr(val_ue_wr_addr),
+      .walk_ue_wr_data(val_ue_wr_data)
+  );
 
   // Noise table of the slot
   logic [SMO_SLOTS-1:0][SMO_PORTS-1:0][SMO_VAR_W-1:0] noise_q;

@@ -4,19 +4,23 @@ Job queue (smo_jobq)
 smo_jobq is the block's front end. It holds the AXI4-Lite registers, fetches descriptors from the ring, checks each
 job against the validation rules, expands a valid job into one PRB command per PRB for smo_rd_dma, and writes the
 completion entries. Two job slots are used alternately, starting with slot 0 after reset, so the next job can be
-fetched and checked while the current one is in the datapath. The unit is split into four parts.
+fetched and checked while the current one is in the datapath. The unit is split into these parts.
 
-=================  ====================================================================================
-Module             Job
-=================  ====================================================================================
-``smo_jobq_regs``  AXI4-Lite port, register file, ring pointers, doorbell and CPL_HEAD checks,
-                   interrupt causes, ERR_LOG, PERF_BUSY and PERF_ARRAY
-``smo_jobq_val``   Descriptor fetch, validation pass over the descriptor, UE table and group table, noise
-                   read, and the walk that derives the per-UE records
-``smo_jobq_gen``   ldl and sinr configurations, group table re-read, PRB and end-of-job commands
-``smo_jobq_cpl``   Slot tracking, completion entries, CPL_TAIL advance, fatal halt
-``smo_jobq``       Connects the parts, the UE record RAM and the control read arbiter
-=================  ====================================================================================
+=======================  ==============================================================================
+Module                   Job
+=======================  ==============================================================================
+``smo_jobq_regs``        AXI4-Lite port, register file, ring pointers, doorbell and CPL_HEAD checks,
+                         interrupt causes, ERR_LOG, PERF_BUSY and PERF_ARRAY
+``smo_jobq_val``         Descriptor fetch and checks, UE table checks, noise read, pass sequencing and
+                         the job's status
+``smo_jobq_val_group``   Group table checks (two stages) and the PRB totals of rule 12, inside
+                         ``smo_jobq_val``
+``smo_jobq_val_walk``    The walk that derives the per-UE records and the report modulations, inside
+                         ``smo_jobq_val``
+``smo_jobq_gen``         ldl and sinr configurations, group table re-read, PRB and end-of-job commands
+``smo_jobq_cpl``         Slot tracking, completion entries, CPL_TAIL advance, fatal halt
+``smo_jobq``             Connects the parts, the UE record RAM and the control read arbiter
+=======================  ==============================================================================
 
 Operation
 ---------

@@ -4,6 +4,8 @@ rtl/smo_jobq_pkg.sv
 rtl/smo_ram_1r1w.sv
 rtl/smo_jobq_regs.sv
 rtl/smo_jobq_val.sv
+rtl/smo_jobq_val_group.sv
+rtl/smo_jobq_val_walk.sv
 rtl/smo_jobq_gen.sv
 rtl/smo_jobq_cpl.sv
 rtl/smo_jobq.sv

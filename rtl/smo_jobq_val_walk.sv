@@ -1,0 +1,147 @@
+// UE walk of the validation pass.
+// Once the UE table has passed, we visit the UEs in order, nine cycles each.
+// Eight steps form prb_total * bytes_per_re / 2 one multiplier bit a step, the
+// byte offset of each layer and its report modulation, and the ninth writes the
+// UE record that the PRB command generator reads.
+module smo_jobq_val_walk
+  import smo_pkg::*;
+  import smo_jobq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic val_walk_start,
+    input smo_slot_t val_walk_slot,
+    input logic [7:0] val_walk_n_ues,
+    input logic [SMO_MAX_UES-1:0][SMO_PRB_W:0] val_walk_prb_total,
+    input logic [SMO_MAX_UES-1:0][JOBQ_BPR_W-1:0] val_walk_bpr,
+    input smo_mod_e [SMO_MAX_UES-1:0][SMO_LAYERS-1:0] val_walk_mod,
+    input logic [SMO_MAX_UES-1:0][SMO_LAYER_CNT_W-1:0] val_walk_layers,
+    input logic [SMO_MAX_UES-1:0][SMO_REPORT_W-1:0] val_walk_report_base,
+    input logic [SMO_MAX_UES-1:0][JOBQ_BASE_W-1:0] val_walk_llr_base,
+    output logic walk_val_active,
+    output smo_mod_e [SMO_SLOTS-1:0][SMO_MAX_UE_LAYERS-1:0] walk_val_report_mod,
+    output logic walk_ue_wr_en,
+    output logic [JOBQ_UE_ADDR_W-1:0] walk_ue_wr_addr,
+    output smo_jobq_ue_rec_t walk_ue_wr_data
+);
+
+  // The next UE's fields are loaded on the last step of the one before, so the
+  // 32-way selection stays off the adder path.
+  logic                                walk_active_q;
+  logic     [       SMO_UE_W-1:0]      walk_ue_q;
+  logic     [                3:0]      walk_step_q;
+  logic     [  JOBQ_STRIDE_W-1:0]      walk_acc_q;
+  logic     [  JOBQ_STRIDE_W-1:0]      walk_addend_q;
+  logic     [                5:0]      walk_multiplier_q;
+  logic     [                5:0]      walk_run_q;
+  logic     [     SMO_LAYERS-1:0][5:0] walk_offset_q;
+  logic     [     JOBQ_BPR_W-1:0]      walk_bpr_q;
+  smo_mod_e [     SMO_LAYERS-1:0]      walk_mod_q;
+  logic     [SMO_LAYER_CNT_W-1:0]      walk_layers_q;
+  logic     [   SMO_REPORT_W-1:0]      walk_report_base_q;
+  logic     [    JOBQ_BASE_W-1:0]      walk_llr_base_q;
+  logic                                walk_last_ue;
+  logic                                walk_load;
+  logic     [       SMO_UE_W-1:0]      walk_load_ue;
+  logic     [                2:0]      walk_layer;
+
+  assign walk_layer   = walk_step_q[2:0];
+  assign walk_last_ue = 8'(walk_ue_q) == val_walk_n_ues - 8'd1;
+  assign walk_load    = val_walk_start || (walk_active_q && walk_step_q == 4'd8);
+  assign walk_load_ue = val_walk_start ? '0 : walk_ue_q + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_addend_q      <= '0;
+      walk_multiplier_q  <= '0;
+      walk_bpr_q         <= '0;
+      walk_mod_q         <= '0;
+      walk_layers_q      <= '0;
+      walk_report_base_q <= '0;
+      walk_llr_base_q    <= '0;
+    end else if (walk_load) begin
+      walk_addend_q      <= JOBQ_STRIDE_W'(val_walk_prb_total[walk_load_ue][SMO_PRB_W-1:0]);
+      walk_multiplier_q  <= val_walk_bpr[walk_load_ue][JOBQ_BPR_W-1:1];
+      walk_bpr_q         <= val_walk_bpr[walk_load_ue];
+      walk_mod_q         <= val_walk_mod[walk_load_ue];
+      walk_layers_q      <= val_walk_layers[walk_load_ue];
+      walk_report_base_q <= val_walk_report_base[walk_load_ue];
+      walk_llr_base_q    <= val_walk_llr_base[walk_load_ue];
+    end else if (walk_active_q) begin
+      walk_addend_q     <= walk_addend_q << 1;
+      walk_multiplier_q <= walk_multiplier_q >> 1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_active_q <= 1'b0;
+      walk_ue_q     <= '0;
+      walk_step_q   <= '0;
+      walk_acc_q    <= '0;
+      walk_run_q    <= '0;
+      walk_offset_q <= '0;
+    end else if (val_walk_start) begin
+      walk_active_q <= 1'b1;
+      walk_ue_q     <= '0;
+      walk_step_q   <= '0;
+      walk_acc_q    <= '0;
+      walk_run_q    <= '0;
+    end else if (walk_active_q) begin
+      if (walk_step_q == 4'd8) begin
+        walk_step_q <= '0;
+        walk_acc_q  <= '0;
+        walk_run_q  <= '0;
+        walk_ue_q   <= walk_ue_q + 1'b1;
+        if (walk_last_ue) begin
+          walk_active_q <= 1'b0;
+        end
+      end else begin
+        walk_step_q <= walk_step_q + 1'b1;
+        // Product prb_total * bytes_per_re / 2, one bit of the multiplier a step
+        if (walk_multiplier_q[0]) begin
+          walk_acc_q <= walk_acc_q + walk_addend_q;
+        end
+        walk_offset_q[walk_layer] <= walk_run_q;
+        walk_run_q <= walk_run_q + {3'd0, walk_mod_q[walk_layer], 1'b0} + 6'd2;
+      end
+    end
+  end
+
+  // UE record write, stride = 12 * prb_total * bytes_per_re = 24 * product
+  assign walk_ue_wr_en   = walk_active_q && walk_step_q == 4'd8;
+  assign walk_ue_wr_addr = {val_walk_slot, walk_ue_q};
+  always_comb begin
+    walk_ue_wr_data              = '0;
+    walk_ue_wr_data.llr_base     = walk_llr_base_q;
+    walk_ue_wr_data.sym_stride   = (walk_acc_q << 4) + (walk_acc_q << 3);
+    walk_ue_wr_data.bytes_per_re = walk_bpr_q;
+    walk_ue_wr_data.report_base  = walk_report_base_q;
+    walk_ue_wr_data.n_layers     = walk_layers_q;
+    walk_ue_wr_data.mod          = walk_mod_q;
+    walk_ue_wr_data.byte_offset  = walk_offset_q;
+  end
+
+  // Report modulation table of the slot
+  smo_mod_e [SMO_SLOTS-1:0][SMO_MAX_UE_LAYERS-1:0] report_mod_q;
+  logic [SMO_REPORT_W-1:0] walk_report_index;
+
+  assign walk_report_index = walk_report_base_q + SMO_REPORT_W'(walk_layer);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_mod_q <= '0;
+    end else if (walk_active_q && walk_step_q < 4'd8 && 4'(walk_layer) < walk_layers_q) begin
+      report_mod_q[val_walk_slot][walk_report_index] <= walk_mod_q[walk_layer];
+    end
+  end
+
+  assign walk_val_active     = walk_active_q;
+  assign walk_val_report_mod = report_mod_q;
+
+  // The walk reads only the PRB count bits of a UE's total
+  logic unused_walk;
+
+  assign unused_walk = ^{val_walk_prb_total};
+
+endmodule
