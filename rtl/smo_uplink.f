@@ -2,6 +2,7 @@ rtl/smo_pkg.sv
 rtl/smo_cmac_pkg.sv
 rtl/smo_jobq_pkg.sv
 rtl/smo_ldl_pkg.sv
+rtl/smo_ssor_pkg.sv
 rtl/smo_rd_dma_pkg.sv
 rtl/smo_seq_pkg.sv
 rtl/smo_wr_dma_pkg.sv
@@ -34,7 +35,18 @@ rtl/smo_rd_dma_plan.sv
 rtl/smo_rd_dma_rob.sv
 rtl/smo_seq.sv
 rtl/smo_seq_out.sv
+rtl/smo_seq_eng.sv
+rtl/smo_seq_issue.sv
 rtl/smo_sinr.sv
+rtl/smo_stat_mux.sv
+rtl/smo_ssor_prog.sv
+rtl/smo_ssor_sprog.sv
+rtl/smo_ssor_load.sv
+rtl/smo_ssor_issue.sv
+rtl/smo_ssor_fmt.sv
+rtl/smo_ssor_scalar.sv
+rtl/smo_ssor_out.sv
+rtl/smo_ssor.sv
 rtl/smo_tile.sv
 rtl/smo_wr_dma.sv
 rtl/smo_wr_dma_out.sv
@@ -48,5 +60,7 @@ rtl/smo_ldl_chk.sv
 rtl/smo_rd_dma_chk.sv
 rtl/smo_seq_chk.sv
 rtl/smo_sinr_chk.sv
+rtl/smo_stat_mux_chk.sv
+rtl/smo_ssor_chk.sv
 rtl/smo_tile_chk.sv
 rtl/smo_wr_dma_chk.sv
