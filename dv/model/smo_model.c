@@ -5,6 +5,7 @@
 #include "smo_arith.h"
 #include "smo_mem.h"
 #include "smo_model.h"
+#include "smo_prec_model.h"
 
 #define ADDR_MASK 0xFFFFFFFFFFFFull
 #define BASE_MASK 0xFFFFFFFFFFC0ull
@@ -78,6 +79,7 @@ typedef struct {
   uint64_t base;
   uint64_t size;
   uint8_t *bytes;
+  uint8_t *written;
 } range_t;
 
 typedef struct {
@@ -107,6 +109,9 @@ typedef struct {
   uint32_t re_count;
   int qm;
 } record_acc_t;
+
+/* Precoding jobs of the precoder build go to smo_prec_model.c once it is installed */
+smo_prec_hook_t smo_prec_hook;
 
 static job_t **jobs;
 static int job_count;
@@ -472,7 +477,7 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
   }
 }
 
-static void run_job(job_t *job, uint64_t desc_addr) {
+static void run_job(job_t *job, uint64_t desc_addr, int precoder_build) {
   uint8_t raw[MAX_GROUPS * 16];
   desc_t d;
   ue_t ues[MAX_UES];
@@ -482,6 +487,23 @@ static void run_job(job_t *job, uint64_t desc_addr) {
 
   smo_mem_read(desc_addr & BASE_MASK, raw, 64);
   parse_desc(raw, &d);
+
+  if (d.job_type == 1 && precoder_build && smo_prec_hook) {
+    smo_prec_result_t r;
+    smo_prec_hook(desc_addr, &r);
+    job->status = r.status;
+    job->detail = r.detail;
+    job->detail_mask = r.detail_mask;
+    job->llr_bytes = r.grid_bytes;
+    for (i = 0; i < r.n_ranges; i++) {
+      range_t *g = &job->ranges[job->n_ranges++];
+      g->base = r.ranges[i].base;
+      g->size = r.ranges[i].size;
+      g->bytes = r.ranges[i].bytes;
+      g->written = r.ranges[i].written;
+    }
+    return;
+  }
 
   /* Descriptor rules come before the missing units */
   mask = check_desc(&d);
@@ -527,14 +549,12 @@ static job_t *get_job(int handle) {
 int smo_model_job(int64_t desc_addr, int desc_index_wrap, int precoder_build) {
   job_t *job = (job_t *)calloc(1, sizeof(job_t));
 
-  /* Neither build contains the precoder unit, so the build changes no result */
   (void)desc_index_wrap;
-  (void)precoder_build;
   if (job_count == job_capacity) {
     job_capacity = job_capacity ? 2 * job_capacity : 64;
     jobs = (job_t **)realloc(jobs, (size_t)job_capacity * sizeof(job_t *));
   }
-  run_job(job, (uint64_t)desc_addr & ADDR_MASK);
+  run_job(job, (uint64_t)desc_addr & ADDR_MASK, precoder_build);
   jobs[job_count] = job;
   return job_count++;
 }
@@ -548,7 +568,7 @@ int smo_model_expect(int64_t addr, unsigned char *v) {
     if (!job) continue;
     for (i = 0; i < job->n_ranges; i++) {
       const range_t *r = &job->ranges[i];
-      if (a >= r->base && a - r->base < r->size) {
+      if (a >= r->base && a - r->base < r->size && (!r->written || r->written[a - r->base])) {
         *v = r->bytes[a - r->base];
         return 1;
       }
@@ -609,7 +629,10 @@ void smo_model_retire(int handle) {
   int i;
 
   if (!job) return;
-  for (i = 0; i < job->n_ranges; i++) free(job->ranges[i].bytes);
+  for (i = 0; i < job->n_ranges; i++) {
+    free(job->ranges[i].bytes);
+    free(job->ranges[i].written);
+  }
   free(job->prbs);
   free(job);
   jobs[handle] = NULL;

@@ -1,0 +1,576 @@
+#!/usr/bin/env python3
+"""Runs precoding jobs on the reference model and checks the grid against double-precision RZF and the stated rounding."""
+
+import argparse
+import ctypes
+import json
+import math
+import struct
+import subprocess
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import rzf_reference as rzf  # noqa: E402
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+MODEL_DIR = ROOT / "dv" / "model"
+CASE_DIR = ROOT / "dv" / "tests" / "cases"
+MODEL_SOURCES = ["smo_mem.c", "smo_arith.c", "smo_model.c", "smo_prec_model.c"]
+STATUS_NAMES = ["OK", "DESC_ERROR", "FETCH_ERROR", "READ_ERROR", "WRITE_ERROR", "UNSUPPORTED"]
+
+PORTS = 32
+SUBCARRIERS = 12
+SYMBOLS = 14
+MAX_PRBS = 273
+INT16_MAX = 32767
+LIMIT_DB = 0.25
+
+# Memory map of a precoding job
+DESC_BASE = 0x0000_0000_1000
+UE_BASE = 0x0000_0000_2000
+GROUP_BASE = 0x0000_0000_3000
+CHAN_BASE = 0x0000_0010_0000
+SYMBOLS_BASE = 0x0000_0100_0000
+SYMBOLS_STRIDE = MAX_PRBS * SUBCARRIERS * 32
+GRID_BASE = 0x0000_1000_0000
+GRID_STRIDE_UNITS = MAX_PRBS * 24
+RUN_BYTES = SUBCARRIERS * PORTS * 4
+
+
+def load_case(name):
+    path = Path(name)
+    if not path.suffix:
+        path = CASE_DIR / f"{name}.json"
+    case = json.loads(path.read_text())
+    case.setdefault("name", path.stem)
+    return case
+
+
+class Model:
+    def __init__(self, build_dir):
+        build_dir.mkdir(parents=True, exist_ok=True)
+        library = build_dir / "libsmo_model_prec.so"
+        sources = [str(MODEL_DIR / name) for name in MODEL_SOURCES]
+        flags = ["-std=c99", "-O2", "-ffp-contract=off", "-Wall", "-Wextra", "-Werror", "-fPIC", "-shared"]
+        subprocess.run(["gcc", *flags, "-o", str(library), *sources, "-lm"], check=True)
+        lib = ctypes.CDLL(str(library))
+        lib.smo_mem_write.argtypes = [ctypes.c_uint64, ctypes.c_char_p, ctypes.c_size_t]
+        lib.smo_model_job.argtypes = [ctypes.c_int64, ctypes.c_int, ctypes.c_int]
+        lib.smo_model_expect.argtypes = [ctypes.c_int64, ctypes.POINTER(ctypes.c_ubyte)]
+        int_ptr = ctypes.POINTER(ctypes.c_int)
+        lib.smo_model_cpl.argtypes = [ctypes.c_int, int_ptr, int_ptr, int_ptr, int_ptr]
+        lib.smo_model_detail_ok.argtypes = [ctypes.c_int, ctypes.c_int]
+        i32 = ctypes.POINTER(ctypes.c_int32)
+        lib.smo_prec_trace.argtypes = [ctypes.c_int, ctypes.c_int, i32, i32, ctypes.POINTER(ctypes.c_int64),
+                                       ctypes.POINTER(ctypes.c_uint32), i32, i32, i32]
+        self.lib = lib
+
+    def write(self, addr, data):
+        data = bytes(data)
+        self.lib.smo_mem_write(addr, data, len(data))
+
+    def run(self, precoder_build=1, installed=True):
+        self.lib.smo_prec_model_install(1 if installed else 0)
+        handle = self.lib.smo_model_job(DESC_BASE, 0, precoder_build)
+        fields = [ctypes.c_int() for _ in range(4)]
+        self.lib.smo_model_cpl(handle, *[ctypes.byref(f) for f in fields])
+        return handle, tuple(f.value for f in fields)
+
+    def expect(self, addr):
+        value = ctypes.c_ubyte()
+        if not self.lib.smo_model_expect(addr, ctypes.byref(value)):
+            return None
+        return value.value
+
+    def expect_block(self, addr, count):
+        """Expected bytes from addr on, None when any of them is not a byte of the job."""
+        out = bytearray(count)
+        value = ctypes.c_ubyte()
+        for i in range(count):
+            if not self.lib.smo_model_expect(addr + i, ctypes.byref(value)):
+                return None
+            out[i] = value.value
+        return bytes(out)
+
+    def trace(self, seq, layer):
+        w16 = (ctypes.c_int32 * 64)()
+        wn = (ctypes.c_int32 * 64)()
+        norm = ctypes.c_int64()
+        g_bits = ctypes.c_uint32()
+        q, t, erased = ctypes.c_int32(), ctypes.c_int32(), ctypes.c_int32()
+        if not self.lib.smo_prec_trace(seq, layer, w16, wn, ctypes.byref(norm), ctypes.byref(g_bits), ctypes.byref(q),
+                                       ctypes.byref(t), ctypes.byref(erased)):
+            return None
+        return {
+            "w16": np.array(w16[:], dtype=np.int64).reshape(PORTS, 2),
+            "wn": np.array(wn[:], dtype=np.int64).reshape(PORTS, 2),
+            "norm": norm.value,
+            "g_bits": g_bits.value,
+            "q": q.value,
+            "t": t.value,
+            "erased": bool(erased.value),
+        }
+
+    def retire(self, handle):
+        self.lib.smo_model_retire(handle)
+
+    def clear(self):
+        self.lib.smo_mem_clear()
+
+
+class PrecodingJob:
+    """A precoding job: UEs as layer counts, groups as (first_prb, prb_count, [ue])."""
+
+    def __init__(self, layers, groups, alpha, out_shift=0, symbol_mask=0x3FFF, port_mask=0xFFFFFFFF,
+                 grid_stride_units=GRID_STRIDE_UNITS, mode=1, omega=0, qm=None, prb_total=None):
+        self.layers = layers
+        self.groups = groups
+        self.alpha = alpha
+        self.out_shift = out_shift
+        self.symbol_mask = symbol_mask
+        self.port_mask = port_mask
+        self.grid_stride_units = grid_stride_units
+        self.mode = mode
+        self.omega = omega
+        self.qm = qm if qm is not None else [[2] * n for n in layers]
+        if prb_total is None:
+            prb_total = [0] * len(layers)
+            for _, count, ues in groups:
+                for u in ues:
+                    prb_total[u] += count
+        self.prb_total = prb_total
+
+    def alpha_bits(self):
+        if isinstance(self.alpha, int):
+            return self.alpha
+        return struct.unpack("<I", struct.pack("<f", self.alpha))[0]
+
+    def descriptor(self):
+        noise_field = self.alpha_bits() | (self.out_shift << 32)
+        return struct.pack("<QQQQQQIIHBBBBH", SYMBOLS_BASE, CHAN_BASE, noise_field, GROUP_BASE, UE_BASE, GRID_BASE,
+                           SYMBOLS_STRIDE, self.port_mask, self.symbol_mask, len(self.groups), len(self.layers),
+                           self.mode, self.omega, self.grid_stride_units)
+
+    def tables(self):
+        ues = b""
+        for u, n in enumerate(self.layers):
+            word = 0
+            for v, qm in enumerate(self.qm[u]):
+                word |= (qm & 15) << (4 * v)
+            ues += struct.pack("<QHBBI", 0x7000_0000 + 0x10_0000 * u, self.prb_total[u], n, 0, word)
+        groups = b""
+        for first, count, members in self.groups:
+            padded = list(members) + [0] * (8 - len(members))
+            groups += struct.pack("<HHB3x8B", first, count, len(members), *padded)
+        return ues, groups
+
+    def group_layers(self, g):
+        return sum(self.layers[u] for u in self.groups[g][2])
+
+    def work_order(self):
+        return [(g, first + i) for g, (first, count, _) in enumerate(self.groups) for i in range(count)]
+
+    def data_symbols(self):
+        return [s for s in range(SYMBOLS) if (self.symbol_mask >> s) & 1]
+
+    def store(self, model, channels, symbols):
+        """channels[seq] is ports x L int16 (complex), symbols[seq][s] is L x 12 int16 (complex)."""
+        model.clear()
+        model.write(DESC_BASE, self.descriptor())
+        ues, groups = self.tables()
+        model.write(UE_BASE, ues)
+        model.write(GROUP_BASE, groups)
+        for seq, (g, prb) in enumerate(self.work_order()):
+            h = channels[seq]
+            chan = np.zeros((h.shape[1], PORTS, 2), dtype="<i2")
+            chan[:, :, 0] = h.real.T
+            chan[:, :, 1] = h.imag.T
+            model.write(CHAN_BASE + 1024 * prb, chan.tobytes())
+            for index, s in enumerate(self.data_symbols()):
+                tile = np.zeros((SUBCARRIERS, 8, 2), dtype="<i2")
+                x = symbols[seq][index]
+                tile[:, :x.shape[0], 0] = x.real.T
+                tile[:, :x.shape[0], 1] = x.imag.T
+                model.write(SYMBOLS_BASE + s * SYMBOLS_STRIDE + 384 * prb, tile.tobytes())
+
+    def grid_addr(self, symbol, prb):
+        return GRID_BASE + symbol * 64 * self.grid_stride_units + RUN_BYTES * prb
+
+
+def to_complex_int(values, scale):
+    re = np.clip(np.round(values.real * scale), -INT16_MAX, INT16_MAX).astype(np.int64)
+    im = np.clip(np.round(values.imag * scale), -INT16_MAX, INT16_MAX).astype(np.int64)
+    return re + 1j * im
+
+
+def read_grid(model, job, seq_prb):
+    """Grid of one PRB from the model as int64 complex, symbols x subcarriers x ports, or None if not expected."""
+    prb = job.work_order()[seq_prb][1]
+    out = []
+    for s in job.data_symbols():
+        raw = model.expect_block(job.grid_addr(s, prb), RUN_BYTES)
+        if raw is None:
+            return None
+        v = np.frombuffer(raw, dtype="<i2").astype(np.int64).reshape(SUBCARRIERS, PORTS, 2)
+        out.append(v[:, :, 0] + 1j * v[:, :, 1])
+    return np.array(out)
+
+
+# Checks: each returns a list of problems
+
+
+def check_sinr(measured_db, reference_db, where):
+    problems = []
+    for layer, (m, r) in enumerate(zip(measured_db, reference_db)):
+        if not (math.isfinite(m) and abs(m - r) <= LIMIT_DB):
+            problems.append(f"{where} layer {layer}: SINR {m:.3f} dB, RZF {r:.3f} dB")
+    return problems
+
+
+def rnd(v, s):
+    return (v + (1 << (s - 1))) >> s if s > 0 else v
+
+
+def sat16(v):
+    return np.clip(v, -INT16_MAX, INT16_MAX)
+
+
+def expected_q_t(g_bits):
+    significand = (g_bits & 0x7FFFFF) | 0x800000
+    q = min(32767, (significand + 256) >> 9)
+    t = -(((g_bits >> 23) & 0xFF) - 127) - 1
+    return q, t
+
+
+def check_normalization(tr, where):
+    """Norm, q and t from g, and Wn from W16, q and t, as doc/precoder.rst states them."""
+    problems = []
+    w16 = tr["w16"]
+    norm = int(np.sum(w16 * w16))
+    if norm != tr["norm"]:
+        problems.append(f"{where}: norm {tr['norm']}, sum of squares {norm}")
+    if norm == 0:
+        q, t = 0, 0
+        if tr["g_bits"] != 0:
+            problems.append(f"{where}: zero row with g 0x{tr['g_bits']:08x}")
+    else:
+        g = struct.unpack("<f", struct.pack("<I", tr["g_bits"]))[0]
+        if abs(g * math.sqrt(norm) - 1.0) > 2.0**-16:
+            problems.append(f"{where}: g {g!r} is not 1/sqrt({norm}) within 2^-16")
+        q, t = expected_q_t(tr["g_bits"])
+    if (q, t) != (tr["q"], tr["t"]):
+        problems.append(f"{where}: q, t = {tr['q']}, {tr['t']}, expected {q}, {t}")
+    product = w16 * q
+    wn = sat16(rnd(product, t) if t >= 0 else product * (1 << -t))
+    if not np.array_equal(wn, tr["wn"]):
+        problems.append(f"{where}: Wn differs from sat_16(rnd(W16 * q, t)) at {int(np.sum(wn != tr['wn']))} values")
+    if norm and abs(math.sqrt(float(np.sum(tr["wn"] * tr["wn"]))) / 32768.0 - 1.0) > 2.0**-10:
+        problems.append(f"{where}: row norm of Wn is not 2^15")
+    return problems
+
+
+def check_grid(grid, wn_rows, symbols, out_shift, where):
+    """grid: symbols x 12 x 32, wn_rows: L x 32 complex int, symbols: data symbols x L x 12 complex int."""
+    problems = []
+    for index in range(grid.shape[0]):
+        s = symbols[index]
+        sr, si = s.real.astype(np.int64), s.imag.astype(np.int64)
+        wr, wi = wn_rows.real.astype(np.int64), wn_rows.imag.astype(np.int64)
+        acc_re = wr.T @ sr - wi.T @ si
+        acc_im = wr.T @ si + wi.T @ sr
+        expect_re = sat16(rnd(acc_re, 15 + out_shift)).T
+        expect_im = sat16(rnd(acc_im, 15 + out_shift)).T
+        bad = int(np.sum(expect_re != grid[index].real) + np.sum(expect_im != grid[index].imag))
+        if bad:
+            problems.append(f"{where} data symbol {index}: {bad} grid values differ from the stated rounding")
+        if np.any(np.abs(grid[index].real) > INT16_MAX) or np.any(np.abs(grid[index].imag) > INT16_MAX):
+            problems.append(f"{where} data symbol {index}: -32768 written")
+    return problems
+
+
+def measure_sinr(h_int, grid, symbols, a_h, a_s, out_shift, sigma2):
+    """Per-layer SINR at the UEs from the grid through H^T, with the least-squares effective matrix."""
+    layers = h_int.shape[1]
+    x = grid.reshape(-1, PORTS).T
+    s = np.concatenate([symbols[index] for index in range(len(symbols))], axis=1) / a_s
+    r = h_int.T @ x / (a_h * a_s * 2.0 ** -out_shift)
+    c = r @ s.conj().T @ np.linalg.inv(s @ s.conj().T)
+    e = r - c @ s
+    distortion = np.mean(np.abs(e) ** 2, axis=1)
+    return rzf.sinr_from_gains(c, sigma2, distortion), layers
+
+
+def run_case(case, model, problems):
+    rng = np.random.default_rng(case["seed"]["value"])
+    snr_db = case["snr_db"]
+    sigma2 = 10.0 ** (-snr_db / 10.0)
+    a_h = case.get("channel_scale", 2048.0)
+    a_s = case.get("symbol_scale", 4096.0)
+    rho = case["channel"].get("rho") if case["channel"]["model"] == "exponential" else None
+    alpha = float(np.float32(case.get("alpha_scale", 1.0) * sigma2 * a_h * a_h))
+    layers = [ue["layers"] for ue in case["ues"]]
+    modulations = [ue["modulation"] for ue in case["ues"]]
+    groups = [(g["first_prb"], g["prb_count"], g["ues"]) for g in case["groups"]]
+    port_mask = int(case.get("port_mask", "ffffffff"), 16)
+    job = PrecodingJob(layers, groups, alpha, out_shift=case.get("out_shift", 0), port_mask=port_mask,
+                       symbol_mask=case.get("symbol_mask", 0x3FFF))
+
+    channels, symbols, truth = [], [], []
+    for g, _ in job.work_order():
+        members = job.groups[g][2]
+        count = job.group_layers(g)
+        h = rzf.draw_channel(rng, count, rho)
+        for first, second in case.get("identical_lanes", []):
+            h[:, second] = h[:, first]
+        h_int = to_complex_int(h, a_h)
+        h_int[[p for p in range(PORTS) if not (port_mask >> p) & 1], :] = 0
+        channels.append(h_int)
+        mods = [modulations[u] for u in members for _ in range(layers[u])]
+        per_symbol = []
+        for _ in job.data_symbols():
+            s = np.stack([rzf.layer_symbols(rng, m, SUBCARRIERS) for m in mods])
+            per_symbol.append(to_complex_int(s, a_s))
+        symbols.append(per_symbol)
+        truth.append(h_int / a_h)
+
+    job.store(model, channels, symbols)
+    handle, (status, detail, grid_bytes, report_count) = model.run()
+    total = sum(count for _, count, _ in groups) * len(job.data_symbols()) * RUN_BYTES
+    print(f"case {case['name']}: status {STATUS_NAMES[status]} detail {detail}, {grid_bytes} grid bytes, "
+          f"alpha {alpha:.6g}")
+    if (status, grid_bytes, report_count) != (0, total, 0):
+        problems.append(f"completion {status}/{detail}, {grid_bytes} bytes and {report_count} reports, "
+                        f"expected OK, {total} bytes and 0 reports")
+        model.retire(handle)
+        return []
+
+    worst = 0.0
+    saturated = 0
+    rows = []
+    for seq, (g, prb) in enumerate(job.work_order()):
+        where = f"PRB {prb}"
+        grid = read_grid(model, job, seq)
+        if grid is None:
+            problems.append(f"{where}: grid bytes missing from the model")
+            continue
+        count = job.group_layers(g)
+        traces = [model.trace(seq, layer) for layer in range(count)]
+        wn_rows = np.zeros((count, PORTS), dtype=complex)
+        for layer, tr in enumerate(traces):
+            problems.extend(check_normalization(tr, f"{where} layer {layer}"))
+            wn_rows[layer] = tr["wn"][:, 0] + 1j * tr["wn"][:, 1]
+            if tr["erased"] and np.any(tr["wn"]):
+                problems.append(f"{where} layer {layer}: erased but transmits")
+        problems.extend(check_grid(grid, wn_rows, symbols[seq], job.out_shift, where))
+        saturated += int(np.sum(np.abs(grid.real) == INT16_MAX) + np.sum(np.abs(grid.imag) == INT16_MAX))
+        for p in range(PORTS):
+            if not (port_mask >> p) & 1 and np.any(grid[:, :, p]):
+                problems.append(f"{where}: disabled port {p} is not zero")
+
+        if case.get("check_sinr", True):
+            measured, _ = measure_sinr(channels[seq], grid, symbols[seq], a_h, a_s, job.out_shift, sigma2)
+            reference = rzf.reference_sinr(truth[seq], alpha / (a_h * a_h), sigma2)
+            measured_db = 10.0 * np.log10(measured)
+            reference_db = 10.0 * np.log10(reference)
+            problems.extend(check_sinr(measured_db, reference_db, where))
+            deviation = np.abs(measured_db - reference_db)
+            worst = max(worst, float(np.max(deviation)))
+            rows.append((prb, reference_db.mean(), deviation.max()))
+
+    # PRBs outside the groups and symbols outside the mask are not written
+    used = {prb for _, prb in job.work_order()}
+    for s in range(SYMBOLS):
+        for prb in range(MAX_PRBS):
+            addr = job.grid_addr(s, prb)
+            written = s in job.data_symbols() and prb in used
+            for probe in (addr, addr + RUN_BYTES - 1):
+                if (model.expect(probe) is not None) != written:
+                    state = "left out of" if written else "written by"
+                    problems.append(f"symbol {s} PRB {prb}: byte 0x{probe:x} is {state} the model's grid")
+    model.retire(handle)
+
+    for prb, mean_db, deviation in rows:
+        print(f"  PRB {prb:3d}: RZF mean SINR {mean_db:7.3f} dB, largest deviation {deviation:.4f} dB")
+    if rows:
+        print(f"case {case['name']}: largest SINR deviation {worst:.4f} dB (limit {LIMIT_DB} dB)")
+    print(f"case {case['name']}: {saturated} grid values saturated")
+    if case.get("expect_saturation") and saturated == 0:
+        problems.append("no grid value saturated, so the saturation is not exercised")
+    return rows
+
+
+def erased_check(case, model, problems):
+    """Identical lanes with a small alpha must be erased and transmit zero."""
+    for first, second in case["identical_lanes"]:
+        for seq in range(sum(g["prb_count"] for g in case["groups"])):
+            for layer in (first, second):
+                tr = model.trace(seq, layer)
+                if tr is None or not tr["erased"] or np.any(tr["wn"]):
+                    problems.append(f"PRB #{seq} layer {layer}: identical lane not erased or not zero")
+
+
+# Validation
+
+
+def rule_cases():
+    """(name, job, precoder_build, installed, expected status, expected detail)."""
+    one = [(4, 2, [0])]
+    cases = []
+    base = dict(layers=[2], groups=one, alpha=1000.0)
+    cases.append(("uplink build", PrecodingJob(**base), 0, True, 5, 1))
+    cases.append(("precoder build, model not installed", PrecodingJob(**base), 1, False, 5, 1))
+    cases.append(("good job", PrecodingJob(**base), 1, True, 0, 0))
+    for label, alpha in (("alpha 0", 0), ("alpha -1", 0xBF800000), ("alpha inf", 0x7F800000),
+                         ("alpha NaN", 0x7FC00000), ("alpha subnormal", 0x00000001), ("alpha -0", 0x80000000)):
+        cases.append((label, PrecodingJob(layers=[2], groups=one, alpha=alpha), 1, True, 1, 18))
+    cases.append(("alpha smallest normal", PrecodingJob(layers=[2], groups=one, alpha=0x00800000), 1, True, 0, 0))
+    cases.append(("SSOR bit", PrecodingJob(**base, mode=1 | 4 | (2 << 4), omega=100), 1, True, 1, 19))
+    cases.append(("SSOR bit, omega 0", PrecodingJob(**base, mode=1 | 4 | (2 << 4), omega=0), 1, True, 1, (14, 19)))
+    cases.append(("grid stride below the span", PrecodingJob(**base, symbol_mask=0x0011, grid_stride_units=24 * 6 - 1),
+                  1, True, 1, 20))
+    cases.append(("grid stride at the span", PrecodingJob(**base, symbol_mask=0x0011, grid_stride_units=24 * 6),
+                  1, True, 0, 0))
+    cases.append(("one symbol, stride 0", PrecodingJob(**base, symbol_mask=0x0100, grid_stride_units=0), 1, True, 0, 0))
+    cases.append(("Qm 3 is ignored", PrecodingJob(**base, qm=[[3, 3]]), 1, True, 0, 0))
+    cases.append(("prb_total is ignored", PrecodingJob(**base, prb_total=[7]), 1, True, 0, 0))
+    cases.append(("nine layers in a group", PrecodingJob(layers=[5, 4], groups=[(4, 2, [0, 1])], alpha=1.0), 1, True,
+                  1, 9))
+    cases.append(("UE with 0 layers", PrecodingJob(layers=[0], groups=one, alpha=1.0), 1, True, 1, 10))
+    cases.append(("groups overlap", PrecodingJob(layers=[1, 1], groups=[(4, 2, [0]), (5, 1, [1])], alpha=1.0), 1,
+                  True, 1, 5))
+    cases.append(("no symbol", PrecodingJob(**base, symbol_mask=0xC000), 1, True, 1, 16))
+    return cases
+
+
+def check_rule(model, name, job, precoder_build, installed, status, detail):
+    problems = []
+    rng = np.random.default_rng(7)
+    channels, symbols = [], []
+    for g, _ in job.work_order():
+        n = max(1, job.group_layers(g))
+        channels.append(to_complex_int(rzf.draw_channel(rng, min(n, 8)), 2048.0))
+        symbols.append([to_complex_int(rzf.layer_symbols(rng, "QPSK", SUBCARRIERS * min(n, 8)).reshape(min(n, 8),
+                                                                                                        SUBCARRIERS),
+                                       4096.0) for _ in job.data_symbols()])
+    job.store(model, channels, symbols)
+    handle, (got_status, got_detail, grid_bytes, report_count) = model.run(precoder_build, installed)
+    allowed = detail if isinstance(detail, tuple) else (detail,)
+    if got_status != status or (status == 1 and not all(model.lib.smo_model_detail_ok(handle, d) for d in allowed)) \
+            or (status != 1 and got_detail != allowed[0]):
+        problems.append(f"{name}: status {got_status} detail {got_detail}, expected {status} detail {detail}")
+    if status == 0:
+        total = sum(c for _, c, _ in job.groups) * len(job.data_symbols()) * RUN_BYTES
+        if grid_bytes != total or report_count != 0:
+            problems.append(f"{name}: {grid_bytes} grid bytes and {report_count} reports, expected {total} and 0")
+    elif grid_bytes != 0 or model.expect(GRID_BASE + RUN_BYTES * 4) is not None:
+        problems.append(f"{name}: a failed job has grid bytes")
+    model.retire(handle)
+    return problems
+
+
+def run_rules(model):
+    problems = []
+    for case in rule_cases():
+        found = check_rule(model, *case)
+        print(f"rule case {case[0]}: {'ok' if not found else 'FAILED'}")
+        problems.extend(found)
+    return problems
+
+
+def selftest(model):
+    """Each check must fail on wrong data."""
+    failures = []
+    if not check_sinr([10.0, 20.3], [10.0, 20.0], "selftest"):
+        failures.append("check_sinr passed a 0.3 dB deviation")
+    if not check_sinr([float("nan")], [10.0], "selftest"):
+        failures.append("check_sinr passed a NaN")
+    w16 = np.zeros((PORTS, 2), dtype=np.int64)
+    w16[:, 0] = np.arange(PORTS) * 700 - 11000
+    w16[:, 1] = 9000 - np.arange(PORTS) * 300
+    norm = int(np.sum(w16 * w16))
+    g = np.float32(1.0 / math.sqrt(norm))
+    g_bits = struct.unpack("<I", struct.pack("<f", g))[0]
+    q, t = expected_q_t(g_bits)
+    wn = sat16(rnd(w16 * q, t))
+    good = {"w16": w16, "norm": norm, "g_bits": g_bits, "q": q, "t": t, "wn": wn, "erased": False}
+    if check_normalization(good, "selftest"):
+        failures.append("check_normalization failed a good row: " + "; ".join(check_normalization(good, "selftest")))
+    for key, change in (("norm", lambda v: v + 1), ("q", lambda v: v + 1), ("t", lambda v: v + 1),
+                        ("g_bits", lambda v: v + 0x100000)):
+        bad = dict(good)
+        bad[key] = change(good[key])
+        if not check_normalization(bad, "selftest"):
+            failures.append(f"check_normalization passed a wrong {key}")
+    bad = dict(good)
+    bad["wn"] = good["wn"].copy()
+    bad["wn"][5, 1] += 1
+    if not check_normalization(bad, "selftest"):
+        failures.append("check_normalization passed a wrong Wn value")
+    rng = np.random.default_rng(3)
+    wn_rows = (rng.integers(-20000, 20000, (2, PORTS)) + 1j * rng.integers(-20000, 20000, (2, PORTS)))
+    symbols = [rng.integers(-30000, 30000, (2, SUBCARRIERS)) + 1j * rng.integers(-30000, 30000, (2, SUBCARRIERS))]
+    grid = np.zeros((1, SUBCARRIERS, PORTS), dtype=complex)
+    acc_re = wn_rows.real.astype(np.int64).T @ symbols[0].real.astype(np.int64) - \
+        wn_rows.imag.astype(np.int64).T @ symbols[0].imag.astype(np.int64)
+    acc_im = wn_rows.real.astype(np.int64).T @ symbols[0].imag.astype(np.int64) + \
+        wn_rows.imag.astype(np.int64).T @ symbols[0].real.astype(np.int64)
+    grid[0] = (sat16(rnd(acc_re, 15)) + 1j * sat16(rnd(acc_im, 15))).T
+    if check_grid(grid, wn_rows, symbols, 0, "selftest"):
+        failures.append("check_grid failed a good grid")
+    if not check_grid(grid, wn_rows, symbols, 1, "selftest"):
+        failures.append("check_grid passed the wrong output shift")
+    wrong = grid.copy()
+    wrong[0, 3, 7] += 1
+    if not check_grid(wrong, wn_rows, symbols, 0, "selftest"):
+        failures.append("check_grid passed a changed value")
+    wrong = grid.copy()
+    wrong[0, 0, 0] = -32768
+    if not check_grid(wrong, wn_rows, symbols, 0, "selftest"):
+        failures.append("check_grid passed -32768")
+    name, job, build, installed, _, _ = rule_cases()[2]
+    if not check_rule(model, name, job, build, installed, 1, 18):
+        failures.append("check_rule passed a wrong expected status")
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", nargs="?", help="case name in dv/tests/cases, or a path to a case file")
+    parser.add_argument("--rules", action="store_true", help="run the validation cases")
+    parser.add_argument("--selftest", action="store_true", help="check that every check can fail")
+    parser.add_argument("--build", default=None, help="folder for the model library (build/gen/precoder/NAME)")
+    args = parser.parse_args()
+    name = "selftest" if args.selftest else "rules" if args.rules else Path(args.case or "none").stem
+    model = Model(Path(args.build) if args.build else ROOT / "build" / "gen" / "precoder" / name)
+
+    if args.selftest:
+        failures = selftest(model)
+        for failure in failures:
+            print(f"selftest: {failure}")
+        print("TEST PASSED" if not failures else "TEST FAILED")
+        return 0 if not failures else 1
+
+    if args.rules:
+        problems = run_rules(model)
+    elif args.case:
+        case = load_case(args.case)
+        problems = []
+        run_case(case, model, problems)
+        if case.get("identical_lanes"):
+            erased_check(case, model, problems)
+    else:
+        parser.error("name a case, or give --rules or --selftest")
+    for problem in problems[:40]:
+        print(f"problem: {problem}")
+    if len(problems) > 40:
+        print(f"problem: {len(problems) - 40} more")
+    print("TEST PASSED" if not problems else f"TEST FAILED: {len(problems)} problems")
+    return 0 if not problems else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
