@@ -288,7 +288,8 @@ Descriptor
    * - 0x30
      - iq_stride
      - u32
-     - Bytes from one OFDM symbol of the grid to the next; bits 5:0 ignored
+     - Bytes from one OFDM symbol of the IQ grid (or of the layer symbols of a precoding job) to the next; bits 5:0
+       ignored
    * - 0x34
      - port_mask
      - u32
@@ -316,7 +317,8 @@ Descriptor
    * - 0x3E
      - llr_scale
      - u16
-     - Q8.8, LLR LSBs per nat
+     - Q8.8, LLR LSBs per nat. Precoding jobs: grid_stride, the bytes from one OFDM symbol of the output grid to
+       the next in units of 64
 
 Tables and data
 ~~~~~~~~~~~~~~~
@@ -339,6 +341,12 @@ Tables and data
      - Sample of port p, layer slot j, PRB n at ``chan_base + 1024n + 128j + 4p``
    * - IQ grid
      - Sample of port p, subcarrier k of PRB n, OFDM symbol l at ``iq_base + l*iq_stride + 128(12n + k) + 4p``
+   * - Layer symbols
+     - Precoding jobs. Symbol of layer slot j, subcarrier k of PRB n, OFDM symbol l at
+       ``iq_base + l*iq_stride + 32(12n + k) + 4j``, eight slots (32 B) per subcarrier
+   * - Output grid
+     - Precoding jobs. Sample of port p, subcarrier k of PRB n, OFDM symbol l at
+       ``report_base + 64*l*grid_stride + 128(12n + k) + 4p``
    * - Report record, 16 B
      - Record r at ``report_base + 16r``: 0x0 sinr binary32, 0x4 mse binary32, 0x8 re_count u32, 0xC prb_count u32
    * - Completion entry, 64 B
@@ -449,6 +457,10 @@ rules fail within one of those four steps, any of them may be reported.
      - no data symbol: ``symbol_mask[13:0]`` is zero
    * - 17
      - job type 2 or 3
+   * - 18
+     - precoding job whose alpha is not a positive normal binary32 (sign set, exponent field 0 or 255)
+   * - 19
+     - precoding job with the SSOR bit set
    * - 10
      - a UE with n_layers 0 or more than 8
    * - 11
@@ -471,6 +483,9 @@ rules fail within one of those four steps, any of them may be reported.
      - a group whose UEs have more than 8 layers together
    * - 12
      - a UE whose prb_total differs from the sum of prb_count over the groups that list it
+   * - 20
+     - precoding job with more than one symbol in its mask whose ``64 * grid_stride`` is below
+       ``1536 * (first_prb + prb_count)`` of its last group
 
 Reserved fields are not checked. A precoding job in a build without the precoder unit completes with status
 UNSUPPORTED and detail 1, after the descriptor read and without reading tables. A precoding job with the SSOR bit
@@ -499,10 +514,10 @@ Completion status
      - A read of the descriptor, UE table or group table (either pass) returned an error
    * - 3
      - READ_ERROR
-     - A read of the noise table, channel estimates or IQ samples returned an error
+     - A read of the noise table, channel estimates, IQ samples or layer symbols returned an error
    * - 4
      - WRITE_ERROR
-     - An LLR or report write returned an error
+     - An LLR, report or grid write returned an error
    * - 5
      - UNSUPPORTED
      - The build lacks the unit for the job; detail 1 precoding (detail 2 is no longer used)
@@ -543,6 +558,72 @@ Errors
 A job slot is reused only after every read of the job has returned and every write has been acknowledged, so a
 late beat never reaches a later job.
 
+Precoding jobs
+--------------
+
+A precoding job (job type 1) forms a regularized zero-forcing precoder for each PRB from the group's channel
+estimates, with the regularizer alpha from the descriptor, and applies it to the downlink layer symbols of every
+symbol in the symbol mask. It writes the 32-port output grid and nothing else. :doc:`precoder` gives the arithmetic
+and is part of this specification. The precoder build (``PRECODER = 1``) runs precoding jobs, and a build without
+the precoder completes them UNSUPPORTED as stated under Validation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Descriptor field
+     - Use in a precoding job
+   * - iq_base, iq_stride
+     - Layer symbols, and the bytes from one OFDM symbol of them to the next
+   * - chan_base
+     - Channel estimates, as in a detection job
+   * - noise_base
+     - Bits 31:0 alpha as binary32 in channel LSB squared, bits 35:32 the output shift (0 to 15), bits 63:36
+       ignored. No noise table is read
+   * - report_base
+     - Output grid
+   * - llr_scale (0x3E)
+     - grid_stride, the bytes from one OFDM symbol of the output grid to the next in units of 64, so at most just
+       under 4 MiB
+   * - group_base, ue_base, n_groups, n_ues, port_mask, symbol_mask
+     - As in a detection job. Of a UE entry only n_layers is used, and llr_base, prb_total and qm are ignored
+   * - mode, omega
+     - Job type 1 with the SSOR bit clear. Sweeps and omega are ignored
+
+The block reads the descriptor, the UE table and the group table as for a detection job. It then takes the groups
+in table order and the PRBs of each group in ascending order. For each PRB it reads the channel of the group's L
+layer slots and, for each symbol of the mask in ascending order, the 384 bytes of layer symbols of the PRB's 12
+subcarriers, and it writes the 1,536 bytes of the PRB's 12 subcarriers of the grid in that symbol. The group's
+layers take layer symbol slots 0 to L-1 in the order they take the channel's layer slots, and slots L to 7 are read
+and ignored. Disabled ports are written as zero. PRBs outside the groups and symbols outside the mask are neither read
+nor written.
+
+Each (PRB, symbol) run of the grid is 24 beats at a 64-byte-aligned address, with every byte strobed. The run is
+cut at each 4 KiB boundary it crosses, and each piece is written in bursts of at most 16 beats, all but its last of
+exactly 16. A run therefore takes two or three bursts. Runs may be issued in any order. Rule 20 keeps the symbols of the grid apart, so no
+byte is written twice. A precoding job completes when every one of its grid writes has its response, and its
+completion entry holds the grid bytes written in ``llr_bytes`` (1,536 per PRB and symbol when the job completes OK)
+and 0 in ``report_count``. No report records are written.
+
+Validation follows the steps of a detection job with these differences, in the precoder build:
+
+* Rules 11 and 12 are not checked, because a precoding job ignores qm and prb_total.
+* Rules 18 and 19 are descriptor rules. A precoding job with the SSOR bit set and omega 0 or bad sweeps breaks
+  rule 14 or 15 as well, and may report any of them.
+* Rule 20 is checked last, in place of rule 12. A job with one symbol in its mask may have any grid_stride.
+
+A build without the precoder checks only the descriptor rules 1, 2 and 14 to 17 of a precoding job and then
+completes it UNSUPPORTED with detail 1.
+
+Read errors on the channel or the layer symbols, and write errors on the grid, are handled as for a detection job.
+Grid bytes that are written after a read error hold the values they would have had without it.
+
+Both job slots may hold a detection job and a precoding job together, so the next job is fetched and checked
+whatever the type of the job in the datapath. A job whose type differs from the type of the job before it in ring
+order starts its first PRB only after that job has been reported done, that is after its last write response.
+The array, the sequencer and the write DMA therefore never hold work of both directions, and each job gets the
+results it would get alone. The change of direction costs about one PRB's apply and one write-response latency.
+
 Test memory
 -----------
 
@@ -557,3 +638,7 @@ Performance
 A full-slot job (273 PRBs, 12 data symbols, 8 layers, 256-QAM, exact mode) completes within 220,000 cycles of its
 doorbell against the test memory, with PERF_ARRAY at least 65% of the job's cycles. The measured figures and the make
 target that measured them are in the README.
+
+A full-slot precoding job (273 PRBs, one group of 8 layers, all 14 symbols) completes within 240,000 cycles of its
+doorbell against the test memory. Its transposed apply alone takes 183,456 array cycles, four for each subcarrier,
+so the weights of a PRB must be formed while the PRB before it is applied.

@@ -58,6 +58,7 @@ class Model:
         flags = ["-std=c99", "-O2", "-ffp-contract=off", "-Wall", "-Wextra", "-Werror", "-fPIC", "-shared"]
         subprocess.run(["gcc", *flags, "-o", str(library), *sources, "-lm"], check=True)
         lib = ctypes.CDLL(str(library))
+        self.build_dir = build_dir
         lib.smo_mem_write.argtypes = [ctypes.c_uint64, ctypes.c_char_p, ctypes.c_size_t]
         lib.smo_model_job.argtypes = [ctypes.c_int64, ctypes.c_int, ctypes.c_int]
         lib.smo_model_expect.argtypes = [ctypes.c_int64, ctypes.POINTER(ctypes.c_ubyte)]
@@ -472,8 +473,40 @@ def check_rule(model, name, job, precoder_build, installed, status, detail):
     return problems
 
 
+RSQRT_SCAN = r"""
+#include <stdio.h>
+#include <stdint.h>
+#include <string.h>
+#include "smo_arith.h"
+int main(void) {
+  float largest = 0.0f;
+  uint32_t bits;
+  for (bits = 0x3F800000u; bits < 0x40800000u; bits++) {
+    float f, y;
+    memcpy(&f, &bits, 4);
+    y = smo_rsqrt(f);
+    if (y > largest) largest = y;
+  }
+  printf("%.9g\n", largest);
+  return 0;
+}
+"""
+
+
+def check_rsqrt_below_one(build_dir):
+    """rsqrt(f) < 1 for every binary32 f in [1, 4), so that t_i is never negative."""
+    source = build_dir / "rsqrt_scan.c"
+    program = build_dir / "rsqrt_scan"
+    source.write_text(RSQRT_SCAN)
+    subprocess.run(["gcc", "-std=c99", "-O2", "-ffp-contract=off", f"-I{MODEL_DIR}", "-o", str(program), str(source),
+                    str(MODEL_DIR / "smo_arith.c"), "-lm"], check=True)
+    largest = float(subprocess.run([str(program)], check=True, capture_output=True, text=True).stdout)
+    print(f"largest rsqrt(f) over [1, 4): {largest:.9g}")
+    return [] if largest < 1.0 else [f"rsqrt reaches {largest!r}, so t can be negative"]
+
+
 def run_rules(model):
-    problems = []
+    problems = check_rsqrt_below_one(model.build_dir)
     for case in rule_cases():
         found = check_rule(model, *case)
         print(f"rule case {case[0]}: {'ok' if not found else 'FAILED'}")
