@@ -65,6 +65,7 @@ class Model:
         int_ptr = ctypes.POINTER(ctypes.c_int)
         lib.smo_model_cpl.argtypes = [ctypes.c_int, int_ptr, int_ptr, int_ptr, int_ptr]
         lib.smo_model_detail_ok.argtypes = [ctypes.c_int, ctypes.c_int]
+        lib.smo_prec_grid.argtypes = [ctypes.c_uint64, ctypes.POINTER(ctypes.c_uint8), ctypes.c_uint64]
         i32 = ctypes.POINTER(ctypes.c_int32)
         lib.smo_prec_trace.argtypes = [ctypes.c_int, ctypes.c_int, i32, i32, ctypes.POINTER(ctypes.c_int64),
                                        ctypes.POINTER(ctypes.c_uint32), i32, i32, i32]
@@ -88,13 +89,10 @@ class Model:
         return value.value
 
     def expect_block(self, addr, count):
-        """Expected bytes from addr on, None when any of them is not a byte of the job."""
-        out = bytearray(count)
-        value = ctypes.c_ubyte()
-        for i in range(count):
-            if not self.lib.smo_model_expect(addr + i, ctypes.byref(value)):
-                return None
-            out[i] = value.value
+        """Expected grid bytes from addr on, None when any of them is not a byte of the job."""
+        out = (ctypes.c_uint8 * count)()
+        if not self.lib.smo_prec_grid(addr, out, count):
+            return None
         return bytes(out)
 
     def trace(self, seq, layer):
@@ -381,6 +379,13 @@ def run_case(case, model, problems):
             deviation = np.abs(measured_db - reference_db)
             worst = max(worst, float(np.max(deviation)))
             rows.append((prb, reference_db.mean(), deviation.max()))
+
+    # The model's DPI path gives the same bytes for one run
+    first_run = job.grid_addr(job.data_symbols()[0], job.work_order()[0][1])
+    direct = model.expect_block(first_run, RUN_BYTES)
+    through_dpi = bytes(model.expect(first_run + i) or 0 for i in range(RUN_BYTES))
+    if direct != through_dpi:
+        problems.append("smo_model_expect and the precoder's grid differ on the first run")
 
     # PRBs outside the groups and symbols outside the mask are not written
     used = {prb for _, prb in job.work_order()}

@@ -91,6 +91,7 @@ typedef struct {
 
 static prec_trace_t *trace;
 static int trace_count;
+static smo_prec_result_t last_result;
 
 /* binary32 operations, each rounded once, subnormal results flushed to +0 */
 
@@ -550,6 +551,7 @@ void smo_prec_job(uint64_t desc_addr, smo_prec_result_t *out) {
   int i;
 
   memset(out, 0, sizeof(*out));
+  memset(&last_result, 0, sizeof(last_result));
   free(trace);
   trace = NULL;
   trace_count = 0;
@@ -582,6 +584,7 @@ void smo_prec_job(uint64_t desc_addr, smo_prec_result_t *out) {
 
   out->status = STATUS_OK;
   run_grid(&d, groups, layers, out);
+  last_result = *out;
 }
 
 void smo_prec_model_install(int on) { smo_prec_hook = on ? smo_prec_job : NULL; }
@@ -601,4 +604,19 @@ int smo_prec_trace(int seq_prb, int layer, int32_t *w16, int32_t *wn, int64_t *n
   *t = tr->t[layer];
   *erased = tr->erased[layer];
   return 1;
+}
+
+int smo_prec_grid(uint64_t addr, uint8_t *buffer, uint64_t length) {
+  int i;
+
+  for (i = 0; i < last_result.n_ranges; i++) {
+    const smo_prec_range_t *r = &last_result.ranges[i];
+    uint64_t k;
+    if (addr < r->base || addr - r->base + length > r->size) continue;
+    for (k = 0; k < length; k++)
+      if (!r->written[addr - r->base + k]) return 0;
+    memcpy(buffer, r->bytes + (addr - r->base), length);
+    return 1;
+  }
+  return 0;
 }

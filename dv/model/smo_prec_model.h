@@ -35,6 +35,9 @@ extern smo_prec_hook_t smo_prec_hook;
 void smo_prec_model_install(int on);
 void smo_prec_job(uint64_t desc_addr, smo_prec_result_t *out);
 
+/* Grid bytes of the last precoding job, until it is retired; 0 unless every byte is one the job writes */
+int smo_prec_grid(uint64_t addr, uint8_t *buffer, uint64_t length);
+
 /* Weights of one PRB of the last precoding job, in work order; w16 and wn hold I, Q of port p of the layer at
    2p, 2p + 1. Returns 0 past the job's PRBs or layers. */
 int smo_prec_trace(int seq_prb, int layer, int32_t *w16, int32_t *wn, int64_t *norm, uint32_t *g_bits,
