@@ -235,4 +235,6 @@ Known limits
   group and noise reads.
 * Precoding jobs are not run in either build. Alpha and the output shift in the descriptor's noise_base field are
   not read, and a job that breaks a descriptor rule as well completes DESC_ERROR as the specification orders.
+  Rules 18 to 20 of the precoder build, the skipping of rules 11 and 12 for precoding jobs and the hold at a
+  change of job type (see the interface specification) are not built.
 * The cases of a read and a write to one register in the same cycle, and reads overlapping writes, are not tested.
