@@ -213,7 +213,7 @@ module smo_rd_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(u_issue.rob_free_q) <= SMO_ROB_BEATS);
   a_rob_write_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob.r_valid_s0 |-> !u_rob.rob_valid_q[u_rob.r_ptr_s0]);
+      u_rob.r_valid_s1 |-> !u_rob.rob_valid_q[u_rob.r_ptr_s1]);
   a_rob_held :
   assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(
       u_rob.rob_valid_q
@@ -224,11 +224,23 @@ module smo_rd_dma_chk
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) u_rob.item_valid_s1 |-> u_rob.out_in_ready);
 
+  // R pipeline: every looked-up beat is written the next cycle, the RAM gets
+  // the same write address as the valid bits, and the RAM read address
+  // equals the head whenever the RAM is read
+  a_rob_lookup_written :
+  assert property (@(posedge clk) disable iff (!rst_n) u_rob.r_valid_s0 |=> u_rob.r_valid_s1);
+  a_rob_write_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob.r_valid_s1 |-> u_rob.r_addr_s1 == u_rob.r_ptr_s1);
+  a_rob_read_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob.read_s0 |-> u_rob.ram_rd_addr_q == u_rob.rob_head_q);
+
   // Reorder buffer properties also proved formally (dv/formal/rd_dma). We keep
   // our own owner per slot and check that each beat lands in a slot of its
   // own burst, once, and that slots are released in order, each once.
   localparam int unsigned ROB_ITEM_W = 16;
-  localparam int unsigned ROB_PROGRESS_LATENCY = 3;
+  localparam int unsigned ROB_PROGRESS_LATENCY = 4;
 
   logic [SMO_ROB_BEATS-1:0] rob_owned_q;
   logic [SMO_ROB_BEATS-1:0] rob_filled_q;
@@ -238,6 +250,10 @@ module smo_rd_dma_chk
   logic [ RD_ROB_IDX_W-1:0] rob_head_q;
   logic                     rob_beat_s0_q;
   logic [ RD_ROB_IDX_W-1:0] rob_beat_slot_s0_q;
+  logic                     rob_beat_last_s0_q;
+  logic                     rob_beat_s1_q;
+  logic [ RD_ROB_IDX_W-1:0] rob_beat_slot_s1_q;
+  logic                     rob_beat_last_s1_q;
   logic                     rob_alloc_free;
   logic                     rob_beat;
   logic                     rob_pop;
@@ -284,6 +300,7 @@ module smo_rd_dma_chk
       rob_filled_q <= '0;
       rob_head_q <= '0;
       rob_beat_s0_q <= 1'b0;
+      rob_beat_s1_q <= 1'b0;
       rob_unreserved_q <= '0;
       rob_items_q <= '0;
       for (int id = 0; id < SMO_AXI_READ_IDS; id++) begin
@@ -292,6 +309,7 @@ module smo_rd_dma_chk
       end
     end else begin
       rob_beat_s0_q <= rob_beat;
+      rob_beat_s1_q <= rob_beat_s0_q;
       rob_unreserved_q <= rob_unreserved_left
           + (issue_rob_meta_valid ? ROB_ITEM_W'(u_rob.issue_rob_meta.beats) : '0);
       rob_items_q <= rob_items_left + rob_meta_items;
@@ -309,8 +327,8 @@ module smo_rd_dma_chk
         rob_next_slot_q[m_axi_rid] <= rob_step(rob_next_slot_q[m_axi_rid], 1);
         rob_remain_q[m_axi_rid] <= rob_remain_q[m_axi_rid] - 1'b1;
       end
-      if (rob_beat_s0_q) begin
-        rob_filled_q[rob_beat_slot_s0_q] <= 1'b1;
+      if (rob_beat_s1_q) begin
+        rob_filled_q[rob_beat_slot_s1_q] <= 1'b1;
       end
       if (u_rob.rob_issue_release) begin
         rob_head_q <= rob_step(rob_head_q, 1);
@@ -323,18 +341,33 @@ module smo_rd_dma_chk
   always_ff @(posedge clk) begin
     if (rob_beat) begin
       rob_beat_slot_s0_q <= rob_next_slot_q[m_axi_rid];
+      rob_beat_last_s0_q <= m_axi_rlast;
+    end
+    if (rob_beat_s0_q) begin
+      rob_beat_slot_s1_q <= rob_beat_slot_s0_q;
+      rob_beat_last_s1_q <= rob_beat_last_s0_q;
     end
   end
 
   a_rob_alloc_free :
   assert property (@(posedge clk) disable iff (!rst_n) issue_rob_alloc_valid |-> rob_alloc_free);
+  // The lookup finds the beat's own slot, from the table or through the
+  // bypass, and the bypass only joins two beats of one burst. The write
+  // stage writes only a slot reserved for its ID and still empty.
   a_rob_beat_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_rob.r_valid_s0 |-> rob_beat_s0_q && u_rob.r_ptr_s0 == rob_beat_slot_s0_q);
+  a_rob_bypass_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob.r_valid_s0 && u_rob.r_bypass_s0 |-> rob_beat_s1_q && !rob_beat_last_s1_q
+      && u_rob.r_id_s1 == u_rob.r_id_s0);
+  a_rob_write_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob.r_valid_s1 |-> rob_beat_s1_q && u_rob.r_ptr_s1 == rob_beat_slot_s1_q);
   a_rob_slot_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob.r_valid_s0 |-> rob_owned_q[u_rob.r_ptr_s0]
-      && rob_owner_q[u_rob.r_ptr_s0] == u_rob.r_id_s0 && !rob_filled_q[u_rob.r_ptr_s0]);
+      u_rob.r_valid_s1 |-> rob_owned_q[u_rob.r_ptr_s1]
+      && rob_owner_q[u_rob.r_ptr_s1] == u_rob.r_id_s1 && !rob_filled_q[u_rob.r_ptr_s1]);
   a_rob_release_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_rob.rob_issue_release |-> u_rob.rob_head_q == rob_head_q && rob_filled_q[rob_head_q]);
@@ -365,7 +398,7 @@ module smo_rd_dma_chk
   logic                            rob_track_leaves;
   logic         [  ROB_ITEM_W-1:0] rob_missing;
   logic                            rob_all_there;
-  logic         [             1:0] rob_there_age_q;
+  logic         [             2:0] rob_there_age_q;
 
   assign rob_track_offset = rob_track_turn_q < u_rob.issue_rob_meta.beats
       ? rob_track_turn_q : u_rob.issue_rob_meta.beats - 1'b1;
@@ -498,16 +531,17 @@ module smo_rd_dma_chk
       && u_rob.rob_top_out.last == rob_track_last_q
       && u_rob.rob_top_out.retire == (rob_track_meta_q.retire && rob_track_last_q));
 
-  // From the fourth cycle after the last beat up to the tracked one is taken,
+  // From the fifth cycle after the last beat up to the tracked one is taken,
   // an item is offered every cycle until the tracked one has left
   a_rob_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
       rob_all_there && int'(rob_there_age_q) == ROB_PROGRESS_LATENCY |-> u_rob.rob_top_out_valid);
 
-  // Every beat taken reaches the buffer's write stage, and an ID stays busy
-  // while its burst has beats due
+  // Every beat taken reaches the lookup and the write stage, and an ID stays
+  // busy while its burst has beats due
   a_rob_beat_written :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_beat_s0_q |-> u_rob.r_valid_s0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rob_beat_s0_q |-> u_rob.r_valid_s0) and (rob_beat_s1_q |-> u_rob.r_valid_s1));
   for (genvar id = 0; id < SMO_AXI_READ_IDS; id++) begin : g_rob_id
     a_rob_id_busy :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,8 +1,9 @@
 // Reorder buffer: R beats are written at the slot their burst reserved, in
 // any order and interleaved across IDs, and leave strictly in request order.
 // Every beat has its place before its burst is issued, so rready stays high.
-// A request list in issue order tells the release side how many beats each
-// item has and which tags go with them.
+// A beat looks up its ID's slot pointer in a stage of its own and is written
+// one cycle later. A request list in issue order tells the release side how
+// many beats each item has and which tags go with them.
 module smo_rd_dma_rob
   import smo_pkg::*;
   import smo_rd_dma_pkg::*;
@@ -43,13 +44,23 @@ module smo_rd_dma_rob
   logic         [       SMO_AXI_READ_IDS-1:0] id_generation_q;
   logic         [       SMO_AXI_READ_IDS-1:0] id_busy_q;
 
-  // R intake, stage 0
+  // R intake, stage 0: input register and pointer lookup
   logic                                       r_valid_s0;
   logic         [           SMO_AXI_ID_W-1:0] r_id_s0;
   smo_beat_t                                  r_data_s0;
   logic                                       r_err_s0;
   logic                                       r_last_s0;
+  logic                                       r_bypass_s0;
   logic         [           RD_ROB_IDX_W-1:0] r_ptr_s0;
+
+  // R write, stage 1
+  logic                                       r_valid_s1;
+  logic         [           SMO_AXI_ID_W-1:0] r_id_s1;
+  smo_beat_t                                  r_data_s1;
+  logic                                       r_err_s1;
+  logic         [           RD_ROB_IDX_W-1:0] r_ptr_s1;
+  logic         [           RD_ROB_IDX_W-1:0] r_addr_s1;
+  logic         [           RD_ROB_IDX_W-1:0] r_step_s1;
 
   // Beat state
   logic         [          SMO_ROB_BEATS-1:0] rob_valid_q;
@@ -70,6 +81,9 @@ module smo_rd_dma_rob
   logic                                       head_err;
   logic                                       head_valid_q;
   logic         [           RD_ROB_IDX_W-1:0] rob_head_inc;
+  logic         [           RD_ROB_IDX_W-1:0] rob_head_next;
+  logic                                       head_valid_next;
+  logic         [           RD_ROB_IDX_W-1:0] ram_rd_addr_q;
 
   logic                                       item_valid_s1;
   logic                                       item_data_s1;
@@ -119,10 +133,53 @@ module smo_rd_dma_rob
     end
   end
 
-  assign r_ptr_s0 = id_ptr_q[r_id_s0];
+  // Pointer lookup. The table is stepped from stage 1, so a beat that
+  // follows one of its own ID straight on takes the stepped pointer from
+  // stage 1 instead of the table.
+  assign r_bypass_s0 = r_valid_s1 && r_id_s1 == r_id_s0;
+  assign r_ptr_s0 = r_bypass_s0 ? r_step_s1 : id_ptr_q[r_id_s0];
 
-  // ID table: set by the issue side, stepped by each beat, freed by rlast.
-  // An ID is only handed out while free, so the two never meet.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_s1 <= 1'b0;
+    end else begin
+      r_valid_s1 <= r_valid_s0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_id_s1  <= '0;
+      r_err_s1 <= 1'b0;
+      r_ptr_s1 <= '0;
+    end else if (r_valid_s0) begin
+      r_id_s1  <= r_id_s0;
+      r_err_s1 <= r_err_s0;
+      r_ptr_s1 <= r_ptr_s0;
+    end
+  end
+
+  // The RAM write address has a register of its own, loaded every cycle,
+  // so that the 40 macro address pins load a net apart from the pointer
+  // step, the valid bits and the head compare. The different enable keeps
+  // synthesis from merging it with r_ptr_s1.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_addr_s1 <= '0;
+    end else begin
+      r_addr_s1 <= r_ptr_s0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r_data_s1 <= r_data_s0;
+  end
+
+  assign r_step_s1 = r_ptr_s1 == ROB_LAST ? '0 : r_ptr_s1 + 1'b1;
+
+  // ID table: set by the issue side, stepped by each beat in stage 1, freed
+  // by rlast in stage 0. An ID is handed out again at the earliest while its
+  // last beat is in stage 1, and then the new pointer wins over that step.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int id = 0; id < SMO_AXI_READ_IDS; id++) begin
@@ -132,8 +189,8 @@ module smo_rd_dma_rob
       id_data_q <= '0;
       id_generation_q <= '0;
     end else begin
-      if (r_valid_s0) begin
-        id_ptr_q[r_id_s0] <= r_ptr_s0 == ROB_LAST ? '0 : r_ptr_s0 + 1'b1;
+      if (r_valid_s1) begin
+        id_ptr_q[r_id_s1] <= r_step_s1;
       end
       if (issue_rob_alloc_valid) begin
         id_ptr_q[issue_rob_alloc.id] <= issue_rob_alloc.rob_ptr;
@@ -179,11 +236,11 @@ module smo_rd_dma_rob
       .DEPTH(SMO_ROB_BEATS)
   ) u_ram (
       .clk(clk),
-      .wr_en(r_valid_s0),
-      .wr_addr(r_ptr_s0),
-      .wr_data(r_data_s0),
+      .wr_en(r_valid_s1),
+      .wr_addr(r_addr_s1),
+      .wr_data(r_data_s1),
       .rd_en(read_s0),
-      .rd_addr(rob_head_q),
+      .rd_addr(ram_rd_addr_q),
       .rd_data(ram_rd_data)
   );
 
@@ -197,9 +254,9 @@ module smo_rd_dma_rob
       if (read_s0) begin
         rob_valid_q[rob_head_q] <= 1'b0;
       end
-      if (r_valid_s0) begin
-        rob_valid_q[r_ptr_s0] <= 1'b1;
-        rob_err_q[r_ptr_s0]   <= r_err_s0;
+      if (r_valid_s1) begin
+        rob_valid_q[r_ptr_s1] <= 1'b1;
+        rob_err_q[r_ptr_s1]   <= r_err_s1;
       end
     end
   end
@@ -234,14 +291,16 @@ module smo_rd_dma_rob
   // ahead for both possible next heads, so the 320-way lookup stays out of
   // the release decision
   assign rob_head_inc = rob_head_q == ROB_LAST ? '0 : rob_head_q + 1'b1;
+  assign rob_head_next = read_s0 ? rob_head_inc : rob_head_q;
+  assign head_valid_next = read_s0
+      ? rob_valid_q[rob_head_inc] || (r_valid_s1 && r_ptr_s1 == rob_head_inc)
+      : rob_valid_q[rob_head_q] || (r_valid_s1 && r_ptr_s1 == rob_head_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_valid_q <= 1'b0;
-    end else if (read_s0) begin
-      head_valid_q <= rob_valid_q[rob_head_inc] || (r_valid_s0 && r_ptr_s0 == rob_head_inc);
     end else begin
-      head_valid_q <= rob_valid_q[rob_head_q] || (r_valid_s0 && r_ptr_s0 == rob_head_q);
+      head_valid_q <= head_valid_next;
     end
   end
 
@@ -250,6 +309,18 @@ module smo_rd_dma_rob
       rob_head_q <= '0;
     end else if (read_s0) begin
       rob_head_q <= rob_head_inc;
+    end
+  end
+
+  // The RAM read address has a register of its own, so that the 40 macro
+  // address pins do not load the head's net. It follows the head only while
+  // the head's beat is there, which is the only time the RAM is read. A plain
+  // copy of the head would be merged with it by synthesis.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_rd_addr_q <= '0;
+    end else begin
+      ram_rd_addr_q <= head_valid_next ? rob_head_next : '0;
     end
   end
 

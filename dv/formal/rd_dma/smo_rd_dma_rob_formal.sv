@@ -11,7 +11,7 @@ module smo_rd_dma_rob_formal
   import smo_rd_dma_pkg::*;
 #(
     parameter int MAX_ITEM_BEATS   = 12,
-    parameter int PROGRESS_LATENCY = 3
+    parameter int PROGRESS_LATENCY = 4
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -93,6 +93,10 @@ module smo_rd_dma_rob_formal
   logic [SMO_AXI_ID_W-1:0] beat_id_s0_q;
   logic [RD_ROB_IDX_W-1:0] beat_slot_s0_q;
   logic                    beat_last_s0_q;
+  logic                    beat_s1_q;
+  logic [SMO_AXI_ID_W-1:0] beat_id_s1_q;
+  logic [RD_ROB_IDX_W-1:0] beat_slot_s1_q;
+  logic                    beat_last_s1_q;
   logic                    lap_q;
 
   logic                    meta_push;
@@ -150,6 +154,7 @@ module smo_rd_dma_rob_formal
       owned_q <= '0;
       filled_q <= '0;
       beat_s0_q <= 1'b0;
+      beat_s1_q <= 1'b0;
       lap_q <= 1'b0;
       for (int id = 0; id < IDS; id++) begin
         remain_q[id] <= '0;
@@ -162,6 +167,7 @@ module smo_rd_dma_rob_formal
       reserved_q <= reserved_q + (issue_rob_alloc_valid ? alloc_len : '0)
           - RD_ROB_CNT_W'(rob_issue_release);
       beat_s0_q <= beat;
+      beat_s1_q <= beat_s0_q;
 
       if (issue_rob_alloc_valid) begin
         tail_q <= RD_ROB_IDX_W'((32'(tail_q) + 32'(alloc_len)) % ROB_BEATS);
@@ -180,8 +186,8 @@ module smo_rd_dma_rob_formal
         next_slot_q[m_axi_rid] <= RD_ROB_IDX_W'((32'(next_slot_q[m_axi_rid]) + 1) % ROB_BEATS);
       end
 
-      if (beat_s0_q) begin
-        filled_q[beat_slot_s0_q] <= 1'b1;
+      if (beat_s1_q) begin
+        filled_q[beat_slot_s1_q] <= 1'b1;
       end
 
       if (rob_issue_release) begin
@@ -199,6 +205,11 @@ module smo_rd_dma_rob_formal
       beat_slot_s0_q <= next_slot_q[m_axi_rid];
       beat_last_s0_q <= m_axi_rlast;
     end
+    if (beat_s0_q) begin
+      beat_id_s1_q   <= beat_id_s0_q;
+      beat_slot_s1_q <= beat_slot_s0_q;
+      beat_last_s1_q <= beat_last_s0_q;
+    end
   end
 
   // Tracked beat. It is reserved, arrives, is released from its slot and
@@ -210,6 +221,7 @@ module smo_rd_dma_rob_formal
   logic                            track_arrived_q;
   logic                            track_released_q;
   logic                            track_s0_q;
+  logic                            track_s1_q;
   logic         [      PEND_W-1:0] track_reserve_ahead_q;
   logic         [      PEND_W-1:0] track_out_ahead_q;
   logic         [     ENTRY_W-1:0] track_entry_q;
@@ -243,6 +255,7 @@ module smo_rd_dma_rob_formal
       track_arrived_q <= 1'b0;
       track_released_q <= 1'b0;
       track_s0_q <= 1'b0;
+      track_s1_q <= 1'b0;
       track_reserve_ahead_q <= '0;
       track_out_ahead_q <= '0;
       track_entry_q <= '0;
@@ -259,6 +272,7 @@ module smo_rd_dma_rob_formal
       track_arrived_q <= 1'b0;
       track_released_q <= 1'b0;
       track_s0_q <= 1'b0;
+      track_s1_q <= 1'b0;
       track_reserve_ahead_q <= unreserved_left + PEND_W'(track_offset);
       track_out_ahead_q <= items_left + PEND_W'(track_offset);
       track_entry_q <= u_dut.meta_count - ENTRY_W'(u_dut.meta_pop);
@@ -299,8 +313,9 @@ module smo_rd_dma_rob_formal
         end
       end
 
-      // Arrival, and the cycle it spends in the unit's input register
+      // Arrival, and the cycles it spends in the unit's input and write stages
       track_s0_q <= track_beat;
+      track_s1_q <= track_s0_q;
       if (track_reserved_q && !track_arrived_q && beat && m_axi_rid == track_id_q) begin
         if (track_index_q == '0) begin
           track_arrived_q <= 1'b1;
@@ -382,16 +397,25 @@ module smo_rd_dma_rob_formal
 
   always_comb begin
     if (rst_n) begin
-      // Beats land only in their own burst's slots, each slot once per reservation
-      a_beat_in_step : assert (u_dut.r_valid_s0 == beat_s0_q);
+      // Beats land only in their own burst's slots, each slot once per
+      // reservation. The lookup stage finds the beat's slot, through the
+      // bypass or the ID table, and the write stage writes it there.
+      a_beat_in_step : assert (u_dut.r_valid_s0 == beat_s0_q && u_dut.r_valid_s1 == beat_s1_q);
       a_beat_own_slot : assert (!beat_s0_q || u_dut.r_ptr_s0 == beat_slot_s0_q);
+      a_bypass_one_burst :
+      assert (!(u_dut.r_bypass_s0 && beat_s0_q) || (beat_s1_q && beat_id_s1_q == beat_id_s0_q
+          && !beat_last_s1_q));
+      a_write_own_slot :
+      assert (!beat_s1_q || (u_dut.r_ptr_s1 == beat_slot_s1_q
+          && u_dut.r_addr_s1 == beat_slot_s1_q));
       a_slot_owner :
-      assert (!u_dut.r_valid_s0 || (owned_q[u_dut.r_ptr_s0]
-          && owner_q[u_dut.r_ptr_s0] == u_dut.r_id_s0));
-      a_slot_once : assert (!u_dut.r_valid_s0 || !filled_q[u_dut.r_ptr_s0]);
+      assert (!u_dut.r_valid_s1 || (owned_q[u_dut.r_ptr_s1]
+          && owner_q[u_dut.r_ptr_s1] == u_dut.r_id_s1));
+      a_slot_once : assert (!u_dut.r_valid_s1 || !filled_q[u_dut.r_ptr_s1]);
 
       // Slots are released in reservation order, each once and only when filled
-      a_release_head : assert (!rob_issue_release || u_dut.rob_head_q == head_q);
+      a_release_head :
+      assert (!rob_issue_release || (u_dut.rob_head_q == head_q && u_dut.ram_rd_addr_q == head_q));
       a_release_filled : assert (!rob_issue_release || filled_q[head_q]);
 
       // Items leave in request order with their own data and tags
@@ -456,7 +480,7 @@ module smo_rd_dma_rob_formal
           + (meta_entry[entry].beats == '0 ? PEND_W'(1) : PEND_W'(meta_entry[entry].beats));
     end
     beats_before = meta_beats[track_entry_q] + PEND_W'(track_offset_q) - PEND_W'(u_dut.beat_cnt_q);
-    reserved_sum = PEND_W'(beat_s0_q);
+    reserved_sum = PEND_W'(beat_s0_q) + PEND_W'(beat_s1_q);
     for (int id = 0; id < IDS; id++) begin
       reserved_sum = reserved_sum + PEND_W'(remain_q[id]);
     end
@@ -473,17 +497,23 @@ module smo_rd_dma_rob_formal
     if (rst_n) begin
       a_fresh :
       assert (up_q || (items_q == '0 && unreserved_q == '0 && reserved_q == '0
-          && !beat_s0_q && !track_busy_q && u_dut.meta_count == '0 && out_count == '0
+          && !beat_s0_q && !beat_s1_q && !track_busy_q && u_dut.meta_count == '0 && out_count == '0
           && !u_dut.item_valid_s1));
       a_rready : assert (m_axi_rready == up_q);
 
-      // Input register
+      // Input register and write stage
       a_s0_beat :
       assert (!beat_s0_q || (u_dut.r_id_s0 == beat_id_s0_q
           && u_dut.r_last_s0 == beat_last_s0_q
           && beat_last_s0_q == (remain_q[beat_id_s0_q] == '0)
           && owned_q[beat_slot_s0_q] && owner_q[beat_slot_s0_q] == beat_id_s0_q
           && !filled_q[beat_slot_s0_q]));
+      a_s1_beat :
+      assert (!beat_s1_q || (u_dut.r_id_s1 == beat_id_s1_q
+          && owned_q[beat_slot_s1_q] && owner_q[beat_slot_s1_q] == beat_id_s1_q
+          && !filled_q[beat_slot_s1_q]));
+      a_s0_s1_apart : assert (!(beat_s0_q && beat_s1_q) || beat_slot_s0_q != beat_slot_s1_q);
+      a_head_copy : assert (!u_dut.head_valid_q || u_dut.ram_rd_addr_q == u_dut.rob_head_q);
 
       // Slots: owned from the head, filled ones are owned and valid, and
       // the empty ones are exactly the beats still due
@@ -530,20 +560,29 @@ module smo_rd_dma_rob_formal
 
   for (genvar id = 0; id < IDS; id++) begin : g_id_inv
     logic s0_mine;
+    logic s1_mine;
     logic [RD_ROB_IDX_W-1:0] start;
 
     assign s0_mine = beat_s0_q && beat_id_s0_q == SMO_AXI_ID_W'(id);
+    assign s1_mine = beat_s1_q && beat_id_s1_q == SMO_AXI_ID_W'(id);
     assign start   = RD_ROB_IDX_W'((32'(next_slot_q[id]) + ROB_BEATS - 32'(head_q)) % ROB_BEATS);
 
     always_comb begin
       if (rst_n) begin
         a_id_busy : assert (rob_issue_id_busy[id] == (remain_q[id] != '0 || s0_mine));
+        // The table holds the slot of the oldest beat not yet written
         a_id_pointer :
-        assert (!(remain_q[id] != '0 || s0_mine)
-            || u_dut.id_ptr_q[id] == (s0_mine ? beat_slot_s0_q : next_slot_q[id]));
+        assert (!(remain_q[id] != '0 || s0_mine || s1_mine)
+            || u_dut.id_ptr_q[id] == (s1_mine ? beat_slot_s1_q
+            : (s0_mine ? beat_slot_s0_q : next_slot_q[id])));
         a_id_next :
         assert (!(s0_mine && remain_q[id] != '0)
             || 32'(next_slot_q[id]) == (32'(beat_slot_s0_q) + 1) % ROB_BEATS);
+        a_id_next_s1 :
+        assert (!s1_mine || (s0_mine ? 32'(beat_slot_s0_q) == (32'(beat_slot_s1_q) + 1) % ROB_BEATS
+            && !beat_last_s1_q : (remain_q[id] == '0 || 32'(next_slot_q[id])
+            == (32'(beat_slot_s1_q) + 1) % ROB_BEATS)));
+        a_id_last_s1 : assert (!(s1_mine && beat_last_s1_q) || (remain_q[id] == '0 && !s0_mine));
         a_id_range :
         assert (remain_q[id] == '0 || 32'(start) + 32'(remain_q[id]) <= 32'(reserved_q));
 
@@ -589,23 +628,25 @@ module smo_rd_dma_rob_formal
       if (rst_n) begin
         a_owned_from_head : assert (owned_q[slot] == (32'(relative) < 32'(reserved_q)));
       end
-      // The last missing beat can still be in the input register for a cycle
+      // The last missing beats can still be in the input register and the
+      // write stage for two cycles
       if (rst_n && all_there && !track_released_q && relative <= track_relative) begin
         a_there_filled :
         assert (filled_q[slot] || (there_age_q == '0 && beat_s0_q
-            && beat_slot_s0_q == RD_ROB_IDX_W'(slot)));
+            && beat_slot_s0_q == RD_ROB_IDX_W'(slot)) || (32'(there_age_q) <= 1 && beat_s1_q
+            && beat_slot_s1_q == RD_ROB_IDX_W'(slot)));
       end
     end
   end
 
-  // Once all is there the head is valid from the next cycle and the release
-  // runs at a beat a cycle unless the output queue is full
+  // Once all is there the head is valid from the second cycle and the
+  // release runs at a beat a cycle unless the output queue is full
   always_comb begin
     if (rst_n && all_there && !track_released_q) begin
-      if (there_age_q != '0) begin
+      if (32'(there_age_q) >= 2) begin
         a_there_head : assert (u_dut.head_valid_q);
       end
-      if (32'(there_age_q) >= 2) begin
+      if (32'(there_age_q) >= 3) begin
         a_there_flow : assert (u_dut.item_valid_s1 || 32'(out_count) >= 2);
       end
     end
@@ -622,9 +663,13 @@ module smo_rd_dma_rob_formal
       assert (!track_s0_q || (track_arrived_q && beat_s0_q
           && beat_slot_s0_q == track_slot_q && u_dut.r_data_s0 == track_data_q
           && u_dut.r_err_s0 == track_err_q));
+      a_track_write :
+      assert (!track_s1_q || (track_arrived_q && !track_s0_q && beat_s1_q
+          && beat_slot_s1_q == track_slot_q && u_dut.r_data_s1 == track_data_q
+          && u_dut.r_err_s1 == track_err_q));
       a_track_order_phase :
       assert ((!track_arrived_q || track_reserved_q)
-          && (!track_released_q || (track_arrived_q && !track_s0_q)));
+          && (!track_released_q || (track_arrived_q && !track_s0_q && !track_s1_q)));
       if (!track_released_q) begin
         a_track_entry :
         assert (32'(track_entry_q) < 32'(u_dut.meta_count)
@@ -651,7 +696,7 @@ module smo_rd_dma_rob_formal
               && 32'(track_slot_q) == (32'(next_slot_q[track_id_q]) + 32'(track_index_q))
               % ROB_BEATS);
         end
-        if (track_arrived_q && !track_s0_q) begin
+        if (track_arrived_q && !track_s0_q && !track_s1_q) begin
           a_track_stored :
           assert (filled_q[track_slot_q]
               && u_dut.u_ram.g_flops.mem_q[track_slot_q] == track_data_q

@@ -170,6 +170,10 @@ module tb_smo_rd_dma;
   longint ar_count = 0;
   longint ar_beats = 0;
   longint r_beats = 0;
+  // Beats of one ID in consecutive cycles, which take the pointer bypass
+  longint r_same_id_runs = 0;
+  longint r_prev_cycle = -2;
+  int r_prev_id = -1;
   int job_outstanding[int];
   longint job_err_cycle[int];
   int job_ar_after_err[int];
@@ -230,6 +234,9 @@ module tb_smo_rd_dma;
         int idx;
         idx = find_burst(r_burst_id);
         r_beats++;
+        if (r_prev_cycle == cycle - 1 && r_prev_id == r_burst_id) r_same_id_runs++;
+        r_prev_cycle = cycle;
+        r_prev_id = r_burst_id;
         if (m_axi_rresp != 0 && bursts[idx].job >= 0 && !job_err_cycle.exists(
                 bursts[idx].job
             )) begin
@@ -762,6 +769,9 @@ module tb_smo_rd_dma;
              ar_count, ar_beats, tile_beats, eoj_seen);
     $display("jobs with a read error %0d, aborts %0d, jobs cut short %0d, control reads %0d",
              job_err_seen.num(), job_aborts.num(), jobs_cut, ctl_done);
+    $display("beats following a beat of the same ID in the cycle before: %0d", r_same_id_runs);
+    if (r_beats >= 1000 && r_same_id_runs == 0)
+      fail("no two beats of one ID in consecutive cycles, so the pointer bypass was not exercised");
     if (cfg_perf != 0) begin
       real rate;
       rate = real'(tile_beats) / real'(last_beat_cycle - first_beat_cycle + 1);
