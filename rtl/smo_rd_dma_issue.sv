@@ -50,6 +50,8 @@ module smo_rd_dma_issue
   logic                             cur_generation_q;
 
   logic        [      RD_BEATS_W:0] page_left;
+  logic        [ RD_PAGE_BEATS_W:0] cur_offset_sum;
+  logic        [RD_BEAT_ADDR_W-1:0] cur_addr_step;
   logic        [    RD_BEATS_W-1:0] burst_len;
   logic                             id_avail;
   logic        [  SMO_AXI_ID_W-1:0] id_free;
@@ -123,6 +125,15 @@ module smo_rd_dma_issue
   assign ar_free = !m_axi_arvalid || m_axi_arready;
   assign fire = cur_valid_q && id_avail && ar_free && RD_ROB_CNT_W'(burst_len) <= rob_free_q;
 
+  // Address step: a burst is shorter than a page, so the page number only
+  // takes the carry of the offset sum, from an increment made beside it
+  assign cur_offset_sum = {1'b0, cur_addr_q[RD_PAGE_BEATS_W-1:0]}
+      + (RD_PAGE_BEATS_W + 1)'(burst_len);
+  assign cur_addr_step[RD_PAGE_BEATS_W-1:0] = cur_offset_sum[RD_PAGE_BEATS_W-1:0];
+  assign cur_addr_step[RD_BEAT_ADDR_W-1:RD_PAGE_BEATS_W] = cur_offset_sum[RD_PAGE_BEATS_W]
+      ? cur_addr_q[RD_BEAT_ADDR_W-1:RD_PAGE_BEATS_W] + 1'b1
+      : cur_addr_q[RD_BEAT_ADDR_W-1:RD_PAGE_BEATS_W];
+
   // Current request
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -148,7 +159,7 @@ module smo_rd_dma_issue
       cur_data_q <= rd_kind_is_data(load_req.meta.kind);
       cur_generation_q <= top_issue_generation[load_req.meta.slot];
     end else if (fire) begin
-      cur_addr_q   <= cur_addr_q + RD_BEAT_ADDR_W'(burst_len);
+      cur_addr_q   <= cur_addr_step;
       cur_remain_q <= cur_remain_q - burst_len;
     end
   end

@@ -28,6 +28,8 @@ module smo_rd_dma_plan
     output smo_rd_req_t                     plan_issue_req
 );
 
+  localparam int unsigned IQ_STRIDE_W = 26;
+
   typedef enum logic [1:0] {
     PLAN_IDLE,
     PLAN_CHAN,
@@ -50,7 +52,7 @@ module smo_rd_dma_plan
   logic        [RD_BEAT_ADDR_W-1:0] cur_chan_addr_q;
   logic        [    RD_BEATS_W-1:0] cur_chan_beats_q;
   logic        [RD_BEAT_ADDR_W-1:0] cur_iq_addr_q;
-  logic        [RD_BEAT_ADDR_W-1:0] cur_iq_stride_q;
+  logic        [   IQ_STRIDE_W-1:0] cur_iq_stride_q;
   logic        [   SMO_SYMBOLS-1:0] cur_mask_q;
 
   // Command whose IQ tiles are due
@@ -58,7 +60,9 @@ module smo_rd_dma_plan
   smo_slot_t                        pend_slot_q;
   logic        [  RD_CMD_IDX_W-1:0] pend_idx_q;
   logic        [RD_BEAT_ADDR_W-1:0] pend_addr_q;
-  logic        [RD_BEAT_ADDR_W-1:0] pend_stride_q;
+  logic        [   IQ_STRIDE_W-1:0] pend_stride_q;
+  logic        [     IQ_STRIDE_W:0] pend_low_sum;
+  logic        [RD_BEAT_ADDR_W-1:0] pend_addr_step;
   logic        [   SMO_SYMBOLS-1:0] pend_mask_q;
   logic        [     SMO_SYM_W-1:0] pend_symbol_q;
   logic        [     SMO_SYM_W-1:0] pend_data_symbol_q;
@@ -177,7 +181,7 @@ module smo_rd_dma_plan
       cur_chan_addr_q <= jobq_rd_cmd.chan_addr[SMO_AXI_ADDR_W-1:6];
       cur_chan_beats_q <= RD_BEATS_W'({jobq_rd_cmd.n_layers, 1'b0});
       cur_iq_addr_q <= jobq_rd_cmd.iq_addr[SMO_AXI_ADDR_W-1:6];
-      cur_iq_stride_q <= RD_BEAT_ADDR_W'(jobq_rd_cmd.iq_stride[31:6]);
+      cur_iq_stride_q <= jobq_rd_cmd.iq_stride[31:6];
       cur_mask_q <= jobq_rd_cmd.symbol_mask;
     end
   end
@@ -203,6 +207,13 @@ module smo_rd_dma_plan
     end
   end
 
+  // Symbol step: the stride is 26 bits, so the address bits above it only
+  // take the carry, from an increment made beside the sum
+  assign pend_low_sum = {1'b0, pend_addr_q[IQ_STRIDE_W-1:0]} + {1'b0, pend_stride_q};
+  assign pend_addr_step[IQ_STRIDE_W-1:0] = pend_low_sum[IQ_STRIDE_W-1:0];
+  assign pend_addr_step[RD_BEAT_ADDR_W-1:IQ_STRIDE_W] = pend_low_sum[IQ_STRIDE_W]
+      ? pend_addr_q[RD_BEAT_ADDR_W-1:IQ_STRIDE_W] + 1'b1 : pend_addr_q[RD_BEAT_ADDR_W-1:IQ_STRIDE_W];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend_slot_q <= '0;
@@ -221,7 +232,7 @@ module smo_rd_dma_plan
       pend_symbol_q <= '0;
       pend_data_symbol_q <= '0;
     end else if (iq_step) begin
-      pend_addr_q <= pend_addr_q + pend_stride_q;
+      pend_addr_q <= pend_addr_step;
       pend_mask_q <= pend_mask_q >> 1;
       pend_symbol_q <= pend_symbol_q + 1'b1;
       pend_data_symbol_q <= pend_data_symbol_q + SMO_SYM_W'(pend_mask_q[0]);
