@@ -430,31 +430,29 @@ module smo_wr_dma
         logic issue;
         logic retire;
         logic finish;
-        issue  = tag_push && !tag_in.cpl && tag_in.slot == smo_slot_t'(s);
+        logic eoj_in;
+        logic rpt_in;
+        logic bytes_in;
+        issue = tag_push && !tag_in.cpl && tag_in.slot == smo_slot_t'(s);
         retire = tag_pop && !tag_out.cpl && tag_out.slot == smo_slot_t'(s);
         finish = done_go && done_slot == smo_slot_t'(s);
+        eoj_in = llr_eoj_valid && llr_eoj_slot == smo_slot_t'(s);
+        rpt_in = rpt_done_valid && rpt_done_slot == smo_slot_t'(s);
+        bytes_in = llr_bytes_valid && llr_bytes_slot == smo_slot_t'(s);
         if (issue != retire) begin
           outstanding_q[s] <= issue ? outstanding_q[s] + 1'b1 : outstanding_q[s] - 1'b1;
         end
-        if (finish) begin
-          llr_eoj_q[s]   <= 1'b0;
-          rpt_done_q[s]  <= 1'b0;
-          wr_error_q[s]  <= 1'b0;
-          llr_bytes_q[s] <= '0;
-        end else begin
-          if (llr_eoj_valid && llr_eoj_slot == smo_slot_t'(s)) begin
-            llr_eoj_q[s] <= 1'b1;
-            eoj_status_q[s] <= llr_eoj_status;
-          end
-          if (rpt_done_valid && rpt_done_slot == smo_slot_t'(s)) begin
-            rpt_done_q[s] <= 1'b1;
-          end
-          if (retire && b_error) begin
-            wr_error_q[s] <= 1'b1;
-          end
-          if (llr_bytes_valid && llr_bytes_slot == smo_slot_t'(s)) begin
-            llr_bytes_q[s] <= llr_bytes_q[s] + 32'(llr_bytes);
-          end
+
+        // A finishing job's state is dropped, and an item of the slot that
+        // arrives in the same cycle starts the next job
+        llr_eoj_q[s]  <= (llr_eoj_q[s] && !finish) || eoj_in;
+        rpt_done_q[s] <= (rpt_done_q[s] && !finish) || rpt_in;
+        wr_error_q[s] <= (wr_error_q[s] && !finish) || (retire && b_error);
+        if (eoj_in) begin
+          eoj_status_q[s] <= llr_eoj_status;
+        end
+        if (finish || bytes_in) begin
+          llr_bytes_q[s] <= (finish ? '0 : llr_bytes_q[s]) + (bytes_in ? 32'(llr_bytes) : '0);
         end
       end
     end

@@ -135,8 +135,11 @@ module smo_wr_dma_chk
 
   // Job accounting, also proved formally (dv/formal/wr_dma). We keep our own
   // queue of the bursts in flight in AW order and our own job state per slot,
-  // and compare the unit's counts, responses and done pulses with them. The
-  // slot of a completion entry's burst is not used and may be unknown.
+  // and compare the unit's counts, responses and done pulses with them. A job
+  // ends in the cycle the unit decides it is done; the writer's items of that
+  // cycle belong to the slot's next job, and the done pulse a cycle later must
+  // carry what we saw up to the decision. The slot of a completion entry's
+  // burst is not used and may be unknown.
   localparam int unsigned ACC_DONE_LATENCY = 2;
 
   typedef struct packed {
@@ -151,8 +154,14 @@ module smo_wr_dma_chk
   logic        [SMO_SLOTS-1:0]       acc_err_q;
   smo_status_e                       acc_status_q       [SMO_SLOTS];
   logic        [SMO_SLOTS-1:0][31:0] acc_bytes_q;
-  logic        [SMO_SLOTS-1:0]       acc_drained_q;
   logic        [SMO_SLOTS-1:0][ 1:0] acc_wait_q;
+  logic                              acc_fin_q;
+  smo_slot_t                         acc_fin_slot_q;
+  logic                              acc_fin_items_q;
+  logic                              acc_fin_drained_q;
+  smo_status_e                       acc_fin_status_q;
+  logic        [         31:0]       acc_fin_bytes_q;
+  logic        [SMO_SLOTS-1:0]       acc_finish;
   logic                              acc_cpl_due_q;
   logic                              acc_cpl_err_q;
   logic                              acc_b_fire;
@@ -162,7 +171,6 @@ module smo_wr_dma_chk
   logic                              acc_cpl_resp_valid;
   logic                              acc_cpl_resp;
   smo_slot_t                         acc_done_slot;
-  smo_status_e                       acc_done_status;
 
   assign acc_b_fire = m_axi_bvalid && m_axi_bready;
   assign acc_tag_out = acc_burst_t'(u_tag_fifo.out_data);
@@ -172,8 +180,12 @@ module smo_wr_dma_chk
   assign acc_cpl_resp_valid = smo_wr_dma.wr_jobq_cpl_resp_valid;
   assign acc_cpl_resp = smo_wr_dma.wr_jobq_cpl_resp;
   assign acc_done_slot = wr_jobq_done.slot;
-  assign acc_done_status = (acc_status_q[acc_done_slot] == SMO_ST_OK && acc_err_q[acc_done_slot])
-      ? SMO_ST_WRITE_ERROR : acc_status_q[acc_done_slot];
+
+  always_comb begin
+    for (int s = 0; s < SMO_SLOTS; s++) begin
+      acc_finish[s] = done_go && done_slot == smo_slot_t'(s);
+    end
+  end
 
   always_comb begin
     acc_head = '0;
@@ -190,8 +202,8 @@ module smo_wr_dma_chk
       acc_rpt_q <= '0;
       acc_err_q <= '0;
       acc_bytes_q <= '0;
-      acc_drained_q <= '0;
       acc_wait_q <= '0;
+      acc_fin_q <= 1'b0;
       acc_cpl_due_q <= 1'b0;
       acc_cpl_err_q <= 1'b0;
       for (int s = 0; s < SMO_SLOTS; s++) begin
@@ -206,37 +218,52 @@ module smo_wr_dma_chk
       end
       acc_cpl_due_q <= acc_b_fire && acc_head.cpl;
       acc_cpl_err_q <= acc_b_error;
+      acc_fin_q <= done_go;
+      if (done_go) begin
+        acc_fin_slot_q <= done_slot;
+        acc_fin_items_q <= acc_eoj_q[done_slot] && acc_rpt_q[done_slot];
+        acc_fin_drained_q <= acc_expected_q[done_slot] == '0;
+        acc_fin_status_q <= (acc_status_q[done_slot] == SMO_ST_OK && acc_err_q[done_slot])
+            ? SMO_ST_WRITE_ERROR : acc_status_q[done_slot];
+        acc_fin_bytes_q <= acc_bytes_q[done_slot];
+      end
       for (int s = 0; s < SMO_SLOTS; s++) begin
         logic issue;
         logic retire;
         logic ready;
-        logic done;
-        issue  = u_out.tag_push && !u_out.tag_cpl && u_out.tag_slot == smo_slot_t'(s);
+        logic eoj_in;
+        logic rpt_in;
+        logic bytes_in;
+        issue = u_out.tag_push && !u_out.tag_cpl && u_out.tag_slot == smo_slot_t'(s);
         retire = acc_b_fire && !acc_head.cpl && acc_head.slot == smo_slot_t'(s);
-        ready  = acc_eoj_q[s] && acc_rpt_q[s] && acc_expected_q[s] == '0;
-        done   = wr_jobq_done_valid && wr_jobq_done.slot == smo_slot_t'(s);
+        ready = acc_eoj_q[s] && acc_rpt_q[s] && acc_expected_q[s] == '0;
+        eoj_in = u_out.llr_eoj_valid && u_out.llr_eoj_slot == smo_slot_t'(s);
+        rpt_in = u_out.rpt_done_valid && u_out.rpt_done_slot == smo_slot_t'(s);
+        bytes_in = u_out.llr_bytes_valid && u_out.llr_bytes_slot == smo_slot_t'(s);
         acc_expected_q[s] <= acc_expected_q[s] + 8'(issue) - 8'(retire);
-        acc_drained_q[s] <= acc_expected_q[s] == '0;
-        acc_wait_q[s] <= (ready && !done && acc_wait_q[s] != '1) ? acc_wait_q[s] + 1'b1 : '0;
-        if (done) begin
-          acc_eoj_q[s]   <= 1'b0;
-          acc_rpt_q[s]   <= 1'b0;
-          acc_err_q[s]   <= 1'b0;
-          acc_bytes_q[s] <= '0;
+        acc_wait_q[s] <= (ready && !acc_finish[s] && acc_wait_q[s] != '1) ? acc_wait_q[s] + 1'b1
+            : '0;
+        if (acc_finish[s]) begin
+          acc_eoj_q[s]   <= eoj_in;
+          acc_rpt_q[s]   <= rpt_in;
+          acc_err_q[s]   <= retire && acc_b_error;
+          acc_bytes_q[s] <= bytes_in ? 32'(u_out.llr_bytes) : '0;
         end else begin
-          if (u_out.llr_eoj_valid && u_out.llr_eoj_slot == smo_slot_t'(s)) begin
+          if (eoj_in) begin
             acc_eoj_q[s] <= 1'b1;
-            acc_status_q[s] <= u_out.llr_eoj_status;
           end
-          if (u_out.rpt_done_valid && u_out.rpt_done_slot == smo_slot_t'(s)) begin
+          if (rpt_in) begin
             acc_rpt_q[s] <= 1'b1;
           end
           if (retire && acc_b_error) begin
             acc_err_q[s] <= 1'b1;
           end
-          if (u_out.llr_bytes_valid && u_out.llr_bytes_slot == smo_slot_t'(s)) begin
+          if (bytes_in) begin
             acc_bytes_q[s] <= acc_bytes_q[s] + 32'(u_out.llr_bytes);
           end
+        end
+        if (eoj_in) begin
+          acc_status_q[s] <= u_out.llr_eoj_status;
         end
       end
     end
@@ -255,31 +282,41 @@ module smo_wr_dma_chk
   assert property (acc_cpl_resp_valid == acc_cpl_due_q);
   a_acc_cpl_error :
   assert property (acc_cpl_resp_valid |-> acc_cpl_resp == acc_cpl_err_q);
+  a_acc_done_decided :
+  assert property (wr_jobq_done_valid == acc_fin_q
+                   && (!wr_jobq_done_valid || acc_done_slot == acc_fin_slot_q));
   a_acc_done_items :
-  assert property (wr_jobq_done_valid |-> acc_eoj_q[acc_done_slot] && acc_rpt_q[acc_done_slot]);
+  assert property (wr_jobq_done_valid |-> acc_fin_items_q);
   a_acc_done_drained :
-  assert property (wr_jobq_done_valid |-> acc_drained_q[acc_done_slot]);
+  assert property (wr_jobq_done_valid |-> acc_fin_drained_q);
   a_acc_done_status :
-  assert property (wr_jobq_done_valid |-> wr_jobq_done.status == acc_done_status);
+  assert property (wr_jobq_done_valid |-> wr_jobq_done.status == acc_fin_status_q);
   a_acc_done_bytes :
-  assert property (wr_jobq_done_valid |-> wr_jobq_done.llr_bytes == acc_bytes_q[acc_done_slot]);
+  assert property (wr_jobq_done_valid |-> wr_jobq_done.llr_bytes == acc_fin_bytes_q);
   a_acc_done_soon_0 :
-  assert property (int'(acc_wait_q[0]) <= ACC_DONE_LATENCY);
+  assert property (int'(acc_wait_q[0]) < ACC_DONE_LATENCY);
   a_acc_done_soon_1 :
-  assert property (int'(acc_wait_q[1]) <= ACC_DONE_LATENCY);
+  assert property (int'(acc_wait_q[1]) < ACC_DONE_LATENCY);
 
   // The writer's order that the proof assumes: a job's byte counts come before
   // its end-of-job item and its bursts before both end items, each end item
-  // comes once, and the slot's next job waits for the done pulse
+  // comes once, and the slot's next job starts no earlier than the cycle in
+  // which the previous one is decided done
+  a_acc_end_items_apart :
+  assert property (!(u_out.llr_eoj_valid && u_out.rpt_done_valid));
   a_acc_eoj_once :
-  assert property (u_out.llr_eoj_valid |-> !acc_eoj_q[u_out.llr_eoj_slot]);
+  assert property (u_out.llr_eoj_valid
+                   |-> !acc_eoj_q[u_out.llr_eoj_slot] || acc_finish[u_out.llr_eoj_slot]);
   a_acc_rpt_once :
-  assert property (u_out.rpt_done_valid |-> !acc_rpt_q[u_out.rpt_done_slot]);
+  assert property (u_out.rpt_done_valid
+                   |-> !acc_rpt_q[u_out.rpt_done_slot] || acc_finish[u_out.rpt_done_slot]);
   a_acc_bytes_before_eoj :
-  assert property (u_out.llr_bytes_valid |-> !acc_eoj_q[u_out.llr_bytes_slot]);
+  assert property (u_out.llr_bytes_valid
+                   |-> !acc_eoj_q[u_out.llr_bytes_slot] || acc_finish[u_out.llr_bytes_slot]);
   a_acc_burst_before_end :
   assert property (u_out.tag_push && !u_out.tag_cpl
-                   |-> !(acc_eoj_q[u_out.tag_slot] && acc_rpt_q[u_out.tag_slot]));
+                   |-> !(acc_eoj_q[u_out.tag_slot] && acc_rpt_q[u_out.tag_slot])
+                   || acc_finish[u_out.tag_slot]);
 
 endmodule
 

@@ -5,7 +5,9 @@
 // subordinate answers them in order once both address and last data beat
 // are in. The unit's per-slot counts must match ours, and a job must be
 // reported done, with the right status and byte count, exactly when it
-// may be.
+// may be. A slot's next job may start in the cycle in which the unit decides
+// that the previous one is done, so items of that cycle count for the next
+// job.
 module smo_wr_dma_formal
   import smo_pkg::*;
   import smo_wr_dma_pkg::*;
@@ -144,8 +146,15 @@ module smo_wr_dma_formal
   logic        [  SLOTS-1:0] err_seen_q;
   smo_status_e               status_q         [ SLOTS];
   logic        [       31:0] bytes_q          [ SLOTS];
-  logic        [  SLOTS-1:0] drained_q;
   logic        [  SLOTS-1:0] ready_to_finish;
+  logic        [  SLOTS-1:0] closing;
+  logic        [  SLOTS-1:0] early_q;
+  logic                      fin_q;
+  smo_slot_t                 fin_slot_q;
+  logic                      fin_items_q;
+  logic                      fin_drained_q;
+  smo_status_e               fin_status_q;
+  logic        [       31:0] fin_bytes_q;
   logic        [        1:0] wait_q           [ SLOTS];
   logic                      cpl_resp_due_q;
   logic                      cpl_resp_err_q;
@@ -164,6 +173,7 @@ module smo_wr_dma_formal
         end
       end
       ready_to_finish[s] = eoj_seen_q[s] && rpt_seen_q[s] && expected[s] == '0;
+      closing[s] = u_dut.done_go && u_dut.done_slot == smo_slot_t'(s);
     end
   end
 
@@ -182,15 +192,18 @@ module smo_wr_dma_formal
       m_burst_room : assume (!u_dut.tag_push || (u_dut.aw_room && u_dut.tag_room));
       m_w_room : assume (!u_dut.w_push || u_dut.w_room);
       m_b_after_burst : assume (!m_axi_bvalid || (m_axi_bready && aw_done_q != '0));
+      // The writer passes one item a cycle, so the two end items never
+      // come together
+      m_end_items_apart : assume (!(eoj_valid && rpt_valid));
       // A job's LLR runs come before its end-of-job item and its report
-      // writes before its report-done item. Nothing of the slot's next job
-      // comes before the slot's done pulse.
-      m_eoj_once : assume (!eoj_valid || !eoj_seen_q[eoj_slot]);
-      m_rpt_once : assume (!rpt_valid || !rpt_seen_q[rpt_slot]);
-      m_bytes_before_eoj : assume (!bytes_valid || !eoj_seen_q[bytes_slot]);
+      // writes before its report-done item. The slot's next job may start
+      // in the cycle in which the previous one is decided done.
+      m_eoj_once : assume (!eoj_valid || !eoj_seen_q[eoj_slot] || closing[eoj_slot]);
+      m_rpt_once : assume (!rpt_valid || !rpt_seen_q[rpt_slot] || closing[rpt_slot]);
+      m_bytes_before_eoj : assume (!bytes_valid || !eoj_seen_q[bytes_slot] || closing[bytes_slot]);
       m_burst_before_end :
       assume (!burst_push || burst_in.cpl
-          || !(eoj_seen_q[burst_in.slot] && rpt_seen_q[burst_in.slot]));
+          || !(eoj_seen_q[burst_in.slot] && rpt_seen_q[burst_in.slot]) || closing[burst_in.slot]);
     end
   end
 
@@ -220,7 +233,8 @@ module smo_wr_dma_formal
       eoj_seen_q <= '0;
       rpt_seen_q <= '0;
       err_seen_q <= '0;
-      drained_q <= '0;
+      early_q <= '0;
+      fin_q <= 1'b0;
       cpl_resp_due_q <= 1'b0;
       cpl_resp_err_q <= 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
@@ -231,29 +245,50 @@ module smo_wr_dma_formal
     end else begin
       cpl_resp_due_q <= b_fire && b_burst.cpl;
       cpl_resp_err_q <= m_axi_bresp[1];
+
+      // The job decided done this cycle, for its done pulse in the next
+      fin_q <= u_dut.done_go;
+      if (u_dut.done_go) begin
+        fin_slot_q <= u_dut.done_slot;
+        fin_items_q <= eoj_seen_q[u_dut.done_slot] && rpt_seen_q[u_dut.done_slot];
+        fin_drained_q <= expected[u_dut.done_slot] == '0;
+        fin_status_q <= (status_q[u_dut.done_slot] == SMO_ST_OK && err_seen_q[u_dut.done_slot])
+            ? SMO_ST_WRITE_ERROR : status_q[u_dut.done_slot];
+        fin_bytes_q <= bytes_q[u_dut.done_slot];
+      end
+
       for (int s = 0; s < SLOTS; s++) begin
-        drained_q[s] <= expected[s] == '0;
-        wait_q[s] <= (ready_to_finish[s] && !(wr_jobq_done_valid
-            && wr_jobq_done.slot == smo_slot_t'(s))) ? wait_q[s] + 1'b1 : '0;
-        if (wr_jobq_done_valid && wr_jobq_done.slot == smo_slot_t'(s)) begin
-          eoj_seen_q[s] <= 1'b0;
-          rpt_seen_q[s] <= 1'b0;
-          err_seen_q[s] <= 1'b0;
-          bytes_q[s] <= '0;
+        logic eoj_in;
+        logic rpt_in;
+        logic err_in;
+        logic bytes_in;
+        eoj_in   = eoj_valid && eoj_slot == smo_slot_t'(s);
+        rpt_in   = rpt_valid && rpt_slot == smo_slot_t'(s);
+        err_in   = b_fire && !b_burst.cpl && b_burst.slot == smo_slot_t'(s) && m_axi_bresp[1];
+        bytes_in = bytes_valid && bytes_slot == smo_slot_t'(s);
+        wait_q[s] <= (ready_to_finish[s] && !closing[s]) ? wait_q[s] + 1'b1 : '0;
+        if (closing[s]) begin
+          eoj_seen_q[s] <= eoj_in;
+          rpt_seen_q[s] <= rpt_in;
+          err_seen_q[s] <= err_in;
+          bytes_q[s] <= bytes_in ? 32'(bytes) : '0;
+          early_q[s] <= eoj_in || rpt_in || bytes_in;
         end else begin
-          if (eoj_valid && eoj_slot == smo_slot_t'(s)) begin
+          if (eoj_in) begin
             eoj_seen_q[s] <= 1'b1;
-            status_q[s]   <= eoj_status;
           end
-          if (rpt_valid && rpt_slot == smo_slot_t'(s)) begin
+          if (rpt_in) begin
             rpt_seen_q[s] <= 1'b1;
           end
-          if (b_fire && !b_burst.cpl && b_burst.slot == smo_slot_t'(s) && m_axi_bresp[1]) begin
+          if (err_in) begin
             err_seen_q[s] <= 1'b1;
           end
-          if (bytes_valid && bytes_slot == smo_slot_t'(s)) begin
+          if (bytes_in) begin
             bytes_q[s] <= bytes_q[s] + 32'(bytes);
           end
+        end
+        if (eoj_in) begin
+          status_q[s] <= eoj_status;
         end
       end
     end
@@ -274,16 +309,15 @@ module smo_wr_dma_formal
       a_cpl_resp : assert (wr_jobq_cpl_resp_valid == cpl_resp_due_q);
       a_cpl_resp_error : assert (!wr_jobq_cpl_resp_valid || wr_jobq_cpl_resp == cpl_resp_err_q);
 
-      // Done only with both end items in, the slot drained, and the status
-      // and byte count of what was seen since the slot's last done
-      a_done_items :
-      assert (!wr_jobq_done_valid || (eoj_seen_q[done_slot] && rpt_seen_q[done_slot]));
-      a_done_drained : assert (!wr_jobq_done_valid || drained_q[done_slot]);
-      a_done_status :
-      assert (!wr_jobq_done_valid || wr_jobq_done.status
-          == ((status_q[done_slot] == SMO_ST_OK && err_seen_q[done_slot])
-          ? SMO_ST_WRITE_ERROR : status_q[done_slot]));
-      a_done_bytes : assert (!wr_jobq_done_valid || wr_jobq_done.llr_bytes == bytes_q[done_slot]);
+      // Done a cycle after the decision, only with both end items in, the
+      // slot drained, and the status and byte count of what was seen up to
+      // the decision since the slot's last one
+      a_done_decided :
+      assert (wr_jobq_done_valid == fin_q && (!wr_jobq_done_valid || done_slot == fin_slot_q));
+      a_done_items : assert (!wr_jobq_done_valid || fin_items_q);
+      a_done_drained : assert (!wr_jobq_done_valid || fin_drained_q);
+      a_done_status : assert (!wr_jobq_done_valid || wr_jobq_done.status == fin_status_q);
+      a_done_bytes : assert (!wr_jobq_done_valid || wr_jobq_done.llr_bytes == fin_bytes_q);
     end
   end
 
@@ -292,8 +326,9 @@ module smo_wr_dma_formal
       if (rst_n) begin
         // Each issue and each response is counted once, in its own slot
         a_count : assert (u_dut.outstanding_q[s] == expected[s]);
-        // A job that may finish is reported within DONE_LATENCY cycles
-        a_done_soon : assert (32'(wait_q[s]) <= DONE_LATENCY);
+        // A job that may finish is decided within DONE_LATENCY - 1 cycles,
+        // so it is reported within DONE_LATENCY
+        a_done_soon : assert (32'(wait_q[s]) < DONE_LATENCY);
       end
     end
   end
@@ -302,11 +337,18 @@ module smo_wr_dma_formal
   always_comb begin
     if (rst_n) begin
       c_done_after_wait :
-      cover (wr_jobq_done_valid && !drained_q[~done_slot]
+      cover (wr_jobq_done_valid && expected[~done_slot] != '0
           && wr_jobq_done.status == SMO_ST_WRITE_ERROR);
       c_full : cover (queue_count_q == COUNT_W'(WRITES) && u_dut.outstanding_q[1] == COUNT_W'(2));
       c_both_done : cover (wr_jobq_done_valid && wait_q[~done_slot] != '0);
-      c_done_late : cover (wr_jobq_done_valid && 32'(wait_q[done_slot]) == DONE_LATENCY);
+      c_done_late : cover (u_dut.done_go && 32'(wait_q[u_dut.done_slot]) == DONE_LATENCY - 1);
+      // Each kind of item arrives in the cycle its slot's previous job is
+      // decided done, and a job started that way is reported in turn
+      c_eoj_at_close : cover (eoj_valid && closing[eoj_slot]);
+      c_rpt_at_close : cover (rpt_valid && closing[rpt_slot]);
+      c_bytes_at_close : cover (bytes_valid && closing[bytes_slot]);
+      c_burst_at_close : cover (burst_push && !burst_in.cpl && closing[burst_in.slot]);
+      c_early_done : cover (wr_jobq_done_valid && early_q[done_slot] && fin_bytes_q != '0);
     end
   end
 
@@ -342,18 +384,13 @@ module smo_wr_dma_formal
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_inv
     always_comb begin
       if (rst_n) begin
-        // The unit clears a slot a cycle before its done pulse shows
-        if (wr_jobq_done_valid && done_slot == smo_slot_t'(s)) begin
-          a_slot_cleared :
-          assert (!u_dut.llr_eoj_q[s] && !u_dut.rpt_done_q[s]
-              && !u_dut.wr_error_q[s] && u_dut.llr_bytes_q[s] == '0);
-        end else begin
-          a_slot_flags :
-          assert (u_dut.llr_eoj_q[s] == eoj_seen_q[s]
-              && u_dut.rpt_done_q[s] == rpt_seen_q[s] && u_dut.wr_error_q[s] == err_seen_q[s]
-              && u_dut.llr_bytes_q[s] == bytes_q[s]);
-        end
+        a_slot_flags :
+        assert (u_dut.llr_eoj_q[s] == eoj_seen_q[s]
+            && u_dut.rpt_done_q[s] == rpt_seen_q[s] && u_dut.wr_error_q[s] == err_seen_q[s]
+            && u_dut.llr_bytes_q[s] == bytes_q[s]);
         a_slot_status : assert (!eoj_seen_q[s] || u_dut.eoj_status_q[s] == status_q[s]);
+        // The unit decides only for a slot whose job may finish
+        a_close_ready : assert (!closing[s] || ready_to_finish[s]);
       end
     end
   end

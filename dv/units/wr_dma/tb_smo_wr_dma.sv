@@ -94,6 +94,10 @@ module tb_smo_wr_dma;
   int next_job_for_slot[2][$];
   int jobs_done;
   longint next_addr;
+  // Options of make_job for directed cases: a fixed slot, and a job without
+  // report beats (only its report-done item)
+  int force_slot = -1;
+  bit skip_reports = 1'b0;
 
   function automatic longint alloc(longint bytes, longint align);
     longint base;
@@ -123,7 +127,7 @@ module tb_smo_wr_dma;
     bit stopped;
     job_t entry;
     job = jobs.size();
-    slot = job % 2;
+    slot = force_slot >= 0 ? force_slot : job % 2;
     entry = '{
         slot: slot,
         eoj_status: SMO_ST_OK,
@@ -275,7 +279,9 @@ module tb_smo_wr_dma;
       int records;
       longint base;
       records = 0;
-      for (int u = 0; u < n_ues; u++) records += ue_layers[u];
+      if (!skip_reports) begin
+        for (int u = 0; u < n_ues; u++) records += ue_layers[u];
+      end
       base = alloc(16 * records, 64);
       for (int beat = 0; beat * 4 < records; beat++) begin
         smo_rpt_wr_t rpt;
@@ -360,6 +366,13 @@ module tb_smo_wr_dma;
   int cmd_job;
   int llr_job;
   int rpt_job;
+  // Directed report items, each put on the port for exactly the cycle given;
+  // the generic report stream waits while any is queued
+  smo_rpt_wr_t direct_rpt[$];
+  int direct_rpt_job[$];
+  int unsigned direct_rpt_at[$];
+  int rpt_item_job;
+  int unsigned rpt_take_cycle[int];
   bit driving;
   bit in_reset;
 
@@ -418,17 +431,28 @@ module tb_smo_wr_dma;
       // Report beats
       if (sinr_wr_rpt_valid && sinr_wr_rpt_ready) begin
         last_progress <= cycle;
-        if (sinr_wr_rpt.done) jobs[slot_job[sinr_wr_rpt.slot]].rpt_done_sent = 1;
+        if (sinr_wr_rpt.done) begin
+          jobs[rpt_item_job].rpt_done_sent = 1;
+          rpt_take_cycle[rpt_item_job] = cycle;
+        end
       end
       if (!sinr_wr_rpt_valid || sinr_wr_rpt_ready) begin
         sinr_wr_rpt_valid <= 1'b0;
         while (rpt_order.size() > 0 && rpt_q[rpt_order[0]].size() == 0)
         void'(rpt_order.pop_front());
-        if (driving && rpt_order.size() > 0 && job_started(
+        if (direct_rpt.size() > 0) begin
+          if (direct_rpt_at[0] == cycle + 1) begin
+            void'(direct_rpt_at.pop_front());
+            rpt_item_job = direct_rpt_job.pop_front();
+            sinr_wr_rpt <= direct_rpt.pop_front();
+            sinr_wr_rpt_valid <= 1'b1;
+          end
+        end else if (driving && rpt_order.size() > 0 && job_started(
                 rpt_order[0]
             ) && $urandom_range(
                 0, 99
             ) >= gap_pct + 20) begin
+          rpt_item_job = rpt_order[0];
           sinr_wr_rpt <= rpt_q[rpt_order[0]].pop_front();
           sinr_wr_rpt_valid <= 1'b1;
         end
@@ -441,6 +465,7 @@ module tb_smo_wr_dma;
   int cpl_wait[$];
   int cpl_sent;
   int cpl_resp_seen;
+  bit hold_cpl = 1'b0;
 
   always @(posedge clk) begin
     if (in_reset) begin
@@ -451,7 +476,7 @@ module tb_smo_wr_dma;
       end
       if (!jobq_wr_cpl_valid || jobq_wr_cpl_ready) begin
         jobq_wr_cpl_valid <= 1'b0;
-        if (cpl_pending.size() > 0 && $urandom_range(0, 99) >= gap_pct) begin
+        if (cpl_pending.size() > 0 && !hold_cpl && $urandom_range(0, 99) >= gap_pct) begin
           int job;
           smo_cpl_wr_t entry;
           job = cpl_pending.pop_front();
@@ -504,6 +529,8 @@ module tb_smo_wr_dma;
   int resp_job[$];
   longint last_resp_time;
   int aw_trace_addr[$];
+  bit hold_resp = 1'b0;
+  int unsigned job_last_b[int];
 
   always @(posedge clk) begin
     m_axi_awready <= !in_reset && $urandom_range(0, 99) < aw_ready_pct;
@@ -600,13 +627,14 @@ module tb_smo_wr_dma;
       if (m_axi_bvalid && m_axi_bready) begin
         int job;
         job = resp_job.pop_front();
+        if (job >= 0) job_last_b[job] = cycle;
         void'(resp_time.pop_front());
         void'(resp_code.pop_front());
         outstanding--;
         if (job >= 0) jobs[job].outstanding--;
       end
       if (!m_axi_bvalid || m_axi_bready) begin
-        if (resp_time.size() > 0 && resp_time[0] <= cycle) begin
+        if (resp_time.size() > 0 && resp_time[0] <= cycle && !hold_resp) begin
           m_axi_bvalid <= 1'b1;
           m_axi_bresp <= resp_code[0];
           m_axi_bid <= '0;
@@ -618,6 +646,8 @@ module tb_smo_wr_dma;
   end
 
   // Completion responses and done pulses
+  int unsigned done_cycle[int];
+
   always @(posedge clk) begin
     if (!in_reset && wr_jobq_cpl_resp_valid) begin
       cpl_resp_seen++;
@@ -650,7 +680,8 @@ module tb_smo_wr_dma;
             break;
           end
         end
-        jobs[job].done = 1;
+        jobs[job].done  = 1;
+        done_cycle[job] = cycle;
         jobs_done++;
         cpl_pending.push_back(job);
         slot_job[wr_jobq_done.slot] = -1;
@@ -723,6 +754,12 @@ module tb_smo_wr_dma;
     resp_job.delete();
     outstanding = 0;
     last_resp_time = 0;
+    direct_rpt.delete();
+    direct_rpt_job.delete();
+    direct_rpt_at.delete();
+    rpt_take_cycle.delete();
+    done_cycle.delete();
+    job_last_b.delete();
   endtask
 
   task automatic final_checks(string label);
@@ -821,6 +858,113 @@ module tb_smo_wr_dma;
     final_checks("random");
   endtask
 
+  // A job of one UE with two QPSK layers, one PRB and one data symbol
+  task automatic small_job(bit no_reports);
+    int ue_layers[];
+    int ue_qm[][];
+    int group_ues[][];
+    int group_prbs[];
+    ue_layers = '{2};
+    ue_qm = new[1];
+    ue_qm[0] = '{2, 2};
+    group_ues = new[1];
+    group_ues[0] = '{0};
+    group_prbs = '{1};
+    skip_reports = no_reports;
+    make_job(1, ue_layers, ue_qm, group_ues, group_prbs, 1, -1, 0, -1);
+    skip_reports = 1'b0;
+  endtask
+
+  function automatic bit all_written(int job);
+    foreach (exp_job[addr]) begin
+      if (exp_job[addr] == job && !written.exists(addr)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Report-done item of a slot's next job in the cycle the unit decides that
+  // the previous job is done, and in the two cycles after. Job A ends either
+  // with its last write response or with its own report-done item; job B on
+  // the same slot has no report beats, so its report-done item is the first
+  // item it sends. We name the cycles by the AXI and report handshakes and
+  // check them against A's done pulse, which comes a cycle after the decision.
+  task automatic run_finish_case();
+    force_slot = 0;
+    for (int by_report = 0; by_report < 2; by_report++) begin
+      for (int offset = 0; offset <= 2; offset++) begin
+        int a;
+        int b;
+        int unsigned decide_at;
+        int pending;
+        smo_rpt_wr_t a_done_item;
+        smo_rpt_wr_t b_done_item;
+        a = jobs.size();
+        small_job(1'b0);
+        b = jobs.size();
+        small_job(1'b1);
+        if (by_report != 0) a_done_item = rpt_q[a].pop_back();
+        b_done_item = rpt_q[b].pop_back();
+        hold_cpl = 1'b1;
+        hold_resp = by_report == 0;
+        start_jobs(a);
+
+        // Job A with all its items in but the last response, or with all its
+        // responses back but its report-done item
+        while (!jobs[a].eoj_sent || (by_report == 0 && !jobs[a].rpt_done_sent)
+               || rpt_q[a].size() != 0 || sinr_wr_rpt_valid || !all_written(
+            a
+        ) || w_pending.size() != 0 || (by_report != 0 && jobs[a].outstanding != 0)) begin
+          @(posedge clk);
+        end
+        repeat (40) @(posedge clk);
+        if (by_report == 0) begin
+          // Earlier responses at once, the last one alone after them
+          pending = resp_time.size();
+          for (int k = 0; k < pending; k++) resp_time[k] = cycle;
+          resp_time[pending-1] = cycle + pending + 10;
+          last_resp_time = resp_time[pending-1];
+          decide_at = int'(resp_time[pending-1]) + 2;
+          hold_resp = 1'b0;
+        end else begin
+          decide_at = cycle + 10;
+          direct_rpt.push_back(a_done_item);
+          direct_rpt_job.push_back(a);
+          direct_rpt_at.push_back(decide_at - 1);
+        end
+        direct_rpt.push_back(b_done_item);
+        direct_rpt_job.push_back(b);
+        direct_rpt_at.push_back(decide_at + offset);
+
+        while (!rpt_take_cycle.exists(b)) @(posedge clk);
+        hold_cpl = 1'b0;
+        wait_jobs();
+
+        if (!done_cycle.exists(a) || done_cycle[a] != decide_at + 1) begin
+          fail($sformatf("job %0d done pulse not at %0d", a, decide_at + 1));
+        end
+        if (by_report == 0 && job_last_b[a] != decide_at - 1) begin
+          fail($sformatf("job %0d last response not at %0d", a, decide_at - 1));
+        end
+        if (by_report != 0 && rpt_take_cycle[a] != decide_at - 1) begin
+          fail($sformatf("job %0d report-done item not taken at %0d", a, decide_at - 1));
+        end
+        if (rpt_take_cycle[b] != decide_at + offset) begin
+          fail($sformatf(
+               "job %0d report-done item taken at %0d, not %0d",
+               b,
+               rpt_take_cycle[b],
+               decide_at + offset
+               ));
+        end
+        $display(
+            "finish case: job %0d decided done at %0d after its %s, job %0d report-done at +%0d",
+            a, decide_at, by_report != 0 ? "report-done item" : "last response", b, offset);
+      end
+    end
+    force_slot = -1;
+    final_checks("finish");
+  endtask
+
   task automatic apply_reset();
     in_reset = 1'b1;
     driving = 1'b0;
@@ -867,6 +1011,8 @@ module tb_smo_wr_dma;
       run_split_case();
     end else if (test_name == "rate") begin
       run_rate_case(12);
+    end else if (test_name == "finish") begin
+      run_finish_case();
     end else if (test_name == "reset") begin
       // Reset while jobs are in flight, then fresh jobs from the first cycle after reset
       for (int j = 0; j < 6; j++) random_job(4, 1);
