@@ -136,6 +136,7 @@ module smo_wr_dma_out
   logic inflight_last_q;
   logic [5:0] inflight_align_q;
   smo_beat_t prev_word_q;
+  logic [STAGE_ADDR_W-1:0] stage_rd_addr_q;
 
   assign beat_first_part = beat_q == '0;
   assign beat_second_part = beat_q == part_beats_q && part_beats_q != beats_q;
@@ -145,7 +146,7 @@ module smo_wr_dma_out
   assign beat_last = beat_q == beats_q - 1'b1;
 
   assign stage_rd_en = beat_read;
-  assign stage_rd_addr = STAGE_ADDR_W'(run_word_q + stage_ptr_t'(beat_q));
+  assign stage_rd_addr = stage_rd_addr_q;
 
   // Free pointer: words read, and words of runs that are skipped
   always_ff @(posedge clk or negedge rst_n) begin
@@ -249,6 +250,18 @@ module smo_wr_dma_out
       beat_q <= '0;
     end else if (beat_issue) begin
       beat_q <= beat_q + 1'b1;
+    end
+  end
+
+  // The staging read address is run_word_q + beat_q, kept in a register of
+  // its own so that no adder drives the twelve macro address pins
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_rd_addr_q <= '0;
+    end else if (state_q == OUT_GEOM) begin
+      stage_rd_addr_q <= STAGE_ADDR_W'(run_word_q);
+    end else if (beat_issue) begin
+      stage_rd_addr_q <= STAGE_ADDR_W'(run_word_q + stage_ptr_t'(beat_q) + 1'b1);
     end
   end
 

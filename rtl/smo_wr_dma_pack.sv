@@ -37,6 +37,13 @@ module smo_wr_dma_pack
 
   typedef logic [BYTES-1:0][7:0] word_bytes_t;
 
+  // Fields of a PRB command that the packer and the writer use
+  typedef struct packed {
+    smo_slot_t                  slot;
+    logic [SMO_LAYERS-1:0][2:0] layer_ue;
+    smo_ue_ctx_t [UES-1:0]      ue;
+  } pack_cmd_t;
+
   typedef enum logic {
     PACK_IDLE,
     PACK_ACTIVE
@@ -57,6 +64,34 @@ module smo_wr_dma_pack
   logic [UES-1:0][SYM_WORDS_W-1:0] word_base_q;
   logic [SYM_WORDS_W-1:0] sym_words_q;
 
+  // Command register. The next command waits here while the current PRB is
+  // packed, so the PRB setup starts from a register and not from the port.
+  logic cmd_valid_q;
+  pack_cmd_t cmd_q;
+  logic start_prb;
+
+  assign seq_wr_cmd_ready = !cmd_valid_q || start_prb;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+    end else if (seq_wr_cmd_valid && seq_wr_cmd_ready) begin
+      cmd_valid_q <= 1'b1;
+    end else if (start_prb) begin
+      cmd_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_wr_cmd_valid && seq_wr_cmd_ready) begin
+      cmd_q.slot <= seq_wr_cmd.slot;
+      cmd_q.ue   <= seq_wr_cmd.ue;
+      for (int l = 0; l < SMO_LAYERS; l++) begin
+        cmd_q.layer_ue[l] <= seq_wr_cmd.layer[l].ue_slot;
+      end
+    end
+  end
+
   // PRB setup: run lengths, words and word offsets of the command's UEs
   wr_ctx_t ctx_next;
 
@@ -64,37 +99,33 @@ module smo_wr_dma_pack
     logic [SYM_WORDS_W-1:0] running;
     running = '0;
     ctx_next = '0;
-    ctx_next.slot = seq_wr_cmd.slot;
+    ctx_next.slot = cmd_q.slot;
     for (int u = 0; u < UES; u++) begin
       logic [RUN_BYTES_W-1:0] bytes;
-      bytes = (RUN_BYTES_W'(seq_wr_cmd.ue[u].bytes_per_re) << 3)
-          + (RUN_BYTES_W'(seq_wr_cmd.ue[u].bytes_per_re) << 2);
-      ctx_next.ue[u].valid = seq_wr_cmd.ue[u].valid;
-      ctx_next.ue[u].run_addr = seq_wr_cmd.ue[u].run_addr;
-      ctx_next.ue[u].sym_stride = seq_wr_cmd.ue[u].sym_stride;
+      bytes = (RUN_BYTES_W'(cmd_q.ue[u].bytes_per_re) << 3)
+          + (RUN_BYTES_W'(cmd_q.ue[u].bytes_per_re) << 2);
+      ctx_next.ue[u].valid = cmd_q.ue[u].valid;
+      ctx_next.ue[u].run_addr = cmd_q.ue[u].run_addr;
+      ctx_next.ue[u].sym_stride = cmd_q.ue[u].sym_stride;
       ctx_next.ue[u].run_bytes = bytes;
-      ctx_next.ue[u].words = seq_wr_cmd.ue[u].valid ? RUN_WORDS_W'((bytes + 10'd63) >> 6) : '0;
+      ctx_next.ue[u].words = cmd_q.ue[u].valid ? RUN_WORDS_W'((bytes + 10'd63) >> 6) : '0;
       ctx_next.ue[u].word_base = running;
       running = running + SYM_WORDS_W'(ctx_next.ue[u].words);
     end
     ctx_next.sym_words = running;
   end
 
-  logic start_prb;
-  assign start_prb = state_q == PACK_IDLE && llr_valid && !llr.eoj && seq_wr_cmd_valid && ctx_ready;
-  assign seq_wr_cmd_ready = start_prb;
+  assign start_prb = state_q == PACK_IDLE && llr_valid && !llr.eoj && cmd_valid_q && ctx_ready;
   assign ctx_valid = start_prb;
   assign ctx = ctx_next;
 
   always_ff @(posedge clk) begin
     if (start_prb) begin
-      slot_q <= seq_wr_cmd.slot;
+      slot_q <= cmd_q.slot;
       sym_words_q <= ctx_next.sym_words;
-      for (int l = 0; l < SMO_LAYERS; l++) begin
-        layer_ue_q[l] <= seq_wr_cmd.layer[l].ue_slot;
-      end
+      layer_ue_q <= cmd_q.layer_ue;
       for (int u = 0; u < UES; u++) begin
-        ue_valid_q[u]  <= seq_wr_cmd.ue[u].valid;
+        ue_valid_q[u]  <= cmd_q.ue[u].valid;
         run_bytes_q[u] <= ctx_next.ue[u].run_bytes;
         word_base_q[u] <= ctx_next.ue[u].word_base;
       end
@@ -196,7 +227,7 @@ module smo_wr_dma_pack
   // The one UE completing a word this cycle, and its staging slot
   logic wrap_any;
   logic [2:0] wrap_ue;
-  stage_ptr_t wrap_slot;
+  logic [STAGE_ADDR_W-1:0] wrap_slot;
 
   always_comb begin
     wrap_any = 1'b0;
@@ -207,8 +238,8 @@ module smo_wr_dma_pack
         wrap_ue  = 3'(u);
       end
     end
-    wrap_slot = sym_base_q + stage_ptr_t'(word_base_q[wrap_ue])
-        + stage_ptr_t'(pos_q[wrap_ue][RUN_BYTES_W-1:BYTE_W]);
+    wrap_slot = STAGE_ADDR_W'(sym_base_q + stage_ptr_t'(word_base_q[wrap_ue])
+        + stage_ptr_t'(pos_q[wrap_ue][RUN_BYTES_W-1:BYTE_W]));
   end
 
   // Item flow
@@ -248,9 +279,28 @@ module smo_wr_dma_pack
   // A symbol opens on its first lane; closing one while an older token still waits must stall
   assign sym_start = item_valid && !sym_active_q && any_act;
 
+  // Staging room for a completed word. Instead of the slot of the word that
+  // completes now, we check the last slot of the current symbol, a cycle
+  // ahead, so that the slot sum and compare stay off the item decision. The
+  // writer only releases slots, so a flag a cycle old errs on the safe side,
+  // and a symbol of at most 19 words always finds room once the older ones
+  // have been read.
+  logic sym_room_q;
+  stage_ptr_t sym_last_next;
+
+  assign sym_last_next = (sym_start ? alloc_ptr_q : sym_base_q) + stage_ptr_t'(sym_words_q) - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_room_q <= 1'b0;
+    end else begin
+      sym_room_q <= slot_free(sym_last_next, free_ptr);
+    end
+  end
+
   always_comb begin
     proceed = item_valid && !sym_start && !pend_block;
-    if (wrap_any && !slot_free(wrap_slot, free_ptr)) begin
+    if (wrap_any && !sym_room_q) begin
       proceed = 1'b0;
     end
     if (sym_active_q && (all_done || prb_last) && tok_wait_q) begin
@@ -406,25 +456,48 @@ module smo_wr_dma_pack
   end
 
   // Staging write: a completed word takes the port, else a pending final word
+  logic stage_wr_go;
+  logic [STAGE_ADDR_W-1:0] stage_wr_slot;
+  smo_beat_t stage_wr_word;
+
   always_comb begin
     word_bytes_t acc_sel;
     logic [BYTE_W-1:0] start;
     acc_sel = acc_q[(proceed&&wrap_any)?wrap_ue : pend_ue];
     start = pos_q[wrap_ue][BYTE_W-1:0];
-    stage_wr_en = (proceed && wrap_any) || pend_go;
-    stage_wr_addr = STAGE_ADDR_W'(pend_slot_q[pend_ue]);
-    stage_wr_data = acc_sel;
+    stage_wr_go = (proceed && wrap_any) || pend_go;
+    stage_wr_slot = STAGE_ADDR_W'(pend_slot_q[pend_ue]);
+    stage_wr_word = acc_sel;
     if (proceed && wrap_any) begin
-      stage_wr_addr = STAGE_ADDR_W'(wrap_slot);
+      stage_wr_slot = wrap_slot;
       for (int p = 0; p < BYTES; p++) begin
         if (BYTE_W'(p) >= start) begin
           if (hit[wrap_ue][0] && lane_mask[0][p]) begin
-            stage_wr_data[8*p+:8] = lane_image[0][p];
+            stage_wr_word[8*p+:8] = lane_image[0][p];
           end else if (hit[wrap_ue][1] && lane_mask[1][p]) begin
-            stage_wr_data[8*p+:8] = lane_image[1][p];
+            stage_wr_word[8*p+:8] = lane_image[1][p];
           end
         end
       end
+    end
+  end
+
+  // The write reaches staging a cycle later, from registers. A token is
+  // pushed at the earliest in the cycle after its last word's write is
+  // decided, and the writer takes it a cycle later still, so no staged word
+  // is read before it is written.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_wr_en <= 1'b0;
+    end else begin
+      stage_wr_en <= stage_wr_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_wr_go) begin
+      stage_wr_addr <= stage_wr_slot;
+      stage_wr_data <= stage_wr_word;
     end
   end
 
