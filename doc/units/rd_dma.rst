@@ -29,7 +29,12 @@ being taken. Each burst writes its ID's entry: the reorder slot of its first bea
 reads data. The request's tags go into a 32-entry request list when the request is taken.
 
 ``smo_rd_dma_rob`` writes each R beat at its ID's current slot and steps that slot, so beats of different IDs may
-arrive interleaved and in any order. A valid bit per slot tells the release side that the beat is there. The
+arrive interleaved and in any order. A beat spends one cycle in the input register, where its ID selects the slot
+pointer from the read ID table, and is written into the buffer in the next cycle, the write stage. The table is
+stepped from the write stage, so a beat that follows a beat of its own ID in the next cycle would read a pointer
+that is one slot behind. Such a beat takes the stepped pointer of the write stage instead (the bypass). For
+example, beats a0, a1, b0, a2 of IDs a and b in four cycles in a row take their slots from the table, the
+bypass, the table and the table. A valid bit per slot tells the release side that the beat is there. The
 release side walks the request list and the buffer head together and sends one beat or one marker a cycle into a
 four-entry output queue. The PRB command (927 bits) is not stored per beat: commands wait in a four-entry command
 store, and each released item carries only its two-bit entry number. The store entry is freed when the last item
@@ -62,7 +67,7 @@ Pipeline and latency
 path                           cycles
 ============================== ===================================================================
 command to its channel's AR    4 (take, plan, request intake, burst issue), plus arready
-R beat to reorder buffer       2 (input register, then the RAM write and the ID step)
+R beat to reorder buffer       3 (input register, pointer lookup, then the RAM write and the ID step)
 buffer head to output          2 (RAM read, output queue), one beat a cycle
 ============================== ===================================================================
 
@@ -78,6 +83,8 @@ command store                    4 x 927, flops                                3
 request list, smo_fifo           32 x 22, flops                                704
 output queue, smo_fifo           4 x 532, flops                                2,128
 read ID table                    32 x (9 + 1 + 1) + 32 busy bits, flops        384
+R write stage                    beat, ID, error, pointer, RAM write address   537
+RAM read address                 copy of the head, flops                       9
 ================================ ============================================= ==========
 
 The RAM wrapper maps the reorder buffer to 8 x 5 fakeregfile_64x64, exactly 20 KiB.
@@ -93,21 +100,28 @@ with no backpressure on the outputs.
 ====================================== ============================================================ ==========
 test                                   result                                                       target
 ====================================== ============================================================ ==========
-``make test T=rd_dma_perf_full_slot``  0.465 beats per cycle, 82,992 beats in 178,492 cycles         0.47
+``make test T=rd_dma_perf_full_slot``  0.467 beats per cycle, 82,992 beats in 177,644 cycles         0.47
 ====================================== ============================================================ ==========
 
-Over seeds 505 to 508 the rate was 0.465 to 0.470 beats per cycle (176,518 to 178,492 cycles), so the unit sits
-at the plan's 0.47 and a little under it on some seeds. The test fails if the full-slot read stream takes more
+Over seeds 505 to 508 (``python3 dv/run_tests.py --seed N rd_dma_perf_full_slot``) the rate was 0.467 to 0.473
+beats per cycle (175,342 to 177,644 cycles), so the unit sits at the plan's 0.47 and a little under it on some
+seeds. The extra cycle of the write stage did not lower it, because the buffer is sized for the memory latency. The test fails if the full-slot read stream takes more
 than the job's 220,000-cycle limit. The rate falls with a long-tailed latency of the same mean, as the plan states.
 
 Synthesis
 ---------
 
-``make synth UNIT=smo_rd_dma`` gave 34,428 cells and 40 fakeregfile_64x64 (20 KiB). Worst slack is +3 ps by the
-layout estimate. With ideal clocks and no buffering it is -1,253 ps, on the R stage: the beat's ID selects its
-slot pointer through a 32-to-1 multiplexer, which feeds the RAM write address and the pointer increment. The
-release stage keeps the head's valid bit in its own flop (looked up one cycle ahead), so the 320-to-1 lookup of
-the valid bits is no longer on the release decision.
+``make synth UNIT=smo_rd_dma`` gives 36,258 cells and 40 fakeregfile_64x64 (20 KiB). Worst slack is +4 ps by the
+layout estimate and +41 ps with ideal clocks and no buffering, on the burst address step of the issue side.
+
+Two structures keep the R path and the release side short. The pointer lookup has the stage of its own described
+above, so the 32-to-1 choice of the slot pointer ends in a register. Every address pin of the buffer RAM reaches
+all 40 macros, about 220 fF, which one small cell drives in some 1.4 ns while unbuffered. Both RAM addresses
+therefore come from registers that drive nothing else. The write address is loaded in every cycle from the
+lookup, next to the pointer of the write stage, which is loaded only for a beat. The read address follows the
+head only while the head's beat is there, the only time the RAM is read, and is zero otherwise. A plain copy of
+the head was merged with the head by synthesis. The burst address step and the IQ symbol step add the carry of
+the low bits (offset within the page, 26-bit stride) to the high bits from an increment made beside the sum.
 
 Checker
 -------
@@ -115,6 +129,9 @@ Checker
 ``smo_rd_dma_chk`` is bound to the unit and asserts:
 
 * the head's valid flop agrees with the valid bit it stands for;
+* R pipeline: the lookup finds each beat's own slot, the bypass only joins two beats of one burst, every looked-up
+  beat is written in the next cycle into an empty slot reserved for its ID, the RAM write address equals the
+  write stage's pointer, and the RAM read address equals the head whenever the RAM is read;
 * every handshake: AR, the control read requests, the PRB commands, the control beats and the data items hold
   valid and payload until taken;
 * AXI rules: ARLEN at most 23, aligned address, no burst crosses 4 KiB, an ID is not reused while open, R beats
@@ -149,7 +166,12 @@ rd_dma_short_latency_tern  latency 4 to 40, many jobs, errors
 rd_dma_errors_hawk         errors in 60% of the jobs
 rd_dma_reset_owl           reset in mid-traffic, a command taken in the first cycle after reset
 rd_dma_perf_full_slot      the throughput measurement above
+rd_dma_ctl_errors_finch    300 control reads among short jobs, errors on control and data reads, latency 4
+                           to 60, so that a control read error next to a data read error is common
 ========================== ===============================================================================
+
+Each test also counts the beats that follow a beat of the same ID in the cycle before, which take the bypass, and
+fails if a run of 1,000 beats or more has none.
 
 All run under the simulator and build with Verilator (``--binary --timing --assert``).
 
@@ -162,6 +184,3 @@ Limits
   finished).
 * The unit relies on jobq issuing a control read only when it can take all of its beats, as the interface
   requires. A stalled control beat at the buffer head stops all data behind it.
-* The R stage (ID table lookup, RAM write address, pointer step) is the longest path. It meets the layout
-  estimate with 3 ps to spare. If it fails after placement, the lookup can move one stage earlier, with a
-  bypass for two beats of the same ID in a row.
