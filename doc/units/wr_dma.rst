@@ -12,20 +12,23 @@ Operation
 The unit has three parts.
 
 ``smo_wr_dma_pack`` pairs each command on ``seq_wr_cmd`` with the LLR items of that PRB, up to
-the item with ``last_prb``. Because a group lists its UEs in order and each UE's layers in order,
-the bytes of one UE arrive in the order of its run (RE 0 all layers, RE 1, and so on). Each of the
-eight UE positions of the group therefore has one 64-byte accumulator that fills at its own byte
-pointer. When a word completes it is written to staging, and a finished run leaves its last
-partial word pending until the staging write port is free. Each run starts on a staging word, so
-runs never share a word. When every run of a (PRB, data symbol) is staged, a token goes to the
-writer.
+the item with ``last_prb``. The command is first taken into a register, where the next one waits
+while the current PRB is packed, and the PRB's run lengths and word offsets are worked out from
+there. Because a group lists its UEs in order and each UE's layers in order, the bytes of one UE
+arrive in the order of its run (RE 0 all layers, RE 1, and so on). Each of the eight UE positions
+of the group therefore has one 64-byte accumulator that fills at its own byte pointer. When a word
+completes it is written to staging (from registers, a cycle after the word is complete), and a
+finished run leaves its last partial word pending until the staging write port is free. Each run
+starts on a staging word, so runs never share a word. A word is written only once the writer has
+released its slot, which the packer checks for the last slot of the current symbol. When every
+run of a (PRB, data symbol) is staged, a token goes to the writer.
 
 ``smo_wr_dma_out`` takes tokens, report beats and completion entries one at a time. For a token it
 visits the group's UEs in order and writes each run at ``run_addr + data_symbol * sym_stride``
-(kept as a running sum, so no multiply). The staging words of a run are read one a beat and
-shifted to the memory alignment, so beat i is made of words i and i-1. The run is one burst with
-exact strobes, or two bursts if it crosses a 4 KiB boundary. Neighbouring runs that share a beat
-go out as separate bursts with disjoint strobes.
+(kept as a running sum, so no multiply). The staging words of a run are read one a beat, at an
+address kept in a register of its own, and shifted to the memory alignment, so beat i is made of
+words i and i-1. The run is one burst with exact strobes, or two bursts if it crosses a 4 KiB
+boundary. Neighbouring runs that share a beat go out as separate bursts with disjoint strobes.
 
 The top level holds the queues (AW, W, a 128-entry FIFO of response tags), the staging RAM and the
 per-slot accounting. The first W beat of a burst waits until its AW has been accepted.
@@ -48,6 +51,15 @@ is the sum of 12*B_u over the runs written. A completion entry's response gives 
 The end-of-job item follows every LLR item of its job through smo_demap, the packer, the token
 FIFO and the writer, so a job is never reported done while its LLRs are still in the block.
 
+The unit decides that a slot's job is done in the cycle before the ``wr_jobq_done`` pulse. In
+that cycle the slot's flags and byte count are replaced by what arrives in the same cycle, so an
+end-of-job item, report-done item or byte count of the slot's next job may already come then.
+For example, if job A's last response is taken in cycle 100, A is decided done in cycle 101 and
+reported in cycle 102, and a report-done item of the slot's next job B in cycle 101 is counted for
+B. Items of B that come before cycle 101 would be counted for A, which is why the next job of a
+slot still has to wait for the previous one to be complete. The job queue hands a slot to a new
+job only after the done pulse, so in the block nothing of B arrives before cycle 103.
+
 A PRB cut short by a read error ends with an empty item with ``last_prb``. The runs that are
 complete by then are written. The partly filled symbol is dropped and its staging words are
 released without a write.
@@ -63,6 +75,8 @@ UE accumulators           8 x 512 bits of flops
 W queue                   4 x 577 bits of flops
 response tags             128 x 2 bits of flops
 PRB contexts, tokens      2 x 694 and 4 x 32 bits of flops
+command register          617 bits of flops (the fields of one PRB command in use)
+staging write register    512 + 5 + 1 bits of flops
 ========================  =========================================================
 
 A (PRB, data symbol) needs at most 19 staging words. Thirty-two words let the next symbol fill
@@ -80,7 +94,9 @@ smo_wr_dma_chk checks valid and payload stability on all four input streams and 
 AWLEN at most 15, no burst across 4 KiB, no W beat before its AW, nonzero strobes, pushes only
 into queues with room, a tag for every response, at most 128 bursts outstanding, per-slot counts
 within the tag count, no LLR item of a slot after its end-of-job item until the slot's done
-pulse, and a done pulse only after both end items and the last response.
+pulse, and a done pulse only after both end items and the last response. It also keeps its own
+job state per slot, ended in the decision cycle, and checks each done pulse against it (see
+:doc:`../formal`).
 
 Verification
 ------------
@@ -107,10 +123,23 @@ wr_dma_fast_memory      1 to 40 cycle responses, no input gaps
 wr_dma_reset            reset with jobs in flight, then ten jobs from the first cycle
 wr_dma_rate             eight single-layer 256-QAM UEs, 12 PRBs of 12 symbols at full rate
 wr_dma_random_init      random jobs from a random start state
+wr_dma_finish_cycle     report-done item of a slot's next job in the decision cycle of the
+                        previous job and in the two cycles after, with the previous job
+                        ending by its last response or by its own report-done item
 ======================  ==================================================================
 
+wr_dma_finish_cycle runs six pairs of small jobs A and B on slot 0. B has no report beats, so its
+report-done item is the first item it sends and can be put on the port in any cycle. The
+testbench holds A's last response, or its report-done item, and releases it so that A is decided
+done in a known cycle. It then checks by the handshakes that A's done pulse came a cycle after
+that, and that B's item was taken in the decision cycle or one or two cycles later, as intended.
+With the old accounting, which cleared the slot in the decision cycle, the test fails. An
+end-of-job item or byte count of B cannot reach the writer in that cycle from the unit's inputs
+without breaking the rule that the next job's LLR items wait for the done pulse. The proof covers
+those two.
+
 Measured with ``make test T='wr_dma_rate'``: 6,913 LLR items taken in 7,778 cycles, 648 cycles
-per PRB against the 650 the array takes, with at most 113 bursts outstanding.
+per PRB against the 650 the array takes, with at most 112 bursts outstanding.
 
 Known limits
 ------------
@@ -119,8 +148,35 @@ Known limits
   start of each data symbol and the extra cycle when two UEs complete a word in the same item.
 - The staging is 2 KiB where the plan budgeted 1 KiB, although its SRAM (12 macros) is the same
   as for 1 KiB with this wrapper. The accumulators are 512 bytes of flops.
-- Timing at 480 MHz has not been measured by synthesis. The longest path is expected in the
-  packer, from the item through the UE pointer, the byte rotation and the staging-slot check to
-  the accumulator enables.
+- The unit misses 480 MHz with ideal clocks by 36 ps (see Synthesis).
 - The packer relies on items of a PRB coming in data-symbol then RE order, with the layers of
   each RE in lane order, and on data symbols of a PRB being consecutive from 0.
+
+Synthesis
+---------
+
+``make synth UNIT=smo_wr_dma`` gives 49,911 cells, 11,268 of them registers, and 12 fakeregfile_32x46.
+Worst slack is +1 ps by the layout estimate and -36 ps with ideal clocks and no buffering, so the unit misses
+480 MHz on the second figure. Before the changes below it gave 47,457 cells, +24 ps and -253 ps.
+
+The failing paths and what was done about them:
+
+===============================================  ============================================================
+path                                             change
+===============================================  ============================================================
+writer's beat counter, through the address sum,  the staging read address is a register of its own, loaded
+into the address pins of the 12 staging macros   with the next address
+``seq_wr_cmd`` port through the run lengths and  the command is taken into a register of the packer first
+word offsets into the context FIFO
+LLR item through the item decision into the      the staging write comes from registers a cycle later, and
+staging write and the 512-bit accumulators       the room check uses a flag for the whole symbol made a cycle
+                                                 earlier
+===============================================  ============================================================
+
+What is left is the item decision into the enables of the staging write registers (-36 ps). Loading those
+registers in every cycle would take it off that path. It was not tried, because the unit had had its two
+attempts. The changes cost 1,142 registers (the command register and the staging write) and 6% of the area.
+
+The symbol-wide room check is stricter than a check of the one slot that completes, but it costs nothing in
+``wr_dma_rate`` (still 648 cycles per PRB). A symbol has at most 19 words, so it always finds room once the
+older symbols have been read out.
