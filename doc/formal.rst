@@ -86,22 +86,26 @@ queue keeps its four entries. The environment may:
 * reserve a burst of 1 to 8 beats of requests already pushed, in order at the tail, on any ID that is not busy,
   when that many slots are free (a released slot counts as free from the next cycle);
 * return the beats of open bursts in any interleaving across IDs, in order within an ID, from the cycle after
-  the reservation, with any response code;
+  the reservation, with any response code, also two beats of one ID in consecutive cycles;
 * take the output whenever it likes.
 
 Proved:
 
+* the lookup stage finds each beat's slot, from the read ID table or through the bypass of the write stage, and
+  the bypass joins only two beats of one burst;
 * a beat is written only into an empty slot that its own burst reserved, at the position its beat count gives,
-  so no beat of one ID overwrites a slot of another, and each slot is filled once per reservation;
+  so no beat of one ID overwrites a slot of another, and each slot is filled once per reservation. The RAM write
+  address register holds the write stage's slot, and the RAM read address equals the head while the head's beat
+  is there;
 * slots are released in reservation order, each once and only when filled;
 * the tracked beat leaves as the item its request position predicts, with its data and error flag and its
   request's tags (kind, slot, symbols, command entry, silent, first, last, retire), and no item leaves that was
   not requested;
 * the output queue is never pushed when full, and an ID stays busy while its burst has beats due;
-* from the fourth cycle after the last beat up to and including the tracked one is taken on the R channel, an
+* from the fifth cycle after the last beat up to and including the tracked one is taken on the R channel, an
   item is offered in every cycle until the tracked beat has left. With a ready consumer, a beat whose burst and
-  all earlier beats are in therefore leaves at most 4 + n cycles after the last of them was taken, where n is
-  the number of items ahead of it.
+  all earlier beats are in therefore leaves at most 5 + n cycles after the last of them was taken, where n is
+  the number of items ahead of it. The bound was 4 + n before the lookup stage was added.
 
 Write DMA job accounting
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -114,7 +118,10 @@ environment follows the writer's contract:
 * every burst pushes its AW entry and its response tag in the same cycle, and only with room in both queues;
   W beats are pushed only with room;
 * a job's byte counts come before its end-of-job item and its bursts before both end items, and nothing of a
-  slot's next job comes before the slot's done pulse;
+  slot's next job comes before the cycle in which the unit decides that the previous job is done (the cycle
+  before its done pulse). In that cycle any item of the slot may come;
+* the end-of-job item and the report-done item never come in the same cycle, because the writer passes one item
+  a cycle;
 * the subordinate answers accepted bursts in order, with any response code. It is not held back until the last
   W beat, which allows more than AXI does.
 
@@ -124,9 +131,11 @@ Proved:
   every response is counted once, in its own slot;
 * every response pops the tag of the burst it answers, and a completion entry's response gives one
   ``wr_jobq_cpl_resp`` pulse with its error bit;
-* ``wr_jobq_done`` comes only after both end items of the slot and while no burst of the slot is outstanding,
-  with the end-of-job status (WRITE_ERROR if that is OK and a response of the slot failed) and the byte count of
-  the job;
+* ``wr_jobq_done`` comes exactly one cycle after the unit's decision, which it takes only after both end items of
+  the slot and while no burst of the slot is outstanding, with the end-of-job status (WRITE_ERROR if that is OK
+  and a response of the slot failed) and the byte count of the job;
+* an end-of-job item, report-done item, byte count or burst of the slot's next job that comes in the decision
+  cycle is counted for the next job, which is then reported in turn. The cover task reaches each of these;
 * a slot whose end items are in and whose responses have all returned is reported within two cycles. The cover
   task reaches the two-cycle case, in which the other slot is reported first.
 
@@ -143,14 +152,17 @@ Checker            Assertions
 smo_fifo_chk       ``a_held_max``, ``a_push_not_full``, ``a_valid_not_empty``, ``a_ready_when_room``,
                    ``a_held_offered``, ``a_count_held``, ``a_track_inside``, ``a_track_order``, and the existing
                    ``a_out_hold``
-smo_rd_dma_chk     ``a_rob_alloc_free``, ``a_rob_beat_slot``, ``a_rob_beat_written``, ``a_rob_slot_owner``,
-                   ``a_rob_release_order``, ``a_rob_no_extra_item``, ``a_rob_id_busy``, ``a_rob_track_arrived``,
-                   ``a_rob_track_item``, ``a_rob_progress``, and the existing ``a_out_room``
+smo_rd_dma_chk     ``a_rob_alloc_free``, ``a_rob_beat_slot``, ``a_rob_bypass_burst``, ``a_rob_write_slot``,
+                   ``a_rob_beat_written``, ``a_rob_lookup_written``, ``a_rob_slot_owner``, ``a_rob_write_addr``,
+                   ``a_rob_read_addr``, ``a_rob_release_order``, ``a_rob_no_extra_item``, ``a_rob_id_busy``,
+                   ``a_rob_track_arrived``, ``a_rob_track_item``, ``a_rob_progress``, and the existing
+                   ``a_out_room``
 smo_wr_dma_chk     ``a_acc_response_own``, ``a_acc_count_0`` and ``_1``, ``a_acc_cpl_resp``, ``a_acc_cpl_error``,
-                   ``a_acc_done_items``, ``a_acc_done_drained``, ``a_acc_done_status``, ``a_acc_done_bytes``,
-                   ``a_acc_done_soon_0`` and ``_1``, and the existing ``a_b_tagged``; for the assumptions
-                   ``a_acc_burst_tagged``, ``a_acc_eoj_once``, ``a_acc_rpt_once``, ``a_acc_bytes_before_eoj``,
-                   ``a_acc_burst_before_end`` and the existing ``a_aw_room``, ``a_tag_room``, ``a_w_room``
+                   ``a_acc_done_decided``, ``a_acc_done_items``, ``a_acc_done_drained``, ``a_acc_done_status``,
+                   ``a_acc_done_bytes``, ``a_acc_done_soon_0`` and ``_1``, and the existing ``a_b_tagged``; for the
+                   assumptions ``a_acc_burst_tagged``, ``a_acc_end_items_apart``, ``a_acc_eoj_once``,
+                   ``a_acc_rpt_once``, ``a_acc_bytes_before_eoj``, ``a_acc_burst_before_end`` and the existing
+                   ``a_aw_room``, ``a_tag_room``, ``a_w_room``
 =================  ================================================================================================
 
 In the full unit ``a_rob_alloc_free`` checks the real issue side's reservation, which the proof replaces, and
@@ -176,14 +188,21 @@ f5    smo_fifo.sv         output buffer shifts on every pop                     
 f6    smo_skid.sv         ``in_ready`` ignores a full skid register                            FAIL, ready when room
 r1    smo_rd_dma_rob.sv   an ID's slot pointer wraps one slot early                            UNKNOWN, ID pointer
 r2    smo_rd_dma_rob.sv   the buffer RAM read at the next head instead of the head             UNKNOWN, tracked item
-w1    smo_wr_dma.sv       done without waiting for the slot's responses                        FAIL, done drained
+r3    smo_rd_dma_rob.sv   no bypass: a beat right after one of its ID takes the table pointer  UNKNOWN, lookup slot
+w1    smo_wr_dma.sv       done without waiting for the slot's responses                        FAIL, decision ready
 w2    smo_wr_dma.sv       a response retired in the slot of the burst being queued             FAIL, slot count
 w3    smo_wr_dma.sv       every response of a slot marked as a write error                     FAIL, slot flags
+w4    smo_wr_dma.sv       an end-of-job item dropped in its slot's decision cycle              FAIL, slot flags
 ====  ==================  ===================================================================  ======================
 
 A further change to smo_skid (loading the main register from the input whenever a word is pushed) passed the
 proof. It is equivalent, because the register slice takes a word only while its skid register is empty.
 f2, f4, r1, r2, w2 and w3 were also run in the unit testbenches, and the new checker assertions fired on each.
+After the reorder buffer gained its lookup stage and the write DMA its decision-cycle rule, r1 to r3 and w1 to w4
+were applied to the changed RTL and run again, with the results in the table. In simulation, r1 to r3 failed
+``rd_dma_random_lark`` (``a_rob_beat_slot``, and for r2 a wrong control beat), and w2 and w3 failed
+``wr_dma_random_errors`` (``a_acc_count_0``, ``a_acc_done_status``). w4 passed ``wr_dma_finish_cycle``, whose
+decision-cycle item is a report-done item, so for the end-of-job item only the proof catches it.
 
 What is not covered
 -------------------
@@ -197,9 +216,10 @@ What is not covered
   not proved, nor are the planner and the burst issue. The issue side
   in the harness may reserve a burst across two requests, which the real one never does.
 * Write DMA: the packer and the writer are not proved, so the rule that a job's end-of-job item follows its last
-  LLR burst rests on simulation, as do AW and W ordering and burst addresses. The accounting drops an end item or
-  byte count that reaches a slot in the cycle its previous job finishes. The proof assumes that a slot's next job
-  starts only after its done pulse, which is what the job queue's slot phases give (read, not proved).
+  LLR burst rests on simulation, as do AW and W ordering and burst addresses. The proof assumes that nothing of a
+  slot's next job reaches the accounting before the cycle in which the previous job is decided done. The job
+  queue gives more than that, because it hands a slot to a new job only after the done pulse (read, not proved).
+  The writer's one item a cycle is assumed too, and checked in simulation (``a_acc_end_items_apart``).
 * The proofs count time in clock cycles and see reset once a cycle, so a reset pulse that starts and ends
   between two edges is not covered.
 * The other units (job queue, tile, array, sequencer, factorization, SINR, demapper) have no formal proofs.
