@@ -49,8 +49,11 @@ Job and task                Size                                       Kind
 ==========================  =========================================  ==========================
 
 The number after k-induction is the induction length, which is also the depth of the base case checked from
-reset. One ``make formal`` took 124 seconds on the development machine, 117 of them in the reorder buffer's
-induction.
+reset. The reorder buffer's induction dominates. Before the buffer gained its lookup stage, one ``make formal``
+took 124 seconds on the development machine, 117 of them in that induction. With the stage the induction takes
+about 210 to 270 seconds of processor time. One ``make formal JOBS=2`` on the shared machine at a load average
+of about 60 took 1,189 seconds, 1,113 of them in the reorder buffer's proof task, against its 1,800-second
+limit.
 
 The cover tasks run to depth 16 (FIFO and write DMA), 12 (RAM FIFO) and 20 (reorder buffer). The FIFO jobs use
 Yices, the other two Bitwuzla, which closed the reorder buffer's induction in two minutes where Yices had not
