@@ -31,6 +31,7 @@ whitening           4L                        ``Hw = sat16(rnd(Hm * wp, 15))``, 
                                               buffer and into an 8x8 transposer, one word block at a time
 Gram                32                        one outer product a port, from the transposer
 readout             0 (rides on apply)        eight ``gram_shift`` cycles, then 36 entries to smo_ldl
+                                              or smo_ssor
 sizing              4L                        ``Wm`` per word block, OR of magnitudes per row, ``sw_i``
 load                4L                        ``Wm`` again, rounded by ``sw_i`` into the weight registers
 column scaling      4                         ``Wc = sat16(rnd(W16 * wp, 15))``
