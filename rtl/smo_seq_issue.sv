@@ -36,12 +36,19 @@ module smo_seq_issue
   logic                 op_shift_q;
   logic                 op_reserved_q;
   logic                 op_accumulates;
+  logic                 issue_accumulates;
+  logic                 slot_empty;
+  logic                 pass_open_ok;
   logic                 ssor_owner_q;
   logic                 ssor_take;
   logic                 ssor_acc_grant;
   logic                 ssor_shift_grant;
   logic                 ssor_offer;
   logic           [1:0] ssor_ahead;
+
+  function automatic logic accumulates(input smo_cmac_mode_e mode);
+    return mode == SMO_CMAC_GRAM || mode == SMO_CMAC_WSIZE || mode == SMO_CMAC_WLOAD;
+  endfunction
 
   // Accumulator ownership of smo_ssor, from its first granted operation to its free shift
   always_ff @(posedge clk or negedge rst_n) begin
@@ -116,10 +123,16 @@ module smo_seq_issue
   // Grant. A reserved slot takes any operation; an empty slot takes one of a
   // pass already open; an operation that does not accumulate in the CMACs
   // takes a shift alongside.
-  assign op_accumulates = op_valid_q &&
-      (op_q.mode == SMO_CMAC_GRAM || op_q.mode == SMO_CMAC_WSIZE || op_q.mode == SMO_CMAC_WLOAD);
-  assign seq_ssor_op_ready = op_reserved_q ||
-      (ssor_owner_q && !op_valid_q && !op_shift_q) ||
+  assign op_accumulates = op_valid_q && accumulates(op_q.mode);
+  assign issue_accumulates = issue_valid_q && accumulates(issue_q.op.mode);
+
+  // An empty slot may also open a pass, when the engine neither claims the
+  // accumulators now nor has an accumulating operation or a shift one cycle
+  // from the array. This saves the two-cycle reservation at each pass start
+  // while the array is otherwise idle.
+  assign slot_empty = !op_valid_q && !op_shift_q;
+  assign pass_open_ok = !eng_acc_claim && !issue_accumulates && !issue_shift_q;
+  assign seq_ssor_op_ready = op_reserved_q || (slot_empty && (ssor_owner_q || pass_open_ok)) ||
       (ssor_owner_q && !op_accumulates && !op_shift_q && !ssor_seq_op.accumulate);
   assign ssor_take = ssor_seq_op_valid && seq_ssor_op_ready;
   assign ssor_acc_grant = ssor_take && ssor_seq_op.accumulate;

@@ -97,9 +97,12 @@ already in the pipeline. An offered product that is not granted is still offered
 without ``last`` is followed by at least one more, so at most two are known. We never reserve a slot that
 smo_ssor cannot fill unless it leaves gaps inside a pass. Beside a full-rate apply this gives smo_ssor two array
 cycles in three during a pass. A product may also take a slot that is empty anyway (no apply word was ready),
-so beside an idle apply a pass runs at one product a cycle.
+so beside an idle apply a pass runs at one product a cycle. An empty slot may even open a pass, as long as the
+engine does not claim the accumulators and has no accumulating operation or shift one cycle from the array.
+That saves the two cycles of the reservation at each pass start while the array is otherwise idle.
 
-``seq_ssor_op_ready`` is set in a reserved slot, in an empty slot while smo_ssor holds the accumulators, and for
+``seq_ssor_op_ready`` is set in a reserved slot, in an empty slot while smo_ssor holds the accumulators or may
+open a pass, and for
 an operation without ``accumulate`` whenever smo_ssor holds the accumulators and the slot's operation does not
 accumulate. Note that it depends on ``ssor_seq_op.accumulate`` in the same cycle. smo_ssor must not make its
 valid or its operation depend on ``seq_ssor_op_ready`` combinationally.

@@ -42,6 +42,7 @@ module tb_seq_ssor
   int acc_wait_max = 0;
   int first_wait_max = 0;
   int free_wait_max = 0;
+  int prompt_opens = 0;
   int shift_wait_max = 0;
 
   int bursts_left;
@@ -185,6 +186,7 @@ module tb_seq_ssor
       if (ssor_seq_op_valid && seq_ssor_op_ready) begin
         if (ssor_seq_op.accumulate) begin
           acc_ops++;
+          if (ssor_seq_op.first && wait_cycles == 0) prompt_opens++;
           if (free_pass) begin
             if (wait_cycles > free_wait_max) free_wait_max = wait_cycles;
           end else begin

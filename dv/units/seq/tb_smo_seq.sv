@@ -1062,6 +1062,7 @@ module tb_smo_seq;
       $display("ssor: longest wait %0d cycles for a product of a pass outside a PRB",
                u_ssor.free_wait_max);
       $display("ssor: %0d operations offered in the first cycle after reset", reset_offers);
+      $display("ssor: %0d passes opened in the cycle they were offered", u_ssor.prompt_opens);
       if (u_ssor.free_wait_max > ssor_free_wait_max)
         fail($sformatf(
              "an SSOR product outside a PRB waited %0d cycles, more than %0d",
