@@ -369,6 +369,32 @@ module smo_ssor
     end
   end
 
+  // Captured diagonal entries, converted to binary32 in the cycle after the readout
+  logic                          cap_valid_q;
+  ssor_ctx_t                     cap_ctx_q;
+  logic                          cap_index_q;
+  logic        [SMO_LAYER_W-1:0] cap_layer_q;
+  logic signed [  SMO_ACC_W-1:0] cap_value_q;
+  ssor_exp_t                     cap_exp_reg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_valid_q <= 1'b0;
+    end else begin
+      cap_valid_q <= cap_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cap_valid) begin
+      cap_ctx_q     <= cap_ctx;
+      cap_index_q   <= cap_index;
+      cap_layer_q   <= cap_layer;
+      cap_value_q   <= cap_value;
+      cap_exp_reg_q <= cap_exp;
+    end
+  end
+
   // Store writes
   always_ff @(posedge clk) begin
     if (load_wr_valid) begin
@@ -390,9 +416,9 @@ module smo_ssor
       vec_exp_q[scalar_ctx_q][SSOR_VEC_C[SSOR_VEC_W-1:0]] <= scalar_vec_exp;
       res_q[scalar_ctx_q] <= scalar_res;
     end
-    if (cap_valid) begin
-      cap_q[cap_ctx][cap_index][cap_layer] <= ssor_int_to_fp(cap_value);
-      cap_exp_q[cap_ctx][cap_index][cap_layer] <= cap_exp;
+    if (cap_valid_q) begin
+      cap_q[cap_ctx_q][cap_index_q][cap_layer_q] <= ssor_int_to_fp(cap_value_q);
+      cap_exp_q[cap_ctx_q][cap_index_q][cap_layer_q] <= cap_exp_reg_q;
     end
   end
 

@@ -424,8 +424,8 @@ module smo_ssor_fmt
       wr_mat_q <= rnd_pass_q.step.dst;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
         automatic ssor_cwide_t value = rows_q[rnd_row_q][b];
-        automatic ssor_exp_t e = rows_exp_q[rnd_row_q][b];
-        automatic ssor_exp_t shift;
+        automatic ssor_exp_t   e = rows_exp_q[rnd_row_q][b];
+        automatic ssor_exp_t   shift;
         if (rnd_pass_q.step.sym && 3'(b) > rnd_row_q) begin
           value.re = rows_q[b][rnd_row_q].re;
           value.im = -rows_q[b][rnd_row_q].im;
@@ -449,13 +449,13 @@ module smo_ssor_fmt
   end
 
   assign fmt_store_wr_valid = wr_valid_q;
-  assign fmt_store_wr_ctx = wr_ctx_q;
-  assign fmt_store_wr_mat = wr_mat_q;
-  assign fmt_store_wr_row = wr_row_q;
-  assign fmt_store_wr_exp = wr_exp_q;
+  assign fmt_store_wr_ctx   = wr_ctx_q;
+  assign fmt_store_wr_mat   = wr_mat_q;
+  assign fmt_store_wr_row   = wr_row_q;
+  assign fmt_store_wr_exp   = wr_exp_q;
 
   assign fmt_ctl_done_valid = wr_valid_q && wr_row_q == 3'(SMO_LAYERS - 1);
-  assign fmt_ctl_done_ctx = wr_ctx_q;
+  assign fmt_ctl_done_ctx   = wr_ctx_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the readout takes only the Gram rows of the array results, and the rounding only part of a pass

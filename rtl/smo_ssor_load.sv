@@ -23,20 +23,26 @@ module smo_ssor_load
     output logic                               load_ctl_done
 );
 
-  typedef enum logic [1:0] {
-    LOAD_CAPTURE = 2'd0,
-    LOAD_SHIFT   = 2'd1,
-    LOAD_WAIT    = 2'd2,
-    LOAD_WRITE   = 2'd3
+  typedef enum logic [2:0] {
+    LOAD_CAPTURE = 3'd0,
+    LOAD_DIAG    = 3'd1,
+    LOAD_SHIFT   = 3'd2,
+    LOAD_WAIT    = 3'd3,
+    LOAD_ROWS    = 3'd4
   } load_state_e;
 
   load_state_e                                   state_q;
   smo_cacc_t   [ SMO_LAYERS-1:0][SMO_LAYERS-1:0] gram_q;
   smo_gram_t                                     header_q;
+  ssor_wide_t  [ SMO_LAYERS-1:0]                 diag_q;
   logic        [ SMO_LAYERS-1:0][           5:0] shift_q;
   logic        [SMO_LAYER_W-1:0]                 row_q;
+  logic                                          wr_valid_q;
+  logic        [SMO_LAYER_W-1:0]                 wr_row_q;
+  ssor_pre_t   [ SMO_LAYERS-1:0]                 wr_re_q;
+  ssor_pre_t   [ SMO_LAYERS-1:0]                 wr_im_q;
+  logic        [ SMO_LAYERS-1:0]                 mirror_q;
   logic                                          gram_take;
-  ssor_wide_t  [ SMO_LAYERS-1:0]                 diag;
 
   assign seq_ssor_gram_ready = state_q == LOAD_CAPTURE;
   assign gram_take = seq_ssor_gram_valid && seq_ssor_gram_ready;
@@ -49,19 +55,18 @@ module smo_ssor_load
     end
   end
 
-  // A'_ii and the layer shifts t_i = floor((b_i - 14) / 2)
-  always_comb begin
-    for (int unsigned i = 0; i < SMO_LAYERS; i++) begin
-      diag[i] = ssor_wide_t'(gram_q[i][i].re) + (ssor_wide_t'(1) << (2 * header_q.exponent));
-    end
-  end
-
+  // A'_ii, then the layer shifts t_i = floor((b_i - 14) / 2), zero above the layer count
   always_ff @(posedge clk) begin
+    if (state_q == LOAD_DIAG) begin
+      for (int unsigned i = 0; i < SMO_LAYERS; i++) begin
+        diag_q[i] <= ssor_wide_t'(gram_q[i][i].re) + (ssor_wide_t'(1) << (2 * header_q.exponent));
+      end
+    end
     if (state_q == LOAD_SHIFT) begin
       for (int unsigned i = 0; i < SMO_LAYERS; i++) begin
         shift_q[i] <= '0;
         if (SMO_LAYER_CNT_W'(i) < header_q.n_layers) begin
-          shift_q[i] <= 6'(($signed(32'(ssor_bitlen(SSOR_WIDE_W'(diag[i])))) - 32'sd14) >>> 1);
+          shift_q[i] <= 6'(($signed(32'(ssor_bitlen(SSOR_WIDE_W'(diag_q[i])))) - 32'sd14) >>> 1);
         end
       end
     end
@@ -70,15 +75,18 @@ module smo_ssor_load
   // Sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= LOAD_CAPTURE;
-      row_q   <= '0;
+      state_q    <= LOAD_CAPTURE;
+      row_q      <= '0;
+      wr_valid_q <= 1'b0;
     end else begin
+      wr_valid_q <= state_q == LOAD_ROWS;
       unique case (state_q)
-        LOAD_CAPTURE: if (gram_take && seq_ssor_gram.last) state_q <= LOAD_SHIFT;
-        LOAD_SHIFT:   state_q <= LOAD_WAIT;
+        LOAD_CAPTURE: if (gram_take && seq_ssor_gram.last) state_q <= LOAD_DIAG;
+        LOAD_DIAG: state_q <= LOAD_SHIFT;
+        LOAD_SHIFT: state_q <= LOAD_WAIT;
         LOAD_WAIT: begin
           if (ctl_load_ready) begin
-            state_q <= LOAD_WRITE;
+            state_q <= LOAD_ROWS;
             row_q   <= '0;
           end
         end
@@ -93,36 +101,49 @@ module smo_ssor_load
   assign load_ctl_start  = state_q == LOAD_WAIT && ctl_load_ready;
   assign load_ctl_header = header_q;
   assign load_ctl_shift  = shift_q;
-  assign load_ctl_done   = state_q == LOAD_WRITE && row_q == 3'(SMO_LAYERS - 1);
+  assign load_ctl_done   = wr_valid_q && wr_row_q == 3'(SMO_LAYERS - 1);
 
-  // Row of Am: the upper triangle is rounded and the lower one mirrored from it
-  always_comb begin
-    for (int unsigned col = 0; col < SMO_LAYERS; col++) begin
-      automatic int unsigned upper_row = (3'(col) >= row_q) ? 32'(row_q) : col;
-      automatic int unsigned upper_col = (3'(col) >= row_q) ? col : 32'(row_q);
-      automatic
-      ssor_shift_t
-      shift = ssor_shift_t'($signed(
-          shift_q[upper_row]
-      )) + ssor_shift_t'($signed(
-          shift_q[upper_col]
-      ));
-      automatic ssor_wide_t value_re = ssor_wide_t'(gram_q[upper_row][upper_col].re);
-      automatic ssor_wide_t value_im = ssor_wide_t'(gram_q[upper_row][upper_col].im);
-      if (upper_row == upper_col) begin
-        value_re = diag[upper_row];
-        value_im = '0;
-      end
-      load_store_wr_data[col] = '0;
-      if (SMO_LAYER_CNT_W'(row_q) < header_q.n_layers && SMO_LAYER_CNT_W'(col) < header_q.n_layers) begin
-        load_store_wr_data[col].re = ssor_round(value_re, shift);
-        load_store_wr_data[col].im = ssor_round(value_im, shift);
-        if (3'(col) < row_q) load_store_wr_data[col].im = -load_store_wr_data[col].im;
+  // Row of Am: the upper triangle is rounded and the lower one mirrored from it. The shift is registered ahead
+  // of the rounding increment.
+  always_ff @(posedge clk) begin
+    if (state_q == LOAD_ROWS) begin
+      wr_row_q <= row_q;
+      for (int unsigned col = 0; col < SMO_LAYERS; col++) begin
+        automatic int unsigned upper_row = (3'(col) >= row_q) ? 32'(row_q) : col;
+        automatic int unsigned upper_col = (3'(col) >= row_q) ? col : 32'(row_q);
+        automatic
+        ssor_shift_t
+        shift = ssor_shift_t'($signed(
+            shift_q[upper_row]
+        )) + ssor_shift_t'($signed(
+            shift_q[upper_col]
+        ));
+        automatic ssor_wide_t value_re = ssor_wide_t'(gram_q[upper_row][upper_col].re);
+        automatic ssor_wide_t value_im = ssor_wide_t'(gram_q[upper_row][upper_col].im);
+        if (upper_row == upper_col) begin
+          value_re = diag_q[upper_row];
+          value_im = '0;
+        end
+        if (SMO_LAYER_CNT_W'(row_q) >= header_q.n_layers || SMO_LAYER_CNT_W'(col) >= header_q.n_layers) begin
+          value_re = '0;
+          value_im = '0;
+        end
+        wr_re_q[col]  <= ssor_round_shift(value_re, shift);
+        wr_im_q[col]  <= ssor_round_shift(value_im, shift);
+        mirror_q[col] <= 3'(col) < row_q;
       end
     end
   end
 
-  assign load_store_wr_valid = state_q == LOAD_WRITE;
-  assign load_store_wr_row   = row_q;
+  always_comb begin
+    for (int unsigned col = 0; col < SMO_LAYERS; col++) begin
+      load_store_wr_data[col].re = ssor_round_finish(wr_re_q[col]);
+      load_store_wr_data[col].im = ssor_round_finish(wr_im_q[col]);
+      if (mirror_q[col]) load_store_wr_data[col].im = -load_store_wr_data[col].im;
+    end
+  end
+
+  assign load_store_wr_valid = wr_valid_q;
+  assign load_store_wr_row   = wr_row_q;
 
 endmodule

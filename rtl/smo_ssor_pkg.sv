@@ -268,10 +268,10 @@ package smo_ssor_pkg;
     logic signed [18:0] narrow;
     logic fits;
     if (pre.right) begin
-      fits = pre.value[63:17] == '0 || pre.value[63:17] == '1;
+      fits   = pre.value[63:17] == '0 || pre.value[63:17] == '1;
       narrow = ($signed(pre.value[18:0]) + 19'sd1) >>> 1;
     end else begin
-      fits = pre.value[63:15] == '0 || pre.value[63:15] == '1;
+      fits   = pre.value[63:15] == '0 || pre.value[63:15] == '1;
       narrow = $signed(pre.value[18:0]);
     end
     if (pre.saturate || !fits) return pre.negative ? -16'sd32767 : 16'sd32767;
@@ -280,7 +280,8 @@ package smo_ssor_pkg;
     return narrow[SMO_IQ_W-1:0];
   endfunction
 
-  function automatic logic signed [SMO_IQ_W-1:0] ssor_round(input ssor_wide_t value, input ssor_shift_t shift);
+  function automatic logic signed [SMO_IQ_W-1:0] ssor_round(input ssor_wide_t value,
+                                                            input ssor_shift_t shift);
     return ssor_round_finish(ssor_round_shift(value, shift));
   endfunction
 

@@ -65,6 +65,11 @@ static uint32_t rsqrt(uint32_t bits) {
     return result(ldexpf(y1, -k));
 }
 
+/* Verilator compiles this file as C++, so the DPI function keeps C linkage */
+#ifdef __cplusplus
+extern "C" int ssor_scalar_model(int op, int a, int b);
+#endif
+
 int ssor_scalar_model(int op, int a, int b) {
     uint32_t x = (uint32_t)a;
     uint32_t y = (uint32_t)b;
