@@ -259,14 +259,23 @@ module tb_ssor;
     end else if (reset_pending != 0) begin
       jobq_ldl_cfg_valid  <= 1'b0;
       seq_ssor_gram_valid <= 1'b0;
-      if (reset_pending == 1 && reset_cycles == 1) reset_pending <= 2;
-      if (reset_pending == 2 && rst_n) begin
-        // PRBs in flight are lost with the reset, and the PRB being sent starts again with its configuration
+      // rst_n rises at this edge, so what is driven now is seen in the first cycle after the reset
+      if (reset_pending == 1 && reset_cycles == 1) begin
+        // PRBs in flight are lost with the reset, and the PRB being sent starts again with its configuration,
+        // offered in the first cycle after the reset
         reset_pending <= 0;
         gram_entry <= 0;
         cfg_sent <= 0;
         cfg_forced <= 1;
         reset_entry <= -2;
+        jobq_ldl_cfg_valid <= 1'b1;
+        jobq_ldl_cfg <= '0;
+        jobq_ldl_cfg.slot <= smo_slot_t'(prb_slot[i]);
+        jobq_ldl_cfg.ssor <= 1'b1;
+        jobq_ldl_cfg.sweeps <= 3'(cfg_sweeps[i]);
+        jobq_ldl_cfg.omega <= 8'(cfg_omega[i]);
+        jobq_ldl_cfg.llr_scale <= 16'(cfg_scale[i]);
+        $display("first transfer offered at cycle %0d, the first cycle after the reset", cycle);
       end
     end else if (sent_prbs < prbs) begin
       // A reset flagged on the next PRB falls while this one is being sent
