@@ -85,6 +85,8 @@ module smo_ssor
   ssor_ctx_t                                                         load_ptr_q;
   ssor_ctx_t                                                         out_ptr_q;
   ssor_step_t      [   SSOR_CTX-1:0]                                 step;
+  ssor_step_t      [   SSOR_CTX-1:0]                                 step_next;
+  logic            [   SSOR_CTX-1:0]                                 released_q;
 
   // Matrix store
   ssor_mat16_t     [   SSOR_CTX-1:0][ SSOR_MATS-1:0]                 mat_q;
@@ -122,6 +124,8 @@ module smo_ssor
   logic signed     [  SMO_ACC_W-1:0]                                 cap_value;
   ssor_exp_t                                                         cap_exp;
   logic                                                              pass_done;
+  logic                                                              first_written;
+  ssor_mat_t                                                         first_mat;
   ssor_ctx_t                                                         pass_done_ctx;
   logic                                                              row_due;
   logic                                                              scalar_start;
@@ -175,7 +179,21 @@ module smo_ssor
         .pc  (pc_q[c]),
         .step(step[c])
     );
+
+    smo_ssor_prog u_prog_next (
+        .pc  (pc_q[c] + 1'b1),
+        .step(step_next[c])
+    );
   end
+
+  // A product pass whose new operand is only its Y factor, read without transposing, may start as soon as the
+  // first row of that operand is written. Its operation k reads row k, which by then is written too.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic early_start(input ssor_step_t next, input ssor_mat_t written);
+    return next.kind == SSOR_STEP_PASS && !(next.x.kind == SSOR_SRC_MAT && next.x.id == written) &&
+        !(next.y.kind == SSOR_SRC_MAT && next.y.herm && next.y.id == written);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Array and readout, the older PRB first
   logic [SSOR_CTX-1:0] wants_array;
@@ -236,6 +254,8 @@ module smo_ssor
       .fmt_cap_exp         (cap_exp),
       .fmt_ctl_done_valid  (pass_done),
       .fmt_ctl_done_ctx    (pass_done_ctx),
+      .fmt_ctl_first_valid (first_written),
+      .fmt_ctl_first_mat   (first_mat),
       .fmt_row_due         (row_due)
   );
 
@@ -297,6 +317,7 @@ module smo_ssor
       pc_q       <= '0;
       loop_q     <= '0;
       busy_q     <= '0;
+      released_q <= '0;
       load_ptr_q <= '0;
       out_ptr_q  <= '0;
     end else begin
@@ -334,9 +355,19 @@ module smo_ssor
       end
 
       if (issue_valid && issue_ready) busy_q[issue_ctx] <= 1'b1;
+      if (first_written && !released_q[pass_done_ctx] && early_start(
+              step_next[pass_done_ctx], first_mat
+          )) begin
+        busy_q[pass_done_ctx]     <= 1'b0;
+        pc_q[pass_done_ctx]       <= pc_q[pass_done_ctx] + 1'b1;
+        released_q[pass_done_ctx] <= 1'b1;
+      end
       if (pass_done) begin
-        busy_q[pass_done_ctx] <= 1'b0;
-        pc_q[pass_done_ctx]   <= pc_q[pass_done_ctx] + 1'b1;
+        released_q[pass_done_ctx] <= 1'b0;
+        if (!released_q[pass_done_ctx]) begin
+          busy_q[pass_done_ctx] <= 1'b0;
+          pc_q[pass_done_ctx]   <= pc_q[pass_done_ctx] + 1'b1;
+        end
       end
       if (scalar_start) busy_q[scalar_pick] <= 1'b1;
       if (scalar_early || scalar_late) begin

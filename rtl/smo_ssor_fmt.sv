@@ -37,6 +37,9 @@ module smo_ssor_fmt
     // a pass is written back
     output logic                                                         fmt_ctl_done_valid,
     output ssor_ctx_t                                                    fmt_ctl_done_ctx,
+    // the first row of a result is written
+    output logic                                                         fmt_ctl_first_valid,
+    output ssor_mat_t                                                    fmt_ctl_first_mat,
     // readout rows expected from the array, for the checker
     output logic                                                         fmt_row_due
 );
@@ -449,13 +452,15 @@ module smo_ssor_fmt
   end
 
   assign fmt_store_wr_valid = wr_valid_q;
-  assign fmt_store_wr_ctx   = wr_ctx_q;
-  assign fmt_store_wr_mat   = wr_mat_q;
-  assign fmt_store_wr_row   = wr_row_q;
-  assign fmt_store_wr_exp   = wr_exp_q;
+  assign fmt_store_wr_ctx = wr_ctx_q;
+  assign fmt_store_wr_mat = wr_mat_q;
+  assign fmt_store_wr_row = wr_row_q;
+  assign fmt_store_wr_exp = wr_exp_q;
 
   assign fmt_ctl_done_valid = wr_valid_q && wr_row_q == 3'(SMO_LAYERS - 1);
-  assign fmt_ctl_done_ctx   = wr_ctx_q;
+  assign fmt_ctl_done_ctx = wr_ctx_q;
+  assign fmt_ctl_first_valid = wr_valid_q && wr_row_q == '0;
+  assign fmt_ctl_first_mat = wr_mat_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the readout takes only the Gram rows of the array results, and the rounding only part of a pass

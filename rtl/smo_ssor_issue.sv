@@ -110,9 +110,12 @@ module smo_ssor_issue
   assign gen_load = (gen_state_q == GEN_ACC || gen_state_q == GEN_SHIFT) &&
       (!ssor_seq_op_valid || seq_ssor_op_ready);
 
-  // A product pass starts once the generator is idle, an add step once the last shift is granted too
-  assign ctl_issue_ready = gen_state_q == GEN_IDLE &&
-      (ctl_issue_step.kind == SSOR_STEP_PASS || !ssor_seq_op_valid);
+  // A product pass starts once the generator is idle, an add step once the last shift is granted too.
+  // A product pass may also start in the cycle the last shift of the pass before it is formed, so that its first
+  // operation follows that shift without a gap
+  assign ctl_issue_ready = (gen_state_q == GEN_IDLE &&
+                            (ctl_issue_step.kind == SSOR_STEP_PASS || !ssor_seq_op_valid)) ||
+      (gen_state_q == GEN_SHIFT && gen_load && gen_op.free && ctl_issue_step.kind == SSOR_STEP_PASS);
   assign start = ctl_issue_valid && ctl_issue_ready;
 
   // Operand select

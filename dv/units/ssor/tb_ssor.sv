@@ -685,6 +685,22 @@ module tb_ssor;
     end
   end
 
+  // Where the array cycles go, for the cycles-per-PRB figure
+  longint idle_add;
+  longint idle_wait;
+  longint idle_scalar;
+  always @(posedge clk) begin
+    if (cycle < 5) begin
+      idle_add <= 0;
+      idle_wait <= 0;
+      idle_scalar <= 0;
+    end else if (rst_n && done_rows_prbs < prbs && !(ssor_seq_op_valid && seq_ssor_op_ready)) begin
+      if (dut.u_issue.gen_state_q inside {3'd3, 3'd4}) idle_add <= idle_add + 1;
+      else if (dut.scalar_busy) idle_scalar <= idle_scalar + 1;
+      else idle_wait <= idle_wait + 1;
+    end
+  end
+
   // End of the run
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) begin
@@ -701,6 +717,8 @@ module tb_ssor;
             granted_ops,
             cycle
         );
+      $display("array idle cycles: %0d in add steps, %0d during a scalar run, %0d otherwise", idle_add,
+               idle_scalar, idle_wait);
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d errors", errors);
       $finish;
