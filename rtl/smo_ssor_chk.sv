@@ -184,6 +184,53 @@ module smo_ssor_chk
                    ssor_seq_minv_valid && ssor_seq_minv.last |-> stats_in_q && stats_slot_q == ssor_seq_minv.slot
                    && stats_prb_q == ssor_seq_minv.prb);
 
+  // Configuration holds until taken
+  a_cfg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   jobq_ldl_cfg_valid && !jobq_ldl_cfg_ready |=> jobq_ldl_cfg_valid && $stable(
+      jobq_ldl_cfg
+  ));
+
+  // At most one request per tag in flight
+  a_tags_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) smo_ssor.u_scalar.pending_q <= 5'd16);
+
+  // A pass that starts early reads only rows of its operands that are written. The checker counts the rows of
+  // each result as the readout writes them, and checks every operation that the issue unit forms.
+  localparam int unsigned CTXS = smo_ssor_pkg::SSOR_CTX;
+  localparam int unsigned MATS = smo_ssor_pkg::SSOR_MATS;
+  logic [CTXS-1:0][MATS-1:0]      writing_q;
+  logic [CTXS-1:0][MATS-1:0][3:0] written_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      writing_q <= '0;
+      written_q <= '0;
+    end else if (smo_ssor.fmt_wr_valid) begin
+      writing_q[smo_ssor.fmt_wr_ctx][smo_ssor.fmt_wr_mat] <= smo_ssor.fmt_wr_row != 3'(SMO_LAYERS - 1);
+      written_q[smo_ssor.fmt_wr_ctx][smo_ssor.fmt_wr_mat] <= 4'(smo_ssor.fmt_wr_row) + 4'd1;
+    end
+  end
+
+  logic form_acc;
+  smo_ssor_pkg::ssor_ctx_t form_ctx;
+  smo_ssor_pkg::ssor_step_t form_step;
+  logic [2:0] form_k;
+  assign form_acc = smo_ssor.u_issue.gen_load && smo_ssor.u_issue.gen_state_q == 3'd1;
+  assign form_ctx = smo_ssor.u_issue.gen_ctx_q;
+  assign form_step = smo_ssor.u_issue.gen_step_q;
+  assign form_k = smo_ssor.u_issue.gen_k_q;
+
+  a_x_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   form_acc && form_step.x.kind == smo_ssor_pkg::SSOR_SRC_MAT
+                   |-> !writing_q[form_ctx][form_step.x.id]);
+  a_y_row_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   form_acc && form_step.y.kind == smo_ssor_pkg::SSOR_SRC_MAT
+                   |-> !writing_q[form_ctx][form_step.y.id]
+                   || (!form_step.y.herm && written_q[form_ctx][form_step.y.id] > 4'(form_k)));
+
   // Configuration observed only on a transfer
   logic unused_cfg;
   assign unused_cfg = ^{jobq_ldl_cfg_valid, jobq_ldl_cfg_ready, jobq_ldl_cfg};

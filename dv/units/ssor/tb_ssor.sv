@@ -18,6 +18,7 @@ module tb_ssor;
   // rst_n starts high and falls at time 0, so that asynchronous resets see an edge in a two-state simulator
   logic rst_n = 1'b1;
   always #1 clk = ~clk;
+  initial #0 rst_n = 1'b0;
 
   logic jobq_ldl_cfg_valid;
   logic jobq_ldl_cfg_ready;
@@ -205,7 +206,6 @@ module tb_ssor;
   int reset_cycles;
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle == 1) rst_n <= 1'b0;
     if (cycle == 4) rst_n <= 1'b1;
     if (reset_pending == 1 && reset_cycles == 0) begin
       rst_n <= 1'b0;
@@ -717,8 +717,8 @@ module tb_ssor;
             granted_ops,
             cycle
         );
-      $display("array idle cycles: %0d in add steps, %0d during a scalar run, %0d otherwise", idle_add,
-               idle_scalar, idle_wait);
+      $display("array idle cycles: %0d in add steps, %0d during a scalar run, %0d otherwise",
+               idle_add, idle_scalar, idle_wait);
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d errors", errors);
       $finish;
