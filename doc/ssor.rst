@@ -24,8 +24,9 @@ layer count of the PRB and indices run from 0 to n-1. Rows and columns at or abo
 so the relaxation factor is ``w = omega / 128``, and ``m`` is the job's sweep count (1 to 4).
 
 ``rsqrt(x)`` for a positive normal binary32 ``x`` is formed from the rsqrt of :doc:`ldl`: with ``Ex`` the unbiased
-exponent of x and ``q = floor(Ex / 2)``, ``f = x * 4^-q`` lies in [1, 4) and ``rsqrt(x) = rsqrt(f) * 2^-q``. The
-scalings by powers of two are exact.
+exponent of x and ``q = floor(Ex / 2)``, ``f = x * 4^-q`` lies in [1, 4) and ``rsqrt(x) = rsqrt(f) * 2^-q``. As in
+:doc:`ldl`, a binary32 value times a power of two is exact and is done on the exponent field, and ``fp`` of an
+integer is the conversion with round to nearest even.
 
 Block floating point
 ~~~~~~~~~~~~~~~~~~~~
@@ -37,9 +38,9 @@ and column exponents are used where noted.
 Normalization, written ``nrm``, turns an exact value into this format. Let V be a matrix whose entries are exact
 binary fractions. For the whole matrix (or for one row, where row exponents are used), let ``top`` be the largest
 ``floor(log2 |v|) + 1`` over every nonzero real or imaginary part v. The exponent is ``e = 15 - top`` and each part
-becomes ``sat_16(rnd(v * 2^(e + s), s))``, where s is any shift that makes ``v * 2^(e + s)`` an integer (the result
-does not depend on s). The largest part then lies in ``[2^14, 2^15]`` before saturation, and a value of exactly
-``2^15`` after rounding is saturated to 32767. A zero matrix (or row) gets ``e = 0`` and zero mantissas.
+becomes ``sat_16(floor(v * 2^e + 1/2))``, which is the ``rnd`` of :doc:`arithmetic` (half up) applied to the exact
+value. The largest part then lies in ``[2^14, 2^15]`` after rounding, and a part that rounds to ``2^15`` is saturated
+to 32767. A zero matrix (or row) gets ``e = 0`` and zero mantissas.
 
 Sums and differences of matrices in this format, and the subtraction of ``I`` or ``w I``, are formed exactly before
 ``nrm``. For example the residual ``I - A P`` is formed from the exact product, so its small entries keep their
@@ -63,7 +64,8 @@ Input scaling
 The Gram entries arrive as in exact mode: ``G'_ij`` for ``i <= j`` as 40-bit signed integers and the exponent E,
 with ``A = G' * 2^-2E + I``. The block works on ``A' = G' + 2^2E I = A * 2^2E``, which is an exact integer matrix.
 
-#. ``A'_ii = Re G'_ii + 2^2E`` (the imaginary part of a diagonal entry is ignored). It is at least 1.
+#. ``A'_ii = Re G'_ii + 2^2E`` (the imaginary part of a diagonal entry is ignored), which is at least 1, and
+   ``A'_ij = G'_ij`` for ``i < j``.
 #. ``b_i`` is the bit length of ``A'_ii`` and ``t_i = floor((b_i - 14) / 2)``, which can be negative.
 #. ``Am_ij = sat_16(rnd(A'_ij, t_i + t_j))`` for ``i <= j``, real and imaginary parts separately. A negative shift
    is an exact left shift. ``Am_ji = conj(Am_ij)`` and ``Im Am_ii = 0``.
@@ -89,10 +91,10 @@ pass   product                            result
 3      ``Wd Ah``                          ``Aw = nrm(Wd Ah)``, where ``Wd = omega I`` with exponent 7
 =====  =================================  ===================================================================
 
-``Ah`` is ``Rd A Rd`` in exact arithmetic up to the power-of-two scaling, a Hermitian matrix with a unit diagonal
-(to within the rounding of ``r_i``), and ``Aw = w Ah``. Nothing in SSOR and Gauss-Seidel changes under such a
-diagonal scaling, so from here on the block works on ``Ah``, whose diagonal D is I, and the iteration for A is
-recovered exactly at the end.
+``Ah = Rd Am Rd`` is A scaled on both sides by one positive diagonal matrix, a Hermitian matrix with a unit
+diagonal (to within the rounding of ``r_i``), and ``Aw = w Ah``. SOR and Gauss-Seidel iterates follow such a
+scaling exactly, so from here on the block works on ``Ah``, whose diagonal D is I, and the operators for A are
+recovered from those of ``Ah`` by the same scaling.
 
 Sweep operator
 --------------
@@ -100,7 +102,8 @@ Sweep operator
 With D = I and ``Ah = I + Lh + Lh^H`` (``Lh`` strictly lower), a forward SOR half-sweep for the right-hand sides
 ``B`` is ``X <- X + w (I + w Lh)^-1 (B - Ah X)`` and the backward half uses ``(I + w Lh^H)^-1``, which is the
 conjugate transpose of the forward factor. With ``F = (I + w Lh)^-1`` and ``B = I`` this reads
-``X <- X + F (w I - Aw X)``. N is nilpotent (``N^8 = 0``), so ``(I + N)^-1 = (I - N)(I + N^2)(I + N^4)`` exactly.
+``X <- X + F (w I - Aw X)``. A strictly lower N of size 8 has ``N^8 = 0``, so
+``(I + N)^-1 = (I - N)(I + N^2)(I + N^4)`` exactly.
 
 The factor ``Fac(S)`` of a Hermitian S with strictly lower part ``N`` (the mantissas of S below the diagonal with
 S's exponent) takes four passes:
@@ -121,14 +124,14 @@ d      ``Fa nrm(I + N4)``                      ``Fac(S) = nrm(...)``
 
 where ``w I`` is ``omega`` on the diagonal with exponent 7. In the first forward half ``X = I``, so ``Aw X`` is
 ``Aw`` itself and needs no pass. Each other half takes two passes (``Aw X``, then the factor times the residual).
-After the m sweeps, ``T = X``. In exact arithmetic ``Rd T Rd``, scaled by ``2^2E Dt^-1 .. Dt^-1``, is the sweep
-operator of A for the job's omega and sweep count, with initial guess ``D^-1 y``.
+After the m sweeps, ``T = X``. In exact arithmetic ``2^2E Dt^-1 Rd T Rd Dt^-1`` is the sweep operator of A for the
+job's omega and sweep count, with initial guess ``D^-1 y``.
 
 Correction
 ----------
 
-The fixed operator is the symmetric Gauss-Seidel operator of ``Ah`` (omega 1) from a zero initial guess:
-``F1 = Fac(Ah)`` and ``T0 = nrm(F1^H F1)``. Six squarings turn it into ``C``, and one correction step refines T:
+The fixed operator is the symmetric Gauss-Seidel operator of ``Ah`` (omega 1) from a zero initial guess,
+``T0 = nrm(F1^H F1)`` with ``F1 = Fac(Ah)``. Six squarings turn it into ``C``, and one correction step refines T:
 
 #. ``C <- T0``, then six times: ``C <- nrm(C + C nrm(I - Ah C))``.
 #. ``P = nrm(T + C nrm(I - Ah T))``.
@@ -148,7 +151,7 @@ trace n. In the norm weighted by ``Ah^1/2`` the error of T is therefore at most 
 The job's T is only the starting point, so its rounding does not accumulate: the residual ``I - Ah T`` is
 measured again from ``Ah``. Correction steps with the job's own T instead of C diverge on correlated channels,
 because ``I - Ah T`` contains the Jacobi factor ``I - Ah``. For ``A = 2^15 * 0.7^|i-j| + I`` its spectral radius is
-1.47 at omega 1.5 with two sweeps and 1.06 at omega 1 with one sweep.
+1.47 at omega 1.5 with two sweeps and 1.06 at omega 1 with one sweep, while ``rho0`` is 0.49.
 
 Gain, noise and interference
 ----------------------------
@@ -162,17 +165,18 @@ below hold for any P. ``Rd Am`` is ``Y^H``, so ``Rd Gm`` needs no pass.
 =====  ======================  ================================================================================
 pass   product                 result
 =====  ======================  ================================================================================
-Z      ``P RG``                ``RG = nrm(Y^H - Rd diag(2^(2E - 2t_i)))``,, the diagonal term formed exactly;
-                               ``Zx`` is the exact product and ``Z = nrm(Zx)`` with row exponents
+Z      ``P RG``                ``Zx``, the exact product, and ``Z = nrm(Zx)`` with row exponents. The operand is
+                               ``RG = nrm(Y^H - Rd diag(2^(2E - 2t_i)))`` with the diagonal term formed exactly.
 PR     ``P Rd``                ``PR = nrm(P Rd)``
-V      ``Z V^H``               ``V = nrm(Vx)`` with row exponents, where ``Vx_ij = Z_ij 2^(2t_j - 2E)`` for
-                               ``j != i`` plus ``PR_ij`` for every j, formed exactly; ``Vs`` is the exact product
+V      ``Z V^H``               ``Vs``, the exact product. The operand is ``V = nrm(Vx)`` with row exponents, where
+                               ``Vx_ij = PR_ij + Z_ij 2^(2t_j - 2E)`` for ``j != i`` and ``Vx_ii = PR_ii``, formed
+                               exactly.
 =====  ======================  ================================================================================
 
 For layer i the gain is ``(A^-1 G)_ii``, the interference ``sum_{j != i} |(A^-1 G)_ij|^2`` and the noise
 ``(A^-1 G A^-H)_ii``. The sum of interference and noise is ``rho_i^2 2^(2E - 2t_i) sum_j Z_ij conj(Vx_ij)``, which
 is why V holds both terms and one pass gives both. In binary32, with ``e_Z`` and ``e_V`` the exponents of the
-diagonal entry of ``Zx`` and ``Vs`` and every ``fp`` of an integer rounding to nearest even:
+diagonal entry of ``Zx`` and ``Vs``:
 
 =========== =====================================================================================
 value       definition
@@ -185,9 +189,10 @@ value       definition
 
 Layer i is erased when ``g_i < 2^-10`` or ``v_i <= 0`` (both compared in binary32). Its gain then cannot be told
 from the rounding of P, or its noise estimate has cancelled. An erased layer gets a zero row of M, ``beta_i = 0``,
-``lambda_i = 0`` and a statistic of three +0 values with the erased flag set, as in exact mode. Two identical UE
-columns with little noise are the typical case where the gain survives but the SINR comes out near 0 dB, which is
-the true SINR of the filter P.
+``lambda_i = 0`` and a statistic of three +0 values with the erased flag set, as in exact mode. With two identical
+UE columns and little noise, for example, one layer falls below the gain floor and is erased, and the other
+reports about 0 dB, which is the true SINR of its filter. No layer is reported at a high SINR, because v measures
+the interference that the filter leaves.
 
 Per-layer scalars
 -----------------
@@ -197,18 +202,18 @@ the SINR in one factor, ``lambda_i = c_Q s g_i / v_i``, which is exact mode's ``
 inverse (then ``g_i = 1 - a_i`` and ``v_i = a_i (1 - a_i)``). The operations, in this order, for a layer that is
 not erased:
 
-=========== =====================================================================================
-value       definition
-=========== =====================================================================================
-``rv_i``    ``recip(v_i)``
-``gr_i``    ``fp(g_i * rv_i)``
-``SINR_i``  ``fp(g_i * gr_i)``
-``k_i``     ``fp(c_Q * s)`` with ``s = llr_scale / 256``
+============ =====================================================================================
+value        definition
+============ =====================================================================================
+``rv_i``     ``recip(v_i)``
+``gr_i``     ``fp(g_i * rv_i)``
+``SINR_i``   ``fp(g_i * gr_i)``
+``k_i``      ``fp(c_Q * s)`` with ``s = llr_scale / 256``
 ``lambda_i`` ``fp(k_i * gr_i)``
-``beta_i``  ``min(2^18 - 1, round_half_up(fp(fp(lambda_i * g_i) * e_Q)))``
-``ia_i``    ``recip(gr_i)``
-``c_i``     ``fp(lambda_i * rf_i)``
-=========== =====================================================================================
+``beta_i``   ``min(2^18 - 1, round_half_up(fp(fp(lambda_i * g_i) * e_Q)))``
+``ia_i``     ``recip(gr_i)``
+``c_i``      ``fp(lambda_i * rf_i)``
+============ =====================================================================================
 
 The constants ``c_Q`` and ``e_Q`` are those of :doc:`ldl`. The statistic of layer i is ``sinr = SINR_i``,
 ``gain = g_i`` and ``inv_diag = ia_i`` (``v_i / g_i``, which is ``a_i`` for the exact inverse).
@@ -217,14 +222,14 @@ Rows of M
 ---------
 
 ``c_i`` is written as ``cm_i * 2^-ec_i`` with ``cm_i = floor(c_i * 2^(14 - p_i) + 1/2)``, where ``p_i`` is the
-unbiased exponent of ``c_i``; when that gives 2^15 it is replaced by 2^14 and ``p_i`` by ``p_i + 1``. Then
+unbiased exponent of ``c_i``. When that gives 2^15, ``cm_i`` becomes 2^14 and ``p_i`` becomes ``p_i + 1``. Then
 ``ec_i = 14 - p_i``. An erased layer has ``cm_i = 0`` and ``ec_i = 0``. ``Cd`` is the diagonal matrix of the
 ``cm_i`` with row exponents ``ec_i``.
 
 The last pass is ``Cd PR``. Its exact entry ``(a, b)`` has the exponent ``ec_a + e_PR + 21 - 2E + t_a + t_b``, and
 ``nrm`` of the whole matrix gives ``M16`` and ``em``, so that ``M = M16 * 2^-em``. The largest part of M16 lies in
-``[2^14, 2^15)`` as in exact mode, but the rounding is half up. The model checks on every PRB it runs that ``em`` fits its
-signed 8-bit field.
+``[2^14, 2^15)`` as in exact mode, but the rounding is half up. The model checks on every PRB it runs that ``em``
+fits its signed 8-bit field.
 
 Schedule
 --------
@@ -245,19 +250,181 @@ total                             29 + 4m       33, 37, 41 and 45 passes for m =
 ================================  ============  ================================================
 
 Every pass has K = n operations. The two chains (the job's factor and sweeps, the fixed factor and squarings) are
-independent, so their passes can alternate while the other chain waits for a readout. A pass holds the
-accumulators for n cycles plus eight readout cycles. An 8-layer PRB with two sweeps therefore takes 296
-multiplier cycles and holds the accumulators for 37 x 16 = 592 cycles, and with the Gram pass (32 + 8) the
-accumulators are busy for at least 632 cycles a PRB. Exact mode is bound by smo_ldl at about 416 cycles a PRB for
-a 273-PRB, one 8-layer UE, 256-QAM job with two data symbols, so SSOR mode does not reach exact mode's speed with
-this pass list.
+independent, so their passes can alternate while the other chain waits for a readout. When omega is 128, ``Aw``
+equals ``Ah`` bit for bit (``nrm`` depends only on the exact value), so ``F`` equals ``F1`` and pass 3 and the
+factor of ``Aw`` can be skipped, which leaves 24 + 4m passes. An operation whose row or column operand is all
+zero (the first and last operation of ``N N``, for example) may also be skipped, because it adds nothing.
+
+A pass holds the accumulators for n cycles plus eight readout cycles. For an 8-layer PRB:
+
+===========  ============  ==================  =====================
+sweeps       passes        multiplier cycles   accumulator cycles
+===========  ============  ==================  =====================
+1            33 (28)       264 (224)           528 (448)
+2            37 (32)       296 (256)           592 (512)
+3            41 (36)       328 (288)           656 (576)
+4            45 (40)       360 (320)           720 (640)
+===========  ============  ==================  =====================
+
+The figures in parentheses hold for omega 128. The Gram pass of the next PRB holds the accumulators for another
+40 cycles, and the engine's whitening, sizing, load and scaling (132 cycles) and the apply (four cycles a
+subcarrier and data symbol) also need the multipliers. For the speed budget, a 273-PRB job with one 8-layer UE,
+256-QAM and two data symbols, the apply takes 96 cycles a PRB, so two sweeps at omega 128 need at least
+256 + 132 + 96 = 484 multiplier cycles and 552 accumulator cycles a PRB. Exact mode is bound by smo_ldl at about 416
+cycles a PRB on that job, so SSOR mode with this pass list is slower than exact mode.
 
 The scalar service gets, per layer, one rsqrt, then ``q``, ``g``, ``v`` (three products), and for a layer that is
 not erased two recips and seven products (``gr``, ``SINR``, ``k``, ``lambda``, the two of beta and ``c``). That is at
 most 13 requests a layer, 104 for eight layers.
 
+Model and vectors
+-----------------
+
+``dv/gen/ssor_fixed.py`` gives ``ssor_prb`` for one PRB and ``ssor_batch`` for many at once. Run as a script, it
+writes the inputs and outputs of random PRBs for testbenches, for example
+``python3 dv/gen/ssor_fixed.py --count 200 --mixed --omega 192 --sweeps 3 --vectors build/ssor_vectors.txt``. Each
+PRB is a ``prb`` line (E, n, omega, sweeps, llr_scale and the Qm of each layer), its ``gram`` entries (i, j, real
+and imaginary part), ``em``, eight ``row`` lines (erased flag, beta and the 16 mantissas) and n ``stat`` lines with
+the binary32 bit patterns of sinr, gain and inv_diag. ``--mixed`` draws one to eight layers at powers from 0 to
+30 dB.
+
 Accuracy
 --------
 
-The count of six squarings is provisional. ``dv/gen/ssor_corrections.py`` settles it on the bit-accurate model; its
-table will replace this paragraph.
+The count of six squarings was settled on the bit-accurate model with ``python3 dv/gen/ssor_corrections.py``
+(10,000 channels a point drawn as ``dv/gen/case_image.py`` draws them, seed name ``ssor-squarings-larch``, omega
+128/128, two sweeps). The script forms the Gram entries as the block does, from 16-bit channel tiles and whitening
+factors, runs the model and measures the true SINR of each layer of the filter ``M H'^H`` on the unquantized
+channel. The table gives the worst per-layer loss in dB against double-precision MMSE over all channels of a point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 12 12 12 12 26
+
+   * - Channel
+     - SNR
+     - 4 squarings
+     - 5 squarings
+     - 6 squarings
+     - 7 squarings
+     - Reported SINR error, 6 squarings
+   * - i.i.d.
+     - 0 dB
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - i.i.d.
+     - 10 dB
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - i.i.d.
+     - 20 dB
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - i.i.d.
+     - 30 dB
+     - 0.03
+     - 0.03
+     - 0.03
+     - 0.03
+     - 0.03
+   * - rho 0.7
+     - 0 dB
+     - 0.35
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+   * - rho 0.7
+     - 10 dB
+     - 4.06
+     - 0.06
+     - 0.00
+     - 0.00
+     - 0.00
+   * - rho 0.7
+     - 20 dB
+     - 12.51
+     - 0.62
+     - 0.01
+     - 0.01
+     - 0.01
+   * - rho 0.7
+     - 30 dB
+     - 22.41
+     - 4.37
+     - 0.13
+     - 0.13
+     - 0.10
+
+The reported SINR error is the largest difference between the reported SINR and the true SINR of the same
+filter. Six squarings is the first count under 1 dB at every point, and no layer was erased. The i.i.d. figure at
+30 dB is the loss of the block's 16-bit channel and weights, which exact mode has too.
+``make test T=gen_ssor_squarings_corr07_30db`` repeats the hardest point on 2,000 channels and fails at 1 dB.
+
+The job's omega and sweep count change only the starting point. With six squarings at rho 0.7 on the same
+10,000 channels (``--squarings 6 --points 0.7:20,0.7:30 --omega W --sweeps M``), the worst loss is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20
+
+   * - omega
+     - sweeps
+     - 20 dB
+     - 30 dB
+   * - 1/128
+     - 1
+     - 0.04
+     - 0.74
+   * - 1/128
+     - 4
+     - 0.03
+     - 0.53
+   * - 64/128
+     - 1
+     - 0.01
+     - 0.15
+   * - 64/128
+     - 4
+     - 0.01
+     - 0.15
+   * - 192/128
+     - 1
+     - 0.02
+     - 0.27
+   * - 192/128
+     - 4
+     - 0.01
+     - 0.10
+   * - 255/128
+     - 1
+     - 0.05
+     - 0.71
+   * - 255/128
+     - 4
+     - 0.04
+     - 0.59
+
+The extreme factors start furthest from the inverse and take most of the margin. A second draw of 50,000 channels
+at omega 1/128 with one sweep (seed name ``ssor-squarings-birch``) gave 0.49 dB with six squarings and 0.36 dB
+with seven.
+
+Rank-deficient channels are the weak spot. With three layers on two ports (``h1 = (0, 1)``, ``h2 = (1, 0)``,
+``h3 = (0.954, 0.3)`` at 45 dB each) layer 0 reaches 9.9 dB against 13.3 dB for MMSE, and reports 9.9 dB, so its
+LLRs are not overconfident. The null direction of the channel leaves one eigenvalue of ``Ah`` about 2^15 below
+the others, which six squarings do not resolve (``make test T=gen_ssor_unit_directions_mmse``, listed as a known
+failure).
+
+Layers of very different power expose the output format rather than the iteration. On 20 correlated channels with
+layers from 0 to 30 dB side by side, P itself is within 0.02 dB of MMSE, but the 16-bit M with one exponent loses
+up to 16 dB on the weakest layer. A double-precision emulation of exact mode's 16-bit M loses 15 dB on the same
+channels, so both modes share the limit (``make test T=gen_ssor_weak_strong_mmse``, listed as a known failure).
