@@ -128,11 +128,14 @@ module smo_ssor_chk
   a_row_due :
   assert property (@(posedge clk) disable iff (!rst_n) row_due |-> cmac_seq_res.gram_valid);
 
-  // The readout keeps at most two passes
+  // The readout keeps at most three steps (one reading out, an add step strobing, a pass issuing), and every
+  // row it takes belongs to a step in its queue
   a_fmt_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fmt_pass_valid |-> !smo_ssor.u_fmt.queue_valid_q[1]
-                   || smo_ssor.u_fmt.row_last);
+                   fmt_pass_valid |-> smo_ssor.u_fmt.queue_count_q < 2'd3 || smo_ssor.u_fmt.row_last);
+  a_fmt_row_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   smo_ssor.u_fmt.row_take |-> smo_ssor.u_fmt.queue_count_q != '0);
 
   // Scalar service: no response without a request in flight
   a_rsp_expected :

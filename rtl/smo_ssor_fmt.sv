@@ -49,12 +49,11 @@ module smo_ssor_fmt
   localparam ssor_exp_t EYE_EXP = 10'sd14;
   localparam ssor_exp_t OMEGA_EXP = 10'sd7;
   localparam logic signed [SMO_IQ_W-1:0] EYE_VALUE = 16'sd16384;
-  localparam int unsigned QUEUE = 2;
+  localparam int unsigned QUEUE = 3;
   localparam ssor_exp_t NO_TOP = -10'sd512;
 
-  // Pass queue: pushed at the start, popped when the last row arrives
   ssor_pass_t [            QUEUE-1:0] queue_q;
-  logic       [            QUEUE-1:0] queue_valid_q;
+  logic       [                  1:0] queue_count_q;
   logic       [SMO_CMAC_GRAM_LAT-1:0] due_q;
   logic       [      SMO_LAYER_W-1:0] row_q;
   logic                               row_take;
@@ -76,41 +75,23 @@ module smo_ssor_fmt
   assign prb = ctl_fmt_prb[head.ctx];
   assign row_last = row_take && row_q == 3'(SMO_LAYERS - 1);
 
+  // Pass queue: pushed at the start, popped when the last row arrives
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_valid_q <= '0;
+      queue_count_q <= '0;
       row_q <= '0;
     end else begin
       if (row_take) row_q <= row_q + 3'd1;
-      unique case ({
-        issue_fmt_pass_valid, row_last
-      })
-        2'b10:   queue_valid_q <= {queue_valid_q[0], 1'b1};
-        2'b01:   queue_valid_q <= {1'b0, queue_valid_q[1]};
-        default: ;
-      endcase
+      queue_count_q <= queue_count_q + 2'(issue_fmt_pass_valid) - 2'(row_last);
     end
   end
 
   always_ff @(posedge clk) begin
-    unique case ({
-      issue_fmt_pass_valid, row_last
-    })
-      2'b10: begin
-        if (queue_valid_q[0]) queue_q[1] <= issue_fmt_pass;
-        else queue_q[0] <= issue_fmt_pass;
-      end
-      2'b01:   queue_q[0] <= queue_q[1];
-      2'b11: begin
-        if (queue_valid_q[1]) begin
-          queue_q[0] <= queue_q[1];
-          queue_q[1] <= issue_fmt_pass;
-        end else begin
-          queue_q[0] <= issue_fmt_pass;
-        end
-      end
-      default: ;
-    endcase
+    for (int unsigned i = 0; i < QUEUE; i++) begin
+      automatic int unsigned count = 32'(queue_count_q) - 32'(row_last);
+      if (row_last && i + 1 < QUEUE) queue_q[i] <= queue_q[i+1];
+      if (issue_fmt_pass_valid && i == count) queue_q[i] <= issue_fmt_pass;
+    end
   end
 
   // Terms of row a of the stored operands. Each reads only the fields of its source kind.

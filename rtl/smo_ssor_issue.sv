@@ -35,15 +35,19 @@ module smo_ssor_issue
   localparam logic signed [SMO_IQ_W-1:0] EYE_VALUE = 16'sd16384;
   localparam ssor_exp_t EYE_EXP = 10'sd14;
   localparam ssor_exp_t OMEGA_EXP = 10'sd7;
-  localparam int unsigned ADD_GAP = 2;
+  localparam int unsigned ADD_IDLE_CYCLES = 2;
 
   typedef enum logic [2:0] {
     GEN_IDLE  = 3'd0,
     GEN_ACC   = 3'd1,
-    GEN_SHIFT = 3'd2,
-    GEN_GAP   = 3'd3,
-    GEN_ROWS  = 3'd4
+    GEN_SHIFT = 3'd2
   } gen_state_e;
+
+  typedef enum logic [1:0] {
+    ADD_IDLE = 2'd0,
+    ADD_GAP  = 2'd1,
+    ADD_ROWS = 2'd2
+  } add_state_e;
 
   gen_state_e         gen_state_q;
   ssor_ctx_t          gen_ctx_q;
@@ -51,12 +55,17 @@ module smo_ssor_issue
   logic         [3:0] gen_count_q;
   logic         [2:0] gen_k_q;
   logic         [2:0] gen_shift_q;
-  logic         [1:0] gen_gap_q;
+  add_state_e         add_state_q;
+  logic         [1:0] add_gap_q;
+  logic         [2:0] add_row_q;
+  logic               start_pass;
+  logic               pass_slot;
+  logic               add_slot;
+  logic               start_add;
   logic               op_take;
   logic               gen_load;
   smo_ssor_op_t       gen_op;
   ssor_prb_t          prb;
-  logic               start;
 
   function automatic smo_cint16_t conj16(input smo_cint16_t value);
     return '{re: value.re, im: -value.im};
@@ -107,16 +116,18 @@ module smo_ssor_issue
 
   // Operation register: the next operation loads when the current one is granted or none is held
   assign op_take = ssor_seq_op_valid && seq_ssor_op_ready;
-  assign gen_load = (gen_state_q == GEN_ACC || gen_state_q == GEN_SHIFT) &&
+  // A shift waits while an add step sends its row strobes, so that the rows reach the readout in step order
+  assign gen_load = (gen_state_q == GEN_ACC || (gen_state_q == GEN_SHIFT && add_state_q == ADD_IDLE)) &&
       (!ssor_seq_op_valid || seq_ssor_op_ready);
 
-  // A product pass starts once the generator is idle, an add step once the last shift is granted too.
-  // A product pass may also start in the cycle the last shift of the pass before it is formed, so that its first
-  // operation follows that shift without a gap
-  assign ctl_issue_ready = (gen_state_q == GEN_IDLE &&
-                            (ctl_issue_step.kind == SSOR_STEP_PASS || !ssor_seq_op_valid)) ||
-      (gen_state_q == GEN_SHIFT && gen_load && gen_op.free && ctl_issue_step.kind == SSOR_STEP_PASS);
-  assign start = ctl_issue_valid && ctl_issue_ready;
+  // A product pass starts once the generator is idle, or in the cycle the last shift of the pass before it is
+  // formed, so that its first operation follows that shift without a gap. It may run its operations while an
+  // add step sends row strobes. An add step starts once every shift before it is granted.
+  assign pass_slot = gen_state_q == GEN_IDLE || (gen_state_q == GEN_SHIFT && gen_load && gen_op.free);
+  assign add_slot = gen_state_q == GEN_IDLE && !ssor_seq_op_valid && add_state_q == ADD_IDLE;
+  assign ctl_issue_ready = (ctl_issue_step.kind == SSOR_STEP_PASS) ? pass_slot : add_slot;
+  assign start_pass = ctl_issue_valid && ctl_issue_step.kind == SSOR_STEP_PASS && pass_slot;
+  assign start_add = ctl_issue_valid && ctl_issue_step.kind == SSOR_STEP_ADD && add_slot;
 
   // Operand select
   assign prb = ctl_issue_prb[gen_ctx_q];
@@ -154,49 +165,58 @@ module smo_ssor_issue
     end
   end
 
-  // Generator
+  // Operation generator
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen_state_q <= GEN_IDLE;
       gen_k_q     <= '0;
       gen_shift_q <= '0;
-      gen_gap_q   <= '0;
       gen_count_q <= '0;
-    end else if (start) begin
-      gen_state_q <= (ctl_issue_step.kind == SSOR_STEP_PASS) ? GEN_ACC : GEN_GAP;
+    end else if (start_pass) begin
+      gen_state_q <= GEN_ACC;
       gen_k_q     <= '0;
       gen_shift_q <= '0;
-      gen_gap_q   <= 2'(ADD_GAP - 1);
       gen_count_q <= 4'(ctl_issue_prb[ctl_issue_ctx].layers);
+    end else if (gen_load) begin
+      if (gen_state_q == GEN_ACC) begin
+        if (gen_op.last) gen_state_q <= GEN_SHIFT;
+        gen_k_q <= gen_k_q + 3'd1;
+      end else begin
+        gen_shift_q <= gen_shift_q + 3'd1;
+        if (gen_op.free) gen_state_q <= GEN_IDLE;
+      end
+    end
+  end
+
+  // Row strobes of an add step, after two idle cycles that keep its rows apart from the shifts before them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_state_q <= ADD_IDLE;
+      add_gap_q   <= '0;
+      add_row_q   <= '0;
     end else begin
-      unique case (gen_state_q)
-        GEN_ACC: begin
-          if (gen_load) begin
-            if (gen_op.last) gen_state_q <= GEN_SHIFT;
-            gen_k_q <= gen_k_q + 3'd1;
+      unique case (add_state_q)
+        ADD_IDLE: begin
+          if (start_add) begin
+            add_state_q <= ADD_GAP;
+            add_gap_q   <= 2'(ADD_IDLE_CYCLES - 1);
+            add_row_q   <= '0;
           end
         end
-        GEN_SHIFT: begin
-          if (gen_load) begin
-            gen_shift_q <= gen_shift_q + 3'd1;
-            if (gen_op.free) gen_state_q <= GEN_IDLE;
-          end
+        ADD_GAP: begin
+          add_gap_q <= add_gap_q - 2'd1;
+          if (add_gap_q == '0) add_state_q <= ADD_ROWS;
         end
-        GEN_GAP: begin
-          gen_gap_q <= gen_gap_q - 2'd1;
-          if (gen_gap_q == '0) gen_state_q <= GEN_ROWS;
+        default: begin
+          add_row_q <= add_row_q + 3'd1;
+          if (add_row_q == 3'(SMO_LAYERS - 1)) add_state_q <= ADD_IDLE;
         end
-        GEN_ROWS: begin
-          gen_shift_q <= gen_shift_q + 3'd1;
-          if (gen_shift_q == 3'(SMO_LAYERS - 1)) gen_state_q <= GEN_IDLE;
-        end
-        default: gen_state_q <= GEN_IDLE;
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (start_pass) begin
       gen_ctx_q  <= ctl_issue_ctx;
       gen_step_q <= ctl_issue_step;
     end
@@ -241,8 +261,8 @@ module smo_ssor_issue
     end
   end
 
-  assign issue_fmt_pass_valid = start;
-  assign issue_fmt_row = (op_take && ssor_seq_op.shift) || gen_state_q == GEN_ROWS;
+  assign issue_fmt_pass_valid = start_pass || start_add;
+  assign issue_fmt_row = (op_take && ssor_seq_op.shift) || add_state_q == ADD_ROWS;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the terms and the output fields of a step belong to the readout

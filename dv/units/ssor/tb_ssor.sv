@@ -695,7 +695,7 @@ module tb_ssor;
       idle_wait <= 0;
       idle_scalar <= 0;
     end else if (rst_n && done_rows_prbs < prbs && !(ssor_seq_op_valid && seq_ssor_op_ready)) begin
-      if (dut.u_issue.gen_state_q inside {3'd3, 3'd4}) idle_add <= idle_add + 1;
+      if (dut.u_issue.add_state_q != 2'd0) idle_add <= idle_add + 1;
       else if (dut.scalar_busy) idle_scalar <= idle_scalar + 1;
       else idle_wait <= idle_wait + 1;
     end
