@@ -78,7 +78,6 @@ module smo_ssor
   // Context state
   ctx_state_e      [   SSOR_CTX-1:0]                                 state_q;
   logic            [   SSOR_CTX-1:0][ SSOR_PC_W-1:0]                 pc_q;
-  logic            [   SSOR_CTX-1:0][           2:0]                 loop_q;
   logic            [   SSOR_CTX-1:0]                                 busy_q;
   header_t         [   SSOR_CTX-1:0]                                 header_q;
   ssor_prb_t       [   SSOR_CTX-1:0]                                 prb_q;
@@ -158,6 +157,16 @@ module smo_ssor
 
   function automatic ssor_ctx_t next_ctx(input ssor_ctx_t ctx);
     return (32'(ctx) == SSOR_CTX - 1) ? '0 : ctx + 1'b1;
+  endfunction
+
+  // Entry into the run of further sweeps: four steps a sweep, none for a job of one sweep
+  function automatic logic [SSOR_PC_W-1:0] jump_offset(input logic [2:0] sweeps);
+    unique case (sweeps)
+      3'd2: return SSOR_PC_W'(8);
+      3'd3: return SSOR_PC_W'(4);
+      3'd4: return SSOR_PC_W'(0);
+      default: return SSOR_PC_W'(12);
+    endcase
   endfunction
 
   // The context that wants a unit and holds the oldest PRB
@@ -315,7 +324,6 @@ module smo_ssor
     if (!rst_n) begin
       state_q    <= '{default: CTX_FREE};
       pc_q       <= '0;
-      loop_q     <= '0;
       busy_q     <= '0;
       released_q <= '0;
       load_ptr_q <= '0;
@@ -324,7 +332,6 @@ module smo_ssor
       if (load_start) begin
         state_q[load_ptr_q] <= CTX_LOAD;
         pc_q[load_ptr_q]    <= '0;
-        loop_q[load_ptr_q]  <= '0;
         busy_q[load_ptr_q]  <= 1'b0;
       end
       if (load_done) begin
@@ -335,19 +342,7 @@ module smo_ssor
       for (int unsigned c = 0; c < SSOR_CTX; c++) begin
         if (state_q[c] == CTX_RUN && !busy_q[c]) begin
           unique case (step[c].kind)
-            SSOR_STEP_LOOP: begin
-              if (step[c].loop == SSOR_LOOP_SWEEP ? 32'(loop_q[c]) + 2 < 32'(header_q[c].sweeps) :
-                  32'(loop_q[c]) + 1 < SSOR_CORRECTIONS) begin
-                loop_q[c] <= loop_q[c] + 3'd1;
-                pc_q[c]   <= step[c].target;
-              end else begin
-                loop_q[c] <= '0;
-                pc_q[c]   <= pc_q[c] + 1'b1;
-              end
-            end
-            SSOR_STEP_SKIP: begin
-              pc_q[c] <= (header_q[c].sweeps == 3'd1) ? step[c].target : pc_q[c] + 1'b1;
-            end
+            SSOR_STEP_JUMP: pc_q[c] <= step[c].target + jump_offset(header_q[c].sweeps);
             SSOR_STEP_DONE: state_q[c] <= CTX_OUT;
             default: ;
           endcase

@@ -17,7 +17,6 @@ package smo_ssor_pkg;
   localparam int unsigned SSOR_WIDE_W = 64;
   localparam int unsigned SSOR_LEN_W = 7;
   localparam int unsigned SSOR_SHIFT_W = 8;
-  localparam int unsigned SSOR_CORRECTIONS = 6;
 
   typedef logic signed [SSOR_EXP_W-1:0] ssor_exp_t;
   typedef logic signed [SSOR_SHIFT_W-1:0] ssor_shift_t;
@@ -97,19 +96,14 @@ package smo_ssor_pkg;
     SSOR_CAP_V    = 2'd2
   } ssor_capture_e;
 
+  // A jump goes to target + 4 (4 - m) for a job of m sweeps
   typedef enum logic [2:0] {
     SSOR_STEP_PASS   = 3'd0,
     SSOR_STEP_ADD    = 3'd1,
     SSOR_STEP_SCALAR = 3'd2,
-    SSOR_STEP_LOOP   = 3'd3,
-    SSOR_STEP_SKIP   = 3'd4,
-    SSOR_STEP_DONE   = 3'd5
+    SSOR_STEP_JUMP   = 3'd3,
+    SSOR_STEP_DONE   = 3'd4
   } ssor_step_e;
-
-  typedef enum logic [0:0] {
-    SSOR_LOOP_SWEEP   = 1'd0,
-    SSOR_LOOP_CORRECT = 1'd1
-  } ssor_loop_e;
 
   // One step of the pass program. A pass sums X Y (or term0 for an add step) and term1 exactly, then
   // normalizes the sum into dst.
@@ -125,7 +119,6 @@ package smo_ssor_pkg;
     logic                 row_norm;
     ssor_capture_e        capture;
     ssor_mat_t            dst;
-    ssor_loop_e           loop;
     logic [SSOR_PC_W-1:0] target;
   } ssor_step_t;
 

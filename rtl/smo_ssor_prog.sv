@@ -87,21 +87,20 @@ module smo_ssor_prog
     return result;
   endfunction
 
-  function automatic ssor_step_t control(input ssor_step_e kind, input ssor_loop_e loop,
+  function automatic ssor_step_t control(input ssor_step_e kind,
                                          input logic [SSOR_PC_W-1:0] target);
     ssor_step_t result;
     result = '0;
     result.kind = kind;
-    result.loop = loop;
     result.target = target;
     return result;
   endfunction
 
   always_comb begin
-    step = control(SSOR_STEP_DONE, SSOR_LOOP_SWEEP, 0);
+    step = control(SSOR_STEP_DONE, 6'd0);
     unique case (pc)
       // Unit diagonal
-      6'd0: step = control(SSOR_STEP_SCALAR, SSOR_LOOP_SWEEP, 0);
+      6'd0: step = control(SSOR_STEP_SCALAR, 6'd0);
       6'd1: step = pass(mat(SSOR_MAT_AM), vec(SSOR_VEC_R), NONE, SSOR_MAT_Y);
       6'd2: begin
         step = pass(vec(SSOR_VEC_R), mat(SSOR_MAT_Y), NONE, SSOR_MAT_AH);
@@ -133,44 +132,46 @@ module smo_ssor_prog
       6'd20: step = pass(mat(SSOR_MAT_F), mat(SSOR_MAT_RES), EYE, SSOR_MAT_X);
       6'd21: step = residual(mat(SSOR_MAT_AW), mat(SSOR_MAT_X), OMEGA, SSOR_MAT_RES);
       6'd22: step = pass(herm(SSOR_MAT_F), mat(SSOR_MAT_RES), mat(SSOR_MAT_X), SSOR_MAT_X);
-      6'd23: step = control(SSOR_STEP_SKIP, SSOR_LOOP_SWEEP, 29);
+      6'd23: step = control(SSOR_STEP_JUMP, 6'd24);
 
-      // Further sweeps
-      6'd24: step = residual(mat(SSOR_MAT_AW), mat(SSOR_MAT_X), OMEGA, SSOR_MAT_RES);
-      6'd25: step = pass(mat(SSOR_MAT_F), mat(SSOR_MAT_RES), mat(SSOR_MAT_X), SSOR_MAT_X);
-      6'd26: step = residual(mat(SSOR_MAT_AW), mat(SSOR_MAT_X), OMEGA, SSOR_MAT_RES);
-      6'd27: step = pass(herm(SSOR_MAT_F), mat(SSOR_MAT_RES), mat(SSOR_MAT_X), SSOR_MAT_X);
-      6'd28: step = control(SSOR_STEP_LOOP, SSOR_LOOP_SWEEP, 24);
+      // Further sweeps: the jump enters this run of three sweeps at the first one the job needs
+      6'd24, 6'd28, 6'd32: step = residual(mat(SSOR_MAT_AW), mat(SSOR_MAT_X), OMEGA, SSOR_MAT_RES);
+      6'd25, 6'd29, 6'd33:
+      step = pass(mat(SSOR_MAT_F), mat(SSOR_MAT_RES), mat(SSOR_MAT_X), SSOR_MAT_X);
+      6'd26, 6'd30, 6'd34: step = residual(mat(SSOR_MAT_AW), mat(SSOR_MAT_X), OMEGA, SSOR_MAT_RES);
+      6'd27, 6'd31, 6'd35:
+      step = pass(herm(SSOR_MAT_F), mat(SSOR_MAT_RES), mat(SSOR_MAT_X), SSOR_MAT_X);
 
-      // Squarings of the fixed operator, then the correction of T
-      6'd29: step = residual(mat(SSOR_MAT_AH), mat(SSOR_MAT_C), EYE, SSOR_MAT_RES);
-      6'd30: step = pass(mat(SSOR_MAT_C), mat(SSOR_MAT_RES), mat(SSOR_MAT_C), SSOR_MAT_C);
-      6'd31: step = control(SSOR_STEP_LOOP, SSOR_LOOP_CORRECT, 29);
-      6'd32: step = residual(mat(SSOR_MAT_AH), mat(SSOR_MAT_X), EYE, SSOR_MAT_RES);
-      6'd33: step = pass(mat(SSOR_MAT_C), mat(SSOR_MAT_RES), mat(SSOR_MAT_X), SSOR_MAT_P);
+      // Six squarings of the fixed operator, then the correction of T
+      6'd36, 6'd38, 6'd40, 6'd42, 6'd44, 6'd46:
+      step = residual(mat(SSOR_MAT_AH), mat(SSOR_MAT_C), EYE, SSOR_MAT_RES);
+      6'd37, 6'd39, 6'd41, 6'd43, 6'd45, 6'd47:
+      step = pass(mat(SSOR_MAT_C), mat(SSOR_MAT_RES), mat(SSOR_MAT_C), SSOR_MAT_C);
+      6'd48: step = residual(mat(SSOR_MAT_AH), mat(SSOR_MAT_X), EYE, SSOR_MAT_RES);
+      6'd49: step = pass(mat(SSOR_MAT_C), mat(SSOR_MAT_RES), mat(SSOR_MAT_X), SSOR_MAT_P);
 
       // Gain, noise and interference
-      6'd34: step = add(herm(SSOR_MAT_Y), neg(vec(SSOR_VEC_G)), SSOR_MAT_RG);
-      6'd35: begin
+      6'd50: step = add(herm(SSOR_MAT_Y), neg(vec(SSOR_VEC_G)), SSOR_MAT_RG);
+      6'd51: begin
         step = pass(mat(SSOR_MAT_P), mat(SSOR_MAT_RG), NONE, SSOR_MAT_Z);
         step.row_norm = 1'b1;
         step.capture = SSOR_CAP_Z;
       end
-      6'd36: step = pass(mat(SSOR_MAT_P), vec(SSOR_VEC_R), NONE, SSOR_MAT_PR);
-      6'd37: begin
+      6'd52: step = pass(mat(SSOR_MAT_P), vec(SSOR_VEC_R), NONE, SSOR_MAT_PR);
+      6'd53: begin
         step = add(mat(SSOR_MAT_Z), mat(SSOR_MAT_PR), SSOR_MAT_V);
         step.term0.mask = SSOR_MASK_OFFDIAG;
         step.adjust = SSOR_ADJ_COLSHIFT;
         step.row_norm = 1'b1;
       end
-      6'd38: begin
+      6'd54: begin
         step = pass(mat(SSOR_MAT_Z), herm(SSOR_MAT_V), NONE, SSOR_MAT_VS);
         step.capture = SSOR_CAP_V;
       end
 
       // Scalars, then the rows of M
-      6'd39:   step = control(SSOR_STEP_SCALAR, SSOR_LOOP_SWEEP, 3);
-      6'd40: begin
+      6'd55:   step = control(SSOR_STEP_SCALAR, 6'd3);
+      6'd56: begin
         step = pass(vec(SSOR_VEC_C), mat(SSOR_MAT_PR), NONE, SSOR_MAT_M);
         step.adjust = SSOR_ADJ_MOUT;
       end
