@@ -133,22 +133,21 @@ Measured figures
 ==============================================  ==========  ==============================================
 figure                                          value       how measured
 ==============================================  ==========  ==============================================
-cycles per 8-layer PRB in steady state, Gram    969         ``make test T=ssor_perf_alder``, printed at
+cycles per 8-layer PRB in steady state, Gram    937         ``make test T=ssor_perf_alder``, printed at
 at full rate, every operation granted at once,              the end of the run (16 PRBs, sweeps 1 to 4)
 scalar service latency 12 to 16 cycles
 array operations granted per PRB                580         the same run
-cycles per PRB with three contexts              832         the same test with ``SSOR_CTX = 3`` in a
-                                                            scratch copy (not committed)
 ==============================================  ==========  ==============================================
 
-The accumulators are busy 60% of the run. The test also prints where the other cycles go: with two contexts,
-90 cycles a PRB pass while the issue unit sends the row strobes of add steps (nine a PRB, about ten cycles
-each with no operation), 157 while one context is in a scalar run and the other waits for its readout, and 203
-while both wait for their readouts. A pass waits about 20 cycles after its last shift for its result (array
-latency, five readout stages, eight rounding cycles), so one context alone keeps the array busy only about
-half the time. A pass whose only new operand is its Y factor starts as soon as the first row of that operand
-is written, which is most passes of the sweeps and squarings and saves about eight cycles each. A third
-context fills most of the rest at a cost of about 26 Kbit.
+The accumulators are busy 62% of the run. The test also prints where the other cycles go, per PRB: 85 while the
+issue unit sends the row strobes of an add step and the other context has no pass ready, 158 while one context
+is in a scalar run and the other waits for its readout, and 173 while both wait for their readouts. A pass
+waits about 20 cycles after its last shift for its result (array latency, five readout stages, eight rounding
+cycles), so one context alone keeps the array busy only about half the time. Three things shorten the wait:
+a pass whose only new operand is its Y factor starts as soon as the first row of that operand is written, the
+sweeps and squarings are unrolled so that no control step stands between two such passes, and a product pass
+runs its operations while an add step of the other context sends its row strobes. A third context
+(``SSOR_CTX = 3``) gives 799 cycles a PRB in a scratch run of the same test, at a cost of about 26 Kbit.
 
 doc/ssor.rst already states that this pass list cannot reach exact mode's speed (at least 632 cycles a PRB for
 the accumulators alone, against about 416 in smo_ldl).
