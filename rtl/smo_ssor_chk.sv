@@ -234,6 +234,34 @@ module smo_ssor_chk
                    |-> !writing_q[form_ctx][form_step.y.id]
                    || (!form_step.y.herm && written_q[form_ctx][form_step.y.id] > 4'(form_k)));
 
+  // The aligned terms of an exact sum fit in 64 bits. The model's widest sum seen was 57 bits, so a failure here
+  // means a case the readout cannot form exactly.
+  function automatic logic fits(input logic signed [SMO_ACC_W-1:0] value, input logic [5:0] shift);
+    logic [SMO_ACC_W-1:0] magnitude;
+    magnitude = value[SMO_ACC_W-1] ? SMO_ACC_W'(-value) : SMO_ACC_W'(value);
+    return value == '0 || 32'(smo_ssor_pkg::ssor_bitlen(64'(magnitude))) + 32'(shift) <= 62;
+  endfunction
+
+  logic s1_terms_fit;
+  always_comb begin
+    s1_terms_fit = 1'b1;
+    for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
+      if (!fits(
+              smo_ssor.u_fmt.s1_first_q[b].re, smo_ssor.u_fmt.s1_first_shift_q[b]
+          ) || !fits(
+              smo_ssor.u_fmt.s1_first_q[b].im, smo_ssor.u_fmt.s1_first_shift_q[b]
+          ) || !fits(
+              SMO_ACC_W'(smo_ssor.u_fmt.s1_second_q[b].re), smo_ssor.u_fmt.s1_second_shift_q[b]
+          ) || !fits(
+              SMO_ACC_W'(smo_ssor.u_fmt.s1_second_q[b].im), smo_ssor.u_fmt.s1_second_shift_q[b]
+          ))
+        s1_terms_fit = 1'b0;
+    end
+  end
+
+  a_sum_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) smo_ssor.u_fmt.s1_q.valid |-> s1_terms_fit);
+
   // Configuration observed only on a transfer
   logic unused_cfg;
   assign unused_cfg = ^{jobq_ldl_cfg_valid, jobq_ldl_cfg_ready, jobq_ldl_cfg};

@@ -166,10 +166,6 @@ module smo_ssor_fmt
   ssor_pass_t s1_pass_q;
   ssor_pass_t s2_pass_q;
   ssor_pass_t s3_pass_q;
-  smo_cacc_t [SMO_LAYERS-1:0] s1_first_q;
-  ssor_exps_t s1_first_exp_q;
-  smo_cint16_t [SMO_LAYERS-1:0] s1_second_q;
-  ssor_exps_t s1_second_exp_q;
 
   smo_cacc_t [SMO_LAYERS-1:0] first;
   ssor_exps_t first_exp;
@@ -234,13 +230,41 @@ module smo_ssor_fmt
     end
   end
 
+  // Signs, and the larger exponent of each entry with the shift of each term to it. A term that is zero takes
+  // the other's exponent, so that a zero never widens the sum.
+  smo_cacc_t   [SMO_LAYERS-1:0]      s1_first_q;
+  smo_cint16_t [SMO_LAYERS-1:0]      s1_second_q;
+  ssor_exps_t                        s1_exp_q;
+  logic        [SMO_LAYERS-1:0][5:0] s1_first_shift_q;
+  logic        [SMO_LAYERS-1:0][5:0] s1_second_shift_q;
+
   always_ff @(posedge clk) begin
     if (row_take) begin
-      s1_pass_q       <= head;
-      s1_first_q      <= first;
-      s1_first_exp_q  <= first_exp;
-      s1_second_q     <= second;
-      s1_second_exp_q <= second_exp;
+      s1_pass_q <= head;
+      for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
+        automatic logic first_zero = first[b] == '0;
+        automatic logic second_zero = second[b] == '0;
+        automatic ssor_exp_t e = first_exp[b];
+        automatic ssor_exp_t first_shift;
+        automatic ssor_exp_t second_shift;
+        if (first_zero || (!second_zero && second_exp[b] > e)) e = second_exp[b];
+        if (second_zero) e = first_exp[b];
+        first_shift  = e - first_exp[b];
+        second_shift = e - second_exp[b];
+        s1_exp_q[b] <= e;
+        s1_first_shift_q[b] <= (first_zero || first_shift > 10'sd63) ? 6'd63 : 6'(first_shift);
+        s1_second_shift_q[b] <= (second_zero || second_shift > 10'sd63) ? 6'd63 : 6'(second_shift);
+        s1_first_q[b] <= first[b];
+        s1_second_q[b] <= second[b];
+        if (head.step.prod_negate || head.step.term0.negate) begin
+          s1_first_q[b].re <= -first[b].re;
+          s1_first_q[b].im <= -first[b].im;
+        end
+        if (head.step.term1.negate) begin
+          s1_second_q[b].re <= -second[b].re;
+          s1_second_q[b].im <= -second[b].im;
+        end
+      end
     end
   end
 
@@ -252,7 +276,7 @@ module smo_ssor_fmt
   assign fmt_cap_value = cmac_seq_res.gram[row_q].re;
   assign fmt_cap_exp   = first_exp[row_q];
 
-  // Stage 2: both terms aligned to the larger exponent of the entry, with their signs
+  // Stage 2: both terms aligned to the larger exponent of the entry
   ssor_cwide_t [SMO_LAYERS-1:0] s2_first_q;
   ssor_cwide_t [SMO_LAYERS-1:0] s2_second_q;
   ssor_exps_t s2_exp_q;
@@ -260,29 +284,12 @@ module smo_ssor_fmt
   always_ff @(posedge clk) begin
     if (s1_q.valid) begin
       s2_pass_q <= s1_pass_q;
+      s2_exp_q  <= s1_exp_q;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-        automatic logic first_zero = s1_first_q[b] == '0;
-        automatic logic second_zero = s1_second_q[b] == '0;
-        automatic ssor_exp_t e = s1_first_exp_q[b];
-        automatic ssor_wide_t first_re = ssor_wide_t'(s1_first_q[b].re);
-        automatic ssor_wide_t first_im = ssor_wide_t'(s1_first_q[b].im);
-        automatic ssor_wide_t second_re = ssor_wide_t'(s1_second_q[b].re);
-        automatic ssor_wide_t second_im = ssor_wide_t'(s1_second_q[b].im);
-        if (first_zero || (!second_zero && s1_second_exp_q[b] > e)) e = s1_second_exp_q[b];
-        if (second_zero) e = s1_first_exp_q[b];
-        if (s1_pass_q.step.prod_negate || s1_pass_q.step.term0.negate) begin
-          first_re = -first_re;
-          first_im = -first_im;
-        end
-        if (s1_pass_q.step.term1.negate) begin
-          second_re = -second_re;
-          second_im = -second_im;
-        end
-        s2_first_q[b].re <= first_zero ? '0 : first_re <<< (e - s1_first_exp_q[b]);
-        s2_first_q[b].im <= first_zero ? '0 : first_im <<< (e - s1_first_exp_q[b]);
-        s2_second_q[b].re <= second_zero ? '0 : second_re <<< (e - s1_second_exp_q[b]);
-        s2_second_q[b].im <= second_zero ? '0 : second_im <<< (e - s1_second_exp_q[b]);
-        s2_exp_q[b] <= e;
+        s2_first_q[b].re  <= ssor_wide_t'(s1_first_q[b].re) <<< s1_first_shift_q[b];
+        s2_first_q[b].im  <= ssor_wide_t'(s1_first_q[b].im) <<< s1_first_shift_q[b];
+        s2_second_q[b].re <= ssor_wide_t'(s1_second_q[b].re) <<< s1_second_shift_q[b];
+        s2_second_q[b].im <= ssor_wide_t'(s1_second_q[b].im) <<< s1_second_shift_q[b];
       end
     end
   end

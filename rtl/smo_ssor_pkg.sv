@@ -278,9 +278,9 @@ package smo_ssor_pkg;
     return ssor_round_finish(ssor_round_shift(value, shift));
   endfunction
 
-  // Signed integer to binary32, round to nearest even, zero to +0
-  function automatic smo_fp32_t ssor_int_to_fp(input logic signed [SMO_ACC_W-1:0] value);
-    logic [SSOR_WIDE_W-1:0] magnitude;
+  // Sign and magnitude to binary32, round to nearest even, zero to +0
+  function automatic smo_fp32_t ssor_mag_to_fp(input logic negative,
+                                               input logic [SSOR_WIDE_W-1:0] magnitude);
     logic [SSOR_LEN_W-1:0] length;
     logic [SSOR_WIDE_W-1:0] aligned;
     logic [23:0] mantissa;
@@ -288,7 +288,6 @@ package smo_ssor_pkg;
     logic sticky;
     logic [24:0] rounded;
     logic [7:0] exponent;
-    magnitude = ssor_magnitude(SSOR_WIDE_W'(value));
     if (magnitude == '0) return '0;
     length = ssor_bitlen(magnitude);
     aligned = magnitude << (SSOR_WIDE_W - 32'(length));
@@ -301,7 +300,12 @@ package smo_ssor_pkg;
       exponent = exponent + 8'd1;
       rounded  = rounded >> 1;
     end
-    return {value[SMO_ACC_W-1], exponent, rounded[22:0]};
+    return {negative, exponent, rounded[22:0]};
+  endfunction
+
+  // Signed integer to binary32
+  function automatic smo_fp32_t ssor_int_to_fp(input logic signed [SMO_ACC_W-1:0] value);
+    return ssor_mag_to_fp(value[SMO_ACC_W-1], ssor_magnitude(SSOR_WIDE_W'(value)));
   endfunction
 
   // x * 2^k of a binary32 value, exact while the result is normal; zero and tiny results give +0

@@ -43,7 +43,8 @@ module smo_ssor_scalar
 
   typedef enum logic [1:0] {
     SC_IDLE = 2'd0,
-    SC_RUN  = 2'd1
+    SC_PREP = 2'd1,
+    SC_RUN  = 2'd2
   } sc_state_e;
 
   typedef struct packed {
@@ -75,21 +76,37 @@ module smo_ssor_scalar
 
   function automatic smo_fp32_t fetch(
       input ssor_operand_t operand, input logic [SMO_LAYER_W-1:0] lane,
-      input smo_fp32_t [SMO_LAYERS-1:0][SSOR_SREGS-1:0] regs, input ssor_row16_t am_diag,
-      input ssor_row16_t r, input smo_fp32_t [1:0][SMO_LAYERS-1:0] caps,
-      input smo_layer_ctx_t [SMO_LAYERS-1:0] ctx, input logic [15:0] llr_scale);
+      input smo_fp32_t [SMO_LAYERS-1:0][SSOR_SREGS-1:0] regs,
+      input smo_fp32_t [SMO_LAYERS-1:0] am_diag, input smo_fp32_t [SMO_LAYERS-1:0] r,
+      input smo_fp32_t [1:0][SMO_LAYERS-1:0] caps, input smo_layer_ctx_t [SMO_LAYERS-1:0] ctx,
+      input smo_fp32_t llr_scale);
     unique case (operand.kind)
       SSOR_OPD_REG: return regs[lane][operand.index];
-      SSOR_OPD_AMDG: return ssor_int_to_fp(SMO_ACC_W'(am_diag[lane].re));
-      SSOR_OPD_RF: return ssor_int_to_fp(SMO_ACC_W'(r[lane].re));
+      SSOR_OPD_AMDG: return am_diag[lane];
+      SSOR_OPD_RF: return r[lane];
       SSOR_OPD_CAPZ: return caps[0][lane];
       SSOR_OPD_CAPV: return caps[1][lane];
       SSOR_OPD_CQ: return ssor_cq(ctx[lane].mod);
       SSOR_OPD_EQ: return ssor_eq(ctx[lane].mod);
-      SSOR_OPD_SCALE: return ssor_scale2(ssor_int_to_fp(SMO_ACC_W'(llr_scale)), -ssor_exp_t'(8));
+      SSOR_OPD_SCALE: return llr_scale;
       default: return FP_ONE;
     endcase
   endfunction
+
+  // Operands converted once a run, in the cycle after the start, when the context's values are selected
+  smo_fp32_t [SMO_LAYERS-1:0] am_fp_q;
+  smo_fp32_t [SMO_LAYERS-1:0] rf_fp_q;
+  smo_fp32_t                  scale_fp_q;
+
+  always_ff @(posedge clk) begin
+    if (state_q == SC_PREP) begin
+      for (int unsigned l = 0; l < SMO_LAYERS; l++) begin
+        am_fp_q[l] <= ssor_int_to_fp(SMO_ACC_W'(ctl_scalar_am_diag[l].re));
+        rf_fp_q[l] <= ssor_int_to_fp(SMO_ACC_W'(ctl_scalar_r[l].re));
+      end
+      scale_fp_q <= ssor_scale2(ssor_int_to_fp(SMO_ACC_W'(ctl_scalar_llr_scale)), -ssor_exp_t'(8));
+    end
+  end
 
   // Program
   smo_ssor_sprog u_sprog (
@@ -103,24 +120,10 @@ module smo_ssor_scalar
   assign layers_done = layer_q == ctl_scalar_prb.layers;
   assign skip = instr.live && erased_q[layer];
   assign operand_a = fetch(
-      instr.a,
-      layer,
-      sreg_q,
-      ctl_scalar_am_diag,
-      ctl_scalar_r,
-      ctl_scalar_cap,
-      ctl_scalar_layer_ctx,
-      ctl_scalar_llr_scale
+      instr.a, layer, sreg_q, am_fp_q, rf_fp_q, ctl_scalar_cap, ctl_scalar_layer_ctx, scale_fp_q
   );
   assign operand_b = fetch(
-      instr.b,
-      layer,
-      sreg_q,
-      ctl_scalar_am_diag,
-      ctl_scalar_r,
-      ctl_scalar_cap,
-      ctl_scalar_layer_ctx,
-      ctl_scalar_llr_scale
+      instr.b, layer, sreg_q, am_fp_q, rf_fp_q, ctl_scalar_cap, ctl_scalar_layer_ctx, scale_fp_q
   );
 
   // Issue: one layer a cycle, remote operations when the request register and a tag are free
@@ -166,11 +169,12 @@ module smo_ssor_scalar
       unique case (state_q)
         SC_IDLE: begin
           if (ctl_scalar_start) begin
-            state_q <= SC_RUN;
+            state_q <= SC_PREP;
             pc_q    <= ctl_scalar_pc;
             layer_q <= '0;
           end
         end
+        SC_PREP: state_q <= SC_RUN;
         default: begin
           if (issue) begin
             layer_q <= layer_q + 1'b1;
