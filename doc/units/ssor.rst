@@ -65,8 +65,9 @@ reach it. The checker asserts that ``gram_valid`` is set in every cycle the unit
 ===========================  =========  ==========================================================
 stage                        cycles     contents
 ===========================  =========  ==========================================================
-operands                     1          result row, stored terms, entry exponents, signs
-alignment                    1          both terms shifted to the larger exponent (64 bits)
+operands                     1          result row, stored terms with their signs, the larger exponent of
+                                        each entry and the shift of each term to it
+alignment                    1          both terms shifted to that exponent (64 bits)
 sum                          1          exact sum
 magnitude                    1          ``max(|re|, |im|)`` of the entries ``nrm`` looks at
 bit length                   1          ``top`` of the row, row into the buffer
@@ -194,7 +195,10 @@ Known limits
 ------------
 
 * Cycles per PRB are above exact mode's (see above), as the specification foresees for this pass list.
-* Timing at 480 MHz has not been closed. See the notes on synthesis below.
+* Timing at 480 MHz is not shown to be met. Synthesis of the unit alone at the slow corner (``make synth
+  UNIT=smo_ssor``, run on the RTL before the readout and scalar pipelining) reported 423,944 cells, 75,766
+  registers and 57,657 um2, with a worst slack of +5 ps by the layout estimate and -498 ps with ideal clocks.
+  Retiming renamed the registers of the worst path, so its source is not known from the report.
 * The store indices of the 11 matrices and 3 vectors are 4 and 2 bits wide; synthesis warns that a read past
   the last entry is undefined. The program never forms such an index.
 * The exact sums are 64 bits wide. The model's widest sum over 300 random PRBs was 57 bits; a wider one would
