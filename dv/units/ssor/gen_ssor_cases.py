@@ -101,6 +101,9 @@ def main():
     parser.add_argument("--seed-name", required=True)
     parser.add_argument("--prbs", type=int, default=24)
     parser.add_argument("--mode", choices=("random", "perf", "directed"), default="random")
+    parser.add_argument("--omega", type=int, help="omega of every job (directed mode)")
+    parser.add_argument("--layers", type=int, help="layer count of every PRB (directed mode)")
+    parser.add_argument("--kind", help="channel kind of every PRB (directed mode)")
     parser.add_argument("--structure-only", action="store_true",
                         help="no expected values: only tags, order and the handshake rules are checked")
     parser.add_argument("--reset", action="store_true", help="reset once in mid-traffic")
@@ -135,16 +138,18 @@ def main():
             if args.mode == "directed":
                 # every sweep count with omega 1.0, 1.5, 0.125, and the extremes of the byte
                 sweeps = 1 + index % 4
-                omega = (128, 192, 16, 1, 255)[(index // 4) % 5]
+                omega = args.omega or (128, 192, 16, 1, 255)[(index // 4) % 5]
             scale = int(rng.choice([256, 128, 512, int(rng.integers(1, 65535))]))
             slot_job[slot] = (sweeps, omega, scale)
         sweeps, omega, scale = slot_job[slot]
         if args.mode == "directed":
             kinds = ("two_by_two", "identical", "zero_power", "iid", "correlated")
-            kind = kinds[index % len(kinds)]
+            kind = args.kind or kinds[index % len(kinds)]
         else:
             kind = "correlated" if rng.random() < 0.5 else "iid"
         layers = 8 if perf else int(rng.integers(1, 9))
+        if args.layers:
+            layers = args.layers
         if kind in ("two_by_two", "identical"):
             layers = 2 if kind == "two_by_two" else max(layers, 2)
         snr_db = int(rng.integers(0, 31))
