@@ -189,6 +189,10 @@ test                       what it runs
 ``ssor_random_hazel``      as ``ssor_random_rowan`` on another seed name, without the reset
 ``ssor_perf_alder``        16 PRBs of 8 layers at full rate, for the figure above
 ``ssor_verilator``         the testbench built in Verilator (``--binary --timing --assert``) on one random run
+``ssor_tiny_omega_poplar``  12 PRBs of four correlated layers at omega 1 (1/128), every sweep count. It fails
+                           and is listed as a known failure: the model rounds with 64-bit integer shifts, and a
+                           shift of 64 (a zero N4 at a large exponent) gives it -1 mantissas where doc/ssor.rst
+                           gives zero. With the model's shift fixed in a scratch copy, the unit matched all 12.
 =========================  ==================================================================================
 
 Known limits
