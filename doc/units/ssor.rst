@@ -175,25 +175,25 @@ The outputs see random ready. ``gen_ssor_cases.py`` writes each test's PRBs and 
 ``dv/gen/ssor_fixed.py`` into ``build/ssor/<test>/cases.txt``, and every row of M (all 16 mantissas, ``em``,
 beta, erased) and every statistic is compared bit for bit.
 
-=========================  ==================================================================================
-test                       what it runs
-=========================  ==================================================================================
-``ssor_directed_birch``    20 PRBs cycling through a 2 x 2 case with a complex off-diagonal entry, identical
-                           columns, a zero-power layer, i.i.d. and correlated channels, each with its own job:
-                           sweeps 1 to 4 with omega 128, 192, 16, 1 and 255. For the 2 x 2 case the generator
-                           also checks that the model's M is ``diag(lambda) A^-1`` and not the inverse with
-                           the conjugated entry.
-``ssor_random_rowan``      40 random PRBs (1 to 8 layers, both channel models, 0 to 30 dB, random jobs),
-                           backpressure everywhere, and a reset in mid-traffic after which the PRB being sent
-                           starts again with its configuration in the first cycle
-``ssor_random_hazel``      as ``ssor_random_rowan`` on another seed name, without the reset
-``ssor_perf_alder``        16 PRBs of 8 layers at full rate, for the figure above
-``ssor_verilator``         the testbench built in Verilator (``--binary --timing --assert``) on one random run
-``ssor_tiny_omega_poplar``  12 PRBs of four correlated layers at omega 1 (1/128), every sweep count. It fails
-                           and is listed as a known failure: the model rounds with 64-bit integer shifts, and a
-                           shift of 64 (a zero N4 at a large exponent) gives it -1 mantissas where doc/ssor.rst
-                           gives zero. With the model's shift fixed in a scratch copy, the unit matched all 12.
-=========================  ==================================================================================
+============================  ==================================================================================
+test                          what it runs
+============================  ==================================================================================
+``ssor_directed_birch``       20 PRBs cycling through a 2 x 2 case with a complex off-diagonal entry, identical
+                              columns, a zero-power layer, i.i.d. and correlated channels, each with its own job:
+                              sweeps 1 to 4 with omega 128, 192, 16, 1 and 255. For the 2 x 2 case the generator
+                              also checks that the model's M is ``diag(lambda) A^-1`` and not the inverse with
+                              the conjugated entry.
+``ssor_random_rowan``         40 random PRBs (1 to 8 layers, both channel models, 0 to 30 dB, random jobs),
+                              backpressure everywhere, and a reset in mid-traffic after which the PRB being sent
+                              starts again with its configuration in the first cycle
+``ssor_random_hazel``         as ``ssor_random_rowan`` on another seed name, without the reset
+``ssor_perf_alder``           16 PRBs of 8 layers at full rate, for the figure above
+``ssor_verilator``            the testbench built in Verilator (``--binary --timing --assert``) on one random run
+``ssor_tiny_omega_poplar``    12 PRBs of four correlated layers at omega 1 (1/128), every sweep count. It fails
+                              and is listed as a known failure: the model rounds with 64-bit integer shifts, and a
+                              shift of 64 (a zero N4 at a large exponent) gives it -1 mantissas where doc/ssor.rst
+                              gives zero. With the model's shift fixed in a scratch copy, the unit matched all 12.
+============================  ==================================================================================
 
 Known limits
 ------------
