@@ -1,6 +1,7 @@
-// Rows of M and per-layer statistics of the oldest finished PRB. The statistics go first, one a cycle, beside
-// rows 0 to 6. Row 7 carries last and is held until smo_sinr has taken every statistic of the PRB, so that the
-// sequencer knows the statistics are in smo_sinr once it has row 7.
+// Rows of M and per-layer statistics of the oldest finished PRB, from output registers. The statistics go first,
+// one a cycle, beside rows 0 to 6. Row 7 carries last and is loaded only after smo_sinr has taken every statistic
+// of the PRB, so it is valid at the earliest in the cycle after, and the sequencer knows the statistics are in
+// smo_sinr once it has row 7.
 module smo_ssor_out
   import smo_pkg::*;
   import smo_ssor_pkg::*;
@@ -27,76 +28,95 @@ module smo_ssor_out
     output smo_layer_stat_t                       ssor_sinr_stat
 );
 
-  logic [SMO_LAYER_CNT_W-1:0] stat_index_q;
-  logic [      SMO_LAYER_W:0] row_index_q;
-  logic                       stats_taken_q;
-  logic                       stat_take;
-  logic                       row_take;
-  logic [    SMO_LAYER_W-1:0] stat_layer;
-  logic [    SMO_LAYER_W-1:0] row;
-  logic                       row_kept;
+  logic            [SMO_LAYER_CNT_W-1:0] stat_next_q;
+  logic            [      SMO_LAYER_W:0] row_next_q;
+  logic                                  stats_taken_q;
+  logic                                  stat_free;
+  logic                                  row_free;
+  logic                                  stat_load;
+  logic                                  row_load;
+  logic            [    SMO_LAYER_W-1:0] stat_layer;
+  logic            [    SMO_LAYER_W-1:0] row;
+  logic                                  row_kept;
+  smo_layer_stat_t                       stat;
+  smo_minv_row_t                         minv;
 
-  assign stat_layer = stat_index_q[SMO_LAYER_W-1:0];
-  assign row = row_index_q[SMO_LAYER_W-1:0];
+  assign stat_layer = stat_next_q[SMO_LAYER_W-1:0];
+  assign row = row_next_q[SMO_LAYER_W-1:0];
+  assign stat_free = !ssor_sinr_stat_valid || ssor_sinr_stat_ready;
+  assign row_free = !ssor_seq_minv_valid || ssor_seq_minv_ready;
+  assign stat_load = stat_free && ctl_out_valid && stat_next_q < ctl_out_layers;
+  assign row_load = row_free && ctl_out_valid && !row_next_q[SMO_LAYER_W] &&
+      (row != 3'(SMO_LAYERS - 1) || stats_taken_q);
+  assign out_ctl_done = ssor_seq_minv_valid && ssor_seq_minv_ready && ssor_seq_minv.last;
 
-  // Statistics
-  assign ssor_sinr_stat_valid = ctl_out_valid && stat_index_q < ctl_out_layers;
-  assign stat_take = ssor_sinr_stat_valid && ssor_sinr_stat_ready;
-
+  // Next statistic
   always_comb begin
-    ssor_sinr_stat = '0;
-    ssor_sinr_stat.slot = ctl_out_slot;
-    ssor_sinr_stat.prb = ctl_out_prb;
-    ssor_sinr_stat.layer = stat_layer;
-    ssor_sinr_stat.report_idx = ctl_out_layer_ctx[stat_layer].report_idx;
-    ssor_sinr_stat.last = stat_index_q == ctl_out_layers - 1'b1;
-    ssor_sinr_stat.erased = ctl_out_res[stat_layer].erased;
+    stat = '0;
+    stat.slot = ctl_out_slot;
+    stat.prb = ctl_out_prb;
+    stat.layer = stat_layer;
+    stat.report_idx = ctl_out_layer_ctx[stat_layer].report_idx;
+    stat.last = stat_next_q == ctl_out_layers - 1'b1;
+    stat.erased = ctl_out_res[stat_layer].erased;
     if (!ctl_out_res[stat_layer].erased) begin
-      ssor_sinr_stat.gain = ctl_out_res[stat_layer].gain;
-      ssor_sinr_stat.inv_diag = ctl_out_res[stat_layer].inv_diag;
-      ssor_sinr_stat.sinr = ctl_out_res[stat_layer].sinr;
+      stat.gain = ctl_out_res[stat_layer].gain;
+      stat.inv_diag = ctl_out_res[stat_layer].inv_diag;
+      stat.sinr = ctl_out_res[stat_layer].sinr;
     end
   end
 
-  // Rows, with row 7 held back until the last statistic is taken
-  assign ssor_seq_minv_valid = ctl_out_valid && !row_index_q[SMO_LAYER_W] &&
-      (row != 3'(SMO_LAYERS - 1) || stats_taken_q);
-  assign row_take = ssor_seq_minv_valid && ssor_seq_minv_ready;
+  // Next row, zero at and above the layer count and for an erased layer
   assign row_kept = SMO_LAYER_CNT_W'(row) < ctl_out_layers && !ctl_out_res[row].erased;
 
   always_comb begin
-    ssor_seq_minv = '0;
-    ssor_seq_minv.slot = ctl_out_slot;
-    ssor_seq_minv.prb = ctl_out_prb;
-    ssor_seq_minv.row = row;
-    ssor_seq_minv.last = row == 3'(SMO_LAYERS - 1);
-    ssor_seq_minv.exponent = ctl_out_em;
-    ssor_seq_minv.erased = SMO_LAYER_CNT_W'(row) < ctl_out_layers && ctl_out_res[row].erased;
+    minv = '0;
+    minv.slot = ctl_out_slot;
+    minv.prb = ctl_out_prb;
+    minv.row = row;
+    minv.last = row == 3'(SMO_LAYERS - 1);
+    minv.exponent = ctl_out_em;
+    minv.erased = SMO_LAYER_CNT_W'(row) < ctl_out_layers && ctl_out_res[row].erased;
     if (row_kept) begin
-      ssor_seq_minv.beta = ctl_out_res[row].beta;
+      minv.beta = ctl_out_res[row].beta;
       for (int unsigned col = 0; col < SMO_LAYERS; col++) begin
-        if (SMO_LAYER_CNT_W'(col) < ctl_out_layers) ssor_seq_minv.value[col] = ctl_out_m[row][col];
+        if (SMO_LAYER_CNT_W'(col) < ctl_out_layers) minv.value[col] = ctl_out_m[row][col];
       end
     end
+  end
+
+  // Output registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ssor_sinr_stat_valid <= 1'b0;
+      ssor_seq_minv_valid  <= 1'b0;
+    end else begin
+      if (stat_free) ssor_sinr_stat_valid <= stat_load;
+      if (row_free) ssor_seq_minv_valid <= row_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stat_load) ssor_sinr_stat <= stat;
+    if (row_load) ssor_seq_minv <= minv;
   end
 
   // Progress through the PRB
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stat_index_q  <= '0;
-      row_index_q   <= '0;
+      stat_next_q   <= '0;
+      row_next_q    <= '0;
       stats_taken_q <= 1'b0;
     end else if (out_ctl_done) begin
-      stat_index_q  <= '0;
-      row_index_q   <= '0;
+      stat_next_q   <= '0;
+      row_next_q    <= '0;
       stats_taken_q <= 1'b0;
     end else begin
-      if (stat_take) stat_index_q <= stat_index_q + 1'b1;
-      if (stat_take && ssor_sinr_stat.last) stats_taken_q <= 1'b1;
-      if (row_take) row_index_q <= row_index_q + 1'b1;
+      if (stat_load) stat_next_q <= stat_next_q + 1'b1;
+      if (row_load) row_next_q <= row_next_q + 1'b1;
+      if (ssor_sinr_stat_valid && ssor_sinr_stat_ready && ssor_sinr_stat.last)
+        stats_taken_q <= 1'b1;
     end
   end
-
-  assign out_ctl_done = row_take && ssor_seq_minv.last;
 
 endmodule
