@@ -78,13 +78,14 @@ module smo_ssor
   // Context state
   ctx_state_e      [   SSOR_CTX-1:0]                                 state_q;
   logic            [   SSOR_CTX-1:0][ SSOR_PC_W-1:0]                 pc_q;
-  logic            [   SSOR_CTX-1:0][           2:0]                 loop_q;
   logic            [   SSOR_CTX-1:0]                                 busy_q;
   header_t         [   SSOR_CTX-1:0]                                 header_q;
   ssor_prb_t       [   SSOR_CTX-1:0]                                 prb_q;
   ssor_ctx_t                                                         load_ptr_q;
   ssor_ctx_t                                                         out_ptr_q;
   ssor_step_t      [   SSOR_CTX-1:0]                                 step;
+  ssor_step_t      [   SSOR_CTX-1:0]                                 step_next;
+  logic            [   SSOR_CTX-1:0]                                 released_q;
 
   // Matrix store
   ssor_mat16_t     [   SSOR_CTX-1:0][ SSOR_MATS-1:0]                 mat_q;
@@ -122,6 +123,8 @@ module smo_ssor
   logic signed     [  SMO_ACC_W-1:0]                                 cap_value;
   ssor_exp_t                                                         cap_exp;
   logic                                                              pass_done;
+  logic                                                              first_written;
+  ssor_mat_t                                                         first_mat;
   ssor_ctx_t                                                         pass_done_ctx;
   logic                                                              row_due;
   logic                                                              scalar_start;
@@ -156,6 +159,16 @@ module smo_ssor
     return (32'(ctx) == SSOR_CTX - 1) ? '0 : ctx + 1'b1;
   endfunction
 
+  // Entry into the run of further sweeps: four steps a sweep, none for a job of one sweep
+  function automatic logic [SSOR_PC_W-1:0] jump_offset(input logic [2:0] sweeps);
+    unique case (sweeps)
+      3'd2: return SSOR_PC_W'(8);
+      3'd3: return SSOR_PC_W'(4);
+      3'd4: return SSOR_PC_W'(0);
+      default: return SSOR_PC_W'(12);
+    endcase
+  endfunction
+
   // The context that wants a unit and holds the oldest PRB
   function automatic ssor_ctx_t oldest(input logic [SSOR_CTX-1:0] wants, input ssor_ctx_t out_ptr);
     ssor_ctx_t pick;
@@ -175,7 +188,21 @@ module smo_ssor
         .pc  (pc_q[c]),
         .step(step[c])
     );
+
+    smo_ssor_prog u_prog_next (
+        .pc  (pc_q[c] + 1'b1),
+        .step(step_next[c])
+    );
   end
+
+  // A product pass whose new operand is only its Y factor, read without transposing, may start as soon as the
+  // first row of that operand is written. Its operation k reads row k, which by then is written too.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic early_start(input ssor_step_t next, input ssor_mat_t written);
+    return next.kind == SSOR_STEP_PASS && !(next.x.kind == SSOR_SRC_MAT && next.x.id == written) &&
+        !(next.y.kind == SSOR_SRC_MAT && next.y.herm && next.y.id == written);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Array and readout, the older PRB first
   logic [SSOR_CTX-1:0] wants_array;
@@ -236,6 +263,8 @@ module smo_ssor
       .fmt_cap_exp         (cap_exp),
       .fmt_ctl_done_valid  (pass_done),
       .fmt_ctl_done_ctx    (pass_done_ctx),
+      .fmt_ctl_first_valid (first_written),
+      .fmt_ctl_first_mat   (first_mat),
       .fmt_row_due         (row_due)
   );
 
@@ -295,15 +324,14 @@ module smo_ssor
     if (!rst_n) begin
       state_q    <= '{default: CTX_FREE};
       pc_q       <= '0;
-      loop_q     <= '0;
       busy_q     <= '0;
+      released_q <= '0;
       load_ptr_q <= '0;
       out_ptr_q  <= '0;
     end else begin
       if (load_start) begin
         state_q[load_ptr_q] <= CTX_LOAD;
         pc_q[load_ptr_q]    <= '0;
-        loop_q[load_ptr_q]  <= '0;
         busy_q[load_ptr_q]  <= 1'b0;
       end
       if (load_done) begin
@@ -314,19 +342,7 @@ module smo_ssor
       for (int unsigned c = 0; c < SSOR_CTX; c++) begin
         if (state_q[c] == CTX_RUN && !busy_q[c]) begin
           unique case (step[c].kind)
-            SSOR_STEP_LOOP: begin
-              if (step[c].loop == SSOR_LOOP_SWEEP ? 32'(loop_q[c]) + 2 < 32'(header_q[c].sweeps) :
-                  32'(loop_q[c]) + 1 < SSOR_CORRECTIONS) begin
-                loop_q[c] <= loop_q[c] + 3'd1;
-                pc_q[c]   <= step[c].target;
-              end else begin
-                loop_q[c] <= '0;
-                pc_q[c]   <= pc_q[c] + 1'b1;
-              end
-            end
-            SSOR_STEP_SKIP: begin
-              pc_q[c] <= (header_q[c].sweeps == 3'd1) ? step[c].target : pc_q[c] + 1'b1;
-            end
+            SSOR_STEP_JUMP: pc_q[c] <= step[c].target + jump_offset(header_q[c].sweeps);
             SSOR_STEP_DONE: state_q[c] <= CTX_OUT;
             default: ;
           endcase
@@ -334,9 +350,19 @@ module smo_ssor
       end
 
       if (issue_valid && issue_ready) busy_q[issue_ctx] <= 1'b1;
+      if (first_written && !released_q[pass_done_ctx] && early_start(
+              step_next[pass_done_ctx], first_mat
+          )) begin
+        busy_q[pass_done_ctx]     <= 1'b0;
+        pc_q[pass_done_ctx]       <= pc_q[pass_done_ctx] + 1'b1;
+        released_q[pass_done_ctx] <= 1'b1;
+      end
       if (pass_done) begin
-        busy_q[pass_done_ctx] <= 1'b0;
-        pc_q[pass_done_ctx]   <= pc_q[pass_done_ctx] + 1'b1;
+        released_q[pass_done_ctx] <= 1'b0;
+        if (!released_q[pass_done_ctx]) begin
+          busy_q[pass_done_ctx] <= 1'b0;
+          pc_q[pass_done_ctx]   <= pc_q[pass_done_ctx] + 1'b1;
+        end
       end
       if (scalar_start) busy_q[scalar_pick] <= 1'b1;
       if (scalar_early || scalar_late) begin
@@ -369,6 +395,52 @@ module smo_ssor
     end
   end
 
+  // Captured diagonal entries: registered, then the magnitude, then the conversion to binary32
+  logic                          cap_mag_valid_q;
+  logic                          cap_negative_q;
+  logic        [SSOR_WIDE_W-1:0] cap_mag_q;
+  ssor_ctx_t                     cap_mag_ctx_q;
+  logic                          cap_mag_index_q;
+  logic        [SMO_LAYER_W-1:0] cap_mag_layer_q;
+  ssor_exp_t                     cap_mag_exp_q;
+  logic                          cap_valid_q;
+  ssor_ctx_t                     cap_ctx_q;
+  logic                          cap_index_q;
+  logic        [SMO_LAYER_W-1:0] cap_layer_q;
+  logic signed [  SMO_ACC_W-1:0] cap_value_q;
+  ssor_exp_t                     cap_exp_reg_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_valid_q     <= 1'b0;
+      cap_mag_valid_q <= 1'b0;
+    end else begin
+      cap_valid_q     <= cap_valid;
+      cap_mag_valid_q <= cap_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cap_valid_q) begin
+      cap_negative_q  <= cap_value_q[SMO_ACC_W-1];
+      cap_mag_q       <= ssor_magnitude(SSOR_WIDE_W'(cap_value_q));
+      cap_mag_ctx_q   <= cap_ctx_q;
+      cap_mag_index_q <= cap_index_q;
+      cap_mag_layer_q <= cap_layer_q;
+      cap_mag_exp_q   <= cap_exp_reg_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cap_valid) begin
+      cap_ctx_q     <= cap_ctx;
+      cap_index_q   <= cap_index;
+      cap_layer_q   <= cap_layer;
+      cap_value_q   <= cap_value;
+      cap_exp_reg_q <= cap_exp;
+    end
+  end
+
   // Store writes
   always_ff @(posedge clk) begin
     if (load_wr_valid) begin
@@ -390,9 +462,11 @@ module smo_ssor
       vec_exp_q[scalar_ctx_q][SSOR_VEC_C[SSOR_VEC_W-1:0]] <= scalar_vec_exp;
       res_q[scalar_ctx_q] <= scalar_res;
     end
-    if (cap_valid) begin
-      cap_q[cap_ctx][cap_index][cap_layer] <= ssor_int_to_fp(cap_value);
-      cap_exp_q[cap_ctx][cap_index][cap_layer] <= cap_exp;
+    if (cap_mag_valid_q) begin
+      cap_q[cap_mag_ctx_q][cap_mag_index_q][cap_mag_layer_q] <= ssor_mag_to_fp(
+          cap_negative_q, cap_mag_q
+      );
+      cap_exp_q[cap_mag_ctx_q][cap_mag_index_q][cap_mag_layer_q] <= cap_mag_exp_q;
     end
   end
 

@@ -37,6 +37,9 @@ module smo_ssor_fmt
     // a pass is written back
     output logic                                                         fmt_ctl_done_valid,
     output ssor_ctx_t                                                    fmt_ctl_done_ctx,
+    // the first row of a result is written
+    output logic                                                         fmt_ctl_first_valid,
+    output ssor_mat_t                                                    fmt_ctl_first_mat,
     // readout rows expected from the array, for the checker
     output logic                                                         fmt_row_due
 );
@@ -46,12 +49,11 @@ module smo_ssor_fmt
   localparam ssor_exp_t EYE_EXP = 10'sd14;
   localparam ssor_exp_t OMEGA_EXP = 10'sd7;
   localparam logic signed [SMO_IQ_W-1:0] EYE_VALUE = 16'sd16384;
-  localparam int unsigned QUEUE = 2;
+  localparam int unsigned QUEUE = 3;
   localparam ssor_exp_t NO_TOP = -10'sd512;
 
-  // Pass queue: pushed at the start, popped when the last row arrives
   ssor_pass_t [            QUEUE-1:0] queue_q;
-  logic       [            QUEUE-1:0] queue_valid_q;
+  logic       [                  1:0] queue_count_q;
   logic       [SMO_CMAC_GRAM_LAT-1:0] due_q;
   logic       [      SMO_LAYER_W-1:0] row_q;
   logic                               row_take;
@@ -73,41 +75,23 @@ module smo_ssor_fmt
   assign prb = ctl_fmt_prb[head.ctx];
   assign row_last = row_take && row_q == 3'(SMO_LAYERS - 1);
 
+  // Pass queue: pushed at the start, popped when the last row arrives
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_valid_q <= '0;
+      queue_count_q <= '0;
       row_q <= '0;
     end else begin
       if (row_take) row_q <= row_q + 3'd1;
-      unique case ({
-        issue_fmt_pass_valid, row_last
-      })
-        2'b10:   queue_valid_q <= {queue_valid_q[0], 1'b1};
-        2'b01:   queue_valid_q <= {1'b0, queue_valid_q[1]};
-        default: ;
-      endcase
+      queue_count_q <= queue_count_q + 2'(issue_fmt_pass_valid) - 2'(row_last);
     end
   end
 
   always_ff @(posedge clk) begin
-    unique case ({
-      issue_fmt_pass_valid, row_last
-    })
-      2'b10: begin
-        if (queue_valid_q[0]) queue_q[1] <= issue_fmt_pass;
-        else queue_q[0] <= issue_fmt_pass;
-      end
-      2'b01:   queue_q[0] <= queue_q[1];
-      2'b11: begin
-        if (queue_valid_q[1]) begin
-          queue_q[0] <= queue_q[1];
-          queue_q[1] <= issue_fmt_pass;
-        end else begin
-          queue_q[0] <= issue_fmt_pass;
-        end
-      end
-      default: ;
-    endcase
+    for (int unsigned i = 0; i < QUEUE; i++) begin
+      automatic int unsigned count = 32'(queue_count_q) - 32'(row_last);
+      if (row_last && i + 1 < QUEUE) queue_q[i] <= queue_q[i+1];
+      if (issue_fmt_pass_valid && i == count) queue_q[i] <= issue_fmt_pass;
+    end
   end
 
   // Terms of row a of the stored operands. Each reads only the fields of its source kind.
@@ -182,10 +166,6 @@ module smo_ssor_fmt
   ssor_pass_t s1_pass_q;
   ssor_pass_t s2_pass_q;
   ssor_pass_t s3_pass_q;
-  smo_cacc_t [SMO_LAYERS-1:0] s1_first_q;
-  ssor_exps_t s1_first_exp_q;
-  smo_cint16_t [SMO_LAYERS-1:0] s1_second_q;
-  ssor_exps_t s1_second_exp_q;
 
   smo_cacc_t [SMO_LAYERS-1:0] first;
   ssor_exps_t first_exp;
@@ -250,13 +230,41 @@ module smo_ssor_fmt
     end
   end
 
+  // Signs, and the larger exponent of each entry with the shift of each term to it. A term that is zero takes
+  // the other's exponent, so that a zero never widens the sum.
+  smo_cacc_t   [SMO_LAYERS-1:0]      s1_first_q;
+  smo_cint16_t [SMO_LAYERS-1:0]      s1_second_q;
+  ssor_exps_t                        s1_exp_q;
+  logic        [SMO_LAYERS-1:0][5:0] s1_first_shift_q;
+  logic        [SMO_LAYERS-1:0][5:0] s1_second_shift_q;
+
   always_ff @(posedge clk) begin
     if (row_take) begin
-      s1_pass_q       <= head;
-      s1_first_q      <= first;
-      s1_first_exp_q  <= first_exp;
-      s1_second_q     <= second;
-      s1_second_exp_q <= second_exp;
+      s1_pass_q <= head;
+      for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
+        automatic logic first_zero = first[b] == '0;
+        automatic logic second_zero = second[b] == '0;
+        automatic ssor_exp_t e = first_exp[b];
+        automatic ssor_exp_t first_shift;
+        automatic ssor_exp_t second_shift;
+        if (first_zero || (!second_zero && second_exp[b] > e)) e = second_exp[b];
+        if (second_zero) e = first_exp[b];
+        first_shift  = e - first_exp[b];
+        second_shift = e - second_exp[b];
+        s1_exp_q[b] <= e;
+        s1_first_shift_q[b] <= (first_zero || first_shift > 10'sd63) ? 6'd63 : 6'(first_shift);
+        s1_second_shift_q[b] <= (second_zero || second_shift > 10'sd63) ? 6'd63 : 6'(second_shift);
+        s1_first_q[b] <= first[b];
+        s1_second_q[b] <= second[b];
+        if (head.step.prod_negate || head.step.term0.negate) begin
+          s1_first_q[b].re <= -first[b].re;
+          s1_first_q[b].im <= -first[b].im;
+        end
+        if (head.step.term1.negate) begin
+          s1_second_q[b].re <= -second[b].re;
+          s1_second_q[b].im <= -second[b].im;
+        end
+      end
     end
   end
 
@@ -268,7 +276,7 @@ module smo_ssor_fmt
   assign fmt_cap_value = cmac_seq_res.gram[row_q].re;
   assign fmt_cap_exp   = first_exp[row_q];
 
-  // Stage 2: both terms aligned to the larger exponent of the entry, with their signs
+  // Stage 2: both terms aligned to the larger exponent of the entry
   ssor_cwide_t [SMO_LAYERS-1:0] s2_first_q;
   ssor_cwide_t [SMO_LAYERS-1:0] s2_second_q;
   ssor_exps_t s2_exp_q;
@@ -276,29 +284,12 @@ module smo_ssor_fmt
   always_ff @(posedge clk) begin
     if (s1_q.valid) begin
       s2_pass_q <= s1_pass_q;
+      s2_exp_q  <= s1_exp_q;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-        automatic logic first_zero = s1_first_q[b] == '0;
-        automatic logic second_zero = s1_second_q[b] == '0;
-        automatic ssor_exp_t e = s1_first_exp_q[b];
-        automatic ssor_wide_t first_re = ssor_wide_t'(s1_first_q[b].re);
-        automatic ssor_wide_t first_im = ssor_wide_t'(s1_first_q[b].im);
-        automatic ssor_wide_t second_re = ssor_wide_t'(s1_second_q[b].re);
-        automatic ssor_wide_t second_im = ssor_wide_t'(s1_second_q[b].im);
-        if (first_zero || (!second_zero && s1_second_exp_q[b] > e)) e = s1_second_exp_q[b];
-        if (second_zero) e = s1_first_exp_q[b];
-        if (s1_pass_q.step.prod_negate || s1_pass_q.step.term0.negate) begin
-          first_re = -first_re;
-          first_im = -first_im;
-        end
-        if (s1_pass_q.step.term1.negate) begin
-          second_re = -second_re;
-          second_im = -second_im;
-        end
-        s2_first_q[b].re <= first_zero ? '0 : first_re <<< (e - s1_first_exp_q[b]);
-        s2_first_q[b].im <= first_zero ? '0 : first_im <<< (e - s1_first_exp_q[b]);
-        s2_second_q[b].re <= second_zero ? '0 : second_re <<< (e - s1_second_exp_q[b]);
-        s2_second_q[b].im <= second_zero ? '0 : second_im <<< (e - s1_second_exp_q[b]);
-        s2_exp_q[b] <= e;
+        s2_first_q[b].re  <= ssor_wide_t'(s1_first_q[b].re) <<< s1_first_shift_q[b];
+        s2_first_q[b].im  <= ssor_wide_t'(s1_first_q[b].im) <<< s1_first_shift_q[b];
+        s2_second_q[b].re <= ssor_wide_t'(s1_second_q[b].re) <<< s1_second_shift_q[b];
+        s2_second_q[b].im <= ssor_wide_t'(s1_second_q[b].im) <<< s1_second_shift_q[b];
       end
     end
   end
@@ -424,8 +415,8 @@ module smo_ssor_fmt
       wr_mat_q <= rnd_pass_q.step.dst;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
         automatic ssor_cwide_t value = rows_q[rnd_row_q][b];
-        automatic ssor_exp_t e = rows_exp_q[rnd_row_q][b];
-        automatic ssor_exp_t shift;
+        automatic ssor_exp_t   e = rows_exp_q[rnd_row_q][b];
+        automatic ssor_exp_t   shift;
         if (rnd_pass_q.step.sym && 3'(b) > rnd_row_q) begin
           value.re = rows_q[b][rnd_row_q].re;
           value.im = -rows_q[b][rnd_row_q].im;
@@ -456,6 +447,8 @@ module smo_ssor_fmt
 
   assign fmt_ctl_done_valid = wr_valid_q && wr_row_q == 3'(SMO_LAYERS - 1);
   assign fmt_ctl_done_ctx = wr_ctx_q;
+  assign fmt_ctl_first_valid = wr_valid_q && wr_row_q == '0;
+  assign fmt_ctl_first_mat = wr_mat_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the readout takes only the Gram rows of the array results, and the rounding only part of a pass

@@ -18,6 +18,7 @@ module tb_ssor;
   // rst_n starts high and falls at time 0, so that asynchronous resets see an edge in a two-state simulator
   logic rst_n = 1'b1;
   always #1 clk = ~clk;
+  initial #0 rst_n = 1'b0;
 
   logic jobq_ldl_cfg_valid;
   logic jobq_ldl_cfg_ready;
@@ -205,7 +206,6 @@ module tb_ssor;
   int reset_cycles;
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle == 1) rst_n <= 1'b0;
     if (cycle == 4) rst_n <= 1'b1;
     if (reset_pending == 1 && reset_cycles == 0) begin
       rst_n <= 1'b0;
@@ -259,14 +259,23 @@ module tb_ssor;
     end else if (reset_pending != 0) begin
       jobq_ldl_cfg_valid  <= 1'b0;
       seq_ssor_gram_valid <= 1'b0;
-      if (reset_pending == 1 && reset_cycles == 1) reset_pending <= 2;
-      if (reset_pending == 2 && rst_n) begin
-        // PRBs in flight are lost with the reset, and the PRB being sent starts again with its configuration
+      // rst_n rises at this edge, so what is driven now is seen in the first cycle after the reset
+      if (reset_pending == 1 && reset_cycles == 1) begin
+        // PRBs in flight are lost with the reset, and the PRB being sent starts again with its configuration,
+        // offered in the first cycle after the reset
         reset_pending <= 0;
         gram_entry <= 0;
         cfg_sent <= 0;
         cfg_forced <= 1;
         reset_entry <= -2;
+        jobq_ldl_cfg_valid <= 1'b1;
+        jobq_ldl_cfg <= '0;
+        jobq_ldl_cfg.slot <= smo_slot_t'(prb_slot[i]);
+        jobq_ldl_cfg.ssor <= 1'b1;
+        jobq_ldl_cfg.sweeps <= 3'(cfg_sweeps[i]);
+        jobq_ldl_cfg.omega <= 8'(cfg_omega[i]);
+        jobq_ldl_cfg.llr_scale <= 16'(cfg_scale[i]);
+        $display("first transfer offered at cycle %0d, the first cycle after the reset", cycle);
       end
     end else if (sent_prbs < prbs) begin
       // A reset flagged on the next PRB falls while this one is being sent
@@ -676,6 +685,22 @@ module tb_ssor;
     end
   end
 
+  // Where the array cycles go, for the cycles-per-PRB figure
+  longint idle_add;
+  longint idle_wait;
+  longint idle_scalar;
+  always @(posedge clk) begin
+    if (cycle < 5) begin
+      idle_add <= 0;
+      idle_wait <= 0;
+      idle_scalar <= 0;
+    end else if (rst_n && done_rows_prbs < prbs && !(ssor_seq_op_valid && seq_ssor_op_ready)) begin
+      if (dut.u_issue.add_state_q != 2'd0) idle_add <= idle_add + 1;
+      else if (dut.scalar_busy) idle_scalar <= idle_scalar + 1;
+      else idle_wait <= idle_wait + 1;
+    end
+  end
+
   // End of the run
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) begin
@@ -692,6 +717,8 @@ module tb_ssor;
             granted_ops,
             cycle
         );
+      $display("array idle cycles: %0d in add steps, %0d during a scalar run, %0d otherwise",
+               idle_add, idle_scalar, idle_wait);
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d errors", errors);
       $finish;
