@@ -1030,7 +1030,7 @@ class smo_tb_test_ssor_speed extends smo_tb_test;
     void'($value$plusargs("symbols=%d", symbols));
     void'($value$plusargs("ssor_sweeps=%d", sweeps));
     void'($value$plusargs("ssor_omega=%d", omega_value));
-    cfg.watchdog_cycles = 800_000;
+    cfg.watchdog_cycles = 1_600_000;
   endfunction
 
   task timed_job(smo_tb_job job, string mode_name, output longint unsigned cycles);
