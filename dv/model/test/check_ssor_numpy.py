@@ -197,6 +197,8 @@ def main():
         omega = OMEGAS[(trial // 3) % len(OMEGAS)] if trial % 4 else int(rng.integers(1, 256))
         qm = [int(rng.choice(QMS)) for _ in range(LAYERS)]
         llr_scale = int(rng.integers(64, 2049))
+        if trial % 37 == 5:
+            llr_scale = 0
         c_out = run_c(lib, layers, gram_re, gram_im, exponent, qm, llr_scale, sweeps, omega)
         py = ssor_fixed.ssor_prb(gram_re + 1j * gram_im, exponent, layers, qm, omega, sweeps, llr_scale)
         found = differences(c_out, py, layers)
