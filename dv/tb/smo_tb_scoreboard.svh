@@ -39,6 +39,7 @@ class smo_tb_sb_job;
   bit done;
   bit [511:0] entry;
   longint unsigned doorbell_cycle;
+  longint unsigned first_data_cycle;
   longint unsigned entry_cycle;
   longint unsigned done_cycle;
 
@@ -263,6 +264,8 @@ class smo_tb_scoreboard;
     end
     job = pending[i];
     job.reads[kind] += len + 1;
+    if (kind inside {SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ} && job.first_data_cycle == 0)
+      job.first_data_cycle = smo_tb_cycle;
     if (smo_tb_verbose)
       smo_tb_note($sformatf(
                   "AR job %0d %s %h len %0d id %0d%s",

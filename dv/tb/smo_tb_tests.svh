@@ -904,7 +904,26 @@ class smo_tb_test_ssor_mode_change extends smo_tb_test;
       jobs += 2;
     end
     env.wait_completed(jobs);
+    check_overlap();
   endtask
+
+  // Each pair on one doorbell must have held both slots: the second job reads data before the first completes
+  function void check_overlap();
+    int overlapped = 0;
+    for (int k = 0; k + 1 < env.sb.finished.size(); k += 2) begin
+      smo_tb_sb_job first = env.sb.finished[k];
+      smo_tb_sb_job second = env.sb.finished[k+1];
+      if (first.plan.is_ssor() == second.plan.is_ssor())
+        smo_tb_fail($sformatf("jobs %0d and %0d are of one mode", first.number, second.number));
+      if (second.first_data_cycle != 0 && second.first_data_cycle < first.entry_cycle) overlapped++;
+    end
+    smo_tb_note($sformatf(
+                "%0d of %0d exact/SSOR pairs held both slots at once",
+                overlapped,
+                env.sb.finished.size() / 2
+                ));
+    if (overlapped == 0) smo_tb_fail("no exact/SSOR pair held both slots at once");
+  endfunction
 endclass
 
 // Read error in the middle of an SSOR job; the exact job after it is unaffected
