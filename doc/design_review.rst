@@ -47,7 +47,8 @@ First review
        with the conjugate entry
      - serious
      - Both half-sweeps are stated with ``A_ji = conj(A_ij)`` in :doc:`ssor`
-     - SSOR mode is not built; ``dv/gen/ssor_corrections.py`` uses the stated sweeps
+     - ``gen_ssor_complex_two_by_two`` (P converges to A^-1, not to the inverse with the conjugated entry),
+       ``gen_ssor_sweeps_textbook``, ``ssor_directed_birch``, ``model_ssor_numpy``, ``top_case_ssor_*``
    * - Validation lets wrong or foreign addresses through: groups out of order, a layer the UE lacks, a UE index
        beyond the UE count
      - serious
@@ -58,8 +59,9 @@ First review
        saturates wrong LLRs
      - serious
      - The plan's fix (a Schur-form estimate) fails too, see the second review; SSOR gain comes from ``P G`` and
-       ``P G P^H`` in :doc:`ssor`
-     - SSOR mode is not built
+       ``P G P^H`` in :doc:`ssor`, measured on the filter the block uses
+     - ``gen_ssor_identical_columns``, ``top_case_ssor_identical_columns_low_noise`` (no LLR at full confidence
+       with the wrong sign)
    * - With in-order release a beat waits about 600 cycles, not 480, so a 320-beat buffer is below its model
      - minor
      - The specification states the latency distribution the target holds for (uniform 240 to 720 cycles); the
@@ -68,7 +70,7 @@ First review
    * - 2 KiB of SSOR state holds 32 REs, under half of what keeps the array busy
      - minor
      - Superseded: the settled SSOR design forms an approximate inverse per PRB and keeps no per-RE state
-     - SSOR mode is not built
+     - ``ssor_perf_alder``, ``top_ssor_speed_2sym`` and ``top_ssor_speed_4sym`` (see the third review)
    * - An adder tree registered every second level needs two 40-bit carry-propagate adds in one 2.08 ns cycle
      - minor
      - Every level of the row trees is registered; the complex add and the accumulate have stages of their own
@@ -84,7 +86,7 @@ First review
    * - The LLR scale folded into the SSOR state corrupts the backward half-sweep
      - minor
      - Superseded: in the settled SSOR design lambda scales the weights, as in exact mode
-     - SSOR mode is not built
+     - ``top_case_ssor_*`` and ``top_random_ssor_*``, bit-exact with the reference model
    * - A clean port whose variance rounds to zero drops out, and an all-zero noise table zeroes every output
      - minor
      - A port-enable mask in the descriptor; an enabled port's zero variance is taken as 1
@@ -120,14 +122,17 @@ Second review
        and 40 dB), ``top_identical_columns``, ``top_case_identical_columns_low_noise``
    * - Two SSOR sweeps cannot come within 1 dB of exact mode at 30 dB on correlated channels
      - serious
-     - Eight correction steps ``P <- P + T (I - A P)`` after the sweeps, the count settled in NumPy
-       (:doc:`ssor`)
-     - ``dv/gen/ssor_corrections.py``; SSOR mode is not built
+     - The job's sweeps only give the starting point; a fixed operator refines it (third review and
+       :doc:`ssor`)
+     - ``top_case_ssor_accuracy_*`` (0 to 30 dB, both channel models, within 1 dB of double-precision MMSE),
+       ``dv/gen/ssor_corrections.py``
    * - The Schur-form SSOR gain estimate erases good layers on correlated channels and is overconfident when two
        other layers span a third
      - serious
      - Gain, interference and noise from ``P G`` and ``P G P^H`` (:doc:`ssor`)
-     - SSOR mode is not built
+     - ``top_case_ssor_gram_exponential_8layer`` (no layer erased), ``gen_ssor_correlated_eight``,
+       ``top_case_ssor_unit_directions_3layer`` (layer 1 reported at about 10 dB against 13.3 dB, not 45; it
+       misses the 1 dB target and is a known issue)
    * - After a read error a job completes while its earlier LLRs are still in the datapath, and a late run uses a
        reused slot's addresses
      - serious
@@ -141,3 +146,66 @@ Second review
      - Every run is split at 4 KiB boundaries, each part its own burst and response count entry
      - ``wr_dma_split_4k`` (checks the AW addresses and lengths), the 4 KiB assertion of the testbench's bus
        checker in every top-level test
+
+Review of the settled SSOR form and of the precoder plan
+--------------------------------------------------------
+
+The SSOR form of :doc:`ssor` and the precoder plan were worked through again before their RTL was written. The
+precoder rows are covered by the reference model today; its top-level tests are planned and listed in
+:doc:`test_plan`, because the precoder unit is not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - Correction steps ``P <- P + T (I - A P)`` with the job's own T diverge on correlated channels: with the
+       diagonal initial guess ``I - A T`` holds the Jacobi factor ``I - D^-1 A``, whose spectral radius for
+       ``A = 2^15 * 0.7^|i-j| + I`` is 1.47 at omega 1.5 with two sweeps and 1.06 at omega 1 with one sweep, so
+       the loss reaches 30 to 56 dB
+     - serious
+     - The job's T is only the starting point. One fixed operator, symmetric Gauss-Seidel at omega 1 from a
+       zero guess, is squared six times and corrects T once; :doc:`ssor` shows that it converges for every
+       Hermitian positive definite A and every omega in (0, 2)
+     - ``gen_ssor_extreme_omega`` (omega 1 and 255, one to four sweeps), ``top_case_ssor_sweeps1_*``,
+       ``top_case_ssor_sweeps2_omega0p5_*``, ``top_case_ssor_sweeps2_omega1p5_*``, ``top_case_ssor_sweeps4_*``,
+       ``top_random_ssor_*`` (random omega, bit-exact)
+   * - Too few correction steps: the study that chose eight linear steps used 100 channels; on 1,000 channels at
+       rho 0.7 and 30 dB eight steps leave 1.09 dB and on 3,000 channels 3.42 dB
+     - serious
+     - The count of squarings was settled with the bit-accurate model on 10,000 channels a point, 0 to 30 dB,
+       both channel models, on a seed name no test case uses: five squarings leave 4.37 dB at rho 0.7 and
+       30 dB, six leave 0.13 dB
+     - ``python3 dv/gen/ssor_corrections.py`` (table in :doc:`ssor`), ``gen_ssor_squarings_corr07_30db``,
+       ``top_case_ssor_accuracy_corr07_30db``
+   * - The transposed apply yields 32 port samples (128 B) per subcarrier every four cycles, but the path out of
+       the sequencer carries one two-lane item a cycle, so the full 14-symbol slot would take about 734,000
+       cycles against 240,000
+     - serious
+     - An eight-sample path (32 B a cycle) from the array's row outputs to a grid staging buffer of two
+       (PRB, symbol) runs (:doc:`precoder`)
+     - Planned: ``top_precoder_full_slot``; the precoder unit is not built
+   * - A (PRB, symbol) grid run is 24 beats, above the 16-beat write-burst limit, and some runs cross 4 KiB
+     - serious
+     - Each run is cut at 4 KiB and into bursts of at most 16 beats, each counted in the slot's write
+       responses, so the job completes only after its last response (:doc:`interface`)
+     - Planned: the bus checker's burst-length and 4 KiB assertions in every precoding test,
+       ``top_precoder_grid_4k``
+   * - The per-layer power normalization needs a reciprocal square root, which the scalar service lacked
+     - minor
+     - The scalar service gained ``rsqrt`` for any positive normal operand (:doc:`ldl`)
+     - ``ldl_service_recip`` (both scalar ports), ``model_precoder_accuracy_*``
+   * - One stride field cannot describe both the 32 B per subcarrier layer symbols and the 128 B per
+       subcarrier output grid; with one stride a 14-symbol job writes each grid symbol over the next
+     - serious
+     - Precoding jobs carry a grid stride of their own, and rule 20 rejects a grid stride below the grid's span
+       (:doc:`interface`)
+     - ``model_precoder_rules``; planned ``top_desc_rule_20``
+   * - The whitening pass scales by ``wp <= 32767``, so even a unit-noise port loses ``1 - 2^-15``, and a
+       precoding job has no noise table, so the pass would weight ports by the slot's old factors
+     - minor
+     - A precoding job skips the whitening pass and reads no noise table (:doc:`precoder`)
+     - ``model_precoder_accuracy_*``; planned ``top_precoder_after_uneven_noise``
