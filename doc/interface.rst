@@ -5,7 +5,8 @@ Sotkamo-MIMO is driven through memory. Software writes 64-byte job descriptors i
 tail to a doorbell register, and the block fetches each descriptor, reads the tables, channel estimates and IQ
 samples it names, and writes 8-bit LLRs, per-layer reports and a completion entry back to memory. This document
 gives everything that can be seen at the block's ports: signals, registers, memory formats, arithmetic results,
-ordering and errors. The arithmetic itself is specified in :doc:`arithmetic`, which is part of this specification.
+ordering and errors. The arithmetic itself is specified in :doc:`arithmetic`, which is part of this specification,
+and the weight formation of SSOR jobs in :doc:`ssor`, which is part of it too.
 
 Ports
 -----
@@ -287,7 +288,8 @@ Descriptor
    * - 0x30
      - iq_stride
      - u32
-     - Bytes from one OFDM symbol of the grid to the next; bits 5:0 ignored
+     - Bytes from one OFDM symbol of the IQ grid (or of the layer symbols of a precoding job) to the next; bits 5:0
+       ignored
    * - 0x34
      - port_mask
      - u32
@@ -311,11 +313,12 @@ Descriptor
    * - 0x3D
      - omega
      - u8
-     - SSOR relaxation factor, value/128
+     - SSOR relaxation factor, value/128 (1 to 255, so the factor lies in (0, 2))
    * - 0x3E
      - llr_scale
      - u16
-     - Q8.8, LLR LSBs per nat
+     - Q8.8, LLR LSBs per nat. Precoding jobs: grid_stride, the bytes from one OFDM symbol of the output grid to
+       the next in units of 64
 
 Tables and data
 ~~~~~~~~~~~~~~~
@@ -338,6 +341,12 @@ Tables and data
      - Sample of port p, layer slot j, PRB n at ``chan_base + 1024n + 128j + 4p``
    * - IQ grid
      - Sample of port p, subcarrier k of PRB n, OFDM symbol l at ``iq_base + l*iq_stride + 128(12n + k) + 4p``
+   * - Layer symbols
+     - Precoding jobs. Symbol of layer slot j, subcarrier k of PRB n, OFDM symbol l at
+       ``iq_base + l*iq_stride + 32(12n + k) + 4j``, eight slots (32 B) per subcarrier
+   * - Output grid
+     - Precoding jobs. Sample of port p, subcarrier k of PRB n, OFDM symbol l at
+       ``report_base + 64*l*grid_stride + 128(12n + k) + 4p``
    * - Report record, 16 B
      - Record r at ``report_base + 16r``: 0x0 sinr binary32, 0x4 mse binary32, 0x8 re_count u32, 0xC prb_count u32
    * - Completion entry, 64 B
@@ -388,6 +397,10 @@ While ``CTRL.ENABLE`` is set, ``HALTED`` is clear and a job slot is free, the bl
 DESC_HEAD and then advances DESC_HEAD. There are two job slots, so the next job's descriptor and tables are read
 while the current job is in the datapath. Jobs take the slots alternately, starting with slot 0 after reset.
 
+An exact job and an SSOR job may hold the two slots together. The weights of every PRB of one mode are formed
+before the first PRB of the other mode starts its weight formation, so a job of either mode sees the same results
+as if it ran alone. Only the timing shows the change of mode.
+
 For each job the block reads, in this order, the descriptor, the UE table (``ceil(n_ues/4)`` beats), the group table
 (``ceil(n_groups/4)`` beats, a validation pass that keeps nothing) and, for detection jobs that passed validation,
 the noise table (2 beats). It then works through the groups in table order, the PRBs of each group in ascending
@@ -437,13 +450,17 @@ rules fail within one of those four steps, any of them may be reported.
    * - 2
      - n_ues is 0 or more than 32
    * - 14
-     - SSOR mode with omega 0
+     - SSOR mode with omega 0 (1 to 255 give a factor in (0, 2))
    * - 15
      - SSOR mode with sweeps 0 or more than 4
    * - 16
      - no data symbol: ``symbol_mask[13:0]`` is zero
    * - 17
      - job type 2 or 3
+   * - 18
+     - precoding job whose alpha is not a positive normal binary32 (sign set, exponent field 0 or 255)
+   * - 19
+     - precoding job with the SSOR bit set
    * - 10
      - a UE with n_layers 0 or more than 8
    * - 11
@@ -466,12 +483,15 @@ rules fail within one of those four steps, any of them may be reported.
      - a group whose UEs have more than 8 layers together
    * - 12
      - a UE whose prb_total differs from the sum of prb_count over the groups that list it
+   * - 20
+     - precoding job with more than one symbol in its mask whose ``64 * grid_stride`` is below
+       ``1536 * (first_prb + prb_count)`` of its last group
 
 Reserved fields are not checked. A precoding job in a build without the precoder unit completes with status
-UNSUPPORTED and detail 1, and an SSOR job in a build without the SSOR unit with UNSUPPORTED and detail 2, in both
-cases after the descriptor read and without reading tables. A precoding job with the SSOR bit set reports detail
-1. The descriptor rules (1, 2 and 14 to 17) are checked
-first, so a descriptor that breaks one of them completes with DESC_ERROR instead.
+UNSUPPORTED and detail 1, after the descriptor read and without reading tables. A precoding job with the SSOR bit
+set reports detail 1. SSOR mode is built in both builds, so an SSOR detection job never completes UNSUPPORTED.
+The descriptor rules (1, 2 and 14 to 17) are checked first, so a descriptor that breaks one of them completes with
+DESC_ERROR instead.
 
 Completion status
 ~~~~~~~~~~~~~~~~~
@@ -494,13 +514,13 @@ Completion status
      - A read of the descriptor, UE table or group table (either pass) returned an error
    * - 3
      - READ_ERROR
-     - A read of the noise table, channel estimates or IQ samples returned an error
+     - A read of the noise table, channel estimates, IQ samples or layer symbols returned an error
    * - 4
      - WRITE_ERROR
-     - An LLR or report write returned an error
+     - An LLR, report or grid write returned an error
    * - 5
      - UNSUPPORTED
-     - The build lacks the unit for the job; detail 1 precoding, 2 SSOR
+     - The build lacks the unit for the job; detail 1 precoding (detail 2 is no longer used)
 
 When several apply, the status is the first in the order DESC_ERROR, UNSUPPORTED, FETCH_ERROR, READ_ERROR,
 WRITE_ERROR.
@@ -538,6 +558,72 @@ Errors
 A job slot is reused only after every read of the job has returned and every write has been acknowledged, so a
 late beat never reaches a later job.
 
+Precoding jobs
+--------------
+
+A precoding job (job type 1) forms a regularized zero-forcing precoder for each PRB from the group's channel
+estimates, with the regularizer alpha from the descriptor, and applies it to the downlink layer symbols of every
+symbol in the symbol mask. It writes the 32-port output grid and nothing else. :doc:`precoder` gives the arithmetic
+and is part of this specification. The precoder build (``PRECODER = 1``) runs precoding jobs, and a build without
+the precoder completes them UNSUPPORTED as stated under Validation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Descriptor field
+     - Use in a precoding job
+   * - iq_base, iq_stride
+     - Layer symbols, and the bytes from one OFDM symbol of them to the next
+   * - chan_base
+     - Channel estimates, as in a detection job
+   * - noise_base
+     - Bits 31:0 alpha as binary32 in channel LSB squared, bits 35:32 the output shift (0 to 15), bits 63:36
+       ignored. No noise table is read
+   * - report_base
+     - Output grid
+   * - llr_scale (0x3E)
+     - grid_stride, the bytes from one OFDM symbol of the output grid to the next in units of 64, so at most just
+       under 4 MiB
+   * - group_base, ue_base, n_groups, n_ues, port_mask, symbol_mask
+     - As in a detection job. Of a UE entry only n_layers is used, and llr_base, prb_total and qm are ignored
+   * - mode, omega
+     - Job type 1 with the SSOR bit clear. Sweeps and omega are ignored
+
+The block reads the descriptor, the UE table and the group table as for a detection job. It then takes the groups
+in table order and the PRBs of each group in ascending order. For each PRB it reads the channel of the group's L
+layer slots and, for each symbol of the mask in ascending order, the 384 bytes of layer symbols of the PRB's 12
+subcarriers, and it writes the 1,536 bytes of the PRB's 12 subcarriers of the grid in that symbol. The group's
+layers take layer symbol slots 0 to L-1 in the order they take the channel's layer slots, and slots L to 7 are read
+and ignored. Disabled ports are written as zero. PRBs outside the groups and symbols outside the mask are neither read
+nor written.
+
+Each (PRB, symbol) run of the grid is 24 beats at a 64-byte-aligned address, with every byte strobed. The run is
+cut at each 4 KiB boundary it crosses, and each piece is written in bursts of at most 16 beats, all but its last of
+exactly 16. A run therefore takes two or three bursts. Runs may be issued in any order. Rule 20 keeps the symbols of the grid apart, so no
+byte is written twice. A precoding job completes when every one of its grid writes has its response, and its
+completion entry holds the grid bytes written in ``llr_bytes`` (1,536 per PRB and symbol when the job completes OK)
+and 0 in ``report_count``. No report records are written.
+
+Validation follows the steps of a detection job with these differences, in the precoder build:
+
+* Rules 11 and 12 are not checked, because a precoding job ignores qm and prb_total.
+* Rules 18 and 19 are descriptor rules. A precoding job with the SSOR bit set and omega 0 or bad sweeps breaks
+  rule 14 or 15 as well, and may report any of them.
+* Rule 20 is checked last, in place of rule 12. A job with one symbol in its mask may have any grid_stride.
+
+A build without the precoder checks only the descriptor rules 1, 2 and 14 to 17 of a precoding job and then
+completes it UNSUPPORTED with detail 1.
+
+Read errors on the channel or the layer symbols, and write errors on the grid, are handled as for a detection job.
+Grid bytes that are written after a read error hold the values they would have had without it.
+
+Both job slots may hold a detection job and a precoding job together, so the next job is fetched and checked
+whatever the type of the job in the datapath. A job whose type differs from the type of the job before it in ring
+order starts its first PRB only after that job has been reported done, that is after its last write response.
+The array, the sequencer and the write DMA therefore never hold work of both directions, and each job gets the
+results it would get alone. The change of direction costs about one PRB's apply and one write-response latency.
+
 Test memory
 -----------
 
@@ -552,3 +638,7 @@ Performance
 A full-slot job (273 PRBs, 12 data symbols, 8 layers, 256-QAM, exact mode) completes within 220,000 cycles of its
 doorbell against the test memory, with PERF_ARRAY at least 65% of the job's cycles. The measured figures and the make
 target that measured them are in the README.
+
+A full-slot precoding job (273 PRBs, one group of 8 layers, all 14 symbols) completes within 240,000 cycles of its
+doorbell against the test memory. Its transposed apply alone takes 183,456 array cycles, four for each subcarrier,
+so the weights of a PRB must be formed while the PRB before it is applied.

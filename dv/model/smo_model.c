@@ -5,6 +5,8 @@
 #include "smo_arith.h"
 #include "smo_mem.h"
 #include "smo_model.h"
+#include "smo_ssor_model.h"
+#include "smo_prec_model.h"
 
 #define ADDR_MASK 0xFFFFFFFFFFFFull
 #define BASE_MASK 0xFFFFFFFFFFC0ull
@@ -78,6 +80,7 @@ typedef struct {
   uint64_t base;
   uint64_t size;
   uint8_t *bytes;
+  uint8_t *written;
 } range_t;
 
 typedef struct {
@@ -85,6 +88,7 @@ typedef struct {
   uint32_t sinr_bits[SMO_LAYERS];
   uint32_t beta[SMO_LAYERS];
   uint8_t erased[SMO_LAYERS];
+  int32_t weight[SMO_LAYERS][SMO_PORTS][2];
 } prb_stat_t;
 
 typedef struct {
@@ -107,6 +111,9 @@ typedef struct {
   uint32_t re_count;
   int qm;
 } record_acc_t;
+
+/* Precoding jobs of the precoder build go to smo_prec_model.c once it is installed */
+smo_prec_hook_t smo_prec_hook;
 
 static job_t **jobs;
 static int job_count;
@@ -387,8 +394,11 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
           gram[i][j].im = im;
         }
 
-      /* Factorization and per-layer statistics */
-      smo_ldl_prb(layers, gram, eh + whiten.kmin, qm, d->llr_scale, &ldl);
+      /* Factorization or SSOR inverse, and per-layer statistics */
+      if (d->ssor)
+        smo_ssor_prb(layers, gram, eh + whiten.kmin, qm, d->llr_scale, d->sweeps, d->omega, &ldl);
+      else
+        smo_ldl_prb(layers, gram, eh + whiten.kmin, qm, d->llr_scale, &ldl);
       stat->layers = layers;
       for (i = 0; i < layers; i++) {
         stat->erased[i] = (uint8_t)ldl.erased[i];
@@ -401,6 +411,11 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
         }
       }
       smo_weights_prb(&ldl, &whiten, hw, &weights);
+      for (i = 0; i < layers; i++)
+        for (p = 0; p < SMO_PORTS; p++) {
+          stat->weight[i][p][0] = (int32_t)weights.wc[i][p].re;
+          stat->weight[i][p][1] = (int32_t)weights.wc[i][p].im;
+        }
 
       /* Apply, demap and place */
       for (sym = 0; sym < n_symbols; sym++) {
@@ -472,7 +487,7 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
   }
 }
 
-static void run_job(job_t *job, uint64_t desc_addr) {
+static void run_job(job_t *job, uint64_t desc_addr, int precoder_build) {
   uint8_t raw[MAX_GROUPS * 16];
   desc_t d;
   ue_t ues[MAX_UES];
@@ -483,6 +498,23 @@ static void run_job(job_t *job, uint64_t desc_addr) {
   smo_mem_read(desc_addr & BASE_MASK, raw, 64);
   parse_desc(raw, &d);
 
+  if (d.job_type == 1 && precoder_build && smo_prec_hook) {
+    smo_prec_result_t r;
+    smo_prec_hook(desc_addr, &r);
+    job->status = r.status;
+    job->detail = r.detail;
+    job->detail_mask = r.detail_mask;
+    job->llr_bytes = r.grid_bytes;
+    for (i = 0; i < r.n_ranges; i++) {
+      range_t *g = &job->ranges[job->n_ranges++];
+      g->base = r.ranges[i].base;
+      g->size = r.ranges[i].size;
+      g->bytes = r.ranges[i].bytes;
+      g->written = r.ranges[i].written;
+    }
+    return;
+  }
+
   /* Descriptor rules come before the missing units */
   mask = check_desc(&d);
   if (!mask && d.job_type == 1) {
@@ -490,12 +522,6 @@ static void run_job(job_t *job, uint64_t desc_addr) {
     job->detail = 1;
     return;
   }
-  if (!mask && d.ssor) {
-    job->status = STATUS_UNSUPPORTED;
-    job->detail = 2;
-    return;
-  }
-
   if (!mask) {
     smo_mem_read(d.ue_base, raw, (size_t)d.n_ues * 16);
     for (i = 0; i < d.n_ues; i++) parse_ue(raw + 16 * i, &ues[i]);
@@ -527,14 +553,12 @@ static job_t *get_job(int handle) {
 int smo_model_job(int64_t desc_addr, int desc_index_wrap, int precoder_build) {
   job_t *job = (job_t *)calloc(1, sizeof(job_t));
 
-  /* Neither build contains the precoder unit, so the build changes no result */
   (void)desc_index_wrap;
-  (void)precoder_build;
   if (job_count == job_capacity) {
     job_capacity = job_capacity ? 2 * job_capacity : 64;
     jobs = (job_t **)realloc(jobs, (size_t)job_capacity * sizeof(job_t *));
   }
-  run_job(job, (uint64_t)desc_addr & ADDR_MASK);
+  run_job(job, (uint64_t)desc_addr & ADDR_MASK, precoder_build);
   jobs[job_count] = job;
   return job_count++;
 }
@@ -548,7 +572,7 @@ int smo_model_expect(int64_t addr, unsigned char *v) {
     if (!job) continue;
     for (i = 0; i < job->n_ranges; i++) {
       const range_t *r = &job->ranges[i];
-      if (a >= r->base && a - r->base < r->size) {
+      if (a >= r->base && a - r->base < r->size && (!r->written || r->written[a - r->base])) {
         *v = r->bytes[a - r->base];
         return 1;
       }
@@ -604,12 +628,27 @@ int smo_model_beta(int handle, int seq_prb, int layer, int *beta) {
   return 1;
 }
 
+int smo_model_weight(int handle, int seq_prb, int layer, int port, int *re, int *im) {
+  job_t *job = get_job(handle);
+
+  *re = 0;
+  *im = 0;
+  if (!job || seq_prb < 0 || seq_prb >= job->n_prbs) return 0;
+  if (layer < 0 || layer >= job->prbs[seq_prb].layers || port < 0 || port >= SMO_PORTS) return 0;
+  *re = job->prbs[seq_prb].weight[layer][port][0];
+  *im = job->prbs[seq_prb].weight[layer][port][1];
+  return 1;
+}
+
 void smo_model_retire(int handle) {
   job_t *job = get_job(handle);
   int i;
 
   if (!job) return;
-  for (i = 0; i < job->n_ranges; i++) free(job->ranges[i].bytes);
+  for (i = 0; i < job->n_ranges; i++) {
+    free(job->ranges[i].bytes);
+    free(job->ranges[i].written);
+  }
   free(job->prbs);
   free(job);
   jobs[handle] = NULL;
