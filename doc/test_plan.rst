@@ -32,6 +32,22 @@ Top level
      - Error paths, each confined to its own job, and a full completion ring
    * - ``top_reset_traffic``
      - Reset in mid-traffic with the memory model, and an access in the first cycle after reset
+   * - ``top_ssor_smoke``, ``top_ssor_mixed_groups``, ``top_ssor_zero_port`` and their ``_precoder`` twins
+     - SSOR jobs of four and eight layers, and the corner cases of the requirements in SSOR mode, in both builds
+   * - ``top_case_ssor_accuracy_*``, ``top_case_ssor_sweeps*_omega*``
+     - SSOR with one, two and four sweeps and omega 0.5 to 1.5 against double-precision MMSE (1 dB), on the
+       reported SINR and on the SINR of the weights the block used, bit-exact with the model
+   * - ``top_case_ssor_gram_exponential_8layer``, ``top_case_ssor_unit_directions_3layer``,
+       ``top_case_ssor_identical_columns_low_noise``, ``top_case_ssor_mixed_1layer_8layer_qpsk_256qam``
+     - The SSOR gain cases: no good layer erased, no overconfident estimate, no LLR at full confidence with the
+       wrong sign
+   * - ``top_ssor_mode_change``, ``top_ssor_mode_change_wrap``, ``top_ssor_read_error``, ``top_ssor_reset``,
+       ``top_random_ssor_*``
+     - Exact and SSOR jobs on one doorbell, in both slots and across a ring wrap, a read error confined to its
+       SSOR job, a reset in mid SSOR job, and random mixes under backpressure
+   * - ``top_ssor_speed_2sym``, ``top_ssor_speed_4sym``
+     - A 273-PRB, 8-layer, 256-QAM job with two and with four data symbols in both modes; SSOR must not be
+       slower than exact mode at two data symbols
 
 The scoreboard checks in every top-level test that each LLR and report byte is written exactly once, at its address,
 with the model's value, that nothing else is written, that completion entries match the model and come only after
@@ -44,27 +60,39 @@ Each unit has its own testbench in ``dv/units/<unit>/``, with directed and rando
 mid-traffic and an access right after it. ``doc/units/`` describes each. ``make coverage``, ``make formal`` and
 ``make mutants`` measure how much of the RTL these tests reach and whether they notice planted faults.
 
-Planned for parts not built
----------------------------
+SSOR arithmetic
+---------------
+
+``dv/gen/test_ssor_fixed.py`` checks the bit-accurate NumPy model of :doc:`ssor` on its own cases (the complex
+2 x 2 matrix, textbook sweeps, extreme omega values, the squaring count, identical columns, correlated layers),
+``model_ssor_numpy`` compares the C reference model with it bit for bit on 400 random PRBs, and ``ssor_*`` run
+smo_ssor against vectors written by the NumPy model.
+
+Planned for the precoder
+------------------------
+
+The precoding path of the reference model is checked today by ``model_precoder_*`` and ``gen_precoder_selftest``:
+SINR at the UEs against double-precision RZF (0.25 dB) and every weight and grid value against :doc:`precoder`.
+The top-level tests below wait for the precoder unit.
 
 .. list-table::
    :header-rows: 1
    :widths: 32 68
 
-   * - Case
-     - Planned test
-   * - SSOR on complex correlated channels
-     - Bit-exact against the model and within 1 dB of exact mode from 0 to 30 dB on both channel models, with the
-       eight correction steps of :doc:`ssor`
-   * - SSOR with two sweeps alone at 30 dB, rho 0.7
-     - The study case of :doc:`ssor` as a top-level case: two sweeps without corrections must show the 20 dB or
-       larger loss, and the full SSOR mode must not
-   * - SSOR gain estimate on eight layers with ``A_ij = 2^15 * 0.7^|i-j|``, and on unit directions ``(0, 1)``,
-       ``(1, 0)``, ``(0.954, 0.3)``
-     - No layer erased in the first, and the reported SINR of layer 1 near 13 dB in the second
-   * - SSOR with identical columns and tiny noise
-     - LLRs near zero and a reported SINR near 0 dB
-   * - SSOR throughput for one to four data symbols
-     - Cycles per PRB beside exact mode
-   * - Precoding job
-     - 32-port output grid against the model, per-layer power normalization, output shift and saturation
+   * - Planned test
+     - Purpose
+   * - ``top_precoder_smoke``, ``top_case_precoder_accuracy_*``
+     - Every grid byte equal to the model's, SINR at the UEs within 0.25 dB of RZF, 0 to 30 dB, both channel
+       models
+   * - ``top_precoder_full_slot``, ``top_precoder_full_slot_eight_ues``
+     - 273 PRBs, eight layers, 14 symbols within 240,000 cycles of the doorbell
+   * - ``top_precoder_grid_4k``
+     - Grid runs that cross 4 KiB at several beats, bursts of at most 16 beats, every part counted
+   * - ``top_desc_rule_18`` to ``top_desc_rule_20``, ``top_precoder_rules_skipped``
+     - The precoding validation rules
+   * - ``top_precoder_mixed_ring``, ``top_precoder_after_uneven_noise``
+     - Detection and precoding jobs alternating on one doorbell with both slots holding one of each, and the
+       whitening bypass after a detection job with uneven noise
+   * - ``top_precoder_read_error``, ``top_precoder_write_error``, ``top_precoder_fetch_error``,
+       ``top_precoder_reset_traffic``, ``top_precoder_random``
+     - Error paths, reset in mid precoding job, random jobs of both types under backpressure
