@@ -338,7 +338,8 @@ Known limits
   cycles ahead and only for products already known to come.
 * A reservation that smo_ssor does not use (it left a gap inside its pass) is an array cycle lost to the apply.
 * ``tile_seq_iq_ready`` depends on ``ssor_seq_op_valid`` and the ``accumulate``, ``first`` and ``last`` bits
-  of ``ssor_seq_op`` in the same cycle, through the reservation. Timing of that path has not been looked at
-  on its own.
+  of ``ssor_seq_op`` in the same cycle, through the reservation. In the same way ``seq_cmac_op``, and with it the
+  enable of the array's operand registers, depends on smo_ssor's offer through the grant. Timing of these paths
+  has not been looked at on its own.
 * The SSOR stand-in runs its passes before M is sent. A unit that opens passes while the engine waits to load
   the next weights would delay that load, which ``seq_ssor_free_passes_oak`` exercises but does not measure.
