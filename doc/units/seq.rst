@@ -304,7 +304,9 @@ of the RTL and runs eqy on smo_seq against it, with one partition per signal so 
 point. It passes only when the row is proved equivalent and each control row, a change known to matter, is
 not. Mutant m20 runs the loop that forms ``shift_base`` one entry past the last layer, and that write lands on
 an entry that does not exist. It was proved equivalent this way in about three minutes with eight jobs, with
-m21 as the control, and is waived in ``dv/mutants/waivers.tsv``.
+m21 as the control, and is waived in ``dv/mutants/waivers.tsv``. After the split into four files the same
+command proved it again over 269 partitions, and refuted m21 on ``out_ctx_q``, in about 30 minutes with two
+jobs on a busy machine.
 
 Measured
 --------
