@@ -363,12 +363,21 @@ module smo_ssor_fmt
     end
   end
 
-  // Rounding from the cycle after the last row is in: the shift of a row, then its rounding and the write
+  // Rounding from the cycle after the last row is in, one row a cycle: the exponent of every row first, then
+  // for each row the entries (transposed for a symmetrized pass) with their shifts, the shift itself, and the
+  // rounding increment with the write
   logic rnd_active_q;
   logic [SMO_LAYER_W-1:0] rnd_row_q;
   ssor_pass_t rnd_pass_q;
-  ssor_exp_t rnd_matrix_exp_q;
+  ssor_exps_t rnd_row_exp_q;
   logic s5_last_q;
+  logic sel_valid_q;
+  logic [SMO_LAYER_W-1:0] sel_row_q;
+  ssor_exp_t sel_exp_q;
+  ssor_ctx_t sel_ctx_q;
+  ssor_mat_t sel_mat_q;
+  ssor_cwide_t [SMO_LAYERS-1:0] sel_value_q;
+  logic [SMO_LAYERS-1:0][SSOR_SHIFT_W-1:0] sel_shift_q;
   logic wr_valid_q;
   logic [SMO_LAYER_W-1:0] wr_row_q;
   ssor_exp_t wr_exp_q;
@@ -382,10 +391,12 @@ module smo_ssor_fmt
       s5_last_q <= 1'b0;
       rnd_active_q <= 1'b0;
       rnd_row_q <= '0;
+      sel_valid_q <= 1'b0;
       wr_valid_q <= 1'b0;
     end else begin
-      s5_last_q  <= s4_q.valid && s4_q.last;
-      wr_valid_q <= rnd_active_q;
+      s5_last_q   <= s4_q.valid && s4_q.last;
+      sel_valid_q <= rnd_active_q;
+      wr_valid_q  <= sel_valid_q;
       if (s5_last_q) begin
         rnd_active_q <= 1'b1;
         rnd_row_q <= '0;
@@ -399,20 +410,19 @@ module smo_ssor_fmt
   always_ff @(posedge clk) begin
     if (s4_q.valid && s4_q.last) rnd_pass_q <= s4_pass_q;
     if (s5_last_q) begin
-      rnd_matrix_exp_q <= (matrix_top_q == NO_TOP) ? '0 : ssor_exp_t'(15) - matrix_top_q;
+      for (int unsigned r = 0; r < SMO_LAYERS; r++) begin
+        automatic ssor_exp_t top = rnd_pass_q.step.row_norm ? row_top_q[r] : matrix_top_q;
+        rnd_row_exp_q[r] <= (top == NO_TOP) ? '0 : ssor_exp_t'(15) - top;
+      end
     end
   end
 
-  ssor_exp_t row_exp;
-  assign row_exp = rnd_pass_q.step.row_norm ?
-      ((row_top_q[rnd_row_q] == NO_TOP) ? '0 : ssor_exp_t'(15) - row_top_q[rnd_row_q]) : rnd_matrix_exp_q;
-
   always_ff @(posedge clk) begin
     if (rnd_active_q) begin
-      wr_row_q <= rnd_row_q;
-      wr_exp_q <= row_exp;
-      wr_ctx_q <= rnd_pass_q.ctx;
-      wr_mat_q <= rnd_pass_q.step.dst;
+      sel_row_q <= rnd_row_q;
+      sel_exp_q <= rnd_row_exp_q[rnd_row_q];
+      sel_ctx_q <= rnd_pass_q.ctx;
+      sel_mat_q <= rnd_pass_q.step.dst;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
         automatic ssor_cwide_t value = rows_q[rnd_row_q][b];
         automatic ssor_exp_t   e = rows_exp_q[rnd_row_q][b];
@@ -423,11 +433,24 @@ module smo_ssor_fmt
           e = rows_exp_q[b][rnd_row_q];
         end
         if (rnd_pass_q.step.sym && 3'(b) == rnd_row_q) value.im = '0;
-        shift = e - row_exp;
+        shift = e - rnd_row_exp_q[rnd_row_q];
         if (shift > ssor_exp_t'(64)) shift = ssor_exp_t'(64);
         if (shift < -ssor_exp_t'(64)) shift = -ssor_exp_t'(64);
-        wr_re_q[b] <= ssor_round_shift(value.re, ssor_shift_t'(shift));
-        wr_im_q[b] <= ssor_round_shift(value.im, ssor_shift_t'(shift));
+        sel_value_q[b] <= value;
+        sel_shift_q[b] <= ssor_shift_t'(shift);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sel_valid_q) begin
+      wr_row_q <= sel_row_q;
+      wr_exp_q <= sel_exp_q;
+      wr_ctx_q <= sel_ctx_q;
+      wr_mat_q <= sel_mat_q;
+      for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
+        wr_re_q[b] <= ssor_round_shift(sel_value_q[b].re, sel_shift_q[b]);
+        wr_im_q[b] <= ssor_round_shift(sel_value_q[b].im, sel_shift_q[b]);
       end
     end
   end

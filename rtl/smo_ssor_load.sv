@@ -31,18 +31,24 @@ module smo_ssor_load
     LOAD_ROWS    = 3'd4
   } load_state_e;
 
-  load_state_e                                   state_q;
-  smo_cacc_t   [ SMO_LAYERS-1:0][SMO_LAYERS-1:0] gram_q;
-  smo_gram_t                                     header_q;
-  ssor_wide_t  [ SMO_LAYERS-1:0]                 diag_q;
-  logic        [ SMO_LAYERS-1:0][           5:0] shift_q;
-  logic        [SMO_LAYER_W-1:0]                 row_q;
-  logic                                          wr_valid_q;
-  logic        [SMO_LAYER_W-1:0]                 wr_row_q;
-  ssor_pre_t   [ SMO_LAYERS-1:0]                 wr_re_q;
-  ssor_pre_t   [ SMO_LAYERS-1:0]                 wr_im_q;
-  logic        [ SMO_LAYERS-1:0]                 mirror_q;
-  logic                                          gram_take;
+  load_state_e                                     state_q;
+  smo_cacc_t   [ SMO_LAYERS-1:0][  SMO_LAYERS-1:0] gram_q;
+  smo_gram_t                                       header_q;
+  ssor_wide_t  [ SMO_LAYERS-1:0]                   diag_q;
+  logic        [ SMO_LAYERS-1:0][             5:0] shift_q;
+  logic        [SMO_LAYER_W-1:0]                   row_q;
+  logic                                            wr_valid_q;
+  logic                                            sel_valid_q;
+  logic        [SMO_LAYER_W-1:0]                   sel_row_q;
+  ssor_wide_t  [ SMO_LAYERS-1:0]                   sel_re_q;
+  ssor_wide_t  [ SMO_LAYERS-1:0]                   sel_im_q;
+  logic        [ SMO_LAYERS-1:0][SSOR_SHIFT_W-1:0] sel_shift_q;
+  logic        [ SMO_LAYERS-1:0]                   sel_mirror_q;
+  logic        [SMO_LAYER_W-1:0]                   wr_row_q;
+  ssor_pre_t   [ SMO_LAYERS-1:0]                   wr_re_q;
+  ssor_pre_t   [ SMO_LAYERS-1:0]                   wr_im_q;
+  logic        [ SMO_LAYERS-1:0]                   mirror_q;
+  logic                                            gram_take;
 
   assign seq_ssor_gram_ready = state_q == LOAD_CAPTURE;
   assign gram_take = seq_ssor_gram_valid && seq_ssor_gram_ready;
@@ -75,11 +81,13 @@ module smo_ssor_load
   // Sequence
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= LOAD_CAPTURE;
-      row_q      <= '0;
-      wr_valid_q <= 1'b0;
+      state_q     <= LOAD_CAPTURE;
+      row_q       <= '0;
+      sel_valid_q <= 1'b0;
+      wr_valid_q  <= 1'b0;
     end else begin
-      wr_valid_q <= state_q == LOAD_ROWS;
+      sel_valid_q <= state_q == LOAD_ROWS;
+      wr_valid_q  <= sel_valid_q;
       unique case (state_q)
         LOAD_CAPTURE: if (gram_take && seq_ssor_gram.last) state_q <= LOAD_DIAG;
         LOAD_DIAG: state_q <= LOAD_SHIFT;
@@ -103,23 +111,16 @@ module smo_ssor_load
   assign load_ctl_shift  = shift_q;
   assign load_ctl_done   = wr_valid_q && wr_row_q == 3'(SMO_LAYERS - 1);
 
-  // Row of Am: the upper triangle is rounded and the lower one mirrored from it. The shift is registered ahead
-  // of the rounding increment.
+  // Row of Am: the upper triangle is rounded and the lower one mirrored from it. The entries and their shifts
+  // are selected first, then shifted, then rounded.
   always_ff @(posedge clk) begin
     if (state_q == LOAD_ROWS) begin
-      wr_row_q <= row_q;
+      sel_row_q <= row_q;
       for (int unsigned col = 0; col < SMO_LAYERS; col++) begin
         automatic int unsigned upper_row = (3'(col) >= row_q) ? 32'(row_q) : col;
         automatic int unsigned upper_col = (3'(col) >= row_q) ? col : 32'(row_q);
-        automatic
-        ssor_shift_t
-        shift = ssor_shift_t'($signed(
-            shift_q[upper_row]
-        )) + ssor_shift_t'($signed(
-            shift_q[upper_col]
-        ));
-        automatic ssor_wide_t value_re = ssor_wide_t'(gram_q[upper_row][upper_col].re);
-        automatic ssor_wide_t value_im = ssor_wide_t'(gram_q[upper_row][upper_col].im);
+        automatic ssor_wide_t  value_re = ssor_wide_t'(gram_q[upper_row][upper_col].re);
+        automatic ssor_wide_t  value_im = ssor_wide_t'(gram_q[upper_row][upper_col].im);
         if (upper_row == upper_col) begin
           value_re = diag_q[upper_row];
           value_im = '0;
@@ -128,9 +129,25 @@ module smo_ssor_load
           value_re = '0;
           value_im = '0;
         end
-        wr_re_q[col]  <= ssor_round_shift(value_re, shift);
-        wr_im_q[col]  <= ssor_round_shift(value_im, shift);
-        mirror_q[col] <= 3'(col) < row_q;
+        sel_re_q[col] <= value_re;
+        sel_im_q[col] <= value_im;
+        sel_shift_q[col] <= ssor_shift_t'($signed(
+            shift_q[upper_row]
+        )) + ssor_shift_t'($signed(
+            shift_q[upper_col]
+        ));
+        sel_mirror_q[col] <= 3'(col) < row_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sel_valid_q) begin
+      wr_row_q <= sel_row_q;
+      mirror_q <= sel_mirror_q;
+      for (int unsigned col = 0; col < SMO_LAYERS; col++) begin
+        wr_re_q[col] <= ssor_round_shift(sel_re_q[col], sel_shift_q[col]);
+        wr_im_q[col] <= ssor_round_shift(sel_im_q[col], sel_shift_q[col]);
       end
     end
   end
