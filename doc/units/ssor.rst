@@ -71,8 +71,9 @@ alignment                    1          both terms shifted to that exponent (64 
 sum                          1          exact sum
 magnitude                    1          ``max(|re|, |im|)`` of the entries ``nrm`` looks at
 bit length                   1          ``top`` of the row, row into the buffer
-exponent                     1          after the last row: ``e = 15 - top``
-rounding                     2 a row    shift, then the half-up increment and ``sat16``
+exponent                     1          after the last row: ``e = 15 - top`` of every row
+rounding                     3 a row    entries (transposed for ``Ah``) and their shifts, the shift, then the
+                                        half-up increment, ``sat16`` and the write
 ===========================  =========  ==========================================================
 
 The buffer holds one pass. A row of the next pass overwrites buffer row r no earlier than the cycle in which
@@ -134,17 +135,18 @@ Measured figures
 ==============================================  ==========  ==============================================
 figure                                          value       how measured
 ==============================================  ==========  ==============================================
-cycles per 8-layer PRB in steady state, Gram    937         ``make test T=ssor_perf_alder``, printed at
+cycles per 8-layer PRB in steady state, Gram    954         ``make test T=ssor_perf_alder``, printed at
 at full rate, every operation granted at once,              the end of the run (16 PRBs, sweeps 1 to 4)
 scalar service latency 12 to 16 cycles
 array operations granted per PRB                580         the same run
 ==============================================  ==========  ==============================================
 
-The accumulators are busy 62% of the run. The test also prints where the other cycles go, per PRB: 85 while the
-issue unit sends the row strobes of an add step and the other context has no pass ready, 158 while one context
-is in a scalar run and the other waits for its readout, and 173 while both wait for their readouts. A pass
-waits about 20 cycles after its last shift for its result (array latency, five readout stages, eight rounding
-cycles), so one context alone keeps the array busy only about half the time. Three things shorten the wait:
+The accumulators are busy 61% of the run. The test also prints where the other cycles go, per PRB: 86 while the
+issue unit sends the row strobes of an add step and the other context has no pass ready, 160 while one context
+is in a scalar run and the other waits for its readout, and 188 while both wait for their readouts. A pass
+waits about 22 cycles after its last shift for its result (array latency, five readout stages, the exponent,
+eight rounding cycles and the rounding pipeline), so one context alone keeps the array busy only about half the
+time. Three things shorten the wait:
 a pass whose only new operand is its Y factor starts as soon as the first row of that operand is written, the
 sweeps and squarings are unrolled so that no control step stands between two such passes, and a product pass
 runs its operations while an add step of the other context sends its row strobes. A third context
