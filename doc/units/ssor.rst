@@ -150,7 +150,7 @@ time. Three things shorten the wait:
 a pass whose only new operand is its Y factor starts as soon as the first row of that operand is written, the
 sweeps and squarings are unrolled so that no control step stands between two such passes, and a product pass
 runs its operations while an add step of the other context sends its row strobes. A third context
-(``SSOR_CTX = 3``) gives 799 cycles a PRB in a scratch run of the same test, at a cost of about 26 Kbit.
+(``SSOR_CTX = 3``) gives 813 cycles a PRB in a scratch run of the same test, at a cost of about 26 Kbit.
 
 doc/ssor.rst already states that this pass list cannot reach exact mode's speed (at least 632 cycles a PRB for
 the accumulators alone, against about 416 in smo_ldl).
