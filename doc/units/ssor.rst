@@ -158,13 +158,21 @@ the accumulators alone, against about 416 in smo_ldl).
 Assertions
 ----------
 
-``smo_ssor_chk`` checks that every output holds valid and payload until taken and that the Gram input does the
-same, that an operation either accumulates or shifts and carries only the flags of its kind, that no operand is
--32768, and the framing of every pass (first opens it, accumulating operations up to last, then exactly eight
-shifts with free on the eighth). It also checks that ``gram_valid`` is set whenever the unit takes a readout row,
-that the readout queue never overflows, that no scalar response arrives without a request in flight, that rows
-leave in order, that erased rows and statistics are zero, and (``a_last_row_after_stats``) that row 7 is valid
-only after the last statistic of the same slot and PRB has been taken.
+``smo_ssor_chk`` checks that every output holds valid and payload until taken and that the Gram and
+configuration inputs do the same, that an operation either accumulates or shifts and carries only the flags of
+its kind, that no operand is -32768, and the framing of every pass (first opens it, accumulating operations up
+to last, then exactly eight shifts with free on the eighth). It also checks that ``gram_valid`` is set whenever
+the unit takes a readout row, that the readout queue neither overflows nor takes a row without a step, that the
+aligned terms of every exact sum fit in 64 bits (``a_sum_fits``), that no scalar response arrives without a
+request in flight and no more than 16 are in flight, that rows leave in order, that erased rows and statistics
+are zero, and (``a_last_row_after_stats``) that row 7 is valid only after the last statistic of the same slot
+and PRB has been taken.
+
+Two assertions guard the early start. The checker counts the rows of each result as they are written, and for
+every operation the issue unit forms it checks that an X operand is not being written (``a_x_written``) and that
+a Y operand is either complete or written up to the row the operation reads (``a_y_row_written``). In a scratch
+copy of the RTL that also started passes early on their X operand, ``a_x_written`` failed and the outputs
+differed from the model.
 
 Testbench
 ---------
