@@ -112,22 +112,23 @@ statistic, because smo_seq uses row 7 to release its end-of-job wait.
 Storage
 -------
 
-All storage is flops.
+All storage is flops. The counts are from the RTL; synthesis reports the total after its own merging.
 
 ================================  ==========================================================  ========
 array                             contents                                                    bits
 ================================  ==========================================================  ========
 matrices, 2 contexts              11 matrices of 8 x 8 complex 16-bit values                  45,056
 exponents, 2 contexts             a 10-bit exponent per matrix row                            1,760
-vectors and captures              Rd, Gd, Cd and the diagonals of Zx and Vs                   2,592
+vectors and captures              Rd, Gd, Cd and the diagonals of Zx and Vs, with exponents   2,592
 results and headers               beta, three statistics and the erased flag per layer        2,300
-Gram capture                      64 entries of 80 bits (36 used), shifts and header          5,400
-readout buffer                    8 x 8 entries of 2 x 64 bits and an exponent                8,832
-readout pipeline                  operands, aligned terms, sum, magnitudes, rounding          7,300
-scalar registers                  16 binary32 registers per layer, tag table, scoreboard      4,336
+Gram capture and input scaling    64 entries of 80 bits (36 used), A'_ii, shifts, pipeline    8,100
+readout buffer                    8 x 8 entries of 2 x 64 bits and an exponent                8,922
+readout pipeline and queue        operands, aligned terms, sum, magnitudes, rounding          10,000
+scalar unit                       16 binary32 registers per layer, converted operands, tags   4,960
+issue and output registers        operation register, pass state, row and statistic           1,040
 ================================  ==========================================================  ========
 
-That is about 78 Kbit, of which the matrix store is 58%. A third context would add about 26 Kbit.
+That is about 85 Kbit, of which the matrix store is 53%. A third context would add about 26 Kbit.
 
 Measured figures
 ----------------
