@@ -199,6 +199,8 @@ test                          what it runs
                               starts again with its configuration in the first cycle
 ``ssor_random_hazel``         as ``ssor_random_rowan`` on another seed name, without the reset
 ``ssor_perf_alder``           16 PRBs of 8 layers at full rate, for the figure above
+``ssor_single_layer_cedar``   24 PRBs of one layer at full rate: passes of a single operation follow each other
+                              as closely as the readout buffer allows (926 cycles a PRB)
 ``ssor_verilator``            the testbench built in Verilator (``--binary --timing --assert``) on one random run
 ``ssor_tiny_omega_poplar``    12 PRBs of four correlated layers at omega 1 (1/128), every sweep count. It fails
                               and is listed as a known failure: the model rounds with 64-bit integer shifts, and a

@@ -102,7 +102,7 @@ def main():
     parser.add_argument("--prbs", type=int, default=24)
     parser.add_argument("--mode", choices=("random", "perf", "directed"), default="random")
     parser.add_argument("--omega", type=int, help="omega of every job (directed mode)")
-    parser.add_argument("--layers", type=int, help="layer count of every PRB (directed mode)")
+    parser.add_argument("--layers", type=int, help="layer count of every PRB")
     parser.add_argument("--kind", help="channel kind of every PRB (directed mode)")
     parser.add_argument("--structure-only", action="store_true",
                         help="no expected values: only tags, order and the handshake rules are checked")
