@@ -202,10 +202,8 @@ test                          what it runs
 ``ssor_single_layer_cedar``   24 PRBs of one layer at full rate: passes of a single operation follow each other
                               as closely as the readout buffer allows (926 cycles a PRB)
 ``ssor_verilator``            the testbench built in Verilator (``--binary --timing --assert``) on one random run
-``ssor_tiny_omega_poplar``    12 PRBs of four correlated layers at omega 1 (1/128), every sweep count. It fails
-                              and is listed as a known failure: the model rounds with 64-bit integer shifts, and a
-                              shift of 64 (a zero N4 at a large exponent) gives it -1 mantissas where doc/ssor.rst
-                              gives zero. With the model's shift fixed in a scratch copy, the unit matched all 12.
+``ssor_tiny_omega_poplar``    12 PRBs of four correlated layers at omega 1 (1/128), every sweep count. Here N4 is
+                              zero with an exponent of 64 or more, which the unit rounds to zero mantissas
 ============================  ==================================================================================
 
 Known limits
