@@ -395,36 +395,28 @@ module smo_ssor
     end
   end
 
-  // Captured diagonal entries: registered, then the magnitude, the normalization and the rounding to binary32
-  logic                            cap_mag_valid_q;
-  logic                            cap_fp_valid_q;
-  ssor_aligned_t                   cap_aligned_q;
-  ssor_ctx_t                       cap_fp_ctx_q;
-  logic                            cap_fp_index_q;
-  logic          [SMO_LAYER_W-1:0] cap_fp_layer_q;
-  ssor_exp_t                       cap_fp_exp_q;
-  logic                            cap_negative_q;
-  logic          [SSOR_WIDE_W-1:0] cap_mag_q;
-  ssor_ctx_t                       cap_mag_ctx_q;
-  logic                            cap_mag_index_q;
-  logic          [SMO_LAYER_W-1:0] cap_mag_layer_q;
-  ssor_exp_t                       cap_mag_exp_q;
-  logic                            cap_valid_q;
-  ssor_ctx_t                       cap_ctx_q;
-  logic                            cap_index_q;
-  logic          [SMO_LAYER_W-1:0] cap_layer_q;
-  logic signed   [  SMO_ACC_W-1:0] cap_value_q;
-  ssor_exp_t                       cap_exp_reg_q;
+  // Captured diagonal entries: registered, then the magnitude, then the conversion to binary32
+  logic                          cap_mag_valid_q;
+  logic                          cap_negative_q;
+  logic        [SSOR_WIDE_W-1:0] cap_mag_q;
+  ssor_ctx_t                     cap_mag_ctx_q;
+  logic                          cap_mag_index_q;
+  logic        [SMO_LAYER_W-1:0] cap_mag_layer_q;
+  ssor_exp_t                     cap_mag_exp_q;
+  logic                          cap_valid_q;
+  ssor_ctx_t                     cap_ctx_q;
+  logic                          cap_index_q;
+  logic        [SMO_LAYER_W-1:0] cap_layer_q;
+  logic signed [  SMO_ACC_W-1:0] cap_value_q;
+  ssor_exp_t                     cap_exp_reg_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cap_valid_q     <= 1'b0;
       cap_mag_valid_q <= 1'b0;
-      cap_fp_valid_q  <= 1'b0;
     end else begin
       cap_valid_q     <= cap_valid;
       cap_mag_valid_q <= cap_valid_q;
-      cap_fp_valid_q  <= cap_mag_valid_q;
     end
   end
 
@@ -436,16 +428,6 @@ module smo_ssor
       cap_mag_index_q <= cap_index_q;
       cap_mag_layer_q <= cap_layer_q;
       cap_mag_exp_q   <= cap_exp_reg_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cap_mag_valid_q) begin
-      cap_aligned_q  <= ssor_align(cap_negative_q, cap_mag_q);
-      cap_fp_ctx_q   <= cap_mag_ctx_q;
-      cap_fp_index_q <= cap_mag_index_q;
-      cap_fp_layer_q <= cap_mag_layer_q;
-      cap_fp_exp_q   <= cap_mag_exp_q;
     end
   end
 
@@ -480,9 +462,11 @@ module smo_ssor
       vec_exp_q[scalar_ctx_q][SSOR_VEC_C[SSOR_VEC_W-1:0]] <= scalar_vec_exp;
       res_q[scalar_ctx_q] <= scalar_res;
     end
-    if (cap_fp_valid_q) begin
-      cap_q[cap_fp_ctx_q][cap_fp_index_q][cap_fp_layer_q] <= ssor_aligned_to_fp(cap_aligned_q);
-      cap_exp_q[cap_fp_ctx_q][cap_fp_index_q][cap_fp_layer_q] <= cap_fp_exp_q;
+    if (cap_mag_valid_q) begin
+      cap_q[cap_mag_ctx_q][cap_mag_index_q][cap_mag_layer_q] <= ssor_mag_to_fp(
+          cap_negative_q, cap_mag_q
+      );
+      cap_exp_q[cap_mag_ctx_q][cap_mag_index_q][cap_mag_layer_q] <= cap_mag_exp_q;
     end
   end
 

@@ -278,47 +278,29 @@ package smo_ssor_pkg;
     return ssor_round_finish(ssor_round_shift(value, shift));
   endfunction
 
-  // Sign and magnitude to binary32, round to nearest even, zero to +0. The normalization and the rounding are
-  // separate functions, so that a pipeline register can stand between them.
-  typedef struct packed {
-    logic                  negative;
-    logic                  zero;
-    logic [SSOR_LEN_W-1:0] length;
-    logic [23:0]           mantissa;
-    logic                  round_bit;
-    logic                  sticky;
-  } ssor_aligned_t;
-
-  function automatic ssor_aligned_t ssor_align(input logic negative,
+  // Sign and magnitude to binary32, round to nearest even, zero to +0
+  function automatic smo_fp32_t ssor_mag_to_fp(input logic negative,
                                                input logic [SSOR_WIDE_W-1:0] magnitude);
-    ssor_aligned_t result;
+    logic [SSOR_LEN_W-1:0] length;
     logic [SSOR_WIDE_W-1:0] aligned;
-    result.negative = negative;
-    result.zero = magnitude == '0;
-    result.length = ssor_bitlen(magnitude);
-    aligned = magnitude << (SSOR_WIDE_W - 32'(result.length));
-    result.mantissa = aligned[SSOR_WIDE_W-1-:24];
-    result.round_bit = aligned[SSOR_WIDE_W-25];
-    result.sticky = |aligned[SSOR_WIDE_W-26:0];
-    return result;
-  endfunction
-
-  function automatic smo_fp32_t ssor_aligned_to_fp(input ssor_aligned_t value);
+    logic [23:0] mantissa;
+    logic round_bit;
+    logic sticky;
     logic [24:0] rounded;
-    logic [ 7:0] exponent;
-    if (value.zero) return '0;
-    rounded  = {1'b0, value.mantissa} + 25'(value.round_bit && (value.sticky || value.mantissa[0]));
-    exponent = 8'(32'd126 + 32'(value.length));
+    logic [7:0] exponent;
+    if (magnitude == '0) return '0;
+    length = ssor_bitlen(magnitude);
+    aligned = magnitude << (SSOR_WIDE_W - 32'(length));
+    mantissa = aligned[SSOR_WIDE_W-1-:24];
+    round_bit = aligned[SSOR_WIDE_W-25];
+    sticky = |aligned[SSOR_WIDE_W-26:0];
+    rounded = {1'b0, mantissa} + 25'(round_bit && (sticky || mantissa[0]));
+    exponent = 8'(32'd126 + 32'(length));
     if (rounded[24]) begin
       exponent = exponent + 8'd1;
       rounded  = rounded >> 1;
     end
-    return {value.negative, exponent, rounded[22:0]};
-  endfunction
-
-  function automatic smo_fp32_t ssor_mag_to_fp(input logic negative,
-                                               input logic [SSOR_WIDE_W-1:0] magnitude);
-    return ssor_aligned_to_fp(ssor_align(negative, magnitude));
+    return {negative, exponent, rounded[22:0]};
   endfunction
 
   // Signed integer to binary32
