@@ -210,10 +210,14 @@ Known limits
 ------------
 
 * Cycles per PRB are above exact mode's (see above), as the specification foresees for this pass list.
-* Timing at 480 MHz is not shown to be met. Synthesis of the unit alone at the slow corner (``make synth
-  UNIT=smo_ssor``, run on the RTL before the readout and scalar pipelining) reported 423,944 cells, 75,766
-  registers and 57,657 um2, with a worst slack of +5 ps by the layout estimate and -498 ps with ideal clocks.
-  Retiming renamed the registers of the worst path, so its source is not known from the report.
+* Timing at 480 MHz is met only by the layout estimate. Synthesis of the unit alone at the slow corner
+  (``make synth UNIT=smo_ssor``) reports, for the RTL as it stands, 408,553 cells, 77,135 registers and
+  56,073 um2, with a worst slack of +45 ps by the layout estimate and -146 ps with ideal clocks. The worst paths
+  run from the magnitude of a captured diagonal entry through its conversion to binary32. Two earlier runs,
+  before the rounding of the readout and of the input scaling was split into stages, gave -498 and -483 ps
+  with ideal clocks, from the readout's pass register through the row exponent into the rounding shift. A
+  fourth run that also split the capture conversion gave -552 ps with ideal clocks, because retiming moved
+  its registers, so that change was taken back.
 * The store indices of the 11 matrices and 3 vectors are 4 and 2 bits wide; synthesis warns that a read past
   the last entry is undefined. The program never forms such an index.
 * The exact sums are 64 bits wide. The model's widest sum over 300 random PRBs was 57 bits; a wider one would
