@@ -71,8 +71,9 @@ alignment                    1          both terms shifted to that exponent (64 
 sum                          1          exact sum
 magnitude                    1          ``max(|re|, |im|)`` of the entries ``nrm`` looks at
 bit length                   1          ``top`` of the row, row into the buffer
-exponent                     1          after the last row: ``e = 15 - top``
-rounding                     2 a row    shift, then the half-up increment and ``sat16``
+exponent                     1          after the last row: ``e = 15 - top`` of every row
+rounding                     3 a row    entries (transposed for ``Ah``) and their shifts, the shift, then the
+                                        half-up increment, ``sat16`` and the write
 ===========================  =========  ==========================================================
 
 The buffer holds one pass. A row of the next pass overwrites buffer row r no earlier than the cycle in which
@@ -111,22 +112,23 @@ statistic, because smo_seq uses row 7 to release its end-of-job wait.
 Storage
 -------
 
-All storage is flops.
+All storage is flops. The counts are from the RTL; synthesis reports the total after its own merging.
 
 ================================  ==========================================================  ========
 array                             contents                                                    bits
 ================================  ==========================================================  ========
 matrices, 2 contexts              11 matrices of 8 x 8 complex 16-bit values                  45,056
 exponents, 2 contexts             a 10-bit exponent per matrix row                            1,760
-vectors and captures              Rd, Gd, Cd and the diagonals of Zx and Vs                   2,592
+vectors and captures              Rd, Gd, Cd and the diagonals of Zx and Vs, with exponents   2,592
 results and headers               beta, three statistics and the erased flag per layer        2,300
-Gram capture                      64 entries of 80 bits (36 used), shifts and header          5,400
-readout buffer                    8 x 8 entries of 2 x 64 bits and an exponent                8,832
-readout pipeline                  operands, aligned terms, sum, magnitudes, rounding          7,300
-scalar registers                  16 binary32 registers per layer, tag table, scoreboard      4,336
+Gram capture and input scaling    64 entries of 80 bits (36 used), A'_ii, shifts, pipeline    8,100
+readout buffer                    8 x 8 entries of 2 x 64 bits and an exponent                8,922
+readout pipeline and queue        operands, aligned terms, sum, magnitudes, rounding          10,000
+scalar unit                       16 binary32 registers per layer, converted operands, tags   4,960
+issue and output registers        operation register, pass state, row and statistic           1,040
 ================================  ==========================================================  ========
 
-That is about 78 Kbit, of which the matrix store is 58%. A third context would add about 26 Kbit.
+That is about 85 Kbit, of which the matrix store is 53%. A third context would add about 26 Kbit.
 
 Measured figures
 ----------------
@@ -134,21 +136,22 @@ Measured figures
 ==============================================  ==========  ==============================================
 figure                                          value       how measured
 ==============================================  ==========  ==============================================
-cycles per 8-layer PRB in steady state, Gram    937         ``make test T=ssor_perf_alder``, printed at
+cycles per 8-layer PRB in steady state, Gram    954         ``make test T=ssor_perf_alder``, printed at
 at full rate, every operation granted at once,              the end of the run (16 PRBs, sweeps 1 to 4)
 scalar service latency 12 to 16 cycles
 array operations granted per PRB                580         the same run
 ==============================================  ==========  ==============================================
 
-The accumulators are busy 62% of the run. The test also prints where the other cycles go, per PRB: 85 while the
-issue unit sends the row strobes of an add step and the other context has no pass ready, 158 while one context
-is in a scalar run and the other waits for its readout, and 173 while both wait for their readouts. A pass
-waits about 20 cycles after its last shift for its result (array latency, five readout stages, eight rounding
-cycles), so one context alone keeps the array busy only about half the time. Three things shorten the wait:
+The accumulators are busy 61% of the run. The test also prints where the other cycles go, per PRB: 86 while the
+issue unit sends the row strobes of an add step and the other context has no pass ready, 160 while one context
+is in a scalar run and the other waits for its readout, and 188 while both wait for their readouts. A pass
+waits about 22 cycles after its last shift for its result (array latency, five readout stages, the exponent,
+eight rounding cycles and the rounding pipeline), so one context alone keeps the array busy only about half the
+time. Three things shorten the wait:
 a pass whose only new operand is its Y factor starts as soon as the first row of that operand is written, the
 sweeps and squarings are unrolled so that no control step stands between two such passes, and a product pass
 runs its operations while an add step of the other context sends its row strobes. A third context
-(``SSOR_CTX = 3``) gives 799 cycles a PRB in a scratch run of the same test, at a cost of about 26 Kbit.
+(``SSOR_CTX = 3``) gives 813 cycles a PRB in a scratch run of the same test, at a cost of about 26 Kbit.
 
 doc/ssor.rst already states that this pass list cannot reach exact mode's speed (at least 632 cycles a PRB for
 the accumulators alone, against about 416 in smo_ldl).
@@ -156,13 +159,21 @@ the accumulators alone, against about 416 in smo_ldl).
 Assertions
 ----------
 
-``smo_ssor_chk`` checks that every output holds valid and payload until taken and that the Gram input does the
-same, that an operation either accumulates or shifts and carries only the flags of its kind, that no operand is
--32768, and the framing of every pass (first opens it, accumulating operations up to last, then exactly eight
-shifts with free on the eighth). It also checks that ``gram_valid`` is set whenever the unit takes a readout row,
-that the readout queue never overflows, that no scalar response arrives without a request in flight, that rows
-leave in order, that erased rows and statistics are zero, and (``a_last_row_after_stats``) that row 7 is valid
-only after the last statistic of the same slot and PRB has been taken.
+``smo_ssor_chk`` checks that every output holds valid and payload until taken and that the Gram and
+configuration inputs do the same, that an operation either accumulates or shifts and carries only the flags of
+its kind, that no operand is -32768, and the framing of every pass (first opens it, accumulating operations up
+to last, then exactly eight shifts with free on the eighth). It also checks that ``gram_valid`` is set whenever
+the unit takes a readout row, that the readout queue neither overflows nor takes a row without a step, that the
+aligned terms of every exact sum fit in 64 bits (``a_sum_fits``), that no scalar response arrives without a
+request in flight and no more than 16 are in flight, that rows leave in order, that erased rows and statistics
+are zero, and (``a_last_row_after_stats``) that row 7 is valid only after the last statistic of the same slot
+and PRB has been taken.
+
+Two assertions guard the early start. The checker counts the rows of each result as they are written, and for
+every operation the issue unit forms it checks that an X operand is not being written (``a_x_written``) and that
+a Y operand is either complete or written up to the row the operation reads (``a_y_row_written``). In a scratch
+copy of the RTL that also started passes early on their X operand, ``a_x_written`` failed and the outputs
+differed from the model.
 
 Testbench
 ---------
@@ -188,21 +199,25 @@ test                          what it runs
                               starts again with its configuration in the first cycle
 ``ssor_random_hazel``         as ``ssor_random_rowan`` on another seed name, without the reset
 ``ssor_perf_alder``           16 PRBs of 8 layers at full rate, for the figure above
+``ssor_single_layer_cedar``   24 PRBs of one layer at full rate: passes of a single operation follow each other
+                              as closely as the readout buffer allows (926 cycles a PRB)
 ``ssor_verilator``            the testbench built in Verilator (``--binary --timing --assert``) on one random run
-``ssor_tiny_omega_poplar``    12 PRBs of four correlated layers at omega 1 (1/128), every sweep count. It fails
-                              and is listed as a known failure: the model rounds with 64-bit integer shifts, and a
-                              shift of 64 (a zero N4 at a large exponent) gives it -1 mantissas where doc/ssor.rst
-                              gives zero. With the model's shift fixed in a scratch copy, the unit matched all 12.
+``ssor_tiny_omega_poplar``    12 PRBs of four correlated layers at omega 1 (1/128), every sweep count. Here N4 is
+                              zero with an exponent of 64 or more, which the unit rounds to zero mantissas
 ============================  ==================================================================================
 
 Known limits
 ------------
 
 * Cycles per PRB are above exact mode's (see above), as the specification foresees for this pass list.
-* Timing at 480 MHz is not shown to be met. Synthesis of the unit alone at the slow corner (``make synth
-  UNIT=smo_ssor``, run on the RTL before the readout and scalar pipelining) reported 423,944 cells, 75,766
-  registers and 57,657 um2, with a worst slack of +5 ps by the layout estimate and -498 ps with ideal clocks.
-  Retiming renamed the registers of the worst path, so its source is not known from the report.
+* Timing at 480 MHz is met only by the layout estimate. Synthesis of the unit alone at the slow corner
+  (``make synth UNIT=smo_ssor``) reports, for the RTL as it stands, 408,553 cells, 77,135 registers and
+  56,073 um2, with a worst slack of +45 ps by the layout estimate and -146 ps with ideal clocks. The worst paths
+  run from the magnitude of a captured diagonal entry through its conversion to binary32. Two earlier runs,
+  before the rounding of the readout and of the input scaling was split into stages, gave -498 and -483 ps
+  with ideal clocks, from the readout's pass register through the row exponent into the rounding shift. A
+  fourth run that also split the capture conversion gave -552 ps with ideal clocks, because retiming moved
+  its registers, so that change was taken back.
 * The store indices of the 11 matrices and 3 vectors are 4 and 2 bits wide; synthesis warns that a read past
   the last entry is undefined. The program never forms such an index.
 * The exact sums are 64 bits wide. The model's widest sum over 300 random PRBs was 57 bits; a wider one would
