@@ -158,7 +158,8 @@ static void add_entry(wide_t *re, wide_t *im, int *e, wide_t bre, wide_t bim, in
 static void exact_add(exact_t *x, const exact_t *y, int n, int sign) {
   int i, j;
   for (i = 0; i < n; i++)
-    for (j = 0; j < n; j++) add_entry(&x->re[i][j], &x->im[i][j], &x->e[i][j], y->re[i][j], y->im[i][j], y->e[i][j], sign);
+    for (j = 0; j < n; j++)
+      add_entry(&x->re[i][j], &x->im[i][j], &x->e[i][j], y->re[i][j], y->im[i][j], y->e[i][j], sign);
 }
 
 /* One array pass: C = X Y, exact; the exponent of every term of an entry is the same */
