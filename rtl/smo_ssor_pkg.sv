@@ -17,7 +17,6 @@ package smo_ssor_pkg;
   localparam int unsigned SSOR_WIDE_W = 64;
   localparam int unsigned SSOR_LEN_W = 7;
   localparam int unsigned SSOR_SHIFT_W = 8;
-  localparam int unsigned SSOR_CORRECTIONS = 6;
 
   typedef logic signed [SSOR_EXP_W-1:0] ssor_exp_t;
   typedef logic signed [SSOR_SHIFT_W-1:0] ssor_shift_t;
@@ -97,19 +96,14 @@ package smo_ssor_pkg;
     SSOR_CAP_V    = 2'd2
   } ssor_capture_e;
 
+  // A jump goes to target + 4 (4 - m) for a job of m sweeps
   typedef enum logic [2:0] {
     SSOR_STEP_PASS   = 3'd0,
     SSOR_STEP_ADD    = 3'd1,
     SSOR_STEP_SCALAR = 3'd2,
-    SSOR_STEP_LOOP   = 3'd3,
-    SSOR_STEP_SKIP   = 3'd4,
-    SSOR_STEP_DONE   = 3'd5
+    SSOR_STEP_JUMP   = 3'd3,
+    SSOR_STEP_DONE   = 3'd4
   } ssor_step_e;
-
-  typedef enum logic [0:0] {
-    SSOR_LOOP_SWEEP   = 1'd0,
-    SSOR_LOOP_CORRECT = 1'd1
-  } ssor_loop_e;
 
   // One step of the pass program. A pass sums X Y (or term0 for an add step) and term1 exactly, then
   // normalizes the sum into dst.
@@ -125,7 +119,6 @@ package smo_ssor_pkg;
     logic                 row_norm;
     ssor_capture_e        capture;
     ssor_mat_t            dst;
-    ssor_loop_e           loop;
     logic [SSOR_PC_W-1:0] target;
   } ssor_step_t;
 
@@ -268,10 +261,10 @@ package smo_ssor_pkg;
     logic signed [18:0] narrow;
     logic fits;
     if (pre.right) begin
-      fits = pre.value[63:17] == '0 || pre.value[63:17] == '1;
+      fits   = pre.value[63:17] == '0 || pre.value[63:17] == '1;
       narrow = ($signed(pre.value[18:0]) + 19'sd1) >>> 1;
     end else begin
-      fits = pre.value[63:15] == '0 || pre.value[63:15] == '1;
+      fits   = pre.value[63:15] == '0 || pre.value[63:15] == '1;
       narrow = $signed(pre.value[18:0]);
     end
     if (pre.saturate || !fits) return pre.negative ? -16'sd32767 : 16'sd32767;
@@ -280,13 +273,14 @@ package smo_ssor_pkg;
     return narrow[SMO_IQ_W-1:0];
   endfunction
 
-  function automatic logic signed [SMO_IQ_W-1:0] ssor_round(input ssor_wide_t value, input ssor_shift_t shift);
+  function automatic logic signed [SMO_IQ_W-1:0] ssor_round(input ssor_wide_t value,
+                                                            input ssor_shift_t shift);
     return ssor_round_finish(ssor_round_shift(value, shift));
   endfunction
 
-  // Signed integer to binary32, round to nearest even, zero to +0
-  function automatic smo_fp32_t ssor_int_to_fp(input logic signed [SMO_ACC_W-1:0] value);
-    logic [SSOR_WIDE_W-1:0] magnitude;
+  // Sign and magnitude to binary32, round to nearest even, zero to +0
+  function automatic smo_fp32_t ssor_mag_to_fp(input logic negative,
+                                               input logic [SSOR_WIDE_W-1:0] magnitude);
     logic [SSOR_LEN_W-1:0] length;
     logic [SSOR_WIDE_W-1:0] aligned;
     logic [23:0] mantissa;
@@ -294,7 +288,6 @@ package smo_ssor_pkg;
     logic sticky;
     logic [24:0] rounded;
     logic [7:0] exponent;
-    magnitude = ssor_magnitude(SSOR_WIDE_W'(value));
     if (magnitude == '0) return '0;
     length = ssor_bitlen(magnitude);
     aligned = magnitude << (SSOR_WIDE_W - 32'(length));
@@ -307,7 +300,12 @@ package smo_ssor_pkg;
       exponent = exponent + 8'd1;
       rounded  = rounded >> 1;
     end
-    return {value[SMO_ACC_W-1], exponent, rounded[22:0]};
+    return {negative, exponent, rounded[22:0]};
+  endfunction
+
+  // Signed integer to binary32
+  function automatic smo_fp32_t ssor_int_to_fp(input logic signed [SMO_ACC_W-1:0] value);
+    return ssor_mag_to_fp(value[SMO_ACC_W-1], ssor_magnitude(SSOR_WIDE_W'(value)));
   endfunction
 
   // x * 2^k of a binary32 value, exact while the result is normal; zero and tiny results give +0
