@@ -79,6 +79,17 @@ def run_model(lib, image, dump):
     return status == 0, handle
 
 
+def model_sinr(lib, handle, layout):
+    """The model's SINR statistic of every (seq, lane), the same bits the testbench compares with the block's."""
+    bits, erased = ctypes.c_int(), ctypes.c_int()
+    values = {}
+    for seq, (g, _) in enumerate(layout.work_order()):
+        for lane in range(len(layout.lanes(layout.groups[g]))):
+            lib.smo_model_stat(handle, seq, lane, ctypes.byref(bits), ctypes.byref(erased))
+            values[(seq, lane)] = struct.unpack("<f", struct.pack("<I", bits.value & 0xFFFFFFFF))[0]
+    return values
+
+
 def run_top(image, dump, seed, watchdog, llr_dump=None, build="uplink"):
     """Runs the case test of the top-level testbench through the runner's simulator command."""
     template = os.environ.get("SIM_CMD")
@@ -169,7 +180,8 @@ def main():
         _, erased = effective_sinr.model_layer_values(lib, handle, layout)
         if weights:
             weights_ok = weight_checks.check_weight_sinr(lib, handle, case, layout, out_dir,
-                                                         effective_sinr.read_reference(reference), erased, limit_db)
+                                                         effective_sinr.read_reference(reference), erased, limit_db,
+                                                         model_sinr(lib, handle, layout))
         if signs:
             if args.target == "model":
                 buffers = effective_sinr.llrs_from_model(lib, case, layout)

@@ -34,8 +34,10 @@ def weight_sinr(row, channel, variance, lane):
     return signal / (interference + noise)
 
 
-def check_weight_sinr(lib, handle, case, layout, out_dir, reference, erased, limit_db):
-    """Weight SINR of every non-erased layer and PRB within limit_db of the double-precision MMSE SINR."""
+def check_weight_sinr(lib, handle, case, layout, out_dir, reference, erased, limit_db, reported=None):
+    """Weight SINR of every non-erased layer and PRB within limit_db of the double-precision MMSE SINR.
+
+    With the reported SINR statistics, also no report more than limit_db above what the weights deliver."""
     name = case["name"]
     channels = np.load(out_dir / f"{name}.chan.npy")
     table = np.load(out_dir / f"{name}.noise.npy")
@@ -43,6 +45,7 @@ def check_weight_sinr(lib, handle, case, layout, out_dir, reference, erased, lim
     enabled = np.array([(port_mask >> p) & 1 for p in range(case_image.PORTS)], dtype=bool)
     variance = np.where(enabled, np.maximum(table, 1), 0).astype(float)
     worst = 0.0
+    worst_over = -math.inf
     failures = []
     rows = {}
     for seq, (g, _) in enumerate(layout.work_order()):
@@ -58,6 +61,12 @@ def check_weight_sinr(lib, handle, case, layout, out_dir, reference, erased, lim
             if abs(deviation) > limit_db:
                 failures.append(f"PRB #{seq} lane {lane}: weight SINR {10 * math.log10(max(value, 1e-30)):.2f} dB "
                                 f"against MMSE {10 * math.log10(reference[(seq, lane)]):.2f} dB")
+            if reported is not None:
+                over = 10.0 * math.log10(reported[(seq, lane)] / value) if value > 0 else math.inf
+                worst_over = max(worst_over, over)
+                if over > limit_db:
+                    said = 10 * math.log10(reported[(seq, lane)])
+                    failures.append(f"PRB #{seq} lane {lane}: reported {said:.2f} dB, {over:.2f} dB above the weight SINR")
     print(f"{'report':>6} {'PRBs':>5} {'worst dB':>8} {'mean dB':>8}   (weight SINR against double-precision MMSE)")
     for report in sorted(rows):
         values = rows[report]
@@ -66,6 +75,8 @@ def check_weight_sinr(lib, handle, case, layout, out_dir, reference, erased, lim
         print(f"  mismatch: {failure}")
     if not rows:
         failures.append("no layer left to check")
+    if reported is not None and rows:
+        print(f"reported SINR at most {worst_over:.3f} dB above the weight SINR (limit {limit_db} dB)")
     verdict = "PASS" if not failures else "FAIL"
     print(f"Weight SINR {verdict}: {sum(len(v) for v in rows.values())} layers and PRBs within {worst:.3f} dB "
           f"(limit {limit_db} dB), {len(failures)} outside")
