@@ -66,7 +66,8 @@ def check_weight_sinr(lib, handle, case, layout, out_dir, reference, erased, lim
                 worst_over = max(worst_over, over)
                 if over > limit_db:
                     said = 10 * math.log10(reported[(seq, lane)])
-                    failures.append(f"PRB #{seq} lane {lane}: reported {said:.2f} dB, {over:.2f} dB above the weight SINR")
+                    failures.append(f"PRB #{seq} lane {lane}: reported {said:.2f} dB, {over:.2f} dB above the "
+                                    f"weight SINR")
     print(f"{'report':>6} {'PRBs':>5} {'worst dB':>8} {'mean dB':>8}   (weight SINR against double-precision MMSE)")
     for report in sorted(rows):
         values = rows[report]
