@@ -7,7 +7,9 @@
 // W is complete.
 module smo_seq
   import smo_pkg::*;
-(
+#(
+    parameter int unsigned SSOR_PRBS = 2
+) (
     input logic clk,
     input logic rst_n,
     input smo_chan_tile_t [1:0] tile_seq_chan,
@@ -85,7 +87,7 @@ module smo_seq
   logic                                                                          chan_skip;
   logic                                                                          eng_issue;
   logic                                                                          eng_acc_claim;
-  logic                                                                          eng_gram_open;
+  logic             [      SMO_SLOTS-1:0]                                        eng_gram_open;
   logic                                                                          eng_handoff;
   logic                                                                          eng_drop_q;
   smo_seq_issue_t                                                                eng_sel;
@@ -169,7 +171,9 @@ module smo_seq
   end
 
   // Weight-formation engine
-  smo_seq_eng u_eng (
+  smo_seq_eng #(
+      .SSOR_PRBS(SSOR_PRBS)
+  ) u_eng (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .tile_seq_chan            (tile_seq_chan),
@@ -299,7 +303,7 @@ module smo_seq
       if (tile_seq_iq.eoj) begin
         drop_set[tile_seq_iq.slot] = 1'b1;
         if (!(apply_active_q && apply_slot_q == tile_seq_iq.slot) &&
-            !(eng_gram_open && eng_slot_q == tile_seq_iq.slot) && !eng_issue && !ssor_reserve &&
+            !eng_gram_open[tile_seq_iq.slot] && !eng_issue && !ssor_reserve &&
             result_gap_q == '0 && free_items >= FREE_W'(1)) begin
           iq_take = 1'b1;
           iq_mark = 1'b1;

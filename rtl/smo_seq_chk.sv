@@ -3,7 +3,9 @@ module smo_seq_chk
   import smo_pkg::*;
   import smo_cmac_pkg::*;
   import smo_seq_pkg::*;
-(
+#(
+    parameter int unsigned SSOR_PRBS = 2
+) (
     input logic                                            clk,
     input logic                                            rst_n,
     input logic                                            seq_ldl_gram_valid,
@@ -40,27 +42,29 @@ module smo_seq_chk
     input logic          [$clog2(SMO_SEQ_OUT_DEPTH+1)-1:0] free_items
 );
 
-  logic                 weights_ready_q;
-  logic [          2:0] scale_age_q;
-  logic                 scale_seen_q;
-  logic [SMO_SLOTS-1:0] gram_open_q;
-  logic [SMO_SLOTS-1:0] gram_start;
-  logic [SMO_SLOTS-1:0] gram_end;
-  logic [SMO_SLOTS-1:0] gram_open;
-  logic                 ldl_busy_q;
-  logic                 ssor_busy_q;
-  logic                 ldl_start;
-  logic                 ssor_start;
-  logic                 ssor_take;
-  logic                 ssor_acc_take;
-  logic                 ssor_shift_take;
-  logic                 ssor_pass_q;
-  logic                 cmac_accumulates;
-  logic                 eng_acc_op;
-  logic                 eng_shift;
-  logic                 eng_gram_pass_q;
-  logic                 eng_weight_pass_q;
-  logic [          3:0] eng_shifts_q;
+  logic                      weights_ready_q;
+  logic [          2:0]      scale_age_q;
+  logic                      scale_seen_q;
+  logic [SMO_SLOTS-1:0][1:0] grams_q;
+  logic [SMO_SLOTS-1:0]      gram_start;
+  logic [SMO_SLOTS-1:0]      gram_end;
+  logic [SMO_SLOTS-1:0]      gram_open;
+  logic                      ldl_busy_q;
+  logic [          1:0]      ssor_prbs_q;
+  logic                      ldl_end;
+  logic                      ssor_end;
+  logic                      ldl_start;
+  logic                      ssor_start;
+  logic                      ssor_take;
+  logic                      ssor_acc_take;
+  logic                      ssor_shift_take;
+  logic                      ssor_pass_q;
+  logic                      cmac_accumulates;
+  logic                      eng_acc_op;
+  logic                      eng_shift;
+  logic                      eng_gram_pass_q;
+  logic                      eng_weight_pass_q;
+  logic [          3:0]      eng_shifts_q;
 
   // Handshakes: valid held and payload stable until taken
   a_gram_stable :
@@ -140,27 +144,29 @@ module smo_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_items) <= SMO_SEQ_OUT_DEPTH)
   else $error("smo_seq: output FIFO space overbooked");
 
-  // Gram of a slot open from its first entry taken to its last M row taken,
-  // in smo_ldl or in smo_ssor
+  // Grams of a slot open from the first entry taken to the last M row taken,
+  // in smo_ldl or in smo_ssor. A slot can have two in smo_ssor.
   assign ldl_start = seq_ldl_gram_valid && seq_ldl_gram_ready && seq_ldl_gram.row == '0 &&
       seq_ldl_gram.col == '0;
   assign ssor_start = seq_ssor_gram_valid && seq_ssor_gram_ready && seq_ssor_gram.row == '0 &&
       seq_ssor_gram.col == '0;
+  assign ldl_end = ldl_seq_minv_valid && ldl_seq_minv_ready && ldl_seq_minv.last;
+  assign ssor_end = ssor_seq_minv_valid && ssor_seq_minv_ready && ssor_seq_minv.last;
 
   for (genvar s = 0; s < SMO_SLOTS; s++) begin : g_slot
+    logic [1:0] grams_next;
     assign gram_start[s] = (ldl_start && seq_ldl_gram.slot == s) ||
         (ssor_start && seq_ssor_gram.slot == s);
-    assign gram_end[s] = (ldl_seq_minv_valid && ldl_seq_minv_ready && ldl_seq_minv.last &&
-                          ldl_seq_minv.slot == s) ||
-        (ssor_seq_minv_valid && ssor_seq_minv_ready && ssor_seq_minv.last &&
-         ssor_seq_minv.slot == s);
-    assign gram_open[s] = gram_start[s] || (gram_open_q[s] && !gram_end[s]);
+    assign gram_end[s] = (ldl_end && ldl_seq_minv.slot == s) ||
+        (ssor_end && ssor_seq_minv.slot == s);
+    assign grams_next = grams_q[s] + 2'(gram_start[s]) - 2'(gram_end[s]);
+    assign gram_open[s] = grams_next != '0;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        gram_open_q[s] <= 1'b0;
+        grams_q[s] <= '0;
       end else begin
-        gram_open_q[s] <= gram_open[s];
+        grams_q[s] <= grams_next;
       end
     end
   end
@@ -178,29 +184,35 @@ module smo_seq_chk
       seq_demap_valid && seq_demap.eoj |-> !seq_demap.lane[0].valid && !seq_demap.lane[1].valid)
   else $error("smo_seq: end-of-job item with a valid lane");
 
-  // Mode change: one of smo_ldl and smo_ssor has PRBs in flight at a time
+  // Mode change: one of smo_ldl and smo_ssor has PRBs in flight at a time.
+  // smo_ldl holds one PRB, smo_ssor up to SSOR_PRBS.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ldl_busy_q  <= 1'b0;
-      ssor_busy_q <= 1'b0;
+      ssor_prbs_q <= '0;
     end else begin
       if (ldl_start) begin
         ldl_busy_q <= 1'b1;
-      end else if (ldl_seq_minv_valid && ldl_seq_minv_ready && ldl_seq_minv.last) begin
+      end else if (ldl_end) begin
         ldl_busy_q <= 1'b0;
       end
-      if (ssor_start) begin
-        ssor_busy_q <= 1'b1;
-      end else if (ssor_seq_minv_valid && ssor_seq_minv_ready && ssor_seq_minv.last) begin
-        ssor_busy_q <= 1'b0;
-      end
+      ssor_prbs_q <= ssor_prbs_q + 2'(ssor_start) - 2'(ssor_end);
     end
   end
 
   a_modes_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(ldl_start && ssor_busy_q) && !(ssor_start && ldl_busy_q) && !(ldl_start && ssor_start))
+      !(ldl_start && ssor_prbs_q != '0) && !(ssor_start && ldl_busy_q) && !(ldl_start && ssor_start))
   else $error("smo_seq: Gram sent to one weight unit while the other holds a PRB");
+
+  a_ldl_one_prb :
+  assert property (@(posedge clk) disable iff (!rst_n) ldl_start |-> !ldl_busy_q)
+  else $error("smo_seq: Gram sent to smo_ldl while it holds a PRB");
+
+  a_ssor_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ssor_start |-> 32'(ssor_prbs_q) - 32'(ssor_end) < SSOR_PRBS)
+  else $error("smo_seq: more PRBs sent to smo_ssor than it can hold");
 
   a_minv_from_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !(ldl_seq_minv_ready && ssor_seq_minv_ready))
@@ -281,6 +293,12 @@ module smo_seq_chk
       (ssor_acc_take || ssor_shift_take) |-> !eng_gram_pass_q && !eng_weight_pass_q)
   else $error("smo_seq: smo_ssor used the accumulators during an engine pass");
 
+  // The engine's Gram pass and its weight passes never overlap
+  a_engine_passes_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_acc_op |-> (seq_cmac_op.mode == SMO_CMAC_GRAM ? !eng_weight_pass_q : !eng_gram_pass_q))
+  else $error("smo_seq: engine Gram pass and weight pass overlap");
+
   a_ssor_shift_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n) ssor_shift_take |-> ssor_pass_q)
   else $error("smo_seq: SSOR shift granted outside an SSOR pass");
@@ -293,4 +311,4 @@ module smo_seq_chk
 
 endmodule
 
-bind smo_seq smo_seq_chk u_chk (.*);
+bind smo_seq smo_seq_chk #(.SSOR_PRBS(SSOR_PRBS)) u_chk (.*);

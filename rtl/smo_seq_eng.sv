@@ -1,13 +1,16 @@
-// Weight-formation engine of smo_seq. It takes one channel tile at a time,
-// whitens it, forms the Gram matrix on the array and sends it to smo_ldl or,
-// for a PRB of an SSOR job, to smo_ssor. Once every row of M is back it sizes
-// the weight rows, and it loads and column-scales W when the apply of the
-// previous PRB has issued its last word.
+// Weight-formation engine of smo_seq, in two halves that each own a channel
+// buffer's PRB. The front whitens a tile, forms the Gram matrix on the array
+// and sends it to smo_ldl or smo_ssor. The back takes the rows of M in Gram
+// order, sizes the weight rows, and loads and column-scales W once the apply
+// of the previous PRB has issued its last word. For SSOR PRBs the front may
+// run ahead of the back, so that smo_ssor holds up to SSOR_PRBS of them.
 module smo_seq_eng
   import smo_pkg::*;
   import smo_cmac_pkg::*;
   import smo_seq_pkg::*;
-(
+#(
+    parameter int unsigned SSOR_PRBS = 2
+) (
     input logic clk,
     input logic rst_n,
     // channel tiles
@@ -54,7 +57,7 @@ module smo_seq_eng
     output logic chan_skip,
     output logic eng_issue,
     output logic eng_acc_claim,
-    output logic eng_gram_open,
+    output logic [SMO_SLOTS-1:0] eng_gram_open,
     output logic eng_handoff,
     output logic eng_drop_q,
     output smo_seq_issue_t eng_sel,
@@ -78,39 +81,73 @@ module smo_seq_eng
   // Cycles between the last select of a weight write and the first select that reads it
   localparam logic [WAIT_W-1:0] LOAD_WAIT = WAIT_W'(SMO_CMAC_WLOAD_WR_LAT - 1);
 
-  typedef enum logic [3:0] {
-    ENG_CHAN,
-    ENG_WHITEN,
-    ENG_WHITE_WAIT,
-    ENG_GRAM,
-    ENG_READOUT,
-    ENG_READOUT_WAIT,
-    ENG_WAIT_M,
-    ENG_SIZE,
-    ENG_SIZE_WAIT,
-    ENG_FREE,
-    ENG_LOAD,
-    ENG_SCALE,
-    ENG_SCALE_WAIT
-  } engine_e;
+  typedef enum logic [2:0] {
+    FRONT_CHAN,
+    FRONT_WHITEN,
+    FRONT_WHITE_WAIT,
+    FRONT_GRAM,
+    FRONT_READOUT,
+    FRONT_READOUT_WAIT
+  } front_e;
 
-  // Engine
-  engine_e                                                   engine_q;
-  logic                                                      buf_q;
-  logic                                                      eng_ssor_q;
+  typedef enum logic [2:0] {
+    BACK_WAIT_M,
+    BACK_SIZE,
+    BACK_SIZE_WAIT,
+    BACK_FREE,
+    BACK_LOAD,
+    BACK_SCALE,
+    BACK_SCALE_WAIT
+  } back_e;
+
+  // PRB of each channel buffer
+  logic           [                 1:0]                     held_q;
+  logic           [                 1:0]                     open_q;
+  logic           [                 1:0]                     dropped_q;
+  smo_seq_prb_t   [                 1:0]                     prb_q;
+
+  // Front: whitening, Gram pass and readout
+  front_e                                                    front_q;
+  logic                                                      front_buf_q;
+  smo_slot_t                                                 front_slot;
+  logic           [ SMO_LAYER_CNT_W-1:0]                     front_layers;
+  logic                                                      front_drop;
+  logic                                                      front_free;
+  logic                                                      front_release;
+  logic                                                      release_wait_q;
+  logic                                                      release_wait_buf_q;
+  logic                                                      front_pass;
+  logic                                                      front_claim;
+  logic                                                      front_whiten_go;
+  logic                                                      front_gram_go;
+  logic                                                      run_ahead;
+  logic                                                      chan_ok;
+  logic                                                      chan_bad;
   logic           [     SMO_LAYER_W-1:0]                     eng_col_q;
   logic           [                 1:0]                     eng_word_q;
   logic           [     SMO_LAYER_W-1:0]                     gram_port_q;
   logic           [ SMO_LAYER_CNT_W-1:0]                     white_count_q;
-  logic           [                 2:0]                     size_count_q;
   logic           [ SMO_LAYER_CNT_W-1:0]                     readout_count_q;
   logic           [ SMO_LAYER_CNT_W-1:0]                     gram_rows_q;
-  logic           [          WAIT_W-1:0]                     wait_q;
-  logic                                                      acc_go;
+  logic                                                      front_last_col;
+
+  // Back: M rows, sizing, load and column scaling
+  back_e                                                     back_q;
+  logic                                                      back_buf_q;
+  smo_seq_prb_t                                              back_prb;
+  logic                                                      back_drop;
+  logic                                                      back_release;
+  logic                                                      back_acc_go;
+  logic                                                      back_op;
+  logic                                                      back_holds_issue;
   logic                                                      scale_go;
+  logic           [     SMO_LAYER_W-1:0]                     weight_col_q;
+  logic           [                 1:0]                     weight_word_q;
+  logic           [          WAIT_W-1:0]                     wait_q;
+  logic           [                 2:0]                     size_count_q;
   logic           [ SMO_LAYER_CNT_W+1:0]                     load_margin;
-  logic                                                      eng_last_col;
-  logic                                                      eng_release;
+  logic                                                      weight_last_col;
+
   smo_cint16_t    [            COLS-1:0][          ROWS-1:0] trans_q;
   smo_cint16_t    [            ROWS-1:0][          ROWS-1:0] m_q;
   logic           [            ROWS-1:0][SMO_CMAC_MAG_W-1:0] size_or_q;
@@ -119,7 +156,7 @@ module smo_seq_eng
   smo_seq_tag_t                                              white_tag;
   smo_seq_tag_t                                              size_tag;
 
-  // M rows of the PRB's mode
+  // M rows of the back's PRB
   logic                                                      minv_valid;
   smo_minv_row_t                                             minv;
   logic                                                      minv_take;
@@ -127,8 +164,9 @@ module smo_seq_eng
   // Gram buffer and sender
   smo_cacc_t      [SMO_GRAM_ENTRIES-1:0]                     gram_q;
   smo_gram_t                                                 gram_entry;
+  smo_seq_prb_t                                              send_prb;
   logic                                                      send_busy_q;
-  logic                                                      send_ssor_q;
+  logic                                                      send_buf_q;
   logic                                                      send_take;
   logic           [          GRAM_W-1:0]                     send_index_q;
   logic           [     SMO_LAYER_W-1:0]                     send_row_q;
@@ -156,173 +194,305 @@ module smo_seq_eng
     return v;
   endfunction
 
-  // Engine
-  assign chan = tile_seq_chan[buf_q];
-  assign eng_last_col = eng_col_q == SMO_LAYER_W'(eng_layers_q - 1'b1);
-  assign chan_take = engine_q == ENG_CHAN && chan.valid && !chan.err &&
-      !(drop[chan.cmd.slot] && !chan.cmd.job_first) && white_valid[chan.cmd.slot];
-  assign chan_skip = engine_q == ENG_CHAN && chan.valid &&
-      (chan.err || (drop[chan.cmd.slot] && !chan.cmd.job_first));
+  assign front_slot = prb_q[front_buf_q].slot;
+  assign front_layers = prb_q[front_buf_q].n_layers;
+  assign back_prb = prb_q[back_buf_q];
+  assign front_drop = dropped_q[front_buf_q] || drop_now[front_slot];
+  assign back_drop = dropped_q[back_buf_q] || drop_now[back_prb.slot];
 
-  // A pass that accumulates waits while smo_ssor holds the accumulators
-  assign acc_go = !ssor_acc_busy;
-  assign eng_issue = engine_q == ENG_WHITEN || engine_q == ENG_SCALE ||
-      ((engine_q == ENG_GRAM || engine_q == ENG_SIZE || engine_q == ENG_LOAD) && acc_go);
+  // Channel tile of the front
+  assign chan = tile_seq_chan[front_buf_q];
+  assign chan_ok = chan.valid && !chan.err && !(drop[chan.cmd.slot] && !chan.cmd.job_first) &&
+      white_valid[chan.cmd.slot];
+  assign chan_bad = chan.valid && (chan.err || (drop[chan.cmd.slot] && !chan.cmd.job_first));
 
-  // From the first whitening of a PRB to the end of its Gram readout, and in
-  // the sizing and load passes, smo_ssor may not open a pass of its own.
-  assign eng_acc_claim = engine_q == ENG_WHITEN || engine_q == ENG_WHITE_WAIT ||
-      engine_q == ENG_GRAM || engine_q == ENG_READOUT || engine_q == ENG_SIZE ||
-      engine_q == ENG_LOAD ||
-      (engine_q == ENG_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS));
-  assign eng_handoff = engine_q == ENG_SCALE_WAIT;
+  // The front looks at its buffer only once the PRB there has left the back
+  // and the release of that buffer has reached the tile unit, because the
+  // tile status stays valid for a cycle after the release.
+  assign front_free = front_q == FRONT_CHAN && !held_q[front_buf_q] && !release_wait_q &&
+      !(seq_tile_chan_release && seq_tile_chan_release_buf == front_buf_q);
+
+  // Run-ahead: an SSOR PRB may be taken while the back holds another SSOR
+  // PRB, as long as smo_ssor has room for both. The first tile of a job and
+  // a tile that is skipped wait for an idle back, as they did without
+  // run-ahead. The slot's whitening factors may still be the previous job's
+  // until its end-of-job item passes, and errors are seen where they were.
+  assign run_ahead = chan.cmd.ssor && !chan.cmd.job_first && prb_q[!front_buf_q].ssor &&
+      (SSOR_PRBS >= 2 || !open_q[!front_buf_q]);
+  assign chan_take = front_free && chan_ok && (!held_q[!front_buf_q] || run_ahead);
+  assign chan_skip = front_free && chan_bad && !held_q[!front_buf_q];
+
+  // Accumulator use. The back has the engine's slot first, and the front's
+  // Gram pass and the back's sizing and load passes never overlap: a Gram
+  // pass opens only outside a weight pass, and a weight pass waits for the
+  // readout of an open Gram pass.
+  assign front_last_col = eng_col_q == SMO_LAYER_W'(front_layers - 1'b1);
+  assign weight_last_col = weight_col_q == SMO_LAYER_W'(back_prb.n_layers - 1'b1);
+
+  assign front_pass = ((front_q == FRONT_WHITEN || front_q == FRONT_WHITE_WAIT) &&
+                       eng_word_q != '0) ||
+      (front_q == FRONT_GRAM && (eng_word_q != '0 || gram_port_q != '0)) ||
+      front_q == FRONT_READOUT ||
+      (front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS));
+  assign front_claim = front_q == FRONT_WHITEN || front_q == FRONT_WHITE_WAIT ||
+      front_q == FRONT_GRAM || front_q == FRONT_READOUT ||
+      (front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS));
+
+  assign back_acc_go = !ssor_acc_busy && !front_pass;
+  assign back_op = ((back_q == BACK_SIZE || back_q == BACK_LOAD) && back_acc_go) ||
+      (back_q == BACK_SCALE && scale_go && !ssor_acc_busy);
+  // The column scaling keeps the slot while it waits, as the apply cannot use it
+  assign back_holds_issue = ((back_q == BACK_SIZE || back_q == BACK_LOAD) && back_acc_go) ||
+      back_q == BACK_SCALE;
+
+  // Whitening leaves an open SSOR pass alone, so that its products keep their grant bound
+  assign front_whiten_go = front_q == FRONT_WHITEN && !back_op && !ssor_acc_busy;
+  assign front_gram_go = front_q == FRONT_GRAM && !back_op && !ssor_acc_busy &&
+      (front_pass || !(back_q == BACK_SIZE || back_q == BACK_LOAD));
+
+  assign eng_issue = back_holds_issue || front_whiten_go || front_gram_go;
+  assign eng_acc_claim = front_claim || back_q == BACK_SIZE || back_q == BACK_LOAD;
+  assign eng_handoff = back_q == BACK_SCALE_WAIT;
 
   // Column scaling starts straight after the load. Register k was last
   // written (3 - k) * L selects before register 3, so it may be scaled once
   // the wait for register 3 is down to that margin.
   always_comb begin
-    unique case (eng_word_q)
+    unique case (weight_word_q)
       2'd0:
-      load_margin = (SMO_LAYER_CNT_W + 2)'({eng_layers_q, 1'b0}) +
-                          (SMO_LAYER_CNT_W + 2)'(eng_layers_q);
-      2'd1: load_margin = (SMO_LAYER_CNT_W + 2)'({eng_layers_q, 1'b0});
-      2'd2: load_margin = (SMO_LAYER_CNT_W + 2)'(eng_layers_q);
+      load_margin = (SMO_LAYER_CNT_W + 2)'({back_prb.n_layers, 1'b0}) +
+                          (SMO_LAYER_CNT_W + 2)'(back_prb.n_layers);
+      2'd1: load_margin = (SMO_LAYER_CNT_W + 2)'({back_prb.n_layers, 1'b0});
+      2'd2: load_margin = (SMO_LAYER_CNT_W + 2)'(back_prb.n_layers);
       default: load_margin = '0;
     endcase
   end
 
   assign scale_go = (SMO_LAYER_CNT_W + 2)'(wait_q) <= load_margin;
 
+  // Tile buffer releases. When the front and the back release in the same
+  // cycle, the front's release goes out one cycle later, and the front
+  // releases nothing more until it has.
+  assign front_release = chan_skip || (front_q == FRONT_READOUT && front_drop && !release_wait_q);
+  assign back_release = (back_q == BACK_WAIT_M && open_q[back_buf_q] && minv_valid && minv.last &&
+                         back_drop) ||
+      (back_q == BACK_FREE && back_drop) ||
+      (back_q == BACK_LOAD && back_acc_go && weight_last_col && weight_word_q == 2'(WORDS - 1));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      engine_q <= ENG_CHAN;
-      buf_q <= 1'b0;
-      eng_drop_q <= 1'b0;
+      seq_tile_chan_release <= 1'b0;
+      seq_tile_chan_release_buf <= 1'b0;
+      release_wait_q <= 1'b0;
+      release_wait_buf_q <= 1'b0;
+    end else begin
+      seq_tile_chan_release <= front_release || back_release || release_wait_q;
+      if (back_release) begin
+        seq_tile_chan_release_buf <= back_buf_q;
+        if (front_release) begin
+          release_wait_q <= 1'b1;
+          release_wait_buf_q <= front_buf_q;
+        end
+      end else if (release_wait_q) begin
+        seq_tile_chan_release_buf <= release_wait_buf_q;
+        release_wait_q <= 1'b0;
+      end else begin
+        seq_tile_chan_release_buf <= front_buf_q;
+      end
+    end
+  end
+
+  // Buffer state: held from the take to the hand-off of the weights, open
+  // while the Gram is in a weight unit, dropped once the slot drops
+  for (genvar b = 0; b < 2; b++) begin : g_buf
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        held_q[b] <= 1'b0;
+        open_q[b] <= 1'b0;
+        dropped_q[b] <= 1'b0;
+      end else begin
+        if (chan_take && front_buf_q == b) begin
+          held_q[b] <= 1'b1;
+          dropped_q[b] <= 1'b0;
+        end else if (held_q[b] && drop_now[prb_q[b].slot]) begin
+          dropped_q[b] <= 1'b1;
+        end
+        if (front_q == FRONT_READOUT_WAIT && gram_rows_q == SMO_LAYER_CNT_W'(ROWS) &&
+            front_buf_q == b) begin
+          open_q[b] <= 1'b1;
+        end else if (minv_take && minv.last && back_buf_q == b) begin
+          open_q[b] <= 1'b0;
+        end
+        if ((front_release && !chan_skip && front_buf_q == b) ||
+            (back_q == BACK_SCALE_WAIT && back_buf_q == b) ||
+            (back_release && back_q != BACK_LOAD && back_buf_q == b)) begin
+          held_q[b] <= 1'b0;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (chan_take && front_buf_q == b) begin
+        prb_q[b].ssor <= chan.cmd.ssor;
+        prb_q[b].slot <= chan.cmd.slot;
+        prb_q[b].n_layers <= chan.cmd.n_layers;
+        prb_q[b].prb <= chan.cmd.prb;
+        prb_q[b].layer <= chan.cmd.layer;
+        prb_q[b].exponent <= (SMO_EXP_W + 1)'(chan.exponent) +
+            (SMO_EXP_W + 1)'(white_kmin[chan.cmd.slot]);
+      end
+    end
+  end
+
+  // Front
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_q <= FRONT_CHAN;
+      front_buf_q <= 1'b0;
       eng_col_q <= '0;
       eng_word_q <= '0;
       gram_port_q <= '0;
       readout_count_q <= '0;
-      wait_q <= '0;
     end else begin
-      if (engine_q != ENG_CHAN && drop_now[eng_slot_q]) begin
-        eng_drop_q <= 1'b1;
-      end
-      if (wait_q != '0) begin
-        wait_q <= wait_q - 1'b1;
-      end
-      unique case (engine_q)
-        ENG_CHAN: begin
+      unique case (front_q)
+        FRONT_CHAN: begin
           eng_col_q  <= '0;
           eng_word_q <= '0;
-          eng_drop_q <= 1'b0;
           if (chan_skip) begin
-            buf_q <= !buf_q;
+            front_buf_q <= !front_buf_q;
           end else if (chan_take) begin
-            engine_q <= ENG_WHITEN;
+            front_q <= FRONT_WHITEN;
           end
         end
-        ENG_WHITEN: begin
-          eng_col_q <= eng_col_q + 1'b1;
-          if (eng_last_col) begin
-            eng_col_q <= '0;
-            engine_q  <= ENG_WHITE_WAIT;
-          end
-        end
-        ENG_WHITE_WAIT: begin
-          gram_port_q <= '0;
-          if (white_count_q == eng_layers_q) begin
-            engine_q <= ENG_GRAM;
-          end
-        end
-        ENG_GRAM: begin
-          if (acc_go) begin
-            gram_port_q <= gram_port_q + 1'b1;
-            if (gram_port_q == SMO_LAYER_W'(COLS - 1)) begin
-              eng_word_q <= eng_word_q + 1'b1;
-              engine_q   <= (eng_word_q == 2'(WORDS - 1)) ? ENG_READOUT : ENG_WHITEN;
+        FRONT_WHITEN: begin
+          if (front_whiten_go) begin
+            eng_col_q <= eng_col_q + 1'b1;
+            if (front_last_col) begin
+              eng_col_q <= '0;
+              front_q   <= FRONT_WHITE_WAIT;
             end
           end
         end
-        ENG_READOUT: begin
-          readout_count_q <= '0;
-          if (eng_drop_q || drop_now[eng_slot_q]) begin
-            buf_q <= !buf_q;
-            engine_q <= ENG_CHAN;
-          end else if (!send_busy_q) begin
-            engine_q <= ENG_READOUT_WAIT;
+        FRONT_WHITE_WAIT: begin
+          gram_port_q <= '0;
+          if (white_count_q == front_layers) begin
+            front_q <= FRONT_GRAM;
           end
         end
-        ENG_READOUT_WAIT: begin
+        FRONT_GRAM: begin
+          if (front_gram_go) begin
+            gram_port_q <= gram_port_q + 1'b1;
+            if (gram_port_q == SMO_LAYER_W'(COLS - 1)) begin
+              eng_word_q <= eng_word_q + 1'b1;
+              front_q <= (eng_word_q == 2'(WORDS - 1)) ? FRONT_READOUT : FRONT_WHITEN;
+            end
+          end
+        end
+        FRONT_READOUT: begin
+          readout_count_q <= '0;
+          if (front_drop) begin
+            if (!release_wait_q) begin
+              front_buf_q <= !front_buf_q;
+              front_q <= FRONT_CHAN;
+            end
+          end else if (!send_busy_q) begin
+            front_q <= FRONT_READOUT_WAIT;
+          end
+        end
+        FRONT_READOUT_WAIT: begin
           if (readout_count_q != SMO_LAYER_CNT_W'(ROWS)) begin
             readout_count_q <= readout_count_q + 1'b1;
           end
           if (gram_rows_q == SMO_LAYER_CNT_W'(ROWS)) begin
-            engine_q <= ENG_WAIT_M;
+            front_buf_q <= !front_buf_q;
+            front_q <= FRONT_CHAN;
           end
         end
-        ENG_WAIT_M: begin
-          if (minv_valid && minv.last) begin
-            eng_col_q  <= '0;
-            eng_word_q <= '0;
-            if (eng_drop_q || drop_now[eng_slot_q]) begin
-              buf_q <= !buf_q;
-              engine_q <= ENG_CHAN;
+        default: front_q <= FRONT_CHAN;
+      endcase
+    end
+  end
+
+  // Back. It follows the buffers in the order the front handed them over,
+  // and steps past a buffer whose PRB the front abandoned or skipped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_q <= BACK_WAIT_M;
+      back_buf_q <= 1'b0;
+      weight_col_q <= '0;
+      weight_word_q <= '0;
+      wait_q <= '0;
+    end else begin
+      if (wait_q != '0) begin
+        wait_q <= wait_q - 1'b1;
+      end
+      unique case (back_q)
+        BACK_WAIT_M: begin
+          weight_col_q  <= '0;
+          weight_word_q <= '0;
+          if (!open_q[back_buf_q]) begin
+            if (open_q[!back_buf_q]) begin
+              back_buf_q <= !back_buf_q;
+            end
+          end else if (minv_valid && minv.last) begin
+            if (back_drop) begin
+              back_buf_q <= !back_buf_q;
             end else begin
-              engine_q <= ENG_SIZE;
+              back_q <= BACK_SIZE;
             end
           end
         end
-        ENG_SIZE: begin
-          if (acc_go) begin
-            eng_col_q <= eng_col_q + 1'b1;
-            if (eng_last_col) begin
-              eng_col_q  <= '0;
-              eng_word_q <= eng_word_q + 1'b1;
-              if (eng_word_q == 2'(WORDS - 1)) begin
-                engine_q <= ENG_SIZE_WAIT;
+        BACK_SIZE: begin
+          if (back_acc_go) begin
+            weight_col_q <= weight_col_q + 1'b1;
+            if (weight_last_col) begin
+              weight_col_q  <= '0;
+              weight_word_q <= weight_word_q + 1'b1;
+              if (weight_word_q == 2'(WORDS - 1)) begin
+                back_q <= BACK_SIZE_WAIT;
               end
             end
           end
         end
-        ENG_SIZE_WAIT: begin
+        BACK_SIZE_WAIT: begin
           if (size_count_q == 3'(WORDS)) begin
-            engine_q <= ENG_FREE;
+            back_q <= BACK_FREE;
           end
         end
-        ENG_FREE: begin
-          if (eng_drop_q || drop_now[eng_slot_q]) begin
-            buf_q <= !buf_q;
-            engine_q <= ENG_CHAN;
+        BACK_FREE: begin
+          if (back_drop) begin
+            back_buf_q <= !back_buf_q;
+            back_q <= BACK_WAIT_M;
           end else if (!apply_active || apply_end) begin
-            engine_q <= ENG_LOAD;
+            back_q <= BACK_LOAD;
           end
         end
-        ENG_LOAD: begin
-          if (acc_go) begin
-            eng_col_q <= eng_col_q + 1'b1;
-            if (eng_last_col) begin
-              eng_col_q  <= '0;
-              eng_word_q <= eng_word_q + 1'b1;
-              if (eng_word_q == 2'(WORDS - 1)) begin
-                buf_q <= !buf_q;
+        BACK_LOAD: begin
+          if (back_acc_go) begin
+            weight_col_q <= weight_col_q + 1'b1;
+            if (weight_last_col) begin
+              weight_col_q  <= '0;
+              weight_word_q <= weight_word_q + 1'b1;
+              if (weight_word_q == 2'(WORDS - 1)) begin
                 wait_q <= LOAD_WAIT;
-                engine_q <= ENG_SCALE;
+                back_q <= BACK_SCALE;
               end
             end
           end
         end
-        ENG_SCALE: begin
-          if (scale_go) begin
-            eng_word_q <= eng_word_q + 1'b1;
-            if (eng_word_q == 2'(WORDS - 1)) begin
-              engine_q <= ENG_SCALE_WAIT;
+        BACK_SCALE: begin
+          if (scale_go && !ssor_acc_busy) begin
+            weight_word_q <= weight_word_q + 1'b1;
+            if (weight_word_q == 2'(WORDS - 1)) begin
+              back_q <= BACK_SCALE_WAIT;
             end
           end
         end
-        ENG_SCALE_WAIT: begin
-          engine_q <= ENG_CHAN;
+        BACK_SCALE_WAIT: begin
+          back_buf_q <= !back_buf_q;
+          back_q <= BACK_WAIT_M;
         end
-        default: engine_q <= ENG_CHAN;
+        default: back_q <= BACK_WAIT_M;
       endcase
     end
   end
@@ -330,42 +500,23 @@ module smo_seq_eng
   // A Gram in smo_ldl or smo_ssor until its last M row is back. Both send the
   // PRB's statistics to smo_sinr before that row, so holding the slot's
   // end-of-job item until then keeps every statistic of a job ahead of it.
-  assign eng_gram_open = engine_q == ENG_READOUT_WAIT || engine_q == ENG_WAIT_M;
-
-  // Tile buffer release: skipped tiles, abandoned PRBs, and after the last weight read
-  assign eng_release = chan_skip ||
-      (engine_q == ENG_READOUT && (eng_drop_q || drop_now[eng_slot_q])) ||
-      (engine_q == ENG_WAIT_M && minv_valid && minv.last && (eng_drop_q || drop_now[eng_slot_q])) ||
-      (engine_q == ENG_FREE && (eng_drop_q || drop_now[eng_slot_q])) ||
-      (engine_q == ENG_LOAD && acc_go && eng_last_col && eng_word_q == 2'(WORDS - 1));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_tile_chan_release <= 1'b0;
-      seq_tile_chan_release_buf <= 1'b0;
-    end else begin
-      seq_tile_chan_release <= eng_release;
-      seq_tile_chan_release_buf <= buf_q;
-    end
+  for (genvar s = 0; s < SMO_SLOTS; s++) begin : g_gram_open
+    assign eng_gram_open[s] = (front_q == FRONT_READOUT_WAIT && front_slot == s) ||
+        (open_q[0] && prb_q[0].slot == s) || (open_q[1] && prb_q[1].slot == s);
   end
 
-  // Engine context of the PRB being prepared
-  always_ff @(posedge clk) begin
-    if (chan_take) begin
-      eng_slot_q <= chan.cmd.slot;
-      eng_ssor_q <= chan.cmd.ssor;
-      eng_layers_q <= chan.cmd.n_layers;
-      hdr_prb_q <= chan.cmd.prb;
-      hdr_layer_q <= chan.cmd.layer;
-      hdr_exponent_q <= (SMO_EXP_W + 1)'(chan.exponent) +
-          (SMO_EXP_W + 1)'(white_kmin[chan.cmd.slot]);
-    end
-  end
+  // Context of the back's PRB, for the hand-off to the apply
+  assign eng_slot_q = back_prb.slot;
+  assign eng_layers_q = back_prb.n_layers;
+  assign hdr_prb_q = back_prb.prb;
+  assign hdr_layer_q = back_prb.layer;
+  assign hdr_exponent_q = back_prb.exponent;
+  assign eng_drop_q = dropped_q[back_buf_q];
 
   // Whitened words back to the tile and into the transposer
   assign white_tag = smo_seq_tag_t'(cmac_seq_res.white_tag);
   assign seq_tile_chan_wr_en = cmac_seq_res.white_valid;
-  assign seq_tile_chan_wr_buf = buf_q;
+  assign seq_tile_chan_wr_buf = front_buf_q;
   assign seq_tile_chan_wr_col = white_tag.col;
   assign seq_tile_chan_wr_word = white_tag.word;
   assign seq_tile_chan_wr_data = cmac_seq_res.white;
@@ -373,7 +524,7 @@ module smo_seq_eng
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       white_count_q <= '0;
-    end else if (engine_q == ENG_GRAM || chan_take) begin
+    end else if (front_q == FRONT_GRAM || chan_take) begin
       white_count_q <= '0;
     end else if (cmac_seq_res.white_valid) begin
       white_count_q <= white_count_q + 1'b1;
@@ -395,11 +546,11 @@ module smo_seq_eng
 
   // Gram readout, the upper triangle only. Readout results of smo_ssor's
   // passes also pass by here and are ignored, because they never come
-  // between ENG_READOUT and the eighth row of the engine's own readout.
+  // between FRONT_READOUT and the eighth row of the engine's own readout.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gram_rows_q <= '0;
-    end else if (engine_q == ENG_READOUT) begin
+    end else if (front_q == FRONT_READOUT) begin
       gram_rows_q <= '0;
     end else if (cmac_seq_res.gram_valid && gram_rows_q != SMO_LAYER_CNT_W'(ROWS)) begin
       gram_rows_q <= gram_rows_q + 1'b1;
@@ -416,20 +567,23 @@ module smo_seq_eng
     end
   end
 
-  // Gram sender, to smo_ssor for a PRB of an SSOR job and to smo_ldl otherwise
+  // Gram sender, to smo_ssor for a PRB of an SSOR job and to smo_ldl
+  // otherwise. The PRB stays held until its M is back, so its buffer's
+  // context is still there when the last entry goes.
   assign send_take = (seq_ldl_gram_valid && seq_ldl_gram_ready) ||
       (seq_ssor_gram_valid && seq_ssor_gram_ready);
+  assign send_prb = prb_q[send_buf_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       send_busy_q  <= 1'b0;
-      send_ssor_q  <= 1'b0;
+      send_buf_q   <= 1'b0;
       send_index_q <= '0;
       send_row_q   <= '0;
       send_col_q   <= '0;
-    end else if (engine_q == ENG_READOUT_WAIT && gram_rows_q == SMO_LAYER_CNT_W'(ROWS)) begin
+    end else if (front_q == FRONT_READOUT_WAIT && gram_rows_q == SMO_LAYER_CNT_W'(ROWS)) begin
       send_busy_q  <= 1'b1;
-      send_ssor_q  <= eng_ssor_q;
+      send_buf_q   <= front_buf_q;
       send_index_q <= '0;
       send_row_q   <= '0;
       send_col_q   <= '0;
@@ -449,11 +603,11 @@ module smo_seq_eng
 
   always_comb begin
     gram_entry = '0;
-    gram_entry.slot = eng_slot_q;
-    gram_entry.prb = hdr_prb_q;
-    gram_entry.n_layers = eng_layers_q;
-    gram_entry.layer = hdr_layer_q;
-    gram_entry.exponent = hdr_exponent_q;
+    gram_entry.slot = send_prb.slot;
+    gram_entry.prb = send_prb.prb;
+    gram_entry.n_layers = send_prb.n_layers;
+    gram_entry.layer = send_prb.layer;
+    gram_entry.exponent = send_prb.exponent;
     gram_entry.row = send_row_q;
     gram_entry.col = send_col_q;
     gram_entry.last = send_index_q == GRAM_W'(SMO_GRAM_ENTRIES - 1);
@@ -462,15 +616,15 @@ module smo_seq_eng
 
   assign seq_ldl_gram = gram_entry;
   assign seq_ssor_gram = gram_entry;
-  assign seq_ldl_gram_valid = send_busy_q && !send_ssor_q;
-  assign seq_ssor_gram_valid = send_busy_q && send_ssor_q;
+  assign seq_ldl_gram_valid = send_busy_q && !send_prb.ssor;
+  assign seq_ssor_gram_valid = send_busy_q && send_prb.ssor;
 
-  // Rows of M, from the unit that has the PRB's Gram
-  assign minv_valid = eng_ssor_q ? ssor_seq_minv_valid : ldl_seq_minv_valid;
-  assign minv = eng_ssor_q ? ssor_seq_minv : ldl_seq_minv;
-  assign ldl_seq_minv_ready = engine_q == ENG_WAIT_M && !eng_ssor_q;
-  assign ssor_seq_minv_ready = engine_q == ENG_WAIT_M && eng_ssor_q;
-  assign minv_take = engine_q == ENG_WAIT_M && minv_valid;
+  // Rows of M, from the unit that has the back's PRB
+  assign minv_valid = back_prb.ssor ? ssor_seq_minv_valid : ldl_seq_minv_valid;
+  assign minv = back_prb.ssor ? ssor_seq_minv : ldl_seq_minv;
+  assign ldl_seq_minv_ready = back_q == BACK_WAIT_M && open_q[back_buf_q] && !back_prb.ssor;
+  assign ssor_seq_minv_ready = back_q == BACK_WAIT_M && open_q[back_buf_q] && back_prb.ssor;
+  assign minv_take = back_q == BACK_WAIT_M && open_q[back_buf_q] && minv_valid;
 
   always_ff @(posedge clk) begin
     if (minv_take) begin
@@ -489,7 +643,7 @@ module smo_seq_eng
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       size_count_q <= '0;
-    end else if (engine_q == ENG_WAIT_M) begin
+    end else if (back_q == BACK_WAIT_M) begin
       size_count_q <= '0;
     end else if (cmac_seq_res.size_valid) begin
       size_count_q <= size_count_q + 1'b1;
@@ -497,7 +651,7 @@ module smo_seq_eng
   end
 
   always_ff @(posedge clk) begin
-    if (engine_q == ENG_WAIT_M) begin
+    if (back_q == BACK_WAIT_M) begin
       size_or_q <= '0;
     end else if (cmac_seq_res.size_valid) begin
       size_or_q <= size_or_q | cmac_seq_res.row_mag;
@@ -508,7 +662,7 @@ module smo_seq_eng
     assign row_shift[i] = row_exponent(size_or_q[i]);
   end
 
-  // Engine operations
+  // Engine operations, the back's first
   always_comb begin
     sel = '0;
     sel_tag = '0;
@@ -516,60 +670,72 @@ module smo_seq_eng
     sel.op.row_shift = row_shift;
     sel_tag.col = eng_col_q;
     sel_tag.word = eng_word_q;
-    sel.op.gram_shift = engine_q == ENG_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS);
-    unique case (engine_q)
-      ENG_WHITEN: begin
-        sel.op.valid = 1'b1;
-        sel.op.mode = SMO_CMAC_WHITEN;
-        sel.op.first = 1'b1;
-        sel.op.last = 1'b1;
-        sel.row_source = SMO_SEQ_SRC_TILE;
-        for (int c = 0; c < COLS; c++) begin
-          sel.op.col_data[c] = scale_word(white_wp[eng_slot_q][COLS*eng_word_q+c]);
+    if (back_q == BACK_SIZE || back_q == BACK_LOAD) begin
+      sel_tag.col = weight_col_q;
+      sel_tag.word = weight_word_q;
+      sel.op.valid = back_acc_go;
+      sel.op.mode = back_q == BACK_SIZE ? SMO_CMAC_WSIZE : SMO_CMAC_WLOAD;
+      sel.op.first = weight_col_q == '0;
+      sel.op.last = weight_last_col;
+      sel.op.reg_sel = weight_word_q;
+      sel.col_source = SMO_SEQ_SRC_TILE;
+      for (int i = 0; i < ROWS; i++) begin
+        sel.op.row_data[i] = m_q[i][weight_col_q];
+      end
+    end else if (back_q == BACK_SCALE) begin
+      sel_tag.word = weight_word_q;
+      sel.op.valid = scale_go && !ssor_acc_busy;
+      sel.op.mode = SMO_CMAC_WSCALE;
+      sel.op.first = 1'b1;
+      sel.op.last = 1'b1;
+      sel.op.reg_sel = weight_word_q;
+      for (int c = 0; c < COLS; c++) begin
+        sel.op.col_data[c] = scale_word(white_wp[back_prb.slot][COLS*weight_word_q+c]);
+      end
+    end
+    if (!back_op) begin
+      unique case (front_q)
+        FRONT_WHITEN: begin
+          sel = '0;
+          sel_tag.col = eng_col_q;
+          sel_tag.word = eng_word_q;
+          sel.op.row_shift = row_shift;
+          sel.op.valid = front_whiten_go;
+          sel.op.mode = SMO_CMAC_WHITEN;
+          sel.op.first = 1'b1;
+          sel.op.last = 1'b1;
+          sel.row_source = SMO_SEQ_SRC_TILE;
+          for (int c = 0; c < COLS; c++) begin
+            sel.op.col_data[c] = scale_word(white_wp[front_slot][COLS*eng_word_q+c]);
+          end
         end
-      end
-      ENG_GRAM: begin
-        sel.op.valid = acc_go;
-        sel.op.mode = SMO_CMAC_GRAM;
-        sel.op.first = eng_word_q == '0 && gram_port_q == '0;
-        sel.op.last = eng_word_q == 2'(WORDS - 1) && gram_port_q == SMO_LAYER_W'(COLS - 1);
-        sel.op.row_data = trans_q[gram_port_q];
-        sel.op.col_data = trans_q[gram_port_q];
-      end
-      ENG_SIZE, ENG_LOAD: begin
-        sel.op.valid = acc_go;
-        sel.op.mode = engine_q == ENG_SIZE ? SMO_CMAC_WSIZE : SMO_CMAC_WLOAD;
-        sel.op.first = eng_col_q == '0;
-        sel.op.last = eng_last_col;
-        sel.op.reg_sel = eng_word_q;
-        sel.col_source = SMO_SEQ_SRC_TILE;
-        for (int i = 0; i < ROWS; i++) begin
-          sel.op.row_data[i] = m_q[i][eng_col_q];
+        FRONT_GRAM: begin
+          sel = '0;
+          sel_tag.col = eng_col_q;
+          sel_tag.word = eng_word_q;
+          sel.op.row_shift = row_shift;
+          sel.op.valid = front_gram_go;
+          sel.op.mode = SMO_CMAC_GRAM;
+          sel.op.first = eng_word_q == '0 && gram_port_q == '0;
+          sel.op.last = eng_word_q == 2'(WORDS - 1) && gram_port_q == SMO_LAYER_W'(COLS - 1);
+          sel.op.row_data = trans_q[gram_port_q];
+          sel.op.col_data = trans_q[gram_port_q];
         end
-      end
-      ENG_SCALE: begin
-        sel.op.valid = scale_go;
-        sel.op.mode = SMO_CMAC_WSCALE;
-        sel.op.first = 1'b1;
-        sel.op.last = 1'b1;
-        sel.op.reg_sel = eng_word_q;
-        for (int c = 0; c < COLS; c++) begin
-          sel.op.col_data[c] = scale_word(white_wp[eng_slot_q][COLS*eng_word_q+c]);
-        end
-      end
-      default: ;
-    endcase
+        default: ;
+      endcase
+    end
+    sel.op.gram_shift = front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS);
     sel.op.tag = sel_tag;
   end
 
   assign eng_sel = sel;
 
   // Tile reads for whitening and weight passes, data the next cycle
-  assign seq_tile_chan_rd_en = engine_q == ENG_WHITEN ||
-      ((engine_q == ENG_SIZE || engine_q == ENG_LOAD) && acc_go);
-  assign seq_tile_chan_rd_buf = buf_q;
-  assign seq_tile_chan_rd_col = eng_col_q;
-  assign seq_tile_chan_rd_word = eng_word_q;
+  assign seq_tile_chan_rd_en = front_whiten_go ||
+      ((back_q == BACK_SIZE || back_q == BACK_LOAD) && back_acc_go);
+  assign seq_tile_chan_rd_buf = front_whiten_go ? front_buf_q : back_buf_q;
+  assign seq_tile_chan_rd_col = front_whiten_go ? eng_col_q : weight_col_q;
+  assign seq_tile_chan_rd_word = front_whiten_go ? eng_word_q : weight_word_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the size tag is read by the checker only, and the apply results go to the output stage

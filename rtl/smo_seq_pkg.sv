@@ -41,6 +41,16 @@ package smo_seq_pkg;
     logic [SMO_LAYERS-1:0]                      erased;
   } smo_seq_out_ctx_t;
 
+  // A PRB between the engine taking its channel tile and its weights loading
+  typedef struct packed {
+    logic                            ssor;
+    smo_slot_t                       slot;
+    logic [SMO_LAYER_CNT_W-1:0]      n_layers;
+    logic [SMO_PRB_W-1:0]            prb;
+    smo_layer_ctx_t [SMO_LAYERS-1:0] layer;
+    logic [SMO_EXP_W:0]              exponent;
+  } smo_seq_prb_t;
+
   // Where the row or column operand of an operation comes from
   typedef enum logic [1:0] {
     SMO_SEQ_SRC_NONE,

@@ -291,7 +291,9 @@ module smo_top
   );
 
   // Array sequencer
-  smo_seq u_seq (
+  smo_seq #(
+      .SSOR_PRBS(smo_ssor_pkg::SSOR_CTX)
+  ) u_seq (
       .clk(clk),
       .rst_n(rst_sync_n),
       .tile_seq_chan(tile_seq_chan),

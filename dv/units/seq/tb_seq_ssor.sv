@@ -190,8 +190,11 @@ module tb_seq_ssor
           if (free_pass) begin
             if (wait_cycles > free_wait_max) free_wait_max = wait_cycles;
           end else begin
-            if (wait_cycles > acc_wait_max) acc_wait_max = wait_cycles;
-            if (ssor_seq_op.first && wait_cycles > first_wait_max) first_wait_max = wait_cycles;
+            if (ssor_seq_op.first) begin
+              if (wait_cycles > first_wait_max) first_wait_max = wait_cycles;
+            end else if (wait_cycles > acc_wait_max) begin
+              acc_wait_max = wait_cycles;
+            end
           end
         end else begin
           shift_ops++;

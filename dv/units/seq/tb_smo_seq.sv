@@ -6,6 +6,7 @@ module tb_smo_seq;
   localparam int unsigned PORTS = SMO_PORTS;
   localparam int unsigned MAX_PRB = 48;
   localparam int unsigned MAX_JOBS = 16;
+  localparam int unsigned SSOR_PRBS = 2;
 
   typedef struct packed {
     longint re;
@@ -127,6 +128,9 @@ module tb_smo_seq;
   int ssor_latency_min;
   int ssor_latency_max;
   int ssor_prbs_formed;
+  int ssor_in_flight_max;
+  int ssor_in_flight_min;
+  int ssor_first_wait_max;
   int ssor_job_pct;
   int ssor_wait_max;
   logic rst_n_q;
@@ -155,7 +159,7 @@ module tb_smo_seq;
           seq_cmac_op.reg_sel,
           seq_cmac_op.first,
           seq_cmac_op.last,
-          u_seq.u_eng.engine_q
+          u_seq.u_eng.front_q
       );
     cycle <= cycle + 1;
     if (rst_n && seq_jobq_array_busy) busy_cycles <= busy_cycles + 1;
@@ -591,8 +595,13 @@ module tb_smo_seq;
              ));
       if (int'(e.exponent) != prb_eh[g] + job_kmin[prb_job[g]]) fail("Gram exponent");
       if (int'(e.n_layers) != prb_layers[g]) fail("Gram layer count");
-      if (minv_pending_prb.size() + ssor_pending_prb.size() != 0)
-        fail("Gram sent while another PRB waits for M");
+      // smo_ldl holds one PRB; smo_ssor holds up to two of its own mode
+      if (gram_entries == 0) begin
+        if (minv_pending_prb.size() != 0 || (!ssor && ssor_pending_prb.size() != 0))
+          fail("Gram sent while another PRB waits for M");
+        if (ssor && ssor_pending_prb.size() >= SSOR_PRBS)
+          fail($sformatf("Gram sent to smo_ssor while it holds %0d PRBs", ssor_pending_prb.size()));
+      end
       gram_entries++;
       gram_slot = int'(e.slot);
       if (e.last) begin
@@ -673,6 +682,8 @@ module tb_smo_seq;
         if (g >= 0) begin
           ssor_new = 1'b1;
           ssor_pending_prb.push_back(g);
+          if (ssor_pending_prb.size() > ssor_in_flight_max)
+            ssor_in_flight_max = ssor_pending_prb.size();
           ssor_due.push_back(cycle + $urandom_range(ssor_latency_min, ssor_latency_max));
           ssor_start <= 1'b1;
         end
@@ -932,11 +943,16 @@ module tb_smo_seq;
     ssor_latency_min = 20;
     ssor_latency_max = 300;
     ssor_prbs_formed = 0;
+    ssor_in_flight_max = 0;
+    if (!$value$plusargs("ssor_in_flight_min=%d", ssor_in_flight_min)) ssor_in_flight_min = 0;
     reset_offers = 0;
     ssor_start_at_reset = 1'b0;
     if (!$value$plusargs("ssor_jobs=%d", ssor_job_pct)) ssor_job_pct = 0;
     if (!$value$plusargs("ssor_wait_max=%d", ssor_wait_max)) ssor_wait_max = 2;
     if (!$value$plusargs("ssor_free_wait_max=%d", ssor_free_wait_max)) ssor_free_wait_max = 200;
+    // A pass that opens while the engine forms a Gram or a weight waits for
+    // that Gram's readout or that weight pass.
+    if (!$value$plusargs("ssor_first_wait_max=%d", ssor_first_wait_max)) ssor_first_wait_max = 200;
     if (!$value$plusargs("ssor_free=%d", u_ssor.free_pct)) u_ssor.free_pct = 0;
     clear_run();
     repeat (3) @(posedge clk);
@@ -1057,17 +1073,27 @@ module tb_smo_seq;
       $display("ssor: %0d PRBs formed, %0d passes, %0d products, %0d readout rows checked",
                ssor_prbs_formed, u_ssor.passes_done, u_ssor.acc_ops, u_ssor.checks);
       $display(
-          "ssor: longest wait %0d cycles for a product (%0d for a pass's first), %0d for a shift",
+          "ssor: longest wait %0d cycles for a product after a pass's first (%0d for a first), %0d for a shift",
           u_ssor.acc_wait_max, u_ssor.first_wait_max, u_ssor.shift_wait_max);
       $display("ssor: longest wait %0d cycles for a product of a pass outside a PRB",
                u_ssor.free_wait_max);
       $display("ssor: %0d operations offered in the first cycle after reset", reset_offers);
+      $display("ssor: at most %0d PRBs in smo_ssor at once", ssor_in_flight_max);
+      if (ssor_in_flight_max < ssor_in_flight_min)
+        fail($sformatf("at most %0d PRBs in smo_ssor at once, fewer than %0d", ssor_in_flight_max,
+                       ssor_in_flight_min));
       $display("ssor: %0d passes opened in the cycle they were offered", u_ssor.prompt_opens);
       if (u_ssor.free_wait_max > ssor_free_wait_max)
         fail($sformatf(
              "an SSOR product outside a PRB waited %0d cycles, more than %0d",
              u_ssor.free_wait_max,
              ssor_free_wait_max
+             ));
+      if (u_ssor.first_wait_max > ssor_first_wait_max)
+        fail($sformatf(
+             "the first product of an SSOR pass waited %0d cycles, more than %0d",
+             u_ssor.first_wait_max,
+             ssor_first_wait_max
              ));
       if (u_ssor.acc_wait_max > ssor_wait_max)
         fail($sformatf(
