@@ -37,6 +37,7 @@ module tb_seq_ssor
   int errors = 0;
   int checks = 0;
   int passes_done = 0;
+  int bursts_done = 0;
   int acc_ops = 0;
   int shift_ops = 0;
   int acc_wait_max = 0;
@@ -134,6 +135,7 @@ module tb_seq_ssor
     if (!rst_n) begin
       bursts_left = 0;
       passes_left = 0;
+      bursts_done = 0;
       free_left = 0;
       gap = 0;
       wait_cycles = 0;
@@ -210,6 +212,7 @@ module tb_seq_ssor
         if (ssor_seq_op.free) begin
           in_pass = 1'b0;
           passes_done++;
+          if (!free_pass && passes_left == 0) bursts_done++;
           gap = $urandom_range(0, pass_gap_max);
         end
       end else if (ssor_seq_op_valid) begin

@@ -545,6 +545,8 @@ module tb_smo_seq;
   // the end-of-job check sees the queues before this cycle's updates.
   int minv_row;
   int ssor_minv_row;
+  // PRBs whose last M row smo_ssor has sent, since reset
+  int ssor_rows_done;
   int gram_slot;
 
   tb_seq_ssor u_ssor (
@@ -631,7 +633,6 @@ module tb_smo_seq;
   endfunction
 
   always @(posedge clk) begin
-    automatic bit ssor_new = 1'b0;
     ssor_start <= 1'b0;
     if (!rst_n) begin
       ldl_seq_minv_valid  <= 1'b0;
@@ -640,6 +641,7 @@ module tb_smo_seq;
       seq_ssor_gram_ready <= 1'b0;
       minv_row = 0;
       ssor_minv_row = 0;
+      ssor_rows_done = 0;
       gram_entries = 0;
     end else begin
       // An end-of-job item may pass only once every M row of its slot's sent Grams is taken
@@ -680,7 +682,6 @@ module tb_smo_seq;
         automatic int g;
         take_gram(seq_ssor_gram, 1'b1, g);
         if (g >= 0) begin
-          ssor_new = 1'b1;
           ssor_pending_prb.push_back(g);
           if (ssor_pending_prb.size() > ssor_in_flight_max)
             ssor_in_flight_max = ssor_pending_prb.size();
@@ -707,13 +708,14 @@ module tb_smo_seq;
         ldl_seq_minv <= minv_of(minv_pending_prb[0], minv_row);
       end
 
-      // M rows from smo_ssor, once its passes are done
+      // M rows from smo_ssor, once the passes of their PRB are done
       if (ssor_seq_minv_valid && ssor_seq_minv_ready) begin
         if (ssor_seq_minv.last) begin
           ssor_seq_minv_valid <= 1'b0;
           formed_layers <= prb_layers[ssor_pending_prb[0]];
           void'(ssor_pending_prb.pop_front());
           void'(ssor_due.pop_front());
+          ssor_rows_done++;
           ssor_minv_row = 0;
           ssor_prbs_formed++;
         end else begin
@@ -721,7 +723,7 @@ module tb_smo_seq;
         end
       end
       if (ssor_pending_prb.size() > 0 && cycle >= ssor_due[0] &&
-          (ssor_seq_minv_valid || (!ssor_busy && !ssor_start && !ssor_new)) &&
+          (ssor_seq_minv_valid || u_ssor.bursts_done > ssor_rows_done) &&
           !(ssor_seq_minv_valid && ssor_seq_minv_ready && ssor_seq_minv.last)) begin
         ssor_seq_minv_valid <= 1'b1;
         ssor_seq_minv <= minv_of(ssor_pending_prb[0], ssor_minv_row);
@@ -1020,6 +1022,31 @@ module tb_smo_seq;
         run_stream();
       join_none
       wait_done();
+    end else if (mode == "run_ahead") begin
+      // SSOR jobs long enough for smo_ssor to hold two PRBs, a channel and
+      // an IQ tile error in the middle, and an exact job straight after each
+      demap_ready_pct = 80;
+      cmd_ready_pct = 70;
+      iq_valid_pct = 90;
+      ldl_latency_min = 20;
+      ldl_latency_max = 200;
+      ssor_latency_min = 10;
+      ssor_latency_max = 120;
+      // a one-PRB job between two jobs of one slot, so that a first channel
+      // tile comes while the slot's previous job still has its whitening factors
+      add_job(3, 8, 1, 0, 1'b1);
+      add_job(1, 8, 1, 0, 1'b1);
+      add_job(3, 8, 1, 0, 1'b1);
+      add_job(6, 8, 2, 0, 1'b1);
+      add_job(7, 0, 2, 2, 1'b1);
+      add_job(2, 0, 1, 0);
+      add_job(7, 0, 1, 1, 1'b1);
+      add_job(3, 0, 2, 0);
+      add_job(5, 8, 1, 0, 1'b1);
+      fork
+        run_stream();
+      join_none
+      wait_done();
     end else begin
       demap_ready_pct = 70;
       cmd_ready_pct = 60;
@@ -1039,11 +1066,24 @@ module tb_smo_seq;
     // reset in mid-traffic, then a fresh run whose first transfer follows reset at once
     if (mode != "perf") begin
       clear_run();
-      add_job(3, 0, 2, 0, ssor_job_pct > 0);
-      fork
-        run_stream();
-      join_none
-      repeat (700) @(posedge clk);
+      if (mode == "run_ahead") begin
+        // reset while smo_ssor holds two PRBs
+        automatic int limit = cycle + 20000;
+        add_job(8, 8, 1, 0, 1'b1);
+        fork
+          run_stream();
+        join_none
+        while (ssor_pending_prb.size() < SSOR_PRBS && cycle < limit) @(posedge clk);
+        if (ssor_pending_prb.size() < SSOR_PRBS)
+          fail("smo_ssor never held two PRBs before the reset");
+        repeat ($urandom_range(0, 40)) @(posedge clk);
+      end else begin
+        add_job(3, 0, 2, 0, ssor_job_pct > 0);
+        fork
+          run_stream();
+        join_none
+        repeat (700) @(posedge clk);
+      end
       disable fork;
       $display("reset at cycle %0d", cycle);
       rst_n <= 1'b0;
@@ -1080,8 +1120,11 @@ module tb_smo_seq;
       $display("ssor: %0d operations offered in the first cycle after reset", reset_offers);
       $display("ssor: at most %0d PRBs in smo_ssor at once", ssor_in_flight_max);
       if (ssor_in_flight_max < ssor_in_flight_min)
-        fail($sformatf("at most %0d PRBs in smo_ssor at once, fewer than %0d", ssor_in_flight_max,
-                       ssor_in_flight_min));
+        fail($sformatf(
+             "at most %0d PRBs in smo_ssor at once, fewer than %0d",
+             ssor_in_flight_max,
+             ssor_in_flight_min
+             ));
       $display("ssor: %0d passes opened in the cycle they were offered", u_ssor.prompt_opens);
       if (u_ssor.free_wait_max > ssor_free_wait_max)
         fail($sformatf(
