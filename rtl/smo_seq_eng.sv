@@ -81,11 +81,9 @@ module smo_seq_eng
   // Cycles between the last select of a weight write and the first select that reads it
   localparam logic [WAIT_W-1:0] LOAD_WAIT = WAIT_W'(SMO_CMAC_WLOAD_WR_LAT - 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     FRONT_CHAN,
-    FRONT_WHITEN,
-    FRONT_WHITE_WAIT,
-    FRONT_GRAM,
+    FRONT_WORK,
     FRONT_READOUT,
     FRONT_READOUT_WAIT
   } front_e;
@@ -101,76 +99,80 @@ module smo_seq_eng
   } back_e;
 
   // PRB of each channel buffer
-  logic           [                 1:0]                     held_q;
-  logic           [                 1:0]                     open_q;
-  logic           [                 1:0]                     dropped_q;
-  smo_seq_prb_t   [                 1:0]                     prb_q;
+  logic           [                 1:0]                               held_q;
+  logic           [                 1:0]                               open_q;
+  logic           [                 1:0]                               dropped_q;
+  smo_seq_prb_t   [                 1:0]                               prb_q;
 
   // Front: whitening, Gram pass and readout
-  front_e                                                    front_q;
-  logic                                                      front_buf_q;
-  smo_slot_t                                                 front_slot;
-  logic           [ SMO_LAYER_CNT_W-1:0]                     front_layers;
-  logic                                                      front_drop;
-  logic                                                      front_free;
-  logic                                                      front_release;
-  logic                                                      release_wait_q;
-  logic                                                      release_wait_buf_q;
-  logic                                                      front_pass;
-  logic                                                      front_claim;
-  logic                                                      front_whiten_go;
-  logic                                                      front_gram_go;
-  logic                                                      run_ahead;
-  logic                                                      chan_ok;
-  logic                                                      chan_bad;
-  logic           [     SMO_LAYER_W-1:0]                     eng_col_q;
-  logic           [                 1:0]                     eng_word_q;
-  logic           [     SMO_LAYER_W-1:0]                     gram_port_q;
-  logic           [ SMO_LAYER_CNT_W-1:0]                     white_count_q;
-  logic           [ SMO_LAYER_CNT_W-1:0]                     readout_count_q;
-  logic           [ SMO_LAYER_CNT_W-1:0]                     gram_rows_q;
-  logic                                                      front_last_col;
+  front_e                                                              front_q;
+  logic                                                                front_buf_q;
+  smo_slot_t                                                           front_slot;
+  logic           [ SMO_LAYER_CNT_W-1:0]                               front_layers;
+  logic                                                                front_drop;
+  logic                                                                front_free;
+  logic                                                                front_release;
+  logic                                                                release_wait_q;
+  logic                                                                release_wait_buf_q;
+  logic                                                                front_pass;
+  logic                                                                front_claim;
+  logic                                                                front_whiten_go;
+  logic                                                                front_gram_go;
+  logic                                                                run_ahead;
+  logic                                                                chan_ok;
+  logic                                                                chan_bad;
+  logic           [     SMO_LAYER_W-1:0]                               eng_col_q;
+  logic           [                 1:0]                               eng_word_q;
+  logic           [     SMO_LAYER_W-1:0]                               gram_port_q;
+  logic           [                 2:0]                               white_word_q;
+  logic           [ SMO_LAYER_CNT_W+1:0]                               white_count_q;
+  logic           [ SMO_LAYER_CNT_W+1:0]                               white_target;
+  logic                                                                white_ready;
+  logic                                                                gram_ready;
+  logic           [ SMO_LAYER_CNT_W-1:0]                               readout_count_q;
+  logic           [ SMO_LAYER_CNT_W-1:0]                               gram_rows_q;
+  logic                                                                front_last_col;
 
   // Back: M rows, sizing, load and column scaling
-  back_e                                                     back_q;
-  logic                                                      back_buf_q;
-  smo_seq_prb_t                                              back_prb;
-  logic                                                      back_drop;
-  logic                                                      back_release;
-  logic                                                      back_acc_go;
-  logic                                                      back_op;
-  logic                                                      back_holds_issue;
-  logic                                                      scale_go;
-  logic           [     SMO_LAYER_W-1:0]                     weight_col_q;
-  logic           [                 1:0]                     weight_word_q;
-  logic           [          WAIT_W-1:0]                     wait_q;
-  logic           [                 2:0]                     size_count_q;
-  logic           [ SMO_LAYER_CNT_W+1:0]                     load_margin;
-  logic                                                      weight_last_col;
+  back_e                                                               back_q;
+  logic                                                                back_buf_q;
+  smo_seq_prb_t                                                        back_prb;
+  logic                                                                back_drop;
+  logic                                                                back_release;
+  logic                                                                back_acc_go;
+  logic                                                                back_op;
+  logic                                                                back_holds_issue;
+  logic                                                                scale_go;
+  logic           [     SMO_LAYER_W-1:0]                               weight_col_q;
+  logic           [                 1:0]                               weight_word_q;
+  logic           [          WAIT_W-1:0]                               wait_q;
+  logic           [                 2:0]                               size_count_q;
+  logic           [ SMO_LAYER_CNT_W+1:0]                               load_margin;
+  logic                                                                weight_last_col;
 
-  smo_cint16_t    [            COLS-1:0][          ROWS-1:0] trans_q;
-  smo_cint16_t    [            ROWS-1:0][          ROWS-1:0] m_q;
-  logic           [            ROWS-1:0][SMO_CMAC_MAG_W-1:0] size_or_q;
-  smo_seq_tag_t                                              sel_tag;
-  smo_seq_issue_t                                            sel;
-  smo_seq_tag_t                                              white_tag;
-  smo_seq_tag_t                                              size_tag;
+  smo_cint16_t    [                 1:0][          COLS-1:0][ROWS-1:0] trans_q;
+  smo_cint16_t    [            ROWS-1:0][          ROWS-1:0]           m_q;
+  logic           [            ROWS-1:0][SMO_CMAC_MAG_W-1:0]           size_or_q;
+  smo_seq_tag_t                                                        sel_tag;
+  smo_seq_issue_t                                                      sel;
+  smo_seq_tag_t                                                        white_tag;
+  smo_seq_tag_t                                                        size_tag;
 
   // M rows of the back's PRB
-  logic                                                      minv_valid;
-  smo_minv_row_t                                             minv;
-  logic                                                      minv_take;
+  logic                                                                minv_valid;
+  smo_minv_row_t                                                       minv;
+  logic                                                                minv_take;
 
   // Gram buffer and sender
-  smo_cacc_t      [SMO_GRAM_ENTRIES-1:0]                     gram_q;
-  smo_gram_t                                                 gram_entry;
-  smo_seq_prb_t                                              send_prb;
-  logic                                                      send_busy_q;
-  logic                                                      send_buf_q;
-  logic                                                      send_take;
-  logic           [          GRAM_W-1:0]                     send_index_q;
-  logic           [     SMO_LAYER_W-1:0]                     send_row_q;
-  logic           [     SMO_LAYER_W-1:0]                     send_col_q;
+  smo_cacc_t      [SMO_GRAM_ENTRIES-1:0]                               gram_q;
+  smo_gram_t                                                           gram_entry;
+  smo_seq_prb_t                                                        send_prb;
+  logic                                                                send_busy_q;
+  logic                                                                send_buf_q;
+  logic                                                                send_take;
+  logic           [          GRAM_W-1:0]                               send_index_q;
+  logic           [     SMO_LAYER_W-1:0]                               send_row_q;
+  logic           [     SMO_LAYER_W-1:0]                               send_col_q;
 
   // Gram entry index of row r, column c (c >= r), row-major upper triangle
   function automatic int unsigned gram_index(input int unsigned r, input int unsigned c);
@@ -229,13 +231,18 @@ module smo_seq_eng
   assign front_last_col = eng_col_q == SMO_LAYER_W'(front_layers - 1'b1);
   assign weight_last_col = weight_col_q == SMO_LAYER_W'(back_prb.n_layers - 1'b1);
 
-  assign front_pass = ((front_q == FRONT_WHITEN || front_q == FRONT_WHITE_WAIT) &&
-                       eng_word_q != '0) ||
-      (front_q == FRONT_GRAM && (eng_word_q != '0 || gram_port_q != '0)) ||
+  // Whitening runs one word ahead of the Gram pass, into the other bank of
+  // the transposer. Word w may be whitened once the Gram of word w - 2 has
+  // read its bank, and the Gram of a word waits for all of its whitened layers.
+  assign white_target = (SMO_LAYER_CNT_W + 2)'({1'b0, eng_word_q} + 3'd1) *
+      (SMO_LAYER_CNT_W + 2)'(front_layers);
+  assign white_ready = white_word_q != 3'(WORDS) && white_word_q <= {1'b0, eng_word_q} + 3'd1;
+  assign gram_ready = {1'b0, eng_word_q} < white_word_q && white_count_q >= white_target;
+
+  assign front_pass = (front_q == FRONT_WORK && (eng_word_q != '0 || gram_port_q != '0)) ||
       front_q == FRONT_READOUT ||
       (front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS));
-  assign front_claim = front_q == FRONT_WHITEN || front_q == FRONT_WHITE_WAIT ||
-      front_q == FRONT_GRAM || front_q == FRONT_READOUT ||
+  assign front_claim = front_q == FRONT_WORK || front_q == FRONT_READOUT ||
       (front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS));
 
   assign back_acc_go = !ssor_acc_busy && !front_pass;
@@ -246,8 +253,9 @@ module smo_seq_eng
       back_q == BACK_SCALE;
 
   // Whitening leaves an open SSOR pass alone, so that its products keep their grant bound
-  assign front_whiten_go = front_q == FRONT_WHITEN && !back_op && !ssor_acc_busy;
-  assign front_gram_go = front_q == FRONT_GRAM && !back_op && !ssor_acc_busy &&
+  assign front_whiten_go = front_q == FRONT_WORK && white_ready && !back_op && !ssor_acc_busy;
+  assign front_gram_go = front_q == FRONT_WORK && !white_ready && gram_ready && !back_op &&
+      !ssor_acc_busy &&
       (front_pass || !(back_q == BACK_SIZE || back_q == BACK_LOAD));
 
   assign eng_issue = back_holds_issue || front_whiten_go || front_gram_go;
@@ -351,40 +359,37 @@ module smo_seq_eng
       front_buf_q <= 1'b0;
       eng_col_q <= '0;
       eng_word_q <= '0;
+      white_word_q <= '0;
       gram_port_q <= '0;
       readout_count_q <= '0;
     end else begin
       unique case (front_q)
         FRONT_CHAN: begin
-          eng_col_q  <= '0;
+          eng_col_q <= '0;
           eng_word_q <= '0;
+          white_word_q <= '0;
+          gram_port_q <= '0;
           if (chan_skip) begin
             front_buf_q <= !front_buf_q;
           end else if (chan_take) begin
-            front_q <= FRONT_WHITEN;
+            front_q <= FRONT_WORK;
           end
         end
-        FRONT_WHITEN: begin
+        FRONT_WORK: begin
           if (front_whiten_go) begin
             eng_col_q <= eng_col_q + 1'b1;
             if (front_last_col) begin
               eng_col_q <= '0;
-              front_q   <= FRONT_WHITE_WAIT;
+              white_word_q <= white_word_q + 1'b1;
             end
           end
-        end
-        FRONT_WHITE_WAIT: begin
-          gram_port_q <= '0;
-          if (white_count_q == front_layers) begin
-            front_q <= FRONT_GRAM;
-          end
-        end
-        FRONT_GRAM: begin
           if (front_gram_go) begin
             gram_port_q <= gram_port_q + 1'b1;
             if (gram_port_q == SMO_LAYER_W'(COLS - 1)) begin
               eng_word_q <= eng_word_q + 1'b1;
-              front_q <= (eng_word_q == 2'(WORDS - 1)) ? FRONT_READOUT : FRONT_WHITEN;
+              if (eng_word_q == 2'(WORDS - 1)) begin
+                front_q <= FRONT_READOUT;
+              end
             end
           end
         end
@@ -524,21 +529,24 @@ module smo_seq_eng
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       white_count_q <= '0;
-    end else if (front_q == FRONT_GRAM || chan_take) begin
+    end else if (chan_take) begin
       white_count_q <= '0;
     end else if (cmac_seq_res.white_valid) begin
       white_count_q <= white_count_q + 1'b1;
     end
   end
 
-  // Layers at or above L stay zero from the clear at the start of the PRB
-  for (genvar p = 0; p < COLS; p++) begin : g_trans
-    for (genvar j = 0; j < ROWS; j++) begin : g_layer
-      always_ff @(posedge clk) begin
-        if (chan_take) begin
-          trans_q[p][j] <= '0;
-        end else if (cmac_seq_res.white_valid && white_tag.col == j) begin
-          trans_q[p][j] <= cmac_seq_res.white[p];
+  // Layers at or above L stay zero from the clear at the start of the PRB.
+  // Word w of the tile goes to bank w mod 2.
+  for (genvar k = 0; k < 2; k++) begin : g_bank
+    for (genvar p = 0; p < COLS; p++) begin : g_trans
+      for (genvar j = 0; j < ROWS; j++) begin : g_layer
+        always_ff @(posedge clk) begin
+          if (chan_take) begin
+            trans_q[k][p][j] <= '0;
+          end else if (cmac_seq_res.white_valid && white_tag.col == j && white_tag.word[0] == k) begin
+            trans_q[k][p][j] <= cmac_seq_res.white[p];
+          end
         end
       end
     end
@@ -693,36 +701,29 @@ module smo_seq_eng
         sel.op.col_data[c] = scale_word(white_wp[back_prb.slot][COLS*weight_word_q+c]);
       end
     end
-    if (!back_op) begin
-      unique case (front_q)
-        FRONT_WHITEN: begin
-          sel = '0;
-          sel_tag.col = eng_col_q;
-          sel_tag.word = eng_word_q;
-          sel.op.row_shift = row_shift;
-          sel.op.valid = front_whiten_go;
-          sel.op.mode = SMO_CMAC_WHITEN;
-          sel.op.first = 1'b1;
-          sel.op.last = 1'b1;
-          sel.row_source = SMO_SEQ_SRC_TILE;
-          for (int c = 0; c < COLS; c++) begin
-            sel.op.col_data[c] = scale_word(white_wp[front_slot][COLS*eng_word_q+c]);
-          end
+    if (!back_op && front_q == FRONT_WORK) begin
+      sel = '0;
+      sel_tag.col = eng_col_q;
+      sel_tag.word = eng_word_q;
+      sel.op.row_shift = row_shift;
+      if (white_ready) begin
+        sel_tag.word = white_word_q[1:0];
+        sel.op.valid = front_whiten_go;
+        sel.op.mode = SMO_CMAC_WHITEN;
+        sel.op.first = 1'b1;
+        sel.op.last = 1'b1;
+        sel.row_source = SMO_SEQ_SRC_TILE;
+        for (int c = 0; c < COLS; c++) begin
+          sel.op.col_data[c] = scale_word(white_wp[front_slot][COLS*white_word_q[1:0]+c]);
         end
-        FRONT_GRAM: begin
-          sel = '0;
-          sel_tag.col = eng_col_q;
-          sel_tag.word = eng_word_q;
-          sel.op.row_shift = row_shift;
-          sel.op.valid = front_gram_go;
-          sel.op.mode = SMO_CMAC_GRAM;
-          sel.op.first = eng_word_q == '0 && gram_port_q == '0;
-          sel.op.last = eng_word_q == 2'(WORDS - 1) && gram_port_q == SMO_LAYER_W'(COLS - 1);
-          sel.op.row_data = trans_q[gram_port_q];
-          sel.op.col_data = trans_q[gram_port_q];
-        end
-        default: ;
-      endcase
+      end else begin
+        sel.op.valid = front_gram_go;
+        sel.op.mode = SMO_CMAC_GRAM;
+        sel.op.first = eng_word_q == '0 && gram_port_q == '0;
+        sel.op.last = eng_word_q == 2'(WORDS - 1) && gram_port_q == SMO_LAYER_W'(COLS - 1);
+        sel.op.row_data = trans_q[eng_word_q[0]][gram_port_q];
+        sel.op.col_data = trans_q[eng_word_q[0]][gram_port_q];
+      end
     end
     sel.op.gram_shift = front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS);
     sel.op.tag = sel_tag;
@@ -735,7 +736,7 @@ module smo_seq_eng
       ((back_q == BACK_SIZE || back_q == BACK_LOAD) && back_acc_go);
   assign seq_tile_chan_rd_buf = front_whiten_go ? front_buf_q : back_buf_q;
   assign seq_tile_chan_rd_col = front_whiten_go ? eng_col_q : weight_col_q;
-  assign seq_tile_chan_rd_word = front_whiten_go ? eng_word_q : weight_word_q;
+  assign seq_tile_chan_rd_word = front_whiten_go ? white_word_q[1:0] : weight_word_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the size tag is read by the checker only, and the apply results go to the output stage
