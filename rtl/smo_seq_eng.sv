@@ -129,6 +129,8 @@ module smo_seq_eng
   logic           [ SMO_LAYER_CNT_W+1:0]                               white_target;
   logic                                                                white_ready;
   logic                                                                gram_ready;
+  logic                                                                white_landed_q;
+  logic                                                                front_ssor;
   logic           [ SMO_LAYER_CNT_W-1:0]                               readout_count_q;
   logic           [ SMO_LAYER_CNT_W-1:0]                               gram_rows_q;
   logic                                                                front_last_col;
@@ -231,13 +233,29 @@ module smo_seq_eng
   assign front_last_col = eng_col_q == SMO_LAYER_W'(front_layers - 1'b1);
   assign weight_last_col = weight_col_q == SMO_LAYER_W'(back_prb.n_layers - 1'b1);
 
-  // Whitening runs one word ahead of the Gram pass, into the other bank of
-  // the transposer. Word w may be whitened once the Gram of word w - 2 has
-  // read its bank, and the Gram of a word waits for all of its whitened layers.
+  // For an SSOR PRB, whitening runs one word ahead of the Gram pass, into
+  // the other bank of the transposer. Word w may be whitened once the Gram of
+  // word w - 2 has read its bank, and the Gram of a word starts as soon as all
+  // of its whitened layers are back. An exact PRB keeps the schedule that the
+  // exact-mode figures were measured with: it whitens a word only after the
+  // Gram of the previous one, and its Gram starts one cycle after the last
+  // whitened layer. Whitening ahead made the full-slot exact job slower, as its
+  // engine operations then meet the apply words at other times.
+  assign front_ssor = prb_q[front_buf_q].ssor;
   assign white_target = (SMO_LAYER_CNT_W + 2)'({1'b0, eng_word_q} + 3'd1) *
       (SMO_LAYER_CNT_W + 2)'(front_layers);
-  assign white_ready = white_word_q != 3'(WORDS) && white_word_q <= {1'b0, eng_word_q} + 3'd1;
-  assign gram_ready = {1'b0, eng_word_q} < white_word_q && white_count_q >= white_target;
+  assign white_ready = white_word_q != 3'(WORDS) &&
+      (front_ssor ? white_word_q <= {1'b0, eng_word_q} + 3'd1 : white_word_q == {1'b0, eng_word_q});
+  assign gram_ready = {1'b0, eng_word_q} < white_word_q &&
+      (front_ssor ? white_count_q >= white_target : white_landed_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      white_landed_q <= 1'b0;
+    end else begin
+      white_landed_q <= white_count_q >= white_target;
+    end
+  end
 
   assign front_pass = (front_q == FRONT_WORK && (eng_word_q != '0 || gram_port_q != '0)) ||
       front_q == FRONT_READOUT ||
