@@ -8,6 +8,12 @@ an SSOR job), and once the rows of M come back it runs a sizing pass that finds 
 columns, and the apply of p+1 starts. Engine operations take priority, smo_ssor's products come next, and apply
 operations fill every other array cycle.
 
+The engine has two halves. The front takes a channel tile, whitens it, runs the Gram pass and sends the Gram.
+The back takes the rows of M, sizes, loads and scales. Each PRB keeps its channel buffer from the front's take
+to the back's hand-off, because sizing and load read the whitened channel back. For SSOR jobs the front runs
+ahead: it prepares PRB p+2 while smo_ssor still forms the weights of p+1, so that smo_ssor has two PRBs to
+interleave. The two channel buffers of smo_tile set the limit, so at most two PRBs are between take and hand-off.
+
 The unit is split over four files.
 
 =======================  ==============================================================================
@@ -15,8 +21,8 @@ File                     Contents
 =======================  ==============================================================================
 ``smo_seq.sv``           whitening factors and drop state per slot, apply context, IQ and marker path,
                          operation select, instances of the three below
-``smo_seq_eng.sv``       the engine: channel tiles, transposer, Gram readout and sender, M rows, sizing,
-                         the engine's own operations
+``smo_seq_eng.sv``       the engine: front and back, the context of each channel buffer, transposer,
+                         Gram readout and sender, M rows, sizing, the engine's own operations
 ``smo_seq_issue.sv``     the two-stage issue pipeline and the array arbitration with smo_ssor
 ``smo_seq_out.sv``       output stage, items for smo_demap and the write commands
 =======================  ==============================================================================
@@ -28,7 +34,8 @@ Per-PRB engine steps
 Step                Array cycles (L layers)   What happens
 ==================  ========================  =========================================================
 whitening           4L                        ``Hw = sat16(rnd(Hm * wp, 15))``, written back to the tile
-                                              buffer and into an 8x8 transposer, one word block at a time
+                                              buffer and into a transposer of two 8x8 banks (word w into
+                                              bank w mod 2)
 Gram                32                        one outer product a port, from the transposer
 readout             0 (rides on apply)        eight ``gram_shift`` cycles, then 36 entries to smo_ldl
                                               or smo_ssor
@@ -36,6 +43,14 @@ sizing              4L                        ``Wm`` per word block, OR of magni
 load                4L                        ``Wm`` again, rounded by ``sw_i`` into the weight registers
 column scaling      4                         ``Wc = sat16(rnd(W16 * wp, 15))``
 ==================  ========================  =========================================================
+
+For an SSOR PRB the front whitens one word ahead of the Gram pass. Word w is whitened once the Gram of word
+w - 2 has read its bank, and the Gram of a word starts when all of its whitened layers are back. With 8 layers
+the front then issues its 64 operations (W0 W1 G0 W2 G1 W3 G2 G3) without a wait. An exact PRB keeps the
+older order (each word whitened after the Gram of the previous one, and its Gram one cycle after the last
+whitened layer). Whitening ahead for exact PRBs too made the 2-symbol exact job of ``top_ssor_speed_2sym`` 5%
+faster but the full-slot job of ``top_full_slot_eight_ues`` about 1,000 cycles slower, because the engine's
+operations then meet the apply words at other times.
 
 Only the load and the column scaling wait for the previous apply. The load starts in the cycle after the
 last IQ word of the previous PRB is selected, and the column scaling follows the load at once. Register k
@@ -58,9 +73,17 @@ entries then go to smo_ssor on ``seq_ssor_gram`` instead of ``seq_ldl_gram`` (sa
 content), and the rows of M come back on ``ssor_seq_minv``. Sizing, load, column scaling, apply and output do
 not know the mode. The mode is taken from the channel tile's command when the engine takes the tile.
 
-Exact and SSOR jobs can share the two job slots. The engine finishes the weight formation of a PRB, with every M
-row taken, before it takes the next channel tile, so only one of smo_ldl and smo_ssor ever holds a PRB. This gives
-the mode change rule for free: every PRB of one mode has its M rows back before a Gram of the other mode is sent.
+Exact and SSOR jobs can share the two job slots. The front takes a channel tile while the back still holds a
+PRB only when both are SSOR PRBs and smo_ssor has room (``SSOR_PRBS``, set to ``SSOR_CTX`` of smo_ssor in
+smo_top). Every other tile waits until the back has handed its PRB to the apply, as before. This gives the mode
+change rule: smo_ldl holds at most one PRB, and every PRB of one mode has its M rows back before a Gram of the
+other mode is sent. The back takes M rows in the order the Grams were sent, which is the order both units answer
+in.
+
+Two more kinds of tile wait for an idle back. The first tile of a job may not be taken early, because the slot's
+whitening factors can still be those of the slot's previous job until that job's end-of-job item passes. A tile
+that is skipped (``err`` set, or its slot dropping) also waits, so an error is seen at the same point of the
+stream as without run-ahead.
 Because each unit sends a PRB's statistics before its last M row, the two statistics streams reach smo_sinr one
 after the other and never interleave (see ``smo_stat_mux`` below). The end-of-job wait of "Errors" covers a Gram
 held in smo_ssor in the same way as one held in smo_ldl.
@@ -122,10 +145,17 @@ operation's stage-4 write. A new pass may therefore start in the cycle after the
 load operation of the previous one, and both owners are held to that. The engine keeps two cycles more than
 needed, because it sees the end of an SSOR pass only through a register.
 
-In normal operation smo_ssor runs its passes while the engine waits for its M rows, so the engine never has to
-wait for it. An SSOR product then waits at most two cycles for its grant, and a readout shift is granted in the
-cycle it is offered. A pass that smo_ssor opens while the engine waits in the free state (for the apply of the
-previous PRB to end) delays the load of the next weights by the rest of that pass.
+With run-ahead the front's Gram pass and the back's sizing and load passes also share the accumulators. The
+back has the engine's select slot first. A weight pass waits while a Gram pass is open (first ``GRAM``
+operation to the eighth readout shift), and a Gram pass opens only while the back is outside its sizing and
+load states. Whitening and column scaling do not accumulate, but they wait while smo_ssor holds the accumulators
+or has a reservation in flight, so that they never delay a product of an open pass.
+
+A product inside an SSOR pass then waits at most two cycles for its grant, and a readout shift is granted in the
+cycle it is offered. The first product of a pass can wait longer, for the engine's Gram pass of the next PRB or a
+weight pass of the previous one (at most 105 cycles in the run-ahead tests). A pass that smo_ssor opens while
+the back waits in the free state (for the apply of the previous PRB to end) delays the load of the next weights
+by the rest of that pass.
 
 ``seq_jobq_array_busy`` (the ``PERF_ARRAY`` count) is set in every cycle whose array operation multiplies, SSOR
 products included.
@@ -190,8 +220,9 @@ words must wait for their weights rather than be dropped as the old job's data.
 Storage
 -------
 
-All state is in flops: whitening factors for two slots (1 Kibit), transposer (2 Kibit), M (2 Kibit), Gram
-buffer (36 entries, 2.9 Kibit) and the output FIFO (20 items, 3.3 Kibit, through ``smo_fifo``).
+All state is in flops: whitening factors for two slots (1 Kibit), transposer (two banks, 4 Kibit), M (2 Kibit),
+Gram buffer (36 entries, 2.9 Kibit), the PRB context of each channel buffer (2 x 156 bits) and the output FIFO
+(20 items, 3.3 Kibit, through ``smo_fifo``).
 
 Checks
 ------
@@ -200,9 +231,9 @@ Checks
 input, the weights scoreboard above, that an applied IQ word matches the apply context, the four-cycle spacing of
 sum results that the output stage needs, that output space is never overbooked, that end-of-job items carry
 no lane, and that an end-of-job item is never taken while a Gram of its slot is open (``a_eoj_after_last_row``).
-The checker keeps that flag per slot from the transfers alone: it is set by the first entry of a Gram taken by
-smo_ldl or smo_ssor and cleared by the M row with ``last`` taken by seq, and taking the end-of-job item in that
-same cycle is allowed.
+The checker counts the open Grams of each slot from the transfers alone: the first entry of a Gram taken by
+smo_ldl or smo_ssor adds one and the M row with ``last`` taken by seq removes one, and taking the end-of-job item
+in the cycle that brings the count to zero is allowed.
 
 For SSOR mode and the arbitration the checker also asserts, again from the ports alone:
 
@@ -211,6 +242,10 @@ Assertion                                 Rule
 ========================================  ==========================================================
 ``a_ssor_gram_stable``                    handshake of ``seq_ssor_gram``
 ``a_modes_apart``                         no Gram goes to one weight unit while the other holds a PRB
+``a_ldl_one_prb``                         no Gram goes to smo_ldl while it holds a PRB
+``a_ssor_room``                           smo_ssor never holds more than ``SSOR_PRBS`` PRBs
+``a_engine_passes_apart``                 the engine's Gram pass and its sizing or load passes never
+                                          overlap
 ``a_minv_from_owner``                     M rows are never taken from both units at once
 ``a_ssor_op_stable``                      smo_ssor keeps an offered operation until its grant
 ``a_ssor_op_on_array``                    a granted product is the ``GRAM`` operation on ``seq_cmac_op``
@@ -250,7 +285,10 @@ whitening operations, or set at the end of every word block of a Gram pass, in a
 all 62 top-level tests still pass.
 
 The smo_ssor stand-in (``dv/units/seq/tb_seq_ssor.sv``) takes the Gram like the ldl stub and runs a burst of
-two to five product passes for each SSOR PRB before its M rows may go out. Each pass has 1 to 12 products of
+two to five product passes for each SSOR PRB before that PRB's M rows may go out. It holds up to two PRBs, and
+the testbench fails when a third Gram arrives, when an exact Gram arrives while it holds one, or when an SSOR
+Gram arrives while smo_ldl holds one. The M rows of a PRB do not wait for the bursts of later PRBs, so they can
+come back while the front forms the next Gram. Each pass has 1 to 12 products of
 random operands, with random gaps inside the pass and between passes, and then its eight readout shifts. The
 stand-in works out ``C = X Y`` itself, with ``X(i, k)`` the conjugate of row operand i of product k and
 ``Y(k, c)`` column operand c, and checks every readout row that the real smo_cmac returns, five cycles after its
@@ -260,7 +298,8 @@ mid-traffic it offers a product while reset is still applied, so that the offer 
 after reset, and the testbench checks that it was. The framing monitor leaves SSOR products out, because their
 pass length is smo_ssor's.
 
-The tests with SSOR jobs fail when a product of a PRB's burst waits more than two cycles (``+ssor_wait_max``),
+The tests with SSOR jobs fail when a product of a PRB's burst other than a pass's first waits more than two
+cycles (``+ssor_wait_max``), the first product of such a pass more than 200 cycles (``+ssor_first_wait_max``),
 a product of a pass outside a PRB more than 200 cycles (``+ssor_free_wait_max``), or a shift any cycle at all.
 In a scratch copy of the RTL, each of three planted faults fails ``seq_ssor_free_passes_oak``: the engine
 ignoring smo_ssor's hold on the accumulators (``a_engine_outside_ssor_pass``, ``a_ssor_outside_engine_pass``
@@ -296,7 +335,21 @@ Test                              What it checks
 ``seq_ssor_errors_pine``          as ``seq_errors_aspen`` with both jobs that are cut by an error in SSOR
                                   mode
 ``seq_ssor_errors_slow_larch``    as ``seq_errors_slow_ldl_willow`` with every job in SSOR mode
+``seq_ssor_run_ahead_spruce``     SSOR jobs with smo_ssor latency 10 to 120, so that it holds two PRBs
+                                  (the test fails otherwise); a one-PRB job between two jobs of one slot;
+                                  an IQ tile error and a channel tile error in SSOR jobs, each followed by
+                                  an exact job; a reset while smo_ssor holds two PRBs, then an SSOR and an
+                                  exact job
+``seq_ssor_run_ahead_fir``        as ``seq_ssor_run_ahead_spruce`` on another seed
 ================================  =======================================================================
+
+In a scratch copy of the RTL, planted faults in the run-ahead were caught as follows. Run-ahead for every mode
+fails ``seq_ssor_run_ahead_spruce`` and ``seq_random_rowan`` (a Gram sent while smo_ldl holds a PRB). Taking
+the first tile of a job early fails both run-ahead tests (wrong Gram, from the previous job's whitening
+factors). Letting a weight pass run during an open Gram pass fails ``seq_ssor_run_ahead_fir`` (framing
+monitor). A back that does not step past a buffer the front abandoned hangs ``seq_ssor_run_ahead_spruce`` and
+``seq_ssor_errors_pine`` (watchdog). Dropping the wait for a release in flight before the front looks at a
+buffer was not caught by any seq test.
 
 A drawn mutant of smo_seq that no test can catch is checked for equivalence with
 ``python3 dv/units/seq/formal/prove_equivalent.py ID --control OTHER``. The script applies the row to a copy
@@ -312,9 +365,27 @@ Measured
 ``make test T=seq_full_rate_alder`` reports 711 cycles per 8-layer PRB with 12 data symbols in steady state
 and the array busy 94% of the run. The target is about 650 cycles, so this is a miss of about 9%.
 
-``make test T=seq_ssor_full_rate_birch`` reports 855 cycles per SSOR PRB of the same shape, with 144 products
+For whole jobs, ``make test T='top_ssor_speed_*'`` prints the cycles from doorbell to interrupt of one
+273-PRB, 8-layer, 256-QAM job in exact mode and then in SSOR mode with two sweeps. Exact mode is unchanged by
+the run-ahead. Before it, the SSOR job took about 537,000 cycles at 2 data symbols.
+
+==================  ============  ============
+test                exact         SSOR
+==================  ============  ============
+2 data symbols      171,572       294,725
+==================  ============  ============
+
+Most of the remaining SSOR time is smo_ssor's own. In the 2-symbol job it holds two PRBs for about 870
+cycles a PRB, of which about 570 are its products and shifts and about 290 pass with no operation offered
+(readout, scalar and add-step waits, see doc/units/ssor.rst). It holds one PRB for about 190 cycles a PRB.
+That is the chain from the last M row of PRB p to the first Gram entry of p+2: sizing and load of p, the
+release of p's channel buffer, the arrival of channel tile p+2 in it, and the front's 64 operations and readout.
+With two channel buffers p+2 cannot be taken earlier. These splits come from a counting probe bound to smo_seq
+in a scratch run, not from a test.
+
+``make test T=seq_ssor_full_rate_birch`` reports 850 cycles per SSOR PRB of the same shape, with 144 products
 and 144 readout shifts a PRB and the array busy 96% of the run. That is the 711 of exact mode plus one cycle
-for each product. The shifts cost nothing, and every product waited at most two cycles for its grant. The 144
+for each product, less five cycles that whitening ahead saves. The shifts cost nothing, and every product waited at most two cycles for its grant. The 144
 products stand in for smo_ssor, whose real count per PRB is its own.
 
 The apply alone takes 576 cycles (four words for each of 144 REs), and it uses all 64 CMACs every cycle at
@@ -342,3 +413,9 @@ Known limits
   on its own.
 * The SSOR stand-in runs its passes before M is sent. A unit that opens passes while the engine waits to load
   the next weights would delay that load, which ``seq_ssor_free_passes_oak`` exercises but does not measure.
+* The SSOR job of ``top_ssor_speed_2sym`` takes 294,725 cycles against 171,572 in exact mode. With two
+  channel buffers smo_ssor holds one PRB for about 190 cycles a PRB (see "Measured").
+* Whitening and column scaling wait while smo_ssor holds the accumulators, so a column scaling can wait up to
+  the rest of a pass before the apply. This has not been measured on its own.
+* No seq test catches the loss of the front's wait for a release in flight before it looks at a channel
+  buffer. The case needs the back to abandon a buffer that the front waits on while the other buffer is empty.
