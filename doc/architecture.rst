@@ -184,10 +184,13 @@ mode).
                                +--> smo_stat_mux --> smo_sinr
    smo_ssor --- statistics ----+
 
-The sequencer prepares one PRB at a time, and it takes all of a PRB's M rows before it sends the next Gram. So
-smo_ldl and smo_ssor never hold PRBs at the same time, even when the two job slots hold jobs of different modes.
-Both units send a PRB's statistics before its last M row, so their two statistics streams reach smo_sinr one after
-the other through ``smo_stat_mux`` and never interleave. The details are in :doc:`units/seq`.
+For exact PRBs the sequencer prepares one PRB at a time, and it takes all of a PRB's M rows before it sends the
+next Gram. For SSOR PRBs it runs ahead and sends the Gram of p+2 while smo_ssor still works on p+1, so that
+smo_ssor has two PRBs to interleave. The two channel buffers of smo_tile limit this to two PRBs. A Gram of one
+mode is never sent while the other unit holds a PRB, so smo_ldl and smo_ssor never hold PRBs at the same time,
+even when the two job slots hold jobs of different modes. Both units send a PRB's statistics before its last M
+row, so their two statistics streams reach smo_sinr one after the other through ``smo_stat_mux`` and never
+interleave. The details are in :doc:`units/seq`.
 
 Each multiplier has two pipeline stages, and the complex add and the accumulate have stages of their own. Two
 40-bit carry-propagate adds do not fit one 2.083 ns cycle at the slow corner, so every level of a row adder tree is
