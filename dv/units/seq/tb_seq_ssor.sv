@@ -37,6 +37,7 @@ module tb_seq_ssor
   int errors = 0;
   int checks = 0;
   int passes_done = 0;
+  int bursts_done = 0;
   int acc_ops = 0;
   int shift_ops = 0;
   int acc_wait_max = 0;
@@ -134,6 +135,7 @@ module tb_seq_ssor
     if (!rst_n) begin
       bursts_left = 0;
       passes_left = 0;
+      bursts_done = 0;
       free_left = 0;
       gap = 0;
       wait_cycles = 0;
@@ -190,8 +192,11 @@ module tb_seq_ssor
           if (free_pass) begin
             if (wait_cycles > free_wait_max) free_wait_max = wait_cycles;
           end else begin
-            if (wait_cycles > acc_wait_max) acc_wait_max = wait_cycles;
-            if (ssor_seq_op.first && wait_cycles > first_wait_max) first_wait_max = wait_cycles;
+            if (ssor_seq_op.first) begin
+              if (wait_cycles > first_wait_max) first_wait_max = wait_cycles;
+            end else if (wait_cycles > acc_wait_max) begin
+              acc_wait_max = wait_cycles;
+            end
           end
         end else begin
           shift_ops++;
@@ -207,6 +212,7 @@ module tb_seq_ssor
         if (ssor_seq_op.free) begin
           in_pass = 1'b0;
           passes_done++;
+          if (!free_pass && passes_left == 0) bursts_done++;
           gap = $urandom_range(0, pass_gap_max);
         end
       end else if (ssor_seq_op_valid) begin
