@@ -16,7 +16,7 @@ module smo_cmac
   import smo_cmac_pkg::*;
 
   localparam int unsigned LAST_STAGE = 8;
-  localparam int unsigned LOAD_STAGE = 5;
+  localparam int unsigned LOAD_STAGE = 4;
 
   typedef struct packed {
     logic                      valid;
@@ -106,31 +106,32 @@ module smo_cmac
           .DIAG(i == c)
       ) u_cell (
           .clk(clk),
+          .rst_n(rst_n),
           .op_load(op_load),
           .op_use_reg(op_use_reg),
           .op_reg_sel(seq_cmac_op.reg_sel),
           .op_row(seq_cmac_op.row_data[i]),
           .op_col(seq_cmac_op.col_data[c]),
-          .sum_en_s3(ctl_q[3].valid && multiplies(ctl_q[3].mode)),
-          .conj_a_s3(ctl_q[3].mode == SMO_CMAC_GRAM),
-          .conj_b_s3(ctl_q[3].mode == SMO_CMAC_WSIZE || ctl_q[3].mode == SMO_CMAC_WLOAD),
-          .acc_en_s4(is_mode(
-              ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_GRAM
+          .sum_en_s2(ctl_q[2].valid && multiplies(ctl_q[2].mode)),
+          .conj_a_s2(ctl_q[2].mode == SMO_CMAC_GRAM),
+          .conj_b_s2(ctl_q[2].mode == SMO_CMAC_WSIZE || ctl_q[2].mode == SMO_CMAC_WLOAD),
+          .acc_en_s3(is_mode(
+              ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_GRAM
           ) || is_mode(
-              ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WSIZE
+              ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WSIZE
           ) || is_mode(
-              ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WLOAD
+              ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WLOAD
           )),
-          .acc_first_s4(ctl_q[4].first),
-          .gram_shift_s4(ctl_q[4].gram_shift),
+          .acc_first_s3(ctl_q[3].first),
+          .gram_shift_s3(ctl_q[3].gram_shift),
           .gram_below((i == SMO_CMAC_ROWS - 1) ? '0 : acc_s5[(i+1)%SMO_CMAC_ROWS][c]),
-          .scale_wr_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WSCALE)),
-          .white_en_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WHITEN)),
+          .scale_wr_s3(is_mode(ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WSCALE)),
+          .white_en_s3(is_mode(ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WHITEN)),
+          .reg_sel_s3(ctl_q[3].reg_sel),
+          .load_wr_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WLOAD) && ctl_q[4].last),
+          .size_en_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WSIZE) && ctl_q[4].last),
           .reg_sel_s4(ctl_q[4].reg_sel),
-          .load_wr_s5(is_mode(ctl_q[5].valid, ctl_q[5].mode, SMO_CMAC_WLOAD) && ctl_q[5].last),
-          .size_en_s5(is_mode(ctl_q[5].valid, ctl_q[5].mode, SMO_CMAC_WSIZE) && ctl_q[5].last),
-          .reg_sel_s5(ctl_q[5].reg_sel),
-          .load_shift_s5(shift_q[LOAD_STAGE][i]),
+          .load_shift_s4(shift_q[LOAD_STAGE][i]),
           .sum_s4(sum_s4[i][c]),
           .acc_s5(acc_s5[i][c]),
           .white_s5(white_s5[i][c]),
@@ -141,11 +142,12 @@ module smo_cmac
     // Row tree
     smo_cmac_tree u_tree (
         .clk         (clk),
-        .level1_en_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_APPLY)),
-        .level2_en_s5(is_mode(ctl_q[5].valid, ctl_q[5].mode, SMO_CMAC_APPLY)),
-        .level3_en_s6(is_mode(ctl_q[6].valid, ctl_q[6].mode, SMO_CMAC_APPLY)),
-        .acc_en_s7   (is_mode(ctl_q[7].valid, ctl_q[7].mode, SMO_CMAC_APPLY)),
-        .acc_first_s7(ctl_q[7].first),
+        .rst_n       (rst_n),
+        .level1_en_s3(is_mode(ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_APPLY)),
+        .level2_en_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_APPLY)),
+        .level3_en_s5(is_mode(ctl_q[5].valid, ctl_q[5].mode, SMO_CMAC_APPLY)),
+        .acc_en_s6   (is_mode(ctl_q[6].valid, ctl_q[6].mode, SMO_CMAC_APPLY)),
+        .acc_first_s6(ctl_q[6].first),
         .sum_s4      (sum_s4[i]),
         .row_sum_s8  (row_sum_s8[i])
     );

@@ -9,29 +9,30 @@ module smo_cmac_cell
     parameter bit DIAG = 1'b0
 ) (
     input  logic                                 clk,
+    input  logic                                 rst_n,
     // operand select, on the operation's cycle
     input  logic                                 op_load,
     input  logic                                 op_use_reg,
     input  logic          [  SMO_CMAC_REG_W-1:0] op_reg_sel,
     input  smo_cint16_t                          op_row,
     input  smo_cint16_t                          op_col,
-    // complex add
-    input  logic                                 sum_en_s3,
-    input  logic                                 conj_a_s3,
-    input  logic                                 conj_b_s3,
-    // accumulate, scale write-back and readout, driven by stage 4 control
-    input  logic                                 acc_en_s4,
-    input  logic                                 acc_first_s4,
-    input  logic                                 gram_shift_s4,
+    // complex add, one stage ahead of use
+    input  logic                                 sum_en_s2,
+    input  logic                                 conj_a_s2,
+    input  logic                                 conj_b_s2,
+    // accumulate, scale write-back and readout, one stage ahead of use
+    input  logic                                 acc_en_s3,
+    input  logic                                 acc_first_s3,
+    input  logic                                 gram_shift_s3,
     input  smo_cacc_t                            gram_below,
-    input  logic                                 scale_wr_s4,
-    input  logic                                 white_en_s4,
+    input  logic                                 scale_wr_s3,
+    input  logic                                 white_en_s3,
+    input  logic          [  SMO_CMAC_REG_W-1:0] reg_sel_s3,
+    // weight load and row size, one stage ahead of use
+    input  logic                                 load_wr_s4,
+    input  logic                                 size_en_s4,
     input  logic          [  SMO_CMAC_REG_W-1:0] reg_sel_s4,
-    // weight load and row size, driven by stage 5 control
-    input  logic                                 load_wr_s5,
-    input  logic                                 size_en_s5,
-    input  logic          [  SMO_CMAC_REG_W-1:0] reg_sel_s5,
-    input  logic          [SMO_CMAC_SHIFT_W-1:0] load_shift_s5,
+    input  logic          [SMO_CMAC_SHIFT_W-1:0] load_shift_s4,
     output smo_cmac_sum_t                        sum_s4,
     output smo_cacc_t                            acc_s5,
     output smo_cint16_t                          white_s5,
@@ -41,18 +42,71 @@ module smo_cmac_cell
   localparam int unsigned ROUND_W = SMO_ACC_W + 1;
   localparam logic signed [SMO_IQ_W-1:0] SAT_MAX = 16'sd32767;
   localparam logic signed [SMO_IQ_W-1:0] SAT_MIN = -16'sd32767;
+  localparam logic signed [ROUND_W-1:0] SHIFTED_MAX = ROUND_W'(2 * 32767 + 1);
+  localparam logic signed [ROUND_W-1:0] SHIFTED_MIN = -ROUND_W'(2 * 32767 + 2);
+  localparam int unsigned HALF_W = SMO_IQ_W / 2;
+  localparam int unsigned PART_LO_W = SMO_IQ_W + HALF_W + 1;
+  localparam int unsigned PART_HI_W = SMO_IQ_W + HALF_W;
 
-  smo_cint16_t                         regs_q     [SMO_CMAC_REGS];
+  // A times the low byte of B (taken unsigned) and times the high byte (signed)
+  typedef struct packed {
+    logic signed [PART_HI_W-1:0] hi;
+    logic signed [PART_LO_W-1:0] lo;
+  } part_t;
+
+  typedef struct packed {
+    logic sum_en;
+    logic conj_a;
+    logic conj_b;
+  } add_ctl_t;
+
+  typedef struct packed {
+    logic                      acc_en;
+    logic                      acc_first;
+    logic                      gram_shift;
+    logic                      scale_wr;
+    logic                      white_en;
+    logic [SMO_CMAC_REG_W-1:0] reg_sel;
+  } acc_ctl_t;
+
+  typedef struct packed {
+    logic                      load_wr;
+    logic                      size_en;
+    logic [SMO_CMAC_REG_W-1:0] reg_sel;
+  } load_ctl_t;
+
+  // Weight rounding shift, held as s - 1 and a flag for s = 0
+  typedef struct packed {
+    logic                        zero;
+    logic [SMO_CMAC_SHIFT_W-1:0] less_one;
+  } round_ctl_t;
+
+  // Every cell keeps its own copy of the control it uses, so that no control
+  // net of the array drives more than one cell's datapath. Joined, one net
+  // would drive the muxes of all 64 cells.
+  (* keep *)
+  add_ctl_t                            add_ctl_s3;
+  (* keep *)
+  acc_ctl_t                            acc_ctl_s4;
+  (* keep *)
+  load_ctl_t                           load_ctl_s5;
+  // One copy of the shift for each half, because each drives a 40-bit shifter
+  (* keep *)
+  round_ctl_t                          round_re_s5;
+  (* keep *)
+  round_ctl_t                          round_im_s5;
+
+  smo_cint16_t                         regs_q      [SMO_CMAC_REGS];
   smo_cint16_t                         a_s1;
   // Every cell keeps its own copy of the column operand. Joined into one
   // register a column, it would drive sixteen multipliers and their shared
   // recoding logic from one net, which misses the clock.
   (* keep *)
   smo_cint16_t                         b_s1;
-  logic signed   [SMO_CMAC_PROD_W-1:0] prod_rr_s2;
-  logic signed   [SMO_CMAC_PROD_W-1:0] prod_ii_s2;
-  logic signed   [SMO_CMAC_PROD_W-1:0] prod_ri_s2;
-  logic signed   [SMO_CMAC_PROD_W-1:0] prod_ir_s2;
+  part_t                               part_rr_s2;
+  part_t                               part_ii_s2;
+  part_t                               part_ri_s2;
+  part_t                               part_ir_s2;
   logic signed   [SMO_CMAC_PROD_W-1:0] prod_rr_s3;
   logic signed   [SMO_CMAC_PROD_W-1:0] prod_ii_s3;
   logic signed   [SMO_CMAC_PROD_W-1:0] prod_ri_s3;
@@ -84,9 +138,66 @@ module smo_cmac_cell
     return sat16(t >>> 1);
   endfunction
 
+  function automatic part_t partial(input logic signed [SMO_IQ_W-1:0] a,
+                                    input logic signed [SMO_IQ_W-1:0] b);
+    partial.lo = a * $signed({1'b0, b[HALF_W-1:0]});
+    partial.hi = a * $signed(b[SMO_IQ_W-1:HALF_W]);
+  endfunction
+
+  function automatic logic signed [SMO_CMAC_PROD_W-1:0] product(input part_t p);
+    return (SMO_CMAC_PROD_W'(p.hi) <<< HALF_W) + SMO_CMAC_PROD_W'(p.lo);
+  endfunction
+
+  // round_sat with the shift decoded a stage ahead. For s > 0 the saturation
+  // is read from t = v >>> (s - 1) before the rounding add: (t + 1) >>> 1,
+  // which equals (t >>> 1) + t[0], is above 32767 exactly when t >= 65535 and
+  // below -32767 when t <= -65536.
+  function automatic logic signed [SMO_IQ_W-1:0] round_sat_shift(
+      input logic signed [SMO_ACC_W-1:0] v, input round_ctl_t s);
+    logic signed [ROUND_W-1:0] t;
+    if (s.zero) begin
+      return sat16(ROUND_W'(v));
+    end
+    t = ROUND_W'(v) >>> s.less_one;
+    if (t >= SHIFTED_MAX) begin
+      return SAT_MAX;
+    end else if (t <= SHIFTED_MIN) begin
+      return SAT_MIN;
+    end
+    return t[SMO_IQ_W:1] + SMO_IQ_W'(t[0]);
+  endfunction
+
   function automatic logic [SMO_CMAC_MAG_W-1:0] magnitude(input logic signed [SMO_ACC_W-1:0] v);
     return v[SMO_ACC_W-1] ? SMO_CMAC_MAG_W'(-v) : SMO_CMAC_MAG_W'(v);
   endfunction
+
+  // Local control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      add_ctl_s3  <= '0;
+      acc_ctl_s4  <= '0;
+      load_ctl_s5 <= '0;
+      round_re_s5 <= '0;
+      round_im_s5 <= '0;
+    end else begin
+      add_ctl_s3.sum_en     <= sum_en_s2;
+      add_ctl_s3.conj_a     <= conj_a_s2;
+      add_ctl_s3.conj_b     <= conj_b_s2;
+      acc_ctl_s4.acc_en     <= acc_en_s3;
+      acc_ctl_s4.acc_first  <= acc_first_s3;
+      acc_ctl_s4.gram_shift <= gram_shift_s3;
+      acc_ctl_s4.scale_wr   <= scale_wr_s3;
+      acc_ctl_s4.white_en   <= white_en_s3;
+      acc_ctl_s4.reg_sel    <= reg_sel_s3;
+      load_ctl_s5.load_wr   <= load_wr_s4;
+      load_ctl_s5.size_en   <= size_en_s4;
+      load_ctl_s5.reg_sel   <= reg_sel_s4;
+      round_re_s5.zero      <= load_shift_s4 == '0;
+      round_re_s5.less_one  <= load_shift_s4 - 1'b1;
+      round_im_s5.zero      <= load_shift_s4 == '0;
+      round_im_s5.less_one  <= load_shift_s4 - 1'b1;
+    end
+  end
 
   // Operands
   always_ff @(posedge clk) begin
@@ -96,30 +207,30 @@ module smo_cmac_cell
     end
   end
 
-  // Products over two stages. Both registers run without an enable so that
-  // synthesis can retime the first one into the multiplier; they only move
-  // when the operand registers do.
+  // Products over two stages: each 16x16 multiplier is split by the bytes of
+  // B into two partial products, and the second stage adds them. The stage
+  // registers have no enable because they only move when the operands load.
   always_ff @(posedge clk) begin
-    prod_rr_s2 <= a_s1.re * b_s1.re;
-    prod_ii_s2 <= a_s1.im * b_s1.im;
-    prod_ri_s2 <= a_s1.re * b_s1.im;
-    prod_ir_s2 <= a_s1.im * b_s1.re;
+    part_rr_s2 <= partial(a_s1.re, b_s1.re);
+    part_ii_s2 <= partial(a_s1.im, b_s1.im);
+    part_ri_s2 <= partial(a_s1.re, b_s1.im);
+    part_ir_s2 <= partial(a_s1.im, b_s1.re);
   end
 
   always_ff @(posedge clk) begin
-    prod_rr_s3 <= prod_rr_s2;
-    prod_ii_s3 <= prod_ii_s2;
-    prod_ri_s3 <= prod_ri_s2;
-    prod_ir_s3 <= prod_ir_s2;
+    prod_rr_s3 <= product(part_rr_s2);
+    prod_ii_s3 <= product(part_ii_s2);
+    prod_ri_s3 <= product(part_ri_s2);
+    prod_ir_s3 <= product(part_ir_s2);
   end
 
   // Complex add. Conjugation is folded into the signs so that -32768 needs no negation.
   always_ff @(posedge clk) begin
-    if (sum_en_s3) begin
-      if (conj_a_s3) begin
+    if (add_ctl_s3.sum_en) begin
+      if (add_ctl_s3.conj_a) begin
         sum_q.re <= SMO_CMAC_SUM_W'(prod_rr_s3) + SMO_CMAC_SUM_W'(prod_ii_s3);
         sum_q.im <= SMO_CMAC_SUM_W'(prod_ri_s3) - SMO_CMAC_SUM_W'(prod_ir_s3);
-      end else if (conj_b_s3) begin
+      end else if (add_ctl_s3.conj_b) begin
         sum_q.re <= SMO_CMAC_SUM_W'(prod_rr_s3) + SMO_CMAC_SUM_W'(prod_ii_s3);
         sum_q.im <= SMO_CMAC_SUM_W'(prod_ir_s3) - SMO_CMAC_SUM_W'(prod_ri_s3);
       end else begin
@@ -133,11 +244,11 @@ module smo_cmac_cell
 
   // Accumulator and Gram readout chain
   always_ff @(posedge clk) begin
-    if (gram_shift_s4) begin
+    if (acc_ctl_s4.gram_shift) begin
       acc_q <= gram_below;
-    end else if (acc_en_s4) begin
-      acc_q.re <= (acc_first_s4 ? '0 : acc_q.re) + SMO_ACC_W'(sum_q.re);
-      acc_q.im <= (acc_first_s4 ? '0 : acc_q.im) + SMO_ACC_W'(sum_q.im);
+    end else if (acc_ctl_s4.acc_en) begin
+      acc_q.re <= (acc_ctl_s4.acc_first ? '0 : acc_q.re) + SMO_ACC_W'(sum_q.re);
+      acc_q.im <= (acc_ctl_s4.acc_first ? '0 : acc_q.im) + SMO_ACC_W'(sum_q.im);
     end
   end
 
@@ -148,15 +259,15 @@ module smo_cmac_cell
   assign scaled.im = round_sat(SMO_ACC_W'(sum_q.im), SMO_CMAC_SHIFT_W'(SMO_CMAC_SCALE_SHIFT));
 
   // Weight rounding by the row exponent
-  assign loaded.re = round_sat(acc_q.re, load_shift_s5);
-  assign loaded.im = round_sat(acc_q.im, load_shift_s5);
+  assign loaded.re = round_sat_shift(acc_q.re, round_re_s5);
+  assign loaded.im = round_sat_shift(acc_q.im, round_im_s5);
 
   // Local weight registers
   for (genvar k = 0; k < SMO_CMAC_REGS; k++) begin : g_reg
     always_ff @(posedge clk) begin
-      if (scale_wr_s4 && reg_sel_s4 == k) begin
+      if (acc_ctl_s4.scale_wr && acc_ctl_s4.reg_sel == k) begin
         regs_q[k] <= scaled;
-      end else if (load_wr_s5 && reg_sel_s5 == k) begin
+      end else if (load_ctl_s5.load_wr && load_ctl_s5.reg_sel == k) begin
         regs_q[k] <= loaded;
       end
     end
@@ -166,7 +277,7 @@ module smo_cmac_cell
   if (DIAG) begin : g_white
     smo_cint16_t white_q;
     always_ff @(posedge clk) begin
-      if (white_en_s4) begin
+      if (acc_ctl_s4.white_en) begin
         white_q <= scaled;
       end
     end
@@ -176,13 +287,13 @@ module smo_cmac_cell
     /* verilator lint_off UNUSEDSIGNAL */
     // the whitening enable reaches every cell; only the diagonal keeps a result
     logic unused_white;
-    assign unused_white = white_en_s4;
+    assign unused_white = acc_ctl_s4.white_en;
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
   // Row size: OR of the magnitudes, whose bit length is that of the largest
   always_ff @(posedge clk) begin
-    if (size_en_s5) begin
+    if (load_ctl_s5.size_en) begin
       mag_q <= magnitude(acc_q.re) | magnitude(acc_q.im);
     end
   end

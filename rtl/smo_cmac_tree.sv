@@ -5,11 +5,13 @@ module smo_cmac_tree
   import smo_cmac_pkg::*;
 (
     input  logic                              clk,
-    input  logic                              level1_en_s4,
-    input  logic                              level2_en_s5,
-    input  logic                              level3_en_s6,
-    input  logic                              acc_en_s7,
-    input  logic                              acc_first_s7,
+    input  logic                              rst_n,
+    // enables, one stage ahead of use
+    input  logic                              level1_en_s3,
+    input  logic                              level2_en_s4,
+    input  logic                              level3_en_s5,
+    input  logic                              acc_en_s6,
+    input  logic                              acc_first_s6,
     input  smo_cmac_sum_t [SMO_CMAC_COLS-1:0] sum_s4,
     output smo_cacc_t                         row_sum_s8
 );
@@ -18,13 +20,43 @@ module smo_cmac_tree
   localparam int unsigned L2_W = SMO_CMAC_SUM_W + 2;
   localparam int unsigned L3_W = SMO_CMAC_SUM_W + 3;
 
-  logic signed [L1_W-1:0] level1_re_q [4];
-  logic signed [L1_W-1:0] level1_im_q [4];
-  logic signed [L2_W-1:0] level2_re_q [2];
-  logic signed [L2_W-1:0] level2_im_q [2];
+  logic signed [L1_W-1:0] level1_re_q  [4];
+  logic signed [L1_W-1:0] level1_im_q  [4];
+  logic signed [L2_W-1:0] level2_re_q  [2];
+  logic signed [L2_W-1:0] level2_im_q  [2];
   logic signed [L3_W-1:0] level3_re_q;
   logic signed [L3_W-1:0] level3_im_q;
   smo_cacc_t              acc_q;
+
+  // The row keeps its own copy of the enables, so that the array's control
+  // does not fan out into all eight trees.
+  (* keep *)
+  logic                   level1_en_s4;
+  (* keep *)
+  logic                   level2_en_s5;
+  (* keep *)
+  logic                   level3_en_s6;
+  (* keep *)
+  logic                   acc_en_s7;
+  (* keep *)
+  logic                   acc_first_s7;
+
+  // Local enables
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level1_en_s4 <= 1'b0;
+      level2_en_s5 <= 1'b0;
+      level3_en_s6 <= 1'b0;
+      acc_en_s7    <= 1'b0;
+      acc_first_s7 <= 1'b0;
+    end else begin
+      level1_en_s4 <= level1_en_s3;
+      level2_en_s5 <= level2_en_s4;
+      level3_en_s6 <= level3_en_s5;
+      acc_en_s7    <= acc_en_s6;
+      acc_first_s7 <= acc_first_s6;
+    end
+  end
 
   // Level 1
   for (genvar n = 0; n < 4; n++) begin : g_level1
