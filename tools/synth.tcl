@@ -42,9 +42,11 @@ read_rtl {*}$rtl_options {*}$files
 set_reset_inputs $reset
 set_design_rules -same_polarity
 
-# Registers move over logic, so that a product register written behind a
-# multiplier ends up inside it. Datapath registers without a reset move too.
-set_retiming -reset [list $reset 0] -unreset -join_stages
+# No retiming: every register stays where the RTL puts it, so that the
+# netlist and its layout can be proved equal to the RTL register by register.
+# The free policy is the default; naming it makes write_hints record merged
+# and removed registers for the equivalence check.
+set_register_policy free
 
 set_thread_count $threads
 read_sdc $sdc

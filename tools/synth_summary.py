@@ -131,8 +131,45 @@ def multipliers(out_dir):
     return shapes
 
 
+def grouped(number):
+    """A report figure with thousands separators, left alone if it is not a plain number."""
+    try:
+        value = float(number)
+    except ValueError:
+        return number
+    if value.is_integer():
+        return f"{int(value):,}"
+    return number
+
+
+def byte_halves(products):
+    """16x16 products that the array builds as a 16x9 and a 16x8 product (see README.rst)."""
+    return min(products.get("16x9", 0), products.get("16x8", 0))
+
+
+def one_line(out_dir, figures, estimate, products, macro_bits):
+    """The figures of one run on a single line, for the table of make synth-units."""
+    total_products = sum(products.values())
+    shapes = ", ".join(f"{count} of {shape}" for shape, count in sorted(products.items()))
+    try:
+        ideal = f"{float(figures['worst slack']):.0f}"
+    except ValueError:
+        ideal = figures["worst slack"]
+    return (f"{out_dir.name:<18} layout {estimate:>7} ps  ideal {ideal:>7} ps  "
+            f"cells {grouped(figures['cells']):>9}  registers {grouped(figures['registers']):>7}  "
+            f"multipliers {total_products}" + (f" ({shapes})" if shapes else "")
+            + f"  16x16 in halves {byte_halves(products)}"
+            + f"  SRAM {macro_bits / 8192:g} KiB")
+
+
 def main():
-    out_dir = Path(sys.argv[1])
+    arguments = sys.argv[1:]
+    line_only = "--line" in arguments
+    arguments = [word for word in arguments if word != "--line"]
+    if len(arguments) != 1:
+        print("usage: synth_summary.py [--line] FOLDER", file=sys.stderr)
+        return 2
+    out_dir = Path(arguments[0])
     lines = []
     try:
         figures = results(out_dir)
@@ -144,6 +181,10 @@ def main():
         print(f"synthesis summary: {problem}", file=sys.stderr)
         return 1
 
+    if line_only:
+        print(one_line(out_dir, figures, estimate, products, macro_bits))
+        return 0
+
     lines.append(f"top folder:           {out_dir}")
     lines.append(f"cells:                {figures['cells']}")
     lines.append(f"registers:            {figures['registers']}")
@@ -153,6 +194,7 @@ def main():
     total_products = sum(products.values())
     detail = ", ".join(f"{count} of {shape}" for shape, count in sorted(products.items()))
     lines.append(f"real multipliers:     {total_products}" + (f" ({detail})" if detail else ""))
+    lines.append(f"16x16 in byte halves: {byte_halves(products)}")
     detail = ", ".join(f"{count} {name}" for name, count in sorted(macro_counts.items()))
     lines.append(f"SRAM macro capacity:  {macro_bits} bits ({macro_bits / 8192:g} KiB)"
                  + (f" from {detail}" if detail else ""))

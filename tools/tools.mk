@@ -22,3 +22,12 @@ synth_cmd = gatesyn tools/synth.tcl $(1) $(2) $(SDC) $(4) \
 	&& python3 tools/synth_summary.py $(4)
 
 TOOL_VERSIONS_CMD := gatesyn --version; poppy --version; eqcheck --version; laypnr -version
+
+# One line of figures of a synthesis folder
+# $(call synth_line_cmd,folder)
+synth_line_cmd = python3 tools/synth_summary.py --line $(1)
+
+# Equivalence check of a synthesis folder against the RTL of its file list
+# $(call eq_cmd,top,file list,parameters NAME=VALUE,synthesis folder,check folder)
+eq_cmd = python3 tools/eq.py --top $(1) --list $(2) --params "$(3)" --synth $(4) --out $(5) \
+	--libs "$(SYNTH_LIBS)" --macros "$(MACRO_NAMES)" --budget $(EQ_BUDGET) --threads $(JOBS)
