@@ -1,4 +1,4 @@
-# Sotkamo-MIMO: lint, tests, design rule check and synthesis
+# Sotkamo-MIMO: lint, tests, design rule check, synthesis and equivalence
 
 SHELL := bash
 .SHELLFLAGS := -eo pipefail -c
@@ -36,7 +36,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab synth mutants formal coverage format format-check tool-versions clean FORCE
+.PHONY: all ci lint test elab synth synth-units eq mutants formal coverage format format-check tool-versions clean FORCE
 
 all: lint test elab
 
@@ -93,6 +93,30 @@ synth: build/design/$(BUILD).f
 	mkdir -p $(SYNTH_DIR)
 	$(call synth_cmd,$(UNIT),$<,$(if $(filter smo_top,$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR)) \
 		|| { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
+
+# Every unit alone, one at a time, with one line of figures each
+SYNTH_UNITS := smo_cmac smo_demap smo_jobq smo_ldl smo_rd_dma smo_seq smo_sinr smo_tile smo_wr_dma \
+	$(if $(wildcard rtl/smo_ssor.sv),smo_ssor)
+
+synth-units:
+	@mkdir -p build/synth
+	@: > build/synth/units.txt
+	status=0; \
+	for unit in $(SYNTH_UNITS); do \
+		$(MAKE) --no-print-directory synth UNIT=$$unit > build/synth/$$unit.make.log 2>&1 \
+			&& $(call synth_line_cmd,build/synth/$$unit) | tee -a build/synth/units.txt \
+			|| { echo "$$unit: synthesis failed, see build/synth/$$unit.make.log" \
+				| tee -a build/synth/units.txt; status=1; }; \
+	done; \
+	exit $$status
+
+# Equivalence of the netlist of make synth (same UNIT and BUILD) with its RTL.
+# Too slow for ci; passes only on the checker's proof.
+EQ_DIR := build/eq/$(notdir $(SYNTH_DIR))
+EQ_BUDGET ?= 3600
+
+eq: build/design/$(BUILD).f
+	$(call eq_cmd,$(UNIT),$<,$(if $(filter smo_top,$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR),$(EQ_DIR))
 
 mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }
