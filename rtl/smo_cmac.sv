@@ -112,9 +112,8 @@ module smo_cmac
           .op_reg_sel(seq_cmac_op.reg_sel),
           .op_row(seq_cmac_op.row_data[i]),
           .op_col(seq_cmac_op.col_data[c]),
-          .sum_en_s2(ctl_q[2].valid && multiplies(ctl_q[2].mode)),
-          .conj_a_s2(ctl_q[2].mode == SMO_CMAC_GRAM),
-          .conj_b_s2(ctl_q[2].mode == SMO_CMAC_WSIZE || ctl_q[2].mode == SMO_CMAC_WLOAD),
+          .conj_a_s1(ctl_q[1].mode == SMO_CMAC_GRAM),
+          .conj_b_s1(ctl_q[1].mode == SMO_CMAC_WSIZE || ctl_q[1].mode == SMO_CMAC_WLOAD),
           .acc_en_s3(is_mode(
               ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_GRAM
           ) || is_mode(

@@ -16,10 +16,9 @@ module smo_cmac_cell
     input  logic          [  SMO_CMAC_REG_W-1:0] op_reg_sel,
     input  smo_cint16_t                          op_row,
     input  smo_cint16_t                          op_col,
-    // complex add, one stage ahead of use
-    input  logic                                 sum_en_s2,
-    input  logic                                 conj_a_s2,
-    input  logic                                 conj_b_s2,
+    // conjugation, two stages ahead of the complex add
+    input  logic                                 conj_a_s1,
+    input  logic                                 conj_b_s1,
     // accumulate, scale write-back and readout, one stage ahead of use
     input  logic                                 acc_en_s3,
     input  logic                                 acc_first_s3,
@@ -54,11 +53,12 @@ module smo_cmac_cell
     logic signed [PART_LO_W-1:0] lo;
   } part_t;
 
+  // Products that enter the complex add negated
   typedef struct packed {
-    logic sum_en;
-    logic conj_a;
-    logic conj_b;
-  } add_ctl_t;
+    logic ii;
+    logic ri;
+    logic ir;
+  } negate_t;
 
   typedef struct packed {
     logic                      acc_en;
@@ -85,7 +85,9 @@ module smo_cmac_cell
   // net of the array drives more than one cell's datapath. Joined, one net
   // would drive the muxes of all 64 cells.
   (* keep *)
-  add_ctl_t                            add_ctl_s3;
+  negate_t                             negate_s2;
+  (* keep *)
+  negate_t                             negate_s3;
   (* keep *)
   acc_ctl_t                            acc_ctl_s4;
   (* keep *)
@@ -174,15 +176,17 @@ module smo_cmac_cell
   // Local control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      add_ctl_s3  <= '0;
+      negate_s2   <= '0;
+      negate_s3   <= '0;
       acc_ctl_s4  <= '0;
       load_ctl_s5 <= '0;
       round_re_s5 <= '0;
       round_im_s5 <= '0;
     end else begin
-      add_ctl_s3.sum_en     <= sum_en_s2;
-      add_ctl_s3.conj_a     <= conj_a_s2;
-      add_ctl_s3.conj_b     <= conj_b_s2;
+      negate_s2.ii          <= !conj_a_s1 && !conj_b_s1;
+      negate_s2.ri          <= conj_b_s1 && !conj_a_s1;
+      negate_s2.ir          <= conj_a_s1;
+      negate_s3             <= negate_s2;
       acc_ctl_s4.acc_en     <= acc_en_s3;
       acc_ctl_s4.acc_first  <= acc_first_s3;
       acc_ctl_s4.gram_shift <= gram_shift_s3;
@@ -217,27 +221,23 @@ module smo_cmac_cell
     part_ir_s2 <= partial(a_s1.im, b_s1.re);
   end
 
+  // A product to be subtracted is stored inverted, and the complex add puts
+  // in the +1 as a carry. No control then reaches the 33-bit adders.
   always_ff @(posedge clk) begin
     prod_rr_s3 <= product(part_rr_s2);
-    prod_ii_s3 <= product(part_ii_s2);
-    prod_ri_s3 <= product(part_ri_s2);
-    prod_ir_s3 <= product(part_ir_s2);
+    prod_ii_s3 <= product(part_ii_s2) ^ {SMO_CMAC_PROD_W{negate_s2.ii}};
+    prod_ri_s3 <= product(part_ri_s2) ^ {SMO_CMAC_PROD_W{negate_s2.ri}};
+    prod_ir_s3 <= product(part_ir_s2) ^ {SMO_CMAC_PROD_W{negate_s2.ir}};
   end
 
-  // Complex add. Conjugation is folded into the signs so that -32768 needs no negation.
+  // Complex add. Conjugation is folded into the signs so that -32768 needs no
+  // negation. The sum runs without an enable because every reader takes it in
+  // stage 4 under an enable of its own.
   always_ff @(posedge clk) begin
-    if (add_ctl_s3.sum_en) begin
-      if (add_ctl_s3.conj_a) begin
-        sum_q.re <= SMO_CMAC_SUM_W'(prod_rr_s3) + SMO_CMAC_SUM_W'(prod_ii_s3);
-        sum_q.im <= SMO_CMAC_SUM_W'(prod_ri_s3) - SMO_CMAC_SUM_W'(prod_ir_s3);
-      end else if (add_ctl_s3.conj_b) begin
-        sum_q.re <= SMO_CMAC_SUM_W'(prod_rr_s3) + SMO_CMAC_SUM_W'(prod_ii_s3);
-        sum_q.im <= SMO_CMAC_SUM_W'(prod_ir_s3) - SMO_CMAC_SUM_W'(prod_ri_s3);
-      end else begin
-        sum_q.re <= SMO_CMAC_SUM_W'(prod_rr_s3) - SMO_CMAC_SUM_W'(prod_ii_s3);
-        sum_q.im <= SMO_CMAC_SUM_W'(prod_ri_s3) + SMO_CMAC_SUM_W'(prod_ir_s3);
-      end
-    end
+    sum_q.re <= SMO_CMAC_SUM_W'(prod_rr_s3) + SMO_CMAC_SUM_W'(prod_ii_s3) +
+        SMO_CMAC_SUM_W'(negate_s3.ii);
+    sum_q.im <= SMO_CMAC_SUM_W'(prod_ri_s3) + SMO_CMAC_SUM_W'(prod_ir_s3) +
+        SMO_CMAC_SUM_W'(negate_s3.ri || negate_s3.ir);
   end
 
   assign sum_s4 = sum_q;

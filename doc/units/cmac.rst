@@ -58,13 +58,22 @@ weight write, ``WSCALE``        5        first operation that may read the regis
 weight write, ``WLOAD``         6        first operation that may read the register
 ==============================  =======  ==========================================================
 
-Each 16x16 product is written into two registers in a row, with exactly one ``*`` per real multiplier.
-Neither register has an enable, because synthesis retimes the first one into the multiplier (see
-``tools/README.rst``), so the multiply is spread over two clock cycles. The product registers only change
-when the operand registers load, so they do not toggle while the array is idle. The column operand
-register is marked ``keep`` in every CMAC. Without it synthesis joins the eight equal registers of a
-column, and one net then drives sixteen multipliers and the recoding logic they share, which misses the
-clock.
+Each 16x16 multiplier is pipelined by hand over two stages. Stage 2 holds two partial products, A times
+the high byte of B (signed, 24 bits) and A times the low byte of B taken as unsigned (25 bits), and stage 3
+adds them as ``(hi << 8) + lo``. A product that the complex add subtracts is stored inverted in stage 3, and
+the add puts in the missing +1 as its carry, so no control signal reaches the 33-bit adders. For example, in
+``APPLY`` the real part is ``rr + ~ii + 1`` and the imaginary part ``ri + ir``. The stage registers and the sum
+register have no enable: they only change when the operand registers load, and every reader of the sum takes
+it in stage 4 under an enable of its own.
+
+Control reaches the datapath through local registers. Each CMAC registers its sign flags, its accumulate,
+write and readout enables and its weight rounding shift one stage before use, and each row tree does the same
+with its level enables, so no control net drives more than one cell or tree. These registers are marked
+``keep``, and so is the column operand register of every CMAC, because synthesis would otherwise join the
+equal copies and one net would again drive every cell of a column or of the array. The rounding shift is
+held as ``s - 1`` with a flag for ``s = 0``, one copy for each half, and the saturation is read from
+``t = v >>> (s - 1)`` ahead of the rounding add (``(t + 1) >>> 1`` is above 32767 exactly when
+``t >= 65535``, and below -32767 when ``t <= -65536``).
 
 Each adder tree level is registered, so every stage holds a single carry-propagate add. ``APPLY`` never
 touches the CMAC accumulators, so a Gram readout can ride on apply operations.
@@ -73,7 +82,8 @@ Storage
 -------
 
 Weight registers: 64 CMACs by four complex 16-bit values (8 Kibit of flops). Accumulators: 64 by 80 bits.
-Product registers before retiming: 64 CMACs by two stages of four 32-bit products (16 Kibit). No RAM.
+Product registers: 64 CMACs by four products, each 49 bits of partial products in stage 2 and 32 bits in
+stage 3 (20.25 Kibit). No RAM.
 
 Checks
 ------
@@ -95,34 +105,35 @@ Verilator with ``--binary --timing --assert``.
 Measured
 --------
 
-Synthesis at 480 MHz, ASAP7 slow corner, of smo_cmac alone with
-``make synth UNIT=smo_cmac BUILD=cmac LIST_cmac=build/cmac/syn.f``, where the list holds
-``rtl/smo_pkg.sv``, ``rtl/smo_cmac_pkg.sv`` and the three array files. Two changes were tried. The first
-added the second product stage and retiming alone, and the second also kept one column operand register
-per CMAC. The table gives the first figures without either, then both tries.
+Synthesis at 480 MHz, ASAP7 slow corner, of smo_cmac alone with ``make synth UNIT=smo_cmac`` (also run by
+``make synth-units``). Synthesis does not retime (see ``tools/README.rst``). The first column is the array as it
+was before, with one ``*`` per multiplier, two product registers behind it and retiming on. The second is the
+pipeline by hand, with local control copies. The two columns after it are the two attempts at the paths that
+still failed: the weight rounding (shift decoded a stage early, saturation read before the rounding add) and
+then the complex add (subtracted products stored inverted, no control at the adders).
 
-======================  ===================  ===================  ===================
-Figure                  one product stage    two stages           two stages, kept
-                                                                  column operand
-======================  ===================  ===================  ===================
-real multipliers        256, all 16x16       256, all 16x16       256, all 16x16
-cells                   330,854              326,824              323,781
-registers               36,981               36,705               45,143
-area                    45,676 um2           44,867 um2           45,864 um2
-slack, layout estimate  -143 ps              -16 ps               +6 ps
-slack, ideal clocks     -300 ps              -245 ps              -186 ps
-======================  ===================  ===================  ===================
+======================  ==============  ==============  ==============  ==============
+Figure                  retimed         by hand         rounding        complex add
+======================  ==============  ==============  ==============  ==============
+real multipliers        256 of 16x16    256 pairs       256 pairs       256 pairs
+cells                   323,781         362,615         360,269         348,196
+registers               45,143          52,259          52,707          52,899
+area                    45,864 um2      50,794 um2      50,587 um2      49,811 um2
+slack, layout estimate  +6 ps           +2 ps           -12 ps          +17 ps
+slack, ideal clocks     -186 ps         -281 ps         -234 ps         -161 ps
+======================  ==============  ==============  ==============  ==============
 
-The last column is the RTL as it stands. Retiming moved 35,452 register bits and made 33,645 new ones.
-The multiplier count is read from the word-level stage before retiming, as ``tools/README.rst`` explains.
+The last column is the RTL as it stands. A pair is one 16x8 and one 16x9 multiplier of the word-level netlist,
+counted as ``tools/README.rst`` explains.
 
 Known limits
 ------------
 
-* The clock is met by the layout estimate with 6 ps to spare, which is within the estimate's own error,
-  and it is missed by 186 ps with ideal clocks, where wires are sized by fan-out. The worst path there
-  runs through a retimed register with a fan-out of 16 and then the multiplier's partial-product
-  adders. This is the better of the two tries that were allowed, so it stands as the figure to beat
-  after layout.
-* The synthesis tool's self-check proved every step of the retimed netlist but the register moves, which it only
-  simulated. No equivalence job has been run against the retimed netlist yet.
+* The clock is met by the layout estimate with 17 ps to spare, which is within the estimate's own error, and
+  missed by 161 ps with ideal clocks, where nets are not yet buffered. The worst paths there run from the
+  column operand register into the partial products, and from the stage 3 sign flags through the carry of
+  the complex add, which synthesis builds as a ripple of full adders because the estimate gives it room.
+  These stand as the figures to beat after layout.
+* The retimed array was not proved equal to its RTL. The equivalence checker gave no answer within a wall
+  budget of 2,400 s, which is why the multipliers are now pipelined by hand. The check of the array as it
+  stands is ``make eq UNIT=smo_cmac`` (see ``tools/README.rst``).

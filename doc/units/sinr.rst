@@ -129,8 +129,8 @@ Known limits
 ------------
 
 * Timing at 480 MHz is not met. The worst path is the normalize-and-round stage of the binary32 adder
-  (``smo_ldl_fadd``), which smo_sinr shares with smo_ldl. Synthesis retimes registers, but its trial found no
-  gain here and left the unit as written. Two attempts with more adder stages were synthesized, both
+  (``smo_ldl_fadd``), which smo_sinr shares with smo_ldl. Synthesis does not retime, so the unit is built as
+  written (the figures are the same as when retiming was asked for, since its trial found no gain). Two attempts with more adder stages were synthesized, both
   bit-exact and passing the report tests. With normalization and rounding in separate stages (four stages)
   the worst slack was -93 ps, now in the alignment and add stage. With alignment and add split as well (five
   stages) it was -41 ps, in the load of a report entry. Both were dropped, because the same adder made

@@ -124,9 +124,8 @@ All run under the simulator and build with Verilator (``--binary --timing --asse
 Synthesis
 ---------
 
-``make synth UNIT=smo_tile`` gave 31,694 cells and 30 fakeregfile_32x46 (5.39 KiB). Worst slack is +10 ps by the
-layout estimate, and -51 ps with ideal clocks, on the IQ status write (the fill pointer fans out to 942 status
-flops).
+``make synth UNIT=smo_tile`` (also run by ``make synth-units``) gives 32,049 cells, 7,878 registers and 30
+fakeregfile_32x46 (5.39 KiB). The clock is met by +8 ps by the layout estimate and by +190 ps with ideal clocks.
 
 Limits
 ------
