@@ -296,9 +296,13 @@ module smo_demap
       logic [LEVELS-1:0][SMO_LLR_W-1:0] llr_q[4:LLR_LAST_STAGE];
       logic [LEVELS-1:0][SMO_LLR_W-1:0] llr_s7;
 
+      // |x| is registered beside x, so the nearest-level search below needs no negation
+      val_t magnitude_s2_q;
+
       always_ff @(posedge clk) begin
         if (stage_valid_q[1]) begin
           value_q[2] <= val_t'(x_s1_q[axis]);
+          magnitude_s2_q <= x_s1_q[axis][SMO_X_W-1] ? -val_t'(x_s1_q[axis]) : val_t'(x_s1_q[axis]);
         end
       end
 
@@ -396,13 +400,11 @@ module smo_demap
 
       always_ff @(posedge clk) begin
         if (stage_valid_q[2]) begin
-          logic negative;
           val_t above;
-          negative = value_q[2][VAL_W-1];
-          above = negative ? -value_q[2] : value_q[2];
+          above = magnitude_s2_q;
           for (int j = 1; j < TERMS; j++) begin
             val_t diff;
-            diff = negative ? (-value_q[2] - mults_s2_q[j]) : (value_q[2] - mults_s2_q[j]);
+            diff = magnitude_s2_q - mults_s2_q[j];
             if (term_active(
                     stage_lane_q[2][lane].mod, 3'd0, 3'(j)
                 ) && !diff[VAL_W-1] && diff != '0) begin

@@ -81,5 +81,12 @@ demap_random_init      as demap_random from a random start state
 Known limits
 ------------
 
-Timing at 480 MHz has not been measured by synthesis yet. The longest stages are a 24-bit
-three-input add with a clamp (fold levels) and a 20-bit compare and subtract (division steps).
+Synthesis at 480 MHz on the ASAP7 slow corner (``make synth UNIT=smo_demap``, also run by ``make
+synth-units``) gives 27,625 cells and 6,219 registers. The clock is met by the layout estimate with 24 ps to
+spare and missed by 31 ps with ideal clocks, where nets are not yet buffered.
+
+The first synthesis missed by 91 ps with ideal clocks, in the nearest-level search of the EVM, which took
+``|x|`` and then subtracted each multiple of beta in one stage. We now register ``|x|`` beside ``x`` in stage
+2, so that search starts from a magnitude. The worst path left is fold level 1, from the level value through
+the negation, the subtraction of each multiple and the clamp into the terms. Carrying ``|value|`` through
+every fold level as well was tried and came out slower (-53 ps), so it was not kept.
