@@ -3,7 +3,7 @@ smo_ldl
 
 smo_ldl turns each PRB's Gram matrix into the rows of M = diag(lambda) A^-1 that smo_seq needs for the weights,
 and gives smo_sinr one statistic per layer. It also computes the job's whitening factors and serves single
-binary32 operations for smo_sinr. The arithmetic is defined bit for bit in doc/ldl.rst. This note covers the
+binary32 operations for smo_sinr and smo_ssor. The arithmetic is defined bit for bit in doc/ldl.rst. This note covers the
 hardware.
 
 Operation
@@ -36,6 +36,24 @@ job, so no statistic can reach smo_sinr after the job's end and land in the repo
 slot. The statistics are sent in the first cycles of the output, so with smo_sinr taking one a cycle the wait
 adds one cycle to a PRB of eight layers (row 7 waits for the valid of the eighth statistic to drop).
 
+Modules
+-------
+
+``smo_ldl`` holds the control, the register file with its scoreboard, the issue logic and the reciprocal unit's
+front end (pivot floor, reliability test and gain clamp). The other parts are modules of their own.
+
+========================= ==========================================================================
+module                    contents
+========================= ==========================================================================
+``smo_ldl_prog``          operation program: one group of lane operations or one reciprocal a cycle
+``smo_ldl_lanes``         the four lanes with their operand registers and result tags
+``smo_ldl_gram``          Gram load path
+``smo_ldl_whiten``        whitening factors of a job
+``smo_ldl_service``       request buffers, arbitration and responses of the scalar service
+``smo_ldl_out``           rounding and output of the rows of M, and the per-layer statistics
+``smo_ldl_pkg``           types, program encoding and the binary32 conversion helpers
+========================= ==========================================================================
+
 Units and pipeline
 ------------------
 
@@ -52,12 +70,52 @@ normalization and rounding. The adder (``smo_ldl_fadd``) has three stages: order
 add, then normalization and rounding. With the operand read, a dependent lane operation can issue 11 cycles after
 its producer, and a dependent use of a reciprocal 16 cycles after it.
 
-The scalar service takes one request into a one-entry buffer (``sinr_ldl_req_ready`` is low while it is full).
+Scalar service
+--------------
+
+Two requesters share the scalar service, smo_sinr and smo_ssor. Each has its own port, with the same request
+and response types (``smo_scalar_req_t``, ``smo_scalar_rsp_t``) and the same rules.
+
+====================== ====== ==================================================================
+port                   dir    meaning
+====================== ====== ==================================================================
+``sinr_ldl_req_valid`` in     request from smo_sinr (op, tag, a, b)
+``sinr_ldl_req_ready`` out    low while the smo_sinr request buffer is full
+``ldl_sinr_rsp_valid`` out    one-cycle response to smo_sinr (tag, result), no ready
+``ssor_ldl_req_valid`` in     request from smo_ssor
+``ssor_ldl_req_ready`` out    low while the smo_ssor request buffer is full
+``ldl_ssor_rsp_valid`` out    one-cycle response to smo_ssor, no ready
+====================== ====== ==================================================================
+
+Each port takes one request into a one-entry buffer, and ready is low while the buffer is full, so a requester
+can hand over a request every second cycle at most. A response carries the request's tag, and the responses of
+one port come back in the order of its requests. A requester must not reuse a tag that is still waiting for its
+response, and it must take every response in the cycle it is valid.
+
 A multiply or add issues on lane 3 in a cycle where the waiting group has no operation on lane 3, whether that
-group issues or not, and a reciprocal in a cycle where neither the program nor the whitening uses the reciprocal
-unit. The lane operand registers load from the waiting group's sources every cycle, so the scoreboard decision
-only sets the lane's valid tag and stays off the register-file read path. A 16-bit reservation vector keeps two results
-from reaching ``ldl_sinr_rsp`` in the same cycle. Responses carry the request's tag and may return out of order.
+group issues or not. A reciprocal or reciprocal square root issues in a cycle where neither the program nor the
+whitening uses the reciprocal unit. The lane operand registers load from the waiting group's sources every
+cycle, so the scoreboard decision only sets the lane's valid tag and stays off the register-file read path.
+
+The order of the responses is kept at issue. Each port has a 16-bit reservation vector with one bit per cycle
+ahead, set for the cycle in which an issued operation returns. A request issues only if no bit of its port is
+set at or beyond the cycle of its own response. A reciprocal (16 cycles from issue to response) therefore never
+waits, and a multiply or add (11 cycles) waits until the port's last reciprocal is less than 11 cycles from its
+response, at most five cycles.
+
+The units are shared in this order of priority:
+
+#. the program of the current PRB (lanes and reciprocal),
+#. the whitening of a new job (reciprocal only),
+#. the two service ports, in round robin.
+
+When both ports can issue on the same unit in the same cycle, the port that was not served last wins, and a
+port that was served alone in a cycle loses the next tie. The service only fills cycles that the program and the
+whitening leave free, so it never delays a PRB (``tb_ldl`` measures the same 416 cycles with both ports busy).
+The program in turn cannot hold a unit forever: every PRB ends with an output phase in which no group is
+waiting, and the whitening issues 32 operations a job. Responses have no ready and the buffers never wait on
+each other, so there is no cycle of waits and the arbitration cannot deadlock. The checker asserts that a
+buffered request never waits more than 15 cycles in which the unit it needs is free.
 
 Storage
 -------
@@ -84,17 +142,21 @@ figure                                           value           how measured
 cycles from first Gram entry to last row of M,   416             ``tb_ldl`` (``dv/units/ldl/tests.list``),
 8 layers, Gram at one entry a cycle, no stalls                   printed at the end of every run
 per-PRB budget (apply of the previous PRB)       576             requirement, checked by ``tb_ldl``
-worst scaled residual of A A^-1 - I              1.2e-3          ``tb_ldl`` seeds 1 to 3
-stated bound of that residual                    2^-5            checked on every PRB without an erased layer
+worst scaled residual of A A^-1 - I              1.18e-3         ``tb_ldl`` seeds 1 to 3 (``make test
+                                                                 T='ldl_seed*'``)
+stated bound of that residual, eight layers      0.0236          doc/ldl.rst, checked by ``tb_ldl`` on every
+                                                                 PRB without an erased layer
+worst residual / ``(eps + 4 n u) g_max``         0.77            ``tb_ldl`` seeds 1 to 3
+largest ``g_max`` of a PRB with no erased layer  2137            ``tb_ldl`` seeds 1 to 3, limit 2^12
+largest relative error of ``recip``              3.85e-6         ``tb_ldl``, all 2^23 mantissas of the model
 worst SINR error of a kept layer against a       0.0095 dB       ``tb_ldl`` seeds 1 to 3
 double-precision inverse of the same A
 ================================================ =============== ==============================================
 
-The residual is ``max |(A Ainv - I)_ij| * sqrt(A_jj / A_ii)`` in double precision, where ``Ainv`` is the binary32
-inverse that the design computes (``B`` of doc/ldl.rst, the same values that M is formed from) and ``A`` is the
-binary32 A. The scaling removes the spread of layer powers. The bound of 2^-5 follows from the reciprocal's
-relative error of about 2^-18 and the reliability threshold: a kept pivot is at least 2^-12 of its diagonal, so
-the error of a kept layer's entries stays below about 2^-6 of their size.
+The residual and its bound are defined in doc/ldl.rst ("Accuracy of the inverse"). ``tb_ldl`` takes the
+residual from the model, whose rows of M the unit matches bit for bit, and checks both forms of the bound and
+the limit ``g_max <= 2^12`` on every PRB with no erased layer. ``ldl_three_layer_dependence`` runs channels on
+which the reliability rule misses, and is expected to fail.
 
 Identical columns
 -----------------
@@ -112,22 +174,31 @@ Assertions
 
 ``smo_ldl_chk`` checks that every output holds valid and payload until taken, that every input does the same,
 that Gram entries are in the upper triangle with one to eight layers, that the rows of a PRB leave in order, that
-erased rows and statistics are zero, and that the count of operations in flight stays bounded. The assertion
+erased rows and statistics are zero, and that the count of operations in flight stays bounded. At every pivot
+it checks that the pivot after the floor is at least one (``a_pivot_floor``) and recomputes the reliability
+test of the raw pivot, which also marks a zero, negative or subnormal pivot (``a_pivot_reliability``). Both run
+in the unit and in every top-level test. On the service
+ports it checks that the responses of each port follow the order of its requests (``a_rsp_in_order``) and that
+no buffered request waits more than 15 cycles of a free unit (``a_service_no_starve``). The assertion
 ``a_last_row_after_stats`` checks that row 7 is valid only after the last statistic of the same slot and PRB
 has been taken.
 
 Testbench
 ---------
 
-``dv/units/ldl/tb_ldl.sv`` drives configurations, Gram entries and scalar requests with random gaps, and random
-ready on every output. Scalar requests use all sixteen tags, so responses come back out of order. The expected values come from ``ldl_model.c``, which follows doc/ldl.rst with C ``float``
+``dv/units/ldl/tb_ldl.sv`` drives configurations, Gram entries and scalar requests on both service ports with
+random gaps, and random ready on every output. Requests on both ports use all sixteen tags and all four
+operations, and each port checks that its responses arrive in request order. The expected values come from ``ldl_model.c``, which follows doc/ldl.rst with C ``float``
 arithmetic and builds its seed tables from the formulas by integer arithmetic (independently of the table
 generator). The channels are i.i.d. Rayleigh and exponentially correlated (rho 0.7 across layers) at 0 to 30 dB
 with 1 to 8 layers, plus the identical-column cases. Every run starts with a directed case of the scalar
-service, which asks for the reciprocal of +0, -0, subnormal and negative operands (result +0) alternating with
-valid ones, including operands whose reciprocal is flushed to +0. It runs once on an idle unit, once beside the
-whitening and twice beside a PRB, so the reciprocal unit also sees these operands next to the program's own.
-``ldl_service_recip`` runs this case alone. A reset is applied in the middle of a PRB, and the first
+service. On the smo_sinr port it asks for the reciprocal of +0, -0, subnormal and negative operands (result +0)
+alternating with valid ones, including operands whose reciprocal is flushed to +0. At the same time the smo_ssor
+port asks for the reciprocal square root of the same invalid operands, alternating with edges of ``f`` (1, just
+below 2 and 4) and of the exponent range. The case runs once on an idle unit, once beside the whitening and twice
+beside a PRB, so the reciprocal unit also sees these operands next to the program's own. Both ports then send at
+full rate for 2,000 cycles on an idle unit and beside a whitening, and again while the PRBs of the cycle count
+run. ``ldl_service_recip`` runs these cases alone. A reset is applied in the middle of a PRB, and the first
 transfer after it is a configuration in the first cycle. The tests (``make test T='ldl_*'``) pass under the
 simulator on seeds 1 to 3, and ``ldl_verilator`` builds the same testbench in Verilator (``--binary --timing
 --assert``) and passes on seeds 1 to 3.
