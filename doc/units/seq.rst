@@ -153,9 +153,9 @@ or has a reservation in flight, so that they never delay a product of an open pa
 
 A product inside an SSOR pass then waits at most two cycles for its grant, and a readout shift is granted in the
 cycle it is offered. The first product of a pass can wait longer, for the engine's Gram pass of the next PRB or a
-weight pass of the previous one (at most 105 cycles in the run-ahead tests). A pass that smo_ssor opens while
-the back waits in the free state (for the apply of the previous PRB to end) delays the load of the next weights
-by the rest of that pass.
+weight pass of the previous one (at most 74 cycles in ``make test T='seq_ssor_run_ahead_*'``). A pass that
+smo_ssor opens while the back waits in the free state (for the apply of the previous PRB to end) delays the
+load of the next weights by the rest of that pass.
 
 ``seq_jobq_array_busy`` (the ``PERF_ARRAY`` count) is set in every cycle whose array operation multiplies, SSOR
 products included.
