@@ -372,9 +372,10 @@ For whole jobs, ``make test T='top_ssor_speed_*'`` prints the cycles from doorbe
 the run-ahead. Before it, the SSOR job took about 537,000 cycles at 2 data symbols.
 
 ==================  ============  ============
-test                exact         SSOR
+data symbols        exact         SSOR
 ==================  ============  ============
-2 data symbols      171,572       294,725
+2                   171,572       297,425
+4                   171,501       313,110
 ==================  ============  ============
 
 Most of the remaining SSOR time is smo_ssor's own. In the 2-symbol job it holds two PRBs for about 870
@@ -416,7 +417,7 @@ Known limits
   has not been looked at on its own.
 * The SSOR stand-in runs its passes before M is sent. A unit that opens passes while the engine waits to load
   the next weights would delay that load, which ``seq_ssor_free_passes_oak`` exercises but does not measure.
-* The SSOR job of ``top_ssor_speed_2sym`` takes 294,725 cycles against 171,572 in exact mode. With two
+* The SSOR job of ``top_ssor_speed_2sym`` takes 297,425 cycles against 171,572 in exact mode. With two
   channel buffers smo_ssor holds one PRB for about 190 cycles a PRB (see "Measured").
 * Whitening and column scaling wait while smo_ssor holds the accumulators, so a column scaling can wait up to
   the rest of a pass before the apply. This has not been measured on its own.
