@@ -3,25 +3,53 @@ Known issues
 
 This is the one list of what does not yet meet the specification or the requirements: failing tests, missed
 targets, features not built and weaknesses found by reasoning or review. Each line gives the reason and, where
-there is one, the figure and the make target that measured it. No test in the suite is marked known-fail at the
-time of writing.
+there is one, the figure and the make target that measured it. A test that fails and is listed here is marked
+``expect=known-fail`` in its ``tests.list``, so it runs in every ``make test`` and is counted apart.
 
 Features not built
 ------------------
 
-* The precoder unit (smo_prec) is not built. The precoder build (``PRECODER = 1``) holds the same units as the
-  uplink build and differs only in the BUILD register, and a precoding job completes UNSUPPORTED with detail 1
-  in both builds. The descriptor's alpha and output shift are not passed to any unit.
-* SSOR mode is not built. It is specified in :doc:`ssor`, with the correction steps and the gain estimate settled
-  in NumPy, and an SSOR job completes UNSUPPORTED with detail 2.
+* The precoder unit (smo_prec) and its datapath changes are not built. Its specification is :doc:`precoder` and
+  the precoding parts of :doc:`interface`, and the reference model has its precoding path
+  (``dv/model/smo_prec_model.c``, checked by ``make test T='model_precoder_*'``: SINR at the UEs within 0.0111 dB
+  of double-precision RZF). Both builds complete a precoding job that passes descriptor rules 1, 2 and 14 to 17
+  with UNSUPPORTED detail 1, and the RTL checks none of rules 18 to 20 (``make test T='top_unsupported_precode*'``).
+  The full-slot precoding target (240,000 cycles) is not measured. The top-level testbench does not install the
+  model's precoding path yet.
+
+Failing tests
+-------------
+
+* ``top_ssor_speed_2sym`` and ``top_ssor_speed_2sym_precoder``: SSOR mode is slower than exact mode, see
+  "Performance" below.
+* ``top_case_ssor_unit_directions_3layer`` (and its ``_precoder`` and ``model_case_`` twins),
+  ``gen_ssor_unit_directions_mmse``: with unit directions ``h1 = (0, 1)``, ``h2 = (1, 0)``, ``h3 = (0.954, 0.3)``
+  at equal power, layer 0 reaches about 10 dB against 13.3 dB for MMSE and layer 1 about -10 dB against 0.8 dB.
+  The reported SINR matches the SINR the weights deliver, so no LLR is overconfident, but the 1 dB target is
+  missed. One eigenvalue of the scaled A lies about 2^15 below the rest, and six squarings do not resolve it;
+  more squarings make it worse, because P's single exponent is then taken by the null direction.
+* ``top_case_ssor_zero_port_beside_full_scale`` (and its ``_precoder`` and ``model_case_`` twins),
+  ``model_case_zero_port_beside_full_scale_weights``: when an enabled port has noise variance 0 (read as 1),
+  kmin drops to 0 and every other port's whitening factor and column weight keep only about 9 bits. The weights
+  then deliver up to 1.63 dB less than the reported SINR (32.98 dB against 34.61 dB for MMSE), in SSOR mode and
+  in exact mode alike. The reported SINR itself is within 0.07 dB.
+* ``gen_ssor_weak_strong_mmse``: the 16-bit M with one exponent ``em`` loses up to 16.1 dB on the weakest layer
+  when layers from 0 to 30 dB share a PRB, because the quantum of M (set by its largest entry) times a strong
+  layer's Gram diagonal leaks into the weak layer's row. SSOR's P before this rounding is within 0.02 dB. The
+  format is shared with exact mode, whose M loses 15.4 dB on the same channels in a double-precision emulation.
+  No exact-mode test varies layer power across a PRB.
+* ``ldl_three_layer_dependence``: three layers close to dependent pass the reliability test of :doc:`ldl` with
+  no layer erased at 30 to 50 dB, so ``A_ii (A^-1)_ii`` reaches 1.2e4 to 7e5, the residual of the inverse reaches
+  0.81 against the stated bound of 0.0187, and the SINR of kept layers is off by up to 9.07 dB.
 
 Timing
 ------
 
 Synthesis at 480 MHz on the ASAP7 slow corner gives two figures: the synthesis tool's layout estimate, and a
-timing of the unplaced netlist under ideal clocks, in which high-fanout nets are not yet buffered. Each unit had two
-attempts at its failing paths. The best figures are below; layout (``make pnr``) has not been run, so no figure
-here is a sign-off figure.
+timing of the unplaced netlist under ideal clocks, in which high-fanout nets are not yet buffered. Synthesis no
+longer retimes: the array multipliers are pipelined by hand (two byte partial products, then their sum), so that
+the netlist can be proved equal to the RTL. Each unit had two attempts at its failing paths. Layout
+(``make pnr``) has not been run, so no figure here is a sign-off figure.
 
 .. list-table::
    :header-rows: 1
@@ -32,92 +60,143 @@ here is a sign-off figure.
      - Ideal clocks
      - Measured by
    * - smo_top, uplink build
-     - 0 ps
-     - -1,627 ps
+     - -6 ps
+     - -337 ps
      - ``make synth``
    * - smo_cmac
-     - +6 ps
-     - -186 ps
+     - +17 ps
+     - -161 ps
      - ``make synth UNIT=smo_cmac``
+   * - smo_ssor
+     - +45 ps
+     - -146 ps
+     - ``make synth UNIT=smo_ssor``
    * - smo_ldl
-     - +35 ps
-     - -141 ps
+     - +12 ps
+     - -246 ps
      - ``make synth UNIT=smo_ldl``
    * - smo_sinr
      - +2 ps
      - -120 ps
      - ``make synth UNIT=smo_sinr``
+   * - smo_seq
+     - +4 ps
+     - -390 ps
+     - ``make synth UNIT=smo_seq``
+   * - smo_wr_dma
+     - +1 ps
+     - -36 ps
+     - ``make synth UNIT=smo_wr_dma``
+   * - smo_demap
+     - +24 ps
+     - -31 ps
+     - ``make synth UNIT=smo_demap``
    * - smo_rd_dma
-     - +3 ps
-     - -1,253 ps
+     - +4 ps
+     - +41 ps
      - ``make synth UNIT=smo_rd_dma``
    * - smo_tile
-     - +10 ps
-     - -51 ps
+     - +8 ps
+     - +190 ps
      - ``make synth UNIT=smo_tile``
    * - smo_jobq
-     - +107 ps
-     - +39 ps
+     - +91 ps
+     - +31 ps
      - ``make synth UNIT=smo_jobq``
 
-* The top-level and smo_rd_dma misses under ideal clocks are one path: an R beat's ID selects its reorder-buffer
-  pointer (32 to 1) straight into the RAM write address, through a net of fanout 46. It meets the layout estimate
-  only with buffering. The fix is a pipeline stage on the pointer lookup with a bypass for back-to-back beats of one
-  ID; it is not built.
-* smo_ldl's worst paths are the multiplier's first stage from the lane operand fanout, the issue decision into the
-  scoreboard, the block exponent into the output rows and the program loop bounds. Both attempts (a four-stage
-  adder, then a five-stage adder with partial products) were bit-exact but slower after synthesis, so the unit is
-  kept as it was.
-* smo_sinr's worst path is the normalize-and-round stage of the binary32 adder it shares with smo_ldl. A five-stage
-  adder of its own is the likely fix; it was not tried within the two attempts.
-* The array meets the estimate only because synthesis retimes one register of each two-stage multiplier into the
-  multiply. The equivalence check that retiming needs (with the synthesis hints) has not been run.
-* smo_seq, smo_demap and smo_wr_dma have not been synthesized as units; their paths are inside the smo_top figure.
+``make synth-units`` measures every unit alone in one run. The smo_top row was measured on the whole uplink build
+with smo_ssor in it; the unit rows of smo_seq and smo_jobq predate the sequencer's run-ahead and the job queue
+changes, and were not measured again.
+
+* The whole top misses the layout estimate by 6 ps in smo_cmac (a row's sum into the first tree level), which is
+  within the estimate's own error, and the ideal-clock figure by 337 ps in smo_ssor (a row's rounding into the
+  output register). The reorder-buffer pointer lookup, which set the top's worst path before (-1,627 ps), has a
+  pipeline stage of its own and meets the clock.
+* smo_cmac's worst ideal-clock paths are the column operand into the partial products and the sign carry into the
+  complex add, which synthesis builds as a ripple chain. These stand as the figures to beat after layout.
+* smo_ssor's worst path in the unit is the binary32 conversion of a captured diagonal entry. A split of that
+  conversion into two stages synthesized worse and was dropped.
+* smo_ldl got worse under ideal clocks when it was split into files (from -141 ps), because synthesis builds the
+  program's group chain differently. A table lookup of the upper-triangle index was tried and dropped (-383 ps).
+  Computing the four lanes' positions in parallel is the likely fix.
+* smo_seq's worst path is the output stage into its FIFO. It had no attempt of its own.
+* smo_wr_dma misses by 36 ps on the packer's decision into the enables of the staging write registers. Loading
+  those registers every cycle is the likely fix.
+* smo_sinr's worst path is inside the binary32 adder it shares with smo_ldl.
+* The hand-pipelined smo_cmac is proved equal to its RTL by the equivalence checker (``make eq UNIT=smo_cmac``).
+  The retimed array of before gave no answer within 2,400 s.
+* The equivalence check of the whole top (``make eq``) ends with no answer: synthesis removes the two column-0
+  macros of smo_jobq's UE record RAM, which hold a per-layer byte offset that nothing reads, and the checker
+  cannot pair a removed macro. The rest of the top is unchecked.
+* Paths from smo_ssor's output registers through the sequencer's grant logic into the array's operand enable,
+  and from the SSOR offer to ``tile_seq_iq_ready``, are combinational and were not timed on their own.
 
 Performance and sizes
 ---------------------
 
+* SSOR mode is slower than exact mode. For a 273-PRB job, one 8-layer UE, 256-QAM, the cycles from doorbell to
+  interrupt are below (``make test T='top_ssor_speed_*'``). The budget is exact mode's figure at two data symbols.
+  The pass list of :doc:`ssor` holds the array's accumulators for at least 632 cycles a PRB, so this design cannot
+  meet the budget. Of the rest, about 290 cycles a PRB are smo_ssor's own idle time with two PRBs in it, and
+  about 190 cycles a PRB it holds only one, because the two channel buffers of smo_tile let the sequencer run
+  only one PRB ahead of the one being loaded.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 40 30 30
+
+     * - Data symbols
+       - Exact mode
+       - SSOR mode, two sweeps
+     * - 2
+       - 171,572 cycles
+       - 297,425 cycles
+     * - 4
+       - 171,501 cycles
+       - 313,110 cycles
+
+* smo_ssor alone takes 954 cycles per 8-layer PRB at full rate (``make test T=ssor_perf_alder``); a third PRB
+  context gives 813 for about 26 Kbit more flops and is not built.
+* smo_ssor keeps about 85 Kbit of flops (45 Kbit of matrix store), because its operands are read by row and by
+  column in the same cycle. This is far above the plan's 3 KiB of SSOR state, and it is area the SRAM count does
+  not show.
 * The sequencer takes 711 cycles per 8-layer PRB with 12 data symbols, against about 650 in the plan, because the
-  weights are formed in two passes (the row exponent needs all 32 ports before any value is rounded) and whitening
-  reads one tile word per cycle. The full-slot target holds (199,718 cycles, ``make test T=top_full_slot_one_ue``).
+  weights are formed in two passes and whitening reads one tile word per cycle. The full-slot target holds
+  (``make test T='top_full_slot_*'``).
 * The write DMA has 2 cycles per PRB of margin at eight single-layer 256-QAM UEs (648 of 650,
-  ``make test T=wr_dma_rate``). The full slot as eight UEs takes 210,957 cycles, 4.1% under the limit.
-* The full-slot read stream reaches 0.465 to 0.470 beats per cycle over seeds, against the plan's 0.47
+  ``make test T=wr_dma_rate``).
+* The full-slot read stream reaches 0.467 to 0.473 beats per cycle over seeds, against the plan's 0.47
   (``make test T=rd_dma_perf_full_slot``).
-* The LLR staging is 2 KiB (a (PRB, symbol) of word-aligned runs needs up to 19 beats), not the plan's 1 KiB, and the
-  tile buffers come out at 5.39 KiB by macro granularity. The uplink build's SRAM is 28.625 KiB against the 32 KiB
-  limit (``make synth``).
+* The LLR staging is 2 KiB, not the plan's 1 KiB, and the tile buffers come out at 5.39 KiB by macro granularity.
+  The uplink build's SRAM is 28.625 KiB against the 32 KiB limit (``make synth``).
 
 Verification
 ------------
 
-* The SINR accuracy target is checked two ways: the SINR the block reports for each PRB and layer against
-  double-precision MMSE on the same quantized channel (``top_case_accuracy_*``), and the effective SINR measured from
-  the LLRs of QPSK layers (``top_case_effective_sinr_*``). The effective-SINR cases are named by the SINR after
-  equalization, not the port SNR, because an 8-bit QPSK LLR cannot carry the SINR a 30 dB port SNR gives; their
-  reference includes the rounding of x to whole LSBs, without which the rho 0.7 case at 30 dB would sit at 0.34 dB.
-* The test plan's functional cover points (covergroups) are not written; ``make coverage`` measures line and
-  branch coverage of ``rtl/`` only.
-* ``make coverage`` runs eleven top-level tests under Verilator. Verilator counts procedural lines only, so
-  continuous assignments carry no line points.
-* Two mutants are waived as equivalent changes, which uses both waivers the requirements allow: m14 (the reset
-  value of the job queue's first-command flag, proved by a SymbiYosys miter of ``smo_jobq_gen``) and m20 (an
-  out-of-range pass of a loop in the sequencer, proved by eqy). The proofs are named in ``dv/mutants/waivers.tsv``.
+* The test plan's functional cover points (covergroups) are not written; ``make coverage`` measures line and branch
+  coverage of ``rtl/`` only, from eleven top-level tests under Verilator, none of them in SSOR mode.
+* smo_wr_dma counts an end-of-job item, report-done item or byte count of a slot's next job from the cycle in which
+  the previous job is decided done, and the write DMA's proof assumes nothing of the next job comes earlier. The job
+  queue hands a slot over only after the done pulse (read from the RTL, not proved). ``wr_dma_finish_cycle``
+  drives the report-done item in that cycle; the end-of-job item and the byte count cannot reach it from the
+  unit's inputs and are covered by the proof only (``make formal``).
+* The reorder buffer and the write DMA are proved at reduced sizes only (8 slots and 4 read IDs, 4 writes
+  outstanding, 8-bit beats). The reorder buffer's proof takes 210 to 270 s of processor time and could time out on
+  a heavily loaded machine.
+* No sequencer test catches the loss of the front's wait for a channel-buffer release in flight. The sequencer
+  testbench was not rebuilt under Verilator after the run-ahead change.
+* smo_stat_mux's group lock is never exercised, because the two weight units never offer statistics at once.
+* The ldl unit testbench drops the scalar-service requests in flight at its mid-run reset (3 to 5 per port) and
+  checks that every other request on both ports was answered.
 * The cmac, seq and tile testbenches draw different random sequences under Verilator than under the simulator of
   ``make test``, so a seed does not give the same run in both.
-* The ldl unit testbench leaves 2 to 4 scalar-service results per run unchecked (requests in flight at its mid-run
-  reset).
-* smo_wr_dma drops a slot's end-of-job item, report-done item or LLR byte count that arrives in the cycle the
-  slot's previous job finishes. Going by the job queue's slot phases, a slot is handed to a new job only after the
-  previous job's done pulse, so this is not expected in the block. That was read from the RTL, not proved, and the
-  write DMA's proof assumes it (:doc:`formal`).
-* The reorder buffer and the write DMA are proved at reduced sizes only (8 slots and 4 read IDs, 4 writes
-  outstanding, 8-bit beats); their full sizes are checked by simulation (:doc:`formal`).
+* Two mutants are waived as equivalent changes, which uses both waivers the requirements allow: m14 and m20 (see
+  ``dv/mutants/waivers.tsv``). The lines of m09 and m22 were rewritten, so those rows left the table.
 
 Sign-off steps not yet run
 --------------------------
 
-* ``make pnr`` (layout of each block at the slow and fast corners, equivalence of the routed netlists, a
-  gate-level top-level test from X) is not written, and there is no layout ``syn/config.mk``.
-* The formal proofs of ``make formal`` cover the parts listed in :doc:`formal`; the rest of the block is checked by
-  simulation only.
+* ``make pnr`` (layout of each block at the slow and fast corners, equivalence of the routed netlists, a gate-level
+  top-level test from X) is not written, and there is no layout ``syn/config.mk``.
+* The formal proofs of ``make formal`` cover the parts listed in :doc:`formal`; the rest of the block, SSOR mode
+  included, is checked by simulation only.

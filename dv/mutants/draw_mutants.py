@@ -23,6 +23,7 @@ SHARES = {
     "demap": (1, 2),
     "sinr": (1, 1),
     "wr_dma": (1, 2),
+    "ssor": (2, 2),
 }
 
 # Test glob that runs a unit's own tests; a unit without a testbench of its own would be listed here with a
