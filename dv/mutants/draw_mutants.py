@@ -47,7 +47,7 @@ CONTROL_WORDS = {
 SKIP_START = re.compile(
     r"^\s*(module|endmodule|input|output|inout|logic|wire|reg|bit|int|integer|localparam|parameter|typedef|"
     r"import|function|endfunction|task|endtask|genvar|package|endpackage|initial|assert|assume|cover|`|\$|\)|"
-    r"\w+_t\s+\w+|\w+_e\s+\w+|\w+::\w+_t\s)"
+    r"\w+_t\s+\w+|\w+_t\s*\[|\w+_e\s+\w+|\w+::\w+_t\s)"
 )
 
 
