@@ -145,7 +145,7 @@ formal:
 COV_DIR := build/coverage
 COV_FLOOR := 90
 COV_TESTS := random_small_b fetch_error read_error_slow regs desc_rule_07 desc_rule_13 ring_wrap \
-	cpl_write_error write_error backpressure_all reset_traffic
+	cpl_write_error write_error backpressure_all reset_traffic ssor_random ssor_mode_change
 COV_ARGS_random_small_b := +seed=112 +test=random +jobs=6 +backpressure=85
 COV_ARGS_fetch_error := +seed=163 +test=fetch_error
 COV_ARGS_read_error_slow := +seed=162 +test=read_error +slow
@@ -157,6 +157,8 @@ COV_ARGS_cpl_write_error := +seed=166 +test=cpl_write_error
 COV_ARGS_write_error := +seed=164 +test=write_error
 COV_ARGS_backpressure_all := +seed=113 +test=random +jobs=4 +backpressure=35
 COV_ARGS_reset_traffic := +seed=167 +test=reset_traffic
+COV_ARGS_ssor_random := +seed=615 +test=ssor_random +jobs=8 +backpressure=70
+COV_ARGS_ssor_mode_change := +seed=609 +test=ssor_mode_change +wrap
 
 $(COV_DIR)/obj/Vtb_top: FORCE
 	@mkdir -p $(COV_DIR)
