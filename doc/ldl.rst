@@ -135,6 +135,34 @@ Inverse of A
 Every term of ``Re B_ii`` is a product of two numbers of the same sign, so ``a_i'`` is a sum of positive terms
 and keeps its relative precision at high SINR. The gain is never formed as one minus a value close to one.
 
+Gain cap
+--------
+
+``A_ii a_i'`` is the diagonal ``g_i`` of the scaled inverse (see below). It is at least one, and it is large when
+layer i is close to a combination of the other layers. Every layer of the PRB is erased when some layer ``i``
+that no unreliable pivot erases has
+
+``a_i' > recip(A_ii) * 2^12``
+
+where ``recip(A_ii)`` is the lower clamp of ``a_i`` below and the scaling is exact. Both sides are positive
+binary32 values, so the test is a compare of their bit patterns, and it needs no multiplier. In words, a kept
+layer with ``g_i`` above 2^12 erases the whole PRB.
+
+A layer with ``g_i`` above 2^12 has ``1 + SINR_i = A_ii / g_i``, so its SINR is at least 36 dB below what it
+would have alone. Erasing it gives up little. Erasing its neighbours as well is what keeps the outputs right.
+The error that ``recip`` puts into the inverse is not confined to the layer with the large ``g_i``: to first
+order the relative error of every ``a_k'`` grows with the largest eigenvalue of the scaled inverse, which is at
+least ``g_max``. Take three layers where layer 1 is layer 0 plus a small difference and layer 2 is mostly twenty
+times that difference. From 30 dB on, layers 0 and 1 have ``g`` of 10^4 and more, while layer 2 stays far
+below 2^12 with a high true SINR. Its computed ``a_2'`` still carries an error of similar relative size to those
+of layers 0 and 1, so erasing only layers 0 and 1 would leave layer 2 with a wrong SINR and a wrong row of M.
+The unit cannot tell which layers a near dependence reaches without forming the squared inverse, so it erases
+them all.
+
+Layers that an unreliable pivot erases take no part in the test, because their ``a_i'`` is built on a
+floored pivot and is meaningless. Two identical columns therefore still erase only the layers up to the second
+of them, as in the example above, while the later layers stay.
+
 Accuracy of the inverse
 -----------------------
 
@@ -144,11 +172,13 @@ binary32 matrix after conversion. This is the largest entry of ``A~ X~ - I`` for
 ``A~ = S A S`` with ``S = diag(A_ii^-1/2)`` and ``X~ = S^-1 X S^-1``, so the spread of layer powers drops out.
 For every PRB in which no layer is erased
 
-``r <= (eps + 4 n u) * g_max <= (eps + 4 n u) * 2^12``
+``r <= (eps + 4 n u) * g_max <= (eps + 4 n u) * 2^12 * (1 + eps)``
 
 where ``u = 2^-24``, ``eps = 3.86e-6`` (2^-17.98) is the largest relative error of ``recip`` over all 2^23
-mantissas, and ``g_max`` is the largest ``A_ii (A^-1)_ii``, the largest diagonal entry of the scaled inverse. The
-second form holds where ``g_max <= 2^12`` and gives 0.0178 for two layers and 0.0236 for eight.
+mantissas, and ``g_max`` is the largest ``A_ii a_i'``, the largest diagonal entry of the scaled inverse. The
+second form follows from the gain cap, which keeps ``a_i'`` at or below ``recip(A_ii) * 2^12`` and therefore
+``g_i`` at or below ``2^12 (1 + eps)`` on every layer of such a PRB. It gives 0.0178 for two layers and 0.0236 for
+eight.
 
 The derivation goes as follows. The unit uses the same ``r_j`` in the row of the factor, in the update and in the
 inverse. Apart from binary32 rounding it therefore computes the exact inverse of ``A + Delta``, where ``Delta``
@@ -159,17 +189,16 @@ of ``S``, ``Z`` and ``B`` goes through at most ``n - 1`` multiply-accumulate ste
 Taken to first order and amplified in the same way, they add ``4 n u g_max``. This term is an estimate of the
 first-order rounding and not a strict worst case.
 
-The reliability rule is what keeps ``g_max`` small. With two layers the scaled inverse has
-``g_0 = g_1 = A_11 / d_1``, so a kept pair has ``g_max <= 2^12``. For the last layer of any PRB,
-``g_(n-1) = A_(n-1)(n-1) / d_(n-1) <= 2^12`` as well in exact arithmetic. For three or more layers the rule does not bound
-``g_max`` in general. Take layer 1 as layer 0 plus a small difference, and layer 2 as mostly twenty times that
-difference. At 30 to 50 dB every pivot stays above ``2^-12 A_jj``, partly because the computed pivots are
-mostly rounding error, yet ``g_max`` reaches 10^4 to 10^6. The residual is then far above ``2^-6`` and the SINR
-of the kept layers is off by up to 9 dB (``ldl_three_layer_dependence``, a known failure). Erasing a layer whose
-``A_ii a_i'`` exceeds 2^12 would close this gap but is not part of the arithmetic.
+The pivot test alone does not bound ``g_max``. It does for two layers, where ``g_0 = g_1 = A_11 / d_1``, and
+for the last layer of any PRB, where ``g_(n-1) = A_(n-1)(n-1) / d_(n-1)``, but not for three or more. With the
+three layers of the example in "Gain cap", every pivot stays above ``2^-12 A_jj`` at 30 to 50 dB, partly because
+the computed pivots are mostly rounding error, yet ``g_max`` reaches 10^4 to 10^6. Without the cap such a PRB
+would keep all three layers with a residual far above the bound and SINRs that are several decibels off.
+``ldl_three_layer_dependence`` runs these channels from 10 to 50 dB and checks the bound on every PRB that keeps
+its layers.
 
-PRBs with an erased layer are left out of the bound. The erased layers are always layers 0 to ``J``, where ``J``
-is the last unreliable pivot, and their pivots are by definition those for which the error of ``recip``,
+PRBs with an erased layer are left out of the bound. When the gain cap has not erased the whole PRB, the erased
+layers are layers 0 to ``J``, where ``J`` is the last unreliable pivot, and their pivots are by definition those for which the error of ``recip``,
 amplified by ``A_jj / d_j``, exceeds 2^-6. The block of the kept layers is the inverse of a Schur complement
 formed through those pivots, so ``A X - I`` is not small even in the rows and columns of the kept layers. The
 outputs of the erased layers are zero, and the SINR of the kept layers is compared with a double-precision
