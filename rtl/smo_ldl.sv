@@ -87,16 +87,20 @@ module smo_ldl
   logic           [        LDL_TRI-1:0]       pend_b_q;
   logic           [    LDL_SCALARS-1:0]       pend_layer_q;
   logic           [     SMO_LAYERS-1:0]       unreliable_q;
+  logic           [     SMO_LAYERS-1:0]       overgain_q;
+  logic           [     SMO_LAYERS-1:0]       pivot_erased;
   logic           [     SMO_LAYERS-1:0]       erased;
 
+  // Erasure by an unreliable pivot, or of the whole PRB by the gain of a layer the pivots keep
   always_comb begin
     for (int layer = 0; layer < SMO_LAYERS; layer++) begin
-      erased[layer] = 1'b0;
+      pivot_erased[layer] = 1'b0;
       for (int pivot = layer; pivot < SMO_LAYERS; pivot++) begin
-        if (pivot < int'(layers_q) && unreliable_q[pivot]) begin
-          erased[layer] = 1'b1;
-        end
+        if (pivot < int'(layers_q) && unreliable_q[pivot]) pivot_erased[layer] = 1'b1;
       end
+    end
+    for (int layer = 0; layer < SMO_LAYERS; layer++) begin
+      erased[layer] = (layer < int'(layers_q)) && (pivot_erased[layer] || |(overgain_q & ~pivot_erased));
     end
   end
 
@@ -263,17 +267,19 @@ module smo_ldl
   ldl_pre_e          recip_pre_q;
   logic              recip_rsqrt_q;
   ldl_addr_t         recip_side_q;
-  logic       [ 2:0] recip_pivot_q;
+  logic       [ 2:0] recip_layer_q;
   recip_tag_t        recip_tag_q      [RECIP_LAT+1];
   logic       [31:0] recip_operand;
   logic              recip_unreliable;
+  logic              recip_overgain;
   logic       [31:0] recip_result;
 
-  // Pivot floor and reliability test, or the clamp of the gain
+  // Pivot floor and reliability test, or the clamp and cap of the gain
   always_comb begin
     logic [8:0] scaled_exp;
     recip_operand = recip_src_q;
     recip_unreliable = 1'b0;
+    recip_overgain = 1'b0;
     unique case (recip_pre_q)
       LDL_PRE_FLOOR: begin
         if (ldl_fp_less(recip_src_q, FP_ONE)) recip_operand = FP_ONE;
@@ -282,6 +288,8 @@ module smo_ldl
             ({scaled_exp, recip_src_q[22:0]} < {1'b0, recip_aux_q[30:0]});
       end
       LDL_PRE_CLAMP: begin
+        scaled_exp = {1'b0, recip_aux_q[30:23]} + 9'd12;
+        recip_overgain = !recip_src_q[31] && ({1'b0, recip_src_q[30:0]} > {scaled_exp, recip_aux_q[22:0]});
         if (ldl_fp_less(recip_src_q, recip_aux_q)) recip_operand = recip_aux_q;
         if (ldl_fp_less(FP_ONE, recip_operand)) recip_operand = FP_ONE;
       end
@@ -303,7 +311,7 @@ module smo_ldl
       recip_pre_q   <= group_q.recip.pre;
       recip_rsqrt_q <= 1'b0;
       recip_side_q  <= group_q.recip.side;
-      recip_pivot_q <= group_q.recip.pivot;
+      recip_layer_q <= group_q.recip.layer;
     end else begin
       recip_pre_q   <= LDL_PRE_NONE;
       recip_rsqrt_q <= whiten_recip_issue || srv_recip_rsqrt;
@@ -530,6 +538,7 @@ module smo_ldl
       pend_b_q <= '0;
       pend_layer_q <= '0;
       unreliable_q <= '0;
+      overgain_q <= '0;
       max_exp_q <= '0;
       in_flight_q <= '0;
     end else begin
@@ -573,13 +582,15 @@ module smo_ldl
         end
       end
 
-      // Reliability of each pivot, and the largest exponent of M
+      // Reliability of each pivot, gain of each layer, and the largest exponent of M
       if (prog_start) begin
         unreliable_q <= '0;
+        overgain_q <= '0;
         max_exp_q <= '0;
       end else begin
-        if (recip_tag_q[0].valid && recip_tag_q[0].kind == RECIP_TO_RF && recip_pre_q == LDL_PRE_FLOOR) begin
-          unreliable_q[recip_pivot_q] <= recip_unreliable;
+        if (recip_tag_q[0].valid && recip_tag_q[0].kind == RECIP_TO_RF) begin
+          if (recip_pre_q == LDL_PRE_FLOOR) unreliable_q[recip_layer_q] <= recip_unreliable;
+          if (recip_pre_q == LDL_PRE_CLAMP) overgain_q[recip_layer_q] <= recip_overgain;
         end
         max_exp_q <= max_exp_d;
       end

@@ -103,6 +103,41 @@ module smo_ldl_chk
   a_pivot_reliability :
   assert property (@(posedge clk) disable iff (!rst_n) pivot_test |-> smo_ldl.recip_unreliable == pivot_low);
 
+  // Gain cap: a' above recip(A_ii) * 2^12, taken here as an exponent difference of more than 12 or of 12 with
+  // a larger fraction
+  logic               gain_test;
+  logic        [31:0] gain_raw;
+  logic        [31:0] gain_floor;
+  logic signed [ 9:0] gain_exp_diff;
+  logic               gain_high;
+
+  assign gain_test = (smo_ldl.recip_pre_q == LDL_PRE_CLAMP);
+  assign gain_raw = smo_ldl.recip_src_q;
+  assign gain_floor = smo_ldl.recip_aux_q;
+  assign gain_exp_diff = $signed({2'b0, gain_raw[30:23]}) - $signed({2'b0, gain_floor[30:23]});
+  assign gain_high = !gain_raw[31] &&
+      (gain_exp_diff > 10'sd12 || (gain_exp_diff == 10'sd12 && gain_raw[22:0] > gain_floor[22:0]));
+
+  a_gain_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_test |-> smo_ldl.recip_overgain == gain_high);
+
+  // A c_Q constant is read only once the gain test of every layer has landed
+  logic cq_read;
+
+  always_comb begin
+    cq_read = 1'b0;
+    for (int lane = 0; lane < LDL_LANES; lane++) begin
+      if (smo_ldl.group_q.lane[lane].valid && smo_ldl.group_q.lane[lane].a.bank == LDL_BANK_CONST &&
+          smo_ldl.group_q.lane[lane].a.index[6:3] == 4'(LDL_CONST_CQ >> 3)) begin
+        cq_read = 1'b1;
+      end
+    end
+  end
+
+  a_erasure_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   smo_ldl.fire && cq_read |-> (smo_ldl.pend_layer_q[int'(LDL_SC_GAIN)*8+:8] == '0));
+
   // The last row of a PRB leaves only after smo_sinr has taken the PRB's last statistic
   logic                      stats_in_q;
   smo_slot_t                 stats_slot_q;

@@ -87,7 +87,7 @@ package smo_ldl_pkg;
     ldl_addr_t              aux;
     ldl_addr_t              dst;
     ldl_addr_t              side;
-    logic [SMO_LAYER_W-1:0] pivot;
+    logic [SMO_LAYER_W-1:0] layer;
   } ldl_recip_op_t;
 
   typedef struct packed {

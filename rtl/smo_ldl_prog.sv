@@ -256,18 +256,19 @@ module smo_ldl_prog
         op.src   = ldl_tri_addr(LDL_BANK_S, col, col);
         op.aux   = ldl_scalar_addr(LDL_SC_DIAG, col);
         op.dst   = ldl_tri_addr(LDL_BANK_P, col, col);
-        op.pivot = col[2:0];
+        op.layer = col[2:0];
       end
       LDL_PH_RCPA: begin
         op.src = ldl_scalar_addr(LDL_SC_DIAG, layer);
         op.dst = ldl_scalar_addr(LDL_SC_RDIAG, layer);
       end
       LDL_PH_RCPCL: begin
-        op.pre  = LDL_PRE_CLAMP;
-        op.src  = b_addr(4'(y), y);
-        op.aux  = ldl_scalar_addr(LDL_SC_RDIAG, layer);
-        op.dst  = ldl_scalar_addr(LDL_SC_RGAIN, layer);
-        op.side = ldl_scalar_addr(LDL_SC_GAIN, layer);
+        op.pre   = LDL_PRE_CLAMP;
+        op.src   = b_addr(4'(y), y);
+        op.aux   = ldl_scalar_addr(LDL_SC_RDIAG, layer);
+        op.dst   = ldl_scalar_addr(LDL_SC_RGAIN, layer);
+        op.side  = ldl_scalar_addr(LDL_SC_GAIN, layer);
+        op.layer = layer[2:0];
       end
       default: op.valid = 1'b0;
     endcase
@@ -290,9 +291,11 @@ module smo_ldl_prog
         col_next   = col + 4'd1;
         phase_next = (col_next == 4'(layers)) ? LDL_PH_BACC : LDL_PH_RCP;
       end
-      LDL_PH_RCPCL: phase_next = LDL_PH_K;
-      LDL_PH_K: phase_next = LDL_PH_U;
-      LDL_PH_U: phase_next = LDL_PH_LAM;
+      // U reads every layer's clamped gain, which is written together with its cap test, so the c_Q reads
+      // of K (zero for an erased layer) come after the last test has landed
+      LDL_PH_RCPCL: phase_next = LDL_PH_U;
+      LDL_PH_U: phase_next = LDL_PH_K;
+      LDL_PH_K: phase_next = LDL_PH_LAM;
       LDL_PH_LAM: phase_next = LDL_PH_SNR;
       LDL_PH_SNR: phase_next = LDL_PH_T;
       LDL_PH_T: phase_next = LDL_PH_T2;

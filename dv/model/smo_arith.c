@@ -238,6 +238,7 @@ void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, con
   float llr_s = ldexpf((float)llr_scale, -8);
   float largest = 0.0f;
   int unreliable = -1;
+  int overgain = 0;
   int n = layers;
   int i, j, k, t;
 
@@ -296,6 +297,11 @@ void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, con
       b[i][j] = v;
     }
 
+  /* A kept layer with A_ii a_i' above 2^12 erases the whole PRB */
+  for (i = 0; i < n; i++) {
+    if (i > unreliable && b[i][i].re > ldexpf(smo_recip(a_diag[i]), 12)) overgain = 1;
+  }
+
   /* Per-layer scalars */
   for (i = 0; i < n; i++) {
     int q = qm_index(qm[i]);
@@ -307,7 +313,7 @@ void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, con
     if (ai > 1.0f) ai = 1.0f;
     u = fsub(1.0f, ai);
     ra = smo_recip(ai);
-    out->erased[i] = i <= unreliable;
+    out->erased[i] = i <= unreliable || overgain;
     out->a[i] = ai;
     out->gain[i] = u;
     out->sinr[i] = fmul(u, ra);

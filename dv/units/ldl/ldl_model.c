@@ -227,12 +227,22 @@ void ldl_model_prb(int n, int e, const int64_t *gram, const int *mods, int llr_s
   // Per-layer scalars
   float gain[LAYERS], lam[LAYERS];
   float s = ldexpf((float)llr_scale, -8);
+  float ra_low[LAYERS];
+  int overgain = 0;
   for (int i = 0; i < n; i++) {
     erased[i] = 0;
     for (int j = i; j < n; j++) erased[i] |= unreliable[j];
+    ra_low[i] = model_recip(adiag[i]);
+  }
+
+  // A kept layer with A_ii a_i' above 2^12 erases the whole PRB
+  for (int i = 0; i < n; i++) {
+    if (!erased[i] && B[i][i].re > ldexpf(ra_low[i], 12)) overgain = 1;
+  }
+  for (int i = 0; i < n; i++) {
+    erased[i] |= overgain;
     float a = B[i][i].re;
-    float ra_low = model_recip(adiag[i]);
-    if (a < ra_low) a = ra_low;
+    if (a < ra_low[i]) a = ra_low[i];
     if (a > 1.0f) a = 1.0f;
     gain[i] = a;
     float u = 1.0f - a;

@@ -47,10 +47,11 @@ module tb_ldl;
   );
 
   localparam int WATCHDOG_CYCLES = 400000;
-  // Residual bound of doc/ldl.rst: r <= (EPS + 4 n u) g_max, with g_max <= 2^12 where the reliability rule holds
+  // Residual bound of doc/ldl.rst: r <= (EPS + 4 n u) g_max, with g_max <= 2^12 (1 + EPS) for a PRB with no
+  // erased layer. The cap test compares a' with recip(A_ii) * 2^12, and recip can be high by up to EPS.
   localparam real RECIP_EPS = 3.86e-6;
   localparam real UNIT_ROUND = 5.9604644775390625e-8;
-  localparam real G_CAP = 4096.0;
+  localparam real G_CAP = 4096.0 * (1.0 + RECIP_EPS);
   localparam real SINR_ERROR_DB = 0.05;
   localparam int PRB_BUDGET_CYCLES = 576;
   localparam int RECIP_PAIRS = 12;
@@ -108,6 +109,8 @@ module tb_ldl;
   int worst_cycles = 0;
   int prb_count = 0;
   int erased_layers = 0;
+  int kept_prbs = 0;
+  int erased_prbs = 0;
   real worst_residual = 0.0;
   real worst_residual_ratio = 0.0;
   real worst_g_max = 0.0;
@@ -490,6 +493,8 @@ module tb_ldl;
     if ((kind == 0 || kind == 1) && any_erased)
       fail($sformatf("erasure on a regular channel, kind %0d", kind));
     for (int layer = 0; layer < n; layer++) erased_layers += erased[layer];
+    if (!any_erased) kept_prbs++;
+    else if (erased[0] != 0 && erased[n-1] != 0) erased_prbs++;
 
     for (int row = 0; row < 8; row++) begin
       smo_minv_row_t expected;
@@ -672,17 +677,20 @@ module tb_ldl;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Three layers close to dependent, which pass the reliability test with g_max above 2^12
+    // Three layers close to dependent. Every pivot passes the reliability test, and from about 25 dB the gain
+    // cap erases the PRB. Both outcomes must occur, so that the checks of kept PRBs run near the cap.
     if ($test$plusargs("three_layer_dependence")) begin
       directed_only = 1'b1;
       service_on = 1'b1;
       send_cfg(1'b0, 32'hFFFF_FFFF, 256, 0);
-      for (int snr = 30; snr <= 50; snr += 10) begin
+      for (int snr = 10; snr <= 50; snr += 5) begin
         for (int rep = 0; rep < 3; rep++)
         send_prb(1'b0, 400 + snr + rep, 3, 4, snr, seed_base + rep, 256);
       end
       wait_idle();
       service_on = 1'b0;
+      $display("three-layer PRBs: %0d kept, %0d erased whole", kept_prbs, erased_prbs);
+      if (kept_prbs == 0 || erased_prbs == 0) fail("three-layer cases missed either outcome");
       finish_test();
     end
 
