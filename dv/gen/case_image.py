@@ -23,6 +23,7 @@ SYMBOLS = 14
 MAX_PRBS = 273
 INT16_MAX = 32767
 PIVOT_RATIO = 4096.0
+GAIN_CAP = 4096.0
 
 # Memory map of a case image
 DESC_BASE = 0x7000_0000_0000
@@ -40,7 +41,7 @@ LLR_SPACING = 0x0100_0000
 
 MODULATIONS = {"QPSK": 2, "16QAM": 4, "64QAM": 6, "256QAM": 8}
 
-# Erasure decisions within this factor of the pivot threshold are left open,
+# Erasure decisions within this factor of the pivot or gain threshold are left open,
 # because the block's whitening factors carry about 2^-15 relative error and
 # the cancellation in a near-singular pivot multiplies it by up to 4096.
 ERASE_MARGIN = 2.0
@@ -201,6 +202,15 @@ def reference_prb(h, variance, port_mask):
             erase.append("a")
         else:
             erase.append("0")
+
+    # Every lane is erased when a lane the pivots keep has A_ii (A^-1)_ii above 2^12
+    gain = np.real(np.diag(a)) * inverse_diag
+    kept = np.array([e == "0" for e in erase])
+    open_or_kept = np.array([e != "1" for e in erase])
+    if np.any(gain[kept] > GAIN_CAP * ERASE_MARGIN):
+        erase = ["1"] * size
+    elif np.any(gain[open_or_kept] > GAIN_CAP / ERASE_MARGIN):
+        erase = ["a" if e == "0" else e for e in erase]
     return sinr, erase
 
 

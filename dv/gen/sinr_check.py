@@ -76,14 +76,14 @@ def compare(reference, dump_rows, problems, limit_db=LIMIT_DB, erasure="ldl"):
         if erased:
             if ref_erased == "0":
                 reason = f"the reference gain is {ref_sinr / (1 + ref_sinr):.3g} and its pivots are reliable" \
-                    if erasure == "ssor" else "the reference pivots are reliable"
+                    if erasure == "ssor" else "the reference pivots are reliable and no gain is above 2^12"
                 problems.append(f"{where}: erased, but {reason}")
             else:
                 erased_agree += 1
             continue
         if ref_erased == "1":
             problems.append(f"{where}: not erased, but the reference rules it out" if erasure == "ssor" else
-                            f"{where}: not erased, but a reference pivot is unreliable")
+                            f"{where}: not erased, but a reference pivot is unreliable or a gain is above 2^12")
             continue
         if not sinr > 0.0 or math.isinf(sinr):
             problems.append(f"{where}: SINR {sinr!r} is not a positive number")
