@@ -83,7 +83,8 @@ With ``R = diag(sigma_p^2)`` and unit-energy symbols, the MMSE filter of the whi
 3. ``A = L D L^H`` in binary32 on the factorization unit. Every pivot of G + I is at least 1 in exact arithmetic, so
    a computed pivot is floored at 1. A pivot below ``A_jj * 2^-12`` cannot be resolved in binary32 (the Gram of two
    identical columns at high power is the example), and the layers that depend on it are erased instead of being
-   reported at a false high SINR.
+   reported at a false high SINR. A PRB in which a kept layer has ``A_ii (A^-1)_ii`` above 2^12 is erased whole,
+   because the error of its inverse would reach every layer.
 4. Because ``A = G + I``, ``W H = A^-1 G = I - A^-1``. The gain on layer i is therefore ``U_i = 1 - a_i`` with
    ``a_i = (A^-1)_ii``, and we compute ``a_i`` as a sum of positive terms from the factors. ``1 - U_i`` is never
    formed by subtraction: at 30 dB it is about 2^-15 and the difference of two nearly equal numbers would be noise.

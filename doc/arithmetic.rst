@@ -52,7 +52,8 @@ Factorization and scalars
 -------------------------
 
 :doc:`ldl` specifies the binary32 steps: the conversion of G' and the added identity, the LDL^H factorization with
-every pivot floored at 1, the reliability test that erases layers whose pivot is too small to resolve, the inverse
+every pivot floored at 1, the reliability test that erases layers whose pivot is too small to resolve, the gain
+cap that erases a PRB in which a kept layer has ``A_ii (A^-1)_ii`` above 2^12, the inverse
 diagonal ``a_i = (A^-1)_ii`` formed as a sum of positive terms and clamped to ``[1/A_ii, 1]``, ``U_i = 1 - a_i``,
 ``SINR_i = U_i / a_i``, and the per-layer constants.
 

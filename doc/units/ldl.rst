@@ -40,7 +40,7 @@ Modules
 -------
 
 ``smo_ldl`` holds the control, the register file with its scoreboard, the issue logic and the reciprocal unit's
-front end (pivot floor, reliability test and gain clamp). The other parts are modules of their own.
+front end (pivot floor, reliability test, gain clamp and gain cap). The other parts are modules of their own.
 
 ========================= ==========================================================================
 module                    contents
@@ -149,7 +149,7 @@ worst scaled residual of A A^-1 - I              1.18e-3         ``tb_ldl`` seed
 stated bound of that residual, eight layers      0.0236          doc/ldl.rst, checked by ``tb_ldl`` on every
                                                                  PRB without an erased layer
 worst residual / ``(eps + 4 n u) g_max``         0.77            ``tb_ldl`` seeds 1 to 3
-largest ``g_max`` of a PRB with no erased layer  2137            ``tb_ldl`` seeds 1 to 3, limit 2^12
+largest ``g_max`` of a PRB with no erased layer  2137            ``tb_ldl`` seeds 1 to 3, limit 2^12 (1 + eps)
 largest relative error of ``recip``              3.85e-6         ``tb_ldl``, all 2^23 mantissas of the model
 worst SINR error of a kept layer against a       0.0095 dB       ``tb_ldl`` seeds 1 to 3
 double-precision inverse of the same A
@@ -157,8 +157,11 @@ double-precision inverse of the same A
 
 The residual and its bound are defined in doc/ldl.rst ("Accuracy of the inverse"). ``tb_ldl`` takes the
 residual from the model, whose rows of M the unit matches bit for bit, and checks both forms of the bound and
-the limit ``g_max <= 2^12`` on every PRB with no erased layer. ``ldl_three_layer_dependence`` runs channels on
-which the reliability rule misses, and is expected to fail.
+the limit ``g_max <= 2^12 (1 + eps)`` on every PRB with no erased layer. ``ldl_three_layer_dependence`` runs
+three layers close to dependent (doc/ldl.rst, "Gain cap") at 10 to 50 dB. Every pivot passes the reliability
+test there. In the run of ``make test T='ldl_three_layer_dependence'`` the gain cap erased 17 of the 27 PRBs
+whole, and the 10 PRBs that kept their layers had ``g_max`` up to 3899, a residual up to 3.2e-3 and a SINR
+within 0.027 dB of a double-precision inverse. The test fails unless both outcomes occur.
 
 Identical columns
 -----------------
@@ -178,8 +181,11 @@ Assertions
 that Gram entries are in the upper triangle with one to eight layers, that the rows of a PRB leave in order, that
 erased rows and statistics are zero, and that the count of operations in flight stays bounded. At every pivot
 it checks that the pivot after the floor is at least one (``a_pivot_floor``) and recomputes the reliability
-test of the raw pivot, which also marks a zero, negative or subnormal pivot (``a_pivot_reliability``). Both run
-in the unit and in every top-level test. On the service
+test of the raw pivot, which also marks a zero, negative or subnormal pivot (``a_pivot_reliability``). At every
+clamp of a gain it recomputes the gain cap as an exponent difference (``a_gain_cap``), and it checks that no
+``c_Q`` constant is read while the cap test of some layer is still to come (``a_erasure_settled``). The program
+guarantees the latter by running the ``U`` phase, which reads every clamped gain, ahead of the ``K`` phase. These
+assertions run in the unit and in every top-level test. On the service
 ports it checks that the responses of each port follow the order of its requests (``a_rsp_in_order``) and that
 no buffered request waits more than 15 cycles of a free unit (``a_service_no_starve``). The assertion
 ``a_last_row_after_stats`` checks that row 7 is valid only after the last statistic of the same slot and PRB
