@@ -148,9 +148,9 @@ where ``recip(A_ii)`` is the lower clamp of ``a_i`` below and the scaling is exa
 binary32 values, so the test is a compare of their bit patterns, and it needs no multiplier. In words, a kept
 layer with ``g_i`` above 2^12 erases the whole PRB.
 
-A layer with ``g_i`` above 2^12 has ``1 + SINR_i = A_ii / g_i``, so its SINR is at least 36 dB below what it
-would have alone. Erasing it gives up little. Erasing its neighbours as well is what keeps the outputs right.
-The error that ``recip`` puts into the inverse is not confined to the layer with the large ``g_i``: to first
+A layer with ``g_i`` above 2^12 has ``1 + SINR_i = A_ii / g_i``, so ``1 + SINR_i`` lies more than 36 dB below
+the ``A_ii`` the layer would have alone. Erasing it gives up little. Erasing its neighbours as well is what keeps the outputs right.
+The error that ``recip`` puts into the inverse is not confined to the layer with the large ``g_i``. To first
 order the relative error of every ``a_k'`` grows with the largest eigenvalue of the scaled inverse, which is at
 least ``g_max``. Take three layers where layer 1 is layer 0 plus a small difference and layer 2 is mostly twenty
 times that difference. From 30 dB on, layers 0 and 1 have ``g`` of 10^4 and more, while layer 2 stays far
