@@ -316,10 +316,61 @@ module smo_ldl_prog
   bounds_t          bounds_q;
   bounds_t          bounds_d;
 
+  // Lane positions. Each of the five steps of a group is placed from x_q and y_q directly rather than from the
+  // step before: rows x_q to x_q + 4 with their bounds, the step at which each row starts, and for step k the
+  // last row that starts at or before k. Row lengths are clamped to 1 .. 5, because only five steps are looked
+  // at, and an empty row then fails the bound test on its first step as it would in a walk.
+  localparam int STEPS = LDL_LANES + 1;
+
+  typedef logic [4:0] step_t;
+
+  coord_t step_x [STEPS];
+  coord_t step_y [STEPS];
+  logic   step_in[STEPS];
+
   always_comb begin
-    coord_t x;
-    coord_t y;
+    coord_t row_lo   [STEPS];
+    coord_t row_hi   [STEPS];
+    step_t  row_start[STEPS];
+    coord_t step_hi;
+    coord_t length;
+
+    for (int row = 0; row < STEPS; row++) begin
+      row_lo[row] = (row == 0) ? y_q :
+          y_lo_of(bounds_q.y_lo_mode, bounds_q.y_lo, x_q + coord_t'(row));
+      row_hi[row] =
+          y_hi_of(bounds_q.y_hi_mode, bounds_q.y_hi_limit, bounds_q.y_hi, x_q + coord_t'(row));
+    end
+
+    row_start[0] = '0;
+    for (int row = 1; row < STEPS; row++) begin
+      length = row_hi[row-1] - row_lo[row-1] + 6'sd1;
+      if (length < 6'sd1) length = 6'sd1;
+      if (length > 6'sd5) length = 6'sd5;
+      row_start[row] = row_start[row-1] + step_t'(length);
+    end
+
+    for (int step = 0; step < STEPS; step++) begin
+      step_x[step] = x_q;
+      step_y[step] = y_q + coord_t'(step);
+      step_hi = row_hi[0];
+      for (int row = 1; row <= step; row++) begin
+        if (row_start[row] <= step_t'(step)) begin
+          step_x[step] = x_q + coord_t'(row);
+          step_y[step] = row_lo[row] + coord_t'(step_t'(step) - row_start[row]);
+          step_hi = row_hi[row];
+        end
+      end
+      step_in[step] = (step_x[step] <= limit_of(bounds_q.x_hi_mode, bounds_q.x_hi)) &&
+          (step_y[step] <= step_hi);
+    end
+    step_in[0] = step_in[0] && (x_q >= bounds_q.x_lo) &&
+        (y_q >= y_lo_of(bounds_q.y_lo_mode, bounds_q.y_lo, x_q));
+  end
+
+  always_comb begin
     logic in_phase;
+    logic [2:0] taken;
     logic [8:0] phase_col;
     ldl_phase_e phase_next;
     logic [3:0] col_next;
@@ -328,32 +379,23 @@ module smo_ldl_prog
 
     group_d = '0;
     group_d.valid = (phase_q != LDL_PH_DONE);
-    x = x_q;
-    y = y_q;
-    in_phase = (x >= bounds_q.x_lo) && (x <= limit_of(bounds_q.x_hi_mode, bounds_q.x_hi)) &&
-        (y >= y_lo_of(bounds_q.y_lo_mode, bounds_q.y_lo, x)) &&
-        (y <= y_hi_of(bounds_q.y_hi_mode, bounds_q.y_hi_limit, bounds_q.y_hi, x));
     slots = bounds_q.recip ? 1 : LDL_LANES;
 
+    in_phase = step_in[0];
+    taken = 0;
     for (int unsigned lane = 0; lane < LDL_LANES; lane++) begin
       if (lane < slots && in_phase) begin
         if (bounds_q.recip) begin
-          group_d.recip = recip_op(phase_q, col_q, y);
+          group_d.recip = recip_op(phase_q, col_q, step_y[lane]);
         end else begin
-          group_d.lane[lane] = lane_op(phase_q, col_q, x, y);
+          group_d.lane[lane] = lane_op(phase_q, col_q, step_x[lane], step_y[lane]);
         end
-        if (y < y_hi_of(bounds_q.y_hi_mode, bounds_q.y_hi_limit, bounds_q.y_hi, x)) begin
-          y = y + 6'sd1;
-        end else begin
-          x = x + 6'sd1;
-          y = y_lo_of(bounds_q.y_lo_mode, bounds_q.y_lo, x);
-        end
-        in_phase = (x <= limit_of(bounds_q.x_hi_mode, bounds_q.x_hi)) &&
-            (y <= y_hi_of(bounds_q.y_hi_mode, bounds_q.y_hi_limit, bounds_q.y_hi, x));
+        taken = 3'(lane + 1);
+        in_phase = step_in[lane+1];
       end
     end
 
-    // The next phase depends on registers only, so it is ready in parallel with the chain above
+    // The next phase depends on registers only, so it is ready in parallel with the lane positions above
     phase_col = next_phase(phase_q, col_q);
     phase_next = ldl_phase_e'(phase_col[8:4]);
     col_next = phase_col[3:0];
@@ -362,8 +404,8 @@ module smo_ldl_prog
     phase_d = phase_q;
     col_d = col_q;
     bounds_d = bounds_q;
-    x_d = x;
-    y_d = y;
+    x_d = step_x[taken];
+    y_d = step_y[taken];
     if (!in_phase && phase_q != LDL_PH_DONE) begin
       phase_d = phase_next;
       col_d = col_next;

@@ -17,8 +17,10 @@ inverse of the factor, the inverse of A, the per-layer scalars and M. Finally th
 The program lives in ``smo_ldl_prog``. It walks the phases of doc/ldl.rst column by column and hands out one group
 a cycle: up to four independent complex multiply-accumulates of the same phase, or one reciprocal. The loop
 bounds of the current phase are kept in a register, with the bounds that follow the row index or the layer
-count picked by a mode, and the bounds of the next phase are formed from registers only. The four chained
-index steps of a group are then plain compares and increments. The issue
+count picked by a mode, and the bounds of the next phase are formed from registers only. The positions of a
+group's operations are not walked one from the other. We form the bounds of the next five rows side by side,
+the step at which each row starts (row lengths clamped to 1 to 5), and place each of the five steps (four
+operations and the start of the next group) in the last row that starts at or before it. The issue
 logic in ``smo_ldl`` checks every source and destination of the group against a scoreboard (one pending bit per
 register) and issues the whole group or nothing. Operations that can fill the reciprocal latency of column j (the
 accumulation terms of the inverse that use column j-1, and the inverse of the factor) are placed right after the
@@ -222,16 +224,19 @@ Known limits
 
 * Precode jobs (A = G + alpha I) and SSOR jobs are not handled: every job is treated as a detect job.
 * Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth
-  UNIT=smo_ldl``, with register retiming enabled in the synthesis script) reports a worst slack of -246 ps with
-  ideal clocks (+12 ps by the layout estimate), 245,437 cells, 26,475 registers and 38 multipliers of 24x12.
-  The retiming trial found no gain and left the unit as written. The twenty worst paths all lie in the
-  program's group chain (``smo_ldl_prog``), from the x and y registers through the four chained steps of a
-  group into the group register (-246 ps) and into the next x, y and loop bounds (-215 ps).
+  UNIT=smo_ldl``, with register retiming enabled in the synthesis script) reports a worst slack of -201 ps with
+  ideal clocks (+63 ps by the layout estimate), 243,277 cells, 26,480 registers and 38 multipliers of 24x12.
+  The worst paths run from the group register through the scoreboard and the issue decision into the count of
+  operations in flight (-201 ps) and into the scoreboard bits (-177 ps). The program's own paths into the group
+  register follow at -138 ps. By the layout estimate the worst path is the first stage of a lane multiplier.
+* With the four lane positions of a group found by a chain of steps, the same script gave -246 ps (+12 ps),
+  and all twenty worst paths lay in that chain, from the x and y registers into the group register (-246 ps)
+  and into the next x, y and loop bounds (-215 ps). The retiming trial found no gain there.
 * The same script gave -141 ps (+35 ps) before the unit was split into modules and the second service port was
   added, and -146 ps (+70 ps) with the second port alone. The split moves no logic across a register, but
   synthesis builds the program's chain differently once the text changes. The worst paths of the unit as it
-  was are listed below. One attempt at the chain after the split, a constant table for the upper-triangle
-  index in place of its adder (bit-exact), gave -383 ps (+26 ps) and was dropped.
+  was are listed below. An earlier attempt at the chain, a constant table for the upper-triangle index in place
+  of its adder (bit-exact), gave -383 ps (+26 ps) and was dropped.
 * Paths of the unit before the split: the first stage of the binary32 multiplier, from a lane operand register
   through its fanout into the 24x12 partial products (-141 ps), the issue decision into the scoreboard bits
   (-141 ps), the block exponent of M into the rounding of the output rows (-139 ps), the loop bounds of the
