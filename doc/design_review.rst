@@ -147,6 +147,15 @@ Second review
      - ``wr_dma_split_4k`` (checks the AW addresses and lengths), the 4 KiB assertion of the testbench's bus
        checker in every top-level test
 
+   * - Three layers close to dependent (layer 1 = layer 0 plus a small difference, layer 2 mostly twenty times
+       that difference, 30 to 50 dB) pass the pivot test with no layer erased; ``A_ii (A^-1)_ii`` reaches 7e5,
+       the residual of the inverse 0.81, and kept layers' SINR is off by up to 9 dB
+     - serious
+     - A gain cap in :doc:`ldl`: the whole PRB is erased when a layer not already erased has
+       ``a_i' > recip(A_ii) * 2^12``, which also bounds the residual on every PRB with no erased layer
+     - ``ldl_three_layer_dependence``, ``model_case_three_layer_near_dependence``,
+       ``top_case_three_layer_near_dependence``
+
 Review of the settled SSOR form and of the precoder plan
 --------------------------------------------------------
 

@@ -38,10 +38,6 @@ Failing tests
   layer's Gram diagonal leaks into the weak layer's row. SSOR's P before this rounding is within 0.02 dB. The
   format is shared with exact mode, whose M loses 15.4 dB on the same channels in a double-precision emulation.
   No exact-mode test varies layer power across a PRB.
-* ``ldl_three_layer_dependence``: three layers close to dependent pass the reliability test of :doc:`ldl` with
-  no layer erased at 30 to 50 dB, so ``A_ii (A^-1)_ii`` reaches 1.2e4 to 7e5, the residual of the inverse reaches
-  0.81 against the stated bound of 0.0187, and the SINR of kept layers is off by up to 9.07 dB.
-
 Timing
 ------
 
@@ -72,8 +68,8 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
      - -146 ps
      - ``make synth UNIT=smo_ssor``
    * - smo_ldl
-     - +12 ps
-     - -246 ps
+     - +63 ps
+     - -201 ps
      - ``make synth UNIT=smo_ldl``
    * - smo_sinr
      - +2 ps
@@ -116,9 +112,10 @@ changes, and were not measured again.
   complex add, which synthesis builds as a ripple chain. These stand as the figures to beat after layout.
 * smo_ssor's worst path in the unit is the binary32 conversion of a captured diagonal entry. A split of that
   conversion into two stages synthesized worse and was dropped.
-* smo_ldl got worse under ideal clocks when it was split into files (from -141 ps), because synthesis builds the
-  program's group chain differently. A table lookup of the upper-triangle index was tried and dropped (-383 ps).
-  Computing the four lanes' positions in parallel is the likely fix.
+* smo_ldl went from -141 ps to -246 ps under ideal clocks when it was split into files, because synthesis built
+  the program's group chain differently. A table lookup of the upper-triangle index was tried and dropped
+  (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). The worst path is now the issue
+  decision into the in-flight counter.
 * smo_seq's worst path is the output stage into its FIFO. It had no attempt of its own.
 * smo_wr_dma misses by 36 ps on the packer's decision into the enables of the staging write registers. Loading
   those registers every cycle is the likely fix.
