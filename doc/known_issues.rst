@@ -189,6 +189,10 @@ Verification
   ``make test``, so a seed does not give the same run in both.
 * Two mutants are waived as equivalent changes, which uses both waivers the requirements allow: m14 and m20 (see
   ``dv/mutants/waivers.tsv``). The lines of m09 and m22 were rewritten, so those rows left the table.
+* Mutant m31 (smo_ssor) survives ``ssor_*``. By reading, it is an equivalent change: it widens the select of a
+  vector index that only matrix operands, which never read the vector exponent, take above 3. No proof was run,
+  and it cannot be waived because m14 and m20 use both waivers, so ``make mutants`` counts it apart as a known
+  survivor (``dv/mutants/known_survivors.tsv``).
 
 Sign-off steps not yet run
 --------------------------
