@@ -330,7 +330,6 @@ module smo_jobq_gen
             next_q.layer[layer].ue_slot <= ue_pos;
             next_q.layer[layer].mod <= gen_ue_rd_data.mod[ue_layer[SMO_LAYER_W-1:0]];
             next_q.layer[layer].report_idx <= gen_ue_rd_data.report_base + SMO_REPORT_W'(ue_layer);
-            next_q.layer[layer].byte_offset <= gen_ue_rd_data.byte_offset[ue_layer[SMO_LAYER_W-1:0]];
           end
         end
         load_layers_q <= (layers_end > (SMO_LAYER_CNT_W + 1)'(SMO_LAYERS)) ?

@@ -19,7 +19,6 @@ package smo_jobq_pkg;
     logic [SMO_REPORT_W-1:0]    report_base;
     logic [SMO_LAYER_CNT_W-1:0] n_layers;
     smo_mod_e [SMO_LAYERS-1:0]  mod;
-    logic [SMO_LAYERS-1:0][5:0] byte_offset;
   } smo_jobq_ue_rec_t;
 
   // Descriptor fields a job slot keeps after validation

@@ -1,8 +1,8 @@
 // UE walk of the validation pass.
 // Once the UE table has passed, we visit the UEs in order, nine cycles each.
-// Eight steps form prb_total * bytes_per_re / 2 one multiplier bit a step, the
-// byte offset of each layer and its report modulation, and the ninth writes the
-// UE record that the PRB command generator reads.
+// Eight steps form prb_total * bytes_per_re / 2 one multiplier bit a step and
+// the report modulation of each layer, and the ninth writes the UE record that
+// the PRB command generator reads.
 module smo_jobq_val_walk
   import smo_pkg::*;
   import smo_jobq_pkg::*;
@@ -27,23 +27,21 @@ module smo_jobq_val_walk
 
   // The next UE's fields are loaded on the last step of the one before, so the
   // 32-way selection stays off the adder path.
-  logic                                walk_active_q;
-  logic     [       SMO_UE_W-1:0]      walk_ue_q;
-  logic     [                3:0]      walk_step_q;
-  logic     [  JOBQ_STRIDE_W-1:0]      walk_acc_q;
-  logic     [  JOBQ_STRIDE_W-1:0]      walk_addend_q;
-  logic     [                5:0]      walk_multiplier_q;
-  logic     [                5:0]      walk_run_q;
-  logic     [     SMO_LAYERS-1:0][5:0] walk_offset_q;
-  logic     [     JOBQ_BPR_W-1:0]      walk_bpr_q;
-  smo_mod_e [     SMO_LAYERS-1:0]      walk_mod_q;
-  logic     [SMO_LAYER_CNT_W-1:0]      walk_layers_q;
-  logic     [   SMO_REPORT_W-1:0]      walk_report_base_q;
-  logic     [    JOBQ_BASE_W-1:0]      walk_llr_base_q;
-  logic                                walk_last_ue;
-  logic                                walk_load;
-  logic     [       SMO_UE_W-1:0]      walk_load_ue;
-  logic     [                2:0]      walk_layer;
+  logic                           walk_active_q;
+  logic     [       SMO_UE_W-1:0] walk_ue_q;
+  logic     [                3:0] walk_step_q;
+  logic     [  JOBQ_STRIDE_W-1:0] walk_acc_q;
+  logic     [  JOBQ_STRIDE_W-1:0] walk_addend_q;
+  logic     [                5:0] walk_multiplier_q;
+  logic     [     JOBQ_BPR_W-1:0] walk_bpr_q;
+  smo_mod_e [     SMO_LAYERS-1:0] walk_mod_q;
+  logic     [SMO_LAYER_CNT_W-1:0] walk_layers_q;
+  logic     [   SMO_REPORT_W-1:0] walk_report_base_q;
+  logic     [    JOBQ_BASE_W-1:0] walk_llr_base_q;
+  logic                           walk_last_ue;
+  logic                           walk_load;
+  logic     [       SMO_UE_W-1:0] walk_load_ue;
+  logic     [                2:0] walk_layer;
 
   assign walk_layer   = walk_step_q[2:0];
   assign walk_last_ue = 8'(walk_ue_q) == val_walk_n_ues - 8'd1;
@@ -79,19 +77,15 @@ module smo_jobq_val_walk
       walk_ue_q     <= '0;
       walk_step_q   <= '0;
       walk_acc_q    <= '0;
-      walk_run_q    <= '0;
-      walk_offset_q <= '0;
     end else if (val_walk_start) begin
       walk_active_q <= 1'b1;
       walk_ue_q     <= '0;
       walk_step_q   <= '0;
       walk_acc_q    <= '0;
-      walk_run_q    <= '0;
     end else if (walk_active_q) begin
       if (walk_step_q == 4'd8) begin
         walk_step_q <= '0;
         walk_acc_q  <= '0;
-        walk_run_q  <= '0;
         walk_ue_q   <= walk_ue_q + 1'b1;
         if (walk_last_ue) begin
           walk_active_q <= 1'b0;
@@ -102,8 +96,6 @@ module smo_jobq_val_walk
         if (walk_multiplier_q[0]) begin
           walk_acc_q <= walk_acc_q + walk_addend_q;
         end
-        walk_offset_q[walk_layer] <= walk_run_q;
-        walk_run_q <= walk_run_q + {3'd0, walk_mod_q[walk_layer], 1'b0} + 6'd2;
       end
     end
   end
@@ -119,7 +111,6 @@ module smo_jobq_val_walk
     walk_ue_wr_data.report_base  = walk_report_base_q;
     walk_ue_wr_data.n_layers     = walk_layers_q;
     walk_ue_wr_data.mod          = walk_mod_q;
-    walk_ue_wr_data.byte_offset  = walk_offset_q;
   end
 
   // Report modulation table of the slot

@@ -240,7 +240,6 @@ package smo_pkg;
     logic [2:0]              ue_slot;
     smo_mod_e                mod;
     logic [SMO_REPORT_W-1:0] report_idx;
-    logic [5:0]              byte_offset;
   } smo_layer_ctx_t;
 
   // Per-UE LLR run context of one PRB (UE order of the group)

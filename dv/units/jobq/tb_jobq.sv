@@ -350,7 +350,6 @@ module tb_jobq;
           for (int e = 0; e < j.g_nue[g]; e++) begin
             int u;
             int bpr;
-            int byte_offset;
             u   = j.g_ue[g][e];
             bpr = 0;
             for (int v = 0; v < j.u_layers[u]; v++) bpr += j.u_qm[u][v];
@@ -359,13 +358,10 @@ module tb_jobq;
                 longint'(12 * prbs_done[u]) * bpr);
             c.ue[e].sym_stride = 18'(12 * j.u_prb_total[u] * bpr);
             c.ue[e].bytes_per_re = 7'(bpr);
-            byte_offset = 0;
             for (int v = 0; v < j.u_layers[u]; v++) begin
               c.layer[layer].ue_slot = 3'(e);
               c.layer[layer].mod = smo_mod_e'(j.u_qm[u][v] / 2 - 1);
               c.layer[layer].report_idx = SMO_REPORT_W'(report_base[u] + v);
-              c.layer[layer].byte_offset = 6'(byte_offset);
-              byte_offset += j.u_qm[u][v];
               layer++;
             end
           end
@@ -654,18 +650,25 @@ module tb_jobq;
 
   function automatic void placement_add(job_c j, smo_prb_cmd_t c);
     int n_symbols;
+    int ue_bytes  [8];
     n_symbols = 0;
     for (int l = 0; l < 14; l++) if (c.symbol_mask[l]) n_symbols++;
+    ue_bytes = '{default: 0};
     for (int layer = 0; layer < c.n_layers; layer++) begin
       int e;
       int qm;
-      e  = c.layer[layer].ue_slot;
+      int byte_offset;
+      e = c.layer[layer].ue_slot;
       qm = 2 * (int'(c.layer[layer].mod) + 1);
+
+      // A UE's layers follow each other in its RE, in command order
+      byte_offset = ue_bytes[e];
+      ue_bytes[e] += qm;
       for (int l = 0; l < n_symbols; l++) begin
         for (int k = 0; k < 12; k++) begin
           longint a;
           a = longint'(c.ue[e].run_addr) + longint'(l) * c.ue[e].sym_stride + k * c.ue[e].bytes_per_re +
-              c.layer[layer].byte_offset;
+              byte_offset;
           for (int b = 0; b < qm; b++) begin
             if (placement_bytes.exists(a + b))
               fail($sformatf("job %0d: LLR byte 0x%012x written twice", j.id, a + b));

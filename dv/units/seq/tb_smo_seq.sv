@@ -365,7 +365,6 @@ module tb_smo_seq;
       for (int i = 0; i < SMO_LAYERS; i++) begin
         prb_cmd[g].layer[i].report_idx = 6'($urandom_range(0, 63));
         prb_cmd[g].layer[i].mod = smo_mod_e'($urandom_range(0, 3));
-        prb_cmd[g].layer[i].byte_offset = 6'(i);
         prb_erased[g][i] = i < l && $urandom_range(0, 9) == 0;
         prb_beta[g][i] = (i < l && !prb_erased[g][i]) ? $urandom_range(1, 262143) : 0;
       end

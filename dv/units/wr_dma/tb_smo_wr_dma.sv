@@ -198,7 +198,6 @@ module tb_smo_wr_dma;
           for (int v = 0; v < ue_layers[u]; v++) begin
             cmd.layer[n_layers].ue_slot = 3'(i);
             cmd.layer[n_layers].mod = smo_mod_e'(ue_qm[u][v] / 2 - 1);
-            cmd.layer[n_layers].byte_offset = 6'(offset);
             cmd.layer[n_layers].report_idx = '0;
             layer_ue[n_layers] = u;
             layer_v[n_layers] = v;
