@@ -39,10 +39,11 @@ runs in both builds. A job that fails reads nothing more, sends nothing to the d
 with its status and detail in ring order.
 
 Once the UE table has passed, a walk over the UEs runs beside the group pass. For each UE it takes nine cycles:
-eight steps that form ``prb_total * bytes_per_re / 2`` one multiplier bit a step, the byte offset of each layer as a
-running sum and the report modulation of each layer, and one cycle that writes the UE record. The record holds the
-LLR base, ``sym_stride = N_u * B_u`` (24 times the product, as two shifts and an add), ``B_u``, the report index of
-the UE's layer 0, the layer count, and the modulation and byte offset of each layer.
+eight steps that form ``prb_total * bytes_per_re / 2`` one multiplier bit a step and the report modulation of each
+layer, and one cycle that writes the UE record. The record holds the LLR base, ``sym_stride = N_u * B_u`` (24 times
+the product, as two shifts and an add), ``B_u``, the report index of the UE's layer 0, the layer count and the
+modulation of each layer. The record keeps no byte offset per layer, because the write DMA appends the LLRs of a
+UE's layers in order as they arrive.
 
 A validated job waits for the generator, which takes the older of the waiting jobs. It loads the ldl configuration
 (with the noise table) and the sinr configuration (report base, count and the modulation of every record) into
@@ -128,7 +129,7 @@ Storage
 ==========================  ================  ==========================================================
 Storage                     Size              Kind
 ==========================  ================  ==========================================================
-UE records, 2 slots x 32    64 x 141 bits     ``smo_ram_1r1w``
+UE records, 2 slots x 32    64 x 93 bits      ``smo_ram_1r1w``
 validation scratch per UE   32 x 79 bits      flops, for the job being checked
 descriptor fields           2 x 290 bits      flops
 noise tables                2 x 1,024 bits    flops
