@@ -146,13 +146,17 @@ Synthesis
 =========================  ===============================================
 Figure                     Value
 =========================  ===============================================
-cells                      62,652
-registers                  13,293
-worst slack, ideal clocks  +39 ps
-worst slack, layout est.   +107 ps
-SRAM macros                8 fakeregfile_32x46, 11,776 bits (1.44 KiB)
+cells                      61,428
+registers                  13,103
+worst slack, ideal clocks  -22 ps
+worst slack, layout est.   +67 ps
+SRAM macros                2 fakeregfile_64x64, 8,192 bits (1 KiB)
 real multipliers           0
 =========================  ===============================================
+
+The worst path with ideal clocks runs from the validation beat index (``beat_index_q``) through the rule
+adders into ``fail_detail_q``. The path holds no logic of the UE record, and the same script gave +31 ps while
+the record still held byte offsets, so the miss comes from a different mapping of unchanged logic.
 
 Most of the registers hold per-slot job state: the two noise tables and the ldl configuration register
 (about 3,100 bits together), the validation scratch (2,500), the group contexts and the command register.
