@@ -11,7 +11,7 @@ manager for all data.
                   ^   |                       |  in-order reorder buffer, 320 beats
                   |   +--job config--+        v
                   |                  |     smo_tile --> smo_seq <==> smo_cmac (8 x 8 CMAC)
-                  |                  +---> smo_ldl <------'  |
+                  |                  +---> smo_ldl <------'  |  <==> smo_ssor (SSOR inverse on the array)
                   |                    (LDL^H, binary32)     v
                   |                          |           smo_demap --> smo_sinr (reports)
                   +-- done / completion -- smo_wr_dma <-------'-------------'
@@ -28,29 +28,39 @@ manager for all data.
   frequency-first order; per-layer SINR and EVM report records; completion ring and level interrupt.
 - Two job slots, read reorder buffer for 32 outstanding reads in any order, 128 outstanding writes, 4 KiB burst
   splitting, read and write errors confined to their own job.
-- Two builds from one top, `smo_top #(.PRECODER(0|1))`. The precoder unit and SSOR mode are specified but not
-  built yet (see `doc/known_issues.rst`).
+- SSOR mode for short jobs, in both builds: the job's one to four symmetric sweeps with its relaxation factor give
+  the starting point, a fixed symmetric Gauss-Seidel operator squared six times refines it into an approximate
+  inverse on the same array, and gain, noise and interference are measured on the filter that is used. Exact and
+  SSOR jobs may share the two job slots.
+- Two builds from one top, `smo_top #(.PRECODER(0|1))`. The downlink precoder is specified (`doc/precoder.rst`)
+  and in the reference model, but its unit is not built, so both builds complete precoding jobs UNSUPPORTED (see
+  `doc/known_issues.rst`).
 
 ## Measured results
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Full-slot job, one 8-layer UE, 256-QAM, doorbell to interrupt | at most 220,000 cycles | 199,718 cycles | `make test T=top_full_slot_one_ue` |
-| Same job as eight 1-layer UEs | at most 220,000 cycles | 210,957 cycles | `make test T=top_full_slot_eight_ues` |
-| Array busy during the full-slot job | at least 65% | 96.8% (one UE), 91.6% (eight UEs) | the same tests, PERF_ARRAY / cycles |
+| Full-slot job, one 8-layer UE, 256-QAM, doorbell to interrupt | at most 220,000 cycles | 200,059 cycles | `make test T=top_full_slot_one_ue` |
+| Same job as eight 1-layer UEs | at most 220,000 cycles | 210,723 cycles | `make test T=top_full_slot_eight_ues` |
+| Array busy during the full-slot job | at least 65% | 96.6% (one UE), 91.7% (eight UEs) | the same tests, PERF_ARRAY / cycles |
 | Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0005 dB | `make test T='top_case_accuracy_*'` |
 | Effective SINR of QPSK layers measured from the LLRs, 0 to 30 dB after equalization, both channel models | within 0.25 dB | within 0.082 dB | `make test T='top_case_effective_sinr_*'` |
+| SSOR, two sweeps, per-layer SINR (reported and delivered by the weights) against double-precision MMSE, 0 to 30 dB, both channel models | within 1 dB of exact mode | within 0.034 dB of MMSE (exact mode is within 0.0005 dB) | `make test T='top_case_ssor_accuracy_*'` |
+| SSOR with one and four sweeps, omega 0.5 to 1.5 | within 1 dB of exact mode | within 0.034 dB of MMSE | `make test T='top_case_ssor_sweeps*'` |
+| 273 PRBs, one 8-layer UE, 256-QAM, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 297,425 cycles (missed) | `make test T=top_ssor_speed_2sym` |
+| The same job with 4 data symbols: exact / SSOR | measured | 171,501 / 313,110 cycles | `make test T=top_ssor_speed_4sym` |
 | SRAM of the uplink build | at most 32 KiB | 28.625 KiB (40 fakeregfile_64x64, 48 fakeregfile_32x46) | `make synth` |
-| Real 16x16 multipliers in the array | exactly 256 | 256 (the factorization unit adds 38 of 24x12) | `make synth` |
-| Line and branch coverage of `rtl/` | 90% each | 97.1% of lines, 94.5% of branches | `make coverage` |
-| Worst setup slack at 480 MHz, slow corner, before layout | no negative slack after layout | 0 ps by the synthesis layout estimate, -1,627 ps unbuffered under ideal clocks | `make synth` |
+| Real 16x16 multipliers in the array | exactly 256 | 256, each built as a 16x8 and a 16x9 partial product (the factorization unit adds 38 of 24x12) | `make synth` |
+| Line and branch coverage of `rtl/` | 90% each | 96.9% of lines, 94.8% of branches | `make coverage` |
+| Worst setup slack at 480 MHz, slow corner, before layout | no negative slack after layout | -6 ps by the synthesis layout estimate, -337 ps unbuffered under ideal clocks | `make synth` |
 
 The full-slot figures are against the test memory of `doc/interface.rst` (read and write-response latency uniform
 from 240 to 720 cycles).
 
 ## Using it
 
-The specification is `doc/interface.rst` with `doc/arithmetic.rst` and `doc/ldl.rst`; the design is described in
+The specification is `doc/interface.rst` with `doc/arithmetic.rst`, `doc/ldl.rst`, `doc/ssor.rst` and, for the
+precoder that is not built yet, `doc/precoder.rst`; the design is described in
 `doc/architecture.rst` and `doc/units/`. Software sees the block through `sw/include/smo_regs.h`.
 
 | Command | What it does |
@@ -59,7 +69,9 @@ The specification is `doc/interface.rst` with `doc/arithmetic.rst` and `doc/ldl.
 | `make test` | every unit and top-level test; `make test T='glob'` selects |
 | `make elab` | design-rule check of both builds (latches, loops, undriven and multiply driven nets) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
-| `make synth` | synthesis at 480 MHz on ASAP7, slow corner; `UNIT=` selects a unit |
+| `make synth` | synthesis at 480 MHz on ASAP7, slow corner; `UNIT=` selects a unit, `BUILD=precoder` the other build |
+| `make synth-units` | every unit synthesized alone, one line of figures each |
+| `make eq` | equivalence of the synthesized netlist with its RTL; `UNIT=` selects a unit (outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` from top-level tests under Verilator |
 | `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`) |
 | `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
