@@ -258,9 +258,10 @@ Storage
      - 28.25 KiB
 
 Arrays over 4,096 bits sit behind the ``smo_ram_1r1w`` and ``smo_ram_1rw`` wrappers, which map them to ASAP7 macros.
-The weight registers, the whitening factors and the per-UE address counters are flops and are not counted. The
-plan's SSOR state (3 KiB) is not built yet. The SRAM figure of record is the sum of the wrappers' capacities in the
-synthesis report.
+The weight registers, the whitening factors and the per-UE address counters are flops and are not counted. So is
+smo_ssor's state (about 85 Kbit of flops for two PRBs), because it reads its matrices by row and by column in the
+same cycle, which no single-port macro can serve. The SRAM figure of record is the sum of the wrappers' capacities
+in the synthesis report.
 
 Jobs and ordering
 -----------------
