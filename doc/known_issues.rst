@@ -59,66 +59,78 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
      - -6 ps
      - -337 ps
      - ``make synth``
-   * - smo_cmac
-     - +17 ps
-     - -161 ps
-     - ``make synth UNIT=smo_cmac``
+   * - smo_top, precoder build
+     - -41 ps
+     - -557 ps
+     - ``make synth BUILD=precoder``
    * - smo_ssor
-     - +45 ps
-     - -146 ps
+     - +50 ps
+     - -346 ps
      - ``make synth UNIT=smo_ssor``
    * - smo_ldl
      - +63 ps
      - -201 ps
      - ``make synth UNIT=smo_ldl``
+   * - smo_cmac
+     - +17 ps
+     - -161 ps
+     - ``make synth UNIT=smo_cmac``
    * - smo_sinr
      - +2 ps
      - -120 ps
      - ``make synth UNIT=smo_sinr``
    * - smo_seq
-     - +4 ps
-     - -390 ps
+     - +7 ps
+     - -89 ps
      - ``make synth UNIT=smo_seq``
-   * - smo_wr_dma
-     - +1 ps
-     - -36 ps
-     - ``make synth UNIT=smo_wr_dma``
    * - smo_demap
      - +24 ps
      - -31 ps
      - ``make synth UNIT=smo_demap``
+   * - smo_jobq
+     - +67 ps
+     - -22 ps
+     - ``make synth UNIT=smo_jobq``
    * - smo_rd_dma
-     - +4 ps
-     - +41 ps
+     - +39 ps
+     - -14 ps
      - ``make synth UNIT=smo_rd_dma``
+   * - smo_wr_dma
+     - +44 ps
+     - +31 ps
+     - ``make synth UNIT=smo_wr_dma``
+   * - smo_stat_mux
+     - +115 ps
+     - +95 ps
+     - ``make synth UNIT=smo_stat_mux``
    * - smo_tile
      - +8 ps
      - +190 ps
      - ``make synth UNIT=smo_tile``
-   * - smo_jobq
-     - +91 ps
-     - +31 ps
-     - ``make synth UNIT=smo_jobq``
 
-``make synth-units`` measures every unit alone in one run. The smo_top row was measured on the whole uplink build
-with smo_ssor in it; the unit rows of smo_seq and smo_jobq predate the sequencer's run-ahead and the job queue
-changes, and were not measured again.
+The unit rows come from one ``make synth-units`` run on the merged design, except smo_ldl and smo_jobq, which were
+measured again alone after their last change (the gain cap and the parallel lane positions in smo_ldl, the
+smaller UE record in smo_jobq). The two smo_top rows predate those two changes.
 
 * The whole top misses the layout estimate by 6 ps in smo_cmac (a row's sum into the first tree level), which is
   within the estimate's own error, and the ideal-clock figure by 337 ps in smo_ssor (a row's rounding into the
-  output register). The reorder-buffer pointer lookup, which set the top's worst path before (-1,627 ps), has a
+  output register), 557 ps in the precoder build on the same path. The reorder-buffer pointer lookup, which set the top's worst path before (-1,627 ps), has a
   pipeline stage of its own and meets the clock.
 * smo_cmac's worst ideal-clock paths are the column operand into the partial products and the sign carry into the
   complex add, which synthesis builds as a ripple chain. These stand as the figures to beat after layout.
-* smo_ssor's worst path in the unit is the binary32 conversion of a captured diagonal entry. A split of that
-  conversion into two stages synthesized worse and was dropped.
+* smo_ssor's worst path is a row's rounding into its output register (-346 ps without retiming). With retiming,
+  which synthesis no longer does, the unit reached -146 ps after two attempts at its pipeline, and a split of the
+  diagonal's binary32 conversion synthesized worse and was dropped.
 * smo_ldl went from -141 ps to -246 ps under ideal clocks when it was split into files, because synthesis built
   the program's group chain differently. A table lookup of the upper-triangle index was tried and dropped
   (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). The worst path is now the issue
   decision into the in-flight counter.
 * smo_seq's worst path is the output stage into its FIFO. It had no attempt of its own.
-* smo_wr_dma misses by 36 ps on the packer's decision into the enables of the staging write registers. Loading
-  those registers every cycle is the likely fix.
+* smo_wr_dma met the clock in this run (+31 ps); its own runs with retiming ended at -36 ps on the packer's
+  decision into the staging write enables, so the figure depends on the synthesis run.
+* smo_jobq misses by 22 ps (validation adders into the failure detail); the same logic met by 31 ps before the
+  UE record shrank, so synthesis mapped it differently. No attempt was made.
+* smo_rd_dma misses by 14 ps in the issue stage's address into the free count; its own run gave +41 ps.
 * smo_sinr's worst path is inside the binary32 adder it shares with smo_ldl.
 * The hand-pipelined smo_cmac is proved equal to its RTL by the equivalence checker (``make eq UNIT=smo_cmac``).
   The retimed array of before gave no answer within 2,400 s.
