@@ -80,6 +80,7 @@ enum smo_rule {
 };
 
 #define SMO_UNSUP_PRECODE 1u
+/* Not reported: both builds run SSOR jobs */
 #define SMO_UNSUP_SSOR    2u
 
 /* Descriptor mode byte */
