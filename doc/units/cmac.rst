@@ -133,8 +133,9 @@ Known limits
   missed by 161 ps with ideal clocks, where nets are not yet buffered. The worst paths there run from the
   column operand register into the partial products, and from the stage 3 sign flags through the carry of
   the complex add, which synthesis builds as a ripple of full adders because the estimate gives it room.
-  These stand as the figures to beat after layout. Inside the whole uplink build (``make synth``) the
-  estimate misses by 6 ps, from the sum register of a CMAC into the first level of its row tree.
+  These stand as the figures to beat after layout. Inside the whole builds the estimate misses by 6 ps
+  (``make synth``) and by 41 ps (``make synth BUILD=precoder``), from the sum register of a CMAC into the
+  first level of its row tree.
 * The retimed array was not proved equal to its RTL. The equivalence checker gave no answer within a wall
   budget of 2,400 s, which is why the multipliers are now pipelined by hand. The check of the array as it
   stands is ``make eq UNIT=smo_cmac`` (see ``tools/README.rst``).
