@@ -190,6 +190,16 @@ precoder rows are covered by the reference model today; its top-level tests are 
        30 dB, six leave 0.13 dB
      - ``python3 dv/gen/ssor_corrections.py`` (table in :doc:`ssor`), ``gen_ssor_squarings_corr07_30db``,
        ``top_case_ssor_accuracy_corr07_30db``
+   * - SSOR mode is not faster than exact mode: for one 8-layer PRB with two data symbols the passes of the settled
+       form, the weight formation and the apply come to more array cycles than exact mode's figure, and with one
+       PRB in flight every dependent pass waits out the array's latency
+     - serious
+     - SSOR is kept for its accuracy. smo_ssor interleaves the passes of two PRBs, the sequencer runs one PRB
+       ahead for SSOR PRBs and lets an idle array slot open a pass, and the cycles of both modes at two and four
+       data symbols are measured. The budget (exact mode's own figure) is missed: 297,425 against 171,572 cycles
+       at two data symbols, listed in :doc:`known_issues`
+     - ``top_ssor_speed_2sym`` (known to fail), ``top_ssor_speed_4sym``, ``ssor_perf_alder``,
+       ``seq_ssor_run_ahead_spruce``
    * - The transposed apply yields 32 port samples (128 B) per subcarrier every four cycles, but the path out of
        the sequencer carries one two-lane item a cycle, so the full 14-symbol slot would take about 734,000
        cycles against 240,000
