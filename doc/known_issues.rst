@@ -56,8 +56,8 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
      - Ideal clocks
      - Measured by
    * - smo_top, uplink build
-     - -6 ps
-     - -337 ps
+     - -96 ps
+     - -260 ps
      - ``make synth``
    * - smo_top, precoder build
      - -41 ps
@@ -110,12 +110,13 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
 
 The unit rows come from one ``make synth-units`` run on the merged design, except smo_ldl and smo_jobq, which were
 measured again alone after their last change (the gain cap and the parallel lane positions in smo_ldl, the
-smaller UE record in smo_jobq). The two smo_top rows predate those two changes.
+smaller UE record in smo_jobq). The uplink row is the final design; the precoder row predates those two changes.
 
-* The whole top misses the layout estimate by 6 ps in smo_cmac (a row's sum into the first tree level), which is
-  within the estimate's own error, and the ideal-clock figure by 337 ps in smo_ssor (a row's rounding into the
-  output register), 557 ps in the precoder build on the same path. The reorder-buffer pointer lookup, which set the top's worst path before (-1,627 ps), has a
-  pipeline stage of its own and meets the clock.
+* The whole uplink build misses the layout estimate by 96 ps (4.6%) in smo_cmac, from a cell's accumulate control
+  into its 40-bit accumulator; the run before the last smo_ldl and smo_jobq changes missed by 6 ps on the cell's
+  sum into the first tree level, so the array's accumulate and tree paths sit at the edge and the figure moves
+  between runs. Its ideal-clock figure (-260 ps) is set by smo_ssor's row rounding. The reorder-buffer pointer
+  lookup, which set the top's worst path before (-1,627 ps), has a pipeline stage of its own.
 * smo_cmac's worst ideal-clock paths are the column operand into the partial products and the sign carry into the
   complex add, which synthesis builds as a ripple chain. These stand as the figures to beat after layout.
 * smo_ssor's worst path is a row's rounding into its output register (-346 ps without retiming). With retiming,

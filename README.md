@@ -49,10 +49,10 @@ manager for all data.
 | SSOR with one and four sweeps, omega 0.5 to 1.5 | within 1 dB of exact mode | within 0.034 dB of MMSE | `make test T='top_case_ssor_sweeps*'` |
 | 273 PRBs, one 8-layer UE, 256-QAM, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 297,425 cycles (missed) | `make test T=top_ssor_speed_2sym` |
 | The same job with 4 data symbols: exact / SSOR | measured | 171,501 / 313,110 cycles | `make test T=top_ssor_speed_4sym` |
-| SRAM of the uplink build | at most 32 KiB | 28.625 KiB (40 fakeregfile_64x64, 48 fakeregfile_32x46) | `make synth` |
+| SRAM of the uplink build | at most 32 KiB | 28.547 KiB (42 fakeregfile_64x64, 42 fakeregfile_32x46) | `make synth` |
 | Real 16x16 multipliers in the array | exactly 256 | 256, each built as a 16x8 and a 16x9 partial product (the factorization unit adds 38 of 24x12) | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 96.9% of lines, 94.8% of branches | `make coverage` |
-| Worst setup slack at 480 MHz, slow corner, before layout | no negative slack after layout | -6 ps by the synthesis layout estimate, -337 ps unbuffered under ideal clocks | `make synth` |
+| Worst setup slack at 480 MHz, slow corner, before layout | no negative slack after layout | -96 ps by the synthesis layout estimate, -260 ps unbuffered under ideal clocks | `make synth` |
 
 The full-slot figures are against the test memory of `doc/interface.rst` (read and write-response latency uniform
 from 240 to 720 cycles).
