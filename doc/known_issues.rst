@@ -115,7 +115,9 @@ smaller UE record in smo_jobq). The uplink row is the final design; the precoder
 * The whole uplink build misses the layout estimate by 96 ps (4.6%) in smo_cmac, from a cell's accumulate control
   into its 40-bit accumulator; the run before the last smo_ldl and smo_jobq changes missed by 6 ps on the cell's
   sum into the first tree level, so the array's accumulate and tree paths sit at the edge and the figure moves
-  between runs. Its ideal-clock figure (-260 ps) is set by smo_ssor's row rounding. The reorder-buffer pointer
+  between runs. Its ideal-clock figure (-260 ps) is set by a path between units, from the sequencer engine's word
+  counter into the tile unit's channel read shift, which appeared with the sequencer's run-ahead; smo_ssor's row
+  rounding follows. The reorder-buffer pointer
   lookup, which set the top's worst path before (-1,627 ps), has a pipeline stage of its own.
 * smo_cmac's worst ideal-clock paths are the column operand into the partial products and the sign carry into the
   complex add, which synthesis builds as a ripple chain. These stand as the figures to beat after layout.
