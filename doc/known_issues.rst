@@ -137,9 +137,11 @@ smaller UE record in smo_jobq). The uplink row is the final design; the precoder
 * smo_sinr's worst path is inside the binary32 adder it shares with smo_ldl.
 * The hand-pipelined smo_cmac is proved equal to its RTL by the equivalence checker (``make eq UNIT=smo_cmac``).
   The retimed array of before gave no answer within 2,400 s.
-* The equivalence check of the whole top (``make eq``) ends with no answer: synthesis removes the two column-0
-  macros of smo_jobq's UE record RAM, which hold a per-layer byte offset that nothing reads, and the checker
-  cannot pair a removed macro. The rest of the top is unchecked.
+* The equivalence check of the whole top (``make eq``) has not given an answer. Its first run stopped because
+  synthesis removed two macros of smo_jobq's UE record RAM that held a per-layer byte offset nothing read; that
+  field is gone now and the RAM shrank from eight macros to two. A second run on the final netlist was stopped
+  after a few minutes because it took 19 GiB of the machine's 24 GiB. The top is therefore proved equal to its RTL
+  nowhere but in smo_cmac.
 * Paths from smo_ssor's output registers through the sequencer's grant logic into the array's operand enable,
   and from the SSOR offer to ``tile_seq_iq_ready``, are combinational and were not timed on their own.
 
