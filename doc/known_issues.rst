@@ -139,9 +139,9 @@ smaller UE record in smo_jobq). The uplink row is the final design; the precoder
   The retimed array of before gave no answer within 2,400 s.
 * The equivalence check of the whole top (``make eq``) has not given an answer. Its first run stopped because
   synthesis removed two macros of smo_jobq's UE record RAM that held a per-layer byte offset nothing read; that
-  field is gone now and the RAM shrank from eight macros to two. A second run, on a netlist with the smaller RAM, was stopped
-  after a few minutes because it took 19 GiB of the machine's 24 GiB. The top is therefore proved equal to its RTL
-  nowhere but in smo_cmac.
+  field is gone now and the RAM shrank from eight macros to two. A second run, on a netlist with the smaller RAM,
+  was stopped after a few minutes because it took 19 GiB of the machine's 24 GiB. The top is therefore proved equal
+  to its RTL nowhere but in smo_cmac.
 * Paths from smo_ssor's output registers through the sequencer's grant logic into the array's operand enable,
   and from the SSOR offer to ``tile_seq_iq_ready``, are combinational and were not timed on their own.
 
