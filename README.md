@@ -51,7 +51,7 @@ manager for all data.
 | The same job with 4 data symbols: exact / SSOR | measured | 171,501 / 313,110 cycles | `make test T=top_ssor_speed_4sym` |
 | SRAM of the uplink build | at most 32 KiB | 28.547 KiB (42 fakeregfile_64x64, 42 fakeregfile_32x46) | `make synth` |
 | Real 16x16 multipliers in the array | exactly 256 | 256, each built as a 16x8 and a 16x9 partial product (the factorization unit adds 38 of 24x12) | `make synth` |
-| Line and branch coverage of `rtl/` | 90% each | 96.9% of lines, 94.8% of branches | `make coverage` |
+| Line and branch coverage of `rtl/` | 90% each | 97.0% of lines, 94.9% of branches | `make coverage` |
 | Worst setup slack at 480 MHz, slow corner, before layout | no negative slack after layout | -96 ps by the synthesis layout estimate, -260 ps unbuffered under ideal clocks | `make synth` |
 
 The full-slot figures are against the test memory of `doc/interface.rst` (read and write-response latency uniform
