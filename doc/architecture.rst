@@ -197,6 +197,92 @@ Each multiplier has two pipeline stages, and the complex add and the accumulate 
 40-bit carry-propagate adds do not fit one 2.083 ns cycle at the slow corner, so every level of a row adder tree is
 registered.
 
+The precoder build
+------------------
+
+The precoder build (``PRECODER = 1``) runs precoding jobs on the same array, sequencer and factorization unit, and
+adds one unit, ``smo_prec``. The arithmetic is in :doc:`precoder`. Every unit that takes part has a ``PRECODER``
+parameter, and its precoding logic sits behind it, so the uplink build synthesizes none of it and never instantiates
+smo_prec.
+
+A precoding PRB runs through the array with the weights stored transposed. CMAC (r, c) holds in register k the
+weight of layer c for port ``8k + r``, so the columns are layers and the rows are ports. The layer symbols of a
+subcarrier then go down the columns as one word (slot c on column c), each CMAC multiplies its register k by its
+column sample, and row r's adder tree gives ``acc_p`` for port ``p = 8k + r``. An ordinary ``APPLY`` with ``first``
+and ``last`` set on every word produces eight exact port sums a cycle, and four words (registers 0 to 3, the same
+layer-symbol word each time) give the 32 ports of a subcarrier. No column adder is needed.
+
+==================  ========================  ===============================================================
+Step                Array cycles (L layers)   What happens
+==================  ========================  ===============================================================
+channel             0                         the channel tile words go to the transposer as they are, with no
+                                              whitening operation (``Hw = Hm``, ``kmin = 0``)
+Gram                32                        as in a detection job; the 36 entries go to smo_ldl, which uses
+                                              alpha from the job's configuration
+sizing              4L                        ``WSIZE`` exactly as in a detection job, giving ``sw_i``
+load                4L                        ``TLOAD``: row bus = channel word (j, k), column bus = column j of
+                                              M16 (zero for columns at or above L), so CMAC (r, c) builds
+                                              ``Wm[c][8k + r]`` and writes ``sat16(rnd(Wm, sw_c))`` into
+                                              register k
+norm                4                         ``NORM`` over registers 0 to 3, then eight ``gram_shift`` readouts;
+                                              smo_seq adds the eight rows of each column, ``n_c``
+normalization       0                         smo_prec turns ``n_c`` into ``q_c`` and ``t_c`` with the ``RSQRT`` of
+                                              smo_ldl's scalar service
+scaling             4                         ``TSCALE``: column bus = ``(q_c, 0)``, shift ``t_c``, registers 0 to 3
+apply               4 per subcarrier          ``APPLY`` with ``first`` and ``last`` on each word; the row sums go to
+                                              smo_prec
+==================  ========================  ===============================================================
+
+A precoding PRB with 8 layers and 14 symbols takes 672 apply cycles and 104 engine cycles, plus the wait for the
+normalization between the norm and the scaling. At 800 cycles a PRB the full slot takes about 218,000 cycles.
+
+The read DMA requests a PRB's layer symbols as one 6-beat tile per symbol of the mask, at ``iq_addr + symbol *
+iq_stride``, where the job queue sets ``iq_addr`` of a precoding PRB command to ``iq_base + 384n``. The tile unit
+offers each subcarrier's word four times (``word`` 0 to 3, the same 8 samples), with exponent 0, samples
+unshifted and no port mask applied, so the sequencer's apply path takes one IQ word an array cycle as it does for a
+detection job. The output of the apply leaves smo_seq on its own eight-sample path to smo_prec, which rounds the
+sums, packs two items into a beat, stages two (PRB, symbol) runs of 24 beats, cuts them into bursts and hands the
+bursts to smo_wr_dma.
+
+The links added by the precoder build are listed below. Types are in ``rtl/smo_pkg.sv``.
+
+=================================  =================  ==================================================================
+Link                               Type               Rule
+=================================  =================  ==================================================================
+``seq_prec_norm``                  smo_prec_norm_t    valid/ready, one item a precoding PRB, the per-layer norms in the
+                                                      PRB's order
+``prec_seq_scale``                 smo_prec_scale_t   valid/ready, one item for each norm item, in the same order
+``seq_prec_out``                   smo_prec_out_t     valid only. One item for each transposed ``APPLY`` (ports
+                                                      ``8 * word`` to ``8 * word + 7`` of subcarrier ``re``), for each
+                                                      closing marker of a precoding PRB cut by an error (``close``) and
+                                                      for each end-of-job marker of a precoding job (``eoj``). Items
+                                                      arrive in array order. smo_seq starts with ``SMO_PREC_CREDITS``
+                                                      credits and spends one when it issues an operation that makes an
+                                                      item
+``prec_seq_credit``                pulse              one credit back to smo_seq for each item smo_prec has freed
+``prec_seq_eoj_done``              pulse              one for each ``eoj`` item, in order, once every grid burst of the
+                                                      items before it has been taken by smo_wr_dma, last beat included.
+                                                      smo_seq holds the job's end-of-job item for smo_demap until then
+``prec_ldl_req``                   smo_scalar_req_t   a third scalar-service port of smo_ldl, with the rules of the other
+                                                      two
+``ldl_prec_rsp``                   smo_scalar_rsp_t   its responses
+``prec_wr_grid``                   smo_grid_beat_t    valid/ready, whole bursts of at most 16 beats that never cross
+                                                      4 KiB; ``addr`` and ``len`` are read on the beat with ``first``
+``jobq_ldl_cfg``                   smo_job_cfg_t      smo_prec takes ``out_shift``, ``grid_base`` and ``grid_stride`` of
+                                                      each precoding job by watching the handshake, as smo_ssor does
+=================================  =================  ==================================================================
+
+smo_wr_dma queues each grid burst as one AW and its W beats with every strobe set, counts it in the slot's
+outstanding responses from the handshake of its first beat, and adds 64 bytes to the slot's ``llr_bytes`` for
+every beat. A precoding job is done, as a detection job is, once its end-of-job item has passed the writer, smo_sinr
+has sent the job's report ``done`` item (with no report records, because the job queue configures smo_sinr with a
+report count of 0) and every response of the slot is in. smo_ldl sends nothing to smo_sinr for a precoding PRB,
+and sends the whitening item of a precoding job with ``kmin`` 0, so the sequencer's slot state is unchanged.
+
+smo_prec works out the grid address of a (PRB, symbol) run as ``grid_base + 64 * symbol * grid_stride + 1536 *
+prb`` from the job's configuration, without a multiplier. A run cut by an error (``close``, or an ``eoj`` or a
+different run arriving while a run is part full) is dropped and its staging freed.
+
 Memory traffic
 --------------
 

@@ -27,15 +27,22 @@ package smo_cmac_pkg;
   //   WHITEN : A = row bus, B = (scale, 0), sat16(rnd(A * B, 15)) of the diagonal out
   //   WSCALE : A = reg, B = (scale, 0), sat16(rnd(A * B, 15)) written back into reg_sel
   //   MARK   : no multiply, the tag follows the APPLY path to the sum output
-  typedef enum logic [2:0] {
-    SMO_CMAC_IDLE   = 3'd0,
-    SMO_CMAC_APPLY  = 3'd1,
-    SMO_CMAC_GRAM   = 3'd2,
-    SMO_CMAC_WSIZE  = 3'd3,
-    SMO_CMAC_WLOAD  = 3'd4,
-    SMO_CMAC_WHITEN = 3'd5,
-    SMO_CMAC_WSCALE = 3'd6,
-    SMO_CMAC_MARK   = 3'd7
+  // Precoder build only. In TLOAD and TSCALE the rounding shift of CMAC (i, c) is row_shift[c].
+  //   TLOAD  : conj(A) * B, A = row bus, accumulate, at last write sat16(rnd(acc, row_shift[c])) into reg_sel
+  //   NORM   : A * conj(A), A = reg, accumulate in every CMAC first..last, read out by gram_shift
+  //   TSCALE : A = reg, B = (scale, 0), write sat16(rnd(A * B, row_shift[c])) back into reg_sel
+  typedef enum logic [3:0] {
+    SMO_CMAC_IDLE   = 4'd0,
+    SMO_CMAC_APPLY  = 4'd1,
+    SMO_CMAC_GRAM   = 4'd2,
+    SMO_CMAC_WSIZE  = 4'd3,
+    SMO_CMAC_WLOAD  = 4'd4,
+    SMO_CMAC_WHITEN = 4'd5,
+    SMO_CMAC_WSCALE = 4'd6,
+    SMO_CMAC_MARK   = 4'd7,
+    SMO_CMAC_TLOAD  = 4'd8,
+    SMO_CMAC_NORM   = 4'd9,
+    SMO_CMAC_TSCALE = 4'd10
   } smo_cmac_mode_e;
 
   typedef logic [SMO_CMAC_TAG_W-1:0] smo_cmac_tag_t;
@@ -98,5 +105,7 @@ package smo_cmac_pkg;
   // First cycle an operation may read a register written by WSCALE or WLOAD
   localparam int unsigned SMO_CMAC_WSCALE_WR_LAT = 5;
   localparam int unsigned SMO_CMAC_WLOAD_WR_LAT = 6;
+  localparam int unsigned SMO_CMAC_TLOAD_WR_LAT = 6;
+  localparam int unsigned SMO_CMAC_TSCALE_WR_LAT = 6;
 
 endpackage

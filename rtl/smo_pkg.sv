@@ -78,6 +78,20 @@ package smo_pkg;
   localparam int unsigned SMO_SAMPLES_PER_WORD = 8;
   localparam int unsigned SMO_WORDS_PER_RE = SMO_PORTS / SMO_SAMPLES_PER_WORD;
 
+  // Precoding: layer-symbol tiles, grid runs, norms and normalization factors
+  localparam int unsigned SMO_LSYM_RE_BYTES = 32;
+  localparam int unsigned SMO_LSYM_TILE_BYTES = SMO_LSYM_RE_BYTES * SMO_RE_PER_PRB;
+  localparam int unsigned SMO_LSYM_TILE_BEATS = SMO_LSYM_TILE_BYTES / SMO_BEAT_BYTES;
+  localparam int unsigned SMO_GRID_RUN_BYTES = SMO_IQ_TILE_BYTES;
+  localparam int unsigned SMO_GRID_RUN_BEATS = SMO_GRID_RUN_BYTES / SMO_BEAT_BYTES;
+  localparam int unsigned SMO_GRID_BURST_BEATS = 16;
+  localparam int unsigned SMO_GRID_STRIDE_W = 16;
+  localparam int unsigned SMO_OUT_SHIFT_W = 4;
+  localparam int unsigned SMO_NORM_W = 37;
+  localparam int unsigned SMO_PREC_Q_W = 15;
+  localparam int unsigned SMO_PREC_T_W = 5;
+  localparam int unsigned SMO_PREC_CREDITS = 96;
+
   typedef logic [SMO_AXI_ADDR_W-1:0] smo_addr_t;
   typedef logic [SMO_AXI_DATA_W-1:0] smo_beat_t;
   typedef logic [SMO_AXI_STRB_W-1:0] smo_strb_t;
@@ -138,7 +152,10 @@ package smo_pkg;
     SMO_RULE_OMEGA          = 8'd14,
     SMO_RULE_SWEEPS         = 8'd15,
     SMO_RULE_NO_SYMBOL      = 8'd16,
-    SMO_RULE_JOB_TYPE       = 8'd17
+    SMO_RULE_JOB_TYPE       = 8'd17,
+    SMO_RULE_ALPHA          = 8'd18,
+    SMO_RULE_PRECODE_SSOR   = 8'd19,
+    SMO_RULE_GRID_STRIDE    = 8'd20
   } smo_rule_e;
 
   // Unsupported-job detail
@@ -256,6 +273,7 @@ package smo_pkg;
     smo_status_e                           eoj_status;
     smo_slot_t                             slot;
     logic                                  ssor;
+    logic                                  precode;
     logic                                  job_first;
     logic                                  job_last;
     logic [SMO_PRB_W-1:0]                  prb;
@@ -278,6 +296,9 @@ package smo_pkg;
     logic [7:0]                           omega;
     logic [15:0]                          llr_scale;
     smo_fp32_t                            alpha;
+    logic [SMO_OUT_SHIFT_W-1:0]           out_shift;
+    smo_addr_t                            grid_base;
+    logic [SMO_GRID_STRIDE_W-1:0]         grid_stride;
     logic [SMO_PORTS-1:0]                 port_mask;
     logic [SMO_PORTS-1:0][SMO_VAR_W-1:0]  noise_var;
   } smo_job_cfg_t;
@@ -445,6 +466,45 @@ package smo_pkg;
     smo_addr_t addr;
     smo_cpl_t  entry;
   } smo_cpl_wr_t;
+
+  // smo_seq -> smo_prec: per-layer norms of one precoding PRB, sum over the ports of |W16|^2
+  typedef struct packed {
+    smo_slot_t                              slot;
+    logic [SMO_PRB_W-1:0]                   prb;
+    logic [SMO_LAYER_CNT_W-1:0]             n_layers;
+    logic [SMO_LAYERS-1:0][SMO_NORM_W-1:0]  norm;
+  } smo_prec_norm_t;
+
+  // smo_prec -> smo_seq: per-layer normalization, Wn = sat16(rnd(W16 * q, t)), in the order of the norms
+  typedef struct packed {
+    smo_slot_t                                 slot;
+    logic [SMO_PRB_W-1:0]                      prb;
+    logic [SMO_LAYERS-1:0][SMO_PREC_Q_W-1:0]   q;
+    logic [SMO_LAYERS-1:0][SMO_PREC_T_W-1:0]   t;
+  } smo_prec_scale_t;
+
+  // smo_seq -> smo_prec: the eight exact port sums of one transposed apply operation (ports 8*word to
+  // 8*word+7 of one subcarrier), or a marker. No ready: smo_seq spends one credit on every item.
+  typedef struct packed {
+    logic                                  eoj;
+    logic                                  close;
+    smo_slot_t                             slot;
+    logic [SMO_PRB_W-1:0]                  prb;
+    logic [SMO_SYM_W-1:0]                  symbol;
+    logic [SMO_RE_W-1:0]                   re;
+    logic [1:0]                            word;
+    smo_cacc_t [SMO_SAMPLES_PER_WORD-1:0]  sum;
+  } smo_prec_out_t;
+
+  // smo_prec -> smo_wr_dma: one beat of a grid burst; addr and len are valid on the first beat
+  typedef struct packed {
+    smo_slot_t                slot;
+    logic                     first;
+    logic                     last;
+    smo_addr_t                addr;
+    logic [SMO_AXI_LEN_W-1:0] len;
+    smo_beat_t                data;
+  } smo_grid_beat_t;
 
   // smo_wr_dma -> smo_jobq: a job's datapath writes are all acknowledged
   typedef struct packed {
