@@ -88,15 +88,19 @@ elab-%: build/design/%.f
 
 SYNTH_DIR := build/synth/$(UNIT)$(if $(filter precoder,$(BUILD)),_precoder)
 
+# Units whose precoding logic sits behind a PRECODER parameter
+PRECODER_UNITS := smo_cmac smo_jobq smo_ldl smo_rd_dma smo_seq smo_tile smo_wr_dma
+
 synth: build/design/$(BUILD).f
 	rm -rf $(SYNTH_DIR)
 	mkdir -p $(SYNTH_DIR)
-	$(call synth_cmd,$(UNIT),$<,$(if $(filter smo_top,$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR)) \
+	$(call synth_cmd,$(UNIT),$<,$(if $(filter smo_top $(PRECODER_UNITS),$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR)) \
 		|| { tail -n 30 $(SYNTH_DIR)/synth.log; exit 1; }
 
 # Every unit alone, one at a time, with one line of figures each
 SYNTH_UNITS := smo_cmac smo_demap smo_jobq smo_ldl smo_rd_dma smo_seq smo_sinr smo_tile smo_wr_dma \
-	$(if $(wildcard rtl/smo_ssor.sv),smo_ssor) $(if $(wildcard rtl/smo_stat_mux.sv),smo_stat_mux)
+	$(if $(wildcard rtl/smo_ssor.sv),smo_ssor) $(if $(wildcard rtl/smo_stat_mux.sv),smo_stat_mux) \
+	$(if $(wildcard rtl/smo_prec.sv),smo_prec)
 
 synth-units:
 	@mkdir -p build/synth
@@ -116,7 +120,7 @@ EQ_DIR := build/eq/$(notdir $(SYNTH_DIR))
 EQ_BUDGET ?= 3600
 
 eq: build/design/$(BUILD).f
-	$(call eq_cmd,$(UNIT),$<,$(if $(filter smo_top,$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR),$(EQ_DIR))
+	$(call eq_cmd,$(UNIT),$<,$(if $(filter smo_top $(PRECODER_UNITS),$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR),$(EQ_DIR))
 
 mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }
