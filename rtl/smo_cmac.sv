@@ -3,10 +3,13 @@
 // comes back at a fixed latency with the tag of its operation. Operand A of
 // CMAC (i, c) is row bus i or one of its four weight registers, operand B is
 // column bus c; rows sum through registered adder trees, and the CMAC
-// accumulators serve the Gram and weight-formation passes.
+// accumulators serve the Gram and weight-formation passes. The precoder build
+// adds the transposed load, norm and scaling modes on the same cells.
 module smo_cmac
   import smo_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input  logic                        clk,
     input  logic                        rst_n,
     input  smo_cmac_pkg::smo_cmac_op_t  seq_cmac_op,
@@ -15,6 +18,7 @@ module smo_cmac
 
   import smo_cmac_pkg::*;
 
+  localparam bit PREC = PRECODER;
   localparam int unsigned LAST_STAGE = 8;
   localparam int unsigned LOAD_STAGE = 4;
 
@@ -33,6 +37,13 @@ module smo_cmac
   ctl_t ctl_in;
   logic op_load;
   logic op_use_reg;
+  logic op_b_use_reg;
+  logic conj_a_s1;
+  logic conj_b_s1;
+  logic acc_en_s3;
+  logic acc_first_s3;
+  logic load_wr_s4;
+  logic shift_from_col_s4;
 
   smo_cmac_sum_t [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0] sum_s4;
   smo_cacc_t [SMO_CMAC_ROWS-1:0][SMO_CMAC_COLS-1:0] acc_s5;
@@ -43,8 +54,26 @@ module smo_cmac
   smo_cacc_t [SMO_CMAC_COLS-1:0] gram_q;
   smo_cint16_t [SMO_CMAC_COLS-1:0] white;
 
+  // The precoder modes act as IDLE in the uplink build
+  function automatic logic precoding(input smo_cmac_mode_e mode);
+    return PREC && (mode == SMO_CMAC_TLOAD || mode == SMO_CMAC_NORM || mode == SMO_CMAC_TSCALE);
+  endfunction
+
   function automatic logic multiplies(input smo_cmac_mode_e mode);
-    return mode != SMO_CMAC_IDLE && mode != SMO_CMAC_MARK;
+    return mode == SMO_CMAC_APPLY || mode == SMO_CMAC_GRAM || mode == SMO_CMAC_WSIZE ||
+        mode == SMO_CMAC_WLOAD || mode == SMO_CMAC_WHITEN || mode == SMO_CMAC_WSCALE ||
+        precoding(mode);
+  endfunction
+
+  function automatic logic accumulates(input smo_cmac_mode_e mode);
+    return mode == SMO_CMAC_GRAM || mode == SMO_CMAC_WSIZE || mode == SMO_CMAC_WLOAD ||
+        precoding(mode);
+  endfunction
+
+  // Register writes that take the rounding of the accumulator
+  function automatic logic writes_through_acc(input smo_cmac_mode_e mode, input logic last);
+    return (mode == SMO_CMAC_WLOAD && last) || (PREC && mode == SMO_CMAC_TLOAD && last) ||
+        (PREC && mode == SMO_CMAC_TSCALE);
   endfunction
 
   function automatic logic is_mode(input logic valid, input smo_cmac_mode_e actual,
@@ -61,7 +90,23 @@ module smo_cmac
   assign ctl_in.gram_shift = seq_cmac_op.gram_shift;
 
   assign op_load = seq_cmac_op.valid && multiplies(seq_cmac_op.mode);
-  assign op_use_reg = seq_cmac_op.mode == SMO_CMAC_APPLY || seq_cmac_op.mode == SMO_CMAC_WSCALE;
+  assign op_use_reg = seq_cmac_op.mode == SMO_CMAC_APPLY || seq_cmac_op.mode == SMO_CMAC_WSCALE ||
+      (PREC && (seq_cmac_op.mode == SMO_CMAC_NORM || seq_cmac_op.mode == SMO_CMAC_TSCALE));
+  assign op_b_use_reg = PREC && seq_cmac_op.mode == SMO_CMAC_NORM;
+
+  // Cell control, decoded one stage ahead of the cells' own registers
+  assign conj_a_s1 = ctl_q[1].mode == SMO_CMAC_GRAM || (PREC && ctl_q[1].mode == SMO_CMAC_TLOAD);
+  assign conj_b_s1 = ctl_q[1].mode == SMO_CMAC_WSIZE || ctl_q[1].mode == SMO_CMAC_WLOAD ||
+      (PREC && ctl_q[1].mode == SMO_CMAC_NORM);
+
+  assign acc_en_s3 = ctl_q[3].valid && accumulates(ctl_q[3].mode);
+
+  // TSCALE passes its product through the accumulator, so it always starts afresh
+  assign acc_first_s3 = ctl_q[3].first || (PREC && ctl_q[3].mode == SMO_CMAC_TSCALE);
+
+  assign load_wr_s4 = ctl_q[4].valid && writes_through_acc(ctl_q[4].mode, ctl_q[4].last);
+  assign shift_from_col_s4 = PREC && (ctl_q[4].mode == SMO_CMAC_TLOAD ||
+      ctl_q[4].mode == SMO_CMAC_TSCALE);
 
   // Control pipeline
   always_ff @(posedge clk or negedge rst_n) begin
@@ -103,34 +148,32 @@ module smo_cmac
   for (genvar i = 0; i < SMO_CMAC_ROWS; i++) begin : g_row
     for (genvar c = 0; c < SMO_CMAC_COLS; c++) begin : g_col
       smo_cmac_cell #(
-          .DIAG(i == c)
+          .DIAG(i == c),
+          .PRECODER(PRECODER)
       ) u_cell (
           .clk(clk),
           .rst_n(rst_n),
           .op_load(op_load),
           .op_use_reg(op_use_reg),
+          .op_b_use_reg(op_b_use_reg),
           .op_reg_sel(seq_cmac_op.reg_sel),
           .op_row(seq_cmac_op.row_data[i]),
           .op_col(seq_cmac_op.col_data[c]),
-          .conj_a_s1(ctl_q[1].mode == SMO_CMAC_GRAM),
-          .conj_b_s1(ctl_q[1].mode == SMO_CMAC_WSIZE || ctl_q[1].mode == SMO_CMAC_WLOAD),
-          .acc_en_s3(is_mode(
-              ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_GRAM
-          ) || is_mode(
-              ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WSIZE
-          ) || is_mode(
-              ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WLOAD
-          )),
-          .acc_first_s3(ctl_q[3].first),
+          .conj_a_s1(conj_a_s1),
+          .conj_b_s1(conj_b_s1),
+          .acc_en_s3(acc_en_s3),
+          .acc_first_s3(acc_first_s3),
           .gram_shift_s3(ctl_q[3].gram_shift),
           .gram_below((i == SMO_CMAC_ROWS - 1) ? '0 : acc_s5[(i+1)%SMO_CMAC_ROWS][c]),
           .scale_wr_s3(is_mode(ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WSCALE)),
           .white_en_s3(is_mode(ctl_q[3].valid, ctl_q[3].mode, SMO_CMAC_WHITEN)),
           .reg_sel_s3(ctl_q[3].reg_sel),
-          .load_wr_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WLOAD) && ctl_q[4].last),
+          .load_wr_s4(load_wr_s4),
           .size_en_s4(is_mode(ctl_q[4].valid, ctl_q[4].mode, SMO_CMAC_WSIZE) && ctl_q[4].last),
           .reg_sel_s4(ctl_q[4].reg_sel),
           .load_shift_s4(shift_q[LOAD_STAGE][i]),
+          .shift_from_col_s4(shift_from_col_s4),
+          .load_col_shift_s4(shift_q[LOAD_STAGE][c]),
           .sum_s4(sum_s4[i][c]),
           .acc_s5(acc_s5[i][c]),
           .white_s5(white_s5[i][c]),

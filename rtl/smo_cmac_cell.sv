@@ -6,13 +6,15 @@ module smo_cmac_cell
   import smo_pkg::*;
   import smo_cmac_pkg::*;
 #(
-    parameter bit DIAG = 1'b0
+    parameter bit DIAG = 1'b0,
+    parameter bit PRECODER = 1'b0
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
     // operand select, on the operation's cycle
     input  logic                                 op_load,
     input  logic                                 op_use_reg,
+    input  logic                                 op_b_use_reg,
     input  logic          [  SMO_CMAC_REG_W-1:0] op_reg_sel,
     input  smo_cint16_t                          op_row,
     input  smo_cint16_t                          op_col,
@@ -32,12 +34,15 @@ module smo_cmac_cell
     input  logic                                 size_en_s4,
     input  logic          [  SMO_CMAC_REG_W-1:0] reg_sel_s4,
     input  logic          [SMO_CMAC_SHIFT_W-1:0] load_shift_s4,
+    input  logic                                 shift_from_col_s4,
+    input  logic          [SMO_CMAC_SHIFT_W-1:0] load_col_shift_s4,
     output smo_cmac_sum_t                        sum_s4,
     output smo_cacc_t                            acc_s5,
     output smo_cint16_t                          white_s5,
     output logic          [  SMO_CMAC_MAG_W-1:0] mag_s6
 );
 
+  localparam bit PREC = PRECODER;
   localparam int unsigned ROUND_W = SMO_ACC_W + 1;
   localparam logic signed [SMO_IQ_W-1:0] SAT_MAX = 16'sd32767;
   localparam logic signed [SMO_IQ_W-1:0] SAT_MIN = -16'sd32767;
@@ -85,39 +90,41 @@ module smo_cmac_cell
   // net of the array drives more than one cell's datapath. Joined, one net
   // would drive the muxes of all 64 cells.
   (* keep *)
-  negate_t                             negate_s2;
+  negate_t                              negate_s2;
   (* keep *)
-  negate_t                             negate_s3;
+  negate_t                              negate_s3;
   (* keep *)
-  acc_ctl_t                            acc_ctl_s4;
+  acc_ctl_t                             acc_ctl_s4;
   (* keep *)
-  load_ctl_t                           load_ctl_s5;
+  load_ctl_t                            load_ctl_s5;
   // One copy of the shift for each half, because each drives a 40-bit shifter
   (* keep *)
-  round_ctl_t                          round_re_s5;
+  round_ctl_t                           round_re_s5;
   (* keep *)
-  round_ctl_t                          round_im_s5;
+  round_ctl_t                           round_im_s5;
 
-  smo_cint16_t                         regs_q      [SMO_CMAC_REGS];
-  smo_cint16_t                         a_s1;
+  smo_cint16_t                          regs_q         [SMO_CMAC_REGS];
+  smo_cint16_t                          reg_word;
+  logic          [SMO_CMAC_SHIFT_W-1:0] round_shift_s4;
+  smo_cint16_t                          a_s1;
   // Every cell keeps its own copy of the column operand. Joined into one
   // register a column, it would drive sixteen multipliers and their shared
   // recoding logic from one net, which misses the clock.
   (* keep *)
-  smo_cint16_t                         b_s1;
-  part_t                               part_rr_s2;
-  part_t                               part_ii_s2;
-  part_t                               part_ri_s2;
-  part_t                               part_ir_s2;
-  logic signed   [SMO_CMAC_PROD_W-1:0] prod_rr_s3;
-  logic signed   [SMO_CMAC_PROD_W-1:0] prod_ii_s3;
-  logic signed   [SMO_CMAC_PROD_W-1:0] prod_ri_s3;
-  logic signed   [SMO_CMAC_PROD_W-1:0] prod_ir_s3;
-  smo_cmac_sum_t                       sum_q;
-  smo_cacc_t                           acc_q;
-  smo_cint16_t                         scaled;
-  smo_cint16_t                         loaded;
-  logic          [ SMO_CMAC_MAG_W-1:0] mag_q;
+  smo_cint16_t                          b_s1;
+  part_t                                part_rr_s2;
+  part_t                                part_ii_s2;
+  part_t                                part_ri_s2;
+  part_t                                part_ir_s2;
+  logic signed   [ SMO_CMAC_PROD_W-1:0] prod_rr_s3;
+  logic signed   [ SMO_CMAC_PROD_W-1:0] prod_ii_s3;
+  logic signed   [ SMO_CMAC_PROD_W-1:0] prod_ri_s3;
+  logic signed   [ SMO_CMAC_PROD_W-1:0] prod_ir_s3;
+  smo_cmac_sum_t                        sum_q;
+  smo_cacc_t                            acc_q;
+  smo_cint16_t                          scaled;
+  smo_cint16_t                          loaded;
+  logic          [  SMO_CMAC_MAG_W-1:0] mag_q;
 
   function automatic logic signed [SMO_IQ_W-1:0] sat16(input logic signed [ROUND_W-1:0] v);
     if (v > ROUND_W'(SAT_MAX)) begin
@@ -173,6 +180,10 @@ module smo_cmac_cell
     return v[SMO_ACC_W-1] ? SMO_CMAC_MAG_W'(-v) : SMO_CMAC_MAG_W'(v);
   endfunction
 
+  // The transposed modes round by the column's shift. The choice is made in
+  // front of the local shift registers to keep it off the rounding path.
+  assign round_shift_s4 = (PREC && shift_from_col_s4) ? load_col_shift_s4 : load_shift_s4;
+
   // Local control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,18 +207,21 @@ module smo_cmac_cell
       load_ctl_s5.load_wr   <= load_wr_s4;
       load_ctl_s5.size_en   <= size_en_s4;
       load_ctl_s5.reg_sel   <= reg_sel_s4;
-      round_re_s5.zero      <= load_shift_s4 == '0;
-      round_re_s5.less_one  <= load_shift_s4 - 1'b1;
-      round_im_s5.zero      <= load_shift_s4 == '0;
-      round_im_s5.less_one  <= load_shift_s4 - 1'b1;
+      round_re_s5.zero      <= round_shift_s4 == '0;
+      round_re_s5.less_one  <= round_shift_s4 - 1'b1;
+      round_im_s5.zero      <= round_shift_s4 == '0;
+      round_im_s5.less_one  <= round_shift_s4 - 1'b1;
     end
   end
 
-  // Operands
+  // Operands. NORM takes B from the register as well, and that choice is made
+  // here so that the column operand register still drives the multipliers alone.
+  assign reg_word = regs_q[op_reg_sel];
+
   always_ff @(posedge clk) begin
     if (op_load) begin
-      a_s1 <= op_use_reg ? regs_q[op_reg_sel] : op_row;
-      b_s1 <= op_col;
+      a_s1 <= op_use_reg ? reg_word : op_row;
+      b_s1 <= (PREC && op_b_use_reg) ? reg_word : op_col;
     end
   end
 

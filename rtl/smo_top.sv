@@ -342,7 +342,9 @@ module smo_top
   );
 
   // Complex-MAC array
-  smo_cmac u_cmac (
+  smo_cmac #(
+      .PRECODER(PRECODER)
+  ) u_cmac (
       .clk(clk),
       .rst_n(rst_sync_n),
       .seq_cmac_op(seq_cmac_op),
