@@ -1,12 +1,17 @@
 // Unit testbench of smo_cmac: every mode against a bit-exact model of the array arithmetic
-module tb_smo_cmac;
+module tb_smo_cmac #(
+    parameter bit PRECODER = 1'b0
+);
   import smo_pkg::*;
   import smo_cmac_pkg::*;
 
   localparam int unsigned PORTS = SMO_PORTS;
   localparam int unsigned ROWS = SMO_CMAC_ROWS;
   localparam int unsigned COLS = SMO_CMAC_COLS;
+  localparam int unsigned REGS = SMO_CMAC_REGS;
   localparam int unsigned WATCHDOG_CYCLES = 200000;
+  // The monitor samples a result on the edge after the cycle it appears in
+  localparam int MONITOR_DELAY = 1;
 
   typedef struct packed {
     longint re;
@@ -23,6 +28,7 @@ module tb_smo_cmac;
   int unsigned   checks;
   int unsigned   cycle;
   int unsigned   gap_percent;
+  int unsigned   ghost_percent;
 
   // Expected results, in issue order per result kind
   cvec_t         white_expect    [    $];
@@ -35,6 +41,15 @@ module tb_smo_cmac;
   int unsigned   size_seen;
   cvec_t         gram_rows       [    $];
 
+  // Issue cycles of the operations that make each result, for the latency checks
+  int            white_cycle     [    $];
+  int            sum_cycle       [    $];
+  int            gram_cycle      [    $];
+
+  // Cycle of the last write of each weight register and its write latency
+  int            write_cycle     [ REGS];
+  int            write_lat       [ REGS];
+
   // Model state
   cplx_t         hw              [PORTS] [ ROWS];
   cplx_t         m16             [ ROWS] [ ROWS];
@@ -44,7 +59,19 @@ module tb_smo_cmac;
   longint        wp              [PORTS];
   int            sw              [ ROWS];
 
-  smo_cmac dut (
+  // Weight registers: regs[i][c][k] is register k of CMAC (i, c)
+  cplx_t         regs            [ ROWS] [ COLS] [REGS];
+  logic          reg_known       [ REGS];
+
+  // Precoder model state
+  cplx_t         prec_h          [PORTS] [ ROWS];
+  cplx_t         prec_m16        [ ROWS] [ ROWS];
+  int            tshift          [ COLS];
+  longint        q               [ COLS];
+
+  smo_cmac #(
+      .PRECODER(PRECODER)
+  ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .seq_cmac_op (op),
@@ -114,17 +141,103 @@ module tb_smo_cmac;
     return p;
   endfunction
 
+  function automatic cplx_t cmul(input cplx_t a, input cplx_t b);
+    cplx_t p;
+    p.re = a.re * b.re - a.im * b.im;
+    p.im = a.re * b.im + a.im * b.re;
+    return p;
+  endfunction
+
+  function automatic cplx_t conj(input cplx_t a);
+    cplx_t p;
+    p.re = a.re;
+    p.im = -a.im;
+    return p;
+  endfunction
+
+  function automatic cplx_t cadd(input cplx_t a, input cplx_t b);
+    cplx_t p;
+    p.re = a.re + b.re;
+    p.im = a.im + b.im;
+    return p;
+  endfunction
+
+  function automatic cplx_t round_word(input cplx_t v, input int s);
+    cplx_t p;
+    p.re = sat(rnd(v.re, s), 16);
+    p.im = sat(rnd(v.im, s), 16);
+    return p;
+  endfunction
+
+  function automatic cplx_t rand_cplx16();
+    cplx_t p;
+    p.re = rand16(0);
+    p.im = rand16(0);
+    return p;
+  endfunction
+
   function automatic smo_cmac_op_t idle_op();
     smo_cmac_op_t o = '0;
     o.mode = SMO_CMAC_IDLE;
     return o;
   endfunction
 
-  // Only a WLOAD with last uses row_shift, so every other operation carries a random one
+  function automatic logic reads_reg(input smo_cmac_op_t o);
+    return o.valid && (o.mode == SMO_CMAC_APPLY || o.mode == SMO_CMAC_WSCALE ||
+        (PRECODER && (o.mode == SMO_CMAC_NORM || o.mode == SMO_CMAC_TSCALE)));
+  endfunction
+
+  // Write latency of the register write an operation makes, 0 for none
+  function automatic int write_latency(input smo_cmac_op_t o);
+    if (!o.valid) return 0;
+    case (o.mode)
+      SMO_CMAC_WSCALE: return SMO_CMAC_WSCALE_WR_LAT;
+      SMO_CMAC_WLOAD:  return o.last ? SMO_CMAC_WLOAD_WR_LAT : 0;
+      SMO_CMAC_TLOAD:  return (PRECODER && o.last) ? SMO_CMAC_TLOAD_WR_LAT : 0;
+      SMO_CMAC_TSCALE: return PRECODER ? SMO_CMAC_TSCALE_WR_LAT : 0;
+      default:         return 0;
+    endcase
+  endfunction
+
+  function automatic logic uses_shift(input smo_cmac_op_t o);
+    return write_latency(o) != 0 && o.mode != SMO_CMAC_WSCALE;
+  endfunction
+
+  task automatic forget_writes();
+    for (int k = 0; k < REGS; k++) begin
+      write_cycle[k] = -100;
+      write_lat[k]   = 0;
+    end
+  endtask
+
+  // Record the issue cycle of everything that is checked later
+  task automatic note_issue(input smo_cmac_op_t o);
+    automatic int now = int'(cycle);
+    automatic int latency = write_latency(o);
+    if (latency != 0) begin
+      write_cycle[o.reg_sel] = now;
+      write_lat[o.reg_sel]   = latency;
+    end
+    if (o.valid && o.mode == SMO_CMAC_WHITEN) white_cycle.push_back(now);
+    if (o.valid && (o.mode == SMO_CMAC_MARK || (o.mode == SMO_CMAC_APPLY && o.last)))
+      sum_cycle.push_back(now);
+    if (o.gram_shift) gram_cycle.push_back(now);
+  endtask
+
+  // Only a register write through the accumulator uses row_shift, so every
+  // other operation carries a random one. An operation that reads a register
+  // waits until the register's last write has landed, and no longer.
   task automatic issue(input smo_cmac_op_t o);
-    if (!(o.mode == SMO_CMAC_WLOAD && o.last)) begin
+    if (!uses_shift(o)) begin
       for (int i = 0; i < ROWS; i++) o.row_shift[i] = SMO_CMAC_SHIFT_W'($urandom);
     end
+    if (reads_reg(o)) begin
+      while (int'(cycle) - write_cycle[o.reg_sel] < write_lat[o.reg_sel]) begin
+        op <= idle_op();
+        @(posedge clk);
+      end
+    end
+    note_issue(o);
     op <= o;
     @(posedge clk);
     while ($urandom_range(
@@ -154,6 +267,9 @@ module tb_smo_cmac;
         end else begin
           automatic cvec_t e = white_expect.pop_front();
           automatic int unsigned t = white_tag_expect.pop_front();
+          automatic int issued = white_cycle.pop_front();
+          if (int'(cycle) - issued != SMO_CMAC_WHITE_LAT + MONITOR_DELAY)
+            fail($sformatf("white latency %0d", int'(cycle) - issued - MONITOR_DELAY));
           if (res.white_tag != SMO_CMAC_TAG_W'(t))
             fail($sformatf("white tag %0d, expected %0d", res.white_tag, t));
           for (int c = 0; c < COLS; c++) begin
@@ -172,11 +288,14 @@ module tb_smo_cmac;
       end
       if (res.valid) begin
         if (sum_tag_expect.size() == 0) begin
-          fail("unexpected sum result");
+          fail($sformatf("unexpected sum result, tag %0d", res.tag));
         end else begin
           automatic cvec_t e = sum_expect.pop_front();
           automatic int unsigned t = sum_tag_expect.pop_front();
           automatic logic mark = sum_is_mark.pop_front();
+          automatic int issued = sum_cycle.pop_front();
+          if (int'(cycle) - issued != SMO_CMAC_SUM_LAT + MONITOR_DELAY)
+            fail($sformatf("sum latency %0d", int'(cycle) - issued - MONITOR_DELAY));
           if (res.tag != SMO_CMAC_TAG_W'(t))
             fail($sformatf("sum tag %0d, expected %0d", res.tag, t));
           if (!mark) begin
@@ -213,6 +332,13 @@ module tb_smo_cmac;
       end
       if (res.gram_valid) begin
         cvec_t row;
+        if (gram_cycle.size() == 0) begin
+          fail("unexpected gram row");
+        end else begin
+          automatic int issued = gram_cycle.pop_front();
+          if (int'(cycle) - issued != SMO_CMAC_GRAM_LAT + MONITOR_DELAY)
+            fail($sformatf("gram latency %0d", int'(cycle) - issued - MONITOR_DELAY));
+        end
         for (int c = 0; c < COLS; c++) begin
           row[c].re = longint'($signed(res.gram[c].re));
           row[c].im = longint'($signed(res.gram[c].im));
@@ -222,30 +348,36 @@ module tb_smo_cmac;
     end
   end
 
-  // Whitening of random words: Hw = sat16(rnd(Hm * wp, 15))
+  // Whitening of a random word: Hw = sat16(rnd(Hm * wp, 15))
+  task automatic whiten_op(input int tag, input logic shift);
+    smo_cmac_op_t o = idle_op();
+    cvec_t e;
+    o.valid = 1'b1;
+    o.mode = SMO_CMAC_WHITEN;
+    o.first = 1'b1;
+    o.last = 1'b1;
+    o.gram_shift = shift;
+    o.tag = SMO_CMAC_TAG_W'(tag);
+    for (int c = 0; c < COLS; c++) begin
+      cplx_t  h;
+      longint scale = $urandom_range(0, 3) == 0 ? 32767 : longint'($urandom_range(0, 32767));
+      h.re = rand16(0);
+      h.im = rand16(0);
+      o.row_data[c] = pack(h);
+      o.col_data[c].re = 16'(scale);
+      o.col_data[c].im = '0;
+      e[c].re = sat(rnd(h.re * scale, 15), 16);
+      e[c].im = sat(rnd(h.im * scale, 15), 16);
+    end
+    white_expect.push_back(e);
+    white_tag_expect.push_back(tag);
+    issue(o);
+  endtask
+
   task automatic run_whiten(input int words);
     for (int n = 0; n < words; n++) begin
-      smo_cmac_op_t o = idle_op();
-      cvec_t e;
-      o.valid = 1'b1;
-      o.mode  = SMO_CMAC_WHITEN;
-      o.first = 1'b1;
-      o.last  = 1'b1;
-      o.tag   = SMO_CMAC_TAG_W'(n);
-      for (int c = 0; c < COLS; c++) begin
-        cplx_t  h;
-        longint scale = $urandom_range(0, 3) == 0 ? 32767 : longint'($urandom_range(0, 32767));
-        h.re = rand16(0);
-        h.im = rand16(0);
-        o.row_data[c] = pack(h);
-        o.col_data[c].re = 16'(scale);
-        o.col_data[c].im = '0;
-        e[c].re = sat(rnd(h.re * scale, 15), 16);
-        e[c].im = sat(rnd(h.im * scale, 15), 16);
-      end
-      white_expect.push_back(e);
-      white_tag_expect.push_back(n);
-      issue(o);
+      whiten_op(n, 1'b0);
+      ghost();
     end
   endtask
 
@@ -278,6 +410,29 @@ module tb_smo_cmac;
     o.valid = 1'b1;
     o.mode  = SMO_CMAC_MARK;
     o.tag   = SMO_CMAC_TAG_W'(tag);
+    issue(o);
+  endtask
+
+  // In the uplink build the precoder modes must act as IDLE, so random ones
+  // are slipped into the traffic and must change no result.
+  task automatic ghost();
+    smo_cmac_op_t o;
+    if (PRECODER || ghost_percent == 0 || $urandom_range(0, 99) >= ghost_percent) return;
+    o = idle_op();
+    o.valid = 1'b1;
+    case ($urandom_range(
+        0, 2
+    ))
+      0: o.mode = SMO_CMAC_TLOAD;
+      1: o.mode = SMO_CMAC_NORM;
+      default: o.mode = SMO_CMAC_TSCALE;
+    endcase
+    o.first = 1'($urandom);
+    o.last = 1'($urandom);
+    o.reg_sel = 2'($urandom);
+    o.tag = SMO_CMAC_TAG_W'($urandom);
+    for (int i = 0; i < ROWS; i++) o.row_data[i] = 32'($urandom);
+    for (int c = 0; c < COLS; c++) o.col_data[c] = 32'($urandom);
     issue(o);
   endtask
 
@@ -320,6 +475,7 @@ module tb_smo_cmac;
         o.col_data[i] = pack(hw[p][i]);
       end
       issue(o);
+      ghost();
       if ($urandom_range(0, 7) == 0) filler_apply(1000 + p);
       if ($urandom_range(0, 15) == 0) mark(2000 + p);
     end
@@ -327,6 +483,7 @@ module tb_smo_cmac;
     for (int r = 0; r < ROWS; r++) begin
       smo_cmac_op_t o = idle_op();
       o.gram_shift = 1'b1;
+      note_issue(o);
       op <= o;
       @(posedge clk);
     end
@@ -372,6 +529,7 @@ module tb_smo_cmac;
         end
         if (mode == SMO_CMAC_WSIZE && j == layers - 1) size_tag_expect.push_back(k);
         issue(o);
+        ghost();
       end
     end
   endtask
@@ -454,8 +612,15 @@ module tb_smo_cmac;
         o.col_data[c].im = '0;
       end
       issue(o);
+      ghost();
     end
     flush(SMO_CMAC_WSCALE_WR_LAT);
+    for (int i = 0; i < ROWS; i++) begin
+      for (int c = 0; c < COLS; c++) begin
+        for (int k = 0; k < REGS; k++) regs[i][c][k] = wc[i][8*k+c];
+      end
+    end
+    for (int k = 0; k < REGS; k++) reg_known[k] = 1'b1;
 
     // apply, four words an RE
     for (int n = 0; n < res_count; n++) begin
@@ -487,13 +652,329 @@ module tb_smo_cmac;
         // the row bus carries junk in apply, which must not matter
         for (int i = 0; i < ROWS; i++) o.row_data[i] = 32'($urandom);
         issue(o);
+        ghost();
       end
     end
     flush(SMO_CMAC_SUM_LAT + 2);
   endtask
 
+  // Apply of one RE over all four registers, checked against the register model
+  task automatic checked_apply(input int tag);
+    cplx_t y [PORTS];
+    cvec_t e;
+    for (int p = 0; p < PORTS; p++) y[p] = rand_cplx16();
+    for (int i = 0; i < ROWS; i++) begin
+      e[i] = '{0, 0};
+      for (int k = 0; k < REGS; k++) begin
+        for (int c = 0; c < COLS; c++) e[i] = cadd(e[i], cmul(regs[i][c][k], y[8*k+c]));
+      end
+    end
+    sum_expect.push_back(e);
+    sum_tag_expect.push_back(tag);
+    sum_is_mark.push_back(1'b0);
+    for (int k = 0; k < REGS; k++) begin
+      smo_cmac_op_t o = idle_op();
+      o.valid = 1'b1;
+      o.mode = SMO_CMAC_APPLY;
+      o.first = k == 0;
+      o.last = k == REGS - 1;
+      o.reg_sel = 2'(k);
+      o.tag = SMO_CMAC_TAG_W'(tag);
+      for (int c = 0; c < COLS; c++) o.col_data[c] = pack(y[8*k+c]);
+      for (int i = 0; i < ROWS; i++) o.row_data[i] = 32'($urandom);
+      issue(o);
+    end
+  endtask
+
+  // Transposed apply: one word with first and last set gives eight port sums
+  task automatic transposed_apply(input int k, input cvec_t symbols, input int tag,
+                                  input logic shift);
+    smo_cmac_op_t o = idle_op();
+    cvec_t e;
+    for (int r = 0; r < ROWS; r++) begin
+      e[r] = '{0, 0};
+      for (int c = 0; c < COLS; c++) e[r] = cadd(e[r], cmul(regs[r][c][k], symbols[c]));
+    end
+    sum_expect.push_back(e);
+    sum_tag_expect.push_back(tag);
+    sum_is_mark.push_back(1'b0);
+    o.valid = 1'b1;
+    o.mode = SMO_CMAC_APPLY;
+    o.first = 1'b1;
+    o.last = 1'b1;
+    o.reg_sel = 2'(k);
+    o.gram_shift = shift;
+    o.tag = SMO_CMAC_TAG_W'(tag);
+    for (int c = 0; c < COLS; c++) o.col_data[c] = pack(symbols[c]);
+    for (int i = 0; i < ROWS; i++) o.row_data[i] = 32'($urandom);
+    issue(o);
+  endtask
+
+  // Whitening or marker slipped between the operations of a pass
+  task automatic interleave(input int tag, input logic allow_apply);
+    case ($urandom_range(
+        0, 11
+    ))
+      0: whiten_op(tag, 1'b0);
+      1: mark(tag);
+      2:
+      if (allow_apply && reg_known[0] && reg_known[1] && reg_known[2] && reg_known[3])
+        checked_apply(tag);
+      default: ;
+    endcase
+  endtask
+
+  // TLOAD pass: CMAC (r, c) builds Wm[c][8k + r] from the channel on the row
+  // bus and M16 on the column bus, and rounds it by the shift of column c.
+  task automatic run_tload(input int layers, input logic corner);
+    cplx_t  wm_t [COLS] [PORTS];
+    int     shift[COLS];
+    longint peak;
+    for (int p = 0; p < PORTS; p++) begin
+      for (int j = 0; j < ROWS; j++) begin
+        prec_h[p][j] = rand_cplx16();
+        if ($urandom_range(0, 3) == 0) begin
+          prec_h[p][j].re = prec_h[p][j].re >>> $urandom_range(0, 15);
+          prec_h[p][j].im = prec_h[p][j].im >>> $urandom_range(0, 15);
+        end
+      end
+    end
+    for (int c = 0; c < COLS; c++) begin
+      for (int j = 0; j < ROWS; j++) begin
+        prec_m16[c][j] = j < layers ? rand_cplx16() : '{0, 0};
+        if ($urandom_range(0, 3) == 0) begin
+          prec_m16[c][j].re = prec_m16[c][j].re >>> $urandom_range(0, 15);
+          prec_m16[c][j].im = prec_m16[c][j].im >>> $urandom_range(0, 15);
+        end
+      end
+    end
+    if (corner) begin
+      // column 0 peaks at (65535, 65535) and column 1 at (-65536, 65536), both with shift 1
+      for (int j = 0; j < ROWS; j++) begin
+        prec_m16[0][j] = '{0, 0};
+        prec_m16[1][j] = '{0, 0};
+      end
+      prec_m16[0][0] = '{3, 0};
+      prec_m16[1][0] = '{2, 0};
+      prec_h[5][0]   = '{21845, -21845};
+      prec_h[6][0]   = '{-32768, -32768};
+    end
+    for (int c = 0; c < COLS; c++) begin
+      peak = 0;
+      for (int p = 0; p < PORTS; p++) begin
+        wm_t[c][p] = '{0, 0};
+        for (int j = 0; j < layers; j++) begin
+          wm_t[c][p] = cadd(wm_t[c][p], cmul(conj(prec_h[p][j]), prec_m16[c][j]));
+        end
+        if (abs64(wm_t[c][p].re) > peak) peak = abs64(wm_t[c][p].re);
+        if (abs64(wm_t[c][p].im) > peak) peak = abs64(wm_t[c][p].im);
+      end
+      shift[c] = bit_length(peak) > 15 ? bit_length(peak) - 15 : 0;
+      case ($urandom_range(
+          0, 3
+      ))
+        0: shift[c] = $urandom_range(0, shift[c]);
+        1: shift[c] = $urandom_range(0, 24);
+        default: ;
+      endcase
+      if (corner && c < 2) shift[c] = 1;
+    end
+    if (corner) begin
+      automatic cplx_t top = round_word(wm_t[0][5], 1);
+      automatic cplx_t bottom = round_word(wm_t[1][6], 1);
+      if (top.re != 32767 || top.im != 32767 || bottom.re != -32767 || bottom.im != 32767)
+        fail("TLOAD corner case not set up");
+    end
+
+    for (int k = 0; k < REGS; k++) begin
+      for (int j = 0; j < layers; j++) begin
+        smo_cmac_op_t o = idle_op();
+        o.valid = 1'b1;
+        o.mode = SMO_CMAC_TLOAD;
+        o.first = j == 0;
+        o.last = j == layers - 1;
+        o.reg_sel = 2'(k);
+        o.tag = SMO_CMAC_TAG_W'($urandom);
+        for (int r = 0; r < ROWS; r++) o.row_data[r] = pack(prec_h[8*k+r][j]);
+        for (int c = 0; c < COLS; c++) begin
+          o.col_data[c]  = pack(prec_m16[c][j]);
+          o.row_shift[c] = SMO_CMAC_SHIFT_W'(shift[c]);
+        end
+        if (o.last) begin
+          for (int r = 0; r < ROWS; r++) begin
+            for (int c = 0; c < COLS; c++) regs[r][c][k] = round_word(wm_t[c][8*k+r], shift[c]);
+          end
+          reg_known[k] = 1'b1;
+        end
+        issue(o);
+        interleave(3000 + 8 * k + j, 1'b1);
+      end
+    end
+  endtask
+
+  // NORM over some registers, then the readout of every accumulator by
+  // gram_shift, riding on idle, apply or whitening operations
+  task automatic run_norm(input logic check);
+    int    order[REGS];
+    int    count = $urandom_range(0, 3) == 0 ? $urandom_range(1, REGS) : REGS;
+    cvec_t expect_rows[ROWS];
+    for (int k = 0; k < REGS; k++) order[k] = k;
+    order.shuffle();
+    for (int r = 0; r < ROWS; r++) begin
+      for (int c = 0; c < COLS; c++) begin
+        expect_rows[r][c] = '{0, 0};
+        for (int n = 0; n < count; n++) begin
+          automatic cplx_t w = regs[r][c][order[n]];
+          expect_rows[r][c].re += w.re * w.re + w.im * w.im;
+        end
+      end
+    end
+    for (int n = 0; n < count; n++) begin
+      smo_cmac_op_t o = idle_op();
+      o.valid = 1'b1;
+      o.mode = SMO_CMAC_NORM;
+      o.first = n == 0;
+      o.last = n == count - 1;
+      o.reg_sel = 2'(order[n]);
+      o.tag = SMO_CMAC_TAG_W'($urandom);
+      for (int r = 0; r < ROWS; r++) o.row_data[r] = 32'($urandom);
+      for (int c = 0; c < COLS; c++) o.col_data[c] = 32'($urandom);
+      issue(o);
+      interleave(4000 + n, 1'b1);
+    end
+    flush($urandom_range(0, 4));
+    gram_rows.delete();
+    for (int r = 0; r < ROWS; r++) begin
+      case ($urandom_range(
+          0, 2
+      ))
+        0: begin
+          cvec_t symbols;
+          for (int c = 0; c < COLS; c++) symbols[c] = rand_cplx16();
+          transposed_apply($urandom_range(0, REGS - 1), symbols, 4100 + r, 1'b1);
+        end
+        1: begin
+          smo_cmac_op_t o = idle_op();
+          o.gram_shift = 1'b1;
+          issue(o);
+        end
+        default: whiten_op(4200 + r, 1'b1);
+      endcase
+    end
+    flush(SMO_CMAC_GRAM_LAT + 3);
+    if (!check) return;
+    if (gram_rows.size() != ROWS) begin
+      fail($sformatf("norm readout gave %0d rows", gram_rows.size()));
+      return;
+    end
+    for (int r = 0; r < ROWS; r++) begin
+      for (int c = 0; c < COLS; c++) begin
+        checks++;
+        if (gram_rows[r][c] != expect_rows[r][c])
+          fail($sformatf(
+               "norm (%0d,%0d) got %0d,%0d expected %0d,%0d",
+               r,
+               c,
+               gram_rows[r][c].re,
+               gram_rows[r][c].im,
+               expect_rows[r][c].re,
+               expect_rows[r][c].im
+               ));
+      end
+    end
+  endtask
+
+  // TSCALE of every register by (q_c, 0) with shift t_c
+  task automatic run_tscale(input logic loose_flags);
+    int    order[REGS];
+    cplx_t scale[COLS];
+    for (int c = 0; c < COLS; c++) begin
+      case ($urandom_range(
+          0, 7
+      ))
+        0: q[c] = 32767;
+        1: q[c] = 0;
+        2: q[c] = 16384;
+        default: q[c] = $urandom_range(0, 32767);
+      endcase
+      case ($urandom_range(
+          0, 5
+      ))
+        0: tshift[c] = 0;
+        1: tshift[c] = 14;
+        default: tshift[c] = $urandom_range(0, 17);
+      endcase
+      scale[c].re = q[c];
+      scale[c].im = 0;
+    end
+    for (int k = 0; k < REGS; k++) order[k] = k;
+    order.shuffle();
+    for (int n = 0; n < REGS; n++) begin
+      smo_cmac_op_t o = idle_op();
+      automatic int k = order[n];
+      o.valid = 1'b1;
+      o.mode = SMO_CMAC_TSCALE;
+      o.first = loose_flags ? 1'($urandom) : 1'b1;
+      o.last = loose_flags ? 1'($urandom) : 1'b1;
+      o.reg_sel = 2'(k);
+      o.tag = SMO_CMAC_TAG_W'($urandom);
+      for (int r = 0; r < ROWS; r++) o.row_data[r] = 32'($urandom);
+      for (int c = 0; c < COLS; c++) begin
+        o.col_data[c].re = 16'(q[c]);
+        o.col_data[c].im = '0;
+        o.row_shift[c]   = SMO_CMAC_SHIFT_W'(tshift[c]);
+      end
+      for (int r = 0; r < ROWS; r++) begin
+        for (int c = 0; c < COLS; c++) begin
+          regs[r][c][k] = round_word(cmul(regs[r][c][k], scale[c]), tshift[c]);
+        end
+      end
+      issue(o);
+      interleave(5000 + n, 1'b0);
+    end
+  endtask
+
+  // Transposed apply of random layer words, back to back, four words a subcarrier
+  task automatic run_transposed(input int subcarriers);
+    for (int n = 0; n < subcarriers; n++) begin
+      cvec_t symbols;
+      for (int c = 0; c < COLS; c++) symbols[c] = rand_cplx16();
+      for (int k = 0; k < REGS; k++) transposed_apply(k, symbols, 6000 + 4 * n + k, 1'b0);
+      if ($urandom_range(0, 7) == 0) mark(7000 + n);
+    end
+  endtask
+
+  // One precoding PRB: load, norm and readout, scaling, apply, and a second
+  // norm and scaling on the scaled registers
+  task automatic run_precode(input int layers, input logic corner, input logic loose_flags);
+    run_tload(layers, corner);
+    run_norm(1'b1);
+    run_tscale(loose_flags);
+    run_transposed(6);
+    run_norm(1'b1);
+    run_tscale(loose_flags);
+    run_transposed(3);
+    if (reg_known[0]) checked_apply(8000);
+    flush(SMO_CMAC_SUM_LAT + 2);
+  endtask
+
+  task automatic clear_expected();
+    white_expect.delete();
+    white_tag_expect.delete();
+    white_cycle.delete();
+    sum_expect.delete();
+    sum_tag_expect.delete();
+    sum_is_mark.delete();
+    sum_cycle.delete();
+    size_tag_expect.delete();
+    gram_cycle.delete();
+    forget_writes();
+    for (int k = 0; k < REGS; k++) reg_known[k] = 1'b0;
+  endtask
+
   task automatic expect_drained(input string where);
-    if (white_tag_expect.size() != 0 || sum_tag_expect.size() != 0 || size_tag_expect.size() != 0)
+    if (white_tag_expect.size() != 0 || sum_tag_expect.size() != 0 || size_tag_expect.size() != 0 ||
+        gram_cycle.size() != 0)
       fail($sformatf("results missing after %s", where));
   endtask
 
@@ -506,9 +987,13 @@ module tb_smo_cmac;
     gap_percent = 0;
     op = '0;
     rst_n = 1'b0;
+    clear_expected();
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
+    if (!$value$plusargs("ghost=%d", ghost_percent)) ghost_percent = 0;
+    $display("cmac testbench: precoder %0d, seed %0d, rounds %0d, ghost %0d%%", PRECODER, seed,
+             rounds, ghost_percent);
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     // an operation in the first cycle after reset
@@ -522,6 +1007,7 @@ module tb_smo_cmac;
       run_whiten(16);
       run_gram(layers, r == 1);
       run_weights(layers, 12, r == 2);
+      if (PRECODER) run_precode($urandom_range(1, 8), r == 1, r == 3);
       flush(10);
       expect_drained($sformatf("round %0d", r));
     end
@@ -537,13 +1023,36 @@ module tb_smo_cmac;
     join
     op <= idle_op();
     @(posedge clk);
-    white_expect.delete();
-    white_tag_expect.delete();
+    clear_expected();
     rst_n <= 1'b1;
     run_gram(8, 1'b0);
     run_weights(8, 6, 1'b0);
     flush(10);
     expect_drained("after reset");
+
+    // reset in the middle of a precoding PRB, then a TLOAD in the first cycle after it
+    if (PRECODER) begin
+      fork
+        begin
+          run_tload(8, 1'b0);
+          run_norm(1'b0);
+          run_tscale(1'b0);
+          run_transposed(4);
+          flush(1);
+        end
+        begin
+          repeat ($urandom_range(10, 120)) @(posedge clk);
+          rst_n <= 1'b0;
+        end
+      join
+      op <= idle_op();
+      @(posedge clk);
+      clear_expected();
+      rst_n <= 1'b1;
+      run_precode(8, 1'b1, 1'b0);
+      flush(10);
+      expect_drained("after the precoder reset");
+    end
 
     if (errors == 0 && checks > 0) begin
       $display("cmac: %0d checks", checks);
