@@ -895,7 +895,7 @@ module tb_smo_cmac #(
         0: q[c] = 32767;
         1: q[c] = 0;
         2: q[c] = 16384;
-        default: q[c] = $urandom_range(0, 32767);
+        default: q[c] = longint'($urandom_range(0, 32767));
       endcase
       case ($urandom_range(
           0, 5
