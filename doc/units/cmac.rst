@@ -8,6 +8,10 @@ bus. smo_seq issues one operation a cycle on ``seq_cmac_op`` with no handshake, 
 ``cmac_seq_res`` at a fixed latency together with the tag of the operation that made it. The types and latencies
 are in ``rtl/smo_cmac_pkg.sv``.
 
+The precoder build (``PRECODER = 1``) adds three modes for the transposed weights of a precoding PRB, where
+register k of CMAC (r, c) holds the weight of layer c for port ``8k + r``. In the uplink build these modes act as
+``IDLE`` and synthesize to nothing.
+
 Modes
 -----
 
@@ -29,14 +33,36 @@ Mode              Operation
 ``WSCALE``        A = register ``reg_sel``, B = ``(wp, 0)``, result ``sat16(rnd(W16 * wp, 15))`` written back.
 ``MARK``          No multiply. The tag follows the apply path to the sum output, so markers stay in order
                   with apply results.
+``TLOAD``         Precoder build. ``conj(A) * B`` with A = row bus (channel word (j, k)), B = column bus
+                  (column j of ``M16``), accumulated over the layers. At ``last``
+                  ``sat16(rnd(acc, row_shift[c]))`` is written into register ``reg_sel``. The shift is that of
+                  the column (the layer), not of the row.
+``NORM``          Precoder build. ``A * conj(B)`` with A and B both register ``reg_sel``, which gives
+                  ``(|w|^2, 0)``, accumulated in every CMAC from ``first`` to ``last``. The accumulators are read
+                  out by ``gram_shift`` as after a Gram pass, and there is no other result.
+``TSCALE``        Precoder build. A = register ``reg_sel``, B = column bus ``(q_c, 0)``, result
+                  ``sat16(rnd(A * B, row_shift[c]))`` written back, for shifts 0 to 17.
 ================  ==========================================================================================
+
+The transposed apply of a precoding PRB needs no mode of its own. It is an ``APPLY`` with ``first`` and
+``last`` set on every word, so the row accumulator starts afresh each cycle and every word gives eight port sums
+on ``row_sum``, one word a cycle at full rate. For example, the four words of one subcarrier (registers 0 to 3,
+the same layer symbols each time) give ports 0 to 7, 8 to 15, 16 to 23 and 24 to 31 on four consecutive
+cycles, eight cycles after each word was issued.
 
 Every operation carries ``first`` and ``last``. A pass that accumulates sets ``first`` on its first
 operation and ``last`` on its last one: a Gram pass runs over the 32 ports, a ``WSIZE`` or ``WLOAD`` pass over
 the L layers, and an ``APPLY`` pass over the four words of an RE. ``WHITEN`` and ``WSCALE`` accumulate nothing,
 so each of their operations is a pass of its own and sets both flags. The array reads ``first`` in the
-accumulating modes and ``last`` only in ``APPLY``, ``WSIZE`` and ``WLOAD``, so a wrong flag in the other modes
-changes no result. smo_seq keeps the rule in every mode all the same, and its testbench checks it.
+accumulating modes and ``last`` only in ``APPLY``, ``WSIZE``, ``WLOAD`` and ``TLOAD``, so a wrong flag in the
+other modes changes no result. smo_seq keeps the rule in every mode all the same, and its testbench checks it.
+
+``TLOAD`` passes run over the L layers like ``WLOAD`` and ``NORM`` passes over the registers. ``TSCALE`` is a
+pass of one operation, but unlike ``WSCALE`` it takes its product through the CMAC accumulator, because the
+rounding by a variable shift is the one that ``WLOAD`` already has there. It clears the accumulator whatever
+``first`` says and writes the register whatever ``last`` says. Note that a ``TSCALE`` therefore overwrites the
+accumulator of every CMAC, so it must not come between a ``NORM`` or Gram pass and the last ``gram_shift`` of
+its readout.
 
 Conjugation is folded into the signs of the complex add, so a part of -32768 never needs negating. Every
 rounding uses ``rnd(v, s) = ((v >>> (s - 1)) + 1) >>> 1``, which equals the specification's
@@ -56,6 +82,8 @@ row size (``size_valid``)       7        ..., accumulate, magnitude, row OR
 row sums (``valid``)            8        ..., complex add, three tree levels, row accumulator
 weight write, ``WSCALE``        5        first operation that may read the register
 weight write, ``WLOAD``         6        first operation that may read the register
+weight write, ``TLOAD``         6        as ``WLOAD``
+weight write, ``TSCALE``        6        operands, two product stages, complex add, accumulate, round
 ==============================  =======  ==========================================================
 
 Each 16x16 multiplier is pipelined by hand over two stages. Stage 2 holds two partial products, A times
@@ -78,6 +106,12 @@ held as ``s - 1`` with a flag for ``s = 0``, one copy for each half, and the sat
 Each adder tree level is registered, so every stage holds a single carry-propagate add. ``APPLY`` never
 touches the CMAC accumulators, so a Gram readout can ride on apply operations.
 
+The precoder modes add no select to the worst paths. ``NORM`` takes operand B from the register that operand A
+reads, and that choice is made in front of the column operand register, so the register still drives its
+multipliers with nothing in between. ``TLOAD`` and ``TSCALE`` round by the column's shift, and each CMAC picks the
+row or column shift in front of its own local shift registers. The new sign, accumulate and write controls are
+decoded from the control pipeline in front of the existing local registers, as the uplink modes are.
+
 Storage
 -------
 
@@ -88,19 +122,47 @@ stage 3 (20.25 Kibit). No RAM.
 Checks
 ------
 
-``rtl/smo_cmac_chk.sv`` asserts that a ``WSCALE`` write never meets a ``WLOAD`` write in the same register
-(they land one stage apart), that no operation reads a weight register sooner than the ``WLOAD`` write
-latency after the register's last load, that ``gram_shift`` never rides on an accumulating operation, and
-that a valid operation has a known mode.
+``rtl/smo_cmac_chk.sv`` asserts that a ``WSCALE`` write never meets a write through the accumulator
+(``WLOAD``, ``TLOAD`` or ``TSCALE``) in the same register, because they land one stage apart. It also asserts
+that no operation reads a weight register sooner than the write latency of the register's last write, that
+``gram_shift`` never rides on an accumulating operation (``TLOAD``, ``NORM`` and ``TSCALE`` included), and that
+a valid operation has a known mode. The checker takes the array's ``PRECODER``, so in the uplink build the
+precoder modes count as idle there too.
 
 The testbench ``dv/units/cmac/tb_smo_cmac.sv`` checks every mode against its own model of the arithmetic
 specification (whitening, Gram, weight sizing and loading with a saturating row, column scaling and apply),
 with operands that include full scale and -32768, random idle gaps, apply operations interleaved with the Gram
 pass, markers, and a reset in mid-traffic followed by an operation in the first cycle after it. Only a ``WLOAD``
 with ``last`` set uses ``row_shift``, so every other operation carries a random one. A load that took its
-shift from an earlier operation, for example across an idle gap, then shows up in the apply results. Tests:
-``cmac_modes_birch`` and ``cmac_modes_spruce`` (``make test T='cmac_*'``). It also builds and runs under
-Verilator with ``--binary --timing --assert``.
+shift from an earlier operation, for example across an idle gap, then shows up in the apply results. Every
+white, sum and Gram result is also checked at its latency from the table above, and an operation that reads a
+weight register is issued exactly at the write latency of the register's last write unless a random gap
+falls in between.
+
+With ``PRECODER = 1`` every round also runs a precoding PRB on the testbench's own register model: a ``TLOAD``
+pass with random channel and ``M16`` words (full scale and -32768 included) and column shifts that are the
+correct exponent, a random one from 0 to 24 or one too small so that the weights saturate, and in one round the
+corner values that round to +-32768. Then come a ``NORM`` pass over a random order of registers (sometimes not
+all four) and its readout, with the shifts riding on idle, transposed apply and whitening operations, a
+``TSCALE`` of every register with ``q`` and shifts 0 to 17 (``q`` of 0, 16384 and 32767 and shift 0 included),
+transposed applies back to back at full rate, and a second norm and scaling of the scaled registers. Whitening,
+markers and checked applies are slipped between the operations of each pass. One round gives ``TSCALE`` random
+``first`` and ``last`` flags. A reset lands in the middle of a precoding PRB and is followed by a ``TLOAD`` in the
+first cycle after it. With ``PRECODER = 0`` and ``+ghost=25``, a quarter of the operations are followed by a
+random ``TLOAD``, ``NORM`` or ``TSCALE``, which must change no result.
+
+=========================  ===========  ==================================================
+Test                       Build        Stimulus
+=========================  ===========  ==================================================
+``cmac_modes_birch``       uplink       seed 11, six rounds
+``cmac_modes_spruce``      uplink       seed 23, six rounds
+``cmac_idle_modes_alder``  uplink       seed 37, six rounds, precoder modes as idle
+``cmac_precoder_larch``    precoder     seed 41, six rounds
+``cmac_precoder_rowan``    precoder     seed 53, eight rounds
+=========================  ===========  ==================================================
+
+All run with ``make test T='cmac_*'``. The testbench also builds and runs under Verilator with
+``--binary --timing --assert``.
 
 Measured
 --------
