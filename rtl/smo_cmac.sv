@@ -59,10 +59,10 @@ module smo_cmac
     return PREC && (mode == SMO_CMAC_TLOAD || mode == SMO_CMAC_NORM || mode == SMO_CMAC_TSCALE);
   endfunction
 
+  // The operand registers also load for codes that the build does not use,
+  // which is harmless because every reader of the products has an enable of its own.
   function automatic logic multiplies(input smo_cmac_mode_e mode);
-    return mode == SMO_CMAC_APPLY || mode == SMO_CMAC_GRAM || mode == SMO_CMAC_WSIZE ||
-        mode == SMO_CMAC_WLOAD || mode == SMO_CMAC_WHITEN || mode == SMO_CMAC_WSCALE ||
-        precoding(mode);
+    return mode != SMO_CMAC_IDLE && mode != SMO_CMAC_MARK;
   endfunction
 
   function automatic logic accumulates(input smo_cmac_mode_e mode);

@@ -104,7 +104,6 @@ module smo_cmac_cell
   round_ctl_t                           round_im_s5;
 
   smo_cint16_t                          regs_q         [SMO_CMAC_REGS];
-  smo_cint16_t                          reg_word;
   logic          [SMO_CMAC_SHIFT_W-1:0] round_shift_s4;
   smo_cint16_t                          a_s1;
   // Every cell keeps its own copy of the column operand. Joined into one
@@ -216,12 +215,10 @@ module smo_cmac_cell
 
   // Operands. NORM takes B from the register as well, and that choice is made
   // here so that the column operand register still drives the multipliers alone.
-  assign reg_word = regs_q[op_reg_sel];
-
   always_ff @(posedge clk) begin
     if (op_load) begin
-      a_s1 <= op_use_reg ? reg_word : op_row;
-      b_s1 <= (PREC && op_b_use_reg) ? reg_word : op_col;
+      a_s1 <= op_use_reg ? regs_q[op_reg_sel] : op_row;
+      b_s1 <= (PREC && op_b_use_reg) ? regs_q[op_reg_sel] : op_col;
     end
   end
 
