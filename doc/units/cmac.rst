@@ -10,7 +10,8 @@ are in ``rtl/smo_cmac_pkg.sv``.
 
 The precoder build (``PRECODER = 1``) adds three modes for the transposed weights of a precoding PRB, where
 register k of CMAC (r, c) holds the weight of layer c for port ``8k + r``. In the uplink build these modes act as
-``IDLE`` and synthesize to nothing.
+``IDLE``: nothing accumulates, no register is written and no result comes out. The operand registers still load
+for them, as they always did for the unused mode codes, so the uplink netlist is the same as before.
 
 Modes
 -----
@@ -185,19 +186,48 @@ slack, layout estimate  +6 ps           +2 ps           -12 ps          +17 ps
 slack, ideal clocks     -186 ps         -281 ps         -234 ps         -161 ps
 ======================  ==============  ==============  ==============  ==============
 
-The last column is the RTL as it stands. A pair is one 16x8 and one 16x9 multiplier of the word-level netlist,
-counted as ``tools/README.rst`` explains.
+A pair is one 16x8 and one 16x9 multiplier of the word-level netlist, counted as ``tools/README.rst`` explains.
+
+With the precoder modes in, the two builds of the array measure as below (``make synth UNIT=smo_cmac`` and
+``make synth UNIT=smo_cmac BUILD=precoder``, run with ``JOBS=2``).
+
+======================  ==============  ==============
+Figure                  uplink          precoder
+======================  ==============  ==============
+real multipliers        256 pairs       256 pairs
+cells                   349,994         345,971
+registers               52,907          52,907
+area                    49,877 um2      49,694 um2
+slack, layout estimate  +31 ps          +5 ps
+slack, ideal clocks     -160 ps         -122 ps
+======================  ==============  ==============
+
+The uplink column is exactly what the same command gives for the RTL before the precoder modes were added, run on
+the same day, so the modes add no logic there. The ``complex add`` column above came from an earlier run of that
+RTL, before the package gained the precoder modes, and we have not traced the difference. The precoder build adds
+no register, because every new select sits in front of a register that was already there. Its worst path by the
+layout estimate is the stage 3 sign flag into the carry of the complex add, as in the uplink build, and its worst
+ideal-clock path is the same sign carry (-122 ps), ahead of the accumulators and the column operand into the
+partial products.
+
+A first version of the modes, with the operand load decoded from an explicit list of the used modes, synthesized
+to 348,951 cells, +8 ps and -186 ps in the uplink build. The netlist was the same in function but built
+differently, so the decode was put back as it was.
 
 Known limits
 ------------
 
-* The clock is met by the layout estimate with 17 ps to spare, which is within the estimate's own error, and
-  missed by 161 ps with ideal clocks, where nets are not yet buffered. The worst paths there run from the
-  column operand register into the partial products, and from the stage 3 sign flags through the carry of
-  the complex add, which synthesis builds as a ripple of full adders because the estimate gives it room.
-  These stand as the figures to beat after layout. Inside the whole builds the estimate misses by 6 ps
-  (``make synth``) and by 41 ps (``make synth BUILD=precoder``), from the sum register of a CMAC into the
-  first level of its row tree.
+* The clock is met by the layout estimate with 31 ps to spare in the uplink build and 5 ps in the precoder
+  build, which is within the estimate's own error, and missed by 160 ps and 122 ps with ideal clocks, where
+  nets are not yet buffered. The worst paths there run from the column operand register into the partial
+  products, and from the stage 3 sign flags through the carry of the complex add, which synthesis builds as a
+  ripple of full adders because the estimate gives it room. These stand as the figures to beat after layout.
+  The whole builds were not synthesized again for the precoder modes. Inside the whole uplink build the
+  estimate missed by 96 ps in the last run (``make synth``), from a cell's accumulate control into its
+  accumulator.
+* Small changes to the RTL move the array's figures by tens of picoseconds in either direction without
+  changing its function, as the first version of the precoder modes showed (-186 ps against -160 ps with ideal
+  clocks). A figure of one run is therefore no finer than that.
 * The retimed array was not proved equal to its RTL. The equivalence checker gave no answer within a wall
   budget of 2,400 s, which is why the multipliers are now pipelined by hand. The check of the array as it
   stands is ``make eq UNIT=smo_cmac`` (see ``tools/README.rst``).
