@@ -210,9 +210,10 @@ layout estimate is the stage 3 sign flag into the carry of the complex add, as i
 ideal-clock path is the same sign carry (-122 ps), ahead of the accumulators and the column operand into the
 partial products.
 
-A first version of the modes, with the operand load decoded from an explicit list of the used modes, synthesized
-to 348,951 cells, +8 ps and -186 ps in the uplink build. The netlist was the same in function but built
-differently, so the decode was put back as it was.
+A first version of the modes decoded the operand load from a list of the used modes and read the weight register
+through a wire of its own. It synthesized to 348,951 cells, +8 ps and -186 ps in the uplink build, although it
+differed only in that the operand registers no longer loaded for unused mode codes. Both were put back as they
+were.
 
 Known limits
 ------------
