@@ -149,7 +149,9 @@ all four) and its readout, with the shifts riding on idle, transposed apply and 
 transposed applies back to back at full rate, and a second norm and scaling of the scaled registers. Whitening,
 markers and checked applies are slipped between the operations of each pass. One round gives ``TSCALE`` random
 ``first`` and ``last`` flags. A reset lands in the middle of a precoding PRB and is followed by a ``TLOAD`` in the
-first cycle after it. With ``PRECODER = 0`` and ``+ghost=25``, a quarter of the operations are followed by a
+first cycle after it. A precoder run fails unless it issued reads exactly at the ``TLOAD`` and ``TSCALE`` write
+latencies, used every ``TSCALE`` shift from 0 to 17 and saturated parts in both modes, and it prints those
+counts. With ``PRECODER = 0`` and ``+ghost=25``, a quarter of the operations are followed by a
 random ``TLOAD``, ``NORM`` or ``TSCALE``, which must change no result.
 
 =========================  ===========  ==================================================

@@ -19,55 +19,61 @@ module tb_smo_cmac #(
   } cplx_t;
   typedef cplx_t [SMO_CMAC_COLS-1:0] cvec_t;
 
-  logic          clk;
-  logic          rst_n;
-  smo_cmac_op_t  op;
-  smo_cmac_res_t res;
+  logic           clk;
+  logic           rst_n;
+  smo_cmac_op_t   op;
+  smo_cmac_res_t  res;
 
-  int unsigned   errors;
-  int unsigned   checks;
-  int unsigned   cycle;
-  int unsigned   gap_percent;
-  int unsigned   ghost_percent;
+  int unsigned    errors;
+  int unsigned    checks;
+  int unsigned    cycle;
+  int unsigned    gap_percent;
+  int unsigned    ghost_percent;
 
   // Expected results, in issue order per result kind
-  cvec_t         white_expect    [    $];
-  int unsigned   white_tag_expect[    $];
-  cvec_t         sum_expect      [    $];
-  int unsigned   sum_tag_expect  [    $];
-  logic          sum_is_mark     [    $];
-  int unsigned   size_tag_expect [    $];
-  longint        size_row_bits   [ ROWS];
-  int unsigned   size_seen;
-  cvec_t         gram_rows       [    $];
+  cvec_t          white_expect    [              $];
+  int unsigned    white_tag_expect[              $];
+  cvec_t          sum_expect      [              $];
+  int unsigned    sum_tag_expect  [              $];
+  logic           sum_is_mark     [              $];
+  int unsigned    size_tag_expect [              $];
+  longint         size_row_bits   [           ROWS];
+  int unsigned    size_seen;
+  cvec_t          gram_rows       [              $];
 
   // Issue cycles of the operations that make each result, for the latency checks
-  int            white_cycle     [    $];
-  int            sum_cycle       [    $];
-  int            gram_cycle      [    $];
+  int             white_cycle     [              $];
+  int             sum_cycle       [              $];
+  int             gram_cycle      [              $];
 
   // Cycle of the last write of each weight register and its write latency
-  int            write_cycle     [ REGS];
-  int            write_lat       [ REGS];
+  int             write_cycle     [           REGS];
+  int             write_lat       [           REGS];
+  smo_cmac_mode_e write_mode      [           REGS];
+  // Reads issued exactly at the write latency, by the mode of the write
+  int unsigned    exact_reads     [smo_cmac_mode_e];
+  // Saturated parts and shifts used by the register writes of the precoder modes
+  int unsigned    saturated       [smo_cmac_mode_e];
+  int unsigned    shifts_used     [smo_cmac_mode_e] [int];
 
   // Model state
-  cplx_t         hw              [PORTS] [ ROWS];
-  cplx_t         m16             [ ROWS] [ ROWS];
-  cplx_t         wm              [ ROWS] [PORTS];
-  cplx_t         w16             [ ROWS] [PORTS];
-  cplx_t         wc              [ ROWS] [PORTS];
-  longint        wp              [PORTS];
-  int            sw              [ ROWS];
+  cplx_t          hw              [          PORTS] [ ROWS];
+  cplx_t          m16             [           ROWS] [ ROWS];
+  cplx_t          wm              [           ROWS] [PORTS];
+  cplx_t          w16             [           ROWS] [PORTS];
+  cplx_t          wc              [           ROWS] [PORTS];
+  longint         wp              [          PORTS];
+  int             sw              [           ROWS];
 
   // Weight registers: regs[i][c][k] is register k of CMAC (i, c)
-  cplx_t         regs            [ ROWS] [ COLS] [REGS];
-  logic          reg_known       [ REGS];
+  cplx_t          regs            [           ROWS] [ COLS] [REGS];
+  logic           reg_known       [           REGS];
 
   // Precoder model state
-  cplx_t         prec_h          [PORTS] [ ROWS];
-  cplx_t         prec_m16        [ ROWS] [ ROWS];
-  int            tshift          [ COLS];
-  longint        q               [ COLS];
+  cplx_t          prec_h          [          PORTS] [ ROWS];
+  cplx_t          prec_m16        [           ROWS] [ ROWS];
+  int             tshift          [           COLS];
+  longint         q               [           COLS];
 
   smo_cmac #(
       .PRECODER(PRECODER)
@@ -169,6 +175,15 @@ module tb_smo_cmac #(
     return p;
   endfunction
 
+  // round_word of a precoder write, counting what it covers
+  function automatic cplx_t round_counted(input cplx_t v, input int s, input smo_cmac_mode_e mode);
+    cplx_t p = round_word(v, s);
+    if (p.re != rnd(v.re, s)) saturated[mode]++;
+    if (p.im != rnd(v.im, s)) saturated[mode]++;
+    shifts_used[mode][s]++;
+    return p;
+  endfunction
+
   function automatic cplx_t rand_cplx16();
     cplx_t p;
     p.re = rand16(0);
@@ -217,6 +232,7 @@ module tb_smo_cmac #(
     if (latency != 0) begin
       write_cycle[o.reg_sel] = now;
       write_lat[o.reg_sel]   = latency;
+      write_mode[o.reg_sel]  = o.mode;
     end
     if (o.valid && o.mode == SMO_CMAC_WHITEN) white_cycle.push_back(now);
     if (o.valid && (o.mode == SMO_CMAC_MARK || (o.mode == SMO_CMAC_APPLY && o.last)))
@@ -235,6 +251,9 @@ module tb_smo_cmac #(
       while (int'(cycle) - write_cycle[o.reg_sel] < write_lat[o.reg_sel]) begin
         op <= idle_op();
         @(posedge clk);
+      end
+      if (int'(cycle) - write_cycle[o.reg_sel] == write_lat[o.reg_sel]) begin
+        exact_reads[write_mode[o.reg_sel]]++;
       end
     end
     note_issue(o);
@@ -802,7 +821,8 @@ module tb_smo_cmac #(
         end
         if (o.last) begin
           for (int r = 0; r < ROWS; r++) begin
-            for (int c = 0; c < COLS; c++) regs[r][c][k] = round_word(wm_t[c][8*k+r], shift[c]);
+            for (int c = 0; c < COLS; c++)
+            regs[r][c][k] = round_counted(wm_t[c][8*k+r], shift[c], SMO_CMAC_TLOAD);
           end
           reg_known[k] = 1'b1;
         end
@@ -926,7 +946,7 @@ module tb_smo_cmac #(
       end
       for (int r = 0; r < ROWS; r++) begin
         for (int c = 0; c < COLS; c++) begin
-          regs[r][c][k] = round_word(cmul(regs[r][c][k], scale[c]), tshift[c]);
+          regs[r][c][k] = round_counted(cmul(regs[r][c][k], scale[c]), tshift[c], SMO_CMAC_TSCALE);
         end
       end
       issue(o);
@@ -1052,6 +1072,24 @@ module tb_smo_cmac #(
       run_precode(8, 1'b1, 1'b0);
       flush(10);
       expect_drained("after the precoder reset");
+    end
+
+    if (PRECODER && (!exact_reads.exists(SMO_CMAC_TLOAD) || !exact_reads.exists(SMO_CMAC_TSCALE)))
+      fail("no read exactly at the TLOAD and TSCALE write latencies");
+    foreach (exact_reads[mode]) begin
+      $display("reads at the %s write latency: %0d", mode.name(), exact_reads[mode]);
+    end
+
+    if (PRECODER) begin
+      for (int s = 0; s <= 17; s++) begin
+        if (!shifts_used[SMO_CMAC_TSCALE].exists(s)) fail($sformatf("no TSCALE with shift %0d", s));
+      end
+      if (!saturated.exists(SMO_CMAC_TLOAD) || !saturated.exists(SMO_CMAC_TSCALE))
+        fail("no saturating TLOAD or TSCALE");
+      foreach (saturated[mode]) begin
+        $display("%s: %0d saturated parts, %0d shifts", mode.name(), saturated[mode],
+                 shifts_used[mode].num());
+      end
     end
 
     if (errors == 0 && checks > 0) begin
