@@ -1,11 +1,15 @@
 // Read DMA: plans channel and IQ reads from PRB commands, issues AXI4 read
 // bursts on up to 32 IDs, and returns control and data beats in request
 // order through a 320-beat reorder buffer. After a data read error of a job,
-// its remaining reads are dropped and its end-of-job marker reports it.
+// its remaining reads are dropped and its end-of-job marker reports it. In
+// the precoder build a precoding PRB reads 6-beat layer-symbol tiles in place
+// of its IQ tiles.
 module smo_rd_dma
   import smo_pkg::*;
   import smo_rd_dma_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     output logic m_axi_arvalid,
@@ -91,7 +95,9 @@ module smo_rd_dma
   assign m_axi_arprot  = '0;
   assign m_axi_arqos   = '0;
 
-  smo_rd_dma_plan u_plan (
+  smo_rd_dma_plan #(
+      .PRECODER(PRECODER)
+  ) u_plan (
       .clk(clk),
       .rst_n(rst_n),
       .jobq_rd_cmd_valid(jobq_rd_cmd_valid),

@@ -2,7 +2,9 @@
 module smo_rd_dma_chk
   import smo_pkg::*;
   import smo_rd_dma_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input logic                                    clk,
     input logic                                    rst_n,
     input logic                                    m_axi_arvalid,
@@ -73,8 +75,15 @@ module smo_rd_dma_chk
   logic [SMO_PRB_W:0] chan_prev_q;
   logic [SMO_PRB_W:0] data_tag;
 
-  assign tile_beats = rd_tile_data.kind == SMO_RD_CHAN ?
-      RD_BEATS_W'({rd_tile_data.cmd.n_layers, 1'b0}) : RD_BEATS_W'(SMO_IQ_TILE_BEATS);
+  always_comb begin
+    if (rd_tile_data.kind == SMO_RD_CHAN) begin
+      tile_beats = RD_BEATS_W'({rd_tile_data.cmd.n_layers, 1'b0});
+    end else if (PRECODER && rd_tile_data.cmd.precode) begin
+      tile_beats = RD_BEATS_W'(SMO_LSYM_TILE_BEATS);
+    end else begin
+      tile_beats = RD_BEATS_W'(SMO_IQ_TILE_BEATS);
+    end
+  end
   assign data_tag = {rd_tile_data.cmd.slot, rd_tile_data.cmd.prb};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -550,4 +559,4 @@ module smo_rd_dma_chk
 
 endmodule
 
-bind smo_rd_dma smo_rd_dma_chk u_chk (.*);
+bind smo_rd_dma smo_rd_dma_chk #(.PRECODER(PRECODER)) u_chk (.*);

@@ -5,7 +5,9 @@
 module smo_rd_dma_plan
   import smo_pkg::*;
   import smo_rd_dma_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input  logic                            clk,
     input  logic                            rst_n,
     input  logic                            jobq_rd_cmd_valid,
@@ -29,6 +31,7 @@ module smo_rd_dma_plan
 );
 
   localparam int unsigned IQ_STRIDE_W = 26;
+  localparam bit PREC = PRECODER;
 
   typedef enum logic [1:0] {
     PLAN_IDLE,
@@ -54,6 +57,7 @@ module smo_rd_dma_plan
   logic        [RD_BEAT_ADDR_W-1:0] cur_iq_addr_q;
   logic        [   IQ_STRIDE_W-1:0] cur_iq_stride_q;
   logic        [   SMO_SYMBOLS-1:0] cur_mask_q;
+  logic                             cur_lsym_q;
 
   // Command whose IQ tiles are due
   logic                             pend_valid_q;
@@ -66,6 +70,8 @@ module smo_rd_dma_plan
   logic        [   SMO_SYMBOLS-1:0] pend_mask_q;
   logic        [     SMO_SYM_W-1:0] pend_symbol_q;
   logic        [     SMO_SYM_W-1:0] pend_data_symbol_q;
+  logic                             pend_lsym_q;
+  logic        [    RD_BEATS_W-1:0] pend_tile_beats;
 
   logic                             iq_dropped;
   logic                             iq_step;
@@ -91,6 +97,10 @@ module smo_rd_dma_plan
   assign iq_done = iq_dropped || pend_mask_q[SMO_SYMBOLS-1:1] == '0;
   assign iq_step = state_q == PLAN_IQ && (out_free || (!iq_dropped && !pend_mask_q[0]));
 
+  // A precoding PRB reads 6-beat layer-symbol tiles instead of 24-beat IQ tiles
+  assign pend_tile_beats = pend_lsym_q ? RD_BEATS_W'(SMO_LSYM_TILE_BEATS)
+                                       : RD_BEATS_W'(SMO_IQ_TILE_BEATS);
+
   always_comb begin
     emit = 1'b0;
     emit_req = '0;
@@ -112,7 +122,7 @@ module smo_rd_dma_plan
         emit_req.meta.cmd_idx = pend_idx_q;
         emit_req.meta.silent = iq_dropped;
         emit_req.meta.retire = iq_done;
-        emit_req.meta.beats = iq_dropped ? '0 : RD_BEATS_W'(SMO_IQ_TILE_BEATS);
+        emit_req.meta.beats = iq_dropped ? '0 : pend_tile_beats;
         emit_req.meta.symbol = pend_symbol_q;
         emit_req.meta.data_symbol = pend_data_symbol_q;
         emit_req.addr = pend_addr_q;
@@ -174,6 +184,7 @@ module smo_rd_dma_plan
       cur_iq_addr_q <= '0;
       cur_iq_stride_q <= '0;
       cur_mask_q <= '0;
+      cur_lsym_q <= 1'b0;
     end else if (take) begin
       cur_slot_q <= jobq_rd_cmd.slot;
       cur_eoj_q <= jobq_rd_cmd.eoj;
@@ -183,6 +194,7 @@ module smo_rd_dma_plan
       cur_iq_addr_q <= jobq_rd_cmd.iq_addr[SMO_AXI_ADDR_W-1:6];
       cur_iq_stride_q <= jobq_rd_cmd.iq_stride[31:6];
       cur_mask_q <= jobq_rd_cmd.symbol_mask;
+      cur_lsym_q <= PREC && jobq_rd_cmd.precode;
     end
   end
 
@@ -223,6 +235,7 @@ module smo_rd_dma_plan
       pend_mask_q <= '0;
       pend_symbol_q <= '0;
       pend_data_symbol_q <= '0;
+      pend_lsym_q <= 1'b0;
     end else if (promote) begin
       pend_slot_q <= cur_slot_q;
       pend_idx_q <= cur_idx_q;
@@ -231,6 +244,7 @@ module smo_rd_dma_plan
       pend_mask_q <= cur_mask_q;
       pend_symbol_q <= '0;
       pend_data_symbol_q <= '0;
+      pend_lsym_q <= cur_lsym_q;
     end else if (iq_step) begin
       pend_addr_q <= pend_addr_step;
       pend_mask_q <= pend_mask_q >> 1;

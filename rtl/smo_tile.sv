@@ -5,9 +5,14 @@
 // and to the IQ word stream, so a tile is usable the cycle after its last
 // beat. Two channel buffers fill alternately from buffer 0, and two IQ
 // buffers are emitted in arrival order with end-of-job items between them.
+// In the precoder build a precoding PRB's layer-symbol tile (6 beats, one
+// subcarrier per half beat) is kept unmasked with exponent 0, and each
+// subcarrier's word is sent four times.
 module smo_tile
   import smo_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic rd_tile_data_valid,
@@ -45,6 +50,7 @@ module smo_tile
   localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned CHAN_BEAT_W = SMO_LAYER_W + 1;
   localparam int unsigned IQ_BEAT_W = $clog2(SMO_IQ_TILE_BEATS);
+  localparam bit PREC = PRECODER;
 
   typedef struct packed {
     logic                 eoj;
@@ -119,7 +125,8 @@ module smo_tile
       .out_data(in_beat)
   );
 
-  // Port masking, half of the ports per beat
+  // Port masking, half of the ports per beat. Layer symbols are not masked.
+  logic in_lsym;
   logic in_half;
   logic [CHAN_BEAT_W-1:0] chan_beat_q;
   logic [IQ_BEAT_W-1:0] iq_beat_q;
@@ -127,10 +134,20 @@ module smo_tile
   logic [IQ_BEAT_W-1:0] iq_beat;
 
   assign chan_beat = in_beat.first ? '0 : chan_beat_q;
-  assign iq_beat = in_beat.first ? '0 : iq_beat_q;
-  assign in_half = in_beat.kind == SMO_RD_CHAN ? chan_beat[0] : iq_beat[0];
-  assign in_port_mask = in_half ? in_beat.cmd.port_mask[SMO_PORTS-1:SMO_PORTS/2]
-                                : in_beat.cmd.port_mask[SMO_PORTS/2-1:0];
+  assign iq_beat   = in_beat.first ? '0 : iq_beat_q;
+  assign in_half   = in_beat.kind == SMO_RD_CHAN ? chan_beat[0] : iq_beat[0];
+
+  assign in_lsym   = PREC && in_beat.kind == SMO_RD_IQ && in_beat.cmd.precode;
+
+  always_comb begin
+    if (in_lsym) begin
+      in_port_mask = '1;
+    end else if (in_half) begin
+      in_port_mask = in_beat.cmd.port_mask[SMO_PORTS-1:SMO_PORTS/2];
+    end else begin
+      in_port_mask = in_beat.cmd.port_mask[SMO_PORTS/2-1:0];
+    end
+  end
 
   always_comb begin
     for (int port = 0; port < SMO_PORTS / 2; port++) begin
@@ -184,6 +201,7 @@ module smo_tile
   logic [IQ_ADDR_W-1:0] iq_bank_wr_addr[IQ_BANKS];
   logic [HALF_W-1:0] iq_bank_wr_data[IQ_BANKS];
   logic last_symbol;
+  logic [SMO_EXP_W-1:0] iq_exponent;
 
   // Input acceptance. Seq's channel writes take the channel RAM's write
   // port, so a channel beat waits in any cycle seq writes.
@@ -375,6 +393,9 @@ module smo_tile
 
   assign last_symbol = (in_beat.cmd.symbol_mask >> in_beat.symbol) == SMO_SYMBOLS'(1);
 
+  // Layer symbols are used as they are, with exponent 0
+  assign iq_exponent = iq_done && !in_lsym ? leading_zeros(iq_mag_q | in_magnitude) : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       iq_fill_q <= 1'b0;
@@ -387,7 +408,7 @@ module smo_tile
     if (iq_done || eoj_take) begin
       iq_meta_q[iq_fill_q].eoj <= eoj_take;
       iq_meta_q[iq_fill_q].err <= iq_done && (iq_err_acc_q || in_beat.err);
-      iq_meta_q[iq_fill_q].exponent <= iq_done ? leading_zeros(iq_mag_q | in_magnitude) : '0;
+      iq_meta_q[iq_fill_q].exponent <= iq_exponent;
       iq_meta_q[iq_fill_q].symbol <= in_beat.symbol;
       iq_meta_q[iq_fill_q].data_symbol <= in_beat.data_symbol;
       iq_meta_q[iq_fill_q].last_symbol <= iq_done && last_symbol;
@@ -425,6 +446,8 @@ module smo_tile
   logic iq_rd_last;
   logic iq_rd_fire;
   logic iq_rd_eoj;
+  logic iq_rd_lsym;
+  logic iq_rd_step;
   logic [OUT_CNT_W-1:0] out_count;
   logic out_push_s1;
   iq_out_t out_item_s1;
@@ -437,6 +460,10 @@ module smo_tile
   iq_meta_t head_meta;
 
   assign iq_rd_eoj  = iq_meta_q[iq_out_buf_q].eoj;
+
+  // A layer-symbol tile holds one word per subcarrier, read four times
+  assign iq_rd_lsym = PREC && iq_meta_q[iq_out_buf_q].cmd.precode;
+  assign iq_rd_step = !iq_rd_lsym || iq_rd_sub_q == 2'd3;
   assign iq_rd_last = iq_rd_eoj || iq_rd_word_q == IQ_WORD_W'(IQ_WORDS - 1);
   assign iq_rd_fire = iq_unread_q[iq_out_buf_q] && 32'(out_count) + 32'(out_push_s1) < OUT_DEPTH;
   assign iq_rd_addr = {iq_out_buf_q, iq_rd_offset_q};
@@ -463,12 +490,15 @@ module smo_tile
         iq_rd_offset_q <= '0;
         iq_rd_re_q <= '0;
         iq_rd_sub_q <= '0;
-      end else begin
+      end else if (iq_rd_step) begin
         iq_rd_word_q <= iq_rd_word_q + 1'b1;
         iq_rd_bank_q <= iq_rd_bank_q == 2'd2 ? 2'd0 : iq_rd_bank_q + 1'b1;
         iq_rd_offset_q <= iq_rd_offset_q + IQ_OFFSET_W'(iq_rd_bank_q == 2'd2);
         iq_rd_sub_q <= iq_rd_sub_q + 1'b1;
         iq_rd_re_q <= iq_rd_re_q + SMO_RE_W'(iq_rd_sub_q == 2'd3);
+      end else begin
+        iq_rd_word_q <= iq_rd_word_q + 1'b1;
+        iq_rd_sub_q  <= iq_rd_sub_q + 1'b1;
       end
     end
   end

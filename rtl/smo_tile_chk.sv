@@ -1,7 +1,9 @@
 // Assertions for smo_tile, attached by the bind statement at the end
 module smo_tile_chk
   import smo_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input logic                 clk,
     input logic                 rst_n,
     input logic                 rd_tile_data_valid,
@@ -147,6 +149,25 @@ module smo_tile_chk
   a_out_room :
   assert property (@(posedge clk) disable iff (!rst_n) out_push_s1 |-> out_in_ready);
 
+  // Layer-symbol words: exponent 0, the same samples on the four words of a
+  // subcarrier
+  smo_word8_t iq_data_q;
+  logic iq_lsym;
+
+  assign iq_lsym = PRECODER && tile_seq_iq_valid && !tile_seq_iq.eoj && tile_seq_iq.cmd.precode;
+
+  always_ff @(posedge clk) begin
+    if (tile_seq_iq_valid && tile_seq_iq_ready) begin
+      iq_data_q <= tile_seq_iq.data;
+    end
+  end
+
+  a_lsym_exponent :
+  assert property (@(posedge clk) disable iff (!rst_n) iq_lsym |-> tile_seq_iq.exponent == '0);
+  a_lsym_repeat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      iq_lsym && tile_seq_iq.word != 2'd0 |-> tile_seq_iq.data == iq_data_q);
+
 endmodule
 
-bind smo_tile smo_tile_chk u_chk (.*);
+bind smo_tile smo_tile_chk #(.PRECODER(PRECODER)) u_chk (.*);

@@ -229,7 +229,9 @@ module smo_top
   );
 
   // Read DMA and reorder buffer
-  smo_rd_dma u_rd_dma (
+  smo_rd_dma #(
+      .PRECODER(PRECODER)
+  ) u_rd_dma (
       .clk(clk),
       .rst_n(rst_sync_n),
       .m_axi_arvalid(m_axi_arvalid),
@@ -266,7 +268,9 @@ module smo_top
   );
 
   // Tile gather
-  smo_tile u_tile (
+  smo_tile #(
+      .PRECODER(PRECODER)
+  ) u_tile (
       .clk(clk),
       .rst_n(rst_sync_n),
       .rd_tile_data_valid(rd_tile_data_valid),

@@ -1,5 +1,7 @@
 // Unit testbench of smo_rd_dma: AXI read memory, jobq stub, spec model
-module tb_smo_rd_dma;
+module tb_smo_rd_dma #(
+    parameter bit PRECODER = 1'b0
+);
   import smo_pkg::*;
 
   // Test knobs (plusargs)
@@ -22,6 +24,7 @@ module tb_smo_rd_dma;
   int unsigned cfg_max_cycles = 2000000;
   int unsigned cfg_directed = 0;
   int unsigned cfg_perf_limit = 0;
+  int unsigned cfg_prec_pct = 0;
 
   localparam int unsigned IDLE_LIMIT = 20000;
   localparam int unsigned AR_AFTER_ERROR_LIMIT = 6;
@@ -68,7 +71,9 @@ module tb_smo_rd_dma;
   logic rd_tile_data_ready;
   smo_rd_data_t rd_tile_data;
 
-  smo_rd_dma u_dut (
+  smo_rd_dma #(
+      .PRECODER(PRECODER)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .m_axi_arvalid(m_axi_arvalid),
@@ -153,6 +158,15 @@ module tb_smo_rd_dma;
     return enabled && (mix32({16'h5A5A, addr[47:6], 6'h0}) % 1000) < cfg_err_permille;
   endfunction
 
+  // Expected data bursts, checked when no read error or reset can cut them
+  typedef struct {
+    longint addr;
+    int     beats;
+  } exp_ar_t;
+
+  exp_ar_t exp_ars[$];
+  bit ar_check = 1'b0;
+
   // AXI read memory: random arready, latency per burst, out-of-order and
   // interleaved beats across IDs, random rvalid gaps, injected errors
   typedef struct {
@@ -199,6 +213,23 @@ module tb_smo_rd_dma;
         if (page_off > 4096)
           fail($sformatf("burst %h len %0d crosses 4 KiB", m_axi_araddr, m_axi_arlen));
         if (id_busy[m_axi_arid]) fail($sformatf("ID %0d reused while outstanding", m_axi_arid));
+        if (ar_check && job_of(m_axi_araddr) >= 0) begin
+          if (exp_ars.size() == 0) begin
+            fail($sformatf("data burst %h len %0d with none expected", m_axi_araddr, m_axi_arlen));
+          end else begin
+            if (longint'(m_axi_araddr) != exp_ars[0].addr
+                || int'(m_axi_arlen) + 1 != exp_ars[0].beats) begin
+              fail($sformatf(
+                   "data burst %h of %0d beats, expected %h of %0d",
+                   m_axi_araddr,
+                   int'(m_axi_arlen) + 1,
+                   exp_ars[0].addr,
+                   exp_ars[0].beats
+                   ));
+            end
+            void'(exp_ars.pop_front());
+          end
+        end
         if (m_axi_arsize != 3'd6 || m_axi_arburst != 2'b01 || m_axi_arcache != 4'b0011
             || m_axi_arprot != 0 || m_axi_arlock != 0 || m_axi_arqos != 0) begin
           fail("AR attributes");
@@ -293,6 +324,31 @@ module tb_smo_rd_dma;
   int last_prb_cmd = -1;
   int cmd_count = 0;
 
+  // Bursts of one tile: at most 24 beats, cut at every 4 KiB boundary. The
+  // data bursts go out in release order, so without read errors or a reset
+  // the data ARs must match this list exactly.
+  function automatic void push_bursts(longint addr, int beats);
+    while (beats > 0) begin
+      int page_left;
+      int len;
+      exp_ar_t burst;
+      page_left = 64 - int'((addr >> 6) & 63);
+      len = beats < 24 ? beats : 24;
+      if (len > page_left) len = page_left;
+      burst.addr  = addr;
+      burst.beats = len;
+      exp_ars.push_back(burst);
+      addr = (addr + longint'(len) * 64) & 64'hFFFF_FFFF_FFFF;
+      beats -= len;
+    end
+  endfunction
+
+  // 384 bytes of layer symbols for a precoding PRB in the precoder build,
+  // otherwise 1,536 bytes of IQ samples
+  function automatic int iq_tile_beats(smo_prb_cmd_t cmd);
+    return PRECODER && cmd.precode ? 6 : 24;
+  endfunction
+
   function automatic void push_iq_tiles(int cmd_id);
     smo_prb_cmd_t cmd;
     int data_symbol;
@@ -306,11 +362,12 @@ module tb_smo_rd_dma;
         tile.addr = longint'({cmd.iq_addr[47:6], 6'h0})
             + longint'(symbol) * longint'({cmd.iq_stride[31:6], 6'h0});
         tile.addr = tile.addr & 64'hFFFF_FFFF_FFFF;
-        tile.beats = SMO_IQ_TILE_BEATS;
+        tile.beats = iq_tile_beats(cmd);
         tile.symbol = symbol;
         tile.data_symbol = data_symbol;
         tile.job = cmd_job[cmd_id];
         exp_tiles.push_back(tile);
+        push_bursts(tile.addr, tile.beats);
         data_symbol++;
       end
     end
@@ -331,6 +388,7 @@ module tb_smo_rd_dma;
       tile.data_symbol = 0;
       tile.job = job;
       exp_tiles.push_back(tile);
+      push_bursts(tile.addr, tile.beats);
       if (last_prb_cmd >= 0) push_iq_tiles(last_prb_cmd);
       last_prb_cmd = cmd_id;
     end else begin
@@ -351,6 +409,7 @@ module tb_smo_rd_dma;
   typedef struct {
     int           job;
     smo_slot_t    slot;
+    bit           precode;
     int           n_prb;
     smo_prb_cmd_t cmds[$];
   } job_t;
@@ -377,6 +436,7 @@ module tb_smo_rd_dma;
       smo_prb_cmd_t eoj;
       job.job = job_base + j;
       job.slot = smo_slot_t'(j % 2);
+      job.precode = cfg_prec_pct != 0 && chance(cfg_prec_pct);
       job.n_prb = perf ?
           int'(cfg_perf_prbs) : ($urandom_range(9) == 0 ? 0 : $urandom_range(cfg_max_prb, 1));
       region = 48'(job.job + 1) << 36;
@@ -398,8 +458,12 @@ module tb_smo_rd_dma;
         cmd.prb = SMO_PRB_W'(prb % 273);
         cmd.n_layers = perf ? 4'd8 : 4'($urandom_range(8, 1));
         cmd.symbol_mask = perf ? 14'b11_1111_1101_1011 : 14'($urandom_range(14'h3FFF, 1));
+        if (cfg_prec_pct != 0) begin
+          cmd.precode = job.precode;
+          if (perf && job.precode) cmd.symbol_mask = 14'h3FFF;
+        end
         cmd.chan_addr = chan_base + 48'(prb % 273) * 1024 + (perf ? 0 : 48'($urandom_range(63)));
-        cmd.iq_addr = iq_base + 48'(prb % 273) * 1536;
+        cmd.iq_addr   = iq_base + 48'(prb % 273) * 1536;
         cmd.iq_stride = stride;
         job.cmds.push_back(cmd);
         prb += 1 + ($urandom_range(3) == 0 ? $urandom_range(4) : 0);
@@ -446,6 +510,60 @@ module tb_smo_rd_dma;
       jobs[0].cmds.push_back(eoj);
     end
     while (jobs[1].cmds.size() > 1) void'(jobs[1].cmds.pop_front());
+    if (cfg_prec_pct != 0) make_directed_precoding_job(2);
+  endfunction
+
+  // Layer-symbol tiles at every offset from a 4 KiB boundary: the stride
+  // moves each symbol one beat on, so PRB 0 splits 3+3, 2+4, 1+5, then not at
+  // all. PRB 1 (one symbol) splits 5+1, and PRB 2 (last symbol only) 1+5.
+  function automatic void make_directed_precoding_job(int index);
+    job_t job;
+    logic [47:0] region;
+    smo_prb_cmd_t eoj;
+    job = jobs[index];
+    region = 48'(job.job + 1) << 36;
+    job_err_en[job.job] = 1'b0;
+    job.precode = 1'b1;
+    job.cmds.delete();
+    for (int p = 0; p < 4; p++) begin
+      smo_prb_cmd_t cmd;
+      cmd = '0;
+      cmd.slot = job.slot;
+      cmd.precode = 1'b1;
+      cmd.prb = SMO_PRB_W'(10 + p);
+      cmd.port_mask = '1;
+      cmd.n_layers = p == 1 ? 4'd1 : 4'd8;
+      cmd.chan_addr = region + 48'(p) * 1024 + 48'h15;
+      case (p)
+        0: begin
+          cmd.symbol_mask = 14'h3FFF;
+          cmd.iq_addr = region + 48'h20_0000 - 48'(3 * 64);
+          cmd.iq_stride = 32'h1000 + 32'h40 + 32'h3F;
+        end
+        1: begin
+          cmd.symbol_mask = 14'h0001;
+          cmd.iq_addr = region + 48'h30_0000 - 48'(5 * 64) + 48'h2A;
+          cmd.iq_stride = 32'h1000;
+        end
+        2: begin
+          cmd.symbol_mask = 14'h2000;
+          cmd.iq_addr = region + 48'h40_0000 - 48'(64) + 48'h2A;
+          cmd.iq_stride = 32'h1000 + 32'h3F;
+        end
+        default: begin
+          cmd.symbol_mask = 14'h1555;
+          cmd.iq_addr = region + 48'h50_0000 + 48'h180 + 48'h15;
+          cmd.iq_stride = 32'(384);
+        end
+      endcase
+      job.cmds.push_back(cmd);
+    end
+    eoj = '0;
+    eoj.eoj = 1'b1;
+    eoj.slot = job.slot;
+    eoj.precode = 1'b1;
+    job.cmds.push_back(eoj);
+    jobs[index] = job;
   endfunction
 
   // Command driver, with the abort shortcut jobq may take
@@ -670,6 +788,7 @@ module tb_smo_rd_dma;
     foreach (id_busy[i]) id_busy[i] = 1'b0;
     exp_tiles.delete();
     exp_ctls.delete();
+    exp_ars.delete();
     jobs.delete();
     job_outstanding.delete();
     send_job = 0;
@@ -716,7 +835,9 @@ module tb_smo_rd_dma;
     void'($value$plusargs("MAX_CYCLES=%d", cfg_max_cycles));
     void'($value$plusargs("DIRECTED=%d", cfg_directed));
     void'($value$plusargs("PERF_LIMIT=%d", cfg_perf_limit));
+    void'($value$plusargs("PREC_PCT=%d", cfg_prec_pct));
     ctl_err_en = cfg_err_permille != 0;
+    ar_check   = cfg_err_permille == 0 && cfg_reset_at == 0;
 
     if (cfg_perf != 0) begin
       cfg_tile_ready_pct = 100;
@@ -764,6 +885,8 @@ module tb_smo_rd_dma;
       fail("activity after the end");
     if (ar_beats != r_beats && cfg_reset_at == 0)
       fail($sformatf("%0d beats requested, %0d returned", ar_beats, r_beats));
+    if (ar_check && exp_ars.size() != 0)
+      fail($sformatf("%0d expected data bursts never issued", exp_ars.size()));
 
     $display("bursts %0d, beats requested %0d, data beats released %0d, end-of-job items %0d",
              ar_count, ar_beats, tile_beats, eoj_seen);
