@@ -3,7 +3,9 @@
 // The model's sample vectors are up to 13 kbit wide, and Verilator counts
 // their zero fill ('0) as an over-long replication.
 /* verilator lint_off WIDTHCONCAT */
-module tb_smo_tile;
+module tb_smo_tile #(
+    parameter bit PRECODER = 1'b0
+);
   import smo_pkg::*;
 
   int unsigned cfg_jobs = 4;
@@ -17,6 +19,9 @@ module tb_smo_tile;
   int unsigned cfg_reset_at = 0;
   int unsigned cfg_reset_no_first = 0;
   int unsigned cfg_max_cycles = 400000;
+  int unsigned cfg_prec_pct = 0;
+  int unsigned cfg_full_mask = 0;
+  int unsigned cfg_gap_check = 0;
 
   localparam int unsigned IDLE_LIMIT = 5000;
   localparam int unsigned CHAN_BITS = SMO_LAYERS * SMO_PORTS * 32;
@@ -50,7 +55,9 @@ module tb_smo_tile;
   logic tile_seq_iq_ready;
   smo_iq_word_t tile_seq_iq;
 
-  smo_tile u_dut (
+  smo_tile #(
+      .PRECODER(PRECODER)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .rd_tile_data_valid(rd_tile_data_valid),
@@ -160,6 +167,7 @@ module tb_smo_tile;
 
   typedef struct packed {
     logic               eoj;
+    logic               lsym;
     logic               err;
     logic [3:0]         exponent;
     logic [3:0]         symbol;
@@ -188,6 +196,10 @@ module tb_smo_tile;
     logic [IQ_BITS-1:0] raw;
     logic [IQ_BITS-1:0] masked;
     int exponent;
+    if (kind == SMO_RD_IQ && PRECODER && cmd.precode) begin
+      push_lsym_tile(cmd, symbol, data_symbol);
+      return;
+    end
     rows = kind == SMO_RD_CHAN ? int'(cmd.n_layers) : SMO_RE_PER_PRB;
     beats = 2 * rows;
     pattern = $urandom_range(3);
@@ -230,6 +242,7 @@ module tb_smo_tile;
     end else begin
       iq_exp_t entry;
       entry.eoj = 1'b0;
+      entry.lsym = 1'b0;
       entry.err = err_beat >= 0;
       entry.exponent = 4'(exponent);
       entry.symbol = 4'(symbol);
@@ -239,6 +252,46 @@ module tb_smo_tile;
       entry.cmd = cmd;
       iq_exp_q.push_back(entry);
     end
+  endfunction
+
+  // Layer-symbol tile of a precoding PRB: 12 subcarriers of 8 samples, two
+  // subcarriers a beat. Its words carry the samples as read, exponent 0.
+  function automatic void push_lsym_tile(smo_prb_cmd_t cmd, int symbol, int data_symbol);
+    localparam int unsigned LSYM_BITS = SMO_RE_PER_PRB * SMO_LAYERS * 32;
+    int pattern;
+    int scale;
+    int err_beat;
+    logic [LSYM_BITS-1:0] raw;
+    iq_exp_t entry;
+    pattern = $urandom_range(3);
+    scale = $urandom_range(14);
+    err_beat = chance(cfg_err_pct) ? $urandom_range(5) : -1;
+    for (int re = 0; re < SMO_RE_PER_PRB; re++) begin
+      for (int slot = 0; slot < SMO_LAYERS; slot++) begin
+        raw[(re*SMO_LAYERS+slot)*32+:32] = make_sample(pattern, slot, scale);
+      end
+    end
+    for (int beat = 0; beat < 6; beat++) begin
+      smo_rd_data_t item;
+      item.kind = SMO_RD_IQ;
+      item.err = beat == err_beat;
+      item.first = beat == 0;
+      item.last = beat == 5;
+      item.symbol = 4'(symbol);
+      item.data_symbol = 4'(data_symbol);
+      item.cmd = cmd;
+      item.data = raw[beat*512+:512];
+      drive_q.push_back(item);
+    end
+    entry = '0;
+    entry.lsym = 1'b1;
+    entry.err = err_beat >= 0;
+    entry.symbol = 4'(symbol);
+    entry.data_symbol = 4'(data_symbol);
+    entry.last_symbol = (cmd.symbol_mask >> symbol) == 1;
+    entry.ym = IQ_BITS'(raw);
+    entry.cmd = cmd;
+    iq_exp_q.push_back(entry);
   endfunction
 
   function automatic void push_iq(smo_prb_cmd_t cmd);
@@ -257,7 +310,9 @@ module tb_smo_tile;
     smo_prb_cmd_t cmds[$];
     smo_prb_cmd_t eoj;
     int n_prb;
-    n_prb = $urandom_range(cfg_max_prb);
+    bit precode;
+    n_prb   = $urandom_range(cfg_max_prb);
+    precode = cfg_prec_pct != 0 && chance(cfg_prec_pct);
     for (int p = 0; p < n_prb; p++) begin
       smo_prb_cmd_t cmd;
       for (int w = 0; w < ($bits(smo_prb_cmd_t) + 31) / 32; w++) cmd[w*32+:32] = $urandom;
@@ -268,6 +323,8 @@ module tb_smo_tile;
       cmd.n_layers = 4'($urandom_range(8, 1));
       cmd.symbol_mask = $urandom_range(3) == 0 ? 14'h3FFF : 14'($urandom_range(14'h3FFF, 1));
       if (chance(30)) cmd.port_mask = '1;
+      if (cfg_prec_pct != 0) cmd.precode = precode;
+      if (cfg_full_mask != 0) cmd.symbol_mask = 14'h3FFF;
       cmds.push_back(cmd);
     end
     for (int p = 0; p < n_prb; p++) begin
@@ -278,6 +335,7 @@ module tb_smo_tile;
     for (int w = 0; w < ($bits(smo_prb_cmd_t) + 31) / 32; w++) eoj[w*32+:32] = $urandom;
     eoj.eoj  = 1'b1;
     eoj.slot = smo_slot_t'(job_count % 2);
+    if (cfg_prec_pct != 0) eoj.precode = precode;
     begin
       smo_rd_data_t item;
       iq_exp_t entry;
@@ -467,11 +525,34 @@ module tb_smo_tile;
 
   assign tile_seq_iq_ready = iq_ready_random && iq_allowed(tile_seq_iq, formed_version);
 
+  // Cycles without a word inside one PRB's run of IQ tiles while the seq
+  // stub is ready, kept apart for layer-symbol and IQ sample tiles
+  bit prb_run = 1'b0;
+  bit prb_run_lsym = 1'b0;
+  longint lsym_gaps = 0;
+  longint lsym_words = 0;
+  longint iq_gaps = 0;
+  longint iq_words = 0;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       iq_ready_random <= 1'b0;
       iq_word_idx = 0;
+      prb_run = 1'b0;
     end else begin
+      if (prb_run && !tile_seq_iq_valid && iq_ready_random) begin
+        if (prb_run_lsym) lsym_gaps++;
+        else iq_gaps++;
+      end
+      if (tile_seq_iq_valid && tile_seq_iq_ready && !tile_seq_iq.eoj) begin
+        if (tile_seq_iq.cmd.precode && PRECODER) lsym_words++;
+        else iq_words++;
+        if (tile_seq_iq.data_symbol == 0 && tile_seq_iq.re == 0 && tile_seq_iq.word == 0) begin
+          prb_run = 1'b1;
+          prb_run_lsym = PRECODER && tile_seq_iq.cmd.precode;
+        end
+        if (tile_seq_iq.last && tile_seq_iq.last_symbol) prb_run = 1'b0;
+      end
       if (tile_seq_iq_valid && tile_seq_iq_ready) begin
         last_progress = cycle;
         if (iq_exp_q.size() == 0) begin
@@ -501,7 +582,7 @@ module tb_smo_tile;
             smo_word8_t expected;
             re = iq_word_idx / 4;
             word = iq_word_idx % 4;
-            expected = entry.ym[(re*SMO_PORTS+word*8)*32+:256];
+            expected = entry.lsym ? entry.ym[re*256+:256] : entry.ym[(re*SMO_PORTS+word*8)*32+:256];
             if (tile_seq_iq.data !== expected) begin
               fail($sformatf(
                    "IQ data RE %0d word %0d: %h expected %h", re, word, tile_seq_iq.data, expected
@@ -562,6 +643,9 @@ module tb_smo_tile;
     void'($value$plusargs("RESET_AT=%d", cfg_reset_at));
     void'($value$plusargs("RESET_NO_FIRST=%d", cfg_reset_no_first));
     void'($value$plusargs("MAX_CYCLES=%d", cfg_max_cycles));
+    void'($value$plusargs("PREC_PCT=%d", cfg_prec_pct));
+    void'($value$plusargs("FULL_MASK=%d", cfg_full_mask));
+    void'($value$plusargs("GAP_CHECK=%d", cfg_gap_check));
 
     for (int j = 0; j < int'(cfg_jobs); j++) make_job();
     repeat (5) @(posedge clk);
@@ -610,6 +694,11 @@ module tb_smo_tile;
     if (tile_seq_iq_valid) fail("IQ word left over");
     $display("channel tiles %0d, IQ tiles %0d, end-of-job items %0d", chan_tiles_done,
              iq_tiles_done, eoj_done);
+    $display("words inside PRB runs: layer symbols %0d with %0d gaps, IQ samples %0d with %0d gaps",
+             lsym_words, lsym_gaps, iq_words, iq_gaps);
+    if (cfg_gap_check != 0 && lsym_words == 0) fail("no layer-symbol words to measure the rate on");
+    if (cfg_gap_check != 0 && lsym_gaps != 0)
+      fail($sformatf("%0d gaps inside runs of layer-symbol tiles", lsym_gaps));
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
