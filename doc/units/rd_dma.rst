@@ -40,6 +40,23 @@ four-entry output queue. The PRB command (927 bits) is not stored per beat: comm
 store, and each released item carries only its two-bit entry number. The store entry is freed when the last item
 that names it leaves the unit.
 
+Precoding PRBs
+--------------
+
+In the precoder build (``PRECODER = 1``) a PRB command with ``precode`` set reads layer symbols instead of IQ
+samples. Everything else stays as for a detection PRB: the channel tile is read the same way, and the order of
+channel and symbol tiles, the reservations, the drop window and the abort are unchanged. Only the size of each
+symbol tile differs. It is 6 beats (384 bytes, 12 subcarriers of 8 layer slots of 4 bytes) at
+``iq_addr + symbol * iq_stride``, with bits 5:0 of both ignored, and it is split at 4 KiB boundaries like any other
+request. The planner latches ``precode`` with the command and hands the tile length to the issue side in the
+request. The issue side and the reorder buffer already work from that length, so neither needed a change.
+
+For example, a layer-symbol tile that starts three beats before a page end goes out as two bursts of 3 beats, and
+one that starts on a page boundary as a single burst of 6.
+
+With ``PRECODER = 0`` the ``precode`` bit is ignored, so a command that has it set is read as a detection PRB. The
+``rd_dma_uplink_ignores_precode_kite`` test checks this.
+
 Read errors
 -----------
 
@@ -100,13 +117,23 @@ with no backpressure on the outputs.
 ====================================== ============================================================ ==========
 test                                   result                                                       target
 ====================================== ============================================================ ==========
-``make test T=rd_dma_perf_full_slot``  0.467 beats per cycle, 82,992 beats in 177,644 cycles         0.47
+``make test T=rd_dma_perf_full_slot``  0.469 beats per cycle, 82,992 beats in 176,986 cycles         0.47
 ====================================== ============================================================ ==========
 
 Over seeds 505 to 508 (``python3 dv/run_tests.py --seed N rd_dma_perf_full_slot``) the rate was 0.467 to 0.473
 beats per cycle (175,342 to 177,644 cycles), so the unit sits at the plan's 0.47 and a little under it on some
 seeds. The extra cycle of the write stage did not lower it, because the buffer is sized for the memory latency. The test fails if the full-slot read stream takes more
 than the job's 220,000-cycle limit. The rate falls with a long-tailed latency of the same mean, as the plan states.
+
+A full-slot precoding job (273 PRBs, 8 layers, 14 symbols, 100 beats a PRB) needs far less. The array spends
+about 800 cycles on such a PRB, so the reads must keep up with 273 PRBs in 218,000 cycles, and the test fails
+above that.
+
+=========================================== ====================================================== ==============
+test                                        result                                                 limit
+=========================================== ====================================================== ==============
+``make test T=rd_dma_prec_perf_full_slot``  27,300 beats in 84,873 cycles (0.322 beats per cycle)  218,000 cycles
+=========================================== ====================================================== ==============
 
 Synthesis
 ---------
@@ -137,8 +164,8 @@ Checker
 * AXI rules: ARLEN at most 23, aligned address, no burst crosses 4 KiB, an ID is not reused while open, R beats
   belong to an open ID, RLAST falls on the burst's last beat, rready stays high once up;
 * quiet outputs in reset;
-* data stream: first and last on exactly 2L beats of a channel tile and 24 of an IQ tile, markers only between
-  tiles, and each IQ tile follows the channel of its own PRB or of the next one;
+* data stream: first and last on exactly 2L beats of a channel tile, 24 of an IQ tile and 6 of a layer-symbol
+  tile, markers only between tiles, and each IQ tile follows the channel of its own PRB or of the next one;
 * bookkeeping: a beat lands only in an empty reserved slot, reserved plus filled slots stay within 320, the
   request list and output queue are never pushed full, the command store is never overfilled, an ID is handed
   out only while free, and an abort comes with its slot's drop window.
@@ -152,7 +179,9 @@ random PRB commands and random control reads, and a model that writes the expect
 above. Every beat is compared with the memory contents, tags and command. A job with a bad beat must show a prefix
 of its expected items that holds the first bad tile, then its end-of-job with READ_ERROR. The test also checks
 that no burst of the job is still open at its end-of-job, the number of bursts after the error, and that the abort
-came when it should. The command driver takes jobq's shortcut after an abort and sends the end-of-job at once. The stub starts a job on a slot while
+came when it should. When no read error or reset can cut the stream, every data burst on AR is also compared with
+the model's list of bursts (address and length, 24 beats at most, cut at each 4 KiB boundary). The command driver
+takes jobq's shortcut after an abort and sends the end-of-job at once. The stub starts a job on a slot while
 the older job of that slot may still have reads in flight, which is harder than what jobq does.
 
 ========================== ===============================================================================
@@ -169,6 +198,25 @@ rd_dma_perf_full_slot      the throughput measurement above
 rd_dma_ctl_errors_finch    300 control reads among short jobs, errors on control and data reads, latency 4
                            to 60, so that a control read error next to a data read error is common
 ========================== ===============================================================================
+
+The precoder build has its own list, built with ``PRECODER = 1``. A job is a precoding job with the chance
+``+PREC_PCT``, and jobs alternate between the two slots, so precoding and detection jobs are in flight together.
+
+================================== ===========================================================================
+test                               contents
+================================== ===========================================================================
+rd_dma_uplink_ignores_precode_kite uplink build, every command with ``precode`` set, read as detection PRBs
+rd_dma_prec_directed_pages         the directed jobs above and a precoding job whose layer-symbol tiles start
+                                   at every offset from a page end (splits 3+3, 2+4, 1+5, 5+1 and none), one
+                                   PRB with a single symbol and one with all 14
+rd_dma_prec_mixed_robin            half of the jobs precoding, latency 240 to 720
+rd_dma_prec_backpressure_plover    as rd_dma_backpressure_wren with half of the jobs precoding
+rd_dma_prec_short_latency_gull     latency 4 to 40, errors, half of the jobs precoding
+rd_dma_prec_errors_shrike          errors in 60% of the jobs, 70% of them precoding, so that bad beats fall in
+                                   layer-symbol tiles
+rd_dma_prec_reset_jay              reset in mid-traffic with precoding and detection jobs
+rd_dma_prec_perf_full_slot         a full-slot precoding job, see Throughput
+================================== ===========================================================================
 
 Each test also counts the beats that follow a beat of the same ID in the cycle before, which take the bypass, and
 fails if a run of 1,000 beats or more has none.

@@ -5,6 +5,7 @@ smo_tile sits between smo_rd_dma and smo_seq. It gathers the in-order beat strea
 32 ports, 2L beats) and IQ tiles (one PRB and one OFDM symbol, 12 REs of 32 ports, 24 beats), zeroes the disabled
 ports and finds one block-floating-point exponent per tile. Two channel tiles are held for seq to read and write,
 and IQ tiles leave as a stream of 48 words each, with the job's end-of-job items in their place in that stream.
+In the precoder build a precoding PRB brings layer-symbol tiles instead of IQ tiles, which leave as 48 words too.
 
 Operation
 ---------
@@ -34,6 +35,36 @@ word has left the output queue. The drain side reads one word a cycle from the o
 RE 0 to 11, word 0 to 3, with the tile's exponent, symbol tags, ``last_symbol`` (no data symbol above it in the
 command's mask) and ``err`` (any beat of the tile had an error) on every word. An end-of-job item is one word with
 ``eoj`` and ``last`` set, the end-of-job command (with its status) and zero data.
+
+Layer-symbol tiles
+------------------
+
+In the precoder build (``PRECODER = 1``) the IQ tile of a PRB command with ``precode`` set is a layer-symbol tile
+of 6 beats. Beat b holds subcarrier 2b in bytes 0 to 31 and subcarrier 2b+1 in bytes 32 to 63, each as 8 samples
+(layer slot j at byte 4j, ``smo_cint16_t``). Half a beat is exactly one word, so the tile is written into the IQ
+banks as before and takes words 0 to 11 of its buffer (offsets 0 to 3 of each bank).
+
+The drain side sends each subcarrier's word four times, with ``word`` 0 to 3 and the same 8 samples each time, and
+steps the bank and offset only after word 3. The samples are not masked with ``port_mask`` (they are layers, not
+ports), the exponent is 0 and the data leaves unshifted. Every other tag is set as for an IQ word, so ``re`` runs
+from 0 to 11, ``last`` is on word 3 of subcarrier 11, and ``err`` is set on every word of a tile that had a bad
+beat. The sequencer's apply path therefore takes the words as it takes IQ words, one an array cycle. Channel
+tiles of a precoding PRB are handled exactly as for detection.
+
+A layer-symbol tile is drained in 48 cycles and filled in 6 beats, and the drain turns to the other buffer in the
+cycle after a tile's last word is read. So while one tile drains, the next one has about 40 cycles to arrive,
+and the IQ word stream has no gap inside a PRB as long as smo_rd_dma delivers 6 beats in that time. A PRB with
+14 symbols needs 84 beats for its 672 words. The ``tile_prec_full_rate_swift`` test checks this. With beats on
+every cycle and seq always ready it counts the cycles without a word inside each PRB's run of tiles and fails on
+any.
+
+=============================================== ====================================== ===========
+test                                            result                                 target
+=============================================== ====================================== ===========
+``make test T=tile_prec_full_rate_swift``       16,800 layer-symbol words, 0 gaps      0 gaps
+=============================================== ====================================== ===========
+
+With ``PRECODER = 0`` the ``precode`` bit is ignored and every IQ tile is 24 beats.
 
 Why the stream never stalls for good
 ------------------------------------
@@ -94,7 +125,8 @@ Checker
 ``smo_tile_chk`` asserts: valid and payload held until taken on ``rd_tile_data`` and ``tile_seq_iq``; quiet
 outputs in reset; seq reads, writes and releases only buffers that hold a tile; channel buffers fill alternately
 from buffer 0; the no-stall rule above; the RE and word order of IQ words and ``last`` on word 47; end-of-job
-items only between tiles; the output queue is never pushed full.
+items only between tiles; the output queue is never pushed full. In the precoder build it also asserts that a
+layer-symbol word has exponent 0 and that words 1 to 3 of a subcarrier carry the samples of word 0.
 
 Testbench
 ---------
@@ -118,6 +150,22 @@ tile_reset_no_first_egret as tile_reset_stork, and the first channel tile after 
                           first beat and small values, so a magnitude OR that the reset did not clear
                           would lower its exponent
 ========================= ================================================================================
+
+For precoding jobs the model builds layer-symbol tiles from the same four patterns and expects each subcarrier's
+8 samples four times, unmasked and unshifted. A job is a precoding job with the chance ``+PREC_PCT``, and jobs
+alternate between the two slots.
+
+================================= ========================================================================
+test                              contents
+================================= ========================================================================
+tile_uplink_ignores_precode_quail uplink build, every command with ``precode`` set, handled as IQ tiles
+tile_prec_mixed_robin             precoder build, half of the jobs precoding
+tile_prec_full_rate_swift         precoder build, every job precoding with all 14 symbols, no gaps on
+                                  input, output or seq reads, and the gap count above
+tile_prec_backpressure_crane      as tile_backpressure_crane with half of the jobs precoding, so 40% of
+                                  the layer-symbol tiles have a bad beat
+tile_prec_reset_stork             reset in mid-traffic with precoding and detection jobs
+================================= ========================================================================
 
 All run under the simulator and build with Verilator (``--binary --timing --assert``).
 
