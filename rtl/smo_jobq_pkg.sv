@@ -23,20 +23,22 @@ package smo_jobq_pkg;
 
   // Descriptor fields a job slot keeps after validation
   typedef struct packed {
-    logic [JOBQ_BASE_W-1:0] chan_base;
-    logic [JOBQ_BASE_W-1:0] iq_base;
-    logic [JOBQ_BASE_W-1:0] group_base;
-    logic [JOBQ_BASE_W-1:0] report_base;
-    logic [31:0]            iq_stride;
-    logic [SMO_PORTS-1:0]   port_mask;
-    logic [SMO_SYMBOLS-1:0] symbol_mask;
-    logic [6:0]             n_groups;
-    logic [1:0]             job_type;
-    logic                   ssor;
-    logic [2:0]             sweeps;
-    logic [7:0]             omega;
-    logic [15:0]            llr_scale;
-    logic [SMO_REPORT_W:0]  report_count;
+    logic [JOBQ_BASE_W-1:0]     chan_base;
+    logic [JOBQ_BASE_W-1:0]     iq_base;
+    logic [JOBQ_BASE_W-1:0]     group_base;
+    logic [JOBQ_BASE_W-1:0]     report_base;
+    logic [31:0]                iq_stride;
+    logic [SMO_PORTS-1:0]       port_mask;
+    logic [SMO_SYMBOLS-1:0]     symbol_mask;
+    logic [6:0]                 n_groups;
+    logic [1:0]                 job_type;
+    logic                       ssor;
+    logic [2:0]                 sweeps;
+    logic [7:0]                 omega;
+    logic [15:0]                llr_scale;
+    smo_fp32_t                  alpha;
+    logic [SMO_OUT_SHIFT_W-1:0] out_shift;
+    logic [SMO_REPORT_W:0]      report_count;
   } smo_jobq_job_t;
 
   // Group entry as the generator keeps it

@@ -1,14 +1,17 @@
 // Descriptor fetch and validation pass of the job queue.
-// One job at a time, we read the descriptor, the UE table, the group table and
-// the noise table, checking every beat the cycle it arrives, so the control
-// beats never wait at the head of the reorder buffer. The first beat that fails
-// (a read error or a broken rule) decides the job's status and nothing more is
-// read. A walk over the UE table then derives each UE's LLR stride with a
-// shift-add sequence and fills the slot's record of per-UE contexts.
+// One job at a time, we read the descriptor, the UE table, the group table and,
+// for a detection job, the noise table, checking every beat the cycle it
+// arrives, so the control beats never wait at the head of the reorder buffer.
+// The first beat that fails (a read error or a broken rule) decides the job's
+// status and nothing more is read. A walk over the UE table then derives each
+// UE's LLR stride with a shift-add sequence and fills the slot's record of
+// per-UE contexts.
 module smo_jobq_val
   import smo_pkg::*;
   import smo_jobq_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic regs_enable,
@@ -68,6 +71,8 @@ module smo_jobq_val
   logic             [            7:0] fail_detail_q;
   logic                               datapath_q;
   logic                               noise_read_q;
+  logic                               precode_q;
+  logic                               multi_symbol_q;
   logic             [            4:0] beat_count_q;
   logic             [            4:0] beats_m1_q;
 
@@ -100,32 +105,21 @@ module smo_jobq_val
   logic            desc_rule_fail;
   logic      [7:0] desc_rule;
   logic            desc_unsupported;
-  logic      [7:0] desc_unsupported_detail;
+  logic            desc_precode;
+  logic            desc_multi_symbol;
 
   assign desc = smo_desc_t'(beat_q.data);
 
-  always_comb begin
-    desc_rule_fail = 1'b1;
-    desc_rule = SMO_RULE_NONE;
-    if (desc.n_groups == 8'd0 || desc.n_groups > 8'(SMO_MAX_GROUPS)) begin
-      desc_rule = SMO_RULE_GROUP_COUNT;
-    end else if (desc.n_ues == 8'd0 || desc.n_ues > 8'(SMO_MAX_UES)) begin
-      desc_rule = SMO_RULE_UE_COUNT;
-    end else if (desc.mode.ssor && desc.omega == 8'd0) begin
-      desc_rule = SMO_RULE_OMEGA;
-    end else if (desc.mode.ssor && (desc.mode.sweeps == 3'd0 || desc.mode.sweeps > 3'd4)) begin
-      desc_rule = SMO_RULE_SWEEPS;
-    end else if (desc.symbol_mask[SMO_SYMBOLS-1:0] == '0) begin
-      desc_rule = SMO_RULE_NO_SYMBOL;
-    end else if (desc.mode.job_type[1]) begin
-      desc_rule = SMO_RULE_JOB_TYPE;
-    end else begin
-      desc_rule_fail = 1'b0;
-    end
-    // No build holds the precoder yet, the precoder build included
-    desc_unsupported = desc.mode.job_type == SMO_JOB_PRECODE;
-    desc_unsupported_detail = SMO_UNSUP_PRECODE;
-  end
+  smo_jobq_val_desc #(
+      .PRECODER(PRECODER)
+  ) u_desc (
+      .desc_val_desc(desc),
+      .desc_val_rule_fail(desc_rule_fail),
+      .desc_val_rule(desc_rule),
+      .desc_val_unsupported(desc_unsupported),
+      .desc_val_precode(desc_precode),
+      .desc_val_multi_symbol(desc_multi_symbol)
+  );
 
   // UE table checks, four UEs a beat
   logic     [SMO_MAX_UES-1:0][SMO_LAYER_CNT_W-1:0] ue_layers_q;
@@ -184,7 +178,7 @@ module smo_jobq_val
     ue_lane_rule = SMO_RULE_NONE;
     if (|(ue_present & ue_bad_layers)) begin
       ue_lane_rule = SMO_RULE_UE_LAYERS;
-    end else if (|(ue_present & ue_bad_mod)) begin
+    end else if (!precode_q && |(ue_present & ue_bad_mod)) begin
       ue_lane_rule = SMO_RULE_MODULATION;
     end else if (ue_bad_total) begin
       ue_lane_rule = SMO_RULE_TOTAL_LAYERS;
@@ -220,13 +214,14 @@ module smo_jobq_val
   end
 
   // Group table checks
-  logic       g1_valid_q;
-  logic       g1_last_q;
-  logic       g1_err_q;
-  logic       g2_fail;
-  logic [7:0] g2_rule;
-  logic       totals_fail;
-  logic       grp_beat;
+  logic        g1_valid_q;
+  logic        g1_last_q;
+  logic        g1_err_q;
+  logic        g2_fail;
+  logic [ 7:0] g2_rule;
+  logic        totals_fail;
+  logic [16:0] groups_end;
+  logic        grp_beat;
 
   assign grp_beat = beat_valid_q && beat_q.kind == SMO_RD_GROUP_VAL;
 
@@ -247,7 +242,8 @@ module smo_jobq_val
       .group_val_err(g1_err_q),
       .group_val_fail(g2_fail),
       .group_val_rule(g2_rule),
-      .group_val_totals_fail(totals_fail)
+      .group_val_totals_fail(totals_fail),
+      .group_val_end(groups_end)
   );
 
   // UE walk
@@ -313,8 +309,11 @@ module smo_jobq_val
       job_q[slot_q].sweeps <= desc.mode.sweeps;
       job_q[slot_q].omega <= desc.omega;
       job_q[slot_q].llr_scale <= desc.llr_scale;
+      job_q[slot_q].alpha <= desc_precode ? desc.noise_base[SMO_FP_W-1:0] : '0;
+      job_q[slot_q].out_shift <= desc_precode ? desc.noise_base[SMO_FP_W+:SMO_OUT_SHIFT_W] : '0;
     end else if (state_q == VAL_TOTALS) begin
-      job_q[slot_q].report_count <= ue_total_q[SMO_REPORT_W:0];
+      // A precoding job writes no report records
+      job_q[slot_q].report_count <= precode_q ? '0 : ue_total_q[SMO_REPORT_W:0];
     end
   end
 
@@ -377,6 +376,32 @@ module smo_jobq_val
     end
   end
 
+  // The last rule: PRB totals of a detection job, grid stride of a precoding job.
+  // 64 * grid_stride < 1536 * end is compared as grid_stride < 24 * end.
+  logic       stride_fail;
+  logic       last_rule_fail;
+  logic [7:0] last_rule;
+  logic       last_fail_q;
+  logic [7:0] last_detail_q;
+
+  assign stride_fail = multi_symbol_q &&
+      {6'd0, job_q[slot_q].llr_scale} < ({5'd0, groups_end} << 4) + ({5'd0, groups_end} << 3);
+  assign last_rule_fail = precode_q ? stride_fail : totals_fail;
+  assign last_rule = precode_q ? SMO_RULE_GRID_STRIDE : SMO_RULE_UE_PRB_TOTAL;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_fail_q   <= 1'b0;
+      last_detail_q <= '0;
+    end else if (state_q == VAL_DESC) begin
+      last_fail_q   <= 1'b0;
+      last_detail_q <= '0;
+    end else if (state_q == VAL_TOTALS && !job_fail && last_rule_fail) begin
+      last_fail_q   <= 1'b1;
+      last_detail_q <= last_rule;
+    end
+  end
+
   // Requests
   logic [4:0] req_beats_m1;
 
@@ -421,16 +446,18 @@ module smo_jobq_val
   // Sequencing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q      <= VAL_IDLE;
-      next_slot_q  <= '0;
-      slot_q       <= '0;
-      ue_base_q    <= '0;
-      noise_base_q <= '0;
-      n_ues_q      <= '0;
-      n_groups_q   <= '0;
-      beats_m1_q   <= '0;
-      datapath_q   <= 1'b0;
-      noise_read_q <= 1'b0;
+      state_q        <= VAL_IDLE;
+      next_slot_q    <= '0;
+      slot_q         <= '0;
+      ue_base_q      <= '0;
+      noise_base_q   <= '0;
+      n_ues_q        <= '0;
+      n_groups_q     <= '0;
+      beats_m1_q     <= '0;
+      datapath_q     <= 1'b0;
+      noise_read_q   <= 1'b0;
+      precode_q      <= 1'b0;
+      multi_symbol_q <= 1'b0;
     end else begin
       if (val_req_valid && val_req_grant) begin
         beats_m1_q <= val_req.beats_m1;
@@ -445,12 +472,14 @@ module smo_jobq_val
         end
         VAL_DESC: begin
           if (desc_beat) begin
-            ue_base_q    <= desc.ue_base[SMO_AXI_ADDR_W-1:6];
-            noise_base_q <= desc.noise_base[SMO_AXI_ADDR_W-1:6];
-            n_ues_q      <= desc.n_ues;
-            n_groups_q   <= desc.n_groups;
-            datapath_q   <= 1'b0;
-            noise_read_q <= 1'b0;
+            ue_base_q      <= desc.ue_base[SMO_AXI_ADDR_W-1:6];
+            noise_base_q   <= desc.noise_base[SMO_AXI_ADDR_W-1:6];
+            n_ues_q        <= desc.n_ues;
+            n_groups_q     <= desc.n_groups;
+            datapath_q     <= 1'b0;
+            noise_read_q   <= 1'b0;
+            precode_q      <= desc_precode;
+            multi_symbol_q <= desc_multi_symbol;
             if (beat_q.err || desc_rule_fail || desc_unsupported) begin
               state_q <= VAL_FINISH;
             end else begin
@@ -481,8 +510,10 @@ module smo_jobq_val
           end
         end
         VAL_TOTALS: begin
-          if (job_fail || totals_fail) begin
+          if (job_fail || last_rule_fail) begin
             state_q <= VAL_FINISH;
+          end else if (precode_q) begin
+            state_q <= VAL_WALK;
           end else begin
             state_q <= VAL_NOISE_REQ;
           end
@@ -537,20 +568,8 @@ module smo_jobq_val
         desc_detail_q <= desc_rule;
       end else begin
         desc_status_q <= SMO_ST_UNSUPPORTED;
-        desc_detail_q <= desc_unsupported_detail;
+        desc_detail_q <= SMO_UNSUP_PRECODE;
       end
-    end
-  end
-
-  logic totals_fail_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      totals_fail_q <= 1'b0;
-    end else if (state_q == VAL_DESC) begin
-      totals_fail_q <= 1'b0;
-    end else if (state_q == VAL_TOTALS && !job_fail && totals_fail) begin
-      totals_fail_q <= 1'b1;
     end
   end
 
@@ -566,9 +585,9 @@ module smo_jobq_val
     end else if (job_fail) begin
       finish_status = fail_status;
       finish_detail = fail_detail_q;
-    end else if (totals_fail_q) begin
+    end else if (last_fail_q) begin
       finish_status = SMO_ST_DESC_ERROR;
-      finish_detail = SMO_RULE_UE_PRB_TOTAL;
+      finish_detail = last_detail_q;
     end
   end
 

@@ -22,7 +22,8 @@ module smo_jobq_val_group
     output logic group_val_err,
     output logic group_val_fail,
     output logic [7:0] group_val_rule,
-    output logic group_val_totals_fail
+    output logic group_val_totals_fail,
+    output logic [16:0] group_val_end
 );
 
   localparam int unsigned LANES = SMO_BEAT_BYTES / SMO_GROUP_BYTES;
@@ -210,6 +211,7 @@ module smo_jobq_val_group
   assign group_val_fail        = g2_fail;
   assign group_val_rule        = g2_rule;
   assign group_val_totals_fail = totals_fail;
+  assign group_val_end         = grp_end_q;
 
   // Only the error flag and the data of a beat are used here
   logic unused_group;

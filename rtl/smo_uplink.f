@@ -20,6 +20,7 @@ rtl/smo_jobq_cpl.sv
 rtl/smo_jobq_gen.sv
 rtl/smo_jobq_regs.sv
 rtl/smo_jobq_val.sv
+rtl/smo_jobq_val_desc.sv
 rtl/smo_jobq_val_group.sv
 rtl/smo_jobq_val_walk.sv
 rtl/smo_ldl.sv

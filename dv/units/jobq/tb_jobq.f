@@ -4,6 +4,7 @@ rtl/smo_jobq_pkg.sv
 rtl/smo_ram_1r1w.sv
 rtl/smo_jobq_regs.sv
 rtl/smo_jobq_val.sv
+rtl/smo_jobq_val_desc.sv
 rtl/smo_jobq_val_group.sv
 rtl/smo_jobq_val_walk.sv
 rtl/smo_jobq_gen.sv
