@@ -146,7 +146,9 @@ module smo_jobq
   smo_jobq_ue_rec_t                                                            val_ue_wr_data;
   logic                                                                        val_busy;
 
-  smo_jobq_val u_val (
+  smo_jobq_val #(
+      .PRECODER(PRECODER)
+  ) u_val (
       .clk(clk),
       .rst_n(rst_n),
       .regs_enable(regs_enable),
@@ -197,6 +199,7 @@ module smo_jobq
 
   // PRB command generator
   logic            [SMO_SLOTS-1:0] cpl_gen_ready;
+  logic            [SMO_SLOTS-1:0] cpl_slot_datapath;
   smo_slot_t                       cpl_oldest_slot;
   logic                            gen_start;
   smo_slot_t                       gen_start_slot;
@@ -208,11 +211,14 @@ module smo_jobq
   smo_status_e                     gen_eoj_status;
   logic                            gen_busy;
 
-  smo_jobq_gen u_gen (
+  smo_jobq_gen #(
+      .PRECODER(PRECODER)
+  ) u_gen (
       .clk(clk),
       .rst_n(rst_n),
       .core_gen_ready(cpl_gen_ready),
       .core_oldest_slot(cpl_oldest_slot),
+      .core_slot_datapath(cpl_slot_datapath),
       .gen_start(gen_start),
       .gen_start_slot(gen_start_slot),
       .val_job(val_job),
@@ -314,6 +320,7 @@ module smo_jobq
       .wr_jobq_cpl_resp(wr_jobq_cpl_resp),
       .cpl_slot_held(cpl_slot_held),
       .cpl_gen_ready(cpl_gen_ready),
+      .cpl_slot_datapath(cpl_slot_datapath),
       .cpl_oldest_slot(cpl_oldest_slot),
       .cpl_advance(cpl_advance),
       .cpl_status(cpl_status),

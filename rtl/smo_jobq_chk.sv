@@ -123,6 +123,7 @@ module smo_jobq_chk
   logic [SMO_SLOTS-1:0] sinr_q;
   logic [SMO_SLOTS-1:0] open_q;
   logic [SMO_SLOTS-1:0] ssor_q;
+  logic [SMO_SLOTS-1:0] prec_q;
   logic                 cpl_req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,6 +134,7 @@ module smo_jobq_chk
       sinr_q    <= '0;
       open_q    <= '0;
       ssor_q    <= '0;
+      prec_q    <= '0;
       cpl_req_q <= 1'b0;
     end else begin
       if (gen_start) begin
@@ -145,6 +147,7 @@ module smo_jobq_chk
       if (jobq_ldl_cfg_valid && jobq_ldl_cfg_ready) begin
         ldl_q[jobq_ldl_cfg.slot]  <= 1'b1;
         ssor_q[jobq_ldl_cfg.slot] <= jobq_ldl_cfg.ssor && jobq_ldl_cfg.job_type == SMO_JOB_DETECT;
+        prec_q[jobq_ldl_cfg.slot] <= jobq_ldl_cfg.job_type == SMO_JOB_PRECODE;
       end
       if (jobq_sinr_cfg_valid && jobq_sinr_cfg_ready) begin
         sinr_q[jobq_sinr_cfg.slot] <= 1'b1;
@@ -177,6 +180,16 @@ module smo_jobq_chk
   assert property (jobq_rd_cmd_valid && !jobq_rd_cmd.eoj |-> jobq_rd_cmd.ssor == ssor_q[jobq_rd_cmd.slot]);
   a_eoj_no_ssor :
   assert property (jobq_rd_cmd_valid && jobq_rd_cmd.eoj |-> !jobq_rd_cmd.ssor);
+  a_cmd_precode :
+  assert property (jobq_rd_cmd_valid && !jobq_rd_cmd.eoj |-> jobq_rd_cmd.precode == prec_q[jobq_rd_cmd.slot]);
+  a_eoj_no_precode :
+  assert property (jobq_rd_cmd_valid && jobq_rd_cmd.eoj |-> !jobq_rd_cmd.precode);
+
+  // Direction rule: no command of a job while the job in the other slot is of the
+  // other type and still in its datapath
+  a_direction :
+  assert property (jobq_rd_cmd_valid |-> !(dp_q[!jobq_rd_cmd.slot] && !done_q[!jobq_rd_cmd.slot] &&
+      prec_q[!jobq_rd_cmd.slot] != prec_q[jobq_rd_cmd.slot]));
   a_done_expected :
   assert property (wr_jobq_done_valid |-> dp_q[wr_jobq_done.slot] && !done_q[wr_jobq_done.slot]);
   a_cpl_after_done :

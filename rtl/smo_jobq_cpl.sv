@@ -39,6 +39,7 @@ module smo_jobq_cpl
     input  logic                                 wr_jobq_cpl_resp,
     output logic          [       SMO_SLOTS-1:0] cpl_slot_held,
     output logic          [       SMO_SLOTS-1:0] cpl_gen_ready,
+    output logic          [       SMO_SLOTS-1:0] cpl_slot_datapath,
     output smo_slot_t                            cpl_oldest_slot,
     output logic                                 cpl_advance,
     output smo_status_e                          cpl_status,
@@ -222,6 +223,7 @@ module smo_jobq_cpl
   for (genvar slot = 0; slot < SMO_SLOTS; slot++) begin : g_slot
     assign cpl_slot_held[slot] = held_q[slot];
     assign cpl_gen_ready[slot] = held_q[slot] && phase_q[slot] == SLOT_GEN_WAIT;
+    assign cpl_slot_datapath[slot] = held_q[slot] && phase_q[slot] == SLOT_DATAPATH;
   end
 
 endmodule

@@ -9,12 +9,14 @@ module smo_jobq_gen
   import smo_pkg::*;
   import smo_jobq_pkg::*;
 #(
+    parameter bit PRECODER = 1'b0,
     parameter int unsigned GROUP_BEATS = 4
 ) (
     input logic clk,
     input logic rst_n,
     input logic [SMO_SLOTS-1:0] core_gen_ready,
     input smo_slot_t core_oldest_slot,
+    input logic [SMO_SLOTS-1:0] core_slot_datapath,
     output logic gen_start,
     output smo_slot_t gen_start_slot,
     input smo_jobq_job_t [SMO_SLOTS-1:0] val_job,
@@ -50,12 +52,15 @@ module smo_jobq_gen
   localparam int unsigned COUNT_W = $clog2(GROUP_BEATS + 1);
   localparam int unsigned STEP_W = JOBQ_BPR_W + 4;
   localparam logic [JOBQ_IQ_OFFSET_W-1:0] IQ_PRB_STEP = JOBQ_IQ_OFFSET_W'(SMO_IQ_TILE_BYTES);
+  localparam logic [JOBQ_IQ_OFFSET_W-1:0] LSYM_PRB_STEP = JOBQ_IQ_OFFSET_W'(SMO_LSYM_TILE_BYTES);
+  localparam bit PREC = PRECODER;
 
   // Context of one group: static part built by the loader
   typedef struct packed {
     logic [SMO_PRB_W-1:0]                        first_prb;
     logic [SMO_PRB_W-1:0]                        prb_count;
     logic [JOBQ_IQ_OFFSET_W-1:0]                 iq_offset;
+    logic [JOBQ_IQ_OFFSET_W-1:0]                 lsym_offset;
     logic                                        last_group;
     logic [SMO_LAYER_CNT_W-1:0]                  n_layers;
     smo_layer_ctx_t [SMO_LAYERS-1:0]             layer;
@@ -89,15 +94,23 @@ module smo_jobq_gen
   logic                          cfg_done;
   logic                          start;
   smo_slot_t                     start_slot;
+  logic                          prec_job;
+  logic                          direction_hold;
 
-  assign job_chan_base   = val_job[slot_q].chan_base;
-  assign job_iq_base     = val_job[slot_q].iq_base;
-  assign job_group_base  = val_job[slot_q].group_base;
-  assign job_iq_stride   = val_job[slot_q].iq_stride;
-  assign job_port_mask   = val_job[slot_q].port_mask;
+  assign job_chan_base = val_job[slot_q].chan_base;
+  assign job_iq_base = val_job[slot_q].iq_base;
+  assign job_group_base = val_job[slot_q].group_base;
+  assign job_iq_stride = val_job[slot_q].iq_stride;
+  assign job_port_mask = val_job[slot_q].port_mask;
   assign job_symbol_mask = val_job[slot_q].symbol_mask;
-  assign job_n_groups    = val_job[slot_q].n_groups;
-  assign beats_total     = 5'((job_n_groups + 7'd3) >> 2);
+  assign job_n_groups = val_job[slot_q].n_groups;
+  assign beats_total = 5'((job_n_groups + 7'd3) >> 2);
+  assign prec_job = PREC && val_job[slot_q].job_type == SMO_JOB_PRECODE;
+
+  // At a change of direction the job's commands wait until the job before it, in
+  // the other slot, has been reported done, so the datapath never mixes the two
+  assign direction_hold = PREC && core_slot_datapath[!slot_q] &&
+      val_job[!slot_q].job_type != val_job[slot_q].job_type;
 
   // Job selection, the older one first
   always_comb begin
@@ -122,12 +135,19 @@ module smo_jobq_gen
     ldl_next = '0;
     ldl_next.slot = start_slot;
     ldl_next.job_type = val_job[start_slot].job_type;
-    ldl_next.ssor = val_job[start_slot].ssor;
-    ldl_next.sweeps = val_job[start_slot].sweeps;
-    ldl_next.omega = val_job[start_slot].omega;
-    ldl_next.llr_scale = val_job[start_slot].llr_scale;
     ldl_next.port_mask = val_job[start_slot].port_mask;
-    ldl_next.noise_var = val_noise[start_slot];
+    if (PREC && val_job[start_slot].job_type == SMO_JOB_PRECODE) begin
+      ldl_next.alpha = val_job[start_slot].alpha;
+      ldl_next.out_shift = val_job[start_slot].out_shift;
+      ldl_next.grid_base = {val_job[start_slot].report_base, 6'd0};
+      ldl_next.grid_stride = val_job[start_slot].llr_scale;
+    end else begin
+      ldl_next.ssor = val_job[start_slot].ssor;
+      ldl_next.sweeps = val_job[start_slot].sweeps;
+      ldl_next.omega = val_job[start_slot].omega;
+      ldl_next.llr_scale = val_job[start_slot].llr_scale;
+      ldl_next.noise_var = val_noise[start_slot];
+    end
     sinr_next = '0;
     sinr_next.slot = start_slot;
     sinr_next.report_base = {val_job[start_slot].report_base, 6'd0};
@@ -312,6 +332,8 @@ module smo_jobq_gen
         next_q.prb_count <= head_group.prb_count;
         next_q.iq_offset <= (JOBQ_IQ_OFFSET_W'(head_group.first_prb) << 10) +
             (JOBQ_IQ_OFFSET_W'(head_group.first_prb) << 9);
+        next_q.lsym_offset <= PREC ? (JOBQ_IQ_OFFSET_W'(head_group.first_prb) << 8) +
+            (JOBQ_IQ_OFFSET_W'(head_group.first_prb) << 7) : '0;
         next_q.last_group <= load_last_group;
       end else if (load_ret_valid_q && load_active_q) begin
         logic [  SMO_LAYER_W-1:0] ue_pos;
@@ -360,11 +382,12 @@ module smo_jobq_gen
   smo_prb_cmd_t                                           cmd_q;
   logic                                                   load_eoj;
 
-  assign cmd_free   = !cmd_valid_q || jobq_rd_cmd_ready;
-  assign activate   = active_q && !stop_q && !cur_valid_q && next_valid_q;
-  assign issue      = active_q && !stop_q && cur_valid_q && cfg_done && cmd_free;
+  assign cmd_free = !cmd_valid_q || jobq_rd_cmd_ready;
+  assign activate = active_q && !stop_q && !cur_valid_q && next_valid_q;
+  assign issue = active_q && !stop_q && cur_valid_q && cfg_done && cmd_free && !direction_hold;
   assign issue_last = cur_left_q == SMO_PRB_W'(1);
-  assign load_eoj   = active_q && (all_issued_q || stop_q) && !eoj_loaded_q && cfg_done && cmd_free;
+  assign load_eoj   = active_q && (all_issued_q || stop_q) && !eoj_loaded_q && cfg_done && cmd_free &&
+      !direction_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -382,7 +405,7 @@ module smo_jobq_gen
       cur_q           <= next_q;
       cur_prb_q       <= next_q.first_prb;
       cur_left_q      <= next_q.prb_count;
-      cur_iq_offset_q <= next_q.iq_offset;
+      cur_iq_offset_q <= prec_job ? next_q.lsym_offset : next_q.iq_offset;
       for (int ue = 0; ue < SMO_GROUP_UES; ue++) begin
         cur_offset_q[ue] <= run_offset_q[next_q.ue_index[ue]];
         // 12 subcarriers of LLRs per PRB: 8 B + 4 B
@@ -391,7 +414,7 @@ module smo_jobq_gen
     end else if (issue) begin
       cur_prb_q       <= cur_prb_q + 1'b1;
       cur_left_q      <= cur_left_q - 1'b1;
-      cur_iq_offset_q <= cur_iq_offset_q + IQ_PRB_STEP;
+      cur_iq_offset_q <= cur_iq_offset_q + (prec_job ? LSYM_PRB_STEP : IQ_PRB_STEP);
       for (int ue = 0; ue < SMO_GROUP_UES; ue++) begin
         cur_offset_q[ue] <= cur_offset_q[ue] + JOBQ_OFFSET_W'(cur_step_q[ue]);
       end
@@ -424,6 +447,7 @@ module smo_jobq_gen
     prb_cmd = '0;
     prb_cmd.slot = slot_q;
     prb_cmd.ssor = val_job[slot_q].ssor && val_job[slot_q].job_type == SMO_JOB_DETECT;
+    prb_cmd.precode = prec_job;
     prb_cmd.eoj_status = SMO_ST_OK;
     prb_cmd.job_first = first_cmd_q;
     prb_cmd.job_last = issue_last && cur_q.last_group;
@@ -440,7 +464,7 @@ module smo_jobq_gen
       end
     end
     for (int ue = 0; ue < SMO_GROUP_UES; ue++) begin
-      if (cur_q.ue_valid[ue]) begin
+      if (cur_q.ue_valid[ue] && !prec_job) begin
         prb_cmd.ue[ue].valid = 1'b1;
         prb_cmd.ue[ue].run_addr = {cur_q.llr_base[ue], 6'd0} + SMO_AXI_ADDR_W'(cur_offset_q[ue]);
         prb_cmd.ue[ue].sym_stride = cur_q.sym_stride[ue];
@@ -481,7 +505,7 @@ module smo_jobq_gen
   logic unused_gen;
 
   assign unused_gen = ^{gen_beat.slot, gen_beat.kind, gen_beat.last, load_group_q.first_prb, load_group_q.prb_count,
-                        cur_q.first_prb, cur_q.prb_count, cur_q.iq_offset};
+                        cur_q.first_prb, cur_q.prb_count, cur_q.iq_offset, cur_q.lsym_offset};
 
   // Job control
   logic abort_hit;
