@@ -24,6 +24,10 @@ package smo_jobq_tb_pkg;
     int sweeps;
     int omega;
     int llr_scale;
+    // Precoding jobs: noise_base holds alpha in bits 31:0 and the output shift in 35:32
+    int unsigned alpha;
+    int out_shift;
+    int noise_ignored;
     // Tables
     int g_first[MAX_GROUPS];
     int g_count[MAX_GROUPS];
@@ -45,6 +49,7 @@ package smo_jobq_tb_pkg;
     bit exp_datapath;
     bit exp_reads[8];
     smo_prb_cmd_t exp_cmds[$];
+    bit [7:0] exp_mod_free[$];
     int report_count;
     // Seen
     int desc_index;
@@ -56,6 +61,8 @@ package smo_jobq_tb_pkg;
     bit ldl_seen;
     bit sinr_seen;
     bit done_sent;
+    bit done_seen;
+    bit direction_checked;
     bit aborted;
     int cmds_after_abort;
 
@@ -76,6 +83,9 @@ package smo_jobq_tb_pkg;
       sweeps = 0;
       omega = 0;
       llr_scale = $urandom_range(1, 16'hFFFF);
+      alpha = 32'h3F00_0000;
+      out_shift = 4'hA;
+      noise_ignored = 0;
       llr_bytes = $urandom;
       for (int p = 0; p < 32; p++) begin
         noise[p] = $urandom;

@@ -196,6 +196,7 @@ module tb_jobq;
     int total;
     j.exp_details.delete();
     j.exp_cmds.delete();
+    j.exp_mod_free.delete();
     foreach (j.exp_reads[k]) j.exp_reads[k] = 0;
     j.exp_datapath = 0;
     j.report_count = 0;
@@ -211,14 +212,20 @@ module tb_jobq;
     if (j.ssor && (j.sweeps == 0 || j.sweeps > 4)) step_rules.push_back(15);
     if ((j.symbol_mask & 16'h3FFF) == 0) step_rules.push_back(16);
     if (j.job_type >= 2) step_rules.push_back(17);
+    // Rules 18 and 19 exist only where precoding jobs run
+    if (PRECODER && j.job_type == 1) begin
+      int exponent;
+      exponent = (j.alpha >> 23) & 8'hFF;
+      if ((j.alpha >> 31) != 0 || exponent == 0 || exponent == 255) step_rules.push_back(18);
+      if (j.ssor) step_rules.push_back(19);
+    end
     if (step_rules.size() != 0) begin
       j.exp_status  = SMO_ST_DESC_ERROR;
       j.exp_details = step_rules;
       return;
     end
-    // No build holds a precoder unit yet, so precoding jobs are unsupported in both.
-    // SSOR detection jobs run in both builds.
-    if (j.job_type == 1) begin
+    // Without the precoder a precoding job stops here. SSOR detection jobs run in both builds.
+    if (!PRECODER && j.job_type == 1) begin
       j.exp_status = SMO_ST_UNSUPPORTED;
       j.exp_details.push_back(1);
       return;
@@ -237,7 +244,7 @@ module tb_jobq;
         for (int v = 0; v < j.u_layers[u] && v < 8; v++) begin
           int q;
           q = j.u_qm[u][v];
-          if (q != 2 && q != 4 && q != 6 && q != 8) step_rules.push_back(11);
+          if (j.job_type == 0 && q != 2 && q != 4 && q != 6 && q != 8) step_rules.push_back(11);
         end
         total += j.u_layers[u];
       end
@@ -292,8 +299,14 @@ module tb_jobq;
         j.exp_status = SMO_ST_FETCH_ERROR;
         return;
       end
-      for (int u = 0; u < j.n_ues; u++) begin
-        if (j.u_prb_total[u] != prb_sum[u]) step_rules.push_back(12);
+      // Rule 12 for a detection job, rule 20 for a precoding job with more than one symbol
+      if (j.job_type == 0) begin
+        for (int u = 0; u < j.n_ues; u++) begin
+          if (j.u_prb_total[u] != prb_sum[u]) step_rules.push_back(12);
+        end
+      end else if ($countones(j.symbol_mask & 16'h3FFF) > 1) begin
+        if (64 * j.llr_scale < 1536 * (j.g_first[j.n_groups-1] + j.g_count[j.n_groups-1]))
+          step_rules.push_back(20);
       end
       if (step_rules.size() != 0) begin
         j.exp_status  = SMO_ST_DESC_ERROR;
@@ -312,7 +325,7 @@ module tb_jobq;
     // Datapath
     j.exp_datapath = 1;
     j.exp_reads[SMO_RD_GROUP_GEN] = 1;
-    j.report_count = total;
+    j.report_count = (j.job_type == 0) ? total : 0;
     j.exp_status = SMO_ST_OK;
     if (j.write_error) j.exp_status = SMO_ST_WRITE_ERROR;
     begin
@@ -334,17 +347,21 @@ module tb_jobq;
         for (int p = j.g_first[g]; p < j.g_first[g] + j.g_count[g]; p++) begin
           smo_prb_cmd_t c;
           int layer;
+          bit [7:0] mod_free;
           c = '0;
           c.slot = 0;
           c.eoj_status = SMO_ST_OK;
-          c.ssor = 1'(j.ssor);
+          c.ssor = 1'(j.ssor && j.job_type == 0);
+          c.precode = j.job_type == 1;
           c.job_first = cmd_index == 0;
           c.job_last = cmd_index == cmd_total - 1;
           c.prb = SMO_PRB_W'(p);
           c.port_mask = j.port_mask;
           c.symbol_mask = 14'(j.symbol_mask);
           c.chan_addr = SMO_AXI_ADDR_W'((j.chan_base & 64'hFFFF_FFFF_FFC0) + 1024 * p);
-          c.iq_addr = SMO_AXI_ADDR_W'((j.iq_base & 64'hFFFF_FFFF_FFC0) + 1536 * p);
+          // Layer symbols take 32 bytes a subcarrier, the IQ grid 128
+          c.iq_addr = SMO_AXI_ADDR_W'((j.iq_base & 64'hFFFF_FFFF_FFC0) + ((j.job_type == 1) ? 384 : 1536) * p);
+          mod_free = '0;
           c.iq_stride = j.iq_stride & 32'hFFFF_FFC0;
           layer = 0;
           for (int e = 0; e < j.g_nue[g]; e++) begin
@@ -353,20 +370,28 @@ module tb_jobq;
             u   = j.g_ue[g][e];
             bpr = 0;
             for (int v = 0; v < j.u_layers[u]; v++) bpr += j.u_qm[u][v];
-            c.ue[e].valid = 1'b1;
-            c.ue[e].run_addr = SMO_AXI_ADDR_W'((j.u_llr[u] & 64'hFFFF_FFFF_FFC0) +
-                longint'(12 * prbs_done[u]) * bpr);
-            c.ue[e].sym_stride = 18'(12 * j.u_prb_total[u] * bpr);
-            c.ue[e].bytes_per_re = 7'(bpr);
+            // A precoding command carries no LLR runs
+            if (j.job_type == 0) begin
+              c.ue[e].valid = 1'b1;
+              c.ue[e].run_addr = SMO_AXI_ADDR_W'((j.u_llr[u] & 64'hFFFF_FFFF_FFC0) +
+                  longint'(12 * prbs_done[u]) * bpr);
+              c.ue[e].sym_stride = 18'(12 * j.u_prb_total[u] * bpr);
+              c.ue[e].bytes_per_re = 7'(bpr);
+            end
             for (int v = 0; v < j.u_layers[u]; v++) begin
+              int q;
+              q = j.u_qm[u][v];
               c.layer[layer].ue_slot = 3'(e);
-              c.layer[layer].mod = smo_mod_e'(j.u_qm[u][v] / 2 - 1);
+              // A precoding job ignores qm, so a layer whose qm is not a modulation has no expected mod
+              if (q == 2 || q == 4 || q == 6 || q == 8) c.layer[layer].mod = smo_mod_e'(q / 2 - 1);
+              else mod_free[layer] = 1'b1;
               c.layer[layer].report_idx = SMO_REPORT_W'(report_base[u] + v);
               layer++;
             end
           end
           c.n_layers = SMO_LAYER_CNT_W'(layer);
           j.exp_cmds.push_back(c);
+          j.exp_mod_free.push_back(mod_free);
           cmd_index++;
           for (int e = 0; e < j.g_nue[g]; e++) prbs_done[j.g_ue[g][e]]++;
         end
@@ -385,7 +410,12 @@ module tb_jobq;
     d = desc_base + 64 * ring_index;
     mem_write(d + 8'h00, j.iq_base, 8);
     mem_write(d + 8'h08, j.chan_base, 8);
-    mem_write(d + 8'h10, (j.job_type == 1) ? 64'h0000_000A_3F00_0000 : j.noise_base, 8);
+    if (j.job_type == 1) begin
+      mem_write(d + 8'h10, j.alpha, 4);
+      mem_write(d + 8'h14, (j.out_shift & 15) | (j.noise_ignored << 4), 4);
+    end else begin
+      mem_write(d + 8'h10, j.noise_base, 8);
+    end
     mem_write(d + 8'h18, j.group_base, 8);
     mem_write(d + 8'h20, j.ue_base, 8);
     mem_write(d + 8'h28, j.report_base, 8);
@@ -610,10 +640,12 @@ module tb_jobq;
     end
     e = j.exp_cmds[j.cmds_seen];
     e.slot = c.slot;
+    for (int l = 0; l < 8; l++) if (j.exp_mod_free[j.cmds_seen][l]) e.layer[l].mod = c.layer[l].mod;
     if (c.ssor != e.ssor)
       fail($sformatf(
            "job %0d command %0d: SSOR flag %0d, expected %0d", j.id, j.cmds_seen, c.ssor, e.ssor));
     if (c.ssor) ssor_cmds_checked++;
+    if (c.precode) precode_cmds_checked++;
     if (c.slot != slot_of(j)) fail($sformatf("job %0d: command slot %0d", j.id, c.slot));
     if (c !== e) begin
       fail($sformatf(
@@ -712,6 +744,33 @@ module tb_jobq;
 
   int cmd_ready_pct = 70;
 
+  // Direction rule: the first command of a job comes only after every earlier job of the
+  // other type has been reported done. Same-type neighbours may overlap.
+  int direction_changes = 0;
+  int same_type_overlaps = 0;
+
+  function automatic void direction_check(job_c j);
+    job_c last;
+    last = null;
+    foreach (ring_jobs[k]) begin
+      job_c e;
+      e = ring_jobs[k];
+      if (e == j) break;
+      if (!e.ldl_seen) continue;
+      last = e;
+      if (e.job_type != j.job_type && !e.done_seen)
+        fail($sformatf(
+             "job %0d (type %0d): command before job %0d (type %0d) was reported done",
+             j.id,
+             j.job_type,
+             e.id,
+             e.job_type
+             ));
+    end
+    if (last != null && last.job_type != j.job_type) direction_changes++;
+    if (last != null && last.job_type == j.job_type && !last.done_seen) same_type_overlaps++;
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dones.delete();
@@ -723,6 +782,20 @@ module tb_jobq;
       rd_jobq_abort_valid <= 1'b0;
       wr_jobq_done_valid  <= 1'b0;
     end else begin
+      // A command valid in the same cycle as the done pulse was issued before it
+      if (jobq_rd_cmd_valid) begin
+        job_c j;
+        j = slot_job[jobq_rd_cmd.slot];
+        if (j != null && !j.direction_checked) begin
+          j.direction_checked = 1;
+          direction_check(j);
+        end
+      end
+      if (wr_jobq_done_valid) begin
+        job_c j;
+        j = slot_job[wr_jobq_done.slot];
+        if (j != null) j.done_seen = 1;
+      end
       // Configurations
       if (jobq_ldl_cfg_valid && jobq_ldl_cfg_ready) begin
         job_c j;
@@ -731,10 +804,21 @@ module tb_jobq;
         else begin
           if (j.ldl_seen) fail($sformatf("job %0d: second ldl configuration", j.id));
           j.ldl_seen = 1;
-          if (jobq_ldl_cfg.job_type != 2'(j.job_type) || jobq_ldl_cfg.llr_scale != 16'(j.llr_scale) ||
-              jobq_ldl_cfg.port_mask != j.port_mask || jobq_ldl_cfg.ssor != 1'(j.ssor) ||
-              jobq_ldl_cfg.sweeps != 3'(j.sweeps) || jobq_ldl_cfg.omega != 8'(j.omega))
+          if (j.job_type == 0 && (jobq_ldl_cfg.job_type != 2'(j.job_type) ||
+              jobq_ldl_cfg.llr_scale != 16'(j.llr_scale) || jobq_ldl_cfg.port_mask != j.port_mask ||
+              jobq_ldl_cfg.ssor != 1'(j.ssor) || jobq_ldl_cfg.sweeps != 3'(j.sweeps) ||
+              jobq_ldl_cfg.omega != 8'(j.omega) || jobq_ldl_cfg.alpha != 0 || jobq_ldl_cfg.out_shift != 0 ||
+              jobq_ldl_cfg.grid_base != 0 || jobq_ldl_cfg.grid_stride != 0))
             fail($sformatf("job %0d: ldl configuration fields differ", j.id));
+          // Precoding job: the fields it does not use are zero
+          if (j.job_type == 1 && (jobq_ldl_cfg.job_type != 2'd1 || jobq_ldl_cfg.ssor != 1'b0 ||
+              jobq_ldl_cfg.alpha != j.alpha || jobq_ldl_cfg.out_shift != 4'(j.out_shift) ||
+              jobq_ldl_cfg.grid_base != SMO_AXI_ADDR_W'(j.report_base & 64'hFFFF_FFFF_FFC0) ||
+              jobq_ldl_cfg.grid_stride != 16'(j.llr_scale) || jobq_ldl_cfg.port_mask != j.port_mask ||
+              jobq_ldl_cfg.sweeps != 0 || jobq_ldl_cfg.omega != 0 || jobq_ldl_cfg.llr_scale != 0 ||
+              jobq_ldl_cfg.noise_var != '0))
+            fail($sformatf("job %0d: ldl configuration of a precoding job differs", j.id));
+          if (j.job_type == 1) prec_cfgs_checked++;
           for (int p = 0; p < 32; p++) begin
             if (j.job_type == 0 && jobq_ldl_cfg.noise_var[p] != j.noise[p])
               fail($sformatf(
@@ -764,7 +848,7 @@ module tb_jobq;
                  j.report_count
                  ));
           r = 0;
-          for (int u = 0; u < j.n_ues; u++) begin
+          for (int u = 0; u < j.n_ues && j.job_type == 0; u++) begin
             for (int v = 0; v < j.u_layers[u]; v++) begin
               if (jobq_sinr_cfg.report_mod[r] != smo_mod_e'(j.u_qm[u][v] / 2 - 1))
                 fail($sformatf("job %0d: report %0d modulation differs", j.id, r));
@@ -780,11 +864,11 @@ module tb_jobq;
         if (j == null || !j.exp_datapath) fail("PRB command for a job that has no datapath");
         else begin
           check_cmd(j, jobq_rd_cmd);
-          if (!jobq_rd_cmd.eoj && placement_check) placement_add(j, jobq_rd_cmd);
+          if (!jobq_rd_cmd.eoj && placement_check && j.job_type == 0) placement_add(j, jobq_rd_cmd);
           if (jobq_rd_cmd.eoj) begin
             done_entry_t d;
             smo_status_e s;
-            if (placement_check && !j.aborted && j.exp_status != SMO_ST_FETCH_ERROR)
+            if (placement_check && !j.aborted && j.exp_status != SMO_ST_FETCH_ERROR && j.job_type == 0)
               placement_finish(j);
             else placement_bytes.delete();
             // rd_dma upgrades a job with a data read error, wr_dma adds write errors
@@ -895,6 +979,8 @@ module tb_jobq;
   int entries_ok = 0;
   int cmds_checked = 0;
   int ssor_cmds_checked = 0;
+  int precode_cmds_checked = 0;
+  int prec_cfgs_checked = 0;
 
   function automatic void check_completion(job_c j, smo_cpl_t entry, smo_addr_t addr);
     bit detail_ok;
@@ -1060,8 +1146,9 @@ module tb_jobq;
     @(posedge clk);
     run_test(test_name);
     repeat (20) @(posedge clk);
-    $display("%0d completions checked (%0d OK), %0d PRB commands checked, %0d with the SSOR flag",
-             entries_checked, entries_ok, cmds_checked, ssor_cmds_checked);
+    $display(
+        "%0d completions checked (%0d OK), %0d PRB commands checked, %0d with the SSOR flag, %0d precoding",
+        entries_checked, entries_ok, cmds_checked, ssor_cmds_checked, precode_cmds_checked);
     if (entries_checked == 0 && test_name != "regs") fail("no completion entry was checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

@@ -215,7 +215,7 @@ task automatic test_rules();
   j = base_job();
   j.symbol_mask = 16'hC000;
   run_one(j);
-  // Rule 17 and the precoding job, unsupported in both builds
+  // Rule 17, and a precoding job, which runs only in the precoder build
   j = base_job();
   j.job_type = 2;
   run_one(j);
@@ -224,8 +224,10 @@ task automatic test_rules();
   run_one(j);
   j = base_job();
   j.job_type = 1;
+  j.llr_scale = 528;
   run_one(j);
-  if (j.exp_status != SMO_ST_UNSUPPORTED) fail("the precoding job is not expected UNSUPPORTED");
+  if (j.exp_status != (PRECODER ? SMO_ST_OK : SMO_ST_UNSUPPORTED))
+    fail("the precoding job is not expected to run in the precoder build alone");
   j = base_job();
   j.job_type = 1;
   j.ssor = 1;
@@ -342,7 +344,8 @@ task automatic test_rules();
   j = base_job();
   gen_error_at[(j.group_base+64)>>6] = 1;
   run_one(j);
-  if (j.exp_status != SMO_ST_FETCH_ERROR) fail("the group re-read error case is not a FETCH_ERROR job");
+  if (j.exp_status != SMO_ST_FETCH_ERROR)
+    fail("the group re-read error case is not a FETCH_ERROR job");
   // A broken rule after a read error in the same table outranks it
   j = base_job();
   read_error_at[j.ue_base>>6] = 1;
@@ -410,6 +413,221 @@ task automatic test_ssor();
   service(200000, 12);
   if (ssor_cmds_checked != expected)
     fail($sformatf("%0d commands had the SSOR flag, expected %0d", ssor_cmds_checked, expected));
+endtask
+
+// A precoding job on the base job's tables. The last group ends at PRB 22, so the
+// grid stride must be at least 24 * 22 = 528 units of 64 bytes when the mask has
+// more than one symbol.
+function automatic job_c precode_job();
+  job_c j;
+  j = base_job();
+  j.job_type = 1;
+  j.llr_scale = 528 + $urandom_range(0, 3000);
+  j.out_shift = $urandom_range(0, 15);
+  j.noise_ignored = $urandom;
+  return j;
+endfunction
+
+// The case must come out of the model as the test means it to
+function automatic void expect_outcome(job_c j, int status, int detail, string what);
+  bit found;
+  found = detail == 0;
+  foreach (j.exp_details[k]) if (j.exp_details[k] == detail) found = 1;
+  if (j.exp_status != status || !found)
+    fail($sformatf(
+         "%s: the model gives status %0d detail %p, the case means %0d detail %0d",
+         what,
+         j.exp_status,
+         j.exp_details,
+         status,
+         detail
+         ));
+endfunction
+
+// Status a precoding job that passes its descriptor rules gets in this build
+function automatic int precode_status();
+  return PRECODER ? SMO_ST_OK : SMO_ST_UNSUPPORTED;
+endfunction
+
+function automatic int precode_detail();
+  return PRECODER ? 0 : 1;
+endfunction
+
+// Validation, configuration and commands of precoding jobs
+task automatic test_precode();
+  job_c j;
+  int unsigned bad_alpha[6] = '{
+      32'h0000_0000,
+      32'h8000_0000,
+      32'hBF80_0000,
+      32'h7F80_0000,
+      32'h7FC0_0001,
+      32'h0000_0001
+  };
+  int unsigned good_alpha[3] = '{32'h0080_0000, 32'h7F7F_FFFF, 32'h3DCC_CCCD};
+  setup_rings(2, 2);
+
+  // Rule 18: zero, negative zero, negative, infinity, NaN, subnormal, then good values
+  foreach (bad_alpha[k]) begin
+    j = precode_job();
+    j.alpha = bad_alpha[k];
+    run_one(j);
+    expect_outcome(j, PRECODER ? SMO_ST_DESC_ERROR : SMO_ST_UNSUPPORTED, PRECODER ? 18 : 1,
+                   "rule 18");
+  end
+  foreach (good_alpha[k]) begin
+    j = precode_job();
+    j.alpha = good_alpha[k];
+    run_one(j);
+    expect_outcome(j, precode_status(), precode_detail(), "good alpha");
+  end
+
+  // Rule 19, and an SSOR precoding job that breaks rule 14 as well
+  j = precode_job();
+  j.ssor = 1;
+  j.omega = 100;
+  j.sweeps = 2;
+  run_one(j);
+  expect_outcome(j, PRECODER ? SMO_ST_DESC_ERROR : SMO_ST_UNSUPPORTED, PRECODER ? 19 : 1,
+                 "rule 19");
+  j = precode_job();
+  j.ssor = 1;
+  j.omega = 0;
+  j.sweeps = 2;
+  run_one(j);
+  expect_outcome(j, SMO_ST_DESC_ERROR, 14, "rule 14 on a precoding job");
+
+  // Descriptor rules of both builds come first
+  j = precode_job();
+  j.n_groups = 0;
+  j.alpha = 0;
+  run_one(j);
+  expect_outcome(j, SMO_ST_DESC_ERROR, 1, "rule 1 on a precoding job");
+  j = precode_job();
+  j.symbol_mask = 16'hC000;
+  run_one(j);
+  expect_outcome(j, SMO_ST_DESC_ERROR, 16, "rule 16 on a precoding job");
+
+  // Rule 20: one unit short of the span, the span, one symbol with stride 0
+  j = precode_job();
+  j.llr_scale = 527;
+  run_one(j);
+  expect_outcome(j, PRECODER ? SMO_ST_DESC_ERROR : SMO_ST_UNSUPPORTED, PRECODER ? 20 : 1,
+                 "rule 20");
+  j = precode_job();
+  j.llr_scale = 528;
+  run_one(j);
+  expect_outcome(j, precode_status(), precode_detail(), "stride of the span");
+  j = precode_job();
+  j.llr_scale = 0;
+  j.symbol_mask = 16'hC000 | 16'h0200;
+  run_one(j);
+  expect_outcome(j, precode_status(), precode_detail(), "one symbol, stride 0");
+  j = precode_job();
+  j.llr_scale = 0;
+  j.symbol_mask = 16'h2001;
+  run_one(j);
+  expect_outcome(j, PRECODER ? SMO_ST_DESC_ERROR : SMO_ST_UNSUPPORTED, PRECODER ? 20 : 1,
+                 "two symbols, stride 0");
+
+  // Rules 11 and 12 are not checked, rules 10 and 13 are
+  j = precode_job();
+  j.u_qm[5][1] = 3;
+  j.u_qm[2][0] = 0;
+  run_one(j);
+  expect_outcome(j, precode_status(), precode_detail(), "bad qm");
+  j = precode_job();
+  j.u_prb_total[3] += 1;
+  j.u_prb_total[0] = 0;
+  run_one(j);
+  expect_outcome(j, precode_status(), precode_detail(), "wrong PRB totals");
+  j = precode_job();
+  j.u_layers[4] = 0;
+  run_one(j);
+  expect_outcome(j, PRECODER ? SMO_ST_DESC_ERROR : SMO_ST_UNSUPPORTED, PRECODER ? 10 : 1,
+                 "rule 10");
+  j = precode_job();
+  j.n_ues = 9;
+  for (int u = 0; u < 9; u++) j.u_layers[u] = 8;
+  run_one(j);
+  expect_outcome(j, PRECODER ? SMO_ST_DESC_ERROR : SMO_ST_UNSUPPORTED, PRECODER ? 13 : 1,
+                 "rule 13");
+
+  // No noise read: an error planted on the noise table cannot touch the job
+  j = precode_job();
+  read_error_at[j.noise_base>>6] = 1;
+  run_one(j);
+  expect_outcome(j, precode_status(), precode_detail(), "noise table error");
+  read_error_at.delete();
+
+  // Read errors on the tables, on the re-read, an abort and a write error
+  j = precode_job();
+  read_error_at[j.group_base>>6] = 1;
+  run_one(j);
+  expect_outcome(j, PRECODER ? SMO_ST_FETCH_ERROR : SMO_ST_UNSUPPORTED, PRECODER ? 0 : 1,
+                 "group table error");
+  read_error_at.delete();
+  j = precode_job();
+  gen_error_at[(j.group_base+64)>>6] = 1;
+  run_one(j);
+  j = precode_job();
+  j.abort_after = 1;
+  run_one(j);
+  j = precode_job();
+  j.write_error = 1;
+  run_one(j);
+
+  // Larger random precoding jobs, every command field against the model
+  for (int n = 0; n < 8; n++) begin
+    j = new(next_job_id++);
+    j.randomize_valid((n % 2) ? 64 : 8, (n % 2) ? 32 : 8, (n % 2) ? 1 : 12);
+    j.job_type = 1;
+    j.alpha = 32'h3000_0000 + $urandom_range(0, 32'h1FFF_FFFF);
+    j.out_shift = $urandom_range(0, 15);
+    j.noise_ignored = $urandom;
+    j.llr_scale = 6552 + $urandom_range(0, 100);
+    if (n == 3) j.u_qm[0][0] = 13;
+    run_one(j);
+    expect_outcome(j, precode_status(), precode_detail(), "random precoding job");
+  end
+  if (PRECODER && prec_cfgs_checked == 0) fail("no precoding configuration was checked");
+endtask
+
+// Detection and precoding jobs in one ring with back-to-back doorbells. Long done
+// delays make a held change of direction and an overlap of same-type jobs visible.
+task automatic test_direction();
+  // D P D P P D D P P P D P D D P D
+  bit [15:0] pattern = 16'b0110_1001_1100_1010;
+  setup_rings(3, 3);
+  done_min = 50;
+  done_max = 400;
+  for (int n = 0; n < 16; n++) begin
+    job_c j;
+    j = new(next_job_id++);
+    j.randomize_valid(4, 6, 3);
+    if (pattern[n]) begin
+      j.job_type  = 1;
+      j.out_shift = $urandom_range(0, 15);
+      j.llr_scale = 6552;
+    end else if (n % 4 == 2) begin
+      j.ssor   = 1;
+      j.sweeps = $urandom_range(1, 4);
+      j.omega  = $urandom_range(1, 255);
+    end
+    wait_ring_space();
+    post_job(j);
+    expect_outcome(j, pattern[n] ? precode_status() : SMO_ST_OK, pattern[n] ? precode_detail() : 0,
+                   "direction job");
+    doorbell();
+  end
+  service(200000, 16);
+  wait_idle(20000);
+  $display("%0d changes of direction, %0d overlaps of same-type jobs", direction_changes,
+           same_type_overlaps);
+  if (PRECODER && direction_changes < 8)
+    fail($sformatf("only %0d changes of direction reached the datapath", direction_changes));
+  if (same_type_overlaps == 0)
+    fail("no job started its commands before the same-type job before it was done");
 endtask
 
 // Ring wrap with back-to-back doorbells and bad doorbells in between
@@ -528,8 +746,24 @@ task automatic test_random(input int jobs);
       8: j.ssor = 1;
       9: j.job_type = 1;
       10: add_layers_past_eight(j);
+      11: begin
+        j.job_type = 1;
+        j.alpha = $urandom_range(0, 1) ? $urandom : 32'h3F80_0000;
+        j.ssor = $urandom_range(0, 7) == 0;
+        j.omega = $urandom_range(0, 2);
+        j.sweeps = $urandom_range(0, 5);
+      end
       default: ;
     endcase
+    // Precoding jobs with faults, broken qm or PRB totals, and strides near their span
+    if (kind < 8 && $urandom_range(0, 3) == 0) j.job_type = 1;
+    if (j.job_type == 1) begin
+      int span;
+      span = 24 * (j.g_first[j.n_groups-1] + j.g_count[j.n_groups-1]);
+      j.out_shift = $urandom_range(0, 15);
+      j.noise_ignored = $urandom;
+      if ($urandom_range(0, 2) == 0) j.llr_scale = span + $urandom_range(0, 2) - 1;
+    end
     if (kind == 8) begin
       j.omega  = $urandom_range(0, 3);
       j.sweeps = $urandom_range(0, 6);
@@ -607,6 +841,8 @@ task automatic run_test(input string name);
     "rules": test_rules();
     "prb": test_prb();
     "ssor": test_ssor();
+    "precode": test_precode();
+    "direction": test_direction();
     "ring": test_ring();
     "cpl_full": test_cpl_full();
     "fatal": test_fatal();
