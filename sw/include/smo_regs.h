@@ -76,7 +76,10 @@ enum smo_rule {
     SMO_RULE_OMEGA = 14,
     SMO_RULE_SWEEPS = 15,
     SMO_RULE_NO_SYMBOL = 16,
-    SMO_RULE_JOB_TYPE = 17
+    SMO_RULE_JOB_TYPE = 17,
+    SMO_RULE_ALPHA = 18,
+    SMO_RULE_PRECODE_SSOR = 19,
+    SMO_RULE_GRID_STRIDE = 20
 };
 
 #define SMO_UNSUP_PRECODE 1u
@@ -88,6 +91,49 @@ enum smo_rule {
 #define SMO_MODE_PRECODE      0x01u
 #define SMO_MODE_SSOR         (1u << 2)
 #define SMO_MODE_SWEEPS(n)    (((n) & 7u) << 4)
+
+/* Precoding jobs: noise_base holds alpha (binary32 bits) and the output shift */
+#define SMO_PREC_ALPHA_MASK       0xFFFFFFFFull
+#define SMO_PREC_OUT_SHIFT_SHIFT  32u
+#define SMO_PREC_OUT_SHIFT_MASK   0xFull
+/* llr_scale of a precoding job is grid_stride, in units of 64 bytes */
+#define SMO_GRID_STRIDE_UNIT      64u
+#define SMO_GRID_RUN_BYTES        1536u
+
+static inline uint64_t smo_prec_noise_base(uint32_t alpha_bits, unsigned out_shift)
+{
+    return (uint64_t)alpha_bits |
+           (((uint64_t)out_shift & SMO_PREC_OUT_SHIFT_MASK) << SMO_PREC_OUT_SHIFT_SHIFT);
+}
+
+static inline uint32_t smo_prec_alpha_bits(uint64_t noise_base)
+{
+    return (uint32_t)(noise_base & SMO_PREC_ALPHA_MASK);
+}
+
+static inline unsigned smo_prec_out_shift(uint64_t noise_base)
+{
+    return (unsigned)((noise_base >> SMO_PREC_OUT_SHIFT_SHIFT) & SMO_PREC_OUT_SHIFT_MASK);
+}
+
+/* Rule 18: alpha must be a positive normal binary32 */
+static inline int smo_prec_alpha_ok(uint32_t alpha_bits)
+{
+    uint32_t exponent = (alpha_bits >> 23) & 0xFFu;
+    return (alpha_bits >> 31) == 0u && exponent != 0u && exponent != 0xFFu;
+}
+
+/* The descriptor's grid_stride field for a stride in bytes (bits 5:0 dropped) */
+static inline uint16_t smo_grid_stride_field(uint64_t stride_bytes)
+{
+    return (uint16_t)(stride_bytes / SMO_GRID_STRIDE_UNIT);
+}
+
+/* Rule 20: the smallest grid_stride field of a job whose last group ends at PRB end_prb */
+static inline uint32_t smo_grid_stride_min(unsigned end_prb)
+{
+    return (uint32_t)end_prb * (SMO_GRID_RUN_BYTES / SMO_GRID_STRIDE_UNIT);
+}
 
 /* Memory formats, little-endian */
 struct smo_desc {
@@ -104,7 +150,10 @@ struct smo_desc {
     uint8_t n_ues;
     uint8_t mode;
     uint8_t omega;
-    uint16_t llr_scale;
+    union {
+        uint16_t llr_scale;   /* detection jobs, Q8.8 */
+        uint16_t grid_stride; /* precoding jobs, units of 64 bytes */
+    };
 };
 
 struct smo_group {
