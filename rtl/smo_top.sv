@@ -461,7 +461,9 @@ module smo_top
   );
 
   // Write DMA
-  smo_wr_dma u_wr_dma (
+  smo_wr_dma #(
+      .PRECODER(PRECODER)
+  ) u_wr_dma (
       .clk(clk),
       .rst_n(rst_sync_n),
       .m_axi_awvalid(m_axi_awvalid),
@@ -496,6 +498,11 @@ module smo_top
       .jobq_wr_cpl_valid(jobq_wr_cpl_valid),
       .jobq_wr_cpl_ready(jobq_wr_cpl_ready),
       .jobq_wr_cpl(jobq_wr_cpl),
+      .prec_wr_grid_valid('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .prec_wr_grid_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .prec_wr_grid('0),
       .wr_jobq_cpl_resp_valid(wr_jobq_cpl_resp_valid),
       .wr_jobq_cpl_resp(wr_jobq_cpl_resp),
       .wr_jobq_done_valid(wr_jobq_done_valid),

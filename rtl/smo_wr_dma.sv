@@ -2,11 +2,14 @@
 // smo_wr_dma_pack stages each (PRB, data symbol) as word-aligned runs, smo_wr_dma_out sends every
 // run as one burst (two at a 4 KiB boundary) with exact byte strobes, and here we count each
 // slot's outstanding bursts through a FIFO of response tags. A job is reported done once its LLR
-// end-of-job item, its report done item and every response of its slot have arrived.
+// end-of-job item, its report done item and every response of its slot have arrived. The precoder
+// build adds grid bursts from smo_prec, which are written as they come and counted like runs.
 module smo_wr_dma
   import smo_pkg::*;
   import smo_wr_dma_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     output logic m_axi_awvalid,
@@ -44,6 +47,9 @@ module smo_wr_dma
     input logic jobq_wr_cpl_valid,
     output logic jobq_wr_cpl_ready,
     input smo_cpl_wr_t jobq_wr_cpl,
+    input logic prec_wr_grid_valid,
+    output logic prec_wr_grid_ready,
+    input smo_grid_beat_t prec_wr_grid,
     output logic wr_jobq_cpl_resp_valid,
     output logic wr_jobq_cpl_resp,
     output logic wr_jobq_done_valid,
@@ -219,11 +225,15 @@ module smo_wr_dma
   logic [RUN_BYTES_W-1:0] llr_bytes;
   logic rpt_ready;
   logic cpl_ready;
+  logic grid_ready;
 
-  assign sinr_wr_rpt_ready = rpt_ready && run_q;
-  assign jobq_wr_cpl_ready = cpl_ready && run_q;
+  assign sinr_wr_rpt_ready  = rpt_ready && run_q;
+  assign jobq_wr_cpl_ready  = cpl_ready && run_q;
+  assign prec_wr_grid_ready = grid_ready && run_q;
 
-  smo_wr_dma_out u_out (
+  smo_wr_dma_out #(
+      .PRECODER(PRECODER)
+  ) u_out (
       .clk(clk),
       .rst_n(rst_n),
       .tok_valid(tok_valid),
@@ -242,6 +252,9 @@ module smo_wr_dma
       .jobq_wr_cpl_valid(jobq_wr_cpl_valid && run_q),
       .jobq_wr_cpl_ready(cpl_ready),
       .jobq_wr_cpl(jobq_wr_cpl),
+      .prec_wr_grid_valid(prec_wr_grid_valid && run_q),
+      .prec_wr_grid_ready(grid_ready),
+      .prec_wr_grid(prec_wr_grid),
       .aw_push(aw_push),
       .aw_room(aw_room),
       .aw_addr(aw_in.addr),

@@ -1,11 +1,14 @@
 // Burst writer of smo_wr_dma: turns staged runs, report beats and completion entries into AW and
 // W entries. A run is read from staging one word a beat and shifted to its memory alignment, so
 // each 64-byte beat combines the word just read with the one before it. A run that crosses a 4 KiB
-// boundary is sent as two bursts, each with its own response tag.
+// boundary is sent as two bursts, each with its own response tag. In the precoder build, grid
+// bursts from smo_prec are passed through beat by beat and take turns with the runs.
 module smo_wr_dma_out
   import smo_pkg::*;
   import smo_wr_dma_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic tok_valid,
@@ -27,6 +30,12 @@ module smo_wr_dma_out
     input logic jobq_wr_cpl_valid,
     output logic jobq_wr_cpl_ready,
     input smo_cpl_wr_t jobq_wr_cpl,
+    input logic prec_wr_grid_valid,
+    output logic prec_wr_grid_ready,
+    // A grid beat's first flag is known from the writer's state
+    /* verilator lint_off UNUSEDSIGNAL */
+    input smo_grid_beat_t prec_wr_grid,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic aw_push,
     input logic aw_room,
     output smo_addr_t aw_addr,
@@ -54,13 +63,15 @@ module smo_wr_dma_out
   localparam int unsigned BYTES = SMO_BEAT_BYTES;
   localparam int unsigned BEAT_W = 4;
   localparam int unsigned UE_W = 4;
+  localparam bit PREC = PRECODER;
 
   typedef enum logic [2:0] {
     OUT_IDLE,
     OUT_SCAN,
     OUT_GEOM,
     OUT_BEATS,
-    OUT_NEXT
+    OUT_NEXT,
+    OUT_GRID
   } out_state_e;
 
   out_state_e state_q;
@@ -84,12 +95,19 @@ module smo_wr_dma_out
   smo_strb_t last_strb_q;
   logic [5:0] align_q;
 
-  // Single-beat bursts from completions and reports
+  // Item order: a completion entry, then a report item, then a grid burst or an
+  // LLR token, which take turns when both wait
   logic single_room;
   logic cpl_go;
   logic rpt_done_go;
   logic rpt_go;
+  logic tok_want;
   logic tok_take;
+  logic grid_valid;
+  logic grid_turn;
+  logic grid_start_ready;
+  logic grid_fire;
+  logic grid_start;
 
   assign single_room = aw_room && tag_room && w_room;
   assign cpl_go = state_q == OUT_IDLE && jobq_wr_cpl_valid && single_room;
@@ -97,8 +115,9 @@ module smo_wr_dma_out
       && sinr_wr_rpt.done;
   assign rpt_go = state_q == OUT_IDLE && !jobq_wr_cpl_valid && sinr_wr_rpt_valid
       && !sinr_wr_rpt.done && single_room;
-  assign tok_take = state_q == OUT_IDLE && !jobq_wr_cpl_valid && !sinr_wr_rpt_valid && tok_valid
+  assign tok_want = state_q == OUT_IDLE && !jobq_wr_cpl_valid && !sinr_wr_rpt_valid && tok_valid
       && (tok.eoj || ctx_valid);
+  assign tok_take = tok_want && !(grid_valid && grid_turn);
   assign jobq_wr_cpl_ready = cpl_go;
   assign sinr_wr_rpt_ready = rpt_done_go || rpt_go;
   assign tok_ready = tok_take;
@@ -108,6 +127,32 @@ module smo_wr_dma_out
   assign llr_eoj_status = tok.eoj_status;
   assign rpt_done_valid = rpt_done_go;
   assign rpt_done_slot = sinr_wr_rpt.slot;
+
+  // Grid bursts. Ready does not look at the grid beat itself: in OUT_IDLE the
+  // beat on the port must be a first beat, and smo_wr_dma_chk checks that.
+  assign grid_valid = PREC && prec_wr_grid_valid;
+  assign grid_start_ready = PREC && state_q == OUT_IDLE && !jobq_wr_cpl_valid
+      && !sinr_wr_rpt_valid && single_room && (grid_turn || !tok_want);
+  assign prec_wr_grid_ready = grid_start_ready || (PREC && state_q == OUT_GRID && w_room);
+  assign grid_fire = grid_valid && prec_wr_grid_ready;
+  assign grid_start = grid_fire && state_q == OUT_IDLE;
+
+  // Grid bursts and LLR tokens take turns when both wait
+  if (PREC) begin : g_grid_turn
+    logic grid_turn_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        grid_turn_q <= 1'b0;
+      end else if (grid_start || tok_take) begin
+        grid_turn_q <= tok_take;
+      end
+    end
+
+    assign grid_turn = grid_turn_q;
+  end else begin : g_no_grid_turn
+    assign grid_turn = 1'b0;
+  end
 
   // UE scan
   // The stride of the scanned UE is read from the context when the symbol ends
@@ -172,6 +217,8 @@ module smo_wr_dma_out
           if (tok_take && !tok.eoj) begin
             state_q <= (tok.words == '0) ? OUT_NEXT : OUT_SCAN;
             ue_q <= '0;
+          end else if (grid_start && !prec_wr_grid.last) begin
+            state_q <= OUT_GRID;
           end
         end
         OUT_SCAN: begin
@@ -194,6 +241,11 @@ module smo_wr_dma_out
         end
         OUT_NEXT: begin
           state_q <= OUT_IDLE;
+        end
+        OUT_GRID: begin
+          if (grid_fire && prec_wr_grid.last) begin
+            state_q <= OUT_IDLE;
+          end
         end
         default: begin
           state_q <= OUT_IDLE;
@@ -285,6 +337,12 @@ module smo_wr_dma_out
       aw_len   = '0;
       tag_push = 1'b1;
       tag_slot = sinr_wr_rpt.slot;
+    end else if (grid_start) begin
+      aw_push  = 1'b1;
+      aw_addr  = prec_wr_grid.addr;
+      aw_len   = prec_wr_grid.len;
+      tag_push = 1'b1;
+      tag_slot = prec_wr_grid.slot;
     end else if (beat_issue && beat_first_part) begin
       aw_push  = 1'b1;
       tag_push = 1'b1;
@@ -296,9 +354,10 @@ module smo_wr_dma_out
     end
   end
 
-  assign llr_bytes_valid = state_q == OUT_GEOM;
-  assign llr_bytes_slot = tok_q.slot;
-  assign llr_bytes = run_bytes_q;
+  // Byte counts: a run's length, or 64 for each grid beat
+  assign llr_bytes_valid = state_q == OUT_GEOM || grid_fire;
+  assign llr_bytes_slot = grid_fire ? prec_wr_grid.slot : tok_q.slot;
+  assign llr_bytes = grid_fire ? RUN_BYTES_W'(BYTES) : run_bytes_q;
 
   // Beat in flight: strobes and last flag travel with the staging read
   always_ff @(posedge clk or negedge rst_n) begin
@@ -340,7 +399,7 @@ module smo_wr_dma_out
 
   // W entries
   always_comb begin
-    w_push = inflight_q || cpl_go || rpt_go;
+    w_push = inflight_q || cpl_go || rpt_go || grid_fire;
     w_data = inflight_align_q == '0 ? current_word : run_beat;
     w_strb = inflight_strb_q;
     w_last = inflight_last_q;
@@ -352,6 +411,10 @@ module smo_wr_dma_out
       w_data = sinr_wr_rpt.data;
       w_strb = sinr_wr_rpt.strb;
       w_last = 1'b1;
+    end else if (grid_fire) begin
+      w_data = prec_wr_grid.data;
+      w_strb = '1;
+      w_last = prec_wr_grid.last;
     end
   end
 
