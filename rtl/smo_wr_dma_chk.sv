@@ -1,7 +1,9 @@
 // Assertions bound into smo_wr_dma
 module smo_wr_dma_chk
   import smo_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic m_axi_awvalid,
@@ -27,6 +29,9 @@ module smo_wr_dma_chk
     input logic jobq_wr_cpl_valid,
     input logic jobq_wr_cpl_ready,
     input smo_cpl_wr_t jobq_wr_cpl,
+    input logic prec_wr_grid_valid,
+    input logic prec_wr_grid_ready,
+    input smo_grid_beat_t prec_wr_grid,
     input logic wr_jobq_done_valid,
     input smo_job_done_t wr_jobq_done,
     input logic aw_push,
@@ -68,6 +73,59 @@ module smo_wr_dma_chk
   assert property (jobq_wr_cpl_valid && !jobq_wr_cpl_ready |=> jobq_wr_cpl_valid);
   a_cpl_stable :
   assert property (jobq_wr_cpl_valid && !jobq_wr_cpl_ready |=> $stable(jobq_wr_cpl));
+
+  // Grid bursts from smo_prec: whole bursts of at most 16 beats, 64-byte
+  // aligned, never across 4 KiB, one slot, last on beat len
+  logic grid_fire;
+  logic grid_in_burst_q;
+  logic [SMO_AXI_LEN_W-1:0] grid_beat_q;
+  logic [SMO_AXI_LEN_W-1:0] grid_len_q;
+  smo_slot_t grid_slot_q;
+
+  assign grid_fire = prec_wr_grid_valid && prec_wr_grid_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_in_burst_q <= 1'b0;
+      grid_beat_q <= '0;
+      grid_len_q <= '0;
+      grid_slot_q <= '0;
+    end else if (grid_fire) begin
+      grid_in_burst_q <= !prec_wr_grid.last;
+      grid_beat_q <= prec_wr_grid.first ? SMO_AXI_LEN_W'(1) : grid_beat_q + 1'b1;
+      if (prec_wr_grid.first) begin
+        grid_len_q  <= prec_wr_grid.len;
+        grid_slot_q <= prec_wr_grid.slot;
+      end
+    end
+  end
+
+  a_grid_off :
+  assert property (PRECODER || !prec_wr_grid_ready);
+  a_grid_held :
+  assert property (prec_wr_grid_valid && !prec_wr_grid_ready |=> prec_wr_grid_valid);
+  a_grid_stable :
+  assert property (prec_wr_grid_valid && !prec_wr_grid_ready |=> $stable(prec_wr_grid));
+  a_grid_first :
+  assert property (prec_wr_grid_valid |-> prec_wr_grid.first == !grid_in_burst_q);
+  a_grid_len :
+  assert property (prec_wr_grid_valid && prec_wr_grid.first |-> prec_wr_grid.len <= 8'd15);
+  a_grid_aligned :
+  assert property (prec_wr_grid_valid && prec_wr_grid.first |-> prec_wr_grid.addr[5:0] == '0);
+  a_grid_4k :
+  assert property (prec_wr_grid_valid && prec_wr_grid.first
+                   |-> ({1'b0, prec_wr_grid.addr[11:6]} + {3'b0, prec_wr_grid.len[3:0]}) < 7'd64);
+  a_grid_last_first :
+  assert property (prec_wr_grid_valid && prec_wr_grid.first
+                   |-> prec_wr_grid.last == (prec_wr_grid.len == '0));
+  a_grid_last :
+  assert property (prec_wr_grid_valid && grid_in_burst_q
+                   |-> prec_wr_grid.last == (grid_beat_q == grid_len_q));
+  a_grid_slot :
+  assert property (prec_wr_grid_valid && grid_in_burst_q |-> prec_wr_grid.slot == grid_slot_q);
+  // A grid beat goes straight into the W queue, so no staged beat may be in flight
+  a_grid_alone :
+  assert property (u_out.grid_fire |-> !u_out.inflight_q);
 
   // AXI handshakes
   a_aw_held :
@@ -320,4 +378,4 @@ module smo_wr_dma_chk
 
 endmodule
 
-bind smo_wr_dma smo_wr_dma_chk u_chk (.*);
+bind smo_wr_dma smo_wr_dma_chk #(.PRECODER(PRECODER)) u_chk (.*);
