@@ -1,6 +1,7 @@
 // Proof harness for the job accounting of smo_wr_dma at a reduced size.
-// The packer and the writer are cut out, so the bursts they queue, their
-// slots and the end-of-job and report-done items come from the solver. We
+// The packer and the writer are cut out, so the bursts they queue (LLR runs,
+// reports, completion entries and grid bursts alike), their slots, byte
+// counts and the end-of-job and report-done items come from the solver. We
 // keep our own queue of the bursts in flight, in AW order, and an AXI
 // subordinate answers them in order once both address and last data beat
 // are in. The unit's per-slot counts must match ours, and a job must be
@@ -14,20 +15,22 @@ module smo_wr_dma_formal
 #(
     parameter int DONE_LATENCY = 2
 ) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               m_axi_awready,
-    input logic               m_axi_wready,
-    input logic               m_axi_bvalid,
-    input logic         [1:0] m_axi_bresp,
-    input logic               seq_wr_cmd_valid,
-    input smo_prb_cmd_t       seq_wr_cmd,
-    input logic               demap_wr_llr_valid,
-    input smo_llr_t           demap_wr_llr,
-    input logic               sinr_wr_rpt_valid,
-    input smo_rpt_wr_t        sinr_wr_rpt,
-    input logic               jobq_wr_cpl_valid,
-    input smo_cpl_wr_t        jobq_wr_cpl
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 m_axi_awready,
+    input logic                 m_axi_wready,
+    input logic                 m_axi_bvalid,
+    input logic           [1:0] m_axi_bresp,
+    input logic                 seq_wr_cmd_valid,
+    input smo_prb_cmd_t         seq_wr_cmd,
+    input logic                 demap_wr_llr_valid,
+    input smo_llr_t             demap_wr_llr,
+    input logic                 sinr_wr_rpt_valid,
+    input smo_rpt_wr_t          sinr_wr_rpt,
+    input logic                 jobq_wr_cpl_valid,
+    input smo_cpl_wr_t          jobq_wr_cpl,
+    input logic                 prec_wr_grid_valid,
+    input smo_grid_beat_t       prec_wr_grid
 );
 
   localparam int SLOTS = SMO_SLOTS;
@@ -60,12 +63,16 @@ module smo_wr_dma_formal
   logic                              demap_wr_llr_ready;
   logic                              sinr_wr_rpt_ready;
   logic                              jobq_wr_cpl_ready;
+  logic                              prec_wr_grid_ready;
   logic                              wr_jobq_cpl_resp_valid;
   logic                              wr_jobq_cpl_resp;
   logic                              wr_jobq_done_valid;
   smo_job_done_t                     wr_jobq_done;
 
-  smo_wr_dma u_dut (
+  // The precoder build: grid bursts reach the accounting through the same cut
+  smo_wr_dma #(
+      .PRECODER(1'b1)
+  ) u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .m_axi_awvalid         (m_axi_awvalid),
@@ -100,6 +107,9 @@ module smo_wr_dma_formal
       .jobq_wr_cpl_valid     (jobq_wr_cpl_valid),
       .jobq_wr_cpl_ready     (jobq_wr_cpl_ready),
       .jobq_wr_cpl           (jobq_wr_cpl),
+      .prec_wr_grid_valid    (prec_wr_grid_valid),
+      .prec_wr_grid_ready    (prec_wr_grid_ready),
+      .prec_wr_grid          (prec_wr_grid),
       .wr_jobq_cpl_resp_valid(wr_jobq_cpl_resp_valid),
       .wr_jobq_cpl_resp      (wr_jobq_cpl_resp),
       .wr_jobq_done_valid    (wr_jobq_done_valid),

@@ -1,7 +1,10 @@
 // Unit testbench of smo_wr_dma: jobs from the placement formula, an AXI write subordinate and a
 // byte-level scoreboard
-module tb_smo_wr_dma;
+module tb_smo_wr_dma
   import smo_pkg::*;
+#(
+    parameter bit PRECODER = 1'b0
+);
 
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned STALL_LIMIT = 20_000;
@@ -40,12 +43,15 @@ module tb_smo_wr_dma;
   logic jobq_wr_cpl_valid;
   logic jobq_wr_cpl_ready;
   smo_cpl_wr_t jobq_wr_cpl;
+  logic prec_wr_grid_valid;
+  logic prec_wr_grid_ready;
+  smo_grid_beat_t prec_wr_grid;
   logic wr_jobq_cpl_resp_valid;
   logic wr_jobq_cpl_resp;
   logic wr_jobq_done_valid;
   smo_job_done_t wr_jobq_done;
 
-  smo_wr_dma u_dut (.*);
+  smo_wr_dma #(.PRECODER(PRECODER)) u_dut (.*);
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -84,6 +90,7 @@ module tb_smo_wr_dma;
     bit rpt_done_sent;
     bit done;
     longint cpl_addr;
+    bit precode;
   } job_t;
 
   job_t jobs[$];
@@ -138,7 +145,8 @@ module tb_smo_wr_dma;
         eoj_sent: 0,
         rpt_done_sent: 0,
         done: 0,
-        cpl_addr: 0
+        cpl_addr: 0,
+        precode: 0
     };
     llr_base = new[n_ues];
     bytes_per_re = new[n_ues];
@@ -361,6 +369,126 @@ module tb_smo_wr_dma;
     make_job(n_ues, ue_layers, ue_qm, group_ues, group_prbs, n_sym, cut_prb, cut_sym, -1);
   endtask
 
+  // Precoding job: (PRB, symbol) runs of 24 beats at grid_base + 64*l*stride + 1536*n, each
+  // cut at 4 KiB and into bursts of at most 16 beats. Half the runs are cut as smo_prec does
+  // (16 beats, then the rest), the others at random points. A quarter of the jobs end with a
+  // read error and leave some runs out. The end-of-job item is the job's only LLR item, and its
+  // report stream is the done item alone.
+  smo_grid_beat_t grid_q[int][$];
+  int grid_left[int];
+  bit grid_random_cut = 1'b1;
+  bit prec_allow_cut = 1'b1;
+
+  task automatic make_prec_job(int n_prbs, int n_syms);
+    int job;
+    int slot;
+    job_t entry;
+    longint base;
+    int stride;
+    int symbols[$];
+    longint runs[$];
+    job = jobs.size();
+    slot = force_slot >= 0 ? force_slot : job % 2;
+    entry = '{
+        slot: slot,
+        eoj_status: SMO_ST_OK,
+        llr_bytes: 0,
+        report_beats: 0,
+        write_error: 0,
+        outstanding: 0,
+        eoj_sent: 0,
+        rpt_done_sent: 0,
+        done: 0,
+        cpl_addr: 0,
+        precode: 1
+    };
+    for (int l = 0; l < SMO_SYMBOLS; l++) symbols.push_back(l);
+    symbols.shuffle();
+    symbols = symbols[0:n_syms-1];
+    symbols.sort();
+    stride = SMO_GRID_RUN_BEATS * n_prbs + $urandom_range(0, 40);
+    base   = alloc(64 * longint'(stride) * (symbols[n_syms-1] + 1), 64);
+    foreach (symbols[i]) begin
+      for (int n = 0; n < n_prbs; n++) begin
+        runs.push_back(
+            base + 64 * longint'(symbols[i]) * stride + longint'(SMO_GRID_RUN_BYTES) * n);
+      end
+    end
+    runs.shuffle();
+    if (prec_allow_cut && $urandom_range(0, 3) == 0) begin
+      entry.eoj_status = SMO_ST_READ_ERROR;
+      runs = runs[0:$urandom_range(0, runs.size()-1)];
+      if ($urandom_range(0, 2) == 0) runs.delete();
+    end
+    grid_q[job] = {};
+    foreach (runs[r]) begin
+      bit random_cut;
+      int beat;
+      random_cut = grid_random_cut && $urandom_range(0, 1) == 1;
+      beat = 0;
+      while (beat < SMO_GRID_RUN_BEATS) begin
+        longint addr;
+        int to_boundary;
+        int most;
+        int beats;
+        addr = runs[r] + 64 * beat;
+        to_boundary = int'((4096 - (addr % 4096)) / 64);
+        most = SMO_GRID_BURST_BEATS;
+        if (SMO_GRID_RUN_BEATS - beat < most) most = SMO_GRID_RUN_BEATS - beat;
+        if (to_boundary < most) most = to_boundary;
+        beats = random_cut ? $urandom_range(1, most) : most;
+        for (int k = 0; k < beats; k++) begin
+          smo_grid_beat_t item;
+          item = '0;
+          item.slot = 1'(slot);
+          item.first = k == 0;
+          item.last = k == beats - 1;
+          if (k == 0) begin
+            item.addr = addr;
+            item.len  = SMO_AXI_LEN_W'(beats - 1);
+          end else begin
+            // Fields other than the slot are not read after the first beat
+            item.addr = {$urandom, $urandom};
+            item.len  = 8'($urandom);
+          end
+          for (int b = 0; b < 64; b++) begin
+            item.data[8*b+:8] = 8'($urandom);
+            expect_byte(addr + 64 * k + b, item.data[8*b+:8], job);
+          end
+          grid_q[job].push_back(item);
+        end
+        beat += beats;
+      end
+      entry.llr_bytes += SMO_GRID_RUN_BYTES;
+    end
+    grid_left[job] = grid_q[job].size();
+    if ($test$plusargs("debug")) begin
+      $display("job %0d precoding, slot %0d, %0d runs, %0d beats, base %h stride %0d", job, slot,
+               runs.size(), grid_left[job], base, stride);
+    end
+    cmd_q[job] = {};
+    llr_q[job] = {};
+    rpt_q[job] = {};
+    begin
+      smo_llr_t item;
+      item = '0;
+      item.eoj = 1'b1;
+      item.eoj_status = entry.eoj_status;
+      item.slot = 1'(slot);
+      llr_q[job].push_back(item);
+    end
+    begin
+      smo_rpt_wr_t rpt;
+      rpt = '0;
+      rpt.done = 1'b1;
+      rpt.slot = 1'(slot);
+      rpt_q[job].push_back(rpt);
+    end
+    entry.cpl_addr = alloc(64, 64);
+    jobs.push_back(entry);
+    next_job_for_slot[slot].push_back(job);
+  endtask
+
   // Drivers release a job's items only while the job holds its slot
   int cmd_job;
   int llr_job;
@@ -374,6 +502,7 @@ module tb_smo_wr_dma;
   int unsigned rpt_take_cycle[int];
   bit driving;
   bit in_reset;
+  bit hold_rpt_for_grid = 1'b0;
 
   function automatic int active_job(int slot);
     return slot_job[slot];
@@ -386,6 +515,11 @@ module tb_smo_wr_dma;
 
   function automatic bit job_started(int job);
     return job >= 0 && slot_job[jobs[job].slot] == job;
+  endfunction
+
+  // The end-of-job item of a precoding job follows its last grid beat
+  function automatic bit grid_done(int job);
+    return !jobs[job].precode || grid_left[job] == 0;
   endfunction
 
   always @(posedge clk) begin
@@ -420,6 +554,8 @@ module tb_smo_wr_dma;
         void'(llr_order.pop_front());
         if (driving && llr_order.size() > 0 && job_started(
                 llr_order[0]
+            ) && grid_done(
+                llr_order[0]
             ) && $urandom_range(
                 0, 99
             ) >= gap_pct) begin
@@ -448,12 +584,54 @@ module tb_smo_wr_dma;
           end
         end else if (driving && rpt_order.size() > 0 && job_started(
                 rpt_order[0]
-            ) && $urandom_range(
+            ) && (!hold_rpt_for_grid || grid_done(
+                rpt_order[0]
+            )) && $urandom_range(
                 0, 99
             ) >= gap_pct + 20) begin
           rpt_item_job = rpt_order[0];
           sinr_wr_rpt <= rpt_q[rpt_order[0]].pop_front();
           sinr_wr_rpt_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Grid beats: jobs in order, each job's bursts back to back, random gaps
+  // between beats, also inside a burst
+  int grid_order[$];
+  int grid_item_job;
+  int grid_beats_taken;
+  int grid_stall_cycles;
+  longint grid_first_cycle;
+  longint grid_last_cycle;
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      prec_wr_grid_valid <= 1'b0;
+    end else begin
+      if (prec_wr_grid_valid && prec_wr_grid_ready) begin
+        last_progress <= cycle;
+        grid_left[grid_item_job]--;
+        if (grid_beats_taken == 0) grid_first_cycle = cycle;
+        grid_last_cycle = cycle;
+        grid_beats_taken++;
+      end else if (prec_wr_grid_valid && grid_beats_taken > 0) begin
+        grid_stall_cycles++;
+      end
+      if (!PRECODER && prec_wr_grid_ready) fail("grid port ready in the uplink build");
+      if (!prec_wr_grid_valid || prec_wr_grid_ready) begin
+        prec_wr_grid_valid <= 1'b0;
+        while (grid_order.size() > 0 && grid_q[grid_order[0]].size() == 0)
+        void'(grid_order.pop_front());
+        if (driving && grid_order.size() > 0 && job_started(
+                grid_order[0]
+            ) && $urandom_range(
+                0, 99
+            ) >= gap_pct) begin
+          grid_item_job = grid_order[0];
+          prec_wr_grid <= grid_q[grid_order[0]].pop_front();
+          prec_wr_grid_valid <= 1'b1;
         end
       end
     end
@@ -711,6 +889,7 @@ module tb_smo_wr_dma;
       cmd_order.push_back(j);
       llr_order.push_back(j);
       rpt_order.push_back(j);
+      if (jobs[j].precode) grid_order.push_back(j);
     end
     for (int s = 0; s < 2; s++) begin
       if (slot_job[s] < 0 && next_job_for_slot[s].size() > 0) begin
@@ -737,6 +916,11 @@ module tb_smo_wr_dma;
     cmd_order.delete();
     llr_order.delete();
     rpt_order.delete();
+    grid_order.delete();
+    grid_q.delete();
+    grid_left.delete();
+    grid_beats_taken  = 0;
+    grid_stall_cycles = 0;
     next_job_for_slot[0].delete();
     next_job_for_slot[1].delete();
     slot_job[0] = -1;
@@ -846,6 +1030,42 @@ module tb_smo_wr_dma;
     wait_jobs();
     $display("rate case: most bursts outstanding %0d", max_outstanding);
     final_checks("rate");
+  endtask
+
+  // Precoding jobs, and with mix set detection jobs too, each kind on either slot
+  task automatic run_prec_random(int count, bit mix);
+    int first;
+    first = jobs.size();
+    for (int j = 0; j < count; j++) begin
+      if (mix && $urandom_range(0, 1) == 0) random_job(4, 1);
+      else make_prec_job($urandom_range(1, 4), $urandom_range(1, 3));
+    end
+    start_jobs(first);
+    wait_jobs();
+    final_checks("precoding");
+  endtask
+
+  // Grid rate: one precoding job at full rate, cut as smo_prec cuts its runs,
+  // with the report-done item held back until the last grid beat
+  task automatic run_grid_rate_case(int prbs, int symbols);
+    int beats;
+    grid_random_cut = 1'b0;
+    prec_allow_cut = 1'b0;
+    hold_rpt_for_grid = 1'b1;
+    make_prec_job(prbs, symbols);
+    beats = grid_left[0];
+    start_jobs(0);
+    wait_jobs();
+    $display(
+        "grid rate: %0d beats taken in %0d cycles, %0d cycles with a beat waiting, %0.3f beats a cycle",
+        grid_beats_taken, grid_last_cycle - grid_first_cycle + 1, grid_stall_cycles,
+        real'(grid_beats_taken) / real'(grid_last_cycle - grid_first_cycle + 1));
+    if (grid_beats_taken != beats)
+      fail($sformatf("grid rate: %0d of %0d beats taken", grid_beats_taken, beats));
+    if (grid_stall_cycles != 0)
+      fail($sformatf("grid rate: %0d cycles with a beat waiting", grid_stall_cycles));
+    $display("grid rate: most bursts outstanding %0d", max_outstanding);
+    final_checks("grid rate");
   endtask
 
   task automatic run_random(int count, int max_prbs, bit allow_cut);
@@ -999,6 +1219,8 @@ module tb_smo_wr_dma;
     demap_wr_llr_valid = 1'b0;
     sinr_wr_rpt_valid = 1'b0;
     jobq_wr_cpl_valid = 1'b0;
+    prec_wr_grid_valid = 1'b0;
+    prec_wr_grid = '0;
     m_axi_bvalid = 1'b0;
     m_axi_bresp = '0;
     m_axi_bid = '0;
@@ -1012,6 +1234,22 @@ module tb_smo_wr_dma;
       run_rate_case(12);
     end else if (test_name == "finish") begin
       run_finish_case();
+    end else if (test_name == "prec") begin
+      run_prec_random(16, 1'b0);
+    end else if (test_name == "prec_mixed") begin
+      run_prec_random(24, 1'b1);
+    end else if (test_name == "prec_rate") begin
+      run_grid_rate_case(8, 4);
+    end else if (test_name == "prec_reset") begin
+      for (int j = 0; j < 8; j++) begin
+        if (j % 3 == 0) random_job(4, 1);
+        else make_prec_job($urandom_range(1, 4), $urandom_range(1, 3));
+      end
+      start_jobs(0);
+      repeat ($urandom_range(1500, 3000)) @(posedge clk);
+      apply_reset();
+      next_addr = 64'h0000_2000_0000;
+      run_prec_random(12, 1'b1);
     end else if (test_name == "reset") begin
       // Reset while jobs are in flight, then fresh jobs from the first cycle after reset
       for (int j = 0; j < 6; j++) random_job(4, 1);
