@@ -4,7 +4,8 @@ smo_wr_dma
 The write DMA is the block's only AXI4 write manager. It writes the LLR runs of every
 (UE, PRB, data symbol), the report beats from smo_sinr and the completion entries from
 smo_jobq, counts the outstanding responses of each job slot, and tells smo_jobq when a job's
-writes are all acknowledged.
+writes are all acknowledged. In the precoder build (``PRECODER = 1``) it also writes the output
+grid of precoding jobs, which smo_prec hands over as ready-made bursts.
 
 Operation
 ---------
@@ -23,7 +24,7 @@ starts on a staging word, so runs never share a word. A word is written only onc
 released its slot, which the packer checks for the last slot of the current symbol. When every
 run of a (PRB, data symbol) is staged, a token goes to the writer.
 
-``smo_wr_dma_out`` takes tokens, report beats and completion entries one at a time. For a token it
+``smo_wr_dma_out`` takes tokens, report beats, completion entries and grid bursts one at a time. For a token it
 visits the group's UEs in order and writes each run at ``run_addr + data_symbol * sym_stride``
 (kept as a running sum, so no multiply). The staging words of a run are read one a beat, at an
 address kept in a register of its own, and shifted to the memory alignment, so beat i is made of
@@ -33,6 +34,45 @@ boundary. Neighbouring runs that share a beat go out as separate bursts with dis
 The top level holds the queues (AW, W, a 128-entry FIFO of response tags), the staging RAM and the
 per-slot accounting. The first W beat of a burst waits until its AW has been accepted.
 
+When the writer is idle it picks the next item in this order: a completion entry, then a report
+item, then a grid burst or an LLR token. A grid burst and a token take turns when both wait (a
+flag remembers which went last), so neither can hold the other off for more than one burst or one
+(PRB, data symbol). Report beats and completion entries therefore only go out between bursts,
+never inside one. In practice a precoding job and a detection job are never in the writer at the
+same time, because the job queue starts a job of the other direction only after the previous one is
+done, but the writer does not rely on it.
+
+Grid bursts
+-----------
+
+smo_prec sends each grid burst whole on ``prec_wr_grid``. The port exists in both builds and is
+held not ready in the uplink build, where none of its logic is generated.
+
+======================  ======  ===================================================================
+port                    dir     use
+======================  ======  ===================================================================
+prec_wr_grid_valid      in      a beat of a grid burst is offered
+prec_wr_grid_ready      out     the beat is taken
+prec_wr_grid            in      ``smo_grid_beat_t``: ``slot`` on every beat, ``addr`` and ``len``
+                                (beats - 1) on the beat with ``first``, ``last`` on the final beat
+======================  ======  ===================================================================
+
+A burst has at most 16 beats, starts on a 64-byte boundary and never crosses 4 KiB. The writer
+does not split or check it (the checker does). The first beat is taken in the idle state together
+with the burst's AW entry and response tag, and needs room in all three queues. The writer then
+stays with the burst and passes one beat a cycle into the W queue until the beat with ``last``.
+Every beat is written with all 64 strobes set, and WLAST is the beat's ``last`` flag. The AW is
+``awid`` 0, 64-byte size and INCR, as for every other write.
+
+Because the writer is back in the idle state in the cycle after a last beat, the next burst's
+first beat can be taken straight away, so the port sustains one beat a cycle when AWREADY and
+WREADY are high. The readiness of the port does not depend on the offered beat, only on the
+writer's state, the queues and the other inputs of the writer.
+
+Example: a 24-beat run at ``0x1000_0F00`` is sent as a 4-beat burst (``0x1000_0F00``, ``len`` 3)
+and a 16-beat and a 4-beat burst from ``0x1000_1000``. It makes three AWs and three response tags
+for the slot, and adds 1,536 to the slot's byte count.
+
 Example: one UE with eight 256-QAM layers and ``llr_base`` on a 4 KiB boundary has 768-byte
 runs. The run of PRB 5 in the first data symbol covers offsets 3,840 to 4,607 and is written as
 AWADDR base+3,840 with AWLEN 3, then base+4,096 with AWLEN 7.
@@ -41,12 +81,17 @@ Job completion
 --------------
 
 Every burst pushes a tag (slot, or completion entry) when it is queued, and every B response
-pops one, because responses of one ID return in order. A slot's counter counts its LLR and report
-bursts. ``wr_jobq_done`` pulses for a slot once its LLR end-of-job item has passed the writer,
+pops one, because responses of one ID return in order. A slot's counter counts its LLR, report and
+grid bursts. ``wr_jobq_done`` pulses for a slot once its LLR end-of-job item has passed the writer,
 its report ``done`` item has arrived and its counter is zero. The status is the end-of-job
 status, or WRITE_ERROR if that is OK and a response of the slot was SLVERR or DECERR. llr_bytes
-is the sum of 12*B_u over the runs written. A completion entry's response gives one
-``wr_jobq_cpl_resp`` pulse (1 for an error).
+is the sum of 12*B_u over the runs written, plus 64 for every grid beat taken. A completion
+entry's response gives one ``wr_jobq_cpl_resp`` pulse (1 for an error).
+
+A precoding job ends the same way. Its end-of-job item still comes through smo_demap, and smo_seq
+lets it go only after smo_prec has handed over the job's last grid beat, so by the time the item
+passes the writer every grid burst of the job holds a tag. smo_sinr sends the job's report
+``done`` item with no report beats before it.
 
 The end-of-job item follows every LLR item of its job through smo_demap, the packer, the token
 FIFO and the writer, so a job is never reported done while its LLRs are still in the block.
@@ -90,11 +135,15 @@ two cycles per run plus one per beat.
 Assertions
 ----------
 
-smo_wr_dma_chk checks valid and payload stability on all four input streams and on AW and W,
+smo_wr_dma_chk checks valid and payload stability on all five input streams and on AW and W,
 AWLEN at most 15, no burst across 4 KiB, no W beat before its AW, nonzero strobes, pushes only
 into queues with room, a tag for every response, at most 128 bursts outstanding, per-slot counts
 within the tag count, no LLR item of a slot after its end-of-job item until the slot's done
-pulse, and a done pulse only after both end items and the last response. It also keeps its own
+pulse, and a done pulse only after both end items and the last response. On the grid port it
+checks that a beat has ``first`` exactly when no burst is open, that a first beat has ``len`` at most
+15, a 64-byte aligned address and no 4 KiB crossing, that ``last`` comes on beat ``len``, that the
+slot does not change within a burst, that no staged LLR beat is in flight when a grid beat is taken,
+and that the port is never ready in the uplink build. It also keeps its own
 job state per slot, ended in the decision cycle, and checks each done pulse against it (see
 :doc:`../formal`).
 
@@ -112,6 +161,15 @@ byte written twice, a byte not expected, a wrong value, a strobe below AWADDR, a
 pulse it checks status, llr_bytes, that the job has no response outstanding and that its bytes
 are all in memory.
 
+In the precoder build the testbench also makes precoding jobs of one to four PRBs and one to three
+symbols, with each (PRB, symbol) run of 24 beats at ``grid_base + 64*l*stride + 1536*n`` and the runs
+in random order. Half the runs are cut as smo_prec cuts them (at 4 KiB, then 16 beats and the rest)
+and half at random points of at most 16 beats that still never cross 4 KiB. Beats of a burst go out
+back to back in the driver's queue but with random gaps, also inside a burst. A quarter of the jobs
+end with READ_ERROR and leave some or all runs out. The job's end-of-job item is sent only after its
+last grid beat has been taken, and its report stream is the ``done`` item alone. The byte count
+expected at the done pulse is 1,536 per run sent, taken from the driver's own list of runs.
+
 ======================  ==================================================================
 test                    what it covers (``make test T='wr_dma*'``)
 ======================  ==================================================================
@@ -128,6 +186,23 @@ wr_dma_finish_cycle     report-done item of a slot's next job in the decision cy
                         ending by its last response or by its own report-done item
 ======================  ==================================================================
 
+The tests of the precoder build (``make test T='wr_dma*'`` runs them too) have ``PRECODER=1``:
+
+=========================  ==================================================================
+test                       what it covers
+=========================  ==================================================================
+wr_dma_random_precoder     random detection jobs with 2% write errors, as in the uplink build
+wr_dma_prec                16 precoding jobs on both slots
+wr_dma_prec_mixed          24 jobs, each a precoding or a detection job at random, so grid
+                           bursts meet LLR runs, report beats and completion entries
+wr_dma_prec_errors         the mix with 5% write errors and heavy backpressure on every side
+wr_dma_prec_slow_aw        the mix with AWREADY 3% and no input gaps
+wr_dma_prec_fast_memory    the mix with 1 to 40 cycle responses
+wr_dma_prec_reset          reset with eight mixed jobs in flight, then twelve more
+wr_dma_prec_rate           one precoding job of 8 PRBs and 4 symbols at full rate
+wr_dma_prec_random_init    the mix from a random start state
+=========================  ==================================================================
+
 wr_dma_finish_cycle runs six pairs of small jobs A and B on slot 0. B has no report beats, so its
 report-done item is the first item it sends and can be put on the port in any cycle. The
 testbench holds A's last response, or its report-done item, and releases it so that A is decided
@@ -141,6 +216,12 @@ those two.
 Measured with ``make test T='wr_dma_rate'``: 6,913 LLR items taken in 7,778 cycles, 648 cycles
 per PRB against the 650 the array takes, with at most 112 bursts outstanding.
 
+Measured with ``make test T='wr_dma_prec_rate'``: 768 grid beats taken in 768 cycles (1.000 beats a
+cycle, no cycle with a beat waiting after the first one was taken) with AWREADY and WREADY always
+high and at most 65 bursts outstanding. The test fails on any cycle in which a beat waits. The
+report ``done`` item is held back until the last grid beat in this test, because a report item
+takes the writer's idle cycle and would delay the next burst by one cycle.
+
 Known limits
 ------------
 
@@ -151,6 +232,14 @@ Known limits
 - The unit misses 480 MHz with ideal clocks by 36 ps (see Synthesis).
 - The packer relies on items of a PRB coming in data-symbol then RE order, with the layers of
   each RE in lane order, and on data symbols of a PRB being consecutive from 0.
+- The writer takes the beat offered in its idle state as the first beat of a burst and does not
+  read ``first``. A sender that broke the framing would produce a wrong AW, which only the checker
+  (``a_grid_first``) would catch.
+- No test checks the turn-taking of grid bursts and LLR tokens. The mixed tests only show that
+  both streams complete with the right bytes, so a writer that always preferred one of them would
+  pass them.
+- The grid rate was measured with smo_prec's cuts only (16 beats and the rest), not with the
+  random cuts of the other tests.
 
 Synthesis
 ---------
