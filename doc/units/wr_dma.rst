@@ -170,6 +170,11 @@ end with READ_ERROR and leave some or all runs out. The job's end-of-job item is
 last grid beat has been taken, and its report stream is the ``done`` item alone. The byte count
 expected at the done pulse is 1,536 per run sent, taken from the driver's own list of runs.
 
+The testbench also watches the turn-taking at the writer. While a first grid beat waits, at most one
+LLR token may be taken, and while a token waits, at most one grid burst may start. The mixed tests
+fail if the two never met. A writer that always preferred tokens, or always grid bursts, fails
+four and seven of the eight precoder-build tests (tried on a copy of the design).
+
 ======================  ==================================================================
 test                    what it covers (``make test T='wr_dma*'``)
 ======================  ==================================================================
@@ -235,9 +240,6 @@ Known limits
 - The writer takes the beat offered in its idle state as the first beat of a burst and does not
   read ``first``. A sender that broke the framing would produce a wrong AW, which only the checker
   (``a_grid_first``) would catch.
-- No test checks the turn-taking of grid bursts and LLR tokens. The mixed tests only show that
-  both streams complete with the right bytes, so a writer that always preferred one of them would
-  pass them.
 - The grid rate was measured with smo_prec's cuts only (16 beats and the rest), not with the
   random cuts of the other tests.
 

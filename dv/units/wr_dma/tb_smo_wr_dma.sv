@@ -637,6 +637,40 @@ module tb_smo_wr_dma
     end
   end
 
+  // Turn-taking of grid bursts and LLR tokens, watched at the writer: while a
+  // first grid beat waits at most one token may be taken, and while a token
+  // waits at most one grid burst may start
+  int tokens_past_grid;
+  int bursts_past_token;
+  int grid_waits_for_token;
+  int token_waits_for_grid;
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      tokens_past_grid  = 0;
+      bursts_past_token = 0;
+    end else begin
+      if (prec_wr_grid_valid && prec_wr_grid.first && !prec_wr_grid_ready) begin
+        if (u_dut.u_out.tok_take) begin
+          tokens_past_grid++;
+          grid_waits_for_token++;
+          if (tokens_past_grid > 1) fail("grid burst passed over by two LLR tokens");
+        end
+      end else begin
+        tokens_past_grid = 0;
+      end
+      if (u_dut.u_out.tok_valid && !u_dut.u_out.tok_take) begin
+        if (prec_wr_grid_valid && prec_wr_grid_ready && prec_wr_grid.first) begin
+          bursts_past_token++;
+          token_waits_for_grid++;
+          if (bursts_past_token > 1) fail("LLR token passed over by two grid bursts");
+        end
+      end else begin
+        bursts_past_token = 0;
+      end
+    end
+  end
+
   // Completion entries: one per finished job, written after its done pulse
   int cpl_pending[$];
   int cpl_wait[$];
@@ -919,7 +953,9 @@ module tb_smo_wr_dma
     grid_order.delete();
     grid_q.delete();
     grid_left.delete();
-    grid_beats_taken  = 0;
+    grid_beats_taken = 0;
+    grid_waits_for_token = 0;
+    token_waits_for_grid = 0;
     grid_stall_cycles = 0;
     next_job_for_slot[0].delete();
     next_job_for_slot[1].delete();
@@ -1043,6 +1079,12 @@ module tb_smo_wr_dma
     start_jobs(first);
     wait_jobs();
     final_checks("precoding");
+    $display(
+        "precoding: a grid burst waited for a token %0d times, a token for a grid burst %0d times",
+        grid_waits_for_token, token_waits_for_grid);
+    if (mix && grid_waits_for_token + token_waits_for_grid == 0) begin
+      fail("grid bursts and LLR tokens never met at the writer");
+    end
   endtask
 
   // Grid rate: one precoding job at full rate, cut as smo_prec cuts its runs,
