@@ -56,6 +56,9 @@ rtl/smo_tile.sv
 rtl/smo_wr_dma.sv
 rtl/smo_wr_dma_out.sv
 rtl/smo_wr_dma_pack.sv
+rtl/smo_prec_norm.sv
+rtl/smo_prec_grid.sv
+rtl/smo_prec.sv
 rtl/smo_top.sv
 rtl/smo_cmac_chk.sv
 rtl/smo_demap_chk.sv
@@ -63,6 +66,7 @@ rtl/smo_fifo_chk.sv
 rtl/smo_jobq_chk.sv
 rtl/smo_ldl_chk.sv
 rtl/smo_rd_dma_chk.sv
+rtl/smo_prec_chk.sv
 rtl/smo_seq_chk.sv
 rtl/smo_sinr_chk.sv
 rtl/smo_stat_mux_chk.sv
