@@ -4,11 +4,13 @@
 // state, feed IQ words to the array once a PRB's weights are loaded, and
 // choose each cycle's array operation: the engine first, then a slot left
 // for smo_ssor, then the apply. No IQ word reaches the array before its PRB's
-// W is complete.
+// W is complete. In the precoder build a precoding PRB's apply sends its port
+// sums to smo_prec, paced by credits, instead of to smo_demap.
 module smo_seq
   import smo_pkg::*;
 #(
-    parameter int unsigned SSOR_PRBS = 2
+    parameter int unsigned SSOR_PRBS = 2,
+    parameter bit PRECODER = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -54,6 +56,16 @@ module smo_seq
     output logic seq_wr_cmd_valid,
     input logic seq_wr_cmd_ready,
     output smo_prb_cmd_t seq_wr_cmd,
+    output logic seq_prec_norm_valid,
+    input logic seq_prec_norm_ready,
+    output smo_prec_norm_t seq_prec_norm,
+    input logic prec_seq_scale_valid,
+    output logic prec_seq_scale_ready,
+    input smo_prec_scale_t prec_seq_scale,
+    output logic seq_prec_out_valid,
+    output smo_prec_out_t seq_prec_out,
+    input logic prec_seq_credit,
+    input logic prec_seq_eoj_done,
     output logic seq_jobq_array_busy
 );
 
@@ -65,6 +77,8 @@ module smo_seq
   localparam int unsigned FREE_W = $clog2(SMO_SEQ_OUT_DEPTH + 1);
   localparam int unsigned WAIT_W = 3;
   localparam int unsigned LAST_RE = SMO_RE_PER_PRB - 1;
+  localparam bit PREC = PRECODER;
+  localparam int unsigned CREDIT_W = $clog2(SMO_PREC_CREDITS + 1);
   // Cycles between the last select of a column scaling and the first apply that reads it
   localparam logic [WAIT_W-1:0] SCALE_WAIT = WAIT_W'(SMO_CMAC_WSCALE_WR_LAT);
 
@@ -90,6 +104,7 @@ module smo_seq
   logic             [      SMO_SLOTS-1:0]                                        eng_gram_open;
   logic                                                                          eng_handoff;
   logic                                                                          eng_drop_q;
+  logic                                                                          eng_prec_q;
   smo_seq_issue_t                                                                eng_sel;
   smo_slot_t                                                                     eng_slot_q;
   logic             [SMO_LAYER_CNT_W-1:0]                                        eng_layers_q;
@@ -107,6 +122,7 @@ module smo_seq
   smo_slot_t                                                                     apply_slot_q;
   logic             [      SMO_PRB_W-1:0]                                        apply_prb_q;
   logic                                                                          apply_ctx_q;
+  logic                                                                          apply_prec_q;
   logic             [         WAIT_W-1:0]                                        apply_wait_q;
   smo_seq_out_ctx_t [                1:0]                                        out_ctx_q;
   logic             [                1:0]                                        result_gap_q;
@@ -126,6 +142,15 @@ module smo_seq
   logic                                                                          wr_cmd_load;
   logic                                                                          wr_cmd_free;
   logic                                                                          out_idle;
+  logic                                                                          out_res_valid;
+
+  // Precoding
+  logic             [      SMO_SLOTS-1:0]                                        slot_prec_q;
+  logic                                                                          eoj_prec;
+  logic             [       CREDIT_W-1:0]                                        credits_q;
+  logic                                                                          credit_ok;
+  logic                                                                          credit_spend;
+  smo_seq_tag_t                                                                  res_fields;
 
   // Whitening factors
   assign ldl_seq_whiten_ready = !white_valid_q[ldl_seq_whiten.slot];
@@ -172,7 +197,8 @@ module smo_seq
 
   // Weight-formation engine
   smo_seq_eng #(
-      .SSOR_PRBS(SSOR_PRBS)
+      .SSOR_PRBS(SSOR_PRBS),
+      .PRECODER (PRECODER)
   ) u_eng (
       .clk                      (clk),
       .rst_n                    (rst_n),
@@ -181,6 +207,7 @@ module smo_seq
       .seq_tile_chan_rd_buf     (seq_tile_chan_rd_buf),
       .seq_tile_chan_rd_col     (seq_tile_chan_rd_col),
       .seq_tile_chan_rd_word    (seq_tile_chan_rd_word),
+      .tile_seq_chan_rd_data    (tile_seq_chan_rd_data),
       .seq_tile_chan_wr_en      (seq_tile_chan_wr_en),
       .seq_tile_chan_wr_buf     (seq_tile_chan_wr_buf),
       .seq_tile_chan_wr_col     (seq_tile_chan_wr_col),
@@ -200,6 +227,12 @@ module smo_seq
       .ssor_seq_minv_valid      (ssor_seq_minv_valid),
       .ssor_seq_minv_ready      (ssor_seq_minv_ready),
       .ssor_seq_minv            (ssor_seq_minv),
+      .seq_prec_norm_valid      (seq_prec_norm_valid),
+      .seq_prec_norm_ready      (seq_prec_norm_ready),
+      .seq_prec_norm            (seq_prec_norm),
+      .prec_seq_scale_valid     (prec_seq_scale_valid),
+      .prec_seq_scale_ready     (prec_seq_scale_ready),
+      .prec_seq_scale           (prec_seq_scale),
       .cmac_seq_res             (cmac_seq_res),
       .white_valid              (white_valid_q),
       .white_wp                 (wp_q),
@@ -217,6 +250,7 @@ module smo_seq
       .eng_gram_open            (eng_gram_open),
       .eng_handoff              (eng_handoff),
       .eng_drop_q               (eng_drop_q),
+      .eng_prec_q               (eng_prec_q),
       .eng_sel                  (eng_sel),
       .eng_slot_q               (eng_slot_q),
       .eng_layers_q             (eng_layers_q),
@@ -238,6 +272,7 @@ module smo_seq
       apply_active_q <= 1'b0;
       apply_started_q <= 1'b0;
       apply_ctx_q <= 1'b1;
+      apply_prec_q <= 1'b0;
       apply_wait_q <= '0;
     end else begin
       if (apply_wait_q != '0) begin
@@ -247,6 +282,7 @@ module smo_seq
         apply_active_q <= 1'b1;
         apply_started_q <= 1'b0;
         apply_ctx_q <= !apply_ctx_q;
+        apply_prec_q <= eng_prec_q;
         apply_wait_q <= SCALE_WAIT;
       end else if (apply_end || close_mark ||
                    (apply_active_q && !apply_started_q && drop_now[apply_slot_q])) begin
@@ -298,13 +334,14 @@ module smo_seq
       end
     end
     if (apply_active_q && apply_started_q && drop_q[apply_slot_q]) begin
-      close_mark = !eng_issue && !ssor_reserve && result_gap_q == '0 && free_items >= FREE_W'(1);
+      close_mark = !eng_issue && !ssor_reserve && result_gap_q == '0 &&
+          (apply_prec_q ? credit_ok : free_items >= FREE_W'(1));
     end else if (tile_seq_iq_valid) begin
       if (tile_seq_iq.eoj) begin
         drop_set[tile_seq_iq.slot] = 1'b1;
         if (!(apply_active_q && apply_slot_q == tile_seq_iq.slot) &&
             !eng_gram_open[tile_seq_iq.slot] && !eng_issue && !ssor_reserve &&
-            result_gap_q == '0 && free_items >= FREE_W'(1)) begin
+            result_gap_q == '0 && free_items >= FREE_W'(1) && (!eoj_prec || credit_ok)) begin
           iq_take = 1'b1;
           iq_mark = 1'b1;
           white_clear[tile_seq_iq.slot] = 1'b1;
@@ -316,11 +353,12 @@ module smo_seq
         iq_take = 1'b1;
       end else if (apply_active_q && apply_wait_q == '0 && apply_slot_q == tile_seq_iq.slot &&
                    apply_prb_q == tile_seq_iq.prb && !eng_issue && !ssor_reserve &&
-                   (tile_seq_iq.word != '0 || free_items >= FREE_W'(SMO_SEQ_ITEMS_PER_RE)) &&
-                   (apply_started_q || wr_cmd_free)) begin
+                   (apply_prec_q ? credit_ok :
+                    (tile_seq_iq.word != '0 || free_items >= FREE_W'(SMO_SEQ_ITEMS_PER_RE)) &&
+                    (apply_started_q || wr_cmd_free))) begin
         iq_take = 1'b1;
         iq_apply = 1'b1;
-        wr_cmd_load = !apply_started_q;
+        wr_cmd_load = !apply_started_q && !apply_prec_q;
       end
     end
   end
@@ -330,15 +368,93 @@ module smo_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_gap_q <= '0;
-    end else if (iq_mark || close_mark || (iq_apply && tile_seq_iq.word == 2'(WORDS - 1))) begin
+    end else if (iq_mark || close_mark ||
+                 (iq_apply && !apply_prec_q && tile_seq_iq.word == 2'(WORDS - 1))) begin
       result_gap_q <= 2'(SMO_SEQ_ITEMS_PER_RE - 1);
     end else if (result_gap_q != '0) begin
       result_gap_q <= result_gap_q - 1'b1;
     end
   end
 
-  assign reserve_items = iq_mark || close_mark ? 3'd1 :
-      (iq_apply && tile_seq_iq.word == '0) ? 3'(SMO_SEQ_ITEMS_PER_RE) : 3'd0;
+  assign reserve_items = iq_mark || (close_mark && !apply_prec_q) ? 3'd1 :
+      (iq_apply && !apply_prec_q && tile_seq_iq.word == '0) ? 3'(SMO_SEQ_ITEMS_PER_RE) : 3'd0;
+
+  // Precoding: job type per slot, credits and the output to smo_prec. The job
+  // type is taken from the first channel tile of each job, because the
+  // end-of-job command need not carry it.
+  assign res_fields = smo_seq_tag_t'(cmac_seq_res.tag);
+
+  if (PREC) begin : g_prec
+    for (genvar s = 0; s < SMO_SLOTS; s++) begin : g_slot_type
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_prec_q[s] <= 1'b0;
+        end else if ((chan_take || chan_skip) && chan.cmd.job_first && chan.cmd.slot == s) begin
+          slot_prec_q[s] <= chan.cmd.precode;
+        end
+      end
+    end
+
+    assign eoj_prec = slot_prec_q[tile_seq_iq.slot] || tile_seq_iq.cmd.precode;
+
+    // Every operation that makes an item for smo_prec spends a credit when it is selected
+    assign credit_ok = credits_q != '0;
+    assign credit_spend = ((iq_apply || close_mark) && apply_prec_q) || (iq_mark && eoj_prec);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credits_q <= CREDIT_W'(SMO_PREC_CREDITS);
+      end else if (credit_spend != prec_seq_credit) begin
+        credits_q <= credit_spend ? credits_q - 1'b1 : credits_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        seq_prec_out_valid <= 1'b0;
+      end else begin
+        seq_prec_out_valid <= cmac_seq_res.valid && res_fields.prec;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (cmac_seq_res.valid && res_fields.prec) begin
+        seq_prec_out.eoj    <= res_fields.kind == SMO_SEQ_TAG_EOJ;
+        seq_prec_out.close  <= res_fields.kind == SMO_SEQ_TAG_CLOSE;
+        seq_prec_out.slot   <= res_fields.slot;
+        seq_prec_out.prb    <= res_fields.prb;
+        seq_prec_out.symbol <= res_fields.symbol;
+        seq_prec_out.re     <= res_fields.re;
+        seq_prec_out.word   <= res_fields.word;
+        seq_prec_out.sum    <= cmac_seq_res.row_sum;
+      end
+    end
+
+    // Port sums and closing markers leave on the precoding path only
+    assign out_res_valid = cmac_seq_res.valid &&
+        !(res_fields.prec && res_fields.kind != SMO_SEQ_TAG_EOJ);
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the other tag fields belong to the demap path
+    logic unused_tag;
+    assign unused_tag = ^res_fields;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_no_prec
+    assign slot_prec_q = '0;
+    assign eoj_prec = 1'b0;
+    assign credit_ok = 1'b0;
+    assign credit_spend = 1'b0;
+    assign credits_q = '0;
+    assign seq_prec_out_valid = 1'b0;
+    assign seq_prec_out = '0;
+    assign out_res_valid = cmac_seq_res.valid;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the uplink build leaves the precoding inputs unread
+    logic unused_prec;
+    assign unused_prec = ^{prec_seq_credit, res_fields, slot_prec_q, credit_spend, credits_q};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   // Operation select: the engine first, then a slot left for smo_ssor, then the apply
   always_comb begin
@@ -354,11 +470,14 @@ module smo_seq
       if (iq_apply) begin
         sel.op.valid = 1'b1;
         sel.op.mode = SMO_CMAC_APPLY;
-        sel.op.first = tile_seq_iq.word == '0;
-        sel.op.last = tile_seq_iq.word == 2'(WORDS - 1);
+        sel.op.first = apply_prec_q || tile_seq_iq.word == '0;
+        sel.op.last = apply_prec_q || tile_seq_iq.word == 2'(WORDS - 1);
         sel.op.reg_sel = tile_seq_iq.word;
         sel.op.col_data = tile_seq_iq.data;
         sel_tag.kind = SMO_SEQ_TAG_RE;
+        sel_tag.prec = apply_prec_q;
+        sel_tag.symbol = tile_seq_iq.symbol;
+        sel_tag.word = tile_seq_iq.word;
         sel_tag.data_symbol = tile_seq_iq.data_symbol;
         sel_tag.re = tile_seq_iq.re;
         sel_tag.last_symbol = tile_seq_iq.last_symbol;
@@ -368,10 +487,12 @@ module smo_seq
         sel.op.valid = 1'b1;
         sel.op.mode  = SMO_CMAC_MARK;
         sel_tag.kind = SMO_SEQ_TAG_CLOSE;
+        sel_tag.prec = apply_prec_q;
       end else if (iq_mark) begin
         sel.op.valid = 1'b1;
         sel.op.mode = SMO_CMAC_MARK;
         sel_tag.kind = SMO_SEQ_TAG_EOJ;
+        sel_tag.prec = eoj_prec;
         sel_tag.slot = tile_seq_iq.slot;
         sel_tag.eoj_status = tile_seq_iq.cmd.eoj_status;
       end
@@ -380,7 +501,9 @@ module smo_seq
   end
 
   // Issue stage and array arbitration
-  smo_seq_issue u_issue (
+  smo_seq_issue #(
+      .PRECODER(PRECODER)
+  ) u_issue (
       .clk                  (clk),
       .rst_n                (rst_n),
       .sel                  (sel),
@@ -397,10 +520,12 @@ module smo_seq
   );
 
   // Output stage
-  smo_seq_out u_out (
+  smo_seq_out #(
+      .PRECODER(PRECODER)
+  ) u_out (
       .clk             (clk),
       .rst_n           (rst_n),
-      .res_valid       (cmac_seq_res.valid),
+      .res_valid       (out_res_valid),
       .res_tag         (cmac_seq_res.tag),
       .res_row_sum     (cmac_seq_res.row_sum),
       .out_ctx         (out_ctx_q),
@@ -415,6 +540,7 @@ module smo_seq
       .seq_wr_cmd_valid(seq_wr_cmd_valid),
       .seq_wr_cmd_ready(seq_wr_cmd_ready),
       .seq_wr_cmd      (seq_wr_cmd),
+      .eoj_done        (prec_seq_eoj_done),
       .out_idle        (out_idle)
   );
 

@@ -3,13 +3,16 @@
 // and sends it to smo_ldl or smo_ssor. The back takes the rows of M in Gram
 // order, sizes the weight rows, and loads and column-scales W once the apply
 // of the previous PRB has issued its last word. For SSOR PRBs the front may
-// run ahead of the back, so that smo_ssor holds up to SSOR_PRBS of them.
+// run ahead of the back, so that smo_ssor holds up to SSOR_PRBS of them. A
+// precoding PRB skips the whitening, loads W transposed, and has its rows
+// normalized by smo_prec before the apply.
 module smo_seq_eng
   import smo_pkg::*;
   import smo_cmac_pkg::*;
   import smo_seq_pkg::*;
 #(
-    parameter int unsigned SSOR_PRBS = 2
+    parameter int unsigned SSOR_PRBS = 2,
+    parameter bit PRECODER = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +22,7 @@ module smo_seq_eng
     output logic seq_tile_chan_rd_buf,
     output logic [SMO_LAYER_W-1:0] seq_tile_chan_rd_col,
     output logic [1:0] seq_tile_chan_rd_word,
+    input smo_word8_t tile_seq_chan_rd_data,
     output logic seq_tile_chan_wr_en,
     output logic seq_tile_chan_wr_buf,
     output logic [SMO_LAYER_W-1:0] seq_tile_chan_wr_col,
@@ -40,6 +44,13 @@ module smo_seq_eng
     input logic ssor_seq_minv_valid,
     output logic ssor_seq_minv_ready,
     input smo_minv_row_t ssor_seq_minv,
+    // norms out and scale factors back, precoding PRBs
+    output logic seq_prec_norm_valid,
+    input logic seq_prec_norm_ready,
+    output smo_prec_norm_t seq_prec_norm,
+    input logic prec_seq_scale_valid,
+    output logic prec_seq_scale_ready,
+    input smo_prec_scale_t prec_seq_scale,
     input smo_cmac_res_t cmac_seq_res,
     // slot state
     input logic [SMO_SLOTS-1:0] white_valid,
@@ -60,6 +71,7 @@ module smo_seq_eng
     output logic [SMO_SLOTS-1:0] eng_gram_open,
     output logic eng_handoff,
     output logic eng_drop_q,
+    output logic eng_prec_q,
     output smo_seq_issue_t eng_sel,
     // context of the PRB being prepared
     output smo_slot_t eng_slot_q,
@@ -78,8 +90,10 @@ module smo_seq_eng
   localparam int unsigned WORDS = SMO_WORDS_PER_RE;
   localparam int unsigned GRAM_W = $clog2(SMO_GRAM_ENTRIES);
   localparam int unsigned WAIT_W = 3;
+  localparam bit PREC = PRECODER;
   // Cycles between the last select of a weight write and the first select that reads it
   localparam logic [WAIT_W-1:0] LOAD_WAIT = WAIT_W'(SMO_CMAC_WLOAD_WR_LAT - 1);
+  localparam logic [WAIT_W-1:0] TLOAD_WAIT = WAIT_W'(SMO_CMAC_TLOAD_WR_LAT - 1);
 
   typedef enum logic [1:0] {
     FRONT_CHAN,
@@ -88,14 +102,19 @@ module smo_seq_eng
     FRONT_READOUT_WAIT
   } front_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     BACK_WAIT_M,
     BACK_SIZE,
     BACK_SIZE_WAIT,
     BACK_FREE,
     BACK_LOAD,
     BACK_SCALE,
-    BACK_SCALE_WAIT
+    BACK_SCALE_WAIT,
+    BACK_NORM,
+    BACK_NORM_READ,
+    BACK_NORM_SEND,
+    BACK_SCALE_GET,
+    BACK_TSCALE
   } back_e;
 
   // PRB of each channel buffer
@@ -134,6 +153,11 @@ module smo_seq_eng
   logic           [ SMO_LAYER_CNT_W-1:0]                               readout_count_q;
   logic           [ SMO_LAYER_CNT_W-1:0]                               gram_rows_q;
   logic                                                                front_last_col;
+  logic                                                                front_prec;
+  logic                                                                front_copy_go;
+  logic                                                                copy_valid_q;
+  logic           [     SMO_LAYER_W-1:0]                               copy_col_q;
+  logic                                                                copy_bank_q;
 
   // Back: M rows, sizing, load and column scaling
   back_e                                                               back_q;
@@ -151,6 +175,15 @@ module smo_seq_eng
   logic           [                 2:0]                               size_count_q;
   logic           [ SMO_LAYER_CNT_W+1:0]                               load_margin;
   logic                                                                weight_last_col;
+  logic                                                                back_prec;
+  logic                                                                back_weight_pass;
+  logic                                                                back_norm_pass;
+  logic                                                                norm_go;
+  logic           [ SMO_LAYER_CNT_W-1:0]                               norm_shifts_q;
+  logic           [ SMO_LAYER_CNT_W-1:0]                               norm_rows_q;
+  logic           [            COLS-1:0][    SMO_NORM_W-1:0]           norm_q;
+  logic           [            COLS-1:0][  SMO_PREC_Q_W-1:0]           scale_q_q;
+  logic           [            COLS-1:0][  SMO_PREC_T_W-1:0]           scale_t_q;
 
   smo_cint16_t    [                 1:0][          COLS-1:0][ROWS-1:0] trans_q;
   smo_cint16_t    [            ROWS-1:0][          ROWS-1:0]           m_q;
@@ -203,6 +236,8 @@ module smo_seq_eng
   assign back_prb = prb_q[back_buf_q];
   assign front_drop = dropped_q[front_buf_q] || drop_now[front_slot];
   assign back_drop = dropped_q[back_buf_q] || drop_now[back_prb.slot];
+  assign front_prec = PREC && prb_q[front_buf_q].precode;
+  assign back_prec = PREC && back_prb.precode;
 
   // Channel tile of the front
   assign chan = tile_seq_chan[front_buf_q];
@@ -263,21 +298,30 @@ module smo_seq_eng
   assign front_claim = front_q == FRONT_WORK || front_q == FRONT_READOUT ||
       (front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS));
 
+  assign back_weight_pass = back_q == BACK_SIZE || back_q == BACK_LOAD;
+  assign back_norm_pass = PREC && (back_q == BACK_NORM || back_q == BACK_NORM_READ);
   assign back_acc_go = !ssor_acc_busy && !front_pass;
-  assign back_op = ((back_q == BACK_SIZE || back_q == BACK_LOAD) && back_acc_go) ||
-      (back_q == BACK_SCALE && scale_go && !ssor_acc_busy);
+  // The norm waits for the last readout row of the front's own Gram, so that
+  // only its own rows are counted.
+  assign norm_go = PREC && back_q == BACK_NORM && scale_go && back_acc_go &&
+      gram_rows_q == SMO_LAYER_CNT_W'(ROWS);
+  assign back_op = (back_weight_pass && back_acc_go) || norm_go ||
+      (back_q == BACK_SCALE && scale_go && !ssor_acc_busy) ||
+      (PREC && back_q == BACK_TSCALE && !ssor_acc_busy);
   // The column scaling keeps the slot while it waits, as the apply cannot use it
-  assign back_holds_issue = ((back_q == BACK_SIZE || back_q == BACK_LOAD) && back_acc_go) ||
-      back_q == BACK_SCALE;
+  assign back_holds_issue = (back_weight_pass && back_acc_go) || norm_go || back_q == BACK_SCALE ||
+      (PREC && back_q == BACK_TSCALE);
 
-  // Whitening leaves an open SSOR pass alone, so that its products keep their grant bound
+  // Whitening leaves an open SSOR pass alone, so that its products keep their grant bound.
+  // A precoding PRB copies its channel words into the transposer by tile reads alone, so
+  // the copy leaves the array slot to the apply.
   assign front_whiten_go = front_q == FRONT_WORK && white_ready && !back_op && !ssor_acc_busy;
+  assign front_copy_go = front_whiten_go && front_prec;
   assign front_gram_go = front_q == FRONT_WORK && !white_ready && gram_ready && !back_op &&
-      !ssor_acc_busy &&
-      (front_pass || !(back_q == BACK_SIZE || back_q == BACK_LOAD));
+      !ssor_acc_busy && (front_pass || !(back_weight_pass || back_norm_pass));
 
-  assign eng_issue = back_holds_issue || front_whiten_go || front_gram_go;
-  assign eng_acc_claim = front_claim || back_q == BACK_SIZE || back_q == BACK_LOAD;
+  assign eng_issue = back_holds_issue || (front_whiten_go && !front_prec) || front_gram_go;
+  assign eng_acc_claim = front_claim || back_weight_pass || back_norm_pass;
   assign eng_handoff = back_q == BACK_SCALE_WAIT;
 
   // Column scaling starts straight after the load. Register k was last
@@ -360,6 +404,7 @@ module smo_seq_eng
     always_ff @(posedge clk) begin
       if (chan_take && front_buf_q == b) begin
         prb_q[b].ssor <= chan.cmd.ssor;
+        prb_q[b].precode <= PREC && chan.cmd.precode;
         prb_q[b].slot <= chan.cmd.slot;
         prb_q[b].n_layers <= chan.cmd.n_layers;
         prb_q[b].prb <= chan.cmd.prb;
@@ -497,8 +542,8 @@ module smo_seq_eng
               weight_col_q  <= '0;
               weight_word_q <= weight_word_q + 1'b1;
               if (weight_word_q == 2'(WORDS - 1)) begin
-                wait_q <= LOAD_WAIT;
-                back_q <= BACK_SCALE;
+                wait_q <= back_prec ? TLOAD_WAIT : LOAD_WAIT;
+                back_q <= back_prec ? BACK_NORM : BACK_SCALE;
               end
             end
           end
@@ -514,6 +559,37 @@ module smo_seq_eng
         BACK_SCALE_WAIT: begin
           back_buf_q <= !back_buf_q;
           back_q <= BACK_WAIT_M;
+        end
+        BACK_NORM: begin
+          if (norm_go) begin
+            weight_word_q <= weight_word_q + 1'b1;
+            if (weight_word_q == 2'(WORDS - 1)) begin
+              back_q <= BACK_NORM_READ;
+            end
+          end
+        end
+        BACK_NORM_READ: begin
+          if (norm_rows_q == SMO_LAYER_CNT_W'(ROWS)) begin
+            back_q <= BACK_NORM_SEND;
+          end
+        end
+        BACK_NORM_SEND: begin
+          if (seq_prec_norm_ready) begin
+            back_q <= BACK_SCALE_GET;
+          end
+        end
+        BACK_SCALE_GET: begin
+          if (prec_seq_scale_valid) begin
+            back_q <= BACK_TSCALE;
+          end
+        end
+        BACK_TSCALE: begin
+          if (!ssor_acc_busy) begin
+            weight_word_q <= weight_word_q + 1'b1;
+            if (weight_word_q == 2'(WORDS - 1)) begin
+              back_q <= BACK_SCALE_WAIT;
+            end
+          end
         end
         default: back_q <= BACK_WAIT_M;
       endcase
@@ -535,6 +611,7 @@ module smo_seq_eng
   assign hdr_layer_q = back_prb.layer;
   assign hdr_exponent_q = back_prb.exponent;
   assign eng_drop_q = dropped_q[back_buf_q];
+  assign eng_prec_q = back_prec;
 
   // Whitened words back to the tile and into the transposer
   assign white_tag = smo_seq_tag_t'(cmac_seq_res.white_tag);
@@ -549,7 +626,7 @@ module smo_seq_eng
       white_count_q <= '0;
     end else if (chan_take) begin
       white_count_q <= '0;
-    end else if (cmac_seq_res.white_valid) begin
+    end else if (cmac_seq_res.white_valid || copy_valid_q) begin
       white_count_q <= white_count_q + 1'b1;
     end
   end
@@ -564,6 +641,8 @@ module smo_seq_eng
             trans_q[k][p][j] <= '0;
           end else if (cmac_seq_res.white_valid && white_tag.col == j && white_tag.word[0] == k) begin
             trans_q[k][p][j] <= cmac_seq_res.white[p];
+          end else if (copy_valid_q && copy_col_q == j && copy_bank_q == k) begin
+            trans_q[k][p][j] <= tile_seq_chan_rd_data[p];
           end
         end
       end
@@ -708,6 +787,17 @@ module smo_seq_eng
       for (int i = 0; i < ROWS; i++) begin
         sel.op.row_data[i] = m_q[i][weight_col_q];
       end
+      // Transposed load: the channel word on the rows and column j of M on the columns
+      if (back_prec && back_q == BACK_LOAD) begin
+        sel.op.mode = SMO_CMAC_TLOAD;
+        sel.row_source = SMO_SEQ_SRC_TILE;
+        sel.col_source = SMO_SEQ_SRC_NONE;
+        sel.op.row_data = '0;
+        for (int c = 0; c < COLS; c++) begin
+          sel.op.col_data[c]  = c < int'(back_prb.n_layers) ? m_q[c][weight_col_q] : '0;
+          sel.op.row_shift[c] = c < int'(back_prb.n_layers) ? row_shift[c] : '0;
+        end
+      end
     end else if (back_q == BACK_SCALE) begin
       sel_tag.word = weight_word_q;
       sel.op.valid = scale_go && !ssor_acc_busy;
@@ -718,13 +808,34 @@ module smo_seq_eng
       for (int c = 0; c < COLS; c++) begin
         sel.op.col_data[c] = scale_word(white_wp[back_prb.slot][COLS*weight_word_q+c]);
       end
+    end else if (PREC && back_q == BACK_NORM) begin
+      sel_tag.word = weight_word_q;
+      sel.op.valid = norm_go;
+      sel.op.mode = SMO_CMAC_NORM;
+      sel.op.first = weight_word_q == '0;
+      sel.op.last = weight_word_q == 2'(WORDS - 1);
+      sel.op.reg_sel = weight_word_q;
+    end else if (PREC && back_q == BACK_TSCALE) begin
+      sel_tag.word = weight_word_q;
+      sel.op.valid = !ssor_acc_busy;
+      sel.op.mode = SMO_CMAC_TSCALE;
+      sel.op.first = 1'b1;
+      sel.op.last = 1'b1;
+      sel.op.reg_sel = weight_word_q;
+      for (int c = 0; c < COLS; c++) begin
+        sel.op.col_data[c].re = SMO_IQ_W'(scale_q_q[c]);
+        sel.op.col_data[c].im = '0;
+        sel.op.row_shift[c]   = SMO_CMAC_SHIFT_W'(scale_t_q[c]);
+      end
     end
     if (!back_op && front_q == FRONT_WORK) begin
       sel = '0;
       sel_tag.col = eng_col_q;
       sel_tag.word = eng_word_q;
       sel.op.row_shift = row_shift;
-      if (white_ready) begin
+      if (white_ready && front_prec) begin
+        sel_tag.word = white_word_q[1:0];
+      end else if (white_ready) begin
         sel_tag.word = white_word_q[1:0];
         sel.op.valid = front_whiten_go;
         sel.op.mode = SMO_CMAC_WHITEN;
@@ -743,11 +854,101 @@ module smo_seq_eng
         sel.op.col_data = trans_q[eng_word_q[0]][gram_port_q];
       end
     end
-    sel.op.gram_shift = front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS);
+    sel.op.gram_shift = (front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS)) ||
+        (PREC && back_q == BACK_NORM_READ && norm_shifts_q != SMO_LAYER_CNT_W'(ROWS));
     sel.op.tag = sel_tag;
   end
 
   assign eng_sel = sel;
+
+  // Precoding: channel copy, norms and scale factors
+  if (PREC) begin : g_prec
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        copy_valid_q  <= 1'b0;
+        norm_shifts_q <= '0;
+        norm_rows_q   <= '0;
+      end else begin
+        copy_valid_q <= front_copy_go;
+        if (back_q == BACK_NORM) begin
+          norm_shifts_q <= '0;
+          norm_rows_q   <= '0;
+        end else if (back_q == BACK_NORM_READ) begin
+          if (norm_shifts_q != SMO_LAYER_CNT_W'(ROWS)) begin
+            norm_shifts_q <= norm_shifts_q + 1'b1;
+          end
+          if (cmac_seq_res.gram_valid && norm_rows_q != SMO_LAYER_CNT_W'(ROWS)) begin
+            norm_rows_q <= norm_rows_q + 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (front_copy_go) begin
+        copy_col_q  <= eng_col_q;
+        copy_bank_q <= white_word_q[0];
+      end
+    end
+
+    // Each readout row adds its CMACs' |W16|^2 terms to the column's norm. The
+    // accumulators are exact and never negative here, so their low bits are the value.
+    for (genvar c = 0; c < COLS; c++) begin : g_norm
+      always_ff @(posedge clk) begin
+        if (back_q == BACK_NORM) begin
+          norm_q[c] <= '0;
+        end else if (back_q == BACK_NORM_READ && cmac_seq_res.gram_valid &&
+                     norm_rows_q != SMO_LAYER_CNT_W'(ROWS)) begin
+          norm_q[c] <= norm_q[c] + cmac_seq_res.gram[c].re[SMO_NORM_W-1:0];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (prec_seq_scale_valid && prec_seq_scale_ready) begin
+        scale_q_q <= prec_seq_scale.q;
+        scale_t_q <= prec_seq_scale.t;
+      end
+    end
+
+    always_comb begin
+      seq_prec_norm = '0;
+      seq_prec_norm.slot = back_prb.slot;
+      seq_prec_norm.prb = back_prb.prb;
+      seq_prec_norm.n_layers = back_prb.n_layers;
+      for (int c = 0; c < COLS; c++) begin
+        seq_prec_norm.norm[c] = c < int'(back_prb.n_layers) ? norm_q[c] : '0;
+      end
+    end
+
+    assign seq_prec_norm_valid  = back_q == BACK_NORM_SEND;
+    assign prec_seq_scale_ready = back_q == BACK_SCALE_GET;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // scale items come in the order of the norms, which the checker asserts
+    logic unused_scale;
+    assign unused_scale = ^{prec_seq_scale.slot, prec_seq_scale.prb};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_no_prec
+    assign copy_valid_q = 1'b0;
+    assign copy_col_q = '0;
+    assign copy_bank_q = 1'b0;
+    assign norm_shifts_q = '0;
+    assign norm_rows_q = '0;
+    assign norm_q = '0;
+    assign scale_q_q = '0;
+    assign scale_t_q = '0;
+    assign seq_prec_norm = '0;
+    assign seq_prec_norm_valid = 1'b0;
+    assign prec_seq_scale_ready = 1'b0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the uplink build leaves the precoding inputs unread
+    logic unused_prec;
+    assign unused_prec = ^{seq_prec_norm_ready, prec_seq_scale_valid, prec_seq_scale,
+                           tile_seq_chan_rd_data, front_copy_go, norm_q};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   // Tile reads for whitening and weight passes, data the next cycle
   assign seq_tile_chan_rd_en = front_whiten_go ||
@@ -760,7 +961,7 @@ module smo_seq_eng
   // the size tag is read by the checker only, and the apply results go to the output stage
   logic unused_signals;
   assign unused_signals = ^{size_tag, white_tag, minv.slot, minv.prb, cmac_seq_res.valid,
-                            cmac_seq_res.tag, cmac_seq_res.row_sum};
+                            cmac_seq_res.tag, cmac_seq_res.row_sum, send_prb.precode};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

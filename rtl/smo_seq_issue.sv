@@ -8,7 +8,9 @@ module smo_seq_issue
   import smo_pkg::*;
   import smo_cmac_pkg::*;
   import smo_seq_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input  logic           clk,
     input  logic           rst_n,
     // select stage
@@ -47,7 +49,8 @@ module smo_seq_issue
   logic           [1:0] ssor_ahead;
 
   function automatic logic accumulates(input smo_cmac_mode_e mode);
-    return mode == SMO_CMAC_GRAM || mode == SMO_CMAC_WSIZE || mode == SMO_CMAC_WLOAD;
+    return mode == SMO_CMAC_GRAM || mode == SMO_CMAC_WSIZE || mode == SMO_CMAC_WLOAD ||
+        (PRECODER && (mode == SMO_CMAC_TLOAD || mode == SMO_CMAC_NORM));
   endfunction
 
   // Accumulator ownership of smo_ssor, from its first granted operation to its free shift

@@ -2,12 +2,15 @@
 // for smo_demap, two layers a cycle, and holds the write commands. An RE's
 // eight sums are held and sent as four items; markers become one item each.
 // The issuing side reserves FIFO space before the operation enters the
-// array, so a result never finds the FIFO full.
+// array, so a result never finds the FIFO full. The end-of-job item of a
+// precoding job waits at the head until smo_prec reports the job's grid written.
 module smo_seq_out
   import smo_pkg::*;
   import smo_cmac_pkg::*;
   import smo_seq_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input  logic                                               clk,
     input  logic                                               rst_n,
     // array results
@@ -28,11 +31,14 @@ module smo_seq_out
     output logic                                               seq_wr_cmd_valid,
     input  logic                                               seq_wr_cmd_ready,
     output smo_prb_cmd_t                                       seq_wr_cmd,
+    // precoding end-of-job pulses from smo_prec
+    input  logic                                               eoj_done,
     output logic                                               out_idle
 );
 
   localparam int unsigned COUNT_W = $clog2(SMO_SEQ_OUT_DEPTH + 1);
-  localparam int unsigned FIFO_W = $bits(smo_dm_in_t) + 1;
+  localparam int unsigned ITEM_W = $bits(smo_dm_in_t);
+  localparam int unsigned FIFO_W = ITEM_W + 1 + int'(PRECODER);
   localparam int unsigned WIDE_W = 64;
   localparam int unsigned LAST_RE = SMO_RE_PER_PRB - 1;
   localparam logic signed [SMO_SEQ_SHIFT_W-1:0] SHIFT_TO_ZERO = SMO_SEQ_SHIFT_W'(SMO_ACC_W);
@@ -58,10 +64,14 @@ module smo_seq_out
   logic                              push;
   logic                              fifo_in_ready;
   logic                              fifo_out_valid;
+  logic             [    FIFO_W-1:0] fifo_in_data;
   logic             [    FIFO_W-1:0] fifo_out_data;
   logic             [   COUNT_W-1:0] fifo_count;
   logic             [   COUNT_W-1:0] reserved_q;
   logic                              head_first;
+  logic                              head_hold;
+  logic                              item_hold;
+  logic             [     COUNT_W:0] eoj_done_q;
   logic                              pop;
   logic             [           1:0] cmd_credit_q;
   logic                              cmd_valid_q;
@@ -194,7 +204,7 @@ module smo_seq_out
       .rst_n    (rst_n),
       .in_valid (push),
       .in_ready (fifo_in_ready),
-      .in_data  ({item_first, item}),
+      .in_data  (fifo_in_data),
       .out_valid(fifo_out_valid),
       .out_ready(pop),
       .out_data (fifo_out_data),
@@ -202,10 +212,37 @@ module smo_seq_out
   );
 
   // The first item of a PRB waits for its write command
-  assign head_first = fifo_out_data[FIFO_W-1];
-  assign seq_demap = smo_dm_in_t'(fifo_out_data[FIFO_W-2:0]);
-  assign seq_demap_valid = fifo_out_valid && (!head_first || cmd_credit_q != '0);
+  assign head_first = fifo_out_data[ITEM_W];
+  assign seq_demap = smo_dm_in_t'(fifo_out_data[ITEM_W-1:0]);
+  assign seq_demap_valid = fifo_out_valid && (!head_first || cmd_credit_q != '0) &&
+      (!head_hold || eoj_done_q != '0);
   assign pop = seq_demap_valid && seq_demap_ready;
+
+  // Grid-written pulses of smo_prec, one for each precoding end-of-job item in order
+  if (PRECODER) begin : g_eoj_done
+    assign item_hold = stage_q.tag.prec && stage_q.tag.kind == SMO_SEQ_TAG_EOJ;
+    assign fifo_in_data = {item_hold, item_first, item};
+    assign head_hold = fifo_out_data[FIFO_W-1];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        eoj_done_q <= '0;
+      end else if (eoj_done != (pop && head_hold)) begin
+        eoj_done_q <= eoj_done ? eoj_done_q + 1'b1 : eoj_done_q - 1'b1;
+      end
+    end
+  end else begin : g_no_eoj_done
+    assign item_hold = 1'b0;
+    assign fifo_in_data = {item_first, item};
+    assign head_hold = 1'b0;
+    assign eoj_done_q = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the uplink build has no precoding jobs
+    logic unused_eoj_done;
+    assign unused_eoj_done = ^{eoj_done, item_hold};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   // Space reservation
   always_ff @(posedge clk or negedge rst_n) begin

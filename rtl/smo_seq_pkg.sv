@@ -13,9 +13,12 @@ package smo_seq_pkg;
     SMO_SEQ_TAG_EOJ   = 2'd2
   } smo_seq_tag_kind_e;
 
-  // Operation tag as seq packs it; col and word name a whitened or sized word
+  // Operation tag as seq packs it; col and word name a whitened or sized word.
+  // A precoding result carries its OFDM symbol in symbol.
   typedef struct packed {
-    logic [7:0]             spare;
+    logic [2:0]             spare;
+    logic                   prec;
+    logic [SMO_SYM_W-1:0]   symbol;
     smo_seq_tag_kind_e      kind;
     logic                   ctx;
     smo_slot_t              slot;
@@ -44,6 +47,7 @@ package smo_seq_pkg;
   // A PRB between the engine taking its channel tile and its weights loading
   typedef struct packed {
     logic                            ssor;
+    logic                            precode;
     smo_slot_t                       slot;
     logic [SMO_LAYER_CNT_W-1:0]      n_layers;
     logic [SMO_PRB_W-1:0]            prb;

@@ -292,7 +292,8 @@ module smo_top
 
   // Array sequencer
   smo_seq #(
-      .SSOR_PRBS(smo_ssor_pkg::SSOR_CTX)
+      .SSOR_PRBS(smo_ssor_pkg::SSOR_CTX),
+      .PRECODER (PRECODER)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -338,6 +339,18 @@ module smo_top
       .seq_wr_cmd_valid(seq_wr_cmd_valid),
       .seq_wr_cmd_ready(seq_wr_cmd_ready),
       .seq_wr_cmd(seq_wr_cmd),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .seq_prec_norm_valid(),
+      .seq_prec_norm_ready('0),
+      .seq_prec_norm(),
+      .prec_seq_scale_valid('0),
+      .prec_seq_scale_ready(),
+      .prec_seq_scale('0),
+      .seq_prec_out_valid(),
+      .seq_prec_out(),
+      .prec_seq_credit('0),
+      .prec_seq_eoj_done('0),
+      /* verilator lint_on PINCONNECTEMPTY */
       .seq_jobq_array_busy(seq_jobq_array_busy)
   );
 

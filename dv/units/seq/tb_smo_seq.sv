@@ -1,5 +1,7 @@
 // Unit testbench of smo_seq with smo_cmac: stubs for tile, ldl, demap and the write DMA
-module tb_smo_seq;
+module tb_smo_seq #(
+    parameter bit PRECODER = 1'b0
+);
   import smo_pkg::*;
   import smo_cmac_pkg::*;
 
@@ -65,11 +67,27 @@ module tb_smo_seq;
   logic seq_ssor_op_ready;
   smo_ssor_op_t ssor_seq_op;
 
+  logic seq_prec_norm_valid;
+  logic seq_prec_norm_ready;
+  smo_prec_norm_t seq_prec_norm;
+  logic prec_seq_scale_valid;
+  logic prec_seq_scale_ready;
+  smo_prec_scale_t prec_seq_scale;
+  logic seq_prec_out_valid;
+  smo_prec_out_t seq_prec_out;
+  logic prec_seq_credit;
+  logic prec_seq_eoj_done;
+
   logic ssor_start;
   logic ssor_start_at_reset;
   logic ssor_busy;
 
-  smo_seq u_seq (.*);
+  smo_seq #(
+      .SSOR_PRBS(SSOR_PRBS),
+      .PRECODER (PRECODER)
+  ) u_seq (
+      .*
+  );
 
   smo_cmac u_cmac (
       .clk         (clk),
@@ -781,6 +799,17 @@ module tb_smo_seq;
         end
         default: ;
       endcase
+    end
+  end
+
+  // smo_prec stub
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_prec_norm_ready <= 1'b0;
+      prec_seq_scale_valid <= 1'b0;
+      prec_seq_scale <= '0;
+      prec_seq_credit <= 1'b0;
+      prec_seq_eoj_done <= 1'b0;
     end
   end
 
