@@ -4,67 +4,96 @@ module smo_seq_chk
   import smo_cmac_pkg::*;
   import smo_seq_pkg::*;
 #(
-    parameter int unsigned SSOR_PRBS = 2
+    parameter int unsigned SSOR_PRBS = 2,
+    parameter bit PRECODER = 1'b0
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic                                            seq_ldl_gram_valid,
-    input logic                                            seq_ldl_gram_ready,
-    input smo_gram_t                                       seq_ldl_gram,
-    input logic                                            seq_demap_valid,
-    input logic                                            seq_demap_ready,
-    input smo_dm_in_t                                      seq_demap,
-    input logic                                            seq_wr_cmd_valid,
-    input logic                                            seq_wr_cmd_ready,
-    input smo_prb_cmd_t                                    seq_wr_cmd,
-    input logic                                            ldl_seq_minv_valid,
-    input logic                                            ldl_seq_minv_ready,
-    input smo_minv_row_t                                   ldl_seq_minv,
-    input logic                                            seq_ssor_gram_valid,
-    input logic                                            seq_ssor_gram_ready,
-    input smo_gram_t                                       seq_ssor_gram,
-    input logic                                            ssor_seq_minv_valid,
-    input logic                                            ssor_seq_minv_ready,
-    input smo_minv_row_t                                   ssor_seq_minv,
-    input logic                                            ssor_seq_op_valid,
-    input logic                                            seq_ssor_op_ready,
-    input smo_ssor_op_t                                    ssor_seq_op,
-    input logic                                            seq_jobq_array_busy,
-    input logic                                            tile_seq_iq_valid,
-    input logic                                            tile_seq_iq_ready,
-    input smo_iq_word_t                                    tile_seq_iq,
-    input smo_cmac_op_t                                    seq_cmac_op,
-    input smo_cmac_res_t                                   cmac_seq_res,
-    input logic                                            iq_apply,
-    input logic                                            apply_active_q,
-    input logic          [                  SMO_PRB_W-1:0] apply_prb_q,
-    input smo_slot_t                                       apply_slot_q,
-    input logic          [$clog2(SMO_SEQ_OUT_DEPTH+1)-1:0] free_items
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              seq_ldl_gram_valid,
+    input logic                                              seq_ldl_gram_ready,
+    input smo_gram_t                                         seq_ldl_gram,
+    input logic                                              seq_demap_valid,
+    input logic                                              seq_demap_ready,
+    input smo_dm_in_t                                        seq_demap,
+    input logic                                              seq_wr_cmd_valid,
+    input logic                                              seq_wr_cmd_ready,
+    input smo_prb_cmd_t                                      seq_wr_cmd,
+    input logic                                              ldl_seq_minv_valid,
+    input logic                                              ldl_seq_minv_ready,
+    input smo_minv_row_t                                     ldl_seq_minv,
+    input logic                                              seq_ssor_gram_valid,
+    input logic                                              seq_ssor_gram_ready,
+    input smo_gram_t                                         seq_ssor_gram,
+    input logic                                              ssor_seq_minv_valid,
+    input logic                                              ssor_seq_minv_ready,
+    input smo_minv_row_t                                     ssor_seq_minv,
+    input logic                                              ssor_seq_op_valid,
+    input logic                                              seq_ssor_op_ready,
+    input smo_ssor_op_t                                      ssor_seq_op,
+    input logic                                              seq_jobq_array_busy,
+    input logic                                              tile_seq_iq_valid,
+    input logic                                              tile_seq_iq_ready,
+    input smo_iq_word_t                                      tile_seq_iq,
+    input smo_cmac_op_t                                      seq_cmac_op,
+    input smo_cmac_res_t                                     cmac_seq_res,
+    input logic                                              iq_apply,
+    input logic                                              apply_active_q,
+    input logic            [                  SMO_PRB_W-1:0] apply_prb_q,
+    input smo_slot_t                                         apply_slot_q,
+    input logic            [$clog2(SMO_SEQ_OUT_DEPTH+1)-1:0] free_items,
+    input logic                                              out_res_valid,
+    input logic                                              seq_prec_norm_valid,
+    input logic                                              seq_prec_norm_ready,
+    input smo_prec_norm_t                                    seq_prec_norm,
+    input logic                                              prec_seq_scale_valid,
+    input logic                                              prec_seq_scale_ready,
+    input smo_prec_scale_t                                   prec_seq_scale,
+    input logic                                              seq_prec_out_valid,
+    input smo_prec_out_t                                     seq_prec_out,
+    input logic                                              prec_seq_credit,
+    input logic                                              prec_seq_eoj_done,
+    input logic            [ $clog2(SMO_PREC_CREDITS+1)-1:0] credits_q,
+    input logic                                              credit_spend
 );
 
-  logic                      weights_ready_q;
-  logic [          2:0]      scale_age_q;
-  logic                      scale_seen_q;
-  logic [SMO_SLOTS-1:0][1:0] grams_q;
-  logic [SMO_SLOTS-1:0]      gram_start;
-  logic [SMO_SLOTS-1:0]      gram_end;
-  logic [SMO_SLOTS-1:0]      gram_open;
-  logic                      ldl_busy_q;
-  logic [          1:0]      ssor_prbs_q;
-  logic                      ldl_end;
-  logic                      ssor_end;
-  logic                      ldl_start;
-  logic                      ssor_start;
-  logic                      ssor_take;
-  logic                      ssor_acc_take;
-  logic                      ssor_shift_take;
-  logic                      ssor_pass_q;
-  logic                      cmac_accumulates;
-  logic                      eng_acc_op;
-  logic                      eng_shift;
-  logic                      eng_gram_pass_q;
-  logic                      eng_weight_pass_q;
-  logic [          3:0]      eng_shifts_q;
+  localparam int unsigned OPEN_W = 16;
+
+  logic                                  weights_ready_q;
+  logic         [              2:0]      scale_age_q;
+  logic                                  scale_seen_q;
+  logic         [    SMO_SLOTS-1:0][1:0] grams_q;
+  logic         [    SMO_SLOTS-1:0]      gram_start;
+  logic         [    SMO_SLOTS-1:0]      gram_end;
+  logic         [    SMO_SLOTS-1:0]      gram_open;
+  logic                                  ldl_busy_q;
+  logic         [              1:0]      ssor_prbs_q;
+  logic                                  ldl_end;
+  logic                                  ssor_end;
+  logic                                  ldl_start;
+  logic                                  ssor_start;
+  logic                                  ssor_take;
+  logic                                  ssor_acc_take;
+  logic                                  ssor_shift_take;
+  logic                                  ssor_pass_q;
+  logic                                  cmac_accumulates;
+  logic                                  eng_acc_op;
+  logic                                  eng_shift;
+  logic                                  eng_gram_pass_q;
+  logic                                  eng_weight_pass_q;
+  logic         [              3:0]      eng_shifts_q;
+  logic         [              2:0]      scale_lat_q;
+  logic                                  scale_last;
+  smo_seq_tag_t                          op_tag;
+  logic                                  prec_item_op;
+  logic         [       OPEN_W-1:0]      prec_open_q;
+  logic                                  norm_open_q;
+  smo_slot_t                             norm_slot_q;
+  logic         [    SMO_PRB_W-1:0]      norm_prb_q;
+  logic         [SMO_CMAC_REGS-1:0][2:0] load_age_q;
+  logic         [    SMO_SLOTS-1:0][3:0] prec_eoj_out_q;
+  logic         [       OPEN_W-1:0]      eoj_done_q;
+  logic         [       OPEN_W-1:0]      eoj_pass_q;
+  logic                                  demap_prec_eoj;
 
   // Handshakes: valid held and payload stable until taken
   a_gram_stable :
@@ -102,18 +131,24 @@ module smo_seq_chk
       weights_ready_q <= 1'b0;
       scale_seen_q <= 1'b0;
       scale_age_q <= '0;
-    end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_WLOAD) begin
+      scale_lat_q <= 3'(SMO_CMAC_WSCALE_WR_LAT);
+    end else if (seq_cmac_op.valid &&
+                 (seq_cmac_op.mode == SMO_CMAC_WLOAD || seq_cmac_op.mode == SMO_CMAC_TLOAD)) begin
       weights_ready_q <= 1'b0;
       scale_seen_q <= 1'b0;
-    end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_WSCALE &&
-                 seq_cmac_op.reg_sel == 2'(SMO_CMAC_REGS - 1)) begin
+    end else if (scale_last) begin
       scale_seen_q <= 1'b1;
-      scale_age_q  <= '0;
+      scale_age_q <= '0;
+      scale_lat_q  <= seq_cmac_op.mode == SMO_CMAC_TSCALE ? 3'(SMO_CMAC_TSCALE_WR_LAT) :
+          3'(SMO_CMAC_WSCALE_WR_LAT);
     end else if (scale_seen_q && !weights_ready_q) begin
       scale_age_q <= scale_age_q + 1'b1;
-      weights_ready_q <= scale_age_q + 1'b1 >= 3'(SMO_CMAC_WSCALE_WR_LAT - 1);
+      weights_ready_q <= scale_age_q + 1'b1 >= scale_lat_q - 1'b1;
     end
   end
+
+  assign scale_last = seq_cmac_op.valid && seq_cmac_op.reg_sel == 2'(SMO_CMAC_REGS - 1) &&
+      (seq_cmac_op.mode == SMO_CMAC_WSCALE || seq_cmac_op.mode == SMO_CMAC_TSCALE);
 
   // No IQ word enters the array before its PRB's weights are complete
   a_weights_before_apply :
@@ -133,10 +168,10 @@ module smo_seq_chk
   ))
   else $error("smo_seq: input IQ stream broke the handshake rule");
 
-  // The output stage holds each sum result for four cycles
+  // The output stage holds each sum result for four cycles. Port sums of a
+  // precoding PRB bypass it and may come every cycle.
   a_sum_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cmac_seq_res.valid |=> !cmac_seq_res.valid [* 3])
+  assert property (@(posedge clk) disable iff (!rst_n) out_res_valid |=> !out_res_valid [* 3])
   else $error("smo_seq: two array results closer than four cycles");
 
   // Output space is never reserved beyond the FIFO
@@ -223,7 +258,8 @@ module smo_seq_chk
   assign ssor_acc_take = ssor_take && ssor_seq_op.accumulate;
   assign ssor_shift_take = ssor_take && !ssor_seq_op.accumulate && ssor_seq_op.shift;
   assign cmac_accumulates = seq_cmac_op.valid && (seq_cmac_op.mode == SMO_CMAC_GRAM ||
-      seq_cmac_op.mode == SMO_CMAC_WSIZE || seq_cmac_op.mode == SMO_CMAC_WLOAD);
+      seq_cmac_op.mode == SMO_CMAC_WSIZE || seq_cmac_op.mode == SMO_CMAC_WLOAD ||
+      seq_cmac_op.mode == SMO_CMAC_TLOAD || seq_cmac_op.mode == SMO_CMAC_NORM);
   assign eng_acc_op = cmac_accumulates && !ssor_acc_take;
   assign eng_shift = seq_cmac_op.gram_shift && !ssor_shift_take;
 
@@ -309,6 +345,160 @@ module smo_seq_chk
       seq_jobq_array_busy == (seq_cmac_op.valid && seq_cmac_op.mode != SMO_CMAC_MARK))
   else $error("smo_seq: array busy flag does not match the array operation");
 
+  // Precoding modes and streams belong to the precoder build
+  if (!PRECODER) begin : g_uplink
+    a_prec_modes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        seq_cmac_op.valid |-> seq_cmac_op.mode != SMO_CMAC_TLOAD &&
+        seq_cmac_op.mode != SMO_CMAC_NORM && seq_cmac_op.mode != SMO_CMAC_TSCALE)
+    else $error("smo_seq: precoding array mode in the uplink build");
+
+    a_prec_streams :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !seq_prec_out_valid && !seq_prec_norm_valid && !prec_seq_scale_ready)
+    else $error("smo_seq: precoding stream active in the uplink build");
+  end
+
+  // Framing: NORM reads registers 0 to 3 as one pass, TSCALE is one operation a register
+  a_norm_framing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_NORM |->
+      seq_cmac_op.first == (seq_cmac_op.reg_sel == '0) &&
+      seq_cmac_op.last == (seq_cmac_op.reg_sel == 2'(SMO_CMAC_REGS - 1)))
+  else $error("smo_seq: NORM operation framed wrongly");
+
+  a_tscale_framing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_TSCALE |-> seq_cmac_op.first &&
+      seq_cmac_op.last)
+  else $error("smo_seq: TSCALE operation without first and last");
+
+  // A register is read by NORM or TSCALE only once its TLOAD write has landed
+  for (genvar k = 0; k < SMO_CMAC_REGS; k++) begin : g_load_age
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        load_age_q[k] <= '1;
+      end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_TLOAD && seq_cmac_op.last &&
+                   seq_cmac_op.reg_sel == k) begin
+        load_age_q[k] <= '0;
+      end else if (load_age_q[k] != '1) begin
+        load_age_q[k] <= load_age_q[k] + 1'b1;
+      end
+    end
+  end
+
+  a_norm_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_cmac_op.valid && (seq_cmac_op.mode == SMO_CMAC_NORM ||
+      seq_cmac_op.mode == SMO_CMAC_TSCALE) |->
+      32'(load_age_q[seq_cmac_op.reg_sel]) + 1 >= SMO_CMAC_TLOAD_WR_LAT)
+  else $error("smo_seq: register read before its transposed load landed");
+
+  // Credits: never spent without one, never more than the start value, and
+  // the operations that make items for smo_prec, counted on the array, never
+  // exceed the credits given back plus the start value
+  assign op_tag = smo_seq_tag_t'(seq_cmac_op.tag);
+  assign prec_item_op = seq_cmac_op.valid && op_tag.prec &&
+      (seq_cmac_op.mode == SMO_CMAC_APPLY || seq_cmac_op.mode == SMO_CMAC_MARK);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prec_open_q <= '0;
+    end else begin
+      prec_open_q <= prec_open_q + OPEN_W'(prec_item_op) - OPEN_W'(prec_seq_credit);
+    end
+  end
+
+  a_credit_spend :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_spend |-> credits_q != '0)
+  else $error("smo_seq: precoding operation issued without a credit");
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(credits_q) <= SMO_PREC_CREDITS)
+  else $error("smo_seq: more credits than smo_prec has");
+
+  a_credit_items :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !prec_open_q[OPEN_W-1] && 32'(prec_open_q) <= SMO_PREC_CREDITS)
+  else $error("smo_seq: more precoding items in flight than credits");
+
+  // Norm and scale items: handshakes, one scale item for each norm item, in order
+  a_norm_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_prec_norm_valid && !seq_prec_norm_ready |=> seq_prec_norm_valid && $stable(
+      seq_prec_norm
+  ))
+  else $error("smo_seq: norm item dropped or changed before it was taken");
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_open_q <= 1'b0;
+    end else if (seq_prec_norm_valid && seq_prec_norm_ready) begin
+      norm_open_q <= 1'b1;
+    end else if (prec_seq_scale_valid && prec_seq_scale_ready) begin
+      norm_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (seq_prec_norm_valid && seq_prec_norm_ready) begin
+      norm_slot_q <= seq_prec_norm.slot;
+      norm_prb_q  <= seq_prec_norm.prb;
+    end
+  end
+
+  a_norm_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_prec_norm_valid |-> !norm_open_q)
+  else $error("smo_seq: norm item sent before the previous one was answered");
+
+  a_scale_after_norm :
+  assert property (@(posedge clk) disable iff (!rst_n) prec_seq_scale_ready |-> norm_open_q)
+  else $error("smo_seq: scale item taken with no norm item open");
+
+  a_scale_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prec_seq_scale_valid && prec_seq_scale_ready |-> prec_seq_scale.slot == norm_slot_q &&
+      prec_seq_scale.prb == norm_prb_q)
+  else $error("smo_seq: scale item of another PRB than the open norm item");
+
+  // End-of-job hold: a job's end-of-job item reaches smo_demap only after
+  // smo_prec's pulse when the job sent a precoding end-of-job item
+  assign demap_prec_eoj = seq_demap_valid && seq_demap_ready && seq_demap.eoj &&
+      prec_eoj_out_q[seq_demap.slot] != '0;
+
+  for (genvar s = 0; s < SMO_SLOTS; s++) begin : g_prec_eoj
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prec_eoj_out_q[s] <= '0;
+      end else begin
+        prec_eoj_out_q[s] <= prec_eoj_out_q[s] +
+            4'(seq_prec_out_valid && seq_prec_out.eoj && seq_prec_out.slot == s) -
+            4'(demap_prec_eoj && seq_demap.slot == s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eoj_done_q <= '0;
+      eoj_pass_q <= '0;
+    end else begin
+      eoj_done_q <= eoj_done_q + OPEN_W'(prec_seq_eoj_done);
+      eoj_pass_q <= eoj_pass_q + OPEN_W'(demap_prec_eoj);
+    end
+  end
+
+  a_eoj_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) demap_prec_eoj |-> eoj_pass_q < eoj_done_q)
+  else $error("smo_seq: precoding end-of-job item passed before smo_prec's pulse");
+
+  a_no_prec_write_cmd :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_wr_cmd_valid |-> !seq_wr_cmd.precode)
+  else $error("smo_seq: write command for a precoding PRB");
+
 endmodule
 
-bind smo_seq smo_seq_chk #(.SSOR_PRBS(SSOR_PRBS)) u_chk (.*);
+bind smo_seq smo_seq_chk #(
+    .SSOR_PRBS(SSOR_PRBS),
+    .PRECODER (PRECODER)
+) u_chk (.*);

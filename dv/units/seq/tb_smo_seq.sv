@@ -77,6 +77,7 @@ module tb_smo_seq #(
   smo_prec_out_t seq_prec_out;
   logic prec_seq_credit;
   logic prec_seq_eoj_done;
+  smo_cacc_t [SMO_SAMPLES_PER_WORD-1:0] prec_out_sums;
 
   logic ssor_start;
   logic ssor_start_at_reset;
@@ -163,6 +164,42 @@ module tb_smo_seq #(
   int pass_ops;
   int apply_words;
 
+  // Precoding jobs: W16 and norms from the Gram time, Wn once the stub has answered the norms
+  bit job_prec[MAX_JOBS];
+  int prec_job_pct;
+  int prb_sym0[MAX_PRB];
+  longint w16_re[MAX_PRB][SMO_LAYERS][PORTS];
+  longint w16_im[MAX_PRB][SMO_LAYERS][PORTS];
+  longint wn_re[MAX_PRB][SMO_LAYERS][PORTS];
+  longint wn_im[MAX_PRB][SMO_LAYERS][PORTS];
+  longint norm_of[MAX_PRB][SMO_LAYERS];
+  bit wn_ready[MAX_PRB];
+  bit norm_done[MAX_PRB];
+  int prec_items[MAX_PRB];
+  bit prec_seen[longint];
+  int prec_eoj_out[MAX_JOBS];
+  int prec_open_g[SMO_SLOTS];
+  int prec_items_total;
+  int prec_items_epoch;
+  int prec_closes;
+  int prec_norms;
+  int credits_back;
+  int credit_min;
+  int credit_max;
+  int scale_latency_min;
+  int scale_latency_max;
+  int eoj_done_max;
+  int eoj_done_seen;
+  int prec_eoj_popped;
+  int eoj_hold_cycles;
+  int credit_stall_cycles;
+  int scale_g[$];
+  int scale_due[$];
+  int credit_due[$];
+  int eoj_done_due[$];
+  bit apply_kind[$];
+  int apply_word_expect[$];
+
   initial begin
     clk = 1'b0;
     forever #1 clk = ~clk;
@@ -245,7 +282,9 @@ module tb_smo_seq #(
   function automatic cplx_t hw_of(input int g, input int p, input int j);
     cplx_t  v = '{0, 0};
     longint factor = longint'(job_wp[prb_job[g]][p]);
-    if (j < prb_layers[g]) begin
+    if (j < prb_layers[g] && prb_cmd[g].precode) begin
+      v = hm[g][p][j];
+    end else if (j < prb_layers[g]) begin
       v.re = sat(rnd(hm[g][p][j].re * factor, 15), 16);
       v.im = sat(rnd(hm[g][p][j].im * factor, 15), 16);
     end
@@ -301,14 +340,19 @@ module tb_smo_seq #(
         if (-wm[p].im > peak) peak = -wm[p].im;
       end
       sw[i] = bit_length(peak) > 15 ? bit_length(peak) - 15 : 0;
+      norm_of[g][i] = 0;
       for (int p = 0; p < PORTS; p++) begin
         cplx_t w16;
         w16.re = sat(rnd(wm[p].re, sw[i]), 16);
         w16.im = sat(rnd(wm[p].im, sw[i]), 16);
         wc[i][p].re = sat(rnd(w16.re * job_wp[job][p], 15), 16);
         wc[i][p].im = sat(rnd(w16.im * job_wp[job][p], 15), 16);
+        w16_re[g][i][p] = i < prb_layers[g] ? w16.re : 0;
+        w16_im[g][i][p] = i < prb_layers[g] ? w16.im : 0;
+        norm_of[g][i] += w16_re[g][i][p] * w16_re[g][i][p] + w16_im[g][i][p] * w16_im[g][i][p];
       end
     end
+    if (prb_cmd[g].precode) return;
     for (int d = 0; d < prb_syms[g]; d++) begin
       for (int re = 0; re < SMO_RE_PER_PRB; re++) begin
         longint acc_re[SMO_LAYERS];
@@ -350,16 +394,21 @@ module tb_smo_seq #(
     end
   endtask
 
+  function automatic bit prec_job();
+    return prec_job_pct > 0 && $urandom_range(0, 99) < prec_job_pct;
+  endfunction
+
   function automatic bit ssor_job();
     return ssor_job_pct > 0 && $urandom_range(0, 99) < ssor_job_pct;
   endfunction
 
   // Job set-up: PRBs with random channels, M matrices and layer contexts
   task automatic add_job(input int prbs, input int layers, input int syms, input int err_kind,
-                         input bit ssor = 1'b0);
+                         input bit ssor = 1'b0, input bit prec = 1'b0);
     int job = job_count++;
     job_slot[job] = job % 2;
-    job_kmin[job] = $urandom_range(0, 3);
+    job_prec[job] = prec;
+    job_kmin[job] = prec ? 0 : $urandom_range(0, 3);
     job_bad[job]  = err_kind != 0;
     for (int p = 0; p < PORTS; p++) begin
       job_wp[job][p] = ($urandom_range(0, 7) == 0) ?
@@ -379,7 +428,9 @@ module tb_smo_seq #(
       prb_iq_err_sym[g] = (err_kind == 2 && n == prbs / 2) ? syms / 2 : -1;
       prb_cmd[g] = '0;
       prb_cmd[g].slot = smo_slot_t'(job_slot[job]);
-      prb_cmd[g].ssor = ssor;
+      prb_cmd[g].ssor = ssor && !prec;
+      prb_cmd[g].precode = prec;
+      prb_sym0[g] = $urandom_range(0, SMO_SYMBOLS - syms);
       prb_cmd[g].job_first = n == 0;
       prb_cmd[g].job_last = n == prbs - 1;
       prb_cmd[g].prb = SMO_PRB_W'(prb_num[g]);
@@ -476,16 +527,16 @@ module tb_smo_seq #(
         it.err = prb_iq_err_sym[g] == d;
         it.slot = prb_cmd[g].slot;
         it.prb = SMO_PRB_W'(prb_num[g]);
-        it.symbol = SMO_SYM_W'(d + 1);
+        it.symbol = prb_cmd[g].precode ? SMO_SYM_W'(prb_sym0[g] + d) : SMO_SYM_W'(d + 1);
         it.data_symbol = SMO_SYM_W'(d);
         it.last_symbol = d == prb_syms[g] - 1;
         it.re = SMO_RE_W'(re);
         it.word = 2'(w);
         it.last = re == 11 && w == 3;
-        it.exponent = SMO_EXP_W'(ey_of(g, d));
+        it.exponent = prb_cmd[g].precode ? '0 : SMO_EXP_W'(ey_of(g, d));
         it.cmd = prb_cmd[g];
         for (int c = 0; c < 8; c++) begin
-          cplx_t y = ym_of(g, d, re, 8 * w + c);
+          cplx_t y = prb_cmd[g].precode ? ym_of(g, d, re, c) : ym_of(g, d, re, 8 * w + c);
           it.data[c].re = 16'(y.re);
           it.data[c].im = 16'(y.im);
         end
@@ -508,6 +559,10 @@ module tb_smo_seq #(
   // Stream order of rd_dma: the channel of PRB p+1 before the IQ of PRB p
   task automatic run_stream();
     for (int job = 0; job < job_count; job++) begin
+      // a job of the other direction starts once the previous job is done
+      if (job > 0 && job_prec[job] != job_prec[job-1]) begin
+        while (eoj_seen[job-1] == 0) @(posedge clk);
+      end
       for (int g = job_first_prb[job]; g <= job_last_prb[job]; g++) begin
         if (g == job_first_prb[job]) place_chan(g);
         if (g < job_last_prb[job]) place_chan(g + 1);
@@ -756,6 +811,7 @@ module tb_smo_seq #(
   // ignores the flags in some modes, so a wrong flag there changes no result
   // and only this check sees it.
   function automatic int pass_length(input smo_cmac_mode_e mode);
+    if (mode == SMO_CMAC_NORM) return 4;
     return mode == SMO_CMAC_GRAM ? PORTS : formed_layers;
   endfunction
 
@@ -763,16 +819,31 @@ module tb_smo_seq #(
     if (!rst_n) begin
       pass_ops = 0;
       apply_words = 0;
+    end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_APPLY && apply_kind.size() > 0 &&
+                 apply_kind[0]) begin
+      // a transposed apply word: one register, first and last both set
+      automatic smo_cmac_op_t op = seq_cmac_op;
+      if (!op.first || !op.last || int'(op.reg_sel) != apply_word_expect[0])
+        fail($sformatf(
+             "transposed apply of word %0d from register %0d with first %0b last %0b",
+             apply_word_expect[0],
+             op.reg_sel,
+             op.first,
+             op.last
+             ));
+      void'(apply_kind.pop_front());
+      void'(apply_word_expect.pop_front());
     end else if (seq_cmac_op.valid &&
                  !(ssor_seq_op_valid && seq_ssor_op_ready && ssor_seq_op.accumulate)) begin
       automatic smo_cmac_op_t op = seq_cmac_op;
       automatic string mode = op.mode.name();
       automatic string flags = $sformatf("first %0b last %0b", op.first, op.last);
       case (op.mode)
-        SMO_CMAC_WHITEN, SMO_CMAC_WSCALE: begin
+        SMO_CMAC_WHITEN, SMO_CMAC_WSCALE, SMO_CMAC_TSCALE: begin
           if (!op.first || !op.last) fail({mode, " operation with ", flags});
+          if (op.mode == SMO_CMAC_TSCALE && !PRECODER) fail("TSCALE in the uplink build");
         end
-        SMO_CMAC_GRAM, SMO_CMAC_WSIZE, SMO_CMAC_WLOAD: begin
+        SMO_CMAC_GRAM, SMO_CMAC_WSIZE, SMO_CMAC_WLOAD, SMO_CMAC_TLOAD, SMO_CMAC_NORM: begin
           automatic int length;
           if (op.first) begin
             if (pass_ops != 0) fail({mode, " pass opened inside a ", pass_mode.name(), " pass"});
@@ -786,6 +857,10 @@ module tb_smo_seq #(
           end
           pass_ops++;
           length = pass_length(pass_mode);
+          if (op.mode == SMO_CMAC_NORM && int'(op.reg_sel) != pass_ops - 1)
+            fail($sformatf("NORM operation %0d reads register %0d", pass_ops, op.reg_sel));
+          if ((op.mode == SMO_CMAC_TLOAD || op.mode == SMO_CMAC_NORM) && !PRECODER)
+            fail({mode, " in the uplink build"});
           if (op.last != (pass_ops == length))
             fail($sformatf("%s operation %0d of %0d with %s", mode, pass_ops, length, flags));
           if (op.last || pass_ops >= length) pass_ops = 0;
@@ -796,13 +871,69 @@ module tb_smo_seq #(
             fail($sformatf(
                  "apply word %0d from register %0d with %s", apply_words, op.reg_sel, flags));
           apply_words = (apply_words + 1) % 4;
+          if (apply_kind.size() > 0) begin
+            void'(apply_kind.pop_front());
+            void'(apply_word_expect.pop_front());
+          end
         end
         default: ;
       endcase
     end
+    // kind of each apply at its select, two cycles ahead of the array
+    if (rst_n && u_seq.iq_apply) begin
+      apply_kind.push_back(tile_seq_iq.cmd.precode);
+      apply_word_expect.push_back(int'(tile_seq_iq.word));
+    end
   end
 
-  // smo_prec stub
+  // q and t of a norm: the rule of doc/precoder.rst with a double-precision
+  // square root, or a random pair. The stub's Wn follows from whichever it sent.
+  task automatic scale_of(input longint n, output int q, output int t);
+    real g;
+    real m;
+    int  x;
+    q = 0;
+    t = 0;
+    if ($urandom_range(0, 9) < 3) begin
+      case ($urandom_range(
+          0, 3
+      ))
+        0: q = 32767;
+        1: q = $urandom_range(0, 3);
+        default: q = $urandom_range(0, 32767);
+      endcase
+      t = $urandom_range(0, 9) == 0 ? $urandom_range(18, 31) : $urandom_range(0, 17);
+      return;
+    end
+    if (n == 0) return;
+    g = 1.0 / $sqrt(real'(n));
+    m = g;
+    x = 0;
+    while (m < 1.0) begin
+      m = m * 2.0;
+      x--;
+    end
+    q = int'($floor(m * 16384.0 + 0.5));
+    if (q > 32767) q = 32767;
+    t = -x - 1;
+  endtask
+
+  // Expected port sum of a transposed apply: ports 8 * word + r of one subcarrier
+  function automatic cplx_t port_sum(input int g, input int d, input int re, input int p);
+    cplx_t acc = '{0, 0};
+    for (int i = 0; i < prb_layers[g]; i++) begin
+      cplx_t x = ym_of(g, d, re, i);
+      acc.re += wn_re[g][i][p] * x.re - wn_im[g][i][p] * x.im;
+      acc.im += wn_re[g][i][p] * x.im + wn_im[g][i][p] * x.re;
+    end
+    return acc;
+  endfunction
+
+  // the field name sum reads as an array method to some tools
+  assign prec_out_sums = seq_prec_out[$bits(prec_out_sums)-1:0];
+
+  // smo_prec stub: norms answered after a random latency, one credit back for
+  // every item after a random delay, and one pulse for every end-of-job item
   always @(posedge clk) begin
     if (!rst_n) begin
       seq_prec_norm_ready <= 1'b0;
@@ -810,6 +941,174 @@ module tb_smo_seq #(
       prec_seq_scale <= '0;
       prec_seq_credit <= 1'b0;
       prec_seq_eoj_done <= 1'b0;
+      scale_g.delete();
+      scale_due.delete();
+      credit_due.delete();
+      eoj_done_due.delete();
+    end else begin
+      // norms
+      seq_prec_norm_ready <= $urandom_range(0, 3) != 0;
+      if (seq_prec_norm_valid && seq_prec_norm_ready) begin
+        automatic int g = -1;
+        for (int n = 0; n < prb_count; n++) begin
+          if (g < 0 && prb_cmd[n].precode && !norm_done[n] && prb_cmd[n].slot == seq_prec_norm.slot &&
+              prb_num[n] == int'(seq_prec_norm.prb))
+            g = n;
+        end
+        if (!PRECODER) fail("norm item in the uplink build");
+        if (g < 0) begin
+          fail($sformatf("norm item of unknown PRB %0d", seq_prec_norm.prb));
+        end else begin
+          automatic smo_prec_scale_t sc = '0;
+          norm_done[g] = 1'b1;
+          prec_norms++;
+          checks++;
+          if (int'(seq_prec_norm.n_layers) != prb_layers[g]) fail("norm item layer count");
+          if (scale_g.size() != 0) fail("norm item before the previous one was answered");
+          for (int i = 0; i < SMO_LAYERS; i++) begin
+            automatic longint want = i < prb_layers[g] ? norm_of[g][i] : 0;
+            automatic int q;
+            automatic int t;
+            if (longint'(seq_prec_norm.norm[i]) != want)
+              fail($sformatf(
+                   "norm %0d of PRB %0d: %0d expected %0d", i, g, seq_prec_norm.norm[i], want));
+            scale_of(want, q, t);
+            sc.q[i] = SMO_PREC_Q_W'(q);
+            sc.t[i] = SMO_PREC_T_W'(t);
+            for (int p = 0; p < PORTS; p++) begin
+              wn_re[g][i][p] = sat(rnd(w16_re[g][i][p] * q, t), 16);
+              wn_im[g][i][p] = sat(rnd(w16_im[g][i][p] * q, t), 16);
+            end
+          end
+          sc.slot = seq_prec_norm.slot;
+          sc.prb = seq_prec_norm.prb;
+          wn_ready[g] = 1'b1;
+          scale_g.push_back(g);
+          scale_due.push_back(cycle + $urandom_range(scale_latency_min, scale_latency_max));
+          prec_seq_scale <= sc;
+        end
+      end
+      if (prec_seq_scale_valid && prec_seq_scale_ready) begin
+        prec_seq_scale_valid <= 1'b0;
+        void'(scale_g.pop_front());
+        void'(scale_due.pop_front());
+      end else if (!prec_seq_scale_valid && scale_due.size() > 0 && cycle >= scale_due[0]) begin
+        prec_seq_scale_valid <= 1'b1;
+      end
+
+      // credits
+      prec_seq_credit <= 1'b0;
+      if (credit_due.size() > 0 && cycle >= credit_due[0]) begin
+        prec_seq_credit <= 1'b1;
+        credits_back++;
+        void'(credit_due.pop_front());
+      end
+
+      // end-of-job pulses, in order
+      prec_seq_eoj_done <= 1'b0;
+      if (eoj_done_due.size() > 0 && cycle >= eoj_done_due[0]) begin
+        prec_seq_eoj_done <= 1'b1;
+        void'(eoj_done_due.pop_front());
+      end
+
+      // items
+      if (seq_prec_out_valid) begin
+        automatic smo_prec_out_t it = seq_prec_out;
+        prec_items_total++;
+        prec_items_epoch++;
+        if (!PRECODER) fail("precoding item in the uplink build");
+        if (prec_items_epoch > SMO_PREC_CREDITS + credits_back)
+          fail($sformatf(
+               "%0d precoding items for %0d credits",
+               prec_items_epoch,
+               SMO_PREC_CREDITS + credits_back
+               ));
+        credit_due.push_back(cycle + $urandom_range(credit_min, credit_max));
+        if (it.eoj) begin
+          automatic int job = -1;
+          for (int n = 0; n < job_count; n++) begin
+            if (job < 0 && job_slot[n] == int'(it.slot) && prec_eoj_out[n] == 0) job = n;
+          end
+          if (job < 0 || !job_prec[job]) begin
+            fail("precoding end-of-job item of a job that is not a precoding job");
+          end else begin
+            automatic int due = cycle + $urandom_range(1, eoj_done_max);
+            prec_eoj_out[job] = 1;
+            if (prec_open_g[it.slot] >= 0) fail("precoding end-of-job item inside an open PRB");
+            if (eoj_done_due.size() > 0 && due <= eoj_done_due[eoj_done_due.size()-1])
+              due = eoj_done_due[eoj_done_due.size()-1] + 1;
+            eoj_done_due.push_back(due);
+          end
+        end else if (it.close) begin
+          automatic int g = prec_open_g[it.slot];
+          if (g < 0) fail("precoding closing item outside a PRB");
+          else if (!job_bad[prb_job[g]]) fail("precoding closing item in a good job");
+          else if (int'(it.prb) != prb_num[g]) fail("precoding closing item of another PRB");
+          prec_open_g[it.slot] = -1;
+          prec_closes++;
+        end else begin
+          automatic int g = -1;
+          for (int n = 0; n < prb_count; n++) begin
+            if (g < 0 && prb_cmd[n].precode && prb_cmd[n].slot == it.slot &&
+                prb_num[n] == int'(it.prb) && prec_eoj_out[prb_job[n]] == 0)
+              g = n;
+          end
+          if (g < 0 || !wn_ready[g]) begin
+            fail($sformatf("precoding item of unknown PRB %0d", it.prb));
+          end else begin
+            automatic int d = int'(it.symbol) - prb_sym0[g];
+            automatic longint key = item_key(g, d, int'(it.re), int'(it.word));
+            if (prec_open_g[it.slot] < 0) begin
+              prec_open_g[it.slot] = g;
+              first_item_cycle[g]  = cycle;
+            end else if (prec_open_g[it.slot] != g) begin
+              fail("precoding item of a new PRB before the previous one was complete");
+              prec_open_g[it.slot] = g;
+            end
+            if (d < 0 || d >= prb_syms[g] || it.re >= SMO_RE_PER_PRB) begin
+              fail($sformatf("precoding item of PRB %0d with symbol %0d re %0d", g, it.symbol, it.re
+                   ));
+            end else begin
+              if (prec_seen.exists(key)) fail("precoding item twice");
+              prec_seen[key] = 1'b1;
+              prec_items[g]++;
+              for (int r = 0; r < SMO_SAMPLES_PER_WORD; r++) begin
+                automatic smo_cacc_t got = prec_out_sums[r];
+                automatic cplx_t want = port_sum(g, d, int'(it.re), 8 * int'(it.word) + r);
+                checks++;
+                if (longint'($signed(got.re)) != want.re || longint'($signed(got.im)) != want.im)
+                  fail($sformatf(
+                       "PRB %0d sym %0d re %0d port %0d: %0d,%0d expected %0d,%0d",
+                       g,
+                       d,
+                       it.re,
+                       8 * it.word + r,
+                       $signed(
+                           got.re
+                       ),
+                       $signed(
+                           got.im
+                       ),
+                       want.re,
+                       want.im
+                       ));
+              end
+              if (prec_items[g] == prb_syms[g] * SMO_RE_PER_PRB * 4) prec_open_g[it.slot] = -1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Stall figures: credits run out, or a precoding end-of-job item waits for its pulse
+  if (PRECODER) begin : g_stall
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (u_seq.credits_q == 0) credit_stall_cycles++;
+        if (u_seq.u_out.fifo_out_valid && u_seq.u_out.head_hold && !seq_demap_valid)
+          eoj_hold_cycles++;
+      end
     end
   end
 
@@ -825,6 +1124,7 @@ module tb_smo_seq #(
       if (seq_wr_cmd_valid && seq_wr_cmd_ready) begin
         cmds_seen++;
         if (seq_wr_cmd.eoj) fail("end-of-job on the command stream");
+        if (seq_wr_cmd.precode) fail("write command of a precoding PRB");
       end
       if (seq_demap_valid && seq_demap_ready) begin
         automatic smo_dm_in_t it = seq_demap;
@@ -838,6 +1138,13 @@ module tb_smo_seq #(
             eoj_seen[job] = 1;
             if (it.eoj_status != (job_bad[job] ? SMO_ST_READ_ERROR : SMO_ST_OK))
               fail("end-of-job status");
+            if (job_prec[job]) begin
+              prec_eoj_popped++;
+              if (prec_eoj_out[job] == 0)
+                fail("end-of-job item of a precoding job before its precoding item");
+              if (eoj_done_seen < prec_eoj_popped)
+                fail("end-of-job item of a precoding job passed before its grid-written pulse");
+            end
             if (segments_open != 0) fail("end-of-job inside an open PRB");
           end
         end else begin
@@ -849,6 +1156,8 @@ module tb_smo_seq #(
           end
           if (g < 0) begin
             fail($sformatf("item of unknown PRB %0d", it.prb));
+          end else if (prb_cmd[g].precode) begin
+            fail($sformatf("demap item of precoding PRB %0d", g));
           end else if (it.lane[0].valid || it.lane[0].layer != 0 || !it.last_prb) begin
             automatic int q = int'(it.lane[0].layer) / 2;
             automatic longint key = item_key(g, int'(it.data_symbol), int'(it.re), q);
@@ -891,11 +1200,22 @@ module tb_smo_seq #(
     end
   end
 
+  always @(posedge clk) begin
+    if (rst_n && prec_seq_eoj_done) eoj_done_seen <= eoj_done_seen + 1;
+  end
+
   // Every item of a good job arrived
   task automatic check_complete();
     for (int job = 0; job < job_count; job++) begin
       if (eoj_seen[job] == 0) fail($sformatf("job %0d: no end-of-job item", job));
-      if (!job_bad[job]) begin
+      if (job_prec[job] && prec_eoj_out[job] == 0)
+        fail($sformatf("job %0d: no precoding end-of-job item", job));
+      if (!job_bad[job] && job_prec[job]) begin
+        for (int g = job_first_prb[job]; g <= job_last_prb[job]; g++) begin
+          if (prec_items[g] != prb_syms[g] * SMO_RE_PER_PRB * 4)
+            fail($sformatf("job %0d PRB %0d: %0d precoding items", job, g, prec_items[g]));
+        end
+      end else if (!job_bad[job]) begin
         for (int g = job_first_prb[job]; g <= job_last_prb[job]; g++) begin
           for (int d = 0; d < prb_syms[g]; d++) begin
             for (int re = 0; re < SMO_RE_PER_PRB; re++) begin
@@ -935,7 +1255,24 @@ module tb_smo_seq #(
     segments_open = 0;
     cmds_seen = 0;
     segments_seen = 0;
-    for (int n = 0; n < MAX_JOBS; n++) eoj_seen[n] = 0;
+    for (int n = 0; n < MAX_JOBS; n++) begin
+      eoj_seen[n] = 0;
+      prec_eoj_out[n] = 0;
+    end
+    for (int n = 0; n < MAX_PRB; n++) begin
+      wn_ready[n]   = 1'b0;
+      norm_done[n]  = 1'b0;
+      prec_items[n] = 0;
+    end
+    prec_seen.delete();
+    prec_items_epoch = 0;
+    credits_back = 0;
+    eoj_done_seen = 0;
+    prec_eoj_popped = 0;
+    prec_open_g[0] = -1;
+    prec_open_g[1] = -1;
+    apply_kind.delete();
+    apply_word_expect.delete();
     chan_post[0] = 1'b0;
     chan_post[1] = 1'b0;
   endtask
@@ -945,7 +1282,8 @@ module tb_smo_seq #(
     while (idle < 2000) begin
       @(posedge clk);
       if (iq_queue.size() == 0 && !seq_demap_valid && minv_pending_prb.size() == 0 &&
-          ssor_pending_prb.size() == 0 && !ssor_busy)
+          ssor_pending_prb.size() == 0 && !ssor_busy && scale_due.size() == 0 &&
+          credit_due.size() == 0 && eoj_done_due.size() == 0)
         idle++;
       else idle = 0;
     end
@@ -978,6 +1316,21 @@ module tb_smo_seq #(
     reset_offers = 0;
     ssor_start_at_reset = 1'b0;
     if (!$value$plusargs("ssor_jobs=%d", ssor_job_pct)) ssor_job_pct = 0;
+    if (!$value$plusargs("prec_jobs=%d", prec_job_pct)) prec_job_pct = 0;
+    if (prec_job_pct > 0 && !PRECODER) fail("precoding jobs need PRECODER=1");
+    if (!$value$plusargs("credit_min=%d", credit_min)) credit_min = 0;
+    if (!$value$plusargs("credit_max=%d", credit_max)) credit_max = 150;
+    if (!$value$plusargs("eoj_done_max=%d", eoj_done_max)) eoj_done_max = 300;
+    scale_latency_min = 0;
+    scale_latency_max = 80;
+    prec_items_total = 0;
+    credits_back = 0;
+    prec_closes = 0;
+    prec_norms = 0;
+    eoj_done_seen = 0;
+    prec_eoj_popped = 0;
+    eoj_hold_cycles = 0;
+    credit_stall_cycles = 0;
     if (!$value$plusargs("ssor_wait_max=%d", ssor_wait_max)) ssor_wait_max = 2;
     if (!$value$plusargs("ssor_free_wait_max=%d", ssor_free_wait_max)) ssor_free_wait_max = 200;
     // A pass that opens while the engine forms a Gram or a weight waits for
@@ -992,6 +1345,16 @@ module tb_smo_seq #(
       // one full-rate job: 8 layers, 12 data symbols, ldl at its budget. An
       // SSOR job runs 18 passes of eight products a PRB with no gaps.
       automatic bit ssor = $test$plusargs("ssor");
+      automatic bit prec = prec_job_pct > 0;
+      if (prec) begin
+        // smo_prec's normalization takes about 20 to 40 cycles, and it frees an item soon after
+        ldl_latency_min = 300;
+        ldl_latency_max = 400;
+        scale_latency_min = 20;
+        scale_latency_max = 40;
+        credit_min = 4;
+        credit_max = 30;
+      end
       if (ssor) begin
         u_ssor.pass_min = 18;
         u_ssor.pass_max = 18;
@@ -1002,7 +1365,8 @@ module tb_smo_seq #(
         ssor_latency_min = 0;
         ssor_latency_max = 0;
       end
-      add_job(12, 8, 12, 0, ssor);
+      if (prec) add_job(16, 8, SMO_SYMBOLS, 0, 1'b0, 1'b1);
+      else add_job(12, 8, 12, 0, ssor);
       fork
         run_stream();
       join_none
@@ -1018,7 +1382,15 @@ module tb_smo_seq #(
         ssor_ops_per_prb = u_ssor.acc_ops / prb_count;
         $display("perf: %0d PRBs, %0d cycles per PRB in steady state, array busy %0d%% of the run",
                  prb_count, period, (100 * busy_cycles) / run_cycles);
-        if (ssor) begin
+        if (prec) begin
+          // The full slot, 273 such PRBs, must finish within 240,000 cycles at the top
+          $display("perf: %0d precoding PRBs, %0d credit stall cycles", prb_count,
+                   credit_stall_cycles);
+          if (period * SMO_MAX_PRB > 240000)
+            fail($sformatf(
+                 "%0d cycles per precoding PRB, %0d for the full slot", period, period * SMO_MAX_PRB
+                 ));
+        end else if (ssor) begin
           // The apply (576 cycles) and the engine's 132 operations take one
           // array cycle each; so does every SSOR product, and a readout shift none.
           $display("perf: %0d SSOR products and %0d shifts a PRB", ssor_ops_per_prb,
@@ -1041,11 +1413,12 @@ module tb_smo_seq #(
         ldl_latency_max = 900;
       end
       // with SSOR jobs, the two jobs cut by an error are SSOR jobs
-      add_job(4, 0, 2, 0, ssor_job_pct >= 100);
-      add_job(5, 0, 3, 2, ssor_job_pct > 0);
-      add_job(3, 0, 2, 0, ssor_job_pct >= 100);
-      add_job(5, 0, 2, 1, ssor_job_pct > 0);
-      add_job(3, 0, 2, 0, ssor_job_pct >= 100);
+      // with precoding jobs the same, and precoding takes precedence
+      add_job(4, 0, 2, 0, ssor_job_pct >= 100, prec_job_pct >= 100);
+      add_job(5, 0, 3, 2, ssor_job_pct > 0, prec_job_pct > 0);
+      add_job(3, 0, 2, 0, ssor_job_pct >= 100, prec_job_pct >= 100);
+      add_job(5, 0, 2, 1, ssor_job_pct > 0, prec_job_pct > 0);
+      add_job(3, 0, 2, 0, ssor_job_pct >= 100, prec_job_pct >= 100);
       fork
         run_stream();
       join_none
@@ -1081,9 +1454,14 @@ module tb_smo_seq #(
       iq_valid_pct = 80;
       ldl_latency_min = 10;
       ldl_latency_max = 500;
-      for (int j = 0; j < 5; j++)
-      add_job($urandom_range(1, 4), 0, $urandom_range(1, 3), 0, ssor_job());
-      add_job(3, 8, 12, 0, ssor_job());
+      for (int j = 0; j < 5; j++) begin
+        automatic bit pj = prec_job();
+        add_job($urandom_range(1, 4), 0, $urandom_range(1, 3), 0, !pj && ssor_job(), pj);
+      end
+      begin
+        automatic bit pj = prec_job();
+        add_job(3, 8, 12, 0, !pj && ssor_job(), pj);
+      end
       fork
         run_stream();
       join_none
@@ -1106,7 +1484,7 @@ module tb_smo_seq #(
           fail("smo_ssor never held two PRBs before the reset");
         repeat ($urandom_range(0, 40)) @(posedge clk);
       end else begin
-        add_job(3, 0, 2, 0, ssor_job_pct > 0);
+        add_job(3, 0, 2, 0, ssor_job_pct > 0, prec_job_pct > 0);
         fork
           run_stream();
         join_none
@@ -1122,7 +1500,7 @@ module tb_smo_seq #(
       // the DUT restarts at channel buffer 0 only after a reset
       next_chan_buf = 0;
       @(posedge clk);
-      add_job(2, 0, 2, 0, ssor_job_pct > 0);
+      add_job(2, 0, 2, 0, ssor_job_pct > 0, prec_job_pct > 0);
       add_job(2, 8, 1, 0);
       rst_n <= 1'b1;
       @(posedge clk);
@@ -1176,6 +1554,18 @@ module tb_smo_seq #(
       fail("no SSOR PRB formed in a run with SSOR jobs");
     if (ssor_job_pct > 0 && mode != "perf" && reset_offers == 0)
       fail("no SSOR operation offered at the end of reset");
+
+    if (prec_job_pct > 0) begin
+      $display("prec: %0d norm items, %0d items, %0d closing items, %0d cycles of credit stall",
+               prec_norms, prec_items_total, prec_closes, credit_stall_cycles);
+      $display("prec: %0d cycles of a precoding end-of-job item held for its pulse",
+               eoj_hold_cycles);
+      if (prec_norms == 0 || prec_items_total == 0)
+        fail("no precoding PRB in a run with precoding jobs");
+      if (mode == "errors" && prec_closes == 0) fail("no precoding PRB cut by an error");
+      if (mode != "perf" && credit_stall_cycles == 0) fail("credits never ran out");
+      if (eoj_hold_cycles == 0) fail("no precoding end-of-job item waited for its pulse");
+    end
 
     if (errors == 0 && checks > 0) begin
       $display("seq: %0d checks, %0d closing items, %0d cycles of end-of-job items waiting for M",
