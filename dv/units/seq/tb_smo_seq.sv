@@ -90,7 +90,9 @@ module tb_smo_seq #(
       .*
   );
 
-  smo_cmac u_cmac (
+  smo_cmac #(
+      .PRECODER(PRECODER)
+  ) u_cmac (
       .clk         (clk),
       .rst_n       (rst_n),
       .seq_cmac_op (seq_cmac_op),
@@ -1027,7 +1029,8 @@ module tb_smo_seq #(
         if (it.eoj) begin
           automatic int job = -1;
           for (int n = 0; n < job_count; n++) begin
-            if (job < 0 && job_slot[n] == int'(it.slot) && prec_eoj_out[n] == 0) job = n;
+            if (job < 0 && job_slot[n] == int'(it.slot) && eoj_seen[n] == 0 && prec_eoj_out[n] == 0)
+              job = n;
           end
           if (job < 0 || !job_prec[job]) begin
             fail("precoding end-of-job item of a job that is not a precoding job");
