@@ -1068,7 +1068,7 @@ module tb_smo_seq #(
               fail("precoding item of a new PRB before the previous one was complete");
               prec_open_g[it.slot] = g;
             end
-            if (d < 0 || d >= prb_syms[g] || it.re >= SMO_RE_PER_PRB) begin
+            if (d < 0 || d >= prb_syms[g] || int'(it.re) >= SMO_RE_PER_PRB) begin
               fail($sformatf("precoding item of PRB %0d with symbol %0d re %0d", g, it.symbol, it.re
                    ));
             end else begin
