@@ -2,11 +2,14 @@
 // M = diag(lambda) A^-1 for smo_seq, exactly as doc/ldl.rst defines them. A fixed program (smo_ldl_prog) issues
 // up to four complex multiply-accumulates and one reciprocal a cycle against a register file with a scoreboard.
 // The same units compute the job's whitening factors and, in cycles the program leaves free, the scalar service
-// for smo_sinr and smo_ssor.
+// for smo_sinr, smo_ssor and smo_prec. In the precoder build a precoding PRB runs the same program on
+// A = G + alpha I with the changes of doc/precoder.rst, and sends its rows only.
 module smo_ldl
   import smo_pkg::*;
   import smo_ldl_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic jobq_ldl_cfg_valid,
@@ -33,9 +36,15 @@ module smo_ldl
     output logic ssor_ldl_req_ready,
     input smo_ldl_pkg::smo_scalar_req_t ssor_ldl_req,
     output logic ldl_ssor_rsp_valid,
-    output smo_ldl_pkg::smo_scalar_rsp_t ldl_ssor_rsp
+    output smo_ldl_pkg::smo_scalar_rsp_t ldl_ssor_rsp,
+    input logic prec_ldl_req_valid,
+    output logic prec_ldl_req_ready,
+    input smo_ldl_pkg::smo_scalar_req_t prec_ldl_req,
+    output logic ldl_prec_rsp_valid,
+    output smo_ldl_pkg::smo_scalar_rsp_t ldl_prec_rsp
 );
 
+  localparam bit PREC = PRECODER;
   localparam int LANE_LAT = 9;
   localparam int RECIP_LAT = 14;
   localparam int GRAM_LAT = 5;
@@ -70,17 +79,24 @@ module smo_ldl
   logic           [SMO_LAYER_CNT_W-1:0]       layers_q;
   smo_layer_ctx_t [     SMO_LAYERS-1:0]       layer_ctx_q;
 
-  // Per-slot LLR scale as binary32
+  // Per-slot LLR scale as binary32, and the job type, alpha and recip(alpha) of a precoding job
   logic           [      SMO_SLOTS-1:0][31:0] whiten_prog_scale_q;
+  logic           [      SMO_SLOTS-1:0]       whiten_prog_precode_q;
+  logic           [      SMO_SLOTS-1:0]       whiten_prog_ceiling_ready_q;
+  logic           [      SMO_SLOTS-1:0][31:0] whiten_prog_alpha_q;
+  logic           [      SMO_SLOTS-1:0][31:0] whiten_prog_ceiling_q;
+  logic                                       prb_precode_q;
+  logic           [               31:0]       prb_floor_q;
+  logic           [               31:0]       prb_ceiling_q;
 
   // ---------------------------------------------------------------------------------------------------------
   // Register file and scoreboard
 
-  logic           [               63:0]       bank_s_q            [    LDL_TRI];
-  logic           [               63:0]       bank_n_q            [    LDL_TRI];
-  logic           [               63:0]       bank_p_q            [    LDL_TRI];
-  logic           [               63:0]       bank_b_q            [    LDL_TRI];
-  logic           [               31:0]       bank_layer_q        [LDL_SCALARS];
+  logic           [               63:0]       bank_s_q                    [    LDL_TRI];
+  logic           [               63:0]       bank_n_q                    [    LDL_TRI];
+  logic           [               63:0]       bank_p_q                    [    LDL_TRI];
+  logic           [               63:0]       bank_b_q                    [    LDL_TRI];
+  logic           [               31:0]       bank_layer_q                [LDL_SCALARS];
   logic           [        LDL_TRI-1:0]       pend_s_q;
   logic           [        LDL_TRI-1:0]       pend_n_q;
   logic           [        LDL_TRI-1:0]       pend_p_q;
@@ -117,12 +133,16 @@ module smo_ldl
       LDL_BANK_LAYER: return {32'd0, bank_layer_q[addr.index]};
       default: begin
         if (addr.index == 7'(LDL_CONST_ONE)) return {32'd0, FP_ONE};
+        // A precoding PRB reads one for c_Q and the LLR scale, so its lambda is recip(a) exactly
         if (addr.index[6:3] == 4'(LDL_CONST_CQ >> 3)) begin
-          return {32'd0, erased[layer] ? 32'd0 : ldl_const_cq(layer_ctx_q[layer].mod)};
+          if (erased[layer]) return 64'd0;
+          return {32'd0, prb_precode_q ? FP_ONE : ldl_const_cq(layer_ctx_q[layer].mod)};
         end
         if (addr.index[6:3] == 4'(LDL_CONST_EQ >> 3))
           return {32'd0, ldl_const_eq(layer_ctx_q[layer].mod)};
-        if (addr.index == 7'(LDL_CONST_SCALE)) return {32'd0, whiten_prog_scale_q[prb_slot_q]};
+        if (addr.index == 7'(LDL_CONST_SCALE)) begin
+          return {32'd0, prb_precode_q ? FP_ONE : whiten_prog_scale_q[prb_slot_q]};
+        end
         return 64'd0;
       end
     endcase
@@ -195,6 +215,7 @@ module smo_ldl
   // Whitening and scalar service, which borrow lane 3 and the reciprocal unit
 
   logic                                  whiten_recip_issue;
+  logic                                  whiten_recip_rsqrt;
   logic           [SMO_PORT_W-1:0]       whiten_recip_port;
   logic           [          31:0]       whiten_recip_operand;
   logic                                  recip_whiten_done;
@@ -274,7 +295,8 @@ module smo_ldl
   logic              recip_overgain;
   logic       [31:0] recip_result;
 
-  // Pivot floor and reliability test, or the clamp and cap of the gain
+  // Pivot floor and reliability test, or the clamp and cap of the gain. A precoding PRB floors at alpha, clamps
+  // at recip(alpha) and has no gain cap.
   always_comb begin
     logic [8:0] scaled_exp;
     recip_operand = recip_src_q;
@@ -282,16 +304,17 @@ module smo_ldl
     recip_overgain = 1'b0;
     unique case (recip_pre_q)
       LDL_PRE_FLOOR: begin
-        if (ldl_fp_less(recip_src_q, FP_ONE)) recip_operand = FP_ONE;
+        if (ldl_fp_less(recip_src_q, prb_floor_q)) recip_operand = prb_floor_q;
         scaled_exp = {1'b0, recip_src_q[30:23]} + 9'd12;
         recip_unreliable = recip_src_q[31] || (recip_src_q[30:23] == 8'd0) ||
             ({scaled_exp, recip_src_q[22:0]} < {1'b0, recip_aux_q[30:0]});
       end
       LDL_PRE_CLAMP: begin
         scaled_exp = {1'b0, recip_aux_q[30:23]} + 9'd12;
-        recip_overgain = !recip_src_q[31] && ({1'b0, recip_src_q[30:0]} > {scaled_exp, recip_aux_q[22:0]});
+        recip_overgain = !prb_precode_q && !recip_src_q[31] &&
+            ({1'b0, recip_src_q[30:0]} > {scaled_exp, recip_aux_q[22:0]});
         if (ldl_fp_less(recip_src_q, recip_aux_q)) recip_operand = recip_aux_q;
-        if (ldl_fp_less(FP_ONE, recip_operand)) recip_operand = FP_ONE;
+        if (ldl_fp_less(prb_ceiling_q, recip_operand)) recip_operand = prb_ceiling_q;
       end
       default: ;
     endcase
@@ -314,7 +337,7 @@ module smo_ldl
       recip_layer_q <= group_q.recip.layer;
     end else begin
       recip_pre_q   <= LDL_PRE_NONE;
-      recip_rsqrt_q <= whiten_recip_issue || srv_recip_rsqrt;
+      recip_rsqrt_q <= whiten_recip_issue ? whiten_recip_rsqrt : srv_recip_rsqrt;
       recip_src_q   <= whiten_recip_issue ? whiten_recip_operand : srv_recip_operand;
     end
   end
@@ -362,7 +385,9 @@ module smo_ldl
 
   assign recip_whiten_done = recip_tag_q[RECIP_LAT].valid && recip_tag_q[RECIP_LAT].kind == RECIP_TO_WHITEN;
 
-  smo_ldl_whiten u_whiten (
+  smo_ldl_whiten #(
+      .PRECODER(PRECODER)
+  ) u_whiten (
       .clk(clk),
       .rst_n(rst_n),
       .jobq_ldl_cfg_valid(jobq_ldl_cfg_valid),
@@ -373,12 +398,17 @@ module smo_ldl
       .ldl_seq_whiten(ldl_seq_whiten),
       .prog_whiten_recip_busy(fire && group_q.recip.valid),
       .whiten_recip_issue(whiten_recip_issue),
+      .whiten_recip_rsqrt(whiten_recip_rsqrt),
       .whiten_recip_port(whiten_recip_port),
       .whiten_recip_operand(whiten_recip_operand),
       .recip_whiten_done(recip_whiten_done),
       .recip_whiten_port(recip_tag_q[RECIP_LAT].port),
       .recip_whiten_result(recip_result[30:0]),
-      .whiten_prog_scale_q(whiten_prog_scale_q)
+      .whiten_prog_scale_q(whiten_prog_scale_q),
+      .whiten_prog_precode_q(whiten_prog_precode_q),
+      .whiten_prog_ceiling_ready_q(whiten_prog_ceiling_ready_q),
+      .whiten_prog_alpha_q(whiten_prog_alpha_q),
+      .whiten_prog_ceiling_q(whiten_prog_ceiling_q)
   );
 
   // ---------------------------------------------------------------------------------------------------------
@@ -388,6 +418,7 @@ module smo_ldl
   // not. The lane's operand registers then load from the group's sources without waiting for the scoreboard,
   // which keeps the issue decision off the register-file read path.
   smo_ldl_service #(
+      .PRECODER (PRECODER),
       .LANE_LAT (LANE_LAT),
       .RECIP_LAT(RECIP_LAT)
   ) u_service (
@@ -403,6 +434,11 @@ module smo_ldl
       .ssor_ldl_req(ssor_ldl_req),
       .ldl_ssor_rsp_valid(ldl_ssor_rsp_valid),
       .ldl_ssor_rsp(ldl_ssor_rsp),
+      .prec_ldl_req_valid(prec_ldl_req_valid),
+      .prec_ldl_req_ready(prec_ldl_req_ready),
+      .prec_ldl_req(prec_ldl_req),
+      .ldl_prec_rsp_valid(ldl_prec_rsp_valid),
+      .ldl_prec_rsp(ldl_prec_rsp),
       .prog_srv_lane_busy(group_q.lane[LDL_LANES-1].valid),
       .srv_lane_issue(srv_lane_issue),
       .srv_lane_id(srv_lane_id),
@@ -423,8 +459,10 @@ module smo_ldl
   );
 
   // ---------------------------------------------------------------------------------------------------------
-  // Gram entries: convert, scale by 2^-2E, add one on the diagonal
+  // Gram entries: convert, scale by 2^-2E, add one or alpha on the diagonal
 
+  logic        load_precode;
+  logic [31:0] load_diag_addend;
   logic        gram_accept;
   logic        gram_first;
   logic        gram_rf_valid;
@@ -437,6 +475,8 @@ module smo_ldl
       (load_q == LOAD_IDLE && ctrl_q != CTRL_COMPUTE && ctrl_q != CTRL_DRAIN);
   assign gram_accept = seq_ldl_gram_valid && seq_ldl_gram_ready;
   assign gram_first = gram_accept && (load_q == LOAD_IDLE);
+  assign load_precode = PREC && whiten_prog_precode_q[load_slot_q];
+  assign load_diag_addend = load_precode ? whiten_prog_alpha_q[load_slot_q] : FP_ONE;
 
   smo_ldl_gram #(
       .GRAM_LAT(GRAM_LAT)
@@ -446,6 +486,7 @@ module smo_ldl
       .gram_accept(gram_accept),
       .gram_first(gram_first),
       .load_layers_q(load_layers_q),
+      .load_diag_addend(load_diag_addend),
       .seq_ldl_gram(seq_ldl_gram),
       .gram_rf_valid(gram_rf_valid),
       .gram_rf_diag(gram_rf_diag),
@@ -602,7 +643,8 @@ module smo_ldl
 
   logic output_done;
 
-  assign prog_start = (ctrl_q == CTRL_IDLE) && (load_q != LOAD_IDLE);
+  assign prog_start = (ctrl_q == CTRL_IDLE) && (load_q != LOAD_IDLE) &&
+      !(load_precode && !whiten_prog_ceiling_ready_q[load_slot_q]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -616,6 +658,9 @@ module smo_ldl
       prb_index_q <= '0;
       layers_q <= '0;
       layer_ctx_q <= '0;
+      prb_precode_q <= 1'b0;
+      prb_floor_q <= FP_ONE;
+      prb_ceiling_q <= FP_ONE;
     end else begin
       if (gram_first) begin
         load_slot_q <= seq_ldl_gram.slot;
@@ -628,6 +673,9 @@ module smo_ldl
         prb_index_q <= load_prb_q;
         layers_q <= load_layers_q;
         layer_ctx_q <= load_ctx_q;
+        prb_precode_q <= load_precode;
+        prb_floor_q <= load_diag_addend;
+        prb_ceiling_q <= load_precode ? whiten_prog_ceiling_q[load_slot_q] : FP_ONE;
       end
 
       unique case (load_q)
@@ -686,6 +734,7 @@ module smo_ldl
       .ctrl_out_clear(ctrl_q == CTRL_DRAIN),
       .layers_q(layers_q),
       .prb_slot_q(prb_slot_q),
+      .prb_precode_q(prb_precode_q),
       .prb_index_q(prb_index_q),
       .layer_ctx_q(layer_ctx_q),
       .erased(erased),

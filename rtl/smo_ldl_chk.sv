@@ -2,7 +2,9 @@
 module smo_ldl_chk
   import smo_pkg::*;
   import smo_ldl_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic jobq_ldl_cfg_valid,
@@ -29,8 +31,15 @@ module smo_ldl_chk
     input logic ssor_ldl_req_ready,
     input smo_scalar_req_t ssor_ldl_req,
     input logic ldl_ssor_rsp_valid,
-    input smo_scalar_rsp_t ldl_ssor_rsp
+    input smo_scalar_rsp_t ldl_ssor_rsp,
+    input logic prec_ldl_req_valid,
+    input logic prec_ldl_req_ready,
+    input smo_scalar_req_t prec_ldl_req,
+    input logic ldl_prec_rsp_valid,
+    input smo_scalar_rsp_t ldl_prec_rsp
 );
+
+  localparam bit PREC = PRECODER;
 
   // Outputs hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -63,6 +72,15 @@ module smo_ldl_chk
                    ssor_ldl_req_valid && !ssor_ldl_req_ready |=> ssor_ldl_req_valid && $stable(
       ssor_ldl_req
   ));
+  if (PREC) begin : g_prec_hold
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     prec_ldl_req_valid && !prec_ldl_req_ready |=> prec_ldl_req_valid && $stable(
+        prec_ldl_req
+    ));
+  end else begin : g_prec_absent
+    a_prec_port_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) !prec_ldl_req_ready && !ldl_prec_rsp_valid);
+  end
 
   // Gram entries are upper triangle, and a PRB has one to eight layers
   assert property (@(posedge clk) disable iff (!rst_n) seq_ldl_gram_valid |-> seq_ldl_gram.row <= seq_ldl_gram.col);
@@ -81,8 +99,8 @@ module smo_ldl_chk
                    ldl_sinr_stat_valid && ldl_sinr_stat.erased |-> ldl_sinr_stat.sinr == '0);
   assert property (@(posedge clk) disable iff (!rst_n) smo_ldl.in_flight_q <= 7'd40);
 
-  // Pivots: after the floor every pivot is at least one, and the raw pivot p is unreliable when it is zero,
-  // negative or subnormal, or when p * 2^12 < A_jj
+  // Pivots: after the floor every pivot is at least one (alpha in a precoding PRB), and the raw pivot p is
+  // unreliable when it is zero, negative or subnormal, or when p * 2^12 < A_jj
   logic        pivot_test;
   logic [ 8:0] pivot_exp_scaled;
   logic [31:0] pivot_raw;
@@ -97,9 +115,12 @@ module smo_ldl_chk
       pivot_exp_scaled < {1'b0, pivot_diag[30:23]} ||
       (pivot_exp_scaled == {1'b0, pivot_diag[30:23]} && pivot_raw[22:0] < pivot_diag[22:0]);
 
+  logic [31:0] pivot_floor;
+  assign pivot_floor = smo_ldl.prb_precode_q ? smo_ldl.prb_floor_q : 32'h3F80_0000;
+
   a_pivot_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pivot_test |-> !smo_ldl.recip_operand[31] && smo_ldl.recip_operand[30:23] >= 8'd127);
+                   pivot_test |-> !smo_ldl.recip_operand[31] && smo_ldl.recip_operand[30:0] >= pivot_floor[30:0]);
   a_pivot_reliability :
   assert property (@(posedge clk) disable iff (!rst_n) pivot_test |-> smo_ldl.recip_unreliable == pivot_low);
 
@@ -119,7 +140,15 @@ module smo_ldl_chk
       (gain_exp_diff > 10'sd12 || (gain_exp_diff == 10'sd12 && gain_raw[22:0] > gain_floor[22:0]));
 
   a_gain_cap :
-  assert property (@(posedge clk) disable iff (!rst_n) gain_test |-> smo_ldl.recip_overgain == gain_high);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   gain_test |-> smo_ldl.recip_overgain == (gain_high && !smo_ldl.prb_precode_q));
+
+  // A precoding PRB sends no statistic, and its rows carry beta 0
+  a_prec_no_stat :
+  assert property (@(posedge clk) disable iff (!rst_n) smo_ldl.prb_precode_q |-> !ldl_sinr_stat_valid);
+  a_prec_beta_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldl_seq_minv_valid && smo_ldl.prb_precode_q |-> ldl_seq_minv.beta == '0);
 
   // A c_Q constant is read only once the gain test of every layer has landed
   logic cq_read;
@@ -138,7 +167,7 @@ module smo_ldl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    smo_ldl.fire && cq_read |-> (smo_ldl.pend_layer_q[int'(LDL_SC_GAIN)*8+:8] == '0));
 
-  // The last row of a PRB leaves only after smo_sinr has taken the PRB's last statistic
+  // The last row of a detection PRB leaves only after smo_sinr has taken the PRB's last statistic
   logic                      stats_in_q;
   smo_slot_t                 stats_slot_q;
   logic      [SMO_PRB_W-1:0] stats_prb_q;
@@ -160,7 +189,8 @@ module smo_ldl_chk
 
   a_last_row_after_stats :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ldl_seq_minv_valid && ldl_seq_minv.last |-> stats_in_q && stats_slot_q == ldl_seq_minv.slot
+                   ldl_seq_minv_valid && ldl_seq_minv.last && !smo_ldl.prb_precode_q
+                   |-> stats_in_q && stats_slot_q == ldl_seq_minv.slot
                    && stats_prb_q == ldl_seq_minv.prb);
 
   // Service responses are known and come back in request order for each requester
@@ -171,7 +201,7 @@ module smo_ldl_chk
       ldl_ssor_rsp
   ));
 
-  localparam int REQUESTERS = 2;
+  localparam int REQUESTERS = PREC ? 3 : 2;
   localparam int ORDER_DEPTH = 16;
   localparam int WAIT_LIMIT = 16;
 
@@ -182,12 +212,25 @@ module smo_ldl_chk
   logic [REQUESTERS-1:0][ORDER_DEPTH-1:0][3:0] order_tag_q;
   logic [REQUESTERS-1:0][4:0] order_count_q;
 
-  assign req_take = {
-    ssor_ldl_req_valid && ssor_ldl_req_ready, sinr_ldl_req_valid && sinr_ldl_req_ready
-  };
-  assign req_tag = {ssor_ldl_req.tag, sinr_ldl_req.tag};
-  assign rsp_valid = {ldl_ssor_rsp_valid, ldl_sinr_rsp_valid};
-  assign rsp_tag = {ldl_ssor_rsp.tag, ldl_sinr_rsp.tag};
+  assign req_take[LDL_REQ_SINR]  = sinr_ldl_req_valid && sinr_ldl_req_ready;
+  assign req_take[LDL_REQ_SSOR]  = ssor_ldl_req_valid && ssor_ldl_req_ready;
+  assign req_tag[LDL_REQ_SINR]   = sinr_ldl_req.tag;
+  assign req_tag[LDL_REQ_SSOR]   = ssor_ldl_req.tag;
+  assign rsp_valid[LDL_REQ_SINR] = ldl_sinr_rsp_valid;
+  assign rsp_valid[LDL_REQ_SSOR] = ldl_ssor_rsp_valid;
+  assign rsp_tag[LDL_REQ_SINR]   = ldl_sinr_rsp.tag;
+  assign rsp_tag[LDL_REQ_SSOR]   = ldl_ssor_rsp.tag;
+
+  if (PREC) begin : g_prec_order
+    assign req_take[LDL_REQ_PREC]  = prec_ldl_req_valid && prec_ldl_req_ready;
+    assign req_tag[LDL_REQ_PREC]   = prec_ldl_req.tag;
+    assign rsp_valid[LDL_REQ_PREC] = ldl_prec_rsp_valid;
+    assign rsp_tag[LDL_REQ_PREC]   = ldl_prec_rsp.tag;
+
+    assert property (@(posedge clk) disable iff (!rst_n) ldl_prec_rsp_valid |-> !$isunknown(
+        ldl_prec_rsp
+    ));
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -251,4 +294,4 @@ module smo_ldl_chk
 
 endmodule
 
-bind smo_ldl smo_ldl_chk u_chk (.*);
+bind smo_ldl smo_ldl_chk #(.PRECODER(PRECODER)) u_chk (.*);

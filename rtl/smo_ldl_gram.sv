@@ -1,5 +1,5 @@
 // Gram entry load path: each 40-bit entry is converted to binary32, scaled by 2^-2E and, on the diagonal, has
-// one added, five cycles after it was taken.
+// one (alpha in a precoding job) added, five cycles after it was taken.
 module smo_ldl_gram
   import smo_pkg::*;
   import smo_ldl_pkg::*;
@@ -11,6 +11,7 @@ module smo_ldl_gram
     input logic gram_accept,
     input logic gram_first,
     input logic [SMO_LAYER_CNT_W-1:0] load_layers_q,
+    input logic [31:0] load_diag_addend,
     // The PRB context of an entry is captured by smo_ldl
     /* verilator lint_off UNUSEDSIGNAL */
     input smo_gram_t seq_ldl_gram,
@@ -21,8 +22,6 @@ module smo_ldl_gram
     output logic [2:0] gram_rf_col,
     output logic [63:0] gram_rf_value
 );
-
-  localparam logic [31:0] FP_ONE = 32'h3F80_0000;
 
   typedef struct packed {
     logic       valid;
@@ -66,7 +65,7 @@ module smo_ldl_gram
   smo_ldl_fadd u_gram_add (
       .clk(clk),
       .a(gram_fp_q[0]),
-      .b(gram_diag_s2 ? FP_ONE : 32'd0),
+      .b(gram_diag_s2 ? load_diag_addend : 32'd0),
       .result_s3(gram_sum_re)
   );
 

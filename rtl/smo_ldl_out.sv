@@ -1,6 +1,6 @@
 // Output of one PRB: the eight rows of M rounded to 16-bit block floating point for smo_seq, and one statistic
 // per layer for smo_sinr. Rows are read from the register file one a cycle (stage A) and rounded (stage B). Row
-// 7 is held back until smo_sinr has taken the PRB's last statistic.
+// 7 is held back until smo_sinr has taken the PRB's last statistic. A precoding PRB sends rows only, with beta 0.
 module smo_ldl_out
   import smo_pkg::*;
   import smo_ldl_pkg::*;
@@ -11,6 +11,7 @@ module smo_ldl_out
     input logic ctrl_out_clear,
     input logic [SMO_LAYER_CNT_W-1:0] layers_q,
     input smo_slot_t prb_slot_q,
+    input logic prb_precode_q,
     input logic [SMO_PRB_W-1:0] prb_index_q,
     // Only the report index of a layer is sent with its statistic
     /* verilator lint_off UNUSEDSIGNAL */
@@ -55,7 +56,7 @@ module smo_ldl_out
 
   // The last row waits until smo_sinr has taken every statistic of the PRB. Its receipt then tells smo_seq
   // that the statistics are in, so seq can let the job's end-of-job item follow them.
-  assign stats_sent = (stat_index_q == layers_q) && !ldl_sinr_stat_valid;
+  assign stats_sent = prb_precode_q || ((stat_index_q == layers_q) && !ldl_sinr_stat_valid);
   assign row_b_load = row_a_valid_q && (!ldl_seq_minv_valid || ldl_seq_minv_ready) &&
       (row_a_index_q != 3'(SMO_LAYERS - 1) || stats_sent);
   assign row_a_load = ctrl_out_start && (row_index_q < 4'(SMO_LAYERS)) && (!row_a_valid_q || row_b_load);
@@ -89,7 +90,7 @@ module smo_ldl_out
         ldl_seq_minv.last <= (row_a_index_q == 3'(SMO_LAYERS - 1));
         ldl_seq_minv.exponent <= m_exponent;
         ldl_seq_minv.erased <= row_a_erased_q;
-        ldl_seq_minv.beta <= row_a_used_q ? ldl_to_beta(row_a_beta_q) : '0;
+        ldl_seq_minv.beta <= (row_a_used_q && !prb_precode_q) ? ldl_to_beta(row_a_beta_q) : '0;
         for (int col = 0; col < SMO_LAYERS; col++) begin
           ldl_seq_minv.value[col].re <= ldl_to_m16(row_a_value_q[col][31:0], m_exponent);
           ldl_seq_minv.value[col].im <= ldl_to_m16(row_a_value_q[col][63:32], m_exponent);
@@ -110,7 +111,7 @@ module smo_ldl_out
 
   // Statistics
   logic stat_load;
-  assign stat_load = ctrl_out_start && (stat_index_q < layers_q) &&
+  assign stat_load = ctrl_out_start && !prb_precode_q && (stat_index_q < layers_q) &&
       (!ldl_sinr_stat_valid || ldl_sinr_stat_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,6 +140,6 @@ module smo_ldl_out
   end
 
   assign output_done = (row_index_q == 4'(SMO_LAYERS)) && !row_a_valid_q && !ldl_seq_minv_valid &&
-      (stat_index_q == layers_q) && !ldl_sinr_stat_valid;
+      (prb_precode_q || stat_index_q == layers_q) && !ldl_sinr_stat_valid;
 
 endmodule

@@ -150,10 +150,17 @@ package smo_ldl_pkg;
     return '{bank: LDL_BANK_CONST, index: {1'b0, index}};
   endfunction
 
+  // Service requesters: smo_sinr, smo_ssor and, in the precoder build, smo_prec
+  localparam int unsigned LDL_REQ_SINR = 0;
+  localparam int unsigned LDL_REQ_SSOR = 1;
+  localparam int unsigned LDL_REQ_PREC = 2;
+
+  typedef logic [1:0] ldl_requester_t;
+
   // Service request identity, carried with an operation to its response
   typedef struct packed {
-    logic       requester;
-    logic [3:0] tag;
+    ldl_requester_t requester;
+    logic [3:0]     tag;
   } ldl_srv_id_t;
 
   // Reciprocal square root of the service: result exponent correction and the +0 of an invalid operand

@@ -1,11 +1,12 @@
-// Scalar service for smo_sinr and smo_ssor. Each requester has a one-entry request buffer. A multiply or add is
-// sent to lane 3 and a reciprocal or reciprocal square root to the reciprocal unit, in cycles the program and
-// the whitening leave free, with round robin between the requesters. Each requester gets its responses in the
-// order of its requests.
+// Scalar service for smo_sinr, smo_ssor and, in the precoder build, smo_prec. Each requester has a one-entry
+// request buffer. A multiply or add is sent to lane 3 and a reciprocal or reciprocal square root to the
+// reciprocal unit, in cycles the program and the whitening leave free, with round robin between the requesters.
+// Each requester gets its responses in the order of its requests.
 module smo_ldl_service
   import smo_pkg::*;
   import smo_ldl_pkg::*;
 #(
+    parameter bit PRECODER  = 1'b0,
     parameter int LANE_LAT  = 9,
     parameter int RECIP_LAT = 14
 ) (
@@ -21,6 +22,14 @@ module smo_ldl_service
     input smo_scalar_req_t ssor_ldl_req,
     output logic ldl_ssor_rsp_valid,
     output smo_scalar_rsp_t ldl_ssor_rsp,
+    // The smo_prec port is unused without the precoder
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic prec_ldl_req_valid,
+    input smo_scalar_req_t prec_ldl_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic prec_ldl_req_ready,
+    output logic ldl_prec_rsp_valid,
+    output smo_scalar_rsp_t ldl_prec_rsp,
     input logic prog_srv_lane_busy,
     output logic srv_lane_issue,
     output ldl_srv_id_t srv_lane_id,
@@ -40,10 +49,9 @@ module smo_ldl_service
     input logic [31:0] recip_srv_result
 );
 
+  localparam bit PREC = PRECODER;
   localparam int RSP_SLOTS = 16;
-  localparam int REQUESTERS = 2;
-  localparam int REQ_SINR = 0;
-  localparam int REQ_SSOR = 1;
+  localparam int REQUESTERS = PREC ? 3 : 2;
   localparam logic [31:0] FP_ONE = 32'h3F80_0000;
 
   logic            [REQUESTERS-1:0]                srv_valid_q;
@@ -51,22 +59,44 @@ module smo_ldl_service
   logic            [REQUESTERS-1:0][RSP_SLOTS-1:0] rsp_busy_q;
   logic            [REQUESTERS-1:0]                srv_lane_ok;
   logic            [REQUESTERS-1:0]                srv_recip_ok;
-  logic                                            srv_favor_ssor_q;
-  logic                                            srv_lane_pick;
-  logic                                            srv_recip_pick;
+  ldl_requester_t                                  srv_lane_pick;
+  ldl_requester_t                                  srv_recip_pick;
   smo_scalar_req_t                                 srv_lane_req;
+  // Only op, tag and a of the request picked for the reciprocal unit are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  smo_scalar_req_t                                 srv_recip_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic            [           2:0]                srv_recip_op;
   logic            [           3:0]                srv_recip_tag;
   logic            [          31:0]                srv_recip_a;
   logic            [REQUESTERS-1:0]                srv_rsp_valid_q;
   smo_scalar_rsp_t [REQUESTERS-1:0]                srv_rsp_q;
+  smo_scalar_req_t [REQUESTERS-1:0]                srv_in_req;
+  logic            [REQUESTERS-1:0]                srv_in_valid;
+  logic            [REQUESTERS-1:0]                srv_issued;
 
-  assign sinr_ldl_req_ready = !srv_valid_q[REQ_SINR];
-  assign ssor_ldl_req_ready = !srv_valid_q[REQ_SSOR];
-  assign ldl_sinr_rsp_valid = srv_rsp_valid_q[REQ_SINR];
-  assign ldl_sinr_rsp = srv_rsp_q[REQ_SINR];
-  assign ldl_ssor_rsp_valid = srv_rsp_valid_q[REQ_SSOR];
-  assign ldl_ssor_rsp = srv_rsp_q[REQ_SSOR];
+  assign sinr_ldl_req_ready = !srv_valid_q[LDL_REQ_SINR];
+  assign ssor_ldl_req_ready = !srv_valid_q[LDL_REQ_SSOR];
+  assign ldl_sinr_rsp_valid = srv_rsp_valid_q[LDL_REQ_SINR];
+  assign ldl_sinr_rsp = srv_rsp_q[LDL_REQ_SINR];
+  assign ldl_ssor_rsp_valid = srv_rsp_valid_q[LDL_REQ_SSOR];
+  assign ldl_ssor_rsp = srv_rsp_q[LDL_REQ_SSOR];
+  assign srv_in_valid[LDL_REQ_SINR] = sinr_ldl_req_valid;
+  assign srv_in_valid[LDL_REQ_SSOR] = ssor_ldl_req_valid;
+  assign srv_in_req[LDL_REQ_SINR] = sinr_ldl_req;
+  assign srv_in_req[LDL_REQ_SSOR] = ssor_ldl_req;
+
+  if (PREC) begin : g_prec_port
+    assign prec_ldl_req_ready = !srv_valid_q[LDL_REQ_PREC];
+    assign ldl_prec_rsp_valid = srv_rsp_valid_q[LDL_REQ_PREC];
+    assign ldl_prec_rsp = srv_rsp_q[LDL_REQ_PREC];
+    assign srv_in_valid[LDL_REQ_PREC] = prec_ldl_req_valid;
+    assign srv_in_req[LDL_REQ_PREC] = prec_ldl_req;
+  end else begin : g_no_prec_port
+    assign prec_ldl_req_ready = 1'b0;
+    assign ldl_prec_rsp_valid = 1'b0;
+    assign ldl_prec_rsp = '0;
+  end
 
   // A request may issue only if no earlier response of its requester is due later, so responses keep the
   // request order. A reciprocal is never overtaken, and a multiply or add waits while an earlier reciprocal of
@@ -80,13 +110,77 @@ module smo_ldl_service
     end
   end
 
-  // Round robin between the requesters: when both can use the same unit, the one not served last wins
-  assign srv_lane_pick = srv_lane_ok[REQ_SSOR] && (!srv_lane_ok[REQ_SINR] || srv_favor_ssor_q);
-  assign srv_recip_pick = srv_recip_ok[REQ_SSOR] && (!srv_recip_ok[REQ_SINR] || srv_favor_ssor_q);
-  assign srv_lane_req = srv_req_q[srv_lane_pick];
-  assign srv_recip_op = srv_req_q[srv_recip_pick].op;
-  assign srv_recip_tag = srv_req_q[srv_recip_pick].tag;
-  assign srv_recip_a = srv_req_q[srv_recip_pick].a;
+  // Round robin between the requesters. With two, one pointer names the requester that wins a tie on either
+  // unit, and it moves to the other requester whenever only one is served in a cycle. With three, each unit has
+  // its own pointer, which moves past the winner on every issue. A shared pointer would not be fair there,
+  // because a winner on the other unit could move it past a requester that lost.
+  ldl_requester_t srv_lane_first;
+  ldl_requester_t srv_recip_first;
+
+  function automatic ldl_requester_t rr_pick(input logic [REQUESTERS-1:0] ok,
+                                             input ldl_requester_t first);
+    ldl_requester_t pick;
+    int candidate;
+    pick = first;
+    for (int step = REQUESTERS - 1; step >= 0; step--) begin
+      candidate = int'(first) + step;
+      if (candidate >= REQUESTERS) candidate -= REQUESTERS;
+      if (ok[candidate]) pick = ldl_requester_t'(candidate);
+    end
+    return pick;
+  endfunction
+
+  assign srv_lane_pick  = rr_pick(srv_lane_ok, srv_lane_first);
+  assign srv_recip_pick = rr_pick(srv_recip_ok, srv_recip_first);
+
+  if (PREC) begin : g_rr_three
+    ldl_requester_t lane_first_q;
+    ldl_requester_t recip_first_q;
+
+    function automatic ldl_requester_t after(input ldl_requester_t winner);
+      return (winner == ldl_requester_t'(REQUESTERS - 1)) ? '0 : winner + 2'd1;
+    endfunction
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lane_first_q  <= '0;
+        recip_first_q <= '0;
+      end else begin
+        if (srv_lane_issue) lane_first_q <= after(srv_lane_pick);
+        if (srv_recip_issue) recip_first_q <= after(srv_recip_pick);
+      end
+    end
+
+    assign srv_lane_first  = lane_first_q;
+    assign srv_recip_first = recip_first_q;
+  end else begin : g_rr_two
+    logic favor_ssor_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        favor_ssor_q <= 1'b0;
+      end else begin
+        if (srv_issued[LDL_REQ_SINR] && !srv_issued[LDL_REQ_SSOR]) favor_ssor_q <= 1'b1;
+        if (srv_issued[LDL_REQ_SSOR] && !srv_issued[LDL_REQ_SINR]) favor_ssor_q <= 1'b0;
+      end
+    end
+
+    assign srv_lane_first  = {1'b0, favor_ssor_q};
+    assign srv_recip_first = {1'b0, favor_ssor_q};
+  end
+
+  always_comb begin
+    srv_lane_req  = srv_req_q[0];
+    srv_recip_req = srv_req_q[0];
+    for (int req = 1; req < REQUESTERS; req++) begin
+      if (srv_lane_pick == ldl_requester_t'(req)) srv_lane_req = srv_req_q[req];
+      if (srv_recip_pick == ldl_requester_t'(req)) srv_recip_req = srv_req_q[req];
+    end
+  end
+
+  assign srv_recip_op = srv_recip_req.op;
+  assign srv_recip_tag = srv_recip_req.tag;
+  assign srv_recip_a = srv_recip_req.a;
 
   assign srv_lane_issue = (|srv_lane_ok) && !prog_srv_lane_busy;
   assign srv_recip_issue = (|srv_recip_ok) && !prog_srv_recip_busy;
@@ -118,24 +212,21 @@ module smo_ldl_service
   // Buffers and responses
 
   logic [REQUESTERS-1:0] srv_take;
-  logic [REQUESTERS-1:0] srv_issued;
   logic [REQUESTERS-1:0] srv_lane_done;
   logic [REQUESTERS-1:0] srv_recip_done;
   logic [          31:0] srv_rsqrt_result;
 
-  assign srv_take = {
-    ssor_ldl_req_valid && ssor_ldl_req_ready, sinr_ldl_req_valid && sinr_ldl_req_ready
-  };
+  assign srv_take = srv_in_valid & ~srv_valid_q;
 
   always_comb begin
     logic [7:0] scaled_exp;
     scaled_exp = recip_srv_result[30:23] - recip_srv_info.shift;
     srv_rsqrt_result = recip_srv_info.zero ? 32'd0 : {1'b0, scaled_exp, recip_srv_result[22:0]};
     for (int req = 0; req < REQUESTERS; req++) begin
-      srv_issued[req] = (srv_lane_issue && srv_lane_pick == req[0]) ||
-          (srv_recip_issue && srv_recip_pick == req[0]);
-      srv_lane_done[req] = lane_srv_done && lane_srv_id.requester == req[0];
-      srv_recip_done[req] = recip_srv_done && recip_srv_info.id.requester == req[0];
+      srv_issued[req] = (srv_lane_issue && srv_lane_pick == ldl_requester_t'(req)) ||
+          (srv_recip_issue && srv_recip_pick == ldl_requester_t'(req));
+      srv_lane_done[req] = lane_srv_done && lane_srv_id.requester == ldl_requester_t'(req);
+      srv_recip_done[req] = recip_srv_done && recip_srv_info.id.requester == ldl_requester_t'(req);
     end
   end
 
@@ -143,25 +234,23 @@ module smo_ldl_service
     if (!rst_n) begin
       srv_valid_q <= '0;
       srv_req_q <= '0;
-      srv_favor_ssor_q <= 1'b0;
       rsp_busy_q <= '0;
       srv_rsp_valid_q <= '0;
       srv_rsp_q <= '0;
     end else begin
-      if (srv_issued[REQ_SINR] && !srv_issued[REQ_SSOR]) srv_favor_ssor_q <= 1'b1;
-      if (srv_issued[REQ_SSOR] && !srv_issued[REQ_SINR]) srv_favor_ssor_q <= 1'b0;
-
       for (int req = 0; req < REQUESTERS; req++) begin
         if (srv_take[req]) begin
           srv_valid_q[req] <= 1'b1;
-          srv_req_q[req]   <= (req == REQ_SSOR) ? ssor_ldl_req : sinr_ldl_req;
+          srv_req_q[req]   <= srv_in_req[req];
         end else if (srv_issued[req]) begin
           srv_valid_q[req] <= 1'b0;
         end
 
         rsp_busy_q[req] <= rsp_busy_q[req] >> 1;
-        if (srv_lane_issue && srv_lane_pick == req[0]) rsp_busy_q[req][LANE_LAT] <= 1'b1;
-        if (srv_recip_issue && srv_recip_pick == req[0]) rsp_busy_q[req][RECIP_LAT] <= 1'b1;
+        if (srv_lane_issue && srv_lane_pick == ldl_requester_t'(req))
+          rsp_busy_q[req][LANE_LAT] <= 1'b1;
+        if (srv_recip_issue && srv_recip_pick == ldl_requester_t'(req))
+          rsp_busy_q[req][RECIP_LAT] <= 1'b1;
 
         srv_rsp_valid_q[req] <= srv_lane_done[req] || srv_recip_done[req];
         if (srv_lane_done[req]) begin

@@ -1,15 +1,18 @@
 // Whitening factors of a job, from the reciprocal square root of each port's noise variance. Each variance is
 // clamped, converted to binary32 and split into f * 4^k, then f goes to the shared reciprocal unit in cycles the
-// program leaves free, and the results are scaled against the smallest k of the enabled ports.
+// program leaves free, and the results are scaled against the smallest k of the enabled ports. A precoding job
+// has no whitening. It gets the reciprocal of its alpha instead, and a whitening item of zeros.
 module smo_ldl_whiten
   import smo_pkg::*;
   import smo_ldl_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic jobq_ldl_cfg_valid,
     output logic jobq_ldl_cfg_ready,
-    // Job type, SSOR settings and alpha are not used yet: every job is factorized as a detect job
+    // SSOR settings and the grid fields are for other units
     /* verilator lint_off UNUSEDSIGNAL */
     input smo_job_cfg_t jobq_ldl_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -18,13 +21,20 @@ module smo_ldl_whiten
     output smo_whiten_t ldl_seq_whiten,
     input logic prog_whiten_recip_busy,
     output logic whiten_recip_issue,
+    output logic whiten_recip_rsqrt,
     output logic [SMO_PORT_W-1:0] whiten_recip_port,
     output logic [31:0] whiten_recip_operand,
     input logic recip_whiten_done,
     input logic [SMO_PORT_W-1:0] recip_whiten_port,
     input logic [30:0] recip_whiten_result,
-    output logic [SMO_SLOTS-1:0][31:0] whiten_prog_scale_q
+    output logic [SMO_SLOTS-1:0][31:0] whiten_prog_scale_q,
+    output logic [SMO_SLOTS-1:0] whiten_prog_precode_q,
+    output logic [SMO_SLOTS-1:0] whiten_prog_ceiling_ready_q,
+    output logic [SMO_SLOTS-1:0][31:0] whiten_prog_alpha_q,
+    output logic [SMO_SLOTS-1:0][31:0] whiten_prog_ceiling_q
 );
+
+  localparam bit PREC = PRECODER;
 
   localparam logic [31:0] VAR_MAX = 32'hFFFF_FF00;
 
@@ -33,7 +43,9 @@ module smo_ldl_whiten
     WHITEN_CONVERT,
     WHITEN_ISSUE,
     WHITEN_WAIT,
-    WHITEN_SEND
+    WHITEN_SEND,
+    WHITEN_ALPHA,
+    WHITEN_ALPHA_WAIT
   } whiten_e;
 
   whiten_e                                     whiten_q;
@@ -86,9 +98,16 @@ module smo_ldl_whiten
   end
 
   assign jobq_ldl_cfg_ready = (whiten_q == WHITEN_IDLE);
-  assign whiten_recip_issue = (whiten_q == WHITEN_ISSUE) && !prog_whiten_recip_busy;
+  logic cfg_precode;
+  logic alpha_issue;
+
+  assign cfg_precode = PREC && (jobq_ldl_cfg.job_type == SMO_JOB_PRECODE);
+  assign alpha_issue = PREC && (whiten_q == WHITEN_ALPHA) && !prog_whiten_recip_busy;
+  assign whiten_recip_issue = ((whiten_q == WHITEN_ISSUE) && !prog_whiten_recip_busy) || alpha_issue;
+  assign whiten_recip_rsqrt = !alpha_issue;
   assign whiten_recip_port = whiten_port_q[SMO_PORT_W-1:0];
-  assign whiten_recip_operand = port_f_q[whiten_port_q[SMO_PORT_W-1:0]];
+  assign whiten_recip_operand = alpha_issue ? whiten_prog_alpha_q[cfg_slot_q] :
+      port_f_q[whiten_port_q[SMO_PORT_W-1:0]];
 
   // LLR scale of the configured job as binary32: llr_scale / 256
   logic [45:0] scale_norm;
@@ -118,6 +137,10 @@ module smo_ldl_whiten
             kmin_q <= 4'hF;
             any_port_q <= 1'b0;
             whiten_q <= WHITEN_CONVERT;
+            if (cfg_precode) begin
+              kmin_q   <= '0;
+              whiten_q <= WHITEN_ALPHA;
+            end
           end
         end
         WHITEN_CONVERT: begin
@@ -151,9 +174,43 @@ module smo_ldl_whiten
         WHITEN_SEND: begin
           if (ldl_seq_whiten_ready) whiten_q <= WHITEN_IDLE;
         end
+        WHITEN_ALPHA: begin
+          if (alpha_issue) whiten_q <= WHITEN_ALPHA_WAIT;
+        end
+        WHITEN_ALPHA_WAIT: begin
+          if (recip_whiten_done) whiten_q <= WHITEN_SEND;
+        end
         default: whiten_q <= WHITEN_IDLE;
       endcase
     end
+  end
+
+  // Alpha of a precoding job and its reciprocal, the upper clamp of a_i. A PRB of the slot waits for the
+  // reciprocal, because smo_seq may send its Gram entries before it takes the whitening item.
+  if (PREC) begin : g_alpha
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        whiten_prog_precode_q <= '0;
+        whiten_prog_ceiling_ready_q <= '0;
+        whiten_prog_alpha_q <= '0;
+        whiten_prog_ceiling_q <= '0;
+      end else begin
+        if (whiten_q == WHITEN_IDLE && jobq_ldl_cfg_valid) begin
+          whiten_prog_precode_q[jobq_ldl_cfg.slot] <= cfg_precode;
+          whiten_prog_ceiling_ready_q[jobq_ldl_cfg.slot] <= 1'b0;
+          whiten_prog_alpha_q[jobq_ldl_cfg.slot] <= jobq_ldl_cfg.alpha;
+        end
+        if (whiten_q == WHITEN_ALPHA_WAIT && recip_whiten_done) begin
+          whiten_prog_ceiling_ready_q[cfg_slot_q] <= 1'b1;
+          whiten_prog_ceiling_q[cfg_slot_q] <= {1'b0, recip_whiten_result};
+        end
+      end
+    end
+  end else begin : g_no_alpha
+    assign whiten_prog_precode_q = '0;
+    assign whiten_prog_ceiling_ready_q = '0;
+    assign whiten_prog_alpha_q = '0;
+    assign whiten_prog_ceiling_q = '0;
   end
 
   assign ldl_seq_whiten_valid = (whiten_q == WHITEN_SEND);
@@ -176,7 +233,8 @@ module smo_ldl_whiten
       whiten_done_q <= '0;
     end else begin
       if (whiten_q == WHITEN_CONVERT) whiten_done_q <= '0;
-      if (recip_whiten_done) begin
+      if (whiten_q == WHITEN_IDLE && jobq_ldl_cfg_valid && cfg_precode) wp_q <= '0;
+      if (recip_whiten_done && whiten_q != WHITEN_ALPHA_WAIT) begin
         whiten_done_q <= whiten_done_q + 1'b1;
         if (!cfg_mask_q[recip_whiten_port]) begin
           wp_q[recip_whiten_port] <= '0;

@@ -350,7 +350,10 @@ module smo_top
   );
 
   // Factorization and scalar path
-  smo_ldl u_ldl (
+  /* verilator lint_off PINCONNECTEMPTY */
+  smo_ldl #(
+      .PRECODER(PRECODER)
+  ) u_ldl (
       .clk(clk),
       .rst_n(rst_sync_n),
       .jobq_ldl_cfg_valid(jobq_ldl_cfg_valid),
@@ -377,8 +380,14 @@ module smo_top
       .ssor_ldl_req_ready(ssor_ldl_req_ready),
       .ssor_ldl_req(ssor_ldl_req),
       .ldl_ssor_rsp_valid(ldl_ssor_rsp_valid),
-      .ldl_ssor_rsp(ldl_ssor_rsp)
+      .ldl_ssor_rsp(ldl_ssor_rsp),
+      .prec_ldl_req_valid('0),
+      .prec_ldl_req_ready(),
+      .prec_ldl_req('0),
+      .ldl_prec_rsp_valid(),
+      .ldl_prec_rsp()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // SSOR weight formation
   smo_ssor u_ssor (
