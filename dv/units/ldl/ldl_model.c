@@ -125,6 +125,15 @@ int ldl_model_scalar(int op, int a, int b) {
   return (int)bits_of(model_recip(x));
 }
 
+// Binary32 bits of an integer, rounded to nearest even
+int ldl_model_int_to_fp(int64_t value) { return (int)bits_of((float)value); }
+
+// Binary32 bits of 10^(level_db / 10) with the low 12 fraction bits replaced
+int ldl_model_fp_of_db(double level_db, int low_bits) {
+  uint32_t v = bits_of((float)pow(10.0, level_db / 10.0));
+  return (int)((v & ~0xFFFu) | ((uint32_t)low_bits & 0xFFFu));
+}
+
 int ldl_model_dd(int mod) { return (int)dd_bits[mod & 3]; }
 
 void ldl_model_whiten(const int *var, int mask, int *wp, int *kmin) {
@@ -158,19 +167,22 @@ void ldl_model_whiten(const int *var, int mask, int *wp, int *kmin) {
   }
 }
 
-// One PRB. gram holds 36 entries (row-major upper triangle) as re, im pairs.
-void ldl_model_prb(int n, int e, const int64_t *gram, const int *mods, int llr_scale, int *m16, int *em,
-                   int *beta, int *erased, int *sinr_bits, int *gain_bits, int *invd_bits, double *residual,
-                   double *min_pivot, double *g_max) {
-  cfloat S[LAYERS][LAYERS], A[LAYERS][LAYERS], N[LAYERS][LAYERS], P[LAYERS][LAYERS], B[LAYERS][LAYERS];
-  cfloat M[LAYERS][LAYERS];
-  float adiag[LAYERS], r[LAYERS];
+// Conversion, factorization and inverse of A = G + alpha I. A detection job has alpha = 1.
+typedef struct {
+  cfloat A[LAYERS][LAYERS];
+  cfloat B[LAYERS][LAYERS];
+  float adiag[LAYERS];
   int unreliable[LAYERS];
+  double min_pivot;
+} factor_t;
+
+static void factor(int n, int e, const int64_t *gram, float alpha, factor_t *f) {
+  cfloat S[LAYERS][LAYERS], N[LAYERS][LAYERS], P[LAYERS][LAYERS];
+  float r[LAYERS];
+  memset(f, 0, sizeof *f);
   memset(S, 0, sizeof S);
   memset(N, 0, sizeof N);
   memset(P, 0, sizeof P);
-  memset(B, 0, sizeof B);
-  memset(M, 0, sizeof M);
 
   // Conversion
   int index = 0;
@@ -180,23 +192,23 @@ void ldl_model_prb(int n, int e, const int64_t *gram, const int *mods, int llr_s
       float re = ldexpf((float)gram[2 * index], -2 * e);
       float im = ldexpf((float)gram[2 * index + 1], -2 * e);
       if (i == j) {
-        re = re + 1.0f;
+        re = re + alpha;
         im = 0.0f;
-        adiag[i] = re;
+        f->adiag[i] = re;
       }
       S[i][j].re = re;
       S[i][j].im = im;
-      A[i][j] = S[i][j];
+      f->A[i][j] = S[i][j];
     }
   }
 
   // Factorization
-  *min_pivot = 1e30;
+  f->min_pivot = 1e30;
   for (int j = 0; j < n; j++) {
     float p = S[j][j].re;
-    if (p < *min_pivot) *min_pivot = p;
-    unreliable[j] = ldexpf(p, 12) < adiag[j];
-    float d = p >= 1.0f ? p : 1.0f;
+    if (p < f->min_pivot) f->min_pivot = p;
+    f->unreliable[j] = ldexpf(p, 12) < f->adiag[j];
+    float d = p >= alpha ? p : alpha;
     r[j] = model_recip(d);
     for (int t = j + 1; t < n; t++) N[j][t] = negc(scale(S[j][t], r[j]));
     for (int i = j + 1; i < n; i++) {
@@ -219,56 +231,21 @@ void ldl_model_prb(int n, int e, const int64_t *gram, const int *mods, int llr_s
   }
   for (int i = 0; i < n; i++) {
     for (int j = i; j < n; j++) {
-      B[i][j] = P[i][j];
-      for (int k = j + 1; k < n; k++) B[i][j] = acc(B[i][j], P[i][k], conjf_(N[j][k]));
+      f->B[i][j] = P[i][j];
+      for (int k = j + 1; k < n; k++) f->B[i][j] = acc(f->B[i][j], P[i][k], conjf_(N[j][k]));
     }
   }
+}
 
-  // Per-layer scalars
-  float gain[LAYERS], lam[LAYERS];
-  float s = ldexpf((float)llr_scale, -8);
-  float ra_low[LAYERS];
-  int overgain = 0;
-  for (int i = 0; i < n; i++) {
-    erased[i] = 0;
-    for (int j = i; j < n; j++) erased[i] |= unreliable[j];
-    ra_low[i] = model_recip(adiag[i]);
-  }
-
-  // A kept layer with A_ii a_i' above 2^12 erases the whole PRB
-  for (int i = 0; i < n; i++) {
-    if (!erased[i] && B[i][i].re > ldexpf(ra_low[i], 12)) overgain = 1;
-  }
-  for (int i = 0; i < n; i++) {
-    erased[i] |= overgain;
-    float a = B[i][i].re;
-    if (a < ra_low[i]) a = ra_low[i];
-    if (a > 1.0f) a = 1.0f;
-    gain[i] = a;
-    float u = 1.0f - a;
-    float ra = model_recip(a);
-    float sinr = u * ra;
-    float k = erased[i] ? 0.0f : float_of(cq_bits[mods[i] & 3]) * s;
-    lam[i] = k * ra;
-    float t = lam[i] * u;
-    float t2 = t * float_of(eq_bits[mods[i] & 3]);
-    double b = floor((double)t2 + 0.5);
-    beta[i] = b > 262143.0 ? 262143 : (int)b;
-    sinr_bits[i] = erased[i] ? 0 : (int)bits_of(sinr);
-    gain_bits[i] = erased[i] ? 0 : (int)bits_of(u);
-    invd_bits[i] = erased[i] ? 0 : (int)bits_of(a);
-  }
-  for (int i = n; i < LAYERS; i++) {
-    beta[i] = 0;
-    erased[i] = 0;
-  }
-
-  // Rows of M and their block exponent
+// Rows of M = diag(lambda) A^-1 with M_ii = lambda_i a_i, rounded to 16 bits with their block exponent
+static void m_rows(int n, const factor_t *f, const float *lam, const float *gain, int *m16, int *em) {
+  cfloat M[LAYERS][LAYERS];
+  memset(M, 0, sizeof M);
   int emax = 0;
   for (int i = 0; i < n; i++) {
     for (int j = 0; j < n; j++) {
-      if (i < j) M[i][j] = scale(B[i][j], lam[i]);
-      else if (i > j) M[i][j] = scale(conjf_(B[j][i]), lam[i]);
+      if (i < j) M[i][j] = scale(f->B[i][j], lam[i]);
+      else if (i > j) M[i][j] = scale(conjf_(f->B[j][i]), lam[i]);
       else {
         M[i][i].re = lam[i] * gain[i];
         M[i][i].im = 0.0f;
@@ -294,32 +271,114 @@ void ldl_model_prb(int n, int e, const int64_t *gram, const int *mods, int llr_s
       }
     }
   }
+}
 
-  // Residual of A times the computed inverse, scaled by sqrt(A_jj / A_ii)
+// Residual of A times the computed inverse, scaled by sqrt(A_jj / A_ii)
+static double residual_of(int n, const factor_t *f) {
   double worst = 0.0;
   for (int i = 0; i < n; i++) {
     for (int j = 0; j < n; j++) {
       double sum_re = 0.0, sum_im = 0.0;
       for (int k = 0; k < n; k++) {
-        double ar = i <= k ? A[i][k].re : A[k][i].re;
-        double ai = i <= k ? A[i][k].im : -A[k][i].im;
-        double br = k <= j ? B[k][j].re : B[j][k].re;
-        double bi = k <= j ? B[k][j].im : -B[j][k].im;
+        double ar = i <= k ? f->A[i][k].re : f->A[k][i].re;
+        double ai = i <= k ? f->A[i][k].im : -f->A[k][i].im;
+        double br = k <= j ? f->B[k][j].re : f->B[j][k].re;
+        double bi = k <= j ? f->B[k][j].im : -f->B[j][k].im;
         if (k == j) bi = 0.0;
         sum_re += ar * br - ai * bi;
         sum_im += ar * bi + ai * br;
       }
       if (i == j) sum_re -= 1.0;
-      double mag = sqrt(sum_re * sum_re + sum_im * sum_im) * sqrt((double)adiag[j] / (double)adiag[i]);
+      double mag = sqrt(sum_re * sum_re + sum_im * sum_im) * sqrt((double)f->adiag[j] / (double)f->adiag[i]);
       if (mag > worst) worst = mag;
     }
   }
-  *residual = worst;
+  return worst;
+}
+
+// One PRB. gram holds 36 entries (row-major upper triangle) as re, im pairs.
+void ldl_model_prb(int n, int e, const int64_t *gram, const int *mods, int llr_scale, int *m16, int *em,
+                   int *beta, int *erased, int *sinr_bits, int *gain_bits, int *invd_bits, double *residual,
+                   double *min_pivot, double *g_max) {
+  factor_t f;
+  factor(n, e, gram, 1.0f, &f);
+  *min_pivot = f.min_pivot;
+
+  // Per-layer scalars
+  float gain[LAYERS] = {0}, lam[LAYERS] = {0};
+  float s = ldexpf((float)llr_scale, -8);
+  float ra_low[LAYERS];
+  int overgain = 0;
+  for (int i = 0; i < n; i++) {
+    erased[i] = 0;
+    for (int j = i; j < n; j++) erased[i] |= f.unreliable[j];
+    ra_low[i] = model_recip(f.adiag[i]);
+  }
+
+  // A kept layer with A_ii a_i' above 2^12 erases the whole PRB
+  for (int i = 0; i < n; i++) {
+    if (!erased[i] && f.B[i][i].re > ldexpf(ra_low[i], 12)) overgain = 1;
+  }
+  for (int i = 0; i < n; i++) {
+    erased[i] |= overgain;
+    float a = f.B[i][i].re;
+    if (a < ra_low[i]) a = ra_low[i];
+    if (a > 1.0f) a = 1.0f;
+    gain[i] = a;
+    float u = 1.0f - a;
+    float ra = model_recip(a);
+    float sinr = u * ra;
+    float k = erased[i] ? 0.0f : float_of(cq_bits[mods[i] & 3]) * s;
+    lam[i] = k * ra;
+    float t = lam[i] * u;
+    float t2 = t * float_of(eq_bits[mods[i] & 3]);
+    double b = floor((double)t2 + 0.5);
+    beta[i] = b > 262143.0 ? 262143 : (int)b;
+    sinr_bits[i] = erased[i] ? 0 : (int)bits_of(sinr);
+    gain_bits[i] = erased[i] ? 0 : (int)bits_of(u);
+    invd_bits[i] = erased[i] ? 0 : (int)bits_of(a);
+  }
+  for (int i = n; i < LAYERS; i++) {
+    beta[i] = 0;
+    erased[i] = 0;
+  }
+
+  m_rows(n, &f, lam, gain, m16, em);
+  *residual = residual_of(n, &f);
 
   // Largest diagonal of the scaled inverse, g_i = A_ii (A^-1)_ii
   *g_max = 0.0;
   for (int i = 0; i < n; i++) {
-    double g = (double)adiag[i] * (double)B[i][i].re;
+    double g = (double)f.adiag[i] * (double)f.B[i][i].re;
+    if (g > *g_max) *g_max = g;
+  }
+}
+
+// One PRB of a precoding job (doc/precoder.rst): A = G + alpha I, pivots floored at alpha, a_i clamped to
+// [recip(A_ii), recip(alpha)], lambda_i = recip(a_i) or 0 when erased, no gain cap
+void ldl_model_prec_prb(int n, int e, const int64_t *gram, int alpha_bits, int *m16, int *em, int *erased,
+                        double *residual, double *g_max) {
+  factor_t f;
+  float alpha = float_of((uint32_t)alpha_bits);
+  float ceiling = model_recip(alpha);
+  float gain[LAYERS] = {0}, lam[LAYERS] = {0};
+  factor(n, e, gram, alpha, &f);
+  for (int i = 0; i < n; i++) {
+    erased[i] = 0;
+    for (int j = i; j < n; j++) erased[i] |= f.unreliable[j];
+    float a = f.B[i][i].re;
+    float low = model_recip(f.adiag[i]);
+    if (a < low) a = low;
+    if (a > ceiling) a = ceiling;
+    gain[i] = a;
+    lam[i] = erased[i] ? 0.0f : model_recip(a);
+  }
+  for (int i = n; i < LAYERS; i++) erased[i] = 0;
+  m_rows(n, &f, lam, gain, m16, em);
+  *residual = residual_of(n, &f);
+  *g_max = 0.0;
+  for (int i = 0; i < n; i++) {
+    double g = (double)f.adiag[i] * (double)f.B[i][i].re;
     if (g > *g_max) *g_max = g;
   }
 }

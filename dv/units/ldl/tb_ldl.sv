@@ -1,5 +1,7 @@
 // Unit testbench of smo_ldl against the model of doc/ldl.rst (ldl_model.c)
-module tb_ldl;
+module tb_ldl #(
+    parameter bit PRECODER = 1'b0
+);
   import smo_pkg::*;
   import smo_ldl_pkg::*;
 
@@ -27,6 +29,22 @@ module tb_ldl;
     output real residual,
     output real min_pivot,
     output real g_max
+  );
+  import "DPI-C" function void ldl_model_prec_prb(
+    input int n,
+    input int e,
+    input longint gram[72],
+    input int alpha_bits,
+    output int m16[128],
+    output int em,
+    output int erased[8],
+    output real residual,
+    output real g_max
+  );
+  import "DPI-C" function int ldl_model_int_to_fp(input longint value);
+  import "DPI-C" function int ldl_model_fp_of_db(
+    input real level_db,
+    input int  low_bits
   );
   import "DPI-C" function real ldl_model_recip_error();
   import "DPI-C" function void ldl_model_whiten(
@@ -58,6 +76,8 @@ module tb_ldl;
   localparam int RSQRT_PAIRS = 12;
   localparam int PORT_SINR = 0;
   localparam int PORT_SSOR = 1;
+  localparam int PORT_PREC = 2;
+  localparam int PORTS = PRECODER ? 3 : 2;
 
   logic clk = 1'b0;
   // rst_n starts high and falls at time 0, so that asynchronous resets see an edge in a two-state simulator
@@ -89,12 +109,22 @@ module tb_ldl;
   smo_scalar_req_t ssor_ldl_req;
   logic ldl_ssor_rsp_valid;
   smo_scalar_rsp_t ldl_ssor_rsp;
+  logic prec_ldl_req_valid;
+  logic prec_ldl_req_ready;
+  smo_scalar_req_t prec_ldl_req;
+  logic ldl_prec_rsp_valid;
+  smo_scalar_rsp_t ldl_prec_rsp;
 
-  smo_ldl dut (.*);
+  smo_ldl #(.PRECODER(PRECODER)) dut (.*);
 
   // Test state
   int seed_base;
   int slot_scale[2];
+  int slot_alpha[2];
+  int last_cycles = 0;
+  int prec_prbs = 0;
+  int prec_erased_layers = 0;
+  real prec_worst_residual = 0.0;
   int errors = 0;
   int cycle = 0;
   int gap_percent = 30;
@@ -160,6 +190,7 @@ module tb_ldl;
         end
         if (expected.last && prb_start_cycle.size() > 0) begin
           automatic int spent = cycle - prb_start_cycle.pop_front();
+          last_cycles = spent;
           if (spent > worst_cycles && stall_percent == 0 && gap_percent == 0) worst_cycles = spent;
         end
       end
@@ -208,14 +239,16 @@ module tb_ldl;
 
   // Scalar service traffic on both ports. Each port keeps its expected results by tag and the order of its
   // requests, because responses must come back in request order for each port.
-  int srv_expected[2][16];
-  bit srv_pending[2][16];
-  bit srv_directed_tag[2][16];
+  int srv_expected[3][16];
+  bit srv_pending[3][16];
+  bit srv_directed_tag[3][16];
   int srv_order_sinr[$];
   int srv_order_ssor[$];
-  int srv_sent[2] = '{0, 0};
-  int srv_checked[2] = '{0, 0};
-  int srv_dropped[2] = '{0, 0};
+  int srv_order_prec[$];
+  int srv_sent[3] = '{0, 0, 0};
+  int srv_checked[3] = '{0, 0, 0};
+  int srv_dropped[3] = '{0, 0, 0};
+  int srv_prec_rsqrt = 0;
   int srv_directed_checked = 0;
   smo_scalar_req_t srv_directed_sinr[$];
   smo_scalar_req_t srv_directed_ssor[$];
@@ -247,7 +280,23 @@ module tb_ldl;
     return int'(value);
   endfunction
 
+  // Operand of smo_prec: a norm, the binary32 value of an integer from 1 to 2^36
+  function automatic int random_norm_operand();
+    longint unsigned value;
+    unique case ($urandom_range(
+        0, 3
+    ))
+      0: value = longint'($urandom_range(1, 65536));
+      1: value = 64'd1 << $urandom_range(0, 36);
+      default: value = ({32'd0, $urandom()} << 4) | 64'($urandom_range(0, 15));
+    endcase
+    if (value == 0) value = 1;
+    if (value > (64'd1 << 36)) value = 64'd1 << 36;
+    return ldl_model_int_to_fp(longint'(value));
+  endfunction
+
   function automatic bit directed_waiting(input int port);
+    if (port == PORT_PREC) return 1'b0;
     return port == PORT_SINR ? srv_directed_sinr.size() != 0 : srv_directed_ssor.size() != 0;
   endfunction
 
@@ -257,15 +306,18 @@ module tb_ldl;
       srv_pending[port][tag] = 1'b0;
     end
     if (port == PORT_SINR) srv_order_sinr.delete();
-    else srv_order_ssor.delete();
+    else if (port == PORT_SSOR) srv_order_ssor.delete();
+    else srv_order_prec.delete();
   endfunction
 
   task automatic check_rsp(input int port, input smo_scalar_rsp_t rsp);
     int expected_tag;
-    string name = port == PORT_SINR ? "sinr" : "ssor";
+    string name = port == PORT_SINR ? "sinr" : port == PORT_SSOR ? "ssor" : "prec";
     if (port == PORT_SINR)
       expected_tag = srv_order_sinr.size() != 0 ? srv_order_sinr.pop_front() : -1;
-    else expected_tag = srv_order_ssor.size() != 0 ? srv_order_ssor.pop_front() : -1;
+    else if (port == PORT_SSOR)
+      expected_tag = srv_order_ssor.size() != 0 ? srv_order_ssor.pop_front() : -1;
+    else expected_tag = srv_order_prec.size() != 0 ? srv_order_prec.pop_front() : -1;
     if (!srv_pending[port][rsp.tag]) begin
       fail($sformatf("%s service response with unknown tag %0d", name, rsp.tag));
       return;
@@ -303,12 +355,19 @@ module tb_ldl;
       req.a  = random_float(100, 150, req.op == SMO_SCALAR_RECIP);
       req.b  = random_float(100, 150, 1'b0);
       if (req.op == SMO_SCALAR_RSQRT) req.a = random_rsqrt_operand();
+      // smo_prec asks mostly for reciprocal square roots of norms
+      if (port == PORT_PREC && $urandom_range(0, 3) != 0) begin
+        req.op = SMO_SCALAR_RSQRT;
+        req.a  = random_norm_operand();
+        srv_prec_rsqrt++;
+      end
     end
     req.tag = 4'(tag);
     srv_expected[port][tag] = ldl_model_scalar(int'(req.op), int'(req.a), int'(req.b));
     srv_pending[port][tag] = 1'b1;
     if (port == PORT_SINR) srv_order_sinr.push_back(tag);
-    else srv_order_ssor.push_back(tag);
+    else if (port == PORT_SSOR) srv_order_ssor.push_back(tag);
+    else srv_order_prec.push_back(tag);
     srv_sent[port]++;
     return 1'b1;
   endfunction
@@ -348,6 +407,34 @@ module tb_ldl;
         end
       end
     end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prec_ldl_req_valid <= 1'b0;
+      reset_port(PORT_PREC);
+    end else if (!PRECODER) begin
+      // Random requests that the unit must ignore
+      prec_ldl_req_valid <= 1'($urandom_range(0, 1));
+      prec_ldl_req <= smo_scalar_req_t'({$urandom(), $urandom(), $urandom()});
+    end else begin
+      if (ldl_prec_rsp_valid) check_rsp(PORT_PREC, ldl_prec_rsp);
+      if (!prec_ldl_req_valid || prec_ldl_req_ready) begin
+        smo_scalar_req_t req;
+        if (next_req(PORT_PREC, req)) begin
+          prec_ldl_req <= req;
+          prec_ldl_req_valid <= 1'b1;
+        end else begin
+          prec_ldl_req_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Without the precoder the third port must stay silent
+  always @(posedge clk) begin
+    if (rst_n && !PRECODER && (prec_ldl_req_ready || ldl_prec_rsp_valid))
+      fail("smo_prec port active without the precoder");
   end
 
   // Gram driver
@@ -550,6 +637,108 @@ module tb_ldl;
     prb_count++;
   endtask
 
+  // Precoding job: alpha instead of the noise table, and a whitening item of zeros
+  task automatic send_prec_cfg(input smo_slot_t slot, input int mask, input int alpha_bits);
+    smo_whiten_t  expected;
+    smo_job_cfg_t cfg;
+    cfg = '0;
+    for (int port = 0; port < 32; port++) cfg.noise_var[port] = $urandom();
+    cfg.slot = slot;
+    cfg.job_type = SMO_JOB_PRECODE;
+    cfg.alpha = alpha_bits;
+    cfg.port_mask = mask;
+    cfg.llr_scale = 16'($urandom());
+    slot_alpha[slot] = alpha_bits;
+    expected = '0;
+    expected.slot = slot;
+    exp_whiten.push_back(expected);
+    random_gap();
+    jobq_ldl_cfg <= cfg;
+    jobq_ldl_cfg_valid <= 1'b1;
+    do @(posedge clk); while (!jobq_ldl_cfg_ready);
+    jobq_ldl_cfg_valid <= 1'b0;
+  endtask
+
+  // Alpha as binary32 from its level in dB, with random low mantissa bits so that it is rarely a round value
+  function automatic int alpha_of_db(input real alpha_db);
+    return ldl_model_fp_of_db(alpha_db, int'($urandom_range(0, 4095)));
+  endfunction
+
+  // One precoding PRB: rows only, with beta 0 and the erasures of the pivots
+  task automatic send_prec_prb(input smo_slot_t slot, input int prb, input int n, input int kind,
+                               input int snr_db, input int seed);
+    longint gram[72];
+    int e;
+    int m16[128];
+    int em;
+    int erased[8];
+    real residual;
+    real g_max;
+    smo_layer_ctx_t [SMO_LAYERS-1:0] ctx;
+    int index;
+    int target;
+    bit any_erased;
+
+    ldl_gen_prb(seed, kind, n, snr_db, gram, e);
+    for (int layer = 0; layer < 8; layer++) begin
+      ctx[layer] = '0;
+      ctx[layer].mod = smo_mod_e'($urandom_range(0, 3));
+      ctx[layer].report_idx = 6'($urandom_range(0, 63));
+    end
+    ldl_model_prec_prb(n, e, gram, slot_alpha[slot], m16, em, erased, residual, g_max);
+
+    any_erased = 1'b0;
+    for (int layer = 0; layer < n; layer++) any_erased |= (erased[layer] != 0);
+    if (kind == 3 && n >= 2 && !(erased[0] != 0 && erased[1] != 0)) begin
+      fail($sformatf("precoding: identical columns not erased, n %0d alpha %h", n, slot_alpha[slot]
+           ));
+    end
+    if ((kind == 0 || kind == 1) && any_erased)
+      fail($sformatf("precoding: erasure on a regular channel, kind %0d snr %0d", kind, snr_db));
+    if ((kind == 0 || kind == 1) && residual > prec_worst_residual) prec_worst_residual = residual;
+    for (int layer = 0; layer < n; layer++) prec_erased_layers += erased[layer];
+
+    for (int row = 0; row < 8; row++) begin
+      smo_minv_row_t expected;
+      expected = '0;
+      expected.slot = slot;
+      expected.prb = 9'(prb);
+      expected.row = 3'(row);
+      expected.last = (row == 7);
+      expected.exponent = 8'(em);
+      expected.erased = erased[row][0];
+      for (int col = 0; col < 8; col++) begin
+        expected.value[col].re = 16'(m16[(row*8+col)*2]);
+        expected.value[col].im = 16'(m16[(row*8+col)*2+1]);
+      end
+      exp_rows.push_back(expected);
+    end
+
+    index  = 0;
+    target = gram_taken + 36;
+    for (int row = 0; row < 8; row++) begin
+      for (int col = row; col < 8; col++) begin
+        smo_gram_t item;
+        item = '0;
+        item.slot = slot;
+        item.prb = 9'(prb);
+        item.n_layers = 4'(n);
+        item.layer = ctx;
+        item.exponent = 5'(e);
+        item.row = 3'(row);
+        item.col = 3'(col);
+        item.last = (index == 35);
+        item.value.re = 40'(gram[2*index]);
+        item.value.im = 40'(gram[2*index+1]);
+        gram_queue.push_back(item);
+        index++;
+      end
+    end
+    do @(posedge clk); while (gram_taken != target);
+    prb_count++;
+    prec_prbs++;
+  endtask
+
   // Reciprocals on the smo_sinr port and reciprocal square roots on the smo_ssor port, both of zero, negative
   // and subnormal operands (result +0), each followed by a valid one so that a flag that lands on the wrong
   // operation shows on either side
@@ -635,6 +824,13 @@ module tb_ldl;
         worst_residual_ratio, worst_g_max);
     $display("service: smo_sinr port %0d of %0d checked, smo_ssor port %0d of %0d checked",
              srv_checked[0], srv_sent[0], srv_checked[1], srv_sent[1]);
+    if (PRECODER) begin
+      $display("service: smo_prec port %0d of %0d checked, %0d of them RSQRT of a norm",
+               srv_checked[2], srv_sent[2], srv_prec_rsqrt);
+      $display(
+          "precoding PRBs %0d, erased layers %0d, worst residual of an i.i.d. or correlated PRB %g",
+          prec_prbs, prec_erased_layers, prec_worst_residual);
+    end
     $display(
         "worst SINR difference of kept layers from a double-precision inverse: %g dB (bound %g)",
         worst_sinr_db, SINR_ERROR_DB);
@@ -642,6 +838,10 @@ module tb_ldl;
     $display("cycles from first Gram entry to last M row, 8 layers, no stalls: %0d", worst_cycles);
     if (srv_checked[PORT_SINR] == 0 || srv_checked[PORT_SSOR] == 0)
       fail("a service port had no response checked");
+    if (PRECODER && !directed_only && (srv_prec_rsqrt == 0 || prec_prbs == 0))
+      fail("no precoding PRB or no smo_prec request checked");
+    if (srv_checked[PORT_PREC] + srv_dropped[PORT_PREC] != srv_sent[PORT_PREC])
+      fail("smo_prec requests left unanswered");
     if (srv_checked[PORT_SINR] + srv_dropped[PORT_SINR] != srv_sent[PORT_SINR] ||
         srv_checked[PORT_SSOR] + srv_dropped[PORT_SSOR] != srv_sent[PORT_SSOR])
       fail("service requests left unanswered");
@@ -733,17 +933,52 @@ module tb_ldl;
     send_prb(1'b0, 10 + snr, 2 + snr / 10, 2, snr, seed_base + snr, 256);
     wait_idle();
 
-    // Cycle count at full rate, eight layers, with both service ports at full rate. The service takes only
-    // what the program leaves free, so the count must not change.
-    gap_percent = 0;
+    // Cycle count at full rate, eight layers, each PRB once with the service idle and once with every service
+    // port at full rate. The service takes only what the program leaves free, so the two counts must be equal.
+    gap_percent   = 0;
     stall_percent = 0;
-    service_on = 1'b1;
-    service_flood = 1'b1;
     send_cfg(1'b1, 32'hFFFF_FFFF, 1000, 0);
     wait_idle();
     repeat (10) @(posedge clk);
     for (int rep = 0; rep < 4; rep++) begin
+      int quiet_cycles;
+      service_on = 1'b0;
+      service_flood = 1'b0;
       send_prb(1'b1, 100 + rep, 8, rep % 2, 30, seed_base * 7 + rep, 1000);
+      wait_idle();
+      quiet_cycles = last_cycles;
+      service_on = 1'b1;
+      service_flood = 1'b1;
+      send_prb(1'b1, 110 + rep, 8, rep % 2, 30, seed_base * 7 + rep, 1000);
+      wait_idle();
+      if (last_cycles != quiet_cycles)
+        fail($sformatf(
+             "PRB took %0d cycles beside the service, %0d alone", last_cycles, quiet_cycles));
+    end
+    if (PRECODER) begin
+      send_prec_cfg(1'b0, 32'hFFFF_FFFF, alpha_of_db(0.0));
+      wait_idle();
+      for (int rep = 0; rep < 4; rep++) begin
+        int quiet_cycles;
+        service_on = 1'b0;
+        service_flood = 1'b0;
+        send_prec_prb(1'b0, 120 + rep, 8, rep % 2, 20, seed_base * 11 + rep);
+        wait_idle();
+        quiet_cycles = last_cycles;
+        service_on = 1'b1;
+        service_flood = 1'b1;
+        send_prec_prb(1'b0, 130 + rep, 8, rep % 2, 20, seed_base * 11 + rep);
+        wait_idle();
+        if (last_cycles != quiet_cycles) begin
+          fail($sformatf(
+               "precoding PRB took %0d cycles beside the service, %0d alone",
+               last_cycles,
+               quiet_cycles
+               ));
+        end
+        if (last_cycles > worst_cycles) worst_cycles = last_cycles;
+      end
+      send_cfg(1'b0, 32'hFFFF_FFFF, 256, 0);
       wait_idle();
     end
     service_flood = 1'b0;
@@ -761,6 +996,50 @@ module tb_ldl;
         send_cfg(smo_slot_t'(rep % 2), int'($urandom()), int'($urandom_range(1, 65535)), rep % 3);
     end
     wait_idle();
+
+    if (PRECODER) begin
+      // Precoding: 1 to 8 layers, i.i.d. and correlated, channel power 0 to 30 dB above alpha
+      for (int job = 0; job < 4; job++) begin
+        automatic int alpha_db = int'($urandom_range(0, 20)) - 10;
+        send_prec_cfg(smo_slot_t'(job % 2), int'($urandom()), alpha_of_db(real'(alpha_db)));
+        for (int rep = 0; rep < 15; rep++) begin
+          send_prec_prb(smo_slot_t'(job % 2), 500 + 20 * job + rep, $urandom_range(1, 8),
+                        $urandom_range(0, 1), alpha_db + int'($urandom_range(0, 30)),
+                        seed_base * 2000 + 20 * job + rep);
+        end
+        wait_idle();
+      end
+
+      // Identical columns (every Gram entry 2^30) with tiny alpha must erase layers 0 and 1
+      send_prec_cfg(1'b0, 32'hFFFF_FFFF, 32'h3580_0000);
+      for (int n = 2; n <= 8; n += 3) send_prec_prb(1'b0, 600 + n, n, 3, 0, seed_base + n);
+      wait_idle();
+      send_prec_cfg(1'b1, 32'hFFFF_FFFF, 32'h0080_0000);
+      for (int n = 2; n <= 8; n += 3) send_prec_prb(1'b1, 610 + n, n, 3, 0, seed_base + n);
+      wait_idle();
+
+      // Near-singular: two layers one LSB apart, and three layers close to dependent, with alpha at 0 dB
+      send_prec_cfg(1'b0, 32'hFFFF_FFFF, alpha_of_db(0.0));
+      for (int snr = 0; snr <= 40; snr += 10) begin
+        send_prec_prb(1'b0, 620 + snr, 2 + snr / 10, 2, snr, seed_base + snr);
+        send_prec_prb(1'b0, 621 + snr, 3, 4, snr + 10, seed_base + snr);
+      end
+      wait_idle();
+
+      // Detection and precoding jobs on the two slots, PRB after PRB
+      send_cfg(1'b0, int'($urandom()), int'($urandom_range(1, 65535)), 0);
+      send_prec_cfg(1'b1, int'($urandom()), alpha_of_db(real'($urandom_range(0, 10))));
+      for (int rep = 0; rep < 16; rep++) begin
+        if (rep % 2 == 0) begin
+          send_prb(1'b0, 700 + rep, $urandom_range(1, 8), $urandom_range(0, 1), $urandom_range(0, 30
+                   ), seed_base * 3000 + rep, slot_scale[0]);
+        end else begin
+          send_prec_prb(1'b1, 700 + rep, $urandom_range(1, 8), $urandom_range(0, 1), $urandom_range(
+                        10, 40), seed_base * 3000 + rep);
+        end
+      end
+      wait_idle();
+    end
 
     // Reset in the middle of a PRB, then a transfer in the first cycle after reset
     fork
@@ -788,6 +1067,12 @@ module tb_ldl;
     send_cfg(1'b1, 0, 300, 0);
     send_prb(1'b1, 203, 3, 0, 15, seed_base + 203, 300);
     wait_idle();
+    if (PRECODER) begin
+      send_prec_cfg(1'b0, 32'hFFFF_FFFF, alpha_of_db(3.0));
+      send_prec_prb(1'b0, 204, 5, 0, 15, seed_base + 204);
+      send_prb(1'b1, 205, 4, 1, 15, seed_base + 205, 300);
+      wait_idle();
+    end
     service_on = 1'b0;
     finish_test();
   end
