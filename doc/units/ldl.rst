@@ -3,8 +3,8 @@ smo_ldl
 
 smo_ldl turns each PRB's Gram matrix into the rows of M = diag(lambda) A^-1 that smo_seq needs for the weights,
 and gives smo_sinr one statistic per layer. It also computes the job's whitening factors and serves single
-binary32 operations for smo_sinr and smo_ssor. The arithmetic is defined bit for bit in doc/ldl.rst. This note covers the
-hardware.
+binary32 operations for smo_sinr and smo_ssor, and for smo_prec in the precoder build. The arithmetic is defined bit
+for bit in doc/ldl.rst, and for precoding jobs in doc/precoder.rst. This note covers the hardware.
 
 Operation
 ---------
@@ -38,6 +38,47 @@ job, so no statistic can reach smo_sinr after the job's end and land in the repo
 slot. The statistics are sent in the first cycles of the output, so with smo_sinr taking one a cycle the wait
 adds one cycle to a PRB of eight layers (row 7 waits for the valid of the eighth statistic to drop).
 
+Precoding PRBs
+--------------
+
+In the precoder build (``PRECODER = 1``) a PRB of a precoding job runs the same program on ``A = G + alpha I``.
+Nothing in the program changes. The differences sit in the load path, the reciprocal unit's front end, two
+constants and the output, and with ``PRECODER = 0`` all of them are tied off and synthesize away.
+
+When the configuration of a precoding job (``job_type`` 1) arrives, ``smo_ldl_whiten`` stores the job's alpha and
+type for its slot and, in place of the 32 reciprocal square roots of a detection job, runs one reciprocal of
+alpha on the reciprocal unit. The result, ``recip(alpha)``, is the upper clamp of ``a_i``. The whitening item of
+the job is then sent with ``kmin`` = 0 and every ``wp`` = 0, so smo_seq sees a valid item and does not use it. No
+noise variance is read. The program of a precoding PRB does not start before its slot's ``recip(alpha)`` has
+landed, which takes about 20 cycles after the configuration. We do this so that the unit does not depend on
+smo_seq taking the whitening item before it sends the Gram entries.
+
+The PRB then differs from a detection PRB as follows.
+
+========================= =========================================== ==========================================
+step                      detection PRB                               precoding PRB
+========================= =========================================== ==========================================
+diagonal of A             ``fp(G'_ii * 2^-2E + 1)``                   ``fp(G'_ii * 2^-2E + alpha)``
+pivot floor               1.0                                         alpha
+clamp of ``a_i``          ``[recip(A_ii), 1.0]``                      ``[recip(A_ii), recip(alpha)]``
+gain cap                  erases the whole PRB                        none
+``c_Q`` and LLR scale     constants of the layer and job              both read as 1.0, so
+                                                                      ``lambda_i = fp(1.0 * ra_i) = ra_i``
+statistics                one per layer to smo_sinr                   none
+row 7                     waits for the last statistic                does not wait
+``beta`` of a row         from ``beta_i``                             0
+========================= =========================================== ==========================================
+
+The reliability test, the erasure of layers up to the last unreliable pivot, Z, B, the rows of M, ``em`` and
+``M16`` are those of a detection PRB. An erased layer reads a ``c_Q`` of zero and so gets ``lambda_i`` = +0, as in
+a detection PRB. The program still computes ``U``, SINR, ``T`` and ``T2`` of a precoding PRB, and the output
+drops them. Because the program is unchanged, a precoding PRB takes the same 416 cycles as a detection PRB of
+eight layers.
+
+Each configuration overwrites its slot's type and alpha, so the job queue must not configure a slot while PRBs
+of the previous job on that slot are still in smo_ldl. The LLR scale already relies on this, and a new job only
+takes a slot after the job before it on that slot has completed.
+
 Modules
 -------
 
@@ -50,7 +91,7 @@ module                    contents
 ``smo_ldl_prog``          operation program: one group of lane operations or one reciprocal a cycle
 ``smo_ldl_lanes``         the four lanes with their operand registers and result tags
 ``smo_ldl_gram``          Gram load path
-``smo_ldl_whiten``        whitening factors of a job
+``smo_ldl_whiten``        whitening factors of a job, alpha and ``recip(alpha)`` of a precoding job
 ``smo_ldl_service``       request buffers, arbitration and responses of the scalar service
 ``smo_ldl_out``           rounding and output of the rows of M, and the per-layer statistics
 ``smo_ldl_pkg``           types, program encoding and the binary32 conversion helpers
@@ -75,8 +116,9 @@ its producer, and a dependent use of a reciprocal 16 cycles after it.
 Scalar service
 --------------
 
-Two requesters share the scalar service, smo_sinr and smo_ssor. Each has its own port, with the same request
-and response types (``smo_scalar_req_t``, ``smo_scalar_rsp_t``) and the same rules.
+Two requesters share the scalar service, smo_sinr and smo_ssor, and in the precoder build a third, smo_prec.
+Each has its own port, with the same request and response types (``smo_scalar_req_t``, ``smo_scalar_rsp_t``) and
+the same rules.
 
 ====================== ====== ==================================================================
 port                   dir    meaning
@@ -87,7 +129,15 @@ port                   dir    meaning
 ``ssor_ldl_req_valid`` in     request from smo_ssor
 ``ssor_ldl_req_ready`` out    low while the smo_ssor request buffer is full
 ``ldl_ssor_rsp_valid`` out    one-cycle response to smo_ssor, no ready
+``prec_ldl_req_valid`` in     request from smo_prec, ignored when ``PRECODER = 0``
+``prec_ldl_req_ready`` out    low while the smo_prec request buffer is full, always low when
+                              ``PRECODER = 0``
+``ldl_prec_rsp_valid`` out    one-cycle response to smo_prec, no ready, never valid when
+                              ``PRECODER = 0``
 ====================== ====== ==================================================================
+
+smo_prec asks for ``RSQRT`` only, about eight times a PRB, on the binary32 value of a row norm (an integer from 1
+to 2^36). Its port still accepts every operation code, like the other two.
 
 Each port takes one request into a one-entry buffer, and ready is low while the buffer is full, so a requester
 can hand over a request every second cycle at most. A response carries the request's tag, and the responses of
@@ -110,12 +160,16 @@ The units are shared in this order of priority:
 
 #. the program of the current PRB (lanes and reciprocal),
 #. the whitening of a new job (reciprocal only),
-#. the two service ports, in round robin.
+#. the service ports, in round robin.
 
-When both ports can issue on the same unit in the same cycle, a one-bit pointer picks the winner. It moves to
-the other port whenever only one port is served in a cycle, so a port that loses a tie wins the next one. The
-service only fills cycles that the program and the
-whitening leave free, so it never delays a PRB (``tb_ldl`` measures the same 416 cycles with both ports busy).
+With two ports, when both can issue on the same unit in the same cycle, a one-bit pointer picks the winner. It
+moves to the other port whenever only one port is served in a cycle, so a port that loses a tie wins the next
+one. With three ports each unit (lane 3 and the reciprocal unit) has a pointer of its own, which moves to the
+port after the winner whenever the unit takes a request. A shared pointer is not fair with three ports, because
+a winner on one unit could move it past a port that lost on the other. A waiting port is therefore served
+after at most two grants of its unit to the other ports. The service only fills cycles that the program and the
+whitening leave free, so it never delays a PRB. ``tb_ldl`` runs every PRB of its cycle-count case once with the
+service idle and once with every port at full rate and fails unless both take the same number of cycles.
 The program in turn cannot hold a unit forever: every PRB ends with an output phase in which no group is
 waiting, and the whitening issues 32 operations a job. Responses have no ready and the buffers never wait on
 each other, so there is no cycle of waits and the arbitration cannot deadlock. The checker asserts that a
@@ -189,9 +243,12 @@ clamp of a gain it recomputes the gain cap as an exponent difference (``a_gain_c
 guarantees the latter by running the ``U`` phase, which reads every clamped gain, ahead of the ``K`` phase. These
 assertions run in the unit and in every top-level test. On the service
 ports it checks that the responses of each port follow the order of its requests (``a_rsp_in_order``) and that
-no buffered request waits more than 15 cycles of a free unit (``a_service_no_starve``). The assertion
-``a_last_row_after_stats`` checks that row 7 is valid only after the last statistic of the same slot and PRB
-has been taken.
+no buffered request waits more than 15 cycles of a free unit (``a_service_no_starve``), on the smo_prec port too
+in the precoder build. Without the precoder ``a_prec_port_idle`` checks that the smo_prec port never shows ready
+or a response. The assertion ``a_last_row_after_stats`` checks that row 7 of a detection PRB is valid only after
+the last statistic of the same slot and PRB has been taken. For a precoding PRB ``a_prec_no_stat`` and
+``a_prec_beta_zero`` check that no statistic is sent and that every row has ``beta`` 0, and ``a_pivot_floor``
+takes alpha as the floor.
 
 Testbench
 ---------
