@@ -1,6 +1,7 @@
 // Sotkamo-MIMO top level. The job queue turns descriptors into PRB commands, the read DMA and tile unit feed
 // channel and IQ tiles to the sequencer, which forms and applies the MMSE weights on the complex-MAC array with the
-// factorization unit, and the demapper and write DMA put LLRs and reports back in memory.
+// factorization unit, and the demapper and write DMA put LLRs and reports back in memory. The precoder build adds
+// smo_prec, which normalizes the downlink weights and turns the transposed apply's port sums into grid bursts.
 module smo_top
   import smo_pkg::*;
 #(
@@ -167,6 +168,24 @@ module smo_top
   logic demap_wr_llr_valid;
   logic demap_wr_llr_ready;
   smo_llr_t demap_wr_llr;
+  logic seq_prec_norm_valid;
+  logic seq_prec_norm_ready;
+  smo_prec_norm_t seq_prec_norm;
+  logic prec_seq_scale_valid;
+  logic prec_seq_scale_ready;
+  smo_prec_scale_t prec_seq_scale;
+  logic seq_prec_out_valid;
+  smo_prec_out_t seq_prec_out;
+  logic prec_seq_credit;
+  logic prec_seq_eoj_done;
+  logic prec_ldl_req_valid;
+  logic prec_ldl_req_ready;
+  smo_ldl_pkg::smo_scalar_req_t prec_ldl_req;
+  logic ldl_prec_rsp_valid;
+  smo_ldl_pkg::smo_scalar_rsp_t ldl_prec_rsp;
+  logic prec_wr_grid_valid;
+  logic prec_wr_grid_ready;
+  smo_grid_beat_t prec_wr_grid;
 
   // Reset synchronizer
   smo_rst_sync u_rst_sync (
@@ -229,7 +248,9 @@ module smo_top
   );
 
   // Read DMA and reorder buffer
-  smo_rd_dma u_rd_dma (
+  smo_rd_dma #(
+      .PRECODER(PRECODER)
+  ) u_rd_dma (
       .clk(clk),
       .rst_n(rst_sync_n),
       .m_axi_arvalid(m_axi_arvalid),
@@ -266,7 +287,9 @@ module smo_top
   );
 
   // Tile gather
-  smo_tile u_tile (
+  smo_tile #(
+      .PRECODER(PRECODER)
+  ) u_tile (
       .clk(clk),
       .rst_n(rst_sync_n),
       .rd_tile_data_valid(rd_tile_data_valid),
@@ -292,6 +315,7 @@ module smo_top
 
   // Array sequencer
   smo_seq #(
+      .PRECODER (PRECODER),
       .SSOR_PRBS(smo_ssor_pkg::SSOR_CTX)
   ) u_seq (
       .clk(clk),
@@ -338,11 +362,23 @@ module smo_top
       .seq_wr_cmd_valid(seq_wr_cmd_valid),
       .seq_wr_cmd_ready(seq_wr_cmd_ready),
       .seq_wr_cmd(seq_wr_cmd),
+      .seq_prec_norm_valid(seq_prec_norm_valid),
+      .seq_prec_norm_ready(seq_prec_norm_ready),
+      .seq_prec_norm(seq_prec_norm),
+      .prec_seq_scale_valid(prec_seq_scale_valid),
+      .prec_seq_scale_ready(prec_seq_scale_ready),
+      .prec_seq_scale(prec_seq_scale),
+      .seq_prec_out_valid(seq_prec_out_valid),
+      .seq_prec_out(seq_prec_out),
+      .prec_seq_credit(prec_seq_credit),
+      .prec_seq_eoj_done(prec_seq_eoj_done),
       .seq_jobq_array_busy(seq_jobq_array_busy)
   );
 
   // Complex-MAC array
-  smo_cmac u_cmac (
+  smo_cmac #(
+      .PRECODER(PRECODER)
+  ) u_cmac (
       .clk(clk),
       .rst_n(rst_sync_n),
       .seq_cmac_op(seq_cmac_op),
@@ -350,7 +386,9 @@ module smo_top
   );
 
   // Factorization and scalar path
-  smo_ldl u_ldl (
+  smo_ldl #(
+      .PRECODER(PRECODER)
+  ) u_ldl (
       .clk(clk),
       .rst_n(rst_sync_n),
       .jobq_ldl_cfg_valid(jobq_ldl_cfg_valid),
@@ -377,7 +415,12 @@ module smo_top
       .ssor_ldl_req_ready(ssor_ldl_req_ready),
       .ssor_ldl_req(ssor_ldl_req),
       .ldl_ssor_rsp_valid(ldl_ssor_rsp_valid),
-      .ldl_ssor_rsp(ldl_ssor_rsp)
+      .ldl_ssor_rsp(ldl_ssor_rsp),
+      .prec_ldl_req_valid(prec_ldl_req_valid),
+      .prec_ldl_req_ready(prec_ldl_req_ready),
+      .prec_ldl_req(prec_ldl_req),
+      .ldl_prec_rsp_valid(ldl_prec_rsp_valid),
+      .ldl_prec_rsp(ldl_prec_rsp)
   );
 
   // SSOR weight formation
@@ -461,7 +504,9 @@ module smo_top
   );
 
   // Write DMA
-  smo_wr_dma u_wr_dma (
+  smo_wr_dma #(
+      .PRECODER(PRECODER)
+  ) u_wr_dma (
       .clk(clk),
       .rst_n(rst_sync_n),
       .m_axi_awvalid(m_axi_awvalid),
@@ -496,10 +541,52 @@ module smo_top
       .jobq_wr_cpl_valid(jobq_wr_cpl_valid),
       .jobq_wr_cpl_ready(jobq_wr_cpl_ready),
       .jobq_wr_cpl(jobq_wr_cpl),
+      .prec_wr_grid_valid(prec_wr_grid_valid),
+      .prec_wr_grid_ready(prec_wr_grid_ready),
+      .prec_wr_grid(prec_wr_grid),
       .wr_jobq_cpl_resp_valid(wr_jobq_cpl_resp_valid),
       .wr_jobq_cpl_resp(wr_jobq_cpl_resp),
       .wr_jobq_done_valid(wr_jobq_done_valid),
       .wr_jobq_done(wr_jobq_done)
   );
+
+  // Downlink normalization, grid staging and bursts
+  if (PRECODER) begin : g_prec
+    smo_prec u_prec (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .jobq_ldl_cfg_valid(jobq_ldl_cfg_valid),
+        .jobq_ldl_cfg_ready(jobq_ldl_cfg_ready),
+        .jobq_ldl_cfg(jobq_ldl_cfg),
+        .seq_prec_norm_valid(seq_prec_norm_valid),
+        .seq_prec_norm_ready(seq_prec_norm_ready),
+        .seq_prec_norm(seq_prec_norm),
+        .prec_seq_scale_valid(prec_seq_scale_valid),
+        .prec_seq_scale_ready(prec_seq_scale_ready),
+        .prec_seq_scale(prec_seq_scale),
+        .seq_prec_out_valid(seq_prec_out_valid),
+        .seq_prec_out(seq_prec_out),
+        .prec_seq_credit(prec_seq_credit),
+        .prec_seq_eoj_done(prec_seq_eoj_done),
+        .prec_ldl_req_valid(prec_ldl_req_valid),
+        .prec_ldl_req_ready(prec_ldl_req_ready),
+        .prec_ldl_req(prec_ldl_req),
+        .ldl_prec_rsp_valid(ldl_prec_rsp_valid),
+        .ldl_prec_rsp(ldl_prec_rsp),
+        .prec_wr_grid_valid(prec_wr_grid_valid),
+        .prec_wr_grid_ready(prec_wr_grid_ready),
+        .prec_wr_grid(prec_wr_grid)
+    );
+  end else begin : g_no_prec
+    assign seq_prec_norm_ready = 1'b0;
+    assign prec_seq_scale_valid = 1'b0;
+    assign prec_seq_scale = '0;
+    assign prec_seq_credit = 1'b0;
+    assign prec_seq_eoj_done = 1'b0;
+    assign prec_ldl_req_valid = 1'b0;
+    assign prec_ldl_req = '0;
+    assign prec_wr_grid_valid = 1'b0;
+    assign prec_wr_grid = '0;
+  end
 
 endmodule
