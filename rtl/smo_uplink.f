@@ -20,6 +20,7 @@ rtl/smo_jobq_cpl.sv
 rtl/smo_jobq_gen.sv
 rtl/smo_jobq_regs.sv
 rtl/smo_jobq_val.sv
+rtl/smo_jobq_val_desc.sv
 rtl/smo_jobq_val_group.sv
 rtl/smo_jobq_val_walk.sv
 rtl/smo_ldl.sv
@@ -56,6 +57,9 @@ rtl/smo_tile.sv
 rtl/smo_wr_dma.sv
 rtl/smo_wr_dma_out.sv
 rtl/smo_wr_dma_pack.sv
+rtl/smo_prec_norm.sv
+rtl/smo_prec_grid.sv
+rtl/smo_prec.sv
 rtl/smo_top.sv
 rtl/smo_cmac_chk.sv
 rtl/smo_demap_chk.sv
@@ -63,6 +67,7 @@ rtl/smo_fifo_chk.sv
 rtl/smo_jobq_chk.sv
 rtl/smo_ldl_chk.sv
 rtl/smo_rd_dma_chk.sv
+rtl/smo_prec_chk.sv
 rtl/smo_seq_chk.sv
 rtl/smo_sinr_chk.sv
 rtl/smo_stat_mux_chk.sv
