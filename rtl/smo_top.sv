@@ -1,6 +1,7 @@
 // Sotkamo-MIMO top level. The job queue turns descriptors into PRB commands, the read DMA and tile unit feed
 // channel and IQ tiles to the sequencer, which forms and applies the MMSE weights on the complex-MAC array with the
-// factorization unit, and the demapper and write DMA put LLRs and reports back in memory.
+// factorization unit, and the demapper and write DMA put LLRs and reports back in memory. The precoder build adds
+// smo_prec, which normalizes the downlink weights and turns the transposed apply's port sums into grid bursts.
 module smo_top
   import smo_pkg::*;
 #(
@@ -167,6 +168,24 @@ module smo_top
   logic demap_wr_llr_valid;
   logic demap_wr_llr_ready;
   smo_llr_t demap_wr_llr;
+  logic seq_prec_norm_valid;
+  logic seq_prec_norm_ready;
+  smo_prec_norm_t seq_prec_norm;
+  logic prec_seq_scale_valid;
+  logic prec_seq_scale_ready;
+  smo_prec_scale_t prec_seq_scale;
+  logic seq_prec_out_valid;
+  smo_prec_out_t seq_prec_out;
+  logic prec_seq_credit;
+  logic prec_seq_eoj_done;
+  logic prec_ldl_req_valid;
+  logic prec_ldl_req_ready;
+  smo_ldl_pkg::smo_scalar_req_t prec_ldl_req;
+  logic ldl_prec_rsp_valid;
+  smo_ldl_pkg::smo_scalar_rsp_t ldl_prec_rsp;
+  logic prec_wr_grid_valid;
+  logic prec_wr_grid_ready;
+  smo_grid_beat_t prec_wr_grid;
 
   // Reset synchronizer
   smo_rst_sync u_rst_sync (
@@ -296,8 +315,8 @@ module smo_top
 
   // Array sequencer
   smo_seq #(
-      .SSOR_PRBS(smo_ssor_pkg::SSOR_CTX),
-      .PRECODER (PRECODER)
+      .PRECODER (PRECODER),
+      .SSOR_PRBS(smo_ssor_pkg::SSOR_CTX)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -343,18 +362,16 @@ module smo_top
       .seq_wr_cmd_valid(seq_wr_cmd_valid),
       .seq_wr_cmd_ready(seq_wr_cmd_ready),
       .seq_wr_cmd(seq_wr_cmd),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .seq_prec_norm_valid(),
-      .seq_prec_norm_ready('0),
-      .seq_prec_norm(),
-      .prec_seq_scale_valid('0),
-      .prec_seq_scale_ready(),
-      .prec_seq_scale('0),
-      .seq_prec_out_valid(),
-      .seq_prec_out(),
-      .prec_seq_credit('0),
-      .prec_seq_eoj_done('0),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .seq_prec_norm_valid(seq_prec_norm_valid),
+      .seq_prec_norm_ready(seq_prec_norm_ready),
+      .seq_prec_norm(seq_prec_norm),
+      .prec_seq_scale_valid(prec_seq_scale_valid),
+      .prec_seq_scale_ready(prec_seq_scale_ready),
+      .prec_seq_scale(prec_seq_scale),
+      .seq_prec_out_valid(seq_prec_out_valid),
+      .seq_prec_out(seq_prec_out),
+      .prec_seq_credit(prec_seq_credit),
+      .prec_seq_eoj_done(prec_seq_eoj_done),
       .seq_jobq_array_busy(seq_jobq_array_busy)
   );
 
@@ -369,7 +386,6 @@ module smo_top
   );
 
   // Factorization and scalar path
-  /* verilator lint_off PINCONNECTEMPTY */
   smo_ldl #(
       .PRECODER(PRECODER)
   ) u_ldl (
@@ -400,13 +416,12 @@ module smo_top
       .ssor_ldl_req(ssor_ldl_req),
       .ldl_ssor_rsp_valid(ldl_ssor_rsp_valid),
       .ldl_ssor_rsp(ldl_ssor_rsp),
-      .prec_ldl_req_valid('0),
-      .prec_ldl_req_ready(),
-      .prec_ldl_req('0),
-      .ldl_prec_rsp_valid(),
-      .ldl_prec_rsp()
+      .prec_ldl_req_valid(prec_ldl_req_valid),
+      .prec_ldl_req_ready(prec_ldl_req_ready),
+      .prec_ldl_req(prec_ldl_req),
+      .ldl_prec_rsp_valid(ldl_prec_rsp_valid),
+      .ldl_prec_rsp(ldl_prec_rsp)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // SSOR weight formation
   smo_ssor u_ssor (
@@ -526,15 +541,52 @@ module smo_top
       .jobq_wr_cpl_valid(jobq_wr_cpl_valid),
       .jobq_wr_cpl_ready(jobq_wr_cpl_ready),
       .jobq_wr_cpl(jobq_wr_cpl),
-      .prec_wr_grid_valid('0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .prec_wr_grid_ready(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .prec_wr_grid('0),
+      .prec_wr_grid_valid(prec_wr_grid_valid),
+      .prec_wr_grid_ready(prec_wr_grid_ready),
+      .prec_wr_grid(prec_wr_grid),
       .wr_jobq_cpl_resp_valid(wr_jobq_cpl_resp_valid),
       .wr_jobq_cpl_resp(wr_jobq_cpl_resp),
       .wr_jobq_done_valid(wr_jobq_done_valid),
       .wr_jobq_done(wr_jobq_done)
   );
+
+  // Downlink normalization, grid staging and bursts
+  if (PRECODER) begin : g_prec
+    smo_prec u_prec (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .jobq_ldl_cfg_valid(jobq_ldl_cfg_valid),
+        .jobq_ldl_cfg_ready(jobq_ldl_cfg_ready),
+        .jobq_ldl_cfg(jobq_ldl_cfg),
+        .seq_prec_norm_valid(seq_prec_norm_valid),
+        .seq_prec_norm_ready(seq_prec_norm_ready),
+        .seq_prec_norm(seq_prec_norm),
+        .prec_seq_scale_valid(prec_seq_scale_valid),
+        .prec_seq_scale_ready(prec_seq_scale_ready),
+        .prec_seq_scale(prec_seq_scale),
+        .seq_prec_out_valid(seq_prec_out_valid),
+        .seq_prec_out(seq_prec_out),
+        .prec_seq_credit(prec_seq_credit),
+        .prec_seq_eoj_done(prec_seq_eoj_done),
+        .prec_ldl_req_valid(prec_ldl_req_valid),
+        .prec_ldl_req_ready(prec_ldl_req_ready),
+        .prec_ldl_req(prec_ldl_req),
+        .ldl_prec_rsp_valid(ldl_prec_rsp_valid),
+        .ldl_prec_rsp(ldl_prec_rsp),
+        .prec_wr_grid_valid(prec_wr_grid_valid),
+        .prec_wr_grid_ready(prec_wr_grid_ready),
+        .prec_wr_grid(prec_wr_grid)
+    );
+  end else begin : g_no_prec
+    assign seq_prec_norm_ready = 1'b0;
+    assign prec_seq_scale_valid = 1'b0;
+    assign prec_seq_scale = '0;
+    assign prec_seq_credit = 1'b0;
+    assign prec_seq_eoj_done = 1'b0;
+    assign prec_ldl_req_valid = 1'b0;
+    assign prec_ldl_req = '0;
+    assign prec_wr_grid_valid = 1'b0;
+    assign prec_wr_grid = '0;
+  end
 
 endmodule
