@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
-"""Runs precoding jobs on the reference model and checks the grid against double-precision RZF and the stated rounding."""
+"""Runs precoding jobs on the reference model or on smo_top and checks the grid against double-precision RZF and the
+stated rounding."""
 
 import argparse
 import ctypes
 import json
 import math
+import os
 import struct
 import subprocess
 import sys
@@ -39,6 +41,10 @@ SYMBOLS_STRIDE = MAX_PRBS * SUBCARRIERS * 32
 GRID_BASE = 0x0000_1000_0000
 GRID_STRIDE_UNITS = MAX_PRBS * 24
 RUN_BYTES = SUBCARRIERS * PORTS * 4
+
+# Rings of the top-level run
+RING_LOG2 = 2
+CPL_BASE = 0x0000_0000_8000
 
 
 def load_case(name):
@@ -121,6 +127,30 @@ class Model:
         self.lib.smo_mem_clear()
 
 
+class ImageRecorder:
+    """Passes memory writes to the model and keeps them for the testbench's memory image."""
+
+    def __init__(self, model):
+        self.model = model
+        self.chunks = []
+
+    def clear(self):
+        self.model.clear()
+        self.chunks = []
+
+    def write(self, addr, data):
+        data = bytes(data)
+        self.model.write(addr, data)
+        self.chunks.append((addr, data))
+
+    def save(self, path):
+        with open(path, "w") as f:
+            f.write("# memory image of a precoding case, written by dv/gen/precoder_case.py\n")
+            for addr, data in self.chunks:
+                for offset in range(0, len(data), 64):
+                    f.write(f"{addr + offset:012x} {data[offset:offset + 64].hex()}\n")
+
+
 class PrecodingJob:
     """A precoding job: UEs as layer counts, groups as (first_prb, prb_count, [ue])."""
 
@@ -198,6 +228,69 @@ class PrecodingJob:
 
     def grid_addr(self, symbol, prb):
         return GRID_BASE + symbol * 64 * self.grid_stride_units + RUN_BYTES * prb
+
+
+def load_dump(path):
+    """Bytes of an image-format dump as {address: byte}."""
+    memory = {}
+    for line in Path(path).read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        addr_text, data_text = line.split()
+        addr = int(addr_text, 16)
+        for i, value in enumerate(bytes.fromhex(data_text)):
+            memory[addr + i] = value
+    return memory
+
+
+def grid_from_dump(memory, job, seq_prb):
+    """Grid of one PRB as the block wrote it, symbols x subcarriers x ports, or None where a byte is missing."""
+    prb = job.work_order()[seq_prb][1]
+    out = []
+    for s in job.data_symbols():
+        addr = job.grid_addr(s, prb)
+        try:
+            raw = bytes(memory[addr + i] for i in range(RUN_BYTES))
+        except KeyError:
+            return None
+        v = np.frombuffer(raw, dtype="<i2").astype(np.int64).reshape(SUBCARRIERS, PORTS, 2)
+        out.append(v[:, :, 0] + 1j * v[:, :, 1])
+    return np.array(out)
+
+
+def run_top(recorder, out_dir, name, seed, watchdog):
+    """Runs the job on the precoder build of smo_top through the runner's simulator command; returns the grid dump."""
+    template = os.environ.get("SIM_CMD")
+    param_template = os.environ.get("SIM_PARAM")
+    if not template or not param_template:
+        print("top: SIM_CMD or SIM_PARAM is not set (run the test through make)")
+        return None
+    out_dir.mkdir(parents=True, exist_ok=True)
+    image = out_dir / f"{name}.img"
+    dump = out_dir / f"{name}.grid.txt"
+    for stale in (dump,):
+        if stale.exists():
+            stale.unlink()
+    recorder.save(image)
+    with open(f"{image}.txt", "w") as f:
+        f.write("# sidecar of a precoding case, written by dv/gen/precoder_case.py\n")
+        f.write(f"desc_base {DESC_BASE:x}\ndesc_size_log2 {RING_LOG2:x}\n")
+        f.write(f"cpl_base {CPL_BASE:x}\ncpl_size_log2 {RING_LOG2:x}\njobs 1\nexpect 0 0 0\n")
+    plusargs = f"+test=case +case={image} +grid_dump={dump} +sinr_dump={out_dir / (name + '.sinr.txt')}"
+    if watchdog:
+        plusargs += f" +watchdog={watchdog}"
+    command = template.format(files="dv/tb/tb_precoder.f", top="tb_top", seed=seed, plusargs=plusargs,
+                              params=param_template.format(name="PRECODER", value=1), defines="", random_init="",
+                              workdir=str(out_dir), name=name)
+    print(f"top: {command}", flush=True)
+    result = subprocess.run(["bash", "-c", command], cwd=ROOT)
+    if result.returncode != 0:
+        print(f"top: the simulation failed (exit code {result.returncode})")
+    if not dump.exists():
+        print("top: no grid dump")
+        return None
+    return load_dump(dump), result.returncode == 0
 
 
 def to_complex_int(values, scale):
@@ -303,7 +396,23 @@ def measure_sinr(h_int, grid, symbols, a_h, a_s, out_shift, sigma2):
     return rzf.sinr_from_gains(c, sigma2, distortion), layers
 
 
-def run_case(case, model, problems):
+def erased_from_grid(grid, symbols, erased_layers, where):
+    """Least-squares precoder of one PRB from the grid; the column of an erased layer must be empty."""
+    problems = []
+    x = grid.reshape(-1, PORTS).T
+    s = np.concatenate([symbols[index] for index in range(len(symbols))], axis=1)
+    p = x @ s.conj().T @ np.linalg.inv(s @ s.conj().T)
+    power = np.sum(np.abs(p) ** 2, axis=0)
+    live = [i for i in range(p.shape[1]) if i not in erased_layers]
+    reference = float(np.mean(power[live])) if live else 1.0
+    for layer in erased_layers:
+        if power[layer] > 1e-6 * reference:
+            problems.append(f"{where} layer {layer}: erased, but its column of the grid has "
+                            f"{10 * math.log10(power[layer] / reference):.1f} dB of the live columns' power")
+    return problems
+
+
+def run_case(case, model, problems, target="model", watchdog=0):
     rng = np.random.default_rng(case["seed"]["value"])
     snr_db = case["snr_db"]
     sigma2 = 10.0 ** (-snr_db / 10.0)
@@ -336,7 +445,8 @@ def run_case(case, model, problems):
         symbols.append(per_symbol)
         truth.append(h_int / a_h)
 
-    job.store(model, channels, symbols)
+    recorder = ImageRecorder(model)
+    job.store(recorder, channels, symbols)
     handle, (status, detail, grid_bytes, report_count) = model.run()
     total = sum(count for _, count, _ in groups) * len(job.data_symbols()) * RUN_BYTES
     print(f"case {case['name']}: status {STATUS_NAMES[status]} detail {detail}, {grid_bytes} grid bytes, "
@@ -347,6 +457,18 @@ def run_case(case, model, problems):
         model.retire(handle)
         return []
 
+    top_memory = None
+    if target == "top":
+        out_dir = ROOT / "build" / "gen" / "top_precoder" / case["name"]
+        ran = run_top(recorder, out_dir, case["name"], case["seed"]["value"], watchdog)
+        if ran is None:
+            problems.append("the top-level run left no grid dump")
+            model.retire(handle)
+            return []
+        top_memory, clean = ran
+        if not clean:
+            problems.append("the top-level run failed its own checks (see the simulation log above)")
+
     worst = 0.0
     saturated = 0
     rows = []
@@ -356,6 +478,15 @@ def run_case(case, model, problems):
         if grid is None:
             problems.append(f"{where}: grid bytes missing from the model")
             continue
+        if top_memory is not None:
+            block_grid = grid_from_dump(top_memory, job, seq)
+            if block_grid is None:
+                problems.append(f"{where}: grid bytes missing from the block's dump")
+                continue
+            differ = int(np.sum(block_grid != grid))
+            if differ:
+                problems.append(f"{where}: {differ} grid samples of the block differ from the model")
+            grid = block_grid
         count = job.group_layers(g)
         traces = [model.trace(seq, layer) for layer in range(count)]
         wn_rows = np.zeros((count, PORTS), dtype=complex)
@@ -364,6 +495,9 @@ def run_case(case, model, problems):
             wn_rows[layer] = tr["wn"][:, 0] + 1j * tr["wn"][:, 1]
             if tr["erased"] and np.any(tr["wn"]):
                 problems.append(f"{where} layer {layer}: erased but transmits")
+        erased_layers = [layer for layer, tr in enumerate(traces) if tr["erased"]]
+        if erased_layers:
+            problems.extend(erased_from_grid(grid, symbols[seq], erased_layers, where))
         problems.extend(check_grid(grid, wn_rows, symbols[seq], job.out_shift, where))
         saturated += int(np.sum(np.abs(grid.real) == INT16_MAX) + np.sum(np.abs(grid.imag) == INT16_MAX))
         for p in range(PORTS):
@@ -569,6 +703,15 @@ def selftest(model):
     wrong[0, 0, 0] = -32768
     if not check_grid(wrong, wn_rows, symbols, 0, "selftest"):
         failures.append("check_grid passed -32768")
+    symbols = [rng.integers(-3000, 3000, (3, SUBCARRIERS)) + 1j * rng.integers(-3000, 3000, (3, SUBCARRIERS))
+               for _ in range(4)]
+    precoder = rng.standard_normal((PORTS, 3)) + 1j * rng.standard_normal((PORTS, 3))
+    precoder[:, 1] = 0
+    grid = np.array([np.round(precoder @ s).T for s in symbols])
+    if erased_from_grid(grid, symbols, [1], "selftest"):
+        failures.append("erased_from_grid failed a grid without the erased layer")
+    if not erased_from_grid(grid, symbols, [2], "selftest"):
+        failures.append("erased_from_grid passed a grid in which the erased layer transmits")
     name, job, build, installed, _, _ = rule_cases()[2]
     if not check_rule(model, name, job, build, installed, 1, 18):
         failures.append("check_rule passed a wrong expected status")
@@ -581,9 +724,13 @@ def main():
     parser.add_argument("--rules", action="store_true", help="run the validation cases")
     parser.add_argument("--selftest", action="store_true", help="check that every check can fail")
     parser.add_argument("--build", default=None, help="folder for the model library (build/gen/precoder/NAME)")
+    parser.add_argument("--target", choices=["model", "top"], default="model",
+                        help="take the grid from the reference model or from the precoder build of smo_top")
+    parser.add_argument("--watchdog", type=int, default=0, help="cycle watchdog of the testbench")
     args = parser.parse_args()
     name = "selftest" if args.selftest else "rules" if args.rules else Path(args.case or "none").stem
-    model = Model(Path(args.build) if args.build else ROOT / "build" / "gen" / "precoder" / name)
+    folder = "precoder" if args.target == "model" else "top_precoder_model"
+    model = Model(Path(args.build) if args.build else ROOT / "build" / "gen" / folder / name)
 
     if args.selftest:
         failures = selftest(model)
@@ -597,7 +744,7 @@ def main():
     elif args.case:
         case = load_case(args.case)
         problems = []
-        run_case(case, model, problems)
+        run_case(case, model, problems, args.target, args.watchdog)
         if case.get("identical_lanes"):
             erased_check(case, model, problems)
     else:

@@ -64,4 +64,7 @@ package smo_model_dpi;
   );
   import "DPI-C" function void smo_model_retire(int handle);
 
+  // precoding path, linked in the precoder build only
+  import "DPI-C" function void smo_prec_model_install(int on);
+
 endpackage

@@ -10,8 +10,11 @@ typedef enum int {
   SMO_TB_REGION_IQ,
   SMO_TB_REGION_LLR,
   SMO_TB_REGION_REPORT,
-  SMO_TB_REGION_CPL
+  SMO_TB_REGION_CPL,
+  SMO_TB_REGION_GRID
 } smo_tb_region_e;
+
+localparam int SMO_TB_REGIONS = 11;
 
 localparam longint unsigned SMO_TB_ADDR_MASK = 64'h0000_FFFF_FFFF_FFC0;
 
@@ -83,6 +86,7 @@ class smo_tb_job;
   bit [31:0] full_ports;
   int identical_columns;
   bit write_data = 1;
+  int symbol_shift = 2;
 
   // Addresses of the layout as the block must use them
   function longint unsigned base(longint unsigned raw);
@@ -104,6 +108,44 @@ class smo_tb_job;
 
   function bit is_ssor();
     return mode[2];
+  endfunction
+
+  // Precoding job: alpha and output shift live in noise_base, grid_stride in llr_scale
+  function bit is_precode();
+    return mode[1:0] == 2'd1;
+  endfunction
+
+  function void set_precode(bit [31:0] alpha_bits, int out_shift, int grid_stride_units);
+    mode[1:0] = 2'd1;
+    mode[2] = 1'b0;
+    noise_base = {noise_base[63:36], 4'(out_shift), alpha_bits};
+    llr_scale = 16'(grid_stride_units);
+  endfunction
+
+  function bit [31:0] alpha_bits();
+    return noise_base[31:0];
+  endfunction
+
+  function int out_shift();
+    return int'(noise_base[35:32]);
+  endfunction
+
+  function longint unsigned grid_stride_bytes();
+    return 64 * 64'(llr_scale);
+  endfunction
+
+  // End of the last group's PRBs
+  function int prb_end();
+    if (groups.size() == 0) return 0;
+    return groups[groups.size()-1].first_prb + groups[groups.size()-1].prb_count;
+  endfunction
+
+  function longint unsigned grid_symbol_base(int symbol);
+    return base(report_base) + 64'(symbol) * grid_stride_bytes();
+  endfunction
+
+  function longint unsigned grid_span();
+    return 13 * grid_stride_bytes() + 64'(SMO_MAX_PRB) * SMO_GRID_RUN_BYTES;
   endfunction
 
   function int data_symbols();
@@ -130,7 +172,7 @@ class smo_tb_job;
 
   function longint unsigned iq_span();
     longint unsigned stride = 64'(iq_stride) & ~64'h3F;
-    longint unsigned grid = 64'(SMO_MAX_PRB) * SMO_IQ_TILE_BYTES;
+    longint unsigned grid = 64'(SMO_MAX_PRB) * (is_precode() ? SMO_LSYM_TILE_BYTES : SMO_IQ_TILE_BYTES);
     return (stride * 13 + grid > 14 * grid) ? stride * 13 + grid : 14 * grid;
   endfunction
 
@@ -183,7 +225,8 @@ class smo_tb_job;
       for (int i = 0; i < 3; i++) smo_tb_wr_mem(entry + 5 + i, 64'(groups[g].reserved[i]), 1);
       for (int i = 0; i < 8; i++) smo_tb_wr_mem(entry + 8 + i, 64'(groups[g].ue[i]), 1);
     end
-    for (int p = 0; p < 32; p++) smo_tb_wr_mem(base(noise_base) + 4 * p, 64'(noise[p]), 4);
+    if (!is_precode())
+      for (int p = 0; p < 32; p++) smo_tb_wr_mem(base(noise_base) + 4 * p, 64'(noise[p]), 4);
   endfunction
 
   // One beat of 16 port samples
@@ -204,6 +247,20 @@ class smo_tb_job;
         re = re >>> shift[port];
         im = im >>> shift[port];
       end
+      value[32*k+:32] = {im, re};
+    end
+    return value;
+  endfunction
+
+  // Two subcarriers of eight layer symbol slots
+  function smo_beat_t layer_symbol_beat(smo_tb_rng rng);
+    smo_beat_t value = '0;
+    for (int k = 0; k < 16; k++) begin
+      bit [31:0] r = rng.next32();
+      logic signed [15:0] re = r[15:0];
+      logic signed [15:0] im = r[31:16];
+      re = re >>> symbol_shift;
+      im = im >>> symbol_shift;
       value[32*k+:32] = {im, re};
     end
     return value;
@@ -235,6 +292,15 @@ class smo_tb_job;
         end
         for (int l = 0; l < 14; l++) begin
           if (!symbol_mask[l]) continue;
+          if (is_precode()) begin
+            for (int b = 0; b < SMO_LSYM_TILE_BEATS; b++) begin
+              longint unsigned addr = base(
+                  iq_base
+              ) + 64'(l) * (64'(iq_stride) & ~64'h3F) + 64'(prb) * SMO_LSYM_TILE_BYTES + 64'(b) * 64;
+              smo_mem_wr_beat(addr, layer_symbol_beat(rng), strb_all);
+            end
+            continue;
+          end
           for (int b = 0; b < SMO_IQ_TILE_BEATS; b++) begin
             longint unsigned addr = base(
                 iq_base
@@ -283,7 +349,8 @@ class smo_tb_job;
       for (int i = 0; i < 8; i++) group.ue[i] = int'(smo_tb_rd_mem(entry + 8 + i, 1));
       groups.push_back(group);
     end
-    for (int p = 0; p < 32; p++) noise[p] = 32'(smo_tb_rd_mem(base(noise_base) + 4 * p, 4));
+    if (!is_precode())
+      for (int p = 0; p < 32; p++) noise[p] = 32'(smo_tb_rd_mem(base(noise_base) + 4 * p, 4));
   endfunction
 endclass
 
@@ -467,6 +534,10 @@ class smo_tb_job_builder;
 
   // Totals, buffers and descriptor fields from the tables
   function void finalize(smo_tb_job job, bit junk_fields = 0);
+    if (job.is_precode()) begin
+      finalize_precode(job, junk_fields);
+      return;
+    end
     foreach (job.ues[u]) job.ues[u].prb_total = 0;
     foreach (job.groups[g])
     for (int i = 0; i < job.groups[g].n_ue; i++)
@@ -488,6 +559,33 @@ class smo_tb_job_builder;
       job.report_base |= {16'(rng.range(0, 65535)), 42'd0, 6'(rng.range(0, 63))};
       foreach (job.ues[u])
       job.ues[u].llr_base |= {16'(rng.range(0, 65535)), 42'd0, 6'(rng.range(0, 63))};
+    end
+  endfunction
+
+  // A precoding job ignores llr_base, prb_total and qm, so they hold whatever the test left there
+  function void finalize_precode(smo_tb_job job, bit junk_fields);
+    job.n_ues = job.ues.size();
+    job.n_groups = job.groups.size();
+    job.ue_base = alloc(16 * job.n_ues);
+    job.group_base = alloc(16 * job.n_groups);
+    job.chan_base = alloc(64'(SMO_MAX_PRB) * SMO_CHAN_PRB_BYTES);
+    if (job.iq_stride == 0)
+      job.iq_stride = SMO_MAX_PRB * SMO_LSYM_TILE_BYTES + 64 * rng.range(0, 8);
+    job.iq_base = alloc(14 * 64'(job.iq_stride));
+    if (job.data_symbols() > 1 && job.llr_scale * 64 < job.prb_end() * SMO_GRID_RUN_BYTES)
+      job.llr_scale = 16'((job.prb_end() * SMO_GRID_RUN_BYTES + 63) / 64);
+    job.report_base = alloc(job.grid_span(), 0);
+    if (junk_fields) begin
+      job.iq_stride |= 32'(rng.range(1, 63));
+      job.iq_base |= {16'(rng.range(1, 65535)), 42'd0, 6'(rng.range(0, 63))};
+      job.chan_base |= {16'(rng.range(0, 65535)), 48'd0};
+      job.report_base |= {16'(rng.range(0, 65535)), 42'd0, 6'(rng.range(0, 63))};
+      job.noise_base[63:36] = 28'(rng.next32());
+      foreach (job.ues[u]) begin
+        job.ues[u].llr_base = rng.next64();
+        job.ues[u].prb_total = rng.range(0, 65535);
+        for (int v = 0; v < 8; v++) job.ues[u].qm[v] = rng.range(0, 15);
+      end
     end
   endfunction
 

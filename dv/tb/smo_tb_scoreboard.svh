@@ -21,7 +21,7 @@ class smo_tb_sb_job;
   bit fetch_failed_early;
 
   // Observed traffic
-  int reads[10];
+  int reads[SMO_TB_REGIONS];
   longint unsigned good_bytes;
   longint unsigned llr_bytes_seen;
   longint unsigned report_bytes_seen;
@@ -40,8 +40,12 @@ class smo_tb_sb_job;
   bit [511:0] entry;
   longint unsigned doorbell_cycle;
   longint unsigned first_data_cycle;
+  longint unsigned desc_read_cycle;
   longint unsigned entry_cycle;
   longint unsigned done_cycle;
+  longint unsigned first_write_cycle;
+  longint unsigned last_response_cycle;
+  bit other_direction_started;
 
   // Address ranges of the job
   longint unsigned range_low[$];
@@ -64,9 +68,14 @@ class smo_tb_sb_job;
     return smo_tb_status_merge(model_status, injected_status);
   endfunction
 
+  function bit precode();
+    return plan.is_precode();
+  endfunction
+
   // Reports come from OK, WRITE_ERROR and READ_ERROR jobs whose noise table arrived
   function bit writes_reports();
     int status = expected_status();
+    if (precode()) return 0;
     if (status inside {0, 4}) return 1;
     return status == 3 && !noise_failed;
   endfunction
@@ -90,8 +99,8 @@ class smo_tb_sb_job;
     end
     case (kind)
       SMO_TB_REGION_DESC: return 1;
-      SMO_TB_REGION_UE: return !(rule inside {1, 2, 14, 15, 16, 17});
-      SMO_TB_REGION_GROUP: return rule inside {3, 4, 5, 6, 7, 8, 9, 12};
+      SMO_TB_REGION_UE: return !(rule inside {1, 2, 14, 15, 16, 17, 18, 19});
+      SMO_TB_REGION_GROUP: return rule inside {3, 4, 5, 6, 7, 8, 9, 12, 20};
       default: return 0;
     endcase
   endfunction
@@ -104,6 +113,10 @@ class smo_tb_sb_job;
     add_range(desc_addr, 64, SMO_TB_REGION_DESC);
     add_range(p.base(p.ue_base), 64 * ((p.n_ues + 3) / 4), SMO_TB_REGION_UE);
     add_range(p.base(p.group_base), 64 * ((p.n_groups + 3) / 4), SMO_TB_REGION_GROUP);
+    if (precode()) begin
+      build_grid_ranges();
+      return;
+    end
     add_range(p.base(p.noise_base), SMO_NOISE_BYTES, SMO_TB_REGION_NOISE);
     add_range(p.base(p.chan_base), 64'(SMO_MAX_PRB) * SMO_CHAN_PRB_BYTES, SMO_TB_REGION_CHAN);
     add_range(p.base(p.iq_base), p.iq_span(), SMO_TB_REGION_IQ);
@@ -135,6 +148,63 @@ class smo_tb_sb_job;
         expected_stats += layers;
       end
     end
+  endfunction
+
+  // A precoding job reads no noise table, and its grid is one range per symbol of the mask
+  function void build_grid_ranges();
+    smo_tb_job p = plan;
+    add_range(p.base(p.chan_base), 64'(SMO_MAX_PRB) * SMO_CHAN_PRB_BYTES, SMO_TB_REGION_CHAN);
+    add_range(p.base(p.iq_base), p.iq_span(), SMO_TB_REGION_IQ);
+    if (model_status inside {1, 5}) return;
+    for (int l = 0; l < SMO_SYMBOLS; l++)
+    if (p.symbol_mask[l])
+      add_range(p.grid_symbol_base(l) + 64'(p.groups[0].first_prb) * SMO_GRID_RUN_BYTES,
+                64'(p.prb_end() - p.groups[0].first_prb) * SMO_GRID_RUN_BYTES, SMO_TB_REGION_GRID);
+  endfunction
+
+  // The bursts of a grid run: cut at 4 KiB, pieces of 16 beats and one shorter last piece
+  function bit grid_burst_ok(longint unsigned addr, int len, output string why);
+    longint unsigned run_start = 0;
+    longint unsigned run_end;
+    longint unsigned burst_addr;
+    bit found = 0;
+    why = "";
+    if (addr[5:0] != 0) begin
+      why = "not beat aligned";
+      return 0;
+    end
+    for (int l = 0; l < SMO_SYMBOLS && !found; l++) begin
+      longint unsigned symbol_base;
+      if (!plan.symbol_mask[l]) continue;
+      symbol_base = plan.grid_symbol_base(l);
+      if (addr >= symbol_base + 64'(plan.groups[0].first_prb) * SMO_GRID_RUN_BYTES &&
+          addr < symbol_base + 64'(plan.prb_end()) * SMO_GRID_RUN_BYTES) begin
+        run_start = symbol_base + ((addr - symbol_base) / SMO_GRID_RUN_BYTES) * SMO_GRID_RUN_BYTES;
+        found = 1;
+      end
+    end
+    if (!found) begin
+      why = "in no run of the grid";
+      return 0;
+    end
+    run_end = run_start + SMO_GRID_RUN_BYTES;
+    burst_addr = run_start;
+    while (burst_addr < run_end) begin
+      longint unsigned piece_end = (burst_addr | 64'hFFF) + 1;
+      if (piece_end > run_end) piece_end = run_end;
+      while (burst_addr < piece_end) begin
+        int beats = int'((piece_end - burst_addr) / 64);
+        if (beats > SMO_GRID_BURST_BEATS) beats = SMO_GRID_BURST_BEATS;
+        if (burst_addr == addr) begin
+          if (len + 1 == beats) return 1;
+          why = $sformatf("%0d beats, the run at %h takes %0d there", len + 1, run_start, beats);
+          return 0;
+        end
+        burst_addr += 64 * 64'(beats);
+      end
+    end
+    why = $sformatf("does not start a burst of the run at %h", run_start);
+    return 0;
   endfunction
 endclass
 
@@ -264,6 +334,7 @@ class smo_tb_scoreboard;
     end
     job = pending[i];
     job.reads[kind] += len + 1;
+    if (kind == SMO_TB_REGION_DESC && job.desc_read_cycle == 0) job.desc_read_cycle = smo_tb_cycle;
     if (kind inside {SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ} && job.first_data_cycle == 0)
       job.first_data_cycle = smo_tb_cycle;
     if (smo_tb_verbose)
@@ -327,13 +398,25 @@ class smo_tb_scoreboard;
       return;
     end
     i = job_at(addr, kind);
-    if (i < 0 || !(kind inside {SMO_TB_REGION_LLR, SMO_TB_REGION_REPORT})) begin
+    if (i < 0 || !(kind inside {SMO_TB_REGION_LLR, SMO_TB_REGION_REPORT, SMO_TB_REGION_GRID})) begin
       smo_tb_fail($sformatf(
-                  "write burst at %h (%0d beats) outside every LLR buffer, report area and ring",
+                  "write burst at %h (%0d beats) outside every LLR buffer, report area, grid and ring",
                   burst.addr,
                   burst.len + 1
                   ));
       return;
+    end
+    check_direction(pending[i]);
+    if (kind == SMO_TB_REGION_GRID) begin
+      string why;
+      if (!pending[i].grid_burst_ok(burst.addr, burst.len, why))
+        smo_tb_fail($sformatf(
+                    "job %0d grid burst at %h len %0d: %s",
+                    pending[i].number,
+                    burst.addr,
+                    burst.len,
+                    why
+                    ));
     end
     burst.job_index = pending[i].number;
     if (smo_tb_verbose)
@@ -357,10 +440,11 @@ class smo_tb_scoreboard;
                   ),
                   pending[i].noise_failed ? " after a noise read error" : ""
                   ));
-    if (kind == SMO_TB_REGION_LLR && !pending[i].writes_llrs())
+    if (kind inside {SMO_TB_REGION_LLR, SMO_TB_REGION_GRID} && !pending[i].writes_llrs())
       smo_tb_fail($sformatf(
-                  "job %0d writes LLRs at %h although it stopped before its data",
+                  "job %0d writes %s at %h although it stopped before its data",
                   pending[i].number,
+                  kind == SMO_TB_REGION_GRID ? "grid" : "LLRs",
                   burst.addr
                   ));
     if (pending[i].entry_seen)
@@ -381,6 +465,39 @@ class smo_tb_scoreboard;
     return null;
   endfunction
 
+  function smo_tb_sb_job any_job(int number);
+    smo_tb_sb_job job = find_job(number);
+    if (job != null) return job;
+    for (int i = finished.size() - 1; i >= 0; i--) if (finished[i].number == number) return finished[i];
+    return null;
+  endfunction
+
+  // A job of the other direction writes only after the job before it has every write response, and that job
+  // writes nothing more once it has
+  function void check_direction(smo_tb_sb_job job);
+    smo_tb_sb_job earlier;
+    if (job.other_direction_started)
+      smo_tb_fail($sformatf(
+                  "job %0d writes after job %0d of the other direction has started writing",
+                  job.number,
+                  job.number + 1
+                  ));
+    if (job.first_write_cycle != 0) return;
+    job.first_write_cycle = smo_tb_cycle;
+    earlier = any_job(job.number - 1);
+    if (earlier == null || earlier.precode() == job.precode()) return;
+    if (earlier.outstanding != 0)
+      smo_tb_fail($sformatf(
+                  "job %0d (%s) writes while job %0d (%s) before it has %0d writes unanswered",
+                  job.number,
+                  job.precode() ? "precoding" : "detection",
+                  earlier.number,
+                  earlier.precode() ? "precoding" : "detection",
+                  earlier.outstanding
+                  ));
+    earlier.other_direction_started = 1;
+  endfunction
+
   // W beat, paired with its AW
   function void on_write_beat(smo_tb_wr_burst burst, longint unsigned addr, smo_beat_t data,
                               smo_strb_t strb);
@@ -398,6 +515,8 @@ class smo_tb_scoreboard;
           $sformatf(
           "job %0d writes bytes of beat %h twice (strobes %h)", job.number, addr, mask & strb));
     job.written[addr] = mask | strb;
+    if (burst.region == SMO_TB_REGION_GRID && strb != '1)
+      smo_tb_fail($sformatf("job %0d grid beat %h written with strobes %h", job.number, addr, strb));
     for (int b = 0; b < 64; b++) begin
       byte unsigned   expected;
       byte unsigned   seen;
@@ -405,7 +524,7 @@ class smo_tb_scoreboard;
       if (!strb[b]) continue;
       seen = data[8*b+:8];
       kind = job.region_of(addr + b);
-      if (kind == SMO_TB_REGION_LLR) job.llr_bytes_seen++;
+      if (kind inside {SMO_TB_REGION_LLR, SMO_TB_REGION_GRID}) job.llr_bytes_seen++;
       else if (kind == SMO_TB_REGION_REPORT) job.report_bytes_seen++;
       else begin
         smo_tb_fail($sformatf("job %0d writes byte %h outside its buffers", job.number, addr + b));
@@ -441,6 +560,7 @@ class smo_tb_scoreboard;
     job = find_job(burst.job_index);
     if (job == null) return;
     job.outstanding--;
+    job.last_response_cycle = smo_tb_cycle;
   endfunction
 
   function void check_entry(longint unsigned addr, smo_beat_t data, smo_strb_t strb, bit err);
@@ -505,7 +625,15 @@ class smo_tb_scoreboard;
                       expected
                   )
                   ));
-    if (expected inside {1, 5}) begin
+    if (expected == 1) begin
+      if (smo_model_detail_ok(job.handle, detail) == 0)
+        smo_tb_fail($sformatf(
+                    "job %0d detail %0d, not a rule the job breaks (model %0d)",
+                    job.number,
+                    detail,
+                    job.model_detail
+                    ));
+    end else if (expected == 5) begin
       if (detail != job.model_detail)
         smo_tb_fail($sformatf(
                     "job %0d detail %0d, expected %0d", job.number, detail, job.model_detail));

@@ -353,6 +353,14 @@ class smo_tb_test_desc_rule extends smo_tb_test;
         job.mode = 8'h01;
         status   = 5;
         detail   = 1;
+
+        // The precoder build runs the job, so the address in noise_base is read as alpha and the grid stride
+        // comes from llr_scale
+        if (env.precoder_build) begin
+          bit [7:0] exponent = job.alpha_bits()[30:23];
+          status = 1;
+          detail = (job.alpha_bits()[31] || exponent == 8'd0 || exponent == 8'hFF) ? 18 : 20;
+        end
       end
       1: job.n_groups = rng().chance(50) ? 0 : 65;
       2: job.n_ues = rng().chance(50) ? 0 : 33;
@@ -749,6 +757,7 @@ endclass
 class smo_tb_test_case extends smo_tb_test;
   string image;
   string llr_dump;
+  string grid_dump;
   int jobs;
   int expect_status[int];
   int expect_detail[int];
@@ -824,7 +833,30 @@ class smo_tb_test_case extends smo_tb_test;
     env.doorbell();
     env.wait_completed(jobs);
     if ($value$plusargs("llr_dump=%s", llr_dump)) dump_llrs(llr_dump);
+    if ($value$plusargs("grid_dump=%s", grid_dump)) dump_grids(grid_dump);
   endtask
+
+  // Grid of every precoding job as the block left it, one range per symbol of the mask
+  function void dump_grids(string path);
+    int append = 0;
+    int ranges = 0;
+    foreach (env.sb.finished[j]) begin
+      smo_tb_job plan = env.sb.finished[j].plan;
+      if (!plan.is_precode()) continue;
+      for (int l = 0; l < SMO_SYMBOLS; l++) begin
+        longint base;
+        if (!plan.symbol_mask[l]) continue;
+        base = longint'(plan.grid_symbol_base(l) + 64'(plan.groups[0].first_prb) * SMO_GRID_RUN_BYTES);
+        if (smo_mem_dump(path, base, longint'(64'(plan.prb_end() - plan.groups[0].first_prb) * SMO_GRID_RUN_BYTES),
+                         append) < 0)
+          smo_tb_fail($sformatf("cannot write the grid dump %s", path));
+        append = 1;
+        ranges++;
+      end
+    end
+    if (ranges == 0) smo_tb_fail("grid dump asked for, but no precoding job completed");
+    smo_tb_note($sformatf("%0d grid ranges written to %s", ranges, path));
+  endfunction
 
   // LLR buffers as the block left them, for the NumPy checks
   function void dump_llrs(string path);
@@ -1091,6 +1123,611 @@ class smo_tb_test_ssor_speed extends smo_tb_test;
   endtask
 endclass
 
+// Precoding jobs
+
+// Base class of the precoding tests: job shapes, alpha and the checks on the grid in memory
+class smo_tb_test_precode extends smo_tb_test;
+
+  // Binary32 alpha for a channel of rms amplitude 2^15 >> shift per part and a UE SNR in dB
+  function bit [31:0] alpha_for(int chan_shift, real snr_db);
+    real part = 32768.0 / real'(1 << chan_shift);
+    real power = 2.0 * part * part / 3.0;
+    return $shortrealtobits(shortreal'(power * 10.0 ** (-snr_db / 10.0)));
+  endfunction
+
+  function smo_tb_job precode_job(int first_prb, int prb_count, int layers, bit [15:0] symbol_mask,
+                                  real snr_db = 10.0, int out_shift = 2);
+    smo_tb_job job = env.builder.simple_job(first_prb, prb_count, layers, 2, symbol_mask);
+    job.set_precode(alpha_for(2, snr_db), out_shift, 0);
+    return job;
+  endfunction
+
+  // Random shape turned into a precoding job; qm, prb_total and llr_base stay as the shape left them
+  function smo_tb_job random_precode_job(int ues_max = 4, int groups_max = 4, int prb_max = 12,
+                                         int symbols_max = 3);
+    smo_tb_job_shape s = shape(ues_max, groups_max, prb_max, symbols_max);
+    smo_tb_job job = env.builder.random_job(s);
+    int shift = int'(s.amp_shift) + 1;
+    real snr_db = real'(rng().range(0, 30));
+    job.set_precode(alpha_for(shift, snr_db), rng().range(0, 4), 0);
+    if (rng().chance(10)) job.set_precode(job.alpha_bits(), rng().range(5, 15), 0);
+    job.symbol_shift = rng().range(0, 4);
+    if (s.junk_fields) begin
+      job.mode[7:3] = 5'(rng().range(0, 31));
+      job.omega = 8'(rng().range(0, 255));
+    end
+    env.builder.finalize(job, s.junk_fields);
+    env.builder.write(job);
+    return job;
+  endfunction
+
+  function smo_tb_job random_detect_job(bit ssor);
+    smo_tb_job job = random_job();
+    if (ssor) random_ssor(job);
+    return job;
+  endfunction
+
+  // Bytes of the grid of a job that differ from zero, over the given ports
+  function int grid_nonzero(smo_tb_job job, bit [31:0] ports);
+    int count = 0;
+    for (int l = 0; l < SMO_SYMBOLS; l++) begin
+      if (!job.symbol_mask[l]) continue;
+      foreach (job.groups[g])
+      for (int prb = job.groups[g].first_prb; prb < job.groups[g].first_prb + job.groups[g].prb_count; prb++)
+      for (int k = 0; k < SMO_RE_PER_PRB; k++)
+      for (int p = 0; p < SMO_PORTS; p++) begin
+        longint unsigned addr = job.grid_symbol_base(l) + 64'(prb) * SMO_GRID_RUN_BYTES + 128 * k + 4 * p;
+        if (!ports[p]) continue;
+        for (int b = 0; b < 4; b++) if (smo_mem_rd8(addr + b) != 0) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Layer symbol slot j of every subcarrier and symbol set to zero
+  function void clear_slot(smo_tb_job job, int slot);
+    for (int l = 0; l < SMO_SYMBOLS; l++) begin
+      if (!job.symbol_mask[l]) continue;
+      foreach (job.groups[g])
+      for (int prb = job.groups[g].first_prb; prb < job.groups[g].first_prb + job.groups[g].prb_count; prb++)
+      for (int k = 0; k < SMO_RE_PER_PRB; k++)
+      smo_tb_wr_mem(job.base(job.iq_base) + 64'(l) * (64'(job.iq_stride) & ~64'h3F) +
+                        64'(prb) * SMO_LSYM_TILE_BYTES + 32 * k + 4 * slot, 0, 4);
+    end
+  endfunction
+
+  function void expect_status(int index, int status, string what);
+    if (env.sb.finished.size() <= index) begin
+      smo_tb_fail($sformatf("%s: job %0d never completed", what, index));
+      return;
+    end
+    if (int'(env.sb.finished[index].entry[7:0]) != status)
+      smo_tb_fail($sformatf(
+                  "%s: job %0d completed %s, expected %s",
+                  what,
+                  index,
+                  smo_tb_status_name(
+                      int'(env.sb.finished[index].entry[7:0])
+                  ),
+                  smo_tb_status_name(
+                      status
+                  )
+                  ));
+  endfunction
+endclass
+
+// One small precoding job
+class smo_tb_test_precoder_smoke extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 60_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job = precode_job(12, 2, 4, 16'h0124);
+    void'(placed(job));
+    env.regs.expect_reg(SMO_REG_BUILD, 32'(env.precoder_build));
+    env.init_block();
+    env.submit(job, 0);
+    env.wait_completed(1);
+    expect_status(0, 0, "precoder smoke");
+  endtask
+endclass
+
+// Full slot: 273 PRBs, one group of 8 layers, 14 symbols, as one UE or eight single-layer UEs
+class smo_tb_test_precoder_full_slot extends smo_tb_test_precode;
+  int ues = 1;
+  localparam int unsigned CYCLE_LIMIT = 240_000;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    void'($value$plusargs("ues=%d", ues));
+    cfg.watchdog_cycles = 700_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job = precode_job(0, SMO_MAX_PRB, 8, 16'h3FFF, 20.0, 3);
+    bit [31:0] array_cycles;
+    bit [31:0] busy_cycles;
+    longint unsigned doorbell_cycle;
+    longint unsigned cycles;
+    real array_share;
+    if (ues == 8) begin
+      job.ues.delete();
+      for (int u = 0; u < 8; u++) begin
+        smo_tb_ue ue = new();
+        ue.n_layers = 1;
+        job.ues.push_back(ue);
+        job.groups[0].ue[u] = u;
+      end
+      job.groups[0].n_ue = 8;
+    end
+    job.symbol_shift = 1;
+    void'(placed(job));
+    env.init_block();
+    env.regs.wr(SMO_REG_PERF_CTRL, 32'h1);
+    env.submit(job, 0);
+    doorbell_cycle = smo_tb_cycle;
+    env.wait_completed(1);
+    cycles = env.irq_rise_cycle - doorbell_cycle;
+    env.regs.rd(SMO_REG_PERF_ARRAY, array_cycles);
+    env.regs.rd(SMO_REG_PERF_BUSY, busy_cycles);
+    array_share = 100.0 * real'(array_cycles) / real'(cycles);
+    $display(
+        "PERF precoder_full_slot ues=%0d doorbell_to_irq=%0d cycles (limit %0d) PERF_ARRAY=%0d PERF_BUSY=%0d array=%.1f%%",
+        ues, cycles, CYCLE_LIMIT, array_cycles, busy_cycles, array_share);
+    expect_status(0, 0, "precoder full slot");
+    if (cycles > CYCLE_LIMIT)
+      smo_tb_fail($sformatf("precoding full slot took %0d cycles, limit %0d", cycles, CYCLE_LIMIT));
+  endtask
+endclass
+
+// Two UEs with identical channel columns and a tiny alpha: both layers erased, so the grid is zero
+class smo_tb_test_precoder_identical_columns extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 60_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job = precode_job(10, 3, 1, 16'h0011);
+    smo_tb_ue second = new();
+    smo_tb_ue third = new();
+    int nonzero;
+    second.n_layers = 1;
+    third.n_layers = 1;
+    job.ues.push_back(second);
+    job.ues.push_back(third);
+    job.groups[0].n_ue = 3;
+    job.groups[0].ue[1] = 1;
+    job.groups[0].ue[2] = 2;
+    job.identical_columns = 2;
+    job.set_precode(32'h3F80_0000, 0, 0);
+    for (int p = 0; p < 32; p++) job.chan_shift[p] = 0;
+    void'(placed(job));
+
+    // Only the two identical layers carry symbols, so every grid byte must be zero
+    clear_slot(job, 2);
+    env.init_block();
+    env.submit(job, 0);
+    env.wait_completed(1);
+    expect_status(0, 0, "identical columns");
+    nonzero = grid_nonzero(job, '1);
+    if (nonzero != 0)
+      smo_tb_fail($sformatf(
+                  "identical columns: %0d grid bytes are not zero, the erased layers must transmit zero",
+                  nonzero
+                  ));
+  endtask
+endclass
+
+// An all-zero port beside a full-scale one: the zero port transmits zero
+class smo_tb_test_precoder_zero_port extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 60_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job = precode_job(100, 4, 4, 16'h0104, 20.0, 1);
+    int nonzero;
+    job.zero_ports = 32'h0000_0001;
+    job.full_ports = 32'h0000_0002;
+    void'(placed(job));
+    env.init_block();
+    env.submit(job, 0);
+    env.wait_completed(1);
+    expect_status(0, 0, "zero port");
+    nonzero = grid_nonzero(job, 32'h0000_0001);
+    if (nonzero != 0) smo_tb_fail($sformatf("zero port: %0d grid bytes of port 0 are not zero", nonzero));
+    if (grid_nonzero(job, 32'h0000_0002) == 0) smo_tb_fail("zero port: the full-scale port transmits nothing");
+  endtask
+endclass
+
+// A 1-layer group beside an 8-layer group
+class smo_tb_test_precoder_mixed_groups extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 80_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job = precode_job(20, 2, 1, 16'h0C06);
+    smo_tb_group wide = new();
+    for (int k = 0; k < 2; k++) begin
+      smo_tb_ue ue = new();
+      ue.n_layers = 4;
+      job.ues.push_back(ue);
+    end
+    wide.first_prb = 22;
+    wide.prb_count = 3;
+    wide.n_ue = 2;
+    wide.ue = '{1, 2, 0, 0, 0, 0, 0, 0};
+    job.groups.push_back(wide);
+    void'(placed(job));
+    env.init_block();
+    env.submit(job, 0);
+    env.wait_completed(1);
+    expect_status(0, 0, "mixed groups");
+  endtask
+endclass
+
+// Grid base and stride chosen so that runs cross 4 KiB at many beats, with slow write responses
+class smo_tb_test_precoder_grid_4k extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 200_000;
+    cfg.wr_latency_min = 900;
+    cfg.wr_latency_max = 2400;
+    cfg.wready_pct = 70;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job = precode_job(3, 9, 6, 16'h2A55);
+    smo_tb_sb_job sb_job;
+    bit crossing_beats[int];
+    longint unsigned page;
+    job.set_precode(job.alpha_bits(), 2, (12 * SMO_GRID_RUN_BYTES) / 64 + 7);
+    void'(placed(job));
+
+    // Grid base 5 beats below a page
+    page = (job.base(job.report_base) + 64'h1FFF) & ~64'hFFF;
+    job.report_base = page - 5 * 64;
+    env.builder.next_free = job.report_base + job.grid_span() + 64'h1000;
+
+    for (int l = 0; l < SMO_SYMBOLS; l++) begin
+      if (!job.symbol_mask[l]) continue;
+      for (int prb = 3; prb < 12; prb++) begin
+        longint unsigned start = job.grid_symbol_base(l) + 64'(prb) * SMO_GRID_RUN_BYTES;
+        longint unsigned next_page = (start | 64'hFFF) + 1;
+        if (next_page < start + SMO_GRID_RUN_BYTES) crossing_beats[int'((next_page - start) / 64)] = 1;
+      end
+    end
+    smo_tb_note($sformatf("grid runs cross 4 KiB after %0d different beat counts", crossing_beats.num()));
+    if (crossing_beats.num() < 4)
+      smo_tb_fail($sformatf("only %0d crossing positions, the stimulus misses its aim", crossing_beats.num()));
+
+    env.init_block();
+    env.queue_job(job, 0, -1, sb_job);
+    env.doorbell();
+    env.wait_completed(1);
+    expect_status(0, 0, "grid across 4 KiB");
+    if (sb_job.entry_cycle != 0 && sb_job.entry_cycle <= sb_job.last_response_cycle)
+      smo_tb_fail($sformatf(
+                  "completion entry at cycle %0d, last grid write response at %0d",
+                  sb_job.entry_cycle,
+                  sb_job.last_response_cycle
+                  ));
+  endtask
+endclass
+
+// Validation rules of precoding jobs: 18 alpha, 19 SSOR bit, 20 grid stride, and the rules a precoding job skips
+class smo_tb_test_precoder_rule extends smo_tb_test_precode;
+  int rule = 18;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    void'($value$plusargs("rule=%d", rule));
+    cfg.watchdog_cycles = 200_000;
+  endfunction
+
+  function smo_tb_job base_job();
+    smo_tb_job job = precode_job(8, 4, 2, 16'h0101);
+    smo_tb_ue other = new();
+    smo_tb_group group = new();
+    other.n_layers = 3;
+    job.ues.push_back(other);
+    group.first_prb = 20;
+    group.prb_count = 2;
+    group.n_ue = 2;
+    group.ue = '{1, 0, 0, 0, 0, 0, 0, 0};
+    job.groups.push_back(group);
+    return job;
+  endfunction
+
+  task run_job(smo_tb_job job, int status, int detail);
+    env.builder.write(job);
+    env.submit(job, status, detail);
+  endtask
+
+  virtual task run();
+    smo_tb_job job;
+    int count = 0;
+    int span_units = (22 * SMO_GRID_RUN_BYTES) / 64;
+    bit [31:0] bad_alpha[5] = '{32'h0000_0000, 32'hBF80_0000, 32'h7F80_0000, 32'h7FC0_0001, 32'h0000_0400};
+    env.init_block();
+    case (rule)
+      18:
+      foreach (bad_alpha[i]) begin
+        job = base_job();
+        job.set_precode(bad_alpha[i], 0, span_units);
+        env.builder.finalize(job);
+        run_job(job, 1, 18);
+        count++;
+      end
+      19: begin
+        job = base_job();
+        env.builder.finalize(job);
+        job.mode = 8'h25;
+        job.omega = 8'd128;
+        run_job(job, 1, 19);
+        count++;
+      end
+      20: begin
+        job = base_job();
+        job.set_precode(job.alpha_bits(), 1, span_units - 1);
+        env.builder.finalize(job);
+        job.llr_scale = 16'(span_units - 1);
+        run_job(job, 1, 20);
+        job = base_job();
+        job.set_precode(job.alpha_bits(), 1, span_units);
+        env.builder.finalize(job);
+        job.llr_scale = 16'(span_units);
+        run_job(job, 0, 0);
+        job = base_job();
+        job.symbol_mask = 16'h0200;
+        job.set_precode(job.alpha_bits(), 1, 0);
+        env.builder.finalize(job);
+        job.llr_scale = 16'h0;
+        run_job(job, 0, 0);
+        count += 3;
+      end
+      default: begin
+        // Bad qm and prb_total are not checked in a precoding job
+        job = base_job();
+        env.builder.finalize(job);
+        job.ues[1].qm = '{3, 0, 9, 0, 0, 0, 0, 0};
+        job.ues[0].prb_total = 7;
+        job.ues[1].prb_total = 0;
+        run_job(job, 0, 0);
+        count++;
+      end
+    endcase
+
+    // A good precoding job behind them
+    job = base_job();
+    env.builder.finalize(job);
+    run_job(job, 0, 0);
+    count++;
+    env.wait_completed(count);
+    foreach (env.sb.finished[i]) begin
+      smo_tb_sb_job done = env.sb.finished[i];
+      if (done.model_status == 1 &&
+          done.reads[SMO_TB_REGION_CHAN] + done.reads[SMO_TB_REGION_IQ] + done.reads[SMO_TB_REGION_NOISE] != 0)
+        smo_tb_fail($sformatf("rejected job %0d read data", done.number));
+    end
+  endtask
+endclass
+
+// Detection (exact and SSOR) and precoding jobs alternating in a small ring, doorbells back to back
+class smo_tb_test_precoder_mixed_ring extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 500_000;
+    cfg.fast_memory();
+  endfunction
+
+  virtual task run();
+    int jobs = 12;
+    int shared = 0;
+    env.desc_log2 = 2;
+    env.cpl_log2  = 2;
+    env.init_block();
+    for (int i = 0; i < jobs; i++) begin
+      smo_tb_sb_job sb_job;
+      smo_tb_job job;
+      if (i % 2 == 1) job = random_precode_job(3, 2, 5, 2);
+      else job = random_detect_job(i % 4 == 2);
+      env.queue_job(job, 0, -1, sb_job);
+      env.doorbell();
+    end
+    env.wait_completed(jobs);
+
+    // Both slots held jobs of both directions: the next descriptor was read before the entry of the job before it
+    for (int k = 0; k + 1 < env.sb.finished.size(); k++) begin
+      smo_tb_sb_job first = env.sb.finished[k];
+      smo_tb_sb_job second = env.sb.finished[k+1];
+      if (first.precode() == second.precode())
+        smo_tb_fail($sformatf("jobs %0d and %0d are of one direction", first.number, second.number));
+      if (second.desc_read_cycle != 0 && second.desc_read_cycle < first.entry_cycle) shared++;
+    end
+    smo_tb_note($sformatf(
+                "%0d of %0d neighbouring jobs of both directions were held at once",
+                shared,
+                env.sb.finished.size() - 1
+                ));
+    if (shared == 0) smo_tb_fail("no job was fetched while a job of the other direction was held");
+  endtask
+endclass
+
+// A precoding job right after a detection job whose noise table spans 30 dB
+class smo_tb_test_precoder_after_uneven_noise extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 150_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job detect = env.builder.simple_job(40, 3, 8, 4, 16'h0110);
+    smo_tb_job precode = precode_job(40, 3, 8, 16'h0110);
+    for (int p = 0; p < 32; p++) detect.noise[p] = (p % 2 == 0) ? 32'd40 : 32'd40_000;
+    void'(placed(detect));
+    void'(placed(precode));
+    env.init_block();
+    env.submit(detect, 0);
+    env.submit(precode, 0);
+    env.wait_completed(2);
+    expect_status(0, 0, "uneven noise");
+    expect_status(1, 0, "uneven noise");
+  endtask
+endclass
+
+// Read errors on the channel and on the layer symbols of precoding jobs
+class smo_tb_test_precoder_read_error extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 400_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job chan_job = precode_job(30, 10, 8, 16'h0410);
+    smo_tb_job symbol_job = precode_job(50, 10, 5, 16'h3003);
+    smo_tb_job between;
+    smo_tb_job after;
+    smo_tb_err_rule chan_rule;
+    smo_tb_err_rule symbol_rule;
+    void'(placed(chan_job));
+    void'(placed(symbol_job));
+    between = random_precode_job(3, 3, 8, 2);
+    after = random_precode_job(3, 3, 8, 2);
+    chan_rule = new(chan_job.base(chan_job.chan_base),
+                    chan_job.base(chan_job.chan_base) + 64'(SMO_MAX_PRB) * SMO_CHAN_PRB_BYTES,
+                    rng().range(3, 6), 1);
+    symbol_rule = new(symbol_job.base(symbol_job.iq_base), symbol_job.base(symbol_job.iq_base) + symbol_job.iq_span(),
+                      rng().range(8, 20), 1);
+    env.mem.rd_rules.push_back(chan_rule);
+    env.mem.rd_rules.push_back(symbol_rule);
+    env.init_block();
+    env.submit(chan_job, 0);
+    env.submit(between, 0);
+    env.submit(symbol_job, 0);
+    env.submit(after, 0);
+    env.wait_completed(4);
+    if (chan_rule.hits != 1) smo_tb_fail("the channel read error was never injected");
+    if (symbol_rule.hits != 1) smo_tb_fail("the layer symbol read error was never injected");
+    expect_status(0, 3, "channel read error");
+    expect_status(1, 0, "job after the channel read error");
+    expect_status(2, 3, "layer symbol read error");
+    expect_status(3, 0, "job after the layer symbol read error");
+  endtask
+endclass
+
+// SLVERR on a grid write: WRITE_ERROR, and the job still writes its whole grid
+class smo_tb_test_precoder_write_error extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 300_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job failing = precode_job(60, 6, 3, 16'h0881);
+    smo_tb_job after;
+    smo_tb_err_rule rule;
+    void'(placed(failing));
+    after = random_precode_job(3, 3, 8, 2);
+    rule = new(failing.base(failing.report_base), failing.base(failing.report_base) + failing.grid_span(),
+               rng().range(2, 20), 1);
+    env.mem.wr_rules.push_back(rule);
+    env.init_block();
+    env.submit(failing, 0);
+    env.submit(after, 0);
+    env.wait_completed(2);
+    if (rule.hits != 1) smo_tb_fail("the grid write error was never injected");
+    expect_status(0, 4, "grid write error");
+    expect_status(1, 0, "job after the grid write error");
+  endtask
+endclass
+
+// Read errors on the descriptor, UE table and both passes of the group table of precoding jobs
+class smo_tb_test_precoder_fetch_error extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 300_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job jobs[5];
+    smo_tb_err_rule rule;
+    for (int i = 0; i < 5; i++) jobs[i] = random_precode_job(5, 6, 12, 2);
+    env.init_block();
+    rule = new(env.desc_base, env.desc_base + 64, 0, 1);
+    env.mem.rd_rules.push_back(rule);
+    rule = new(jobs[1].base(jobs[1].ue_base), jobs[1].base(jobs[1].ue_base) + 64, 0, 1);
+    env.mem.rd_rules.push_back(rule);
+    rule = new(jobs[2].base(jobs[2].group_base), jobs[2].base(jobs[2].group_base) + 64, 0, 1);
+    env.mem.rd_rules.push_back(rule);
+    rule = new(jobs[3].base(jobs[3].group_base), jobs[3].base(jobs[3].group_base) + 64, 1, 1);
+    env.mem.rd_rules.push_back(rule);
+    for (int i = 0; i < 5; i++) env.submit(jobs[i], 0);
+    env.wait_completed(5);
+    foreach (env.mem.rd_rules[i])
+      if (env.mem.rd_rules[i].hits != 1) smo_tb_fail($sformatf("read error rule %0d never hit", i));
+    for (int i = 0; i < 4; i++) expect_status(i, 2, "fetch error");
+    expect_status(4, 0, "job after the fetch errors");
+  endtask
+endclass
+
+// Reset while a precoding job reads its layer symbols, an access in the first cycle after it, then clean jobs
+class smo_tb_test_precoder_reset extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 300_000;
+    cfg.backpressure(80);
+  endfunction
+
+  task wait_precode_data(int limit);
+    for (int cycle = 0; cycle < limit; cycle++) begin
+      foreach (env.sb.pending[i])
+      if (env.sb.pending[i].precode() && !env.sb.pending[i].entry_seen &&
+            env.sb.pending[i].reads[SMO_TB_REGION_IQ] > 0)
+        return;
+      env.regs.wait_cycles(1);
+    end
+    smo_tb_fail($sformatf("no precoding job read layer symbols within %0d cycles, so the reset would miss it",
+                          limit));
+  endtask
+
+  virtual task run();
+    env.init_block();
+    env.submit(random_detect_job(0), 0);
+    for (int i = 0; i < 2; i++) env.submit(random_precode_job(4, 4, 10, 3), 0);
+    wait_precode_data(80_000);
+    env.regs.wait_cycles(rng().range(0, 1500));
+    env.reset_block(rng().range(1, 20), 1);
+    env.regs.expect_reg(SMO_REG_STATUS, 32'h1);
+    env.regs.expect_reg(SMO_REG_DESC_HEAD, 32'h0);
+    env.regs.expect_reg(SMO_REG_IRQ_STATUS, 32'h0);
+    env.init_block();
+    env.completed = 0;
+    env.submit(random_precode_job(), 0);
+    env.submit(random_detect_job(1), 0);
+    env.submit(random_precode_job(), 0);
+    env.wait_completed(3);
+  endtask
+endclass
+
+// Random jobs of both directions and both detection modes under backpressure on every channel
+class smo_tb_test_precoder_random extends smo_tb_test_precode;
+  int jobs = 10;
+  int backpressure = 70;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    void'($value$plusargs("jobs=%d", jobs));
+    void'($value$plusargs("backpressure=%d", backpressure));
+    cfg.backpressure(backpressure);
+    cfg.watchdog_cycles = 80_000 + 50_000 * jobs;
+  endfunction
+
+  virtual task run();
+    env.init_block();
+    for (int i = 0; i < jobs; i++) begin
+      smo_tb_job job;
+      if (rng().chance(50)) job = random_precode_job();
+      else job = random_detect_job(rng().chance(40));
+      env.submit(job, 0);
+      if (rng().chance(30)) env.regs.wait_cycles(rng().range(0, 3000));
+    end
+    env.wait_completed(jobs);
+  endtask
+endclass
+
 // Choose the test by name
 function automatic smo_tb_test smo_tb_make_test(string name);
   smo_tb_test_smoke smoke;
@@ -1117,6 +1754,20 @@ function automatic smo_tb_test smo_tb_make_test(string name);
   smo_tb_test_ssor_reset ssor_reset;
   smo_tb_test_ssor_random ssor_random;
   smo_tb_test_ssor_speed ssor_speed;
+  smo_tb_test_precoder_smoke precoder_smoke;
+  smo_tb_test_precoder_full_slot precoder_full_slot;
+  smo_tb_test_precoder_identical_columns precoder_identical_columns;
+  smo_tb_test_precoder_zero_port precoder_zero_port;
+  smo_tb_test_precoder_mixed_groups precoder_mixed_groups;
+  smo_tb_test_precoder_grid_4k precoder_grid_4k;
+  smo_tb_test_precoder_rule precoder_rule;
+  smo_tb_test_precoder_mixed_ring precoder_mixed_ring;
+  smo_tb_test_precoder_after_uneven_noise precoder_after_uneven_noise;
+  smo_tb_test_precoder_read_error precoder_read_error;
+  smo_tb_test_precoder_write_error precoder_write_error;
+  smo_tb_test_precoder_fetch_error precoder_fetch_error;
+  smo_tb_test_precoder_reset precoder_reset;
+  smo_tb_test_precoder_random precoder_random;
   case (name)
     "smoke": begin
       smoke = new();
@@ -1213,6 +1864,62 @@ function automatic smo_tb_test smo_tb_make_test(string name);
     "ssor_speed": begin
       ssor_speed = new();
       return ssor_speed;
+    end
+    "precoder_smoke": begin
+      precoder_smoke = new();
+      return precoder_smoke;
+    end
+    "precoder_full_slot": begin
+      precoder_full_slot = new();
+      return precoder_full_slot;
+    end
+    "precoder_identical_columns": begin
+      precoder_identical_columns = new();
+      return precoder_identical_columns;
+    end
+    "precoder_zero_port": begin
+      precoder_zero_port = new();
+      return precoder_zero_port;
+    end
+    "precoder_mixed_groups": begin
+      precoder_mixed_groups = new();
+      return precoder_mixed_groups;
+    end
+    "precoder_grid_4k": begin
+      precoder_grid_4k = new();
+      return precoder_grid_4k;
+    end
+    "precoder_rule": begin
+      precoder_rule = new();
+      return precoder_rule;
+    end
+    "precoder_mixed_ring": begin
+      precoder_mixed_ring = new();
+      return precoder_mixed_ring;
+    end
+    "precoder_after_uneven_noise": begin
+      precoder_after_uneven_noise = new();
+      return precoder_after_uneven_noise;
+    end
+    "precoder_read_error": begin
+      precoder_read_error = new();
+      return precoder_read_error;
+    end
+    "precoder_write_error": begin
+      precoder_write_error = new();
+      return precoder_write_error;
+    end
+    "precoder_fetch_error": begin
+      precoder_fetch_error = new();
+      return precoder_fetch_error;
+    end
+    "precoder_reset": begin
+      precoder_reset = new();
+      return precoder_reset;
+    end
+    "precoder_random": begin
+      precoder_random = new();
+      return precoder_random;
     end
     default: return null;
   endcase

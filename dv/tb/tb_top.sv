@@ -2,6 +2,7 @@
 module tb_top;
   import smo_pkg::*;
   import smo_tb_pkg::*;
+  import smo_model_dpi::smo_prec_model_install;
 
   parameter bit PRECODER = 1'b0;
 
@@ -155,6 +156,7 @@ module tb_top;
       $display("TEST FAILED: no test named %s", name);
       $fatal(1, "unknown test");
     end
+    if (PRECODER) smo_prec_model_install(1);
     test.configure(cfg);
     void'($value$plusargs("watchdog=%d", cfg.watchdog_cycles));
     env = new(cfg, axi, axil, int'(PRECODER));
