@@ -168,6 +168,8 @@ module smo_top
   logic demap_wr_llr_valid;
   logic demap_wr_llr_ready;
   smo_llr_t demap_wr_llr;
+  // Precoder links, unused in the uplink build
+  /* verilator lint_off UNUSEDSIGNAL */
   logic seq_prec_norm_valid;
   logic seq_prec_norm_ready;
   smo_prec_norm_t seq_prec_norm;
@@ -186,6 +188,7 @@ module smo_top
   logic prec_wr_grid_valid;
   logic prec_wr_grid_ready;
   smo_grid_beat_t prec_wr_grid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Reset synchronizer
   smo_rst_sync u_rst_sync (
