@@ -71,26 +71,25 @@ module smo_jobq_cpl
   logic        [SMO_SLOTS-1:0][                31:0] llr_bytes_q;
   logic        [SMO_SLOTS-1:0][      SMO_REPORT_W:0] report_count_q;
   logic        [SMO_SLOTS-1:0][SMO_DESC_INDEX_W-1:0] desc_index_q;
-  logic        [SMO_SLOTS-1:0][                31:0] start_cycle_q;
+  logic        [SMO_SLOTS-1:0][                31:0] elapsed_q;
   logic        [SMO_SLOTS-1:0]                       fetch_error_q;
-  logic        [         31:0]                       now_q;
   cpl_state_e                                        state_q;
   smo_slot_t                                         ptr_q;
   logic                                              release_slot;
 
+  // Cycles since each slot's DESC request. A count starts at 2, so that in the cycle
+  // the entry is loaded it already includes the cycle in which the request goes valid.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now_q <= '0;
+      elapsed_q <= '0;
     end else begin
-      now_q <= now_q + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_cycle_q <= '0;
-    end else if (desc_issue) begin
-      start_cycle_q[desc_issue_slot] <= now_q;
+      for (int slot = 0; slot < SMO_SLOTS; slot++) begin
+        if (desc_issue && desc_issue_slot == smo_slot_t'(slot)) begin
+          elapsed_q[slot] <= 32'd2;
+        end else if (held_q[slot]) begin
+          elapsed_q[slot] <= elapsed_q[slot] + 1'b1;
+        end
+      end
     end
   end
 
@@ -161,8 +160,7 @@ module smo_jobq_cpl
     cpl_next.entry.status = status_q[ptr_q];
     cpl_next.entry.detail = detail_q[ptr_q];
     cpl_next.entry.desc_index = 16'(desc_index_q[ptr_q]);
-    // The request goes valid the cycle after this one
-    cpl_next.entry.cycles = now_q - start_cycle_q[ptr_q] + 32'd1;
+    cpl_next.entry.cycles = elapsed_q[ptr_q];
     cpl_next.entry.llr_bytes = llr_bytes_q[ptr_q];
     cpl_next.entry.report_count = 32'(report_count_q[ptr_q]);
   end
