@@ -81,20 +81,27 @@ module smo_jobq_val
   smo_rd_ctl_beat_t                   beat_q;
   logic             [            4:0] beat_index_q;
   logic                               beat_last_q;
+  logic             [      LANES-1:0] beat_ue_present_q;
 
+  // The UE lanes in use are found here, a cycle ahead, to keep the compare off the
+  // path through the layer sums of the UE checks
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_valid_q <= 1'b0;
-      beat_q       <= '0;
-      beat_index_q <= '0;
-      beat_last_q  <= 1'b0;
-      beat_count_q <= '0;
+      beat_valid_q      <= 1'b0;
+      beat_q            <= '0;
+      beat_index_q      <= '0;
+      beat_last_q       <= 1'b0;
+      beat_ue_present_q <= '0;
+      beat_count_q      <= '0;
     end else begin
       beat_valid_q <= val_beat_valid;
       if (val_beat_valid) begin
         beat_q       <= val_beat;
         beat_index_q <= beat_count_q;
         beat_last_q  <= beat_count_q == beats_m1_q;
+        for (int lane = 0; lane < LANES; lane++) begin
+          beat_ue_present_q[lane] <= {beat_count_q, 2'(lane)} < 7'(n_ues_q);
+        end
         beat_count_q <= (beat_count_q == beats_m1_q) ? '0 : beat_count_q + 1'b1;
       end
     end
@@ -144,7 +151,7 @@ module smo_jobq_val
     ue_total_next = ue_total_q;
     for (int lane = 0; lane < LANES; lane++) begin
       ue_lane[lane] = smo_ue_t'(beat_q.data[lane*128+:128]);
-      ue_present[lane] = ({beat_index_q, 2'(lane)} < 7'(n_ues_q));
+      ue_present[lane] = beat_ue_present_q[lane];
       ue_bad_layers[lane] = ue_lane[lane].n_layers == 8'd0 || ue_lane[lane].n_layers > 8'(SMO_LAYERS);
       ue_bad_mod[lane] = 1'b0;
       ue_bpr[lane] = '0;
