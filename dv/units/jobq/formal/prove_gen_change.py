@@ -12,6 +12,7 @@ ROOT = Path(__file__).resolve().parents[4]
 HERE = Path(__file__).resolve().parent
 WORK = ROOT / "build" / "jobq" / "formal"
 GEN = "rtl/smo_jobq_gen.sv"
+TASKS = ("uplink", "precoder")
 
 # Changes that are not equivalent: the miter must find a trace for each
 MITER_CHECKS = [
@@ -57,11 +58,17 @@ def prove(row, runner):
     with open(folder / "sby.log", "w") as log:
         result = subprocess.run(["sby", "-f", "smo_jobq_gen_miter.sby"], cwd=folder, stdout=log,
                                 stderr=subprocess.STDOUT)
-    status_file = folder / "smo_jobq_gen_miter" / "status"
-    status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+    # One task per build; the change gets a status only when both tasks agree
+    statuses = []
+    for task in TASKS:
+        status_file = folder / f"smo_jobq_gen_miter_{task}" / "status"
+        statuses.append(status_file.read_text().split()[0] if status_file.exists() else "ERROR")
+    status = statuses[0] if len(set(statuses)) == 1 else "MIXED"
     if status == "PASS" and result.returncode != 0:
         status = "ERROR"
-    print(f"{row['id']}: {status} (sby exit {result.returncode}, log {(folder / 'sby.log').relative_to(ROOT)})")
+    detail = ", ".join(f"{task} {task_status}" for task, task_status in zip(TASKS, statuses))
+    print(f"{row['id']}: {status} ({detail}; sby exit {result.returncode}, "
+          f"log {(folder / 'sby.log').relative_to(ROOT)})")
     return status
 
 

@@ -1,4 +1,8 @@
 # Sequential miter of smo_jobq_gen against a changed copy, run by prove_gen_change.py
+[tasks]
+uplink
+precoder
+
 [options]
 mode prove
 timeout 1800
@@ -8,7 +12,8 @@ timeout 1800
 abc lcorr; pdr
 
 [script]
-read_slang --top smo_jobq_gen_miter smo_pkg.sv smo_jobq_pkg.sv smo_jobq_gen.sv smo_jobq_gen_changed.sv smo_jobq_gen_miter.sv
+uplink: read_slang --top smo_jobq_gen_miter smo_pkg.sv smo_jobq_pkg.sv smo_jobq_gen.sv smo_jobq_gen_changed.sv smo_jobq_gen_miter.sv
+precoder: read_slang --top smo_jobq_gen_miter -G PRECODER=1 smo_pkg.sv smo_jobq_pkg.sv smo_jobq_gen.sv smo_jobq_gen_changed.sv smo_jobq_gen_miter.sv
 prep -top smo_jobq_gen_miter
 setundef -init -zero
 

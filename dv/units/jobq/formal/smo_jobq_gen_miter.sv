@@ -2,7 +2,9 @@
 module smo_jobq_gen_miter
   import smo_pkg::*;
   import smo_jobq_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic [SMO_SLOTS-1:0] core_gen_ready,
@@ -45,7 +47,9 @@ module smo_jobq_gen_miter
   gen_out_t design_out;
   gen_out_t changed_out;
 
-  smo_jobq_gen u_design (
+  smo_jobq_gen #(
+      .PRECODER(PRECODER)
+  ) u_design (
       .clk(clk),
       .rst_n(rst_n),
       .core_gen_ready(core_gen_ready),
@@ -81,7 +85,9 @@ module smo_jobq_gen_miter
       .gen_busy(design_out.gen_busy)
   );
 
-  smo_jobq_gen_changed u_changed (
+  smo_jobq_gen_changed #(
+      .PRECODER(PRECODER)
+  ) u_changed (
       .clk(clk),
       .rst_n(rst_n),
       .core_gen_ready(core_gen_ready),
