@@ -11,13 +11,16 @@ Module                   Job
 =======================  ==============================================================================
 ``smo_jobq_regs``        AXI4-Lite port, register file, ring pointers, doorbell and CPL_HEAD checks,
                          interrupt causes, ERR_LOG, PERF_BUSY and PERF_ARRAY
-``smo_jobq_val``         Descriptor fetch and checks, UE table checks, noise read, pass sequencing and
-                         the job's status
-``smo_jobq_val_group``   Group table checks (two stages) and the PRB totals of rule 12, inside
+``smo_jobq_val``         Descriptor fetch, UE table checks, noise read, the last rule (12 or 20), pass
+                         sequencing and the job's status
+``smo_jobq_val_desc``    Descriptor rules 1, 2 and 14 to 19 in the documented order, inside
                          ``smo_jobq_val``
+``smo_jobq_val_group``   Group table checks (two stages), the PRB totals of rule 12 and the end of the
+                         last group for rule 20, inside ``smo_jobq_val``
 ``smo_jobq_val_walk``    The walk that derives the per-UE records and the report modulations, inside
                          ``smo_jobq_val``
-``smo_jobq_gen``         ldl and sinr configurations, group table re-read, PRB and end-of-job commands
+``smo_jobq_gen``         ldl and sinr configurations, group table re-read, PRB and end-of-job commands,
+                         the hold at a change of direction
 ``smo_jobq_cpl``         Slot tracking, completion entries, CPL_TAIL advance, fatal halt
 ``smo_jobq``             Connects the parts, the UE record RAM and the control read arbiter
 =======================  ==============================================================================
@@ -29,14 +32,14 @@ While CTRL.ENABLE is set, the block is not halted, the ring holds a descriptor a
 ``smo_jobq_val`` issues a one-beat DESC read at ``DESC_BASE + 64 * DESC_HEAD.index``. DESC_HEAD advances when that
 beat arrives. The job then reads, in this order and each only if everything before it passed: the UE table
 (``ceil(n_ues/4)`` beats), the group table (``ceil(n_groups/4)`` beats, kind GROUP_VAL) and the noise table (2 beats,
-detect jobs only). Every beat is checked in the cycle after it arrives, so ``rd_jobq_ctl_beat_ready`` is tied high
+detection jobs only). Every beat is checked in the cycle after it arrives, so ``rd_jobq_ctl_beat_ready`` is tied high
 and a control beat never holds the head of the reorder buffer.
 
-When the descriptor fails a rule, or the job is a precoding job, no table is read. Neither build holds the
-precoder yet, so a precoding job completes UNSUPPORTED with detail 1 in both builds, and ``PRECODER`` only sets the
-BUILD register. An SSOR detection job is checked like any other detection job, with rules 14 and 15 on top, and
-runs in both builds. A job that fails reads nothing more, sends nothing to the datapath and completes
-with its status and detail in ring order.
+When the descriptor fails a rule, no table is read. The descriptor rules are checked in one cycle as a priority
+chain in the documented order (1, 2, 14, 15, 16, 17, 18, 19), so the lowest failing rule of that list is reported.
+An SSOR detection job is checked like any other detection job, with rules 14 and 15 on top, and runs in both
+builds. A job that fails reads nothing more, sends nothing to the datapath and completes with its status and
+detail in ring order. How precoding jobs differ is described under `Precoding jobs`_.
 
 Once the UE table has passed, a walk over the UEs runs beside the group pass. For each UE it takes nine cycles:
 eight steps that form ``prb_total * bytes_per_re / 2`` one multiplier bit a step and the report modulation of each
@@ -56,7 +59,8 @@ UE and is handed from group to group in a 32-entry register file cleared at job 
 addresses are ``chan_base + (prb << 10)`` and ``iq_base + 1536 * prb``, the latter kept as a running sum. After the
 last PRB the end-of-job command follows (``eoj_status`` OK, or FETCH_ERROR after a GROUP_GEN read error). Every
 PRB command of an SSOR job has ``ssor`` set, and the end-of-job command never has. The ldl configuration carries
-``ssor``, ``sweeps`` and ``omega`` as the descriptor gives them.
+``ssor``, ``sweeps``, ``omega``, ``llr_scale`` and the noise table as the descriptor gives them, and its precoding
+fields (``alpha``, ``out_shift``, ``grid_base``, ``grid_stride``) are zero.
 
 A datapath job completes after ``wr_jobq_done`` for its slot, so never before its end-of-job command has passed
 rd_dma, tile, seq, demap and wr_dma. Completions are written in ring order at ``CPL_BASE + 64 * CPL_TAIL.index``,
@@ -71,21 +75,83 @@ Event                                  Completion
 =====================================  ====================================================================
 read error on the descriptor           FETCH_ERROR
 descriptor rule                        DESC_ERROR, detail = rule
-precoding job                          UNSUPPORTED, detail 1
+precoding job, uplink build            UNSUPPORTED, detail 1, after the descriptor rules
 UE or group table rule                 DESC_ERROR, detail = rule (also when a beat of the same table
                                        had a read error)
 read error on the UE or group table    FETCH_ERROR
-rule 12 (PRB totals)                   DESC_ERROR 12, checked after a clean group pass
+rule 12 (PRB totals) or rule 20        DESC_ERROR 12 (detection) or 20 (precoding), checked after a
+(grid stride)                          clean group pass
 read error on the noise table          READ_ERROR, no datapath
 GROUP_GEN read error                   end-of-job with FETCH_ERROR at once, completion FETCH_ERROR
 ``rd_jobq_abort`` for the slot         end-of-job at once, completion from ``wr_jobq_done``
 datapath job                           ``wr_jobq_done.status``, unless the end-of-job carried FETCH_ERROR
 =====================================  ====================================================================
 
-``llr_bytes`` comes from ``wr_jobq_done``. ``report_count`` is the job's UE layer count when the job reached the
-datapath and completes OK, READ_ERROR or WRITE_ERROR, because only those jobs write reports. It is 0 for every other
-job, including a datapath job that completes FETCH_ERROR after a GROUP_GEN read error. ``cycles`` counts from the cycle in which the DESC read request is transferred to
-the first cycle in which the completion request is valid.
+``llr_bytes`` comes from ``wr_jobq_done``, so for a precoding job it holds the grid bytes smo_wr_dma counted.
+``report_count`` is the job's UE layer count when a detection job reached the datapath and completes OK,
+READ_ERROR or WRITE_ERROR, because only those jobs write reports. It is 0 for every other job, including a datapath
+job that completes FETCH_ERROR after a GROUP_GEN read error and every precoding job. ``cycles`` counts from the
+cycle in which the DESC read request is transferred to the first cycle in which the completion request is valid.
+
+Precoding jobs
+--------------
+
+In the uplink build (``PRECODER = 0``) a precoding job is checked against the descriptor rules 1, 2 and 14 to 17
+and then completes UNSUPPORTED with detail 1 without reading a table. Rules 18 to 20 do not exist there, and
+none of the logic below is built.
+
+In the precoder build a precoding job follows the detection job's steps with these differences.
+
+* Rule 18 (alpha in ``noise_base[31:0]`` is not a positive normal binary32) and rule 19 (SSOR bit set) join the
+  descriptor chain after rule 17. A precoding job with the SSOR bit and omega 0 therefore reports 14.
+* Rule 11 is not checked, because a precoding job ignores qm. Rules 10 and 13 still are.
+* No noise table is read, so a precoding job goes from the group pass straight to the end of the UE walk.
+* Rule 20 takes the place of rule 12 as the last check. It needs the end of the last group
+  (``first_prb + prb_count``), which the group pass keeps, and is evaluated as ``grid_stride < 24 * end`` (two
+  shifts and an add) when ``symbol_mask[13:0]`` has more than one bit set. ``grid_stride`` is the descriptor's
+  ``llr_scale`` field. For example a job whose last group ends at PRB 22 needs a grid_stride of at least 528.
+* ``report_count`` is kept at 0, so smo_sinr is configured with no records and sends only its done item.
+
+The UE walk still runs, because the generator needs each UE's layer count and report index to build the layer
+contexts. Its LLR stride comes out of qm and prb_total that a precoding job may leave unset, and is never used.
+
+The generator sends these configurations and commands for a precoding job.
+
+==========================  ===============================================================================
+Item                        Content
+==========================  ===============================================================================
+ldl configuration           ``job_type`` 1, ``ssor`` 0, ``alpha = noise_base[31:0]``,
+                            ``out_shift = noise_base[35:32]``, ``grid_base = report_base`` (bits 5:0 clear),
+                            ``grid_stride = llr_scale``, ``port_mask``. ``sweeps``, ``omega``, ``llr_scale``
+                            and ``noise_var`` are zero
+sinr configuration          ``report_base`` as given, ``report_count`` 0, every report modulation QPSK
+PRB command                 ``precode`` 1, ``ssor`` 0, ``chan_addr = chan_base + 1024 * prb``,
+                            ``iq_addr = iq_base + 384 * prb``, ``iq_stride``, ``symbol_mask``, ``port_mask``,
+                            ``n_layers`` and the layer contexts as for detection, UE run contexts zero
+end-of-job command          as for detection, ``precode`` 0
+==========================  ===============================================================================
+
+The layer symbol address is kept as a running sum like the IQ address, starting at ``384 * first_prb`` of each
+group (``(first_prb << 8) + (first_prb << 7)``) and stepping by 384. The ``mod`` and ``report_idx`` of a layer
+context are formed as for detection and carry no meaning for a precoding PRB.
+
+Change of direction
+~~~~~~~~~~~~~~~~~~~
+
+Both slots may hold a detection job and a precoding job together, and fetching and validation go on whatever the
+type of the job in the datapath. SSOR jobs count as detection jobs here. The generator starts a job as soon as
+the one before it has handed over its end-of-job command and its last GROUP_GEN beat, and sends the job's ldl and sinr configurations at that point
+as usual. When the job's type differs from the type of the job in the other slot, and that job is still in its
+datapath phase (started, no ``wr_jobq_done`` yet), the job's PRB commands are held, and so is its end-of-job
+command if it stops before its first PRB. The hold lifts in the cycle after the done pulse, when smo_jobq_cpl
+moves the other slot to its final phase, so the first command is valid two cycles after the pulse at the
+earliest. Meanwhile the group table re-read and the loader go on, so the first group is ready when the hold
+lifts.
+
+Jobs alternate between the slots, so the other slot holds the job just before it in ring order, or nothing. A job
+before it that failed validation has no datapath work and does not hold the next job. Two jobs of the same type
+still overlap as before: the second one's commands follow the first one's end-of-job command without waiting for
+its done pulse.
 
 Registers and software rules
 ----------------------------
@@ -118,6 +184,8 @@ UE walk                                   9 per UE, beside the group pass
 PRB commands within a group               one a cycle while rd_dma takes them
 gap between groups                        one cycle, once the loader has the next group (n_ue + 2 cycles)
 end-of-job to completion request          ``wr_jobq_done`` plus 1
+change of direction                       first command valid 2 cycles after the previous job's
+                                          ``wr_jobq_done`` at the earliest
 completion write                          one entry in flight
 ========================================  ==================================================================
 
@@ -131,7 +199,7 @@ Storage                     Size              Kind
 ==========================  ================  ==========================================================
 UE records, 2 slots x 32    64 x 93 bits      ``smo_ram_1r1w``
 validation scratch per UE   32 x 79 bits      flops, for the job being checked
-descriptor fields           2 x 290 bits      flops
+descriptor fields           2 x 326 bits      flops
 noise tables                2 x 1,024 bits    flops
 report modulations          2 x 128 bits      flops
 group entry registers       4 x 248 bits      flops
@@ -141,22 +209,29 @@ run offsets                 32 x 18 bits      flops
 Synthesis
 ---------
 
-``make synth UNIT=smo_jobq`` (uplink file list, ASAP7 slow corner, 480 MHz) gives these figures.
+``make synth UNIT=smo_jobq`` (uplink file list) and ``make synth UNIT=smo_jobq BUILD=precoder`` (ASAP7 slow
+corner, 480 MHz) give these figures.
 
-=========================  ===============================================
-Figure                     Value
-=========================  ===============================================
-cells                      61,428
-registers                  13,103
-worst slack, ideal clocks  -22 ps
-worst slack, layout est.   +67 ps
-SRAM macros                2 fakeregfile_64x64, 8,192 bits (1 KiB)
-real multipliers           0
-=========================  ===============================================
+=========================  =====================================  =====================================
+Figure                     uplink build                           precoder build
+=========================  =====================================  =====================================
+cells                      61,432                                 61,976
+registers                  13,076                                 13,250
+worst slack, ideal clocks  -20 ps                                 +54 ps
+worst slack, layout est.   +80 ps                                 +72 ps
+SRAM macros                2 fakeregfile_64x64, 8,192 bits        2 fakeregfile_64x64, 8,192 bits
+real multipliers           0                                      0
+=========================  =====================================  =====================================
 
-The worst path with ideal clocks runs from the validation beat index (``beat_index_q``) through the rule
-adders into ``fail_detail_q``. The path holds no logic of the UE record, and the same script gave +31 ps while
-the record still held byte offsets, so the miss comes from a different mapping of unchanged logic.
+The uplink build's worst path with ideal clocks starts at the input ``seq_jobq_array_busy``, which the unit's
+constraints give 30% of the period as input delay, and ends in bit 31 of the PERF_ARRAY counter. At the top level
+that input comes from a register in smo_seq. The precoder build's worst path runs from the validation beat index
+through the layer sums of the UE checks into ``fail_detail_q``. Two paths that missed in earlier runs were
+shortened: the completion entry's cycle count is now a per-slot counter instead of a subtract and add behind the
+slot select (it was at -50 ps in the uplink build), and the compare that finds the UE lanes in use moved one cycle
+ahead of the UE checks (-51 ps in the precoder build). The precoding logic adds 544 cells and 174 registers, most of
+them the precoding fields of the ldl configuration register (100 bits) and alpha and the output shift of both
+descriptor slots (72 bits).
 
 Most of the registers hold per-slot job state: the two noise tables and the ldl configuration register
 (about 3,100 bits together), the validation scratch (2,500), the group contexts and the command register.
@@ -171,8 +246,10 @@ only while the generator runs, and that no descriptor is fetched while disabled,
 slot it checks that both configurations precede the first PRB command, that only one job is open on the command
 stream, that ``wr_jobq_done`` arrives only for a job in the datapath, and that a datapath job's completion is never
 requested before its done pulse. The ``ssor`` flag of every PRB command matches the ldl configuration of its
-job (set only for an SSOR detection job), and it is clear on every end-of-job command. Completion requests never start into a full ring or after the halt, and STATUS.IDLE
-implies that no slot is held.
+job (set only for an SSOR detection job), and so does the ``precode`` flag (set only for a precoding job). Both
+are clear on every end-of-job command. ``a_direction`` checks the change of direction: no command of a job is
+valid while the other slot holds a job of the other type that has started and has not had its done pulse.
+Completion requests never start into a full ring or after the halt, and STATUS.IDLE implies that no slot is held.
 
 Verification
 ------------
@@ -183,8 +260,12 @@ commands under random backpressure, aborts), ldl and sinr (configurations under 
 pulses after random delays, completion writes with random ready and injected response errors). Expected values
 come from a model in the testbench written from the specification: validation status and the set of allowed
 details, the control reads a job may issue, every field of every PRB command, both configurations, and the
-completion entry. Every command stream is also checked against the LLR placement formula by marking every byte each
-command implies and checking that each UE's buffer is covered exactly once.
+completion entry. Every command stream of a detection job is also checked against the LLR placement formula by
+marking every byte each command implies and checking that each UE's buffer is covered exactly once. For a
+precoding job the model gives the layer symbol address of every command instead, and it leaves out the ``mod`` of a
+layer whose qm is not a modulation, because the job ignores qm. A monitor checks the direction rule on every test:
+when a job's first command is valid, every earlier job of the other type that reached the datapath must already
+have had its done pulse. A command that is valid in the cycle of the pulse counts as too early.
 
 ======================  ==============================================================================
 Test                    What it checks
@@ -193,7 +274,8 @@ Test                    What it checks
                         size clamp, doorbell rules (backwards, past the end, index too large, same tail,
                         full), CPL_HEAD rule, IRQ_CLEAR, irq output, ERR_LOG clear, PERF_ARRAY and PERF_CTRL
 ``jobq_rules_*``        One job per validation rule (1 to 17, several rules with two cases), a good SSOR
-                        job that runs, the precoding job's UNSUPPORTED detail, read errors on descriptor,
+                        job that runs, a precoding job (UNSUPPORTED 1 in the uplink build, OK in the
+                        precoder build), read errors on descriptor,
                         UE, group and noise tables and on the group table's second pass (FETCH_ERROR,
                         ``report_count`` 0), a rule breaking after a read error in the same table, ERR_LOG
                         holding the first failure
@@ -206,20 +288,39 @@ Test                    What it checks
 ``jobq_fatal_*``        A completion write error halts the block, no later entry, STATUS IDLE and HALTED
 ``jobq_errors_*``       Aborts from rd_dma, GROUP_GEN read errors, write errors
 ``jobq_random_*``       100 jobs mixing valid jobs, broken rules, read errors, aborts, SSOR and precoding
-                        jobs under random ring sizes, latencies and backpressure
+                        jobs (random alpha, SSOR bit, grid stride near its span, faults) under random ring
+                        sizes, latencies and backpressure
 ``jobq_reset_*``        Reset in mid-traffic, a write and a read in the first cycle after it, jobs after it
-``jobq_*_precoder_*``   The regs, rules, ssor and random tests in the precoder build (``PRECODER=1``):
-                        BUILD reads 1 and precoding jobs still complete UNSUPPORTED with detail 1
+``jobq_precode_*``      Rule 18 (alpha 0, -0, negative, infinity, NaN, subnormal, then the smallest and
+                        largest normal), rule 19, rule 14 on an SSOR precoding job, rules 1 and 16 first,
+                        rule 20 (span - 1 fails, span passes, one symbol with stride 0 passes, two symbols
+                        with stride 0 fail), rules 11 and 12 not checked, rules 10 and 13 checked, a read
+                        error planted on the noise table that must not matter, table and re-read errors,
+                        an abort, a write error, and eight random precoding jobs up to 64 groups. In the
+                        uplink build the same jobs complete UNSUPPORTED 1 unless a rule of 1, 2 or 14 to 17
+                        breaks
+``jobq_direction_*``    Sixteen jobs, detection (some SSOR) and precoding mixed, one doorbell each, with
+                        done pulses 50 to 400 cycles after the end-of-job. The precoder build must see at
+                        least eight changes of direction, and every build at least one job whose commands
+                        start before the same-type job ahead of it is done
+``jobq_*_precoder_*``   The regs, rules, prb, ssor, errors, random, precode and direction tests in the
+                        precoder build (``PRECODER=1``), where BUILD reads 1 and precoding jobs run
+``jobq_regs_header``    Compiles ``sw/include/smo_regs.h`` with the C compiler (C11, warnings as errors)
+                        and checks the grid_stride view and the precoding helpers against values worked
+                        out from the interface specification
 ======================  ==============================================================================
 
-``make test T='jobq*'`` runs all 21 listed tests under the simulator. The same testbench builds in Verilator
-with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``, once with ``-GPRECODER=0`` and once
-with ``-GPRECODER=1`` (about 3.5 minutes each), and passed the 18 tests listed before the ``jobq_ssor_*`` tests
-were added. The SSOR change has not been run in Verilator. The ``-Wno-fatal`` is needed for the testbench's own
-width warnings. With the default optimization the largest
+``make test T='jobq*'`` runs all 31 listed tests (30 under the simulator). An earlier version of the testbench
+was built in Verilator with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``, once with
+``-GPRECODER=0`` and once with ``-GPRECODER=1`` (about 3.5 minutes each), and passed the 18 tests listed before the
+``jobq_ssor_*`` tests were added. Neither the SSOR change nor the precoding change has been run in Verilator. The
+``-Wno-fatal`` is needed for the testbench's own width warnings. With the default optimization the largest
 generated file did not finish compiling in 25 minutes. A planted-fault check on copies of the RTL
 (completion without waiting for done, a lost run offset, a doorbell without the backwards check, a stalled control
-beat) was caught by the testbench or the checker in each case.
+beat) was caught by the testbench or the checker in each case. For the precoding change four more faults were
+planted on copies (no hold at a change of direction, rule 20 compared with ``<=``, rule 18 without the exponent 255
+check, the layer symbol address stepping by 1,536), and ``jobq_precode_precoder_*`` or
+``jobq_direction_precoder_*`` failed on each. The first also fired ``a_direction``.
 
 Of the unit's rows in ``dv/mutants/mutants.tsv``, m17 stops flagging rule 9 and is killed by ``jobq_rules_*`` and
 ``jobq_random_*``, which break that rule in the first and the last group of a beat and in random jobs. m14 resets
@@ -229,7 +330,10 @@ any case. ``dv/units/jobq/formal/prove_gen_change.py m14 --check`` proves this w
 ``smo_jobq_gen`` against the changed copy, in which every output must be equal for every input sequence from reset
 (latch correspondence, then PDR, about 1.5 minutes). With ``--check`` it also runs two changes that do matter (no
 ``job_first`` on a new job, ``active_q`` set in reset), and the miter must find a trace for each. m14 is waived in
-``dv/mutants/waivers.tsv`` on that proof. ``dv/mutants/run_mutants.py m14 m16 m17`` gave m14 survived and waived,
+``dv/mutants/waivers.tsv`` on that proof. The miter is elaborated twice, once per build (``PRECODER`` 0 and 1, two
+SymbiYosys tasks), and a change counts as proved only when both tasks pass, or as refuted only when both find a
+trace. After the precoding change ``prove_gen_change.py m14 --check`` gave m14 PASS in both builds and both check
+changes FAIL in both builds, and ``dv/mutants/run_mutants.py m14 m15 m16 m17`` gave m14 survived and waived, m15,
 m16 and m17 killed.
 
 Known limits
@@ -238,8 +342,6 @@ Known limits
 * Completions are written one at a time, so each job's retirement waits for the previous entry's write response.
 * Validation handles one job at a time, and the walk adds up to 288 cycles for 32 UEs, mostly hidden behind the
   group and noise reads.
-* Precoding jobs are not run in either build. Alpha and the output shift in the descriptor's noise_base field are
-  not read, and a job that breaks a descriptor rule as well completes DESC_ERROR as the specification orders.
-  Rules 18 to 20 of the precoder build, the skipping of rules 11 and 12 for precoding jobs and the hold at a
-  change of job type (see the interface specification) are not built.
+* A change of direction costs the previous job's whole drain, from its end-of-job command to its done pulse,
+  because the first command of the next job waits for that pulse. Jobs of the same type are not held.
 * The cases of a read and a write to one register in the same cycle, and reads overlapping writes, are not tested.
