@@ -894,6 +894,23 @@ module tb_ldl #(
       finish_test();
     end
 
+    // Precoding with alpha far below one LSB squared (2^-20 and the smallest normal number) on near-dependent
+    // layers. The floored pivots make reciprocals of up to 2^126, and binary32 intermediates can overflow.
+    if (PRECODER && $test$plusargs("prec_tiny_alpha")) begin
+      directed_only = 1'b1;
+      service_on = 1'b1;
+      for (int job = 0; job < 2; job++) begin
+        send_prec_cfg(smo_slot_t'(job), 32'hFFFF_FFFF, job == 0 ? 32'h3580_0000 : 32'h0080_0000);
+        for (int rep = 0; rep < 12; rep++) begin
+          send_prec_prb(smo_slot_t'(job), 800 + 20 * job + rep, 3 + rep % 6, rep % 2 ? 4 : 2,
+                        5 + 3 * rep, seed_base * 4000 + 20 * job + rep);
+        end
+        wait_idle();
+      end
+      service_on = 1'b0;
+      finish_test();
+    end
+
     // Directed: invalid reciprocals alone, then beside the whitening and the program's reciprocals
     service_recip_directed();
     fork
