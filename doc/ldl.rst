@@ -5,6 +5,10 @@ This is the exact arithmetic of the factorization unit (smo_ldl) and of the repo
 model reproduces it bit for bit, and the RTL follows it. Only the order of operations that produce a value is
 fixed here; the hardware may schedule independent operations in any order.
 
+A precoding job of the precoder build uses the same operations with alpha in place of the identity. It changes
+the diagonal of A, the pivot floor and the per-layer scalars as doc/precoder.rst defines, and has no gain cap and
+no statistics. The rest of this page holds for it unchanged.
+
 Notation
 --------
 

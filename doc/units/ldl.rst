@@ -204,11 +204,16 @@ worst scaled residual of A A^-1 - I              1.18e-3         ``tb_ldl`` seed
                                                                  T='ldl_seed*'``)
 stated bound of that residual, eight layers      0.0236          doc/ldl.rst, checked by ``tb_ldl`` on every
                                                                  PRB without an erased layer
-worst residual / ``(eps + 4 n u) g_max``         0.77            ``tb_ldl`` seeds 1 to 3
+worst residual / ``(eps + 4 n u) g_max``         0.72            ``tb_ldl`` seeds 1 to 3
 largest ``g_max`` of a PRB with no erased layer  2137            ``tb_ldl`` seeds 1 to 3, limit 2^12 (1 + eps)
 largest relative error of ``recip``              3.85e-6         ``tb_ldl``, all 2^23 mantissas of the model
 worst SINR error of a kept layer against a       0.0095 dB       ``tb_ldl`` seeds 1 to 3
 double-precision inverse of the same A
+cycles from first Gram entry to last row of M,   415             ``tb_ldl`` precoder build (``make test
+precoding PRB, 8 layers, no stalls                               T='ldl_precoder_seed*'``), row 7 does not
+                                                                 wait for statistics
+worst scaled residual of ``A_a A_a^-1 - I``,     7.4e-6          ``tb_ldl`` precoder build, seeds 1 to 3
+precoding, i.i.d. and correlated channels
 ================================================ =============== ==============================================
 
 The residual and its bound are defined in doc/ldl.rst ("Accuracy of the inverse"). ``tb_ldl`` takes the
@@ -265,10 +270,34 @@ port asks for the reciprocal square root of the same invalid operands, alternati
 below 2 and 4) and of the exponent range. The case runs once on an idle unit, once beside the whitening and twice
 beside a PRB, so the reciprocal unit also sees these operands next to the program's own. Both ports then send at
 full rate for 2,000 cycles on an idle unit and beside a whitening, and again while the PRBs of the cycle count
-run. ``ldl_service_recip`` runs these cases alone. A reset is applied in the middle of a PRB, and the first
+run. Each PRB of the cycle count runs twice, once with the service idle and once with every port at full rate,
+and the two counts must be equal. ``ldl_service_recip`` runs these cases alone. A reset is applied in the middle of a PRB, and the first
 transfer after it is a configuration in the first cycle. The tests (``make test T='ldl_*'``) pass under the
 simulator on seeds 1 to 3, and ``ldl_verilator`` builds the same testbench in Verilator (``--binary --timing
 --assert``) and passes on seeds 1 to 3.
+
+The precoder build of the testbench (``params=PRECODER=1``, the ``ldl_precoder_*`` tests) runs all of the above
+with the smo_prec port busy whenever the other two are, and then precoding jobs. Three quarters of the smo_prec
+requests are ``RSQRT`` of the binary32 value of an integer from 1 to 2^36, the rest are random operations like
+those of the other ports, and every response is checked bit for bit against the model's ``rsqrt``. The expected
+rows of a precoding PRB come from ``ldl_model_prec_prb`` in ``ldl_model.c``, written from doc/precoder.rst on the
+same factorization code as the detection model. The precoding cases are:
+
+* four jobs of 15 PRBs with 1 to 8 layers, i.i.d. and correlated, with alpha between -10 and 10 dB and the channel
+  power 0 to 30 dB above alpha,
+* identical columns (every Gram entry 2^30) for 2, 5 and 8 layers with alpha 2^-20 and the smallest normal
+  number, where layers 0 and 1 must be erased,
+* two layers one LSB apart at 0 to 40 dB and three layers close to dependent at 10 to 50 dB, with alpha 1,
+* a detection job and a precoding job on the two slots, their PRBs alternating,
+* four 8-layer PRBs twice each for the cycle count, idle and with all three ports at full rate,
+* a precoding PRB and a detection PRB after the reset.
+
+The uplink build drives random requests on the smo_prec port and fails if it ever shows ready or a response.
+
+``ldl_prec_model_xcheck`` compiles ``ldl_model.c`` with ``dv/model/smo_prec_model.c`` and compares
+``ldl_model_prec_prb`` with that model's own factorization of a precoding PRB on 5,000 PRBs of every channel kind,
+with alpha 0 to 30 dB below the channel power. It finds no difference in ``em``, ``M16`` or the erased flags.
+``ldl_precoder_verilator`` runs the precoder build in Verilator on seeds 1 to 3.
 
 Gram entries are driven by one ``always`` block that writes valid once a cycle. This is a workaround. A
 stimulus task that drops valid after a transfer and raises it again for the next entry in the same time step
@@ -279,7 +308,14 @@ and the PRB waits forever on the scoreboard bits of the missing entries.
 Known limits
 ------------
 
-* Precode jobs (A = G + alpha I) and SSOR jobs are not handled: every job is treated as a detect job.
+* SSOR jobs are not told apart: an SSOR job is factorized as a detection job.
+* With alpha of 2^-20 or the smallest normal number and near-dependent layers (two layers one LSB apart, three
+  layers close to dependent), the floored pivots give reciprocals up to 2^126 and binary32 intermediates
+  overflow. Neither doc/ldl.rst nor doc/precoder.rst defines an overflow. The unit saturates to an exponent
+  field of 255 and reads it as a number, the unit model keeps IEEE infinities and NaNs, and the job model reads
+  NaN differently again. ``ldl_precoder_tiny_alpha`` (40 errors in 24 PRBs on seed 6) and
+  ``ldl_prec_model_xcheck_tiny_alpha`` (108 of 5,000 PRBs differ) are marked known-fail. Identical columns at the
+  same alpha are erased and match.
 * Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth
   UNIT=smo_ldl``, with register retiming enabled in the synthesis script) reports a worst slack of -201 ps with
   ideal clocks (+63 ps by the layout estimate), 243,277 cells, 26,480 registers and 38 multipliers of 24x12.

@@ -123,6 +123,7 @@ module tb_ldl #(
   int slot_alpha[2];
   int last_cycles = 0;
   int prec_prbs = 0;
+  int prec_cycles = 0;
   int prec_erased_layers = 0;
   real prec_worst_residual = 0.0;
   int errors = 0;
@@ -830,6 +831,8 @@ module tb_ldl #(
       $display(
           "precoding PRBs %0d, erased layers %0d, worst residual of an i.i.d. or correlated PRB %g",
           prec_prbs, prec_erased_layers, prec_worst_residual);
+      $display("cycles from first Gram entry to last M row, precoding, 8 layers, no stalls: %0d",
+               prec_cycles);
     end
     $display(
         "worst SINR difference of kept layers from a double-precision inverse: %g dB (bound %g)",
@@ -847,6 +850,8 @@ module tb_ldl #(
       fail("service requests left unanswered");
     if (!directed_only && (worst_cycles == 0 || worst_cycles > PRB_BUDGET_CYCLES))
       fail($sformatf("PRB took %0d cycles, budget %0d", worst_cycles, PRB_BUDGET_CYCLES));
+    if (PRECODER && !directed_only && (prec_cycles == 0 || prec_cycles > PRB_BUDGET_CYCLES))
+      fail($sformatf("precoding PRB took %0d cycles, budget %0d", prec_cycles, PRB_BUDGET_CYCLES));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
@@ -993,7 +998,7 @@ module tb_ldl #(
                quiet_cycles
                ));
         end
-        if (last_cycles > worst_cycles) worst_cycles = last_cycles;
+        if (last_cycles > prec_cycles) prec_cycles = last_cycles;
       end
       send_cfg(1'b0, 32'hFFFF_FFFF, 256, 0);
       wait_idle();
