@@ -189,6 +189,9 @@ P bank, 36 x 64                 reciprocal pivots, P, M      2,304
 B bank, 36 x 64                 A^-1 accumulation, M         2,304
 per-layer scalars, 80 x 32      a, U, SINR, lambda, beta     2,560
 whitening, 32 x (4 + 32 + 16)   k, f and wp per port         1,664
+precoding, 2 x 64 + 64          alpha and ``recip(alpha)``   192
+                                per slot and of the PRB,
+                                precoder build only
 =============================== ============================ =======
 
 Measured figures
