@@ -212,11 +212,10 @@ largest ``g_max`` of a PRB with no erased layer  2137            ``tb_ldl`` seed
 largest relative error of ``recip``              3.85e-6         ``tb_ldl``, all 2^23 mantissas of the model
 worst SINR error of a kept layer against a       0.0095 dB       ``tb_ldl`` seeds 1 to 3
 double-precision inverse of the same A
-cycles from first Gram entry to last row of M,   415             ``tb_ldl`` precoder build (``make test
-precoding PRB, 8 layers, no stalls                               T='ldl_precoder_seed*'``), row 7 does not
-                                                                 wait for statistics
-worst scaled residual of ``A_a A_a^-1 - I``,     7.4e-6          ``tb_ldl`` precoder build, seeds 1 to 3
-precoding, i.i.d. and correlated channels
+cycles from first Gram entry to last row of M,   415             ``make test T='ldl_precoder_seed*'``, where
+precoding PRB, 8 layers, no stalls                               row 7 does not wait for statistics
+worst scaled residual of ``A_a A_a^-1 - I``,     7.4e-6          ``make test T='ldl_precoder_seed*'``, i.i.d.
+precoding                                                        and correlated channels
 ================================================ =============== ==============================================
 
 The residual and its bound are defined in doc/ldl.rst ("Accuracy of the inverse"). ``tb_ldl`` takes the
