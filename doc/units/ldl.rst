@@ -326,11 +326,11 @@ Known limits
   register follow at -138 ps. By the layout estimate the worst path is the first stage of a lane multiplier.
 * The precoder build of the unit (``make synth UNIT=smo_ldl BUILD=precoder``) reports a worst slack of -172 ps
   with ideal clocks (+48 ps by the layout estimate), 244,674 cells, 26,818 registers and 38 multipliers of 24x12.
-  Its worst paths are those of the list above, from the group register through the issue decision into the count
-  of operations in flight (-172 ps) and into the scoreboard bits (-104 ps), then the Gram input conversion
-  (-135 ps) and the block exponent of M into the rounding of the rows (-134 ps). None of its twenty worst paths
-  runs through the precoding logic or the smo_prec port. The uplink build was not synthesized again after these
-  changes.
+  Its worst paths are those of the list above: from the group register through the issue decision into the count
+  of operations in flight (-172 ps), the Gram input conversion (-135 ps), the block exponent of M into the
+  rounding of the rows (-134 ps) and the issue decision into the scoreboard bits (-104 ps). None of its twenty
+  worst paths runs through the precoding logic or the smo_prec port. The uplink build was not synthesized again
+  after these changes.
 * With the four lane positions of a group found by a chain of steps, the same script gave -246 ps (+12 ps),
   and all twenty worst paths lay in that chain, from the x and y registers into the group register (-246 ps)
   and into the next x, y and loop bounds (-215 ps). The retiming trial found no gain there.
