@@ -249,7 +249,9 @@ module smo_prec_grid
 
   logic drain_buf_q;
   logic [BEAT_W-1:0] drain_beat_q;
-  smo_addr_t drain_addr_q;
+  logic [PAGE_W-2:0] drain_offset_q;
+  logic drain_crossed_q;
+  logic [SMO_AXI_ADDR_W-13:0] next_page_q;
   logic [BURST_W-1:0] burst_left_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -286,7 +288,11 @@ module smo_prec_grid
   logic [SMO_AXI_LEN_W-1:0] out_len_q;
   logic out_take;
 
+  smo_addr_t run_addr;
   smo_addr_t drain_addr;
+  logic [PAGE_W-2:0] drain_offset;
+  logic drain_crossed;
+  logic [PAGE_W-1:0] drain_offset_next;
   logic burst_start;
   logic [BURST_W-1:0] run_left;
   logic [PAGE_W-1:0] page_left;
@@ -298,10 +304,29 @@ module smo_prec_grid
   assign stage_rd_addr = stage_addr(drain_buf_q, drain_beat_q);
   assign drain_run_end = stage_rd_en && drain_beat_q == BEAT_W'(RUN_BEATS - 1);
 
+  // Beat address: a run crosses at most one 4 KiB boundary, so only the beat offset in the page is
+  // counted, and the next page number is prepared while the run's first beat is read.
+  assign run_addr = run_addr_q[drain_buf_q];
+  assign drain_offset = drain_beat_q == '0 ? run_addr[11:BEAT_SHIFT] : drain_offset_q;
+  assign drain_crossed = drain_beat_q != '0 && drain_crossed_q;
+  assign drain_addr = {
+    drain_crossed ? next_page_q : run_addr[SMO_AXI_ADDR_W-1:12],
+    drain_offset,
+    run_addr[BEAT_SHIFT-1:0]
+  };
+  assign drain_offset_next = PAGE_W'(drain_offset) + 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_page_q <= '0;
+    end else begin
+      next_page_q <= run_addr[SMO_AXI_ADDR_W-1:12] + 1'b1;
+    end
+  end
+
   // A burst takes at most 16 beats, the rest of the run and the rest of the 4 KiB page
-  assign drain_addr = drain_beat_q == '0 ? run_addr_q[drain_buf_q] : drain_addr_q;
   assign burst_start = burst_left_q == '0;
-  assign page_left = PAGE_W'(PAGE_BEATS) - PAGE_W'(drain_addr[11:BEAT_SHIFT]);
+  assign page_left   = PAGE_W'(PAGE_BEATS) - PAGE_W'(drain_offset);
   always_comb begin
     logic [BEAT_W:0] beats_left;
     beats_left = (BEAT_W + 1)'(RUN_BEATS) - (BEAT_W + 1)'(drain_beat_q);
@@ -313,14 +338,16 @@ module smo_prec_grid
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_buf_q  <= 1'b0;
+      drain_buf_q <= 1'b0;
       drain_beat_q <= '0;
-      drain_addr_q <= '0;
+      drain_offset_q <= '0;
+      drain_crossed_q <= 1'b0;
       burst_left_q <= '0;
     end else if (stage_rd_en) begin
-      drain_buf_q  <= drain_run_end ? !drain_buf_q : drain_buf_q;
+      drain_buf_q <= drain_run_end ? !drain_buf_q : drain_buf_q;
       drain_beat_q <= drain_run_end ? '0 : drain_beat_q + 1'b1;
-      drain_addr_q <= drain_addr + SMO_AXI_ADDR_W'(SMO_BEAT_BYTES);
+      drain_offset_q <= drain_offset_next[PAGE_W-2:0];
+      drain_crossed_q <= drain_crossed || drain_offset_next[PAGE_W-1];
       burst_left_q <= burst_left_next;
     end
   end
