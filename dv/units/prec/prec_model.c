@@ -5,6 +5,10 @@
 
 #include "../../model/smo_arith.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 static uint32_t bits_of(float x) {
   uint32_t v;
   memcpy(&v, &x, sizeof v);
@@ -46,3 +50,7 @@ void prec_model_scale(int g, int *q, int *t) {
   *q = rounded > 32767.0 ? 32767 : (int)rounded;
   *t = -e;
 }
+
+#ifdef __cplusplus
+}
+#endif

@@ -276,9 +276,11 @@ module tb_smo_prec;
   int crossings = 0;
   int saturated = 0;
 
-  function automatic logic [SMO_ACC_W-1:0] random_sum();
+  // Sums over the whole 40-bit range, with rounding ties and values next to the saturation limit
+  function automatic logic [SMO_ACC_W-1:0] random_sum(input int shift);
     longint value;
     int width;
+    int s = 15 + shift;
     unique case ($urandom_range(
         0, 19
     ))
@@ -288,6 +290,15 @@ module tb_smo_prec;
       3, 4: begin
         value = {$urandom(), $urandom()};
         return SMO_ACC_W'(value);
+      end
+      5: begin
+        value = (2 * longint'($urandom_range(0, 40000)) + 1) << (s - 1);
+        return SMO_ACC_W'(chance(50) ? -value : value);
+      end
+      6: begin
+        value = (longint'(32767) << s) + longint'($urandom_range(0, 2)) * (longint'(1) << (s - 1)) -
+            longint'($urandom_range(0, 1));
+        return SMO_ACC_W'(chance(50) ? -value : value);
       end
       default: begin
         width = $urandom_range(1, SMO_ACC_W - 1);
@@ -299,11 +310,11 @@ module tb_smo_prec;
     endcase
   endfunction
 
-  function automatic smo_cacc_t [SMO_SAMPLES_PER_WORD-1:0] random_sums();
+  function automatic smo_cacc_t [SMO_SAMPLES_PER_WORD-1:0] random_sums(input int shift);
     smo_cacc_t [SMO_SAMPLES_PER_WORD-1:0] sums;
     for (int k = 0; k < SMO_SAMPLES_PER_WORD; k++) begin
-      sums[k].re = random_sum();
-      sums[k].im = random_sum();
+      sums[k].re = random_sum(shift);
+      sums[k].im = random_sum(shift);
     end
     return sums;
   endfunction
@@ -364,7 +375,7 @@ module tb_smo_prec;
     end
   endtask
 
-  function automatic smo_prec_out_t data_item(input smo_slot_t slot, input int prb,
+  function automatic smo_prec_out_t data_item(input smo_slot_t slot, input int shift, input int prb,
                                               input int symbol, input int index);
     smo_prec_out_t item;
     item = '0;
@@ -373,7 +384,7 @@ module tb_smo_prec;
     item.symbol = SMO_SYM_W'(symbol);
     item.re = SMO_RE_W'(index / 4);
     item.word = 2'(index % 4);
-    item.sum = random_sums();
+    item.sum = random_sums(shift);
     return item;
   endfunction
 
@@ -383,7 +394,7 @@ module tb_smo_prec;
     item.slot = slot;
     item.eoj = eoj;
     item.close = !eoj;
-    item.sum = random_sums();
+    item.sum = random_sums(0);
     return item;
   endfunction
 
@@ -403,7 +414,9 @@ module tb_smo_prec;
   endtask
 
   // One job: configuration, runs (some cut by a close, an eoj or the next run), end-of-job item
-  task automatic make_job(input int n_runs, input int cut_percent, input bit cross_first);
+  // cross_beats: 0 leaves the base random, k moves it so that the first run has k beats before a 4 KiB
+  // boundary, -1 picks k from 1 to 23
+  task automatic make_job(input int n_runs, input int cut_percent, input int cross_beats);
     int id = jobs_made;
     smo_job_cfg_t cfg;
     smo_addr_t base;
@@ -443,20 +456,19 @@ module tb_smo_prec;
       prev_prb = prb;
       prev_symbol = symbol;
 
-      if (run == 0 && cross_first) begin
-        // Move the base so that this run crosses a 4 KiB boundary after 1 to 23 beats
+      if (run == 0 && cross_beats != 0) begin
         smo_addr_t address;
         int offset;
         cfg.grid_base = base;
         address = run_address(cfg, prb, symbol);
-        offset = 4096 - 64 * $urandom_range(1, RUN_BEATS - 1);
+        offset = 4096 - 64 * (cross_beats < 0 ? $urandom_range(1, RUN_BEATS - 1) : cross_beats);
         cfg.grid_base = base + SMO_AXI_ADDR_W'((offset - int'(address[11:0]) + 4096) % 4096);
         stream_q[stream_q.size()-1].cfg = cfg;
       end
       if (chance(cut_percent)) length = $urandom_range(1, RUN_ITEMS - 1);
 
       for (int index = 0; index < length; index++) begin
-        smo_prec_out_t item = data_item(cfg.slot, prb, symbol, index);
+        smo_prec_out_t item = data_item(cfg.slot, int'(cfg.out_shift), prb, symbol, index);
         smo_cacc_t [SMO_SAMPLES_PER_WORD-1:0] sums = item.sum;
         for (int k = 0; k < SMO_SAMPLES_PER_WORD; k++) begin
           int beat = 2 * (index / 4) + (index % 4) / 2;
@@ -705,15 +717,19 @@ module tb_smo_prec;
     rst_n = 1'b1;
 
     for (int index = 0; index < norms; index++) norm_q.push_back(random_norm_item(index));
+    if (mode == "pages") begin
+      for (int beats = 1; beats <= 64; beats++) make_job(2, 0, beats);
+    end
     for (int job = 0; job < jobs; job++) begin
-      make_job(mode == "full_rate" ? max_runs : $urandom_range(1, max_runs), cut, chance(40));
+      make_job(mode == "full_rate" ? max_runs : $urandom_range(1, max_runs), cut, chance(40
+               ) ? -1 : 0);
     end
 
     if (reset_at > 0) begin
       while (cycle < reset_at) @(posedge clk);
       reset_in_traffic();
       for (int job = 0; job < jobs / 2; job++) begin
-        make_job($urandom_range(1, max_runs), cut, chance(40));
+        make_job($urandom_range(1, max_runs), cut, chance(40) ? -1 : 0);
       end
     end
 
