@@ -172,4 +172,15 @@ cycles waiting for a credit at one item a cycle     0            ``prec_full_rat
 with the grid taken every cycle
 cycles from norm item to answer, up to eight         37           ``prec_norm_latency_kite``, worst case printed
 layers, service latency 16 cycles, no stalls                     at the end of the run
+worst slack at 480 MHz, slow corner, ideal clocks   +46 ps       ``make synth UNIT=smo_prec`` (+23 ps by the
+                                                                 layout estimate)
+cells, registers                                    8,907,       ``make synth UNIT=smo_prec``
+                                                    1,743
+SRAM macros                                         8            ``make synth UNIT=smo_prec``, fakeregfile_64x64,
+                                                                 32,768 bits for the 24,576 of the staging
+multipliers                                         0            ``make synth UNIT=smo_prec``
 =================================================== ============ ================================================
+
+The worst path at 480 MHz is the run address, ``grid_base`` plus the symbol and PRB offsets, in the cycle a run
+completes. A first version, which added 64 to the whole 48-bit beat address on every beat, missed the clock
+by 265 ps with ideal clocks in that increment.

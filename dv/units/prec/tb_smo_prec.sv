@@ -84,6 +84,7 @@ module tb_smo_prec;
   int norms_checked = 0;
   int norm_requests = 0;
   int norm_latency_worst = 0;
+  smo_prec_norm_t norm_now = '0;
 
   function automatic longint special_norm();
     int shift;
@@ -147,6 +148,7 @@ module tb_smo_prec;
     end else begin
       if (seq_prec_norm_valid && seq_prec_norm_ready) begin
         scale_exp_q.push_back(expected_scale(seq_prec_norm));
+        norm_now = seq_prec_norm;
         norm_taken_cycle.push_back(cycle);
         void'(norm_q.pop_front());
       end
@@ -221,6 +223,16 @@ module tb_smo_prec;
     if (prec_ldl_req_valid && prec_ldl_req_ready) begin
       if (prec_ldl_req.op != SMO_SCALAR_RSQRT) fail($sformatf("service op %0d", prec_ldl_req.op));
       if (srv_tag_busy[prec_ldl_req.tag]) fail($sformatf("tag %0d reused", prec_ldl_req.tag));
+      if (prec_ldl_req.tag >= SMO_LAYERS) begin
+        fail($sformatf("tag %0d names no layer", prec_ldl_req.tag));
+      end else if (prec_ldl_req.a != prec_model_fp(longint'(norm_now.norm[prec_ldl_req.tag]))) begin
+        fail($sformatf(
+             "request of layer %0d is %h, want fp(%0d)",
+             prec_ldl_req.tag,
+             prec_ldl_req.a,
+             norm_now.norm[prec_ldl_req.tag]
+             ));
+      end
       srv_tag_busy[prec_ldl_req.tag] = 1'b1;
       srv_buffer = prec_ldl_req;
       srv_full = 1'b1;
