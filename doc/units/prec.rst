@@ -130,7 +130,7 @@ rules of doc/precoder.rst and doc/interface.rst, written again in the testbench.
 norm with the C library's round to nearest even, applies the reciprocal square root of doc/ldl.rst
 (``smo_rsqrt`` of ``dv/model/smo_arith.c`` with the scaling by ``4^k``) and splits the result with
 ``frexp``. The same model answers the service requests, after a random delay in the one-entry buffer and a
-random latency, in request order.
+random latency, in request order, and each request must carry the rounded norm of the layer its tag names.
 
 Norm items carry zero, one, ``2^36 - 1``, powers of two and their neighbours, values halfway between two
 binary32 numbers, and random values. Jobs alternate between the two slots with random output shift (0 to 15),
