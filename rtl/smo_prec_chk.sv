@@ -58,7 +58,7 @@ module smo_prec_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    seq_prec_norm_valid |-> 32'(seq_prec_norm.n_layers) <= SMO_LAYERS);
 
-  // Scalar service: RSQRT of a positive normal number, no tag reused while it waits
+  // Scalar service requests and tags
   logic [15:0] tag_waiting_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -90,7 +90,7 @@ module smo_prec_chk
                    ldl_prec_rsp_valid |-> !ldl_prec_rsp.result[31] && ldl_prec_rsp.result[30:23] <= 8'd126
                    && ldl_prec_rsp.result[30:23] >= 8'd127 - 8'(SMO_NORM_W));
 
-  // Bursts: 64-byte aligned, at most 16 beats, inside one 4 KiB page, framed by first and last
+  // Burst framing and 4 KiB pages
   logic in_burst_q;
   logic [SMO_AXI_LEN_W-1:0] beats_left_q;
 
@@ -117,7 +117,7 @@ module smo_prec_chk
                    prec_wr_grid_valid |-> prec_wr_grid.last == (prec_wr_grid.first ? prec_wr_grid.len == '0
                                                                : beats_left_q == 8'd1));
 
-  // Credits: never more back than items taken, and smo_seq never more than its credits ahead
+  // Credit accounting
   logic [COUNT_W-1:0] held_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -134,7 +134,7 @@ module smo_prec_chk
   a_items_within_credits :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(held_q) <= SMO_PREC_CREDITS);
 
-  // End of job: one pulse an eoj item, in order
+  // End-of-job pulses
   logic [COUNT_W-1:0] eoj_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -1,8 +1,7 @@
 // Grid path of smo_prec. Each port sum of the transposed apply is rounded by 15 + out_shift bits and
 // saturated, two items make one 64-byte beat, and the beats of a (PRB, symbol) run fill one of two
-// staging buffers. A complete run is read out in burst order while the next one fills, and the fill
-// may follow the read into the same buffer because smo_seq's credits never let it overtake the beats
-// already sent. Freed items go back as credits, and each end-of-job item waits for the runs before it.
+// staging buffers. A complete run is read out in bursts while the next one fills, possibly into the
+// same buffer, because smo_seq's credits never let the fill overtake the beats already sent.
 module smo_prec_grid
   import smo_pkg::*;
 (
@@ -40,7 +39,7 @@ module smo_prec_grid
 
   typedef logic [SAMPLES-1:0][1:0][VALUE_W-1:0] values_t;
 
-  // Stage 1: shift by 14 + out_shift
+  // Shift by 14 + out_shift
   logic s1_valid_q;
   logic s1_eoj_q;
   logic s1_close_q;
@@ -98,7 +97,7 @@ module smo_prec_grid
     end
   end
 
-  // Stage 2: round the last bit and saturate
+  // Round the last bit and saturate
   function automatic logic [SMO_IQ_W-1:0] round_sat(input logic [VALUE_W-1:0] value);
     logic signed [VALUE_W:0] rounded;
     rounded = ($signed({value[VALUE_W-1], value}) + (VALUE_W + 1)'(1)) >>> 1;
@@ -213,7 +212,7 @@ module smo_prec_grid
       .rd_data(stage_rd_data)
   );
 
-  // Run address, grid_base + 64 * symbol * grid_stride + 1536 * prb, from the filling run's key
+  // Run address from the filling run's key
   logic [SYM_OFFSET_W-1:0] sym_offset_q;
   logic [SMO_PRB_W+10:0] prb_offset_q;
   smo_addr_t base_q;
@@ -278,7 +277,7 @@ module smo_prec_grid
     end
   end
 
-  // Drain: one beat read a cycle while the output register is free or being taken
+  // Drain, one beat a cycle while the output is free or taken
   logic out_valid_q;
   logic out_run_end_q;
   smo_slot_t out_slot_q;
@@ -304,7 +303,7 @@ module smo_prec_grid
   assign stage_rd_addr = stage_addr(drain_buf_q, drain_beat_q);
   assign drain_run_end = stage_rd_en && drain_beat_q == BEAT_W'(RUN_BEATS - 1);
 
-  // Beat address: a run crosses at most one 4 KiB boundary, so only the beat offset in the page is
+  // A run crosses at most one 4 KiB boundary, so only the beat offset in the page is
   // counted, and the next page number is prepared while the run's first beat is read.
   assign run_addr = run_addr_q[drain_buf_q];
   assign drain_offset = drain_beat_q == '0 ? run_addr[11:BEAT_SHIFT] : drain_offset_q;
@@ -427,8 +426,8 @@ module smo_prec_grid
 
   assign prec_seq_eoj_done = eoj_fire;
 
-  // Credits: two a sent beat, the items of a dropped run, a close item at once, an end-of-job item
-  // with its pulse
+  // Credits back for sent beats, dropped runs and markers. An end-of-job item's credit goes with its
+  // pulse, which bounds the waiting counters by the credits.
   logic [COUNT_W-1:0] credit_q;
   logic [COUNT_W-1:0] credit_add;
 

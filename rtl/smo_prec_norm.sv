@@ -52,7 +52,7 @@ module smo_prec_norm
   assign seq_prec_norm_ready = state_q == NORM_IDLE;
   assign prec_seq_scale_valid = state_q == NORM_OUT;
 
-  // Conversion stage: leading zeros removed
+  // Conversion stage
   logic conv_valid_q;
   logic [SMO_LAYER_W-1:0] conv_layer_q;
   logic [SMO_NORM_W-1:0] conv_mant_q;
@@ -130,7 +130,7 @@ module smo_prec_norm
     end
   end
 
-  // Conversion stage
+  // Leading zeros removed
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       conv_valid_q <= 1'b0;
