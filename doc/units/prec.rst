@@ -138,8 +138,9 @@ grid base and stride. A slot is configured again only after the last job on it h
 the job queue does. Runs go to random PRBs and symbols, and their sums include the 40-bit extremes, rounding
 ties and values next to the saturation limit. Some runs are cut by a ``close`` item, by the next run or by
 the job's ``eoj`` item, and some ``close`` items come with no run open. Every beat is compared with the
-expected burst of its address, and every ``prec_seq_eoj_done`` pulse must come after every beat of the
-runs before its ``eoj`` item. The driver sends an item only with a credit, fails if more credits come back
+expected burst of its address. Every ``prec_seq_eoj_done`` pulse must come after every beat of the runs
+before its ``eoj`` item, and at most four cycles after the later of its own item and the last of those
+beats (one pulse a cycle). The driver sends an item only with a credit, fails if more credits come back
 than items were sent, and at the end requires every credit back. One test resets the unit in the middle of
 traffic and presents a configuration, a norm item and a ``close`` item in the first cycle after reset.
 

@@ -275,6 +275,10 @@ module tb_smo_prec;
   int eoj_runs_q[$];
   int eoj_made = 0;
   int eoj_done = 0;
+  int eoj_sent_q[$];
+  int run_done_cycle[int];
+  int eoj_last_pulse = 0;
+  int eoj_late_worst = 0;
   int jobs_made = 0;
   int job_slot_wait[$];
   int slot_last_eoj[SMO_SLOTS] = '{0, 0};
@@ -546,6 +550,7 @@ module tb_smo_prec;
         end else if (!chance(gap)) begin
           seq_prec_out_valid <= 1'b1;
           seq_prec_out <= stream_q[0].item;
+          if (stream_q[0].item.eoj) eoj_sent_q.push_back(cycle);
           void'(stream_q.pop_front());
           credits--;
           items_sent++;
@@ -592,6 +597,7 @@ module tb_smo_prec;
         run_beats_left[burst_now.run]--;
         if (run_beats_left[burst_now.run] == 0) begin
           run_done[burst_now.run] = 1'b1;
+          run_done_cycle[burst_now.run] = cycle;
           runs_done++;
         end
       end
@@ -606,20 +612,30 @@ module tb_smo_prec;
     prec_wr_grid_ready <= !chance(stall);
   end
 
-  // End-of-job pulses: each one only after every run before its item has been written
+  // End-of-job pulses: each one only after every run before its item has been written, and at most
+  // EOJ_LATE_LIMIT cycles after the later of its item and the last beat of those runs
+  localparam int EOJ_LATE_LIMIT = 4;
+
   always @(posedge clk) begin
-    if (prec_seq_eoj_done) begin
-      if (eoj_runs_q.size() == 0) begin
+    if (rst_n && prec_seq_eoj_done) begin
+      if (eoj_runs_q.size() == 0 || eoj_sent_q.size() == 0) begin
         fail("end-of-job pulse without an eoj item");
       end else begin
         automatic int runs_before = eoj_runs_q.pop_front();
+        automatic int due = eoj_sent_q.pop_front();
         for (int run = 0; run < runs_before; run++) begin
           if (run_done.exists(run) && !run_done[run]) begin
             fail($sformatf("end-of-job pulse before run %0d is written", run));
             break;
           end
+          if (run_done_cycle.exists(run) && run_done_cycle[run] > due) due = run_done_cycle[run];
         end
+        if (eoj_last_pulse + 1 > due) due = eoj_last_pulse + 1;
+        if (cycle - due > eoj_late_worst) eoj_late_worst = cycle - due;
+        if (cycle - due > EOJ_LATE_LIMIT)
+          fail($sformatf("end-of-job pulse %0d cycles late", cycle - due));
       end
+      eoj_last_pulse = cycle;
       eoj_done++;
     end
   end
@@ -632,6 +648,7 @@ module tb_smo_prec;
     burst_exp.delete();
     bursts_open = 0;
     eoj_runs_q.delete();
+    eoj_sent_q.delete();
     job_slot_wait.delete();
     norm_q.delete();
     scale_exp_q.delete();
@@ -763,8 +780,9 @@ module tb_smo_prec;
         "runs %0d written, %0d cut; bursts %0d, beats %0d, 4 KiB crossings %0d, saturated samples %0d",
         runs_done, runs_dropped, bursts_checked, beats_checked, crossings, saturated);
     $display(
-        "items %0d, credit stalls %0d, eoj %0d; scale items %0d, service requests %0d, worst norm latency %0d",
-        items_sent, credit_stalls, eoj_done, norms_checked, norm_requests, norm_latency_worst);
+        "items %0d, credit stalls %0d, eoj %0d (worst %0d cycles late); scale items %0d, service requests %0d, worst norm latency %0d",
+        items_sent, credit_stalls, eoj_done, eoj_late_worst, norms_checked, norm_requests,
+        norm_latency_worst);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
