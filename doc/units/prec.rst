@@ -83,8 +83,7 @@ Ports
 =========================== ====== ====================================================================
 port                        dir    meaning
 =========================== ====== ====================================================================
-``jobq_ldl_cfg_valid``      in     job configuration handshake of the job queue to smo_ldl, watched
-``jobq_ldl_cfg_ready``      in     only, with ``jobq_ldl_cfg``
+``jobq_ldl_cfg_*``          in     the job queue's configuration transfer to smo_ldl, watched only
 ``seq_prec_norm_*``         in     norms of one precoding PRB (valid, ready, smo_prec_norm_t)
 ``prec_seq_scale_*``        out    ``q`` and ``t`` of that PRB, in the order of the norm items
 ``seq_prec_out_valid``      in     one item a cycle at most, no ready (smo_prec_out_t)
