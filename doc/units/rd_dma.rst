@@ -141,6 +141,11 @@ Synthesis
 ``make synth UNIT=smo_rd_dma`` gives 36,258 cells and 40 fakeregfile_64x64 (20 KiB). Worst slack is +4 ps by the
 layout estimate and +41 ps with ideal clocks and no buffering, on the burst address step of the issue side.
 
+``make synth UNIT=smo_rd_dma BUILD=precoder`` gives 35,559 cells, 8,994 registers and the same 40 macros. Worst
+slack is +5 ps by the layout estimate, from the output queue's read pointer into ``rd_tile_data``, and +112 ps with
+ideal clocks. The two flops and the length choice that the layer-symbol tiles add to the planner are not on either
+path. The uplink build was not synthesized again, because with ``PRECODER = 0`` the added logic is constant.
+
 Two structures keep the R path and the release side short. The pointer lookup has the stage of its own described
 above, so the 32-to-1 choice of the slot pointer ends in a register. Every address pin of the buffer RAM reaches
 all 40 macros, about 220 fF, which one small cell drives in some 1.4 ns while unbuffered. Both RAM addresses

@@ -172,8 +172,20 @@ All run under the simulator and build with Verilator (``--binary --timing --asse
 Synthesis
 ---------
 
-``make synth UNIT=smo_tile`` (also run by ``make synth-units``) gives 32,049 cells, 7,878 registers and 30
-fakeregfile_32x46 (5.39 KiB). The clock is met by +8 ps by the layout estimate and by +190 ps with ideal clocks.
+Both builds map the IQ and channel buffers to 30 fakeregfile_32x46 (5.39 KiB).
+
+============================================ ======== ========== =============== ============
+run                                          cells    registers  layout estimate ideal clocks
+============================================ ======== ========== =============== ============
+``make synth UNIT=smo_tile``                 30,973   7,596      +10 ps          -127 ps
+``make synth UNIT=smo_tile BUILD=precoder``  30,503   7,600      +18 ps          -95 ps
+============================================ ======== ========== =============== ============
+
+The uplink figures are the same as those of the design before the precoder changes, synthesized from the same
+commit without them, so the uplink build is unchanged. An earlier run had given +8 ps and +190 ps. In both builds
+the worst layout-estimate path is the channel read shift into ``tile_seq_chan_rd_data``, and the worst
+ideal-clock path runs from ``iq_fill_q`` through the IQ buffer's full flag and ``in_ready`` into the input slice,
+where an unbuffered inverter drives about 100 fF.
 
 Limits
 ------
