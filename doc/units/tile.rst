@@ -162,7 +162,7 @@ tile_uplink_ignores_precode_quail uplink build, every command with ``precode`` s
 tile_prec_mixed_robin             precoder build, half of the jobs precoding
 tile_prec_full_rate_swift         precoder build, every job precoding with all 14 symbols, no gaps on
                                   input, output or seq reads, and the gap count above
-tile_prec_backpressure_crane      as tile_backpressure_crane with half of the jobs precoding, so 40% of
+tile_prec_backpressure_crane      as tile_backpressure_crane with 60% of the jobs precoding, so 40% of
                                   the layer-symbol tiles have a bad beat
 tile_prec_reset_stork             reset in mid-traffic with precoding and detection jobs
 ================================= ========================================================================

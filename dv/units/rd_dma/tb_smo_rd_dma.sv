@@ -701,6 +701,8 @@ module tb_smo_rd_dma #(
   longint last_beat_cycle = 0;
   longint last_progress = 0;
   int eoj_seen = 0;
+  longint lsym_beats = 0;
+  longint lsym_bad_beats = 0;
   int jobs_cut = 0;
 
   always @(posedge clk) begin
@@ -771,6 +773,10 @@ module tb_smo_rd_dma #(
             fail("symbol tags");
           end
           if (rd_tile_data.err) job_err_seen[tile.job] = 1'b1;
+          if (tile.kind == SMO_RD_IQ && tile.beats == 6) begin
+            lsym_beats++;
+            if (rd_tile_data.err) lsym_bad_beats++;
+          end
           tile_beat_idx++;
           if (tile_beat_idx == tile.beats) begin
             tile_beat_idx = 0;
@@ -893,6 +899,7 @@ module tb_smo_rd_dma #(
     $display("jobs with a read error %0d, aborts %0d, jobs cut short %0d, control reads %0d",
              job_err_seen.num(), job_aborts.num(), jobs_cut, ctl_done);
     $display("beats following a beat of the same ID in the cycle before: %0d", r_same_id_runs);
+    $display("layer-symbol beats released %0d, %0d of them bad", lsym_beats, lsym_bad_beats);
     if (r_beats >= 1000 && r_same_id_runs == 0)
       fail("no two beats of one ID in consecutive cycles, so the pointer bypass was not exercised");
     if (cfg_perf != 0) begin

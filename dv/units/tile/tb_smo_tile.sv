@@ -533,6 +533,8 @@ module tb_smo_tile #(
   longint lsym_words = 0;
   longint iq_gaps = 0;
   longint iq_words = 0;
+  int lsym_tiles_done = 0;
+  int lsym_bad_tiles = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -604,6 +606,8 @@ module tb_smo_tile #(
             if (iq_word_idx == 48) begin
               iq_word_idx = 0;
               iq_tiles_done++;
+              if (entry.lsym) lsym_tiles_done++;
+              if (entry.lsym && entry.err) lsym_bad_tiles++;
               void'(iq_exp_q.pop_front());
             end
           end
@@ -694,6 +698,8 @@ module tb_smo_tile #(
     if (tile_seq_iq_valid) fail("IQ word left over");
     $display("channel tiles %0d, IQ tiles %0d, end-of-job items %0d", chan_tiles_done,
              iq_tiles_done, eoj_done);
+    $display("layer-symbol tiles %0d, %0d of them with a bad beat", lsym_tiles_done,
+             lsym_bad_tiles);
     $display("words inside PRB runs: layer symbols %0d with %0d gaps, IQ samples %0d with %0d gaps",
              lsym_words, lsym_gaps, iq_words, iq_gaps);
     if (cfg_gap_check != 0 && lsym_words == 0) fail("no layer-symbol words to measure the rate on");
