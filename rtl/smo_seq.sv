@@ -381,16 +381,36 @@ module smo_seq
 
   // Precoding: job type per slot, credits and the output to smo_prec. The job
   // type is taken from the first channel tile of each job, because the
-  // end-of-job command need not carry it.
+  // end-of-job command need not carry it. A job's end-of-job item clears the
+  // type unless the next job of the slot has shown its first tile already, so
+  // that a job that issued no PRB counts as a detection job.
   assign res_fields = smo_seq_tag_t'(cmac_seq_res.tag);
 
   if (PREC) begin : g_prec
+    logic [SMO_SLOTS-1:0][1:0] slot_jobs_q;
+
     for (genvar s = 0; s < SMO_SLOTS; s++) begin : g_slot_type
+      logic job_seen;
+      logic job_ended;
+
+      assign job_seen  = (chan_take || chan_skip) && chan.cmd.job_first && chan.cmd.slot == s;
+      assign job_ended = iq_mark && tile_seq_iq.slot == s;
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           slot_prec_q[s] <= 1'b0;
-        end else if ((chan_take || chan_skip) && chan.cmd.job_first && chan.cmd.slot == s) begin
-          slot_prec_q[s] <= chan.cmd.precode;
+          slot_jobs_q[s] <= '0;
+        end else begin
+          if (job_seen) begin
+            slot_prec_q[s] <= chan.cmd.precode;
+          end else if (job_ended && slot_jobs_q[s] < 2'd2) begin
+            slot_prec_q[s] <= 1'b0;
+          end
+          if (job_seen && !(job_ended && slot_jobs_q[s] != '0)) begin
+            slot_jobs_q[s] <= slot_jobs_q[s] + 1'b1;
+          end else if (!job_seen && job_ended && slot_jobs_q[s] != '0) begin
+            slot_jobs_q[s] <= slot_jobs_q[s] - 1'b1;
+          end
         end
       end
     end
@@ -418,15 +438,18 @@ module smo_seq
     end
 
     always_ff @(posedge clk) begin
+      // The fields in order, eoj first and the port sums last
       if (cmac_seq_res.valid && res_fields.prec) begin
-        seq_prec_out.eoj    <= res_fields.kind == SMO_SEQ_TAG_EOJ;
-        seq_prec_out.close  <= res_fields.kind == SMO_SEQ_TAG_CLOSE;
-        seq_prec_out.slot   <= res_fields.slot;
-        seq_prec_out.prb    <= res_fields.prb;
-        seq_prec_out.symbol <= res_fields.symbol;
-        seq_prec_out.re     <= res_fields.re;
-        seq_prec_out.word   <= res_fields.word;
-        seq_prec_out.sum    <= cmac_seq_res.row_sum;
+        seq_prec_out <= {
+          res_fields.kind == SMO_SEQ_TAG_EOJ,
+          res_fields.kind == SMO_SEQ_TAG_CLOSE,
+          res_fields.slot,
+          res_fields.prb,
+          res_fields.symbol,
+          res_fields.re,
+          res_fields.word,
+          cmac_seq_res.row_sum
+        };
       end
     end
 
