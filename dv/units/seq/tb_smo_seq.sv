@@ -165,6 +165,10 @@ module tb_smo_seq #(
   smo_cmac_mode_e pass_mode;
   int pass_ops;
   int apply_words;
+  int last_apply_cycle;
+  int apply_gap_max;
+  int apply_gap_sum;
+  int apply_gaps;
 
   // Precoding jobs: W16 and norms from the Gram time, Wn once the stub has answered the norms
   bit job_prec[MAX_JOBS];
@@ -835,6 +839,14 @@ module tb_smo_seq #(
              ));
       void'(apply_kind.pop_front());
       void'(apply_word_expect.pop_front());
+      // the array cycles between the applies of two precoding PRBs
+      if (op.reg_sel == '0 && cycle - last_apply_cycle > 40 && last_apply_cycle > 0) begin
+        apply_gaps++;
+        apply_gap_sum += cycle - last_apply_cycle - 1;
+        if (cycle - last_apply_cycle - 1 > apply_gap_max)
+          apply_gap_max = cycle - last_apply_cycle - 1;
+      end
+      last_apply_cycle = cycle;
     end else if (seq_cmac_op.valid &&
                  !(ssor_seq_op_valid && seq_ssor_op_ready && ssor_seq_op.accumulate)) begin
       automatic smo_cmac_op_t op = seq_cmac_op;
@@ -1389,6 +1401,12 @@ module tb_smo_seq #(
           // The full slot, 273 such PRBs, must finish within 240,000 cycles at the top
           $display("perf: %0d precoding PRBs, %0d credit stall cycles", prb_count,
                    credit_stall_cycles);
+          if (apply_gaps > 0)
+            $display(
+                "perf: %0d cycles on average (at most %0d) between the applies of two PRBs",
+                apply_gap_sum / apply_gaps,
+                apply_gap_max
+            );
           if (period * SMO_MAX_PRB > 240000)
             fail($sformatf(
                  "%0d cycles per precoding PRB, %0d for the full slot", period, period * SMO_MAX_PRB
