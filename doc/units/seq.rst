@@ -92,6 +92,100 @@ In ``smo_top`` the statistics of both units pass through ``smo_stat_mux`` on the
 a PRB's items as one group, from the first to the one with ``last`` set, and its checker asserts that the two
 sources never offer statistics at the same time.
 
+Precoding PRBs
+--------------
+
+In the precoder build (``PRECODER = 1``) a PRB command with ``precode`` set goes through the same engine, with
+the weights stored transposed so that the apply gives port sums instead of layer sums. The uplink build has
+none of this logic. A precoding PRB differs from a detection PRB in these steps.
+
+==================  ========================  =========================================================
+Step                Array cycles (L layers)   What happens
+==================  ========================  =========================================================
+channel copy        0                         the front reads each channel word of the tile and writes it
+                                              into the transposer unchanged (``Hw = Hm``), one word a
+                                              cycle on the tile read port; nothing is written back
+Gram, readout       32                        as for a detection PRB, to smo_ldl
+sizing              4L                        ``WSIZE`` as for a detection PRB, giving ``sw_i``
+load                4L                        ``TLOAD``: row bus = channel word (j, k), column c = ``M16[c][j]``
+                                              (zero at or above L), ``row_shift[c] = sw_c``
+norm                4                         ``NORM`` over registers 0 to 3, then eight readout shifts; the
+                                              real parts of the eight readout rows of column c add up to
+                                              ``n_c``
+normalization       0                         the norms go to smo_prec, and its ``q_c`` and ``t_c`` come back
+scaling             4                         ``TSCALE``: column c = ``(q_c, 0)``, ``row_shift[c] = t_c``
+apply               4 per subcarrier          one ``APPLY`` a word, ``first`` and ``last`` on each
+==================  ========================  =========================================================
+
+The copy replaces the whitening, because a whitening operation would cost an array cycle for every layer and
+word. The transposer and the Gram are then exactly those of a detection PRB with unit factors. The slot's
+whitening item still arrives (with ``kmin`` 0) and is kept as usual, so ``E = eh``.
+
+After the load the back stays in four states of its own. ``NORM`` of register k waits until the ``TLOAD``
+write of that register has landed, with the same margin rule as the column scaling of a detection PRB. The
+readout shifts follow in the next cycles, and the eight rows that come back (five cycles after each shift) are
+added per column. The norm item ``{slot, prb, n_layers, norm}`` then goes out on ``seq_prec_norm``, with the
+norms of columns at or above L set to zero. The back waits for the scale item, takes it, issues the four
+``TSCALE`` operations and hands the PRB to the apply. The apply keeps the wait it has for a detection PRB, so
+its first word is selected seven cycles after the last ``TSCALE`` and reads register 0, which was scaled three
+cycles before that. Both are more than the ``TSCALE`` write latency of six.
+
+Gram and sizing of p+1 run beside the apply of p as before. Only the load, the norm pass and its readout, the
+wait for smo_prec and the scaling sit between two applies. The readout takes 15 cycles from the last ``NORM``
+(eight shifts and the five-cycle readout latency), and ``NORM`` of register 3 waits five cycles for its load to
+land. See "Measured" for the figures.
+
+The apply takes each word of the tile as one ``APPLY`` with ``reg_sel = word``. Its row sums leave on
+``seq_prec_out`` one cycle after the array returns them, one item a cycle at full rate, tagged with slot,
+PRB, OFDM symbol, subcarrier and word. They bypass the output stage, so a precoding PRB sends nothing to
+smo_demap and no write command.
+
+============================  =========  ================  ====================================================
+Port                          Dir        Type              Use
+============================  =========  ================  ====================================================
+``seq_prec_norm_valid``       out        logic             norm item of a precoding PRB
+``seq_prec_norm_ready``       in         logic
+``seq_prec_norm``             out        smo_prec_norm_t
+``prec_seq_scale_valid``      in         logic             ``q`` and ``t`` of the open norm item
+``prec_seq_scale_ready``      out        logic             set only while a norm item is open
+``prec_seq_scale``            in         smo_prec_scale_t  ``slot`` and ``prb`` are checked, not used
+``seq_prec_out_valid``        out        logic             no ready, paced by credits
+``seq_prec_out``              out        smo_prec_out_t    port sums, ``close`` or ``eoj``
+``prec_seq_credit``           in         pulse             one credit back
+``prec_seq_eoj_done``         in         pulse             grid of one precoding job written, in order
+============================  =========  ================  ====================================================
+
+Credits
+~~~~~~~
+
+smo_seq starts with ``SMO_PREC_CREDITS`` (96) credits and spends one when it selects an operation that will
+make a ``seq_prec_out`` item: a transposed apply word, the closing marker of a precoding PRB and the end-of-job
+marker of a precoding job. Each ``prec_seq_credit`` pulse gives one back. With no credit left the apply path
+takes no word of a precoding PRB, and such a marker waits. A credit given back in the cycle one is spent leaves
+the count unchanged.
+
+End of a precoding job
+~~~~~~~~~~~~~~~~~~~~~~
+
+The end-of-job marker goes through the array as a ``MARK`` and makes two items: an ``eoj`` item on
+``seq_prec_out`` and the usual end-of-job item for smo_demap, which still carries the status to smo_wr_dma and
+smo_sinr. The second is held at the head of the output FIFO until a ``prec_seq_eoj_done`` pulse has been
+counted for it. The pulses are counted as they come and one is used up by each such item, so a pulse that
+arrives before its item reaches the head is kept. A precoding PRB cut by an error after its apply started ends
+with a ``close`` item on ``seq_prec_out`` instead of the empty closing item for smo_demap.
+
+The end-of-job command need not carry ``precode``, so we keep the job type of each slot from the first channel
+tile of the slot's latest job (taken or skipped, ``job_first`` set). This is safe because a job of the other
+type starts only after the previous job is done, so the type of a slot never changes while an earlier job of
+that slot is still in smo_seq. The end-of-job item clears the type again, unless the first tile of the slot's
+next job has already been seen (a skipped tile can come that early). A job that issued no PRB, for example one
+stopped by a fetch error of its group table, therefore ends as a detection job: smo_prec gets no ``eoj`` item
+for it and the end-of-job item is not held. ``precode`` on the end-of-job command, when set, makes it a
+precoding job's item in any case.
+
+``seq_jobq_array_busy`` counts ``TLOAD``, ``NORM``, ``TSCALE`` and the transposed applies like every other
+multiplying operation. The channel copy uses no array cycle and is not counted.
+
 Array arbitration
 -----------------
 
@@ -221,8 +315,10 @@ Storage
 -------
 
 All state is in flops: whitening factors for two slots (1 Kibit), transposer (two banks, 4 Kibit), M (2 Kibit),
-Gram buffer (36 entries, 2.9 Kibit), the PRB context of each channel buffer (2 x 156 bits) and the output FIFO
-(20 items, 3.3 Kibit, through ``smo_fifo``).
+Gram buffer (36 entries, 2.9 Kibit), the PRB context of each channel buffer (2 x 157 bits) and the output FIFO
+(20 items, 3.3 Kibit, through ``smo_fifo``). The precoder build adds the norms (8 x 37 bits), ``q`` and ``t``
+(8 x 20 bits), the credit count, the job type of each slot, one more bit a FIFO entry and the pulse count of
+the end-of-job hold.
 
 Checks
 ------
@@ -261,6 +357,36 @@ Assertion                                 Rule
                                           multiply
 ========================================  ==========================================================
 
+For precoding the checker asserts:
+
+========================================  ==========================================================
+Assertion                                 Rule
+========================================  ==========================================================
+``a_prec_modes``, ``a_prec_streams``      the uplink build issues no ``TLOAD``, ``NORM`` or ``TSCALE``
+                                          and drives no precoding stream
+``a_norm_framing``                        ``NORM`` reads registers 0 to 3 with ``first`` on 0 and
+                                          ``last`` on 3
+``a_tscale_framing``                      every ``TSCALE`` has ``first`` and ``last``
+``a_norm_after_load``                     ``NORM`` and ``TSCALE`` read a register only after its
+                                          ``TLOAD`` write latency
+``a_credit_spend``                        no credit is spent when none is left
+``a_credit_bound``                        the count never exceeds ``SMO_PREC_CREDITS``
+``a_credit_items``                        the precoding ``APPLY`` and ``MARK`` operations on the array,
+                                          less the credits given back, never exceed
+                                          ``SMO_PREC_CREDITS``
+``a_norm_stable``                         handshake of ``seq_prec_norm``
+``a_norm_one_open``                       one norm item is open at a time
+``a_scale_after_norm``                    a scale item is taken only while a norm item is open
+``a_scale_order``                         the scale item names the slot and PRB of the open norm item
+``a_eoj_hold``                            an end-of-job item of a job that sent a precoding end-of-job
+                                          item reaches smo_demap only after a pulse counted for it
+``a_no_prec_write_cmd``                   no write command of a precoding PRB
+========================================  ==========================================================
+
+The weights scoreboard of "Schedule invariant" treats ``TLOAD`` as ``WLOAD`` and ``TSCALE`` as ``WSCALE``
+with its own write latency. The four-cycle spacing of sum results applies only to results that enter the
+output stage, because precoding port sums may come every cycle.
+
 ``rtl/smo_stat_mux_chk.sv`` asserts that every statistic out is exactly one statistic in, unchanged, that the
 output handshake holds, that a group of one source is never cut by the other, and that the two sources never
 offer at once. ``seq_stat_mux_poplar`` (``dv/units/seq/tb_smo_stat_mux.sv``) sends 400 groups of one to
@@ -283,6 +409,23 @@ whitening and scaling operation has both flags set. The array ignores ``last`` o
 operations, so a wrong flag there reaches no result and no other check sees it. With ``last`` cleared on
 whitening operations, or set at the end of every word block of a Gram pass, in a scratch copy of the RTL,
 all 62 top-level tests still pass.
+
+With ``params=PRECODER=1`` and ``+prec_jobs=N`` (percent) the testbench also runs precoding jobs, and a stub of
+smo_prec answers on the new ports. For a precoding PRB the ldl stub checks the Gram of the unwhitened channel,
+and at the Gram the testbench works out ``W16``, ``sw_i`` and the norms from the channel and M by the steps of
+``doc/precoder.rst``. The stub takes norm items with random backpressure, checks every norm, and answers
+after 0 to 80 cycles with ``q`` and ``t`` that are either worked out from the norm with a double-precision
+square root or random (``q`` from 0 to 32767, ``t`` from 0 to 31). It then forms ``Wn`` from the pair it sent.
+Each ``seq_prec_out`` item is checked bit-exactly against ``sum over i < L of Wn[i][p] * S_i`` for its eight
+ports, and its slot, PRB, OFDM symbol, subcarrier and word are checked too. The layer symbols of slots at or
+above L are random, so that a wrong weight there shows. The stub gives a credit back 0 to 150 cycles after each
+item and pulses ``prec_seq_eoj_done`` 1 to 300 cycles after each ``eoj`` item, in order. It fails the test
+when the items exceed the credits given back plus 96, when an end-of-job item of a precoding job reaches
+smo_demap before its pulse, and when a precoding PRB sends a demap item or a write command. The framing monitor
+also checks ``TLOAD`` passes (L operations), ``NORM`` passes (registers 0 to 3) and that every transposed
+apply word has both flags and reads register ``word``. A job of the other direction is started only after the
+previous job's end-of-job item has reached smo_demap, as the job queue guarantees. A precoding run fails when
+no PRB was precoded, when credits never ran out (except at full rate), or when no end-of-job item was held.
 
 The smo_ssor stand-in (``dv/units/seq/tb_seq_ssor.sv``) takes the Gram like the ldl stub and runs a burst of
 two to five product passes for each SSOR PRB before that PRB's M rows may go out. It holds up to two PRBs, and
@@ -341,6 +484,17 @@ Test                              What it checks
                                   an exact job; a reset while smo_ssor holds two PRBs, then an SSOR and an
                                   exact job
 ``seq_ssor_run_ahead_fir``        as ``seq_ssor_run_ahead_spruce`` on another seed
+``seq_prec_full_rate_linden``     precoder build, 16 precoding PRBs of 8 layers and 14 symbols at full
+                                  rate, smo_prec answering in 20 to 40 cycles and giving credits back in
+                                  4 to 30; fails above 240,000 / 273 cycles per PRB
+``seq_prec_random_rowan``         precoder build, as ``seq_random_rowan`` with every job a precoding job
+``seq_prec_mixed_hazel``          precoder build, half the jobs precoding, so the direction changes often
+``seq_prec_mixed_ssor_ash``       precoder build, precoding, SSOR and exact jobs mixed
+``seq_prec_errors_aspen``         precoder build, as ``seq_errors_aspen`` with every job a precoding job;
+                                  fails when no precoding PRB is closed
+``seq_prec_errors_mixed_willow``  precoder build, as ``seq_errors_slow_ldl_willow`` with the two jobs cut
+                                  by an error precoding jobs
+``seq_prec_uplink_alder``         precoder build, ``seq_full_rate_alder`` unchanged
 ================================  =======================================================================
 
 In a scratch copy of the RTL, planted faults in the run-ahead were caught as follows. Run-ahead for every mode
@@ -400,6 +554,13 @@ IQ words arrive at full rate. Reaching about 650 needs fewer engine cycles, for 
 one tile word a cycle (the tile buffer reads one word a cycle, and only the eight diagonal CMACs work) or a
 single weight pass (which needs the full-precision ``Wm`` of all four words kept in every CMAC, about 18
 Kibit of flops). Neither has been built.
+
+``make test T=seq_prec_full_rate_linden`` reports 834 cycles per precoding PRB of 8 layers and 14 symbols in
+steady state, with 98 cycles on average (106 at most) between the applies of two PRBs, the array busy 88% of
+the run and no credit stall. The stub answers a norm item in 20 to 40 cycles there. At 834 cycles the 273 PRBs
+of a full slot would take about 228,000 cycles against the specification's 240,000 for the whole job at the top
+level, which also pays for the first PRB's channel, Gram and factorization. The per-PRB figure is 672 apply
+cycles, 64 for Gram and sizing beside the apply, and the 98 between the applies.
 
 Known limits
 ------------
