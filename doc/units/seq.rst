@@ -418,14 +418,32 @@ after 0 to 80 cycles with ``q`` and ``t`` that are either worked out from the no
 square root or random (``q`` from 0 to 32767, ``t`` from 0 to 31). It then forms ``Wn`` from the pair it sent.
 Each ``seq_prec_out`` item is checked bit-exactly against ``sum over i < L of Wn[i][p] * S_i`` for its eight
 ports, and its slot, PRB, OFDM symbol, subcarrier and word are checked too. The layer symbols of slots at or
-above L are random, so that a wrong weight there shows. The stub gives a credit back 0 to 150 cycles after each
-item and pulses ``prec_seq_eoj_done`` 1 to 300 cycles after each ``eoj`` item, in order. It fails the test
+above L are random, and so are the rows of M at or above L, so that a weight loaded into such a column shows.
+The stub gives the credits back in order, 0 to 150 cycles after each item and 300 cycles more for 2% of the
+items, and pulses ``prec_seq_eoj_done`` 1 to 300 cycles after each ``eoj`` item, in order. It fails the test
 when the items exceed the credits given back plus 96, when an end-of-job item of a precoding job reaches
 smo_demap before its pulse, and when a precoding PRB sends a demap item or a write command. The framing monitor
 also checks ``TLOAD`` passes (L operations), ``NORM`` passes (registers 0 to 3) and that every transposed
 apply word has both flags and reads register ``word``. A job of the other direction is started only after the
 previous job's end-of-job item has reached smo_demap, as the job queue guarantees. A precoding run fails when
 no PRB was precoded, when credits never ran out (except at full rate), or when no end-of-job item was held.
+
+In a scratch copy of the RTL each of eight planted faults in the precoding logic failed the precoding tests
+that were run on it:
+
+======================================================  ==============================================
+Planted fault                                           First failures
+======================================================  ==============================================
+credits ignored                                         ``a_credit_spend``, ``a_credit_bound``, the
+                                                        stub's item count
+end-of-job item not held                                the stub's hold check, ``a_eoj_hold``
+``TSCALE`` shift 0 instead of ``t_c``                   port sums
+norms from the imaginary parts                          norm items
+``NORM`` without the wait for the ``TLOAD`` write       ``a_norm_after_load`` and the array's checker
+closing marker of a precoding PRB sent to smo_demap     demap item of a precoding PRB, ``a_space``
+``TLOAD`` columns at or above L not zeroed              port sums
+job type taken from the end-of-job command only         end-of-job item before its precoding item
+======================================================  ==============================================
 
 The smo_ssor stand-in (``dv/units/seq/tb_seq_ssor.sv``) takes the Gram like the ldl stub and runs a burst of
 two to five product passes for each SSOR PRB before that PRB's M rows may go out. It holds up to two PRBs, and

@@ -192,6 +192,7 @@ module tb_smo_seq #(
   int credits_back;
   int credit_min;
   int credit_max;
+  int credit_hold_pct;
   int scale_latency_min;
   int scale_latency_max;
   int eoj_done_max;
@@ -455,7 +456,8 @@ module tb_smo_seq #(
       end
       for (int i = 0; i < SMO_LAYERS; i++) begin
         for (int j = 0; j < SMO_LAYERS; j++) begin
-          bit zero = i >= l || j >= l || prb_erased[g][i];
+          // rows of M at or above L stay non-zero in a precoding PRB, whose load must ignore them
+          bit zero = (i >= l && !prec) || j >= l || prb_erased[g][i];
           m16[g][i][j].re = zero ? 0 : (rand16() == -32768 ? -32767 : rand16());
           m16[g][i][j].im = zero ? 0 : longint'($signed(16'($urandom_range(0, 65534) - 32767)));
         end
@@ -1037,7 +1039,9 @@ module tb_smo_seq #(
                prec_items_epoch,
                SMO_PREC_CREDITS + credits_back
                ));
-        credit_due.push_back(cycle + $urandom_range(credit_min, credit_max));
+        // credits come back in order, so an item held long holds back every later credit
+        credit_due.push_back(cycle + $urandom_range(credit_min, credit_max) + ($urandom_range(0, 99
+                             ) < credit_hold_pct ? 300 : 0));
         if (it.eoj) begin
           automatic int job = -1;
           for (int n = 0; n < job_count; n++) begin
@@ -1335,6 +1339,7 @@ module tb_smo_seq #(
     if (prec_job_pct > 0 && !PRECODER) fail("precoding jobs need PRECODER=1");
     if (!$value$plusargs("credit_min=%d", credit_min)) credit_min = 0;
     if (!$value$plusargs("credit_max=%d", credit_max)) credit_max = 150;
+    if (!$value$plusargs("credit_hold_pct=%d", credit_hold_pct)) credit_hold_pct = 2;
     if (!$value$plusargs("eoj_done_max=%d", eoj_done_max)) eoj_done_max = 300;
     scale_latency_min = 0;
     scale_latency_max = 80;
@@ -1369,6 +1374,7 @@ module tb_smo_seq #(
         scale_latency_max = 40;
         credit_min = 4;
         credit_max = 30;
+        credit_hold_pct = 0;
       end
       if (ssor) begin
         u_ssor.pass_min = 18;
