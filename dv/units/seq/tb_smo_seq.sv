@@ -165,6 +165,10 @@ module tb_smo_seq #(
   smo_cmac_mode_e pass_mode;
   int pass_ops;
   int apply_words;
+  int last_apply_cycle;
+  int apply_gap_max;
+  int apply_gap_sum;
+  int apply_gaps;
 
   // Precoding jobs: W16 and norms from the Gram time, Wn once the stub has answered the norms
   bit job_prec[MAX_JOBS];
@@ -188,6 +192,7 @@ module tb_smo_seq #(
   int credits_back;
   int credit_min;
   int credit_max;
+  int credit_hold_pct;
   int scale_latency_min;
   int scale_latency_max;
   int eoj_done_max;
@@ -451,7 +456,8 @@ module tb_smo_seq #(
       end
       for (int i = 0; i < SMO_LAYERS; i++) begin
         for (int j = 0; j < SMO_LAYERS; j++) begin
-          bit zero = i >= l || j >= l || prb_erased[g][i];
+          // rows of M at or above L stay non-zero in a precoding PRB, whose load must ignore them
+          bit zero = (i >= l && !prec) || j >= l || prb_erased[g][i];
           m16[g][i][j].re = zero ? 0 : (rand16() == -32768 ? -32767 : rand16());
           m16[g][i][j].im = zero ? 0 : longint'($signed(16'($urandom_range(0, 65534) - 32767)));
         end
@@ -835,6 +841,14 @@ module tb_smo_seq #(
              ));
       void'(apply_kind.pop_front());
       void'(apply_word_expect.pop_front());
+      // the array cycles between the applies of two precoding PRBs
+      if (op.reg_sel == '0 && cycle - last_apply_cycle > 40 && last_apply_cycle > 0) begin
+        apply_gaps++;
+        apply_gap_sum += cycle - last_apply_cycle - 1;
+        if (cycle - last_apply_cycle - 1 > apply_gap_max)
+          apply_gap_max = cycle - last_apply_cycle - 1;
+      end
+      last_apply_cycle = cycle;
     end else if (seq_cmac_op.valid &&
                  !(ssor_seq_op_valid && seq_ssor_op_ready && ssor_seq_op.accumulate)) begin
       automatic smo_cmac_op_t op = seq_cmac_op;
@@ -1025,7 +1039,9 @@ module tb_smo_seq #(
                prec_items_epoch,
                SMO_PREC_CREDITS + credits_back
                ));
-        credit_due.push_back(cycle + $urandom_range(credit_min, credit_max));
+        // credits come back in order, so an item held long holds back every later credit
+        credit_due.push_back(cycle + $urandom_range(credit_min, credit_max) + ($urandom_range(0, 99
+                             ) < credit_hold_pct ? 300 : 0));
         if (it.eoj) begin
           automatic int job = -1;
           for (int n = 0; n < job_count; n++) begin
@@ -1323,6 +1339,7 @@ module tb_smo_seq #(
     if (prec_job_pct > 0 && !PRECODER) fail("precoding jobs need PRECODER=1");
     if (!$value$plusargs("credit_min=%d", credit_min)) credit_min = 0;
     if (!$value$plusargs("credit_max=%d", credit_max)) credit_max = 150;
+    if (!$value$plusargs("credit_hold_pct=%d", credit_hold_pct)) credit_hold_pct = 2;
     if (!$value$plusargs("eoj_done_max=%d", eoj_done_max)) eoj_done_max = 300;
     scale_latency_min = 0;
     scale_latency_max = 80;
@@ -1357,6 +1374,7 @@ module tb_smo_seq #(
         scale_latency_max = 40;
         credit_min = 4;
         credit_max = 30;
+        credit_hold_pct = 0;
       end
       if (ssor) begin
         u_ssor.pass_min = 18;
@@ -1389,6 +1407,12 @@ module tb_smo_seq #(
           // The full slot, 273 such PRBs, must finish within 240,000 cycles at the top
           $display("perf: %0d precoding PRBs, %0d credit stall cycles", prb_count,
                    credit_stall_cycles);
+          if (apply_gaps > 0)
+            $display(
+                "perf: %0d cycles on average (at most %0d) between the applies of two PRBs",
+                apply_gap_sum / apply_gaps,
+                apply_gap_max
+            );
           if (period * SMO_MAX_PRB > 240000)
             fail($sformatf(
                  "%0d cycles per precoding PRB, %0d for the full slot", period, period * SMO_MAX_PRB
