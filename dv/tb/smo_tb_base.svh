@@ -43,6 +43,22 @@ function automatic real smo_tb_fp32_real(bit [31:0] bits);
   return bits[31] ? -value : value;
 endfunction
 
+// Positive normal real to binary32, rounded to nearest even; shortreal is avoided because Verilator lacks it
+function automatic bit [31:0] smo_tb_binary32(real value);
+  bit [63:0] bits = $realtobits(value);
+  int exponent = int'(bits[62:52]) - 1023 + 127;
+  bit [23:0] mantissa = {1'b0, bits[51:29]};
+  bit [28:0] rest = bits[28:0];
+  if (rest > 29'h1000_0000 || (rest == 29'h1000_0000 && mantissa[0])) mantissa++;
+  if (mantissa[23]) begin
+    mantissa = '0;
+    exponent++;
+  end
+  if (exponent <= 0) return 32'h0;
+  if (exponent >= 255) return 32'h7F80_0000;
+  return {bits[63], 8'(exponent), mantissa[22:0]};
+endfunction
+
 // Status precedence: DESC > UNSUPPORTED > FETCH > READ > WRITE
 function automatic int smo_tb_status_rank(int status);
   case (status)

@@ -1132,7 +1132,7 @@ class smo_tb_test_precode extends smo_tb_test;
   function bit [31:0] alpha_for(int chan_shift, real snr_db);
     real part = 32768.0 / real'(1 << chan_shift);
     real power = 2.0 * part * part / 3.0;
-    return $shortrealtobits(shortreal'(power * 10.0 ** (-snr_db / 10.0)));
+    return smo_tb_binary32(power * 10.0 ** (-snr_db / 10.0));
   endfunction
 
   function smo_tb_job precode_job(int first_prb, int prb_count, int layers, bit [15:0] symbol_mask,
@@ -1489,7 +1489,7 @@ class smo_tb_test_precoder_rule extends smo_tb_test_precode;
         // Bad qm and prb_total are not checked in a precoding job
         job = base_job();
         env.builder.finalize(job);
-        job.ues[1].qm = '{3, 0, 9, 0, 0, 0, 0, 0};
+        set_ue(job.ues[1], job.ues[1].n_layers, '{3, 0, 9, 0, 0, 0, 0, 0});
         job.ues[0].prb_total = 7;
         job.ues[1].prb_total = 0;
         run_job(job, 0, 0);
@@ -1728,6 +1728,118 @@ class smo_tb_test_precoder_random extends smo_tb_test_precode;
   endtask
 endclass
 
+// The precoding checks of the scoreboard against bursts made up from the model, with no traffic from the block
+class smo_tb_test_precoder_scoreboard extends smo_tb_test_precode;
+  int problems;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 20_000;
+  endfunction
+
+  // Runs one check and expects the scoreboard to report `expected` mismatches for it
+  function void expect_mismatches(int expected, int count_before, string what);
+    int seen = int'(smo_tb_fail_count) - count_before;
+    if ((expected == 0) != (seen == 0)) begin
+      problems++;
+      $display("scoreboard selftest: %s gave %0d mismatches, expected %s", what, seen,
+               expected == 0 ? "none" : "some");
+    end else $display("scoreboard selftest: %s ok (%0d mismatches)", what, seen);
+  endfunction
+
+  function smo_tb_wr_burst grid_burst(longint unsigned addr, int len);
+    smo_tb_wr_burst burst = new();
+    burst.addr = addr;
+    burst.len  = len;
+    burst.resp = SMO_AXI_RESP_OKAY;
+    return burst;
+  endfunction
+
+  function smo_beat_t model_beat(longint unsigned addr);
+    smo_beat_t data = '0;
+    for (int b = 0; b < 64; b++) begin
+      byte unsigned value;
+      void'(smo_model_expect(longint'(addr + b), value));
+      data[8*b+:8] = value;
+    end
+    return data;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job = precode_job(2, 3, 4, 16'h0006);
+    smo_tb_sb_job sb_job;
+    smo_tb_wr_burst burst;
+    longint unsigned run_start;
+    longint unsigned page;
+    smo_beat_t data;
+    int count_before;
+    job.set_precode(job.alpha_bits(), 1, 0);
+    void'(placed(job));
+    job.set_precode(job.alpha_bits(), 1, 2 * (5 * SMO_GRID_RUN_BYTES) / 64);
+
+    // The run of PRB 2 in symbol 1 starts 4 beats below a page
+    page = (job.base(job.report_base) + job.grid_stride_bytes() + 64'h1FFF) & ~64'hFFF;
+    job.report_base = page - 4 * 64 - 64'(2) * SMO_GRID_RUN_BYTES - job.grid_stride_bytes();
+    env.builder.next_free = job.report_base + job.grid_span() + 64'h1000;
+    job.write_desc(env.desc_base);
+    env.sb.set_rings(env.desc_base, env.desc_log2, env.cpl_base, env.cpl_log2);
+    sb_job = env.sb.add_job(env.desc_base, 0, 0, 0);
+    run_start = job.grid_symbol_base(1) + 64'(2) * SMO_GRID_RUN_BYTES;
+
+    // Bursts of the first run: 4 beats to the page, then 16 and 4
+    count_before = int'(smo_tb_fail_count);
+    env.sb.on_write_burst(grid_burst(run_start, 3));
+    expect_mismatches(0, count_before, "burst up to the 4 KiB boundary");
+    count_before = int'(smo_tb_fail_count);
+    env.sb.on_write_burst(grid_burst(run_start + 4 * 64, 15));
+    expect_mismatches(0, count_before, "16-beat burst after the boundary");
+    count_before = int'(smo_tb_fail_count);
+    env.sb.on_write_burst(grid_burst(run_start, 15));
+    expect_mismatches(1, count_before, "16-beat burst across 4 KiB");
+    count_before = int'(smo_tb_fail_count);
+    env.sb.on_write_burst(grid_burst(run_start + 4 * 64, 19));
+    expect_mismatches(1, count_before, "20-beat burst");
+    count_before = int'(smo_tb_fail_count);
+    env.sb.on_write_burst(grid_burst(run_start + 20 * 64, 2));
+    expect_mismatches(1, count_before, "last burst one beat short");
+    count_before = int'(smo_tb_fail_count);
+    env.sb.on_write_burst(grid_burst(job.grid_symbol_base(0) + 64'(2) * SMO_GRID_RUN_BYTES, 3));
+    expect_mismatches(1, count_before, "burst into a symbol outside the mask");
+
+    // Beats against the model
+    burst = grid_burst(run_start + 4 * 64, 15);
+    burst.region = SMO_TB_REGION_GRID;
+    burst.job_index = sb_job.number;
+    data = model_beat(run_start + 4 * 64);
+    count_before = int'(smo_tb_fail_count);
+    env.sb.on_write_beat(burst, run_start + 4 * 64, data, '1);
+    expect_mismatches(0, count_before, "grid beat equal to the model");
+    data = model_beat(run_start + 5 * 64);
+    data[8*17+:8] ^= 8'h01;
+    count_before = int'(smo_tb_fail_count);
+    env.sb.on_write_beat(burst, run_start + 5 * 64, data, '1);
+    expect_mismatches(1, count_before, "grid beat with one bit changed");
+    data = model_beat(run_start + 6 * 64);
+    count_before = int'(smo_tb_fail_count);
+    env.sb.on_write_beat(burst, run_start + 6 * 64, data, {32'h0, 32'hFFFF_FFFF});
+    expect_mismatches(1, count_before, "grid beat with half its strobes");
+    data = model_beat(run_start + 4 * 64);
+    count_before = int'(smo_tb_fail_count);
+    env.sb.on_write_beat(burst, run_start + 4 * 64, data, '1);
+    expect_mismatches(1, count_before, "grid beat written twice");
+    if (sb_job.llr_bytes_seen != 64 * 3 + 32)
+      begin
+        problems++;
+        $display("scoreboard selftest: %0d grid bytes counted, expected 224", sb_job.llr_bytes_seen);
+      end
+
+    // The mismatches above were meant; only the selftest's own verdict counts
+    env.sb.reset();
+    smo_tb_fail_count = 0;
+    smo_tb_first_fail = "";
+    if (problems != 0) smo_tb_fail($sformatf("scoreboard selftest: %0d checks did not behave", problems));
+  endtask
+endclass
+
 // Choose the test by name
 function automatic smo_tb_test smo_tb_make_test(string name);
   smo_tb_test_smoke smoke;
@@ -1768,6 +1880,7 @@ function automatic smo_tb_test smo_tb_make_test(string name);
   smo_tb_test_precoder_fetch_error precoder_fetch_error;
   smo_tb_test_precoder_reset precoder_reset;
   smo_tb_test_precoder_random precoder_random;
+  smo_tb_test_precoder_scoreboard precoder_scoreboard;
   case (name)
     "smoke": begin
       smoke = new();
@@ -1920,6 +2033,10 @@ function automatic smo_tb_test smo_tb_make_test(string name);
     "precoder_random": begin
       precoder_random = new();
       return precoder_random;
+    end
+    "precoder_scoreboard": begin
+      precoder_scoreboard = new();
+      return precoder_scoreboard;
     end
     default: return null;
   endcase
