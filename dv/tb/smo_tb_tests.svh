@@ -1464,7 +1464,14 @@ class smo_tb_test_precoder_rule extends smo_tb_test_precode;
         job.mode = 8'h25;
         job.omega = 8'd128;
         run_job(job, 1, 19);
-        count++;
+
+        // Sweeps 0 and omega 0 as well: rule 14, 15 or 19 may be reported
+        job = base_job();
+        env.builder.finalize(job);
+        job.mode = 8'h05;
+        job.omega = 8'd0;
+        run_job(job, 1, -1);
+        count += 2;
       end
       20: begin
         job = base_job();
