@@ -229,7 +229,9 @@ module smo_top
   );
 
   // Read DMA and reorder buffer
-  smo_rd_dma u_rd_dma (
+  smo_rd_dma #(
+      .PRECODER(PRECODER)
+  ) u_rd_dma (
       .clk(clk),
       .rst_n(rst_sync_n),
       .m_axi_arvalid(m_axi_arvalid),
@@ -266,7 +268,9 @@ module smo_top
   );
 
   // Tile gather
-  smo_tile u_tile (
+  smo_tile #(
+      .PRECODER(PRECODER)
+  ) u_tile (
       .clk(clk),
       .rst_n(rst_sync_n),
       .rd_tile_data_valid(rd_tile_data_valid),
@@ -292,7 +296,8 @@ module smo_top
 
   // Array sequencer
   smo_seq #(
-      .SSOR_PRBS(smo_ssor_pkg::SSOR_CTX)
+      .SSOR_PRBS(smo_ssor_pkg::SSOR_CTX),
+      .PRECODER (PRECODER)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -338,11 +343,25 @@ module smo_top
       .seq_wr_cmd_valid(seq_wr_cmd_valid),
       .seq_wr_cmd_ready(seq_wr_cmd_ready),
       .seq_wr_cmd(seq_wr_cmd),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .seq_prec_norm_valid(),
+      .seq_prec_norm_ready('0),
+      .seq_prec_norm(),
+      .prec_seq_scale_valid('0),
+      .prec_seq_scale_ready(),
+      .prec_seq_scale('0),
+      .seq_prec_out_valid(),
+      .seq_prec_out(),
+      .prec_seq_credit('0),
+      .prec_seq_eoj_done('0),
+      /* verilator lint_on PINCONNECTEMPTY */
       .seq_jobq_array_busy(seq_jobq_array_busy)
   );
 
   // Complex-MAC array
-  smo_cmac u_cmac (
+  smo_cmac #(
+      .PRECODER(PRECODER)
+  ) u_cmac (
       .clk(clk),
       .rst_n(rst_sync_n),
       .seq_cmac_op(seq_cmac_op),
@@ -461,7 +480,9 @@ module smo_top
   );
 
   // Write DMA
-  smo_wr_dma u_wr_dma (
+  smo_wr_dma #(
+      .PRECODER(PRECODER)
+  ) u_wr_dma (
       .clk(clk),
       .rst_n(rst_sync_n),
       .m_axi_awvalid(m_axi_awvalid),
@@ -496,6 +517,11 @@ module smo_top
       .jobq_wr_cpl_valid(jobq_wr_cpl_valid),
       .jobq_wr_cpl_ready(jobq_wr_cpl_ready),
       .jobq_wr_cpl(jobq_wr_cpl),
+      .prec_wr_grid_valid('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .prec_wr_grid_ready(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .prec_wr_grid('0),
       .wr_jobq_cpl_resp_valid(wr_jobq_cpl_resp_valid),
       .wr_jobq_cpl_resp(wr_jobq_cpl_resp),
       .wr_jobq_done_valid(wr_jobq_done_valid),
