@@ -778,6 +778,15 @@ class smo_tb_scoreboard;
       smo_tb_fail($sformatf("SINR stat for slot %0d with no job in it", stat.slot));
       return;
     end
+    if (job.precode()) begin
+      smo_tb_fail($sformatf(
+                  "precoding job %0d gave a SINR stat for PRB %0d layer %0d, a precoding PRB gives none",
+                  job.number,
+                  stat.prb,
+                  stat.layer
+                  ));
+      return;
+    end
     if (!job.prb_seq.exists(int'(stat.prb))) begin
       smo_tb_fail($sformatf("job %0d SINR stat for PRB %0d outside its groups", job.number, stat.prb
                   ));
