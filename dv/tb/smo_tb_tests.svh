@@ -1247,6 +1247,7 @@ class smo_tb_test_precoder_full_slot extends smo_tb_test_precode;
     smo_tb_job job = precode_job(0, SMO_MAX_PRB, 8, 16'h3FFF, 20.0, 3);
     bit [31:0] array_cycles;
     bit [31:0] busy_cycles;
+    bit [31:0] entry_cycles;
     longint unsigned doorbell_cycle;
     longint unsigned cycles;
     real array_share;
@@ -1271,9 +1272,10 @@ class smo_tb_test_precoder_full_slot extends smo_tb_test_precode;
     env.regs.rd(SMO_REG_PERF_ARRAY, array_cycles);
     env.regs.rd(SMO_REG_PERF_BUSY, busy_cycles);
     array_share = 100.0 * real'(array_cycles) / real'(cycles);
+    if (env.sb.finished.size() > 0) entry_cycles = env.sb.finished[0].entry[63:32];
     $display(
-        "PERF precoder_full_slot ues=%0d doorbell_to_irq=%0d cycles (limit %0d) PERF_ARRAY=%0d PERF_BUSY=%0d array=%.1f%%",
-        ues, cycles, CYCLE_LIMIT, array_cycles, busy_cycles, array_share);
+        "PERF precoder_full_slot ues=%0d doorbell_to_irq=%0d cycles (limit %0d) entry_cycles=%0d PERF_ARRAY=%0d PERF_BUSY=%0d array=%.1f%%",
+        ues, cycles, CYCLE_LIMIT, entry_cycles, array_cycles, busy_cycles, array_share);
     expect_status(0, 0, "precoder full slot");
     if (cycles > CYCLE_LIMIT)
       smo_tb_fail($sformatf("precoding full slot took %0d cycles, limit %0d", cycles, CYCLE_LIMIT));
