@@ -1724,13 +1724,16 @@ class smo_tb_test_precoder_random extends smo_tb_test_precode;
     cfg.watchdog_cycles = 80_000 + 50_000 * jobs;
   endfunction
 
+  // The uplink build completes every precoding job UNSUPPORTED with detail 1
   virtual task run();
     env.init_block();
     for (int i = 0; i < jobs; i++) begin
       smo_tb_job job;
-      if (rng().chance(50)) job = random_precode_job();
+      bit precode = rng().chance(50);
+      if (precode) job = random_precode_job();
       else job = random_detect_job(rng().chance(40));
-      env.submit(job, 0);
+      if (precode && !env.precoder_build) env.submit(job, 5, 1);
+      else env.submit(job, 0);
       if (rng().chance(30)) env.regs.wait_cycles(rng().range(0, 3000));
     end
     env.wait_completed(jobs);
