@@ -12,7 +12,7 @@ ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = Path(__file__).with_name("mutants.tsv")
 SEED = "sotkamo-mimo-mutants"
 
-# Share of the 30 faults per unit: (control lines, data lines)
+# Share of the faults per unit: (control lines, data lines)
 SHARES = {
     "jobq": (3, 1),
     "rd_dma": (3, 1),
@@ -24,6 +24,7 @@ SHARES = {
     "sinr": (1, 1),
     "wr_dma": (1, 2),
     "ssor": (2, 2),
+    "prec": (2, 2),
 }
 
 # Test glob that runs a unit's own tests; a unit without a testbench of its own would be listed here with a
