@@ -488,10 +488,10 @@ rules fail within one of those four steps, any of them may be reported.
        ``1536 * (first_prb + prb_count)`` of its last group
 
 Reserved fields are not checked. A precoding job in a build without the precoder unit completes with status
-UNSUPPORTED and detail 1, after the descriptor read and without reading tables. A precoding job with the SSOR bit
-set reports detail 1. SSOR mode is built in both builds, so an SSOR detection job never completes UNSUPPORTED.
-The descriptor rules (1, 2 and 14 to 17) are checked first, so a descriptor that breaks one of them completes with
-DESC_ERROR instead.
+UNSUPPORTED and detail 1, after the descriptor read and without reading tables. In that build a precoding job with
+the SSOR bit set also reports detail 1 (the precoder build rejects it with rule 19). SSOR mode is built in both
+builds, so an SSOR detection job never completes UNSUPPORTED. The descriptor rules (1, 2 and 14 to 17) are checked
+first, so a descriptor that breaks one of them completes with DESC_ERROR instead.
 
 Completion status
 ~~~~~~~~~~~~~~~~~

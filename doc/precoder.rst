@@ -7,7 +7,7 @@ same array and factorization unit that the detector uses. For each PRB we factor
 symbols, which gives the 32-port output grid. This page is the bit-exact arithmetic of a precoding job. It is part of
 the interface specification, the reference model (``dv/model/smo_prec_model.c``) computes the same grid from this
 text, and the grid the block writes must equal the model's. The ports, memory formats and validation rules are in
-:doc:`interface`. The precoder is not built yet (see :doc:`known_issues`).
+:doc:`interface`. How the steps map onto the units is in :doc:`architecture`, under "The precoder build".
 
 Why the transpose
 -----------------
