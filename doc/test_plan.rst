@@ -4,7 +4,7 @@ Test plan
 Every test is listed in a ``tests.list`` beside its testbench and runs under ``make test``; the closing line of the
 runner counts them. Expected values come from the C reference model in ``dv/model/`` at the top level, from each
 unit testbench's own model at unit level, and from double-precision NumPy for the accuracy bounds. This page says
-what each group of tests is for and which cases are planned for parts that are not built yet.
+what each group of tests is for.
 
 Top level
 ---------
@@ -68,31 +68,46 @@ SSOR arithmetic
 ``model_ssor_numpy`` compares the C reference model with it bit for bit on 400 random PRBs, and ``ssor_*`` run
 smo_ssor against vectors written by the NumPy model.
 
-Planned for the precoder
-------------------------
+Precoder build
+--------------
 
-The precoding path of the reference model is checked today by ``model_precoder_*`` and ``gen_precoder_selftest``:
-SINR at the UEs against double-precision RZF (0.25 dB) and every weight and grid value against :doc:`precoder`.
-The top-level tests below wait for the precoder unit.
+The precoding path of the reference model is checked on its own by ``model_precoder_*`` and
+``gen_precoder_selftest`` (SINR at the UEs against double-precision RZF and every weight and grid value against
+:doc:`precoder`). The top-level tests below run smo_top with ``PRECODER = 1``, and the scoreboard checks every grid
+byte against the model, that nothing else is written, and that the completion (``llr_bytes`` = grid bytes,
+``report_count`` 0) comes only after the job's last write response.
 
 .. list-table::
    :header-rows: 1
    :widths: 32 68
 
-   * - Planned test
+   * - Tests
      - Purpose
-   * - ``top_precoder_smoke``, ``top_case_precoder_accuracy_*``
+   * - ``top_precoder_smoke``, ``top_case_precoder_accuracy_*``, ``top_case_precoder_output_shift_mini_slot``,
+       ``top_case_precoder_saturation_disabled_ports``, ``top_case_precoder_identical_lanes_erased``
      - Every grid byte equal to the model's, SINR at the UEs within 0.25 dB of RZF, 0 to 30 dB, both channel
-       models
+       models, the output shift, saturation and disabled ports
    * - ``top_precoder_full_slot``, ``top_precoder_full_slot_eight_ues``
-     - 273 PRBs, eight layers, 14 symbols within 240,000 cycles of the doorbell
+     - 273 PRBs, eight layers, 14 symbols within 240,000 cycles of the doorbell, with the array's busy share
+   * - ``top_precoder_identical_columns``, ``top_precoder_zero_port``, ``top_precoder_mixed_groups``
+     - The corner cases of the requirements: two identical UE columns with tiny noise, an all-zero port beside a
+       full-scale one, a 1-layer group beside an 8-layer group
    * - ``top_precoder_grid_4k``
      - Grid runs that cross 4 KiB at several beats, bursts of at most 16 beats, every part counted
-   * - ``top_desc_rule_18`` to ``top_desc_rule_20``, ``top_precoder_rules_skipped``
-     - The precoding validation rules
+   * - ``top_desc_rule_18`` to ``top_desc_rule_20``, ``top_precoder_rules_skipped``,
+       ``top_unsupported_precode``, ``top_unsupported_precode_precoder``
+     - The precoding validation rules, rules 11 and 12 left out for precoding jobs, and the uplink build's
+       UNSUPPORTED completion
    * - ``top_precoder_mixed_ring``, ``top_precoder_after_uneven_noise``
-     - Detection and precoding jobs alternating on one doorbell with both slots holding one of each, and the
-       whitening bypass after a detection job with uneven noise
+     - Detection (exact and SSOR) and precoding jobs alternating on one doorbell across a ring wrap, with both slots
+       holding one of each, and the whitening bypass after a detection job with uneven noise
    * - ``top_precoder_read_error``, ``top_precoder_write_error``, ``top_precoder_fetch_error``,
        ``top_precoder_reset_traffic``, ``top_precoder_random``
-     - Error paths, reset in mid precoding job, random jobs of both types under backpressure
+     - Error paths, reset in mid precoding job with an access in the first cycle after it, random jobs of both
+       types under backpressure
+
+At unit level ``prec_*`` test smo_prec (normalization, rounding, staging, burst cuts, credits, end-of-job
+order), ``cmac_precoder_*`` the three array modes and the transposed apply, ``seq_prec*`` the sequencer's
+precoding flow against its own model, ``ldl_precoder_*`` and ``ldl_prec_model_xcheck*`` the factorization with
+alpha and the third scalar port, ``wr_dma_prec_*`` the grid port, and the jobq, rd_dma and tile testbenches their
+precoding cases. The test lists name each.
