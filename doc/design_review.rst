@@ -160,8 +160,7 @@ Review of the settled SSOR form and of the precoder plan
 --------------------------------------------------------
 
 The SSOR form of :doc:`ssor` and the precoder plan were worked through again before their RTL was written. The
-precoder rows are covered by the reference model today; its top-level tests are planned and listed in
-:doc:`test_plan`, because the precoder unit is not built.
+precoder rows were first covered by the reference model alone, and now by top-level tests of the precoder build.
 
 .. list-table::
    :header-rows: 1
@@ -204,27 +203,55 @@ precoder rows are covered by the reference model today; its top-level tests are 
        the sequencer carries one two-lane item a cycle, so the full 14-symbol slot would take about 734,000
        cycles against 240,000
      - serious
-     - An eight-sample path (32 B a cycle) from the array's row outputs to a grid staging buffer of two
-       (PRB, symbol) runs (:doc:`precoder`)
-     - Planned: ``top_precoder_full_slot``; the precoder unit is not built
+     - The weights are stored transposed (columns are layers, rows are ports), so an ordinary apply gives eight
+       port sums a cycle from the row trees, and an eight-sample path (32 B a cycle) carries them from smo_seq
+       to smo_prec's staging of two (PRB, symbol) runs (:doc:`architecture`, "The precoder build")
+     - ``top_precoder_full_slot`` (232,125 cycles), ``top_precoder_full_slot_eight_ues``, ``prec_full_rate_swift``,
+       ``seq_prec_full_rate_linden``
    * - A (PRB, symbol) grid run is 24 beats, above the 16-beat write-burst limit, and some runs cross 4 KiB
      - serious
      - Each run is cut at 4 KiB and into bursts of at most 16 beats, each counted in the slot's write
        responses, so the job completes only after its last response (:doc:`interface`)
-     - Planned: the bus checker's burst-length and 4 KiB assertions in every precoding test,
-       ``top_precoder_grid_4k``
+     - The bus checker's burst-length and 4 KiB assertions in every precoding test, ``top_precoder_grid_4k``,
+       ``prec_pages_maple``, ``wr_dma_prec_*``
    * - The per-layer power normalization needs a reciprocal square root, which the scalar service lacked
      - minor
      - The scalar service gained ``rsqrt`` for any positive normal operand (:doc:`ldl`)
-     - ``ldl_service_recip`` (both scalar ports), ``model_precoder_accuracy_*``
+     - ``ldl_service_recip``, ``ldl_precoder_service_recip`` (the third port, used by smo_prec),
+       ``prec_norms_cedar``, ``model_precoder_accuracy_*``, ``top_case_precoder_accuracy_*``
    * - One stride field cannot describe both the 32 B per subcarrier layer symbols and the 128 B per
        subcarrier output grid; with one stride a 14-symbol job writes each grid symbol over the next
      - serious
      - Precoding jobs carry a grid stride of their own, and rule 20 rejects a grid stride below the grid's span
        (:doc:`interface`)
-     - ``model_precoder_rules``; planned ``top_desc_rule_20``
+     - ``model_precoder_rules``, ``top_desc_rule_20``, ``top_precoder_full_slot`` (14 symbols)
    * - The whitening pass scales by ``wp <= 32767``, so even a unit-noise port loses ``1 - 2^-15``, and a
        precoding job has no noise table, so the pass would weight ports by the slot's old factors
      - minor
      - A precoding job skips the whitening pass and reads no noise table (:doc:`precoder`)
-     - ``model_precoder_accuracy_*``; planned ``top_precoder_after_uneven_noise``
+     - ``model_precoder_accuracy_*``, ``top_precoder_after_uneven_noise``, ``top_case_precoder_accuracy_*``
+   * - A detection job's last apply overlapping a precoding job's first weight formation would share the weight
+       registers, the sequencer's contexts and output paths of two shapes
+     - serious
+     - A job whose type differs from the job before it in ring order starts its first PRB only after that job is
+       reported done; both slots may still hold one job of each type (:doc:`interface`)
+     - ``top_precoder_mixed_ring``, ``top_precoder_random``, the jobq direction-rule tests and the checker's
+       assertion in ``smo_jobq_chk``
+   * - With the plain ``A_a^-1`` one exponent ``em`` serves rows of very different size, so a layer 30 dB
+       stronger than another keeps about ten fewer bits in ``M16``
+     - minor
+     - Row i of M is scaled by ``1 / a_i``, which the per-layer normalization cancels (:doc:`precoder`)
+     - ``model_precoder_accuracy_*``, ``top_case_precoder_accuracy_*``
+   * - The grid leaves the sequencer on its own path, so a precoding job's end-of-job item could reach the write
+       DMA while grid runs still wait in smo_prec's staging, and the job would be reported done too early
+     - serious
+     - smo_prec pulses ``prec_seq_eoj_done`` once every burst before the end-of-job marker has been taken by the
+       write DMA, and smo_seq holds the end-of-job item until then (:doc:`architecture`)
+     - ``top_precoder_grid_4k`` and every precoding test (completion only after the last response),
+       ``prec_cut_runs_hazel``, ``seq_prec_errors_aspen``
+   * - The array has no handshake, so the eight-sample path cannot be held back when the grid staging is full
+     - serious
+     - smo_seq spends one of ``SMO_PREC_CREDITS`` (96, two runs of 48 items) for every operation that makes an
+       item and smo_prec returns each as the item's staging frees (:doc:`architecture`)
+     - ``prec_backpressure_wren``, ``seq_prec_random_rowan``, the credit assertions of ``smo_seq_chk`` and
+       ``smo_prec_chk``, ``top_precoder_random`` (backpressure on every channel)
