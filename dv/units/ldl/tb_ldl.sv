@@ -1040,13 +1040,18 @@ module tb_ldl #(
       for (int n = 2; n <= 8; n += 3) send_prec_prb(1'b1, 610 + n, n, 3, 0, seed_base + n);
       wait_idle();
 
-      // Near-singular: two layers one LSB apart, and three layers close to dependent, with alpha at 0 dB
-      send_prec_cfg(1'b0, 32'hFFFF_FFFF, alpha_of_db(0.0));
-      for (int snr = 0; snr <= 40; snr += 10) begin
-        send_prec_prb(1'b0, 620 + snr, 2 + snr / 10, 2, snr, seed_base + snr);
-        send_prec_prb(1'b0, 621 + snr, 3, 4, snr + 10, seed_base + snr);
+      // Near-singular: two layers one LSB apart, and three layers close to dependent, with alpha from -20 to
+      // 10 dB. Below 0 dB the pivot floor at alpha and the clamp at recip(alpha) both come into play.
+      for (int job = 0; job < 4; job++) begin
+        send_prec_cfg(smo_slot_t'(job % 2), 32'hFFFF_FFFF, alpha_of_db(real'(10 * job - 20)));
+        for (int snr = 0; snr <= 40; snr += 10) begin
+          send_prec_prb(smo_slot_t'(job % 2), 620 + 50 * job + snr, 2 + snr / 10, 2, snr,
+                        seed_base + 50 * job + snr);
+          send_prec_prb(smo_slot_t'(job % 2), 621 + 50 * job + snr, 3, 4, snr + 10,
+                        seed_base + 50 * job + snr);
+        end
+        wait_idle();
       end
-      wait_idle();
 
       // Detection and precoding jobs on the two slots, PRB after PRB
       send_cfg(1'b0, int'($urandom()), int'($urandom_range(1, 65535)), 0);
