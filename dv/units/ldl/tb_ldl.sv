@@ -132,6 +132,10 @@ module tb_ldl #(
   int stall_percent = 30;
   bit service_on = 1'b0;
   bit service_flood = 1'b0;
+  // 0 any operation, 1 reciprocals only, 2 multiplies and adds only
+  int service_only = 0;
+  bit service_window = 1'b0;
+  int srv_window[3] = '{0, 0, 0};
   bit directed_only = 1'b0;
   smo_minv_row_t exp_rows[$];
   smo_layer_stat_t exp_stats[$];
@@ -338,6 +342,7 @@ module tb_ldl #(
            ));
     end
     if (srv_directed_tag[port][rsp.tag]) srv_directed_checked++;
+    if (service_window) srv_window[port]++;
     srv_pending[port][rsp.tag] = 1'b0;
     srv_checked[port]++;
   endtask
@@ -353,11 +358,13 @@ module tb_ldl #(
       req = port == PORT_SINR ? srv_directed_sinr.pop_front() : srv_directed_ssor.pop_front();
     end else begin
       req.op = 3'($urandom_range(0, 3));
-      req.a  = random_float(100, 150, req.op == SMO_SCALAR_RECIP);
-      req.b  = random_float(100, 150, 1'b0);
+      if (service_only == 1) req.op = 3'($urandom_range(2, 3));
+      if (service_only == 2) req.op = 3'($urandom_range(0, 1));
+      req.a = random_float(100, 150, req.op == SMO_SCALAR_RECIP);
+      req.b = random_float(100, 150, 1'b0);
       if (req.op == SMO_SCALAR_RSQRT) req.a = random_rsqrt_operand();
       // smo_prec asks mostly for reciprocal square roots of norms
-      if (port == PORT_PREC && $urandom_range(0, 3) != 0) begin
+      if (port == PORT_PREC && service_only != 2 && $urandom_range(0, 3) != 0) begin
         req.op = SMO_SCALAR_RSQRT;
         req.a  = random_norm_operand();
         srv_prec_rsqrt++;
@@ -945,6 +952,33 @@ module tb_ldl #(
     service_on = 1'b0;
     service_flood = 1'b0;
     repeat (40) @(posedge clk);
+
+    // Fairness: every port at full rate on one unit, the reciprocal unit and then lane 3. Each port can hand
+    // over a request every second cycle, so with three ports a unit that favoured some would starve another.
+    for (int unit = 1; unit <= 2; unit++) begin
+      int total;
+      service_only = unit;
+      service_on = 1'b1;
+      service_flood = 1'b1;
+      repeat (50) @(posedge clk);
+      srv_window = '{0, 0, 0};
+      service_window = 1'b1;
+      repeat (1000) @(posedge clk);
+      service_window = 1'b0;
+      service_on = 1'b0;
+      service_flood = 1'b0;
+      repeat (40) @(posedge clk);
+      total = srv_window[0] + srv_window[1] + srv_window[2];
+      $display("%s at full rate: responses per port %0d %0d %0d",
+               unit == 1 ? "reciprocals" : "lane operations", srv_window[0], srv_window[1],
+               srv_window[2]);
+      for (int port = 0; port < PORTS; port++) begin
+        if (srv_window[port] * (PORTS + 1) < total)
+          fail($sformatf(
+               "port %0d got %0d of %0d responses at full rate", port, srv_window[port], total));
+      end
+    end
+    service_only = 0;
 
     if (directed_only) finish_test();
 
