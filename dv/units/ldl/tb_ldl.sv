@@ -914,7 +914,7 @@ module tb_ldl #(
       for (int job = 0; job < 2; job++) begin
         send_prec_cfg(smo_slot_t'(job), 32'hFFFF_FFFF, job == 0 ? 32'h3580_0000 : 32'h0080_0000);
         for (int rep = 0; rep < 12; rep++) begin
-          send_prec_prb(smo_slot_t'(job), 800 + 20 * job + rep, 3 + rep % 6, rep % 2 ? 4 : 2,
+          send_prec_prb(smo_slot_t'(job), 800 + 20 * job + rep, 3 + rep % 6, (rep % 2 != 0) ? 4 : 2,
                         5 + 3 * rep, seed_base * 4000 + 20 * job + rep);
         end
         wait_idle();
