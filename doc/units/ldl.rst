@@ -273,7 +273,11 @@ below 2 and 4) and of the exponent range. The case runs once on an idle unit, on
 beside a PRB, so the reciprocal unit also sees these operands next to the program's own. Both ports then send at
 full rate for 2,000 cycles on an idle unit and beside a whitening, and again while the PRBs of the cycle count
 run. Each PRB of the cycle count runs twice, once with the service idle and once with every port at full rate,
-and the two counts must be equal. ``ldl_service_recip`` runs these cases alone. A reset is applied in the middle of a PRB, and the first
+and the two counts must be equal. For fairness every port then sends at full rate for 1,000 cycles, first
+reciprocals only and then multiplies and adds only, and each port must get at least a third of the responses (a
+quarter with three ports). Each port can hand over a request every second cycle, so with three ports a unit that
+favoured one would starve another. The runs give 500 and 500 responses with two ports and 333, 333 and 334 with
+three. ``ldl_service_recip`` runs these cases alone. A reset is applied in the middle of a PRB, and the first
 transfer after it is a configuration in the first cycle. The tests (``make test T='ldl_*'``) pass under the
 simulator on seeds 1 to 3, and ``ldl_verilator`` builds the same testbench in Verilator (``--binary --timing
 --assert``) and passes on seeds 1 to 3.
@@ -289,7 +293,8 @@ same factorization code as the detection model. The precoding cases are:
   power 0 to 30 dB above alpha,
 * identical columns (every Gram entry 2^30) for 2, 5 and 8 layers with alpha 2^-20 and the smallest normal
   number, where layers 0 and 1 must be erased,
-* two layers one LSB apart at 0 to 40 dB and three layers close to dependent at 10 to 50 dB, with alpha 1,
+* two layers one LSB apart at 0 to 40 dB and three layers close to dependent at 10 to 50 dB, with alpha from -20
+  to 10 dB, where the floor at alpha and the clamp at ``recip(alpha)`` are reached below 0 dB,
 * a detection job and a precoding job on the two slots, their PRBs alternating,
 * four 8-layer PRBs twice each for the cycle count, idle and with all three ports at full rate,
 * a precoding PRB and a detection PRB after the reset.
