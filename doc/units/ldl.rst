@@ -43,7 +43,8 @@ Precoding PRBs
 
 In the precoder build (``PRECODER = 1``) a PRB of a precoding job runs the same program on ``A = G + alpha I``.
 Nothing in the program changes. The differences sit in the load path, the reciprocal unit's front end, two
-constants and the output, and with ``PRECODER = 0`` all of them are tied off and synthesize away.
+constants and the output. With ``PRECODER = 0`` all of them are tied to the constants of a detection PRB, and
+the smo_prec port is absent in function (ready and response valid are 0, and its request valid is ignored).
 
 When the configuration of a precoding job (``job_type`` 1) arrives, ``smo_ldl_whiten`` stores the job's alpha and
 type for its slot and, in place of the 32 reciprocal square roots of a detection job, runs one reciprocal of
@@ -72,8 +73,8 @@ row 7                     waits for the last statistic                does not w
 The reliability test, the erasure of layers up to the last unreliable pivot, Z, B, the rows of M, ``em`` and
 ``M16`` are those of a detection PRB. An erased layer reads a ``c_Q`` of zero and so gets ``lambda_i`` = +0, as in
 a detection PRB. The program still computes ``U``, SINR, ``T`` and ``T2`` of a precoding PRB, and the output
-drops them. Because the program is unchanged, a precoding PRB takes the same 416 cycles as a detection PRB of
-eight layers.
+drops them. Because the program is unchanged, a precoding PRB of eight layers takes 415 cycles, one fewer than a
+detection PRB, since its row 7 has no statistics to wait for.
 
 Each configuration overwrites its slot's type and alpha, so the job queue must not configure a slot while PRBs
 of the previous job on that slot are still in smo_ldl. The LLR scale already relies on this, and a new job only
