@@ -41,6 +41,8 @@ rtl/smo_rd_dma_plan.sv
 rtl/smo_rd_dma_rob.sv
 rtl/smo_seq.sv
 rtl/smo_seq_out.sv
+rtl/smo_seq_gram.sv
+rtl/smo_seq_prec.sv
 rtl/smo_seq_eng.sv
 rtl/smo_seq_issue.sv
 rtl/smo_sinr.sv

@@ -4,8 +4,8 @@
 // order, sizes the weight rows, and loads and column-scales W once the apply
 // of the previous PRB has issued its last word. For SSOR PRBs the front may
 // run ahead of the back, so that smo_ssor holds up to SSOR_PRBS of them. A
-// precoding PRB skips the whitening, loads W transposed, and has its rows
-// normalized by smo_prec before the apply.
+// precoding PRB skips the whitening and loads W transposed, and smo_seq_prec
+// has its rows normalized by smo_prec before the apply.
 module smo_seq_eng
   import smo_pkg::*;
   import smo_cmac_pkg::*;
@@ -88,12 +88,10 @@ module smo_seq_eng
   localparam int unsigned ROWS = SMO_LAYERS;
   localparam int unsigned COLS = SMO_SAMPLES_PER_WORD;
   localparam int unsigned WORDS = SMO_WORDS_PER_RE;
-  localparam int unsigned GRAM_W = $clog2(SMO_GRAM_ENTRIES);
   localparam int unsigned WAIT_W = 3;
   localparam bit PREC = PRECODER;
   // Cycles between the last select of a weight write and the first select that reads it
   localparam logic [WAIT_W-1:0] LOAD_WAIT = WAIT_W'(SMO_CMAC_WLOAD_WR_LAT - 1);
-  localparam logic [WAIT_W-1:0] TLOAD_WAIT = WAIT_W'(SMO_CMAC_TLOAD_WR_LAT - 1);
 
   typedef enum logic [1:0] {
     FRONT_CHAN,
@@ -102,7 +100,7 @@ module smo_seq_eng
     FRONT_READOUT_WAIT
   } front_e;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     BACK_WAIT_M,
     BACK_SIZE,
     BACK_SIZE_WAIT,
@@ -110,109 +108,100 @@ module smo_seq_eng
     BACK_LOAD,
     BACK_SCALE,
     BACK_SCALE_WAIT,
-    BACK_NORM,
-    BACK_NORM_READ,
-    BACK_NORM_SEND,
-    BACK_SCALE_GET,
-    BACK_TSCALE
+    BACK_PREC
   } back_e;
 
   // PRB of each channel buffer
-  logic           [                 1:0]                               held_q;
-  logic           [                 1:0]                               open_q;
-  logic           [                 1:0]                               dropped_q;
-  smo_seq_prb_t   [                 1:0]                               prb_q;
+  logic           [                1:0]                                 held_q;
+  logic           [                1:0]                                 open_q;
+  logic           [                1:0]                                 dropped_q;
+  smo_seq_prb_t   [                1:0]                                 prb_q;
 
   // Front: whitening, Gram pass and readout
-  front_e                                                              front_q;
-  logic                                                                front_buf_q;
-  smo_slot_t                                                           front_slot;
-  logic           [ SMO_LAYER_CNT_W-1:0]                               front_layers;
-  logic                                                                front_drop;
-  logic                                                                front_free;
-  logic                                                                front_release;
-  logic                                                                release_wait_q;
-  logic                                                                release_wait_buf_q;
-  logic                                                                front_pass;
-  logic                                                                front_claim;
-  logic                                                                front_whiten_go;
-  logic                                                                front_gram_go;
-  logic                                                                run_ahead;
-  logic                                                                chan_ok;
-  logic                                                                chan_bad;
-  logic           [     SMO_LAYER_W-1:0]                               eng_col_q;
-  logic           [                 1:0]                               eng_word_q;
-  logic           [     SMO_LAYER_W-1:0]                               gram_port_q;
-  logic           [                 2:0]                               white_word_q;
-  logic           [ SMO_LAYER_CNT_W+1:0]                               white_count_q;
-  logic           [ SMO_LAYER_CNT_W+1:0]                               white_target;
-  logic                                                                white_ready;
-  logic                                                                gram_ready;
-  logic                                                                white_landed_q;
-  logic                                                                front_ssor;
-  logic           [ SMO_LAYER_CNT_W-1:0]                               readout_count_q;
-  logic           [ SMO_LAYER_CNT_W-1:0]                               gram_rows_q;
-  logic                                                                front_last_col;
-  logic                                                                front_prec;
-  logic                                                                front_copy_go;
-  logic                                                                copy_valid_q;
-  logic           [     SMO_LAYER_W-1:0]                               copy_col_q;
-  logic                                                                copy_bank_q;
+  front_e                                                               front_q;
+  logic                                                                 front_buf_q;
+  smo_slot_t                                                            front_slot;
+  logic           [SMO_LAYER_CNT_W-1:0]                                 front_layers;
+  logic                                                                 front_drop;
+  logic                                                                 front_free;
+  logic                                                                 front_release;
+  logic                                                                 release_wait_q;
+  logic                                                                 release_wait_buf_q;
+  logic                                                                 front_pass;
+  logic                                                                 front_claim;
+  logic                                                                 front_whiten_go;
+  logic                                                                 front_gram_go;
+  logic                                                                 run_ahead;
+  logic                                                                 chan_ok;
+  logic                                                                 chan_bad;
+  logic           [    SMO_LAYER_W-1:0]                                 eng_col_q;
+  logic           [                1:0]                                 eng_word_q;
+  logic           [    SMO_LAYER_W-1:0]                                 gram_port_q;
+  logic           [                2:0]                                 white_word_q;
+  logic           [SMO_LAYER_CNT_W+1:0]                                 white_count_q;
+  logic           [SMO_LAYER_CNT_W+1:0]                                 white_target;
+  logic                                                                 white_ready;
+  logic                                                                 gram_ready;
+  logic                                                                 white_landed_q;
+  logic                                                                 front_ssor;
+  logic           [SMO_LAYER_CNT_W-1:0]                                 readout_count_q;
+  logic           [SMO_LAYER_CNT_W-1:0]                                 gram_rows_q;
+  logic                                                                 front_last_col;
+  logic                                                                 front_prec;
+  logic                                                                 front_copy_go;
+  logic                                                                 copy_valid_q;
+  logic           [    SMO_LAYER_W-1:0]                                 copy_col_q;
+  logic                                                                 copy_bank_q;
 
   // Back: M rows, sizing, load and column scaling
-  back_e                                                               back_q;
-  logic                                                                back_buf_q;
-  smo_seq_prb_t                                                        back_prb;
-  logic                                                                back_drop;
-  logic                                                                back_release;
-  logic                                                                back_acc_go;
-  logic                                                                back_op;
-  logic                                                                back_holds_issue;
-  logic                                                                scale_go;
-  logic           [     SMO_LAYER_W-1:0]                               weight_col_q;
-  logic           [                 1:0]                               weight_word_q;
-  logic           [          WAIT_W-1:0]                               wait_q;
-  logic           [                 2:0]                               size_count_q;
-  logic           [ SMO_LAYER_CNT_W+1:0]                               load_margin;
-  logic                                                                weight_last_col;
-  logic                                                                back_prec;
-  logic                                                                back_weight_pass;
-  logic                                                                back_norm_pass;
-  logic                                                                norm_go;
-  logic           [ SMO_LAYER_CNT_W-1:0]                               norm_shifts_q;
-  logic           [ SMO_LAYER_CNT_W-1:0]                               norm_rows_q;
-  logic           [            COLS-1:0][    SMO_NORM_W-1:0]           norm_q;
-  logic           [            COLS-1:0][  SMO_PREC_Q_W-1:0]           scale_q_q;
-  logic           [            COLS-1:0][  SMO_PREC_T_W-1:0]           scale_t_q;
+  back_e                                                                back_q;
+  logic                                                                 back_buf_q;
+  smo_seq_prb_t                                                         back_prb;
+  logic                                                                 back_drop;
+  logic                                                                 back_release;
+  logic                                                                 back_acc_go;
+  logic                                                                 back_op;
+  logic                                                                 back_holds_issue;
+  logic                                                                 scale_go;
+  logic           [    SMO_LAYER_W-1:0]                                 weight_col_q;
+  logic           [                1:0]                                 weight_word_q;
+  logic           [         WAIT_W-1:0]                                 wait_q;
+  logic           [                2:0]                                 size_count_q;
+  logic           [SMO_LAYER_CNT_W+1:0]                                 load_margin;
+  logic                                                                 weight_last_col;
+  logic                                                                 back_prec;
+  logic                                                                 back_weight_pass;
+  logic                                                                 back_last_load;
 
-  smo_cint16_t    [                 1:0][          COLS-1:0][ROWS-1:0] trans_q;
-  smo_cint16_t    [            ROWS-1:0][          ROWS-1:0]           m_q;
-  logic           [            ROWS-1:0][SMO_CMAC_MAG_W-1:0]           size_or_q;
-  smo_seq_tag_t                                                        sel_tag;
-  smo_seq_issue_t                                                      sel;
-  smo_seq_tag_t                                                        white_tag;
-  smo_seq_tag_t                                                        size_tag;
+  // Precoding part
+  logic                                                                 prec_start;
+  logic                                                                 prec_acc_go;
+  logic                                                                 prec_done;
+  logic                                                                 prec_go;
+  logic                                                                 prec_holds_issue;
+  logic                                                                 prec_acc_claim;
+  logic                                                                 prec_shift;
+  smo_cmac_op_t                                                         prec_op;
+  smo_cint16_t    [           COLS-1:0]                                 load_col_data;
+  logic           [           ROWS-1:0][SMO_CMAC_SHIFT_W-1:0]           load_row_shift;
+
+  smo_cint16_t    [                1:0][            COLS-1:0][ROWS-1:0] trans_q;
+  smo_cint16_t    [           ROWS-1:0][            ROWS-1:0]           m_q;
+  logic           [           ROWS-1:0][  SMO_CMAC_MAG_W-1:0]           size_or_q;
+  smo_seq_tag_t                                                         sel_tag;
+  smo_seq_issue_t                                                       sel;
+  smo_seq_tag_t                                                         white_tag;
+  smo_seq_tag_t                                                         size_tag;
 
   // M rows of the back's PRB
-  logic                                                                minv_valid;
-  smo_minv_row_t                                                       minv;
-  logic                                                                minv_take;
+  logic                                                                 minv_valid;
+  smo_minv_row_t                                                        minv;
+  logic                                                                 minv_take;
 
   // Gram buffer and sender
-  smo_cacc_t      [SMO_GRAM_ENTRIES-1:0]                               gram_q;
-  smo_gram_t                                                           gram_entry;
-  smo_seq_prb_t                                                        send_prb;
-  logic                                                                send_busy_q;
-  logic                                                                send_buf_q;
-  logic                                                                send_take;
-  logic           [          GRAM_W-1:0]                               send_index_q;
-  logic           [     SMO_LAYER_W-1:0]                               send_row_q;
-  logic           [     SMO_LAYER_W-1:0]                               send_col_q;
-
-  // Gram entry index of row r, column c (c >= r), row-major upper triangle
-  function automatic int unsigned gram_index(input int unsigned r, input int unsigned c);
-    return r * ROWS - (r * (r - 1)) / 2 + (c - r);
-  endfunction
+  logic                                                                 send_busy_q;
+  logic                                                                 gram_send_start;
+  logic                                                                 gram_readout_start;
 
   function automatic logic [SMO_CMAC_SHIFT_W-1:0] row_exponent(
       input logic [SMO_CMAC_MAG_W-1:0] mag);
@@ -299,18 +288,12 @@ module smo_seq_eng
       (front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS));
 
   assign back_weight_pass = back_q == BACK_SIZE || back_q == BACK_LOAD;
-  assign back_norm_pass = PREC && (back_q == BACK_NORM || back_q == BACK_NORM_READ);
   assign back_acc_go = !ssor_acc_busy && !front_pass;
-  // The norm waits for the last readout row of the front's own Gram, so that
-  // only its own rows are counted.
-  assign norm_go = PREC && back_q == BACK_NORM && scale_go && back_acc_go &&
-      gram_rows_q == SMO_LAYER_CNT_W'(ROWS);
-  assign back_op = (back_weight_pass && back_acc_go) || norm_go ||
-      (back_q == BACK_SCALE && scale_go && !ssor_acc_busy) ||
-      (PREC && back_q == BACK_TSCALE && !ssor_acc_busy);
+  assign back_op = (back_weight_pass && back_acc_go) || prec_go ||
+      (back_q == BACK_SCALE && scale_go && !ssor_acc_busy);
   // The column scaling keeps the slot while it waits, as the apply cannot use it
-  assign back_holds_issue = (back_weight_pass && back_acc_go) || norm_go || back_q == BACK_SCALE ||
-      (PREC && back_q == BACK_TSCALE);
+  assign back_holds_issue = (back_weight_pass && back_acc_go) || prec_holds_issue ||
+      back_q == BACK_SCALE;
 
   // Whitening leaves an open SSOR pass alone, so that its products keep their grant bound.
   // A precoding PRB copies its channel words into the transposer by tile reads alone, so
@@ -318,10 +301,10 @@ module smo_seq_eng
   assign front_whiten_go = front_q == FRONT_WORK && white_ready && !back_op && !ssor_acc_busy;
   assign front_copy_go = front_whiten_go && front_prec;
   assign front_gram_go = front_q == FRONT_WORK && !white_ready && gram_ready && !back_op &&
-      !ssor_acc_busy && (front_pass || !(back_weight_pass || back_norm_pass));
+      !ssor_acc_busy && (front_pass || !(back_weight_pass || prec_acc_claim));
 
   assign eng_issue = back_holds_issue || (front_whiten_go && !front_prec) || front_gram_go;
-  assign eng_acc_claim = front_claim || back_weight_pass || back_norm_pass;
+  assign eng_acc_claim = front_claim || back_weight_pass || prec_acc_claim;
   assign eng_handoff = back_q == BACK_SCALE_WAIT;
 
   // Column scaling starts straight after the load. Register k was last
@@ -347,7 +330,7 @@ module smo_seq_eng
   assign back_release = (back_q == BACK_WAIT_M && open_q[back_buf_q] && minv_valid && minv.last &&
                          back_drop) ||
       (back_q == BACK_FREE && back_drop) ||
-      (back_q == BACK_LOAD && back_acc_go && weight_last_col && weight_word_q == 2'(WORDS - 1));
+      back_last_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -387,8 +370,7 @@ module smo_seq_eng
         end else if (held_q[b] && drop_now[prb_q[b].slot]) begin
           dropped_q[b] <= 1'b1;
         end
-        if (front_q == FRONT_READOUT_WAIT && gram_rows_q == SMO_LAYER_CNT_W'(ROWS) &&
-            front_buf_q == b) begin
+        if (gram_send_start && front_buf_q == b) begin
           open_q[b] <= 1'b1;
         end else if (minv_take && minv.last && back_buf_q == b) begin
           open_q[b] <= 1'b0;
@@ -542,8 +524,8 @@ module smo_seq_eng
               weight_col_q  <= '0;
               weight_word_q <= weight_word_q + 1'b1;
               if (weight_word_q == 2'(WORDS - 1)) begin
-                wait_q <= back_prec ? TLOAD_WAIT : LOAD_WAIT;
-                back_q <= back_prec ? BACK_NORM : BACK_SCALE;
+                wait_q <= LOAD_WAIT;
+                back_q <= back_prec ? BACK_PREC : BACK_SCALE;
               end
             end
           end
@@ -560,35 +542,9 @@ module smo_seq_eng
           back_buf_q <= !back_buf_q;
           back_q <= BACK_WAIT_M;
         end
-        BACK_NORM: begin
-          if (norm_go) begin
-            weight_word_q <= weight_word_q + 1'b1;
-            if (weight_word_q == 2'(WORDS - 1)) begin
-              back_q <= BACK_NORM_READ;
-            end
-          end
-        end
-        BACK_NORM_READ: begin
-          if (norm_rows_q == SMO_LAYER_CNT_W'(ROWS)) begin
-            back_q <= BACK_NORM_SEND;
-          end
-        end
-        BACK_NORM_SEND: begin
-          if (seq_prec_norm_ready) begin
-            back_q <= BACK_SCALE_GET;
-          end
-        end
-        BACK_SCALE_GET: begin
-          if (prec_seq_scale_valid) begin
-            back_q <= BACK_TSCALE;
-          end
-        end
-        BACK_TSCALE: begin
-          if (!ssor_acc_busy) begin
-            weight_word_q <= weight_word_q + 1'b1;
-            if (weight_word_q == 2'(WORDS - 1)) begin
-              back_q <= BACK_SCALE_WAIT;
-            end
+        BACK_PREC: begin
+          if (prec_done) begin
+            back_q <= BACK_SCALE_WAIT;
           end
         end
         default: back_q <= BACK_WAIT_M;
@@ -649,80 +605,28 @@ module smo_seq_eng
     end
   end
 
-  // Gram readout, the upper triangle only. Readout results of smo_ssor's
-  // passes also pass by here and are ignored, because they never come
-  // between FRONT_READOUT and the eighth row of the engine's own readout.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gram_rows_q <= '0;
-    end else if (front_q == FRONT_READOUT) begin
-      gram_rows_q <= '0;
-    end else if (cmac_seq_res.gram_valid && gram_rows_q != SMO_LAYER_CNT_W'(ROWS)) begin
-      gram_rows_q <= gram_rows_q + 1'b1;
-    end
-  end
+  // Gram readout and sender
+  assign gram_readout_start = front_q == FRONT_READOUT;
+  assign gram_send_start = front_q == FRONT_READOUT_WAIT && gram_rows_q == SMO_LAYER_CNT_W'(ROWS);
 
-  for (genvar r = 0; r < ROWS; r++) begin : g_gram_row
-    for (genvar c = r; c < COLS; c++) begin : g_gram_col
-      always_ff @(posedge clk) begin
-        if (cmac_seq_res.gram_valid && gram_rows_q == r) begin
-          gram_q[gram_index(r, c)] <= cmac_seq_res.gram[c];
-        end
-      end
-    end
-  end
-
-  // Gram sender, to smo_ssor for a PRB of an SSOR job and to smo_ldl
-  // otherwise. The PRB stays held until its M is back, so its buffer's
-  // context is still there when the last entry goes.
-  assign send_take = (seq_ldl_gram_valid && seq_ldl_gram_ready) ||
-      (seq_ssor_gram_valid && seq_ssor_gram_ready);
-  assign send_prb = prb_q[send_buf_q];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      send_busy_q  <= 1'b0;
-      send_buf_q   <= 1'b0;
-      send_index_q <= '0;
-      send_row_q   <= '0;
-      send_col_q   <= '0;
-    end else if (front_q == FRONT_READOUT_WAIT && gram_rows_q == SMO_LAYER_CNT_W'(ROWS)) begin
-      send_busy_q  <= 1'b1;
-      send_buf_q   <= front_buf_q;
-      send_index_q <= '0;
-      send_row_q   <= '0;
-      send_col_q   <= '0;
-    end else if (send_take) begin
-      send_index_q <= send_index_q + 1'b1;
-      if (send_col_q == SMO_LAYER_W'(COLS - 1)) begin
-        send_row_q <= send_row_q + 1'b1;
-        send_col_q <= send_row_q + 1'b1;
-      end else begin
-        send_col_q <= send_col_q + 1'b1;
-      end
-      if (send_index_q == GRAM_W'(SMO_GRAM_ENTRIES - 1)) begin
-        send_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    gram_entry = '0;
-    gram_entry.slot = send_prb.slot;
-    gram_entry.prb = send_prb.prb;
-    gram_entry.n_layers = send_prb.n_layers;
-    gram_entry.layer = send_prb.layer;
-    gram_entry.exponent = send_prb.exponent;
-    gram_entry.row = send_row_q;
-    gram_entry.col = send_col_q;
-    gram_entry.last = send_index_q == GRAM_W'(SMO_GRAM_ENTRIES - 1);
-    gram_entry.value = gram_q[send_index_q];
-  end
-
-  assign seq_ldl_gram = gram_entry;
-  assign seq_ssor_gram = gram_entry;
-  assign seq_ldl_gram_valid = send_busy_q && !send_prb.ssor;
-  assign seq_ssor_gram_valid = send_busy_q && send_prb.ssor;
+  smo_seq_gram u_gram (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .readout_start      (gram_readout_start),
+      .gram_valid         (cmac_seq_res.gram_valid),
+      .gram               (cmac_seq_res.gram),
+      .gram_rows_q        (gram_rows_q),
+      .send_start         (gram_send_start),
+      .send_buf           (front_buf_q),
+      .prb                (prb_q),
+      .send_busy_q        (send_busy_q),
+      .seq_ldl_gram_valid (seq_ldl_gram_valid),
+      .seq_ldl_gram_ready (seq_ldl_gram_ready),
+      .seq_ldl_gram       (seq_ldl_gram),
+      .seq_ssor_gram_valid(seq_ssor_gram_valid),
+      .seq_ssor_gram_ready(seq_ssor_gram_ready),
+      .seq_ssor_gram      (seq_ssor_gram)
+  );
 
   // Rows of M, from the unit that has the back's PRB
   assign minv_valid = back_prb.ssor ? ssor_seq_minv_valid : ldl_seq_minv_valid;
@@ -793,10 +697,8 @@ module smo_seq_eng
         sel.row_source = SMO_SEQ_SRC_TILE;
         sel.col_source = SMO_SEQ_SRC_NONE;
         sel.op.row_data = '0;
-        for (int c = 0; c < COLS; c++) begin
-          sel.op.col_data[c]  = c < int'(back_prb.n_layers) ? m_q[c][weight_col_q] : '0;
-          sel.op.row_shift[c] = c < int'(back_prb.n_layers) ? row_shift[c] : '0;
-        end
+        sel.op.col_data = load_col_data;
+        sel.op.row_shift = load_row_shift;
       end
     end else if (back_q == BACK_SCALE) begin
       sel_tag.word = weight_word_q;
@@ -808,25 +710,9 @@ module smo_seq_eng
       for (int c = 0; c < COLS; c++) begin
         sel.op.col_data[c] = scale_word(white_wp[back_prb.slot][COLS*weight_word_q+c]);
       end
-    end else if (PREC && back_q == BACK_NORM) begin
-      sel_tag.word = weight_word_q;
-      sel.op.valid = norm_go;
-      sel.op.mode = SMO_CMAC_NORM;
-      sel.op.first = weight_word_q == '0;
-      sel.op.last = weight_word_q == 2'(WORDS - 1);
-      sel.op.reg_sel = weight_word_q;
-    end else if (PREC && back_q == BACK_TSCALE) begin
-      sel_tag.word = weight_word_q;
-      sel.op.valid = !ssor_acc_busy;
-      sel.op.mode = SMO_CMAC_TSCALE;
-      sel.op.first = 1'b1;
-      sel.op.last = 1'b1;
-      sel.op.reg_sel = weight_word_q;
-      for (int c = 0; c < COLS; c++) begin
-        sel.op.col_data[c].re = SMO_IQ_W'(scale_q_q[c]);
-        sel.op.col_data[c].im = '0;
-        sel.op.row_shift[c]   = SMO_CMAC_SHIFT_W'(scale_t_q[c]);
-      end
+    end else if (back_q == BACK_PREC) begin
+      sel_tag.word = prec_op.reg_sel;
+      sel.op = prec_op;
     end
     if (!back_op && front_q == FRONT_WORK) begin
       sel = '0;
@@ -855,89 +741,67 @@ module smo_seq_eng
       end
     end
     sel.op.gram_shift = (front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS)) ||
-        (PREC && back_q == BACK_NORM_READ && norm_shifts_q != SMO_LAYER_CNT_W'(ROWS));
+        prec_shift;
     sel.op.tag = sel_tag;
   end
 
   assign eng_sel = sel;
 
-  // Precoding: channel copy, norms and scale factors
+  // Precoding part, none of it in the uplink build. The norm pass waits for the
+  // last readout row of the front's own Gram, so that it counts only its own rows.
+  assign back_last_load = back_q == BACK_LOAD && back_acc_go && weight_last_col &&
+      weight_word_q == 2'(WORDS - 1);
+  assign prec_start = back_prec && back_last_load;
+  assign prec_acc_go = back_acc_go && gram_rows_q == SMO_LAYER_CNT_W'(ROWS);
+
   if (PREC) begin : g_prec
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        copy_valid_q  <= 1'b0;
-        norm_shifts_q <= '0;
-        norm_rows_q   <= '0;
-      end else begin
-        copy_valid_q <= front_copy_go;
-        if (back_q == BACK_NORM) begin
-          norm_shifts_q <= '0;
-          norm_rows_q   <= '0;
-        end else if (back_q == BACK_NORM_READ) begin
-          if (norm_shifts_q != SMO_LAYER_CNT_W'(ROWS)) begin
-            norm_shifts_q <= norm_shifts_q + 1'b1;
-          end
-          if (cmac_seq_res.gram_valid && norm_rows_q != SMO_LAYER_CNT_W'(ROWS)) begin
-            norm_rows_q <= norm_rows_q + 1'b1;
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (front_copy_go) begin
-        copy_col_q  <= eng_col_q;
-        copy_bank_q <= white_word_q[0];
-      end
-    end
-
-    // Each readout row adds its CMACs' |W16|^2 terms to the column's norm. The
-    // accumulators are exact and never negative here, so their low bits are the value.
-    for (genvar c = 0; c < COLS; c++) begin : g_norm
-      always_ff @(posedge clk) begin
-        if (back_q == BACK_NORM) begin
-          norm_q[c] <= '0;
-        end else if (back_q == BACK_NORM_READ && cmac_seq_res.gram_valid &&
-                     norm_rows_q != SMO_LAYER_CNT_W'(ROWS)) begin
-          norm_q[c] <= norm_q[c] + cmac_seq_res.gram[c].re[SMO_NORM_W-1:0];
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (prec_seq_scale_valid && prec_seq_scale_ready) begin
-        scale_q_q <= prec_seq_scale.q;
-        scale_t_q <= prec_seq_scale.t;
-      end
-    end
-
-    always_comb begin
-      seq_prec_norm = '0;
-      seq_prec_norm.slot = back_prb.slot;
-      seq_prec_norm.prb = back_prb.prb;
-      seq_prec_norm.n_layers = back_prb.n_layers;
-      for (int c = 0; c < COLS; c++) begin
-        seq_prec_norm.norm[c] = c < int'(back_prb.n_layers) ? norm_q[c] : '0;
-      end
-    end
-
-    assign seq_prec_norm_valid  = back_q == BACK_NORM_SEND;
-    assign prec_seq_scale_ready = back_q == BACK_SCALE_GET;
-
-    /* verilator lint_off UNUSEDSIGNAL */
-    // scale items come in the order of the norms, which the checker asserts
-    logic unused_scale;
-    assign unused_scale = ^{prec_seq_scale.slot, prec_seq_scale.prb};
-    /* verilator lint_on UNUSEDSIGNAL */
+    smo_seq_prec u_prec (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .copy_go             (front_copy_go),
+        .copy_col            (eng_col_q),
+        .copy_bank           (white_word_q[0]),
+        .copy_valid_q        (copy_valid_q),
+        .copy_col_q          (copy_col_q),
+        .copy_bank_q         (copy_bank_q),
+        .start               (prec_start),
+        .slot                (back_prb.slot),
+        .prb                 (back_prb.prb),
+        .n_layers            (back_prb.n_layers),
+        .m_rows              (m_q),
+        .load_col            (weight_col_q),
+        .row_shift           (row_shift),
+        .load_col_data       (load_col_data),
+        .load_row_shift      (load_row_shift),
+        .acc_go              (prec_acc_go),
+        .ssor_acc_busy       (ssor_acc_busy),
+        .gram_valid          (cmac_seq_res.gram_valid),
+        .gram                (cmac_seq_res.gram),
+        .done                (prec_done),
+        .op_go               (prec_go),
+        .holds_issue         (prec_holds_issue),
+        .acc_claim           (prec_acc_claim),
+        .shift               (prec_shift),
+        .op                  (prec_op),
+        .seq_prec_norm_valid (seq_prec_norm_valid),
+        .seq_prec_norm_ready (seq_prec_norm_ready),
+        .seq_prec_norm       (seq_prec_norm),
+        .prec_seq_scale_valid(prec_seq_scale_valid),
+        .prec_seq_scale_ready(prec_seq_scale_ready),
+        .prec_seq_scale      (prec_seq_scale)
+    );
   end else begin : g_no_prec
     assign copy_valid_q = 1'b0;
     assign copy_col_q = '0;
     assign copy_bank_q = 1'b0;
-    assign norm_shifts_q = '0;
-    assign norm_rows_q = '0;
-    assign norm_q = '0;
-    assign scale_q_q = '0;
-    assign scale_t_q = '0;
+    assign load_col_data = '0;
+    assign load_row_shift = '0;
+    assign prec_done = 1'b0;
+    assign prec_go = 1'b0;
+    assign prec_holds_issue = 1'b0;
+    assign prec_acc_claim = 1'b0;
+    assign prec_shift = 1'b0;
+    assign prec_op = '0;
     assign seq_prec_norm = '0;
     assign seq_prec_norm_valid = 1'b0;
     assign prec_seq_scale_ready = 1'b0;
@@ -946,7 +810,7 @@ module smo_seq_eng
     // the uplink build leaves the precoding inputs unread
     logic unused_prec;
     assign unused_prec = ^{seq_prec_norm_ready, prec_seq_scale_valid, prec_seq_scale,
-                           tile_seq_chan_rd_data, front_copy_go, norm_q};
+                           tile_seq_chan_rd_data, front_copy_go, prec_start, prec_acc_go};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
@@ -961,7 +825,7 @@ module smo_seq_eng
   // the size tag is read by the checker only, and the apply results go to the output stage
   logic unused_signals;
   assign unused_signals = ^{size_tag, white_tag, minv.slot, minv.prb, cmac_seq_res.valid,
-                            cmac_seq_res.tag, cmac_seq_res.row_sum, send_prb.precode};
+                            cmac_seq_res.tag, cmac_seq_res.row_sum};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

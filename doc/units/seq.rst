@@ -14,17 +14,22 @@ to the back's hand-off, because sizing and load read the whitened channel back. 
 ahead: it prepares PRB p+2 while smo_ssor still forms the weights of p+1, so that smo_ssor has two PRBs to
 interleave. The two channel buffers of smo_tile set the limit, so at most two PRBs are between take and hand-off.
 
-The unit is split over four files.
+The unit is split over six files.
 
 =======================  ==============================================================================
 File                     Contents
 =======================  ==============================================================================
 ``smo_seq.sv``           whitening factors and drop state per slot, apply context, IQ and marker path,
-                         operation select, instances of the three below
+                         operation select, precoding credits, job type and output, instances of the
+                         engine, the issue stage and the output stage
 ``smo_seq_eng.sv``       the engine: front and back, the context of each channel buffer, transposer,
-                         Gram readout and sender, M rows, sizing, the engine's own operations
+                         M rows, sizing, the engine's own operations
+``smo_seq_gram.sv``      the engine's Gram readout buffer and sender
+``smo_seq_prec.sv``      the engine's precoding part (precoder build only): channel copy, transposed
+                         load operands, norm pass and readout, norm and scale items, ``TSCALE``
 ``smo_seq_issue.sv``     the two-stage issue pipeline and the array arbitration with smo_ssor
-``smo_seq_out.sv``       output stage, items for smo_demap and the write commands
+``smo_seq_out.sv``       output stage, items for smo_demap, the write commands and the hold of a
+                         precoding end-of-job item
 =======================  ==============================================================================
 
 Per-PRB engine steps
@@ -121,14 +126,14 @@ The copy replaces the whitening, because a whitening operation would cost an arr
 word. The transposer and the Gram are then exactly those of a detection PRB with unit factors. The slot's
 whitening item still arrives (with ``kmin`` 0) and is kept as usual, so ``E = eh``.
 
-After the load the back stays in four states of its own. ``NORM`` of register k waits until the ``TLOAD``
+After the load the back waits while smo_seq_prec runs the rest. ``NORM`` of register k waits until the ``TLOAD``
 write of that register has landed, with the same margin rule as the column scaling of a detection PRB. The
 readout shifts follow in the next cycles, and the eight rows that come back (five cycles after each shift) are
 added per column. The norm item ``{slot, prb, n_layers, norm}`` then goes out on ``seq_prec_norm``, with the
-norms of columns at or above L set to zero. The back waits for the scale item, takes it, issues the four
-``TSCALE`` operations and hands the PRB to the apply. The apply keeps the wait it has for a detection PRB, so
-its first word is selected seven cycles after the last ``TSCALE`` and reads register 0, which was scaled three
-cycles before that. Both are more than the ``TSCALE`` write latency of six.
+norms of columns at or above L set to zero. smo_seq_prec then waits for the scale item, takes it and issues
+the four ``TSCALE`` operations, and the back hands the PRB to the apply. The apply keeps the wait it has for a
+detection PRB. Its first word is selected seven cycles after the last ``TSCALE``, so every register is read at
+least seven cycles after its scaling, against a write latency of six.
 
 Gram and sizing of p+1 run beside the apply of p as before. Only the load, the norm pass and its readout, the
 wait for smo_prec and the scaling sit between two applies. The readout takes 15 cycles from the last ``NORM``

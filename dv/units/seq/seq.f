@@ -10,6 +10,8 @@ rtl/smo_cmac_tree.sv
 rtl/smo_cmac.sv
 rtl/smo_cmac_chk.sv
 rtl/smo_seq_out.sv
+rtl/smo_seq_gram.sv
+rtl/smo_seq_prec.sv
 rtl/smo_seq_eng.sv
 rtl/smo_seq_issue.sv
 rtl/smo_seq.sv

@@ -13,7 +13,8 @@ import run_mutants  # noqa: E402
 
 # smo_seq and what it instantiates; the bound checkers are left out
 SOURCES = ["smo_pkg.sv", "smo_cmac_pkg.sv", "smo_seq_pkg.sv", "smo_fifo.sv", "smo_ram_1r1w.sv",
-           "smo_seq_out.sv", "smo_seq_eng.sv", "smo_seq_issue.sv", "smo_seq.sv"]
+           "smo_seq_out.sv", "smo_seq_gram.sv", "smo_seq_prec.sv", "smo_seq_eng.sv", "smo_seq_issue.sv",
+           "smo_seq.sv"]
 
 # One partition per matched signal (all of its bits), so that every register
 # of the design is a cut point and each cone is proved on its own. Left to
