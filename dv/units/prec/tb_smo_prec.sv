@@ -84,6 +84,7 @@ module tb_smo_prec;
   int norms_checked = 0;
   int norm_requests = 0;
   int norm_latency_worst = 0;
+  smo_prec_norm_t norm_now = '0;
 
   function automatic longint special_norm();
     int shift;
@@ -147,6 +148,7 @@ module tb_smo_prec;
     end else begin
       if (seq_prec_norm_valid && seq_prec_norm_ready) begin
         scale_exp_q.push_back(expected_scale(seq_prec_norm));
+        norm_now = seq_prec_norm;
         norm_taken_cycle.push_back(cycle);
         void'(norm_q.pop_front());
       end
@@ -221,6 +223,16 @@ module tb_smo_prec;
     if (prec_ldl_req_valid && prec_ldl_req_ready) begin
       if (prec_ldl_req.op != SMO_SCALAR_RSQRT) fail($sformatf("service op %0d", prec_ldl_req.op));
       if (srv_tag_busy[prec_ldl_req.tag]) fail($sformatf("tag %0d reused", prec_ldl_req.tag));
+      if (prec_ldl_req.tag >= SMO_LAYERS) begin
+        fail($sformatf("tag %0d names no layer", prec_ldl_req.tag));
+      end else if (prec_ldl_req.a != prec_model_fp(longint'(norm_now.norm[prec_ldl_req.tag]))) begin
+        fail($sformatf(
+             "request of layer %0d is %h, want fp(%0d)",
+             prec_ldl_req.tag,
+             prec_ldl_req.a,
+             norm_now.norm[prec_ldl_req.tag]
+             ));
+      end
       srv_tag_busy[prec_ldl_req.tag] = 1'b1;
       srv_buffer = prec_ldl_req;
       srv_full = 1'b1;
@@ -263,6 +275,10 @@ module tb_smo_prec;
   int eoj_runs_q[$];
   int eoj_made = 0;
   int eoj_done = 0;
+  int eoj_sent_q[$];
+  int run_done_cycle[int];
+  int eoj_last_pulse = 0;
+  int eoj_late_worst = 0;
   int jobs_made = 0;
   int job_slot_wait[$];
   int slot_last_eoj[SMO_SLOTS] = '{0, 0};
@@ -276,9 +292,11 @@ module tb_smo_prec;
   int crossings = 0;
   int saturated = 0;
 
-  function automatic logic [SMO_ACC_W-1:0] random_sum();
+  // Sums over the whole 40-bit range, with rounding ties and values next to the saturation limit
+  function automatic logic [SMO_ACC_W-1:0] random_sum(input int shift);
     longint value;
     int width;
+    int s = 15 + shift;
     unique case ($urandom_range(
         0, 19
     ))
@@ -288,6 +306,15 @@ module tb_smo_prec;
       3, 4: begin
         value = {$urandom(), $urandom()};
         return SMO_ACC_W'(value);
+      end
+      5: begin
+        value = (2 * longint'($urandom_range(0, 40000)) + 1) << (s - 1);
+        return SMO_ACC_W'(chance(50) ? -value : value);
+      end
+      6: begin
+        value = (longint'(32767) << s) + longint'($urandom_range(0, 2)) * (longint'(1) << (s - 1)) -
+            longint'($urandom_range(0, 1));
+        return SMO_ACC_W'(chance(50) ? -value : value);
       end
       default: begin
         width = $urandom_range(1, SMO_ACC_W - 1);
@@ -299,11 +326,11 @@ module tb_smo_prec;
     endcase
   endfunction
 
-  function automatic smo_cacc_t [SMO_SAMPLES_PER_WORD-1:0] random_sums();
+  function automatic smo_cacc_t [SMO_SAMPLES_PER_WORD-1:0] random_sums(input int shift);
     smo_cacc_t [SMO_SAMPLES_PER_WORD-1:0] sums;
     for (int k = 0; k < SMO_SAMPLES_PER_WORD; k++) begin
-      sums[k].re = random_sum();
-      sums[k].im = random_sum();
+      sums[k].re = random_sum(shift);
+      sums[k].im = random_sum(shift);
     end
     return sums;
   endfunction
@@ -364,7 +391,7 @@ module tb_smo_prec;
     end
   endtask
 
-  function automatic smo_prec_out_t data_item(input smo_slot_t slot, input int prb,
+  function automatic smo_prec_out_t data_item(input smo_slot_t slot, input int shift, input int prb,
                                               input int symbol, input int index);
     smo_prec_out_t item;
     item = '0;
@@ -373,7 +400,7 @@ module tb_smo_prec;
     item.symbol = SMO_SYM_W'(symbol);
     item.re = SMO_RE_W'(index / 4);
     item.word = 2'(index % 4);
-    item.sum = random_sums();
+    item.sum = random_sums(shift);
     return item;
   endfunction
 
@@ -383,7 +410,7 @@ module tb_smo_prec;
     item.slot = slot;
     item.eoj = eoj;
     item.close = !eoj;
-    item.sum = random_sums();
+    item.sum = random_sums(0);
     return item;
   endfunction
 
@@ -403,7 +430,9 @@ module tb_smo_prec;
   endtask
 
   // One job: configuration, runs (some cut by a close, an eoj or the next run), end-of-job item
-  task automatic make_job(input int n_runs, input int cut_percent, input bit cross_first);
+  // cross_beats: 0 leaves the base random, k moves it so that the first run has k beats before a 4 KiB
+  // boundary, -1 picks k from 1 to 23
+  task automatic make_job(input int n_runs, input int cut_percent, input int cross_beats);
     int id = jobs_made;
     smo_job_cfg_t cfg;
     smo_addr_t base;
@@ -443,20 +472,19 @@ module tb_smo_prec;
       prev_prb = prb;
       prev_symbol = symbol;
 
-      if (run == 0 && cross_first) begin
-        // Move the base so that this run crosses a 4 KiB boundary after 1 to 23 beats
+      if (run == 0 && cross_beats != 0) begin
         smo_addr_t address;
         int offset;
         cfg.grid_base = base;
         address = run_address(cfg, prb, symbol);
-        offset = 4096 - 64 * $urandom_range(1, RUN_BEATS - 1);
+        offset = 4096 - 64 * (cross_beats < 0 ? $urandom_range(1, RUN_BEATS - 1) : cross_beats);
         cfg.grid_base = base + SMO_AXI_ADDR_W'((offset - int'(address[11:0]) + 4096) % 4096);
         stream_q[stream_q.size()-1].cfg = cfg;
       end
       if (chance(cut_percent)) length = $urandom_range(1, RUN_ITEMS - 1);
 
       for (int index = 0; index < length; index++) begin
-        smo_prec_out_t item = data_item(cfg.slot, prb, symbol, index);
+        smo_prec_out_t item = data_item(cfg.slot, int'(cfg.out_shift), prb, symbol, index);
         smo_cacc_t [SMO_SAMPLES_PER_WORD-1:0] sums = item.sum;
         for (int k = 0; k < SMO_SAMPLES_PER_WORD; k++) begin
           int beat = 2 * (index / 4) + (index % 4) / 2;
@@ -522,6 +550,7 @@ module tb_smo_prec;
         end else if (!chance(gap)) begin
           seq_prec_out_valid <= 1'b1;
           seq_prec_out <= stream_q[0].item;
+          if (stream_q[0].item.eoj) eoj_sent_q.push_back(cycle);
           void'(stream_q.pop_front());
           credits--;
           items_sent++;
@@ -568,6 +597,7 @@ module tb_smo_prec;
         run_beats_left[burst_now.run]--;
         if (run_beats_left[burst_now.run] == 0) begin
           run_done[burst_now.run] = 1'b1;
+          run_done_cycle[burst_now.run] = cycle;
           runs_done++;
         end
       end
@@ -582,20 +612,30 @@ module tb_smo_prec;
     prec_wr_grid_ready <= !chance(stall);
   end
 
-  // End-of-job pulses: each one only after every run before its item has been written
+  // End-of-job pulses: each one only after every run before its item has been written, and at most
+  // EOJ_LATE_LIMIT cycles after the later of its item and the last beat of those runs
+  localparam int EOJ_LATE_LIMIT = 4;
+
   always @(posedge clk) begin
-    if (prec_seq_eoj_done) begin
-      if (eoj_runs_q.size() == 0) begin
+    if (rst_n && prec_seq_eoj_done) begin
+      if (eoj_runs_q.size() == 0 || eoj_sent_q.size() == 0) begin
         fail("end-of-job pulse without an eoj item");
       end else begin
         automatic int runs_before = eoj_runs_q.pop_front();
+        automatic int due = eoj_sent_q.pop_front();
         for (int run = 0; run < runs_before; run++) begin
           if (run_done.exists(run) && !run_done[run]) begin
             fail($sformatf("end-of-job pulse before run %0d is written", run));
             break;
           end
+          if (run_done_cycle.exists(run) && run_done_cycle[run] > due) due = run_done_cycle[run];
         end
+        if (eoj_last_pulse + 1 > due) due = eoj_last_pulse + 1;
+        if (cycle - due > eoj_late_worst) eoj_late_worst = cycle - due;
+        if (cycle - due > EOJ_LATE_LIMIT)
+          fail($sformatf("end-of-job pulse %0d cycles late", cycle - due));
       end
+      eoj_last_pulse = cycle;
       eoj_done++;
     end
   end
@@ -608,6 +648,7 @@ module tb_smo_prec;
     burst_exp.delete();
     bursts_open = 0;
     eoj_runs_q.delete();
+    eoj_sent_q.delete();
     job_slot_wait.delete();
     norm_q.delete();
     scale_exp_q.delete();
@@ -705,15 +746,19 @@ module tb_smo_prec;
     rst_n = 1'b1;
 
     for (int index = 0; index < norms; index++) norm_q.push_back(random_norm_item(index));
+    if (mode == "pages") begin
+      for (int beats = 1; beats <= 64; beats++) make_job(2, 0, beats);
+    end
     for (int job = 0; job < jobs; job++) begin
-      make_job(mode == "full_rate" ? max_runs : $urandom_range(1, max_runs), cut, chance(40));
+      make_job(mode == "full_rate" ? max_runs : $urandom_range(1, max_runs), cut, chance(40
+               ) ? -1 : 0);
     end
 
     if (reset_at > 0) begin
       while (cycle < reset_at) @(posedge clk);
       reset_in_traffic();
       for (int job = 0; job < jobs / 2; job++) begin
-        make_job($urandom_range(1, max_runs), cut, chance(40));
+        make_job($urandom_range(1, max_runs), cut, chance(40) ? -1 : 0);
       end
     end
 
@@ -735,8 +780,9 @@ module tb_smo_prec;
         "runs %0d written, %0d cut; bursts %0d, beats %0d, 4 KiB crossings %0d, saturated samples %0d",
         runs_done, runs_dropped, bursts_checked, beats_checked, crossings, saturated);
     $display(
-        "items %0d, credit stalls %0d, eoj %0d; scale items %0d, service requests %0d, worst norm latency %0d",
-        items_sent, credit_stalls, eoj_done, norms_checked, norm_requests, norm_latency_worst);
+        "items %0d, credit stalls %0d, eoj %0d (worst %0d cycles late); scale items %0d, service requests %0d, worst norm latency %0d",
+        items_sent, credit_stalls, eoj_done, eoj_late_worst, norms_checked, norm_requests,
+        norm_latency_worst);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
