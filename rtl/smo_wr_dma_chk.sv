@@ -126,6 +126,8 @@ module smo_wr_dma_chk
   // A grid beat goes straight into the W queue, so no staged beat may be in flight
   a_grid_alone :
   assert property (u_out.grid_fire |-> !u_out.inflight_q);
+  a_grid_count_alone :
+  assert property (!(u_out.grid_count && u_out.run_count));
 
   // AXI handshakes
   a_aw_held :

@@ -354,10 +354,43 @@ module smo_wr_dma_out
     end
   end
 
-  // Byte counts: a run's length, or 64 for each grid beat
-  assign llr_bytes_valid = state_q == OUT_GEOM || grid_fire;
-  assign llr_bytes_slot = grid_fire ? prec_wr_grid.slot : tok_q.slot;
-  assign llr_bytes = grid_fire ? RUN_BYTES_W'(BYTES) : run_bytes_q;
+  // Byte counts: a run's length, or 64 for each grid beat. A grid beat is
+  // counted a cycle after its handshake to keep the grid ready path out of the
+  // slot byte adders. It never meets a run's count, because OUT_GEOM follows
+  // OUT_SCAN and a grid beat is taken only in OUT_IDLE or OUT_GRID.
+  logic run_count;
+  logic grid_count;
+  smo_slot_t grid_count_slot;
+
+  if (PREC) begin : g_grid_count
+    logic grid_count_q;
+    smo_slot_t grid_count_slot_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        grid_count_q <= 1'b0;
+      end else begin
+        grid_count_q <= grid_fire;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (grid_fire) begin
+        grid_count_slot_q <= prec_wr_grid.slot;
+      end
+    end
+
+    assign grid_count = grid_count_q;
+    assign grid_count_slot = grid_count_slot_q;
+  end else begin : g_no_grid_count
+    assign grid_count = 1'b0;
+    assign grid_count_slot = '0;
+  end
+
+  assign run_count = state_q == OUT_GEOM;
+  assign llr_bytes_valid = run_count || grid_count;
+  assign llr_bytes_slot = grid_count ? grid_count_slot : tok_q.slot;
+  assign llr_bytes = grid_count ? RUN_BYTES_W'(BYTES) : run_bytes_q;
 
   // Beat in flight: strobes and last flag travel with the staging read
   always_ff @(posedge clk or negedge rst_n) begin
