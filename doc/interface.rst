@@ -458,7 +458,8 @@ rules fail within one of those four steps, any of them may be reported.
    * - 17
      - job type 2 or 3
    * - 18
-     - precoding job whose alpha is not a positive normal binary32 (sign set, exponent field 0 or 255)
+     - precoding job whose alpha is not a binary32 from 1 to below 2^64 (sign set, or exponent field below 127 or
+       above 190, which takes in zero, subnormal, infinite and NaN values)
    * - 19
      - precoding job with the SSOR bit set
    * - 10

@@ -44,10 +44,17 @@ as in :doc:`arithmetic`. The regularized matrix in channel LSB squared is
 
 ``A_a = G' * 2^-2E + alpha I``
 
-where ``alpha`` is the binary32 value in bits 31:0 of the descriptor's ``noise_base`` field. Validation makes sure it
-is a positive normal number, so it is in the same units as ``|H_pi|^2`` with H in the int16 LSBs of the channel
-estimates. For example, with channel entries of about 2^11 LSB rms (unit-power channel times ``2^11``) and a noise
-variance at each UE of 0.1 of one layer's transmit power (10 dB), RZF takes ``alpha = 0.1 * 2^22 = 419430.4``.
+where ``alpha`` is the binary32 value in bits 31:0 of the descriptor's ``noise_base`` field, in the units of
+``|H_pi|^2`` with H in the int16 LSBs of the channel estimates. For example, with channel entries of about 2^11 LSB
+rms (unit-power channel times ``2^11``) and a noise variance at each UE of 0.1 of one layer's transmit power
+(10 dB), RZF takes ``alpha = 0.1 * 2^22 = 419430.4``.
+
+Validation (rule 18) requires ``1 <= alpha < 2^64``. With alpha at one LSB squared the factorization is as well
+conditioned as the detector's ``G + I``. Far below it, the floored pivots of near-dependent layers have
+reciprocals close to ``1 / alpha`` and the binary32 steps that follow can overflow, and this page defines no result
+for that (alpha of 2^-20 overflows on near-dependent layers in ``ldl_precoder_tiny_alpha``). Far above 2^64 the
+reciprocals of ``A_ii`` would approach the subnormal range, which the binary32 operations flush to zero. Any
+practical alpha lies well inside the range, and a host with very weak channel estimates can scale them up.
 
 Factorization
 -------------
