@@ -15,7 +15,9 @@ manager for all data.
                   |                    (LDL^H, binary32)     v
                   |                          |           smo_demap --> smo_sinr (reports)
                   +-- done / completion -- smo_wr_dma <-------'-------------'
-                                             ==AW/W/B==> memory
+                                             ^   ==AW/W/B==> memory
+                                             '-- grid bursts -- smo_prec <-- port sums of smo_seq
+                                                                (precoder build)
 ```
 
 ## Features
@@ -32,9 +34,12 @@ manager for all data.
   the starting point, a fixed symmetric Gauss-Seidel operator squared six times refines it into an approximate
   inverse on the same array, and gain, noise and interference are measured on the filter that is used. Exact and
   SSOR jobs may share the two job slots.
-- Two builds from one top, `smo_top #(.PRECODER(0|1))`. The downlink precoder is specified (`doc/precoder.rst`)
-  and in the reference model, but its unit is not built, so both builds complete precoding jobs UNSUPPORTED (see
-  `doc/known_issues.rst`).
+- Two builds from one top, `smo_top #(.PRECODER(0|1))`. The precoder build adds a reciprocity-based RZF downlink
+  precoder on the same array and factorization unit: per PRB it factors `H^H H + alpha I`, forms the weights with
+  each layer's column normalized to unit power, and applies them transposed to the downlink layer symbols of every
+  symbol in the job's mask, writing the 32-port output grid at 32 bytes a cycle (`doc/precoder.rst`). Detection
+  and precoding jobs share the descriptor ring and the two job slots. The uplink build completes precoding jobs
+  UNSUPPORTED and contains none of the precoder's logic.
 
 ## Measured results
 
@@ -49,6 +54,9 @@ manager for all data.
 | SSOR with one and four sweeps, omega 0.5 to 1.5 | within 1 dB of exact mode | within 0.034 dB of MMSE | `make test T='top_case_ssor_sweeps*'` |
 | 273 PRBs, one 8-layer UE, 256-QAM, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 297,425 cycles (missed) | `make test T=top_ssor_speed_2sym` |
 | The same job with 4 data symbols: exact / SSOR | measured | 171,501 / 313,110 cycles | `make test T=top_ssor_speed_4sym` |
+| Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols, doorbell to interrupt | at most 240,000 cycles | 232,125 cycles, array busy 91.3% | `make test T=top_precoder_full_slot` |
+| Same job as eight 1-layer UEs | at most 240,000 cycles | 232,599 cycles, array busy 91.1% | `make test T=top_precoder_full_slot_eight_ues` |
+| Precoding: per-layer SINR at each UE from the output grid against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0111 dB, grid bit-exact with the model | `make test T='top_case_precoder_accuracy_*'` |
 | SRAM of the uplink build | at most 32 KiB | 28.547 KiB (42 fakeregfile_64x64, 42 fakeregfile_32x46) | `make synth` |
 | Real 16x16 multipliers in the array | exactly 256 | 256, each built as a 16x8 and a 16x9 partial product (the factorization unit adds 38 of 24x12) | `make synth` |
 | Line and branch coverage of `rtl/` | 90% each | 97.0% of lines, 94.9% of branches | `make coverage` |
@@ -60,8 +68,7 @@ from 240 to 720 cycles).
 ## Using it
 
 The specification is `doc/interface.rst` with `doc/arithmetic.rst`, `doc/ldl.rst`, `doc/ssor.rst` and, for the
-precoder that is not built yet, `doc/precoder.rst`; the design is described in
-`doc/architecture.rst` and `doc/units/`. Software sees the block through `sw/include/smo_regs.h`.
+precoder build, `doc/precoder.rst`; the design is described in `doc/architecture.rst` and `doc/units/`. Software sees the block through `sw/include/smo_regs.h`.
 
 | Command | What it does |
 |---|---|
