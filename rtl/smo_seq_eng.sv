@@ -3,13 +3,16 @@
 // and sends it to smo_ldl or smo_ssor. The back takes the rows of M in Gram
 // order, sizes the weight rows, and loads and column-scales W once the apply
 // of the previous PRB has issued its last word. For SSOR PRBs the front may
-// run ahead of the back, so that smo_ssor holds up to SSOR_PRBS of them.
+// run ahead of the back, so that smo_ssor holds up to SSOR_PRBS of them. A
+// precoding PRB skips the whitening and loads W transposed, and smo_seq_prec
+// has its rows normalized by smo_prec before the apply.
 module smo_seq_eng
   import smo_pkg::*;
   import smo_cmac_pkg::*;
   import smo_seq_pkg::*;
 #(
-    parameter int unsigned SSOR_PRBS = 2
+    parameter int unsigned SSOR_PRBS = 2,
+    parameter bit PRECODER = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +22,7 @@ module smo_seq_eng
     output logic seq_tile_chan_rd_buf,
     output logic [SMO_LAYER_W-1:0] seq_tile_chan_rd_col,
     output logic [1:0] seq_tile_chan_rd_word,
+    input smo_word8_t tile_seq_chan_rd_data,
     output logic seq_tile_chan_wr_en,
     output logic seq_tile_chan_wr_buf,
     output logic [SMO_LAYER_W-1:0] seq_tile_chan_wr_col,
@@ -40,6 +44,13 @@ module smo_seq_eng
     input logic ssor_seq_minv_valid,
     output logic ssor_seq_minv_ready,
     input smo_minv_row_t ssor_seq_minv,
+    // norms out and scale factors back, precoding PRBs
+    output logic seq_prec_norm_valid,
+    input logic seq_prec_norm_ready,
+    output smo_prec_norm_t seq_prec_norm,
+    input logic prec_seq_scale_valid,
+    output logic prec_seq_scale_ready,
+    input smo_prec_scale_t prec_seq_scale,
     input smo_cmac_res_t cmac_seq_res,
     // slot state
     input logic [SMO_SLOTS-1:0] white_valid,
@@ -60,6 +71,7 @@ module smo_seq_eng
     output logic [SMO_SLOTS-1:0] eng_gram_open,
     output logic eng_handoff,
     output logic eng_drop_q,
+    output logic eng_prec_q,
     output smo_seq_issue_t eng_sel,
     // context of the PRB being prepared
     output smo_slot_t eng_slot_q,
@@ -76,8 +88,8 @@ module smo_seq_eng
   localparam int unsigned ROWS = SMO_LAYERS;
   localparam int unsigned COLS = SMO_SAMPLES_PER_WORD;
   localparam int unsigned WORDS = SMO_WORDS_PER_RE;
-  localparam int unsigned GRAM_W = $clog2(SMO_GRAM_ENTRIES);
   localparam int unsigned WAIT_W = 3;
+  localparam bit PREC = PRECODER;
   // Cycles between the last select of a weight write and the first select that reads it
   localparam logic [WAIT_W-1:0] LOAD_WAIT = WAIT_W'(SMO_CMAC_WLOAD_WR_LAT - 1);
 
@@ -95,91 +107,101 @@ module smo_seq_eng
     BACK_FREE,
     BACK_LOAD,
     BACK_SCALE,
-    BACK_SCALE_WAIT
+    BACK_SCALE_WAIT,
+    BACK_PREC
   } back_e;
 
   // PRB of each channel buffer
-  logic           [                 1:0]                               held_q;
-  logic           [                 1:0]                               open_q;
-  logic           [                 1:0]                               dropped_q;
-  smo_seq_prb_t   [                 1:0]                               prb_q;
+  logic           [                1:0]                                 held_q;
+  logic           [                1:0]                                 open_q;
+  logic           [                1:0]                                 dropped_q;
+  smo_seq_prb_t   [                1:0]                                 prb_q;
 
   // Front: whitening, Gram pass and readout
-  front_e                                                              front_q;
-  logic                                                                front_buf_q;
-  smo_slot_t                                                           front_slot;
-  logic           [ SMO_LAYER_CNT_W-1:0]                               front_layers;
-  logic                                                                front_drop;
-  logic                                                                front_free;
-  logic                                                                front_release;
-  logic                                                                release_wait_q;
-  logic                                                                release_wait_buf_q;
-  logic                                                                front_pass;
-  logic                                                                front_claim;
-  logic                                                                front_whiten_go;
-  logic                                                                front_gram_go;
-  logic                                                                run_ahead;
-  logic                                                                chan_ok;
-  logic                                                                chan_bad;
-  logic           [     SMO_LAYER_W-1:0]                               eng_col_q;
-  logic           [                 1:0]                               eng_word_q;
-  logic           [     SMO_LAYER_W-1:0]                               gram_port_q;
-  logic           [                 2:0]                               white_word_q;
-  logic           [ SMO_LAYER_CNT_W+1:0]                               white_count_q;
-  logic           [ SMO_LAYER_CNT_W+1:0]                               white_target;
-  logic                                                                white_ready;
-  logic                                                                gram_ready;
-  logic                                                                white_landed_q;
-  logic                                                                front_ssor;
-  logic           [ SMO_LAYER_CNT_W-1:0]                               readout_count_q;
-  logic           [ SMO_LAYER_CNT_W-1:0]                               gram_rows_q;
-  logic                                                                front_last_col;
+  front_e                                                               front_q;
+  logic                                                                 front_buf_q;
+  smo_slot_t                                                            front_slot;
+  logic           [SMO_LAYER_CNT_W-1:0]                                 front_layers;
+  logic                                                                 front_drop;
+  logic                                                                 front_free;
+  logic                                                                 front_release;
+  logic                                                                 release_wait_q;
+  logic                                                                 release_wait_buf_q;
+  logic                                                                 front_pass;
+  logic                                                                 front_claim;
+  logic                                                                 front_whiten_go;
+  logic                                                                 front_gram_go;
+  logic                                                                 run_ahead;
+  logic                                                                 chan_ok;
+  logic                                                                 chan_bad;
+  logic           [    SMO_LAYER_W-1:0]                                 eng_col_q;
+  logic           [                1:0]                                 eng_word_q;
+  logic           [    SMO_LAYER_W-1:0]                                 gram_port_q;
+  logic           [                2:0]                                 white_word_q;
+  logic           [SMO_LAYER_CNT_W+1:0]                                 white_count_q;
+  logic           [SMO_LAYER_CNT_W+1:0]                                 white_target;
+  logic                                                                 white_ready;
+  logic                                                                 gram_ready;
+  logic                                                                 white_landed_q;
+  logic                                                                 front_ssor;
+  logic           [SMO_LAYER_CNT_W-1:0]                                 readout_count_q;
+  logic           [SMO_LAYER_CNT_W-1:0]                                 gram_rows_q;
+  logic                                                                 front_last_col;
+  logic                                                                 front_prec;
+  logic                                                                 front_copy_go;
+  logic                                                                 copy_valid_q;
+  logic           [    SMO_LAYER_W-1:0]                                 copy_col_q;
+  logic                                                                 copy_bank_q;
 
   // Back: M rows, sizing, load and column scaling
-  back_e                                                               back_q;
-  logic                                                                back_buf_q;
-  smo_seq_prb_t                                                        back_prb;
-  logic                                                                back_drop;
-  logic                                                                back_release;
-  logic                                                                back_acc_go;
-  logic                                                                back_op;
-  logic                                                                back_holds_issue;
-  logic                                                                scale_go;
-  logic           [     SMO_LAYER_W-1:0]                               weight_col_q;
-  logic           [                 1:0]                               weight_word_q;
-  logic           [          WAIT_W-1:0]                               wait_q;
-  logic           [                 2:0]                               size_count_q;
-  logic           [ SMO_LAYER_CNT_W+1:0]                               load_margin;
-  logic                                                                weight_last_col;
+  back_e                                                                back_q;
+  logic                                                                 back_buf_q;
+  smo_seq_prb_t                                                         back_prb;
+  logic                                                                 back_drop;
+  logic                                                                 back_release;
+  logic                                                                 back_acc_go;
+  logic                                                                 back_op;
+  logic                                                                 back_holds_issue;
+  logic                                                                 scale_go;
+  logic           [    SMO_LAYER_W-1:0]                                 weight_col_q;
+  logic           [                1:0]                                 weight_word_q;
+  logic           [         WAIT_W-1:0]                                 wait_q;
+  logic           [                2:0]                                 size_count_q;
+  logic           [SMO_LAYER_CNT_W+1:0]                                 load_margin;
+  logic                                                                 weight_last_col;
+  logic                                                                 back_prec;
+  logic                                                                 back_weight_pass;
+  logic                                                                 back_last_load;
 
-  smo_cint16_t    [                 1:0][          COLS-1:0][ROWS-1:0] trans_q;
-  smo_cint16_t    [            ROWS-1:0][          ROWS-1:0]           m_q;
-  logic           [            ROWS-1:0][SMO_CMAC_MAG_W-1:0]           size_or_q;
-  smo_seq_tag_t                                                        sel_tag;
-  smo_seq_issue_t                                                      sel;
-  smo_seq_tag_t                                                        white_tag;
-  smo_seq_tag_t                                                        size_tag;
+  // Precoding part
+  logic                                                                 prec_start;
+  logic                                                                 prec_acc_go;
+  logic                                                                 prec_done;
+  logic                                                                 prec_go;
+  logic                                                                 prec_holds_issue;
+  logic                                                                 prec_acc_claim;
+  logic                                                                 prec_shift;
+  smo_cmac_op_t                                                         prec_op;
+  smo_cint16_t    [           COLS-1:0]                                 load_col_data;
+  logic           [           ROWS-1:0][SMO_CMAC_SHIFT_W-1:0]           load_row_shift;
+
+  smo_cint16_t    [                1:0][            COLS-1:0][ROWS-1:0] trans_q;
+  smo_cint16_t    [           ROWS-1:0][            ROWS-1:0]           m_q;
+  logic           [           ROWS-1:0][  SMO_CMAC_MAG_W-1:0]           size_or_q;
+  smo_seq_tag_t                                                         sel_tag;
+  smo_seq_issue_t                                                       sel;
+  smo_seq_tag_t                                                         white_tag;
+  smo_seq_tag_t                                                         size_tag;
 
   // M rows of the back's PRB
-  logic                                                                minv_valid;
-  smo_minv_row_t                                                       minv;
-  logic                                                                minv_take;
+  logic                                                                 minv_valid;
+  smo_minv_row_t                                                        minv;
+  logic                                                                 minv_take;
 
   // Gram buffer and sender
-  smo_cacc_t      [SMO_GRAM_ENTRIES-1:0]                               gram_q;
-  smo_gram_t                                                           gram_entry;
-  smo_seq_prb_t                                                        send_prb;
-  logic                                                                send_busy_q;
-  logic                                                                send_buf_q;
-  logic                                                                send_take;
-  logic           [          GRAM_W-1:0]                               send_index_q;
-  logic           [     SMO_LAYER_W-1:0]                               send_row_q;
-  logic           [     SMO_LAYER_W-1:0]                               send_col_q;
-
-  // Gram entry index of row r, column c (c >= r), row-major upper triangle
-  function automatic int unsigned gram_index(input int unsigned r, input int unsigned c);
-    return r * ROWS - (r * (r - 1)) / 2 + (c - r);
-  endfunction
+  logic                                                                 send_busy_q;
+  logic                                                                 gram_send_start;
+  logic                                                                 gram_readout_start;
 
   function automatic logic [SMO_CMAC_SHIFT_W-1:0] row_exponent(
       input logic [SMO_CMAC_MAG_W-1:0] mag);
@@ -203,6 +225,8 @@ module smo_seq_eng
   assign back_prb = prb_q[back_buf_q];
   assign front_drop = dropped_q[front_buf_q] || drop_now[front_slot];
   assign back_drop = dropped_q[back_buf_q] || drop_now[back_prb.slot];
+  assign front_prec = PREC && prb_q[front_buf_q].precode;
+  assign back_prec = PREC && back_prb.precode;
 
   // Channel tile of the front
   assign chan = tile_seq_chan[front_buf_q];
@@ -263,21 +287,24 @@ module smo_seq_eng
   assign front_claim = front_q == FRONT_WORK || front_q == FRONT_READOUT ||
       (front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS));
 
+  assign back_weight_pass = back_q == BACK_SIZE || back_q == BACK_LOAD;
   assign back_acc_go = !ssor_acc_busy && !front_pass;
-  assign back_op = ((back_q == BACK_SIZE || back_q == BACK_LOAD) && back_acc_go) ||
+  assign back_op = (back_weight_pass && back_acc_go) || prec_go ||
       (back_q == BACK_SCALE && scale_go && !ssor_acc_busy);
   // The column scaling keeps the slot while it waits, as the apply cannot use it
-  assign back_holds_issue = ((back_q == BACK_SIZE || back_q == BACK_LOAD) && back_acc_go) ||
+  assign back_holds_issue = (back_weight_pass && back_acc_go) || prec_holds_issue ||
       back_q == BACK_SCALE;
 
-  // Whitening leaves an open SSOR pass alone, so that its products keep their grant bound
+  // Whitening leaves an open SSOR pass alone, so that its products keep their grant bound.
+  // A precoding PRB copies its channel words into the transposer by tile reads alone, so
+  // the copy leaves the array slot to the apply.
   assign front_whiten_go = front_q == FRONT_WORK && white_ready && !back_op && !ssor_acc_busy;
+  assign front_copy_go = front_whiten_go && front_prec;
   assign front_gram_go = front_q == FRONT_WORK && !white_ready && gram_ready && !back_op &&
-      !ssor_acc_busy &&
-      (front_pass || !(back_q == BACK_SIZE || back_q == BACK_LOAD));
+      !ssor_acc_busy && (front_pass || !(back_weight_pass || prec_acc_claim));
 
-  assign eng_issue = back_holds_issue || front_whiten_go || front_gram_go;
-  assign eng_acc_claim = front_claim || back_q == BACK_SIZE || back_q == BACK_LOAD;
+  assign eng_issue = back_holds_issue || (front_whiten_go && !front_prec) || front_gram_go;
+  assign eng_acc_claim = front_claim || back_weight_pass || prec_acc_claim;
   assign eng_handoff = back_q == BACK_SCALE_WAIT;
 
   // Column scaling starts straight after the load. Register k was last
@@ -303,7 +330,7 @@ module smo_seq_eng
   assign back_release = (back_q == BACK_WAIT_M && open_q[back_buf_q] && minv_valid && minv.last &&
                          back_drop) ||
       (back_q == BACK_FREE && back_drop) ||
-      (back_q == BACK_LOAD && back_acc_go && weight_last_col && weight_word_q == 2'(WORDS - 1));
+      back_last_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -343,8 +370,7 @@ module smo_seq_eng
         end else if (held_q[b] && drop_now[prb_q[b].slot]) begin
           dropped_q[b] <= 1'b1;
         end
-        if (front_q == FRONT_READOUT_WAIT && gram_rows_q == SMO_LAYER_CNT_W'(ROWS) &&
-            front_buf_q == b) begin
+        if (gram_send_start && front_buf_q == b) begin
           open_q[b] <= 1'b1;
         end else if (minv_take && minv.last && back_buf_q == b) begin
           open_q[b] <= 1'b0;
@@ -360,6 +386,7 @@ module smo_seq_eng
     always_ff @(posedge clk) begin
       if (chan_take && front_buf_q == b) begin
         prb_q[b].ssor <= chan.cmd.ssor;
+        prb_q[b].precode <= PREC && chan.cmd.precode;
         prb_q[b].slot <= chan.cmd.slot;
         prb_q[b].n_layers <= chan.cmd.n_layers;
         prb_q[b].prb <= chan.cmd.prb;
@@ -498,7 +525,7 @@ module smo_seq_eng
               weight_word_q <= weight_word_q + 1'b1;
               if (weight_word_q == 2'(WORDS - 1)) begin
                 wait_q <= LOAD_WAIT;
-                back_q <= BACK_SCALE;
+                back_q <= back_prec ? BACK_PREC : BACK_SCALE;
               end
             end
           end
@@ -514,6 +541,11 @@ module smo_seq_eng
         BACK_SCALE_WAIT: begin
           back_buf_q <= !back_buf_q;
           back_q <= BACK_WAIT_M;
+        end
+        BACK_PREC: begin
+          if (prec_done) begin
+            back_q <= BACK_SCALE_WAIT;
+          end
         end
         default: back_q <= BACK_WAIT_M;
       endcase
@@ -535,6 +567,7 @@ module smo_seq_eng
   assign hdr_layer_q = back_prb.layer;
   assign hdr_exponent_q = back_prb.exponent;
   assign eng_drop_q = dropped_q[back_buf_q];
+  assign eng_prec_q = back_prec;
 
   // Whitened words back to the tile and into the transposer
   assign white_tag = smo_seq_tag_t'(cmac_seq_res.white_tag);
@@ -549,7 +582,7 @@ module smo_seq_eng
       white_count_q <= '0;
     end else if (chan_take) begin
       white_count_q <= '0;
-    end else if (cmac_seq_res.white_valid) begin
+    end else if (cmac_seq_res.white_valid || copy_valid_q) begin
       white_count_q <= white_count_q + 1'b1;
     end
   end
@@ -564,86 +597,36 @@ module smo_seq_eng
             trans_q[k][p][j] <= '0;
           end else if (cmac_seq_res.white_valid && white_tag.col == j && white_tag.word[0] == k) begin
             trans_q[k][p][j] <= cmac_seq_res.white[p];
+          end else if (copy_valid_q && copy_col_q == j && copy_bank_q == k) begin
+            trans_q[k][p][j] <= tile_seq_chan_rd_data[p];
           end
         end
       end
     end
   end
 
-  // Gram readout, the upper triangle only. Readout results of smo_ssor's
-  // passes also pass by here and are ignored, because they never come
-  // between FRONT_READOUT and the eighth row of the engine's own readout.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gram_rows_q <= '0;
-    end else if (front_q == FRONT_READOUT) begin
-      gram_rows_q <= '0;
-    end else if (cmac_seq_res.gram_valid && gram_rows_q != SMO_LAYER_CNT_W'(ROWS)) begin
-      gram_rows_q <= gram_rows_q + 1'b1;
-    end
-  end
+  // Gram readout and sender
+  assign gram_readout_start = front_q == FRONT_READOUT;
+  assign gram_send_start = front_q == FRONT_READOUT_WAIT && gram_rows_q == SMO_LAYER_CNT_W'(ROWS);
 
-  for (genvar r = 0; r < ROWS; r++) begin : g_gram_row
-    for (genvar c = r; c < COLS; c++) begin : g_gram_col
-      always_ff @(posedge clk) begin
-        if (cmac_seq_res.gram_valid && gram_rows_q == r) begin
-          gram_q[gram_index(r, c)] <= cmac_seq_res.gram[c];
-        end
-      end
-    end
-  end
-
-  // Gram sender, to smo_ssor for a PRB of an SSOR job and to smo_ldl
-  // otherwise. The PRB stays held until its M is back, so its buffer's
-  // context is still there when the last entry goes.
-  assign send_take = (seq_ldl_gram_valid && seq_ldl_gram_ready) ||
-      (seq_ssor_gram_valid && seq_ssor_gram_ready);
-  assign send_prb = prb_q[send_buf_q];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      send_busy_q  <= 1'b0;
-      send_buf_q   <= 1'b0;
-      send_index_q <= '0;
-      send_row_q   <= '0;
-      send_col_q   <= '0;
-    end else if (front_q == FRONT_READOUT_WAIT && gram_rows_q == SMO_LAYER_CNT_W'(ROWS)) begin
-      send_busy_q  <= 1'b1;
-      send_buf_q   <= front_buf_q;
-      send_index_q <= '0;
-      send_row_q   <= '0;
-      send_col_q   <= '0;
-    end else if (send_take) begin
-      send_index_q <= send_index_q + 1'b1;
-      if (send_col_q == SMO_LAYER_W'(COLS - 1)) begin
-        send_row_q <= send_row_q + 1'b1;
-        send_col_q <= send_row_q + 1'b1;
-      end else begin
-        send_col_q <= send_col_q + 1'b1;
-      end
-      if (send_index_q == GRAM_W'(SMO_GRAM_ENTRIES - 1)) begin
-        send_busy_q <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    gram_entry = '0;
-    gram_entry.slot = send_prb.slot;
-    gram_entry.prb = send_prb.prb;
-    gram_entry.n_layers = send_prb.n_layers;
-    gram_entry.layer = send_prb.layer;
-    gram_entry.exponent = send_prb.exponent;
-    gram_entry.row = send_row_q;
-    gram_entry.col = send_col_q;
-    gram_entry.last = send_index_q == GRAM_W'(SMO_GRAM_ENTRIES - 1);
-    gram_entry.value = gram_q[send_index_q];
-  end
-
-  assign seq_ldl_gram = gram_entry;
-  assign seq_ssor_gram = gram_entry;
-  assign seq_ldl_gram_valid = send_busy_q && !send_prb.ssor;
-  assign seq_ssor_gram_valid = send_busy_q && send_prb.ssor;
+  smo_seq_gram u_gram (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .readout_start      (gram_readout_start),
+      .gram_valid         (cmac_seq_res.gram_valid),
+      .gram               (cmac_seq_res.gram),
+      .gram_rows_q        (gram_rows_q),
+      .send_start         (gram_send_start),
+      .send_buf           (front_buf_q),
+      .prb                (prb_q),
+      .send_busy_q        (send_busy_q),
+      .seq_ldl_gram_valid (seq_ldl_gram_valid),
+      .seq_ldl_gram_ready (seq_ldl_gram_ready),
+      .seq_ldl_gram       (seq_ldl_gram),
+      .seq_ssor_gram_valid(seq_ssor_gram_valid),
+      .seq_ssor_gram_ready(seq_ssor_gram_ready),
+      .seq_ssor_gram      (seq_ssor_gram)
+  );
 
   // Rows of M, from the unit that has the back's PRB
   assign minv_valid = back_prb.ssor ? ssor_seq_minv_valid : ldl_seq_minv_valid;
@@ -708,6 +691,15 @@ module smo_seq_eng
       for (int i = 0; i < ROWS; i++) begin
         sel.op.row_data[i] = m_q[i][weight_col_q];
       end
+      // Transposed load: the channel word on the rows and column j of M on the columns
+      if (back_prec && back_q == BACK_LOAD) begin
+        sel.op.mode = SMO_CMAC_TLOAD;
+        sel.row_source = SMO_SEQ_SRC_TILE;
+        sel.col_source = SMO_SEQ_SRC_NONE;
+        sel.op.row_data = '0;
+        sel.op.col_data = load_col_data;
+        sel.op.row_shift = load_row_shift;
+      end
     end else if (back_q == BACK_SCALE) begin
       sel_tag.word = weight_word_q;
       sel.op.valid = scale_go && !ssor_acc_busy;
@@ -718,13 +710,18 @@ module smo_seq_eng
       for (int c = 0; c < COLS; c++) begin
         sel.op.col_data[c] = scale_word(white_wp[back_prb.slot][COLS*weight_word_q+c]);
       end
+    end else if (back_q == BACK_PREC) begin
+      sel_tag.word = prec_op.reg_sel;
+      sel.op = prec_op;
     end
     if (!back_op && front_q == FRONT_WORK) begin
       sel = '0;
       sel_tag.col = eng_col_q;
       sel_tag.word = eng_word_q;
       sel.op.row_shift = row_shift;
-      if (white_ready) begin
+      if (white_ready && front_prec) begin
+        sel_tag.word = white_word_q[1:0];
+      end else if (white_ready) begin
         sel_tag.word = white_word_q[1:0];
         sel.op.valid = front_whiten_go;
         sel.op.mode = SMO_CMAC_WHITEN;
@@ -743,11 +740,79 @@ module smo_seq_eng
         sel.op.col_data = trans_q[eng_word_q[0]][gram_port_q];
       end
     end
-    sel.op.gram_shift = front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS);
+    sel.op.gram_shift = (front_q == FRONT_READOUT_WAIT && readout_count_q != SMO_LAYER_CNT_W'(ROWS)) ||
+        prec_shift;
     sel.op.tag = sel_tag;
   end
 
   assign eng_sel = sel;
+
+  // Precoding part, none of it in the uplink build. The norm pass waits for the
+  // last readout row of the front's own Gram, so that it counts only its own rows.
+  assign back_last_load = back_q == BACK_LOAD && back_acc_go && weight_last_col &&
+      weight_word_q == 2'(WORDS - 1);
+  assign prec_start = back_prec && back_last_load;
+  assign prec_acc_go = back_acc_go && gram_rows_q == SMO_LAYER_CNT_W'(ROWS);
+
+  if (PREC) begin : g_prec
+    smo_seq_prec u_prec (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .copy_go             (front_copy_go),
+        .copy_col            (eng_col_q),
+        .copy_bank           (white_word_q[0]),
+        .copy_valid_q        (copy_valid_q),
+        .copy_col_q          (copy_col_q),
+        .copy_bank_q         (copy_bank_q),
+        .start               (prec_start),
+        .slot                (back_prb.slot),
+        .prb                 (back_prb.prb),
+        .n_layers            (back_prb.n_layers),
+        .m_rows              (m_q),
+        .load_col            (weight_col_q),
+        .row_shift           (row_shift),
+        .load_col_data       (load_col_data),
+        .load_row_shift      (load_row_shift),
+        .acc_go              (prec_acc_go),
+        .ssor_acc_busy       (ssor_acc_busy),
+        .gram_valid          (cmac_seq_res.gram_valid),
+        .gram                (cmac_seq_res.gram),
+        .done                (prec_done),
+        .op_go               (prec_go),
+        .holds_issue         (prec_holds_issue),
+        .acc_claim           (prec_acc_claim),
+        .shift               (prec_shift),
+        .op                  (prec_op),
+        .seq_prec_norm_valid (seq_prec_norm_valid),
+        .seq_prec_norm_ready (seq_prec_norm_ready),
+        .seq_prec_norm       (seq_prec_norm),
+        .prec_seq_scale_valid(prec_seq_scale_valid),
+        .prec_seq_scale_ready(prec_seq_scale_ready),
+        .prec_seq_scale      (prec_seq_scale)
+    );
+  end else begin : g_no_prec
+    assign copy_valid_q = 1'b0;
+    assign copy_col_q = '0;
+    assign copy_bank_q = 1'b0;
+    assign load_col_data = '0;
+    assign load_row_shift = '0;
+    assign prec_done = 1'b0;
+    assign prec_go = 1'b0;
+    assign prec_holds_issue = 1'b0;
+    assign prec_acc_claim = 1'b0;
+    assign prec_shift = 1'b0;
+    assign prec_op = '0;
+    assign seq_prec_norm = '0;
+    assign seq_prec_norm_valid = 1'b0;
+    assign prec_seq_scale_ready = 1'b0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // the uplink build leaves the precoding inputs unread
+    logic unused_prec;
+    assign unused_prec = ^{seq_prec_norm_ready, prec_seq_scale_valid, prec_seq_scale,
+                           tile_seq_chan_rd_data, front_copy_go, prec_start, prec_acc_go};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
 
   // Tile reads for whitening and weight passes, data the next cycle
   assign seq_tile_chan_rd_en = front_whiten_go ||
