@@ -44,36 +44,18 @@ module smo_ldl
     output smo_ldl_pkg::smo_scalar_rsp_t ldl_prec_rsp
 );
 
-  localparam bit PREC = PRECODER;
   localparam int LANE_LAT = 9;
   localparam int RECIP_LAT = 14;
   localparam int GRAM_LAT = 5;
   localparam logic [31:0] FP_ONE = 32'h3F80_0000;
 
   // ---------------------------------------------------------------------------------------------------------
-  // Control state
+  // PRB context, held for the program and the output
 
-  typedef enum logic [1:0] {
-    CTRL_IDLE,
-    CTRL_COMPUTE,
-    CTRL_DRAIN,
-    CTRL_OUTPUT
-  } ctrl_e;
-
-  typedef enum logic [1:0] {
-    LOAD_IDLE,
-    LOAD_ACTIVE,
-    LOAD_FULL
-  } load_e;
-
-  ctrl_e                                      ctrl_q;
-  load_e                                      load_q;
-
-  // PRB context: captured with the first Gram entry, then held for the program and the output
-  smo_slot_t                                  load_slot_q;
-  logic           [      SMO_PRB_W-1:0]       load_prb_q;
+  logic                                       ctrl_compute;
+  logic                                       ctrl_drain;
+  logic                                       ctrl_output;
   logic           [SMO_LAYER_CNT_W-1:0]       load_layers_q;
-  smo_layer_ctx_t [     SMO_LAYERS-1:0]       load_ctx_q;
   smo_slot_t                                  prb_slot_q;
   logic           [      SMO_PRB_W-1:0]       prb_index_q;
   logic           [SMO_LAYER_CNT_W-1:0]       layers_q;
@@ -179,7 +161,7 @@ module smo_ldl
 
   always_comb begin
     logic ready;
-    ready = group_q.valid && (ctrl_q == CTRL_COMPUTE);
+    ready = group_q.valid && ctrl_compute;
     for (int lane = 0; lane < LDL_LANES; lane++) begin
       if (group_q.lane[lane].valid) begin
         if (rf_pending(
@@ -295,30 +277,17 @@ module smo_ldl
   logic              recip_overgain;
   logic       [31:0] recip_result;
 
-  // Pivot floor and reliability test, or the clamp and cap of the gain. A precoding PRB floors at alpha, clamps
-  // at recip(alpha) and has no gain cap.
-  always_comb begin
-    logic [8:0] scaled_exp;
-    recip_operand = recip_src_q;
-    recip_unreliable = 1'b0;
-    recip_overgain = 1'b0;
-    unique case (recip_pre_q)
-      LDL_PRE_FLOOR: begin
-        if (ldl_fp_less(recip_src_q, prb_floor_q)) recip_operand = prb_floor_q;
-        scaled_exp = {1'b0, recip_src_q[30:23]} + 9'd12;
-        recip_unreliable = recip_src_q[31] || (recip_src_q[30:23] == 8'd0) ||
-            ({scaled_exp, recip_src_q[22:0]} < {1'b0, recip_aux_q[30:0]});
-      end
-      LDL_PRE_CLAMP: begin
-        scaled_exp = {1'b0, recip_aux_q[30:23]} + 9'd12;
-        recip_overgain = !prb_precode_q && !recip_src_q[31] &&
-            ({1'b0, recip_src_q[30:0]} > {scaled_exp, recip_aux_q[22:0]});
-        if (ldl_fp_less(recip_src_q, recip_aux_q)) recip_operand = recip_aux_q;
-        if (ldl_fp_less(prb_ceiling_q, recip_operand)) recip_operand = prb_ceiling_q;
-      end
-      default: ;
-    endcase
-  end
+  smo_ldl_clamp u_clamp (
+      .recip_pre_q(recip_pre_q),
+      .recip_src_q(recip_src_q),
+      .recip_aux_q(recip_aux_q),
+      .prb_precode_q(prb_precode_q),
+      .prb_floor_q(prb_floor_q),
+      .prb_ceiling_q(prb_ceiling_q),
+      .recip_operand(recip_operand),
+      .recip_unreliable(recip_unreliable),
+      .recip_overgain(recip_overgain)
+  );
 
   smo_ldl_recip u_recip (
       .clk(clk),
@@ -461,7 +430,6 @@ module smo_ldl
   // ---------------------------------------------------------------------------------------------------------
   // Gram entries: convert, scale by 2^-2E, add one or alpha on the diagonal
 
-  logic        load_precode;
   logic [31:0] load_diag_addend;
   logic        gram_accept;
   logic        gram_first;
@@ -470,13 +438,6 @@ module smo_ldl
   logic [ 2:0] gram_rf_row;
   logic [ 2:0] gram_rf_col;
   logic [63:0] gram_rf_value;
-
-  assign seq_ldl_gram_ready = (load_q == LOAD_ACTIVE) ||
-      (load_q == LOAD_IDLE && ctrl_q != CTRL_COMPUTE && ctrl_q != CTRL_DRAIN);
-  assign gram_accept = seq_ldl_gram_valid && seq_ldl_gram_ready;
-  assign gram_first = gram_accept && (load_q == LOAD_IDLE);
-  assign load_precode = PREC && whiten_prog_precode_q[load_slot_q];
-  assign load_diag_addend = load_precode ? whiten_prog_alpha_q[load_slot_q] : FP_ONE;
 
   smo_ldl_gram #(
       .GRAM_LAT(GRAM_LAT)
@@ -643,61 +604,37 @@ module smo_ldl
 
   logic output_done;
 
-  assign prog_start = (ctrl_q == CTRL_IDLE) && (load_q != LOAD_IDLE) &&
-      !(load_precode && !whiten_prog_ceiling_ready_q[load_slot_q]);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctrl_q <= CTRL_IDLE;
-      load_q <= LOAD_IDLE;
-      load_slot_q <= '0;
-      load_prb_q <= '0;
-      load_layers_q <= '0;
-      load_ctx_q <= '0;
-      prb_slot_q <= '0;
-      prb_index_q <= '0;
-      layers_q <= '0;
-      layer_ctx_q <= '0;
-      prb_precode_q <= 1'b0;
-      prb_floor_q <= FP_ONE;
-      prb_ceiling_q <= FP_ONE;
-    end else begin
-      if (gram_first) begin
-        load_slot_q <= seq_ldl_gram.slot;
-        load_prb_q <= seq_ldl_gram.prb;
-        load_layers_q <= seq_ldl_gram.n_layers;
-        load_ctx_q <= seq_ldl_gram.layer;
-      end
-      if (prog_start) begin
-        prb_slot_q <= load_slot_q;
-        prb_index_q <= load_prb_q;
-        layers_q <= load_layers_q;
-        layer_ctx_q <= load_ctx_q;
-        prb_precode_q <= load_precode;
-        prb_floor_q <= load_diag_addend;
-        prb_ceiling_q <= load_precode ? whiten_prog_ceiling_q[load_slot_q] : FP_ONE;
-      end
-
-      unique case (load_q)
-        LOAD_IDLE: if (gram_accept) load_q <= seq_ldl_gram.last ? LOAD_FULL : LOAD_ACTIVE;
-        LOAD_ACTIVE: if (gram_accept && seq_ldl_gram.last) load_q <= LOAD_FULL;
-        default: ;
-      endcase
-
-      unique case (ctrl_q)
-        CTRL_IDLE: if (prog_start) ctrl_q <= CTRL_COMPUTE;
-        CTRL_COMPUTE: if (!prog_busy_q) ctrl_q <= CTRL_DRAIN;
-        CTRL_DRAIN: begin
-          if (in_flight_q == '0 && load_q == LOAD_FULL) begin
-            ctrl_q <= CTRL_OUTPUT;
-            load_q <= LOAD_IDLE;
-          end
-        end
-        CTRL_OUTPUT: if (output_done) ctrl_q <= CTRL_IDLE;
-        default: ctrl_q <= CTRL_IDLE;
-      endcase
-    end
-  end
+  smo_ldl_ctrl #(
+      .PRECODER(PRECODER)
+  ) u_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_ldl_gram_valid(seq_ldl_gram_valid),
+      .seq_ldl_gram_ready(seq_ldl_gram_ready),
+      .seq_ldl_gram(seq_ldl_gram),
+      .whiten_prog_precode_q(whiten_prog_precode_q),
+      .whiten_prog_ceiling_ready_q(whiten_prog_ceiling_ready_q),
+      .whiten_prog_alpha_q(whiten_prog_alpha_q),
+      .whiten_prog_ceiling_q(whiten_prog_ceiling_q),
+      .prog_busy_q(prog_busy_q),
+      .prog_drained(in_flight_q == '0),
+      .output_done(output_done),
+      .gram_accept(gram_accept),
+      .gram_first(gram_first),
+      .prog_start(prog_start),
+      .ctrl_compute(ctrl_compute),
+      .ctrl_drain(ctrl_drain),
+      .ctrl_output(ctrl_output),
+      .load_layers_q(load_layers_q),
+      .load_diag_addend(load_diag_addend),
+      .prb_slot_q(prb_slot_q),
+      .prb_index_q(prb_index_q),
+      .layers_q(layers_q),
+      .layer_ctx_q(layer_ctx_q),
+      .prb_precode_q(prb_precode_q),
+      .prb_floor_q(prb_floor_q),
+      .prb_ceiling_q(prb_ceiling_q)
+  );
 
   // ---------------------------------------------------------------------------------------------------------
   // Output of the rows of M and of the per-layer statistics
@@ -730,8 +667,8 @@ module smo_ldl
   smo_ldl_out u_out (
       .clk(clk),
       .rst_n(rst_n),
-      .ctrl_out_start(ctrl_q == CTRL_OUTPUT),
-      .ctrl_out_clear(ctrl_q == CTRL_DRAIN),
+      .ctrl_out_start(ctrl_output),
+      .ctrl_out_clear(ctrl_drain),
       .layers_q(layers_q),
       .prb_slot_q(prb_slot_q),
       .prb_precode_q(prb_precode_q),

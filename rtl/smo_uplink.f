@@ -35,6 +35,8 @@ rtl/smo_ldl_recip.sv
 rtl/smo_ldl_service.sv
 rtl/smo_ldl_table.sv
 rtl/smo_ldl_whiten.sv
+rtl/smo_ldl_ctrl.sv
+rtl/smo_ldl_clamp.sv
 rtl/smo_rd_dma.sv
 rtl/smo_rd_dma_issue.sv
 rtl/smo_rd_dma_plan.sv

@@ -83,13 +83,17 @@ takes a slot after the job before it on that slot has completed.
 Modules
 -------
 
-``smo_ldl`` holds the control, the register file with its scoreboard, the issue logic and the reciprocal unit's
-front end (pivot floor, reliability test, gain clamp and gain cap). The other parts are modules of their own.
+``smo_ldl`` holds the register file with its scoreboard, the issue logic and the reciprocal unit's operand and
+tag pipeline. The other parts are modules of their own.
 
 ========================= ==========================================================================
 module                    contents
 ========================= ==========================================================================
+``smo_ldl_ctrl``          load, compute, drain and output states, and the context of the loading and
+                          the running PRB (with alpha and ``recip(alpha)`` of a precoding PRB)
 ``smo_ldl_prog``          operation program: one group of lane operations or one reciprocal a cycle
+``smo_ldl_clamp``         front end of the reciprocal unit: pivot floor, reliability test, gain clamp
+                          and gain cap
 ``smo_ldl_lanes``         the four lanes with their operand registers and result tags
 ``smo_ldl_gram``          Gram load path
 ``smo_ldl_whiten``        whitening factors of a job, alpha and ``recip(alpha)`` of a precoding job

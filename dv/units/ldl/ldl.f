@@ -9,6 +9,8 @@ rtl/smo_ldl_prog.sv
 rtl/smo_ldl_gram.sv
 rtl/smo_ldl_lanes.sv
 rtl/smo_ldl_whiten.sv
+rtl/smo_ldl_ctrl.sv
+rtl/smo_ldl_clamp.sv
 rtl/smo_ldl_service.sv
 rtl/smo_ldl_out.sv
 rtl/smo_ldl.sv
