@@ -473,7 +473,8 @@ and wrong products in the stand-in), smo_ssor opening a pass during an engine pa
 end-of-job item taken in a reserved slot (the framing monitor, then the watchdog). The testbench also
 builds and passes under Verilator with ``--binary --timing --assert``, for example
 ``verilator --binary --timing --assert --top-module tb_smo_seq -f dv/units/seq/seq.f -Mdir build/seq/vl``
-and then ``build/seq/vl/Vtb_smo_seq +seed=17 +mode=random`` with the plusargs of ``tests.list``.
+and then ``build/seq/vl/Vtb_smo_seq +seed=17 +mode=random`` with the plusargs of ``tests.list``. For the
+precoder build add ``-GPRECODER=1`` and run it with the plusargs of a ``seq_prec_*`` test.
 
 ================================  =======================================================================
 Test                              What it checks
@@ -587,6 +588,16 @@ cycles, 64 for Gram and sizing beside the apply, and the 98 between the applies.
 
 Known limits
 ------------
+
+* A precoding job that issues no PRB command (stopped by a fetch error of its group table, or aborted, before
+  its first PRB) ends in smo_seq as a detection job, because the end-of-job command carries no job type. smo_prec
+  then gets no ``eoj`` item for it. Setting ``precode`` on the end-of-job command in smo_jobq would remove this.
+  No test covers it.
+* The unit tests answer the norms with ``q`` and ``t`` from a double-precision rule or at random, not from
+  smo_ldl's ``RSQRT``, so the exact ``q`` and ``t`` of the specification are checked only at the top level.
+* After the scaling of a precoding PRB the apply keeps the detection wait, about five cycles more than the
+  ``TSCALE`` write latency needs, and the readout of the norms waits for all eight rows before the norm item
+  goes out. Both cost cycles between two applies that have not been won back.
 
 * 711 cycles per PRB against a target of about 650 (see above).
 * A PRB whose Gram was sent before its job started dropping still reaches smo_ldl, which then reports its
