@@ -595,7 +595,7 @@ Known limits
   No test covers it.
 * The unit tests answer the norms with ``q`` and ``t`` from a double-precision rule or at random, not from
   smo_ldl's ``RSQRT``, so the exact ``q`` and ``t`` of the specification are checked only at the top level.
-* After the scaling of a precoding PRB the apply keeps the detection wait, about five cycles more than the
+* After the scaling of a precoding PRB the apply keeps the detection wait, four cycles more than the
   ``TSCALE`` write latency needs, and the readout of the norms waits for all eight rows before the norm item
   goes out. Both cost cycles between two applies that have not been won back.
 
