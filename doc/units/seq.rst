@@ -579,12 +579,12 @@ one tile word a cycle (the tile buffer reads one word a cycle, and only the eigh
 single weight pass (which needs the full-precision ``Wm`` of all four words kept in every CMAC, about 18
 Kibit of flops). Neither has been built.
 
-``make test T=seq_prec_full_rate_linden`` reports 834 cycles per precoding PRB of 8 layers and 14 symbols in
-steady state, with 98 cycles on average (106 at most) between the applies of two PRBs, the array busy 88% of
-the run and no credit stall. The stub answers a norm item in 20 to 40 cycles there. At 834 cycles the 273 PRBs
-of a full slot would take about 228,000 cycles against the specification's 240,000 for the whole job at the top
+``make test T=seq_prec_full_rate_linden`` reports 829 cycles per precoding PRB of 8 layers and 14 symbols in
+steady state, with 94 cycles on average (106 at most) between the applies of two PRBs, the array busy 89% of
+the run and no credit stall. The stub answers a norm item in 20 to 40 cycles there. At 829 cycles the 273 PRBs
+of a full slot would take about 226,000 cycles against the specification's 240,000 for the whole job at the top
 level, which also pays for the first PRB's channel, Gram and factorization. The per-PRB figure is 672 apply
-cycles, 64 for Gram and sizing beside the apply, and the 98 between the applies.
+cycles, 64 for Gram and sizing beside the apply, and the 94 between the applies.
 
 Known limits
 ------------
