@@ -473,7 +473,8 @@ and wrong products in the stand-in), smo_ssor opening a pass during an engine pa
 end-of-job item taken in a reserved slot (the framing monitor, then the watchdog). The testbench also
 builds and passes under Verilator with ``--binary --timing --assert``, for example
 ``verilator --binary --timing --assert --top-module tb_smo_seq -f dv/units/seq/seq.f -Mdir build/seq/vl``
-and then ``build/seq/vl/Vtb_smo_seq +seed=17 +mode=random`` with the plusargs of ``tests.list``.
+and then ``build/seq/vl/Vtb_smo_seq +seed=17 +mode=random`` with the plusargs of ``tests.list``. For the
+precoder build add ``-GPRECODER=1`` and run it with the plusargs of a ``seq_prec_*`` test.
 
 ================================  =======================================================================
 Test                              What it checks
@@ -578,15 +579,25 @@ one tile word a cycle (the tile buffer reads one word a cycle, and only the eigh
 single weight pass (which needs the full-precision ``Wm`` of all four words kept in every CMAC, about 18
 Kibit of flops). Neither has been built.
 
-``make test T=seq_prec_full_rate_linden`` reports 834 cycles per precoding PRB of 8 layers and 14 symbols in
-steady state, with 98 cycles on average (106 at most) between the applies of two PRBs, the array busy 88% of
-the run and no credit stall. The stub answers a norm item in 20 to 40 cycles there. At 834 cycles the 273 PRBs
-of a full slot would take about 228,000 cycles against the specification's 240,000 for the whole job at the top
+``make test T=seq_prec_full_rate_linden`` reports 829 cycles per precoding PRB of 8 layers and 14 symbols in
+steady state, with 94 cycles on average (106 at most) between the applies of two PRBs, the array busy 89% of
+the run and no credit stall. The stub answers a norm item in 20 to 40 cycles there. At 829 cycles the 273 PRBs
+of a full slot would take about 226,000 cycles against the specification's 240,000 for the whole job at the top
 level, which also pays for the first PRB's channel, Gram and factorization. The per-PRB figure is 672 apply
-cycles, 64 for Gram and sizing beside the apply, and the 98 between the applies.
+cycles, 64 for Gram and sizing beside the apply, and the 94 between the applies.
 
 Known limits
 ------------
+
+* A precoding job that issues no PRB command (stopped by a fetch error of its group table, or aborted, before
+  its first PRB) ends in smo_seq as a detection job, because the end-of-job command carries no job type. smo_prec
+  then gets no ``eoj`` item for it. Setting ``precode`` on the end-of-job command in smo_jobq would remove this.
+  No test covers it.
+* The unit tests answer the norms with ``q`` and ``t`` from a double-precision rule or at random, not from
+  smo_ldl's ``RSQRT``, so the exact ``q`` and ``t`` of the specification are checked only at the top level.
+* After the scaling of a precoding PRB the apply keeps the detection wait, four cycles more than the
+  ``TSCALE`` write latency needs, and the readout of the norms waits for all eight rows before the norm item
+  goes out. Both cost cycles between two applies that have not been won back.
 
 * 711 cycles per PRB against a target of about 650 (see above).
 * A PRB whose Gram was sent before its job started dropping still reaches smo_ldl, which then reports its
