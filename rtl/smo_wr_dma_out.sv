@@ -242,8 +242,9 @@ module smo_wr_dma_out
         OUT_NEXT: begin
           state_q <= OUT_IDLE;
         end
+        // The uplink build leaves this unused state at once, as its default branch does
         OUT_GRID: begin
-          if (grid_fire && prec_wr_grid.last) begin
+          if (!PREC || (grid_fire && prec_wr_grid.last)) begin
             state_q <= OUT_IDLE;
           end
         end

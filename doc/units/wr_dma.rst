@@ -223,7 +223,7 @@ per PRB against the 650 the array takes, with at most 112 bursts outstanding.
 
 Measured with ``make test T='wr_dma_prec_rate'``: 768 grid beats taken in 768 cycles (1.000 beats a
 cycle, no cycle with a beat waiting after the first one was taken) with AWREADY and WREADY always
-high and at most 65 bursts outstanding. The test fails on any cycle in which a beat waits. The
+high and at most 61 bursts outstanding. The test fails on any cycle in which a beat waits. The
 report ``done`` item is held back until the last grid beat in this test, because a report item
 takes the writer's idle cycle and would delay the next burst by one cycle.
 
