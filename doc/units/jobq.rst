@@ -310,12 +310,13 @@ Test                    What it checks
                         out from the interface specification
 ======================  ==============================================================================
 
-``make test T='jobq*'`` runs all 31 listed tests (30 under the simulator). An earlier version of the testbench
-was built in Verilator with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``, once with
-``-GPRECODER=0`` and once with ``-GPRECODER=1`` (about 3.5 minutes each), and passed the 18 tests listed before the
-``jobq_ssor_*`` tests were added. Neither the SSOR change nor the precoding change has been run in Verilator. The
-``-Wno-fatal`` is needed for the testbench's own width warnings. With the default optimization the largest
-generated file did not finish compiling in 25 minutes. A planted-fault check on copies of the RTL
+``make test T='jobq*'`` runs all 31 listed tests (30 under the simulator). The testbench also builds in Verilator
+with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``. The ``-Wno-fatal`` is needed for
+the testbench's own width warnings, and with the default optimization the largest generated file did not finish
+compiling in 25 minutes. With ``-GPRECODER=1`` the current testbench passed the regs, rules, ssor, errors and prb
+tests with seed 11 and the random, precode and direction tests with seeds 11 and 29 (Verilator's own random
+streams, so not the same jobs as under the simulator). An earlier version passed the 18 tests listed before the
+``jobq_ssor_*`` tests with ``-GPRECODER=0`` as well. A planted-fault check on copies of the RTL
 (completion without waiting for done, a lost run offset, a doorbell without the backwards check, a stalled control
 beat) was caught by the testbench or the checker in each case. For the precoding change four more faults were
 planted on copies (no hold at a change of direction, rule 20 compared with ``<=``, rule 18 without the exponent 255
