@@ -1852,6 +1852,26 @@ class smo_tb_test_precoder_scoreboard extends smo_tb_test_precode;
   endtask
 endclass
 
+// Alpha at the ends of the positive normal range, one job each
+class smo_tb_test_precoder_alpha_range extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 200_000;
+  endfunction
+
+  virtual task run();
+    bit [31:0] alphas[6] = '{32'h0080_0000, 32'h2000_0000, 32'h3F80_0000, 32'h5F00_0000, 32'h7E80_0000, 32'h7F7F_FFFF};
+    env.init_block();
+    foreach (alphas[i]) begin
+      smo_tb_job job = precode_job(60 + 3 * i, 2, 1 + i, 16'h0041);
+      job.set_precode(alphas[i], 0, 0);
+      void'(placed(job));
+      env.submit(job, 0);
+    end
+    env.wait_completed(6);
+    foreach (alphas[i]) expect_status(i, 0, $sformatf("alpha %08h", alphas[i]));
+  endtask
+endclass
+
 // Choose the test by name
 function automatic smo_tb_test smo_tb_make_test(string name);
   smo_tb_test_smoke smoke;
@@ -1893,6 +1913,7 @@ function automatic smo_tb_test smo_tb_make_test(string name);
   smo_tb_test_precoder_reset precoder_reset;
   smo_tb_test_precoder_random precoder_random;
   smo_tb_test_precoder_scoreboard precoder_scoreboard;
+  smo_tb_test_precoder_alpha_range precoder_alpha_range;
   case (name)
     "smoke": begin
       smoke = new();
@@ -2049,6 +2070,10 @@ function automatic smo_tb_test smo_tb_make_test(string name);
     "precoder_scoreboard": begin
       precoder_scoreboard = new();
       return precoder_scoreboard;
+    end
+    "precoder_alpha_range": begin
+      precoder_alpha_range = new();
+      return precoder_alpha_range;
     end
     default: return null;
   endcase
