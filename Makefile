@@ -164,11 +164,36 @@ COV_ARGS_reset_traffic := +seed=167 +test=reset_traffic
 COV_ARGS_ssor_random := +seed=615 +test=ssor_random +jobs=8 +backpressure=70
 COV_ARGS_ssor_mode_change := +seed=609 +test=ssor_mode_change +wrap
 
+# The precoder build's logic is reached only from a testbench built with PRECODER = 1
+COV_TESTS_PRECODER := precoder_random precoder_mixed_ring precoder_read_error precoder_write_error \
+	precoder_reset_traffic precoder_grid_4k desc_rule_18
+COV_ARGS_precoder_random := +seed=718 +test=precoder_random +jobs=10 +backpressure=70
+COV_ARGS_precoder_mixed_ring := +seed=712 +test=precoder_mixed_ring
+COV_ARGS_precoder_read_error := +seed=714 +test=precoder_read_error
+COV_ARGS_precoder_write_error := +seed=715 +test=precoder_write_error
+COV_ARGS_precoder_reset_traffic := +seed=717 +test=precoder_reset
+COV_ARGS_precoder_grid_4k := +seed=707 +test=precoder_grid_4k
+COV_ARGS_desc_rule_18 := +seed=708 +test=precoder_rule +rule=18
+
 $(COV_DIR)/obj/Vtb_top: FORCE
 	@mkdir -p $(COV_DIR)
 	verilator --binary --timing --assert --coverage-line --coverage-user --top-module tb_top \
 		-f dv/tb/tb.f dv/tb/coverage.vlt --Mdir $(COV_DIR)/obj -j $(JOBS) > $(COV_DIR)/build.log 2>&1 \
 		|| { tail -n 30 $(COV_DIR)/build.log; exit 1; }
+
+$(COV_DIR)/obj_precoder/Vtb_top: FORCE
+	@mkdir -p $(COV_DIR)/precoder
+	verilator --binary --timing --assert --coverage-line --coverage-user --top-module tb_top -GPRECODER=1 \
+		-f dv/tb/tb_precoder.f dv/tb/coverage.vlt --Mdir $(COV_DIR)/obj_precoder -j $(JOBS) \
+		> $(COV_DIR)/build_precoder.log 2>&1 || { tail -n 30 $(COV_DIR)/build_precoder.log; exit 1; }
+
+$(COV_DIR)/precoder/%.dat: $(COV_DIR)/obj_precoder/Vtb_top
+	@rm -f $@
+	$< $(COV_ARGS_$*) +sinr_dump=$(COV_DIR)/precoder/$*.sinr.txt +verilator+coverage+file+$@ \
+		> $(COV_DIR)/precoder/$*.log 2>&1 \
+		&& grep -qx 'TEST PASSED' $(COV_DIR)/precoder/$*.log \
+		&& ! grep -q -E 'TEST FAILED|%Error' $(COV_DIR)/precoder/$*.log \
+		|| { rm -f $@; echo "coverage: top_$* (precoder build) failed, see $(COV_DIR)/precoder/$*.log"; exit 1; }
 
 $(COV_DIR)/%.dat: $(COV_DIR)/obj/Vtb_top
 	@rm -f $@
@@ -176,7 +201,8 @@ $(COV_DIR)/%.dat: $(COV_DIR)/obj/Vtb_top
 		&& grep -qx 'TEST PASSED' $(COV_DIR)/$*.log && ! grep -q -E 'TEST FAILED|%Error' $(COV_DIR)/$*.log \
 		|| { rm -f $@; echo "coverage: top_$* failed, see $(COV_DIR)/$*.log"; exit 1; }
 
-coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS)))
+coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) \
+		$(addprefix $(COV_DIR)/precoder/,$(addsuffix .dat,$(COV_TESTS_PRECODER)))
 	verilator_coverage --write-info $(COV_DIR)/rtl.info $^
 	python3 dv/tb/coverage_summary.py $(COV_DIR)/rtl.info $(COV_FLOOR)
 
