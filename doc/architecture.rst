@@ -344,12 +344,16 @@ Storage
      - 1.25 KiB
    * - Total (the specification's limit is 32 KiB for the uplink build)
      - 28.25 KiB
+   * - Grid staging of smo_prec, two (PRB, symbol) runs, precoder build only
+     - 3 KiB
 
 Arrays over 4,096 bits sit behind the ``smo_ram_1r1w`` and ``smo_ram_1rw`` wrappers, which map them to ASAP7 macros.
 The weight registers, the whitening factors and the per-UE address counters are flops and are not counted. So is
 smo_ssor's state (about 85 Kbit of flops for two PRBs), because it reads its matrices by row and by column in the
 same cycle, which no single-port macro can serve. The SRAM figure of record is the sum of the wrappers' capacities
-in the synthesis report.
+in the synthesis report. In the precoder build the grid staging (48 words of 512 bits) maps to eight
+fakeregfile_64x64 macros, 4 KiB of capacity, so ``make synth BUILD=precoder`` reports 32.547 KiB against the uplink
+build's 28.547 KiB. The specification sets no SRAM limit for the precoder build.
 
 Jobs and ordering
 -----------------
