@@ -165,7 +165,8 @@ Test                       Build        Stimulus
 =========================  ===========  ==================================================
 
 All run with ``make test T='cmac_*'``. The testbench also builds and runs under Verilator with
-``--binary --timing --assert``.
+``--binary --timing --assert`` in both builds. We compile it with ``-CFLAGS -O0``, because the precoder build
+compiles very slowly at the default optimization.
 
 Measured
 --------
