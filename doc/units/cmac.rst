@@ -55,8 +55,8 @@ Every operation carries ``first`` and ``last``. A pass that accumulates sets ``f
 operation and ``last`` on its last one: a Gram pass runs over the 32 ports, a ``WSIZE`` or ``WLOAD`` pass over
 the L layers, and an ``APPLY`` pass over the four words of an RE. ``WHITEN`` and ``WSCALE`` accumulate nothing,
 so each of their operations is a pass of its own and sets both flags. The array reads ``first`` in the
-accumulating modes and ``last`` only in ``APPLY``, ``WSIZE``, ``WLOAD`` and ``TLOAD``, so a wrong flag in the
-other modes changes no result. smo_seq keeps the rule in every mode all the same, and its testbench checks it.
+accumulating modes other than ``TSCALE`` and ``last`` only in ``APPLY``, ``WSIZE``, ``WLOAD`` and ``TLOAD``, so a
+wrong flag in the other modes changes no result. smo_seq keeps the rule in every mode all the same, and its testbench checks it.
 
 ``TLOAD`` passes run over the L layers like ``WLOAD`` and ``NORM`` passes over the registers. ``TSCALE`` is a
 pass of one operation, but unlike ``WSCALE`` it takes its product through the CMAC accumulator, because the
