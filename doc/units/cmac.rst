@@ -233,5 +233,8 @@ Known limits
   changing its function, as the first version of the precoder modes showed (-186 ps against -160 ps with ideal
   clocks). A figure of one run is therefore no finer than that.
 * The retimed array was not proved equal to its RTL. The equivalence checker gave no answer within a wall
-  budget of 2,400 s, which is why the multipliers are now pipelined by hand. The check of the array as it
-  stands is ``make eq UNIT=smo_cmac`` (see ``tools/README.rst``).
+  budget of 2,400 s, which is why the multipliers are now pipelined by hand. The array with the precoder modes
+  is proved equal to its netlist in both builds, by ``make eq UNIT=smo_cmac`` and ``make eq UNIT=smo_cmac
+  BUILD=precoder`` (each run after its ``make synth``, ``EQ_BUDGET=2400``, about 4 and 11 minutes). The proof
+  does not pair the registers one to one and leaves the start state free, so it says nothing about reset
+  values, which the testbench covers. ``tools/README.rst`` explains the check.
