@@ -233,8 +233,9 @@ Known limits
   changing its function, as the first version of the precoder modes showed (-186 ps against -160 ps with ideal
   clocks). A figure of one run is therefore no finer than that.
 * The retimed array was not proved equal to its RTL. The equivalence checker gave no answer within a wall
-  budget of 2,400 s, which is why the multipliers are now pipelined by hand. The array with the precoder modes
-  is proved equal to its netlist in both builds, by ``make eq UNIT=smo_cmac`` and ``make eq UNIT=smo_cmac
-  BUILD=precoder`` (each run after its ``make synth``, ``EQ_BUDGET=2400``, about 4 and 11 minutes). The proof
+  budget of 2,400 s, which is why the multipliers are now pipelined by hand. With the precoder modes in, the
+  netlist of the array is proved equal to its RTL in both builds, by ``make eq UNIT=smo_cmac`` and ``make eq
+  UNIT=smo_cmac BUILD=precoder`` (each run after its ``make synth``, ``EQ_BUDGET=2400``, about 3 and 11 minutes
+  of wall time). The proof
   does not pair the registers one to one and leaves the start state free, so it says nothing about reset
   values, which the testbench covers. ``tools/README.rst`` explains the check.
