@@ -729,7 +729,7 @@ module tb_smo_cmac #(
     issue(o);
   endtask
 
-  // Whitening or marker slipped between the operations of a pass
+  // Whitening, marker or apply slipped between the operations of a pass
   task automatic interleave(input int tag, input logic allow_apply);
     case ($urandom_range(
         0, 11
