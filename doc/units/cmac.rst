@@ -55,8 +55,8 @@ Every operation carries ``first`` and ``last``. A pass that accumulates sets ``f
 operation and ``last`` on its last one: a Gram pass runs over the 32 ports, a ``WSIZE`` or ``WLOAD`` pass over
 the L layers, and an ``APPLY`` pass over the four words of an RE. ``WHITEN`` and ``WSCALE`` accumulate nothing,
 so each of their operations is a pass of its own and sets both flags. The array reads ``first`` in the
-accumulating modes and ``last`` only in ``APPLY``, ``WSIZE``, ``WLOAD`` and ``TLOAD``, so a wrong flag in the
-other modes changes no result. smo_seq keeps the rule in every mode all the same, and its testbench checks it.
+accumulating modes other than ``TSCALE`` and ``last`` only in ``APPLY``, ``WSIZE``, ``WLOAD`` and ``TLOAD``, so a
+wrong flag in the other modes changes no result. smo_seq keeps the rule in every mode all the same, and its testbench checks it.
 
 ``TLOAD`` passes run over the L layers like ``WLOAD`` and ``NORM`` passes over the registers. ``TSCALE`` is a
 pass of one operation, but unlike ``WSCALE`` it takes its product through the CMAC accumulator, because the
@@ -165,7 +165,8 @@ Test                       Build        Stimulus
 =========================  ===========  ==================================================
 
 All run with ``make test T='cmac_*'``. The testbench also builds and runs under Verilator with
-``--binary --timing --assert``.
+``--binary --timing --assert`` in both builds. We compile it with ``-CFLAGS -O0``, because the precoder build
+compiles very slowly at the default optimization.
 
 Measured
 --------
@@ -232,5 +233,9 @@ Known limits
   changing its function, as the first version of the precoder modes showed (-186 ps against -160 ps with ideal
   clocks). A figure of one run is therefore no finer than that.
 * The retimed array was not proved equal to its RTL. The equivalence checker gave no answer within a wall
-  budget of 2,400 s, which is why the multipliers are now pipelined by hand. The check of the array as it
-  stands is ``make eq UNIT=smo_cmac`` (see ``tools/README.rst``).
+  budget of 2,400 s, which is why the multipliers are now pipelined by hand. With the precoder modes in, the
+  netlist of the array is proved equal to its RTL in both builds, by ``make eq UNIT=smo_cmac`` and ``make eq
+  UNIT=smo_cmac BUILD=precoder`` (each run after its ``make synth``, ``EQ_BUDGET=2400``, about 3 and 11 minutes
+  of wall time). The proof
+  does not pair the registers one to one and leaves the start state free, so it says nothing about reset
+  values, which the testbench covers. ``tools/README.rst`` explains the check.
