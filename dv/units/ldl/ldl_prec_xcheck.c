@@ -10,18 +10,19 @@ void ldl_gen_prb(int seed, int kind, int n, int snr_db, int64_t *gram, int *e);
 void ldl_model_prec_prb(int n, int e, const int64_t *gram, int alpha_bits, int *m16, int *em, int *erased,
                         double *residual, double *g_max);
 
-// Alpha 0 to 30 dB below the channel power, or tiny (2^-20 and the smallest normal number)
+// Alpha of 0 to 30 dB with the channel power 0 to 30 dB above it, and on every 25th PRB up to 2^63, all in the
+// valid range of 1 to 2^64. With --tiny, alpha of 2^-20 and the smallest normal number, below that range.
 int main(int argc, char **argv) {
   int tiny = argc > 1 && !strcmp(argv[1], "--tiny");
   int cases = 0, mismatches = 0, erased_layers = 0;
 
   for (int seed = 1; seed <= 5000; seed++) {
     int kind = seed % 5, n = 1 + (seed / 5) % 8;
-    int power_db = (seed * 7) % 51 - 10;
-    int below_db = (seed * 13) % 31;
+    int alpha_db = (seed * 13) % 31;
+    int power_db = alpha_db + (seed * 7) % 31;
     int64_t gram[72];
     int e;
-    float alpha = tiny ? (seed % 2 ? ldexpf(1.0f, -20) : FLT_MIN) : powf(10.0f, (power_db - below_db) / 10.0f);
+    float alpha = powf(10.0f, alpha_db / 10.0f);
     uint32_t alpha_bits;
     smo_cint_t g[SMO_LAYERS][SMO_LAYERS];
     prec_ldl_t ref;
@@ -29,6 +30,8 @@ int main(int argc, char **argv) {
     double residual, g_max;
     int differs = 0;
 
+    if (seed % 25 == 0) alpha = ldexpf(1.5f, 20 + seed % 43);
+    if (tiny) alpha = seed % 2 ? ldexpf(1.0f, -20) : FLT_MIN;
     ldl_gen_prb(seed, kind, n, power_db, gram, &e);
     memcpy(&alpha_bits, &alpha, 4);
     memset(g, 0, sizeof g);

@@ -906,8 +906,9 @@ module tb_ldl #(
       finish_test();
     end
 
-    // Precoding with alpha far below one LSB squared (2^-20 and the smallest normal number) on near-dependent
-    // layers. The floored pivots make reciprocals of up to 2^126, and binary32 intermediates can overflow.
+    // Precoding with alpha far below the valid range of 1 to 2^64 (2^-20 and the smallest normal number) on
+    // near-dependent layers. The floored pivots make reciprocals of up to 2^126, and binary32 intermediates can
+    // overflow, for which the arithmetic defines no result.
     if (PRECODER && $test$plusargs("prec_tiny_alpha")) begin
       directed_only = 1'b1;
       service_on = 1'b1;
@@ -1054,9 +1055,9 @@ module tb_ldl #(
     wait_idle();
 
     if (PRECODER) begin
-      // Precoding: 1 to 8 layers, i.i.d. and correlated, channel power 0 to 30 dB above alpha
+      // Precoding: 1 to 8 layers, i.i.d. and correlated, alpha 0 to 20 dB and channel power 0 to 30 dB above it
       for (int job = 0; job < 4; job++) begin
-        automatic int alpha_db = int'($urandom_range(0, 20)) - 10;
+        automatic int alpha_db = int'($urandom_range(0, 20));
         send_prec_cfg(smo_slot_t'(job % 2), int'($urandom()), alpha_of_db(real'(alpha_db)));
         for (int rep = 0; rep < 15; rep++) begin
           send_prec_prb(smo_slot_t'(job % 2), 500 + 20 * job + rep, $urandom_range(1, 8),
@@ -1066,18 +1067,18 @@ module tb_ldl #(
         wait_idle();
       end
 
-      // Identical columns (every Gram entry 2^30) with tiny alpha must erase layers 0 and 1
-      send_prec_cfg(1'b0, 32'hFFFF_FFFF, 32'h3580_0000);
+      // Identical columns (every Gram entry 2^30) with alpha 1 and 256 must erase layers 0 and 1
+      send_prec_cfg(1'b0, 32'hFFFF_FFFF, 32'h3F80_0000);
       for (int n = 2; n <= 8; n += 3) send_prec_prb(1'b0, 600 + n, n, 3, 0, seed_base + n);
       wait_idle();
-      send_prec_cfg(1'b1, 32'hFFFF_FFFF, 32'h0080_0000);
+      send_prec_cfg(1'b1, 32'hFFFF_FFFF, 32'h4380_0000);
       for (int n = 2; n <= 8; n += 3) send_prec_prb(1'b1, 610 + n, n, 3, 0, seed_base + n);
       wait_idle();
 
-      // Near-singular: two layers one LSB apart, and three layers close to dependent, with alpha from -20 to
-      // 10 dB. Below 0 dB the pivot floor at alpha and the clamp at recip(alpha) both come into play.
+      // Near-singular: two layers one LSB apart, and three layers close to dependent, with alpha from 0 to
+      // 30 dB. Their pivots come close to alpha, so the floor at alpha is reached.
       for (int job = 0; job < 4; job++) begin
-        send_prec_cfg(smo_slot_t'(job % 2), 32'hFFFF_FFFF, alpha_of_db(real'(10 * job - 20)));
+        send_prec_cfg(smo_slot_t'(job % 2), 32'hFFFF_FFFF, alpha_of_db(real'(10 * job)));
         for (int snr = 0; snr <= 40; snr += 10) begin
           send_prec_prb(smo_slot_t'(job % 2), 620 + 50 * job + snr, 2 + snr / 10, 2, snr,
                         seed_base + 50 * job + snr);
@@ -1089,7 +1090,7 @@ module tb_ldl #(
 
       // Detection and precoding jobs on the two slots, PRB after PRB
       send_cfg(1'b0, int'($urandom()), int'($urandom_range(1, 65535)), 0);
-      send_prec_cfg(1'b1, int'($urandom()), alpha_of_db(real'($urandom_range(0, 10))));
+      send_prec_cfg(1'b1, int'($urandom()), alpha_of_db(real'($urandom_range(0, 20))));
       for (int rep = 0; rep < 16; rep++) begin
         if (rep % 2 == 0) begin
           send_prb(1'b0, 700 + rep, $urandom_range(1, 8), $urandom_range(0, 1), $urandom_range(0, 30
