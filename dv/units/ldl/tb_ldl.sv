@@ -1076,14 +1076,15 @@ module tb_ldl #(
       wait_idle();
 
       // Near-singular: two layers one LSB apart, and three layers close to dependent, with alpha from 0 to
-      // 30 dB. Their pivots come close to alpha, so the floor at alpha is reached.
+      // 30 dB and the channel 0 to 40 dB above it. With the diagonal 15 to 35 dB above alpha the second pivot
+      // lies within rounding of alpha and still passes the reliability test, so the floor at alpha is reached.
       for (int job = 0; job < 4; job++) begin
         send_prec_cfg(smo_slot_t'(job % 2), 32'hFFFF_FFFF, alpha_of_db(real'(10 * job)));
-        for (int snr = 0; snr <= 40; snr += 10) begin
-          send_prec_prb(smo_slot_t'(job % 2), 620 + 50 * job + snr, 2 + snr / 10, 2, snr,
-                        seed_base + 50 * job + snr);
-          send_prec_prb(smo_slot_t'(job % 2), 621 + 50 * job + snr, 3, 4, snr + 10,
-                        seed_base + 50 * job + snr);
+        for (int offset = 0; offset <= 40; offset += 5) begin
+          send_prec_prb(smo_slot_t'(job % 2), 620 + 50 * job + offset, 2 + offset / 10, 2,
+                        10 * job + offset, seed_base + 50 * job + offset);
+          send_prec_prb(smo_slot_t'(job % 2), 621 + 50 * job + offset, 3, 4, 10 * job + offset,
+                        seed_base + 50 * job + offset);
         end
         wait_idle();
       end
