@@ -1089,6 +1089,15 @@ module tb_ldl #(
         wait_idle();
       end
 
+      // Layers 0 and 1 one LSB apart at 60 and 70 dB with alpha 10 dB: the second pivot is rounding error of
+      // the order of alpha, it is erased, and the later layers are kept with a Schur complement formed through
+      // the floored pivot
+      send_prec_cfg(1'b0, 32'hFFFF_FFFF, alpha_of_db(10.0));
+      for (int rep = 0; rep < 12; rep++) begin
+        send_prec_prb(1'b0, 820 + rep, 3 + rep % 6, 2, 60 + 10 * (rep % 2), seed_base * 5000 + rep);
+      end
+      wait_idle();
+
       // Detection and precoding jobs on the two slots, PRB after PRB
       send_cfg(1'b0, int'($urandom()), int'($urandom_range(1, 65535)), 0);
       send_prec_cfg(1'b1, int'($urandom()), alpha_of_db(real'($urandom_range(0, 20))));
