@@ -1089,12 +1089,12 @@ module tb_ldl #(
         wait_idle();
       end
 
-      // Layers 0 and 1 one LSB apart at 60 and 70 dB with alpha 10 dB: the second pivot is rounding error of
-      // the order of alpha, it is erased, and the later layers are kept with a Schur complement formed through
-      // the floored pivot
+      // Layers 0 and 1 one LSB apart at 70 dB with alpha 10 dB: the second pivot is rounding error of the order
+      // of alpha, about one in ten falls below alpha, it is erased, and the later layers are kept with a Schur
+      // complement formed through the floored pivot
       send_prec_cfg(1'b0, 32'hFFFF_FFFF, alpha_of_db(10.0));
-      for (int rep = 0; rep < 12; rep++) begin
-        send_prec_prb(1'b0, 820 + rep, 3 + rep % 6, 2, 60 + 10 * (rep % 2), seed_base * 5000 + rep);
+      for (int rep = 0; rep < 40; rep++) begin
+        send_prec_prb(1'b0, 820 + rep, 3 + rep % 6, 2, 70, seed_base * 5000 + rep);
       end
       wait_idle();
 
