@@ -294,21 +294,30 @@ those of the other ports, and every response is checked bit for bit against the 
 rows of a precoding PRB come from ``ldl_model_prec_prb`` in ``ldl_model.c``, written from doc/precoder.rst on the
 same factorization code as the detection model. The precoding cases are:
 
-* four jobs of 15 PRBs with 1 to 8 layers, i.i.d. and correlated, with alpha between -10 and 10 dB and the channel
+* four jobs of 15 PRBs with 1 to 8 layers, i.i.d. and correlated, with alpha from 0 to 20 dB and the channel
   power 0 to 30 dB above alpha,
-* identical columns (every Gram entry 2^30) for 2, 5 and 8 layers with alpha 2^-20 and the smallest normal
-  number, where layers 0 and 1 must be erased,
-* two layers one LSB apart at 0 to 40 dB and three layers close to dependent at 10 to 50 dB, with alpha from -20
-  to 10 dB, where the floor at alpha and the clamp at ``recip(alpha)`` are reached below 0 dB,
+* identical columns (every Gram entry 2^30) for 2, 5 and 8 layers with alpha 1 and 256, where layers 0 and 1
+  must be erased,
+* two layers one LSB apart and three layers close to dependent, with alpha from 0 to 30 dB and the channel 0 to
+  40 dB above it,
+* 40 PRBs with layers 0 and 1 one LSB apart at 70 dB and alpha 10 dB, where about one second pivot in ten is
+  computed below alpha and floored, and the later layers are kept,
 * a detection job and a precoding job on the two slots, their PRBs alternating,
 * four 8-layer PRBs twice each for the cycle count, idle and with all three ports at full rate,
 * a precoding PRB and a detection PRB after the reset.
+
+Every alpha of these cases lies in the valid range of 1 to 2^64. ``ldl_precoder_alpha_one`` runs 24 PRBs of
+near-dependent layers (layers one LSB apart and three layers close to dependent, 3 to 8 layers) at alpha 1.0
+exactly, and ``ldl_precoder_tiny_alpha`` the same PRBs at alpha 2^-20 and the smallest normal number (see
+below).
 
 The uplink build drives random requests on the smo_prec port and fails if it ever shows ready or a response.
 
 ``ldl_prec_model_xcheck`` compiles ``ldl_model.c`` with ``dv/model/smo_prec_model.c`` and compares
 ``ldl_model_prec_prb`` with that model's own factorization of a precoding PRB on 5,000 PRBs of every channel kind,
-with alpha 0 to 30 dB below the channel power. It finds no difference in ``em``, ``M16`` or the erased flags.
+with alpha from 0 to 30 dB (up to 1.5 * 2^62 on every 25th PRB) and the channel power 0 to 30 dB above it. It
+finds no difference in ``em``, ``M16`` or the erased flags. ``ldl_prec_model_xcheck_alpha_one`` does the same at
+alpha 1.0 and finds none either.
 ``ldl_precoder_verilator`` runs the precoder build in Verilator on seeds 1 to 3.
 
 Gram entries are driven by one ``always`` block that writes valid once a cycle. This is a workaround. A
@@ -321,13 +330,20 @@ Known limits
 ------------
 
 * SSOR jobs are not told apart: an SSOR job is factorized as a detection job.
-* With alpha of 2^-20 or the smallest normal number and near-dependent layers (two layers one LSB apart, three
-  layers close to dependent), the floored pivots give reciprocals up to 2^126 and binary32 intermediates
-  overflow. Neither doc/ldl.rst nor doc/precoder.rst defines an overflow. The unit saturates to an exponent
-  field of 255 and reads it as a number, the unit model keeps IEEE infinities and NaNs, and the job model reads
-  NaN differently again. ``ldl_precoder_tiny_alpha`` (40 errors in 24 PRBs on seed 6) and
-  ``ldl_prec_model_xcheck_tiny_alpha`` (108 of 5,000 PRBs differ) are marked known-fail. Identical columns at the
-  same alpha are erased and match.
+* Validation keeps alpha from 1 to below 2^64 (rule 18). Below that range, with alpha of 2^-20 or the smallest
+  normal number and near-dependent layers (two layers one LSB apart, three layers close to dependent), the floored
+  pivots give reciprocals up to 2^126 and binary32 intermediates overflow, and the arithmetic defines no result.
+  The unit saturates to an exponent field of 255 and reads it as a number, the unit model keeps IEEE infinities
+  and NaNs, and the job model reads NaN differently again. ``ldl_precoder_tiny_alpha`` (40 errors in 24 PRBs on
+  seed 6) and ``ldl_prec_model_xcheck_tiny_alpha`` (126 of 5,000 PRBs differ) are kept as known-fail for that
+  reason. The same cases at alpha 1.0, the smallest valid value, pass bit for bit (``ldl_precoder_alpha_one`` and
+  ``ldl_prec_model_xcheck_alpha_one``).
+* The upper clamp of ``a_i`` at ``recip(alpha)`` is not reached by any test. In exact arithmetic ``a_i'`` is at
+  most ``1 / alpha``, and a one-off search of 200,000 PRBs of the unit model (alpha 0 to 60 dB, channel power
+  -10 to 60 dB, every channel kind), run outside the test list, found no kept layer with ``a_i'`` above
+  ``recip(alpha)``. A planted bug that
+  clamps at 1.0 instead is therefore not caught. The pivot floor at alpha is reached by the case of layers one
+  LSB apart at 70 dB with alpha 10 dB, where ``a_pivot_floor`` catches a floor at 1.0.
 * Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth
   UNIT=smo_ldl``, with register retiming enabled in the synthesis script) reports a worst slack of -201 ps with
   ideal clocks (+63 ps by the layout estimate), 243,277 cells, 26,480 registers and 38 multipliers of 24x12.

@@ -11,9 +11,11 @@ void ldl_model_prec_prb(int n, int e, const int64_t *gram, int alpha_bits, int *
                         double *residual, double *g_max);
 
 // Alpha of 0 to 30 dB with the channel power 0 to 30 dB above it, and on every 25th PRB up to 2^63, all in the
-// valid range of 1 to 2^64. With --tiny, alpha of 2^-20 and the smallest normal number, below that range.
+// valid range of 1 to 2^64. With --tiny, alpha of 2^-20 and the smallest normal number, below that range, and
+// with --alpha-one the same PRBs at alpha 1.0.
 int main(int argc, char **argv) {
   int tiny = argc > 1 && !strcmp(argv[1], "--tiny");
+  int alpha_one = argc > 1 && !strcmp(argv[1], "--alpha-one");
   int cases = 0, mismatches = 0, erased_layers = 0;
 
   for (int seed = 1; seed <= 5000; seed++) {
@@ -32,6 +34,7 @@ int main(int argc, char **argv) {
 
     if (seed % 25 == 0) alpha = ldexpf(1.5f, 20 + seed % 43);
     if (tiny) alpha = seed % 2 ? ldexpf(1.0f, -20) : FLT_MIN;
+    if (alpha_one) alpha = 1.0f;
     ldl_gen_prb(seed, kind, n, power_db, gram, &e);
     memcpy(&alpha_bits, &alpha, 4);
     memset(g, 0, sizeof g);

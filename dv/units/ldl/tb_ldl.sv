@@ -906,14 +906,17 @@ module tb_ldl #(
       finish_test();
     end
 
-    // Precoding with alpha far below the valid range of 1 to 2^64 (2^-20 and the smallest normal number) on
-    // near-dependent layers. The floored pivots make reciprocals of up to 2^126, and binary32 intermediates can
-    // overflow, for which the arithmetic defines no result.
-    if (PRECODER && $test$plusargs("prec_tiny_alpha")) begin
+    // Precoding on near-dependent layers with alpha far below the valid range of 1 to 2^64 (2^-20 and the
+    // smallest normal number), or with the same cases at alpha 1.0, the smallest valid value. Below the range
+    // the floored pivots make reciprocals of up to 2^126, and binary32 intermediates can overflow, for which the
+    // arithmetic defines no result.
+    if (PRECODER && ($test$plusargs("prec_tiny_alpha") || $test$plusargs("prec_alpha_one"))) begin
+      bit alpha_one = $test$plusargs("prec_alpha_one");
       directed_only = 1'b1;
       service_on = 1'b1;
       for (int job = 0; job < 2; job++) begin
-        send_prec_cfg(smo_slot_t'(job), 32'hFFFF_FFFF, job == 0 ? 32'h3580_0000 : 32'h0080_0000);
+        send_prec_cfg(smo_slot_t'(job), 32'hFFFF_FFFF,
+                      alpha_one ? 32'h3F80_0000 : job == 0 ? 32'h3580_0000 : 32'h0080_0000);
         for (int rep = 0; rep < 12; rep++) begin
           send_prec_prb(smo_slot_t'(job), 800 + 20 * job + rep, 3 + rep % 6, (rep % 2 != 0) ? 4 : 2,
                         5 + 3 * rep, seed_base * 4000 + 20 * job + rep);
