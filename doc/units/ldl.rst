@@ -219,7 +219,7 @@ worst SINR error of a kept layer against a       0.0095 dB       ``tb_ldl`` seed
 double-precision inverse of the same A
 cycles from first Gram entry to last row of M,   415             ``make test T='ldl_precoder_seed*'``, where
 precoding PRB, 8 layers, no stalls                               row 7 does not wait for statistics
-worst scaled residual of ``A_a A_a^-1 - I``,     7.4e-6          ``make test T='ldl_precoder_seed*'``, i.i.d.
+worst scaled residual of ``A_a A_a^-1 - I``,     8.8e-6          ``make test T='ldl_precoder_seed*'``, i.i.d.
 precoding                                                        and correlated channels
 ================================================ =============== ==============================================
 
