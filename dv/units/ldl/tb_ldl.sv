@@ -911,7 +911,7 @@ module tb_ldl #(
     // the floored pivots make reciprocals of up to 2^126, and binary32 intermediates can overflow, for which the
     // arithmetic defines no result.
     if (PRECODER && ($test$plusargs("prec_tiny_alpha") || $test$plusargs("prec_alpha_one"))) begin
-      bit alpha_one = $test$plusargs("prec_alpha_one");
+      automatic bit alpha_one = $test$plusargs("prec_alpha_one");
       directed_only = 1'b1;
       service_on = 1'b1;
       for (int job = 0; job < 2; job++) begin
