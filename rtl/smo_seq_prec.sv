@@ -73,6 +73,8 @@ module smo_seq_prec
   logic  [SMO_LAYER_CNT_W-1:0]                   shifts_q;
   logic  [SMO_LAYER_CNT_W-1:0]                   rows_q;
   logic  [           COLS-1:0][  SMO_NORM_W-1:0] norm_q;
+  logic                                          gram_valid_q;
+  logic  [           COLS-1:0][  SMO_NORM_W-1:0] gram_re_q;
   logic  [           COLS-1:0][SMO_PREC_Q_W-1:0] scale_q_q;
   logic  [           COLS-1:0][SMO_PREC_T_W-1:0] scale_t_q;
 
@@ -153,7 +155,7 @@ module smo_seq_prec
           if (shifts_q != SMO_LAYER_CNT_W'(ROWS)) begin
             shifts_q <= shifts_q + 1'b1;
           end
-          if (gram_valid && rows_q != SMO_LAYER_CNT_W'(ROWS)) begin
+          if (gram_valid_q && rows_q != SMO_LAYER_CNT_W'(ROWS)) begin
             rows_q <= rows_q + 1'b1;
           end
           if (rows_q == SMO_LAYER_CNT_W'(ROWS)) begin
@@ -184,13 +186,29 @@ module smo_seq_prec
   end
 
   // Each readout row adds its CMACs' |W16|^2 terms to the column's norm. The
-  // accumulators are exact and never negative here, so their low bits are the value.
+  // accumulators are exact and never negative here, so their low bits are the
+  // value. The rows are registered before the add, because the array's readout
+  // register and a 37-bit add in one cycle missed 480 MHz by 277 ps.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_valid_q <= 1'b0;
+    end else begin
+      gram_valid_q <= gram_valid;
+    end
+  end
+
   for (genvar c = 0; c < COLS; c++) begin : g_norm
+    always_ff @(posedge clk) begin
+      if (gram_valid) begin
+        gram_re_q[c] <= gram[c].re[SMO_NORM_W-1:0];
+      end
+    end
+
     always_ff @(posedge clk) begin
       if (state_q == PREC_NORM) begin
         norm_q[c] <= '0;
-      end else if (state_q == PREC_READ && gram_valid && rows_q != SMO_LAYER_CNT_W'(ROWS)) begin
-        norm_q[c] <= norm_q[c] + gram[c].re[SMO_NORM_W-1:0];
+      end else if (state_q == PREC_READ && gram_valid_q && rows_q != SMO_LAYER_CNT_W'(ROWS)) begin
+        norm_q[c] <= norm_q[c] + gram_re_q[c];
       end
     end
   end

@@ -136,9 +136,9 @@ detection PRB. Its first word is selected seven cycles after the last ``TSCALE``
 least seven cycles after its scaling, against a write latency of six.
 
 Gram and sizing of p+1 run beside the apply of p as before. Only the load, the norm pass and its readout, the
-wait for smo_prec and the scaling sit between two applies. The readout takes 15 cycles from the last ``NORM``
-(eight shifts and the five-cycle readout latency), and ``NORM`` of register 3 waits five cycles for its load to
-land. See "Measured" for the figures.
+wait for smo_prec and the scaling sit between two applies. The readout takes 16 cycles from the last ``NORM``
+(eight shifts, the five-cycle readout latency and a register before the add, which the clock needs), and
+``NORM`` of register 3 waits five cycles for its load to land. See "Measured" for the figures.
 
 The apply takes each word of the tile as one ``APPLY`` with ``reg_sel = word``. Its row sums leave on
 ``seq_prec_out`` one cycle after the array returns them, one item a cycle at full rate, tagged with slot,
@@ -579,12 +579,12 @@ one tile word a cycle (the tile buffer reads one word a cycle, and only the eigh
 single weight pass (which needs the full-precision ``Wm`` of all four words kept in every CMAC, about 18
 Kibit of flops). Neither has been built.
 
-``make test T=seq_prec_full_rate_linden`` reports 829 cycles per precoding PRB of 8 layers and 14 symbols in
-steady state, with 94 cycles on average (106 at most) between the applies of two PRBs, the array busy 89% of
-the run and no credit stall. The stub answers a norm item in 20 to 40 cycles there. At 829 cycles the 273 PRBs
-of a full slot would take about 226,000 cycles against the specification's 240,000 for the whole job at the top
+``make test T=seq_prec_full_rate_linden`` reports 836 cycles per precoding PRB of 8 layers and 14 symbols in
+steady state, with 100 cycles on average (107 at most) between the applies of two PRBs, the array busy 89% of
+the run and no credit stall. The stub answers a norm item in 20 to 40 cycles there. At 836 cycles the 273 PRBs
+of a full slot would take about 228,000 cycles against the specification's 240,000 for the whole job at the top
 level, which also pays for the first PRB's channel, Gram and factorization. The per-PRB figure is 672 apply
-cycles, 64 for Gram and sizing beside the apply, and the 94 between the applies.
+cycles, 64 for Gram and sizing beside the apply, and the 100 between the applies.
 
 Known limits
 ------------
