@@ -585,6 +585,8 @@ the run and no credit stall. The stub answers a norm item in 20 to 40 cycles the
 of a full slot would take about 228,000 cycles against the specification's 240,000 for the whole job at the top
 level, which also pays for the first PRB's channel, Gram and factorization. The per-PRB figure is 672 apply
 cycles, 64 for Gram and sizing beside the apply, and the 100 between the applies.
+``make test T=top_precoder_full_slot`` reports 232,407 cycles from doorbell to interrupt for that job, one
+group of 8 layers over 273 PRBs and 14 symbols, with the array busy 91.2% of the time.
 
 Known limits
 ------------
