@@ -81,6 +81,10 @@ module smo_seq
   localparam int unsigned CREDIT_W = $clog2(SMO_PREC_CREDITS + 1);
   // Cycles between the last select of a column scaling and the first apply that reads it
   localparam logic [WAIT_W-1:0] SCALE_WAIT = WAIT_W'(SMO_CMAC_WSCALE_WR_LAT);
+  // A precoding PRB reads register k with word k, and register k was scaled at
+  // least 3 - k selects before the last TSCALE, so word k of the first
+  // subcarrier comes at least five selects plus this wait after its scaling.
+  localparam logic [WAIT_W-1:0] TSCALE_WAIT = WAIT_W'(SMO_CMAC_TSCALE_WR_LAT - 5);
 
   // Whitening factors per job slot
   logic             [      SMO_SLOTS-1:0]                                        white_valid_q;
@@ -283,7 +287,7 @@ module smo_seq
         apply_started_q <= 1'b0;
         apply_ctx_q <= !apply_ctx_q;
         apply_prec_q <= eng_prec_q;
-        apply_wait_q <= SCALE_WAIT;
+        apply_wait_q <= eng_prec_q ? TSCALE_WAIT : SCALE_WAIT;
       end else if (apply_end || close_mark ||
                    (apply_active_q && !apply_started_q && drop_now[apply_slot_q])) begin
         apply_active_q <= 1'b0;

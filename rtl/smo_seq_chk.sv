@@ -81,8 +81,10 @@ module smo_seq_chk
   logic                                  eng_gram_pass_q;
   logic                                  eng_weight_pass_q;
   logic         [              3:0]      eng_shifts_q;
-  logic         [              2:0]      scale_lat_q;
-  logic                                  scale_last;
+  logic                                  prec_weights_q;
+  logic         [SMO_CMAC_REGS-1:0]      tscaled_q;
+  logic         [SMO_CMAC_REGS-1:0][2:0] tscale_age_q;
+  logic                                  prec_apply_ok;
   smo_seq_tag_t                          op_tag;
   logic                                  prec_item_op;
   logic         [       OPEN_W-1:0]      prec_open_q;
@@ -131,29 +133,57 @@ module smo_seq_chk
       weights_ready_q <= 1'b0;
       scale_seen_q <= 1'b0;
       scale_age_q <= '0;
-      scale_lat_q <= 3'(SMO_CMAC_WSCALE_WR_LAT);
     end else if (seq_cmac_op.valid &&
                  (seq_cmac_op.mode == SMO_CMAC_WLOAD || seq_cmac_op.mode == SMO_CMAC_TLOAD)) begin
       weights_ready_q <= 1'b0;
       scale_seen_q <= 1'b0;
-    end else if (scale_last) begin
+    end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_WSCALE &&
+                 seq_cmac_op.reg_sel == 2'(SMO_CMAC_REGS - 1)) begin
       scale_seen_q <= 1'b1;
-      scale_age_q <= '0;
-      scale_lat_q  <= seq_cmac_op.mode == SMO_CMAC_TSCALE ? 3'(SMO_CMAC_TSCALE_WR_LAT) :
-          3'(SMO_CMAC_WSCALE_WR_LAT);
+      scale_age_q  <= '0;
     end else if (scale_seen_q && !weights_ready_q) begin
       scale_age_q <= scale_age_q + 1'b1;
-      weights_ready_q <= scale_age_q + 1'b1 >= scale_lat_q - 1'b1;
+      weights_ready_q <= scale_age_q + 1'b1 >= 3'(SMO_CMAC_WSCALE_WR_LAT - 1);
     end
   end
 
-  assign scale_last = seq_cmac_op.valid && seq_cmac_op.reg_sel == 2'(SMO_CMAC_REGS - 1) &&
-      (seq_cmac_op.mode == SMO_CMAC_WSCALE || seq_cmac_op.mode == SMO_CMAC_TSCALE);
+  // Transposed weights are read word by word, so each register needs only its
+  // own TSCALE to have landed, once all four were scaled after the last TLOAD
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prec_weights_q <= 1'b0;
+      tscaled_q <= '0;
+    end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_TLOAD) begin
+      prec_weights_q <= 1'b1;
+      tscaled_q <= '0;
+    end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_WLOAD) begin
+      prec_weights_q <= 1'b0;
+    end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_TSCALE) begin
+      tscaled_q[seq_cmac_op.reg_sel] <= 1'b1;
+    end
+  end
+
+  for (genvar k = 0; k < SMO_CMAC_REGS; k++) begin : g_tscale_age
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tscale_age_q[k] <= '0;
+      end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_TSCALE &&
+                   seq_cmac_op.reg_sel == k) begin
+        tscale_age_q[k] <= '0;
+      end else if (tscale_age_q[k] != '1) begin
+        tscale_age_q[k] <= tscale_age_q[k] + 1'b1;
+      end
+    end
+  end
+
+  assign prec_apply_ok = tscaled_q == '1 &&
+      32'(tscale_age_q[seq_cmac_op.reg_sel]) + 1 >= SMO_CMAC_TSCALE_WR_LAT;
 
   // No IQ word enters the array before its PRB's weights are complete
   a_weights_before_apply :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_APPLY |-> weights_ready_q)
+      seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_APPLY |->
+      (prec_weights_q ? prec_apply_ok : weights_ready_q))
   else $error("smo_seq: IQ word issued before the weights of its PRB were complete");
 
   a_apply_matches_weights :

@@ -131,9 +131,11 @@ write of that register has landed, with the same margin rule as the column scali
 readout shifts follow in the next cycles, and the eight rows that come back (five cycles after each shift) are
 added per column. The norm item ``{slot, prb, n_layers, norm}`` then goes out on ``seq_prec_norm``, with the
 norms of columns at or above L set to zero. smo_seq_prec then waits for the scale item, takes it and issues
-the four ``TSCALE`` operations, and the back hands the PRB to the apply. The apply keeps the wait it has for a
-detection PRB. Its first word is selected seven cycles after the last ``TSCALE``, so every register is read at
-least seven cycles after its scaling, against a write latency of six.
+the four ``TSCALE`` operations, and the back hands the PRB to the apply. Word k of a subcarrier reads register
+k, and register k was scaled at least 3 - k cycles before the last ``TSCALE``. The first word is selected three
+cycles after the last ``TSCALE``, so every register is read at least six cycles after its scaling, which is
+the ``TSCALE`` write latency. A detection PRB waits longer, because any of its words may follow the last
+column scaling.
 
 Gram and sizing of p+1 run beside the apply of p as before. Only the load, the norm pass and its readout, the
 wait for smo_prec and the scaling sit between two applies. The readout takes 16 cycles from the last ``NORM``
@@ -266,7 +268,9 @@ No IQ word enters the array before the weights of its PRB are complete. The appl
 while the apply context holds the word's slot and PRB and at least the ``WSCALE`` write latency has passed
 since the last column scaling. The checker keeps its own scoreboard from the operations on ``seq_cmac_op``
 (cleared by any ``WLOAD``, set four cycles after the last ``WSCALE``) and asserts it on every ``APPLY``
-operation (``a_weights_before_apply``). SSOR products never write a weight register, so they leave the
+operation (``a_weights_before_apply``). After a ``TLOAD`` it asserts instead that all four registers were
+scaled by ``TSCALE`` since and that the register the ``APPLY`` reads was scaled at least the ``TSCALE`` write
+latency before. SSOR products never write a weight register, so they leave the
 scoreboard alone, and the rule holds for SSOR PRBs because their weights are loaded by the same engine steps.
 
 Output
@@ -433,7 +437,7 @@ apply word has both flags and reads register ``word``. A job of the other direct
 previous job's end-of-job item has reached smo_demap, as the job queue guarantees. A precoding run fails when
 no PRB was precoded, when credits never ran out (except at full rate), or when no end-of-job item was held.
 
-In a scratch copy of the RTL each of eight planted faults in the precoding logic failed the precoding tests
+In a scratch copy of the RTL each of nine planted faults in the precoding logic failed the precoding tests
 that were run on it:
 
 ======================================================  ==============================================
@@ -448,6 +452,8 @@ norms from the imaginary parts                          norm items
 closing marker of a precoding PRB sent to smo_demap     demap item of a precoding PRB, ``a_space``
 ``TLOAD`` columns at or above L not zeroed              port sums
 job type taken from the end-of-job command only         end-of-job item before its precoding item
+apply one cycle early after the last ``TSCALE``         ``a_weights_before_apply`` and the array's
+                                                        checker
 ======================================================  ==============================================
 
 The smo_ssor stand-in (``dv/units/seq/tb_seq_ssor.sv``) takes the Gram like the ldl stub and runs a burst of
@@ -579,14 +585,13 @@ one tile word a cycle (the tile buffer reads one word a cycle, and only the eigh
 single weight pass (which needs the full-precision ``Wm`` of all four words kept in every CMAC, about 18
 Kibit of flops). Neither has been built.
 
-``make test T=seq_prec_full_rate_linden`` reports 836 cycles per precoding PRB of 8 layers and 14 symbols in
-steady state, with 100 cycles on average (107 at most) between the applies of two PRBs, the array busy 89% of
-the run and no credit stall. The stub answers a norm item in 20 to 40 cycles there. At 836 cycles the 273 PRBs
-of a full slot would take about 228,000 cycles against the specification's 240,000 for the whole job at the top
-level, which also pays for the first PRB's channel, Gram and factorization. The per-PRB figure is 672 apply
-cycles, 64 for Gram and sizing beside the apply, and the 100 between the applies.
-``make test T=top_precoder_full_slot`` reports 232,407 cycles from doorbell to interrupt for that job, one
-group of 8 layers over 273 PRBs and 14 symbols, with the array busy 91.2% of the time.
+``make test T=seq_prec_full_rate_linden`` reports 828 cycles per precoding PRB of 8 layers and 14 symbols in
+steady state, with 92 cycles on average (103 at most) between the applies of two PRBs, the array busy 90% of
+the run and no credit stall. The stub answers a norm item in 20 to 40 cycles there. The per-PRB figure is 672
+apply cycles, 64 for Gram and sizing beside the apply, and the 92 between the applies.
+``make test T=top_precoder_full_slot`` reports 230,969 cycles from doorbell to interrupt for the full-slot job
+(one group of 8 layers over 273 PRBs and 14 symbols) against the specification's 240,000, with the array busy
+91.7% of the time.
 
 Known limits
 ------------
@@ -597,9 +602,8 @@ Known limits
   No test covers it.
 * The unit tests answer the norms with ``q`` and ``t`` from a double-precision rule or at random, not from
   smo_ldl's ``RSQRT``, so the exact ``q`` and ``t`` of the specification are checked only at the top level.
-* After the scaling of a precoding PRB the apply keeps the detection wait, four cycles more than the
-  ``TSCALE`` write latency needs, and the readout of the norms waits for all eight rows before the norm item
-  goes out. Both cost cycles between two applies that have not been won back.
+* The norm item of a precoding PRB goes out only after all eight readout rows are added, 16 cycles after the
+  last ``NORM``, and the apply waits for smo_prec's answer. These cycles sit between two applies.
 
 * 711 cycles per PRB against a target of about 650 (see above).
 * A PRB whose Gram was sent before its job started dropping still reaches smo_ldl, which then reports its
