@@ -234,7 +234,9 @@ Known limits
   start of each data symbol and the extra cycle when two UEs complete a word in the same item.
 - The staging is 2 KiB where the plan budgeted 1 KiB, although its SRAM (12 macros) is the same
   as for 1 KiB with this wrapper. The accumulators are 512 bytes of flops.
-- The unit misses 480 MHz with ideal clocks by 36 ps (see Synthesis).
+- The precoder build misses 480 MHz with ideal clocks by 86 ps, on the writer's run address (see Synthesis).
+  The uplink build met it in its latest run, but its slack moves by about 100 ps between runs of nearly the
+  same logic.
 - The packer relies on items of a PRB coming in data-symbol then RE order, with the layers of
   each RE in lane order, and on data symbols of a PRB being consecutive from 0.
 - The writer takes the beat offered in its idle state as the first beat of a burst and does not
@@ -246,11 +248,32 @@ Known limits
 Synthesis
 ---------
 
-``make synth UNIT=smo_wr_dma`` gives 49,911 cells, 11,268 of them registers, and 12 fakeregfile_32x46.
-Worst slack is +1 ps by the layout estimate and -36 ps with ideal clocks and no buffering, so the unit misses
-480 MHz on the second figure. Before the changes below it gave 47,457 cells, +24 ps and -253 ps.
+The latest runs of both builds, each with the 12 fakeregfile_32x46 of the staging RAM:
 
-The failing paths and what was done about them:
+=============================================  =======  =========  ===============  ============
+run                                            cells    registers  layout estimate  ideal clocks
+=============================================  =======  =========  ===============  ============
+``make synth UNIT=smo_wr_dma``                 50,570   11,269     +90 ps           +41 ps
+the same, RTL before the grid port             50,466   11,269     0 ps             -68 ps
+``make synth UNIT=smo_wr_dma BUILD=precoder``  50,767   11,284     +9 ps            -86 ps
+the same, grid bytes counted at the handshake  51,051   11,282     +47 ps           -229 ps
+=============================================  =======  =========  ===============  ============
+
+In the uplink build the grid port adds no register. No cell of that netlist reads a grid input, and
+``prec_wr_grid_ready`` is driven from a tie-low cell. The two netlists differ by 104 cells in the choice and
+size of gates (no equivalence check was run between them), and the ideal-clock slack moves by about 100 ps, on
+packer paths (``acc_q`` before, ``sym_words_q`` now) that the grid port does not touch.
+
+In the precoder build the grid port costs 15 registers and about 200 cells. Its first version missed by 229 ps
+on a path from ``sinr_wr_rpt_valid``, which decides whether a grid beat can be taken, through the byte count mux
+into the 32-bit byte adders of the slots. The 64 bytes of a grid beat are now counted a cycle after the
+handshake, which takes the grid handshake off that path. The worst path left (-86 ps) is the writer's run
+address, from ``ue_q`` through the UE select of the PRB context into the ``run_addr`` adder, followed by the
+packer's staging write registers (-48 ps). Neither has grid logic in it, and the uplink run meets 480 MHz on
+both. Nothing more was tried after the two attempts.
+
+Earlier uplink runs with retiming gave 49,911 cells, +1 ps and -36 ps, and 47,457 cells, +24 ps and -253 ps
+before the changes below. The failing paths and what was done about them:
 
 ===============================================  ============================================================
 path                                             change
@@ -264,9 +287,10 @@ staging write and the 512-bit accumulators       the room check uses a flag for 
                                                  earlier
 ===============================================  ============================================================
 
-What is left is the item decision into the enables of the staging write registers (-36 ps). Loading those
-registers in every cycle would take it off that path. It was not tried, because the unit had had its two
-attempts. The changes cost 1,142 registers (the command register and the staging write) and 6% of the area.
+What was left in those runs was the item decision into the enables of the staging write registers (-36 ps).
+Loading those registers in every cycle would take it off that path. It was not tried, because the unit had had
+its two attempts. The changes cost 1,142 registers (the command register and the staging write) and 6% of the
+area.
 
 The symbol-wide room check is stricter than a check of the one slot that completes, but it costs nothing in
 ``wr_dma_rate`` (still 648 cycles per PRB). A symbol has at most 19 words, so it always finds room once the
