@@ -205,6 +205,7 @@ wr_dma_prec_slow_aw        the mix with AWREADY 3% and no input gaps
 wr_dma_prec_fast_memory    the mix with 1 to 40 cycle responses
 wr_dma_prec_reset          reset with eight mixed jobs in flight, then twelve more
 wr_dma_prec_rate           one precoding job of 8 PRBs and 4 symbols at full rate
+wr_dma_prec_rate_cuts      the same with the runs cut at random points
 wr_dma_prec_random_init    the mix from a random start state
 =========================  ==================================================================
 
@@ -223,7 +224,9 @@ per PRB against the 650 the array takes, with at most 112 bursts outstanding.
 
 Measured with ``make test T='wr_dma_prec_rate'``: 768 grid beats taken in 768 cycles (1.000 beats a
 cycle, no cycle with a beat waiting after the first one was taken) with AWREADY and WREADY always
-high and at most 61 bursts outstanding. The test fails on any cycle in which a beat waits. The
+high and at most 61 bursts outstanding. With the runs cut at random (``make test
+T='wr_dma_prec_rate_cuts'``) the figure is the same, with at most 111 bursts outstanding. Both tests fail on
+any cycle in which a beat waits. The
 report ``done`` item is held back until the last grid beat in this test, because a report item
 takes the writer's idle cycle and would delay the next burst by one cycle.
 
@@ -242,8 +245,6 @@ Known limits
 - The writer takes the beat offered in its idle state as the first beat of a burst and does not
   read ``first``. A sender that broke the framing would produce a wrong AW, which only the checker
   (``a_grid_first``) would catch.
-- The grid rate was measured with smo_prec's cuts only (16 beats and the rest), not with the
-  random cuts of the other tests.
 
 Synthesis
 ---------

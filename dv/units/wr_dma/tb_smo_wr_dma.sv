@@ -1087,11 +1087,12 @@ module tb_smo_wr_dma
     end
   endtask
 
-  // Grid rate: one precoding job at full rate, cut as smo_prec cuts its runs,
-  // with the report-done item held back until the last grid beat
+  // Grid rate: one precoding job at full rate, cut as smo_prec cuts its runs
+  // (or at random with +random_cuts), with the report-done item held back until
+  // the last grid beat
   task automatic run_grid_rate_case(int prbs, int symbols);
     int beats;
-    grid_random_cut = 1'b0;
+    grid_random_cut = $test$plusargs("random_cuts");
     prec_allow_cut = 1'b0;
     hold_rpt_for_grid = 1'b1;
     make_prec_job(prbs, symbols);
