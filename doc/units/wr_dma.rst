@@ -226,9 +226,8 @@ Measured with ``make test T='wr_dma_prec_rate'``: 768 grid beats taken in 768 cy
 cycle, no cycle with a beat waiting after the first one was taken) with AWREADY and WREADY always
 high and at most 61 bursts outstanding. With the runs cut at random (``make test
 T='wr_dma_prec_rate_cuts'``) the figure is the same, with at most 111 bursts outstanding. Both tests fail on
-any cycle in which a beat waits. The
-report ``done`` item is held back until the last grid beat in this test, because a report item
-takes the writer's idle cycle and would delay the next burst by one cycle.
+any cycle in which a beat waits. They hold the report ``done`` item back until the last grid beat, because a
+report item takes the writer's idle cycle and would delay the next burst by one cycle.
 
 Known limits
 ------------
