@@ -2,11 +2,14 @@
 module smo_jobq_gen_miter
   import smo_pkg::*;
   import smo_jobq_pkg::*;
-(
+#(
+    parameter bit PRECODER = 1'b0
+) (
     input logic clk,
     input logic rst_n,
     input logic [SMO_SLOTS-1:0] core_gen_ready,
     input smo_slot_t core_oldest_slot,
+    input logic [SMO_SLOTS-1:0] core_slot_datapath,
     input smo_jobq_job_t [SMO_SLOTS-1:0] val_job,
     input logic [SMO_SLOTS-1:0][SMO_PORTS-1:0][SMO_VAR_W-1:0] val_noise,
     input smo_mod_e [SMO_SLOTS-1:0][SMO_MAX_UE_LAYERS-1:0] val_report_mod,
@@ -44,11 +47,14 @@ module smo_jobq_gen_miter
   gen_out_t design_out;
   gen_out_t changed_out;
 
-  smo_jobq_gen u_design (
+  smo_jobq_gen #(
+      .PRECODER(PRECODER)
+  ) u_design (
       .clk(clk),
       .rst_n(rst_n),
       .core_gen_ready(core_gen_ready),
       .core_oldest_slot(core_oldest_slot),
+      .core_slot_datapath(core_slot_datapath),
       .gen_start(design_out.gen_start),
       .gen_start_slot(design_out.gen_start_slot),
       .val_job(val_job),
@@ -79,11 +85,14 @@ module smo_jobq_gen_miter
       .gen_busy(design_out.gen_busy)
   );
 
-  smo_jobq_gen_changed u_changed (
+  smo_jobq_gen_changed #(
+      .PRECODER(PRECODER)
+  ) u_changed (
       .clk(clk),
       .rst_n(rst_n),
       .core_gen_ready(core_gen_ready),
       .core_oldest_slot(core_oldest_slot),
+      .core_slot_datapath(core_slot_datapath),
       .gen_start(changed_out.gen_start),
       .gen_start_slot(changed_out.gen_start_slot),
       .val_job(val_job),
