@@ -34,6 +34,10 @@ boundary. Neighbouring runs that share a beat go out as separate bursts with dis
 The top level holds the queues (AW, W, a 128-entry FIFO of response tags), the staging RAM and the
 per-slot accounting. The first W beat of a burst waits until its AW has been accepted.
 
+Example: one UE with eight 256-QAM layers and ``llr_base`` on a 4 KiB boundary has 768-byte
+runs. The run of PRB 5 in the first data symbol covers offsets 3,840 to 4,607 and is written as
+AWADDR base+3,840 with AWLEN 3, then base+4,096 with AWLEN 7.
+
 When the writer is idle it picks the next item in this order: a completion entry, then a report
 item, then a grid burst or an LLR token. A grid burst and a token take turns when both wait (a
 flag remembers which went last), so neither can hold the other off for more than one burst or one
@@ -69,13 +73,9 @@ first beat can be taken straight away, so the port sustains one beat a cycle whe
 WREADY are high. The readiness of the port does not depend on the offered beat, only on the
 writer's state, the queues and the other inputs of the writer.
 
-Example: a 24-beat run at ``0x1000_0F00`` is sent as a 4-beat burst (``0x1000_0F00``, ``len`` 3)
-and a 16-beat and a 4-beat burst from ``0x1000_1000``. It makes three AWs and three response tags
-for the slot, and adds 1,536 to the slot's byte count.
-
-Example: one UE with eight 256-QAM layers and ``llr_base`` on a 4 KiB boundary has 768-byte
-runs. The run of PRB 5 in the first data symbol covers offsets 3,840 to 4,607 and is written as
-AWADDR base+3,840 with AWLEN 3, then base+4,096 with AWLEN 7.
+Example: a 24-beat run at ``0x1000_0F00`` comes as a 4-beat burst at ``0x1000_0F00`` (``len`` 3), a
+16-beat burst at ``0x1000_1000`` and a 4-beat burst at ``0x1000_1400``. It makes three AWs and three
+response tags for the slot, and adds 1,536 to the slot's byte count.
 
 Job completion
 --------------
@@ -85,13 +85,14 @@ pops one, because responses of one ID return in order. A slot's counter counts i
 grid bursts. ``wr_jobq_done`` pulses for a slot once its LLR end-of-job item has passed the writer,
 its report ``done`` item has arrived and its counter is zero. The status is the end-of-job
 status, or WRITE_ERROR if that is OK and a response of the slot was SLVERR or DECERR. llr_bytes
-is the sum of 12*B_u over the runs written, plus 64 for every grid beat taken. A completion
-entry's response gives one ``wr_jobq_cpl_resp`` pulse (1 for an error).
+is the sum of 12*B_u over the runs written, plus 64 for every grid beat taken (counted a cycle
+after the beat, see Synthesis). A completion entry's response gives one ``wr_jobq_cpl_resp`` pulse
+(1 for an error).
 
 A precoding job ends the same way. Its end-of-job item still comes through smo_demap, and smo_seq
 lets it go only after smo_prec has handed over the job's last grid beat, so by the time the item
 passes the writer every grid burst of the job holds a tag. smo_sinr sends the job's report
-``done`` item with no report beats before it.
+``done`` item alone, with no report beats.
 
 The end-of-job item follows every LLR item of its job through smo_demap, the packer, the token
 FIFO and the writer, so a job is never reported done while its LLRs are still in the block.
