@@ -144,9 +144,9 @@ pulse, and a done pulse only after both end items and the last response. On the 
 checks that a beat has ``first`` exactly when no burst is open, that a first beat has ``len`` at most
 15, a 64-byte aligned address and no 4 KiB crossing, that ``last`` comes on beat ``len``, that the
 slot does not change within a burst, that no staged LLR beat is in flight when a grid beat is taken,
-and that the port is never ready in the uplink build. It also keeps its own
-job state per slot, ended in the decision cycle, and checks each done pulse against it (see
-:doc:`../formal`).
+that a grid beat's byte count never comes with a run's, and that the port is never ready in the uplink
+build. It also keeps its own job state per slot, ended in the decision cycle, and checks each done pulse
+against it (see :doc:`../formal`).
 
 Verification
 ------------
@@ -173,8 +173,8 @@ expected at the done pulse is 1,536 per run sent, taken from the driver's own li
 
 The testbench also watches the turn-taking at the writer. While a first grid beat waits, at most one
 LLR token may be taken, and while a token waits, at most one grid burst may start. The mixed tests
-fail if the two never met. A writer that always preferred tokens, or always grid bursts, fails
-four and seven of the eight precoder-build tests (tried on a copy of the design).
+fail if the two never met. On a copy of the design, a writer that always preferred tokens failed four
+of the nine ``wr_dma_prec*`` tests, and one that always preferred grid bursts failed seven.
 
 ======================  ==================================================================
 test                    what it covers (``make test T='wr_dma*'``)
