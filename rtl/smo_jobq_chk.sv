@@ -185,6 +185,11 @@ module smo_jobq_chk
   a_eoj_no_precode :
   assert property (jobq_rd_cmd_valid && jobq_rd_cmd.eoj |-> !jobq_rd_cmd.precode);
 
+  // A precoding job reaches the datapath only with alpha in [1, 2^64)
+  a_prec_alpha :
+  assert property (jobq_ldl_cfg_valid && jobq_ldl_cfg.job_type == SMO_JOB_PRECODE |-> !jobq_ldl_cfg.alpha[31] &&
+      jobq_ldl_cfg.alpha[30:23] >= 8'd127 && jobq_ldl_cfg.alpha[30:23] <= 8'd190);
+
   // Direction rule: no command of a job while the job in the other slot is of the
   // other type and still in its datapath
   a_direction :

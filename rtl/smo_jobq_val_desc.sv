@@ -13,15 +13,18 @@ module smo_jobq_val_desc
 );
 
   localparam bit PREC = PRECODER;
+  localparam logic [7:0] ALPHA_EXP_MIN = 8'd127;
+  localparam logic [7:0] ALPHA_EXP_MAX = 8'd190;
 
   logic                   precode;
   logic                   alpha_bad;
   logic [SMO_SYMBOLS-1:0] symbols;
 
-  // Alpha must be a positive normal binary32
+  // Alpha must lie in [1, 2^64): sign clear, exponent field 127 to 190. The range
+  // also keeps out zero, subnormals, infinities and NaNs.
   assign precode = desc_val_desc.mode.job_type == SMO_JOB_PRECODE;
-  assign alpha_bad = desc_val_desc.noise_base[31] || desc_val_desc.noise_base[30:23] == 8'h00 ||
-      desc_val_desc.noise_base[30:23] == 8'hFF;
+  assign alpha_bad = desc_val_desc.noise_base[31] || desc_val_desc.noise_base[30:23] < ALPHA_EXP_MIN ||
+      desc_val_desc.noise_base[30:23] > ALPHA_EXP_MAX;
   assign symbols = desc_val_desc.symbol_mask[SMO_SYMBOLS-1:0];
 
   // First failing rule in the documented order
