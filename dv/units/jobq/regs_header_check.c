@@ -42,8 +42,13 @@ int main(void)
     expect(!smo_prec_alpha_ok(0x7F800000u), "infinity");
     expect(!smo_prec_alpha_ok(0x7FC00000u), "NaN");
     expect(!smo_prec_alpha_ok(0x00000001u), "subnormal");
-    expect(smo_prec_alpha_ok(0x00800000u), "smallest normal");
-    expect(smo_prec_alpha_ok(0x7F7FFFFFu), "largest normal");
+    expect(!smo_prec_alpha_ok(0x00800000u), "smallest normal");
+    expect(!smo_prec_alpha_ok(0x3F7FFFFFu), "largest float below 1");
+    expect(!smo_prec_alpha_ok(0x5F800000u), "2^64");
+    expect(!smo_prec_alpha_ok(0x7F7FFFFFu), "largest float");
+    expect(smo_prec_alpha_ok(0x3F800000u), "1");
+    expect(smo_prec_alpha_ok(0x5F7FFFFFu), "largest float below 2^64");
+    expect(smo_prec_alpha_ok(0x45831266u), "4194.3");
 
     /* Rule 20 */
     expect(smo_grid_stride_min(22u) == 528u, "span of a grid ending at PRB 22");

@@ -83,7 +83,7 @@ package smo_jobq_tb_pkg;
       sweeps = 0;
       omega = 0;
       llr_scale = $urandom_range(1, 16'hFFFF);
-      alpha = 32'h3F00_0000;
+      alpha = 32'h4080_0000;
       out_shift = 4'hA;
       noise_ignored = 0;
       llr_bytes = $urandom;

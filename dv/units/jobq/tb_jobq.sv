@@ -216,7 +216,8 @@ module tb_jobq;
     if (PRECODER && j.job_type == 1) begin
       int exponent;
       exponent = (j.alpha >> 23) & 8'hFF;
-      if ((j.alpha >> 31) != 0 || exponent == 0 || exponent == 255) step_rules.push_back(18);
+      // Alpha from 1 up to below 2^64
+      if ((j.alpha >> 31) != 0 || exponent < 127 || exponent > 190) step_rules.push_back(18);
       if (j.ssor) step_rules.push_back(19);
     end
     if (step_rules.size() != 0) begin

@@ -456,18 +456,25 @@ endfunction
 // Validation, configuration and commands of precoding jobs
 task automatic test_precode();
   job_c j;
-  int unsigned bad_alpha[6] = '{
+  // Zero, negative zero, negative, infinity, NaN, subnormal, the smallest normal, the largest
+  // float below 1, 2^64, the largest float
+  int unsigned bad_alpha[10] = '{
       32'h0000_0000,
       32'h8000_0000,
       32'hBF80_0000,
       32'h7F80_0000,
       32'h7FC0_0001,
-      32'h0000_0001
+      32'h0000_0001,
+      32'h0080_0000,
+      32'h3F7F_FFFF,
+      32'h5F80_0000,
+      32'h7F7F_FFFF
   };
-  int unsigned good_alpha[3] = '{32'h0080_0000, 32'h7F7F_FFFF, 32'h3DCC_CCCD};
+  // 1, the largest float below 2^64, and two values between
+  int unsigned good_alpha[4] = '{32'h3F80_0000, 32'h5F7F_FFFF, 32'h4583_1266, 32'h4000_0001};
   setup_rings(2, 2);
 
-  // Rule 18: zero, negative zero, negative, infinity, NaN, subnormal, then good values
+  // Rule 18, then alphas inside its range
   foreach (bad_alpha[k]) begin
     j = precode_job();
     j.alpha = bad_alpha[k];
@@ -582,7 +589,7 @@ task automatic test_precode();
     j = new(next_job_id++);
     j.randomize_valid((n % 2) ? 64 : 8, (n % 2) ? 32 : 8, (n % 2) ? 1 : 12);
     j.job_type = 1;
-    j.alpha = 32'h3000_0000 + $urandom_range(0, 32'h1FFF_FFFF);
+    j.alpha = 32'h3F80_0000 + $urandom_range(0, 32'h1FFF_FFFF);
     j.out_shift = $urandom_range(0, 15);
     j.noise_ignored = $urandom;
     j.llr_scale = 6552 + $urandom_range(0, 100);
