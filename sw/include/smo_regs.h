@@ -116,11 +116,14 @@ static inline unsigned smo_prec_out_shift(uint64_t noise_base)
     return (unsigned)((noise_base >> SMO_PREC_OUT_SHIFT_SHIFT) & SMO_PREC_OUT_SHIFT_MASK);
 }
 
-/* Rule 18: alpha must be a positive normal binary32 */
+/* Rule 18: alpha must be a binary32 from 1 up to below 2^64 (exponent field 127 to 190) */
+#define SMO_PREC_ALPHA_EXP_MIN    127u
+#define SMO_PREC_ALPHA_EXP_MAX    190u
+
 static inline int smo_prec_alpha_ok(uint32_t alpha_bits)
 {
     uint32_t exponent = (alpha_bits >> 23) & 0xFFu;
-    return (alpha_bits >> 31) == 0u && exponent != 0u && exponent != 0xFFu;
+    return (alpha_bits >> 31) == 0u && exponent >= SMO_PREC_ALPHA_EXP_MIN && exponent <= SMO_PREC_ALPHA_EXP_MAX;
 }
 
 /* The descriptor's grid_stride field for a stride in bytes (bits 5:0 dropped) */
