@@ -102,8 +102,10 @@ none of the logic below is built.
 
 In the precoder build a precoding job follows the detection job's steps with these differences.
 
-* Rule 18 (alpha in ``noise_base[31:0]`` is not a positive normal binary32) and rule 19 (SSOR bit set) join the
-  descriptor chain after rule 17. A precoding job with the SSOR bit and omega 0 therefore reports 14.
+* Rule 18 and rule 19 (SSOR bit set) join the descriptor chain after rule 17. Rule 18 passes an alpha
+  (``noise_base[31:0]``) with the sign clear and an exponent field from 127 to 190, that is from 1 up to below
+  2^64. Zero, subnormals, infinities and NaNs fall outside that range. A precoding job with the SSOR bit and omega
+  0 reports 14.
 * Rule 11 is not checked, because a precoding job ignores qm. Rules 10 and 13 still are.
 * No noise table is read, so a precoding job goes from the group pass straight to the end of the UE walk.
 * Rule 20 takes the place of rule 12 as the last check. It needs the end of the last group
@@ -247,7 +249,8 @@ slot it checks that both configurations precede the first PRB command, that only
 stream, that ``wr_jobq_done`` arrives only for a job in the datapath, and that a datapath job's completion is never
 requested before its done pulse. The ``ssor`` flag of every PRB command matches the ldl configuration of its
 job (set only for an SSOR detection job), and so does the ``precode`` flag (set only for a precoding job). Both
-are clear on every end-of-job command. ``a_direction`` checks the change of direction: no command of a job is
+are clear on every end-of-job command. ``a_prec_alpha`` checks that a precoding job's ldl configuration carries an
+alpha inside the range of rule 18. ``a_direction`` checks the change of direction: no command of a job is
 valid while the other slot holds a job of the other type that has started and has not had its done pulse.
 Completion requests never start into a full ring or after the halt, and STATUS.IDLE implies that no slot is held.
 
@@ -291,8 +294,9 @@ Test                    What it checks
                         jobs (random alpha, SSOR bit, grid stride near its span, faults) under random ring
                         sizes, latencies and backpressure
 ``jobq_reset_*``        Reset in mid-traffic, a write and a read in the first cycle after it, jobs after it
-``jobq_precode_*``      Rule 18 (alpha 0, -0, negative, infinity, NaN, subnormal, then the smallest and
-                        largest normal), rule 19, rule 14 on an SSOR precoding job, rules 1 and 16 first,
+``jobq_precode_*``      Rule 18 (alpha 0, -0, negative, infinity, NaN, subnormal, the smallest normal, the
+                        largest float below 1, 2^64 and the largest float fail, 1 and the largest float
+                        below 2^64 pass), rule 19, rule 14 on an SSOR precoding job, rules 1 and 16 first,
                         rule 20 (span - 1 fails, span passes, one symbol with stride 0 passes, two symbols
                         with stride 0 fail), rules 11 and 12 not checked, rules 10 and 13 checked, a read
                         error planted on the noise table that must not matter, table and re-read errors,
@@ -313,7 +317,8 @@ Test                    What it checks
 ``make test T='jobq*'`` runs all 31 listed tests (30 under the simulator). The testbench also builds in Verilator
 with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``. The ``-Wno-fatal`` is needed for
 the testbench's own width warnings, and with the default optimization the largest generated file did not finish
-compiling in 25 minutes. With ``-GPRECODER=1`` the current testbench passed the regs, rules, ssor, errors and prb
+compiling in 25 minutes. With ``-GPRECODER=1`` the testbench of the first precoding version (before rule 18 was
+narrowed) passed the regs, rules, ssor, errors and prb
 tests with seed 11 and the random, precode and direction tests with seeds 11 and 29 (Verilator's own random
 streams, so not the same jobs as under the simulator). An earlier version passed the 18 tests listed before the
 ``jobq_ssor_*`` tests with ``-GPRECODER=0`` as well. A planted-fault check on copies of the RTL
@@ -321,7 +326,9 @@ streams, so not the same jobs as under the simulator). An earlier version passed
 beat) was caught by the testbench or the checker in each case. For the precoding change four more faults were
 planted on copies (no hold at a change of direction, rule 20 compared with ``<=``, rule 18 without the exponent 255
 check, the layer symbol address stepping by 1,536), and ``jobq_precode_precoder_*`` or
-``jobq_direction_precoder_*`` failed on each. The first also fired ``a_direction``.
+``jobq_direction_precoder_*`` failed on each. The first also fired ``a_direction``. After rule 18 was narrowed to
+``[1, 2^64)``, its bounds moved by one exponent step on copies (126 for the lower, 191 for the upper) failed
+``jobq_precode_precoder_*`` as well, and the upper one also fired ``a_prec_alpha``.
 
 Of the unit's rows in ``dv/mutants/mutants.tsv``, m17 stops flagging rule 9 and is killed by ``jobq_rules_*`` and
 ``jobq_random_*``, which break that rule in the first and the last group of a beat and in random jobs. m14 resets
