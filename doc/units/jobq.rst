@@ -320,8 +320,8 @@ the testbench's own width warnings, and with the default optimization the larges
 compiling in 25 minutes. With ``-GPRECODER=1`` the testbench of the first precoding version (before rule 18 was
 narrowed) passed the regs, rules, ssor, errors and prb
 tests with seed 11 and the random, precode and direction tests with seeds 11 and 29 (Verilator's own random
-streams, so not the same jobs as under the simulator). An earlier version passed the 18 tests listed before the
-``jobq_ssor_*`` tests with ``-GPRECODER=0`` as well. A planted-fault check on copies of the RTL
+streams, so not the same jobs as under the simulator). With ``-GPRECODER=0`` the same version passed all 19
+uplink tests of ``tests.list``, run with their seed numbers as Verilator seeds. A planted-fault check on copies of the RTL
 (completion without waiting for done, a lost run offset, a doorbell without the backwards check, a stalled control
 beat) was caught by the testbench or the checker in each case. For the precoding change four more faults were
 planted on copies (no hold at a change of direction, rule 20 compared with ``<=``, rule 18 without the exponent 255
