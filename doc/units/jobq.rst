@@ -317,11 +317,13 @@ Test                    What it checks
 ``make test T='jobq*'`` runs all 31 listed tests (30 under the simulator). The testbench also builds in Verilator
 with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``. The ``-Wno-fatal`` is needed for
 the testbench's own width warnings, and with the default optimization the largest generated file did not finish
-compiling in 25 minutes. With ``-GPRECODER=1`` the testbench of the first precoding version (before rule 18 was
-narrowed) passed the regs, rules, ssor, errors and prb
+compiling in 25 minutes. With ``-GPRECODER=1`` the current testbench passed the regs, rules, ssor, errors and prb
 tests with seed 11 and the random, precode and direction tests with seeds 11 and 29 (Verilator's own random
-streams, so not the same jobs as under the simulator). With ``-GPRECODER=0`` the same version passed all 19
-uplink tests of ``tests.list``, run with their seed numbers as Verilator seeds. A planted-fault check on copies of the RTL
+streams, so not the same jobs as under the simulator). With ``-GPRECODER=0`` the testbench from just before rule 18
+was narrowed, a change that sits behind ``PRECODER`` in the RTL, passed all 19 uplink tests of ``tests.list``, run
+with their seed numbers as Verilator seeds.
+
+A planted-fault check on copies of the RTL
 (completion without waiting for done, a lost run offset, a doorbell without the backwards check, a stalled control
 beat) was caught by the testbench or the checker in each case. For the precoding change four more faults were
 planted on copies (no hold at a change of direction, rule 20 compared with ``<=``, rule 18 without the exponent 255
