@@ -355,3 +355,6 @@ Known limits
 * A change of direction costs the previous job's whole drain, from its end-of-job command to its done pulse,
   because the first command of the next job waits for that pulse. Jobs of the same type are not held.
 * The cases of a read and a write to one register in the same cycle, and reads overlapping writes, are not tested.
+* Synthesized alone, the uplink build misses 480 MHz with ideal clocks by 20 ps on the path from the input
+  ``seq_jobq_array_busy`` into the PERF_ARRAY counter (``make synth UNIT=smo_jobq``). The layout estimate of the
+  same run has +80 ps, and the precoder build meets with ideal clocks (+44 ps).
