@@ -102,8 +102,10 @@ none of the logic below is built.
 
 In the precoder build a precoding job follows the detection job's steps with these differences.
 
-* Rule 18 (alpha in ``noise_base[31:0]`` is not a positive normal binary32) and rule 19 (SSOR bit set) join the
-  descriptor chain after rule 17. A precoding job with the SSOR bit and omega 0 therefore reports 14.
+* Rule 18 and rule 19 (SSOR bit set) join the descriptor chain after rule 17. Rule 18 passes an alpha
+  (``noise_base[31:0]``) with the sign clear and an exponent field from 127 to 190, that is from 1 up to below
+  2^64. Zero, subnormals, infinities and NaNs fall outside that range. A precoding job with the SSOR bit and omega
+  0 reports 14.
 * Rule 11 is not checked, because a precoding job ignores qm. Rules 10 and 13 still are.
 * No noise table is read, so a precoding job goes from the group pass straight to the end of the UE walk.
 * Rule 20 takes the place of rule 12 as the last check. It needs the end of the last group
@@ -215,21 +217,21 @@ corner, 480 MHz) give these figures.
 =========================  =====================================  =====================================
 Figure                     uplink build                           precoder build
 =========================  =====================================  =====================================
-cells                      61,432                                 61,976
+cells                      61,432                                 62,470
 registers                  13,076                                 13,250
-worst slack, ideal clocks  -20 ps                                 +54 ps
-worst slack, layout est.   +80 ps                                 +72 ps
+worst slack, ideal clocks  -20 ps                                 +44 ps
+worst slack, layout est.   +80 ps                                 +65 ps
 SRAM macros                2 fakeregfile_64x64, 8,192 bits        2 fakeregfile_64x64, 8,192 bits
 real multipliers           0                                      0
 =========================  =====================================  =====================================
 
-The uplink build's worst path with ideal clocks starts at the input ``seq_jobq_array_busy``, which the unit's
-constraints give 30% of the period as input delay, and ends in bit 31 of the PERF_ARRAY counter. At the top level
-that input comes from a register in smo_seq. The precoder build's worst path runs from the validation beat index
-through the layer sums of the UE checks into ``fail_detail_q``. Two paths that missed in earlier runs were
+In both builds the worst path with ideal clocks starts at the input ``seq_jobq_array_busy``, which the unit's
+constraints give 30% of the period as input delay, and ends in bit 31 of the PERF_ARRAY counter. It misses by 20 ps
+in the uplink build and meets by 44 ps in the precoder build, so the mapping of that counter differs between the
+runs. At the top level the input comes from a register in smo_seq. Two paths that missed in earlier runs were
 shortened: the completion entry's cycle count is now a per-slot counter instead of a subtract and add behind the
 slot select (it was at -50 ps in the uplink build), and the compare that finds the UE lanes in use moved one cycle
-ahead of the UE checks (-51 ps in the precoder build). The precoding logic adds 544 cells and 174 registers, most of
+ahead of the UE checks (-51 ps in the precoder build). The precoding logic adds 1,038 cells and 174 registers, most of
 them the precoding fields of the ldl configuration register (100 bits) and alpha and the output shift of both
 descriptor slots (72 bits).
 
@@ -247,7 +249,8 @@ slot it checks that both configurations precede the first PRB command, that only
 stream, that ``wr_jobq_done`` arrives only for a job in the datapath, and that a datapath job's completion is never
 requested before its done pulse. The ``ssor`` flag of every PRB command matches the ldl configuration of its
 job (set only for an SSOR detection job), and so does the ``precode`` flag (set only for a precoding job). Both
-are clear on every end-of-job command. ``a_direction`` checks the change of direction: no command of a job is
+are clear on every end-of-job command. ``a_prec_alpha`` checks that a precoding job's ldl configuration carries an
+alpha inside the range of rule 18. ``a_direction`` checks the change of direction: no command of a job is
 valid while the other slot holds a job of the other type that has started and has not had its done pulse.
 Completion requests never start into a full ring or after the halt, and STATUS.IDLE implies that no slot is held.
 
@@ -291,8 +294,9 @@ Test                    What it checks
                         jobs (random alpha, SSOR bit, grid stride near its span, faults) under random ring
                         sizes, latencies and backpressure
 ``jobq_reset_*``        Reset in mid-traffic, a write and a read in the first cycle after it, jobs after it
-``jobq_precode_*``      Rule 18 (alpha 0, -0, negative, infinity, NaN, subnormal, then the smallest and
-                        largest normal), rule 19, rule 14 on an SSOR precoding job, rules 1 and 16 first,
+``jobq_precode_*``      Rule 18 (alpha 0, -0, negative, infinity, NaN, subnormal, the smallest normal, the
+                        largest float below 1, 2^64 and the largest float fail, 1 and the largest float
+                        below 2^64 pass), rule 19, rule 14 on an SSOR precoding job, rules 1 and 16 first,
                         rule 20 (span - 1 fails, span passes, one symbol with stride 0 passes, two symbols
                         with stride 0 fail), rules 11 and 12 not checked, rules 10 and 13 checked, a read
                         error planted on the noise table that must not matter, table and re-read errors,
@@ -315,13 +319,18 @@ with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``. 
 the testbench's own width warnings, and with the default optimization the largest generated file did not finish
 compiling in 25 minutes. With ``-GPRECODER=1`` the current testbench passed the regs, rules, ssor, errors and prb
 tests with seed 11 and the random, precode and direction tests with seeds 11 and 29 (Verilator's own random
-streams, so not the same jobs as under the simulator). An earlier version passed the 18 tests listed before the
-``jobq_ssor_*`` tests with ``-GPRECODER=0`` as well. A planted-fault check on copies of the RTL
+streams, so not the same jobs as under the simulator). With ``-GPRECODER=0`` the testbench from just before rule 18
+was narrowed, a change that sits behind ``PRECODER`` in the RTL, passed all 19 uplink tests of ``tests.list``, run
+with their seed numbers as Verilator seeds.
+
+A planted-fault check on copies of the RTL
 (completion without waiting for done, a lost run offset, a doorbell without the backwards check, a stalled control
 beat) was caught by the testbench or the checker in each case. For the precoding change four more faults were
 planted on copies (no hold at a change of direction, rule 20 compared with ``<=``, rule 18 without the exponent 255
 check, the layer symbol address stepping by 1,536), and ``jobq_precode_precoder_*`` or
-``jobq_direction_precoder_*`` failed on each. The first also fired ``a_direction``.
+``jobq_direction_precoder_*`` failed on each. The first also fired ``a_direction``. After rule 18 was narrowed to
+``[1, 2^64)``, its bounds moved by one exponent step on copies (126 for the lower, 191 for the upper) failed
+``jobq_precode_precoder_*`` as well, and the upper one also fired ``a_prec_alpha``.
 
 Of the unit's rows in ``dv/mutants/mutants.tsv``, m17 stops flagging rule 9 and is killed by ``jobq_rules_*`` and
 ``jobq_random_*``, which break that rule in the first and the last group of a beat and in random jobs. m14 resets
@@ -346,3 +355,6 @@ Known limits
 * A change of direction costs the previous job's whole drain, from its end-of-job command to its done pulse,
   because the first command of the next job waits for that pulse. Jobs of the same type are not held.
 * The cases of a read and a write to one register in the same cycle, and reads overlapping writes, are not tested.
+* Synthesized alone, the uplink build misses 480 MHz with ideal clocks by 20 ps on the path from the input
+  ``seq_jobq_array_busy`` into the PERF_ARRAY counter (``make synth UNIT=smo_jobq``). The layout estimate of the
+  same run has +80 ps, and the precoder build meets with ideal clocks (+44 ps).
