@@ -565,9 +565,12 @@ def rule_cases():
     cases.append(("precoder build, model not installed", PrecodingJob(**base), 1, False, 5, 1))
     cases.append(("good job", PrecodingJob(**base), 1, True, 0, 0))
     for label, alpha in (("alpha 0", 0), ("alpha -1", 0xBF800000), ("alpha inf", 0x7F800000),
-                         ("alpha NaN", 0x7FC00000), ("alpha subnormal", 0x00000001), ("alpha -0", 0x80000000)):
+                         ("alpha NaN", 0x7FC00000), ("alpha subnormal", 0x00000001), ("alpha -0", 0x80000000),
+                         ("alpha smallest normal", 0x00800000), ("alpha just below 1", 0x3F7FFFFF),
+                         ("alpha 2^64", 0x5F800000), ("alpha largest normal", 0x7F7FFFFF)):
         cases.append((label, PrecodingJob(layers=[2], groups=one, alpha=alpha), 1, True, 1, 18))
-    cases.append(("alpha smallest normal", PrecodingJob(layers=[2], groups=one, alpha=0x00800000), 1, True, 0, 0))
+    cases.append(("alpha 1", PrecodingJob(layers=[2], groups=one, alpha=0x3F800000), 1, True, 0, 0))
+    cases.append(("alpha just below 2^64", PrecodingJob(layers=[2], groups=one, alpha=0x5F7FFFFF), 1, True, 0, 0))
     cases.append(("SSOR bit", PrecodingJob(**base, mode=1 | 4 | (2 << 4), omega=100), 1, True, 1, 19))
     cases.append(("SSOR bit, omega 0", PrecodingJob(**base, mode=1 | 4 | (2 << 4), omega=0), 1, True, 1, (14, 19)))
     cases.append(("grid stride below the span", PrecodingJob(**base, symbol_mask=0x0011, grid_stride_units=24 * 6 - 1),

@@ -200,7 +200,7 @@ static uint32_t check_desc(const prec_desc_t *d) {
   if (d->ssor && d->omega == 0) mask |= 1u << RULE_OMEGA;
   if (d->ssor && (d->sweeps == 0 || d->sweeps > 4)) mask |= 1u << RULE_SWEEPS;
   if (d->symbol_mask == 0) mask |= 1u << RULE_NO_SYMBOL;
-  if ((d->alpha_bits >> 31) || alpha_exponent == 0 || alpha_exponent == 255) mask |= 1u << RULE_ALPHA;
+  if ((d->alpha_bits >> 31) || alpha_exponent < 127 || alpha_exponent > 190) mask |= 1u << RULE_ALPHA;
   if (d->ssor) mask |= 1u << RULE_PRECODE_SSOR;
   return mask;
 }

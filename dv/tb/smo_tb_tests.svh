@@ -359,7 +359,7 @@ class smo_tb_test_desc_rule extends smo_tb_test;
         if (env.precoder_build) begin
           bit [7:0] exponent = job.alpha_bits()[30:23];
           status = 1;
-          detail = (job.alpha_bits()[31] || exponent == 8'd0 || exponent == 8'hFF) ? 18 : 20;
+          detail = (job.alpha_bits()[31] || exponent < 8'd127 || exponent > 8'd190) ? 18 : 20;
         end
       end
       1: job.n_groups = rng().chance(50) ? 0 : 65;
@@ -1128,11 +1128,13 @@ endclass
 // Base class of the precoding tests: job shapes, alpha and the checks on the grid in memory
 class smo_tb_test_precode extends smo_tb_test;
 
-  // Binary32 alpha for a channel of rms amplitude 2^15 >> shift per part and a UE SNR in dB
+  // Binary32 alpha for a channel of rms amplitude 2^15 >> shift per part and a UE SNR in dB, kept to 1 or more
+  // because rule 18 rejects alpha below 1
   function bit [31:0] alpha_for(int chan_shift, real snr_db);
     real part = 32768.0 / real'(1 << chan_shift);
     real power = 2.0 * part * part / 3.0;
-    return smo_tb_binary32(power * 10.0 ** (-snr_db / 10.0));
+    real alpha = power * 10.0 ** (-snr_db / 10.0);
+    return smo_tb_binary32(alpha < 1.0 ? 1.0 : alpha);
   endfunction
 
   function smo_tb_job precode_job(int first_prb, int prb_count, int layers, bit [15:0] symbol_mask,
@@ -1449,16 +1451,35 @@ class smo_tb_test_precoder_rule extends smo_tb_test_precode;
     smo_tb_job job;
     int count = 0;
     int span_units = (22 * SMO_GRID_RUN_BYTES) / 64;
-    bit [31:0] bad_alpha[5] = '{32'h0000_0000, 32'hBF80_0000, 32'h7F80_0000, 32'h7FC0_0001, 32'h0000_0400};
+    bit [31:0] bad_alpha[7] = '{
+        32'h0000_0000,
+        32'hBF80_0000,
+        32'h7F80_0000,
+        32'h7FC0_0001,
+        32'h0000_0400,
+        32'h3F7F_FFFF,
+        32'h5F80_0000
+    };
+    bit [31:0] edge_alpha[2] = '{32'h3F80_0000, 32'h5F7F_FFFF};
     env.init_block();
     case (rule)
-      18:
-      foreach (bad_alpha[i]) begin
-        job = base_job();
-        job.set_precode(bad_alpha[i], 0, span_units);
-        env.builder.finalize(job);
-        run_job(job, 1, 18);
-        count++;
+      18: begin
+        foreach (bad_alpha[i]) begin
+          job = base_job();
+          job.set_precode(bad_alpha[i], 0, span_units);
+          env.builder.finalize(job);
+          run_job(job, 1, 18);
+          count++;
+        end
+
+        // 1.0 and the largest binary32 below 2^64 are the ends of the range
+        foreach (edge_alpha[i]) begin
+          job = base_job();
+          job.set_precode(edge_alpha[i], 0, span_units);
+          env.builder.finalize(job);
+          run_job(job, 0, 0);
+          count++;
+        end
       end
       19: begin
         job = base_job();
@@ -1852,14 +1873,14 @@ class smo_tb_test_precoder_scoreboard extends smo_tb_test_precode;
   endtask
 endclass
 
-// Alpha at the ends of the positive normal range, one job each
+// Alpha across the range of rule 18, one job each
 class smo_tb_test_precoder_alpha_range extends smo_tb_test_precode;
   virtual function void configure(smo_tb_cfg cfg);
     cfg.watchdog_cycles = 200_000;
   endfunction
 
   virtual task run();
-    bit [31:0] alphas[6] = '{32'h0080_0000, 32'h2000_0000, 32'h3F80_0000, 32'h5F00_0000, 32'h7E80_0000, 32'h7F7F_FFFF};
+    bit [31:0] alphas[6] = '{32'h3F80_0000, 32'h3FC0_0000, 32'h4980_0000, 32'h5380_0000, 32'h5F00_0000, 32'h5F7F_FFFF};
     env.init_block();
     foreach (alphas[i]) begin
       smo_tb_job job = precode_job(60 + 3 * i, 2, 1 + i, 16'h0041);
