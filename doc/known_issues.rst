@@ -6,17 +6,6 @@ targets, features not built and weaknesses found by reasoning or review. Each li
 there is one, the figure and the make target that measured it. A test that fails and is listed here is marked
 ``expect=known-fail`` in its ``tests.list``, so it runs in every ``make test`` and is counted apart.
 
-Features not built
-------------------
-
-* The precoder unit (smo_prec) and its datapath changes are not built. Its specification is :doc:`precoder` and
-  the precoding parts of :doc:`interface`, and the reference model has its precoding path
-  (``dv/model/smo_prec_model.c``, checked by ``make test T='model_precoder_*'``: SINR at the UEs within 0.0111 dB
-  of double-precision RZF). Both builds complete a precoding job that passes descriptor rules 1, 2 and 14 to 17
-  with UNSUPPORTED detail 1, and the RTL checks none of rules 18 to 20 (``make test T='top_unsupported_precode*'``).
-  The full-slot precoding target (240,000 cycles) is not measured. The top-level testbench does not install the
-  model's precoding path yet.
-
 Failing tests
 -------------
 
@@ -38,6 +27,14 @@ Failing tests
   layer's Gram diagonal leaks into the weak layer's row. SSOR's P before this rounding is within 0.02 dB. The
   format is shared with exact mode, whose M loses 15.4 dB on the same channels in a double-precision emulation.
   No exact-mode test varies layer power across a PRB.
+* ``ldl_precoder_tiny_alpha`` and ``ldl_prec_model_xcheck_tiny_alpha``: smo_ldl given a precoding alpha of 2^-20
+  or less on near-dependent layers overflows binary32 (floored pivots with reciprocals near 2^20 and above). The RTL
+  saturates the exponent and goes on with the value, the unit model keeps IEEE infinities and NaNs, and the job
+  model reads a NaN pivot as unreliable, so the three disagree (40 errors in 24 PRBs, 108 of 5,000 PRBs). Rule 18
+  now requires ``1 <= alpha < 2^64``, so the block never gives smo_ldl such an alpha; the same near-dependent cases
+  at alpha 1, the smallest value allowed, pass bit-exact. The tests stay as a record of the unit's behaviour
+  outside the range.
+
 Timing
 ------
 
@@ -49,76 +46,88 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 20 20 38
+   :widths: 30 16 16 38
 
    * - Design
      - Layout estimate
      - Ideal clocks
      - Measured by
    * - smo_top, uplink build
-     - -96 ps
-     - -260 ps
+     - +4 ps
+     - -501 ps
      - ``make synth``
    * - smo_top, precoder build
-     - -41 ps
-     - -557 ps
+     - +20 ps
+     - -225 ps
      - ``make synth BUILD=precoder``
    * - smo_ssor
      - +50 ps
      - -346 ps
      - ``make synth UNIT=smo_ssor``
-   * - smo_ldl
-     - +63 ps
-     - -201 ps
-     - ``make synth UNIT=smo_ldl``
-   * - smo_cmac
-     - +17 ps
-     - -161 ps
-     - ``make synth UNIT=smo_cmac``
+   * - smo_ldl, uplink / precoder
+     - +63 / +48 ps
+     - -201 / -172 ps
+     - ``make synth UNIT=smo_ldl`` (``BUILD=precoder``)
+   * - smo_cmac, uplink / precoder
+     - +31 / +5 ps
+     - -160 / -122 ps
+     - ``make synth UNIT=smo_cmac`` (``BUILD=precoder``)
    * - smo_sinr
      - +2 ps
      - -120 ps
      - ``make synth UNIT=smo_sinr``
-   * - smo_seq
-     - +7 ps
-     - -89 ps
-     - ``make synth UNIT=smo_seq``
+   * - smo_seq, uplink / precoder
+     - +7 / +8 ps
+     - -89 / -277 ps
+     - ``make synth UNIT=smo_seq`` (``BUILD=precoder``)
+   * - smo_wr_dma, uplink / precoder
+     - +90 / +9 ps
+     - +41 / -86 ps
+     - ``make synth UNIT=smo_wr_dma`` (``BUILD=precoder``)
+   * - smo_tile, uplink / precoder
+     - +10 / +18 ps
+     - -127 / -95 ps
+     - ``make synth UNIT=smo_tile`` (``BUILD=precoder``)
    * - smo_demap
      - +24 ps
      - -31 ps
      - ``make synth UNIT=smo_demap``
-   * - smo_jobq
-     - +67 ps
-     - -22 ps
-     - ``make synth UNIT=smo_jobq``
-   * - smo_rd_dma
-     - +39 ps
-     - -14 ps
-     - ``make synth UNIT=smo_rd_dma``
-   * - smo_wr_dma
-     - +44 ps
-     - +31 ps
-     - ``make synth UNIT=smo_wr_dma``
+   * - smo_jobq, uplink / precoder
+     - +80 / +72 ps
+     - -20 / +54 ps
+     - ``make synth UNIT=smo_jobq`` (``BUILD=precoder``)
+   * - smo_rd_dma, uplink / precoder
+     - +39 / +5 ps
+     - -14 / +112 ps
+     - ``make synth UNIT=smo_rd_dma`` (``BUILD=precoder``)
+   * - smo_prec
+     - +23 ps
+     - +46 ps
+     - ``make synth UNIT=smo_prec``
    * - smo_stat_mux
      - +115 ps
      - +95 ps
      - ``make synth UNIT=smo_stat_mux``
-   * - smo_tile
-     - +8 ps
-     - +190 ps
-     - ``make synth UNIT=smo_tile``
 
-The unit rows come from one ``make synth-units`` run on the merged design, except smo_ldl and smo_jobq, which were
-measured again alone after their last change (the gain cap and the parallel lane positions in smo_ldl, the
-smaller UE record in smo_jobq). The uplink row is the final design; the precoder row predates those two changes.
+The two smo_top rows are from one run each on the final RTL of the precoder work. The unit rows of the precoder
+build and the uplink rows of smo_cmac, smo_wr_dma, smo_tile and smo_jobq were run alone by each unit's designer
+during that work; the other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink netlist
+the precoder work leaves alone behind its ``PRECODER`` parameter. The smo_seq precoder row is its first run, which
+failed on the sum of the norm readout rows; that sum now takes its rows from a register, and the unit was not
+synthesized alone again (the precoder build's top row includes the change).
 
-* The whole uplink build misses the layout estimate by 96 ps (4.6%) in smo_cmac, from a cell's accumulate control
-  into its 40-bit accumulator; the run before the last smo_ldl and smo_jobq changes missed by 6 ps on the cell's
-  sum into the first tree level, so the array's accumulate and tree paths sit at the edge and the figure moves
-  between runs. Its ideal-clock figure (-260 ps) is set by a path between units, from the sequencer engine's word
-  counter into the tile unit's channel read shift, which appeared with the sequencer's run-ahead; smo_ssor's row
-  rounding follows. The reorder-buffer pointer
-  lookup, which set the top's worst path before (-1,627 ps), has a pipeline stage of its own.
+* Both builds meet 480 MHz by the layout estimate (uplink +4 ps, precoder +20 ps), by margins within the estimate's
+  own error, and miss it under ideal clocks. The uplink build's worst ideal-clock path (-501 ps, was -260 ps) runs
+  between units, from the sequencer engine's back-buffer select into the tile unit's channel read shift, and
+  540 ps of it is one unbuffered net with a fanout of 24, which layout would buffer. The precoder build's worst
+  ideal-clock path (-225 ps) is inside smo_sinr's binary32 adder, and the sequencer-to-tile path is shorter there,
+  so the two builds differ by how synthesis mapped the same logic. No attempt was made on either in this round.
+  The reorder-buffer pointer lookup, which set the top's worst path before (-1,627 ps), has a pipeline stage of
+  its own.
+* The precoder build's units meet their own runs except smo_seq (first run -277 ps on the norm readout sum, since
+  registered), smo_wr_dma (-86 ps on the writer's run address, which holds no grid logic, after two attempts),
+  smo_tile (-95 ps, the IQ fill flag into the input ready, as in the uplink build) and smo_cmac and smo_ldl, whose
+  worst paths are those of the uplink build.
 * smo_cmac's worst ideal-clock paths are the column operand into the partial products and the sign carry into the
   complex add, which synthesis builds as a ripple chain. These stand as the figures to beat after layout.
 * smo_ssor's worst path is a row's rounding into its output register (-346 ps without retiming). With retiming,
@@ -182,7 +191,9 @@ Performance and sizes
 * The full-slot read stream reaches 0.467 to 0.473 beats per cycle over seeds, against the plan's 0.47
   (``make test T=rd_dma_perf_full_slot``).
 * The LLR staging is 2 KiB, not the plan's 1 KiB, and the tile buffers come out at 5.39 KiB by macro granularity.
-  The uplink build's SRAM is 28.625 KiB against the 32 KiB limit (``make synth``).
+  The uplink build's SRAM is 28.547 KiB against the 32 KiB limit (``make synth``); the precoder build adds 4 KiB of
+  macros for smo_prec's grid staging (32.547 KiB, ``make synth BUILD=precoder``), for which the specification sets
+  no limit.
 
 Verification
 ------------

@@ -59,8 +59,11 @@ manager for all data.
 | Precoding: per-layer SINR at each UE from the output grid against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0111 dB, grid bit-exact with the model | `make test T='top_case_precoder_accuracy_*'` |
 | SRAM of the uplink build | at most 32 KiB | 28.547 KiB (42 fakeregfile_64x64, 42 fakeregfile_32x46) | `make synth` |
 | Real 16x16 multipliers in the array | exactly 256 | 256, each built as a 16x8 and a 16x9 partial product (the factorization unit adds 38 of 24x12) | `make synth` |
+| Multipliers of the precoder build | equal to the uplink build's | 256 pairs and 38 of 24x12, the same as the uplink build | `make synth BUILD=precoder` |
+| SRAM of the precoder build | reported beside the uplink build's | 32.547 KiB (42 fakeregfile_32x46, 50 fakeregfile_64x64), the uplink build's plus smo_prec's grid staging | `make synth BUILD=precoder` |
 | Line and branch coverage of `rtl/` | 90% each | 97.0% of lines, 94.9% of branches | `make coverage` |
-| Worst setup slack at 480 MHz, slow corner, before layout | no negative slack after layout | -96 ps by the synthesis layout estimate, -260 ps unbuffered under ideal clocks | `make synth` |
+| Worst setup slack at 480 MHz, slow corner, before layout, uplink build | no negative slack after layout | +4 ps by the synthesis layout estimate, -501 ps unbuffered under ideal clocks | `make synth` |
+| The same, precoder build | no negative slack after layout | +20 ps by the synthesis layout estimate, -225 ps unbuffered under ideal clocks | `make synth BUILD=precoder` |
 
 The full-slot figures are against the test memory of `doc/interface.rst` (read and write-response latency uniform
 from 240 to 720 cycles).
