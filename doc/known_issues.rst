@@ -117,7 +117,7 @@ failed on the sum of the norm readout rows; that sum now takes its rows from a r
 synthesized alone again (the precoder build's top row includes the change).
 
 * Both builds meet 480 MHz by the layout estimate (uplink +4 ps, precoder +20 ps), by margins within the estimate's
-  own error, and miss it under ideal clocks. The uplink build's worst ideal-clock path (-501 ps, was -260 ps) runs
+  own error, on an array row tree's first-word flag into its accumulator, and miss it under ideal clocks. The uplink build's worst ideal-clock path (-501 ps, was -260 ps) runs
   between units, from the sequencer engine's back-buffer select into the tile unit's channel read shift, and
   540 ps of it is one unbuffered net with a fanout of 24, which layout would buffer. The precoder build's worst
   ideal-clock path (-225 ps) is inside smo_sinr's binary32 adder, and the sequencer-to-tile path is shorter there,
