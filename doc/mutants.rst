@@ -146,7 +146,9 @@ Results
 
 The 30 rows of the first draw were all run: 28 were killed and 2 survived as equivalent changes, each proved and
 waived. The SSOR rows m31 to m34 were run with ``python3 dv/mutants/run_mutants.py m31 m32 m33 m34``: three were
-killed by ``ssor_directed_birch`` and m31 survived (see below). The rows of units changed since the first run are
+killed by ``ssor_directed_birch`` and m31 survived (see below). The smo_prec rows m35 to m38 were drawn once its
+own tests passed, and ``python3 dv/mutants/run_mutants.py m35 m36 m37 m38`` killed all four with
+``prec_random_aspen``. The rows of units changed since the first run are
 run again by every ``make mutants``, and its summary, not this table, is the current result. The reason below is the first failing check the run printed.
 
 .. list-table::
@@ -318,3 +320,23 @@ run again by every ``make mutants``, and its summary, not this table, is the cur
      - data
      - killed
      - ``ssor_directed_birch``, exit code 1
+   * - m35
+     - prec
+     - control
+     - killed
+     - ``prec_random_aspen``, exit code 1
+   * - m36
+     - prec
+     - control
+     - killed
+     - ``prec_random_aspen``, exit code 1
+   * - m37
+     - prec
+     - data
+     - killed
+     - ``prec_random_aspen``, wrong value (scale of PRB 0)
+   * - m38
+     - prec
+     - data
+     - killed
+     - ``prec_random_aspen``, wrong value (scale of PRB 0)
