@@ -593,6 +593,24 @@ apply cycles, 64 for Gram and sizing beside the apply, and the 92 between the ap
 (one group of 8 layers over 273 PRBs and 14 symbols) against the specification's 240,000, with the array busy
 91.7% of the time.
 
+``make synth UNIT=smo_seq BUILD=precoder`` gives these figures for the precoder build.
+
+=============================================  =============================================================
+Figure                                         Precoder build
+=============================================  =============================================================
+cells, registers                               73,302, 19,126
+area                                           10,831 um2
+multipliers, SRAM macros                       0, 0 (the output FIFO is 20 x 164 bits of flops)
+worst slack at 480 MHz, layout estimate        +28 ps, on the norm add of smo_seq_prec
+worst slack at 480 MHz, ideal clocks           -231 ps, from the output stage into its FIFO
+=============================================  =============================================================
+
+The first run missed by 277 ps with ideal clocks on the norm add, which then took the array's readout row
+straight from its port. The readout row now passes a register first, and the norm paths left the 20 worst
+endpoints. The worst path with ideal clocks is the detection output stage (the x rounding and saturation into
+the FIFO), which the uplink build also has and which this work did not change. These are two attempts, and
+the miss stays as listed.
+
 Known limits
 ------------
 
