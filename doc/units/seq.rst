@@ -608,11 +608,14 @@ worst slack at 480 MHz, ideal clocks           -231 ps, from the output stage in
 The first run missed by 277 ps with ideal clocks on the norm add, which then took the array's readout row
 straight from its port. The readout row now passes a register first, and the norm paths left the 20 worst
 endpoints. The worst path with ideal clocks is the detection output stage (the x rounding and saturation into
-the FIFO), which the uplink build also has and which this work did not change. These are two attempts, and
-the miss stays as listed.
+the FIFO), which the uplink build also has and which this work did not change. After these two attempts the
+miss is listed as it stands.
 
 Known limits
 ------------
+
+* The precoder build misses 480 MHz by 231 ps with ideal clocks (+28 ps by the layout estimate) in
+  ``make synth UNIT=smo_seq BUILD=precoder``, on the output stage into its FIFO (see above).
 
 * A precoding job that issues no PRB command (stopped by a fetch error of its group table, or aborted, before
   its first PRB) ends in smo_seq as a detection job, because the end-of-job command carries no job type. smo_prec
