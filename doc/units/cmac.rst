@@ -10,7 +10,8 @@ are in ``rtl/smo_cmac_pkg.sv``.
 
 The precoder build (``PRECODER = 1``) adds three modes for the transposed weights of a precoding PRB, where
 register k of CMAC (r, c) holds the weight of layer c for port ``8k + r``. In the uplink build these modes act as
-``IDLE`` and synthesize to nothing.
+``IDLE``: nothing accumulates, no register is written and no result comes out. The operand registers still load
+for them, as they always did for the unused mode codes, so the uplink netlist is the same as before.
 
 Modes
 -----
@@ -54,8 +55,8 @@ Every operation carries ``first`` and ``last``. A pass that accumulates sets ``f
 operation and ``last`` on its last one: a Gram pass runs over the 32 ports, a ``WSIZE`` or ``WLOAD`` pass over
 the L layers, and an ``APPLY`` pass over the four words of an RE. ``WHITEN`` and ``WSCALE`` accumulate nothing,
 so each of their operations is a pass of its own and sets both flags. The array reads ``first`` in the
-accumulating modes and ``last`` only in ``APPLY``, ``WSIZE``, ``WLOAD`` and ``TLOAD``, so a wrong flag in the
-other modes changes no result. smo_seq keeps the rule in every mode all the same, and its testbench checks it.
+accumulating modes other than ``TSCALE`` and ``last`` only in ``APPLY``, ``WSIZE``, ``WLOAD`` and ``TLOAD``, so a
+wrong flag in the other modes changes no result. smo_seq keeps the rule in every mode all the same, and its testbench checks it.
 
 ``TLOAD`` passes run over the L layers like ``WLOAD`` and ``NORM`` passes over the registers. ``TSCALE`` is a
 pass of one operation, but unlike ``WSCALE`` it takes its product through the CMAC accumulator, because the
@@ -148,7 +149,9 @@ all four) and its readout, with the shifts riding on idle, transposed apply and 
 transposed applies back to back at full rate, and a second norm and scaling of the scaled registers. Whitening,
 markers and checked applies are slipped between the operations of each pass. One round gives ``TSCALE`` random
 ``first`` and ``last`` flags. A reset lands in the middle of a precoding PRB and is followed by a ``TLOAD`` in the
-first cycle after it. With ``PRECODER = 0`` and ``+ghost=25``, a quarter of the operations are followed by a
+first cycle after it. A precoder run fails unless it issued reads exactly at the ``TLOAD`` and ``TSCALE`` write
+latencies, used every ``TSCALE`` shift from 0 to 17 and saturated parts in both modes, and it prints those
+counts. With ``PRECODER = 0`` and ``+ghost=25``, a quarter of the operations are followed by a
 random ``TLOAD``, ``NORM`` or ``TSCALE``, which must change no result.
 
 =========================  ===========  ==================================================
@@ -162,7 +165,8 @@ Test                       Build        Stimulus
 =========================  ===========  ==================================================
 
 All run with ``make test T='cmac_*'``. The testbench also builds and runs under Verilator with
-``--binary --timing --assert``.
+``--binary --timing --assert`` in both builds. We compile it with ``-CFLAGS -O0``, because the precoder build
+compiles very slowly at the default optimization.
 
 Measured
 --------
@@ -185,19 +189,55 @@ slack, layout estimate  +6 ps           +2 ps           -12 ps          +17 ps
 slack, ideal clocks     -186 ps         -281 ps         -234 ps         -161 ps
 ======================  ==============  ==============  ==============  ==============
 
-The last column is the RTL as it stands. A pair is one 16x8 and one 16x9 multiplier of the word-level netlist,
-counted as ``tools/README.rst`` explains.
+A pair is one 16x8 and one 16x9 multiplier of the word-level netlist, counted as ``tools/README.rst`` explains.
+
+With the precoder modes in, the two builds of the array measure as below (``make synth UNIT=smo_cmac`` and
+``make synth UNIT=smo_cmac BUILD=precoder``, run with ``JOBS=2``).
+
+======================  ==============  ==============
+Figure                  uplink          precoder
+======================  ==============  ==============
+real multipliers        256 pairs       256 pairs
+cells                   349,994         345,971
+registers               52,907          52,907
+area                    49,877 um2      49,694 um2
+slack, layout estimate  +31 ps          +5 ps
+slack, ideal clocks     -160 ps         -122 ps
+======================  ==============  ==============
+
+The uplink column is exactly what the same command gives for the RTL before the precoder modes were added, run on
+the same day, so the modes add no logic there. The ``complex add`` column above came from an earlier run of that
+RTL, before the package gained the precoder modes, and we have not traced the difference. The precoder build adds
+no register, because every new select sits in front of a register that was already there. Its worst path by the
+layout estimate is the stage 3 sign flag into the carry of the complex add, as in the uplink build, and its worst
+ideal-clock path is the same sign carry (-122 ps), ahead of the accumulators and the column operand into the
+partial products.
+
+A first version of the modes decoded the operand load from a list of the used modes and read the weight register
+through a wire of its own. It synthesized to 348,951 cells, +8 ps and -186 ps in the uplink build, although it
+differed only in that the operand registers no longer loaded for unused mode codes. Both were put back as they
+were.
 
 Known limits
 ------------
 
-* The clock is met by the layout estimate with 17 ps to spare, which is within the estimate's own error, and
-  missed by 161 ps with ideal clocks, where nets are not yet buffered. The worst paths there run from the
-  column operand register into the partial products, and from the stage 3 sign flags through the carry of
-  the complex add, which synthesis builds as a ripple of full adders because the estimate gives it room.
-  These stand as the figures to beat after layout. Inside the whole builds the estimate misses by 6 ps
-  (``make synth``) and by 41 ps (``make synth BUILD=precoder``), from the sum register of a CMAC into the
-  first level of its row tree.
+* The clock is met by the layout estimate with 31 ps to spare in the uplink build and 5 ps in the precoder
+  build, which is within the estimate's own error, and missed by 160 ps and 122 ps with ideal clocks, where
+  nets are not yet buffered. The worst paths there run from the column operand register into the partial
+  products, and from the stage 3 sign flags through the carry of the complex add, which synthesis builds as a
+  ripple of full adders because the estimate gives it room. These stand as the figures to beat after layout.
+  In the whole builds with the precoder modes in, the array sets the worst path by the layout estimate, from a
+  row tree's first-word flag into its 40-bit accumulator: +4 ps in the uplink build (``make synth``) and +20 ps in
+  the precoder build (``make synth BUILD=precoder``). Under ideal clocks the worst paths of both builds lie in
+  other units (see :doc:`../known_issues`). The run before the precoder work missed the estimate by 96 ps inside
+  the uplink build, from a cell's accumulate control into its accumulator.
+* Small changes to the RTL move the array's figures by tens of picoseconds in either direction without
+  changing its function, as the first version of the precoder modes showed (-186 ps against -160 ps with ideal
+  clocks). A figure of one run is therefore no finer than that.
 * The retimed array was not proved equal to its RTL. The equivalence checker gave no answer within a wall
-  budget of 2,400 s, which is why the multipliers are now pipelined by hand. The check of the array as it
-  stands is ``make eq UNIT=smo_cmac`` (see ``tools/README.rst``).
+  budget of 2,400 s, which is why the multipliers are now pipelined by hand. With the precoder modes in, the
+  netlist of the array is proved equal to its RTL in both builds, by ``make eq UNIT=smo_cmac`` and ``make eq
+  UNIT=smo_cmac BUILD=precoder`` (each run after its ``make synth``, ``EQ_BUDGET=2400``, about 3 and 11 minutes
+  of wall time). The proof
+  does not pair the registers one to one and leaves the start state free, so it says nothing about reset
+  values, which the testbench covers. ``tools/README.rst`` explains the check.

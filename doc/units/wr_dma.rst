@@ -34,6 +34,10 @@ boundary. Neighbouring runs that share a beat go out as separate bursts with dis
 The top level holds the queues (AW, W, a 128-entry FIFO of response tags), the staging RAM and the
 per-slot accounting. The first W beat of a burst waits until its AW has been accepted.
 
+Example: one UE with eight 256-QAM layers and ``llr_base`` on a 4 KiB boundary has 768-byte
+runs. The run of PRB 5 in the first data symbol covers offsets 3,840 to 4,607 and is written as
+AWADDR base+3,840 with AWLEN 3, then base+4,096 with AWLEN 7.
+
 When the writer is idle it picks the next item in this order: a completion entry, then a report
 item, then a grid burst or an LLR token. A grid burst and a token take turns when both wait (a
 flag remembers which went last), so neither can hold the other off for more than one burst or one
@@ -69,13 +73,9 @@ first beat can be taken straight away, so the port sustains one beat a cycle whe
 WREADY are high. The readiness of the port does not depend on the offered beat, only on the
 writer's state, the queues and the other inputs of the writer.
 
-Example: a 24-beat run at ``0x1000_0F00`` is sent as a 4-beat burst (``0x1000_0F00``, ``len`` 3)
-and a 16-beat and a 4-beat burst from ``0x1000_1000``. It makes three AWs and three response tags
-for the slot, and adds 1,536 to the slot's byte count.
-
-Example: one UE with eight 256-QAM layers and ``llr_base`` on a 4 KiB boundary has 768-byte
-runs. The run of PRB 5 in the first data symbol covers offsets 3,840 to 4,607 and is written as
-AWADDR base+3,840 with AWLEN 3, then base+4,096 with AWLEN 7.
+Example: a 24-beat run at ``0x1000_0F00`` comes as a 4-beat burst at ``0x1000_0F00`` (``len`` 3), a
+16-beat burst at ``0x1000_1000`` and a 4-beat burst at ``0x1000_1400``. It makes three AWs and three
+response tags for the slot, and adds 1,536 to the slot's byte count.
 
 Job completion
 --------------
@@ -85,13 +85,14 @@ pops one, because responses of one ID return in order. A slot's counter counts i
 grid bursts. ``wr_jobq_done`` pulses for a slot once its LLR end-of-job item has passed the writer,
 its report ``done`` item has arrived and its counter is zero. The status is the end-of-job
 status, or WRITE_ERROR if that is OK and a response of the slot was SLVERR or DECERR. llr_bytes
-is the sum of 12*B_u over the runs written, plus 64 for every grid beat taken. A completion
-entry's response gives one ``wr_jobq_cpl_resp`` pulse (1 for an error).
+is the sum of 12*B_u over the runs written, plus 64 for every grid beat taken (counted a cycle
+after the beat, see Synthesis). A completion entry's response gives one ``wr_jobq_cpl_resp`` pulse
+(1 for an error).
 
 A precoding job ends the same way. Its end-of-job item still comes through smo_demap, and smo_seq
 lets it go only after smo_prec has handed over the job's last grid beat, so by the time the item
 passes the writer every grid burst of the job holds a tag. smo_sinr sends the job's report
-``done`` item with no report beats before it.
+``done`` item alone, with no report beats.
 
 The end-of-job item follows every LLR item of its job through smo_demap, the packer, the token
 FIFO and the writer, so a job is never reported done while its LLRs are still in the block.
@@ -143,9 +144,9 @@ pulse, and a done pulse only after both end items and the last response. On the 
 checks that a beat has ``first`` exactly when no burst is open, that a first beat has ``len`` at most
 15, a 64-byte aligned address and no 4 KiB crossing, that ``last`` comes on beat ``len``, that the
 slot does not change within a burst, that no staged LLR beat is in flight when a grid beat is taken,
-and that the port is never ready in the uplink build. It also keeps its own
-job state per slot, ended in the decision cycle, and checks each done pulse against it (see
-:doc:`../formal`).
+that a grid beat's byte count never comes with a run's, and that the port is never ready in the uplink
+build. It also keeps its own job state per slot, ended in the decision cycle, and checks each done pulse
+against it (see :doc:`../formal`).
 
 Verification
 ------------
@@ -172,8 +173,8 @@ expected at the done pulse is 1,536 per run sent, taken from the driver's own li
 
 The testbench also watches the turn-taking at the writer. While a first grid beat waits, at most one
 LLR token may be taken, and while a token waits, at most one grid burst may start. The mixed tests
-fail if the two never met. A writer that always preferred tokens, or always grid bursts, fails
-four and seven of the eight precoder-build tests (tried on a copy of the design).
+fail if the two never met. On a copy of the design, a writer that always preferred tokens failed four
+of the nine ``wr_dma_prec*`` tests, and one that always preferred grid bursts failed seven.
 
 ======================  ==================================================================
 test                    what it covers (``make test T='wr_dma*'``)
@@ -205,6 +206,7 @@ wr_dma_prec_slow_aw        the mix with AWREADY 3% and no input gaps
 wr_dma_prec_fast_memory    the mix with 1 to 40 cycle responses
 wr_dma_prec_reset          reset with eight mixed jobs in flight, then twelve more
 wr_dma_prec_rate           one precoding job of 8 PRBs and 4 symbols at full rate
+wr_dma_prec_rate_cuts      the same with the runs cut at random points
 wr_dma_prec_random_init    the mix from a random start state
 =========================  ==================================================================
 
@@ -223,9 +225,10 @@ per PRB against the 650 the array takes, with at most 112 bursts outstanding.
 
 Measured with ``make test T='wr_dma_prec_rate'``: 768 grid beats taken in 768 cycles (1.000 beats a
 cycle, no cycle with a beat waiting after the first one was taken) with AWREADY and WREADY always
-high and at most 65 bursts outstanding. The test fails on any cycle in which a beat waits. The
-report ``done`` item is held back until the last grid beat in this test, because a report item
-takes the writer's idle cycle and would delay the next burst by one cycle.
+high and at most 61 bursts outstanding. With the runs cut at random (``make test
+T='wr_dma_prec_rate_cuts'``) the figure is the same, with at most 111 bursts outstanding. Both tests fail on
+any cycle in which a beat waits. They hold the report ``done`` item back until the last grid beat, because a
+report item takes the writer's idle cycle and would delay the next burst by one cycle.
 
 Known limits
 ------------
@@ -234,23 +237,44 @@ Known limits
   start of each data symbol and the extra cycle when two UEs complete a word in the same item.
 - The staging is 2 KiB where the plan budgeted 1 KiB, although its SRAM (12 macros) is the same
   as for 1 KiB with this wrapper. The accumulators are 512 bytes of flops.
-- The unit misses 480 MHz with ideal clocks by 36 ps (see Synthesis).
+- The precoder build misses 480 MHz with ideal clocks by 86 ps, on the writer's run address (see Synthesis).
+  The uplink build met it in its latest run, but its slack moves by about 100 ps between runs of nearly the
+  same logic.
 - The packer relies on items of a PRB coming in data-symbol then RE order, with the layers of
   each RE in lane order, and on data symbols of a PRB being consecutive from 0.
 - The writer takes the beat offered in its idle state as the first beat of a burst and does not
   read ``first``. A sender that broke the framing would produce a wrong AW, which only the checker
   (``a_grid_first``) would catch.
-- The grid rate was measured with smo_prec's cuts only (16 beats and the rest), not with the
-  random cuts of the other tests.
 
 Synthesis
 ---------
 
-``make synth UNIT=smo_wr_dma`` gives 49,911 cells, 11,268 of them registers, and 12 fakeregfile_32x46.
-Worst slack is +1 ps by the layout estimate and -36 ps with ideal clocks and no buffering, so the unit misses
-480 MHz on the second figure. Before the changes below it gave 47,457 cells, +24 ps and -253 ps.
+The latest runs of both builds, each with the 12 fakeregfile_32x46 of the staging RAM:
 
-The failing paths and what was done about them:
+=============================================  =======  =========  ===============  ============
+run                                            cells    registers  layout estimate  ideal clocks
+=============================================  =======  =========  ===============  ============
+``make synth UNIT=smo_wr_dma``                 50,570   11,269     +90 ps           +41 ps
+the same, RTL before the grid port             50,466   11,269     0 ps             -68 ps
+``make synth UNIT=smo_wr_dma BUILD=precoder``  50,767   11,284     +9 ps            -86 ps
+the same, grid bytes counted at the handshake  51,051   11,282     +47 ps           -229 ps
+=============================================  =======  =========  ===============  ============
+
+In the uplink build the grid port adds no register. No cell of that netlist reads a grid input, and
+``prec_wr_grid_ready`` is driven from a tie-low cell. The two netlists differ by 104 cells in the choice and
+size of gates (no equivalence check was run between them), and the ideal-clock slack moves by about 100 ps, on
+packer paths (``acc_q`` before, ``sym_words_q`` now) that the grid port does not touch.
+
+In the precoder build the grid port costs 15 registers and about 200 cells. Its first version missed by 229 ps
+on a path from ``sinr_wr_rpt_valid``, which decides whether a grid beat can be taken, through the byte count mux
+into the 32-bit byte adders of the slots. The 64 bytes of a grid beat are now counted a cycle after the
+handshake, which takes the grid handshake off that path. The worst path left (-86 ps) is the writer's run
+address, from ``ue_q`` through the UE select of the PRB context into the ``run_addr`` adder, followed by the
+packer's staging write registers (-48 ps). Neither has grid logic in it, and the uplink run meets 480 MHz on
+both. Nothing more was tried after the two attempts.
+
+Earlier uplink runs with retiming gave 49,911 cells, +1 ps and -36 ps, and 47,457 cells, +24 ps and -253 ps
+before the changes below. The failing paths and what was done about them:
 
 ===============================================  ============================================================
 path                                             change
@@ -264,9 +288,10 @@ staging write and the 512-bit accumulators       the room check uses a flag for 
                                                  earlier
 ===============================================  ============================================================
 
-What is left is the item decision into the enables of the staging write registers (-36 ps). Loading those
-registers in every cycle would take it off that path. It was not tried, because the unit had had its two
-attempts. The changes cost 1,142 registers (the command register and the staging write) and 6% of the area.
+What was left in those runs was the item decision into the enables of the staging write registers (-36 ps).
+Loading those registers in every cycle would take it off that path. It was not tried, because the unit had had
+its two attempts. The changes cost 1,142 registers (the command register and the staging write) and 6% of the
+area.
 
 The symbol-wide room check is stricter than a check of the one slot that completes, but it costs nothing in
 ``wr_dma_rate`` (still 648 cycles per PRB). A symbol has at most 19 words, so it always finds room once the

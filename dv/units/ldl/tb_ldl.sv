@@ -906,13 +906,17 @@ module tb_ldl #(
       finish_test();
     end
 
-    // Precoding with alpha far below one LSB squared (2^-20 and the smallest normal number) on near-dependent
-    // layers. The floored pivots make reciprocals of up to 2^126, and binary32 intermediates can overflow.
-    if (PRECODER && $test$plusargs("prec_tiny_alpha")) begin
+    // Precoding on near-dependent layers with alpha far below the valid range of 1 to 2^64 (2^-20 and the
+    // smallest normal number), or with the same cases at alpha 1.0, the smallest valid value. Below the range
+    // the floored pivots make reciprocals of up to 2^126, and binary32 intermediates can overflow, for which the
+    // arithmetic defines no result.
+    if (PRECODER && ($test$plusargs("prec_tiny_alpha") || $test$plusargs("prec_alpha_one"))) begin
+      automatic bit alpha_one = $test$plusargs("prec_alpha_one");
       directed_only = 1'b1;
       service_on = 1'b1;
       for (int job = 0; job < 2; job++) begin
-        send_prec_cfg(smo_slot_t'(job), 32'hFFFF_FFFF, job == 0 ? 32'h3580_0000 : 32'h0080_0000);
+        send_prec_cfg(smo_slot_t'(job), 32'hFFFF_FFFF,
+                      alpha_one ? 32'h3F80_0000 : job == 0 ? 32'h3580_0000 : 32'h0080_0000);
         for (int rep = 0; rep < 12; rep++) begin
           send_prec_prb(smo_slot_t'(job), 800 + 20 * job + rep, 3 + rep % 6, (rep % 2 != 0) ? 4 : 2,
                         5 + 3 * rep, seed_base * 4000 + 20 * job + rep);
@@ -1054,9 +1058,9 @@ module tb_ldl #(
     wait_idle();
 
     if (PRECODER) begin
-      // Precoding: 1 to 8 layers, i.i.d. and correlated, channel power 0 to 30 dB above alpha
+      // Precoding: 1 to 8 layers, i.i.d. and correlated, alpha 0 to 20 dB and channel power 0 to 30 dB above it
       for (int job = 0; job < 4; job++) begin
-        automatic int alpha_db = int'($urandom_range(0, 20)) - 10;
+        automatic int alpha_db = int'($urandom_range(0, 20));
         send_prec_cfg(smo_slot_t'(job % 2), int'($urandom()), alpha_of_db(real'(alpha_db)));
         for (int rep = 0; rep < 15; rep++) begin
           send_prec_prb(smo_slot_t'(job % 2), 500 + 20 * job + rep, $urandom_range(1, 8),
@@ -1066,30 +1070,40 @@ module tb_ldl #(
         wait_idle();
       end
 
-      // Identical columns (every Gram entry 2^30) with tiny alpha must erase layers 0 and 1
-      send_prec_cfg(1'b0, 32'hFFFF_FFFF, 32'h3580_0000);
+      // Identical columns (every Gram entry 2^30) with alpha 1 and 256 must erase layers 0 and 1
+      send_prec_cfg(1'b0, 32'hFFFF_FFFF, 32'h3F80_0000);
       for (int n = 2; n <= 8; n += 3) send_prec_prb(1'b0, 600 + n, n, 3, 0, seed_base + n);
       wait_idle();
-      send_prec_cfg(1'b1, 32'hFFFF_FFFF, 32'h0080_0000);
+      send_prec_cfg(1'b1, 32'hFFFF_FFFF, 32'h4380_0000);
       for (int n = 2; n <= 8; n += 3) send_prec_prb(1'b1, 610 + n, n, 3, 0, seed_base + n);
       wait_idle();
 
-      // Near-singular: two layers one LSB apart, and three layers close to dependent, with alpha from -20 to
-      // 10 dB. Below 0 dB the pivot floor at alpha and the clamp at recip(alpha) both come into play.
+      // Near-singular: two layers one LSB apart, and three layers close to dependent, with alpha from 0 to
+      // 30 dB and the channel 0 to 40 dB above it. With the diagonal 15 to 35 dB above alpha the second pivot
+      // lies within rounding of alpha and still passes the reliability test, so the floor at alpha is reached.
       for (int job = 0; job < 4; job++) begin
-        send_prec_cfg(smo_slot_t'(job % 2), 32'hFFFF_FFFF, alpha_of_db(real'(10 * job - 20)));
-        for (int snr = 0; snr <= 40; snr += 10) begin
-          send_prec_prb(smo_slot_t'(job % 2), 620 + 50 * job + snr, 2 + snr / 10, 2, snr,
-                        seed_base + 50 * job + snr);
-          send_prec_prb(smo_slot_t'(job % 2), 621 + 50 * job + snr, 3, 4, snr + 10,
-                        seed_base + 50 * job + snr);
+        send_prec_cfg(smo_slot_t'(job % 2), 32'hFFFF_FFFF, alpha_of_db(real'(10 * job)));
+        for (int offset = 0; offset <= 40; offset += 5) begin
+          send_prec_prb(smo_slot_t'(job % 2), 620 + 50 * job + offset, 2 + offset / 10, 2,
+                        10 * job + offset, seed_base + 50 * job + offset);
+          send_prec_prb(smo_slot_t'(job % 2), 621 + 50 * job + offset, 3, 4, 10 * job + offset,
+                        seed_base + 50 * job + offset);
         end
         wait_idle();
       end
 
+      // Layers 0 and 1 one LSB apart at 70 dB with alpha 10 dB: the second pivot is rounding error of the order
+      // of alpha, about one in ten falls below alpha, it is erased, and the later layers are kept with a Schur
+      // complement formed through the floored pivot
+      send_prec_cfg(1'b0, 32'hFFFF_FFFF, alpha_of_db(10.0));
+      for (int rep = 0; rep < 40; rep++) begin
+        send_prec_prb(1'b0, 820 + rep, 3 + rep % 6, 2, 70, seed_base * 5000 + rep);
+      end
+      wait_idle();
+
       // Detection and precoding jobs on the two slots, PRB after PRB
       send_cfg(1'b0, int'($urandom()), int'($urandom_range(1, 65535)), 0);
-      send_prec_cfg(1'b1, int'($urandom()), alpha_of_db(real'($urandom_range(0, 10))));
+      send_prec_cfg(1'b1, int'($urandom()), alpha_of_db(real'($urandom_range(0, 20))));
       for (int rep = 0; rep < 16; rep++) begin
         if (rep % 2 == 0) begin
           send_prb(1'b0, 700 + rep, $urandom_range(1, 8), $urandom_range(0, 1), $urandom_range(0, 30
