@@ -137,15 +137,18 @@ synthesized alone again (the precoder build's top row includes the change).
   the program's group chain differently. A table lookup of the upper-triangle index was tried and dropped
   (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). The worst path is now the issue
   decision into the in-flight counter.
-* smo_seq's worst path is the output stage into its FIFO. It had no attempt of its own.
-* smo_wr_dma met the clock in this run (+31 ps); its own runs with retiming ended at -36 ps on the packer's
-  decision into the staging write enables, so the figure depends on the synthesis run.
-* smo_jobq misses by 22 ps (validation adders into the failure detail); the same logic met by 31 ps before the
-  UE record shrank, so synthesis mapped it differently. No attempt was made.
+* smo_seq's worst path is the output stage into its FIFO, in both builds (a second precoder-build run gave
+  -231 ps there, +28 ps by the layout estimate). It had no attempt of its own.
+* smo_wr_dma meets the clock alone in the uplink build (+41 ps). In the precoder build the writer's run address
+  misses by 86 ps under ideal clocks after two attempts, which moved the grid handshake off the byte counters.
+* smo_jobq misses by 20 ps alone in the uplink build, from the input ``seq_jobq_array_busy`` (given 30% of the
+  period as input delay) into the PERF_ARRAY counter; at the top level that input comes from a register of
+  smo_seq. Two other paths of about 50 ps were fixed during the precoder work.
 * smo_rd_dma misses by 14 ps in the issue stage's address into the free count; its own run gave +41 ps.
 * smo_sinr's worst path is inside the binary32 adder it shares with smo_ldl.
-* The hand-pipelined smo_cmac is proved equal to its RTL by the equivalence checker (``make eq UNIT=smo_cmac``).
-  The retimed array of before gave no answer within 2,400 s.
+* The hand-pipelined smo_cmac, precoder modes included, is proved equal to its netlist by the equivalence checker in
+  both builds (``make eq UNIT=smo_cmac`` and ``make eq UNIT=smo_cmac BUILD=precoder``). The proof leaves the start
+  state free, so reset values rest on simulation. The retimed array of before gave no answer within 2,400 s.
 * The equivalence check of the whole top (``make eq``) has not given an answer. Its first run stopped because
   synthesis removed two macros of smo_jobq's UE record RAM that held a per-layer byte offset nothing read; that
   field is gone now and the RAM shrank from eight macros to two. A second run, on a netlist with the smaller RAM,
@@ -188,6 +191,13 @@ Performance and sizes
   (``make test T='top_full_slot_*'``).
 * The write DMA has 2 cycles per PRB of margin at eight single-layer 256-QAM UEs (648 of 650,
   ``make test T=wr_dma_rate``).
+* The full-slot precoding job meets its 240,000-cycle limit by about 4% (``make test T='top_precoder_full_slot*'``),
+  on one seed of the test memory. A precoding PRB takes 828 cycles at full rate, 672 of them apply words, and
+  about 92 cycles pass between two applies for the load, the norm, the normalization round trip through smo_ldl's
+  scalar service and the scaling (``make test T=seq_prec_full_rate_linden``).
+* A change of direction (a detection job after a precoding job, or the reverse) waits for the previous job's whole
+  drain, up to its last write response, before the next job's first PRB, as the specification requires. Its cost
+  has not been measured at the top level.
 * The full-slot read stream reaches 0.467 to 0.473 beats per cycle over seeds, against the plan's 0.47
   (``make test T=rd_dma_perf_full_slot``).
 * The LLR staging is 2 KiB, not the plan's 1 KiB, and the tile buffers come out at 5.39 KiB by macro granularity.
@@ -211,6 +221,25 @@ Verification
 * No sequencer test catches the loss of the front's wait for a channel-buffer release in flight. The sequencer
   testbench was not rebuilt under Verilator after the run-ahead change.
 * smo_stat_mux's group lock is never exercised, because the two weight units never offer statistics at once.
+* The sequencer's unit tests answer the norm items with factors from a double-precision rule or at random, not
+  through smo_ldl's RSQRT, so the bit-exact factors are checked at the top level and in smo_prec's own tests only.
+  The sequencer testbench was last built under Verilator before its last two RTL changes (the registered norm
+  readout and the earlier apply start), and the proof that waives m20 was not run again after smo_seq_eng was
+  split into three files.
+* A precoding job that issues no PRB command (stopped by a fetch error before its first PRB) ends in the
+  sequencer as a detection job, because the end-of-job command carries no job type, so smo_prec sees no
+  end-of-job item for it. It has no grid runs, so nothing is lost, but no test covers the case.
+* The write DMA takes the first beat of a grid burst as the burst's start without reading ``first``; only its
+  checker's framing assertion would catch a framing fault of smo_prec.
+* The AXI checker's assertions on write bursts over 16 beats and across 4 KiB were read, not seen to fire on a
+  planted burst. The scoreboard's own check of the grid bursts is exercised by
+  ``top_precoder_scoreboard_selftest``.
+* Mutant m38 (smo_prec's reset value of the scale factors) is killed by ``prec_random_aspen`` but passes every
+  top-level test tried, which is expected if the factors are always written before they are used.
+* A ``TSCALE`` clears every CMAC accumulator, so it must not fall between a ``NORM`` pass and the end of its
+  readout. The sequencer keeps that order by construction; the array does not check it.
+* ``make format-check`` fails on files that predate the precoder work (smo_pkg.sv, smo_ldl_recip.sv,
+  smo_ldl_table.sv among them).
 * The ldl unit testbench drops the scalar-service requests in flight at its mid-run reset (3 to 5 per port) and
   checks that every other request on both ports was answered.
 * The cmac, seq and tile testbenches draw different random sequences under Verilator than under the simulator of
