@@ -255,3 +255,19 @@ precoder rows were first covered by the reference model alone, and now by top-le
        item and smo_prec returns each as the item's staging frees (:doc:`architecture`)
      - ``prec_backpressure_wren``, ``seq_prec_random_rowan``, the credit assertions of ``smo_seq_chk`` and
        ``smo_prec_chk``, ``top_precoder_random`` (backpressure on every channel)
+   * - Validation first asked only that alpha be a positive normal binary32. Far below one LSB squared (2^-20)
+       the floored pivots of near-dependent layers have reciprocals near ``1 / alpha`` and binary32 overflows, for
+       which the arithmetic defined no result, and from 2^126 up ``recip(alpha)`` is flushed to zero, so the whole
+       grid is zero
+     - serious
+     - Rule 18 requires ``1 <= alpha < 2^64``; with alpha at one LSB squared the factorization is as well
+       conditioned as the detector's ``G + I`` (:doc:`precoder`)
+     - ``top_desc_rule_18`` (0x3F7FFFFF and 2^64 rejected, 1.0 and 0x5F7FFFFF accepted),
+       ``top_precoder_alpha_range``, ``ldl_precoder_alpha_one``, ``ldl_prec_model_xcheck_alpha_one``; the
+       unit's behaviour below the range is kept in ``ldl_precoder_tiny_alpha`` (known to fail)
+   * - A third requester on smo_ldl's scalar service could starve the other two or delay a PRB's program
+     - minor
+     - smo_prec gets a port of its own with the same rules, each unit (lane 3, reciprocal) has its own
+       round-robin pointer over the three ports, and the service only fills cycles the program leaves free
+     - ``ldl_precoder_seed1`` to ``ldl_precoder_seed3`` (the PRB's cycle count is the same with the service
+       idle and busy, and the share of each port at full rate), ``ldl_precoder_service_recip``
