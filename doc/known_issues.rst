@@ -57,8 +57,8 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
      - -501 ps
      - ``make synth``
    * - smo_top, precoder build
-     - +20 ps
-     - -225 ps
+     - +16 ps
+     - -309 ps
      - ``make synth BUILD=precoder``
    * - smo_ssor
      - +50 ps
@@ -109,21 +109,25 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
      - +95 ps
      - ``make synth UNIT=smo_stat_mux``
 
-The two smo_top rows are from one run each on the final RTL of the precoder work. The unit rows of the precoder
+The two smo_top rows are from one run each on the final RTL of the precoder work (main at the merge that
+froze it). The unit rows of the precoder
 build and the uplink rows of smo_cmac, smo_wr_dma, smo_tile and smo_jobq were run alone by each unit's designer
 during that work; the other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink netlist
 the precoder work leaves alone behind its ``PRECODER`` parameter. The smo_seq precoder row is its first run, which
 failed on the sum of the norm readout rows; that sum now takes its rows from a register, and the unit was not
 synthesized alone again (the precoder build's top row includes the change).
 
-* Both builds meet 480 MHz by the layout estimate (uplink +4 ps, precoder +20 ps), by margins within the estimate's
-  own error, on an array row tree's first-word flag into its accumulator, and miss it under ideal clocks. The uplink build's worst ideal-clock path (-501 ps, was -260 ps) runs
-  between units, from the sequencer engine's back-buffer select into the tile unit's channel read shift, and
-  540 ps of it is one unbuffered net with a fanout of 24, which layout would buffer. The precoder build's worst
-  ideal-clock path (-225 ps) is inside smo_sinr's binary32 adder, and the sequencer-to-tile path is shorter there,
-  so the two builds differ by how synthesis mapped the same logic. No attempt was made on either in this round.
-  The reorder-buffer pointer lookup, which set the top's worst path before (-1,627 ps), has a pipeline stage of
-  its own.
+* Both builds meet 480 MHz by the layout estimate (uplink +4 ps on an array row tree's first-word flag into its
+  accumulator, precoder +16 ps on a multiplier of smo_ldl's lanes), by margins within the estimate's own error,
+  and miss it under ideal clocks. The uplink build's worst ideal-clock path (-501 ps, was -260 ps) runs between
+  units, from the sequencer engine's back-buffer select into the tile unit's channel read shift, and 540 ps of it
+  is one unbuffered net with a fanout of 24, which layout would buffer. The precoder build's twenty worst
+  ideal-clock paths (-309 ps) all end in the sequencer's norm sums, which add the eight registered readout rows of
+  each column in one cycle, after a row-count select with a fanout of 32 and no buffering. The first run of the
+  precoder build, before the readout rows were registered, gave +20 ps and -225 ps (then in smo_sinr's adder).
+  The uplink netlist is the same after the last changes (1,329,568 cells in both runs) and holds no cell of
+  smo_prec. No further attempt was made on either path. The reorder-buffer pointer lookup, which set the top's
+  worst path before (-1,627 ps), has a pipeline stage of its own.
 * The precoder build's units meet their own runs except smo_seq (first run -277 ps on the norm readout sum, since
   registered), smo_wr_dma (-86 ps on the writer's run address, which holds no grid logic, after two attempts),
   smo_tile (-95 ps, the IQ fill flag into the input ready, as in the uplink build) and smo_cmac and smo_ldl, whose

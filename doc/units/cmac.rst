@@ -226,10 +226,10 @@ Known limits
   nets are not yet buffered. The worst paths there run from the column operand register into the partial
   products, and from the stage 3 sign flags through the carry of the complex add, which synthesis builds as a
   ripple of full adders because the estimate gives it room. These stand as the figures to beat after layout.
-  In the whole builds with the precoder modes in, the array sets the worst path by the layout estimate, from a
-  row tree's first-word flag into its 40-bit accumulator: +4 ps in the uplink build (``make synth``) and +20 ps in
-  the precoder build (``make synth BUILD=precoder``). Under ideal clocks the worst paths of both builds lie in
-  other units (see :doc:`../known_issues`). The run before the precoder work missed the estimate by 96 ps inside
+  In the whole uplink build with the precoder modes in, the array sets the worst path by the layout estimate,
+  from a row tree's first-word flag into its 40-bit accumulator (+4 ps, ``make synth``). In the precoder build
+  the worst path by the estimate lies in smo_ldl (+16 ps, ``make synth BUILD=precoder``), and under ideal clocks
+  the worst paths of both builds lie in other units (see :doc:`../known_issues`). The run before the precoder work missed the estimate by 96 ps inside
   the uplink build, from a cell's accumulate control into its accumulator.
 * Small changes to the RTL move the array's figures by tens of picoseconds in either direction without
   changing its function, as the first version of the precoder modes showed (-186 ps against -160 ps with ideal

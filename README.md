@@ -63,7 +63,7 @@ manager for all data.
 | SRAM of the precoder build | reported beside the uplink build's | 32.547 KiB (42 fakeregfile_32x46, 50 fakeregfile_64x64), the uplink build's plus smo_prec's grid staging | `make synth BUILD=precoder` |
 | Line and branch coverage of `rtl/` | 90% each | 97.0% of lines, 94.9% of branches | `make coverage` |
 | Worst setup slack at 480 MHz, slow corner, before layout, uplink build | no negative slack after layout | +4 ps by the synthesis layout estimate, -501 ps unbuffered under ideal clocks | `make synth` |
-| The same, precoder build | no negative slack after layout | +20 ps by the synthesis layout estimate, -225 ps unbuffered under ideal clocks | `make synth BUILD=precoder` |
+| The same, precoder build | no negative slack after layout | +16 ps by the synthesis layout estimate, -309 ps unbuffered under ideal clocks | `make synth BUILD=precoder` |
 
 The full-slot figures are against the test memory of `doc/interface.rst` (read and write-response latency uniform
 from 240 to 720 cycles).
