@@ -77,8 +77,8 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
      - -120 ps
      - ``make synth UNIT=smo_sinr``
    * - smo_seq, uplink / precoder
-     - +7 / +8 ps
-     - -89 / -277 ps
+     - +7 / +28 ps
+     - -89 / -231 ps
      - ``make synth UNIT=smo_seq`` (``BUILD=precoder``)
    * - smo_wr_dma, uplink / precoder
      - +90 / +9 ps
@@ -113,9 +113,10 @@ The two smo_top rows are from one run each on the final RTL of the precoder work
 froze it). The unit rows of the precoder
 build and the uplink rows of smo_cmac, smo_wr_dma, smo_tile and smo_jobq were run alone by each unit's designer
 during that work; the other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink netlist
-the precoder work leaves alone behind its ``PRECODER`` parameter. The smo_seq precoder row is its first run, which
-failed on the sum of the norm readout rows; that sum now takes its rows from a register, and the unit was not
-synthesized alone again (the precoder build's top row includes the change).
+the precoder work leaves alone behind its ``PRECODER`` parameter. The smo_seq precoder row is its second run. The first
+(-277 ps) failed on the sum of the norm readout rows, which now takes its rows from a register; alone, the unit's
+worst path is then the detection output stage, but inside the precoder build the norm sum is still the worst
+path (see below).
 
 * Both builds meet 480 MHz by the layout estimate (uplink +4 ps on an array row tree's first-word flag into its
   accumulator, precoder +16 ps on a multiplier of smo_ldl's lanes), by margins within the estimate's own error,
@@ -128,8 +129,8 @@ synthesized alone again (the precoder build's top row includes the change).
   The uplink netlist is the same after the last changes (1,329,568 cells in both runs) and holds no cell of
   smo_prec. No further attempt was made on either path. The reorder-buffer pointer lookup, which set the top's
   worst path before (-1,627 ps), has a pipeline stage of its own.
-* The precoder build's units meet their own runs except smo_seq (first run -277 ps on the norm readout sum, since
-  registered), smo_wr_dma (-86 ps on the writer's run address, which holds no grid logic, after two attempts),
+* The precoder build's units meet their own runs except smo_seq (-231 ps on its output stage, after the norm
+  readout sum was registered in a second attempt), smo_wr_dma (-86 ps on the writer's run address, which holds no grid logic, after two attempts),
   smo_tile (-95 ps, the IQ fill flag into the input ready, as in the uplink build) and smo_cmac and smo_ldl, whose
   worst paths are those of the uplink build.
 * smo_cmac's worst ideal-clock paths are the column operand into the partial products and the sign carry into the
@@ -141,8 +142,7 @@ synthesized alone again (the precoder build's top row includes the change).
   the program's group chain differently. A table lookup of the upper-triangle index was tried and dropped
   (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). The worst path is now the issue
   decision into the in-flight counter.
-* smo_seq's worst path is the output stage into its FIFO, in both builds (a second precoder-build run gave
-  -231 ps there, +28 ps by the layout estimate). It had no attempt of its own.
+* smo_seq's worst path alone is the output stage into its FIFO, in both builds. It had no attempt of its own.
 * smo_wr_dma meets the clock alone in the uplink build (+41 ps). In the precoder build the writer's run address
   misses by 86 ps under ideal clocks after two attempts, which moved the grid handshake off the byte counters.
 * smo_jobq misses by 20 ps alone in the uplink build, from the input ``seq_jobq_array_busy`` (given 30% of the
