@@ -94,10 +94,10 @@ byte against the model, that nothing else is written, and that the completion (`
        full-scale one, a 1-layer group beside an 8-layer group
    * - ``top_precoder_grid_4k``
      - Grid runs that cross 4 KiB at several beats, bursts of at most 16 beats, every part counted
-   * - ``top_desc_rule_18`` to ``top_desc_rule_20``, ``top_precoder_rules_skipped``,
-       ``top_unsupported_precode``, ``top_unsupported_precode_precoder``
-     - The precoding validation rules, rules 11 and 12 left out for precoding jobs, and the uplink build's
-       UNSUPPORTED completion
+   * - ``top_desc_rule_18`` to ``top_desc_rule_20``, ``top_precoder_rules_skipped``, ``top_precoder_alpha_range``,
+       ``top_unsupported_precode``, ``top_unsupported_precode_precoder``, ``top_precoder_random_uplink``
+     - The precoding validation rules (alpha at both ends of its range), rules 11 and 12 left out for precoding
+       jobs, and the uplink build's UNSUPPORTED completion, alone and among random detection jobs
    * - ``top_precoder_mixed_ring``, ``top_precoder_after_uneven_noise``
      - Detection (exact and SSOR) and precoding jobs alternating on one doorbell across a ring wrap, with both slots
        holding one of each, and the whitening bypass after a detection job with uneven noise
@@ -105,6 +105,8 @@ byte against the model, that nothing else is written, and that the completion (`
        ``top_precoder_reset_traffic``, ``top_precoder_random``
      - Error paths, reset in mid precoding job with an access in the first cycle after it, random jobs of both
        types under backpressure
+   * - ``top_precoder_scoreboard_selftest``
+     - The scoreboard's grid checks fed deliberately wrong bursts and beats, each of which must be reported
 
 At unit level ``prec_*`` test smo_prec (normalization, rounding, staging, burst cuts, credits, end-of-job
 order), ``cmac_precoder_*`` the three array modes and the transposed apply, ``seq_prec*`` the sequencer's
