@@ -206,7 +206,7 @@ precoder rows were first covered by the reference model alone, and now by top-le
      - The weights are stored transposed (columns are layers, rows are ports), so an ordinary apply gives eight
        port sums a cycle from the row trees, and an eight-sample path (32 B a cycle) carries them from smo_seq
        to smo_prec's staging of two (PRB, symbol) runs (:doc:`architecture`, "The precoder build")
-     - ``top_precoder_full_slot`` (232,125 cycles), ``top_precoder_full_slot_eight_ues``, ``prec_full_rate_swift``,
+     - ``top_precoder_full_slot`` (230,969 cycles), ``top_precoder_full_slot_eight_ues``, ``prec_full_rate_swift``,
        ``seq_prec_full_rate_linden``
    * - A (PRB, symbol) grid run is 24 beats, above the 16-beat write-burst limit, and some runs cross 4 KiB
      - serious

@@ -54,8 +54,8 @@ manager for all data.
 | SSOR with one and four sweeps, omega 0.5 to 1.5 | within 1 dB of exact mode | within 0.034 dB of MMSE | `make test T='top_case_ssor_sweeps*'` |
 | 273 PRBs, one 8-layer UE, 256-QAM, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 297,425 cycles (missed) | `make test T=top_ssor_speed_2sym` |
 | The same job with 4 data symbols: exact / SSOR | measured | 171,501 / 313,110 cycles | `make test T=top_ssor_speed_4sym` |
-| Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols, doorbell to interrupt | at most 240,000 cycles | 232,125 cycles, array busy 91.3% | `make test T=top_precoder_full_slot` |
-| Same job as eight 1-layer UEs | at most 240,000 cycles | 232,599 cycles, array busy 91.1% | `make test T=top_precoder_full_slot_eight_ues` |
+| Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols, doorbell to interrupt | at most 240,000 cycles | 230,969 cycles, array busy 91.7% | `make test T=top_precoder_full_slot` |
+| Same job as eight 1-layer UEs | at most 240,000 cycles | 231,881 cycles, array busy 91.4% | `make test T=top_precoder_full_slot_eight_ues` |
 | Precoding: per-layer SINR at each UE from the output grid against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0111 dB, grid bit-exact with the model | `make test T='top_case_precoder_accuracy_*'` |
 | SRAM of the uplink build | at most 32 KiB | 28.547 KiB (42 fakeregfile_64x64, 42 fakeregfile_32x46) | `make synth` |
 | Real 16x16 multipliers in the array | exactly 256 | 256, each built as a 16x8 and a 16x9 partial product (the factorization unit adds 38 of 24x12) | `make synth` |
