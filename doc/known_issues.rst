@@ -213,7 +213,8 @@ Verification
 ------------
 
 * The test plan's functional cover points (covergroups) are not written; ``make coverage`` measures line and branch
-  coverage of ``rtl/`` only, from thirteen top-level tests under Verilator, two of them with SSOR jobs.
+  coverage of ``rtl/`` only, from thirteen top-level tests of the uplink build under Verilator, two of them with
+  SSOR jobs, and seven of the precoder build with precoding jobs (97.3% of lines, 95.3% of branches).
 * smo_wr_dma counts an end-of-job item, report-done item or byte count of a slot's next job from the cycle in which
   the previous job is decided done, and the write DMA's proof assumes nothing of the next job comes earlier. The job
   queue hands a slot over only after the done pulse (read from the RTL, not proved). ``wr_dma_finish_cycle``
