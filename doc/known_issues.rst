@@ -241,10 +241,13 @@ Verification
   ``top_precoder_scoreboard_selftest``.
 * Mutant m38 (smo_prec's reset value of the scale factors) is killed by ``prec_random_aspen`` but passes every
   top-level test tried, which is expected if the factors are always written before they are used.
+* No test reaches the upper clamp of ``a_i`` at ``recip(alpha)`` in a kept layer (a search of 200,000 model PRBs
+  found none), so a fault there would go unnoticed; the floor at ``recip(A_ii)`` and the pivot floor at alpha are
+  reached and checked.
 * A ``TSCALE`` clears every CMAC accumulator, so it must not fall between a ``NORM`` pass and the end of its
   readout. The sequencer keeps that order by construction; the array does not check it.
-* ``make format-check`` fails on files that predate the precoder work (smo_pkg.sv, smo_ldl_recip.sv,
-  smo_ldl_table.sv among them).
+* ``make format-check`` fails on three RTL files that predate the precoder work (smo_pkg.sv, smo_ldl_recip.sv and
+  smo_ldl_table.sv).
 * The ldl unit testbench drops the scalar-service requests in flight at its mid-run reset (3 to 5 per port) and
   checks that every other request on both ports was answered.
 * The cmac, seq and tile testbenches draw different random sequences under Verilator than under the simulator of
