@@ -57,7 +57,8 @@ build/design/%.f: FORCE
 	@mkdir -p $(@D)
 	grep -v -E '_chk\.sv|rtl/macros/' $(LIST_$*) > $@
 
-lint: $(addprefix lint-,$(BUILDS))
+# Formatting is checked first, on every RTL and testbench file
+lint: format-check $(addprefix lint-,$(BUILDS))
 
 # Verilator -Wall covers the shipped RTL. The bound checkers are linted at
 # Verilator's default level, because -Wall counts every "disable iff" as a

@@ -117,7 +117,11 @@ module smo_ldl_recip (
   // Stage 14: scale the reciprocal by the operand's exponent
   logic signed [9:0] exp_result;
 
-  assign exp_result = $signed({2'b00, newton_s13[30:23]}) + 10'sd127 - $signed({2'b00, exp_delay_q[EXP_DELAY-1]});
+  assign exp_result = $signed(
+      {2'b00, newton_s13[30:23]}
+  ) + 10'sd127 - $signed(
+      {2'b00, exp_delay_q[EXP_DELAY-1]}
+  );
 
   always_ff @(posedge clk) begin
     if (rsqrt_delay_q[EXP_DELAY-1]) begin

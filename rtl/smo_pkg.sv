@@ -261,61 +261,61 @@ package smo_pkg;
 
   // Per-UE LLR run context of one PRB (UE order of the group)
   typedef struct packed {
-    logic       valid;
-    smo_addr_t  run_addr;
+    logic        valid;
+    smo_addr_t   run_addr;
     logic [17:0] sym_stride;
-    logic [6:0] bytes_per_re;
+    logic [6:0]  bytes_per_re;
   } smo_ue_ctx_t;
 
   // PRB command, also the end-of-job marker when eoj is set
   typedef struct packed {
-    logic                                  eoj;
-    smo_status_e                           eoj_status;
-    smo_slot_t                             slot;
-    logic                                  ssor;
-    logic                                  precode;
-    logic                                  job_first;
-    logic                                  job_last;
-    logic [SMO_PRB_W-1:0]                  prb;
-    logic [SMO_LAYER_CNT_W-1:0]            n_layers;
-    logic [SMO_PORTS-1:0]                  port_mask;
-    logic [SMO_SYMBOLS-1:0]                symbol_mask;
-    smo_addr_t                             chan_addr;
-    smo_addr_t                             iq_addr;
-    logic [31:0]                           iq_stride;
-    smo_layer_ctx_t [SMO_LAYERS-1:0]       layer;
-    smo_ue_ctx_t [SMO_GROUP_UES-1:0]       ue;
+    logic                            eoj;
+    smo_status_e                     eoj_status;
+    smo_slot_t                       slot;
+    logic                            ssor;
+    logic                            precode;
+    logic                            job_first;
+    logic                            job_last;
+    logic [SMO_PRB_W-1:0]            prb;
+    logic [SMO_LAYER_CNT_W-1:0]      n_layers;
+    logic [SMO_PORTS-1:0]            port_mask;
+    logic [SMO_SYMBOLS-1:0]          symbol_mask;
+    smo_addr_t                       chan_addr;
+    smo_addr_t                       iq_addr;
+    logic [31:0]                     iq_stride;
+    smo_layer_ctx_t [SMO_LAYERS-1:0] layer;
+    smo_ue_ctx_t [SMO_GROUP_UES-1:0] ue;
   } smo_prb_cmd_t;
 
   // smo_jobq -> smo_ldl: per-job configuration, sent before the job's first PRB command
   typedef struct packed {
-    smo_slot_t                            slot;
-    logic [1:0]                           job_type;
-    logic                                 ssor;
-    logic [2:0]                           sweeps;
-    logic [7:0]                           omega;
-    logic [15:0]                          llr_scale;
-    smo_fp32_t                            alpha;
-    logic [SMO_OUT_SHIFT_W-1:0]           out_shift;
-    smo_addr_t                            grid_base;
-    logic [SMO_GRID_STRIDE_W-1:0]         grid_stride;
-    logic [SMO_PORTS-1:0]                 port_mask;
-    logic [SMO_PORTS-1:0][SMO_VAR_W-1:0]  noise_var;
+    smo_slot_t                           slot;
+    logic [1:0]                          job_type;
+    logic                                ssor;
+    logic [2:0]                          sweeps;
+    logic [7:0]                          omega;
+    logic [15:0]                         llr_scale;
+    smo_fp32_t                           alpha;
+    logic [SMO_OUT_SHIFT_W-1:0]          out_shift;
+    smo_addr_t                           grid_base;
+    logic [SMO_GRID_STRIDE_W-1:0]        grid_stride;
+    logic [SMO_PORTS-1:0]                port_mask;
+    logic [SMO_PORTS-1:0][SMO_VAR_W-1:0] noise_var;
   } smo_job_cfg_t;
 
   // smo_jobq -> smo_sinr: per-job report configuration
   typedef struct packed {
-    smo_slot_t                           slot;
-    smo_addr_t                           report_base;
-    logic [SMO_REPORT_W:0]               report_count;
-    smo_mod_e [SMO_MAX_UE_LAYERS-1:0]    report_mod;
+    smo_slot_t                        slot;
+    smo_addr_t                        report_base;
+    logic [SMO_REPORT_W:0]            report_count;
+    smo_mod_e [SMO_MAX_UE_LAYERS-1:0] report_mod;
   } smo_rpt_cfg_t;
 
   // smo_ldl -> smo_seq: per-job whitening factors, factor of port p = wp * 2^-(15 + kmin)
   typedef struct packed {
-    smo_slot_t                              slot;
-    logic [SMO_EXP_W-1:0]                   kmin;
-    logic [SMO_PORTS-1:0][SMO_WHITE_W-1:0]  wp;
+    smo_slot_t                             slot;
+    logic [SMO_EXP_W-1:0]                  kmin;
+    logic [SMO_PORTS-1:0][SMO_WHITE_W-1:0] wp;
   } smo_whiten_t;
 
   // smo_rd_dma -> smo_tile: data beats in request order, and end-of-job markers
@@ -370,14 +370,14 @@ package smo_pkg;
 
   // smo_ldl -> smo_seq: one row of M = diag(lambda) A^-1 as 16-bit block floating point
   typedef struct packed {
-    smo_slot_t                         slot;
-    logic [SMO_PRB_W-1:0]              prb;
-    logic [SMO_LAYER_W-1:0]            row;
-    logic                              last;
-    logic signed [SMO_MEXP_W-1:0]      exponent;
-    logic                              erased;
-    logic [SMO_BETA_W-1:0]             beta;
-    smo_cint16_t [SMO_LAYERS-1:0]      value;
+    smo_slot_t                    slot;
+    logic [SMO_PRB_W-1:0]         prb;
+    logic [SMO_LAYER_W-1:0]       row;
+    logic                         last;
+    logic signed [SMO_MEXP_W-1:0] exponent;
+    logic                         erased;
+    logic [SMO_BETA_W-1:0]        beta;
+    smo_cint16_t [SMO_LAYERS-1:0] value;
   } smo_minv_row_t;
 
   // smo_ldl -> smo_sinr: per-layer statistics of one PRB
@@ -395,34 +395,34 @@ package smo_pkg;
 
   // smo_seq -> smo_demap: two layer values a cycle in the LLR domain, or an end-of-job marker
   typedef struct packed {
-    logic                          valid;
-    logic [SMO_LAYER_W-1:0]        layer;
-    logic [SMO_REPORT_W-1:0]       report_idx;
-    smo_mod_e                      mod;
-    logic [SMO_BETA_W-1:0]         beta;
-    logic signed [SMO_X_W-1:0]     x_im;
-    logic signed [SMO_X_W-1:0]     x_re;
+    logic                      valid;
+    logic [SMO_LAYER_W-1:0]    layer;
+    logic [SMO_REPORT_W-1:0]   report_idx;
+    smo_mod_e                  mod;
+    logic [SMO_BETA_W-1:0]     beta;
+    logic signed [SMO_X_W-1:0] x_im;
+    logic signed [SMO_X_W-1:0] x_re;
   } smo_dm_lane_t;
 
   typedef struct packed {
-    logic                      eoj;
-    smo_status_e               eoj_status;
-    smo_slot_t                 slot;
-    logic [SMO_PRB_W-1:0]      prb;
-    logic [SMO_SYM_W-1:0]      data_symbol;
-    logic [SMO_RE_W-1:0]       re;
-    logic                      last_re;
-    logic                      last_symbol;
-    logic                      last_prb;
-    smo_dm_lane_t [1:0]        lane;
+    logic                 eoj;
+    smo_status_e          eoj_status;
+    smo_slot_t            slot;
+    logic [SMO_PRB_W-1:0] prb;
+    logic [SMO_SYM_W-1:0] data_symbol;
+    logic [SMO_RE_W-1:0]  re;
+    logic                 last_re;
+    logic                 last_symbol;
+    logic                 last_prb;
+    smo_dm_lane_t [1:0]   lane;
   } smo_dm_in_t;
 
   // smo_demap -> smo_wr_dma: LLRs of up to two layers of one RE
   typedef struct packed {
-    logic                                valid;
-    logic [SMO_LAYER_W-1:0]              layer;
-    smo_mod_e                            mod;
-    logic [7:0][SMO_LLR_W-1:0]           llr;
+    logic                      valid;
+    logic [SMO_LAYER_W-1:0]    layer;
+    smo_mod_e                  mod;
+    logic [7:0][SMO_LLR_W-1:0] llr;
   } smo_llr_lane_t;
 
   typedef struct packed {
@@ -440,9 +440,9 @@ package smo_pkg;
 
   // smo_demap -> smo_sinr: quantized squared error of up to two layers, or an end-of-job marker
   typedef struct packed {
-    logic                     valid;
-    logic [SMO_REPORT_W-1:0]  report_idx;
-    logic [SMO_EVM_SQ_W-1:0]  err_sq;
+    logic                    valid;
+    logic [SMO_REPORT_W-1:0] report_idx;
+    logic [SMO_EVM_SQ_W-1:0] err_sq;
   } smo_evm_lane_t;
 
   typedef struct packed {
@@ -469,31 +469,31 @@ package smo_pkg;
 
   // smo_seq -> smo_prec: per-layer norms of one precoding PRB, sum over the ports of |W16|^2
   typedef struct packed {
-    smo_slot_t                              slot;
-    logic [SMO_PRB_W-1:0]                   prb;
-    logic [SMO_LAYER_CNT_W-1:0]             n_layers;
-    logic [SMO_LAYERS-1:0][SMO_NORM_W-1:0]  norm;
+    smo_slot_t                             slot;
+    logic [SMO_PRB_W-1:0]                  prb;
+    logic [SMO_LAYER_CNT_W-1:0]            n_layers;
+    logic [SMO_LAYERS-1:0][SMO_NORM_W-1:0] norm;
   } smo_prec_norm_t;
 
   // smo_prec -> smo_seq: per-layer normalization, Wn = sat16(rnd(W16 * q, t)), in the order of the norms
   typedef struct packed {
-    smo_slot_t                                 slot;
-    logic [SMO_PRB_W-1:0]                      prb;
-    logic [SMO_LAYERS-1:0][SMO_PREC_Q_W-1:0]   q;
-    logic [SMO_LAYERS-1:0][SMO_PREC_T_W-1:0]   t;
+    smo_slot_t                               slot;
+    logic [SMO_PRB_W-1:0]                    prb;
+    logic [SMO_LAYERS-1:0][SMO_PREC_Q_W-1:0] q;
+    logic [SMO_LAYERS-1:0][SMO_PREC_T_W-1:0] t;
   } smo_prec_scale_t;
 
   // smo_seq -> smo_prec: the eight exact port sums of one transposed apply operation (ports 8*word to
   // 8*word+7 of one subcarrier), or a marker. No ready: smo_seq spends one credit on every item.
   typedef struct packed {
-    logic                                  eoj;
-    logic                                  close;
-    smo_slot_t                             slot;
-    logic [SMO_PRB_W-1:0]                  prb;
-    logic [SMO_SYM_W-1:0]                  symbol;
-    logic [SMO_RE_W-1:0]                   re;
-    logic [1:0]                            word;
-    smo_cacc_t [SMO_SAMPLES_PER_WORD-1:0]  sum;
+    logic                                 eoj;
+    logic                                 close;
+    smo_slot_t                            slot;
+    logic [SMO_PRB_W-1:0]                 prb;
+    logic [SMO_SYM_W-1:0]                 symbol;
+    logic [SMO_RE_W-1:0]                  re;
+    logic [1:0]                           word;
+    smo_cacc_t [SMO_SAMPLES_PER_WORD-1:0] sum;
   } smo_prec_out_t;
 
   // smo_prec -> smo_wr_dma: one beat of a grid burst; addr and len are valid on the first beat

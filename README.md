@@ -75,7 +75,7 @@ precoder build, `doc/precoder.rst`; the design is described in `doc/architecture
 
 | Command | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds |
+| `make lint` | the Verible format check of every RTL and testbench file, then Verilator `-Wall` and slang on both builds |
 | `make test` | every unit and top-level test; `make test T='glob'` selects |
 | `make elab` | design-rule check of both builds (latches, loops, undriven and multiply driven nets) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
