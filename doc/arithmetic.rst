@@ -33,11 +33,14 @@ For example, a tile whose largest value is 1000 and smallest is -700 gets n = 5,
 Whitening
 ---------
 
-Once per job, for every enabled port, ``v_p = min(max(var_p, 1), 0xFFFFFF00)`` is written as ``f_p * 4^k_p`` with integer
-``k_p >= 0`` and ``1 <= f_p < 4``. With ``kmin`` the smallest ``k_p`` over enabled ports, the port's factor is the
-16-bit ``wp_p``, approximately ``2^15 * 2^-(k_p - kmin) / sqrt(f_p)`` and at most 32767, so that
-``1/sigma_p = wp_p * 2^-(15 + kmin)``. Disabled ports have ``wp_p = 0``. :doc:`ldl` gives the exact computation (a
-reciprocal square root by table and one Newton step). With no port enabled, kmin is 0. The upper clamp keeps kmin within its 4 bits.
+Once per job, for every enabled port, ``v_p = min(max(var_p, 1), 0xFFFFFF00)`` is written as ``f_p * 4^k_p`` with
+integer ``k_p >= 0`` and ``1 <= f_p < 4``. The lower median ``kref`` of the enabled ports' ``k_p`` sets a floor
+``kfloor = max(0, kref - 4)``, a variance about 2^-8 of the bulk of the ports. A port with ``k_p`` below the floor
+is read as ``k_p = kfloor`` and ``f_p = 1``, and a port above the median keeps its own variance. With ``kmin`` the
+smallest ``k_p`` over enabled ports after the floor, the port's factor is the 16-bit ``wp_p``, approximately
+``2^15 * 2^-(k_p - kmin) / sqrt(f_p)`` and at most 32767, so that ``1/sigma_p = wp_p * 2^-(15 + kmin)``. Disabled
+ports have ``wp_p = 0``. :doc:`ldl` gives the exact computation (the median, a reciprocal square root by table and
+one Newton step). With no port enabled, kmin is 0. The upper clamp keeps kmin within its 4 bits.
 
 On the array, ``Hw = sat_16(rnd(Hm * wp, 15))`` for I and Q of every sample, so that ``H' = Hw * 2^-E`` with
 ``E = eh + kmin``.
@@ -61,8 +64,8 @@ The LLR-domain scale of layer i is ``lambda_i = c_Q * s / a_i`` with ``s = llr_s
 where ``d_Q`` is half the spacing of the unit-energy constellation: 1/sqrt(2), 1/sqrt(10), 1/sqrt(42) and 1/sqrt(170)
 for QPSK, 16-QAM, 64-QAM and 256-QAM. The breakpoint spacing is ``beta_i = 2 * d_Q * lambda_i * U_i``, rounded to an
 unsigned 18-bit integer. The factorization unit hands the array ``M = diag(lambda) A^-1`` as 16-bit mantissas
-``M16`` with one exponent ``em``, so that ``M = M16 * 2^-em``, and ``beta_i``. An erased layer has a zero row, zero
-beta and zero lambda.
+``M16`` with one exponent ``em_i`` per row, so that ``M_ij = M16_ij * 2^-em_i``, and ``beta_i``. An erased layer has
+a zero row, zero beta, zero lambda and ``em_i = 0``.
 
 A worked case: one QPSK layer with ``a = 1/1001`` (30 dB) and ``llr_scale = 256`` gives
 ``lambda = 2.83 * 1001``, ``U = 1000/1001`` and ``beta = 2 * 0.707 * lambda * U = 4000``.
@@ -79,7 +82,7 @@ Apply
 -----
 
 For each subcarrier of each data symbol, ``acc_i = sum over p of Wc_ip * Ym_p`` exactly in 40 bits. With
-``S_i = em + eh + 2*kmin + ey - sw_i``, the LLR-domain value is ``x_i = sat_18(rnd(acc_i, S_i))`` for ``S_i >= 0`` and
+``S_i = em_i + eh + 2*kmin + ey - sw_i``, the LLR-domain value is ``x_i = sat_18(rnd(acc_i, S_i))`` for ``S_i >= 0`` and
 ``x_i = sat_18(acc_i * 2^-S_i)`` otherwise, for I and Q separately. Then ``x_i`` approximates
 ``lambda_i * (A^-1 H'^H R^-1/2 y)_i`` in LLR LSBs, and a constellation point of layer i lies at an odd multiple of
 ``beta_i / 2``.

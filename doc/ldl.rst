@@ -79,11 +79,28 @@ For each enabled port ``p`` (port_mask bit set):
    ``k`` below stays at most 15.
 #. ``x = fp(v)`` (unsigned integer to binary32, round to nearest even). ``E`` is the unbiased exponent of ``x``
    (0 to 31), ``k_p = floor(E / 2)``, ``f_p = x * 4^-k_p`` (exact, in [1, 4)).
-#. ``r_p = rsqrt(f_p)``. It lies close to (0.25, 1]; the Newton step can land just below 0.5 for ``f_p`` near 4.
 
-``kmin`` is the smallest ``k_p`` over enabled ports. With ``s_p = k_p - kmin``,
-``wp_p = min(32767, floor(r_p * 2^(15 - s_p) + 1/2))``, computed exactly (round half up of the exact product).
-Disabled ports have ``wp_p = 0``. With no enabled port, ``kmin = 0`` and every ``wp_p = 0``.
+The reference ``kref`` is the lower median of the enabled ports' ``k_p``: with ``N`` enabled ports, the smallest
+``k`` for which at least ``ceil(N / 2)`` of them have ``k_p <= k``. The floor is ``kfloor = max(0, kref - 4)``. A
+port with ``k_p < kfloor`` is floored: its ``k_p`` becomes ``kfloor`` and its ``f_p`` becomes 1.0. A port above the
+reference keeps its own ``k_p`` and ``f_p``, however loud it is.
+
+#. ``r_p = rsqrt(f_p)``, with ``f_p`` after the floor. It lies close to (0.25, 1]; the Newton step can land just
+   below 0.5 for ``f_p`` near 4.
+
+``kmin`` is the smallest ``k_p`` over enabled ports, after the floor, so ``kmin >= kfloor``. With
+``s_p = k_p - kmin``, ``wp_p = min(32767, floor(r_p * 2^(15 - s_p) + 1/2))``, computed exactly (round half up of the
+exact product). Disabled ports have ``wp_p = 0``. With no enabled port, ``kmin = 0`` and every ``wp_p = 0``. With
+one enabled port, ``kref`` is that port's ``k_p`` and nothing is floored.
+
+The floor is taken from the bulk of the ports, so that neither the quietest nor the loudest port sets the common
+exponent. A dead antenna (zero samples, zero variance estimate) reads as variance 1 and would otherwise pull
+``kmin`` to 0 and leave every other port's factor with a few bits. A port far louder than the rest (a blocker on one
+antenna) keeps its variance and its own small factor, and the others keep theirs. For example, 31 ports of variance
+12000 (``k_p = 6``, ``f_p = 2.93``) and one dead port give ``kref = 6`` and ``kfloor = 2``. The dead port is floored
+to ``k_p = 2`` and ``f_p = 1``, so ``kmin = 2``, the other ports get ``s_p = 4`` and ``wp_p`` is about
+``0.584 * 2^11 = 1196``. Without the floor ``kmin`` would be 0 and ``wp_p`` about 299. The floor bounds every
+``s_p`` of a port at or below the median by 4, so such a port keeps at least ten bits in ``wp_p``.
 
 Conversion of the Gram entries
 ------------------------------
@@ -251,10 +268,16 @@ Rows of M
 
 An erased layer has ``lambda_i = 0``, so its row is zero and ``beta_i = 0``.
 
-``em`` is ``14 - Emax``, where ``Emax`` is the largest unbiased exponent over the real and imaginary parts of all
-nonzero ``M_ij``. Then ``max |Re|, |Im|`` times ``2^em`` lies in [2^14, 2^15). When every entry is zero,
-``em = 0``. Each part of ``M16_ij`` is ``M_ij * 2^em`` rounded half away from zero to an integer and saturated to
-``[-32767, 32767]``. Rows and columns at or above ``n`` are zero.
+Each row has its own exponent. For row ``i``, ``em_i`` is ``14 - Emax_i``, where ``Emax_i`` is the largest unbiased
+exponent over the real and imaginary parts of the nonzero ``M_ij`` of that row. Then ``max |Re|, |Im|`` of the row
+times ``2^em_i`` lies in [2^14, 2^15). A row with every entry zero (an erased layer, or ``i >= n``) has
+``em_i = 0``. Each part of ``M16_ij`` is ``M_ij * 2^em_i`` rounded half away from zero to an integer and saturated to
+``[-32767, 32767]``. Rows and columns at or above ``n`` are zero. The row's exponent travels with the row to the
+array, where it joins that layer's output shift (:doc:`arithmetic`).
+
+One exponent for the whole matrix is not enough when the layers of a PRB differ in power. The row of a layer 30 dB
+below another has entries toward the strong column about 2^-10 of the strong row's largest entry, so under a common
+exponent their rounding leaks the strong layer into the weak one.
 
 Per-layer statistics
 --------------------

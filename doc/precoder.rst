@@ -80,10 +80,12 @@ value                       definition
 ``lambda_i``                ``ra_i``, or +0 when layer ``i`` is erased
 =========================== ====================================================================================
 
-The rows of M, their exponent ``em`` and ``M16`` are then formed exactly as in :doc:`ldl` with these lambda, so
-``M = diag(lambda) A_a^-1`` and ``M_ii = (fp(lambda_i * a_i), 0)``. The row scale cancels in the normalization
-below. We apply ``1 / a_i`` only so that the rows of M have similar magnitudes and one exponent ``em`` serves them
-all. With the plain ``A_a^-1``, a layer 30 dB stronger than another would keep about ten fewer bits in ``M16``.
+The rows of M, their row exponents ``em_i`` and ``M16`` are then formed exactly as in :doc:`ldl` with these lambda,
+so ``M = diag(lambda) A_a^-1`` and ``M_ii = (fp(lambda_i * a_i), 0)``. The row scale and the row exponent are a
+positive factor and a power of two on row i, and the normalization below removes both, so the transposed apply
+does not see them. With one exponent for the whole matrix, a near UE's row, whose entry toward a far UE's column is
+about 0.7 sqrt(1000) = 22 times its diagonal at rho 0.7 and 30 dB apart, would leave the far UE's row a step of
+about 2^-10 and cost the near UEs up to 2 dB.
 
 Weights
 -------
