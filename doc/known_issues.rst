@@ -17,16 +17,11 @@ Failing tests
   The reported SINR matches the SINR the weights deliver, so no LLR is overconfident, but the 1 dB target is
   missed. One eigenvalue of the scaled A lies about 2^15 below the rest, and six squarings do not resolve it;
   more squarings make it worse, because P's single exponent is then taken by the null direction.
-* ``top_case_ssor_zero_port_beside_full_scale`` (and its ``_precoder`` and ``model_case_`` twins),
-  ``model_case_zero_port_beside_full_scale_weights``: when an enabled port has noise variance 0 (read as 1),
-  kmin drops to 0 and every other port's whitening factor and column weight keep only about 9 bits. The weights
-  then deliver up to 1.63 dB less than the reported SINR (32.98 dB against 34.61 dB for MMSE), in SSOR mode and
-  in exact mode alike. The reported SINR itself is within 0.07 dB.
-* ``gen_ssor_weak_strong_mmse``: the 16-bit M with one exponent ``em`` loses up to 16.1 dB on the weakest layer
-  when layers from 0 to 30 dB share a PRB, because the quantum of M (set by its largest entry) times a strong
-  layer's Gram diagonal leaks into the weak layer's row. SSOR's P before this rounding is within 0.02 dB. The
-  format is shared with exact mode, whose M loses 15.4 dB on the same channels in a double-precision emulation.
-  No exact-mode test varies layer power across a PRB.
+* ``top_case_ssor_zero_port_beside_full_scale`` (and its ``_precoder`` and ``model_case_`` twins): the case
+  clips three IQ samples of its full-scale port 1 (12 dB above the others at half of full scale) in PRB 0, and the
+  clipped sample of data symbol 1, subcarrier 9 gives one LLR at +-127 with the wrong sign on layers 0 and 2. The
+  confident sign check fails on those two LLRs. Since the median noise floor the weights are within 0.020 dB of
+  MMSE and the reported SINR within 0.006 dB, so only the case's own clipping is left.
 * ``ldl_precoder_tiny_alpha`` and ``ldl_prec_model_xcheck_tiny_alpha``: smo_ldl given a precoding alpha of 2^-20
   or less on near-dependent layers overflows binary32 (floored pivots with reciprocals near 2^20 and above). The RTL
   saturates the exponent and goes on with the value, the unit model keeps IEEE infinities and NaNs, and the job

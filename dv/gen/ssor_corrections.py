@@ -92,7 +92,7 @@ def evaluate(h, snr_db, omega, sweeps, squarings):
     gram = np.conj(np.swapaxes(true_h, 1, 2)) @ true_h
     mmse = np.linalg.inv(gram + np.eye(LAYERS))
     exact_sinr = 1.0 / np.real(np.diagonal(mmse, axis1=1, axis2=2)) - 1.0
-    m = (out["m_re"] + 1j * out["m_im"]) * np.ldexp(1.0, -out["em"])[:, None, None]
+    m = (out["m_re"] + 1j * out["m_im"]) * np.ldexp(1.0, -out["em"])[:, :, None]
     fixed_sinr = filter_sinr(m @ np.conj(np.swapaxes(h_prime, 1, 2)), true_h)
     erased = out["erased"]
     loss = 10 * np.log10(exact_sinr / np.maximum(fixed_sinr, 1e-300))

@@ -332,8 +332,8 @@ def ssor_batch(gram_re, gram_im, exponent, layers, qm, omega, sweeps, llr_scale,
     cdiag = diagonal(c_mant, row_e, mask)
     m_exact = product(cdiag, pr)
     m_e = m_exact.e + 21 - two_e[:, None, None] + shift[:, :, None] + shift[:, None, :]
-    m = normalize(Exact(m_exact.re, m_exact.im, m_e))
-    em = m.e[:, 0, 0]
+    m = normalize(Exact(m_exact.re, m_exact.im, m_e), per_row=True)
+    em = m.e[:, :, 0]
     assert np.all((em >= -128) & (em <= 127)), "em outside its 8-bit field"
 
     out = {
@@ -393,7 +393,7 @@ def write_vectors(path, prbs, omega, sweeps, llr_scale):
         for i in range(layers):
             for j in range(i, layers):
                 lines.append(f"gram {i} {j} {int(gram[i, j].real)} {int(gram[i, j].imag)}")
-        lines.append(f"em {int(out['em'])}")
+        lines.append(f"em {' '.join(str(int(v)) for v in out['em'])}")
         for i in range(LAYERS):
             values = " ".join(f"{int(out['m_re'][i, j])} {int(out['m_im'][i, j])}" for j in range(LAYERS))
             lines.append(f"row {i} erased {int(out['erased'][i])} beta {int(out['beta'][i])} {values}")
@@ -422,7 +422,7 @@ def main():
         return
     for gram, exponent, layers, qm in prbs:
         out = ssor_prb(gram, exponent, layers, qm, args.omega, args.sweeps, args.llr_scale)
-        print("n", layers, "em", int(out["em"]), "beta", out["beta"][:layers].tolist())
+        print("n", layers, "em", out["em"][:layers].tolist(), "beta", out["beta"][:layers].tolist())
         print("sinr_db", np.round(10 * np.log10(np.maximum(out["sinr"][:layers], 1e-30)), 2).tolist())
         print("erased", out["erased"][:layers].astype(int).tolist())
 

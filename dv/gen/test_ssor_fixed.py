@@ -49,7 +49,7 @@ def filter_sinr(m, g):
 
 
 def m_matrix(out, n):
-    return ((out["m_re"] + 1j * out["m_im"]) * 2.0 ** -out["em"])[:n, :n]
+    return ((out["m_re"] + 1j * out["m_im"]) * 2.0 ** -out["em"][:, None])[:n, :n]
 
 
 def db(x):
@@ -185,10 +185,11 @@ def single_layer():
 
 
 def exact_mode_m16(a):
-    """M = diag(1/a_i) A^-1 rounded to 16 bits with one exponent, as exact mode hands it over (double precision)."""
+    """M = diag(1/a_i) A^-1 rounded to 16 bits with one exponent per row, as exact mode hands it over (double
+    precision)."""
     inverse = np.linalg.inv(a)
     m = np.diag(1 / np.real(np.diag(inverse))) @ inverse
-    em = 14 - np.floor(np.log2(max(np.abs(m.real).max(), np.abs(m.imag).max())))
+    em = 14 - np.floor(np.log2(np.maximum(np.abs(m.real), np.abs(m.imag)).max(axis=1)))[:, None]
     scaled = m * 2.0 ** em
     rounded = np.sign(scaled.real) * np.floor(np.abs(scaled.real) + 0.5) + \
         1j * np.sign(scaled.imag) * np.floor(np.abs(scaled.imag) + 0.5)

@@ -107,8 +107,9 @@ def check_confident_signs(case, layout, bits, buffers, erased):
             confident += int(np.sum(full))
             count = int(np.sum(disagree))
             if count and len(first) < 10:
+                where = ", ".join(f"symbol {s} subcarrier {k}" for s, k, _ in np.argwhere(disagree)[:4])
                 first.append(f"PRB #{seq} lane {lane} (report {report}, erased {erased[(seq, lane)]}): "
-                             f"{count} LLRs at +-127 with the wrong sign")
+                             f"{count} LLRs at +-127 with the wrong sign ({where})")
             wrong += count
     for line in first:
         print(f"  mismatch: {line}")

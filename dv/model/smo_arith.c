@@ -181,22 +181,41 @@ float smo_rsqrt(float f) {
 
 void smo_whiten_factors(const uint32_t *noise, uint32_t port_mask, smo_whiten_t *out) {
   int k[SMO_PORTS];
-  float r[SMO_PORTS];
+  float f[SMO_PORTS];
+  int count[16] = {0};
+  int enabled = 0;
+  int kref = 0, kfloor, below = 0;
   int kmin = -1;
   int p;
 
   for (p = 0; p < SMO_PORTS; p++) {
     uint32_t v = noise[p] ? noise[p] : 1;
-    float x, f;
+    float x;
     int exponent;
     if (v > 0xFFFFFF00u) v = 0xFFFFFF00u;
     x = (float)v;
     exponent = (int)((float_bits(x) >> 23) & 0xFF) - 127;
     k[p] = exponent / 2;
-    f = ldexpf(x, -2 * k[p]);
-    r[p] = smo_rsqrt(f);
-    if ((port_mask >> p) & 1)
-      if (kmin < 0 || k[p] < kmin) kmin = k[p];
+    f[p] = ldexpf(x, -2 * k[p]);
+    if ((port_mask >> p) & 1) {
+      count[k[p]]++;
+      enabled++;
+    }
+  }
+
+  /* Lower median of k over the enabled ports, and the floor below it */
+  if (enabled) {
+    while (below + count[kref] < (enabled + 1) / 2) below += count[kref++];
+  }
+  kfloor = kref - SMO_NOISE_FLOOR_STEPS > 0 ? kref - SMO_NOISE_FLOOR_STEPS : 0;
+
+  for (p = 0; p < SMO_PORTS; p++) {
+    if (!((port_mask >> p) & 1)) continue;
+    if (k[p] < kfloor) {
+      k[p] = kfloor;
+      f[p] = 1.0f;
+    }
+    if (kmin < 0 || k[p] < kmin) kmin = k[p];
   }
   out->kmin = kmin < 0 ? 0 : kmin;
   for (p = 0; p < SMO_PORTS; p++) {
@@ -205,9 +224,39 @@ void smo_whiten_factors(const uint32_t *noise, uint32_t port_mask, smo_whiten_t 
       out->wp[p] = 0;
       continue;
     }
-    /* exact in double: r has 24 significant bits */
-    w = floor(ldexp((double)r[p], 15 - (k[p] - out->kmin)) + 0.5);
+    /* exact in double: rsqrt has 24 significant bits */
+    w = floor(ldexp((double)smo_rsqrt(f[p]), 15 - (k[p] - out->kmin)) + 0.5);
     out->wp[p] = (int32_t)(w > 32767.0 ? 32767.0 : w);
+  }
+}
+
+/* Rows of M: one exponent per row, parts rounded half away from zero */
+
+void smo_m_rows(int layers, const float m[SMO_LAYERS][SMO_LAYERS][2], int *em, smo_cint_t m16[SMO_LAYERS][SMO_LAYERS]) {
+  int i, j, part;
+
+  for (i = 0; i < SMO_LAYERS; i++) {
+    float largest = 0.0f;
+    em[i] = 0;
+    for (j = 0; j < SMO_LAYERS; j++) {
+      m16[i][j].re = 0;
+      m16[i][j].im = 0;
+    }
+    if (i >= layers) continue;
+    for (j = 0; j < layers; j++)
+      for (part = 0; part < 2; part++)
+        if (fabsf(m[i][j][part]) > largest) largest = fabsf(m[i][j][part]);
+    if (largest > 0.0f) {
+      int exponent;
+      frexpf(largest, &exponent);
+      em[i] = 15 - exponent;
+    }
+    for (j = 0; j < layers; j++) {
+      double re = round((double)ldexpf(m[i][j][0], em[i]));
+      double im = round((double)ldexpf(m[i][j][1], em[i]));
+      m16[i][j].re = (int64_t)(re > 32767.0 ? 32767.0 : re < -32767.0 ? -32767.0 : re);
+      m16[i][j].im = (int64_t)(im > 32767.0 ? 32767.0 : im < -32767.0 ? -32767.0 : im);
+    }
   }
 }
 
@@ -231,12 +280,11 @@ void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, con
   cfloat_t z[SMO_LAYERS][SMO_LAYERS];
   cfloat_t pz[SMO_LAYERS][SMO_LAYERS];
   cfloat_t b[SMO_LAYERS][SMO_LAYERS];
-  cfloat_t m[SMO_LAYERS][SMO_LAYERS];
+  float m[SMO_LAYERS][SMO_LAYERS][2];
   float a_diag[SMO_LAYERS];
   float r[SMO_LAYERS];
   float scale_2e = ldexpf(1.0f, -2 * e);
   float llr_s = ldexpf((float)llr_scale, -8);
-  float largest = 0.0f;
   int unreliable = -1;
   int overgain = 0;
   int n = layers;
@@ -324,30 +372,20 @@ void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, con
     out->beta[i] = rounded > 262143.0 ? 262143u : (uint32_t)rounded;
   }
 
-  /* Rows of M and their common exponent */
+  /* Rows of M, each with its own exponent */
   for (i = 0; i < n; i++)
     for (j = 0; j < n; j++) {
+      cfloat_t v = {0.0f, 0.0f};
       if (i < j)
-        m[i][j] = cscale(b[i][j], out->lambda[i]);
+        v = cscale(b[i][j], out->lambda[i]);
       else if (i > j)
-        m[i][j] = cscale(cconj(b[j][i]), out->lambda[i]);
+        v = cscale(cconj(b[j][i]), out->lambda[i]);
       else
-        m[i][i].re = fmul(out->lambda[i], out->a[i]);
-      if (fabsf(m[i][j].re) > largest) largest = fabsf(m[i][j].re);
-      if (fabsf(m[i][j].im) > largest) largest = fabsf(m[i][j].im);
+        v.re = fmul(out->lambda[i], out->a[i]);
+      m[i][j][0] = v.re;
+      m[i][j][1] = v.im;
     }
-  if (largest > 0.0f) {
-    int exponent;
-    frexpf(largest, &exponent);
-    out->em = 15 - exponent;
-  }
-  for (i = 0; i < n; i++)
-    for (j = 0; j < n; j++) {
-      double re = round((double)ldexpf(m[i][j].re, out->em));
-      double im = round((double)ldexpf(m[i][j].im, out->em));
-      out->m16[i][j].re = (int64_t)(re > 32767.0 ? 32767.0 : re < -32767.0 ? -32767.0 : re);
-      out->m16[i][j].im = (int64_t)(im > 32767.0 ? 32767.0 : im < -32767.0 ? -32767.0 : im);
-    }
+  smo_m_rows(n, (const float(*)[SMO_LAYERS][2])m, out->em, out->m16);
 }
 
 /* Weights of one PRB from M16 and the whitened channel */

@@ -23,10 +23,13 @@ typedef struct {
   int32_t wp[SMO_PORTS];
 } smo_whiten_t;
 
+/* The floor sits this many powers of four below the median port */
+#define SMO_NOISE_FLOOR_STEPS 4
+
 /* Factorization result of one PRB */
 typedef struct {
   int layers;
-  int em;
+  int em[SMO_LAYERS];
   int erased[SMO_LAYERS];
   uint32_t beta[SMO_LAYERS];
   float sinr[SMO_LAYERS];
@@ -55,6 +58,7 @@ float smo_table_entry(int which, int index);
 float smo_half_spacing(int qm);
 float smo_fadd(float a, float b);
 void smo_whiten_factors(const uint32_t *noise, uint32_t port_mask, smo_whiten_t *out);
+void smo_m_rows(int layers, const float m[SMO_LAYERS][SMO_LAYERS][2], int *em, smo_cint_t m16[SMO_LAYERS][SMO_LAYERS]);
 
 void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *qm,
                  uint16_t llr_scale, smo_ldl_out_t *out);

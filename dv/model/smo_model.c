@@ -432,7 +432,7 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
           for (i = 0; i < layers; i++) {
             const layer_ctx_t *lc = &layer[i];
             int64_t are = 0, aim = 0;
-            int shift = ldl.em + eh + 2 * whiten.kmin + ey - weights.sw[i];
+            int shift = ldl.em[i] + eh + 2 * whiten.kmin + ey - weights.sw[i];
             int32_t xre, xim;
             int8_t llr_re[4], llr_im[4];
             int half, b, qre, qim;

@@ -254,17 +254,10 @@ static int lowest_rule(uint32_t mask) {
 /* Factorization of A_a = G' 2^-2E + alpha I and the rows of M = diag(1/a) A_a^-1 */
 
 typedef struct {
-  int em;
+  int em[SMO_LAYERS];
   int erased[SMO_LAYERS];
   int64_t m16[SMO_LAYERS][SMO_LAYERS][2];
 } prec_ldl_t;
-
-static int64_t round_away_sat16(float v) {
-  double r = round((double)v);
-  if (r > 32767.0) return 32767;
-  if (r < -32767.0) return -32767;
-  return (int64_t)r;
-}
 
 static void factor_prb(int n, const smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, float alpha, prec_ldl_t *out) {
   cfloat_t s[SMO_LAYERS][SMO_LAYERS];
@@ -272,14 +265,14 @@ static void factor_prb(int n, const smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int
   cfloat_t z[SMO_LAYERS][SMO_LAYERS];
   cfloat_t pz[SMO_LAYERS][SMO_LAYERS];
   cfloat_t b[SMO_LAYERS][SMO_LAYERS];
-  cfloat_t m[SMO_LAYERS][SMO_LAYERS];
+  float m[SMO_LAYERS][SMO_LAYERS][2];
+  smo_cint_t m16[SMO_LAYERS][SMO_LAYERS];
   float a_diag[SMO_LAYERS];
   float r[SMO_LAYERS];
   float a[SMO_LAYERS];
   float lambda[SMO_LAYERS];
   float scale_2e = ldexpf(1.0f, -2 * e);
   float ceiling = smo_recip(alpha);
-  float largest = 0.0f;
   int unreliable = -1;
   int i, j, k, t;
 
@@ -348,27 +341,24 @@ static void factor_prb(int n, const smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int
     lambda[i] = out->erased[i] ? 0.0f : smo_recip(ai);
   }
 
-  /* Rows of M and their common exponent */
+  /* Rows of M, each with its own exponent */
   for (i = 0; i < n; i++)
     for (j = 0; j < n; j++) {
+      cfloat_t v = {0.0f, 0.0f};
       if (i < j)
-        m[i][j] = cscale(b[i][j], lambda[i]);
+        v = cscale(b[i][j], lambda[i]);
       else if (i > j)
-        m[i][j] = cscale(cconj(b[j][i]), lambda[i]);
+        v = cscale(cconj(b[j][i]), lambda[i]);
       else
-        m[i][i].re = fmul(lambda[i], a[i]);
-      if (fabsf(m[i][j].re) > largest) largest = fabsf(m[i][j].re);
-      if (fabsf(m[i][j].im) > largest) largest = fabsf(m[i][j].im);
+        v.re = fmul(lambda[i], a[i]);
+      m[i][j][0] = v.re;
+      m[i][j][1] = v.im;
     }
-  if (largest > 0.0f) {
-    int exponent;
-    frexpf(largest, &exponent);
-    out->em = 15 - exponent;
-  }
-  for (i = 0; i < n; i++)
-    for (j = 0; j < n; j++) {
-      out->m16[i][j][0] = round_away_sat16(ldexpf(m[i][j].re, out->em));
-      out->m16[i][j][1] = round_away_sat16(ldexpf(m[i][j].im, out->em));
+  smo_m_rows(n, (const float(*)[SMO_LAYERS][2])m, out->em, m16);
+  for (i = 0; i < SMO_LAYERS; i++)
+    for (j = 0; j < SMO_LAYERS; j++) {
+      out->m16[i][j][0] = m16[i][j].re;
+      out->m16[i][j][1] = m16[i][j].im;
     }
 }
 

@@ -467,9 +467,11 @@ void smo_ssor_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, co
   product(&exact, &cd, &pr, n);
   for (i = 0; i < n; i++)
     for (j = 0; j < n; j++) exact.e[i][j] += 21 - 2 * e + t[i] + t[j];
-  normalize(&m16, &exact, n, 0);
-  out->em = m16.row[0];
-  if (out->em < -128 || out->em > 127) ssor_error("em outside its signed 8-bit field", out->em);
+  normalize(&m16, &exact, n, 1);
+  for (i = 0; i < n; i++) {
+    out->em[i] = m16.row[i];
+    if (out->em[i] < -128 || out->em[i] > 127) ssor_error("em outside its signed 8-bit field", out->em[i]);
+  }
   for (i = 0; i < n; i++)
     for (j = 0; j < n; j++) {
       out->m16[i][j].re = m16.re[i][j];

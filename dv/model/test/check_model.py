@@ -352,7 +352,14 @@ def check_whitening(model, rng, log):
         if not enabled:
             continue
         v = {p: min(max(noise[p], 1), 0xFFFFFF00) for p in enabled}
-        kmin = min((v[p].bit_length() - 1) // 2 for p in enabled)
+        k = {p: (int(np.frexp(np.float32(v[p]))[1]) - 1) // 2 for p in enabled}
+        # floor at four powers of four below the lower median of k
+        kref = sorted(k.values())[(len(enabled) + 1) // 2 - 1]
+        kfloor = max(0, kref - 4)
+        for p in enabled:
+            if k[p] < kfloor:
+                v[p] = 4 ** kfloor
+        kmin = min(max(k[p], kfloor) for p in enabled)
         for p in range(32):
             if p not in v:
                 want = 0

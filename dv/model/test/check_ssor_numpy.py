@@ -28,7 +28,7 @@ class Cint(ctypes.Structure):
 
 
 class LdlOut(ctypes.Structure):
-    _fields_ = [("layers", ctypes.c_int), ("em", ctypes.c_int), ("erased", ctypes.c_int * LAYERS),
+    _fields_ = [("layers", ctypes.c_int), ("em", ctypes.c_int * LAYERS), ("erased", ctypes.c_int * LAYERS),
                 ("beta", ctypes.c_uint32 * LAYERS), ("sinr", ctypes.c_float * LAYERS),
                 ("a", ctypes.c_float * LAYERS), ("gain", ctypes.c_float * LAYERS),
                 ("lam", ctypes.c_float * LAYERS), ("m16", (Cint * LAYERS) * LAYERS)]
@@ -102,8 +102,8 @@ def run_c(lib, layers, gram_re, gram_im, exponent, qm, llr_scale, sweeps, omega)
 
 def differences(c_out, py, layers):
     found = []
-    if c_out.em != int(py["em"]):
-        found.append(f"em {c_out.em} against {int(py['em'])}")
+    if list(c_out.em) != [int(v) for v in py["em"]]:
+        found.append(f"em {list(c_out.em)} against {[int(v) for v in py['em']]}")
     for i in range(layers):
         for j in range(layers):
             c_value = (c_out.m16[i][j].re, c_out.m16[i][j].im)
