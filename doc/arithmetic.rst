@@ -35,12 +35,18 @@ Whitening
 
 Once per job, for every enabled port, ``v_p = min(max(var_p, 1), 0xFFFFFF00)`` is written as ``f_p * 4^k_p`` with
 integer ``k_p >= 0`` and ``1 <= f_p < 4``. The lower median ``kref`` of the enabled ports' ``k_p`` sets a floor
-``kfloor = max(0, kref - 4)``, a variance about 2^-8 of the bulk of the ports. A port with ``k_p`` below the floor
+``kfloor = max(0, kref - 3)``, a variance about 2^-6 of the bulk of the ports. A port with ``k_p`` below the floor
 is read as ``k_p = kfloor`` and ``f_p = 1``, and a port above the median keeps its own variance. With ``kmin`` the
 smallest ``k_p`` over enabled ports after the floor, the port's factor is the 16-bit ``wp_p``, approximately
 ``2^15 * 2^-(k_p - kmin) / sqrt(f_p)`` and at most 32767, so that ``1/sigma_p = wp_p * 2^-(15 + kmin)``. Disabled
 ports have ``wp_p = 0``. :doc:`ldl` gives the exact computation (the median, a reciprocal square root by table and
 one Newton step). With no port enabled, kmin is 0. The upper clamp keeps kmin within its 4 bits.
+
+The floor's offset was chosen on the bit-accurate model with ``python3 dv/gen/noise_floor.py --prbs 2000 --steps
+3,4,5``, which puts one dead port beside 31 ports carrying 8 layers and measures the delivered SINR against
+double-precision MMSE in exact mode and in SSOR mode with two sweeps, 0 to 30 dB, on both channel models. The worst
+loss over 2,000 PRBs a point is 0.14 dB with the floor three powers of four below the median, 0.32 dB with four and
+1.09 dB with five, each at 30 dB (``make test T=gen_noise_floor_dead_port`` repeats the first on 300 PRBs a point).
 
 On the array, ``Hw = sat_16(rnd(Hm * wp, 15))`` for I and Q of every sample, so that ``H' = Hw * 2^-E`` with
 ``E = eh + kmin``.

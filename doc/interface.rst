@@ -358,7 +358,7 @@ group with L layers uses channel layer slots 0 to L-1 in that order. The sum of 
 most 8. Modulation belongs to the UE, so a UE has the same modulation per layer in every group it appears in.
 
 A disabled port (port_mask bit clear) takes no part in the job. An enabled port whose noise variance is 0 is treated
-as having variance 1. The enabled ports' variances are then floored once per job at about 2^-8 of their lower
+as having variance 1. The enabled ports' variances are then floored once per job at about 2^-6 of their lower
 median (in powers of four, :doc:`ldl`), so a dead port with a zero estimate cannot cost the other ports precision.
 A port above the median keeps its own variance. The reported SINR of a job with a floored port is that of the
 floored variances.

@@ -81,7 +81,7 @@ For each enabled port ``p`` (port_mask bit set):
    (0 to 31), ``k_p = floor(E / 2)``, ``f_p = x * 4^-k_p`` (exact, in [1, 4)).
 
 The reference ``kref`` is the lower median of the enabled ports' ``k_p``: with ``N`` enabled ports, the smallest
-``k`` for which at least ``ceil(N / 2)`` of them have ``k_p <= k``. The floor is ``kfloor = max(0, kref - 4)``. A
+``k`` for which at least ``ceil(N / 2)`` of them have ``k_p <= k``. The floor is ``kfloor = max(0, kref - 3)``. A
 port with ``k_p < kfloor`` is floored: its ``k_p`` becomes ``kfloor`` and its ``f_p`` becomes 1.0. A port above the
 reference keeps its own ``k_p`` and ``f_p``, however loud it is.
 
@@ -97,10 +97,10 @@ The floor is taken from the bulk of the ports, so that neither the quietest nor 
 exponent. A dead antenna (zero samples, zero variance estimate) reads as variance 1 and would otherwise pull
 ``kmin`` to 0 and leave every other port's factor with a few bits. A port far louder than the rest (a blocker on one
 antenna) keeps its variance and its own small factor, and the others keep theirs. For example, 31 ports of variance
-12000 (``k_p = 6``, ``f_p = 2.93``) and one dead port give ``kref = 6`` and ``kfloor = 2``. The dead port is floored
-to ``k_p = 2`` and ``f_p = 1``, so ``kmin = 2``, the other ports get ``s_p = 4`` and ``wp_p`` is about
-``0.584 * 2^11 = 1196``. Without the floor ``kmin`` would be 0 and ``wp_p`` about 299. The floor bounds every
-``s_p`` of a port at or below the median by 4, so such a port keeps at least ten bits in ``wp_p``.
+12000 (``k_p = 6``, ``f_p = 2.93``) and one dead port give ``kref = 6`` and ``kfloor = 3``. The dead port is floored
+to ``k_p = 3`` and ``f_p = 1``, so ``kmin = 3``, the other ports get ``s_p = 3`` and ``wp_p`` is about
+``0.584 * 2^12 = 2393``. Without the floor ``kmin`` would be 0 and ``wp_p`` about 299. The floor bounds every
+``s_p`` of a port at or below the median by 3, so such a port keeps at least eleven bits in ``wp_p``.
 
 Conversion of the Gram entries
 ------------------------------

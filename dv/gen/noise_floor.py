@@ -4,6 +4,7 @@
 import argparse
 import ctypes
 import math
+import subprocess
 import sys
 from pathlib import Path
 
@@ -19,7 +20,7 @@ MODEL_SOURCES = ["smo_mem.c", "smo_arith.c", "smo_model.c", "smo_ssor_model.c"]
 PORTS = 32
 LAYERS = 8
 INT16_MAX = 32767
-FLOOR_STEPS = 4
+FLOOR_STEPS = 3
 SEED_NAME = "noise-floor-rowan"
 
 
@@ -49,6 +50,18 @@ def whitening(noise, port_mask=0xFFFFFFFF, floor_steps=FLOOR_STEPS):
     return np.where(enabled, wp, 0), kmin
 
 
+def floored_variance(noise, port_mask=0xFFFFFFFF, floor_steps=FLOOR_STEPS):
+    """The variances the block whitens with, in double precision: at least 1, and at least the floor."""
+    enabled = np.array([(port_mask >> p) & 1 for p in range(PORTS)], bool)
+    v = np.minimum(np.maximum(np.asarray(noise, np.int64), 1), 0xFFFFFF00)
+    k = ssor_fixed.exponent_of(v.astype(np.float32)) // 2
+    if not np.any(enabled):
+        return v.astype(np.float64)
+    kref = int(np.sort(k[enabled])[(int(np.sum(enabled)) + 1) // 2 - 1])
+    kfloor = max(0, kref - floor_steps)
+    return np.where(k < kfloor, 4.0 ** kfloor, v.astype(np.float64))
+
+
 # The reference model's PRB functions
 
 class Cint(ctypes.Structure):
@@ -72,7 +85,6 @@ class Weights(ctypes.Structure):
 
 
 def load_model(build_dir):
-    import subprocess
     build_dir.mkdir(parents=True, exist_ok=True)
     library = build_dir / "libsmo_model.so"
     sources = [str(MODEL_DIR / name) for name in MODEL_SOURCES]
@@ -213,7 +225,7 @@ def main():
     parser.add_argument("--seed", default=SEED_NAME)
     parser.add_argument("--limit-db", type=float, help="exit 1 when the worst loss at FLOOR_STEPS reaches this")
     args = parser.parse_args()
-    lib = load_model(ROOT / "build" / "gen" / "noise_floor")
+    lib = load_model(ROOT / "build" / "gen" / ("noise_floor_check" if args.check_model else "noise_floor"))
     if args.check_model:
         ok = check_against_model(lib, args.check_model, args.seed)
         print("TEST PASSED" if ok else "TEST FAILED")

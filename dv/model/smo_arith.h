@@ -24,7 +24,7 @@ typedef struct {
 } smo_whiten_t;
 
 /* The floor sits this many powers of four below the median port */
-#define SMO_NOISE_FLOOR_STEPS 4
+#define SMO_NOISE_FLOOR_STEPS 3
 
 /* Factorization result of one PRB */
 typedef struct {

@@ -353,9 +353,9 @@ def check_whitening(model, rng, log):
             continue
         v = {p: min(max(noise[p], 1), 0xFFFFFF00) for p in enabled}
         k = {p: (int(np.frexp(np.float32(v[p]))[1]) - 1) // 2 for p in enabled}
-        # floor at four powers of four below the lower median of k
+        # floor at three powers of four below the lower median of k
         kref = sorted(k.values())[(len(enabled) + 1) // 2 - 1]
-        kfloor = max(0, kref - 4)
+        kfloor = max(0, kref - 3)
         for p in enabled:
             if k[p] < kfloor:
                 v[p] = 4 ** kfloor
