@@ -271,3 +271,38 @@ precoder rows were first covered by the reference model alone, and now by top-le
        round-robin pointer over the three ports, and the service only fills cycles the program leaves free
      - ``ldl_precoder_seed1`` to ``ldl_precoder_seed3`` (the PRB's cycle count is the same with the service
        idle and busy, and the share of each port at full rate), ``ldl_precoder_service_recip``
+
+Review of the precision rules
+-----------------------------
+
+The rows of M and the whitening factors were read again once the per-row exponent of exact mode was settled. Both
+rows are covered by the reference model and by top-level cases of both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - The precoder keeps one exponent for M. With eight layers at rho 0.7 and a far UE 30 dB weaker, a near UE's
+       row has an entry toward the far column about 22 times its diagonal, which sets the exponent, so the far
+       row's entries of about 0.02 round to steps of 2^-10 and the near UEs lose up to 2.1 dB
+     - serious
+     - One exponent ``em_i`` per row of M in the precoder as in exact mode; the per-layer normalization removes
+       the power of two, so the transposed apply is unchanged (:doc:`precoder`)
+     - ``model_precoder_ue_gain_spread_*`` and ``top_case_precoder_ue_gain_spread_*`` (UE gains 0 to -30 dB; the
+       rho 0.7 case is 0.39 dB from RZF on one layer and is a known issue), ``top_case_precoder_accuracy_*``
+   * - A floor relative to the loudest port fails with a blocker: 31 ports at 2^12 and one at 2^24 put a floor at
+       2^-10 of the largest variance at 2^14, so every good port is whitened as four times noisier and every SINR
+       and LLR scale comes out 6 dB low
+     - serious
+     - The floor is taken three powers of four below the lower median of the enabled ports' ``k_p``, and a port
+       above the median keeps its own variance (:doc:`ldl`). The offset was chosen with the bit-accurate model
+       (:doc:`arithmetic`): four powers of four let a dead port cost up to 0.32 dB at 30 dB, three keep it
+       within 0.25 dB
+     - ``top_case_noise_dead_port_beside_full_scale``, ``top_case_noise_loud_port_36db``,
+       ``top_case_noise_quiet_port_10db``, their ``ssor_`` and ``_precoder`` twins and ``model_case_`` runs,
+       ``gen_noise_floor_dead_port``, ``gen_whitening_matches_model``, ``model_check``
+

@@ -22,6 +22,20 @@ Failing tests
   clipped sample of data symbol 1, subcarrier 9 gives one LLR at +-127 with the wrong sign on layers 0 and 2. The
   confident sign check fails on those two LLRs. Since the median noise floor the weights are within 0.020 dB of
   MMSE and the reported SINR within 0.006 dB, so only the case's own clipping is left.
+* ``model_case_layer_spread_corr07_0to30db`` (and its ``top_case_`` twin and the twin's ``_precoder`` twin):
+  with eight layers from 0 to 30 dB per port on correlated ports (rho 0.7), the weights of one layer of one PRB
+  deliver 0.32 dB less than MMSE (15.56 dB against 15.88 dB, PRB 2, lane 4), and its report is 0.32 dB above
+  what they deliver. The reported SINR is within 0.006 dB. Even with one exponent per row, the 16-bit row of a
+  weak layer rounds its entries toward the strong columns to about 2^-16 of the row's largest entry, and that
+  step times a strong layer's Gram diagonal still leaks into the weak layer. The i.i.d. twin is within 0.175 dB
+  and the SSOR twins pass their 1 dB limit.
+* ``model_precoder_ue_gain_spread_corr07_30db`` and ``top_case_precoder_ue_gain_spread_corr07_30db``: with UE
+  gains of 0, -10, -20 and -30 dB on correlated ports (rho 0.7), a near UE's layer reaches 44.60 dB against
+  44.99 dB for RZF (PRB 83, layer 0), 0.39 dB apart. The model's own weights give the same figure, and RZF's
+  weights rounded to 16 bits lose nothing, while a double-precision emulation of 16-bit rows of M with one
+  exponent per row loses 0.44 dB on that PRB. The near UE's row of M has its largest entry toward a far UE's
+  column, 9 times its diagonal on that PRB, so the diagonal keeps about 12 bits. The i.i.d. case is within
+  0.16 dB.
 * ``ldl_precoder_tiny_alpha`` and ``ldl_prec_model_xcheck_tiny_alpha``: smo_ldl given a precoding alpha of 2^-20
   or less on near-dependent layers overflows binary32 (floored pivots with reciprocals near 2^20 and above). The RTL
   saturates the exponent and goes on with the value, the unit model keeps IEEE infinities and NaNs, and the job

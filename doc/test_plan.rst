@@ -48,6 +48,15 @@ Top level
    * - ``top_ssor_speed_2sym``, ``top_ssor_speed_4sym``
      - A 273-PRB, 8-layer, 256-QAM job with two and with four data symbols in both modes; SSOR must not be
        slower than exact mode at two data symbols
+   * - ``top_case_layer_spread_*``, ``top_case_two_ues_20db_apart``,
+       ``top_case_groups_25db_apart_1layer_qpsk_8layer_256qam``, their ``ssor_`` and ``_precoder`` twins
+     - Layers of one PRB from 0 to 30 dB, two UEs 20 dB apart and two groups 25 dB apart: reported and weight
+       SINR within 0.25 dB of MMSE in exact mode and within 1 dB in SSOR mode, for the rows of M with one exponent
+       each
+   * - ``top_case_noise_dead_port_beside_full_scale``, ``top_case_noise_loud_port_36db``,
+       ``top_case_noise_quiet_port_10db``, their ``ssor_`` and ``_precoder`` twins
+     - The median noise floor: a dead port beside 31 ports, a port with noise 36 dB above the rest and one 10 dB
+       below, in both modes
 
 The scoreboard checks in every top-level test that each LLR and report byte is written exactly once, at its address,
 with the model's value, that nothing else is written, that completion entries match the model and come only after
@@ -68,6 +77,14 @@ SSOR arithmetic
 ``model_ssor_numpy`` compares the C reference model with it bit for bit on 400 random PRBs, and ``ssor_*`` run
 smo_ssor against vectors written by the NumPy model.
 
+Whitening
+---------
+
+``gen_whitening_matches_model`` compares the NumPy whitening of ``dv/gen/noise_floor.py`` with the reference
+model's bit for bit on 2,000 noise tables with dead ports and port masks, ``model_check`` checks the model's factors
+against double precision with the median floor, and ``gen_noise_floor_dead_port`` measures the delivered SINR with a
+dead port beside 31 ports in both modes from 0 to 30 dB against the 0.25 dB target.
+
 Precoder build
 --------------
 
@@ -87,6 +104,8 @@ byte against the model, that nothing else is written, and that the completion (`
        ``top_case_precoder_saturation_disabled_ports``, ``top_case_precoder_identical_lanes_erased``
      - Every grid byte equal to the model's, SINR at the UEs within 0.25 dB of RZF, 0 to 30 dB, both channel
        models, the output shift, saturation and disabled ports
+   * - ``top_case_precoder_ue_gain_spread_*``
+     - UEs whose channel gains spread over 30 dB, within 0.25 dB of RZF, for the rows of M with one exponent each
    * - ``top_precoder_full_slot``, ``top_precoder_full_slot_eight_ues``
      - 273 PRBs, eight layers, 14 symbols within 240,000 cycles of the doorbell, with the array's busy share
    * - ``top_precoder_identical_columns``, ``top_precoder_zero_port``, ``top_precoder_mixed_groups``

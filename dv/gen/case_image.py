@@ -9,6 +9,10 @@ from pathlib import Path
 
 import numpy as np
 
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import noise_floor  # noqa: E402
+
 try:
     from py3gpp import nrSymbolModulate
 except ImportError:
@@ -125,8 +129,19 @@ def gram_factor(channel, lanes):
     raise ValueError(f"unknown Gram {channel['gram']}")
 
 
+def layer_gains(case, layout, group):
+    """Amplitude of each lane of a group from its UE's gain_db (one figure, or one per layer)."""
+    gains = []
+    for u, v, _, _ in layout.lanes(group):
+        gain_db = case["ues"][u].get("gain_db", 0.0)
+        if isinstance(gain_db, list):
+            gain_db = gain_db[v]
+        gains.append(10.0 ** (gain_db / 20.0))
+    return np.array(gains)
+
+
 def draw_channels(case, layout, rng):
-    """Unit-power channel of every PRB in work order, ports x lanes."""
+    """Channel of every PRB in work order, ports x lanes, unit power per entry before the gains."""
     if case["channel"]["model"] == "gram":
         return draw_gram_channels(case, layout, rng)
     factor = correlation_factor(case)
@@ -139,7 +154,7 @@ def draw_channels(case, layout, rng):
             h = factor @ h
         for first, second in case.get("identical_lanes", []):
             h[:, second] = h[:, first]
-        channels.append(gains[:, None] * h)
+        channels.append(gains[:, None] * h * layer_gains(case, layout, layout.groups[g])[None, :])
     return channels
 
 
@@ -159,6 +174,8 @@ def noise_profile(case, rng):
     """Noise variance per port relative to a unit-power channel entry."""
     spread = case.get("noise_spread_db", 0.0)
     offsets_db = rng.uniform(-spread / 2.0, spread / 2.0, PORTS) if spread else np.zeros(PORTS)
+    for port, offset_db in case.get("port_noise_db", {}).items():
+        offsets_db[int(port)] += offset_db
     variance = 10.0 ** ((offsets_db - case["snr_db"]) / 10.0)
     for port in case.get("zero_ports", []):
         variance[port] = 0.0
@@ -174,7 +191,7 @@ def quantize(values):
 def reference_prb(h, variance, port_mask):
     """MMSE SINR per lane and the block's erasure rule, in double precision."""
     ports = [p for p in range(PORTS) if (port_mask >> p) & 1]
-    v = np.maximum(variance[ports].astype(np.float64), 1.0)
+    v = noise_floor.floored_variance(variance, port_mask)[ports]
     hw = h[ports, :] / np.sqrt(v)[:, None]
     a = hw.conj().T @ hw + np.eye(h.shape[1])
     inverse_diag = np.real(np.diag(np.linalg.inv(a)))

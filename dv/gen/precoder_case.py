@@ -434,6 +434,8 @@ def run_case(case, model, problems, target="model", watchdog=0):
         h = rzf.draw_channel(rng, count, rho)
         for first, second in case.get("identical_lanes", []):
             h[:, second] = h[:, first]
+        gains_db = [case["ues"][u].get("gain_db", 0.0) for u in members for _ in range(layers[u])]
+        h = h * 10.0 ** (np.array(gains_db) / 20.0)[None, :]
         h_int = to_complex_int(h, a_h)
         h_int[[p for p in range(PORTS) if not (port_mask >> p) & 1], :] = 0
         channels.append(h_int)
