@@ -425,6 +425,15 @@ the others, which six squarings do not resolve (``make test T=gen_ssor_unit_dire
 failure).
 
 Layers of very different power expose the output format rather than the iteration. On 20 correlated channels with
-layers from 0 to 30 dB side by side, P itself is within 0.02 dB of MMSE, but the 16-bit M with one exponent loses
-up to 16 dB on the weakest layer. A double-precision emulation of exact mode's 16-bit M loses 15 dB on the same
-channels, so both modes share the limit (``make test T=gen_ssor_weak_strong_mmse``, listed as a known failure).
+layers from 0 to 30 dB side by side, P itself is within 0.02 dB of MMSE. With one exponent for the whole of M the
+16-bit rows lost up to 16 dB on the weakest layer. With one exponent per row they lose at most 0.81 dB, and a
+double-precision emulation of exact mode's 16-bit rows loses 1.32 dB on the same channels
+(``make test T=gen_ssor_weak_strong_mmse``).
+
+We also tried one exponent per row for P itself, and for P Rd, to see whether the unit-directions channel above
+improves when the null direction no longer sets the exponent of the other rows. It does not. With six squarings
+layers 0 and 1 reach 10.05 and -10.11 dB with row exponents against 9.92 and -10.22 dB with one exponent (MMSE
+13.27 and 0.78 dB), and with ten squarings they reach 10.31 and -16.19 dB against 7.83 and -5.03 dB. The error
+is already in C, whose squarings do not resolve the small eigenvalue, so the format of P is left as it is. The
+figures come from ``python3 dv/gen/ssor_row_exponents.py``, which runs the NumPy model with and without row
+exponents on P.

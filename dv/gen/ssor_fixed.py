@@ -205,11 +205,13 @@ def plus(*terms):
 
 # One PRB or a batch
 
-def ssor_batch(gram_re, gram_im, exponent, layers, qm, omega, sweeps, llr_scale, squarings=SQUARINGS, keep=False):
+def ssor_batch(gram_re, gram_im, exponent, layers, qm, omega, sweeps, llr_scale, squarings=SQUARINGS, keep=False,
+               p_rows=False):
     """SSOR weight formation of a batch of PRBs.
 
     gram_re, gram_im: (B, 8, 8) integers, only i <= j < n is read. exponent: E per PRB. layers: n per PRB.
-    qm: (B, 8) bits per symbol of each layer. omega (1..255), sweeps (1..4) and llr_scale apply to the batch."""
+    qm: (B, 8) bits per symbol of each layer. omega (1..255), sweeps (1..4) and llr_scale apply to the batch.
+    p_rows gives P one exponent per row, which doc/ssor.rst does not; it is there to measure what that would buy."""
     gram_re = np.asarray(gram_re, np.int64)
     gram_im = np.asarray(gram_im, np.int64)
     batch = gram_re.shape[0]
@@ -280,14 +282,14 @@ def ssor_batch(gram_re, gram_im, exponent, layers, qm, omega, sweeps, llr_scale,
         residual = plus(eye, negate(product(ahat, corr)))
         corr = plus(corr, product(corr, residual))
     residual = plus(eye, negate(product(ahat, sweep_op)))
-    p = plus(sweep_op, product(corr, residual))
+    p = normalize(exact_sum(sweep_op, product(corr, residual)), per_row=p_rows)
 
     # Gain, interference and noise
     gdiag = diagonal(r16, 21 + 2 * shift - two_e[:, None], mask)
     rg = plus(herm(y), negate(gdiag))
     z_exact = product(p, rg)
     z = normalize(z_exact, per_row=True)
-    pr = normalize(product(p, rdiag))
+    pr = normalize(product(p, rdiag), per_row=p_rows)
     offdiag = ~np.eye(LAYERS, dtype=bool)
     col_shift = (two_e[:, None] - 2 * shift)[:, None, :]
     z_weighted = Exact(np.where(offdiag, z.re, 0), np.where(offdiag, z.im, 0), z.e + col_shift)
@@ -330,7 +332,12 @@ def ssor_batch(gram_re, gram_im, exponent, layers, qm, omega, sweeps, llr_scale,
     c_mant = np.where(c > 0, c_mant, 0)
     row_e = np.where(c > 0, 14 - c_exp, 0)
     cdiag = diagonal(c_mant, row_e, mask)
-    m_exact = product(cdiag, pr)
+    if p_rows:
+        # a diagonal left operand has one term per entry, so PR's row exponents need no common inner exponent
+        scale = np.where(mask, c_mant, 0)[:, :, None]
+        m_exact = Exact(scale * pr.re, scale * pr.im, row_e[:, :, None] + pr.e)
+    else:
+        m_exact = product(cdiag, pr)
     m_e = m_exact.e + 21 - two_e[:, None, None] + shift[:, :, None] + shift[:, None, :]
     m = normalize(Exact(m_exact.re, m_exact.im, m_e), per_row=True)
     em = m.e[:, :, 0]
