@@ -459,7 +459,6 @@ module smo_ldl
   // ---------------------------------------------------------------------------------------------------------
   // Register file writes and scoreboard
 
-  logic [7:0] max_exp_q;
   logic [6:0] in_flight_q;
   logic [2:0] fired_ops;
   logic [2:0] retired_ops;
@@ -475,19 +474,6 @@ module smo_ldl
       retired_ops += 3'(lane_done[lane].valid && !lane_done[lane].service);
     end
     retired_ops += 3'(recip_tag_q[RECIP_LAT].valid && recip_tag_q[RECIP_LAT].kind == RECIP_TO_RF);
-  end
-
-  // Largest exponent of the entries of M written so far
-  logic [7:0] max_exp_d;
-
-  always_comb begin
-    max_exp_d = max_exp_q;
-    for (int lane = 0; lane < LDL_LANES; lane++) begin
-      if (lane_done[lane].valid && lane_done[lane].m_entry) begin
-        if (lane_z[lane][30:23] > max_exp_d) max_exp_d = lane_z[lane][30:23];
-        if (lane_z[lane][62:55] > max_exp_d) max_exp_d = lane_z[lane][62:55];
-      end
-    end
   end
 
   task automatic rf_write(input ldl_addr_t addr, input logic [63:0] value);
@@ -541,7 +527,6 @@ module smo_ldl
       pend_layer_q <= '0;
       unreliable_q <= '0;
       overgain_q <= '0;
-      max_exp_q <= '0;
       in_flight_q <= '0;
     end else begin
       in_flight_q <= in_flight_q + 7'(fired_ops) - 7'(retired_ops);
@@ -584,17 +569,13 @@ module smo_ldl
         end
       end
 
-      // Reliability of each pivot, gain of each layer, and the largest exponent of M
+      // Reliability of each pivot and gain of each layer
       if (prog_start) begin
         unreliable_q <= '0;
-        overgain_q <= '0;
-        max_exp_q <= '0;
-      end else begin
-        if (recip_tag_q[0].valid && recip_tag_q[0].kind == RECIP_TO_RF) begin
-          if (recip_pre_q == LDL_PRE_FLOOR) unreliable_q[recip_layer_q] <= recip_unreliable;
-          if (recip_pre_q == LDL_PRE_CLAMP) overgain_q[recip_layer_q] <= recip_overgain;
-        end
-        max_exp_q <= max_exp_d;
+        overgain_q   <= '0;
+      end else if (recip_tag_q[0].valid && recip_tag_q[0].kind == RECIP_TO_RF) begin
+        if (recip_pre_q == LDL_PRE_FLOOR) unreliable_q[recip_layer_q] <= recip_unreliable;
+        if (recip_pre_q == LDL_PRE_CLAMP) overgain_q[recip_layer_q] <= recip_overgain;
       end
     end
   end
@@ -675,7 +656,6 @@ module smo_ldl
       .prb_index_q(prb_index_q),
       .layer_ctx_q(layer_ctx_q),
       .erased(erased),
-      .max_exp_q(max_exp_q),
       .out_rf_row(out_rf_row),
       .rf_out_row(rf_out_row),
       .rf_out_beta(rf_out_beta),

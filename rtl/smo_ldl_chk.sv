@@ -99,6 +99,39 @@ module smo_ldl_chk
                    ldl_sinr_stat_valid && ldl_sinr_stat.erased |-> ldl_sinr_stat.sinr == '0);
   assert property (@(posedge clk) disable iff (!rst_n) smo_ldl.in_flight_q <= 7'd40);
 
+  // Every row of M has its own exponent: a row that is not zero peaks in [2^14, 2^15) against it, and a row of
+  // zeros has exponent 0
+  logic minv_row_peak;
+
+  always_comb begin
+    minv_row_peak = 1'b0;
+    for (int col = 0; col < SMO_LAYERS; col++) begin
+      minv_row_peak |= $signed(ldl_seq_minv.value[col].re) >= 16'sd16384 || $signed(
+          ldl_seq_minv.value[col].re) <= -16'sd16384 || $signed(ldl_seq_minv.value[col].im) >=
+          16'sd16384 || $signed(ldl_seq_minv.value[col].im) <= -16'sd16384;
+    end
+  end
+
+  a_row_exponent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldl_seq_minv_valid |-> (ldl_seq_minv.value == '0) ? ldl_seq_minv.exponent == '0 : minv_row_peak);
+
+  // Whitening: when a detection job's factors leave, no port lies below the floor, and kmin is at or above it
+  // when a port is enabled
+  logic whiten_floored;
+
+  always_comb begin
+    whiten_floored = !smo_ldl.u_whiten.any_port_q ||
+        smo_ldl.u_whiten.kmin_q >= smo_ldl.u_whiten.floor_k;
+    for (int port = 0; port < SMO_PORTS; port++) begin
+      whiten_floored &= smo_ldl.u_whiten.port_k_q[port] >= smo_ldl.u_whiten.floor_k;
+    end
+  end
+
+  a_whiten_floor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldl_seq_whiten_valid && !smo_ldl.u_whiten.whiten_prog_precode_q[ldl_seq_whiten.slot] |-> whiten_floored);
+
   // Pivots: after the floor every pivot is at least one (alpha in a precoding PRB), and the raw pivot p is
   // unreliable when it is zero, negative or subnormal, or when p * 2^12 < A_jj
   logic        pivot_test;

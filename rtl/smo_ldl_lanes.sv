@@ -78,18 +78,11 @@ module smo_ldl_lanes
           lane_tag_q[lane][0] <= '{
               valid: 1'b1,
               service: 1'b0,
-              m_entry: group_lane[lane].m_entry,
               dst: group_lane[lane].dst,
               srv: '0
           };
         end else if (lane == LDL_LANES - 1 && srv_lane_issue) begin
-          lane_tag_q[lane][0] <= '{
-              valid: 1'b1,
-              service: 1'b1,
-              m_entry: 1'b0,
-              dst: '0,
-              srv: srv_lane_id
-          };
+          lane_tag_q[lane][0] <= '{valid: 1'b1, service: 1'b1, dst: '0, srv: srv_lane_id};
         end
         for (int stage = 1; stage <= LANE_LAT; stage++) begin
           lane_tag_q[lane][stage] <= lane_tag_q[lane][stage-1];

@@ -1,6 +1,7 @@
 // Output of one PRB: the eight rows of M rounded to 16-bit block floating point for smo_seq, and one statistic
-// per layer for smo_sinr. Rows are read from the register file one a cycle (stage A) and rounded (stage B). Row
-// 7 is held back until smo_sinr has taken the PRB's last statistic. A precoding PRB sends rows only, with beta 0.
+// per layer for smo_sinr. Rows are read from the register file one a cycle with the largest exponent of the row
+// (stage A) and rounded against it (stage B), so every row has its own exponent. Row 7 is held back until
+// smo_sinr has taken the PRB's last statistic. A precoding PRB sends rows only, with beta 0.
 module smo_ldl_out
   import smo_pkg::*;
   import smo_ldl_pkg::*;
@@ -18,7 +19,6 @@ module smo_ldl_out
     input smo_layer_ctx_t [SMO_LAYERS-1:0] layer_ctx_q,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [SMO_LAYERS-1:0] erased,
-    input logic [7:0] max_exp_q,
     output logic [SMO_LAYER_W-1:0] out_rf_row,
     input logic [SMO_LAYERS-1:0][63:0] rf_out_row,
     input logic [SMO_LAYERS-1:0][31:0] rf_out_beta,
@@ -39,13 +39,11 @@ module smo_ldl_out
 
   assign out_rf_row = row_index_q[SMO_LAYER_W-1:0];
 
-  logic signed [7:0] m_exponent;
-  assign m_exponent = (max_exp_q == 8'd0) ? 8'sd0 : 8'(9'd141 - {1'b0, max_exp_q});
-
-  // Stage A: raw row
+  // Stage A: raw row and its largest exponent
   logic        row_a_valid_q;
   logic [ 2:0] row_a_index_q;
-  logic [63:0] row_a_value_q  [SMO_LAYERS];
+  logic [63:0] row_a_value_q   [SMO_LAYERS];
+  logic [ 7:0] row_a_max_exp_q;
   logic [31:0] row_a_beta_q;
   logic        row_a_erased_q;
   logic        row_a_used_q;
@@ -61,15 +59,49 @@ module smo_ldl_out
       (row_a_index_q != 3'(SMO_LAYERS - 1) || stats_sent);
   assign row_a_load = ctrl_out_start && (row_index_q < 4'(SMO_LAYERS)) && (!row_a_valid_q || row_b_load);
 
+  // Largest biased exponent of the row's parts, as a tree of pairs
+  function automatic logic [7:0] larger(input logic [7:0] a, input logic [7:0] b);
+    return (a > b) ? a : b;
+  endfunction
+
+  logic [  SMO_LAYERS-1:0][63:0] row_value;
+  logic [2*SMO_LAYERS-1:0][ 7:0] exp_level0;
+  logic [  SMO_LAYERS-1:0][ 7:0] exp_level1;
+  logic [SMO_LAYERS/2-1:0][ 7:0] exp_level2;
+  logic [SMO_LAYERS/4-1:0][ 7:0] exp_level3;
+  logic [             7:0]       row_max_exp;
+
+  always_comb begin
+    for (int col = 0; col < SMO_LAYERS; col++) begin
+      row_value[col] = (row_index_q < layers_q && col < int'(layers_q)) ? rf_out_row[col] : 64'd0;
+      exp_level0[2*col] = row_value[col][30:23];
+      exp_level0[2*col+1] = row_value[col][62:55];
+    end
+    for (int pair = 0; pair < SMO_LAYERS; pair++) begin
+      exp_level1[pair] = larger(exp_level0[2*pair], exp_level0[2*pair+1]);
+    end
+    for (int pair = 0; pair < SMO_LAYERS / 2; pair++) begin
+      exp_level2[pair] = larger(exp_level1[2*pair], exp_level1[2*pair+1]);
+    end
+    for (int pair = 0; pair < SMO_LAYERS / 4; pair++) begin
+      exp_level3[pair] = larger(exp_level2[2*pair], exp_level2[2*pair+1]);
+    end
+    row_max_exp = larger(exp_level3[0], exp_level3[1]);
+  end
+
+  // em = 14 - Emax of the row, or 0 for a row of zeros
+  logic signed [7:0] m_exponent;
+  assign m_exponent = (row_a_max_exp_q == 8'd0) ? 8'sd0 : 8'(9'd141 - {1'b0, row_a_max_exp_q});
+
   always_ff @(posedge clk) begin
     if (row_a_load) begin
-      row_a_index_q  <= row_index_q[2:0];
-      row_a_used_q   <= (row_index_q < layers_q);
+      row_a_max_exp_q <= row_max_exp;
+      row_a_index_q <= row_index_q[2:0];
+      row_a_used_q <= (row_index_q < layers_q);
       row_a_erased_q <= erased[row_index_q[2:0]] && (row_index_q < layers_q);
-      row_a_beta_q   <= rf_out_beta[row_index_q[2:0]];
+      row_a_beta_q <= rf_out_beta[row_index_q[2:0]];
       for (int col = 0; col < SMO_LAYERS; col++) begin
-        row_a_value_q[col] <= (row_index_q < layers_q && col < int'(layers_q)) ?
-            rf_out_row[col] : 64'd0;
+        row_a_value_q[col] <= row_value[col];
       end
     end
   end

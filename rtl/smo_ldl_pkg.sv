@@ -77,7 +77,6 @@ package smo_ldl_pkg;
     logic      conj_a;
     logic      conj_b;
     logic      subtract;
-    logic      m_entry;
   } ldl_lane_op_t;
 
   typedef struct packed {
@@ -175,7 +174,6 @@ package smo_ldl_pkg;
   typedef struct packed {
     logic        valid;
     logic        service;
-    logic        m_entry;
     ldl_addr_t   dst;
     ldl_srv_id_t srv;
   } ldl_lane_tag_t;
@@ -280,5 +278,8 @@ package smo_ldl_pkg;
     magnitude = (mant + (40'd1 << (shift - 6'd1))) >> shift;
     return (magnitude > 40'(LDL_BETA_MAX)) ? LDL_BETA_MAX : magnitude[17:0];
   endfunction
+
+  // Noise floor of a job, in powers of four below the lower median of the enabled ports' variances
+  localparam int unsigned LDL_NOISE_FLOOR_STEPS = 4;
 
 endpackage

@@ -219,22 +219,19 @@ module smo_ldl_prog
       end
       LDL_PH_MUP: begin
         op.dst = ldl_tri_addr(LDL_BANK_N, row, other);
-        op.a = b_addr(4'(x), y);
-        op.b = ldl_scalar_addr(LDL_SC_LAM, row);
-        op.m_entry = 1'b1;
+        op.a   = b_addr(4'(x), y);
+        op.b   = ldl_scalar_addr(LDL_SC_LAM, row);
       end
       LDL_PH_MLO: begin
         op.dst = ldl_tri_addr(LDL_BANK_P, other, row);
         op.a = b_addr(4'(y), x);
         op.conj_a = 1'b1;
         op.b = ldl_scalar_addr(LDL_SC_LAM, row);
-        op.m_entry = 1'b1;
       end
       LDL_PH_MDG: begin
         op.dst = b_addr(4'(y), y);
-        op.a = ldl_scalar_addr(LDL_SC_GAIN, other);
-        op.b = ldl_scalar_addr(LDL_SC_LAM, other);
-        op.m_entry = 1'b1;
+        op.a   = ldl_scalar_addr(LDL_SC_GAIN, other);
+        op.b   = ldl_scalar_addr(LDL_SC_LAM, other);
       end
       default: op.valid = 1'b0;
     endcase

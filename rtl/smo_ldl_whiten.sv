@@ -1,7 +1,8 @@
 // Whitening factors of a job, from the reciprocal square root of each port's noise variance. Each variance is
-// clamped, converted to binary32 and split into f * 4^k, then f goes to the shared reciprocal unit in cycles the
-// program leaves free, and the results are scaled against the smallest k of the enabled ports. A precoding job
-// has no whitening. It gets the reciprocal of its alpha instead, and a whitening item of zeros.
+// clamped, converted to binary32 and split into f * 4^k, and the enabled ports' k are counted into cumulative
+// bins. The lower median of k sets a floor, ports below it are raised to it, and then f goes to the shared
+// reciprocal unit in cycles the program leaves free and the results are scaled against the smallest k left. A
+// precoding job has no whitening. It gets the reciprocal of its alpha instead, and a whitening item of zeros.
 module smo_ldl_whiten
   import smo_pkg::*;
   import smo_ldl_pkg::*;
@@ -37,10 +38,14 @@ module smo_ldl_whiten
   localparam bit PREC = PRECODER;
 
   localparam logic [31:0] VAR_MAX = 32'hFFFF_FF00;
+  localparam logic [31:0] FP_ONE = 32'h3F80_0000;
+  localparam int unsigned K_BINS = 16;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     WHITEN_IDLE,
     WHITEN_CONVERT,
+    WHITEN_MEDIAN,
+    WHITEN_FLOOR,
     WHITEN_ISSUE,
     WHITEN_WAIT,
     WHITEN_SEND,
@@ -57,6 +62,8 @@ module smo_ldl_whiten
   logic      [ SMO_PORTS-1:0][            3:0] port_k_q;
   logic      [ SMO_PORTS-1:0][           31:0] port_f_q;
   logic      [           3:0]                  kmin_q;
+  logic      [    K_BINS-1:0][   SMO_PORT_W:0] bin_count_q;
+  logic      [           3:0]                  kref_q;
   logic                                        any_port_q;
   logic      [ SMO_PORTS-1:0][SMO_WHITE_W-1:0] wp_q;
 
@@ -97,6 +104,20 @@ module smo_ldl_whiten
     port_f = {1'b0, port_fp[30:23] - {3'd0, port_k, 1'b0}, port_fp[22:0]};
   end
 
+  // Lower median of the enabled ports' k: the number of bins that hold fewer than half of the ports. The floor
+  // lies LDL_NOISE_FLOOR_STEPS powers of four below it.
+  logic [SMO_PORT_W:0] half_count;
+  logic [         3:0] median_k;
+  logic [         3:0] floor_k;
+
+  always_comb begin
+    half_count = (bin_count_q[K_BINS-1] + 1'b1) >> 1;
+    median_k   = '0;
+    for (int bin = 0; bin < K_BINS; bin++) median_k += 4'(bin_count_q[bin] < half_count);
+  end
+
+  assign floor_k = (kref_q > 4'(LDL_NOISE_FLOOR_STEPS)) ? kref_q - 4'(LDL_NOISE_FLOOR_STEPS) : '0;
+
   assign jobq_ldl_cfg_ready = (whiten_q == WHITEN_IDLE);
   logic cfg_precode;
   logic alpha_issue;
@@ -122,6 +143,8 @@ module smo_ldl_whiten
       whiten_port_q <= '0;
       kmin_q <= '0;
       any_port_q <= 1'b0;
+      bin_count_q <= '0;
+      kref_q <= '0;
       whiten_prog_scale_q <= '0;
     end else begin
       unique case (whiten_q)
@@ -136,6 +159,7 @@ module smo_ldl_whiten
             whiten_port_q <= '0;
             kmin_q <= 4'hF;
             any_port_q <= 1'b0;
+            bin_count_q <= '0;
             whiten_q <= WHITEN_CONVERT;
             if (cfg_precode) begin
               kmin_q   <= '0;
@@ -151,16 +175,33 @@ module smo_ldl_whiten
             if (cfg_mask_q[convert_port_q]) begin
               any_port_q <= 1'b1;
               if (port_k < kmin_q) kmin_q <= port_k;
+              for (int bin = 0; bin < K_BINS; bin++) begin
+                if (port_k <= 4'(bin)) bin_count_q[bin] <= bin_count_q[bin] + 1'b1;
+              end
             end
           end
           whiten_port_q <= whiten_port_q + 1'b1;
           if (whiten_port_q == (SMO_PORT_W + 1)'(SMO_PORTS)) begin
             whiten_port_q <= '0;
-            whiten_q <= WHITEN_ISSUE;
+            whiten_q <= WHITEN_MEDIAN;
           end
         end
-        WHITEN_ISSUE: begin
+        WHITEN_MEDIAN: begin
+          kref_q   <= median_k;
+          whiten_q <= WHITEN_FLOOR;
+        end
+        WHITEN_FLOOR: begin
+          for (int port = 0; port < SMO_PORTS; port++) begin
+            if (port_k_q[port] < floor_k) begin
+              port_k_q[port] <= floor_k;
+              port_f_q[port] <= FP_ONE;
+            end
+          end
           if (!any_port_q) kmin_q <= '0;
+          else if (kmin_q < floor_k) kmin_q <= floor_k;
+          whiten_q <= WHITEN_ISSUE;
+        end
+        WHITEN_ISSUE: begin
           if (whiten_recip_issue) begin
             whiten_port_q <= whiten_port_q + 1'b1;
             if (whiten_port_q == (SMO_PORT_W + 1)'(SMO_PORTS - 1)) begin

@@ -136,10 +136,13 @@ int ldl_model_fp_of_db(double level_db, int low_bits) {
 
 int ldl_model_dd(int mod) { return (int)dd_bits[mod & 3]; }
 
+// Powers of four between the lower median of the enabled ports' k and the noise floor
+#define NOISE_FLOOR_STEPS 4
+
 void ldl_model_whiten(const int *var, int mask, int *wp, int *kmin) {
   int k[PORTS];
   float f[PORTS];
-  int any = 0;
+  int enabled = 0;
   int low = 15;
   for (int p = 0; p < PORTS; p++) {
     uint32_t v = (uint32_t)var[p];
@@ -149,12 +152,26 @@ void ldl_model_whiten(const int *var, int mask, int *wp, int *kmin) {
     int e = (int)((bits_of(x) >> 23) & 0xFF) - 127;
     k[p] = e / 2;
     f[p] = ldexpf(x, -2 * k[p]);
-    if ((mask >> p) & 1) {
-      any = 1;
-      if (k[p] < low) low = k[p];
-    }
+    if ((mask >> p) & 1) enabled++;
   }
-  if (!any) low = 0;
+
+  // Lower median: the smallest k with at least ceil(N / 2) enabled ports at or below it
+  int kref = 0;
+  for (int level = 15; level >= 0; level--) {
+    int at_or_below = 0;
+    for (int p = 0; p < PORTS; p++) at_or_below += ((mask >> p) & 1) && k[p] <= level;
+    if (enabled > 0 && 2 * at_or_below >= enabled) kref = level;
+  }
+  int kfloor = kref > NOISE_FLOOR_STEPS ? kref - NOISE_FLOOR_STEPS : 0;
+  for (int p = 0; p < PORTS; p++) {
+    if (!((mask >> p) & 1)) continue;
+    if (k[p] < kfloor) {
+      k[p] = kfloor;
+      f[p] = 1.0f;
+    }
+    if (k[p] < low) low = k[p];
+  }
+  if (!enabled) low = 0;
   *kmin = low;
   for (int p = 0; p < PORTS; p++) {
     if (!((mask >> p) & 1)) {
@@ -237,13 +254,13 @@ static void factor(int n, int e, const int64_t *gram, float alpha, factor_t *f) 
   }
 }
 
-// Rows of M = diag(lambda) A^-1 with M_ii = lambda_i a_i, rounded to 16 bits with their block exponent
+// Rows of M = diag(lambda) A^-1 with M_ii = lambda_i a_i, each row rounded to 16 bits against its own exponent
 static void m_rows(int n, const factor_t *f, const float *lam, const float *gain, int *m16, int *em) {
   cfloat M[LAYERS][LAYERS];
   memset(M, 0, sizeof M);
-  int emax = 0;
-  for (int i = 0; i < n; i++) {
-    for (int j = 0; j < n; j++) {
+  for (int i = 0; i < LAYERS; i++) {
+    int emax = 0;
+    for (int j = 0; j < n && i < n; j++) {
       if (i < j) M[i][j] = scale(f->B[i][j], lam[i]);
       else if (i > j) M[i][j] = scale(conjf_(f->B[j][i]), lam[i]);
       else {
@@ -255,14 +272,12 @@ static void m_rows(int n, const factor_t *f, const float *lam, const float *gain
       if (ere > emax) emax = ere;
       if (eim > emax) emax = eim;
     }
-  }
-  *em = emax == 0 ? 0 : 141 - emax;
-  for (int i = 0; i < LAYERS; i++) {
+    em[i] = emax == 0 ? 0 : 141 - emax;
     for (int j = 0; j < LAYERS; j++) {
       for (int part = 0; part < 2; part++) {
         int value = 0;
         if (i < n && j < n) {
-          double x = ldexp((double)(part ? M[i][j].im : M[i][j].re), *em);
+          double x = ldexp((double)(part ? M[i][j].im : M[i][j].re), em[i]);
           double mag = floor(fabs(x) + 0.5);
           if (mag > 32767.0) mag = 32767.0;
           value = x < 0 ? -(int)mag : (int)mag;
@@ -440,10 +455,10 @@ double ldl_model_sinr_error_db(int n, int e, const int64_t *gram) {
   (void)adiag;
   int64_t dummy_gram[72];
   memcpy(dummy_gram, gram, sizeof dummy_gram);
-  int mods[LAYERS] = {0}, m16[128], em, beta[LAYERS], erased[LAYERS], sinr_bits[LAYERS], gain_bits[LAYERS];
+  int mods[LAYERS] = {0}, m16[128], em[LAYERS], beta[LAYERS], erased[LAYERS], sinr_bits[LAYERS], gain_bits[LAYERS];
   int invd_bits[LAYERS];
   double residual, min_pivot, g_max;
-  ldl_model_prb(n, e, dummy_gram, mods, 256, m16, &em, beta, erased, sinr_bits, gain_bits, invd_bits, &residual,
+  ldl_model_prb(n, e, dummy_gram, mods, 256, m16, em, beta, erased, sinr_bits, gain_bits, invd_bits, &residual,
                 &min_pivot, &g_max);
   double worst = 0.0;
   for (int i = 0; i < n; i++) {
@@ -463,7 +478,8 @@ double ldl_model_sinr_error_db(int n, int e, const int64_t *gram) {
 
 // Test channels: kind 0 i.i.d., 1 correlated across layers (rho 0.7), 2 layers 0 and 1 identical with tiny
 // noise, 3 identical columns of constant entries with every Gram entry exactly 2^30, 4 three layers close to
-// dependent: layer 1 is layer 0 plus a small difference, and layer 2 is mostly 20 times that difference
+// dependent: layer 1 is layer 0 plus a small difference, and layer 2 is mostly 20 times that difference, 5
+// correlated as kind 1 with the layer powers spread evenly over 30 dB, layer 0 the strongest
 static uint64_t rng_state;
 
 static double uniform01(void) {
@@ -487,7 +503,7 @@ void ldl_gen_prb(int seed, int kind, int n, int snr_db, int64_t *gram, int *e) {
       hi[p][l] = gauss() * sigma;
     }
   }
-  if (kind == 1) {
+  if (kind == 1 || kind == 5) {
     // Cholesky factor of rho^|i-j| applied across layers
     double rho = 0.7, c[LAYERS][LAYERS];
     memset(c, 0, sizeof c);
@@ -511,6 +527,15 @@ void ldl_gen_prb(int seed, int kind, int n, int snr_db, int64_t *gram, int *e) {
       for (int i = 0; i < LAYERS; i++) {
         hr[p][i] = tr[i];
         hi[p][i] = ti[i];
+      }
+    }
+  }
+  if (kind == 5 && n >= 2) {
+    for (int l = 0; l < n; l++) {
+      double gain = pow(10.0, -1.5 * l / (n - 1));
+      for (int p = 0; p < PORTS; p++) {
+        hr[p][l] *= gain;
+        hi[p][l] *= gain;
       }
     }
   }

@@ -11,15 +11,16 @@ void ldl_model_prec_prb(int n, int e, const int64_t *gram, int alpha_bits, int *
                         double *residual, double *g_max);
 
 // Alpha of 0 to 30 dB with the channel power 0 to 30 dB above it, and on every 25th PRB up to 2^63, all in the
-// valid range of 1 to 2^64. With --tiny, alpha of 2^-20 and the smallest normal number, below that range, and
-// with --alpha-one the same PRBs at alpha 1.0.
+// valid range of 1 to 2^64, then 400 PRBs of correlated layers spread over 30 dB. With --tiny, the first 5,000
+// PRBs at alpha of 2^-20 and the smallest normal number, below that range, and with --alpha-one all of them at
+// alpha 1.0.
 int main(int argc, char **argv) {
   int tiny = argc > 1 && !strcmp(argv[1], "--tiny");
   int alpha_one = argc > 1 && !strcmp(argv[1], "--alpha-one");
   int cases = 0, mismatches = 0, erased_layers = 0;
 
-  for (int seed = 1; seed <= 5000; seed++) {
-    int kind = seed % 5, n = 1 + (seed / 5) % 8;
+  for (int seed = 1; seed <= (tiny ? 5000 : 5400); seed++) {
+    int kind = seed <= 5000 ? seed % 5 : 5, n = 1 + (seed / 5) % 8;
     int alpha_db = (seed * 13) % 31;
     int power_db = alpha_db + (seed * 7) % 31;
     int64_t gram[72];
@@ -28,7 +29,7 @@ int main(int argc, char **argv) {
     uint32_t alpha_bits;
     smo_cint_t g[SMO_LAYERS][SMO_LAYERS];
     prec_ldl_t ref;
-    int m16[128], em, erased[8];
+    int m16[128], em[8], erased[8];
     double residual, g_max;
     int differs = 0;
 
@@ -45,9 +46,11 @@ int main(int argc, char **argv) {
       }
     }
     factor_prb(n, g, e, alpha, &ref);
-    ldl_model_prec_prb(n, e, gram, (int)alpha_bits, m16, &em, erased, &residual, &g_max);
+    ldl_model_prec_prb(n, e, gram, (int)alpha_bits, m16, em, erased, &residual, &g_max);
 
-    if (em != ref.em) differs = 1;
+    for (int i = 0; i < SMO_LAYERS; i++) {
+      if (em[i] != ref.em[i]) differs = 1;
+    }
     for (int i = 0; i < n; i++) {
       if (erased[i] != ref.erased[i]) differs = 1;
       erased_layers += erased[i];
@@ -63,8 +66,8 @@ int main(int argc, char **argv) {
     if (differs) {
       mismatches++;
       if (mismatches <= 10) {
-        printf("ERROR seed %d kind %d layers %d power %d dB alpha %08x: em %d, expected %d\n", seed, kind, n,
-               power_db, alpha_bits, em, ref.em);
+        printf("ERROR seed %d kind %d layers %d power %d dB alpha %08x: row 0 em %d, expected %d\n", seed, kind,
+               n, power_db, alpha_bits, em[0], ref.em[0]);
       }
     }
   }

@@ -20,7 +20,7 @@ module tb_ldl #(
     input int mods[8],
     input int llr_scale,
     output int m16[128],
-    output int em,
+    output int em[8],
     output int beta[8],
     output int erased[8],
     output int sinr_bits[8],
@@ -36,7 +36,7 @@ module tb_ldl #(
     input longint gram[72],
     input int alpha_bits,
     output int m16[128],
-    output int em,
+    output int em[8],
     output int erased[8],
     output real residual,
     output real g_max
@@ -78,6 +78,9 @@ module tb_ldl #(
   localparam int PORT_SSOR = 1;
   localparam int PORT_PREC = 2;
   localparam int PORTS = PRECODER ? 3 : 2;
+  localparam int VAR_DEAD_PORT = 3;
+  localparam int VAR_LOUD_PORT = 4;
+  localparam int VAR_QUIET_PORT = 5;
 
   logic clk = 1'b0;
   // rst_n starts high and falls at time 0, so that asynchronous resets see an edge in a two-state simulator
@@ -119,6 +122,9 @@ module tb_ldl #(
 
   // Test state
   int seed_base;
+  int last_kmin;
+  int last_wp[32];
+  int spread_rows = 0;
   int slot_scale[2];
   int slot_alpha[2];
   int last_cycles = 0;
@@ -490,7 +496,12 @@ module tb_ldl #(
       unique case (var_kind)
         0: variance[port] = int'($urandom_range(1, 4000));
         1: variance[port] = int'($urandom() >> $urandom_range(0, 31));
-        default: variance[port] = (port % 5 == 0) ? 0 : int'(32'hFFFF_FFF0 - port);
+        2: variance[port] = (port % 5 == 0) ? 0 : int'(32'hFFFF_FFF0 - port);
+        // Ports near 12000 beside one dead port, one port 36 dB louder or one port 10 dB quieter
+        VAR_DEAD_PORT: variance[port] = (port == 5) ? 0 : int'($urandom_range(11000, 13000));
+        VAR_LOUD_PORT:
+        variance[port] = (port == 9) ? 47_772_000 : int'($urandom_range(11000, 13000));
+        default: variance[port] = (port == 20) ? 1200 : int'($urandom_range(11000, 13000));
       endcase
       cfg.noise_var[port] = variance[port];
     end
@@ -499,6 +510,8 @@ module tb_ldl #(
     cfg.llr_scale = 16'(llr_scale);
     slot_scale[slot] = llr_scale;
     ldl_model_whiten(variance, mask, wp, kmin);
+    last_kmin = kmin;
+    last_wp = wp;
     expected.slot = slot;
     expected.kmin = 4'(kmin);
     for (int port = 0; port < 32; port++) expected.wp[port] = 16'(wp[port]);
@@ -510,13 +523,30 @@ module tb_ldl #(
     jobq_ldl_cfg_valid <= 1'b0;
   endtask
 
+  // Every row of M that is not zero peaks in [2^14, 2^15) against its own exponent, whatever the other rows
+  task automatic check_row_peaks(input int n, input int m16[128], input int em[8],
+                                 input string what);
+    for (int row = 0; row < 8; row++) begin
+      int peak = 0;
+      for (int part = 0; part < 16; part++) begin
+        int value = m16[row*16+part];
+        if (value < 0) value = -value;
+        if (value > peak) peak = value;
+      end
+      if (peak == 0 && em[row] != 0)
+        fail($sformatf("%s: zero row %0d with exponent %0d", what, row, em[row]));
+      if (peak != 0 && (peak < 16384 || row >= n))
+        fail($sformatf("%s: row %0d of %0d peaks at %0d", what, row, n, peak));
+    end
+  endtask
+
   task automatic send_prb(input smo_slot_t slot, input int prb, input int n, input int kind,
                           input int snr_db, input int seed, input int llr_scale);
     longint gram[72];
     int e;
     int mods[8];
     int m16[128];
-    int em;
+    int em[8];
     int beta[8];
     int erased[8];
     int sinr_bits[8];
@@ -540,6 +570,8 @@ module tb_ldl #(
     end
     ldl_model_prb(n, e, gram, mods, slot_scale[slot], m16, em, beta, erased, sinr_bits, gain_bits,
                   invd_bits, residual, min_pivot, g_max);
+    check_row_peaks(n, m16, em, $sformatf("PRB %0d kind %0d", prb, kind));
+    if (kind == 5) spread_rows += n;
 
     // Checks on the model's own arithmetic
     any_erased = 1'b0;
@@ -598,7 +630,7 @@ module tb_ldl #(
       expected.prb = 9'(prb);
       expected.row = 3'(row);
       expected.last = (row == 7);
-      expected.exponent = 8'(em);
+      expected.exponent = 8'(em[row]);
       expected.erased = erased[row][0];
       expected.beta = 18'(beta[row]);
       for (int col = 0; col < 8; col++) begin
@@ -678,7 +710,7 @@ module tb_ldl #(
     longint gram[72];
     int e;
     int m16[128];
-    int em;
+    int em[8];
     int erased[8];
     real residual;
     real g_max;
@@ -694,6 +726,8 @@ module tb_ldl #(
       ctx[layer].report_idx = 6'($urandom_range(0, 63));
     end
     ldl_model_prec_prb(n, e, gram, slot_alpha[slot], m16, em, erased, residual, g_max);
+    check_row_peaks(n, m16, em, $sformatf("precoding PRB %0d kind %0d", prb, kind));
+    if (kind == 5) spread_rows += n;
 
     any_erased = 1'b0;
     for (int layer = 0; layer < n; layer++) any_erased |= (erased[layer] != 0);
@@ -713,7 +747,7 @@ module tb_ldl #(
       expected.prb = 9'(prb);
       expected.row = 3'(row);
       expected.last = (row == 7);
-      expected.exponent = 8'(em);
+      expected.exponent = 8'(em[row]);
       expected.erased = erased[row][0];
       for (int col = 0; col < 8; col++) begin
         expected.value[col].re = 16'(m16[(row*8+col)*2]);
@@ -845,6 +879,8 @@ module tb_ldl #(
         "worst SINR difference of kept layers from a double-precision inverse: %g dB (bound %g)",
         worst_sinr_db, SINR_ERROR_DB);
     $display("directed reciprocals checked: %0d", srv_directed_checked);
+    $display("rows of PRBs with layers spread over 30 dB: %0d", spread_rows);
+    if (!directed_only && spread_rows == 0) fail("no PRB with layers spread over 30 dB");
     $display("cycles from first Gram entry to last M row, 8 layers, no stalls: %0d", worst_cycles);
     if (srv_checked[PORT_SINR] == 0 || srv_checked[PORT_SSOR] == 0)
       fail("a service port had no response checked");
@@ -986,6 +1022,50 @@ module tb_ldl #(
 
     if (directed_only) finish_test();
 
+    // Directed: the noise floor. The bulk of the ports is near 12000 (k = 6), so the floor is k = 2. A dead port
+    // is raised to it, a port 36 dB louder (k = 12) or 10 dB quieter (k = 5) keeps its own variance, one enabled
+    // port sets kmin alone, and with no enabled port kmin is 0.
+    begin
+      int dead_wp_min;
+      send_cfg(1'b0, 32'hFFFF_FFFF, 256, VAR_DEAD_PORT);
+      dead_wp_min = 32767;
+      for (int port = 0; port < 32; port++) begin
+        if (port != 5 && last_wp[port] < dead_wp_min) dead_wp_min = last_wp[port];
+      end
+      if (last_kmin != 2 || last_wp[5] != 32767 || dead_wp_min < 1024)
+        fail($sformatf(
+             "dead port: kmin %0d, its wp %0d, smallest other wp %0d",
+             last_kmin,
+             last_wp[5],
+             dead_wp_min
+             ));
+      send_prb(1'b0, 20, 8, 1, 20, seed_base + 20, 256);
+      send_cfg(1'b1, 32'hFFFF_FFFF, 256, VAR_LOUD_PORT);
+      if (last_kmin != 6) fail($sformatf("loud port: kmin %0d, expected 6", last_kmin));
+      send_prb(1'b1, 21, 4, 0, 20, seed_base + 21, 256);
+      send_cfg(1'b0, 32'hFFFF_FFFF, 256, VAR_QUIET_PORT);
+      if (last_kmin != 5) fail($sformatf("quiet port: kmin %0d, expected 5", last_kmin));
+      send_cfg(1'b1, 32'h0000_0020, 256, VAR_DEAD_PORT);
+      if (last_kmin != 0 || last_wp[5] != 32767)
+        fail($sformatf("dead port alone: kmin %0d wp %0d", last_kmin, last_wp[5]));
+      send_cfg(1'b0, 32'h0010_0000, 256, VAR_QUIET_PORT);
+      if (last_kmin != 5) fail($sformatf("quiet port alone: kmin %0d, expected 5", last_kmin));
+      send_cfg(1'b1, 32'h0000_0000, 256, VAR_DEAD_PORT);
+      if (last_kmin != 0) fail($sformatf("no enabled port: kmin %0d", last_kmin));
+      send_cfg(1'b0, 32'hFFFF_FFDF, 256, VAR_DEAD_PORT);
+      if (last_kmin != 6) fail($sformatf("dead port disabled: kmin %0d, expected 6", last_kmin));
+      wait_idle();
+    end
+
+    // Directed: layers spread evenly over 30 dB on correlated channels, 2 to 8 layers, the strongest at 30 and
+    // 40 dB. Each row must keep its own exponent.
+    send_cfg(1'b1, 32'hFFFF_FFFF, 256, 0);
+    for (int n = 2; n <= 8; n++) begin
+      send_prb(1'b1, 40 + n, n, 5, 30, seed_base * 9 + n, 256);
+      send_prb(1'b1, 50 + n, n, 5, 40, seed_base * 9 + 10 + n, 256);
+    end
+    wait_idle();
+
     // Directed: review case of identical columns at 2^30, and identical columns with tiny noise
     send_cfg(1'b0, 32'hFFFF_FFFF, 256, 0);
     for (int n = 2; n <= 8; n += 3) send_prb(1'b0, n, n, 3, 0, seed_base + n, 256);
@@ -1069,6 +1149,12 @@ module tb_ldl #(
         end
         wait_idle();
       end
+
+      // Rows of very unequal size: layers spread over 30 dB on correlated channels, the strongest 40 dB above
+      // alpha
+      send_prec_cfg(1'b0, 32'hFFFF_FFFF, alpha_of_db(10.0));
+      for (int n = 2; n <= 8; n++) send_prec_prb(1'b0, 560 + n, n, 5, 50, seed_base * 13 + n);
+      wait_idle();
 
       // Identical columns (every Gram entry 2^30) with alpha 1 and 256 must erase layers 0 and 1
       send_prec_cfg(1'b0, 32'hFFFF_FFFF, 32'h3F80_0000);
