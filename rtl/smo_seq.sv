@@ -117,7 +117,7 @@ module smo_seq
   logic             [        SMO_EXP_W:0]                                        hdr_exponent_q;
   logic             [           ROWS-1:0][      SMO_BETA_W-1:0]                  beta_q;
   logic             [           ROWS-1:0]                                        erased_q;
-  logic signed      [     SMO_MEXP_W-1:0]                                        em_q;
+  logic             [           ROWS-1:0][      SMO_MEXP_W-1:0]                  em_q;
   logic             [           ROWS-1:0][SMO_CMAC_SHIFT_W-1:0]                  row_shift;
 
   // Apply context
@@ -308,7 +308,7 @@ module smo_seq
       out_ctx_q[!apply_ctx_q].beta <= beta_q;
       out_ctx_q[!apply_ctx_q].erased <= erased_q;
       for (int i = 0; i < ROWS; i++) begin
-        out_ctx_q[!apply_ctx_q].shift_base[i] <= SMO_SEQ_SHIFT_W'(em_q) +
+        out_ctx_q[!apply_ctx_q].shift_base[i] <= SMO_SEQ_SHIFT_W'($signed(em_q[i])) +
             SMO_SEQ_SHIFT_W'(hdr_exponent_q) + SMO_SEQ_SHIFT_W'(kmin_q[eng_slot_q]) -
             SMO_SEQ_SHIFT_W'(row_shift[i]);
       end

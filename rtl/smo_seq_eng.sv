@@ -81,7 +81,7 @@ module smo_seq_eng
     output logic [SMO_EXP_W:0] hdr_exponent_q,
     output logic [SMO_LAYERS-1:0][SMO_BETA_W-1:0] beta_q,
     output logic [SMO_LAYERS-1:0] erased_q,
-    output logic signed [SMO_MEXP_W-1:0] em_q,
+    output logic [SMO_LAYERS-1:0][SMO_MEXP_W-1:0] em_q,
     output logic [SMO_LAYERS-1:0][SMO_CMAC_SHIFT_W-1:0] row_shift
 );
 
@@ -640,9 +640,7 @@ module smo_seq_eng
       m_q[minv.row] <= minv.value;
       beta_q[minv.row] <= minv.beta;
       erased_q[minv.row] <= minv.erased;
-      if (minv.row == '0) begin
-        em_q <= minv.exponent;
-      end
+      em_q[minv.row] <= minv.exponent;
     end
   end
 

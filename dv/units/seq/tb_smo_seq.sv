@@ -113,7 +113,10 @@ module tb_smo_seq #(
   int prb_layers[MAX_PRB];
   int prb_syms[MAX_PRB];
   int prb_eh[MAX_PRB];
-  int prb_em[MAX_PRB];
+  int prb_em[MAX_PRB][SMO_LAYERS];
+  int shifts_negative;
+  int shifts_saturating;
+  int shifts_to_zero;
   bit prb_chan_err[MAX_PRB];
   int prb_iq_err_sym[MAX_PRB];
   smo_prb_cmd_t prb_cmd[MAX_PRB];
@@ -276,6 +279,7 @@ module tb_smo_seq #(
   endfunction
 
   function automatic longint x_value(input longint acc, input int s);
+    if (s >= 62) return 0;
     if (s >= 0) return sat(rnd(acc, s), SMO_X_W);
     if (-s >= 30)
       return acc == 0 ? 0 : sat(acc < 0 ? -(longint'(1) <<< 30) : (longint'(1) <<< 30), SMO_X_W);
@@ -384,7 +388,7 @@ module tb_smo_seq #(
           it.last_prb = q == 3 && re == 11 && d == prb_syms[g] - 1;
           for (int n = 0; n < 2; n++) begin
             int i = 2 * q + n;
-            int s = prb_em[g] + prb_eh[g] + 2 * job_kmin[job] + ey_of(g, d) - sw[i];
+            int s = prb_em[g][i] + prb_eh[g] + 2 * job_kmin[job] + ey_of(g, d) - sw[i];
             it.lane[n].valid = i < prb_layers[g];
             it.lane[n].layer = SMO_LAYER_W'(i);
             it.lane[n].report_idx = prb_cmd[g].layer[i].report_idx;
@@ -393,6 +397,9 @@ module tb_smo_seq #(
               it.lane[n].beta = SMO_BETA_W'(prb_beta[g][i]);
               it.lane[n].x_re = SMO_X_W'(x_value(acc_re[i], s));
               it.lane[n].x_im = SMO_X_W'(x_value(acc_im[i], s));
+              if (s < 0) shifts_negative++;
+              if (s <= -int'(SMO_X_W)) shifts_saturating++;
+              if (s > int'(SMO_ACC_W)) shifts_to_zero++;
             end
           end
           expect_item[item_key(g, d, re, q)] = it;
@@ -400,6 +407,14 @@ module tb_smo_seq #(
       end
     end
   endtask
+
+  // Row exponents come from a stream of their own, so that the rest of the stimulus is drawn as before
+  int em_seed = 1;
+
+  function automatic int em_draw(input int low, input int high);
+    int unsigned value = $random(em_seed);
+    return low + int'(value % (high - low + 1));
+  endfunction
 
   function automatic bit prec_job();
     return prec_job_pct > 0 && $urandom_range(0, 99) < prec_job_pct;
@@ -425,12 +440,13 @@ module tb_smo_seq #(
     for (int n = 0; n < prbs; n++) begin
       int g = prb_count++;
       int l = layers == 0 ? $urandom_range(1, 8) : layers;
+      int em_base;
       prb_job[g] = job;
       prb_num[g] = 3 * n + 1;
       prb_layers[g] = l;
       prb_syms[g] = syms;
       prb_eh[g] = $urandom_range(0, 15);
-      prb_em[g] = $urandom_range(0, 24) - 4;
+      em_base = $urandom_range(0, 24) - 4;
       prb_chan_err[g] = err_kind == 1 && n == prbs / 2;
       prb_iq_err_sym[g] = (err_kind == 2 && n == prbs / 2) ? syms / 2 : -1;
       prb_cmd[g] = '0;
@@ -461,6 +477,11 @@ module tb_smo_seq #(
           m16[g][i][j].re = zero ? 0 : (rand16() == -32768 ? -32767 : rand16());
           m16[g][i][j].im = zero ? 0 : longint'($signed(16'($urandom_range(0, 65534) - 32767)));
         end
+        // One exponent per row, spread around the PRB's over the range of a detection job (-13 to 24), and on
+        // one row in eight any value of the field. A zero row has exponent 0.
+        prb_em[g][i] = em_base + em_draw(-9, 4);
+        if (em_draw(0, 7) == 0) prb_em[g][i] = em_draw(-128, 127);
+        if ((i >= l && !prec) || prb_erased[g][i]) prb_em[g][i] = 0;
       end
     end
     job_last_prb[job] = prb_count - 1;
@@ -702,7 +723,7 @@ module tb_smo_seq #(
     m.prb = SMO_PRB_W'(prb_num[g]);
     m.row = SMO_LAYER_W'(row);
     m.last = row == 7;
-    m.exponent = SMO_MEXP_W'(prb_em[g]);
+    m.exponent = SMO_MEXP_W'(prb_em[g][row]);
     m.erased = prb_erased[g][row];
     m.beta = SMO_BETA_W'(prb_beta[g][row]);
     for (int j = 0; j < SMO_LAYERS; j++) begin
@@ -1321,6 +1342,7 @@ module tb_smo_seq #(
     rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
+    em_seed = seed;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     demap_ready_pct = 100;
     cmd_ready_pct = 100;
@@ -1594,6 +1616,11 @@ module tb_smo_seq #(
       if (eoj_hold_cycles == 0) fail("no precoding end-of-job item waited for its pulse");
     end
 
+    $display("seq: output shifts below zero %0d, at or below -%0d %0d, above %0d %0d",
+             shifts_negative, SMO_X_W, shifts_saturating, SMO_ACC_W, shifts_to_zero);
+    if (mode == "random" && prec_job_pct < 100 && (shifts_negative == 0 || shifts_saturating == 0 ||
+                                                     shifts_to_zero == 0))
+      fail("a range of the output shift was not reached");
     if (errors == 0 && checks > 0) begin
       $display("seq: %0d checks, %0d closing items, %0d cycles of end-of-job items waiting for M",
                checks, closes_seen, eoj_wait_cycles);
