@@ -20,3 +20,4 @@ run 32 +mode=full_rate +jobs=8 +max_runs=16
 run 33 +mode=pages +jobs=2
 run 34 +jobs=20 +stall=85 +gap=50 +srv_stall=80 +scale_stall=70
 run 35 +jobs=20 +reset_at=5000
+run 36 +jobs=2 +norms=10 +unequal=60

@@ -49,6 +49,7 @@ module tb_smo_prec;
   int jobs = 12;
   int max_runs = 8;
   int norms = 40;
+  int unequal = 0;
   int cut = 20;
   int gap = 20;
   int stall = 30;
@@ -129,6 +130,120 @@ module tb_smo_prec;
     return scale;
   endfunction
 
+  // Rows of very unequal size, as the row exponents of M leave them. Layers 0 to 3 hold one random row of small
+  // entries, each scaled by its own power of two (2^0 to 2^13), so after the scaling pass they must come out
+  // identical: a power of two on a row shifts t and leaves q as it was. Layers 4 to 7 hold rows of their own,
+  // from single LSBs up to 15 bits. Every scaled row must have a norm of about 2^30.
+  localparam int UNEQUAL_PRB = 500;
+  localparam int UNEQUAL_SHARED = 4;
+
+  typedef struct {
+    int re[SMO_LAYERS][32];
+    int im[SMO_LAYERS][32];
+  } unequal_rows_t;
+
+  unequal_rows_t unequal_q[$];
+  int unequal_checked = 0;
+  int unequal_shift_span = 0;
+
+  function automatic smo_prec_norm_t unequal_item(input int index);
+    smo_prec_norm_t item;
+    unequal_rows_t rows;
+    int base_re[32];
+    int base_im[32];
+    int shift[SMO_LAYERS];
+    item = '0;
+    item.slot = smo_slot_t'(index % 2);
+    item.prb = SMO_PRB_W'(UNEQUAL_PRB + index % 8);
+    item.n_layers = SMO_LAYER_CNT_W'(SMO_LAYERS);
+    for (int port = 0; port < 32; port++) begin
+      base_re[port] = $urandom_range(0, 6) - 3;
+      base_im[port] = $urandom_range(0, 6) - 3;
+    end
+    base_re[index%32] = 3;
+    for (int layer = 0; layer < SMO_LAYERS; layer++) shift[layer] = $urandom_range(0, 13);
+    shift[0] = 0;
+    shift[1] = 13;
+    for (int layer = 0; layer < SMO_LAYERS; layer++) begin
+      longint norm = 0;
+      int limit = 1 << $urandom_range(0, 14);
+      for (int port = 0; port < 32; port++) begin
+        if (layer < UNEQUAL_SHARED) begin
+          rows.re[layer][port] = base_re[port] <<< shift[layer];
+          rows.im[layer][port] = base_im[port] <<< shift[layer];
+        end else begin
+          rows.re[layer][port] = $urandom_range(0, 2 * limit) - limit;
+          rows.im[layer][port] = $urandom_range(0, 2 * limit) - limit;
+          if (rows.re[layer][port] == 32768) rows.re[layer][port] = 32767;
+          if (rows.im[layer][port] == 32768) rows.im[layer][port] = 32767;
+        end
+        norm += longint'(rows.re[layer][port]) * rows.re[layer][port] +
+            longint'(rows.im[layer][port]) * rows.im[layer][port];
+      end
+      if (norm == 0) begin
+        rows.re[layer][0] = 1;
+        norm = 1;
+      end
+      item.norm[layer] = SMO_NORM_W'(norm);
+    end
+    unequal_q.push_back(rows);
+    return item;
+  endfunction
+
+  // The scaling pass of doc/precoder.rst on the rows of a directed item, with the unit's q and t
+  task automatic check_unequal(input smo_prec_scale_t scale);
+    unequal_rows_t rows;
+    longint scaled_re[SMO_LAYERS][32];
+    longint scaled_im[SMO_LAYERS][32];
+    if (unequal_q.size() == 0) begin
+      fail("scale item of a directed item without its rows");
+      return;
+    end
+    rows = unequal_q.pop_front();
+    for (int layer = 0; layer < SMO_LAYERS; layer++) begin
+      longint norm = 0;
+      real ratio;
+      int t = int'(scale.t[layer]);
+      for (int port = 0; port < 32; port++) begin
+        longint v_re = longint'(rows.re[layer][port]) * longint'(scale.q[layer]);
+        longint v_im = longint'(rows.im[layer][port]) * longint'(scale.q[layer]);
+        if (t > 0) begin
+          v_re = (v_re + (longint'(1) <<< (t - 1))) >>> t;
+          v_im = (v_im + (longint'(1) <<< (t - 1))) >>> t;
+        end
+        scaled_re[layer][port] = v_re > 32767 ? 32767 : v_re < -32767 ? -32767 : v_re;
+        scaled_im[layer][port] = v_im > 32767 ? 32767 : v_im < -32767 ? -32767 : v_im;
+        norm += scaled_re[layer][port] * scaled_re[layer][port] +
+            scaled_im[layer][port] * scaled_im[layer][port];
+      end
+      ratio = real'(norm) / 1073741824.0;
+      if (ratio < 0.998 || ratio > 1.002)
+        fail($sformatf(
+             "directed prb %0d layer %0d: scaled norm %0d is %f of 2^30",
+             scale.prb,
+             layer,
+             norm,
+             ratio
+             ));
+      if (layer < UNEQUAL_SHARED) begin
+        for (int port = 0; port < 32; port++) begin
+          if (scaled_re[layer][port] != scaled_re[0][port] ||
+              scaled_im[layer][port] != scaled_im[0][port]) begin
+            fail($sformatf(
+                 "directed prb %0d: layer %0d, scaled by a power of two, differs from layer 0",
+                 scale.prb,
+                 layer
+                 ));
+            break;
+          end
+        end
+        if (int'(scale.t[layer]) - int'(scale.t[0]) > unequal_shift_span)
+          unequal_shift_span = int'(scale.t[layer]) - int'(scale.t[0]);
+      end
+    end
+    unequal_checked++;
+  endtask
+
   function automatic smo_prec_norm_t random_norm_item(input int index);
     smo_prec_norm_t item;
     item = '0;
@@ -176,6 +291,7 @@ module tb_smo_prec;
         if (prec_seq_scale !== want) begin
           fail($sformatf("scale of prb %0d: got %h, want %h", want.prb, prec_seq_scale, want));
         end
+        if (int'(want.prb) >= UNEQUAL_PRB) check_unequal(prec_seq_scale);
         norms_checked++;
       end
     end
@@ -723,6 +839,7 @@ module tb_smo_prec;
     void'($value$plusargs("jobs=%d", jobs));
     void'($value$plusargs("max_runs=%d", max_runs));
     void'($value$plusargs("norms=%d", norms));
+    void'($value$plusargs("unequal=%d", unequal));
     void'($value$plusargs("cut=%d", cut));
     void'($value$plusargs("gap=%d", gap));
     void'($value$plusargs("stall=%d", stall));
@@ -745,6 +862,7 @@ module tb_smo_prec;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
+    for (int index = 0; index < unequal; index++) norm_q.push_back(unequal_item(index));
     for (int index = 0; index < norms; index++) norm_q.push_back(random_norm_item(index));
     if (mode == "pages") begin
       for (int beats = 1; beats <= 64; beats++) make_job(2, 0, beats);
@@ -772,8 +890,16 @@ module tb_smo_prec;
     if (scale_exp_q.size() != 0) fail("scale items missing");
     if (srv_pending.size() != 0 || srv_full) fail("service requests left");
     if (beats_checked == 0) fail("no beat checked");
-    if (reset_at == 0 && norms > 0 && norms_checked != norms)
-      fail($sformatf("%0d of %0d scale items checked", norms_checked, norms));
+    if (reset_at == 0 && norms + unequal > 0 && norms_checked != norms + unequal)
+      fail($sformatf("%0d of %0d scale items checked", norms_checked, norms + unequal));
+    if (unequal_checked != unequal)
+      fail($sformatf("%0d of %0d items of unequal rows checked", unequal_checked, unequal));
+    if (unequal > 0)
+      $display(
+          "items of unequal rows: %0d checked, t of a shared row up to %0d above row 0's",
+          unequal_checked,
+          unequal_shift_span
+      );
     if (mode == "full_rate" && credit_stalls != 0)
       fail($sformatf("%0d cycles waiting for a credit at full rate", credit_stalls));
     $display(
