@@ -280,6 +280,6 @@ package smo_ldl_pkg;
   endfunction
 
   // Noise floor of a job, in powers of four below the lower median of the enabled ports' variances
-  localparam int unsigned LDL_NOISE_FLOOR_STEPS = 4;
+  localparam int unsigned LDL_NOISE_FLOOR_STEPS = 3;
 
 endpackage

@@ -137,7 +137,7 @@ int ldl_model_fp_of_db(double level_db, int low_bits) {
 int ldl_model_dd(int mod) { return (int)dd_bits[mod & 3]; }
 
 // Powers of four between the lower median of the enabled ports' k and the noise floor
-#define NOISE_FLOOR_STEPS 4
+#define NOISE_FLOOR_STEPS 3
 
 void ldl_model_whiten(const int *var, int mask, int *wp, int *kmin) {
   int k[PORTS];

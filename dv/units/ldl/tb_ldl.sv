@@ -1022,7 +1022,7 @@ module tb_ldl #(
 
     if (directed_only) finish_test();
 
-    // Directed: the noise floor. The bulk of the ports is near 12000 (k = 6), so the floor is k = 2. A dead port
+    // Directed: the noise floor. The bulk of the ports is near 12000 (k = 6), so the floor is k = 3. A dead port
     // is raised to it, a port 36 dB louder (k = 12) or 10 dB quieter (k = 5) keeps its own variance, one enabled
     // port sets kmin alone, and with no enabled port kmin is 0.
     begin
@@ -1032,7 +1032,7 @@ module tb_ldl #(
       for (int port = 0; port < 32; port++) begin
         if (port != 5 && last_wp[port] < dead_wp_min) dead_wp_min = last_wp[port];
       end
-      if (last_kmin != 2 || last_wp[5] != 32767 || dead_wp_min < 1024)
+      if (last_kmin != 3 || last_wp[5] != 32767 || dead_wp_min < 2048)
         fail($sformatf(
              "dead port: kmin %0d, its wp %0d, smallest other wp %0d",
              last_kmin,
