@@ -84,6 +84,15 @@ Weights
 i (the bit length of 0 is 0), and ``W16 = sat_16(rnd(Wm, sw_i))``. The noise weighting of the columns follows:
 ``Wc_ip = sat_16(rnd(W16_ip * wp_p, 15))``.
 
+Every part of ``Wm`` is a sum of eight products below 2^31, so ``|Wm_ip| < 2^34`` and ``sw_i`` lies from 0 to 19.
+Because each row of ``M16`` that is not zero peaks in [2^14, 2^15) against its own exponent, no row of ``Wm`` is
+small only because another row of M is large, and ``sw_i`` takes from each row what it holds above 15 bits. A row
+exponent one larger doubles row i of ``M16`` (up to rounding) and of ``Wm``, and as long as ``P_i >= 15`` it adds
+one to ``sw_i``, so ``em_i - sw_i`` and the size of row i of ``W16`` stay as they were. The column weighting is the same
+for every row and does not see the row exponents. Since ``wp_p <= 32767``, ``|Wc_ip| <= |W16_ip|``, and a column
+keeps about ``log2(wp_p)`` bits of each weight. The noise floor keeps that at eleven bits or more for every port at or
+below the median.
+
 Apply
 -----
 
@@ -92,6 +101,23 @@ For each subcarrier of each data symbol, ``acc_i = sum over p of Wc_ip * Ym_p`` 
 ``x_i = sat_18(acc_i * 2^-S_i)`` otherwise, for I and Q separately. Then ``x_i`` approximates
 ``lambda_i * (A^-1 H'^H R^-1/2 y)_i`` in LLR LSBs, and a constellation point of layer i lies at an odd multiple of
 ``beta_i / 2``.
+
+``S_i`` is a per-layer value and can have either sign. In a kept row of a detection job the diagonal
+``M_ii = lambda_i a_i`` is ``c_Q * s`` up to rounding, from 2^-9.7 (256-QAM, ``llr_scale`` 1) to 2^9.5 (QPSK,
+``llr_scale`` 65535), so ``Emax_i >= -10`` and ``em_i <= 24``. No entry of the row is larger than the diagonal
+times ``sqrt(a_j / a_i) <= sqrt(A_ii)``, and ``A_ii`` is below 2^36 + 1, so ``Emax_i <= 27`` and ``em_i >= -13``.
+With ``eh``, ``kmin`` and ``ey`` from 0 to 15 and ``sw_i`` from 0 to 19, ``S_i`` lies from -32 to 84.
+
+A negative ``S_i`` is the normal case for strong signals. For example, full-scale channel and IQ tiles
+(``eh = ey = 0``), ``kmin = 0``, QPSK and ``llr_scale`` 256 give ``em_i = 13`` for a row whose largest entry is its
+diagonal (``c_Q = 2.83``), and with ``Hw`` near full scale ``sw_i`` is about 15, so ``S_i`` is about -2 and ``x_i``
+is ``acc_i`` shifted left. Every ``acc_i`` is below 2^36 in magnitude (32 ports of products below 2^31), so
+``x_i = 0`` for ``S_i >= 37``, and any nonzero ``acc_i`` saturates to +-131071 for ``S_i <= -18``. The saturation
+to 18 bits is symmetric and applies to I and Q separately.
+
+An erased layer, and a row at or above L, has a zero row of ``M16`` with ``em_i = 0``, so ``P_i = 0``,
+``sw_i = 0``, ``acc_i = 0`` and ``x_i = 0``, and ``S_i = eh + 2*kmin + ey`` is not negative. In a PRB of one layer M
+is the single entry ``M_00 = c_Q * s``, and ``em_0 = 14 - floor(log2(M_00))``, 13 for QPSK at ``llr_scale`` 256.
 
 LLRs
 ----

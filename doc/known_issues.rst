@@ -40,7 +40,7 @@ Failing tests
 * ``ldl_precoder_tiny_alpha`` and ``ldl_prec_model_xcheck_tiny_alpha``: smo_ldl given a precoding alpha of 2^-20
   or less on near-dependent layers overflows binary32 (floored pivots with reciprocals near 2^20 and above). The RTL
   saturates the exponent and goes on with the value, the unit model keeps IEEE infinities and NaNs, and the job
-  model reads a NaN pivot as unreliable, so the three disagree (40 errors in 24 PRBs, 108 of 5,000 PRBs). Rule 18
+  model reads a NaN pivot as unreliable, so the three disagree (66 errors on seed 6, 126 of 5,000 PRBs). Rule 18
   now requires ``1 <= alpha < 2^64``, so the block never gives smo_ldl such an alpha; the same near-dependent cases
   at alpha 1, the smallest value allowed, pass bit-exact. The tests stay as a record of the unit's behaviour
   outside the range.
@@ -75,8 +75,8 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
      - -346 ps
      - ``make synth UNIT=smo_ssor``
    * - smo_ldl, uplink / precoder
-     - +63 / +48 ps
-     - -201 / -172 ps
+     - +38 / +48 ps
+     - -190 / -172 ps
      - ``make synth UNIT=smo_ldl`` (``BUILD=precoder``)
    * - smo_cmac, uplink / precoder
      - +31 / +5 ps
@@ -150,8 +150,9 @@ path (see below).
   diagonal's binary32 conversion synthesized worse and was dropped.
 * smo_ldl went from -141 ps to -246 ps under ideal clocks when it was split into files, because synthesis built
   the program's group chain differently. A table lookup of the upper-triangle index was tried and dropped
-  (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). The worst path is now the issue
-  decision into the in-flight counter.
+  (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). With one exponent per row of M
+  and the noise floor the uplink build gives -190 ps (+38 ps), from the issue decision into the scoreboard bits
+  of the per-layer scalars; the precoder build was not synthesized again after that change.
 * smo_seq's worst path alone is the output stage into its FIFO, in both builds. It had no attempt of its own.
 * smo_wr_dma meets the clock alone in the uplink build (+41 ps). In the precoder build the writer's run address
   misses by 86 ps under ideal clocks after two attempts, which moved the grid handshake off the byte counters.
@@ -195,6 +196,9 @@ Performance and sizes
        - 171,501 cycles
        - 313,110 cycles
 
+* smo_ldl keeps about 2,200 flops (the job's noise variances, ``f_p``, ``k_p`` and the prefix count of the noise
+  floor) that serve only the whitening of a job, some 70 cycles a job, and no PRB (``make synth UNIT=smo_ldl``,
+  26,536 registers). They are listed in :doc:`units/ldl` and not cut.
 * smo_ssor alone takes 954 cycles per 8-layer PRB at full rate (``make test T=ssor_perf_alder``); a third PRB
   context gives 813 for about 26 Kbit more flops and is not built.
 * smo_ssor keeps about 85 Kbit of flops (45 Kbit of matrix store), because its operands are read by row and by
@@ -234,7 +238,7 @@ Verification
   outstanding, 8-bit beats). The reorder buffer's proof takes 210 to 270 s of processor time and could time out on
   a heavily loaded machine.
 * No sequencer test catches the loss of the front's wait for a channel-buffer release in flight. The sequencer
-  testbench was not rebuilt under Verilator after the run-ahead change.
+  testbench was not rebuilt under Verilator after the run-ahead change, nor after the row exponents of M.
 * smo_stat_mux's group lock is never exercised, because the two weight units never offer statistics at once.
 * The sequencer's unit tests answer the norm items with factors from a double-precision rule or at random, not
   through smo_ldl's RSQRT, so the bit-exact factors are checked at the top level and in smo_prec's own tests only.

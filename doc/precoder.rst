@@ -119,6 +119,12 @@ For example, a row with ``n_i = 3 * 2^28`` has ``fp(n_i) = 1.5 * 2^29``, so the 
 ``t_i = 14``, and ``Wn_ip = rnd(W16_ip * 18919, 14)`` is ``W16_ip`` times about 1.1547, which is
 ``2^15 / sqrt(3 * 2^28)``.
 
+A row of ``W16`` scaled by ``2^d`` has the norm ``n_i * 4^d`` and ``fp(n_i * 4^d) = fp(n_i) * 4^d`` exactly, so
+``g_i`` scales by ``2^-d``, ``q_i`` stays and ``t_i`` grows by d. ``rnd(2^d * W16_ip * q_i, t_i + d)`` equals
+``rnd(W16_ip * q_i, t_i)``, so such a row gives the same ``Wn`` bit for bit, and rows of very different size all
+come out with a norm of about 2^30. That is why the row exponents of M need no change in the normalization or the
+apply. ``prec_unequal_rows_fern`` checks it on smo_prec with rows scaled by up to 2^13.
+
 An erased layer has a zero row of M, so ``W16``, ``n_i`` and ``Wn`` are zero on that row and the layer transmits
 zero. So does a layer whose channel is zero on every enabled port.
 

@@ -11,8 +11,8 @@ Operation
 
 A PRB goes through three steps. The Gram entries are converted to binary32 as they arrive (A = G + I, with the
 +1 added on the diagonal by a binary32 adder in the load path). A fixed program then runs the factorization, the
-inverse of the factor, the inverse of A, the per-layer scalars and M. Finally the eight rows of M are rounded to
-16-bit block floating point and sent, together with the per-layer statistics.
+inverse of the factor, the inverse of A, the per-layer scalars and M. Finally each of the eight rows of M is
+rounded to 16 bits against its own exponent and sent, together with the per-layer statistics.
 
 The program lives in ``smo_ldl_prog``. It walks the phases of doc/ldl.rst column by column and hands out one group
 a cycle: up to four independent complex multiply-accumulates of the same phase, or one reciprocal. The loop
@@ -28,6 +28,13 @@ reciprocal of pivot j, so they run while the next pivot is on its way.
 
 The next PRB's Gram entries are accepted while the current PRB's rows are being sent, because M is kept in
 registers that the load does not touch.
+
+``smo_ldl_out`` reads one row of M a cycle from the register file into stage A, and in the same cycle takes the
+largest biased exponent of the row's sixteen parts (entries at or above the layer count read as zero) with a tree
+of pairwise maxima. Stage B rounds every part against ``em_i = 141 - Emax`` (``14 - Emax_i`` in unbiased terms,
+or 0 for a row of zeros) and sends ``em_i`` in the row's ``exponent`` field. The row's exponent is registered in
+stage A, so the rounding in stage B starts from a register as it did with one exponent a PRB, and the output
+still takes one row a cycle.
 
 The statistics of a PRB leave one a cycle on ``ldl_sinr_stat`` while rows 0 to 6 go out on ``ldl_seq_minv``.
 Row 7 (``last`` = 1) is held back until smo_sinr has taken every statistic of the PRB, and it becomes valid
@@ -70,8 +77,8 @@ row 7                     waits for the last statistic                does not w
 ``beta`` of a row         from ``beta_i``                             0
 ========================= =========================================== ==========================================
 
-The reliability test, the erasure of layers up to the last unreliable pivot, Z, B, the rows of M, ``em`` and
-``M16`` are those of a detection PRB. An erased layer reads a ``c_Q`` of zero and so gets ``lambda_i`` = +0, as in
+The reliability test, the erasure of layers up to the last unreliable pivot, Z, B, the rows of M, their
+exponents ``em_i`` and ``M16`` are those of a detection PRB. An erased layer reads a ``c_Q`` of zero and so gets ``lambda_i`` = +0, as in
 a detection PRB. The program still computes ``U``, SINR, ``T`` and ``T2`` of a precoding PRB, and the output
 drops them. Because the program is unchanged, a precoding PRB of eight layers takes 415 cycles, one fewer than a
 detection PRB, since its row 7 has no statistics to wait for.
@@ -79,6 +86,25 @@ detection PRB, since its row 7 has no statistics to wait for.
 Each configuration overwrites its slot's type and alpha, so the job queue must not configure a slot while PRBs
 of the previous job on that slot are still in smo_ldl. The LLR scale already relies on this, and a new job only
 takes a slot after the job before it on that slot has completed.
+
+Whitening
+---------
+
+When a detection job's configuration arrives, ``smo_ldl_whiten`` keeps the port mask and the 32 noise variances
+and converts one port a cycle. The clamped variance becomes a binary32 value, which splits into ``f_p`` and
+``k_p``. An enabled port then adds one to every bin of a 16-bin count at or above its ``k_p``, so bin k holds the
+number of enabled ports with ``k_p <= k``. That is the histogram already in prefix form, and bin 15 holds the
+count N of enabled ports. In the next cycle the lower median ``kref`` is the number of bins that hold fewer than
+``ceil(N / 2)`` ports, one compare a bin and a count of the results. In the cycle after that, every port with
+``k_p`` below ``kfloor = max(0, kref - LDL_NOISE_FLOOR_STEPS)`` gets ``k_p = kfloor`` and ``f_p = 1.0`` in place,
+and ``kmin`` becomes the larger of the smallest enabled ``k_p`` and ``kfloor``. The 32 reciprocal square roots
+then issue as before, and ``wp_p`` is formed from the floored ``k_p``. The median and the floor add two cycles to
+a job's whitening, with no sort and no search over the bins.
+
+``LDL_NOISE_FLOOR_STEPS`` is 3, in ``smo_ldl_pkg``, the value doc/ldl.rst gives. For example, 31 ports near 12000
+(``k_p = 6``) and one dead port give bins 0 to 5 of 1 and bins 6 to 15 of 32, so ``kref = 6``, ``kfloor = 3``, the
+dead port is read as ``4^3`` and ``kmin = 3``. Each port near 12000 then gets a ``wp_p`` of about 2,400 instead of
+about 300.
 
 Modules
 -------
@@ -194,10 +220,48 @@ P bank, 36 x 64                 reciprocal pivots, P, M      2,304
 B bank, 36 x 64                 A^-1 accumulation, M         2,304
 per-layer scalars, 80 x 32      a, U, SINR, lambda, beta     2,560
 whitening, 32 x (4 + 32 + 16)   k, f and wp per port         1,664
+noise floor, 16 x 6 + 4         prefix count and ``kref``    100
 precoding, 2 x 64 + 64          alpha and ``recip(alpha)``   192
                                 per slot and of the PRB,
                                 precoder build only
 =============================== ============================ =======
+
+Registers
+---------
+
+``make synth UNIT=smo_ldl`` gives 26,536 registers for the uplink build. We sorted them by the instance names of
+the netlist (``build/synth/smo_ldl/netlist.v``) into these groups.
+
+=============================== ======== =================================================================
+group                           flops    contents
+=============================== ======== =================================================================
+register file                   11,776   S, N, P and B banks (4 x 2,304) and the per-layer scalars (2,560)
+scoreboard                      224      one pending bit per register
+lanes                           7,872    multiplier stages 2,816, adder stages 2,224, the accumulator
+                                         operand carried through the multiply 1,536, operand registers
+                                         772, result tags 500, subtract flags 24
+whitening                       2,825    variances 1,024, ``f_p`` 960, ``wp`` 480, ``k_p`` 128, prefix
+                                         count 96, LLR scale of both slots 42, the rest 95
+reciprocal unit                 1,672    table, Newton step and their tag and operand pipeline
+output                          982      raw row 512, row out 297, statistic out 117, the rest 56
+Gram load path                  533      conversion stages
+program and control             423      group register 192, PRB contexts 128, the rest 103
+scalar service                  229      request buffers and response registers
+=============================== ======== =================================================================
+
+Most of the whitening group is not needed for any PRB. Only the LLR scale is read by a PRB, and the variances,
+``f_p``, ``k_p`` and the prefix count (about 2,200 flops) serve the whitening of a job, some 70 cycles a job.
+They are listed here and not cut. The variances could go if the ports were converted straight from
+``jobq_ldl_cfg`` while its ready stays low, but smo_ssor and smo_prec take the same configuration at the same
+handshake, so that change reaches three units and the job queue's timing and was left alone. ``f_p`` could be
+formed again from the variance at issue, at the cost of the conversion on the issue path of the reciprocal
+unit. The 1,536 flops that carry each lane's accumulator operand through the multiply let the scoreboard read
+all three operands at issue. Every other group is used by every PRB. The register file could be smaller, because
+no step uses all four banks at once, but that would change the program and was not tried.
+
+The per-row exponent of M adds 8 flops (the row's largest exponent in stage A) and takes out the 8 of the largest
+exponent of the whole matrix and the flag that marked the lane results that were entries of M. The noise floor
+adds 100 (the prefix count and ``kref``). The last run before these changes gave 26,480.
 
 Measured figures
 ----------------
@@ -260,7 +324,9 @@ in the precoder build. Without the precoder ``a_prec_port_idle`` checks that the
 or a response. The assertion ``a_last_row_after_stats`` checks that row 7 of a detection PRB is valid only after
 the last statistic of the same slot and PRB has been taken. For a precoding PRB ``a_prec_no_stat`` and
 ``a_prec_beta_zero`` check that no statistic is sent and that every row has ``beta`` 0, and ``a_pivot_floor``
-takes alpha as the floor.
+takes alpha as the floor. ``a_row_exponent`` checks that every row of M that is not zero has a part of magnitude
+2^14 or more, and that a row of zeros has exponent 0. ``a_whiten_floor`` checks, when a detection job's whitening
+item is valid, that no port's ``k_p`` lies below the floor and that ``kmin`` is at or above it.
 
 Testbench
 ---------
@@ -270,7 +336,13 @@ random gaps, and random ready on every output. Requests on both ports use all si
 operations, and each port checks that its responses arrive in request order. The expected values come from ``ldl_model.c``, which follows doc/ldl.rst with C ``float``
 arithmetic and builds its seed tables from the formulas by integer arithmetic (independently of the table
 generator). The channels are i.i.d. Rayleigh and exponentially correlated (rho 0.7 across layers) at 0 to 30 dB
-with 1 to 8 layers, plus the identical-column cases. Every run starts with a directed case of the scalar
+with 1 to 8 layers, plus the identical-column cases, and correlated channels whose layer powers are spread
+evenly over 30 dB. For every PRB the testbench checks that each row of the model's M that is not zero peaks in
+[2^14, 2^15) against its own exponent. The directed cases of the noise floor put 31 ports between 11000 and 13000
+beside one dead port, one port 36 dB louder or one port 10 dB quieter, and then enable one port alone (the dead
+one and the quiet one) or none. Besides the bit-exact check of the whitening item, each case checks ``kmin``
+against the value worked out by hand (3, 6, 5, 0, 5 and 0), the dead port's ``wp`` of 32767 and a ``wp`` of at
+least 2048 on every other port beside it. Every run starts with a directed case of the scalar
 service. On the smo_sinr port it asks for the reciprocal of +0, -0, subnormal and negative operands (result +0)
 alternating with valid ones, including operands whose reciprocal is flushed to +0. At the same time the smo_ssor
 port asks for the reciprocal square root of the same invalid operands, alternating with edges of ``f`` (1, just
@@ -316,8 +388,8 @@ The uplink build drives random requests on the smo_prec port and fails if it eve
 ``ldl_prec_model_xcheck`` compiles ``ldl_model.c`` with ``dv/model/smo_prec_model.c`` and compares
 ``ldl_model_prec_prb`` with that model's own factorization of a precoding PRB on 5,000 PRBs of every channel kind,
 with alpha from 0 to 30 dB (up to 1.5 * 2^62 on every 25th PRB) and the channel power 0 to 30 dB above it. It
-finds no difference in ``em``, ``M16`` or the erased flags. ``ldl_prec_model_xcheck_alpha_one`` does the same at
-alpha 1.0 and finds none either.
+and on 400 more PRBs of correlated layers spread over 30 dB, and finds no difference in the row exponents, ``M16``
+or the erased flags. ``ldl_prec_model_xcheck_alpha_one`` does the same at alpha 1.0 and finds none either.
 ``ldl_precoder_verilator`` runs the precoder build in Verilator on seeds 1 to 3.
 
 Gram entries are driven by one ``always`` block that writes valid once a cycle. This is a workaround. A
@@ -334,9 +406,9 @@ Known limits
   normal number and near-dependent layers (two layers one LSB apart, three layers close to dependent), the floored
   pivots give reciprocals up to 2^126 and binary32 intermediates overflow, and the arithmetic defines no result.
   The unit saturates to an exponent field of 255 and reads it as a number, the unit model keeps IEEE infinities
-  and NaNs, and the job model reads NaN differently again. ``ldl_precoder_tiny_alpha`` (40 errors in 24 PRBs on
-  seed 6) and ``ldl_prec_model_xcheck_tiny_alpha`` (126 of 5,000 PRBs differ) are kept as known-fail for that
-  reason. The same cases at alpha 1.0, the smallest valid value, pass bit for bit (``ldl_precoder_alpha_one`` and
+  and NaNs, and the job model reads NaN differently again. ``ldl_precoder_tiny_alpha`` (66 errors on seed 6, among
+  them the row check's own on the unit model's rows of NaN) and ``ldl_prec_model_xcheck_tiny_alpha`` (126 of 5,000
+  PRBs differ) are kept as known-fail for that reason. The same cases at alpha 1.0, the smallest valid value, pass bit for bit (``ldl_precoder_alpha_one`` and
   ``ldl_prec_model_xcheck_alpha_one``).
 * The upper clamp of ``a_i`` at ``recip(alpha)`` is not reached by any test. In exact arithmetic ``a_i'`` is at
   most ``1 / alpha``, and a one-off search of 200,000 PRBs of the unit model (alpha 0 to 60 dB, channel power
@@ -345,18 +417,22 @@ Known limits
   clamps at 1.0 instead is therefore not caught. The pivot floor at alpha is reached by the case of layers one
   LSB apart at 70 dB with alpha 10 dB, where ``a_pivot_floor`` catches a floor at 1.0.
 * Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth
-  UNIT=smo_ldl``, with register retiming enabled in the synthesis script) reports a worst slack of -201 ps with
-  ideal clocks (+63 ps by the layout estimate), 243,277 cells, 26,480 registers and 38 multipliers of 24x12.
-  The worst paths run from the group register through the scoreboard and the issue decision into the count of
-  operations in flight (-201 ps) and into the scoreboard bits (-177 ps). The program's own paths into the group
-  register follow at -138 ps. By the layout estimate the worst path is the first stage of a lane multiplier.
+  UNIT=smo_ldl``) of the unit with one exponent per row of M and the noise floor reports a worst slack of -190 ps
+  with ideal clocks (+38 ps by the layout estimate), 243,635 cells, 26,536 registers and 38 multipliers of 24x12.
+  That run had the floor four powers of four below the median, one constant away from the three of the RTL now.
+  The worst paths run from the group register through the issue decision into the scoreboard bits of the
+  per-layer scalars (-190 ps), the accumulating adder of lane 3 (-180 ps) and the count of operations in flight
+  (-132 ps). None of the twenty worst paths (down to -130 ps) passes through the output stage, so the row's
+  largest exponent in stage A and the rounding against it meet the clock better than the matrix exponent did
+  (-134 ps below). By the layout estimate the worst path is the first stage of a lane multiplier. The run
+  before these changes gave -201 ps (+63 ps), 243,277 cells and 26,480 registers.
 * The precoder build of the unit (``make synth UNIT=smo_ldl BUILD=precoder``) reports a worst slack of -172 ps
   with ideal clocks (+48 ps by the layout estimate), 244,674 cells, 26,818 registers and 38 multipliers of 24x12.
   Its worst paths are those of the list above: from the group register through the issue decision into the count
   of operations in flight (-172 ps), the Gram input conversion (-135 ps), the block exponent of M into the
   rounding of the rows (-134 ps) and the issue decision into the scoreboard bits (-104 ps). None of its twenty
-  worst paths runs through the precoding logic or the smo_prec port. The uplink build was not synthesized again
-  after these changes.
+  worst paths runs through the precoding logic or the smo_prec port. The precoder build was not synthesized
+  again after the row exponents and the noise floor.
 * With the four lane positions of a group found by a chain of steps, the same script gave -246 ps (+12 ps),
   and all twenty worst paths lay in that chain, from the x and y registers into the group register (-246 ps)
   and into the next x, y and loop bounds (-215 ps). The retiming trial found no gain there.

@@ -66,9 +66,15 @@ of register 3, and the scaling write latency before the first IQ word). The sizi
 because the weight registers hold 16 bits and the row exponent needs all 32 ports first.
 
 The whitening factors of each job slot (``wp``, ``kmin``) are kept from ``ldl_seq_whiten`` until the slot's
-end-of-job item passes. The x shift ``S_i = em + eh + 2*kmin + ey - sw_i`` is formed per layer when the weights
-are handed to the apply, and the output stage rounds and saturates each sum to 18 bits as the arithmetic
-specification states.
+end-of-job item passes. Each row of M brings its own exponent ``em_i``, which the back keeps beside the row. The
+x shift ``S_i = em_i + eh + 2*kmin + ey - sw_i`` is formed per layer when the weights are handed to the apply
+(``shift_base``, all but ``ey``), and the output stage adds the IQ tile's ``ey`` and rounds and saturates each sum
+to 18 bits as the arithmetic specification states.
+
+The shift is carried as a 10-bit signed value (``SMO_SEQ_SHIFT_W``). The specification bounds ``S_i`` to -32 to
+84 in a detection job, and even an arbitrary 8-bit ``em_i`` gives -148 to 187, so the width never wraps. The
+output stage gives 0 for a shift above 40 (``acc_i`` has 40 bits), rounds for 1 to 40, shifts left for -17 to 0 in a
+64-bit value, and saturates any nonzero sum for -18 and below, which equals ``sat_18(acc_i * 2^-S_i)`` there.
 
 SSOR PRBs
 ---------
@@ -405,7 +411,11 @@ not exercised by it.
 
 The testbench ``dv/units/seq/tb_smo_seq.sv`` runs smo_seq with the real smo_cmac and stubs of the tile,
 smo_ldl, smo_ssor, smo_demap and smo_wr_dma. The ldl stub checks every Gram entry against the testbench's own model and
-answers with random M matrices (erased rows included) after a random latency. It also fails the test when
+answers with random M matrices (erased rows included) after a random latency. Each row has an exponent of its
+own, spread over -13 to 24 around the PRB's, on one row in eight any value of the 8-bit field, and 0 on a zero
+row. The exponents are drawn from a random stream of their own, so the rest of the stimulus is as it was with
+one exponent a PRB. The testbench counts the output shifts below 0, at or below -18 and above 40, and the random
+tests fail unless each range occurs. It also fails the test when
 an end-of-job item is taken while a Gram of the item's slot is being sent or still waits for its last M row,
 and counts the cycles such an item waits (the figure is printed at the end). In ``seq_errors_slow_ldl_willow``
 one end-of-job item waits 39 cycles under the simulator. With the wait taken out of the RTL in a scratch copy,
