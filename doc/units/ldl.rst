@@ -276,14 +276,14 @@ worst scaled residual of A A^-1 - I              1.18e-3         ``tb_ldl`` seed
                                                                  T='ldl_seed*'``)
 stated bound of that residual, eight layers      0.0236          doc/ldl.rst, checked by ``tb_ldl`` on every
                                                                  PRB without an erased layer
-worst residual / ``(eps + 4 n u) g_max``         0.72            ``tb_ldl`` seeds 1 to 3
+worst residual / ``(eps + 4 n u) g_max``         0.77            ``tb_ldl`` seeds 1 to 3
 largest ``g_max`` of a PRB with no erased layer  2137            ``tb_ldl`` seeds 1 to 3, limit 2^12 (1 + eps)
 largest relative error of ``recip``              3.85e-6         ``tb_ldl``, all 2^23 mantissas of the model
 worst SINR error of a kept layer against a       0.0095 dB       ``tb_ldl`` seeds 1 to 3
 double-precision inverse of the same A
 cycles from first Gram entry to last row of M,   415             ``make test T='ldl_precoder_seed*'``, where
 precoding PRB, 8 layers, no stalls                               row 7 does not wait for statistics
-worst scaled residual of ``A_a A_a^-1 - I``,     8.8e-6          ``make test T='ldl_precoder_seed*'``, i.i.d.
+worst scaled residual of ``A_a A_a^-1 - I``,     7.8e-6          ``make test T='ldl_precoder_seed*'``, i.i.d.
 precoding                                                        and correlated channels
 ================================================ =============== ==============================================
 
