@@ -21,7 +21,7 @@ Failing tests
 * ``top_case_ssor_zero_port_beside_full_scale`` (and its ``_precoder`` and ``model_case_`` twins): the case
   clips three IQ samples of its full-scale port 1 (12 dB above the others at half of full scale) in PRB 0, and the
   clipped sample of data symbol 1, subcarrier 9 gives one LLR at +-127 with the wrong sign on layers 0 and 2. The
-  confident sign check fails on those two LLRs. Since the median noise floor the weights are within 0.020 dB of
+  confident sign check fails on those two LLRs. Since the median noise floor the weights are within 0.009 dB of
   MMSE and the reported SINR within 0.006 dB, so only the case's own clipping is left.
 * ``model_case_layer_spread_corr07_0to30db`` (and its ``top_case_`` twin and the twin's ``_precoder`` twin):
   with eight layers from 0 to 30 dB per port on correlated ports (rho 0.7), the weights of one layer of one PRB
