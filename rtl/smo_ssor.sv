@@ -1,7 +1,8 @@
-// SSOR inverse of the PRBs of SSOR jobs, in place of the factorization. Each PRB gets a context: its Gram matrix
-// is scaled into 16-bit block floating point, and a pass program then runs the sweeps, the correction steps and
-// the gain products on the complex-MAC array, with the per-layer scalars from smo_ldl's scalar service. The rows
-// of M and the statistics leave in the formats of smo_ldl, oldest PRB first, while the next PRBs run.
+// SSOR inverse of the PRBs of SSOR jobs, in place of the factorization. One PRB is worked on at a time: its
+// Gram matrix is scaled into 16-bit block floating point, and a pass program then runs the sweeps, the
+// correction and the gain products on the complex-MAC array, with the per-layer scalars from smo_ldl's scalar
+// service. The job's factor and sweeps and the fixed factor and squarings are two chains of passes that take
+// the array in turn while the other waits for its readout. The next PRB's Gram entries wait in the capture.
 module smo_ssor
   import smo_pkg::*;
 (
@@ -60,7 +61,7 @@ module smo_ssor
   } header_t;
 
   // Job settings per slot. A slot's next job is configured only after its PRBs are done, so a PRB
-  // waiting in the Gram capture still finds the settings of its own job when it gets a context.
+  // waiting in the Gram capture still finds the settings of its own job when it gets the context.
   job_t [SMO_SLOTS-1:0] job_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -75,68 +76,65 @@ module smo_ssor
     end
   end
 
-  // Context state
-  ctx_state_e      [   SSOR_CTX-1:0]                                 state_q;
-  logic            [   SSOR_CTX-1:0][ SSOR_PC_W-1:0]                 pc_q;
-  logic            [   SSOR_CTX-1:0]                                 busy_q;
-  header_t         [   SSOR_CTX-1:0]                                 header_q;
-  ssor_prb_t       [   SSOR_CTX-1:0]                                 prb_q;
-  ssor_ctx_t                                                         load_ptr_q;
-  ssor_ctx_t                                                         out_ptr_q;
-  ssor_step_t      [   SSOR_CTX-1:0]                                 step;
-  ssor_step_t      [   SSOR_CTX-1:0]                                 step_next;
-  logic            [   SSOR_CTX-1:0]                                 released_q;
+  // Context and chain state
+  ctx_state_e                                        state_q;
+  logic            [SSOR_CHAINS-1:0]                 run_q;
+  logic            [SSOR_CHAINS-1:0][ SSOR_PC_W-1:0] pc_q;
+  logic            [SSOR_CHAINS-1:0]                 busy_q;
+  logic            [SSOR_CHAINS-1:0]                 released_q;
+  ssor_chain_t                                       last_chain_q;
+  header_t                                           header_q;
+  ssor_prb_t                                         prb_q;
+  ssor_step_t      [SSOR_CHAINS-1:0]                 step;
+  ssor_step_t      [SSOR_CHAINS-1:0]                 step_next;
 
   // Matrix store
-  ssor_mat16_t     [   SSOR_CTX-1:0][ SSOR_MATS-1:0]                 mat_q;
-  ssor_exps_t      [   SSOR_CTX-1:0][ SSOR_MATS-1:0]                 mat_exp_q;
-  ssor_row16_t     [   SSOR_CTX-1:0][ SSOR_VECS-1:0]                 vec_q;
-  ssor_exps_t      [   SSOR_CTX-1:0][ SSOR_VECS-1:0]                 vec_exp_q;
-  smo_fp32_t       [   SSOR_CTX-1:0][           1:0][SMO_LAYERS-1:0] cap_q;
-  ssor_exps_t      [   SSOR_CTX-1:0][           1:0]                 cap_exp_q;
-  ssor_layer_res_t [   SSOR_CTX-1:0][SMO_LAYERS-1:0]                 res_q;
+  ssor_mat16_t     [  SSOR_MATS-1:0]                 mat_q;
+  ssor_exps_t      [  SSOR_MATS-1:0]                 mat_exp_q;
+  ssor_row16_t     [  SSOR_VECS-1:0]                 vec_q;
+  ssor_exps_t      [  SSOR_VECS-1:0]                 vec_exp_q;
+  smo_fp32_t       [            1:0][SMO_LAYERS-1:0] cap_q;
+  ssor_exps_t      [            1:0]                 cap_exp_q;
 
   // Unit connections
-  logic                                                              load_start;
-  smo_gram_t                                                         load_header;
-  logic            [ SMO_LAYERS-1:0][           5:0]                 load_shift;
-  logic                                                              load_wr_valid;
-  logic            [SMO_LAYER_W-1:0]                                 load_wr_row;
-  ssor_row16_t                                                       load_wr_data;
-  logic                                                              load_done;
-  logic                                                              issue_valid;
-  logic                                                              issue_ready;
-  ssor_ctx_t                                                         issue_ctx;
-  logic                                                              fmt_pass_valid;
-  ssor_pass_t                                                        fmt_pass;
-  logic                                                              fmt_row;
-  logic                                                              fmt_wr_valid;
-  ssor_ctx_t                                                         fmt_wr_ctx;
-  ssor_mat_t                                                         fmt_wr_mat;
-  logic            [SMO_LAYER_W-1:0]                                 fmt_wr_row;
-  ssor_row16_t                                                       fmt_wr_data;
-  ssor_exp_t                                                         fmt_wr_exp;
-  logic                                                              cap_valid;
-  ssor_ctx_t                                                         cap_ctx;
-  logic                                                              cap_index;
-  logic            [SMO_LAYER_W-1:0]                                 cap_layer;
-  logic signed     [  SMO_ACC_W-1:0]                                 cap_value;
-  ssor_exp_t                                                         cap_exp;
-  logic                                                              pass_done;
-  logic                                                              first_written;
-  ssor_mat_t                                                         first_mat;
-  ssor_ctx_t                                                         pass_done_ctx;
-  logic                                                              row_due;
-  logic                                                              scalar_start;
-  ssor_ctx_t                                                         scalar_ctx_q;
-  logic                                                              scalar_busy;
-  logic                                                              scalar_early;
-  logic                                                              scalar_late;
-  ssor_row16_t                                                       scalar_vec;
-  ssor_exps_t                                                        scalar_vec_exp;
-  ssor_exps_t                                                        scalar_gvec_exp;
-  ssor_layer_res_t [ SMO_LAYERS-1:0]                                 scalar_res;
-  logic                                                              out_done;
+  logic                                              load_start;
+  smo_gram_t                                         load_header;
+  logic            [ SMO_LAYERS-1:0][           5:0] load_shift;
+  logic                                              load_wr_valid;
+  logic            [SMO_LAYER_W-1:0]                 load_wr_row;
+  ssor_row16_t                                       load_wr_data;
+  logic                                              load_done;
+  logic                                              issue_valid;
+  logic                                              issue_ready;
+  ssor_chain_t                                       issue_chain;
+  logic                                              fmt_pass_valid;
+  ssor_pass_t                                        fmt_pass;
+  logic                                              fmt_row;
+  logic                                              fmt_wr_valid;
+  ssor_mat_t                                         fmt_wr_mat;
+  logic            [SMO_LAYER_W-1:0]                 fmt_wr_row;
+  ssor_row16_t                                       fmt_wr_data;
+  ssor_exp_t                                         fmt_wr_exp;
+  logic                                              cap_valid;
+  logic                                              cap_index;
+  logic            [SMO_LAYER_W-1:0]                 cap_layer;
+  logic signed     [  SMO_ACC_W-1:0]                 cap_value;
+  ssor_exp_t                                         cap_exp;
+  logic                                              pass_done;
+  logic                                              first_written;
+  ssor_mat_t                                         first_mat;
+  ssor_chain_t                                       pass_done_chain;
+  logic                                              row_due;
+  logic                                              scalar_start;
+  ssor_chain_t                                       scalar_chain;
+  logic                                              scalar_busy;
+  logic                                              scalar_early;
+  logic                                              scalar_late;
+  ssor_row16_t                                       scalar_vec;
+  ssor_exps_t                                        scalar_vec_exp;
+  ssor_exps_t                                        scalar_gvec_exp;
+  ssor_layer_res_t [ SMO_LAYERS-1:0]                 scalar_res;
+  logic                                              out_done;
 
   // Gram capture and input scaling
   smo_ssor_load u_load (
@@ -145,7 +143,7 @@ module smo_ssor
       .seq_ssor_gram_valid(seq_ssor_gram_valid),
       .seq_ssor_gram_ready(seq_ssor_gram_ready),
       .seq_ssor_gram      (seq_ssor_gram),
-      .ctl_load_ready     (state_q[load_ptr_q] == CTX_FREE),
+      .ctl_load_ready     (state_q == CTX_FREE),
       .load_ctl_start     (load_start),
       .load_ctl_header    (load_header),
       .load_ctl_shift     (load_shift),
@@ -154,10 +152,6 @@ module smo_ssor
       .load_store_wr_data (load_wr_data),
       .load_ctl_done      (load_done)
   );
-
-  function automatic ssor_ctx_t next_ctx(input ssor_ctx_t ctx);
-    return (32'(ctx) == SSOR_CTX - 1) ? '0 : ctx + 1'b1;
-  endfunction
 
   // Entry into the run of further sweeps: four steps a sweep, none for a job of one sweep
   function automatic logic [SSOR_PC_W-1:0] jump_offset(input logic [2:0] sweeps);
@@ -169,21 +163,8 @@ module smo_ssor
     endcase
   endfunction
 
-  // The context that wants a unit and holds the oldest PRB
-  function automatic ssor_ctx_t oldest(input logic [SSOR_CTX-1:0] wants, input ssor_ctx_t out_ptr);
-    ssor_ctx_t pick;
-    ssor_ctx_t ctx;
-    pick = out_ptr;
-    ctx  = out_ptr;
-    for (int unsigned age = 0; age < SSOR_CTX; age++) begin
-      if (wants[ctx] && !wants[pick]) pick = ctx;
-      ctx = next_ctx(ctx);
-    end
-    return pick;
-  endfunction
-
   // Programs
-  for (genvar c = 0; c < SSOR_CTX; c++) begin : g_prog
+  for (genvar c = 0; c < SSOR_CHAINS; c++) begin : g_prog
     smo_ssor_prog u_prog (
         .pc  (pc_q[c]),
         .step(step[c])
@@ -204,15 +185,20 @@ module smo_ssor
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Array and readout, the older PRB first
-  logic [SSOR_CTX-1:0] wants_array;
+  // Array and readout. When both chains have a step ready, the one that did not start the last step goes
+  // first, so the chains alternate.
+  logic [SSOR_CHAINS-1:0] ready_chain;
+  logic [SSOR_CHAINS-1:0] wants_array;
+  logic                   wants_scalar;
 
   always_comb begin
-    for (int unsigned c = 0; c < SSOR_CTX; c++) begin
-      wants_array[c] = state_q[c] == CTX_RUN && !busy_q[c] &&
+    for (int unsigned c = 0; c < SSOR_CHAINS; c++) begin
+      ready_chain[c] = state_q == CTX_RUN && run_q[c] && !busy_q[c];
+      wants_array[c] = ready_chain[c] &&
           (step[c].kind == SSOR_STEP_PASS || step[c].kind == SSOR_STEP_ADD);
     end
-    issue_ctx = oldest(wants_array, out_ptr_q);
+    wants_scalar = ready_chain[0] && step[0].kind == SSOR_STEP_SCALAR;
+    issue_chain  = wants_array[1] && (!wants_array[0] || last_chain_q == '0);
   end
 
   assign issue_valid = |wants_array;
@@ -222,8 +208,8 @@ module smo_ssor
       .rst_n               (rst_n),
       .ctl_issue_valid     (issue_valid),
       .ctl_issue_ready     (issue_ready),
-      .ctl_issue_ctx       (issue_ctx),
-      .ctl_issue_step      (step[issue_ctx]),
+      .ctl_issue_chain     (issue_chain),
+      .ctl_issue_step      (step[issue_chain]),
       .ctl_issue_prb       (prb_q),
       .store_mat           (mat_q),
       .store_mat_exp       (mat_exp_q),
@@ -250,61 +236,44 @@ module smo_ssor
       .store_vec_exp       (vec_exp_q),
       .ctl_fmt_prb         (prb_q),
       .fmt_store_wr_valid  (fmt_wr_valid),
-      .fmt_store_wr_ctx    (fmt_wr_ctx),
       .fmt_store_wr_mat    (fmt_wr_mat),
       .fmt_store_wr_row    (fmt_wr_row),
       .fmt_store_wr_data   (fmt_wr_data),
       .fmt_store_wr_exp    (fmt_wr_exp),
       .fmt_cap_valid       (cap_valid),
-      .fmt_cap_ctx         (cap_ctx),
       .fmt_cap_index       (cap_index),
       .fmt_cap_layer       (cap_layer),
       .fmt_cap_value       (cap_value),
       .fmt_cap_exp         (cap_exp),
       .fmt_ctl_done_valid  (pass_done),
-      .fmt_ctl_done_ctx    (pass_done_ctx),
+      .fmt_ctl_done_chain  (pass_done_chain),
       .fmt_ctl_first_valid (first_written),
       .fmt_ctl_first_mat   (first_mat),
       .fmt_row_due         (row_due)
   );
 
-  // Scalar phase, one PRB at a time
-  logic        [SSOR_CTX-1:0] wants_scalar;
-  ssor_ctx_t                  scalar_pick;
-  ssor_row16_t                am_diag;
-  ssor_mat16_t                am;
+  // Scalar runs. Only chain 0 has scalar steps.
+  ssor_row16_t am_diag;
 
   always_comb begin
-    for (int unsigned c = 0; c < SSOR_CTX; c++) begin
-      wants_scalar[c] = state_q[c] == CTX_RUN && !busy_q[c] && step[c].kind == SSOR_STEP_SCALAR;
-    end
-    scalar_pick = oldest(wants_scalar, out_ptr_q);
-    am = mat_q[scalar_ctx_q][SSOR_MAT_AM];
-    for (int unsigned l = 0; l < SMO_LAYERS; l++) am_diag[l] = am[l][l];
+    for (int unsigned l = 0; l < SMO_LAYERS; l++) am_diag[l] = mat_q[SSOR_MAT_AM][l][l];
   end
 
-  assign scalar_start = |wants_scalar && !scalar_busy;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scalar_ctx_q <= '0;
-    end else if (scalar_start) begin
-      scalar_ctx_q <= scalar_pick;
-    end
-  end
+  assign scalar_chain = '0;
+  assign scalar_start = wants_scalar && !scalar_busy;
 
   smo_ssor_scalar u_scalar (
       .clk                 (clk),
       .rst_n               (rst_n),
       .ctl_scalar_start    (scalar_start),
-      .ctl_scalar_pc       (step[scalar_pick].target[SSOR_SPC_W-1:0]),
-      .ctl_scalar_prb      (prb_q[scalar_ctx_q]),
-      .ctl_scalar_layer_ctx(header_q[scalar_ctx_q].layer),
-      .ctl_scalar_llr_scale(header_q[scalar_ctx_q].llr_scale),
+      .ctl_scalar_pc       (step[0].target[SSOR_SPC_W-1:0]),
+      .ctl_scalar_prb      (prb_q),
+      .ctl_scalar_layer_ctx(header_q.layer),
+      .ctl_scalar_llr_scale(header_q.llr_scale),
       .ctl_scalar_am_diag  (am_diag),
-      .ctl_scalar_r        (vec_q[scalar_ctx_q][SSOR_VEC_R[SSOR_VEC_W-1:0]]),
-      .ctl_scalar_cap      (cap_q[scalar_ctx_q]),
-      .ctl_scalar_cap_exp  (cap_exp_q[scalar_ctx_q]),
+      .ctl_scalar_r        (vec_q[SSOR_VEC_R[SSOR_VEC_W-1:0]]),
+      .ctl_scalar_cap      (cap_q),
+      .ctl_scalar_cap_exp  (cap_exp_q),
       .scalar_ctl_busy     (scalar_busy),
       .scalar_ctl_early    (scalar_early),
       .scalar_ctl_late     (scalar_late),
@@ -319,74 +288,82 @@ module smo_ssor
       .ldl_ssor_rsp        (ldl_ssor_rsp)
   );
 
-  // Context control
+  // Context and chain control
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q    <= '{default: CTX_FREE};
-      pc_q       <= '0;
-      busy_q     <= '0;
-      released_q <= '0;
-      load_ptr_q <= '0;
-      out_ptr_q  <= '0;
+      state_q      <= CTX_FREE;
+      run_q        <= '0;
+      pc_q         <= '0;
+      busy_q       <= '0;
+      released_q   <= '0;
+      last_chain_q <= '0;
     end else begin
       if (load_start) begin
-        state_q[load_ptr_q] <= CTX_LOAD;
-        pc_q[load_ptr_q]    <= '0;
-        busy_q[load_ptr_q]  <= 1'b0;
+        state_q    <= CTX_LOAD;
+        run_q      <= 2'b01;
+        pc_q       <= '0;
+        busy_q     <= '0;
+        released_q <= '0;
       end
-      if (load_done) begin
-        state_q[load_ptr_q] <= CTX_RUN;
-        load_ptr_q <= next_ctx(load_ptr_q);
-      end
+      if (load_done) state_q <= CTX_RUN;
 
-      for (int unsigned c = 0; c < SSOR_CTX; c++) begin
-        if (state_q[c] == CTX_RUN && !busy_q[c]) begin
+      for (int unsigned c = 0; c < SSOR_CHAINS; c++) begin
+        if (ready_chain[c]) begin
           unique case (step[c].kind)
-            SSOR_STEP_JUMP: pc_q[c] <= step[c].target + jump_offset(header_q[c].sweeps);
-            SSOR_STEP_DONE: state_q[c] <= CTX_OUT;
+            SSOR_STEP_JUMP: pc_q[c] <= step[c].target + jump_offset(header_q.sweeps);
+            SSOR_STEP_FORK: begin
+              run_q[1] <= 1'b1;
+              pc_q[1]  <= step[c].target;
+              pc_q[c]  <= pc_q[c] + 1'b1;
+            end
+            SSOR_STEP_JOIN: if (!run_q[1]) pc_q[c] <= pc_q[c] + 1'b1;
+            SSOR_STEP_DONE: begin
+              run_q[c] <= 1'b0;
+              if (c == 0) state_q <= CTX_OUT;
+            end
             default: ;
           endcase
         end
       end
 
-      if (issue_valid && issue_ready) busy_q[issue_ctx] <= 1'b1;
-      if (first_written && !released_q[pass_done_ctx] && early_start(
-              step_next[pass_done_ctx], first_mat
+      if (issue_valid && issue_ready) begin
+        busy_q[issue_chain] <= 1'b1;
+        last_chain_q <= issue_chain;
+      end
+      if (first_written && !released_q[pass_done_chain] && early_start(
+              step_next[pass_done_chain], first_mat
           )) begin
-        busy_q[pass_done_ctx]     <= 1'b0;
-        pc_q[pass_done_ctx]       <= pc_q[pass_done_ctx] + 1'b1;
-        released_q[pass_done_ctx] <= 1'b1;
+        busy_q[pass_done_chain]     <= 1'b0;
+        pc_q[pass_done_chain]       <= pc_q[pass_done_chain] + 1'b1;
+        released_q[pass_done_chain] <= 1'b1;
       end
       if (pass_done) begin
-        released_q[pass_done_ctx] <= 1'b0;
-        if (!released_q[pass_done_ctx]) begin
-          busy_q[pass_done_ctx] <= 1'b0;
-          pc_q[pass_done_ctx]   <= pc_q[pass_done_ctx] + 1'b1;
+        released_q[pass_done_chain] <= 1'b0;
+        if (!released_q[pass_done_chain]) begin
+          busy_q[pass_done_chain] <= 1'b0;
+          pc_q[pass_done_chain]   <= pc_q[pass_done_chain] + 1'b1;
         end
       end
-      if (scalar_start) busy_q[scalar_pick] <= 1'b1;
+      if (scalar_start) busy_q[0] <= 1'b1;
       if (scalar_early || scalar_late) begin
-        busy_q[scalar_ctx_q] <= 1'b0;
-        pc_q[scalar_ctx_q]   <= pc_q[scalar_ctx_q] + 1'b1;
+        busy_q[0] <= 1'b0;
+        pc_q[0]   <= pc_q[0] + 1'b1;
       end
 
-      if (out_done) begin
-        state_q[out_ptr_q] <= CTX_FREE;
-        out_ptr_q <= next_ctx(out_ptr_q);
-      end
+      if (out_done) state_q <= CTX_FREE;
     end
   end
 
   always_ff @(posedge clk) begin
     if (load_start) begin
-      header_q[load_ptr_q] <= '{
+      header_q <= '{
           slot: load_header.slot,
           prb: load_header.prb,
           layer: load_header.layer,
           sweeps: job_q[load_header.slot].sweeps,
           llr_scale: job_q[load_header.slot].llr_scale
       };
-      prb_q[load_ptr_q] <= '{
+      prb_q <= '{
           layers: load_header.n_layers,
           omega: job_q[load_header.slot].omega,
           exponent: load_header.exponent,
@@ -399,12 +376,10 @@ module smo_ssor
   logic                          cap_mag_valid_q;
   logic                          cap_negative_q;
   logic        [SSOR_WIDE_W-1:0] cap_mag_q;
-  ssor_ctx_t                     cap_mag_ctx_q;
   logic                          cap_mag_index_q;
   logic        [SMO_LAYER_W-1:0] cap_mag_layer_q;
   ssor_exp_t                     cap_mag_exp_q;
   logic                          cap_valid_q;
-  ssor_ctx_t                     cap_ctx_q;
   logic                          cap_index_q;
   logic        [SMO_LAYER_W-1:0] cap_layer_q;
   logic signed [  SMO_ACC_W-1:0] cap_value_q;
@@ -424,7 +399,6 @@ module smo_ssor
     if (cap_valid_q) begin
       cap_negative_q  <= cap_value_q[SMO_ACC_W-1];
       cap_mag_q       <= ssor_magnitude(SSOR_WIDE_W'(cap_value_q));
-      cap_mag_ctx_q   <= cap_ctx_q;
       cap_mag_index_q <= cap_index_q;
       cap_mag_layer_q <= cap_layer_q;
       cap_mag_exp_q   <= cap_exp_reg_q;
@@ -433,7 +407,6 @@ module smo_ssor
 
   always_ff @(posedge clk) begin
     if (cap_valid) begin
-      cap_ctx_q     <= cap_ctx;
       cap_index_q   <= cap_index;
       cap_layer_q   <= cap_layer;
       cap_value_q   <= cap_value;
@@ -444,54 +417,54 @@ module smo_ssor
   // Store writes
   always_ff @(posedge clk) begin
     if (load_wr_valid) begin
-      mat_q[load_ptr_q][SSOR_MAT_AM][load_wr_row] <= load_wr_data;
-      mat_exp_q[load_ptr_q][SSOR_MAT_AM][load_wr_row] <= '0;
+      mat_q[SSOR_MAT_AM][load_wr_row] <= load_wr_data;
+      mat_exp_q[SSOR_MAT_AM][load_wr_row] <= '0;
     end
     if (fmt_wr_valid) begin
-      mat_q[fmt_wr_ctx][fmt_wr_mat][fmt_wr_row] <= fmt_wr_data;
-      mat_exp_q[fmt_wr_ctx][fmt_wr_mat][fmt_wr_row] <= fmt_wr_exp;
+      mat_q[fmt_wr_mat][fmt_wr_row] <= fmt_wr_data;
+      mat_exp_q[fmt_wr_mat][fmt_wr_row] <= fmt_wr_exp;
     end
     if (scalar_early) begin
-      vec_q[scalar_ctx_q][SSOR_VEC_R[SSOR_VEC_W-1:0]] <= scalar_vec;
-      vec_exp_q[scalar_ctx_q][SSOR_VEC_R[SSOR_VEC_W-1:0]] <= scalar_vec_exp;
-      vec_q[scalar_ctx_q][SSOR_VEC_G[SSOR_VEC_W-1:0]] <= scalar_vec;
-      vec_exp_q[scalar_ctx_q][SSOR_VEC_G[SSOR_VEC_W-1:0]] <= scalar_gvec_exp;
+      vec_q[SSOR_VEC_R[SSOR_VEC_W-1:0]] <= scalar_vec;
+      vec_exp_q[SSOR_VEC_R[SSOR_VEC_W-1:0]] <= scalar_vec_exp;
+      vec_q[SSOR_VEC_G[SSOR_VEC_W-1:0]] <= scalar_vec;
+      vec_exp_q[SSOR_VEC_G[SSOR_VEC_W-1:0]] <= scalar_gvec_exp;
     end
     if (scalar_late) begin
-      vec_q[scalar_ctx_q][SSOR_VEC_C[SSOR_VEC_W-1:0]] <= scalar_vec;
-      vec_exp_q[scalar_ctx_q][SSOR_VEC_C[SSOR_VEC_W-1:0]] <= scalar_vec_exp;
-      res_q[scalar_ctx_q] <= scalar_res;
+      vec_q[SSOR_VEC_C[SSOR_VEC_W-1:0]] <= scalar_vec;
+      vec_exp_q[SSOR_VEC_C[SSOR_VEC_W-1:0]] <= scalar_vec_exp;
     end
     if (cap_mag_valid_q) begin
-      cap_q[cap_mag_ctx_q][cap_mag_index_q][cap_mag_layer_q] <= ssor_mag_to_fp(
-          cap_negative_q, cap_mag_q
-      );
-      cap_exp_q[cap_mag_ctx_q][cap_mag_index_q][cap_mag_layer_q] <= cap_mag_exp_q;
+      cap_q[cap_mag_index_q][cap_mag_layer_q] <= ssor_mag_to_fp(cap_negative_q, cap_mag_q);
+      cap_exp_q[cap_mag_index_q][cap_mag_layer_q] <= cap_mag_exp_q;
     end
   end
 
-  // Output of the oldest PRB
-  ssor_exp_t em;
-  assign em = mat_exp_q[out_ptr_q][SSOR_MAT_M][0];
+  // Output, with the exponent of every row of M
+  logic signed [SMO_LAYERS-1:0][SMO_MEXP_W-1:0] em;
+
+  always_comb begin
+    for (int unsigned r = 0; r < SMO_LAYERS; r++) em[r] = mat_exp_q[SSOR_MAT_M][r][SMO_MEXP_W-1:0];
+  end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the Gram header and the job configuration bring more fields than SSOR needs, em fits its 8-bit field (the
   // model checks it on every PRB), and the expected readout rows are for the checker
   logic unused_signals;
-  assign unused_signals = ^{load_header, em, row_due, jobq_ldl_cfg};
+  assign unused_signals = ^{load_header, mat_exp_q[SSOR_MAT_M], row_due, jobq_ldl_cfg, scalar_chain};
   /* verilator lint_on UNUSEDSIGNAL */
 
   smo_ssor_out u_out (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .ctl_out_valid       (state_q[out_ptr_q] == CTX_OUT),
-      .ctl_out_slot        (header_q[out_ptr_q].slot),
-      .ctl_out_prb         (header_q[out_ptr_q].prb),
-      .ctl_out_layers      (prb_q[out_ptr_q].layers),
-      .ctl_out_layer_ctx   (header_q[out_ptr_q].layer),
-      .ctl_out_res         (res_q[out_ptr_q]),
-      .ctl_out_m           (mat_q[out_ptr_q][SSOR_MAT_M]),
-      .ctl_out_em          (em[SMO_MEXP_W-1:0]),
+      .ctl_out_valid       (state_q == CTX_OUT),
+      .ctl_out_slot        (header_q.slot),
+      .ctl_out_prb         (header_q.prb),
+      .ctl_out_layers      (prb_q.layers),
+      .ctl_out_layer_ctx   (header_q.layer),
+      .ctl_out_res         (scalar_res),
+      .ctl_out_m           (mat_q[SSOR_MAT_M]),
+      .ctl_out_em          (em),
       .out_ctl_done        (out_done),
       .ssor_seq_minv_valid (ssor_seq_minv_valid),
       .ssor_seq_minv_ready (ssor_seq_minv_ready),

@@ -200,39 +200,58 @@ module smo_ssor_chk
 
   // A pass that starts early reads only rows of its operands that are written. The checker counts the rows of
   // each result as the readout writes them, and checks every operation that the issue unit forms.
-  localparam int unsigned CTXS = smo_ssor_pkg::SSOR_CTX;
   localparam int unsigned MATS = smo_ssor_pkg::SSOR_MATS;
-  logic [CTXS-1:0][MATS-1:0]      writing_q;
-  logic [CTXS-1:0][MATS-1:0][3:0] written_q;
+  logic [MATS-1:0]      writing_q;
+  logic [MATS-1:0][3:0] written_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       writing_q <= '0;
       written_q <= '0;
     end else if (smo_ssor.fmt_wr_valid) begin
-      writing_q[smo_ssor.fmt_wr_ctx][smo_ssor.fmt_wr_mat] <= smo_ssor.fmt_wr_row != 3'(SMO_LAYERS - 1);
-      written_q[smo_ssor.fmt_wr_ctx][smo_ssor.fmt_wr_mat] <= 4'(smo_ssor.fmt_wr_row) + 4'd1;
+      writing_q[smo_ssor.fmt_wr_mat] <= smo_ssor.fmt_wr_row != 3'(SMO_LAYERS - 1);
+      written_q[smo_ssor.fmt_wr_mat] <= 4'(smo_ssor.fmt_wr_row) + 4'd1;
     end
   end
 
   logic form_acc;
-  smo_ssor_pkg::ssor_ctx_t form_ctx;
   smo_ssor_pkg::ssor_step_t form_step;
   logic [2:0] form_k;
   assign form_acc = smo_ssor.u_issue.gen_load && smo_ssor.u_issue.gen_state_q == 3'd1;
-  assign form_ctx = smo_ssor.u_issue.gen_ctx_q;
   assign form_step = smo_ssor.u_issue.gen_step_q;
   assign form_k = smo_ssor.u_issue.gen_k_q;
 
   a_x_written :
   assert property (@(posedge clk) disable iff (!rst_n)
                    form_acc && form_step.x.kind == smo_ssor_pkg::SSOR_SRC_MAT
-                   |-> !writing_q[form_ctx][form_step.x.id]);
+                   |-> !writing_q[form_step.x.id]);
   a_y_row_written :
   assert property (@(posedge clk) disable iff (!rst_n)
                    form_acc && form_step.y.kind == smo_ssor_pkg::SSOR_SRC_MAT
-                   |-> !writing_q[form_ctx][form_step.y.id]
-                   || (!form_step.y.herm && written_q[form_ctx][form_step.y.id] > 4'(form_k)));
+                   |-> !writing_q[form_step.y.id]
+                   || (!form_step.y.herm && written_q[form_step.y.id] > 4'(form_k)));
+
+  // Every matrix a step reads is in the reach of its read port
+  function automatic logic reaches(input smo_ssor_pkg::ssor_src_t source,
+                                   input logic [smo_ssor_pkg::SSOR_MATS-1:0] plain,
+                                   input logic [smo_ssor_pkg::SSOR_MATS-1:0] herm);
+    if (source.kind != smo_ssor_pkg::SSOR_SRC_MAT) return 1'b1;
+    return source.herm ? herm[source.id] : plain[source.id];
+  endfunction
+
+  smo_ssor_pkg::ssor_step_t start_step;
+  assign start_step = smo_ssor.fmt_pass.step;
+
+  a_port_reach :
+  assert property (@(posedge clk) disable iff (!rst_n) fmt_pass_valid |-> reaches(
+      start_step.x, smo_ssor_pkg::SSOR_X_PLAIN, smo_ssor_pkg::SSOR_X_HERM
+  ) && reaches(
+      start_step.y, smo_ssor_pkg::SSOR_Y_PLAIN, smo_ssor_pkg::SSOR_Y_HERM
+  ) && reaches(
+      start_step.term0, smo_ssor_pkg::SSOR_T0_PLAIN, smo_ssor_pkg::SSOR_T0_HERM
+  ) && reaches(
+      start_step.term1, smo_ssor_pkg::SSOR_T1_PLAIN, smo_ssor_pkg::SSOR_T1_HERM
+  ));
 
   // The aligned terms of an exact sum fit in 64 bits. The model's widest sum seen was 57 bits, so a failure here
   // means a case the readout cannot form exactly.

@@ -1,47 +1,49 @@
 // Readout and normalization of SSOR passes. The rows of a pass arrive a fixed latency after their shifts are
 // granted (or after the row strobes of an add step). Each entry is the exact sum of the first term (the product,
-// or a stored matrix for an add step) and the second term, with an exponent per entry. All rows are kept at full
-// width until the last one is in, because the exponent of nrm depends on the whole matrix (or row). Then the
-// rows are rounded to 16 bits, one a cycle, into the matrix store.
+// or a stored matrix for an add step) and the second term, with an exponent per entry. The exponent of nrm
+// depends on the whole matrix (or row), so every row waits in a buffer until the last one is in, and is then
+// rounded to 16 bits, one row a cycle, into the matrix store.
+//
+// The buffer keeps each entry as 18-bit parts scaled to the entry's own leading bit, truncated toward minus
+// infinity. The final exponent puts that leading bit at least two places below bit 15, so the half-up rounding
+// of the truncated value gives the same integer as that of the exact one.
 module smo_ssor_fmt
   import smo_pkg::*;
   import smo_ssor_pkg::*;
 (
-    input  logic                                                         clk,
-    input  logic                                                         rst_n,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
     // passes as they start, and a strobe for every row
-    input  logic                                                         issue_fmt_pass_valid,
-    input  ssor_pass_t                                                   issue_fmt_pass,
-    input  logic                                                         issue_fmt_row,
+    input  logic                                          issue_fmt_pass_valid,
+    input  ssor_pass_t                                    issue_fmt_pass,
+    input  logic                                          issue_fmt_row,
     // array results, matrix store and PRB values for the terms
-    input  smo_cmac_pkg::smo_cmac_res_t                                  cmac_seq_res,
-    input  ssor_mat16_t                 [   SSOR_CTX-1:0][SSOR_MATS-1:0] store_mat,
-    input  ssor_exps_t                  [   SSOR_CTX-1:0][SSOR_MATS-1:0] store_mat_exp,
-    input  ssor_row16_t                 [   SSOR_CTX-1:0][SSOR_VECS-1:0] store_vec,
-    input  ssor_exps_t                  [   SSOR_CTX-1:0][SSOR_VECS-1:0] store_vec_exp,
-    input  ssor_prb_t                   [   SSOR_CTX-1:0]                ctl_fmt_prb,
+    input  smo_cmac_pkg::smo_cmac_res_t                   cmac_seq_res,
+    input  ssor_mat16_t                 [  SSOR_MATS-1:0] store_mat,
+    input  ssor_exps_t                  [  SSOR_MATS-1:0] store_mat_exp,
+    input  ssor_row16_t                 [  SSOR_VECS-1:0] store_vec,
+    input  ssor_exps_t                  [  SSOR_VECS-1:0] store_vec_exp,
+    input  ssor_prb_t                                     ctl_fmt_prb,
     // rows of the result to the store
-    output logic                                                         fmt_store_wr_valid,
-    output ssor_ctx_t                                                    fmt_store_wr_ctx,
-    output ssor_mat_t                                                    fmt_store_wr_mat,
-    output logic                        [SMO_LAYER_W-1:0]                fmt_store_wr_row,
-    output ssor_row16_t                                                  fmt_store_wr_data,
-    output ssor_exp_t                                                    fmt_store_wr_exp,
+    output logic                                          fmt_store_wr_valid,
+    output ssor_mat_t                                     fmt_store_wr_mat,
+    output logic                        [SMO_LAYER_W-1:0] fmt_store_wr_row,
+    output ssor_row16_t                                   fmt_store_wr_data,
+    output ssor_exp_t                                     fmt_store_wr_exp,
     // diagonal entries of the exact product
-    output logic                                                         fmt_cap_valid,
-    output ssor_ctx_t                                                    fmt_cap_ctx,
-    output logic                                                         fmt_cap_index,
-    output logic                        [SMO_LAYER_W-1:0]                fmt_cap_layer,
-    output logic signed                 [  SMO_ACC_W-1:0]                fmt_cap_value,
-    output ssor_exp_t                                                    fmt_cap_exp,
+    output logic                                          fmt_cap_valid,
+    output logic                                          fmt_cap_index,
+    output logic                        [SMO_LAYER_W-1:0] fmt_cap_layer,
+    output logic signed                 [  SMO_ACC_W-1:0] fmt_cap_value,
+    output ssor_exp_t                                     fmt_cap_exp,
     // a pass is written back
-    output logic                                                         fmt_ctl_done_valid,
-    output ssor_ctx_t                                                    fmt_ctl_done_ctx,
+    output logic                                          fmt_ctl_done_valid,
+    output ssor_chain_t                                   fmt_ctl_done_chain,
     // the first row of a result is written
-    output logic                                                         fmt_ctl_first_valid,
-    output ssor_mat_t                                                    fmt_ctl_first_mat,
+    output logic                                          fmt_ctl_first_valid,
+    output ssor_mat_t                                     fmt_ctl_first_mat,
     // readout rows expected from the array, for the checker
-    output logic                                                         fmt_row_due
+    output logic                                          fmt_row_due
 );
 
   import smo_cmac_pkg::*;
@@ -72,7 +74,7 @@ module smo_ssor_fmt
   assign row_take = due_q[SMO_CMAC_GRAM_LAT-1];
   assign fmt_row_due = row_take && head.step.kind == SSOR_STEP_PASS;
   assign head = queue_q[0];
-  assign prb = ctl_fmt_prb[head.ctx];
+  assign prb = ctl_fmt_prb;
   assign row_last = row_take && row_q == 3'(SMO_LAYERS - 1);
 
   // Pass queue: pushed at the start, popped when the last row arrives
@@ -106,13 +108,14 @@ module smo_ssor_fmt
   endfunction
 
   function automatic smo_cint16_t term_value(input ssor_src_t source, input int unsigned row,
-                                             input int unsigned col, input ssor_mat16_t mat,
-                                             input ssor_row16_t vec, input ssor_prb_t values);
+                                             input int unsigned col, input ssor_mat16_t plain,
+                                             input ssor_mat16_t herm, input ssor_row16_t vec,
+                                             input ssor_prb_t values);
     smo_cint16_t value;
     value = '0;
     unique case (source.kind)
       SSOR_SRC_MAT:
-      value = source.herm ? '{re: mat[col][row].re, im: -mat[col][row].im} : mat[row][col];
+      value = source.herm ? '{re: herm[col][row].re, im: -herm[col][row].im} : plain[row][col];
       SSOR_SRC_VEC: if (row == col) value = vec[row];
       SSOR_SRC_EYE: if (row == col && SMO_LAYER_CNT_W'(row) < values.layers) value.re = EYE_VALUE;
       SSOR_SRC_OMEGA:
@@ -125,10 +128,10 @@ module smo_ssor_fmt
   endfunction
 
   function automatic ssor_exp_t term_exp(input ssor_src_t source, input int unsigned row,
-                                         input int unsigned col, input ssor_exps_t mat_exp,
-                                         input ssor_exps_t vec_exp);
+                                         input int unsigned col, input ssor_exps_t plain_exp,
+                                         input ssor_exps_t herm_exp, input ssor_exps_t vec_exp);
     unique case (source.kind)
-      SSOR_SRC_MAT: return source.herm ? mat_exp[col] : mat_exp[row];
+      SSOR_SRC_MAT: return source.herm ? herm_exp[col] : plain_exp[row];
       SSOR_SRC_VEC: return vec_exp[row];
       SSOR_SRC_EYE: return EYE_EXP;
       SSOR_SRC_OMEGA: return OMEGA_EXP;
@@ -185,8 +188,13 @@ module smo_ssor_fmt
           term0,
           32'(row_q),
           b,
-          store_mat[head.ctx][term0.id],
-          store_vec[head.ctx][term0.id[SSOR_VEC_W-1:0]],
+          ssor_pick(
+            store_mat, term0.id, SSOR_T0_PLAIN
+          ),
+          ssor_pick(
+            store_mat, term0.id, SSOR_T0_HERM
+          ),
+          store_vec[term0.id[SSOR_VEC_W-1:0]],
           prb
         );
         first[b].re = SMO_ACC_W'(stored.re);
@@ -195,8 +203,13 @@ module smo_ssor_fmt
           term0,
           32'(row_q),
           b,
-          store_mat_exp[head.ctx][term0.id],
-          store_vec_exp[head.ctx][term0.id[SSOR_VEC_W-1:0]]
+          ssor_pick_exp(
+            store_mat_exp, term0.id, SSOR_T0_PLAIN
+          ),
+          ssor_pick_exp(
+            store_mat_exp, term0.id, SSOR_T0_HERM
+          ),
+          store_vec_exp[term0.id[SSOR_VEC_W-1:0]]
         );
       end
       first_exp[b] = first_exp[b] + adjust_exp(head.step.adjust, 32'(row_q), b, prb);
@@ -204,16 +217,26 @@ module smo_ssor_fmt
         term1,
         32'(row_q),
         b,
-        store_mat[head.ctx][term1.id],
-        store_vec[head.ctx][term1.id[SSOR_VEC_W-1:0]],
+        ssor_pick(
+          store_mat, term1.id, SSOR_T1_PLAIN
+        ),
+        ssor_pick(
+          store_mat, term1.id, SSOR_T1_HERM
+        ),
+        store_vec[term1.id[SSOR_VEC_W-1:0]],
         prb
       );
       second_exp[b] = term_exp(
         term1,
         32'(row_q),
         b,
-        store_mat_exp[head.ctx][term1.id],
-        store_vec_exp[head.ctx][term1.id[SSOR_VEC_W-1:0]]
+        ssor_pick_exp(
+          store_mat_exp, term1.id, SSOR_T1_PLAIN
+        ),
+        ssor_pick_exp(
+          store_mat_exp, term1.id, SSOR_T1_HERM
+        ),
+        store_vec_exp[term1.id[SSOR_VEC_W-1:0]]
       );
     end
   end
@@ -270,7 +293,6 @@ module smo_ssor_fmt
 
   // Diagonal capture of the exact product
   assign fmt_cap_valid = row_take && head.step.capture != SSOR_CAP_NONE;
-  assign fmt_cap_ctx   = head.ctx;
   assign fmt_cap_index = head.step.capture == SSOR_CAP_V;
   assign fmt_cap_layer = row_q;
   assign fmt_cap_value = cmac_seq_res.gram[row_q].re;
@@ -339,33 +361,83 @@ module smo_ssor_fmt
     end
   end
 
-  // Stage 5: the row into the buffer, with the largest floor(log2 |v|) + 1 of its entries
-  ssor_cwide_t [SMO_LAYERS-1:0][SMO_LAYERS-1:0] rows_q;
-  ssor_exps_t [SMO_LAYERS-1:0] rows_exp_q;
+  // Stage 5: the row into the buffer, each entry scaled to its own leading bit, with the largest
+  // floor(log2 |v|) + 1 of the row
+  localparam int unsigned BUF_FRAC = SSOR_BUF_W - 1;
+  localparam logic signed [SSOR_BUF_W-1:0] BUF_MAX = {1'b0, {(SSOR_BUF_W - 1) {1'b1}}};
+  localparam logic signed [SSOR_BUF_W-1:0] BUF_MIN = {1'b1, {(SSOR_BUF_W - 1) {1'b0}}};
+
+  // floor(value * 2^(BUF_FRAC - length)) in SSOR_BUF_W bits, saturated. A part that nrm does not look at can
+  // exceed its entry's leading bit and is saturated here; it is never read.
+  function automatic logic signed [SSOR_BUF_W-1:0] to_buffer(input ssor_wide_t value,
+                                                             input logic [SSOR_LEN_W-1:0] length);
+    ssor_wide_t scaled;
+    if (length > SSOR_LEN_W'(BUF_FRAC)) scaled = value >>> (length - SSOR_LEN_W'(BUF_FRAC));
+    else scaled = value <<< (SSOR_LEN_W'(BUF_FRAC) - length);
+    if (scaled > ssor_wide_t'(BUF_MAX)) return BUF_MAX;
+    if (scaled < ssor_wide_t'(BUF_MIN)) return BUF_MIN;
+    return scaled[SSOR_BUF_W-1:0];
+  endfunction
+
+  function automatic logic lost_bits(input ssor_wide_t value, input logic [SSOR_LEN_W-1:0] length);
+    ssor_wide_t mask;
+    if (length <= SSOR_LEN_W'(BUF_FRAC)) return 1'b0;
+    mask = ~({SSOR_WIDE_W{1'b1}} << (length - SSOR_LEN_W'(BUF_FRAC)));
+    return |(value & mask);
+  endfunction
+
+  ssor_buf_t [SMO_LAYERS-1:0][SMO_LAYERS-1:0] rows_q;
   ssor_exp_t [SMO_LAYERS-1:0] row_top_q;
   ssor_exp_t matrix_top_q;
   ssor_exp_t row_top;
+  logic [SMO_LAYERS-1:0][SSOR_LEN_W-1:0] s4_length;
+  ssor_exps_t s4_top;
 
   always_comb begin
     row_top = NO_TOP;
     for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-      automatic ssor_exp_t top = ssor_exp_t'(ssor_bitlen(s4_mag_q[b])) - s4_exp_q[b];
-      if (s4_mag_q[b] != '0 && top > row_top) row_top = top;
+      s4_length[b] = ssor_bitlen(s4_mag_q[b]);
+      s4_top[b] = ssor_exp_t'(s4_length[b]) - s4_exp_q[b];
+      if (s4_mag_q[b] != '0 && s4_top[b] > row_top) row_top = s4_top[b];
     end
   end
 
   always_ff @(posedge clk) begin
     if (s4_q.valid) begin
-      rows_q[s4_q.row] <= s4_sum_q;
-      rows_exp_q[s4_q.row] <= s4_exp_q;
+      for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
+        rows_q[s4_q.row][b] <= '{
+            top: s4_top[b],
+            im_sticky: lost_bits(s4_sum_q[b].im, s4_length[b]),
+            im: to_buffer(s4_sum_q[b].im, s4_length[b]),
+            re: to_buffer(s4_sum_q[b].re, s4_length[b])
+        };
+      end
       row_top_q[s4_q.row] <= row_top;
       matrix_top_q <= (s4_q.row == '0 || row_top > matrix_top_q) ? row_top : matrix_top_q;
     end
   end
 
   // Rounding from the cycle after the last row is in, one row a cycle: the exponent of every row first, then
-  // for each row the entries (transposed for a symmetrized pass) with their shifts, the shift itself, and the
-  // rounding increment with the write
+  // for each row the entries (transposed for a symmetrized pass) with their shifts, and then the half-up
+  // rounding with the write
+  localparam int unsigned ROUND_SHIFT_MAX = SSOR_BUF_W + 2;
+  localparam int unsigned ROUND_SHIFT_W = $clog2(ROUND_SHIFT_MAX + 1);
+
+  function automatic logic signed [SMO_IQ_W-1:0] round_entry(
+      input logic signed [SSOR_BUF_W:0] value, input logic [ROUND_SHIFT_W-1:0] shift);
+    logic signed [SSOR_BUF_W:0] half;
+    logic signed [SSOR_BUF_W:0] rounded;
+    if (shift == '0) begin
+      rounded = value;
+    end else begin
+      half = value >>> (shift - 1'b1);
+      rounded = (half + (SSOR_BUF_W + 1)'(1)) >>> 1;
+    end
+    if (rounded > (SSOR_BUF_W + 1)'(32767)) return 16'sd32767;
+    if (rounded < -(SSOR_BUF_W + 1)'(32767)) return -16'sd32767;
+    return rounded[SMO_IQ_W-1:0];
+  endfunction
+
   logic rnd_active_q;
   logic [SMO_LAYER_W-1:0] rnd_row_q;
   ssor_pass_t rnd_pass_q;
@@ -374,17 +446,17 @@ module smo_ssor_fmt
   logic sel_valid_q;
   logic [SMO_LAYER_W-1:0] sel_row_q;
   ssor_exp_t sel_exp_q;
-  ssor_ctx_t sel_ctx_q;
+  ssor_chain_t sel_chain_q;
   ssor_mat_t sel_mat_q;
-  ssor_cwide_t [SMO_LAYERS-1:0] sel_value_q;
-  logic [SMO_LAYERS-1:0][SSOR_SHIFT_W-1:0] sel_shift_q;
+  logic signed [SMO_LAYERS-1:0][SSOR_BUF_W:0] sel_re_q;
+  logic signed [SMO_LAYERS-1:0][SSOR_BUF_W:0] sel_im_q;
+  logic [SMO_LAYERS-1:0][ROUND_SHIFT_W-1:0] sel_shift_q;
   logic wr_valid_q;
   logic [SMO_LAYER_W-1:0] wr_row_q;
   ssor_exp_t wr_exp_q;
-  ssor_ctx_t wr_ctx_q;
+  ssor_chain_t wr_chain_q;
   ssor_mat_t wr_mat_q;
-  ssor_pre_t [SMO_LAYERS-1:0] wr_re_q;
-  ssor_pre_t [SMO_LAYERS-1:0] wr_im_q;
+  ssor_row16_t wr_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -417,59 +489,55 @@ module smo_ssor_fmt
     end
   end
 
+  // The shift of an entry is 17 - top - e, at least 2 for every part nrm looks at. Zero entries and parts that
+  // are never read may give any shift, which is clamped.
   always_ff @(posedge clk) begin
     if (rnd_active_q) begin
-      sel_row_q <= rnd_row_q;
-      sel_exp_q <= rnd_row_exp_q[rnd_row_q];
-      sel_ctx_q <= rnd_pass_q.ctx;
-      sel_mat_q <= rnd_pass_q.step.dst;
+      sel_row_q   <= rnd_row_q;
+      sel_exp_q   <= rnd_row_exp_q[rnd_row_q];
+      sel_chain_q <= rnd_pass_q.chain;
+      sel_mat_q   <= rnd_pass_q.step.dst;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-        automatic ssor_cwide_t value = rows_q[rnd_row_q][b];
-        automatic ssor_exp_t   e = rows_exp_q[rnd_row_q][b];
-        automatic ssor_exp_t   shift;
+        automatic ssor_buf_t value = rows_q[rnd_row_q][b];
+        automatic logic signed [SSOR_BUF_W:0] im = (SSOR_BUF_W + 1)'(value.im);
+        automatic ssor_exp_t shift;
+        // the conjugate of a truncated part is truncated again: -floor(x) - 1 when bits were lost
         if (rnd_pass_q.step.sym && 3'(b) > rnd_row_q) begin
-          value.re = rows_q[b][rnd_row_q].re;
-          value.im = -rows_q[b][rnd_row_q].im;
-          e = rows_exp_q[b][rnd_row_q];
+          value = rows_q[b][rnd_row_q];
+          im = -(SSOR_BUF_W + 1)'(value.im) - (SSOR_BUF_W + 1)'(value.im_sticky);
         end
-        if (rnd_pass_q.step.sym && 3'(b) == rnd_row_q) value.im = '0;
-        shift = e - rnd_row_exp_q[rnd_row_q];
-        if (shift > ssor_exp_t'(64)) shift = ssor_exp_t'(64);
-        if (shift < -ssor_exp_t'(64)) shift = -ssor_exp_t'(64);
-        sel_value_q[b] <= value;
-        sel_shift_q[b] <= ssor_shift_t'(shift);
+        if (rnd_pass_q.step.sym && 3'(b) == rnd_row_q) im = '0;
+        shift = ssor_exp_t'(BUF_FRAC) - value.top - rnd_row_exp_q[rnd_row_q];
+        if (shift > ssor_exp_t'(ROUND_SHIFT_MAX)) shift = ssor_exp_t'(ROUND_SHIFT_MAX);
+        if (shift < 0) shift = '0;
+        sel_re_q[b] <= (SSOR_BUF_W + 1)'(value.re);
+        sel_im_q[b] <= im;
+        sel_shift_q[b] <= ROUND_SHIFT_W'(shift);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (sel_valid_q) begin
-      wr_row_q <= sel_row_q;
-      wr_exp_q <= sel_exp_q;
-      wr_ctx_q <= sel_ctx_q;
-      wr_mat_q <= sel_mat_q;
+      wr_row_q   <= sel_row_q;
+      wr_exp_q   <= sel_exp_q;
+      wr_chain_q <= sel_chain_q;
+      wr_mat_q   <= sel_mat_q;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-        wr_re_q[b] <= ssor_round_shift(sel_value_q[b].re, sel_shift_q[b]);
-        wr_im_q[b] <= ssor_round_shift(sel_value_q[b].im, sel_shift_q[b]);
+        wr_data_q[b].re <= round_entry(sel_re_q[b], sel_shift_q[b]);
+        wr_data_q[b].im <= round_entry(sel_im_q[b], sel_shift_q[b]);
       end
     end
   end
 
-  always_comb begin
-    for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-      fmt_store_wr_data[b].re = ssor_round_finish(wr_re_q[b]);
-      fmt_store_wr_data[b].im = ssor_round_finish(wr_im_q[b]);
-    end
-  end
-
   assign fmt_store_wr_valid = wr_valid_q;
-  assign fmt_store_wr_ctx = wr_ctx_q;
   assign fmt_store_wr_mat = wr_mat_q;
   assign fmt_store_wr_row = wr_row_q;
+  assign fmt_store_wr_data = wr_data_q;
   assign fmt_store_wr_exp = wr_exp_q;
 
   assign fmt_ctl_done_valid = wr_valid_q && wr_row_q == 3'(SMO_LAYERS - 1);
-  assign fmt_ctl_done_ctx = wr_ctx_q;
+  assign fmt_ctl_done_chain = wr_chain_q;
   assign fmt_ctl_first_valid = wr_valid_q && wr_row_q == '0;
   assign fmt_ctl_first_mat = wr_mat_q;
 

@@ -7,27 +7,27 @@ module smo_ssor_issue
   import smo_pkg::*;
   import smo_ssor_pkg::*;
 (
-    input  logic                                                     clk,
-    input  logic                                                     rst_n,
-    // step start from the context control
-    input  logic                                                     ctl_issue_valid,
-    output logic                                                     ctl_issue_ready,
-    input  ssor_ctx_t                                                ctl_issue_ctx,
-    input  ssor_step_t                                               ctl_issue_step,
-    input  ssor_prb_t                  [SSOR_CTX-1:0]                ctl_issue_prb,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    // step start from the chain control
+    input  logic                                       ctl_issue_valid,
+    output logic                                       ctl_issue_ready,
+    input  ssor_chain_t                                ctl_issue_chain,
+    input  ssor_step_t                                 ctl_issue_step,
+    input  ssor_prb_t                                  ctl_issue_prb,
     // matrix store
-    input  ssor_mat16_t                [SSOR_CTX-1:0][SSOR_MATS-1:0] store_mat,
-    input  ssor_exps_t                 [SSOR_CTX-1:0][SSOR_MATS-1:0] store_mat_exp,
-    input  ssor_row16_t                [SSOR_CTX-1:0][SSOR_VECS-1:0] store_vec,
-    input  ssor_exps_t                 [SSOR_CTX-1:0][SSOR_VECS-1:0] store_vec_exp,
+    input  ssor_mat16_t                [SSOR_MATS-1:0] store_mat,
+    input  ssor_exps_t                 [SSOR_MATS-1:0] store_mat_exp,
+    input  ssor_row16_t                [SSOR_VECS-1:0] store_vec,
+    input  ssor_exps_t                 [SSOR_VECS-1:0] store_vec_exp,
     // operations to the sequencer
-    output logic                                                     ssor_seq_op_valid,
-    input  logic                                                     seq_ssor_op_ready,
-    output smo_cmac_pkg::smo_ssor_op_t                               ssor_seq_op,
+    output logic                                       ssor_seq_op_valid,
+    input  logic                                       seq_ssor_op_ready,
+    output smo_cmac_pkg::smo_ssor_op_t                 ssor_seq_op,
     // readout bookkeeping: the pass with its exponents, and a strobe for every row
-    output logic                                                     issue_fmt_pass_valid,
-    output ssor_pass_t                                               issue_fmt_pass,
-    output logic                                                     issue_fmt_row
+    output logic                                       issue_fmt_pass_valid,
+    output ssor_pass_t                                 issue_fmt_pass,
+    output logic                                       issue_fmt_row
 );
 
   import smo_cmac_pkg::*;
@@ -50,7 +50,6 @@ module smo_ssor_issue
   } add_state_e;
 
   gen_state_e         gen_state_q;
-  ssor_ctx_t          gen_ctx_q;
   ssor_step_t         gen_step_q;
   logic         [3:0] gen_count_q;
   logic         [2:0] gen_k_q;
@@ -65,7 +64,6 @@ module smo_ssor_issue
   logic               op_take;
   logic               gen_load;
   smo_ssor_op_t       gen_op;
-  ssor_prb_t          prb;
 
   function automatic smo_cint16_t conj16(input smo_cint16_t value);
     return '{re: value.re, im: -value.im};
@@ -83,12 +81,13 @@ module smo_ssor_issue
   // Entry (row, col) of a source matrix. Each reads only the fields of its source kind.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic smo_cint16_t entry(input ssor_src_t source, input int unsigned row,
-                                        input int unsigned col, input ssor_mat16_t mat,
-                                        input ssor_row16_t vec, input ssor_prb_t values);
+                                        input int unsigned col, input ssor_mat16_t plain,
+                                        input ssor_mat16_t herm, input ssor_row16_t vec,
+                                        input ssor_prb_t values);
     smo_cint16_t value;
     value = '0;
     unique case (source.kind)
-      SSOR_SRC_MAT: value = source.herm ? conj16(mat[col][row]) : mat[row][col];
+      SSOR_SRC_MAT: value = source.herm ? conj16(herm[col][row]) : plain[row][col];
       SSOR_SRC_VEC: if (row == col) value = vec[row];
       SSOR_SRC_EYE: if (row == col && SMO_LAYER_CNT_W'(row) < values.layers) value.re = EYE_VALUE;
       SSOR_SRC_OMEGA:
@@ -102,8 +101,10 @@ module smo_ssor_issue
 
   // Exponent of row a (X side) or column b (Y side) of a product operand
   function automatic ssor_exp_t operand_exp(input ssor_src_t source, input logic y_side,
-                                            input int unsigned index, input ssor_exps_t mat_exp,
-                                            input ssor_exps_t vec_exp);
+                                            input int unsigned index, input ssor_exps_t plain_exp,
+                                            input ssor_exps_t herm_exp, input ssor_exps_t vec_exp);
+    ssor_exps_t mat_exp;
+    mat_exp = source.herm ? herm_exp : plain_exp;
     unique case (source.kind)
       SSOR_SRC_MAT: return (source.herm == y_side) ? mat_exp[index] : mat_exp[0];
       SSOR_SRC_VEC: return vec_exp[index];
@@ -130,8 +131,6 @@ module smo_ssor_issue
   assign start_add = ctl_issue_valid && ctl_issue_step.kind == SSOR_STEP_ADD && add_slot;
 
   // Operand select
-  assign prb = ctl_issue_prb[gen_ctx_q];
-
   always_comb begin
     gen_op = '0;
     if (gen_state_q == GEN_ACC) begin
@@ -144,9 +143,14 @@ module smo_ssor_issue
             gen_step_q.x,
             a,
             32'(gen_k_q),
-            store_mat[gen_ctx_q][gen_step_q.x.id],
-            store_vec[gen_ctx_q][gen_step_q.x.id[SSOR_VEC_W-1:0]],
-            prb)
+            ssor_pick(
+              store_mat, gen_step_q.x.id, SSOR_X_PLAIN
+            ),
+            ssor_pick(
+              store_mat, gen_step_q.x.id, SSOR_X_HERM
+            ),
+            store_vec[gen_step_q.x.id[SSOR_VEC_W-1:0]],
+            ctl_issue_prb)
         );
       end
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
@@ -154,9 +158,14 @@ module smo_ssor_issue
           gen_step_q.y,
           32'(gen_k_q),
           b,
-          store_mat[gen_ctx_q][gen_step_q.y.id],
-          store_vec[gen_ctx_q][gen_step_q.y.id[SSOR_VEC_W-1:0]],
-          prb
+          ssor_pick(
+            store_mat, gen_step_q.y.id, SSOR_Y_PLAIN
+          ),
+          ssor_pick(
+            store_mat, gen_step_q.y.id, SSOR_Y_HERM
+          ),
+          store_vec[gen_step_q.y.id[SSOR_VEC_W-1:0]],
+          ctl_issue_prb
         );
       end
     end else if (gen_state_q == GEN_SHIFT) begin
@@ -176,7 +185,7 @@ module smo_ssor_issue
       gen_state_q <= GEN_ACC;
       gen_k_q     <= '0;
       gen_shift_q <= '0;
-      gen_count_q <= 4'(ctl_issue_prb[ctl_issue_ctx].layers);
+      gen_count_q <= 4'(ctl_issue_prb.layers);
     end else if (gen_load) begin
       if (gen_state_q == GEN_ACC) begin
         if (gen_op.last) gen_state_q <= GEN_SHIFT;
@@ -217,7 +226,6 @@ module smo_ssor_issue
 
   always_ff @(posedge clk) begin
     if (start_pass) begin
-      gen_ctx_q  <= ctl_issue_ctx;
       gen_step_q <= ctl_issue_step;
     end
   end
@@ -241,22 +249,32 @@ module smo_ssor_issue
   // Readout bookkeeping
   always_comb begin
     issue_fmt_pass = '0;
-    issue_fmt_pass.ctx = ctl_issue_ctx;
+    issue_fmt_pass.chain = ctl_issue_chain;
     issue_fmt_pass.step = ctl_issue_step;
     for (int unsigned i = 0; i < SMO_LAYERS; i++) begin
       issue_fmt_pass.x_exp[i] = operand_exp(
         ctl_issue_step.x,
         1'b0,
         i,
-        store_mat_exp[ctl_issue_ctx][ctl_issue_step.x.id],
-        store_vec_exp[ctl_issue_ctx][ctl_issue_step.x.id[SSOR_VEC_W-1:0]]
+        ssor_pick_exp(
+          store_mat_exp, ctl_issue_step.x.id, SSOR_X_PLAIN
+        ),
+        ssor_pick_exp(
+          store_mat_exp, ctl_issue_step.x.id, SSOR_X_HERM
+        ),
+        store_vec_exp[ctl_issue_step.x.id[SSOR_VEC_W-1:0]]
       );
       issue_fmt_pass.y_exp[i] = operand_exp(
         ctl_issue_step.y,
         1'b1,
         i,
-        store_mat_exp[ctl_issue_ctx][ctl_issue_step.y.id],
-        store_vec_exp[ctl_issue_ctx][ctl_issue_step.y.id[SSOR_VEC_W-1:0]]
+        ssor_pick_exp(
+          store_mat_exp, ctl_issue_step.y.id, SSOR_Y_PLAIN
+        ),
+        ssor_pick_exp(
+          store_mat_exp, ctl_issue_step.y.id, SSOR_Y_HERM
+        ),
+        store_vec_exp[ctl_issue_step.y.id[SSOR_VEC_W-1:0]]
       );
     end
   end

@@ -1,6 +1,6 @@
 // Gram capture and input scaling of SSOR PRBs. The 36 entries of a PRB are kept at full width while they arrive.
-// Then each layer gets its shift t_i from the bit length of A'_ii = Re G'_ii + 2^2E, and once a context is free
-// the matrix Am = sat16(rnd(A', t_i + t_j)) is written into the context's store one row a cycle.
+// Then each layer gets its shift t_i from the bit length of A'_ii = Re G'_ii + 2^2E, and once the context is
+// free the matrix Am = sat16(rnd(A', t_i + t_j)) is written into the store one row a cycle.
 module smo_ssor_load
   import smo_pkg::*;
   import smo_ssor_pkg::*;
@@ -11,7 +11,7 @@ module smo_ssor_load
     input  logic                               seq_ssor_gram_valid,
     output logic                               seq_ssor_gram_ready,
     input  smo_gram_t                          seq_ssor_gram,
-    // a free context to fill
+    // the context is free
     input  logic                               ctl_load_ready,
     output logic                               load_ctl_start,
     output smo_gram_t                          load_ctl_header,
@@ -31,32 +31,37 @@ module smo_ssor_load
     LOAD_ROWS    = 3'd4
   } load_state_e;
 
-  load_state_e                                     state_q;
-  smo_cacc_t   [ SMO_LAYERS-1:0][  SMO_LAYERS-1:0] gram_q;
-  smo_gram_t                                       header_q;
-  ssor_wide_t  [ SMO_LAYERS-1:0]                   diag_q;
-  logic        [ SMO_LAYERS-1:0][             5:0] shift_q;
-  logic        [SMO_LAYER_W-1:0]                   row_q;
-  logic                                            wr_valid_q;
-  logic                                            sel_valid_q;
-  logic        [SMO_LAYER_W-1:0]                   sel_row_q;
-  ssor_wide_t  [ SMO_LAYERS-1:0]                   sel_re_q;
-  ssor_wide_t  [ SMO_LAYERS-1:0]                   sel_im_q;
-  logic        [ SMO_LAYERS-1:0][SSOR_SHIFT_W-1:0] sel_shift_q;
-  logic        [ SMO_LAYERS-1:0]                   sel_mirror_q;
-  logic        [SMO_LAYER_W-1:0]                   wr_row_q;
-  ssor_pre_t   [ SMO_LAYERS-1:0]                   wr_re_q;
-  ssor_pre_t   [ SMO_LAYERS-1:0]                   wr_im_q;
-  logic        [ SMO_LAYERS-1:0]                   mirror_q;
-  logic                                            gram_take;
+  load_state_e                                           state_q;
+  smo_cacc_t   [SSOR_GRAM_ENTRIES-1:0]                   gram_q;
+  smo_gram_t                                             header_q;
+  ssor_wide_t  [       SMO_LAYERS-1:0]                   diag_q;
+  logic        [       SMO_LAYERS-1:0][             5:0] shift_q;
+  logic        [      SMO_LAYER_W-1:0]                   row_q;
+  logic                                                  wr_valid_q;
+  logic                                                  sel_valid_q;
+  logic        [      SMO_LAYER_W-1:0]                   sel_row_q;
+  ssor_wide_t  [       SMO_LAYERS-1:0]                   sel_re_q;
+  ssor_wide_t  [       SMO_LAYERS-1:0]                   sel_im_q;
+  logic        [       SMO_LAYERS-1:0][SSOR_SHIFT_W-1:0] sel_shift_q;
+  logic        [       SMO_LAYERS-1:0]                   sel_mirror_q;
+  logic        [      SMO_LAYER_W-1:0]                   wr_row_q;
+  ssor_pre_t   [       SMO_LAYERS-1:0]                   wr_re_q;
+  ssor_pre_t   [       SMO_LAYERS-1:0]                   wr_im_q;
+  logic        [       SMO_LAYERS-1:0]                   mirror_q;
+  logic                                                  gram_take;
 
   assign seq_ssor_gram_ready = state_q == LOAD_CAPTURE;
   assign gram_take = seq_ssor_gram_valid && seq_ssor_gram_ready;
 
+  // Position of entry (row, col), row <= col, in the packed upper triangle
+  function automatic int unsigned upper_index(input int unsigned row, input int unsigned col);
+    return row * SMO_LAYERS - ((row * (row - 1)) >> 1) + col - row;
+  endfunction
+
   // Capture
   always_ff @(posedge clk) begin
     if (gram_take) begin
-      gram_q[seq_ssor_gram.row][seq_ssor_gram.col] <= seq_ssor_gram.value;
+      gram_q[upper_index(32'(seq_ssor_gram.row), 32'(seq_ssor_gram.col))] <= seq_ssor_gram.value;
       if (seq_ssor_gram.last) header_q <= seq_ssor_gram;
     end
   end
@@ -65,7 +70,8 @@ module smo_ssor_load
   always_ff @(posedge clk) begin
     if (state_q == LOAD_DIAG) begin
       for (int unsigned i = 0; i < SMO_LAYERS; i++) begin
-        diag_q[i] <= ssor_wide_t'(gram_q[i][i].re) + (ssor_wide_t'(1) << (2 * header_q.exponent));
+        diag_q[i] <= ssor_wide_t'(gram_q[upper_index(i, i)].re) +
+            (ssor_wide_t'(1) << (2 * header_q.exponent));
       end
     end
     if (state_q == LOAD_SHIFT) begin
@@ -119,8 +125,9 @@ module smo_ssor_load
       for (int unsigned col = 0; col < SMO_LAYERS; col++) begin
         automatic int unsigned upper_row = (3'(col) >= row_q) ? 32'(row_q) : col;
         automatic int unsigned upper_col = (3'(col) >= row_q) ? col : 32'(row_q);
-        automatic ssor_wide_t  value_re = ssor_wide_t'(gram_q[upper_row][upper_col].re);
-        automatic ssor_wide_t  value_im = ssor_wide_t'(gram_q[upper_row][upper_col].im);
+        automatic smo_cacc_t   entry = gram_q[upper_index(upper_row, upper_col)];
+        automatic ssor_wide_t  value_re = ssor_wide_t'(entry.re);
+        automatic ssor_wide_t  value_im = ssor_wide_t'(entry.im);
         if (upper_row == upper_col) begin
           value_re = diag_q[upper_row];
           value_im = '0;

@@ -1,4 +1,4 @@
-// Rows of M and per-layer statistics of the oldest finished PRB, from output registers. The statistics go first,
+// Rows of M and per-layer statistics of the finished PRB, from output registers. The statistics go first,
 // one a cycle, beside rows 0 to 6. Row 7 carries last and is loaded only after smo_sinr has taken every statistic
 // of the PRB, so it is valid at the earliest in the cycle after, and the sequencer knows the statistics are in
 // smo_sinr once it has row 7.
@@ -6,26 +6,26 @@ module smo_ssor_out
   import smo_pkg::*;
   import smo_ssor_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
+    input  logic                                                  clk,
+    input  logic                                                  rst_n,
     // finished PRB of the output context
-    input  logic                                  ctl_out_valid,
-    input  smo_slot_t                             ctl_out_slot,
-    input  logic            [      SMO_PRB_W-1:0] ctl_out_prb,
-    input  logic            [SMO_LAYER_CNT_W-1:0] ctl_out_layers,
-    input  smo_layer_ctx_t  [     SMO_LAYERS-1:0] ctl_out_layer_ctx,
-    input  ssor_layer_res_t [     SMO_LAYERS-1:0] ctl_out_res,
-    input  ssor_mat16_t                           ctl_out_m,
-    input  logic signed     [     SMO_MEXP_W-1:0] ctl_out_em,
-    output logic                                  out_ctl_done,
+    input  logic                                                  ctl_out_valid,
+    input  smo_slot_t                                             ctl_out_slot,
+    input  logic            [      SMO_PRB_W-1:0]                 ctl_out_prb,
+    input  logic            [SMO_LAYER_CNT_W-1:0]                 ctl_out_layers,
+    input  smo_layer_ctx_t  [     SMO_LAYERS-1:0]                 ctl_out_layer_ctx,
+    input  ssor_layer_res_t [     SMO_LAYERS-1:0]                 ctl_out_res,
+    input  ssor_mat16_t                                           ctl_out_m,
+    input  logic signed     [     SMO_LAYERS-1:0][SMO_MEXP_W-1:0] ctl_out_em,
+    output logic                                                  out_ctl_done,
     // rows of M to the sequencer
-    output logic                                  ssor_seq_minv_valid,
-    input  logic                                  ssor_seq_minv_ready,
-    output smo_minv_row_t                         ssor_seq_minv,
+    output logic                                                  ssor_seq_minv_valid,
+    input  logic                                                  ssor_seq_minv_ready,
+    output smo_minv_row_t                                         ssor_seq_minv,
     // statistics to smo_sinr
-    output logic                                  ssor_sinr_stat_valid,
-    input  logic                                  ssor_sinr_stat_ready,
-    output smo_layer_stat_t                       ssor_sinr_stat
+    output logic                                                  ssor_sinr_stat_valid,
+    input  logic                                                  ssor_sinr_stat_ready,
+    output smo_layer_stat_t                                       ssor_sinr_stat
 );
 
   logic            [SMO_LAYER_CNT_W-1:0] stat_next_q;
@@ -75,7 +75,7 @@ module smo_ssor_out
     minv.prb = ctl_out_prb;
     minv.row = row;
     minv.last = row == 3'(SMO_LAYERS - 1);
-    minv.exponent = ctl_out_em;
+    minv.exponent = ctl_out_em[row];
     minv.erased = SMO_LAYER_CNT_W'(row) < ctl_out_layers && ctl_out_res[row].erased;
     if (row_kept) begin
       minv.beta = ctl_out_res[row].beta;

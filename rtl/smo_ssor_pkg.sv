@@ -2,25 +2,28 @@
 package smo_ssor_pkg;
   import smo_pkg::*;
 
-  // PRBs in flight, matrices and vectors kept per PRB
-  localparam int unsigned SSOR_CTX = 2;
-  localparam int unsigned SSOR_CTX_W = $clog2(SSOR_CTX);
-  localparam int unsigned SSOR_MATS = 11;
+  // One PRB context with two chains of passes. smo_ssor holds two PRBs: the one in the context and the next
+  // one in the Gram capture.
+  localparam int unsigned SSOR_PRBS = 2;
+  localparam int unsigned SSOR_CHAINS = 2;
+  localparam int unsigned SSOR_MATS = 9;
   localparam int unsigned SSOR_MAT_W = 4;
   localparam int unsigned SSOR_VECS = 3;
   localparam int unsigned SSOR_VEC_W = 2;
-  localparam int unsigned SSOR_PC_W = 6;
+  localparam int unsigned SSOR_PC_W = 7;
   localparam int unsigned SSOR_SPC_W = 5;
-  localparam int unsigned SSOR_SREGS = 16;
-  localparam int unsigned SSOR_SREG_W = $clog2(SSOR_SREGS);
+  localparam int unsigned SSOR_SREGS = 6;
+  localparam int unsigned SSOR_SREG_W = 3;
   localparam int unsigned SSOR_EXP_W = 10;
   localparam int unsigned SSOR_WIDE_W = 64;
   localparam int unsigned SSOR_LEN_W = 7;
   localparam int unsigned SSOR_SHIFT_W = 8;
+  localparam int unsigned SSOR_BUF_W = 18;
+  localparam int unsigned SSOR_GRAM_ENTRIES = SMO_LAYERS * (SMO_LAYERS + 1) / 2;
 
   typedef logic signed [SSOR_EXP_W-1:0] ssor_exp_t;
   typedef logic signed [SSOR_SHIFT_W-1:0] ssor_shift_t;
-  typedef logic [SSOR_CTX_W-1:0] ssor_ctx_t;
+  typedef logic [$clog2(SSOR_CHAINS)-1:0] ssor_chain_t;
   typedef logic [SSOR_MAT_W-1:0] ssor_mat_t;
   typedef logic signed [SSOR_WIDE_W-1:0] ssor_wide_t;
   typedef smo_cint16_t [SMO_LAYERS-1:0] ssor_row16_t;
@@ -32,29 +35,68 @@ package smo_ssor_pkg;
     ssor_wide_t re;
   } ssor_cwide_t;
 
-  // Matrix slots of a context. A slot is reused once its first matrix is dead.
-  localparam ssor_mat_t SSOR_MAT_AM = 4'd0;
-  localparam ssor_mat_t SSOR_MAT_T1 = 4'd0;
-  localparam ssor_mat_t SSOR_MAT_RG = 4'd0;
-  localparam ssor_mat_t SSOR_MAT_Y = 4'd1;
-  localparam ssor_mat_t SSOR_MAT_AH = 4'd2;
-  localparam ssor_mat_t SSOR_MAT_AW = 4'd3;
-  localparam ssor_mat_t SSOR_MAT_Z = 4'd3;
-  localparam ssor_mat_t SSOR_MAT_F1 = 4'd4;
-  localparam ssor_mat_t SSOR_MAT_PR = 4'd4;
-  localparam ssor_mat_t SSOR_MAT_F = 4'd5;
-  localparam ssor_mat_t SSOR_MAT_V = 4'd5;
-  localparam ssor_mat_t SSOR_MAT_N2 = 4'd6;
-  localparam ssor_mat_t SSOR_MAT_X = 4'd6;
-  localparam ssor_mat_t SSOR_MAT_N4 = 4'd7;
-  localparam ssor_mat_t SSOR_MAT_RES = 4'd7;
-  localparam ssor_mat_t SSOR_MAT_T2 = 4'd8;
-  localparam ssor_mat_t SSOR_MAT_VS = 4'd8;
-  localparam ssor_mat_t SSOR_MAT_M = 4'd8;
-  localparam ssor_mat_t SSOR_MAT_C = 4'd9;
-  localparam ssor_mat_t SSOR_MAT_P = 4'd10;
+  // Readout buffer entry: v = (re, im) * 2^(top - 17), where top is floor(log2 |v|) + 1 of the entry. The parts
+  // are truncated toward minus infinity, and im_sticky marks lost bits of im, so that the conjugate can be
+  // truncated the same way.
+  typedef struct packed {
+    ssor_exp_t                    top;
+    logic                         im_sticky;
+    logic signed [SSOR_BUF_W-1:0] im;
+    logic signed [SSOR_BUF_W-1:0] re;
+  } ssor_buf_t;
 
-  // Diagonal vectors of a context: Rd, Rd diag(2^(2E - 2t)) and Cd
+  // Matrix slots. Chain 0 runs the unit diagonal, the fixed factor, the squarings and the tail, chain 1 the
+  // job's factor and sweeps. A slot is reused once the matrix before it is dead (doc/units/ssor.rst).
+  localparam ssor_mat_t SSOR_MAT_AM = 4'd0;
+  localparam ssor_mat_t SSOR_MAT_AW = 4'd0;
+  localparam ssor_mat_t SSOR_MAT_VS = 4'd0;
+  localparam ssor_mat_t SSOR_MAT_Y = 4'd1;
+  localparam ssor_mat_t SSOR_MAT_RG = 4'd1;
+  localparam ssor_mat_t SSOR_MAT_V = 4'd1;
+  localparam ssor_mat_t SSOR_MAT_AH = 4'd2;
+  localparam ssor_mat_t SSOR_MAT_PR = 4'd2;
+  localparam ssor_mat_t SSOR_MAT_N2B = 4'd3;
+  localparam ssor_mat_t SSOR_MAT_T2B = 4'd3;
+  localparam ssor_mat_t SSOR_MAT_RESB = 4'd3;
+  localparam ssor_mat_t SSOR_MAT_Z = 4'd3;
+  localparam ssor_mat_t SSOR_MAT_N4B = 4'd4;
+  localparam ssor_mat_t SSOR_MAT_C = 4'd4;
+  localparam ssor_mat_t SSOR_MAT_P = 4'd4;
+  localparam ssor_mat_t SSOR_MAT_T1B = 4'd5;
+  localparam ssor_mat_t SSOR_MAT_F1 = 4'd5;
+  localparam ssor_mat_t SSOR_MAT_M = 4'd5;
+  localparam ssor_mat_t SSOR_MAT_N2A = 4'd6;
+  localparam ssor_mat_t SSOR_MAT_T2A = 4'd6;
+  localparam ssor_mat_t SSOR_MAT_RESA = 4'd6;
+  localparam ssor_mat_t SSOR_MAT_N4A = 4'd7;
+  localparam ssor_mat_t SSOR_MAT_X = 4'd7;
+  localparam ssor_mat_t SSOR_MAT_T1A = 4'd8;
+  localparam ssor_mat_t SSOR_MAT_F = 4'd8;
+
+  // Slots each read port of the store reaches, as they are and conjugate transposed. The program reads nothing
+  // else (the checker asserts it), which keeps the read multiplexers small.
+  localparam logic [SSOR_MATS-1:0] SSOR_ONE = SSOR_MATS'(1);
+  localparam logic [SSOR_MATS-1:0] SSOR_X_PLAIN = SSOR_ONE << SSOR_MAT_AM | SSOR_ONE << SSOR_MAT_AH |
+      SSOR_ONE << SSOR_MAT_N2B | SSOR_ONE << SSOR_MAT_C | SSOR_ONE << SSOR_MAT_F1 |
+      SSOR_ONE << SSOR_MAT_N2A | SSOR_ONE << SSOR_MAT_F | SSOR_ONE << SSOR_MAT_AW |
+      SSOR_ONE << SSOR_MAT_T1B | SSOR_ONE << SSOR_MAT_T1A | SSOR_ONE << SSOR_MAT_P |
+      SSOR_ONE << SSOR_MAT_Z;
+  localparam logic [SSOR_MATS-1:0] SSOR_X_HERM = SSOR_ONE << SSOR_MAT_F1 | SSOR_ONE << SSOR_MAT_F;
+  localparam logic [SSOR_MATS-1:0] SSOR_Y_PLAIN = SSOR_ONE << SSOR_MAT_AW | SSOR_ONE << SSOR_MAT_Y |
+      SSOR_ONE << SSOR_MAT_AH | SSOR_ONE << SSOR_MAT_N2B | SSOR_ONE << SSOR_MAT_C |
+      SSOR_ONE << SSOR_MAT_F1 | SSOR_ONE << SSOR_MAT_N2A | SSOR_ONE << SSOR_MAT_X |
+      SSOR_ONE << SSOR_MAT_RG | SSOR_ONE << SSOR_MAT_PR | SSOR_ONE << SSOR_MAT_T2B |
+      SSOR_ONE << SSOR_MAT_RESB | SSOR_ONE << SSOR_MAT_T2A | SSOR_ONE << SSOR_MAT_RESA;
+  localparam logic [SSOR_MATS-1:0] SSOR_Y_HERM = SSOR_ONE << SSOR_MAT_V;
+  localparam logic [SSOR_MATS-1:0] SSOR_T0_PLAIN = SSOR_ONE << SSOR_MAT_Z;
+  localparam logic [SSOR_MATS-1:0] SSOR_T0_HERM = SSOR_ONE << SSOR_MAT_Y;
+  localparam logic [SSOR_MATS-1:0] SSOR_T1_PLAIN = SSOR_ONE << SSOR_MAT_AW | SSOR_ONE << SSOR_MAT_AH |
+      SSOR_ONE << SSOR_MAT_N2B | SSOR_ONE << SSOR_MAT_N4B | SSOR_ONE << SSOR_MAT_N2A |
+      SSOR_ONE << SSOR_MAT_N4A | SSOR_ONE << SSOR_MAT_C | SSOR_ONE << SSOR_MAT_X |
+      SSOR_ONE << SSOR_MAT_PR;
+  localparam logic [SSOR_MATS-1:0] SSOR_T1_HERM = '0;
+
+  // Diagonal vectors: Rd, Rd diag(2^(2E - 2t)) and Cd
   localparam ssor_mat_t SSOR_VEC_R = 4'd0;
   localparam ssor_mat_t SSOR_VEC_G = 4'd1;
   localparam ssor_mat_t SSOR_VEC_C = 4'd2;
@@ -96,13 +138,16 @@ package smo_ssor_pkg;
     SSOR_CAP_V    = 2'd2
   } ssor_capture_e;
 
-  // A jump goes to target + 4 (4 - m) for a job of m sweeps
+  // A jump goes to target + 4 (4 - m) for a job of m sweeps. A fork starts chain 1 at target, a join waits
+  // for its end, and done ends the chain (and the PRB's passes on chain 0).
   typedef enum logic [2:0] {
     SSOR_STEP_PASS   = 3'd0,
     SSOR_STEP_ADD    = 3'd1,
     SSOR_STEP_SCALAR = 3'd2,
     SSOR_STEP_JUMP   = 3'd3,
-    SSOR_STEP_DONE   = 3'd4
+    SSOR_STEP_DONE   = 3'd4,
+    SSOR_STEP_FORK   = 3'd5,
+    SSOR_STEP_JOIN   = 3'd6
   } ssor_step_e;
 
   // One step of the pass program. A pass sums X Y (or term0 for an add step) and term1 exactly, then
@@ -132,10 +177,10 @@ package smo_ssor_pkg;
 
   // A pass as the issue and the readout see it: the step and the exponents of the product
   typedef struct packed {
-    ssor_ctx_t  ctx;
-    ssor_step_t step;
-    ssor_exps_t x_exp;
-    ssor_exps_t y_exp;
+    ssor_chain_t chain;
+    ssor_step_t  step;
+    ssor_exps_t  x_exp;
+    ssor_exps_t  y_exp;
   } ssor_pass_t;
 
   // Scalar program
@@ -146,7 +191,8 @@ package smo_ssor_pkg;
     SSOR_SOP_RSQRT = 4'd3,
     SSOR_SOP_GAIN  = 4'd4,
     SSOR_SOP_EARLY = 4'd5,
-    SSOR_SOP_LATE  = 4'd6
+    SSOR_SOP_LATE  = 4'd6,
+    SSOR_SOP_BETA  = 4'd7
   } ssor_sop_e;
 
   typedef enum logic [3:0] {
@@ -175,22 +221,23 @@ package smo_ssor_pkg;
     logic [SSOR_SREG_W-1:0] dst;
   } ssor_sinstr_t;
 
-  // Scalar registers
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_Y = 4'd0;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_Q = 4'd1;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_TG = 4'd2;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_TV = 4'd3;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_G = 4'd4;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_V = 4'd5;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_RV = 4'd6;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_GR = 4'd7;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_SINR = 4'd8;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_K = 4'd9;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_LAM = 4'd10;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_T3 = 4'd11;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_T4 = 4'd12;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_IA = 4'd13;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_C = 4'd14;
+  // Scalar registers of a layer. A register is reused once every operation that reads it has been issued;
+  // G, SINR, IA, C and T4 stay until the PRB leaves.
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_Y = 3'd0;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_G = 3'd0;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_Q = 3'd1;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_V = 3'd1;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_SINR = 3'd1;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_TG = 3'd2;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_RV = 3'd2;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_IA = 3'd2;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_TV = 3'd3;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_K = 3'd3;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_T3 = 3'd3;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_GR = 3'd4;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_C = 3'd4;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_LAM = 3'd5;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_T4 = 3'd5;
 
   // Per-layer results of a PRB
   typedef struct packed {
@@ -221,13 +268,24 @@ package smo_ssor_pkg;
   endfunction
 
   // Bit length of a magnitude
+  // A tree of halves: each node keeps the position of the leading one of the upper half if it has one, else of
+  // the lower half, so the depth grows with log2 of the width.
+  localparam int unsigned SSOR_LEVELS = $clog2(SSOR_WIDE_W);
+
   function automatic logic [SSOR_LEN_W-1:0] ssor_bitlen(input logic [SSOR_WIDE_W-1:0] value);
-    logic [SSOR_LEN_W-1:0] length;
-    length = '0;
-    for (int unsigned b = 0; b < SSOR_WIDE_W; b++) begin
-      if (value[b]) length = SSOR_LEN_W'(b + 1);
+    logic [SSOR_LEVELS:0][SSOR_WIDE_W-1:0] found;
+    logic [SSOR_LEVELS:0][SSOR_WIDE_W-1:0][SSOR_LEN_W-1:0] position;
+    found = '0;
+    position = '0;
+    found[0] = value;
+    for (int unsigned level = 1; level <= SSOR_LEVELS; level++) begin
+      for (int unsigned node = 0; node < (SSOR_WIDE_W >> level); node++) begin
+        found[level][node] = found[level-1][2*node+1] || found[level-1][2*node];
+        position[level][node] = found[level-1][2*node+1] ?
+            (position[level-1][2*node+1] | SSOR_LEN_W'(1 << (level - 1))) : position[level-1][2*node];
+      end
     end
-    return length;
+    return found[SSOR_LEVELS][0] ? position[SSOR_LEVELS][0] + 1'b1 : '0;
   endfunction
 
   function automatic logic [SSOR_WIDE_W-1:0] ssor_magnitude(input ssor_wide_t value);
@@ -235,47 +293,43 @@ package smo_ssor_pkg;
   endfunction
 
   // sat16(rnd(v, s)) for s > 0 and sat16(v * 2^-s) for s <= 0, in two halves for a pipeline register between
-  // them: the shift first, then the rounding increment and the saturation on a narrow word
+  // them: the shift and the range test first, then the rounding increment and the saturation on a narrow word
+  localparam int unsigned SSOR_PRE_W = 19;
+
   typedef struct packed {
-    logic       right;
-    logic       saturate;
-    logic       negative;
-    ssor_wide_t value;
+    logic                         right;
+    logic                         saturate;
+    logic                         negative;
+    logic signed [SSOR_PRE_W-1:0] value;
   } ssor_pre_t;
 
   function automatic ssor_pre_t ssor_round_shift(input ssor_wide_t value, input ssor_shift_t shift);
-    ssor_pre_t pre;
+    ssor_pre_t  pre;
+    ssor_wide_t shifted;
+    logic       fits;
     pre.right = shift > 0;
-    pre.saturate = 1'b0;
     pre.negative = value[SSOR_WIDE_W-1];
     if (shift > 0) begin
-      pre.value = value >>> ((shift > 8'sd64 ? 8'sd64 : shift) - 8'sd1);
+      shifted = value >>> ((shift > 8'sd64 ? 8'sd64 : shift) - 8'sd1);
+      fits = shifted[63:17] == '0 || shifted[63:17] == '1;
+      pre.saturate = !fits;
     end else begin
-      pre.saturate = value != '0 && shift < -8'sd16;
-      pre.value = value <<< (shift < -8'sd16 ? 8'sd16 : -shift);
+      shifted = value <<< (shift < -8'sd16 ? 8'sd16 : -shift);
+      fits = shifted[63:15] == '0 || shifted[63:15] == '1;
+      pre.saturate = !fits || (value != '0 && shift < -8'sd16);
     end
+    pre.value = shifted[SSOR_PRE_W-1:0];
     return pre;
   endfunction
 
   function automatic logic signed [SMO_IQ_W-1:0] ssor_round_finish(input ssor_pre_t pre);
-    logic signed [18:0] narrow;
-    logic fits;
-    if (pre.right) begin
-      fits   = pre.value[63:17] == '0 || pre.value[63:17] == '1;
-      narrow = ($signed(pre.value[18:0]) + 19'sd1) >>> 1;
-    end else begin
-      fits   = pre.value[63:15] == '0 || pre.value[63:15] == '1;
-      narrow = $signed(pre.value[18:0]);
-    end
-    if (pre.saturate || !fits) return pre.negative ? -16'sd32767 : 16'sd32767;
-    if (narrow > 19'sd32767) return 16'sd32767;
-    if (narrow < -19'sd32767) return -16'sd32767;
+    logic signed [SSOR_PRE_W-1:0] narrow;
+    if (pre.right) narrow = (pre.value + SSOR_PRE_W'(1)) >>> 1;
+    else narrow = pre.value;
+    if (pre.saturate) return pre.negative ? -16'sd32767 : 16'sd32767;
+    if (narrow > SSOR_PRE_W'(32767)) return 16'sd32767;
+    if (narrow < -SSOR_PRE_W'(32767)) return -16'sd32767;
     return narrow[SMO_IQ_W-1:0];
-  endfunction
-
-  function automatic logic signed [SMO_IQ_W-1:0] ssor_round(input ssor_wide_t value,
-                                                            input ssor_shift_t shift);
-    return ssor_round_finish(ssor_round_shift(value, shift));
   endfunction
 
   // Sign and magnitude to binary32, round to nearest even, zero to +0
@@ -374,6 +428,29 @@ package smo_ssor_pkg;
     fixed = 48'({1'b1, value[22:0]}) << (exponent + 1);
     fixed = ((fixed >> 23) + 48'd1) >> 1;
     return fixed[SMO_IQ_W-1:0];
+  endfunction
+
+  // Matrix id of a port, zero for a slot the port does not reach
+  function automatic ssor_mat16_t ssor_pick(input ssor_mat16_t [SSOR_MATS-1:0] store,
+                                            input ssor_mat_t id,
+                                            input logic [SSOR_MATS-1:0] allowed);
+    ssor_mat16_t picked;
+    picked = '0;
+    for (int unsigned m = 0; m < SSOR_MATS; m++) begin
+      if (allowed[m] && id == SSOR_MAT_W'(m)) picked = store[m];
+    end
+    return picked;
+  endfunction
+
+  function automatic ssor_exps_t ssor_pick_exp(input ssor_exps_t [SSOR_MATS-1:0] store,
+                                               input ssor_mat_t id,
+                                               input logic [SSOR_MATS-1:0] allowed);
+    ssor_exps_t picked;
+    picked = '0;
+    for (int unsigned m = 0; m < SSOR_MATS; m++) begin
+      if (allowed[m] && id == SSOR_MAT_W'(m)) picked = store[m];
+    end
+    return picked;
   endfunction
 
 endpackage

@@ -1,4 +1,6 @@
-// Pass program of one SSOR PRB (doc/ssor.rst), indexed by the context's program counter
+// Pass program of one SSOR PRB (doc/ssor.rst), indexed by a chain's program counter. Chain 0 starts at 0 and
+// forks chain 1 once Ah is in. The two chains share the matrix store and write disjoint slots until chain 0
+// joins chain 1 before the correction.
 module smo_ssor_prog
   import smo_pkg::*;
   import smo_ssor_pkg::*;
@@ -97,84 +99,90 @@ module smo_ssor_prog
   endfunction
 
   always_comb begin
-    step = control(SSOR_STEP_DONE, 6'd0);
+    step = control(SSOR_STEP_DONE, 7'd0);
     unique case (pc)
-      // Unit diagonal
-      6'd0: step = control(SSOR_STEP_SCALAR, 6'd0);
-      6'd1: step = pass(mat(SSOR_MAT_AM), vec(SSOR_VEC_R), NONE, SSOR_MAT_Y);
-      6'd2: begin
+      // Unit diagonal, and the operand of the Z pass while Y is at hand
+      7'd0: step = control(SSOR_STEP_SCALAR, 7'd0);
+      7'd1: step = pass(mat(SSOR_MAT_AM), vec(SSOR_VEC_R), NONE, SSOR_MAT_Y);
+      7'd2: begin
         step = pass(vec(SSOR_VEC_R), mat(SSOR_MAT_Y), NONE, SSOR_MAT_AH);
         step.sym = 1'b1;
       end
-      6'd3: step = pass(OMEGA, mat(SSOR_MAT_AH), NONE, SSOR_MAT_AW);
+      7'd3: step = control(SSOR_STEP_FORK, 7'd40);
+      7'd4: step = add(herm(SSOR_MAT_Y), neg(vec(SSOR_VEC_G)), SSOR_MAT_RG);
 
       // Factor of Ah and T0
-      6'd4:  step = pass(lower(SSOR_MAT_AH), lower(SSOR_MAT_AH), NONE, SSOR_MAT_N2);
-      6'd5:  step = pass(mat(SSOR_MAT_N2), mat(SSOR_MAT_N2), NONE, SSOR_MAT_N4);
-      6'd6:  step = add(EYE, neg(lower(SSOR_MAT_AH)), SSOR_MAT_T1);
-      6'd7:  step = add(EYE, mat(SSOR_MAT_N2), SSOR_MAT_T2);
-      6'd8:  step = pass(mat(SSOR_MAT_T1), mat(SSOR_MAT_T2), NONE, SSOR_MAT_F1);
-      6'd9:  step = add(EYE, mat(SSOR_MAT_N4), SSOR_MAT_T2);
-      6'd10: step = pass(mat(SSOR_MAT_F1), mat(SSOR_MAT_T2), NONE, SSOR_MAT_F1);
-      6'd11: step = pass(herm(SSOR_MAT_F1), mat(SSOR_MAT_F1), NONE, SSOR_MAT_C);
+      7'd5:  step = pass(lower(SSOR_MAT_AH), lower(SSOR_MAT_AH), NONE, SSOR_MAT_N2B);
+      7'd6:  step = pass(mat(SSOR_MAT_N2B), mat(SSOR_MAT_N2B), NONE, SSOR_MAT_N4B);
+      7'd7:  step = add(EYE, neg(lower(SSOR_MAT_AH)), SSOR_MAT_T1B);
+      7'd8:  step = add(EYE, mat(SSOR_MAT_N2B), SSOR_MAT_T2B);
+      7'd9:  step = pass(mat(SSOR_MAT_T1B), mat(SSOR_MAT_T2B), NONE, SSOR_MAT_F1);
+      7'd10: step = add(EYE, mat(SSOR_MAT_N4B), SSOR_MAT_T2B);
+      7'd11: step = pass(mat(SSOR_MAT_F1), mat(SSOR_MAT_T2B), NONE, SSOR_MAT_F1);
+      7'd12: step = pass(herm(SSOR_MAT_F1), mat(SSOR_MAT_F1), NONE, SSOR_MAT_C);
 
-      // Factor of Aw
-      6'd12: step = pass(lower(SSOR_MAT_AW), lower(SSOR_MAT_AW), NONE, SSOR_MAT_N2);
-      6'd13: step = pass(mat(SSOR_MAT_N2), mat(SSOR_MAT_N2), NONE, SSOR_MAT_N4);
-      6'd14: step = add(EYE, neg(lower(SSOR_MAT_AW)), SSOR_MAT_T1);
-      6'd15: step = add(EYE, mat(SSOR_MAT_N2), SSOR_MAT_T2);
-      6'd16: step = pass(mat(SSOR_MAT_T1), mat(SSOR_MAT_T2), NONE, SSOR_MAT_F);
-      6'd17: step = add(EYE, mat(SSOR_MAT_N4), SSOR_MAT_T2);
-      6'd18: step = pass(mat(SSOR_MAT_F), mat(SSOR_MAT_T2), NONE, SSOR_MAT_F);
+      // Six squarings of the fixed operator
+      7'd13, 7'd15, 7'd17, 7'd19, 7'd21, 7'd23:
+      step = residual(mat(SSOR_MAT_AH), mat(SSOR_MAT_C), EYE, SSOR_MAT_RESB);
+      7'd14, 7'd16, 7'd18, 7'd20, 7'd22, 7'd24:
+      step = pass(mat(SSOR_MAT_C), mat(SSOR_MAT_RESB), mat(SSOR_MAT_C), SSOR_MAT_C);
 
-      // First sweep, where Aw X is Aw
-      6'd19: step = add(OMEGA, neg(mat(SSOR_MAT_AW)), SSOR_MAT_RES);
-      6'd20: step = pass(mat(SSOR_MAT_F), mat(SSOR_MAT_RES), EYE, SSOR_MAT_X);
-      6'd21: step = residual(mat(SSOR_MAT_AW), mat(SSOR_MAT_X), OMEGA, SSOR_MAT_RES);
-      6'd22: step = pass(herm(SSOR_MAT_F), mat(SSOR_MAT_RES), mat(SSOR_MAT_X), SSOR_MAT_X);
-      6'd23: step = control(SSOR_STEP_JUMP, 6'd24);
-
-      // Further sweeps: the jump enters this run of three sweeps at the first one the job needs
-      6'd24, 6'd28, 6'd32: step = residual(mat(SSOR_MAT_AW), mat(SSOR_MAT_X), OMEGA, SSOR_MAT_RES);
-      6'd25, 6'd29, 6'd33:
-      step = pass(mat(SSOR_MAT_F), mat(SSOR_MAT_RES), mat(SSOR_MAT_X), SSOR_MAT_X);
-      6'd26, 6'd30, 6'd34: step = residual(mat(SSOR_MAT_AW), mat(SSOR_MAT_X), OMEGA, SSOR_MAT_RES);
-      6'd27, 6'd31, 6'd35:
-      step = pass(herm(SSOR_MAT_F), mat(SSOR_MAT_RES), mat(SSOR_MAT_X), SSOR_MAT_X);
-
-      // Six squarings of the fixed operator, then the correction of T
-      6'd36, 6'd38, 6'd40, 6'd42, 6'd44, 6'd46:
-      step = residual(mat(SSOR_MAT_AH), mat(SSOR_MAT_C), EYE, SSOR_MAT_RES);
-      6'd37, 6'd39, 6'd41, 6'd43, 6'd45, 6'd47:
-      step = pass(mat(SSOR_MAT_C), mat(SSOR_MAT_RES), mat(SSOR_MAT_C), SSOR_MAT_C);
-      6'd48: step = residual(mat(SSOR_MAT_AH), mat(SSOR_MAT_X), EYE, SSOR_MAT_RES);
-      6'd49: step = pass(mat(SSOR_MAT_C), mat(SSOR_MAT_RES), mat(SSOR_MAT_X), SSOR_MAT_P);
+      // Correction of T once the sweeps are done
+      7'd25: step = control(SSOR_STEP_JOIN, 7'd0);
+      7'd26: step = residual(mat(SSOR_MAT_AH), mat(SSOR_MAT_X), EYE, SSOR_MAT_RESB);
+      7'd27: step = pass(mat(SSOR_MAT_C), mat(SSOR_MAT_RESB), mat(SSOR_MAT_X), SSOR_MAT_P);
 
       // Gain, noise and interference
-      6'd50: step = add(herm(SSOR_MAT_Y), neg(vec(SSOR_VEC_G)), SSOR_MAT_RG);
-      6'd51: begin
+      7'd28: begin
         step = pass(mat(SSOR_MAT_P), mat(SSOR_MAT_RG), NONE, SSOR_MAT_Z);
         step.row_norm = 1'b1;
         step.capture = SSOR_CAP_Z;
       end
-      6'd52: step = pass(mat(SSOR_MAT_P), vec(SSOR_VEC_R), NONE, SSOR_MAT_PR);
-      6'd53: begin
+      7'd29: step = pass(mat(SSOR_MAT_P), vec(SSOR_VEC_R), NONE, SSOR_MAT_PR);
+      7'd30: begin
         step = add(mat(SSOR_MAT_Z), mat(SSOR_MAT_PR), SSOR_MAT_V);
         step.term0.mask = SSOR_MASK_OFFDIAG;
         step.adjust = SSOR_ADJ_COLSHIFT;
         step.row_norm = 1'b1;
       end
-      6'd54: begin
+      7'd31: begin
         step = pass(mat(SSOR_MAT_Z), herm(SSOR_MAT_V), NONE, SSOR_MAT_VS);
         step.capture = SSOR_CAP_V;
       end
 
       // Scalars, then the rows of M
-      6'd55:   step = control(SSOR_STEP_SCALAR, 6'd3);
-      6'd56: begin
+      7'd32: step = control(SSOR_STEP_SCALAR, 7'd3);
+      7'd33: begin
         step = pass(vec(SSOR_VEC_C), mat(SSOR_MAT_PR), NONE, SSOR_MAT_M);
         step.adjust = SSOR_ADJ_MOUT;
       end
+      7'd34: step = control(SSOR_STEP_DONE, 7'd0);
+
+      // Chain 1: Aw and the factor of Aw
+      7'd40: step = pass(OMEGA, mat(SSOR_MAT_AH), NONE, SSOR_MAT_AW);
+      7'd41: step = pass(lower(SSOR_MAT_AW), lower(SSOR_MAT_AW), NONE, SSOR_MAT_N2A);
+      7'd42: step = pass(mat(SSOR_MAT_N2A), mat(SSOR_MAT_N2A), NONE, SSOR_MAT_N4A);
+      7'd43: step = add(EYE, neg(lower(SSOR_MAT_AW)), SSOR_MAT_T1A);
+      7'd44: step = add(EYE, mat(SSOR_MAT_N2A), SSOR_MAT_T2A);
+      7'd45: step = pass(mat(SSOR_MAT_T1A), mat(SSOR_MAT_T2A), NONE, SSOR_MAT_F);
+      7'd46: step = add(EYE, mat(SSOR_MAT_N4A), SSOR_MAT_T2A);
+      7'd47: step = pass(mat(SSOR_MAT_F), mat(SSOR_MAT_T2A), NONE, SSOR_MAT_F);
+
+      // First sweep, where Aw X is Aw
+      7'd48: step = add(OMEGA, neg(mat(SSOR_MAT_AW)), SSOR_MAT_RESA);
+      7'd49: step = pass(mat(SSOR_MAT_F), mat(SSOR_MAT_RESA), EYE, SSOR_MAT_X);
+      7'd50: step = residual(mat(SSOR_MAT_AW), mat(SSOR_MAT_X), OMEGA, SSOR_MAT_RESA);
+      7'd51: step = pass(herm(SSOR_MAT_F), mat(SSOR_MAT_RESA), mat(SSOR_MAT_X), SSOR_MAT_X);
+      7'd52: step = control(SSOR_STEP_JUMP, 7'd53);
+
+      // Further sweeps: the jump enters this run of three sweeps at the first one the job needs
+      7'd53, 7'd57, 7'd61: step = residual(mat(SSOR_MAT_AW), mat(SSOR_MAT_X), OMEGA, SSOR_MAT_RESA);
+      7'd54, 7'd58, 7'd62:
+      step = pass(mat(SSOR_MAT_F), mat(SSOR_MAT_RESA), mat(SSOR_MAT_X), SSOR_MAT_X);
+      7'd55, 7'd59, 7'd63: step = residual(mat(SSOR_MAT_AW), mat(SSOR_MAT_X), OMEGA, SSOR_MAT_RESA);
+      7'd56, 7'd60, 7'd64:
+      step = pass(herm(SSOR_MAT_F), mat(SSOR_MAT_RESA), mat(SSOR_MAT_X), SSOR_MAT_X);
+      7'd65: step = control(SSOR_STEP_DONE, 7'd0);
       default: ;
     endcase
   end

@@ -228,6 +228,9 @@ module smo_ssor_scalar
       sreg_q[layer][SSOR_SR_G] <= gain;
       sreg_q[layer][SSOR_SR_V] <= noise;
     end
+    if (issue && !skip && instr.op == SSOR_SOP_BETA) begin
+      sreg_q[layer][SSOR_SR_T4] <= 32'(ssor_fp_to_beta(sreg_q[layer][SSOR_SR_T4]));
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -274,7 +277,7 @@ module smo_ssor_scalar
       scalar_ctl_res[l] = '0;
       scalar_ctl_res[l].erased = erased_q[l];
       if (!erased_q[l]) begin
-        scalar_ctl_res[l].beta = ssor_fp_to_beta(sreg_q[l][SSOR_SR_T4]);
+        scalar_ctl_res[l].beta = sreg_q[l][SSOR_SR_T4][SMO_BETA_W-1:0];
         scalar_ctl_res[l].gain = sreg_q[l][SSOR_SR_G];
         scalar_ctl_res[l].inv_diag = sreg_q[l][SSOR_SR_IA];
         scalar_ctl_res[l].sinr = sreg_q[l][SSOR_SR_SINR];

@@ -1,5 +1,6 @@
 // Scalar program of one SSOR PRB (doc/ssor.rst): each entry runs for every layer of the PRB. Entry 0 starts the
-// unit-diagonal scalars and entry 3 the per-layer scalars after the V pass. EARLY and LATE end a run.
+// unit-diagonal scalars and entry 3 the per-layer scalars after the V pass. EARLY and LATE end a run. BETA
+// turns the binary32 beta into its integer in place, one layer a cycle, so that the output reads a register.
 module smo_ssor_sprog
   import smo_pkg::*;
   import smo_ssor_pkg::*;
@@ -46,7 +47,8 @@ module smo_ssor_sprog
       5'd13: instr = op(SSOR_SOP_MUL, 1'b1, reg_of(SSOR_SR_LAM), reg_of(SSOR_SR_G), SSOR_SR_T3);
       5'd14: instr = op(SSOR_SOP_MUL, 1'b1, reg_of(SSOR_SR_LAM), opd(SSOR_OPD_RF), SSOR_SR_C);
       5'd15: instr = op(SSOR_SOP_MUL, 1'b1, reg_of(SSOR_SR_T3), opd(SSOR_OPD_EQ), SSOR_SR_T4);
-      5'd16: instr = op(SSOR_SOP_LATE, 1'b0, NOTHING, NOTHING, '0);
+      5'd16: instr = op(SSOR_SOP_BETA, 1'b1, reg_of(SSOR_SR_T4), NOTHING, SSOR_SR_T4);
+      5'd17: instr = op(SSOR_SOP_LATE, 1'b0, NOTHING, NOTHING, '0);
       default: instr = op(SSOR_SOP_LATE, 1'b0, NOTHING, NOTHING, '0);
     endcase
   end

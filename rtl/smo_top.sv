@@ -319,7 +319,7 @@ module smo_top
   // Array sequencer
   smo_seq #(
       .PRECODER (PRECODER),
-      .SSOR_PRBS(smo_ssor_pkg::SSOR_CTX)
+      .SSOR_PRBS(smo_ssor_pkg::SSOR_PRBS)
   ) u_seq (
       .clk(clk),
       .rst_n(rst_sync_n),

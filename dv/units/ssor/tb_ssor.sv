@@ -613,7 +613,7 @@ module tb_ssor;
     end
   end
 
-  // Trace of the passes of context 0 for debugging, with +trace
+  // Trace of the passes for debugging, with +trace
   int trace;
   int trace_pass;
   initial begin
@@ -622,9 +622,10 @@ module tb_ssor;
   end
 
   always @(posedge clk) begin
-    if (trace && rst_n && dut.fmt_wr_valid && dut.fmt_wr_ctx == 0) begin
+    if (trace && rst_n && dut.fmt_wr_valid) begin
       if (dut.fmt_wr_row == 0) begin
-        $display("trace pass %0d pc %0d dst %0d", trace_pass, dut.pc_q[0], dut.fmt_wr_mat);
+        $display("trace pass %0d pc %0d %0d dst %0d", trace_pass, dut.pc_q[0], dut.pc_q[1],
+                 dut.fmt_wr_mat);
         trace_pass <= trace_pass + 1;
       end
       $write("trace  row %0d e %0d:", dut.fmt_wr_row, dut.fmt_wr_exp);
@@ -664,23 +665,23 @@ module tb_ssor;
       );
     if (trace && rst_n && ldl_ssor_rsp_valid && cycle < 3000)
       $display("trace rsp tag %0d %h", ldl_ssor_rsp.tag, ldl_ssor_rsp.result);
-    if (trace && rst_n && dut.scalar_early && dut.scalar_ctx_q == 0) begin
+    if (trace && rst_n && dut.scalar_early) begin
       $write("trace early r:");
       for (int c = 0; c < 8; c++) $write(" %0d", dut.scalar_vec[c].re);
       $write("\n");
     end
-    if (trace && rst_n && dut.scalar_late && dut.scalar_ctx_q == 0) begin
+    if (trace && rst_n && dut.scalar_late) begin
       for (int c = 0; c < 8; c++)
       $display(
-          "trace late %0d: g %h v %h erased %0d capz %h/%0d capv %h/%0d",
+          "trace late %0d: g %h sinr %h erased %0d capz %h/%0d capv %h/%0d",
           c,
-          dut.u_scalar.sreg_q[c][4],
-          dut.u_scalar.sreg_q[c][5],
+          dut.u_scalar.sreg_q[c][smo_ssor_pkg::SSOR_SR_G],
+          dut.u_scalar.sreg_q[c][smo_ssor_pkg::SSOR_SR_SINR],
           dut.u_scalar.erased_q[c],
-          dut.cap_q[0][0][c],
-          dut.cap_exp_q[0][0][c],
-          dut.cap_q[0][1][c],
-          dut.cap_exp_q[0][1][c]
+          dut.cap_q[0][c],
+          dut.cap_exp_q[0][c],
+          dut.cap_q[1][c],
+          dut.cap_exp_q[1][c]
       );
     end
   end
