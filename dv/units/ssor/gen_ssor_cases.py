@@ -70,7 +70,7 @@ def expected(model, prb):
     out = model.ssor_prb(gram, prb["exponent"], prb["layers"], qm, prb["omega"], prb["sweeps"], prb["llr_scale"])
     bits = {key: np.asarray(out[key], np.float32).view(np.uint32) for key in ("gain", "inv_diag", "sinr")}
     return {
-        "em": int(out["em"]),
+        "em": [int(v) for v in np.broadcast_to(np.asarray(out["em"]).reshape(-1), (LAYERS,))],
         "m16": [[(int(out["m_re"][r, c]), int(out["m_im"][r, c])) for c in range(LAYERS)] for r in range(LAYERS)],
         "erased": [bool(v) for v in out["erased"]],
         "beta": [int(v) for v in out["beta"]],
@@ -85,7 +85,7 @@ def check_two_by_two(prb, result):
     g = (prb["gram_re"] + 1j * prb["gram_im"])[:2, :2].astype(complex) * 2.0 ** (-2 * prb["exponent"])
     g = np.triu(g) + np.triu(g, 1).conj().T
     a = g + np.eye(2)
-    m = np.array([[complex(*result["m16"][r][c]) for c in range(2)] for r in range(2)]) * 2.0 ** -result["em"]
+    m = np.array([[complex(*result["m16"][r][c]) * 2.0 ** -result["em"][r] for c in range(2)] for r in range(2)])
     kept = [r for r in range(2) if not result["erased"][r]]
     for inverse, name in ((np.linalg.inv(a), "A^-1"), (np.linalg.inv(a.conj()), "conj(A)^-1")):
         error = max(np.abs(m[r] / m[r, r] - inverse[r] / inverse[r, r]).max() for r in kept) if kept else 0.0
@@ -161,9 +161,7 @@ def main():
         result = expected(model, prb)
         if result and kind == "two_by_two":
             check_two_by_two(prb, result)
-        em = result["em"] if result else 0
-        head = [1 if new_job else 0, sweeps, omega, scale, 1 if index == reset_at else 0, slot, prb["prb"], layers, e,
-                em]
+        head = [1 if new_job else 0, sweeps, omega, scale, 1 if index == reset_at else 0, slot, prb["prb"], layers, e]
         ctx = " ".join(f"{mods[l]} {reports[l]}" for l in range(LAYERS))
         lines.append("prb " + " ".join(str(v) for v in head) + " " + ctx)
         entry = 0
@@ -174,7 +172,7 @@ def main():
         if result:
             for r in range(LAYERS):
                 values = " ".join(f"{int(v)}" for pair in result["m16"][r] for v in pair)
-                lines.append(f"m {r} {int(result['erased'][r])} {int(result['beta'][r])} {values}")
+                lines.append(f"m {r} {int(result['erased'][r])} {int(result['beta'][r])} {result['em'][r]} {values}")
             for l in range(layers):
                 lines.append(f"s {l} {result['gain'][l]:08x} {result['inv_diag'][l]:08x} {result['sinr'][l]:08x}")
     out = Path(args.out)

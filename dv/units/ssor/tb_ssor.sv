@@ -74,7 +74,7 @@ module tb_ssor;
   int prb_report[MAX_PRBS][8];
   longint gram_re[MAX_PRBS][36];
   longint gram_im[MAX_PRBS][36];
-  int exp_em[MAX_PRBS];
+  int exp_em[MAX_PRBS][8];
   int exp_erased[MAX_PRBS][8];
   int exp_beta[MAX_PRBS][8];
   int exp_m[MAX_PRBS][8][16];
@@ -134,7 +134,7 @@ module tb_ssor;
         end
         count = $fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %d %d",
+            "%d %d %d %d %d %d %d %d %d",
             cfg_before[index],
             cfg_sweeps[index],
             cfg_omega[index],
@@ -143,10 +143,9 @@ module tb_ssor;
             prb_slot[index],
             prb_num[index],
             prb_layers[index],
-            prb_exp[index],
-            exp_em[index]
+            prb_exp[index]
         );
-        if (count != 10) fail("prb line");
+        if (count != 9) fail("prb line");
         for (int l = 0; l < 8; l++) begin
           count = $fscanf(fd, "%d %d", prb_mod[index][l], prb_report[index][l]);
           if (count != 2) fail("prb layer context");
@@ -157,9 +156,11 @@ module tb_ssor;
         if (count != 3) fail("gram line");
       end else if (word == "m") begin
         count = $fscanf(fd, "%d", value);
-        count += $fscanf(fd, "%d %d", exp_erased[index][value], exp_beta[index][value]);
+        count += $fscanf(
+            fd, "%d %d %d", exp_erased[index][value], exp_beta[index][value], exp_em[index][value]
+        );
         for (int k = 0; k < 16; k++) count += $fscanf(fd, "%d", exp_m[index][value][k]);
-        if (count != 19) fail("row line");
+        if (count != 20) fail("row line");
       end else if (word == "s") begin
         count = $fscanf(fd, "%d", value);
         count += $fscanf(
@@ -567,7 +568,7 @@ module tb_ssor;
           if (check_values) begin
             automatic
             bit
-            same = ssor_seq_minv.exponent == SMO_MEXP_W'(exp_em[p]) &&
+            same = ssor_seq_minv.exponent == SMO_MEXP_W'(exp_em[p][r]) &&
                 ssor_seq_minv.erased == exp_erased[p][r][0] && ssor_seq_minv.beta == SMO_BETA_W'(exp_beta[p][r]);
             for (int c = 0; c < 8; c++) begin
               if (ssor_seq_minv.value[c].re != 16'(exp_m[p][r][2*c]) ||
@@ -584,7 +585,7 @@ module tb_ssor;
                    ),
                    ssor_seq_minv.erased,
                    ssor_seq_minv.beta,
-                   exp_em[p],
+                   exp_em[p][r],
                    exp_erased[p][r],
                    exp_beta[p][r]
                    ));
