@@ -16,17 +16,27 @@ Failing tests
   at equal power, layer 0 reaches about 10 dB against 13.3 dB for MMSE and layer 1 about -10 dB against 0.8 dB.
   The reported SINR matches the SINR the weights deliver, so no LLR is overconfident, but the 1 dB target is
   missed. One eigenvalue of the scaled A lies about 2^15 below the rest, and six squarings do not resolve it;
-  more squarings make it worse, because P's single exponent is then taken by the null direction.
-* ``top_case_ssor_zero_port_beside_full_scale`` (and its ``_precoder`` and ``model_case_`` twins),
-  ``model_case_zero_port_beside_full_scale_weights``: when an enabled port has noise variance 0 (read as 1),
-  kmin drops to 0 and every other port's whitening factor and column weight keep only about 9 bits. The weights
-  then deliver up to 1.63 dB less than the reported SINR (32.98 dB against 34.61 dB for MMSE), in SSOR mode and
-  in exact mode alike. The reported SINR itself is within 0.07 dB.
-* ``gen_ssor_weak_strong_mmse``: the 16-bit M with one exponent ``em`` loses up to 16.1 dB on the weakest layer
-  when layers from 0 to 30 dB share a PRB, because the quantum of M (set by its largest entry) times a strong
-  layer's Gram diagonal leaks into the weak layer's row. SSOR's P before this rounding is within 0.02 dB. The
-  format is shared with exact mode, whose M loses 15.4 dB on the same channels in a double-precision emulation.
-  No exact-mode test varies layer power across a PRB.
+  more squarings make it worse. One exponent per row of P does not help (10.05 and -10.11 dB with six squarings,
+  ``python3 dv/gen/ssor_row_exponents.py``), so the error is already in the squarings.
+* ``top_case_ssor_zero_port_beside_full_scale`` (and its ``_precoder`` and ``model_case_`` twins): the case
+  clips three IQ samples of its full-scale port 1 (12 dB above the others at half of full scale) in PRB 0, and the
+  clipped sample of data symbol 1, subcarrier 9 gives one LLR at +-127 with the wrong sign on layers 0 and 2. The
+  confident sign check fails on those two LLRs. Since the median noise floor the weights are within 0.020 dB of
+  MMSE and the reported SINR within 0.006 dB, so only the case's own clipping is left.
+* ``model_case_layer_spread_corr07_0to30db`` (and its ``top_case_`` twin and the twin's ``_precoder`` twin):
+  with eight layers from 0 to 30 dB per port on correlated ports (rho 0.7), the weights of one layer of one PRB
+  deliver 0.32 dB less than MMSE (15.56 dB against 15.88 dB, PRB 2, lane 4), and its report is 0.32 dB above
+  what they deliver. The reported SINR is within 0.006 dB. Even with one exponent per row, the 16-bit row of a
+  weak layer rounds its entries toward the strong columns to about 2^-16 of the row's largest entry, and that
+  step times a strong layer's Gram diagonal still leaks into the weak layer. The i.i.d. twin is within 0.175 dB
+  and the SSOR twins pass their 1 dB limit.
+* ``model_precoder_ue_gain_spread_corr07_30db`` and ``top_case_precoder_ue_gain_spread_corr07_30db``: with UE
+  gains of 0, -10, -20 and -30 dB on correlated ports (rho 0.7), a near UE's layer reaches 44.60 dB against
+  44.99 dB for RZF (PRB 83, layer 0), 0.39 dB apart. The model's own weights give the same figure, and RZF's
+  weights rounded to 16 bits lose nothing, while a double-precision emulation of 16-bit rows of M with one
+  exponent per row loses 0.44 dB on that PRB. The near UE's row of M has its largest entry toward a far UE's
+  column, 9 times its diagonal on that PRB, so the diagonal keeps about 12 bits. The i.i.d. case is within
+  0.16 dB.
 * ``ldl_precoder_tiny_alpha`` and ``ldl_prec_model_xcheck_tiny_alpha``: smo_ldl given a precoding alpha of 2^-20
   or less on near-dependent layers overflows binary32 (floored pivots with reciprocals near 2^20 and above). The RTL
   saturates the exponent and goes on with the value, the unit model keeps IEEE infinities and NaNs, and the job
