@@ -155,6 +155,7 @@ module smo_ssor_prog
       7'd33: begin
         step = pass(vec(SSOR_VEC_C), mat(SSOR_MAT_PR), NONE, SSOR_MAT_M);
         step.adjust = SSOR_ADJ_MOUT;
+        step.row_norm = 1'b1;
       end
       7'd34: step = control(SSOR_STEP_DONE, 7'd0);
 
