@@ -89,8 +89,8 @@ module smo_ssor
   ssor_step_t      [SSOR_CHAINS-1:0]                 step_next;
 
   // Matrix store
-  ssor_mat16_t     [  SSOR_MATS-1:0]                 mat_q;
-  ssor_exps_t      [  SSOR_MATS-1:0]                 mat_exp_q;
+  ssor_mat16_t     [  SSOR_MATS-1:0]                 mat;
+  ssor_exps_t      [  SSOR_MATS-1:0]                 mat_exp;
   ssor_row16_t     [  SSOR_VECS-1:0]                 vec_q;
   ssor_exps_t      [  SSOR_VECS-1:0]                 vec_exp_q;
   smo_fp32_t       [            1:0][SMO_LAYERS-1:0] cap_q;
@@ -211,8 +211,8 @@ module smo_ssor
       .ctl_issue_chain     (issue_chain),
       .ctl_issue_step      (step[issue_chain]),
       .ctl_issue_prb       (prb_q),
-      .store_mat           (mat_q),
-      .store_mat_exp       (mat_exp_q),
+      .store_mat           (mat),
+      .store_mat_exp       (mat_exp),
       .store_vec           (vec_q),
       .store_vec_exp       (vec_exp_q),
       .ssor_seq_op_valid   (ssor_seq_op_valid),
@@ -230,8 +230,8 @@ module smo_ssor
       .issue_fmt_pass      (fmt_pass),
       .issue_fmt_row       (fmt_row),
       .cmac_seq_res        (cmac_seq_res),
-      .store_mat           (mat_q),
-      .store_mat_exp       (mat_exp_q),
+      .store_mat           (mat),
+      .store_mat_exp       (mat_exp),
       .store_vec           (vec_q),
       .store_vec_exp       (vec_exp_q),
       .ctl_fmt_prb         (prb_q),
@@ -256,7 +256,7 @@ module smo_ssor
   ssor_row16_t am_diag;
 
   always_comb begin
-    for (int unsigned l = 0; l < SMO_LAYERS; l++) am_diag[l] = mat_q[SSOR_MAT_AM][l][l];
+    for (int unsigned l = 0; l < SMO_LAYERS; l++) am_diag[l] = mat[SSOR_MAT_AM][l][l];
   end
 
   assign scalar_chain = '0;
@@ -414,16 +414,28 @@ module smo_ssor
     end
   end
 
-  // Store writes
+  // Matrix store, one array per slot. Am is loaded into its slot, every other write comes from the readout.
+  for (genvar m = 0; m < SSOR_MATS; m++) begin : g_slot
+    ssor_mat16_t slot_q;
+    ssor_exps_t  slot_exp_q;
+
+    always_ff @(posedge clk) begin
+      if (m == int'(SSOR_MAT_AM) && load_wr_valid) begin
+        slot_q[load_wr_row] <= load_wr_data;
+        slot_exp_q[load_wr_row] <= '0;
+      end
+      if (fmt_wr_valid && fmt_wr_mat == SSOR_MAT_W'(m)) begin
+        slot_q[fmt_wr_row] <= fmt_wr_data;
+        slot_exp_q[fmt_wr_row] <= fmt_wr_exp;
+      end
+    end
+
+    assign mat[m] = slot_q;
+    assign mat_exp[m] = slot_exp_q;
+  end
+
+  // Vectors and captures
   always_ff @(posedge clk) begin
-    if (load_wr_valid) begin
-      mat_q[SSOR_MAT_AM][load_wr_row] <= load_wr_data;
-      mat_exp_q[SSOR_MAT_AM][load_wr_row] <= '0;
-    end
-    if (fmt_wr_valid) begin
-      mat_q[fmt_wr_mat][fmt_wr_row] <= fmt_wr_data;
-      mat_exp_q[fmt_wr_mat][fmt_wr_row] <= fmt_wr_exp;
-    end
     if (scalar_early) begin
       vec_q[SSOR_VEC_R[SSOR_VEC_W-1:0]] <= scalar_vec;
       vec_exp_q[SSOR_VEC_R[SSOR_VEC_W-1:0]] <= scalar_vec_exp;
@@ -444,14 +456,14 @@ module smo_ssor
   logic signed [SMO_LAYERS-1:0][SMO_MEXP_W-1:0] em;
 
   always_comb begin
-    for (int unsigned r = 0; r < SMO_LAYERS; r++) em[r] = mat_exp_q[SSOR_MAT_M][r][SMO_MEXP_W-1:0];
+    for (int unsigned r = 0; r < SMO_LAYERS; r++) em[r] = mat_exp[SSOR_MAT_M][r][SMO_MEXP_W-1:0];
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the Gram header and the job configuration bring more fields than SSOR needs, em fits its 8-bit field (the
   // model checks it on every PRB), and the expected readout rows are for the checker
   logic unused_signals;
-  assign unused_signals = ^{load_header, mat_exp_q[SSOR_MAT_M], row_due, jobq_ldl_cfg, scalar_chain};
+  assign unused_signals = ^{load_header, mat_exp[SSOR_MAT_M], row_due, jobq_ldl_cfg, scalar_chain};
   /* verilator lint_on UNUSEDSIGNAL */
 
   smo_ssor_out u_out (
@@ -463,7 +475,7 @@ module smo_ssor
       .ctl_out_layers      (prb_q.layers),
       .ctl_out_layer_ctx   (header_q.layer),
       .ctl_out_res         (scalar_res),
-      .ctl_out_m           (mat_q[SSOR_MAT_M]),
+      .ctl_out_m           (mat[SSOR_MAT_M]),
       .ctl_out_em          (em),
       .out_ctl_done        (out_done),
       .ssor_seq_minv_valid (ssor_seq_minv_valid),
