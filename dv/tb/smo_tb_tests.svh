@@ -1098,11 +1098,9 @@ class smo_tb_test_ssor_speed extends smo_tb_test;
         mode_name, SMO_MAX_PRB, symbols, cycles);
   endtask
 
-  virtual task run();
+  function smo_tb_job speed_job();
     bit [15:0] mask = '0;
     smo_tb_job job;
-    longint unsigned exact_cycles;
-    longint unsigned ssor_cycles;
     for (int l = 0; l < symbols; l++) mask[3+l] = 1'b1;
     job = env.builder.simple_job(0, SMO_MAX_PRB, 8, 8, mask);
     for (int p = 0; p < 32; p++) begin
@@ -1111,11 +1109,44 @@ class smo_tb_test_ssor_speed extends smo_tb_test;
       job.noise[p] = 32'(rng().range(200, 800));
     end
     job.llr_scale = 16'h0200;
+    return job;
+  endfunction
+
+  // An SSOR job and an exact job on one doorbell, in the two job slots, with the cycles from the doorbell to
+  // each completion
+  task timed_pair(smo_tb_job ssor_job, smo_tb_job exact_job);
+    smo_tb_sb_job sb_job;
+    longint unsigned doorbell_cycle;
+    longint unsigned first_cycle;
+    int done_before = env.completed;
+    env.queue_job(ssor_job, -1, -1, sb_job);
+    env.queue_job(exact_job, -1, -1, sb_job);
+    doorbell_cycle = smo_tb_cycle;
+    env.doorbell();
+    env.wait_completed(done_before + 1);
+    first_cycle = smo_tb_cycle;
+    env.wait_completed(done_before + 2);
+    $display(
+        "PERF pair ssor_then_exact prbs=%0d layers=8 qam=256 data_symbols=%0d ssor_done=%0d exact_done=%0d cycles",
+        SMO_MAX_PRB, symbols, first_cycle - doorbell_cycle, smo_tb_cycle - doorbell_cycle);
+  endtask
+
+  virtual task run();
+    smo_tb_job job;
+    smo_tb_job exact_job;
+    longint unsigned exact_cycles;
+    longint unsigned ssor_cycles;
+    job = speed_job();
     void'(placed(job));
     env.init_block();
     timed_job(job, "exact", exact_cycles);
     job.set_ssor(sweeps, omega_value);
     timed_job(job, $sformatf("ssor_sweeps%0d", sweeps), ssor_cycles);
+    if ($test$plusargs("pair")) begin
+      exact_job = speed_job();
+      void'(placed(exact_job));
+      timed_pair(job, exact_job);
+    end
     if (symbols == 2 && ssor_cycles > exact_cycles)
       smo_tb_fail(
           $sformatf(
