@@ -186,8 +186,9 @@ mode).
    smo_ssor --- statistics ----+
 
 For exact PRBs the sequencer prepares one PRB at a time, and it takes all of a PRB's M rows before it sends the
-next Gram. For SSOR PRBs it runs ahead and sends the Gram of p+2 while smo_ssor still works on p+1, so that
-smo_ssor has two PRBs to interleave. The two channel buffers of smo_tile limit this to two PRBs. A Gram of one
+next Gram. For SSOR PRBs it runs ahead and sends the Gram of p+2 while smo_ssor still works on p+1. That Gram
+waits in smo_ssor's capture, so the unit starts the PRB as soon as the one before it leaves. The two channel
+buffers of smo_tile limit this to two PRBs. A Gram of one
 mode is never sent while the other unit holds a PRB, so smo_ldl and smo_ssor never hold PRBs at the same time,
 even when the two job slots hold jobs of different modes. Both units send a PRB's statistics before its last M
 row, so their two statistics streams reach smo_sinr one after the other through ``smo_stat_mux`` and never
@@ -349,8 +350,9 @@ Storage
 
 Arrays over 4,096 bits sit behind the ``smo_ram_1r1w`` and ``smo_ram_1rw`` wrappers, which map them to ASAP7 macros.
 The weight registers, the whitening factors and the per-UE address counters are flops and are not counted. So is
-smo_ssor's state (about 85 Kbit of flops for two PRBs), because it reads its matrices by row and by column in the
-same cycle, which no single-port macro can serve. The SRAM figure of record is the sum of the wrappers' capacities
+smo_ssor's state (41 Kbit of flops for one PRB context and the next PRB's Gram capture, in arrays of at most
+4,096 bits), because it reads its matrices by row and by column in the same cycle, which no single-port macro can
+serve. The SRAM figure of record is the sum of the wrappers' capacities
 in the synthesis report. In the precoder build the grid staging (48 words of 512 bits) maps to eight
 fakeregfile_64x64 macros, 4 KiB of capacity, so ``make synth BUILD=precoder`` reports 32.547 KiB against the uplink
 build's 28.547 KiB. The specification sets no SRAM limit for the precoder build.

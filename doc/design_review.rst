@@ -193,10 +193,11 @@ precoder rows were first covered by the reference model alone, and now by top-le
        form, the weight formation and the apply come to more array cycles than exact mode's figure, and with one
        PRB in flight every dependent pass waits out the array's latency
      - serious
-     - SSOR is kept for its accuracy. smo_ssor interleaves the passes of two PRBs, the sequencer runs one PRB
-       ahead for SSOR PRBs and lets an idle array slot open a pass, and the cycles of both modes at two and four
-       data symbols are measured. The budget (exact mode's own figure) is missed: 297,425 against 171,572 cycles
-       at two data symbols, listed in :doc:`known_issues`
+     - SSOR is kept for its accuracy. smo_ssor alternates the two chains of passes of one PRB (the second PRB
+       context of the first design was given up for area, see below), the sequencer runs one PRB ahead for SSOR
+       PRBs and lets an idle array slot open a pass, and the cycles of both modes at two and four data symbols are
+       measured. The budget (exact mode's own figure) is missed: 393,936 against 171,572 cycles at two data
+       symbols, listed in :doc:`known_issues`
      - ``top_ssor_speed_2sym`` (known to fail), ``top_ssor_speed_4sym``, ``ssor_perf_alder``,
        ``seq_ssor_run_ahead_spruce``
    * - The transposed apply yields 32 port samples (128 B) per subcarrier every four cycles, but the path out of
@@ -306,3 +307,36 @@ rows are covered by the reference model and by top-level cases of both builds.
        ``top_case_noise_quiet_port_10db``, their ``ssor_`` and ``_precoder`` twins and ``model_case_`` runs,
        ``gen_noise_floor_dead_port``, ``gen_whitening_matches_model``, ``model_check``
 
+Review of the SSOR area
+-----------------------
+
+The first smo_ssor kept two PRB contexts and 85 Kbit of flops, ten times the plan's SSOR state. The state was
+counted again pass by pass before the unit was rebuilt around one context.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - One PRB context in 4 KiB: alternating the two chains of a PRB needs about nine 2,048-bit matrices live at
+       once, plus the readout buffer, the Gram capture and the scalars, about 33 Kbit before any pipeline. In
+       4 KiB only back-to-back chains fit, and each of the 37 passes then waits out its readout alone, about 1,500
+       to 1,800 cycles a PRB. Dropping the speed budget because it is missed would rewrite a target from results
+     - serious
+     - One context whose two chains take the array in turn, nine matrix slots (the live-set table of
+       :doc:`units/ssor`), a readout buffer of 18-bit parts that is bit-exact with the rounding after it, a
+       36-entry Gram capture and six scalar registers per layer: 41,262 bits, within the specification's 6 KiB.
+       The area limit (half of smo_cmac's) is missed after two attempts, 28,984 um2 against 24,938 um2, and the
+       speed budget stays a listed failure (:doc:`known_issues`)
+     - ``make synth UNIT=smo_ssor`` beside ``make synth UNIT=smo_cmac``, the storage count of :doc:`units/ssor`,
+       ``ssor_perf_alder``, ``top_ssor_speed_2sym`` (known to fail), ``top_ssor_speed_4sym``,
+       ``top_ssor_pair_4sym``
+   * - An SSOR array over 4,096 bits would map to a macro, the uplink build has 3.45 KiB of SRAM headroom, and a
+       macro cannot give a row and a column of a matrix in one cycle
+     - minor
+     - Every array of smo_ssor is flops of at most 4,096 bits (the largest is the Gram capture, 2,880 bits),
+       counted apart from the SRAM total, and the unit borrows no storage from other units
+     - ``make synth UNIT=smo_ssor`` (no macro and no flop memory in the unit)

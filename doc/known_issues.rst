@@ -71,8 +71,8 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
      - -309 ps
      - ``make synth BUILD=precoder``
    * - smo_ssor
-     - +50 ps
-     - -346 ps
+     - +19 ps
+     - -164 ps
      - ``make synth UNIT=smo_ssor``
    * - smo_ldl, uplink / precoder
      - +38 / +48 ps
@@ -145,9 +145,12 @@ path (see below).
   worst paths are those of the uplink build.
 * smo_cmac's worst ideal-clock paths are the column operand into the partial products and the sign carry into the
   complex add, which synthesis builds as a ripple chain. These stand as the figures to beat after layout.
-* smo_ssor's worst path is a row's rounding into its output register (-346 ps without retiming). With retiming,
-  which synthesis no longer does, the unit reached -146 ps after two attempts at its pipeline, and a split of the
-  diagonal's binary32 conversion synthesized worse and was dropped.
+* smo_ssor's worst ideal-clock path (-164 ps) runs from a buffer entry's rounding shift through the half-up
+  rounding into the result row. After the rebuild around one PRB context the unit had two attempts at timing: a
+  tree for the leading-bit search of the readout (-217 ps to -172 ps) and the conversion of beta as a step of the
+  scalar program rather than in the output path (-172 ps to -135 ps, the leading-bit search into the readout
+  buffer then being the worst path). Splitting the matrix store into one array per slot, which changes no logic,
+  moved the worst path to the rounding and gave -164 ps. No further attempt was made.
 * smo_ldl went from -141 ps to -246 ps under ideal clocks when it was split into files, because synthesis built
   the program's group chain differently. A table lookup of the upper-triangle index was tried and dropped
   (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). With one exponent per row of M
@@ -178,9 +181,8 @@ Performance and sizes
 * SSOR mode is slower than exact mode. For a 273-PRB job, one 8-layer UE, 256-QAM, the cycles from doorbell to
   interrupt are below (``make test T='top_ssor_speed_*'``). The budget is exact mode's figure at two data symbols.
   The pass list of :doc:`ssor` holds the array's accumulators for at least 632 cycles a PRB, so this design cannot
-  meet the budget. Of the rest, about 290 cycles a PRB are smo_ssor's own idle time with two PRBs in it, and
-  about 190 cycles a PRB it holds only one, because the two channel buffers of smo_tile let the sequencer run
-  only one PRB ahead of the one being loaded.
+  meet the budget. With one PRB context, as the specification requires, smo_ssor itself takes about 1,246 cycles
+  a PRB (below), so SSOR jobs are now bound by smo_ssor at both symbol counts.
 
   .. list-table::
      :header-rows: 1
@@ -191,19 +193,31 @@ Performance and sizes
        - SSOR mode, two sweeps
      * - 2
        - 171,572 cycles
-       - 297,425 cycles
+       - 393,936 cycles
      * - 4
        - 171,501 cycles
-       - 313,110 cycles
+       - 385,516 cycles
 
+* An exact job queued right behind an SSOR job waits for the whole SSOR job. With the 4-symbol jobs above on one
+  doorbell, in the two job slots, the SSOR job completes after 384,677 cycles and the exact job after 552,160,
+  against 171,904 for the exact job alone in the same run (``make test T=top_ssor_pair_4sym``). The two jobs run
+  one after the other: PRBs pass the sequencer in ring order, and no exact Gram is sent while smo_ssor holds a PRB.
+  Every exact PRB still gets through once the SSOR PRBs ahead of it are done, but it waits up to the SSOR job's
+  length, 2.2 times its own job's.
+* smo_ssor alone takes 1,246 cycles per 8-layer PRB at full rate (``make test T=ssor_perf_alder``), against 954
+  with the two PRB contexts of the earlier design. Its state is 41,262 bits of flops by the RTL count (5.04 KiB,
+  within the specification's 6 KiB), and ``make synth UNIT=smo_ssor`` counts 38,626 registers.
+* smo_ssor's synthesized area is 28,984 um2 (``make synth UNIT=smo_ssor``), above the specification's limit of
+  half of smo_cmac's 49,877 um2 (24,938 um2). The first synthesis of the one-context design gave 31,619 um2, and a
+  second attempt, which limits each read port of the matrix store to the slots the program reads through it, gave
+  29,249 um2 (28,984 um2 after the timing changes). No further attempt was made. Flops are 39% of the area. By
+  reading, the largest parts left are the readout's 64-bit exact sums (16 parts of alignment, sum, magnitude and
+  scaling, and about 7.8 Kbit of pipeline registers) and the write enables of the 18 Kbit matrix store. A
+  narrower readout would need the exact sums of :doc:`ssor` to be rounded before they are added, which changes
+  the arithmetic and was not done.
 * smo_ldl keeps about 2,200 flops (the job's noise variances, ``f_p``, ``k_p`` and the prefix count of the noise
   floor) that serve only the whitening of a job, some 70 cycles a job, and no PRB (``make synth UNIT=smo_ldl``,
   26,536 registers). They are listed in :doc:`units/ldl` and not cut.
-* smo_ssor alone takes 954 cycles per 8-layer PRB at full rate (``make test T=ssor_perf_alder``); a third PRB
-  context gives 813 for about 26 Kbit more flops and is not built.
-* smo_ssor keeps about 85 Kbit of flops (45 Kbit of matrix store), because its operands are read by row and by
-  column in the same cycle. This is far above the plan's 3 KiB of SSOR state, and it is area the SRAM count does
-  not show.
 * The sequencer takes 711 cycles per 8-layer PRB with 12 data symbols, against about 650 in the plan, because the
   weights are formed in two passes and whitening reads one tile word per cycle. The full-slot target holds
   (``make test T='top_full_slot_*'``).
@@ -267,11 +281,8 @@ Verification
 * The cmac, seq and tile testbenches draw different random sequences under Verilator than under the simulator of
   ``make test``, so a seed does not give the same run in both.
 * Two mutants are waived as equivalent changes, which uses both waivers the requirements allow: m14 and m20 (see
-  ``dv/mutants/waivers.tsv``). The lines of m09 and m22 were rewritten, so those rows left the table.
-* Mutant m31 (smo_ssor) survives ``ssor_*``. By reading, it is an equivalent change: it widens the select of a
-  vector index that only matrix operands, which never read the vector exponent, take above 3. No proof was run,
-  and it cannot be waived because m14 and m20 use both waivers, so ``make mutants`` counts it apart as a known
-  survivor (``dv/mutants/known_survivors.tsv``).
+  ``dv/mutants/waivers.tsv``). The lines of m09, m22 and m31 were rewritten, so those rows left the table, and
+  m39 was drawn in m31's place to keep smo_ssor's share.
 
 Sign-off steps not yet run
 --------------------------

@@ -3,7 +3,7 @@ SSOR mode
 
 SSOR mode forms the weights of a PRB without the factorization unit. smo_ssor takes the same Gram entries that
 smo_ldl takes in exact mode and hands back the same outputs: the eight rows of ``M = diag(lambda) P`` as 16-bit
-mantissas with one exponent ``em``, ``beta_i``, the erased flags and the per-layer statistics. Here P is an
+mantissas with one exponent ``em_i`` per row, ``beta_i``, the erased flags and the per-layer statistics. Here P is an
 approximate inverse of ``A = G + I`` built on the complex-MAC array, and everything after the rows of M (weight
 sizing, load, column scaling, apply, demapper and reports) is the exact-mode path of :doc:`arithmetic`, so the
 weights are ``W = diag(lambda) P H'^H R^-1/2``.
@@ -227,9 +227,9 @@ unbiased exponent of ``c_i``. When that gives 2^15, ``cm_i`` becomes 2^14 and ``
 ``cm_i`` with row exponents ``ec_i``.
 
 The last pass is ``Cd PR``. Its exact entry ``(a, b)`` has the exponent ``ec_a + e_PR + 21 - 2E + t_a + t_b``, and
-``nrm`` of the whole matrix gives ``M16`` and ``em``, so that ``M = M16 * 2^-em``. The largest part of M16 lies in
-``[2^14, 2^15)`` as in exact mode, but the rounding is half up. The model checks on every PRB it runs that ``em``
-fits its signed 8-bit field.
+``nrm`` of each row gives row i of ``M16`` and ``em_i``, so that ``M_ij = M16_ij * 2^-em_i``, and a zero row has
+``em_i = 0``. The largest part of each row of M16 lies in ``[2^14, 2^15)`` as in exact mode (:doc:`ldl`), but the
+rounding is half up. The model checks on every PRB it runs that every ``em_i`` fits its signed 8-bit field.
 
 Schedule
 --------
@@ -284,7 +284,7 @@ Model and vectors
 writes the inputs and outputs of random PRBs for testbenches, for example
 ``python3 dv/gen/ssor_fixed.py --count 200 --mixed --omega 192 --sweeps 3 --vectors build/ssor_vectors.txt``. Each
 PRB is a ``prb`` line (E, n, omega, sweeps, llr_scale and the Qm of each layer), its ``gram`` entries (i, j, real
-and imaginary part), ``em``, eight ``row`` lines (erased flag, beta and the 16 mantissas) and n ``stat`` lines with
+and imaginary part), ``em`` with the eight row exponents, eight ``row`` lines (erased flag, beta and the 16 mantissas) and n ``stat`` lines with
 the binary32 bit patterns of sinr, gain and inv_diag. ``--mixed`` draws one to eight layers at powers from 0 to
 30 dB.
 

@@ -11,26 +11,37 @@ hardware.
 Operation
 ---------
 
-Each PRB in flight owns a context (two of them, ``SSOR_CTX`` in ``rtl/smo_ssor_pkg.sv``). A context holds the
-PRB's matrices in 16-bit block floating point with an exponent per row, three diagonal vectors, the captured
-diagonal entries of two exact products, the per-layer results and a program counter. The contexts are used in
-turn, and the oldest PRB is always served first, so rows and statistics leave in Gram order.
+The unit works on one PRB at a time. The PRB's context holds its matrices in 16-bit block floating point with an
+exponent per row, three diagonal vectors, the captured diagonal entries of two exact products and the per-layer
+scalars. While it runs, the next PRB's Gram entries wait in the Gram capture, so the array does not wait for
+them when the PRB leaves.
 
 A PRB goes through four steps.
 
 #. ``smo_ssor_load`` keeps the 36 Gram entries at full width as they arrive. It then forms each layer's shift
-   ``t_i`` from the bit length of ``A'_ii = Re G'_ii + 2^2E`` and, once the next context is free, writes
+   ``t_i`` from the bit length of ``A'_ii = Re G'_ii + 2^2E`` and, once the context is free, writes
    ``Am = sat16(rnd(A', t_i + t_j))`` into it one row a cycle. The Gram port is ready again right after that, so
    the next PRB's entries arrive while this one runs.
-#. The context runs the pass program of ``smo_ssor_prog``. A product step sends its array operations through
-   ``smo_ssor_issue``, an add step sends only row strobes, and ``smo_ssor_fmt`` turns the result rows into the
-   destination matrix.
-#. Twice a PRB the program hands the context to ``smo_ssor_scalar``, first for the unit diagonal (``r_i``) and
-   then, after the V pass, for gain, noise, the erase test, lambda, beta, the statistics and ``Cd``.
+#. The pass program of ``smo_ssor_prog`` runs as two chains with a program counter each. A product step sends
+   its array operations through ``smo_ssor_issue``, an add step sends only row strobes, and ``smo_ssor_fmt``
+   turns the result rows into the destination matrix.
+#. Twice a PRB chain 0 hands the context to ``smo_ssor_scalar``, first for the unit diagonal (``r_i``) and then,
+   after the V pass, for gain, noise, the erase test, lambda, beta, the statistics and ``Cd``.
 #. ``smo_ssor_out`` sends the statistics and the rows of M, and frees the context.
 
-While one context waits for a readout or for the scalar service, the other one uses the array, so two PRBs are
-always interleaved.
+Chains
+~~~~~~
+
+Chain 0 starts with the unit diagonal (passes 1 and 2 of doc/ssor.rst). Once ``Ah`` is written it starts chain 1
+and goes on with ``RG``, the factor of ``Ah``, ``T0`` and the six squarings. Chain 1 forms ``Aw``, the factor of
+``Aw`` and the job's sweeps, then ends. Chain 0 waits for that end before the correction, and runs the rest of
+the PRB (correction, Z, PR, V, the scalars and M) alone.
+
+The two chains read the shared ``Ah`` and write disjoint slots of the store, so their steps can be issued in any
+order. When both have a step ready, the chain that did not issue the last step goes first, so a pass of one chain
+fills the array while the other waits for its readout. For example, the squaring ``C <- nrm(C + C RES)`` of
+chain 0 runs its eight operations while the residual ``RES' = nrm(w I - Aw X)`` of chain 1 is still in the
+readout.
 
 Passes
 ~~~~~~
@@ -47,13 +58,94 @@ Every step ends in ``nrm`` of an exact sum of two terms. The first term is the p
 stored matrix) and the second is a stored matrix, a diagonal vector or ``I`` or ``omega I``, each with its sign.
 Each entry carries its own exponent, because a factor may have row exponents (X side) or column exponents (Y
 side), and two steps add a per-column or per-entry offset (``Vx`` and the last pass). The readout aligns both
-terms of an entry to the larger exponent in 64 bits, adds them, and keeps the row until the whole matrix is in.
-Then it fixes the exponent (``15 - top`` of the matrix, or of each row where row exponents are asked for) and
-rounds one row a cycle into the store.
+terms of an entry to the larger exponent in 64 bits and adds them. Then it finds the entry's leading bit and
+keeps the entry in the readout buffer as two 18-bit parts scaled to that bit, truncated toward minus infinity,
+with the bit's position. Once the whole matrix is in, it fixes the exponent (``15 - top`` of the matrix, or of
+each row where row exponents are asked for) and rounds one row a cycle into the store.
+
+The truncation does not change a single bit of the result. With the entry's leading bit at ``top`` and the final
+exponent ``e = 15 - T`` where ``T >= top``, the kept parts are ``floor(v * 2^(17 - top))`` and the rounding
+shifts them right by ``2 + T - top >= 2`` places. Half-up rounding, ``floor(x + 1/2)``, reads only the bits of x
+down to the half, and every one of those is kept. A conjugated part of a symmetrized pass is truncated again
+(``-floor(x) - 1`` when bits were lost), which is why the imaginary part keeps a sticky bit.
 
 A worked example is the residual ``RES = nrm(omega I - Aw X)``. With ``Aw`` at exponent 14 and X at exponent 14,
 the product entries have exponent 28. The term ``omega I`` has exponent 7, so the diagonal becomes
 ``-C_aa + omega * 2^21`` at exponent 28, and the result keeps all bits of the small differences before rounding.
+
+Matrix store and live set
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A matrix is kept from the pass that writes it to the last pass that reads it, and a slot is reused in place
+where a pass reads its own destination (a pass writes only after its last operation). The table counts the live
+matrices step by step. The factors of both chains overlap at the peak of nine, which sets the nine slots of the
+store (``SSOR_MATS``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 34 10
+
+   * - chain 0
+     - chain 1
+     - live
+     - count
+   * - load of ``Am``
+     - not started
+     - Am
+     - 1
+   * - ``Y = nrm(Am Rd)``
+     - not started
+     - Am, Y
+     - 2
+   * - ``Ah = nrm(Rd Y)``, symmetrized
+     - not started
+     - Y, Ah
+     - 2
+   * - ``RG = nrm(Y^H - Gd)`` in place of Y
+     - ``Aw = nrm(Wd Ah)``
+     - RG, Ah, Aw
+     - 3
+   * - ``N2``, ``N4``, ``nrm(I - N)``, ``nrm(I + N2)`` and their product
+     - the same for ``Aw``
+     - RG, Ah, Aw and three of each chain
+     - 9
+   * - ``F1``, then ``C = T0 = nrm(F1^H F1)``
+     - ``F``
+     - RG, Ah, Aw, F1, C and three of chain 1
+     - 8
+   * - six squarings: ``RES``, ``C``
+     - sweeps: ``RES'``, ``X``
+     - RG, Ah, Aw, C, RES, F, X, RES'
+     - 8
+   * - join, ``RES = nrm(I - Ah X)``
+     - ended
+     - RG, Ah, X, C, RES
+     - 5
+   * - ``P = nrm(X + C RES)`` in place of C
+     - ended
+     - RG, X, P, RES
+     - 4
+   * - ``Z``, then ``PR``
+     - ended
+     - P, RG, Z, PR
+     - 3
+   * - ``V``, then ``Vs``
+     - ended
+     - Z, PR, V, Vs
+     - 4
+   * - scalars, then ``M = nrm(Cd PR)``
+     - ended
+     - PR, M
+     - 2
+   * - output
+     - ended
+     - M
+     - 1
+
+Each read port of the store reaches only the slots the program reads through it (``SSOR_X_PLAIN`` and the other
+masks in ``rtl/smo_ssor_pkg.sv``). The term ports, for example, read two and six slots instead of nine, which
+keeps the read multiplexers small. The checker asserts the reach on every step (``a_port_reach``), so a change
+of the program that reads elsewhere fails in simulation.
 
 Readout timing
 ~~~~~~~~~~~~~~
@@ -70,10 +162,10 @@ operands                     1          result row, stored terms with their sign
 alignment                    1          both terms shifted to that exponent (64 bits)
 sum                          1          exact sum
 magnitude                    1          ``max(|re|, |im|)`` of the entries ``nrm`` looks at
-bit length                   1          ``top`` of the row, row into the buffer
+buffer                       1          leading bit of each entry, parts scaled to it, ``top`` of the row
 exponent                     1          after the last row: ``e = 15 - top`` of every row
-rounding                     3 a row    entries (transposed for ``Ah``) and their shifts, the shift, then the
-                                        half-up increment, ``sat16`` and the write
+rounding                     2 a row    entries (transposed for ``Ah``) and their shifts, then the half-up
+                                        rounding, ``sat16`` and the write
 ===========================  =========  ==========================================================
 
 The buffer holds one pass. A row of the next pass overwrites buffer row r no earlier than the cycle in which
@@ -90,6 +182,10 @@ conversions (``r_i``, ``beta_i``, ``cm_i`` and ``ec_i``) are done locally. After
 an erased layer are skipped. A request's tag is the index of a 16-entry table that records the layer and the
 register of the result, so the responses may come back in any order.
 
+Each layer has six registers. A register is reused once every operation that reads it has been issued, and the
+results the output needs (gain, SINR, ``inv_diag``, ``c`` and beta) stay in theirs until the PRB leaves, so the
+output reads the scalar registers directly. The last local step turns beta into its integer in place.
+
 Ports
 -----
 
@@ -102,33 +198,46 @@ port                              dir   use
 ``cmac_seq_res``                  in    array results, read only in the readout cycles of the unit's own shifts
 ``ssor_ldl_req*``                 out   scalar requests (MUL, RECIP, RSQRT), tag = table index
 ``ldl_ssor_rsp*``                 in    scalar results with the request's tag
-``ssor_seq_minv*``                out   rows 0 to 7 of M with ``em``, erased and beta; row 7 carries ``last``
+``ssor_seq_minv*``                out   rows 0 to 7 of M, each with its exponent, erased and beta; row 7 carries
+                                        ``last``
 ``ssor_sinr_stat*``               out   one statistic per layer below n, the last one with ``last``
 ================================  ====  =========================================================================
 
 As in smo_ldl, row 7 becomes valid at the earliest in the cycle after smo_sinr has taken the PRB's last
-statistic, because smo_seq uses row 7 to release its end-of-job wait.
+statistic, because smo_seq uses row 7 to release its end-of-job wait. The unit holds two PRBs, the one in the
+context and the one in the Gram capture (``SSOR_PRBS``), and smo_seq lets its front run ahead by that many.
 
 Storage
 -------
 
-All storage is flops. The counts are from the RTL; synthesis reports the total after its own merging.
+All storage is flops, in arrays of at most 4,096 bits each (the largest is the Gram capture at 2,880 bits), and
+none of it is counted in the SRAM total. The counts are from the RTL. Synthesis reports the total after its own
+merging, which removes constant bits and the fields of a pass record that a later readout stage does not read.
 
 ================================  ==========================================================  ========
 array                             contents                                                    bits
 ================================  ==========================================================  ========
-matrices, 2 contexts              11 matrices of 8 x 8 complex 16-bit values                  45,056
-exponents, 2 contexts             a 10-bit exponent per matrix row                            1,760
-vectors and captures              Rd, Gd, Cd and the diagonals of Zx and Vs, with exponents   2,592
-results and headers               beta, three statistics and the erased flag per layer        2,300
-Gram capture and input scaling    64 entries of 80 bits (36 used), A'_ii, shifts, pipeline    8,100
-readout buffer                    8 x 8 entries of 2 x 64 bits and an exponent                8,922
-readout pipeline and queue        operands, aligned terms, sum, magnitudes, rounding          10,000
-scalar unit                       16 binary32 registers per layer, converted operands, tags   4,960
-issue and output registers        operation register, pass state, row and statistic           1,040
+matrix store                      9 matrices of 8 x 8 complex 16-bit values                   18,432
+row exponents                     a 10-bit exponent per matrix row                            720
+vectors and captures              Rd, Gd, Cd and the binary32 diagonals of Zx and Vs, with    1,680
+                                  their exponents
+scalar unit                       6 binary32 registers per layer, converted operands, tags,   2,324
+                                  request
+Gram capture and input scaling    36 entries of 80 bits, header, A'_ii, shifts, rounding      5,104
+                                  pipeline
+readout pipeline                  pass queue and records, operands, aligned terms, sums,      7,759
+                                  magnitudes
+readout buffer                    64 entries of two 18-bit parts, a sticky bit and a 10-bit   3,098
+                                  leading bit, the row tops
+rounding                          row exponents, selected parts and shifts, result row        723
+issue, output and control         operation register, steps, output registers, PRB header,    1,422
+                                  job settings, capture pipeline
+total                                                                                         41,262
 ================================  ==========================================================  ========
 
-That is about 85 Kbit, of which the matrix store is 53%. A third context would add about 26 Kbit.
+That is 5.04 KiB against the specification's 6 KiB. ``make synth UNIT=smo_ssor`` counts 38,626 registers, in
+28,984 um2 (39% of it flops), with +19 ps of slack at 480 MHz by the layout estimate and -164 ps under ideal
+clocks. The area is above the specification's limit of half of smo_cmac's (:doc:`../known_issues`).
 
 Measured figures
 ----------------
@@ -136,22 +245,21 @@ Measured figures
 ==============================================  ==========  ==============================================
 figure                                          value       how measured
 ==============================================  ==========  ==============================================
-cycles per 8-layer PRB in steady state, Gram    954         ``make test T=ssor_perf_alder``, printed at
+cycles per 8-layer PRB in steady state, Gram    1,246       ``make test T=ssor_perf_alder``, printed at
 at full rate, every operation granted at once,              the end of the run (16 PRBs, sweeps 1 to 4)
 scalar service latency 12 to 16 cycles
-array operations granted per PRB                580         the same run
+cycles per 1-layer PRB, the same conditions     1,049       ``make test T=ssor_single_layer_cedar``
+array operations granted per 8-layer PRB        580         ``make test T=ssor_perf_alder``
 ==============================================  ==========  ==============================================
 
-The accumulators are busy 61% of the run. The test also prints where the other cycles go, per PRB: 86 while the
-issue unit sends the row strobes of an add step and the other context has no pass ready, 160 while one context
-is in a scalar run and the other waits for its readout, and 188 while both wait for their readouts. A pass
-waits about 22 cycles after its last shift for its result (array latency, five readout stages, the exponent,
-eight rounding cycles and the rounding pipeline), so one context alone keeps the array busy only about half the
-time. Three things shorten the wait:
-a pass whose only new operand is its Y factor starts as soon as the first row of that operand is written, the
-sweeps and squarings are unrolled so that no control step stands between two such passes, and a product pass
-runs its operations while an add step of the other context sends its row strobes. A third context
-(``SSOR_CTX = 3``) gives 813 cycles a PRB in a scratch run of the same test, at a cost of about 26 Kbit.
+The accumulators are busy 47% of the run. The test also prints where the other cycles go, per PRB: 88 while the
+issue unit sends the row strobes of an add step and no pass is ready, 188 during a scalar run, and 392 while the
+ready chains wait for their readouts. Most of the last are in the parts a single chain runs alone: the unit
+diagonal, the correction, the gain products and M. A pass waits about 22 cycles after its last shift for its
+result (array latency, five readout stages, the exponent, eight rounding cycles and the rounding pipeline). Two
+things shorten the wait: a pass whose only new operand is its Y factor starts as soon as the first row of that
+operand is written, and a product pass runs its operations while an add step of the other chain sends its row
+strobes.
 
 doc/ssor.rst already states that this pass list cannot reach exact mode's speed (at least 632 cycles a PRB for
 the accumulators alone, against about 416 in smo_ldl).
@@ -164,16 +272,15 @@ configuration inputs do the same, that an operation either accumulates or shifts
 its kind, that no operand is -32768, and the framing of every pass (first opens it, accumulating operations up
 to last, then exactly eight shifts with free on the eighth). It also checks that ``gram_valid`` is set whenever
 the unit takes a readout row, that the readout queue neither overflows nor takes a row without a step, that the
-aligned terms of every exact sum fit in 64 bits (``a_sum_fits``), that no scalar response arrives without a
-request in flight and no more than 16 are in flight, that rows leave in order, that erased rows and statistics
-are zero, and (``a_last_row_after_stats``) that row 7 is valid only after the last statistic of the same slot
-and PRB has been taken.
+aligned terms of every exact sum fit in 64 bits (``a_sum_fits``), that every step reads only slots in the reach
+of its ports (``a_port_reach``), that no scalar response arrives without a request in flight and no more than
+16 are in flight, that rows leave in order, that erased rows and statistics are zero, and
+(``a_last_row_after_stats``) that row 7 is valid only after the last statistic of the same slot and PRB has been
+taken.
 
 Two assertions guard the early start. The checker counts the rows of each result as they are written, and for
 every operation the issue unit forms it checks that an X operand is not being written (``a_x_written``) and that
-a Y operand is either complete or written up to the row the operation reads (``a_y_row_written``). In a scratch
-copy of the RTL that also started passes early on their X operand, ``a_x_written`` failed and the outputs
-differed from the model.
+a Y operand is either complete or written up to the row the operation reads (``a_y_row_written``).
 
 Testbench
 ---------
@@ -183,8 +290,8 @@ random gaps, lets apply operations carry the readout shifts, and runs short Gram
 SSOR passes, whose readout rows the unit must ignore. A scalar-service stub answers with random latency, using
 ``ssor_scalar_model.c``, an implementation of the binary32 operations of doc/ldl.rst written for this testbench.
 The outputs see random ready. ``gen_ssor_cases.py`` writes each test's PRBs and the expected outputs of
-``dv/gen/ssor_fixed.py`` into ``build/ssor/<test>/cases.txt``, and every row of M (all 16 mantissas, ``em``,
-beta, erased) and every statistic is compared bit for bit.
+``dv/gen/ssor_fixed.py`` into ``build/ssor/<test>/cases.txt``, and every row of M (all 16 mantissas, the row's
+exponent, beta, erased) and every statistic is compared bit for bit.
 
 ============================  ==================================================================================
 test                          what it runs
@@ -200,7 +307,7 @@ test                          what it runs
 ``ssor_random_hazel``         as ``ssor_random_rowan`` on another seed name, without the reset
 ``ssor_perf_alder``           16 PRBs of 8 layers at full rate, for the figure above
 ``ssor_single_layer_cedar``   24 PRBs of one layer at full rate: passes of a single operation follow each other
-                              as closely as the readout buffer allows (926 cycles a PRB)
+                              as closely as the readout buffer allows
 ``ssor_verilator``            the testbench built in Verilator (``--binary --timing --assert``) on one random run
 ``ssor_tiny_omega_poplar``    12 PRBs of four correlated layers at omega 1 (1/128), every sweep count. Here N4 is
                               zero with an exponent of 64 or more, which the unit rounds to zero mantissas
@@ -209,16 +316,10 @@ test                          what it runs
 Known limits
 ------------
 
-* Cycles per PRB are above exact mode's (see above), as the specification foresees for this pass list.
-* Timing at 480 MHz is met only by the layout estimate. Synthesis of the unit alone at the slow corner
-  (``make synth UNIT=smo_ssor``) reports, for the RTL as it stands, 408,553 cells, 77,135 registers and
-  56,073 um2, with a worst slack of +45 ps by the layout estimate and -146 ps with ideal clocks. The worst paths
-  run from the magnitude of a captured diagonal entry through its conversion to binary32. Two earlier runs,
-  before the rounding of the readout and of the input scaling was split into stages, gave -498 and -483 ps
-  with ideal clocks, from the readout's pass register through the row exponent into the rounding shift. A
-  fourth run that also split the capture conversion gave -552 ps with ideal clocks, because retiming moved
-  its registers, so that change was taken back.
-* The store indices of the 11 matrices and 3 vectors are 4 and 2 bits wide; synthesis warns that a read past
-  the last entry is undefined. The program never forms such an index.
+* Cycles per PRB are above exact mode's (see above), as the specification foresees for this pass list, and one
+  context is slower than the two of the earlier design (954 cycles a PRB), which the specification gives up for
+  area.
+* The synthesized area is above the specification's half of smo_cmac, and timing under ideal clocks misses by
+  164 ps (see :doc:`../known_issues`).
 * The exact sums are 64 bits wide. The model's widest sum over 300 random PRBs was 57 bits; a wider one would
   saturate or lose bits instead of matching the model, and the testbench would report it.
