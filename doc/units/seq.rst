@@ -85,8 +85,8 @@ content), and the rows of M come back on ``ssor_seq_minv``. Sizing, load, column
 not know the mode. The mode is taken from the channel tile's command when the engine takes the tile.
 
 Exact and SSOR jobs can share the two job slots. The front takes a channel tile while the back still holds a
-PRB only when both are SSOR PRBs and smo_ssor has room (``SSOR_PRBS``, set to ``SSOR_CTX`` of smo_ssor in
-smo_top). Every other tile waits until the back has handed its PRB to the apply, as before. This gives the mode
+PRB only when both are SSOR PRBs and smo_ssor has room (``SSOR_PRBS``, set in smo_top to the two PRBs
+smo_ssor holds, one in its context and one in its Gram capture). Every other tile waits until the back has handed its PRB to the apply, as before. This gives the mode
 change rule: smo_ldl holds at most one PRB, and every PRB of one mode has its M rows back before a Gram of the
 other mode is sent. The back takes M rows in the order the Grams were sent, which is the order both units answer
 in.
