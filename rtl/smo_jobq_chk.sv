@@ -180,10 +180,9 @@ module smo_jobq_chk
   assert property (jobq_rd_cmd_valid && !jobq_rd_cmd.eoj |-> jobq_rd_cmd.ssor == ssor_q[jobq_rd_cmd.slot]);
   a_eoj_no_ssor :
   assert property (jobq_rd_cmd_valid && jobq_rd_cmd.eoj |-> !jobq_rd_cmd.ssor);
+  // The end-of-job command carries its job's type too
   a_cmd_precode :
-  assert property (jobq_rd_cmd_valid && !jobq_rd_cmd.eoj |-> jobq_rd_cmd.precode == prec_q[jobq_rd_cmd.slot]);
-  a_eoj_no_precode :
-  assert property (jobq_rd_cmd_valid && jobq_rd_cmd.eoj |-> !jobq_rd_cmd.precode);
+  assert property (jobq_rd_cmd_valid |-> jobq_rd_cmd.precode == prec_q[jobq_rd_cmd.slot]);
 
   // A precoding job reaches the datapath only with alpha in [1, 2^64)
   a_prec_alpha :

@@ -475,6 +475,7 @@ module smo_jobq_gen
     eoj_cmd.eoj = 1'b1;
     eoj_cmd.eoj_status = stop_status_q;
     eoj_cmd.slot = slot_q;
+    eoj_cmd.precode = prec_job;
     eoj_cmd.port_mask = job_port_mask;
     eoj_cmd.symbol_mask = job_symbol_mask;
     eoj_cmd.iq_stride = job_iq_stride;

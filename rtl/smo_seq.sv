@@ -383,11 +383,11 @@ module smo_seq
   assign reserve_items = iq_mark || (close_mark && !apply_prec_q) ? 3'd1 :
       (iq_apply && !apply_prec_q && tile_seq_iq.word == '0) ? 3'(SMO_SEQ_ITEMS_PER_RE) : 3'd0;
 
-  // Precoding: job type per slot, credits and the output to smo_prec. The job
-  // type is taken from the first channel tile of each job, because the
-  // end-of-job command need not carry it. A job's end-of-job item clears the
-  // type unless the next job of the slot has shown its first tile already, so
-  // that a job that issued no PRB counts as a detection job.
+  // Precoding: job type per slot, credits and the output to smo_prec. The
+  // end-of-job command carries its job's type. The type is also kept per slot
+  // from the first channel tile of each job, and a job's end-of-job item
+  // clears it unless the next job of the slot has shown its first tile
+  // already.
   assign res_fields = smo_seq_tag_t'(cmac_seq_res.tag);
 
   if (PREC) begin : g_prec

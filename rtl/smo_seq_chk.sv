@@ -522,6 +522,28 @@ module smo_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) demap_prec_eoj |-> eoj_pass_q < eoj_done_q)
   else $error("smo_seq: precoding end-of-job item passed before smo_prec's pulse");
 
+  // A precoding job's end-of-job item reaches smo_prec before smo_demap, also
+  // when the job issued no PRB
+  logic [SMO_SLOTS-1:0] prec_eoj_taken_q;
+
+  for (genvar s = 0; s < SMO_SLOTS; s++) begin : g_prec_eoj_taken
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        prec_eoj_taken_q[s] <= 1'b0;
+      end else if (tile_seq_iq_valid && tile_seq_iq_ready && tile_seq_iq.eoj && tile_seq_iq.slot == s) begin
+        prec_eoj_taken_q[s] <= tile_seq_iq.cmd.precode;
+      end else if (seq_demap_valid && seq_demap_ready && seq_demap.eoj && seq_demap.slot == s) begin
+        prec_eoj_taken_q[s] <= 1'b0;
+      end
+    end
+  end
+
+  a_eoj_prec_routed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_demap_valid && seq_demap_ready && seq_demap.eoj && prec_eoj_taken_q[seq_demap.slot]
+      |-> prec_eoj_out_q[seq_demap.slot] != '0)
+  else $error("smo_seq: precoding end-of-job item left without an eoj item to smo_prec");
+
   a_no_prec_write_cmd :
   assert property (@(posedge clk) disable iff (!rst_n) seq_wr_cmd_valid |-> !seq_wr_cmd.precode)
   else $error("smo_seq: write command for a precoding PRB");

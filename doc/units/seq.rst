@@ -181,14 +181,16 @@ counted for it. The pulses are counted as they come and one is used up by each s
 arrives before its item reaches the head is kept. A precoding PRB cut by an error after its apply started ends
 with a ``close`` item on ``seq_prec_out`` instead of the empty closing item for smo_demap.
 
-The end-of-job command need not carry ``precode``, so we keep the job type of each slot from the first channel
-tile of the slot's latest job (taken or skipped, ``job_first`` set). This is safe because a job of the other
-type starts only after the previous job is done, so the type of a slot never changes while an earlier job of
-that slot is still in smo_seq. The end-of-job item clears the type again, unless the first tile of the slot's
-next job has already been seen (a skipped tile can come that early). A job that issued no PRB, for example one
-stopped by a fetch error of its group table, therefore ends as a detection job: smo_prec gets no ``eoj`` item
-for it and the end-of-job item is not held. ``precode`` on the end-of-job command, when set, makes it a
-precoding job's item in any case.
+The end-of-job command carries ``precode``, set by the job queue for every precoding job, so a job that issued
+no PRB (for example one stopped by a fetch error of its group table) still ends as a precoding job: smo_prec gets
+its ``eoj`` item and the end-of-job item for smo_demap is held as usual. We also keep the job type of each slot
+from the first channel tile of the slot's latest job (taken or skipped, ``job_first`` set), and an end-of-job item
+counts as a precoding one when either says so. This is safe because a job of the other type starts only after
+the previous job is done, so the type of a slot never changes while an earlier job of that slot is still in
+smo_seq. The end-of-job item clears the kept type again, unless the first tile of the slot's next job has already
+been seen (a skipped tile can come that early). The sequencer's unit testbench leaves ``precode`` clear on its
+end-of-job items, so there the kept type alone makes a precoding job's item. In the block the command always
+carries it.
 
 ``seq_jobq_array_busy`` counts ``TLOAD``, ``NORM``, ``TSCALE`` and the transposed applies like every other
 multiplying operation. The channel copy uses no array cycle and is not counted.
@@ -389,6 +391,8 @@ Assertion                                 Rule
 ``a_scale_order``                         the scale item names the slot and PRB of the open norm item
 ``a_eoj_hold``                            an end-of-job item of a job that sent a precoding end-of-job
                                           item reaches smo_demap only after a pulse counted for it
+``a_eoj_prec_routed``                     an end-of-job item taken with ``precode`` set has sent its
+                                          ``eoj`` item to smo_prec before it reaches smo_demap
 ``a_no_prec_write_cmd``                   no write command of a precoding PRB
 ========================================  ==========================================================
 

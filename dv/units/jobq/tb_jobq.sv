@@ -618,6 +618,9 @@ module tb_jobq;
       fail($sformatf("job %0d: command before both configurations", j.id));
     if (c.eoj) begin
       if (c.ssor) fail($sformatf("job %0d: end-of-job command with the SSOR flag", j.id));
+      if (c.precode != (PRECODER && j.job_type == 1))
+        fail($sformatf("job %0d: end-of-job command with precode %0d", j.id, c.precode));
+      if (c.precode) precode_eojs_checked++;
       j.eoj_seen   = 1;
       j.eoj_status = c.eoj_status;
       if (!j.aborted && j.exp_status != SMO_ST_FETCH_ERROR && j.cmds_seen != j.exp_cmds.size())
@@ -981,6 +984,7 @@ module tb_jobq;
   int cmds_checked = 0;
   int ssor_cmds_checked = 0;
   int precode_cmds_checked = 0;
+  int precode_eojs_checked = 0;
   int prec_cfgs_checked = 0;
 
   function automatic void check_completion(job_c j, smo_cpl_t entry, smo_addr_t addr);
@@ -1148,8 +1152,9 @@ module tb_jobq;
     run_test(test_name);
     repeat (20) @(posedge clk);
     $display(
-        "%0d completions checked (%0d OK), %0d PRB commands checked, %0d with the SSOR flag, %0d precoding",
-        entries_checked, entries_ok, cmds_checked, ssor_cmds_checked, precode_cmds_checked);
+        "%0d completions checked (%0d OK), %0d PRB commands checked, %0d with the SSOR flag, %0d precoding, %0d precoding end-of-job commands",
+        entries_checked, entries_ok, cmds_checked, ssor_cmds_checked, precode_cmds_checked,
+        precode_eojs_checked);
     if (entries_checked == 0 && test_name != "regs") fail("no completion entry was checked");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
