@@ -91,7 +91,9 @@ Registers
 ---------
 
 All registers are 32 bits wide. Reserved bits read as 0 and ignore writes, and a write to a read-only register
-is ignored and answered OKAY. A DESC_SIZE or CPL_SIZE value above 12 is stored as 12.
+is ignored and answered OKAY. A DESC_SIZE or CPL_SIZE value above 12 is stored as 12. BUILD gives the release of
+the block in RELEASE_MAJOR and RELEASE_MINOR, which read 1 and 0 for release 1.0, so the uplink build reads
+0x00010000 and the precoder build 0x00010001.
 
 .. list-table::
    :header-rows: 1
@@ -110,8 +112,8 @@ is ignored and answered OKAY. A DESC_SIZE or CPL_SIZE value above 12 is stored a
    * - 0x004
      - BUILD
      - RO
-     - PRECODER
-     - bit 0: precoder present
+     - 0x00010000 + PRECODER
+     - bit 0 PRECODER: precoder present; bits 15:8 RELEASE_MINOR; bits 23:16 RELEASE_MAJOR
    * - 0x008
      - CTRL
      - RW

@@ -11,6 +11,10 @@ package smo_jobq_pkg;
   localparam int unsigned JOBQ_PTR_W = SMO_RING_LOG2_MAX + 1;
   localparam int unsigned JOBQ_UE_ADDR_W = $clog2(SMO_SLOTS * SMO_MAX_UES);
 
+  // Release in BUILD
+  localparam logic [7:0] JOBQ_RELEASE_MAJOR = 8'd1;
+  localparam logic [7:0] JOBQ_RELEASE_MINOR = 8'd0;
+
   // Per-UE context kept for the PRB command generator
   typedef struct packed {
     logic [JOBQ_BASE_W-1:0]     llr_base;

@@ -496,15 +496,17 @@ module smo_jobq_regs
   logic [         WORD_W-1:0] rd_word;
   logic [SMO_AXIL_DATA_W-1:0] rd_value;
   logic                       rd_mapped;
+  logic [SMO_AXIL_DATA_W-1:0] build_value;
 
   assign rd_word = s_axil_araddr[SMO_AXIL_ADDR_W-1:2];
+  assign build_value = {8'd0, JOBQ_RELEASE_MAJOR, JOBQ_RELEASE_MINOR, 7'd0, PRECODER};
 
   always_comb begin
     rd_value  = '0;
     rd_mapped = 1'b1;
     unique case (1'b1)
       word_is(rd_word, SMO_REG_ID): rd_value = SMO_ID_VALUE;
-      word_is(rd_word, SMO_REG_BUILD): rd_value = {31'd0, PRECODER};
+      word_is(rd_word, SMO_REG_BUILD): rd_value = build_value;
       word_is(rd_word, SMO_REG_CTRL): rd_value = {31'd0, enable_q};
       word_is(rd_word, SMO_REG_STATUS): rd_value = {28'd0, core_jobs_held, halted_q, core_idle};
       word_is(rd_word, SMO_REG_DESC_BASE_LO): rd_value = {desc_base_lo_q, 6'd0};

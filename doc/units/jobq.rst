@@ -58,7 +58,8 @@ UE records. The run address of a UE is ``llr_base + offset``, where the offset g
 UE and is handed from group to group in a 32-entry register file cleared at job start. The channel and IQ
 addresses are ``chan_base + (prb << 10)`` and ``iq_base + 1536 * prb``, the latter kept as a running sum. After the
 last PRB the end-of-job command follows (``eoj_status`` OK, or FETCH_ERROR after a GROUP_GEN read error). Every
-PRB command of an SSOR job has ``ssor`` set, and the end-of-job command never has. The ldl configuration carries
+PRB command of an SSOR job has ``ssor`` set, and the end-of-job command never has. The end-of-job command carries
+the job's ``precode`` flag like its PRB commands, so that smo_seq can route it even when the job issued no PRB. The ldl configuration carries
 ``ssor``, ``sweeps``, ``omega``, ``llr_scale`` and the noise table as the descriptor gives them, and its precoding
 fields (``alpha``, ``out_shift``, ``grid_base``, ``grid_stride``) are zero.
 
@@ -130,7 +131,7 @@ sinr configuration          ``report_base`` as given, ``report_count`` 0, every 
 PRB command                 ``precode`` 1, ``ssor`` 0, ``chan_addr = chan_base + 1024 * prb``,
                             ``iq_addr = iq_base + 384 * prb``, ``iq_stride``, ``symbol_mask``, ``port_mask``,
                             ``n_layers`` and the layer contexts as for detection, UE run contexts zero
-end-of-job command          as for detection, ``precode`` 0
+end-of-job command          as for detection, ``precode`` 1
 ==========================  ===============================================================================
 
 The layer symbol address is kept as a running sum like the IQ address, starting at ``384 * first_prb`` of each
@@ -248,8 +249,8 @@ only while the generator runs, and that no descriptor is fetched while disabled,
 slot it checks that both configurations precede the first PRB command, that only one job is open on the command
 stream, that ``wr_jobq_done`` arrives only for a job in the datapath, and that a datapath job's completion is never
 requested before its done pulse. The ``ssor`` flag of every PRB command matches the ldl configuration of its
-job (set only for an SSOR detection job), and so does the ``precode`` flag (set only for a precoding job). Both
-are clear on every end-of-job command. ``a_prec_alpha`` checks that a precoding job's ldl configuration carries an
+job (set only for an SSOR detection job), and so does the ``precode`` flag (set only for a precoding job). The
+``ssor`` flag is clear on every end-of-job command, while ``precode`` is checked on it as on a PRB command. ``a_prec_alpha`` checks that a precoding job's ldl configuration carries an
 alpha inside the range of rule 18. ``a_direction`` checks the change of direction: no command of a job is
 valid while the other slot holds a job of the other type that has started and has not had its done pulse.
 Completion requests never start into a full ring or after the halt, and STATUS.IDLE implies that no slot is held.
@@ -308,7 +309,7 @@ Test                    What it checks
                         least eight changes of direction, and every build at least one job whose commands
                         start before the same-type job ahead of it is done
 ``jobq_*_precoder_*``   The regs, rules, prb, ssor, errors, random, precode and direction tests in the
-                        precoder build (``PRECODER=1``), where BUILD reads 1 and precoding jobs run
+                        precoder build (``PRECODER=1``), where BUILD reads 0x00010001 and precoding jobs run
 ``jobq_regs_header``    Compiles ``sw/include/smo_regs.h`` with the C compiler (C11, warnings as errors)
                         and checks the grid_stride view and the precoding helpers against values worked
                         out from the interface specification

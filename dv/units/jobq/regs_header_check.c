@@ -1,4 +1,4 @@
-/* Checks the precoding helpers and the grid_stride view of sw/include/smo_regs.h */
+/* Checks the precoding helpers, the BUILD fields and the grid_stride view of sw/include/smo_regs.h */
 #include <stddef.h>
 #include <stdio.h>
 #include <string.h>
@@ -54,6 +54,11 @@ int main(void)
     expect(smo_grid_stride_min(22u) == 528u, "span of a grid ending at PRB 22");
     expect(smo_grid_stride_min(273u) == 6552u, "span of a full grid");
     expect(smo_grid_stride_field(528u * 64u + 63u) == 528u, "stride field of a byte stride");
+
+    /* BUILD of the precoder build, release 1.0 */
+    expect(SMO_BUILD_MAJOR(0x00010001u) == SMO_RELEASE_MAJOR && SMO_RELEASE_MAJOR == 1u, "release major");
+    expect(SMO_BUILD_MINOR(0x00010001u) == SMO_RELEASE_MINOR && SMO_RELEASE_MINOR == 0u, "release minor");
+    expect((0x00010001u & SMO_BUILD_PRECODER) != 0u, "precoder bit");
 
     if (failures == 0) printf("TEST PASSED\n");
     return failures != 0;
