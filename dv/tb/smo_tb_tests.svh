@@ -1900,6 +1900,46 @@ class smo_tb_test_precoder_alpha_range extends smo_tb_test_precode;
   endtask
 endclass
 
+// Precoding jobs stopped by a fetch error before their first PRB, each followed by a job of the other
+// direction. One group per stopped job, so the failing group read is the only beat of its burst.
+class smo_tb_test_precoder_fetch_error_no_prb extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 300_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job jobs[6];
+    smo_tb_err_rule rule;
+    jobs[0] = random_precode_job(3, 3, 8, 2);
+    jobs[1] = placed(precode_job(20, 6, 4, 16'h0104));
+    jobs[2] = random_detect_job(0);
+    jobs[3] = placed(precode_job(40, 3, 8, 16'h2001));
+    jobs[4] = placed(precode_job(70, 2, 2, 16'h0010));
+    jobs[5] = random_detect_job(1);
+    env.init_block();
+
+    // Second pass of the group table, the one that feeds the PRB commands
+    foreach (jobs[i]) begin
+      if (i != 1 && i != 4) continue;
+      rule = new(jobs[i].base(jobs[i].group_base), jobs[i].base(jobs[i].group_base) + 64, 1, 1);
+      env.mem.rd_rules.push_back(rule);
+    end
+    foreach (jobs[i]) env.submit(jobs[i], 0);
+    env.wait_completed(6);
+
+    foreach (env.mem.rd_rules[i])
+      if (env.mem.rd_rules[i].hits != 1) smo_tb_fail($sformatf("read error rule %0d never hit", i));
+    if (jobs[1].groups.size() != 1 || jobs[4].groups.size() != 1)
+      smo_tb_fail("a stopped job has more than one group");
+    expect_status(0, 0, "precoding job before");
+    expect_status(1, 2, "precoding job stopped before its first PRB");
+    expect_status(2, 0, "detection job after it");
+    expect_status(3, 0, "precoding job after the detection job");
+    expect_status(4, 2, "second precoding job stopped before its first PRB");
+    expect_status(5, 0, "SSOR detection job after it");
+  endtask
+endclass
+
 // Choose the test by name
 function automatic smo_tb_test smo_tb_make_test(string name);
   smo_tb_test_smoke smoke;
@@ -1938,6 +1978,7 @@ function automatic smo_tb_test smo_tb_make_test(string name);
   smo_tb_test_precoder_read_error precoder_read_error;
   smo_tb_test_precoder_write_error precoder_write_error;
   smo_tb_test_precoder_fetch_error precoder_fetch_error;
+  smo_tb_test_precoder_fetch_error_no_prb precoder_fetch_error_no_prb;
   smo_tb_test_precoder_reset precoder_reset;
   smo_tb_test_precoder_random precoder_random;
   smo_tb_test_precoder_scoreboard precoder_scoreboard;
@@ -2086,6 +2127,10 @@ function automatic smo_tb_test smo_tb_make_test(string name);
     "precoder_fetch_error": begin
       precoder_fetch_error = new();
       return precoder_fetch_error;
+    end
+    "precoder_fetch_error_no_prb": begin
+      precoder_fetch_error_no_prb = new();
+      return precoder_fetch_error_no_prb;
     end
     "precoder_reset": begin
       precoder_reset = new();
