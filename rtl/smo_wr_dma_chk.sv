@@ -106,8 +106,16 @@ module smo_wr_dma_chk
   assert property (prec_wr_grid_valid && !prec_wr_grid_ready |=> prec_wr_grid_valid);
   a_grid_stable :
   assert property (prec_wr_grid_valid && !prec_wr_grid_ready |=> $stable(prec_wr_grid));
+  // The writer takes the first beat offered in its idle state as a burst's start
+  // without reading first, so this framing check stands in for it
   a_grid_first :
-  assert property (prec_wr_grid_valid |-> prec_wr_grid.first == !grid_in_burst_q);
+  assert property (prec_wr_grid_valid |-> prec_wr_grid.first == !grid_in_burst_q)
+  else
+    $error(
+        "smo_wr_dma: grid beat with first %0b while a burst open is %0b",
+        prec_wr_grid.first,
+        grid_in_burst_q
+    );
   a_grid_len :
   assert property (prec_wr_grid_valid && prec_wr_grid.first |-> prec_wr_grid.len <= 8'd15);
   a_grid_aligned :

@@ -68,6 +68,18 @@ stays with the burst and passes one beat a cycle into the W queue until the beat
 Every beat is written with all 64 strobes set, and WLAST is the beat's ``last`` flag. The AW is
 ``awid`` 0, 64-byte size and INCR, as for every other write.
 
+The writer never reads ``first``. It takes the beat offered in its idle state as the start of a
+burst, because smo_prec is the only source and frames its bursts itself, and a framing error
+inside the block has no status to go to. We rely on the checker instead. Its ``a_grid_first``
+keeps its own burst flag, set by a taken beat without ``last`` and cleared by a taken beat with
+``last``, which is exactly when the writer enters and leaves its grid state. It then asserts on
+every offered beat that ``first`` is set exactly when that flag is clear. A beat that the writer
+would take as a start without ``first``, or one with ``first`` inside a burst, therefore fires it,
+and ``a_grid_last`` ties ``last`` to the ``len`` of the first beat. Mutant row m39 in
+:doc:`../mutants` shows it firing: the testbench's grid driver, changed in a copy to set ``first``
+on the second beat of every burst instead of the first, makes ``wr_dma_prec`` fail on
+``a_grid_first`` alone, because the writer still writes every burst to its right place.
+
 Because the writer is back in the idle state in the cycle after a last beat, the next burst's
 first beat can be taken straight away, so the port sustains one beat a cycle when AWREADY and
 WREADY are high. The readiness of the port does not depend on the offered beat, only on the
