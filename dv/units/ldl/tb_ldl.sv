@@ -927,6 +927,8 @@ module tb_ldl #(
       finish_test();
     end
 
+    if (PRECODER && $test$plusargs("prec_upper_clamp")) prec_upper_clamp_directed();
+
     // Directed: invalid reciprocals alone, then beside the whitening and the program's reciprocals
     service_recip_directed();
     fork
@@ -1151,5 +1153,114 @@ module tb_ldl #(
     service_on = 1'b0;
     finish_test();
   end
+
+  // Upper clamp of a_i at recip(alpha). A Gram matrix of the block is positive semidefinite, so a_i' stays at
+  // or below 1 / alpha there up to rounding and no generated case reaches the clamp. smo_ldl takes any Hermitian
+  // input, and a zero or small diagonal under larger off-diagonal entries gives a_i' above recip(alpha) in
+  // layers that are kept. The clamp is seen at the clamp stage, and every M row is checked against the model.
+  int prec_ceiling_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_clamp.recip_pre_q == LDL_PRE_CLAMP && dut.u_clamp.prb_precode_q &&
+        ldl_fp_less(
+            dut.u_clamp.prb_ceiling_q, dut.u_clamp.recip_src_q
+        ))
+      prec_ceiling_cycles++;
+  end
+
+  task automatic send_prec_gram(input smo_slot_t slot, input int prb, input int n, input int e,
+                                input longint gram[72], inout int kept);
+    int m16[128];
+    int em;
+    int erased[8];
+    real residual;
+    real g_max;
+    int index;
+    int target;
+
+    ldl_model_prec_prb(n, e, gram, slot_alpha[slot], m16, em, erased, residual, g_max);
+    for (int layer = 0; layer < n; layer++) kept += (erased[layer] == 0);
+    for (int row = 0; row < 8; row++) begin
+      smo_minv_row_t expected;
+      expected = '0;
+      expected.slot = slot;
+      expected.prb = 9'(prb);
+      expected.row = 3'(row);
+      expected.last = (row == 7);
+      expected.exponent = 8'(em);
+      expected.erased = erased[row][0];
+      for (int col = 0; col < 8; col++) begin
+        expected.value[col].re = 16'(m16[(row*8+col)*2]);
+        expected.value[col].im = 16'(m16[(row*8+col)*2+1]);
+      end
+      exp_rows.push_back(expected);
+    end
+
+    index  = 0;
+    target = gram_taken + 36;
+    for (int row = 0; row < 8; row++) begin
+      for (int col = row; col < 8; col++) begin
+        smo_gram_t item;
+        item = '0;
+        item.slot = slot;
+        item.prb = 9'(prb);
+        item.n_layers = 4'(n);
+        item.exponent = 5'(e);
+        item.row = 3'(row);
+        item.col = 3'(col);
+        item.last = (index == 35);
+        item.value.re = 40'(gram[2*index]);
+        item.value.im = 40'(gram[2*index+1]);
+        gram_queue.push_back(item);
+        index++;
+      end
+    end
+    do @(posedge clk); while (gram_taken != target);
+    prb_count++;
+    prec_prbs++;
+  endtask
+
+  task automatic prec_upper_clamp_directed();
+    int kept = 0;
+    int case_count = 0;
+    int parts[3] = '{256, 512, 717};
+    directed_only = 1'b1;
+    service_on = 1'b1;
+
+    // Alpha 2^20 LSB^2; off-diagonal 1/4, 1/2 and 0.7 of alpha, at channel exponents 0 and 3
+    send_prec_cfg(1'b0, 32'hFFFF_FFFF, 32'h4980_0000);
+    foreach (parts[k]) begin
+      for (int e = 0; e <= 3; e += 3) begin
+        for (int n = 2; n <= 8; n += 3) begin
+          longint gram[72];
+          int index = 0;
+          longint scale = longint'(1) << (2 * e);
+          int part = parts[k];
+          for (int row = 0; row < 8; row++) begin
+            for (int col = row; col < 8; col++) begin
+              gram[2*index]   = 0;
+              gram[2*index+1] = 0;
+              // Diagonal alpha/16 on odd cases, a phase of 90 degrees on every second pair
+              if (row < n && col == row && case_count % 2 == 1) gram[2*index] = scale * 65536;
+              if (row < n && col < n && col == row + 1) begin
+                if (row % 2 == 0) gram[2*index] = scale * part * 1024;
+                else gram[2*index+1] = scale * part * 1024;
+              end
+              index++;
+            end
+          end
+          send_prec_gram(1'b0, 900 + case_count, n, e, gram, kept);
+          case_count++;
+        end
+      end
+    end
+    wait_idle();
+    service_on = 1'b0;
+    $display("upper clamp: %0d PRBs, %0d kept layers, %0d cycles with the clamp at recip(alpha)",
+             case_count, kept, prec_ceiling_cycles);
+    if (kept == 0 || prec_ceiling_cycles == 0)
+      fail("the upper clamp of a_i was not reached in a kept layer");
+    finish_test();
+  endtask
 
 endmodule
