@@ -127,7 +127,8 @@ mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }
 	python3 dv/mutants/run_mutants.py
 
-# Proofs: one SymbiYosys job per unit under dv/formal, each task must end PASS
+# Proofs: one SymbiYosys job per unit under dv/formal, each task must end PASS, then the proof of
+# every mutant waiver
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
 
 formal:
@@ -144,6 +145,7 @@ formal:
 			echo "formal $$name: $$passed of $$tasks tasks passed"; status=1; \
 		fi; \
 	done; \
+	python3 dv/mutants/run_waiver_proofs.py || status=1; \
 	exit $$status
 
 # Line and branch coverage of rtl/ from top-level tests built with Verilator

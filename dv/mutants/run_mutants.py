@@ -13,11 +13,13 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = Path(__file__).with_name("mutants.tsv")
 WAIVERS = Path(__file__).with_name("waivers.tsv")
+# Rows of class checker: the text that the failing test's log must hold for a kill
+CHECKS = Path(__file__).with_name("checker_rows.tsv")
 # Survivors listed in the known issues, counted apart like a known-fail test: neither passed nor failed
 KNOWN = Path(__file__).with_name("known_survivors.tsv")
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test"]
-MAX_WAIVERS = 2
+WAIVER_COLUMNS = ["id", "proof", "reason"]
 LINT_LIST = "rtl/smo_uplink.f"
 RESULT_LINE = re.compile(r"^(PASS\*?|FAIL|KNOWN-FAIL)\s+(\S+)\s+[\d.]+ s(.*)$")
 
@@ -113,7 +115,16 @@ def judge(results):
     return "survived", f"{len(results)} tests passed"
 
 
-def run_mutant(row, baseline, jobs):
+def checker_kill(copy, results, expect):
+    """A checker row is killed only when a failing test's log holds the text of its check."""
+    for verdict, name, _ in results:
+        log = copy / "build" / "tests" / f"{name}.log"
+        if verdict == "FAIL" and log.exists() and expect in log.read_text(errors="replace"):
+            return "killed", f"{name}: log holds '{expect}'"
+    return "survived", f"no failing test reports '{expect}'"
+
+
+def run_mutant(row, baseline, jobs, expect=None):
     copy = WORK / row["id"]
     copy_repository(copy)
     problem = apply(row, copy)
@@ -126,7 +137,13 @@ def run_mutant(row, baseline, jobs):
         return "build-error", problem
     if baseline.get(row["test"]) is not True:
         return "not-run", f"test {row['test']} fails without the mutant"
-    verdict, reason = judge(run_test(copy, row["test"], WORK / f"{row['id']}.log", jobs))
+    results = run_test(copy, row["test"], WORK / f"{row['id']}.log", jobs)
+    verdict, reason = judge(results)
+    if row["class"] == "checker":
+        if expect is None:
+            verdict, reason = "not-run", f"no check named for {row['id']} in {CHECKS.name}"
+        elif verdict == "killed":
+            verdict, reason = checker_kill(copy, results, expect)
 
     # Keep the failing logs beside the summary, drop the copy
     for log in (copy / "build" / "tests").glob("*.log"):
@@ -166,7 +183,8 @@ def main():
         return 1
     try:
         rows = read_table(TABLE, COLUMNS)
-        waivers = {w["id"]: w["reason"] for w in read_table(WAIVERS, ["id", "reason"])} if WAIVERS.exists() else {}
+        waivers = {w["id"]: w for w in read_table(WAIVERS, WAIVER_COLUMNS)} if WAIVERS.exists() else {}
+        checks = {c["id"]: c["expect"] for c in read_table(CHECKS, ["id", "expect"])} if CHECKS.exists() else {}
         known = {k["id"]: k["reason"] for k in read_table(KNOWN, ["id", "reason"])} if KNOWN.exists() else {}
     except (OSError, ValueError) as error:
         print(f"mutants: {error}")
@@ -183,7 +201,7 @@ def main():
     baseline = run_baseline({r["unit"] for r in rows}, {r["test"] for r in rows}, 2)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_mutant, row, baseline, 2): row for row in rows}
+        futures = {pool.submit(run_mutant, row, baseline, 2, checks.get(row["id"])): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             try:
@@ -201,8 +219,9 @@ def main():
         out.write("id\tunit\tclass\ttest\tresult\tdetail\n")
         for row in rows:
             verdict, reason = results[row["id"]]
-            if verdict == "survived" and row["id"] in waivers and waived < MAX_WAIVERS:
-                verdict, reason = "waived", waivers[row["id"]]
+            # A waiver stands on its proof, which make formal runs
+            if verdict == "survived" and row["id"] in waivers and waivers[row["id"]]["proof"].strip():
+                verdict, reason = "waived", f"proof: {waivers[row['id']]['proof']}"
                 waived += 1
             if verdict == "survived" and row["id"] in known:
                 verdict = "known-survivor"

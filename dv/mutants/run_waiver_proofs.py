@@ -1,0 +1,62 @@
+#!/usr/bin/env python3
+"""Runs the proof of every waiver in waivers.tsv; a proof that fails, times out or cannot run fails the lot."""
+
+import argparse
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_mutants  # noqa: E402
+
+LOGS = ROOT / "build" / "formal"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds allowed to each proof")
+    args = parser.parse_args()
+
+    try:
+        waivers = run_mutants.read_table(run_mutants.WAIVERS, run_mutants.WAIVER_COLUMNS)
+    except (OSError, ValueError) as error:
+        print(f"waiver proofs: {error}")
+        print("0 passed, 1 failed")
+        return 1
+
+    LOGS.mkdir(parents=True, exist_ok=True)
+    passed = failed = 0
+    for waiver in waivers:
+        command = shlex.split(waiver["proof"])
+        log = LOGS / f"waiver_{waiver['id']}.log"
+        start = time.monotonic()
+        if not command:
+            verdict = "no proof given"
+        else:
+            try:
+                with open(log, "w") as out:
+                    code = subprocess.run(command, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                          timeout=args.timeout).returncode
+                verdict = "PASS" if code == 0 else f"exit code {code}"
+            except subprocess.TimeoutExpired:
+                verdict = f"timed out after {args.timeout} s"
+            except OSError as error:
+                verdict = f"not run: {error}"
+        seconds = time.monotonic() - start
+        if verdict == "PASS":
+            passed += 1
+        else:
+            failed += 1
+        print(f"waiver {waiver['id']}: {verdict} in {seconds:.0f} s ({waiver['proof']}, log {log.relative_to(ROOT)})",
+              flush=True)
+    if not waivers:
+        print("waiver proofs: no waiver listed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
