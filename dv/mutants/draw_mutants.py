@@ -228,6 +228,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("units", nargs="+", help="units to draw, each once")
     parser.add_argument("--dry-run", action="store_true", help="print the draw, leave the table unchanged")
+    parser.add_argument("--round", type=int, default=1,
+                        help="draw a unit's share again after its RTL changed; round 2 and on skip drawn lines")
     args = parser.parse_args()
 
     rows = read_table()
@@ -237,16 +239,24 @@ def main():
     for unit in args.units:
         if unit not in SHARES:
             sys.exit(f"unknown unit {unit}; units are {' '.join(SHARES)}")
-        if unit in done:
-            print(f"{unit}: already drawn, left as it is")
+        # A later round is named unit@round in the table header and seeds its own draw
+        name = unit if args.round == 1 else f"{unit}@{args.round}"
+        suffix = "" if args.round == 1 else f"-round{args.round}"
+        if name in done:
+            print(f"{name}: already drawn, left as it is")
             continue
+        if args.round > 1 and unit not in done:
+            sys.exit(f"{unit}: not drawn yet, so it has no later round")
         if not args.dry_run and not unit_tests_pass(unit):
             sys.exit(f"{unit}: its own tests do not pass, so it is not drawn")
         pool = candidates(unit)
+        drawn_lines = {f"{r['file']}:{r['line']}" for r in rows}
         for klass, count in zip(("control", "data"), SHARES[unit]):
+            if args.round > 1:
+                pool[klass] = [line for line in pool[klass] if line not in drawn_lines]
             if len(pool[klass]) < count:
                 sys.exit(f"{unit}: only {len(pool[klass])} {klass} lines for {count} faults")
-            for pick in shuf(pool[klass], count, f"{SEED}-{unit}-{klass}"):
+            for pick in shuf(pool[klass], count, f"{SEED}-{unit}-{klass}{suffix}"):
                 file, number = pick.rsplit(":", 1)
                 line = committed_text(ROOT / file).splitlines()[int(number) - 1]
                 choices = mutations(line)
@@ -258,7 +268,7 @@ def main():
                     "test": TESTS.get(unit, f"{unit}_*"), "operator": operator,
                 })
                 next_id += 1
-        done.append(unit)
+        done.append(name)
 
     if args.dry_run:
         for row in added:
