@@ -35,6 +35,8 @@ HEADER = [
     "# Deliberate test bugs: one-line RTL faults that the named test must catch. They are applied to a copy",
     "# of the repository by run_mutants.py and never to the design itself. Rows are added by draw_mutants.py",
     "# only; a row is removed only when it does not build or its line is gone.",
+    "# Rows of class checker are written by hand: a deliberate bug in a testbench's stimulus, or in a copy of",
+    "# the RTL, that a named checker assertion must catch (dv/mutants/checker_rows.tsv names the check).",
 ]
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test"]
 
