@@ -3,8 +3,8 @@ Mutants
 
 A mutant is a deliberate test bug: one line of a unit's RTL changed by a fixed operator, applied to a copy of
 the repository and run against the test that should catch it. The design itself never carries a mutant. We
-keep them across the units in ``dv/mutants/mutants.tsv``: 30 were drawn at first, and the SSOR unit's share was
-added when its own tests first passed. A mutant is killed when its test fails, and every
+keep them across the units in ``dv/mutants/mutants.tsv``: 30 were drawn at first, and the shares of the SSOR unit
+and smo_prec were added when their own tests first passed. A mutant is killed when its test fails, and every
 survivor needs either a new test or a proof that the change is equivalent.
 
 Drawing
@@ -46,7 +46,8 @@ line the same way. Declarations, comments and assertions are never drawn.
    * - ``index-off-by-one``
      - ``[i]`` becomes ``[i + 1]``, a constant index moves by one
 
-The shares of the first draw add up to 15 control and 15 data mutants, and the SSOR share adds two of each. Every unit has a testbench of its own, and a unit's
+The shares of the first draw add up to 15 control and 15 data mutants, and the SSOR and smo_prec shares add two
+of each. Every unit has a testbench of its own, and a unit's
 rows name its own tests.
 
 .. list-table::
@@ -60,7 +61,7 @@ rows name its own tests.
    * - ``jobq``
      - 3
      - 1
-     - yes
+     - yes, twice
    * - ``rd_dma``
      - 3
      - 1
@@ -80,7 +81,7 @@ rows name its own tests.
    * - ``seq``
      - 2
      - 2
-     - yes
+     - yes, twice
    * - ``demap``
      - 1
      - 2
@@ -97,13 +98,49 @@ rows name its own tests.
      - 2
      - 2
      - yes, later
+   * - ``prec``
+     - 2
+     - 2
+     - yes, later
 
 The table is committed before any run. Later draws only add rows, and a row leaves the table only when it does
-not build or its line is gone. Rows m09 (read DMA) and m22 (write DMA) left the table because the lines they
-changed were rewritten when the read DMA's pointer lookup got a pipeline stage and the write DMA's command was
-registered. Before the SSOR draw the filter of declarations was widened to cover a named type with packed
+not build or its line is gone. When a unit's RTL changes after its draw, ``draw_mutants.py --round N UNIT`` draws
+the unit's share again. The seed string then ends in ``-roundN``, lines that already carry a row are left out, and
+the header lists the unit as ``UNIT@N``. The job queue and the sequencer have a second round (m42 to m49), drawn
+after the end-of-job command gained the job type and BUILD the release.
+
+When the line of a row is rewritten, the row is moved to the line that now does the same job, with the same
+operator. Rows m20 and m21 moved this way when the sequencer's output context changed, and rows m09 (read DMA)
+and m22 (write DMA), which had left the table when the read DMA's pointer lookup got a pipeline stage and the write
+DMA's command was registered, are back on the rewritten lines: m09 on the slot-valid write of stage 1 of the
+reorder buffer, m22 on the run word count now formed from the registered command. Before the SSOR draw the filter of declarations was widened to cover a named type with packed
 dimensions (such as ``smo_fp32_t [7:0] x;``), after a dry run of that draw had picked one; the rows drawn
 before are unchanged.
+
+Checker rows
+------------
+
+A row of class ``checker`` shows that a checker assertion fires. It is written by hand rather than drawn, and it
+changes either the stimulus of a testbench or one line of a copy of the RTL. ``dv/mutants/checker_rows.tsv``
+gives for each such row a text that the log of a failing test must hold, so the row is killed only by the check it
+names and not by any other failure of the test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Row
+     - Check
+     - Deliberate bug, in a copy
+   * - m39
+     - smo_wr_dma_chk ``a_grid_first``
+     - the write DMA testbench sets ``first`` on the second beat of each grid burst instead of the first
+   * - m40
+     - smo_tb_axi_chk ``a_aw_len`` (bursts over 16 beats)
+     - smo_prec_grid cuts grid bursts at 24 beats instead of 16
+   * - m41
+     - smo_tb_axi_chk ``a_aw_page`` (bursts across 4 KiB)
+     - smo_wr_dma_out writes an LLR run that crosses 4 KiB as one burst
 
 Running
 -------
@@ -135,9 +172,10 @@ and the result is one of:
 The script writes ``build/mutants/results.tsv`` and the logs of the failing tests, and closes with
 ``N passed, N failed``, in which only killed mutants and waived survivors pass. A survivor listed in
 ``dv/mutants/known_survivors.tsv`` is listed in :doc:`known_issues` as well and is counted apart, as a known-fail
-test is: neither passed nor failed. At most two survivors can be
-waived, in ``dv/mutants/waivers.tsv`` with a reason each, and only after the change has been shown to be
-equivalent. Note that the build check is a Verilator lint, so a change that only the simulator refuses would be
+test is: neither passed nor failed. A survivor is waived in ``dv/mutants/waivers.tsv`` only with a proof that
+the change is equivalent. Each waiver names its proof as a command, and ``make formal`` runs every one of them
+(``dv/mutants/run_waiver_proofs.py``, see :doc:`formal`), so a waiver whose proof stops passing fails the build.
+There is no cap on waivers. A survivor that is only reasoned equivalent stays a known survivor. Note that the build check is a Verilator lint, so a change that only the simulator refuses would be
 counted as a kill. The reason printed for every kill names the failing check, and for the rows below each reason
 was read.
 
@@ -148,8 +186,11 @@ The 30 rows of the first draw were all run: 28 were killed and 2 survived as equ
 waived. The SSOR rows m31 to m34 were run with ``python3 dv/mutants/run_mutants.py m31 m32 m33 m34``: three were
 killed by ``ssor_directed_birch`` and m31 survived (see below). The smo_prec rows m35 to m38 were drawn once its
 own tests passed, and ``python3 dv/mutants/run_mutants.py m35 m36 m37 m38`` killed all four with
-``prec_random_aspen``. The rows of units changed since the first run are
-run again by every ``make mutants``, and its summary, not this table, is the current result. The reason below is the first failing check the run printed.
+``prec_random_aspen``. Rows m09 and m22 on their rewritten lines, the checker rows m39 to m41 and the
+second round m42 to m49 were run with ``python3 dv/mutants/run_mutants.py -j 2`` and the row ids, through the
+environment that ``make mutants`` sets: twelve were killed and m42 survived (see below). The rows of units
+changed since the first run are run again by every ``make mutants``, and its summary, not this table, is the
+current result. The reason below is the first failing check the run printed.
 
 .. list-table::
    :header-rows: 1
@@ -200,6 +241,11 @@ run again by every ``make mutants``, and its summary, not this table, is the cur
      - control
      - killed
      - ``rd_dma_directed_pages``, its checks or assertions
+   * - m09
+     - rd_dma
+     - control
+     - killed
+     - ``rd_dma_directed_pages``, ``a_rob_held`` (rewritten line)
    * - m10
      - rd_dma
      - data
@@ -260,6 +306,11 @@ run again by every ``make mutants``, and its summary, not this table, is the cur
      - data
      - killed
      - ``seq_random_rowan``, wrong value (PRB 1 sym 0 re 0 item)
+   * - m22
+     - wr_dma
+     - control
+     - killed
+     - ``wr_dma_random``, cycle watchdog (rewritten line)
    * - m23
      - wr_dma
      - data
@@ -304,7 +355,7 @@ run again by every ``make mutants``, and its summary, not this table, is the cur
      - ssor
      - control
      - survived (known)
-     - Reasoned equivalent, not proved, and not waivable because both waivers are used (``known_survivors.tsv``)
+     - Reasoned equivalent, not proved (``known_survivors.tsv``)
    * - m32
      - ssor
      - control
@@ -340,3 +391,58 @@ run again by every ``make mutants``, and its summary, not this table, is the cur
      - data
      - killed
      - ``prec_random_aspen``, wrong value (scale of PRB 0)
+   * - m39
+     - wr_dma
+     - checker
+     - killed
+     - ``wr_dma_prec``, ``a_grid_first``
+   * - m40
+     - prec
+     - checker
+     - killed
+     - ``top_precoder_smoke``, smo_tb_axi_chk ``a_aw_len`` (also smo_prec_chk and smo_wr_dma_chk)
+   * - m41
+     - wr_dma
+     - checker
+     - killed
+     - ``top_random_small_a``, smo_tb_axi_chk ``a_aw_page`` (also smo_wr_dma_chk ``a_aw_4k``)
+   * - m42
+     - jobq
+     - control
+     - survived (known)
+     - Reasoned equivalent, not proved (``known_survivors.tsv``)
+   * - m43
+     - jobq
+     - control
+     - killed
+     - ``jobq_regs_alder``, irq high with no cause enabled
+   * - m44
+     - jobq
+     - control
+     - killed
+     - ``jobq_rules_alder``, only 7 of 8 jobs completed
+   * - m45
+     - jobq
+     - data
+     - killed
+     - ``jobq_regs_alder``, cycle watchdog
+   * - m46
+     - seq
+     - control
+     - killed
+     - ``seq_full_rate_alder``, ``WSCALE`` operation with first 0 last 1
+   * - m47
+     - seq
+     - control
+     - killed
+     - ``seq_full_rate_alder``, Gram sent to one weight unit while the other holds a PRB
+   * - m48
+     - seq
+     - data
+     - killed
+     - ``seq_errors_aspen``, cycle watchdog
+   * - m49
+     - seq
+     - data
+     - killed
+     - ``seq_random_rowan``, wrong value (PRB 0 sym 0 re 0 item 0)
