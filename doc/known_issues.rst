@@ -231,19 +231,17 @@ Verification
   The sequencer testbench was last built under Verilator before its last two RTL changes (the registered norm
   readout and the earlier apply start), and the proof that waives m20 was not run again after smo_seq_eng was
   split into three files.
-* A precoding job that issues no PRB command (stopped by a fetch error before its first PRB) ends in the
-  sequencer as a detection job, because the end-of-job command carries no job type, so smo_prec sees no
-  end-of-job item for it. It has no grid runs, so nothing is lost, but no test covers the case.
-* The write DMA takes the first beat of a grid burst as the burst's start without reading ``first``; only its
-  checker's framing assertion would catch a framing fault of smo_prec.
-* The AXI checker's assertions on write bursts over 16 beats and across 4 KiB were read, not seen to fire on a
-  planted burst. The scoreboard's own check of the grid bursts is exercised by
-  ``top_precoder_scoreboard_selftest``.
+* The write DMA takes the first beat of a grid burst as the burst's start without reading ``first`` and relies on
+  its checker's ``a_grid_first`` (:doc:`units/wr_dma` gives the reason). The assertion was seen to fire on a
+  deliberate test bug (mutant row m39), but a framing fault of smo_prec would be caught only where the checker
+  runs, in simulation.
+* The scoreboard's own check of the grid bursts is exercised by ``top_precoder_scoreboard_selftest``.
 * Mutant m38 (smo_prec's reset value of the scale factors) is killed by ``prec_random_aspen`` but passes every
   top-level test tried, which is expected if the factors are always written before they are used.
-* No test reaches the upper clamp of ``a_i`` at ``recip(alpha)`` in a kept layer (a search of 200,000 model PRBs
-  found none), so a fault there would go unnoticed; the floor at ``recip(A_ii)`` and the pivot floor at alpha are
-  reached and checked.
+* The upper clamp of ``a_i`` at ``recip(alpha)`` is reached only by the directed unit case
+  ``ldl_precoder_upper_clamp``, which gives smo_ldl Hermitian inputs with a zero or small diagonal that are not
+  Gram matrices. A Gram matrix of the block is positive semidefinite, so there ``a_i'`` exceeds ``1 / alpha`` by
+  rounding at most, and no top-level test reaches the clamp (a search of 200,000 model PRBs found none).
 * A ``TSCALE`` clears every CMAC accumulator, so it must not fall between a ``NORM`` pass and the end of its
   readout. The sequencer keeps that order by construction; the array does not check it.
 * ``make format-check`` fails on three RTL files that predate the precoder work (smo_pkg.sv, smo_ldl_recip.sv and
@@ -252,12 +250,15 @@ Verification
   checks that every other request on both ports was answered.
 * The cmac, seq and tile testbenches draw different random sequences under Verilator than under the simulator of
   ``make test``, so a seed does not give the same run in both.
-* Two mutants are waived as equivalent changes, which uses both waivers the requirements allow: m14 and m20 (see
-  ``dv/mutants/waivers.tsv``). The lines of m09 and m22 were rewritten, so those rows left the table.
+* Two mutants are waived as equivalent changes, m14 and m20, each on a proof that ``make formal`` runs (see
+  ``dv/mutants/waivers.tsv``).
 * Mutant m31 (smo_ssor) survives ``ssor_*``. By reading, it is an equivalent change: it widens the select of a
   vector index that only matrix operands, which never read the vector exponent, take above 3. No proof was run,
-  and it cannot be waived because m14 and m20 use both waivers, so ``make mutants`` counts it apart as a known
-  survivor (``dv/mutants/known_survivors.tsv``).
+  so ``make mutants`` counts it apart as a known survivor (``dv/mutants/known_survivors.tsv``). smo_ssor is being
+  rebuilt, and the row is left to that work.
+* Mutant m42 (smo_jobq, second draw) survives ``jobq_*``. By reading, it is an equivalent change: the grant to
+  the validator loses its valid term, and the validator reads the grant only together with its own request valid
+  or in states where that is 1. No proof was run, so it is a known survivor as well.
 
 Sign-off steps not yet run
 --------------------------
