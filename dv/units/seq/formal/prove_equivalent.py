@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Proves a drawn smo_seq mutant equivalent to the design with eqy, or reports that it is not."""
+"""Proves a drawn smo_seq mutant equivalent to the design with a SymbiYosys miter, or reports that it is not."""
 
 import argparse
 import shutil
@@ -16,32 +16,44 @@ SOURCES = ["smo_pkg.sv", "smo_cmac_pkg.sv", "smo_seq_pkg.sv", "smo_fifo.sv", "sm
            "smo_seq_out.sv", "smo_seq_gram.sv", "smo_seq_prec.sv", "smo_seq_eng.sv", "smo_seq_issue.sv",
            "smo_seq.sv"]
 
-# One partition per matched signal (all of its bits), so that every register
-# of the design is a cut point and each cone is proved on its own. Left to
-# itself eqy makes one partition per bit, some 28,000 of them.
-CONFIG = """[gold]
+# Both copies are flattened apart, so that a changed submodule cannot stand in for the design's own. The
+# miter asserts every output equal for every input sequence, reset included, from equal initial registers.
+# ABC first merges the registers that latch correspondence shows equal, which for an equivalent change is
+# nearly all of them, and PDR proves what is left.
+CONFIG = """[options]
+mode prove
+timeout {timeout}
+
+[engines]
+abc lcorr; pdr
+
+[script]
 read_slang --top smo_seq {gold}
-prep -top smo_seq
+prep -flatten -top smo_seq
 memory_map
-async2sync
-
-[gate]
+opt -fast
+rename smo_seq gold
+design -stash gold
 read_slang --top smo_seq {gate}
-prep -top smo_seq
+prep -flatten -top smo_seq
 memory_map
-async2sync
+opt -fast
+rename smo_seq gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+setundef -init -zero
 
-[partition *]
-merge * \\1
-
-[strategy sat]
-use sat
-depth {depth}
+[files]
+gold
+gate
 """
 
 
-def prove(mutant, depth, jobs):
-    """True when eqy proves the mutated copy equivalent, False when it does not, None when it cannot run."""
+def prove(mutant, timeout):
+    """True when the miter proves the mutated copy equivalent, False when it finds a trace, None otherwise."""
     rows = [r for r in run_mutants.read_table(run_mutants.TABLE, run_mutants.COLUMNS) if r["id"] == mutant]
     if len(rows) != 1 or rows[0]["unit"] != "seq":
         print(f"equivalence: {mutant} is not a row of smo_seq in the mutant table")
@@ -50,53 +62,50 @@ def prove(mutant, depth, jobs):
     work = ROOT / "build" / "seq" / "equiv" / mutant
     if work.exists():
         shutil.rmtree(work)
-    (work / "rtl").mkdir(parents=True)
-    for name in SOURCES:
-        shutil.copy(ROOT / "rtl" / name, work / "rtl" / name)
-    problem = run_mutants.apply(dict(rows[0], file="rtl/" + Path(rows[0]["file"]).name), work)
+    for side in ("gold", "gate"):
+        (work / side).mkdir(parents=True)
+        for name in SOURCES:
+            shutil.copy(ROOT / "rtl" / name, work / side / name)
+    # The row names its file under rtl/; here the changed copy lives under gate/
+    problem = run_mutants.apply(dict(rows[0], file="gate/" + Path(rows[0]["file"]).name), work)
     if problem:
         print(f"equivalence: {mutant} not applied, {problem}")
         return None
 
-    gold = " ".join(str(ROOT / "rtl" / name) for name in SOURCES)
-    gate = " ".join(str(work / "rtl" / name) for name in SOURCES)
-    config = work / f"{mutant}.eqy"
-    config.write_text(CONFIG.format(gold=gold, gate=gate, depth=depth))
-    log = work / "eqy.log"
+    config = work / f"{mutant}.sby"
+    config.write_text(CONFIG.format(timeout=timeout,
+                                    gold=" ".join(f"gold/{name}" for name in SOURCES),
+                                    gate=" ".join(f"gate/{name}" for name in SOURCES)))
+    log = work / "sby.log"
     with open(log, "w") as out:
-        subprocess.run(["eqy", "-f", "-j", str(jobs), "-d", str(work / "eqy"), str(config)],
-                       cwd=work, stdout=out, stderr=subprocess.STDOUT)
+        subprocess.run(["sby", "-f", config.name], cwd=work, stdout=out, stderr=subprocess.STDOUT)
 
-    text = log.read_text()
-    proved = "DONE (PASS" in text and "Successfully proved designs equivalent" in text
-    refuted = "DONE (FAIL" in text and "Failed to prove equivalence of partition " in text
-    print(f"equivalence {mutant}: {'proved' if proved else 'not proved'} (log {log.relative_to(ROOT)})")
-    for line in text.splitlines():
-        if "Failed to prove equivalence of partition " in line:
-            print(f"  not proved: {line.split('partition ', 1)[1]}")
-    if not proved and not refuted:
-        print(f"equivalence: eqy did not finish on {mutant}")
-        return None
-    return proved
+    status_file = work / mutant / "status"
+    status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
+    print(f"equivalence {mutant}: {status} (log {log.relative_to(ROOT)})")
+    if status == "PASS":
+        return True
+    if status == "FAIL":
+        return False
+    return None
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("mutant", help="row id in dv/mutants/mutants.tsv")
     parser.add_argument("--control", action="append", default=[],
-                        help="a row that is not equivalent, which the same flow must fail to prove")
-    parser.add_argument("--depth", type=int, default=2, help="induction depth of each partition")
-    parser.add_argument("-j", "--jobs", type=int, default=8)
+                        help="a row that is not equivalent, which the same flow must refute")
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds allowed to each miter")
     args = parser.parse_args()
 
-    for tool in ("eqy", "yosys"):
+    for tool in ("sby", "yosys", "yosys-abc"):
         if not shutil.which(tool):
             print(f"equivalence: {tool} is missing")
             return 1
 
-    ok = prove(args.mutant, args.depth, args.jobs) is True
+    ok = prove(args.mutant, args.timeout) is True
     for control in args.control:
-        if prove(control, args.depth, args.jobs) is not False:
+        if prove(control, args.timeout) is not False:
             print(f"equivalence: control {control} was not refuted")
             ok = False
     print("PASS" if ok else "FAIL")
