@@ -481,10 +481,10 @@ In a scratch copy of the RTL, each of three planted faults fails ``seq_ssor_free
 ignoring smo_ssor's hold on the accumulators (``a_engine_outside_ssor_pass``, ``a_ssor_outside_engine_pass``
 and wrong products in the stand-in), smo_ssor opening a pass during an engine pass (the same checks), and an
 end-of-job item taken in a reserved slot (the framing monitor, then the watchdog). The testbench also
-builds and passes under Verilator with ``--binary --timing --assert``, for example
-``verilator --binary --timing --assert --top-module tb_smo_seq -f dv/units/seq/seq.f -Mdir build/seq/vl``
-and then ``build/seq/vl/Vtb_smo_seq +seed=17 +mode=random`` with the plusargs of ``tests.list``. For the
-precoder build add ``-GPRECODER=1`` and run it with the plusargs of a ``seq_prec_*`` test.
+runs under Verilator with ``--binary --timing --assert``. ``seq_verilator`` (``dv/units/seq/run_verilator.sh``)
+builds it for both builds and runs every ``tb_smo_seq`` test of ``tests.list`` with its seed and plusargs, the
+``seq_prec_*`` tests on the precoder build. The model is compiled without C++ optimization, because its largest
+file kept the compiler busy for more than 45 minutes on the shared machine at the default level.
 
 ================================  =======================================================================
 Test                              What it checks
