@@ -6,8 +6,8 @@ build=build/seq/verilator
 rm -rf "$build"
 mkdir -p "$build"
 
-# The model's largest file takes the C++ compiler most of an hour at its default optimization, so the
-# model is compiled without it; the sequencer's cases run in seconds either way.
+# The model's largest file kept the C++ compiler busy for over 45 minutes at its default optimization, so
+# the model is compiled without it. Each case still runs in a few seconds.
 for precoder in 0 1; do
   verilator --binary --timing --assert --top-module tb_smo_seq "-GPRECODER=$precoder" -Mdir "$build/p$precoder" \
     -f dv/units/seq/seq.f -j 2 -Wno-fatal -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
