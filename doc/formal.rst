@@ -4,7 +4,7 @@ Formal proofs
 ``make formal`` proves, with SymbiYosys, the properties that random simulation is most likely to miss: that data
 leaves in order with nothing lost or duplicated, that a buffer slot belongs to one owner at a time, and that
 progress comes within a stated bound. It covers the shared FIFO and register slice, the read reorder buffer and
-the write DMA's job accounting, each at a small size. Every job lives in ``dv/formal/<unit>/`` as one ``.sby``
+the write DMA's job accounting, each at a small size, and it runs the equivalence proofs behind the waived mutants. Every job lives in ``dv/formal/<unit>/`` as one ``.sby``
 file and one harness module, and the target fails unless every task of every job ends in PASS. A failed
 property, an induction step that does not close, a time-out (set in each job, at most 30 minutes a task) or a
 tool error all fail it. A single job runs from the repository root as, for example,
@@ -58,6 +58,36 @@ limit.
 The cover tasks run to depth 16 (FIFO and write DMA), 12 (RAM FIFO) and 20 (reorder buffer). The FIFO jobs use
 Yices, the other two Bitwuzla, which closed the reorder buffer's induction in two minutes where Yices had not
 finished after nine.
+
+Proofs of mutant waivers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the SymbiYosys jobs, ``make formal`` runs ``dv/mutants/run_waiver_proofs.py``, which runs the proof
+command of every waiver in ``dv/mutants/waivers.tsv`` (see :doc:`mutants`) and fails unless each one exits with
+success within 30 minutes. A waiver therefore cannot outlive its proof. Both proofs are sequential miters: the
+design and a copy with the mutant are read apart, every output is asserted equal for every input sequence from
+equal initial registers, with reset free, and ABC merges the registers that latch correspondence finds equal
+before PDR proves the rest. Each proof also runs a change that is not equivalent and requires the miter to find
+a trace for it, so that a miter that cannot fail does not pass.
+
+=======  ==========================================================  ===============================
+Waiver   Proof                                                       Refuted control
+=======  ==========================================================  ===============================
+m14      ``prove_gen_change.py``: smo_jobq_gen, both builds          ``first_cmd_q`` and ``active_q``
+                                                                     reset values
+m20      ``prove_equivalent.py``: smo_seq with every submodule,      m47 (reset value of the Gram
+         each copy flattened                                         sender's busy flag)
+=======  ==========================================================  ===============================
+
+The m20 proof used eqy before, with one partition per signal. After smo_seq_eng was split into three files
+that flow made 1,440 partitions and proved about 240 of them in 21 minutes on the shared machine, so it was
+replaced by the miter. Its first control, m21, was dropped: the miter of that change was still searching after
+seven minutes of PDR, because the wrong layer context shows at the ports only after a whole PRB. m47 shows at the
+ports in the cycle after a reset. Run alone on the shared machine (load average about 40), the m20 miter passed
+in 489 seconds and the m47 miter failed with a trace in 449 seconds, almost all of it in reading and flattening
+the sequencer. In one ``make formal JOBS=2`` on the shared machine, at a load average falling from about 40 to
+15, the SymbiYosys jobs took 13 minutes, the m14 proof 679 seconds and the m20 proof 319 seconds, 29 minutes
+25 seconds in all.
 
 FIFO and register slice
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -225,4 +255,6 @@ What is not covered
   The writer's one item a cycle is assumed too, and checked in simulation (``a_acc_end_items_apart``).
 * The proofs count time in clock cycles and see reset once a cycle, so a reset pulse that starts and ends
   between two edges is not covered.
-* The other units (job queue, tile, array, sequencer, factorization, SINR, demapper) have no formal proofs.
+* The other units (job queue, tile, array, sequencer, factorization, SINR, demapper) have no formal proofs of
+  their properties. The waiver proofs only show two one-line changes of the job queue's generator and of the
+  sequencer equivalent to the design.

@@ -223,14 +223,12 @@ Verification
 * The reorder buffer and the write DMA are proved at reduced sizes only (8 slots and 4 read IDs, 4 writes
   outstanding, 8-bit beats). The reorder buffer's proof takes 210 to 270 s of processor time and could time out on
   a heavily loaded machine.
-* No sequencer test catches the loss of the front's wait for a channel-buffer release in flight. The sequencer
-  testbench was not rebuilt under Verilator after the run-ahead change.
+* No sequencer test catches the loss of the front's wait for a channel-buffer release in flight.
 * smo_stat_mux's group lock is never exercised, because the two weight units never offer statistics at once.
 * The sequencer's unit tests answer the norm items with factors from a double-precision rule or at random, not
   through smo_ldl's RSQRT, so the bit-exact factors are checked at the top level and in smo_prec's own tests only.
-  The sequencer testbench was last built under Verilator before its last two RTL changes (the registered norm
-  readout and the earlier apply start), and the proof that waives m20 was not run again after smo_seq_eng was
-  split into three files.
+* ``seq_verilator`` compiles the sequencer testbench's Verilator model without C++ optimization, because the
+  compiler had not finished its largest file after 45 minutes at the default level.
 * The write DMA takes the first beat of a grid burst as the burst's start without reading ``first`` and relies on
   its checker's ``a_grid_first`` (:doc:`units/wr_dma` gives the reason). The assertion was seen to fire on a
   deliberate test bug (mutant row m39), but a framing fault of smo_prec would be caught only where the checker
