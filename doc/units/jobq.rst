@@ -59,7 +59,8 @@ UE and is handed from group to group in a 32-entry register file cleared at job 
 addresses are ``chan_base + (prb << 10)`` and ``iq_base + 1536 * prb``, the latter kept as a running sum. After the
 last PRB the end-of-job command follows (``eoj_status`` OK, or FETCH_ERROR after a GROUP_GEN read error). Every
 PRB command of an SSOR job has ``ssor`` set, and the end-of-job command never has. The end-of-job command carries
-the job's ``precode`` flag like its PRB commands, so that smo_seq can route it even when the job issued no PRB. The ldl configuration carries
+the job's ``precode`` flag like its PRB commands, so that smo_seq can route it even when the job issued no PRB.
+The ldl configuration carries
 ``ssor``, ``sweeps``, ``omega``, ``llr_scale`` and the noise table as the descriptor gives them, and its precoding
 fields (``alpha``, ``out_shift``, ``grid_base``, ``grid_stride``) are zero.
 
@@ -250,7 +251,8 @@ slot it checks that both configurations precede the first PRB command, that only
 stream, that ``wr_jobq_done`` arrives only for a job in the datapath, and that a datapath job's completion is never
 requested before its done pulse. The ``ssor`` flag of every PRB command matches the ldl configuration of its
 job (set only for an SSOR detection job), and so does the ``precode`` flag (set only for a precoding job). The
-``ssor`` flag is clear on every end-of-job command, while ``precode`` is checked on it as on a PRB command. ``a_prec_alpha`` checks that a precoding job's ldl configuration carries an
+``ssor`` flag is clear on every end-of-job command, while ``precode`` is checked on it as on a PRB command.
+``a_prec_alpha`` checks that a precoding job's ldl configuration carries an
 alpha inside the range of rule 18. ``a_direction`` checks the change of direction: no command of a job is
 valid while the other slot holds a job of the other type that has started and has not had its done pulse.
 Completion requests never start into a full ring or after the halt, and STATUS.IDLE implies that no slot is held.
