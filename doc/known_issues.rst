@@ -251,9 +251,10 @@ Verification
 * Two mutants are waived as equivalent changes, m14 and m20, each on a proof that ``make formal`` runs (see
   ``dv/mutants/waivers.tsv``).
 * Mutant m31 (smo_ssor) survives ``ssor_*``. By reading, it is an equivalent change: it widens the select of a
-  vector index that only matrix operands, which never read the vector exponent, take above 3. No proof was run,
-  so ``make mutants`` counts it apart as a known survivor (``dv/mutants/known_survivors.tsv``). smo_ssor is being
-  rebuilt, and the row is left to that work.
+  vector index that only matrix operands, which never read the vector exponent, take above 3. A sequential miter
+  of smo_ssor like the one that waives m20 was tried once and timed out after 15 minutes, still reading the
+  design, so ``make mutants`` counts m31 apart as a known survivor (``dv/mutants/known_survivors.tsv``). smo_ssor
+  is being rebuilt, and the row is left to that work.
 * Mutant m42 (smo_jobq, second draw) survives ``jobq_*``. By reading, it is an equivalent change: the grant to
   the validator loses its valid term, and the validator reads the grant only together with its own request valid
   or in states where that is 1. No proof was run, so it is a known survivor as well.
