@@ -447,4 +447,4 @@ on the rebuilt unit with ``python3 dv/mutants/run_mutants.py m32 m33 m34 m50``, 
      - ssor
      - control
      - killed
-     - ``ssor_*`` (rebuilt unit)
+     - ``ssor_random_rowan``, wrong value (row 0 of M)
