@@ -75,8 +75,8 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
      - -346 ps
      - ``make synth UNIT=smo_ssor``
    * - smo_ldl, uplink / precoder
-     - +38 / +48 ps
-     - -190 / -172 ps
+     - +7 / 0 ps
+     - -238 / -277 ps
      - ``make synth UNIT=smo_ldl`` (``BUILD=precoder``)
    * - smo_cmac, uplink / precoder
      - +31 / +5 ps
@@ -150,9 +150,11 @@ path (see below).
   diagonal's binary32 conversion synthesized worse and was dropped.
 * smo_ldl went from -141 ps to -246 ps under ideal clocks when it was split into files, because synthesis built
   the program's group chain differently. A table lookup of the upper-triangle index was tried and dropped
-  (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). With one exponent per row of M
-  and the noise floor the uplink build gives -190 ps (+38 ps), from the issue decision into the scoreboard bits
-  of the per-layer scalars; the precoder build was not synthesized again after that change.
+  (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). With one exponent per row of M,
+  the noise floor and a 17-bit rounding of the rows the two builds give -238 ps and -277 ps, both worst in a lane
+  multiplier's partial products, which neither change touched and which moved by up to 100 ps between runs. The
+  same changes with the 40-bit rounding gave -190 ps and -180 ps, with the rounding of the rows at -166 ps in the
+  precoder build; the 17-bit rounding takes the output stage out of the twenty worst paths in both builds.
 * smo_seq's worst path alone is the output stage into its FIFO, in both builds. It had no attempt of its own.
 * smo_wr_dma meets the clock alone in the uplink build (+41 ps). In the precoder build the writer's run address
   misses by 86 ps under ideal clocks after two attempts, which moved the grid handshake off the byte counters.

@@ -90,8 +90,8 @@ module smo_ldl_out
   end
 
   // em = 14 - Emax of the row, or 0 for a row of zeros
-  logic signed [7:0] m_exponent;
-  assign m_exponent = (row_a_max_exp_q == 8'd0) ? 8'sd0 : 8'(9'd141 - {1'b0, row_a_max_exp_q});
+  logic signed [7:0] row_exponent;
+  assign row_exponent = (row_a_max_exp_q == 8'd0) ? 8'sd0 : 8'(9'd141 - {1'b0, row_a_max_exp_q});
 
   always_ff @(posedge clk) begin
     if (row_a_load) begin
@@ -120,12 +120,12 @@ module smo_ldl_out
         ldl_seq_minv.prb <= prb_index_q;
         ldl_seq_minv.row <= row_a_index_q;
         ldl_seq_minv.last <= (row_a_index_q == 3'(SMO_LAYERS - 1));
-        ldl_seq_minv.exponent <= m_exponent;
+        ldl_seq_minv.exponent <= row_exponent;
         ldl_seq_minv.erased <= row_a_erased_q;
         ldl_seq_minv.beta <= (row_a_used_q && !prb_precode_q) ? ldl_to_beta(row_a_beta_q) : '0;
         for (int col = 0; col < SMO_LAYERS; col++) begin
-          ldl_seq_minv.value[col].re <= ldl_to_m16(row_a_value_q[col][31:0], m_exponent);
-          ldl_seq_minv.value[col].im <= ldl_to_m16(row_a_value_q[col][63:32], m_exponent);
+          ldl_seq_minv.value[col].re <= ldl_to_m16(row_a_value_q[col][31:0], row_exponent);
+          ldl_seq_minv.value[col].im <= ldl_to_m16(row_a_value_q[col][63:32], row_exponent);
         end
       end else if (ldl_seq_minv_ready) begin
         ldl_seq_minv_valid <= 1'b0;

@@ -245,21 +245,27 @@ package smo_ldl_pkg;
     endcase
   endfunction
 
-  // Round half away from zero of x * 2^scale, saturated to 16 bits
+  // Round half away from zero of x * 2^scale, saturated to 16 bits. The mantissa is shifted to half-LSBs first
+  // and then halved with the carry of the rounding, so the add is 17 bits wide instead of 40. Every value of 2^15
+  // or more saturates.
   function automatic logic [15:0] ldl_to_m16(input logic [31:0] value,
                                              input logic signed [7:0] scale);
     logic signed [10:0] exponent;
-    logic [5:0] shift;
-    logic [39:0] mant;
-    logic [39:0] magnitude;
+    logic [4:0] half_shift;
+    logic [15:0] halves;
+    logic [16:0] magnitude;
     logic [15:0] limited;
     if (value[30:23] == 8'd0) return 16'd0;
     exponent = $signed({3'b000, value[30:23]}) - 11'sd127 + 11'(scale);
     if (exponent < -11'sd2) return 16'd0;
-    shift = 6'(11'sd23 - exponent);
-    mant = {16'd0, 1'b1, value[22:0]};
-    magnitude = (mant + (40'd1 << (shift - 6'd1))) >> shift;
-    limited = (magnitude > 40'(LDL_WP_MAX)) ? LDL_WP_MAX : magnitude[15:0];
+    if (exponent > 11'sd14) begin
+      limited = LDL_WP_MAX;
+    end else begin
+      half_shift = 5'(11'sd22 - exponent);
+      halves = 16'({1'b1, value[22:0]} >> half_shift);
+      magnitude = ({1'b0, halves} + 17'd1) >> 1;
+      limited = (magnitude > 17'(LDL_WP_MAX)) ? LDL_WP_MAX : magnitude[15:0];
+    end
     return value[31] ? 16'(-limited) : limited;
   endfunction
 

@@ -32,9 +32,13 @@ registers that the load does not touch.
 ``smo_ldl_out`` reads one row of M a cycle from the register file into stage A, and in the same cycle takes the
 largest biased exponent of the row's sixteen parts (entries at or above the layer count read as zero) with a tree
 of pairwise maxima. Stage B rounds every part against ``em_i = 141 - Emax`` (``14 - Emax_i`` in unbiased terms,
-or 0 for a row of zeros) and sends ``em_i`` in the row's ``exponent`` field. The row's exponent is registered in
-stage A, so the rounding in stage B starts from a register as it did with one exponent a PRB, and the output
-still takes one row a cycle.
+or 0 for a row of zeros) and sends ``em_i`` in the row's ``exponent`` field. The row's largest exponent is
+registered in stage A, so the rounding in stage B starts from a register as it did with one exponent a PRB, and
+the output still takes one row a cycle. Because the row's largest part lies below 2^15 after scaling, each part is
+shifted by 9 bits or more. The rounding shifts the 24-bit mantissa to half-LSBs and then halves it with the
+rounding carry, a 17-bit add, where it used to add the rounding constant across 40 bits before the shift. Both
+give the same result on every part below 2^23 (a scratch comparison of 1.8 million random parts and exponents
+found no difference), and a part of 2^15 or more saturates.
 
 The statistics of a PRB leave one a cycle on ``ldl_sinr_stat`` while rows 0 to 6 go out on ``ldl_seq_minv``.
 Row 7 (``last`` = 1) is held back until smo_sinr has taken every statistic of the PRB, and it becomes valid
@@ -417,22 +421,28 @@ Known limits
   clamps at 1.0 instead is therefore not caught. The pivot floor at alpha is reached by the case of layers one
   LSB apart at 70 dB with alpha 10 dB, where ``a_pivot_floor`` catches a floor at 1.0.
 * Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth
-  UNIT=smo_ldl``) of the unit with one exponent per row of M and the noise floor reports a worst slack of -190 ps
-  with ideal clocks (+38 ps by the layout estimate), 243,635 cells, 26,536 registers and 38 multipliers of 24x12.
-  That run had the floor four powers of four below the median, one constant away from the three of the RTL now.
-  The worst paths run from the group register through the issue decision into the scoreboard bits of the
-  per-layer scalars (-190 ps), the accumulating adder of lane 3 (-180 ps) and the count of operations in flight
-  (-132 ps). None of the twenty worst paths (down to -130 ps) passes through the output stage, so the row's
-  largest exponent in stage A and the rounding against it meet the clock better than the matrix exponent did
-  (-134 ps below). By the layout estimate the worst path is the first stage of a lane multiplier. The run
-  before these changes gave -201 ps (+63 ps), 243,277 cells and 26,480 registers.
-* The precoder build of the unit (``make synth UNIT=smo_ldl BUILD=precoder``) reports a worst slack of -172 ps
-  with ideal clocks (+48 ps by the layout estimate), 244,674 cells, 26,818 registers and 38 multipliers of 24x12.
+  UNIT=smo_ldl``) of the unit with one exponent per row of M, the noise floor and the narrow rounding of the rows
+  reports a worst slack of -238 ps with ideal clocks (+7 ps by the layout estimate), 238,945 cells, 26,536
+  registers and 38 multipliers of 24x12. The worst paths are a lane multiplier's partial products (-238 ps), the
+  adders of lane 0 (-225 ps) and the Gram input conversion (-211 ps), none of which changed. No path of the output
+  stage is among the twenty worst (down to -188 ps). The precoder build (``BUILD=precoder``) gives -277 ps (0 ps),
+  241,507 cells and 26,875 registers, again with a lane multiplier worst and the output stage outside the twenty
+  worst.
+* The same changes with the 40-bit rounding of before gave -190 ps (+38 ps), 243,635 cells and 26,536 registers
+  for the uplink build, with the floor still four powers of four below the median, worst on the issue decision
+  into the scoreboard, and -180 ps (+6 ps), 244,354 cells for the precoder build, where the rounding of the rows
+  was the thirteenth worst path (-166 ps). Forming ``em_i`` in stage A as well moved the worst output path there
+  (-202 ps) and was dropped. The narrow rounding removes the output stage from the worst paths and about 4,000
+  cells. The lane paths that are worst now were -180 ps and better in the runs before, and they move by up to
+  100 ps from one run to the next without a change of their own logic. The run before any of these changes gave
+  -201 ps (+63 ps), 243,277 cells and 26,480 registers.
+* Before the row exponents the precoder build of the unit (``make synth UNIT=smo_ldl BUILD=precoder``) reported
+  a worst slack of -172 ps with ideal clocks (+48 ps by the layout estimate), 244,674 cells, 26,818 registers and
+  38 multipliers of 24x12.
   Its worst paths are those of the list above: from the group register through the issue decision into the count
   of operations in flight (-172 ps), the Gram input conversion (-135 ps), the block exponent of M into the
   rounding of the rows (-134 ps) and the issue decision into the scoreboard bits (-104 ps). None of its twenty
-  worst paths runs through the precoding logic or the smo_prec port. The precoder build was not synthesized
-  again after the row exponents and the noise floor.
+  worst paths runs through the precoding logic or the smo_prec port.
 * With the four lane positions of a group found by a chain of steps, the same script gave -246 ps (+12 ps),
   and all twenty worst paths lay in that chain, from the x and y registers into the group register (-246 ps)
   and into the next x, y and loop bounds (-215 ps). The retiming trial found no gain there.
