@@ -553,7 +553,9 @@ not. Mutant m20 runs the loop that forms ``shift_base`` one entry past the last 
 an entry that does not exist. It was proved equivalent this way in about three minutes with eight jobs, with
 m21 as the control, and is waived in ``dv/mutants/waivers.tsv``. After the split into four files the same
 command proved it again over 269 partitions, and refuted m21 on ``out_ctx_q``, in about 30 minutes with two
-jobs on a busy machine.
+jobs on a busy machine. With one exponent per row of M the loop body reads ``em_q[i]`` too, which at i = 8 is out
+of range as well. The command proved m20 again over 360 partitions in about 30 minutes with two jobs and refuted
+m21 on ``out_ctx_q``.
 
 Measured
 --------
