@@ -254,7 +254,8 @@ Verification
   outstanding, 8-bit beats). The reorder buffer's proof takes 210 to 270 s of processor time and could time out on
   a heavily loaded machine.
 * No sequencer test catches the loss of the front's wait for a channel-buffer release in flight. The sequencer
-  testbench was not rebuilt under Verilator after the run-ahead change, nor after the row exponents of M.
+  testbench of the uplink build was rebuilt under Verilator with the row exponents of M and passes the plusargs of
+  ``seq_random_rowan``; the precoder build and the other seeds were not run there.
 * smo_stat_mux's group lock is never exercised, because the two weight units never offer statistics at once.
 * The sequencer's unit tests answer the norm items with factors from a double-precision rule or at random, not
   through smo_ldl's RSQRT, so the bit-exact factors are checked at the top level and in smo_prec's own tests only.
