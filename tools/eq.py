@@ -79,6 +79,7 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--list", required=True)
     parser.add_argument("--synth", required=True, help="folder of make synth")
+    parser.add_argument("--netlist", help="netlist to check, if not that of make synth (a routed one)")
     parser.add_argument("--out", required=True, help="working folder of the check")
     parser.add_argument("--libs", required=True)
     parser.add_argument("--macros", default="")
@@ -90,12 +91,12 @@ def main():
     args = parser.parse_args()
 
     synth = Path(args.synth)
-    netlist = synth / "netlist.v"
+    netlist = Path(args.netlist) if args.netlist else synth / "netlist.v"
     stages = synth / "stages"
     hints = synth / "hints"
     for needed in (netlist, stages / "ladder.txt"):
         if not needed.exists():
-            print(f"eq: {needed} is missing; run make synth first", file=sys.stderr)
+            print(f"eq: {needed} is missing; run make synth (and make pnr) first", file=sys.stderr)
             return 5
 
     # The RTL must not be newer than the netlist

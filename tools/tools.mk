@@ -27,7 +27,16 @@ TOOL_VERSIONS_CMD := gatesyn --version; poppy --version; eqcheck --version; layp
 # $(call synth_line_cmd,folder)
 synth_line_cmd = python3 tools/synth_summary.py --line $(1)
 
-# Equivalence check of a synthesis folder against the RTL of its file list
-# $(call eq_cmd,top,file list,parameters NAME=VALUE,synthesis folder,check folder)
+# Equivalence check of a synthesis folder, or of the routed netlist made from
+# it, against the RTL of its file list
+# $(call eq_cmd,top,file list,parameters NAME=VALUE,synthesis folder,check folder[,routed netlist])
 eq_cmd = python3 tools/eq.py --top $(1) --list $(2) --params "$(3)" --synth $(4) --out $(5) \
-	--libs "$(SYNTH_LIBS)" --macros "$(MACRO_NAMES)" --budget $(EQ_BUDGET) --threads $(JOBS)
+	--libs "$(SYNTH_LIBS)" --macros "$(MACRO_NAMES)" --budget $(EQ_BUDGET) --threads $(JOBS) \
+	$(if $(6),--netlist $(6))
+
+# Place and route of one unit under the stock OpenROAD flow, with laypnr in
+# the place of openroad at every stage
+# $(call pnr_cmd,config,work folder,top,synthesis folder,cores)
+pnr_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+	WORK_HOME=$(abspath $(2)) UNIT=$(3) SYNTH_FOLDER=$(abspath $(4)) NUM_CORES=$(5) \
+	OPENROAD_EXE=$(shell command -v laypnr) finish
