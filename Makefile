@@ -36,7 +36,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab synth synth-units eq mutants formal coverage format format-check tool-versions clean FORCE
+.PHONY: all ci lint test elab synth synth-units eq pnr pnr-unit mutants formal coverage format format-check tool-versions clean FORCE
 
 all: lint test elab
 
@@ -122,6 +122,40 @@ EQ_BUDGET ?= 3600
 
 eq: build/design/$(BUILD).f
 	$(call eq_cmd,$(UNIT),$<,$(if $(filter smo_top $(PRECODER_UNITS),$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR),$(EQ_DIR))
+
+# Layout under the stock flow, from syn/config.mk and syn/smo.sdc, outside CI.
+# The top is far too large to lay out whole, so make pnr takes every unit of
+# BUILD in turn, and UNIT= one unit. Each is synthesized, laid out, read by
+# syn/pnr_report.py and its routed netlist proved equal to the RTL.
+PNR_UNITS_uplink := $(filter-out smo_prec,$(SYNTH_UNITS))
+PNR_UNITS_precoder := $(PRECODER_UNITS) $(filter smo_prec,$(SYNTH_UNITS))
+PNR_UNITS := $(if $(filter smo_top,$(UNIT)),$(PNR_UNITS_$(BUILD)),$(UNIT))
+PNR_CORES ?= 4
+PNR_WORK := build/pnr
+PNR_NAME := $(notdir $(SYNTH_DIR))
+PNR_RESULTS := $(PNR_WORK)/results/asap7/$(PNR_NAME)/base
+
+pnr:
+	@mkdir -p $(PNR_WORK)
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+		$(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
+
+pnr-unit:
+	@test "$(UNIT)" != smo_top || { echo "pnr-unit: name one unit, smo_top is laid out unit by unit"; exit 1; }
+	$(MAKE) --no-print-directory synth
+	rm -rf $(foreach kind,results logs reports objects,$(PNR_WORK)/$(kind)/asap7/$(PNR_NAME))
+	@mkdir -p $(PNR_WORK)
+	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),$(UNIT),$(SYNTH_DIR),$(PNR_CORES)) > $(PNR_WORK)/$(PNR_NAME).log 2>&1 \
+		|| { tail -n 30 $(PNR_WORK)/$(PNR_NAME).log; exit 1; }
+	status=0; \
+	python3 syn/pnr_report.py $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base --name $(PNR_NAME) \
+		| tee $(PNR_WORK)/$(PNR_NAME).summary.txt || status=1; \
+	$(call eq_cmd,$(UNIT),build/design/$(BUILD).f,$(if $(filter $(PRECODER_UNITS),$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR),build/eq/pnr_$(PNR_NAME),$(PNR_RESULTS)/6_final.v) \
+		| tee -a $(PNR_WORK)/$(PNR_NAME).summary.txt || status=1; \
+	exit $$status
 
 mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }
