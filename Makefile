@@ -143,9 +143,14 @@ pnr:
 	done; \
 	exit $$status
 
-pnr-unit:
+pnr-unit: build/design/$(BUILD).f
 	@test "$(UNIT)" != smo_top || { echo "pnr-unit: name one unit, smo_top is laid out unit by unit"; exit 1; }
-	$(MAKE) --no-print-directory synth
+	if [ -f $(SYNTH_DIR)/netlist.v ] && [ -z "$$(find $$(cat $(LIST_$(BUILD))) $(SDC) tools/synth.tcl \
+			-newer $(SYNTH_DIR)/netlist.v)" ]; then \
+		echo "pnr-unit: $(SYNTH_DIR)/netlist.v is newer than its sources and is used as it is"; \
+	else \
+		$(MAKE) --no-print-directory synth; \
+	fi
 	rm -rf $(foreach kind,results logs reports objects,$(PNR_WORK)/$(kind)/asap7/$(PNR_NAME))
 	@mkdir -p $(PNR_WORK)
 	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),$(UNIT),$(SYNTH_DIR),$(PNR_CORES)) > $(PNR_WORK)/$(PNR_NAME).log 2>&1 \
