@@ -1,0 +1,8 @@
+# Input ports whose min delay is given from the ideal clock edge need long
+# hold buffer chains to flops behind the tree, and the plain repair gives up
+# on ends whose inputs also feed setup-critical logic. Let hold take setup
+# slack here, so that the repairs after global routing win setup back on
+# wire estimates closer to the final ones.
+repair_timing -hold -allow_setup_violations -hold_margin 0 -verbose
+detailed_placement
+check_placement -verbose
