@@ -41,8 +41,8 @@ Timing
 Synthesis at 480 MHz on the ASAP7 slow corner gives two figures: the synthesis tool's layout estimate, and a
 timing of the unplaced netlist under ideal clocks, in which high-fanout nets are not yet buffered. Synthesis no
 longer retimes: the array multipliers are pipelined by hand (two byte partial products, then their sum), so that
-the netlist can be proved equal to the RTL. Each unit had two attempts at its failing paths. Layout
-(``make pnr``) has not been run, so no figure here is a sign-off figure.
+the netlist can be proved equal to the RTL. Each unit had two attempts at its failing paths. These synthesis
+figures are not sign-off figures; the units laid out so far are listed under "Layout" below.
 
 .. list-table::
    :header-rows: 1
@@ -161,6 +161,40 @@ path (see below).
 * Paths from smo_ssor's output registers through the sequencer's grant logic into the array's operand enable,
   and from the SSOR offer to ``tile_seq_iq_ready``, are combinational and were not timed on their own.
 
+Layout
+------
+
+``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the README's layout
+table for every figure. The lines below list what misses; each was run on the RTL of commit f31e8d8.
+
+* smo_jobq misses hold at the fast corner in its first attempt, by 25.4 ps (total -44.2 ps), on three write-data
+  pins of the UE record RAM macro ``u_ue_ram.g_macros.g_row[0].g_col[0].g_regfile_64x64.u_macro``: from
+  ``u_val.u_walk.walk_acc_q[14]`` to ``wdata_in[50]`` (-25.4 ps), ``u_val.u_walk.walk_acc_q[9]`` to ``wdata_in[46]``
+  (-17.4 ps) and ``u_val.u_walk.walk_llr_base_q[9]`` to ``wdata_in[60]`` (-1.4 ps). Each is an adder's sum wired
+  straight to the macro, whose hold time is 50 ps, with over 800 ps of setup slack, and the hold repair left them
+  because it found that the fix took setup slack it could not win back.
+  The second attempt adds a hold repair after the clock tree that may take setup slack (``syn/hold_first.tcl``).
+  Its figures are the best: -23.4 ps at BC (total -32.1 ps) on the same path from ``walk_acc_q[14]`` to
+  ``wdata_in[50]``, and five more write-data pins of the same RAM within 4 ps, among them
+  ``u_val.u_walk.walk_llr_base_q[40]`` to ``wdata_in[27]`` of ``g_col[1]`` (-3.7 ps); setup is +134 ps at WC. A
+  register between the walker's sums and the RAM's write data would end these paths.
+* smo_rd_dma misses hold at both corners in its first attempt: -110.4 ps at BC (total -243 ns) and -215.2 ps at WC
+  (total -448 ns). Every failing path runs from an input port straight into a register, ``m_axi_rdata[*]`` into
+  ``u_rob.r_data_s0[*]`` and ``jobq_rd_cmd[*]`` into ``store_cmd_q[*][*]``, for example ``m_axi_rdata[23]`` to
+  ``u_rob.r_data_s0[23]`` (-110.4 ps at BC) and ``m_axi_rdata[394]`` to ``u_rob.r_data_s0[394]`` (-215.2 ps at
+  WC). The SDC gives these inputs a minimum delay of 5% of the period from the ideal clock edge, while the registers
+  that take them sit 150 to 300 ps down the unit's clock tree, so every such input needs a delay chain of about
+  that length. Inside the top these inputs come from registers of other units on the same tree, which would give
+  back most of that latency, but the unit's constraints do not say so. This is a question for the constraints, not
+  for the RTL.
+  The second attempt, with the same extra hold repair, gave the best figures: -103.3 ps at BC (total -82.4 ns)
+  and -207.1 ps at WC (total -132.3 ns), with setup at +218 ps. Its worst paths are ``m_axi_rid[3]`` to
+  ``u_rob.r_id_s0[3]`` (-103.3 ps at BC) and ``jobq_rd_cmd[480]`` to ``store_cmd_q[2][480]`` (-207.1 ps at
+  WC).
+* The fast-corner Liberty files of the XOR2x2 and XNOR2x2 cells hold a non-unate timing group that the slow-corner
+  files lack. The timer drops it with a warning and times those cells at the fast corner by their
+  positive and negative unate groups alone.
+
 Performance and sizes
 ---------------------
 
@@ -262,7 +296,18 @@ Verification
 Sign-off steps not yet run
 --------------------------
 
-* ``make pnr`` (layout of each block at the slow and fast corners, equivalence of the routed netlists, a gate-level
-  top-level test from X) is not written, and there is no layout ``syn/config.mk``.
+* ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
+  Laid out: smo_cmac, smo_demap, smo_jobq, smo_rd_dma, smo_sinr, smo_stat_mux and smo_wr_dma, all of the uplink
+  build. Not laid out: smo_ldl, smo_seq, smo_ssor and smo_tile, and no unit of the precoder build (smo_prec and
+  the units built with ``PRECODER=1``).
+* No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
+  between units, among them the uplink build's worst ideal-clock path from smo_seq into smo_tile, are timed by
+  synthesis only.
+* The layout is checked by the router's own DRC and antenna checks. KLayout's DRC of the merged GDS and an LVS
+  were not run.
+* The gate-level top-level test of the synthesized netlist from X is not part of ``make pnr`` and was not run for
+  this list.
+* ``make synth`` of the whole top was not repeated in this round: the run ran out of the machine's memory at
+  7.7 GB, so the README's area table gives each unit's share of the sum of the units, not of the top.
 * The formal proofs of ``make formal`` cover the parts listed in :doc:`formal`; the rest of the block, SSOR mode
   included, is checked by simulation only.

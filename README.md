@@ -62,11 +62,71 @@ manager for all data.
 | Multipliers of the precoder build | equal to the uplink build's | 256 pairs and 38 of 24x12, the same as the uplink build | `make synth BUILD=precoder` |
 | SRAM of the precoder build | reported beside the uplink build's | 32.547 KiB (42 fakeregfile_32x46, 50 fakeregfile_64x64), the uplink build's plus smo_prec's grid staging | `make synth BUILD=precoder` |
 | Line and branch coverage of `rtl/`, from top-level tests of both builds | 90% each | 97.3% of lines, 95.3% of branches | `make coverage` |
-| Worst setup slack at 480 MHz, slow corner, before layout, uplink build | no negative slack after layout | +4 ps by the synthesis layout estimate, -501 ps unbuffered under ideal clocks | `make synth` |
-| The same, precoder build | no negative slack after layout | +16 ps by the synthesis layout estimate, -309 ps unbuffered under ideal clocks | `make synth BUILD=precoder` |
+| Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build | no negative slack after layout | +4 ps by the synthesis layout estimate, -501 ps unbuffered under ideal clocks | `make synth` |
+| The same, synthesis only, precoder build | no negative slack after layout | +16 ps by the synthesis layout estimate, -309 ps unbuffered under ideal clocks | `make synth BUILD=precoder` |
+| Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by smo_cmac, smo_sinr, smo_wr_dma, smo_demap and smo_stat_mux; missed on hold by smo_jobq (-23 ps at BC) and smo_rd_dma (-103 ps at BC, -207 ps at WC), after two attempts each; not yet laid out: smo_ldl, smo_seq, smo_tile, smo_ssor and the precoder build's units | `make pnr UNIT=<unit>` |
+| The array (smo_cmac) after layout | measured | +123 ps setup at WC, +4 ps hold at BC, core 99,554 um2 at 57.4% utilization, 161 mW (WC) and 267 mW (BC), no macros | `make pnr UNIT=smo_cmac` |
+| Routed netlists equal to their RTL | every unit proved | proved for every unit in the table below, macros compared at their pins | `make pnr UNIT=<unit>` |
 
 The full-slot figures are against the test memory of `doc/interface.rst` (read and write-response latency uniform
 from 240 to 720 cycles).
+
+### Layout
+
+The uplink top holds about 1.33 million cells, far past the 40,000 up to which a block is laid out whole, so
+`make pnr` lays out the units one at a time, each from its own netlist of `make synth UNIT=...`, with one flow
+configuration (`syn/config.mk`) and the synthesis constraints (`syn/smo.sdc`: 480 MHz, 50 ps uncertainty, input
+delays of 5% / 30% and output delays of 2% / 30% of the period as minimum / maximum). The core is sized for 50%
+utilization of the synthesized area and the register files are placed as macros. Timing is signed off on extracted
+parasitics at the slow corner (WC: SS libraries, 0.63 V, 100 C) and the fast corner (BC: FF libraries, 0.77 V,
+25 C), both for setup and for hold, and rst_n is timed (recovery and removal) from the clock tree on, once placement
+has buffered it. The wiring between the units and smo_top's own reset synchronizer are not laid out. The tools that
+run the flow are listed in `tools/README.rst`.
+
+Every figure below is from one run of `make pnr UNIT=<unit>` (`BUILD=precoder` where given) on the RTL of commit
+f31e8d8, under the flow configuration of the commit named in the last column. Slacks are the worst over all
+endpoints, with the total negative slack after the slash where there is one; power is the flow's estimate at its
+default switching activity. Run time and peak memory are those of `/usr/bin/time -v make pnr UNIT=...` with 4 cores
+on a machine shared with other jobs (load average 13 to 50), and include the equivalence check of the routed
+netlist. `make pnr` over a whole build has not been run in one call.
+
+| Unit | Setup, WC (ps) | Hold, BC (ps) | Hold, WC (ps) | Core (um2), utilization | Cells, macros | Power WC / BC (mW) | Routed, DRC, antennas | Routed netlist equal to RTL | Time, peak memory | Config |
+|---|---|---|---|---|---|---|---|---|---|---|
+| smo_cmac | +123 | +4 | +63 | 99,554, 57.4% | 432,896, 0 | 161 / 267 | all, 0, 0 | proved | 55:28, 5.6 GB | 2a4fa4e |
+| smo_rd_dma (first attempt) | +222 | -110 / -243,439 | -215 / -447,637 | 29,044, 57.9% | 59,225, 40 | 122 / 130 | all, 0, 0 | proved, macros as black boxes | 9:47, 1.1 GB | 654fc68 |
+| smo_rd_dma (second attempt) | +218 | -103 / -82,394 | -207 / -132,342 | 29,044, 62.4% | 72,015, 40 | 123 / 131 | all, 0, 0 | proved, macros as black boxes | 3:23, 1.2 GB | 2a4fa4e |
+| smo_jobq (first attempt) | +158 | -25 / -44 | +44 | 20,416, 58.8% | 83,798, 2 | 16.6 / 23.6 | all, 0, 0 | proved, macros as black boxes | 19:43, 1.9 GB | 654fc68 |
+| smo_jobq (second attempt) | +134 | -23 / -32 | +34 | 20,416, 59.5% | 85,515, 2 | 16.7 / 23.6 | all, 0, 0 | proved, macros as black boxes | 5:38, 1.9 GB | 2a4fa4e |
+| smo_sinr | +264 | +6 | +37 | 18,188, 60.8% | 86,423, 0 | 12.2 / 19.8 | all, 0, 0 | proved | 19:52, 2.2 GB | 2a4fa4e |
+| smo_wr_dma | +348 | +3 | +19 | 17,304, 63.9% | 78,436, 12 | 46 / 54.5 | all, 0, 0 | proved, macros as black boxes | 6:14, 2.1 GB | 2a4fa4e |
+| smo_demap | +536 | +6 | +32 | 8,002, 59.0% | 35,735, 0 | 4.62 / 7.43 | all, 0, 0 | proved | 6:07, 0.9 GB | 654fc68 |
+| smo_stat_mux | +535 | +10 | +30 | 28, 57.6% | 142, 0 | 0.047 / 0.075 | all, 0, 0 | proved | 1:01, 0.4 GB | 2a4fa4e |
+
+Every row is by `make pnr UNIT=<unit>`. Where a unit misses, its worst paths are listed in `doc/known_issues.rst`.
+
+### Area by unit
+
+Cell and macro area of each unit synthesized alone at the slow corner, and its share of all the units of the same
+build. The uplink column was run by `make synth-units`, which runs `make synth UNIT=...` for each unit. Shares of
+the whole top are not given, because `make synth` of the top ran out of the machine's memory in this round (the
+synthesis was stopped at 7.7 GB); the units alone leave out the top's own logic and the optimization across unit
+boundaries.
+
+| Unit | Uplink build (um2, share) | Precoder build (um2, share) | Measured by |
+|---|---|---|---|
+| smo_cmac | 49,877 (24.4%) | 49,694 (23.7%) | `make synth UNIT=smo_cmac`, `make synth UNIT=smo_cmac BUILD=precoder` |
+| smo_ssor | 59,071 (28.8%) | 59,071 (28.2%) | `make synth UNIT=smo_ssor` (no `PRECODER` parameter, the same in both builds) |
+| smo_ldl | 33,072 (16.1%) | 33,344 (15.9%) | `make synth UNIT=smo_ldl`, `make synth UNIT=smo_ldl BUILD=precoder` |
+| smo_rd_dma | 14,351 (7.0%) | 14,354 (6.9%) | `make synth UNIT=smo_rd_dma`, `make synth UNIT=smo_rd_dma BUILD=precoder` |
+| smo_jobq | 10,221 (5.0%) | 10,342 (4.9%) | `make synth UNIT=smo_jobq`, `make synth UNIT=smo_jobq BUILD=precoder` |
+| smo_seq | 9,801 (4.8%) | 10,831 (5.2%) | `make synth UNIT=smo_seq`, `make synth UNIT=smo_seq BUILD=precoder` |
+| smo_sinr | 9,123 (4.5%) | 9,123 (4.4%) | `make synth UNIT=smo_sinr` (no `PRECODER` parameter, the same in both builds) |
+| smo_wr_dma | 8,434 (4.1%) | 8,471 (4.0%) | `make synth UNIT=smo_wr_dma`, `make synth UNIT=smo_wr_dma BUILD=precoder` |
+| smo_tile | 6,836 (3.3%) | 6,842 (3.3%) | `make synth UNIT=smo_tile`, `make synth UNIT=smo_tile BUILD=precoder` |
+| smo_demap | 4,014 (2.0%) | 4,014 (1.9%) | `make synth UNIT=smo_demap` (no `PRECODER` parameter, the same in both builds) |
+| smo_prec | not in this build | 3,145 (1.5%) | `make synth UNIT=smo_prec` |
+| smo_stat_mux | 15 (0.0%) | 15 (0.0%) | `make synth UNIT=smo_stat_mux` (no `PRECODER` parameter, the same in both builds) |
+| All units | 204,815 (100%) | 209,246 (100%) | the sum of the rows above |
 
 ## Using it
 
@@ -82,6 +142,7 @@ precoder build, `doc/precoder.rst`; the design is described in `doc/architecture
 | `make synth` | synthesis at 480 MHz on ASAP7, slow corner; `UNIT=` selects a unit, `BUILD=precoder` the other build |
 | `make synth-units` | every unit synthesized alone, one line of figures each |
 | `make eq` | equivalence of the synthesized netlist with its RTL; `UNIT=` selects a unit (outside CI) |
+| `make pnr` | layout of every unit of the uplink build at both corners, its sign-off figures and the equivalence of each routed netlist with its RTL; `BUILD=precoder` the units of the other build, `UNIT=` one unit (outside CI) |
 | `make coverage` | line and branch coverage of `rtl/` from top-level tests of both builds under Verilator |
 | `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`) |
 | `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
