@@ -192,8 +192,8 @@ table for every figure. The lines below list what misses; each was run on the RT
   ``u_rob.r_id_s0[3]`` (-103.3 ps at BC) and ``jobq_rd_cmd[480]`` to ``store_cmd_q[2][480]`` (-207.1 ps at
   WC).
 * The fast-corner Liberty files of the XOR2x2 and XNOR2x2 cells hold a non-unate timing group that the slow-corner
-  files lack. The timer drops it with a warning and times those cells at the fast corner by their
-  positive and negative unate groups alone.
+  files lack. The timer drops it with a warning and times those cells at the fast corner by their positive and
+  negative unate groups alone.
 
 Performance and sizes
 ---------------------
@@ -307,7 +307,7 @@ Sign-off steps not yet run
   were not run.
 * The gate-level top-level test of the synthesized netlist from X is not part of ``make pnr`` and was not run for
   this list.
-* ``make synth`` of the whole top was not repeated in this round: the run ran out of the machine's memory at
-  7.7 GB, so the README's area table gives each unit's share of the sum of the units, not of the top.
+* ``make synth`` of the whole top ran out of the machine's memory at 7.7 GB when it was run for the area table,
+  so the README's area table gives each unit's share of the sum of the units, not of the top.
 * The formal proofs of ``make formal`` cover the parts listed in :doc:`formal`; the rest of the block, SSOR mode
   included, is checked by simulation only.

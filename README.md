@@ -106,10 +106,10 @@ Every row is by `make pnr UNIT=<unit>`. Where a unit misses, its worst paths are
 
 ### Area by unit
 
-Cell and macro area of each unit synthesized alone at the slow corner, and its share of all the units of the same
-build. The uplink column was run by `make synth-units`, which runs `make synth UNIT=...` for each unit. Shares of
-the whole top are not given, because `make synth` of the top ran out of the machine's memory in this round (the
-synthesis was stopped at 7.7 GB); the units alone leave out the top's own logic and the optimization across unit
+Cell and macro area of each unit synthesized alone at the slow corner, on the RTL of commit f31e8d8, and its share
+of all the units of the same build. The uplink column was run by `make synth-units`, which runs `make synth UNIT=...`
+for each unit. Shares of the whole top are not given, because `make synth` of the top ran out of the machine's
+memory (it was stopped at 7.7 GB). The units alone leave out the top's own logic and the optimization across unit
 boundaries.
 
 | Unit | Uplink build (um2, share) | Precoder build (um2, share) | Measured by |
@@ -125,7 +125,7 @@ boundaries.
 | smo_tile | 6,836 (3.3%) | 6,842 (3.3%) | `make synth UNIT=smo_tile`, `make synth UNIT=smo_tile BUILD=precoder` |
 | smo_demap | 4,014 (2.0%) | 4,014 (1.9%) | `make synth UNIT=smo_demap` (no `PRECODER` parameter, the same in both builds) |
 | smo_prec | not in this build | 3,145 (1.5%) | `make synth UNIT=smo_prec` |
-| smo_stat_mux | 15 (0.0%) | 15 (0.0%) | `make synth UNIT=smo_stat_mux` (no `PRECODER` parameter, the same in both builds) |
+| smo_stat_mux | 15 (under 0.1%) | 15 (under 0.1%) | `make synth UNIT=smo_stat_mux` (no `PRECODER` parameter, the same in both builds) |
 | All units | 204,815 (100%) | 209,246 (100%) | the sum of the rows above |
 
 ## Using it
