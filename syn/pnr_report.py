@@ -50,7 +50,8 @@ def signoff(reports):
         corner, check = lines[0].split()
         rows = []
         for line in lines[1:]:
-            if not line.strip() or line.startswith("Startpoint") or set(line.strip()) == {"-"}:
+            if (not line.strip() or line.startswith("Startpoint") or set(line.strip()) == {"-"}
+                    or line.strip() == "No paths found."):
                 continue
             match = re.match(rf"^(\S+) \([^)]*\)\s+(\S+) \([^)]*\)\s+{NUMBER}$", line)
             if not match:
