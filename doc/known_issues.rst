@@ -191,6 +191,12 @@ table for every figure. The lines below list what misses; each was run on the RT
   and -207.1 ps at WC (total -132.3 ns), with setup at +218 ps. Its worst paths are ``m_axi_rid[3]`` to
   ``u_rob.r_id_s0[3]`` (-103.3 ps at BC) and ``jobq_rd_cmd[480]`` to ``store_cmd_q[2][480]`` (-207.1 ps at
   WC).
+* smo_tile misses hold at the fast corner by 7.9 ps (total -4.3 ns) after one attempt, on the configuration with the
+  extra hold repair, between registers: from the input skid buffer into the channel and IQ records, for example
+  ``u_in_skid.main_data_q[1176]`` to ``chan_cmd_q[1][664]`` (-7.9 ps), ``u_in_skid.main_data_q[1207]`` to
+  ``chan_cmd_q[0][695]`` (-7.5 ps) and ``u_in_skid.main_data_q[835]`` to ``iq_meta_q[0][323]`` (-6.6 ps). Its core is
+  the fullest of the units laid out (70.2% after repairs). No second attempt was made, because the unit's RTL is
+  being changed.
 * The fast-corner Liberty files of the XOR2x2 and XNOR2x2 cells hold a non-unate timing group that the slow-corner
   files lack. The timer drops it with a warning and times those cells at the fast corner by their positive and
   negative unate groups alone.
@@ -297,8 +303,8 @@ Sign-off steps not yet run
 --------------------------
 
 * ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
-  Laid out: smo_cmac, smo_demap, smo_jobq, smo_rd_dma, smo_sinr, smo_stat_mux and smo_wr_dma, all of the uplink
-  build. Not laid out: smo_ldl, smo_seq, smo_ssor and smo_tile, and no unit of the precoder build (smo_prec and
+  Laid out: smo_cmac, smo_demap, smo_jobq, smo_rd_dma, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma, all of the
+  uplink build. Not laid out: smo_ldl, smo_seq and smo_ssor, and no unit of the precoder build (smo_prec and
   the units built with ``PRECODER=1``).
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the uplink build's worst ideal-clock path from smo_seq into smo_tile, are timed by
