@@ -195,7 +195,13 @@ table for every figure. The lines below list what misses; each was run on the RT
   extra hold repair, between registers: from the input skid buffer into the channel and IQ records, for example
   ``u_in_skid.main_data_q[1176]`` to ``chan_cmd_q[1][664]`` (-7.9 ps), ``u_in_skid.main_data_q[1207]`` to
   ``chan_cmd_q[0][695]`` (-7.5 ps) and ``u_in_skid.main_data_q[835]`` to ``iq_meta_q[0][323]`` (-6.6 ps). Its core is
-  the fullest of the units laid out (70.2% after repairs). No second attempt was made, because the unit's RTL is
+  fuller than most (70.2% after repairs). No second attempt was made, because the unit's RTL is being changed.
+* smo_seq misses hold at the fast corner by 16.0 ps (total -29.3 ns) after one attempt, on the configuration with
+  the extra hold repair. Most failing paths run from a register back into itself through its enable, in the output
+  context and the output FIFO, for example ``out_ctx_q[533]`` to itself (-16.0 ps) and
+  ``u_out.u_fifo.g_flops.mem_q[16][23]`` to itself (-15.9 ps), and some between registers of the issue stage, such
+  as ``u_issue.issue_q[71]`` to ``u_issue.op_q[67]`` (-15.9 ps). Its core is 76.2% full after repairs, the fullest
+  of the units, which may have left the hold repair too little room (not checked). No second attempt was made, because the unit's RTL is
   being changed.
 * The fast-corner Liberty files of the XOR2x2 and XNOR2x2 cells hold a non-unate timing group that the slow-corner
   files lack. The timer drops it with a warning and times those cells at the fast corner by their positive and
@@ -303,8 +309,8 @@ Sign-off steps not yet run
 --------------------------
 
 * ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
-  Laid out: smo_cmac, smo_demap, smo_jobq, smo_rd_dma, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma, all of the
-  uplink build. Not laid out: smo_ldl, smo_seq and smo_ssor, and no unit of the precoder build (smo_prec and
+  Laid out: smo_cmac, smo_demap, smo_jobq, smo_rd_dma, smo_seq, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma, all
+  of the uplink build. Not laid out: smo_ldl and smo_ssor, and no unit of the precoder build (smo_prec and
   the units built with ``PRECODER=1``).
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the uplink build's worst ideal-clock path from smo_seq into smo_tile, are timed by

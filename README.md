@@ -64,7 +64,7 @@ manager for all data.
 | Line and branch coverage of `rtl/`, from top-level tests of both builds | 90% each | 97.3% of lines, 95.3% of branches | `make coverage` |
 | Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build | no negative slack after layout | +4 ps by the synthesis layout estimate, -501 ps unbuffered under ideal clocks | `make synth` |
 | The same, synthesis only, precoder build | no negative slack after layout | +16 ps by the synthesis layout estimate, -309 ps unbuffered under ideal clocks | `make synth BUILD=precoder` |
-| Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by smo_cmac, smo_sinr, smo_wr_dma, smo_demap and smo_stat_mux; missed on hold by smo_jobq (-23 ps at BC) and smo_rd_dma (-103 ps at BC, -207 ps at WC) after two attempts each, and smo_tile (-8 ps at BC) after one; not yet laid out: smo_ldl, smo_seq, smo_ssor and the precoder build's units | `make pnr UNIT=<unit>` |
+| Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by smo_cmac, smo_sinr, smo_wr_dma, smo_demap and smo_stat_mux; missed on hold by smo_jobq (-23 ps at BC) and smo_rd_dma (-103 ps at BC, -207 ps at WC) after two attempts each, and smo_tile (-8 ps at BC) and smo_seq (-16 ps at BC) after one; not yet laid out: smo_ldl, smo_ssor and the precoder build's units | `make pnr UNIT=<unit>` |
 | The array (smo_cmac) after layout | measured | +123 ps setup at WC, +4 ps hold at BC, core 99,554 um2 at 57.4% utilization, 161 mW (WC) and 267 mW (BC), no macros | `make pnr UNIT=smo_cmac` |
 | Routed netlists equal to their RTL | every unit proved | proved for every unit in the table below, macros compared at their pins | `make pnr UNIT=<unit>` |
 
@@ -97,6 +97,7 @@ netlist. `make pnr` over a whole build has not been run in one call.
 | smo_rd_dma (second attempt) | +218 | -103 / -82,394 | -207 / -132,342 | 29,044, 62.4% | 72,015, 40 | 123 / 131 | all, 0, 0 | proved, macros as black boxes | 3:23, 1.2 GB | 2a4fa4e |
 | smo_jobq (first attempt) | +158 | -25 / -44 | +44 | 20,416, 58.8% | 83,798, 2 | 16.6 / 23.6 | all, 0, 0 | proved, macros as black boxes | 19:43, 1.9 GB | 654fc68 |
 | smo_jobq (second attempt) | +134 | -23 / -32 | +34 | 20,416, 59.5% | 85,515, 2 | 16.7 / 23.6 | all, 0, 0 | proved, macros as black boxes | 5:38, 1.9 GB | 2a4fa4e |
+| smo_seq | +323 | -16 / -29,341 | +11 | 19,531, 76.2% | 123,546, 0 | 15.5 / 25.1 | all, 0, 0 | proved | 7:48, 2.1 GB | 2a4fa4e |
 | smo_sinr | +264 | +6 | +37 | 18,188, 60.8% | 86,423, 0 | 12.2 / 19.8 | all, 0, 0 | proved | 19:52, 2.2 GB | 2a4fa4e |
 | smo_wr_dma | +348 | +3 | +19 | 17,304, 63.9% | 78,436, 12 | 46 / 54.5 | all, 0, 0 | proved, macros as black boxes | 6:14, 2.1 GB | 2a4fa4e |
 | smo_tile | +309 | -8 / -4,296 | +31 | 14,802, 70.2% | 61,678, 30 | 101 / 113 | all, 0, 0 | proved, macros as black boxes | 7:05, 1.0 GB | 2a4fa4e |
