@@ -77,18 +77,21 @@ The uplink top holds about 1.33 million cells, far past the 40,000 up to which a
 `make pnr` lays out the units one at a time, each from its own netlist of `make synth UNIT=...`, with one flow
 configuration (`syn/config.mk`) and the synthesis constraints (`syn/smo.sdc`: 480 MHz, 50 ps uncertainty, input
 delays of 5% / 30% and output delays of 2% / 30% of the period as minimum / maximum). The core is sized for 50%
-utilization of the synthesized area and the register files are placed as macros. Timing is signed off on extracted
+utilization of the synthesized area (the flow has no default, and 50% failed for no unit), and the register files
+are placed as macros. Timing is signed off on extracted
 parasitics at the slow corner (WC: SS libraries, 0.63 V, 100 C) and the fast corner (BC: FF libraries, 0.77 V,
 25 C), both for setup and for hold, and rst_n is timed (recovery and removal) from the clock tree on, once placement
 has buffered it. The wiring between the units and smo_top's own reset synchronizer are not laid out. The tools that
 run the flow are listed in `tools/README.rst`.
 
 Every figure below is from one run of `make pnr UNIT=<unit>` (`BUILD=precoder` where given) on the RTL of commit
-f31e8d8, under the flow configuration of the commit named in the last column. Slacks are the worst over all
+f31e8d8, under the flow configuration of the commit named in the last column (654fc68 is the first configuration, and
+2a4fa4e adds a second hold repair after the clock tree, `syn/hold_first.tcl`). Slacks are the worst over all
 endpoints, with the total negative slack after the slash where there is one; power is the flow's estimate at its
 default switching activity. Run time and peak memory are those of `/usr/bin/time -v make pnr UNIT=...` with 4 cores
 on a machine shared with other jobs (load average 13 to 50), and include the equivalence check of the routed
-netlist. `make pnr` over a whole build has not been run in one call.
+netlist. `make pnr` over a whole build has not been run in one call. Setup at the fast corner is met by every unit,
+by 552 ps or more.
 
 | Unit | Setup, WC (ps) | Hold, BC (ps) | Hold, WC (ps) | Core (um2), utilization | Cells, macros | Power WC / BC (mW) | Routed, DRC, antennas | Routed netlist equal to RTL | Time, peak memory | Config |
 |---|---|---|---|---|---|---|---|---|---|---|
