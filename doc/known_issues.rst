@@ -203,6 +203,10 @@ table for every figure. The lines below list what misses; each was run on the RT
   as ``u_issue.issue_q[71]`` to ``u_issue.op_q[67]`` (-15.9 ps). Its core is 76.2% full after repairs, the fullest
   of the units, which may have left the hold repair too little room (not checked). No second attempt was made, because the unit's RTL is
   being changed.
+* smo_prec, laid out from ``make synth UNIT=smo_prec BUILD=precoder``, misses hold at the fast corner by 0.6 ps
+  (total -2.2 ps) after one attempt, on seven bits of the grid writer's run address, each from the register back
+  into itself: ``u_grid.run_addr_q[34]`` (-0.6 ps), ``u_grid.run_addr_q[22]`` (-0.5 ps), ``u_grid.run_addr_q[44]``
+  (-0.4 ps) and four more within 0.3 ps. No second attempt was made in the time.
 * The fast-corner Liberty files of the XOR2x2 and XNOR2x2 cells hold a non-unate timing group that the slow-corner
   files lack. The timer drops it with a warning and times those cells at the fast corner by their positive and
   negative unate groups alone.
@@ -310,8 +314,8 @@ Sign-off steps not yet run
 
 * ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
   Laid out: smo_cmac, smo_demap, smo_jobq, smo_rd_dma, smo_seq, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma, all
-  of the uplink build. Not laid out: smo_ldl and smo_ssor, and no unit of the precoder build (smo_prec and
-  the units built with ``PRECODER=1``).
+  of the uplink build, and smo_prec of the precoder build. Not laid out: smo_ldl and smo_ssor, and none of the
+  units built with ``PRECODER=1``.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the uplink build's worst ideal-clock path from smo_seq into smo_tile, are timed by
   synthesis only.

@@ -64,7 +64,7 @@ manager for all data.
 | Line and branch coverage of `rtl/`, from top-level tests of both builds | 90% each | 97.3% of lines, 95.3% of branches | `make coverage` |
 | Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build | no negative slack after layout | +4 ps by the synthesis layout estimate, -501 ps unbuffered under ideal clocks | `make synth` |
 | The same, synthesis only, precoder build | no negative slack after layout | +16 ps by the synthesis layout estimate, -309 ps unbuffered under ideal clocks | `make synth BUILD=precoder` |
-| Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by smo_cmac, smo_sinr, smo_wr_dma, smo_demap and smo_stat_mux; missed on hold by smo_jobq (-23 ps at BC) and smo_rd_dma (-103 ps at BC, -207 ps at WC) after two attempts each, and smo_tile (-8 ps at BC) and smo_seq (-16 ps at BC) after one; not yet laid out: smo_ldl, smo_ssor and the precoder build's units | `make pnr UNIT=<unit>` |
+| Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by smo_cmac, smo_sinr, smo_wr_dma, smo_demap and smo_stat_mux; missed on hold by smo_jobq (-23 ps at BC) and smo_rd_dma (-103 ps at BC, -207 ps at WC) after two attempts each, and smo_tile (-8 ps at BC), smo_seq (-16 ps at BC) and smo_prec of the precoder build (-0.6 ps at BC) after one; not yet laid out: smo_ldl, smo_ssor and the units built with PRECODER=1 | `make pnr UNIT=<unit>` |
 | The array (smo_cmac) after layout | measured | +123 ps setup at WC, +4 ps hold at BC, core 99,554 um2 at 57.4% utilization, 161 mW (WC) and 267 mW (BC), no macros | `make pnr UNIT=smo_cmac` |
 | Routed netlists equal to their RTL | every unit proved | proved for every unit in the table below, macros compared at their pins | `make pnr UNIT=<unit>` |
 
@@ -90,7 +90,7 @@ f31e8d8, under the flow configuration of the commit named in the last column (65
 endpoints, with the total negative slack after the slash where there is one; power is the flow's estimate at its
 default switching activity. Run time and peak memory are those of `/usr/bin/time -v make pnr UNIT=...` with 4 cores
 on a machine shared with other jobs (load average 13 to 50), and include the equivalence check of the routed
-netlist. `make pnr` over a whole build has not been run in one call. Setup at the fast corner is met by every unit,
+netlist (and, for smo_demap and smo_prec, the synthesis). `make pnr` over a whole build has not been run in one call. Setup at the fast corner is met by every unit,
 by 552 ps or more.
 
 | Unit | Setup, WC (ps) | Hold, BC (ps) | Hold, WC (ps) | Core (um2), utilization | Cells, macros | Power WC / BC (mW) | Routed, DRC, antennas | Routed netlist equal to RTL | Time, peak memory | Config |
@@ -106,6 +106,7 @@ by 552 ps or more.
 | smo_tile | +309 | -8 / -4,296 | +31 | 14,802, 70.2% | 61,678, 30 | 101 / 113 | all, 0, 0 | proved, macros as black boxes | 7:05, 1.0 GB | 2a4fa4e |
 | smo_demap | +536 | +6 | +32 | 8,002, 59.0% | 35,735, 0 | 4.62 / 7.43 | all, 0, 0 | proved | 6:07, 0.9 GB | 654fc68 |
 | smo_stat_mux | +535 | +10 | +30 | 28, 57.6% | 142, 0 | 0.047 / 0.075 | all, 0, 0 | proved | 1:01, 0.4 GB | 2a4fa4e |
+| smo_prec (precoder build) | +372 | -1 / -2 | +55 | 6,327, 61.2% | 16,852, 8 | 24.8 / 26.7 | all, 0, 0 | proved, macros as black boxes | 2:30, 0.5 GB | 2a4fa4e |
 
 Every row is by `make pnr UNIT=<unit>`. Where a unit misses, its worst paths are listed in `doc/known_issues.rst`.
 
