@@ -95,18 +95,18 @@ by 552 ps or more.
 
 | Unit | Setup, WC (ps) | Hold, BC (ps) | Hold, WC (ps) | Core (um2), utilization | Cells, macros | Power WC / BC (mW) | Routed, DRC, antennas | Routed netlist equal to RTL | Time, peak memory | Config |
 |---|---|---|---|---|---|---|---|---|---|---|
-| smo_cmac | +123 | +4 | +63 | 99,554, 57.4% | 432,896, 0 | 161 / 267 | all, 0, 0 | proved | 55:28, 5.6 GB | 2a4fa4e |
+| smo_cmac | +123 | +3.6 | +63 | 99,554, 57.4% | 432,896, 0 | 161 / 267 | all, 0, 0 | proved | 55:28, 5.6 GB | 2a4fa4e |
 | smo_rd_dma (first attempt) | +222 | -110 / -243,439 | -215 / -447,637 | 29,044, 57.9% | 59,225, 40 | 122 / 130 | all, 0, 0 | proved, macros as black boxes | 9:47, 1.1 GB | 654fc68 |
 | smo_rd_dma (second attempt) | +218 | -103 / -82,394 | -207 / -132,342 | 29,044, 62.4% | 72,015, 40 | 123 / 131 | all, 0, 0 | proved, macros as black boxes | 3:23, 1.2 GB | 2a4fa4e |
 | smo_jobq (first attempt) | +158 | -25 / -44 | +44 | 20,416, 58.8% | 83,798, 2 | 16.6 / 23.6 | all, 0, 0 | proved, macros as black boxes | 19:43, 1.9 GB | 654fc68 |
 | smo_jobq (second attempt) | +134 | -23 / -32 | +34 | 20,416, 59.5% | 85,515, 2 | 16.7 / 23.6 | all, 0, 0 | proved, macros as black boxes | 5:38, 1.9 GB | 2a4fa4e |
 | smo_seq | +323 | -16 / -29,341 | +11 | 19,531, 76.2% | 123,546, 0 | 15.5 / 25.1 | all, 0, 0 | proved | 7:48, 2.1 GB | 2a4fa4e |
-| smo_sinr | +264 | +6 | +37 | 18,188, 60.8% | 86,423, 0 | 12.2 / 19.8 | all, 0, 0 | proved | 19:52, 2.2 GB | 2a4fa4e |
-| smo_wr_dma | +348 | +3 | +19 | 17,304, 63.9% | 78,436, 12 | 46 / 54.5 | all, 0, 0 | proved, macros as black boxes | 6:14, 2.1 GB | 2a4fa4e |
-| smo_tile | +309 | -8 / -4,296 | +31 | 14,802, 70.2% | 61,678, 30 | 101 / 113 | all, 0, 0 | proved, macros as black boxes | 7:05, 1.0 GB | 2a4fa4e |
-| smo_demap | +536 | +6 | +32 | 8,002, 59.0% | 35,735, 0 | 4.62 / 7.43 | all, 0, 0 | proved | 6:07, 0.9 GB | 654fc68 |
-| smo_stat_mux | +535 | +10 | +30 | 28, 57.6% | 142, 0 | 0.047 / 0.075 | all, 0, 0 | proved | 1:01, 0.4 GB | 2a4fa4e |
-| smo_prec (precoder build) | +372 | -1 / -2 | +55 | 6,327, 61.2% | 16,852, 8 | 24.8 / 26.7 | all, 0, 0 | proved, macros as black boxes | 2:30, 0.5 GB | 2a4fa4e |
+| smo_sinr | +264 | +6.4 | +37 | 18,188, 60.8% | 86,423, 0 | 12.2 / 19.8 | all, 0, 0 | proved | 19:52, 2.2 GB | 2a4fa4e |
+| smo_wr_dma | +348 | +3.1 | +19 | 17,304, 63.9% | 78,436, 12 | 46 / 54.5 | all, 0, 0 | proved, macros as black boxes | 6:14, 2.1 GB | 2a4fa4e |
+| smo_tile | +309 | -7.9 / -4,296 | +31 | 14,802, 70.2% | 61,678, 30 | 101 / 113 | all, 0, 0 | proved, macros as black boxes | 7:05, 1.0 GB | 2a4fa4e |
+| smo_demap | +536 | +6.5 | +32 | 8,002, 59.0% | 35,735, 0 | 4.62 / 7.43 | all, 0, 0 | proved | 6:07, 0.9 GB | 654fc68 |
+| smo_stat_mux | +535 | +9.9 | +30 | 28, 57.6% | 142, 0 | 0.047 / 0.075 | all, 0, 0 | proved | 1:01, 0.4 GB | 2a4fa4e |
+| smo_prec (precoder build) | +372 | -0.6 / -2.2 | +55 | 6,327, 61.2% | 16,852, 8 | 24.8 / 26.7 | all, 0, 0 | proved, macros as black boxes | 2:30, 0.5 GB | 2a4fa4e |
 
 Every row is by `make pnr UNIT=<unit>`. Where a unit misses, its worst paths are listed in `doc/known_issues.rst`.
 
