@@ -74,7 +74,8 @@ module smo_seq_prec
   logic  [SMO_LAYER_CNT_W-1:0]                   rows_q;
   logic  [           COLS-1:0][  SMO_NORM_W-1:0] norm_q;
   logic                                          gram_valid_q;
-  logic  [           COLS-1:0][  SMO_NORM_W-1:0] gram_re_q;
+  logic                                          norm_add;
+  logic  [           COLS-1:0][  SMO_NORM_W-1:0] addend_q;
   logic  [           COLS-1:0][SMO_PREC_Q_W-1:0] scale_q_q;
   logic  [           COLS-1:0][SMO_PREC_T_W-1:0] scale_t_q;
 
@@ -187,8 +188,14 @@ module smo_seq_prec
 
   // Each readout row adds its CMACs' |W16|^2 terms to the column's norm. The
   // accumulators are exact and never negative here, so their low bits are the
-  // value. The rows are registered before the add, because the array's readout
-  // register and a 37-bit add in one cycle missed 480 MHz by 277 ps.
+  // value. A row is registered before its add, as zero when it is not counted,
+  // so the sums add every cycle. The readout register straight into the add
+  // missed 480 MHz by 277 ps, and the row count in front of it by 309 ps.
+  assign norm_add = gram_valid &&
+      ((state_q == PREC_NORM && norm_go && word_q == 2'(WORDS - 1)) ||
+       (state_q == PREC_READ && rows_q != SMO_LAYER_CNT_W'(ROWS) &&
+        !(gram_valid_q && rows_q == SMO_LAYER_CNT_W'(ROWS - 1))));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gram_valid_q <= 1'b0;
@@ -198,17 +205,19 @@ module smo_seq_prec
   end
 
   for (genvar c = 0; c < COLS; c++) begin : g_norm
-    always_ff @(posedge clk) begin
-      if (gram_valid) begin
-        gram_re_q[c] <= gram[c].re[SMO_NORM_W-1:0];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        addend_q[c] <= '0;
+      end else begin
+        addend_q[c] <= norm_add ? gram[c].re[SMO_NORM_W-1:0] : '0;
       end
     end
 
     always_ff @(posedge clk) begin
       if (state_q == PREC_NORM) begin
         norm_q[c] <= '0;
-      end else if (state_q == PREC_READ && gram_valid_q && rows_q != SMO_LAYER_CNT_W'(ROWS)) begin
-        norm_q[c] <= norm_q[c] + gram_re_q[c];
+      end else begin
+        norm_q[c] <= norm_q[c] + addend_q[c];
       end
     end
   end
