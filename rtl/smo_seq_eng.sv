@@ -171,6 +171,7 @@ module smo_seq_eng
   logic                                                                 weight_last_col;
   logic                                                                 back_prec;
   logic                                                                 back_weight_pass;
+  logic                                                                 back_reads;
   logic                                                                 back_last_load;
 
   // Precoding part
@@ -814,12 +815,15 @@ module smo_seq_eng
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // Tile reads for whitening and weight passes, data the next cycle
-  assign seq_tile_chan_rd_en = front_whiten_go ||
-      ((back_q == BACK_SIZE || back_q == BACK_LOAD) && back_acc_go);
-  assign seq_tile_chan_rd_buf = front_whiten_go ? front_buf_q : back_buf_q;
-  assign seq_tile_chan_rd_col = front_whiten_go ? eng_col_q : weight_col_q;
-  assign seq_tile_chan_rd_word = front_whiten_go ? white_word_q[1:0] : weight_word_q;
+  // Tile reads for whitening and weight passes, data the next cycle. The address is
+  // the back's whenever the back reads, else the front's, which is what the
+  // whitening grant would pick in every cycle with a read. The grant comes too late
+  // for the tile's read decode (-501 ps under ideal clocks).
+  assign back_reads = back_weight_pass && back_acc_go;
+  assign seq_tile_chan_rd_en = front_whiten_go || back_reads;
+  assign seq_tile_chan_rd_buf = back_reads ? back_buf_q : front_buf_q;
+  assign seq_tile_chan_rd_col = back_reads ? weight_col_q : eng_col_q;
+  assign seq_tile_chan_rd_word = back_reads ? weight_word_q : white_word_q[1:0];
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the size tag is read by the checker only, and the apply results go to the output stage
