@@ -65,6 +65,12 @@ leaves 4L + 4 array cycles and two short waits between two applies (one of two c
 of register 3, and the scaling write latency before the first IQ word). The sizing pass recomputes ``Wm``
 because the weight registers hold 16 bits and the row exponent needs all 32 ports first.
 
+Whitening, the precoding copy, sizing and load all read the tile on one port. The read address is the back's
+whenever the back reads and the front's otherwise. The front reads only when the back does not, so this is the
+same address in every cycle with a read, and it is known early in the cycle. Choosing it by the whitening grant,
+which depends on the back's state through the column-scaling margin, left 501 ps too little for the tile's read
+decode under ideal clocks (``make synth``).
+
 The whitening factors of each job slot (``wp``, ``kmin``) are kept from ``ldl_seq_whiten`` until the slot's
 end-of-job item passes. The x shift ``S_i = em + eh + 2*kmin + ey - sw_i`` is formed per layer when the weights
 are handed to the apply, and the output stage rounds and saturates each sum to 18 bits as the arithmetic
@@ -129,7 +135,8 @@ whitening item still arrives (with ``kmin`` 0) and is kept as usual, so ``E = eh
 After the load the back waits while smo_seq_prec runs the rest. ``NORM`` of register k waits until the ``TLOAD``
 write of that register has landed, with the same margin rule as the column scaling of a detection PRB. The
 readout shifts follow in the next cycles, and the eight rows that come back (five cycles after each shift) are
-added per column. The norm item ``{slot, prb, n_layers, norm}`` then goes out on ``seq_prec_norm``, with the
+added per column. Each row is registered before its add, as zero when it is not one of those eight, so the sums
+add in every cycle and no row count sits in front of the adders. The norm item ``{slot, prb, n_layers, norm}`` then goes out on ``seq_prec_norm``, with the
 norms of columns at or above L set to zero. smo_seq_prec then waits for the scale item, takes it and issues
 the four ``TSCALE`` operations, and the back hands the PRB to the apply. Word k of a subcarrier reads register
 k, and register k was scaled at least 3 - k cycles before the last ``TSCALE``. The first word is selected three
