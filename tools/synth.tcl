@@ -60,3 +60,8 @@ report_estimate > $out_dir/estimate.txt
 report_checks -path_count 20 > $out_dir/timing.txt
 write_hints $out_dir/hints
 write_netlist $out_dir/netlist.v
+
+# Paths that cross units, timed on their own
+if {$top eq "smo_top"} {
+  source [file join [file dirname [info script]] paths.tcl]
+}

@@ -31,3 +31,9 @@ synth_line_cmd = python3 tools/synth_summary.py --line $(1)
 # $(call eq_cmd,top,file list,parameters NAME=VALUE,synthesis folder,check folder)
 eq_cmd = python3 tools/eq.py --top $(1) --list $(2) --params "$(3)" --synth $(4) --out $(5) \
 	--libs "$(SYNTH_LIBS)" --macros "$(MACRO_NAMES)" --budget $(EQ_BUDGET) --threads $(JOBS)
+
+# Gate-level run of one top-level test on a netlist, from unknown values, with the cell models'
+# timing left out
+# $(call gate_cmd,file list,netlist and cell models,parameters NAME=VALUE,defines NAME=VALUE,seed,plusargs,log)
+gate_cmd = poppy sim -nospecify $(addprefix +define+,$(4)) $(addprefix -pvalue+,$(3)) -f $(1) $(2) \
+	--top tb_top --seed $(5) $(6) > $(7) 2>&1
