@@ -136,7 +136,9 @@ After the load the back waits while smo_seq_prec runs the rest. ``NORM`` of regi
 write of that register has landed, with the same margin rule as the column scaling of a detection PRB. The
 readout shifts follow in the next cycles, and the eight rows that come back (five cycles after each shift) are
 added per column. Each row is registered before its add, as zero when it is not one of those eight, so the sums
-add in every cycle and no row count sits in front of the adders. The norm item ``{slot, prb, n_layers, norm}`` then goes out on ``seq_prec_norm``, with the
+add in every cycle and no row count sits in front of the adders. Each 37-bit sum adds its low and high halves in
+separate cycles, with the low half's carry registered in between, so it is whole in the cycle the norm item goes
+out. The norm item ``{slot, prb, n_layers, norm}`` then goes out on ``seq_prec_norm``, with the
 norms of columns at or above L set to zero. smo_seq_prec then waits for the scale item, takes it and issues
 the four ``TSCALE`` operations, and the back hands the PRB to the apply. Word k of a subcarrier reads register
 k, and register k was scaled at least 3 - k cycles before the last ``TSCALE``. The first word is selected three
