@@ -335,7 +335,7 @@ Storage
 All state is in flops: whitening factors for two slots (1 Kibit), transposer (two banks, 4 Kibit), M (2 Kibit),
 Gram buffer (36 entries, 2.9 Kibit), the PRB context of each channel buffer (2 x 157 bits) and the output FIFO
 (20 items, 3.3 Kibit, through ``smo_fifo``). The precoder build adds the norms and the readout row before the add
-(2 x 8 x 37 bits), ``q`` and ``t`` (8 x 20 bits), the registered ``seq_prec_out`` item (662 bits), the credit
+(2 x 8 x 37 bits and eight carries), ``q`` and ``t`` (8 x 20 bits), the registered ``seq_prec_out`` item (662 bits), the credit
 count, the job type of each slot, one more bit a FIFO entry and the pulse count of the end-of-job hold.
 
 Checks
