@@ -36,7 +36,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab synth synth-units eq mutants formal coverage format format-check tool-versions clean FORCE
+.PHONY: all ci lint test elab synth synth-units eq gate mutants formal coverage format format-check tool-versions clean FORCE
 
 all: lint test elab
 
@@ -122,6 +122,34 @@ EQ_BUDGET ?= 3600
 
 eq: build/design/$(BUILD).f
 	$(call eq_cmd,$(UNIT),$<,$(if $(filter smo_top $(PRECODER_UNITS),$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR),$(EQ_DIR))
+
+# Gate-level runs of short top-level tests on the netlist of make synth (same BUILD), from
+# unknown values with the PDK's cell models. Too slow for ci.
+GATE_DIR := build/gate/$(BUILD)
+GATE_CELLS := $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+	$(PLATFORM_DIR)/verilog/stdcell/empty.v
+# Tests as name:simulator seed:stimulus seed, both those of the test's RTL run (the seed
+# in dv/tb/tests.list and the one its log prints), so that the cycle counts can be compared
+GATE_TESTS_uplink := smoke:101:2396512672781009151 ssor_smoke:601:16715224634783324865
+GATE_TESTS_precoder := smoke:102:175674519636591608 ssor_smoke:602:13396228188613552453 \
+	precoder_smoke:701:7718265345602634653
+GATE_TESTS ?= $(GATE_TESTS_$(BUILD))
+
+gate:
+	@test -f $(SYNTH_DIR)/netlist.v || { echo "gate: $(SYNTH_DIR)/netlist.v is missing; run make synth BUILD=$(BUILD)"; exit 1; }
+	@test -n "$(strip $(GATE_CELLS))" || { echo "gate: no cell models under $(PLATFORM_DIR)/verilog/stdcell"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	sed -e 's/^module smo_top(/module smo_top_netlist(/' $(SYNTH_DIR)/netlist.v > $(GATE_DIR)/netlist.v
+	status=0; \
+	for run in $(GATE_TESTS); do \
+		test=$${run%%:*}; seeds=$${run#*:}; seed=$${seeds%%:*}; start=$$(date +%s); \
+		$(call gate_cmd,dv/gate/gate_$(BUILD).f,$(GATE_CELLS) $(GATE_DIR)/netlist.v,PRECODER=$(PRECODER_$(BUILD)),SMO_GATE SMO_GATE_PRECODER=$(PRECODER_$(BUILD)),$$seed,+test=$$test +seed=$${seeds#*:} +sinr_dump=$(GATE_DIR)/$$test.sinr.txt,$(GATE_DIR)/$$test.log) \
+			&& grep -qx 'TEST PASSED' $(GATE_DIR)/$$test.log \
+			&& ! grep -q -E 'TEST FAILED|%Error|Error:' $(GATE_DIR)/$$test.log \
+			&& verdict=passed || { verdict=failed; status=1; }; \
+		echo "gate $(BUILD) $$test: $$verdict in $$(( $$(date +%s) - start )) s, $$(grep -h -E 'entry:|^simulated|^gate:' $(GATE_DIR)/$$test.log | tr '\n' ' ')(log $(GATE_DIR)/$$test.log)"; \
+	done; \
+	exit $$status
 
 mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }

@@ -226,7 +226,8 @@ class smo_tb_scoreboard;
   bit fatal_expected;
   int entries_written;
 
-  // SINR monitor
+  // SINR monitor, off where the statistics stream cannot be seen
+  bit stats_watched = 1;
   int sinr_fd;
   longint unsigned stats_total;
 
@@ -676,7 +677,7 @@ class smo_tb_scoreboard;
                       job.good_bytes,
                       job.model_bytes
                       ));
-        if (job.stat_seen.num() != job.expected_stats)
+        if (stats_watched && job.stat_seen.num() != job.expected_stats)
           smo_tb_fail($sformatf(
                       "job %0d gave %0d SINR stats, expected %0d",
                       job.number,

@@ -119,10 +119,12 @@ module tb_top;
     end
   end
 
-  // SINR monitor on the statistics stream into smo_sinr, which carries both exact and SSOR statistics
+  // SINR monitor on the statistics stream into smo_sinr, which carries both exact and SSOR statistics.
+  // The netlist has no such stream, so a gate-level run checks the statistics only as report records.
   smo_tb_env env;
   longint unsigned watchdog_end;
 
+`ifndef SMO_GATE
   always @(posedge clk) begin
     if (env != null && axil.rst_n && u_dut.mux_sinr_stat_valid && u_dut.mux_sinr_stat_ready) begin
       if (smo_tb_verbose)
@@ -135,6 +137,7 @@ module tb_top;
       env.sb.on_stat(u_dut.mux_sinr_stat);
     end
   end
+`endif
 
   initial begin
     smo_tb_cfg cfg;
@@ -160,6 +163,9 @@ module tb_top;
     test.configure(cfg);
     void'($value$plusargs("watchdog=%d", cfg.watchdog_cycles));
     env = new(cfg, axi, axil, int'(PRECODER));
+`ifdef SMO_GATE
+    env.sb.stats_watched = 0;
+`endif
     test.env = env;
     $display("test %s seed %0d precoder %0d watchdog %0d cycles", name, seed, PRECODER,
              cfg.watchdog_cycles);

@@ -1,0 +1,16 @@
+rtl/smo_pkg.sv
+-f rtl/macros/macros.f
++incdir+dv/tb
+dv/model/smo_model_dpi.sv
+dv/model/smo_mem.c
+dv/model/smo_arith.c
+dv/model/smo_model.c
+dv/model/smo_ssor_model.c
+dv/model/smo_prec_absent.c
+dv/tb/smo_tb_axi_if.sv
+dv/tb/smo_tb_axil_if.sv
+dv/tb/smo_tb_axi_chk.sv
+dv/tb/smo_tb_pkg.sv
+dv/gate/smo_gate_chk.sv
+dv/gate/smo_top_gate.sv
+dv/tb/tb_top.sv
