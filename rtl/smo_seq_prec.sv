@@ -52,8 +52,6 @@ module smo_seq_prec
   localparam int unsigned WORDS = SMO_WORDS_PER_RE;
   localparam int unsigned WAIT_W = 3;
   localparam int unsigned MARGIN_W = SMO_LAYER_CNT_W + 2;
-  localparam int unsigned NORM_LO_W = (SMO_NORM_W + 1) / 2;
-  localparam int unsigned NORM_HI_W = SMO_NORM_W - NORM_LO_W;
   // Cycles between the last select of a transposed load and the first select that reads it
   localparam logic [WAIT_W-1:0] LOAD_WAIT = WAIT_W'(SMO_CMAC_TLOAD_WR_LAT - 1);
 
@@ -78,7 +76,6 @@ module smo_seq_prec
   logic                                          gram_valid_q;
   logic                                          norm_add;
   logic  [           COLS-1:0][  SMO_NORM_W-1:0] addend_q;
-  logic  [           COLS-1:0]                   norm_carry_q;
   logic  [           COLS-1:0][SMO_PREC_Q_W-1:0] scale_q_q;
   logic  [           COLS-1:0][SMO_PREC_T_W-1:0] scale_t_q;
 
@@ -192,10 +189,8 @@ module smo_seq_prec
   // Each readout row adds its CMACs' |W16|^2 terms to the column's norm. The
   // accumulators are exact and never negative here, so their low bits are the
   // value. A row is registered before its add, as zero when it is not counted,
-  // so the sums add every cycle. The low half's carry reaches the high half a
-  // cycle later, so a sum is whole in the cycle its norm item goes out. The
-  // readout register straight into the add missed 480 MHz by 277 ps, the row
-  // count in front of it by 309 ps and the whole 37-bit add by 80 ps.
+  // so the sums add every cycle. The readout register straight into the add
+  // missed 480 MHz by 277 ps, and the row count in front of it by 309 ps.
   assign norm_add = gram_valid &&
       ((state_q == PREC_NORM && norm_go && word_q == 2'(WORDS - 1)) ||
        (state_q == PREC_READ && rows_q != SMO_LAYER_CNT_W'(ROWS) &&
@@ -218,27 +213,11 @@ module smo_seq_prec
       end
     end
 
-    logic [NORM_LO_W:0] low_sum;
-
-    assign low_sum = {1'b0, norm_q[c][NORM_LO_W-1:0]} + {1'b0, addend_q[c][NORM_LO_W-1:0]};
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        norm_carry_q[c] <= 1'b0;
-      end else if (state_q == PREC_NORM) begin
-        norm_carry_q[c] <= 1'b0;
-      end else begin
-        norm_carry_q[c] <= low_sum[NORM_LO_W];
-      end
-    end
-
     always_ff @(posedge clk) begin
       if (state_q == PREC_NORM) begin
         norm_q[c] <= '0;
       end else begin
-        norm_q[c][NORM_LO_W-1:0] <= low_sum[NORM_LO_W-1:0];
-        norm_q[c][SMO_NORM_W-1:NORM_LO_W] <= norm_q[c][SMO_NORM_W-1:NORM_LO_W] +
-            addend_q[c][SMO_NORM_W-1:NORM_LO_W] + NORM_HI_W'(norm_carry_q[c]);
+        norm_q[c] <= norm_q[c] + addend_q[c];
       end
     end
   end

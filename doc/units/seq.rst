@@ -136,9 +136,7 @@ After the load the back waits while smo_seq_prec runs the rest. ``NORM`` of regi
 write of that register has landed, with the same margin rule as the column scaling of a detection PRB. The
 readout shifts follow in the next cycles, and the eight rows that come back (five cycles after each shift) are
 added per column. Each row is registered before its add, as zero when it is not one of those eight, so the sums
-add in every cycle and no row count sits in front of the adders. Each 37-bit sum adds its low and high halves in
-separate cycles, with the low half's carry registered in between, so it is whole in the cycle the norm item goes
-out. The norm item ``{slot, prb, n_layers, norm}`` then goes out on ``seq_prec_norm``, with the
+add in every cycle and no row count sits in front of the adders. The norm item ``{slot, prb, n_layers, norm}`` then goes out on ``seq_prec_norm``, with the
 norms of columns at or above L set to zero. smo_seq_prec then waits for the scale item, takes it and issues
 the four ``TSCALE`` operations, and the back hands the PRB to the apply. Word k of a subcarrier reads register
 k, and register k was scaled at least 3 - k cycles before the last ``TSCALE``. The first word is selected three
@@ -335,7 +333,7 @@ Storage
 All state is in flops: whitening factors for two slots (1 Kibit), transposer (two banks, 4 Kibit), M (2 Kibit),
 Gram buffer (36 entries, 2.9 Kibit), the PRB context of each channel buffer (2 x 157 bits) and the output FIFO
 (20 items, 3.3 Kibit, through ``smo_fifo``). The precoder build adds the norms and the readout row before the add
-(2 x 8 x 37 bits and eight carries), ``q`` and ``t`` (8 x 20 bits), the registered ``seq_prec_out`` item (662 bits), the credit
+(2 x 8 x 37 bits), ``q`` and ``t`` (8 x 20 bits), the registered ``seq_prec_out`` item (662 bits), the credit
 count, the job type of each slot, one more bit a FIFO entry and the pulse count of the end-of-job hold.
 
 Checks
