@@ -53,12 +53,12 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
      - Ideal clocks
      - Measured by
    * - smo_top, uplink build
-     - +4 ps
-     - -501 ps
+     - +49 ps
+     - -307 ps
      - ``make synth``
    * - smo_top, precoder build
-     - +16 ps
-     - -309 ps
+     - +60 ps
+     - -247 ps
      - ``make synth BUILD=precoder``
    * - smo_ssor
      - +50 ps
@@ -77,8 +77,8 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
      - -120 ps
      - ``make synth UNIT=smo_sinr``
    * - smo_seq, uplink / precoder
-     - +7 / +28 ps
-     - -89 / -231 ps
+     - +13 / +71 ps
+     - -100 / +29 ps
      - ``make synth UNIT=smo_seq`` (``BUILD=precoder``)
    * - smo_wr_dma, uplink / precoder
      - +90 / +9 ps
@@ -109,28 +109,43 @@ the netlist can be proved equal to the RTL. Each unit had two attempts at its fa
      - +95 ps
      - ``make synth UNIT=smo_stat_mux``
 
-The two smo_top rows are from one run each on the final RTL of the precoder work (main at the merge that
-froze it). The unit rows of the precoder
+The two smo_top rows and the smo_seq rows are from runs after the two sequencer changes below (the tile read
+address and the norm sums). Before them the top gave +4 ps and -501 ps (uplink) and +16 ps and -309 ps
+(precoder), and smo_seq alone +7 / +28 ps and -89 / -231 ps. The unit rows of the precoder
 build and the uplink rows of smo_cmac, smo_wr_dma, smo_tile and smo_jobq were run alone by each unit's designer
 during that work; the other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink netlist
-the precoder work leaves alone behind its ``PRECODER`` parameter. The smo_seq precoder row is its second run. The first
-(-277 ps) failed on the sum of the norm readout rows, which now takes its rows from a register; alone, the unit's
-worst path is then the detection output stage, but inside the precoder build the norm sum is still the worst
-path (see below).
+the precoder work leaves alone behind its ``PRECODER`` parameter.
 
-* Both builds meet 480 MHz by the layout estimate (uplink +4 ps on an array row tree's first-word flag into its
-  accumulator, precoder +16 ps on a multiplier of smo_ldl's lanes), by margins within the estimate's own error,
-  and miss it under ideal clocks. The uplink build's worst ideal-clock path (-501 ps, was -260 ps) runs between
-  units, from the sequencer engine's back-buffer select into the tile unit's channel read shift, and 540 ps of it
-  is one unbuffered net with a fanout of 24, which layout would buffer. The precoder build's twenty worst
-  ideal-clock paths (-309 ps) all end in the sequencer's norm sums, which add the eight registered readout rows of
-  each column in one cycle, after a row-count select with a fanout of 32 and no buffering. The first run of the
-  precoder build, before the readout rows were registered, gave +20 ps and -225 ps (then in smo_sinr's adder).
-  The uplink netlist is the same after the last changes (1,329,568 cells in both runs) and holds no cell of
-  smo_prec. No further attempt was made on either path. The reorder-buffer pointer lookup, which set the top's
-  worst path before (-1,627 ps), has a pipeline stage of its own.
-* The precoder build's units meet their own runs except smo_seq (-231 ps on its output stage, after the norm
-  readout sum was registered in a second attempt), smo_wr_dma (-86 ps on the writer's run address, which holds no grid logic, after two attempts),
+* Both builds meet 480 MHz by the layout estimate (uplink +49 ps, precoder +60 ps, both on paths inside
+  smo_cmac), by margins within the estimate's own error, and miss it under ideal clocks, where no net is
+  buffered yet.
+* The uplink build's worst ideal-clock path was -501 ps, from the sequencer engine's back-buffer select through
+  the whitening grant and the tile read address into the tile unit's channel read shift, with 540 ps on one
+  unbuffered address net of fanout 24. The address is now chosen by the back's own read decision, which comes
+  early in the cycle, instead of the grant. The same path then has +156 ps (uplink) and +121 ps
+  (precoder). Neither sequencer change moves a cycle: the logs and SINR dumps of the smo_seq, smo_tile and
+  small top-level tests are the same as before them, and ``top_full_slot_one_ue`` still takes 200,059 cycles
+  (``make test T='seq_*,tile_*,top_smoke*,top_random_small_a,top_precoder_random*,top_full_slot_one_ue'``).
+* The precoder build's twenty worst ideal-clock paths were -309 ps, all into the sequencer's norm sums after a
+  row-count select with a fanout of 32. The first attempt registers a readout row as zero when it is not counted,
+  so the sums add in every cycle with no select in front. That left a plain 37-bit add at -80 ps, and the
+  build at +60 ps and -247 ps. The second attempt adds the low and high halves of each sum in separate cycles,
+  with the carry registered between them. The norm sums then had +666 ps, but the build gave -6 ps by the
+  layout estimate and -434 ps under ideal clocks, with its twenty worst paths in the sequencer's output stage
+  (nets of fanout 75 to 90 from a stage register), which neither attempt touched and which the first run had
+  not shown. The first attempt's RTL is kept, because it gave the better figures, and the norm sums' -80 ps
+  stands.
+* The uplink build's worst ideal-clock paths are now in smo_wr_dma's pack stage (-307 ps, from the LLR input
+  slice into the pack registers through unbuffered nets of fanout 23, 31 and 193). The run before the change
+  gave -198 ps there. The precoder build's worst ideal-clock paths are in smo_ldl's reciprocal seed (-247 ps)
+  and smo_cmac's partial products (-177 ps). The write DMA, smo_ldl and smo_cmac are outside this change and
+  had no attempt here.
+* Paths from smo_ssor's registers, timed on their own in the same runs (``paths.txt`` of ``make synth``):
+  through the sequencer's grant logic into the array's operand registers +775 ps (uplink) and +691 ps
+  (precoder); through the SSOR offer, the slot reservation and ``tile_seq_iq_ready`` into the tile unit's
+  output queue +1,039 ps and +754 ps; into the sequencer's issue register +498 ps and +444 ps.
+  None needs a change on the sequencer side.
+* The precoder build's units meet their own runs except smo_wr_dma (-86 ps on the writer's run address, which holds no grid logic, after two attempts),
   smo_tile (-95 ps, the IQ fill flag into the input ready, as in the uplink build) and smo_cmac and smo_ldl, whose
   worst paths are those of the uplink build.
 * smo_cmac's worst ideal-clock paths are the column operand into the partial products and the sign carry into the
@@ -142,7 +157,8 @@ path (see below).
   the program's group chain differently. A table lookup of the upper-triangle index was tried and dropped
   (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). The worst path is now the issue
   decision into the in-flight counter.
-* smo_seq's worst path alone is the output stage into its FIFO, in both builds. It had no attempt of its own.
+* smo_seq's worst path alone is the output stage into its FIFO in the uplink build (-100 ps). It had no attempt of
+  its own. In the precoder build's second run above the same stage missed by 434 ps.
 * smo_wr_dma meets the clock alone in the uplink build (+41 ps). In the precoder build the writer's run address
   misses by 86 ps under ideal clocks after two attempts, which moved the grid handshake off the byte counters.
 * smo_jobq misses by 20 ps alone in the uplink build, from the input ``seq_jobq_array_busy`` (given 30% of the
@@ -150,16 +166,91 @@ path (see below).
   smo_seq. Two other paths of about 50 ps were fixed during the precoder work.
 * smo_rd_dma misses by 14 ps in the issue stage's address into the free count; its own run gave +41 ps.
 * smo_sinr's worst path is inside the binary32 adder it shares with smo_ldl.
-* The hand-pipelined smo_cmac, precoder modes included, is proved equal to its netlist by the equivalence checker in
-  both builds (``make eq UNIT=smo_cmac`` and ``make eq UNIT=smo_cmac BUILD=precoder``). The proof leaves the start
-  state free, so reset values rest on simulation. The retimed array of before gave no answer within 2,400 s.
+* Each unit's netlist is proved equal to its RTL on its own, after ``make synth UNIT=...`` of the same unit and
+  build (``make eq UNIT=...``, with ``BUILD=precoder`` for the units of ``PRECODER_UNITS``). The table gives the
+  results of this round; smo_cmac was proved in both builds before, and smo_ssor, which is being rebuilt, was
+  not run. The times are wall times with four threads on a shared, loaded machine.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 22 14 16 30 18
+
+     * - Unit
+       - Build
+       - Cells
+       - Result
+       - Time
+     * - smo_demap
+       - uplink
+       - 27,625
+       - equal
+       - 16 s
+     * - smo_stat_mux
+       - uplink
+       - 133
+       - equal
+       - 2 s
+     * - smo_sinr
+       - uplink
+       - 62,376
+       - equal
+       - 48 s
+     * - smo_rd_dma
+       - uplink / precoder
+       - 35,506 / 35,559
+       - equal / equal
+       - 17 s / 16 s
+     * - smo_wr_dma
+       - uplink / precoder
+       - 50,570 / 50,767
+       - equal / equal
+       - 57 s / 58 s
+     * - smo_jobq
+       - uplink / precoder
+       - 61,432 / 62,470
+       - equal / equal
+       - 34 s / 34 s
+     * - smo_tile
+       - uplink / precoder
+       - 30,973 / 30,503
+       - equal / equal
+       - 43 s / 43 s
+     * - smo_prec
+       - one build
+       - 8,907
+       - equal
+       - 5 s
+     * - smo_seq
+       - uplink / precoder
+       - 67,776 / 72,887
+       - equal / equal
+       - 109 s / 209 s
+     * - smo_ldl
+       - uplink / precoder
+       - 242,681 / not run
+       - no answer / not run
+       - stopped at 9 min / not run
+     * - smo_cmac
+       - uplink / precoder
+       - earlier round
+       - equal / equal
+       - earlier round
+
+* smo_ldl gave no answer. Its uplink check took 10 GiB and was stopped by hand after 9 minutes without a verdict,
+  to free memory for synthesis of the top, and its precoder check was not run. It counts as not proved.
+* The proofs leave the start state free, so reset values rest on simulation. All of them but smo_demap's and
+  smo_stat_mux's take an x of the RTL as any value, because the RTL holds x constants or reads that can pass the
+  end of an array: smo_rd_dma's reorder buffer (320 entries), smo_tile's IQ bank select (three banks),
+  smo_seq's Gram buffer (36 entries) and its output FIFO (20 entries), and smo_ldl's banks. What the netlist does
+  on such a read is therefore not proved.
 * The equivalence check of the whole top (``make eq``) has not given an answer. Its first run stopped because
   synthesis removed two macros of smo_jobq's UE record RAM that held a per-layer byte offset nothing read; that
   field is gone now and the RAM shrank from eight macros to two. A second run, on a netlist with the smaller RAM,
-  was stopped after a few minutes because it took 19 GiB of the machine's 24 GiB. The top is therefore proved equal
-  to its RTL nowhere but in smo_cmac.
-* Paths from smo_ssor's output registers through the sequencer's grant logic into the array's operand enable,
-  and from the SSOR offer to ``tile_seq_iq_ready``, are combinational and were not timed on their own.
+  was stopped after a few minutes because it took 19 GiB of the machine's 24 GiB. It was not run again; the
+  units are proved one by one instead. The units' results do not prove the top, whose netlist is synthesized
+  flat and can differ from the units' netlists across their borders.
+* The branch that changes the row exponent of M (smo_seq, smo_ldl and smo_ssor) was not merged here, so the smo_seq
+  and smo_ldl proofs above are of this branch's RTL only.
 
 Performance and sizes
 ---------------------
@@ -263,6 +354,14 @@ Sign-off steps not yet run
 --------------------------
 
 * ``make pnr`` (layout of each block at the slow and fast corners, equivalence of the routed netlists, a gate-level
-  top-level test from X) is not written, and there is no layout ``syn/config.mk``.
+  top-level test from X) is not written, and there is no layout ``syn/config.mk``. The routed netlist of the top
+  does not exist, so no gate-level run of a routed netlist was made.
+* ``make gate`` runs short top-level tests on the synthesized netlist of ``make synth`` from unknown values,
+  without timing. In the uplink build ``smoke`` (one exact PRB) and ``ssor_smoke`` (two SSOR jobs, five PRBs)
+  passed in 276 s and 587 s (``make gate``); in the precoder build ``smoke``, ``ssor_smoke`` and
+  ``precoder_smoke`` (two precoding PRBs) passed in 93 s, 270 s and 116 s (``make gate BUILD=precoder``). Each
+  run gave the same completion cycles as the RTL run on the same stimulus seed, and no valid, ready or interrupt
+  output was unknown from the first reset on. Longer tests, the SINR statistics inside the block (checked only
+  through the report records in memory) and the cell timing are not checked at gate level.
 * The formal proofs of ``make formal`` cover the parts listed in :doc:`formal`; the rest of the block, SSOR mode
   included, is checked by simulation only.

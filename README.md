@@ -62,8 +62,8 @@ manager for all data.
 | Multipliers of the precoder build | equal to the uplink build's | 256 pairs and 38 of 24x12, the same as the uplink build | `make synth BUILD=precoder` |
 | SRAM of the precoder build | reported beside the uplink build's | 32.547 KiB (42 fakeregfile_32x46, 50 fakeregfile_64x64), the uplink build's plus smo_prec's grid staging | `make synth BUILD=precoder` |
 | Line and branch coverage of `rtl/`, from top-level tests of both builds | 90% each | 97.3% of lines, 95.3% of branches | `make coverage` |
-| Worst setup slack at 480 MHz, slow corner, before layout, uplink build | no negative slack after layout | +4 ps by the synthesis layout estimate, -501 ps unbuffered under ideal clocks | `make synth` |
-| The same, precoder build | no negative slack after layout | +16 ps by the synthesis layout estimate, -309 ps unbuffered under ideal clocks | `make synth BUILD=precoder` |
+| Worst setup slack at 480 MHz, slow corner, before layout, uplink build | no negative slack after layout | +49 ps by the synthesis layout estimate, -307 ps unbuffered under ideal clocks | `make synth` |
+| The same, precoder build | no negative slack after layout | +60 ps by the synthesis layout estimate, -247 ps unbuffered under ideal clocks | `make synth BUILD=precoder` |
 
 The full-slot figures are against the test memory of `doc/interface.rst` (read and write-response latency uniform
 from 240 to 720 cycles).
@@ -82,6 +82,7 @@ precoder build, `doc/precoder.rst`; the design is described in `doc/architecture
 | `make synth` | synthesis at 480 MHz on ASAP7, slow corner; `UNIT=` selects a unit, `BUILD=precoder` the other build |
 | `make synth-units` | every unit synthesized alone, one line of figures each |
 | `make eq` | equivalence of the synthesized netlist with its RTL; `UNIT=` selects a unit (outside CI) |
+| `make gate` | short top-level tests on the netlist of `make synth` from unknown values; `BUILD=precoder` the other build (outside CI, `dv/gate/README.rst`) |
 | `make coverage` | line and branch coverage of `rtl/` from top-level tests of both builds under Verilator |
 | `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`) |
 | `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
