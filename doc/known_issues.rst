@@ -227,17 +227,17 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
        - 109 s / 209 s
      * - smo_ldl
        - uplink / precoder
-       - 242,681 / not run
-       - no answer / not run
-       - stopped at 9 min / not run
+       - 242,681 / 244,674
+       - equal / equal
+       - 273 s / 308 s
      * - smo_cmac
        - uplink / precoder
        - earlier round
        - equal / equal
        - earlier round
 
-* smo_ldl gave no answer. Its uplink check took 10 GiB and was stopped by hand after 9 minutes without a verdict,
-  to free memory for synthesis of the top, and its precoder check was not run. It counts as not proved.
+* smo_ldl's check takes about 10 GiB. A first uplink run, on a machine busy with other jobs, was stopped by hand
+  after 9 minutes without a verdict to free memory for synthesis of the top; the run in the table is the next one.
 * The proofs leave the start state free, so reset values rest on simulation. All of them but smo_demap's and
   smo_stat_mux's take an x of the RTL as any value, because the RTL holds x constants or reads that can pass the
   end of an array: smo_rd_dma's reorder buffer (320 entries), smo_tile's IQ bank select (three banks),
