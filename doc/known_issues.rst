@@ -249,8 +249,10 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
   was stopped after a few minutes because it took 19 GiB of the machine's 24 GiB. It was not run again; the
   units are proved one by one instead. The units' results do not prove the top, whose netlist is synthesized
   flat and can differ from the units' netlists across their borders.
-* The branch that changes the row exponent of M (smo_seq, smo_ldl and smo_ssor) was not merged here, so the smo_seq
-  and smo_ldl proofs above are of this branch's RTL only.
+* The branch that changes the row exponent of M (smo_seq, smo_ldl and smo_ssor) is not merged here. On a scratch
+  merge of it with this branch, not committed, smo_seq (67,555 / 73,446 cells, 94 s / 57 s) and smo_ldl
+  (238,945 / 241,507 cells, 258 s / 264 s) were also proved equal in the uplink and precoder builds. No test was
+  run on that merge.
 
 Performance and sizes
 ---------------------
