@@ -157,8 +157,7 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
   the program's group chain differently. A table lookup of the upper-triangle index was tried and dropped
   (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). The worst path is now the issue
   decision into the in-flight counter.
-* smo_seq's worst path alone is the output stage into its FIFO in the uplink build (-100 ps). It had no attempt of
-  its own. In the precoder build's second run above the same stage missed by 434 ps.
+* smo_seq's worst path alone is the output stage into its FIFO, in both builds. It had no attempt of its own.
 * smo_wr_dma meets the clock alone in the uplink build (+41 ps). In the precoder build the writer's run address
   misses by 86 ps under ideal clocks after two attempts, which moved the grid handshake off the byte counters.
 * smo_jobq misses by 20 ps alone in the uplink build, from the input ``seq_jobq_array_busy`` (given 30% of the
