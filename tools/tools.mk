@@ -40,3 +40,9 @@ eq_cmd = python3 tools/eq.py --top $(1) --list $(2) --params "$(3)" --synth $(4)
 pnr_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 	WORK_HOME=$(abspath $(2)) UNIT=$(3) SYNTH_FOLDER=$(abspath $(4)) NUM_CORES=$(5) \
 	OPENROAD_EXE=$(shell command -v laypnr) finish
+
+# Gate-level run of one top-level test on a netlist, from unknown values, with the cell models'
+# timing left out
+# $(call gate_cmd,file list,netlist and cell models,parameters NAME=VALUE,defines NAME=VALUE,seed,plusargs,log)
+gate_cmd = poppy sim -nospecify $(addprefix +define+,$(4)) $(addprefix -pvalue+,$(3)) -f $(1) $(2) \
+	--top tb_top --seed $(5) $(6) > $(7) 2>&1

@@ -62,8 +62,8 @@ manager for all data.
 | Multipliers of the precoder build | equal to the uplink build's | 256 pairs and 38 of 24x12, the same as the uplink build | `make synth BUILD=precoder` |
 | SRAM of the precoder build | reported beside the uplink build's | 32.547 KiB (42 fakeregfile_32x46, 50 fakeregfile_64x64), the uplink build's plus smo_prec's grid staging | `make synth BUILD=precoder` |
 | Line and branch coverage of `rtl/`, from top-level tests of both builds | 90% each | 97.3% of lines, 95.3% of branches | `make coverage` |
-| Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build | no negative slack after layout | +4 ps by the synthesis layout estimate, -501 ps unbuffered under ideal clocks | `make synth` |
-| The same, synthesis only, precoder build | no negative slack after layout | +16 ps by the synthesis layout estimate, -309 ps unbuffered under ideal clocks | `make synth BUILD=precoder` |
+| Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build | no negative slack after layout | +49 ps by the synthesis layout estimate, -307 ps unbuffered under ideal clocks | `make synth` |
+| The same, synthesis only, precoder build | no negative slack after layout | +60 ps by the synthesis layout estimate, -247 ps unbuffered under ideal clocks | `make synth BUILD=precoder` |
 | Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by smo_cmac, smo_sinr, smo_wr_dma, smo_demap and smo_stat_mux; missed on hold by smo_jobq (-23 ps at BC) and smo_rd_dma (-103 ps at BC, -207 ps at WC) after two attempts each, and smo_tile (-8 ps at BC), smo_seq (-16 ps at BC) and smo_prec of the precoder build (-0.6 ps at BC) after one; not yet laid out: smo_ldl, smo_ssor and the units built with PRECODER=1 | `make pnr UNIT=<unit>` |
 | The array (smo_cmac) after layout | measured | +123 ps setup at WC, +3.6 ps hold at BC, core 99,554 um2 at 57.4% utilization, 161 mW (WC) and 267 mW (BC), no macros | `make pnr UNIT=smo_cmac` |
 | Routed netlists equal to their RTL | every unit proved | proved for every unit in the table below, macros compared at their pins | `make pnr UNIT=<unit>` |
@@ -149,6 +149,7 @@ precoder build, `doc/precoder.rst`; the design is described in `doc/architecture
 | `make synth-units` | every unit synthesized alone, one line of figures each |
 | `make eq` | equivalence of the synthesized netlist with its RTL; `UNIT=` selects a unit (outside CI) |
 | `make pnr` | layout of every unit of the uplink build at both corners, its sign-off figures and the equivalence of each routed netlist with its RTL; `BUILD=precoder` the units of the other build, `UNIT=` one unit (outside CI) |
+| `make gate` | short top-level tests on the netlist of `make synth` from unknown values; `BUILD=precoder` the other build (outside CI, `dv/gate/README.rst`) |
 | `make coverage` | line and branch coverage of `rtl/` from top-level tests of both builds under Verilator |
 | `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`) |
 | `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
