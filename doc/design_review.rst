@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan, and a second
+The plan was reviewed before design work by readers who had only the requirements and the plan, and a second
 set of cases came later from a reading of the plan and the requirements. Each row below is a case that broke the
 plan, what it costs, how the design answers it, and the test or run that covers the answer. Severity is serious
 where the case corrupts data, hangs or misses a target by a wide margin, and minor otherwise. A test named here

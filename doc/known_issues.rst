@@ -122,7 +122,7 @@ figures are not sign-off figures; the units laid out so far are listed under "La
 The two smo_top rows and the smo_seq rows are from runs after the two sequencer changes below (the tile read
 address and the norm sums). Before them the top gave +4 ps and -501 ps (uplink) and +16 ps and -309 ps
 (precoder), and smo_seq alone +7 / +28 ps and -89 / -231 ps. The unit rows of the precoder
-build and the uplink rows of smo_cmac, smo_wr_dma, smo_tile and smo_jobq were run alone by each unit's designer
+build and the uplink rows of smo_cmac, smo_wr_dma, smo_tile and smo_jobq were run alone for each unit
 during that work; the other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink netlist
 the precoder work leaves alone behind its ``PRECODER`` parameter.
 
@@ -396,6 +396,10 @@ Verification
   outstanding, 8-bit beats). The reorder buffer's proof takes 210 to 270 s of processor time and could time out on
   a heavily loaded machine.
 * No sequencer test catches the loss of the front's wait for a channel-buffer release in flight.
+* The reference that the equivalence checker builds from the RTL holds reads whose index can pass the end of
+  their array: the reorder buffer's 320 entries in smo_rd_dma_rob, a read of smo_tile, smo_seq_gram, smo_fifo and
+  smo_ldl's banks. The checker takes the value of such a read as free, so the netlist's behaviour there is not
+  proved. Whether any of these indices can pass the end in operation has not been analysed; no test has seen it.
 * smo_stat_mux's group lock is never exercised, because the two weight units never offer statistics at once.
 * The sequencer's unit tests answer the norm items with factors from a double-precision rule or at random, not
   through smo_ldl's RSQRT, so the bit-exact factors are checked at the top level and in smo_prec's own tests only.
@@ -414,8 +418,6 @@ Verification
   rounding at most, and no top-level test reaches the clamp (a search of 200,000 model PRBs found none).
 * A ``TSCALE`` clears every CMAC accumulator, so it must not fall between a ``NORM`` pass and the end of its
   readout. The sequencer keeps that order by construction; the array does not check it.
-* ``make format-check`` fails on three RTL files that predate the precoder work (smo_pkg.sv, smo_ldl_recip.sv and
-  smo_ldl_table.sv).
 * The ldl unit testbench drops the scalar-service requests in flight at its mid-run reset (3 to 5 per port) and
   checks that every other request on both ports was answered.
 * The cmac, seq and tile testbenches draw different random sequences under Verilator than under the simulator of
