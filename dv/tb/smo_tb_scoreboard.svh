@@ -334,6 +334,8 @@ class smo_tb_scoreboard;
     end
     job = pending[i];
     job.reads[kind] += len + 1;
+    smo_tb_cov().read_burst(kind, job.precode(), job.reads[kind] - (len + 1) < (job.plan.n_groups + 3) / 4,
+                            addr, len, err);
     if (kind == SMO_TB_REGION_DESC && job.desc_read_cycle == 0) job.desc_read_cycle = smo_tb_cycle;
     if (kind inside {SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ} && job.first_data_cycle == 0)
       job.first_data_cycle = smo_tb_cycle;
@@ -385,6 +387,7 @@ class smo_tb_scoreboard;
     if (in_cpl_ring(addr)) begin
       burst.region = SMO_TB_REGION_CPL;
       if (burst.err) fatal_expected = 1;
+      smo_tb_cov().write_burst(SMO_TB_REGION_CPL, addr, burst.len, burst.err);
       foreach (pending[k]) begin
         if (pending[k].entry_seen) continue;
         if (pending[k].outstanding != 0)
@@ -419,6 +422,7 @@ class smo_tb_scoreboard;
                     ));
     end
     burst.job_index = pending[i].number;
+    smo_tb_cov().write_burst(kind, addr, burst.len, burst.err);
     if (smo_tb_verbose)
       smo_tb_note($sformatf(
                   "AW job %0d %s %h len %0d%s",
@@ -598,6 +602,8 @@ class smo_tb_scoreboard;
       smo_tb_fail($sformatf("completion entry at %h with no job pending", addr));
       return;
     end
+    smo_tb_cov().completed(job, any_job(job.number - 1), status, detail, occupancy + 1 == ring_size,
+                           job.number > 0 && addr == cpl_base);
     job.entry_seen = 1;
     job.entry = data;
     job.entry_cycle = smo_tb_cycle;
@@ -793,6 +799,7 @@ class smo_tb_scoreboard;
       return;
     end
     seq = job.prb_seq[int'(stat.prb)];
+    smo_tb_cov().layer_stat(job.plan.is_ssor(), stat.erased);
     key = 8 * int'(stat.prb) + int'(stat.layer);
     if (job.stat_seen.exists(key))
       smo_tb_fail($sformatf(

@@ -11,4 +11,5 @@ dv/tb/smo_tb_axi_if.sv
 dv/tb/smo_tb_axil_if.sv
 dv/tb/smo_tb_axi_chk.sv
 dv/tb/smo_tb_pkg.sv
+dv/tb/smo_tb_cover_units.sv
 dv/tb/tb_top.sv

@@ -86,6 +86,7 @@ module tb_top;
   );
 
   smo_tb_axi_chk u_axi_chk (.axi(axi));
+  smo_tb_cover_regs u_cover_regs (.axil(axil));
 
   // Ports quiet in reset and for two edges after it
   int unsigned edges_after_reset;
