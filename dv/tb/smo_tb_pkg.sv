@@ -13,4 +13,5 @@ package smo_tb_pkg;
   `include "smo_tb_scoreboard.svh"
   `include "smo_tb_env.svh"
   `include "smo_tb_tests.svh"
+  `include "smo_tb_cover_tests.svh"
 endpackage

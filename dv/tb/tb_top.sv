@@ -153,6 +153,7 @@ module tb_top;
     cfg.test_name = name;
     cfg.seed = seed;
     test = smo_tb_make_test(name);
+    if (test == null) test = smo_tb_make_cover_test(name);
     if (test == null) begin
       $display("TEST FAILED: no test named %s", name);
       $fatal(1, "unknown test");
