@@ -74,6 +74,24 @@ class smo_tb_test_prb_mix extends smo_tb_test_precode;
         jobs++;
       end
     end
+    // Identical columns and little noise erase layers in SSOR mode too
+    begin
+      smo_tb_job job = env.builder.simple_job(60, 2, 1, 4, 16'h0001);
+      smo_tb_ue  second = new();
+      second.n_layers = 1;
+      second.qm = '{4, 0, 0, 0, 0, 0, 0, 0};
+      job.ues.push_back(second);
+      job.groups[0].n_ue = 2;
+      job.groups[0].ue[1] = 1;
+      job.identical_columns = 2;
+      for (int p = 0; p < 32; p++) begin
+        job.noise[p] = 1;
+        job.chan_shift[p] = 0;
+      end
+      job.set_ssor(2, 128);
+      env.submit(placed(job), 0);
+      jobs++;
+    end
     if (env.precoder_build) begin
       int layers[5] = '{1, 2, 3, 6, 8};
       smo_tb_job job = precode_job(40, 1, 1, 16'h0001);
@@ -125,9 +143,114 @@ class smo_tb_test_read_error_channel extends smo_tb_test;
   endtask
 endclass
 
+// A completion ring of two: entries that wrap it and fill it for jobs rung one at a time
+class smo_tb_test_ring_alone extends smo_tb_test;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 200_000;
+    cfg.fast_memory();
+  endfunction
+
+  task wait_entries(int count);
+    for (int cycle = 0; cycle < 50_000; cycle++) begin
+      if (env.sb.entries_written >= count) return;
+      env.regs.wait_cycles(1);
+    end
+    smo_tb_fail($sformatf(
+                "%0d completion entries written, expected %0d", env.sb.entries_written, count));
+  endtask
+
+  virtual task run();
+    env.cpl_log2 = 1;
+    env.init_block();
+    for (int i = 0; i < 3; i++) begin
+      env.submit(random_job(2, 2, 3, 1), 0);
+      env.wait_completed(i + 1);
+    end
+
+    // Software stops reading the ring, so the next two entries fill it
+    env.service_enabled = 0;
+    env.set_irq_enable(4'h0);
+    env.submit(random_job(2, 2, 3, 1), 0);
+    wait_entries(4);
+    env.submit(random_job(2, 2, 3, 1), 0);
+    wait_entries(5);
+    env.set_irq_enable(4'hF);
+    env.service_enabled = 1;
+    env.wait_completed(5);
+  endtask
+endclass
+
+// Reset while an SSOR job and an exact job are in the array, the demapper and smo_sinr
+class smo_tb_test_reset_busy extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 300_000;
+  endfunction
+
+  // Until the SSOR job has given some of its statistics but not all
+  task wait_stats(smo_tb_sb_job job, int limit);
+    for (int cycle = 0; cycle < limit; cycle++) begin
+      if (job.stat_seen.num() >= 8) return;
+      env.regs.wait_cycles(1);
+    end
+    smo_tb_fail($sformatf("the SSOR job gave no statistics within %0d cycles", limit));
+  endtask
+
+  virtual task run();
+    smo_tb_sb_job ssor_job;
+    smo_tb_sb_job exact_job;
+    smo_tb_job job;
+    env.init_block();
+    job = placed(env.builder.simple_job(20, 12, 8, 6, 16'h0421));
+    job.set_ssor(2, 128);
+    env.queue_job(job, 0, -1, ssor_job);
+    job = placed(env.builder.simple_job(40, 12, 4, 4, 16'h0421));
+    env.queue_job(job, 0, -1, exact_job);
+    env.doorbell();
+    wait_stats(ssor_job, 100_000);
+    env.reset_block(rng().range(1, 20), 1);
+    env.init_block();
+    env.completed = 0;
+    env.submit(random_job(), 0);
+    env.wait_completed(1);
+  endtask
+endclass
+
+// Read and write traffic at its limits: eight single-layer 256-QAM UEs over 24 PRBs and 12 data symbols, and in
+// the precoder build a precoding job of eight layers over 24 PRBs and 14 symbols
+class smo_tb_test_traffic_peak extends smo_tb_test_precode;
+  virtual function void configure(smo_tb_cfg cfg);
+    cfg.watchdog_cycles = 400_000;
+  endfunction
+
+  virtual task run();
+    smo_tb_job job = env.builder.simple_job(100, 24, 8, 8, SMO_TB_SLOT_SYMBOLS);
+    int jobs = 1;
+    job.ues.delete();
+    for (int u = 0; u < 8; u++) begin
+      smo_tb_ue ue = new();
+      ue.n_layers = 1;
+      ue.qm = '{8, 0, 0, 0, 0, 0, 0, 0};
+      job.ues.push_back(ue);
+      job.groups[0].ue[u] = u;
+    end
+    job.groups[0].n_ue = 8;
+    void'(placed(job));
+    env.init_block();
+    env.submit(job, 0);
+    if (env.precoder_build) begin
+      env.submit(placed(precode_job(10, 24, 8, 16'h3FFF)), 0);
+      jobs++;
+    end
+    env.wait_completed(jobs);
+  endtask
+endclass
+
 function automatic smo_tb_test smo_tb_make_cover_test(string name);
   smo_tb_test_prb_mix prb_mix;
   smo_tb_test_read_error_channel read_error_channel;
+  smo_tb_test_ring_alone ring_alone;
+  smo_tb_test_reset_busy reset_busy;
+  smo_tb_test_traffic_peak traffic_peak;
   case (name)
     "prb_mix": begin
       prb_mix = new();
@@ -136,6 +259,18 @@ function automatic smo_tb_test smo_tb_make_cover_test(string name);
     "read_error_channel": begin
       read_error_channel = new();
       return read_error_channel;
+    end
+    "ring_alone": begin
+      ring_alone = new();
+      return ring_alone;
+    end
+    "reset_busy": begin
+      reset_busy = new();
+      return reset_busy;
+    end
+    "traffic_peak": begin
+      traffic_peak = new();
+      return traffic_peak;
     end
     default: return null;
   endcase

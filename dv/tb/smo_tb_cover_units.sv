@@ -73,13 +73,17 @@ module smo_tb_cover_tile (
   );
 endmodule
 
-// The sequencer also reports the array busy, which stands for smo_cmac
-module smo_tb_cover_seq (
+// The sequencer also reports the array busy, which stands for smo_cmac. Its precoding credits exist only in
+// the precoder build.
+module smo_tb_cover_seq #(
+    parameter bit PRECODER = 1'b0
+) (
     input logic clk,
     input logic rst_n
 );
   always @(posedge clk) begin
-    if (rst_n === 1'b1) smo_tb_pkg::smo_tb_cov().precode_credit(int'(smo_seq.credits_q));
+    if (PRECODER && rst_n === 1'b1)
+      smo_tb_pkg::smo_tb_cov().precode_credit(int'(smo_seq.credits_q));
   end
 
   smo_tb_cover_reset #(
@@ -261,7 +265,9 @@ bind smo_tile smo_tb_cover_tile u_cover (
     .clk  (clk),
     .rst_n(rst_n)
 );
-bind smo_seq smo_tb_cover_seq u_cover (
+bind smo_seq smo_tb_cover_seq #(
+    .PRECODER(PRECODER)
+) u_cover (
     .clk  (clk),
     .rst_n(rst_n)
 );
