@@ -1,7 +1,8 @@
 // Directed tests for cover points that the other tests of make coverage leave open
 
 // Every layer class and modulation mix in exact and SSOR mode, every SSOR sweep count against five omega
-// ranges, and in the precoder build a precoding job of every layer class
+// ranges, identical columns in SSOR mode, and in the precoder build a precoding job of every layer class and one
+// with identical columns
 class smo_tb_test_prb_mix extends smo_tb_test_precode;
   virtual function void configure(smo_tb_cfg cfg);
     cfg.watchdog_cycles = 800_000;
@@ -94,6 +95,7 @@ class smo_tb_test_prb_mix extends smo_tb_test_precode;
     end
     if (env.precoder_build) begin
       int layers[5] = '{1, 2, 3, 6, 8};
+      smo_tb_ue twin;
       smo_tb_job job = precode_job(40, 1, 1, 16'h0001);
       job.groups.delete();
       job.ues.delete();
@@ -108,6 +110,19 @@ class smo_tb_test_prb_mix extends smo_tb_test_precode;
         job.ues.push_back(ue);
         job.groups.push_back(group);
       end
+      env.submit(placed(job), 0);
+      jobs++;
+
+      // Identical full-scale columns with alpha 1.0, so that rounding takes some pivots below alpha
+      job = precode_job(50, 12, 1, 16'h0001);
+      twin = new();
+      twin.n_layers = 1;
+      job.ues.push_back(twin);
+      job.groups[0].n_ue = 2;
+      job.groups[0].ue[1] = 1;
+      job.identical_columns = 2;
+      job.set_precode(32'h3F80_0000, 0, 0);
+      for (int p = 0; p < 32; p++) job.chan_shift[p] = 0;
       env.submit(placed(job), 0);
       jobs++;
     end
