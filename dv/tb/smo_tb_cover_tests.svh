@@ -195,33 +195,39 @@ class smo_tb_test_ring_alone extends smo_tb_test;
   endtask
 endclass
 
-// Reset while an SSOR job and an exact job are in the array, the demapper and smo_sinr
+// Reset while the array, the demapper and smo_sinr are busy: once an SSOR job with an exact job behind it has
+// written LLRs, or in the precoder build once a precoding job has written grid beats. The memory is fast, so
+// that the units rather than the reads set the pace.
 class smo_tb_test_reset_busy extends smo_tb_test_precode;
   virtual function void configure(smo_tb_cfg cfg);
     cfg.watchdog_cycles = 300_000;
+    cfg.fast_memory();
   endfunction
 
-  // Until the SSOR job has given some of its statistics but not all
-  task wait_stats(smo_tb_sb_job job, int limit);
+  task wait_output(smo_tb_sb_job job, int limit);
     for (int cycle = 0; cycle < limit; cycle++) begin
-      if (job.stat_seen.num() >= 8) return;
+      if (job.llr_bytes_seen > 0) return;
       env.regs.wait_cycles(1);
     end
-    smo_tb_fail($sformatf("the SSOR job gave no statistics within %0d cycles", limit));
+    smo_tb_fail($sformatf("job %0d wrote nothing within %0d cycles", job.number, limit));
   endtask
 
   virtual task run();
-    smo_tb_sb_job ssor_job;
-    smo_tb_sb_job exact_job;
+    smo_tb_sb_job first;
+    smo_tb_sb_job second;
     smo_tb_job job;
     env.init_block();
-    job = placed(env.builder.simple_job(20, 12, 8, 6, 16'h0421));
-    job.set_ssor(2, 128);
-    env.queue_job(job, 0, -1, ssor_job);
-    job = placed(env.builder.simple_job(40, 12, 4, 4, 16'h0421));
-    env.queue_job(job, 0, -1, exact_job);
+    if (env.precoder_build) begin
+      env.queue_job(placed(precode_job(20, 12, 8, 16'h3FFF)), 0, -1, first);
+    end else begin
+      job = placed(env.builder.simple_job(20, 12, 8, 6, 16'h0421));
+      job.set_ssor(2, 128);
+      env.queue_job(job, 0, -1, first);
+      env.queue_job(placed(env.builder.simple_job(40, 12, 4, 4, 16'h0421)), 0, -1, second);
+    end
     env.doorbell();
-    wait_stats(ssor_job, 100_000);
+    wait_output(first, 100_000);
+    env.regs.wait_cycles(rng().range(0, 200));
     env.reset_block(rng().range(1, 20), 1);
     env.init_block();
     env.completed = 0;
@@ -231,10 +237,15 @@ class smo_tb_test_reset_busy extends smo_tb_test_precode;
 endclass
 
 // Read and write traffic at its limits: eight single-layer 256-QAM UEs over 24 PRBs and 12 data symbols, and in
-// the precoder build a precoding job of eight layers over 24 PRBs and 14 symbols
+// the precoder build a precoding job of eight layers over 24 PRBs and 14 symbols, with slow memory
 class smo_tb_test_traffic_peak extends smo_tb_test_precode;
+  // Late responses keep more reads and writes outstanding
   virtual function void configure(smo_tb_cfg cfg);
     cfg.watchdog_cycles = 400_000;
+    cfg.rd_latency_min  = 600;
+    cfg.rd_latency_max  = 1400;
+    cfg.wr_latency_min  = 1500;
+    cfg.wr_latency_max  = 2500;
   endfunction
 
   virtual task run();
