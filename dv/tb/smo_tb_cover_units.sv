@@ -190,9 +190,11 @@ module smo_tb_cover_sinr (
   smo_tb_cover_reset #(
       .UNIT(smo_tb_pkg::SMO_TB_UNIT_SINR)
   ) u_reset (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .busy (smo_sinr.queue_valid_q != '0 || smo_sinr.slot_report_q != '0)
+      .busy (smo_sinr.queue_valid_q != '0 || smo_sinr.slot_report_q != '0 || smo_sinr.slot_adding ||
+             smo_sinr.ldl_sinr_stat_valid || smo_sinr.demap_sinr_evm_valid || smo_sinr.sinr_ldl_req_valid ||
+             smo_sinr.sinr_wr_rpt_valid)
   );
 endmodule
 
@@ -220,9 +222,10 @@ module smo_tb_cover_prec (
   smo_tb_cover_reset #(
       .UNIT(smo_tb_pkg::SMO_TB_UNIT_PREC)
   ) u_reset (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .busy (smo_prec.u_grid.runs_pending_q != '0 || smo_prec.seq_prec_out_valid)
+      .busy (smo_prec.u_grid.runs_pending_q != '0 || smo_prec.seq_prec_out_valid || smo_prec.prec_wr_grid_valid ||
+             smo_prec.seq_prec_norm_valid || smo_prec.prec_ldl_req_valid)
   );
 endmodule
 
