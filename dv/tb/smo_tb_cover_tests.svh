@@ -263,7 +263,10 @@ class smo_tb_test_traffic_peak extends smo_tb_test_precode;
     void'(placed(job));
     env.init_block();
     env.submit(job, 0);
+    // W beats taken three cycles in ten, slower than the grid comes, so that smo_prec runs out of credits
     if (env.precoder_build) begin
+      env.wait_completed(1);
+      env.cfg.wready_pct = 30;
       env.submit(placed(precode_job(10, 24, 8, 16'h3FFF)), 0);
       jobs++;
     end
