@@ -146,11 +146,17 @@ formal:
 	done; \
 	exit $$status
 
-# Line and branch coverage of rtl/ from top-level tests built with Verilator
+# Line and branch coverage of rtl/ and the test plan's cover bins, from top-level tests built with Verilator
 COV_DIR := build/coverage
 COV_FLOOR := 90
 COV_TESTS := random_small_b fetch_error read_error_slow regs desc_rule_07 desc_rule_13 ring_wrap \
 	cpl_write_error write_error backpressure_all reset_traffic ssor_random ssor_mode_change
+# The rest of the descriptor rules, the full completion ring, resets in SSOR jobs, identical columns and the
+# directed tests of the cover points
+COV_TESTS += desc_rule_01 desc_rule_02 desc_rule_03 desc_rule_04 desc_rule_05 desc_rule_06 desc_rule_08 \
+	desc_rule_09 desc_rule_10 desc_rule_11 desc_rule_12 desc_rule_14 desc_rule_15 desc_rule_16 desc_rule_17 \
+	unsupported_precode cpl_full ssor_reset identical_columns prb_mix read_error_channel ring_alone reset_busy \
+	traffic_peak
 COV_ARGS_random_small_b := +seed=112 +test=random +jobs=6 +backpressure=85
 COV_ARGS_fetch_error := +seed=163 +test=fetch_error
 COV_ARGS_read_error_slow := +seed=162 +test=read_error +slow
@@ -164,10 +170,35 @@ COV_ARGS_backpressure_all := +seed=113 +test=random +jobs=4 +backpressure=35
 COV_ARGS_reset_traffic := +seed=167 +test=reset_traffic
 COV_ARGS_ssor_random := +seed=615 +test=ssor_random +jobs=8 +backpressure=70
 COV_ARGS_ssor_mode_change := +seed=609 +test=ssor_mode_change +wrap
+COV_ARGS_desc_rule_01 := +seed=141 +test=desc_rule +rule=1
+COV_ARGS_desc_rule_02 := +seed=142 +test=desc_rule +rule=2
+COV_ARGS_desc_rule_03 := +seed=143 +test=desc_rule +rule=3
+COV_ARGS_desc_rule_04 := +seed=144 +test=desc_rule +rule=4
+COV_ARGS_desc_rule_05 := +seed=145 +test=desc_rule +rule=5
+COV_ARGS_desc_rule_06 := +seed=146 +test=desc_rule +rule=6
+COV_ARGS_desc_rule_08 := +seed=148 +test=desc_rule +rule=8
+COV_ARGS_desc_rule_09 := +seed=149 +test=desc_rule +rule=9
+COV_ARGS_desc_rule_10 := +seed=150 +test=desc_rule +rule=10
+COV_ARGS_desc_rule_11 := +seed=151 +test=desc_rule +rule=11
+COV_ARGS_desc_rule_12 := +seed=152 +test=desc_rule +rule=12
+COV_ARGS_desc_rule_14 := +seed=154 +test=desc_rule +rule=14
+COV_ARGS_desc_rule_15 := +seed=155 +test=desc_rule +rule=15
+COV_ARGS_desc_rule_16 := +seed=156 +test=desc_rule +rule=16
+COV_ARGS_desc_rule_17 := +seed=157 +test=desc_rule +rule=17
+COV_ARGS_unsupported_precode := +seed=140 +test=desc_rule +rule=0
+COV_ARGS_cpl_full := +seed=165 +test=cpl_full
+COV_ARGS_ssor_reset := +seed=613 +test=ssor_reset
+COV_ARGS_prb_mix := +seed=801 +test=prb_mix
+COV_ARGS_identical_columns := +seed=131 +test=identical_columns
+COV_ARGS_read_error_channel := +seed=802 +test=read_error_channel
+COV_ARGS_ring_alone := +seed=804 +test=ring_alone
+COV_ARGS_reset_busy := +seed=805 +test=reset_busy
+COV_ARGS_traffic_peak := +seed=807 +test=traffic_peak
 
 # The precoder build's logic is reached only from a testbench built with PRECODER = 1
 COV_TESTS_PRECODER := precoder_random precoder_mixed_ring precoder_read_error precoder_write_error \
-	precoder_reset_traffic precoder_grid_4k desc_rule_18
+	precoder_reset_traffic precoder_grid_4k desc_rule_18 desc_rule_19 desc_rule_20 precoder_identical_columns \
+	prb_mix_precoder reset_busy_precoder traffic_peak_precoder
 COV_ARGS_precoder_random := +seed=718 +test=precoder_random +jobs=10 +backpressure=70
 COV_ARGS_precoder_mixed_ring := +seed=712 +test=precoder_mixed_ring
 COV_ARGS_precoder_read_error := +seed=714 +test=precoder_read_error
@@ -175,6 +206,12 @@ COV_ARGS_precoder_write_error := +seed=715 +test=precoder_write_error
 COV_ARGS_precoder_reset_traffic := +seed=717 +test=precoder_reset
 COV_ARGS_precoder_grid_4k := +seed=707 +test=precoder_grid_4k
 COV_ARGS_desc_rule_18 := +seed=708 +test=precoder_rule +rule=18
+COV_ARGS_desc_rule_19 := +seed=709 +test=precoder_rule +rule=19
+COV_ARGS_desc_rule_20 := +seed=710 +test=precoder_rule +rule=20
+COV_ARGS_precoder_identical_columns := +seed=704 +test=precoder_identical_columns
+COV_ARGS_prb_mix_precoder := +seed=803 +test=prb_mix
+COV_ARGS_reset_busy_precoder := +seed=806 +test=reset_busy
+COV_ARGS_traffic_peak_precoder := +seed=808 +test=traffic_peak
 
 $(COV_DIR)/obj/Vtb_top: FORCE
 	@mkdir -p $(COV_DIR)
@@ -205,7 +242,7 @@ $(COV_DIR)/%.dat: $(COV_DIR)/obj/Vtb_top
 coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) \
 		$(addprefix $(COV_DIR)/precoder/,$(addsuffix .dat,$(COV_TESTS_PRECODER)))
 	verilator_coverage --write-info $(COV_DIR)/rtl.info $^
-	python3 dv/tb/coverage_summary.py $(COV_DIR)/rtl.info $(COV_FLOOR)
+	python3 dv/tb/coverage_summary.py $(COV_DIR)/rtl.info $(COV_FLOOR) --plan doc/test_plan.rst $^
 
 format:
 	verible-verilog-format --inplace $(SV_FILES)

@@ -113,3 +113,270 @@ order), ``cmac_precoder_*`` the three array modes and the transposed apply, ``se
 precoding flow against its own model, ``ldl_precoder_*`` and ``ldl_prec_model_xcheck*`` the factorization with
 alpha and the third scalar port, ``wr_dma_prec_*`` the grid port, and the jobq, rd_dma and tile testbenches their
 precoding cases. The test lists name each.
+
+Cover points
+------------
+
+The cover points are covergroups of ``dv/tb/smo_tb_cover.svh``. Most are sampled at the transaction level: the
+scoreboard samples each completion entry with its job, each read and write burst of the memory model and each
+statistic into smo_sinr. What the ports cannot show (the reorder buffer, outstanding writes, the precoding
+credits, the pivot and gain tests of smo_ldl, the demapper's output and each unit's busy state at a reset) is
+sampled by small modules of ``dv/tb/smo_tb_cover_units.sv``, bound to the units beside their checkers, from
+signals the checkers already read. The register port's first access after each reset is sampled in
+``tb_top``.
+
+The same covergroups run under the simulator of ``make test``, but only Verilator's counts are read. Its
+``get_coverage()`` returns 0, so ``dv/tb/coverage_summary.py`` reads the bins from the coverage data files.
+``make coverage`` runs the tests below under Verilator, sums every bin over both builds and fails when a bin of
+this table is missing from the coverage data, when the data holds a bin the table does not name, or when a bin
+is not hit and is not marked as a hole. A hole that is hit fails the run too, so that the list stays true. A
+hole is listed in :doc:`known_issues` with its reason.
+
+The bins are defined as follows.
+
+* A group's PRBs are counted once the job completes OK or WRITE_ERROR. The layer class is 1, 2, 3 to 4, 5 to 7
+  or 8 layers, and the modulation mix is one of the four modulations or ``mixed``. Omega is its value over 128.
+* A mode change is counted for two jobs in ring order that both complete OK, when the later job's descriptor was
+  read before the earlier job's completion entry, so that the two held both slots.
+* A completion entry is ``full`` when it leaves the ring full and ``wrap`` when it is written at index 0 after
+  the first entry since reset. Its job was rung ``back_to_back`` when it was queued before the job ahead of it
+  had its completion entry, else ``alone``.
+* A burst ``page_end`` ends on a 4 KiB boundary. A grid burst of ``16_beats`` is cut at the 16-beat limit.
+* An LLR saturates at +127 or -127, among the bits of its lane's modulation.
+* The reorder buffer's fill is its beats held or reserved (320 is ``full``), and its IDs are the read IDs in
+  use. Outstanding writes are the write DMA's response tags (128 is the ``limit``). The precoding credits are
+  smo_seq's (96 at the start).
+* A unit is busy at a reset when, in the cycle before, it held work: smo_jobq not idle, reorder-buffer beats or
+  planned requests in smo_rd_dma, a channel buffer or IQ word in smo_tile, an apply, Gram entry or demapper item
+  in smo_seq, the array busy flag for smo_cmac, operations in flight or a Gram entry or row of M at smo_ldl,
+  scalar requests or a Gram entry, operation or row at smo_ssor, items in the demapper's stages or queues,
+  statistics, error samples or report work in smo_sinr, response tags or an open burst in smo_wr_dma, and grid
+  runs, items, grid beats, norms or scalar requests in smo_prec.
+* The first register read and write after each reset count as ``first_cycle`` when they are presented in the
+  first cycle after it.
+
+.. list-table:: Cover points
+   :header-rows: 1
+   :widths: 18 18 40 24
+
+   * - Covergroup
+     - Point
+     - Bins
+     - Hit by
+   * - ``cg_prb_detect``
+     - ``cp_mode_layers_mix``
+     - ``exact_l1_qpsk``, ``exact_l1_qam16``, ``exact_l1_qam64``, ``exact_l1_qam256``, ``exact_l2_qpsk``,
+       ``exact_l2_qam16``, ``exact_l2_qam64``, ``exact_l2_qam256``, ``exact_l2_mixed``, ``exact_l3_4_qpsk``,
+       ``exact_l3_4_qam16``, ``exact_l3_4_qam64``, ``exact_l3_4_qam256``, ``exact_l3_4_mixed``, ``exact_l5_7_qpsk``,
+       ``exact_l5_7_qam16``, ``exact_l5_7_qam64``, ``exact_l5_7_qam256``, ``exact_l5_7_mixed``, ``exact_l8_qpsk``,
+       ``exact_l8_qam16``, ``exact_l8_qam64``, ``exact_l8_qam256``, ``exact_l8_mixed``
+     - ``top_prb_mix``
+   * - ``cg_prb_detect``
+     - ``cp_mode_layers_mix``
+     - ``ssor_l1_qpsk``, ``ssor_l1_qam16``, ``ssor_l1_qam64``, ``ssor_l1_qam256``, ``ssor_l2_qpsk``,
+       ``ssor_l2_qam16``, ``ssor_l2_qam64``, ``ssor_l2_qam256``, ``ssor_l2_mixed``, ``ssor_l3_4_qpsk``,
+       ``ssor_l3_4_qam16``, ``ssor_l3_4_qam64``, ``ssor_l3_4_qam256``, ``ssor_l3_4_mixed``, ``ssor_l5_7_qpsk``,
+       ``ssor_l5_7_qam16``, ``ssor_l5_7_qam64``, ``ssor_l5_7_qam256``, ``ssor_l5_7_mixed``, ``ssor_l8_qpsk``,
+       ``ssor_l8_qam16``, ``ssor_l8_qam64``, ``ssor_l8_qam256``, ``ssor_l8_mixed``
+     - ``top_prb_mix``
+   * - ``cg_prb_precode``
+     - ``cp_layers``
+     - ``l1``, ``l2``, ``l3_4``, ``l5_7``, ``l8``
+     - ``top_prb_mix_precoder``, ``top_precoder_mixed_ring``
+   * - ``cg_ssor``
+     - ``cp_sweeps``
+     - ``s1``, ``s2``, ``s3``, ``s4``
+     - ``top_prb_mix``
+   * - ``cg_ssor``
+     - ``cp_omega``
+     - ``below_half``, ``half_to_one``, ``one``, ``one_to_1_5``, ``above_1_5``
+     - ``top_prb_mix``
+   * - ``cg_ssor``
+     - ``x_sweeps_omega``
+     - ``s1_x_below_half``, ``s1_x_half_to_one``, ``s1_x_one``, ``s1_x_one_to_1_5``, ``s1_x_above_1_5``,
+       ``s2_x_below_half``, ``s2_x_half_to_one``, ``s2_x_one``, ``s2_x_one_to_1_5``, ``s2_x_above_1_5``,
+       ``s3_x_below_half``, ``s3_x_half_to_one``, ``s3_x_one``, ``s3_x_one_to_1_5``, ``s3_x_above_1_5``,
+       ``s4_x_below_half``, ``s4_x_half_to_one``, ``s4_x_one``, ``s4_x_one_to_1_5``, ``s4_x_above_1_5``
+     - ``top_prb_mix``
+   * - ``cg_mode_change``
+     - ``cp_change``
+     - ``exact_to_exact``, ``exact_to_ssor``, ``ssor_to_exact``, ``ssor_to_ssor``
+     - ``top_ssor_mode_change_wrap``, ``top_prb_mix``
+   * - ``cg_mode_change``
+     - ``cp_change``
+     - ``exact_to_precode``, ``ssor_to_precode``, ``precode_to_exact``, ``precode_to_ssor``, ``precode_to_precode``
+     - ``top_precoder_mixed_ring``, ``top_precoder_random``
+   * - ``cg_desc_rule``
+     - ``cp_rule``
+     - ``rule_01``, ``rule_02``, ``rule_03``, ``rule_04``, ``rule_05``, ``rule_06``, ``rule_07``, ``rule_08``,
+       ``rule_09``, ``rule_10``, ``rule_11``, ``rule_12``, ``rule_13``, ``rule_14``, ``rule_15``, ``rule_16``,
+       ``rule_17``
+     - ``top_desc_rule_01`` to ``top_desc_rule_17``, one rule each
+   * - ``cg_desc_rule``
+     - ``cp_rule``
+     - ``rule_18``, ``rule_19``, ``rule_20``
+     - ``top_desc_rule_18`` to ``top_desc_rule_20``
+   * - ``cg_desc_rule``
+     - ``cp_rule``
+     - ``unsupported_precode``
+     - ``top_unsupported_precode``
+   * - ``cg_read_error``
+     - ``cp_phase``
+     - ``descriptor``, ``ue_table``, ``group_validation``, ``group_generation``, ``noise``
+     - ``top_fetch_error``
+   * - ``cg_read_error``
+     - ``cp_phase``
+     - ``channel``
+     - ``top_read_error_channel``
+   * - ``cg_read_error``
+     - ``cp_phase``
+     - ``iq``
+     - ``top_read_error_slow``
+   * - ``cg_read_error``
+     - ``cp_phase``
+     - ``precode_channel``, ``precode_symbols``
+     - ``top_precoder_read_error``
+   * - ``cg_write_error``
+     - ``cp_region``
+     - ``llr``, ``report``
+     - ``top_write_error``
+   * - ``cg_write_error``
+     - ``cp_region``
+     - ``grid``
+     - ``top_precoder_write_error``
+   * - ``cg_write_error``
+     - ``cp_region``
+     - ``completion``
+     - ``top_cpl_write_error``
+   * - ``cg_cpl_ring``
+     - ``cp_full``
+     - ``full``
+     - ``top_cpl_full``
+   * - ``cg_cpl_ring``
+     - ``cp_wrap``
+     - ``wrap``
+     - ``top_ring_wrap``
+   * - ``cg_cpl_ring``
+     - ``cp_doorbell``
+     - ``alone``, ``back_to_back``
+     - ``top_random_small_b``
+   * - ``cg_cpl_ring``
+     - ``x_full_doorbell``
+     - ``full_x_back_to_back``
+     - ``top_cpl_full``
+   * - ``cg_cpl_ring``
+     - ``x_full_doorbell``
+     - ``full_x_alone``
+     - ``top_ring_alone``
+   * - ``cg_cpl_ring``
+     - ``x_wrap_doorbell``
+     - ``wrap_x_back_to_back``
+     - ``top_ring_wrap``
+   * - ``cg_cpl_ring``
+     - ``x_wrap_doorbell``
+     - ``wrap_x_alone``
+     - ``top_ring_alone``
+   * - ``cg_burst_cut``
+     - ``cp_cut``
+     - ``read_channel_page_end``, ``read_iq_page_end``, ``write_llr_page_end``
+     - ``top_random_small_b``
+   * - ``cg_burst_cut``
+     - ``cp_cut``
+     - ``read_symbols_page_end``, ``write_grid_page_end``, ``write_grid_16_beats``
+     - ``top_precoder_grid_4k``
+   * - ``cg_layer_stat``
+     - ``cp_mode``
+     - ``exact``, ``ssor``
+     - ``top_random_ssor_a``
+   * - ``cg_layer_stat``
+     - ``cp_erased``
+     - ``kept``, ``erased``
+     - ``top_random_small_b``
+   * - ``cg_layer_stat``
+     - ``x_mode_erased``
+     - ``exact_x_kept``, ``exact_x_erased``, ``ssor_x_kept``
+     - ``top_random_ssor_a``
+   * - ``cg_layer_stat``
+     - ``x_mode_erased``
+     - ``ssor_x_erased``
+     - ``top_prb_mix``
+   * - ``cg_ldl_limits``
+     - ``cp_event``
+     - ``pivot_floor_detect``
+     - ``top_identical_columns``
+   * - ``cg_ldl_limits``
+     - ``cp_event``
+     - ``pivot_unreliable``, ``gain_cap``
+     - ``top_random_small_b``, ``top_random_ssor_a``
+   * - ``cg_ldl_limits``
+     - ``cp_event``
+     - ``pivot_floor_precode``
+     - ``top_prb_mix_precoder``
+   * - ``cg_llr_saturation``
+     - ``cp_modulation``
+     - ``qpsk``, ``qam16``, ``qam64``, ``qam256``
+     - ``top_random_small_b``
+   * - ``cg_read_buffer``
+     - ``cp_beats``
+     - ``empty``, ``quarter``, ``half``, ``three_quarters``
+     - ``top_prb_mix``, ``top_precoder_grid_4k``
+   * - ``cg_read_buffer``
+     - ``cp_beats``
+     - ``almost_full``
+     - ``top_precoder_mixed_ring``
+   * - ``cg_read_buffer``
+     - ``cp_beats``
+     - ``full``
+     - ``top_traffic_peak``, ``top_traffic_peak_precoder``
+   * - ``cg_read_buffer``
+     - ``cp_ids``
+     - ``none``, ``some``
+     - ``top_random_small_b``
+   * - ``cg_read_buffer``
+     - ``cp_ids``
+     - ``many``
+     - ``top_precoder_grid_4k``
+   * - ``cg_read_buffer``
+     - ``cp_ids``
+     - ``all_32``
+     - ``top_traffic_peak_precoder``
+   * - ``cg_write_credit``
+     - ``cp_outstanding``
+     - ``none``, ``some``
+     - ``top_random_small_b``
+   * - ``cg_write_credit``
+     - ``cp_outstanding``
+     - ``many``
+     - ``top_precoder_grid_4k``
+   * - ``cg_write_credit``
+     - ``cp_outstanding``
+     - ``limit``
+     - ``top_traffic_peak``
+   * - ``cg_precode_credit``
+     - ``cp_credits``
+     - ``some``, ``all``
+     - ``top_precoder_random``
+   * - ``cg_precode_credit``
+     - ``cp_credits``
+     - ``exhausted``
+     - ``top_traffic_peak_precoder``
+   * - ``cg_reset_busy``
+     - ``cp_unit``
+     - ``jobq``, ``rd_dma``, ``tile``, ``ldl``, ``wr_dma``
+     - ``top_reset_traffic``
+   * - ``cg_reset_busy``
+     - ``cp_unit``
+     - ``seq``, ``cmac``, ``ssor``, ``demap``, ``sinr``
+     - ``top_reset_busy``
+   * - ``cg_reset_busy``
+     - ``cp_unit``
+     - ``prec``
+     - ``top_reset_busy_precoder``
+   * - ``cg_first_access``
+     - ``cp_access``
+     - ``read_first_cycle``, ``write_first_cycle``
+     - ``top_reset_traffic``, ``top_cpl_write_error``
+   * - ``cg_first_access``
+     - ``cp_access``
+     - ``read_later``, ``write_later``
+     - every test, after the reset at its start
