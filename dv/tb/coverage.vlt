@@ -1,6 +1,7 @@
 `verilator_config
 
-// Coverage counts the shipped RTL only: no points in the testbench, the bound checkers or the RAM macro models
+// Line and branch points of the shipped RTL only: none in the testbench, the bound checkers or the RAM macro
+// models. The covergroups of the testbench are counted all the same.
 coverage_off -file "dv/*"
 coverage_off -file "rtl/*_chk.sv"
 coverage_off -file "rtl/macros/*"
