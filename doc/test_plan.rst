@@ -45,6 +45,10 @@ Top level
        ``top_random_ssor_*``
      - Exact and SSOR jobs on one doorbell, in both slots and across a ring wrap, a read error confined to its
        SSOR job, a reset in mid SSOR job, and random mixes under backpressure
+   * - ``top_prb_mix``, ``top_read_error_channel``, ``top_ring_alone``, ``top_reset_busy``, ``top_traffic_peak``
+       and the ``_precoder`` twins of three of them
+     - The cover points the other tests leave open (see "Cover points" below): every PRB mix and SSOR setting, a
+       channel read error, a small ring rung one job at a time, a reset in busy units and peak traffic
    * - ``top_ssor_speed_2sym``, ``top_ssor_speed_4sym``
      - A 273-PRB, 8-layer, 256-QAM job with two and with four data symbols in both modes; SSOR must not be
        slower than exact mode at two data symbols
