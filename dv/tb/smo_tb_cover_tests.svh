@@ -196,17 +196,17 @@ class smo_tb_test_ring_alone extends smo_tb_test;
 endclass
 
 // Reset while the array, the demapper and smo_sinr are busy: once an SSOR job with an exact job behind it has
-// written LLRs, or in the precoder build once a precoding job has written grid beats. The memory is fast, so
-// that the units rather than the reads set the pace.
+// written its first report, or in the precoder build once a precoding job has written grid beats. The memory is
+// fast, so that the units rather than the reads set the pace.
 class smo_tb_test_reset_busy extends smo_tb_test_precode;
   virtual function void configure(smo_tb_cfg cfg);
     cfg.watchdog_cycles = 300_000;
     cfg.fast_memory();
   endfunction
 
-  task wait_output(smo_tb_sb_job job, int limit);
+  task wait_output(smo_tb_sb_job job, bit report, int limit);
     for (int cycle = 0; cycle < limit; cycle++) begin
-      if (job.llr_bytes_seen > 0) return;
+      if (report ? job.report_bytes_seen > 0 : job.llr_bytes_seen > 0) return;
       env.regs.wait_cycles(1);
     end
     smo_tb_fail($sformatf("job %0d wrote nothing within %0d cycles", job.number, limit));
@@ -226,8 +226,8 @@ class smo_tb_test_reset_busy extends smo_tb_test_precode;
       env.queue_job(placed(env.builder.simple_job(40, 12, 4, 4, 16'h0421)), 0, -1, second);
     end
     env.doorbell();
-    wait_output(first, 100_000);
-    env.regs.wait_cycles(rng().range(0, 200));
+    wait_output(first, !env.precoder_build, 100_000);
+    if (env.precoder_build) env.regs.wait_cycles(rng().range(0, 200));
     env.reset_block(rng().range(1, 20), 1);
     env.init_block();
     env.completed = 0;

@@ -1,6 +1,7 @@
 // Samplers of the cover points inside the units, bound to each unit beside its checker
 
-// A reset that falls while the unit was busy in the cycle before
+// A reset that falls while the unit was busy in the cycle before. The edge is the testbench's reset, because
+// a unit's own reset may reach it later than the reset of the units that feed it.
 module smo_tb_cover_reset #(
     parameter int UNIT = 0
 ) (
@@ -8,15 +9,18 @@ module smo_tb_cover_reset #(
     input logic rst_n,
     input logic busy
 );
+  logic tb_rst_n;
   logic busy_q;
   logic running_q;
 
+  assign tb_rst_n = tb_top.axil.rst_n;
+
   always @(posedge clk) begin
-    busy_q <= rst_n && busy;
-    running_q <= rst_n;
+    busy_q <= tb_rst_n && rst_n && busy;
+    running_q <= tb_rst_n;
   end
 
-  always @(negedge rst_n) begin
+  always @(negedge tb_rst_n) begin
     if (running_q === 1'b1 && busy_q === 1'b1)
       smo_tb_pkg::smo_tb_cov().reset_busy(smo_tb_pkg::smo_tb_unit_e'(UNIT));
   end
