@@ -195,12 +195,13 @@ class smo_tb_test_ring_alone extends smo_tb_test;
   endtask
 endclass
 
-// Reset while the array, the demapper and smo_sinr are busy: once an SSOR job with an exact job behind it has
-// written its first report, or in the precoder build once a precoding job has written grid beats. The memory is
-// fast, so that the units rather than the reads set the pace.
+// Resets in busy units, with fast memory so that the units rather than the reads set the pace. An SSOR job with
+// an exact job behind it is reset once it has written LLRs, while the array and the demapper work, and again once
+// it has written its first report, while smo_sinr works. In the precoder build a precoding job is reset once it
+// has written grid beats.
 class smo_tb_test_reset_busy extends smo_tb_test_precode;
   virtual function void configure(smo_tb_cfg cfg);
-    cfg.watchdog_cycles = 300_000;
+    cfg.watchdog_cycles = 400_000;
     cfg.fast_memory();
   endfunction
 
@@ -212,7 +213,7 @@ class smo_tb_test_reset_busy extends smo_tb_test_precode;
     smo_tb_fail($sformatf("job %0d wrote nothing within %0d cycles", job.number, limit));
   endtask
 
-  virtual task run();
+  task reset_after(bit report);
     smo_tb_sb_job first;
     smo_tb_sb_job second;
     smo_tb_job job;
@@ -226,9 +227,14 @@ class smo_tb_test_reset_busy extends smo_tb_test_precode;
       env.queue_job(placed(env.builder.simple_job(40, 12, 4, 4, 16'h0421)), 0, -1, second);
     end
     env.doorbell();
-    wait_output(first, !env.precoder_build, 100_000);
-    if (env.precoder_build) env.regs.wait_cycles(rng().range(0, 200));
+    wait_output(first, report, 100_000);
+    if (!report) env.regs.wait_cycles(rng().range(0, 200));
     env.reset_block(rng().range(1, 20), 1);
+  endtask
+
+  virtual task run();
+    reset_after(0);
+    if (!env.precoder_build) reset_after(1);
     env.init_block();
     env.completed = 0;
     env.submit(random_job(), 0);
