@@ -212,9 +212,19 @@ Performance and sizes
 Verification
 ------------
 
-* The test plan's functional cover points (covergroups) are not written; ``make coverage`` measures line and branch
-  coverage of ``rtl/`` only, from thirteen top-level tests of the uplink build under Verilator, two of them with
-  SSOR jobs, and seven of the precoder build with precoding jobs (97.3% of lines, 95.3% of branches).
+* ``make coverage`` runs 37 top-level tests of the uplink build and 13 of the precoder build under Verilator and
+  gives 97.5% of the lines and 95.8% of the branches of ``rtl/``, and 187 of the test plan's 187 cover bins, so no
+  bin is listed as a hole. Its last run took 13 minutes of wall time on the shared machine (two builds of 4.3 and
+  5.1 minutes, the tests about 4 minutes), and an earlier run under a heavier load took 28. Before the cover
+  points it ran 20 tests, and its time then was not measured here.
+* The ``page_end`` cover bins count every burst that ends on a 4 KiB boundary, so they do not tell a burst the
+  block cut at the page from one whose run simply ends there. ``write_grid_16_beats`` likewise counts every
+  16-beat grid burst.
+* A unit's busy state at a reset is judged from signals its checker reads (queues, counts, valids), picked by name
+  and from the unit documents without reading the RTL, so a unit counted busy may have been waiting on another.
+* The covergroups compile and run under the simulator of ``make test``, but only Verilator's counts are read.
+  Verilator stops finding the built-in ``semaphore`` once a class with a covergroup has been read, so
+  ``smo_tb_cover.svh`` is included after the register driver.
 * smo_wr_dma counts an end-of-job item, report-done item or byte count of a slot's next job from the cycle in which
   the previous job is decided done, and the write DMA's proof assumes nothing of the next job comes earlier. The job
   queue hands a slot over only after the done pulse (read from the RTL, not proved). ``wr_dma_finish_cycle``
