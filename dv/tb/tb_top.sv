@@ -86,6 +86,7 @@ module tb_top;
   );
 
   smo_tb_axi_chk u_axi_chk (.axi(axi));
+  smo_tb_cover_regs u_cover_regs (.axil(axil));
 
   // Ports quiet in reset and for two edges after it
   int unsigned edges_after_reset;
@@ -155,6 +156,7 @@ module tb_top;
     cfg.test_name = name;
     cfg.seed = seed;
     test = smo_tb_make_test(name);
+    if (test == null) test = smo_tb_make_cover_test(name);
     if (test == null) begin
       $display("TEST FAILED: no test named %s", name);
       $fatal(1, "unknown test");
