@@ -28,6 +28,10 @@ manager for all data.
 - QPSK, 16-QAM, 64-QAM and 256-QAM per layer, mixed in one PRB; exact max-log LLRs saturated to 8 bits.
 - Up to 64 PRB groups, 32 UEs and 64 UE layers per job; per-UE LLR addressing in NR layer-mapping and
   frequency-first order; per-layer SINR and EVM report records; completion ring and level interrupt.
+- Weights kept precise across unequal layers and ports: the rows of M = diag(lambda) A^-1 are handed to the array
+  with one exponent each, so a layer 30 dB below another in the same PRB keeps its precision, and the noise
+  variances are floored at 2^-6 of the median port's, so a dead antenna costs the other ports nothing while a port
+  with a blocker keeps its own, smaller weight.
 - Two job slots, read reorder buffer for 32 outstanding reads in any order, 128 outstanding writes, 4 KiB burst
   splitting, read and write errors confined to their own job.
 - SSOR mode for short jobs, in both builds: the job's one to four symmetric sweeps with its relaxation factor give
@@ -50,23 +54,33 @@ manager for all data.
 | Array busy during the full-slot job | at least 65% | 96.6% (one UE), 91.7% (eight UEs) | the same tests, PERF_ARRAY / cycles |
 | Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0005 dB | `make test T='top_case_accuracy_*'` |
 | Effective SINR of QPSK layers measured from the LLRs, 0 to 30 dB after equalization, both channel models | within 0.25 dB | within 0.082 dB | `make test T='top_case_effective_sinr_*'` |
+| Eight layers of one PRB spread over 0 to 30 dB, SINR the weights deliver against double-precision MMSE | within 0.25 dB | 0.175 dB (i.i.d.), 0.32 dB on one layer (rho 0.7, missed) | `make test T='top_case_layer_spread_*'` |
+| Two 4-layer UEs 20 dB apart; a 1-layer QPSK group beside an 8-layer 256-QAM group 25 dB apart | within 0.25 dB | met | `make test T='top_case_two_ues_20db_apart*,top_case_groups_25db_apart*'` |
+| A dead port (zero samples, zero variance) beside 31 ports, delivered SINR, exact and SSOR, 0 to 30 dB | within 0.25 dB | worst 0.14 dB over 2,000 PRBs a point | `make test T=gen_noise_floor_dead_port` (300 PRBs a point) |
+| One port 36 dB louder in noise, one port 10 dB quieter, exact and SSOR | the mode's target | met | `make test T='top_case_noise_*,top_case_ssor_noise_*'` |
 | SSOR, two sweeps, per-layer SINR (reported and delivered by the weights) against double-precision MMSE, 0 to 30 dB, both channel models | within 1 dB of exact mode | within 0.034 dB of MMSE (exact mode is within 0.0005 dB) | `make test T='top_case_ssor_accuracy_*'` |
 | SSOR with one and four sweeps, omega 0.5 to 1.5 | within 1 dB of exact mode | within 0.034 dB of MMSE | `make test T='top_case_ssor_sweeps*'` |
-| 273 PRBs, one 8-layer UE, 256-QAM, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 297,425 cycles (missed) | `make test T=top_ssor_speed_2sym` |
-| The same job with 4 data symbols: exact / SSOR | measured | 171,501 / 313,110 cycles | `make test T=top_ssor_speed_4sym` |
+| 273 PRBs, one 8-layer UE, 256-QAM, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 393,936 cycles (missed) | `make test T=top_ssor_speed_2sym` |
+| The same job with 4 data symbols: exact / SSOR | measured | 171,501 / 385,516 cycles | `make test T=top_ssor_speed_4sym` |
+| An exact job behind a 4-symbol SSOR job in the other slot | measured | done at 552,160 cycles, against 171,904 alone | `make test T=top_ssor_pair_4sym` |
+| smo_ssor state | at most 6 KiB of flops, in arrays of at most 4,096 bits | 41,262 bits by the RTL count, 38,626 registers | `make synth UNIT=smo_ssor` |
+| smo_ssor area | at most half of smo_cmac's (24,938 um2) | 28,984 um2 (missed) | `make synth UNIT=smo_ssor` |
 | Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols, doorbell to interrupt | at most 240,000 cycles | 230,969 cycles, array busy 91.7% | `make test T=top_precoder_full_slot` |
 | Same job as eight 1-layer UEs | at most 240,000 cycles | 231,881 cycles, array busy 91.4% | `make test T=top_precoder_full_slot_eight_ues` |
 | Precoding: per-layer SINR at each UE from the output grid against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0111 dB, grid bit-exact with the model | `make test T='top_case_precoder_accuracy_*'` |
+| Precoding with the UEs' channel gains spread over 30 dB, SINR at each UE against double-precision RZF | within 0.25 dB | 0.16 dB (i.i.d.), 0.39 dB on one layer (rho 0.7, missed) | `make test T='top_case_precoder_ue_gain_spread_*'` |
 | SRAM of the uplink build | at most 32 KiB | 28.547 KiB (42 fakeregfile_64x64, 42 fakeregfile_32x46) | `make synth` |
 | Real 16x16 multipliers in the array | exactly 256 | 256, each built as a 16x8 and a 16x9 partial product (the factorization unit adds 38 of 24x12) | `make synth` |
 | Multipliers of the precoder build | equal to the uplink build's | 256 pairs and 38 of 24x12, the same as the uplink build | `make synth BUILD=precoder` |
 | SRAM of the precoder build | reported beside the uplink build's | 32.547 KiB (42 fakeregfile_32x46, 50 fakeregfile_64x64), the uplink build's plus smo_prec's grid staging | `make synth BUILD=precoder` |
-| Line and branch coverage of `rtl/`, from top-level tests of both builds | 90% each | 97.3% of lines, 95.3% of branches | `make coverage` |
+| Line, branch and functional coverage, from top-level tests of both builds | 90% each, and every cover bin of `doc/test_plan.rst` | 97.5% of lines, 95.8% of branches, 187 of 187 bins | `make coverage` |
 | Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build | no negative slack after layout | +49 ps by the synthesis layout estimate, -307 ps unbuffered under ideal clocks | `make synth` |
 | The same, synthesis only, precoder build | no negative slack after layout | +60 ps by the synthesis layout estimate, -247 ps unbuffered under ideal clocks | `make synth BUILD=precoder` |
 | Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by smo_cmac, smo_sinr, smo_wr_dma, smo_demap and smo_stat_mux; missed on hold by smo_jobq (-23 ps at BC) and smo_rd_dma (-103 ps at BC, -207 ps at WC) after two attempts each, and smo_tile (-8 ps at BC), smo_seq (-16 ps at BC) and smo_prec of the precoder build (-0.6 ps at BC) after one; not yet laid out: smo_ldl, smo_ssor and the units built with PRECODER=1 | `make pnr UNIT=<unit>` |
 | The array (smo_cmac) after layout | measured | +123 ps setup at WC, +3.6 ps hold at BC, core 99,554 um2 at 57.4% utilization, 161 mW (WC) and 267 mW (BC), no macros | `make pnr UNIT=smo_cmac` |
 | Routed netlists equal to their RTL | every unit proved | proved for every unit in the table below, macros compared at their pins | `make pnr UNIT=<unit>` |
+| Synthesized netlist of each unit equal to its RTL | every unit proved | proved for smo_cmac, smo_demap, smo_jobq, smo_ldl, smo_prec, smo_rd_dma, smo_seq, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma in both builds; the whole top gave no answer | `make eq UNIT=<unit>` (`BUILD=precoder`) |
+| Top-level tests on the synthesized netlist from unknown values | pass, every control output known after reset | smoke and ssor_smoke (uplink), smoke, ssor_smoke and precoder_smoke (precoder build) pass with the RTL run's cycle counts | `make gate`, `make gate BUILD=precoder` |
 
 The full-slot figures are against the test memory of `doc/interface.rst` (read and write-response latency uniform
 from 240 to 720 cycles).
@@ -112,27 +126,29 @@ Every row is by `make pnr UNIT=<unit>`. Where a unit misses, its worst paths are
 
 ### Area by unit
 
-Cell and macro area of each unit synthesized alone at the slow corner, on the RTL of commit f31e8d8, and its share
-of all the units of the same build. The uplink column was run by `make synth-units`, which runs `make synth UNIT=...`
-for each unit. Shares of the whole top are not given, because `make synth` of the top ran out of the machine's
-memory (it was stopped at 7.7 GB). The units alone leave out the top's own logic and the optimization across unit
-boundaries.
+Cell and macro area of each unit synthesized alone at the slow corner, and its share of all the units of the same
+build. smo_ssor is the one-context unit and smo_ldl has the row exponents of M and the noise floor (each synthesized
+on its final RTL). The other rows were run by `make synth-units` before the sequencer's timing changes, so the smo_seq
+row was not rerun on its final RTL. The whole uplink top synthesized by `make synth` before the smo_ssor
+rebuild came to 201,943 um2, of which the old smo_ssor was 59,071 um2. The units alone leave out the top's own logic
+and the optimization across unit boundaries. The array is 28.6% of the uplink build's units, and smo_ssor, once the
+largest unit, is now third at 16.6%, above its limit of half the array's area (`doc/known_issues.rst`).
 
 | Unit | Uplink build (um2, share) | Precoder build (um2, share) | Measured by |
 |---|---|---|---|
-| smo_cmac | 49,877 (24.4%) | 49,694 (23.7%) | `make synth UNIT=smo_cmac`, `make synth UNIT=smo_cmac BUILD=precoder` |
-| smo_ssor | 59,071 (28.8%) | 59,071 (28.2%) | `make synth UNIT=smo_ssor` (no `PRECODER` parameter, the same in both builds) |
-| smo_ldl | 33,072 (16.1%) | 33,344 (15.9%) | `make synth UNIT=smo_ldl`, `make synth UNIT=smo_ldl BUILD=precoder` |
-| smo_rd_dma | 14,351 (7.0%) | 14,354 (6.9%) | `make synth UNIT=smo_rd_dma`, `make synth UNIT=smo_rd_dma BUILD=precoder` |
-| smo_jobq | 10,221 (5.0%) | 10,342 (4.9%) | `make synth UNIT=smo_jobq`, `make synth UNIT=smo_jobq BUILD=precoder` |
-| smo_seq | 9,801 (4.8%) | 10,831 (5.2%) | `make synth UNIT=smo_seq`, `make synth UNIT=smo_seq BUILD=precoder` |
-| smo_sinr | 9,123 (4.5%) | 9,123 (4.4%) | `make synth UNIT=smo_sinr` (no `PRECODER` parameter, the same in both builds) |
-| smo_wr_dma | 8,434 (4.1%) | 8,471 (4.0%) | `make synth UNIT=smo_wr_dma`, `make synth UNIT=smo_wr_dma BUILD=precoder` |
-| smo_tile | 6,836 (3.3%) | 6,842 (3.3%) | `make synth UNIT=smo_tile`, `make synth UNIT=smo_tile BUILD=precoder` |
-| smo_demap | 4,014 (2.0%) | 4,014 (1.9%) | `make synth UNIT=smo_demap` (no `PRECODER` parameter, the same in both builds) |
-| smo_prec | not in this build | 3,145 (1.5%) | `make synth UNIT=smo_prec` |
+| smo_cmac | 49,877 (28.6%) | 49,694 (27.8%) | `make synth UNIT=smo_cmac`, `make synth UNIT=smo_cmac BUILD=precoder` |
+| smo_ldl | 32,733 (18.8%) | 33,074 (18.5%) | `make synth UNIT=smo_ldl`, `make synth UNIT=smo_ldl BUILD=precoder` |
+| smo_ssor | 28,984 (16.6%) | 28,984 (16.2%) | `make synth UNIT=smo_ssor` (no `PRECODER` parameter, the same in both builds) |
+| smo_rd_dma | 14,351 (8.2%) | 14,354 (8.0%) | `make synth UNIT=smo_rd_dma`, `make synth UNIT=smo_rd_dma BUILD=precoder` |
+| smo_jobq | 10,221 (5.9%) | 10,342 (5.8%) | `make synth UNIT=smo_jobq`, `make synth UNIT=smo_jobq BUILD=precoder` |
+| smo_seq | 9,801 (5.6%) | 10,831 (6.1%) | `make synth UNIT=smo_seq`, `make synth UNIT=smo_seq BUILD=precoder` |
+| smo_sinr | 9,123 (5.2%) | 9,123 (5.1%) | `make synth UNIT=smo_sinr` (no `PRECODER` parameter, the same in both builds) |
+| smo_wr_dma | 8,434 (4.8%) | 8,471 (4.7%) | `make synth UNIT=smo_wr_dma`, `make synth UNIT=smo_wr_dma BUILD=precoder` |
+| smo_tile | 6,836 (3.9%) | 6,842 (3.8%) | `make synth UNIT=smo_tile`, `make synth UNIT=smo_tile BUILD=precoder` |
+| smo_demap | 4,014 (2.3%) | 4,014 (2.2%) | `make synth UNIT=smo_demap` (no `PRECODER` parameter, the same in both builds) |
+| smo_prec | not in this build | 3,145 (1.8%) | `make synth UNIT=smo_prec` |
 | smo_stat_mux | 15 (under 0.1%) | 15 (under 0.1%) | `make synth UNIT=smo_stat_mux` (no `PRECODER` parameter, the same in both builds) |
-| All units | 204,815 (100%) | 209,246 (100%) | the sum of the rows above |
+| All units | 174,389 (100%) | 178,889 (100%) | the sum of the rows above |
 
 ## Using it
 
@@ -151,7 +167,7 @@ precoder build, `doc/precoder.rst`; the design is described in `doc/architecture
 | `make pnr` | layout of every unit of the uplink build at both corners, its sign-off figures and the equivalence of each routed netlist with its RTL; `BUILD=precoder` the units of the other build, `UNIT=` one unit (outside CI) |
 | `make gate` | short top-level tests on the netlist of `make synth` from unknown values; `BUILD=precoder` the other build (outside CI, `dv/gate/README.rst`) |
 | `make coverage` | line and branch coverage of `rtl/` from top-level tests of both builds under Verilator |
-| `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`) |
+| `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`), and the proof behind each waived mutant |
 | `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
 
 `.ci/run` installs what the checks need and runs `make ci`. The tools that run each step, and their versions, are
