@@ -1257,7 +1257,7 @@ module tb_ldl #(
   task automatic send_prec_gram(input smo_slot_t slot, input int prb, input int n, input int e,
                                 input longint gram[72], inout int kept);
     int m16[128];
-    int em;
+    int em[8];
     int erased[8];
     real residual;
     real g_max;
@@ -1273,7 +1273,7 @@ module tb_ldl #(
       expected.prb = 9'(prb);
       expected.row = 3'(row);
       expected.last = (row == 7);
-      expected.exponent = 8'(em);
+      expected.exponent = 8'(em[row]);
       expected.erased = erased[row][0];
       for (int col = 0; col < 8; col++) begin
         expected.value[col].re = 16'(m16[(row*8+col)*2]);
