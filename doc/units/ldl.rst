@@ -385,7 +385,10 @@ same factorization code as the detection model. The precoding cases are:
 Every alpha of these cases lies in the valid range of 1 to 2^64. ``ldl_precoder_alpha_one`` runs 24 PRBs of
 near-dependent layers (layers one LSB apart and three layers close to dependent, 3 to 8 layers) at alpha 1.0
 exactly, and ``ldl_precoder_tiny_alpha`` the same PRBs at alpha 2^-20 and the smallest normal number (see
-below).
+below). ``ldl_precoder_upper_clamp`` gives the unit Hermitian inputs that are not Gram matrices (a zero or small
+diagonal under larger off-diagonal entries), so that ``a_i`` of a kept layer reaches its upper clamp at
+``recip(alpha)``, which no positive semidefinite input of the block reaches. The clamp stage counts the cycles in
+which it clamps, and every row of M is checked against the model.
 
 The uplink build drives random requests on the smo_prec port and fails if it ever shows ready or a response.
 
