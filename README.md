@@ -6,6 +6,12 @@ symbols, and a max-log demapper writes 8-bit LLRs in NR codeword order, ready fo
 driven by 64-byte job descriptors in a ring in memory, a doorbell register over AXI4-Lite, and one 512-bit AXI4
 manager for all data.
 
+This tree is the candidate for release 1.0, which the BUILD register reports (RELEASE_MAJOR 1, RELEASE_MINOR 0).
+Both builds are complete and every feature below is built. The release waits on layout sign-off: smo_ldl and
+smo_ssor, and the units built with the precoder, have not yet passed `make pnr`, and five units miss hold at the
+fast corner by 1 to 103 ps. Those misses and the three accuracy cases that miss their limits are in the known
+issues below.
+
 ```
  AXI4-Lite --> smo_jobq --PRB commands--> smo_rd_dma ==AR/R==> memory
                   ^   |                       |  in-order reorder buffer, 320 beats
@@ -166,9 +172,28 @@ precoder build, `doc/precoder.rst`; the design is described in `doc/architecture
 | `make eq` | equivalence of the synthesized netlist with its RTL; `UNIT=` selects a unit (outside CI) |
 | `make pnr` | layout of every unit of the uplink build at both corners, its sign-off figures and the equivalence of each routed netlist with its RTL; `BUILD=precoder` the units of the other build, `UNIT=` one unit (outside CI) |
 | `make gate` | short top-level tests on the netlist of `make synth` from unknown values; `BUILD=precoder` the other build (outside CI, `dv/gate/README.rst`) |
-| `make coverage` | line and branch coverage of `rtl/` from top-level tests of both builds under Verilator |
+| `make coverage` | line, branch and functional coverage (the cover bins of `doc/test_plan.rst`) from top-level tests of both builds under Verilator |
 | `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`), and the proof behind each waived mutant |
 | `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
 
 `.ci/run` installs what the checks need and runs `make ci`. The tools that run each step, and their versions, are
 listed in `tools/README.rst`. Python packages (numpy, py3gpp) are installed into a venv under `build/`.
+
+## Known issues
+
+The full list, with figures and the make target that measured each, is `doc/known_issues.rst`. In short:
+
+- Layout: smo_ldl, smo_ssor and the units of the precoder build have not passed `make pnr`. smo_jobq (-23 ps) and
+  smo_rd_dma (-103 ps, from its input ports) miss hold at the fast corner after two attempts, and smo_tile,
+  smo_seq and smo_prec missed it by 1 to 16 ps at their first attempt. The wiring between units is timed by
+  synthesis only, and the whole top has no equivalence verdict.
+- Accuracy: with eight layers spread over 0 to 30 dB at rho 0.7, one layer's weights deliver 0.32 dB below MMSE,
+  and in the precoder build with UE gains spread over 30 dB at rho 0.7 a near UE is 0.39 dB below RZF (limit
+  0.25 dB). SSOR misses its 1 dB on a rank-deficient three-layer channel, with an honest report.
+- SSOR: slower than exact mode (393,936 against 171,572 cycles on the 2-symbol job), an exact job in the other slot
+  waits for a whole SSOR job, and smo_ssor is 28,984 um2 against its limit of half the array (24,938 um2).
+- Timing before layout: both builds miss 480 MHz under ideal clocks (-307 ps and -247 ps) and meet it by the
+  synthesis layout estimate.
+- Verification: mutant m42 survives as a change that by reading is equivalent, with no proof, and the equivalence
+  proofs leave the start state free and take reads past the end of an array as free.
+
