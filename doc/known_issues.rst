@@ -183,8 +183,7 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
 * smo_sinr's worst path is inside the binary32 adder it shares with smo_ldl.
 * Each unit's netlist is proved equal to its RTL on its own, after ``make synth UNIT=...`` of the same unit and
   build (``make eq UNIT=...``, with ``BUILD=precoder`` for the units of ``PRECODER_UNITS``). The table gives the
-  results of this round; smo_cmac was proved in both builds before, and smo_ssor, which is being rebuilt, was
-  not run. The times are wall times with four threads on a shared, loaded machine.
+  results; smo_cmac was proved in both builds earlier, and smo_ssor after its rebuild (below the table). The times are wall times with four threads on a shared, loaded machine.
 
   .. list-table::
      :header-rows: 1
@@ -264,10 +263,10 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
   was stopped after a few minutes because it took 19 GiB of the machine's 24 GiB. It was not run again; the
   units are proved one by one instead. The units' results do not prove the top, whose netlist is synthesized
   flat and can differ from the units' netlists across their borders.
-* The branch that changes the row exponent of M (smo_seq, smo_ldl and smo_ssor) is not merged here. On a scratch
-  merge of it with this branch, not committed, smo_seq (67,555 / 73,446 cells, 94 s / 57 s) and smo_ldl
-  (238,945 / 241,507 cells, 258 s / 264 s) were also proved equal in the uplink and precoder builds. No test was
-  run on that merge.
+* The proofs of smo_seq and smo_ldl in the table were run before the row exponents of M reached them. On the
+  merged RTL, smo_seq (67,555 / 73,446 cells, 94 s / 57 s) and smo_ldl (238,945 / 241,507 cells, 258 s / 264 s)
+  were proved equal again in the uplink and precoder builds. The one-context smo_ssor (210,561 cells) was proved
+  equal to its RTL on its final version (``make eq UNIT=smo_ssor``).
 
 Layout
 ------
@@ -314,7 +313,10 @@ table for every figure. The lines below list what misses; each was run on the RT
 * smo_prec, laid out from ``make synth UNIT=smo_prec BUILD=precoder``, misses hold at the fast corner by 0.6 ps
   (total -2.2 ps) after one attempt, on seven bits of the grid writer's run address, each from the register back
   into itself: ``u_grid.run_addr_q[34]`` (-0.6 ps), ``u_grid.run_addr_q[22]`` (-0.5 ps), ``u_grid.run_addr_q[44]``
-  (-0.4 ps) and four more within 0.3 ps. No second attempt was made in the time.
+  (-0.4 ps) and four more within 0.3 ps. A second attempt repaired hold to a margin of 20 ps
+  (``HOLD_SLACK_MARGIN``) and came out worse, -9.2 ps at BC (total -278 ps), on the grid staging's hold
+  registers into the write data of its register-file macros, for example ``u_grid.hold_q[192]`` to
+  ``wdata_in[0]`` of ``g_col[3]``. The first attempt's figure stands as the best.
 * The fast-corner Liberty files of the XOR2x2 and XNOR2x2 cells hold a non-unate timing group that the slow-corner
   files lack. The timer drops it with a warning and times those cells at the fast corner by their positive and
   negative unate groups alone.
@@ -406,10 +408,6 @@ Verification
   outstanding, 8-bit beats). The reorder buffer's proof takes 210 to 270 s of processor time and could time out on
   a heavily loaded machine.
 * No sequencer test catches the loss of the front's wait for a channel-buffer release in flight.
-* The reference that the equivalence checker builds from the RTL holds reads whose index can pass the end of
-  their array: the reorder buffer's 320 entries in smo_rd_dma_rob, a read of smo_tile, smo_seq_gram, smo_fifo and
-  smo_ldl's banks. The checker takes the value of such a read as free, so the netlist's behaviour there is not
-  proved. Whether any of these indices can pass the end in operation has not been analysed; no test has seen it.
 * smo_stat_mux's group lock is never exercised, because the two weight units never offer statistics at once.
 * The sequencer's unit tests answer the norm items with factors from a double-precision rule or at random, not
   through smo_ldl's RSQRT, so the bit-exact factors are checked at the top level and in smo_prec's own tests only.

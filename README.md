@@ -85,7 +85,7 @@ issues below.
 | Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by smo_cmac, smo_sinr, smo_wr_dma, smo_demap and smo_stat_mux; missed on hold by smo_jobq (-23 ps at BC) and smo_rd_dma (-103 ps at BC, -207 ps at WC) after two attempts each, and smo_tile (-8 ps at BC), smo_seq (-16 ps at BC) and smo_prec of the precoder build (-0.6 ps at BC) after one; not yet laid out: smo_ldl, smo_ssor and the units built with PRECODER=1 | `make pnr UNIT=<unit>` |
 | The array (smo_cmac) after layout | measured | +123 ps setup at WC, +3.6 ps hold at BC, core 99,554 um2 at 57.4% utilization, 161 mW (WC) and 267 mW (BC), no macros | `make pnr UNIT=smo_cmac` |
 | Routed netlists equal to their RTL | every unit proved | proved for every unit in the table below, macros compared at their pins | `make pnr UNIT=<unit>` |
-| Synthesized netlist of each unit equal to its RTL | every unit proved | proved for smo_cmac, smo_demap, smo_jobq, smo_ldl, smo_prec, smo_rd_dma, smo_seq, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma in both builds; the whole top gave no answer | `make eq UNIT=<unit>` (`BUILD=precoder`) |
+| Synthesized netlist of each unit equal to its RTL | every unit proved | proved for every unit: smo_cmac, smo_demap, smo_jobq, smo_ldl, smo_prec, smo_rd_dma, smo_seq, smo_sinr, smo_ssor, smo_stat_mux, smo_tile and smo_wr_dma, in both builds where the unit differs; the whole top gave no answer | `make eq UNIT=<unit>` (`BUILD=precoder`) |
 | Top-level tests on the synthesized netlist from unknown values | pass, every control output known after reset | smoke and ssor_smoke (uplink), smoke, ssor_smoke and precoder_smoke (precoder build) pass with the RTL run's cycle counts | `make gate`, `make gate BUILD=precoder` |
 
 The full-slot figures are against the test memory of `doc/interface.rst` (read and write-response latency uniform
