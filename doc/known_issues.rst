@@ -445,6 +445,9 @@ Sign-off steps not yet run
   Laid out: smo_cmac, smo_demap, smo_jobq, smo_rd_dma, smo_seq, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma, all
   of the uplink build, and smo_prec of the precoder build. Not laid out: smo_ldl and smo_ssor, and none of the
   units built with ``PRECODER=1``.
+  A layout of the one-context smo_ssor placed the unit at the flow's utilization and was stopped during clock tree
+  synthesis, and one of smo_ldl during global placement, both to leave the machine to the test runs. Neither
+  gave a figure.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by
   synthesis only.
