@@ -302,7 +302,10 @@ table for every figure. The lines below list what misses; each was run on the RT
   extra hold repair, between registers: from the input skid buffer into the channel and IQ records, for example
   ``u_in_skid.main_data_q[1176]`` to ``chan_cmd_q[1][664]`` (-7.9 ps), ``u_in_skid.main_data_q[1207]`` to
   ``chan_cmd_q[0][695]`` (-7.5 ps) and ``u_in_skid.main_data_q[835]`` to ``iq_meta_q[0][323]`` (-6.6 ps). Its core is
-  fuller than most (70.2% after repairs). No second attempt was made, because the unit's RTL is being changed.
+  fuller than most (70.2% after repairs). A second attempt, on the current RTL with hold repaired to a margin of
+  20 ps (``HOLD_SLACK_MARGIN``), came out worse: -19.9 ps at BC (total -13.9 ns) on the same kind of path,
+  ``u_in_skid.main_data_q[795]`` to ``chan_cmd_q[0][283]``, with setup at +468 ps. The first figure stands as the
+  best.
 * smo_seq misses hold at the fast corner by 16.0 ps (total -29.3 ns) after one attempt, on the configuration with
   the extra hold repair. Most failing paths run from a register back into itself through its enable, in the output
   context and the output FIFO, for example ``out_ctx_q[533]`` to itself (-16.0 ps) and
