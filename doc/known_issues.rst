@@ -306,13 +306,16 @@ table for every figure. The lines below list what misses; each was run on the RT
   20 ps (``HOLD_SLACK_MARGIN``), came out worse: -19.9 ps at BC (total -13.9 ns) on the same kind of path,
   ``u_in_skid.main_data_q[795]`` to ``chan_cmd_q[0][283]``, with setup at +468 ps. The first figure stands as the
   best.
-* smo_seq misses hold at the fast corner by 16.0 ps (total -29.3 ns) after one attempt, on the configuration with
+* smo_seq missed hold at the fast corner by 16.0 ps (total -29.3 ns) in its first attempt, on the configuration with
   the extra hold repair. Most failing paths run from a register back into itself through its enable, in the output
   context and the output FIFO, for example ``out_ctx_q[533]`` to itself (-16.0 ps) and
   ``u_out.u_fifo.g_flops.mem_q[16][23]`` to itself (-15.9 ps), and some between registers of the issue stage, such
   as ``u_issue.issue_q[71]`` to ``u_issue.op_q[67]`` (-15.9 ps). Its core is 76.2% full after repairs, the fullest
-  of the units, which may have left the hold repair too little room (not checked). No second attempt was made, because the unit's RTL is
-  being changed.
+  of the units, which may have left the hold repair too little room (not checked).
+  A second attempt, on the current RTL (with the row exponents of M and the timing changes) and with hold
+  repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``), gave the best figure, -9.1 ps at BC (total -17.1 ns),
+  from ``u_eng.beta_q[54]`` to ``out_ctx_q[396]`` and inside the issue stage, with setup at +257 ps and the core
+  77.9% full. The routed netlist of that attempt was proved equal to its RTL.
 * smo_prec, laid out from ``make synth UNIT=smo_prec BUILD=precoder``, misses hold at the fast corner by 0.6 ps
   (total -2.2 ps) after one attempt, on seven bits of the grid writer's run address, each from the register back
   into itself: ``u_grid.run_addr_q[34]`` (-0.6 ps), ``u_grid.run_addr_q[22]`` (-0.5 ps), ``u_grid.run_addr_q[44]``
