@@ -202,6 +202,7 @@ formal:
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no proof jobs under dv/formal"; exit 1; }
 	@mkdir -p build/formal
 	status=0; \
+	python3 dv/mutants/run_waiver_proofs.py > build/formal/waivers.txt 2>&1 & waivers=$$!; \
 	for job in $(FORMAL_JOBS); do \
 		name=$$(basename $$job .sby); \
 		tasks=$$(sby --dumptasks $$job | wc -l); \
@@ -212,7 +213,8 @@ formal:
 			echo "formal $$name: $$passed of $$tasks tasks passed"; status=1; \
 		fi; \
 	done; \
-	python3 dv/mutants/run_waiver_proofs.py || status=1; \
+	wait $$waivers || status=1; \
+	cat build/formal/waivers.txt; \
 	exit $$status
 
 # Line and branch coverage of rtl/ and the test plan's cover bins, from top-level tests built with Verilator

@@ -198,7 +198,8 @@ def main():
         return 1
 
     WORK.mkdir(parents=True, exist_ok=True)
-    baseline = run_baseline({r["unit"] for r in rows}, {r["test"] for r in rows}, 2)
+    # The baseline runs alone, before any mutant, so its tests take every core
+    baseline = run_baseline({r["unit"] for r in rows}, {r["test"] for r in rows}, os.cpu_count() or 2)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_mutant, row, baseline, 2, checks.get(row["id"])): row for row in rows}

@@ -2,6 +2,7 @@
 """Runs the proof of every waiver in waivers.tsv; a proof that fails, times out or cannot run fails the lot."""
 
 import argparse
+import concurrent.futures
 import shlex
 import subprocess
 import sys
@@ -28,8 +29,8 @@ def main():
         return 1
 
     LOGS.mkdir(parents=True, exist_ok=True)
-    passed = failed = 0
-    for waiver in waivers:
+
+    def prove(waiver):
         command = shlex.split(waiver["proof"])
         log = LOGS / f"waiver_{waiver['id']}.log"
         start = time.monotonic()
@@ -45,7 +46,13 @@ def main():
                 verdict = f"timed out after {args.timeout} s"
             except OSError as error:
                 verdict = f"not run: {error}"
-        seconds = time.monotonic() - start
+        return verdict, time.monotonic() - start, log
+
+    # The proofs are independent and each runs on one core, so they run side by side
+    passed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(waivers))) as pool:
+        outcomes = list(pool.map(prove, waivers))
+    for waiver, (verdict, seconds, log) in zip(waivers, outcomes):
         if verdict == "PASS":
             passed += 1
         else:
