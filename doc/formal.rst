@@ -62,8 +62,8 @@ finished after nine.
 Proofs of mutant waivers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-After the SymbiYosys jobs, ``make formal`` runs ``dv/mutants/run_waiver_proofs.py``, which runs the proof
-command of every waiver in ``dv/mutants/waivers.tsv`` (see :doc:`mutants`) and fails unless each one exits with
+Beside the SymbiYosys jobs, ``make formal`` runs ``dv/mutants/run_waiver_proofs.py``, which runs the proof
+command of every waiver, all of them at once because each uses one core, in ``dv/mutants/waivers.tsv`` (see :doc:`mutants`) and fails unless each one exits with
 success within 30 minutes. A waiver therefore cannot outlive its proof. Both proofs are sequential miters: the
 design and a copy with the mutant are read apart, every output is asserted equal for every input sequence from
 equal initial registers, with reset free, and ABC merges the registers that latch correspondence finds equal
@@ -87,7 +87,9 @@ ports in the cycle after a reset. Run alone on the shared machine (load average 
 in 489 seconds and the m47 miter failed with a trace in 449 seconds, almost all of it in reading and flattening
 the sequencer. In one ``make formal JOBS=2`` on the shared machine, at a load average falling from about 40 to
 15, the SymbiYosys jobs took 13 minutes, the m14 proof 679 seconds and the m20 proof 319 seconds, 29 minutes
-25 seconds in all.
+25 seconds in all while they ran one after the other. With the waiver proofs beside the jobs, one
+``make formal JOBS=4`` on the merged RTL, on the same machine while a test run went on, took 5 minutes 9 seconds
+(m14 309 seconds, m20 270 seconds, every task PASS).
 
 FIFO and register slice
 ~~~~~~~~~~~~~~~~~~~~~~~
