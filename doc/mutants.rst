@@ -150,7 +150,9 @@ on an unchanged copy, because a test that fails without the mutant cannot kill i
 the committed tree into ``build/mutants/ID/``, puts the new text on the line (on the nearest copy of the old text
 if the line has moved), and lints the unit's top module with Verilator, from the uplink file list. A mutant that
 does not lint is a build error. Otherwise the named test glob runs in the copy through the project's test runner,
-and the result is one of:
+which stops the glob at its first failing test (``--stop-on-fail``), because that failure already kills the row.
+A time-out does not stop it, and a checker row runs its whole glob, since only its named check kills it. The
+result is one of:
 
 .. list-table::
    :header-rows: 1

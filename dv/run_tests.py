@@ -162,8 +162,13 @@ def judge(log_text):
     return None
 
 
-def run_one(test, seed_override):
+STOPPED = "not run: stopped after another test failed"
+
+
+def run_one(test, seed_override, stop=None, running=None):
     start = time.monotonic()
+    if stop is not None and stop.is_set():
+        return "FAIL", STOPPED, 0.0
     log_path = LOG_DIR / f"{test.name}.log"
     workdir = LOG_DIR / test.name
     workdir.mkdir(parents=True, exist_ok=True)
@@ -190,12 +195,19 @@ def run_one(test, seed_override):
             env=environment,
             start_new_session=True,
         )
+        if running is not None:
+            running[test.name] = process
         try:
             code = process.wait(timeout=test.timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return "FAIL", f"timed out after {test.timeout} s", time.monotonic() - start
+        finally:
+            if running is not None:
+                running.pop(test.name, None)
+        if code != 0 and stop is not None and stop.is_set():
+            return "FAIL", STOPPED, time.monotonic() - start
 
     seconds = time.monotonic() - start
     text = log_path.read_text(errors="replace")[len(header):]
@@ -214,6 +226,8 @@ def main():
     parser.add_argument("--seed", help="run every simulation with this seed")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     parser.add_argument("--summary", type=Path, help="also write the closing lines to this file")
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="after the first test that fails (not by a time-out), start no test and stop the rest")
     args = parser.parse_args()
 
     lists = sorted((ROOT / "dv").glob("**/tests.list"))
@@ -265,11 +279,22 @@ def main():
         else:
             runnable.append(test)
 
+    stop = threading.Event() if args.stop_on_fail else None
+    running = {}
+
     def task(test):
         # A test that is not run stays FAIL; only a finished run can pass
         test.verdict = "FAIL"
-        test.verdict, test.reason, test.seconds = run_one(test, args.seed)
+        test.verdict, test.reason, test.seconds = run_one(test, args.seed, stop, running)
         report(test)
+        if stop is not None and test.verdict == "FAIL" and not test.known_fail and \
+                not test.reason.startswith(("timed out", "not run")):
+            stop.set()
+            for process in list(running.values()):
+                try:
+                    os.killpg(process.pid, signal.SIGKILL)
+                except ProcessLookupError:
+                    pass
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for future in [pool.submit(task, test) for test in runnable]:

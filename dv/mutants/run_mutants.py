@@ -89,9 +89,11 @@ def lint(copy, log, top="smo_top"):
     return None if result.returncode == 0 else f"does not build (lint, see {log.relative_to(ROOT)})"
 
 
-def run_test(copy, pattern, log, jobs):
+def run_test(copy, pattern, log, jobs, stop_on_fail=False):
     """Runs the test glob with the project's runner in the copy; returns the runner's result lines."""
     command = [sys.executable, "dv/run_tests.py", "-j", str(jobs), pattern]
+    if stop_on_fail:
+        command.append("--stop-on-fail")
     with open(log, "w") as out:
         subprocess.run(command, cwd=copy, stdout=out, stderr=subprocess.STDOUT)
     results = []
@@ -137,7 +139,9 @@ def run_mutant(row, baseline, jobs, expect=None):
         return "build-error", problem
     if baseline.get(row["test"]) is not True:
         return "not-run", f"test {row['test']} fails without the mutant"
-    results = run_test(copy, row["test"], WORK / f"{row['id']}.log", jobs)
+    # A row is killed by its first failing test, so the rest of its glob is not run. A checker row runs the
+    # whole glob, because only the failure of its named check kills it.
+    results = run_test(copy, row["test"], WORK / f"{row['id']}.log", jobs, stop_on_fail=row["class"] != "checker")
     verdict, reason = judge(results)
     if row["class"] == "checker":
         if expect is None:
