@@ -437,7 +437,10 @@ Verification
 * The cmac, seq and tile testbenches draw different random sequences under Verilator than under the simulator of
   ``make test``, so a seed does not give the same run in both.
 * Two mutants are waived as equivalent changes, m14 and m20, each on a proof that ``make formal`` runs (see
-  ``dv/mutants/waivers.tsv``). The lines of m09 and m22 were rewritten, and both rows moved to the new lines. The
+  ``dv/mutants/waivers.tsv``). In the last ``make mutants`` m20 was killed all the same, by ``seq_verilator``: the
+  miter proves the change equal under the language's rule that a write to an index out of range does nothing,
+  and the sequencer's Verilator build evidently does not ignore that write. The cause was not analysed further,
+  and the waiver and its proof stay. The lines of m09 and m22 were rewritten, and both rows moved to the new lines. The
   line of m31 (smo_ssor) is gone with the one-context rebuild, so that row left the table, and m50 was drawn in
   its place to keep smo_ssor's share.
 * Mutant m42 (smo_jobq, second draw) survives ``jobq_*``. By reading, it is an equivalent change: the grant to
