@@ -51,6 +51,28 @@ loss over 2,000 PRBs a point is 0.14 dB with the floor three powers of four belo
 On the array, ``Hw = sat_16(rnd(Hm * wp, 15))`` for I and Q of every sample, so that ``H' = Hw * 2^-E`` with
 ``E = eh + kmin``.
 
+Column shifts
+-------------
+
+Each layer column of the whitened channel gets its own left shift ``c_j``, so that a weak layer's column is read at
+full scale when the weights are formed. As the whitening writes ``Hw`` back, column j's largest part sets ``c_j``,
+the largest n from 0 to 15 for which every I and Q value v of ``Hw_pj`` over the 32 ports satisfies
+``-32768 <= v * 2^n <= 32767``. This is the tile exponent rule applied to one whitened column. Disabled ports are
+zero, an all-zero column gets 15, and columns at or above L get 0. The shifted column ``Hw_pj * 2^c_j`` is exact
+in 16 bits.
+
+The shifts must come from the whitened column, not from the channel tile. A port whose noise is far above the rest
+keeps its own variance, so it carries the largest raw sample of every column, and shifts taken from the raw tile
+would come out nearly equal. For example, with seven layers at 30 dB, one at 0 dB, correlated ports (rho 0.7) and
+one port 40 dB louder in noise, raw-tile shifts leave the weak layer 5.7 dB below MMSE in a floating-point model
+of the 16-bit rows, where whitened-column shifts leave 0.005 dB.
+
+The Gram matrix below is formed on the unshifted columns. Shifting both of its operands would multiply ``G'_ij`` by
+``2^(c_i + c_j)`` exactly, and the conversion to binary32 in :doc:`ldl` would then take the same power of two back
+off the exponent, so every bit of A would be the same. The whitening and Gram passes of a PRB interleave word by
+word, and ``c_j`` is only known once the last word is whitened, so the Gram reads the columns as they are. The
+weights are where the shifts count.
+
 Gram matrix
 -----------
 
@@ -69,9 +91,10 @@ diagonal ``a_i = (A^-1)_ii`` formed as a sum of positive terms and clamped to ``
 The LLR-domain scale of layer i is ``lambda_i = c_Q * s / a_i`` with ``s = llr_scale / 256`` and ``c_Q = 4 d_Q``,
 where ``d_Q`` is half the spacing of the unit-energy constellation: 1/sqrt(2), 1/sqrt(10), 1/sqrt(42) and 1/sqrt(170)
 for QPSK, 16-QAM, 64-QAM and 256-QAM. The breakpoint spacing is ``beta_i = 2 * d_Q * lambda_i * U_i``, rounded to an
-unsigned 18-bit integer. The factorization unit hands the array ``M = diag(lambda) A^-1`` as 16-bit mantissas
-``M16`` with one exponent ``em_i`` per row, so that ``M_ij = M16_ij * 2^-em_i``, and ``beta_i``. An erased layer has
-a zero row, zero beta, zero lambda and ``em_i = 0``.
+unsigned 18-bit integer. The factorization unit hands the array ``M = diag(lambda) A^-1`` with column j scaled by
+``2^-c_j``, as 16-bit mantissas ``M16`` with one exponent ``em_i`` per row, so that
+``M_ij * 2^-c_j = M16_ij * 2^-em_i``, and ``beta_i``. An erased layer has a zero row, zero beta, zero lambda and
+``em_i = 0``. The smo_gram item carries the eight ``c_j`` with the Gram entries.
 
 A worked case: one QPSK layer with ``a = 1/1001`` (30 dB) and ``llr_scale = 256`` gives
 ``lambda = 2.83 * 1001``, ``U = 1000/1001`` and ``beta = 2 * 0.707 * lambda * U = 4000``.
@@ -79,7 +102,9 @@ A worked case: one QPSK layer with ``a = 1/1001`` (30 dB) and ``llr_scale = 256`
 Weights
 -------
 
-``Wm_ip = sum over j of M16_ij * conj(Hw_pj)``, exact in 40 bits. Each row i gets the exponent
+``Wm_ip = sum over j of M16_ij * conj(Hw_pj * 2^c_j)``, exact in 40 bits. The shifts and the scaling of M's
+columns cancel, so ``Wm`` carries the same power of two as without them, ``2^(em_i + E)`` times the weights of
+``H'``, and the apply shift below does not see ``c_j``. Each row i gets the exponent
 ``sw_i = max(0, P_i - 15)``, where ``P_i`` is the bit length of the largest magnitude among the I and Q parts of row
 i (the bit length of 0 is 0), and ``W16 = sat_16(rnd(Wm, sw_i))``. The noise weighting of the columns follows:
 ``Wc_ip = sat_16(rnd(W16_ip * wp_p, 15))``.
@@ -104,9 +129,11 @@ For each subcarrier of each data symbol, ``acc_i = sum over p of Wc_ip * Ym_p`` 
 
 ``S_i`` is a per-layer value and can have either sign. In a kept row of a detection job the diagonal
 ``M_ii = lambda_i a_i`` is ``c_Q * s`` up to rounding, from 2^-9.7 (256-QAM, ``llr_scale`` 1) to 2^9.5 (QPSK,
-``llr_scale`` 65535), so ``Emax_i >= -10`` and ``em_i <= 24``. No entry of the row is larger than the diagonal
-times ``sqrt(a_j / a_i) <= sqrt(A_ii)``, and ``A_ii`` is below 2^36 + 1, so ``Emax_i <= 27`` and ``em_i >= -13``.
-With ``eh``, ``kmin`` and ``ey`` from 0 to 15 and ``sw_i`` from 0 to 19, ``S_i`` lies from -32 to 84.
+``llr_scale`` 65535), and the scaled diagonal ``M_ii * 2^-c_i`` is at least 2^-24.7, so ``Emax_i >= -25`` and
+``em_i <= 39``. No entry of the row is larger than the diagonal times ``sqrt(a_j / a_i) <= sqrt(A_ii)``, ``A_ii`` is
+below 2^36 + 1 and the column scaling only makes entries smaller, so ``Emax_i <= 27`` and ``em_i >= -13``. The
+signed 8-bit field of ``em_i`` holds both. With ``eh``, ``kmin`` and ``ey`` from 0 to 15 and ``sw_i`` from 0 to 19,
+``S_i`` lies from -32 to 99, which the sequencer's 10-bit signed shift holds.
 
 A negative ``S_i`` is the normal case for strong signals. For example, full-scale channel and IQ tiles
 (``eh = ey = 0``), ``kmin = 0``, QPSK and ``llr_scale`` 256 give ``em_i = 13`` for a row whose largest entry is its
@@ -117,7 +144,8 @@ to 18 bits is symmetric and applies to I and Q separately.
 
 An erased layer, and a row at or above L, has a zero row of ``M16`` with ``em_i = 0``, so ``P_i = 0``,
 ``sw_i = 0``, ``acc_i = 0`` and ``x_i = 0``, and ``S_i = eh + 2*kmin + ey`` is not negative. In a PRB of one layer M
-is the single entry ``M_00 = c_Q * s``, and ``em_0 = 14 - floor(log2(M_00))``, 13 for QPSK at ``llr_scale`` 256.
+is the single entry ``M_00 = c_Q * s``, and ``em_0 = 14 - floor(log2(M_00)) + c_0``, 13 for QPSK at ``llr_scale``
+256 when the whitened column reaches half of full scale (``c_0 = 0``).
 
 LLRs
 ----

@@ -106,7 +106,9 @@ Conversion of the Gram entries
 ------------------------------
 
 The Gram entry of row ``i`` and column ``j`` (``i <= j < n``) arrives as 40-bit signed integers ``G'`` with the
-exponent ``E``. Entries with a row or column at or above ``n`` are ignored.
+exponent ``E`` and the eight column shifts ``c_j``. Entries with a row or column at or above ``n`` are ignored. The
+Gram is formed on the unshifted columns, so the shifts take no part in the conversion and the factorization; they
+are used only when the rows of M are formed.
 
 #. ``A_ij = ( fp(G'_re) * 2^-2E , fp(G'_im) * 2^-2E )`` for ``i < j``, where ``fp( )`` converts a signed integer
    to binary32 with round to nearest even.
@@ -268,16 +270,25 @@ Rows of M
 
 An erased layer has ``lambda_i = 0``, so its row is zero and ``beta_i = 0``.
 
-Each row has its own exponent. For row ``i``, ``em_i`` is ``14 - Emax_i``, where ``Emax_i`` is the largest unbiased
-exponent over the real and imaginary parts of the nonzero ``M_ij`` of that row. Then ``max |Re|, |Im|`` of the row
-times ``2^em_i`` lies in [2^14, 2^15). A row with every entry zero (an erased layer, or ``i >= n``) has
-``em_i = 0``. Each part of ``M16_ij`` is ``M_ij * 2^em_i`` rounded half away from zero to an integer and saturated to
-``[-32767, 32767]``. Rows and columns at or above ``n`` are zero. The row's exponent travels with the row to the
-array, where it joins that layer's output shift (:doc:`arithmetic`).
+Column j of M is handed over scaled by ``2^-c_j``, where ``c_j`` (0 to 15) is the column shift that arrives with the
+Gram entries (:doc:`arithmetic`). The array reads column j of the whitened channel shifted left by ``c_j`` when it
+forms the weights, so the two cancel.
+
+Each row has its own exponent. For row ``i``, ``em_i`` is ``14 - Emax_i``, where ``Emax_i`` is the largest value of
+``e - c_j`` over the real and imaginary parts of the nonzero ``M_ij`` of that row, with ``e`` the part's unbiased
+exponent. Then ``max |Re|, |Im|`` of ``M_ij * 2^-c_j`` over the row times ``2^em_i`` lies in [2^14, 2^15). A row with
+every entry zero (an erased layer, or ``i >= n``) has ``em_i = 0``. Each part of ``M16_ij`` is
+``M_ij * 2^(em_i - c_j)``, computed exactly, rounded half away from zero to an integer and saturated to
+``[-32767, 32767]``. No intermediate binary32 value is formed, so a part far below the row's largest simply rounds
+to zero. Rows and columns at or above ``n`` are zero. The row's exponent travels with the row to the array, where
+it joins that layer's output shift (:doc:`arithmetic`).
 
 One exponent for the whole matrix is not enough when the layers of a PRB differ in power. The row of a layer 30 dB
 below another has entries toward the strong column about 2^-10 of the strong row's largest entry, so under a common
-exponent their rounding leaks the strong layer into the weak one.
+exponent their rounding leaks the strong layer into the weak one. Row exponents alone still leave the weak row's
+entries toward strong columns small beside its own diagonal, because ``M_ij`` scales with the inverse of column j's
+amplitude. The column scaling divides that amplitude back out, so the entries of a row come out of similar size
+whatever the power ratio of the layers, and each keeps its 16 bits.
 
 Per-layer statistics
 --------------------

@@ -40,7 +40,9 @@ precoding job therefore skips that pass and uses ``Hw = Hm`` with ``E = eh`` (``
 read.
 
 The Gram entries are ``G'_ij = sum over p of conj(Hm_pi) * Hm_pj`` for ``0 <= i <= j < L``, exact in 40-bit I and Q,
-as in :doc:`arithmetic`. The regularized matrix in channel LSB squared is
+as in :doc:`arithmetic`. The column shifts ``c_j`` follow the rule of :doc:`arithmetic` on the columns of ``Hm``,
+taken as the channel copy reads the tile. Here the loud-port concern does not arise, because there is no
+whitening and a column's largest raw sample is its largest sample. The regularized matrix in channel LSB squared is
 
 ``A_a = G' * 2^-2E + alpha I``
 
@@ -90,7 +92,8 @@ about 2^-10 and cost the near UEs up to 2 dB.
 Weights
 -------
 
-As in :doc:`arithmetic`, ``Wm_ip = sum over j of M16_ij * conj(Hm_pj)`` exactly in 40 bits, each row gets the
+As in :doc:`arithmetic`, ``Wm_ip = sum over j of M16_ij * conj(Hm_pj * 2^c_j)`` exactly in 40 bits, with
+``M16`` carrying column j scaled by ``2^-c_j`` (:doc:`ldl`), each row gets the
 exponent ``sw_i = max(0, P_i - 15)`` and ``W16 = sat_16(rnd(Wm, sw_i))``. There is no column scaling. Row i of
 ``W16`` is row i of ``W_a``, up to rounding, times a power of two and a positive factor, and the normalization
 removes both.

@@ -226,9 +226,11 @@ unbiased exponent of ``c_i``. When that gives 2^15, ``cm_i`` becomes 2^14 and ``
 ``ec_i = 14 - p_i``. An erased layer has ``cm_i = 0`` and ``ec_i = 0``. ``Cd`` is the diagonal matrix of the
 ``cm_i`` with row exponents ``ec_i``.
 
-The last pass is ``Cd PR``. Its exact entry ``(a, b)`` has the exponent ``ec_a + e_PR + 21 - 2E + t_a + t_b``, and
-``nrm`` of each row gives row i of ``M16`` and ``em_i``, so that ``M_ij = M16_ij * 2^-em_i``, and a zero row has
-``em_i = 0``. The largest part of each row of M16 lies in ``[2^14, 2^15)`` as in exact mode (:doc:`ldl`), but the
+The last pass is ``Cd PR``. Its exact entry ``(a, b)`` has the exponent ``ec_a + e_PR + 21 - 2E + t_a + t_b + c_b``,
+where ``c_b`` is the column shift that arrives with the Gram entries, and ``nrm`` of each row gives row i of
+``M16`` and ``em_i``, so that ``M_ij * 2^-c_j = M16_ij * 2^-em_i`` as in exact mode (:doc:`ldl`), and a zero row has
+``em_i = 0``. The shifts enter nowhere else: the Gram is formed on the unshifted columns, so A, ``Am``, P and the
+statistics are those of the Gram without them. The largest part of each row of M16 lies in ``[2^14, 2^15)`` as in exact mode (:doc:`ldl`), but the
 rounding is half up. The model checks on every PRB it runs that every ``em_i`` fits its signed 8-bit field.
 
 Schedule

@@ -357,15 +357,16 @@ package smo_pkg;
 
   // smo_seq -> smo_ldl: one Gram entry (i <= j, row-major upper triangle, 36 a PRB)
   typedef struct packed {
-    smo_slot_t                       slot;
-    logic [SMO_PRB_W-1:0]            prb;
-    logic [SMO_LAYER_CNT_W-1:0]      n_layers;
-    smo_layer_ctx_t [SMO_LAYERS-1:0] layer;
-    logic [SMO_EXP_W:0]              exponent;
-    logic [SMO_LAYER_W-1:0]          row;
-    logic [SMO_LAYER_W-1:0]          col;
-    logic                            last;
-    smo_cacc_t                       value;
+    smo_slot_t                            slot;
+    logic [SMO_PRB_W-1:0]                 prb;
+    logic [SMO_LAYER_CNT_W-1:0]           n_layers;
+    smo_layer_ctx_t [SMO_LAYERS-1:0]      layer;
+    logic [SMO_EXP_W:0]                   exponent;
+    logic [SMO_LAYERS-1:0][SMO_EXP_W-1:0] col_shift;
+    logic [SMO_LAYER_W-1:0]               row;
+    logic [SMO_LAYER_W-1:0]               col;
+    logic                                 last;
+    smo_cacc_t                            value;
   } smo_gram_t;
 
   // smo_ldl -> smo_seq: one row of M = diag(lambda) A^-1 as 16-bit block floating point
