@@ -188,6 +188,22 @@ def candidates(unit):
     return rows
 
 
+def changed_lines(base):
+    """Lines of rtl/ at HEAD that were added or rewritten since the commit base, as file:line."""
+    result = subprocess.run(["git", "diff", "-U0", base, "HEAD", "--", "rtl"], cwd=ROOT, capture_output=True,
+                            text=True, check=True)
+    lines = set()
+    file = None
+    for text in result.stdout.splitlines():
+        if text.startswith("+++ "):
+            file = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and file:
+            match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+            start, count = int(match.group(1)), int(match.group(2) or 1)
+            lines.update(f"{file}:{number}" for number in range(start, start + count))
+    return lines
+
+
 def shuf(items, count, source):
     with tempfile.NamedTemporaryFile("w", suffix=".txt") as listing:
         listing.write("\n".join(items) + "\n")
@@ -232,7 +248,12 @@ def main():
     parser.add_argument("--dry-run", action="store_true", help="print the draw, leave the table unchanged")
     parser.add_argument("--round", type=int, default=1,
                         help="draw a unit's share again after its RTL changed; round 2 and on skip drawn lines")
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="with a later round, draw only from lines added or rewritten since COMMIT")
     args = parser.parse_args()
+    if args.changed_since and args.round == 1:
+        sys.exit("--changed-since needs a later round")
+    changed = changed_lines(args.changed_since) if args.changed_since else None
 
     rows = read_table()
     done = drawn_units()
@@ -256,7 +277,12 @@ def main():
         for klass, count in zip(("control", "data"), SHARES[unit]):
             if args.round > 1:
                 pool[klass] = [line for line in pool[klass] if line not in drawn_lines]
-            if len(pool[klass]) < count:
+            if changed is not None:
+                pool[klass] = [line for line in pool[klass] if line in changed]
+            if len(pool[klass]) < count and changed is not None:
+                print(f"{unit}: only {len(pool[klass])} changed {klass} lines for {count} faults, all are drawn")
+                count = len(pool[klass])
+            elif len(pool[klass]) < count:
                 sys.exit(f"{unit}: only {len(pool[klass])} {klass} lines for {count} faults")
             for pick in shuf(pool[klass], count, f"{SEED}-{unit}-{klass}{suffix}"):
                 file, number = pick.rsplit(":", 1)
