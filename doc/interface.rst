@@ -368,8 +368,10 @@ floored variances.
 Report records follow UE order and layer order: the record of layer v of UE u is ``r = (n_layers of UEs 0 to u-1)
 + v``. ``sinr`` is the mean over the layer's non-erased PRBs of the linear SINR the block computed for that PRB
 (0 when there is none) and ``prb_count`` the number of those PRBs. ``mse`` is the mean squared error per resource
-element relative to unit symbol energy, measured against the hard decision over the layer's non-erased REs (0 when
-there is none), and ``re_count`` the number of those REs. :doc:`arithmetic` gives the exact computation.
+element relative to unit symbol energy, measured against the hard decision over the layer's REs that are not
+erased and have a nonzero ``beta`` (0 when there is none), and ``re_count`` the number of those REs. A layer whose
+channel column is zero on every enabled port is kept with ``beta`` 0 and a SINR near 0, so it counts in ``sinr``
+and ``prb_count`` but gives no EVM sample. :doc:`arithmetic` gives the exact computation.
 
 The completion entry's ``cycles`` field counts clock cycles from the cycle the block requested the descriptor read
 to the cycle it requested the completion write. ``llr_bytes`` counts LLR bytes written and ``report_count`` the
