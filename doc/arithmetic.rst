@@ -165,7 +165,8 @@ EVM samples
 
 For each non-erased layer with a nonzero ``beta`` and each axis, the hard decision ``t_hat`` is the level nearest
 to ``2x / beta``, with a tie going to the level of smaller magnitude. A layer with ``beta = 0`` (a zero channel
-column, whose ``U`` is only the error of ``recip``) gives no sample and adds nothing to ``re_count``. With ``e2 = 2x - t_hat * beta``, the quantized error is
-``q = min(63, floor(32 * |e2| / beta))`` and the sample is ``q_I^2 + q_Q^2``. A sample of 1024 corresponds to an error
+column, whose ``U`` is only the error of ``recip``) gives no sample and adds nothing to ``re_count``. With
+``e2 = 2x - t_hat * beta``, the quantized error is ``q = min(63, floor(32 * |e2| / beta))`` and the sample is
+``q_I^2 + q_Q^2``. A sample of 1024 corresponds to an error
 of ``d_Q`` on both axes. The report's mse of a layer is ``(sum of samples) * d_Q^2 / (1024 * re_count)``, computed
 as :doc:`ldl` states.
