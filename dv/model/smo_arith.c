@@ -230,13 +230,16 @@ void smo_whiten_factors(const uint32_t *noise, uint32_t port_mask, smo_whiten_t 
   }
 }
 
-/* Rows of M: one exponent per row, parts rounded half away from zero */
+/* Rows of M: column j scaled by 2^-c_j, one exponent per row, parts rounded half away from zero. The scaling is
+   done in double, where it is exact, so a part far below the row's largest rounds to zero without a binary32
+   intermediate. */
 
-void smo_m_rows(int layers, const float m[SMO_LAYERS][SMO_LAYERS][2], int *em, smo_cint_t m16[SMO_LAYERS][SMO_LAYERS]) {
+void smo_m_rows(int layers, const float m[SMO_LAYERS][SMO_LAYERS][2], const int *col_shift, int *em,
+                smo_cint_t m16[SMO_LAYERS][SMO_LAYERS]) {
   int i, j, part;
 
   for (i = 0; i < SMO_LAYERS; i++) {
-    float largest = 0.0f;
+    int found = 0, top = 0;
     em[i] = 0;
     for (j = 0; j < SMO_LAYERS; j++) {
       m16[i][j].re = 0;
@@ -244,16 +247,18 @@ void smo_m_rows(int layers, const float m[SMO_LAYERS][SMO_LAYERS][2], int *em, s
     }
     if (i >= layers) continue;
     for (j = 0; j < layers; j++)
-      for (part = 0; part < 2; part++)
-        if (fabsf(m[i][j][part]) > largest) largest = fabsf(m[i][j][part]);
-    if (largest > 0.0f) {
-      int exponent;
-      frexpf(largest, &exponent);
-      em[i] = 15 - exponent;
-    }
+      for (part = 0; part < 2; part++) {
+        int exponent;
+        if (m[i][j][part] == 0.0f) continue;
+        frexpf(m[i][j][part], &exponent);
+        exponent -= 1 + col_shift[j];
+        if (!found || exponent > top) top = exponent;
+        found = 1;
+      }
+    if (found) em[i] = 14 - top;
     for (j = 0; j < layers; j++) {
-      double re = round((double)ldexpf(m[i][j][0], em[i]));
-      double im = round((double)ldexpf(m[i][j][1], em[i]));
+      double re = round(ldexp((double)m[i][j][0], em[i] - col_shift[j]));
+      double im = round(ldexp((double)m[i][j][1], em[i] - col_shift[j]));
       m16[i][j].re = (int64_t)(re > 32767.0 ? 32767.0 : re < -32767.0 ? -32767.0 : re);
       m16[i][j].im = (int64_t)(im > 32767.0 ? 32767.0 : im < -32767.0 ? -32767.0 : im);
     }
@@ -285,6 +290,7 @@ void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, con
   float r[SMO_LAYERS];
   float scale_2e = ldexpf(1.0f, -2 * e);
   float llr_s = ldexpf((float)llr_scale, -8);
+  int no_shift[SMO_LAYERS] = {0};
   int unreliable = -1;
   int overgain = 0;
   int n = layers;
@@ -385,7 +391,7 @@ void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, con
       m[i][j][0] = v.re;
       m[i][j][1] = v.im;
     }
-  smo_m_rows(n, (const float(*)[SMO_LAYERS][2])m, out->em, out->m16);
+  smo_m_rows(n, (const float(*)[SMO_LAYERS][2])m, no_shift, out->em, out->m16);
 }
 
 /* Weights of one PRB from M16 and the whitened channel */

@@ -58,7 +58,8 @@ float smo_table_entry(int which, int index);
 float smo_half_spacing(int qm);
 float smo_fadd(float a, float b);
 void smo_whiten_factors(const uint32_t *noise, uint32_t port_mask, smo_whiten_t *out);
-void smo_m_rows(int layers, const float m[SMO_LAYERS][SMO_LAYERS][2], int *em, smo_cint_t m16[SMO_LAYERS][SMO_LAYERS]);
+void smo_m_rows(int layers, const float m[SMO_LAYERS][SMO_LAYERS][2], const int *col_shift, int *em,
+                smo_cint_t m16[SMO_LAYERS][SMO_LAYERS]);
 
 void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *qm,
                  uint16_t llr_scale, smo_ldl_out_t *out);

@@ -259,7 +259,8 @@ typedef struct {
   int64_t m16[SMO_LAYERS][SMO_LAYERS][2];
 } prec_ldl_t;
 
-static void factor_prb(int n, const smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, float alpha, prec_ldl_t *out) {
+static void factor_prb(int n, const smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *col_shift,
+                       float alpha, prec_ldl_t *out) {
   cfloat_t s[SMO_LAYERS][SMO_LAYERS];
   cfloat_t neg[SMO_LAYERS][SMO_LAYERS];
   cfloat_t z[SMO_LAYERS][SMO_LAYERS];
@@ -354,7 +355,7 @@ static void factor_prb(int n, const smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int
       m[i][j][0] = v.re;
       m[i][j][1] = v.im;
     }
-  smo_m_rows(n, (const float(*)[SMO_LAYERS][2])m, out->em, m16);
+  smo_m_rows(n, (const float(*)[SMO_LAYERS][2])m, col_shift, out->em, m16);
   for (i = 0; i < SMO_LAYERS; i++)
     for (j = 0; j < SMO_LAYERS; j++) {
       out->m16[i][j][0] = m16[i][j].re;
@@ -462,6 +463,7 @@ static void run_grid(const prec_desc_t *d, const prec_group_t *groups, const int
       smo_cint_t gram[SMO_LAYERS][SMO_LAYERS];
       prec_ldl_t ldl;
       prec_trace_t *tr = &trace[seq];
+      int no_shift[SMO_LAYERS] = {0};
       int eh, j, p, count = 0;
 
       /* Channel tile: disabled ports zero, one exponent, no whitening */
@@ -495,7 +497,7 @@ static void run_grid(const prec_desc_t *d, const prec_group_t *groups, const int
           gram[i][j].im = im;
         }
 
-      factor_prb(n, gram, eh, alpha, &ldl);
+      factor_prb(n, gram, eh, no_shift, alpha, &ldl);
       normalize_prb(n, &ldl, hm, tr);
 
       /* Transposed apply of every symbol of the mask */

@@ -254,12 +254,14 @@ static void factor(int n, int e, const int64_t *gram, float alpha, factor_t *f) 
   }
 }
 
-// Rows of M = diag(lambda) A^-1 with M_ii = lambda_i a_i, each row rounded to 16 bits against its own exponent
-static void m_rows(int n, const factor_t *f, const float *lam, const float *gain, int *m16, int *em) {
+// Rows of M = diag(lambda) A^-1 with M_ii = lambda_i a_i and column j scaled by 2^-c_j, each row rounded to 16
+// bits against its own exponent. The scaling is exact in double, so no binary32 value of the scaled entry is formed.
+static void m_rows(int n, const factor_t *f, const float *lam, const float *gain, const int *col_shift, int *m16,
+                   int *em) {
   cfloat M[LAYERS][LAYERS];
   memset(M, 0, sizeof M);
   for (int i = 0; i < LAYERS; i++) {
-    int emax = 0;
+    int found = 0, emax = 0;
     for (int j = 0; j < n && i < n; j++) {
       if (i < j) M[i][j] = scale(f->B[i][j], lam[i]);
       else if (i > j) M[i][j] = scale(conjf_(f->B[j][i]), lam[i]);
@@ -267,17 +269,20 @@ static void m_rows(int n, const factor_t *f, const float *lam, const float *gain
         M[i][i].re = lam[i] * gain[i];
         M[i][i].im = 0.0f;
       }
-      int ere = (bits_of(M[i][j].re) >> 23) & 0xFF;
-      int eim = (bits_of(M[i][j].im) >> 23) & 0xFF;
-      if (ere > emax) emax = ere;
-      if (eim > emax) emax = eim;
+      for (int part = 0; part < 2; part++) {
+        int field = (bits_of(part ? M[i][j].im : M[i][j].re) >> 23) & 0xFF;
+        if (field == 0) continue;
+        int e = field - 127 - col_shift[j];
+        if (!found || e > emax) emax = e;
+        found = 1;
+      }
     }
-    em[i] = emax == 0 ? 0 : 141 - emax;
+    em[i] = found ? 14 - emax : 0;
     for (int j = 0; j < LAYERS; j++) {
       for (int part = 0; part < 2; part++) {
         int value = 0;
         if (i < n && j < n) {
-          double x = ldexp((double)(part ? M[i][j].im : M[i][j].re), em[i]);
+          double x = ldexp((double)(part ? M[i][j].im : M[i][j].re), em[i] - col_shift[j]);
           double mag = floor(fabs(x) + 0.5);
           if (mag > 32767.0) mag = 32767.0;
           value = x < 0 ? -(int)mag : (int)mag;
@@ -311,10 +316,10 @@ static double residual_of(int n, const factor_t *f) {
   return worst;
 }
 
-// One PRB. gram holds 36 entries (row-major upper triangle) as re, im pairs.
-void ldl_model_prb(int n, int e, const int64_t *gram, const int *mods, int llr_scale, int *m16, int *em,
-                   int *beta, int *erased, int *sinr_bits, int *gain_bits, int *invd_bits, double *residual,
-                   double *min_pivot, double *g_max) {
+// One PRB. gram holds 36 entries (row-major upper triangle) as re, im pairs, col_shift the eight c_j.
+void ldl_model_prb(int n, int e, const int64_t *gram, const int *col_shift, const int *mods, int llr_scale,
+                   int *m16, int *em, int *beta, int *erased, int *sinr_bits, int *gain_bits, int *invd_bits,
+                   double *residual, double *min_pivot, double *g_max) {
   factor_t f;
   factor(n, e, gram, 1.0f, &f);
   *min_pivot = f.min_pivot;
@@ -358,7 +363,7 @@ void ldl_model_prb(int n, int e, const int64_t *gram, const int *mods, int llr_s
     erased[i] = 0;
   }
 
-  m_rows(n, &f, lam, gain, m16, em);
+  m_rows(n, &f, lam, gain, col_shift, m16, em);
   *residual = residual_of(n, &f);
 
   // Largest diagonal of the scaled inverse, g_i = A_ii (A^-1)_ii
@@ -371,8 +376,8 @@ void ldl_model_prb(int n, int e, const int64_t *gram, const int *mods, int llr_s
 
 // One PRB of a precoding job (doc/precoder.rst): A = G + alpha I, pivots floored at alpha, a_i clamped to
 // [recip(A_ii), recip(alpha)], lambda_i = recip(a_i) or 0 when erased, no gain cap
-void ldl_model_prec_prb(int n, int e, const int64_t *gram, int alpha_bits, int *m16, int *em, int *erased,
-                        double *residual, double *g_max) {
+void ldl_model_prec_prb(int n, int e, const int64_t *gram, const int *col_shift, int alpha_bits, int *m16,
+                        int *em, int *erased, double *residual, double *g_max) {
   factor_t f;
   float alpha = float_of((uint32_t)alpha_bits);
   float ceiling = model_recip(alpha);
@@ -389,7 +394,7 @@ void ldl_model_prec_prb(int n, int e, const int64_t *gram, int alpha_bits, int *
     lam[i] = erased[i] ? 0.0f : model_recip(a);
   }
   for (int i = n; i < LAYERS; i++) erased[i] = 0;
-  m_rows(n, &f, lam, gain, m16, em);
+  m_rows(n, &f, lam, gain, col_shift, m16, em);
   *residual = residual_of(n, &f);
   *g_max = 0.0;
   for (int i = 0; i < n; i++) {
@@ -455,11 +460,12 @@ double ldl_model_sinr_error_db(int n, int e, const int64_t *gram) {
   (void)adiag;
   int64_t dummy_gram[72];
   memcpy(dummy_gram, gram, sizeof dummy_gram);
+  int col_shift[LAYERS] = {0};
   int mods[LAYERS] = {0}, m16[128], em[LAYERS], beta[LAYERS], erased[LAYERS], sinr_bits[LAYERS], gain_bits[LAYERS];
   int invd_bits[LAYERS];
   double residual, min_pivot, g_max;
-  ldl_model_prb(n, e, dummy_gram, mods, 256, m16, em, beta, erased, sinr_bits, gain_bits, invd_bits, &residual,
-                &min_pivot, &g_max);
+  ldl_model_prb(n, e, dummy_gram, col_shift, mods, 256, m16, em, beta, erased, sinr_bits, gain_bits, invd_bits,
+                &residual, &min_pivot, &g_max);
   double worst = 0.0;
   for (int i = 0; i < n; i++) {
     if (erased[i]) continue;
@@ -491,7 +497,7 @@ static double uniform01(void) {
 
 static double gauss(void) { return sqrt(-2.0 * log(uniform01())) * cos(6.283185307179586 * uniform01()); }
 
-void ldl_gen_prb(int seed, int kind, int n, int snr_db, int64_t *gram, int *e) {
+void ldl_gen_prb(int seed, int kind, int n, int snr_db, int64_t *gram, int *e, int *col_shift) {
   double hr[PORTS][LAYERS], hi[PORTS][LAYERS];
   int hw_re[PORTS][LAYERS], hw_im[PORTS][LAYERS];
   rng_state = 0x9E3779B97F4A7C15ull ^ ((uint64_t)(uint32_t)seed * 0xD1B54A32D192ED03ull);
@@ -586,6 +592,22 @@ void ldl_gen_prb(int seed, int kind, int n, int snr_db, int64_t *gram, int *e) {
     }
   }
   *e = exponent;
+
+  // Column shifts by the tile exponent rule on each column, 15 for a zero column and 0 at or above n
+  for (int l = 0; l < LAYERS; l++) {
+    int shift = 0;
+    if (l < n) {
+      shift = 15;
+      for (int p = 0; p < PORTS; p++) {
+        int parts[2] = {hw_re[p][l], hw_im[p][l]};
+        for (int part = 0; part < 2; part++) {
+          while (shift > 0 && (parts[part] * (1 << shift) > 32767 || parts[part] * (1 << shift) < -32768))
+            shift--;
+        }
+      }
+    }
+    col_shift[l] = shift;
+  }
 }
 
 #ifdef __cplusplus

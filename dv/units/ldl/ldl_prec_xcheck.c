@@ -6,9 +6,9 @@
 
 smo_prec_hook_t smo_prec_hook;
 
-void ldl_gen_prb(int seed, int kind, int n, int snr_db, int64_t *gram, int *e);
-void ldl_model_prec_prb(int n, int e, const int64_t *gram, int alpha_bits, int *m16, int *em, int *erased,
-                        double *residual, double *g_max);
+void ldl_gen_prb(int seed, int kind, int n, int snr_db, int64_t *gram, int *e, int *col_shift);
+void ldl_model_prec_prb(int n, int e, const int64_t *gram, const int *col_shift, int alpha_bits, int *m16,
+                        int *em, int *erased, double *residual, double *g_max);
 
 // Alpha of 0 to 30 dB with the channel power 0 to 30 dB above it, and on every 25th PRB up to 2^63, all in the
 // valid range of 1 to 2^64, then 400 PRBs of correlated layers spread over 30 dB. With --tiny, the first 5,000
@@ -24,7 +24,7 @@ int main(int argc, char **argv) {
     int alpha_db = (seed * 13) % 31;
     int power_db = alpha_db + (seed * 7) % 31;
     int64_t gram[72];
-    int e;
+    int e, col_shift[8];
     float alpha = powf(10.0f, alpha_db / 10.0f);
     uint32_t alpha_bits;
     smo_cint_t g[SMO_LAYERS][SMO_LAYERS];
@@ -36,7 +36,7 @@ int main(int argc, char **argv) {
     if (seed % 25 == 0) alpha = ldexpf(1.5f, 20 + seed % 43);
     if (tiny) alpha = seed % 2 ? ldexpf(1.0f, -20) : FLT_MIN;
     if (alpha_one) alpha = 1.0f;
-    ldl_gen_prb(seed, kind, n, power_db, gram, &e);
+    ldl_gen_prb(seed, kind, n, power_db, gram, &e, col_shift);
     memcpy(&alpha_bits, &alpha, 4);
     memset(g, 0, sizeof g);
     for (int i = 0, index = 0; i < SMO_LAYERS; i++) {
@@ -45,8 +45,8 @@ int main(int argc, char **argv) {
         g[i][j].im = gram[2 * index + 1];
       }
     }
-    factor_prb(n, g, e, alpha, &ref);
-    ldl_model_prec_prb(n, e, gram, (int)alpha_bits, m16, em, erased, &residual, &g_max);
+    factor_prb(n, g, e, col_shift, alpha, &ref);
+    ldl_model_prec_prb(n, e, gram, col_shift, (int)alpha_bits, m16, em, erased, &residual, &g_max);
 
     for (int i = 0; i < SMO_LAYERS; i++) {
       if (em[i] != ref.em[i]) differs = 1;
