@@ -124,23 +124,26 @@ def block_weights(lib, hq, wp, kmin, mode, qm=8, llr_scale=512):
         for j in range(i, layers):
             gram[i][j].re = int(g_re[i, j])
             gram[i][j].im = int(g_im[i, j])
-    qms = (ctypes.c_int * LAYERS)(*([qm] * LAYERS))
-    ldl = LdlOut()
-    if mode == "exact":
-        lib.smo_ldl_prb(layers, gram, eh + kmin, qms, ctypes.c_uint16(llr_scale), ctypes.byref(ldl))
-    else:
-        lib.smo_ssor_prb(layers, gram, eh + kmin, qms, ctypes.c_uint16(llr_scale), 2, 128, ctypes.byref(ldl))
-    whiten = Whiten()
-    whiten.kmin = kmin
-    for p in range(PORTS):
-        whiten.wp[p] = int(wp[p])
     hw = (((ctypes.c_int16 * 2) * LAYERS) * PORTS)()
     for p in range(PORTS):
         for j in range(layers):
             hw[p][j][0] = int(hw_re[p, j])
             hw[p][j][1] = int(hw_im[p, j])
+    col_shift = (ctypes.c_int * LAYERS)()
+    lib.smo_column_shifts(layers, hw, col_shift)
+    qms = (ctypes.c_int * LAYERS)(*([qm] * LAYERS))
+    ldl = LdlOut()
+    if mode == "exact":
+        lib.smo_ldl_prb(layers, gram, eh + kmin, col_shift, qms, ctypes.c_uint16(llr_scale), ctypes.byref(ldl))
+    else:
+        lib.smo_ssor_prb(layers, gram, eh + kmin, col_shift, qms, ctypes.c_uint16(llr_scale), 2, 128,
+                         ctypes.byref(ldl))
+    whiten = Whiten()
+    whiten.kmin = kmin
+    for p in range(PORTS):
+        whiten.wp[p] = int(wp[p])
     weights = Weights()
-    lib.smo_weights_prb(ctypes.byref(ldl), ctypes.byref(whiten), hw, ctypes.byref(weights))
+    lib.smo_weights_prb(ctypes.byref(ldl), ctypes.byref(whiten), hw, col_shift, ctypes.byref(weights))
     wc = np.array([[complex(weights.wc[i][p].re, weights.wc[i][p].im) for p in range(PORTS)]
                    for i in range(layers)])
     return wc, np.array(ldl.erased[:layers], bool), np.array(ldl.sinr[:layers], float)

@@ -1,6 +1,7 @@
 /* Bit-exact arithmetic of one detection job */
 #include <float.h>
 #include <math.h>
+#include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -53,6 +54,34 @@ int smo_tile_exponent(const int16_t *values, int count) {
   }
   while (n > 0 && ((high << n) > 32767 || (low * (1 << n)) < -32768)) n--;
   return n;
+}
+
+/* Range errors fail the run: the test runner fails on any ERROR line */
+
+static unsigned long range_errors;
+
+void smo_range_error(const char *what, long value) {
+  range_errors++;
+  if (range_errors <= 20) fprintf(stderr, "smo_model: ERROR %s (%ld)\n", what, value);
+}
+
+unsigned long smo_range_error_count(void) { return range_errors; }
+
+/* Column shifts: the tile exponent rule on each layer column of Hw, 0 at or above the layer count */
+
+void smo_column_shifts(int layers, const int16_t hw[SMO_PORTS][SMO_LAYERS][2], int *col_shift) {
+  int16_t column[SMO_PORTS * 2];
+  int j, p;
+
+  for (j = 0; j < SMO_LAYERS; j++) {
+    col_shift[j] = 0;
+    if (j >= layers) continue;
+    for (p = 0; p < SMO_PORTS; p++) {
+      column[2 * p] = hw[p][j][0];
+      column[2 * p + 1] = hw[p][j][1];
+    }
+    col_shift[j] = smo_tile_exponent(column, SMO_PORTS * 2);
+  }
 }
 
 /* binary32 operations, each rounded once, subnormal results flushed to +0 */
@@ -256,6 +285,7 @@ void smo_m_rows(int layers, const float m[SMO_LAYERS][SMO_LAYERS][2], const int 
         found = 1;
       }
     if (found) em[i] = 14 - top;
+    if (em[i] < -128 || em[i] > 127) smo_range_error("em outside its signed 8-bit field", em[i]);
     for (j = 0; j < layers; j++) {
       double re = round(ldexp((double)m[i][j][0], em[i] - col_shift[j]));
       double im = round(ldexp((double)m[i][j][1], em[i] - col_shift[j]));
@@ -278,7 +308,7 @@ float smo_half_spacing(int qm) { return bits_float(d_q_bits[qm_index(qm)]); }
 
 /* Factorization, scalars and the scaled inverse of one PRB */
 
-void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *qm,
+void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *col_shift, const int *qm,
                  uint16_t llr_scale, smo_ldl_out_t *out) {
   cfloat_t s[SMO_LAYERS][SMO_LAYERS];
   cfloat_t neg[SMO_LAYERS][SMO_LAYERS];
@@ -290,7 +320,6 @@ void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, con
   float r[SMO_LAYERS];
   float scale_2e = ldexpf(1.0f, -2 * e);
   float llr_s = ldexpf((float)llr_scale, -8);
-  int no_shift[SMO_LAYERS] = {0};
   int unreliable = -1;
   int overgain = 0;
   int n = layers;
@@ -391,13 +420,13 @@ void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, con
       m[i][j][0] = v.re;
       m[i][j][1] = v.im;
     }
-  smo_m_rows(n, (const float(*)[SMO_LAYERS][2])m, no_shift, out->em, out->m16);
+  smo_m_rows(n, (const float(*)[SMO_LAYERS][2])m, col_shift, out->em, out->m16);
 }
 
-/* Weights of one PRB from M16 and the whitened channel */
+/* Weights of one PRB from M16 and the whitened channel, column j read shifted left by c_j */
 
 void smo_weights_prb(const smo_ldl_out_t *ldl, const smo_whiten_t *whiten, int16_t hw[SMO_PORTS][SMO_LAYERS][2],
-                     smo_weights_t *out) {
+                     const int *col_shift, smo_weights_t *out) {
   smo_cint_t wm[SMO_PORTS];
   int layers = ldl->layers;
   int i, j, p;
@@ -409,7 +438,8 @@ void smo_weights_prb(const smo_ldl_out_t *ldl, const smo_whiten_t *whiten, int16
       int64_t re = 0, im = 0;
       for (j = 0; j < layers; j++) {
         int64_t mr = ldl->m16[i][j].re, mi = ldl->m16[i][j].im;
-        int64_t hr = hw[p][j][0], hi = -(int64_t)hw[p][j][1];
+        int64_t hr = (int64_t)hw[p][j][0] * (1 << col_shift[j]);
+        int64_t hi = -(int64_t)hw[p][j][1] * (1 << col_shift[j]);
         re += mr * hr - mi * hi;
         im += mr * hi + mi * hr;
       }

@@ -57,14 +57,17 @@ float smo_rsqrt(float f);
 float smo_table_entry(int which, int index);
 float smo_half_spacing(int qm);
 float smo_fadd(float a, float b);
+void smo_range_error(const char *what, long value);
+unsigned long smo_range_error_count(void);
+void smo_column_shifts(int layers, const int16_t hw[SMO_PORTS][SMO_LAYERS][2], int *col_shift);
 void smo_whiten_factors(const uint32_t *noise, uint32_t port_mask, smo_whiten_t *out);
 void smo_m_rows(int layers, const float m[SMO_LAYERS][SMO_LAYERS][2], const int *col_shift, int *em,
                 smo_cint_t m16[SMO_LAYERS][SMO_LAYERS]);
 
-void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *qm,
+void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *col_shift, const int *qm,
                  uint16_t llr_scale, smo_ldl_out_t *out);
 void smo_weights_prb(const smo_ldl_out_t *ldl, const smo_whiten_t *whiten, int16_t hw[SMO_PORTS][SMO_LAYERS][2],
-                     smo_weights_t *out);
+                     const int *col_shift, smo_weights_t *out);
 
 int smo_llr_axis(int qm, uint32_t beta, int32_t x, int8_t *llr);
 int smo_evm_axis(int qm, uint32_t beta, int32_t x);

@@ -368,6 +368,7 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
       smo_cint_t gram[SMO_LAYERS][SMO_LAYERS];
       smo_ldl_out_t ldl;
       smo_weights_t weights;
+      int col_shift[SMO_LAYERS];
       prb_stat_t *stat = &job->prbs[seq];
       int eh, j, sym;
 
@@ -381,6 +382,7 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
           hw[p][j][0] = (int16_t)smo_sat(smo_rnd(hr * whiten.wp[p], 15), 16);
           hw[p][j][1] = (int16_t)smo_sat(smo_rnd(hi * whiten.wp[p], 15), 16);
         }
+      smo_column_shifts(layers, (const int16_t(*)[SMO_LAYERS][2])hw, col_shift);
       memset(gram, 0, sizeof(gram));
       for (i = 0; i < layers; i++)
         for (j = i; j < layers; j++) {
@@ -396,9 +398,9 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
 
       /* Factorization or SSOR inverse, and per-layer statistics */
       if (d->ssor)
-        smo_ssor_prb(layers, gram, eh + whiten.kmin, qm, d->llr_scale, d->sweeps, d->omega, &ldl);
+        smo_ssor_prb(layers, gram, eh + whiten.kmin, col_shift, qm, d->llr_scale, d->sweeps, d->omega, &ldl);
       else
-        smo_ldl_prb(layers, gram, eh + whiten.kmin, qm, d->llr_scale, &ldl);
+        smo_ldl_prb(layers, gram, eh + whiten.kmin, col_shift, qm, d->llr_scale, &ldl);
       stat->layers = layers;
       for (i = 0; i < layers; i++) {
         stat->erased[i] = (uint8_t)ldl.erased[i];
@@ -410,7 +412,7 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
           a->prb_count++;
         }
       }
-      smo_weights_prb(&ldl, &whiten, hw, &weights);
+      smo_weights_prb(&ldl, &whiten, hw, col_shift, &weights);
       for (i = 0; i < layers; i++)
         for (p = 0; p < SMO_PORTS; p++) {
           stat->weight[i][p][0] = (int32_t)weights.wc[i][p].re;
@@ -434,6 +436,9 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
             int64_t are = 0, aim = 0;
             int shift = ldl.em[i] + eh + 2 * whiten.kmin + ey - weights.sw[i];
             int32_t xre, xim;
+
+            if (k == 0 && (shift < -512 || shift > 511))
+              smo_range_error("apply shift S outside its 10-bit signed field", shift);
             int8_t llr_re[4], llr_im[4];
             int half, b, qre, qim;
             uint64_t pos;

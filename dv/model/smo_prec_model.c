@@ -366,7 +366,7 @@ static void factor_prb(int n, const smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int
 /* Weights, norms and the normalized weights Wn of one PRB */
 
 static void normalize_prb(int n, const prec_ldl_t *ldl, const int64_t hm[SMO_PORTS][SMO_LAYERS][2],
-                          prec_trace_t *tr) {
+                          const int *col_shift, prec_trace_t *tr) {
   int i, j, p;
 
   tr->layers = n;
@@ -380,7 +380,7 @@ static void normalize_prb(int n, const prec_ldl_t *ldl, const int64_t hm[SMO_POR
       int64_t re = 0, im = 0;
       for (j = 0; j < n; j++) {
         int64_t mr = ldl->m16[i][j][0], mi = ldl->m16[i][j][1];
-        int64_t hr = hm[p][j][0], hi = -hm[p][j][1];
+        int64_t hr = hm[p][j][0] * (1 << col_shift[j]), hi = -hm[p][j][1] * (1 << col_shift[j]);
         re += mr * hr - mi * hi;
         im += mr * hi + mi * hr;
       }
@@ -463,7 +463,8 @@ static void run_grid(const prec_desc_t *d, const prec_group_t *groups, const int
       smo_cint_t gram[SMO_LAYERS][SMO_LAYERS];
       prec_ldl_t ldl;
       prec_trace_t *tr = &trace[seq];
-      int no_shift[SMO_LAYERS] = {0};
+      int16_t hm16[SMO_PORTS][SMO_LAYERS][2];
+      int col_shift[SMO_LAYERS];
       int eh, j, p, count = 0;
 
       /* Channel tile: disabled ports zero, one exponent, no whitening */
@@ -478,11 +479,15 @@ static void run_grid(const prec_desc_t *d, const prec_group_t *groups, const int
           flat[count++] = (int16_t)hm[p][j][1];
         }
       eh = smo_tile_exponent(flat, count);
+      memset(hm16, 0, sizeof(hm16));
       for (j = 0; j < n; j++)
         for (p = 0; p < SMO_PORTS; p++) {
           hm[p][j][0] *= (int64_t)1 << eh;
           hm[p][j][1] *= (int64_t)1 << eh;
+          hm16[p][j][0] = (int16_t)hm[p][j][0];
+          hm16[p][j][1] = (int16_t)hm[p][j][1];
         }
+      smo_column_shifts(n, (const int16_t(*)[SMO_LAYERS][2])hm16, col_shift);
 
       memset(gram, 0, sizeof(gram));
       for (i = 0; i < n; i++)
@@ -497,8 +502,8 @@ static void run_grid(const prec_desc_t *d, const prec_group_t *groups, const int
           gram[i][j].im = im;
         }
 
-      factor_prb(n, gram, eh, no_shift, alpha, &ldl);
-      normalize_prb(n, &ldl, hm, tr);
+      factor_prb(n, gram, eh, col_shift, alpha, &ldl);
+      normalize_prb(n, &ldl, hm, col_shift, tr);
 
       /* Transposed apply of every symbol of the mask */
       for (s = 0; s < n_symbols; s++) {

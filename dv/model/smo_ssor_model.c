@@ -298,8 +298,8 @@ int smo_ssor_stage(int stage, int i, int j, int *re, int *im, int *e) {
   return 1;
 }
 
-void smo_ssor_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *qm, uint16_t llr_scale,
-                  int sweeps, int omega, smo_ldl_out_t *out) {
+void smo_ssor_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *col_shift, const int *qm,
+                  uint16_t llr_scale, int sweeps, int omega, smo_ldl_out_t *out) {
   int n = layers;
   int t[N_MAX] = {0};
   int32_t r[N_MAX] = {0};
@@ -463,10 +463,10 @@ void smo_ssor_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, co
     cd.row[i] = 14 - pexp;
   }
 
-  /* Rows of M */
+  /* Rows of M, column j scaled by 2^-c_j */
   product(&exact, &cd, &pr, n);
   for (i = 0; i < n; i++)
-    for (j = 0; j < n; j++) exact.e[i][j] += 21 - 2 * e + t[i] + t[j];
+    for (j = 0; j < n; j++) exact.e[i][j] += 21 - 2 * e + t[i] + t[j] + col_shift[j];
   normalize(&m16, &exact, n, 1);
   for (i = 0; i < n; i++) {
     out->em[i] = m16.row[i];
