@@ -57,7 +57,7 @@ def whitening(variance_lsb2):
 
 
 def block_gram(h, snr_db):
-    """Gram entries and exponent E as the block forms them, and the whitened channel H' it uses."""
+    """Gram entries, exponent E and column shifts as the block forms them, and the whitened channel H' it uses."""
     variance = 10.0 ** (-snr_db / 10.0)
     scale = 0.25 * INT16_MAX / np.sqrt(LAYERS + variance)
     re, im = quantize(h * scale)
@@ -71,7 +71,8 @@ def block_gram(h, snr_db):
     g_im = np.swapaxes(hw_re, 1, 2) @ hw_im - np.swapaxes(hw_im, 1, 2) @ hw_re
     exponent = eh + kmin
     h_prime = (hw_re + 1j * hw_im) * np.ldexp(1.0, -exponent)[:, None, None]
-    return g_re, g_im, exponent, h_prime
+    shifts = ssor_fixed.column_shifts(hw_re, hw_im, np.full(h.shape[0], LAYERS))
+    return g_re, g_im, exponent, h_prime, shifts
 
 
 def filter_sinr(f, h):
@@ -83,16 +84,18 @@ def filter_sinr(f, h):
     return gain / np.maximum(interference + noise, 1e-300)
 
 
-def evaluate(h, snr_db, omega, sweeps, squarings):
+def evaluate(h, snr_db, omega, sweeps, squarings, shifted=True):
     true_h = h / np.sqrt(10.0 ** (-snr_db / 10.0))
-    g_re, g_im, exponent, h_prime = block_gram(h, snr_db)
+    g_re, g_im, exponent, h_prime, shifts = block_gram(h, snr_db)
+    if not shifted:
+        shifts = np.zeros_like(shifts)
     count = h.shape[0]
     out = ssor_fixed.ssor_batch(g_re, g_im, exponent, np.full(count, LAYERS), np.full((count, LAYERS), 8), omega,
-                                sweeps, 256, squarings=squarings)
+                                sweeps, 256, shifts, squarings=squarings)
     gram = np.conj(np.swapaxes(true_h, 1, 2)) @ true_h
     mmse = np.linalg.inv(gram + np.eye(LAYERS))
     exact_sinr = 1.0 / np.real(np.diagonal(mmse, axis1=1, axis2=2)) - 1.0
-    m = (out["m_re"] + 1j * out["m_im"]) * np.ldexp(1.0, -out["em"])[:, :, None]
+    m = (out["m_re"] + 1j * out["m_im"]) * np.ldexp(1.0, shifts[:, None, :] - out["em"][:, :, None])
     fixed_sinr = filter_sinr(m @ np.conj(np.swapaxes(h_prime, 1, 2)), true_h)
     erased = out["erased"]
     loss = 10 * np.log10(exact_sinr / np.maximum(fixed_sinr, 1e-300))
@@ -116,10 +119,12 @@ def main():
     parser.add_argument("--points", default="0:0,0:10,0:20,0:30,0.7:0,0.7:10,0.7:20,0.7:30")
     parser.add_argument("--seed", default=SEED_NAME)
     parser.add_argument("--limit-db", type=float, help="exit 1 when a worst loss reaches this figure")
+    parser.add_argument("--no-shifts", action="store_true", help="every column shift 0, to measure what they buy")
     args = parser.parse_args()
     missed = []
     counts = [int(c) for c in args.squarings.split(",")]
-    print(f"# {args.channels} channels a point, seed {args.seed}, omega {args.omega}/128, {args.sweeps} sweeps")
+    print(f"# {args.channels} channels a point, seed {args.seed}, omega {args.omega}/128, {args.sweeps} sweeps, "
+          f"column shifts {'off' if args.no_shifts else 'on'}")
     print("# rho snr_db squarings worst_loss_db p99.9_loss_db worst_report_error_db erased_layers")
     for point in args.points.split(","):
         rho, snr_db = (float(v) for v in point.split(":"))
@@ -127,7 +132,7 @@ def main():
         h = draw_channels(rng, args.channels, rho)
         for squarings in counts:
             start = time.time()
-            result = evaluate(h, snr_db, args.omega, args.sweeps, squarings)
+            result = evaluate(h, snr_db, args.omega, args.sweeps, squarings, not args.no_shifts)
             print(f"{rho:g} {snr_db:g} {squarings} {result['worst_loss']:.2f} {result['p999_loss']:.2f} "
                   f"{result['worst_report']:.2f} {result['erased']}  ({time.time() - start:.0f} s)", flush=True)
             if args.limit_db is not None and not result["worst_loss"] < args.limit_db:

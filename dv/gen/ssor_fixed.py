@@ -205,12 +205,13 @@ def plus(*terms):
 
 # One PRB or a batch
 
-def ssor_batch(gram_re, gram_im, exponent, layers, qm, omega, sweeps, llr_scale, squarings=SQUARINGS, keep=False,
-               p_rows=False):
+def ssor_batch(gram_re, gram_im, exponent, layers, qm, omega, sweeps, llr_scale, col_shift, squarings=SQUARINGS,
+               keep=False, p_rows=False):
     """SSOR weight formation of a batch of PRBs.
 
     gram_re, gram_im: (B, 8, 8) integers, only i <= j < n is read. exponent: E per PRB. layers: n per PRB.
     qm: (B, 8) bits per symbol of each layer. omega (1..255), sweeps (1..4) and llr_scale apply to the batch.
+    col_shift: (B, 8) column shifts c_j (0..15) of each PRB; they only scale the columns of M.
     p_rows gives P one exponent per row, which doc/ssor.rst does not; it is there to measure what that would buy."""
     gram_re = np.asarray(gram_re, np.int64)
     gram_im = np.asarray(gram_im, np.int64)
@@ -218,6 +219,8 @@ def ssor_batch(gram_re, gram_im, exponent, layers, qm, omega, sweeps, llr_scale,
     exponent = np.broadcast_to(np.asarray(exponent, np.int64), (batch,))
     layers = np.broadcast_to(np.asarray(layers, np.int64), (batch,))
     qm = np.broadcast_to(np.asarray(qm, np.int64), (batch, LAYERS))
+    col_shift = np.broadcast_to(np.asarray(col_shift, np.int64), (batch, LAYERS))
+    assert np.all((col_shift >= 0) & (col_shift <= 15)), "column shift outside 0..15"
     index = np.arange(LAYERS)
     mask = index[None, :] < layers[:, None]
     pair = mask[:, :, None] & mask[:, None, :]
@@ -291,8 +294,8 @@ def ssor_batch(gram_re, gram_im, exponent, layers, qm, omega, sweeps, llr_scale,
     z = normalize(z_exact, per_row=True)
     pr = normalize(product(p, rdiag), per_row=p_rows)
     offdiag = ~np.eye(LAYERS, dtype=bool)
-    col_shift = (two_e[:, None] - 2 * shift)[:, None, :]
-    z_weighted = Exact(np.where(offdiag, z.re, 0), np.where(offdiag, z.im, 0), z.e + col_shift)
+    z_col_exp = (two_e[:, None] - 2 * shift)[:, None, :]
+    z_weighted = Exact(np.where(offdiag, z.re, 0), np.where(offdiag, z.im, 0), z.e + z_col_exp)
     v = normalize(exact_sum(z_weighted, pr), per_row=True)
     v_exact = product(z, herm(v))
 
@@ -338,7 +341,7 @@ def ssor_batch(gram_re, gram_im, exponent, layers, qm, omega, sweeps, llr_scale,
         m_exact = Exact(scale * pr.re, scale * pr.im, row_e[:, :, None] + pr.e)
     else:
         m_exact = product(cdiag, pr)
-    m_e = m_exact.e + 21 - two_e[:, None, None] + shift[:, :, None] + shift[:, None, :]
+    m_e = m_exact.e + 21 - two_e[:, None, None] + shift[:, :, None] + shift[:, None, :] + col_shift[:, None, :]
     m = normalize(Exact(m_exact.re, m_exact.im, m_e), per_row=True)
     em = m.e[:, :, 0]
     assert np.all((em >= -128) & (em <= 127)), "em outside its 8-bit field"
@@ -356,12 +359,29 @@ def ssor_batch(gram_re, gram_im, exponent, layers, qm, omega, sweeps, llr_scale,
     return out
 
 
-def ssor_prb(gram, exponent, layers, qm, omega, sweeps, llr_scale, squarings=SQUARINGS):
-    """One PRB. gram: 8 x 8 complex integers (upper triangle read)."""
+def ssor_prb(gram, exponent, layers, qm, omega, sweeps, llr_scale, col_shift, squarings=SQUARINGS):
+    """One PRB. gram: 8 x 8 complex integers (upper triangle read). col_shift: the eight c_j."""
     gram = np.asarray(gram)
     out = ssor_batch(np.real(gram)[None].astype(np.int64), np.imag(gram)[None].astype(np.int64), [exponent],
-                     [layers], np.asarray(qm)[None], omega, sweeps, llr_scale, squarings)
+                     [layers], np.asarray(qm)[None], omega, sweeps, llr_scale, np.asarray(col_shift)[None],
+                     squarings)
     return {key: value[0] for key, value in out.items()}
+
+
+def column_shifts(hw_re, hw_im, layers):
+    """Column shifts c_j of doc/arithmetic.rst for whitened channels (..., ports, columns), eight per channel."""
+    hw_re = np.asarray(hw_re, np.int64)
+    hw_im = np.asarray(hw_im, np.int64)
+    shifts = np.zeros(hw_re.shape[:-2] + (LAYERS,), np.int64)
+    columns = min(hw_re.shape[-1], LAYERS)
+    for n in range(16):
+        fits = np.ones(hw_re.shape[:-2] + (columns,), bool)
+        for part in (hw_re, hw_im):
+            scaled = part[..., :columns] << n
+            fits &= np.all((scaled >= -32768) & (scaled <= 32767), axis=-2)
+        shifts[..., :columns] = np.where(fits, n, shifts[..., :columns])
+    layers = np.asarray(layers, np.int64)[..., None]
+    return np.where(np.arange(LAYERS) < layers, shifts, 0)
 
 
 def value(x):
@@ -370,7 +390,8 @@ def value(x):
 
 
 def random_prbs(rng, count, rho, mixed):
-    """Gram entries of count PRBs from correlated channels, with random layer counts and powers when mixed."""
+    """Gram entries and column shifts of count PRBs from correlated channels, with random layer counts and powers
+    when mixed."""
     index = np.arange(32)
     factor = np.linalg.cholesky(rho ** np.abs(index[:, None] - index[None, :])) if rho else np.eye(32)
     prbs = []
@@ -383,7 +404,8 @@ def random_prbs(rng, count, rho, mixed):
         gram = hw.conj().T @ hw
         gram = np.round(gram.real) + 1j * np.round(gram.imag)
         qm = rng.choice([2, 4, 6, 8], LAYERS)
-        prbs.append((gram, exponent, layers, qm))
+        shifts = column_shifts(hw.real.astype(np.int64), hw.imag.astype(np.int64), layers)
+        prbs.append((gram, exponent, layers, qm, shifts))
     return prbs
 
 
@@ -393,10 +415,10 @@ def f32_hex(x):
 
 def write_vectors(path, prbs, omega, sweeps, llr_scale):
     lines = ["# SSOR vectors written by dv/gen/ssor_fixed.py: inputs, rows of M and statistics per PRB"]
-    for number, (gram, exponent, layers, qm) in enumerate(prbs):
-        out = ssor_prb(gram, exponent, layers, qm, omega, sweeps, llr_scale)
+    for number, (gram, exponent, layers, qm, shifts) in enumerate(prbs):
+        out = ssor_prb(gram, exponent, layers, qm, omega, sweeps, llr_scale, shifts)
         lines.append(f"prb {number} E {exponent} n {layers} omega {omega} sweeps {sweeps} llr_scale {llr_scale} "
-                     f"qm {' '.join(str(int(q)) for q in qm)}")
+                     f"qm {' '.join(str(int(q)) for q in qm)} c {' '.join(str(int(c)) for c in shifts)}")
         for i in range(layers):
             for j in range(i, layers):
                 lines.append(f"gram {i} {j} {int(gram[i, j].real)} {int(gram[i, j].imag)}")
@@ -427,9 +449,9 @@ def main():
         write_vectors(args.vectors, prbs, args.omega, args.sweeps, args.llr_scale)
         print(f"{len(prbs)} PRBs written to {args.vectors}")
         return
-    for gram, exponent, layers, qm in prbs:
-        out = ssor_prb(gram, exponent, layers, qm, args.omega, args.sweeps, args.llr_scale)
-        print("n", layers, "em", out["em"][:layers].tolist(), "beta", out["beta"][:layers].tolist())
+    for gram, exponent, layers, qm, shifts in prbs:
+        out = ssor_prb(gram, exponent, layers, qm, args.omega, args.sweeps, args.llr_scale, shifts)
+        print("n", layers, "c", shifts[:layers].tolist(), "em", out["em"][:layers].tolist(), "beta", out["beta"][:layers].tolist())
         print("sinr_db", np.round(10 * np.log10(np.maximum(out["sinr"][:layers], 1e-30)), 2).tolist())
         print("erased", out["erased"][:layers].astype(int).tolist())
 

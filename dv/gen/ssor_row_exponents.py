@@ -22,7 +22,8 @@ def unit_directions(squarings, p_rows):
     gram = np.zeros((LAYERS, LAYERS), complex)
     gram[:3, :3] = a - np.eye(3)
     out = ssor_fixed.ssor_batch(np.round(gram.real)[None].astype(np.int64), np.round(gram.imag)[None].astype(np.int64),
-                                [0], [3], np.full((1, LAYERS), 8), 128, 2, 256, squarings=squarings, p_rows=p_rows)
+                                [0], [3], np.full((1, LAYERS), 8), 128, 2, 256, np.zeros((1, LAYERS), np.int64),
+                                squarings=squarings, p_rows=p_rows)
     out = {key: value[0] for key, value in out.items()}
     reached = test_ssor_fixed.filter_sinr(test_ssor_fixed.m_matrix(out, 3), gram[:3, :3])
     mmse = 1 / np.real(np.diag(np.linalg.inv(a))) - 1

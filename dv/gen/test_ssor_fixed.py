@@ -11,6 +11,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import ssor_fixed  # noqa: E402
 
 LAYERS = 8
+SHIFTS = True
 failures = []
 
 
@@ -20,15 +21,24 @@ def check(condition, message):
         failures.append(message)
 
 
-def run(a, omega=128, sweeps=2, exponent=0, qm=8):
-    """Run the model on A = G' 2^-2E + I given as the complex matrix A (n x n, Hermitian)."""
+def run(a, omega=128, sweeps=2, exponent=0, qm=8, h=None):
+    """Run the model on A = G' 2^-2E + I given as the complex matrix A (n x n, Hermitian).
+
+    With the channel h (ports x n, A = h^H h + I), the column shifts are those of the samples h 2^E; without it,
+    or with SHIFTS off, every column shift is 0."""
     n = a.shape[0]
     gram = np.zeros((LAYERS, LAYERS), complex)
     gram[:n, :n] = (a - np.eye(n)) * 4.0 ** exponent
     gram = np.round(gram.real) + 1j * np.round(gram.imag)
+    shifts = np.zeros(LAYERS, np.int64)
+    if h is not None and SHIFTS:
+        samples = np.round(h * 2.0 ** exponent)
+        shifts = ssor_fixed.column_shifts(samples.real.astype(np.int64), samples.imag.astype(np.int64), n)
     out = ssor_fixed.ssor_batch(gram.real[None].astype(np.int64), gram.imag[None].astype(np.int64), [exponent], [n],
-                                np.full((1, LAYERS), qm), omega, sweeps, 256, keep=True)
-    return {key: value[0] if isinstance(value, np.ndarray) else value for key, value in out.items()}, gram[:n, :n]
+                                np.full((1, LAYERS), qm), omega, sweeps, 256, shifts[None], keep=True)
+    out = {key: value[0] if isinstance(value, np.ndarray) else value for key, value in out.items()}
+    out["col_shift"] = shifts
+    return out, gram[:n, :n]
 
 
 def inverse_from_model(out, n, exponent, key="p"):
@@ -49,7 +59,9 @@ def filter_sinr(m, g):
 
 
 def m_matrix(out, n):
-    return ((out["m_re"] + 1j * out["m_im"]) * 2.0 ** -out["em"][:, None])[:n, :n]
+    """M in true units: the weights read column j of the channel shifted left by c_j."""
+    shifts = out.get("col_shift", np.zeros(LAYERS, np.int64))
+    return ((out["m_re"] + 1j * out["m_im"]) * 2.0 ** (shifts[None, :] - out["em"][:, None]))[:n, :n]
 
 
 def db(x):
@@ -79,7 +91,7 @@ def identical_columns():
     h = rng.standard_normal((32, 1)) + 1j * rng.standard_normal((32, 1))
     h = np.hstack([h, h]) * 300
     a = h.conj().T @ h + np.eye(2)
-    out, gram = run(a)
+    out, gram = run(a, h=h)
     exact = 1 / np.real(np.diag(np.linalg.inv(a))) - 1
     for i in range(2):
         reported = out["sinr"][i]
@@ -110,7 +122,7 @@ def correlated_eight():
 def unit_directions_case():
     h = np.array([[0.0, 1.0, 0.954], [1.0, 0.0, 0.3]]) * np.sqrt(2.0 ** 15)
     a = h.conj().T @ h + np.eye(3)
-    out, gram = run(a)
+    out, gram = run(a, h=h)
     exact = 1 / np.real(np.diag(np.linalg.inv(a))) - 1
     true = filter_sinr(m_matrix(out, 3), gram)
     return out, exact, true
@@ -171,7 +183,7 @@ def extreme_omega():
         a = h.conj().T @ h + np.eye(LAYERS)
         exact = 1 / np.real(np.diag(np.linalg.inv(a))) - 1
         for omega in (1, 255):
-            out, gram = run(a, omega=omega, sweeps=1 + trial % 4)
+            out, gram = run(a, omega=omega, sweeps=1 + trial % 4, h=h)
             worst = max(worst, np.max(db(exact) - db(filter_sinr(m_matrix(out, LAYERS), gram))))
     check(worst < 1.0, f"omega 1/128 and 255/128 on 20 correlated channels at 30 dB: worst loss {worst:.3f} dB")
 
@@ -184,16 +196,17 @@ def single_layer():
     check(not np.any(out["m_re"][1:]) and not np.any(out["m_re"][:, 1:]), "one layer: rows and columns above 0 are zero")
 
 
-def exact_mode_m16(a):
-    """M = diag(1/a_i) A^-1 rounded to 16 bits with one exponent per row, as exact mode hands it over (double
-    precision)."""
+def exact_mode_m16(a, shifts):
+    """M = diag(1/a_i) A^-1 with column j scaled by 2^-c_j, rounded to 16 bits with one exponent per row as exact
+    mode hands it over (double precision), and scaled back to true units."""
     inverse = np.linalg.inv(a)
-    m = np.diag(1 / np.real(np.diag(inverse))) @ inverse
+    scale = 2.0 ** -np.asarray(shifts[:a.shape[0]], float)
+    m = np.diag(1 / np.real(np.diag(inverse))) @ inverse * scale[None, :]
     em = 14 - np.floor(np.log2(np.maximum(np.abs(m.real), np.abs(m.imag)).max(axis=1)))[:, None]
     scaled = m * 2.0 ** em
     rounded = np.sign(scaled.real) * np.floor(np.abs(scaled.real) + 0.5) + \
         1j * np.sign(scaled.imag) * np.floor(np.abs(scaled.imag) + 0.5)
-    return rounded * 2.0 ** -em
+    return rounded * 2.0 ** -em / scale[None, :]
 
 
 def weak_beside_strong_losses():
@@ -207,10 +220,11 @@ def weak_beside_strong_losses():
         h = factor @ (rng.standard_normal((32, LAYERS)) + 1j * rng.standard_normal((32, LAYERS))) / np.sqrt(2)
         h = h * 10.0 ** (power_db / 20.0)
         a = h.conj().T @ h + np.eye(LAYERS)
-        out, gram = run(a, exponent=4)
+        out, gram = run(a, exponent=4, h=h)
         g = gram / 256.0
         mmse = db(1 / np.real(np.diag(np.linalg.inv(a))) - 1)
-        filters = (inverse_from_model(out, LAYERS, 4), m_matrix(out, LAYERS), exact_mode_m16(g + np.eye(LAYERS)))
+        filters = (inverse_from_model(out, LAYERS, 4), m_matrix(out, LAYERS),
+                   exact_mode_m16(g + np.eye(LAYERS), out["col_shift"]))
         losses.append([np.max(mmse - db(filter_sinr(f, g))) for f in filters])
     return np.max(np.array(losses), axis=0)
 
@@ -240,13 +254,60 @@ def batch_matches_single():
     prbs = ssor_fixed.random_prbs(rng, 24, 0.7, mixed=True)
     gram = np.array([p[0] for p in prbs])
     batch = ssor_fixed.ssor_batch(gram.real.astype(np.int64), gram.imag.astype(np.int64), [p[1] for p in prbs],
-                                  [p[2] for p in prbs], np.array([p[3] for p in prbs]), 200, 3, 300)
+                                  [p[2] for p in prbs], np.array([p[3] for p in prbs]), 200, 3, 300,
+                                  np.array([p[4] for p in prbs]))
     same = True
-    for number, (g, exponent, layers, qm) in enumerate(prbs):
-        single = ssor_fixed.ssor_prb(g, exponent, layers, qm, 200, 3, 300)
+    for number, (g, exponent, layers, qm, shifts) in enumerate(prbs):
+        single = ssor_fixed.ssor_prb(g, exponent, layers, qm, 200, 3, 300, shifts)
         for key in ("m_re", "m_im", "em", "beta", "erased", "sinr", "gain", "inv_diag"):
             same &= np.array_equal(batch[key][number], single[key])
     check(same, "24 PRBs with one to eight layers: the batch gives the same bits as one PRB at a time")
+
+
+def column_shifts():
+    # Rule of the shifts on hand-made columns: (largest part, smallest part) and the shift it must give
+    columns = [((32767, 0), 0), ((0, -32768), 0), ((16384, 0), 0), ((16383, 0), 1), ((0, -16384), 1), ((0, 0), 15),
+               ((1, 0), 14), ((0, -1), 15)]
+    hw_re = np.zeros((32, LAYERS), np.int64)
+    hw_im = np.zeros((32, LAYERS), np.int64)
+    for j, ((re, im), _) in enumerate(columns):
+        hw_re[5, j] = re
+        hw_im[17, j] = im
+    got = ssor_fixed.column_shifts(hw_re, hw_im, LAYERS)
+    want = [c for _, c in columns]
+    check(got.tolist() == want, f"column shift rule on hand-made columns: {got.tolist()} (expected {want})")
+    got = ssor_fixed.column_shifts(hw_re, hw_im, 6)
+    check(got.tolist() == want[:6] + [0] * 2, f"columns at or above L = 6 get 0: {got.tolist()}")
+
+    # A common shift k of every column moves em by k and leaves every mantissa and statistic alone
+    rng = np.random.default_rng(23)
+    prbs = ssor_fixed.random_prbs(rng, 40, 0.7, mixed=True)
+    gram = np.array([p[0] for p in prbs])
+    args = (gram.real.astype(np.int64), gram.imag.astype(np.int64), [p[1] for p in prbs], [p[2] for p in prbs],
+            np.array([p[3] for p in prbs]), 160, 2, 256)
+    base = ssor_fixed.ssor_batch(*args, np.zeros((len(prbs), LAYERS), np.int64))
+    kept = ~base["erased"] & (np.arange(LAYERS)[None, :] < np.array([p[2] for p in prbs])[:, None])
+    stats = ("beta", "erased", "sinr", "gain", "inv_diag")
+    same = True
+    for k in (1, 7, 15):
+        shifted = ssor_fixed.ssor_batch(*args, np.full((len(prbs), LAYERS), k))
+        same &= all(np.array_equal(base[key], shifted[key]) for key in stats + ("m_re", "m_im"))
+        same &= np.array_equal(np.where(kept, base["em"] + k, 0), shifted["em"])
+    check(same, "40 PRBs, every column shifted by 1, 7 and 15: em grows by the shift, all else the same bits")
+
+    # Shifts drawn 0 to 15: statistics unchanged, M scaled by column within the rounding of both rows
+    shifts = rng.integers(0, 16, (len(prbs), LAYERS))
+    shifted = ssor_fixed.ssor_batch(*args, shifts)
+    same = all(np.array_equal(base[key], shifted[key]) for key in stats)
+    check(same, "40 PRBs, column shifts drawn 0 to 15: beta, erasures and statistics the same bits")
+    worst = 0.0
+    for part in ("m_re", "m_im"):
+        plain = base[part] * 2.0 ** -base["em"][:, :, None]
+        scaled = shifted[part] * 2.0 ** (shifts[:, None, :] - shifted["em"][:, :, None])
+        bound = 0.5 * 2.0 ** -base["em"][:, :, None] + 0.5 * 2.0 ** (shifts[:, None, :] - shifted["em"][:, :, None])
+        worst = max(worst, float(np.max(np.abs(scaled - plain) / bound)))
+    check(worst <= 1.0, f"column shifts drawn 0 to 15: M * 2^-c_j within the rounding of both rows "
+                        f"(worst {worst:.2f} of the bound)")
 
 
 CASES = {
@@ -262,11 +323,18 @@ CASES = {
     "weak_beside_strong": weak_beside_strong,
     "weak_beside_strong_mmse": weak_beside_strong_mmse,
     "batch_matches_single": batch_matches_single,
+    "column_shifts": column_shifts,
 }
 
 
 def main():
-    names = sys.argv[1:] or list(CASES)
+    global SHIFTS
+    names = sys.argv[1:]
+    if "--no-shifts" in names:
+        # every column shift 0, to measure what the shifts buy
+        SHIFTS = False
+        names.remove("--no-shifts")
+    names = names or list(CASES)
     for name in names:
         if name not in CASES:
             sys.exit(f"unknown case {name}; cases: {' '.join(CASES)}")

@@ -200,7 +200,8 @@ def main():
         if trial % 37 == 5:
             llr_scale = 0
         c_out = run_c(lib, layers, gram_re, gram_im, exponent, qm, llr_scale, sweeps, omega)
-        py = ssor_fixed.ssor_prb(gram_re + 1j * gram_im, exponent, layers, qm, omega, sweeps, llr_scale)
+        shifts = np.zeros(LAYERS, np.int64)
+        py = ssor_fixed.ssor_prb(gram_re + 1j * gram_im, exponent, layers, qm, omega, sweeps, llr_scale, shifts)
         found = differences(c_out, py, layers)
 
         # The sweep operator against textbook sweeps on the model's own Ah, which both fixed-point models could miss
@@ -220,7 +221,7 @@ def main():
             failures += 1
             if failures <= 10:
                 kept = ssor_fixed.ssor_batch(gram_re[None], gram_im[None], [exponent], [layers], np.asarray(qm)[None],
-                                             omega, sweeps, llr_scale, keep=True)
+                                             omega, sweeps, llr_scale, shifts[None], keep=True)
                 print(f"PRB {trial} ({desc}, E {exponent}, sweeps {sweeps}, omega {omega}): {len(found)} "
                       f"differences, {first_stage_difference(lib, kept, layers)}; {'; '.join(found[:3])}")
     errors = lib.smo_ssor_error_count()
