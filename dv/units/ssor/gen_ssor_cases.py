@@ -62,12 +62,25 @@ def make_prb(rng, kind, layers, snr_db):
     return re, im, e
 
 
+def column_shifts(rng, index, layers):
+    """The eight c_j of a PRB: every fourth PRB takes all 0, all 15 or a spread from 0 to 15 in turn, the others
+    draw each layer's shift. Columns at or above L get 0, as the Gram unit sends them."""
+    shifts = [int(v) for v in rng.integers(0, 16, LAYERS)]
+    if index % 4 == 3:
+        pattern = (index // 4) % 3
+        spread = [0, 15, 2, 13, 4, 11, 7, 9]
+        turn = (index // 12) % LAYERS
+        shifts = ([0] * LAYERS, [15] * LAYERS, spread[turn:] + spread[:turn])[pattern]
+    return [c if j < layers else 0 for j, c in enumerate(shifts)]
+
+
 def expected(model, prb):
     if model is None:
         return None
     gram = prb["gram_re"] + 1j * prb["gram_im"]
     qm = [2 * (m + 1) for m in prb["mods"]]
-    out = model.ssor_prb(gram, prb["exponent"], prb["layers"], qm, prb["omega"], prb["sweeps"], prb["llr_scale"])
+    out = model.ssor_prb(gram, prb["exponent"], prb["layers"], qm, prb["omega"], prb["sweeps"], prb["llr_scale"],
+                         prb["col_shift"])
     bits = {key: np.asarray(out[key], np.float32).view(np.uint32) for key in ("gain", "inv_diag", "sinr")}
     return {
         "em": [int(v) for v in np.broadcast_to(np.asarray(out["em"]).reshape(-1), (LAYERS,))],
@@ -85,7 +98,8 @@ def check_two_by_two(prb, result):
     g = (prb["gram_re"] + 1j * prb["gram_im"])[:2, :2].astype(complex) * 2.0 ** (-2 * prb["exponent"])
     g = np.triu(g) + np.triu(g, 1).conj().T
     a = g + np.eye(2)
-    m = np.array([[complex(*result["m16"][r][c]) * 2.0 ** -result["em"][r] for c in range(2)] for r in range(2)])
+    m = np.array([[complex(*result["m16"][r][c]) * 2.0 ** (prb["col_shift"][c] - result["em"][r]) for c in range(2)]
+                  for r in range(2)])
     kept = [r for r in range(2) if not result["erased"][r]]
     for inverse, name in ((np.linalg.inv(a), "A^-1"), (np.linalg.inv(a.conj()), "conj(A)^-1")):
         error = max(np.abs(m[r] / m[r, r] - inverse[r] / inverse[r, r]).max() for r in kept) if kept else 0.0
@@ -110,6 +124,8 @@ def main():
     args = parser.parse_args()
 
     rng = np.random.default_rng(seed_of(args.seed_name))
+    # A stream of its own keeps every other draw of a named test as it was before the shifts
+    shift_rng = np.random.default_rng(seed_of(args.seed_name + "-column-shifts"))
     model = None
     if not args.structure_only:
         sys.path.insert(0, os.environ.get("SSOR_MODEL_DIR", str(ROOT / "dv" / "gen")))
@@ -157,13 +173,15 @@ def main():
         mods = [int(rng.integers(0, 4)) for _ in range(LAYERS)]
         reports = [int(rng.integers(0, 64)) for _ in range(LAYERS)]
         prb = dict(slot=slot, prb=int(rng.integers(0, 273)), layers=layers, exponent=e, sweeps=sweeps, omega=omega,
-                   llr_scale=scale, mods=mods, gram_re=re, gram_im=im)
+                   llr_scale=scale, mods=mods, gram_re=re, gram_im=im, col_shift=column_shifts(shift_rng, index, layers))
         result = expected(model, prb)
         if result and kind == "two_by_two":
             check_two_by_two(prb, result)
         head = [1 if new_job else 0, sweeps, omega, scale, 1 if index == reset_at else 0, slot, prb["prb"], layers, e]
         ctx = " ".join(f"{mods[l]} {reports[l]}" for l in range(LAYERS))
         lines.append("prb " + " ".join(str(v) for v in head) + " " + ctx)
+        # layer 7 first, so that one %h read fills col_shift[7:0] of the Gram item
+        lines.append("c " + "".join(f"{c:x}" for c in reversed(prb["col_shift"])))
         entry = 0
         for i in range(LAYERS):
             for j in range(i, LAYERS):
