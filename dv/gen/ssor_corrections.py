@@ -56,10 +56,10 @@ def whitening(variance_lsb2):
     return wp, k
 
 
-def block_gram(h, snr_db):
+def block_gram(h, snr_db, power=LAYERS):
     """Gram entries, exponent E and column shifts as the block forms them, and the whitened channel H' it uses."""
     variance = 10.0 ** (-snr_db / 10.0)
-    scale = 0.25 * INT16_MAX / np.sqrt(LAYERS + variance)
+    scale = 0.25 * INT16_MAX / np.sqrt(power + variance)
     re, im = quantize(h * scale)
     eh = tile_exponent(re, im)
     hm_re = re << eh[:, None, None]
@@ -84,9 +84,9 @@ def filter_sinr(f, h):
     return gain / np.maximum(interference + noise, 1e-300)
 
 
-def evaluate(h, snr_db, omega, sweeps, squarings, shifted=True):
+def evaluate(h, snr_db, omega, sweeps, squarings, shifted=True, power=LAYERS):
     true_h = h / np.sqrt(10.0 ** (-snr_db / 10.0))
-    g_re, g_im, exponent, h_prime, shifts = block_gram(h, snr_db)
+    g_re, g_im, exponent, h_prime, shifts = block_gram(h, snr_db, power)
     if not shifted:
         shifts = np.zeros_like(shifts)
     count = h.shape[0]
@@ -120,19 +120,24 @@ def main():
     parser.add_argument("--seed", default=SEED_NAME)
     parser.add_argument("--limit-db", type=float, help="exit 1 when a worst loss reaches this figure")
     parser.add_argument("--no-shifts", action="store_true", help="every column shift 0, to measure what they buy")
+    parser.add_argument("--spread-db", type=float, default=0.0,
+                        help="layer gains from 0 to this figure, interleaved over two UEs as in the layer-spread cases")
     args = parser.parse_args()
     missed = []
     counts = [int(c) for c in args.squarings.split(",")]
     print(f"# {args.channels} channels a point, seed {args.seed}, omega {args.omega}/128, {args.sweeps} sweeps, "
-          f"column shifts {'off' if args.no_shifts else 'on'}")
+          f"column shifts {'off' if args.no_shifts else 'on'}, layer gains 0 to {args.spread_db:g} dB")
     print("# rho snr_db squarings worst_loss_db p99.9_loss_db worst_report_error_db erased_layers")
     for point in args.points.split(","):
         rho, snr_db = (float(v) for v in point.split(":"))
         rng = np.random.default_rng(seed_value(f"{args.seed}-{rho}-{snr_db:g}"))
         h = draw_channels(rng, args.channels, rho)
+        gains_db = np.linspace(0.0, args.spread_db, LAYERS)[[0, 2, 4, 6, 1, 3, 5, 7]]
+        h = h * 10.0 ** (gains_db / 20.0)
+        power = float(np.sum(10.0 ** (gains_db / 10.0)))
         for squarings in counts:
             start = time.time()
-            result = evaluate(h, snr_db, args.omega, args.sweeps, squarings, not args.no_shifts)
+            result = evaluate(h, snr_db, args.omega, args.sweeps, squarings, not args.no_shifts, power)
             print(f"{rho:g} {snr_db:g} {squarings} {result['worst_loss']:.2f} {result['p999_loss']:.2f} "
                   f"{result['worst_report']:.2f} {result['erased']}  ({time.time() - start:.0f} s)", flush=True)
             if args.limit_db is not None and not result["worst_loss"] < args.limit_db:
