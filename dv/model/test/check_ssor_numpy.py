@@ -85,18 +85,35 @@ def draw_prb(rng, lib, trial):
             gram_re[i, j] = int(np.sum(wr[:, i] * wr[:, j] + wi[:, i] * wi[:, j]))
             gram_im[i, j] = int(np.sum(wr[:, i] * wi[:, j] - wi[:, i] * wr[:, j]))
     desc = f"layers {layers} {'rho 0.7' if correlated else 'iid'} {snr_db:.1f} dB shape {shape}"
-    return layers, gram_re, gram_im, eh + whiten.kmin, desc
+    return layers, gram_re, gram_im, eh + whiten.kmin, desc, (wr, wi)
 
 
-def run_c(lib, layers, gram_re, gram_im, exponent, qm, llr_scale, sweeps, omega):
+def draw_shifts(rng, lib, trial, layers, whitened):
+    """Column shifts of one PRB: from its whitened columns by both models' rule, all 15, or drawn 0 to 15."""
+    wr, wi = whitened
+    kind = trial % 4
+    if kind == 0:
+        shifts = ssor_fixed.column_shifts(wr, wi, layers)
+        samples = np.zeros((PORTS, LAYERS, 2), dtype=np.int16)
+        samples[:, :layers, 0] = wr
+        samples[:, :layers, 1] = wi
+        theirs = (ctypes.c_int * LAYERS)()
+        lib.smo_column_shifts(layers, samples.ctypes.data_as(ctypes.c_void_p), theirs)
+        return shifts, [] if list(theirs) == shifts.tolist() else [f"column shifts {list(theirs)} against "
+                                                                    f"{shifts.tolist()}"]
+    shifts = np.full(LAYERS, 15, np.int64) if kind == 1 else rng.integers(0, 16, LAYERS)
+    return np.where(np.arange(LAYERS) < layers, shifts, 0), []
+
+
+def run_c(lib, layers, gram_re, gram_im, exponent, shifts, qm, llr_scale, sweeps, omega):
     gram = ((Cint * LAYERS) * LAYERS)()
     for i in range(LAYERS):
         for j in range(LAYERS):
             gram[i][j].re = int(gram_re[i, j])
             gram[i][j].im = int(gram_im[i, j])
     out = LdlOut()
-    lib.smo_ssor_prb(layers, gram, exponent, (ctypes.c_int * LAYERS)(*qm), llr_scale, sweeps, omega,
-                     ctypes.byref(out))
+    lib.smo_ssor_prb(layers, gram, exponent, (ctypes.c_int * LAYERS)(*[int(c) for c in shifts]),
+                     (ctypes.c_int * LAYERS)(*qm), llr_scale, sweeps, omega, ctypes.byref(out))
     return out
 
 
@@ -179,12 +196,17 @@ def main():
     args = parser.parse_args()
 
     lib = ctypes.CDLL(build_library(args.build))
-    lib.smo_ssor_prb.argtypes = [ctypes.c_int, ctypes.c_void_p, ctypes.c_int, ctypes.c_void_p, ctypes.c_uint16,
-                                 ctypes.c_int, ctypes.c_int, ctypes.c_void_p]
+    lib.smo_ssor_prb.argtypes = [ctypes.c_int, ctypes.c_void_p, ctypes.c_int, ctypes.c_void_p, ctypes.c_void_p,
+                                 ctypes.c_uint16, ctypes.c_int, ctypes.c_int, ctypes.c_void_p]
+    lib.smo_column_shifts.argtypes = [ctypes.c_int, ctypes.c_void_p, ctypes.c_void_p]
     lib.smo_ssor_error_count.restype = ctypes.c_ulong
     int_ptr = ctypes.POINTER(ctypes.c_int)
     lib.smo_ssor_stage.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, int_ptr, int_ptr, int_ptr]
     rng = np.random.default_rng(sum(SEED_NAME.encode()))
+    # The shifts draw from a stream of their own, so the channels, sweeps and omegas stay as they were
+    shift_rng = np.random.default_rng(sum(f"{SEED_NAME}-column-shifts".encode()))
+    em_low, em_high = 0, 0
+    shifted_prbs = 0
     failures = 0
     erased = 0
     worst_sweep = 0.0
@@ -192,17 +214,22 @@ def main():
     planted_caught = 0
     worst = {}
     for trial in range(args.prbs):
-        layers, gram_re, gram_im, exponent, desc = draw_prb(rng, lib, trial)
+        layers, gram_re, gram_im, exponent, desc, whitened = draw_prb(rng, lib, trial)
+        shifts, found = draw_shifts(shift_rng, lib, trial, layers, whitened)
+        shifted_prbs += int(np.any(shifts))
         sweeps = 1 + (trial // 16) % 4
         omega = OMEGAS[(trial // 3) % len(OMEGAS)] if trial % 4 else int(rng.integers(1, 256))
         qm = [int(rng.choice(QMS)) for _ in range(LAYERS)]
         llr_scale = int(rng.integers(64, 2049))
         if trial % 37 == 5:
             llr_scale = 0
-        c_out = run_c(lib, layers, gram_re, gram_im, exponent, qm, llr_scale, sweeps, omega)
-        shifts = np.zeros(LAYERS, np.int64)
+        c_out = run_c(lib, layers, gram_re, gram_im, exponent, shifts, qm, llr_scale, sweeps, omega)
         py = ssor_fixed.ssor_prb(gram_re + 1j * gram_im, exponent, layers, qm, omega, sweeps, llr_scale, shifts)
-        found = differences(c_out, py, layers)
+        found += differences(c_out, py, layers)
+        em_low = min(em_low, min(c_out.em))
+        em_high = max(em_high, max(c_out.em))
+        if not all(-128 <= v <= 127 for v in c_out.em):
+            found.append(f"em {list(c_out.em)} outside the signed 8-bit field")
 
         # The sweep operator against textbook sweeps on the model's own Ah, which both fixed-point models could miss
         t_ref = textbook_sweeps(stage_matrix(lib, 1, layers), omega, sweeps)
@@ -222,7 +249,8 @@ def main():
             if failures <= 10:
                 kept = ssor_fixed.ssor_batch(gram_re[None], gram_im[None], [exponent], [layers], np.asarray(qm)[None],
                                              omega, sweeps, llr_scale, shifts[None], keep=True)
-                print(f"PRB {trial} ({desc}, E {exponent}, sweeps {sweeps}, omega {omega}): {len(found)} "
+                print(f"PRB {trial} ({desc}, E {exponent}, shifts {shifts.tolist()}, sweeps {sweeps}, "
+                      f"omega {omega}): {len(found)} "
                       f"differences, {first_stage_difference(lib, kept, layers)}; {'; '.join(found[:3])}")
     errors = lib.smo_ssor_error_count()
     print(f"{args.prbs} PRBs, sweeps 1 to 4, omega {sorted(set(o for _, o in worst))[:3]}.. and "
@@ -232,6 +260,8 @@ def main():
     if planted_caught * 2 < planted_tried or not planted_tried:
         print("TEST FAILED: the textbook comparison would not see a conjugated sweep equation")
         return 1
+    print(f"column shifts on {shifted_prbs} PRBs (rule on the whitened columns, all 15, or drawn 0 to 15), "
+          f"em from {em_low} to {em_high}")
     print(f"SSOR cross-check: {failures} PRBs differ, {errors} model range errors")
     if failures or errors:
         print("TEST FAILED: the reference model and dv/gen/ssor_fixed.py disagree")
