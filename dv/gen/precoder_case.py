@@ -17,6 +17,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import rzf_reference as rzf  # noqa: E402
+import ssor_fixed  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 MODEL_DIR = ROOT / "dv" / "model"
@@ -77,6 +78,16 @@ class Model:
                                        ctypes.POINTER(ctypes.c_uint32), i32, i32, i32]
         self.lib = lib
 
+        # The factorization alone, from the smo_ldl unit model (its precoding rows are cross-checked bit for bit
+        # against the job model's by dv/units/ldl/ldl_prec_xcheck.c)
+        ldl_library = build_dir / "libldl_model.so"
+        subprocess.run(["gcc", "-std=gnu11", "-O2", "-ffp-contract=off", "-fPIC", "-shared", "-o", str(ldl_library),
+                        str(ROOT / "dv" / "units" / "ldl" / "ldl_model.c"), "-lm"], check=True)
+        self.ldl = ctypes.CDLL(str(ldl_library))
+        self.ldl.ldl_model_prec_prb.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_void_p, ctypes.c_void_p,
+                                                ctypes.c_int, ctypes.c_void_p, ctypes.c_void_p, ctypes.c_void_p,
+                                                ctypes.c_void_p, ctypes.c_void_p]
+
     def write(self, addr, data):
         data = bytes(data)
         self.lib.smo_mem_write(addr, data, len(data))
@@ -119,6 +130,29 @@ class Model:
             "t": t.value,
             "erased": bool(erased.value),
         }
+
+    def factor_rows(self, hm_re, hm_im, eh, shifts, alpha_bits):
+        """Rows of M16 and em of one precoding PRB from the factorization of the smo_ldl unit model, on the Gram
+        entries and column shifts formed here."""
+        layers = hm_re.shape[1]
+        gram = np.zeros(72, dtype=np.int64)
+        index = 0
+        for i in range(8):
+            for j in range(i, 8):
+                if j < layers:
+                    gram[2 * index] = int(np.sum(hm_re[:, i] * hm_re[:, j] + hm_im[:, i] * hm_im[:, j]))
+                    gram[2 * index + 1] = int(np.sum(hm_re[:, i] * hm_im[:, j] - hm_im[:, i] * hm_re[:, j]))
+                index += 1
+        m16 = (ctypes.c_int * 128)()
+        em = (ctypes.c_int * 8)()
+        erased = (ctypes.c_int * 8)()
+        residual, g_max = ctypes.c_double(), ctypes.c_double()
+        self.ldl.ldl_model_prec_prb(layers, eh, gram.ctypes.data_as(ctypes.c_void_p),
+                                    (ctypes.c_int * 8)(*[int(c) for c in shifts]), ctypes.c_int(alpha_bits), m16, em,
+                                    erased, ctypes.byref(residual), ctypes.byref(g_max))
+        values = np.array(m16[:], dtype=np.int64).reshape(8, 8, 2)
+        return [{"m16": values[i, :, 0] + 1j * values[i, :, 1], "em": em[i], "erased": bool(erased[i])}
+                for i in range(layers)]
 
     def retire(self, handle):
         self.lib.smo_model_retire(handle)
@@ -331,6 +365,73 @@ def sat16(v):
     return np.clip(v, -INT16_MAX, INT16_MAX)
 
 
+def tile_exponent(h_int):
+    """Exponent of a channel tile: the largest n in 0..15 with every part times 2^n inside 16 bits."""
+    re, im = h_int.real.astype(np.int64), h_int.imag.astype(np.int64)
+    for n in range(15, -1, -1):
+        if all(np.all(((v << n) >= -32768) & ((v << n) <= INT16_MAX)) for v in (re, im)):
+            return n
+    return 0
+
+
+def channel_mantissas(h_int):
+    """Hm and the column shifts of a precoding PRB, from the 16-bit channel with disabled ports at zero."""
+    eh = tile_exponent(h_int)
+    hm_re = h_int.real.astype(np.int64) << eh
+    hm_im = h_int.imag.astype(np.int64) << eh
+    shifts = ssor_fixed.column_shifts(hm_re, hm_im, h_int.shape[1])
+    return hm_re, hm_im, eh, shifts
+
+
+def weights16(m16, hm_re, hm_im, shifts):
+    """W16 of one row: Wm_p = sum_j M16_j conj(Hm_pj 2^c_j), exact, then sat_16(rnd(Wm, sw))."""
+    layers = hm_re.shape[1]
+    mr = m16.real[:layers].astype(np.int64)
+    mi = m16.imag[:layers].astype(np.int64)
+    hr = hm_re << shifts[None, :layers]
+    hi = -(hm_im << shifts[None, :layers])
+    wm_re = hr @ mr - hi @ mi
+    wm_im = hi @ mr + hr @ mi
+    largest = int(max(np.max(np.abs(wm_re)), np.max(np.abs(wm_im))))
+    sw = max(0, largest.bit_length() - 15)
+    return np.stack([sat16(rnd(wm_re, sw)), sat16(rnd(wm_im, sw))], axis=1)
+
+
+def check_rows(rows, plain_rows, traces, hm_re, hm_im, shifts, where):
+    """W16 from M16 and the shifted Hm against the job's W16, and M16 against the rows of the same factorization
+    without shifts: column j must only be scaled by 2^-c_j, to the rounding of both rows."""
+    problems = []
+    layers = hm_re.shape[1]
+    if len(rows) != layers or len(plain_rows) != layers:
+        return [f"{where}: {len(rows)} and {len(plain_rows)} rows of M for {layers} layers"], 0.0
+    worst = 0.0
+    for i, (row, plain, tr) in enumerate(zip(rows, plain_rows, traces)):
+        w16 = weights16(row["m16"], hm_re, hm_im, shifts)
+        if not np.array_equal(w16, tr["w16"]):
+            problems.append(f"{where} layer {i}: W16 differs from M16 and the shifted Hm at "
+                            f"{int(np.sum(w16 != tr['w16']))} values")
+        if row["erased"] != tr["erased"]:
+            problems.append(f"{where} layer {i}: erased {tr['erased']} in the job, {row['erased']} in the rows of M")
+        m16 = row["m16"][:layers]
+        if row["erased"] or not np.any(m16):
+            continue
+        peak = max(np.max(np.abs(m16.real)), np.max(np.abs(m16.imag)))
+        if not 2 ** 14 <= peak < 2 ** 15:
+            problems.append(f"{where} layer {i}: largest part of the row of M16 is {peak}")
+        # one LSB of each row, because a part that rounds to 2^15 is held at 32767
+        step = 2.0 ** (shifts[:layers] - row["em"])
+        plain_step = 2.0 ** -plain["em"]
+        scaled = m16 * step
+        reference = plain["m16"][:layers] * plain_step
+        error = np.maximum(np.abs(scaled.real - reference.real), np.abs(scaled.imag - reference.imag))
+        ratio = float(np.max(error / (step + plain_step)))
+        worst = max(worst, ratio)
+        if ratio > 1.0:
+            problems.append(f"{where} layer {i}: M16 * 2^(c_j - em_i) is {ratio:.2f} steps from the row without "
+                            f"shifts")
+    return problems, worst
+
+
 def expected_q_t(g_bits):
     significand = (g_bits & 0x7FFFFF) | 0x800000
     q = min(32767, (significand + 256) >> 9)
@@ -472,6 +573,8 @@ def run_case(case, model, problems, target="model", watchdog=0):
             problems.append("the top-level run failed its own checks (see the simulation log above)")
 
     worst = 0.0
+    worst_row = 0.0
+    seen_shifts = []
     saturated = 0
     rows = []
     for seq, (g, prb) in enumerate(job.work_order()):
@@ -491,6 +594,14 @@ def run_case(case, model, problems, target="model", watchdog=0):
             grid = block_grid
         count = job.group_layers(g)
         traces = [model.trace(seq, layer) for layer in range(count)]
+        hm_re, hm_im, eh, shifts = channel_mantissas(channels[seq])
+        factor_rows = model.factor_rows(hm_re, hm_im, eh, shifts, job.alpha_bits())
+        plain_rows = model.factor_rows(hm_re, hm_im, eh, np.zeros_like(shifts), job.alpha_bits())
+        found, row_error = check_rows(factor_rows, plain_rows, traces, hm_re, hm_im, shifts, where)
+        problems.extend(found)
+        worst_row = max(worst_row, row_error)
+        seen_shifts.extend(int(c) for c in shifts[:count])
+        print(f"  PRB {prb:3d}: tile exponent {eh}, column shifts {' '.join(str(int(c)) for c in shifts[:count])}")
         wn_rows = np.zeros((count, PORTS), dtype=complex)
         for layer, tr in enumerate(traces):
             problems.extend(check_normalization(tr, f"{where} layer {layer}"))
@@ -540,6 +651,12 @@ def run_case(case, model, problems, target="model", watchdog=0):
     if rows:
         print(f"case {case['name']}: largest SINR deviation {worst:.4f} dB (limit {LIMIT_DB} dB)")
     print(f"case {case['name']}: {saturated} grid values saturated")
+    print(f"case {case['name']}: rows of M16 with the column shifts within {worst_row:.2f} steps of the rows "
+          f"without them (limit 1)")
+    span = case.get("column_shift_span")
+    if span and seen_shifts and (min(seen_shifts) > span[0] or max(seen_shifts) < span[1]):
+        problems.append(f"column shifts run from {min(seen_shifts)} to {max(seen_shifts)}, so they do not reach "
+                        f"both {span[0]} and {span[1]}")
     if case.get("expect_saturation") and saturated == 0:
         problems.append("no grid value saturated, so the saturation is not exercised")
     return rows
@@ -720,6 +837,55 @@ def selftest(model):
     name, job, build, installed, _, _ = rule_cases()[2]
     if not check_rule(model, name, job, build, installed, 1, 18):
         failures.append("check_rule passed a wrong expected status")
+    failures.extend(selftest_rows(rng))
+    return failures
+
+
+def selftest_rows(rng):
+    """check_rows on rows built here from double-precision RZF, then with one thing wrong at a time."""
+    failures = []
+    h = rng.standard_normal((PORTS, 3)) + 1j * rng.standard_normal((PORTS, 3))
+    h[:, 2] *= 0.03
+    h_int = to_complex_int(h, 2000.0)
+    hm_re, hm_im, eh, shifts = channel_mantissas(h_int)
+    hs = (hm_re + 1j * hm_im) * 2.0 ** -eh
+    inverse = np.linalg.inv(hs.conj().T @ hs + 4.0e4 * np.eye(3))
+
+    def rows_of(column_exponents):
+        rows = []
+        for i in range(3):
+            scaled = inverse[i] / inverse[i, i].real * 2.0 ** -column_exponents[:3]
+            peak = max(np.max(np.abs(scaled.real)), np.max(np.abs(scaled.imag)))
+            em = 14 - math.floor(math.log2(peak))
+            if round(peak * 2.0 ** em) >= 2 ** 15:
+                em -= 1
+            m16 = np.zeros(8, complex)
+            m16[:3] = np.round(scaled.real * 2.0 ** em) + 1j * np.round(scaled.imag * 2.0 ** em)
+            rows.append({"m16": m16, "em": em, "erased": False})
+        return rows
+
+    rows = rows_of(shifts)
+    plain = rows_of(np.zeros(8, np.int64))
+    traces = [{"w16": weights16(row["m16"], hm_re, hm_im, shifts), "erased": False} for row in rows]
+    if shifts[2] - shifts[0] < 3:
+        failures.append(f"check_rows selftest: the weak column got no larger shift ({shifts.tolist()})")
+    found, _ = check_rows(rows, plain, traces, hm_re, hm_im, shifts, "selftest")
+    if found:
+        failures.append("check_rows failed good rows: " + "; ".join(found))
+    wrong_shifts = shifts + np.eye(8, dtype=np.int64)[1]
+    if not check_rows(rows, plain, traces, hm_re, hm_im, wrong_shifts, "selftest")[0]:
+        failures.append("check_rows passed a wrong column shift")
+    if not check_rows(rows_of(-shifts), plain, traces, hm_re, hm_im, shifts, "selftest")[0]:
+        failures.append("check_rows passed rows scaled by 2^+c_j")
+    unshifted = [dict(trace, w16=weights16(row["m16"], hm_re, hm_im, np.zeros(8, np.int64)))
+                 for row, trace in zip(rows, traces)]
+    if not check_rows(rows, plain, unshifted, hm_re, hm_im, shifts, "selftest")[0]:
+        failures.append("check_rows passed W16 formed on the unshifted columns")
+    if not check_rows(rows[:2], plain, traces, hm_re, hm_im, shifts, "selftest")[0]:
+        failures.append("check_rows passed a missing row")
+    wrong = [dict(row, erased=i == 1) for i, row in enumerate(rows)]
+    if not check_rows(wrong, plain, traces, hm_re, hm_im, shifts, "selftest")[0]:
+        failures.append("check_rows passed an erasure the job does not have")
     return failures
 
 
