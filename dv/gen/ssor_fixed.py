@@ -451,7 +451,8 @@ def main():
         return
     for gram, exponent, layers, qm, shifts in prbs:
         out = ssor_prb(gram, exponent, layers, qm, args.omega, args.sweeps, args.llr_scale, shifts)
-        print("n", layers, "c", shifts[:layers].tolist(), "em", out["em"][:layers].tolist(), "beta", out["beta"][:layers].tolist())
+        print("n", layers, "c", shifts[:layers].tolist(), "em", out["em"][:layers].tolist(), "beta",
+              out["beta"][:layers].tolist())
         print("sinr_db", np.round(10 * np.log10(np.maximum(out["sinr"][:layers], 1e-30)), 2).tolist())
         print("erased", out["erased"][:layers].astype(int).tolist())
 

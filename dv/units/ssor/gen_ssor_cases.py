@@ -172,8 +172,9 @@ def main():
         re, im, e = make_prb(rng, kind, layers, snr_db)
         mods = [int(rng.integers(0, 4)) for _ in range(LAYERS)]
         reports = [int(rng.integers(0, 64)) for _ in range(LAYERS)]
+        shifts = column_shifts(shift_rng, index, layers)
         prb = dict(slot=slot, prb=int(rng.integers(0, 273)), layers=layers, exponent=e, sweeps=sweeps, omega=omega,
-                   llr_scale=scale, mods=mods, gram_re=re, gram_im=im, col_shift=column_shifts(shift_rng, index, layers))
+                   llr_scale=scale, mods=mods, gram_re=re, gram_im=im, col_shift=shifts)
         result = expected(model, prb)
         if result and kind == "two_by_two":
             check_two_by_two(prb, result)
