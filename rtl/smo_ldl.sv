@@ -60,6 +60,7 @@ module smo_ldl
   logic           [      SMO_PRB_W-1:0]       prb_index_q;
   logic           [SMO_LAYER_CNT_W-1:0]       layers_q;
   smo_layer_ctx_t [     SMO_LAYERS-1:0]       layer_ctx_q;
+  ldl_col_shift_t                             col_shift_q;
 
   // Per-slot LLR scale as binary32, and the job type, alpha and recip(alpha) of a precoding job
   logic           [      SMO_SLOTS-1:0][31:0] whiten_prog_scale_q;
@@ -612,6 +613,7 @@ module smo_ldl
       .prb_index_q(prb_index_q),
       .layers_q(layers_q),
       .layer_ctx_q(layer_ctx_q),
+      .col_shift_q(col_shift_q),
       .prb_precode_q(prb_precode_q),
       .prb_floor_q(prb_floor_q),
       .prb_ceiling_q(prb_ceiling_q)
@@ -655,6 +657,7 @@ module smo_ldl
       .prb_precode_q(prb_precode_q),
       .prb_index_q(prb_index_q),
       .layer_ctx_q(layer_ctx_q),
+      .col_shift_q(col_shift_q),
       .erased(erased),
       .out_rf_row(out_rf_row),
       .rf_out_row(rf_out_row),

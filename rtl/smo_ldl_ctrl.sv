@@ -1,6 +1,7 @@
 // Sequencing of smo_ldl: the load of a PRB's Gram entries, the compute, drain and output states, and the context
 // of the loading and the running PRB. A precoding PRB takes alpha and recip(alpha) of its slot, and its program
-// waits until recip(alpha) is in.
+// waits until recip(alpha) is in. The column shifts of a PRB are taken from its first Gram entry and kept until
+// its rows of M have left.
 module smo_ldl_ctrl
   import smo_pkg::*;
   import smo_ldl_pkg::*;
@@ -34,6 +35,7 @@ module smo_ldl_ctrl
     output logic [SMO_PRB_W-1:0] prb_index_q,
     output logic [SMO_LAYER_CNT_W-1:0] layers_q,
     output smo_layer_ctx_t [SMO_LAYERS-1:0] layer_ctx_q,
+    output ldl_col_shift_t col_shift_q,
     output logic prb_precode_q,
     output logic [31:0] prb_floor_q,
     output logic [31:0] prb_ceiling_q
@@ -60,6 +62,7 @@ module smo_ldl_ctrl
   smo_slot_t                       load_slot_q;
   logic           [ SMO_PRB_W-1:0] load_prb_q;
   smo_layer_ctx_t [SMO_LAYERS-1:0] load_ctx_q;
+  ldl_col_shift_t                  load_col_shift_q;
   logic                            load_precode;
 
   assign ctrl_compute = (ctrl_q == CTRL_COMPUTE);
@@ -87,10 +90,12 @@ module smo_ldl_ctrl
       load_prb_q <= '0;
       load_layers_q <= '0;
       load_ctx_q <= '0;
+      load_col_shift_q <= '0;
       prb_slot_q <= '0;
       prb_index_q <= '0;
       layers_q <= '0;
       layer_ctx_q <= '0;
+      col_shift_q <= '0;
       prb_precode_q <= 1'b0;
       prb_floor_q <= FP_ONE;
       prb_ceiling_q <= FP_ONE;
@@ -100,12 +105,14 @@ module smo_ldl_ctrl
         load_prb_q <= seq_ldl_gram.prb;
         load_layers_q <= seq_ldl_gram.n_layers;
         load_ctx_q <= seq_ldl_gram.layer;
+        load_col_shift_q <= seq_ldl_gram.col_shift;
       end
       if (prog_start) begin
         prb_slot_q <= load_slot_q;
         prb_index_q <= load_prb_q;
         layers_q <= load_layers_q;
         layer_ctx_q <= load_ctx_q;
+        col_shift_q <= load_col_shift_q;
         prb_precode_q <= load_precode;
         prb_floor_q <= load_diag_addend;
         prb_ceiling_q <= load_precode ? whiten_prog_ceiling_q[load_slot_q] : FP_ONE;

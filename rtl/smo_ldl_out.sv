@@ -1,7 +1,8 @@
 // Output of one PRB: the eight rows of M rounded to 16-bit block floating point for smo_seq, and one statistic
-// per layer for smo_sinr. Rows are read from the register file one a cycle with the largest exponent of the row
-// (stage A) and rounded against it (stage B), so every row has its own exponent. Row 7 is held back until
-// smo_sinr has taken the PRB's last statistic. A precoding PRB sends rows only, with beta 0.
+// per layer for smo_sinr. Rows are read from the register file one a cycle, each part's exponent is lowered by
+// its column shift and the row's largest is found (stage A), and the parts are rounded against it (stage B), so
+// every row has its own exponent and column j leaves scaled by 2^-c_j. Row 7 is held back until smo_sinr has
+// taken the PRB's last statistic. A precoding PRB sends rows only, with beta 0.
 module smo_ldl_out
   import smo_pkg::*;
   import smo_ldl_pkg::*;
@@ -18,6 +19,7 @@ module smo_ldl_out
     /* verilator lint_off UNUSEDSIGNAL */
     input smo_layer_ctx_t [SMO_LAYERS-1:0] layer_ctx_q,
     /* verilator lint_on UNUSEDSIGNAL */
+    input ldl_col_shift_t col_shift_q,
     input logic [SMO_LAYERS-1:0] erased,
     output logic [SMO_LAYER_W-1:0] out_rf_row,
     input logic [SMO_LAYERS-1:0][63:0] rf_out_row,
@@ -39,18 +41,23 @@ module smo_ldl_out
 
   assign out_rf_row = row_index_q[SMO_LAYER_W-1:0];
 
-  // Stage A: raw row and its largest exponent
-  logic        row_a_valid_q;
-  logic [ 2:0] row_a_index_q;
-  logic [63:0] row_a_value_q   [SMO_LAYERS];
-  logic [ 7:0] row_a_max_exp_q;
-  logic [31:0] row_a_beta_q;
-  logic        row_a_erased_q;
-  logic        row_a_used_q;
-  logic        row_a_load;
-  logic        row_b_load;
+  // Stage A: the row's parts with their shifted exponents, and the largest of them
+  typedef struct packed {
+    ldl_m_part_t im;
+    ldl_m_part_t re;
+  } m_entry_t;
 
-  logic        stats_sent;
+  logic            row_a_valid_q;
+  logic     [ 2:0] row_a_index_q;
+  m_entry_t        row_a_value_q   [SMO_LAYERS];
+  logic     [ 8:0] row_a_max_exp_q;
+  logic     [31:0] row_a_beta_q;
+  logic            row_a_erased_q;
+  logic            row_a_used_q;
+  logic            row_a_load;
+  logic            row_b_load;
+
+  logic            stats_sent;
 
   // The last row waits until smo_sinr has taken every statistic of the PRB. Its receipt then tells smo_seq
   // that the statistics are in, so seq can let the job's end-of-job item follow them.
@@ -59,23 +66,26 @@ module smo_ldl_out
       (row_a_index_q != 3'(SMO_LAYERS - 1) || stats_sent);
   assign row_a_load = ctrl_out_start && (row_index_q < 4'(SMO_LAYERS)) && (!row_a_valid_q || row_b_load);
 
-  // Largest biased exponent of the row's parts, as a tree of pairs
-  function automatic logic [7:0] larger(input logic [7:0] a, input logic [7:0] b);
+  // Largest shifted exponent of the row's parts, as a tree of pairs
+  function automatic logic [8:0] larger(input logic [8:0] a, input logic [8:0] b);
     return (a > b) ? a : b;
   endfunction
 
-  logic [  SMO_LAYERS-1:0][63:0] row_value;
-  logic [2*SMO_LAYERS-1:0][ 7:0] exp_level0;
-  logic [  SMO_LAYERS-1:0][ 7:0] exp_level1;
-  logic [SMO_LAYERS/2-1:0][ 7:0] exp_level2;
-  logic [SMO_LAYERS/4-1:0][ 7:0] exp_level3;
-  logic [             7:0]       row_max_exp;
+  logic     [  SMO_LAYERS-1:0][63:0] row_value;
+  m_entry_t [  SMO_LAYERS-1:0]       row_part;
+  logic     [2*SMO_LAYERS-1:0][ 8:0] exp_level0;
+  logic     [  SMO_LAYERS-1:0][ 8:0] exp_level1;
+  logic     [SMO_LAYERS/2-1:0][ 8:0] exp_level2;
+  logic     [SMO_LAYERS/4-1:0][ 8:0] exp_level3;
+  logic     [             8:0]       row_max_exp;
 
   always_comb begin
     for (int col = 0; col < SMO_LAYERS; col++) begin
       row_value[col] = (row_index_q < layers_q && col < int'(layers_q)) ? rf_out_row[col] : 64'd0;
-      exp_level0[2*col] = row_value[col][30:23];
-      exp_level0[2*col+1] = row_value[col][62:55];
+      row_part[col].re = ldl_m_part(row_value[col][31:0], col_shift_q[col]);
+      row_part[col].im = ldl_m_part(row_value[col][63:32], col_shift_q[col]);
+      exp_level0[2*col] = row_part[col].re.exponent;
+      exp_level0[2*col+1] = row_part[col].im.exponent;
     end
     for (int pair = 0; pair < SMO_LAYERS; pair++) begin
       exp_level1[pair] = larger(exp_level0[2*pair], exp_level0[2*pair+1]);
@@ -89,9 +99,10 @@ module smo_ldl_out
     row_max_exp = larger(exp_level3[0], exp_level3[1]);
   end
 
-  // em = 14 - Emax of the row, or 0 for a row of zeros
+  // em = 14 - max(e - c_j) over the row, or 0 for a row of zeros. The shifted exponents carry a bias of
+  // 127 + 15. A row far outside the range of a detection job (-13 to 39) wraps in the 8-bit field.
   logic signed [7:0] row_exponent;
-  assign row_exponent = (row_a_max_exp_q == 8'd0) ? 8'sd0 : 8'(9'd141 - {1'b0, row_a_max_exp_q});
+  assign row_exponent = (row_a_max_exp_q == 9'd0) ? 8'sd0 : 8'(9'd156 - row_a_max_exp_q);
 
   always_ff @(posedge clk) begin
     if (row_a_load) begin
@@ -101,7 +112,7 @@ module smo_ldl_out
       row_a_erased_q <= erased[row_index_q[2:0]] && (row_index_q < layers_q);
       row_a_beta_q <= rf_out_beta[row_index_q[2:0]];
       for (int col = 0; col < SMO_LAYERS; col++) begin
-        row_a_value_q[col] <= row_value[col];
+        row_a_value_q[col] <= row_part[col];
       end
     end
   end
@@ -124,8 +135,8 @@ module smo_ldl_out
         ldl_seq_minv.erased <= row_a_erased_q;
         ldl_seq_minv.beta <= (row_a_used_q && !prb_precode_q) ? ldl_to_beta(row_a_beta_q) : '0;
         for (int col = 0; col < SMO_LAYERS; col++) begin
-          ldl_seq_minv.value[col].re <= ldl_to_m16(row_a_value_q[col][31:0], row_exponent);
-          ldl_seq_minv.value[col].im <= ldl_to_m16(row_a_value_q[col][63:32], row_exponent);
+          ldl_seq_minv.value[col].re <= ldl_m_part_to_m16(row_a_value_q[col].re, row_a_max_exp_q);
+          ldl_seq_minv.value[col].im <= ldl_m_part_to_m16(row_a_value_q[col].im, row_a_max_exp_q);
         end
       end else if (ldl_seq_minv_ready) begin
         ldl_seq_minv_valid <= 1'b0;

@@ -245,28 +245,43 @@ package smo_ldl_pkg;
     endcase
   endfunction
 
-  // Round half away from zero of x * 2^scale, saturated to 16 bits. The mantissa is shifted to half-LSBs first
-  // and then halved with the carry of the rounding, so the add is 17 bits wide instead of 40. Every value of 2^15
-  // or more saturates.
-  function automatic logic [15:0] ldl_to_m16(input logic [31:0] value,
-                                             input logic signed [7:0] scale);
-    logic signed [10:0] exponent;
-    logic [4:0] half_shift;
+  // Column shifts c_j of a PRB
+  typedef logic [SMO_LAYERS-1:0][SMO_EXP_W-1:0] ldl_col_shift_t;
+
+  // One part of a row of M on its way to 16 bits. The exponent is the biased exponent less c_j, offset by 15 so
+  // that it stays positive, and 0 marks a zero part. The row's largest part lands in [2^14, 2^15), so every part
+  // drops at least the low 8 bits of its mantissa, and only the top 15 fraction bits are kept.
+  typedef struct packed {
+    logic        sign;
+    logic [8:0]  exponent;
+    logic [14:0] fraction;
+  } ldl_m_part_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ldl_m_part_t ldl_m_part(input logic [31:0] value, input logic [3:0] col_shift);
+    /* verilator lint_on UNUSEDSIGNAL */
+    ldl_m_part_t part;
+    part.sign = value[31];
+    part.exponent = (value[30:23] == 8'd0) ? 9'd0 : {1'b0, value[30:23]} + {5'd0, ~col_shift};
+    part.fraction = value[22:8];
+    return part;
+  endfunction
+
+  // Round half away from zero of the part against the row's largest exponent, saturated to 16 bits. The
+  // mantissa is shifted to half-LSBs and then halved with the carry of the rounding. A part 16 or more powers of
+  // two below the row's largest is below 1/4 after scaling and rounds to zero.
+  function automatic logic [15:0] ldl_m_part_to_m16(input ldl_m_part_t part,
+                                                    input logic [8:0] row_exponent);
+    logic [ 8:0] drop;
     logic [15:0] halves;
     logic [16:0] magnitude;
     logic [15:0] limited;
-    if (value[30:23] == 8'd0) return 16'd0;
-    exponent = $signed({3'b000, value[30:23]}) - 11'sd127 + 11'(scale);
-    if (exponent < -11'sd2) return 16'd0;
-    if (exponent > 11'sd14) begin
-      limited = LDL_WP_MAX;
-    end else begin
-      half_shift = 5'(11'sd22 - exponent);
-      halves = 16'({1'b1, value[22:0]} >> half_shift);
-      magnitude = ({1'b0, halves} + 17'd1) >> 1;
-      limited = (magnitude > 17'(LDL_WP_MAX)) ? LDL_WP_MAX : magnitude[15:0];
-    end
-    return value[31] ? 16'(-limited) : limited;
+    drop = row_exponent - part.exponent;
+    if (part.exponent == 9'd0 || drop > 9'd15) return 16'd0;
+    halves = {1'b1, part.fraction} >> drop[3:0];
+    magnitude = ({1'b0, halves} + 17'd1) >> 1;
+    limited = (magnitude > 17'(LDL_WP_MAX)) ? LDL_WP_MAX : magnitude[15:0];
+    return part.sign ? 16'(-limited) : limited;
   endfunction
 
   // Round half up of a non-negative value, saturated to 18 bits
