@@ -116,6 +116,46 @@ module smo_ldl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    ldl_seq_minv_valid |-> (ldl_seq_minv.value == '0) ? ldl_seq_minv.exponent == '0 : minv_row_peak);
 
+  // A kept row of a detection PRB has em_i in [-13, 39], whatever its column shifts
+  logic signed [SMO_MEXP_W-1:0] minv_exponent;
+  logic                         minv_kept_row;
+
+  assign minv_exponent = ldl_seq_minv.exponent;
+  assign minv_kept_row = !smo_ldl.prb_precode_q && !ldl_seq_minv.erased && ldl_seq_minv.value != '0;
+
+  a_row_exponent_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldl_seq_minv_valid && minv_kept_row |-> minv_exponent inside {[-13 : 39]});
+
+  // Column shifts: the same on every Gram entry of a PRB, and zero at and above the layer count
+  logic           gram_open_q;
+  ldl_col_shift_t gram_shift_q;
+  logic           gram_shift_unused_zero;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_open_q  <= 1'b0;
+      gram_shift_q <= '0;
+    end else if (seq_ldl_gram_valid && seq_ldl_gram_ready) begin
+      gram_open_q  <= !seq_ldl_gram.last;
+      gram_shift_q <= seq_ldl_gram.col_shift;
+    end
+  end
+
+  always_comb begin
+    gram_shift_unused_zero = 1'b1;
+    for (int col = 0; col < SMO_LAYERS; col++) begin
+      if (col >= int'(seq_ldl_gram.n_layers) && seq_ldl_gram.col_shift[col] != '0)
+        gram_shift_unused_zero = 1'b0;
+    end
+  end
+
+  a_gram_shift_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_ldl_gram_valid && gram_open_q |-> seq_ldl_gram.col_shift == gram_shift_q);
+  a_gram_shift_unused_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_ldl_gram_valid |-> gram_shift_unused_zero);
+
   // Whitening: when a detection job's factors leave, no port lies below the floor, and kmin is at or above it
   // when a port is enabled
   logic whiten_floored;
