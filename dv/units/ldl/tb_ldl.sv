@@ -11,12 +11,14 @@ module tb_ldl #(
     input int n,
     input int snr_db,
     output longint gram[72],
-    output int e
+    output int e,
+    output int col_shift[8]
   );
   import "DPI-C" function void ldl_model_prb(
     input int n,
     input int e,
     input longint gram[72],
+    input int col_shift[8],
     input int mods[8],
     input int llr_scale,
     output int m16[128],
@@ -34,6 +36,7 @@ module tb_ldl #(
     input int n,
     input int e,
     input longint gram[72],
+    input int col_shift[8],
     input int alpha_bits,
     output int m16[128],
     output int em[8],
@@ -156,6 +159,23 @@ module tb_ldl #(
   real worst_residual_ratio = 0.0;
   real worst_g_max = 0.0;
   real worst_sinr_db = 0.0;
+
+  // Column shifts of the next PRB. Random shifts come from a generator of their own, seeded from the test's
+  // seed, so that the rest of the stimulus is drawn as before.
+  typedef enum int {
+    SHIFT_RANDOM,
+    SHIFT_TILE,
+    SHIFT_ZERO,
+    SHIFT_FULL,
+    SHIFT_SPREAD
+  } shift_mode_e;
+  shift_mode_e shift_mode = SHIFT_RANDOM;
+  int unsigned shift_state;
+  int shift_driven[16];
+  int fixed_mod = -1;
+  int last_em[8];
+  int kept_em_min = 127;
+  int kept_em_max = -128;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -523,6 +543,28 @@ module tb_ldl #(
     jobq_ldl_cfg_valid <= 1'b0;
   endtask
 
+  function automatic int next_random_shift();
+    shift_state ^= shift_state << 13;
+    shift_state ^= shift_state >> 17;
+    shift_state ^= shift_state << 5;
+    return int'(shift_state % 16);
+  endfunction
+
+  // Shifts of the layers of a PRB by the current mode, zero at and above n
+  function automatic void pick_shifts(input int n, input int tile_shift[8], output int shift[8]);
+    for (int col = 0; col < 8; col++) begin
+      unique case (shift_mode)
+        SHIFT_TILE: shift[col] = tile_shift[col];
+        SHIFT_ZERO: shift[col] = 0;
+        SHIFT_FULL: shift[col] = 15;
+        SHIFT_SPREAD: shift[col] = 15 - 2 * col;
+        default: shift[col] = next_random_shift();
+      endcase
+      if (col >= n) shift[col] = 0;
+      else shift_driven[shift[col]]++;
+    end
+  endfunction
+
   // Every row of M that is not zero peaks in [2^14, 2^15) against its own exponent, whatever the other rows
   task automatic check_row_peaks(input int n, input int m16[128], input int em[8],
                                  input string what);
@@ -560,17 +602,26 @@ module tb_ldl #(
     int index;
     int target;
     bit any_erased;
+    int tile_shift[8];
+    int shift[8];
 
-    ldl_gen_prb(seed, kind, n, snr_db, gram, e);
+    ldl_gen_prb(seed, kind, n, snr_db, gram, e, tile_shift);
+    pick_shifts(n, tile_shift, shift);
     for (int layer = 0; layer < 8; layer++) begin
       mods[layer] = $urandom_range(0, 3);
+      if (fixed_mod >= 0) mods[layer] = fixed_mod;
       ctx[layer] = '0;
       ctx[layer].mod = smo_mod_e'(mods[layer]);
       ctx[layer].report_idx = 6'($urandom_range(0, 63));
     end
-    ldl_model_prb(n, e, gram, mods, slot_scale[slot], m16, em, beta, erased, sinr_bits, gain_bits,
-                  invd_bits, residual, min_pivot, g_max);
+    ldl_model_prb(n, e, gram, shift, mods, slot_scale[slot], m16, em, beta, erased, sinr_bits,
+                  gain_bits, invd_bits, residual, min_pivot, g_max);
     check_row_peaks(n, m16, em, $sformatf("PRB %0d kind %0d", prb, kind));
+    last_em = em;
+    for (int row = 0; row < n; row++) begin
+      if (erased[row] == 0 && em[row] < kept_em_min) kept_em_min = em[row];
+      if (erased[row] == 0 && em[row] > kept_em_max) kept_em_max = em[row];
+    end
     if (kind == 5) spread_rows += n;
 
     // Checks on the model's own arithmetic
@@ -664,6 +715,8 @@ module tb_ldl #(
         item.n_layers = 4'(n);
         item.layer = ctx;
         item.exponent = 5'(e);
+        for (int col_index = 0; col_index < 8; col_index++)
+        item.col_shift[col_index] = 4'(shift[col_index]);
         item.row = 3'(row);
         item.col = 3'(col);
         item.last = (index == 35);
@@ -718,14 +771,17 @@ module tb_ldl #(
     int index;
     int target;
     bit any_erased;
+    int tile_shift[8];
+    int shift[8];
 
-    ldl_gen_prb(seed, kind, n, snr_db, gram, e);
+    ldl_gen_prb(seed, kind, n, snr_db, gram, e, tile_shift);
+    pick_shifts(n, tile_shift, shift);
     for (int layer = 0; layer < 8; layer++) begin
       ctx[layer] = '0;
       ctx[layer].mod = smo_mod_e'($urandom_range(0, 3));
       ctx[layer].report_idx = 6'($urandom_range(0, 63));
     end
-    ldl_model_prec_prb(n, e, gram, slot_alpha[slot], m16, em, erased, residual, g_max);
+    ldl_model_prec_prb(n, e, gram, shift, slot_alpha[slot], m16, em, erased, residual, g_max);
     check_row_peaks(n, m16, em, $sformatf("precoding PRB %0d kind %0d", prb, kind));
     if (kind == 5) spread_rows += n;
 
@@ -767,6 +823,8 @@ module tb_ldl #(
         item.n_layers = 4'(n);
         item.layer = ctx;
         item.exponent = 5'(e);
+        for (int col_index = 0; col_index < 8; col_index++)
+        item.col_shift[col_index] = 4'(shift[col_index]);
         item.row = 3'(row);
         item.col = 3'(col);
         item.last = (index == 35);
@@ -880,6 +938,18 @@ module tb_ldl #(
         worst_sinr_db, SINR_ERROR_DB);
     $display("directed reciprocals checked: %0d", srv_directed_checked);
     $display("rows of PRBs with layers spread over 30 dB: %0d", spread_rows);
+    begin
+      string counts = "";
+      foreach (shift_driven[value]) counts = {counts, $sformatf(" %0d", shift_driven[value])};
+      $display("column shifts driven, by value 0 to 15:%s", counts);
+    end
+    $display("em of kept rows of detection PRBs: %0d to %0d (range -13 to 39)", kept_em_min,
+             kept_em_max);
+    if (!directed_only) begin
+      foreach (shift_driven[value]) begin
+        if (shift_driven[value] == 0) fail($sformatf("column shift %0d never driven", value));
+      end
+    end
     if (!directed_only && spread_rows == 0) fail("no PRB with layers spread over 30 dB");
     $display("cycles from first Gram entry to last M row, 8 layers, no stalls: %0d", worst_cycles);
     if (srv_checked[PORT_SINR] == 0 || srv_checked[PORT_SSOR] == 0)
@@ -914,6 +984,8 @@ module tb_ldl #(
     jobq_ldl_cfg_valid = 1'b0;
     jobq_ldl_cfg = '0;
     if (!$value$plusargs("seed=%d", seed_base)) seed_base = 1;
+    shift_state = 32'h9E37_79B9 ^ (32'(seed_base) * 32'd2_654_435_761);
+    if (shift_state == 0) shift_state = 1;
     if ($test$plusargs("service_recip")) directed_only = 1'b1;
     begin
       real recip_error;
@@ -1068,6 +1140,34 @@ module tb_ldl #(
     end
     wait_idle();
 
+    // Directed: column shifts all 0, all 15, spread from 15 down to 1 and those of the generated columns, on
+    // i.i.d., correlated and spread layers
+    send_cfg(1'b0, 32'hFFFF_FFFF, 256, 0);
+    for (int mode = SHIFT_TILE; mode <= SHIFT_SPREAD; mode++) begin
+      shift_mode = shift_mode_e'(mode);
+      for (int size = 0; size < 3; size++) begin
+        send_prb(1'b0, 60 + 10 * mode + size, 1 + 3 * size + (size / 2), 0, 20,
+                 seed_base * 17 + 10 * mode + size, 256);
+        send_prb(1'b0, 63 + 10 * mode + size, 1 + 3 * size + (size / 2), 1, 25,
+                 seed_base * 17 + 10 * mode + 3 + size, 256);
+        send_prb(1'b0, 66 + 10 * mode + size, 2 + 3 * size, 5, 30,
+                 seed_base * 17 + 10 * mode + 6 + size, 256);
+      end
+    end
+    wait_idle();
+
+    // One 256-QAM layer at LLR scale 1 with c_0 = 15: M_00 is about 2^-9.7, so em_0 = 24 + 15 = 39, the top
+    // of its range
+    send_cfg(1'b1, 32'hFFFF_FFFF, 1, 0);
+    fixed_mod  = 3;
+    shift_mode = SHIFT_FULL;
+    send_prb(1'b1, 59, 1, 0, 20, seed_base * 17 + 59, 1);
+    if (last_em[0] != 39)
+      fail($sformatf("one 256-QAM layer with c_0 = 15: em %0d, expected 39", last_em[0]));
+    wait_idle();
+    fixed_mod  = -1;
+    shift_mode = SHIFT_RANDOM;
+
     // Directed: review case of identical columns at 2^30, and identical columns with tiny noise
     send_cfg(1'b0, 32'hFFFF_FFFF, 256, 0);
     for (int n = 2; n <= 8; n += 3) send_prb(1'b0, n, n, 3, 0, seed_base + n, 256);
@@ -1157,6 +1257,22 @@ module tb_ldl #(
       send_prec_cfg(1'b0, 32'hFFFF_FFFF, alpha_of_db(10.0));
       for (int n = 2; n <= 8; n++) send_prec_prb(1'b0, 560 + n, n, 5, 50, seed_base * 13 + n);
       wait_idle();
+
+      // Column shifts all 0, all 15, spread and generated, on i.i.d., correlated and spread layers
+      send_prec_cfg(1'b0, 32'hFFFF_FFFF, alpha_of_db(10.0));
+      for (int mode = SHIFT_TILE; mode <= SHIFT_SPREAD; mode++) begin
+        shift_mode = shift_mode_e'(mode);
+        for (int size = 0; size < 3; size++) begin
+          send_prec_prb(1'b0, 580 + 10 * mode + size, 1 + 3 * size + (size / 2), 0, 30,
+                        seed_base * 19 + 10 * mode + size);
+          send_prec_prb(1'b0, 583 + 10 * mode + size, 1 + 3 * size + (size / 2), 1, 30,
+                        seed_base * 19 + 10 * mode + 3 + size);
+          send_prec_prb(1'b0, 586 + 10 * mode + size, 2 + 3 * size, 5, 40,
+                        seed_base * 19 + 10 * mode + 6 + size);
+        end
+      end
+      wait_idle();
+      shift_mode = SHIFT_RANDOM;
 
       // Identical columns (every Gram entry 2^30) with alpha 1 and 256 must erase layers 0 and 1
       send_prec_cfg(1'b0, 32'hFFFF_FFFF, 32'h3F80_0000);
@@ -1263,8 +1379,10 @@ module tb_ldl #(
     real g_max;
     int index;
     int target;
+    int shift[8];
 
-    ldl_model_prec_prb(n, e, gram, slot_alpha[slot], m16, em, erased, residual, g_max);
+    pick_shifts(n, '{8{0}}, shift);
+    ldl_model_prec_prb(n, e, gram, shift, slot_alpha[slot], m16, em, erased, residual, g_max);
     for (int layer = 0; layer < n; layer++) kept += (erased[layer] == 0);
     for (int row = 0; row < 8; row++) begin
       smo_minv_row_t expected;
@@ -1292,6 +1410,8 @@ module tb_ldl #(
         item.prb = 9'(prb);
         item.n_layers = 4'(n);
         item.exponent = 5'(e);
+        for (int col_index = 0; col_index < 8; col_index++)
+        item.col_shift[col_index] = 4'(shift[col_index]);
         item.row = 3'(row);
         item.col = 3'(col);
         item.last = (index == 35);
