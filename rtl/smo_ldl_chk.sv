@@ -116,16 +116,20 @@ module smo_ldl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    ldl_seq_minv_valid |-> (ldl_seq_minv.value == '0) ? ldl_seq_minv.exponent == '0 : minv_row_peak);
 
-  // A kept row of a detection PRB has em_i in [-13, 39], whatever its column shifts
+  // A kept row of a detection PRB has em_i in [-13, 39], whatever its column shifts. The bounds are compared
+  // one by one, because in a concurrent assertion Verilator 5.052 finds a signed 8-bit 22 outside
+  // {[-13 : 39]}.
   logic signed [SMO_MEXP_W-1:0] minv_exponent;
   logic                         minv_kept_row;
+  logic                         minv_exponent_in_range;
 
   assign minv_exponent = ldl_seq_minv.exponent;
   assign minv_kept_row = !smo_ldl.prb_precode_q && !ldl_seq_minv.erased && ldl_seq_minv.value != '0;
+  assign minv_exponent_in_range = minv_exponent >= -8'sd13 && minv_exponent <= 8'sd39;
 
   a_row_exponent_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ldl_seq_minv_valid && minv_kept_row |-> minv_exponent inside {[-13 : 39]});
+                   ldl_seq_minv_valid && minv_kept_row |-> minv_exponent_in_range);
 
   // Column shifts: the same on every Gram entry of a PRB, and zero at and above the layer count
   logic           gram_open_q;
