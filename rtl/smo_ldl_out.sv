@@ -1,8 +1,8 @@
 // Output of one PRB: the eight rows of M rounded to 16-bit block floating point for smo_seq, and one statistic
 // per layer for smo_sinr. Rows are read from the register file one a cycle, each part's exponent is lowered by
-// its column shift and the row's largest is found (stage A), and the parts are rounded against it (stage B), so
-// every row has its own exponent and column j leaves scaled by 2^-c_j. Row 7 is held back until smo_sinr has
-// taken the PRB's last statistic. A precoding PRB sends rows only, with beta 0.
+// its column shift and the largest of each half of the row is found (stage A), and the parts are rounded against
+// the larger of the two (stage B), so every row has its own exponent and column j leaves scaled by 2^-c_j. Row 7
+// is held back until smo_sinr has taken the PRB's last statistic. A precoding PRB sends rows only, with beta 0.
 module smo_ldl_out
   import smo_pkg::*;
   import smo_ldl_pkg::*;
@@ -41,7 +41,7 @@ module smo_ldl_out
 
   assign out_rf_row = row_index_q[SMO_LAYER_W-1:0];
 
-  // Stage A: the row's parts with their shifted exponents, and the largest of them
+  // Stage A: the row's parts with their shifted exponents, and the largest of each half
   typedef struct packed {
     ldl_m_part_t im;
     ldl_m_part_t re;
@@ -49,8 +49,8 @@ module smo_ldl_out
 
   logic            row_a_valid_q;
   logic     [ 2:0] row_a_index_q;
-  m_entry_t        row_a_value_q   [SMO_LAYERS];
-  logic     [ 8:0] row_a_max_exp_q;
+  m_entry_t        row_a_value_q  [SMO_LAYERS];
+  logic     [ 8:0] row_a_max_exp_q[         2];
   logic     [31:0] row_a_beta_q;
   logic            row_a_erased_q;
   logic            row_a_used_q;
@@ -71,19 +71,18 @@ module smo_ldl_out
     return (a > b) ? a : b;
   endfunction
 
-  logic     [  SMO_LAYERS-1:0][63:0] row_value;
-  m_entry_t [  SMO_LAYERS-1:0]       row_part;
-  logic     [2*SMO_LAYERS-1:0][ 8:0] exp_level0;
-  logic     [  SMO_LAYERS-1:0][ 8:0] exp_level1;
-  logic     [SMO_LAYERS/2-1:0][ 8:0] exp_level2;
-  logic     [SMO_LAYERS/4-1:0][ 8:0] exp_level3;
-  logic     [             8:0]       row_max_exp;
+  m_entry_t [  SMO_LAYERS-1:0]      row_part;
+  logic     [2*SMO_LAYERS-1:0][8:0] exp_level0;
+  logic     [  SMO_LAYERS-1:0][8:0] exp_level1;
+  logic     [SMO_LAYERS/2-1:0][8:0] exp_level2;
+  logic     [SMO_LAYERS/4-1:0][8:0] exp_level3;
+  logic     [  SMO_LAYERS-1:0]      col_used;
 
   always_comb begin
     for (int col = 0; col < SMO_LAYERS; col++) begin
-      row_value[col] = (row_index_q < layers_q && col < int'(layers_q)) ? rf_out_row[col] : 64'd0;
-      row_part[col].re = ldl_m_part(row_value[col][31:0], col_shift_q[col]);
-      row_part[col].im = ldl_m_part(row_value[col][63:32], col_shift_q[col]);
+      col_used[col] = row_index_q < layers_q && col < int'(layers_q);
+      row_part[col].re = ldl_m_part(rf_out_row[col][31:0], col_shift_q[col], col_used[col]);
+      row_part[col].im = ldl_m_part(rf_out_row[col][63:32], col_shift_q[col], col_used[col]);
       exp_level0[2*col] = row_part[col].re.exponent;
       exp_level0[2*col+1] = row_part[col].im.exponent;
     end
@@ -96,17 +95,47 @@ module smo_ldl_out
     for (int pair = 0; pair < SMO_LAYERS / 4; pair++) begin
       exp_level3[pair] = larger(exp_level2[2*pair], exp_level2[2*pair+1]);
     end
-    row_max_exp = larger(exp_level3[0], exp_level3[1]);
+  end
+
+  // The last pair of the tree is settled in stage B. Both differences of each part are formed beside the
+  // compare, so the pair adds a select to the rounding path and not a compare.
+  logic       row_upper_half;
+  logic [8:0] row_max_exp;
+
+  assign row_upper_half = row_a_max_exp_q[1] > row_a_max_exp_q[0];
+  assign row_max_exp = row_upper_half ? row_a_max_exp_q[1] : row_a_max_exp_q[0];
+
+  function automatic logic [8:0] part_drop(input logic [8:0] exponent, input logic upper,
+                                           input logic [8:0] lower_max,
+                                           input logic [8:0] upper_max);
+    logic [8:0] lower_drop;
+    logic [8:0] upper_drop;
+    lower_drop = lower_max - exponent;
+    upper_drop = upper_max - exponent;
+    return upper ? upper_drop : lower_drop;
+  endfunction
+
+  logic [SMO_LAYERS-1:0][8:0] drop_re;
+  logic [SMO_LAYERS-1:0][8:0] drop_im;
+
+  always_comb begin
+    for (int col = 0; col < SMO_LAYERS; col++) begin
+      drop_re[col] = part_drop(row_a_value_q[col].re.exponent, row_upper_half, row_a_max_exp_q[0],
+                               row_a_max_exp_q[1]);
+      drop_im[col] = part_drop(row_a_value_q[col].im.exponent, row_upper_half, row_a_max_exp_q[0],
+                               row_a_max_exp_q[1]);
+    end
   end
 
   // em = 14 - max(e - c_j) over the row, or 0 for a row of zeros. The shifted exponents carry a bias of
   // 127 + 15. A row far outside the range of a detection job (-13 to 39) wraps in the 8-bit field.
   logic signed [7:0] row_exponent;
-  assign row_exponent = (row_a_max_exp_q == 9'd0) ? 8'sd0 : 8'(9'd156 - row_a_max_exp_q);
+  assign row_exponent = (row_max_exp == 9'd0) ? 8'sd0 : 8'(9'd156 - row_max_exp);
 
   always_ff @(posedge clk) begin
     if (row_a_load) begin
-      row_a_max_exp_q <= row_max_exp;
+      row_a_max_exp_q[0] <= exp_level3[0];
+      row_a_max_exp_q[1] <= exp_level3[1];
       row_a_index_q <= row_index_q[2:0];
       row_a_used_q <= (row_index_q < layers_q);
       row_a_erased_q <= erased[row_index_q[2:0]] && (row_index_q < layers_q);
@@ -135,8 +164,8 @@ module smo_ldl_out
         ldl_seq_minv.erased <= row_a_erased_q;
         ldl_seq_minv.beta <= (row_a_used_q && !prb_precode_q) ? ldl_to_beta(row_a_beta_q) : '0;
         for (int col = 0; col < SMO_LAYERS; col++) begin
-          ldl_seq_minv.value[col].re <= ldl_m_part_to_m16(row_a_value_q[col].re, row_a_max_exp_q);
-          ldl_seq_minv.value[col].im <= ldl_m_part_to_m16(row_a_value_q[col].im, row_a_max_exp_q);
+          ldl_seq_minv.value[col].re <= ldl_m_part_to_m16(row_a_value_q[col].re, drop_re[col]);
+          ldl_seq_minv.value[col].im <= ldl_m_part_to_m16(row_a_value_q[col].im, drop_im[col]);
         end
       end else if (ldl_seq_minv_ready) begin
         ldl_seq_minv_valid <= 1'b0;

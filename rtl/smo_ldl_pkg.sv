@@ -249,8 +249,9 @@ package smo_ldl_pkg;
   typedef logic [SMO_LAYERS-1:0][SMO_EXP_W-1:0] ldl_col_shift_t;
 
   // One part of a row of M on its way to 16 bits. The exponent is the biased exponent less c_j, offset by 15 so
-  // that it stays positive, and 0 marks a zero part. The row's largest part lands in [2^14, 2^15), so every part
-  // drops at least the low 8 bits of its mantissa, and only the top 15 fraction bits are kept.
+  // that it stays positive, and 0 marks a zero part or a column at or above the layer count. The row's largest
+  // part lands in [2^14, 2^15), so every part drops at least the low 8 bits of its mantissa, and only the top 15
+  // fraction bits are kept.
   typedef struct packed {
     logic        sign;
     logic [8:0]  exponent;
@@ -258,25 +259,24 @@ package smo_ldl_pkg;
   } ldl_m_part_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic ldl_m_part_t ldl_m_part(input logic [31:0] value, input logic [3:0] col_shift);
+  function automatic ldl_m_part_t ldl_m_part(input logic [31:0] value, input logic [3:0] col_shift,
+                                             input logic used);
     /* verilator lint_on UNUSEDSIGNAL */
     ldl_m_part_t part;
     part.sign = value[31];
-    part.exponent = (value[30:23] == 8'd0) ? 9'd0 : {1'b0, value[30:23]} + {5'd0, ~col_shift};
+    part.exponent = (!used || value[30:23] == 8'd0) ? 9'd0 : {1'b0, value[30:23]} + {5'd0, ~col_shift};
     part.fraction = value[22:8];
     return part;
   endfunction
 
-  // Round half away from zero of the part against the row's largest exponent, saturated to 16 bits. The
-  // mantissa is shifted to half-LSBs and then halved with the carry of the rounding. A part 16 or more powers of
-  // two below the row's largest is below 1/4 after scaling and rounds to zero.
+  // Round half away from zero of the part, drop powers of two below the row's largest, saturated to 16 bits.
+  // The mantissa is shifted to half-LSBs and then halved with the carry of the rounding. A part 16 or more powers
+  // of two below the row's largest is below 1/4 after scaling and rounds to zero.
   function automatic logic [15:0] ldl_m_part_to_m16(input ldl_m_part_t part,
-                                                    input logic [8:0] row_exponent);
-    logic [ 8:0] drop;
+                                                    input logic [8:0] drop);
     logic [15:0] halves;
     logic [16:0] magnitude;
     logic [15:0] limited;
-    drop = row_exponent - part.exponent;
     if (part.exponent == 9'd0 || drop > 9'd15) return 16'd0;
     halves = {1'b1, part.fraction} >> drop[3:0];
     magnitude = ({1'b0, halves} + 17'd1) >> 1;
