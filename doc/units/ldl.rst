@@ -27,18 +27,32 @@ accumulation terms of the inverse that use column j-1, and the inverse of the fa
 reciprocal of pivot j, so they run while the next pivot is on its way.
 
 The next PRB's Gram entries are accepted while the current PRB's rows are being sent, because M is kept in
-registers that the load does not touch.
+registers that the load does not touch. The same holds for the eight column shifts ``c_j`` that every Gram entry
+carries. ``smo_ldl_ctrl`` takes them from the PRB's first entry into the context of the loading PRB and moves
+them into the context of the running PRB when its program starts, beside the layer count and the slot. The
+running PRB's shifts therefore stay in place until its last row has left, whatever the next PRB brings. The
+shifts take no part in the conversion of the Gram entries or in the program, only in the output.
 
-``smo_ldl_out`` reads one row of M a cycle from the register file into stage A, and in the same cycle takes the
-largest biased exponent of the row's sixteen parts (entries at or above the layer count read as zero) with a tree
-of pairwise maxima. Stage B rounds every part against ``em_i = 141 - Emax`` (``14 - Emax_i`` in unbiased terms,
-or 0 for a row of zeros) and sends ``em_i`` in the row's ``exponent`` field. The row's largest exponent is
-registered in stage A, so the rounding in stage B starts from a register as it did with one exponent a PRB, and
-the output still takes one row a cycle. Because the row's largest part lies below 2^15 after scaling, each part is
-shifted by 9 bits or more. The rounding shifts the 24-bit mantissa to half-LSBs and then halves it with the
-rounding carry, a 17-bit add, where it used to add the rounding constant across 40 bits before the shift. Both
-give the same result on every part below 2^23 (a scratch comparison of 1.8 million random parts and exponents
-found no difference), and a part of 2^15 or more saturates.
+``smo_ldl_out`` reads one row of M a cycle from the register file into stage A. In the same cycle each of the
+row's sixteen parts gets a shifted exponent ``d = b + 15 - c_j``, where ``b`` is its biased exponent, so that
+``d - 142`` is ``e - c_j`` in unbiased terms. The offset of 15 keeps ``d`` positive, so the subtraction of
+``c_j`` is a 4-bit add of its complement, and ``d = 0`` marks a zero part or a column at or above the layer
+count. A tree of pairwise maxima then finds the largest ``d`` of columns 0 to 3 and of columns 4 to 7, and stage A
+registers the two maxima with the sign, ``d`` and the top 15 fraction bits of every part. Stage B settles the
+last pair: the row's largest ``D`` gives ``em_i = 156 - D`` (0 for a row of zeros), and each part lies
+``D - d`` powers of two below the row's largest. Both candidate differences of every part are formed beside the
+compare of the two maxima, so the last level of the tree costs the rounding one select.
+
+A part ``D - d`` powers of two down is shifted right by ``D - d`` from half-LSBs and halved with the rounding
+carry, a 17-bit add, which rounds half away from zero. The row's largest part lands in [2^14, 2^15), so no part
+needs more than the top 16 bits of its mantissa, and a part 16 or more powers of two down is below 1/4 and rounds
+to zero. No binary32 value of the scaled entry is formed, as doc/ldl.rst requires. The rounded row leaves with
+``em_i`` in its ``exponent`` field, one row a cycle as before.
+
+For example, take the row of a weak layer i with ``c_i = 5`` and a diagonal ``M_ii = 1.5 * 2^-3``, and an entry
+toward a strong column j with ``c_j = 0`` of ``M_ij = 1.25 * 2^-9``. Their ``e - c_j`` are -8 and -9, so
+``em_i = 22``, ``M16_ii = 1.5 * 2^14 = 24576`` and ``M16_ij = 1.25 * 2^13 = 10240``. Without the shifts the row
+would have ``em_i = 17`` and ``M16_ij = 320``, a value of 9 bits.
 
 The statistics of a PRB leave one a cycle on ``ldl_sinr_stat`` while rows 0 to 6 go out on ``ldl_seq_minv``.
 Row 7 (``last`` = 1) is held back until smo_sinr has taken every statistic of the PRB, and it becomes valid
@@ -233,7 +247,7 @@ precoding, 2 x 64 + 64          alpha and ``recip(alpha)``   192
 Registers
 ---------
 
-``make synth UNIT=smo_ldl`` gives 26,536 registers for the uplink build. We sorted them by the instance names of
+``make synth UNIT=smo_ldl`` gives 26,498 registers for the uplink build. We sorted them by the instance names of
 the netlist (``build/synth/smo_ldl/netlist.v``) into these groups.
 
 =============================== ======== =================================================================
@@ -247,9 +261,11 @@ lanes                           7,872    multiplier stages 2,816, adder stages 2
 whitening                       2,825    variances 1,024, ``f_p`` 960, ``wp`` 480, ``k_p`` 128, prefix
                                          count 96, LLR scale of both slots 42, the rest 95
 reciprocal unit                 1,672    table, Newton step and their tag and operand pipeline
-output                          982      raw row 512, row out 297, statistic out 117, the rest 56
+output                          880      row parts in stage A 400, row out 297, statistic out 117, the
+                                         rest 66
 Gram load path                  533      conversion stages
-program and control             423      group register 192, PRB contexts 128, the rest 103
+program and control             487      group register 192, PRB contexts 192 (of which the column
+                                         shifts 64), the rest 103
 scalar service                  229      request buffers and response registers
 =============================== ======== =================================================================
 
@@ -265,7 +281,26 @@ no step uses all four banks at once, but that would change the program and was n
 
 The per-row exponent of M adds 8 flops (the row's largest exponent in stage A) and takes out the 8 of the largest
 exponent of the whole matrix and the flag that marked the lane results that were entries of M. The noise floor
-adds 100 (the prefix count and ``kref``). The last run before these changes gave 26,480.
+adds 100 (the prefix count and ``kref``). The last run before these changes gave 26,480. The column shifts add 64
+flops (the shifts of the loading and the running PRB) and the second maximum of stage A adds 10, while stage A
+keeps 25 bits of each part instead of 32, 112 flops fewer. The unit had 26,536 before the column shifts.
+
+Area
+----
+
+Cell area of the unit synthesized alone at the slow corner, before and after the column shifts. Both columns
+are runs of the same day, the first on the RTL before the change.
+
+=============== ==================================== ==================================== ===========================================
+build           before the column shifts             with the column shifts               measured by
+=============== ==================================== ==================================== ===========================================
+uplink          32,733 um2, 238,708 cells            32,655 um2, 238,264 cells            ``make synth UNIT=smo_ldl``
+precoder        33,109 um2, 241,664 cells            32,969 um2, 240,856 cells            ``make synth UNIT=smo_ldl BUILD=precoder``
+=============== ==================================== ==================================== ===========================================
+
+The shifts and the second maximum add 74 flops and the narrower parts of stage A save 112, and both builds come
+out slightly smaller. An earlier run of the precoder build on the RTL before the change gave 33,074 um2, 35 um2
+below this day's run, which gives an idea of the spread from run to run.
 
 Measured figures
 ----------------
@@ -329,7 +364,10 @@ or a response. The assertion ``a_last_row_after_stats`` checks that row 7 of a d
 the last statistic of the same slot and PRB has been taken. For a precoding PRB ``a_prec_no_stat`` and
 ``a_prec_beta_zero`` check that no statistic is sent and that every row has ``beta`` 0, and ``a_pivot_floor``
 takes alpha as the floor. ``a_row_exponent`` checks that every row of M that is not zero has a part of magnitude
-2^14 or more, and that a row of zeros has exponent 0. ``a_whiten_floor`` checks, when a detection job's whitening
+2^14 or more, and that a row of zeros has exponent 0. ``a_row_exponent_range`` checks that every kept row of a
+detection PRB that is not zero has ``em_i`` from -13 to 39, the range doc/arithmetic.rst derives for any column
+shifts. On the input, ``a_gram_shift_stable`` checks that every Gram entry of a PRB carries the shifts of its first
+entry, and ``a_gram_shift_unused_zero`` that the shifts at and above the layer count are zero. ``a_whiten_floor`` checks, when a detection job's whitening
 item is valid, that no port's ``k_p`` lies below the floor and that ``kmin`` is at or above it.
 
 Testbench
@@ -342,7 +380,21 @@ arithmetic and builds its seed tables from the formulas by integer arithmetic (i
 generator). The channels are i.i.d. Rayleigh and exponentially correlated (rho 0.7 across layers) at 0 to 30 dB
 with 1 to 8 layers, plus the identical-column cases, and correlated channels whose layer powers are spread
 evenly over 30 dB. For every PRB the testbench checks that each row of the model's M that is not zero peaks in
-[2^14, 2^15) against its own exponent. The directed cases of the noise floor put 31 ports between 11000 and 13000
+[2^14, 2^15) against its own exponent.
+
+Every Gram entry carries column shifts. Each PRB gets a shift from 0 to 15 per layer from a generator of its own,
+seeded from the test's seed, so the rest of the stimulus is drawn as it was before the shifts, and the shifts at
+and above the layer count are 0. Consecutive PRBs thus differ in their shifts while one loads and the other sends
+its rows. Directed PRBs of 1, 4 and 8 layers on i.i.d. and correlated channels, and of 2, 5 and 8 layers spread
+over 30 dB, take all shifts 0, all 15, shifts spread from 15 down to 1 and the shifts of the generated columns
+by the tile exponent rule, in detection and in precoding PRBs. One 256-QAM layer at LLR scale 1 with
+``c_0 = 15`` must give ``em_0 = 39``, the top of the range. A run prints how often each shift value was driven
+and the range of ``em_i`` over the kept rows of detection PRBs, and fails if some value from 0 to 15 was never
+driven. On seeds 1 to 3 of both builds every value was driven 23 times or more, and the kept rows had ``em_i``
+from 0 to 39. No test reaches the bottom of the range at -13. Two scratch copies of the RTL, one that ignored the
+shifts and one that used the shifts of the loading PRB for the rows going out, both failed ``ldl_seed1``.
+
+The directed cases of the noise floor put 31 ports between 11000 and 13000
 beside one dead port, one port 36 dB louder or one port 10 dB quieter, and then enable one port alone (the dead
 one and the quiet one) or none. Besides the bit-exact check of the whitening item, each case checks ``kmin``
 against the value worked out by hand (3, 6, 5, 0, 5 and 0), the dead port's ``wp`` of 32767 and a ``wp`` of at
@@ -424,13 +476,21 @@ Known limits
   clamps at 1.0 instead is therefore not caught. The pivot floor at alpha is reached by the case of layers one
   LSB apart at 70 dB with alpha 10 dB, where ``a_pivot_floor`` catches a floor at 1.0.
 * Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth
-  UNIT=smo_ldl``) of the unit with one exponent per row of M, the noise floor and the narrow rounding of the rows
-  reports a worst slack of -238 ps with ideal clocks (+7 ps by the layout estimate), 238,945 cells, 26,536
-  registers and 38 multipliers of 24x12. The worst paths are a lane multiplier's partial products (-238 ps), the
-  adders of lane 0 (-225 ps) and the Gram input conversion (-211 ps), none of which changed. No path of the output
-  stage is among the twenty worst (down to -188 ps). The precoder build (``BUILD=precoder``) gives -277 ps (0 ps),
-  241,507 cells and 26,875 registers, again with a lane multiplier worst and the output stage outside the twenty
-  worst.
+  UNIT=smo_ldl``) of the unit with the column shifts reports a worst slack of -224 ps with ideal clocks (+8 ps by
+  the layout estimate), 238,264 cells, 26,498 registers and 38 multipliers of 24x12. The worst paths are a lane
+  multiplier's partial products (-224 ps), the adders of lane 0 (-213 ps) and the Gram input conversion
+  (-211 ps). The precoder build (``BUILD=precoder``) gives -198 ps (+5 ps), 240,856 cells and 26,837 registers,
+  worst from the program's group register and then the lanes. No path of the output stage is among the twenty
+  worst of either build (down to -165 ps and -161 ps). The same script on the RTL before the column shifts gave
+  -229 ps (+8 ps) and, for the precoder build, -128 ps (+33 ps), so the precoder build's worst path with ideal
+  clocks is 70 ps worse on paths whose logic did not change. Those lane and program paths move by up to 100 ps
+  from one run to the next.
+* The first form of the column shifts kept the whole tree of maxima in stage A, behind the mask of the columns
+  and the 4-bit add. Stage A then came fifth among the worst paths of the uplink build (-182 ps with ideal
+  clocks, +3 ps by the layout estimate for the unit) and was the worst path of the precoder build by the layout
+  estimate (+25 ps) and its second worst with ideal clocks (-166 ps), from the layer count through the mask, the
+  add and the tree. Its area was 33,110 um2 and 33,334 um2. Settling the last pair of the tree in stage B, and
+  masking the shifted exponent alone, took the output stage out of the twenty worst paths of both builds.
 * The same changes with the 40-bit rounding of before gave -190 ps (+38 ps), 243,635 cells and 26,536 registers
   for the uplink build, with the floor still four powers of four below the median, worst on the issue decision
   into the scoreboard, and -180 ps (+6 ps), 244,354 cells for the precoder build, where the rounding of the rows
