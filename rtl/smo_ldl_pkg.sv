@@ -269,9 +269,9 @@ package smo_ldl_pkg;
     return part;
   endfunction
 
-  // Round half away from zero of the part, drop powers of two below the row's largest, saturated to 16 bits.
-  // The mantissa is shifted to half-LSBs and then halved with the carry of the rounding. A part 16 or more powers
-  // of two below the row's largest is below 1/4 after scaling and rounds to zero.
+  // Round half away from zero of a part that lies drop powers of two below the row's largest, saturated to 16
+  // bits. The mantissa is shifted to half-LSBs and then halved with the carry of the rounding. A part 16 or more
+  // powers of two down is below 1/4 after scaling and rounds to zero.
   function automatic logic [15:0] ldl_m_part_to_m16(input ldl_m_part_t part,
                                                     input logic [8:0] drop);
     logic [15:0] halves;
