@@ -152,6 +152,7 @@ module smo_seq_eng
   logic                                                                 copy_valid_q;
   logic           [    SMO_LAYER_W-1:0]                                 copy_col_q;
   logic                                                                 copy_bank_q;
+  logic           [           ROWS-1:0][        SMO_IQ_W-2:0]           col_changes_q;
 
   // Back: M rows, sizing, load and column scaling
   back_e                                                                back_q;
@@ -212,6 +213,22 @@ module smo_seq_eng
       if (mag[b]) bits = b + 1;
     end
     return bits > SMO_IQ_W - 1 ? SMO_CMAC_SHIFT_W'(bits - (SMO_IQ_W - 1)) : '0;
+  endfunction
+
+  // Bit k is set where bits k + 1 and k of a part differ. A column may be
+  // shifted left by the leading zeros of the OR of this over all its parts,
+  // up to 15 for a column of zeros and minus ones.
+  function automatic logic [SMO_IQ_W-2:0] sign_changes(input smo_cint16_t v);
+    return (v.re[SMO_IQ_W-1:1] ^ v.re[SMO_IQ_W-2:0]) | (v.im[SMO_IQ_W-1:1] ^ v.im[SMO_IQ_W-2:0]);
+  endfunction
+
+  function automatic logic [SMO_EXP_W-1:0] left_shift(input logic [SMO_IQ_W-2:0] changes);
+    logic [SMO_EXP_W-1:0] n;
+    n = SMO_EXP_W'(SMO_IQ_W - 1);
+    for (int b = 0; b < SMO_IQ_W - 1; b++) begin
+      if (changes[b]) n = SMO_EXP_W'(SMO_IQ_W - 2 - b);
+    end
+    return n;
   endfunction
 
   function automatic smo_cint16_t scale_word(input logic [SMO_WHITE_W-1:0] factor);
@@ -394,6 +411,11 @@ module smo_seq_eng
         prb_q[b].layer <= chan.cmd.layer;
         prb_q[b].exponent <= (SMO_EXP_W + 1)'(chan.exponent) +
             (SMO_EXP_W + 1)'(white_kmin[chan.cmd.slot]);
+      end
+      if (front_q == FRONT_READOUT && front_buf_q == b) begin
+        for (int j = 0; j < ROWS; j++) begin
+          prb_q[b].col_shift[j] <= j < int'(front_layers) ? left_shift(col_changes_q[j]) : '0;
+        end
       end
     end
   end
@@ -606,6 +628,21 @@ module smo_seq_eng
     end
   end
 
+  // Column shifts. The Gram pass reads each port of every layer once from the
+  // transposer, which holds the words as the whitening wrote them back (or as
+  // the channel copy read them), so its operands give each column's largest
+  // part without a tap on the tile read path. The shifts are kept with the
+  // buffer's PRB from the readout on.
+  always_ff @(posedge clk) begin
+    if (chan_take) begin
+      col_changes_q <= '0;
+    end else if (front_gram_go) begin
+      for (int j = 0; j < ROWS; j++) begin
+        col_changes_q[j] <= col_changes_q[j] | sign_changes(trans_q[eng_word_q[0]][gram_port_q][j]);
+      end
+    end
+  end
+
   // Gram readout and sender
   assign gram_readout_start = front_q == FRONT_READOUT;
   assign gram_send_start = front_q == FRONT_READOUT_WAIT && gram_rows_q == SMO_LAYER_CNT_W'(ROWS);
@@ -687,6 +724,7 @@ module smo_seq_eng
       sel.op.last = weight_last_col;
       sel.op.reg_sel = weight_word_q;
       sel.col_source = SMO_SEQ_SRC_TILE;
+      sel.tile_shift = back_prb.col_shift[weight_col_q];
       for (int i = 0; i < ROWS; i++) begin
         sel.op.row_data[i] = m_q[i][weight_col_q];
       end

@@ -107,6 +107,7 @@ module smo_seq_gram
     gram_entry.n_layers = send_prb.n_layers;
     gram_entry.layer = send_prb.layer;
     gram_entry.exponent = send_prb.exponent;
+    gram_entry.col_shift = send_prb.col_shift;
     gram_entry.row = send_row_q;
     gram_entry.col = send_col_q;
     gram_entry.last = send_index_q == GRAM_W'(SMO_GRAM_ENTRIES - 1);

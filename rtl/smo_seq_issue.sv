@@ -29,24 +29,36 @@ module smo_seq_issue
     output logic           seq_jobq_array_busy
 );
 
-  smo_seq_issue_t       issue_q;
-  logic                 issue_valid_q;
-  logic                 issue_shift_q;
-  logic                 issue_reserved_q;
-  smo_cmac_op_t         op_q;
-  logic                 op_valid_q;
-  logic                 op_shift_q;
-  logic                 op_reserved_q;
-  logic                 op_accumulates;
-  logic                 issue_accumulates;
-  logic                 slot_empty;
-  logic                 pass_open_ok;
-  logic                 ssor_owner_q;
-  logic                 ssor_take;
-  logic                 ssor_acc_grant;
-  logic                 ssor_shift_grant;
-  logic                 ssor_offer;
-  logic           [1:0] ssor_ahead;
+  smo_seq_issue_t                 issue_q;
+  logic                           issue_valid_q;
+  logic                           issue_shift_q;
+  logic                           issue_reserved_q;
+  smo_cmac_op_t                   op_q;
+  logic           [SMO_EXP_W-1:0] op_row_shift_q;
+  logic           [SMO_EXP_W-1:0] op_col_shift_q;
+  logic                           op_valid_q;
+  logic                           op_shift_q;
+  logic                           op_reserved_q;
+  logic                           op_accumulates;
+  logic                           issue_accumulates;
+  logic                           slot_empty;
+  logic                           pass_open_ok;
+  logic                           ssor_owner_q;
+  logic                           ssor_take;
+  logic                           ssor_acc_grant;
+  logic                           ssor_shift_grant;
+  logic                           ssor_offer;
+  logic           [          1:0] ssor_ahead;
+
+  function automatic smo_word8_t shift_word(input smo_word8_t word,
+                                            input logic [SMO_EXP_W-1:0] shift);
+    smo_word8_t shifted;
+    for (int c = 0; c < SMO_SAMPLES_PER_WORD; c++) begin
+      shifted[c].re = word[c].re <<< shift;
+      shifted[c].im = word[c].im <<< shift;
+    end
+    return shifted;
+  endfunction
 
   function automatic logic accumulates(input smo_cmac_mode_e mode);
     return mode == SMO_CMAC_GRAM || mode == SMO_CMAC_WSIZE || mode == SMO_CMAC_WLOAD ||
@@ -111,14 +123,21 @@ module smo_seq_issue
     end
   end
 
+  // The column shift of a weight pass is applied after the operation register,
+  // so that the tile read data keeps its path into it unchanged. Only the
+  // transposed load takes the channel word on the rows with a shift.
   always_ff @(posedge clk) begin
     if (issue_valid_q) begin
       op_q <= issue_q.op;
+      op_row_shift_q <= '0;
+      op_col_shift_q <= '0;
       if (issue_q.row_source == SMO_SEQ_SRC_TILE) begin
-        op_q.row_data <= tile_seq_chan_rd_data;
+        op_q.row_data  <= tile_seq_chan_rd_data;
+        op_row_shift_q <= PRECODER ? issue_q.tile_shift : '0;
       end
       if (issue_q.col_source == SMO_SEQ_SRC_TILE) begin
-        op_q.col_data <= tile_seq_chan_rd_data;
+        op_q.col_data  <= tile_seq_chan_rd_data;
+        op_col_shift_q <= issue_q.tile_shift;
       end
     end
   end
@@ -143,6 +162,8 @@ module smo_seq_issue
 
   always_comb begin
     seq_cmac_op = op_q;
+    seq_cmac_op.row_data = shift_word(op_q.row_data, op_row_shift_q);
+    seq_cmac_op.col_data = shift_word(op_q.col_data, op_col_shift_q);
     seq_cmac_op.valid = op_valid_q;
     seq_cmac_op.gram_shift = op_shift_q;
     if (ssor_acc_grant) begin

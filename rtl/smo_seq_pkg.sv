@@ -46,13 +46,14 @@ package smo_seq_pkg;
 
   // A PRB between the engine taking its channel tile and its weights loading
   typedef struct packed {
-    logic                            ssor;
-    logic                            precode;
-    smo_slot_t                       slot;
-    logic [SMO_LAYER_CNT_W-1:0]      n_layers;
-    logic [SMO_PRB_W-1:0]            prb;
-    smo_layer_ctx_t [SMO_LAYERS-1:0] layer;
-    logic [SMO_EXP_W:0]              exponent;
+    logic                                 ssor;
+    logic                                 precode;
+    smo_slot_t                            slot;
+    logic [SMO_LAYER_CNT_W-1:0]           n_layers;
+    logic [SMO_PRB_W-1:0]                 prb;
+    smo_layer_ctx_t [SMO_LAYERS-1:0]      layer;
+    logic [SMO_EXP_W:0]                   exponent;
+    logic [SMO_LAYERS-1:0][SMO_EXP_W-1:0] col_shift;
   } smo_seq_prb_t;
 
   // Where the row or column operand of an operation comes from
@@ -62,10 +63,12 @@ package smo_seq_pkg;
   } smo_seq_source_e;
 
   // An operation at the select stage; tile operands are filled in one cycle later
+  // and reach the array shifted left by tile_shift
   typedef struct packed {
-    smo_cmac_op_t    op;
-    smo_seq_source_e row_source;
-    smo_seq_source_e col_source;
+    smo_cmac_op_t         op;
+    smo_seq_source_e      row_source;
+    smo_seq_source_e      col_source;
+    logic [SMO_EXP_W-1:0] tile_shift;
   } smo_seq_issue_t;
 
 endpackage
