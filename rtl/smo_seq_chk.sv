@@ -365,6 +365,87 @@ module smo_seq_chk
       eng_acc_op |-> (seq_cmac_op.mode == SMO_CMAC_GRAM ? !eng_weight_pass_q : !eng_gram_pass_q))
   else $error("smo_seq: engine Gram pass and weight pass overlap");
 
+  logic      [SMO_LAYERS-1:0][ SMO_IQ_W-2:0] pass_changes_q;
+  logic      [SMO_LAYERS-1:0][ SMO_IQ_W-2:0] pass_changes;
+  logic                                      gram_offered_q;
+  logic      [SMO_LAYERS-1:0][SMO_EXP_W-1:0] gram_shift_q;
+  logic                                      gram_item_valid;
+  logic                                      gram_item_take;
+  smo_gram_t                                 gram_item;
+  logic                                      gram_first_offer;
+  logic      [SMO_LAYERS-1:0][SMO_EXP_W-1:0] rule_shift;
+
+  // Column shifts. The engine's Gram pass reads every port of every layer
+  // once, unshifted, so the rule applied to its row operands gives the shifts
+  // that the next Gram sent must carry on all of its entries. A Gram's first
+  // entry is offered well before the next PRB's Gram pass can end.
+  always_comb begin
+    for (int j = 0; j < SMO_LAYERS; j++) begin
+      // A part times 2^n leaves 16 bits where its bits 15 to 15 - n are not all equal
+      pass_changes[j] = '0;
+      for (int n = 1; n < SMO_IQ_W; n++) begin
+        if (seq_cmac_op.row_data[j].re[SMO_IQ_W-1-n] != seq_cmac_op.row_data[j].re[SMO_IQ_W-1] ||
+            seq_cmac_op.row_data[j].im[SMO_IQ_W-1-n] != seq_cmac_op.row_data[j].im[SMO_IQ_W-1])
+          pass_changes[j][SMO_IQ_W-1-n] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_changes_q <= '0;
+    end else if (eng_acc_op && seq_cmac_op.mode == SMO_CMAC_GRAM) begin
+      for (int j = 0; j < SMO_LAYERS; j++) begin
+        pass_changes_q[j] <= (seq_cmac_op.first ? '0 : pass_changes_q[j]) | pass_changes[j];
+      end
+    end
+  end
+
+  assign gram_item_valid = seq_ldl_gram_valid || seq_ssor_gram_valid;
+  assign gram_item = seq_ldl_gram_valid ? seq_ldl_gram : seq_ssor_gram;
+  assign gram_item_take = (seq_ldl_gram_valid && seq_ldl_gram_ready) ||
+      (seq_ssor_gram_valid && seq_ssor_gram_ready);
+  assign gram_first_offer = gram_item_valid && gram_item.row == '0 && gram_item.col == '0 &&
+      !gram_offered_q;
+
+  always_comb begin
+    for (int j = 0; j < SMO_LAYERS; j++) begin
+      rule_shift[j] = '0;
+      if (j < int'(gram_item.n_layers)) begin
+        rule_shift[j] = SMO_EXP_W'(SMO_IQ_W - 1);
+        for (int n = SMO_IQ_W - 1; n >= 1; n--) begin
+          if (pass_changes_q[j][SMO_IQ_W-1-n]) rule_shift[j] = SMO_EXP_W'(n - 1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gram_offered_q <= 1'b0;
+    end else if (gram_item_take) begin
+      gram_offered_q <= 1'b0;
+    end else if (gram_first_offer) begin
+      gram_offered_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (gram_first_offer) begin
+      gram_shift_q <= gram_item.col_shift;
+    end
+  end
+
+  a_gram_shift_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gram_first_offer |-> gram_item.col_shift == rule_shift)
+  else $error("smo_seq: column shifts of a Gram differ from the rule on its Gram pass");
+
+  a_gram_shift_steady :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gram_item_valid && !gram_first_offer |-> gram_item.col_shift == gram_shift_q)
+  else $error("smo_seq: column shifts changed within the entries of a Gram");
+
   a_ssor_shift_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n) ssor_shift_take |-> ssor_pass_q)
   else $error("smo_seq: SSOR shift granted outside an SSOR pass");
