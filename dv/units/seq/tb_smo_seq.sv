@@ -117,6 +117,7 @@ module tb_smo_seq #(
   int shifts_negative;
   int shifts_saturating;
   int shifts_to_zero;
+  int col_shift_seen[16];
   bit prb_chan_err[MAX_PRB];
   int prb_iq_err_sym[MAX_PRB];
   smo_prb_cmd_t prb_cmd[MAX_PRB];
@@ -302,7 +303,32 @@ module tb_smo_seq #(
     return v;
   endfunction
 
-  // Expected Gram entry (i <= j) of a PRB
+  // Column shift of layer j: the largest n from 0 to 15 for which every I and Q value v of the
+  // column gives -32768 <= v * 2^n <= 32767, and 0 at or above L
+  function automatic int col_shift_of(input int g, input int j);
+    int shift = 15;
+    if (j >= prb_layers[g]) return 0;
+    for (int p = 0; p < PORTS; p++) begin
+      cplx_t h = hw_of(g, p, j);
+      for (int k = 0; k < 2; k++) begin
+        longint v = k == 0 ? h.re : h.im;
+        while (shift > 0 && (v * (longint'(1) <<< shift) > 32767 || v * (longint'(1) <<< shift) < -32768))
+        shift--;
+      end
+    end
+    return shift;
+  endfunction
+
+  // Whitened channel as the weight passes read it, column j shifted left by its column shift
+  function automatic cplx_t hw_shifted(input int g, input int p, input int j, input int shift);
+    cplx_t  h = hw_of(g, p, j);
+    longint scale = longint'(1) <<< shift;
+    h.re = h.re * scale;
+    h.im = h.im * scale;
+    return h;
+  endfunction
+
+  // Expected Gram entry (i <= j) of a PRB, from the unshifted columns
   function automatic cplx_t gram_of(input int g, input int i, input int j);
     cplx_t s = '{0, 0};
     for (int p = 0; p < PORTS; p++) begin
@@ -334,14 +360,18 @@ module tb_smo_seq #(
   task automatic build_expect(input int g);
     cplx_t wc[SMO_LAYERS][PORTS];
     int sw[SMO_LAYERS];
+    int shift[SMO_LAYERS];
     int job = prb_job[g];
+    for (int j = 0; j < SMO_LAYERS; j++) shift[j] = col_shift_of(g, j);
     for (int i = 0; i < SMO_LAYERS; i++) begin
       cplx_t wm[PORTS];
       longint peak = 0;
       for (int p = 0; p < PORTS; p++) begin
         wm[p] = '{0, 0};
         for (int j = 0; j < prb_layers[g]; j++) begin
-          cplx_t h = hw_of(g, p, j);
+          cplx_t h = hw_shifted(g, p, j, shift[j]);
+          if (h.re > 32767 || h.re < -32768 || h.im > 32767 || h.im < -32768)
+            fail($sformatf("shifted column %0d of PRB %0d leaves 16 bits", j, g));
           wm[p].re += m16[g][i][j].re * h.re + m16[g][i][j].im * h.im;
           wm[p].im += m16[g][i][j].im * h.re - m16[g][i][j].re * h.im;
         end
@@ -416,6 +446,24 @@ module tb_smo_seq #(
     return low + int'(value % (high - low + 1));
   endfunction
 
+  // Column sizes too: one column in eight at full scale, the others scaled down by 1 to 15 bits, made of
+  // -1, 0 and 1 only, or all zero, so that the column shifts reach every value from 0 to 15. Their
+  // stream is a plain xorshift, because $random with a seed variable moves Verilator's $urandom stream.
+  int unsigned size_state = 1;
+
+  function automatic int size_draw(input int low, input int high);
+    size_state ^= size_state << 13;
+    size_state ^= size_state >> 17;
+    size_state ^= size_state << 5;
+    return low + int'(size_state % (high - low + 1));
+  endfunction
+
+  function automatic longint sized(input longint v, input int size);
+    if (size == 16) return 0;
+    if (size == 17) return longint'(size_draw(-1, 1));
+    return v >>> size;
+  endfunction
+
   function automatic bit prec_job();
     return prec_job_pct > 0 && $urandom_range(0, 99) < prec_job_pct;
   endfunction
@@ -441,6 +489,7 @@ module tb_smo_seq #(
       int g = prb_count++;
       int l = layers == 0 ? $urandom_range(1, 8) : layers;
       int em_base;
+      int col_size[SMO_LAYERS];
       prb_job[g] = job;
       prb_num[g] = 3 * n + 1;
       prb_layers[g] = l;
@@ -464,10 +513,13 @@ module tb_smo_seq #(
         prb_erased[g][i] = i < l && $urandom_range(0, 9) == 0;
         prb_beta[g][i] = (i < l && !prb_erased[g][i]) ? $urandom_range(1, 262143) : 0;
       end
+      for (int j = 0; j < SMO_LAYERS; j++) begin
+        col_size[j] = size_draw(0, 7) == 0 ? 0 : size_draw(1, 17);
+      end
       for (int p = 0; p < PORTS; p++) begin
         for (int j = 0; j < SMO_LAYERS; j++) begin
-          hm[g][p][j].re = j < l ? rand16() : 0;
-          hm[g][p][j].im = j < l ? rand16() : 0;
+          hm[g][p][j].re = j < l ? sized(rand16(), col_size[j]) : 0;
+          hm[g][p][j].im = j < l ? sized(rand16(), col_size[j]) : 0;
         end
       end
       for (int i = 0; i < SMO_LAYERS; i++) begin
@@ -697,6 +749,13 @@ module tb_smo_seq #(
              v.im
              ));
       if (int'(e.exponent) != prb_eh[g] + job_kmin[prb_job[g]]) fail("Gram exponent");
+      for (int c = 0; c < SMO_LAYERS; c++) begin
+        automatic int want = col_shift_of(g, c);
+        if (int'(e.col_shift[c]) != want)
+          fail($sformatf("column shift %0d of PRB %0d: %0d expected %0d", c, g, e.col_shift[c], want
+               ));
+        if (e.last && c < prb_layers[g]) col_shift_seen[want]++;
+      end
       if (int'(e.n_layers) != prb_layers[g]) fail("Gram layer count");
       // smo_ldl holds one PRB; smo_ssor holds up to two of its own mode
       if (gram_entries == 0) begin
@@ -1343,6 +1402,7 @@ module tb_smo_seq #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     em_seed = seed;
+    size_state = 32'(seed) * 32'h9e37_79b9 + 1;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     demap_ready_pct = 100;
     cmd_ready_pct = 100;
@@ -1618,6 +1678,17 @@ module tb_smo_seq #(
 
     $display("seq: output shifts below zero %0d, at or below -%0d %0d, above %0d %0d",
              shifts_negative, SMO_X_W, shifts_saturating, SMO_ACC_W, shifts_to_zero);
+    begin
+      automatic string counts = "";
+      automatic int missing = 0;
+      foreach (col_shift_seen[n]) begin
+        counts = {counts, $sformatf(" %0d", col_shift_seen[n])};
+        if (col_shift_seen[n] == 0) missing++;
+      end
+      $display("seq: columns of each shift 0 to 15:%s", counts);
+      if ((mode == "random" || mode == "run_ahead") && missing > 0)
+        fail($sformatf("%0d column shift values never reached", missing));
+    end
     if (mode == "random" && prec_job_pct < 100 && (shifts_negative == 0 || shifts_saturating == 0 ||
                                                      shifts_to_zero == 0))
       fail("a range of the output shift was not reached");
