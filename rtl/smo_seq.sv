@@ -119,6 +119,7 @@ module smo_seq
   logic             [           ROWS-1:0]                                        erased_q;
   logic             [           ROWS-1:0][      SMO_MEXP_W-1:0]                  em_q;
   logic             [           ROWS-1:0][SMO_CMAC_SHIFT_W-1:0]                  row_shift;
+  logic             [           ROWS-1:0][        SMO_IQ_W-2:0]                  gram_changes;
 
   // Apply context
   logic                                                                          apply_active_q;
@@ -238,6 +239,7 @@ module smo_seq
       .prec_seq_scale_ready     (prec_seq_scale_ready),
       .prec_seq_scale           (prec_seq_scale),
       .cmac_seq_res             (cmac_seq_res),
+      .gram_changes             (gram_changes),
       .white_valid              (white_valid_q),
       .white_wp                 (wp_q),
       .white_kmin               (kmin_q),
@@ -539,6 +541,7 @@ module smo_seq
       .ssor_reserve         (ssor_reserve),
       .ssor_acc_busy        (ssor_acc_busy),
       .tile_seq_chan_rd_data(tile_seq_chan_rd_data),
+      .gram_changes_q       (gram_changes),
       .ssor_seq_op_valid    (ssor_seq_op_valid),
       .seq_ssor_op_ready    (seq_ssor_op_ready),
       .ssor_seq_op          (ssor_seq_op),

@@ -52,6 +52,7 @@ module smo_seq_eng
     output logic prec_seq_scale_ready,
     input smo_prec_scale_t prec_seq_scale,
     input smo_cmac_res_t cmac_seq_res,
+    input logic [SMO_LAYERS-1:0][SMO_IQ_W-2:0] gram_changes,
     // slot state
     input logic [SMO_SLOTS-1:0] white_valid,
     input logic [SMO_SLOTS-1:0][SMO_PORTS-1:0][SMO_WHITE_W-1:0] white_wp,
@@ -152,7 +153,6 @@ module smo_seq_eng
   logic                                                                 copy_valid_q;
   logic           [    SMO_LAYER_W-1:0]                                 copy_col_q;
   logic                                                                 copy_bank_q;
-  logic           [           ROWS-1:0][        SMO_IQ_W-2:0]           col_changes_q;
 
   // Back: M rows, sizing, load and column scaling
   back_e                                                                back_q;
@@ -215,13 +215,7 @@ module smo_seq_eng
     return bits > SMO_IQ_W - 1 ? SMO_CMAC_SHIFT_W'(bits - (SMO_IQ_W - 1)) : '0;
   endfunction
 
-  // Bit k is set where bits k + 1 and k of a part differ. A column may be
-  // shifted left by the leading zeros of the OR of this over all its parts,
-  // up to 15 for a column of zeros and minus ones.
-  function automatic logic [SMO_IQ_W-2:0] sign_changes(input smo_cint16_t v);
-    return (v.re[SMO_IQ_W-1:1] ^ v.re[SMO_IQ_W-2:0]) | (v.im[SMO_IQ_W-1:1] ^ v.im[SMO_IQ_W-2:0]);
-  endfunction
-
+  // Leading zeros of a column's sign changes, 15 for a column of zeros and minus ones
   function automatic logic [SMO_EXP_W-1:0] left_shift(input logic [SMO_IQ_W-2:0] changes);
     logic [SMO_EXP_W-1:0] n;
     n = SMO_EXP_W'(SMO_IQ_W - 1);
@@ -412,9 +406,10 @@ module smo_seq_eng
         prb_q[b].exponent <= (SMO_EXP_W + 1)'(chan.exponent) +
             (SMO_EXP_W + 1)'(white_kmin[chan.cmd.slot]);
       end
-      if (front_q == FRONT_READOUT && front_buf_q == b) begin
+      // Column shifts, complete from the readout wait on
+      if (front_q == FRONT_READOUT_WAIT && front_buf_q == b) begin
         for (int j = 0; j < ROWS; j++) begin
-          prb_q[b].col_shift[j] <= j < int'(front_layers) ? left_shift(col_changes_q[j]) : '0;
+          prb_q[b].col_shift[j] <= j < int'(front_layers) ? left_shift(gram_changes[j]) : '0;
         end
       end
     end
@@ -624,21 +619,6 @@ module smo_seq_eng
             trans_q[k][p][j] <= tile_seq_chan_rd_data[p];
           end
         end
-      end
-    end
-  end
-
-  // Column shifts. The Gram pass reads each port of every layer once from the
-  // transposer, which holds the words as the whitening wrote them back (or as
-  // the channel copy read them), so its operands give each column's largest
-  // part without a tap on the tile read path. The shifts are kept with the
-  // buffer's PRB from the readout on.
-  always_ff @(posedge clk) begin
-    if (chan_take) begin
-      col_changes_q <= '0;
-    end else if (front_gram_go) begin
-      for (int j = 0; j < ROWS; j++) begin
-        col_changes_q[j] <= col_changes_q[j] | sign_changes(trans_q[eng_word_q[0]][gram_port_q][j]);
       end
     end
   end

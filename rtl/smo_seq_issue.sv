@@ -11,22 +11,24 @@ module smo_seq_issue
 #(
     parameter bit PRECODER = 1'b0
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
     // select stage
-    input  smo_seq_issue_t sel,
-    input  logic           eng_sel_valid,
-    input  logic           eng_acc_claim,
-    output logic           ssor_reserve,
-    output logic           ssor_acc_busy,
-    input  smo_word8_t     tile_seq_chan_rd_data,
+    input  smo_seq_issue_t                                sel,
+    input  logic                                          eng_sel_valid,
+    input  logic                                          eng_acc_claim,
+    output logic                                          ssor_reserve,
+    output logic                                          ssor_acc_busy,
+    input  smo_word8_t                                    tile_seq_chan_rd_data,
+    // sign changes of each layer column over the engine's last Gram pass
+    output logic           [SMO_LAYERS-1:0][SMO_IQ_W-2:0] gram_changes_q,
     // smo_ssor operations
-    input  logic           ssor_seq_op_valid,
-    output logic           seq_ssor_op_ready,
-    input  smo_ssor_op_t   ssor_seq_op,
+    input  logic                                          ssor_seq_op_valid,
+    output logic                                          seq_ssor_op_ready,
+    input  smo_ssor_op_t                                  ssor_seq_op,
     // array
-    output smo_cmac_op_t   seq_cmac_op,
-    output logic           seq_jobq_array_busy
+    output smo_cmac_op_t                                  seq_cmac_op,
+    output logic                                          seq_jobq_array_busy
 );
 
   smo_seq_issue_t                 issue_q;
@@ -58,6 +60,12 @@ module smo_seq_issue
       shifted[c].im = word[c].im <<< shift;
     end
     return shifted;
+  endfunction
+
+  // Bit k is set where bits k + 1 and k of a part differ. A column may be
+  // shifted left by the leading zeros of the OR of this over all its parts.
+  function automatic logic [SMO_IQ_W-2:0] sign_changes(input smo_cint16_t v);
+    return (v.re[SMO_IQ_W-1:1] ^ v.re[SMO_IQ_W-2:0]) | (v.im[SMO_IQ_W-1:1] ^ v.im[SMO_IQ_W-2:0]);
   endfunction
 
   function automatic logic accumulates(input smo_cmac_mode_e mode);
@@ -120,6 +128,20 @@ module smo_seq_issue
   always_ff @(posedge clk) begin
     if (sel.op.valid) begin
       issue_q <= sel;
+    end
+  end
+
+  // Column sizes. The engine's Gram pass reads each port of every layer once
+  // from the transposer, which holds the words as the whitening wrote them
+  // back (or as the channel copy read them). Its row operands here give each
+  // column's largest part from a register, off the tile read path and without
+  // another load on the engine's grant. smo_ssor's products never pass here.
+  always_ff @(posedge clk) begin
+    if (issue_valid_q && issue_q.op.mode == SMO_CMAC_GRAM) begin
+      for (int j = 0; j < SMO_LAYERS; j++) begin
+        gram_changes_q[j] <= (issue_q.op.first ? '0 : gram_changes_q[j]) |
+            sign_changes(issue_q.op.row_data[j]);
+      end
     end
   end
 
