@@ -447,9 +447,13 @@ module tb_smo_seq #(
   endfunction
 
   // Column sizes too: one column in eight at full scale, the others scaled down by 1 to 15 bits, made of
-  // -1, 0 and 1 only, or all zero, so that the column shifts reach every value from 0 to 15. Their
-  // stream is a plain xorshift, because $random with a seed variable moves Verilator's $urandom stream.
+  // -1, 0 and 1 only, all zero, or tiny but for one port (port 0, port 31 or any), so that the column
+  // shifts reach every value from 0 to 15 and may rest on the first or last port the Gram pass reads.
+  // The scaled columns take the sizes in turn.
+  // Their stream is a plain xorshift, because $random with a seed variable moves Verilator's $urandom
+  // stream.
   int unsigned size_state = 1;
+  int size_turn = 0;
 
   function automatic int size_draw(input int low, input int high);
     size_state ^= size_state << 13;
@@ -490,6 +494,8 @@ module tb_smo_seq #(
       int l = layers == 0 ? $urandom_range(1, 8) : layers;
       int em_base;
       int col_size[SMO_LAYERS];
+      int spike_port[SMO_LAYERS];
+      int spike_size[SMO_LAYERS];
       prb_job[g] = job;
       prb_num[g] = 3 * n + 1;
       prb_layers[g] = l;
@@ -514,12 +520,23 @@ module tb_smo_seq #(
         prb_beta[g][i] = (i < l && !prb_erased[g][i]) ? $urandom_range(1, 262143) : 0;
       end
       for (int j = 0; j < SMO_LAYERS; j++) begin
-        col_size[j] = size_draw(0, 7) == 0 ? 0 : size_draw(1, 17);
+        col_size[j] = size_draw(0, 7) == 0 ? 0 : 1 + size_turn++ % 18;
+        case (size_draw(
+            0, 2
+        ))
+          0: spike_port[j] = 0;
+          1: spike_port[j] = PORTS - 1;
+          default: spike_port[j] = size_draw(0, PORTS - 1);
+        endcase
+        spike_size[j] = size_draw(0, 13);
       end
       for (int p = 0; p < PORTS; p++) begin
         for (int j = 0; j < SMO_LAYERS; j++) begin
-          hm[g][p][j].re = j < l ? sized(rand16(), col_size[j]) : 0;
-          hm[g][p][j].im = j < l ? sized(rand16(), col_size[j]) : 0;
+          automatic
+          int
+          size = col_size[j] < 18 ? col_size[j] : (p == spike_port[j] ? spike_size[j] : 15);
+          hm[g][p][j].re = j < l ? sized(rand16(), size) : 0;
+          hm[g][p][j].im = j < l ? sized(rand16(), size) : 0;
         end
       end
       for (int i = 0; i < SMO_LAYERS; i++) begin
