@@ -520,7 +520,11 @@ module tb_smo_seq #(
         prb_beta[g][i] = (i < l && !prb_erased[g][i]) ? $urandom_range(1, 262143) : 0;
       end
       for (int j = 0; j < SMO_LAYERS; j++) begin
-        col_size[j] = size_draw(0, 7) == 0 ? 0 : 1 + size_turn++ % 18;
+        col_size[j] = 0;
+        if (size_draw(0, 7) != 0) begin
+          col_size[j] = 1 + size_turn % 18;
+          size_turn++;
+        end
         case (size_draw(
             0, 2
         ))
