@@ -118,6 +118,8 @@ module tb_smo_seq #(
   int shifts_saturating;
   int shifts_to_zero;
   int col_shift_seen[16];
+  bit full_scale_job;
+  int full_scale_prbs;
   bit prb_chan_err[MAX_PRB];
   int prb_iq_err_sym[MAX_PRB];
   smo_prb_cmd_t prb_cmd[MAX_PRB];
@@ -555,6 +557,18 @@ module tb_smo_seq #(
         prb_em[g][i] = em_base + em_draw(-9, 4);
         if (em_draw(0, 7) == 0) prb_em[g][i] = em_draw(-128, 127);
         if ((i >= l && !prec) || prb_erased[g][i]) prb_em[g][i] = 0;
+      end
+      // The accumulators' worst case: every part of the channel at -32768 and of M at -32767, so that
+      // every product of a weight pass adds 2 * 32767 * 32768 with the same sign. Set after the draws,
+      // so that the rest of the stimulus stays as it was.
+      if (full_scale_job && n == 0) begin
+        full_scale_prbs++;
+        for (int j = 0; j < l; j++) begin
+          for (int p = 0; p < PORTS; p++) hm[g][p][j] = '{-32768, -32768};
+          for (int i = 0; i < SMO_LAYERS; i++) begin
+            if (m16[g][i][j].re != 0 || m16[g][i][j].im != 0) m16[g][i][j] = '{-32767, -32767};
+          end
+        end
       end
     end
     job_last_prb[job] = prb_count - 1;
@@ -1590,7 +1604,9 @@ module tb_smo_seq #(
       end
       begin
         automatic bit pj = prec_job();
+        full_scale_job = 1'b1;
         add_job(3, 8, 12, 0, !pj && ssor_job(), pj);
+        full_scale_job = 1'b0;
       end
       fork
         run_stream();
@@ -1706,7 +1722,8 @@ module tb_smo_seq #(
         counts = {counts, $sformatf(" %0d", col_shift_seen[n])};
         if (col_shift_seen[n] == 0) missing++;
       end
-      $display("seq: columns of each shift 0 to 15:%s", counts);
+      $display("seq: columns of each shift 0 to 15:%s, %0d PRBs at full scale", counts,
+               full_scale_prbs);
       if ((mode == "random" || mode == "run_ahead") && missing > 0)
         fail($sformatf("%0d column shift values never reached", missing));
     end
