@@ -22,12 +22,13 @@ File                     Contents
 ``smo_seq.sv``           whitening factors and drop state per slot, apply context, IQ and marker path,
                          operation select, precoding credits, job type and output, instances of the
                          engine, the issue stage and the output stage
-``smo_seq_eng.sv``       the engine: front and back, the context of each channel buffer, transposer,
-                         M rows, sizing, the engine's own operations
+``smo_seq_eng.sv``       the engine: front and back, the context of each channel buffer with its
+                         column shifts, transposer, M rows, sizing, the engine's own operations
 ``smo_seq_gram.sv``      the engine's Gram readout buffer and sender
 ``smo_seq_prec.sv``      the engine's precoding part (precoder build only): channel copy, transposed
                          load operands, norm pass and readout, norm and scale items, ``TSCALE``
-``smo_seq_issue.sv``     the two-stage issue pipeline and the array arbitration with smo_ssor
+``smo_seq_issue.sv``     the two-stage issue pipeline, the column sizes of the Gram pass, the column
+                         shifter and the array arbitration with smo_ssor
 ``smo_seq_out.sv``       output stage, items for smo_demap, the write commands and the hold of a
                          precoding end-of-job item
 =======================  ==============================================================================
@@ -41,10 +42,12 @@ Step                Array cycles (L layers)   What happens
 whitening           4L                        ``Hw = sat16(rnd(Hm * wp, 15))``, written back to the tile
                                               buffer and into a transposer of two 8x8 banks (word w into
                                               bank w mod 2)
-Gram                32                        one outer product a port, from the transposer
+Gram                32                        one outer product a port, from the transposer, on the
+                                              unshifted columns; each column's size is taken on the way
 readout             0 (rides on apply)        eight ``gram_shift`` cycles, then 36 entries to smo_ldl
-                                              or smo_ssor
-sizing              4L                        ``Wm`` per word block, OR of magnitudes per row, ``sw_i``
+                                              or smo_ssor, each with the PRB's column shifts
+sizing              4L                        ``Wm`` per word block from column j shifted left by
+                                              ``c_j``, OR of magnitudes per row, ``sw_i``
 load                4L                        ``Wm`` again, rounded by ``sw_i`` into the weight registers
 column scaling      4                         ``Wc = sat16(rnd(W16 * wp, 15))``
 ==================  ========================  =========================================================
@@ -78,9 +81,53 @@ x shift ``S_i = em_i + eh + 2*kmin + ey - sw_i`` is formed per layer when the we
 to 18 bits as the arithmetic specification states.
 
 The shift is carried as a 10-bit signed value (``SMO_SEQ_SHIFT_W``). The specification bounds ``S_i`` to -32 to
-84 in a detection job, and even an arbitrary 8-bit ``em_i`` gives -148 to 187, so the width never wraps. The
+99 in a detection job, and even an arbitrary 8-bit ``em_i`` gives -148 to 187, so the width never wraps. The
 output stage gives 0 for a shift above 40 (``acc_i`` has 40 bits), rounds for 1 to 40, shifts left for -17 to 0 in a
 64-bit value, and saturates any nonzero sum for -18 and below, which equals ``sat_18(acc_i * 2^-S_i)`` there.
+
+Column shifts
+-------------
+
+The weight passes read each layer column j of the whitened channel shifted left by its own ``c_j``, the
+largest shift from 0 to 15 that keeps every I and Q part of the column within 16 bits (``doc/arithmetic.rst``).
+An all-zero column gets 15 and a column at or above L gets 0. A weak layer's column is then read at full
+scale, and smo_ldl and smo_ssor scale the columns of M down to match. The Gram pass reads the columns
+unshifted, so the Gram entries, and everything the two units derive from them, are what they were before.
+
+We take the column sizes from the Gram pass rather than from the tile. The transposer holds each whitened word
+exactly as the whitening wrote it back to the tile (in a precoding PRB, each channel word as the copy read it),
+and the Gram pass reads every port of every layer from it once. For each layer, the issue stage ORs the sign
+changes of the registered Gram row operand. Bit k of a part's sign changes is set where its bits k + 1 and k
+differ, and ``c_j`` is the number of leading zeros of the 15-bit OR over the column's 64 parts. For example, a
+column whose largest parts are 1,000 and -3,000 gets ``c_j = 3``, because -3,000 * 8 = -24,000 still fits and
+-3,000 * 16 does not. The OR starts again at the first operation of each Gram pass. smo_ssor's products never
+pass through the issue stage, so they leave it alone. Taking the sizes here keeps them off the tile read path
+and puts no load on the engine's Gram grant. ORing the operands at the select stage instead put 120 more
+enables on that grant and took the uplink build's worst layout-estimate path down to +8 ps, from the front's
+buffer select into the issue register.
+
+The front's readout wait starts at least one cycle after the last Gram operand has been ORed, and the engine
+writes the eight shifts into the PRB context of the channel buffer there. They stay there until the PRB is
+handed to the apply. With SSOR run-ahead, each of the two buffers holds the shifts of its own PRB. The Gram
+sender copies them into ``col_shift`` of all 36 entries.
+
+The sizing pass and the load (``WSIZE``, ``WLOAD``, and ``TLOAD`` in a precoding PRB) name the shift of their
+column at the select stage (``tile_shift``). The tile word goes into the operation register unshifted, with
+its shift beside it, and the shifter sits between that register and ``seq_cmac_op``. The tile read data thus
+keeps its path into the operation register as it was. In smo_top that path follows the tile's read decode and
+its own read shift, and its address was mended for timing before (see above). The operand is shifted on the columns for
+``WSIZE`` and ``WLOAD`` and on the rows for ``TLOAD``, so the uplink build has the column shifter only.
+Whitening reads the tile with a shift of 0. The shifted word is exact, so
+``Wm_ip = sum over j of M16_ij * conj(Hw_pj * 2^c_j)`` as the specification requires. The shifts ride on
+operations that the engine issued before, so no array cycle and no multiplier is added, and the seq tests
+give the cycle counts of "Measured" unchanged.
+
+The accumulators keep their 40 bits. With every column at full scale after its shift (parts from -32768 to
+32767) and every part of M16 at 32767 in magnitude, each part of a complex product is at most
+2 * 32767 * 32768, below 2^31, and a weight pass adds eight of them per CMAC, below 2^34. That leaves 5 bits
+below the accumulator's 2^39. The Gram pass adds 32 products of unshifted parts and stays at or below 2^36.
+This bound is by the count above. The testbench also drives one PRB of each random run at that worst case
+and checks its outputs bit-exactly (see "Checks").
 
 SSOR PRBs
 ---------
@@ -124,8 +171,9 @@ channel copy        0                         the front reads each channel word 
                                               cycle on the tile read port; nothing is written back
 Gram, readout       32                        as for a detection PRB, to smo_ldl
 sizing              4L                        ``WSIZE`` as for a detection PRB, giving ``sw_i``
-load                4L                        ``TLOAD``: row bus = channel word (j, k), column c = ``M16[c][j]``
-                                              (zero at or above L), ``row_shift[c] = sw_c``
+load                4L                        ``TLOAD``: row bus = channel word (j, k) shifted left by
+                                              ``c_j``, column c = ``M16[c][j]`` (zero at or above L),
+                                              ``row_shift[c] = sw_c``
 norm                4                         ``NORM`` over registers 0 to 3, then eight readout shifts; the
                                               real parts of the eight readout rows of column c add up to
                                               ``n_c``
@@ -135,8 +183,9 @@ apply               4 per subcarrier          one ``APPLY`` a word, ``first`` an
 ==================  ========================  =========================================================
 
 The copy replaces the whitening, because a whitening operation would cost an array cycle for every layer and
-word. The transposer and the Gram are then exactly those of a detection PRB with unit factors. The slot's
-whitening item still arrives (with ``kmin`` 0) and is kept as usual, so ``E = eh``.
+word. The transposer and the Gram are then exactly those of a detection PRB with unit factors, and the column
+shifts come from the copied words in the same way. The slot's whitening item still arrives (with ``kmin`` 0)
+and is kept as usual, so ``E = eh``.
 
 After the load the back waits while smo_seq_prec runs the rest. ``NORM`` of register k waits until the ``TLOAD``
 write of that register has landed, with the same margin rule as the column scaling of a detection PRB. The
@@ -339,10 +388,12 @@ Storage
 -------
 
 All state is in flops: whitening factors for two slots (1 Kibit), transposer (two banks, 4 Kibit), M (2 Kibit),
-Gram buffer (36 entries, 2.9 Kibit), the PRB context of each channel buffer (2 x 157 bits) and the output FIFO
-(20 items, 3.3 Kibit, through ``smo_fifo``). The precoder build adds the norms and the readout row before the add
-(2 x 8 x 37 bits), ``q`` and ``t`` (8 x 20 bits), the registered ``seq_prec_out`` item (662 bits), the credit
-count, the job type of each slot, one more bit a FIFO entry and the pulse count of the end-of-job hold.
+Gram buffer (36 entries, 2.9 Kibit), the PRB context of each channel buffer with its eight 4-bit column shifts
+(2 x 189 bits), the sign changes of the Gram pass (8 x 15 bits), the shift beside the operation register
+(4 bits, 8 in the precoder build) and the output FIFO (20 items, 3.3 Kibit, through ``smo_fifo``). The precoder
+build adds the norms and the readout row before the add (2 x 8 x 37 bits), ``q`` and ``t`` (8 x 20 bits), the
+registered ``seq_prec_out`` item (662 bits), the credit count, the job type of each slot, one more bit a FIFO
+entry and the pulse count of the end-of-job hold.
 
 Checks
 ------
@@ -379,7 +430,14 @@ Assertion                                 Rule
 ``a_ssor_shift_in_pass``                  an SSOR shift belongs to an open SSOR pass
 ``a_array_busy``                          ``seq_jobq_array_busy`` is set exactly in the cycles that
                                           multiply
+``a_gram_shift_rule``                     the column shifts of a Gram's first entry are the rule's
+                                          values for the row operands of the engine's last Gram
+                                          pass on the array, and 0 at or above L
+``a_gram_shift_steady``                   all entries of a Gram carry the same column shifts
 ========================================  ==========================================================
+
+The checker works out the rule for ``a_gram_shift_rule`` in its own way, by comparing each bit of a part
+with its sign bit, and takes the operands from ``seq_cmac_op`` rather than from the issue stage.
 
 For precoding the checker asserts:
 
@@ -424,15 +482,28 @@ The testbench ``dv/units/seq/tb_smo_seq.sv`` runs smo_seq with the real smo_cmac
 smo_ldl, smo_ssor, smo_demap and smo_wr_dma. The ldl stub checks every Gram entry against the testbench's own model and
 answers with random M matrices (erased rows included) after a random latency. Each row has an exponent of its
 own, spread over -13 to 24 around the PRB's, on one row in eight any value of the 8-bit field, and 0 on a zero
-row. The exponents are drawn from a random stream of their own, so the rest of the stimulus is as it was with
+row. The specification's range for a detection job is -13 to 39, and only the rows of any value reach its upper
+part. The exponents are drawn from a random stream of their own, so the rest of the stimulus is as it was with
 one exponent a PRB. The testbench counts the output shifts below 0, at or below -18 and above 40, and the random
 tests fail unless each range occurs. It also fails the test when
 an end-of-job item is taken while a Gram of the item's slot is being sent or still waits for its last M row,
 and counts the cycles such an item waits (the figure is printed at the end). In ``seq_errors_slow_ldl_willow``
 one end-of-job item waits 39 cycles under the simulator. With the wait taken out of the RTL in a scratch copy,
 that test fails on the stub's check and on ``a_eoj_after_last_row``. Every demap item is compared
-bit-exactly with the model's x, beta and tags for random channels and 1 to 8 layers. A monitor on
-``seq_cmac_op`` checks the pass framing of ``doc/units/cmac.rst`` in every test: each Gram pass is 32
+bit-exactly with the model's x, beta and tags for random channels and 1 to 8 layers.
+
+The channel columns differ widely in size. One column in eight is at full scale, and the others take in turn
+a scale of 2^-1 to 2^-15, parts of -1, 0 and 1 only, all zeros, or tiny parts but for one port (port 0, port
+31 or a random port), so that a column's shift can rest on the first or the last port that the Gram pass
+reads. These sizes come from a stream of their own. The stub checks ``col_shift`` of every Gram entry
+against the rule, worked out from the testbench's own whitened channel by trying each shift on each part,
+and the expected ``Wm`` and ``W16`` use the columns shifted by those values, in detection and precoding PRBs
+alike. The testbench counts the columns of each shift, and a random or run-ahead test fails unless every
+shift from 0 to 15 occurs. In each random run the first PRB of the last job has every channel part at -32768
+and every nonzero part of M at -32767, the worst case of the weight-pass accumulators, and its outputs are
+checked like any other.
+
+A monitor on ``seq_cmac_op`` checks the pass framing of ``doc/units/cmac.rst`` in every test: each Gram pass is 32
 operations with ``first`` on the first and ``last`` on the 32nd, each sizing and load pass is L operations
 (L of the PRB whose M came back last), each RE's apply is words 0 to 3 from registers 0 to 3, and every
 whitening and scaling operation has both flags set. The array ignores ``last`` on Gram and whitening
@@ -457,6 +528,22 @@ also checks ``TLOAD`` passes (L operations), ``NORM`` passes (registers 0 to 3) 
 apply word has both flags and reads register ``word``. A job of the other direction is started only after the
 previous job's end-of-job item has reached smo_demap, as the job queue guarantees. A precoding run fails when
 no PRB was precoded, when credits never ran out (except at full rate), or when no end-of-job item was held.
+
+In a scratch copy of the RTL each of six planted faults in the column shifts failed the test run on it
+(``seq_random_rowan``, and ``seq_prec_random_rowan`` for the transposed load):
+
+======================================================  ==============================================
+Planted fault                                           First failures
+======================================================  ==============================================
+each shift one too large                                the stub's shift check, ``a_gram_shift_rule``
+sizing and load columns not shifted                     demap items
+shifts at or above L not cleared                        the stub's shift check, ``a_gram_shift_rule``
+``TLOAD`` rows not shifted                              norm items, port sums
+shifts changing between the entries of a Gram           ``a_gram_shift_steady``, the stub's shift check
+shifts taken one cycle before the last operand is in    the stub's shift check, ``a_gram_shift_rule``
+======================================================  ==============================================
+
+The last fault passed both tests until the testbench drew columns that rest on one port.
 
 In a scratch copy of the RTL each of nine planted faults in the precoding logic failed the precoding tests
 that were run on it:
@@ -572,7 +659,7 @@ Measured
 --------
 
 ``make test T=seq_full_rate_alder`` reports 711 cycles per 8-layer PRB with 12 data symbols in steady state
-and the array busy 94% of the run. The target is about 650 cycles, so this is a miss of about 9%.
+and the array busy 93% of the run. The target is about 650 cycles, so this is a miss of about 9%.
 
 For whole jobs, ``make test T='top_ssor_speed_*'`` prints the cycles from doorbell to interrupt of one
 273-PRB, 8-layer, 256-QAM job in exact mode and then in SSOR mode with two sweeps. Exact mode is unchanged by
@@ -608,37 +695,54 @@ one tile word a cycle (the tile buffer reads one word a cycle, and only the eigh
 single weight pass (which needs the full-precision ``Wm`` of all four words kept in every CMAC, about 18
 Kibit of flops). Neither has been built.
 
-``make test T=seq_prec_full_rate_linden`` reports 828 cycles per precoding PRB of 8 layers and 14 symbols in
-steady state, with 92 cycles on average (103 at most) between the applies of two PRBs, the array busy 90% of
+``make test T=seq_prec_full_rate_linden`` reports 831 cycles per precoding PRB of 8 layers and 14 symbols in
+steady state, with 95 cycles on average (103 at most) between the applies of two PRBs, the array busy 88% of
 the run and no credit stall. The stub answers a norm item in 20 to 40 cycles there. The per-PRB figure is 672
-apply cycles, 64 for Gram and sizing beside the apply, and the 92 between the applies.
+apply cycles, 64 for Gram and sizing beside the apply, and the 95 between the applies. These three figures are
+the same before and after the column shifts.
 ``make test T=top_precoder_full_slot`` reports 230,969 cycles from doorbell to interrupt for the full-slot job
 (one group of 8 layers over 273 PRBs and 14 symbols) against the specification's 240,000, with the array busy
 91.7% of the time.
 
-``make synth UNIT=smo_seq BUILD=precoder`` gives these figures for the precoder build.
+``make synth UNIT=smo_seq`` and ``make synth UNIT=smo_seq BUILD=precoder`` give these figures, before the
+column shifts (the specification's commit 67febaf) and after them. Neither build has a multiplier or an SRAM
+macro (the output FIFO is 20 x 163 bits of flops, 164 in the precoder build).
 
-=============================================  =============================================================
-Figure                                         Precoder build
-=============================================  =============================================================
-cells, registers                               73,302, 19,126
-area                                           10,831 um2
-multipliers, SRAM macros                       0, 0 (the output FIFO is 20 x 164 bits of flops)
-worst slack at 480 MHz, layout estimate        +28 ps, on the norm add of smo_seq_prec
-worst slack at 480 MHz, ideal clocks           -231 ps, from the output stage into its FIFO
-=============================================  =============================================================
+======================================  ================  ================  ================  ================
+Figure                                  Uplink, before    Uplink, after     Precoder, before  Precoder, after
+======================================  ================  ================  ================  ================
+cells, registers                        67,619, 17,697    68,203, 17,889    73,510, 19,182    75,476, 19,378
+area (um2)                              9,845             10,070 (+2.3%)    10,872            11,184 (+2.9%)
+worst slack, layout estimate (ps)       +19               +19               +4                -15
+worst slack, ideal clocks (ps)          -296              -217              -83               -38
+tile read data to the operation         +1,323            +1,297            +1,152            +1,164
+register, ideal clocks (ps)
+======================================  ================  ================  ================  ================
 
-The first run missed by 277 ps with ideal clocks on the norm add, which then took the array's readout row
-straight from its port. The readout row now passes a register first, and the norm paths left the 20 worst
-endpoints. The worst path with ideal clocks is the detection output stage (the x rounding and saturation into
-the FIFO), which the uplink build also has and which this work did not change. After these two attempts the
-miss is listed as it stands.
+The worst ideal-clock path of the uplink build is the output stage into its FIFO, before and after. Its worst
+layout-estimate path was the same before and runs from the back's state to ``seq_jobq_array_busy`` after. In
+the precoder build both worst paths are the norm add of smo_seq_prec, which the column shifts do not touch.
+That add moves with unrelated changes: the same path gave +73 ps by the estimate with the column sizes ORed at
+the select stage, and -5 ps with the Gram operands registered in the engine before the OR. The slack of the
+tile read data into the operation register comes from a path report of the same synthesis runs, from those
+input ports, which we ran by hand and which ``make synth`` does not print. The new shifter's path from its
+shift register to ``seq_cmac_op`` has +444 ps with ideal clocks in the uplink build, from the same report.
+``make eq UNIT=smo_seq`` and ``make eq UNIT=smo_seq BUILD=precoder`` prove both netlists of the "after" columns
+equal to their RTL.
+
+When the precoder was added, the first run missed by 277 ps with ideal clocks on the norm add, which then took
+the array's readout row straight from its port. The readout row now passes a register first.
 
 Known limits
 ------------
 
-* The precoder build misses 480 MHz by 231 ps with ideal clocks (+28 ps by the layout estimate) in
-  ``make synth UNIT=smo_seq BUILD=precoder``, on the output stage into its FIFO (see above).
+* The precoder build misses 480 MHz by 15 ps by the layout estimate and by 38 ps with ideal clocks in
+  ``make synth UNIT=smo_seq BUILD=precoder``, on the norm add of smo_seq_prec, and the uplink build by 217 ps
+  with ideal clocks in ``make synth UNIT=smo_seq``, on the output stage into its FIFO (see "Measured"). The
+  norm add gave +73 ps by the estimate in one of the three placements of the column-size logic that were
+  tried, and the placement kept is the one that loads no engine control net.
+* The column shifter adds logic between the operation register and ``seq_cmac_op``. Its path has not been
+  timed through smo_top into the array's operand registers.
 
 * A precoding job that issues no PRB command (stopped by a fetch error of its group table, or aborted, before
   its first PRB) ends in smo_seq as a detection job, because the end-of-job command carries no job type. smo_prec
