@@ -106,8 +106,8 @@ and puts no load on the engine's Gram grant. ORing the operands at the select st
 enables on that grant and took the uplink build's worst layout-estimate path down to +8 ps, from the front's
 buffer select into the issue register.
 
-The front's readout wait starts at least one cycle after the last Gram operand has been ORed, and the engine
-writes the eight shifts into the PRB context of the channel buffer there. They stay there until the PRB is
+The OR holds the last Gram operand by the first cycle of the front's readout wait, and the engine writes the
+eight shifts into the PRB context of the channel buffer in that state. They stay there until the PRB is
 handed to the apply. With SSOR run-ahead, each of the two buffers holds the shifts of its own PRB. The Gram
 sender copies them into ``col_shift`` of all 36 entries.
 
