@@ -367,7 +367,8 @@ module smo_ssor
           layers: load_header.n_layers,
           omega: job_q[load_header.slot].omega,
           exponent: load_header.exponent,
-          shift: load_shift
+          shift: load_shift,
+          col_shift: load_header.col_shift
       };
     end
   end
@@ -461,7 +462,7 @@ module smo_ssor
 
   /* verilator lint_off UNUSEDSIGNAL */
   // the Gram header and the job configuration bring more fields than SSOR needs, em fits its 8-bit field (the
-  // model checks it on every PRB), and the expected readout rows are for the checker
+  // checker asserts it on every row), and the expected readout rows are for the checker
   logic unused_signals;
   assign unused_signals = ^{load_header, mat_exp[SSOR_MAT_M], row_due, jobq_ldl_cfg, scalar_chain};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -147,10 +147,10 @@ module smo_ssor_fmt
       SSOR_ADJ_COLSHIFT: return two_e - ssor_exp_t'(2 * $signed(values.shift[col]));
       SSOR_ADJ_MOUT:
       return ssor_exp_t'(21) - two_e + ssor_exp_t'($signed(
-          prb.shift[row]
+          values.shift[row]
       )) + ssor_exp_t'($signed(
-          prb.shift[col]
-      ));
+          values.shift[col]
+      )) + ssor_exp_t'(values.col_shift[col]);
       default: return '0;
     endcase
   endfunction

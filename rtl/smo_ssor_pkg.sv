@@ -169,10 +169,11 @@ package smo_ssor_pkg;
 
   // Per-PRB values the passes need besides the store
   typedef struct packed {
-    logic [SMO_LAYER_CNT_W-1:0] layers;
-    logic [7:0]                 omega;
-    logic [SMO_EXP_W:0]         exponent;
-    logic [SMO_LAYERS-1:0][5:0] shift;
+    logic [SMO_LAYER_CNT_W-1:0]           layers;
+    logic [7:0]                           omega;
+    logic [SMO_EXP_W:0]                   exponent;
+    logic [SMO_LAYERS-1:0][5:0]           shift;
+    logic [SMO_LAYERS-1:0][SMO_EXP_W-1:0] col_shift;
   } ssor_prb_t;
 
   // A pass as the issue and the readout see it: the step and the exponents of the product
