@@ -72,6 +72,7 @@ module tb_ssor;
   int prb_exp[MAX_PRBS];
   int prb_mod[MAX_PRBS][8];
   int prb_report[MAX_PRBS][8];
+  logic [SMO_LAYERS-1:0][SMO_EXP_W-1:0] prb_col_shift[MAX_PRBS];
   longint gram_re[MAX_PRBS][36];
   longint gram_im[MAX_PRBS][36];
   int exp_em[MAX_PRBS][8];
@@ -150,6 +151,9 @@ module tb_ssor;
           count = $fscanf(fd, "%d %d", prb_mod[index][l], prb_report[index][l]);
           if (count != 2) fail("prb layer context");
         end
+      end else if (word == "c") begin
+        count = $fscanf(fd, "%h", prb_col_shift[index]);
+        if (count != 1) fail("column shift line");
       end else if (word == "g") begin
         count = $fscanf(fd, "%d", value);
         count += $fscanf(fd, "%d %d", gram_re[index][value], gram_im[index][value]);
@@ -333,6 +337,7 @@ module tb_ssor;
             seq_ssor_gram.layer[l].report_idx <= SMO_REPORT_W'(prb_report[i][l]);
           end
           seq_ssor_gram.exponent <= (SMO_EXP_W + 1)'(prb_exp[i]);
+          seq_ssor_gram.col_shift <= prb_col_shift[i];
           seq_ssor_gram.row <= 3'(tri_row(next_entry));
           seq_ssor_gram.col <= 3'(tri_col(next_entry));
           seq_ssor_gram.last <= next_entry == 35;
