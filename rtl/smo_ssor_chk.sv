@@ -190,14 +190,16 @@ module smo_ssor_chk
   // Every row exponent of M fits the signed 8-bit field of the output
   function automatic logic em_fits(input smo_ssor_pkg::ssor_exps_t exps);
     for (int unsigned r = 0; r < SMO_LAYERS; r++) begin
-      if (exps[r] < -smo_ssor_pkg::ssor_exp_t'(128) || exps[r] > smo_ssor_pkg::ssor_exp_t'(127)) return 1'b0;
+      if (exps[r] < -smo_ssor_pkg::ssor_exp_t'(128) || exps[r] > smo_ssor_pkg::ssor_exp_t'(127))
+        return 1'b0;
     end
     return 1'b1;
   endfunction
 
   a_em_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   ssor_seq_minv_valid |-> em_fits(smo_ssor.mat_exp[smo_ssor_pkg::SSOR_MAT_M]));
+  assert property (@(posedge clk) disable iff (!rst_n) ssor_seq_minv_valid |-> em_fits(
+      smo_ssor.mat_exp[smo_ssor_pkg::SSOR_MAT_M]
+  ));
 
   // Configuration holds until taken
   a_cfg_hold :
