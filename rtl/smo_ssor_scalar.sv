@@ -266,9 +266,9 @@ module smo_ssor_scalar
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // omega is read by the passes only
+  // omega and the column shifts are read by the passes only
   logic unused_prb;
-  assign unused_prb = ^ctl_scalar_prb.omega;
+  assign unused_prb = ^{ctl_scalar_prb.omega, ctl_scalar_prb.col_shift};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Layer results
