@@ -18,10 +18,11 @@ them when the PRB leaves.
 
 A PRB goes through four steps.
 
-#. ``smo_ssor_load`` keeps the 36 Gram entries at full width as they arrive. It then forms each layer's shift
-   ``t_i`` from the bit length of ``A'_ii = Re G'_ii + 2^2E`` and, once the context is free, writes
-   ``Am = sat16(rnd(A', t_i + t_j))`` into it one row a cycle. The Gram port is ready again right after that, so
-   the next PRB's entries arrive while this one runs.
+#. ``smo_ssor_load`` keeps the 36 Gram entries at full width as they arrive, and the header of the last one,
+   which carries the PRB's eight column shifts ``c_j``. It then forms each layer's shift ``t_i`` from the bit
+   length of ``A'_ii = Re G'_ii + 2^2E`` and, once the context is free, writes ``Am = sat16(rnd(A', t_i + t_j))``
+   into it one row a cycle. The layer and column shifts go into the context's PRB values at the same time. The
+   Gram port is ready again right after that, so the next PRB's entries arrive while this one runs.
 #. The pass program of ``smo_ssor_prog`` runs as two chains with a program counter each. A product step sends
    its array operations through ``smo_ssor_issue``, an add step sends only row strobes, and ``smo_ssor_fmt``
    turns the result rows into the destination matrix.
@@ -57,10 +58,10 @@ two passes.
 Every step ends in ``nrm`` of an exact sum of two terms. The first term is the product (or, for an add step, a
 stored matrix) and the second is a stored matrix, a diagonal vector or ``I`` or ``omega I``, each with its sign.
 Each entry carries its own exponent, because a factor may have row exponents (X side) or column exponents (Y
-side), and two steps add a per-column or per-entry offset (``Vx`` and the last pass). The readout aligns both
-terms of an entry to the larger exponent in 64 bits and adds them. Then it finds the entry's leading bit and
-keeps the entry in the readout buffer as two 18-bit parts scaled to that bit, truncated toward minus infinity,
-with the bit's position. Once the whole matrix is in, it fixes the exponent (``15 - top`` of the matrix, or of
+side), and two steps add a per-column or per-entry offset (``Vx`` and the last pass, see below). The readout
+aligns both terms of an entry to the larger exponent in 64 bits and adds them. Then it finds the entry's leading
+bit and keeps the entry in the readout buffer as two 18-bit parts scaled to that bit, truncated toward minus
+infinity, with the bit's position. Once the whole matrix is in, it fixes the exponent (``15 - top`` of the matrix, or of
 each row where row exponents are asked for) and rounds one row a cycle into the store.
 
 The truncation does not change a single bit of the result. With the entry's leading bit at ``top`` and the final
@@ -72,6 +73,13 @@ down to the half, and every one of those is kept. A conjugated part of a symmetr
 A worked example is the residual ``RES = nrm(omega I - Aw X)``. With ``Aw`` at exponent 14 and X at exponent 14,
 the product entries have exponent 28. The term ``omega I`` has exponent 7, so the diagonal becomes
 ``-C_aa + omega * 2^21`` at exponent 28, and the result keeps all bits of the small differences before rounding.
+
+The last pass ``M = nrm(Cd PR)`` is where the column shifts come in. The readout adds
+``21 - 2E + t_a + t_b + c_b`` to the exponent of entry (a, b) and then normalizes each row as usual, so column b
+of M leaves scaled by ``2^-c_b``. For example, a weak layer whose column has ``c_i = 6`` gets its own large
+diagonal entry divided by 64 before ``nrm``, and the entries of its row toward the strong columns keep six more
+bits. No other pass reads the shifts, so a PRB whose shifts are all zero gets the rows of M it had before them,
+and A, ``Am``, P and the statistics never depend on them.
 
 Matrix store and live set
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -223,21 +231,32 @@ vectors and captures              Rd, Gd, Cd and the binary32 diagonals of Zx an
                                   their exponents
 scalar unit                       6 binary32 registers per layer, converted operands, tags,   2,324
                                   request
-Gram capture and input scaling    36 entries of 80 bits, header, A'_ii, shifts, rounding      5,104
-                                  pipeline
+Gram capture and input scaling    36 entries of 80 bits, header with the column shifts,       5,136
+                                  A'_ii, shifts, rounding pipeline
 readout pipeline                  pass queue and records, operands, aligned terms, sums,      7,759
                                   magnitudes
 readout buffer                    64 entries of two 18-bit parts, a sticky bit and a 10-bit   3,098
                                   leading bit, the row tops
 rounding                          row exponents, selected parts and shifts, result row        723
-issue, output and control         operation register, steps, output registers, PRB header,    1,422
-                                  job settings, capture pipeline
-total                                                                                         41,262
+issue, output and control         operation register, steps, output registers, PRB header     1,454
+                                  and values with the layer and column shifts, job settings,
+                                  capture pipeline
+total                                                                                         41,326
 ================================  ==========================================================  ========
 
-That is 5.04 KiB against the specification's 6 KiB. ``make synth UNIT=smo_ssor`` counts 38,626 registers, in
-28,984 um2 (39% of it flops), with +19 ps of slack at 480 MHz by the layout estimate and -164 ps under ideal
-clocks. The area is above the specification's limit of half of smo_cmac's (:doc:`../known_issues`).
+That is 5.04 KiB against the specification's 6 KiB. The column shifts take 64 of these bits, 32 for the PRB
+waiting in the capture and 32 for the PRB in the context.
+
+=====================================  =========  ==========  ==================  ===============
+``make synth UNIT=smo_ssor``           registers  area (um2)  slack, layout       slack, ideal
+                                                              estimate (ps)       clocks (ps)
+=====================================  =========  ==========  ==================  ===============
+before the column shifts (67febaf)     38,626     28,897      +1                  -276
+with the column shifts                 38,690     28,894      +4                  -202
+=====================================  =========  ==========  ==================  ===============
+
+Flops are 39% of the area in both runs. The area is above the specification's limit of half of smo_cmac's
+(:doc:`../known_issues`).
 
 Measured figures
 ----------------
@@ -274,9 +293,9 @@ to last, then exactly eight shifts with free on the eighth). It also checks that
 the unit takes a readout row, that the readout queue neither overflows nor takes a row without a step, that the
 aligned terms of every exact sum fit in 64 bits (``a_sum_fits``), that every step reads only slots in the reach
 of its ports (``a_port_reach``), that no scalar response arrives without a request in flight and no more than
-16 are in flight, that rows leave in order, that erased rows and statistics are zero, and
-(``a_last_row_after_stats``) that row 7 is valid only after the last statistic of the same slot and PRB has been
-taken.
+16 are in flight, that rows leave in order, that erased rows and statistics are zero, that every row exponent
+of M fits its signed 8-bit field while the rows leave (``a_em_fits``), and (``a_last_row_after_stats``) that row
+7 is valid only after the last statistic of the same slot and PRB has been taken.
 
 Two assertions guard the early start. The checker counts the rows of each result as they are written, and for
 every operation the issue unit forms it checks that an X operand is not being written (``a_x_written``) and that
@@ -291,7 +310,9 @@ SSOR passes, whose readout rows the unit must ignore. A scalar-service stub answ
 ``ssor_scalar_model.c``, an implementation of the binary32 operations of doc/ldl.rst written for this testbench.
 The outputs see random ready. ``gen_ssor_cases.py`` writes each test's PRBs and the expected outputs of
 ``dv/gen/ssor_fixed.py`` into ``build/ssor/<test>/cases.txt``, and every row of M (all 16 mantissas, the row's
-exponent, beta, erased) and every statistic is compared bit for bit.
+exponent, beta, erased) and every statistic is compared bit for bit. Every PRB carries its own eight column
+shifts on its Gram items: every fourth PRB takes all 0, all 15 or a spread over 0 to 15 in turn, and the others
+draw each layer's shift from 0 to 15.
 
 ============================  ==================================================================================
 test                          what it runs
@@ -320,6 +341,6 @@ Known limits
   context is slower than the two of the earlier design (954 cycles a PRB), which the specification gives up for
   area.
 * The synthesized area is above the specification's half of smo_cmac, and timing under ideal clocks misses by
-  164 ps (see :doc:`../known_issues`).
+  202 ps (see :doc:`../known_issues`).
 * The exact sums are 64 bits wide. The model's widest sum over 300 random PRBs was 57 bits; a wider one would
   saturate or lose bits instead of matching the model, and the testbench would report it.
