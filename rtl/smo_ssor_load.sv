@@ -34,7 +34,7 @@ module smo_ssor_load
   load_state_e                                           state_q;
   smo_cacc_t   [SSOR_GRAM_ENTRIES-1:0]                   gram_q;
   smo_gram_t                                             header_q;
-  ssor_wide_t  [       SMO_LAYERS-1:0]                   diag_q;
+  ssor_wide_t  [       SMO_LAYERS-1:0]                   diag;
   logic        [       SMO_LAYERS-1:0][             5:0] shift_q;
   logic        [      SMO_LAYER_W-1:0]                   row_q;
   logic                                                  wr_valid_q;
@@ -66,19 +66,21 @@ module smo_ssor_load
     end
   end
 
-  // A'_ii, then the layer shifts t_i = floor((b_i - 14) / 2), zero above the layer count
-  always_ff @(posedge clk) begin
-    if (state_q == LOAD_DIAG) begin
-      for (int unsigned i = 0; i < SMO_LAYERS; i++) begin
-        diag_q[i] <= ssor_wide_t'(gram_q[upper_index(i, i)].re) +
-            (ssor_wide_t'(1) << (2 * header_q.exponent));
-      end
+  // A'_ii, then the layer shifts t_i = floor((b_i - 14) / 2), zero above the layer count. A'_ii is not
+  // registered: the capture and its header hold still from the last entry until the last row of Am is selected.
+  always_comb begin
+    for (int unsigned i = 0; i < SMO_LAYERS; i++) begin
+      diag[i] = ssor_wide_t'(gram_q[upper_index(i, i)].re) +
+          (ssor_wide_t'(1) << (2 * header_q.exponent));
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (state_q == LOAD_SHIFT) begin
       for (int unsigned i = 0; i < SMO_LAYERS; i++) begin
         shift_q[i] <= '0;
         if (SMO_LAYER_CNT_W'(i) < header_q.n_layers) begin
-          shift_q[i] <= 6'(($signed(32'(ssor_bitlen(SSOR_WIDE_W'(diag_q[i])))) - 32'sd14) >>> 1);
+          shift_q[i] <= 6'(($signed(32'(ssor_bitlen(SSOR_WIDE_W'(diag[i])))) - 32'sd14) >>> 1);
         end
       end
     end
@@ -129,7 +131,7 @@ module smo_ssor_load
         automatic ssor_wide_t  value_re = ssor_wide_t'(entry.re);
         automatic ssor_wide_t  value_im = ssor_wide_t'(entry.im);
         if (upper_row == upper_col) begin
-          value_re = diag_q[upper_row];
+          value_re = diag[upper_row];
           value_im = '0;
         end
         if (SMO_LAYER_CNT_W'(row_q) >= header_q.n_layers || SMO_LAYER_CNT_W'(col) >= header_q.n_layers) begin
