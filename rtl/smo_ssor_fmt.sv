@@ -260,6 +260,7 @@ module smo_ssor_fmt
   ssor_exps_t                        s1_exp_q;
   logic        [SMO_LAYERS-1:0][5:0] s1_first_shift_q;
   logic        [SMO_LAYERS-1:0][5:0] s1_second_shift_q;
+  logic        [SMO_LAYERS-1:0]      s1_swap_q;
 
   always_ff @(posedge clk) begin
     if (row_take) begin
@@ -270,11 +271,13 @@ module smo_ssor_fmt
         automatic ssor_exp_t e = first_exp[b];
         automatic ssor_exp_t first_shift;
         automatic ssor_exp_t second_shift;
-        if (first_zero || (!second_zero && second_exp[b] > e)) e = second_exp[b];
+        automatic logic second_larger = first_zero || (!second_zero && second_exp[b] > e);
+        if (second_larger) e = second_exp[b];
         if (second_zero) e = first_exp[b];
         first_shift  = e - first_exp[b];
         second_shift = e - second_exp[b];
         s1_exp_q[b] <= e;
+        s1_swap_q[b] <= second_larger;
         s1_first_shift_q[b] <= (first_zero || first_shift > 10'sd63) ? 6'd63 : 6'(first_shift);
         s1_second_shift_q[b] <= (second_zero || second_shift > 10'sd63) ? 6'd63 : 6'(second_shift);
         s1_first_q[b] <= first[b];
@@ -298,20 +301,29 @@ module smo_ssor_fmt
   assign fmt_cap_value = cmac_seq_res.gram[row_q].re;
   assign fmt_cap_exp   = first_exp[row_q];
 
-  // Stage 2: both terms aligned to the larger exponent of the entry
-  ssor_cwide_t [SMO_LAYERS-1:0] s2_first_q;
-  ssor_cwide_t [SMO_LAYERS-1:0] s2_second_q;
-  ssor_exps_t s2_exp_q;
+  // Stage 2: the term at the larger exponent as it is, and the other one shifted to that exponent. The term at
+  // the larger exponent has shift 0 (or both are zero), so one shifter per part does.
+  smo_cacc_t   [SMO_LAYERS-1:0] s2_kept_q;
+  ssor_cwide_t [SMO_LAYERS-1:0] s2_moved_q;
+  ssor_exps_t                   s2_exp_q;
 
   always_ff @(posedge clk) begin
     if (s1_q.valid) begin
       s2_pass_q <= s1_pass_q;
       s2_exp_q  <= s1_exp_q;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-        s2_first_q[b].re  <= ssor_wide_t'(s1_first_q[b].re) <<< s1_first_shift_q[b];
-        s2_first_q[b].im  <= ssor_wide_t'(s1_first_q[b].im) <<< s1_first_shift_q[b];
-        s2_second_q[b].re <= ssor_wide_t'(s1_second_q[b].re) <<< s1_second_shift_q[b];
-        s2_second_q[b].im <= ssor_wide_t'(s1_second_q[b].im) <<< s1_second_shift_q[b];
+        automatic smo_cacc_t widened;
+        automatic smo_cacc_t kept;
+        automatic smo_cacc_t moved;
+        automatic logic [5:0] shift;
+        widened.re = SMO_ACC_W'(s1_second_q[b].re);
+        widened.im = SMO_ACC_W'(s1_second_q[b].im);
+        kept = s1_swap_q[b] ? widened : s1_first_q[b];
+        moved = s1_swap_q[b] ? s1_first_q[b] : widened;
+        shift = s1_swap_q[b] ? s1_first_shift_q[b] : s1_second_shift_q[b];
+        s2_kept_q[b] <= kept;
+        s2_moved_q[b].re <= ssor_wide_t'(moved.re) <<< shift;
+        s2_moved_q[b].im <= ssor_wide_t'(moved.im) <<< shift;
       end
     end
   end
@@ -325,8 +337,8 @@ module smo_ssor_fmt
       s3_pass_q <= s2_pass_q;
       s3_exp_q  <= s2_exp_q;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-        s3_sum_q[b].re <= s2_first_q[b].re + s2_second_q[b].re;
-        s3_sum_q[b].im <= s2_first_q[b].im + s2_second_q[b].im;
+        s3_sum_q[b].re <= ssor_wide_t'(s2_kept_q[b].re) + s2_moved_q[b].re;
+        s3_sum_q[b].im <= ssor_wide_t'(s2_kept_q[b].im) + s2_moved_q[b].im;
       end
     end
   end
