@@ -59,7 +59,8 @@ Every step ends in ``nrm`` of an exact sum of two terms. The first term is the p
 stored matrix) and the second is a stored matrix, a diagonal vector or ``I`` or ``omega I``, each with its sign.
 Each entry carries its own exponent, because a factor may have row exponents (X side) or column exponents (Y
 side), and two steps add a per-column or per-entry offset (``Vx`` and the last pass, see below). The readout
-aligns both terms of an entry to the larger exponent in 64 bits and adds them. Then it finds the entry's leading
+shifts the term at the smaller exponent up to the larger one in 64 bits and adds the other term to it. The other
+term needs no shift (or both terms are zero), so one shifter a part does. Then it finds the entry's leading
 bit and keeps the entry in the readout buffer as two 18-bit parts scaled to that bit, truncated toward minus
 infinity, with the bit's position. Once the whole matrix is in, it fixes the exponent (``15 - top`` of the matrix, or of
 each row where row exponents are asked for) and rounds one row a cycle into the store.
@@ -167,7 +168,8 @@ stage                        cycles     contents
 ===========================  =========  ==========================================================
 operands                     1          result row, stored terms with their signs, the larger exponent of
                                         each entry and the shift of each term to it
-alignment                    1          both terms shifted to that exponent (64 bits)
+alignment                    1          the term at the smaller exponent shifted to the larger (64 bits),
+                                        the other kept at 40 bits
 sum                          1          exact sum
 magnitude                    1          ``max(|re|, |im|)`` of the entries ``nrm`` looks at
 buffer                       1          leading bit of each entry, parts scaled to it, ``top`` of the row
@@ -231,21 +233,23 @@ vectors and captures              Rd, Gd, Cd and the binary32 diagonals of Zx an
                                   their exponents
 scalar unit                       6 binary32 registers per layer, converted operands, tags,   2,324
                                   request
-Gram capture and input scaling    36 entries of 80 bits, header with the column shifts,       5,136
-                                  A'_ii, shifts, rounding pipeline
-readout pipeline                  pass queue and records, operands, aligned terms, sums,      7,759
-                                  magnitudes
+Gram capture and input scaling    36 entries of 80 bits, header with the column shifts,       4,624
+                                  layer shifts, rounding pipeline
+readout pipeline                  pass queue and records, operands, shifted and kept terms,   7,383
+                                  sums, magnitudes
 readout buffer                    64 entries of two 18-bit parts, a sticky bit and a 10-bit   3,098
                                   leading bit, the row tops
 rounding                          row exponents, selected parts and shifts, result row        723
 issue, output and control         operation register, steps, output registers, PRB header     1,454
                                   and values with the layer and column shifts, job settings,
                                   capture pipeline
-total                                                                                         41,326
+total                                                                                         40,438
 ================================  ==========================================================  ========
 
-That is 5.04 KiB against the specification's 6 KiB. The column shifts take 64 of these bits, 32 for the PRB
-waiting in the capture and 32 for the PRB in the context.
+That is 4.94 KiB against the specification's 6 KiB. The column shifts take 64 of these bits, 32 for the PRB
+waiting in the capture and 32 for the PRB in the context. ``A'_ii`` is not registered, because the capture does
+not change from the last entry of a PRB until the last row of ``Am`` is selected, so the load forms it from the
+capture in the cycles that need it.
 
 =====================================  =========  ==========  ==================  ===============
 ``make synth UNIT=smo_ssor``           registers  area (um2)  slack, layout       slack, ideal
@@ -253,9 +257,13 @@ waiting in the capture and 32 for the PRB in the context.
 =====================================  =========  ==========  ==================  ===============
 before the column shifts (67febaf)     38,626     28,897      +1                  -276
 with the column shifts                 38,690     28,894      +4                  -202
+and ``A'_ii`` and one shifter a part   37,802     28,411      +1                  -218
 =====================================  =========  ==========  ==================  ===============
 
-Flops are 39% of the area in both runs. The area is above the specification's limit of half of smo_cmac's
+Flops are 39% of the area in each run. The worst path under ideal clocks moves between runs: it was the
+exponent of the readout's first term (-276 ps), then the rounding of the load (-202 ps), and is now the
+leading-bit search into the row tops of the readout buffer (-218 ps). By the layout estimate the worst path is
+the 64-bit sum of the readout in every run. The area is above the specification's limit of half of smo_cmac's
 (:doc:`../known_issues`).
 
 Measured figures
@@ -341,6 +349,6 @@ Known limits
   context is slower than the two of the earlier design (954 cycles a PRB), which the specification gives up for
   area.
 * The synthesized area is above the specification's half of smo_cmac, and timing under ideal clocks misses by
-  202 ps (see :doc:`../known_issues`).
+  218 ps (see :doc:`../known_issues`).
 * The exact sums are 64 bits wide. The model's widest sum over 300 random PRBs was 57 bits; a wider one would
   saturate or lose bits instead of matching the model, and the testbench would report it.
