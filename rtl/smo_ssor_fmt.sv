@@ -343,12 +343,12 @@ module smo_ssor_fmt
     end
   end
 
-  // Stage 4: magnitudes of the parts that nrm looks at (the lower triangle of a symmetrized pass)
+  // Stage 4: bit lengths of the parts that nrm looks at (the lower triangle of a symmetrized pass)
   stage_t s4_q;
   ssor_pass_t s4_pass_q;
   ssor_cwide_t [SMO_LAYERS-1:0] s4_sum_q;
   ssor_exps_t s4_exp_q;
-  logic [SMO_LAYERS-1:0][SSOR_WIDE_W-1:0] s4_mag_q;
+  logic [SMO_LAYERS-1:0][SSOR_LEN_W-1:0] s4_length_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,11 +364,10 @@ module smo_ssor_fmt
       s4_sum_q  <= s3_sum_q;
       s4_exp_q  <= s3_exp_q;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-        s4_mag_q[b] <= ssor_magnitude(s3_sum_q[b].re);
-        if (!(s3_pass_q.step.sym && 3'(b) == s3_q.row)) begin
-          s4_mag_q[b] <= ssor_magnitude(s3_sum_q[b].re) | ssor_magnitude(s3_sum_q[b].im);
-        end
-        if (s3_pass_q.step.sym && 3'(b) > s3_q.row) s4_mag_q[b] <= '0;
+        automatic logic [SSOR_WIDE_W-1:0] magnitude = ssor_magnitude(s3_sum_q[b].re);
+        if (!(s3_pass_q.step.sym && 3'(b) == s3_q.row)) magnitude |= ssor_magnitude(s3_sum_q[b].im);
+        if (s3_pass_q.step.sym && 3'(b) > s3_q.row) magnitude = '0;
+        s4_length_q[b] <= ssor_bitlen(magnitude);
       end
     end
   end
@@ -402,15 +401,13 @@ module smo_ssor_fmt
   ssor_exp_t [SMO_LAYERS-1:0] row_top_q;
   ssor_exp_t matrix_top_q;
   ssor_exp_t row_top;
-  logic [SMO_LAYERS-1:0][SSOR_LEN_W-1:0] s4_length;
   ssor_exps_t s4_top;
 
   always_comb begin
     row_top = NO_TOP;
     for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-      s4_length[b] = ssor_bitlen(s4_mag_q[b]);
-      s4_top[b] = ssor_exp_t'(s4_length[b]) - s4_exp_q[b];
-      if (s4_mag_q[b] != '0 && s4_top[b] > row_top) row_top = s4_top[b];
+      s4_top[b] = ssor_exp_t'(s4_length_q[b]) - s4_exp_q[b];
+      if (s4_length_q[b] != '0 && s4_top[b] > row_top) row_top = s4_top[b];
     end
   end
 
@@ -419,9 +416,9 @@ module smo_ssor_fmt
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
         rows_q[s4_q.row][b] <= '{
             top: s4_top[b],
-            im_sticky: lost_bits(s4_sum_q[b].im, s4_length[b]),
-            im: to_buffer(s4_sum_q[b].im, s4_length[b]),
-            re: to_buffer(s4_sum_q[b].re, s4_length[b])
+            im_sticky: lost_bits(s4_sum_q[b].im, s4_length_q[b]),
+            im: to_buffer(s4_sum_q[b].im, s4_length_q[b]),
+            re: to_buffer(s4_sum_q[b].re, s4_length_q[b])
         };
       end
       row_top_q[s4_q.row] <= row_top;
