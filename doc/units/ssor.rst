@@ -171,8 +171,8 @@ operands                     1          result row, stored terms with their sign
 alignment                    1          the term at the smaller exponent shifted to the larger (64 bits),
                                         the other kept at 40 bits
 sum                          1          exact sum
-magnitude                    1          ``max(|re|, |im|)`` of the entries ``nrm`` looks at
-buffer                       1          leading bit of each entry, parts scaled to it, ``top`` of the row
+bit length                   1          leading bit of ``max(|re|, |im|)`` of the entries ``nrm`` looks at
+buffer                       1          parts scaled to the entry's leading bit, ``top`` of the row
 exponent                     1          after the last row: ``e = 15 - top`` of every row
 rounding                     2 a row    entries (transposed for ``Ah``) and their shifts, then the half-up
                                         rounding, ``sat16`` and the write
@@ -235,18 +235,18 @@ scalar unit                       6 binary32 registers per layer, converted oper
                                   request
 Gram capture and input scaling    36 entries of 80 bits, header with the column shifts,       4,624
                                   layer shifts, rounding pipeline
-readout pipeline                  pass queue and records, operands, shifted and kept terms,   7,383
-                                  sums, magnitudes
+readout pipeline                  pass queue and records, operands, shifted and kept terms,   6,927
+                                  sums, bit lengths
 readout buffer                    64 entries of two 18-bit parts, a sticky bit and a 10-bit   3,098
                                   leading bit, the row tops
 rounding                          row exponents, selected parts and shifts, result row        723
 issue, output and control         operation register, steps, output registers, PRB header     1,454
                                   and values with the layer and column shifts, job settings,
                                   capture pipeline
-total                                                                                         40,438
+total                                                                                         39,982
 ================================  ==========================================================  ========
 
-That is 4.94 KiB against the specification's 6 KiB. The column shifts take 64 of these bits, 32 for the PRB
+That is 4.88 KiB against the specification's 6 KiB. The column shifts take 64 of these bits, 32 for the PRB
 waiting in the capture and 32 for the PRB in the context. ``A'_ii`` is not registered, because the capture does
 not change from the last entry of a PRB until the last row of ``Am`` is selected, so the load forms it from the
 capture in the cycles that need it.
@@ -258,12 +258,16 @@ capture in the cycles that need it.
 before the column shifts (67febaf)     38,626     28,897      +1                  -276
 with the column shifts                 38,690     28,894      +4                  -202
 and ``A'_ii`` and one shifter a part   37,802     28,411      +1                  -218
+and bit lengths in the readout         37,346     28,291      +15                 -120
 =====================================  =========  ==========  ==================  ===============
 
 Flops are 39% of the area in each run. The worst path under ideal clocks moves between runs: it was the
-exponent of the readout's first term (-276 ps), then the rounding of the load (-202 ps), and is now the
-leading-bit search into the row tops of the readout buffer (-218 ps). By the layout estimate the worst path is
-the 64-bit sum of the readout in every run. The area is above the specification's limit of half of smo_cmac's
+exponent of the readout's first term (-276 ps), then the rounding of the load (-202 ps), then the leading-bit
+search into the row tops of the readout buffer (-218 ps), and is now the magnitude and leading-bit search of
+the bit-length stage (-120 ps). By the layout estimate the worst path is the 64-bit sum of the readout in
+every run. The changes of the last two rows are meant to leave every output bit and cycle as it was. The unit
+tests still match the model bit for bit with the same cycle counts, and ``make eq UNIT=smo_ssor`` proves each
+netlist equal to its own RTL, but no proof compares the RTL before and after them. The area is above the specification's limit of half of smo_cmac's
 (:doc:`../known_issues`).
 
 Measured figures
@@ -349,6 +353,6 @@ Known limits
   context is slower than the two of the earlier design (954 cycles a PRB), which the specification gives up for
   area.
 * The synthesized area is above the specification's half of smo_cmac, and timing under ideal clocks misses by
-  218 ps (see :doc:`../known_issues`).
+  120 ps (see :doc:`../known_issues`).
 * The exact sums are 64 bits wide. The model's widest sum over 300 random PRBs was 57 bits; a wider one would
   saturate or lose bits instead of matching the model, and the testbench would report it.
