@@ -57,16 +57,18 @@ package smo_ssor_pkg;
   localparam ssor_mat_t SSOR_MAT_PR = 4'd2;
   localparam ssor_mat_t SSOR_MAT_N2B = 4'd3;
   localparam ssor_mat_t SSOR_MAT_T2B = 4'd3;
-  localparam ssor_mat_t SSOR_MAT_RESB = 4'd3;
-  localparam ssor_mat_t SSOR_MAT_Z = 4'd3;
+  localparam ssor_mat_t SSOR_MAT_F1 = 4'd3;
+  localparam ssor_mat_t SSOR_MAT_C = 4'd3;
+  localparam ssor_mat_t SSOR_MAT_P = 4'd3;
   localparam ssor_mat_t SSOR_MAT_N4B = 4'd4;
-  localparam ssor_mat_t SSOR_MAT_C = 4'd4;
-  localparam ssor_mat_t SSOR_MAT_P = 4'd4;
+  localparam ssor_mat_t SSOR_MAT_T4B = 4'd4;
+  localparam ssor_mat_t SSOR_MAT_RESB = 4'd4;
   localparam ssor_mat_t SSOR_MAT_T1B = 4'd5;
-  localparam ssor_mat_t SSOR_MAT_F1 = 4'd5;
+  localparam ssor_mat_t SSOR_MAT_Z = 4'd5;
   localparam ssor_mat_t SSOR_MAT_M = 4'd5;
   localparam ssor_mat_t SSOR_MAT_N2A = 4'd6;
   localparam ssor_mat_t SSOR_MAT_T2A = 4'd6;
+  localparam ssor_mat_t SSOR_MAT_T4A = 4'd6;
   localparam ssor_mat_t SSOR_MAT_RESA = 4'd6;
   localparam ssor_mat_t SSOR_MAT_N4A = 4'd7;
   localparam ssor_mat_t SSOR_MAT_X = 4'd7;
@@ -86,7 +88,8 @@ package smo_ssor_pkg;
       SSOR_ONE << SSOR_MAT_AH | SSOR_ONE << SSOR_MAT_N2B | SSOR_ONE << SSOR_MAT_C |
       SSOR_ONE << SSOR_MAT_F1 | SSOR_ONE << SSOR_MAT_N2A | SSOR_ONE << SSOR_MAT_X |
       SSOR_ONE << SSOR_MAT_RG | SSOR_ONE << SSOR_MAT_PR | SSOR_ONE << SSOR_MAT_T2B |
-      SSOR_ONE << SSOR_MAT_RESB | SSOR_ONE << SSOR_MAT_T2A | SSOR_ONE << SSOR_MAT_RESA;
+      SSOR_ONE << SSOR_MAT_T4B | SSOR_ONE << SSOR_MAT_RESB | SSOR_ONE << SSOR_MAT_T2A |
+      SSOR_ONE << SSOR_MAT_T4A | SSOR_ONE << SSOR_MAT_RESA;
   localparam logic [SSOR_MATS-1:0] SSOR_Y_HERM = SSOR_ONE << SSOR_MAT_V;
   localparam logic [SSOR_MATS-1:0] SSOR_T0_PLAIN = SSOR_ONE << SSOR_MAT_Z;
   localparam logic [SSOR_MATS-1:0] SSOR_T0_HERM = SSOR_ONE << SSOR_MAT_Y;

@@ -117,8 +117,8 @@ module smo_ssor_prog
       7'd7:  step = add(EYE, neg(lower(SSOR_MAT_AH)), SSOR_MAT_T1B);
       7'd8:  step = add(EYE, mat(SSOR_MAT_N2B), SSOR_MAT_T2B);
       7'd9:  step = pass(mat(SSOR_MAT_T1B), mat(SSOR_MAT_T2B), NONE, SSOR_MAT_F1);
-      7'd10: step = add(EYE, mat(SSOR_MAT_N4B), SSOR_MAT_T2B);
-      7'd11: step = pass(mat(SSOR_MAT_F1), mat(SSOR_MAT_T2B), NONE, SSOR_MAT_F1);
+      7'd10: step = add(EYE, mat(SSOR_MAT_N4B), SSOR_MAT_T4B);
+      7'd11: step = pass(mat(SSOR_MAT_F1), mat(SSOR_MAT_T4B), NONE, SSOR_MAT_F1);
       7'd12: step = pass(herm(SSOR_MAT_F1), mat(SSOR_MAT_F1), NONE, SSOR_MAT_C);
 
       // Six squarings of the fixed operator
@@ -166,8 +166,8 @@ module smo_ssor_prog
       7'd43: step = add(EYE, neg(lower(SSOR_MAT_AW)), SSOR_MAT_T1A);
       7'd44: step = add(EYE, mat(SSOR_MAT_N2A), SSOR_MAT_T2A);
       7'd45: step = pass(mat(SSOR_MAT_T1A), mat(SSOR_MAT_T2A), NONE, SSOR_MAT_F);
-      7'd46: step = add(EYE, mat(SSOR_MAT_N4A), SSOR_MAT_T2A);
-      7'd47: step = pass(mat(SSOR_MAT_F), mat(SSOR_MAT_T2A), NONE, SSOR_MAT_F);
+      7'd46: step = add(EYE, mat(SSOR_MAT_N4A), SSOR_MAT_T4A);
+      7'd47: step = pass(mat(SSOR_MAT_F), mat(SSOR_MAT_T4A), NONE, SSOR_MAT_F);
 
       // First sweep, where Aw X is Aw
       7'd48: step = add(OMEGA, neg(mat(SSOR_MAT_AW)), SSOR_MAT_RESA);
