@@ -328,17 +328,30 @@ module smo_ssor_fmt
     end
   end
 
-  // Stage 3: the exact sum
+  // Stage 3: the exact sum. The bits above the kept term's 40 are added for both carries out of the lower
+  // bits, which then select one, so the carry does not ripple through all 64 bits.
   ssor_cwide_t [SMO_LAYERS-1:0] s3_sum_q;
   ssor_exps_t s3_exp_q;
+
+  function automatic ssor_wide_t exact_sum(input logic signed [SMO_ACC_W-1:0] kept,
+                                           input ssor_wide_t moved);
+    localparam int unsigned HIGH_W = SSOR_WIDE_W - SMO_ACC_W;
+    logic [SMO_ACC_W:0] low;
+    logic [ HIGH_W-1:0] high;
+    logic [ HIGH_W-1:0] high_carry;
+    low = {1'b0, kept} + {1'b0, moved[SMO_ACC_W-1:0]};
+    high = moved[SSOR_WIDE_W-1:SMO_ACC_W] + {HIGH_W{kept[SMO_ACC_W-1]}};
+    high_carry = moved[SSOR_WIDE_W-1:SMO_ACC_W] + {HIGH_W{kept[SMO_ACC_W-1]}} + HIGH_W'(1);
+    return {low[SMO_ACC_W] ? high_carry : high, low[SMO_ACC_W-1:0]};
+  endfunction
 
   always_ff @(posedge clk) begin
     if (s2_q.valid) begin
       s3_pass_q <= s2_pass_q;
       s3_exp_q  <= s2_exp_q;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-        s3_sum_q[b].re <= ssor_wide_t'(s2_kept_q[b].re) + s2_moved_q[b].re;
-        s3_sum_q[b].im <= ssor_wide_t'(s2_kept_q[b].im) + s2_moved_q[b].im;
+        s3_sum_q[b].re <= exact_sum(s2_kept_q[b].re, s2_moved_q[b].re);
+        s3_sum_q[b].im <= exact_sum(s2_kept_q[b].im, s2_moved_q[b].im);
       end
     end
   end
