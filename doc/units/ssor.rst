@@ -57,13 +57,13 @@ two passes.
 
 Every step ends in ``nrm`` of an exact sum of two terms. The first term is the product (or, for an add step, a
 stored matrix) and the second is a stored matrix, a diagonal vector or ``I`` or ``omega I``, each with its sign.
-Each entry carries its own exponent, because a factor may have row exponents (X side) or column exponents (Y
-side), and two steps add a per-column or per-entry offset (``Vx`` and the last pass, see below). The readout
-shifts the term at the smaller exponent up to the larger one in 64 bits and adds the other term to it. The other
-term needs no shift (or both terms are zero), so one shifter a part does. Then it finds the entry's leading
-bit and keeps the entry in the readout buffer as two 18-bit parts scaled to that bit, truncated toward minus
-infinity, with the bit's position. Once the whole matrix is in, it fixes the exponent (``15 - top`` of the matrix, or of
-each row where row exponents are asked for) and rounds one row a cycle into the store.
+Each entry carries its own exponent, because a factor may have row exponents (X side) or column exponents (Y side),
+and two steps add a per-column or per-entry offset (``Vx`` and the last pass, see below). The readout shifts the
+term at the smaller exponent up to the larger one in 64 bits and adds the other term to it. The other term needs no
+shift (or both terms are zero), so one shifter a part does. Then it finds the entry's leading bit and keeps the
+entry in the readout buffer as two 18-bit parts scaled to that bit, truncated toward minus infinity, with the bit's
+position. Once the whole matrix is in, it fixes the exponent (``15 - top`` of the matrix, or of each row where row
+exponents are asked for) and rounds one row a cycle into the store.
 
 The truncation does not change a single bit of the result. With the entry's leading bit at ``top`` and the final
 exponent ``e = 15 - T`` where ``T >= top``, the kept parts are ``floor(v * 2^(17 - top))`` and the rounding
@@ -156,6 +156,12 @@ masks in ``rtl/smo_ssor_pkg.sv``). The term ports, for example, read two and six
 keeps the read multiplexers small. The checker asserts the reach on every step (``a_port_reach``), so a change
 of the program that reads elsewhere fails in simulation.
 
+The slots of chain 0 are chosen with the ports in mind. ``I + N2``, ``F1``, C and P are each written in place of an
+operand that dies in the same step, so they follow ``N2`` in one slot, which the X and Y ports both read. ``N4``,
+``I + N4`` and RES share a slot that X never reads, and ``I - N``, Z and M one that Y never reads. The X port then
+reaches six slots and the Y port seven. Seven is the least for Y, because seven of the matrices it reads are live
+together during the squarings and sweeps (RG, ``Ah``, ``Aw``, C, RES, X and ``RES'``).
+
 Readout timing
 ~~~~~~~~~~~~~~
 
@@ -170,7 +176,8 @@ operands                     1          result row, stored terms with their sign
                                         each entry and the shift of each term to it
 alignment                    1          the term at the smaller exponent shifted to the larger (64 bits),
                                         the other kept at 40 bits
-sum                          1          exact sum
+sum                          1          exact sum, its upper 24 bits selected by the carry out of the
+                                        lower 40
 bit length                   1          leading bit of ``max(|re|, |im|)`` of the entries ``nrm`` looks at
 buffer                       1          parts scaled to the entry's leading bit, ``top`` of the row
 exponent                     1          after the last row: ``e = 15 - top`` of every row
@@ -259,16 +266,19 @@ before the column shifts (67febaf)     38,626     28,897      +1                
 with the column shifts                 38,690     28,894      +4                  -202
 and ``A'_ii`` and one shifter a part   37,802     28,411      +1                  -218
 and bit lengths in the readout         37,346     28,291      +15                 -120
+and chain 0's slots for the ports      37,343     27,925      -3                  -159
+and the sum's carry select             37,343     27,931      +44                 -150
 =====================================  =========  ==========  ==================  ===============
 
-Flops are 39% of the area in each run. The worst path under ideal clocks moves between runs: it was the
-exponent of the readout's first term (-276 ps), then the rounding of the load (-202 ps), then the leading-bit
-search into the row tops of the readout buffer (-218 ps), and is now the magnitude and leading-bit search of
-the bit-length stage (-120 ps). By the layout estimate the worst path is the 64-bit sum of the readout in
-every run. The changes of the last two rows are meant to leave every output bit and cycle as it was. The unit
-tests still match the model bit for bit with the same cycle counts, and ``make eq UNIT=smo_ssor`` proves each
-netlist equal to its own RTL, but no proof compares the RTL before and after them. The area is above the specification's limit of half of smo_cmac's
-(:doc:`../known_issues`).
+Flops are 39% of the area in each run, and the area is still above the specification's limit of half of
+smo_cmac's (:doc:`../known_issues`). By the layout estimate the worst path of the first five runs was the
+64-bit exact sum of the readout, between -3 and +15 ps. With the carry select it is the bit length of ``A'_ii``
+into the load's layer shifts (+44 ps). Under ideal
+clocks the worst path moves from run to run, and is now the rounding of the readout (-150 ps).
+
+The changes of the last four rows are meant to leave every output bit and cycle as it was. The unit tests still
+match the model bit for bit with the same cycle counts, and ``make eq UNIT=smo_ssor`` proves each netlist equal
+to its own RTL, but no proof compares the RTL before and after them.
 
 Measured figures
 ----------------
@@ -353,6 +363,6 @@ Known limits
   context is slower than the two of the earlier design (954 cycles a PRB), which the specification gives up for
   area.
 * The synthesized area is above the specification's half of smo_cmac, and timing under ideal clocks misses by
-  120 ps (see :doc:`../known_issues`).
+  150 ps (see :doc:`../known_issues`).
 * The exact sums are 64 bits wide. The model's widest sum over 300 random PRBs was 57 bits; a wider one would
   saturate or lose bits instead of matching the model, and the testbench would report it.
