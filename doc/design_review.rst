@@ -340,3 +340,51 @@ counted again pass by pass before the unit was rebuilt around one context.
      - Every array of smo_ssor is flops of at most 4,096 bits (the largest is the Gram capture, 2,880 bits),
        counted apart from the SRAM total, and the unit borrows no storage from other units
      - ``make synth UNIT=smo_ssor`` (no macro and no flop memory in the unit)
+
+Review of the column shifts
+---------------------------
+
+With one exponent per row of M, two accuracy cases still missed 0.25 dB: one of eight layers spread over 0 to 30 dB
+at rho 0.7 (0.32 dB below MMSE) and a near UE beside far ones in the precoder (0.39 dB below RZF). The plan gave
+each column of the whitened channel its own power-of-two shift, with column j of M scaled back by the same power,
+so that a row of M no longer spans the power ratio of the layers. A reviewer who had the requirements, the plan and
+the arithmetic specification worked the change in a floating-point model that rounds M to 16 bits, and found two
+faults. A third came up when the sequencer was designed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 34 24
+
+   * - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - One QPSK layer at 10 dB, 32 ports of variance 12,000 (``kmin`` 6), ``eh`` 2, ``ey`` 3. A first draft gave
+       column j the exponent ``eh + kmin + c_j`` and took only ``eh`` out of the apply shift, so ``S_i`` kept one
+       ``kmin`` too many, x came out at 1/64 of its value and nearly every LLR was 0
+     - serious
+     - The shift ``c_j`` sits on top of the existing ``E = eh + kmin``, and M's column j is scaled by ``2^-c_j``,
+       so the products carry the same power of two as before and ``S_i`` keeps its formula
+       (:doc:`arithmetic`)
+     - ``top_case_single_layer_each_modulation`` and ``top_case_single_layer_each_modulation_hot_port`` (one
+       layer of each modulation with ``kmin`` above 0, bit-exact with the model), their ``_precoder`` and
+       ``model_case_`` twins, ``top_full_slot_one_ue``, ``top_full_slot_eight_ues``
+   * - Seven layers at 30 dB and one at 0 dB, rho 0.7, and port 0 with noise 40 dB above the rest. A blocker keeps
+       its own variance, so port 0 holds the largest raw sample of every column, and shifts taken from the
+       channel tile land within two of each other. The weak layer then loses 5.7 dB (1.09 dB with a 20 dB
+       blocker)
+     - serious
+     - Each shift is taken from the whitened column as the whitening writes it back, where the loud port is
+       scaled down by its own factor
+     - ``top_case_layer_spread_corr07_loud_port_20db``, ``top_case_layer_spread_corr07_loud_port_40db``, their
+       ``ssor_``, ``_precoder`` and ``model_case_`` twins
+   * - The plan shifts both operands of the Gram pass. The whitening and Gram passes of a PRB interleave word by
+       word, so ``c_j`` is known only after the Gram of the first words has run, and waiting for it would cost
+       array cycles
+     - minor
+     - The Gram is formed on the unshifted columns. Shifting both operands would multiply ``G'_ij`` by
+       ``2^(c_i + c_j)``, and the binary32 conversion would take the same power of two back off the exponent, so
+       A, the factorization and every statistic are the same bit for bit. The shifts are applied where they
+       count, in the weight passes and the rows of M
+     - ``seq_*`` (the checker's ``a_gram_shift_rule``), ``ldl_*`` and ``ssor_*`` with shifts drawn 0 to 15,
+       ``model_check``, ``model_ssor_numpy``
