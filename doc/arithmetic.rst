@@ -67,6 +67,19 @@ would come out nearly equal. For example, with seven layers at 30 dB, one at 0 d
 one port 40 dB louder in noise, raw-tile shifts leave the weak layer 5.7 dB below MMSE in a floating-point model
 of the 16-bit rows, where whitened-column shifts leave 0.005 dB.
 
+The shifts were put into the bit-accurate model before any RTL. With row exponents alone, the weights of the weak
+layer of eight spread over 0 to 30 dB at rho 0.7 delivered 0.319 dB below double-precision MMSE, and a near UE of
+the precoder 0.388 dB below RZF. With the shifts the same cases give 0.002 dB and 0.0035 dB
+(``make test T='model_case_layer_spread_corr07_0to30db,model_precoder_ue_gain_spread_corr07_30db'``), and no other
+accuracy case moved by more than a few thousandths of a decibel. ``python3 dv/model/test/rounding_budget.py``
+adds the roundings of the weight chain one at a time on 100 PRBs. With the shifts and layers over 0 to 30 dB at
+rho 0.7, the 16-bit Hw costs at most 0.0003 dB, the 16-bit rows of M 0.004 dB, and W16 and the column weighting
+nothing measurable, so no other rounding had to change. Beyond the specified conditions the rows of M are again
+the limit: 0.26 to 0.39 dB with layers over 0 to 50 dB, and 0.3 to 1.5 dB when one port carries noise 20 to 30 dB
+below the others (``--spread-db 50``, ``--odd-port-db -20``). A layer 60 dB below the others is limited by the
+16-bit Hw of its column under the tile's one exponent, because the column is rounded before it is shifted
+(:doc:`known_issues`).
+
 The Gram matrix below is formed on the unshifted columns. Shifting both of its operands would multiply ``G'_ij`` by
 ``2^(c_i + c_j)`` exactly, and the conversion to binary32 in :doc:`ldl` would then take the same power of two back
 off the exponent, so every bit of A would be the same. The whitening and Gram passes of a PRB interleave word by
