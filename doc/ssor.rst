@@ -285,8 +285,9 @@ Model and vectors
 ``dv/gen/ssor_fixed.py`` gives ``ssor_prb`` for one PRB and ``ssor_batch`` for many at once. Run as a script, it
 writes the inputs and outputs of random PRBs for testbenches, for example
 ``python3 dv/gen/ssor_fixed.py --count 200 --mixed --omega 192 --sweeps 3 --vectors build/ssor_vectors.txt``. Each
-PRB is a ``prb`` line (E, n, omega, sweeps, llr_scale and the Qm of each layer), its ``gram`` entries (i, j, real
-and imaginary part), ``em`` with the eight row exponents, eight ``row`` lines (erased flag, beta and the 16 mantissas) and n ``stat`` lines with
+PRB is a ``prb`` line (E, n, omega, sweeps, llr_scale and the Qm of each layer), a ``c`` line with the eight
+column shifts as eight hex digits (``c_7`` first), its ``gram`` entries (i, j, real and imaginary part), ``em`` with
+the eight row exponents, eight ``row`` lines (erased flag, beta and the 16 mantissas) and n ``stat`` lines with
 the binary32 bit patterns of sinr, gain and inv_diag. ``--mixed`` draws one to eight layers at powers from 0 to
 30 dB.
 
@@ -368,7 +369,12 @@ channel. The table gives the worst per-layer loss in dB against double-precision
      - 0.10
 
 The reported SINR error is the largest difference between the reported SINR and the true SINR of the same
-filter. Six squarings is the first count under 1 dB at every point, and no layer was erased. The i.i.d. figure at
+filter. Six squarings is the first count under 1 dB at every point, and no layer was erased. The table was made
+before the column shifts. With them (``ssor_corrections.py`` takes the shifts from the whitened columns unless
+``--no-shifts`` is given) two sweeps at rho 0.7 and 30 dB give 0.11 dB and a reported SINR error of 0.09 dB, and
+every other point of the table moves by 0.03 dB or less. With layer gains spread over 0 to 30 dB
+(``--spread-db 30``) the shifts take the worst loss at rho 0.7 from 1.74 to 0.03 dB with the weakest layer at
+0 dB, and from 8.17 to 0.33 dB with it at 10 dB, at any sweep count from one to four. The i.i.d. figure at
 30 dB is the loss of the block's 16-bit channel and weights, which exact mode has too.
 ``make test T=gen_ssor_squarings_corr07_30db`` repeats the hardest point on 2,000 channels and fails at 1 dB.
 
