@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Checks the layers of a case with an all-zero channel column on the reference model against doc/ldl.rst."""
+"""Checks the layers of a case with an all-zero channel column on the reference model against the specification."""
 
 import argparse
 import ctypes
@@ -107,7 +107,7 @@ def main():
                 problems.append(f"{where}: {int(np.count_nonzero(llr))} nonzero LLRs of {llr.size}")
             checked += 1
 
-    # The report of a zero layer counts its PRBs; doc/arithmetic.rst does not say whether its REs count
+    # A zero layer counts in its report's PRBs but gives no EVM sample, because its beta is 0
     for report, prbs in sorted(records.items()):
         record = report_record(lib, report)
         if record is None:
@@ -116,8 +116,9 @@ def main():
         sinr, mse, re_count, prb_count = record
         if prb_count != prbs:
             problems.append(f"report {report}: prb_count {prb_count}, expected {prbs}")
-        print(f"report {report}: sinr {sinr:.6g}, mse {mse:.6g}, re_count {re_count}, prb_count {prb_count} "
-              f"(re_count and mse not checked)")
+        if re_count != 0 or mse != 0.0:
+            problems.append(f"report {report}: re_count {re_count} and mse {mse:g}, expected 0 and 0")
+        print(f"report {report}: sinr {sinr:.6g}, mse {mse:.6g}, re_count {re_count}, prb_count {prb_count}")
 
     # The other layers' weights against MMSE, with the zero layers left out
     _, erased = effective_sinr.model_layer_values(lib, handle, layout)
@@ -132,7 +133,7 @@ def main():
     print(f"Zero layers {'PASS' if not problems and checked else 'FAIL'}: {checked} layers and PRBs, "
           f"{len(problems)} mismatches")
     if problems or not checked:
-        print("TEST FAILED: a zero layer differs from doc/ldl.rst")
+        print("TEST FAILED: a zero layer differs from the specification")
         return 1
     if not weights_ok:
         print("TEST FAILED: SINR of the weights outside the reference")
