@@ -147,10 +147,10 @@ module smo_ssor_fmt
       SSOR_ADJ_COLSHIFT: return two_e - ssor_exp_t'(2 * $signed(values.shift[col]));
       SSOR_ADJ_MOUT:
       return ssor_exp_t'(21) - two_e + ssor_exp_t'($signed(
-          prb.shift[row]
+          values.shift[row]
       )) + ssor_exp_t'($signed(
-          prb.shift[col]
-      ));
+          values.shift[col]
+      )) + ssor_exp_t'(values.col_shift[col]);
       default: return '0;
     endcase
   endfunction
@@ -260,6 +260,7 @@ module smo_ssor_fmt
   ssor_exps_t                        s1_exp_q;
   logic        [SMO_LAYERS-1:0][5:0] s1_first_shift_q;
   logic        [SMO_LAYERS-1:0][5:0] s1_second_shift_q;
+  logic        [SMO_LAYERS-1:0]      s1_swap_q;
 
   always_ff @(posedge clk) begin
     if (row_take) begin
@@ -270,11 +271,13 @@ module smo_ssor_fmt
         automatic ssor_exp_t e = first_exp[b];
         automatic ssor_exp_t first_shift;
         automatic ssor_exp_t second_shift;
-        if (first_zero || (!second_zero && second_exp[b] > e)) e = second_exp[b];
+        automatic logic second_larger = first_zero || (!second_zero && second_exp[b] > e);
+        if (second_larger) e = second_exp[b];
         if (second_zero) e = first_exp[b];
         first_shift  = e - first_exp[b];
         second_shift = e - second_exp[b];
         s1_exp_q[b] <= e;
+        s1_swap_q[b] <= second_larger;
         s1_first_shift_q[b] <= (first_zero || first_shift > 10'sd63) ? 6'd63 : 6'(first_shift);
         s1_second_shift_q[b] <= (second_zero || second_shift > 10'sd63) ? 6'd63 : 6'(second_shift);
         s1_first_q[b] <= first[b];
@@ -298,45 +301,67 @@ module smo_ssor_fmt
   assign fmt_cap_value = cmac_seq_res.gram[row_q].re;
   assign fmt_cap_exp   = first_exp[row_q];
 
-  // Stage 2: both terms aligned to the larger exponent of the entry
-  ssor_cwide_t [SMO_LAYERS-1:0] s2_first_q;
-  ssor_cwide_t [SMO_LAYERS-1:0] s2_second_q;
-  ssor_exps_t s2_exp_q;
+  // Stage 2: the term at the larger exponent as it is, and the other one shifted to that exponent. The term at
+  // the larger exponent has shift 0 (or both are zero), so one shifter per part does.
+  smo_cacc_t   [SMO_LAYERS-1:0] s2_kept_q;
+  ssor_cwide_t [SMO_LAYERS-1:0] s2_moved_q;
+  ssor_exps_t                   s2_exp_q;
 
   always_ff @(posedge clk) begin
     if (s1_q.valid) begin
       s2_pass_q <= s1_pass_q;
       s2_exp_q  <= s1_exp_q;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-        s2_first_q[b].re  <= ssor_wide_t'(s1_first_q[b].re) <<< s1_first_shift_q[b];
-        s2_first_q[b].im  <= ssor_wide_t'(s1_first_q[b].im) <<< s1_first_shift_q[b];
-        s2_second_q[b].re <= ssor_wide_t'(s1_second_q[b].re) <<< s1_second_shift_q[b];
-        s2_second_q[b].im <= ssor_wide_t'(s1_second_q[b].im) <<< s1_second_shift_q[b];
+        automatic smo_cacc_t widened;
+        automatic smo_cacc_t kept;
+        automatic smo_cacc_t moved;
+        automatic logic [5:0] shift;
+        widened.re = SMO_ACC_W'(s1_second_q[b].re);
+        widened.im = SMO_ACC_W'(s1_second_q[b].im);
+        kept = s1_swap_q[b] ? widened : s1_first_q[b];
+        moved = s1_swap_q[b] ? s1_first_q[b] : widened;
+        shift = s1_swap_q[b] ? s1_first_shift_q[b] : s1_second_shift_q[b];
+        s2_kept_q[b] <= kept;
+        s2_moved_q[b].re <= ssor_wide_t'(moved.re) <<< shift;
+        s2_moved_q[b].im <= ssor_wide_t'(moved.im) <<< shift;
       end
     end
   end
 
-  // Stage 3: the exact sum
+  // Stage 3: the exact sum. The bits above the kept term's 40 are added for both carries out of the lower
+  // bits, which then select one, so the carry does not ripple through all 64 bits.
   ssor_cwide_t [SMO_LAYERS-1:0] s3_sum_q;
   ssor_exps_t s3_exp_q;
+
+  function automatic ssor_wide_t exact_sum(input logic signed [SMO_ACC_W-1:0] kept,
+                                           input ssor_wide_t moved);
+    localparam int unsigned HIGH_W = SSOR_WIDE_W - SMO_ACC_W;
+    logic [SMO_ACC_W:0] low;
+    logic [ HIGH_W-1:0] high;
+    logic [ HIGH_W-1:0] high_carry;
+    low = {1'b0, kept} + {1'b0, moved[SMO_ACC_W-1:0]};
+    high = moved[SSOR_WIDE_W-1:SMO_ACC_W] + {HIGH_W{kept[SMO_ACC_W-1]}};
+    high_carry = moved[SSOR_WIDE_W-1:SMO_ACC_W] + {HIGH_W{kept[SMO_ACC_W-1]}} + HIGH_W'(1);
+    return {low[SMO_ACC_W] ? high_carry : high, low[SMO_ACC_W-1:0]};
+  endfunction
 
   always_ff @(posedge clk) begin
     if (s2_q.valid) begin
       s3_pass_q <= s2_pass_q;
       s3_exp_q  <= s2_exp_q;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-        s3_sum_q[b].re <= s2_first_q[b].re + s2_second_q[b].re;
-        s3_sum_q[b].im <= s2_first_q[b].im + s2_second_q[b].im;
+        s3_sum_q[b].re <= exact_sum(s2_kept_q[b].re, s2_moved_q[b].re);
+        s3_sum_q[b].im <= exact_sum(s2_kept_q[b].im, s2_moved_q[b].im);
       end
     end
   end
 
-  // Stage 4: magnitudes of the parts that nrm looks at (the lower triangle of a symmetrized pass)
+  // Stage 4: bit lengths of the parts that nrm looks at (the lower triangle of a symmetrized pass)
   stage_t s4_q;
   ssor_pass_t s4_pass_q;
   ssor_cwide_t [SMO_LAYERS-1:0] s4_sum_q;
   ssor_exps_t s4_exp_q;
-  logic [SMO_LAYERS-1:0][SSOR_WIDE_W-1:0] s4_mag_q;
+  logic [SMO_LAYERS-1:0][SSOR_LEN_W-1:0] s4_length_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -352,11 +377,10 @@ module smo_ssor_fmt
       s4_sum_q  <= s3_sum_q;
       s4_exp_q  <= s3_exp_q;
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-        s4_mag_q[b] <= ssor_magnitude(s3_sum_q[b].re);
-        if (!(s3_pass_q.step.sym && 3'(b) == s3_q.row)) begin
-          s4_mag_q[b] <= ssor_magnitude(s3_sum_q[b].re) | ssor_magnitude(s3_sum_q[b].im);
-        end
-        if (s3_pass_q.step.sym && 3'(b) > s3_q.row) s4_mag_q[b] <= '0;
+        automatic logic [SSOR_WIDE_W-1:0] magnitude = ssor_magnitude(s3_sum_q[b].re);
+        if (!(s3_pass_q.step.sym && 3'(b) == s3_q.row)) magnitude |= ssor_magnitude(s3_sum_q[b].im);
+        if (s3_pass_q.step.sym && 3'(b) > s3_q.row) magnitude = '0;
+        s4_length_q[b] <= ssor_bitlen(magnitude);
       end
     end
   end
@@ -390,15 +414,13 @@ module smo_ssor_fmt
   ssor_exp_t [SMO_LAYERS-1:0] row_top_q;
   ssor_exp_t matrix_top_q;
   ssor_exp_t row_top;
-  logic [SMO_LAYERS-1:0][SSOR_LEN_W-1:0] s4_length;
   ssor_exps_t s4_top;
 
   always_comb begin
     row_top = NO_TOP;
     for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
-      s4_length[b] = ssor_bitlen(s4_mag_q[b]);
-      s4_top[b] = ssor_exp_t'(s4_length[b]) - s4_exp_q[b];
-      if (s4_mag_q[b] != '0 && s4_top[b] > row_top) row_top = s4_top[b];
+      s4_top[b] = ssor_exp_t'(s4_length_q[b]) - s4_exp_q[b];
+      if (s4_length_q[b] != '0 && s4_top[b] > row_top) row_top = s4_top[b];
     end
   end
 
@@ -407,9 +429,9 @@ module smo_ssor_fmt
       for (int unsigned b = 0; b < SMO_LAYERS; b++) begin
         rows_q[s4_q.row][b] <= '{
             top: s4_top[b],
-            im_sticky: lost_bits(s4_sum_q[b].im, s4_length[b]),
-            im: to_buffer(s4_sum_q[b].im, s4_length[b]),
-            re: to_buffer(s4_sum_q[b].re, s4_length[b])
+            im_sticky: lost_bits(s4_sum_q[b].im, s4_length_q[b]),
+            im: to_buffer(s4_sum_q[b].im, s4_length_q[b]),
+            re: to_buffer(s4_sum_q[b].re, s4_length_q[b])
         };
       end
       row_top_q[s4_q.row] <= row_top;
