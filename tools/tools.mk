@@ -35,11 +35,11 @@ eq_cmd = python3 tools/eq.py --top $(1) --list $(2) --params "$(3)" --synth $(4)
 	$(if $(6),--netlist $(6))
 
 # Place and route of one unit under the stock OpenROAD flow, with laypnr in
-# the place of openroad at every stage
-# $(call pnr_cmd,config,work folder,top,synthesis folder,cores)
+# the place of openroad at every stage, up to the flow's target (finish by default)
+# $(call pnr_cmd,config,work folder,top,synthesis folder,cores[,flow target])
 pnr_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 	WORK_HOME=$(abspath $(2)) UNIT=$(3) SYNTH_FOLDER=$(abspath $(4)) NUM_CORES=$(5) \
-	OPENROAD_EXE=$(shell command -v laypnr) finish
+	OPENROAD_EXE=$(shell command -v laypnr) $(or $(6),finish)
 
 # Gate-level run of one top-level test on a netlist, from unknown values, with the cell models'
 # timing left out
