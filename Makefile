@@ -36,7 +36,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab synth synth-units eq pnr pnr-unit gate mutants formal coverage format format-check tool-versions clean FORCE
+.PHONY: all ci lint test elab synth synth-units eq pnr pnr-unit pnr-latency gate mutants formal coverage format format-check tool-versions clean FORCE
 
 all: lint test elab
 
@@ -143,14 +143,18 @@ pnr:
 	done; \
 	exit $$status
 
-pnr-unit: build/design/$(BUILD).f
-	@test "$(UNIT)" != smo_top || { echo "pnr-unit: name one unit, smo_top is laid out unit by unit"; exit 1; }
+# Reuse the netlist of make synth where it is newer than its sources
+PNR_NETLIST = \
 	if [ -f $(SYNTH_DIR)/netlist.v ] && [ -z "$$(find $$(cat $(LIST_$(BUILD))) $(SDC) tools/synth.tcl \
 			-newer $(SYNTH_DIR)/netlist.v)" ]; then \
-		echo "pnr-unit: $(SYNTH_DIR)/netlist.v is newer than its sources and is used as it is"; \
+		echo "$@: $(SYNTH_DIR)/netlist.v is newer than its sources and is used as it is"; \
 	else \
 		$(MAKE) --no-print-directory synth; \
 	fi
+
+pnr-unit: build/design/$(BUILD).f
+	@test "$(UNIT)" != smo_top || { echo "pnr-unit: name one unit, smo_top is laid out unit by unit"; exit 1; }
+	$(PNR_NETLIST)
 	rm -rf $(foreach kind,results logs reports objects,$(PNR_WORK)/$(kind)/asap7/$(PNR_NAME))
 	@mkdir -p $(PNR_WORK)
 	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),$(UNIT),$(SYNTH_DIR),$(PNR_CORES)) > $(PNR_WORK)/$(PNR_NAME).log 2>&1 \
@@ -161,6 +165,18 @@ pnr-unit: build/design/$(BUILD).f
 	$(call eq_cmd,$(UNIT),build/design/$(BUILD).f,$(if $(filter $(PRECODER_UNITS),$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR),build/eq/pnr_$(PNR_NAME),$(PNR_RESULTS)/6_final.v) \
 		| tee -a $(PNR_WORK)/$(PNR_NAME).summary.txt || status=1; \
 	exit $$status
+
+# One unit up to its clock tree, for the latency at its registers that the
+# port delays of syn/smo.sdc take. It leaves the layout folders as make pnr does.
+pnr-latency: build/design/$(BUILD).f
+	@test "$(UNIT)" != smo_top || { echo "pnr-latency: name one unit"; exit 1; }
+	$(PNR_NETLIST)
+	rm -rf $(foreach kind,results logs reports objects,$(PNR_WORK)/$(kind)/asap7/$(PNR_NAME))
+	@mkdir -p $(PNR_WORK)
+	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),$(UNIT),$(SYNTH_DIR),$(PNR_CORES),cts) \
+		> $(PNR_WORK)/$(PNR_NAME).latency.log 2>&1 \
+		|| { tail -n 30 $(PNR_WORK)/$(PNR_NAME).latency.log; exit 1; }
+	cat $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base/4_clock_latency.rpt
 
 # Gate-level runs of short top-level tests on the netlist of make synth (same BUILD), from
 # unknown values with the PDK's cell models. Too slow for ci.

@@ -40,8 +40,9 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # rst_n is timed from clock tree synthesis on, once placement has buffered it
 export PRE_CTS_TCL = $(CONFIG_DIR)time_reset.tcl
 
-# A second hold repair after the clock tree, see hold_first.tcl
-export POST_CTS_TCL = $(CONFIG_DIR)hold_first.tcl
+# A second hold repair after the clock tree (hold_first.tcl), then the
+# latency at the registers that smo.sdc's port delays take
+export POST_CTS_TCL = $(CONFIG_DIR)post_cts.tcl
 
 # Timing at each corner and the other sign-off counts, for pnr_report.py
 export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)signoff_report.tcl
