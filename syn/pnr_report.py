@@ -65,6 +65,14 @@ def signoff(reports):
     return figures
 
 
+def latency(reports):
+    path = reports / "6_clock_latency.rpt"
+    text = read(path)
+    return {corner: float(one(rf"^latency {corner} mean {NUMBER} earliest {NUMBER} latest {NUMBER}$",
+                              text, path)[0])
+            for corner in ("WC", "BC")}
+
+
 def drc_count(reports):
     # The router writes an empty file when no violation is left
     text = read(reports / "5_route_drc.rpt")
@@ -100,6 +108,10 @@ def main():
         figures = signoff(args.reports)
         drc = drc_count(args.reports)
         watts = power(args.reports)
+        clock = latency(args.reports)
+        from_inputs = [slack for _, _, slack in figures["paths"].get(("WC", "setup_from_inputs"), [])]
+        if not from_inputs:
+            raise Unreadable("6_signoff.rpt: no setup path from the inputs at WC")
     except Unreadable as error:
         print(f"pnr_report: {error}", file=sys.stderr)
         return 2
@@ -117,6 +129,8 @@ def main():
         f"router DRC violations:  {drc}",
         f"antenna nets:           {figures['antenna_nets']}",
         f"power WC / BC (mW):     {watts['WC'] * 1e3:.3f} / {watts['BC'] * 1e3:.3f}",
+        f"clock latency WC / BC:  {clock['WC']:.1f} / {clock['BC']:.1f} ps, mean at the registers",
+        f"setup WC from inputs:   worst {min(from_inputs):.1f} ps",
     ]
 
     failures = []

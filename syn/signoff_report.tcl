@@ -63,3 +63,18 @@ foreach corner $::env(CORNERS) {
       -group_path_count 10 -no_line_splits >> $signoff_path
   }
 }
+
+# Setup from the input ports alone. Their delays count the fast corner's
+# latency (smo.sdc), so at the slow corner they launch later than timed here
+# by the difference of the two latencies below.
+foreach corner $::env(CORNERS) {
+  set fileId [open $signoff_path a]
+  puts $fileId "paths $corner setup_from_inputs"
+  close $fileId
+  report_checks -path_delay max -from [all_inputs] -scenes $corner -format summary \
+    -group_path_count 1 -no_line_splits >> $signoff_path
+}
+
+# Latency of the routed tree at the registers
+source [file join [file dirname [info script]] clock_latency.tcl]
+write_clock_latency $::env(REPORTS_DIR)/6_clock_latency.rpt

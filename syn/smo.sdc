@@ -1,10 +1,43 @@
 # Timing constraints for smo_top and its units: one 480 MHz clock, times in ps
 
 set clock_period 2083
-set input_max [expr {0.30 * $clock_period}]
-set input_min [expr {0.05 * $clock_period}]
-set output_max [expr {0.30 * $clock_period}]
-set output_min [expr {0.02 * $clock_period}]
+
+# Port delays count the clock latency of the neighbouring registers on the
+# same tree: inputs launch and outputs are captured that much after the
+# ideal edge, on minimum and maximum delays alike. The figure is the mean
+# latency at the unit's own registers at the fast corner, from the clock-tree
+# report of make pnr-latency (4_clock_latency.rpt).
+# We take the fast corner's figure because hold there is where the ports
+# bind. The slow corner's would make every registered output buffered for
+# hold at the fast corner. At the slow corner the inputs are then timed as
+# launched earlier than they are, by the difference of the two latencies,
+# so pnr_report.py prints setup from the inputs beside both latencies.
+# smo_top and units with no figure get none.
+array set register_latency {
+  smo_jobq 126
+  smo_prec 130
+  smo_rd_dma 174
+  smo_tile 177
+  smo_wr_dma 136
+}
+
+# Measured on: smo_jobq, smo_rd_dma and smo_tile uplink (WC 207, 290 and
+# 302 ps), smo_prec and smo_wr_dma precoder (WC 209 and 234 ps)
+
+# Synthesis returns the design as an object, the layout tools by its name
+set design [current_design]
+if { ![string match smo_* $design] } {
+  set design [get_name $design]
+}
+set latency 0
+if { [info exists register_latency($design)] } {
+  set latency $register_latency($design)
+}
+
+set input_max [expr {0.30 * $clock_period + $latency}]
+set input_min [expr {0.05 * $clock_period + $latency}]
+set output_max [expr {0.30 * $clock_period - $latency}]
+set output_min [expr {0.02 * $clock_period - $latency}]
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
