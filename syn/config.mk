@@ -18,7 +18,10 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Slow corner for the flow's own steps, fast corner for hold. The macros have
-# one Liberty file each, which both corners read.
+# one Liberty file each, which both corners read. Every hold repair (at CTS,
+# in hold_first.tcl and after global routing) times both corners. The last
+# one works on global-route estimates, so routed wires can still take a few
+# ps of hold away at the fast corner.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
