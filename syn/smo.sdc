@@ -14,6 +14,7 @@ set clock_period 2083
 # so pnr_report.py prints setup from the inputs beside both latencies.
 # smo_top and units with no figure get none.
 array set register_latency {
+  smo_cmac 228
   smo_jobq 126
   smo_prec 130
   smo_rd_dma 174
@@ -22,7 +23,7 @@ array set register_latency {
 }
 
 # Measured on: smo_jobq, smo_rd_dma and smo_tile uplink (WC 207, 290 and
-# 302 ps), smo_prec and smo_wr_dma precoder (WC 209 and 234 ps)
+# 302 ps), smo_cmac, smo_prec and smo_wr_dma precoder (WC 370, 209 and 234 ps)
 
 # Synthesis returns the design as an object, the layout tools by its name
 set design [current_design]
