@@ -18,10 +18,7 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Slow corner for the flow's own steps, fast corner for hold. The macros have
-# one Liberty file each, which both corners read. Every hold repair (at CTS,
-# in hold_first.tcl and after global routing) times both corners. The last
-# one works on global-route estimates, so routed wires can still take a few
-# ps of hold away at the fast corner.
+# one Liberty file each, which both corners read.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -39,6 +36,12 @@ export DONT_BUFFER_PORTS = 1
 
 # Small units have wide buses: pins may take every track of their layers
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# Every hold repair (at CTS, in hold_first.tcl and after global routing)
+# times both corners. The last one works on global-route estimates, and the
+# routed wires then took up to 7 ps of hold away at the fast corner (smo_jobq
+# of the precoder build), so the flow's repairs aim 10 ps past zero.
+export HOLD_SLACK_MARGIN = 10
 
 # rst_n is timed from clock tree synthesis on, once placement has buffered it
 export PRE_CTS_TCL = $(CONFIG_DIR)time_reset.tcl
