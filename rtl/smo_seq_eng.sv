@@ -52,6 +52,7 @@ module smo_seq_eng
     output logic prec_seq_scale_ready,
     input smo_prec_scale_t prec_seq_scale,
     input smo_cmac_res_t cmac_seq_res,
+    input logic [SMO_LAYERS-1:0][SMO_IQ_W-2:0] gram_changes,
     // slot state
     input logic [SMO_SLOTS-1:0] white_valid,
     input logic [SMO_SLOTS-1:0][SMO_PORTS-1:0][SMO_WHITE_W-1:0] white_wp,
@@ -212,6 +213,16 @@ module smo_seq_eng
       if (mag[b]) bits = b + 1;
     end
     return bits > SMO_IQ_W - 1 ? SMO_CMAC_SHIFT_W'(bits - (SMO_IQ_W - 1)) : '0;
+  endfunction
+
+  // Leading zeros of a column's sign changes, 15 for a column of zeros and minus ones
+  function automatic logic [SMO_EXP_W-1:0] left_shift(input logic [SMO_IQ_W-2:0] changes);
+    logic [SMO_EXP_W-1:0] n;
+    n = SMO_EXP_W'(SMO_IQ_W - 1);
+    for (int b = 0; b < SMO_IQ_W - 1; b++) begin
+      if (changes[b]) n = SMO_EXP_W'(SMO_IQ_W - 2 - b);
+    end
+    return n;
   endfunction
 
   function automatic smo_cint16_t scale_word(input logic [SMO_WHITE_W-1:0] factor);
@@ -394,6 +405,12 @@ module smo_seq_eng
         prb_q[b].layer <= chan.cmd.layer;
         prb_q[b].exponent <= (SMO_EXP_W + 1)'(chan.exponent) +
             (SMO_EXP_W + 1)'(white_kmin[chan.cmd.slot]);
+      end
+      // Column shifts, complete from the readout wait on
+      if (front_q == FRONT_READOUT_WAIT && front_buf_q == b) begin
+        for (int j = 0; j < ROWS; j++) begin
+          prb_q[b].col_shift[j] <= j < int'(front_layers) ? left_shift(gram_changes[j]) : '0;
+        end
       end
     end
   end
@@ -687,6 +704,7 @@ module smo_seq_eng
       sel.op.last = weight_last_col;
       sel.op.reg_sel = weight_word_q;
       sel.col_source = SMO_SEQ_SRC_TILE;
+      sel.tile_shift = back_prb.col_shift[weight_col_q];
       for (int i = 0; i < ROWS; i++) begin
         sel.op.row_data[i] = m_q[i][weight_col_q];
       end

@@ -11,42 +11,62 @@ module smo_seq_issue
 #(
     parameter bit PRECODER = 1'b0
 ) (
-    input  logic           clk,
-    input  logic           rst_n,
+    input  logic                                          clk,
+    input  logic                                          rst_n,
     // select stage
-    input  smo_seq_issue_t sel,
-    input  logic           eng_sel_valid,
-    input  logic           eng_acc_claim,
-    output logic           ssor_reserve,
-    output logic           ssor_acc_busy,
-    input  smo_word8_t     tile_seq_chan_rd_data,
+    input  smo_seq_issue_t                                sel,
+    input  logic                                          eng_sel_valid,
+    input  logic                                          eng_acc_claim,
+    output logic                                          ssor_reserve,
+    output logic                                          ssor_acc_busy,
+    input  smo_word8_t                                    tile_seq_chan_rd_data,
+    // sign changes of each layer column over the engine's last Gram pass
+    output logic           [SMO_LAYERS-1:0][SMO_IQ_W-2:0] gram_changes_q,
     // smo_ssor operations
-    input  logic           ssor_seq_op_valid,
-    output logic           seq_ssor_op_ready,
-    input  smo_ssor_op_t   ssor_seq_op,
+    input  logic                                          ssor_seq_op_valid,
+    output logic                                          seq_ssor_op_ready,
+    input  smo_ssor_op_t                                  ssor_seq_op,
     // array
-    output smo_cmac_op_t   seq_cmac_op,
-    output logic           seq_jobq_array_busy
+    output smo_cmac_op_t                                  seq_cmac_op,
+    output logic                                          seq_jobq_array_busy
 );
 
-  smo_seq_issue_t       issue_q;
-  logic                 issue_valid_q;
-  logic                 issue_shift_q;
-  logic                 issue_reserved_q;
-  smo_cmac_op_t         op_q;
-  logic                 op_valid_q;
-  logic                 op_shift_q;
-  logic                 op_reserved_q;
-  logic                 op_accumulates;
-  logic                 issue_accumulates;
-  logic                 slot_empty;
-  logic                 pass_open_ok;
-  logic                 ssor_owner_q;
-  logic                 ssor_take;
-  logic                 ssor_acc_grant;
-  logic                 ssor_shift_grant;
-  logic                 ssor_offer;
-  logic           [1:0] ssor_ahead;
+  smo_seq_issue_t                 issue_q;
+  logic                           issue_valid_q;
+  logic                           issue_shift_q;
+  logic                           issue_reserved_q;
+  smo_cmac_op_t                   op_q;
+  logic           [SMO_EXP_W-1:0] op_row_shift_q;
+  logic           [SMO_EXP_W-1:0] op_col_shift_q;
+  logic                           op_valid_q;
+  logic                           op_shift_q;
+  logic                           op_reserved_q;
+  logic                           op_accumulates;
+  logic                           issue_accumulates;
+  logic                           slot_empty;
+  logic                           pass_open_ok;
+  logic                           ssor_owner_q;
+  logic                           ssor_take;
+  logic                           ssor_acc_grant;
+  logic                           ssor_shift_grant;
+  logic                           ssor_offer;
+  logic           [          1:0] ssor_ahead;
+
+  function automatic smo_word8_t shift_word(input smo_word8_t word,
+                                            input logic [SMO_EXP_W-1:0] shift);
+    smo_word8_t shifted;
+    for (int c = 0; c < SMO_SAMPLES_PER_WORD; c++) begin
+      shifted[c].re = word[c].re <<< shift;
+      shifted[c].im = word[c].im <<< shift;
+    end
+    return shifted;
+  endfunction
+
+  // Bit k is set where bits k + 1 and k of a part differ. A column may be
+  // shifted left by the leading zeros of the OR of this over all its parts.
+  function automatic logic [SMO_IQ_W-2:0] sign_changes(input smo_cint16_t v);
+    return (v.re[SMO_IQ_W-1:1] ^ v.re[SMO_IQ_W-2:0]) | (v.im[SMO_IQ_W-1:1] ^ v.im[SMO_IQ_W-2:0]);
+  endfunction
 
   function automatic logic accumulates(input smo_cmac_mode_e mode);
     return mode == SMO_CMAC_GRAM || mode == SMO_CMAC_WSIZE || mode == SMO_CMAC_WLOAD ||
@@ -111,14 +131,35 @@ module smo_seq_issue
     end
   end
 
+  // Column sizes. The engine's Gram pass reads each port of every layer once
+  // from the transposer, which holds the words as the whitening wrote them
+  // back (or as the channel copy read them). Its row operands here give each
+  // column's largest part from a register, off the tile read path and without
+  // another load on the engine's grant. smo_ssor's products never pass here.
+  always_ff @(posedge clk) begin
+    if (issue_valid_q && issue_q.op.mode == SMO_CMAC_GRAM) begin
+      for (int j = 0; j < SMO_LAYERS; j++) begin
+        gram_changes_q[j] <= (issue_q.op.first ? '0 : gram_changes_q[j]) |
+            sign_changes(issue_q.op.row_data[j]);
+      end
+    end
+  end
+
+  // The column shift of a weight pass is applied after the operation register,
+  // so that the tile read data keeps its path into it unchanged. Only the
+  // transposed load takes the channel word on the rows with a shift.
   always_ff @(posedge clk) begin
     if (issue_valid_q) begin
       op_q <= issue_q.op;
+      op_row_shift_q <= '0;
+      op_col_shift_q <= '0;
       if (issue_q.row_source == SMO_SEQ_SRC_TILE) begin
-        op_q.row_data <= tile_seq_chan_rd_data;
+        op_q.row_data  <= tile_seq_chan_rd_data;
+        op_row_shift_q <= PRECODER ? issue_q.tile_shift : '0;
       end
       if (issue_q.col_source == SMO_SEQ_SRC_TILE) begin
-        op_q.col_data <= tile_seq_chan_rd_data;
+        op_q.col_data  <= tile_seq_chan_rd_data;
+        op_col_shift_q <= issue_q.tile_shift;
       end
     end
   end
@@ -143,6 +184,8 @@ module smo_seq_issue
 
   always_comb begin
     seq_cmac_op = op_q;
+    seq_cmac_op.row_data = shift_word(op_q.row_data, op_row_shift_q);
+    seq_cmac_op.col_data = shift_word(op_q.col_data, op_col_shift_q);
     seq_cmac_op.valid = op_valid_q;
     seq_cmac_op.gram_shift = op_shift_q;
     if (ssor_acc_grant) begin
