@@ -37,11 +37,18 @@ export DONT_BUFFER_PORTS = 1
 # Small units have wide buses: pins may take every track of their layers
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Every hold repair (at CTS, in hold_first.tcl and after global routing)
+# times both corners. The last one works on global-route estimates, and the
+# routed wires then took up to 7 ps of hold away at the fast corner (smo_jobq
+# of the precoder build), so the flow's repairs aim 10 ps past zero.
+export HOLD_SLACK_MARGIN = 10
+
 # rst_n is timed from clock tree synthesis on, once placement has buffered it
 export PRE_CTS_TCL = $(CONFIG_DIR)time_reset.tcl
 
-# A second hold repair after the clock tree, see hold_first.tcl
-export POST_CTS_TCL = $(CONFIG_DIR)hold_first.tcl
+# A second hold repair after the clock tree (hold_first.tcl), then the
+# latency at the registers that smo.sdc's port delays take
+export POST_CTS_TCL = $(CONFIG_DIR)post_cts.tcl
 
 # Timing at each corner and the other sign-off counts, for pnr_report.py
 export POST_FINAL_REPORT_TCL = $(CONFIG_DIR)signoff_report.tcl
