@@ -23,20 +23,29 @@ Failing tests
   clipped sample of data symbol 1, subcarrier 9 gives one LLR at +-127 with the wrong sign on layers 0 and 2. The
   confident sign check fails on those two LLRs. Since the median noise floor the weights are within 0.009 dB of
   MMSE and the reported SINR within 0.006 dB, so only the case's own clipping is left.
-* ``model_case_layer_spread_corr07_0to30db`` (and its ``top_case_`` twin and the twin's ``_precoder`` twin):
-  with eight layers from 0 to 30 dB per port on correlated ports (rho 0.7), the weights of one layer of one PRB
-  deliver 0.32 dB less than MMSE (15.56 dB against 15.88 dB, PRB 2, lane 4), and its report is 0.32 dB above
-  what they deliver. The reported SINR is within 0.006 dB. Even with one exponent per row, the 16-bit row of a
-  weak layer rounds its entries toward the strong columns to about 2^-16 of the row's largest entry, and that
-  step times a strong layer's Gram diagonal still leaks into the weak layer. The i.i.d. twin is within 0.175 dB
-  and the SSOR twins pass their 1 dB limit.
-* ``model_precoder_ue_gain_spread_corr07_30db`` and ``top_case_precoder_ue_gain_spread_corr07_30db``: with UE
-  gains of 0, -10, -20 and -30 dB on correlated ports (rho 0.7), a near UE's layer reaches 44.60 dB against
-  44.99 dB for RZF (PRB 83, layer 0), 0.39 dB apart. The model's own weights give the same figure, and RZF's
-  weights rounded to 16 bits lose nothing, while a double-precision emulation of 16-bit rows of M with one
-  exponent per row loses 0.44 dB on that PRB. The near UE's row of M has its largest entry toward a far UE's
-  column, 9 times its diagonal on that PRB, so the diagonal keeps about 12 bits. The i.i.d. case is within
-  0.16 dB.
+* ``top_case_weak_layer_60db_below`` (with its ``_dead_port``, ``_snr60`` and ``_snr60_dead_port`` variants, their
+  ``ssor_`` twins but ``ssor_weak_layer_60db_below`` itself, their ``_precoder`` twins and their ``model_case_``
+  runs, 21 tests): one layer 60 dB below three others. The whitened channel is rounded to 16 bits under the tile's
+  one exponent before its column shift is applied, so the weak column keeps about 4 LSB RMS (``c_j`` of 10 to 12)
+  and the Gram matrix sees that rounding. The reported SINR of the weak layer is 0.58 dB from double-precision MMSE
+  (-15.55 against -14.98 dB, PRB 200, lane 3), with its weights within 0.028 dB, and 2.13 dB with a dead port
+  beside it (weights 0.53 dB). The SSOR twins with a dead port or at 60 dB miss their 1 dB by 2.11 and 2.36 dB.
+  ``python3 dv/gen/whitened_rounding.py`` puts the cost of that rounding alone at 0.03, 0.11, 0.18 and 0.39 dB
+  for gaps of 40, 50, 55 and 60 dB (200 PRBs a gap), so the specified 0 to 30 dB range is not touched. One
+  exponent per channel column in smo_tile would keep the weak column's bits; it was not built. Every RTL output
+  of these cases equals the reference model's bit for bit.
+* The ``_snr60`` variants above also show a limit of the LLR scaling: with the strong layers at about 75 dB SINR
+  and ``llr_scale`` 512, ``beta`` stops at its 18-bit limit (262,143) and 1,948 of 5,616 LLRs of 256-QAM layers
+  come out at +-127 with the wrong sign, in the model and the RTL alike. ``beta`` grows as
+  ``8 d_Q^2 s SINR``, so 256-QAM reaches the limit near 64.5 dB SINR at ``llr_scale`` 512, far above the
+  specified 30 dB. A host that expects such SINRs must lower ``llr_scale``.
+* ``model_case_ssor_noise_quiet_port_20db``: one port with noise 20 dB below the others, eight layers at 20 dB,
+  rho 0.7, SSOR with two sweeps. The weights deliver up to 42.9 dB below MMSE, and the reported SINR is as low
+  as what they deliver (within 0.21 dB), so the LLRs are under-confident rather than wrong. The quiet port is
+  up to eight times the others in amplitude after whitening, the scaled A has an eigenvalue far below the rest, and
+  six squarings do not resolve it, as in the unit-directions case above. The figure was the same before the
+  column shifts. Exact mode passes the same case (0.055 dB over its 6 PRBs, ``model_case_noise_quiet_port_20db``)
+  but is close to its limit, see "Precision" below.
 * ``ldl_precoder_tiny_alpha`` and ``ldl_prec_model_xcheck_tiny_alpha``: smo_ldl given a precoding alpha of 2^-20
   or less on near-dependent layers overflows binary32 (floored pivots with reciprocals near 2^20 and above). The RTL
   saturates the exponent and goes on with the value, the unit model keeps IEEE infinities and NaNs, and the job
@@ -44,6 +53,27 @@ Failing tests
   now requires ``1 <= alpha < 2^64``, so the block never gives smo_ldl such an alpha; the same near-dependent cases
   at alpha 1, the smallest value allowed, pass bit-exact. The tests stay as a record of the unit's behaviour
   outside the range.
+
+Precision
+---------
+
+These were found with the bit-accurate model on cases outside the specified conditions. None is a failing test.
+
+* A port whose noise is 20 dB or more below the others and which carries channel costs exact mode more than its
+  0.25 dB. With layers over 0 to 30 dB at rho 0.7 the weights deliver 0.45, 1.43 and 1.43 dB below MMSE with
+  the port 20, 25 and 30 dB quieter, and 0.18 and 0.50 dB with eight layers at 20 dB and the port 20 and 30 dB
+  quieter (20 to 40 PRBs a point, cases made from ``layer_spread_corr07_0to30db`` and ``noise_quiet_port_10db``
+  by changing the port's offset and run through ``dv/gen/run_case.py --target model``). Before the column shifts
+  the same points gave 8.9 to 12.5 dB. The reported SINR stays within 0.04 dB of MMSE, so these LLRs are a little
+  over-confident. ``python3 dv/model/test/rounding_budget.py --odd-port-db -30`` puts the loss in the 16-bit rows
+  of M: the quiet port is up to eight times the others after whitening and gives every column a common strong
+  direction, which each row of M must cancel to better than its 16 bits. Real-valued column scales in double
+  precision still leave 0.42 to 0.58 dB at -30 dB, and a noise floor two powers of four below the median instead of
+  three trades this loss for the floor's own (0.99 dB with the port 20 dB quieter), so no change was made.
+* Layers spread over more than 40 dB lose more than 0.25 dB on the weights: 0.031, 0.29 and 2.4 dB at 0 to 40,
+  0 to 50 and 0 to 60 dB at rho 0.7 (40 PRBs each, the same script), again in the rows of M.
+* The lowest row exponent a kept detection row can take, ``em_i = -13``, is reached by no test. The testbenches of
+  smo_ldl reach 0 to 39, and the checker asserts the range on every row.
 
 Timing
 ------
@@ -71,12 +101,12 @@ figures are not sign-off figures; the units laid out so far are listed under "La
      - -247 ps
      - ``make synth BUILD=precoder``
    * - smo_ssor
-     - +19 ps
-     - -164 ps
+     - +44 ps
+     - -150 ps
      - ``make synth UNIT=smo_ssor``
    * - smo_ldl, uplink / precoder
-     - +7 / 0 ps
-     - -238 / -277 ps
+     - +8 / +5 ps
+     - -224 / -198 ps
      - ``make synth UNIT=smo_ldl`` (``BUILD=precoder``)
    * - smo_cmac, uplink / precoder
      - +31 / +5 ps
@@ -87,8 +117,8 @@ figures are not sign-off figures; the units laid out so far are listed under "La
      - -120 ps
      - ``make synth UNIT=smo_sinr``
    * - smo_seq, uplink / precoder
-     - +13 / +71 ps
-     - -100 / +29 ps
+     - +19 / -15 ps
+     - -217 / -38 ps
      - ``make synth UNIT=smo_seq`` (``BUILD=precoder``)
    * - smo_wr_dma, uplink / precoder
      - +90 / +9 ps
@@ -119,8 +149,9 @@ figures are not sign-off figures; the units laid out so far are listed under "La
      - +95 ps
      - ``make synth UNIT=smo_stat_mux``
 
-The two smo_top rows and the smo_seq rows are from runs after the two sequencer changes below (the tile read
-address and the norm sums). Before them the top gave +4 ps and -501 ps (uplink) and +16 ps and -309 ps
+The smo_seq, smo_ldl and smo_ssor rows are from runs on the RTL with the column shifts. The two smo_top rows are
+from runs after the two sequencer changes below (the tile read address and the norm sums) and before the column
+shifts; the top was not synthesized again. Before them the top gave +4 ps and -501 ps (uplink) and +16 ps and -309 ps
 (precoder), and smo_seq alone +7 / +28 ps and -89 / -231 ps. The unit rows of the precoder
 build and the uplink rows of smo_cmac, smo_wr_dma, smo_tile and smo_jobq were run alone for each unit
 during that work; the other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink netlist
@@ -165,7 +196,9 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
   tree for the leading-bit search of the readout (-217 ps to -172 ps) and the conversion of beta as a step of the
   scalar program rather than in the output path (-172 ps to -135 ps, the leading-bit search into the readout
   buffer then being the worst path). Splitting the matrix store into one array per slot, which changes no logic,
-  moved the worst path to the rounding and gave -164 ps. No further attempt was made.
+  moved the worst path to the rounding and gave -164 ps. The area work that came with the column shifts (the
+  readout keeps bit lengths instead of magnitudes and shifts only the smaller term, and the 64-bit sum takes a
+  carry select) gives -150 ps and +44 ps by the layout estimate (:doc:`units/ssor`).
 * smo_ldl went from -141 ps to -246 ps under ideal clocks when it was split into files, because synthesis built
   the program's group chain differently. A table lookup of the upper-triangle index was tried and dropped
   (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). With one exponent per row of M,
@@ -173,7 +206,10 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
   multiplier's partial products, which neither change touched and which moved by up to 100 ps between runs. The
   same changes with the 40-bit rounding gave -190 ps and -180 ps, with the rounding of the rows at -166 ps in the
   precoder build; the 17-bit rounding takes the output stage out of the twenty worst paths in both builds.
-* smo_seq's worst path alone is the output stage into its FIFO, in both builds. It had no attempt of its own.
+* smo_seq's worst ideal-clock path alone is the output stage into its FIFO in the uplink build. In the precoder
+  build the worst path by the layout estimate is the norm add of smo_seq_prec, -15 ps, which the column shifts do
+  not touch but which moved between +73 and -15 ps as the column sizes were placed in three ways. The placement
+  that loads no control net was kept (:doc:`units/seq`). The unit's layout is the sign-off for it (below).
 * smo_wr_dma meets the clock alone in the uplink build (+41 ps). In the precoder build the writer's run address
   misses by 86 ps under ideal clocks after two attempts, which moved the grid handshake off the byte counters.
 * smo_jobq misses by 20 ps alone in the uplink build, from the input ``seq_jobq_array_busy`` (given 30% of the
@@ -266,7 +302,11 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
 * The proofs of smo_seq and smo_ldl in the table were run before the row exponents of M reached them. On the
   merged RTL, smo_seq (67,555 / 73,446 cells, 94 s / 57 s) and smo_ldl (238,945 / 241,507 cells, 258 s / 264 s)
   were proved equal again in the uplink and precoder builds. The one-context smo_ssor (210,561 cells) was proved
-  equal to its RTL on its final version (``make eq UNIT=smo_ssor``).
+  equal to its RTL on its final version (``make eq UNIT=smo_ssor``). With the column shifts, smo_seq and smo_ldl
+  were proved equal again in both builds and smo_ssor in its one build, on the RTL that was merged
+  (``make eq UNIT=smo_seq``, ``make eq UNIT=smo_ldl``, each also with ``BUILD=precoder``, and
+  ``make eq UNIT=smo_ssor``). smo_ssor's area steps were each proved equal to their own RTL; no proof compares
+  the RTL before and after them, whose outputs rest on the unit's and the top's bit-exact tests.
 
 Layout
 ------
