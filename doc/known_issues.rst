@@ -397,16 +397,18 @@ Performance and sizes
   Every exact PRB still gets through once the SSOR PRBs ahead of it are done, but it waits up to the SSOR job's
   length, 2.2 times its own job's.
 * smo_ssor alone takes 1,246 cycles per 8-layer PRB at full rate (``make test T=ssor_perf_alder``), against 954
-  with the two PRB contexts of the earlier design. Its state is 41,262 bits of flops by the RTL count (5.04 KiB,
-  within the specification's 6 KiB), and ``make synth UNIT=smo_ssor`` counts 38,626 registers.
-* smo_ssor's synthesized area is 28,984 um2 (``make synth UNIT=smo_ssor``), above the specification's limit of
-  half of smo_cmac's 49,877 um2 (24,938 um2). The first synthesis of the one-context design gave 31,619 um2, and a
-  second attempt, which limits each read port of the matrix store to the slots the program reads through it, gave
-  29,249 um2 (28,984 um2 after the timing changes). No further attempt was made. Flops are 39% of the area. By
-  reading, the largest parts left are the readout's 64-bit exact sums (16 parts of alignment, sum, magnitude and
-  scaling, and about 7.8 Kbit of pipeline registers) and the write enables of the 18 Kbit matrix store. A
-  narrower readout would need the exact sums of :doc:`ssor` to be rounded before they are added, which changes
-  the arithmetic and was not done.
+  with the two PRB contexts of the earlier design. Its state is 39,982 bits of flops by the RTL count (4.88 KiB,
+  within the specification's 6 KiB), and ``make synth UNIT=smo_ssor`` counts 37,343 registers.
+* smo_ssor's synthesized area is 27,931 um2 (``make synth UNIT=smo_ssor``), above the specification's limit of
+  half of smo_cmac's 49,877 um2 (24,938 um2) by 2,993 um2. The first synthesis of the one-context design gave
+  31,619 um2, and a second attempt, which limits each read port of the matrix store to the slots the program
+  reads through it, gave 29,249 um2 (28,897 um2 in a later run of the same RTL). With the column shifts the unit
+  gave up 966 um2 more without changing an output bit or a cycle: A'_ii is no longer registered, the readout
+  keeps bit lengths instead of 64-bit magnitudes and shifts only the term at the smaller exponent, chain 0's
+  matrices sit in slots that the read ports reach with fewer inputs, and the upper 24 bits of the 64-bit sum take
+  a carry select (:doc:`units/ssor`). By reading, the largest part left is the write enable of each of the
+  18,432 flops of the matrix store, which synthesis builds as a multiplexer because the flow excludes clock
+  gating cells; about 2,000 um2 by estimate, not measured.
 * smo_ldl keeps about 2,200 flops (the job's noise variances, ``f_p``, ``k_p`` and the prefix count of the noise
   floor) that serve only the whitening of a job, some 70 cycles a job, and no PRB (``make synth UNIT=smo_ldl``,
   26,536 registers). They are listed in :doc:`units/ldl` and not cut.
