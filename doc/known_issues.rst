@@ -466,6 +466,10 @@ Verification
   deliberate test bug (mutant row m39), but a framing fault of smo_prec would be caught only where the checker
   runs, in simulation.
 * The scoreboard's own check of the grid bursts is exercised by ``top_precoder_scoreboard_selftest``.
+* ``noise_floor.seed_value`` takes only the first eight characters of a seed name, so every point of
+  ``gen_noise_floor_dead_port`` (names beginning ``noise-fl``) draws the same channels. The figures are still
+  worst cases over 300 PRBs, but the points are not independent draws. It was left as it is because a fix changes
+  the figures that chose the noise floor.
 * Mutant m38 (smo_prec's reset value of the scale factors) is killed by ``prec_random_aspen`` but passes every
   top-level test tried, which is expected if the factors are always written before they are used.
 * The upper clamp of ``a_i`` at ``recip(alpha)`` is reached only by the directed unit case
