@@ -34,10 +34,11 @@ issues below.
 - QPSK, 16-QAM, 64-QAM and 256-QAM per layer, mixed in one PRB; exact max-log LLRs saturated to 8 bits.
 - Up to 64 PRB groups, 32 UEs and 64 UE layers per job; per-UE LLR addressing in NR layer-mapping and
   frequency-first order; per-layer SINR and EVM report records; completion ring and level interrupt.
-- Weights kept precise across unequal layers and ports: the rows of M = diag(lambda) A^-1 are handed to the array
-  with one exponent each, so a layer 30 dB below another in the same PRB keeps its precision, and the noise
-  variances are floored at 2^-6 of the median port's, so a dead antenna costs the other ports nothing while a port
-  with a blocker keeps its own, smaller weight.
+- Weights kept precise across unequal layers and ports: each column of the whitened channel is read at full scale
+  through its own left shift, column j of M = diag(lambda) A^-1 is scaled back by the same power of two, and each
+  row of M has its own exponent, so a layer 30 dB below the others in the same PRB, or a near UE of the precoder
+  beside far ones, keeps its 16 bits. The noise variances are floored at 2^-6 of the median port's, so a dead
+  antenna costs the other ports nothing while a port with a blocker keeps its own, smaller weight.
 - Two job slots, read reorder buffer for 32 outstanding reads in any order, 128 outstanding writes, 4 KiB burst
   splitting, read and write errors confined to their own job.
 - SSOR mode for short jobs, in both builds: the job's one to four symmetric sweeps with its relaxation factor give
@@ -60,21 +61,24 @@ issues below.
 | Array busy during the full-slot job | at least 65% | 96.6% (one UE), 91.7% (eight UEs) | the same tests, PERF_ARRAY / cycles |
 | Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0005 dB | `make test T='top_case_accuracy_*'` |
 | Effective SINR of QPSK layers measured from the LLRs, 0 to 30 dB after equalization, both channel models | within 0.25 dB | within 0.082 dB | `make test T='top_case_effective_sinr_*'` |
-| Eight layers of one PRB spread over 0 to 30 dB, SINR the weights deliver against double-precision MMSE | within 0.25 dB | 0.175 dB (i.i.d.), 0.32 dB on one layer (rho 0.7, missed) | `make test T='top_case_layer_spread_*'` |
+| Eight layers of one PRB spread over 0 to 30 dB, SINR the weights deliver against double-precision MMSE | within 0.25 dB | 0.001 dB (i.i.d.), 0.002 dB (rho 0.7) | `make test T='top_case_layer_spread_*0to30db'` |
+| The same spread at rho 0.7 beside one port 20 dB or 40 dB louder in noise, exact and SSOR | the mode's target | 0.001 dB exact, 0.012 dB SSOR | `make test T='top_case_*layer_spread_corr07_loud_port_*'` |
+| One layer of each modulation per PRB with kmin above 0, LLRs against the reference model | bit-exact, within 0.25 dB | bit-exact, met | `make test T='top_case_single_layer_each_modulation*'` |
 | Two 4-layer UEs 20 dB apart; a 1-layer QPSK group beside an 8-layer 256-QAM group 25 dB apart | within 0.25 dB | met | `make test T='top_case_two_ues_20db_apart*,top_case_groups_25db_apart*'` |
-| A dead port (zero samples, zero variance) beside 31 ports, delivered SINR, exact and SSOR, 0 to 30 dB | within 0.25 dB | worst 0.14 dB over 2,000 PRBs a point | `make test T=gen_noise_floor_dead_port` (300 PRBs a point) |
+| A dead port (zero samples, zero variance) beside 31 ports, delivered SINR, exact and SSOR, 0 to 30 dB | within 0.25 dB | worst 0.109 dB over 300 PRBs a point | `make test T=gen_noise_floor_dead_port` |
 | One port 36 dB louder in noise, one port 10 dB quieter, exact and SSOR | the mode's target | met | `make test T='top_case_noise_*,top_case_ssor_noise_*'` |
-| SSOR, two sweeps, per-layer SINR (reported and delivered by the weights) against double-precision MMSE, 0 to 30 dB, both channel models | within 1 dB of exact mode | within 0.034 dB of MMSE (exact mode is within 0.0005 dB) | `make test T='top_case_ssor_accuracy_*'` |
-| SSOR with one and four sweeps, omega 0.5 to 1.5 | within 1 dB of exact mode | within 0.034 dB of MMSE | `make test T='top_case_ssor_sweeps*'` |
+| SSOR, two sweeps, per-layer SINR (reported and delivered by the weights) against double-precision MMSE, 0 to 30 dB, both channel models | within 1 dB of exact mode | within 0.023 dB of MMSE (exact mode is within 0.0005 dB) | `make test T='top_case_ssor_accuracy_*'` |
+| SSOR with one and four sweeps, omega 0.5 to 1.5 | within 1 dB of exact mode | within 0.017 dB of MMSE | `make test T='top_case_ssor_sweeps*'` |
 | 273 PRBs, one 8-layer UE, 256-QAM, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 393,936 cycles (missed) | `make test T=top_ssor_speed_2sym` |
 | The same job with 4 data symbols: exact / SSOR | measured | 171,501 / 385,516 cycles | `make test T=top_ssor_speed_4sym` |
 | An exact job behind a 4-symbol SSOR job in the other slot | measured | done at 552,160 cycles, against 171,904 alone | `make test T=top_ssor_pair_4sym` |
-| smo_ssor state | at most 6 KiB of flops, in arrays of at most 4,096 bits | 41,262 bits by the RTL count, 38,626 registers | `make synth UNIT=smo_ssor` |
-| smo_ssor area | at most half of smo_cmac's (24,938 um2) | 28,984 um2 (missed) | `make synth UNIT=smo_ssor` |
+| smo_ssor state | at most 6 KiB of flops, in arrays of at most 4,096 bits | 39,982 bits by the RTL count, 37,343 registers | `make synth UNIT=smo_ssor` |
+| smo_ssor area | at most half of smo_cmac's (24,938 um2) | 27,931 um2 (missed) | `make synth UNIT=smo_ssor` |
 | Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols, doorbell to interrupt | at most 240,000 cycles | 230,969 cycles, array busy 91.7% | `make test T=top_precoder_full_slot` |
 | Same job as eight 1-layer UEs | at most 240,000 cycles | 231,881 cycles, array busy 91.4% | `make test T=top_precoder_full_slot_eight_ues` |
-| Precoding: per-layer SINR at each UE from the output grid against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0111 dB, grid bit-exact with the model | `make test T='top_case_precoder_accuracy_*'` |
-| Precoding with the UEs' channel gains spread over 30 dB, SINR at each UE against double-precision RZF | within 0.25 dB | 0.16 dB (i.i.d.), 0.39 dB on one layer (rho 0.7, missed) | `make test T='top_case_precoder_ue_gain_spread_*'` |
+| Precoding: per-layer SINR at each UE from the output grid against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB, grid bit-exact with the model | `make test T='top_case_precoder_accuracy_*'` |
+| Precoding with the UEs' channel gains spread over 30 dB, SINR at each UE against double-precision RZF | within 0.25 dB | 0.0026 dB (i.i.d.), 0.0035 dB (rho 0.7) | `make test T='top_case_precoder_ue_gain_spread_*'` |
+| Precoding to eight UEs whose column shifts run from 0 to 15 | within 0.25 dB | 0.0023 dB | `make test T=top_case_precoder_ue_column_shifts_0to15` |
 | SRAM of the uplink build | at most 32 KiB | 28.547 KiB (42 fakeregfile_64x64, 42 fakeregfile_32x46) | `make synth` |
 | Real 16x16 multipliers in the array | exactly 256 | 256, each built as a 16x8 and a 16x9 partial product (the factorization unit adds 38 of 24x12) | `make synth` |
 | Multipliers of the precoder build | equal to the uplink build's | 256 pairs and 38 of 24x12, the same as the uplink build | `make synth BUILD=precoder` |
