@@ -167,13 +167,15 @@ module tb_ldl #(
     SHIFT_TILE,
     SHIFT_ZERO,
     SHIFT_FULL,
-    SHIFT_SPREAD
+    SHIFT_SPREAD,
+    SHIFT_LAST_ZERO
   } shift_mode_e;
   shift_mode_e shift_mode = SHIFT_RANDOM;
   int unsigned shift_state;
   int shift_driven[16];
   int fixed_mod = -1;
   int last_em[8];
+  int last_m16[128];
   int kept_em_min = 127;
   int kept_em_max = -128;
 
@@ -558,6 +560,7 @@ module tb_ldl #(
         SHIFT_ZERO: shift[col] = 0;
         SHIFT_FULL: shift[col] = 15;
         SHIFT_SPREAD: shift[col] = 15 - 2 * col;
+        SHIFT_LAST_ZERO: shift[col] = (col == n - 1) ? 0 : 15;
         default: shift[col] = next_random_shift();
       endcase
       if (col >= n) shift[col] = 0;
@@ -618,6 +621,7 @@ module tb_ldl #(
                   gain_bits, invd_bits, residual, min_pivot, g_max);
     check_row_peaks(n, m16, em, $sformatf("PRB %0d kind %0d", prb, kind));
     last_em = em;
+    last_m16 = m16;
     for (int row = 0; row < n; row++) begin
       if (erased[row] == 0 && em[row] < kept_em_min) kept_em_min = em[row];
       if (erased[row] == 0 && em[row] > kept_em_max) kept_em_max = em[row];
@@ -1155,6 +1159,37 @@ module tb_ldl #(
       end
     end
     wait_idle();
+
+    // Directed: c_(n-1) = 0 and every other shift 15, so the last used column holds the largest parts of most
+    // rows. Rows where its imaginary part alone reaches 2^14 must occur both below eight layers and at eight,
+    // where the column is the last of the row.
+    begin
+      automatic int last_im_rows[2] = '{0, 0};
+      send_cfg(1'b1, 32'hFFFF_FFFF, 256, 0);
+      shift_mode = SHIFT_LAST_ZERO;
+      for (int n = 2; n <= 8; n++) begin
+        for (int rep = 0; rep < 3; rep++) begin
+          send_prb(1'b1, 130 + 3 * n + rep, n, rep % 2, 20 + 5 * rep, seed_base * 23 + 3 * n + rep, 256);
+          for (int row = 0; row < n; row++) begin
+            automatic int top_parts = 0;
+            automatic bit last_im_top = 1'b0;
+            for (int part = 0; part < 16; part++) begin
+              automatic int value = last_m16[row*16+part];
+              if (value < 0) value = -value;
+              if (value >= 16384) top_parts++;
+              if (value >= 16384 && part == 2 * (n - 1) + 1) last_im_top = 1'b1;
+            end
+            if (last_im_top && top_parts == 1) last_im_rows[n == 8]++;
+          end
+        end
+      end
+      wait_idle();
+      shift_mode = SHIFT_RANDOM;
+      $display("rows peaking in the imaginary part of the last column: %0d below eight layers, %0d at eight",
+               last_im_rows[0], last_im_rows[1]);
+      if (last_im_rows[0] == 0 || last_im_rows[1] == 0)
+        fail("no row peaking in the imaginary part of the last column");
+    end
 
     // One 256-QAM layer at LLR scale 1 with c_0 = 15: M_00 is about 2^-9.7, so em_0 = 24 + 15 = 39, the top
     // of its range
