@@ -19,7 +19,8 @@ SOURCES = ["smo_pkg.sv", "smo_cmac_pkg.sv", "smo_seq_pkg.sv", "smo_fifo.sv", "sm
 # Both copies are flattened apart, so that a changed submodule cannot stand in for the design's own. The
 # miter asserts every output equal for every input sequence, reset included, from equal initial registers.
 # ABC first merges the registers that latch correspondence shows equal, which for an equivalent change is
-# nearly all of them, and PDR proves what is left.
+# nearly all of them, and PDR proves what is left. A constant select out of range is an error in the
+# frontend, so the changed copy alone is read with it lowered to a warning (m51 widens a part-select by one).
 CONFIG = """[options]
 mode prove
 timeout {timeout}
@@ -34,7 +35,7 @@ memory_map
 opt -fast
 rename smo_seq gold
 design -stash gold
-read_slang --top smo_seq {gate}
+read_slang --top smo_seq -Wno-error=range-oob {gate}
 prep -flatten -top smo_seq
 memory_map
 opt -fast
