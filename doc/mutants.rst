@@ -77,11 +77,11 @@ rows name its own tests.
    * - ``ldl``
      - 1
      - 3
-     - yes
+     - yes, twice
    * - ``seq``
      - 2
      - 2
-     - yes, twice
+     - yes, three times
    * - ``demap``
      - 1
      - 2
@@ -97,7 +97,7 @@ rows name its own tests.
    * - ``ssor``
      - 2
      - 2
-     - yes, later
+     - yes, later, twice
    * - ``prec``
      - 2
      - 2
@@ -107,7 +107,8 @@ The table is committed before any run. Later draws only add rows, and a row leav
 not build or its line is gone. When a unit's RTL changes after its draw, ``draw_mutants.py --round N UNIT`` draws
 the unit's share again. The seed string then ends in ``-roundN``, lines that already carry a row are left out, and
 the header lists the unit as ``UNIT@N``. The job queue and the sequencer have a second round (m42 to m49), drawn
-after the end-of-job command gained the job type and BUILD the release.
+after the end-of-job command gained the job type and BUILD the release. The sequencer, smo_ldl and smo_ssor were
+drawn once more (m51 to m62) on the lines that the column shifts changed.
 
 When the line of a row is rewritten, the row is moved to the line that now does the same job, with the same
 operator. Rows m20 and m21 moved this way when the sequencer's output context changed, and rows m09 (read DMA)
@@ -194,7 +195,20 @@ environment that ``make mutants`` sets: twelve were killed and m42 survived (see
 changed since the first run are run again by every ``make mutants``, and its summary, not this table, is the
 current result. smo_ssor was rebuilt with one PRB context after its rows were drawn. The line of m31 is gone, so
 that row left the table, and m50 was drawn on the new RTL to keep the unit's share. m32, m33, m34 and m50 were run
-on the rebuilt unit with ``python3 dv/mutants/run_mutants.py m32 m33 m34 m50``, and all four were killed. The reason below is the first failing check the run printed.
+on the rebuilt unit with ``python3 dv/mutants/run_mutants.py m32 m33 m34 m50``, and all four were killed.
+
+The rows m51 to m62 on the lines of the column shifts were run with ``python3 dv/mutants/run_mutants.py -j 2`` and
+the row ids: nine were killed and three survived. m51 and m53 are waived, each proved equivalent with the miter of
+smo_seq (``dv/units/seq/formal/prove_equivalent.py``). m56 gives the loop that forms the drops of a row one more
+pass, which only writes out of range. By reading it is equivalent, but there is no miter for smo_ldl, so it stays a
+known survivor. The smo_ldl testbench then gained a directed case in which rows peak in the imaginary part of the
+last used column, the part that m57 drops. m57 had been killed on the first PRB of eight layers, where it reads a
+layer flag out of range and sends unknown values. With the new case, ``python3 dv/mutants/run_mutants.py -j 1 m57
+m25 m55 m58 m56`` killed m25, m55, m57 and m58 with ``ldl_seed1`` and m56 survived, and
+``python3 dv/mutants/run_waiver_proofs.py`` passed the proofs of m14, m20, m51 and m53, each with its control
+refuted.
+
+The reason below is the first failing check the run printed.
 
 .. list-table::
    :header-rows: 1
@@ -450,3 +464,63 @@ on the rebuilt unit with ``python3 dv/mutants/run_mutants.py m32 m33 m34 m50``, 
      - control
      - killed
      - ``ssor_random_rowan``, wrong value (row 0 of M)
+   * - m51
+     - seq
+     - control
+     - waived
+     - equivalent, proof in ``dv/mutants/waivers.tsv``
+   * - m52
+     - seq
+     - control
+     - killed
+     - ``seq_full_rate_alder``, wrong value (Gram (0,0) of PRB 0)
+   * - m53
+     - seq
+     - data
+     - waived
+     - equivalent, proof in ``dv/mutants/waivers.tsv``
+   * - m54
+     - seq
+     - data
+     - killed
+     - ``seq_full_rate_alder``, wrong value (Gram (0,0) of PRB 0)
+   * - m55
+     - ldl
+     - control
+     - killed
+     - ``ldl_seed1``, wrong value (row 3 of PRB 300)
+   * - m56
+     - ldl
+     - data
+     - survived (known)
+     - Reasoned equivalent, not proved (``known_survivors.tsv``)
+   * - m57
+     - ldl
+     - data
+     - killed
+     - ``ldl_seed1``, unknown exponent and values (row 0 of PRB 300)
+   * - m58
+     - ldl
+     - data
+     - killed
+     - ``ldl_seed1``, wrong value (row 0 of PRB 300)
+   * - m59
+     - ssor
+     - control
+     - killed
+     - ``ssor_directed_birch``, wrong value (statistic of layer 0)
+   * - m60
+     - ssor
+     - control
+     - killed
+     - ``ssor_random_rowan``, wrong value (statistic of layer 0)
+   * - m61
+     - ssor
+     - data
+     - killed
+     - ``ssor_directed_birch``, wrong value (exponent of row 0)
+   * - m62
+     - ssor
+     - data
+     - killed
+     - ``ssor_directed_birch``, ``a_sum_fits``
