@@ -489,6 +489,11 @@ Verification
   and the waiver and its proof stay. The lines of m09 and m22 were rewritten, and both rows moved to the new lines. The
   line of m31 (smo_ssor) is gone with the one-context rebuild, so that row left the table, and m50 was drawn in
   its place to keep smo_ssor's share.
+* Mutant m56 (smo_ldl, drawn on the lines the column shifts changed) survives ``ldl_*``. It lets the loop that forms
+  each part's distance below the row's largest run one pass too far, and that pass writes index 8 of the eight
+  entries, which does nothing. By reading it is equivalent. No miter exists for smo_ldl, so no proof was run and
+  it is a known survivor. m51 and m53, two rows of the same draw in smo_seq, survive too and are waived on
+  proofs that ``make formal`` runs.
 * Mutant m42 (smo_jobq, second draw) survives ``jobq_*``. By reading, it is an equivalent change: the grant to
   the validator loses its valid term, and the validator reads the grant only together with its own request valid
   or in states where that is 1. No proof was run, so it is a known survivor.
