@@ -620,7 +620,7 @@ module tb_ldl #(
     ldl_model_prb(n, e, gram, shift, mods, slot_scale[slot], m16, em, beta, erased, sinr_bits,
                   gain_bits, invd_bits, residual, min_pivot, g_max);
     check_row_peaks(n, m16, em, $sformatf("PRB %0d kind %0d", prb, kind));
-    last_em = em;
+    last_em  = em;
     last_m16 = m16;
     for (int row = 0; row < n; row++) begin
       if (erased[row] == 0 && em[row] < kept_em_min) kept_em_min = em[row];
@@ -1169,7 +1169,8 @@ module tb_ldl #(
       shift_mode = SHIFT_LAST_ZERO;
       for (int n = 2; n <= 8; n++) begin
         for (int rep = 0; rep < 3; rep++) begin
-          send_prb(1'b1, 130 + 3 * n + rep, n, rep % 2, 20 + 5 * rep, seed_base * 23 + 3 * n + rep, 256);
+          send_prb(1'b1, 130 + 3 * n + rep, n, rep % 2, 20 + 5 * rep, seed_base * 23 + 3 * n + rep,
+                   256);
           for (int row = 0; row < n; row++) begin
             automatic int top_parts = 0;
             automatic bit last_im_top = 1'b0;
@@ -1179,14 +1180,15 @@ module tb_ldl #(
               if (value >= 16384) top_parts++;
               if (value >= 16384 && part == 2 * (n - 1) + 1) last_im_top = 1'b1;
             end
-            if (last_im_top && top_parts == 1) last_im_rows[n == 8]++;
+            if (last_im_top && top_parts == 1) last_im_rows[n==8]++;
           end
         end
       end
       wait_idle();
       shift_mode = SHIFT_RANDOM;
-      $display("rows peaking in the imaginary part of the last column: %0d below eight layers, %0d at eight",
-               last_im_rows[0], last_im_rows[1]);
+      $display(
+          "rows peaking in the imaginary part of the last column: %0d below eight layers, %0d at eight",
+          last_im_rows[0], last_im_rows[1]);
       if (last_im_rows[0] == 0 || last_im_rows[1] == 0)
         fail("no row peaking in the imaginary part of the last column");
     end
