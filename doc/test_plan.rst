@@ -55,8 +55,24 @@ Top level
    * - ``top_case_layer_spread_*``, ``top_case_two_ues_20db_apart``,
        ``top_case_groups_25db_apart_1layer_qpsk_8layer_256qam``, their ``ssor_`` and ``_precoder`` twins
      - Layers of one PRB from 0 to 30 dB, two UEs 20 dB apart and two groups 25 dB apart: reported and weight
-       SINR within 0.25 dB of MMSE in exact mode and within 1 dB in SSOR mode, for the rows of M with one exponent
-       each
+       SINR within 0.25 dB of MMSE in exact mode and within 1 dB in SSOR mode, with the column shifts and the row
+       exponents of M
+   * - ``top_case_layer_spread_corr07_loud_port_20db``, ``top_case_layer_spread_corr07_loud_port_40db``,
+       their ``ssor_`` and ``_precoder`` twins
+     - The same spread beside one port 20 dB or 40 dB louder in noise, so that the column shifts must come from
+       the whitened columns and not from the channel tile
+   * - ``top_case_single_layer_each_modulation``, ``top_case_single_layer_each_modulation_hot_port`` and their
+       ``_precoder`` twins
+     - One layer of each modulation with ``kmin`` above 0: the apply shift keeps its formula with the column
+       shifts, every LLR equal to the model's
+   * - ``top_case_weak_layer_60db_below`` and its ``_dead_port``, ``_snr60`` and ``_snr60_dead_port`` variants,
+       their ``ssor_`` and ``_precoder`` twins
+     - A layer 60 dB below three others, its column shift at 10 to 14, and the same at very high SINR; most are
+       known to fail (:doc:`known_issues`)
+   * - ``top_case_zero_layer_beside_full_scale``, its ``ssor_`` and ``_precoder`` twins,
+       ``gen_zero_layer_beside_full_scale_spec``
+     - An all-zero layer column beside full-scale ones: the layer is kept with zero beta and zero LLRs in exact
+       mode, erased in SSOR mode, and its report has no EVM sample
    * - ``top_case_noise_dead_port_beside_full_scale``, ``top_case_noise_loud_port_36db``,
        ``top_case_noise_quiet_port_10db``, their ``ssor_`` and ``_precoder`` twins
      - The median noise floor: a dead port beside 31 ports, a port with noise 36 dB above the rest and one 10 dB
@@ -78,8 +94,9 @@ SSOR arithmetic
 
 ``dv/gen/test_ssor_fixed.py`` checks the bit-accurate NumPy model of :doc:`ssor` on its own cases (the complex
 2 x 2 matrix, textbook sweeps, extreme omega values, the squaring count, identical columns, correlated layers),
-``model_ssor_numpy`` compares the C reference model with it bit for bit on 400 random PRBs, and ``ssor_*`` run
-smo_ssor against vectors written by the NumPy model.
+``model_ssor_numpy`` compares the C reference model with it bit for bit on 400 random PRBs with column shifts from
+0 to 15, ``gen_ssor_column_shifts`` checks the shift rule and that a shift only scales its column of M, and
+``ssor_*`` run smo_ssor against vectors written by the NumPy model.
 
 Whitening
 ---------
@@ -108,8 +125,9 @@ byte against the model, that nothing else is written, and that the completion (`
        ``top_case_precoder_saturation_disabled_ports``, ``top_case_precoder_identical_lanes_erased``
      - Every grid byte equal to the model's, SINR at the UEs within 0.25 dB of RZF, 0 to 30 dB, both channel
        models, the output shift, saturation and disabled ports
-   * - ``top_case_precoder_ue_gain_spread_*``
-     - UEs whose channel gains spread over 30 dB, within 0.25 dB of RZF, for the rows of M with one exponent each
+   * - ``top_case_precoder_ue_gain_spread_*``, ``top_case_precoder_ue_column_shifts_0to15``
+     - UEs whose channel gains spread over 30 dB, within 0.25 dB of RZF, and eight UEs whose column shifts run
+       from 0 to 15
    * - ``top_precoder_full_slot``, ``top_precoder_full_slot_eight_ues``
      - 273 PRBs, eight layers, 14 symbols within 240,000 cycles of the doorbell, with the array's busy share
    * - ``top_precoder_identical_columns``, ``top_precoder_zero_port``, ``top_precoder_mixed_groups``
