@@ -109,13 +109,14 @@ Number formats
    * - Whitening factors
      - 16-bit unsigned ``wp`` per port and one 4-bit ``kmin`` per job
    * - Whitened channel Hw
-     - 16-bit I and Q, exponent ``E = eh + kmin``
+     - 16-bit I and Q, exponent ``E = eh + kmin``, and a 4-bit left shift ``c_j`` per layer column that the
+       weight passes apply (exact)
    * - Gram entries and array accumulators
      - 40-bit signed I and Q, exact
    * - Factorization, scalars, reports
      - binary32, round to nearest even, four complex MACs
    * - M = diag(lambda) A^-1
-     - 16-bit I and Q with one signed 8-bit exponent ``em`` per PRB
+     - column j scaled by ``2^-c_j``, 16-bit I and Q with one signed 8-bit exponent ``em_i`` per row
    * - Weights W16 and Wc
      - 16-bit I and Q with one exponent ``sw_i`` per layer
    * - LLR-domain values x

@@ -312,57 +312,22 @@ Layout
 ------
 
 ``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the README's layout
-table for every figure. The lines below list what misses; each was run on the RTL of commit f31e8d8.
+table for every figure.
 
-* smo_jobq misses hold at the fast corner in its first attempt, by 25.4 ps (total -44.2 ps), on three write-data
-  pins of the UE record RAM macro ``u_ue_ram.g_macros.g_row[0].g_col[0].g_regfile_64x64.u_macro``: from
-  ``u_val.u_walk.walk_acc_q[14]`` to ``wdata_in[50]`` (-25.4 ps), ``u_val.u_walk.walk_acc_q[9]`` to ``wdata_in[46]``
-  (-17.4 ps) and ``u_val.u_walk.walk_llr_base_q[9]`` to ``wdata_in[60]`` (-1.4 ps). Each is an adder's sum wired
-  straight to the macro, whose hold time is 50 ps, with over 800 ps of setup slack, and the hold repair left them
-  because it found that the fix took setup slack it could not win back.
-  The second attempt adds a hold repair after the clock tree that may take setup slack (``syn/hold_first.tcl``).
-  Its figures are the best: -23.4 ps at BC (total -32.1 ps) on the same path from ``walk_acc_q[14]`` to
-  ``wdata_in[50]``, and five more write-data pins of the same RAM within 4 ps, among them
-  ``u_val.u_walk.walk_llr_base_q[40]`` to ``wdata_in[27]`` of ``g_col[1]`` (-3.7 ps); setup is +134 ps at WC. A
-  register between the walker's sums and the RAM's write data would end these paths.
-* smo_rd_dma misses hold at both corners in its first attempt: -110.4 ps at BC (total -243 ns) and -215.2 ps at WC
-  (total -448 ns). Every failing path runs from an input port straight into a register, ``m_axi_rdata[*]`` into
-  ``u_rob.r_data_s0[*]`` and ``jobq_rd_cmd[*]`` into ``store_cmd_q[*][*]``, for example ``m_axi_rdata[23]`` to
-  ``u_rob.r_data_s0[23]`` (-110.4 ps at BC) and ``m_axi_rdata[394]`` to ``u_rob.r_data_s0[394]`` (-215.2 ps at
-  WC). The SDC gives these inputs a minimum delay of 5% of the period from the ideal clock edge, while the registers
-  that take them sit 150 to 300 ps down the unit's clock tree, so every such input needs a delay chain of about
-  that length. Inside the top these inputs come from registers of other units on the same tree, which would give
-  back most of that latency, but the unit's constraints do not say so. This is a question for the constraints, not
-  for the RTL.
-  The second attempt, with the same extra hold repair, gave the best figures: -103.3 ps at BC (total -82.4 ns)
-  and -207.1 ps at WC (total -132.3 ns), with setup at +218 ps. Its worst paths are ``m_axi_rid[3]`` to
-  ``u_rob.r_id_s0[3]`` (-103.3 ps at BC) and ``jobq_rd_cmd[480]`` to ``store_cmd_q[2][480]`` (-207.1 ps at
-  WC).
-* smo_tile misses hold at the fast corner by 7.9 ps (total -4.3 ns) after one attempt, on the configuration with the
-  extra hold repair, between registers: from the input skid buffer into the channel and IQ records, for example
-  ``u_in_skid.main_data_q[1176]`` to ``chan_cmd_q[1][664]`` (-7.9 ps), ``u_in_skid.main_data_q[1207]`` to
-  ``chan_cmd_q[0][695]`` (-7.5 ps) and ``u_in_skid.main_data_q[835]`` to ``iq_meta_q[0][323]`` (-6.6 ps). Its core is
-  fuller than most (70.2% after repairs). A second attempt, on the current RTL with hold repaired to a margin of
-  20 ps (``HOLD_SLACK_MARGIN``), came out worse: -19.9 ps at BC (total -13.9 ns) on the same kind of path,
-  ``u_in_skid.main_data_q[795]`` to ``chan_cmd_q[0][283]``, with setup at +468 ps. The first figure stands as the
-  best.
-* smo_seq missed hold at the fast corner by 16.0 ps (total -29.3 ns) in its first attempt, on the configuration with
-  the extra hold repair. Most failing paths run from a register back into itself through its enable, in the output
-  context and the output FIFO, for example ``out_ctx_q[533]`` to itself (-16.0 ps) and
-  ``u_out.u_fifo.g_flops.mem_q[16][23]`` to itself (-15.9 ps), and some between registers of the issue stage, such
-  as ``u_issue.issue_q[71]`` to ``u_issue.op_q[67]`` (-15.9 ps). Its core is 76.2% full after repairs, the fullest
-  of the units, which may have left the hold repair too little room (not checked).
-  A second attempt, on the current RTL (with the row exponents of M and the timing changes) and with hold
-  repaired to a margin of 20 ps (``HOLD_SLACK_MARGIN``), gave the best figure, -9.1 ps at BC (total -17.1 ns),
-  from ``u_eng.beta_q[54]`` to ``out_ctx_q[396]`` and inside the issue stage, with setup at +257 ps and the core
-  77.9% full. The routed netlist of that attempt was proved equal to its RTL.
-* smo_prec, laid out from ``make synth UNIT=smo_prec BUILD=precoder``, misses hold at the fast corner by 0.6 ps
-  (total -2.2 ps) after one attempt, on seven bits of the grid writer's run address, each from the register back
-  into itself: ``u_grid.run_addr_q[34]`` (-0.6 ps), ``u_grid.run_addr_q[22]`` (-0.5 ps), ``u_grid.run_addr_q[44]``
-  (-0.4 ps) and four more within 0.3 ps. A second attempt repaired hold to a margin of 20 ps
-  (``HOLD_SLACK_MARGIN``) and came out worse, -9.2 ps at BC (total -278 ps), on the grid staging's hold
-  registers into the write data of its register-file macros, for example ``u_grid.hold_q[192]`` to
-  ``wdata_in[0]`` of ``g_col[3]``. The first attempt's figure stands as the best.
+* Before the port delays counted the clock latency at the registers, smo_rd_dma missed hold at the fast corner by
+  103 ps from its input ports after two attempts, smo_jobq by 23 ps on sums wired straight into its UE record RAM,
+  and smo_tile, smo_seq and smo_prec by 1 to 9 ps between registers. With the latency (``syn/smo.sdc``) and hold
+  repaired to a margin of 10 ps, every unit laid out since meets setup and hold at both corners. smo_jobq of the
+  precoder build needed the margin: its first run missed by 6.6 ps (total -16 ps) on the UE RAM's write address,
+  from ``u_val.u_walk.walk_ue_q[1]`` to ``waddr_in[1]`` of ``g_col[1]``, after the last hold repair had met it by
+  0.1 ps on global-route estimates.
+* The port latency is the fast corner's, applied at both corners as the constraint allows one figure. At the slow
+  corner the registers' tree is 70 to 150 ps later, so an input is timed there as launched that much early. Every
+  unit's worst setup from its inputs at WC is larger than that difference except smo_ssor's: its input
+  ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[32]`` has +123.8 ps, and its tree is 129 ps later at WC than at
+  BC, so counted with the slow corner's latency that path would be about 5 ps short. Whether the sequencer's real
+  logic in front of that input leaves the 30% input delay's margin has not been timed at the top.
+LDL_SEQ_LAYOUT
 * The fast-corner Liberty files of the XOR2x2 and XNOR2x2 cells hold a non-unate timing group that the slow-corner
   files lack. The timer drops it with a warning and times those cells at the fast corner by their positive and
   negative unate groups alone.
@@ -502,12 +467,7 @@ Sign-off steps not yet run
 --------------------------
 
 * ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
-  Laid out: smo_cmac, smo_demap, smo_jobq, smo_rd_dma, smo_seq, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma, all
-  of the uplink build, and smo_prec of the precoder build. Not laid out: smo_ldl and smo_ssor, and none of the
-  units built with ``PRECODER=1``.
-  A layout of the one-context smo_ssor placed the unit at the flow's utilization and was stopped during clock tree
-  synthesis, and one of smo_ldl during global placement, both to leave the machine to the test runs. Neither
-  gave a figure.
+NOT_LAID_OUT
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by
   synthesis only.
@@ -516,7 +476,8 @@ Sign-off steps not yet run
 * ``make synth`` of the whole top ran out of the machine's memory at 7.7 GB when it was run for the area table,
   so the README's area table gives each unit's share of the sum of the units, not of the top.
 * ``make gate`` runs short top-level tests on the synthesized netlist of ``make synth`` from unknown values,
-  without timing. In the uplink build ``smoke`` (one exact PRB) and ``ssor_smoke`` (two SSOR jobs, five PRBs)
+  without timing. Its last runs were made before the column shifts, on a netlist of the RTL of that time, and
+  were not repeated, because synthesis of the whole top needs most of the machine's memory. In the uplink build ``smoke`` (one exact PRB) and ``ssor_smoke`` (two SSOR jobs, five PRBs)
   passed in 276 s and 587 s (``make gate``); in the precoder build ``smoke``, ``ssor_smoke`` and
   ``precoder_smoke`` (two precoding PRBs) passed in 93 s, 270 s and 116 s (``make gate BUILD=precoder``). Each
   run gave the same completion cycles as the RTL run on the same stimulus seed, and no valid, ready or interrupt

@@ -84,13 +84,13 @@ issues below.
 | Multipliers of the precoder build | equal to the uplink build's | 256 pairs and 38 of 24x12, the same as the uplink build | `make synth BUILD=precoder` |
 | SRAM of the precoder build | reported beside the uplink build's | 32.547 KiB (42 fakeregfile_32x46, 50 fakeregfile_64x64), the uplink build's plus smo_prec's grid staging | `make synth BUILD=precoder` |
 | Line, branch and functional coverage, from top-level tests of both builds | 90% each, and every cover bin of `doc/test_plan.rst` | 97.5% of lines, 95.8% of branches, 187 of 187 bins | `make coverage` |
-| Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build | no negative slack after layout | +49 ps by the synthesis layout estimate, -307 ps unbuffered under ideal clocks | `make synth` |
-| The same, synthesis only, precoder build | no negative slack after layout | +60 ps by the synthesis layout estimate, -247 ps unbuffered under ideal clocks | `make synth BUILD=precoder` |
+| Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build | no negative slack after layout | +49 ps by the synthesis layout estimate, -307 ps unbuffered under ideal clocks (top synthesized before the column shifts) | `make synth` |
+| The same, synthesis only, precoder build | no negative slack after layout | +60 ps by the synthesis layout estimate, -247 ps unbuffered under ideal clocks (before the column shifts) | `make synth BUILD=precoder` |
 | Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by smo_cmac, smo_sinr, smo_wr_dma, smo_demap and smo_stat_mux; missed on hold by smo_jobq (-23 ps at BC) and smo_rd_dma (-103 ps at BC, -207 ps at WC) after two attempts each, smo_tile (-8 ps at BC), smo_seq (-9 ps at BC) and smo_prec of the precoder build (-0.6 ps at BC) after two, the second of each with hold repaired to a 20 ps margin, a setting that helped smo_seq only and was not kept; not yet laid out: smo_ldl, smo_ssor and the units built with PRECODER=1 | `make pnr UNIT=<unit>` |
 | The array (smo_cmac) after layout | measured | +123 ps setup at WC, +3.6 ps hold at BC, core 99,554 um2 at 57.4% utilization, 161 mW (WC) and 267 mW (BC), no macros | `make pnr UNIT=smo_cmac` |
 | Routed netlists equal to their RTL | every unit proved | proved for every unit in the table below, macros compared at their pins | `make pnr UNIT=<unit>` |
-| Synthesized netlist of each unit equal to its RTL | every unit proved | proved for every unit: smo_cmac, smo_demap, smo_jobq, smo_ldl, smo_prec, smo_rd_dma, smo_seq, smo_sinr, smo_ssor, smo_stat_mux, smo_tile and smo_wr_dma, in both builds where the unit differs; the whole top gave no answer | `make eq UNIT=<unit>` (`BUILD=precoder`) |
-| Top-level tests on the synthesized netlist from unknown values | pass, every control output known after reset | smoke and ssor_smoke (uplink), smoke, ssor_smoke and precoder_smoke (precoder build) pass with the RTL run's cycle counts | `make gate`, `make gate BUILD=precoder` |
+| Synthesized netlist of each unit equal to its RTL | every unit proved | proved for every unit: smo_cmac, smo_demap, smo_jobq, smo_ldl, smo_prec, smo_rd_dma, smo_seq, smo_sinr, smo_ssor, smo_stat_mux, smo_tile and smo_wr_dma, in both builds where the unit differs, and smo_seq, smo_ldl and smo_ssor again on their RTL with the column shifts; the whole top gave no answer | `make eq UNIT=<unit>` (`BUILD=precoder`) |
+| Top-level tests on the synthesized netlist from unknown values | pass, every control output known after reset | smoke and ssor_smoke (uplink), smoke, ssor_smoke and precoder_smoke (precoder build) pass with the RTL run's cycle counts, on the RTL before the column shifts (not repeated since) | `make gate`, `make gate BUILD=precoder` |
 
 The full-slot figures are against the test memory of `doc/interface.rst` (read and write-response latency uniform
 from 240 to 720 cycles).
@@ -108,62 +108,88 @@ parasitics at the slow corner (WC: SS libraries, 0.63 V, 100 C) and the fast cor
 has buffered it. The wiring between the units and smo_top's own reset synchronizer are not laid out. The tools that
 run the flow are listed in `tools/README.rst`.
 
-Every figure below is from one run of `make pnr UNIT=<unit>` (`BUILD=precoder` where given) on the RTL of commit
-f31e8d8, under the flow configuration of the commit named in the last column (654fc68 is the first configuration, and
-2a4fa4e adds a second hold repair after the clock tree, `syn/hold_first.tcl`). Slacks are the worst over all
-endpoints, with the total negative slack after the slash where there is one; power is the flow's estimate at its
-default switching activity. Run time and peak memory are those of `/usr/bin/time -v make pnr UNIT=...` with 4 cores
-on a machine shared with other jobs (load average 13 to 50), and include the equivalence check of the routed
-netlist (and, for smo_demap and smo_prec, the synthesis). `make pnr` over a whole build has not been run in one call. Setup at the fast corner is met by every unit,
-by 552 ps or more.
+Since the column shifts the port delays of a unit also count the clock latency of the registers beside it on the
+same tree, because a neighbouring unit's register launches and captures as late as the unit's own. The figure is the
+mean latency at the unit's registers at the fast corner, taken from the unit's own clock-tree report
+(`make pnr-latency UNIT=...`, `4_clock_latency.rpt`), and `syn/smo.sdc` states it per unit with the reason. It is
+added to the minimum and maximum input delays and taken off the output delays alike. The slow corner's latency is
+70 to 150 ps larger, so inputs are timed at WC as launched that much early, and the sign-off report prints setup
+from the inputs beside both latencies (`doc/known_issues.rst` lists the one unit whose input margin is smaller than
+that difference). Every hold repair of the flow times both corners. The last one works on
+global-route estimates, and on one unit routing took 6.6 ps of hold back at BC after that repair had met it by
+0.1 ps, so hold is now repaired to a margin of 10 ps (`HOLD_SLACK_MARGIN`).
+
+Each row below is one run of `make pnr UNIT=<unit>` (`BUILD=precoder` where given) under the configuration of the
+commit in the last column: 654fc68 is the first configuration, 2a4fa4e adds a second hold repair after the clock
+tree (`syn/hold_first.tcl`), aff9743 adds the port latency and 7c3b6ee the 10 ps hold margin; fc2a302 and 7e8a181
+only add the latency figures of smo_ssor and smo_seq. The units of the earlier configurations were signed off
+before the port latency and are not run again, because their RTL has not changed since. Slacks are the worst over
+all endpoints, with the total negative slack after the slash where there is one; power is the flow's estimate at
+its default switching activity. Run time and peak memory are those of `/usr/bin/time -v make pnr UNIT=...` with
+3 or 4 cores on a machine shared with other jobs, and include the equivalence check of the routed netlist.
+`make pnr` over a whole build has not been run in one call. Setup at the fast corner is met by every unit.
 
 | Unit | Setup, WC (ps) | Hold, BC (ps) | Hold, WC (ps) | Core (um2), utilization | Cells, macros | Power WC / BC (mW) | Routed, DRC, antennas | Routed netlist equal to RTL | Time, peak memory | Config |
 |---|---|---|---|---|---|---|---|---|---|---|
 | smo_cmac | +123 | +3.6 | +63 | 99,554, 57.4% | 432,896, 0 | 161 / 267 | all, 0, 0 | proved | 55:28, 5.6 GB | 2a4fa4e |
-| smo_rd_dma (first attempt) | +222 | -110 / -243,439 | -215 / -447,637 | 29,044, 57.9% | 59,225, 40 | 122 / 130 | all, 0, 0 | proved, macros as black boxes | 9:47, 1.1 GB | 654fc68 |
-| smo_rd_dma (second attempt) | +218 | -103 / -82,394 | -207 / -132,342 | 29,044, 62.4% | 72,015, 40 | 123 / 131 | all, 0, 0 | proved, macros as black boxes | 3:23, 1.2 GB | 2a4fa4e |
-| smo_jobq (first attempt) | +158 | -25 / -44 | +44 | 20,416, 58.8% | 83,798, 2 | 16.6 / 23.6 | all, 0, 0 | proved, macros as black boxes | 19:43, 1.9 GB | 654fc68 |
-| smo_jobq (second attempt) | +134 | -23 / -32 | +34 | 20,416, 59.5% | 85,515, 2 | 16.7 / 23.6 | all, 0, 0 | proved, macros as black boxes | 5:38, 1.9 GB | 2a4fa4e |
-| smo_seq | +323 | -16 / -29,341 | +11 | 19,531, 76.2% | 123,546, 0 | 15.5 / 25.1 | all, 0, 0 | proved | 7:48, 2.1 GB | 2a4fa4e |
+| smo_ssor | +123.8 | +4.9 | +40.2 | 55,980, 58.3% | 261,254, 0 | 29.7 / 47.9 | all, 0, 0 | proved | 32:15, 5.85 GB | fc2a302 |
+LDL_ROW
+| smo_seq | +341.3 | +8.2 | +34.7 | 20,055, 64.0% | 98,420, 0 | 23 / 37.7 | all, 0, 0 | proved | 13:05, 2.08 GB | 7e8a181 |
+| smo_rd_dma | +388.5 | +5.8 | +27.4 | 28,962, 55.8% | 55,786, 40 | 121 / 128 | all, 0, 0 | proved, macros as black boxes | 6:25, 1.07 GB | aff9743 |
+| smo_jobq | +220.4 | +4.0 | +24.5 | 20,424, 57.8% | 81,717, 2 | 16.6 / 23.6 | all, 0, 0 | proved, macros as black boxes | 8:29, 1.87 GB | aff9743 |
 | smo_sinr | +264 | +6.4 | +37 | 18,188, 60.8% | 86,423, 0 | 12.2 / 19.8 | all, 0, 0 | proved | 19:52, 2.2 GB | 2a4fa4e |
 | smo_wr_dma | +348 | +3.1 | +19 | 17,304, 63.9% | 78,436, 12 | 46 / 54.5 | all, 0, 0 | proved, macros as black boxes | 6:14, 2.1 GB | 2a4fa4e |
-| smo_tile | +309 | -7.9 / -4,296 | +31 | 14,802, 70.2% | 61,678, 30 | 101 / 113 | all, 0, 0 | proved, macros as black boxes | 7:05, 1.0 GB | 2a4fa4e |
+| smo_tile | +651.5 | +2.5 | +32.4 | 14,795, 59.5% | 46,334, 30 | 93.2 / 101 | all, 0, 0 | proved, macros as black boxes | 5:11, 0.96 GB | aff9743 |
 | smo_demap | +536 | +6.5 | +32 | 8,002, 59.0% | 35,735, 0 | 4.62 / 7.43 | all, 0, 0 | proved | 6:07, 0.9 GB | 654fc68 |
 | smo_stat_mux | +535 | +9.9 | +30 | 28, 57.6% | 142, 0 | 0.047 / 0.075 | all, 0, 0 | proved | 1:01, 0.4 GB | 2a4fa4e |
-| smo_prec (precoder build) | +372 | -0.6 / -2.2 | +55 | 6,327, 61.2% | 16,852, 8 | 24.8 / 26.7 | all, 0, 0 | proved, macros as black boxes | 2:30, 0.5 GB | 2a4fa4e |
-| smo_tile (second attempt) | +468 | -19.9 / -13,912 | +14 | 14,802, 70.5% | 61,690, 30 | 102 / 114 | all, 0, 0 | proved, macros as black boxes | 15:42, 0.96 GB | 2a4fa4e and `HOLD_SLACK_MARGIN = 20`, on the final RTL |
-| smo_seq (second attempt) | +257 | -9.1 / -17,135 | +0.2 | 19,606, 77.9% | 124,503, 0 | 21.3 / 34.7 | all, 0, 0 | proved | 11:39, 1.9 GB | 2a4fa4e and `HOLD_SLACK_MARGIN = 20`, on the final RTL |
-| smo_prec (precoder build, second attempt) | +319 | -9.2 / -278 | +43 | 6,327, 63.4% | 18,448, 8 | 24.9 / 26.9 | all, 0, 0 | proved, macros as black boxes | 10:53, 0.50 GB | 2a4fa4e and `HOLD_SLACK_MARGIN = 20`, on the final RTL |
+| smo_cmac, precoder build | +63.2 | +5.2 | +47.8 | 99,163, 56.2% | 419,652, 0 | 190 / 316 | all, 0, 0 | proved | 31:34, 5.51 GB | 7c3b6ee |
+PRECODER_LDL_ROW
+| smo_seq, precoder build | +248.7 | +8.8 | +30.8 | 22,390, 67.3% | 119,142, 0 | 17.7 / 28.7 | all, 0, 0 | proved | 8:10, 2.59 GB | 7e8a181 |
+| smo_rd_dma, precoder build | +404.2 | +3.0 | +35.4 | 29,044, 56.1% | 57,021, 40 | 121 / 129 | all, 0, 0 | proved, macros as black boxes | 3:35, 1.08 GB | 1bb5876 |
+| smo_jobq, precoder build (first attempt) | +355.8 | -6.6 / -16.0 | +28.4 | 20,656, 58.0% | 83,345, 2 | 19.7 / 28.7 | all, 0, 0 | proved, macros as black boxes | 8:18, 1.94 GB | 98a9325 |
+| smo_jobq, precoder build (second attempt) | +344.0 | +5.6 | +36.0 | 20,656, 58.4% | 84,214, 2 | 19.7 / 28.7 | all, 0, 0 | proved, macros as black boxes | 4:36, 2.01 GB | 98a9325 and a 10 ps hold margin, as 7c3b6ee |
+| smo_wr_dma, precoder build | +325.3 | +4.2 | +21.6 | 17,403, 60.1% | 71,158, 12 | 47.1 / 56.3 | all, 0, 0 | proved, macros as black boxes | 5:15, 1.98 GB | 7c3b6ee |
+| smo_tile, precoder build | +730.0 | +0.7 | +26.5 | 14,802, 59.2% | 46,330, 30 | 94.5 / 102 | all, 0, 0 | proved, macros as black boxes | 3:28, 0.94 GB | 7c3b6ee |
+| smo_prec, precoder build | +354.0 | +1.7 | +18.5 | 6,327, 54.6% | 12,276, 8 | 24.4 / 26 | all, 0, 0 | proved, macros as black boxes | 3:26, 0.46 GB | aff9743 |
 
-Every row is by `make pnr UNIT=<unit>`. The three second attempts repaired hold to a margin of 20 ps, a setting
-that improved smo_seq and worsened smo_tile and smo_prec, so it was not kept in `syn/config.mk`. Where a unit
-misses, its worst paths are listed in `doc/known_issues.rst`.
+Every row is by `make pnr UNIT=<unit>`. Where a unit misses, its worst paths are listed in `doc/known_issues.rst`.
 
 ### Area by unit
 
 Cell and macro area of each unit synthesized alone at the slow corner, and its share of all the units of the same
-build. smo_ssor is the one-context unit and smo_ldl has the row exponents of M and the noise floor (each synthesized
-on its final RTL). The other rows were run by `make synth-units` before the sequencer's timing changes, so the smo_seq
-row was not rerun on its final RTL. The whole uplink top synthesized by `make synth` before the smo_ssor
-rebuild came to 201,943 um2, of which the old smo_ssor was 59,071 um2. The units alone leave out the top's own logic
-and the optimization across unit boundaries. The array is 28.6% of the uplink build's units, and smo_ssor, once the
-largest unit, is now third at 16.6%, above its limit of half the array's area (`doc/known_issues.rst`).
+build. smo_seq, smo_ldl and smo_ssor were synthesized on their RTL with the column shifts. The other rows were run
+by `make synth-units` or alone on RTL that has not changed since. The whole uplink top synthesized by `make synth`
+before the smo_ssor rebuild came to 201,943 um2, of which the old smo_ssor was 59,071 um2. The units alone leave
+out the top's own logic and the optimization across unit boundaries. The array is 28.7% of the uplink build's
+units, and smo_ssor is third at 16.1%, above its limit of half the array's area (`doc/known_issues.rst`).
 
 | Unit | Uplink build (um2, share) | Precoder build (um2, share) | Measured by |
 |---|---|---|---|
-| smo_cmac | 49,877 (28.6%) | 49,694 (27.8%) | `make synth UNIT=smo_cmac`, `make synth UNIT=smo_cmac BUILD=precoder` |
-| smo_ldl | 32,733 (18.8%) | 33,074 (18.5%) | `make synth UNIT=smo_ldl`, `make synth UNIT=smo_ldl BUILD=precoder` |
-| smo_ssor | 28,984 (16.6%) | 28,984 (16.2%) | `make synth UNIT=smo_ssor` (no `PRECODER` parameter, the same in both builds) |
-| smo_rd_dma | 14,351 (8.2%) | 14,354 (8.0%) | `make synth UNIT=smo_rd_dma`, `make synth UNIT=smo_rd_dma BUILD=precoder` |
+| smo_cmac | 49,877 (28.7%) | 49,694 (27.9%) | `make synth UNIT=smo_cmac`, `make synth UNIT=smo_cmac BUILD=precoder` |
+| smo_ldl | 32,655 (18.8%) | 32,969 (18.5%) | `make synth UNIT=smo_ldl`, `make synth UNIT=smo_ldl BUILD=precoder` |
+| smo_ssor | 27,931 (16.1%) | 27,931 (15.7%) | `make synth UNIT=smo_ssor` (no `PRECODER` parameter, the same in both builds) |
+| smo_rd_dma | 14,351 (8.3%) | 14,354 (8.1%) | `make synth UNIT=smo_rd_dma`, `make synth UNIT=smo_rd_dma BUILD=precoder` |
 | smo_jobq | 10,221 (5.9%) | 10,342 (5.8%) | `make synth UNIT=smo_jobq`, `make synth UNIT=smo_jobq BUILD=precoder` |
-| smo_seq | 9,801 (5.6%) | 10,831 (6.1%) | `make synth UNIT=smo_seq`, `make synth UNIT=smo_seq BUILD=precoder` |
-| smo_sinr | 9,123 (5.2%) | 9,123 (5.1%) | `make synth UNIT=smo_sinr` (no `PRECODER` parameter, the same in both builds) |
-| smo_wr_dma | 8,434 (4.8%) | 8,471 (4.7%) | `make synth UNIT=smo_wr_dma`, `make synth UNIT=smo_wr_dma BUILD=precoder` |
+| smo_seq | 10,070 (5.8%) | 11,184 (6.3%) | `make synth UNIT=smo_seq`, `make synth UNIT=smo_seq BUILD=precoder` |
+| smo_sinr | 9,123 (5.3%) | 9,123 (5.1%) | `make synth UNIT=smo_sinr` (no `PRECODER` parameter, the same in both builds) |
+| smo_wr_dma | 8,434 (4.9%) | 8,471 (4.8%) | `make synth UNIT=smo_wr_dma`, `make synth UNIT=smo_wr_dma BUILD=precoder` |
 | smo_tile | 6,836 (3.9%) | 6,842 (3.8%) | `make synth UNIT=smo_tile`, `make synth UNIT=smo_tile BUILD=precoder` |
-| smo_demap | 4,014 (2.3%) | 4,014 (2.2%) | `make synth UNIT=smo_demap` (no `PRECODER` parameter, the same in both builds) |
+| smo_demap | 4,014 (2.3%) | 4,014 (2.3%) | `make synth UNIT=smo_demap` (no `PRECODER` parameter, the same in both builds) |
 | smo_prec | not in this build | 3,145 (1.8%) | `make synth UNIT=smo_prec` |
 | smo_stat_mux | 15 (under 0.1%) | 15 (under 0.1%) | `make synth UNIT=smo_stat_mux` (no `PRECODER` parameter, the same in both builds) |
-| All units | 174,389 (100%) | 178,889 (100%) | the sum of the rows above |
+| All units | 173,527 (100%) | 178,084 (100%) | the sum of the rows above |
+
+The column shifts changed three units. Before them (the specification's commit 67febaf, synthesized again for
+this comparison) and after:
+
+| Unit | Uplink, before / after (um2) | Precoder build, before / after (um2) | Measured by |
+|---|---|---|---|
+| smo_seq | 9,845 / 10,070 (+2.3%) | 10,872 / 11,184 (+2.9%) | `make synth UNIT=smo_seq` (`BUILD=precoder`) |
+| smo_ldl | 32,733 / 32,655 | 33,109 / 32,969 | `make synth UNIT=smo_ldl` (`BUILD=precoder`) |
+| smo_ssor | 28,897 / 27,931 (-3.3%) | the same | `make synth UNIT=smo_ssor` |
+
+smo_seq grew by a shifter on one operand bus and eight 4-bit shifts per channel buffer. smo_ldl lost a little with
+its rounding stage rebuilt around the shifted exponents. smo_ssor gave up area in its readout beside the change.
 
 ## Using it
 
@@ -192,17 +218,18 @@ listed in `tools/README.rst`. Python packages (numpy, py3gpp) are installed into
 
 The full list, with figures and the make target that measured each, is `doc/known_issues.rst`. In short:
 
-- Layout: smo_ldl, smo_ssor and the units of the precoder build have not passed `make pnr`. smo_jobq (-23 ps) and
-  smo_rd_dma (-103 ps, from its input ports) miss hold at the fast corner after two attempts, and so do smo_tile,
-  smo_seq and smo_prec by 1 to 9 ps. The wiring between units is timed by
-  synthesis only, and the whole top has no equivalence verdict.
-- Accuracy: with eight layers spread over 0 to 30 dB at rho 0.7, one layer's weights deliver 0.32 dB below MMSE,
-  and in the precoder build with UE gains spread over 30 dB at rho 0.7 a near UE is 0.39 dB below RZF (limit
-  0.25 dB). SSOR misses its 1 dB on a rank-deficient three-layer channel, with an honest report.
+- Layout: LAYOUT_SHORT The wiring between units is timed by synthesis only, the whole top has no equivalence
+  verdict, and no routed netlist has had a gate-level run, because the layout goes unit by unit.
+- Accuracy, outside the specified conditions: a layer 60 dB below the others is limited by the 16-bit whitened
+  channel under one tile exponent (its reported SINR 0.58 dB off), beta's 18-bit limit, reached near 65 dB SINR
+  at llr_scale 512, turns 256-QAM LLRs at +-127 to the wrong sign, and a port 20 dB or more quieter in noise than the rest costs exact mode
+  0.18 to 1.4 dB and SSOR far more. SSOR misses its 1 dB on a rank-deficient three-layer channel, with an honest
+  report.
 - SSOR: slower than exact mode (393,936 against 171,572 cycles on the 2-symbol job), an exact job in the other slot
-  waits for a whole SSOR job, and smo_ssor is 28,984 um2 against its limit of half the array (24,938 um2).
+  waits for a whole SSOR job, and smo_ssor is 27,931 um2 against its limit of half the array (24,938 um2).
 - Timing before layout: both builds miss 480 MHz under ideal clocks (-307 ps and -247 ps) and meet it by the
   synthesis layout estimate.
-- Verification: mutant m42 survives as a change that by reading is equivalent, with no proof, and the equivalence
-  proofs leave the start state free and take reads past the end of an array as free.
+- Verification: mutants m42 and m56 survive as changes that by reading are equivalent, with no proof, the lowest
+  row exponent of M is reached by no test, and the equivalence proofs leave the start state free and take reads
+  past the end of an array as free.
 
