@@ -18,6 +18,7 @@ array set register_latency {
   smo_jobq 126
   smo_prec 130
   smo_rd_dma 174
+  smo_seq 129
   smo_ssor 183
   smo_tile 177
   smo_wr_dma 136
@@ -25,7 +26,8 @@ array set register_latency {
 
 # Measured on: smo_jobq, smo_rd_dma and smo_tile uplink (WC 207, 290 and
 # 302 ps), smo_cmac, smo_prec and smo_wr_dma precoder (WC 370, 209 and 234 ps),
-# smo_ssor on its RTL before the column shifts (WC 305 ps)
+# smo_ssor on its RTL before the column shifts (WC 305 ps), smo_seq uplink
+# after them (WC 214 ps)
 
 # Synthesis returns the design as an object, the layout tools by its name
 set design [current_design]
