@@ -16,6 +16,7 @@ set clock_period 2083
 array set register_latency {
   smo_cmac 228
   smo_jobq 126
+  smo_ldl 190
   smo_prec 130
   smo_rd_dma 174
   smo_seq 129
@@ -26,8 +27,8 @@ array set register_latency {
 
 # Measured on: smo_jobq, smo_rd_dma and smo_tile uplink (WC 207, 290 and
 # 302 ps), smo_cmac, smo_prec and smo_wr_dma precoder (WC 370, 209 and 234 ps),
-# smo_ssor on its RTL before the column shifts (WC 305 ps), smo_seq uplink
-# after them (WC 214 ps)
+# smo_ssor on its RTL before the column shifts (WC 305 ps), smo_seq and
+# smo_ldl uplink after them (WC 214 and 326 ps)
 
 # Synthesis returns the design as an object, the layout tools by its name
 set design [current_design]
