@@ -327,7 +327,19 @@ table for every figure.
   ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[32]`` has +123.8 ps, and its tree is 129 ps later at WC than at
   BC, so counted with the slow corner's latency that path would be about 5 ps short. Whether the sequencer's real
   logic in front of that input leaves the 30% input delay's margin has not been timed at the top.
-LDL_SEQ_LAYOUT
+* smo_ldl stopped at global routing in its first attempt, in both builds, on the RTL with the column shifts: the
+  router found 78% (uplink) and 85% (precoder build) of the die over the capacity detailed routing can fill, up to
+  158% near one spot, with the core sized for 50% of the synthesized area (59.7% after the clock tree). The clock
+  tree had setup at +49 ps and hold met on estimates. A second attempt with a core sized for a lower utilization
+  was not run for lack of time, so the unit has no routed figure and the release is not signed off.
+* The port latency figures come from the clock-tree stage. The routed trees are 30 to 45 ps faster at the fast
+  corner (smo_rd_dma 142 ps routed against 174 ps in the SDC), so the figures are somewhat generous to hold at
+  the inputs. Routed figures (``6_clock_latency.rpt``) would be closer; they were not used.
+* The 10 ps hold margin is nearly used up on smo_tile of the precoder build, where routing took 9.3 ps of it
+  (+0.7 ps at BC).
+* smo_cmac and smo_wr_dma of the uplink build now have latency figures in the SDC, and smo_sinr, smo_demap and
+  smo_stat_mux have none. All five were signed off before the port latency, on RTL that has not changed since, and
+  were not run again.
 * The fast-corner Liberty files of the XOR2x2 and XNOR2x2 cells hold a non-unate timing group that the slow-corner
   files lack. The timer drops it with a warning and times those cells at the fast corner by their positive and
   negative unate groups alone.
@@ -467,7 +479,8 @@ Sign-off steps not yet run
 --------------------------
 
 * ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
-NOT_LAID_OUT
+  Every unit of both builds has been laid out and signed off at both corners except smo_ldl, whose layout stopped at
+  global routing in both builds (above).
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by
   synthesis only.

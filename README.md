@@ -7,10 +7,11 @@ driven by 64-byte job descriptors in a ring in memory, a doorbell register over 
 manager for all data.
 
 This tree is the candidate for release 1.0, which the BUILD register reports (RELEASE_MAJOR 1, RELEASE_MINOR 0).
-Both builds are complete and every feature below is built. The release waits on layout sign-off: smo_ldl and
-smo_ssor, and the units built with the precoder, have not yet passed `make pnr`, and five units miss hold at the
-fast corner by 1 to 103 ps after two attempts each. Those misses and the three accuracy cases that miss their limits are in the known
-issues below.
+Both builds are complete, every feature below is built, and the accuracy targets are met on the specified channel
+models. The release waits on the layout of one unit: smo_ldl stopped at global routing on congestion in both builds,
+while every other unit of both builds has passed `make pnr` at both corners. That, the SSOR speed and area targets,
+which are missed, and the cases outside the specified conditions that miss their limits are in the known issues
+below.
 
 ```
  AXI4-Lite --> smo_jobq --PRB commands--> smo_rd_dma ==AR/R==> memory
@@ -86,9 +87,9 @@ issues below.
 | Line, branch and functional coverage, from top-level tests of both builds | 90% each, and every cover bin of `doc/test_plan.rst` | 97.5% of lines, 95.8% of branches, 187 of 187 bins | `make coverage` |
 | Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build | no negative slack after layout | +49 ps by the synthesis layout estimate, -307 ps unbuffered under ideal clocks (top synthesized before the column shifts) | `make synth` |
 | The same, synthesis only, precoder build | no negative slack after layout | +60 ps by the synthesis layout estimate, -247 ps unbuffered under ideal clocks (before the column shifts) | `make synth BUILD=precoder` |
-| Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by smo_cmac, smo_sinr, smo_wr_dma, smo_demap and smo_stat_mux; missed on hold by smo_jobq (-23 ps at BC) and smo_rd_dma (-103 ps at BC, -207 ps at WC) after two attempts each, smo_tile (-8 ps at BC), smo_seq (-9 ps at BC) and smo_prec of the precoder build (-0.6 ps at BC) after two, the second of each with hold repaired to a 20 ps margin, a setting that helped smo_seq only and was not kept; not yet laid out: smo_ldl, smo_ssor and the units built with PRECODER=1 | `make pnr UNIT=<unit>` |
+| Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by every unit of both builds but smo_ldl (smo_cmac, smo_ssor, smo_seq, smo_rd_dma, smo_jobq, smo_sinr, smo_wr_dma, smo_tile, smo_demap and smo_stat_mux, and the precoder build's smo_cmac, smo_seq, smo_rd_dma, smo_jobq, smo_wr_dma, smo_tile and smo_prec); smo_ldl stopped at global routing on congestion in both builds in its first attempt | `make pnr UNIT=<unit>` (`BUILD=precoder`) |
 | The array (smo_cmac) after layout | measured | +123 ps setup at WC, +3.6 ps hold at BC, core 99,554 um2 at 57.4% utilization, 161 mW (WC) and 267 mW (BC), no macros | `make pnr UNIT=smo_cmac` |
-| Routed netlists equal to their RTL | every unit proved | proved for every unit in the table below, macros compared at their pins | `make pnr UNIT=<unit>` |
+| Routed netlists equal to their RTL | every unit proved | proved for every routed unit in the table below, macros compared at their pins; smo_ldl has no routed netlist | `make pnr UNIT=<unit>` |
 | Synthesized netlist of each unit equal to its RTL | every unit proved | proved for every unit: smo_cmac, smo_demap, smo_jobq, smo_ldl, smo_prec, smo_rd_dma, smo_seq, smo_sinr, smo_ssor, smo_stat_mux, smo_tile and smo_wr_dma, in both builds where the unit differs, and smo_seq, smo_ldl and smo_ssor again on their RTL with the column shifts; the whole top gave no answer | `make eq UNIT=<unit>` (`BUILD=precoder`) |
 | Top-level tests on the synthesized netlist from unknown values | pass, every control output known after reset | smoke and ssor_smoke (uplink), smoke, ssor_smoke and precoder_smoke (precoder build) pass with the RTL run's cycle counts, on the RTL before the column shifts (not repeated since) | `make gate`, `make gate BUILD=precoder` |
 
@@ -133,7 +134,7 @@ its default switching activity. Run time and peak memory are those of `/usr/bin/
 |---|---|---|---|---|---|---|---|---|---|---|
 | smo_cmac | +123 | +3.6 | +63 | 99,554, 57.4% | 432,896, 0 | 161 / 267 | all, 0, 0 | proved | 55:28, 5.6 GB | 2a4fa4e |
 | smo_ssor | +123.8 | +4.9 | +40.2 | 55,980, 58.3% | 261,254, 0 | 29.7 / 47.9 | all, 0, 0 | proved | 32:15, 5.85 GB | fc2a302 |
-LDL_ROW
+| smo_ldl (first attempt) | stopped at global routing: congestion over 78% of the die | | | core for 50% of the synthesized area, 59.7% after the clock tree | | | not routed | not reached | 57:45, 3.79 GB | a3729c5 |
 | smo_seq | +341.3 | +8.2 | +34.7 | 20,055, 64.0% | 98,420, 0 | 23 / 37.7 | all, 0, 0 | proved | 13:05, 2.08 GB | 7e8a181 |
 | smo_rd_dma | +388.5 | +5.8 | +27.4 | 28,962, 55.8% | 55,786, 40 | 121 / 128 | all, 0, 0 | proved, macros as black boxes | 6:25, 1.07 GB | aff9743 |
 | smo_jobq | +220.4 | +4.0 | +24.5 | 20,424, 57.8% | 81,717, 2 | 16.6 / 23.6 | all, 0, 0 | proved, macros as black boxes | 8:29, 1.87 GB | aff9743 |
@@ -143,7 +144,7 @@ LDL_ROW
 | smo_demap | +536 | +6.5 | +32 | 8,002, 59.0% | 35,735, 0 | 4.62 / 7.43 | all, 0, 0 | proved | 6:07, 0.9 GB | 654fc68 |
 | smo_stat_mux | +535 | +9.9 | +30 | 28, 57.6% | 142, 0 | 0.047 / 0.075 | all, 0, 0 | proved | 1:01, 0.4 GB | 2a4fa4e |
 | smo_cmac, precoder build | +63.2 | +5.2 | +47.8 | 99,163, 56.2% | 419,652, 0 | 190 / 316 | all, 0, 0 | proved | 31:34, 5.51 GB | 7c3b6ee |
-PRECODER_LDL_ROW
+| smo_ldl, precoder build (first attempt) | stopped at global routing: congestion over 85% of the die | | | core for 50% of the synthesized area | | | not routed | not reached | 56:36, 3.88 GB | a3729c5 |
 | smo_seq, precoder build | +248.7 | +8.8 | +30.8 | 22,390, 67.3% | 119,142, 0 | 17.7 / 28.7 | all, 0, 0 | proved | 8:10, 2.59 GB | 7e8a181 |
 | smo_rd_dma, precoder build | +404.2 | +3.0 | +35.4 | 29,044, 56.1% | 57,021, 40 | 121 / 129 | all, 0, 0 | proved, macros as black boxes | 3:35, 1.08 GB | 1bb5876 |
 | smo_jobq, precoder build (first attempt) | +355.8 | -6.6 / -16.0 | +28.4 | 20,656, 58.0% | 83,345, 2 | 19.7 / 28.7 | all, 0, 0 | proved, macros as black boxes | 8:18, 1.94 GB | 98a9325 |
@@ -206,6 +207,7 @@ precoder build, `doc/precoder.rst`; the design is described in `doc/architecture
 | `make synth-units` | every unit synthesized alone, one line of figures each |
 | `make eq` | equivalence of the synthesized netlist with its RTL; `UNIT=` selects a unit (outside CI) |
 | `make pnr` | layout of every unit of the uplink build at both corners, its sign-off figures and the equivalence of each routed netlist with its RTL; `BUILD=precoder` the units of the other build, `UNIT=` one unit (outside CI) |
+| `make pnr-latency` | the flow of `make pnr` up to the clock tree for one unit (`UNIT=`, `BUILD=`), and the clock latency at its registers at each corner, the figure that `syn/smo.sdc` takes for the unit's port delays (outside CI) |
 | `make gate` | short top-level tests on the netlist of `make synth` from unknown values; `BUILD=precoder` the other build (outside CI, `dv/gate/README.rst`) |
 | `make coverage` | line, branch and functional coverage (the cover bins of `doc/test_plan.rst`) from top-level tests of both builds under Verilator |
 | `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`), and the proof behind each waived mutant |
@@ -218,7 +220,9 @@ listed in `tools/README.rst`. Python packages (numpy, py3gpp) are installed into
 
 The full list, with figures and the make target that measured each, is `doc/known_issues.rst`. In short:
 
-- Layout: LAYOUT_SHORT The wiring between units is timed by synthesis only, the whole top has no equivalence
+- Layout: smo_ldl, in both builds, stopped at global routing on congestion in its first attempt, so the release
+  is not yet signed off. Every other unit of both builds meets setup and hold at both corners after routing, with
+  its routed netlist proved equal to its RTL. The wiring between units is timed by synthesis only, the whole top has no equivalence
   verdict, and no routed netlist has had a gate-level run, because the layout goes unit by unit.
 - Accuracy, outside the specified conditions: a layer 60 dB below the others is limited by the 16-bit whitened
   channel under one tile exponent (its reported SINR 0.58 dB off), beta's 18-bit limit, reached near 65 dB SINR
