@@ -3,21 +3,26 @@ Design review
 
 The plan was reviewed before design work by readers who had only the requirements and the plan, and a second
 set of cases came later from a reading of the plan and the requirements. Each row below is a case that broke the
-plan, what it costs, how the design answers it, and the test or run that covers the answer. Severity is serious
-where the case corrupts data, hangs or misses a target by a wide margin, and minor otherwise. A test named here
-is in a ``tests.list`` and runs under ``make test``; its state is in :doc:`known_issues` when it does not pass.
+plan, what it costs, how the design answers it, the test or run that covers the answer, and its result.
+Severity is serious where the case corrupts data, hangs or misses a target by a wide margin, and minor otherwise.
+A test named here is in a ``tests.list`` and runs with ``make test T=<name>``. Its result is that of the last
+full ``make test`` on this RTL (488 passed, and the 33 tests marked known to fail still failed), and a figure
+beside it is the one that test printed. A run named by its make target gives the figure of that run, as listed in
+:doc:`known_issues` and the README. A test or target that does not pass is in :doc:`known_issues` with its
+reason.
 
 First review
 ------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 8 34 24
+   :widths: 30 8 30 20 12
 
    * - Case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
+     - Result
    * - 32 ports at 30 dB: computing the gain as ``(A^-1 G)_ii`` and ``1 - U_ii`` by subtraction leaves an error as
        large as the value, so SINR and lambda are off by several dB or a layer's LLRs invert
      - serious
@@ -25,36 +30,42 @@ First review
        ``[1/A_ii, 1]``, and every pivot is floored at 1
      - ``top_case_accuracy_*`` (both channel models, 0 to 30 dB), ``top_identical_columns``, ``ldl_seed1`` to
        ``ldl_seed3``
+     - Pass
    * - A job with five or more groups, or two jobs rung together: a group table beat reaches the head of the
        in-order read buffer while the command generator is busy, data fills the buffer behind it, deadlock
      - serious
      - A validation pass consumes every table beat on arrival; the command generator re-reads the group table
        one beat at a time, only when it has room; every control read is issued only when its consumer can take it
      - ``top_multi_group`` (two jobs on one doorbell, then a 64-group job), ``top_ring_wrap``, ``jobq_prb_*``
+     - Pass
    * - The full slot as eight single-layer UEs: 96 write bursts per PRB with 32 outstanding takes about 393,000
        cycles
      - serious
      - 128 outstanding writes, counted per job slot with a FIFO of slot tags; the test memory's write-response
        latency is stated in the specification
      - ``top_full_slot_eight_ues``, ``wr_dma_rate``
+     - Pass: 210,723 cycles against 220,000, and 648 of 650 cycles a PRB in ``wr_dma_rate``
    * - Job 2's first PRB is demapped while job 1's report divisions still run, so job 2's samples land in job 1's
        sums
      - serious
      - Report accumulators per job slot, cleared when the slot's report is done and when the slot is configured
      - ``sinr_directed_oak`` (back-to-back jobs on both slots with the same records), ``top_random_small_a``,
        ``top_multi_group``
+     - Pass
    * - A 2 x 2 A with a complex off-diagonal: the SSOR sweep equation of the reference converges to the matrix
        with the conjugate entry
      - serious
      - Both half-sweeps are stated with ``A_ji = conj(A_ij)`` in :doc:`ssor`
      - ``gen_ssor_complex_two_by_two`` (P converges to A^-1, not to the inverse with the conjugated entry),
        ``gen_ssor_sweeps_textbook``, ``ssor_directed_birch``, ``model_ssor_numpy``, ``top_case_ssor_*``
+     - Pass. The ``top_case_ssor_*`` cases listed in :doc:`known_issues` fail for reasons of their own
    * - Validation lets wrong or foreign addresses through: groups out of order, a layer the UE lacks, a UE index
        beyond the UE count
      - serious
      - Groups list UEs, modulation is per UE, and the seventeen rules of :doc:`interface` each end the job with
        DESC_ERROR before any data read
      - ``top_desc_rule_01`` to ``top_desc_rule_17``, ``jobq_rules_*``
+     - Pass
    * - Two identical UE columns with tiny noise: a Neumann estimate of the SSOR gain reports about 42 dB and
        saturates wrong LLRs
      - serious
@@ -62,56 +73,67 @@ First review
        ``P G P^H`` in :doc:`ssor`, measured on the filter the block uses
      - ``gen_ssor_identical_columns``, ``top_case_ssor_identical_columns_low_noise`` (no LLR at full confidence
        with the wrong sign)
+     - Pass
    * - With in-order release a beat waits about 600 cycles, not 480, so a 320-beat buffer is below its model
      - minor
      - The specification states the latency distribution the target holds for (uniform 240 to 720 cycles); the
        buffer stays at 320 beats
      - ``top_full_slot_one_ue``, ``rd_dma_perf_full_slot``
+     - Pass: 200,059 cycles, and 0.469 beats a cycle in ``rd_dma_perf_full_slot``
    * - 2 KiB of SSOR state holds 32 REs, under half of what keeps the array busy
      - minor
      - Superseded: the settled SSOR design forms an approximate inverse per PRB and keeps no per-RE state
      - ``ssor_perf_alder``, ``top_ssor_speed_2sym`` and ``top_ssor_speed_4sym`` (see the third review)
+     - Missed: SSOR takes 393,936 cycles against exact mode's 171,572 (known issue)
    * - An adder tree registered every second level needs two 40-bit carry-propagate adds in one 2.08 ns cycle
      - minor
      - Every level of the row trees is registered; the complex add and the accumulate have stages of their own
-     - ``make synth UNIT=smo_cmac``
+     - ``make synth UNIT=smo_cmac``, ``make pnr UNIT=smo_cmac``
+     - Met after layout, +123 ps setup at the slow corner; -160 ps under ideal clocks in synthesis
    * - SRAM total omitted noise factors, address counters and wider accumulators
      - minor
      - Those are flops; the SRAM figure of record is the sum of the RAM wrappers' macros in the synthesis report
      - ``make synth``
+     - Met: 28.547 KiB against 32 KiB
    * - EVM normalization is a division per sample
      - minor
      - The error is quantized against the half-spacing by six shift-and-subtract steps and squared by a table
      - ``demap_sweep``, ``demap_random``, report bytes compared with the model in every top-level test
+     - Pass
    * - The LLR scale folded into the SSOR state corrupts the backward half-sweep
      - minor
      - Superseded: in the settled SSOR design lambda scales the weights, as in exact mode
      - ``top_case_ssor_*`` and ``top_random_ssor_*``, bit-exact with the reference model
+     - Pass, with the exceptions of the SSOR row above
    * - A clean port whose variance rounds to zero drops out, and an all-zero noise table zeroes every output
      - minor
      - A port-enable mask in the descriptor; an enabled port's zero variance is taken as 1
      - ``top_zero_port``, ``top_case_zero_port_beside_full_scale``
+     - Pass
    * - A reset with transfers in flight: late responses land in an empty reorder buffer
      - minor
      - The block is reset with its fabric or once idle; the memory model resets with the block
      - ``top_reset_traffic``, ``rd_dma_reset_owl``, ``wr_dma_reset``
+     - Pass
    * - A read-error job completes while its reads are still in flight, and late beats meet a reused slot
      - minor
      - A slot is released only after its end-of-job marker has passed the datapath, every read has returned and
        every write is acknowledged
      - ``top_read_error_slow``, ``rd_dma_errors_hawk``
+     - Pass
 
 Second review
 -------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 8 34 24
+   :widths: 30 8 30 20 12
 
    * - Case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
+     - Result
    * - Identical columns, variance 1, every Gram entry ``2^30``: a reciprocal that lands low makes the second
        pivot ``2 + 2^12`` instead of 2, the floor never acts, and layer 2 is reported at 36 dB with saturated
        wrong LLRs
@@ -120,19 +142,22 @@ Second review
        (zero LLRs, SINR 0, left out of the report means)
      - ``ldl_seed1`` to ``ldl_seed3`` (Gram entries exactly ``2^30`` with 2, 5 and 8 layers, tiny noise at 30
        and 40 dB), ``top_identical_columns``, ``top_case_identical_columns_low_noise``
+     - Pass
    * - Two SSOR sweeps cannot come within 1 dB of exact mode at 30 dB on correlated channels
      - serious
      - The job's sweeps only give the starting point; a fixed operator refines it (third review and
        :doc:`ssor`)
      - ``top_case_ssor_accuracy_*`` (0 to 30 dB, both channel models, within 1 dB of double-precision MMSE),
-       ``dv/gen/ssor_corrections.py``
+       ``gen_ssor_squarings_corr07_30db``
+     - Pass: within 0.023 dB of MMSE
    * - The Schur-form SSOR gain estimate erases good layers on correlated channels and is overconfident when two
        other layers span a third
      - serious
      - Gain, interference and noise from ``P G`` and ``P G P^H`` (:doc:`ssor`)
      - ``top_case_ssor_gram_exponential_8layer`` (no layer erased), ``gen_ssor_correlated_eight``,
-       ``top_case_ssor_unit_directions_3layer`` (layer 1 reported at about 10 dB against 13.3 dB, not 45; it
-       misses the 1 dB target and is a known issue)
+       ``top_case_ssor_unit_directions_3layer`` (reported SINR no higher than the weights deliver)
+     - The first two pass. ``top_case_ssor_unit_directions_3layer`` fails (known issue): layer 0 reaches about 10 dB
+       against 13.3 dB for MMSE and layer 1 about -10 dB against 0.8 dB, with an honest report
    * - After a read error a job completes while its earlier LLRs are still in the datapath, and a late run uses a
        reused slot's addresses
      - serious
@@ -141,11 +166,13 @@ Second review
        has returned
      - ``top_read_error_mid``, ``top_read_error_slow``, ``wr_dma_random_errors``, assertions in
        ``smo_wr_dma_chk`` and ``smo_seq_chk``
+     - Pass
    * - LLR write bursts cross 4 KiB boundaries (a 768-byte run at offset 3,840 of a 4 KiB-aligned buffer)
      - serious
      - Every run is split at 4 KiB boundaries, each part its own burst and response count entry
      - ``wr_dma_split_4k`` (checks the AW addresses and lengths), the 4 KiB assertion of the testbench's bus
        checker in every top-level test
+     - Pass
 
    * - Three layers close to dependent (layer 1 = layer 0 plus a small difference, layer 2 mostly twenty times
        that difference, 30 to 50 dB) pass the pivot test with no layer erased; ``A_ii (A^-1)_ii`` reaches 7e5,
@@ -155,6 +182,7 @@ Second review
        ``a_i' > recip(A_ii) * 2^12``, which also bounds the residual on every PRB with no erased layer
      - ``ldl_three_layer_dependence``, ``model_case_three_layer_near_dependence``,
        ``top_case_three_layer_near_dependence``
+     - Pass
 
 Review of the settled SSOR form and of the precoder plan
 --------------------------------------------------------
@@ -164,12 +192,13 @@ precoder rows were first covered by the reference model alone, and now by top-le
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 8 34 24
+   :widths: 30 8 30 20 12
 
    * - Case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
+     - Result
    * - Correction steps ``P <- P + T (I - A P)`` with the job's own T diverge on correlated channels: with the
        diagonal initial guess ``I - A T`` holds the Jacobi factor ``I - D^-1 A``, whose spectral radius for
        ``A = 2^15 * 0.7^|i-j| + I`` is 1.47 at omega 1.5 with two sweeps and 1.06 at omega 1 with one sweep, so
@@ -181,6 +210,7 @@ precoder rows were first covered by the reference model alone, and now by top-le
      - ``gen_ssor_extreme_omega`` (omega 1 and 255, one to four sweeps), ``top_case_ssor_sweeps1_*``,
        ``top_case_ssor_sweeps2_omega0p5_*``, ``top_case_ssor_sweeps2_omega1p5_*``, ``top_case_ssor_sweeps4_*``,
        ``top_random_ssor_*`` (random omega, bit-exact)
+     - Pass
    * - Too few correction steps: the study that chose eight linear steps used 100 channels; on 1,000 channels at
        rho 0.7 and 30 dB eight steps leave 1.09 dB and on 3,000 channels 3.42 dB
      - serious
@@ -189,6 +219,7 @@ precoder rows were first covered by the reference model alone, and now by top-le
        30 dB, six leave 0.13 dB
      - ``python3 dv/gen/ssor_corrections.py`` (table in :doc:`ssor`), ``gen_ssor_squarings_corr07_30db``,
        ``top_case_ssor_accuracy_corr07_30db``
+     - Pass
    * - SSOR mode is not faster than exact mode: for one 8-layer PRB with two data symbols the passes of the settled
        form, the weight formation and the apply come to more array cycles than exact mode's figure, and with one
        PRB in flight every dependent pass waits out the array's latency
@@ -196,10 +227,10 @@ precoder rows were first covered by the reference model alone, and now by top-le
      - SSOR is kept for its accuracy. smo_ssor alternates the two chains of passes of one PRB (the second PRB
        context of the first design was given up for area, see below), the sequencer runs one PRB ahead for SSOR
        PRBs and lets an idle array slot open a pass, and the cycles of both modes at two and four data symbols are
-       measured. The budget (exact mode's own figure) is missed: 393,936 against 171,572 cycles at two data
-       symbols, listed in :doc:`known_issues`
+       measured. The budget is exact mode's own figure
      - ``top_ssor_speed_2sym`` (known to fail), ``top_ssor_speed_4sym``, ``ssor_perf_alder``,
        ``seq_ssor_run_ahead_spruce``
+     - Missed: 393,936 against 171,572 cycles at two data symbols (known issue)
    * - The transposed apply yields 32 port samples (128 B) per subcarrier every four cycles, but the path out of
        the sequencer carries one two-lane item a cycle, so the full 14-symbol slot would take about 734,000
        cycles against 240,000
@@ -207,30 +238,35 @@ precoder rows were first covered by the reference model alone, and now by top-le
      - The weights are stored transposed (columns are layers, rows are ports), so an ordinary apply gives eight
        port sums a cycle from the row trees, and an eight-sample path (32 B a cycle) carries them from smo_seq
        to smo_prec's staging of two (PRB, symbol) runs (:doc:`architecture`, "The precoder build")
-     - ``top_precoder_full_slot`` (230,969 cycles), ``top_precoder_full_slot_eight_ues``, ``prec_full_rate_swift``,
+     - ``top_precoder_full_slot``, ``top_precoder_full_slot_eight_ues``, ``prec_full_rate_swift``,
        ``seq_prec_full_rate_linden``
+     - Pass: 230,969 cycles against 240,000
    * - A (PRB, symbol) grid run is 24 beats, above the 16-beat write-burst limit, and some runs cross 4 KiB
      - serious
      - Each run is cut at 4 KiB and into bursts of at most 16 beats, each counted in the slot's write
        responses, so the job completes only after its last response (:doc:`interface`)
      - The bus checker's burst-length and 4 KiB assertions in every precoding test, ``top_precoder_grid_4k``,
        ``prec_pages_maple``, ``wr_dma_prec_*``
+     - Pass
    * - The per-layer power normalization needs a reciprocal square root, which the scalar service lacked
      - minor
      - The scalar service gained ``rsqrt`` for any positive normal operand (:doc:`ldl`)
      - ``ldl_service_recip``, ``ldl_precoder_service_recip`` (the third port, used by smo_prec),
        ``prec_norms_cedar``, ``model_precoder_accuracy_*``, ``top_case_precoder_accuracy_*``
+     - Pass
    * - One stride field cannot describe both the 32 B per subcarrier layer symbols and the 128 B per
        subcarrier output grid; with one stride a 14-symbol job writes each grid symbol over the next
      - serious
      - Precoding jobs carry a grid stride of their own, and rule 20 rejects a grid stride below the grid's span
        (:doc:`interface`)
      - ``model_precoder_rules``, ``top_desc_rule_20``, ``top_precoder_full_slot`` (14 symbols)
+     - Pass
    * - The whitening pass scales by ``wp <= 32767``, so even a unit-noise port loses ``1 - 2^-15``, and a
        precoding job has no noise table, so the pass would weight ports by the slot's old factors
      - minor
      - A precoding job skips the whitening pass and reads no noise table (:doc:`precoder`)
      - ``model_precoder_accuracy_*``, ``top_precoder_after_uneven_noise``, ``top_case_precoder_accuracy_*``
+     - Pass
    * - A detection job's last apply overlapping a precoding job's first weight formation would share the weight
        registers, the sequencer's contexts and output paths of two shapes
      - serious
@@ -238,11 +274,13 @@ precoder rows were first covered by the reference model alone, and now by top-le
        reported done; both slots may still hold one job of each type (:doc:`interface`)
      - ``top_precoder_mixed_ring``, ``top_precoder_random``, the jobq direction-rule tests and the checker's
        assertion in ``smo_jobq_chk``
+     - Pass
    * - With the plain ``A_a^-1`` one exponent ``em`` serves rows of very different size, so a layer 30 dB
        stronger than another keeps about ten fewer bits in ``M16``
      - minor
      - Row i of M is scaled by ``1 / a_i``, which the per-layer normalization cancels (:doc:`precoder`)
      - ``model_precoder_accuracy_*``, ``top_case_precoder_accuracy_*``
+     - Pass
    * - The grid leaves the sequencer on its own path, so a precoding job's end-of-job item could reach the write
        DMA while grid runs still wait in smo_prec's staging, and the job would be reported done too early
      - serious
@@ -250,12 +288,14 @@ precoder rows were first covered by the reference model alone, and now by top-le
        write DMA, and smo_seq holds the end-of-job item until then (:doc:`architecture`)
      - ``top_precoder_grid_4k`` and every precoding test (completion only after the last response),
        ``prec_cut_runs_hazel``, ``seq_prec_errors_aspen``
+     - Pass
    * - The array has no handshake, so the eight-sample path cannot be held back when the grid staging is full
      - serious
      - smo_seq spends one of ``SMO_PREC_CREDITS`` (96, two runs of 48 items) for every operation that makes an
        item and smo_prec returns each as the item's staging frees (:doc:`architecture`)
      - ``prec_backpressure_wren``, ``seq_prec_random_rowan``, the credit assertions of ``smo_seq_chk`` and
        ``smo_prec_chk``, ``top_precoder_random`` (backpressure on every channel)
+     - Pass
    * - Validation first asked only that alpha be a positive normal binary32. Far below one LSB squared (2^-20)
        the floored pivots of near-dependent layers have reciprocals near ``1 / alpha`` and binary32 overflows, for
        which the arithmetic defined no result, and from 2^126 up ``recip(alpha)`` is flushed to zero, so the whole
@@ -266,12 +306,14 @@ precoder rows were first covered by the reference model alone, and now by top-le
      - ``top_desc_rule_18`` (0x3F7FFFFF and 2^64 rejected, 1.0 and 0x5F7FFFFF accepted),
        ``top_precoder_alpha_range``, ``ldl_precoder_alpha_one``, ``ldl_prec_model_xcheck_alpha_one``; the
        unit's behaviour below the range is kept in ``ldl_precoder_tiny_alpha`` (known to fail)
+     - Pass in the range. ``ldl_precoder_tiny_alpha`` fails below it (known issue)
    * - A third requester on smo_ldl's scalar service could starve the other two or delay a PRB's program
      - minor
      - smo_prec gets a port of its own with the same rules, each unit (lane 3, reciprocal) has its own
        round-robin pointer over the three ports, and the service only fills cycles the program leaves free
      - ``ldl_precoder_seed1`` to ``ldl_precoder_seed3`` (the PRB's cycle count is the same with the service
        idle and busy, and the share of each port at full rate), ``ldl_precoder_service_recip``
+     - Pass
 
 Review of the precision rules
 -----------------------------
@@ -281,20 +323,22 @@ rows are covered by the reference model and by top-level cases of both builds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 8 34 24
+   :widths: 30 8 30 20 12
 
    * - Case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
+     - Result
    * - The precoder keeps one exponent for M. With eight layers at rho 0.7 and a far UE 30 dB weaker, a near UE's
        row has an entry toward the far column about 22 times its diagonal, which sets the exponent, so the far
        row's entries of about 0.02 round to steps of 2^-10 and the near UEs lose up to 2.1 dB
      - serious
      - One exponent ``em_i`` per row of M in the precoder as in exact mode; the per-layer normalization removes
        the power of two, so the transposed apply is unchanged (:doc:`precoder`)
-     - ``model_precoder_ue_gain_spread_*`` and ``top_case_precoder_ue_gain_spread_*`` (UE gains 0 to -30 dB; the
-       rho 0.7 case is 0.39 dB from RZF on one layer and is a known issue), ``top_case_precoder_accuracy_*``
+     - ``model_precoder_ue_gain_spread_*`` and ``top_case_precoder_ue_gain_spread_*`` (UE gains 0 to -30 dB),
+       ``top_case_precoder_accuracy_*``
+     - Pass: 0.0026 dB (i.i.d.) and 0.0035 dB (rho 0.7) from RZF with the column shifts
    * - A floor relative to the loudest port fails with a blocker: 31 ports at 2^12 and one at 2^24 put a floor at
        2^-10 of the largest variance at 2^14, so every good port is whitened as four times noisier and every SINR
        and LLR scale comes out 6 dB low
@@ -306,6 +350,7 @@ rows are covered by the reference model and by top-level cases of both builds.
      - ``top_case_noise_dead_port_beside_full_scale``, ``top_case_noise_loud_port_36db``,
        ``top_case_noise_quiet_port_10db``, their ``ssor_`` and ``_precoder`` twins and ``model_case_`` runs,
        ``gen_noise_floor_dead_port``, ``gen_whitening_matches_model``, ``model_check``
+     - Pass: the dead port costs at most 0.109 dB (``gen_noise_floor_dead_port``)
 
 Review of the SSOR area
 -----------------------
@@ -315,12 +360,13 @@ counted again pass by pass before the unit was rebuilt around one context.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 8 34 24
+   :widths: 30 8 30 20 12
 
    * - Case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
+     - Result
    * - One PRB context in 4 KiB: alternating the two chains of a PRB needs about nine 2,048-bit matrices live at
        once, plus the readout buffer, the Gram capture and the scalars, about 33 Kbit before any pipeline. In
        4 KiB only back-to-back chains fit, and each of the 37 passes then waits out its readout alone, about 1,500
@@ -328,18 +374,21 @@ counted again pass by pass before the unit was rebuilt around one context.
      - serious
      - One context whose two chains take the array in turn, nine matrix slots (the live-set table of
        :doc:`units/ssor`), a readout buffer of 18-bit parts that is bit-exact with the rounding after it, a
-       36-entry Gram capture and six scalar registers per layer: 41,262 bits, within the specification's 6 KiB.
-       The area limit (half of smo_cmac's) is missed after two attempts, 28,984 um2 against 24,938 um2, and the
-       speed budget stays a listed failure (:doc:`known_issues`)
+       36-entry Gram capture and six scalar registers per layer, within the specification's 6 KiB. The
+       specification's area limit (half of smo_cmac's) is missed after two attempts, and the speed budget stays a
+       listed failure (:doc:`known_issues`)
      - ``make synth UNIT=smo_ssor`` beside ``make synth UNIT=smo_cmac``, the storage count of :doc:`units/ssor`,
        ``ssor_perf_alder``, ``top_ssor_speed_2sym`` (known to fail), ``top_ssor_speed_4sym``,
        ``top_ssor_pair_4sym``
+     - Area missed: 27,931 um2 against 24,938 um2 (known issue). State met: 39,982 bits of flops by the RTL
+       count. Speed missed (known issue)
    * - An SSOR array over 4,096 bits would map to a macro, the uplink build has 3.45 KiB of SRAM headroom, and a
        macro cannot give a row and a column of a matrix in one cycle
      - minor
      - Every array of smo_ssor is flops of at most 4,096 bits (the largest is the Gram capture, 2,880 bits),
        counted apart from the SRAM total, and the unit borrows no storage from other units
-     - ``make synth UNIT=smo_ssor`` (no macro and no flop memory in the unit)
+     - ``make synth UNIT=smo_ssor``
+     - Met: no macro and no flop memory in the unit
 
 Review of the column shifts
 ---------------------------
@@ -347,18 +396,19 @@ Review of the column shifts
 With one exponent per row of M, two accuracy cases still missed 0.25 dB: one of eight layers spread over 0 to 30 dB
 at rho 0.7 (0.32 dB below MMSE) and a near UE beside far ones in the precoder (0.39 dB below RZF). The plan gave
 each column of the whitened channel its own power-of-two shift, with column j of M scaled back by the same power,
-so that a row of M no longer spans the power ratio of the layers. A reviewer who had the requirements, the plan and
-the arithmetic specification worked the change in a floating-point model that rounds M to 16 bits, and found two
-faults. A third came up when the sequencer was designed.
+so that a row of M no longer spans the power ratio of the layers. The change was worked again with only the
+requirements, the plan and the arithmetic specification, in a floating-point model that rounds M to 16 bits, and
+that reading found two faults. A third came up when the sequencer was designed.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 8 34 24
+   :widths: 30 8 30 20 12
 
    * - Case
      - Severity
      - Fix
-     - Covered by
+     - Test or run
+     - Result
    * - One QPSK layer at 10 dB, 32 ports of variance 12,000 (``kmin`` 6), ``eh`` 2, ``ey`` 3. A first draft gave
        column j the exponent ``eh + kmin + c_j`` and took only ``eh`` out of the apply shift, so ``S_i`` kept one
        ``kmin`` too many, x came out at 1/64 of its value and nearly every LLR was 0
@@ -369,6 +419,7 @@ faults. A third came up when the sequencer was designed.
      - ``top_case_single_layer_each_modulation`` and ``top_case_single_layer_each_modulation_hot_port`` (one
        layer of each modulation with ``kmin`` above 0, bit-exact with the model), their ``_precoder`` and
        ``model_case_`` twins, ``top_full_slot_one_ue``, ``top_full_slot_eight_ues``
+     - Pass
    * - Seven layers at 30 dB and one at 0 dB, rho 0.7, and port 0 with noise 40 dB above the rest. A blocker keeps
        its own variance, so port 0 holds the largest raw sample of every column, and shifts taken from the
        channel tile land within two of each other. The weak layer then loses 5.7 dB (1.09 dB with a 20 dB
@@ -378,6 +429,7 @@ faults. A third came up when the sequencer was designed.
        scaled down by its own factor
      - ``top_case_layer_spread_corr07_loud_port_20db``, ``top_case_layer_spread_corr07_loud_port_40db``, their
        ``ssor_``, ``_precoder`` and ``model_case_`` twins
+     - Pass: 0.001 dB (exact) and 0.008 dB (SSOR) on the weights with the 40 dB port
    * - The plan shifts both operands of the Gram pass. The whitening and Gram passes of a PRB interleave word by
        word, so ``c_j`` is known only after the Gram of the first words has run, and waiting for it would cost
        array cycles
@@ -388,3 +440,4 @@ faults. A third came up when the sequencer was designed.
        count, in the weight passes and the rows of M
      - ``seq_*`` (the checker's ``a_gram_shift_rule``), ``ldl_*`` and ``ssor_*`` with shifts drawn 0 to 15,
        ``model_check``, ``model_ssor_numpy``
+     - Pass
