@@ -13,7 +13,8 @@ Failing tests
   "Performance" below.
 * ``top_case_ssor_unit_directions_3layer`` (and its ``_precoder`` and ``model_case_`` twins),
   ``gen_ssor_unit_directions_mmse``: with unit directions ``h1 = (0, 1)``, ``h2 = (1, 0)``, ``h3 = (0.954, 0.3)``
-  at equal power, layer 0 reaches about 10 dB against 13.3 dB for MMSE and layer 1 about -10 dB against 0.8 dB.
+  at equal power, layer 0 reaches about 10 dB against 13.3 dB for MMSE and layer 1 about -10 dB against 0.8 dB
+  (``make test T='*ssor_unit_directions*'``).
   The reported SINR matches the SINR the weights deliver, so no LLR is overconfident, but the 1 dB target is
   missed. One eigenvalue of the scaled A lies about 2^15 below the rest, and six squarings do not resolve it;
   more squarings make it worse. One exponent per row of P does not help (10.05 and -10.11 dB with six squarings,
@@ -22,34 +23,40 @@ Failing tests
   clips three IQ samples of its full-scale port 1 (12 dB above the others at half of full scale) in PRB 0, and the
   clipped sample of data symbol 1, subcarrier 9 gives one LLR at +-127 with the wrong sign on layers 0 and 2. The
   confident sign check fails on those two LLRs. Since the median noise floor the weights are within 0.009 dB of
-  MMSE and the reported SINR within 0.006 dB, so only the case's own clipping is left.
+  MMSE and the reported SINR within 0.006 dB, so only the case's own clipping is left
+  (``make test T='*ssor_zero_port_beside_full_scale*'``).
 * ``top_case_weak_layer_60db_below`` (with its ``_dead_port``, ``_snr60`` and ``_snr60_dead_port`` variants, their
   ``ssor_`` twins but ``ssor_weak_layer_60db_below`` itself, their ``_precoder`` twins and their ``model_case_``
   runs, 21 tests): one layer 60 dB below three others. The whitened channel is rounded to 16 bits under the tile's
   one exponent before its column shift is applied, so the weak column keeps about 4 LSB RMS (``c_j`` of 10 to 12)
   and the Gram matrix sees that rounding. The reported SINR of the weak layer is 0.58 dB from double-precision MMSE
   (-15.55 against -14.98 dB, PRB 200, lane 3), with its weights within 0.028 dB, and 2.13 dB with a dead port
-  beside it (weights 0.53 dB). The SSOR twins with a dead port or at 60 dB miss their 1 dB by 2.11 and 2.36 dB.
+  beside it (weights 0.53 dB). The SSOR twins with a dead port or at 60 dB miss their 1 dB by 2.11 and 2.36 dB
+  (``make test T='*weak_layer_60db*'``).
   ``python3 dv/gen/whitened_rounding.py`` puts the cost of that rounding alone at 0.03, 0.11, 0.18 and 0.39 dB
   for gaps of 40, 50, 55 and 60 dB (200 PRBs a gap), so the specified 0 to 30 dB range is not touched. One
   exponent per channel column in smo_tile would keep the weak column's bits; it was not built. Every RTL output
   of these cases equals the reference model's bit for bit.
 * The ``_snr60`` variants above also show a limit of the LLR scaling: with the strong layers at about 75 dB SINR
   and ``llr_scale`` 512, ``beta`` stops at its 18-bit limit (262,143) and 1,948 of 5,616 LLRs of 256-QAM layers
-  come out at +-127 with the wrong sign, in the model and the RTL alike. ``beta`` grows as
+  come out at +-127 with the wrong sign, in the model and the RTL alike (``make test T='*_snr60*'``). ``beta``
+  grows as
   ``8 d_Q^2 s SINR``, so 256-QAM reaches the limit near 64.5 dB SINR at ``llr_scale`` 512, far above the
   specified 30 dB. A host that expects such SINRs must lower ``llr_scale``.
 * ``model_case_ssor_noise_quiet_port_20db``: one port with noise 20 dB below the others, eight layers at 20 dB,
   rho 0.7, SSOR with two sweeps. The weights deliver up to 42.9 dB below MMSE, and the reported SINR is as low
-  as what they deliver (within 0.21 dB), so the LLRs are under-confident rather than wrong. The quiet port is
+  as what they deliver (within 0.21 dB, ``make test T=model_case_ssor_noise_quiet_port_20db``), so the LLRs are
+  under-confident rather than wrong. The quiet port is
   up to eight times the others in amplitude after whitening, the scaled A has an eigenvalue far below the rest, and
   six squarings do not resolve it, as in the unit-directions case above. The figure was the same before the
-  column shifts. Exact mode passes the same case (0.055 dB over its 6 PRBs, ``model_case_noise_quiet_port_20db``)
+  column shifts. Exact mode passes the same case (0.055 dB over its 6 PRBs,
+  ``make test T=model_case_noise_quiet_port_20db``)
   but is close to its limit, see "Precision" below.
 * ``ldl_precoder_tiny_alpha`` and ``ldl_prec_model_xcheck_tiny_alpha``: smo_ldl given a precoding alpha of 2^-20
   or less on near-dependent layers overflows binary32 (floored pivots with reciprocals near 2^20 and above). The RTL
   saturates the exponent and goes on with the value, the unit model keeps IEEE infinities and NaNs, and the job
-  model reads a NaN pivot as unreliable, so the three disagree (66 errors on seed 6, 126 of 5,000 PRBs). Rule 18
+  model reads a NaN pivot as unreliable, so the three disagree (66 errors on seed 6 and 126 of 5,000 PRBs,
+  ``make test T='ldl_prec*_tiny_alpha'``). Rule 18
   now requires ``1 <= alpha < 2^64``, so the block never gives smo_ldl such an alpha; the same near-dependent cases
   at alpha 1, the smallest value allowed, pass bit-exact. The tests stay as a record of the unit's behaviour
   outside the range.
@@ -157,69 +164,73 @@ build and the uplink rows of smo_cmac, smo_wr_dma, smo_tile and smo_jobq were ru
 during that work; the other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink netlist
 the precoder work leaves alone behind its ``PRECODER`` parameter.
 
-* Both builds meet 480 MHz by the layout estimate (uplink +49 ps, precoder +60 ps, both on paths inside
-  smo_cmac), by margins within the estimate's own error, and miss it under ideal clocks, where no net is
-  buffered yet.
-* The uplink build's worst ideal-clock path was -501 ps, from the sequencer engine's back-buffer select through
-  the whitening grant and the tile read address into the tile unit's channel read shift, with 540 ps on one
-  unbuffered address net of fanout 24. The address is now chosen by the back's own read decision, which comes
-  early in the cycle, instead of the grant. The same path then has +156 ps (uplink) and +121 ps
-  (precoder). Neither sequencer change moves a cycle: the logs and SINR dumps of the smo_seq, smo_tile and
-  small top-level tests are the same as before them, and ``top_full_slot_one_ue`` still takes 200,059 cycles
+* Both builds meet 480 MHz by the layout estimate, on paths inside smo_cmac, by margins within the estimate's own
+  error, and miss it under ideal clocks, where no net is buffered yet (``make synth``, ``make synth
+  BUILD=precoder``).
+* The uplink build's worst ideal-clock path was -501 ps, from the sequencer engine's back-buffer select through the
+  whitening grant and the tile read address into the tile unit's channel read shift, with 540 ps on one unbuffered
+  address net of fanout 24. The address is now chosen by the back's own read decision, which comes early in the cycle,
+  instead of the grant. The same path then has +156 ps (uplink) and +121 ps (precoder) by
+  ``make synth`` and ``make synth BUILD=precoder``. Neither
+  sequencer change moves a cycle: the logs and SINR dumps of the smo_seq, smo_tile and small top-level tests are the
+  same as before them, and ``top_full_slot_one_ue`` still takes 200,059 cycles
   (``make test T='seq_*,tile_*,top_smoke*,top_random_small_a,top_precoder_random*,top_full_slot_one_ue'``).
-* The precoder build's twenty worst ideal-clock paths were -309 ps, all into the sequencer's norm sums after a
-  row-count select with a fanout of 32. The first attempt registers a readout row as zero when it is not counted,
-  so the sums add in every cycle with no select in front. That left a plain 37-bit add at -80 ps, and the
-  build at +60 ps and -247 ps. The second attempt adds the low and high halves of each sum in separate cycles,
-  with the carry registered between them. The norm sums then had +666 ps, but the build gave -6 ps by the
-  layout estimate and -434 ps under ideal clocks, with its twenty worst paths in the sequencer's output stage
-  (nets of fanout 75 to 90 from a stage register), which neither attempt touched and which the first run had
-  not shown. The first attempt's RTL is kept, because it gave the better figures, and the norm sums' -80 ps
-  stands.
-* The uplink build's worst ideal-clock paths are now in smo_wr_dma's pack stage (-307 ps, from the LLR input
-  slice into the pack registers through unbuffered nets of fanout 23, 31 and 193). The run before the change
-  gave -198 ps there. The precoder build's worst ideal-clock paths are in smo_ldl's reciprocal seed (-247 ps)
-  and smo_cmac's partial products (-177 ps). The write DMA, smo_ldl and smo_cmac are outside this change and
-  had no attempt here.
+* The precoder build's twenty worst ideal-clock paths were -309 ps (``make synth BUILD=precoder``), all into the
+  sequencer's norm sums after a row-count select with a fanout of 32. The first attempt registers a readout row as
+  zero when it is not counted, so the sums add in every cycle with no select in front. That left a plain 37-bit add at
+  -80 ps, and the build at +60 ps and -247 ps. The second attempt adds the low and high halves of each sum in separate
+  cycles, with the carry registered between them. The norm sums then had +666 ps, but the build gave -6 ps by the
+  layout estimate and -434 ps under ideal clocks, with its twenty worst paths in the sequencer's output stage (nets of
+  fanout 75 to 90 from a stage register), which neither attempt touched and which the first run had not shown. The
+  first attempt's RTL is kept, because it gave the better figures, and the norm sums' -80 ps stands.
+* The uplink build's worst ideal-clock paths are now in smo_wr_dma's pack stage (-307 ps in ``make synth``, from the
+  LLR input slice into the pack registers through unbuffered nets of fanout 23, 31 and 193). The run before the change
+  gave -198 ps there. The precoder build's worst ideal-clock paths are in smo_ldl's reciprocal seed (-247 ps) and
+  smo_cmac's partial products (-177 ps). The write DMA, smo_ldl and smo_cmac are outside this change and had no
+  attempt here.
 * Paths from smo_ssor's registers, timed on their own in the same runs (``paths.txt`` of ``make synth``):
   through the sequencer's grant logic into the array's operand registers +775 ps (uplink) and +691 ps
   (precoder); through the SSOR offer, the slot reservation and ``tile_seq_iq_ready`` into the tile unit's
   output queue +1,039 ps and +754 ps; into the sequencer's issue register +498 ps and +444 ps.
   None needs a change on the sequencer side.
-* The precoder build's units meet their own runs except smo_wr_dma (-86 ps on the writer's run address, which holds no grid logic, after two attempts),
-  smo_tile (-95 ps, the IQ fill flag into the input ready, as in the uplink build) and smo_cmac and smo_ldl, whose
-  worst paths are those of the uplink build.
+* The precoder build's units meet their own runs (``make synth UNIT=<unit> BUILD=precoder``) except smo_wr_dma (-86 ps
+  on the writer's run address, which holds no grid logic, after two attempts), smo_tile (-95 ps, the IQ fill flag into
+  the input ready, as in the uplink build) and smo_cmac and smo_ldl, whose worst paths are those of the uplink build.
 * smo_cmac's worst ideal-clock paths are the column operand into the partial products and the sign carry into the
   complex add, which synthesis builds as a ripple chain. These stand as the figures to beat after layout.
-* smo_ssor's worst ideal-clock path (-164 ps) runs from a buffer entry's rounding shift through the half-up
-  rounding into the result row. After the rebuild around one PRB context the unit had two attempts at timing: a
-  tree for the leading-bit search of the readout (-217 ps to -172 ps) and the conversion of beta as a step of the
-  scalar program rather than in the output path (-172 ps to -135 ps, the leading-bit search into the readout
-  buffer then being the worst path). Splitting the matrix store into one array per slot, which changes no logic,
-  moved the worst path to the rounding and gave -164 ps. The area work that came with the column shifts (the
-  readout keeps bit lengths instead of magnitudes and shifts only the smaller term, and the 64-bit sum takes a
-  carry select) gives -150 ps and +44 ps by the layout estimate (:doc:`units/ssor`).
-* smo_ldl went from -141 ps to -246 ps under ideal clocks when it was split into files, because synthesis built
-  the program's group chain differently. A table lookup of the upper-triangle index was tried and dropped
-  (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). With one exponent per row of M,
-  the noise floor and a 17-bit rounding of the rows the two builds give -238 ps and -277 ps, both worst in a lane
-  multiplier's partial products, which neither change touched and which moved by up to 100 ps between runs. The
+* smo_ssor misses by 150 ps under ideal clocks (``make synth UNIT=smo_ssor``). After the rebuild around one PRB
+  context the unit had two attempts at timing: a tree for the leading-bit search of the readout (-217 ps to -172 ps)
+  and the conversion of beta as a step of the scalar program rather than in the output path (-172 ps to -135 ps, the
+  leading-bit search into the readout buffer then being the worst path). Splitting the matrix store into one array per
+  slot, which changes no logic, moved the worst path to the rounding of a buffer entry into the result row and gave
+  -164 ps. The area work that came with the column shifts (the readout keeps bit lengths instead of magnitudes and
+  shifts only the smaller term, and the 64-bit sum takes a carry select) gives -150 ps and +44 ps by the layout
+  estimate (:doc:`units/ssor`).
+* smo_ldl went from -141 ps to -246 ps under ideal clocks (``make synth UNIT=smo_ldl``) when it was split into files,
+  because synthesis built the program's group chain differently. A table lookup of the upper-triangle index was tried
+  and dropped (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). With one exponent per row
+  of M, the noise floor and a 17-bit rounding of the rows the two builds give -238 ps and -277 ps, both worst in a
+  lane multiplier's partial products, which neither change touched and which moved by up to 100 ps between runs. The
   same changes with the 40-bit rounding gave -190 ps and -180 ps, with the rounding of the rows at -166 ps in the
   precoder build; the 17-bit rounding takes the output stage out of the twenty worst paths in both builds.
 * smo_seq's worst ideal-clock path alone is the output stage into its FIFO in the uplink build. In the precoder
-  build the worst path by the layout estimate is the norm add of smo_seq_prec, -15 ps, which the column shifts do
+  build the worst path by the layout estimate is the norm add of smo_seq_prec, -15 ps
+  (``make synth UNIT=smo_seq BUILD=precoder``), which the column shifts do
   not touch but which moved between +73 and -15 ps as the column sizes were placed in three ways. The placement
   that loads no control net was kept (:doc:`units/seq`). The unit's layout is the sign-off for it (below).
-* smo_wr_dma meets the clock alone in the uplink build (+41 ps). In the precoder build the writer's run address
-  misses by 86 ps under ideal clocks after two attempts, which moved the grid handshake off the byte counters.
-* smo_jobq misses by 20 ps alone in the uplink build, from the input ``seq_jobq_array_busy`` (given 30% of the
-  period as input delay) into the PERF_ARRAY counter; at the top level that input comes from a register of
-  smo_seq. Two other paths of about 50 ps were fixed during the precoder work.
-* smo_rd_dma misses by 14 ps in the issue stage's address into the free count; its own run gave +41 ps.
+* smo_wr_dma meets the clock alone in the uplink build (+41 ps, ``make synth UNIT=smo_wr_dma``). In the precoder build
+  the writer's run address misses by 86 ps under ideal clocks after two attempts, which moved the grid handshake off
+  the byte counters.
+* smo_jobq misses by 20 ps alone in the uplink build (``make synth UNIT=smo_jobq``), from the input
+  ``seq_jobq_array_busy`` (given 30% of the period as input delay) into the PERF_ARRAY counter; at the top level that
+  input comes from a register of smo_seq. Two other paths of about 50 ps were fixed during the precoder work.
+* smo_rd_dma misses by 14 ps in the issue stage's address into the free count (``make synth-units``). Its run
+  alone (``make synth UNIT=smo_rd_dma``) gave +41 ps.
 * smo_sinr's worst path is inside the binary32 adder it shares with smo_ldl.
-* Each unit's netlist is proved equal to its RTL on its own, after ``make synth UNIT=...`` of the same unit and
-  build (``make eq UNIT=...``, with ``BUILD=precoder`` for the units of ``PRECODER_UNITS``). The table gives the
-  results; smo_cmac was proved in both builds earlier, and smo_ssor after its rebuild (below the table). The times are wall times with four threads on a shared, loaded machine.
+* Each unit's netlist is proved equal to its RTL on its own, after ``make synth UNIT=...`` of the same unit and build
+  (``make eq UNIT=...``, with ``BUILD=precoder`` for the units of ``PRECODER_UNITS``). The table gives the results;
+  smo_cmac was proved in both builds earlier, and smo_ssor after its rebuild (below the table). The times are wall
+  times with four threads on a shared, loaded machine.
 
   .. list-table::
      :header-rows: 1
@@ -286,8 +297,9 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
        - equal / equal
        - earlier round
 
-* smo_ldl's check takes about 10 GiB. A first uplink run, on a machine busy with other jobs, was stopped by hand
-  after 9 minutes without a verdict to free memory for synthesis of the top; the run in the table is the next one.
+* smo_ldl's check takes about 10 GiB (``make eq UNIT=smo_ldl``). A first uplink run, on a machine busy with other
+  jobs, was stopped by hand after 9 minutes without a verdict to free memory for synthesis of the top; the run in the
+  table is the next one.
 * The proofs leave the start state free, so reset values rest on simulation. All of them but smo_demap's and
   smo_stat_mux's take an x of the RTL as any value, because the RTL holds x constants or reads that can pass the
   end of an array: smo_rd_dma's reorder buffer (320 entries), smo_tile's IQ bank select (three banks),
@@ -389,9 +401,9 @@ Performance and sizes
 * smo_ldl keeps about 2,200 flops (the job's noise variances, ``f_p``, ``k_p`` and the prefix count of the noise
   floor) that serve only the whitening of a job, some 70 cycles a job, and no PRB (``make synth UNIT=smo_ldl``,
   26,536 registers). They are listed in :doc:`units/ldl` and not cut.
-* The sequencer takes 711 cycles per 8-layer PRB with 12 data symbols, against about 650 in the plan, because the
-  weights are formed in two passes and whitening reads one tile word per cycle. The full-slot target holds
-  (``make test T='top_full_slot_*'``).
+* The sequencer takes 711 cycles per 8-layer PRB with 12 data symbols (``make test T=seq_full_rate_alder``),
+  against about 650 in the plan, because the weights are formed in two passes and whitening reads one tile word
+  per cycle. The full-slot target holds (``make test T='top_full_slot_*'``).
 * The write DMA has 2 cycles per PRB of margin at eight single-layer 256-QAM UEs (648 of 650,
   ``make test T=wr_dma_rate``).
 * The full-slot precoding job meets its 240,000-cycle limit by about 4% (``make test T='top_precoder_full_slot*'``),
@@ -430,8 +442,8 @@ Verification
   drives the report-done item in that cycle; the end-of-job item and the byte count cannot reach it from the
   unit's inputs and are covered by the proof only (``make formal``).
 * The reorder buffer and the write DMA are proved at reduced sizes only (8 slots and 4 read IDs, 4 writes
-  outstanding, 8-bit beats). The reorder buffer's proof takes 210 to 270 s of processor time and could time out on
-  a heavily loaded machine.
+  outstanding, 8-bit beats). The reorder buffer's proof takes 210 to 270 s of processor time in ``make formal``
+  and could time out on a heavily loaded machine.
 * No sequencer test catches the loss of the front's wait for a channel-buffer release in flight.
 * smo_stat_mux's group lock is never exercised, because the two weight units never offer statistics at once.
 * The sequencer's unit tests answer the norm items with factors from a double-precision rule or at random, not
@@ -459,18 +471,17 @@ Verification
   checks that every other request on both ports was answered.
 * The cmac, seq and tile testbenches draw different random sequences under Verilator than under the simulator of
   ``make test``, so a seed does not give the same run in both.
-* Two mutants are waived as equivalent changes, m14 and m20, each on a proof that ``make formal`` runs (see
+* Four mutants are waived as equivalent changes, m14, m20, m51 and m53, each on a proof that ``make formal`` runs (see
   ``dv/mutants/waivers.tsv``). In the last ``make mutants`` m20 was killed all the same, by ``seq_verilator``: the
-  miter proves the change equal under the language's rule that a write to an index out of range does nothing,
-  and the sequencer's Verilator build evidently does not ignore that write. The cause was not analysed further,
-  and the waiver and its proof stay. The lines of m09 and m22 were rewritten, and both rows moved to the new lines. The
-  line of m31 (smo_ssor) is gone with the one-context rebuild, so that row left the table, and m50 was drawn in
-  its place to keep smo_ssor's share.
+  miter proves the change equal under the language's rule that a write to an index out of range does nothing, and the
+  sequencer's Verilator build evidently does not ignore that write. The cause was not analysed further, and the waiver
+  and its proof stay. The lines of m09 and m22 were rewritten, and both rows moved to the new lines. The line of m31
+  (smo_ssor) is gone with the one-context rebuild, so that row left the table, and m50 was drawn in its place to keep
+  smo_ssor's share.
 * Mutant m56 (smo_ldl, drawn on the lines the column shifts changed) survives ``ldl_*``. It lets the loop that forms
   each part's distance below the row's largest run one pass too far, and that pass writes index 8 of the eight
   entries, which does nothing. By reading it is equivalent. No miter exists for smo_ldl, so no proof was run and
-  it is a known survivor. m51 and m53, two rows of the same draw in smo_seq, survive too and are waived on
-  proofs that ``make formal`` runs.
+  it is a known survivor.
 * Mutant m42 (smo_jobq, second draw) survives ``jobq_*``. By reading, it is an equivalent change: the grant to
   the validator loses its valid term, and the validator reads the grant only together with its own request valid
   or in states where that is 1. No proof was run, so it is a known survivor.
