@@ -3,12 +3,13 @@ Formal proofs
 
 ``make formal`` proves, with SymbiYosys, the properties that random simulation is most likely to miss: that data
 leaves in order with nothing lost or duplicated, that a buffer slot belongs to one owner at a time, and that
-progress comes within a stated bound. It covers the shared FIFO and register slice, the read reorder buffer and
-the write DMA's job accounting, each at a small size, and it runs the equivalence proofs behind the waived mutants. Every job lives in ``dv/formal/<unit>/`` as one ``.sby``
-file and one harness module, and the target fails unless every task of every job ends in PASS. A failed
-property, an induction step that does not close, a time-out (set in each job, at most 30 minutes a task) or a
-tool error all fail it. A single job runs from the repository root as, for example,
-``sby -f --prefix build/formal/rd_dma dv/formal/rd_dma/rd_dma.sby``, with a task name at the end to run one task.
+progress comes within a stated bound. It covers the shared FIFO and register slice, the read reorder buffer and the
+write DMA's job accounting, each at a small size, and it runs the equivalence proofs behind the waived mutants.
+Every job lives in ``dv/formal/<unit>/`` as one ``.sby`` file and one harness module, and the target fails unless
+every task of every job ends in PASS. A failed property, an induction step that does not close, a time-out (set in
+each job, at most 30 minutes a task) or a tool error all fail it. A single job runs from the repository root as, for
+example, ``sby -f --prefix build/formal/rd_dma dv/formal/rd_dma/rd_dma.sby``, with a task name at the end to run one
+task.
 
 How the proofs are built
 ------------------------
@@ -63,8 +64,9 @@ Proofs of mutant waivers
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 Beside the SymbiYosys jobs, ``make formal`` runs ``dv/mutants/run_waiver_proofs.py``, which runs the proof
-command of every waiver, all of them at once because each uses one core, in ``dv/mutants/waivers.tsv`` (see :doc:`mutants`) and fails unless each one exits with
-success within 30 minutes. A waiver therefore cannot outlive its proof. Both proofs are sequential miters: the
+command of every waiver in ``dv/mutants/waivers.tsv`` (see :doc:`mutants`), all of them at once because each uses
+one core, and fails unless each one exits with success within 30 minutes. A waiver therefore cannot outlive its
+proof. Every proof is a sequential miter: the
 design and a copy with the mutant are read apart, every output is asserted equal for every input sequence from
 equal initial registers, with reset free, and ABC merges the registers that latch correspondence finds equal
 before PDR proves the rest. Each proof also runs a change that is not equivalent and requires the miter to find
@@ -77,19 +79,25 @@ m14      ``prove_gen_change.py``: smo_jobq_gen, both builds          ``first_cmd
                                                                      reset values
 m20      ``prove_equivalent.py``: smo_seq with every submodule,      m47 (reset value of the Gram
          each copy flattened                                         sender's busy flag)
+m51      ``prove_equivalent.py``: smo_seq, as for m20                m52 (row shift of an operation
+                                                                     on a tile row set to ones)
+m53      ``prove_equivalent.py``: smo_seq, as for m20                m54 (default row shift of every
+                                                                     issued operation set to ones)
 =======  ==========================================================  ===============================
 
-The m20 proof used eqy before, with one partition per signal. After smo_seq_eng was split into three files
-that flow made 1,440 partitions and proved about 240 of them in 21 minutes on the shared machine, so it was
-replaced by the miter. Its first control, m21, was dropped: the miter of that change was still searching after
-seven minutes of PDR, because the wrong layer context shows at the ports only after a whole PRB. m47 shows at the
-ports in the cycle after a reset. Run alone on the shared machine (load average about 40), the m20 miter passed
-in 489 seconds and the m47 miter failed with a trace in 449 seconds, almost all of it in reading and flattening
-the sequencer. In one ``make formal JOBS=2`` on the shared machine, at a load average falling from about 40 to
-15, the SymbiYosys jobs took 13 minutes, the m14 proof 679 seconds and the m20 proof 319 seconds, 29 minutes
-25 seconds in all while they ran one after the other. With the waiver proofs beside the jobs, one
-``make formal JOBS=4`` on the merged RTL, on the same machine while a test run went on, took 5 minutes 9 seconds
-(m14 309 seconds, m20 270 seconds, every task PASS).
+The m20 proof used eqy before, with one partition per signal. After smo_seq_eng was split into three files that flow
+made 1,440 partitions and proved about 240 of them in 21 minutes on the shared machine, so it was replaced by the
+miter. Its first control, m21, was dropped: the miter of that change was still searching after seven minutes of PDR,
+because the wrong layer context shows at the ports only after a whole PRB. m47 shows at the ports in the cycle after
+a reset. Run alone on the shared machine (load average about 40, with
+``python3 dv/units/seq/formal/prove_equivalent.py m20 --control m47``), the m20 miter passed in 489 seconds and the
+m47 miter failed with a trace in 449 seconds, almost all of it in reading and flattening the sequencer. In one
+``make formal JOBS=2`` on the shared machine, at a load average falling from about 40 to 15, the SymbiYosys jobs
+took 13 minutes, the m14 proof 679 seconds and the m20 proof 319 seconds, 29 minutes 25 seconds in all while they
+ran one after the other. With the waiver proofs beside the jobs, one ``make formal JOBS=4`` on the merged RTL, on
+the same machine while a test run went on, took 5 minutes 9 seconds (m14 309 seconds, m20 270 seconds, every task
+PASS). Its figures cover m14 and m20 only. The proofs of m51 and m53 passed with their controls refuted in one run
+of ``python3 dv/mutants/run_waiver_proofs.py`` (:doc:`mutants`), whose times are not recorded.
 
 FIFO and register slice
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -258,5 +266,5 @@ What is not covered
 * The proofs count time in clock cycles and see reset once a cycle, so a reset pulse that starts and ends
   between two edges is not covered.
 * The other units (job queue, tile, array, sequencer, factorization, SINR, demapper) have no formal proofs of
-  their properties. The waiver proofs only show two one-line changes of the job queue's generator and of the
-  sequencer equivalent to the design.
+  their properties. The waiver proofs only show four one-line changes, one of the job queue's generator and three
+  of the sequencer, equivalent to the design.
