@@ -52,7 +52,8 @@ First review
      - ``sinr_directed_oak`` (back-to-back jobs on both slots with the same records), ``top_random_small_a``,
        ``top_multi_group``
      - Pass
-   * - A 2 x 2 A with a complex off-diagonal: the SSOR sweep equation of the reference converges to the matrix
+   * - A 2 x 2 A with a complex off-diagonal: the SSOR sweep as printed in section 3 of "Efficient and Flexible
+       VLSI Architecture for Soft-Output Massive MIMO Detector" uses the transpose, so it converges to the matrix
        with the conjugate entry
      - serious
      - Both half-sweeps are stated with ``A_ji = conj(A_ij)`` in :doc:`ssor`
