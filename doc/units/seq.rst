@@ -668,13 +668,15 @@ the run-ahead. Before it, the SSOR job took about 537,000 cycles at 2 data symbo
 ==================  ============  ============
 data symbols        exact         SSOR
 ==================  ============  ============
-2                   171,572       297,425
-4                   171,501       313,110
+2                   171,572       393,936
+4                   171,501       385,516
 ==================  ============  ============
 
-Most of the remaining SSOR time is smo_ssor's own. In the 2-symbol job it holds two PRBs for about 870
-cycles a PRB, of which about 570 are its products and shifts and about 290 pass with no operation offered
-(readout, scalar and add-step waits, see doc/units/ssor.rst). It holds one PRB for about 190 cycles a PRB.
+These are the runs of the one-context smo_ssor. With the two PRB contexts of the earlier design the SSOR job
+took 297,425 and 313,110 cycles. Most of the SSOR time is smo_ssor's own (:doc:`ssor`). The figures below were
+taken with the earlier design. In the 2-symbol job it held two PRBs for about 870
+cycles a PRB, of which about 570 were its products and shifts and about 290 passed with no operation offered
+(readout, scalar and add-step waits). It held one PRB for about 190 cycles a PRB.
 That is the chain from the last M row of PRB p to the first Gram entry of p+2: sizing and load of p, the
 release of p's channel buffer, the arrival of channel tile p+2 in it, and the front's 64 operations and readout.
 With two channel buffers p+2 cannot be taken earlier. These splits come from a counting probe bound to smo_seq
@@ -766,8 +768,8 @@ Known limits
   has not been looked at on its own.
 * The SSOR stand-in runs its passes before M is sent. A unit that opens passes while the engine waits to load
   the next weights would delay that load, which ``seq_ssor_free_passes_oak`` exercises but does not measure.
-* The SSOR job of ``top_ssor_speed_2sym`` takes 297,425 cycles against 171,572 in exact mode. With two
-  channel buffers smo_ssor holds one PRB for about 190 cycles a PRB (see "Measured").
+* The SSOR job of ``top_ssor_speed_2sym`` takes 393,936 cycles against 171,572 in exact mode, most of it in
+  smo_ssor (see "Measured").
 * Whitening and column scaling wait while smo_ssor holds the accumulators, so a column scaling can wait up to
   the rest of a pass before the apply. This has not been measured on its own.
 * No seq test catches the loss of the front's wait for a release in flight before it looks at a channel
