@@ -407,8 +407,8 @@ Performance and sizes
 * The write DMA has 2 cycles per PRB of margin at eight single-layer 256-QAM UEs (648 of 650,
   ``make test T=wr_dma_rate``).
 * The full-slot precoding job meets its 240,000-cycle limit by about 4% (``make test T='top_precoder_full_slot*'``),
-  on one seed of the test memory. A precoding PRB takes 828 cycles at full rate, 672 of them apply words, and
-  about 92 cycles pass between two applies for the load, the norm, the normalization round trip through smo_ldl's
+  on one seed of the test memory. A precoding PRB takes 831 cycles at full rate, 672 of them apply words, and
+  95 cycles on average pass between two applies for the load, the norm, the normalization round trip through smo_ldl's
   scalar service and the scaling (``make test T=seq_prec_full_rate_linden``).
 * A change of direction (a detection job after a precoding job, or the reverse) waits for the previous job's whole
   drain, up to its last write response, before the next job's first PRB, as the specification requires. Its cost
