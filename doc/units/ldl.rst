@@ -310,7 +310,8 @@ figure                                           value           how measured
 ================================================ =============== ==============================================
 cycles from first Gram entry to last row of M,   416             ``tb_ldl`` (``dv/units/ldl/tests.list``),
 8 layers, Gram at one entry a cycle, no stalls                   printed at the end of every run
-per-PRB budget (apply of the previous PRB)       576             requirement, checked by ``tb_ldl``
+per-PRB budget (apply of the previous PRB)       576             the schedule of :doc:`../architecture`,
+                                                                 checked by ``tb_ldl``
 worst scaled residual of A A^-1 - I              1.18e-3         ``tb_ldl`` seeds 1 to 3 (``make test
                                                                  T='ldl_seed*'``)
 stated bound of that residual, eight layers      0.0236          doc/ldl.rst, checked by ``tb_ldl`` on every
