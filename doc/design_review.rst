@@ -26,7 +26,7 @@ First review
    * - 32 ports at 30 dB: computing the gain as ``(A^-1 G)_ii`` and ``1 - U_ii`` by subtraction leaves an error as
        large as the value, so SINR and lambda are off by several dB or a layer's LLRs invert
      - serious
-     - ``A = G + I`` gives ``1 - U_ii = (A^-1)_ii`` exactly; it is formed as a sum of positive terms, clamped to
+     - ``A = G + I`` gives ``1 - U_ii = (A^-1)_ii`` exactly. It is formed as a sum of positive terms, clamped to
        ``[1/A_ii, 1]``, and every pivot is floored at 1
      - ``top_case_accuracy_*`` (both channel models, 0 to 30 dB), ``top_identical_columns``, ``ldl_seed1`` to
        ``ldl_seed3``
@@ -34,14 +34,14 @@ First review
    * - A job with five or more groups, or two jobs rung together: a group table beat reaches the head of the
        in-order read buffer while the command generator is busy, data fills the buffer behind it, deadlock
      - serious
-     - A validation pass consumes every table beat on arrival; the command generator re-reads the group table
-       one beat at a time, only when it has room; every control read is issued only when its consumer can take it
+     - A validation pass consumes every table beat on arrival. The command generator re-reads the group table
+       one beat at a time, only when it has room. Every control read is issued only when its consumer can take it
      - ``top_multi_group`` (two jobs on one doorbell, then a 64-group job), ``top_ring_wrap``, ``jobq_prb_*``
      - Pass
    * - The full slot as eight single-layer UEs: 96 write bursts per PRB with 32 outstanding takes about 393,000
        cycles
      - serious
-     - 128 outstanding writes, counted per job slot with a FIFO of slot tags; the test memory's write-response
+     - 128 outstanding writes, counted per job slot with a FIFO of slot tags. The test memory's write-response
        latency is stated in the specification
      - ``top_full_slot_eight_ues``, ``wr_dma_rate``
      - Pass: 210,723 cycles against 220,000, and 648 of 650 cycles a PRB in ``wr_dma_rate``
@@ -70,14 +70,14 @@ First review
    * - Two identical UE columns with tiny noise: a Neumann estimate of the SSOR gain reports about 42 dB and
        saturates wrong LLRs
      - serious
-     - The plan's fix (a Schur-form estimate) fails too, see the second review; SSOR gain comes from ``P G`` and
+     - The plan's fix (a Schur-form estimate) fails too, see the second review. SSOR gain comes from ``P G`` and
        ``P G P^H`` in :doc:`ssor`, measured on the filter the block uses
      - ``gen_ssor_identical_columns``, ``top_case_ssor_identical_columns_low_noise`` (no LLR at full confidence
        with the wrong sign)
      - Pass
    * - With in-order release a beat waits about 600 cycles, not 480, so a 320-beat buffer is below its model
      - minor
-     - The specification states the latency distribution the target holds for (uniform 240 to 720 cycles); the
+     - The specification states the latency distribution the target holds for (uniform 240 to 720 cycles). The
        buffer stays at 320 beats
      - ``top_full_slot_one_ue``, ``rd_dma_perf_full_slot``
      - Pass: 200,059 cycles, and 0.469 beats a cycle in ``rd_dma_perf_full_slot``
@@ -88,12 +88,12 @@ First review
      - Missed: SSOR takes 393,936 cycles against exact mode's 171,572 (known issue)
    * - An adder tree registered every second level needs two 40-bit carry-propagate adds in one 2.08 ns cycle
      - minor
-     - Every level of the row trees is registered; the complex add and the accumulate have stages of their own
+     - Every level of the row trees is registered. The complex add and the accumulate have stages of their own
      - ``make synth UNIT=smo_cmac``, ``make pnr UNIT=smo_cmac``
-     - Met after layout, +123 ps setup at the slow corner; -160 ps under ideal clocks in synthesis
+     - Met after layout, +123 ps setup at the slow corner, and -160 ps under ideal clocks in synthesis
    * - SRAM total omitted noise factors, address counters and wider accumulators
      - minor
-     - Those are flops; the SRAM figure of record is the sum of the RAM wrappers' macros in the synthesis report
+     - Those are flops. The SRAM figure of record is the sum of the RAM wrappers' macros in the synthesis report
      - ``make synth``
      - Met: 28.547 KiB against 32 KiB
    * - EVM normalization is a division per sample
@@ -108,12 +108,12 @@ First review
      - Pass, with the exceptions of the SSOR row above
    * - A clean port whose variance rounds to zero drops out, and an all-zero noise table zeroes every output
      - minor
-     - A port-enable mask in the descriptor; an enabled port's zero variance is taken as 1
+     - A port-enable mask in the descriptor. An enabled port's zero variance is taken as 1
      - ``top_zero_port``, ``top_case_zero_port_beside_full_scale``
      - Pass
    * - A reset with transfers in flight: late responses land in an empty reorder buffer
      - minor
-     - The block is reset with its fabric or once idle; the memory model resets with the block
+     - The block is reset with its fabric or once idle. The memory model resets with the block
      - ``top_reset_traffic``, ``rd_dma_reset_owl``, ``wr_dma_reset``
      - Pass
    * - A read-error job completes while its reads are still in flight, and late beats meet a reused slot
@@ -146,7 +146,7 @@ Second review
      - Pass
    * - Two SSOR sweeps cannot come within 1 dB of exact mode at 30 dB on correlated channels
      - serious
-     - The job's sweeps only give the starting point; a fixed operator refines it (third review and
+     - The job's sweeps only give the starting point. A fixed operator refines it (third review and
        :doc:`ssor`)
      - ``top_case_ssor_accuracy_*`` (0 to 30 dB, both channel models, within 1 dB of double-precision MMSE),
        ``gen_ssor_squarings_corr07_30db``
@@ -162,7 +162,7 @@ Second review
    * - After a read error a job completes while its earlier LLRs are still in the datapath, and a late run uses a
        reused slot's addresses
      - serious
-     - An end-of-job marker follows the job's data through every unit; the write DMA tests the response count
+     - An end-of-job marker follows the job's data through every unit. The write DMA tests the response count
        only after the marker, and the sequencer forwards the marker only after every factorization of the job
        has returned
      - ``top_read_error_mid``, ``top_read_error_slow``, ``wr_dma_random_errors``, assertions in
@@ -176,7 +176,7 @@ Second review
      - Pass
 
    * - Three layers close to dependent (layer 1 = layer 0 plus a small difference, layer 2 mostly twenty times
-       that difference, 30 to 50 dB) pass the pivot test with no layer erased; ``A_ii (A^-1)_ii`` reaches 7e5,
+       that difference, 30 to 50 dB) pass the pivot test with no layer erased, while ``A_ii (A^-1)_ii`` reaches 7e5,
        the residual of the inverse 0.81, and kept layers' SINR is off by up to 9 dB
      - serious
      - A gain cap in :doc:`ldl`: the whole PRB is erased when a layer not already erased has
@@ -206,13 +206,13 @@ precoder rows were first covered by the reference model alone, and now by top-le
        the loss reaches 30 to 56 dB
      - serious
      - The job's T is only the starting point. One fixed operator, symmetric Gauss-Seidel at omega 1 from a
-       zero guess, is squared six times and corrects T once; :doc:`ssor` shows that it converges for every
+       zero guess, is squared six times and corrects T once, and :doc:`ssor` shows that it converges for every
        Hermitian positive definite A and every omega in (0, 2)
      - ``gen_ssor_extreme_omega`` (omega 1 and 255, one to four sweeps), ``top_case_ssor_sweeps1_*``,
        ``top_case_ssor_sweeps2_omega0p5_*``, ``top_case_ssor_sweeps2_omega1p5_*``, ``top_case_ssor_sweeps4_*``,
        ``top_random_ssor_*`` (random omega, bit-exact)
      - Pass
-   * - Too few correction steps: the study that chose eight linear steps used 100 channels; on 1,000 channels at
+   * - Too few correction steps: the study that chose eight linear steps used 100 channels. On 1,000 channels at
        rho 0.7 and 30 dB eight steps leave 1.09 dB and on 3,000 channels 3.42 dB
      - serious
      - The count of squarings was settled with the bit-accurate model on 10,000 channels a point, 0 to 30 dB,
@@ -256,7 +256,7 @@ precoder rows were first covered by the reference model alone, and now by top-le
        ``prec_norms_cedar``, ``model_precoder_accuracy_*``, ``top_case_precoder_accuracy_*``
      - Pass
    * - One stride field cannot describe both the 32 B per subcarrier layer symbols and the 128 B per
-       subcarrier output grid; with one stride a 14-symbol job writes each grid symbol over the next
+       subcarrier output grid. With one stride a 14-symbol job writes each grid symbol over the next
      - serious
      - Precoding jobs carry a grid stride of their own, and rule 20 rejects a grid stride below the grid's span
        (:doc:`interface`)
@@ -272,7 +272,7 @@ precoder rows were first covered by the reference model alone, and now by top-le
        registers, the sequencer's contexts and output paths of two shapes
      - serious
      - A job whose type differs from the job before it in ring order starts its first PRB only after that job is
-       reported done; both slots may still hold one job of each type (:doc:`interface`)
+       reported done. Both slots may still hold one job of each type (:doc:`interface`)
      - ``top_precoder_mixed_ring``, ``top_precoder_random``, the jobq direction-rule tests and the checker's
        assertion in ``smo_jobq_chk``
      - Pass
@@ -302,10 +302,10 @@ precoder rows were first covered by the reference model alone, and now by top-le
        which the arithmetic defined no result, and from 2^126 up ``recip(alpha)`` is flushed to zero, so the whole
        grid is zero
      - serious
-     - Rule 18 requires ``1 <= alpha < 2^64``; with alpha at one LSB squared the factorization is as well
+     - Rule 18 requires ``1 <= alpha < 2^64``. With alpha at one LSB squared the factorization is as well
        conditioned as the detector's ``G + I`` (:doc:`precoder`)
      - ``top_desc_rule_18`` (0x3F7FFFFF and 2^64 rejected, 1.0 and 0x5F7FFFFF accepted),
-       ``top_precoder_alpha_range``, ``ldl_precoder_alpha_one``, ``ldl_prec_model_xcheck_alpha_one``; the
+       ``top_precoder_alpha_range``, ``ldl_precoder_alpha_one``, ``ldl_prec_model_xcheck_alpha_one``. The
        unit's behaviour below the range is kept in ``ldl_precoder_tiny_alpha`` (known to fail)
      - Pass in the range. ``ldl_precoder_tiny_alpha`` fails below it (known issue)
    * - A third requester on smo_ldl's scalar service could starve the other two or delay a PRB's program
@@ -335,7 +335,7 @@ rows are covered by the reference model and by top-level cases of both builds.
        row has an entry toward the far column about 22 times its diagonal, which sets the exponent, so the far
        row's entries of about 0.02 round to steps of 2^-10 and the near UEs lose up to 2.1 dB
      - serious
-     - One exponent ``em_i`` per row of M in the precoder as in exact mode; the per-layer normalization removes
+     - One exponent ``em_i`` per row of M in the precoder as in exact mode. The per-layer normalization removes
        the power of two, so the transposed apply is unchanged (:doc:`precoder`)
      - ``model_precoder_ue_gain_spread_*`` and ``top_case_precoder_ue_gain_spread_*`` (UE gains 0 to -30 dB),
        ``top_case_precoder_accuracy_*``
