@@ -35,7 +35,7 @@ Failing tests
   (``make test T='*weak_layer_60db*'``).
   ``python3 dv/gen/whitened_rounding.py`` puts the cost of that rounding alone at 0.03, 0.11, 0.18 and 0.39 dB
   for gaps of 40, 50, 55 and 60 dB (200 PRBs a gap), so the specified 0 to 30 dB range is not touched. One
-  exponent per channel column in smo_tile would keep the weak column's bits; it was not built. Every RTL output
+  exponent per channel column in smo_tile would keep the weak column's bits. It was not built. Every RTL output
   of these cases equals the reference model's bit for bit.
 * The ``_snr60`` variants above also show a limit of the LLR scaling: with the strong layers at about 75 dB SINR
   and ``llr_scale`` 512, ``beta`` stops at its 18-bit limit (262,143) and 1,948 of 5,616 LLRs of 256-QAM layers
@@ -56,10 +56,9 @@ Failing tests
   or less on near-dependent layers overflows binary32 (floored pivots with reciprocals near 2^20 and above). The RTL
   saturates the exponent and goes on with the value, the unit model keeps IEEE infinities and NaNs, and the job
   model reads a NaN pivot as unreliable, so the three disagree (66 errors on seed 6 and 126 of 5,000 PRBs,
-  ``make test T='ldl_prec*_tiny_alpha'``). Rule 18
-  now requires ``1 <= alpha < 2^64``, so the block never gives smo_ldl such an alpha; the same near-dependent cases
-  at alpha 1, the smallest value allowed, pass bit-exact. The tests stay as a record of the unit's behaviour
-  outside the range.
+  ``make test T='ldl_prec*_tiny_alpha'``). Rule 18 now requires ``1 <= alpha < 2^64``, so the block never gives
+  smo_ldl such an alpha. The same near-dependent cases at alpha 1, the smallest value allowed, pass bit-exact. The
+  tests stay as a record of the unit's behaviour outside the range.
 
 Precision
 ---------
@@ -89,7 +88,7 @@ Synthesis at 480 MHz on the ASAP7 slow corner gives two figures: the synthesis t
 timing of the unplaced netlist under ideal clocks, in which high-fanout nets are not yet buffered. Synthesis no
 longer retimes: the array multipliers are pipelined by hand (two byte partial products, then their sum), so that
 the netlist can be proved equal to the RTL. Each unit had two attempts at its failing paths. These synthesis
-figures are not sign-off figures; the units laid out so far are listed under "Layout" below.
+figures are not sign-off figures. The units laid out so far are listed under "Layout" below.
 
 .. list-table::
    :header-rows: 1
@@ -158,10 +157,10 @@ figures are not sign-off figures; the units laid out so far are listed under "La
 
 The smo_seq, smo_ldl and smo_ssor rows are from runs on the RTL with the column shifts. The two smo_top rows are
 from runs after the two sequencer changes below (the tile read address and the norm sums) and before the column
-shifts; the top was not synthesized again. Before them the top gave +4 ps and -501 ps (uplink) and +16 ps and -309 ps
+shifts. The top was not synthesized again. Before them the top gave +4 ps and -501 ps (uplink) and +16 ps and -309 ps
 (precoder), and smo_seq alone +7 / +28 ps and -89 / -231 ps. The unit rows of the precoder
 build and the uplink rows of smo_cmac, smo_wr_dma, smo_tile and smo_jobq were run alone for each unit
-during that work; the other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink netlist
+during that work. The other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink netlist
 the precoder work leaves alone behind its ``PRECODER`` parameter.
 
 * Both builds meet 480 MHz by the layout estimate, on paths inside smo_cmac, by margins within the estimate's own
@@ -188,11 +187,11 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
   gave -198 ps there. The precoder build's worst ideal-clock paths are in smo_ldl's reciprocal seed (-247 ps) and
   smo_cmac's partial products (-177 ps). The write DMA, smo_ldl and smo_cmac are outside this change and had no
   attempt here.
-* Paths from smo_ssor's registers, timed on their own in the same runs (``paths.txt`` of ``make synth``):
-  through the sequencer's grant logic into the array's operand registers +775 ps (uplink) and +691 ps
-  (precoder); through the SSOR offer, the slot reservation and ``tile_seq_iq_ready`` into the tile unit's
-  output queue +1,039 ps and +754 ps; into the sequencer's issue register +498 ps and +444 ps.
-  None needs a change on the sequencer side.
+* Paths from smo_ssor's registers, timed on their own in the same runs (``paths.txt`` of ``make synth``), have
+  +775 ps (uplink) and +691 ps (precoder) through the sequencer's grant logic into the array's operand registers,
+  +1,039 ps and +754 ps through the SSOR offer, the slot reservation and ``tile_seq_iq_ready`` into the tile
+  unit's output queue, and +498 ps and +444 ps into the sequencer's issue register. None needs a change on the
+  sequencer side.
 * The precoder build's units meet their own runs (``make synth UNIT=<unit> BUILD=precoder``) except smo_wr_dma (-86 ps
   on the writer's run address, which holds no grid logic, after two attempts), smo_tile (-95 ps, the IQ fill flag into
   the input ready, as in the uplink build) and smo_cmac and smo_ldl, whose worst paths are those of the uplink build.
@@ -208,11 +207,11 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
   estimate (:doc:`units/ssor`).
 * smo_ldl went from -141 ps to -246 ps under ideal clocks (``make synth UNIT=smo_ldl``) when it was split into files,
   because synthesis built the program's group chain differently. A table lookup of the upper-triangle index was tried
-  and dropped (-383 ps); computing the four lanes' positions in parallel was kept (-201 ps). With one exponent per row
+  and dropped (-383 ps). Computing the four lanes' positions in parallel was kept (-201 ps). With one exponent per row
   of M, the noise floor and a 17-bit rounding of the rows the two builds give -238 ps and -277 ps, both worst in a
   lane multiplier's partial products, which neither change touched and which moved by up to 100 ps between runs. The
   same changes with the 40-bit rounding gave -190 ps and -180 ps, with the rounding of the rows at -166 ps in the
-  precoder build; the 17-bit rounding takes the output stage out of the twenty worst paths in both builds.
+  precoder build. The 17-bit rounding takes the output stage out of the twenty worst paths in both builds.
 * smo_seq's worst ideal-clock path alone is the output stage into its FIFO in the uplink build. In the precoder
   build the worst path by the layout estimate is the norm add of smo_seq_prec, -15 ps
   (``make synth UNIT=smo_seq BUILD=precoder``), which the column shifts do
@@ -222,7 +221,7 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
   the writer's run address misses by 86 ps under ideal clocks after two attempts, which moved the grid handshake off
   the byte counters.
 * smo_jobq misses by 20 ps alone in the uplink build (``make synth UNIT=smo_jobq``), from the input
-  ``seq_jobq_array_busy`` (given 30% of the period as input delay) into the PERF_ARRAY counter; at the top level that
+  ``seq_jobq_array_busy`` (given 30% of the period as input delay) into the PERF_ARRAY counter. At the top level that
   input comes from a register of smo_seq. Two other paths of about 50 ps were fixed during the precoder work.
 * smo_rd_dma misses by 14 ps in the issue stage's address into the free count (``make synth-units``). Its run
   alone (``make synth UNIT=smo_rd_dma``) gave +41 ps.
@@ -298,7 +297,7 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
        - earlier round
 
 * smo_ldl's check takes about 10 GiB (``make eq UNIT=smo_ldl``). A first uplink run, on a machine busy with other
-  jobs, was stopped by hand after 9 minutes without a verdict to free memory for synthesis of the top; the run in the
+  jobs, was stopped by hand after 9 minutes without a verdict to free memory for synthesis of the top. The run in the
   table is the next one.
 * The proofs leave the start state free, so reset values rest on simulation. All of them but smo_demap's and
   smo_stat_mux's take an x of the RTL as any value, because the RTL holds x constants or reads that can pass the
@@ -306,9 +305,9 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
   smo_seq's Gram buffer (36 entries) and its output FIFO (20 entries), and smo_ldl's banks. What the netlist does
   on such a read is therefore not proved.
 * The equivalence check of the whole top (``make eq``) has not given an answer. Its first run stopped because
-  synthesis removed two macros of smo_jobq's UE record RAM that held a per-layer byte offset nothing read; that
+  synthesis removed two macros of smo_jobq's UE record RAM that held a per-layer byte offset nothing read. That
   field is gone now and the RAM shrank from eight macros to two. A second run, on a netlist with the smaller RAM,
-  was stopped after a few minutes because it took 19 GiB of the machine's 24 GiB. It was not run again; the
+  was stopped after a few minutes because it took 19 GiB of the machine's 24 GiB. It was not run again. The
   units are proved one by one instead. The units' results do not prove the top, whose netlist is synthesized
   flat and can differ from the units' netlists across their borders.
 * The proofs of smo_seq and smo_ldl in the table were run before the row exponents of M reached them. On the
@@ -317,7 +316,7 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
   equal to its RTL on its final version (``make eq UNIT=smo_ssor``). With the column shifts, smo_seq and smo_ldl
   were proved equal again in both builds and smo_ssor in its one build, on the RTL that was merged
   (``make eq UNIT=smo_seq``, ``make eq UNIT=smo_ldl``, each also with ``BUILD=precoder``, and
-  ``make eq UNIT=smo_ssor``). smo_ssor's area steps were each proved equal to their own RTL; no proof compares
+  ``make eq UNIT=smo_ssor``). smo_ssor's area steps were each proved equal to their own RTL. No proof compares
   the RTL before and after them, whose outputs rest on the unit's and the top's bit-exact tests.
 
 Layout
@@ -397,7 +396,7 @@ Performance and sizes
   matrices sit in slots that the read ports reach with fewer inputs, and the upper 24 bits of the 64-bit sum take
   a carry select (:doc:`units/ssor`). By reading, the largest part left is the write enable of each of the
   18,432 flops of the matrix store, which synthesis builds as a multiplexer because the flow excludes clock
-  gating cells; about 2,000 um2 by estimate, not measured.
+  gating cells. We estimate it at about 2,000 um2, which was not measured.
 * smo_ldl keeps about 2,200 flops (the job's noise variances, ``f_p``, ``k_p`` and the prefix count of the noise
   floor) that serve only the whitening of a job, some 70 cycles a job, and no PRB (``make synth UNIT=smo_ldl``,
   26,536 registers). They are listed in :doc:`units/ldl` and not cut.
@@ -406,19 +405,20 @@ Performance and sizes
   per cycle. The full-slot target holds (``make test T='top_full_slot_*'``).
 * The write DMA has 2 cycles per PRB of margin at eight single-layer 256-QAM UEs (648 of 650,
   ``make test T=wr_dma_rate``).
-* The full-slot precoding job meets its 240,000-cycle limit by about 4% (``make test T='top_precoder_full_slot*'``),
-  on one seed of the test memory. A precoding PRB takes 831 cycles at full rate, 672 of them apply words, and
-  95 cycles on average pass between two applies for the load, the norm, the normalization round trip through smo_ldl's
-  scalar service and the scaling (``make test T=seq_prec_full_rate_linden``).
+* The full-slot precoding job meets the specification's 240,000-cycle limit by about 4%
+  (``make test T='top_precoder_full_slot*'``), on one seed of the test memory. A precoding PRB takes 831 cycles at
+  full rate, 672 of them apply words, and 95 cycles on average pass between two applies for the load, the norm, the
+  normalization round trip through smo_ldl's scalar service and the scaling
+  (``make test T=seq_prec_full_rate_linden``).
 * A change of direction (a detection job after a precoding job, or the reverse) waits for the previous job's whole
   drain, up to its last write response, before the next job's first PRB, as the specification requires. Its cost
   has not been measured at the top level.
 * The full-slot read stream reaches 0.467 to 0.473 beats per cycle over seeds, against the plan's 0.47
   (``make test T=rd_dma_perf_full_slot``).
-* The LLR staging is 2 KiB, not the plan's 1 KiB, and the tile buffers come out at 5.39 KiB by macro granularity.
-  The uplink build's SRAM is 28.547 KiB against the 32 KiB limit (``make synth``); the precoder build adds 4 KiB of
-  macros for smo_prec's grid staging (32.547 KiB, ``make synth BUILD=precoder``), for which the specification sets
-  no limit.
+* The LLR staging is 2 KiB, not the plan's 1 KiB, and the tile buffers come out at 5.39 KiB by macro granularity. The
+  uplink build's SRAM is 28.547 KiB against the specification's 32 KiB limit (``make synth``). The precoder build adds
+  4 KiB of macros for smo_prec's grid staging (32.547 KiB, ``make synth BUILD=precoder``), for which the specification
+  sets no limit.
 
 Verification
 ------------
@@ -439,7 +439,7 @@ Verification
 * smo_wr_dma counts an end-of-job item, report-done item or byte count of a slot's next job from the cycle in which
   the previous job is decided done, and the write DMA's proof assumes nothing of the next job comes earlier. The job
   queue hands a slot over only after the done pulse (read from the RTL, not proved). ``wr_dma_finish_cycle``
-  drives the report-done item in that cycle; the end-of-job item and the byte count cannot reach it from the
+  drives the report-done item in that cycle. The end-of-job item and the byte count cannot reach it from the
   unit's inputs and are covered by the proof only (``make formal``).
 * The reorder buffer and the write DMA are proved at reduced sizes only (8 slots and 4 read IDs, 4 writes
   outstanding, 8-bit beats). The reorder buffer's proof takes 210 to 270 s of processor time in ``make formal``
@@ -466,7 +466,7 @@ Verification
   Gram matrices. A Gram matrix of the block is positive semidefinite, so there ``a_i'`` exceeds ``1 / alpha`` by
   rounding at most, and no top-level test reaches the clamp (a search of 200,000 model PRBs found none).
 * A ``TSCALE`` clears every CMAC accumulator, so it must not fall between a ``NORM`` pass and the end of its
-  readout. The sequencer keeps that order by construction; the array does not check it.
+  readout. The sequencer keeps that order by construction. The array does not check it.
 * The ldl unit testbench drops the scalar-service requests in flight at its mid-run reset (3 to 5 per port) and
   checks that every other request on both ports was answered.
 * The cmac, seq and tile testbenches draw different random sequences under Verilator than under the simulator of
