@@ -55,7 +55,7 @@ Register port
 
 The register port accepts one write and one read per cycle. Address bits 1:0 are not decoded. AW and W may arrive in either order or together, and
 B is returned once both have been taken. WSTRB is ignored, so every write writes the whole 32-bit register. An
-access to an offset not in the register table returns SLVERR; a read of it returns 0 and a write has no effect. A
+access to an offset not in the register table returns SLVERR. A read of it returns 0 and a write has no effect. A
 read and a write that reach the same register in the same cycle are ordered write-after-read: the read returns the
 value before the write. Reads and writes on separate channels are otherwise unordered with respect to each other,
 as AXI4-Lite allows.
@@ -216,7 +216,7 @@ Rings
 
 Both rings hold ``N = 2^SIZE`` entries of 64 bytes at a 64-byte-aligned base. A ring pointer is an index below N
 with a wrap bit that toggles each time the index wraps. Taking ``{wrap, index}`` as a number modulo 2N, the
-occupancy is ``(tail - head) mod 2N``; the ring is empty when head equals tail and full when the indices are equal
+occupancy is ``(tail - head) mod 2N``. The ring is empty when head equals tail and full when the indices are equal
 and the wrap bits differ.
 
 The ring registers (DESC_BASE_LO, DESC_BASE_HI, DESC_SIZE, CPL_BASE_LO, CPL_BASE_HI, CPL_SIZE) take a write only
@@ -226,11 +226,11 @@ CPL_HEAD and CPL_TAIL to zero.
 
 A doorbell (a write to DESC_TAIL) is accepted when the index bits at and above DESC_SIZE are zero and the occupancy
 from DESC_HEAD to the new tail is at least the current occupancy and at most N. The tail therefore never moves
-backwards and never passes the ring size; writing the current tail again is accepted and changes nothing. Any other
+backwards and never passes the ring size. Writing the current tail again is accepted and changes nothing. Any other
 doorbell is ignored and sets ``IRQ_STATUS.RING_ERROR``. Doorbells are accepted whatever ``CTRL.ENABLE`` is. Software
-must write a descriptor before the doorbell that covers it; the block may read any descriptor between head and tail
-as soon as the doorbell is accepted. A doorbell written while the block is reading the ring only extends the
-range it reads.
+must write a descriptor before the doorbell that covers it, and the block may read any descriptor between head
+and tail as soon as the doorbell is accepted. A doorbell written while the block is reading the ring only extends
+the range it reads.
 
 A write to CPL_HEAD is accepted under the same rule against CPL_TAIL (the occupancy from the new head to CPL_TAIL
 must not exceed the current one), and otherwise ignored with ``RING_ERROR`` set.
@@ -249,7 +249,7 @@ IRQ_STATUS and IRQ_ENABLE one cycle later.
 Memory formats
 --------------
 
-Memory is little-endian. Base addresses use bits 47:0; bits 63:48 of every 64-bit address field and bits 5:0 of
+Memory is little-endian. Base addresses use bits 47:0. Bits 63:48 of every 64-bit address field and bits 5:0 of
 every base address are ignored. Samples are int16 I followed by int16 Q.
 
 Descriptor
@@ -392,7 +392,8 @@ in the bit order b(0) to b(Qm-1) of TS 38.211 section 5.1. One (UE, PRB, data sy
 ``12 * B_u`` bytes, and the runs of neighbouring PRBs of the same UE and data symbol abut. Each byte of
 ``prb_total * 12 * n_data_symbols * B_u`` is written exactly once and no other byte of the buffer is written.
 
-An LLR is a signed 8-bit value from -127 to 127; -128 is never written. A positive value means bit 0 is more likely.
+An LLR is a signed 8-bit value from -127 to 127, and -128 is never written. A positive value means bit 0 is more
+likely.
 
 Jobs
 ----
@@ -421,7 +422,7 @@ visible at the ports except through timing and the order of reads. The channel e
 the IQ samples of the PRB before it.
 
 Writes of different (UE, PRB, data symbol) runs may be issued in any order. Runs of neighbouring PRBs can share a
-beat; each run is written by its own bursts with only its own bytes strobed, so the result is the same in any
+beat. Each run is written by its own bursts with only its own bytes strobed, so the result is the same in any
 order. Every run is split at each 4 KiB boundary it crosses.
 
 A detection job writes its report records after its last LLR write has been issued, as 64-byte beats holding four
@@ -432,9 +433,9 @@ or whose noise read failed, writes no report and its completion entry has ``repo
 A job completes when all of its LLR and report writes have their responses and every job before it in the ring has
 completed. Then the block writes its completion entry at CPL_TAIL. When that write's response is OKAY, CPL_TAIL
 advances and IRQ_STATUS is updated. Jobs therefore complete in ring order. If the completion ring is full the block
-waits, holding the job, until software advances CPL_HEAD; the datapath then backs up behind it.
+waits, holding the job, until software advances CPL_HEAD, and the datapath then backs up behind it.
 
-Clearing ``CTRL.ENABLE`` stops the fetching of new descriptors; jobs already fetched run to completion. A register
+Clearing ``CTRL.ENABLE`` stops the fetching of new descriptors. Jobs already fetched run to completion. A register
 write during a job changes only what the register table says it changes: ring registers ignore writes while the
 block is enabled or busy, doorbells extend the work, and IRQ and ERR_LOG writes take effect at once.
 
