@@ -353,7 +353,7 @@ Flag             Set on
 
 Lanes at or above L are invalid. An erased layer has beta 0 and x 0. The closing item has no valid lane, lane 0
 layer 0, and all three flags set. The write command of a PRB is sent on ``seq_wr_cmd`` no later than its first
-item; an item that opens a PRB waits for it.
+item, and an item that opens a PRB waits for it.
 
 The array has no handshake, so the issuing side reserves room in the 20-item output FIFO (four items an RE,
 one a marker) before an operation enters the array. End-of-job and closing items travel through the array as
