@@ -122,11 +122,19 @@ IQ output                              one word a cycle
 Checker
 -------
 
-``smo_tile_chk`` asserts: valid and payload held until taken on ``rd_tile_data`` and ``tile_seq_iq``; quiet
-outputs in reset; seq reads, writes and releases only buffers that hold a tile; channel buffers fill alternately
-from buffer 0; the no-stall rule above; the RE and word order of IQ words and ``last`` on word 47; end-of-job
-items only between tiles; the output queue is never pushed full. In the precoder build it also asserts that a
-layer-symbol word has exponent 0 and that words 1 to 3 of a subcarrier carry the samples of word 0.
+``smo_tile_chk`` asserts these rules:
+
+* valid and payload are held until taken on ``rd_tile_data`` and ``tile_seq_iq``
+* the outputs are quiet in reset
+* seq reads, writes and releases only buffers that hold a tile
+* channel buffers fill alternately, starting from buffer 0
+* the no-stall rule above holds
+* IQ words come in RE and word order, with ``last`` on word 47
+* end-of-job items come only between tiles
+* the output queue is never pushed when full
+
+In the precoder build it also asserts that a layer-symbol word has exponent 0 and that words 1 to 3 of a
+subcarrier carry the samples of word 0.
 
 Testbench
 ---------
