@@ -3,7 +3,7 @@ Arithmetic of smo_ldl and smo_sinr
 
 This is the exact arithmetic of the factorization unit (smo_ldl) and of the report unit (smo_sinr). The reference
 model reproduces it bit for bit, and the RTL follows it. Only the order of operations that produce a value is
-fixed here; the hardware may schedule independent operations in any order.
+fixed here, and the hardware may schedule independent operations in any order.
 
 A precoding job of the precoder build uses the same operations with alpha in place of the identity. It changes
 the diagonal of A, the pivot floor and the per-layer scalars as doc/precoder.rst defines, and has no gain cap and
@@ -14,7 +14,7 @@ Notation
 
 All floating-point values are IEEE binary32. ``a + b``, ``a - b`` and ``a * b`` written inside ``fp( )`` are single
 binary32 operations, rounded to nearest even. There is no fused multiply-add. A result below the smallest normal
-number is flushed to +0, and an operand with a zero exponent field is read as zero; neither happens for inputs in
+number is flushed to +0, and an operand with a zero exponent field is read as zero. Neither happens for inputs in
 range. Multiplying by a power of two (``x * 2^k``) and negating are exact and are done on the exponent or sign
 field. Every value this document defines as an output is the same whatever sign a zero intermediate carries, so
 signed zeros need no rule.
@@ -85,7 +85,7 @@ The reference ``kref`` is the lower median of the enabled ports' ``k_p``: with `
 port with ``k_p < kfloor`` is floored: its ``k_p`` becomes ``kfloor`` and its ``f_p`` becomes 1.0. A port above the
 reference keeps its own ``k_p`` and ``f_p``, however loud it is.
 
-#. ``r_p = rsqrt(f_p)``, with ``f_p`` after the floor. It lies close to (0.25, 1]; the Newton step can land just
+#. ``r_p = rsqrt(f_p)``, with ``f_p`` after the floor. It lies close to (0.25, 1], and the Newton step can land just
    below 0.5 for ``f_p`` near 4.
 
 ``kmin`` is the smallest ``k_p`` over enabled ports, after the floor, so ``kmin >= kfloor``. With
@@ -107,7 +107,7 @@ Conversion of the Gram entries
 
 The Gram entry of row ``i`` and column ``j`` (``i <= j < n``) arrives as 40-bit signed integers ``G'`` with the
 exponent ``E`` and the eight column shifts ``c_j``. Entries with a row or column at or above ``n`` are ignored. The
-Gram is formed on the unshifted columns, so the shifts take no part in the conversion and the factorization; they
+Gram is formed on the unshifted columns, so the shifts take no part in the conversion and the factorization. They
 are used only when the rows of M are formed.
 
 #. ``A_ij = ( fp(G'_re) * 2^-2E , fp(G'_im) * 2^-2E )`` for ``i < j``, where ``fp( )`` converts a signed integer
