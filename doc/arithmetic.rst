@@ -12,7 +12,7 @@ Notation
   ``rnd(v, 0) = v``.
 * ``sat_n(v)`` clamps v to ``[-(2^(n-1) - 1), 2^(n-1) - 1]``. Saturation is symmetric everywhere.
 * ``fp`` denotes IEEE 754 binary32 with round to nearest even on every operation and no fused multiply-add.
-  Subnormal results are flushed to +0; in the ranges below they do not occur.
+  Subnormal results are flushed to +0. In the ranges below they do not occur.
 * Complex products on integers are exact: ``re = ar*br - ai*bi``, ``im = ar*bi + ai*br``.
 
 The signal model is ``y = H s + n`` per subcarrier, with unit-energy symbols and independent noise of variance
@@ -171,7 +171,7 @@ metric of level t is ``M(t) = t^2 * beta - 4 * t * x``, an exact integer, and th
 ``LLR_b = (min of M(t) over levels whose bit b is 1  -  min of M(t) over levels whose bit b is 0) / 8``
 
 which is an exact integer, saturated to ``[-127, 127]``. This is the max-log LLR, positive for bit 0. For QPSK it
-reduces to ``LLR = x``; for the sign bit of 16-QAM it is x inside ``|x| <= beta`` and ``2x - beta * sign(x)`` beyond.
+reduces to ``LLR = x``. For the sign bit of 16-QAM it is x inside ``|x| <= beta`` and ``2x - beta * sign(x)`` beyond.
 
 EVM samples
 -----------
