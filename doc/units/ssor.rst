@@ -364,5 +364,5 @@ Known limits
   area.
 * The synthesized area is above the specification's half of smo_cmac, and timing under ideal clocks misses by
   150 ps (see :doc:`../known_issues`).
-* The exact sums are 64 bits wide. The model's widest sum over 300 random PRBs was 57 bits; a wider one would
+* The exact sums are 64 bits wide. The model's widest sum over 300 random PRBs was 57 bits. A wider one would
   saturate or lose bits instead of matching the model, and the testbench would report it.
