@@ -84,7 +84,8 @@ First review
    * - 2 KiB of SSOR state holds 32 REs, under half of what keeps the array busy
      - minor
      - Superseded: the settled SSOR design forms an approximate inverse per PRB and keeps no per-RE state
-     - ``ssor_perf_alder``, ``top_ssor_speed_2sym`` and ``top_ssor_speed_4sym`` (see the third review)
+     - ``ssor_perf_alder``, ``top_ssor_speed_2sym`` and ``top_ssor_speed_4sym`` (see the review of the settled
+       SSOR form below)
      - Missed: SSOR takes 393,936 cycles against exact mode's 171,572 (known issue)
    * - An adder tree registered every second level needs two 40-bit carry-propagate adds in one 2.08 ns cycle
      - minor
@@ -146,8 +147,8 @@ Second review
      - Pass
    * - Two SSOR sweeps cannot come within 1 dB of exact mode at 30 dB on correlated channels
      - serious
-     - The job's sweeps only give the starting point. A fixed operator refines it (third review and
-       :doc:`ssor`)
+     - The job's sweeps only give the starting point. A fixed operator refines it (the review of the settled
+       SSOR form below, and :doc:`ssor`)
      - ``top_case_ssor_accuracy_*`` (0 to 30 dB, both channel models, within 1 dB of double-precision MMSE),
        ``gen_ssor_squarings_corr07_30db``
      - Pass: within 0.023 dB of MMSE
