@@ -245,8 +245,9 @@ report item takes the writer's idle cycle and would delay the next burst by one 
 Known limits
 ------------
 
-- The rate case has little margin (648 of 650 cycles per PRB). The losses are the cycle at the
-  start of each data symbol and the extra cycle when two UEs complete a word in the same item.
+- The rate case has little margin (648 of 650 cycles per PRB, ``make test T=wr_dma_rate``). The losses
+  are the cycle at the start of each data symbol and the extra cycle when two UEs complete a word in the
+  same item.
 - The staging is 2 KiB where the plan budgeted 1 KiB, although its SRAM (12 macros) is the same
   as for 1 KiB with this wrapper. The accumulators are 512 bytes of flops.
 - The precoder build misses 480 MHz with ideal clocks by 86 ps, on the writer's run address (see Synthesis).
