@@ -122,8 +122,9 @@ test                                   result                                   
 
 Over seeds 505 to 508 (``python3 dv/run_tests.py --seed N rd_dma_perf_full_slot``) the rate was 0.467 to 0.473
 beats per cycle (175,342 to 177,644 cycles), so the unit sits at the plan's 0.47 and a little under it on some
-seeds. The extra cycle of the write stage did not lower it, because the buffer is sized for the memory latency. The test fails if the full-slot read stream takes more
-than the job's 220,000-cycle limit. The rate falls with a long-tailed latency of the same mean, as the plan states.
+seeds. The extra cycle of the write stage did not lower it, because the buffer is sized for the memory latency.
+The test fails if the full-slot read stream takes more than the specification's 220,000-cycle limit. The rate
+falls with a long-tailed latency of the same mean, as the plan states.
 
 A full-slot precoding job (273 PRBs, 8 layers, 14 symbols, 100 beats a PRB) needs far less. The array spends
 about 800 cycles on such a PRB, so the reads must keep up with 273 PRBs in 218,000 cycles, and the test fails
