@@ -69,6 +69,17 @@ Conjugation is folded into the signs of the complex add, so a part of -32768 nev
 rounding uses ``rnd(v, s) = ((v >>> (s - 1)) + 1) >>> 1``, which equals the specification's
 ``(v + 2^(s-1)) >>> s``.
 
+Ports
+-----
+
+==================  ====  ======================================================================================
+port                dir   use
+==================  ====  ======================================================================================
+``seq_cmac_op``     in    one operation a cycle from smo_seq (mode, operands, register and tag), with no
+                          handshake
+``cmac_seq_res``    out   the results of an operation at its fixed latency, with the operation's tag
+==================  ====  ======================================================================================
+
 Pipeline and latency
 --------------------
 
