@@ -11,24 +11,38 @@ Operation
 Each axis of a lane is handled on its own: the I value gives the even bits b0, b2, b4, b6 and the
 Q value the odd bits. For a 2^m-level Gray PAM with the labelling of TS 38.211 section 5.1 the
 sign-bit LLR (min over t with the bit set, less min over t with the bit clear, of
-t^2 beta - 4 t x, divided by 8) equals
+t^2 beta - 4 t x, divided by 8) equals::
 
     sign(x) * sum over j = 0 .. 2^(m-1)-1 of max(0, |x| - j*beta)
 
-and the next bit is the sign bit of the (m-1)-bit PAM seen at x' = 2^(m-2)*beta - |x|. We fold
+and the next bit is the sign bit of the (m-1)-bit PAM seen at ``x' = 2^(m-2)*beta - |x|``. We fold
 the value once per level, so 256-QAM takes four levels and QPSK one. Beta times 0 to 7 is formed
 by shifts and one add each. Every term is clamped to 127 before the sum, which is exact because
 the terms are never negative, and the sum is saturated to 127 and given the sign. Bytes above
 Qm and every byte of an invalid lane are zero.
 
 For the EVM sample the hard decision comes from the level-0 terms: the region r is the number of
-breakpoints j*beta strictly below |x|, so a tie takes the level nearer zero, and
-|e| = |2(|x| - r*beta) - beta|. Six restoring shift-and-subtract steps give
-q = min(63, floor(32|e|/beta)), and a 64-entry constant table squares it. The lane's sample is
+breakpoints ``j*beta`` strictly below ``|x|``, so a tie takes the level nearer zero, and
+``|e| = |2(|x| - r*beta) - beta|``. Six restoring shift-and-subtract steps give
+``q = min(63, floor(32|e|/beta))``, and a 64-entry constant table squares it. The lane's sample is
 q_re^2 + q_im^2.
 
 Example: 16-QAM with beta = 10 and x = 13 gives b0 = 13 + (13 - 10) = 16 and b2 = 10 - 13 = -3.
 The nearest level is t = 3, e = 26 - 30 = -4 and q = floor(128/10) = 12.
+
+Ports
+-----
+
+Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for its valid, ready and payload signals.
+
+======================  ====  ==================================================================================
+port                    dir   use
+======================  ====  ==================================================================================
+``seq_demap*``          in    two equalized layer values a cycle with beta, modulation and tags, and end-of-job
+                              items
+``demap_wr_llr*``       out   the LLRs of each item, with the same tags, to smo_wr_dma
+``demap_sinr_evm*``     out   one quantized EVM sample for each lane with a nonzero beta, to smo_sinr
+======================  ====  ==================================================================================
 
 Pipeline and flow control
 -------------------------
