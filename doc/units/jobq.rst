@@ -174,6 +174,29 @@ makes where the specification leaves room.
 * After a completion write error the block is halted. Jobs already fetched finish their datapath, and each is then
   released without a completion entry, so STATUS returns to IDLE with HALTED set.
 
+Ports
+-----
+
+Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for its valid, ready and payload signals.
+
+========================  ====  ================================================================================
+port                      dir   use
+========================  ====  ================================================================================
+``s_axil_*``              both  AXI4-Lite subordinate for the registers of :doc:`../interface`
+``irq``                   out   the level interrupt
+``jobq_rd_ctl_req*``      out   control reads (descriptor, UE table, group table in both passes, noise table)
+``rd_jobq_ctl_beat*``     in    the beats of those reads in request order, with their error flag
+``jobq_rd_cmd*``          out   one PRB command per PRB of a valid job, then its end-of-job command
+``rd_jobq_abort*``        in    valid only, one pulse with the slot of a job whose data read failed
+``jobq_ldl_cfg*``         out   the job's settings (type, SSOR settings, llr_scale, alpha, grid fields, port
+                                mask and noise variances), also watched by smo_ssor and smo_prec
+``jobq_sinr_cfg*``        out   the report configuration of a job (base, record count, modulation per record)
+``jobq_wr_cpl*``          out   completion entries with their addresses
+``wr_jobq_cpl_resp*``     in    valid only, the write response of each completion entry, with its error bit
+``wr_jobq_done*``         in    valid only, a job slot done, with its status and byte count
+``seq_jobq_array_busy``   in    the array's busy flag, counted in PERF_ARRAY
+========================  ====  ================================================================================
+
 Pipeline and latency
 --------------------
 
