@@ -124,6 +124,25 @@ a job's whitening, with no sort and no search over the bins.
 dead port is read as ``4^3`` and ``kmin = 3``. Each port near 12000 then gets a ``wp_p`` of about 2,400 instead of
 about 300.
 
+Ports
+-----
+
+The scalar-service ports are listed under `Scalar service`_.
+
+Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for its valid, ready and payload signals.
+
+====================  ====  ====================================================================================
+port                  dir   use
+====================  ====  ====================================================================================
+``jobq_ldl_cfg*``     in    the job's settings, with the noise variances of a detection job or the alpha of a
+                            precoding job
+``ldl_seq_whiten*``   out   the job's whitening factors ``wp`` and ``kmin``, one item a job
+``seq_ldl_gram*``     in    Gram entries of exact-mode and precoding PRBs, upper triangle, with the exponent and
+                            column shifts
+``ldl_seq_minv*``     out   rows 0 to 7 of M, each with its exponent, erased flag and beta
+``ldl_sinr_stat*``    out   one statistic per layer of a detection PRB
+====================  ====  ====================================================================================
+
 Modules
 -------
 
