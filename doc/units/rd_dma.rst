@@ -77,6 +77,23 @@ six bursts of a job went out after its first bad beat reached the unit (the limi
 a sticky per-slot flag records a bad data beat, and the job's end-of-job marker has ``eoj_status`` raised from OK
 to READ_ERROR. A control read error goes to jobq in ``err`` and does not touch the data path.
 
+Ports
+-----
+
+Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for its valid, ready and payload signals.
+
+==============================  ====  ==========================================================================
+port                            dir   use
+==============================  ====  ==========================================================================
+``m_axi_ar*``, ``m_axi_r*``     both  the read channels of the AXI4 manager port (:doc:`../interface`)
+``jobq_rd_ctl_req*``            in    control reads of smo_jobq
+``rd_jobq_ctl_beat*``           out   their beats in request order, with the error flag
+``jobq_rd_cmd*``                in    PRB commands and end-of-job commands
+``rd_jobq_abort*``              out   valid only, one pulse with the slot when a data read of a job fails
+``rd_tile_data*``               out   channel, IQ and layer-symbol beats and end-of-job markers, in request
+                                      order
+==============================  ====  ==========================================================================
+
 Pipeline and latency
 --------------------
 
