@@ -73,6 +73,22 @@ Special cases:
 * A slot's accumulators are cleared when its configuration is taken and again when its done item is sent.
   ``jobq_sinr_cfg_ready`` is low for a slot whose report is still running.
 
+Ports
+-----
+
+Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for its valid, ready and payload signals.
+
+====================  ====  ====================================================================================
+port                  dir   use
+====================  ====  ====================================================================================
+``jobq_sinr_cfg*``    in    the report configuration of a job
+``ldl_sinr_stat*``    in    per-layer statistics of each PRB, from smo_ldl or smo_ssor through smo_stat_mux
+``demap_sinr_evm*``   in    EVM samples and end-of-job items from smo_demap
+``sinr_ldl_req*``     out   requests to smo_ldl's scalar service
+``ldl_sinr_rsp*``     in    valid only, the responses to those requests
+``sinr_wr_rpt*``      out   report beats, then the job's ``done`` item, to smo_wr_dma
+====================  ====  ====================================================================================
+
 Storage
 -------
 
