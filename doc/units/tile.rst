@@ -88,6 +88,23 @@ testbench hangs, as expected.
 This relies on seq freeing a channel buffer without waiting for any later item, including the buffers of a job
 that ends early after a read error.
 
+Ports
+-----
+
+Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for its valid, ready and payload signals.
+
+============================  ====  ============================================================================
+port                          dir   use
+============================  ====  ============================================================================
+``rd_tile_data*``             in    beats from smo_rd_dma in request order
+``tile_seq_chan``             out   the status of the two channel buffers (valid, err, exponent, command)
+``seq_tile_chan_rd_*``        in    the sequencer's read of a channel buffer word (enable, buffer, column, word)
+``tile_seq_chan_rd_data``     out   the word read, in the next cycle
+``seq_tile_chan_wr_*``        in    the sequencer's write of a channel buffer word
+``seq_tile_chan_release*``    in    frees the channel buffer named by ``seq_tile_chan_release_buf``
+``tile_seq_iq*``              out   IQ or layer-symbol words with their exponent, and end-of-job items
+============================  ====  ============================================================================
+
 Storage
 -------
 
