@@ -122,6 +122,26 @@ A PRB cut short by a read error ends with an empty item with ``last_prb``. The r
 complete by then are written. The partly filled symbol is dropped and its staging words are
 released without a write.
 
+Ports
+-----
+
+Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for its valid, ready and payload signals.
+
+==========================================  ====  ==============================================================
+port                                        dir   use
+==========================================  ====  ==============================================================
+``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``   both  the write channels of the AXI4 manager port
+                                                  (:doc:`../interface`)
+``seq_wr_cmd*``                             in    the write command of each PRB, with its UEs and addresses
+``demap_wr_llr*``                           in    LLR items and end-of-job items
+``sinr_wr_rpt*``                            in    report beats and the job's ``done`` item
+``jobq_wr_cpl*``                            in    completion entries
+``prec_wr_grid*``                           in    grid bursts of smo_prec, precoder build only
+``wr_jobq_cpl_resp*``                       out   valid only, the response of each completion entry, with its
+                                                  error bit
+``wr_jobq_done*``                           out   valid only, a job slot done, with its status and byte count
+==========================================  ====  ==============================================================
+
 Storage and rate
 ----------------
 
