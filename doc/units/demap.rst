@@ -33,7 +33,8 @@ The nearest level is t = 3, e = 26 - 30 = -4 and q = floor(128/10) = 12.
 Ports
 -----
 
-Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for its valid, ready and payload signals.
+Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for the signals with that prefix, which for a
+handshake are valid, ready and payload.
 
 ======================  ====  ==================================================================================
 port                    dir   use
