@@ -80,7 +80,8 @@ to READ_ERROR. A control read error goes to jobq in ``err`` and does not touch t
 Ports
 -----
 
-Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for its valid, ready and payload signals.
+Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for the signals with that prefix, which for a
+handshake are valid, ready and payload.
 
 ==============================  ====  ==========================================================================
 port                            dir   use
