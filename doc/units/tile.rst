@@ -91,7 +91,8 @@ that ends early after a read error.
 Ports
 -----
 
-Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for its valid, ready and payload signals.
+Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for the signals with that prefix, which for a
+handshake are valid, ready and payload.
 
 ============================  ====  ============================================================================
 port                          dir   use
@@ -101,7 +102,7 @@ port                          dir   use
 ``seq_tile_chan_rd_*``        in    the sequencer's read of a channel buffer word (enable, buffer, column, word)
 ``tile_seq_chan_rd_data``     out   the word read, in the next cycle
 ``seq_tile_chan_wr_*``        in    the sequencer's write of a channel buffer word
-``seq_tile_chan_release*``    in    frees the channel buffer named by ``seq_tile_chan_release_buf``
+``seq_tile_chan_release*``    in    a pulse that frees the channel buffer named by ``seq_tile_chan_release_buf``
 ``tile_seq_iq*``              out   IQ or layer-symbol words with their exponent, and end-of-job items
 ============================  ====  ============================================================================
 
