@@ -125,7 +125,8 @@ released without a write.
 Ports
 -----
 
-Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for its valid, ready and payload signals.
+Types are in ``rtl/smo_pkg.sv``. A name ending in ``*`` stands for the signals with that prefix, which for a
+handshake are valid, ready and payload.
 
 ==========================================  ====  ==============================================================
 port                                        dir   use
