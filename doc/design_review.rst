@@ -442,4 +442,4 @@ that reading found two faults. A third came up when the sequencer was designed.
        count, in the weight passes and the rows of M
      - ``seq_*`` (the checker's ``a_gram_shift_rule``), ``ldl_*`` and ``ssor_*`` with shifts drawn 0 to 15,
        ``model_check``, ``model_ssor_numpy``
-     - Pass
+     - Pass, apart from the two ``ldl_*`` tests of an alpha below its range (known issue)
