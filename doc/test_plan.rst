@@ -1,10 +1,9 @@
 Test plan
 =========
 
-Every test is listed in a ``tests.list`` beside its testbench and runs under ``make test``; the closing line of the
-runner counts them. Expected values come from the C reference model in ``dv/model/`` at the top level, from each
-unit testbench's own model at unit level, and from double-precision NumPy for the accuracy bounds. This page says
-what each group of tests is for.
+Every test is listed in a ``tests.list`` beside its testbench and runs under ``make test``, whose closing line
+counts them. Expected values come from the C reference model in ``dv/model/`` at the top level, from each unit
+testbench's own model at unit level, and from double-precision NumPy for the accuracy bounds.
 
 Top level
 ---------
