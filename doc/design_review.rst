@@ -158,8 +158,9 @@ Second review
      - Gain, interference and noise from ``P G`` and ``P G P^H`` (:doc:`ssor`)
      - ``top_case_ssor_gram_exponential_8layer`` (no layer erased), ``gen_ssor_correlated_eight``,
        ``top_case_ssor_unit_directions_3layer`` (reported SINR no higher than the weights deliver)
-     - The first two pass. ``top_case_ssor_unit_directions_3layer`` fails (known issue): layer 0 reaches about 10 dB
-       against 13.3 dB for MMSE and layer 1 about -10 dB against 0.8 dB, with an honest report
+     - The first two pass. ``top_case_ssor_unit_directions_3layer`` fails (known issue). Layer 0 reaches about
+       10 dB against 13.3 dB for MMSE and layer 1 about -10 dB against 0.8 dB, and the reported SINR matches
+       what the weights deliver
    * - After a read error a job completes while its earlier LLRs are still in the datapath, and a late run uses a
        reused slot's addresses
      - serious
@@ -177,8 +178,8 @@ Second review
      - Pass
 
    * - Three layers close to dependent (layer 1 = layer 0 plus a small difference, layer 2 mostly twenty times
-       that difference, 30 to 50 dB) pass the pivot test with no layer erased, while ``A_ii (A^-1)_ii`` reaches 7e5,
-       the residual of the inverse 0.81, and kept layers' SINR is off by up to 9 dB
+       that difference, 30 to 50 dB) pass the pivot test with no layer erased, while ``A_ii (A^-1)_ii`` reaches
+       7e5, the residual of the inverse 0.81, and kept layers' SINR is off by up to 9 dB
      - serious
      - A gain cap in :doc:`ldl`: the whole PRB is erased when a layer not already erased has
        ``a_i' > recip(A_ii) * 2^12``, which also bounds the residual on every PRB with no erased layer
