@@ -14,10 +14,10 @@ Failing tests
 * ``top_case_ssor_unit_directions_3layer`` (and its ``_precoder`` and ``model_case_`` twins),
   ``gen_ssor_unit_directions_mmse``: with unit directions ``h1 = (0, 1)``, ``h2 = (1, 0)``, ``h3 = (0.954, 0.3)``
   at equal power, layer 0 reaches about 10 dB against 13.3 dB for MMSE and layer 1 about -10 dB against 0.8 dB
-  (``make test T='*ssor_unit_directions*'``).
-  The reported SINR matches the SINR the weights deliver, so no LLR is overconfident, but the 1 dB target is
-  missed. One eigenvalue of the scaled A lies about 2^15 below the rest, and six squarings do not resolve it;
-  more squarings make it worse. One exponent per row of P does not help (10.05 and -10.11 dB with six squarings,
+  (``make test T='*ssor_unit_directions*'``). The reported SINR is at most 0.81 dB above the SINR the weights
+  deliver, within the test's 1 dB, so the LLRs are at most a little overconfident, but the 1 dB target is missed.
+  One eigenvalue of the scaled A lies about 2^15 below the rest, and six squarings do not resolve it. More
+  squarings make it worse. One exponent per row of P does not help (10.05 and -10.11 dB with six squarings,
   ``python3 dv/gen/ssor_row_exponents.py``), so the error is already in the squarings.
 * ``top_case_ssor_zero_port_beside_full_scale`` (and its ``_precoder`` and ``model_case_`` twins): the case
   clips three IQ samples of its full-scale port 1 (12 dB above the others at half of full scale) in PRB 0, and the
