@@ -159,8 +159,8 @@ Second review
      - ``top_case_ssor_gram_exponential_8layer`` (no layer erased), ``gen_ssor_correlated_eight``,
        ``top_case_ssor_unit_directions_3layer`` (reported SINR no higher than the weights deliver)
      - The first two pass. ``top_case_ssor_unit_directions_3layer`` fails (known issue). Layer 0 reaches about
-       10 dB against 13.3 dB for MMSE and layer 1 about -10 dB against 0.8 dB, and the reported SINR matches
-       what the weights deliver
+       10 dB against 13.3 dB for MMSE and layer 1 about -10 dB against 0.8 dB, and the reported SINR is at most
+       0.81 dB above what the weights deliver
    * - After a read error a job completes while its earlier LLRs are still in the datapath, and a late run uses a
        reused slot's addresses
      - serious
