@@ -59,7 +59,7 @@ below.
 |---|---|---|---|
 | Full-slot job, one 8-layer UE, 256-QAM, doorbell to interrupt | at most 220,000 cycles | 200,059 cycles | `make test T=top_full_slot_one_ue` |
 | Same job as eight 1-layer UEs | at most 220,000 cycles | 210,723 cycles | `make test T=top_full_slot_eight_ues` |
-| Array busy during the full-slot job | at least 65% | 96.6% (one UE), 91.7% (eight UEs) | the same tests, PERF_ARRAY / cycles |
+| Array busy during the full-slot job | at least 65% | 96.6% (one UE), 91.7% (eight UEs), PERF_ARRAY over the job's cycles | `make test T=top_full_slot_one_ue`, `make test T=top_full_slot_eight_ues` |
 | Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0005 dB | `make test T='top_case_accuracy_*'` |
 | Effective SINR of QPSK layers measured from the LLRs, 0 to 30 dB after equalization, both channel models | within 0.25 dB | within 0.082 dB | `make test T='top_case_effective_sinr_*'` |
 | Eight layers of one PRB spread over 0 to 30 dB, SINR the weights deliver against double-precision MMSE | within 0.25 dB | 0.001 dB (i.i.d.), 0.002 dB (rho 0.7) | `make test T='top_case_layer_spread_*0to30db'` |
@@ -73,7 +73,7 @@ below.
 | 273 PRBs, one 8-layer UE, 256-QAM, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 393,936 cycles (missed) | `make test T=top_ssor_speed_2sym` |
 | The same job with 4 data symbols: exact / SSOR | measured | 171,501 / 385,516 cycles | `make test T=top_ssor_speed_4sym` |
 | An exact job behind a 4-symbol SSOR job in the other slot | measured | done at 552,160 cycles, against 171,904 alone | `make test T=top_ssor_pair_4sym` |
-| smo_ssor state | at most 6 KiB of flops, in arrays of at most 4,096 bits | 39,982 bits by the RTL count, 37,343 registers | `make synth UNIT=smo_ssor` |
+| smo_ssor state | at most 6 KiB of flops, in arrays of at most 4,096 bits | 39,982 bits by the RTL count (`doc/units/ssor.rst`), 37,343 registers | the count by reading, `make synth UNIT=smo_ssor` for the registers |
 | smo_ssor area | at most half of smo_cmac's (24,938 um2) | 27,931 um2 (missed) | `make synth UNIT=smo_ssor` |
 | Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols, doorbell to interrupt | at most 240,000 cycles | 230,969 cycles, array busy 91.7% | `make test T=top_precoder_full_slot` |
 | Same job as eight 1-layer UEs | at most 240,000 cycles | 231,881 cycles, array busy 91.4% | `make test T=top_precoder_full_slot_eight_ues` |
@@ -162,7 +162,7 @@ build. smo_seq, smo_ldl and smo_ssor were synthesized on their RTL with the colu
 by `make synth-units` or alone on RTL that has not changed since. The whole uplink top synthesized by `make synth`
 before the smo_ssor rebuild came to 201,943 um2, of which the old smo_ssor was 59,071 um2. The units alone leave
 out the top's own logic and the optimization across unit boundaries. The array is 28.7% of the uplink build's
-units, and smo_ssor is third at 16.1%, above its limit of half the array's area (`doc/known_issues.rst`).
+units, and smo_ssor is third at 16.1%, above the specification's limit of half the array's area (`doc/known_issues.rst`).
 
 | Unit | Uplink build (um2, share) | Precoder build (um2, share) | Measured by |
 |---|---|---|---|
@@ -227,10 +227,10 @@ The full list, with figures and the make target that measured each, is `doc/know
 - Accuracy, outside the specified conditions: a layer 60 dB below the others is limited by the 16-bit whitened
   channel under one tile exponent (its reported SINR 0.58 dB off), beta's 18-bit limit, reached near 65 dB SINR
   at llr_scale 512, turns 256-QAM LLRs at +-127 to the wrong sign, and a port 20 dB or more quieter in noise than the rest costs exact mode
-  0.18 to 1.4 dB and SSOR far more. SSOR misses its 1 dB on a rank-deficient three-layer channel, with an honest
-  report.
+  0.18 to 1.4 dB and SSOR far more. SSOR misses its 1 dB on a rank-deficient three-layer channel, and reports a
+  SINR up to 0.81 dB above what its weights deliver on the unit-directions case.
 - SSOR: slower than exact mode (393,936 against 171,572 cycles on the 2-symbol job), an exact job in the other slot
-  waits for a whole SSOR job, and smo_ssor is 27,931 um2 against its limit of half the array (24,938 um2).
+  waits for a whole SSOR job, and smo_ssor is 27,931 um2 against the specification's limit of half the array (24,938 um2).
 - Timing before layout: both builds miss 480 MHz under ideal clocks (-307 ps and -247 ps) and meet it by the
   synthesis layout estimate.
 - Verification: mutants m42 and m56 survive as changes that by reading are equivalent, with no proof, the lowest
