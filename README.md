@@ -197,9 +197,24 @@ its rounding stage rebuilt around the shifted exponents. smo_ssor gave up area i
 The specification is `doc/interface.rst` with `doc/arithmetic.rst`, `doc/ldl.rst`, `doc/ssor.rst` and, for the
 precoder build, `doc/precoder.rst`; the design is described in `doc/architecture.rst` and `doc/units/`. Software sees the block through `sw/include/smo_regs.h`.
 
+The tests need numpy and py3gpp 0.6.0. On a fresh clone we set up a venv under `build/` as `.ci/run` does, and
+then run the quick checks:
+
+```
+python3 -m venv build/venv
+build/venv/bin/pip install numpy py3gpp==0.6.0
+export PATH=$PWD/build/venv/bin:$PATH
+make lint
+make elab
+make test T=top_smoke
+```
+
 | Command | What it does |
 |---|---|
+| `make all` | lint, test and elab, the default target |
 | `make lint` | the Verible format check of every RTL and testbench file, then Verilator `-Wall` and slang on both builds |
+| `make format` | rewrites every RTL and testbench file in place in the Verible format |
+| `make format-check` | the Verible format check alone, the first step of `make lint` |
 | `make test` | every unit and top-level test; `make test T='glob'` selects |
 | `make elab` | design-rule check of both builds (latches, loops, undriven and multiply driven nets) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
@@ -207,14 +222,18 @@ precoder build, `doc/precoder.rst`; the design is described in `doc/architecture
 | `make synth-units` | every unit synthesized alone, one line of figures each |
 | `make eq` | equivalence of the synthesized netlist with its RTL; `UNIT=` selects a unit (outside CI) |
 | `make pnr` | layout of every unit of the uplink build at both corners, its sign-off figures and the equivalence of each routed netlist with its RTL; `BUILD=precoder` the units of the other build, `UNIT=` one unit (outside CI) |
+| `make pnr-unit` | the layout of the one unit named by `UNIT=` (`BUILD=` as above), the step that `make pnr` repeats for each unit (outside CI) |
 | `make pnr-latency` | the flow of `make pnr` up to the clock tree for one unit (`UNIT=`, `BUILD=`), and the clock latency at its registers at each corner, the figure that `syn/smo.sdc` takes for the unit's port delays (outside CI) |
 | `make gate` | short top-level tests on the netlist of `make synth` from unknown values; `BUILD=precoder` the other build (outside CI, `dv/gate/README.rst`) |
 | `make coverage` | line, branch and functional coverage (the cover bins of `doc/test_plan.rst`) from top-level tests of both builds under Verilator |
 | `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`), and the proof behind each waived mutant |
 | `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
+| `make tool-versions` | prints the versions of the synthesis, simulation, equivalence and layout tools |
+| `make clean` | removes `build/`, the venv above included |
+| `FORCE` | not run on its own: an empty prerequisite that makes the file lists under `build/design/` be written on every call |
 
-`.ci/run` installs what the checks need and runs `make ci`. The tools that run each step, and their versions, are
-listed in `tools/README.rst`. Python packages (numpy, py3gpp) are installed into a venv under `build/`.
+`.ci/run` installs what the checks need, sets up the same venv and runs `make ci`. The tools that run each step,
+and their versions, are listed in `tools/README.rst`.
 
 ## Known issues
 
