@@ -1,0 +1,193 @@
+Release 1.0
+===========
+
+Release 1.0 is the soft-output MMSE MIMO detector for a 32-port, 8-layer 5G NR uplink, built from one top,
+``smo_top``, in two builds. The uplink build (``PRECODER = 0``) detects in exact mode and in SSOR mode. The
+precoder build (``PRECODER = 1``) adds a reciprocity-based RZF downlink precoder on the same complex-MAC array
+and factorization unit, and runs detection and precoding jobs from one descriptor ring. The block is specified by
+:doc:`interface` with :doc:`arithmetic`, :doc:`ldl`, :doc:`ssor` and :doc:`precoder`, and software uses
+``sw/include/smo_regs.h``.
+
+Telling the build
+-----------------
+
+The ID register identifies the block, and BUILD gives the release and the build. BUILD holds RELEASE_MAJOR in bits
+23:16 and RELEASE_MINOR in bits 15:8, and its bit 0 is set in the precoder build. The header names the fields
+``SMO_BUILD_MAJOR``, ``SMO_BUILD_MINOR`` and ``SMO_BUILD_PRECODER``, and the release ``SMO_RELEASE_MAJOR`` and
+``SMO_RELEASE_MINOR``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 36 36
+
+   * - Register
+     - Offset
+     - Uplink build
+     - Precoder build
+   * - ID
+     - 0x000
+     - 0x534D4F01
+     - 0x534D4F01
+   * - BUILD
+     - 0x004
+     - 0x00010000
+     - 0x00010001
+
+The uplink build completes a precoding job UNSUPPORTED with detail 1, so a driver should read BUILD bit 0 before
+it queues one.
+
+Contents
+--------
+
+Both builds contain:
+
+* exact-mode MMSE detection per PRB, with noise whitening, the LDL^H factorization of G + I in binary32 and any
+  layer count from 1 to 8
+* QPSK to 256-QAM per layer, mixed in one PRB, with max-log LLRs saturated to 8 bits and written in NR codeword
+  order per UE
+* SSOR mode for short jobs, with one to four sweeps, sharing the two job slots with exact jobs
+* per-column shifts and per-row exponents of the weights, and a noise floor at 2^-6 of the median port's, so a
+  layer far below the others or a dead port costs the rest no precision
+* per-layer SINR and EVM report records, the completion ring and a level interrupt
+* up to 64 PRB groups, 32 UEs and 64 UE layers per job, two job slots, and read and write errors confined to
+  their own job
+
+The precoder build adds RZF precoding per PRB, with each layer's column normalized to unit power, written as a
+32-port output grid.
+
+The RTL of each build is listed in ``rtl/smo_uplink.f`` and ``rtl/smo_precoder.f``, and the simulation models of
+the SRAM macros in ``rtl/macros/macros.f``. The build lists also hold the bound checkers (the files
+ending in ``_chk.sv``), which synthesis leaves out.
+
+Measured figures
+----------------
+
+The figures below are copied from the README, where every measured figure of the release is listed. The
+requirement stands beside each one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 18 24 26
+
+   * - Figure
+     - Requirement
+     - Measured
+     - Measured by
+   * - Full-slot detection job, one 8-layer UE, 256-QAM, doorbell to interrupt
+     - at most 220,000 cycles
+     - 200,059 cycles
+     - ``make test T=top_full_slot_one_ue``
+   * - The same job as eight 1-layer UEs
+     - at most 220,000 cycles
+     - 210,723 cycles
+     - ``make test T=top_full_slot_eight_ues``
+   * - Array busy during the full-slot job
+     - at least 65%
+     - 96.6% (one UE), 91.7% (eight UEs)
+     - the same two tests
+   * - Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7
+     - within 0.25 dB
+     - within 0.0005 dB
+     - ``make test T='top_case_accuracy_*'``
+   * - Effective SINR of QPSK layers from the LLRs, both channel models
+     - within 0.25 dB
+     - within 0.082 dB
+     - ``make test T='top_case_effective_sinr_*'``
+   * - Eight layers of one PRB spread over 0 to 30 dB, SINR the weights deliver
+     - within 0.25 dB
+     - 0.001 dB (i.i.d.), 0.002 dB (rho 0.7)
+     - ``make test T='top_case_layer_spread_*0to30db'``
+   * - A dead port beside 31 ports, delivered SINR, exact and SSOR
+     - within 0.25 dB
+     - worst 0.109 dB
+     - ``make test T=gen_noise_floor_dead_port``
+   * - SSOR with two sweeps, per-layer SINR against double-precision MMSE
+     - within 1 dB of exact mode
+     - within 0.023 dB of MMSE
+     - ``make test T='top_case_ssor_accuracy_*'``
+   * - SSOR against exact mode, 273 PRBs, 2 data symbols
+     - SSOR not slower than exact
+     - 393,936 against 171,572 cycles (missed)
+     - ``make test T=top_ssor_speed_2sym``
+   * - smo_ssor state
+     - at most 6 KiB of flops
+     - 39,982 bits by the RTL count
+     - ``make synth UNIT=smo_ssor``
+   * - smo_ssor area
+     - at most half of smo_cmac's (24,938 um2)
+     - 27,931 um2 (missed)
+     - ``make synth UNIT=smo_ssor``
+   * - Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols
+     - at most 240,000 cycles
+     - 230,969 cycles
+     - ``make test T=top_precoder_full_slot``
+   * - The same job as eight 1-layer UEs
+     - at most 240,000 cycles
+     - 231,881 cycles
+     - ``make test T=top_precoder_full_slot_eight_ues``
+   * - Precoding, per-layer SINR at each UE against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7
+     - within 0.25 dB
+     - within 0.0053 dB
+     - ``make test T='top_case_precoder_accuracy_*'``
+   * - SRAM of the uplink build
+     - at most 32 KiB
+     - 28.547 KiB
+     - ``make synth``
+   * - Real 16x16 multipliers in the array
+     - exactly 256
+     - 256
+     - ``make synth``
+   * - Multipliers of the precoder build
+     - equal to the uplink build's
+     - equal
+     - ``make synth BUILD=precoder``
+   * - Line, branch and functional coverage
+     - 90% each, and every cover bin
+     - 97.5% of lines, 95.8% of branches, 187 of 187 bins
+     - ``make coverage``
+   * - Layout of each unit at 480 MHz, setup and hold at both corners, no router DRC or antenna violation
+     - no negative slack, no violation
+     - met by every unit of both builds but smo_ldl, which stopped at global routing on congestion in both builds
+     - ``make pnr UNIT=<unit>`` (``BUILD=precoder``)
+   * - Routed netlist of each unit equal to its RTL
+     - every unit proved
+     - proved for every routed unit, smo_ldl has no routed netlist
+     - ``make pnr UNIT=<unit>``
+   * - Synthesized netlist of each unit equal to its RTL
+     - every unit proved
+     - proved for every unit, in both builds where the unit differs. The whole top gave no answer
+     - ``make eq UNIT=<unit>`` (``BUILD=precoder``)
+
+What 1.0 does not meet
+----------------------
+
+The release is not signed off, because smo_ldl has no routed layout. Every miss is listed in
+:doc:`known_issues` under the headings below, with its figure and the make target that measured it. The failing
+tests are marked ``expect=known-fail``, so they run in every ``make test`` and are counted apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Heading in :doc:`known_issues`
+     - What it holds
+   * - Failing tests
+     - The SSOR speed tests, and cases outside the specified conditions: a layer 60 dB below the others, a
+       rank-deficient three-layer channel under SSOR, a clipped full-scale port beside a zero port, a quiet port
+       under SSOR and a precoding alpha far below 1 given to smo_ldl alone
+   * - Precision
+     - A port 20 dB or more quieter in noise than the rest, and layers spread over more than 40 dB, cost exact
+       mode more than 0.25 dB
+   * - Timing
+     - Both tops miss 480 MHz under ideal clocks after synthesis and meet it by the synthesis layout estimate
+   * - Layout
+     - smo_ldl stopped at global routing in both builds, and the hold and input margins that are nearly used
+       up on other units
+   * - Performance and sizes
+     - SSOR mode is slower than exact mode, an exact job behind an SSOR job waits for all of it, and smo_ssor is
+       above its area limit
+   * - Verification
+     - Surviving mutants, the unreached lowest row exponent, proofs at reduced sizes and other gaps in the checks
+   * - Sign-off steps not yet run
+     - No layout of the wiring between units, no KLayout DRC or LVS, no gate-level run since the column shifts
+       and no routed netlist of the top
