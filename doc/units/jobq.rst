@@ -315,9 +315,12 @@ Test                    What it checks
 ``jobq_regs_header``    Compiles ``sw/include/smo_regs.h`` with the C compiler (C11, warnings as errors)
                         and checks the grid_stride view and the precoding helpers against values worked
                         out from the interface specification
+``jobq_reg_map_spec``   Reads the register table of the interface specification and compares it with the
+                        header's offsets and field macros (evaluated by the C compiler) and with the
+                        offsets, ID, interrupt bits and release of ``smo_pkg`` and ``smo_jobq_pkg``
 ======================  ==============================================================================
 
-``make test T='jobq*'`` runs all 31 listed tests (30 under the simulator). The testbench also builds in Verilator
+``make test T='jobq*'`` runs all 32 listed tests (30 under the simulator). The testbench also builds in Verilator
 with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``. The ``-Wno-fatal`` is needed for
 the testbench's own width warnings, and with the default optimization the largest generated file did not finish
 compiling in 25 minutes. With ``-GPRECODER=1`` the current testbench passed the regs, rules, ssor, errors and prb
