@@ -196,6 +196,7 @@ its rounding stage rebuilt around the shifted exponents. smo_ssor gave up area i
 
 The specification is `doc/interface.rst` with `doc/arithmetic.rst`, `doc/ldl.rst`, `doc/ssor.rst` and, for the
 precoder build, `doc/precoder.rst`; the design is described in `doc/architecture.rst` and `doc/units/`. Software sees the block through `sw/include/smo_regs.h`.
+What release 1.0 contains and misses, and how to tell its builds apart, is summed up in `doc/release_notes.rst`.
 
 The tests need numpy and py3gpp 0.6.0. On a fresh clone we set up a venv under `build/` as `.ci/run` does, and
 then run the quick checks:
