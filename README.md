@@ -231,7 +231,6 @@ make test T=top_smoke
 | `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
 | `make tool-versions` | prints the versions of the synthesis, simulation, equivalence and layout tools |
 | `make clean` | removes `build/`, the venv above included |
-| `FORCE` | not run on its own: an empty prerequisite that makes the file lists under `build/design/` be written on every call |
 
 `.ci/run` installs what the checks need, sets up the same venv and runs `make ci`. The tools that run each step,
 and their versions, are listed in `tools/README.rst`.
