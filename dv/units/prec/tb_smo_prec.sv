@@ -909,6 +909,7 @@ module tb_smo_prec;
         "items %0d, credit stalls %0d, eoj %0d (worst %0d cycles late); scale items %0d, service requests %0d, worst norm latency %0d",
         items_sent, credit_stalls, eoj_done, eoj_late_worst, norms_checked, norm_requests,
         norm_latency_worst);
+    $display("finished at cycle %0d", cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

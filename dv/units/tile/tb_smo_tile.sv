@@ -705,6 +705,7 @@ module tb_smo_tile #(
     if (cfg_gap_check != 0 && lsym_words == 0) fail("no layer-symbol words to measure the rate on");
     if (cfg_gap_check != 0 && lsym_gaps != 0)
       fail($sformatf("%0d gaps inside runs of layer-symbol tiles", lsym_gaps));
+    $display("finished at cycle %0d", cycle);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
