@@ -46,3 +46,8 @@ pnr_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(
 # $(call gate_cmd,file list,netlist and cell models,parameters NAME=VALUE,defines NAME=VALUE,seed,plusargs,log)
 gate_cmd = poppy sim -nospecify $(addprefix +define+,$(4)) $(addprefix -pvalue+,$(3)) -f $(1) $(2) \
 	--top tb_top --seed $(5) $(6) > $(7) 2>&1
+
+# Gate-level run of one unit test on a routed netlist, from unknown values, with the cell models'
+# timing left out. dv/gate/run_unit_gate.py fills in the fields in braces.
+GATE_SIM_CMD := poppy sim -nospecify -f {files} {cells} {netlist} --top {top} --seed {seed} {params} {defines} {plusargs}
+export GATE_SIM_CMD
