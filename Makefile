@@ -36,7 +36,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab synth synth-units eq pnr pnr-unit pnr-latency gate mutants formal coverage format format-check tool-versions clean FORCE
+.PHONY: all ci lint test elab synth synth-units eq pnr pnr-unit pnr-latency gate gate-unit mutants formal coverage format format-check tool-versions clean FORCE
 
 all: lint test elab
 
@@ -205,6 +205,30 @@ gate:
 		echo "gate $(BUILD) $$test: $$verdict in $$(( $$(date +%s) - start )) s, $$(grep -h -E 'entry:|^simulated|^gate:' $(GATE_DIR)/$$test.log | tr '\n' ' ')(log $(GATE_DIR)/$$test.log)"; \
 	done; \
 	exit $$status
+
+# Unit tests on the routed netlist of make pnr (same UNIT and BUILD), from unknown values with the
+# PDK's cell models and the macros' own models, each beside its RTL run. Outside ci, because it needs
+# the layout of make pnr.
+GATE_UNIT_FILES_smo_prec := dv/gate/gate_prec.f
+GATE_UNIT_FILES_smo_tile := dv/gate/gate_tile.f
+GATE_UNIT_TESTS_smo_prec_precoder := prec_random_aspen prec_random_linden prec_full_rate_swift \
+	prec_backpressure_wren prec_cut_runs_hazel prec_reset_owl prec_norms_cedar prec_pages_maple \
+	prec_fast_service_robin prec_norm_latency_kite prec_unequal_rows_fern
+GATE_UNIT_TESTS_smo_tile := tile_random_heron tile_full_rate_swift tile_backpressure_crane tile_reset_stork \
+	tile_reset_no_first_egret tile_uplink_ignores_precode_quail
+GATE_UNIT_TESTS_smo_tile_precoder := tile_prec_mixed_robin tile_prec_full_rate_swift \
+	tile_prec_backpressure_crane tile_prec_reset_stork
+GATE_UNIT_TESTS ?= $(GATE_UNIT_TESTS_$(PNR_NAME))
+
+gate-unit:
+	@test -n "$(GATE_UNIT_FILES_$(UNIT))" || { echo "gate-unit: $(UNIT) has no gate-level testbench"; exit 1; }
+	@test -n "$(strip $(GATE_UNIT_TESTS))" || { echo "gate-unit: no tests named for $(PNR_NAME)"; exit 1; }
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "gate-unit: $(PNR_RESULTS)/6_final.v is missing; run make pnr UNIT=$(UNIT) BUILD=$(BUILD)"; exit 1; }
+	@test -z "$$(find $$(cat $(LIST_$(BUILD))) -newer $(PNR_RESULTS)/6_final.v)" \
+		|| { echo "gate-unit: RTL of build $(BUILD) is newer than $(PNR_RESULTS)/6_final.v"; exit 1; }
+	python3 dv/gate/run_unit_gate.py --unit $(UNIT) --build $(BUILD) --precoder $(PRECODER_$(BUILD)) \
+		--netlist $(PNR_RESULTS)/6_final.v --files $(GATE_UNIT_FILES_$(UNIT)) --cells "$(GATE_CELLS)" \
+		--out build/gate/$(PNR_NAME) $(GATE_UNIT_TESTS)
 
 mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }

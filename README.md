@@ -209,6 +209,7 @@ precoder build, `doc/precoder.rst`; the design is described in `doc/architecture
 | `make pnr` | layout of every unit of the uplink build at both corners, its sign-off figures and the equivalence of each routed netlist with its RTL; `BUILD=precoder` the units of the other build, `UNIT=` one unit (outside CI) |
 | `make pnr-latency` | the flow of `make pnr` up to the clock tree for one unit (`UNIT=`, `BUILD=`), and the clock latency at its registers at each corner, the figure that `syn/smo.sdc` takes for the unit's port delays (outside CI) |
 | `make gate` | short top-level tests on the netlist of `make synth` from unknown values; `BUILD=precoder` the other build (outside CI, `dv/gate/README.rst`) |
+| `make gate-unit` | the unit tests of one unit (`UNIT=smo_prec BUILD=precoder` or `UNIT=smo_tile`, either build) on its routed netlist of `make pnr` from unknown values, each beside its RTL run (outside CI, `dv/gate/README.rst`) |
 | `make coverage` | line, branch and functional coverage (the cover bins of `doc/test_plan.rst`) from top-level tests of both builds under Verilator |
 | `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`), and the proof behind each waived mutant |
 | `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
