@@ -496,7 +496,26 @@ Sign-off steps not yet run
   run gave the same completion cycles as the RTL run on the same stimulus seed, and no valid, ready or interrupt
   output was unknown from the first reset on. Longer tests, the SINR statistics inside the block (checked only
   through the report records in memory) and the cell timing are not checked at gate level.
-* The routed netlist of the top does not exist, because the layout goes unit by unit, so no gate-level run of a
-  routed netlist was made.
+* The routed netlist of the top does not exist, because the layout goes unit by unit, so no gate-level run covers
+  the routed top. Two units have run their own tests on their routed netlists (below).
 * The formal proofs of ``make formal`` cover the parts listed in :doc:`formal`; the rest of the block, SSOR mode
   included, is checked by simulation only.
+
+Gate-level runs of routed unit netlists
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-unit`` runs a unit's own tests on the routed netlist of ``make pnr`` from unknown values, without
+timing, with the register-file macros on their RTL models (``dv/gate/README.rst``). It was run on smo_prec and on
+both builds of smo_tile, whose netlists ``make pnr`` had just proved equal to the RTL. Every test passed, ended on
+the same cycle with the same closing figures as its RTL run, and kept every valid, ready, credit and end-of-job
+output known from the first reset on, the resets in mid-traffic included. ``prec_random_init_lark`` was not run,
+because its random start state has no meaning in a run from x. The other units' routed netlists, the cell timing
+and the checks of the bound RTL checkers are not covered at gate level.
+
+=========  ========  ======  =====  =============  ===========  ===============================================
+Unit       Build     Cells   Tests  Cycles         Time a test  Make target
+=========  ========  ======  =====  =============  ===========  ===============================================
+smo_prec   precoder  12,601  11     3,252-65,287   3-6 s        ``make gate-unit UNIT=smo_prec BUILD=precoder``
+smo_tile   uplink    49,866  6      7,792-43,735   2-5 s        ``make gate-unit UNIT=smo_tile``
+smo_tile   precoder  46,330  4      7,718-30,394   2-3 s        ``make gate-unit UNIT=smo_tile BUILD=precoder``
+=========  ========  ======  =====  =============  ===========  ===============================================

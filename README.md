@@ -224,7 +224,8 @@ The full list, with figures and the make target that measured each, is `doc/know
 - Layout: smo_ldl, in both builds, stopped at global routing on congestion in its first attempt, so the release
   is not yet signed off. Every other unit of both builds meets setup and hold at both corners after routing, with
   its routed netlist proved equal to its RTL. The wiring between units is timed by synthesis only, the whole top has no equivalence
-  verdict, and no routed netlist has had a gate-level run, because the layout goes unit by unit.
+  verdict, and no gate-level run covers the routed top, because the layout goes unit by unit. Only smo_prec
+  and smo_tile have had their unit tests run on their routed netlists (`make gate-unit`).
 - Accuracy, outside the specified conditions: a layer 60 dB below the others is limited by the 16-bit whitened
   channel under one tile exponent (its reported SINR 0.58 dB off), beta's 18-bit limit, reached near 65 dB SINR
   at llr_scale 512, turns 256-QAM LLRs at +-127 to the wrong sign, and a port 20 dB or more quieter in noise than the rest costs exact mode
