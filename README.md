@@ -226,6 +226,7 @@ make test T=top_smoke
 | `make pnr-unit` | the layout of the one unit named by `UNIT=` (`BUILD=` as above), the step that `make pnr` repeats for each unit (outside CI) |
 | `make pnr-latency` | the flow of `make pnr` up to the clock tree for one unit (`UNIT=`, `BUILD=`), and the clock latency at its registers at each corner, the figure that `syn/smo.sdc` takes for the unit's port delays (outside CI) |
 | `make gate` | short top-level tests on the netlist of `make synth` from unknown values; `BUILD=precoder` the other build (outside CI, `dv/gate/README.rst`) |
+| `make gate-unit` | the unit tests of one unit (`UNIT=smo_prec BUILD=precoder` or `UNIT=smo_tile`, either build) on its routed netlist of `make pnr` from unknown values, each beside its RTL run (outside CI, `dv/gate/README.rst`) |
 | `make coverage` | line, branch and functional coverage (the cover bins of `doc/test_plan.rst`) from top-level tests of both builds under Verilator |
 | `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`), and the proof behind each waived mutant |
 | `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
@@ -242,7 +243,8 @@ The full list, with figures and the make target that measured each, is `doc/know
 - Layout: smo_ldl, in both builds, stopped at global routing on congestion in its first attempt, so the release
   is not yet signed off. Every other unit of both builds meets setup and hold at both corners after routing, with
   its routed netlist proved equal to its RTL. The wiring between units is timed by synthesis only, the whole top has no equivalence
-  verdict, and no routed netlist has had a gate-level run, because the layout goes unit by unit.
+  verdict, and no gate-level run covers the routed top, because the layout goes unit by unit. Only smo_prec
+  and smo_tile have had their unit tests run on their routed netlists (`make gate-unit`).
 - Accuracy, outside the specified conditions: a layer 60 dB below the others is limited by the 16-bit whitened
   channel under one tile exponent (its reported SINR 0.58 dB off), beta's 18-bit limit, reached near 65 dB SINR
   at llr_scale 512, turns 256-QAM LLRs at +-127 to the wrong sign, and a port 20 dB or more quieter in noise than the rest costs exact mode
