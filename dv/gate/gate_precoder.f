@@ -11,6 +11,7 @@ dv/tb/smo_tb_axi_if.sv
 dv/tb/smo_tb_axil_if.sv
 dv/tb/smo_tb_axi_chk.sv
 dv/tb/smo_tb_pkg.sv
+dv/tb/smo_tb_cover_units.sv
 dv/gate/smo_gate_chk.sv
 dv/gate/smo_top_gate.sv
 dv/tb/tb_top.sv
