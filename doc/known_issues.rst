@@ -93,13 +93,13 @@ figures are not sign-off figures; the units laid out so far are listed under "La
      - Ideal clocks
      - Measured by
    * - smo_top, uplink build
-     - +49 ps
-     - -307 ps
-     - ``make synth``
+     - +21 ps
+     - -198 ps
+     - ``make synth`` on cb48699
    * - smo_top, precoder build
-     - +60 ps
-     - -247 ps
-     - ``make synth BUILD=precoder``
+     - +2 ps
+     - -270 ps
+     - ``make synth BUILD=precoder`` on cb48699
    * - smo_ssor
      - +44 ps
      - -150 ps
@@ -149,16 +149,16 @@ figures are not sign-off figures; the units laid out so far are listed under "La
      - +95 ps
      - ``make synth UNIT=smo_stat_mux``
 
-The smo_seq, smo_ldl and smo_ssor rows are from runs on the RTL with the column shifts. The two smo_top rows are
-from runs after the two sequencer changes below (the tile read address and the norm sums) and before the column
-shifts; the top was not synthesized again. Before them the top gave +4 ps and -501 ps (uplink) and +16 ps and -309 ps
-(precoder), and smo_seq alone +7 / +28 ps and -89 / -231 ps. The unit rows of the precoder
-build and the uplink rows of smo_cmac, smo_wr_dma, smo_tile and smo_jobq were run alone for each unit
-during that work; the other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink netlist
+The smo_seq, smo_ldl and smo_ssor rows are from runs on the RTL with the column shifts, and so are the two smo_top
+rows (commit cb48699). Before the column shifts, after the two sequencer changes below (the tile read address and
+the norm sums), the top gave +49 ps and -307 ps (uplink) and +60 ps and -247 ps (precoder). Before those changes it
+gave +4 ps and -501 ps (uplink) and +16 ps and -309 ps (precoder), and smo_seq alone +7 / +28 ps and -89 / -231
+ps. The unit rows of the precoder build and the uplink rows of smo_cmac, smo_wr_dma, smo_tile and smo_jobq were
+run alone for each unit during that work; the other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink netlist
 the precoder work leaves alone behind its ``PRECODER`` parameter.
 
-* Both builds meet 480 MHz by the layout estimate (uplink +49 ps, precoder +60 ps, both on paths inside
-  smo_cmac), by margins within the estimate's own error, and miss it under ideal clocks, where no net is
+* Both builds meet 480 MHz by the layout estimate (uplink +21 ps, precoder +2 ps, both on adder-tree paths
+  inside smo_cmac), by margins within the estimate's own error, and miss it under ideal clocks, where no net is
   buffered yet.
 * The uplink build's worst ideal-clock path was -501 ps, from the sequencer engine's back-buffer select through
   the whitening grant and the tile read address into the tile unit's channel read shift, with 540 ps on one
@@ -176,15 +176,20 @@ the precoder work leaves alone behind its ``PRECODER`` parameter.
   (nets of fanout 75 to 90 from a stage register), which neither attempt touched and which the first run had
   not shown. The first attempt's RTL is kept, because it gave the better figures, and the norm sums' -80 ps
   stands.
-* The uplink build's worst ideal-clock paths are now in smo_wr_dma's pack stage (-307 ps, from the LLR input
-  slice into the pack registers through unbuffered nets of fanout 23, 31 and 193). The run before the change
-  gave -198 ps there. The precoder build's worst ideal-clock paths are in smo_ldl's reciprocal seed (-247 ps)
-  and smo_cmac's partial products (-177 ps). The write DMA, smo_ldl and smo_cmac are outside this change and
-  had no attempt here.
-* Paths from smo_ssor's registers, timed on their own in the same runs (``paths.txt`` of ``make synth``):
-  through the sequencer's grant logic into the array's operand registers +775 ps (uplink) and +691 ps
-  (precoder); through the SSOR offer, the slot reservation and ``tile_seq_iq_ready`` into the tile unit's
-  output queue +1,039 ps and +754 ps; into the sequencer's issue register +498 ps and +444 ps.
+* Before the column shifts the uplink build's worst ideal-clock paths were in smo_wr_dma's pack stage (-307 ps,
+  from the LLR input slice into the pack registers through unbuffered nets of fanout 23, 31 and 193), and the
+  precoder build's in smo_ldl's reciprocal seed (-247 ps) and smo_cmac's partial products (-177 ps).
+* On cb48699 the uplink build's worst ideal-clock path runs from a register of the sequencer's output stage into
+  its output FIFO (-198 ps, through two unbuffered nets of fanout 86). Close behind are smo_cmac's partial
+  products (-193 ps), smo_ssor's format stage (-193 ps from the shift select into the write data, -177 ps from
+  the program counter into the queue), a multiplier of smo_ldl's lanes (-192 ps) and smo_wr_dma's pack stage
+  (-181 ps). In the precoder build nineteen of the twenty worst paths run from smo_ssor's shift select into its
+  write data (-270 ps, against -150 ps for smo_ssor synthesized alone), behind a select register of fanout 38,
+  and the next are smo_cmac's partial products (-240 ps). The whole top had no attempt at these paths.
+* Paths from smo_ssor's registers, timed on their own in the same runs (``paths.txt`` of ``make synth`` and
+  ``make synth BUILD=precoder`` on cb48699): into the array's operand registers +862 ps (uplink) and +991 ps
+  (precoder), into the tile unit +935 ps and +1,084 ps, and into the sequencer +604 ps and +768 ps. Before the
+  column shifts they were +775 / +691 ps, +1,039 / +754 ps and +498 / +444 ps.
   None needs a change on the sequencer side.
 * The precoder build's units meet their own runs except smo_wr_dma (-86 ps on the writer's run address, which holds no grid logic, after two attempts),
   smo_tile (-95 ps, the IQ fill flag into the input ready, as in the uplink build) and smo_cmac and smo_ldl, whose
@@ -487,15 +492,56 @@ Sign-off steps not yet run
 * The layout is checked by the router's own DRC and antenna checks. KLayout's DRC of the merged GDS and an LVS
   were not run.
 * ``make synth`` of the whole top ran out of the machine's memory at 7.7 GB when it was run for the area table,
-  so the README's area table gives each unit's share of the sum of the units, not of the top.
+  so the README's area table gives each unit's share of the sum of the units, not of the top. On cb48699 it
+  finished in 18 minutes (uplink) and 15 minutes (precoder, ``make synth BUILD=precoder``) with ``JOBS=4``, at a
+  peak of 6.5 and 6.6 GB by the synthesis report, beside other jobs.
 * ``make gate`` runs short top-level tests on the synthesized netlist of ``make synth`` from unknown values,
-  without timing. Its last runs were made before the column shifts, on a netlist of the RTL of that time, and
-  were not repeated, because synthesis of the whole top needs most of the machine's memory. In the uplink build ``smoke`` (one exact PRB) and ``ssor_smoke`` (two SSOR jobs, five PRBs)
-  passed in 276 s and 587 s (``make gate``); in the precoder build ``smoke``, ``ssor_smoke`` and
-  ``precoder_smoke`` (two precoding PRBs) passed in 93 s, 270 s and 116 s (``make gate BUILD=precoder``). Each
-  run gave the same completion cycles as the RTL run on the same stimulus seed, and no valid, ready or interrupt
-  output was unknown from the first reset on. Longer tests, the SINR statistics inside the block (checked only
-  through the report records in memory) and the cell timing are not checked at gate level.
+  without timing. Its last runs were on commit b0b111a, with the netlists that ``make synth`` and ``make synth
+  BUILD=precoder`` wrote from the RTL of cb48699. Every test passed, ran for the same number of cycles as its RTL
+  run on the same seeds (``make test`` of the test named in the table) and completed each job in the same cycle,
+  and no valid, ready or interrupt output was unknown from the first reset on. Longer tests, the SINR statistics
+  inside the block (checked only through the report records in memory) and the cell timing are not checked at
+  gate level.
+
+  .. list-table::
+     :header-rows: 1
+     :widths: 22 10 12 16 40
+
+     * - Test (RTL test)
+       - Build
+       - Gate run
+       - Cycles, gate / RTL
+       - Job entries seen at cycle
+     * - ``smoke`` (``top_smoke``)
+       - uplink
+       - 168 s
+       - 4,478 / 4,478
+       - 3,948
+     * - ``ssor_smoke`` (``top_ssor_smoke``)
+       - uplink
+       - 222 s
+       - 11,917 / 11,917
+       - 8,416 and 11,070
+     * - ``smoke`` (``top_smoke_precoder``)
+       - precoder
+       - 48 s
+       - 4,931 / 4,931
+       - 4,232
+     * - ``ssor_smoke`` (``top_ssor_smoke_precoder``)
+       - precoder
+       - 94 s
+       - 11,207 / 11,207
+       - 7,955 and 10,428
+     * - ``precoder_smoke`` (``top_precoder_smoke``)
+       - precoder
+       - 68 s
+       - 4,970 / 4,970
+       - 4,207
+
+  The uplink rows are from ``make gate`` and the precoder rows from ``make gate BUILD=precoder``. The first
+  ``make gate`` on this RTL stopped at compilation, because the testbench top had gained the register-access
+  cover sampler and the gate file lists did not name its file. The lists were fixed in b0b111a and the runs
+  above were made after that.
 * The routed netlist of the top does not exist, because the layout goes unit by unit, so no gate-level run of a
   routed netlist was made.
 * The formal proofs of ``make formal`` cover the parts listed in :doc:`formal`; the rest of the block, SSOR mode

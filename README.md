@@ -80,18 +80,18 @@ below.
 | Precoding: per-layer SINR at each UE from the output grid against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB, grid bit-exact with the model | `make test T='top_case_precoder_accuracy_*'` |
 | Precoding with the UEs' channel gains spread over 30 dB, SINR at each UE against double-precision RZF | within 0.25 dB | 0.0026 dB (i.i.d.), 0.0035 dB (rho 0.7) | `make test T='top_case_precoder_ue_gain_spread_*'` |
 | Precoding to eight UEs whose column shifts run from 0 to 15 | within 0.25 dB | 0.0023 dB | `make test T=top_case_precoder_ue_column_shifts_0to15` |
-| SRAM of the uplink build | at most 32 KiB | 28.547 KiB (42 fakeregfile_64x64, 42 fakeregfile_32x46) | `make synth` |
-| Real 16x16 multipliers in the array | exactly 256 | 256, each built as a 16x8 and a 16x9 partial product (the factorization unit adds 38 of 24x12) | `make synth` |
-| Multipliers of the precoder build | equal to the uplink build's | 256 pairs and 38 of 24x12, the same as the uplink build | `make synth BUILD=precoder` |
-| SRAM of the precoder build | reported beside the uplink build's | 32.547 KiB (42 fakeregfile_32x46, 50 fakeregfile_64x64), the uplink build's plus smo_prec's grid staging | `make synth BUILD=precoder` |
+| SRAM of the uplink build | at most 32 KiB | 28.547 KiB (42 fakeregfile_64x64, 42 fakeregfile_32x46) | `make synth` on cb48699 |
+| Real 16x16 multipliers in the array | exactly 256 | 256, each built as a 16x8 and a 16x9 partial product (the factorization unit adds 38 of 24x12) | `make synth` on cb48699 |
+| Multipliers of the precoder build | equal to the uplink build's | 256 pairs and 38 of 24x12, the same as the uplink build | `make synth BUILD=precoder` on cb48699 |
+| SRAM of the precoder build | reported beside the uplink build's | 32.547 KiB (42 fakeregfile_32x46, 50 fakeregfile_64x64), the uplink build's plus smo_prec's grid staging | `make synth BUILD=precoder` on cb48699 |
 | Line, branch and functional coverage, from top-level tests of both builds | 90% each, and every cover bin of `doc/test_plan.rst` | 97.5% of lines, 95.8% of branches, 187 of 187 bins | `make coverage` |
-| Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build | no negative slack after layout | +49 ps by the synthesis layout estimate, -307 ps unbuffered under ideal clocks (top synthesized before the column shifts) | `make synth` |
-| The same, synthesis only, precoder build | no negative slack after layout | +60 ps by the synthesis layout estimate, -247 ps unbuffered under ideal clocks (before the column shifts) | `make synth BUILD=precoder` |
+| Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build | no negative slack after layout | +21 ps by the synthesis layout estimate, -198 ps unbuffered under ideal clocks | `make synth` on cb48699 |
+| The same, synthesis only, precoder build | no negative slack after layout | +2 ps by the synthesis layout estimate, -270 ps unbuffered under ideal clocks | `make synth BUILD=precoder` on cb48699 |
 | Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by every unit of both builds but smo_ldl (smo_cmac, smo_ssor, smo_seq, smo_rd_dma, smo_jobq, smo_sinr, smo_wr_dma, smo_tile, smo_demap and smo_stat_mux, and the precoder build's smo_cmac, smo_seq, smo_rd_dma, smo_jobq, smo_wr_dma, smo_tile and smo_prec); smo_ldl stopped at global routing on congestion in both builds in its first attempt | `make pnr UNIT=<unit>` (`BUILD=precoder`) |
 | The array (smo_cmac) after layout | measured | +123 ps setup at WC, +3.6 ps hold at BC, core 99,554 um2 at 57.4% utilization, 161 mW (WC) and 267 mW (BC), no macros | `make pnr UNIT=smo_cmac` |
 | Routed netlists equal to their RTL | every unit proved | proved for every routed unit in the table below, macros compared at their pins; smo_ldl has no routed netlist | `make pnr UNIT=<unit>` |
 | Synthesized netlist of each unit equal to its RTL | every unit proved | proved for every unit: smo_cmac, smo_demap, smo_jobq, smo_ldl, smo_prec, smo_rd_dma, smo_seq, smo_sinr, smo_ssor, smo_stat_mux, smo_tile and smo_wr_dma, in both builds where the unit differs, and smo_seq, smo_ldl and smo_ssor again on their RTL with the column shifts; the whole top gave no answer | `make eq UNIT=<unit>` (`BUILD=precoder`) |
-| Top-level tests on the synthesized netlist from unknown values | pass, every control output known after reset | smoke and ssor_smoke (uplink), smoke, ssor_smoke and precoder_smoke (precoder build) pass with the RTL run's cycle counts, on the RTL before the column shifts (not repeated since) | `make gate`, `make gate BUILD=precoder` |
+| Top-level tests on the synthesized netlist from unknown values | pass, every control output known after reset | smoke and ssor_smoke (uplink), smoke, ssor_smoke and precoder_smoke (precoder build) pass with the RTL run's cycle counts | `make gate`, `make gate BUILD=precoder` on b0b111a (RTL of cb48699) |
 
 The full-slot figures are against the test memory of `doc/interface.rst` (read and write-response latency uniform
 from 240 to 720 cycles).
@@ -159,10 +159,12 @@ Every row is by `make pnr UNIT=<unit>`. Where a unit misses, its worst paths are
 
 Cell and macro area of each unit synthesized alone at the slow corner, and its share of all the units of the same
 build. smo_seq, smo_ldl and smo_ssor were synthesized on their RTL with the column shifts. The other rows were run
-by `make synth-units` or alone on RTL that has not changed since. The whole uplink top synthesized by `make synth`
-before the smo_ssor rebuild came to 201,943 um2, of which the old smo_ssor was 59,071 um2. The units alone leave
-out the top's own logic and the optimization across unit boundaries. The array is 28.7% of the uplink build's
-units, and smo_ssor is third at 16.1%, above its limit of half the array's area (`doc/known_issues.rst`).
+by `make synth-units` or alone on RTL that has not changed since. The whole top comes to 171,077 um2 in the uplink
+build (`make synth` on cb48699) and 175,591 um2 in the precoder build (`make synth BUILD=precoder` on cb48699).
+Its netlist is flat, so the report gives no area by unit. Before the smo_ssor rebuild the whole uplink top came to
+201,943 um2, of which the old smo_ssor was 59,071 um2. The units alone leave out the top's own logic and the
+optimization across unit boundaries. The array is 28.7% of the uplink build's units, and smo_ssor is third at
+16.1%, above its limit of half the array's area (`doc/known_issues.rst`).
 
 | Unit | Uplink build (um2, share) | Precoder build (um2, share) | Measured by |
 |---|---|---|---|
