@@ -23,6 +23,16 @@ WAIVER_COLUMNS = ["id", "proof", "reason"]
 LINT_LIST = "rtl/smo_uplink.f"
 RESULT_LINE = re.compile(r"^(PASS\*?|FAIL|KNOWN-FAIL)\s+(\S+)\s+[\d.]+ s(.*)$")
 
+# A test that could not start its program. The shell gives 126 (busy or not executable) and 127 (not found);
+# a script that starts programs itself leaves the words of the shell, the loader or Python in its log.
+START_EXIT = re.compile(r"^exit code (126|127)\b")
+START_WORDS = re.compile(
+    r"Text file busy|command not found|cannot execute|bad interpreter"
+    r"|^[^\s:]+: (line \d+: )?[^:]+: No such file or directory$"
+    r"|in _execute_child$|cannot open shared object file|error while loading shared libraries"
+    r"|\.so: (file too short|invalid ELF header)"
+)
+
 
 def read_table(path, columns):
     rows = []
@@ -104,17 +114,52 @@ def run_test(copy, pattern, log, jobs, stop_on_fail=False):
     return results
 
 
-def judge(results):
-    """killed, survived or timeout from the runner's lines of one mutant run."""
+def start_failure(reason, log_text):
+    """Why a failing test never started its program, or None when it started."""
+    if reason.startswith("bad entry"):
+        return reason
+    if reason.startswith("not run") and not reason.startswith("not run: stopped"):
+        return reason
+    code = START_EXIT.match(reason)
+    for line in log_text.splitlines():
+        if START_WORDS.search(line.strip()):
+            return line.strip()[:100]
+    if code:
+        return f"exit code {code.group(1)}"
+    return None
+
+
+def judge(results, logs=None):
+    """killed, survived, timeout or not-run from the runner's lines of one mutant run and its logs."""
     if not results:
         return "not-run", "the runner ran no test"
+
+    # A start failure anywhere, known-fail tests included, means the run was not sound: the same race that
+    # keeps one program from starting can feed another test a half-written one, and so fake a kill.
+    logs = logs or {}
+    for verdict, name, reason in results:
+        if verdict in ("FAIL", "KNOWN-FAIL"):
+            cause = start_failure(reason, logs.get(name, ""))
+            if cause:
+                return "not-run", f"{name} could not start: {cause}"
+
     failures = [(name, reason) for verdict, name, reason in results if verdict == "FAIL"]
-    kills = [(n, r) for n, r in failures if not r.startswith(("timed out", "not run", "bad entry"))]
+    kills = [(n, r) for n, r in failures if not r.startswith(("timed out", "not run"))]
     if kills:
         return "killed", f"{kills[0][0]}: {kills[0][1]}"
     if failures:
         return "timeout", f"{failures[0][0]}: {failures[0][1]}"
     return "survived", f"{len(results)} tests passed"
+
+
+def failing_logs(copy, results):
+    """Log text of every test of the run that did not pass."""
+    logs = {}
+    for verdict, name, _ in results:
+        log = copy / "build" / "tests" / f"{name}.log"
+        if verdict in ("FAIL", "KNOWN-FAIL") and log.exists():
+            logs[name] = log.read_text(errors="replace")
+    return logs
 
 
 def checker_kill(copy, results, expect):
@@ -142,7 +187,7 @@ def run_mutant(row, baseline, jobs, expect=None):
     # A row is killed by its first failing test, so the rest of its glob is not run. A checker row runs the
     # whole glob, because only the failure of its named check kills it.
     results = run_test(copy, row["test"], WORK / f"{row['id']}.log", jobs, stop_on_fail=row["class"] != "checker")
-    verdict, reason = judge(results)
+    verdict, reason = judge(results, failing_logs(copy, results))
     if row["class"] == "checker":
         if expect is None:
             verdict, reason = "not-run", f"no check named for {row['id']} in {CHECKS.name}"
@@ -151,7 +196,7 @@ def run_mutant(row, baseline, jobs, expect=None):
 
     # Keep the failing logs beside the summary, drop the copy
     for log in (copy / "build" / "tests").glob("*.log"):
-        if log.stem in reason.split(":")[0]:
+        if log.stem == re.split(r"[: ]", reason)[0]:
             shutil.copy(log, WORK / f"{row['id']}.{log.name}")
     shutil.rmtree(copy, ignore_errors=True)
     return verdict, reason
@@ -167,10 +212,11 @@ def run_baseline(units, patterns, jobs):
         print(f"baseline lint {unit:8} {'clean' if outcome[f'lint {unit}'] else 'FAILS'}", flush=True)
     for pattern in sorted(patterns):
         results = run_test(copy, pattern, WORK / f"baseline_{re.sub(r'[^A-Za-z0-9_]', '_', pattern)}.log", jobs)
-        clean = bool(results) and all(verdict.startswith("PASS") or verdict == "KNOWN-FAIL"
-                                      for verdict, _, _ in results)
+        verdict, reason = judge(results, failing_logs(copy, results))
+        clean = bool(results) and verdict == "survived"
         outcome[pattern] = clean
-        print(f"baseline {pattern:14} {'passes' if clean else 'FAILS'} ({len(results)} tests)", flush=True)
+        note = "" if clean else f"; {reason[:100]}"
+        print(f"baseline {pattern:14} {'passes' if clean else 'FAILS'} ({len(results)} tests{note})", flush=True)
     return outcome
 
 

@@ -1,0 +1,88 @@
+#!/usr/bin/env python3
+"""Feeds judge() of run_mutants.py with runs whose verdict is known, start failures made for real among them."""
+
+import shutil
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_mutants  # noqa: E402
+
+
+def shell(command, folder):
+    """Runs a command as the test runner does; returns its reason word and its log text."""
+    result = subprocess.run(["bash", "-c", command], cwd=folder, capture_output=True, text=True)
+    reason = f"exit code {result.returncode}" if result.returncode else ""
+    return reason, result.stdout + result.stderr
+
+
+def main():
+    failures = 0
+
+    def expect(title, results, logs, verdict):
+        nonlocal failures
+        # The reason is printed only for a wrong verdict, since a kill's reason holds the runner's failure words
+        got, reason = run_mutants.judge(results, logs)
+        if got == verdict:
+            print(f"ok   {title}: {got}")
+        else:
+            failures += 1
+            print(f"FAIL {title}: {got} ({reason[:90]}), expected {verdict}")
+
+    with tempfile.TemporaryDirectory() as name:
+        folder = Path(name)
+        program = folder / "program"
+        shutil.copy(shutil.which("true"), program)
+
+        # Start failures, each made by the shell or Python itself
+        with open(program, "a"):
+            busy = shell("./program", folder)
+        missing = shell("./no_such_program", folder)
+        unknown = shell("no_such_command_for_the_judge", folder)
+        script = folder / "start.sh"
+        script.write_text("set -e\n./no_such_program\n")
+        in_script = shell("bash start.sh", folder)
+        python_exec = shell(f"{sys.executable} -c \"import subprocess; subprocess.run(['./no_such_program'])\"",
+                            folder)
+
+        # Failures of a test that started: these are kills
+        python_data = shell(f"{sys.executable} -c \"open('no_such_dump.txt').read()\"", folder)
+        checked = ("log reports: ERROR at cycle 23: sinr service tag 0: got 7effffc0 expected 00000000",
+                   "ERROR at cycle 23: sinr service tag 0: got 7effffc0 expected 00000000\n")
+        watchdog = ("log reports: TEST FAILED: watchdog at cycle 2000001",
+                    "TEST FAILED: watchdog at cycle 2000001\n")
+
+    for title, (reason, log) in [("program busy", busy), ("program missing", missing),
+                                 ("command not found", unknown), ("program missing in a script", in_script)]:
+        if not reason.startswith("exit code 12"):
+            failures += 1
+            print(f"FAIL {title}: the shell gave '{reason}', not 126 or 127")
+        expect(title, [("FAIL", "t", reason)], {"t": log}, "not-run")
+    expect("exit code 126 with an empty log", [("FAIL", "t", "exit code 126")], {}, "not-run")
+    expect("program missing under Python", [("FAIL", "t", python_exec[0])], {"t": python_exec[1]}, "not-run")
+    expect("data file missing under Python", [("FAIL", "t", python_data[0])], {"t": python_data[1]}, "killed")
+    expect("failed check", [("FAIL", "t", checked[0])], {"t": checked[1]}, "killed")
+    expect("cycle watchdog", [("FAIL", "t", watchdog[0])], {"t": watchdog[1]}, "killed")
+    expect("wall-clock time-out", [("FAIL", "t", "timed out after 300 s")], {}, "timeout")
+    expect("runner could not form the command", [("FAIL", "t", "not run: SIM_CMD is not set")], {}, "not-run")
+    expect("every test passed", [("PASS", "a", ""), ("KNOWN-FAIL", "b", "exit code 1")],
+           {"b": "TEST FAILED\n"}, "survived")
+    expect("no test ran", [], {}, "not-run")
+
+    # One start failure spoils the run, even beside a kill or inside a known-fail test
+    expect("kill beside a busy program",
+           [("FAIL", "a", checked[0]), ("FAIL", "b", busy[0])], {"a": checked[1], "b": busy[1]}, "not-run")
+    expect("kill beside a stopped test",
+           [("FAIL", "a", checked[0]), ("FAIL", "b", "not run: stopped after another test failed")],
+           {"a": checked[1], "b": ""}, "killed")
+    expect("known-fail test that could not start",
+           [("PASS", "a", ""), ("KNOWN-FAIL", "b", busy[0])], {"b": busy[1]}, "not-run")
+
+    print("TEST PASSED" if failures == 0 else f"TEST FAILED: {failures} runs judged wrongly")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
