@@ -68,7 +68,9 @@ success within 30 minutes. A waiver therefore cannot outlive its proof. Both pro
 design and a copy with the mutant are read apart, every output is asserted equal for every input sequence from
 equal initial registers, with reset free, and ABC merges the registers that latch correspondence finds equal
 before PDR proves the rest. Each proof also runs a change that is not equivalent and requires the miter to find
-a trace for it, so that a miter that cannot fail does not pass.
+a trace for it, so that a miter that cannot fail does not pass. Each proof works in a folder named after its
+waiver (``build/seq/equiv/m20/``, ``build/jobq/formal/m14/``) with its controls inside, so two proofs that run
+at once never share a folder, even where they name the same control.
 
 =======  ==========================================================  ===============================
 Waiver   Proof                                                       Refuted control

@@ -30,9 +30,9 @@ def load_runner():
     return module
 
 
-def prove(row, runner):
+def prove(row, runner, work):
     """Runs the miter for one change; returns the status word of the run."""
-    folder = WORK / row["id"]
+    folder = work / row["id"]
     if folder.exists():
         shutil.rmtree(folder)
     (folder / "rtl").mkdir(parents=True)
@@ -80,17 +80,20 @@ def main():
 
     runner = load_runner()
     rows = {row["id"]: row for row in runner.read_table(runner.TABLE, runner.COLUMNS)}
+    # Waiver proofs run side by side in make formal, and each would run the same refuted changes, so every
+    # call keeps its miters in a folder named after its rows
+    work = WORK / ("_".join(args.ids) or "check")
     failed = 0
     for row_id in args.ids:
         row = rows.get(row_id)
         if row is None or row["file"] != GEN:
             print(f"{row_id}: not a row on {GEN}")
             failed += 1
-        elif prove(row, runner) != "PASS":
+        elif prove(row, runner, work) != "PASS":
             failed += 1
     if args.check:
         for row in MITER_CHECKS:
-            if prove(row, runner) != "FAIL":
+            if prove(row, runner, work) != "FAIL":
                 print(f"{row['id']}: the miter did not refute a change that is not equivalent")
                 failed += 1
     if not args.ids and not args.check:

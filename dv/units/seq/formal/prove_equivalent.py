@@ -53,14 +53,14 @@ gate
 """
 
 
-def prove(mutant, timeout):
+def prove(mutant, timeout, folder):
     """True when the miter proves the mutated copy equivalent, False when it finds a trace, None otherwise."""
     rows = [r for r in run_mutants.read_table(run_mutants.TABLE, run_mutants.COLUMNS) if r["id"] == mutant]
     if len(rows) != 1 or rows[0]["unit"] != "seq":
         print(f"equivalence: {mutant} is not a row of smo_seq in the mutant table")
         return None
 
-    work = ROOT / "build" / "seq" / "equiv" / mutant
+    work = folder / mutant
     if work.exists():
         shutil.rmtree(work)
     for side in ("gold", "gate"):
@@ -104,9 +104,12 @@ def main():
             print(f"equivalence: {tool} is missing")
             return 1
 
-    ok = prove(args.mutant, args.timeout) is True
+    # make formal runs every waiver's proof at once, and two of them may name the same control, so each
+    # proof keeps its controls in a folder of its own
+    folder = ROOT / "build" / "seq" / "equiv" / args.mutant
+    ok = prove(args.mutant, args.timeout, folder) is True
     for control in args.control:
-        if prove(control, args.timeout) is not False:
+        if prove(control, args.timeout, folder) is not False:
             print(f"equivalence: control {control} was not refuted")
             ok = False
     print("PASS" if ok else "FAIL")
