@@ -172,13 +172,14 @@ result is one of:
    * - not-run
      - The line is gone, the test fails without the mutant, or a test of the run could not start its program
 
-A test could not start its program when the runner reports exit code 126 or 127, or when its log holds the
-shell's or Python's words for it (``Text file busy``, ``command not found``, ``No such file or directory`` for
-the program, a library that does not load). One such test, a known-fail test included, makes the whole run
-not-run, even beside a failing test, because the fault that kept one program from starting (two tests building
-one path, for example) can just as well hand another test a half-written program and fake a kill. The baseline
-is judged by the same rule. ``mutants_judge_selftest`` (``make test T=mutants_judge_selftest``) checks these
-verdicts on start failures that the shell and Python make for real.
+A test could not start its program when the runner reports it so (``not run: could not start``, see
+``dv/tests/README.rst``), or when it exits 126 or 127 or its log holds the shell's or Python's words for it
+(``Text file busy``, ``command not found``, ``No such file or directory`` for the program, a library that does not
+load). One such test, a known-fail test included, makes the whole run not-run, even beside a failing test, because
+the fault that kept one program from starting (two tests building one path, for example) can just as well hand
+another test a half-written program and fake a kill. The baseline is judged by the same rule.
+``mutants_judge_selftest`` (``make test T=mutants_judge_selftest``) checks these verdicts, and the runner's, on
+start failures that the shell and Python make for real.
 
 The script writes ``build/mutants/results.tsv`` and the logs of the failing tests, and closes with
 ``N passed, N failed``, in which only killed mutants and waived survivors pass. A survivor listed in

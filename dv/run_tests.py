@@ -22,6 +22,16 @@ SIM_KEYS = {"files", "top", "seed", "plusargs", "params", "defines", "random_ini
 SCRIPT_KEYS = {"cmd", "timeout", "expect"}
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$")
 
+# A program that did not start: the shell exits 126 or 127, and a script that starts programs itself leaves the
+# words of the shell, the loader or Python in its log
+NOT_STARTED = "not run: could not start"
+START_FAILURE = re.compile(
+    r"Text file busy|command not found|cannot execute|bad interpreter"
+    r"|^[^\s:]+: (line \d+: )?[^:]+: No such file or directory$"
+    r"|in _execute_child$|cannot open shared object file|error while loading shared libraries"
+    r"|\.so: (file too short|invalid ELF header)"
+)
+
 # A line that reports a failure. Simulators print "ERROR:", "FATAL:",
 # "%Error" or "Error:"; testbenches print "TEST FAILED".
 FAIL_LINE = re.compile(
@@ -42,7 +52,9 @@ class Test:
 
     @property
     def known_fail(self):
-        return self.problem is None and self.fields.get("expect") == "known-fail"
+        # A test that was not run never reached its known failure, so it fails like any other
+        return (self.problem is None and self.fields.get("expect") == "known-fail"
+                and not self.reason.startswith("not run"))
 
     @property
     def timeout(self):
@@ -150,6 +162,16 @@ def sim_command(test, workdir, seed_override):
     )
 
 
+def start_failure(code, log_text):
+    """Why the test's program did not start, or None."""
+    for line in log_text.splitlines():
+        if START_FAILURE.search(line.strip()):
+            return line.strip()[:100]
+    if code in (126, 127):
+        return f"exit code {code}"
+    return None
+
+
 def judge(log_text):
     passed = False
     for line in log_text.splitlines():
@@ -212,6 +234,9 @@ def run_one(test, seed_override, stop=None, running=None):
     seconds = time.monotonic() - start
     text = log_path.read_text(errors="replace")[len(header):]
     if code != 0:
+        cause = start_failure(code, text)
+        if cause:
+            return "FAIL", f"{NOT_STARTED} ({cause})", seconds
         return "FAIL", f"exit code {code}", seconds
     reason = judge(text)
     if reason:

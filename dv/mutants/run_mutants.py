@@ -23,15 +23,8 @@ WAIVER_COLUMNS = ["id", "proof", "reason"]
 LINT_LIST = "rtl/smo_uplink.f"
 RESULT_LINE = re.compile(r"^(PASS\*?|FAIL|KNOWN-FAIL)\s+(\S+)\s+[\d.]+ s(.*)$")
 
-# A test that could not start its program. The shell gives 126 (busy or not executable) and 127 (not found);
-# a script that starts programs itself leaves the words of the shell, the loader or Python in its log.
-START_EXIT = re.compile(r"^exit code (126|127)\b")
-START_WORDS = re.compile(
-    r"Text file busy|command not found|cannot execute|bad interpreter"
-    r"|^[^\s:]+: (line \d+: )?[^:]+: No such file or directory$"
-    r"|in _execute_child$|cannot open shared object file|error while loading shared libraries"
-    r"|\.so: (file too short|invalid ELF header)"
-)
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
 
 
 def read_table(path, columns):
@@ -120,13 +113,8 @@ def start_failure(reason, log_text):
         return reason
     if reason.startswith("not run") and not reason.startswith("not run: stopped"):
         return reason
-    code = START_EXIT.match(reason)
-    for line in log_text.splitlines():
-        if START_WORDS.search(line.strip()):
-            return line.strip()[:100]
-    if code:
-        return f"exit code {code.group(1)}"
-    return None
+    code = re.match(r"exit code (\d+)", reason)
+    return run_tests.start_failure(int(code.group(1)) if code else None, log_text)
 
 
 def judge(results, logs=None):

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Feeds judge() of run_mutants.py with runs whose verdict is known, start failures made for real among them."""
+"""Feeds judge() of run_mutants.py and the test runner with runs whose verdict is known, start failures made
+for real among them."""
 
 import shutil
 import subprocess
@@ -9,6 +10,14 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run_mutants  # noqa: E402
+
+RUNNER = Path(__file__).resolve().parent.parent / "run_tests.py"
+LIST = """\
+starts              script  cmd="echo TEST PASSED"
+fails_as_known      script  cmd="false" expect=known-fail
+busy_known_fail     script  cmd="./program" expect=known-fail
+missing_program     script  cmd="./no_such_program"
+"""
 
 
 def shell(command, folder):
@@ -79,6 +88,36 @@ def main():
            {"a": checked[1], "b": ""}, "killed")
     expect("known-fail test that could not start",
            [("PASS", "a", ""), ("KNOWN-FAIL", "b", busy[0])], {"b": busy[1]}, "not-run")
+
+    # The runner itself, on a list of its own in a scratch tree: a known-fail test that could not start is
+    # not counted apart
+    with tempfile.TemporaryDirectory() as name:
+        tree = Path(name)
+        (tree / "dv" / "demo").mkdir(parents=True)
+        shutil.copy(RUNNER, tree / "dv" / "run_tests.py")
+        (tree / "dv" / "demo" / "tests.list").write_text(LIST)
+        shutil.copy(shutil.which("true"), tree / "program")
+        with open(tree / "program", "a"):
+            run = subprocess.run([sys.executable, "dv/run_tests.py", "-j", "2"], cwd=tree, capture_output=True,
+                                 text=True)
+    results = {}
+    for line in run.stdout.splitlines():
+        match = run_mutants.RESULT_LINE.match(line)
+        if match:
+            results[match.group(2)] = (match.group(1), match.group(3).strip())
+    wanted = {"starts": "PASS", "fails_as_known": "KNOWN-FAIL", "busy_known_fail": "FAIL", "missing_program": "FAIL"}
+    for test, verdict in wanted.items():
+        got = results.get(test, ("missing", ""))
+        started = not got[1].startswith("not run: could not start")
+        if got[0] != verdict or started != (test in ("starts", "fails_as_known")):
+            failures += 1
+            print(f"FAIL runner on {test}: {got[0]} {got[1][:80]}, expected {verdict}")
+        else:
+            print(f"ok   runner on {test}: {got[0]}")
+    if "1 passed, 2 failed" not in run.stdout or run.returncode != 1:
+        failures += 1
+        print(f"FAIL runner closing lines: {run.stdout.splitlines()[-2:]}, exit code {run.returncode}")
+    expect("runner's lines of that run", [(v, n, r) for n, (v, r) in results.items()], {}, "not-run")
 
     print("TEST PASSED" if failures == 0 else f"TEST FAILED: {failures} runs judged wrongly")
     return 1 if failures else 0
