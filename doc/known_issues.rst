@@ -474,6 +474,20 @@ Verification
 * Mutant m42 (smo_jobq, second draw) survives ``jobq_*``. By reading, it is an equivalent change: the grant to
   the validator loses its valid term, and the validator reads the grant only together with its own request valid
   or in states where that is 1. No proof was run, so it is a known survivor.
+* Every wall-clock limit makes a verdict depend on the machine's load: the time-out of each test in its
+  ``tests.list`` (300 s unless set), the ``timeout`` of each SymbiYosys job and the 30 minutes that ``make formal``
+  gives each waiver proof. A limit that is reached fails the check and never passes it, and in ``make mutants`` it
+  gives ``timeout``, which is no kill. The closest test is ``ldl_precoder_verilator`` (limit 900 s). It took 202 s
+  in the last clean-clone ``make ci`` on 8 cores, and 532 s in the baseline of ``python3 dv/mutants/run_mutants.py
+  -j 2`` over the ldl rows at a load average of 35 to 65 on the shared machine, where ``ldl_verilator`` took
+  415 s. The limits were left as they are. Apart from them, reading the scripts of every ``tests.list`` line found
+  no check that depends on the host's timing, since the testbenches count cycles and their watchdogs are cycle
+  counts.
+* The test runner and the mutant runner tell a program that could not start only by the shell's exit code 126 or
+  127 and by the words of the shell, the loader or Python. A program that is overwritten while it runs rather than
+  while it starts can crash with a signal instead, and the mutant runner counts that as a kill. What keeps it from
+  happening is the rule that a test writes only to paths of its own (``dv/tests/README.rst``), which was checked by
+  reading every ``tests.list`` line and the scripts it calls, and not by a tool.
 
 Sign-off steps not yet run
 --------------------------
