@@ -228,9 +228,19 @@ def main():
     parser.add_argument("--summary", type=Path, help="also write the closing lines to this file")
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="after the first test that fails (not by a time-out), start no test and stop the rest")
+    parser.add_argument("--file", type=Path, action="append", default=[],
+                        help="read only this list, from the repository root, instead of every dv/**/tests.list")
     args = parser.parse_args()
 
-    lists = sorted((ROOT / "dv").glob("**/tests.list"))
+    if args.file:
+        lists = [(ROOT / path).resolve() for path in args.file]
+        missing = [str(path) for path in lists if not path.is_file() or ROOT not in path.parents]
+        if missing:
+            print(f"no such list in the repository: {', '.join(missing)}")
+            print("0 passed, 1 failed")
+            return 1
+    else:
+        lists = sorted((ROOT / "dv").glob("**/tests.list"))
     tests = [test for path in lists for test in parse_list(path)]
 
     seen = {}
