@@ -36,7 +36,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 include tools/tools.mk
 
-.PHONY: all ci lint test elab synth synth-units eq pnr pnr-unit pnr-latency gate mutants formal coverage format format-check tool-versions clean FORCE
+.PHONY: all ci lint test soak elab synth synth-units eq pnr pnr-unit pnr-latency gate mutants formal coverage format format-check tool-versions clean FORCE
 
 all: lint test elab
 
@@ -78,6 +78,20 @@ lint-%: build/design/%.f
 
 test:
 	python3 dv/run_tests.py -j $(JOBS) --summary build/tests/summary.txt $(T)
+
+# Named random seeds of both builds, outside CI. The list is not called tests.list, so make test never reads it.
+SOAK_LIST ?= dv/tests/cases/soak.list
+SOAK_JOBS ?= 2
+
+soak:
+	@mkdir -p build/soak
+	status=0; start=$$(date +%s); \
+	nice -n 10 python3 dv/run_tests.py -j $(SOAK_JOBS) --file $(SOAK_LIST) --summary build/soak/summary.txt $(T) \
+		| tee build/soak/runner.txt || status=1; \
+	python3 dv/tests/soak_table.py build/soak/runner.txt --wall $$(( $$(date +%s) - start )) \
+		| tee build/soak/table.txt || status=1; \
+	cat build/soak/summary.txt; \
+	exit $$status
 
 elab: $(addprefix elab-,$(BUILDS))
 

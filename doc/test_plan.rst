@@ -155,6 +155,74 @@ precoding flow against its own model, ``ldl_precoder_*`` and ``ldl_prec_model_xc
 alpha and the third scalar port, ``wr_dma_prec_*`` the grid port, and the jobq, rd_dma and tile testbenches their
 precoding cases. The test lists name each.
 
+Soak
+----
+
+Before a release ``make soak`` runs the top-level random and error tests on many more seeds than ``make test``
+does, in both builds. The seeds are kept in ``dv/tests/cases/soak.list``, which the runner reads only when it is
+named with ``--file``, so CI never runs them. Each run is one of the tests above on a seed of its own, named after
+its build and its group (``soak_uplink_maple_01``), and it is checked by the same scoreboard, protocol checker and
+cycle watchdog as in ``make test``. Two simulations run at a time under ``nice`` (``SOAK_JOBS`` changes that, and
+``T=`` selects runs as in ``make test``). After the runner's lines ``dv/tests/soak_table.py`` prints the build,
+verdict, simulated cycles and seconds of each run with the totals of each build, and the runner's closing line
+ends the output.
+
+Backpressure is the percentage of cycles in which the memory model drives each of its ready and valid signals, so
+a lower figure means more stalls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 64 12 12
+
+   * - Group
+     - Tests and settings
+     - Uplink runs
+     - Precoder-build runs
+   * - maple
+     - ``random``, 4 to 48 jobs, backpressure 15 to 100
+     - 24
+     - 3
+   * - birch
+     - ``ssor_random``, 6 to 40 jobs, 20% to 100% of them SSOR, backpressure 20 to 100
+     - 16
+     - 3
+   * - aspen
+     - ``precoder_random``, 6 to 48 jobs of both directions, backpressure 15 to 100. In the uplink build every
+       precoding job must complete UNSUPPORTED
+     - 3
+     - 24
+   * - willow
+     - ``random`` and ``precoder_random`` from a random start state of ``smo_top``
+     - 3
+     - 2
+   * - alder
+     - Reset under traffic: ``reset_traffic``, ``ssor_reset``, ``reset_busy``, ``cpl_write_error`` and
+       ``precoder_reset``
+     - 16
+     - 14
+   * - rowan
+     - Read errors: ``read_error`` with fast and slow memory, ``ssor_read_error``, ``read_error_channel`` and
+       ``precoder_read_error``
+     - 11
+     - 7
+   * - hazel
+     - Fetch errors: ``fetch_error``, ``precoder_fetch_error`` and ``precoder_fetch_error_no_prb``
+     - 4
+     - 4
+   * - larch
+     - Write errors: ``write_error`` and ``precoder_write_error``
+     - 5
+     - 6
+   * - cedar
+     - Rings: ``ring_wrap``, ``ssor_mode_change`` with and without ``+wrap``, ``cpl_full``, ``multi_group``,
+       ``precoder_mixed_ring`` and ``precoder_grid_4k``
+     - 10
+     - 7
+
+The shapes of the random jobs are those of ``make test`` (up to 12 PRBs, 3 symbols, 4 UEs and 4 groups a
+job), because the tests take no plusarg for them. Full-slot jobs and the NumPy cases of ``dv/gen`` run only on
+their fixed seeds in ``make test``.
+
 Cover points
 ------------
 

@@ -201,6 +201,7 @@ precoder build, `doc/precoder.rst`; the design is described in `doc/architecture
 |---|---|
 | `make lint` | the Verible format check of every RTL and testbench file, then Verilator `-Wall` and slang on both builds |
 | `make test` | every unit and top-level test; `make test T='glob'` selects |
+| `make soak` | the named random seeds of both builds in `dv/tests/cases/soak.list`, two simulations at a time, with the cycles and time of each run (outside CI, `doc/test_plan.rst`) |
 | `make elab` | design-rule check of both builds (latches, loops, undriven and multiply driven nets) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make synth` | synthesis at 480 MHz on ASAP7, slow corner; `UNIT=` selects a unit, `BUILD=precoder` the other build |
