@@ -17,7 +17,8 @@ Top level
      - Purpose
    * - ``top_smoke``, ``top_smoke_precoder``, ``top_regs``, ``top_ring_error``
      - One small job in each build, every register, doorbell and CPL_HEAD rules
-   * - ``top_random_small_*``, ``top_backpressure_all``, ``top_random_init``
+   * - ``top_random_small_*``, ``top_backpressure_all``, ``top_random_init``,
+       ``top_random_init_reset_at_time_zero``
      - Constrained-random jobs with random backpressure on every channel, and from a random start state
    * - ``top_full_slot_one_ue``, ``top_full_slot_eight_ues``
      - The full-slot job against the 220,000-cycle limit and the 65% array-busy floor
