@@ -85,12 +85,13 @@ SOAK_JOBS ?= 2
 
 soak:
 	@mkdir -p build/soak
+	@rm -f build/soak/summary.txt build/soak/runner.txt build/soak/table.txt
 	status=0; start=$$(date +%s); \
 	nice -n 10 python3 dv/run_tests.py -j $(SOAK_JOBS) --file $(SOAK_LIST) --summary build/soak/summary.txt $(T) \
 		| tee build/soak/runner.txt || status=1; \
 	python3 dv/tests/soak_table.py build/soak/runner.txt --wall $$(( $$(date +%s) - start )) \
 		| tee build/soak/table.txt || status=1; \
-	cat build/soak/summary.txt; \
+	cat build/soak/summary.txt || { echo "soak: the runner left no summary"; status=1; }; \
 	exit $$status
 
 elab: $(addprefix elab-,$(BUILDS))
