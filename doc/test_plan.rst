@@ -220,6 +220,43 @@ a lower figure means more stalls.
      - 10
      - 7
 
+The last run of ``make soak`` gave the figures below. Every run completed within its cycle watchdog and none
+ran into its time limit. The three runs that fail are the random-start seeds listed in :doc:`known_issues`, each
+of which fails only the reset checks at its first clock edge and passes every other check. A rerun repeats
+every cycle count, since the seeds fix the stimulus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 12 14 14 14 10
+
+   * - Build
+     - Runs
+     - Passed
+     - Known to fail
+     - Completion entries
+     - Bytes checked
+     - Cycles simulated
+     - Run time, summed
+   * - Uplink
+     - 92
+     - 90
+     - 2
+     - 1,099
+     - 3,347,768
+     - 5,908,192
+     - 1,188 s
+   * - Precoder
+     - 70
+     - 69
+     - 1
+     - 838
+     - 9,834,112
+     - 4,532,859
+     - 956 s
+
+The whole run took 1,076 s of wall time with two simulations at a time, on a machine shared with other jobs. The
+longest run was ``soak_uplink_birch_13`` (36 jobs, 313,768 cycles).
+
 The shapes of the random jobs are those of ``make test`` (up to 12 PRBs, 3 symbols, 4 UEs and 4 groups a
 job), because the tests take no plusarg for them. Full-slot jobs and the NumPy cases of ``dv/gen`` run only on
 their fixed seeds in ``make test``.
