@@ -55,18 +55,18 @@ Failing tests
   outside the range.
 
 * ``top_random_init_reset_at_time_zero`` (``+test=smoke``, seed 20301, random start state) and the soak runs
-  ``soak_uplink_willow_01``, ``soak_uplink_willow_02`` and ``soak_precoder_willow_01``: at the first rising edge
-  of ``clk``, with ``rst_n`` low, ``irq`` and some ready and valid outputs of the AXI ports are high (``irq``,
+  ``soak_uplink_willow_01``, ``soak_uplink_willow_02`` and ``soak_precoder_willow_01``: at the first rising edge of
+  ``clk``, with ``rst_n`` low, ``irq`` and some ready and valid outputs of the AXI ports are high (``irq``,
   ``bvalid``, ``rvalid``, ``arvalid`` and ``rready`` on seed 20301), where ``doc/interface.rst`` requires them low
-  while ``rst_n`` is low. The fault is in the testbench. It drops ``rst_n`` at time 0, in the time step in which
-  the simulator sets the random start state, and the block's asynchronous resets do not see that edge, so its
-  flops keep their random values until the first edge resets them. We ran a copy of the testbench, not committed,
-  that drops ``rst_n`` at the first falling edge of ``clk`` instead. On seeds 20301 and 20302 under the simulator,
-  and on smoke seed 4 under Verilator with random initial values (``+verilator+rand+reset+2``, where two of six
-  smoke seeds fail the same way), every one of these outputs was low at each rising edge in reset and nothing
+  while ``rst_n`` is low. The fault is in the testbench. It drops ``rst_n`` at time 0, in the time step in which the
+  simulator sets the random start state, and the block's asynchronous resets do not see that edge, so its flops keep
+  their random values until the first edge resets them. We ran a copy of the testbench, not committed, that drops
+  ``rst_n`` at the first falling edge of ``clk`` instead. On seeds 20301, 20302 and 30201 (precoder build) under the
+  simulator, and on smoke seed 4 under Verilator with random initial values (``+verilator+rand+reset+2``, where two
+  of six smoke seeds fail the same way), every one of these outputs was low at each rising edge in reset and nothing
   failed after the reset. Apart from the first-edge checks each failing soak run passed, and the other two
-  random-start runs of ``make soak`` passed whole. Moving the reset after time 0 in ``tb_top`` and
-  ``smo_tb_env`` changes the timing of every top-level test and has not been done.
+  random-start runs of ``make soak`` passed whole. Moving the reset after time 0 in ``tb_top`` and ``smo_tb_env``
+  changes the timing of every top-level test and has not been done.
 
 Precision
 ---------

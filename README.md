@@ -237,4 +237,7 @@ The full list, with figures and the make target that measured each, is `doc/know
 - Verification: mutants m42 and m56 survive as changes that by reading are equivalent, with no proof, the lowest
   row exponent of M is reached by no test, and the equivalence proofs leave the start state free and take reads
   past the end of an array as free.
+- Testbench: from a random start state some seeds fail the reset check at the first clock edge, because the
+  testbench drops `rst_n` at time 0, in the step in which the simulator sets that state, and the block misses the
+  edge. With the edge at the first falling clock edge the block's outputs are low in reset.
 
