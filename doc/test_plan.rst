@@ -165,8 +165,8 @@ named with ``--file``, so CI never runs them. Each run is one of the tests above
 its build and its group (``soak_uplink_maple_01``), and it is checked by the same scoreboard, protocol checker and
 cycle watchdog as in ``make test``. Two simulations run at a time under ``nice`` (``SOAK_JOBS`` changes that, and
 ``T=`` selects runs as in ``make test``). After the runner's lines ``dv/tests/soak_table.py`` prints the build,
-verdict, simulated cycles and seconds of each run with the totals of each build, and the runner's closing line
-ends the output.
+verdict, completion entries, simulated cycles and seconds of each run with the totals of each build, and the
+runner's closing line ends the output.
 
 Backpressure is the percentage of cycles in which the memory model drives each of its ready and valid signals, so
 a lower figure means more stalls.
