@@ -219,6 +219,7 @@ make test T=top_smoke
 | `make format` | rewrites every RTL and testbench file in place in the Verible format |
 | `make format-check` | the Verible format check alone, the first step of `make lint` |
 | `make test` | every unit and top-level test; `make test T='glob'` selects |
+| `make soak` | the named random seeds of both builds in `dv/tests/cases/soak.list`, two simulations at a time, with the cycles and time of each run (outside CI, `doc/test_plan.rst`) |
 | `make elab` | design-rule check of both builds (latches, loops, undriven and multiply driven nets) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make synth` | synthesis at 480 MHz on ASAP7, slow corner; `UNIT=` selects a unit, `BUILD=precoder` the other build |
@@ -260,4 +261,7 @@ The full list, with figures and the make target that measured each, is `doc/know
 - Verification: mutants m42 and m56 survive as changes that by reading are equivalent, with no proof, the lowest
   row exponent of M is reached by no test, and the equivalence proofs leave the start state free and take reads
   past the end of an array as free.
+- Testbench: from a random start state some seeds fail the reset check at the first clock edge, because the
+  testbench drops `rst_n` at time 0, in the step in which the simulator sets that state, and the block misses the
+  edge. With the edge at the first falling clock edge the block's outputs are low in reset.
 
