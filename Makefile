@@ -210,15 +210,15 @@ mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }
 	python3 dv/mutants/run_mutants.py
 
-# Proofs: one SymbiYosys job per unit under dv/formal, each task must end PASS, then the proof of
-# every mutant waiver
+# Proofs: one SymbiYosys job per unit under dv/formal, each task must end PASS, and beside them the eqy
+# proof of every mutant survivor listed as proved equivalent
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*/*.sby))
 
 formal:
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no proof jobs under dv/formal"; exit 1; }
 	@mkdir -p build/formal
 	status=0; \
-	python3 dv/mutants/run_waiver_proofs.py > build/formal/waivers.txt 2>&1 & waivers=$$!; \
+	python3 dv/mutants/run_equivalence_proofs.py > build/formal/equivalence.txt 2>&1 & equivalence=$$!; \
 	for job in $(FORMAL_JOBS); do \
 		name=$$(basename $$job .sby); \
 		tasks=$$(sby --dumptasks $$job | wc -l); \
@@ -229,8 +229,8 @@ formal:
 			echo "formal $$name: $$passed of $$tasks tasks passed"; status=1; \
 		fi; \
 	done; \
-	wait $$waivers || status=1; \
-	cat build/formal/waivers.txt; \
+	wait $$equivalence || status=1; \
+	cat build/formal/equivalence.txt; \
 	exit $$status
 
 # Line and branch coverage of rtl/ and the test plan's cover bins, from top-level tests built with Verilator

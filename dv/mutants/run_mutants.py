@@ -12,14 +12,17 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 TABLE = Path(__file__).with_name("mutants.tsv")
-WAIVERS = Path(__file__).with_name("waivers.tsv")
+# Survivors proved equivalent to the design, each with the proof command that make formal runs
+PROVED = Path(__file__).with_name("proved_equivalent.tsv")
 # Rows of class checker: the text that the failing test's log must hold for a kill
 CHECKS = Path(__file__).with_name("checker_rows.tsv")
-# Survivors listed in the known issues, counted apart like a known-fail test: neither passed nor failed
-KNOWN = Path(__file__).with_name("known_survivors.tsv")
+# Survivors neither killed nor proved, each listed in the known issues with its reason. They are counted apart
+# like a known-fail test, neither passed nor failed, and at most two may be waived.
+WAIVED = Path(__file__).with_name("waived.tsv")
+MAX_WAIVED = 2
 WORK = ROOT / "build" / "mutants"
 COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test"]
-WAIVER_COLUMNS = ["id", "proof", "reason"]
+PROOF_COLUMNS = ["id", "proof", "reason"]
 LINT_LIST = "rtl/smo_uplink.f"
 RESULT_LINE = re.compile(r"^(PASS\*?|FAIL|KNOWN-FAIL)\s+(\S+)\s+[\d.]+ s(.*)$")
 
@@ -187,11 +190,23 @@ def main():
         return 1
     try:
         rows = read_table(TABLE, COLUMNS)
-        waivers = {w["id"]: w for w in read_table(WAIVERS, WAIVER_COLUMNS)} if WAIVERS.exists() else {}
+        proved = {p["id"]: p for p in read_table(PROVED, PROOF_COLUMNS)} if PROVED.exists() else {}
         checks = {c["id"]: c["expect"] for c in read_table(CHECKS, ["id", "expect"])} if CHECKS.exists() else {}
-        known = {k["id"]: k["reason"] for k in read_table(KNOWN, ["id", "reason"])} if KNOWN.exists() else {}
+        waived = {w["id"]: w["reason"] for w in read_table(WAIVED, ["id", "reason"])} if WAIVED.exists() else {}
     except (OSError, ValueError) as error:
         print(f"mutants: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    problems = []
+    if len(waived) > MAX_WAIVED:
+        problems.append(f"{len(waived)} survivors waived in {WAIVED.name}, at most {MAX_WAIVED} allowed")
+    problems += [f"{row_id} is waived without a reason" for row_id, reason in waived.items() if not reason.strip()]
+    problems += [f"{row_id} is both proved and waived" for row_id in sorted(set(proved) & set(waived))]
+    problems += [f"{row_id} has no proof in {PROVED.name}" for row_id, row in proved.items()
+                 if not row["proof"].strip()]
+    if problems:
+        for problem in problems:
+            print(f"mutants: {problem}")
         print("0 passed, 1 failed")
         return 1
     if args.ids:
@@ -217,34 +232,35 @@ def main():
             print(f"{row['id']} {row['unit']:7} {row['class']:8} {verdict:12} {reason[:110]}", flush=True)
 
     passed = failed = 0
-    waived = 0
-    known_left = []
-    known_killed = []
+    proved_count = 0
+    waived_left = []
+    waived_killed = []
     with open(WORK / "results.tsv", "w") as out:
         out.write("id\tunit\tclass\ttest\tresult\tdetail\n")
         for row in rows:
             verdict, reason = results[row["id"]]
-            # A waiver stands on its proof, which make formal runs
-            if verdict == "survived" and row["id"] in waivers and waivers[row["id"]]["proof"].strip():
-                verdict, reason = "waived", f"proof: {waivers[row['id']]['proof']}"
-                waived += 1
-            if verdict == "survived" and row["id"] in known:
-                verdict = "known-survivor"
-                known_left.append(row["id"])
-            if verdict in ("killed", "waived"):
+            # A proved survivor stands on its proof, which make formal runs
+            if verdict == "survived" and row["id"] in proved:
+                verdict, reason = "proved-equivalent", f"proof: {proved[row['id']]['proof']}"
+                proved_count += 1
+            if verdict == "survived" and row["id"] in waived:
+                verdict = "waived"
+                waived_left.append(row["id"])
+            if verdict in ("killed", "proved-equivalent"):
                 passed += 1
-                if row["id"] in known:
-                    known_killed.append(row["id"])
-            elif verdict != "known-survivor":
+                if row["id"] in waived:
+                    waived_killed.append(row["id"])
+            elif verdict != "waived":
                 failed += 1
             out.write(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['test']}\t{verdict}\t{reason}\n")
 
     counts = {}
     for verdict, _ in results.values():
         counts[verdict] = counts.get(verdict, 0) + 1
-    print("mutants: " + ", ".join(f"{n} {v}" for v, n in sorted(counts.items())) + f", {waived} waived")
-    print(f"known survivors: {len(known_left)} still surviving ({' '.join(known_left) or 'none'}), "
-          f"{len(known_killed)} now killed ({' '.join(known_killed) or 'none'})")
+    print("mutants: " + ", ".join(f"{n} {v}" for v, n in sorted(counts.items())) +
+          f"; of the survivors {proved_count} proved equivalent, {len(waived_left)} waived")
+    print(f"waived: {len(waived_left)} still surviving ({' '.join(waived_left) or 'none'}), "
+          f"{len(waived_killed)} now killed ({' '.join(waived_killed) or 'none'})")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

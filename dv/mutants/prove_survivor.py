@@ -1,0 +1,221 @@
+#!/usr/bin/env python3
+"""Proves a surviving mutant equivalent to the design with eqy, and shows that the same job refutes a control."""
+
+import argparse
+import io
+import shutil
+import subprocess
+import sys
+import tarfile
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+import run_mutants  # noqa: E402
+
+WORK = ROOT / "build" / "formal" / "equivalence"
+
+# The submodules that a unit's rows do not touch are read as black boxes on both sides. Their inputs are still
+# compared and their outputs are free, so a proof holds whatever the boxes do. Each control lies in a kept module.
+UNITS = {
+    "seq": {"top": "smo_seq", "boxed": ["smo_seq_eng", "smo_seq_out"]},
+    "jobq": {"top": "smo_jobq", "boxed": ["smo_ram_1r1w"]},
+    "ldl": {"top": "smo_ldl", "boxed": ["smo_ldl_prog", "smo_ldl_lanes", "smo_ldl_clamp", "smo_ldl_recip",
+                                        "smo_ldl_whiten", "smo_ldl_service", "smo_ldl_gram", "smo_ldl_ctrl"]},
+}
+
+# Rows that need less than the whole unit. The job queue's generator and validator are both large, so each row
+# boxes the one it does not touch. The top of smo_ldl holds wide banks that took over ten minutes to turn into
+# gates, so m56 is proved on smo_ldl_out, which smo_ldl instantiates once. Equal ports there give an equal smo_ldl,
+# and as smo_ldl_out has no PRECODER parameter one job covers both builds.
+# unmatched lists nets that the row changes where the change is never seen. eqy would otherwise compare them
+# directly, so they are left unmatched and the proof has to show that the difference stays hidden.
+ROWS = {
+    "m14": {"boxed": ["smo_ram_1r1w", "smo_jobq_val"], "unmatched": ["u_gen.first_cmd_q", "u_gen.prb_cmd"]},
+    "m42": {"boxed": ["smo_ram_1r1w", "smo_jobq_gen"], "unmatched": ["val_req_grant", "u_val.val_req_grant"]},
+    "m56": {"top": "smo_ldl_out", "boxed": [], "builds": ["both"]},
+}
+
+# Every matched net and port of the unit is grouped into one partition. One partition per net bit made thousands
+# of small jobs, each paying the start-up of the prover. Merging them with a partition name instead crashes the
+# partitioner once black boxes are present. A trace found by PDR is not replayed into a waveform, because that
+# replay took longer than the proof on the job queue; the counterexample itself stays in the work folder.
+CONFIG = """[gold]
+read_slang --top {top} {parameters} {boxes} {gold}
+prep -top {top}
+setundef -init -zero
+
+[gate]
+read_slang --top {top} {parameters} {boxes} -Wno-error=range-oob {gate}
+prep -top {top}
+setundef -init -zero
+
+[match {top}]
+{unmatched}
+
+[collect *]
+group *
+
+[strategy pdr]
+use sby
+engine abc lcorr; pdr
+xprop off
+option vcd off
+timeout {timeout}
+"""
+
+
+def sources():
+    """The RTL of the uplink file list without the bound checkers, and the macro models."""
+    names = []
+    for listing in ("rtl/smo_uplink.f", "rtl/macros/macros.f"):
+        for line in (ROOT / listing).read_text().splitlines():
+            line = line.strip()
+            if line and not line.startswith(("#", "-", "+")) and not line.endswith("_chk.sv"):
+                names.append(line)
+    return names
+
+
+def extract_rtl(target):
+    """rtl/ as committed, or as it lies where there is no repository."""
+    target.mkdir(parents=True)
+    if (ROOT / ".git").exists():
+        archive = subprocess.run(["git", "archive", "--format=tar", "HEAD", "rtl"], cwd=ROOT,
+                                 capture_output=True, check=True).stdout
+        with tarfile.open(fileobj=io.BytesIO(archive)) as tar:
+            tar.extractall(target, filter="data")
+    else:
+        shutil.copytree(ROOT / "rtl", target / "rtl")
+
+
+def reads_file(netlist, name):
+    """True when a cell of the elaborated design comes from the file, so the file lies outside every black box."""
+    if not netlist.exists():
+        return False
+    source = None
+    for line in netlist.read_text().splitlines():
+        line = line.strip()
+        if line.startswith("attribute \\src "):
+            source = line.split('"')[1]
+        elif line.startswith("cell ") and source and source.startswith(name + ":"):
+            return True
+        elif not line.startswith("attribute "):
+            source = None
+    return False
+
+
+def partition_verdicts(workdir):
+    """The last strategy status of each partition, as eqy's make targets left them."""
+    verdicts = {}
+    targets = workdir / "summary_targets.list"
+    if not targets.exists():
+        return verdicts
+    for line in targets.read_text().split():
+        status = workdir / line
+        words = status.read_text().split() if status.exists() else []
+        verdicts[line.split("/")[1]] = words[0] if words else "ERROR"
+    return verdicts
+
+
+def run_eqy(row, folder, precoder, timeout, scope):
+    """Runs one eqy job of the row against the committed design; returns PASS, FAIL or why it decided nothing."""
+    if folder.exists():
+        shutil.rmtree(folder)
+    extract_rtl(folder / "gold")
+    shutil.copytree(folder / "gold", folder / "gate")
+    problem = run_mutants.apply(row, folder / "gate")
+    if problem:
+        return f"not applied, {problem}", 0.0
+    changed = (folder / "gate" / row["file"]).read_text()
+    if changed == (folder / "gold" / row["file"]).read_text():
+        return "not applied, the file did not change", 0.0
+
+    names = sources()
+    unmatched = []
+    for net in scope.get("unmatched", []):
+        unmatched += [f"gold-nomatch {net}", f"gate-nomatch {net}"]
+    (folder / "job.eqy").write_text(CONFIG.format(
+        top=scope["top"], parameters="" if precoder is None else f"-G PRECODER={int(precoder)}",
+        boxes=" ".join(f"--blackboxed-module {name}" for name in scope["boxed"]),
+        gold=" ".join(f"gold/{name}" for name in names), gate=" ".join(f"gate/{name}" for name in names),
+        unmatched="\n".join(unmatched), timeout=timeout))
+
+    start = time.monotonic()
+    try:
+        with open(folder / "eqy.log", "w") as log:
+            code = subprocess.run(["eqy", "-f", "-d", "eqy", "job.eqy"], cwd=folder, stdout=log,
+                                  stderr=subprocess.STDOUT, timeout=timeout + 600).returncode
+    except subprocess.TimeoutExpired:
+        return "eqy timed out", time.monotonic() - start
+    except OSError as error:
+        return f"eqy not run: {error}", time.monotonic() - start
+    seconds = time.monotonic() - start
+
+    # A job counts only when eqy and every partition agree: PASS everywhere, or a partition with a trace.
+    # An unknown, timed-out or failed partition decides nothing.
+    workdir = folder / "eqy"
+    if not reads_file(workdir / "gate.il", "gate/" + row["file"]):
+        return f"outside the proof, no logic of {row['file']} is read on {scope['top']}", seconds
+    verdicts = partition_verdicts(workdir)
+    if not verdicts:
+        return f"no partition ran (exit {code})", seconds
+    values = set(verdicts.values())
+    if code == 0 and (workdir / "PASS").exists() and values == {"PASS"}:
+        return "PASS", seconds
+    if code == 2 and (workdir / "FAIL").exists() and "FAIL" in values:
+        return "FAIL", seconds
+    detail = ", ".join(f"{name} {value}" for name, value in sorted(verdicts.items()))
+    return f"undecided (exit {code}; {detail})", seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("mutant", help="row id in dv/mutants/mutants.tsv")
+    parser.add_argument("--control", required=True, help="a row of the same unit that is not equivalent")
+    parser.add_argument("--build", choices=["uplink", "precoder", "both"], default="both",
+                        help="the detection build (PRECODER=0), the precoder build (PRECODER=1) or both")
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds allowed to each partition")
+    args = parser.parse_args()
+
+    for tool in ("eqy", "yosys", "sby", "yosys-abc"):
+        if not shutil.which(tool):
+            print(f"{tool} is missing")
+            print("FAIL")
+            return 1
+    try:
+        rows = {row["id"]: row for row in run_mutants.read_table(run_mutants.TABLE, run_mutants.COLUMNS)}
+    except (OSError, ValueError) as error:
+        print(error)
+        print("FAIL")
+        return 1
+    for row_id in (args.mutant, args.control):
+        if row_id not in rows or rows[row_id]["unit"] not in UNITS:
+            print(f"{row_id} is not a row of {', '.join(UNITS)} in {run_mutants.TABLE.name}")
+            print("FAIL")
+            return 1
+    if rows[args.mutant]["unit"] != rows[args.control]["unit"]:
+        print(f"{args.control} is not a row of the unit of {args.mutant}")
+        print("FAIL")
+        return 1
+
+    builds = ["uplink", "precoder"] if args.build == "both" else [args.build]
+    # The control runs in the proof's own job: same top, black boxes and unmatched nets
+    scope = dict(UNITS[rows[args.mutant]["unit"]], **ROWS.get(args.mutant, {}))
+    builds = scope.get("builds", builds)
+    ok = True
+    for build in builds:
+        for row_id, wanted in ((args.mutant, "PASS"), (args.control, "FAIL")):
+            folder = WORK / args.mutant / build / row_id
+            precoder = None if build == "both" else build == "precoder"
+            verdict, seconds = run_eqy(rows[row_id], folder, precoder, args.timeout, scope)
+            role = "mutant" if wanted == "PASS" else "control"
+            print(f"{role} {row_id} ({build}): eqy {verdict} in {seconds:.0f} s "
+                  f"(log {(folder / 'eqy.log').relative_to(ROOT)})", flush=True)
+            ok = ok and verdict == wanted
+    print("PASS" if ok else "FAIL")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
