@@ -39,9 +39,14 @@ ROWS = {
 
 # Every matched net and port of the unit is grouped into one partition. One partition per net bit made thousands
 # of small jobs, each paying the start-up of the prover. Merging them with a partition name instead crashes the
-# partitioner once black boxes are present. A trace found by PDR is not replayed into a waveform, because that
-# replay took longer than the proof on the job queue; the counterexample itself stays in the work folder.
-CONFIG = """[gold]
+# partitioner once black boxes are present. eqy's buffers on every named net are left out, which cut the time
+# of a job queue job by about a third, most of it spent turning the model into gates. A trace found by PDR is not
+# replayed into a waveform, because that replay took longer than the proof on the job queue. The counterexample
+# itself stays in the work folder.
+CONFIG = """[options]
+insbuf off
+
+[gold]
 read_slang --top {top} {parameters} {boxes} {gold}
 prep -top {top}
 setundef -init -zero
@@ -203,9 +208,12 @@ def main():
     # The control runs in the proof's own job: same top, black boxes and unmatched nets
     scope = dict(UNITS[rows[args.mutant]["unit"]], **ROWS.get(args.mutant, {}))
     builds = scope.get("builds", builds)
+    # The control runs in the first build only: it shows that the job can fail, and the other build differs from
+    # it in one parameter. Running it twice would add a quarter to the job queue's proofs, which are the longest.
     ok = True
     for build in builds:
-        for row_id, wanted in ((args.mutant, "PASS"), (args.control, "FAIL")):
+        jobs = [(args.mutant, "PASS")] + ([(args.control, "FAIL")] if build == builds[0] else [])
+        for row_id, wanted in jobs:
             folder = WORK / args.mutant / build / row_id
             precoder = None if build == "both" else build == "precoder"
             verdict, seconds = run_eqy(rows[row_id], folder, precoder, args.timeout, scope)
