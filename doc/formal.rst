@@ -4,7 +4,7 @@ Formal proofs
 ``make formal`` proves, with SymbiYosys, the properties that random simulation is most likely to miss: that data
 leaves in order with nothing lost or duplicated, that a buffer slot belongs to one owner at a time, and that
 progress comes within a stated bound. It covers the shared FIFO and register slice, the read reorder buffer and the
-write DMA's job accounting, each at a small size, and it runs the equivalence proofs behind the waived mutants.
+write DMA's job accounting, each at a small size, and it runs the proofs of the mutants proved equivalent.
 Every job lives in ``dv/formal/<unit>/`` as one ``.sby`` file and one harness module, and the target fails unless
 every task of every job ends in PASS. A failed property, an induction step that does not close, a time-out (set in
 each job, at most 30 minutes a task) or a tool error all fail it. A single job runs from the repository root as, for
@@ -60,44 +60,124 @@ The cover tasks run to depth 16 (FIFO and write DMA), 12 (RAM FIFO) and 20 (reor
 Yices, the other two Bitwuzla, which closed the reorder buffer's induction in two minutes where Yices had not
 finished after nine.
 
-Proofs of mutant waivers
-~~~~~~~~~~~~~~~~~~~~~~~~
+Equivalence of surviving mutants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Beside the SymbiYosys jobs, ``make formal`` runs ``dv/mutants/run_waiver_proofs.py``, which runs the proof
-command of every waiver in ``dv/mutants/waivers.tsv`` (see :doc:`mutants`), all of them at once because each uses
-one core, and fails unless each one exits with success within 30 minutes. A waiver therefore cannot outlive its
-proof. Every proof is a sequential miter: the
-design and a copy with the mutant are read apart, every output is asserted equal for every input sequence from
-equal initial registers, with reset free, and ABC merges the registers that latch correspondence finds equal
-before PDR proves the rest. Each proof also runs a change that is not equivalent and requires the miter to find
-a trace for it, so that a miter that cannot fail does not pass.
+A mutant that survives its tests and cannot be caught is proved equivalent to the design with eqy. Each row of
+``dv/mutants/proved_equivalent.tsv`` (see :doc:`mutants`) names its proof, a command of the form
+``python3 dv/mutants/prove_survivor.py ID --control OTHER``. The script extracts ``rtl/`` as committed into its own
+folder under ``build/formal/equivalence/ID/``, applies the row to a second copy and runs eqy with the unit's top
+module from the first copy as gold and from the second as gate. Both sides are read by the same frontend with the
+same parameters.
 
-=======  ==========================================================  ===============================
-Waiver   Proof                                                       Refuted control
-=======  ==========================================================  ===============================
-m14      ``prove_gen_change.py``: smo_jobq_gen, both builds          ``first_cmd_q`` and ``active_q``
-                                                                     reset values
-m20      ``prove_equivalent.py``: smo_seq with every submodule,      m47 (reset value of the Gram
-         each copy flattened                                         sender's busy flag)
-m51      ``prove_equivalent.py``: smo_seq, as for m20                m52 (row shift of an operation
-                                                                     on a tile row set to ones)
-m53      ``prove_equivalent.py``: smo_seq, as for m20                m54 (default row shift of every
-                                                                     issued operation set to ones)
-=======  ==========================================================  ===============================
+eqy matches the nets of the same name in gold and gate, and we collect every matched net and port into one
+partition. Its sby strategy proves that partition with ABC, latch correspondence first and then PDR. Registers
+start from zero on both sides and reset is a free input. A PASS therefore means that every matched net and every
+output of the changed copy equals the design's in every cycle of every input sequence. eqy's default of one
+partition per net bit gave 3,538 partitions for smo_seq, and a separate prover run for each, so we group them.
+Naming a single partition instead crashes eqy's partitioner once black boxes are present.
 
-The m20 proof used eqy before, with one partition per signal. After smo_seq_eng was split into three files that flow
-made 1,440 partitions and proved about 240 of them in 21 minutes on the shared machine, so it was replaced by the
-miter. Its first control, m21, was dropped: the miter of that change was still searching after seven minutes of PDR,
-because the wrong layer context shows at the ports only after a whole PRB. m47 shows at the ports in the cycle after
-a reset. Run alone on the shared machine (load average about 40, with
-``python3 dv/units/seq/formal/prove_equivalent.py m20 --control m47``), the m20 miter passed in 489 seconds and the
-m47 miter failed with a trace in 449 seconds, almost all of it in reading and flattening the sequencer. In one
-``make formal JOBS=2`` on the shared machine, at a load average falling from about 40 to 15, the SymbiYosys jobs
-took 13 minutes, the m14 proof 679 seconds and the m20 proof 319 seconds, 29 minutes 25 seconds in all while they
-ran one after the other. With the waiver proofs beside the jobs, one ``make formal JOBS=4`` on the merged RTL, on
-the same machine while a test run went on, took 5 minutes 9 seconds (m14 309 seconds, m20 270 seconds, every task
-PASS). Its figures cover m14 and m20 only. The proofs of m51 and m53 passed with their controls refuted in one run
-of ``python3 dv/mutants/run_waiver_proofs.py`` (:doc:`mutants`), whose times are not recorded.
+Submodules that a row does not touch are read as black boxes on both sides. Their inputs are compared like
+outputs, and their outputs are free, so the result holds whatever the boxes contain. A net that the change alters
+without the difference ever reaching a port is left unmatched, and the proof then has to show that it stays
+hidden. The same job then runs on the control, a row of the same unit that the tests kill and that lies in a kept
+module, and it must end with a trace. A proof counts only when the row's job passes in both builds (``PRECODER`` 0
+and 1) and the control's job fails with a trace. The control runs in the detection build only, because it shows
+that the job can fail and the other build differs in one parameter, and a second run would add a quarter to the
+longest proofs. An undecided partition, a time-out or a tool error fails the proof.
+``make formal`` runs all the proofs at once through ``dv/mutants/run_equivalence_proofs.py``, because each uses
+one core, and fails unless each ends in PASS within 30 minutes.
+
+The scope of each job is kept small to hold its time. After a generic gate mapping, smo_jobq with only its
+generator kept is about 40,000 cells and with only its validator about 53,000, so each row boxes the one it does
+not touch. The control m16 (``cpl_busy`` inverted in smo_jobq_cpl) lies outside both. m56 is proved on smo_ldl_out alone, which smo_ldl instantiates once, so equal
+ports there give an equal smo_ldl. A job on the whole smo_ldl was stopped after more than ten minutes spent turning
+its wide banks into gates, before the prover had started. smo_ldl_out has no ``PRECODER`` parameter, so one job
+covers both builds. A first m14 job left only ``first_cmd_q`` unmatched and failed in the first cycle on
+``prb_cmd``, the command that the generator forms in every cycle and registers only when it issues one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 44 30 18
+
+   * - Row
+     - Top and black boxes
+     - Left unmatched
+     - Control
+   * - m14
+     - smo_jobq, with smo_jobq_val and the RAM boxed
+     - ``u_gen.first_cmd_q`` and ``u_gen.prb_cmd``
+     - m16
+   * - m20
+     - smo_seq, with smo_seq_eng and smo_seq_out boxed
+     - none
+     - m54
+   * - m51
+     - as for m20
+     - none
+     - m54
+   * - m53
+     - as for m20
+     - none
+     - m54
+   * - m42
+     - smo_jobq, with smo_jobq_gen and the RAM boxed
+     - ``val_req_grant`` (top and validator port)
+     - m16
+   * - m56
+     - smo_ldl_out alone, one job for both builds
+     - none
+     - m55
+
+One ``make formal JOBS=2`` on the shared machine, with the six proofs and the SymbiYosys jobs running at once and
+the load average falling from about 22 to 4, passed in 831 seconds. The SymbiYosys jobs were done after about six
+and a half minutes, so the m42 proof set the end. Its times, in seconds, were:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 20 25 25
+
+   * - Row
+     - Detection build
+     - Precoder build
+     - Control (detection build)
+     - Whole proof
+   * - m14
+     - PASS, 238
+     - PASS, 177
+     - m16 FAIL, 188
+     - 604
+   * - m20
+     - PASS, 108
+     - PASS, 48
+     - m54 FAIL, 49
+     - 206
+   * - m42
+     - PASS, 312
+     - PASS, 243
+     - m16 FAIL, 275
+     - 831
+   * - m51
+     - PASS, 108
+     - PASS, 49
+     - m54 FAIL, 51
+     - 209
+   * - m53
+     - PASS, 107
+     - PASS, 48
+     - m54 FAIL, 50
+     - 206
+   * - m56
+     - PASS, 40
+     - the same job
+     - m55 FAIL, 61
+     - 101
+
+The SymbiYosys miters that these proofs replace took 309 to 679 seconds for m14 and 270 to 489 seconds for m20 in
+earlier runs on this machine, and every eqy job of those rows took less.
+In an earlier run at a load average of about 25, before eqy's buffers were left out, one m14 job took 547 seconds
+and an m42 job had not finished after 12 minutes when the run was stopped. Most of a job queue job is spent
+reading the unit and turning it into gates. PDR itself took under half a minute for m14.
 
 FIFO and register slice
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -266,5 +346,5 @@ What is not covered
 * The proofs count time in clock cycles and see reset once a cycle, so a reset pulse that starts and ends
   between two edges is not covered.
 * The other units (job queue, tile, array, sequencer, factorization, SINR, demapper) have no formal proofs of
-  their properties. The waiver proofs only show four one-line changes, one of the job queue's generator and three
-  of the sequencer, equivalent to the design.
+  their properties. The eqy proofs only show six one-line changes equivalent to the design, two of the job
+  queue, three of the sequencer and one of smo_ldl_out.

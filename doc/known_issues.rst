@@ -471,20 +471,24 @@ Verification
   checks that every other request on both ports was answered.
 * The cmac, seq and tile testbenches draw different random sequences under Verilator than under the simulator of
   ``make test``, so a seed does not give the same run in both.
-* Four mutants are waived as equivalent changes, m14, m20, m51 and m53, each on a proof that ``make formal`` runs (see
-  ``dv/mutants/waivers.tsv``). In the last ``make mutants`` m20 was killed all the same, by ``seq_verilator``: the
-  miter proves the change equal under the language's rule that a write to an index out of range does nothing, and the
-  sequencer's Verilator build evidently does not ignore that write. The cause was not analysed further, and the waiver
-  and its proof stay. The lines of m09 and m22 were rewritten, and both rows moved to the new lines. The line of m31
-  (smo_ssor) is gone with the one-context rebuild, so that row left the table, and m50 was drawn in its place to keep
-  smo_ssor's share.
-* Mutant m56 (smo_ldl, drawn on the lines the column shifts changed) survives ``ldl_*``. It lets the loop that forms
-  each part's distance below the row's largest run one pass too far, and that pass writes index 8 of the eight
-  entries, which does nothing. By reading it is equivalent. No miter exists for smo_ldl, so no proof was run and
-  it is a known survivor.
-* Mutant m42 (smo_jobq, second draw) survives ``jobq_*``. By reading, it is an equivalent change: the grant to
-  the validator loses its valid term, and the validator reads the grant only together with its own request valid
-  or in states where that is 1. No proof was run, so it is a known survivor.
+* No mutant is waived. The six survivors m14, m20, m42, m51, m53 and m56 are proved equivalent with eqy, each with
+  a control that the same job refutes (``dv/mutants/proved_equivalent.tsv``, :doc:`formal`). In the last
+  ``make mutants`` m20 was killed all the same, by ``seq_verilator``. The proof shows the change equal under the
+  language's rule that a write to an index out of range does nothing, and the sequencer's Verilator build evidently
+  does not ignore that write. The cause was not analysed further, and the proof row stays. The lines of m09 and m22
+  were rewritten, and both rows moved to the new lines. The line of m31 (smo_ssor) is gone with the one-context
+  rebuild, so that row left the table, and m50 was drawn in its place to keep smo_ssor's share.
+* The equivalence proofs read only part of each unit. Submodules that a row does not touch are black boxes with
+  free outputs, so a PASS holds whatever they contain, and m56 is proved on smo_ldl_out alone. Both copies start
+  from zeroed registers, so a difference that could show only from another start state before the first reset is
+  not covered. The controls only show that each job can fail. m16, m54 and m55 reach a compared net within four
+  cycles of the start (PDR frames 3, 2 and 0), so they do not show that a difference hidden for many cycles would
+  be found. The control runs in the detection build only, so the precoder build's job is not itself shown to be
+  able to fail.
+* ``make formal`` now ends with the job queue's equivalence proofs. One ``make formal JOBS=2`` passed in 831
+  seconds as the load average fell from about 22 to 4, and the m42 proof took all of it. In an earlier run at a
+  load average of about 25, before eqy's buffers were left out, one m14 job took 547 seconds and an m42 job had not
+  finished after 12 minutes, so on a loaded machine the m42 proof (three jobs) can come near its 30-minute limit.
 
 Sign-off steps not yet run
 --------------------------

@@ -173,21 +173,22 @@ result is one of:
      - The line is gone, or the test fails without the mutant
 
 The script writes ``build/mutants/results.tsv`` and the logs of the failing tests, and closes with
-``N passed, N failed``, in which only killed mutants and waived survivors pass. A survivor listed in
-``dv/mutants/known_survivors.tsv`` is listed in :doc:`known_issues` as well and is counted apart, as a known-fail
-test is: neither passed nor failed. A survivor is waived in ``dv/mutants/waivers.tsv`` only with a proof that
-the change is equivalent. Each waiver names its proof as a command, and ``make formal`` runs every one of them
-(``dv/mutants/run_waiver_proofs.py``, see :doc:`formal`), so a waiver whose proof stops passing fails the build.
-There is no cap on waivers. A survivor that is only reasoned equivalent stays a known survivor. Note that the build check is a Verilator lint, so a change that only the simulator refuses would be
-counted as a kill. The reason printed for every kill names the failing check, and for the rows below each reason
-was read.
+``N passed, N failed``, in which only killed mutants and survivors proved equivalent pass. A survivor is proved
+equivalent when ``dv/mutants/proved_equivalent.tsv`` lists it with the command of its eqy proof. ``make formal``
+runs every one of those commands (``dv/mutants/run_equivalence_proofs.py``, see :doc:`formal`), so a row whose
+proof stops passing fails the build. A survivor that is neither killed nor proved is waived. It is listed in
+``dv/mutants/waived.tsv`` and in :doc:`known_issues`, each with its reason, and counted apart, as a known-fail
+test is: neither passed nor failed. At most two may be waived, and the run fails with more. The summary counts
+the survivors proved equivalent and the waived ones separately. Note that the build check is a Verilator lint, so
+a change that only the simulator refuses would be counted as a kill. The reason printed for every kill names the
+failing check, and for the rows below each reason was read.
 
 Results
 -------
 
-The 30 rows of the first draw were all run: 28 were killed and 2 survived as equivalent changes, each proved and
-waived. The SSOR rows m31 to m34 were run with ``python3 dv/mutants/run_mutants.py m31 m32 m33 m34``: three were
-killed by ``ssor_directed_birch`` and m31 survived as a change that by reading was equivalent. The smo_prec rows m35 to m38 were drawn once its
+The 30 rows of the first draw were all run: 28 were killed and 2 survived as equivalent changes, m14 and m20,
+which are now proved equivalent. The SSOR rows m31 to m34 were run with
+``python3 dv/mutants/run_mutants.py m31 m32 m33 m34``: three were killed by ``ssor_directed_birch`` and m31 survived as a change that by reading was equivalent. The smo_prec rows m35 to m38 were drawn once its
 own tests passed, and ``python3 dv/mutants/run_mutants.py m35 m36 m37 m38`` killed all four with
 ``prec_random_aspen``. Rows m09 and m22 on their rewritten lines, the checker rows m39 to m41 and the
 second round m42 to m49 were run with ``python3 dv/mutants/run_mutants.py -j 2`` and the row ids, through the
@@ -198,15 +199,15 @@ that row left the table, and m50 was drawn on the new RTL to keep the unit's sha
 on the rebuilt unit with ``python3 dv/mutants/run_mutants.py m32 m33 m34 m50``, and all four were killed.
 
 The rows m51 to m62 on the lines of the column shifts were run with ``python3 dv/mutants/run_mutants.py -j 2`` and
-the row ids: nine were killed and three survived. m51 and m53 are waived, each proved equivalent with the miter of
-smo_seq (``dv/units/seq/formal/prove_equivalent.py``). m56 gives the loop that forms the drops of a row one more
-pass, which only writes out of range. By reading it is equivalent, but there is no miter for smo_ldl, so it stays a
-known survivor. The smo_ldl testbench then gained a directed case in which rows peak in the imaginary part of the
-last used column, the part that m57 drops. m57 had been killed on the first PRB of eight layers, where it reads a
-layer flag out of range and sends unknown values. With the new case, ``python3 dv/mutants/run_mutants.py -j 1 m57
-m25 m55 m58 m56`` killed m25, m55, m57 and m58 with ``ldl_seed1`` and m56 survived, and
-``python3 dv/mutants/run_waiver_proofs.py`` passed the proofs of m14, m20, m51 and m53, each with its control
-refuted.
+the row ids: nine were killed and three survived, m51, m53 and m56. The smo_ldl testbench then gained a directed
+case in which rows peak in the imaginary part of the last used column, the part that m57 drops. m57 had been
+killed on the first PRB of eight layers, where it reads a layer flag out of range and sends unknown values. With
+the new case, ``python3 dv/mutants/run_mutants.py -j 1 m57 m25 m55 m58 m56`` killed m25, m55, m57 and m58 with
+``ldl_seed1`` and m56 survived.
+
+Every survivor, m14, m20, m42, m51, m53 and m56, is proved equivalent with eqy, and none is waived. The proofs and
+their controls are described in :doc:`formal`, and ``make formal`` runs them. They were not run together with a
+``make mutants`` after the change, so the table below gives each survivor's result as proved equivalent.
 
 The reason below is the first failing check the run printed.
 
@@ -287,8 +288,8 @@ The reason below is the first failing check the run printed.
    * - m14
      - jobq
      - control
-     - waived
-     - equivalent, proof in ``dv/mutants/waivers.tsv``
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
    * - m15
      - jobq
      - control
@@ -317,8 +318,8 @@ The reason below is the first failing check the run printed.
    * - m20
      - seq
      - data
-     - waived
-     - equivalent, proof in ``dv/mutants/waivers.tsv``
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``, also killed by ``seq_verilator`` (see :doc:`known_issues`)
    * - m21
      - seq
      - data
@@ -422,8 +423,8 @@ The reason below is the first failing check the run printed.
    * - m42
      - jobq
      - control
-     - survived (known)
-     - Reasoned equivalent, not proved (``known_survivors.tsv``)
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
    * - m43
      - jobq
      - control
@@ -467,8 +468,8 @@ The reason below is the first failing check the run printed.
    * - m51
      - seq
      - control
-     - waived
-     - equivalent, proof in ``dv/mutants/waivers.tsv``
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
    * - m52
      - seq
      - control
@@ -477,8 +478,8 @@ The reason below is the first failing check the run printed.
    * - m53
      - seq
      - data
-     - waived
-     - equivalent, proof in ``dv/mutants/waivers.tsv``
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
    * - m54
      - seq
      - data
@@ -492,8 +493,8 @@ The reason below is the first failing check the run printed.
    * - m56
      - ldl
      - data
-     - survived (known)
-     - Reasoned equivalent, not proved (``known_survivors.tsv``)
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
    * - m57
      - ldl
      - data

@@ -363,15 +363,11 @@ Of the unit's rows in ``dv/mutants/mutants.tsv``, m17 stops flagging rule 9 and 
 ``jobq_random_*``, which break that rule in the first and the last group of a beat and in random jobs. m14 resets
 ``first_cmd_q`` to 1 instead of 0, which cannot be seen at the ports. The flag only feeds ``job_first`` of a PRB
 command, a command is issued only while a job is active, and the job start that makes it active sets the flag in
-any case. ``dv/units/jobq/formal/prove_gen_change.py m14 --check`` proves this with a SymbiYosys miter of
-``smo_jobq_gen`` against the changed copy, in which every output must be equal for every input sequence from reset
-(latch correspondence, then PDR, about 1.5 minutes). With ``--check`` it also runs two changes that do matter (no
-``job_first`` on a new job, ``active_q`` set in reset), and the miter must find a trace for each. m14 is waived in
-``dv/mutants/waivers.tsv`` on that proof. The miter is elaborated twice, once per build (``PRECODER`` 0 and 1, two
-SymbiYosys tasks), and a change counts as proved only when both tasks pass, or as refuted only when both find a
-trace. After the precoding change ``prove_gen_change.py m14 --check`` gave m14 PASS in both builds and both check
-changes FAIL in both builds, and ``dv/mutants/run_mutants.py m14 m15 m16 m17`` gave m14 survived and waived, m15,
-m16 and m17 killed.
+any case. m42 drops the valid term from the validator's grant (``val_req_grant``). The validator reads the grant
+only together with its own request valid, or in states where that valid is 1. Both rows survive ``jobq_*`` and are
+proved equivalent with eqy in both builds (``dv/mutants/prove_survivor.py``, see :doc:`../formal`). For m14 the
+flag and the command it feeds (``prb_cmd``) are left unmatched and smo_jobq_val is a black box, and for m42 the
+grant is left unmatched and smo_jobq_gen is a black box. Both proofs use m16 as the control that must fail.
 
 Known limits
 ------------

@@ -643,17 +643,13 @@ monitor). A back that does not step past a buffer the front abandoned hangs ``se
 ``seq_ssor_errors_pine`` (watchdog). Dropping the wait for a release in flight before the front looks at a
 buffer was not caught by any seq test.
 
-A drawn mutant of smo_seq that no test can catch is checked for equivalence with
-``python3 dv/units/seq/formal/prove_equivalent.py ID --control OTHER``. The script applies the row to a copy
-of the RTL and runs eqy on smo_seq against it, with one partition per signal so that every register is a cut
-point. It passes only when the row is proved equivalent and each control row, a change known to matter, is
-not. Mutant m20 runs the loop that forms ``shift_base`` one entry past the last layer, and that write lands on
-an entry that does not exist. It was proved equivalent this way in about three minutes with eight jobs, with
-m21 as the control, and is waived in ``dv/mutants/waivers.tsv``. After the split into four files the same
-command proved it again over 269 partitions, and refuted m21 on ``out_ctx_q``, in about 30 minutes with two
-jobs on a busy machine. With one exponent per row of M the loop body reads ``em_q[i]`` too, which at i = 8 is out
-of range as well. The command proved m20 again over 360 partitions in about 30 minutes with two jobs and refuted
-m21 on ``out_ctx_q``.
+A drawn mutant of smo_seq that no test can catch is proved equivalent with eqy by
+``python3 dv/mutants/prove_survivor.py ID --control m54`` (see :doc:`../formal`), with smo_seq_eng and
+smo_seq_out read as black boxes. Mutant m20 runs the loop that forms ``shift_base`` one entry past the last
+layer. That write lands on an entry that does not exist, and its read of ``em_q[8]`` is out of range as well.
+m51 widens a part-select in ``sign_changes`` by a bit that the return type drops, and m53 runs the loop of
+``shift_word`` one sample past the word. All three are proved equivalent in both builds, and m54 (the default row
+shift of an issued operation set to ones) is refuted each time.
 
 Measured
 --------

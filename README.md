@@ -210,7 +210,7 @@ precoder build, `doc/precoder.rst`; the design is described in `doc/architecture
 | `make pnr-latency` | the flow of `make pnr` up to the clock tree for one unit (`UNIT=`, `BUILD=`), and the clock latency at its registers at each corner, the figure that `syn/smo.sdc` takes for the unit's port delays (outside CI) |
 | `make gate` | short top-level tests on the netlist of `make synth` from unknown values; `BUILD=precoder` the other build (outside CI, `dv/gate/README.rst`) |
 | `make coverage` | line, branch and functional coverage (the cover bins of `doc/test_plan.rst`) from top-level tests of both builds under Verilator |
-| `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`), and the proof behind each waived mutant |
+| `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`), and the eqy proof of each mutant proved equivalent |
 | `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
 
 `.ci/run` installs what the checks need and runs `make ci`. The tools that run each step, and their versions, are
@@ -233,7 +233,6 @@ The full list, with figures and the make target that measured each, is `doc/know
   waits for a whole SSOR job, and smo_ssor is 27,931 um2 against its limit of half the array (24,938 um2).
 - Timing before layout: both builds miss 480 MHz under ideal clocks (-307 ps and -247 ps) and meet it by the
   synthesis layout estimate.
-- Verification: mutants m42 and m56 survive as changes that by reading are equivalent, with no proof, the lowest
-  row exponent of M is reached by no test, and the equivalence proofs leave the start state free and take reads
-  past the end of an array as free.
+- Verification: the lowest row exponent of M is reached by no test, and the netlist equivalence proofs leave the
+  start state free and take reads past the end of an array as free.
 
