@@ -231,7 +231,7 @@ make test T=top_smoke
 | `make gate` | short top-level tests on the netlist of `make synth` from unknown values; `BUILD=precoder` the other build (outside CI, `dv/gate/README.rst`) |
 | `make gate-unit` | the unit tests of one unit (`UNIT=smo_prec BUILD=precoder` or `UNIT=smo_tile`, either build) on its routed netlist of `make pnr` from unknown values, each beside its RTL run (outside CI, `dv/gate/README.rst`) |
 | `make coverage` | line, branch and functional coverage (the cover bins of `doc/test_plan.rst`) from top-level tests of both builds under Verilator |
-| `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`), and the proof behind each waived mutant |
+| `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`), and the eqy proof of each mutant proved equivalent |
 | `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
 | `make tool-versions` | prints the versions of the synthesis, simulation, equivalence and layout tools |
 | `make clean` | removes `build/`, the venv above included |
@@ -258,9 +258,8 @@ The full list, with figures and the make target that measured each, is `doc/know
   (24,938 um2).
 - Timing before layout: both builds miss 480 MHz under ideal clocks (-198 ps and -270 ps by `make synth` and
   `make synth BUILD=precoder`) and meet it by the synthesis layout estimate (+21 ps and +2 ps).
-- Verification: mutants m42 and m56 survive as changes that by reading are equivalent, with no proof, the lowest
-  row exponent of M is reached by no test, and the equivalence proofs leave the start state free and take reads
-  past the end of an array as free.
+- Verification: the lowest row exponent of M is reached by no test, and the netlist equivalence proofs leave the
+  start state free and take reads past the end of an array as free.
 - Testbench: from a random start state some seeds fail the reset check at the first clock edge, because the
   testbench drops `rst_n` at time 0, in the step in which the simulator sets that state, and the block misses the
   edge. With the edge at the first falling clock edge the block's outputs are low in reset.
