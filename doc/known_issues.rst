@@ -357,11 +357,29 @@ table for every figure.
   ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[32]`` has +123.8 ps, and its tree is 129 ps later at WC than at
   BC, so counted with the slow corner's latency that path would be about 5 ps short. Whether the sequencer's real
   logic in front of that input leaves the 30% input delay's margin has not been timed at the top.
-* smo_ldl stopped at global routing in its first attempt, in both builds, on the RTL with the column shifts: the
-  router found 78% (uplink) and 85% (precoder build) of the die over the capacity detailed routing can fill, up to
-  158% near one spot, with the core sized for 50% of the synthesized area (59.7% after the clock tree). The clock
-  tree had setup at +49 ps and hold met on estimates. A second attempt with a core sized for a lower utilization
-  was not run for lack of time, so the unit has no routed figure and the release is not signed off.
+* smo_ldl misses setup at the slow corner after two attempts, in both builds (``make pnr UNIT=smo_ldl``, with
+  ``BUILD=precoder``). The first attempt, on a core for 50% of the synthesized area (59.7% after the clock tree),
+  stopped at global routing: the router found 78% (uplink) and 85% (precoder build) of the die over the capacity
+  detailed routing can fill, up to 158% near one spot. The second attempt gives the unit a core for 30% and a
+  placement density of 0.45 (``syn/config.mk``). Global routing then asked for 67% of the tracks, every net was
+  routed with no DRC or antenna violation and hold was met at both corners (+0.3 ps at BC, so routing took nearly
+  all of the 10 ps margin). The uplink routed netlist was proved equal to the RTL. The precoder build's check gave
+  no answer: the checker found no partner for 768 registers (merged, constant or unmatched) and stopped after 32
+  minutes of its hour, so that routed netlist is not proved. Setup at WC is the best figure and misses:
+
+  - Uplink build: -117.7 ps, total -1,071.6 ps. The nine worst endpoints are reset recovery from ``rst_n`` into
+    ``u_ctrl`` (``layers_q``, ``load_layers_q``, ``col_shift_q``) at -117.7 to -116.5 ps and into
+    ``u_service.srv_req_q[22]`` at -51.5 ps, because the reset tree now spans a core of 330 um. Between registers
+    the worst are ``u_prog.group_q[202]`` into ``u_lanes.lane_c_q[3][30]`` at -21.2 ps and ``recip_src_q[5]`` into
+    the reciprocal seed ``u_recip.seed_s1`` at -18.7 to -4.6 ps. At 50% the clock-tree stage had +49 ps on its
+    estimates, 70 ps more than the routed figure of the sparser core.
+  - Precoder build: -33.5 ps, total -51.7 ps, all from the input ``seq_ldl_gram[0]`` into
+    ``u_gram.gram_mag_q[0]`` bits 37, 38 and 35 (-33.5, -10.8 and -7.4 ps). Register paths meet setup.
+
+  The routed clock trees are 374 / 222 ps (uplink) and 386 / 239 ps (precoder build) at WC / BC, against the
+  190 ps that ``syn/smo.sdc`` takes from the 50% core. A third attempt was not made. What would likely close it: a
+  core between 30% and 50%, a reset input registered or buffered at the unit's edge, and a register on the Gram
+  input's magnitude path in smo_ldl's RTL.
 * The port latency figures come from the clock-tree stage. The routed trees are 30 to 45 ps faster at the fast
   corner (smo_rd_dma 142 ps routed against 174 ps in the SDC), so the figures are somewhat generous to hold at
   the inputs. Routed figures (``6_clock_latency.rpt``) would be closer; they were not used.
@@ -527,8 +545,8 @@ Sign-off steps not yet run
 --------------------------
 
 * ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
-  Every unit of both builds has been laid out and signed off at both corners except smo_ldl, whose layout stopped at
-  global routing in both builds (above).
+  Every unit of both builds has been laid out and signed off at both corners except smo_ldl, which is routed but
+  misses setup at the slow corner in both builds (above).
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by
   synthesis only.

@@ -147,11 +147,12 @@ requirement stands beside each one.
      - ``make coverage``
    * - Layout of each unit at 480 MHz, setup and hold at both corners, no router DRC or antenna violation
      - no negative slack, no violation
-     - met by every unit of both builds but smo_ldl, which stopped at global routing on congestion in both builds
+     - met by every unit of both builds but smo_ldl, which routes with no violation and holds, but misses setup at
+       WC by 117.7 ps (uplink) and 33.5 ps (precoder build) after two attempts
      - ``make pnr UNIT=<unit>`` (``BUILD=precoder``)
    * - Routed netlist of each unit equal to its RTL
      - every unit proved
-     - proved for every routed unit, smo_ldl has no routed netlist
+     - proved for every routed unit but smo_ldl of the precoder build, whose check gave no answer
      - ``make pnr UNIT=<unit>``
    * - Synthesized netlist of each unit equal to its RTL
      - every unit proved
@@ -161,7 +162,7 @@ requirement stands beside each one.
 What 1.0 does not meet
 ----------------------
 
-The release is not signed off, because smo_ldl has no routed layout. Every miss is listed in
+The layout is not signed off, because smo_ldl misses setup at the slow corner in both builds. Every miss is listed in
 :doc:`known_issues` under the headings below, with its figure and the make target that measured it. The failing
 tests are marked ``expect=known-fail``, so they run in every ``make test`` and are counted apart.
 
@@ -181,13 +182,13 @@ tests are marked ``expect=known-fail``, so they run in every ``make test`` and a
    * - Timing
      - Both tops miss 480 MHz under ideal clocks after synthesis and meet it by the synthesis layout estimate
    * - Layout
-     - smo_ldl stopped at global routing in both builds, and the hold and input margins that are nearly used
-       up on other units
+     - smo_ldl's setup miss at WC with its worst paths, and the hold and input margins that are nearly used up
+       on other units
    * - Performance and sizes
      - SSOR mode is slower than exact mode, an exact job behind an SSOR job waits for all of it, and smo_ssor is
        above its area limit
    * - Verification
      - Surviving mutants, the unreached lowest row exponent, proofs at reduced sizes and other gaps in the checks
    * - Sign-off steps not yet run
-     - No layout of the wiring between units, no KLayout DRC or LVS, no gate-level run since the column shifts
-       and no routed netlist of the top
+     - No layout of the wiring between units, no KLayout DRC or LVS, and no routed netlist of the top, so no
+       gate-level run of it

@@ -6,12 +6,14 @@ symbols, and a max-log demapper writes 8-bit LLRs in NR codeword order, ready fo
 driven by 64-byte job descriptors in a ring in memory, a doorbell register over AXI4-Lite, and one 512-bit AXI4
 manager for all data.
 
-This tree is the candidate for release 1.0, which the BUILD register reports (RELEASE_MAJOR 1, RELEASE_MINOR 0).
-Both builds are complete, every feature below is built, and the accuracy targets are met on the specified channel
-models. The release waits on the layout of one unit: smo_ldl stopped at global routing on congestion in both builds,
-while every other unit of both builds has passed `make pnr` at both corners. That, the SSOR speed and area targets,
-which are missed, and the cases outside the specified conditions that miss their limits are in the known issues
-below.
+This tree is release 1.0, which the BUILD register reports (RELEASE_MAJOR 1, RELEASE_MINOR 0, so 0x00010000 in
+the uplink build and 0x00010001 in the precoder build). Both builds are complete, every feature below is built, and
+the accuracy targets are met on the specified channel models. Every unit of both builds but smo_ldl meets setup and
+hold at 480 MHz at both corners after routing (`make pnr UNIT=<unit>`). smo_ldl is routed in both builds with no
+DRC violation and hold met, but after two attempts it misses setup at the slow
+corner, by 117.7 ps on its reset input in the uplink build and by 33.5 ps on a Gram input in the precoder build.
+That miss, the SSOR speed and area targets, which are missed, and the cases outside the specified conditions that
+miss their limits are in the known issues below and in `doc/release_notes.rst`.
 
 ```
  AXI4-Lite --> smo_jobq --PRB commands--> smo_rd_dma ==AR/R==> memory
@@ -87,9 +89,9 @@ below.
 | Line, branch and functional coverage, from top-level tests of both builds | 90% each, and every cover bin of `doc/test_plan.rst` | 97.5% of lines, 95.8% of branches, 187 of 187 bins | `make coverage` |
 | Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build | no negative slack after layout | +21 ps by the synthesis layout estimate, -198 ps unbuffered under ideal clocks | `make synth` on cb48699 |
 | The same, synthesis only, precoder build | no negative slack after layout | +2 ps by the synthesis layout estimate, -270 ps unbuffered under ideal clocks | `make synth BUILD=precoder` on cb48699 |
-| Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by every unit of both builds but smo_ldl (smo_cmac, smo_ssor, smo_seq, smo_rd_dma, smo_jobq, smo_sinr, smo_wr_dma, smo_tile, smo_demap and smo_stat_mux, and the precoder build's smo_cmac, smo_seq, smo_rd_dma, smo_jobq, smo_wr_dma, smo_tile and smo_prec); smo_ldl stopped at global routing on congestion in both builds in its first attempt | `make pnr UNIT=<unit>` (`BUILD=precoder`) |
+| Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by every unit of both builds but smo_ldl (smo_cmac, smo_ssor, smo_seq, smo_rd_dma, smo_jobq, smo_sinr, smo_wr_dma, smo_tile, smo_demap and smo_stat_mux, and the precoder build's smo_cmac, smo_seq, smo_rd_dma, smo_jobq, smo_wr_dma, smo_tile and smo_prec); smo_ldl missed after two attempts: every net routed, no DRC or antenna violation and hold met, but setup at WC -117.7 ps (uplink, reset recovery from rst_n) and -33.5 ps (precoder build, from the input seq_ldl_gram) | `make pnr UNIT=<unit>` (`BUILD=precoder`) |
 | The array (smo_cmac) after layout | measured | +123 ps setup at WC, +3.6 ps hold at BC, core 99,554 um2 at 57.4% utilization, 161 mW (WC) and 267 mW (BC), no macros | `make pnr UNIT=smo_cmac` |
-| Routed netlists equal to their RTL | every unit proved | proved for every routed unit in the table below, macros compared at their pins; smo_ldl has no routed netlist | `make pnr UNIT=<unit>` |
+| Routed netlists equal to their RTL | every unit proved | proved for every routed unit in the table below, macros compared at their pins, except smo_ldl of the precoder build, whose check gave no answer | `make pnr UNIT=<unit>` |
 | Synthesized netlist of each unit equal to its RTL | every unit proved | proved for every unit: smo_cmac, smo_demap, smo_jobq, smo_ldl, smo_prec, smo_rd_dma, smo_seq, smo_sinr, smo_ssor, smo_stat_mux, smo_tile and smo_wr_dma, in both builds where the unit differs, and smo_seq, smo_ldl and smo_ssor again on their RTL with the column shifts; the whole top gave no answer | `make eq UNIT=<unit>` (`BUILD=precoder`) |
 | Top-level tests on the synthesized netlist from unknown values | pass, every control output known after reset | smoke and ssor_smoke (uplink), smoke, ssor_smoke and precoder_smoke (precoder build) pass with the RTL run's cycle counts | `make gate`, `make gate BUILD=precoder` on b0b111a (RTL of cb48699) |
 
@@ -102,8 +104,9 @@ The uplink top holds about 1.33 million cells, far past the 40,000 up to which a
 `make pnr` lays out the units one at a time, each from its own netlist of `make synth UNIT=...`, with one flow
 configuration (`syn/config.mk`) and the synthesis constraints (`syn/smo.sdc`: 480 MHz, 50 ps uncertainty, input
 delays of 5% / 30% and output delays of 2% / 30% of the period as minimum / maximum). The core is sized for 50%
-utilization of the synthesized area (the flow has no default, and 50% failed for no unit), and the register files
-are placed as macros. Timing is signed off on extracted
+utilization of the synthesized area (the flow has no default), except smo_ldl's: at 50% its global routing asked
+for 89% of every layer's tracks and found 78% of the die over capacity, so it gets a core for 30% and a placement
+density of 0.45 (`syn/config.mk`). The register files are placed as macros. Timing is signed off on extracted
 parasitics at the slow corner (WC: SS libraries, 0.63 V, 100 C) and the fast corner (BC: FF libraries, 0.77 V,
 25 C), both for setup and for hold, and rst_n is timed (recovery and removal) from the clock tree on, once placement
 has buffered it. The wiring between the units and smo_top's own reset synchronizer are not laid out. The tools that
@@ -123,7 +126,7 @@ global-route estimates, and on one unit routing took 6.6 ps of hold back at BC a
 Each row below is one run of `make pnr UNIT=<unit>` (`BUILD=precoder` where given) under the configuration of the
 commit in the last column: 654fc68 is the first configuration, 2a4fa4e adds a second hold repair after the clock
 tree (`syn/hold_first.tcl`), aff9743 adds the port latency and 7c3b6ee the 10 ps hold margin; fc2a302 and 7e8a181
-only add the latency figures of smo_ssor and smo_seq. The units of the earlier configurations were signed off
+only add the latency figures of smo_ssor and smo_seq, and 940c314 gives smo_ldl its smaller utilization. The units of the earlier configurations were signed off
 before the port latency and are not run again, because their RTL has not changed since. Slacks are the worst over
 all endpoints, with the total negative slack after the slash where there is one; power is the flow's estimate at
 its default switching activity. Run time and peak memory are those of `/usr/bin/time -v make pnr UNIT=...` with
@@ -135,6 +138,7 @@ its default switching activity. Run time and peak memory are those of `/usr/bin/
 | smo_cmac | +123 | +3.6 | +63 | 99,554, 57.4% | 432,896, 0 | 161 / 267 | all, 0, 0 | proved | 55:28, 5.6 GB | 2a4fa4e |
 | smo_ssor | +123.8 | +4.9 | +40.2 | 55,980, 58.3% | 261,254, 0 | 29.7 / 47.9 | all, 0, 0 | proved | 32:15, 5.85 GB | fc2a302 |
 | smo_ldl (first attempt) | stopped at global routing: congestion over 78% of the die | | | core for 50% of the synthesized area, 59.7% after the clock tree | | | not routed | not reached | 57:45, 3.79 GB | a3729c5 |
+| smo_ldl (second attempt) | -117.7 / -1,071.6 | +0.3 | +48.7 | 108,950, 38.6% | 341,574, 0 | 48.6 / 78.9 | all, 0, 0 | proved | 1:34:25, 12.9 GB | 940c314 |
 | smo_seq | +341.3 | +8.2 | +34.7 | 20,055, 64.0% | 98,420, 0 | 23 / 37.7 | all, 0, 0 | proved | 13:05, 2.08 GB | 7e8a181 |
 | smo_rd_dma | +388.5 | +5.8 | +27.4 | 28,962, 55.8% | 55,786, 40 | 121 / 128 | all, 0, 0 | proved, macros as black boxes | 6:25, 1.07 GB | aff9743 |
 | smo_jobq | +220.4 | +4.0 | +24.5 | 20,424, 57.8% | 81,717, 2 | 16.6 / 23.6 | all, 0, 0 | proved, macros as black boxes | 8:29, 1.87 GB | aff9743 |
@@ -145,6 +149,7 @@ its default switching activity. Run time and peak memory are those of `/usr/bin/
 | smo_stat_mux | +535 | +9.9 | +30 | 28, 57.6% | 142, 0 | 0.047 / 0.075 | all, 0, 0 | proved | 1:01, 0.4 GB | 2a4fa4e |
 | smo_cmac, precoder build | +63.2 | +5.2 | +47.8 | 99,163, 56.2% | 419,652, 0 | 190 / 316 | all, 0, 0 | proved | 31:34, 5.51 GB | 7c3b6ee |
 | smo_ldl, precoder build (first attempt) | stopped at global routing: congestion over 85% of the die | | | core for 50% of the synthesized area | | | not routed | not reached | 56:36, 3.88 GB | a3729c5 |
+| smo_ldl, precoder build (second attempt) | -33.5 / -51.7 | +0.3 | +38.0 | 109,664, 39.3% | 334,864, 0 | 40.7 / 65.9 | all, 0, 0 | no answer: the checker paired no registers for 768 of them and stopped after 32 minutes | 1:54:12, 13.6 GB | 940c314 |
 | smo_seq, precoder build | +248.7 | +8.8 | +30.8 | 22,390, 67.3% | 119,142, 0 | 17.7 / 28.7 | all, 0, 0 | proved | 8:10, 2.59 GB | 7e8a181 |
 | smo_rd_dma, precoder build | +404.2 | +3.0 | +35.4 | 29,044, 56.1% | 57,021, 40 | 121 / 129 | all, 0, 0 | proved, macros as black boxes | 3:35, 1.08 GB | 1bb5876 |
 | smo_jobq, precoder build (first attempt) | +355.8 | -6.6 / -16.0 | +28.4 | 20,656, 58.0% | 83,345, 2 | 19.7 / 28.7 | all, 0, 0 | proved, macros as black boxes | 8:18, 1.94 GB | 98a9325 |
@@ -243,8 +248,10 @@ and their versions, are listed in `tools/README.rst`.
 
 The full list, with figures and the make target that measured each, is `doc/known_issues.rst`. In short:
 
-- Layout: smo_ldl, in both builds, stopped at global routing on congestion in its first attempt, so the release
-  is not yet signed off. Every other unit of both builds meets setup and hold at both corners after routing, with
+- Layout: smo_ldl misses setup at the slow corner after two attempts, by 117.7 ps in the uplink build (reset
+  recovery from rst_n, and -21.2 ps between registers) and by 33.5 ps in the precoder build (from its Gram input),
+  though it routes with no DRC violation (`make pnr UNIT=smo_ldl`). Its uplink routed netlist is proved equal to
+  the RTL; the precoder build's check gave no answer. Every other unit of both builds meets setup and hold at both corners after routing, with
   its routed netlist proved equal to its RTL. The wiring between units is timed by synthesis only, the whole top has no equivalence
   verdict, and no gate-level run covers the routed top, because the layout goes unit by unit. Only smo_prec
   and smo_tile have had their unit tests run on their routed netlists (`make gate-unit`).
