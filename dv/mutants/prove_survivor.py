@@ -2,6 +2,7 @@
 """Proves a surviving mutant equivalent to the design with eqy, and shows that the same job refutes a control."""
 
 import argparse
+import concurrent.futures
 import io
 import shutil
 import subprocess
@@ -210,17 +211,25 @@ def main():
     builds = scope.get("builds", builds)
     # The control runs in the first build only: it shows that the job can fail, and the other build differs from
     # it in one parameter. Running it twice would add a quarter to the job queue's proofs, which are the longest.
+    jobs = [(build, args.mutant, "PASS") for build in builds] + [(builds[0], args.control, "FAIL")]
+
+    # The jobs run side by side, each in its own folder, because the longest proof sets make formal's time
+    def run_job(job):
+        build, row_id, _ = job
+        folder = WORK / args.mutant / build / row_id
+        precoder = None if build == "both" else build == "precoder"
+        return run_eqy(rows[row_id], folder, precoder, args.timeout, scope)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(jobs)) as pool:
+        outcomes = list(pool.map(run_job, jobs))
+
     ok = True
-    for build in builds:
-        jobs = [(args.mutant, "PASS")] + ([(args.control, "FAIL")] if build == builds[0] else [])
-        for row_id, wanted in jobs:
-            folder = WORK / args.mutant / build / row_id
-            precoder = None if build == "both" else build == "precoder"
-            verdict, seconds = run_eqy(rows[row_id], folder, precoder, args.timeout, scope)
-            role = "mutant" if wanted == "PASS" else "control"
-            print(f"{role} {row_id} ({build}): eqy {verdict} in {seconds:.0f} s "
-                  f"(log {(folder / 'eqy.log').relative_to(ROOT)})", flush=True)
-            ok = ok and verdict == wanted
+    for (build, row_id, wanted), (verdict, seconds) in zip(jobs, outcomes):
+        folder = WORK / args.mutant / build / row_id
+        role = "mutant" if wanted == "PASS" else "control"
+        print(f"{role} {row_id} ({build}): eqy {verdict} in {seconds:.0f} s "
+              f"(log {(folder / 'eqy.log').relative_to(ROOT)})", flush=True)
+        ok = ok and verdict == wanted
     print("PASS" if ok else "FAIL")
     return 0 if ok else 1
 
