@@ -90,7 +90,7 @@ that the job can fail and the other build differs in one parameter, and a second
 longest proofs. An undecided partition, a time-out or a tool error fails the proof.
 ``make formal`` runs all the proofs at once through ``dv/mutants/run_equivalence_proofs.py``, and fails unless
 each ends in PASS within 30 minutes. The jobs of one proof (each build, and the control) also run side by side,
-each in its own folder. Alone on the machine, the m42 proof took 249 seconds that way (237, 246 and 248 seconds for
+each in its own folder. Beside one other checker run, the m42 proof took 249 seconds that way (237, 246 and 248 seconds for
 its three jobs), where one after the other they had taken 831 seconds under load.
 
 The scope of each job is kept small to hold its time. After a generic gate mapping, smo_jobq with only its
