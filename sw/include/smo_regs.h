@@ -43,6 +43,8 @@
 #define SMO_RING_INDEX_MASK   0x0FFFu
 #define SMO_RING_WRAP         (1u << 16)
 #define SMO_RING_LOG2_MAX     12u
+#define SMO_CPL_INDEX_MASK    0x0FFFu
+#define SMO_CPL_INDEX_WRAP    (1u << 12)
 #define SMO_IRQ_DONE          (1u << 0)
 #define SMO_IRQ_JOB_ERROR     (1u << 1)
 #define SMO_IRQ_RING_ERROR    (1u << 2)

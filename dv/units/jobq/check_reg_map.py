@@ -111,6 +111,8 @@ def header_values(build_dir):
     lines.append('    printf("SMO_RELEASE_MAJOR %lu\\n", (unsigned long)SMO_RELEASE_MAJOR);')
     lines.append('    printf("SMO_RELEASE_MINOR %lu\\n", (unsigned long)SMO_RELEASE_MINOR);')
     lines.append('    printf("SMO_RING_LOG2_MAX %lu\\n", (unsigned long)SMO_RING_LOG2_MAX);')
+    for name in ("SMO_CPL_INDEX_MASK", "SMO_CPL_INDEX_WRAP"):
+        lines.append(f'    printf("{name} %lu\\n", (unsigned long)({name}));')
     for name in HEADER_FIELDS:
         if name in EXTRACTORS:
             # A field's bits are those whose single-bit value the macro does not drop
@@ -220,6 +222,18 @@ def main():
     for macro in ("SMO_IRQ_DONE", "SMO_IRQ_JOB_ERROR", "SMO_IRQ_RING_ERROR", "SMO_IRQ_FATAL"):
         if rtl.get(macro) != spec_field(rows, "IRQ_STATUS", macro[len("SMO_IRQ_"):]):
             fail(f"{macro}: smo_pkg's bit differs from the table")
+
+    # Descriptor index of a completion entry
+    entry = re.search(r"descriptor index u16 \(bits? (\d+)(?::(\d+))? index, bits? (\d+)(?::(\d+))? wrap\)",
+                      SPEC.read_text())
+    if not entry:
+        fail("completion entry: the descriptor index's fields are not found")
+    else:
+        for bits, macro in ((entry.group(1, 2), "SMO_CPL_INDEX_MASK"), (entry.group(3, 4), "SMO_CPL_INDEX_WRAP")):
+            if bits_of(bits[0], bits[1]) != header.get(macro):
+                fail(f"completion entry: {macro} is {hex_or_none(header.get(macro))}, the table gives bits "
+                     f"{bits[0]}{':' + bits[1] if bits[1] else ''}")
+
     size_max = re.search(r"value above (\d+) is stored as \1", section)
     if not size_max or int(size_max.group(1)) != header["SMO_RING_LOG2_MAX"]:
         fail("the largest ring size of the specification differs from SMO_RING_LOG2_MAX or is not found")
