@@ -77,7 +77,7 @@ lint-%: build/design/%.f
 	@echo "lint $*: clean"
 
 test:
-	python3 dv/run_tests.py -j $(JOBS) --summary build/tests/summary.txt $(T)
+	python3 dv/run_tests.py -j $(JOBS) --summary build/tests/summary.txt --results build/tests/results.txt $(T)
 
 # Named random seeds of both builds, outside CI. The list is not called tests.list, so make test never reads it.
 SOAK_LIST ?= dv/tests/cases/soak.list
@@ -247,7 +247,7 @@ gate-unit:
 
 mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "mutants: dv/mutants/run_mutants.py is missing"; exit 1; }
-	python3 dv/mutants/run_mutants.py
+	python3 dv/mutants/run_mutants.py --baseline-results build/tests/results.txt
 
 # Proofs: one SymbiYosys job per unit under dv/formal, each task must end PASS, and beside them the eqy
 # proof of every mutant survivor listed as proved equivalent

@@ -39,6 +39,17 @@ FAIL_LINE = re.compile(
 )
 
 
+def committed_tree():
+    """HEAD's commit when the checkout holds exactly HEAD (nothing changed or untracked), else None."""
+    try:
+        head = subprocess.run(["git", "rev-parse", "HEAD"], cwd=ROOT, capture_output=True, text=True, check=True)
+        status = subprocess.run(["git", "status", "--porcelain"], cwd=ROOT, capture_output=True, text=True,
+                                check=True)
+    except (OSError, subprocess.CalledProcessError):
+        return None
+    return head.stdout.strip() if not status.stdout.strip() else None
+
+
 class Test:
     def __init__(self, name, kind, fields, origin):
         self.name = name
@@ -251,6 +262,8 @@ def main():
     parser.add_argument("--seed", help="run every simulation with this seed")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
     parser.add_argument("--summary", type=Path, help="also write the closing lines to this file")
+    parser.add_argument("--results", type=Path,
+                        help="also write every test's line to this file, headed by the commit that was tested")
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="after the first test that fails (not by a time-out), start no test and stop the rest")
     parser.add_argument("--file", type=Path, action="append", default=[],
@@ -285,8 +298,12 @@ def main():
         return 0
 
     LOG_DIR.mkdir(parents=True, exist_ok=True)
-    if args.summary and args.summary.exists():
-        args.summary.unlink()
+    for stale in (args.summary, args.results):
+        if stale and stale.exists():
+            stale.unlink()
+    # Taken before any test runs, so that the file names the tree the tests saw
+    tree = committed_tree()
+    lines = []
     if not tests:
         print("no test matches" if patterns else "no tests listed")
         print("0 passed, 0 failed")
@@ -304,7 +321,9 @@ def main():
         if test.known_fail and test.verdict == "PASS":
             note += "  passes but is marked known-fail"
         with print_lock:
-            print(f"{label:10} {test.name:40} {test.seconds:7.1f} s{note}", flush=True)
+            line = f"{label:10} {test.name:40} {test.seconds:7.1f} s{note}"
+            lines.append(line)
+            print(line, flush=True)
 
     runnable = []
     for test in tests:
@@ -344,6 +363,11 @@ def main():
     print(closing, end="")
     if args.summary:
         args.summary.write_text(closing)
+    if args.results:
+        # Only a run of every listed test on a committed tree can stand in for another run of the same tests
+        whole = not (patterns or args.file or args.seed)
+        header = f"# tree {tree if tree and whole else 'none'}\n"
+        args.results.write_text(header + "".join(line + "\n" for line in lines) + closing)
     return 1 if failed else 0
 
 

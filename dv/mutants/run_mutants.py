@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import fnmatch
 import os
 import re
 import shutil
@@ -193,21 +194,49 @@ def run_mutant(row, baseline, jobs, expect=None):
     return verdict, reason
 
 
-def run_baseline(units, patterns, jobs):
-    """Lint and tests of the unchanged tree; a mutant is judged only where both are clean."""
+def earlier_results(path):
+    """Result lines of a whole make test run on the commit that the copies are made from, else None."""
+    if path is None or not path.exists():
+        return None
+    text = path.read_text(errors="replace").splitlines()
+    tree = run_tests.committed_tree()
+    if not text or not tree or text[0] != f"# tree {tree}":
+        return None
+    results = []
+    for line in text[1:]:
+        match = RESULT_LINE.match(line)
+        if match:
+            results.append((match.group(1), match.group(2), match.group(3).strip()))
+    return results
+
+
+def run_baseline(units, patterns, jobs, earlier=None):
+    """Lint and tests of the unchanged tree; a mutant is judged only where both are clean.
+
+    Where make test has just run every test on the same commit, its results stand for the baseline's tests.
+    """
     copy = WORK / "baseline"
     copy_repository(copy)
     outcome = {}
     for unit in sorted(units):
         outcome[f"lint {unit}"] = lint(copy, WORK / f"baseline_{unit}.lint.log", f"smo_{unit}") is None
         print(f"baseline lint {unit:8} {'clean' if outcome[f'lint {unit}'] else 'FAILS'}", flush=True)
+    source = "" if earlier is None else ", from make test on this commit"
     for pattern in sorted(patterns):
-        results = run_test(copy, pattern, WORK / f"baseline_{re.sub(r'[^A-Za-z0-9_]', '_', pattern)}.log", jobs)
-        verdict, reason = judge(results, failing_logs(copy, results))
+        if earlier is None:
+            results = run_test(copy, pattern, WORK / f"baseline_{re.sub(r'[^A-Za-z0-9_]', '_', pattern)}.log",
+                               jobs)
+            logs = failing_logs(copy, results)
+        else:
+            globs = [word for word in pattern.split(",") if word]
+            results = [r for r in earlier if any(fnmatch.fnmatchcase(r[1], glob) for glob in globs)]
+            logs = failing_logs(ROOT, results)
+        verdict, reason = judge(results, logs)
         clean = bool(results) and verdict == "survived"
         outcome[pattern] = clean
         note = "" if clean else f"; {reason[:100]}"
-        print(f"baseline {pattern:14} {'passes' if clean else 'FAILS'} ({len(results)} tests{note})", flush=True)
+        print(f"baseline {pattern:14} {'passes' if clean else 'FAILS'} ({len(results)} tests{source}{note})",
+              flush=True)
     return outcome
 
 
@@ -216,6 +245,8 @@ def main():
     parser.add_argument("ids", nargs="*", help="run only these mutants")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2),
                         help="mutants run at once")
+    parser.add_argument("--baseline-results", type=Path,
+                        help="results file of make test; used for the baseline when it is of this commit")
     args = parser.parse_args()
 
     if not os.environ.get("SIM_CMD"):
@@ -252,7 +283,8 @@ def main():
 
     WORK.mkdir(parents=True, exist_ok=True)
     # The baseline runs alone, before any mutant, so its tests take every core
-    baseline = run_baseline({r["unit"] for r in rows}, {r["test"] for r in rows}, os.cpu_count() or 2)
+    earlier = earlier_results(args.baseline_results)
+    baseline = run_baseline({r["unit"] for r in rows}, {r["test"] for r in rows}, os.cpu_count() or 2, earlier)
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = {pool.submit(run_mutant, row, baseline, 2, checks.get(row["id"])): row for row in rows}
