@@ -36,7 +36,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 include tools/tools.mk
 
-.PHONY: all ci lint test soak elab synth synth-units eq pnr pnr-unit pnr-latency gate gate-unit mutants formal coverage format format-check tool-versions clean FORCE
+.PHONY: all ci lint test soak elab synth synth-units eq pnr pnr-unit pnr-latency gate gate-unit mutants formal coverage coverage-report format format-check tool-versions clean FORCE
 
 all: lint test elab
 
@@ -275,6 +275,8 @@ formal:
 # Line and branch coverage of rtl/ and the test plan's cover bins, from top-level tests built with Verilator
 COV_DIR := build/coverage
 COV_FLOOR := 90
+# The two builds run side by side, each on half the cores
+COV_BUILD_JOBS := $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
 COV_TESTS := random_small_b fetch_error read_error_slow regs desc_rule_07 desc_rule_13 ring_wrap \
 	cpl_write_error write_error backpressure_all reset_traffic ssor_random ssor_mode_change
 # The rest of the descriptor rules, the full completion ring, resets in SSOR jobs, identical columns and the
@@ -342,13 +344,13 @@ COV_ARGS_traffic_peak_precoder := +seed=808 +test=traffic_peak
 $(COV_DIR)/obj/Vtb_top: FORCE
 	@mkdir -p $(COV_DIR)
 	verilator --binary --timing --assert --coverage-line --coverage-user --top-module tb_top \
-		-f dv/tb/tb.f dv/tb/coverage.vlt --Mdir $(COV_DIR)/obj -j $(JOBS) > $(COV_DIR)/build.log 2>&1 \
+		-f dv/tb/tb.f dv/tb/coverage.vlt --Mdir $(COV_DIR)/obj -j $(COV_BUILD_JOBS) > $(COV_DIR)/build.log 2>&1 \
 		|| { tail -n 30 $(COV_DIR)/build.log; exit 1; }
 
 $(COV_DIR)/obj_precoder/Vtb_top: FORCE
 	@mkdir -p $(COV_DIR)/precoder
 	verilator --binary --timing --assert --coverage-line --coverage-user --top-module tb_top -GPRECODER=1 \
-		-f dv/tb/tb_precoder.f dv/tb/coverage.vlt --Mdir $(COV_DIR)/obj_precoder -j $(JOBS) \
+		-f dv/tb/tb_precoder.f dv/tb/coverage.vlt --Mdir $(COV_DIR)/obj_precoder -j $(COV_BUILD_JOBS) \
 		> $(COV_DIR)/build_precoder.log 2>&1 || { tail -n 30 $(COV_DIR)/build_precoder.log; exit 1; }
 
 $(COV_DIR)/precoder/%.dat: $(COV_DIR)/obj_precoder/Vtb_top
@@ -365,7 +367,11 @@ $(COV_DIR)/%.dat: $(COV_DIR)/obj/Vtb_top
 		&& grep -qx 'TEST PASSED' $(COV_DIR)/$*.log && ! grep -q -E 'TEST FAILED|%Error' $(COV_DIR)/$*.log \
 		|| { rm -f $@; echo "coverage: top_$* failed, see $(COV_DIR)/$*.log"; exit 1; }
 
-coverage: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) \
+# Builds and tests run side by side under one make with JOBS slots
+coverage:
+	$(MAKE) --no-print-directory -j $(JOBS) coverage-report
+
+coverage-report: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) \
 		$(addprefix $(COV_DIR)/precoder/,$(addsuffix .dat,$(COV_TESTS_PRECODER)))
 	verilator_coverage --write-info $(COV_DIR)/rtl.info $^
 	python3 dv/tb/coverage_summary.py $(COV_DIR)/rtl.info $(COV_FLOOR) --plan doc/test_plan.rst $^

@@ -235,7 +235,8 @@ make test T=top_smoke
 | `make pnr-latency` | the flow of `make pnr` up to the clock tree for one unit (`UNIT=`, `BUILD=`), and the clock latency at its registers at each corner, the figure that `syn/smo.sdc` takes for the unit's port delays (outside CI) |
 | `make gate` | short top-level tests on the netlist of `make synth` from unknown values; `BUILD=precoder` the other build (outside CI, `dv/gate/README.rst`) |
 | `make gate-unit` | the unit tests of one unit (`UNIT=smo_prec BUILD=precoder` or `UNIT=smo_tile`, either build) on its routed netlist of `make pnr` from unknown values, each beside its RTL run (outside CI, `dv/gate/README.rst`) |
-| `make coverage` | line, branch and functional coverage (the cover bins of `doc/test_plan.rst`) from top-level tests of both builds under Verilator |
+| `make coverage` | line, branch and functional coverage (the cover bins of `doc/test_plan.rst`) from top-level tests of both builds under Verilator, with the two builds and the tests side by side on `JOBS` cores |
+| `make coverage-report` | the work of `make coverage` under a make without `-j`, which runs it one step at a time |
 | `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`), and the eqy proof of each mutant proved equivalent |
 | `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run` |
 | `make tool-versions` | prints the versions of the synthesis, simulation, equivalence and layout tools |
