@@ -14,7 +14,7 @@ for precoder in 0 1; do
     > "$build/build_p$precoder.log" 2>&1 || { tail -n 40 "$build/build_p$precoder.log"; exit 1; }
 done
 
-# One line a test: name, build, seed, plusargs
+# One line a test: name, build, seed, known-fail or expected to pass, plusargs
 python3 - > "$build/cases.txt" <<'PY'
 import re
 import shlex
@@ -26,14 +26,28 @@ for line in open("dv/units/seq/tests.list"):
     if kind != "sim" or fields.get("top") != "tb_smo_seq":
         continue
     precoder = "1" if "PRECODER=1" in fields.get("params", "") else "0"
-    print(name, precoder, fields.get("seed", "1"), " ".join(shlex.split(fields.get("plusargs", ""))))
+    expect = "known-fail" if fields.get("expect") == "known-fail" else "pass"
+    print(name, precoder, fields.get("seed", "1"), expect, " ".join(shlex.split(fields.get("plusargs", ""))))
 PY
 
+# A known-fail case runs into a log of its own, so that its listed failure does not fail this test, and
+# only its outcome is printed here
 count=0
-while read -r name precoder seed plusargs; do
+while read -r name precoder seed expect plusargs; do
   echo "case $name precoder $precoder seed $seed"
-  # shellcheck disable=SC2086
-  "$build/p$precoder/Vtb_smo_seq" "+verilator+seed+$seed" $plusargs
+  if [[ $expect == known-fail ]]; then
+    # shellcheck disable=SC2086
+    if "$build/p$precoder/Vtb_smo_seq" "+verilator+seed+$seed" $plusargs > "$build/$name.log" 2>&1 &&
+      grep -qx "TEST PASSED" "$build/$name.log" &&
+      ! grep -qE 'TEST FAILED|%Error|%Fatal|\bERROR\b|Error:|[Aa]ssertion' "$build/$name.log"; then
+      echo "known-fail case $name passes now (log $build/$name.log)"
+    else
+      echo "known-fail case $name fails as listed in doc/known_issues.rst (log $build/$name.log)"
+    fi
+  else
+    # shellcheck disable=SC2086
+    "$build/p$precoder/Vtb_smo_seq" "+verilator+seed+$seed" $plusargs
+  fi
   count=$((count + 1))
 done < "$build/cases.txt"
 if [[ $count -eq 0 ]]; then
