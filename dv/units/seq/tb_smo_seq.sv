@@ -176,6 +176,16 @@ module tb_smo_seq #(
   int apply_gap_sum;
   int apply_gaps;
 
+  // Release-wait targets
+  bit release_target[MAX_PRB];
+  bit minv_hold[MAX_PRB];
+  bit gram_done[MAX_PRB];
+  int minv_last_cycle[MAX_PRB];
+  int last_release_buf;
+  int last_release_prb;
+  int release_wait_cases;
+  bit late_passes;
+
   // Precoding jobs: W16 and norms from the Gram time, Wn once the stub has answered the norms
   bit job_prec[MAX_JOBS];
   int prec_job_pct;
@@ -574,6 +584,22 @@ module tb_smo_seq #(
     job_last_prb[job] = prb_count - 1;
   endtask
 
+  // A release-wait target PRB g has an error on its first IQ word. Its M rows wait until the front has let
+  // go of PRB g + 1.
+  task automatic add_release_target(input int g);
+    job_bad[prb_job[g]] = 1'b1;
+    prb_iq_err_sym[g] = 0;
+    release_target[g] = 1'b1;
+    minv_hold[g] = 1'b1;
+  endtask
+
+  // The tile after a target comes once every earlier IQ word is taken and the target's Gram is sent, so
+  // that the front takes it ahead at once. Unless late_passes is set, smo_ssor's passes are done too.
+  function automatic bit tile_after_target_due(input int g);
+    bit passes_done = !ssor_busy && u_ssor.bursts_done == ssor_rows_done + ssor_pending_prb.size();
+    return iq_queue.size() == 0 && !tile_seq_iq_valid && gram_done[g] && (late_passes || passes_done);
+  endfunction
+
   // Tile stub: two channel buffers, the IQ stream in rd_dma order
   bit chan_busy[2];
   int chan_prb[2];
@@ -606,9 +632,24 @@ module tb_smo_seq #(
         if (!chan_busy[seq_tile_chan_wr_buf]) fail("write to a free channel buffer");
       end
       if (seq_tile_chan_release) begin
-        if (!chan_busy[seq_tile_chan_release_buf]) fail("release of a free channel buffer");
-        chan_busy[seq_tile_chan_release_buf] <= 1'b0;
-        tile_seq_chan[seq_tile_chan_release_buf].valid <= 1'b0;
+        automatic int b = int'(seq_tile_chan_release_buf);
+        automatic int g = chan_prb[b];
+        if (!chan_busy[b]) fail("release of a free channel buffer");
+        // As in smo_tile, a release must name a buffer that shows a tile. Without this check a second
+        // release of one tile frees the next tile in silence when that tile is placed in the same cycle.
+        if (!tile_seq_chan[b].valid) begin
+          fail($sformatf("release of channel buffer %0d, which shows no tile", b));
+        end else begin
+          if (g > 0 && minv_hold[g-1]) minv_hold[g-1] = 1'b0;
+          // release-wait case reached
+          if (release_target[g] && last_release_buf == 1 - b && !gram_done[last_release_prb] &&
+              gram_done[g] && minv_last_cycle[g] == int'(cycle) - 1)
+            release_wait_cases++;
+          last_release_buf = b;
+          last_release_prb = g;
+        end
+        chan_busy[b] <= 1'b0;
+        tile_seq_chan[b].valid <= 1'b0;
       end
     end
   end
@@ -681,7 +722,13 @@ module tb_smo_seq #(
       end
       for (int g = job_first_prb[job]; g <= job_last_prb[job]; g++) begin
         if (g == job_first_prb[job]) place_chan(g);
+        // A target's IQ, with its error, follows a few cycles after the next tile, while the front still
+        // works on that tile
+        if (release_target[g]) begin
+          while (!tile_after_target_due(g)) @(posedge clk);
+        end
         if (g < job_last_prb[job]) place_chan(g + 1);
+        if (release_target[g]) repeat (4) @(posedge clk);
         for (int d = 0; d < prb_syms[g]; d++) push_iq(g, d);
       end
       push_eoj(job);
@@ -805,6 +852,7 @@ module tb_smo_seq #(
         if (gram_entries != SMO_GRAM_ENTRIES) fail("Gram entry count");
         gram_entries = 0;
         gram_prb = g + 1;
+        gram_done[g] = 1'b1;
         build_expect(g);
         done = g;
       end
@@ -890,6 +938,7 @@ module tb_smo_seq #(
         if (ldl_seq_minv.last) begin
           ldl_seq_minv_valid <= 1'b0;
           formed_layers <= prb_layers[minv_pending_prb[0]];
+          minv_last_cycle[minv_pending_prb[0]] = int'(cycle);
           void'(minv_pending_prb.pop_front());
           void'(minv_due.pop_front());
           minv_row = 0;
@@ -908,6 +957,7 @@ module tb_smo_seq #(
         if (ssor_seq_minv.last) begin
           ssor_seq_minv_valid <= 1'b0;
           formed_layers <= prb_layers[ssor_pending_prb[0]];
+          minv_last_cycle[ssor_pending_prb[0]] = int'(cycle);
           void'(ssor_pending_prb.pop_front());
           void'(ssor_due.pop_front());
           ssor_rows_done++;
@@ -917,8 +967,11 @@ module tb_smo_seq #(
           ssor_minv_row = ssor_minv_row + 1;
         end
       end
+      // A held target's rows go 3,000 cycles after they are due at the latest, so that a front that never
+      // lets go of the next PRB shows in the release-wait count rather than at the watchdog.
       if (ssor_pending_prb.size() > 0 && cycle >= ssor_due[0] &&
           (ssor_seq_minv_valid || u_ssor.bursts_done > ssor_rows_done) &&
+          (ssor_seq_minv_valid || !minv_hold[ssor_pending_prb[0]] || cycle > ssor_due[0] + 3000) &&
           !(ssor_seq_minv_valid && ssor_seq_minv_ready && ssor_seq_minv.last)) begin
         ssor_seq_minv_valid <= 1'b1;
         ssor_seq_minv <= minv_of(ssor_pending_prb[0], ssor_minv_row);
@@ -1398,6 +1451,14 @@ module tb_smo_seq #(
       norm_done[n]  = 1'b0;
       prec_items[n] = 0;
     end
+    for (int n = 0; n < MAX_PRB; n++) begin
+      release_target[n] = 1'b0;
+      minv_hold[n] = 1'b0;
+      gram_done[n] = 1'b0;
+      minv_last_cycle[n] = -2;
+    end
+    last_release_buf = -1;
+    last_release_prb = 0;
     prec_seen.delete();
     prec_items_epoch = 0;
     credits_back = 0;
@@ -1432,6 +1493,7 @@ module tb_smo_seq #(
     busy_cycles = 0;
     closes_seen = 0;
     eoj_wait_cycles = 0;
+    release_wait_cases = 0;
     watchdog = 2000000;
     rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1592,6 +1654,33 @@ module tb_smo_seq #(
         run_stream();
       join_none
       wait_done();
+    end else if (mode == "release_wait") begin
+      // The back abandons a buffer that the front waits on while the other buffer is empty. The error on
+      // a target's first IQ word comes just after the front has taken the next PRB ahead, so the front
+      // drops that PRB at its readout and turns back to the target's buffer. The target's last M row,
+      // held until then, makes the back abandon it. The first target is the first PRB of a job, so its
+      // stale tile is one the front could take again. The second is inside a job, and its stale tile is
+      // one the front could skip. With late_passes the target's product passes still run at that point.
+      late_passes = $test$plusargs("late_passes");
+      watchdog = 100000;
+      demap_ready_pct = 80;
+      cmd_ready_pct = 70;
+      ldl_latency_min = 20;
+      ldl_latency_max = 200;
+      ssor_latency_min = 10;
+      ssor_latency_max = 60;
+      add_job(2, 8, 1, 0, 1'b1);
+      add_job(3, 0, 1, 0, 1'b1);
+      add_release_target(job_first_prb[1]);
+      add_job(3, 0, 2, 0, 1'b1);
+      add_job(3, 0, 1, 0, 1'b1);
+      add_release_target(job_first_prb[3] + 1);
+      add_job(2, 0, 2, 0);
+      add_job(2, 8, 1, 0, 1'b1);
+      fork
+        run_stream();
+      join_none
+      wait_done();
     end else begin
       demap_ready_pct = 70;
       cmd_ready_pct = 60;
@@ -1615,8 +1704,16 @@ module tb_smo_seq #(
     end
     check_complete();
 
+    if (mode == "release_wait") begin
+      $display("seq: %0d target buffers abandoned by the back while the front waited on them",
+               release_wait_cases);
+      if (release_wait_cases < 2)
+        fail($sformatf(
+             "the back abandoned a waited-on buffer for %0d of 2 targets", release_wait_cases));
+    end
+
     // reset in mid-traffic, then a fresh run whose first transfer follows reset at once
-    if (mode != "perf") begin
+    if (mode != "perf" && mode != "release_wait") begin
       clear_run();
       if (mode == "run_ahead") begin
         // reset while smo_ssor holds two PRBs
