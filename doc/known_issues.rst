@@ -74,6 +74,16 @@ Failing tests
   random-start runs of ``make soak`` passed whole. Moving the reset after time 0 in ``tb_top`` and ``smo_tb_env``
   changes the timing of every top-level test and has not been done.
 
+* ``seq_release_wait_passes_lime`` (``+mode=release_wait +late_passes``, seed 101): in an SSOR job an error on the
+  first IQ word of one PRB comes just after the front has taken the next PRB ahead, while smo_ssor still runs its
+  product passes for the first. The front drops the next PRB at its readout and issues no readout shifts for its
+  Gram pass, and smo_ssor's next products are granted at once. smo_seq_chk takes the engine's Gram pass to last
+  until its eighth readout shift, so it expects no SSOR product there, and ``a_ssor_outside_engine_pass`` fires
+  on each of those products (``make test T=seq_release_wait_passes_lime``). No data is wrong in this case. The
+  stand-in finds every readout row of those passes right, because the first product of a pass restarts every
+  accumulator. The front and the checker disagree on when a dropped Gram pass ends, and neither has been changed.
+  ``seq_release_wait_yew`` drives the same release case with smo_ssor's passes finished and passes.
+
 Precision
 ---------
 
@@ -481,7 +491,6 @@ Verification
 * The reorder buffer and the write DMA are proved at reduced sizes only (8 slots and 4 read IDs, 4 writes
   outstanding, 8-bit beats). The reorder buffer's proof takes 210 to 270 s of processor time in ``make formal``
   and could time out on a heavily loaded machine.
-* No sequencer test catches the loss of the front's wait for a channel-buffer release in flight.
 * smo_stat_mux's group lock is never exercised, because the two weight units never offer statistics at once.
 * The sequencer's unit tests answer the norm items with factors from a double-precision rule or at random, not
   through smo_ldl's RSQRT, so the bit-exact factors are checked at the top level and in smo_prec's own tests only.

@@ -490,7 +490,10 @@ an end-of-job item is taken while a Gram of the item's slot is being sent or sti
 and counts the cycles such an item waits (the figure is printed at the end). In ``seq_errors_slow_ldl_willow``
 one end-of-job item waits 39 cycles under the simulator. With the wait taken out of the RTL in a scratch copy,
 that test fails on the stub's check and on ``a_eoj_after_last_row``. Every demap item is compared
-bit-exactly with the model's x, beta and tags for random channels and 1 to 8 layers.
+bit-exactly with the model's x, beta and tags for random channels and 1 to 8 layers. The tile stub fails the
+test when seq releases a channel buffer that shows no tile, which is the rule ``a_release_valid_buffer`` of
+smo_tile's checker. Without it a second release of one tile would free the next tile unnoticed whenever the stub
+places that tile in the same cycle.
 
 The channel columns differ widely in size. One column in eight is at full scale, and the others take in turn
 a scale of 2^-1 to 2^-15, parts of -1, 0 and 1 only, all zeros, or tiny parts but for one port (port 0, port
@@ -587,7 +590,8 @@ and wrong products in the stand-in), smo_ssor opening a pass during an engine pa
 end-of-job item taken in a reserved slot (the framing monitor, then the watchdog). The testbench also
 runs under Verilator with ``--binary --timing --assert``. ``seq_verilator`` (``dv/units/seq/run_verilator.sh``)
 builds it for both builds and runs every ``tb_smo_seq`` test of ``tests.list`` with its seed and plusargs, the
-``seq_prec_*`` tests on the precoder build. The model is compiled without C++ optimization, because its largest
+``seq_prec_*`` tests on the precoder build. A test marked known-fail runs into a log of its own, and the script
+prints whether it still fails. The model is compiled without C++ optimization, because its largest
 file kept the compiler busy for more than 45 minutes on the shared machine at the default level.
 
 ================================  =======================================================================
@@ -622,6 +626,16 @@ Test                              What it checks
                                   an exact job; a reset while smo_ssor holds two PRBs, then an SSOR and an
                                   exact job
 ``seq_ssor_run_ahead_fir``        as ``seq_ssor_run_ahead_spruce`` on another seed
+``seq_release_wait_yew``          two SSOR jobs, each with an error on the first IQ word of a target PRB,
+                                  sent just after the front has taken the next PRB ahead. The target's
+                                  M rows wait until the front has dropped that PRB, so the back abandons
+                                  the buffer the front waits on while the other buffer is empty. The
+                                  target is the first PRB of one job and the second of the other,
+                                  smo_ssor has finished its passes of the target by then, and the test
+                                  fails unless both cases occur
+``seq_release_wait_passes_lime``  as ``seq_release_wait_yew`` with smo_ssor's passes of the target still
+                                  running when the front drops the next PRB (known to fail, see "Known
+                                  limits")
 ``seq_prec_full_rate_linden``     precoder build, 16 precoding PRBs of 8 layers and 14 symbols at full
                                   rate, smo_prec answering in 20 to 40 cycles and giving credits back in
                                   4 to 30; fails above 240,000 / 273 cycles per PRB
@@ -641,7 +655,15 @@ the first tile of a job early fails both run-ahead tests (wrong Gram, from the p
 factors). Letting a weight pass run during an open Gram pass fails ``seq_ssor_run_ahead_fir`` (framing
 monitor). A back that does not step past a buffer the front abandoned hangs ``seq_ssor_run_ahead_spruce`` and
 ``seq_ssor_errors_pine`` (watchdog). Dropping the wait for a release in flight before the front looks at a
-buffer was not caught by any seq test.
+buffer passes every other seq test, because it matters only when the back abandons the buffer that the front
+waits on while the other buffer is empty. The front then sees the stale tile of that buffer for one cycle.
+``seq_release_wait_yew`` drives this case and fails. At its first target the front takes the stale first tile
+of the job again, and the stub reports a wrong Gram for PRB 8 at cycle 819, after which the cycle watchdog
+ends the run. With the first target left out, the front skips the stale tile inside the job and releases its
+buffer a second time. The tile stub's release check reports this at cycle 2,325, and without that check the
+run ends at the watchdog. Dropping the wait for the front's own deferred release (``release_wait_q``) too
+fails at the first target in the same way. The mutant table takes hand-written rows only for a checker
+assertion (:doc:`../mutants`), so these faults are recorded here and not in the table.
 
 A drawn mutant of smo_seq that no test can catch is proved equivalent with eqy by
 ``python3 dv/mutants/prove_survivor.py ID --control m54`` (see :doc:`../formal`), with smo_seq_eng and
@@ -768,5 +790,9 @@ Known limits
   smo_ssor (see "Measured").
 * Whitening and column scaling wait while smo_ssor holds the accumulators, so a column scaling can wait up to
   the rest of a pass before the apply. This has not been measured on its own.
-* No seq test catches the loss of the front's wait for a release in flight before it looks at a channel
-  buffer. The case needs the back to abandon a buffer that the front waits on while the other buffer is empty.
+* A Gram pass that the front drops at its readout ends without readout shifts, but the checker takes the
+  engine's Gram pass to last until its eighth readout shift. An SSOR product granted after such a pass and
+  before the next Gram pass therefore fires ``a_ssor_outside_engine_pass`` (``seq_release_wait_passes_lime``,
+  known to fail). The products come out right in the stand-in's check, because the first product of a pass
+  restarts every accumulator. The front and the checker disagree on when a dropped Gram pass ends, and neither
+  has been changed.
