@@ -76,13 +76,14 @@ Failing tests
 
 * ``seq_release_wait_passes_lime`` (``+mode=release_wait +late_passes``, seed 101): in an SSOR job an error on the
   first IQ word of one PRB comes just after the front has taken the next PRB ahead, while smo_ssor still runs its
-  product passes for the first. The front drops the next PRB at its readout and issues no readout shifts for its
-  Gram pass, and smo_ssor's next products are granted at once. smo_seq_chk takes the engine's Gram pass to last
-  until its eighth readout shift, so it expects no SSOR product there, and ``a_ssor_outside_engine_pass`` fires
-  on each of those products (``make test T=seq_release_wait_passes_lime``). No data is wrong in this case. The
-  stand-in finds every readout row of those passes right, because the first product of a pass restarts every
-  accumulator. The front and the checker disagree on when a dropped Gram pass ends, and neither has been changed.
-  ``seq_release_wait_yew`` drives the same release case with smo_ssor's passes finished and passes.
+  product passes for the PRB with the error. The front drops the next PRB at its readout and issues no readout
+  shifts for its Gram pass, and smo_ssor's next products are granted at once. smo_seq_chk takes the engine's Gram
+  pass to last until its eighth readout shift, so it expects no SSOR product there, and
+  ``a_ssor_outside_engine_pass`` fires on each of those products (``make test T=seq_release_wait_passes_lime``).
+  No data is wrong in this case. The stand-in finds every readout row of those passes right, because the first
+  product of a pass restarts every accumulator. The front and the checker disagree on when a dropped Gram pass
+  ends, and neither has been changed. With smo_ssor's passes finished before the error, ``seq_release_wait_yew``
+  drives the same release case and passes.
 
 Precision
 ---------

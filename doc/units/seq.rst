@@ -658,12 +658,14 @@ monitor). A back that does not step past a buffer the front abandoned hangs ``se
 buffer passes every other seq test, because it matters only when the back abandons the buffer that the front
 waits on while the other buffer is empty. The front then sees the stale tile of that buffer for one cycle.
 ``seq_release_wait_yew`` drives this case and fails. At its first target the front takes the stale first tile
-of the job again, and the stub reports a wrong Gram for PRB 8 at cycle 819, after which the cycle watchdog
+of the job again, and the weight-unit stub reports a wrong Gram at cycle 819 (the stale tile names PRB number 1
+of its slot, which the stub takes for PRB 8, the first PRB of the slot's next job). The cycle watchdog then
 ends the run. With the first target left out, the front skips the stale tile inside the job and releases its
 buffer a second time. The tile stub's release check reports this at cycle 2,325, and without that check the
 run ends at the watchdog. Dropping the wait for the front's own deferred release (``release_wait_q``) too
-fails at the first target in the same way. The mutant table takes hand-written rows only for a checker
-assertion (:doc:`../mutants`), so these faults are recorded here and not in the table.
+fails at the first target in the same way. The mutant table takes hand-written rows only for faults that a
+named checker assertion must catch (:doc:`../mutants`), and the testbench's own checks catch these, so they are
+recorded here and not in the table.
 
 A drawn mutant of smo_seq that no test can catch is proved equivalent with eqy by
 ``python3 dv/mutants/prove_survivor.py ID --control m54`` (see :doc:`../formal`), with smo_seq_eng and
