@@ -134,9 +134,10 @@ covers both builds. A first m14 job left only ``first_cmd_q`` unmatched and fail
      - none
      - m55
 
-One ``make formal JOBS=2`` on the shared machine, with the six proofs and the SymbiYosys jobs running at once and
-the load average falling from about 22 to 4, passed in 831 seconds. The SymbiYosys jobs were done after about six
-and a half minutes, so the m42 proof set the end. Its times, in seconds, were:
+In the ``make formal`` of a clean-clone ``make ci`` on commit 627d3b7 (8 cores, beside other jobs, load average
+14 to 20), the six proofs ran at once beside the SymbiYosys jobs, each proof with its jobs side by side, and
+``make formal`` took about ten minutes. The reorder buffer's proof set the end (9.4 minutes, against its 210 to
+270 s of processor time alone), and the longest equivalence proof was m42's. The times, in seconds, were:
 
 .. list-table::
    :header-rows: 1
@@ -148,35 +149,38 @@ and a half minutes, so the m42 proof set the end. Its times, in seconds, were:
      - Control (detection build)
      - Whole proof
    * - m14
-     - PASS, 238
-     - PASS, 177
-     - m16 FAIL, 188
-     - 604
+     - PASS, 373
+     - PASS, 369
+     - m16 FAIL, 374
+     - 374
    * - m20
-     - PASS, 108
-     - PASS, 48
-     - m54 FAIL, 49
-     - 206
+     - PASS, 114
+     - PASS, 125
+     - m54 FAIL, 110
+     - 125
    * - m42
-     - PASS, 312
-     - PASS, 243
-     - m16 FAIL, 275
-     - 831
+     - PASS, 518
+     - PASS, 520
+     - m16 FAIL, 524
+     - 524
    * - m51
-     - PASS, 108
-     - PASS, 49
-     - m54 FAIL, 51
-     - 209
+     - PASS, 113
+     - PASS, 123
+     - m54 FAIL, 118
+     - 124
    * - m53
-     - PASS, 107
-     - PASS, 48
-     - m54 FAIL, 50
-     - 206
+     - PASS, 112
+     - PASS, 120
+     - m54 FAIL, 113
+     - 121
    * - m56
-     - PASS, 40
+     - PASS, 50
      - the same job
-     - m55 FAIL, 61
-     - 101
+     - m55 FAIL, 60
+     - 60
+
+Before the jobs of one proof ran side by side, one ``make formal JOBS=2`` with the load average falling from about
+22 to 4 passed in 831 seconds, all of it the m42 proof's three jobs one after the other.
 
 The SymbiYosys miters that these proofs replace took 309 to 679 seconds for m14 and 270 to 489 seconds for m20 in
 earlier runs on this machine, and every eqy job of those rows took less.

@@ -532,14 +532,20 @@ Verification
   cycles of the start (PDR frames 3, 2 and 0), so they do not show that a difference hidden for many cycles would
   be found. The control runs in the detection build only, so the precoder build's job is not itself shown to be
   able to fail.
-* ``make formal`` now ends with the job queue's equivalence proofs. One ``make formal JOBS=2`` passed in 831
-  seconds as the load average fell from about 22 to 4, and the m42 proof took all of it. In an earlier run at a
-  load average of about 25, before eqy's buffers were left out, one m14 job took 547 seconds and an m42 job had not
-  finished after 12 minutes, so on a loaded machine the m42 proof (three jobs) can come near its 30-minute limit.
+* ``make formal`` runs the six equivalence proofs beside the SymbiYosys jobs. In the clean-clone ``make ci`` on
+  627d3b7 it took about ten minutes, with the m42 proof at 524 s and the reorder buffer's proof at 9.4 minutes
+  (:doc:`formal`). In an earlier run at a load average of about 25, before eqy's buffers were left out, one m14 job
+  took 547 seconds and an m42 job had not finished after 12 minutes, so on a loaded machine the m42 proof can come
+  near its 30-minute limit.
+* The same clean-clone ``make ci`` (``.ci/run`` with an empty HOME on 8 cores, beside other jobs on the machine)
+  passed in 4,439 s, over the requirement's hour: lint 1.5 minutes, test 22.5, elab 1, mutants 25 (12 of them the
+  baseline's test runs), coverage 15 and formal 10. Since then the mutant baseline takes its test results from
+  ``make test`` on the same commit, and ``make coverage`` builds its two testbenches and runs its tests side by
+  side. The time of ``make ci`` after those changes is given in the README's table of make targets.
 * Every wall-clock limit makes a verdict depend on the machine's load: the time-out of each test in its
   ``tests.list`` (300 s unless set), the ``timeout`` of each SymbiYosys job and the 30 minutes that ``make formal``
   gives each equivalence proof. A limit that is reached fails the check and never passes it, and in ``make mutants`` it
-  gives ``timeout``, which is no kill. The closest test is ``ldl_precoder_verilator`` (limit 900 s). It took 202 s
+  gives ``timeout``, which is no kill. The closest test is ``ldl_precoder_verilator`` (limit 900 s). It took 290 s
   in the last clean-clone ``make ci`` on 8 cores, and 532 s in the baseline of ``python3 dv/mutants/run_mutants.py
   -j 2`` over the ldl rows at a load average of 35 to 65 on the shared machine, where ``ldl_verilator`` took
   415 s. The limits were left as they are. Apart from them, reading the scripts of every ``tests.list`` line found
