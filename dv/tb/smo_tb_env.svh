@@ -48,15 +48,18 @@ class smo_tb_env;
     mem.sb = sb;
   endfunction
 
+  // Called at time 0. tb_top drops rst_n at time 1, before the first rising edge of clk at time 2.
   task start();
     smo_mem_clear();
     regs.drive_idle();
-    axil_vif.rst_n <= 1'b0;
     fork
       mem.run();
       service_loop();
       irq_monitor();
     join_none
+    if (axil_vif.rst_n !== 1'b0) @(negedge axil_vif.rst_n);
+    if (smo_tb_cycle != 0)
+      smo_tb_fail($sformatf("rst_n fell after %0d rising edges of clk", smo_tb_cycle));
     repeat (5) @(posedge axil_vif.clk);
     axil_vif.rst_n <= 1'b1;
     repeat (3) @(posedge axil_vif.clk);

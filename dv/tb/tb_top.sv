@@ -13,11 +13,18 @@ module tb_top;
       .rst_n(axil.rst_n)
   );
 
+  // clk is low until its first rising edge at time 2 and has a period of 2 from then on. rst_n starts high and
+  // falls at time 1, between the two, after the start state of time 0 is in place. smo_tb_env's start() releases
+  // rst_n after the fifth rising edge, so cycle counts are those of a clock that rises at time 1. The processes
+  // are kept in number and order, because the simulator seeds each one's random numbers by its place, and the
+  // stimulus seed is drawn from them.
   initial clk = 1'b0;
-  always #1 clk = ~clk;
+  always #1 if ($time > 1) clk = ~clk;
 
-  // rst_n starts high and falls at time 0, so that asynchronous resets see an edge even from a random state
-  initial axil.rst_n = 1'b1;
+  initial begin
+    axil.rst_n = 1'b1;
+    #1 axil.rst_n = 1'b0;
+  end
 
   always @(posedge clk) smo_tb_cycle <= smo_tb_cycle + 1;
 
