@@ -13,3 +13,6 @@ lint_off -rule WIDTHTRUNC -file "dv/tb/*"
 // Only with line coverage: the counters inside the register decode function count as side effects of the case
 // items that call it, which changes no value
 lint_off -rule SIDEEFFECT -file "rtl/smo_jobq_regs.sv"
+
+// tb_top sets the reset synchronizer's output flop to 1 when it starts at 0, by force and release
+lint_off -rule MULTIDRIVEN -file "rtl/smo_rst_sync.sv" -match "*sync_q*"

@@ -21,8 +21,23 @@ module tb_top;
   initial clk = 1'b0;
   always #1 if ($time > 1) clk = ~clk;
 
+  // From a random start state (random_init= in tests.list) the reset synchronizer's output flop may start at 0.
+  // The fall of rst_n then gives rst_sync_n no edge, and the flops behind it, whose reset is modelled on that
+  // edge, keep their random values up to the first rising edge of clk, where the testbench finds irq and AXI
+  // valids high in reset. In hardware a synchronizer at 0 holds them in reset from power-up. So the flop is set
+  // to 1 at time 0 in that case, and the fall of rst_n at time 1 resets it and, through it, every unit. Runs from
+  // unknown values and random starts with the flop at 1 are left alone. The netlist of a gate-level run has no
+  // such name, and its flops start unknown.
   initial begin
     axil.rst_n = 1'b1;
+`ifndef SMO_GATE
+    #0
+    if (u_dut.u_rst_sync.sync_q === 1'b0) begin
+      $display("reset: synchronizer output flop started at 0, set to 1 before rst_n falls");
+      force u_dut.u_rst_sync.sync_q = 1'b1;
+      release u_dut.u_rst_sync.sync_q;
+    end
+`endif
     #1 axil.rst_n = 1'b0;
   end
 
