@@ -48,7 +48,7 @@ class smo_tb_env;
     mem.sb = sb;
   endfunction
 
-  // Called at time 0. tb_top drops rst_n at time 1, before the first rising edge of clk at time 2.
+  // rst_n falls in tb_top
   task start();
     smo_mem_clear();
     regs.drive_idle();

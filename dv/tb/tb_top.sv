@@ -13,21 +13,14 @@ module tb_top;
       .rst_n(axil.rst_n)
   );
 
-  // clk is low until its first rising edge at time 2 and has a period of 2 from then on. rst_n starts high and
-  // falls at time 1, between the two, after the start state of time 0 is in place. smo_tb_env's start() releases
-  // rst_n after the fifth rising edge, so cycle counts are those of a clock that rises at time 1. The processes
-  // are kept in number and order, because the simulator seeds each one's random numbers by its place, and the
-  // stimulus seed is drawn from them.
+  // The first rising edge waits until time 2 so that rst_n can fall at time 1, after the random start state is
+  // set. Keep these processes in number and order, because the simulator seeds each process by its place.
   initial clk = 1'b0;
   always #1 if ($time > 1) clk = ~clk;
 
-  // From a random start state (random_init= in tests.list) the reset synchronizer's output flop may start at 0.
-  // The fall of rst_n then gives rst_sync_n no edge, and the flops behind it, whose reset is modelled on that
-  // edge, keep their random values up to the first rising edge of clk, where the testbench finds irq and AXI
-  // valids high in reset. In hardware a synchronizer at 0 holds them in reset from power-up. So the flop is set
-  // to 1 at time 0 in that case, and the fall of rst_n at time 1 resets it and, through it, every unit. Runs from
-  // unknown values and random starts with the flop at 1 are left alone. The netlist of a gate-level run has no
-  // such name, and its flops start unknown.
+  // A random start can leave the synchronizer's output flop at 0, and then the units see no reset edge and keep
+  // their random state up to the first clock edge. We set the flop to 1 to give them the edge that the reset
+  // level gives in hardware.
   initial begin
     axil.rst_n = 1'b1;
 `ifndef SMO_GATE

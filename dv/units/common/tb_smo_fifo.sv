@@ -133,9 +133,7 @@ module tb_smo_fifo #(
     popped = 0;
     idle_cycles = 0;
     in_data = '0;
-    // rst_n falls at time 1, after the start state of time 0 (random_init= in tests.list) is in place and before
-    // the first rising edge of clk at time 5. The flops' asynchronous resets do not see a fall at time 0 from a
-    // random start.
+    // A fall at time 0 is lost after a random start
     rst_n = 1'b1;
     #1;
     apply_reset();

@@ -452,9 +452,7 @@ module tb_smo_demap;
     in_reset = 1'b1;
     rst_n = 1'b1;
     if (!$value$plusargs("phase=%s", phase)) phase = "all";
-    // rst_n falls at time 1, after the start state of time 0 (random_init= in tests.list) is in place and before
-    // the first rising edge of clk at time 5. The flops' asynchronous resets do not see a fall at time 0 from a
-    // random start.
+    // A fall at time 0 is lost after a random start
     #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;

@@ -25,8 +25,7 @@ module tb_smo_sinr;
   localparam int RECORDS = SMO_MAX_UE_LAYERS;
 
   logic clk = 1'b0;
-  // rst_n starts high and falls at time 1, so that asynchronous resets see an edge in a two-state simulator. The
-  // first rising edge of clk is at time 2, after it, and the cycles are those of a clock that rises at time 1.
+  // rst_n falls at time 1, so the first rising edge waits until time 2
   logic rst_n = 1'b1;
   always #1 if ($time > 1) clk = ~clk;
 
@@ -575,9 +574,7 @@ module tb_smo_sinr;
       stall = 0;
       srv_stall = 0;
     end
-    // rst_n falls at time 1, after the start state of time 0 (random_init= in tests.list) is in place and before
-    // the first rising edge of clk at time 2. The flops' asynchronous resets do not see a fall at time 0 from a
-    // random start.
+    // A fall at time 0 is lost after a random start
     #1 rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
