@@ -60,20 +60,6 @@ Failing tests
   smo_ldl such an alpha. The same near-dependent cases at alpha 1, the smallest value allowed, pass bit-exact. The
   tests stay as a record of the unit's behaviour outside the range.
 
-* ``top_random_init_reset_at_time_zero`` (``+test=smoke``, seed 20301, random start state) and the soak runs
-  ``soak_uplink_willow_01``, ``soak_uplink_willow_02`` and ``soak_precoder_willow_01``: at the first rising edge of
-  ``clk``, with ``rst_n`` low, ``irq`` and some ready and valid outputs of the AXI ports are high (``irq``,
-  ``bvalid``, ``rvalid``, ``arvalid`` and ``rready`` on seed 20301), where ``doc/interface.rst`` requires them low
-  while ``rst_n`` is low. The fault is in the testbench. It drops ``rst_n`` at time 0, in the time step in which the
-  simulator sets the random start state, and the block's asynchronous resets do not see that edge, so its flops keep
-  their random values until the first edge resets them. We ran a copy of the testbench, not committed, that drops
-  ``rst_n`` at the first falling edge of ``clk`` instead. On seeds 20301, 20302 and 30201 (precoder build) under the
-  simulator, and on smoke seed 4 under Verilator with random initial values (``+verilator+rand+reset+2``, where two
-  of six smoke seeds fail the same way), every one of these outputs was low at each rising edge in reset and nothing
-  failed after the reset. Apart from the first-edge checks each failing soak run passed, and the other two
-  random-start runs of ``make soak`` passed whole. Moving the reset after time 0 in ``tb_top`` and ``smo_tb_env``
-  changes the timing of every top-level test and has not been done.
-
 Precision
 ---------
 
@@ -470,6 +456,12 @@ Verification
   16-beat grid burst.
 * A unit's busy state at a reset is judged from signals its checker reads (queues, counts, valids), picked by name
   and from the unit documents without reading the RTL, so a unit counted busy may have been waiting on another.
+* A random-start run (``random_init=``) never begins with the output flop of ``smo_top``'s reset synchronizer at
+  0. From that start the fall of ``rst_n`` gives the units no edge, and the simulator leaves their flops at random
+  values up to the first rising edge of ``clk``, where ``irq`` and AXI valids were high in reset on seeds 20301,
+  20302 and 30201. In hardware the synchronizer's level holds the units in reset. ``tb_top`` therefore sets the
+  flop to 1 at time 0 when it starts at 0, and prints so, before ``rst_n`` falls at time 1
+  (``make test T=top_random_init_reset_at_time_zero``). Gate-level runs leave this out.
 * The covergroups compile and run under the simulator of ``make test``, but only Verilator's counts are read.
   Verilator stops finding the built-in ``semaphore`` once a class with a covergroup has been read, so
   ``smo_tb_cover.svh`` is included after the register driver.

@@ -265,9 +265,7 @@ The full list, with figures and the make target that measured each, is `doc/know
   (24,938 um2).
 - Timing before layout: both builds miss 480 MHz under ideal clocks (-198 ps and -270 ps by `make synth` and
   `make synth BUILD=precoder`) and meet it by the synthesis layout estimate (+21 ps and +2 ps).
-- Verification: the lowest row exponent of M is reached by no test, and the netlist equivalence proofs leave the
-  start state free and take reads past the end of an array as free.
-- Testbench: from a random start state some seeds fail the reset check at the first clock edge, because the
-  testbench drops `rst_n` at time 0, in the step in which the simulator sets that state, and the block misses the
-  edge. With the edge at the first falling clock edge the block's outputs are low in reset.
+- Verification: the lowest row exponent of M is reached by no test, the netlist equivalence proofs leave the
+  start state free and take reads past the end of an array as free, and a random-start run never begins with the
+  reset synchronizer at 0, because the testbench sets it to 1 then so that the units see the reset's edge.
 
