@@ -219,10 +219,12 @@ a lower figure means more stalls.
      - 10
      - 7
 
-The last run of ``make soak`` gave the figures below. Every run completed within its cycle watchdog and none
-ran into its time limit. The three runs that fail are the random-start seeds listed in :doc:`known_issues`, each
-of which fails only the reset checks at its first clock edge and passes every other check. A rerun repeats
-every cycle count, since the seeds fix the stimulus.
+The last run of ``make soak`` gave the figures below. Every run passed within its cycle watchdog and none ran
+into its time limit. A rerun repeats every cycle count, since the seeds fix the stimulus. The random-start seeds
+``soak_uplink_willow_01``, ``_02`` and ``soak_precoder_willow_01`` failed the reset checks at their first clock
+edge before the testbench set the reset synchronizer at a random start (:doc:`known_issues`). They now pass with
+the cycle counts they had, and the completion entries, bytes and cycles of both builds are those of the run
+before.
 
 .. list-table::
    :header-rows: 1
@@ -238,22 +240,22 @@ every cycle count, since the seeds fix the stimulus.
      - Run time, summed
    * - Uplink
      - 92
-     - 90
-     - 2
+     - 92
+     - 0
      - 1,099
      - 3,347,768
      - 5,908,192
-     - 1,188 s
+     - 1,281 s
    * - Precoder
      - 70
-     - 69
-     - 1
+     - 70
+     - 0
      - 838
      - 9,834,112
      - 4,532,859
-     - 956 s
+     - 1,669 s
 
-The whole run took 1,076 s of wall time with two simulations at a time, on a machine shared with other jobs. The
+The whole run took 1,480 s of wall time with two simulations at a time, on a machine shared with other jobs. The
 longest run was ``soak_uplink_birch_13`` (36 jobs, 313,768 cycles).
 
 The shapes of the random jobs are those of ``make test`` (up to 12 PRBs, 3 symbols, 4 UEs and 4 groups a
