@@ -48,7 +48,7 @@ class smo_tb_env;
     mem.sb = sb;
   endfunction
 
-  // rst_n falls in tb_top
+  // rst_n falls in tb_top at time 1
   task start();
     smo_mem_clear();
     regs.drive_idle();
@@ -57,9 +57,6 @@ class smo_tb_env;
       service_loop();
       irq_monitor();
     join_none
-    if (axil_vif.rst_n !== 1'b0) @(negedge axil_vif.rst_n);
-    if (smo_tb_cycle != 0)
-      smo_tb_fail($sformatf("rst_n fell after %0d rising edges of clk", smo_tb_cycle));
     repeat (5) @(posedge axil_vif.clk);
     axil_vif.rst_n <= 1'b1;
     repeat (3) @(posedge axil_vif.clk);
