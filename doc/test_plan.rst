@@ -245,7 +245,7 @@ before.
      - 1,099
      - 3,347,768
      - 5,908,192
-     - 1,281 s
+     - 891 s
    * - Precoder
      - 70
      - 70
@@ -253,9 +253,9 @@ before.
      - 838
      - 9,834,112
      - 4,532,859
-     - 1,669 s
+     - 745 s
 
-The whole run took 1,480 s of wall time with two simulations at a time, on a machine shared with other jobs. The
+The whole run took 821 s of wall time with two simulations at a time, on a machine shared with other jobs. The
 longest run was ``soak_uplink_birch_13`` (36 jobs, 313,768 cycles).
 
 The shapes of the random jobs are those of ``make test`` (up to 12 PRBs, 3 symbols, 4 UEs and 4 groups a
