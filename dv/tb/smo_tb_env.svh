@@ -48,10 +48,10 @@ class smo_tb_env;
     mem.sb = sb;
   endfunction
 
+  // rst_n falls in tb_top at time 1
   task start();
     smo_mem_clear();
     regs.drive_idle();
-    axil_vif.rst_n <= 1'b0;
     fork
       mem.run();
       service_loop();

@@ -13,11 +13,26 @@ module tb_top;
       .rst_n(axil.rst_n)
   );
 
+  // The first rising edge waits until time 2 so that rst_n can fall at time 1, after the random start state is
+  // set. Keep these processes in number and order, because the simulator seeds each process by its place.
   initial clk = 1'b0;
-  always #1 clk = ~clk;
+  always #1 if ($time > 1) clk = ~clk;
 
-  // rst_n starts high and falls at time 0, so that asynchronous resets see an edge even from a random state
-  initial axil.rst_n = 1'b1;
+  // A random start can leave the synchronizer's output flop at 0, and then the units see no reset edge and keep
+  // their random state up to the first clock edge. We set the flop to 1 to give them the edge that the reset
+  // level gives in hardware.
+  initial begin
+    axil.rst_n = 1'b1;
+`ifndef SMO_GATE
+    #0
+    if (u_dut.u_rst_sync.sync_q === 1'b0) begin
+      $display("reset: synchronizer output flop started at 0, set to 1 before rst_n falls");
+      force u_dut.u_rst_sync.sync_q = 1'b1;
+      release u_dut.u_rst_sync.sync_q;
+    end
+`endif
+    #1 axil.rst_n = 1'b0;
+  end
 
   always @(posedge clk) smo_tb_cycle <= smo_tb_cycle + 1;
 

@@ -133,6 +133,9 @@ module tb_smo_fifo #(
     popped = 0;
     idle_cycles = 0;
     in_data = '0;
+    // A fall at time 0 is lost after a random start
+    rst_n = 1'b1;
+    #1;
     apply_reset();
 
     // Offer a word in the first cycle after reset

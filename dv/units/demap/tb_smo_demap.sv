@@ -450,8 +450,10 @@ module tb_smo_demap;
     seq_demap_valid = 1'b0;
     seq_demap = '0;
     in_reset = 1'b1;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     if (!$value$plusargs("phase=%s", phase)) phase = "all";
+    // A fall at time 0 is lost after a random start
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     in_reset = 1'b0;

@@ -1243,7 +1243,7 @@ module tb_smo_wr_dma
     last_progress = 0;
     driving = 1'b0;
     in_reset = 1'b1;
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     max_outstanding = 0;
     next_addr = 64'h0000_0100_0000;
     clear_all();
@@ -1267,6 +1267,8 @@ module tb_smo_wr_dma
     m_axi_bvalid = 1'b0;
     m_axi_bresp = '0;
     m_axi_bid = '0;
+    // A fall at time 0 is lost after a random start
+    #1 rst_n = 1'b0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
     in_reset = 1'b0;
