@@ -175,7 +175,8 @@ tests are marked ``expect=known-fail``, so they run in every ``make test`` and a
    * - Failing tests
      - The SSOR speed tests, and cases outside the specified conditions: a layer 60 dB below the others, a
        rank-deficient three-layer channel under SSOR, a clipped full-scale port beside a zero port, a quiet port
-       under SSOR and a precoding alpha far below 1 given to smo_ldl alone
+       under SSOR and a precoding alpha far below 1 given to smo_ldl alone, and one sequencer unit case in
+       which smo_seq's checker and the engine disagree on when a dropped Gram pass ends
    * - Precision
      - A port 20 dB or more quieter in noise than the rest, and layers spread over more than 40 dB, cost exact
        mode more than 0.25 dB
@@ -188,7 +189,7 @@ tests are marked ``expect=known-fail``, so they run in every ``make test`` and a
      - SSOR mode is slower than exact mode, an exact job behind an SSOR job waits for all of it, and smo_ssor is
        above its area limit
    * - Verification
-     - Surviving mutants, the unreached lowest row exponent, proofs at reduced sizes and other gaps in the checks
+     - Mutant survivors proved equivalent, the unreached lowest row exponent, proofs at reduced sizes and other gaps in the checks
    * - Sign-off steps not yet run
      - No layout of the wiring between units, no KLayout DRC or LVS, and no routed netlist of the top, so no
        gate-level run of it

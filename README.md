@@ -268,5 +268,7 @@ The full list, with figures and the make target that measured each, is `doc/know
   `make synth BUILD=precoder`) and meet it by the synthesis layout estimate (+21 ps and +2 ps).
 - Verification: the lowest row exponent of M is reached by no test, the netlist equivalence proofs leave the
   start state free and take reads past the end of an array as free, and a random-start run never begins with the
-  reset synchronizer at 0, because the testbench sets it to 1 then so that the units see the reset's edge.
+  reset synchronizer at 0, because the testbench sets it to 1 then so that the units see the reset's edge. In one
+  sequencer unit case (`seq_release_wait_passes_lime`, known-fail) smo_seq's checker and the engine disagree on
+  when a dropped Gram pass ends, with no data wrong.
 
