@@ -86,9 +86,17 @@ def main():
     parser.add_argument("--params", default="")
     parser.add_argument("--clock", default="clk")
     parser.add_argument("--reset", default="rst_n")
+    parser.add_argument("--mode", choices=("replace", "reset"),
+                        help="replace unless the hints hold moves, which need reset")
+    parser.add_argument("--reset-cycles", type=int,
+                        help="clock ticks for which the reset is held, in mode reset")
     parser.add_argument("--budget", type=int, default=3600)
     parser.add_argument("--threads", type=int, default=3)
     args = parser.parse_args()
+    if args.reset_cycles is not None and args.mode != "reset":
+        parser.error("--reset-cycles goes with --mode reset")
+    if args.reset_cycles is not None and args.reset_cycles < 1:
+        parser.error("--reset-cycles must be 1 or more")
 
     synth = Path(args.synth)
     netlist = Path(args.netlist) if args.netlist else synth / "netlist.v"
@@ -175,6 +183,17 @@ def main():
     hints_file = inputs / ("hints" if hints.is_dir() else "stages") / "hints.lec"
     for key, value in needed_keys(hints_file).items():
         job[key] = value
+
+    # A mode named on the command line wins over the hints
+    if args.mode:
+        job["mode"] = args.mode
+    if args.mode == "reset":
+        job["reset"] = {args.reset: 0}
+        if args.reset_cycles is not None:
+            job["reset_cycles"] = args.reset_cycles
+        if "reset_cycles" not in job:
+            print("eq: mode reset needs --reset-cycles", file=sys.stderr)
+            return 5
     (work / "job.yaml").write_text(
         "".join(yaml_line(key, value) for key, value in job.items()))
 
@@ -185,7 +204,12 @@ def main():
     for line in tail:
         print(line)
     verdict = VERDICTS.get(checker.returncode, "an unknown exit code")
-    print(f"eq {args.top}: exit {checker.returncode}, {verdict} (log {work / 'eqcheck.out'})")
+    held = ""
+    if "reset_cycles" in job:
+        cycles = str(job["reset_cycles"])
+        held = f", {args.reset} held {cycles} cycle{'' if cycles == '1' else 's'}"
+    print(f"eq {args.top}: mode {job['mode']}{held}, exit {checker.returncode}, {verdict} "
+          f"(log {work / 'eqcheck.out'})")
     return 0 if checker.returncode == 0 else 1
 
 

@@ -32,7 +32,13 @@ synth_line_cmd = python3 tools/synth_summary.py --line $(1)
 # $(call eq_cmd,top,file list,parameters NAME=VALUE,synthesis folder,check folder[,routed netlist])
 eq_cmd = python3 tools/eq.py --top $(1) --list $(2) --params "$(3)" --synth $(4) --out $(5) \
 	--libs "$(SYNTH_LIBS)" --macros "$(MACRO_NAMES)" --budget $(EQ_BUDGET) --threads $(JOBS) \
-	$(if $(6),--netlist $(6))
+	$(if $(6),--netlist $(6)) \
+	$(if $(EQ_MODE),--mode $(EQ_MODE)) $(if $(EQ_RESET_CYCLES),--reset-cycles $(EQ_RESET_CYCLES))
+
+# Checker mode, empty for eq.py's own choice. EQ_MODE=reset compares both
+# designs only after rst_n has been held low for EQ_RESET_CYCLES clock ticks.
+EQ_MODE ?=
+EQ_RESET_CYCLES ?=
 
 # Place and route of one unit under the stock OpenROAD flow, with laypnr in
 # the place of openroad at every stage, up to the flow's target (finish by default)
