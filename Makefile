@@ -36,7 +36,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 include tools/tools.mk
 
-.PHONY: all ci lint test soak elab synth synth-units eq pnr pnr-unit pnr-latency gate gate-unit mutants formal coverage format format-check tool-versions clean FORCE
+.PHONY: all ci lint test soak elab synth synth-units eq pnr pnr-unit pnr-eq pnr-latency gate gate-unit mutants formal coverage format format-check tool-versions clean FORCE
 
 all: lint test elab
 
@@ -149,6 +149,8 @@ PNR_CORES ?= 4
 PNR_WORK := build/pnr
 PNR_NAME := $(notdir $(SYNTH_DIR))
 PNR_RESULTS := $(PNR_WORK)/results/asap7/$(PNR_NAME)/base
+PNR_EQ_DIR := build/eq/pnr_$(PNR_NAME)$(if $(EQ_MODE),_$(EQ_MODE))
+PNR_EQ = $(call eq_cmd,$(UNIT),build/design/$(BUILD).f,$(if $(filter $(PRECODER_UNITS),$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR),$(PNR_EQ_DIR),$(PNR_RESULTS)/6_final.v)
 
 pnr:
 	@mkdir -p $(PNR_WORK)
@@ -177,9 +179,14 @@ pnr-unit: build/design/$(BUILD).f
 	status=0; \
 	python3 syn/pnr_report.py $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base --name $(PNR_NAME) \
 		| tee $(PNR_WORK)/$(PNR_NAME).summary.txt || status=1; \
-	$(call eq_cmd,$(UNIT),build/design/$(BUILD).f,$(if $(filter $(PRECODER_UNITS),$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR),build/eq/pnr_$(PNR_NAME),$(PNR_RESULTS)/6_final.v) \
-		| tee -a $(PNR_WORK)/$(PNR_NAME).summary.txt || status=1; \
+	$(PNR_EQ) | tee -a $(PNR_WORK)/$(PNR_NAME).summary.txt || status=1; \
 	exit $$status
+
+# The equivalence check of make pnr-unit alone, on the routed netlist that an
+# earlier make pnr left (same UNIT and BUILD), for example in another mode
+pnr-eq: build/design/$(BUILD).f
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "pnr-eq: $(PNR_RESULTS)/6_final.v is missing; run make pnr UNIT=$(UNIT) BUILD=$(BUILD)"; exit 1; }
+	$(PNR_EQ)
 
 # One unit up to its clock tree, for the latency at its registers that the
 # port delays of syn/smo.sdc take. It leaves the layout folders as make pnr does.

@@ -232,6 +232,7 @@ make test T=top_smoke
 | `make eq` | equivalence of the synthesized netlist with its RTL; `UNIT=` selects a unit (outside CI) |
 | `make pnr` | layout of every unit of the uplink build at both corners, its sign-off figures and the equivalence of each routed netlist with its RTL; `BUILD=precoder` the units of the other build, `UNIT=` one unit (outside CI) |
 | `make pnr-unit` | the layout of the one unit named by `UNIT=` (`BUILD=` as above), the step that `make pnr` repeats for each unit (outside CI) |
+| `make pnr-eq` | the equivalence check that ends `make pnr-unit`, alone, on the routed netlist an earlier `make pnr` left (`UNIT=`, `BUILD=`); `EQ_MODE=reset EQ_RESET_CYCLES=N` compares only after `rst_n` has been held low for N cycles (outside CI, `tools/README.rst`) |
 | `make pnr-latency` | the flow of `make pnr` up to the clock tree for one unit (`UNIT=`, `BUILD=`), and the clock latency at its registers at each corner, the figure that `syn/smo.sdc` takes for the unit's port delays (outside CI) |
 | `make gate` | short top-level tests on the netlist of `make synth` from unknown values; `BUILD=precoder` the other build (outside CI, `dv/gate/README.rst`) |
 | `make gate-unit` | the unit tests of one unit (`UNIT=smo_prec BUILD=precoder` or `UNIT=smo_tile`, either build) on its routed netlist of `make pnr` from unknown values, each beside its RTL run (outside CI, `dv/gate/README.rst`) |
