@@ -363,9 +363,7 @@ table for every figure.
   detailed routing can fill, up to 158% near one spot. The second attempt gives the unit a core for 30% and a
   placement density of 0.45 (``syn/config.mk``). Global routing then asked for 67% of the tracks, every net was
   routed with no DRC or antenna violation and hold was met at both corners (+0.3 ps at BC, so routing took nearly
-  all of the 10 ps margin). The uplink routed netlist was proved equal to the RTL. The precoder build's check gave
-  no answer: the checker found no partner for 768 registers (merged, constant or unmatched) and stopped after 32
-  minutes of its hour, so that routed netlist is not proved. Setup at WC is the best figure and misses:
+  all of the 10 ps margin). Setup at WC is the best figure and misses:
 
   - Uplink build: -117.7 ps, total -1,071.6 ps. The nine worst endpoints are reset recovery from ``rst_n`` into
     ``u_ctrl`` (``layers_q``, ``load_layers_q``, ``col_shift_q``) at -117.7 to -116.5 ps and into
@@ -380,6 +378,21 @@ table for every figure.
   190 ps that ``syn/smo.sdc`` takes from the 50% core. A third attempt was not made. What would likely close it: a
   core between 30% and 50%, a reset input registered or buffered at the unit's edge, and a register on the Gram
   input's magnitude path in smo_ldl's RTL.
+* Both routed netlists of smo_ldl are proved equal to the RTL, in the same mode as every other routed unit, which
+  needs no reset: each start state of the routed netlist behaves as some start state of the RTL. The precoder
+  build's proof came only on a second run. The check of its first run found no partner for 768 registers (merged,
+  constant or unmatched, the netlist holding 26,837 registers against the RTL's 27,605) and gave no answer after
+  32 minutes of its hour. Those folders were lost, and ``make pnr UNIT=smo_ldl BUILD=precoder PNR_CORES=4 JOBS=4``
+  was run again on the RTL and layout configuration of 940c314. It gave the same layout figures to the last digit
+  in 41:48 at a peak of 12.9 GB, and its check proved the routed netlist equal in 256 s. ``make pnr-eq
+  UNIT=smo_ldl BUILD=precoder JOBS=4`` proved it again in 235 s. Why the first check gave no answer is not known,
+  because its netlist and log are gone.
+* A second check of that routed netlist compares the designs only after ``rst_n`` has been held low for two clock
+  cycles from any start state of both, the shortest reset that smo_top's synchronizer gives a unit
+  (``make pnr-eq UNIT=smo_ldl BUILD=precoder EQ_MODE=reset EQ_RESET_CYCLES=2 EQ_BUDGET=3000 JOBS=4``). It gave no
+  answer (exit 2): the search used its 3,000 s without finding how the 768 registers relate, at a peak of 15.7 GB.
+  It is not counted as a pass. Its claim, behaviour after a reset, differs from the one proved above, and the
+  reset values of smo_ldl rest on simulation, as for every unit. The checker's lines are in ``tools/README.rst``.
 * The port latency figures come from the clock-tree stage. The routed trees are 30 to 45 ps faster at the fast
   corner (smo_rd_dma 142 ps routed against 174 ps in the SDC), so the figures are somewhat generous to hold at
   the inputs. Routed figures (``6_clock_latency.rpt``) would be closer; they were not used.

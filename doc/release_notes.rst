@@ -152,8 +152,9 @@ requirement stands beside each one.
      - ``make pnr UNIT=<unit>`` (``BUILD=precoder``)
    * - Routed netlist of each unit equal to its RTL
      - every unit proved
-     - proved for every routed unit but smo_ldl of the precoder build, whose check gave no answer
-     - ``make pnr UNIT=<unit>``
+     - proved for every routed unit, smo_ldl of the precoder build on a second run after its first check gave no
+       answer. A check of that netlist from a reset held for two cycles gave no answer and is not counted
+     - ``make pnr UNIT=<unit>``, ``make pnr-eq UNIT=smo_ldl BUILD=precoder``
    * - Synthesized netlist of each unit equal to its RTL
      - every unit proved
      - proved for every unit, in both builds where the unit differs. The whole top gave no answer

@@ -91,7 +91,7 @@ miss their limits are in the known issues below and in `doc/release_notes.rst`.
 | The same, synthesis only, precoder build | no negative slack after layout | +2 ps by the synthesis layout estimate, -270 ps unbuffered under ideal clocks | `make synth BUILD=precoder` on cb48699 |
 | Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below) | no negative slack, no violation | met by every unit of both builds but smo_ldl (smo_cmac, smo_ssor, smo_seq, smo_rd_dma, smo_jobq, smo_sinr, smo_wr_dma, smo_tile, smo_demap and smo_stat_mux, and the precoder build's smo_cmac, smo_seq, smo_rd_dma, smo_jobq, smo_wr_dma, smo_tile and smo_prec); smo_ldl missed after two attempts: every net routed, no DRC or antenna violation and hold met, but setup at WC -117.7 ps (uplink, reset recovery from rst_n) and -33.5 ps (precoder build, from the input seq_ldl_gram) | `make pnr UNIT=<unit>` (`BUILD=precoder`) |
 | The array (smo_cmac) after layout | measured | +123 ps setup at WC, +3.6 ps hold at BC, core 99,554 um2 at 57.4% utilization, 161 mW (WC) and 267 mW (BC), no macros | `make pnr UNIT=smo_cmac` |
-| Routed netlists equal to their RTL | every unit proved | proved for every routed unit in the table below, macros compared at their pins, except smo_ldl of the precoder build, whose check gave no answer | `make pnr UNIT=<unit>` |
+| Routed netlists equal to their RTL | every unit proved | proved for every routed unit in the table below, macros compared at their pins. smo_ldl of the precoder build was proved on a second run of its layout, after the first run's check gave no answer | `make pnr UNIT=<unit>`, `make pnr-eq UNIT=smo_ldl BUILD=precoder` |
 | Synthesized netlist of each unit equal to its RTL | every unit proved | proved for every unit: smo_cmac, smo_demap, smo_jobq, smo_ldl, smo_prec, smo_rd_dma, smo_seq, smo_sinr, smo_ssor, smo_stat_mux, smo_tile and smo_wr_dma, in both builds where the unit differs, and smo_seq, smo_ldl and smo_ssor again on their RTL with the column shifts; the whole top gave no answer | `make eq UNIT=<unit>` (`BUILD=precoder`) |
 | Top-level tests on the synthesized netlist from unknown values | pass, every control output known after reset | smoke and ssor_smoke (uplink), smoke, ssor_smoke and precoder_smoke (precoder build) pass with the RTL run's cycle counts | `make gate`, `make gate BUILD=precoder` on b0b111a (RTL of cb48699) |
 
@@ -149,7 +149,7 @@ its default switching activity. Run time and peak memory are those of `/usr/bin/
 | smo_stat_mux | +535 | +9.9 | +30 | 28, 57.6% | 142, 0 | 0.047 / 0.075 | all, 0, 0 | proved | 1:01, 0.4 GB | 2a4fa4e |
 | smo_cmac, precoder build | +63.2 | +5.2 | +47.8 | 99,163, 56.2% | 419,652, 0 | 190 / 316 | all, 0, 0 | proved | 31:34, 5.51 GB | 7c3b6ee |
 | smo_ldl, precoder build (first attempt) | stopped at global routing: congestion over 85% of the die | | | core for 50% of the synthesized area | | | not routed | not reached | 56:36, 3.88 GB | a3729c5 |
-| smo_ldl, precoder build (second attempt) | -33.5 / -51.7 | +0.3 | +38.0 | 109,664, 39.3% | 334,864, 0 | 40.7 / 65.9 | all, 0, 0 | no answer: the checker paired no registers for 768 of them and stopped after 32 minutes | 1:54:12, 13.6 GB | 940c314 |
+| smo_ldl, precoder build (second attempt) | -33.5 / -51.7 | +0.3 | +38.0 | 109,664, 39.3% | 334,864, 0 | 40.7 / 65.9 | all, 0, 0 | proved on a second run with the same figures (41:48, 12.9 GB). The first run's check found no partner for 768 registers and gave no answer after 32 minutes | 1:54:12, 13.6 GB | 940c314 |
 | smo_seq, precoder build | +248.7 | +8.8 | +30.8 | 22,390, 67.3% | 119,142, 0 | 17.7 / 28.7 | all, 0, 0 | proved | 8:10, 2.59 GB | 7e8a181 |
 | smo_rd_dma, precoder build | +404.2 | +3.0 | +35.4 | 29,044, 56.1% | 57,021, 40 | 121 / 129 | all, 0, 0 | proved, macros as black boxes | 3:35, 1.08 GB | 1bb5876 |
 | smo_jobq, precoder build (first attempt) | +355.8 | -6.6 / -16.0 | +28.4 | 20,656, 58.0% | 83,345, 2 | 19.7 / 28.7 | all, 0, 0 | proved, macros as black boxes | 8:18, 1.94 GB | 98a9325 |
@@ -251,8 +251,9 @@ The full list, with figures and the make target that measured each, is `doc/know
 
 - Layout: smo_ldl misses setup at the slow corner after two attempts, by 117.7 ps in the uplink build (reset
   recovery from rst_n, and -21.2 ps between registers) and by 33.5 ps in the precoder build (from its Gram input),
-  though it routes with no DRC violation (`make pnr UNIT=smo_ldl`). Its uplink routed netlist is proved equal to
-  the RTL; the precoder build's check gave no answer. Every other unit of both builds meets setup and hold at both corners after routing, with
+  though it routes with no DRC violation (`make pnr UNIT=smo_ldl`). Its routed netlists of both builds are proved
+  equal to the RTL, the precoder build's on a second run, and a check of that netlist from a reset held for two
+  cycles gave no answer. Every other unit of both builds meets setup and hold at both corners after routing, with
   its routed netlist proved equal to its RTL. The wiring between units is timed by synthesis only, the whole top has no equivalence
   verdict, and no gate-level run covers the routed top, because the layout goes unit by unit. Only smo_prec
   and smo_tile have had their unit tests run on their routed netlists (`make gate-unit`).
