@@ -546,7 +546,9 @@ Verification
   passed in 4,439 s, over the requirement's hour: lint 1.5 minutes, test 22.5, elab 1, mutants 25 (12 of them the
   baseline's test runs), coverage 15 and formal 10. Since then the mutant baseline takes its test results from
   ``make test`` on the same commit, and ``make coverage`` builds its two testbenches and runs its tests side by
-  side. The time of ``make ci`` after those changes is given in the README's table of make targets.
+  side. After those changes the same rehearsal on 6463c11 passed in 2,807 s (test 21 minutes, mutants 8.5,
+  coverage 9, formal 7.5, the rest 3), again beside other jobs. The margin to the hour rests on the machine's load,
+  as every wall-clock figure here does.
 * Every wall-clock limit makes a verdict depend on the machine's load: the time-out of each test in its
   ``tests.list`` (300 s unless set), the ``timeout`` of each SymbiYosys job and the 30 minutes that ``make formal``
   gives each equivalence proof. A limit that is reached fails the check and never passes it, and in ``make mutants`` it
