@@ -239,7 +239,7 @@ make test T=top_smoke
 | `make coverage` | line, branch and functional coverage (the cover bins of `doc/test_plan.rst`) from top-level tests of both builds under Verilator, with the two builds and the tests side by side on `JOBS` cores |
 | `make coverage-report` | the work of `make coverage` under a make without `-j`, which runs it one step at a time |
 | `make formal` | SymbiYosys proofs of the FIFO, the read reorder buffer and the write DMA's job accounting at small sizes (`doc/formal.rst`), and the eqy proof of each mutant proved equivalent |
-| `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run`. On a clean clone with an empty HOME (8 cores, beside other jobs) `.ci/run` passed in 2,807 s on 6463c11: test 21 minutes, mutants 8.5, coverage 9, formal 7.5, the rest 3 |
+| `make ci` | lint, test, elab, mutants, coverage and formal: the test command of `.ci/run`. On a clean clone with an empty HOME (8 cores, beside other jobs) `.ci/run` passed in 2,807 s on 6463c11 (test 21 minutes, mutants 8.5, coverage 9, formal 7.5, the rest 3) and in 2,895 s on bc02fbd |
 | `make tool-versions` | prints the versions of the synthesis, simulation, equivalence and layout tools |
 | `make clean` | removes `build/`, the venv above included |
 
