@@ -547,8 +547,8 @@ Verification
   baseline's test runs), coverage 15 and formal 10. Since then the mutant baseline takes its test results from
   ``make test`` on the same commit, and ``make coverage`` builds its two testbenches and runs its tests side by
   side. After those changes the same rehearsal on 6463c11 passed in 2,807 s (test 21 minutes, mutants 8.5,
-  coverage 9, formal 7.5, the rest 3), again beside other jobs, and on bc02fbd in 2,895 s (coverage 12.5 minutes
-  and formal 10 of it). The margin to the hour rests on the machine's load,
+  coverage 9, formal 7.5, the rest 3), again beside other jobs, and on bc02fbd in 2,895 s (coverage 12 minutes
+  and formal 7 of it). The margin to the hour rests on the machine's load,
   as every wall-clock figure here does.
 * Every wall-clock limit makes a verdict depend on the machine's load: the time-out of each test in its
   ``tests.list`` (300 s unless set), the ``timeout`` of each SymbiYosys job and the 30 minutes that ``make formal``
