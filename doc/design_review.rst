@@ -8,7 +8,7 @@ Severity is serious where the case corrupts data, hangs or misses a target by a 
 A test named here is in a ``tests.list`` and runs with ``make test T=<name>``. Its result is that of the last
 full ``make test`` on this RTL (488 passed, and the 33 tests marked known to fail still failed), and a figure
 beside it is the one that test printed. A run named by its make target gives the figure of that run, as listed in
-:doc:`known_issues` and the README. A test or target that does not pass is in :doc:`known_issues` with its
+:doc:`known_issues` and :doc:`signoff`. A test or target that does not pass is in :doc:`known_issues` with its
 reason.
 
 First review

@@ -646,7 +646,7 @@ Performance
 
 A full-slot job (273 PRBs, 12 data symbols, 8 layers, 256-QAM, exact mode) completes within 220,000 cycles of its
 doorbell against the test memory, with PERF_ARRAY at least 65% of the job's cycles. The measured figures and the make
-target that measured them are in the README.
+target that measured them are in :doc:`signoff`.
 
 A full-slot precoding job (273 PRBs, one group of 8 layers, all 14 symbols) completes within 240,000 cycles of its
 doorbell against the test memory. Its transposed apply alone takes 183,456 array cycles, four for each subcarrier,

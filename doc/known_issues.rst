@@ -338,7 +338,7 @@ netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
 Layout
 ------
 
-``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the README's layout
+``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the layout section of :doc:`signoff`
 table for every figure.
 
 * Before the port delays counted the clock latency at the registers, smo_rd_dma missed hold at the fast corner by
@@ -577,7 +577,7 @@ Sign-off steps not yet run
 * The layout is checked by the router's own DRC and antenna checks. KLayout's DRC of the merged GDS and an LVS
   were not run.
 * ``make synth`` of the whole top ran out of the machine's memory at 7.7 GB when it was run for the area table,
-  so the README's area table gives each unit's share of the sum of the units, not of the top. On cb48699 it
+  so the area table of :doc:`signoff` gives each unit's share of the sum of the units, not of the top. On cb48699 it
   finished in 18 minutes (uplink) and 15 minutes (precoder, ``make synth BUILD=precoder``) with ``JOBS=4``, at a
   peak of 6.5 and 6.6 GB by the synthesis report, beside other jobs.
 * ``make gate`` runs short top-level tests on the synthesized netlist of ``make synth`` from unknown values,

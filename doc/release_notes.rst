@@ -62,7 +62,7 @@ ending in ``_chk.sv``), which synthesis leaves out.
 Measured figures
 ----------------
 
-The figures below are copied from the README, where every measured figure of the release is listed. The
+The figures below are copied from :doc:`signoff`, where every measured figure of the release is listed. The
 requirement stands beside each one.
 
 .. list-table::
