@@ -338,8 +338,8 @@ netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
 Layout
 ------
 
-``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the layout section of :doc:`signoff`
-table for every figure.
+``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the layout table of
+:doc:`signoff` for every figure.
 
 * Before the port delays counted the clock latency at the registers, smo_rd_dma missed hold at the fast corner by
   103 ps from its input ports after two attempts, smo_jobq by 23 ps on sums wired straight into its UE record RAM,
