@@ -5,6 +5,7 @@ import argparse
 import math
 import sys
 from functools import lru_cache
+from pathlib import Path
 
 import numpy as np
 
@@ -62,6 +63,7 @@ FULL_CARRIER_PRBS = 270
 FULL_CARRIER_SYMBOLS = 12
 FULL_CARRIER_LLR_BYTES = 8
 JOB_LIMIT = 240_000
+UNIT_DOC = Path(__file__).resolve().parents[2] / "doc" / "units" / "idft.rst"
 BUSY_FLOOR = 0.65
 
 
@@ -543,6 +545,11 @@ def check():
     expect(SRAM_BYTES_UPLINK == 29232, f"release-1.0 SRAM {SRAM_BYTES_UPLINK} B, expected 28.547 KiB")
     most = max(panel["words"] for s in sizes for p in s.passes for panel in p.panels)
     expect(most <= TILE_WORDS, f"largest panel {most} words")
+
+    if not UNIT_DOC.is_file():
+        failures.append(f"{UNIT_DOC} missing")
+    elif factor_table(sizes) not in UNIT_DOC.read_text():
+        failures.append(f"the size table of {UNIT_DOC.name} differs from --table")
 
     for text in failures:
         print("check failed: " + text)

@@ -1,0 +1,328 @@
+smo_idft
+========
+
+smo_idft runs phase 2 of a transform-precoded (TP) UE: the unnormalized M-point IDFT of each data symbol, M = 12N,
+taken on the array in two passes through the scratch area, and the hand-over of the time-domain samples to
+smo_demap. It owns no multiplier. It plans the passes, moves panels of samples between memory and the idle tile
+buffers, issues the array's operations and generates the twiddles. This document gives the design as the cycle
+and storage model (``dv/gen/tp_cycle_model.py``) settles it. No RTL exists yet, so every figure below is the
+model's and none is measured.
+
+Dataflow
+--------
+
+We split M = M1 M2 with both factors at most 64 and write the frequency index as ``k = k1 + M1 k2`` and the time
+index as ``n = M2 n1 + n2``. Pass 1 takes, for every k1, the M2-point IDFT over k2 (inputs of stride M1 in
+frequency), multiplies output n2 by the twiddle ``W_M^(-n2 k1)`` and writes the result to the second half of the
+scratch area. Pass 2 takes, for every n2, the M1-point IDFT over k1 and gives the time samples
+``n = M2 n1 + n2``, which go to smo_demap. Sizes up to M = 60 (N at most 5) need no pass 1 and run pass 2 alone
+on the phase-1 data.
+
+Phase 2 starts once the job's PRB stream has ended, and it runs pass 1 over every data symbol of the UE before it
+starts pass 2. Running the passes in that order keeps each pass's weights in the array for the whole pass, and it
+means the ordering rule costs a wait only once: by the time pass 2 reads symbol s, the pass-1 writes of s went
+out eleven symbols earlier and have long had their responses. The rule is kept per symbol. The write DMA uses
+one AXI ID, so responses return in order, and smo_idft records the write count at the last write of each symbol
+and lets smo_rd_dma read that symbol's data once the response count has reached it. Phase 1 is fenced the same
+way, so pass 1 of symbol 0 waits for the response of the last PRB's symbol-0 write and no longer.
+
+The samples move in panels of whole 64-byte beats (16 samples of 16-bit I and Q). In both halves of the scratch
+area a symbol is stored as ``ceil(M1/16)`` column groups, each of M2 beats, and beat (q, r) holds row r (k2 in
+the first half, n2 in the second) and columns ``16q`` to ``16q + 15`` (k1). The byte address of sample (k1, k2)
+of symbol s in the first half is::
+
+   scratch_base + s * H + (k1 div 16) * M2 * 64 + k2 * 64 + (k1 mod 16) * 4,   H = ceil(M1/16) * M2 * 64
+
+and the second half starts at ``n_symbols * H`` with the same layout for (k1, n2). A pass-1 panel is one column
+group (16 vectors of M2 samples, M2 consecutive beats), and a pass-2 panel is 16 rows of every column group (16
+vectors of M1 samples, ``ceil(M1/16)`` runs of 16 consecutive beats). Every read and every write of phase 2 is
+then a run of whole beats. Phase 1 writes the 12 samples of a PRB and symbol in at most three pieces (a row end
+and a column-group boundary can both fall inside them), each inside one beat. The row and column of each
+sample come from running counters, so the address needs no divider.
+
+Pass 2 hands its samples to smo_demap in time order within a panel: for each n1, the 16 samples
+``n = M2 n1 + 16p`` to ``M2 n1 + 16p + 15`` of panel p. Each such run gives one contiguous LLR run of
+``16 Q_m`` bytes. smo_demap takes two samples a cycle and the array gives eight, so the drain turn register
+(below) feeds smo_demap while the array goes on with the next panel.
+
+Short IDFTs on the array
+------------------------
+
+Every short IDFT runs in matrix-vector mode. A product of q points is an ``APPLY`` whose weights are the q x q
+IDFT matrix, with the vector's samples on the column bus and the outputs on the row sums. Up to eight points it
+takes one word: copies of the matrix sit on the diagonal of one weight register (four 2-point, two 3-point or
+4-point, one 5-point to 8-point copy), and ``first`` and ``last`` are set on every word, so a word of eight
+samples goes in and up to eight outputs come out each cycle. From 9 to 16 points the product takes two words
+and two output groups, with ``first`` and ``last`` spanning the two words, and all four weight registers. Longer
+IDFTs are split, as prime-factor splits (no twiddles) where the two parts are coprime, and as Cooley-Tukey splits
+with one twiddle step over the vector otherwise.
+
+A twiddle step multiplies eight samples a cycle by eight twiddles. It is a ``WHITEN`` with the samples on the row
+bus and the twiddles on the column bus, so the diagonal CMAC (c, c) gives ``sat16(rnd(x_c * t_c, 15))`` on
+``white[c]``. The datapath already forms the full complex product (``WHITEN`` just has a zero imaginary part on
+the column bus), so we expect no change to the array, but this has not been checked on the RTL.
+
+The weights come from a constant table of short-IDFT columns. A weight register is loaded by a ``WLOAD`` over
+eight one-hot column words: step j puts column j of the matrix on the row bus and ``(2^s, 0)`` on lane j of the
+column bus, so the accumulator of CMAC (i, c) ends with the entry (i, c) times ``2^s``, and the row shift s
+takes it back. A register costs eight array cycles and no new mode. Because the four registers must hold every
+product of a pass at once, a pass may use at most four weight blocks (one per product of up to eight points,
+four for a product of 9 to 16 points). The model rejects any plan that needs more.
+
+The model picks, for each size, the split M1 x M2 and the plan of each pass with the fewest cycles, then the fewest
+rounding steps, then the fewest weight blocks. For the full carrier (N = 270, M = 3240) it picks M1 = 54 and
+M2 = 60. Pass 1 runs ``3 x 4 x 5`` (three products, no twiddle inside the 60 points) and then the twiddle
+step. Pass 2 runs ``3 * (3 * 6)``: 3-point products, a twiddle step, 3-point products, a twiddle step and
+6-point products. The largest divisor (60 x 54) was 130 cycles a symbol slower, because pass 2 then
+has a last panel of 6 rows whose 60 LLR runs are held up by the write DMA's 128 outstanding bursts.
+
+In the table, ``a x b`` is a prime-factor split and ``a * b`` a Cooley-Tukey split, with the left part run first
+(over the input index of larger stride) and parentheses for nesting. A plan of one number is one product.
+"Twiddle steps" counts those inside both passes and the one of pass 1. "Array cycles" are the operations of one
+symbol, and "cycles" the symbol's time in steady state, which also covers panel switches, smo_demap and the DMA
+limits. Both are the model's (``make test T=gen_tp_cycle_model``, or ``python3 dv/gen/tp_cycle_model.py
+--table``). The self-check also runs every plan in double precision through its own index maps and compares it
+with ``numpy.fft.ifft``, within 1e-9.
+
+===  ====  ==  ==  ==================  ==================  =============  ============  ======  ==========
+N    M     M1  M2  pass 1 (M2 points)  pass 2 (M1 points)  twiddle steps  array cycles  cycles  per sample
+===  ====  ==  ==  ==================  ==================  =============  ============  ======  ==========
+1    12    12  1   none                12                  0              4             42      3.50
+2    24    24  1   none                3 x 8               0              7             68      2.83
+3    36    36  1   none                6 * 6               1              17            91      2.53
+4    48    48  1   none                6 * 8               1              20            91      1.90
+5    60    60  1   none                3 x 4 x 5           0              30            94      1.57
+6    72    12  6   6                   12                  1              48            107     1.49
+8    96    16  6   6                   16                  1              56            113     1.18
+9    108   9   12  12                  9                   1              102           139     1.29
+10   120   15  8   8                   15                  1              62            125     1.04
+12   144   9   16  16                  9                   1              118           155     1.08
+15   180   12  15  15                  12                  1              132           178     0.99
+16   192   12  16  16                  12                  1              136           184     0.96
+18   216   9   24  3 x 8               9                   1              186           237     1.10
+20   240   15  16  16                  15                  1              154           226     0.94
+24   288   12  24  3 x 8               12                  1              216           300     1.04
+25   300   10  30  5 x 6               10                  1              270           318     1.06
+27   324   9   36  6 * 6               9                   2              342           425     1.31
+30   360   24  15  15                  3 x 8               1              249           363     1.01
+32   384   24  16  16                  3 x 8               1              256           375     0.98
+36   432   9   48  6 * 8               9                   2              426           490     1.13
+40   480   30  16  16                  5 x 6               1              356           452     0.94
+45   540   36  15  15                  6 * 6               2              471           560     1.04
+48   576   36  16  16                  6 * 6               2              488           577     1.00
+50   600   40  15  15                  5 x 8               1              435           595     0.99
+54   648   27  24  3 x 8               3 * (3 * 3)         3              822           886     1.37
+60   720   48  15  15                  6 * 8               2              588           696     0.97
+64   768   48  16  16                  6 * 8               2              608           720     0.94
+72   864   36  24  3 x 8               6 * 6               2              768           934     1.08
+75   900   60  15  15                  3 x 4 x 5           1              810           890     0.99
+80   960   60  16  16                  3 x 4 x 5           1              840           920     0.96
+81   972   18  54  3 * (3 * 6)         3 * 6               4              1350          1529    1.57
+90   1080  36  30  5 x 6               6 * 6               2              1050          1145    1.06
+96   1152  48  24  3 x 8               6 * 8               2              960           1182    1.03
+100  1200  30  40  5 x 8               5 x 6               1              980           1221    1.02
+108  1296  36  36  6 * 6               6 * 6               3              1404          1629    1.26
+120  1440  36  40  5 x 8               6 * 6               2              1328          1484    1.03
+125  1500  25  60  3 x 4 x 5           5 * 5               2              1790          1886    1.26
+128  1536  24  64  8 * 8               3 x 8               2              1216          1568    1.02
+135  1620  54  30  5 x 6               3 * (3 * 6)         3              2040          2136    1.32
+144  1728  36  48  6 * 8               6 * 6               3              1752          1850    1.07
+150  1800  60  30  5 x 6               3 x 4 x 5           1              1800          1896    1.05
+160  1920  48  40  5 x 8               6 * 8               2              1664          1950    1.02
+162  1944  36  54  3 * (3 * 6)         6 * 6               4              2646          2843    1.46
+180  2160  36  60  3 x 4 x 5           6 * 6               2              2388          2500    1.16
+192  2304  36  64  8 * 8               6 * 6               3              2240          2352    1.02
+200  2400  60  40  5 x 8               3 x 4 x 5           1              2280          2474    1.03
+216  2592  54  48  6 * 8               3 * (3 * 6)         4              3372          3484    1.34
+225  2700  60  45  3 * (3 x 5)         3 x 4 x 5           2              3570          3682    1.36
+240  2880  60  48  6 * 8               3 x 4 x 5           2              3000          3112    1.08
+243  2916  54  54  3 * (3 * 6)         3 * (3 * 6)         5              4806          4976    1.71
+250  3000  50  60  3 x 4 x 5           2 x (5 * 5)         2              3940          4093    1.36
+256  3072  48  64  8 * 8               6 * 8               3              2816          3120    1.02
+270  3240  54  60  3 x 4 x 5           3 * (3 * 6)         3              4512          4640    1.43
+===  ====  ==  ==  ==================  ==================  =============  ============  ======  ==========
+
+Pass planner
+------------
+
+The planner holds the table above as a constant table of 53 entries (M1, M2 and the two plans, each as a short
+list of steps), indexed by the UE's N. For a UE it walks symbols, panels, steps and vectors with counters, and
+for each step it gives the weight register, the gather and scatter orders and the twiddle lane indices. No size is
+computed at run time. A step of a panel runs over the panel's vectors before the next step starts, so a result
+is needed only about 26 cycles after its vector's last operation (gather 8, apply 8, scatter 8, tile write and
+read 2), and every step of the full-carrier plans takes at least 48 cycles a panel.
+
+Panel addressing and buffers
+----------------------------
+
+The panels live in the tile buffers, which are empty during phase 2 (smo_rd_dma issues no read of the next job
+before phase 2's last scratch read has gone out). Their two channel RAMs and three IQ RAMs give 160 words of
+eight samples. A panel takes at most 128 words, so the next panel fills into the other 32 and into words that
+the current panel's last step has freed. The layout of a panel in the tile buffer is by vector: vector v holds
+``ceil(L/8)`` words, where L is the vector's length.
+
+Four registers sit around the array. They are the only new storage:
+
+=====================  ==============================================================  ==============
+register               use                                                             bits
+=====================  ==============================================================  ==============
+fill turn              pass 1 only: eight beats of a column group (8 rows x 16            8,192
+                       columns) in, 16 words along k2 out, two banks
+gather                 one vector (up to 64 samples) in, words in the order of the      4,096
+                       step's products out, two banks
+scatter                one vector's results in, written back in place, two banks        4,096
+drain turn             16 vectors' word w in, 8 beats of 16 columns out (pass 1) or     8,192
+                       16-sample runs to smo_demap (pass 2), two banks
+twiddle pipeline       eight lanes of phase index, angle and rotation (estimate)        about 7,700
+panel exponents        one per pass-1 column group and symbol                           about 300
+=====================  ==============================================================  ==============
+
+That is about 32 Kibit of flops, counted here and not synthesized. The fill turn could be smo_seq's transposer
+(two 8 x 8 banks), which phase 2 leaves idle, if it takes one word a cycle, which halves the fill rate of pass 1
+but still keeps ahead of the array.
+
+Each panel of pass 1 carries one block-floating-point exponent per column group and symbol, and pass 2 aligns
+the column groups of a row to one exponent as it fills. The rounding steps are every product and every twiddle
+step, and each rounds to 16 bits. The exponent rule and the bits are those of :doc:`../arithmetic`. Note that
+the scatter register sees a whole vector's results before it writes any back, so an exponent per vector and step
+is possible without an extra cycle.
+
+Twiddle pipeline
+----------------
+
+Twiddles are ``W_M^(-j)`` for an exact phase index j mod M. Inside a short IDFT of P points a twiddle
+``W_P^(-x)`` is ``W_M^(-x M/P)``, so one generator with modulus M serves every step. For the twiddle step of
+pass 1, lane c of the operation for vector k1 and word w has ``j = (8w + c) k1 mod M``. The lanes keep ``c k1 mod
+M`` and step it by adding c and subtracting M when the sum reaches M, and the word base ``8w k1 mod M`` is stepped
+the same way, so every index is exact and formed by adds and compares only.
+
+Beside each index the pipeline keeps the binary angle ``a = j R_M mod 2^32``, where ``R_M`` is ``2^32 / M``
+rounded, one constant per size in the planner's table. Every add of d to j adds ``d R_M`` to a, and every
+subtraction of M subtracts ``M R_M``, and those steps are themselves kept by adds, so a stays exactly ``j R_M``
+without a multiplier. Its angle error is at most ``M/2`` units of 2^-32 of a turn, 2.4e-6 radians at M = 3240.
+The top bits of a pick the quadrant, and a shift-and-add rotation of about 16 stages turns the rest into cos and
+sin, with the rotation's gain taken out of its start vector. There is no divider, no multiplier and no table of
+M-th roots. The pipeline gives eight twiddles a cycle, one per lane, because a twiddle step takes eight samples a
+cycle. The bit-exact rotation is defined in :doc:`../arithmetic`.
+
+Memory traffic
+--------------
+
+For the full-carrier job (one 256-QAM TP UE over 270 PRBs, 12 data symbols) the scratch area is
+``2 * 12 * ceil(54/16) * 60 * 64 = 368,640`` bytes, with each half padded to whole column groups.
+
+====================  ============  ============  ===================================================
+part                  read (B)      written (B)   runs
+====================  ============  ============  ===================================================
+phase 1 scratch       0             155,520       1 to 3 pieces a PRB and symbol, each within a beat
+pass 1                184,320       184,320       60-beat panels, read in bursts of at most 24 beats
+                                                  and written in bursts of at most 16
+pass 2 and LLRs       184,320       311,040       pass 2 reads 4 runs of 16 beats a panel; LLRs go
+                                                  out as 54 runs of 128 bytes a panel
+====================  ============  ============  ===================================================
+
+Each pass holds the read ahead of the array by one panel. A pass-1 panel is 60 beats, well inside the reorder
+buffer's 320, and its three bursts take 68 cycles of read IDs at 720 cycles of latency against 624 cycles of
+compute. The 54 LLR runs of a pass-2 panel hold the write DMA's 128 outstanding bursts for 304 cycles at 720
+cycles of latency (its writer needs 270, two cycles a run and one a beat), against 672 cycles of compute.
+
+Full-carrier budget
+-------------------
+
+The job is one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode, against the test memory of
+:doc:`../interface` with every latency at its largest (720 cycles). The figures are the model's, by
+``make test T=gen_tp_cycle_model``. Array operations are the cycles in which the array is issued an operation.
+
+==========================================================  ===========  ================
+step                                                        cycles       array operations
+==========================================================  ===========  ================
+doorbell to the first apply: five control reads, the first  4,866        0
+channel and IQ tiles, and PRB 0's weights with smo_ldl's
+8-layer latency
+phase 1: 270 PRBs at 630 cycles (576 apply, 40 engine       170,100      168,480
+operations beside it, 14 from the first load to the next
+apply, of which 8 are operations)
+last phase-1 write response, first scratch read, first      1,018        24
+panel, pass-1 weights
+pass 1: 12 symbols of 2,116 cycles                          25,392       24,624
+pass-2 weights                                              32           16
+pass 2 and smo_demap: 12 symbols of 2,524 cycles            30,288       29,520
+last LLR write to the interrupt (two write latencies)       1,540        0
+total                                                       233,236      222,664 (95.5%)
+==========================================================  ===========  ================
+
+The total is 6,764 cycles inside the specification's 240,000. At 480 cycles of latency the model gives 230,854
+and at 240 cycles 228,694. Of all 53 sizes the full carrier is the slowest 12-symbol job, and N = 243 has the
+most cycles a symbol (4,976, with five twiddle steps).
+
+smo_demap runs beside pass 2 at 432 cycles of a 672-cycle panel, so it never holds the array up in the
+full-carrier job. In 26 of the sizes some panel is paced by smo_demap or by the write DMA instead of the array,
+and the table's cycles include it. For example, each pass-2 panel of N = 256 waits 48 cycles for smo_demap, and
+the last pass-2 panel of N = 243 (6 rows of 54 LLR runs) waits 42 cycles for write responses.
+
+Panel geometry
+--------------
+
+"Column groups" is ``ceil(M1/16)``. A pass-1 panel holds one column group of every row, and a pass-2 panel 16 rows
+of every column group. Words are tile-buffer words of eight samples, and the tile buffers hold 160
+(``python3 dv/gen/tp_cycle_model.py --geometry N ...``).
+
+===  =======  =============  ========================  ========================  ====================  =======================
+N    M1 x M2  column groups  pass-1 panels             pass-2 panels             half, per symbol (B)  scratch, 12 symbols (B)
+===  =======  =============  ========================  ========================  ====================  =======================
+1    12 x 1   1              none                      1 of 1 beats, 2 words     64                    1,536
+5    60 x 1   4              none                      1 of 4 beats, 8 words     256                   6,144
+6    12 x 6   1              1 of 6 beats, 12 words    1 of 6 beats, 12 words    384                   9,216
+64   48 x 16  3              3 of 16 beats, 32 words   1 of 48 beats, 96 words   3,072                 73,728
+128  24 x 64  2              2 of 64 beats, 128 words  4 of 32 beats, 48 words   8,192                 196,608
+243  54 x 54  4              4 of 54 beats, 112 words  4 of 64 beats, 112 words  13,824                331,776
+256  48 x 64  3              3 of 64 beats, 128 words  4 of 48 beats, 96 words   12,288                294,912
+270  54 x 60  4              4 of 60 beats, 128 words  4 of 64 beats, 112 words  15,360                368,640
+===  =======  =============  ========================  ========================  ====================  =======================
+
+SRAM
+----
+
+Phase 2 adds no SRAM. Its panels take at most 128 of the tile buffers' 160 words, so the uplink build stays at
+28.547 KiB (42 fakeregfile_64x64 and 42 fakeregfile_32x46, ``make synth`` on cb48699), 3,536 bytes under the
+specification's 32 KiB. The new state is the flops listed under "Panel addressing and buffers".
+
+What the model assumes and leaves out
+-------------------------------------
+
+The model assumes:
+
+* Phase 1 of a 1-layer PRB takes 630 cycles: the 576 apply cycles, whitening 4, Gram 32 and sizing 4 as extra
+  array cycles, and 14 cycles from the first load to the next apply (four loads, the ``WLOAD`` write latency of
+  6, four column scalings and the ``WSCALE`` write latency of 5). The same rule gives 714 cycles for 8 layers,
+  where ``make test T=seq_full_rate_alder`` measured 711.
+* Every read and write response takes the given latency, 720 cycles unless stated. Reads use 32 IDs and bursts
+  of at most 24 beats, writes 128 outstanding bursts of at most 16 beats.
+* The fill is five dependent control reads, the first channel read, then smo_ldl's 8-layer latency (416) and
+  70 cycles of whitening setup. The tail is two write latencies and 100 cycles.
+* A panel costs its array operations plus 16 cycles of switch, or the time of smo_demap, of its reads or of its
+  writes if that is longer. Pass 2's next panel fills while smo_demap drains the last one.
+* Tile-buffer bank conflicts cost nothing. The panel layout has to spread a vector over the five RAMs to make
+  that true.
+
+It leaves out:
+
+* the 4 KiB page splits of reads and writes (at most one extra burst per run);
+* phase-1 writes competing with LLR or report writes of other UEs in the same job;
+* SSOR mode, other UEs beside the TP UE, and jobs with more than one TP UE;
+* the time smo_ldl's scalar path takes for lambda_TP and beta at the end of phase 1, which is assumed to hide
+  behind the start of pass 1;
+* pi/2-BPSK, whose LLR runs are 16 bytes a panel row, eight times more runs for the write DMA per byte than
+  256-QAM (the model takes 256-QAM);
+* the arithmetic of each step, which is :doc:`../arithmetic`'s.
+
+Open risks
+----------
+
+* The margin is 6,764 cycles (2.8%). Phase 1 is 73% of the job, so each cycle per PRB above the model's 630 costs
+  270.
+* About 32 Kibit of new flops, and eight rotation lanes, have no synthesis figure yet.
+* A twiddle step as a ``WHITEN`` with a complex column operand has not been tried on the array's RTL.
+* The arithmetic specification must follow the plans of the table, with a rounding after every product and
+  twiddle step. A short IDFT of more than 16 points cannot run as one exact product on this array, because its
+  blocks do not fit the four weight registers and the row accumulator has no path for partial sums.
