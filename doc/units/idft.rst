@@ -33,7 +33,8 @@ of symbol s in the first half is::
 
    scratch_base + s * H + (k1 div 16) * M2 * 64 + k2 * 64 + (k1 mod 16) * 4,   H = ceil(M1/16) * M2 * 64
 
-and the second half starts at ``n_symbols * H`` with the same layout for (k1, n2). A pass-1 panel is one column
+and the second half starts at ``n_symbols * H`` with the same layout for (k1, n2), so a TP UE needs a scratch
+area of ``2 n_symbols H`` bytes (368,640 for the full carrier). A pass-1 panel is one column
 group (16 vectors of M2 samples, M2 consecutive beats), and a pass-2 panel is 16 rows of every column group (16
 vectors of M1 samples, ``ceil(M1/16)`` runs of 16 consecutive beats). Every read and every write of phase 2 is
 then a run of whole beats. Phase 1 writes the 12 samples of a PRB and symbol in at most three pieces (a row end
@@ -76,8 +77,18 @@ step. Pass 2 runs ``3 * (3 * 6)``: 3-point products, a twiddle step, 3-point pro
 6-point products. The largest divisor (60 x 54) was 130 cycles a symbol slower, because pass 2 then
 has a last panel of 6 rows whose 60 LLR runs are held up by the write DMA's 128 outstanding bursts.
 
-In the table, ``a x b`` is a prime-factor split and ``a * b`` a Cooley-Tukey split, with the left part run first
-(over the input index of larger stride) and parentheses for nesting. A plan of one number is one product.
+In the table, ``a x b`` is a prime-factor split and ``a * b`` a Cooley-Tukey split of P = ab points, with the
+left part run first and parentheses for nesting. A plan of one number is one product. The index maps are those
+of the two passes, one level down:
+
+* ``a * b``: input ``k = kb + b ka``. The a-point products run over ka for each kb, output na is multiplied by
+  ``W_P^(-na kb)``, and the b-point products run over kb for each na, giving output ``n = a nb + na``.
+* ``a x b``: input ``k = (b ka + a kb) mod P``. The a-point products run over ka for each kb, the b-point
+  products over kb for each na, and output (na, nb) is the n with ``n mod a = na`` and ``n mod b = nb``.
+
+For example, pass 2 of the full carrier, ``3 * (3 * 6)`` over 54 points, takes 3-point products over k1 in steps
+of 18, multiplies by ``W_54``, and then runs the 18-point part ``3 * 6`` on each of the three results in the same
+way.
 "Twiddle steps" counts those inside both passes and the one of pass 1. "Array cycles" are the operations of one
 symbol, and "cycles" the symbol's time in steady state, which also covers panel switches, smo_demap and the DMA
 limits. Both are the model's (``make test T=gen_tp_cycle_model``, or ``python3 dv/gen/tp_cycle_model.py
@@ -92,49 +103,49 @@ N    M     M1  M2  pass 1 (M2 points)  pass 2 (M1 points)  twiddle steps  array 
 3    36    36  1   none                6 * 6               1              17            91      2.53
 4    48    48  1   none                6 * 8               1              20            91      1.90
 5    60    60  1   none                3 x 4 x 5           0              30            94      1.57
-6    72    12  6   6                   12                  1              48            107     1.49
-8    96    16  6   6                   16                  1              56            113     1.18
-9    108   9   12  12                  9                   1              102           139     1.29
-10   120   15  8   8                   15                  1              62            125     1.04
-12   144   9   16  16                  9                   1              118           155     1.08
-15   180   12  15  15                  12                  1              132           178     0.99
-16   192   12  16  16                  12                  1              136           184     0.96
-18   216   9   24  3 x 8               9                   1              186           237     1.10
+6    72    12  6   6                   12                  1              48            133     1.85
+8    96    16  6   6                   16                  1              56            133     1.39
+9    108   9   12  12                  9                   1              102           169     1.56
+10   120   15  8   8                   15                  1              62            133     1.11
+12   144   12  12  12                  12                  1              120           182     1.26
+15   180   15  12  12                  15                  1              138           200     1.11
+16   192   16  12  12                  16                  1              144           208     1.08
+18   216   9   24  3 x 8               9                   1              186           294     1.36
 20   240   15  16  16                  15                  1              154           226     0.94
-24   288   12  24  3 x 8               12                  1              216           300     1.04
-25   300   10  30  5 x 6               10                  1              270           318     1.06
-27   324   9   36  6 * 6               9                   2              342           425     1.31
-30   360   24  15  15                  3 x 8               1              249           363     1.01
-32   384   24  16  16                  3 x 8               1              256           375     0.98
-36   432   9   48  6 * 8               9                   2              426           490     1.13
+24   288   12  24  3 x 8               12                  1              216           324     1.12
+25   300   15  20  4 x 5               15                  1              230           371     1.24
+27   324   9   36  6 * 6               9                   2              342           505     1.56
+30   360   15  24  3 x 8               15                  1              246           371     1.03
+32   384   48  8   8                   6 * 8               2              256           387     1.01
+36   432   36  12  12                  6 * 6               2              420           530     1.23
 40   480   30  16  16                  5 x 6               1              356           452     0.94
-45   540   36  15  15                  6 * 6               2              471           560     1.04
-48   576   36  16  16                  6 * 6               2              488           577     1.00
+45   540   36  15  15                  6 * 6               2              471           605     1.12
+48   576   36  16  16                  6 * 6               2              488           605     1.05
 50   600   40  15  15                  5 x 8               1              435           595     0.99
-54   648   27  24  3 x 8               3 * (3 * 3)         3              822           886     1.37
+54   648   54  12  12                  3 * (3 * 6)         3              816           909     1.40
 60   720   48  15  15                  6 * 8               2              588           696     0.97
 64   768   48  16  16                  6 * 8               2              608           720     0.94
-72   864   36  24  3 x 8               6 * 6               2              768           934     1.08
-75   900   60  15  15                  3 x 4 x 5           1              810           890     0.99
+72   864   36  24  3 x 8               6 * 6               2              768           962     1.11
+75   900   60  15  15                  3 x 4 x 5           1              810           892     0.99
 80   960   60  16  16                  3 x 4 x 5           1              840           920     0.96
-81   972   18  54  3 * (3 * 6)         3 * 6               4              1350          1529    1.57
-90   1080  36  30  5 x 6               6 * 6               2              1050          1145    1.06
+81   972   36  27  3 * (3 * 3)         6 * 6               4              1431          1616    1.66
+90   1080  36  30  5 x 6               6 * 6               2              1050          1235    1.14
 96   1152  48  24  3 x 8               6 * 8               2              960           1182    1.03
 100  1200  30  40  5 x 8               5 x 6               1              980           1221    1.02
-108  1296  36  36  6 * 6               6 * 6               3              1404          1629    1.26
-120  1440  36  40  5 x 8               6 * 6               2              1328          1484    1.03
-125  1500  25  60  3 x 4 x 5           5 * 5               2              1790          1886    1.26
-128  1536  24  64  8 * 8               3 x 8               2              1216          1568    1.02
-135  1620  54  30  5 x 6               3 * (3 * 6)         3              2040          2136    1.32
-144  1728  36  48  6 * 8               6 * 6               3              1752          1850    1.07
-150  1800  60  30  5 x 6               3 x 4 x 5           1              1800          1896    1.05
+108  1296  54  24  3 x 8               3 * (3 * 6)         3              1524          1635    1.26
+120  1440  48  30  5 x 6               6 * 8               2              1320          1489    1.03
+125  1500  50  30  5 x 6               2 x (5 * 5)         2              1770          1944    1.30
+128  1536  64  24  3 x 8               8 * 8               2              1216          1576    1.03
+135  1620  54  30  5 x 6               3 * (3 * 6)         3              2040          2178    1.34
+144  1728  36  48  6 * 8               6 * 6               3              1752          1934    1.12
+150  1800  60  30  5 x 6               3 x 4 x 5           1              1800          1914    1.06
 160  1920  48  40  5 x 8               6 * 8               2              1664          1950    1.02
-162  1944  36  54  3 * (3 * 6)         6 * 6               4              2646          2843    1.46
-180  2160  36  60  3 x 4 x 5           6 * 6               2              2388          2500    1.16
-192  2304  36  64  8 * 8               6 * 6               3              2240          2352    1.02
+162  1944  54  36  6 * 6               3 * (3 * 6)         4              2664          2900    1.49
+180  2160  36  60  3 x 4 x 5           6 * 6               2              2388          2605    1.21
+192  2304  48  48  6 * 8               6 * 8               3              2208          2448    1.06
 200  2400  60  40  5 x 8               3 x 4 x 5           1              2280          2474    1.03
 216  2592  54  48  6 * 8               3 * (3 * 6)         4              3372          3484    1.34
-225  2700  60  45  3 * (3 x 5)         3 x 4 x 5           2              3570          3682    1.36
+225  2700  45  60  3 x 4 x 5           3 * (3 x 5)         2              3570          3682    1.36
 240  2880  60  48  6 * 8               3 x 4 x 5           2              3000          3112    1.08
 243  2916  54  54  3 * (3 * 6)         3 * (3 * 6)         5              4806          4976    1.71
 250  3000  50  60  3 x 4 x 5           2 x (5 * 5)         2              3940          4093    1.36
@@ -148,9 +159,19 @@ Pass planner
 The planner holds the table above as a constant table of 53 entries (M1, M2 and the two plans, each as a short
 list of steps), indexed by the UE's N. For a UE it walks symbols, panels, steps and vectors with counters, and
 for each step it gives the weight register, the gather and scatter orders and the twiddle lane indices. No size is
-computed at run time. A step of a panel runs over the panel's vectors before the next step starts, so a result
-is needed only about 26 cycles after its vector's last operation (gather 8, apply 8, scatter 8, tile write and
-read 2), and every step of the full-carrier plans takes at least 48 cycles a panel.
+computed at run time.
+
+In pass 1 a step runs over all vectors of the panel before the next step starts. A result is needed about 26
+cycles after its vector's last operation (gather 8, apply 8, scatter 8, tile write and read 2), and a step of 16
+vectors takes longer than that in every plan but the smallest, where the model counts the wait.
+
+Pass 2 is paced by smo_demap. The last step of panel p runs in word order across the 16 rows, so that the drain
+turn can give 16-sample runs, and the planner issues it only when the drain turn has room. Between its
+operations the planner runs the other steps of panel p+1, four rows at a time, as the rows arrive in the words
+that the last step of p has freed and in the 32 spare words. Four rows are enough to cover the 26 cycles when a
+step takes at least seven cycles a row, which holds for every step of the full-carrier plans. The model takes a
+panel of pass 2 as long as the larger of its operations and smo_demap's samples, and counts the waits of groups
+of four rows.
 
 Panel addressing and buffers
 ----------------------------
@@ -161,11 +182,13 @@ eight samples. A panel takes at most 128 words, so the next panel fills into the
 the current panel's last step has freed. The layout of a panel in the tile buffer is by vector: vector v holds
 ``ceil(L/8)`` words, where L is the vector's length.
 
-Four registers sit around the array. They are the only new storage:
+All new storage is flops:
 
 =====================  ==============================================================  ==============
 register               use                                                             bits
 =====================  ==============================================================  ==============
+word addresses         a free-word list of the 160 tile words and the word addresses     about 3,300
+                       of each row of two pass-2 panels
 fill turn              pass 1 only: eight beats of a column group (8 rows x 16            8,192
                        columns) in, 16 words along k2 out, two banks
 gather                 one vector (up to 64 samples) in, words in the order of the      4,096
@@ -177,9 +200,11 @@ twiddle pipeline       eight lanes of phase index, angle and rotation (estimate)
 panel exponents        one per pass-1 column group and symbol                           about 300
 =====================  ==============================================================  ==============
 
-That is about 32 Kibit of flops, counted here and not synthesized. The fill turn could be smo_seq's transposer
-(two 8 x 8 banks), which phase 2 leaves idle, if it takes one word a cycle, which halves the fill rate of pass 1
-but still keeps ahead of the array.
+That is about 35 Kibit of flops, counted here and not synthesized. Pass 1 needs no address list, because the
+fill of the next panel writes each word in the order and at the address that the twiddle step of the current panel
+has just read. The fill turn could be smo_seq's transposer (two 8 x 8 banks), which phase 2 leaves idle. It
+takes one word a cycle, so a 60-beat panel would fill in 120 cycles, about as long as the twiddle step it must
+hide behind. The model assumes the full rate of one beat a cycle.
 
 Each panel of pass 1 carries one block-floating-point exponent per column group and symbol, and pass 2 aligns
 the column groups of a row to one exponent as it fills. The rounding steps are every product and every twiddle
@@ -256,9 +281,9 @@ and at 240 cycles 228,694. Of all 53 sizes the full carrier is the slowest 12-sy
 most cycles a symbol (4,976, with five twiddle steps).
 
 smo_demap runs beside pass 2 at 432 cycles of a 672-cycle panel, so it never holds the array up in the
-full-carrier job. In 26 of the sizes some panel is paced by smo_demap or by the write DMA instead of the array,
-and the table's cycles include it. For example, each pass-2 panel of N = 256 waits 48 cycles for smo_demap, and
-the last pass-2 panel of N = 243 (6 rows of 54 LLR runs) waits 42 cycles for write responses.
+full-carrier job. In 19 of the sizes some panel is paced by smo_demap or by the write DMA instead of the array,
+and the table's cycles include it. For example, each pass-2 panel of N = 256 takes 384 cycles for smo_demap
+against 344 for the array.
 
 Panel geometry
 --------------
@@ -274,7 +299,7 @@ N    M1 x M2  column groups  pass-1 panels             pass-2 panels            
 5    60 x 1   4              none                      1 of 4 beats, 8 words     256                   6,144
 6    12 x 6   1              1 of 6 beats, 12 words    1 of 6 beats, 12 words    384                   9,216
 64   48 x 16  3              3 of 16 beats, 32 words   1 of 48 beats, 96 words   3,072                 73,728
-128  24 x 64  2              2 of 64 beats, 128 words  4 of 32 beats, 48 words   8,192                 196,608
+128  64 x 24  4              4 of 24 beats, 48 words   2 of 64 beats, 128 words  6,144                 147,456
 243  54 x 54  4              4 of 54 beats, 112 words  4 of 64 beats, 112 words  13,824                331,776
 256  48 x 64  3              3 of 64 beats, 128 words  4 of 48 beats, 96 words   12,288                294,912
 270  54 x 60  4              4 of 60 beats, 128 words  4 of 64 beats, 112 words  15,360                368,640
@@ -312,8 +337,8 @@ It leaves out:
 * SSOR mode, other UEs beside the TP UE, and jobs with more than one TP UE;
 * the time smo_ldl's scalar path takes for lambda_TP and beta at the end of phase 1, which is assumed to hide
   behind the start of pass 1;
-* pi/2-BPSK, whose LLR runs are 16 bytes a panel row, eight times more runs for the write DMA per byte than
-  256-QAM (the model takes 256-QAM);
+* modulations other than 256-QAM, which give the same number of LLR runs with fewer beats, so they are not
+  slower in the model;
 * the arithmetic of each step, which is :doc:`../arithmetic`'s.
 
 Open risks
@@ -321,7 +346,7 @@ Open risks
 
 * The margin is 6,764 cycles (2.8%). Phase 1 is 73% of the job, so each cycle per PRB above the model's 630 costs
   270.
-* About 32 Kibit of new flops, and eight rotation lanes, have no synthesis figure yet.
+* About 35 Kibit of new flops, and eight rotation lanes, have no synthesis figure yet.
 * A twiddle step as a ``WHITEN`` with a complex column operand has not been tried on the array's RTL.
 * The arithmetic specification must follow the plans of the table, with a rounding after every product and
   twiddle step. A short IDFT of more than 16 points cannot run as one exact product on this array, because its

@@ -26,6 +26,10 @@ STAGE_LOOP = GATHER_CYCLES + APPLY_LATENCY + SCATTER_CYCLES + TILE_TURNAROUND
 TWIDDLE_LOOP = GATHER_CYCLES + TWIDDLE_LATENCY + SCATTER_CYCLES + TILE_TURNAROUND
 PANEL_SWITCH = 16
 
+# Pass 2 runs the last step of a panel at smo_demap's pace and the other steps of the next panel between its
+# operations, four vectors at a time, because the next panel can only fill the words that the last step frees.
+GROUP_VECTORS = {1: 16, 2: 4}
+
 # Tile buffers: two channel RAMs and three IQ RAMs, each 32 words of eight samples
 TILE_WORDS = 2 * 32 + 3 * 32
 WORD_SAMPLES = 8
@@ -218,7 +222,10 @@ class Pass:
     def panel(self, count, m1, m2, llr_bytes, latency):
         array = count * self.vector_cycles
         loops = [STAGE_LOOP] * len(leaves(self.plan)) + [TWIDDLE_LOOP] * (len(self.steps) - len(leaves(self.plan)))
-        bubbles = sum(max(0, loop - count * cycles) for loop, cycles in zip(loops, self.steps))
+        bubbles = 0
+        for first in range(0, count, GROUP_VECTORS[self.number]):
+            group = min(GROUP_VECTORS[self.number], count - first)
+            bubbles += sum(max(0, loop - group * cycles) for loop, cycles in zip(loops, self.steps))
         column_groups = math.ceil(m1 / PANEL_WIDTH)
         if self.number == 1:
             read_beats = m2
