@@ -210,7 +210,8 @@ Each panel of pass 1 carries one block-floating-point exponent per column group 
 the column groups of a row to one exponent as it fills. The rounding steps are every product and every twiddle
 step, and each rounds to 16 bits. The exponent rule and the bits are those of :doc:`../arithmetic`. Note that
 the scatter register sees a whole vector's results before it writes any back, so an exponent per vector and step
-is possible without an extra cycle.
+costs no cycle. It does cost width, because the scatter register must then hold the sums before rounding (about
+2 Kibit more at 24 bits a part).
 
 Twiddle pipeline
 ----------------
@@ -347,7 +348,12 @@ Open risks
 * The margin is 6,764 cycles (2.8%). Phase 1 is 73% of the job, so each cycle per PRB above the model's 630 costs
   270.
 * About 35 Kibit of new flops, and eight rotation lanes, have no synthesis figure yet.
-* A twiddle step as a ``WHITEN`` with a complex column operand has not been tried on the array's RTL.
+* A twiddle step as a ``WHITEN`` with a complex column operand has not been tried on the array's RTL. It
+  inherits the whitening's rounding by 15 bits, so an arithmetic that rounds twiddle products by another shift
+  needs that shift added to the array's whitening output.
 * The arithmetic specification must follow the plans of the table, with a rounding after every product and
-  twiddle step. A short IDFT of more than 16 points cannot run as one exact product on this array, because its
-  blocks do not fit the four weight registers and the row accumulator has no path for partial sums.
+  twiddle step. Every split of M = 3240 has a factor above 32, and a product of more than 32 points cannot run
+  as one exact matrix product at a useful rate on this array: each group of eight outputs accumulates over more
+  than four words, so its blocks do not fit the four weight registers and would be reloaded for every vector.
+  Products of 17 to 32 points could run exactly with the registers reloaded for every output group of a panel,
+  which the model does not use, because the weights of a pass would then no longer stay in the array.
