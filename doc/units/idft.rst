@@ -21,7 +21,7 @@ on the phase-1 data.
 Phase 2 starts once the job's PRB stream has ended, and it runs pass 1 over every data symbol of the UE before it
 starts pass 2. Running the passes in that order keeps each pass's weights in the array for the whole pass, and it
 means the ordering rule costs a wait only once: by the time pass 2 reads symbol s, the pass-1 writes of s went
-out eleven symbols earlier and have long had their responses. The rule is kept per symbol. The write DMA uses
+out eleven symbol passes earlier and have long had their responses. The rule is kept per symbol. The write DMA uses
 one AXI ID, so responses return in order, and smo_idft records the write count at the last write of each symbol
 and lets smo_rd_dma read that symbol's data once the response count has reached it. Phase 1 is fenced the same
 way, so pass 1 of symbol 0 waits for the response of the last PRB's symbol-0 write and no longer.
