@@ -311,7 +311,8 @@ Descriptor
    * - 0x3C
      - mode
      - u8
-     - bits 1:0 job type (0 detection, 1 precoding), bit 2 SSOR, bits 6:4 SSOR sweeps (1 to 4); bits 3 and 7 ignored
+     - bits 1:0 job type (0 detection, 1 precoding, 2 detection with transform precoding), bit 2 SSOR, bits 6:4
+       SSOR sweeps (1 to 4); bits 3 and 7 ignored
    * - 0x3D
      - omega
      - u8
@@ -335,8 +336,9 @@ Tables and data
      - 0x0 first_prb u16, 0x2 prb_count u16, 0x4 n_ue u8, 0x5 to 0x7 reserved, 0x8 to 0xF ue[0..7] u8 (UE
        indices). Entry g is at ``group_base + 16g``.
    * - UE entry, 16 B
-     - 0x0 llr_base u64, 0x8 prb_total u16, 0xA n_layers u8, 0xB reserved, 0xC qm u32 where bits 4v+3:4v hold
-       Qm of layer v (2 QPSK, 4 16-QAM, 6 64-QAM, 8 256-QAM). Entry u is at ``ue_base + 16u``.
+     - 0x0 llr_base u64, 0x8 prb_total u16, 0xA n_layers u8, 0xB tp u8, 0xC qm u32 where bits 4v+3:4v hold
+       Qm of layer v (2 QPSK, 4 16-QAM, 6 64-QAM, 8 256-QAM, and 1 pi/2-BPSK in TP jobs). Entry u is at
+       ``ue_base + 16u``. Only TP jobs read ``tp``, and every other job type treats it as reserved.
    * - Noise table, 128 B
      - 32 u32 values, port p at ``noise_base + 4p``, noise variance in IQ LSB squared
    * - Channel estimates
@@ -464,7 +466,7 @@ rules fail within one of those four steps, any of them may be reported.
    * - 16
      - no data symbol: ``symbol_mask[13:0]`` is zero
    * - 17
-     - job type 2 or 3
+     - job type 3, and job type 2 in releases before 1.1
    * - 18
      - precoding job whose alpha is not a binary32 from 1 to below 2^64 (sign set, or exponent field below 127 or
        above 190, which takes in zero, subnormal, infinite and NaN values)
@@ -523,10 +525,10 @@ Completion status
      - A read of the descriptor, UE table or group table (either pass) returned an error
    * - 3
      - READ_ERROR
-     - A read of the noise table, channel estimates, IQ samples or layer symbols returned an error
+     - A read of the noise table, channel estimates, IQ samples, layer symbols or scratch area returned an error
    * - 4
      - WRITE_ERROR
-     - An LLR, report or grid write returned an error
+     - An LLR, report, grid or scratch write returned an error
    * - 5
      - UNSUPPORTED
      - The build lacks the unit for the job; detail 1 precoding (detail 2 is no longer used)
@@ -633,6 +635,181 @@ order starts its first PRB only after that job has been reported done, that is a
 The array, the sequencer and the write DMA therefore never hold work of both directions, and each job gets the
 results it would get alone. The change of direction costs about one PRB's apply and one write-response latency.
 
+Transform-precoded detection jobs
+---------------------------------
+
+A detection job of job type 2 (a TP job) may hold UEs that were sent with transform precoding (DFT-s-OFDM). Such
+a TP UE has one layer on one contiguous run of ``N`` PRBs, so ``M = 12N`` subcarriers, and its modulation
+symbols were spread by an M-point DFT before resource mapping. We detect it in two phases. In phase 1 the TP
+layer is equalized per subcarrier in the ordinary PRB-major flow, beside any other UE's layers in the same PRBs,
+and the biased MMSE estimates are written to the UE's scratch area in memory instead of going to the demapper.
+When the job's PRB stream has ended, phase 2 takes the M-point IDFT of each data symbol on the array, in two
+passes through the scratch area, and demaps the time-domain values into the UE's LLR buffer. :doc:`arithmetic`
+gives both phases bit for bit. TP jobs run in exact and in SSOR mode, in both builds. UEs without the TP flag
+are detected exactly as in a type 0 job.
+
+Transform precoding is part of release 1.1, which reads RELEASE_MINOR 1 in BUILD, so the uplink build reads
+0x00010100 and the precoder build 0x00010101. Releases 1.0 and 1.0.1 complete a job of type 2 with status
+DESC_ERROR and detail 17 after reading its descriptor, and read no table, as for job type 3. A job of type 0 or 1
+reads neither ``tp`` nor the scratch entry, so a job written for release 1.0 runs on release 1.1 exactly as on
+1.0, whatever its reserved bytes hold.
+
+Fields
+~~~~~~
+
+A TP job uses the descriptor and tables of a detection job with these additions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Field
+     - Use in a TP job
+   * - mode bits 1:0
+     - 2. The SSOR bit, sweeps and omega have their detection meaning
+   * - UE entry 0xB, ``tp``
+     - Bit 0 set makes the UE a TP UE. Bits 7:1 are ignored
+   * - UE entry 0xC, ``qm``
+     - Bits 3:0 of a TP UE take 1 for pi/2-BPSK or 2, 4, 6, 8 as for any layer. Code 1 is allowed on no other UE
+   * - Scratch entry
+     - Entry ``n_ues`` of the UE table, the 16 bytes after the last UE entry: 0x0 ``scratch_base`` u64 (bits 5:0
+       ignored), 0x8 ``scratch_size`` u32 in bytes, 0xC to 0xF reserved
+
+The UE table of a TP job is read as ``ceil((n_ues + 1)/4)`` beats, so the scratch entry is fetched and checked
+with it. A TP job with no TP UE reads the scratch entry, ignores it, and gives the same reads of data, writes,
+reports and completion entry as the same job with type 0.
+
+Scratch area
+~~~~~~~~~~~~
+
+Each TP UE gets its own area, and the areas follow each other from ``scratch_base`` in UE order with no gap.
+With ``L`` the number of data symbols of the job and ``N_u`` the prb_total of TP UE u, a row of the area holds
+one data symbol of the UE and takes
+
+``R_u = 64 * ceil(3 * N_u / 4)`` bytes,
+
+which is its ``12 N_u`` samples of 4 bytes rounded up to whole 64-byte beats. The area of UE u takes
+``S_u = 2 * L * R_u`` bytes and starts at ``scratch_base`` plus the ``S`` of every TP UE before u. Its first half
+is the phase-1 area and its second half the intermediate area.
+
+The phase-1 area holds the estimate of allocation subcarrier k (0 to M-1, the UE's PRBs in ascending order with
+12 subcarriers each) in data symbol l at ``area + l * R_u + 4k``, as int16 I followed by int16 Q. Every sample of
+it is written once, an erased PRB's samples as zero, and after a job that completes OK it holds exactly the
+phase-1 words of :doc:`arithmetic`. The bytes from ``4M`` to ``R_u`` of each row are never written. The
+intermediate area holds the first pass's output, in a layout that is the block's own and not part of this
+interface. Software must not rely on anything in the intermediate area, or in the padding at the end of the
+rows, after the job.
+
+For example, one TP UE over 270 PRBs with 12 data symbols has ``M = 3240``, ``R = 12,992`` bytes and
+``S = 311,808`` bytes, of which the phase-1 area writes 155,520. A UE of 5 PRBs in the same job has ``M = 60``,
+``R = 256`` and ``S = 6,144``.
+
+The block checks that the areas fit within ``scratch_size`` (rule 24). It does not check that they avoid the
+job's other buffers, and an overlap gives results that are not specified.
+
+Validation
+~~~~~~~~~~
+
+A TP job is checked in the steps of a detection job. Rule 11 admits code 1 in bits 3:0 of a TP UE's qm, and the
+rules below are added. Rules 21 to 24 belong to the UE table step and rule 25 to the group table step, and like
+every rule they give DESC_ERROR with the rule as detail before anything else is read or written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Detail
+     - Rule that failed
+   * - 21
+     - a TP UE whose n_layers is not 1
+   * - 22
+     - a UE without the TP flag that has code 1 (pi/2-BPSK) in the qm of a layer below its n_layers
+   * - 23
+     - a TP UE whose prb_total is not of the form ``2^a 3^b 5^c``
+   * - 24
+     - a TP UE with no scratch area, that is one whose area would end beyond ``scratch_base + scratch_size``
+   * - 25
+     - a group that lists a TP UE whose PRBs do not continue the UE's run, that is one whose first_prb differs
+       from ``first_prb + prb_count`` of the previous group that lists the same UE
+
+The 53 sizes that pass rule 23 are 1, 2, 3, 4, 5, 6, 8, 9, 10, 12, 15, 16, 18, 20, 24, 25, 27, 30, 32, 36, 40,
+45, 48, 50, 54, 60, 64, 72, 75, 80, 81, 90, 96, 100, 108, 120, 125, 128, 135, 144, 150, 160, 162, 180, 192, 200,
+216, 225, 240, 243, 250, 256 and 270 PRBs. Rules 12 and 25 together make the UE's groups one run of exactly
+``prb_total`` PRBs, and a TP UE may share each of its groups with other UEs' layers up to the limit of rule 9.
+
+Order of work
+~~~~~~~~~~~~~
+
+Phase 1 is the job's ordinary PRB stream. For each PRB and data symbol, the 12 estimates of the TP layer are a
+run of 48 bytes at ``area + l * R_u + 48j``, where j is the PRB's place in the UE's run. Like an LLR run it is
+written by its own bursts with only its bytes strobed, split at 4 KiB boundaries, and runs may be issued in any
+order.
+
+Phase 2 takes its place in the read stream after the IQ samples of the job's last PRB. It runs once per TP UE in
+UE order, and for each UE it takes every data symbol through both passes. Phase 2 reads and writes the scratch
+area in whole 64-byte beats, with every byte strobed on its writes to the intermediate area. Its reads obey
+these rules, which a memory that checks them can verify:
+
+* A beat of the scratch area is read only after every write the job has issued to any byte of that beat has its
+  response. The reads of the phase-1 area therefore follow the responses of the phase-1 writes, and the second
+  pass's reads follow the responses of the first pass's writes.
+* No channel or IQ read of any later job is issued before the AR of phase 2's last scratch read. The
+  descriptors and tables of later jobs are still fetched meanwhile.
+
+Phase 2 holds the array from its first pass to its last, so the next job's first PRB waits for it. The pass-1
+reads of a phase-1 row take in its padding bytes, whose values are ignored.
+
+The LLRs of a TP UE are written in phase 2 as runs of consecutive time samples, in any order, each run by its own
+bursts with only its bytes strobed. A TP job completes when all of its LLR, scratch and report writes have their
+responses, and ``llr_bytes`` counts its LLR bytes but not the scratch bytes.
+
+LLR order of a TP UE
+~~~~~~~~~~~~~~~~~~~~
+
+The formula of the LLR order holds with k read as the time index n of the IDFT's output (0 to M-1) and with
+``B_u = Qm``, so the Qm LLRs of sample n in data symbol l are the bytes from ``llr_base + (l * M + n) * Qm`` on,
+in the bit order of TS 38.211 section 5.1. A pi/2-BPSK UE has ``Qm = 1`` and one byte per sample. Each of the
+``M * L * Qm`` bytes is written once and no other byte of the buffer is written.
+
+Report record of a TP UE
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The TP UE's one layer has its record at the usual place. Its fields describe the time-domain symbols:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Value for a TP UE
+   * - sinr
+     - The SINR after the IDFT, one value for the UE computed from all N PRBs (not a mean of per-PRB SINRs)
+   * - mse
+     - The mean squared error of the hard decisions on the time-domain values, relative to unit symbol energy
+   * - re_count
+     - ``M * L`` when the UE's beta is nonzero, else 0
+   * - prb_count
+     - The number of the UE's PRBs in which the TP layer was not erased
+
+A TP UE whose PRBs are all erased gets LLRs of zero and a record of zeros. :doc:`arithmetic` defines the values.
+
+Errors and reset
+~~~~~~~~~~~~~~~~
+
+A read error anywhere in a TP job (noise table, channel, IQ or scratch) cancels the job's phase 2. When it comes
+before phase 2 has started, phase 2 reads and writes nothing, so no LLR of a TP UE is written. On a scratch read
+in phase 2 the block issues no further read, the writes already issued complete, and bytes of a TP UE's buffer
+that are written hold the values they would have had without the error (which bytes are written is not
+specified). In both cases the job completes with READ_ERROR. When the job writes its reports, every TP UE's
+record has sinr, mse and re_count zero and ``prb_count`` as far as it was counted, and the other UEs' records
+are as for any detection job with a read error. The next job is unaffected.
+
+A write error on a scratch write lets the job run to its end, and it completes with WRITE_ERROR. Every LLR byte is
+still written once, but the LLRs and the record of the TP UE whose scratch write failed are not specified.
+
+A reset during phase 2 acts as at any other time. The block must be reset together with the fabric or when idle,
+the job is lost without a completion entry, and the scratch areas and LLR buffers hold whatever was written.
+
 Test memory
 -----------
 
@@ -651,3 +828,6 @@ target that measured them are in the README.
 A full-slot precoding job (273 PRBs, one group of 8 layers, all 14 symbols) completes within 240,000 cycles of its
 doorbell against the test memory. Its transposed apply alone takes 183,456 array cycles, four for each subcarrier,
 so the weights of a PRB must be formed while the PRB before it is applied.
+
+A full-carrier TP job (one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode) completes within
+240,000 cycles of its doorbell against the test memory.
