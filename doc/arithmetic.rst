@@ -1,9 +1,9 @@
 Arithmetic
 ==========
 
-This is the bit-exact arithmetic of a detection job in exact mode. It is part of the interface specification: the
-reference model in dv/model/ computes the same values from this text, and the LLRs the block writes must equal the
-model's. The factorization step and the report arithmetic are given in full in :doc:`ldl`.
+This is the bit-exact arithmetic of a detection job in exact mode, and in its last section that of
+transform precoding in both modes. It is part of the interface specification: the reference model in dv/model/
+computes the same values from this text, and the LLRs the block writes must equal the model's. The factorization step and the report arithmetic are given in full in :doc:`ldl`.
 
 Notation
 --------
@@ -183,3 +183,264 @@ column, whose ``U`` is only the error of ``recip``) gives no sample and adds not
 ``q_I^2 + q_Q^2``. A sample of 1024 corresponds to an error
 of ``d_Q`` on both axes. The report's mse of a layer is ``(sum of samples) * d_Q^2 / (1024 * re_count)``, computed
 as :doc:`ldl` states.
+
+Transform precoding
+-------------------
+
+A TP UE (:doc:`interface`, transform-precoded detection jobs) is detected in two phases. Phase 1 equalizes its
+layer per subcarrier at a fixed scale and stores the estimates as 16-bit words. Phase 2 takes the IDFT of each data
+symbol in two passes, with block-floating-point exponents between them, and hands the time-domain values to the
+demapper with the UE's own lambda and beta, which come from the mean of the per-PRB statistics over the UE's N PRBs.
+Everything below is bit-exact unless it says otherwise, and ``fp``, ``recip``, ``RSQRT`` and the per-modulation
+constants are those of :doc:`ldl`. pi/2-BPSK uses the QPSK constants throughout.
+
+Phase 1
+~~~~~~~
+
+The TP layer's row of M is formed like any other row, except that the scale ``T1 = 2^13`` (binary32 0x46000000)
+takes the place of ``lambda_i``. In exact mode that means ``M = diag(lambda) A^-1`` with ``lambda_i = T1`` for the
+TP row, and in SSOR mode ``c_i = fp(T1 * rf_i)``. Because T1 is a power of two and the same for every TP UE, PRB
+and job, the apply then delivers ``x_i`` close to ``2^13 (mu s + e)``, the biased MMSE estimate at a scale where a
+symbol of unit energy has magnitude 2^13. The beta of the TP row is not used, and the LLR-scale cap does not apply
+to T1. The phase-1 word of the sample is ``sat_16(x_i)`` for I and Q.
+
+For example, with a noise-free channel and ``mu`` close to 1 the 16-QAM point ``(3 + 3j)/sqrt(10)`` is stored as
+about (7772, 7772) and the largest 256-QAM point ``(15 + 15j)/sqrt(170)`` as about (9424, 9424). The estimate has a
+mean energy of ``mu`` at most, so a part reaches the limit of 32767 only at four times the unit magnitude.
+
+Because every entry of the TP row is at most 2^13 in magnitude and its diagonal at least ``2^13 / A_ii``, its row
+exponent ``em_i`` lies from 1 to 52 and ``S_i`` from -18 to 112, which the fields of :doc:`ldl` and the sequencer
+hold.
+
+A PRB in which the TP layer is erased (by an unreliable pivot, by the gain cap, or by the gain or noise test of SSOR
+mode) writes zero words, because T1 does not pass through the ``lambda = 0`` that zeroes other erased rows. The
+erased PRB still counts in the mean below, with ``a(p) = 1`` in exact mode and ``g(p) = v(p) = 0`` in SSOR mode.
+
+Scalars of a TP UE
+~~~~~~~~~~~~~~~~~~
+
+Each PRB p of the UE gives one statistic: in exact mode ``a(p) = a_i`` of :doc:`ldl`, and in SSOR mode ``g(p) = g_i``
+and ``v(p) = v_i`` of :doc:`ssor`. The block sums them in binary32 in ascending PRB order, starting from +0, over
+all N PRBs of the UE:
+
+================ ============================================================================================
+sum              term for each PRB
+================ ============================================================================================
+``asum``         exact mode, ``fp(asum + a(p))``, with ``a(p) = 1.0`` for an erased PRB
+``gsum``         SSOR mode, ``fp(gsum + g(p))``, with 0 for an erased PRB
+``qsum``         SSOR mode, ``fp(qsum + fp(g(p) * g(p)))``, with 0 for an erased PRB
+``vsum``         SSOR mode, ``fp(vsum + v(p))``, with 0 for an erased PRB
+================ ============================================================================================
+
+Once the UE's last PRB is in, the scalars follow in this order, with ``rN = recip(fp(N))`` and
+``s = llr_scale / 256``:
+
+================ ==============================================================================================
+value            exact mode
+================ ==============================================================================================
+``abar``         ``min(fp(asum * rN), 1.0)``
+``mubar``        ``fp(1.0 - abar)``
+``ra``           ``recip(abar)``
+``SINR_TP``      ``fp(mubar * ra)``
+``k``            ``fp(c_Q * s)``
+``lambda_TP``    ``fp(k * ra)``
+================ ==============================================================================================
+
+================ ==============================================================================================
+value            SSOR mode
+================ ==============================================================================================
+``mubar``        ``fp(gsum * rN)``
+``spread``       ``max(0, fp(fp(qsum * rN) - fp(mubar * mubar)))``
+``npi``          ``fp(fp(vsum * rN) + spread)``
+``gr``           ``fp(mubar * recip(npi))``
+``SINR_TP``      ``fp(mubar * gr)``
+``k``            ``fp(c_Q * s)``
+``lambda_TP``    ``fp(k * gr)``
+================ ==============================================================================================
+
+In exact mode the mean of the time-domain estimate is ``mubar s`` and its error has the variance
+``abar * mubar``, so the SINR is ``mubar / abar``. The mean ``abar`` is a sum of positive terms and keeps its
+relative precision at high SINR, and ``mubar`` is taken from it. The reverse, ``abar`` as one minus a mean gain,
+would lose every digit of ``abar`` at 30 dB. The clamp of ``abar`` at 1 only catches the rounding of ``rN`` when
+every PRB is erased. In SSOR mode the PRBs' unequal gains spread part of the signal over the other time samples,
+and ``spread``, the variance of ``g(p)`` over the PRBs, adds it to the noise and interference. We evaluate it as
+the mean square less the squared mean, which is the one order that needs no second pass over the PRBs. Its
+cancellation costs an absolute error of about 2^-24, far below ``v`` at the specification's SINRs, and the clamp
+keeps a rounding below zero out. For the exact inverse the SSOR formulas give the exact-mode values.
+
+``lambda_TP`` is capped by the LLR-scale cap of the modulation (pi/2-BPSK takes the QPSK constant), exactly as a
+detection layer's ``lambda_i``, and the capped value is used from here on. The breakpoint spacing is then
+``beta_TP = min(2^18 - 1, round_half_up(fp(fp(lambda_TP * mubar) * e_Q)))``.
+
+The IDFT's own scale is folded into the twiddles, so the block needs no multiply after the last pass. With
+``KINV = 0x3F1B74EE`` (0.60725296, the binary32 value nearest to the inverse gain of the rotation below)
+
+#. ``lam_m = fp(lambda_TP * RSQRT(fp(M)))``, which is lambda over the ``sqrt(M)`` of the orthonormal IDFT,
+#. ``lam_c = fp(lam_m * KINV)``,
+#. with ``p`` the unbiased exponent of ``lam_c``, ``x0 = floor(lam_c * 2^(12 - p) + 1/2)`` and ``eL = 12 - p``.
+   When that gives 2^13, ``x0 = 2^12`` and ``eL = 11 - p``. A ``lam_c`` of +0 gives ``x0 = 0`` and ``eL = 0``.
+
+``x0`` lies in [2^12, 2^13) and ``lam_c = x0 * 2^-eL`` up to rounding.
+
+A worked case in exact mode, 256-QAM, ``llr_scale`` 4096 and ``N = 100``, where 10 PRBs are erased and the other
+90 have ``a(p) = 0.001`` (binary32 0x3A83126F): ``asum = 10.0900364`` (0x412170CA), ``rN = 0.00999998488``,
+``abar = 0.10090021`` (0x3DCEA4C5), ``mubar = 0.899099767``, ``SINR_TP = 8.91077995`` (9.50 dB),
+``lambda_TP = 48.6478157`` (0x4242975D, below the cap), ``beta_TP = 7``, ``lam_m = 1.40433562``,
+``lam_c = 0.852786958``, ``x0 = 6986`` and ``eL = 13``. Counting the erased PRBs as ``a(p) = 0`` would have
+reported 30 dB for this UE and a lambda about 100 times too large.
+
+IDFT
+~~~~
+
+We write ``cis(a)`` for the unit complex number ``(cos a, sin a)``. Phase 2 computes, for each data symbol of the
+UE,
+
+``X(n) = sum over k of q(k) * cis(2 pi n k / M)``, for n = 0 to M-1,
+
+from the phase-1 words ``q(k)``, with two passes over ``M = M1 * M2`` (both factors at most 64). We write the
+frequency index as ``k = k1 + M1 k2`` and the time index as ``n = M2 n1 + n2``, with ``k1, n1 < M1`` and
+``k2, n2 < M2``. Then ``cis(2 pi n k / M)`` is the product of ``cis(2 pi n2 k2 / M2)``, the twiddle
+``cis(2 pi n2 k1 / M)`` and ``cis(2 pi n1 k1 / M1)``. The first pass takes M1 IDFTs of length M2 over the
+inputs of stride M1 and multiplies by the twiddles, and the second pass takes M2 IDFTs of length M1.
+
+M1 is the largest divisor of M that is at most 64, and ``M2 = M / M1``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - M1
+     - N (M2 in parentheses)
+   * - 12
+     - 1 (1)
+   * - 24
+     - 2 (1)
+   * - 36
+     - 3 (1), 6 (2)
+   * - 48
+     - 4 (1), 8 (2), 12 (3), 24 (6)
+   * - 54
+     - 9 (2), 18 (4), 27 (6), 36 (8), 54 (12), 72 (16), 81 (18), 108 (24), 162 (36), 216 (48), 243 (54)
+   * - 60
+     - 5 (1), 10 (2), 15 (3), 20 (4), 25 (5), 30 (6), 40 (8), 45 (9), 50 (10), 60 (12), 75 (15), 90 (18),
+       100 (20), 120 (24), 125 (25), 135 (27), 150 (30), 180 (36), 200 (40), 225 (45), 250 (50), 270 (54)
+   * - 64
+     - 16 (3), 32 (6), 48 (9), 64 (12), 80 (15), 96 (18), 128 (24), 144 (27), 160 (30), 192 (36), 240 (45),
+       256 (48)
+
+Each short IDFT of length r (r is M1 or M2) is one exact matrix product with the coefficients
+``C_r(t) = (floor(2^14 cos(2 pi t / r) + 1/2), floor(2^14 sin(2 pi t / r) + 1/2))`` for ``t = 0 .. r-1``, the entry
+of output n and input k being ``C_r(n k mod r)``. The coefficients are rounded from the exact cosine and sine, so
+``C_r(0) = (16384, 0)`` and, for r divisible by 4, ``C_r(r/4) = (0, 16384)``. Every product is a complex product of
+16-bit integers, and a sum of up to 64 of them fits in 40 bits exactly.
+
+First pass
+~~~~~~~~~~
+
+For each ``k1``:
+
+#. ``u(k1, n2) = sum over k2 of C_M2(n2 k2 mod M2) * q(k1 + M1 k2)``, exact.
+#. The exponent of this short IDFT is ``f(k1) = max(0, P - 14)``, where P is the bit length of the largest
+   magnitude among the I and Q parts of ``u(k1, n2)`` over all n2 (the bit length of 0 is 0).
+#. ``v(k1, n2) = rnd(u(k1, n2), f(k1))``, part by part. Its parts lie within ``[-2^14, 2^14]``.
+#. ``w(k1, n2) = sat_16(rnd(v(k1, n2) * TW(n2 k1 mod M), 14))``, with the exact complex product and the twiddle
+   ``TW`` below.
+
+``w`` is what the first pass writes to the intermediate area, and ``f(k1)`` stays in the block. ``u`` is below 2^36 in each
+part, so ``f`` lies from 0 to 22. The twiddle has a magnitude below 2^14, so
+``w`` never saturates, and the ``sat_16`` only states the word width.
+
+Second pass
+~~~~~~~~~~~
+
+With ``fmax`` the largest ``f(k1)`` of the symbol, for each ``n2``:
+
+#. ``v2(k1) = rnd(w(k1, n2), fmax - f(k1))`` for every k1, part by part, which aligns the short IDFTs of the first
+   pass on one exponent.
+#. ``acc(n1) = sum over k1 of C_M1(n1 k1 mod M1) * v2(k1)``, exact.
+#. With ``S = 27 + eL - fmax``, the time-domain value of sample ``n = M2 n1 + n2`` is
+   ``x(n) = sat_18(rnd(acc(n1), S))`` for ``S >= 0`` and ``sat_18(acc(n1) * 2^-S)`` otherwise, for I and Q.
+
+Then ``x(n)`` approximates ``lambda_TP`` times the orthonormal IDFT of the estimates, ``lambda_TP (mubar s(n) +
+e(n))`` in LLR LSBs, and it takes the place of ``x_i`` in the LLRs and EVM below. To see where S comes from,
+``q`` carries 2^13, each coefficient table 2^14, the first pass's rounding by 14 takes one 2^14 off again, the
+twiddle carries ``lam_m * 2^eL``, and the exponents put back ``2^fmax``. With the cap in place S lies from 4 to 56.
+
+For the first example of the table, ``N = 1`` gives ``M1 = 12`` and ``M2 = 1``, so the first pass is the identity
+at the scale of ``C_1(0) = 16384`` followed by the twiddle of index 0, and the second pass is one 12-point IDFT.
+
+Twiddle generator
+~~~~~~~~~~~~~~~~~
+
+The twiddle ``TW(j)`` for the phase index ``j = n2 k1 mod M`` is about ``lam_m * 2^eL * cis(2 pi j / M)``. The
+block keeps j as an exact integer below M. Stepping k1 adds n2 and subtracts M when the sum
+reaches M, so no multiply or divide is needed.
+
+The quarter turns are taken off first, by comparing ``8j`` with odd multiples of M:
+
+============================  =====  ==============
+range                         h      r
+============================  =====  ==============
+``8j < M``                    0      ``j``
+``M <= 8j < 3M``              1      ``j - M/4``
+``3M <= 8j < 5M``             2      ``j - M/2``
+``5M <= 8j < 7M``             3      ``j - 3M/4``
+``8j >= 7M``                  0      ``j - M``
+============================  =====  ==============
+
+M is a multiple of 12, so ``M/4`` is an integer and ``r`` lies in ``[-M/8, M/8)``.
+
+The rotation then turns ``(x0, 0)`` by ``2 pi r / M`` in 16 shift-and-add steps. The angle is held in units of
+``2^-16 / M`` of a turn. The step angles are ``alpha_i = rnd(M * t_i, 16)`` for ``i = 0 .. 15``, with the
+constants ``t_i = floor(2^32 atan(2^-i) / (2 pi) + 1/2)``:
+
+==========  ===========  ===========  ===========  ===========  ===========  ===========  ===========  ===========
+i           0            1            2            3            4            5            6            7
+``t_i``     536870912    316933406    167458907    85004756     42667331     21354465     10679838     5340245
+i           8            9            10           11           12           13           14           15
+``t_i``     2670163      1335087      667544       333772       166886       83443        41722        20861
+==========  ===========  ===========  ===========  ===========  ===========  ===========  ===========  ===========
+
+``alpha_i`` is formed once per UE, and ``M * t_i`` by shifts and adds of M's bits. The steps start from
+``X = 16 x0``, ``Y = 0`` and ``z = 2^16 r`` and, for ``i = 0 .. 15``, with ``d = 1`` when ``z >= 0`` and
+``d = -1`` otherwise, take
+
+``X' = X - d (Y >>> i)``, ``Y' = Y + d (X >>> i)``, ``z' = z - d alpha_i``,
+
+all from the values before the step, with ``>>>`` the arithmetic shift right. Then ``(tr, ti) = (rnd(X, 4),
+rnd(Y, 4))`` and the quarter turns follow exactly: ``h`` times ``(tr, ti) := (-ti, tr)``. That is ``TW(j)``.
+
+X and Y stay below ``16 * 1.6468 * x0 < 2^18`` in magnitude and are held in 20 bits, and ``z`` stays within
+``2^16 M / 8`` in magnitude and is held in 27 bits. The rotation's gain over the 16 steps is ``1.64676``, which ``KINV`` took out
+of ``x0`` in advance, so the twiddle's magnitude is ``lam_m * 2^eL`` to about 2^-14. The last step leaves an
+angle error of at most ``atan(2^-15)``.
+
+For example, ``M = 3240``, ``x0 = 6986`` and ``j = 1000`` give ``8j = 8000``, so ``h = 1`` and ``r = 190``, and
+``TW(1000) = (-4144, 10732)``. The exact value is ``11504.27 * cis(2 pi 1000/3240) = (-4143.58, 10732.14)``.
+``j = 0`` gives ``(11504, 0)`` and ``j = 810`` gives ``(0, 11504)``.
+
+LLRs and EVM of a TP UE
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A QAM TP UE takes the LLRs and the EVM sample of each time sample from ``x(n)`` and ``beta_TP`` by the rules of
+the sections LLRs and EVM samples above, and the report's ``mse`` and ``re_count`` come from those samples as for
+any layer.
+
+A pi/2-BPSK UE carries one bit b per sample, at ``(1, 1)/sqrt(2)`` for b = 0 and its negative for b = 1, turned by
+a quarter turn on every odd sample (TS 38.211 section 5.1.1). The codeword index of sample n in data symbol l is
+``l M + n`` and M is even, so the turn depends on n alone. With ``w = x_I + x_Q`` for even n and
+``w = x_Q - x_I`` for odd n, the LLR is ``sat(w)`` to ``[-127, 127]``, the sum of the two QPSK axis LLRs of the
+same bit. For the EVM sample the hard decision is b = 0 when ``w >= 0``, which gives the axis levels
+``(t_I, t_Q) = (1, 1)`` for even n and ``(-1, 1)`` for odd n, negated for b = 1. Then ``e2``, ``q`` and the sample
+``q_I^2 + q_Q^2`` follow the rule of the section EVM samples with ``beta_TP``, and ``dd_Q`` is QPSK's.
+
+For example, at an even n with ``x = (40, -25)`` the LLR is 15 and the decision is b = 0, while at an odd n the
+same x gives ``w = -65``, an LLR of -65 and b = 1 at the level ``(1, -1)``.
+
+Report of a TP UE
+~~~~~~~~~~~~~~~~~
+
+The record's ``sinr`` is ``SINR_TP``, and ``mse`` follows the report arithmetic of :doc:`ldl` over the EVM
+samples of the time-domain values. A UE with every PRB erased has ``abar = 1`` (or ``mubar = 0`` in SSOR mode), so
+its ``SINR_TP`` and ``beta_TP`` are +0, and its words and ``x(n)`` are zero, which gives zero LLRs and no EVM
+sample.
