@@ -292,82 +292,245 @@ reported 30 dB for this UE and a lambda about 100 times too large.
 IDFT
 ~~~~
 
-We write ``cis(a)`` for the unit complex number ``(cos a, sin a)``. Phase 2 computes, for each data symbol of the
-UE,
+We write ``cis(a)`` for the unit complex number ``(cos a, sin a)``. For each data symbol of the UE, phase 2
+computes
 
 ``X(n) = sum over k of q(k) * cis(2 pi n k / M)``, for n = 0 to M-1,
 
-from the phase-1 words ``q(k)``, with two passes over ``M = M1 * M2`` (both factors at most 64). We write the
-frequency index as ``k = k1 + M1 k2`` and the time index as ``n = M2 n1 + n2``, with ``k1, n1 < M1`` and
-``k2, n2 < M2``. Then ``cis(2 pi n k / M)`` is the product of ``cis(2 pi n2 k2 / M2)``, the twiddle
-``cis(2 pi n2 k1 / M)`` and ``cis(2 pi n1 k1 / M1)``. The first pass takes M1 IDFTs of length M2 over the
-inputs of stride M1 and multiplies by the twiddles, and the second pass takes M2 IDFTs of length M1.
+from the phase-1 words ``q(k)`` in two passes over ``M = M1 * M2``, both factors at most 64. The frequency index is
+``k = k1 + M1 k2`` and the time index ``n = M2 n1 + n2``, with ``k1, n1 < M1`` and ``k2, n2 < M2``, so that
+``cis(2 pi n k / M)`` is the product of ``cis(2 pi n2 k2 / M2)``, the twiddle ``cis(2 pi n2 k1 / M)`` and
+``cis(2 pi n1 k1 / M1)``. The first pass takes, for each k1, the M2-point IDFT of the vector ``q(k1 + M1 k2)``
+over k2 and multiplies it by the twiddles. The second pass takes, for each n2, the M1-point IDFT over k1. When
+``M2 = 1`` there is no first pass, and the one pass starts with the twiddle step of index 0. The split of each
+size is that of the scratch layout in :doc:`interface`, and the plans by which the passes compute their short
+IDFTs are in the table below.
 
-M1 is the largest divisor of M that is at most 64, and ``M2 = M / M1``:
+Plans
+~~~~~
+
+A pass transforms vectors of length P by a plan. A plan is a leaf, one product with the P-point coefficients
+(P at most 16), or a split of ``P = F S`` into an F-point plan and an S-point plan, written ``F x S`` when F and S
+are coprime and ``F * S`` otherwise. In the vector ``a`` of the split:
+
+* ``F * S`` (Cooley-Tukey) puts ``a(ks + S kf)`` into an F by S grid. The F-point plan transforms each column
+  (fixed ks) over kf, the twiddle step multiplies entry ``(nf, ks)`` by ``C_P(nf ks mod P)``, and the S-point
+  plan transforms each row (fixed nf) over ks. The result of row nf, column ns is output ``F ns + nf``.
+* ``F x S`` (prime factor) puts ``a((S kf + F ks) mod P)`` into the grid. The F-point plan transforms each column
+  and the S-point plan each row, with no twiddle. The result of row nf, column ns is output n with
+  ``n mod F = nf`` and ``n mod S = ns``.
+
+A chain such as ``3 x 4 x 5`` is a prime-factor split of every factor against the rest, and the grouping does not
+change the result. Parentheses give the grouping of ``*`` splits. The coefficients of a length r are
+``C_r(t) = (floor(2^14 cos(2 pi t / r) + 1/2), floor(2^14 sin(2 pi t / r) + 1/2))`` for ``t = 0 .. r-1``, rounded
+from the exact cosine and sine, and the leaf entry of output n and input k is ``C_r(n k mod r)``.
+
+A plan is carried out as a list of steps over the whole vector, in the order the splits define: the leaf products
+of one level over every column or row of the vector make one leaf step, and a twiddle of a ``*`` split makes one
+twiddle step. A step starts only when the one before it is complete for the whole vector.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 10 30 30
 
-   * - M1
-     - N (M2 in parentheses)
+   * - N
+     - first pass (M2 points)
+     - second pass (M1 points)
+   * - 1
+     - none
+     - 12
+   * - 2
+     - none
+     - 3 x 8
+   * - 3
+     - none
+     - 6 * 6
+   * - 4
+     - none
+     - 6 * 8
+   * - 5
+     - none
+     - 3 x 4 x 5
+   * - 6
+     - 6
+     - 12
+   * - 8
+     - 6
+     - 16
+   * - 9
+     - 12
+     - 9
+   * - 10
+     - 8
+     - 15
    * - 12
-     - 1 (1)
+     - 16
+     - 9
+   * - 15
+     - 15
+     - 12
+   * - 16
+     - 16
+     - 12
+   * - 18
+     - 3 x 8
+     - 9
+   * - 20
+     - 16
+     - 15
    * - 24
-     - 2 (1)
+     - 3 x 8
+     - 12
+   * - 25
+     - 5 x 6
+     - 10
+   * - 27
+     - 6 * 6
+     - 9
+   * - 30
+     - 15
+     - 3 x 8
+   * - 32
+     - 16
+     - 3 x 8
    * - 36
-     - 3 (1), 6 (2)
+     - 6 * 8
+     - 9
+   * - 40
+     - 16
+     - 5 x 6
+   * - 45
+     - 15
+     - 6 * 6
    * - 48
-     - 4 (1), 8 (2), 12 (3), 24 (6)
+     - 16
+     - 6 * 6
+   * - 50
+     - 15
+     - 5 x 8
    * - 54
-     - 9 (2), 18 (4), 27 (6), 36 (8), 54 (12), 72 (16), 81 (18), 108 (24), 162 (36), 216 (48), 243 (54)
+     - 3 x 8
+     - 3 * (3 * 3)
    * - 60
-     - 5 (1), 10 (2), 15 (3), 20 (4), 25 (5), 30 (6), 40 (8), 45 (9), 50 (10), 60 (12), 75 (15), 90 (18),
-       100 (20), 120 (24), 125 (25), 135 (27), 150 (30), 180 (36), 200 (40), 225 (45), 250 (50), 270 (54)
+     - 15
+     - 6 * 8
    * - 64
-     - 16 (3), 32 (6), 48 (9), 64 (12), 80 (15), 96 (18), 128 (24), 144 (27), 160 (30), 192 (36), 240 (45),
-       256 (48)
+     - 16
+     - 6 * 8
+   * - 72
+     - 3 x 8
+     - 6 * 6
+   * - 75
+     - 15
+     - 3 x 4 x 5
+   * - 80
+     - 16
+     - 3 x 4 x 5
+   * - 81
+     - 3 * (3 * 6)
+     - 3 * 6
+   * - 90
+     - 5 x 6
+     - 6 * 6
+   * - 96
+     - 3 x 8
+     - 6 * 8
+   * - 100
+     - 5 x 8
+     - 5 x 6
+   * - 108
+     - 6 * 6
+     - 6 * 6
+   * - 120
+     - 5 x 8
+     - 6 * 6
+   * - 125
+     - 3 x 4 x 5
+     - 5 * 5
+   * - 128
+     - 8 * 8
+     - 3 x 8
+   * - 135
+     - 5 x 6
+     - 3 * (3 * 6)
+   * - 144
+     - 6 * 8
+     - 6 * 6
+   * - 150
+     - 5 x 6
+     - 3 x 4 x 5
+   * - 160
+     - 5 x 8
+     - 6 * 8
+   * - 162
+     - 3 * (3 * 6)
+     - 6 * 6
+   * - 180
+     - 3 x 4 x 5
+     - 6 * 6
+   * - 192
+     - 8 * 8
+     - 6 * 6
+   * - 200
+     - 5 x 8
+     - 3 x 4 x 5
+   * - 216
+     - 6 * 8
+     - 3 * (3 * 6)
+   * - 225
+     - 3 * (3 x 5)
+     - 3 x 4 x 5
+   * - 240
+     - 6 * 8
+     - 3 x 4 x 5
+   * - 243
+     - 3 * (3 * 6)
+     - 3 * (3 * 6)
+   * - 250
+     - 3 x 4 x 5
+     - 2 x (5 * 5)
+   * - 256
+     - 8 * 8
+     - 6 * 8
+   * - 270
+     - 3 x 4 x 5
+     - 3 * (3 * 6)
 
-Each short IDFT of length r (r is M1 or M2) is one exact matrix product with the coefficients
-``C_r(t) = (floor(2^14 cos(2 pi t / r) + 1/2), floor(2^14 sin(2 pi t / r) + 1/2))`` for ``t = 0 .. r-1``, the entry
-of output n and input k being ``C_r(n k mod r)``. The coefficients are rounded from the exact cosine and sine, so
-``C_r(0) = (16384, 0)`` and, for r divisible by 4, ``C_r(r/4) = (0, 16384)``. Every product is a complex product of
-16-bit integers, and a sum of up to 64 of them fits in 40 bits exactly.
+Steps and exponents
+~~~~~~~~~~~~~~~~~~~
 
-First pass
-~~~~~~~~~~
+Every vector is held as 16-bit parts with an integer scale ``sigma``, which says that the stored value is
+``2^sigma`` times its exact value. The phase-1 words have ``sigma = 0``. The steps round as follows, all products
+being exact complex products of integers and all sums exact in 40 bits.
 
-For each ``k1``:
+* A leaf step of q points takes the bit length B of the largest magnitude among the I and Q parts of its input
+  vector (0 for a zero vector) and shifts by ``f = B + g_q``, where ``g_q`` is 2 for q = 2, 3 for q = 3 to 5, 4
+  for q = 6 to 11, and 5 for q = 12 to 16. Each output is ``rnd(u, f)`` of its exact sum u, part by part, and
+  ``sigma`` grows by ``14 - f``. The shift allows for the worst-case growth of the leaf, so no output part
+  exceeds 2^14 in magnitude and nothing saturates.
+* A twiddle step of a ``*`` split gives ``sat_16(rnd(v * C_P(t), 14))`` and leaves ``sigma`` unchanged.
+* The twiddle step of the first pass, after the plan, gives ``w(k1, n2) = sat_16(rnd(v * TW(n2 k1 mod M), 14))``
+  with the twiddle of the next section, and ``sigma`` grows by ``eL - 14``. Its values are the first pass's
+  output, which goes to the intermediate area, while its ``sigma(k1)`` stays in the block.
 
-#. ``u(k1, n2) = sum over k2 of C_M2(n2 k2 mod M2) * q(k1 + M1 k2)``, exact.
-#. The exponent of this short IDFT is ``f(k1) = max(0, P - 14)``, where P is the bit length of the largest
-   magnitude among the I and Q parts of ``u(k1, n2)`` over all n2 (the bit length of 0 is 0).
-#. ``v(k1, n2) = rnd(u(k1, n2), f(k1))``, part by part. Its parts lie within ``[-2^14, 2^14]``.
-#. ``w(k1, n2) = sat_16(rnd(v(k1, n2) * TW(n2 k1 mod M), 14))``, with the exact complex product and the twiddle
-   ``TW`` below.
+Neither kind of twiddle step can saturate, because every twiddle is below ``2^14 + 1`` in magnitude. ``sat_16``
+only names the word width.
 
-``w`` is what the first pass writes to the intermediate area, and ``f(k1)`` stays in the block. ``u`` is below 2^36 in each
-part, so ``f`` lies from 0 to 22. The twiddle has a magnitude below 2^14, so
-``w`` never saturates, and the ``sat_16`` only states the word width.
+The second pass aligns its inputs first. With ``smin`` the smallest ``sigma(k1)`` of the symbol, its input for
+``n2`` is ``rnd(w(k1, n2), sigma(k1) - smin)`` for every k1, with ``sigma = smin``. Its plan then runs as in the
+first pass, except that the last leaf step is not rounded. It gives the exact sums ``acc(n)`` for its outputs and
+adds 14 to ``sigma``. With ``S = sigma + 13`` of the vector, the time-domain value is
 
-Second pass
-~~~~~~~~~~~
+``x(n) = sat_18(rnd(acc(n), S))`` for ``S >= 0`` and ``sat_18(acc(n) * 2^-S)`` otherwise, for I and Q.
 
-With ``fmax`` the largest ``f(k1)`` of the symbol, for each ``n2``:
+``x(n)`` approximates ``lambda_TP`` times the orthonormal IDFT of the estimates, that is ``lambda_TP (mubar s(n) +
+e(n))`` in LLR LSBs, because ``q`` carries 2^13 and the twiddles carry ``lam_m``. It takes the place of ``x_i`` in
+the LLRs and EVM below. When ``M2 = 1`` the twiddle step of index 0 is applied to the phase-1 words as the first
+step of the one pass, and the pass then runs as a second pass with ``smin = eL - 14``.
 
-#. ``v2(k1) = rnd(w(k1, n2), fmax - f(k1))`` for every k1, part by part, which aligns the short IDFTs of the first
-   pass on one exponent.
-#. ``acc(n1) = sum over k1 of C_M1(n1 k1 mod M1) * v2(k1)``, exact.
-#. With ``S = 27 + eL - fmax``, the time-domain value of sample ``n = M2 n1 + n2`` is
-   ``x(n) = sat_18(rnd(acc(n1), S))`` for ``S >= 0`` and ``sat_18(acc(n1) * 2^-S)`` otherwise, for I and Q.
-
-Then ``x(n)`` approximates ``lambda_TP`` times the orthonormal IDFT of the estimates, ``lambda_TP (mubar s(n) +
-e(n))`` in LLR LSBs, and it takes the place of ``x_i`` in the LLRs and EVM below. To see where S comes from,
-``q`` carries 2^13, each coefficient table 2^14, the first pass's rounding by 14 takes one 2^14 off again, the
-twiddle carries ``lam_m * 2^eL``, and the exponents put back ``2^fmax``. With the cap in place S lies from 4 to 56.
-
-For the first example of the table, ``N = 1`` gives ``M1 = 12`` and ``M2 = 1``, so the first pass is the identity
-at the scale of ``C_1(0) = 16384`` followed by the twiddle of index 0, and the second pass is one 12-point IDFT.
+For example, a size whose passes are single leaves of M2 and M1 points has ``sigma(k1) = eL - f(k1)`` after the
+first pass, with ``f(k1) = B(k1) + g_M2``, and ends with ``S = 27 + eL - fmax``, where ``fmax`` is the largest
+``f(k1)`` of the symbol and the second pass rounds nothing before its output.
 
 Twiddle generator
 ~~~~~~~~~~~~~~~~~
@@ -411,8 +574,8 @@ all from the values before the step, with ``>>>`` the arithmetic shift right. Th
 rnd(Y, 4))`` and the quarter turns follow exactly: ``h`` times ``(tr, ti) := (-ti, tr)``. That is ``TW(j)``.
 
 X and Y stay below ``16 * 1.6468 * x0 < 2^18`` in magnitude and are held in 20 bits, and ``z`` stays within
-``2^16 M / 8`` in magnitude and is held in 27 bits. The rotation's gain over the 16 steps is ``1.64676``, which ``KINV`` took out
-of ``x0`` in advance, so the twiddle's magnitude is ``lam_m * 2^eL`` to about 2^-14. The last step leaves an
+``2^16 M / 8`` in magnitude and is held in 27 bits. The rotation's gain over the 16 steps is ``1.64676``, which
+``KINV`` took out of ``x0`` in advance, so the twiddle's magnitude is ``lam_m * 2^eL`` to about 2^-14. The last step leaves an
 angle error of at most ``atan(2^-15)``.
 
 For example, ``M = 3240``, ``x0 = 6986`` and ``j = 1000`` give ``8j = 8000``, so ``h = 1`` and ``r = 190``, and

@@ -682,27 +682,249 @@ reports and completion entry as the same job with type 0.
 Scratch area
 ~~~~~~~~~~~~
 
-Each TP UE gets its own area, and the areas follow each other from ``scratch_base`` in UE order with no gap.
-With ``L`` the number of data symbols of the job and ``N_u`` the prb_total of TP UE u, a row of the area holds
-one data symbol of the UE and takes
-
-``R_u = 64 * ceil(3 * N_u / 4)`` bytes,
-
-which is its ``12 N_u`` samples of 4 bytes rounded up to whole 64-byte beats. The area of UE u takes
-``S_u = 2 * L * R_u`` bytes and starts at ``scratch_base`` plus the ``S`` of every TP UE before u. Its first half
-is the phase-1 area and its second half the intermediate area.
+Each TP UE gets its own area, and the areas follow each other from ``scratch_base`` in UE order with no gap. Phase
+2 splits the UE's ``M = 12 N`` subcarriers as ``M = M1 * M2`` (table below) and writes the frequency index as
+``k = k1 + M1 k2`` with ``k1 < M1``. Sixteen consecutive k1 of one k2 make one 64-byte beat, so one data symbol
+takes ``H = 64 * M2 * ceil(M1 / 16)`` bytes, and the area of a UE in a job of ``L`` data symbols takes ``2 L H``
+bytes. It starts at ``scratch_base`` plus the ``2 L H`` of every TP UE before it. Its first half is the phase-1
+area and its second half the intermediate area.
 
 The phase-1 area holds the estimate of allocation subcarrier k (0 to M-1, the UE's PRBs in ascending order with
-12 subcarriers each) in data symbol l at ``area + l * R_u + 4k``, as int16 I followed by int16 Q. Every sample of
-it is written once, an erased PRB's samples as zero, and after a job that completes OK it holds exactly the
-phase-1 words of :doc:`arithmetic`. The bytes from ``4M`` to ``R_u`` of each row are never written. The
-intermediate area holds the first pass's output, in a layout that is the block's own and not part of this
-interface. Software must not rely on anything in the intermediate area, or in the padding at the end of the
-rows, after the job.
+12 subcarriers each) in data symbol l as int16 I followed by int16 Q at
 
-For example, one TP UE over 270 PRBs with 12 data symbols has ``M = 3240``, ``R = 12,992`` bytes and
-``S = 311,808`` bytes, of which the phase-1 area writes 155,520. A UE of 5 PRBs in the same job has ``M = 60``,
-``R = 256`` and ``S = 6,144``.
+``area + l * H + 64 * (M2 * floor(k1 / 16) + k2) + 4 * (k1 mod 16)``.
+
+Every sample of it is written once, an erased PRB's samples as zero, and after a job that completes OK it holds
+exactly the phase-1 words of :doc:`arithmetic`. The intermediate area holds the first pass's output ``w(k1, n2)``
+of data symbol l at the same offset from ``area + L * H + l * H``, with n2 in place of k2. It is written only when
+``M2 > 1``. The places of ``k1 >= M1`` in the last beat of each group of sixteen are never written. Software must
+not rely on the intermediate area or those places after the job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 20
+
+   * - N
+     - M1
+     - M2
+     - H (bytes)
+   * - 1
+     - 12
+     - 1
+     - 64
+   * - 2
+     - 24
+     - 1
+     - 128
+   * - 3
+     - 36
+     - 1
+     - 192
+   * - 4
+     - 48
+     - 1
+     - 192
+   * - 5
+     - 60
+     - 1
+     - 256
+   * - 6
+     - 12
+     - 6
+     - 384
+   * - 8
+     - 16
+     - 6
+     - 384
+   * - 9
+     - 9
+     - 12
+     - 768
+   * - 10
+     - 15
+     - 8
+     - 512
+   * - 12
+     - 9
+     - 16
+     - 1,024
+   * - 15
+     - 12
+     - 15
+     - 960
+   * - 16
+     - 12
+     - 16
+     - 1,024
+   * - 18
+     - 9
+     - 24
+     - 1,536
+   * - 20
+     - 15
+     - 16
+     - 1,024
+   * - 24
+     - 12
+     - 24
+     - 1,536
+   * - 25
+     - 10
+     - 30
+     - 1,920
+   * - 27
+     - 9
+     - 36
+     - 2,304
+   * - 30
+     - 24
+     - 15
+     - 1,920
+   * - 32
+     - 24
+     - 16
+     - 2,048
+   * - 36
+     - 9
+     - 48
+     - 3,072
+   * - 40
+     - 30
+     - 16
+     - 2,048
+   * - 45
+     - 36
+     - 15
+     - 2,880
+   * - 48
+     - 36
+     - 16
+     - 3,072
+   * - 50
+     - 40
+     - 15
+     - 2,880
+   * - 54
+     - 27
+     - 24
+     - 3,072
+   * - 60
+     - 48
+     - 15
+     - 2,880
+   * - 64
+     - 48
+     - 16
+     - 3,072
+   * - 72
+     - 36
+     - 24
+     - 4,608
+   * - 75
+     - 60
+     - 15
+     - 3,840
+   * - 80
+     - 60
+     - 16
+     - 4,096
+   * - 81
+     - 18
+     - 54
+     - 6,912
+   * - 90
+     - 36
+     - 30
+     - 5,760
+   * - 96
+     - 48
+     - 24
+     - 4,608
+   * - 100
+     - 30
+     - 40
+     - 5,120
+   * - 108
+     - 36
+     - 36
+     - 6,912
+   * - 120
+     - 36
+     - 40
+     - 7,680
+   * - 125
+     - 25
+     - 60
+     - 7,680
+   * - 128
+     - 24
+     - 64
+     - 8,192
+   * - 135
+     - 54
+     - 30
+     - 7,680
+   * - 144
+     - 36
+     - 48
+     - 9,216
+   * - 150
+     - 60
+     - 30
+     - 7,680
+   * - 160
+     - 48
+     - 40
+     - 7,680
+   * - 162
+     - 36
+     - 54
+     - 10,368
+   * - 180
+     - 36
+     - 60
+     - 11,520
+   * - 192
+     - 36
+     - 64
+     - 12,288
+   * - 200
+     - 60
+     - 40
+     - 10,240
+   * - 216
+     - 54
+     - 48
+     - 12,288
+   * - 225
+     - 60
+     - 45
+     - 11,520
+   * - 240
+     - 60
+     - 48
+     - 12,288
+   * - 243
+     - 54
+     - 54
+     - 13,824
+   * - 250
+     - 50
+     - 60
+     - 15,360
+   * - 256
+     - 48
+     - 64
+     - 12,288
+   * - 270
+     - 54
+     - 60
+     - 15,360
+
+For example, one TP UE over 270 PRBs with 12 data symbols has ``M1 = 54``, ``M2 = 60`` and ``H = 15,360`` bytes,
+so its area takes 368,640 bytes. Its sample ``k = 1000`` is ``k1 = 28``, ``k2 = 18``, in the beat
+``60 * 1 + 18 = 78`` of its row at byte ``4 * 12 = 48``. A UE of 5 PRBs in the same job has ``M1 = 60``,
+``M2 = 1`` and ``H = 256``, which is its row of 60 samples in natural order padded to four beats.
 
 The block checks that the areas fit within ``scratch_size`` (rule 24). It does not check that they avoid the
 job's other buffers, and an overlap gives results that are not specified.
@@ -740,10 +962,9 @@ The 53 sizes that pass rule 23 are 1, 2, 3, 4, 5, 6, 8, 9, 10, 12, 15, 16, 18, 2
 Order of work
 ~~~~~~~~~~~~~
 
-Phase 1 is the job's ordinary PRB stream. For each PRB and data symbol, the 12 estimates of the TP layer are a
-run of 48 bytes at ``area + l * R_u + 48j``, where j is the PRB's place in the UE's run. Like an LLR run it is
-written by its own bursts with only its bytes strobed, split at 4 KiB boundaries, and runs may be issued in any
-order.
+Phase 1 is the job's ordinary PRB stream. For each PRB and data symbol the 12 estimates of the TP layer are
+written to their places in the phase-1 area, at most three pieces of consecutive k1, each by a burst of its own
+with only its bytes strobed. These writes may be issued in any order.
 
 Phase 2 takes its place in the read stream after the IQ samples of the job's last PRB. It runs once per TP UE in
 UE order, and for each UE it takes every data symbol through both passes. Phase 2 reads and writes the scratch
@@ -756,8 +977,8 @@ these rules, which a memory that checks them can verify:
 * No channel or IQ read of any later job is issued before the AR of phase 2's last scratch read. The
   descriptors and tables of later jobs are still fetched meanwhile.
 
-Phase 2 holds the array from its first pass to its last, so the next job's first PRB waits for it. The pass-1
-reads of a phase-1 row take in its padding bytes, whose values are ignored.
+Phase 2 holds the array from its first pass to its last, so the next job's first PRB waits for it. Its reads
+take in the unwritten places of the last beat of each group, whose values are ignored.
 
 The LLRs of a TP UE are written in phase 2 as runs of consecutive time samples, in any order, each run by its own
 bursts with only its bytes strobed. A TP job completes when all of its LLR, scratch and report writes have their
