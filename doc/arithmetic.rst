@@ -575,8 +575,8 @@ rnd(Y, 4))`` and the quarter turns follow exactly: ``h`` times ``(tr, ti) := (-t
 
 X and Y stay below ``16 * 1.6468 * x0 < 2^18`` in magnitude and are held in 20 bits, and ``z`` stays within
 ``2^16 M / 8`` in magnitude and is held in 27 bits. The rotation's gain over the 16 steps is ``1.64676``, which
-``KINV`` took out of ``x0`` in advance, so the twiddle's magnitude is ``lam_m * 2^eL`` to about 2^-14. The last step leaves an
-angle error of at most ``atan(2^-15)``.
+``KINV`` took out of ``x0`` in advance, so the twiddle's magnitude is ``lam_m * 2^eL`` to about 2^-14. The last
+step leaves an angle error of at most ``atan(2^-15)``.
 
 For example, ``M = 3240``, ``x0 = 6986`` and ``j = 1000`` give ``8j = 8000``, so ``h = 1`` and ``r = 190``, and
 ``TW(1000) = (-4144, 10732)``. The exact value is ``11504.27 * cis(2 pi 1000/3240) = (-4143.58, 10732.14)``.
