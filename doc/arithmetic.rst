@@ -277,16 +277,16 @@ The IDFT's own scale is folded into the twiddles, so the block needs no multiply
 
 #. ``lam_m = fp(lambda_TP * RSQRT(fp(M)))``, which is lambda over the ``sqrt(M)`` of the orthonormal IDFT,
 #. ``lam_c = fp(lam_m * KINV)``,
-#. with ``p`` the unbiased exponent of ``lam_c``, ``x0 = floor(lam_c * 2^(12 - p) + 1/2)`` and ``eL = 12 - p``.
-   When that gives 2^13, ``x0 = 2^12`` and ``eL = 11 - p``. A ``lam_c`` of +0 gives ``x0 = 0`` and ``eL = 0``.
+#. with ``p`` the unbiased exponent of ``lam_c``, ``x0 = floor(lam_c * 2^(13 - p) + 1/2)`` and ``eL = 13 - p``.
+   When that gives 2^14, ``x0 = 2^13`` and ``eL = 12 - p``. A ``lam_c`` of +0 gives ``x0 = 0`` and ``eL = 0``.
 
-``x0`` lies in [2^12, 2^13) and ``lam_c = x0 * 2^-eL`` up to rounding.
+``x0`` lies in [2^13, 2^14) and ``lam_c = x0 * 2^-eL`` up to rounding.
 
 A worked case in exact mode, 256-QAM, ``llr_scale`` 4096 and ``N = 100``, where 10 PRBs are erased and the other
 90 have ``a(p) = 0.001`` (binary32 0x3A83126F): ``asum = 10.0900364`` (0x412170CA), ``rN = 0.00999998488``,
 ``abar = 0.10090021`` (0x3DCEA4C5), ``mubar = 0.899099767``, ``SINR_TP = 8.91077995`` (9.50 dB),
 ``lambda_TP = 48.6478157`` (0x4242975D, below the cap), ``beta_TP = 7``, ``lam_m = 1.40433562``,
-``lam_c = 0.852786958``, ``x0 = 6986`` and ``eL = 13``. Counting the erased PRBs as ``a(p) = 0`` would have
+``lam_c = 0.852786958``, ``x0 = 13972`` and ``eL = 14``. Counting the erased PRBs as ``a(p) = 0`` would have
 reported 30 dB for this UE and a lambda about 100 times too large.
 
 IDFT
@@ -314,20 +314,22 @@ A pass transforms vectors of length P by a plan. A plan is a leaf, one product w
 are coprime and ``F * S`` otherwise. In the vector ``a`` of the split:
 
 * ``F * S`` (Cooley-Tukey) puts ``a(ks + S kf)`` into an F by S grid. The F-point plan transforms each column
-  (fixed ks) over kf, the twiddle step multiplies entry ``(nf, ks)`` by ``C_P(nf ks mod P)``, and the S-point
-  plan transforms each row (fixed nf) over ks. The result of row nf, column ns is output ``F ns + nf``.
+  (fixed ks) over kf, a twiddle step multiplies entry ``(nf, ks)`` by the unit twiddle of phase index
+  ``(nf ks mod P) * M / P``, and the S-point plan transforms each row (fixed nf) over ks. The result of row nf,
+  column ns is output ``F ns + nf``.
 * ``F x S`` (prime factor) puts ``a((S kf + F ks) mod P)`` into the grid. The F-point plan transforms each column
   and the S-point plan each row, with no twiddle. The result of row nf, column ns is output n with
   ``n mod F = nf`` and ``n mod S = ns``.
 
-A chain such as ``3 x 4 x 5`` is a prime-factor split of every factor against the rest, and the grouping does not
-change the result. Parentheses give the grouping of ``*`` splits. The coefficients of a length r are
-``C_r(t) = (floor(2^14 cos(2 pi t / r) + 1/2), floor(2^14 sin(2 pi t / r) + 1/2))`` for ``t = 0 .. r-1``, rounded
-from the exact cosine and sine, and the leaf entry of output n and input k is ``C_r(n k mod r)``.
+A chain such as ``3 x 4 x 5`` is a prime-factor split of every factor against the rest, in that order, and the
+grouping does not change the result. Parentheses give the grouping of ``*`` splits. The leaf coefficients of a
+length r are ``C_r(t) = (floor(2^14 cos(2 pi t / r) + 1/2), floor(2^14 sin(2 pi t / r) + 1/2))`` for
+``t = 0 .. r-1``, rounded from the exact cosine and sine, and the leaf entry of output n and input k is
+``C_r(n k mod r)``.
 
 A plan is carried out as a list of steps over the whole vector, in the order the splits define: the leaf products
 of one level over every column or row of the vector make one leaf step, and a twiddle of a ``*`` split makes one
-twiddle step. A step starts only when the one before it is complete for the whole vector.
+twiddle step.
 
 .. list-table::
    :header-rows: 1
@@ -499,63 +501,68 @@ twiddle step. A step starts only when the one before it is complete for the whol
 Steps and exponents
 ~~~~~~~~~~~~~~~~~~~
 
-Every vector is held as 16-bit parts with an integer scale ``sigma``, which says that the stored value is
-``2^sigma`` times its exact value. The phase-1 words have ``sigma = 0``. The steps round as follows, all products
-being exact complex products of integers and all sums exact in 40 bits.
+The vectors of a pass are taken in panels, and each panel has one exponent per step. A first-pass panel is one
+group of sixteen consecutive k1 (``16g`` to ``16g + 15``, fewer in the last group when M1 is not a multiple of 16),
+and a second-pass panel is sixteen consecutive n2 (``16p`` to ``16p + 15``, fewer in the last). These are the
+groups of the scratch layout. A panel holds its vectors as 16-bit parts with one integer scale ``sigma``, which
+says that the stored values are ``2^sigma`` times the exact ones. The phase-1 words have ``sigma = 0``. Products
+are exact complex products of integers and sums are exact in 40 bits. The steps of a panel round as follows.
 
-* A leaf step of q points takes the bit length B of the largest magnitude among the I and Q parts of its input
-  vector (0 for a zero vector) and shifts by ``f = B + g_q``, where ``g_q`` is 2 for q = 2, 3 for q = 3 to 5, 4
-  for q = 6 to 11, and 5 for q = 12 to 16. Each output is ``rnd(u, f)`` of its exact sum u, part by part, and
-  ``sigma`` grows by ``14 - f``. The shift allows for the worst-case growth of the leaf, so no output part
-  exceeds 2^14 in magnitude and nothing saturates.
-* A twiddle step of a ``*`` split gives ``sat_16(rnd(v * C_P(t), 14))`` and leaves ``sigma`` unchanged.
-* The twiddle step of the first pass, after the plan, gives ``w(k1, n2) = sat_16(rnd(v * TW(n2 k1 mod M), 14))``
-  with the twiddle of the next section, and ``sigma`` grows by ``eL - 14``. Its values are the first pass's
-  output, which goes to the intermediate area, while its ``sigma(k1)`` stays in the block.
+* A leaf step of q points takes the bit length B of the largest magnitude among the I and Q parts of its input,
+  over every vector of the panel (0 when all are zero), and shifts by ``f = B + g_q``, where ``g_q`` is 2 for
+  q = 2, 3 for q = 3 to 5, 4 for q = 6 to 11, and 5 for q = 12 to 16. Each output is ``rnd(u, f)`` of its exact
+  sum u, part by part, and ``sigma`` grows by ``14 - f``. The shift allows for the worst-case growth of the
+  leaf, so no output part exceeds 2^14 in magnitude.
+* A twiddle step inside a plan gives ``sat_16(rnd(v * TW1(j), 15))`` with the unit twiddle of its phase index, and
+  ``sigma`` falls by 1.
+* The twiddle step of the first pass, after its plan, gives ``w(k1, n2) = sat_16(rnd(v * TW(n2 k1 mod M), 15))``
+  with the UE's twiddle, and ``sigma`` grows by ``eL - 15``. ``w`` is the first pass's output, which goes to the
+  intermediate area, and the panel's ``sigma`` stays in the block.
 
-Neither kind of twiddle step can saturate, because every twiddle is below ``2^14 + 1`` in magnitude. ``sat_16``
-only names the word width.
+No step saturates. The twiddles are below 27,000 in magnitude, the input of every twiddle step but the one on
+phase-1 words is at most 2^14 in each part, and ``TW(0)`` lies within one unit of the real axis for every x0.
+``sat_16`` only names the word width.
 
-The second pass aligns its inputs first. With ``smin`` the smallest ``sigma(k1)`` of the symbol, its input for
-``n2`` is ``rnd(w(k1, n2), sigma(k1) - smin)`` for every k1, with ``sigma = smin``. Its plan then runs as in the
-first pass, except that the last leaf step is not rounded. It gives the exact sums ``acc(n)`` for its outputs and
-adds 14 to ``sigma``. With ``S = sigma + 13`` of the vector, the time-domain value is
+The second pass aligns its inputs first. With ``smin`` the smallest ``sigma`` of the symbol's first-pass panels,
+its input for ``n2`` is ``rnd(w(k1, n2), sigma_g - smin)`` for every k1, where ``sigma_g`` is that of the panel of
+k1, and the second-pass panel starts at ``sigma = smin``. Its plan then runs as in the first pass, except that the
+last leaf step is not rounded. That step gives the exact sums ``acc(n)`` of its outputs and adds 14 to ``sigma``.
+With ``S = sigma + 13`` of the panel, the time-domain value is
 
 ``x(n) = sat_18(rnd(acc(n), S))`` for ``S >= 0`` and ``sat_18(acc(n) * 2^-S)`` otherwise, for I and Q.
 
 ``x(n)`` approximates ``lambda_TP`` times the orthonormal IDFT of the estimates, that is ``lambda_TP (mubar s(n) +
-e(n))`` in LLR LSBs, because ``q`` carries 2^13 and the twiddles carry ``lam_m``. It takes the place of ``x_i`` in
-the LLRs and EVM below. When ``M2 = 1`` the twiddle step of index 0 is applied to the phase-1 words as the first
-step of the one pass, and the pass then runs as a second pass with ``smin = eL - 14``.
+e(n))`` in LLR LSBs, because ``q`` carries 2^13 and the UE's twiddles carry ``lam_m``. It takes the place of
+``x_i`` in the LLRs and EVM below. When ``M2 = 1`` the first step of the one pass multiplies every phase-1 word by
+``TW(0)`` as the twiddle step of the first pass does, and the pass then runs as a second pass with
+``smin = eL - 15``.
 
-For example, a size whose passes are single leaves of M2 and M1 points has ``sigma(k1) = eL - f(k1)`` after the
-first pass, with ``f(k1) = B(k1) + g_M2``, and ends with ``S = 27 + eL - fmax``, where ``fmax`` is the largest
-``f(k1)`` of the symbol and the second pass rounds nothing before its output.
+For example, a size whose passes are single leaves of M2 and M1 points has ``sigma = eL - 1 - f_g`` after the
+first pass, with ``f_g = B_g + g_M2`` for panel g, and ends with ``S = 26 + eL - fmax``, where ``fmax`` is the
+largest ``f_g`` of the symbol. Because the shifts of a step are fixed by the panel's input, a result never waits
+for the rest of its panel before it is rounded.
 
 Twiddle generator
 ~~~~~~~~~~~~~~~~~
 
-The twiddle ``TW(j)`` for the phase index ``j = n2 k1 mod M`` is about ``lam_m * 2^eL * cis(2 pi j / M)``. The
-block keeps j as an exact integer below M. Stepping k1 adds n2 and subtracts M when the sum
-reaches M, so no multiply or divide is needed.
+A twiddle of phase index j (an integer below M) is a rotation of a start value ``(x, 0)`` by ``2 pi j / M``. The
+UE's twiddle ``TW(j)`` starts from ``x = x0`` and has a magnitude close to ``lam_m * 2^eL``, below 2^14 times the
+rotation's gain. The unit twiddle ``TW1(j)`` starts from ``x = 9949`` and has a magnitude close to 2^14. The block
+keeps every j as an exact integer. Stepping k1 adds n2 and subtracts M when the sum reaches M, so no multiply or
+divide is needed.
 
-The quarter turns are taken off first, by comparing ``8j`` with odd multiples of M:
+The angle is a 32-bit binary fraction of a turn, ``a = j * R_M mod 2^32`` with the per-size constant
+``R_M = floor(2^32 / M + 1/2)``. The block keeps a exactly by the same adds that keep j (adding ``d R_M`` for an
+add of d to j, and subtracting ``M R_M`` with M). The nearest quarter turn is ``h = floor((a + 2^29) / 2^30) mod 4``
+and the rest is ``r = ((a + 2^29) mod 2^30) - 2^29``, in ``[-2^29, 2^29)``.
 
-============================  =====  ==============
-range                         h      r
-============================  =====  ==============
-``8j < M``                    0      ``j``
-``M <= 8j < 3M``              1      ``j - M/4``
-``3M <= 8j < 5M``             2      ``j - M/2``
-``5M <= 8j < 7M``             3      ``j - 3M/4``
-``8j >= 7M``                  0      ``j - M``
-============================  =====  ==============
+The rotation turns ``(x, 0)`` by r in 16 shift-and-add steps. It starts from ``X = 16 x``, ``Y = 0`` and ``z = r``
+and, for ``i = 0 .. 15``, with ``d = 1`` when ``z >= 0`` and ``d = -1`` otherwise, takes
 
-M is a multiple of 12, so ``M/4`` is an integer and ``r`` lies in ``[-M/8, M/8)``.
+``X' = X - d (Y >>> i)``, ``Y' = Y + d (X >>> i)``, ``z' = z - d t_i``,
 
-The rotation then turns ``(x0, 0)`` by ``2 pi r / M`` in 16 shift-and-add steps. The angle is held in units of
-``2^-16 / M`` of a turn. The step angles are ``alpha_i = rnd(M * t_i, 16)`` for ``i = 0 .. 15``, with the
-constants ``t_i = floor(2^32 atan(2^-i) / (2 pi) + 1/2)``:
+all from the values before the step, with ``>>>`` the arithmetic shift right and the step angles
+``t_i = floor(2^32 atan(2^-i) / (2 pi) + 1/2)``:
 
 ==========  ===========  ===========  ===========  ===========  ===========  ===========  ===========  ===========
 i           0            1            2            3            4            5            6            7
@@ -564,23 +571,16 @@ i           8            9            10           11           12           13 
 ``t_i``     2670163      1335087      667544       333772       166886       83443        41722        20861
 ==========  ===========  ===========  ===========  ===========  ===========  ===========  ===========  ===========
 
-``alpha_i`` is formed once per UE, and ``M * t_i`` by shifts and adds of M's bits. The steps start from
-``X = 16 x0``, ``Y = 0`` and ``z = 2^16 r`` and, for ``i = 0 .. 15``, with ``d = 1`` when ``z >= 0`` and
-``d = -1`` otherwise, take
+Then ``(tr, ti) = (rnd(X, 4), rnd(Y, 4))``, and the quarter turns follow exactly: ``h`` times
+``(tr, ti) := (-ti, tr)``. X and Y stay below ``16 * 1.6468 * 2^14 < 2^19`` in magnitude and are held in 20 bits,
+and z is held in 31 bits. The rotation's gain over the 16 steps is 1.64676, which ``KINV`` took out of ``x0`` and
+which 9949 (``2^14 / 1.64676``) leaves out of the unit twiddle. The last step leaves an angle error of at most
+``atan(2^-15)``, and ``R_M`` adds at most ``M / 2^33`` of a turn.
 
-``X' = X - d (Y >>> i)``, ``Y' = Y + d (X >>> i)``, ``z' = z - d alpha_i``,
-
-all from the values before the step, with ``>>>`` the arithmetic shift right. Then ``(tr, ti) = (rnd(X, 4),
-rnd(Y, 4))`` and the quarter turns follow exactly: ``h`` times ``(tr, ti) := (-ti, tr)``. That is ``TW(j)``.
-
-X and Y stay below ``16 * 1.6468 * x0 < 2^18`` in magnitude and are held in 20 bits, and ``z`` stays within
-``2^16 M / 8`` in magnitude and is held in 27 bits. The rotation's gain over the 16 steps is ``1.64676``, which
-``KINV`` took out of ``x0`` in advance, so the twiddle's magnitude is ``lam_m * 2^eL`` to about 2^-14. The last
-step leaves an angle error of at most ``atan(2^-15)``.
-
-For example, ``M = 3240``, ``x0 = 6986`` and ``j = 1000`` give ``8j = 8000``, so ``h = 1`` and ``r = 190``, and
-``TW(1000) = (-4144, 10732)``. The exact value is ``11504.27 * cis(2 pi 1000/3240) = (-4143.58, 10732.14)``.
-``j = 0`` gives ``(11504, 0)`` and ``j = 810`` gives ``(0, 11504)``.
+For example, ``M = 3240`` has ``R_M = 1,325,607``. With ``x0 = 13972`` the index ``j = 1000`` gives
+``a = 1,325,607,000``, ``h = 1`` and ``r = 251,865,176``, and ``TW(1000) = (-8287, 21464)`` against the exact
+``23008.53 * cis(2 pi 1000/3240) = (-8287.16, 21464.29)``. ``TW(0) = (23009, 0)``. A 6-point Cooley-Tukey twiddle
+of index 1 in the same UE has the phase index 540 and ``TW1(540) = (8192, 14189)``.
 
 LLRs and EVM of a TP UE
 ~~~~~~~~~~~~~~~~~~~~~~~
