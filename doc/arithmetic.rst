@@ -204,13 +204,13 @@ and job, the apply then delivers ``x_i`` close to ``2^13 (mu s + e)``, the biase
 symbol of unit energy has magnitude 2^13. The beta of the TP row is not used, and the LLR-scale cap does not apply
 to T1. The phase-1 word of the sample is ``sat_16(x_i)`` for I and Q.
 
-For example, with a noise-free channel and ``mu`` close to 1 the 16-QAM point ``(3 + 3j)/sqrt(10)`` is stored as
-about (7772, 7772) and the largest 256-QAM point ``(15 + 15j)/sqrt(170)`` as about (9424, 9424). The estimate has a
+For example, with a noise-free channel and ``mu`` close to 1 the 16-QAM point ``(3, 3)/sqrt(10)`` is stored as
+about (7772, 7772) and the largest 256-QAM point ``(15, 15)/sqrt(170)`` as about (9424, 9424). The estimate has a
 mean energy of ``mu`` at most, so a part reaches the limit of 32767 only at four times the unit magnitude.
 
-Because every entry of the TP row is at most 2^13 in magnitude and its diagonal at least ``2^13 / A_ii``, its row
-exponent ``em_i`` lies from 1 to 52 and ``S_i`` from -18 to 112, which the fields of :doc:`ldl` and the sequencer
-hold.
+In exact mode every entry of the TP row is at most 2^13 in magnitude and its diagonal at least ``2^13 / A_ii``,
+so its row exponent ``em_i`` lies from 1 to 52 and ``S_i`` from -18 to 112, which the fields of :doc:`ldl` and the
+sequencer hold.
 
 A PRB in which the TP layer is erased (by an unreliable pivot, by the gain cap, or by the gain or noise test of SSOR
 mode) writes zero words, because T1 does not pass through the ``lambda = 0`` that zeroes other erased rows. The
@@ -268,9 +268,9 @@ the mean square less the squared mean, which is the one order that needs no seco
 cancellation costs an absolute error of about 2^-24, far below ``v`` at the specification's SINRs, and the clamp
 keeps a rounding below zero out. For the exact inverse the SSOR formulas give the exact-mode values.
 
-``lambda_TP`` is capped by the LLR-scale cap of the modulation (pi/2-BPSK takes the QPSK constant), exactly as a
-detection layer's ``lambda_i``, and the capped value is used from here on. The breakpoint spacing is then
-``beta_TP = min(2^18 - 1, round_half_up(fp(fp(lambda_TP * mubar) * e_Q)))``.
+``lambda_TP`` is then capped as a detection layer's ``lambda_i`` is, ``lambda_TP := min(lambda_TP, Lmax_Q)``
+with the ``Lmax_Q`` of the UE's modulation (pi/2-BPSK takes QPSK's), and the capped value is used from here on.
+The breakpoint spacing is ``beta_TP = min(2^18 - 1, round_half_up(fp(fp(lambda_TP * mubar) * e_Q)))``.
 
 The IDFT's own scale is folded into the twiddles, so the block needs no multiply after the last pass. With
 ``KINV = 0x3F1B74EE`` (0.60725296, the binary32 value nearest to the inverse gain of the rotation below)
@@ -331,172 +331,63 @@ A plan is carried out as a list of steps over the whole vector, in the order the
 of one level over every column or row of the vector make one leaf step, and a twiddle of a ``*`` split makes one
 twiddle step.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 30 30
-
-   * - N
-     - first pass (M2 points)
-     - second pass (M1 points)
-   * - 1
-     - none
-     - 12
-   * - 2
-     - none
-     - 3 x 8
-   * - 3
-     - none
-     - 6 * 6
-   * - 4
-     - none
-     - 6 * 8
-   * - 5
-     - none
-     - 3 x 4 x 5
-   * - 6
-     - 6
-     - 12
-   * - 8
-     - 6
-     - 16
-   * - 9
-     - 12
-     - 9
-   * - 10
-     - 8
-     - 15
-   * - 12
-     - 16
-     - 9
-   * - 15
-     - 15
-     - 12
-   * - 16
-     - 16
-     - 12
-   * - 18
-     - 3 x 8
-     - 9
-   * - 20
-     - 16
-     - 15
-   * - 24
-     - 3 x 8
-     - 12
-   * - 25
-     - 5 x 6
-     - 10
-   * - 27
-     - 6 * 6
-     - 9
-   * - 30
-     - 15
-     - 3 x 8
-   * - 32
-     - 16
-     - 3 x 8
-   * - 36
-     - 6 * 8
-     - 9
-   * - 40
-     - 16
-     - 5 x 6
-   * - 45
-     - 15
-     - 6 * 6
-   * - 48
-     - 16
-     - 6 * 6
-   * - 50
-     - 15
-     - 5 x 8
-   * - 54
-     - 3 x 8
-     - 3 * (3 * 3)
-   * - 60
-     - 15
-     - 6 * 8
-   * - 64
-     - 16
-     - 6 * 8
-   * - 72
-     - 3 x 8
-     - 6 * 6
-   * - 75
-     - 15
-     - 3 x 4 x 5
-   * - 80
-     - 16
-     - 3 x 4 x 5
-   * - 81
-     - 3 * (3 * 6)
-     - 3 * 6
-   * - 90
-     - 5 x 6
-     - 6 * 6
-   * - 96
-     - 3 x 8
-     - 6 * 8
-   * - 100
-     - 5 x 8
-     - 5 x 6
-   * - 108
-     - 6 * 6
-     - 6 * 6
-   * - 120
-     - 5 x 8
-     - 6 * 6
-   * - 125
-     - 3 x 4 x 5
-     - 5 * 5
-   * - 128
-     - 8 * 8
-     - 3 x 8
-   * - 135
-     - 5 x 6
-     - 3 * (3 * 6)
-   * - 144
-     - 6 * 8
-     - 6 * 6
-   * - 150
-     - 5 x 6
-     - 3 x 4 x 5
-   * - 160
-     - 5 x 8
-     - 6 * 8
-   * - 162
-     - 3 * (3 * 6)
-     - 6 * 6
-   * - 180
-     - 3 x 4 x 5
-     - 6 * 6
-   * - 192
-     - 8 * 8
-     - 6 * 6
-   * - 200
-     - 5 x 8
-     - 3 x 4 x 5
-   * - 216
-     - 6 * 8
-     - 3 * (3 * 6)
-   * - 225
-     - 3 * (3 x 5)
-     - 3 x 4 x 5
-   * - 240
-     - 6 * 8
-     - 3 x 4 x 5
-   * - 243
-     - 3 * (3 * 6)
-     - 3 * (3 * 6)
-   * - 250
-     - 3 x 4 x 5
-     - 2 x (5 * 5)
-   * - 256
-     - 8 * 8
-     - 6 * 8
-   * - 270
-     - 3 x 4 x 5
-     - 3 * (3 * 6)
+=====  ======================  ======================
+N      first pass (M2 points)  second pass (M1 points)
+=====  ======================  ======================
+1      none                    12
+2      none                    3 x 8
+3      none                    6 * 6
+4      none                    6 * 8
+5      none                    3 x 4 x 5
+6      6                       12
+8      6                       16
+9      12                      9
+10     8                       15
+12     16                      9
+15     15                      12
+16     16                      12
+18     3 x 8                   9
+20     16                      15
+24     3 x 8                   12
+25     5 x 6                   10
+27     6 * 6                   9
+30     15                      3 x 8
+32     16                      3 x 8
+36     6 * 8                   9
+40     16                      5 x 6
+45     15                      6 * 6
+48     16                      6 * 6
+50     15                      5 x 8
+54     3 x 8                   3 * (3 * 3)
+60     15                      6 * 8
+64     16                      6 * 8
+72     3 x 8                   6 * 6
+75     15                      3 x 4 x 5
+80     16                      3 x 4 x 5
+81     3 * (3 * 6)             3 * 6
+90     5 x 6                   6 * 6
+96     3 x 8                   6 * 8
+100    5 x 8                   5 x 6
+108    6 * 6                   6 * 6
+120    5 x 8                   6 * 6
+125    3 x 4 x 5               5 * 5
+128    8 * 8                   3 x 8
+135    5 x 6                   3 * (3 * 6)
+144    6 * 8                   6 * 6
+150    5 x 6                   3 x 4 x 5
+160    5 x 8                   6 * 8
+162    3 * (3 * 6)             6 * 6
+180    3 x 4 x 5               6 * 6
+192    8 * 8                   6 * 6
+200    5 x 8                   3 x 4 x 5
+216    6 * 8                   3 * (3 * 6)
+225    3 * (3 x 5)             3 x 4 x 5
+240    6 * 8                   3 x 4 x 5
+243    3 * (3 * 6)             3 * (3 * 6)
+250    3 x 4 x 5               2 x (5 * 5)
+256    8 * 8                   6 * 8
+270    3 x 4 x 5               3 * (3 * 6)
+=====  ======================  ======================
 
 Steps and exponents
 ~~~~~~~~~~~~~~~~~~~
@@ -541,6 +432,13 @@ For example, a size whose passes are single leaves of M2 and M1 points has ``sig
 first pass, with ``f_g = B_g + g_M2`` for panel g, and ends with ``S = 26 + eL - fmax``, where ``fmax`` is the
 largest ``f_g`` of the symbol. Because the shifts of a step are fixed by the panel's input, a result never waits
 for the rest of its panel before it is rounded.
+
+A worked case with ``N = 1`` (one 12-point leaf, ``M2 = 1``) and the ``lambda_TP`` of the example above
+(0x4242975D): ``lam_m = 14.0433798``, ``lam_c = 8.52788353``, so ``x0 = 8733``, ``eL = 10`` and
+``TW(0) = (14381, 0)``. Take the phase-1 words zero but ``q(0) = (8192, 0)``, a unit symbol on one subcarrier.
+The first step gives ``rnd(8192 * 14381, 15) = 3595`` with ``sigma = -5``. The leaf is the last step, so it is not
+rounded, and every output has ``acc = 16384 * 3595 = 58,900,480`` with ``sigma = 9``. Then ``S = 22`` and
+``x(n) = (14, 0)`` for every n, against ``lambda_TP / sqrt(12) = 14.04``.
 
 Twiddle generator
 ~~~~~~~~~~~~~~~~~

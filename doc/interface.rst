@@ -697,229 +697,66 @@ The phase-1 area holds the estimate of allocation subcarrier k (0 to M-1, the UE
 Every sample of it is written once, an erased PRB's samples as zero, and after a job that completes OK it holds
 exactly the phase-1 words of :doc:`arithmetic`. The intermediate area holds the first pass's output ``w(k1, n2)``
 of data symbol l at the same offset from ``area + L * H + l * H``, with n2 in place of k2. It is written only when
-``M2 > 1``. The places of ``k1 >= M1`` in the last beat of each group of sixteen are never written. Software must
-not rely on the intermediate area or those places after the job.
+``M2 > 1``. When M1 is not a multiple of 16, the places of ``k1 >= M1`` in the last group are never written.
+Software must not rely on the intermediate area or those places after the job.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 10 10 20
-
-   * - N
-     - M1
-     - M2
-     - H (bytes)
-   * - 1
-     - 12
-     - 1
-     - 64
-   * - 2
-     - 24
-     - 1
-     - 128
-   * - 3
-     - 36
-     - 1
-     - 192
-   * - 4
-     - 48
-     - 1
-     - 192
-   * - 5
-     - 60
-     - 1
-     - 256
-   * - 6
-     - 12
-     - 6
-     - 384
-   * - 8
-     - 16
-     - 6
-     - 384
-   * - 9
-     - 9
-     - 12
-     - 768
-   * - 10
-     - 15
-     - 8
-     - 512
-   * - 12
-     - 9
-     - 16
-     - 1,024
-   * - 15
-     - 12
-     - 15
-     - 960
-   * - 16
-     - 12
-     - 16
-     - 1,024
-   * - 18
-     - 9
-     - 24
-     - 1,536
-   * - 20
-     - 15
-     - 16
-     - 1,024
-   * - 24
-     - 12
-     - 24
-     - 1,536
-   * - 25
-     - 10
-     - 30
-     - 1,920
-   * - 27
-     - 9
-     - 36
-     - 2,304
-   * - 30
-     - 24
-     - 15
-     - 1,920
-   * - 32
-     - 24
-     - 16
-     - 2,048
-   * - 36
-     - 9
-     - 48
-     - 3,072
-   * - 40
-     - 30
-     - 16
-     - 2,048
-   * - 45
-     - 36
-     - 15
-     - 2,880
-   * - 48
-     - 36
-     - 16
-     - 3,072
-   * - 50
-     - 40
-     - 15
-     - 2,880
-   * - 54
-     - 27
-     - 24
-     - 3,072
-   * - 60
-     - 48
-     - 15
-     - 2,880
-   * - 64
-     - 48
-     - 16
-     - 3,072
-   * - 72
-     - 36
-     - 24
-     - 4,608
-   * - 75
-     - 60
-     - 15
-     - 3,840
-   * - 80
-     - 60
-     - 16
-     - 4,096
-   * - 81
-     - 18
-     - 54
-     - 6,912
-   * - 90
-     - 36
-     - 30
-     - 5,760
-   * - 96
-     - 48
-     - 24
-     - 4,608
-   * - 100
-     - 30
-     - 40
-     - 5,120
-   * - 108
-     - 36
-     - 36
-     - 6,912
-   * - 120
-     - 36
-     - 40
-     - 7,680
-   * - 125
-     - 25
-     - 60
-     - 7,680
-   * - 128
-     - 24
-     - 64
-     - 8,192
-   * - 135
-     - 54
-     - 30
-     - 7,680
-   * - 144
-     - 36
-     - 48
-     - 9,216
-   * - 150
-     - 60
-     - 30
-     - 7,680
-   * - 160
-     - 48
-     - 40
-     - 7,680
-   * - 162
-     - 36
-     - 54
-     - 10,368
-   * - 180
-     - 36
-     - 60
-     - 11,520
-   * - 192
-     - 36
-     - 64
-     - 12,288
-   * - 200
-     - 60
-     - 40
-     - 10,240
-   * - 216
-     - 54
-     - 48
-     - 12,288
-   * - 225
-     - 60
-     - 45
-     - 11,520
-   * - 240
-     - 60
-     - 48
-     - 12,288
-   * - 243
-     - 54
-     - 54
-     - 13,824
-   * - 250
-     - 50
-     - 60
-     - 15,360
-   * - 256
-     - 48
-     - 64
-     - 12,288
-   * - 270
-     - 54
-     - 60
-     - 15,360
+=====  ====  ====  ==========
+N      M1    M2    H (bytes)
+=====  ====  ====  ==========
+1      12    1     64
+2      24    1     128
+3      36    1     192
+4      48    1     192
+5      60    1     256
+6      12    6     384
+8      16    6     384
+9      9     12    768
+10     15    8     512
+12     9     16    1,024
+15     12    15    960
+16     12    16    1,024
+18     9     24    1,536
+20     15    16    1,024
+24     12    24    1,536
+25     10    30    1,920
+27     9     36    2,304
+30     24    15    1,920
+32     24    16    2,048
+36     9     48    3,072
+40     30    16    2,048
+45     36    15    2,880
+48     36    16    3,072
+50     40    15    2,880
+54     27    24    3,072
+60     48    15    2,880
+64     48    16    3,072
+72     36    24    4,608
+75     60    15    3,840
+80     60    16    4,096
+81     18    54    6,912
+90     36    30    5,760
+96     48    24    4,608
+100    30    40    5,120
+108    36    36    6,912
+120    36    40    7,680
+125    25    60    7,680
+128    24    64    8,192
+135    54    30    7,680
+144    36    48    9,216
+150    60    30    7,680
+160    48    40    7,680
+162    36    54    10,368
+180    36    60    11,520
+192    36    64    12,288
+200    60    40    10,240
+216    54    48    12,288
+225    60    45    11,520
+240    60    48    12,288
+243    54    54    13,824
+250    50    60    15,360
+256    48    64    12,288
+270    54    60    15,360
+=====  ====  ====  ==========
 
 For example, one TP UE over 270 PRBs with 12 data symbols has ``M1 = 54``, ``M2 = 60`` and ``H = 15,360`` bytes,
 so its area takes 368,640 bytes. Its sample ``k = 1000`` is ``k1 = 28``, ``k2 = 18``, in the beat
@@ -978,7 +815,7 @@ these rules, which a memory that checks them can verify:
   descriptors and tables of later jobs are still fetched meanwhile.
 
 Phase 2 holds the array from its first pass to its last, so the next job's first PRB waits for it. Its reads
-take in the unwritten places of the last beat of each group, whose values are ignored.
+take in the unwritten places of the last group, whose values are ignored.
 
 The LLRs of a TP UE are written in phase 2 as runs of consecutive time samples, in any order, each run by its own
 bursts with only its bytes strobed. A TP job completes when all of its LLR, scratch and report writes have their
