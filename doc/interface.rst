@@ -649,10 +649,10 @@ gives both phases bit for bit. TP jobs run in exact and in SSOR mode, in both bu
 are detected exactly as in a type 0 job.
 
 Transform precoding is part of release 1.1, which reads RELEASE_MINOR 1 in BUILD, so the uplink build reads
-0x00010100 and the precoder build 0x00010101. Releases 1.0 and 1.0.1 complete a job of type 2 with status
-DESC_ERROR and detail 17 after reading its descriptor, and read no table, as for job type 3. A job of type 0 or 1
-reads neither ``tp`` nor the scratch entry, so a job written for release 1.0 runs on release 1.1 exactly as on
-1.0, whatever its reserved bytes hold.
+0x00010100 and the precoder build 0x00010101. Releases 1.0 and 1.0.1 read the descriptor of a job of type 2 and
+no table, and complete it with status DESC_ERROR and detail 17, as a job of type 3 (another descriptor rule that
+fails as well may be reported instead). A job of type 0 or 1 reads neither ``tp`` nor the scratch entry, so a job
+written for release 1.0 runs on release 1.1 exactly as on 1.0, whatever its reserved bytes hold.
 
 Fields
 ~~~~~~
