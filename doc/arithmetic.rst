@@ -343,45 +343,45 @@ N      first pass (M2 points)  second pass (M1 points)
 8      6                       16
 9      12                      9
 10     8                       15
-12     16                      9
-15     15                      12
-16     16                      12
+12     12                      12
+15     12                      15
+16     12                      16
 18     3 x 8                   9
 20     16                      15
 24     3 x 8                   12
-25     5 x 6                   10
+25     4 x 5                   15
 27     6 * 6                   9
-30     15                      3 x 8
-32     16                      3 x 8
-36     6 * 8                   9
+30     3 x 8                   15
+32     8                       6 * 8
+36     12                      6 * 6
 40     16                      5 x 6
 45     15                      6 * 6
 48     16                      6 * 6
 50     15                      5 x 8
-54     3 x 8                   3 * (3 * 3)
+54     12                      3 * (3 * 6)
 60     15                      6 * 8
 64     16                      6 * 8
 72     3 x 8                   6 * 6
 75     15                      3 x 4 x 5
 80     16                      3 x 4 x 5
-81     3 * (3 * 6)             3 * 6
+81     3 * (3 * 3)             6 * 6
 90     5 x 6                   6 * 6
 96     3 x 8                   6 * 8
 100    5 x 8                   5 x 6
-108    6 * 6                   6 * 6
-120    5 x 8                   6 * 6
-125    3 x 4 x 5               5 * 5
-128    8 * 8                   3 x 8
+108    3 x 8                   3 * (3 * 6)
+120    5 x 6                   6 * 8
+125    5 x 6                   2 x (5 * 5)
+128    3 x 8                   8 * 8
 135    5 x 6                   3 * (3 * 6)
 144    6 * 8                   6 * 6
 150    5 x 6                   3 x 4 x 5
 160    5 x 8                   6 * 8
-162    3 * (3 * 6)             6 * 6
+162    6 * 6                   3 * (3 * 6)
 180    3 x 4 x 5               6 * 6
-192    8 * 8                   6 * 6
+192    6 * 8                   6 * 8
 200    5 x 8                   3 x 4 x 5
 216    6 * 8                   3 * (3 * 6)
-225    3 * (3 x 5)             3 x 4 x 5
+225    3 x 4 x 5               3 * (3 x 5)
 240    6 * 8                   3 x 4 x 5
 243    3 * (3 * 6)             3 * (3 * 6)
 250    3 x 4 x 5               2 x (5 * 5)
@@ -392,15 +392,15 @@ N      first pass (M2 points)  second pass (M1 points)
 Steps and exponents
 ~~~~~~~~~~~~~~~~~~~
 
-The vectors of a pass are taken in panels, and each panel has one exponent per step. A first-pass panel is one
-group of sixteen consecutive k1 (``16g`` to ``16g + 15``, fewer in the last group when M1 is not a multiple of 16),
-and a second-pass panel is sixteen consecutive n2 (``16p`` to ``16p + 15``, fewer in the last). These are the
-groups of the scratch layout. A panel holds its vectors as 16-bit parts with one integer scale ``sigma``, which
-says that the stored values are ``2^sigma`` times the exact ones. The phase-1 words have ``sigma = 0``. Products
-are exact complex products of integers and sums are exact in 40 bits. The steps of a panel round as follows.
+The first pass takes its vectors in panels, each a group of sixteen consecutive k1 (``16g`` to ``16g + 15``,
+fewer in the last group when M1 is not a multiple of 16), which are the groups of the scratch layout. A panel of
+the first pass holds its vectors as 16-bit parts with one integer scale ``sigma``, which says that the stored
+values are ``2^sigma`` times the exact ones. In the second pass each vector (one n2) has a scale of its own. The
+phase-1 words have ``sigma = 0``. Products are exact complex products of integers and sums are exact in 40 bits.
+The steps round as follows, where a block is a first-pass panel or a second-pass vector.
 
 * A leaf step of q points takes the bit length B of the largest magnitude among the I and Q parts of its input,
-  over every vector of the panel (0 when all are zero), and shifts by ``f = B + g_q``, where ``g_q`` is 2 for
+  over the whole block (0 when all are zero), and shifts by ``f = B + g_q``, where ``g_q`` is 2 for
   q = 2, 3 for q = 3 to 5, 4 for q = 6 to 11, and 5 for q = 12 to 16. Each output is ``rnd(u, f)`` of its exact
   sum u, part by part, and ``sigma`` grows by ``14 - f``. The shift allows for the worst-case growth of the
   leaf, so no output part exceeds 2^14 in magnitude.
@@ -416,9 +416,9 @@ phase-1 words is at most 2^14 in each part, and ``TW(0)`` lies within one unit o
 
 The second pass aligns its inputs first. With ``smin`` the smallest ``sigma`` of the symbol's first-pass panels,
 its input for ``n2`` is ``rnd(w(k1, n2), sigma_g - smin)`` for every k1, where ``sigma_g`` is that of the panel of
-k1, and the second-pass panel starts at ``sigma = smin``. Its plan then runs as in the first pass, except that the
+k1, and the vector starts at ``sigma = smin``. Its plan then runs as in the first pass, except that the
 last leaf step is not rounded. That step gives the exact sums ``acc(n)`` of its outputs and adds 14 to ``sigma``.
-With ``S = sigma + 13`` of the panel, the time-domain value is
+With ``S = sigma + 13`` of the vector, the time-domain value is
 
 ``x(n) = sat_18(rnd(acc(n), S))`` for ``S >= 0`` and ``sat_18(acc(n) * 2^-S)`` otherwise, for I and Q.
 
@@ -430,8 +430,8 @@ e(n))`` in LLR LSBs, because ``q`` carries 2^13 and the UE's twiddles carry ``la
 
 For example, a size whose passes are single leaves of M2 and M1 points has ``sigma = eL - 1 - f_g`` after the
 first pass, with ``f_g = B_g + g_M2`` for panel g, and ends with ``S = 26 + eL - fmax``, where ``fmax`` is the
-largest ``f_g`` of the symbol. Because the shifts of a step are fixed by the panel's input, a result never waits
-for the rest of its panel before it is rounded.
+largest ``f_g`` of the symbol. Because the shift of a step is fixed by the block's input, a result never waits for
+the rest of its block before it is rounded, and the second pass may interleave the steps of its vectors freely.
 
 A worked case with ``N = 1`` (one 12-point leaf, ``M2 = 1``) and the ``lambda_TP`` of the example above
 (0x4242975D): ``lam_m = 14.0433798``, ``lam_c = 8.52788353``, so ``x0 = 8733``, ``eL = 10`` and
@@ -477,8 +477,9 @@ which 9949 (``2^14 / 1.64676``) leaves out of the unit twiddle. The last step le
 
 For example, ``M = 3240`` has ``R_M = 1,325,607``. With ``x0 = 13972`` the index ``j = 1000`` gives
 ``a = 1,325,607,000``, ``h = 1`` and ``r = 251,865,176``, and ``TW(1000) = (-8287, 21464)`` against the exact
-``23008.53 * cis(2 pi 1000/3240) = (-8287.16, 21464.29)``. ``TW(0) = (23009, 0)``. A 6-point Cooley-Tukey twiddle
-of index 1 in the same UE has the phase index 540 and ``TW1(540) = (8192, 14189)``.
+``23008.53 * cis(2 pi 1000/3240) = (-8287.16, 21464.29)``. ``TW(0) = (23009, 0)``. In the second pass of the same UE,
+``3 * (3 * 6)``, the twiddle of the inner 18-point split for ``nf ks = 1`` has the phase index 180 and
+``TW1(180) = (15395, 5603)``, 20 degrees at a magnitude of 16383.
 
 LLRs and EVM of a TP UE
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -712,45 +712,45 @@ N      M1    M2    H (bytes)
 8      16    6     384
 9      9     12    768
 10     15    8     512
-12     9     16    1,024
-15     12    15    960
-16     12    16    1,024
+12     12    12    768
+15     15    12    768
+16     16    12    768
 18     9     24    1,536
 20     15    16    1,024
 24     12    24    1,536
-25     10    30    1,920
+25     15    20    1,280
 27     9     36    2,304
-30     24    15    1,920
-32     24    16    2,048
-36     9     48    3,072
+30     15    24    1,536
+32     48    8     1,536
+36     36    12    2,304
 40     30    16    2,048
 45     36    15    2,880
 48     36    16    3,072
 50     40    15    2,880
-54     27    24    3,072
+54     54    12    3,072
 60     48    15    2,880
 64     48    16    3,072
 72     36    24    4,608
 75     60    15    3,840
 80     60    16    4,096
-81     18    54    6,912
+81     36    27    5,184
 90     36    30    5,760
 96     48    24    4,608
 100    30    40    5,120
-108    36    36    6,912
-120    36    40    7,680
-125    25    60    7,680
-128    24    64    8,192
+108    54    24    6,144
+120    48    30    5,760
+125    50    30    7,680
+128    64    24    6,144
 135    54    30    7,680
 144    36    48    9,216
 150    60    30    7,680
 160    48    40    7,680
-162    36    54    10,368
+162    54    36    9,216
 180    36    60    11,520
-192    36    64    12,288
+192    48    48    9,216
 200    60    40    10,240
 216    54    48    12,288
-225    60    45    11,520
+225    45    60    11,520
 240    60    48    12,288
 243    54    54    13,824
 250    50    60    15,360
