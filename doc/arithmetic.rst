@@ -1,9 +1,9 @@
 Arithmetic
 ==========
 
-This is the bit-exact arithmetic of a detection job in exact mode. It is part of the interface specification: the
-reference model in dv/model/ computes the same values from this text, and the LLRs the block writes must equal the
-model's. The factorization step and the report arithmetic are given in full in :doc:`ldl`.
+This is the bit-exact arithmetic of a detection job in exact mode, and in its last section that of
+transform precoding in both modes. It is part of the interface specification: the reference model in dv/model/
+computes the same values from this text, and the LLRs the block writes must equal the model's. The factorization step and the report arithmetic are given in full in :doc:`ldl`.
 
 Notation
 --------
@@ -183,3 +183,326 @@ column, whose ``U`` is only the error of ``recip``) gives no sample and adds not
 ``q_I^2 + q_Q^2``. A sample of 1024 corresponds to an error
 of ``d_Q`` on both axes. The report's mse of a layer is ``(sum of samples) * d_Q^2 / (1024 * re_count)``, computed
 as :doc:`ldl` states.
+
+Transform precoding
+-------------------
+
+A TP UE (:doc:`interface`, transform-precoded detection jobs) is detected in two phases. Phase 1 equalizes its
+layer per subcarrier at a fixed scale and stores the estimates as 16-bit words. Phase 2 takes the IDFT of each data
+symbol in two passes, with block-floating-point exponents between them, and hands the time-domain values to the
+demapper with the UE's own lambda and beta, which come from the mean of the per-PRB statistics over the UE's N PRBs.
+Everything below is bit-exact unless it says otherwise, and ``fp``, ``recip``, ``RSQRT`` and the per-modulation
+constants are those of :doc:`ldl`. pi/2-BPSK uses the QPSK constants throughout.
+
+Phase 1
+~~~~~~~
+
+The TP layer's row of M is formed like any other row, except that the scale ``T1 = 2^13`` (binary32 0x46000000)
+takes the place of ``lambda_i``. In exact mode that means ``M = diag(lambda) A^-1`` with ``lambda_i = T1`` for the
+TP row, and in SSOR mode ``c_i = fp(T1 * rf_i)``. Because T1 is a power of two and the same for every TP UE, PRB
+and job, the apply then delivers ``x_i`` close to ``2^13 (mu s + e)``, the biased MMSE estimate at a scale where a
+symbol of unit energy has magnitude 2^13. The beta of the TP row is not used, and the LLR-scale cap does not apply
+to T1. The phase-1 word of the sample is ``sat_16(x_i)`` for I and Q.
+
+For example, with a noise-free channel and ``mu`` close to 1 the 16-QAM point ``(3, 3)/sqrt(10)`` is stored as
+about (7772, 7772) and the largest 256-QAM point ``(15, 15)/sqrt(170)`` as about (9424, 9424). The estimate has a
+mean energy of ``mu`` at most, so a part reaches the limit of 32767 only at four times the unit magnitude.
+
+In exact mode every entry of the TP row is at most 2^13 in magnitude and its diagonal at least ``2^13 / A_ii``,
+so its row exponent ``em_i`` lies from 1 to 52 and ``S_i`` from -18 to 112, which the fields of :doc:`ldl` and the
+sequencer hold.
+
+A PRB in which the TP layer is erased (by an unreliable pivot, by the gain cap, or by the gain or noise test of SSOR
+mode) writes zero words, because T1 does not pass through the ``lambda = 0`` that zeroes other erased rows. The
+erased PRB still counts in the mean below, with ``a(p) = 1`` in exact mode and ``g(p) = v(p) = 0`` in SSOR mode.
+
+Scalars of a TP UE
+~~~~~~~~~~~~~~~~~~
+
+Each PRB p of the UE gives one statistic: in exact mode ``a(p) = a_i`` of :doc:`ldl`, and in SSOR mode ``g(p) = g_i``
+and ``v(p) = v_i`` of :doc:`ssor`. The block sums them in binary32 in ascending PRB order, starting from +0, over
+all N PRBs of the UE:
+
+================ ============================================================================================
+sum              term for each PRB
+================ ============================================================================================
+``asum``         exact mode, ``fp(asum + a(p))``, with ``a(p) = 1.0`` for an erased PRB
+``gsum``         SSOR mode, ``fp(gsum + g(p))``, with 0 for an erased PRB
+``qsum``         SSOR mode, ``fp(qsum + fp(g(p) * g(p)))``, with 0 for an erased PRB
+``vsum``         SSOR mode, ``fp(vsum + v(p))``, with 0 for an erased PRB
+================ ============================================================================================
+
+Once the UE's last PRB is in, the scalars follow in this order, with ``rN = recip(fp(N))`` and
+``s = llr_scale / 256``:
+
+================ ==============================================================================================
+value            exact mode
+================ ==============================================================================================
+``abar``         ``min(fp(asum * rN), 1.0)``
+``mubar``        ``fp(1.0 - abar)``
+``ra``           ``recip(abar)``
+``SINR_TP``      ``fp(mubar * ra)``
+``k``            ``fp(c_Q * s)``
+``lambda_TP``    ``fp(k * ra)``
+================ ==============================================================================================
+
+================ ==============================================================================================
+value            SSOR mode
+================ ==============================================================================================
+``mubar``        ``fp(gsum * rN)``
+``spread``       ``max(0, fp(fp(qsum * rN) - fp(mubar * mubar)))``
+``npi``          ``fp(fp(vsum * rN) + spread)``
+``gr``           ``fp(mubar * recip(npi))``
+``SINR_TP``      ``fp(mubar * gr)``
+``k``            ``fp(c_Q * s)``
+``lambda_TP``    ``fp(k * gr)``
+================ ==============================================================================================
+
+In exact mode the mean of the time-domain estimate is ``mubar s`` and its error has the variance
+``abar * mubar``, so the SINR is ``mubar / abar``. The mean ``abar`` is a sum of positive terms and keeps its
+relative precision at high SINR, and ``mubar`` is taken from it. The reverse, ``abar`` as one minus a mean gain,
+would lose every digit of ``abar`` at 30 dB. The clamp of ``abar`` at 1 only catches the rounding of ``rN`` when
+every PRB is erased. In SSOR mode the PRBs' unequal gains spread part of the signal over the other time samples,
+and ``spread``, the variance of ``g(p)`` over the PRBs, adds it to the noise and interference. We evaluate it as
+the mean square less the squared mean, which is the one order that needs no second pass over the PRBs. Its
+cancellation costs an absolute error of about 2^-24, far below ``v`` at the specification's SINRs, and the clamp
+keeps a rounding below zero out. For the exact inverse the SSOR formulas give the exact-mode values.
+
+``lambda_TP`` is then capped as a detection layer's ``lambda_i`` is, ``lambda_TP := min(lambda_TP, Lmax_Q)``
+with the ``Lmax_Q`` of the UE's modulation (pi/2-BPSK takes QPSK's), and the capped value is used from here on.
+The breakpoint spacing is ``beta_TP = min(2^18 - 1, round_half_up(fp(fp(lambda_TP * mubar) * e_Q)))``.
+
+The IDFT's own scale is folded into the twiddles, so the block needs no multiply after the last pass. With
+``KINV = 0x3F1B74EE`` (0.60725296, the binary32 value nearest to the inverse gain of the rotation below)
+
+#. ``lam_m = fp(lambda_TP * RSQRT(fp(M)))``, which is lambda over the ``sqrt(M)`` of the orthonormal IDFT,
+#. ``lam_c = fp(lam_m * KINV)``,
+#. with ``p`` the unbiased exponent of ``lam_c``, ``x0 = floor(lam_c * 2^(13 - p) + 1/2)`` and ``eL = 13 - p``.
+   When that gives 2^14, ``x0 = 2^13`` and ``eL = 12 - p``. A ``lam_c`` of +0 gives ``x0 = 0`` and ``eL = 0``.
+
+``x0`` lies in [2^13, 2^14) and ``lam_c = x0 * 2^-eL`` up to rounding.
+
+A worked case in exact mode, 256-QAM, ``llr_scale`` 4096 and ``N = 100``, where 10 PRBs are erased and the other
+90 have ``a(p) = 0.001`` (binary32 0x3A83126F): ``asum = 10.0900364`` (0x412170CA), ``rN = 0.00999998488``,
+``abar = 0.10090021`` (0x3DCEA4C5), ``mubar = 0.899099767``, ``SINR_TP = 8.91077995`` (9.50 dB),
+``lambda_TP = 48.6478157`` (0x4242975D, below the cap), ``beta_TP = 7``, ``lam_m = 1.40433562``,
+``lam_c = 0.852786958``, ``x0 = 13972`` and ``eL = 14``. Counting the erased PRBs as ``a(p) = 0`` would have
+reported 30 dB for this UE and a lambda about 100 times too large.
+
+IDFT
+~~~~
+
+We write ``cis(a)`` for the unit complex number ``(cos a, sin a)``. For each data symbol of the UE, phase 2
+computes
+
+``X(n) = sum over k of q(k) * cis(2 pi n k / M)``, for n = 0 to M-1,
+
+from the phase-1 words ``q(k)`` in two passes over ``M = M1 * M2``, both factors at most 64. The frequency index is
+``k = k1 + M1 k2`` and the time index ``n = M2 n1 + n2``, with ``k1, n1 < M1`` and ``k2, n2 < M2``, so that
+``cis(2 pi n k / M)`` is the product of ``cis(2 pi n2 k2 / M2)``, the twiddle ``cis(2 pi n2 k1 / M)`` and
+``cis(2 pi n1 k1 / M1)``. The first pass takes, for each k1, the M2-point IDFT of the vector ``q(k1 + M1 k2)``
+over k2 and multiplies it by the twiddles. The second pass takes, for each n2, the M1-point IDFT over k1. When
+``M2 = 1`` there is no first pass, and the one pass starts with the twiddle step of index 0. The split of each
+size is that of the scratch layout in :doc:`interface`, and the plans by which the passes compute their short
+IDFTs are in the table below.
+
+Plans
+~~~~~
+
+A pass transforms vectors of length P by a plan. A plan is a leaf, one product with the P-point coefficients
+(P at most 16), or a split of ``P = F S`` into an F-point plan and an S-point plan, written ``F x S`` when F and S
+are coprime and ``F * S`` otherwise. In the vector ``a`` of the split:
+
+* ``F * S`` (Cooley-Tukey) puts ``a(ks + S kf)`` into an F by S grid. The F-point plan transforms each column
+  (fixed ks) over kf, a twiddle step multiplies entry ``(nf, ks)`` by the unit twiddle of phase index
+  ``(nf ks mod P) * M / P``, and the S-point plan transforms each row (fixed nf) over ks. The result of row nf,
+  column ns is output ``F ns + nf``.
+* ``F x S`` (prime factor) puts ``a((S kf + F ks) mod P)`` into the grid. The F-point plan transforms each column
+  and the S-point plan each row, with no twiddle. The result of row nf, column ns is output n with
+  ``n mod F = nf`` and ``n mod S = ns``.
+
+A chain such as ``3 x 4 x 5`` is a prime-factor split of every factor against the rest, in that order, and the
+grouping does not change the result. Parentheses give the grouping of ``*`` splits. The leaf coefficients of a
+length r are ``C_r(t) = (floor(2^14 cos(2 pi t / r) + 1/2), floor(2^14 sin(2 pi t / r) + 1/2))`` for
+``t = 0 .. r-1``, rounded from the exact cosine and sine, and the leaf entry of output n and input k is
+``C_r(n k mod r)``.
+
+A plan is carried out as a list of steps over the whole vector, in the order the splits define: the leaf products
+of one level over every column or row of the vector make one leaf step, and a twiddle of a ``*`` split makes one
+twiddle step.
+
+=====  ======================  ======================
+N      first pass (M2 points)  second pass (M1 points)
+=====  ======================  ======================
+1      none                    12
+2      none                    3 x 8
+3      none                    6 * 6
+4      none                    6 * 8
+5      none                    3 x 4 x 5
+6      6                       12
+8      6                       16
+9      12                      9
+10     8                       15
+12     12                      12
+15     12                      15
+16     12                      16
+18     3 x 8                   9
+20     16                      15
+24     3 x 8                   12
+25     4 x 5                   15
+27     6 * 6                   9
+30     3 x 8                   15
+32     8                       6 * 8
+36     12                      6 * 6
+40     16                      5 x 6
+45     15                      6 * 6
+48     16                      6 * 6
+50     15                      5 x 8
+54     12                      3 * (3 * 6)
+60     15                      6 * 8
+64     16                      6 * 8
+72     3 x 8                   6 * 6
+75     15                      3 x 4 x 5
+80     16                      3 x 4 x 5
+81     3 * (3 * 3)             6 * 6
+90     5 x 6                   6 * 6
+96     3 x 8                   6 * 8
+100    5 x 8                   5 x 6
+108    3 x 8                   3 * (3 * 6)
+120    5 x 6                   6 * 8
+125    5 x 6                   2 x (5 * 5)
+128    3 x 8                   8 * 8
+135    5 x 6                   3 * (3 * 6)
+144    6 * 8                   6 * 6
+150    5 x 6                   3 x 4 x 5
+160    5 x 8                   6 * 8
+162    6 * 6                   3 * (3 * 6)
+180    3 x 4 x 5               6 * 6
+192    6 * 8                   6 * 8
+200    5 x 8                   3 x 4 x 5
+216    6 * 8                   3 * (3 * 6)
+225    3 x 4 x 5               3 * (3 x 5)
+240    6 * 8                   3 x 4 x 5
+243    3 * (3 * 6)             3 * (3 * 6)
+250    3 x 4 x 5               2 x (5 * 5)
+256    8 * 8                   6 * 8
+270    3 x 4 x 5               3 * (3 * 6)
+=====  ======================  ======================
+
+Steps and exponents
+~~~~~~~~~~~~~~~~~~~
+
+The first pass takes its vectors in panels, each a group of sixteen consecutive k1 (``16g`` to ``16g + 15``,
+fewer in the last group when M1 is not a multiple of 16), which are the groups of the scratch layout. A panel of
+the first pass holds its vectors as 16-bit parts with one integer scale ``sigma``, which says that the stored
+values are ``2^sigma`` times the exact ones. In the second pass each vector (one n2) has a scale of its own. The
+phase-1 words have ``sigma = 0``. Products are exact complex products of integers and sums are exact in 40 bits.
+The steps round as follows, where a block is a first-pass panel or a second-pass vector.
+
+* A leaf step of q points takes the bit length B of the largest magnitude among the I and Q parts of its input,
+  over the whole block (0 when all are zero), and shifts by ``f = B + g_q``, where ``g_q`` is 2 for
+  q = 2, 3 for q = 3 to 5, 4 for q = 6 to 11, and 5 for q = 12 to 16. Each output is ``rnd(u, f)`` of its exact
+  sum u, part by part, and ``sigma`` grows by ``14 - f``. The shift allows for the worst-case growth of the
+  leaf, so no output part exceeds 2^14 in magnitude.
+* A twiddle step inside a plan gives ``sat_16(rnd(v * TW1(j), 15))`` with the unit twiddle of its phase index, and
+  ``sigma`` falls by 1.
+* The twiddle step of the first pass, after its plan, gives ``w(k1, n2) = sat_16(rnd(v * TW(n2 k1 mod M), 15))``
+  with the UE's twiddle, and ``sigma`` grows by ``eL - 15``. ``w`` is the first pass's output, which goes to the
+  intermediate area, and the panel's ``sigma`` stays in the block.
+
+No step saturates. The twiddles are below 27,000 in magnitude, the input of every twiddle step but the one on
+phase-1 words is at most 2^14 in each part, and ``TW(0)`` lies within one unit of the real axis for every x0.
+``sat_16`` only names the word width.
+
+The second pass aligns its inputs first. With ``smin`` the smallest ``sigma`` of the symbol's first-pass panels,
+its input for ``n2`` is ``rnd(w(k1, n2), sigma_g - smin)`` for every k1, where ``sigma_g`` is that of the panel of
+k1, and the vector starts at ``sigma = smin``. Its plan then runs as in the first pass, except that the
+last leaf step is not rounded. That step gives the exact sums ``acc(n)`` of its outputs and adds 14 to ``sigma``.
+With ``S = sigma + 13`` of the vector, the time-domain value is
+
+``x(n) = sat_18(rnd(acc(n), S))`` for ``S >= 0`` and ``sat_18(acc(n) * 2^-S)`` otherwise, for I and Q.
+
+``x(n)`` approximates ``lambda_TP`` times the orthonormal IDFT of the estimates, that is ``lambda_TP (mubar s(n) +
+e(n))`` in LLR LSBs, because ``q`` carries 2^13 and the UE's twiddles carry ``lam_m``. It takes the place of
+``x_i`` in the LLRs and EVM below. When ``M2 = 1`` the first step of the one pass multiplies every phase-1 word by
+``TW(0)`` as the twiddle step of the first pass does, and the pass then runs as a second pass with
+``smin = eL - 15``.
+
+For example, a size whose passes are single leaves of M2 and M1 points has ``sigma = eL - 1 - f_g`` after the
+first pass, with ``f_g = B_g + g_M2`` for panel g, and ends with ``S = 26 + eL - fmax``, where ``fmax`` is the
+largest ``f_g`` of the symbol. Because the shift of a step is fixed by the block's input, a result never waits for
+the rest of its block before it is rounded, and the second pass may interleave the steps of its vectors freely.
+
+A worked case with ``N = 1`` (one 12-point leaf, ``M2 = 1``) and the ``lambda_TP`` of the example above
+(0x4242975D): ``lam_m = 14.0433798``, ``lam_c = 8.52788353``, so ``x0 = 8733``, ``eL = 10`` and
+``TW(0) = (14381, 0)``. Take the phase-1 words zero but ``q(0) = (8192, 0)``, a unit symbol on one subcarrier.
+The first step gives ``rnd(8192 * 14381, 15) = 3595`` with ``sigma = -5``. The leaf is the last step, so it is not
+rounded, and every output has ``acc = 16384 * 3595 = 58,900,480`` with ``sigma = 9``. Then ``S = 22`` and
+``x(n) = (14, 0)`` for every n, against ``lambda_TP / sqrt(12) = 14.04``.
+
+Twiddle generator
+~~~~~~~~~~~~~~~~~
+
+A twiddle of phase index j (an integer below M) is a rotation of a start value ``(x, 0)`` by ``2 pi j / M``. The
+UE's twiddle ``TW(j)`` starts from ``x = x0`` and has a magnitude close to ``lam_m * 2^eL``, below 2^14 times the
+rotation's gain. The unit twiddle ``TW1(j)`` starts from ``x = 9949`` and has a magnitude close to 2^14. The block
+keeps every j as an exact integer. Stepping k1 adds n2 and subtracts M when the sum reaches M, so no multiply or
+divide is needed.
+
+The angle is a 32-bit binary fraction of a turn, ``a = j * R_M mod 2^32`` with the per-size constant
+``R_M = floor(2^32 / M + 1/2)``. The block keeps a exactly by the same adds that keep j (adding ``d R_M`` for an
+add of d to j, and subtracting ``M R_M`` with M). The nearest quarter turn is ``h = floor((a + 2^29) / 2^30) mod 4``
+and the rest is ``r = ((a + 2^29) mod 2^30) - 2^29``, in ``[-2^29, 2^29)``.
+
+The rotation turns ``(x, 0)`` by r in 16 shift-and-add steps. It starts from ``X = 16 x``, ``Y = 0`` and ``z = r``
+and, for ``i = 0 .. 15``, with ``d = 1`` when ``z >= 0`` and ``d = -1`` otherwise, takes
+
+``X' = X - d (Y >>> i)``, ``Y' = Y + d (X >>> i)``, ``z' = z - d t_i``,
+
+all from the values before the step, with ``>>>`` the arithmetic shift right and the step angles
+``t_i = floor(2^32 atan(2^-i) / (2 pi) + 1/2)``:
+
+==========  ===========  ===========  ===========  ===========  ===========  ===========  ===========  ===========
+i           0            1            2            3            4            5            6            7
+``t_i``     536870912    316933406    167458907    85004756     42667331     21354465     10679838     5340245
+i           8            9            10           11           12           13           14           15
+``t_i``     2670163      1335087      667544       333772       166886       83443        41722        20861
+==========  ===========  ===========  ===========  ===========  ===========  ===========  ===========  ===========
+
+Then ``(tr, ti) = (rnd(X, 4), rnd(Y, 4))``, and the quarter turns follow exactly: ``h`` times
+``(tr, ti) := (-ti, tr)``. X and Y stay below ``16 * 1.6468 * 2^14 < 2^19`` in magnitude and are held in 20 bits,
+and z is held in 31 bits. The rotation's gain over the 16 steps is 1.64676, which ``KINV`` took out of ``x0`` and
+which 9949 (``2^14 / 1.64676``) leaves out of the unit twiddle. The last step leaves an angle error of at most
+``atan(2^-15)``, and ``R_M`` adds at most ``M / 2^33`` of a turn.
+
+For example, ``M = 3240`` has ``R_M = 1,325,607``. With ``x0 = 13972`` the index ``j = 1000`` gives
+``a = 1,325,607,000``, ``h = 1`` and ``r = 251,865,176``, and ``TW(1000) = (-8287, 21464)`` against the exact
+``23008.53 * cis(2 pi 1000/3240) = (-8287.16, 21464.29)``. ``TW(0) = (23009, 0)``. In the second pass of the same UE,
+``3 * (3 * 6)``, the twiddle of the inner 18-point split for ``nf ks = 1`` has the phase index 180 and
+``TW1(180) = (15395, 5603)``, 20 degrees at a magnitude of 16383.
+
+LLRs and EVM of a TP UE
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A QAM TP UE takes the LLRs and the EVM sample of each time sample from ``x(n)`` and ``beta_TP`` by the rules of
+the sections LLRs and EVM samples above, and the report's ``mse`` and ``re_count`` come from those samples as for
+any layer.
+
+A pi/2-BPSK UE carries one bit b per sample, at ``(1, 1)/sqrt(2)`` for b = 0 and its negative for b = 1, turned by
+a quarter turn on every odd sample (TS 38.211 section 5.1.1). The codeword index of sample n in data symbol l is
+``l M + n`` and M is even, so the turn depends on n alone. With ``w = x_I + x_Q`` for even n and
+``w = x_Q - x_I`` for odd n, the LLR is ``sat(w)`` to ``[-127, 127]``, the sum of the two QPSK axis LLRs of the
+same bit. For the EVM sample the hard decision is b = 0 when ``w >= 0``, which gives the axis levels
+``(t_I, t_Q) = (1, 1)`` for even n and ``(-1, 1)`` for odd n, negated for b = 1. Then ``e2``, ``q`` and the sample
+``q_I^2 + q_Q^2`` follow the rule of the section EVM samples with ``beta_TP``, and ``dd_Q`` is QPSK's.
+
+For example, at an even n with ``x = (40, -25)`` the LLR is 15 and the decision is b = 0, while at an odd n the
+same x gives ``w = -65``, an LLR of -65 and b = 1 at the level ``(1, -1)``.
+
+Report of a TP UE
+~~~~~~~~~~~~~~~~~
+
+The record's ``sinr`` is ``SINR_TP``, and ``mse`` follows the report arithmetic of :doc:`ldl` over the EVM
+samples of the time-domain values. A UE with every PRB erased has ``abar = 1`` (or ``mubar = 0`` in SSOR mode), so
+its ``SINR_TP`` and ``beta_TP`` are +0, and its words and ``x(n)`` are zero, which gives zero LLRs and no EVM
+sample.
