@@ -226,8 +226,9 @@ Beside each index the pipeline keeps the binary angle ``a = j R_M mod 2^32``, wh
 rounded, one constant per size in the planner's table. Every add of d to j adds ``d R_M`` to a, and every
 subtraction of M subtracts ``M R_M``, and those steps are themselves kept by adds, so a stays exactly ``j R_M``
 without a multiplier. Its angle error is at most ``M/2`` units of 2^-32 of a turn, 2.4e-6 radians at M = 3240.
-The top bits of a pick the quadrant, and a shift-and-add rotation of about 16 stages turns the rest into cos and
-sin, with the rotation's gain taken out of its start vector. There is no divider, no multiplier and no table of
+The nearest quarter turn is taken from a rounded by 2^29, and a shift-and-add rotation of 16 stages turns the
+remaining angle, at most an eighth of a turn either way, into cos and sin, with the rotation's gain taken out of
+its start vector. There is no divider, no multiplier and no table of
 M-th roots. The pipeline gives eight twiddles a cycle, one per lane, because a twiddle step takes eight samples a
 cycle. The bit-exact rotation is defined in :doc:`../arithmetic`.
 
