@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Checks the transform-precoding reference of tp_reference.py."""
 
+import hashlib
 import itertools
 import sys
 from pathlib import Path
@@ -34,7 +35,8 @@ def check(condition, message):
 
 
 def rng_for(name):
-    return np.random.default_rng(noise_floor.seed_value(name))
+    """Generator of a named seed. Every character counts, where noise_floor.seed_value reads only the first eight."""
+    return np.random.default_rng(int.from_bytes(hashlib.sha256(name.encode()).digest()[:8], "little"))
 
 
 def statistical_bound_db(delivered):
