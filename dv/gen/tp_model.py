@@ -1,0 +1,555 @@
+#!/usr/bin/env python3
+"""Bit-accurate model of transform-precoding phase 2: UE scalars, the two IDFT passes, LLRs, EVM and report."""
+
+import argparse
+import re
+import sys
+from collections import namedtuple
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import ssor_fixed  # noqa: E402
+from ssor_fixed import f32, recip, rsqrt, shift_round, to_f32  # noqa: E402
+
+SUBCARRIERS = 12
+PANEL = 16
+WORD_MAX = 32767
+X_MAX = 131071
+LLR_MAX = 127
+BETA_MAX = (1 << 18) - 1
+T1 = np.float32(2.0 ** 13)
+KINV = f32(0x3F1B74EE)
+UNIT_START = 9949
+ONE = np.float32(1.0)
+ZERO = np.float32(0.0)
+
+# Modulation constants by Qm; pi/2-BPSK (Qm 1) takes QPSK's
+C_Q = {q: f32(bits) for q, bits in ssor_fixed.C_Q.items()}
+E_Q = {q: f32(bits) for q, bits in ssor_fixed.E_Q.items()}
+DD_Q = {2: f32(0x3F000000), 4: f32(0x3DCCCCCD), 6: f32(0x3CC30C31), 8: f32(0x3BC0C0C1)}
+LAMBDA_MAX = {2: f32(0x47B504F3), 4: f32(0x4786EC81), 6: f32(0x476D028C), 8: f32(0x475E85A9)}
+
+ROTATION_ANGLES = (536870912, 316933406, 167458907, 85004756, 42667331, 21354465, 10679838, 5340245,
+                   2670163, 1335087, 667544, 333772, 166886, 83443, 41722, 20861)
+
+# N: M1, M2, first-pass plan, second-pass plan
+SIZES = {
+    1: (12, 1, None, "12"), 2: (24, 1, None, "3 x 8"), 3: (36, 1, None, "6 * 6"), 4: (48, 1, None, "6 * 8"),
+    5: (60, 1, None, "3 x 4 x 5"), 6: (12, 6, "6", "12"), 8: (16, 6, "6", "16"), 9: (9, 12, "12", "9"),
+    10: (15, 8, "8", "15"), 12: (9, 16, "16", "9"), 15: (12, 15, "15", "12"), 16: (12, 16, "16", "12"),
+    18: (9, 24, "3 x 8", "9"), 20: (15, 16, "16", "15"), 24: (12, 24, "3 x 8", "12"), 25: (10, 30, "5 x 6", "10"),
+    27: (9, 36, "6 * 6", "9"), 30: (24, 15, "15", "3 x 8"), 32: (24, 16, "16", "3 x 8"),
+    36: (9, 48, "6 * 8", "9"), 40: (30, 16, "16", "5 x 6"), 45: (36, 15, "15", "6 * 6"),
+    48: (36, 16, "16", "6 * 6"), 50: (40, 15, "15", "5 x 8"), 54: (27, 24, "3 x 8", "3 * (3 * 3)"),
+    60: (48, 15, "15", "6 * 8"), 64: (48, 16, "16", "6 * 8"), 72: (36, 24, "3 x 8", "6 * 6"),
+    75: (60, 15, "15", "3 x 4 x 5"), 80: (60, 16, "16", "3 x 4 x 5"), 81: (18, 54, "3 * (3 * 6)", "3 * 6"),
+    90: (36, 30, "5 x 6", "6 * 6"), 96: (48, 24, "3 x 8", "6 * 8"), 100: (30, 40, "5 x 8", "5 x 6"),
+    108: (36, 36, "6 * 6", "6 * 6"), 120: (36, 40, "5 x 8", "6 * 6"), 125: (25, 60, "3 x 4 x 5", "5 * 5"),
+    128: (24, 64, "8 * 8", "3 x 8"), 135: (54, 30, "5 x 6", "3 * (3 * 6)"), 144: (36, 48, "6 * 8", "6 * 6"),
+    150: (60, 30, "5 x 6", "3 x 4 x 5"), 160: (48, 40, "5 x 8", "6 * 8"), 162: (36, 54, "3 * (3 * 6)", "6 * 6"),
+    180: (36, 60, "3 x 4 x 5", "6 * 6"), 192: (36, 64, "8 * 8", "6 * 6"), 200: (60, 40, "5 x 8", "3 x 4 x 5"),
+    216: (54, 48, "6 * 8", "3 * (3 * 6)"), 225: (60, 45, "3 * (3 x 5)", "3 x 4 x 5"),
+    240: (60, 48, "6 * 8", "3 x 4 x 5"), 243: (54, 54, "3 * (3 * 6)", "3 * (3 * 6)"),
+    250: (50, 60, "3 x 4 x 5", "2 x (5 * 5)"), 256: (48, 64, "8 * 8", "6 * 8"),
+    270: (54, 60, "3 x 4 x 5", "3 * (3 * 6)"),
+}
+
+
+def leaf_guard(q):
+    if q == 2:
+        return 2
+    if q <= 5:
+        return 3
+    if q <= 11:
+        return 4
+    return 5
+
+
+# Plans
+
+Leaf = namedtuple("Leaf", "size")
+Split = namedtuple("Split", "kind first second size")
+
+
+def parse_plan(text):
+    """Plan text of the specification's table. A chain of 'x' splits nests to the right, and '*' needs parentheses."""
+    tokens = re.findall(r"\d+|[x*()]", text)
+    position = 0
+
+    def term():
+        nonlocal position
+        token = tokens[position]
+        position += 1
+        if token != "(":
+            return Leaf(int(token))
+        inner = chain()
+        if position >= len(tokens) or tokens[position] != ")":
+            raise ValueError(f"unbalanced plan {text}")
+        position += 1
+        return inner
+
+    def chain():
+        nonlocal position
+        parts = [term()]
+        kinds = []
+        while position < len(tokens) and tokens[position] in ("x", "*"):
+            kinds.append(tokens[position])
+            position += 1
+            parts.append(term())
+        if len(set(kinds)) > 1 or kinds.count("*") > 1:
+            raise ValueError(f"plan {text} needs parentheses")
+        plan = parts[-1]
+        for part in reversed(parts[:-1]):
+            plan = Split("pfa" if kinds[0] == "x" else "ct", part, plan, part.size * plan.size)
+        return plan
+
+    plan = chain()
+    if position != len(tokens):
+        raise ValueError(f"trailing text in plan {text}")
+    return plan
+
+
+def plan_size(plan):
+    return plan.size
+
+
+def plan_steps(plan):
+    """The step names of a plan in order, for printing."""
+    if isinstance(plan, Leaf):
+        return [f"leaf {plan.size}"]
+    middle = ["twiddle"] if plan.kind == "ct" else []
+    return plan_steps(plan.first) + middle + plan_steps(plan.second)
+
+
+def leaf_coefficients(r):
+    t = np.arange(r)
+    angle = 2.0 * np.pi * (np.outer(t, t) % r) / r
+    return (np.floor(2.0 ** 14 * np.cos(angle) + 0.5).astype(np.int64),
+            np.floor(2.0 ** 14 * np.sin(angle) + 0.5).astype(np.int64))
+
+
+# Twiddle generator
+
+def rotation_constant(size):
+    return ((1 << 32) + size // 2) // size
+
+
+def twiddle(phase, size, start):
+    """(re, im) of the rotation of (start, 0) by 2 pi phase / size, for integer phase indices below size."""
+    phase = np.asarray(phase, np.int64)
+    assert np.all((phase >= 0) & (phase < size)), "phase index outside 0..M-1"
+    angle = (phase * rotation_constant(size)) & 0xFFFFFFFF
+    quarter = ((angle + (1 << 29)) >> 30) & 3
+    z = ((angle + (1 << 29)) & ((1 << 30) - 1)) - (1 << 29)
+    x = np.broadcast_to(np.asarray(start, np.int64) * 16, phase.shape).copy()
+    y = np.zeros_like(x)
+    for i, step in enumerate(ROTATION_ANGLES):
+        d = np.where(z >= 0, 1, -1)
+        x, y, z = x - d * (y >> i), y + d * (x >> i), z - d * step
+    assert np.all(np.abs(x) < (1 << 19)) and np.all(np.abs(y) < (1 << 19)), "rotation outside 20 bits"
+    tr = shift_round(x, 4)
+    ti = shift_round(y, 4)
+    for turn in range(1, 4):
+        move = quarter >= turn
+        tr, ti = np.where(move, -ti, tr), np.where(move, tr, ti)
+    return tr, ti
+
+
+# Scalars
+
+Scalars = namedtuple("Scalars", "mode qm sinr mubar lam beta lam_m lam_c x0 el abar npi")
+
+
+def table_qm(qm):
+    return 2 if qm == 1 else qm
+
+
+def fixed_start(lam_c):
+    """x0 and eL of a binary32 lam_c: x0 in [2^13, 2^14) with lam_c = x0 * 2^-eL up to rounding."""
+    lam_c = np.float32(lam_c)
+    if lam_c == 0:
+        return 0, 0
+    p = int(ssor_fixed.exponent_of(lam_c))
+    x0 = int(np.floor(np.ldexp(np.float64(lam_c), 13 - p) + 0.5))
+    el = 13 - p
+    if x0 == 1 << 14:
+        x0, el = 1 << 13, 12 - p
+    return x0, el
+
+
+def finish_scalars(mode, qm, prbs, llr_scale, mubar, ratio, sinr, abar=None, npi=None):
+    key = table_qm(qm)
+    k = np.float32(C_Q[key] * np.float32(llr_scale / 256.0))
+    lam = np.float32(k * ratio)
+    lam = min(lam, LAMBDA_MAX[key])
+    beta = min(BETA_MAX, int(np.floor(np.float64(np.float32(np.float32(lam * mubar) * E_Q[key])) + 0.5)))
+    lam_m, lam_c, x0, el = twiddle_scale(lam, prbs)
+    return Scalars(mode, qm, np.float32(sinr), np.float32(mubar), np.float32(lam), beta, lam_m, lam_c, x0, el, abar,
+                   npi)
+
+
+def twiddle_scale(lam, prbs):
+    """lam_m, lam_c and the start x0 with its exponent eL of the UE's twiddles."""
+    lam_m = np.float32(np.float32(lam) * rsqrt(to_f32(SUBCARRIERS * prbs)))
+    lam_c = np.float32(lam_m * KINV)
+    x0, el = fixed_start(lam_c)
+    return lam_m, lam_c, x0, el
+
+
+def exact_scalars(a, erased, qm, llr_scale):
+    """Scalars of exact mode from the binary32 a(p) of every PRB of the UE in ascending order."""
+    a = np.asarray(a, np.float32)
+    erased = np.asarray(erased, bool)
+    prbs = a.size
+    asum = ZERO
+    for value, gone in zip(a, erased):
+        asum = np.float32(asum + (ONE if gone else value))
+    rn = np.float32(recip(to_f32(prbs)))
+    abar = min(np.float32(asum * rn), ONE)
+    mubar = np.float32(ONE - abar)
+    ra = np.float32(recip(abar))
+    sinr = np.float32(mubar * ra)
+    return finish_scalars("exact", qm, prbs, llr_scale, mubar, ra, sinr, abar=abar)
+
+
+def ssor_scalars(g, v, erased, qm, llr_scale):
+    """Scalars of SSOR mode from the binary32 g(p) and v(p) of every PRB of the UE in ascending order."""
+    g = np.asarray(g, np.float32)
+    v = np.asarray(v, np.float32)
+    erased = np.asarray(erased, bool)
+    prbs = g.size
+    gsum = qsum = vsum = ZERO
+    for gain, noise, gone in zip(g, v, erased):
+        if gone:
+            gain = noise = ZERO
+        gsum = np.float32(gsum + gain)
+        qsum = np.float32(qsum + np.float32(gain * gain))
+        vsum = np.float32(vsum + noise)
+    rn = np.float32(recip(to_f32(prbs)))
+    mubar = np.float32(gsum * rn)
+    spread = max(ZERO, np.float32(np.float32(qsum * rn) - np.float32(mubar * mubar)))
+    npi = np.float32(np.float32(vsum * rn) + spread)
+    gr = np.float32(mubar * np.float32(recip(npi)))
+    sinr = np.float32(mubar * gr)
+    return finish_scalars("ssor", qm, prbs, llr_scale, mubar, gr, sinr, npi=npi)
+
+
+# IDFT steps on panels
+#
+# A block is (re, im) of shape (panels, ..., length) with one sigma per panel. Every step reduces the bit length of
+# its input over all axes but the first.
+
+class Block:
+    def __init__(self, re, im, sigma):
+        self.re = re
+        self.im = im
+        self.sigma = sigma
+
+    def panel_axes(self):
+        return tuple(range(1, self.re.ndim))
+
+
+def expand(values, ndim):
+    return values.reshape(values.shape + (1,) * (ndim - values.ndim))
+
+
+class Counters:
+    """Saturations and one record per rounding step, from which the error bound of the IDFT is formed."""
+
+    def __init__(self):
+        self.saturated = 0
+        self.steps = []
+        self.records = []
+        self.before_twiddle = True
+
+    def record(self, kind, size, sigma, elements, excess=None):
+        sigma = np.asarray(sigma, np.int64).ravel()
+        excess = np.zeros(sigma.shape) if excess is None else np.asarray(excess, np.float64).ravel()
+        self.records.append(Record(kind, size, sigma, elements, self.before_twiddle, excess))
+
+
+def leaf_step(block, r, last, counters):
+    c_re, c_im = leaf_coefficients(r)
+    u_re = block.re @ c_re.T - block.im @ c_im.T
+    u_im = block.re @ c_im.T + block.im @ c_re.T
+    elements = int(np.prod(block.re.shape[1:]))
+    if last:
+        counters.steps.append(f"leaf {r} exact")
+        counters.record("exact leaf", r, block.sigma + 14, elements)
+        return Block(u_re, u_im, block.sigma + 14)
+    magnitude = np.maximum(np.abs(block.re), np.abs(block.im)).max(axis=block.panel_axes())
+    length = ssor_fixed.bit_length(magnitude)
+    shift = length + leaf_guard(r)
+    shaped = expand(shift, block.re.ndim)
+    out_re = shift_round(u_re, shaped)
+    out_im = shift_round(u_im, shaped)
+    assert np.all(np.abs(out_re) <= 1 << 14) and np.all(np.abs(out_im) <= 1 << 14), "leaf output above 2^14"
+    counters.steps.append(f"leaf {r}")
+    counters.record("leaf", r, block.sigma + 14 - shift, elements)
+    return Block(out_re, out_im, block.sigma + 14 - shift)
+
+
+def twiddle_product(block, tw_re, tw_im, counters):
+    p_re = block.re * tw_re - block.im * tw_im
+    p_im = block.re * tw_im + block.im * tw_re
+    out_re = shift_round(p_re, 15)
+    out_im = shift_round(p_im, 15)
+    counters.saturated += int(np.sum(np.abs(out_re) > WORD_MAX) + np.sum(np.abs(out_im) > WORD_MAX))
+    clipped_re = ssor_fixed.sat16(out_re)
+    clipped_im = ssor_fixed.sat16(out_im)
+    excess = np.sum((out_re - clipped_re).astype(np.float64) ** 2 + (out_im - clipped_im).astype(np.float64) ** 2,
+                    axis=-1)
+    return clipped_re, clipped_im, excess
+
+
+def run_plan(plan, block, size, last, counters):
+    """Transforms the last axis of the block by the plan; size is the UE's M, which sets the twiddle phases."""
+    if isinstance(plan, Leaf):
+        return leaf_step(block, plan.size, last, counters)
+    first, second = plan.first.size, plan.second.size
+    lead = block.re.shape[:-1]
+    if plan.kind == "ct":
+        # a(ks + S kf) as an F x S grid, columns transformed first
+        grid = Block(block.re.reshape(lead + (first, second)), block.im.reshape(lead + (first, second)),
+                     block.sigma)
+        columns = Block(np.swapaxes(grid.re, -1, -2), np.swapaxes(grid.im, -1, -2), grid.sigma)
+        columns = run_plan(plan.first, columns, size, False, counters)
+        grid = Block(np.swapaxes(columns.re, -1, -2), np.swapaxes(columns.im, -1, -2), columns.sigma)
+        nf = np.arange(first)[:, None]
+        ks = np.arange(second)[None, :]
+        phase = (nf * ks % plan.size) * (size // plan.size)
+        tw_re, tw_im = twiddle(phase, size, UNIT_START)
+        re_out, im_out, excess = twiddle_product(grid, tw_re, tw_im, counters)
+        counters.steps.append("twiddle")
+        counters.record("twiddle", 1, grid.sigma - 1, int(np.prod(grid.re.shape[1:])),
+                        excess.reshape(excess.shape[0], -1).sum(axis=1))
+        grid = Block(re_out, im_out, grid.sigma - 1)
+        grid = run_plan(plan.second, grid, size, last, counters)
+        # row nf, column ns is output F ns + nf
+        return Block(np.swapaxes(grid.re, -1, -2).reshape(lead + (plan.size,)),
+                     np.swapaxes(grid.im, -1, -2).reshape(lead + (plan.size,)), grid.sigma)
+
+    kf = np.arange(first)[:, None]
+    ks = np.arange(second)[None, :]
+    gather = (second * kf + first * ks) % plan.size
+    grid = Block(block.re[..., gather], block.im[..., gather], block.sigma)
+    columns = Block(np.swapaxes(grid.re, -1, -2), np.swapaxes(grid.im, -1, -2), grid.sigma)
+    columns = run_plan(plan.first, columns, size, False, counters)
+    grid = Block(np.swapaxes(columns.re, -1, -2), np.swapaxes(columns.im, -1, -2), columns.sigma)
+    grid = run_plan(plan.second, grid, size, last, counters)
+    n = np.arange(plan.size)
+    return Block(grid.re[..., n % first, n % second], grid.im[..., n % first, n % second], grid.sigma)
+
+
+def panels(re, im):
+    """(symbols, vectors, length) into (symbols * groups, 16, length), the last group padded with zero vectors."""
+    symbols, vectors, length = re.shape
+    groups = -(-vectors // PANEL)
+    pad = groups * PANEL - vectors
+    shape = (symbols * groups, PANEL, length)
+    re = np.concatenate([re, np.zeros((symbols, pad, length), np.int64)], axis=1).reshape(shape)
+    im = np.concatenate([im, np.zeros((symbols, pad, length), np.int64)], axis=1).reshape(shape)
+    return re, im, groups
+
+
+def unpanel(values, symbols, vectors):
+    return values.reshape(symbols, -1, values.shape[-1])[:, :vectors]
+
+
+Idft = namedtuple("Idft", "x_re x_im shift sigma_first intermediate saturated steps records")
+Idft.__doc__ = """x(n) by data symbol and time index, S of every second-pass panel, sigma of every first-pass panel,
+the first pass's w(k1, n2) words, the number of sat_16 that clipped, the step names of the two passes and one
+Record per step."""
+Record = namedtuple("Record", "kind size sigma elements before_twiddle excess")
+Record.__doc__ = """A step's sigma after it, one entry per group of `elements` values (2^20 where a group is not
+rounded), whether it comes before the UE's twiddle, and the energy that sat_16 took off each group."""
+
+
+def idft(words_re, words_im, prbs, x0, el):
+    """Phase 2 of a TP UE over prbs PRBs from its phase-1 words (data symbol, allocation subcarrier k)."""
+    m1, m2, first_text, second_text = SIZES[prbs]
+    size = SUBCARRIERS * prbs
+    words_re = np.atleast_2d(np.asarray(words_re, np.int64))
+    words_im = np.atleast_2d(np.asarray(words_im, np.int64))
+    symbols = words_re.shape[0]
+    assert words_re.shape == (symbols, size), f"expected {size} words per data symbol"
+    assert np.all(np.abs(words_re) <= WORD_MAX) and np.all(np.abs(words_im) <= WORD_MAX), "words beyond 16 bits"
+    counters = Counters()
+    n2 = np.arange(m2)
+    k1 = np.arange(m1)
+    tw_re, tw_im = twiddle(np.outer(k1, n2) % size, size, x0)
+
+    # First pass: vector k1 holds q(k1 + M1 k2) over k2
+    q_re = np.swapaxes(words_re.reshape(symbols, m2, m1), 1, 2)
+    q_im = np.swapaxes(words_im.reshape(symbols, m2, m1), 1, 2)
+    if first_text is None:
+        w_re, w_im, excess = twiddle_product(Block(q_re, q_im, 0), tw_re[None], tw_im[None], counters)
+        counters.steps.append("twiddle TW")
+        sigma_rows = np.full((symbols, m1), el - 15, np.int64)
+        counters.record("UE twiddle", 1, sigma_rows, m2, excess)
+        counters.before_twiddle = False
+        sigma_first = sigma_rows[:, :1]
+        intermediate = None
+    else:
+        re, im, groups = panels(q_re, q_im)
+        block = run_plan(parse_plan(first_text), Block(re, im, np.zeros(symbols * groups, np.int64)), size, False,
+                         counters)
+        y_re = unpanel(block.re, symbols, m1)
+        y_im = unpanel(block.im, symbols, m1)
+        w_re, w_im, excess = twiddle_product(Block(y_re, y_im, 0), tw_re[None], tw_im[None], counters)
+        counters.steps.append("twiddle TW")
+        sigma_first = (block.sigma + el - 15).reshape(symbols, groups)
+        sigma_rows = np.repeat(sigma_first, PANEL, axis=1)[:, :m1]
+        counters.record("UE twiddle", 1, sigma_rows, m2, excess)
+        counters.before_twiddle = False
+        intermediate = (w_re, w_im)
+
+    # Second pass: vector n2 holds w(k1, n2) over k1, aligned to the smallest sigma of the symbol
+    smin = sigma_first.min(axis=1)
+    align = (sigma_rows - smin[:, None])[:, :, None]
+    counters.record("alignment", 1, np.where(align[:, :, 0] > 0, smin[:, None], 1 << 20), m2)
+    v_re = np.swapaxes(shift_round(w_re, align), 1, 2)
+    v_im = np.swapaxes(shift_round(w_im, align), 1, 2)
+    re, im, groups = panels(v_re, v_im)
+    block = run_plan(parse_plan(second_text), Block(re, im, np.repeat(smin, groups)), size, True, counters)
+    shift = block.sigma + 13
+    shaped = expand(shift, block.re.ndim)
+    # Any nonzero acc saturates from S = -18 on, so the left shift is cut at 24 to stay inside int64
+    shaped = np.clip(shaped, -24, 62)
+    x_re = np.clip(shift_round(block.re, shaped), -X_MAX, X_MAX)
+    x_im = np.clip(shift_round(block.im, shaped), -X_MAX, X_MAX)
+
+    # Output n = M2 n1 + n2
+    x_re = np.swapaxes(unpanel(x_re, symbols, m2), 1, 2).reshape(symbols, size)
+    x_im = np.swapaxes(unpanel(x_im, symbols, m2), 1, 2).reshape(symbols, size)
+    return Idft(x_re, x_im, shift.reshape(symbols, groups), sigma_first, intermediate, counters.saturated,
+                counters.steps, counters.records)
+
+
+# LLRs and EVM
+
+def axis_levels(qm):
+    """Odd levels of one axis and the bits (b0, b2, ... for I) that TS 38.211 section 5.1 gives each."""
+    bits = qm // 2
+    labels = np.array([[(value >> (bits - 1 - b)) & 1 for b in range(bits)] for value in range(1 << bits)],
+                      np.int64)
+    sign = 1 - 2 * labels
+    level = sign[:, bits - 1]
+    for b in reversed(range(bits - 1)):
+        level = sign[:, b] * ((1 << (bits - 1 - b)) - level)
+    assert sorted(level) == list(range(1 - (1 << bits), 1 << bits, 2)), f"levels of Qm {qm}"
+    return level, labels
+
+
+def axis_llrs(x, beta, qm):
+    """Max-log LLRs of one axis (..., qm/2), with the metric t^2 beta - 4 t x over the levels."""
+    level, labels = axis_levels(qm)
+    x = np.asarray(x, np.int64)[..., None]
+    metric = level * level * beta - 4 * level * x
+    out = []
+    for b in range(qm // 2):
+        ones = np.where(labels[:, b] == 1, metric, np.iinfo(np.int64).max).min(axis=-1)
+        zeros = np.where(labels[:, b] == 0, metric, np.iinfo(np.int64).max).min(axis=-1)
+        difference = ones - zeros
+        assert np.all(difference % 8 == 0)
+        out.append(np.clip(difference // 8, -LLR_MAX, LLR_MAX))
+    return np.stack(out, axis=-1)
+
+
+def nearest_level(x, beta, qm):
+    """Odd level nearest to 2x / beta, a tie going to the smaller magnitude."""
+    top = (1 << (qm // 2)) - 1
+    u = 2.0 * np.asarray(x, np.float64) / beta
+    t = 2.0 * np.floor(u / 2.0) + 1.0
+    # On a positive even u the level below is as near as t, and smaller
+    t = np.where((u > 0) & (u == t - 1.0), t - 2.0, t)
+    return np.clip(t, -top, top).astype(np.int64)
+
+
+def evm_axis(x, level, beta):
+    e2 = 2 * np.asarray(x, np.int64) - level * beta
+    return np.minimum(63, (32 * np.abs(e2)) // beta)
+
+
+def demap(x_re, x_im, beta, qm):
+    """LLR bytes (data symbol, n, Qm) in TS 38.211 bit order, and the EVM samples (None when beta is 0)."""
+    x_re = np.asarray(x_re, np.int64)
+    x_im = np.asarray(x_im, np.int64)
+    if qm == 1:
+        odd = (np.arange(x_re.shape[-1]) % 2 == 1)[None, :]
+        w = np.where(odd, x_im - x_re, x_re + x_im)
+        llrs = np.clip(w, -LLR_MAX, LLR_MAX)[..., None]
+        if beta == 0:
+            return llrs, None
+        sign = np.where(w >= 0, 1, -1)
+        t_re = np.where(odd, -sign, sign)
+        t_im = sign
+        samples = evm_axis(x_re, t_re, beta) ** 2 + evm_axis(x_im, t_im, beta) ** 2
+        return llrs, samples
+    llr_i = axis_llrs(x_re, beta, qm)
+    llr_q = axis_llrs(x_im, beta, qm)
+    llrs = np.stack([llr_i, llr_q], axis=-1).reshape(x_re.shape + (qm,))
+    if beta == 0:
+        return llrs, None
+    samples = (evm_axis(x_re, nearest_level(x_re, beta, qm), beta) ** 2
+               + evm_axis(x_im, nearest_level(x_im, beta, qm), beta) ** 2)
+    return llrs, samples
+
+
+Report = namedtuple("Report", "sinr mse re_count prb_count")
+
+
+def report(scalars, samples, erased):
+    kept = int(np.sum(~np.asarray(erased, bool)))
+    if samples is None:
+        return Report(scalars.sinr, ZERO, 0, kept)
+    count = int(samples.size)
+    esum = int(np.sum(samples))
+    dd = DD_Q[table_qm(scalars.qm)]
+    mse = np.float32(np.float32(to_f32(esum) * dd) * recip(np.float32(to_f32(count) * np.float32(1024.0))))
+    return Report(scalars.sinr, mse, count, kept)
+
+
+# Scratch layout and the whole UE
+
+def scratch_bytes_per_symbol(prbs):
+    m1, m2 = SIZES[prbs][:2]
+    return 64 * m2 * (-(-m1 // PANEL))
+
+
+def scratch_offset(prbs, symbol, k):
+    """Byte offset of the phase-1 word of subcarrier k in data symbol l from the start of the UE's area."""
+    m1, m2 = SIZES[prbs][:2]
+    k1, k2 = k % m1, k // m1
+    return symbol * scratch_bytes_per_symbol(prbs) + 64 * (m2 * (k1 // PANEL) + k2) + 4 * (k1 % PANEL)
+
+
+Result = namedtuple("Result", "scalars idft llrs samples report")
+
+
+def phase2(words_re, words_im, scalars, erased, prbs):
+    """Phase 2 of one TP UE: LLR bytes in buffer order (flattened), EVM samples and report record."""
+    transform = idft(words_re, words_im, prbs, scalars.x0, scalars.el)
+    llrs, samples = demap(transform.x_re, transform.x_im, scalars.beta, scalars.qm)
+    return Result(scalars, transform, llrs.reshape(-1), samples, report(scalars, samples, erased))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--plans", action="store_true", help="print the steps of every size")
+    args = parser.parse_args()
+    for prbs, (m1, m2, first, second) in SIZES.items():
+        if args.plans:
+            steps = [" ".join(plan_steps(parse_plan(first)))] if first else []
+            print(f"{prbs:4} PRBs  M1 {m1:3}  M2 {m2:3}  pass 1: {steps[0] if steps else 'none':40}"
+                  f"  pass 2: {' '.join(plan_steps(parse_plan(second)))}")
+        assert m1 * m2 == SUBCARRIERS * prbs and m1 <= 64 and m2 <= 64
+        assert parse_plan(second).size == m1 and (first is None or parse_plan(first).size == m2)
+    print(f"{len(SIZES)} sizes, every split and plan consistent")
+
+
+if __name__ == "__main__":
+    main()
