@@ -11,6 +11,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import noise_floor  # noqa: E402
 import ssor_fixed  # noqa: E402
 from ssor_fixed import f32, recip, rsqrt, shift_round, to_f32  # noqa: E402
 
@@ -110,10 +111,6 @@ def parse_plan(text):
     if position != len(tokens):
         raise ValueError(f"trailing text in plan {text}")
     return plan
-
-
-def plan_size(plan):
-    return plan.size
 
 
 def plan_steps(plan):
@@ -511,6 +508,108 @@ def report(scalars, samples, erased):
     dd = DD_Q[table_qm(scalars.qm)]
     mse = np.float32(np.float32(to_f32(esum) * dd) * recip(np.float32(to_f32(count) * np.float32(1024.0))))
     return Report(scalars.sinr, mse, count, kept)
+
+
+# Phase 1 in SSOR mode
+
+Phase1 = namedtuple("Phase1", "words_re words_im gain noise erased")
+Phase1.__doc__ = """Phase-1 words of the TP layer (data symbol, subcarrier of the PRB) and its g, v and erased flag."""
+
+
+def tile_exponent(re, im):
+    high = max(int(np.max(re)), int(np.max(im)))
+    low = min(int(np.min(re)), int(np.min(im)))
+    for n in range(15, 0, -1):
+        if high << n <= WORD_MAX and low << n >= -32768:
+            return n
+    return 0
+
+
+def phase1_ssor_prb(h, table, iq, qm, lane, omega, sweeps, llr_scale, port_mask=0xFFFFFFFF):
+    """One PRB of a TP job in SSOR mode: the TP layer's row of M at the scale T1, its weights and its apply.
+
+    h is the quantized channel (ports x layers), iq the quantized samples (data symbol x subcarrier x port) and qm
+    the modulation of every layer (the TP lane's entry is not used)."""
+    enabled = np.array([(port_mask >> p) & 1 for p in range(32)], bool)
+    layers = h.shape[1]
+    h_re = np.where(enabled[:, None], np.real(h), 0).astype(np.int64)
+    h_im = np.where(enabled[:, None], np.imag(h), 0).astype(np.int64)
+    wp, kmin = noise_floor.whitening(table, port_mask)
+    eh = tile_exponent(h_re, h_im)
+
+    # Whitened channel, column shifts and Gram
+    hw_re = ssor_fixed.sat16(shift_round((h_re << eh) * wp[:, None], 15))
+    hw_im = ssor_fixed.sat16(shift_round((h_im << eh) * wp[:, None], 15))
+    shifts = ssor_fixed.column_shifts(hw_re, hw_im, layers)
+    gram_re = np.zeros((8, 8), np.int64)
+    gram_im = np.zeros((8, 8), np.int64)
+    gram_re[:layers, :layers] = hw_re.T @ hw_re + hw_im.T @ hw_im
+    gram_im[:layers, :layers] = hw_re.T @ hw_im - hw_im.T @ hw_re
+    qms = np.full(8, 2, np.int64)
+    qms[:layers] = [table_qm(q) for q in qm]
+    exponent = eh + kmin
+    out = ssor_fixed.ssor_batch(gram_re[None], gram_im[None], [exponent], [layers], qms[None], omega, sweeps,
+                                llr_scale, shifts[None], keep=True)
+
+    # Rows of M with T1 in place of lambda on the TP lane
+    mask = (np.arange(8) < layers)[None]
+    r16 = out["r16"]
+    r_f = to_f32(r16)
+    lam = np.asarray(out["lam"], np.float32).copy()
+    erased = bool(out["erased"][0, lane])
+    lam[0, lane] = ZERO if erased else T1
+    rdiag = ssor_fixed.diagonal(r16, 21, mask)
+    pr = ssor_fixed.normalize(ssor_fixed.product(out["p"], rdiag))
+    c = (lam * r_f).astype(np.float32)
+    c_exp = ssor_fixed.exponent_of(c)
+    c_mant = np.floor(ssor_fixed.scale2(c, 14 - c_exp).astype(np.float64) + 0.5).astype(np.int64)
+    carry = c_mant == (1 << 15)
+    c_mant = np.where(carry, 1 << 14, c_mant)
+    c_exp = c_exp + carry
+    c_mant = np.where(c > 0, c_mant, 0)
+    row_e = np.where(c > 0, 14 - c_exp, 0)
+    m_exact = ssor_fixed.product(ssor_fixed.diagonal(c_mant, row_e, mask), pr)
+    two_e = 2 * exponent
+    shift = out["shift"]
+    m_e = m_exact.e + 21 - two_e + shift[:, :, None] + shift[:, None, :] + shifts[None, None, :]
+    m = ssor_fixed.normalize(ssor_fixed.Exact(m_exact.re, m_exact.im, m_e), per_row=True)
+    m_re = m.re[0, lane, :layers]
+    m_im = m.im[0, lane, :layers]
+    em = int(m.e[0, lane, 0])
+
+    # Weights of the TP row: Wm = M16 conj(Hw 2^c)
+    col_re = hw_re << shifts[:layers][None, :]
+    col_im = hw_im << shifts[:layers][None, :]
+    wm_re = col_re @ m_re + col_im @ m_im
+    wm_im = col_re @ m_im - col_im @ m_re
+    peak = int(max(np.max(np.abs(wm_re)), np.max(np.abs(wm_im))))
+    sw = max(0, peak.bit_length() - 15)
+    w16_re = ssor_fixed.sat16(shift_round(wm_re, sw))
+    w16_im = ssor_fixed.sat16(shift_round(wm_im, sw))
+    wc_re = ssor_fixed.sat16(shift_round(w16_re * wp, 15))
+    wc_im = ssor_fixed.sat16(shift_round(w16_im * wp, 15))
+
+    # Apply per data symbol and the 16-bit word
+    y_re = np.where(enabled, np.real(iq), 0).astype(np.int64)
+    y_im = np.where(enabled, np.imag(iq), 0).astype(np.int64)
+    words_re = np.zeros(iq.shape[:2], np.int64)
+    words_im = np.zeros(iq.shape[:2], np.int64)
+    for symbol in range(iq.shape[0]):
+        ey = tile_exponent(y_re[symbol], y_im[symbol])
+        ym_re = y_re[symbol] << ey
+        ym_im = y_im[symbol] << ey
+        acc_re = ym_re @ wc_re - ym_im @ wc_im
+        acc_im = ym_re @ wc_im + ym_im @ wc_re
+        total = em + eh + 2 * kmin + ey - sw
+        total = min(max(total, -24), 62)
+        words_re[symbol] = ssor_fixed.sat16(np.clip(shift_round(acc_re, total), -X_MAX, X_MAX))
+        words_im[symbol] = ssor_fixed.sat16(np.clip(shift_round(acc_im, total), -X_MAX, X_MAX))
+    if erased:
+        words_re[:] = 0
+        words_im[:] = 0
+    gain = ZERO if erased else np.float32(out["gain"][0, lane])
+    noise = ZERO if erased else np.float32(out["noise"][0, lane])
+    return Phase1(words_re, words_im, gain, noise, erased)
 
 
 # Scratch layout and the whole UE
