@@ -54,6 +54,11 @@ def spec_examples():
     check((tw_re[1], tw_im[1]) == (23009, 0), f"TW(0) of x0 13972: ({tw_re[1]}, {tw_im[1]})")
     tw_re, tw_im = tm.twiddle(np.array([540]), 3240, tm.UNIT_START)
     check((tw_re[0], tw_im[0]) == (8192, 14189), f"TW1(540) at M 3240: ({tw_re[0]}, {tw_im[0]})")
+    tw_re, tw_im = tm.twiddle(np.array([180]), 3240, tm.UNIT_START)
+    check((tw_re[0], tw_im[0]) == (15395, 5603), f"TW1(180) at M 3240: ({tw_re[0]}, {tw_im[0]})")
+    plan = tm.parse_plan(tm.SIZES[270][3])
+    check(plan.kind == "ct" and plan.second.size == 18 and plan.second.kind == "ct",
+          "270 PRBs: the second pass 3 * (3 * 6) has an inner 18-point Cooley-Tukey split")
 
     # 256-QAM, llr_scale 4096, 100 PRBs of which 10 erased, the others at a(p) = 0x3A83126F
     a = np.full(100, f32(0x3A83126F))
@@ -111,7 +116,7 @@ def spec_examples():
     check(tm.scratch_offset(270, 0, 1000) == 78 * 64 + 48, "k = 1000 of 270 PRBs lies in beat 78 at byte 48")
     check(2 * 12 * tm.scratch_bytes_per_symbol(270) == 368_640, "270 PRBs, 12 data symbols: 368,640 bytes")
     heights = {n: tm.scratch_bytes_per_symbol(n) for n in tm.SIZES}
-    check(heights[5] == 256 and heights[81] == 6912 and heights[250] == 15360, "H of 5, 81 and 250 PRBs")
+    check(heights[5] == 256 and heights[81] == 5184 and heights[250] == 15360, "H of 5, 81 and 250 PRBs")
 
 
 def table_matches_documents():

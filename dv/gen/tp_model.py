@@ -40,22 +40,21 @@ ROTATION_ANGLES = (536870912, 316933406, 167458907, 85004756, 42667331, 21354465
 SIZES = {
     1: (12, 1, None, "12"), 2: (24, 1, None, "3 x 8"), 3: (36, 1, None, "6 * 6"), 4: (48, 1, None, "6 * 8"),
     5: (60, 1, None, "3 x 4 x 5"), 6: (12, 6, "6", "12"), 8: (16, 6, "6", "16"), 9: (9, 12, "12", "9"),
-    10: (15, 8, "8", "15"), 12: (9, 16, "16", "9"), 15: (12, 15, "15", "12"), 16: (12, 16, "16", "12"),
-    18: (9, 24, "3 x 8", "9"), 20: (15, 16, "16", "15"), 24: (12, 24, "3 x 8", "12"), 25: (10, 30, "5 x 6", "10"),
-    27: (9, 36, "6 * 6", "9"), 30: (24, 15, "15", "3 x 8"), 32: (24, 16, "16", "3 x 8"),
-    36: (9, 48, "6 * 8", "9"), 40: (30, 16, "16", "5 x 6"), 45: (36, 15, "15", "6 * 6"),
-    48: (36, 16, "16", "6 * 6"), 50: (40, 15, "15", "5 x 8"), 54: (27, 24, "3 x 8", "3 * (3 * 3)"),
-    60: (48, 15, "15", "6 * 8"), 64: (48, 16, "16", "6 * 8"), 72: (36, 24, "3 x 8", "6 * 6"),
-    75: (60, 15, "15", "3 x 4 x 5"), 80: (60, 16, "16", "3 x 4 x 5"), 81: (18, 54, "3 * (3 * 6)", "3 * 6"),
-    90: (36, 30, "5 x 6", "6 * 6"), 96: (48, 24, "3 x 8", "6 * 8"), 100: (30, 40, "5 x 8", "5 x 6"),
-    108: (36, 36, "6 * 6", "6 * 6"), 120: (36, 40, "5 x 8", "6 * 6"), 125: (25, 60, "3 x 4 x 5", "5 * 5"),
-    128: (24, 64, "8 * 8", "3 x 8"), 135: (54, 30, "5 x 6", "3 * (3 * 6)"), 144: (36, 48, "6 * 8", "6 * 6"),
-    150: (60, 30, "5 x 6", "3 x 4 x 5"), 160: (48, 40, "5 x 8", "6 * 8"), 162: (36, 54, "3 * (3 * 6)", "6 * 6"),
-    180: (36, 60, "3 x 4 x 5", "6 * 6"), 192: (36, 64, "8 * 8", "6 * 6"), 200: (60, 40, "5 x 8", "3 x 4 x 5"),
-    216: (54, 48, "6 * 8", "3 * (3 * 6)"), 225: (60, 45, "3 * (3 x 5)", "3 x 4 x 5"),
-    240: (60, 48, "6 * 8", "3 x 4 x 5"), 243: (54, 54, "3 * (3 * 6)", "3 * (3 * 6)"),
-    250: (50, 60, "3 x 4 x 5", "2 x (5 * 5)"), 256: (48, 64, "8 * 8", "6 * 8"),
-    270: (54, 60, "3 x 4 x 5", "3 * (3 * 6)"),
+    10: (15, 8, "8", "15"), 12: (12, 12, "12", "12"), 15: (15, 12, "12", "15"), 16: (16, 12, "12", "16"),
+    18: (9, 24, "3 x 8", "9"), 20: (15, 16, "16", "15"), 24: (12, 24, "3 x 8", "12"), 25: (15, 20, "4 x 5", "15"),
+    27: (9, 36, "6 * 6", "9"), 30: (15, 24, "3 x 8", "15"), 32: (48, 8, "8", "6 * 8"), 36: (36, 12, "12", "6 * 6"),
+    40: (30, 16, "16", "5 x 6"), 45: (36, 15, "15", "6 * 6"), 48: (36, 16, "16", "6 * 6"),
+    50: (40, 15, "15", "5 x 8"), 54: (54, 12, "12", "3 * (3 * 6)"), 60: (48, 15, "15", "6 * 8"),
+    64: (48, 16, "16", "6 * 8"), 72: (36, 24, "3 x 8", "6 * 6"), 75: (60, 15, "15", "3 x 4 x 5"),
+    80: (60, 16, "16", "3 x 4 x 5"), 81: (36, 27, "3 * (3 * 3)", "6 * 6"), 90: (36, 30, "5 x 6", "6 * 6"),
+    96: (48, 24, "3 x 8", "6 * 8"), 100: (30, 40, "5 x 8", "5 x 6"), 108: (54, 24, "3 x 8", "3 * (3 * 6)"),
+    120: (48, 30, "5 x 6", "6 * 8"), 125: (50, 30, "5 x 6", "2 x (5 * 5)"), 128: (64, 24, "3 x 8", "8 * 8"),
+    135: (54, 30, "5 x 6", "3 * (3 * 6)"), 144: (36, 48, "6 * 8", "6 * 6"), 150: (60, 30, "5 x 6", "3 x 4 x 5"),
+    160: (48, 40, "5 x 8", "6 * 8"), 162: (54, 36, "6 * 6", "3 * (3 * 6)"), 180: (36, 60, "3 x 4 x 5", "6 * 6"),
+    192: (48, 48, "6 * 8", "6 * 8"), 200: (60, 40, "5 x 8", "3 x 4 x 5"), 216: (54, 48, "6 * 8", "3 * (3 * 6)"),
+    225: (45, 60, "3 x 4 x 5", "3 * (3 x 5)"), 240: (60, 48, "6 * 8", "3 x 4 x 5"),
+    243: (54, 54, "3 * (3 * 6)", "3 * (3 * 6)"), 250: (50, 60, "3 x 4 x 5", "2 x (5 * 5)"),
+    256: (48, 64, "8 * 8", "6 * 8"), 270: (54, 60, "3 x 4 x 5", "3 * (3 * 6)"),
 }
 
 
@@ -341,12 +340,12 @@ def run_plan(plan, block, size, last, counters):
     return Block(grid.re[..., n % first, n % second], grid.im[..., n % first, n % second], grid.sigma)
 
 
-def panels(re, im):
-    """(symbols, vectors, length) into (symbols * groups, 16, length), the last group padded with zero vectors."""
+def panels(re, im, width):
+    """(symbols, vectors, length) into (symbols * groups, width, length), the last group padded with zero vectors."""
     symbols, vectors, length = re.shape
-    groups = -(-vectors // PANEL)
-    pad = groups * PANEL - vectors
-    shape = (symbols * groups, PANEL, length)
+    groups = -(-vectors // width)
+    pad = groups * width - vectors
+    shape = (symbols * groups, width, length)
     re = np.concatenate([re, np.zeros((symbols, pad, length), np.int64)], axis=1).reshape(shape)
     im = np.concatenate([im, np.zeros((symbols, pad, length), np.int64)], axis=1).reshape(shape)
     return re, im, groups
@@ -357,7 +356,7 @@ def unpanel(values, symbols, vectors):
 
 
 Idft = namedtuple("Idft", "x_re x_im shift sigma_first intermediate saturated steps records")
-Idft.__doc__ = """x(n) by data symbol and time index, S of every second-pass panel, sigma of every first-pass panel,
+Idft.__doc__ = """x(n) by data symbol and time index, S of every second-pass vector, sigma of every first-pass panel,
 the first pass's w(k1, n2) words, the number of sat_16 that clipped, the step names of the two passes and one
 Record per step."""
 Record = namedtuple("Record", "kind size sigma elements before_twiddle excess")
@@ -391,7 +390,7 @@ def idft(words_re, words_im, prbs, x0, el):
         sigma_first = sigma_rows[:, :1]
         intermediate = None
     else:
-        re, im, groups = panels(q_re, q_im)
+        re, im, groups = panels(q_re, q_im, PANEL)
         block = run_plan(parse_plan(first_text), Block(re, im, np.zeros(symbols * groups, np.int64)), size, False,
                          counters)
         y_re = unpanel(block.re, symbols, m1)
@@ -404,13 +403,14 @@ def idft(words_re, words_im, prbs, x0, el):
         counters.before_twiddle = False
         intermediate = (w_re, w_im)
 
-    # Second pass: vector n2 holds w(k1, n2) over k1, aligned to the smallest sigma of the symbol
+    # Second pass: vector n2 holds w(k1, n2) over k1, aligned to the smallest sigma of the symbol, and has a scale
+    # of its own
     smin = sigma_first.min(axis=1)
     align = (sigma_rows - smin[:, None])[:, :, None]
     counters.record("alignment", 1, np.where(align[:, :, 0] > 0, smin[:, None], 1 << 20), m2)
     v_re = np.swapaxes(shift_round(w_re, align), 1, 2)
     v_im = np.swapaxes(shift_round(w_im, align), 1, 2)
-    re, im, groups = panels(v_re, v_im)
+    re, im, groups = panels(v_re, v_im, 1)
     block = run_plan(parse_plan(second_text), Block(re, im, np.repeat(smin, groups)), size, True, counters)
     shift = block.sigma + 13
     shaped = expand(shift, block.re.ndim)
