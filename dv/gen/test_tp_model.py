@@ -510,6 +510,49 @@ def ssor_end_to_end_corr07():
     ssor_end_to_end("corr07")
 
 
+def exact_phase1(points):
+    """One-layer TP UEs in exact mode with phase 1 modelled bit for bit, a(p) from the reference model's factorization."""
+    import noise_floor
+
+    lib = noise_floor.load_model(ROOT / "build" / "gen" / "tp_model")
+    worst = (0.0, "")
+    for channel_name in CHANNELS:
+        for prbs, modulation in ((1, "QPSK"), (25, "pi/2-BPSK"), (270, "256QAM")):
+            for snr_db in points:
+                qm = tp.MODULATIONS[modulation]
+                symbols = max(4, -(-SAMPLES_PER_RUN // (12 * prbs)))
+                label = f"exact phase 1 {channel_name} {snr_db:2} dB {prbs:3} PRBs {modulation}"
+                rng = rng_for(f"tp-model-exact-phase1-{channel_name}-{snr_db}db-{prbs}prb")
+                job = tp_job(rng, CHANNELS[channel_name], snr_db, prbs, 1, modulation, symbols,
+                             reuse=max(1, prbs // 16))
+                prb_words = [tm.phase1_exact_single_layer(lib, h, job["table"], y)
+                             for h, y in zip(job["hq"], job["received"])]
+                erased = np.array([prb.erased for prb in prb_words])
+                a = np.array([prb.a for prb in prb_words], np.float32)
+                words_re = np.concatenate([prb.words_re for prb in prb_words], axis=1)
+                words_im = np.concatenate([prb.words_im for prb in prb_words], axis=1)
+                scalars = tm.exact_scalars(a, erased, qm, 65535)
+                result = tm.phase2(words_re, words_im, scalars, erased, prbs)
+                reference = tp.exact_reference(job["a"])
+                check(not np.any(erased), f"{label}: no PRB erased")
+                check(np.max(np.abs(a / job["a"] - 1.0)) < 1e-3,
+                      f"{label}: a(p) of the factorization within 0.1% of double precision")
+                words = tp.delivered_sinr(tp.transform_deprecode(words_re + 1j * words_im), job["sent"].time)
+                print(f"      {label}: phase-1 words alone {db(words.sinr / reference.sinr):+.3f} dB")
+                estimates = (words_re + 1j * words_im) / float(tm.T1)
+                deviation, _ = delivered_check(label, result, estimates, job, reference)
+                worst = max(worst, (abs(deviation), label))
+    print(f"      largest delivered deviation {worst[0]:.3f} dB ({worst[1]})")
+
+
+def exact_phase1_0to20db():
+    exact_phase1((0, 10, 20))
+
+
+def exact_phase1_30db():
+    exact_phase1((30,))
+
+
 def ssor_scalars_match_exact():
     """For an exact inverse, g = 1 - a and v = a (1 - a) give the exact-mode scalars within a few ulps."""
     rng = rng_for("tp-model-ssor-birch")
@@ -541,6 +584,8 @@ CASES = {
     "all_prbs_erased": all_prbs_erased,
     "llr_signs": llr_signs,
     "ssor_scalars": ssor_scalars_match_exact,
+    "exact_phase1": exact_phase1_0to20db,
+    "exact_phase1_30db": exact_phase1_30db,
     "ssor_end_to_end_rayleigh": ssor_end_to_end_rayleigh,
     "ssor_end_to_end_corr07": ssor_end_to_end_corr07,
 }

@@ -2,6 +2,7 @@
 """Bit-accurate model of transform-precoding phase 2: UE scalars, the two IDFT passes, LLRs, EVM and report."""
 
 import argparse
+import ctypes
 import re
 import sys
 from collections import namedtuple
@@ -576,10 +577,19 @@ def phase1_ssor_prb(h, table, iq, qm, lane, omega, sweeps, llr_scale, port_mask=
     m_re = m.re[0, lane, :layers]
     m_im = m.im[0, lane, :layers]
     em = int(m.e[0, lane, 0])
+    words_re, words_im = apply_row(m_re, m_im, em, hw_re, hw_im, shifts[:layers], wp, eh, kmin, iq, enabled)
+    if erased:
+        words_re[:] = 0
+        words_im[:] = 0
+    gain = ZERO if erased else np.float32(out["gain"][0, lane])
+    noise = ZERO if erased else np.float32(out["noise"][0, lane])
+    return Phase1(words_re, words_im, gain, noise, erased)
 
-    # Weights of the TP row: Wm = M16 conj(Hw 2^c)
-    col_re = hw_re << shifts[:layers][None, :]
-    col_im = hw_im << shifts[:layers][None, :]
+
+def apply_row(m_re, m_im, em, hw_re, hw_im, shifts, wp, eh, kmin, iq, enabled):
+    """Phase-1 words of one row of M16 with its exponent: weights Wm = M16 conj(Hw 2^c), W16, Wc and the apply."""
+    col_re = hw_re << shifts[None, :]
+    col_im = hw_im << shifts[None, :]
     wm_re = col_re @ m_re + col_im @ m_im
     wm_im = col_re @ m_im - col_im @ m_re
     peak = int(max(np.max(np.abs(wm_re)), np.max(np.abs(wm_im))))
@@ -589,7 +599,6 @@ def phase1_ssor_prb(h, table, iq, qm, lane, omega, sweeps, llr_scale, port_mask=
     wc_re = ssor_fixed.sat16(shift_round(w16_re * wp, 15))
     wc_im = ssor_fixed.sat16(shift_round(w16_im * wp, 15))
 
-    # Apply per data symbol and the 16-bit word
     y_re = np.where(enabled, np.real(iq), 0).astype(np.int64)
     y_im = np.where(enabled, np.imag(iq), 0).astype(np.int64)
     words_re = np.zeros(iq.shape[:2], np.int64)
@@ -600,16 +609,49 @@ def phase1_ssor_prb(h, table, iq, qm, lane, omega, sweeps, llr_scale, port_mask=
         ym_im = y_im[symbol] << ey
         acc_re = ym_re @ wc_re - ym_im @ wc_im
         acc_im = ym_re @ wc_im + ym_im @ wc_re
-        total = em + eh + 2 * kmin + ey - sw
-        total = min(max(total, -24), 62)
+        total = min(max(em + eh + 2 * kmin + ey - sw, -24), 62)
         words_re[symbol] = ssor_fixed.sat16(np.clip(shift_round(acc_re, total), -X_MAX, X_MAX))
         words_im[symbol] = ssor_fixed.sat16(np.clip(shift_round(acc_im, total), -X_MAX, X_MAX))
+    return words_re, words_im
+
+
+# Phase 1 in exact mode, one-layer PRBs
+
+Phase1Exact = namedtuple("Phase1Exact", "words_re words_im a erased")
+
+
+def phase1_exact_single_layer(lib, h, table, iq, port_mask=0xFFFFFFFF):
+    """One PRB that carries the TP layer alone, in exact mode: a(p) from the reference model's factorization of
+    dv/model (loaded by noise_floor.load_model), then M_00 = T1 a(p) as the row's only entry."""
+    enabled = np.array([(port_mask >> p) & 1 for p in range(32)], bool)
+    h_re = np.where(enabled[:, None], np.real(h), 0).astype(np.int64)
+    h_im = np.where(enabled[:, None], np.imag(h), 0).astype(np.int64)
+    assert h_re.shape == (32, 1), "phase 1 in exact mode is modelled for one-layer PRBs only"
+    wp, kmin = noise_floor.whitening(table, port_mask)
+    eh = tile_exponent(h_re, h_im)
+    hw_re = ssor_fixed.sat16(shift_round((h_re << eh) * wp[:, None], 15))
+    hw_im = ssor_fixed.sat16(shift_round((h_im << eh) * wp[:, None], 15))
+    shifts = ssor_fixed.column_shifts(hw_re, hw_im, 1)[:1]
+    gram = ((noise_floor.Cint * 8) * 8)()
+    gram[0][0].re = int(np.sum(hw_re * hw_re + hw_im * hw_im))
+    col_shift = (ctypes.c_int * 8)(*[int(shifts[0])] + [0] * 7)
+    qms = (ctypes.c_int * 8)(*([2] * 8))
+    ldl = noise_floor.LdlOut()
+    lib.smo_ldl_prb(1, gram, eh + kmin, col_shift, qms, ctypes.c_uint16(256), ctypes.byref(ldl))
+    erased = bool(ldl.erased[0])
+    a = np.float32(ldl.a[0])
+    words_re = np.zeros(iq.shape[:2], np.int64)
+    words_im = np.zeros(iq.shape[:2], np.int64)
     if erased:
-        words_re[:] = 0
-        words_im[:] = 0
-    gain = ZERO if erased else np.float32(out["gain"][0, lane])
-    noise = ZERO if erased else np.float32(out["noise"][0, lane])
-    return Phase1(words_re, words_im, gain, noise, erased)
+        return Phase1Exact(words_re, words_im, ONE, True)
+
+    # M_00 = fp(T1 a) is a power of two times a, so its 16-bit mantissa is a's, rounded half away from zero
+    m00 = np.float32(T1 * a)
+    em = 14 - (int(ssor_fixed.exponent_of(m00)) - int(shifts[0]))
+    m16 = min(WORD_MAX, int(np.floor(np.ldexp(np.float64(m00), em - int(shifts[0])) + 0.5)))
+    words_re, words_im = apply_row(np.array([m16]), np.array([0]), em, hw_re, hw_im, shifts, wp, eh, kmin, iq,
+                                   enabled)
+    return Phase1Exact(words_re, words_im, a, False)
 
 
 # Scratch layout and the whole UE
