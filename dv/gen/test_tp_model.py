@@ -2,6 +2,7 @@
 """Checks the bit-accurate transform-precoding model of tp_model.py."""
 
 import hashlib
+import itertools
 import os
 import re
 import sys
@@ -17,6 +18,7 @@ import numpy as np  # noqa: E402
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import case_image  # noqa: E402
+import noise_floor  # noqa: E402
 import tp_model as tm  # noqa: E402
 import tp_reference as tp  # noqa: E402
 from ssor_fixed import f32, recip  # noqa: E402
@@ -252,6 +254,148 @@ def idft_no_saturation():
     print(f"      x0 from {min(starts)} to {max(starts)}")
     check(min(starts) > 16300, "every size ran with x0 above 16,300")
     check(not clipped, f"no sat_16 clips on corner and random full-scale words (clipped parts by size: {clipped})")
+
+
+# A second IDFT in plain integers, written from the text step by step
+
+def rnd_int(v, s):
+    return (v + (1 << (s - 1))) >> s if s > 0 else v << -s
+
+
+def sat_int(v, bits):
+    top = (1 << (bits - 1)) - 1
+    return max(-top, min(top, v))
+
+
+def twiddle_int(j, size, start):
+    r_m = ((1 << 32) + size // 2) // size
+    angle = (j * r_m) % (1 << 32)
+    quarter = ((angle + (1 << 29)) // (1 << 30)) % 4
+    z = ((angle + (1 << 29)) % (1 << 30)) - (1 << 29)
+    x, y = 16 * start, 0
+    for i, step in enumerate(tm.ROTATION_ANGLES):
+        d = 1 if z >= 0 else -1
+        x, y, z = x - d * (y >> i), y + d * (x >> i), z - d * step
+    tr, ti = rnd_int(x, 4), rnd_int(y, 4)
+    for _ in range(quarter):
+        tr, ti = -ti, tr
+    return tr, ti
+
+
+def guard_int(q):
+    return 2 if q == 2 else 3 if q <= 5 else 4 if q <= 11 else 5
+
+
+def bits_int(vectors):
+    peak = max((max(abs(re), abs(im)) for vector in vectors for re, im in vector), default=0)
+    return peak.bit_length()
+
+
+class PanelIdft:
+    """Steps a list of vectors (lists of (re, im)) of one panel together; sigma is the panel's scale."""
+
+    def __init__(self, size):
+        self.size = size
+
+    def run(self, plan, vectors, sigma, last):
+        if isinstance(plan, tm.Leaf):
+            return self.leaf(plan.size, vectors, sigma, last)
+        first, second, whole = plan.first.size, plan.second.size, plan.size
+        if plan.kind == "ct":
+            columns = [[vector[ks + second * kf] for kf in range(first)] for vector in vectors for ks in range(second)]
+        else:
+            columns = [[vector[(second * kf + first * ks) % whole] for kf in range(first)] for vector in vectors
+                       for ks in range(second)]
+        columns, sigma = self.run(plan.first, columns, sigma, False)
+        rows = [[columns[v * second + ks][nf] for ks in range(second)] for v in range(len(vectors))
+                for nf in range(first)]
+        if plan.kind == "ct":
+            for index, row in enumerate(rows):
+                nf = index % first
+                for ks, (re, im) in enumerate(row):
+                    tr, ti = twiddle_int((nf * ks % whole) * (self.size // whole), self.size, tm.UNIT_START)
+                    row[ks] = (sat_int(rnd_int(re * tr - im * ti, 15), 16), sat_int(rnd_int(re * ti + im * tr, 15), 16))
+            sigma -= 1
+        rows, sigma = self.run(plan.second, rows, sigma, last)
+        out = []
+        for v in range(len(vectors)):
+            block = rows[v * first:(v + 1) * first]
+            if plan.kind == "ct":
+                out.append([block[n % first][n // first] for n in range(whole)])
+            else:
+                out.append([block[n % first][n % second] for n in range(whole)])
+        return out, sigma
+
+    def leaf(self, r, vectors, sigma, last):
+        coefficients = [(int(np.floor(2 ** 14 * np.cos(2 * np.pi * t / r) + 0.5)),
+                         int(np.floor(2 ** 14 * np.sin(2 * np.pi * t / r) + 0.5))) for t in range(r)]
+        shift = bits_int(vectors) + guard_int(r)
+        out = []
+        for vector in vectors:
+            sums = []
+            for n in range(r):
+                re = sum(a_re * coefficients[n * k % r][0] - a_im * coefficients[n * k % r][1]
+                         for k, (a_re, a_im) in enumerate(vector))
+                im = sum(a_re * coefficients[n * k % r][1] + a_im * coefficients[n * k % r][0]
+                         for k, (a_re, a_im) in enumerate(vector))
+                sums.append((re, im) if last else (rnd_int(re, shift), rnd_int(im, shift)))
+            out.append(sums)
+        return out, sigma + 14 if last else sigma + 14 - shift
+
+
+def idft_int(words, prbs, x0, el):
+    """x(n) of one data symbol from its words (a list of (re, im) by subcarrier k)."""
+    m1, m2, first_text, second_text = tm.SIZES[prbs]
+    size = 12 * prbs
+    engine = PanelIdft(size)
+    w = [[None] * m2 for _ in range(m1)]
+    sigma_of = [0] * m1
+    for start in range(0, m1, 16):
+        group = range(start, min(start + 16, m1))
+        vectors = [[words[k1 + m1 * k2] for k2 in range(m2)] for k1 in group]
+        sigma = 0
+        if first_text is not None:
+            vectors, sigma = engine.run(tm.parse_plan(first_text), vectors, 0, False)
+        for vector, k1 in zip(vectors, group):
+            for n2, (re, im) in enumerate(vector):
+                tr, ti = twiddle_int(n2 * k1 % size, size, x0)
+                w[k1][n2] = (sat_int(rnd_int(re * tr - im * ti, 15), 16), sat_int(rnd_int(re * ti + im * tr, 15), 16))
+            sigma_of[k1] = sigma + el - 15
+    smin = min(sigma_of)
+    x = [None] * size
+    for n2 in range(m2):
+        vector = [(rnd_int(w[k1][n2][0], sigma_of[k1] - smin), rnd_int(w[k1][n2][1], sigma_of[k1] - smin))
+                  for k1 in range(m1)]
+        (out,), sigma = engine.run(tm.parse_plan(second_text), [vector], smin, True)
+        shift = sigma + 13
+        for n1, (re, im) in enumerate(out):
+            x[m2 * n1 + n2] = (sat_int(rnd_int(re, shift), 18), sat_int(rnd_int(im, shift), 18))
+    return x
+
+
+def idft_second_implementation():
+    """The vectorized IDFT against the plain-integer one, bit for bit, for every size."""
+    rng = rng_for("tp-model-idft-second-maple")
+    differing = []
+    for prbs in tm.SIZES:
+        size = 12 * prbs
+        lam = np.float32(10.0 ** rng.uniform(1.0, 4.5))
+        lam_m, lam_c, x0, el = tm.twiddle_scale(lam, prbs)
+        scale = rng.choice([300, 3000, 12000, 32767])
+        words_re = np.clip(np.round(rng.standard_normal(size) * scale / 3), -32767, 32767).astype(np.int64)
+        words_im = np.clip(np.round(rng.standard_normal(size) * scale / 3), -32767, 32767).astype(np.int64)
+        result = tm.idft(words_re[None], words_im[None], prbs, x0, el)
+        x = idft_int([(int(re), int(im)) for re, im in zip(words_re, words_im)], prbs, x0, el)
+        same = (all(int(result.x_re[0, n]) == x[n][0] and int(result.x_im[0, n]) == x[n][1] for n in range(size)))
+        if not same:
+            differing.append(prbs)
+    check(not differing, f"x(n) of the model equals the plain-integer IDFT for all 53 sizes (differ: {differing})")
+
+    # The plain-integer twiddles against the model's, over every phase of the largest size
+    phases = np.arange(3240)
+    tw_re, tw_im = tm.twiddle(phases, 3240, 13972)
+    check(all((int(tw_re[j]), int(tw_im[j])) == twiddle_int(j, 3240, 13972) for j in range(3240)),
+          "every TW(j) of M = 3240 equals the plain-integer rotation")
 
 
 # End to end against the double-precision reference
@@ -512,8 +656,6 @@ def ssor_end_to_end_corr07():
 
 def exact_phase1(points):
     """One-layer TP UEs in exact mode with phase 1 modelled bit for bit, a(p) from the reference model's factorization."""
-    import noise_floor
-
     lib = noise_floor.load_model(ROOT / "build" / "gen" / "tp_model")
     worst = (0.0, "")
     for channel_name in CHANNELS:
@@ -553,6 +695,55 @@ def exact_phase1_30db():
     exact_phase1((30,))
 
 
+def llr_second_implementation():
+    """LLRs and EVM samples of the model against the two-dimensional max-log rule on py3gpp's constellations."""
+    rng = rng_for("tp-model-llr-second-rowan")
+    for modulation in ("QPSK", "16QAM", "64QAM", "256QAM"):
+        qm = tp.MODULATIONS[modulation]
+        patterns = np.array(list(itertools.product((0, 1), repeat=qm)), np.int64)
+        points = tp.map_bits(patterns.ravel(), modulation)
+        spacing = float(np.min(np.abs(points.real)))
+        levels = [(int(round(p.real / spacing)), int(round(p.imag / spacing))) for p in points]
+        count = 400
+        x_re = rng.integers(-131071, 131072, count) // rng.choice([1, 16, 256, 4096], count)
+        x_im = rng.integers(-131071, 131072, count) // rng.choice([1, 16, 256, 4096], count)
+        wrong_llrs = wrong_samples = 0
+        for beta in (1, 7, 100, 4000, 131071, 262143):
+            llrs, samples = tm.demap(x_re[None], x_im[None], beta, qm)
+            for n in range(count):
+                xi, xq = int(x_re[n]), int(x_im[n])
+                distance = [(2 * xi - ti * beta) ** 2 + (2 * xq - tq * beta) ** 2 for ti, tq in levels]
+                for b in range(qm):
+                    ones = min(d for d, bits in zip(distance, patterns) if bits[b] == 1)
+                    zeros = min(d for d, bits in zip(distance, patterns) if bits[b] == 0)
+                    assert (ones - zeros) % (8 * beta) == 0
+                    expected = max(-127, min(127, (ones - zeros) // (8 * beta)))
+                    wrong_llrs += int(llrs[0, n, b]) != expected
+                errors = []
+                for value, axis in ((xi, 0), (xq, 1)):
+                    candidates = sorted({level[axis] for level in levels}, key=lambda t: (abs(2 * value - t * beta),
+                                                                                         abs(t)))
+                    errors.append(min(63, 32 * abs(2 * value - candidates[0] * beta) // beta))
+                wrong_samples += int(samples[0, n]) != errors[0] ** 2 + errors[1] ** 2
+        check(wrong_llrs == 0 and wrong_samples == 0,
+              f"{modulation}: {wrong_llrs} LLRs and {wrong_samples} EVM samples differ from the 2-D rule")
+
+    # pi/2-BPSK: both bits of a sample against the rotated points of py3gpp
+    x_re = rng.integers(-131071, 131072, 400) // 64
+    x_im = rng.integers(-131071, 131072, 400) // 64
+    zero = tp.map_bits(np.zeros(400, np.int64), "pi/2-BPSK")
+    one = tp.map_bits(np.ones(400, np.int64), "pi/2-BPSK")
+    beta = 5000
+    llrs, samples = tm.demap(x_re[None], x_im[None], beta, 1)
+    wrong = 0
+    for n in range(400):
+        xi, xq = int(x_re[n]), int(x_im[n])
+        d0, d1 = ((2 * xi - round(p.real * np.sqrt(2)) * beta) ** 2 + (2 * xq - round(p.imag * np.sqrt(2)) * beta) ** 2
+                  for p in (zero[n], one[n]))
+        wrong += int(llrs[0, n, 0]) != max(-127, min(127, (d1 - d0) // (8 * beta)))
+    check(wrong == 0, f"pi/2-BPSK: {wrong} of 400 LLRs differ from the rotated points' distances")
+
+
 def ssor_scalars_match_exact():
     """For an exact inverse, g = 1 - a and v = a (1 - a) give the exact-mode scalars within a few ulps."""
     rng = rng_for("tp-model-ssor-birch")
@@ -576,6 +767,7 @@ CASES = {
     "tables": table_matches_documents,
     "idft_all_sizes": idft_all_sizes,
     "idft_no_saturation": idft_no_saturation,
+    "idft_second_implementation": idft_second_implementation,
     "end_to_end_rayleigh": end_to_end_rayleigh,
     "end_to_end_corr07": end_to_end_corr07,
     "end_to_end_rayleigh_30db": end_to_end_rayleigh_30db,
@@ -583,6 +775,7 @@ CASES = {
     "erased_prbs": erased_prbs,
     "all_prbs_erased": all_prbs_erased,
     "llr_signs": llr_signs,
+    "llr_second_implementation": llr_second_implementation,
     "ssor_scalars": ssor_scalars_match_exact,
     "exact_phase1": exact_phase1_0to20db,
     "exact_phase1_30db": exact_phase1_30db,
