@@ -114,6 +114,28 @@ def spec_examples():
     expected = np.float32(np.float32(36.0) * np.float32(recip(np.float32(2048.0))))
     check(record.mse == expected and record.re_count == 2, f"mse of those two samples {record.mse}, 36 recip(2^11)")
 
+    # Scratch area of a 25-PRB UE over two data symbols: every word where the layout puts it
+    rng = rng_for("tp-model-scratch-poplar")
+    words_re = rng.integers(-32767, 32768, (2, 300))
+    words_im = rng.integers(-32767, 32768, (2, 300))
+    lam_m, lam_c, x0, el = tm.twiddle_scale(np.float32(500.0), 25)
+    transform = tm.idft(words_re, words_im, 25, x0, el)
+    area, written = tm.scratch_area(words_re, words_im, transform, 25)
+    height = tm.scratch_bytes_per_symbol(25)
+    beat = area.reshape(-1, 64)
+    k = 37
+    k1, k2 = k % 15, k // 15
+    offset = height + 64 * (20 * (k1 // 16) + k2) + 4 * (k1 % 16)
+    word = area[offset:offset + 4].view("<i2")
+    check(area.size == 4 * height and (word[0], word[1]) == (words_re[1, k], words_im[1, k]),
+          f"25 PRBs: the phase-1 word of k = 37 in symbol 1 at byte {offset}")
+    w_re, w_im = transform.intermediate
+    offset = 2 * height + 64 * (20 * (k1 // 16) + 5) + 4 * (k1 % 16)
+    word = area[offset:offset + 4].view("<i2")
+    check((word[0], word[1]) == (w_re[0, k1, 5], w_im[0, k1, 5]), "25 PRBs: w(k1 = 7, n2 = 5) of symbol 0")
+    check(int(np.sum(written)) == 4 * 2 * 2 * 300 and not np.any(written.reshape(-1, 64)[:, 60:]),
+          f"25 PRBs: {int(np.sum(written))} bytes written, none in the place of k1 = 15 ({beat.shape[0]} beats)")
+
     # Scratch offsets
     check(tm.scratch_offset(270, 0, 1000) == 78 * 64 + 48, "k = 1000 of 270 PRBs lies in beat 78 at byte 48")
     check(2 * 12 * tm.scratch_bytes_per_symbol(270) == 368_640, "270 PRBs, 12 data symbols: 368,640 bytes")

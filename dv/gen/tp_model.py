@@ -668,6 +668,31 @@ def scratch_offset(prbs, symbol, k):
     return symbol * scratch_bytes_per_symbol(prbs) + 64 * (m2 * (k1 // PANEL) + k2) + 4 * (k1 % PANEL)
 
 
+def scratch_area(words_re, words_im, transform, prbs):
+    """The UE's scratch area after phase 2 as bytes, with a mask of the bytes the block writes.
+
+    The first half holds the phase-1 words, the second the first pass's w(k1, n2) when M2 > 1. Places of k1 at or
+    above M1 in the last group are never written, and neither is the intermediate half when M2 = 1."""
+    m1, m2 = SIZES[prbs][:2]
+    symbols = np.atleast_2d(words_re).shape[0]
+    height = scratch_bytes_per_symbol(prbs)
+    area = np.zeros(2 * symbols * height, np.uint8)
+    written = np.zeros(2 * symbols * height, bool)
+    halves = [(np.atleast_2d(words_re), np.atleast_2d(words_im))]
+    if transform.intermediate is not None:
+        w_re, w_im = transform.intermediate
+        halves.append((np.swapaxes(w_re, 1, 2).reshape(symbols, -1), np.swapaxes(w_im, 1, 2).reshape(symbols, -1)))
+    k = np.arange(m1 * m2)
+    for half, (part_re, part_im) in enumerate(halves):
+        for symbol in range(symbols):
+            base = half * symbols * height + scratch_offset(prbs, symbol, k)
+            pairs = np.stack([part_re[symbol], part_im[symbol]], axis=-1).astype("<i2").view(np.uint8)
+            for byte in range(4):
+                area[base + byte] = pairs.reshape(-1, 4)[:, byte]
+                written[base + byte] = True
+    return area, written
+
+
 Result = namedtuple("Result", "scalars idft llrs samples report")
 
 
