@@ -234,10 +234,10 @@ def ssor_scalars(g, v, erased, qm, llr_scale):
     return finish_scalars("ssor", qm, prbs, llr_scale, mubar, gr, sinr, npi=npi)
 
 
-# IDFT steps on panels
+# IDFT steps
 #
-# A block is (re, im) of shape (panels, ..., length) with one sigma per panel. Every step reduces the bit length of
-# its input over all axes but the first.
+# A block is (re, im) of shape (scales, ..., length) with one sigma per entry of the first axis, which is a panel of
+# sixteen k1 in the first pass and one n2 in the second. A leaf step takes its bit length over all other axes.
 
 class Block:
     def __init__(self, re, im, sigma):
