@@ -304,7 +304,15 @@ static const uint32_t c_q_bits[4] = {0x403504F3u, 0x3FA1E89Bu, 0x3F1E01B3u, 0x3E
 static const uint32_t e_q_bits[4] = {0x3FB504F3u, 0x3F21E89Bu, 0x3E9E01B3u, 0x3E1D130Eu};
 static const uint32_t dd_q_bits[4] = {0x3F000000u, 0x3DCCCCCDu, 0x3CC30C31u, 0x3BC0C0C1u};
 
+/* Cap on lambda, 2^16 / ((2^(Qm/2) - 1) d_Q) to the nearest binary32 */
+static const uint32_t lambda_max_bits[4] = {0x47B504F3u, 0x4786EC81u, 0x476D028Cu, 0x475E85A9u};
+
 float smo_half_spacing(int qm) { return bits_float(d_q_bits[qm_index(qm)]); }
+
+float smo_lambda_cap(int qm, float lambda) {
+  float limit = bits_float(lambda_max_bits[qm_index(qm)]);
+  return lambda > limit ? limit : lambda;
+}
 
 /* Factorization, scalars and the scaled inverse of one PRB */
 
@@ -401,7 +409,7 @@ void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, con
     out->gain[i] = u;
     out->sinr[i] = fmul(u, ra);
     kq = out->erased[i] ? 0.0f : fmul(bits_float(c_q_bits[q]), llr_s);
-    out->lambda[i] = fmul(kq, ra);
+    out->lambda[i] = smo_lambda_cap(qm[i], fmul(kq, ra));
     product = fmul(fmul(out->lambda[i], u), bits_float(e_q_bits[q]));
     rounded = floor((double)product + 0.5);
     out->beta[i] = rounded > 262143.0 ? 262143u : (uint32_t)rounded;

@@ -56,6 +56,7 @@ float smo_recip(float m);
 float smo_rsqrt(float f);
 float smo_table_entry(int which, int index);
 float smo_half_spacing(int qm);
+float smo_lambda_cap(int qm, float lambda);
 float smo_fadd(float a, float b);
 void smo_range_error(const char *what, long value);
 unsigned long smo_range_error_count(void);

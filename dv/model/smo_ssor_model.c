@@ -442,7 +442,7 @@ void smo_ssor_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, co
     gr = fmul(g[i], rv);
     out->sinr[i] = fmul(g[i], gr);
     kq = fmul(c_q, llr_s);
-    lambda = fmul(kq, gr);
+    lambda = smo_lambda_cap(qm[i], fmul(kq, gr));
     product_beta = fmul(fmul(lambda, g[i]), e_q);
     rounded = floor((double)product_beta + 0.5);
     out->beta[i] = rounded > 262143.0 ? 262143u : (uint32_t)rounded;
