@@ -115,6 +115,7 @@ static cfloat negc(cfloat a) {
 static const uint32_t cq_bits[4] = {0x403504F3, 0x3FA1E89B, 0x3F1E01B3, 0x3E9D130E};
 static const uint32_t eq_bits[4] = {0x3FB504F3, 0x3F21E89B, 0x3E9E01B3, 0x3E1D130E};
 static const uint32_t dd_bits[4] = {0x3F000000, 0x3DCCCCCD, 0x3CC30C31, 0x3BC0C0C1};
+static const uint32_t lmax_bits[4] = {0x47B504F3, 0x4786EC81, 0x476D028C, 0x475E85A9};
 
 int ldl_model_scalar(int op, int a, int b) {
   float x = float_of((uint32_t)a);
@@ -350,6 +351,10 @@ void ldl_model_prb(int n, int e, const int64_t *gram, const int *col_shift, cons
     float sinr = u * ra;
     float k = erased[i] ? 0.0f : float_of(cq_bits[mods[i] & 3]) * s;
     lam[i] = k * ra;
+
+    // Lambda cap of the modulation
+    float lmax = float_of(lmax_bits[mods[i] & 3]);
+    if (lam[i] > lmax) lam[i] = lmax;
     float t = lam[i] * u;
     float t2 = t * float_of(eq_bits[mods[i] & 3]);
     double b = floor((double)t2 + 0.5);
