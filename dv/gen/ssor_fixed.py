@@ -18,6 +18,7 @@ BETA_MAX = (1 << 18) - 1
 # Modulation constants of doc/ldl.rst, by Qm
 C_Q = {2: 0x403504F3, 4: 0x3FA1E89B, 6: 0x3F1E01B3, 8: 0x3E9D130E}
 E_Q = {2: 0x3FB504F3, 4: 0x3F21E89B, 6: 0x3E9E01B3, 8: 0x3E1D130E}
+LAMBDA_MAX = {2: 0x47B504F3, 4: 0x4786EC81, 6: 0x476D028C, 8: 0x475E85A9}
 
 
 def _load_tables():
@@ -315,7 +316,8 @@ def ssor_batch(gram_re, gram_im, exponent, layers, qm, omega, sweeps, llr_scale,
     c_q = np.vectorize(lambda b: f32(C_Q[int(b)]) if int(b) in C_Q else np.float32(0))(qm).astype(np.float32)
     e_q = np.vectorize(lambda b: f32(E_Q[int(b)]) if int(b) in E_Q else np.float32(0))(qm).astype(np.float32)
     k = np.where(erased, np.float32(0.0), c_q * s).astype(np.float32)
-    lam = (k * gr).astype(np.float32)
+    lam_max = np.vectorize(lambda b: f32(LAMBDA_MAX[int(b)]) if int(b) in LAMBDA_MAX else np.float32(0))(qm)
+    lam = np.minimum((k * gr).astype(np.float32), lam_max.astype(np.float32))
     beta = np.minimum(BETA_MAX, np.floor(((lam * gain) * e_q).astype(np.float64) + 0.5)).astype(np.int64)
     zero = np.float32(0.0)
     stats = {

@@ -18,9 +18,10 @@ import weight_checks  # noqa: E402
 
 ROOT = case_image.ROOT
 
-# c_Q and e_Q of doc/ldl.rst as binary32 bit patterns
+# c_Q, e_Q and the cap on lambda of doc/ldl.rst as binary32 bit patterns
 C_Q = {2: 0x403504F3, 4: 0x3FA1E89B, 6: 0x3F1E01B3, 8: 0x3E9D130E}
 E_Q = {2: 0x3FB504F3, 4: 0x3F21E89B, 6: 0x3E9E01B3, 8: 0x3E1D130E}
+LAMBDA_MAX = {2: 0x47B504F3, 4: 0x4786EC81, 6: 0x476D028C, 8: 0x475E85A9}
 
 
 def f32(bits):
@@ -34,7 +35,7 @@ def zero_lane_values(qm, llr_scale):
     ra = case_image.recip32(a)
     sinr = np.float32(gain * ra)
     k = np.float32(f32(C_Q[qm]) * np.float32(llr_scale / 256.0))
-    lam = np.float32(k * ra)
+    lam = min(np.float32(k * ra), f32(LAMBDA_MAX[qm]))
     product = np.float32(np.float32(lam * gain) * f32(E_Q[qm]))
     beta = min((1 << 18) - 1, int(np.floor(np.float64(product) + 0.5)))
     return int(sinr.view(np.uint32)), beta
