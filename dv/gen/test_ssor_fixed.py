@@ -21,7 +21,7 @@ def check(condition, message):
         failures.append(message)
 
 
-def run(a, omega=128, sweeps=2, exponent=0, qm=8, h=None):
+def run(a, omega=128, sweeps=2, exponent=0, qm=8, h=None, llr_scale=256):
     """Run the model on A = G' 2^-2E + I given as the complex matrix A (n x n, Hermitian).
 
     With the channel h (ports x n, A = h^H h + I), the column shifts are those of the samples h 2^E; without it,
@@ -35,7 +35,7 @@ def run(a, omega=128, sweeps=2, exponent=0, qm=8, h=None):
         samples = np.round(h * 2.0 ** exponent)
         shifts = ssor_fixed.column_shifts(samples.real.astype(np.int64), samples.imag.astype(np.int64), n)
     out = ssor_fixed.ssor_batch(gram.real[None].astype(np.int64), gram.imag[None].astype(np.int64), [exponent], [n],
-                                np.full((1, LAYERS), qm), omega, sweeps, 256, shifts[None], keep=True)
+                                np.full((1, LAYERS), qm), omega, sweeps, llr_scale, shifts[None], keep=True)
     out = {key: value[0] if isinstance(value, np.ndarray) else value for key, value in out.items()}
     out["col_shift"] = shifts
     return out, gram[:n, :n]
@@ -196,6 +196,22 @@ def single_layer():
     check(not np.any(out["m_re"][1:]) and not np.any(out["m_re"][:, 1:]), "one layer: rows and columns above 0 are zero")
 
 
+def lambda_cap():
+    for qm, energy in ((2, 2), (4, 10), (6, 42), (8, 170)):
+        levels = (1 << (qm // 2)) - 1
+        cap = 2.0 ** 16 * np.sqrt(energy) / levels
+        for sinr_db, llr_scale in ((30, 256), (30, 65535), (60, 1), (60, 256), (80, 65535)):
+            sinr = 10 ** (sinr_db / 10)
+            out, _ = run(np.array([[1 + sinr]]), exponent=3, qm=qm, llr_scale=llr_scale)
+            wanted = min(cap, 4 / np.sqrt(energy) * llr_scale / 256 * (1 + sinr))
+            lam = float(out["lam"][0])
+            beta = int(out["beta"][0])
+            beta_bound = 2.0 ** 17 / levels * float(out["gain"][0])
+            check(abs(lam / wanted - 1) < 1e-3 and beta <= beta_bound + 0.5,
+                  f"one {1 << qm}-point layer at {sinr_db} dB, llr_scale {llr_scale}: lambda {lam:.6g} "
+                  f"(min of c_Q s / a and {cap:.6g}), beta {beta} (at most {beta_bound:.1f})")
+
+
 def exact_mode_m16(a, shifts):
     """M = diag(1/a_i) A^-1 with column j scaled by 2^-c_j, rounded to 16 bits with one exponent per row as exact
     mode hands it over (double precision), and scaled back to true units."""
@@ -319,6 +335,7 @@ CASES = {
     "sweeps_match_textbook": sweeps_match_textbook,
     "extreme_omega": extreme_omega,
     "single_layer": single_layer,
+    "lambda_cap": lambda_cap,
     "omega_one_shares_factor": omega_one_shares_factor,
     "weak_beside_strong": weak_beside_strong,
     "weak_beside_strong_mmse": weak_beside_strong_mmse,

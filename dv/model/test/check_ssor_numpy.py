@@ -206,6 +206,7 @@ def main():
     # The shifts draw from a stream of their own, so the channels, sweeps and omegas stay as they were
     shift_rng = np.random.default_rng(sum(f"{SEED_NAME}-column-shifts".encode()))
     em_low, em_high = 0, 0
+    capped = 0
     shifted_prbs = 0
     failures = 0
     erased = 0
@@ -226,6 +227,7 @@ def main():
         c_out = run_c(lib, layers, gram_re, gram_im, exponent, shifts, qm, llr_scale, sweeps, omega)
         py = ssor_fixed.ssor_prb(gram_re + 1j * gram_im, exponent, layers, qm, omega, sweeps, llr_scale, shifts)
         found += differences(c_out, py, layers)
+        capped += sum(int(c_out.lam[i] == ssor_fixed.f32(ssor_fixed.LAMBDA_MAX[qm[i]])) for i in range(layers))
         em_low = min(em_low, min(c_out.em))
         em_high = max(em_high, max(c_out.em))
         if not all(-128 <= v <= 127 for v in c_out.em):
@@ -262,7 +264,11 @@ def main():
         return 1
     print(f"column shifts on {shifted_prbs} PRBs (rule on the whitened columns, all 15, or drawn 0 to 15), "
           f"em from {em_low} to {em_high}")
-    print(f"SSOR cross-check: {failures} PRBs differ, {errors} model range errors")
+    print(f"SSOR cross-check: {failures} PRBs differ, {errors} model range errors, lambda at its cap on {capped} "
+          f"layers")
+    if not capped:
+        print("TEST FAILED: no layer reached the cap on lambda, so the cross-check does not cover it")
+        return 1
     if failures or errors:
         print("TEST FAILED: the reference model and dv/gen/ssor_fixed.py disagree")
         return 1
