@@ -1,4 +1,5 @@
 /* Transaction-level reference model of the MIMO detector */
+#include <math.h>
 #include <stdlib.h>
 #include <string.h>
 
@@ -89,6 +90,9 @@ typedef struct {
   uint32_t beta[SMO_LAYERS];
   uint8_t erased[SMO_LAYERS];
   int32_t weight[SMO_LAYERS][SMO_PORTS][2];
+  float lambda[SMO_LAYERS];
+  float gain[SMO_LAYERS];
+  double *x;
 } prb_stat_t;
 
 typedef struct {
@@ -100,6 +104,7 @@ typedef struct {
   int n_ranges;
   range_t ranges[MAX_UES + 1];
   int n_prbs;
+  int n_symbols;
   prb_stat_t *prbs;
 } job_t;
 
@@ -339,6 +344,7 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
 
   for (g = 0; g < d->n_groups; g++) total_prbs += groups[g].prb_count;
   job->n_prbs = total_prbs;
+  job->n_symbols = n_symbols;
   job->prbs = (prb_stat_t *)calloc(total_prbs ? total_prbs : 1, sizeof(prb_stat_t));
 
   for (g = 0; g < d->n_groups; g++) {
@@ -406,6 +412,8 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
         stat->erased[i] = (uint8_t)ldl.erased[i];
         stat->sinr_bits[i] = ldl.erased[i] ? 0 : float_bits(ldl.sinr[i]);
         stat->beta[i] = ldl.beta[i];
+        stat->lambda[i] = ldl.lambda[i];
+        stat->gain[i] = ldl.gain[i];
         if (!ldl.erased[i]) {
           record_acc_t *a = &acc[layer[i].record];
           a->sinr_sum = smo_fadd(a->sinr_sum, ldl.sinr[i]);
@@ -420,6 +428,8 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
         }
 
       /* Apply, demap and place */
+      stat->x = (double *)calloc((size_t)(n_symbols ? n_symbols : 1) * SMO_RE_PER_PRB * layers * 2 + 1,
+                                 sizeof(double));
       for (sym = 0; sym < n_symbols; sym++) {
         int16_t y[SMO_RE_PER_PRB][SMO_PORTS][2];
         int ey, k;
@@ -451,6 +461,8 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
             }
             xre = shift_out(are, shift);
             xim = shift_out(aim, shift);
+            stat->x[((sym * SMO_RE_PER_PRB + k) * layers + i) * 2] = ldexp((double)are, -shift);
+            stat->x[((sym * SMO_RE_PER_PRB + k) * layers + i) * 2 + 1] = ldexp((double)aim, -shift);
 
             half = smo_llr_axis(lc->qm, ldl.beta[i], xre, llr_re);
             smo_llr_axis(lc->qm, ldl.beta[i], xim, llr_im);
@@ -645,6 +657,36 @@ int smo_model_weight(int handle, int seq_prb, int layer, int port, int *re, int 
   return 1;
 }
 
+int smo_model_scale(int handle, int seq_prb, int layer, float *lambda, float *gain) {
+  job_t *job = get_job(handle);
+
+  *lambda = 0.0f;
+  *gain = 0.0f;
+  if (!job || seq_prb < 0 || seq_prb >= job->n_prbs) return 0;
+  if (layer < 0 || layer >= job->prbs[seq_prb].layers) return 0;
+  *lambda = job->prbs[seq_prb].lambda[layer];
+  *gain = job->prbs[seq_prb].gain[layer];
+  return 1;
+}
+
+/* x before its rounding and saturation, acc * 2^-S, exact in a double because |acc| < 2^36 */
+int smo_model_x(int handle, int seq_prb, int symbol, int subcarrier, int layer, double *x_re, double *x_im) {
+  job_t *job = get_job(handle);
+  const prb_stat_t *stat;
+  const double *x;
+
+  *x_re = 0.0;
+  *x_im = 0.0;
+  if (!job || seq_prb < 0 || seq_prb >= job->n_prbs) return 0;
+  stat = &job->prbs[seq_prb];
+  if (!stat->x || layer < 0 || layer >= stat->layers || symbol < 0 || symbol >= job->n_symbols) return 0;
+  if (subcarrier < 0 || subcarrier >= SMO_RE_PER_PRB) return 0;
+  x = stat->x + ((symbol * SMO_RE_PER_PRB + subcarrier) * stat->layers + layer) * 2;
+  *x_re = x[0];
+  *x_im = x[1];
+  return 1;
+}
+
 void smo_model_retire(int handle) {
   job_t *job = get_job(handle);
   int i;
@@ -654,6 +696,7 @@ void smo_model_retire(int handle) {
     free(job->ranges[i].bytes);
     free(job->ranges[i].written);
   }
+  for (i = 0; i < job->n_prbs; i++) free(job->prbs[i].x);
   free(job->prbs);
   free(job);
   jobs[handle] = NULL;

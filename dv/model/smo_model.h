@@ -27,6 +27,8 @@ int smo_model_job_bytes(int handle);
 int smo_model_stat(int handle, int seq_prb, int layer, int *sinr_bits, int *erased);
 int smo_model_beta(int handle, int seq_prb, int layer, int *beta);
 int smo_model_weight(int handle, int seq_prb, int layer, int port, int *re, int *im);
+int smo_model_scale(int handle, int seq_prb, int layer, float *lambda, float *gain);
+int smo_model_x(int handle, int seq_prb, int symbol, int subcarrier, int layer, double *x_re, double *x_im);
 void smo_model_retire(int handle);
 
 #ifdef __cplusplus
