@@ -15,6 +15,7 @@ import numpy as np  # noqa: E402
 
 import case_image  # noqa: E402
 import effective_sinr  # noqa: E402
+import scaling_signs  # noqa: E402
 import weight_checks  # noqa: E402
 
 ROOT = case_image.ROOT
@@ -32,7 +33,11 @@ def build_model(out_dir):
 
 
 def load_model(out_dir):
-    lib = ctypes.CDLL(str(build_model(out_dir)))
+    return configure(ctypes.CDLL(str(build_model(out_dir))))
+
+
+def configure(lib):
+    """Argument types of the model's functions in a loaded library."""
     lib.smo_mem_load.argtypes = [ctypes.c_char_p]
     lib.smo_model_job.argtypes = [ctypes.c_int64, ctypes.c_int, ctypes.c_int]
     int_ptr = ctypes.POINTER(ctypes.c_int)
@@ -41,6 +46,9 @@ def load_model(out_dir):
     lib.smo_model_beta.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, int_ptr]
     lib.smo_model_expect.argtypes = [ctypes.c_int64, ctypes.POINTER(ctypes.c_ubyte)]
     lib.smo_model_weight.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.c_int, int_ptr, int_ptr]
+    lib.smo_model_scale.argtypes = [ctypes.c_int, ctypes.c_int, ctypes.c_int, ctypes.POINTER(ctypes.c_float),
+                                    ctypes.POINTER(ctypes.c_float)]
+    lib.smo_model_x.argtypes = [ctypes.c_int] * 5 + [ctypes.POINTER(ctypes.c_double)] * 2
     return lib
 
 
@@ -135,6 +143,7 @@ def main():
     effective = case.get("effective_sinr", False)
     signs = case.get("sign_check", False)
     weights = case.get("weight_sinr", False)
+    scaling = case.get("scaling_signs", False)
     limit_db = case.get("sinr_limit_db", 0.25)
     for stale in (dump, llr_dump):
         if stale.exists():
@@ -143,8 +152,8 @@ def main():
     if args.target == "model":
         ran, handle = run_model(lib, image, dump)
     else:
-        ran = run_top(image, dump, case["seed"]["value"], args.watchdog, llr_dump if effective or signs else None,
-                      args.build)
+        ran = run_top(image, dump, case["seed"]["value"], args.watchdog,
+                      llr_dump if effective or signs or scaling else None, args.build)
 
     if not dump.exists():
         print(f"TEST FAILED: no SINR dump from the {args.target} run")
@@ -193,6 +202,20 @@ def main():
             bits = np.load(out_dir / f"{case['name']}.bits.npy")
             signs_ok = weight_checks.check_confident_signs(case, layout, bits, buffers, erased)
 
+    # LLR signs against max-log LLRs of the model's unrounded x and beta
+    scaling_ok = True
+    if scaling and ran:
+        layout = case_image.Layout(case)
+        if args.target == "top":
+            _, handle = run_model(lib, image, out_dir / f"{case['name']}.model.sinr.txt")
+            if not llr_dump.exists():
+                print("TEST FAILED: no LLR dump from the top run")
+                return 1
+            buffers = effective_sinr.llrs_from_dump(llr_dump, case, layout)
+        else:
+            buffers = effective_sinr.llrs_from_model(lib, case, layout)
+        scaling_ok = scaling_signs.check(lib, handle, case, layout, buffers, model_sinr(lib, handle, layout))
+
     if not ran:
         print(f"TEST FAILED: the {args.target} run did not complete the job as expected")
         return 1
@@ -207,6 +230,9 @@ def main():
         return 1
     if not signs_ok:
         print("TEST FAILED: LLRs at full confidence with the wrong sign")
+        return 1
+    if not scaling_ok:
+        print("TEST FAILED: LLRs with the sign opposite to the double-precision max-log LLR")
         return 1
     print("TEST PASSED")
     return 0
