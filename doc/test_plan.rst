@@ -69,6 +69,12 @@ Top level
        their ``ssor_`` and ``_precoder`` twins
      - A layer 60 dB below three others, its column shift at 10 to 14, and the same at very high SINR; most are
        known to fail (:doc:`known_issues`)
+   * - ``top_case_llr_signs_30to80db_scale1``, ``_scale256``, ``_scale65535``, their ``ssor_`` and
+       ``_precoder`` twins, ``gen_scaling_signs_selftest``
+     - LLR signs at the scaling limits: a layer of each modulation at about 30, 40, 50, 60, 70 and 80 dB, at the
+       smallest ``llr_scale``, at 1.0 and at the largest. No LLR may have the sign opposite to the double-precision
+       max-log LLR of the model's unrounded x and beta where that LLR is at least 1. The scale-1 and SSOR cases are
+       known to fail (:doc:`known_issues`)
    * - ``top_case_zero_layer_beside_full_scale``, its ``ssor_`` and ``_precoder`` twins,
        ``gen_zero_layer_beside_full_scale_spec``
      - An all-zero layer column beside full-scale ones: the layer is kept with zero beta and zero LLRs in exact
