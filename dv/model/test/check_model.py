@@ -492,6 +492,52 @@ def check_full_slot(model, rng, log):
     return ok
 
 
+class Cint(ctypes.Structure):
+    _fields_ = [("re", ctypes.c_int64), ("im", ctypes.c_int64)]
+
+
+class LdlOut(ctypes.Structure):
+    _fields_ = [("layers", ctypes.c_int), ("em", ctypes.c_int * 8), ("erased", ctypes.c_int * 8),
+                ("beta", ctypes.c_uint32 * 8), ("sinr", ctypes.c_float * 8), ("a", ctypes.c_float * 8),
+                ("gain", ctypes.c_float * 8), ("lam", ctypes.c_float * 8), ("m16", (Cint * 8) * 8)]
+
+
+def check_lambda_cap(model, log):
+    """lambda of a one-layer PRB in exact mode is min(c_Q s / a, 2^16 / ((2^m - 1) d_Q)) for every modulation."""
+    failures = 0
+    capped = 0
+    prbs = 0
+    model.lib.smo_ldl_prb.argtypes = [ctypes.c_int, ctypes.c_void_p, ctypes.c_int, ctypes.c_void_p,
+                                      ctypes.c_void_p, ctypes.c_uint16, ctypes.c_void_p]
+    for qm in QMS:
+        levels = (1 << (qm // 2)) - 1
+        energy = {2: 2, 4: 10, 6: 42, 8: 170}[qm]
+        limit = float(np.float32(2.0 ** 16 * math.sqrt(energy) / levels))
+        for sinr_db in (20, 40, 45, 50, 55, 60, 80):
+            for llr_scale in (1, 256, 512, 65535):
+                gram = ((Cint * 8) * 8)()
+                gram[0][0].re = int(round(10 ** (sinr_db / 10) * 4 ** 4))
+                out = LdlOut()
+                model.lib.smo_ldl_prb(1, ctypes.byref(gram), 4, (ctypes.c_int * 8)(), (ctypes.c_int * 8)(qm, *[2] * 7),
+                                      llr_scale, ctypes.byref(out))
+                uncapped = 4 / math.sqrt(energy) * llr_scale / 256 / out.a[0]
+                want = min(uncapped, limit)
+                beta_bound = 2.0 ** 17 / levels * out.gain[0] + 0.5
+                near = abs(uncapped / limit - 1) < 1e-4
+                prbs += 1
+                if uncapped > limit:
+                    capped += 1
+                if near or (abs(out.lam[0] / want - 1) < 2.0 ** -16 and (uncapped < limit or out.lam[0] == limit)
+                            and out.beta[0] <= beta_bound):
+                    continue
+                failures += 1
+                if failures <= 5:
+                    log("lambda cap: Qm %d at %d dB, llr_scale %d: lambda %r, beta %d, want %r" %
+                        (qm, sinr_db, llr_scale, out.lam[0], out.beta[0], want))
+    log("lambda cap check: %d one-layer PRBs, %d at the cap, %d failures" % (prbs, capped, failures))
+    return failures == 0 and capped > 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default=os.path.join(os.getcwd(), "build", "model"))
@@ -505,6 +551,7 @@ def main():
     results["llr_unit"] = check_llr_unit(model, rng, print)
     results["evm_unit"] = check_evm_unit(model, rng, print)
     results["tables"] = check_tables(model, rng, print)
+    results["lambda_cap"] = check_lambda_cap(model, print)
     results["whitening"] = check_whitening(model, rng, print)
     results["validation"] = check_validation(model, print)
     results["identical_columns"] = check_identical_columns(model, rng, print)
