@@ -261,8 +261,10 @@ value            SSOR mode
 In exact mode the mean of the time-domain estimate is ``mubar s`` and its error has the variance
 ``abar * mubar``, so the SINR is ``mubar / abar``. The mean ``abar`` is a sum of positive terms and keeps its
 relative precision at high SINR, and ``mubar`` is taken from it. The reverse, ``abar`` as one minus a mean gain,
-would lose every digit of ``abar`` at 30 dB. The clamp of ``abar`` at 1 only catches the rounding of ``rN`` when
-every PRB is erased. In SSOR mode the PRBs' unequal gains spread part of the signal over the other time samples,
+would lose every digit of ``abar`` at 30 dB. A UE with every PRB erased has ``abar = 1.0`` exactly, set
+directly and not by the formula, because ``recip(fp(N))`` lies below 1/N for every one of the 53 sizes, so
+``fp(N * rN)`` stays below 1 and the UE would report a SINR of a few millionths instead of 0. The clamp of
+``abar`` at 1 is still kept for the rounding of ``rN`` when all but a few PRBs are erased. In SSOR mode the PRBs' unequal gains spread part of the signal over the other time samples,
 and ``spread``, the variance of ``g(p)`` over the PRBs, adds it to the noise and interference. We evaluate it as
 the mean square less the squared mean, which is the one order that needs no second pass over the PRBs. Its
 cancellation costs an absolute error of about 2^-24, far below ``v`` at the specification's SINRs, and the clamp

@@ -205,7 +205,7 @@ def exact_scalars(a, erased, qm, llr_scale):
     for value, gone in zip(a, erased):
         asum = np.float32(asum + (ONE if gone else value))
     rn = np.float32(recip(to_f32(prbs)))
-    abar = min(np.float32(asum * rn), ONE)
+    abar = ONE if np.all(erased) else min(np.float32(asum * rn), ONE)
     mubar = np.float32(ONE - abar)
     ra = np.float32(recip(abar))
     sinr = np.float32(mubar * ra)
