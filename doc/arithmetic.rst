@@ -284,12 +284,16 @@ The IDFT's own scale is folded into the twiddles, so the block needs no multiply
 
 ``x0`` lies in [2^13, 2^14) and ``lam_c = x0 * 2^-eL`` up to rounding.
 
-A worked case in exact mode, 256-QAM, ``llr_scale`` 4096 and ``N = 100``, where 10 PRBs are erased and the other
-90 have ``a(p) = 0.001`` (binary32 0x3A83126F): ``asum = 10.0900364`` (0x412170CA), ``rN = 0.00999998488``,
+A worked case in exact mode, 256-QAM, ``llr_scale`` 4096 and ``N = 100``, where PRBs 0 to 9 are erased and the
+other 90 have ``a(p) = 0.001`` (binary32 0x3A83126F): ``asum = 10.0900364`` (0x412170CA), ``rN = 0.00999998488``,
 ``abar = 0.10090021`` (0x3DCEA4C5), ``mubar = 0.899099767``, ``SINR_TP = 8.91077995`` (9.50 dB),
 ``lambda_TP = 48.6478157`` (0x4242975D, below the cap), ``beta_TP = 7``, ``lam_m = 1.40433562``,
 ``lam_c = 0.852786958``, ``x0 = 13972`` and ``eL = 14``. Counting the erased PRBs as ``a(p) = 0`` would have
 reported 30 dB for this UE and a lambda about 100 times too large.
+
+The binary32 sums depend on where the erased PRBs lie. With PRBs 40 to 49 erased instead, as in the top-level
+erased-PRB case, the same UE gives ``abar`` 0x3DCEA4AF, ``SINR_TP = 8.910795``, ``lambda_TP`` 0x42429771 and
+``lam_m = 1.4043379``, with the same ``beta_TP``, ``x0`` and ``eL``.
 
 IDFT
 ~~~~

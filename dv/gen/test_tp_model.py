@@ -78,8 +78,10 @@ def spec_examples():
     erased = np.zeros(100, bool)
     erased[40:50] = True
     moved = tm.exact_scalars(a, erased, 8, 4096)
-    print(f"      the same PRBs erased at 40 to 49: abar 0x{int(np.float32(moved.abar).view(np.uint32)):08X}, "
-          f"SINR_TP {float(moved.sinr):.8f}")
+    bits = (int(np.float32(moved.abar).view(np.uint32)), int(np.float32(moved.lam).view(np.uint32)))
+    check(bits == (0x3DCEA4AF, 0x42429771) and abs(float(moved.sinr) - 8.910795) < 5e-7
+          and (moved.beta, moved.x0, moved.el) == (7, 13972, 14),
+          f"PRBs 40 to 49 erased: abar 0x{bits[0]:08X}, lambda_TP 0x{bits[1]:08X}, SINR_TP {float(moved.sinr):.8f}")
 
     # One PRB, a unit symbol on subcarrier 0
     lam_m, lam_c, x0, el = tm.twiddle_scale(f32(0x4242975D), 1)
