@@ -279,10 +279,13 @@ The IDFT's own scale is folded into the twiddles, so the block needs no multiply
 
 #. ``lam_m = fp(lambda_TP * RSQRT(fp(M)))``, which is lambda over the ``sqrt(M)`` of the orthonormal IDFT,
 #. ``lam_c = fp(lam_m * KINV)``,
-#. with ``p`` the unbiased exponent of ``lam_c``, ``x0 = floor(lam_c * 2^(13 - p) + 1/2)`` and ``eL = 13 - p``.
-   When that gives 2^14, ``x0 = 2^13`` and ``eL = 12 - p``. A ``lam_c`` of +0 gives ``x0 = 0`` and ``eL = 0``.
+#. with ``p`` the unbiased exponent of ``lam_m``, ``eL = 14 - p`` and ``x0 = min(floor(lam_c * 2^eL + 1/2),
+   19897)``. A ``lam_c`` of +0 gives ``x0 = 0`` and ``eL = 0``.
 
-``x0`` lies in [2^13, 2^14) and ``lam_c = x0 * 2^-eL`` up to rounding.
+``lam_m * 2^eL`` lies in [2^14, 2^15), so the UE's twiddles use the top bit of the 16-bit word. ``x0`` lies from
+9949 to 19897, and ``lam_c = x0 * 2^-eL`` up to rounding. The cap at 19897 only acts when the mantissa of
+``lam_m`` is within 2^-15 of 2, where it changes the scale by less than 10^-4 and keeps every part of a twiddle
+below 32767.
 
 A worked case in exact mode, 256-QAM, ``llr_scale`` 4096 and ``N = 100``, where PRBs 0 to 9 are erased and the
 other 90 have ``a(p) = 0.001`` (binary32 0x3A83126F): ``asum = 10.0900364`` (0x412170CA), ``rN = 0.00999998488``,
@@ -406,19 +409,20 @@ phase-1 words have ``sigma = 0``. Products are exact complex products of integer
 The steps round as follows, where a block is a first-pass panel or a second-pass vector.
 
 * A leaf step of q points takes the bit length B of the largest magnitude among the I and Q parts of its input,
-  over the whole block (0 when all are zero), and shifts by ``f = B + g_q``, where ``g_q`` is 2 for
-  q = 2, 3 for q = 3 to 5, 4 for q = 6 to 11, and 5 for q = 12 to 16. Each output is ``rnd(u, f)`` of its exact
-  sum u, part by part, and ``sigma`` grows by ``14 - f``. The shift allows for the worst-case growth of the
-  leaf, so no output part exceeds 2^14 in magnitude.
-* A twiddle step inside a plan gives ``sat_16(rnd(v * TW1(j), 15))`` with the unit twiddle of its phase index, and
-  ``sigma`` falls by 1.
+  over the whole block (0 when all are zero), and shifts by ``f = B + g_q``, where ``g_q`` is 1 for
+  q = 2, 2 for q = 3 to 5, 3 for q = 6 to 11, and 4 for q = 12 to 16. Each output is ``rnd(u, f)`` of its exact
+  sum u, part by part, and ``sigma`` grows by ``14 - f``. ``g_q`` is the smallest shift for which the worst-case
+  growth of the leaf, ``q * sqrt(2)`` times the largest part, stays within 2^15 after the shift, so the complex
+  magnitude of every output is below 2^15 (about 31,860 at most for q = 11, the tightest).
+* A twiddle step inside a plan gives ``sat_16(rnd(v * TW1(j), 15))`` with the unit twiddle of its phase index.
+  ``TW1`` has a magnitude just below 2^15, so ``sigma`` does not change.
 * The twiddle step of the first pass, after its plan, gives ``w(k1, n2) = sat_16(rnd(v * TW(n2 k1 mod M), 15))``
   with the UE's twiddle, and ``sigma`` grows by ``eL - 15``. ``w`` is the first pass's output, which goes to the
   intermediate area, and the panel's ``sigma`` stays in the block.
 
-No step saturates. The twiddles are below 27,000 in magnitude, the input of every twiddle step but the one on
-phase-1 words is at most 2^14 in each part, and ``TW(0)`` lies within one unit of the real axis for every x0.
-``sat_16`` only names the word width.
+No step saturates. Every twiddle is below 32,767 in magnitude (32,766.5 at most), the input of every twiddle step but the one on
+phase-1 words comes from a leaf step and is at most 2^15 in magnitude, and ``TW(0)`` lies within one unit of the
+real axis for every x0. ``sat_16`` only names the word width.
 
 The second pass aligns its inputs first. With ``smin`` the smallest ``sigma`` of the symbol's first-pass panels,
 its input for ``n2`` is ``rnd(w(k1, n2), sigma_g - smin)`` for every k1, where ``sigma_g`` is that of the panel of
@@ -440,18 +444,50 @@ largest ``f_g`` of the symbol. Because the shift of a step is fixed by the block
 the rest of its block before it is rounded, and the second pass may interleave the steps of its vectors freely.
 
 A worked case with ``N = 1`` (one 12-point leaf, ``M2 = 1``) and the ``lambda_TP`` of the example above
-(0x4242975D): ``lam_m = 14.0433798``, ``lam_c = 8.52788353``, so ``x0 = 8733``, ``eL = 10`` and
-``TW(0) = (14381, 0)``. Take the phase-1 words zero but ``q(0) = (8192, 0)``, a unit symbol on one subcarrier.
-The first step gives ``rnd(8192 * 14381, 15) = 3595`` with ``sigma = -5``. The leaf is the last step, so it is not
-rounded, and every output has ``acc = 16384 * 3595 = 58,900,480`` with ``sigma = 9``. Then ``S = 22`` and
+(0x4242975D): ``lam_m = 14.0433798``, ``lam_c = 8.52788353``, so ``eL = 11``, ``x0 = 17465`` and
+``TW(0) = (28761, 0)``. Take the phase-1 words zero but ``q(0) = (8192, 0)``, a unit symbol on one subcarrier.
+The first step gives ``rnd(8192 * 28761, 15) = 7190`` with ``sigma = -4``. The leaf is the last step, so it is not
+rounded, and every output has ``acc = 16384 * 7190 = 117,800,960`` with ``sigma = 10``. Then ``S = 23`` and
 ``x(n) = (14, 0)`` for every n, against ``lambda_TP / sqrt(12) = 14.04``.
+
+Error budget
+~~~~~~~~~~~~
+
+At 30 dB per port the SINR after the IDFT is 43 to 46 dB. For a loss of at most 0.25 dB there, the noise that the
+IDFT's roundings add must stay at least 12 dB under the estimation error, about 58 dB below the signal, and we
+aim for 61 dB or more so that the measurement has room. We size each step on paper with Gaussian-like values,
+which is what the estimates of a DFT-spread symbol look like in frequency. The largest part of a block lies 3.5
+to 4 standard deviations above its RMS part, and ``2^B`` lies between the peak and twice it, so the RMS part of a
+leaf's input is about 0.19 of ``2^B``. A q-point leaf then leaves an RMS part of about
+``0.19 * sqrt(q) * 2^(14 - g_q)`` LSB, and its rounding adds 1/12 LSB^2 per part. A twiddle step rounds again at
+the level of the leaf before it, lowered by the twiddle's magnitude over 2^15.
+
+=====================================  ===================  ===================
+Step (signal to rounding noise, dB)    as specified         TW1 at 2^14, g + 1
+=====================================  ===================  ===================
+3-point leaf                           73                   67
+6-point leaf                           70                   64
+16-point leaf                          69                   63
+unit twiddle after a 3-point leaf      73                   61
+UE twiddle after a 6-point leaf        64 to 70             57 to 63
+243 PRBs, all eleven roundings         62                   53
+loss at 46 dB                          0.1 dB               0.8 dB
+=====================================  ===================  ===================
+
+The right-hand column is the arithmetic with unit twiddles of magnitude 2^14 and every guard one bit larger. There
+the unit-twiddle steps dominate, because each halves values that the leaf has already left one bit short of the
+word, and 243 PRBs has four of them. As specified, no step stands out. The UE twiddle after the first pass is the
+largest single term when ``lam_m * 2^eL`` lies near 2^14, and the leaf guards cover the worst-case growth, which
+a Gaussian block uses only in part. Measured on the model, the worst IDFT over the 53 sizes on random full-scale
+words is 61.3 dB below the signal, against 53.6 dB with the right-hand column's arithmetic
+(``make test T=gen_tp_model_idft_all_sizes``).
 
 Twiddle generator
 ~~~~~~~~~~~~~~~~~
 
 A twiddle of phase index j (an integer below M) is a rotation of a start value ``(x, 0)`` by ``2 pi j / M``. The
-UE's twiddle ``TW(j)`` starts from ``x = x0`` and has a magnitude close to ``lam_m * 2^eL``, below 2^14 times the
-rotation's gain. The unit twiddle ``TW1(j)`` starts from ``x = 9949`` and has a magnitude close to 2^14. The block
+UE's twiddle ``TW(j)`` starts from ``x = x0`` and has a magnitude close to ``lam_m * 2^eL``, from 2^14 to just
+below 2^15. The unit twiddle ``TW1(j)`` starts from ``x = 19897`` and has a magnitude close to 2^15. The block
 keeps every j as an exact integer. Stepping k1 adds n2 and subtracts M when the sum reaches M, so no multiply or
 divide is needed.
 
@@ -476,16 +512,18 @@ i           8            9            10           11           12           13 
 ==========  ===========  ===========  ===========  ===========  ===========  ===========  ===========  ===========
 
 Then ``(tr, ti) = (rnd(X, 4), rnd(Y, 4))``, and the quarter turns follow exactly: ``h`` times
-``(tr, ti) := (-ti, tr)``. X and Y stay below ``16 * 1.6468 * 2^14 < 2^19`` in magnitude and are held in 20 bits,
-and z is held in 31 bits. The rotation's gain over the 16 steps is 1.64676, which ``KINV`` took out of ``x0`` and
-which 9949 (``2^14 / 1.64676``) leaves out of the unit twiddle. The last step leaves an angle error of at most
+``(tr, ti) := (-ti, tr)``. With a start of at most 19897, X and Y stay below 2^19 in magnitude (524,254 at most
+over every phase of the 53 sizes) and are held in 20 bits, and z is held in 31 bits. The rotation's gain over
+the 16 steps is 1.64676, which ``KINV`` took out of ``x0`` and which 19897 leaves out of the unit twiddle. We
+take 19897 rather than 19898 (``2^15 / 1.64676`` is 19898.4) because 19898 gives a part of 32768 at some phases,
+while 19897 gives at most 32766. The last step leaves an angle error of at most
 ``atan(2^-15)``, and ``R_M`` adds at most ``M / 2^33`` of a turn.
 
 For example, ``M = 3240`` has ``R_M = 1,325,607``. With ``x0 = 13972`` the index ``j = 1000`` gives
 ``a = 1,325,607,000``, ``h = 1`` and ``r = 251,865,176``, and ``TW(1000) = (-8287, 21464)`` against the exact
 ``23008.53 * cis(2 pi 1000/3240) = (-8287.16, 21464.29)``. ``TW(0) = (23009, 0)``. In the second pass of the same UE,
 ``3 * (3 * 6)``, the twiddle of the inner 18-point split for ``nf ks = 1`` has the phase index 180 and
-``TW1(180) = (15395, 5603)``, 20 degrees at a magnitude of 16383.
+``TW1(180) = (30790, 11206)``, 20 degrees at a magnitude of 32766.
 
 LLRs and EVM of a TP UE
 ~~~~~~~~~~~~~~~~~~~~~~~

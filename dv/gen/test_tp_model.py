@@ -55,9 +55,9 @@ def spec_examples():
     check((tw_re[0], tw_im[0]) == (-8287, 21464), f"TW(1000) of x0 13972 at M 3240: ({tw_re[0]}, {tw_im[0]})")
     check((tw_re[1], tw_im[1]) == (23009, 0), f"TW(0) of x0 13972: ({tw_re[1]}, {tw_im[1]})")
     tw_re, tw_im = tm.twiddle(np.array([540]), 3240, tm.UNIT_START)
-    check((tw_re[0], tw_im[0]) == (8192, 14189), f"TW1(540) at M 3240: ({tw_re[0]}, {tw_im[0]})")
+    check((tw_re[0], tw_im[0]) == (16383, 28376), f"TW1(540) at M 3240: ({tw_re[0]}, {tw_im[0]})")
     tw_re, tw_im = tm.twiddle(np.array([180]), 3240, tm.UNIT_START)
-    check((tw_re[0], tw_im[0]) == (15395, 5603), f"TW1(180) at M 3240: ({tw_re[0]}, {tw_im[0]})")
+    check((tw_re[0], tw_im[0]) == (30790, 11206), f"TW1(180) at M 3240: ({tw_re[0]}, {tw_im[0]})")
     plan = tm.parse_plan(tm.SIZES[270][3])
     check(plan.kind == "ct" and plan.second.size == 18 and plan.second.kind == "ct",
           "270 PRBs: the second pass 3 * (3 * 6) has an inner 18-point Cooley-Tukey split")
@@ -85,12 +85,14 @@ def spec_examples():
 
     # One PRB, a unit symbol on subcarrier 0
     lam_m, lam_c, x0, el = tm.twiddle_scale(f32(0x4242975D), 1)
-    check((x0, el) == (8733, 10), f"N = 1: lam_m {float(lam_m):.7f}, lam_c {float(lam_c):.8f}, x0 {x0}, eL {el}")
+    check((x0, el) == (17465, 11), f"N = 1: lam_m {float(lam_m):.7f}, lam_c {float(lam_c):.8f}, x0 {x0}, eL {el}")
+    tw_re, tw_im = tm.twiddle(np.array([0]), 12, x0)
+    check((tw_re[0], tw_im[0]) == (28761, 0), f"N = 1: TW(0) = ({tw_re[0]}, {tw_im[0]})")
     words = np.zeros((1, 12), np.int64)
     words[0, 0] = 8192
     result = tm.idft(words, np.zeros_like(words), 1, x0, el)
-    check(np.all(result.x_re == 14) and np.all(result.x_im == 0) and result.shift[0, 0] == 22,
-          f"N = 1: x(n) = (14, 0) for every n with S = 22 (got {result.x_re[0, :3]}, S {result.shift[0, 0]})")
+    check(np.all(result.x_re == 14) and np.all(result.x_im == 0) and result.shift[0, 0] == 23,
+          f"N = 1: x(n) = (14, 0) for every n with S = 23 (got {result.x_re[0, :3]}, S {result.shift[0, 0]})")
 
     # pi/2-BPSK at x = (40, -25)
     llrs, _ = tm.demap(np.array([[40, 40]]), np.array([[-25, -25]]), 20, 1)
@@ -184,7 +186,7 @@ def coefficient_error(record, size, lam_m_ideal, x0, el):
     phases = np.arange(size)
     if record.kind == "twiddle":
         tw_re, tw_im = tm.twiddle(phases, size, tm.UNIT_START)
-        return float(np.max(np.abs((tw_re + 1j * tw_im) / 2.0 ** 14 - np.exp(2j * np.pi * phases / size))))
+        return float(np.max(np.abs((tw_re + 1j * tw_im) / 2.0 ** 15 - np.exp(2j * np.pi * phases / size))))
     if record.kind == "UE twiddle":
         tw_re, tw_im = tm.twiddle(phases, size, x0)
         ideal = lam_m_ideal * 2.0 ** el * np.exp(2j * np.pi * phases / size)
@@ -259,25 +261,29 @@ def idft_all_sizes():
 
 
 def idft_no_saturation():
-    """The specification says that no step saturates. We try the largest twiddles (x0 near 2^14) on words at the
-    corners of the 16-bit square, whose magnitude is largest, as well as random full-scale words."""
+    """The specification says that no step saturates. We try the largest twiddles (x0 at or near its cap of 19,897)
+    on words at the corners of the 16-bit square, whose magnitude is largest, as well as random full-scale words.
+    A constant corner word adds every input of a leaf in phase, which is the worst-case growth of the first leaf."""
     rng = rng_for("tp-model-saturation-elm")
     clipped = {}
     starts = []
     for prbs in tm.SIZES:
         size = 12 * prbs
-        lam = np.float32(1.9999 * 2.0 ** 6 / float(tm.KINV) * np.sqrt(size))
+        lam = np.float32(1.99999 * 2.0 ** 6 * np.sqrt(size))
         lam_m, lam_c, x0, el = tm.twiddle_scale(lam, prbs)
         starts.append(x0)
         corners = tm.WORD_MAX * (1 - 2 * rng.integers(0, 2, (2, 2, size)))
         random = rng.integers(-tm.WORD_MAX, tm.WORD_MAX + 1, (2, 2, size))
-        for words in (corners, random):
+        constant = np.full((2, 2, size), tm.WORD_MAX)
+        constant[1, 1] = -tm.WORD_MAX
+        for words in (corners, random, constant):
             result = tm.idft(words[0], words[1], prbs, x0, el)
             if result.saturated:
                 clipped[prbs] = clipped.get(prbs, 0) + result.saturated
     print(f"      x0 from {min(starts)} to {max(starts)}")
-    check(min(starts) > 16300, "every size ran with x0 above 16,300")
-    check(not clipped, f"no sat_16 clips on corner and random full-scale words (clipped parts by size: {clipped})")
+    check(min(starts) > 19880 and max(starts) == tm.START_MAX, "every size ran with x0 above 19,880, some at the cap")
+    check(not clipped, f"no sat_16 clips on corner, random and constant full-scale words (clipped parts by size: "
+                       f"{clipped})")
 
 
 # A second IDFT in plain integers, written from the text step by step
@@ -307,7 +313,7 @@ def twiddle_int(j, size, start):
 
 
 def guard_int(q):
-    return 2 if q == 2 else 3 if q <= 5 else 4 if q <= 11 else 5
+    return 1 if q == 2 else 2 if q <= 5 else 3 if q <= 11 else 4
 
 
 def bits_int(vectors):
@@ -339,7 +345,6 @@ class PanelIdft:
                 for ks, (re, im) in enumerate(row):
                     tr, ti = twiddle_int((nf * ks % whole) * (self.size // whole), self.size, tm.UNIT_START)
                     row[ks] = (sat_int(rnd_int(re * tr - im * ti, 15), 16), sat_int(rnd_int(re * ti + im * tr, 15), 16))
-            sigma -= 1
         rows, sigma = self.run(plan.second, rows, sigma, last)
         out = []
         for v in range(len(vectors)):

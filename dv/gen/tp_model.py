@@ -24,7 +24,9 @@ LLR_MAX = 127
 BETA_MAX = (1 << 18) - 1
 T1 = np.float32(2.0 ** 13)
 KINV = f32(0x3F1B74EE)
-UNIT_START = 9949
+# Largest start whose rotation keeps every twiddle part below 32768, for TW1 and as the cap of x0
+UNIT_START = 19897
+START_MAX = UNIT_START
 ONE = np.float32(1.0)
 ZERO = np.float32(0.0)
 
@@ -61,12 +63,12 @@ SIZES = {
 
 def leaf_guard(q):
     if q == 2:
-        return 2
+        return 1
     if q <= 5:
-        return 3
+        return 2
     if q <= 11:
-        return 4
-    return 5
+        return 3
+    return 4
 
 
 # Plans
@@ -164,17 +166,14 @@ def table_qm(qm):
     return 2 if qm == 1 else qm
 
 
-def fixed_start(lam_c):
-    """x0 and eL of a binary32 lam_c: x0 in [2^13, 2^14) with lam_c = x0 * 2^-eL up to rounding."""
+def fixed_start(lam_m, lam_c):
+    """x0 and eL from binary32 lam_m and lam_c: lam_m 2^eL in [2^14, 2^15) and x0 = lam_c 2^eL rounded."""
     lam_c = np.float32(lam_c)
     if lam_c == 0:
         return 0, 0
-    p = int(ssor_fixed.exponent_of(lam_c))
-    x0 = int(np.floor(np.ldexp(np.float64(lam_c), 13 - p) + 0.5))
-    el = 13 - p
-    if x0 == 1 << 14:
-        x0, el = 1 << 13, 12 - p
-    return x0, el
+    el = 14 - int(ssor_fixed.exponent_of(np.float32(lam_m)))
+    x0 = int(np.floor(np.ldexp(np.float64(lam_c), el) + 0.5))
+    return min(x0, START_MAX), el
 
 
 def finish_scalars(mode, qm, prbs, llr_scale, mubar, ratio, sinr, abar=None, npi=None):
@@ -192,7 +191,7 @@ def twiddle_scale(lam, prbs):
     """lam_m, lam_c and the start x0 with its exponent eL of the UE's twiddles."""
     lam_m = np.float32(np.float32(lam) * rsqrt(to_f32(SUBCARRIERS * prbs)))
     lam_c = np.float32(lam_m * KINV)
-    x0, el = fixed_start(lam_c)
+    x0, el = fixed_start(lam_m, lam_c)
     return lam_m, lam_c, x0, el
 
 
@@ -283,7 +282,7 @@ def leaf_step(block, r, last, counters):
     shaped = expand(shift, block.re.ndim)
     out_re = shift_round(u_re, shaped)
     out_im = shift_round(u_im, shaped)
-    assert np.all(np.abs(out_re) <= 1 << 14) and np.all(np.abs(out_im) <= 1 << 14), "leaf output above 2^14"
+    assert np.all(out_re * out_re + out_im * out_im <= 1 << 30), "leaf output magnitude above 2^15"
     counters.steps.append(f"leaf {r}")
     counters.record("leaf", r, block.sigma + 14 - shift, elements)
     return Block(out_re, out_im, block.sigma + 14 - shift)
@@ -321,9 +320,9 @@ def run_plan(plan, block, size, last, counters):
         tw_re, tw_im = twiddle(phase, size, UNIT_START)
         re_out, im_out, excess = twiddle_product(grid, tw_re, tw_im, counters)
         counters.steps.append("twiddle")
-        counters.record("twiddle", 1, grid.sigma - 1, int(np.prod(grid.re.shape[1:])),
+        counters.record("twiddle", 1, grid.sigma, int(np.prod(grid.re.shape[1:])),
                         excess.reshape(excess.shape[0], -1).sum(axis=1))
-        grid = Block(re_out, im_out, grid.sigma - 1)
+        grid = Block(re_out, im_out, grid.sigma)
         grid = run_plan(plan.second, grid, size, last, counters)
         # row nf, column ns is output F ns + nf
         return Block(np.swapaxes(grid.re, -1, -2).reshape(lead + (plan.size,)),
