@@ -92,8 +92,8 @@ Registers
 
 All registers are 32 bits wide. Reserved bits read as 0 and ignore writes, and a write to a read-only register
 is ignored and answered OKAY. A DESC_SIZE or CPL_SIZE value above 12 is stored as 12. BUILD gives the release of
-the block in RELEASE_MAJOR and RELEASE_MINOR, which read 1 and 0 for release 1.0, so the uplink build reads
-0x00010000 and the precoder build 0x00010001.
+the block in RELEASE_MAJOR, RELEASE_MINOR and RELEASE_PATCH, which read 1, 0 and 1 for release 1.0.1, so the
+uplink build reads 0x01010000 and the precoder build 0x01010001.
 
 .. list-table::
    :header-rows: 1
@@ -112,8 +112,9 @@ the block in RELEASE_MAJOR and RELEASE_MINOR, which read 1 and 0 for release 1.0
    * - 0x004
      - BUILD
      - RO
-     - 0x00010000 + PRECODER
-     - bit 0 PRECODER: precoder present; bits 15:8 RELEASE_MINOR; bits 23:16 RELEASE_MAJOR
+     - 0x01010000 + PRECODER
+     - bit 0 PRECODER: precoder present; bits 15:8 RELEASE_MINOR; bits 23:16 RELEASE_MAJOR; bits 31:24
+       RELEASE_PATCH
    * - 0x008
      - CTRL
      - RW

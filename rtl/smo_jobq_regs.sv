@@ -499,7 +499,7 @@ module smo_jobq_regs
   logic [SMO_AXIL_DATA_W-1:0] build_value;
 
   assign rd_word = s_axil_araddr[SMO_AXIL_ADDR_W-1:2];
-  assign build_value = {8'd0, JOBQ_RELEASE_MAJOR, JOBQ_RELEASE_MINOR, 7'd0, PRECODER};
+  assign build_value = {JOBQ_RELEASE_PATCH, JOBQ_RELEASE_MAJOR, JOBQ_RELEASE_MINOR, 7'd0, PRECODER};
 
   always_comb begin
     rd_value  = '0;

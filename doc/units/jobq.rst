@@ -335,7 +335,7 @@ Test                    What it checks
                         least eight changes of direction, and every build at least one job whose commands
                         start before the same-type job ahead of it is done
 ``jobq_*_precoder_*``   The regs, rules, prb, ssor, errors, random, precode and direction tests in the
-                        precoder build (``PRECODER=1``), where BUILD reads 0x00010001 and precoding jobs run
+                        precoder build (``PRECODER=1``), where BUILD reads 0x01010001 and precoding jobs run
 ``jobq_regs_header``    Compiles ``sw/include/smo_regs.h`` with the C compiler (C11, warnings as errors)
                         and checks the grid_stride view and the precoding helpers against values worked
                         out from the interface specification

@@ -27,6 +27,7 @@ HEADER_FIELDS = {
     "SMO_BUILD_PRECODER": ("BUILD", "PRECODER"),
     "SMO_BUILD_MINOR": ("BUILD", "RELEASE_MINOR"),
     "SMO_BUILD_MAJOR": ("BUILD", "RELEASE_MAJOR"),
+    "SMO_BUILD_PATCH": ("BUILD", "RELEASE_PATCH"),
     "SMO_CTRL_ENABLE": ("CTRL", "ENABLE"),
     "SMO_STATUS_IDLE": ("STATUS", "IDLE"),
     "SMO_STATUS_HALTED": ("STATUS", "HALTED"),
@@ -43,7 +44,7 @@ HEADER_FIELDS = {
     "SMO_ERR_LOG_VALID": ("ERR_LOG", "valid"),
     "SMO_PERF_CLEAR": ("PERF_CTRL", "bit 0"),
 }
-EXTRACTORS = {"SMO_BUILD_MINOR", "SMO_BUILD_MAJOR", "SMO_ERR_LOG_STATUS", "SMO_ERR_LOG_DETAIL", "SMO_ERR_LOG_INDEX"}
+EXTRACTORS = {"SMO_BUILD_MINOR", "SMO_BUILD_MAJOR", "SMO_BUILD_PATCH", "SMO_ERR_LOG_STATUS", "SMO_ERR_LOG_DETAIL", "SMO_ERR_LOG_INDEX"}
 
 # The ring pointer registers share one layout
 POINTER_REGS = ("DESC_TAIL", "DESC_HEAD", "CPL_TAIL", "CPL_HEAD")
@@ -110,6 +111,7 @@ def header_values(build_dir):
     lines.append('    printf("SMO_ID_VALUE %lu\\n", (unsigned long)SMO_ID_VALUE);')
     lines.append('    printf("SMO_RELEASE_MAJOR %lu\\n", (unsigned long)SMO_RELEASE_MAJOR);')
     lines.append('    printf("SMO_RELEASE_MINOR %lu\\n", (unsigned long)SMO_RELEASE_MINOR);')
+    lines.append('    printf("SMO_RELEASE_PATCH %lu\\n", (unsigned long)SMO_RELEASE_PATCH);')
     lines.append('    printf("SMO_RING_LOG2_MAX %lu\\n", (unsigned long)SMO_RING_LOG2_MAX);')
     for name in ("SMO_CPL_INDEX_MASK", "SMO_CPL_INDEX_WRAP"):
         lines.append(f'    printf("{name} %lu\\n", (unsigned long)({name}));')
@@ -148,7 +150,7 @@ def rtl_values():
                                   text):
         values[name] = 1 << int(value)
     jobq = JOBQ_PKG.read_text()
-    for part in ("MAJOR", "MINOR"):
+    for part in ("MAJOR", "MINOR", "PATCH"):
         found = re.search(rf"localparam logic \[7:0\] JOBQ_RELEASE_{part} = 8'd(\d+);", jobq)
         values[f"RELEASE_{part}"] = int(found.group(1)) if found else None
     return values
@@ -180,26 +182,34 @@ def main():
     for source, value in (("header", header.get("SMO_ID_VALUE")), ("smo_pkg", rtl.get("SMO_ID_VALUE"))):
         if value != spec_id:
             fail(f"ID: the table gives 0x{spec_id:08X}, the {source} {hex_or_none(value)}")
-    release = re.search(r"RELEASE_MAJOR and\s+RELEASE_MINOR, which read (\d+) and (\d+)", section)
+    release = re.search(r"RELEASE_MAJOR,\s+RELEASE_MINOR\s+and\s+RELEASE_PATCH,\s+which\s+read\s+(\d+),\s+(\d+)"
+                        r"\s+and\s+(\d+)\s+for\s+release\s+(\d+)\.(\d+)\.(\d+)", section)
     builds = re.search(r"uplink build reads\s+(0x[0-9A-F]{8}) and the precoder build (0x[0-9A-F]{8})", section)
     if not release or not builds:
         fail("the release or the BUILD values of the two builds are not found before the register table")
     else:
-        major, minor = int(release.group(1)), int(release.group(2))
-        for source, got in (("header", (header["SMO_RELEASE_MAJOR"], header["SMO_RELEASE_MINOR"])),
-                            ("smo_jobq_pkg", (rtl.get("RELEASE_MAJOR"), rtl.get("RELEASE_MINOR")))):
-            if got != (major, minor):
-                fail(f"release: the specification gives {major}.{minor}, the {source} {got}")
+        major, minor, patch = (int(release.group(n)) for n in (1, 2, 3))
+        if (major, minor, patch) != tuple(int(release.group(n)) for n in (4, 5, 6)):
+            fail(f"release: the fields read {major}, {minor} and {patch}, the release is named "
+                 f"{'.'.join(release.group(4, 5, 6))}")
+        for source, got in (("header", (header["SMO_RELEASE_MAJOR"], header["SMO_RELEASE_MINOR"],
+                                        header["SMO_RELEASE_PATCH"])),
+                            ("smo_jobq_pkg", (rtl.get("RELEASE_MAJOR"), rtl.get("RELEASE_MINOR"),
+                                              rtl.get("RELEASE_PATCH")))):
+            if got != (major, minor, patch):
+                fail(f"release: the specification gives {major}.{minor}.{patch}, the {source} {got}")
         major_bits = spec_field(rows, "BUILD", "RELEASE_MAJOR")
         minor_bits = spec_field(rows, "BUILD", "RELEASE_MINOR")
+        patch_bits = spec_field(rows, "BUILD", "RELEASE_PATCH")
         precoder_bit = spec_field(rows, "BUILD", "PRECODER")
-        if None in (major_bits, minor_bits, precoder_bit):
+        if None in (major_bits, minor_bits, patch_bits, precoder_bit):
             fail("BUILD: a field of the table is not parsed")
         else:
             def place(value, mask):
                 return value * (mask & -mask)
             for precoder, expected in ((0, builds.group(1)), (1, builds.group(2))):
-                value = place(major, major_bits) | place(minor, minor_bits) | (precoder_bit if precoder else 0)
+                value = (place(major, major_bits) | place(minor, minor_bits) | place(patch, patch_bits) |
+                         (precoder_bit if precoder else 0))
                 if value != int(expected, 16):
                     fail(f"BUILD of PRECODER={precoder}: its fields give 0x{value:08X}, the text {expected}")
         if rows["BUILD"]["reset"] != f"{builds.group(1) if builds else ''} + PRECODER":

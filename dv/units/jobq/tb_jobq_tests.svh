@@ -82,7 +82,7 @@ task automatic test_regs();
   int unsigned value;
   reg_expect(SMO_REG_ID, SMO_ID_VALUE);
   // Release 1.0 in bits 23:8
-  reg_expect(SMO_REG_BUILD, 32'h0001_0000 | PRECODER);
+  reg_expect(SMO_REG_BUILD, 32'h0101_0000 | PRECODER);
   reg_expect(SMO_REG_CTRL, 0);
   reg_expect(SMO_REG_STATUS, 1);
   for (int a = 12'h010; a <= 12'h078; a += 4) begin
