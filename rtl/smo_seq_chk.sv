@@ -78,9 +78,13 @@ module smo_seq_chk
   logic                                  cmac_accumulates;
   logic                                  eng_acc_op;
   logic                                  eng_shift;
-  logic                                  eng_gram_pass_q;
+  logic                                  eng_gram_ops_q;
+  logic                                  eng_gram_wait_q;
+  logic                                  eng_gram_readout_q;
+  logic                                  eng_gram_touched_q;
   logic                                  eng_weight_pass_q;
   logic         [              3:0]      eng_shifts_q;
+  logic                                  acc_intrusion;
   logic                                  prec_weights_q;
   logic         [SMO_CMAC_REGS-1:0]      tscaled_q;
   logic         [SMO_CMAC_REGS-1:0][2:0] tscale_age_q;
@@ -320,12 +324,24 @@ module smo_seq_chk
 
   // Accumulator ownership. smo_ssor holds the accumulators from its first
   // granted operation to the grant of its free shift. The engine holds them
-  // from a Gram operation to its eighth readout shift, and through each
-  // sizing and load pass.
+  // through each sizing and load pass, and through a Gram pass from its first
+  // operation to its eighth readout shift.
+  //
+  // A Gram pass whose PRB drops before its readout is abandoned after its
+  // last operation and never read out, so the ports alone cannot tell that
+  // wait from the wait of a pass that will be read. Between the last Gram
+  // operation and the first readout shift we therefore only note any other
+  // use of the accumulators, and fail it when the readout does follow.
+  assign acc_intrusion = ssor_acc_take || ssor_shift_take ||
+      (eng_acc_op && seq_cmac_op.mode != SMO_CMAC_GRAM);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ssor_pass_q <= 1'b0;
-      eng_gram_pass_q <= 1'b0;
+      eng_gram_ops_q <= 1'b0;
+      eng_gram_wait_q <= 1'b0;
+      eng_gram_readout_q <= 1'b0;
+      eng_gram_touched_q <= 1'b0;
       eng_weight_pass_q <= 1'b0;
       eng_shifts_q <= '0;
     end else begin
@@ -334,15 +350,22 @@ module smo_seq_chk
       end else if (ssor_acc_take) begin
         ssor_pass_q <= 1'b1;
       end
+
+      // Gram pass: operations, wait, readout
       if (eng_acc_op && seq_cmac_op.mode == SMO_CMAC_GRAM) begin
-        eng_gram_pass_q <= 1'b1;
+        eng_gram_ops_q <= !seq_cmac_op.last;
+        eng_gram_wait_q <= seq_cmac_op.last;
+        eng_gram_readout_q <= 1'b0;
+        eng_gram_touched_q <= 1'b0;
         eng_shifts_q <= '0;
-      end else if (eng_shift) begin
+      end else if (eng_shift && (eng_gram_wait_q || eng_gram_readout_q)) begin
+        eng_gram_wait_q <= 1'b0;
+        eng_gram_readout_q <= eng_shifts_q != 4'(SMO_LAYERS - 1);
         eng_shifts_q <= eng_shifts_q + 1'b1;
-        if (eng_shifts_q == 4'(SMO_LAYERS - 1)) begin
-          eng_gram_pass_q <= 1'b0;
-        end
+      end else if (eng_gram_wait_q && acc_intrusion) begin
+        eng_gram_touched_q <= 1'b1;
       end
+
       if (eng_acc_op && seq_cmac_op.mode != SMO_CMAC_GRAM) begin
         eng_weight_pass_q <= !seq_cmac_op.last;
       end
@@ -356,13 +379,20 @@ module smo_seq_chk
 
   a_ssor_outside_engine_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (ssor_acc_take || ssor_shift_take) |-> !eng_gram_pass_q && !eng_weight_pass_q)
+      (ssor_acc_take || ssor_shift_take) |->
+      !eng_gram_ops_q && !eng_gram_readout_q && !eng_weight_pass_q)
   else $error("smo_seq: smo_ssor used the accumulators during an engine pass");
+
+  a_gram_readout_intact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_shift && eng_gram_wait_q |-> !eng_gram_touched_q)
+  else $error("smo_seq: accumulators used between a Gram pass and its readout");
 
   // The engine's Gram pass and its weight passes never overlap
   a_engine_passes_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eng_acc_op |-> (seq_cmac_op.mode == SMO_CMAC_GRAM ? !eng_weight_pass_q : !eng_gram_pass_q))
+      eng_acc_op |-> (seq_cmac_op.mode == SMO_CMAC_GRAM ? !eng_weight_pass_q :
+                      !eng_gram_ops_q && !eng_gram_readout_q))
   else $error("smo_seq: engine Gram pass and weight pass overlap");
 
   logic      [SMO_LAYERS-1:0][ SMO_IQ_W-2:0] pass_changes_q;

@@ -267,6 +267,11 @@ accumulators and the Gram shift chain are one resource, and two kinds of pass us
   load pass, from its first to its last operation;
 * an SSOR product pass, from the grant of its first operation to the grant of its shift with ``free`` set.
 
+A Gram pass whose PRB drops before its readout has no readout shifts. The front abandons the PRB at its
+readout state (see "Errors"), so that Gram pass ends with its last ``GRAM`` operation, and smo_ssor may open a
+pass from the next cycle on. Nothing reads those Gram sums, and the first product of the next pass restarts
+every accumulator.
+
 smo_ssor offers one operation at a time on ``ssor_seq_op``, and a granted operation goes onto ``seq_cmac_op``
 in the cycle of its grant. The operations of the engine and the apply are chosen at the select stage and reach the
 array two cycles later, with a tile operand filled in on the way. An SSOR product (``accumulate`` set) therefore
@@ -298,7 +303,7 @@ valid or its operation depend on ``seq_ssor_op_ready`` combinationally.
 A pass may start only when the other owner leaves the accumulators alone:
 
 * smo_ssor may open a pass only while the engine is outside its Gram phase (first whitening to the eighth
-  readout shift) and outside its sizing and load passes. Once open, the rest of its pass is never held back by
+  readout shift, or to the drop of a Gram pass that is not read out) and outside its sizing and load passes. Once open, the rest of its pass is never held back by
   this rule.
 * The engine's first Gram, sizing or load operation waits while smo_ssor holds the accumulators or has a
   reservation in flight. Apply words may use the cycles of that wait.
@@ -416,7 +421,8 @@ Assertion                                 Rule
 ``a_ldl_one_prb``                         no Gram goes to smo_ldl while it holds a PRB
 ``a_ssor_room``                           smo_ssor never holds more than ``SSOR_PRBS`` PRBs
 ``a_engine_passes_apart``                 the engine's Gram pass and its sizing or load passes never
-                                          overlap
+                                          overlap (a Gram pass that waits for its readout is left to
+                                          ``a_gram_readout_intact``)
 ``a_minv_from_owner``                     M rows are never taken from both units at once
 ``a_ssor_op_stable``                      smo_ssor keeps an offered operation until its grant
 ``a_ssor_op_on_array``                    a granted product is the ``GRAM`` operation on ``seq_cmac_op``
@@ -425,8 +431,12 @@ Assertion                                 Rule
 ``a_shift_alone``                         no shift rides on an accumulating operation
 ``a_engine_outside_ssor_pass``            no engine accumulation or shift while smo_ssor holds the
                                           accumulators, nor in the cycle of an SSOR grant
-``a_ssor_outside_engine_pass``            no SSOR product or shift during an engine Gram, sizing or
-                                          load pass
+``a_ssor_outside_engine_pass``            no SSOR product or shift during an engine sizing or load pass,
+                                          or during a Gram pass from its first operation to its last
+                                          and from its first readout shift to its eighth
+``a_gram_readout_intact``                 a Gram pass that is read out saw no other use of the
+                                          accumulators between its last operation and its first
+                                          readout shift
 ``a_ssor_shift_in_pass``                  an SSOR shift belongs to an open SSOR pass
 ``a_array_busy``                          ``seq_jobq_array_busy`` is set exactly in the cycles that
                                           multiply
@@ -438,6 +448,15 @@ Assertion                                 Rule
 
 The checker works out the rule for ``a_gram_shift_rule`` in its own way, by comparing each bit of a part
 with its sign bit, and takes the operands from ``seq_cmac_op`` rather than from the issue stage.
+
+The checker sees no drop, so it cannot tell at the time whether a Gram pass that has issued its last operation
+will be read out. It splits the pass in three. From the first to the last ``GRAM`` operation and from the first
+engine readout shift to the eighth, any SSOR product or shift and any weight operation fail at once. In the
+wait between the two, such a use is only noted, and ``a_gram_readout_intact`` fails it at the first engine
+readout shift that follows. A pass that is dropped is never read out, so its note is cleared by the next
+``GRAM`` operation. For example, in ``seq_release_wait_passes_lime`` smo_ssor's products of the PRB before come
+right after the dropped Gram pass, and the next Gram pass starts with nothing to answer for. A use in that wait
+that the readout does follow corrupts the Gram, so it is caught at that readout.
 
 For precoding the checker asserts:
 
@@ -587,7 +606,11 @@ a product of a pass outside a PRB more than 200 cycles (``+ssor_free_wait_max``)
 In a scratch copy of the RTL, each of three planted faults fails ``seq_ssor_free_passes_oak``: the engine
 ignoring smo_ssor's hold on the accumulators (``a_engine_outside_ssor_pass``, ``a_ssor_outside_engine_pass``
 and wrong products in the stand-in), smo_ssor opening a pass during an engine pass (the same checks), and an
-end-of-job item taken in a reserved slot (the framing monitor, then the watchdog). The testbench also
+end-of-job item taken in a reserved slot (the framing monitor, then the watchdog). Two more planted faults
+let smo_ssor open a pass in the front's readout state, while the Gram waits for the sender, and during the
+eight readout shifts. Each failed all eleven ``seq_ssor_*`` and ``seq_release_wait_*`` tests, on
+``a_engine_outside_ssor_pass``, ``a_gram_readout_intact`` and ``a_ssor_outside_engine_pass``, wrong Grams in the
+ldl stub and wrong products in the stand-in. The testbench also
 runs under Verilator with ``--binary --timing --assert``. ``seq_verilator`` (``dv/units/seq/run_verilator.sh``)
 builds it for both builds and runs every ``tb_smo_seq`` test of ``tests.list`` with its seed and plusargs, the
 ``seq_prec_*`` tests on the precoder build. A test marked known-fail runs into a log of its own, and the script
@@ -634,8 +657,8 @@ Test                              What it checks
                                   smo_ssor has finished its passes of the target by then, and the test
                                   fails unless both cases occur
 ``seq_release_wait_passes_lime``  as ``seq_release_wait_yew`` with smo_ssor's passes of the target still
-                                  running when the front drops the next PRB (known to fail, see "Known
-                                  limits")
+                                  running when the front drops the next PRB, so that they are granted
+                                  right after the dropped Gram pass
 ``seq_prec_full_rate_linden``     precoder build, 16 precoding PRBs of 8 layers and 14 symbols at full
                                   rate, smo_prec answering in 20 to 40 cycles and giving credits back in
                                   4 to 30; fails above 240,000 / 273 cycles per PRB
@@ -792,9 +815,5 @@ Known limits
   smo_ssor (see "Measured").
 * Whitening and column scaling wait while smo_ssor holds the accumulators, so a column scaling can wait up to
   the rest of a pass before the apply. This has not been measured on its own.
-* A Gram pass that the front drops at its readout ends without readout shifts, but the checker takes the
-  engine's Gram pass to last until its eighth readout shift. An SSOR product granted after such a pass and
-  before the next Gram pass therefore fires ``a_ssor_outside_engine_pass`` (``seq_release_wait_passes_lime``,
-  known to fail). The products come out right in the stand-in's check, because the first product of a pass
-  restarts every accumulator. The front and the checker disagree on when a dropped Gram pass ends, and neither
-  has been changed.
+* A use of the accumulators between a Gram pass and its readout is reported at the readout, not in the cycle
+  it happens (``a_gram_readout_intact``), and a run that ends in that wait reports nothing.
