@@ -55,7 +55,7 @@ ci:
 build/design/%.f: FORCE
 	@test -f "$(LIST_$*)" || { echo "file list '$(LIST_$*)' of build '$*' is missing"; exit 1; }
 	@mkdir -p $(@D)
-	grep -v -E '_chk\.sv|rtl/macros/' $(LIST_$*) > $@
+	grep -v -E '_chk(_pkg)?\.sv|rtl/macros/' $(LIST_$*) > $@
 
 # Formatting is checked first, on every RTL and testbench file
 lint: format-check $(addprefix lint-,$(BUILDS))

@@ -54,7 +54,10 @@ module smo_cmac_chk
   ) && $past(
       seq_cmac_op.reg_sel
   ) == seq_cmac_op.reg_sel))
-  else $error("smo_cmac: WSCALE one cycle after a load write of the same register");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_cmac: WSCALE one cycle after a load write of the same register");
+  end
 
   // An operation that reads a weight register comes no sooner than the write latency of its last write
   for (genvar k = 0; k < SMO_CMAC_REGS; k++) begin : g_load_age
@@ -76,17 +79,26 @@ module smo_cmac_chk
     a_read_after_write :
     assert property (@(posedge clk) disable iff (!rst_n)
         op_reads_reg && seq_cmac_op.reg_sel == k |-> 32'(age_q) + 1 >= 32'(lat_q))
-    else $error("smo_cmac: weight register %0d read before its last write landed", k);
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_cmac: weight register %0d read before its last write landed", k);
+    end
   end
 
   // The readout chain and the accumulators share the CMAC accumulator
   a_no_shift_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n) seq_cmac_op.gram_shift |-> !op_accumulates)
-  else $error("smo_cmac: Gram readout shift beside an accumulating operation");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_cmac: Gram readout shift beside an accumulating operation");
+  end
 
   a_mode_known :
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> !$isunknown(op_mode))
-  else $error("smo_cmac: operation with an unknown mode");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_cmac: operation with an unknown mode");
+  end
 
 endmodule
 

@@ -36,33 +36,81 @@ module smo_demap_chk
 
   // Handshakes
   a_in_valid_held :
-  assert property (seq_demap_valid && !seq_demap_ready |=> seq_demap_valid);
+  assert property (seq_demap_valid && !seq_demap_ready |=> seq_demap_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
   a_in_payload_stable :
-  assert property (seq_demap_valid && !seq_demap_ready |=> $stable(seq_demap));
+  assert property (seq_demap_valid && !seq_demap_ready |=> $stable(seq_demap))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
   a_llr_valid_held :
-  assert property (demap_wr_llr_valid && !demap_wr_llr_ready |=> demap_wr_llr_valid);
+  assert property (demap_wr_llr_valid && !demap_wr_llr_ready |=> demap_wr_llr_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
   a_llr_payload_stable :
-  assert property (demap_wr_llr_valid && !demap_wr_llr_ready |=> $stable(demap_wr_llr));
+  assert property (demap_wr_llr_valid && !demap_wr_llr_ready |=> $stable(demap_wr_llr))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
   a_evm_valid_held :
-  assert property (demap_sinr_evm_valid && !demap_sinr_evm_ready |=> demap_sinr_evm_valid);
+  assert property (demap_sinr_evm_valid && !demap_sinr_evm_ready |=> demap_sinr_evm_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
   a_evm_payload_stable :
-  assert property (demap_sinr_evm_valid && !demap_sinr_evm_ready |=> $stable(demap_sinr_evm));
+  assert property (demap_sinr_evm_valid && !demap_sinr_evm_ready |=> $stable(demap_sinr_evm))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
 
   // The pipeline never stalls, so a push must always find room
   a_llr_fifo_room :
-  assert property (llr_push |-> llr_fifo_ready);
+  assert property (llr_push |-> llr_fifo_ready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
   a_evm_fifo_room :
-  assert property (evm_push |-> evm_fifo_ready);
+  assert property (evm_push |-> evm_fifo_ready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
 
   // Credits count exactly what is in flight and queued
   a_llr_credit :
-  assert property (llr_credit_q == 5'($countones(stage_valid_q[6:1])) + llr_count);
+  assert property (llr_credit_q == 5'($countones(stage_valid_q[6:1])) + llr_count)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
   a_evm_credit :
-  assert property (evm_credit_q == 5'($countones(stage_evm_q)) + evm_count);
+  assert property (evm_credit_q == 5'($countones(stage_evm_q)) + evm_count)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
   a_llr_credit_max :
-  assert property (llr_credit_q <= 5'(LLR_DEPTH));
+  assert property (llr_credit_q <= 5'(LLR_DEPTH))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
   a_evm_credit_max :
-  assert property (evm_credit_q <= 5'(EVM_DEPTH));
+  assert property (evm_credit_q <= 5'(EVM_DEPTH))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
 
   // LLR bytes: symmetric range, zero beyond Qm and in invalid lanes
   function automatic logic llr_item_ok(smo_llr_t item);
@@ -78,21 +126,37 @@ module smo_demap_chk
   endfunction
 
   a_llr_bytes :
-  assert property (demap_wr_llr_valid |-> llr_item_ok(demap_wr_llr));
+  assert property (demap_wr_llr_valid |-> llr_item_ok(demap_wr_llr))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
 
   // EVM samples within 2 * 63^2 and only on valid lanes
   for (genvar lane = 0; lane < 2; lane++) begin : g_evm_lane
     a_evm_range :
-    assert property (demap_sinr_evm_valid |-> demap_sinr_evm.lane[lane].err_sq <= SMO_EVM_SQ_W'(EVM_SQ_MAX));
+    assert property (demap_sinr_evm_valid |-> demap_sinr_evm.lane[lane].err_sq <= SMO_EVM_SQ_W'(EVM_SQ_MAX))
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_demap: assertion failed");
+    end
     a_evm_invalid_zero :
     assert property (demap_sinr_evm_valid && !demap_sinr_evm.lane[lane].valid
-                     |-> demap_sinr_evm.lane[lane].err_sq == '0);
+                     |-> demap_sinr_evm.lane[lane].err_sq == '0)
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_demap: assertion failed");
+    end
   end
 
   // An EVM item carries a sample or is an end-of-job item
   a_evm_not_empty :
   assert property (demap_sinr_evm_valid |-> demap_sinr_evm.eoj || demap_sinr_evm.lane[0].valid
-                   || demap_sinr_evm.lane[1].valid);
+                   || demap_sinr_evm.lane[1].valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
 
 endmodule
 

@@ -33,7 +33,11 @@ module smo_fifo_chk #(
   // Nothing moves in reset. The check looks one edge later so that the
   // asynchronous reset has surely landed, also from power-up.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |=> !in_ready && !out_valid);
+  assert property (@(posedge clk) !rst_n |=> !in_ready && !out_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_fifo: assertion failed");
+  end
 
   // Valid and data hold until taken, on both sides
   always_ff @(posedge clk or negedge rst_n) begin
@@ -53,36 +57,58 @@ module smo_fifo_chk #(
 
   a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_stall_q |-> in_valid && in_data === in_data_q);
+      in_stall_q |-> in_valid && in_data === in_data_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_fifo: assertion failed");
+  end
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_stall_q |-> out_valid && out_data === out_data_q);
+      out_stall_q |-> out_valid && out_data === out_data_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_fifo: assertion failed");
+  end
 
-  // Shadow queue: the FIFO hands out exactly what it took, in order
-  always_ff @(posedge clk or negedge rst_n) begin
+  // Shadow queue: the FIFO hands out exactly what it took, in order. A plain
+  // always block, because its checks bump the failure count that every
+  // checker instance shares, and an always_ff may not share a variable.
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       model_q.delete();
     end else begin
       if (HAS_COUNT) begin
         a_count_model :
         assert (32'(count) == model_q.size())
-        else $error("smo_fifo_chk: count %0d, holding %0d", count, model_q.size());
+        else begin
+          smo_chk_pkg::failed();
+          $error("smo_fifo_chk: count %0d, holding %0d", count, model_q.size());
+        end
       end
       if (pop) begin
         a_no_underflow :
         assert (model_q.size() != 0)
-        else $error("smo_fifo_chk: pop with no word inside");
+        else begin
+          smo_chk_pkg::failed();
+          $error("smo_fifo_chk: pop with no word inside");
+        end
         if (model_q.size() != 0) begin
           a_order :
           assert (out_data === model_q[0])
-          else $error("smo_fifo_chk: out_data %h, expected %h", out_data, model_q[0]);
+          else begin
+            smo_chk_pkg::failed();
+            $error("smo_fifo_chk: out_data %h, expected %h", out_data, model_q[0]);
+          end
           void'(model_q.pop_front());
         end
       end
       if (push) begin
         a_no_overflow :
         assert (model_q.size() < DEPTH)
-        else $error("smo_fifo_chk: push into a full FIFO");
+        else begin
+          smo_chk_pkg::failed();
+          $error("smo_fifo_chk: push into a full FIFO");
+        end
         model_q.push_back(in_data);
       end
     end
@@ -90,10 +116,18 @@ module smo_fifo_chk #(
 
   if (HAS_COUNT) begin : g_count
     a_ready_not_full :
-    assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> count != COUNT_WIDTH'(DEPTH));
+    assert property (@(posedge clk) disable iff (!rst_n) in_ready |-> count != COUNT_WIDTH'(DEPTH))
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_fifo: assertion failed");
+    end
     a_head_shows :
     assert property (@(posedge clk) disable iff (!rst_n)
-        count != '0 |-> ##[0:HEAD_LATENCY] out_valid);
+        count != '0 |-> ##[0:HEAD_LATENCY] out_valid)
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_fifo: assertion failed");
+    end
   end
 
   // Properties also proved formally (dv/formal/fifo). The flop FIFO and the
@@ -120,21 +154,45 @@ module smo_fifo_chk #(
   end
 
   a_held_max :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q <= HELD_WIDTH'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) held_q <= HELD_WIDTH'(DEPTH))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_fifo: assertion failed");
+  end
   a_push_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> held_q != HELD_WIDTH'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> held_q != HELD_WIDTH'(DEPTH))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_fifo: assertion failed");
+  end
   a_valid_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> held_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> held_q != '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_fifo: assertion failed");
+  end
   a_ready_when_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      up_q |-> in_ready == (held_q != HELD_WIDTH'(DEPTH)));
+      up_q |-> in_ready == (held_q != HELD_WIDTH'(DEPTH)))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_fifo: assertion failed");
+  end
   a_held_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_q != '0 |-> ##[0:OFFER_LATENCY] out_valid);
+      held_q != '0 |-> ##[0:OFFER_LATENCY] out_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_fifo: assertion failed");
+  end
 
   if (HAS_COUNT) begin : g_count_held
     a_count_held :
-    assert property (@(posedge clk) disable iff (!rst_n) count == held_q);
+    assert property (@(posedge clk) disable iff (!rst_n) count == held_q)
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_fifo: assertion failed");
+    end
   end
 
   // Tracked word: the next word pushed while none is tracked. It must leave
@@ -162,10 +220,18 @@ module smo_fifo_chk #(
   end
 
   a_track_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) track_busy_q |-> track_ahead_q < held_q);
+  assert property (@(posedge clk) disable iff (!rst_n) track_busy_q |-> track_ahead_q < held_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_fifo: assertion failed");
+  end
   a_track_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_busy_q && pop && track_ahead_q == '0 |-> out_data === track_data_q);
+      track_busy_q && pop && track_ahead_q == '0 |-> out_data === track_data_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_fifo: assertion failed");
+  end
 
 endmodule
 

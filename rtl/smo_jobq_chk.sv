@@ -58,61 +58,121 @@ module smo_jobq_chk
 
   // Handshakes: valid held and payload stable until taken
   a_bvalid_held :
-  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp));
+  assert property (s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(s_axil_bresp))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_rvalid_held :
   assert property (s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
       s_axil_rresp
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_ctl_req_held :
   assert property (jobq_rd_ctl_req_valid && !jobq_rd_ctl_req_ready |=> jobq_rd_ctl_req_valid && $stable(
       jobq_rd_ctl_req
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_cmd_held :
   assert property (jobq_rd_cmd_valid && !jobq_rd_cmd_ready |=> jobq_rd_cmd_valid && $stable(
       jobq_rd_cmd
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_ldl_cfg_held :
   assert property (jobq_ldl_cfg_valid && !jobq_ldl_cfg_ready |=> jobq_ldl_cfg_valid && $stable(
       jobq_ldl_cfg
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_sinr_cfg_held :
   assert property (jobq_sinr_cfg_valid && !jobq_sinr_cfg_ready |=> jobq_sinr_cfg_valid && $stable(
       jobq_sinr_cfg
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_cpl_held :
   assert property (jobq_wr_cpl_valid && !jobq_wr_cpl_ready |=> jobq_wr_cpl_valid && $stable(
       jobq_wr_cpl
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
 
   // Control beats are taken the cycle they arrive, and every one was asked for
   a_ctl_beat_taken :
-  assert property (rd_jobq_ctl_beat_valid |-> rd_jobq_ctl_beat_ready);
+  assert property (rd_jobq_ctl_beat_valid |-> rd_jobq_ctl_beat_ready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_ctl_beat_expected :
-  assert property (rd_jobq_ctl_beat_valid |-> ctl_outstanding_q != '0);
+  assert property (rd_jobq_ctl_beat_valid |-> ctl_outstanding_q != '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_gen_beat_owner :
-  assert property (gen_beat_valid |-> gen_busy);
+  assert property (gen_beat_valid |-> gen_busy)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
 
   // Control reads start on a beat
   a_ctl_req_aligned :
-  assert property (jobq_rd_ctl_req_valid |-> jobq_rd_ctl_req.addr[5:0] == '0);
+  assert property (jobq_rd_ctl_req_valid |-> jobq_rd_ctl_req.addr[5:0] == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
 
   // No descriptor fetch while disabled or halted, and only into a free slot
   a_fetch_allowed :
-  assert property (val_fetch |-> regs_enable && !regs_halted && !cpl_slot_held[val_fetch_slot]);
+  assert property (val_fetch |-> regs_enable && !regs_halted && !cpl_slot_held[val_fetch_slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
 
   // Completions: never into a full ring, never after the halt
   a_cpl_room :
-  assert property ($rose(jobq_wr_cpl_valid) |-> !regs_cpl_full && !regs_halted);
+  assert property ($rose(jobq_wr_cpl_valid) |-> !regs_cpl_full && !regs_halted)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
 
   // The UE records are never read and written at one address in one cycle
   a_ue_ram_port :
-  assert property (!(val_ue_wr_en && gen_ue_rd_en && val_ue_wr_addr == gen_ue_rd_addr));
+  assert property (!(val_ue_wr_en && gen_ue_rd_en && val_ue_wr_addr == gen_ue_rd_addr))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
 
   // STATUS.IDLE means no job held
   a_idle_empty :
-  assert property (core_idle |-> cpl_slot_held == '0);
+  assert property (core_idle |-> cpl_slot_held == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
 
   // Job order per slot: configurations before the first PRB command, one job
   // open on the command stream at a time, and no completion of a datapath job
@@ -173,33 +233,73 @@ module smo_jobq_chk
   end
 
   a_cfg_first :
-  assert property (jobq_rd_cmd_valid |-> ldl_q[jobq_rd_cmd.slot] && sinr_q[jobq_rd_cmd.slot]);
+  assert property (jobq_rd_cmd_valid |-> ldl_q[jobq_rd_cmd.slot] && sinr_q[jobq_rd_cmd.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_one_job_open :
-  assert property (jobq_rd_cmd_valid |-> !open_q[!jobq_rd_cmd.slot]);
+  assert property (jobq_rd_cmd_valid |-> !open_q[!jobq_rd_cmd.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_cmd_ssor :
-  assert property (jobq_rd_cmd_valid && !jobq_rd_cmd.eoj |-> jobq_rd_cmd.ssor == ssor_q[jobq_rd_cmd.slot]);
+  assert property (jobq_rd_cmd_valid && !jobq_rd_cmd.eoj |-> jobq_rd_cmd.ssor == ssor_q[jobq_rd_cmd.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_eoj_no_ssor :
-  assert property (jobq_rd_cmd_valid && jobq_rd_cmd.eoj |-> !jobq_rd_cmd.ssor);
+  assert property (jobq_rd_cmd_valid && jobq_rd_cmd.eoj |-> !jobq_rd_cmd.ssor)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   // The end-of-job command carries its job's type too
   a_cmd_precode :
-  assert property (jobq_rd_cmd_valid |-> jobq_rd_cmd.precode == prec_q[jobq_rd_cmd.slot]);
+  assert property (jobq_rd_cmd_valid |-> jobq_rd_cmd.precode == prec_q[jobq_rd_cmd.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
 
   // A precoding job reaches the datapath only with alpha in [1, 2^64)
   a_prec_alpha :
   assert property (jobq_ldl_cfg_valid && jobq_ldl_cfg.job_type == SMO_JOB_PRECODE |-> !jobq_ldl_cfg.alpha[31] &&
-      jobq_ldl_cfg.alpha[30:23] >= 8'd127 && jobq_ldl_cfg.alpha[30:23] <= 8'd190);
+      jobq_ldl_cfg.alpha[30:23] >= 8'd127 && jobq_ldl_cfg.alpha[30:23] <= 8'd190)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
 
   // Direction rule: no command of a job while the job in the other slot is of the
   // other type and still in its datapath
   a_direction :
   assert property (jobq_rd_cmd_valid |-> !(dp_q[!jobq_rd_cmd.slot] && !done_q[!jobq_rd_cmd.slot] &&
-      prec_q[!jobq_rd_cmd.slot] != prec_q[jobq_rd_cmd.slot]));
+      prec_q[!jobq_rd_cmd.slot] != prec_q[jobq_rd_cmd.slot]))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_done_expected :
-  assert property (wr_jobq_done_valid |-> dp_q[wr_jobq_done.slot] && !done_q[wr_jobq_done.slot]);
+  assert property (wr_jobq_done_valid |-> dp_q[wr_jobq_done.slot] && !done_q[wr_jobq_done.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_cpl_after_done :
-  assert property (jobq_wr_cpl_valid |-> !dp_q[cpl_oldest_slot] || done_q[cpl_oldest_slot]);
+  assert property (jobq_wr_cpl_valid |-> !dp_q[cpl_oldest_slot] || done_q[cpl_oldest_slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
   a_cpl_one_at_a_time :
-  assert property (jobq_wr_cpl_valid |-> !cpl_req_q);
+  assert property (jobq_wr_cpl_valid |-> !cpl_req_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
 
   logic unused_done;
 

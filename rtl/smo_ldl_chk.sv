@@ -45,59 +45,119 @@ module smo_ldl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    ldl_seq_whiten_valid && !ldl_seq_whiten_ready |=> ldl_seq_whiten_valid && $stable(
       ldl_seq_whiten
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
   assert property (@(posedge clk) disable iff (!rst_n)
                    ldl_seq_minv_valid && !ldl_seq_minv_ready |=> ldl_seq_minv_valid && $stable(
       ldl_seq_minv
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
   assert property (@(posedge clk) disable iff (!rst_n)
                    ldl_sinr_stat_valid && !ldl_sinr_stat_ready |=> ldl_sinr_stat_valid && $stable(
       ldl_sinr_stat
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
 
   // Inputs hold until taken
   assert property (@(posedge clk) disable iff (!rst_n)
                    jobq_ldl_cfg_valid && !jobq_ldl_cfg_ready |=> jobq_ldl_cfg_valid && $stable(
       jobq_ldl_cfg
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
   assert property (@(posedge clk) disable iff (!rst_n)
                    seq_ldl_gram_valid && !seq_ldl_gram_ready |=> seq_ldl_gram_valid && $stable(
       seq_ldl_gram
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
   assert property (@(posedge clk) disable iff (!rst_n)
                    sinr_ldl_req_valid && !sinr_ldl_req_ready |=> sinr_ldl_req_valid && $stable(
       sinr_ldl_req
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
   assert property (@(posedge clk) disable iff (!rst_n)
                    ssor_ldl_req_valid && !ssor_ldl_req_ready |=> ssor_ldl_req_valid && $stable(
       ssor_ldl_req
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
   if (PREC) begin : g_prec_hold
     assert property (@(posedge clk) disable iff (!rst_n)
                      prec_ldl_req_valid && !prec_ldl_req_ready |=> prec_ldl_req_valid && $stable(
         prec_ldl_req
-    ));
+    ))
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_ldl: assertion failed");
+    end
   end else begin : g_prec_absent
     a_prec_port_idle :
-    assert property (@(posedge clk) disable iff (!rst_n) !prec_ldl_req_ready && !ldl_prec_rsp_valid);
+    assert property (@(posedge clk) disable iff (!rst_n) !prec_ldl_req_ready && !ldl_prec_rsp_valid)
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_ldl: assertion failed");
+    end
   end
 
   // Gram entries are upper triangle, and a PRB has one to eight layers
-  assert property (@(posedge clk) disable iff (!rst_n) seq_ldl_gram_valid |-> seq_ldl_gram.row <= seq_ldl_gram.col);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_ldl_gram_valid |-> seq_ldl_gram.row <= seq_ldl_gram.col)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
   assert property (@(posedge clk) disable iff (!rst_n)
-                   seq_ldl_gram_valid |-> seq_ldl_gram.n_layers inside {[1 : SMO_LAYERS]});
+                   seq_ldl_gram_valid |-> seq_ldl_gram.n_layers inside {[1 : SMO_LAYERS]})
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
 
   // Rows of a PRB leave in order, erased rows are zero, and the scoreboard never loses an operation
   assert property (@(posedge clk) disable iff (!rst_n)
                    ldl_seq_minv_valid && ldl_seq_minv_ready && !ldl_seq_minv.last
                    |=> !ldl_seq_minv_valid || ldl_seq_minv.row == $past(
       ldl_seq_minv.row
-  ) + 1'b1);
+  ) + 1'b1)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ldl_seq_minv_valid && ldl_seq_minv.erased |-> ldl_seq_minv.value == '0 && ldl_seq_minv.beta == '0);
+                   ldl_seq_minv_valid && ldl_seq_minv.erased |-> ldl_seq_minv.value == '0 && ldl_seq_minv.beta == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ldl_sinr_stat_valid && ldl_sinr_stat.erased |-> ldl_sinr_stat.sinr == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) smo_ldl.in_flight_q <= 7'd40);
+                   ldl_sinr_stat_valid && ldl_sinr_stat.erased |-> ldl_sinr_stat.sinr == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) smo_ldl.in_flight_q <= 7'd40)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
 
   // Every row of M has its own exponent: a row that is not zero peaks in [2^14, 2^15) against it, and a row of
   // zeros has exponent 0
@@ -114,7 +174,11 @@ module smo_ldl_chk
 
   a_row_exponent :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ldl_seq_minv_valid |-> (ldl_seq_minv.value == '0) ? ldl_seq_minv.exponent == '0 : minv_row_peak);
+                   ldl_seq_minv_valid |-> (ldl_seq_minv.value == '0) ? ldl_seq_minv.exponent == '0 : minv_row_peak)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
 
   // A kept row of a detection PRB has em_i in [-13, 39], whatever its column shifts. The bounds are compared
   // one by one, because in a concurrent assertion Verilator 5.052 finds a signed 8-bit 22 outside
@@ -129,7 +193,11 @@ module smo_ldl_chk
 
   a_row_exponent_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ldl_seq_minv_valid && minv_kept_row |-> minv_exponent_in_range);
+                   ldl_seq_minv_valid && minv_kept_row |-> minv_exponent_in_range)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
 
   // Column shifts: the same on every Gram entry of a PRB, and zero at and above the layer count
   logic           gram_open_q;
@@ -156,9 +224,17 @@ module smo_ldl_chk
 
   a_gram_shift_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   seq_ldl_gram_valid && gram_open_q |-> seq_ldl_gram.col_shift == gram_shift_q);
+                   seq_ldl_gram_valid && gram_open_q |-> seq_ldl_gram.col_shift == gram_shift_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
   a_gram_shift_unused_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_ldl_gram_valid |-> gram_shift_unused_zero);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_ldl_gram_valid |-> gram_shift_unused_zero)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
 
   // Whitening: when a detection job's factors leave, no port lies below the floor, and kmin is at or above it
   // when a port is enabled
@@ -174,7 +250,11 @@ module smo_ldl_chk
 
   a_whiten_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ldl_seq_whiten_valid && !smo_ldl.u_whiten.whiten_prog_precode_q[ldl_seq_whiten.slot] |-> whiten_floored);
+                   ldl_seq_whiten_valid && !smo_ldl.u_whiten.whiten_prog_precode_q[ldl_seq_whiten.slot] |-> whiten_floored)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
 
   // Pivots: after the floor every pivot is at least one (alpha in a precoding PRB), and the raw pivot p is
   // unreliable when it is zero, negative or subnormal, or when p * 2^12 < A_jj
@@ -197,9 +277,17 @@ module smo_ldl_chk
 
   a_pivot_floor :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   pivot_test |-> !smo_ldl.recip_operand[31] && smo_ldl.recip_operand[30:0] >= pivot_floor[30:0]);
+                   pivot_test |-> !smo_ldl.recip_operand[31] && smo_ldl.recip_operand[30:0] >= pivot_floor[30:0])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
   a_pivot_reliability :
-  assert property (@(posedge clk) disable iff (!rst_n) pivot_test |-> smo_ldl.recip_unreliable == pivot_low);
+  assert property (@(posedge clk) disable iff (!rst_n) pivot_test |-> smo_ldl.recip_unreliable == pivot_low)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
 
   // Gain cap: a' above recip(A_ii) * 2^12, taken here as an exponent difference of more than 12 or of 12 with
   // a larger fraction
@@ -218,14 +306,26 @@ module smo_ldl_chk
 
   a_gain_cap :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   gain_test |-> smo_ldl.recip_overgain == (gain_high && !smo_ldl.prb_precode_q));
+                   gain_test |-> smo_ldl.recip_overgain == (gain_high && !smo_ldl.prb_precode_q))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
 
   // A precoding PRB sends no statistic, and its rows carry beta 0
   a_prec_no_stat :
-  assert property (@(posedge clk) disable iff (!rst_n) smo_ldl.prb_precode_q |-> !ldl_sinr_stat_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) smo_ldl.prb_precode_q |-> !ldl_sinr_stat_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
   a_prec_beta_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ldl_seq_minv_valid && smo_ldl.prb_precode_q |-> ldl_seq_minv.beta == '0);
+                   ldl_seq_minv_valid && smo_ldl.prb_precode_q |-> ldl_seq_minv.beta == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
 
   // A c_Q constant is read only once the gain test of every layer has landed
   logic cq_read;
@@ -242,7 +342,11 @@ module smo_ldl_chk
 
   a_erasure_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   smo_ldl.fire && cq_read |-> (smo_ldl.pend_layer_q[int'(LDL_SC_GAIN)*8+:8] == '0));
+                   smo_ldl.fire && cq_read |-> (smo_ldl.pend_layer_q[int'(LDL_SC_GAIN)*8+:8] == '0))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
 
   // The last row of a detection PRB leaves only after smo_sinr has taken the PRB's last statistic
   logic                      stats_in_q;
@@ -268,15 +372,27 @@ module smo_ldl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    ldl_seq_minv_valid && ldl_seq_minv.last && !smo_ldl.prb_precode_q
                    |-> stats_in_q && stats_slot_q == ldl_seq_minv.slot
-                   && stats_prb_q == ldl_seq_minv.prb);
+                   && stats_prb_q == ldl_seq_minv.prb)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
 
   // Service responses are known and come back in request order for each requester
   assert property (@(posedge clk) disable iff (!rst_n) ldl_sinr_rsp_valid |-> !$isunknown(
       ldl_sinr_rsp
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
   assert property (@(posedge clk) disable iff (!rst_n) ldl_ssor_rsp_valid |-> !$isunknown(
       ldl_ssor_rsp
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
 
   localparam int REQUESTERS = PREC ? 3 : 2;
   localparam int ORDER_DEPTH = 16;
@@ -306,7 +422,11 @@ module smo_ldl_chk
 
     assert property (@(posedge clk) disable iff (!rst_n) ldl_prec_rsp_valid |-> !$isunknown(
         ldl_prec_rsp
-    ));
+    ))
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_ldl: assertion failed");
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -335,10 +455,18 @@ module smo_ldl_chk
   for (genvar req = 0; req < REQUESTERS; req++) begin : g_order
     a_rsp_in_order :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     rsp_valid[req] |-> order_count_q[req] != 5'd0 && rsp_tag[req] == order_tag_q[req][0]);
+                     rsp_valid[req] |-> order_count_q[req] != 5'd0 && rsp_tag[req] == order_tag_q[req][0])
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_ldl: assertion failed");
+    end
     a_order_depth :
     assert property (@(posedge clk) disable iff (!rst_n)
-                     req_take[req] && !rsp_valid[req] |-> order_count_q[req] < 5'(ORDER_DEPTH));
+                     req_take[req] && !rsp_valid[req] |-> order_count_q[req] < 5'(ORDER_DEPTH))
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_ldl: assertion failed");
+    end
   end
 
   // A buffered request waits only for the program, the whitening and its own earlier responses. Cycles in
@@ -366,7 +494,11 @@ module smo_ldl_chk
 
   for (genvar req = 0; req < REQUESTERS; req++) begin : g_wait
     a_service_no_starve :
-    assert property (@(posedge clk) disable iff (!rst_n) srv_wait_q[req] < 5'(WAIT_LIMIT));
+    assert property (@(posedge clk) disable iff (!rst_n) srv_wait_q[req] < 5'(WAIT_LIMIT))
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_ldl: assertion failed");
+    end
   end
 
 endmodule

@@ -112,31 +112,67 @@ module smo_rd_dma_chk
       m_axi_araddr
   ) && $stable(
       m_axi_arlen
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_ar_len :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid |-> 32'(m_axi_arlen) <= MAX_LEN);
+      m_axi_arvalid |-> 32'(m_axi_arlen) <= MAX_LEN)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_ar_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_araddr[5:0] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> m_axi_araddr[5:0] == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_ar_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid |-> 32'(m_axi_araddr[11:6]) + 32'(m_axi_arlen) < PAGE_BEATS);
+      m_axi_arvalid |-> 32'(m_axi_araddr[11:6]) + 32'(m_axi_arlen) < PAGE_BEATS)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_ar_id_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && m_axi_arready |-> !ar_pending_q[m_axi_arid]);
+      m_axi_arvalid && m_axi_arready |-> !ar_pending_q[m_axi_arid])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !m_axi_arvalid && !m_axi_rready
-      && !rd_tile_data_valid && !rd_jobq_ctl_beat_valid);
+      && !rd_tile_data_valid && !rd_jobq_ctl_beat_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
 
   // AXI read data channel: rready stays up, beats belong to an open burst
   a_rready_held :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready |=> m_axi_rready);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready |=> m_axi_rready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_r_open_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_rvalid && m_axi_rready |-> ar_pending_q[m_axi_rid] && rob_issue_id_busy[m_axi_rid]);
+      m_axi_rvalid && m_axi_rready |-> ar_pending_q[m_axi_rid] && rob_issue_id_busy[m_axi_rid])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_r_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_rvalid && m_axi_rready |-> m_axi_rlast == (beats_left_q[m_axi_rid] == 1));
+      m_axi_rvalid && m_axi_rready |-> m_axi_rlast == (beats_left_q[m_axi_rid] == 1))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
 
   // Input streams from jobq
   a_ctl_req_hold :
@@ -144,19 +180,35 @@ module smo_rd_dma_chk
       jobq_rd_ctl_req_valid && !jobq_rd_ctl_req_ready |=> jobq_rd_ctl_req_valid
       && $stable(
       jobq_rd_ctl_req
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_cmd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       jobq_rd_cmd_valid && !jobq_rd_cmd_ready |=> jobq_rd_cmd_valid && $stable(
       jobq_rd_cmd
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_cmd_layers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      jobq_rd_cmd_valid && !jobq_rd_cmd.eoj |-> jobq_rd_cmd.n_layers inside {[1 : SMO_LAYERS]});
+      jobq_rd_cmd_valid && !jobq_rd_cmd.eoj |-> jobq_rd_cmd.n_layers inside {[1 : SMO_LAYERS]})
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_ctl_req_kind :
   assert property (@(posedge clk) disable iff (!rst_n) jobq_rd_ctl_req_valid |-> rd_kind_is_ctl(
       jobq_rd_ctl_req.kind
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
 
   // Output streams
   a_ctl_beat_hold :
@@ -164,86 +216,174 @@ module smo_rd_dma_chk
       rd_jobq_ctl_beat_valid && !rd_jobq_ctl_beat_ready |=> rd_jobq_ctl_beat_valid
       && $stable(
       rd_jobq_ctl_beat
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_tile_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_tile_data_valid && !rd_tile_data_ready |=> rd_tile_data_valid && $stable(
       rd_tile_data
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_tile_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_tile_data_valid |-> rd_tile_data.kind inside {SMO_RD_CHAN, SMO_RD_IQ, SMO_RD_EOJ});
+      rd_tile_data_valid |-> rd_tile_data.kind inside {SMO_RD_CHAN, SMO_RD_IQ, SMO_RD_EOJ})
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_tile_first :
   assert property (@(posedge clk) disable iff (!rst_n) rd_tile_data_valid && rd_kind_is_data(
       rd_tile_data.kind
-  ) |-> rd_tile_data.first == (tile_beat_q == '0));
+  ) |-> rd_tile_data.first == (tile_beat_q == '0))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_tile_last :
   assert property (@(posedge clk) disable iff (!rst_n) rd_tile_data_valid && rd_kind_is_data(
       rd_tile_data.kind
-  ) |-> rd_tile_data.last == (tile_beat_q == tile_beats - 1'b1));
+  ) |-> rd_tile_data.last == (tile_beat_q == tile_beats - 1'b1))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_eoj_between_tiles :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_tile_data_valid && rd_tile_data.kind == SMO_RD_EOJ
-      |-> tile_beat_q == '0 && rd_tile_data.cmd.eoj);
+      |-> tile_beat_q == '0 && rd_tile_data.cmd.eoj)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_data_not_eoj :
   assert property (@(posedge clk) disable iff (!rst_n) rd_tile_data_valid && rd_kind_is_data(
       rd_tile_data.kind
-  ) |-> !rd_tile_data.cmd.eoj);
+  ) |-> !rd_tile_data.cmd.eoj)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   // The IQ of a PRB follows the channel of that PRB and at most the channel
   // of the next one
   a_iq_after_chan :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_tile_data_valid && rd_tile_data.kind == SMO_RD_IQ && rd_tile_data.first
-      |-> data_tag == chan_last_q || data_tag == chan_prev_q);
+      |-> data_tag == chan_last_q || data_tag == chan_prev_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
 
   // Internal bookkeeping
   a_store_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(store_count_q) <= RD_CMD_ENTRIES);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(store_count_q) <= RD_CMD_ENTRIES)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_store_write :
-  assert property (@(posedge clk) disable iff (!rst_n) plan_store_write |-> store_free);
+  assert property (@(posedge clk) disable iff (!rst_n) plan_store_write |-> store_free)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_meta_push :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_rob_meta_valid |-> rob_issue_meta_ready);
+      issue_rob_meta_valid |-> rob_issue_meta_ready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_alloc_free_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_rob_alloc_valid |-> !rob_issue_id_busy[issue_rob_alloc.id]);
+      issue_rob_alloc_valid |-> !rob_issue_id_busy[issue_rob_alloc.id])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_abort_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_jobq_abort_valid |-> slot_drop_q[rd_jobq_abort]);
+      rd_jobq_abort_valid |-> slot_drop_q[rd_jobq_abort])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_abort_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_jobq_abort_valid |=> !(rd_jobq_abort_valid && $stable(
       rd_jobq_abort
-  )));
+  )))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
 
   // Reorder buffer: a beat lands only in an empty reserved slot, reserved
   // slots never exceed the buffer, and the output queue is never pushed full
   a_rob_free :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(u_issue.rob_free_q) <= SMO_ROB_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(u_issue.rob_free_q) <= SMO_ROB_BEATS)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_rob_write_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob.r_valid_s1 |-> !u_rob.rob_valid_q[u_rob.r_ptr_s1]);
+      u_rob.r_valid_s1 |-> !u_rob.rob_valid_q[u_rob.r_ptr_s1])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_rob_held :
   assert property (@(posedge clk) disable iff (!rst_n) 32'($countones(
       u_rob.rob_valid_q
-  )) + 32'(u_issue.rob_free_q) <= SMO_ROB_BEATS);
+  )) + 32'(u_issue.rob_free_q) <= SMO_ROB_BEATS)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_head_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob.head_valid_q == u_rob.rob_valid_q[u_rob.rob_head_q]);
+      u_rob.head_valid_q == u_rob.rob_valid_q[u_rob.rob_head_q])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) u_rob.item_valid_s1 |-> u_rob.out_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) u_rob.item_valid_s1 |-> u_rob.out_in_ready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
 
   // R pipeline: every looked-up beat is written the next cycle, the RAM gets
   // the same write address as the valid bits, and the RAM read address
   // equals the head whenever the RAM is read
   a_rob_lookup_written :
-  assert property (@(posedge clk) disable iff (!rst_n) u_rob.r_valid_s0 |=> u_rob.r_valid_s1);
+  assert property (@(posedge clk) disable iff (!rst_n) u_rob.r_valid_s0 |=> u_rob.r_valid_s1)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_rob_write_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob.r_valid_s1 |-> u_rob.r_addr_s1 == u_rob.r_ptr_s1);
+      u_rob.r_valid_s1 |-> u_rob.r_addr_s1 == u_rob.r_ptr_s1)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_rob_read_addr :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob.read_s0 |-> u_rob.ram_rd_addr_q == u_rob.rob_head_q);
+      u_rob.read_s0 |-> u_rob.ram_rd_addr_q == u_rob.rob_head_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
 
   // Reorder buffer properties also proved formally (dv/formal/rd_dma). We keep
   // our own owner per slot and check that each beat lands in a slot of its
@@ -359,29 +499,57 @@ module smo_rd_dma_chk
   end
 
   a_rob_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_rob_alloc_valid |-> rob_alloc_free);
+  assert property (@(posedge clk) disable iff (!rst_n) issue_rob_alloc_valid |-> rob_alloc_free)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   // The lookup finds the beat's own slot, from the table or through the
   // bypass, and the bypass only joins two beats of one burst. The write
   // stage writes only a slot reserved for its ID and still empty.
   a_rob_beat_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob.r_valid_s0 |-> rob_beat_s0_q && u_rob.r_ptr_s0 == rob_beat_slot_s0_q);
+      u_rob.r_valid_s0 |-> rob_beat_s0_q && u_rob.r_ptr_s0 == rob_beat_slot_s0_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_rob_bypass_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_rob.r_valid_s0 && u_rob.r_bypass_s0 |-> rob_beat_s1_q && !rob_beat_last_s1_q
-      && u_rob.r_id_s1 == u_rob.r_id_s0);
+      && u_rob.r_id_s1 == u_rob.r_id_s0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_rob_write_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob.r_valid_s1 |-> rob_beat_s1_q && u_rob.r_ptr_s1 == rob_beat_slot_s1_q);
+      u_rob.r_valid_s1 |-> rob_beat_s1_q && u_rob.r_ptr_s1 == rob_beat_slot_s1_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_rob_slot_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_rob.r_valid_s1 |-> rob_owned_q[u_rob.r_ptr_s1]
-      && rob_owner_q[u_rob.r_ptr_s1] == u_rob.r_id_s1 && !rob_filled_q[u_rob.r_ptr_s1]);
+      && rob_owner_q[u_rob.r_ptr_s1] == u_rob.r_id_s1 && !rob_filled_q[u_rob.r_ptr_s1])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_rob_release_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_rob.rob_issue_release |-> u_rob.rob_head_q == rob_head_q && rob_filled_q[rob_head_q]);
+      u_rob.rob_issue_release |-> u_rob.rob_head_q == rob_head_q && rob_filled_q[rob_head_q])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_rob_no_extra_item :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_pop |-> rob_items_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) rob_pop |-> rob_items_q != '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
 
   // Tracked beat: one beat of the next request taken while none is tracked,
   // at an offset that moves on with each request. It must leave as the item
@@ -525,7 +693,11 @@ module smo_rd_dma_chk
   end
 
   a_rob_track_arrived :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_track_leaves |-> rob_track_arrived_q);
+  assert property (@(posedge clk) disable iff (!rst_n) rob_track_leaves |-> rob_track_arrived_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   a_rob_track_item :
   assert property (@(posedge clk) disable iff (!rst_n)
       rob_track_leaves |-> u_rob.rob_top_out.data == rob_track_data_q
@@ -538,23 +710,39 @@ module smo_rd_dma_chk
       && u_rob.rob_top_out.silent == rob_track_meta_q.silent
       && u_rob.rob_top_out.first == rob_track_first_q
       && u_rob.rob_top_out.last == rob_track_last_q
-      && u_rob.rob_top_out.retire == (rob_track_meta_q.retire && rob_track_last_q));
+      && u_rob.rob_top_out.retire == (rob_track_meta_q.retire && rob_track_last_q))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
 
   // From the fifth cycle after the last beat up to the tracked one is taken,
   // an item is offered every cycle until the tracked one has left
   a_rob_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rob_all_there && int'(rob_there_age_q) == ROB_PROGRESS_LATENCY |-> u_rob.rob_top_out_valid);
+      rob_all_there && int'(rob_there_age_q) == ROB_PROGRESS_LATENCY |-> u_rob.rob_top_out_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
 
   // Every beat taken reaches the lookup and the write stage, and an ID stays
   // busy while its burst has beats due
   a_rob_beat_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rob_beat_s0_q |-> u_rob.r_valid_s0) and (rob_beat_s1_q |-> u_rob.r_valid_s1));
+      (rob_beat_s0_q |-> u_rob.r_valid_s0) and (rob_beat_s1_q |-> u_rob.r_valid_s1))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
   for (genvar id = 0; id < SMO_AXI_READ_IDS; id++) begin : g_rob_id
     a_rob_id_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
-        rob_remain_q[id] != '0 |-> rob_issue_id_busy[id]);
+        rob_remain_q[id] != '0 |-> rob_issue_id_busy[id])
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_rd_dma: assertion failed");
+    end
   end
 
 endmodule

@@ -107,28 +107,40 @@ module smo_seq_chk
       seq_ldl_gram_valid && !seq_ldl_gram_ready |=> seq_ldl_gram_valid && $stable(
       seq_ldl_gram
   ))
-  else $error("smo_seq: Gram entry dropped or changed before it was taken");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: Gram entry dropped or changed before it was taken");
+  end
 
   a_ssor_gram_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_ssor_gram_valid && !seq_ssor_gram_ready |=> seq_ssor_gram_valid && $stable(
       seq_ssor_gram
   ))
-  else $error("smo_seq: SSOR Gram entry dropped or changed before it was taken");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: SSOR Gram entry dropped or changed before it was taken");
+  end
 
   a_demap_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_demap_valid && !seq_demap_ready |=> seq_demap_valid && $stable(
       seq_demap
   ))
-  else $error("smo_seq: demap item dropped or changed before it was taken");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: demap item dropped or changed before it was taken");
+  end
 
   a_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_wr_cmd_valid && !seq_wr_cmd_ready |=> seq_wr_cmd_valid && $stable(
       seq_wr_cmd
   ))
-  else $error("smo_seq: write command dropped or changed before it was taken");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: write command dropped or changed before it was taken");
+  end
 
   // Weights-valid scoreboard kept from the operations alone: the last column
   // scaling must have landed, and no weight load may have started since.
@@ -188,30 +200,45 @@ module smo_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_APPLY |->
       (prec_weights_q ? prec_apply_ok : weights_ready_q))
-  else $error("smo_seq: IQ word issued before the weights of its PRB were complete");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: IQ word issued before the weights of its PRB were complete");
+  end
 
   a_apply_matches_weights :
   assert property (@(posedge clk) disable iff (!rst_n)
       iq_apply |-> apply_active_q && tile_seq_iq.prb == apply_prb_q && tile_seq_iq.slot == apply_slot_q)
-  else $error("smo_seq: IQ word applied with the weights of another PRB");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: IQ word applied with the weights of another PRB");
+  end
 
   a_iq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       tile_seq_iq_valid && !tile_seq_iq_ready |=> tile_seq_iq_valid && $stable(
       tile_seq_iq
   ))
-  else $error("smo_seq: input IQ stream broke the handshake rule");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: input IQ stream broke the handshake rule");
+  end
 
   // The output stage holds each sum result for four cycles. Port sums of a
   // precoding PRB bypass it and may come every cycle.
   a_sum_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) out_res_valid |=> !out_res_valid [* 3])
-  else $error("smo_seq: two array results closer than four cycles");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: two array results closer than four cycles");
+  end
 
   // Output space is never reserved beyond the FIFO
   a_space :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(free_items) <= SMO_SEQ_OUT_DEPTH)
-  else $error("smo_seq: output FIFO space overbooked");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: output FIFO space overbooked");
+  end
 
   // Grams of a slot open from the first entry taken to the last M row taken,
   // in smo_ldl or in smo_ssor. A slot can have two in smo_ssor.
@@ -245,13 +272,19 @@ module smo_seq_chk
   a_eoj_after_last_row :
   assert property (@(posedge clk) disable iff (!rst_n)
       tile_seq_iq_valid && tile_seq_iq_ready && tile_seq_iq.eoj |-> !gram_open[tile_seq_iq.slot])
-  else $error("smo_seq: end-of-job item taken while a Gram of its slot waits for M");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: end-of-job item taken while a Gram of its slot waits for M");
+  end
 
   // Every demap item's lanes at or above the layer count are invalid and eoj items carry no lane
   a_eoj_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_demap_valid && seq_demap.eoj |-> !seq_demap.lane[0].valid && !seq_demap.lane[1].valid)
-  else $error("smo_seq: end-of-job item with a valid lane");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: end-of-job item with a valid lane");
+  end
 
   // Mode change: one of smo_ldl and smo_ssor has PRBs in flight at a time.
   // smo_ldl holds one PRB, smo_ssor up to SSOR_PRBS.
@@ -272,20 +305,32 @@ module smo_seq_chk
   a_modes_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(ldl_start && ssor_prbs_q != '0) && !(ssor_start && ldl_busy_q) && !(ldl_start && ssor_start))
-  else $error("smo_seq: Gram sent to one weight unit while the other holds a PRB");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: Gram sent to one weight unit while the other holds a PRB");
+  end
 
   a_ldl_one_prb :
   assert property (@(posedge clk) disable iff (!rst_n) ldl_start |-> !ldl_busy_q)
-  else $error("smo_seq: Gram sent to smo_ldl while it holds a PRB");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: Gram sent to smo_ldl while it holds a PRB");
+  end
 
   a_ssor_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       ssor_start |-> 32'(ssor_prbs_q) - 32'(ssor_end) < SSOR_PRBS)
-  else $error("smo_seq: more PRBs sent to smo_ssor than it can hold");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: more PRBs sent to smo_ssor than it can hold");
+  end
 
   a_minv_from_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !(ldl_seq_minv_ready && ssor_seq_minv_ready))
-  else $error("smo_seq: M rows taken from both weight units at once");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: M rows taken from both weight units at once");
+  end
 
   // Array operations of smo_ssor, in the cycle of their grant
   assign ssor_take = ssor_seq_op_valid && seq_ssor_op_ready;
@@ -302,7 +347,10 @@ module smo_seq_chk
       ssor_seq_op_valid && !seq_ssor_op_ready |=> ssor_seq_op_valid && $stable(
       ssor_seq_op
   ))
-  else $error("smo_seq: smo_ssor withdrew or changed an operation before its grant");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: smo_ssor withdrew or changed an operation before its grant");
+  end
 
   a_ssor_op_on_array :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -310,17 +358,26 @@ module smo_seq_chk
       seq_cmac_op.first == ssor_seq_op.first && seq_cmac_op.last == ssor_seq_op.last &&
       seq_cmac_op.row_data == ssor_seq_op.row_data && seq_cmac_op.col_data == ssor_seq_op.col_data &&
       !seq_cmac_op.gram_shift)
-  else $error("smo_seq: granted SSOR operation is not the array operation of its cycle");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: granted SSOR operation is not the array operation of its cycle");
+  end
 
   a_ssor_shift_on_array :
   assert property (@(posedge clk) disable iff (!rst_n)
       ssor_shift_take |-> seq_cmac_op.gram_shift && !cmac_accumulates)
-  else $error("smo_seq: granted SSOR shift is not on the array in its cycle");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: granted SSOR shift is not on the array in its cycle");
+  end
 
   // A shift never rides on an operation that accumulates, as the shift would win
   a_shift_alone :
   assert property (@(posedge clk) disable iff (!rst_n) seq_cmac_op.gram_shift |-> !cmac_accumulates)
-  else $error("smo_seq: Gram shift on an accumulating operation");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: Gram shift on an accumulating operation");
+  end
 
   // Accumulator ownership. smo_ssor holds the accumulators from its first
   // granted operation to the grant of its free shift. The engine holds them
@@ -375,25 +432,37 @@ module smo_seq_chk
   a_engine_outside_ssor_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
       (eng_acc_op || eng_shift) |-> !ssor_pass_q && !ssor_acc_take && !ssor_shift_take)
-  else $error("smo_seq: engine used the accumulators while smo_ssor held them");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: engine used the accumulators while smo_ssor held them");
+  end
 
   a_ssor_outside_engine_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
       (ssor_acc_take || ssor_shift_take) |->
       !eng_gram_ops_q && !eng_gram_readout_q && !eng_weight_pass_q)
-  else $error("smo_seq: smo_ssor used the accumulators during an engine pass");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: smo_ssor used the accumulators during an engine pass");
+  end
 
   a_gram_readout_intact :
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_shift && eng_gram_wait_q |-> !eng_gram_touched_q)
-  else $error("smo_seq: accumulators used between a Gram pass and its readout");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: accumulators used between a Gram pass and its readout");
+  end
 
   // The engine's Gram pass and its weight passes never overlap
   a_engine_passes_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       eng_acc_op |-> (seq_cmac_op.mode == SMO_CMAC_GRAM ? !eng_weight_pass_q :
                       !eng_gram_ops_q && !eng_gram_readout_q))
-  else $error("smo_seq: engine Gram pass and weight pass overlap");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: engine Gram pass and weight pass overlap");
+  end
 
   logic      [SMO_LAYERS-1:0][ SMO_IQ_W-2:0] pass_changes_q;
   logic      [SMO_LAYERS-1:0][ SMO_IQ_W-2:0] pass_changes;
@@ -469,22 +538,34 @@ module smo_seq_chk
   a_gram_shift_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
       gram_first_offer |-> gram_item.col_shift == rule_shift)
-  else $error("smo_seq: column shifts of a Gram differ from the rule on its Gram pass");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: column shifts of a Gram differ from the rule on its Gram pass");
+  end
 
   a_gram_shift_steady :
   assert property (@(posedge clk) disable iff (!rst_n)
       gram_item_valid && !gram_first_offer |-> gram_item.col_shift == gram_shift_q)
-  else $error("smo_seq: column shifts changed within the entries of a Gram");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: column shifts changed within the entries of a Gram");
+  end
 
   a_ssor_shift_in_pass :
   assert property (@(posedge clk) disable iff (!rst_n) ssor_shift_take |-> ssor_pass_q)
-  else $error("smo_seq: SSOR shift granted outside an SSOR pass");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: SSOR shift granted outside an SSOR pass");
+  end
 
   // Array busy counts every cycle with a multiply, SSOR operations included
   a_array_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_jobq_array_busy == (seq_cmac_op.valid && seq_cmac_op.mode != SMO_CMAC_MARK))
-  else $error("smo_seq: array busy flag does not match the array operation");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: array busy flag does not match the array operation");
+  end
 
   // Precoding modes and streams belong to the precoder build
   if (!PRECODER) begin : g_uplink
@@ -492,12 +573,18 @@ module smo_seq_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         seq_cmac_op.valid |-> seq_cmac_op.mode != SMO_CMAC_TLOAD &&
         seq_cmac_op.mode != SMO_CMAC_NORM && seq_cmac_op.mode != SMO_CMAC_TSCALE)
-    else $error("smo_seq: precoding array mode in the uplink build");
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_seq: precoding array mode in the uplink build");
+    end
 
     a_prec_streams :
     assert property (@(posedge clk) disable iff (!rst_n)
         !seq_prec_out_valid && !seq_prec_norm_valid && !prec_seq_scale_ready)
-    else $error("smo_seq: precoding stream active in the uplink build");
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_seq: precoding stream active in the uplink build");
+    end
   end
 
   // Framing: NORM reads registers 0 to 3 as one pass, TSCALE is one operation a register
@@ -506,13 +593,19 @@ module smo_seq_chk
       seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_NORM |->
       seq_cmac_op.first == (seq_cmac_op.reg_sel == '0) &&
       seq_cmac_op.last == (seq_cmac_op.reg_sel == 2'(SMO_CMAC_REGS - 1)))
-  else $error("smo_seq: NORM operation framed wrongly");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: NORM operation framed wrongly");
+  end
 
   a_tscale_framing :
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_TSCALE |-> seq_cmac_op.first &&
       seq_cmac_op.last)
-  else $error("smo_seq: TSCALE operation without first and last");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: TSCALE operation without first and last");
+  end
 
   // A register is read by NORM or TSCALE only once its TLOAD write has landed
   for (genvar k = 0; k < SMO_CMAC_REGS; k++) begin : g_load_age
@@ -533,7 +626,10 @@ module smo_seq_chk
       seq_cmac_op.valid && (seq_cmac_op.mode == SMO_CMAC_NORM ||
       seq_cmac_op.mode == SMO_CMAC_TSCALE) |->
       32'(load_age_q[seq_cmac_op.reg_sel]) + 1 >= SMO_CMAC_TLOAD_WR_LAT)
-  else $error("smo_seq: register read before its transposed load landed");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: register read before its transposed load landed");
+  end
 
   // Credits: never spent without one, never more than the start value, and
   // the operations that make items for smo_prec, counted on the array, never
@@ -552,16 +648,25 @@ module smo_seq_chk
 
   a_credit_spend :
   assert property (@(posedge clk) disable iff (!rst_n) credit_spend |-> credits_q != '0)
-  else $error("smo_seq: precoding operation issued without a credit");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: precoding operation issued without a credit");
+  end
 
   a_credit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(credits_q) <= SMO_PREC_CREDITS)
-  else $error("smo_seq: more credits than smo_prec has");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: more credits than smo_prec has");
+  end
 
   a_credit_items :
   assert property (@(posedge clk) disable iff (!rst_n)
       !prec_open_q[OPEN_W-1] && 32'(prec_open_q) <= SMO_PREC_CREDITS)
-  else $error("smo_seq: more precoding items in flight than credits");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: more precoding items in flight than credits");
+  end
 
   // Norm and scale items: handshakes, one scale item for each norm item, in order
   a_norm_stable :
@@ -569,7 +674,10 @@ module smo_seq_chk
       seq_prec_norm_valid && !seq_prec_norm_ready |=> seq_prec_norm_valid && $stable(
       seq_prec_norm
   ))
-  else $error("smo_seq: norm item dropped or changed before it was taken");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: norm item dropped or changed before it was taken");
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -590,17 +698,26 @@ module smo_seq_chk
 
   a_norm_one_open :
   assert property (@(posedge clk) disable iff (!rst_n) seq_prec_norm_valid |-> !norm_open_q)
-  else $error("smo_seq: norm item sent before the previous one was answered");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: norm item sent before the previous one was answered");
+  end
 
   a_scale_after_norm :
   assert property (@(posedge clk) disable iff (!rst_n) prec_seq_scale_ready |-> norm_open_q)
-  else $error("smo_seq: scale item taken with no norm item open");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: scale item taken with no norm item open");
+  end
 
   a_scale_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       prec_seq_scale_valid && prec_seq_scale_ready |-> prec_seq_scale.slot == norm_slot_q &&
       prec_seq_scale.prb == norm_prb_q)
-  else $error("smo_seq: scale item of another PRB than the open norm item");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: scale item of another PRB than the open norm item");
+  end
 
   // End-of-job hold: a job's end-of-job item reaches smo_demap only after
   // smo_prec's pulse when the job sent a precoding end-of-job item
@@ -631,7 +748,10 @@ module smo_seq_chk
 
   a_eoj_hold :
   assert property (@(posedge clk) disable iff (!rst_n) demap_prec_eoj |-> eoj_pass_q < eoj_done_q)
-  else $error("smo_seq: precoding end-of-job item passed before smo_prec's pulse");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: precoding end-of-job item passed before smo_prec's pulse");
+  end
 
   // A precoding job's end-of-job item reaches smo_prec before smo_demap, also
   // when the job issued no PRB
@@ -653,11 +773,17 @@ module smo_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       seq_demap_valid && seq_demap_ready && seq_demap.eoj && prec_eoj_taken_q[seq_demap.slot]
       |-> prec_eoj_out_q[seq_demap.slot] != '0)
-  else $error("smo_seq: precoding end-of-job item left without an eoj item to smo_prec");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: precoding end-of-job item left without an eoj item to smo_prec");
+  end
 
   a_no_prec_write_cmd :
   assert property (@(posedge clk) disable iff (!rst_n) seq_wr_cmd_valid |-> !seq_wr_cmd.precode)
-  else $error("smo_seq: write command for a precoding PRB");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: write command for a precoding PRB");
+  end
 
 endmodule
 

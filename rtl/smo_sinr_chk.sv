@@ -50,30 +50,50 @@ module smo_sinr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    jobq_sinr_cfg_valid && !jobq_sinr_cfg_ready |=> jobq_sinr_cfg_valid && $stable(
       jobq_sinr_cfg
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
   a_stat_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ldl_sinr_stat_valid && !ldl_sinr_stat_ready |=> ldl_sinr_stat_valid && $stable(
       ldl_sinr_stat
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
   a_evm_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    demap_sinr_evm_valid && !demap_sinr_evm_ready |=> demap_sinr_evm_valid
                    && $stable(
       demap_sinr_evm
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
 
   // Outputs hold until taken
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    sinr_ldl_req_valid && !sinr_ldl_req_ready |=> sinr_ldl_req_valid && $stable(
       sinr_ldl_req
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
   a_rpt_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    sinr_wr_rpt_valid && !sinr_wr_rpt_ready |=> sinr_wr_rpt_valid && $stable(
       sinr_wr_rpt
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
 
   // Scalar service: one operation per tag in flight, every response answers one
   logic [15:0] tag_busy_q;
@@ -88,12 +108,24 @@ module smo_sinr_chk
   end
 
   a_req_tag_free :
-  assert property (@(posedge clk) disable iff (!rst_n) req_take |-> !tag_busy_q[sinr_ldl_req.tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) req_take |-> !tag_busy_q[sinr_ldl_req.tag])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
   a_rsp_tag_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) ldl_sinr_rsp_valid |-> tag_busy_q[ldl_sinr_rsp.tag]);
+  assert property (@(posedge clk) disable iff (!rst_n) ldl_sinr_rsp_valid |-> tag_busy_q[ldl_sinr_rsp.tag])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
   a_req_op :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sinr_ldl_req_valid |-> sinr_ldl_req.op inside {SMO_SCALAR_MUL, SMO_SCALAR_RECIP});
+                   sinr_ldl_req_valid |-> sinr_ldl_req.op inside {SMO_SCALAR_MUL, SMO_SCALAR_RECIP})
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
 
   // Every statistic and sample of a job arrives before its end-of-job item
   logic [SMO_SLOTS-1:0] eoj_seen_q;
@@ -108,29 +140,61 @@ module smo_sinr_chk
   end
 
   a_stat_before_eoj :
-  assert property (@(posedge clk) disable iff (!rst_n) stat_take |-> !eoj_seen_q[ldl_sinr_stat.slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) stat_take |-> !eoj_seen_q[ldl_sinr_stat.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
   a_evm_before_eoj :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   evm_take |-> !eoj_seen_q[demap_sinr_evm.slot]);
+                   evm_take |-> !eoj_seen_q[demap_sinr_evm.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
   a_report_after_stats :
-  assert property (@(posedge clk) disable iff (!rst_n) rpt_start |-> !slot_adding);
+  assert property (@(posedge clk) disable iff (!rst_n) rpt_start |-> !slot_adding)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
   a_cfg_not_reporting :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_take |-> !slot_report_q[jobq_sinr_cfg.slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_take |-> !slot_report_q[jobq_sinr_cfg.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
 
   // Report queue and engine
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_valid_q[1] || queue_pop);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queue_valid_q[1] || queue_pop)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
   a_retire_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) retire_go |-> rpt_retire_q < rpt_count_q);
+  assert property (@(posedge clk) disable iff (!rst_n) retire_go |-> rpt_retire_q < rpt_count_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
 
   // Report beats are aligned and carry strobes; the done item carries none
   a_beat_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
                    sinr_wr_rpt_valid && !sinr_wr_rpt.done |-> sinr_wr_rpt.addr[5:0] == '0
-                   && sinr_wr_rpt.strb != '0);
+                   && sinr_wr_rpt.strb != '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
   a_done_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sinr_wr_rpt_valid && sinr_wr_rpt.done |-> sinr_wr_rpt.strb == '0);
+                   sinr_wr_rpt_valid && sinr_wr_rpt.done |-> sinr_wr_rpt.strb == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
   a_strb_records :
   assert property (@(posedge clk) disable iff (!rst_n)
                    sinr_wr_rpt_valid |-> sinr_wr_rpt.strb == {
@@ -138,7 +202,11 @@ module smo_sinr_chk
                      {16{sinr_wr_rpt.strb[32]}},
                      {16{sinr_wr_rpt.strb[16]}},
                      {16{sinr_wr_rpt.strb[0]}}
-                   });
+                   })
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
 
   // One done item per end-of-job item
   int unsigned eoj_count_q;
@@ -156,7 +224,11 @@ module smo_sinr_chk
 
   a_done_after_eoj :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   rpt_take && sinr_wr_rpt.done |-> done_count_q < eoj_count_q);
+                   rpt_take && sinr_wr_rpt.done |-> done_count_q < eoj_count_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
 
 endmodule
 

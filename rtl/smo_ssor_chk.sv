@@ -36,33 +36,57 @@ module smo_ssor_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    ssor_seq_op_valid && !seq_ssor_op_ready |=> ssor_seq_op_valid && $stable(
       ssor_seq_op
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ssor_ldl_req_valid && !ssor_ldl_req_ready |=> ssor_ldl_req_valid && $stable(
       ssor_ldl_req
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_minv_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ssor_seq_minv_valid && !ssor_seq_minv_ready |=> ssor_seq_minv_valid && $stable(
       ssor_seq_minv
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_stat_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ssor_sinr_stat_valid && !ssor_sinr_stat_ready |=> ssor_sinr_stat_valid && $stable(
       ssor_sinr_stat
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // Inputs hold until taken
   a_gram_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    seq_ssor_gram_valid && !seq_ssor_gram_ready |=> seq_ssor_gram_valid && $stable(
       seq_ssor_gram
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_gram_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
                    seq_ssor_gram_valid |-> seq_ssor_gram.row <= seq_ssor_gram.col
-                   && seq_ssor_gram.n_layers inside {[1 : SMO_LAYERS]});
+                   && seq_ssor_gram.n_layers inside {[1 : SMO_LAYERS]})
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // Operations: each either accumulates or shifts, with the flags of its kind and no -32768 operand
   function automatic logic has_min(input smo_ssor_op_t op);
@@ -75,13 +99,25 @@ module smo_ssor_chk
 
   a_op_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ssor_seq_op_valid |-> ssor_seq_op.accumulate != ssor_seq_op.shift);
+                   ssor_seq_op_valid |-> ssor_seq_op.accumulate != ssor_seq_op.shift)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_op_flags :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ssor_seq_op_valid |-> (ssor_seq_op.shift || !ssor_seq_op.free)
-                   && (ssor_seq_op.accumulate || (!ssor_seq_op.first && !ssor_seq_op.last)));
+                   && (ssor_seq_op.accumulate || (!ssor_seq_op.first && !ssor_seq_op.last)))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_op_no_min :
-  assert property (@(posedge clk) disable iff (!rst_n) ssor_seq_op_valid |-> !has_min(ssor_seq_op));
+  assert property (@(posedge clk) disable iff (!rst_n) ssor_seq_op_valid |-> !has_min(ssor_seq_op))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // Pass framing from the grants: first opens a pass, last ends the accumulation, eight shifts follow and the
   // eighth frees the accumulators
@@ -112,39 +148,79 @@ module smo_ssor_chk
 
   a_first_opens :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grant && !in_pass_q |-> ssor_seq_op.accumulate && ssor_seq_op.first);
+                   grant && !in_pass_q |-> ssor_seq_op.accumulate && ssor_seq_op.first)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_no_first_inside :
-  assert property (@(posedge clk) disable iff (!rst_n) grant && in_pass_q |-> !ssor_seq_op.first);
+  assert property (@(posedge clk) disable iff (!rst_n) grant && in_pass_q |-> !ssor_seq_op.first)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_shifts_after_last :
-  assert property (@(posedge clk) disable iff (!rst_n) grant && in_shift_q |-> ssor_seq_op.shift);
+  assert property (@(posedge clk) disable iff (!rst_n) grant && in_shift_q |-> ssor_seq_op.shift)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_accumulate_before_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grant && in_pass_q && !in_shift_q |-> ssor_seq_op.accumulate);
+                   grant && in_pass_q && !in_shift_q |-> ssor_seq_op.accumulate)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_free_on_eighth :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   grant && ssor_seq_op.shift |-> ssor_seq_op.free == (shifts_q == 4'(SMO_LAYERS - 1)));
+                   grant && ssor_seq_op.shift |-> ssor_seq_op.free == (shifts_q == 4'(SMO_LAYERS - 1)))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // Every readout row the unit takes is a row the array sends
   a_row_due :
-  assert property (@(posedge clk) disable iff (!rst_n) row_due |-> cmac_seq_res.gram_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) row_due |-> cmac_seq_res.gram_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // The readout keeps at most three steps (one reading out, an add step strobing, a pass issuing), and every
   // row it takes belongs to a step in its queue
   a_fmt_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   fmt_pass_valid |-> smo_ssor.u_fmt.queue_count_q < 2'd3 || smo_ssor.u_fmt.row_last);
+                   fmt_pass_valid |-> smo_ssor.u_fmt.queue_count_q < 2'd3 || smo_ssor.u_fmt.row_last)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_fmt_row_queued :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   smo_ssor.u_fmt.row_take |-> smo_ssor.u_fmt.queue_count_q != '0);
+                   smo_ssor.u_fmt.row_take |-> smo_ssor.u_fmt.queue_count_q != '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // Scalar service: no response without a request in flight
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   ldl_ssor_rsp_valid |-> smo_ssor.u_scalar.pending_q != '0);
+                   ldl_ssor_rsp_valid |-> smo_ssor.u_scalar.pending_q != '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_rsp_known :
   assert property (@(posedge clk) disable iff (!rst_n) ldl_ssor_rsp_valid |-> !$isunknown(
       ldl_ssor_rsp
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // Rows of a PRB leave in order, and erased rows are zero
   a_rows_in_order :
@@ -152,15 +228,27 @@ module smo_ssor_chk
                    ssor_seq_minv_valid && ssor_seq_minv_ready && !ssor_seq_minv.last
                    |=> !ssor_seq_minv_valid || ssor_seq_minv.row == $past(
       ssor_seq_minv.row
-  ) + 1'b1);
+  ) + 1'b1)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_erased_row_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ssor_seq_minv_valid && ssor_seq_minv.erased
-                   |-> ssor_seq_minv.value == '0 && ssor_seq_minv.beta == '0);
+                   |-> ssor_seq_minv.value == '0 && ssor_seq_minv.beta == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_erased_stat_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ssor_sinr_stat_valid && ssor_sinr_stat.erased
-                   |-> ssor_sinr_stat.sinr == '0 && ssor_sinr_stat.gain == '0 && ssor_sinr_stat.inv_diag == '0);
+                   |-> ssor_sinr_stat.sinr == '0 && ssor_sinr_stat.gain == '0 && ssor_sinr_stat.inv_diag == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // The last row of a PRB leaves only after smo_sinr has taken the PRB's last statistic
   logic                      stats_in_q;
@@ -185,7 +273,11 @@ module smo_ssor_chk
   a_last_row_after_stats :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ssor_seq_minv_valid && ssor_seq_minv.last |-> stats_in_q && stats_slot_q == ssor_seq_minv.slot
-                   && stats_prb_q == ssor_seq_minv.prb);
+                   && stats_prb_q == ssor_seq_minv.prb)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // Every row exponent of M fits the signed 8-bit field of the output
   function automatic logic em_fits(input smo_ssor_pkg::ssor_exps_t exps);
@@ -199,18 +291,30 @@ module smo_ssor_chk
   a_em_fits :
   assert property (@(posedge clk) disable iff (!rst_n) ssor_seq_minv_valid |-> em_fits(
       smo_ssor.mat_exp[smo_ssor_pkg::SSOR_MAT_M]
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // Configuration holds until taken
   a_cfg_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
                    jobq_ldl_cfg_valid && !jobq_ldl_cfg_ready |=> jobq_ldl_cfg_valid && $stable(
       jobq_ldl_cfg
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // At most one request per tag in flight
   a_tags_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) smo_ssor.u_scalar.pending_q <= 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) smo_ssor.u_scalar.pending_q <= 5'd16)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // A pass that starts early reads only rows of its operands that are written. The checker counts the rows of
   // each result as the readout writes them, and checks every operation that the issue unit forms.
@@ -238,12 +342,20 @@ module smo_ssor_chk
   a_x_written :
   assert property (@(posedge clk) disable iff (!rst_n)
                    form_acc && form_step.x.kind == smo_ssor_pkg::SSOR_SRC_MAT
-                   |-> !writing_q[form_step.x.id]);
+                   |-> !writing_q[form_step.x.id])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_y_row_written :
   assert property (@(posedge clk) disable iff (!rst_n)
                    form_acc && form_step.y.kind == smo_ssor_pkg::SSOR_SRC_MAT
                    |-> !writing_q[form_step.y.id]
-                   || (!form_step.y.herm && written_q[form_step.y.id] > 4'(form_k)));
+                   || (!form_step.y.herm && written_q[form_step.y.id] > 4'(form_k)))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // Every matrix a step reads is in the reach of its read port
   function automatic logic reaches(input smo_ssor_pkg::ssor_src_t source,
@@ -265,7 +377,11 @@ module smo_ssor_chk
       start_step.term0, smo_ssor_pkg::SSOR_T0_PLAIN, smo_ssor_pkg::SSOR_T0_HERM
   ) && reaches(
       start_step.term1, smo_ssor_pkg::SSOR_T1_PLAIN, smo_ssor_pkg::SSOR_T1_HERM
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // The aligned terms of an exact sum fit in 64 bits. The model's widest sum seen was 57 bits, so a failure here
   // means a case the readout cannot form exactly.
@@ -293,7 +409,11 @@ module smo_ssor_chk
   end
 
   a_sum_fits :
-  assert property (@(posedge clk) disable iff (!rst_n) smo_ssor.u_fmt.s1_q.valid |-> s1_terms_fit);
+  assert property (@(posedge clk) disable iff (!rst_n) smo_ssor.u_fmt.s1_q.valid |-> s1_terms_fit)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
 
   // Configuration observed only on a transfer
   logic unused_cfg;

@@ -40,31 +40,46 @@ module smo_stat_mux_chk
   a_one_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_take == (ldl_take || ssor_take) && !(ldl_take && ssor_take))
-  else $error("smo_stat_mux: output transfer without exactly one source transfer");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_stat_mux: output transfer without exactly one source transfer");
+  end
 
   a_payload :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_take |-> mux_sinr_stat == (ldl_take ? ldl_sinr_stat : ssor_sinr_stat))
-  else $error("smo_stat_mux: statistic changed on its way to smo_sinr");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_stat_mux: statistic changed on its way to smo_sinr");
+  end
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       mux_sinr_stat_valid && !mux_sinr_stat_ready |=> mux_sinr_stat_valid && $stable(
       mux_sinr_stat
   ))
-  else $error("smo_stat_mux: statistic dropped or changed before smo_sinr took it");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_stat_mux: statistic dropped or changed before smo_sinr took it");
+  end
 
   // A group of one source is never cut by an item of the other
   a_group_whole :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(ldl_open_q && ssor_take) && !(ssor_open_q && ldl_take))
-  else $error("smo_stat_mux: statistics of the two sources interleaved");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_stat_mux: statistics of the two sources interleaved");
+  end
 
   // The sequencer finishes one mode's PRBs before it starts the other's
   a_modes_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(ldl_sinr_stat_valid && ssor_sinr_stat_valid))
-  else $error("smo_stat_mux: smo_ldl and smo_ssor offer statistics at the same time");
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_stat_mux: smo_ldl and smo_ssor offer statistics at the same time");
+  end
 
 endmodule
 

@@ -96,35 +96,71 @@ module smo_tile_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_tile_data_valid && !rd_tile_data_ready |=> rd_tile_data_valid && $stable(
       rd_tile_data
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
   a_iq_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       tile_seq_iq_valid && !tile_seq_iq_ready |=> tile_seq_iq_valid && $stable(
       tile_seq_iq
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |=> !rd_tile_data_ready && !tile_seq_iq_valid
-      && !tile_seq_chan[0].valid && !tile_seq_chan[1].valid);
+      && !tile_seq_chan[0].valid && !tile_seq_chan[1].valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
 
   // Seq uses only buffers that hold a tile
   a_read_valid_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_tile_chan_rd_en |-> tile_seq_chan[seq_tile_chan_rd_buf].valid);
+      seq_tile_chan_rd_en |-> tile_seq_chan[seq_tile_chan_rd_buf].valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
   a_write_valid_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_tile_chan_wr_en |-> tile_seq_chan[seq_tile_chan_wr_buf].valid);
+      seq_tile_chan_wr_en |-> tile_seq_chan[seq_tile_chan_wr_buf].valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
   a_release_valid_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_tile_chan_release |-> tile_seq_chan[seq_tile_chan_release_buf].valid);
+      seq_tile_chan_release |-> tile_seq_chan[seq_tile_chan_release_buf].valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
 
   // Channel buffers fill alternately from buffer 0
   a_chan_alternate_0 :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_rise[0] |-> !chan_expect_q);
+  assert property (@(posedge clk) disable iff (!rst_n) chan_rise[0] |-> !chan_expect_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
   a_chan_alternate_1 :
-  assert property (@(posedge clk) disable iff (!rst_n) chan_rise[1] |-> chan_expect_q);
+  assert property (@(posedge clk) disable iff (!rst_n) chan_rise[1] |-> chan_expect_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
   a_chan_fill_pointer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chan_rise == '0 |-> chan_fill_q == chan_expect_q);
+      chan_rise == '0 |-> chan_fill_q == chan_expect_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
 
   // A channel tile waits for its buffer only while that buffer holds a PRB
   // whose IQ tiles have all gone by, or whose job has ended. Seq can then
@@ -132,22 +168,42 @@ module smo_tile_chk
   a_chan_wait_earlier :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_valid && in_beat.kind == SMO_RD_CHAN && chan_valid_q[chan_fill_q]
-      |-> chan_iq_seen_q[chan_fill_q]);
+      |-> chan_iq_seen_q[chan_fill_q])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
 
   // Beat kinds and IQ word order
   a_in_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_tile_data_valid |-> rd_tile_data.kind inside {SMO_RD_CHAN, SMO_RD_IQ, SMO_RD_EOJ});
+      rd_tile_data_valid |-> rd_tile_data.kind inside {SMO_RD_CHAN, SMO_RD_IQ, SMO_RD_EOJ})
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
   a_iq_position :
   assert property (@(posedge clk) disable iff (!rst_n)
       tile_seq_iq_valid && !tile_seq_iq.eoj
       |-> tile_seq_iq.re == iq_re_q && tile_seq_iq.word == iq_word_q
-      && tile_seq_iq.last == (iq_re_q == SMO_RE_W'(SMO_RE_PER_PRB - 1) && iq_word_q == 2'd3));
+      && tile_seq_iq.last == (iq_re_q == SMO_RE_W'(SMO_RE_PER_PRB - 1) && iq_word_q == 2'd3))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
   a_eoj_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tile_seq_iq_valid && tile_seq_iq.eoj |-> tile_seq_iq.last && iq_re_q == '0 && iq_word_q == '0);
+      tile_seq_iq_valid && tile_seq_iq.eoj |-> tile_seq_iq.last && iq_re_q == '0 && iq_word_q == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
   a_out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) out_push_s1 |-> out_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) out_push_s1 |-> out_in_ready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
 
   // Layer-symbol words: exponent 0, the same samples on the four words of a
   // subcarrier
@@ -163,10 +219,18 @@ module smo_tile_chk
   end
 
   a_lsym_exponent :
-  assert property (@(posedge clk) disable iff (!rst_n) iq_lsym |-> tile_seq_iq.exponent == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) iq_lsym |-> tile_seq_iq.exponent == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
   a_lsym_repeat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      iq_lsym && tile_seq_iq.word != 2'd0 |-> tile_seq_iq.data == iq_data_q);
+      iq_lsym && tile_seq_iq.word != 2'd0 |-> tile_seq_iq.data == iq_data_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: assertion failed");
+  end
 
 endmodule
 

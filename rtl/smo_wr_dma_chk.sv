@@ -58,21 +58,53 @@ module smo_wr_dma_chk
 
   // Input handshakes
   a_cmd_held :
-  assert property (seq_wr_cmd_valid && !seq_wr_cmd_ready |=> seq_wr_cmd_valid);
+  assert property (seq_wr_cmd_valid && !seq_wr_cmd_ready |=> seq_wr_cmd_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_cmd_stable :
-  assert property (seq_wr_cmd_valid && !seq_wr_cmd_ready |=> $stable(seq_wr_cmd));
+  assert property (seq_wr_cmd_valid && !seq_wr_cmd_ready |=> $stable(seq_wr_cmd))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_llr_held :
-  assert property (demap_wr_llr_valid && !demap_wr_llr_ready |=> demap_wr_llr_valid);
+  assert property (demap_wr_llr_valid && !demap_wr_llr_ready |=> demap_wr_llr_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_llr_stable :
-  assert property (demap_wr_llr_valid && !demap_wr_llr_ready |=> $stable(demap_wr_llr));
+  assert property (demap_wr_llr_valid && !demap_wr_llr_ready |=> $stable(demap_wr_llr))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_rpt_held :
-  assert property (sinr_wr_rpt_valid && !sinr_wr_rpt_ready |=> sinr_wr_rpt_valid);
+  assert property (sinr_wr_rpt_valid && !sinr_wr_rpt_ready |=> sinr_wr_rpt_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_rpt_stable :
-  assert property (sinr_wr_rpt_valid && !sinr_wr_rpt_ready |=> $stable(sinr_wr_rpt));
+  assert property (sinr_wr_rpt_valid && !sinr_wr_rpt_ready |=> $stable(sinr_wr_rpt))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_cpl_held :
-  assert property (jobq_wr_cpl_valid && !jobq_wr_cpl_ready |=> jobq_wr_cpl_valid);
+  assert property (jobq_wr_cpl_valid && !jobq_wr_cpl_ready |=> jobq_wr_cpl_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_cpl_stable :
-  assert property (jobq_wr_cpl_valid && !jobq_wr_cpl_ready |=> $stable(jobq_wr_cpl));
+  assert property (jobq_wr_cpl_valid && !jobq_wr_cpl_ready |=> $stable(jobq_wr_cpl))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
 
   // Grid bursts from smo_prec: whole bursts of at most 16 beats, 64-byte
   // aligned, never across 4 KiB, one slot, last on beat len
@@ -101,78 +133,177 @@ module smo_wr_dma_chk
   end
 
   a_grid_off :
-  assert property (PRECODER || !prec_wr_grid_ready);
+  assert property (PRECODER || !prec_wr_grid_ready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_grid_held :
-  assert property (prec_wr_grid_valid && !prec_wr_grid_ready |=> prec_wr_grid_valid);
+  assert property (prec_wr_grid_valid && !prec_wr_grid_ready |=> prec_wr_grid_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_grid_stable :
-  assert property (prec_wr_grid_valid && !prec_wr_grid_ready |=> $stable(prec_wr_grid));
+  assert property (prec_wr_grid_valid && !prec_wr_grid_ready |=> $stable(prec_wr_grid))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   // The writer takes the first beat offered in its idle state as a burst's start
   // without reading first, so this framing check stands in for it
   a_grid_first :
   assert property (prec_wr_grid_valid |-> prec_wr_grid.first == !grid_in_burst_q)
-  else
-    $error(
-        "smo_wr_dma: grid beat with first %0b while a burst open is %0b",
-        prec_wr_grid.first,
-        grid_in_burst_q
-    );
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: grid beat with first %0b while a burst open is %0b", prec_wr_grid.first,
+           grid_in_burst_q);
+  end
   a_grid_len :
-  assert property (prec_wr_grid_valid && prec_wr_grid.first |-> prec_wr_grid.len <= 8'd15);
+  assert property (prec_wr_grid_valid && prec_wr_grid.first |-> prec_wr_grid.len <= 8'd15)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_grid_aligned :
-  assert property (prec_wr_grid_valid && prec_wr_grid.first |-> prec_wr_grid.addr[5:0] == '0);
+  assert property (prec_wr_grid_valid && prec_wr_grid.first |-> prec_wr_grid.addr[5:0] == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_grid_4k :
   assert property (prec_wr_grid_valid && prec_wr_grid.first
-                   |-> ({1'b0, prec_wr_grid.addr[11:6]} + {3'b0, prec_wr_grid.len[3:0]}) < 7'd64);
+                   |-> ({1'b0, prec_wr_grid.addr[11:6]} + {3'b0, prec_wr_grid.len[3:0]}) < 7'd64)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_grid_last_first :
   assert property (prec_wr_grid_valid && prec_wr_grid.first
-                   |-> prec_wr_grid.last == (prec_wr_grid.len == '0));
+                   |-> prec_wr_grid.last == (prec_wr_grid.len == '0))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_grid_last :
   assert property (prec_wr_grid_valid && grid_in_burst_q
-                   |-> prec_wr_grid.last == (grid_beat_q == grid_len_q));
+                   |-> prec_wr_grid.last == (grid_beat_q == grid_len_q))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_grid_slot :
-  assert property (prec_wr_grid_valid && grid_in_burst_q |-> prec_wr_grid.slot == grid_slot_q);
+  assert property (prec_wr_grid_valid && grid_in_burst_q |-> prec_wr_grid.slot == grid_slot_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   // A grid beat goes straight into the W queue, so no staged beat may be in flight
   a_grid_alone :
-  assert property (u_out.grid_fire |-> !u_out.inflight_q);
+  assert property (u_out.grid_fire |-> !u_out.inflight_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_grid_count_alone :
-  assert property (!(u_out.grid_count && u_out.run_count));
+  assert property (!(u_out.grid_count && u_out.run_count))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
 
   // AXI handshakes
   a_aw_held :
-  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid);
+  assert property (m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_aw_stable :
-  assert property (m_axi_awvalid && !m_axi_awready |=> $stable({m_axi_awaddr, m_axi_awlen}));
+  assert property (m_axi_awvalid && !m_axi_awready |=> $stable({m_axi_awaddr, m_axi_awlen}))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_w_held :
-  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid);
+  assert property (m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_w_stable :
   assert property (m_axi_wvalid && !m_axi_wready |=> $stable(
       {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
-  ));
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
 
   // Bursts: at most 16 beats, never across 4 KiB, first W beat after its AW
   a_aw_len :
-  assert property (m_axi_awvalid |-> m_axi_awlen <= 8'd15);
+  assert property (m_axi_awvalid |-> m_axi_awlen <= 8'd15)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_aw_4k :
   assert property (m_axi_awvalid
-                   |-> ({1'b0, m_axi_awaddr[11:6]} + {3'b0, m_axi_awlen[3:0]}) < 7'd64);
+                   |-> ({1'b0, m_axi_awaddr[11:6]} + {3'b0, m_axi_awlen[3:0]}) < 7'd64)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_w_after_aw :
-  assert property (m_axi_wvalid && !in_burst_q |-> aw_ahead_q != '0);
+  assert property (m_axi_wvalid && !in_burst_q |-> aw_ahead_q != '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_w_strobe :
-  assert property (m_axi_wvalid |-> m_axi_wstrb != '0);
+  assert property (m_axi_wvalid |-> m_axi_wstrb != '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
 
   // Queues are pushed only with room, and every response has its tag
   a_aw_room :
-  assert property (aw_push |-> aw_fifo_ready);
+  assert property (aw_push |-> aw_fifo_ready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_w_room :
-  assert property (w_push |-> w_fifo_ready);
+  assert property (w_push |-> w_fifo_ready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_tag_room :
-  assert property (tag_push |-> tag_fifo_ready);
+  assert property (tag_push |-> tag_fifo_ready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_b_tagged :
-  assert property (m_axi_bvalid |-> tag_valid);
+  assert property (m_axi_bvalid |-> tag_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_outstanding_max :
-  assert property (tag_count <= 8'(SMO_AXI_MAX_WRITES));
+  assert property (tag_count <= 8'(SMO_AXI_MAX_WRITES))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_slot_counts :
-  assert property (9'(outstanding_q[0]) + 9'(outstanding_q[1]) <= 9'(tag_count));
+  assert property (9'(outstanding_q[0]) + 9'(outstanding_q[1]) <= 9'(tag_count))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
 
   // End-of-job ordering: after a slot's LLR end item no LLR item of that slot enters until the
   // job is done, and done needs both end items and no outstanding response
@@ -194,12 +325,24 @@ module smo_wr_dma_chk
   end
 
   a_no_llr_after_eoj :
-  assert property (demap_wr_llr_valid && demap_wr_llr_ready |-> !eoj_in_q[demap_wr_llr.slot]);
+  assert property (demap_wr_llr_valid && demap_wr_llr_ready |-> !eoj_in_q[demap_wr_llr.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_done_after_eoj :
-  assert property (wr_jobq_done_valid |-> eoj_in_q[wr_jobq_done.slot]);
+  assert property (wr_jobq_done_valid |-> eoj_in_q[wr_jobq_done.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_done_drained :
   assert property (done_go |-> llr_eoj_q[done_slot] && rpt_done_q[done_slot]
-                   && outstanding_q[done_slot] == '0);
+                   && outstanding_q[done_slot] == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
 
   // Job accounting, also proved formally (dv/formal/wr_dma). We keep our own
   // queue of the bursts in flight in AW order and our own job state per slot,
@@ -338,53 +481,125 @@ module smo_wr_dma_chk
   end
 
   a_acc_burst_tagged :
-  assert property (u_out.aw_push == u_out.tag_push);
+  assert property (u_out.aw_push == u_out.tag_push)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_response_own :
   assert property (acc_b_fire |-> acc_queue.size() != 0 && acc_tag_out.cpl == acc_head.cpl
-                   && (acc_head.cpl || acc_tag_out.slot == acc_head.slot));
+                   && (acc_head.cpl || acc_tag_out.slot == acc_head.slot))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_count_0 :
-  assert property (outstanding_q[0] == acc_expected_q[0]);
+  assert property (outstanding_q[0] == acc_expected_q[0])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_count_1 :
-  assert property (outstanding_q[1] == acc_expected_q[1]);
+  assert property (outstanding_q[1] == acc_expected_q[1])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_cpl_resp :
-  assert property (acc_cpl_resp_valid == acc_cpl_due_q);
+  assert property (acc_cpl_resp_valid == acc_cpl_due_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_cpl_error :
-  assert property (acc_cpl_resp_valid |-> acc_cpl_resp == acc_cpl_err_q);
+  assert property (acc_cpl_resp_valid |-> acc_cpl_resp == acc_cpl_err_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_done_decided :
   assert property (wr_jobq_done_valid == acc_fin_q
-                   && (!wr_jobq_done_valid || acc_done_slot == acc_fin_slot_q));
+                   && (!wr_jobq_done_valid || acc_done_slot == acc_fin_slot_q))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_done_items :
-  assert property (wr_jobq_done_valid |-> acc_fin_items_q);
+  assert property (wr_jobq_done_valid |-> acc_fin_items_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_done_drained :
-  assert property (wr_jobq_done_valid |-> acc_fin_drained_q);
+  assert property (wr_jobq_done_valid |-> acc_fin_drained_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_done_status :
-  assert property (wr_jobq_done_valid |-> wr_jobq_done.status == acc_fin_status_q);
+  assert property (wr_jobq_done_valid |-> wr_jobq_done.status == acc_fin_status_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_done_bytes :
-  assert property (wr_jobq_done_valid |-> wr_jobq_done.llr_bytes == acc_fin_bytes_q);
+  assert property (wr_jobq_done_valid |-> wr_jobq_done.llr_bytes == acc_fin_bytes_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_done_soon_0 :
-  assert property (int'(acc_wait_q[0]) < ACC_DONE_LATENCY);
+  assert property (int'(acc_wait_q[0]) < ACC_DONE_LATENCY)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_done_soon_1 :
-  assert property (int'(acc_wait_q[1]) < ACC_DONE_LATENCY);
+  assert property (int'(acc_wait_q[1]) < ACC_DONE_LATENCY)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
 
   // The writer's order that the proof assumes: a job's byte counts come before
   // its end-of-job item and its bursts before both end items, each end item
   // comes once, and the slot's next job starts no earlier than the cycle in
   // which the previous one is decided done
   a_acc_end_items_apart :
-  assert property (!(u_out.llr_eoj_valid && u_out.rpt_done_valid));
+  assert property (!(u_out.llr_eoj_valid && u_out.rpt_done_valid))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_eoj_once :
   assert property (u_out.llr_eoj_valid
-                   |-> !acc_eoj_q[u_out.llr_eoj_slot] || acc_finish[u_out.llr_eoj_slot]);
+                   |-> !acc_eoj_q[u_out.llr_eoj_slot] || acc_finish[u_out.llr_eoj_slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_rpt_once :
   assert property (u_out.rpt_done_valid
-                   |-> !acc_rpt_q[u_out.rpt_done_slot] || acc_finish[u_out.rpt_done_slot]);
+                   |-> !acc_rpt_q[u_out.rpt_done_slot] || acc_finish[u_out.rpt_done_slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_bytes_before_eoj :
   assert property (u_out.llr_bytes_valid
-                   |-> !acc_eoj_q[u_out.llr_bytes_slot] || acc_finish[u_out.llr_bytes_slot]);
+                   |-> !acc_eoj_q[u_out.llr_bytes_slot] || acc_finish[u_out.llr_bytes_slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
   a_acc_burst_before_end :
   assert property (u_out.tag_push && !u_out.tag_cpl
                    |-> !(acc_eoj_q[u_out.tag_slot] && acc_rpt_q[u_out.tag_slot])
-                   || acc_finish[u_out.tag_slot]);
+                   || acc_finish[u_out.tag_slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
 
 endmodule
 

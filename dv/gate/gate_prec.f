@@ -1,4 +1,5 @@
 rtl/smo_pkg.sv
+rtl/smo_chk_pkg.sv
 rtl/smo_ldl_pkg.sv
 -f rtl/macros/macros.f
 dv/gate/smo_prec_gate.sv

@@ -1,4 +1,5 @@
 rtl/smo_pkg.sv
+rtl/smo_chk_pkg.sv
 -f rtl/macros/macros.f
 +incdir+dv/tb
 dv/model/smo_model_dpi.sv

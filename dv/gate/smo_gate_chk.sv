@@ -57,18 +57,28 @@ module smo_gate_chk
       cycles_checked <= cycles_checked + 1;
       if (!rst_n) reset_cycles <= reset_cycles + 1;
       if ($isunknown(controls)) begin
+        smo_chk_pkg::failed();
         $error("gate: control outputs %b unknown at check cycle %0d (reset %b)", controls,
                cycles_checked, rst_n);
       end
-      if (s_axil_bvalid && $isunknown(s_axil_bresp)) $error("gate: unknown bresp");
-      if (s_axil_rvalid && $isunknown(s_axil_rresp)) $error("gate: unknown rresp");
+      if (s_axil_bvalid && $isunknown(s_axil_bresp)) begin
+        smo_chk_pkg::failed();
+        $error("gate: unknown bresp");
+      end
+      if (s_axil_rvalid && $isunknown(s_axil_rresp)) begin
+        smo_chk_pkg::failed();
+        $error("gate: unknown rresp");
+      end
       if (m_axi_arvalid && $isunknown({m_axi_arid, m_axi_araddr, m_axi_arlen})) begin
+        smo_chk_pkg::failed();
         $error("gate: unknown read address %h", m_axi_araddr);
       end
       if (m_axi_awvalid && $isunknown({m_axi_awid, m_axi_awaddr, m_axi_awlen})) begin
+        smo_chk_pkg::failed();
         $error("gate: unknown write address %h", m_axi_awaddr);
       end
       if (m_axi_wvalid && $isunknown({m_axi_wstrb, m_axi_wlast})) begin
+        smo_chk_pkg::failed();
         $error("gate: unknown write strobes %h", m_axi_wstrb);
       end
     end

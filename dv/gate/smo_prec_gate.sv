@@ -75,23 +75,28 @@ module smo_prec
       cycles_checked <= cycles_checked + 1;
       if (rst_n !== 1'b1) reset_cycles <= reset_cycles + 1;
       if ($isunknown(controls)) begin
+        smo_chk_pkg::failed();
         $error("gate: control outputs %b unknown at check cycle %0d (reset %b)", controls,
                cycles_checked, rst_n);
       end
       if (prec_seq_scale_valid && $isunknown({prec_seq_scale.slot, prec_seq_scale.prb})) begin
+        smo_chk_pkg::failed();
         $error("gate: unknown slot or PRB on a scale item");
       end
       if (prec_ldl_req_valid && $isunknown({prec_ldl_req.op, prec_ldl_req.tag})) begin
+        smo_chk_pkg::failed();
         $error("gate: unknown operation or tag on a service request");
       end
       if (prec_wr_grid_valid && $isunknown(
               {prec_wr_grid.slot, prec_wr_grid.first, prec_wr_grid.last}
           )) begin
+        smo_chk_pkg::failed();
         $error("gate: unknown slot, first or last on a grid beat");
       end
       if (prec_wr_grid_valid && prec_wr_grid.first === 1'b1 && $isunknown(
               {prec_wr_grid.addr, prec_wr_grid.len}
           )) begin
+        smo_chk_pkg::failed();
         $error("gate: unknown address or length on a first grid beat");
       end
     end

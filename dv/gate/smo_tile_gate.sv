@@ -31,6 +31,7 @@ module smo_tile
   // The netlist holds one build only
   initial begin
     if (PRECODER != `SMO_GATE_PRECODER) begin
+      smo_chk_pkg::failed();
       $error("gate: testbench build PRECODER=%0d, netlist build PRECODER=%0d", PRECODER,
              `SMO_GATE_PRECODER);
     end
@@ -93,18 +94,22 @@ module smo_tile
       cycles_checked <= cycles_checked + 1;
       if (rst_n !== 1'b1) reset_cycles <= reset_cycles + 1;
       if ($isunknown(controls)) begin
+        smo_chk_pkg::failed();
         $error("gate: control outputs %b unknown at check cycle %0d (reset %b)", controls,
                cycles_checked, rst_n);
       end
       for (int buffer = 0; buffer < 2; buffer++) begin
         if (tile_seq_chan[buffer].valid && chan_status_unknown[buffer]) begin
+          smo_chk_pkg::failed();
           $error("gate: unknown status of channel buffer %0d", buffer);
         end
       end
       if (tile_seq_iq_valid && iq_flags_unknown) begin
+        smo_chk_pkg::failed();
         $error("gate: unknown eoj, slot or last on an IQ word");
       end
       if (tile_seq_iq_valid && tile_seq_iq.eoj === 1'b0 && iq_tags_unknown) begin
+        smo_chk_pkg::failed();
         $error("gate: unknown tags on an IQ word");
       end
     end

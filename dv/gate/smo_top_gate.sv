@@ -69,6 +69,7 @@ module smo_top
   // The netlist holds one build only
   initial begin
     if (PRECODER != `SMO_GATE_PRECODER) begin
+      smo_chk_pkg::failed();
       $error("gate: testbench build PRECODER=%0d, netlist build PRECODER=%0d", PRECODER,
              `SMO_GATE_PRECODER);
     end

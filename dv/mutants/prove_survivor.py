@@ -78,7 +78,7 @@ def sources():
     for listing in ("rtl/smo_uplink.f", "rtl/macros/macros.f"):
         for line in (ROOT / listing).read_text().splitlines():
             line = line.strip()
-            if line and not line.startswith(("#", "-", "+")) and not line.endswith("_chk.sv"):
+            if line and not line.startswith(("#", "-", "+")) and not line.endswith(("_chk.sv", "_chk_pkg.sv")):
                 names.append(line)
     return names
 

@@ -201,6 +201,8 @@ module tb_top;
     env.sb.close();
     env.report_stats();
     $display("simulated %0d cycles", smo_tb_cycle);
+    if (smo_chk_pkg::failures != 0)
+      smo_tb_fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (smo_tb_fail_count == 0) begin
       $display("TEST PASSED");
       $finish;

@@ -1092,6 +1092,8 @@ module tb_smo_cmac #(
       end
     end
 
+    if (smo_chk_pkg::failures != 0)
+      fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (errors == 0 && checks > 0) begin
       $display("cmac: %0d checks", checks);
       $display("TEST PASSED");

@@ -1,4 +1,5 @@
 -f rtl/macros/macros.f
+rtl/smo_chk_pkg.sv
 rtl/smo_ram_1r1w.sv
 rtl/smo_ram_1rw.sv
 rtl/smo_rst_sync.sv

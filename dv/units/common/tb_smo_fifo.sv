@@ -176,6 +176,10 @@ module tb_smo_fifo #(
       errors++;
     end
 
+    if (smo_chk_pkg::failures != 0) begin
+      $display("ERROR: %0d checker assertions failed", smo_chk_pkg::failures);
+      errors++;
+    end
     $display("%0d words passed, %0d errors", popped, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

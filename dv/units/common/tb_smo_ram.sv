@@ -158,6 +158,10 @@ module tb_smo_ram #(
       $error("only %0d reads checked", reads_checked);
       errors++;
     end
+    if (smo_chk_pkg::failures != 0) begin
+      $display("ERROR: %0d checker assertions failed", smo_chk_pkg::failures);
+      errors++;
+    end
     $display("%0d reads checked, %0d errors", reads_checked, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

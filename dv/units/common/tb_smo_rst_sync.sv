@@ -53,6 +53,10 @@ module tb_smo_rst_sync;
       repeat ($urandom_range(3)) @(posedge clk);
     end
 
+    if (smo_chk_pkg::failures != 0) begin
+      $display("ERROR: %0d checker assertions failed", smo_chk_pkg::failures);
+      errors++;
+    end
     $display("%0d reset pulses, %0d errors", pulses, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");

@@ -496,6 +496,8 @@ module tb_smo_demap;
       $display("TEST FAILED: model produced %0d non-integer LLRs", model_errors);
     end else if (errors != 0) begin
       $display("TEST FAILED: %0d mismatches", errors);
+    end else if (smo_chk_pkg::failures != 0) begin
+      $display("TEST FAILED: %0d checker assertions failed", smo_chk_pkg::failures);
     end else if (items_checked == 0) begin
       $display("TEST FAILED: nothing checked");
     end else begin

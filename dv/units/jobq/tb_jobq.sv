@@ -1156,6 +1156,8 @@ module tb_jobq;
         entries_checked, entries_ok, cmds_checked, ssor_cmds_checked, precode_cmds_checked,
         precode_eojs_checked);
     if (entries_checked == 0 && test_name != "regs") fail("no completion entry was checked");
+    if (smo_chk_pkg::failures != 0)
+      fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

@@ -969,6 +969,8 @@ module tb_ldl #(
       fail($sformatf("PRB took %0d cycles, budget %0d", worst_cycles, PRB_BUDGET_CYCLES));
     if (PRECODER && !directed_only && (prec_cycles == 0 || prec_cycles > PRB_BUDGET_CYCLES))
       fail($sformatf("precoding PRB took %0d cycles, budget %0d", prec_cycles, PRB_BUDGET_CYCLES));
+    if (smo_chk_pkg::failures != 0)
+      fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

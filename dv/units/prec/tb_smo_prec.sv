@@ -911,6 +911,8 @@ module tb_smo_prec;
         items_sent, credit_stalls, eoj_done, eoj_late_worst, norms_checked, norm_requests,
         norm_latency_worst);
     $display("finished at cycle %0d", cycle);
+    if (smo_chk_pkg::failures != 0)
+      fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

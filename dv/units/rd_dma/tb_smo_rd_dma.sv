@@ -912,6 +912,8 @@ module tb_smo_rd_dma #(
         fail($sformatf("read stream took longer than %0d cycles", cfg_perf_limit));
       end
     end
+    if (smo_chk_pkg::failures != 0)
+      fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -1,5 +1,6 @@
 -f rtl/macros/macros.f
 rtl/smo_pkg.sv
+rtl/smo_chk_pkg.sv
 rtl/smo_cmac_pkg.sv
 rtl/smo_seq_pkg.sv
 rtl/smo_ram_1r1w.sv

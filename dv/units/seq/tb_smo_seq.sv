@@ -1827,6 +1827,8 @@ module tb_smo_seq #(
     if (mode == "random" && prec_job_pct < 100 && (shifts_negative == 0 || shifts_saturating == 0 ||
                                                      shifts_to_zero == 0))
       fail("a range of the output shift was not reached");
+    if (smo_chk_pkg::failures != 0)
+      fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (errors == 0 && checks > 0) begin
       $display("seq: %0d checks, %0d closing items, %0d cycles of end-of-job items waiting for M",
                checks, closes_seen, eoj_wait_cycles);

@@ -107,6 +107,8 @@ module tb_smo_stat_mux;
     end
     repeat (10) @(posedge clk);
     if (ssor_groups == 0 || ssor_groups == GROUPS) fail("groups from one source only");
+    if (smo_chk_pkg::failures != 0)
+      fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (errors == 0 && checks > 0) begin
       $display("stat_mux: %0d statistics in %0d groups, %0d from smo_ssor", checks, GROUPS,
                ssor_groups);

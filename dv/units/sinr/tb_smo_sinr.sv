@@ -624,6 +624,8 @@ module tb_smo_sinr;
         jobs_done, jobs_dropped, beats_checked, records_checked, zero_records, srv_requests);
     $display("EVM input stalls %0d; worst cycles from end-of-job item to done item %0d",
              evm_stalls, report_cycles_worst);
+    if (smo_chk_pkg::failures != 0)
+      fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;

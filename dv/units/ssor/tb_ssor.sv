@@ -726,6 +726,8 @@ module tb_ssor;
         );
       $display("array idle cycles: %0d in add steps, %0d during a scalar run, %0d otherwise",
                idle_add, idle_scalar, idle_wait);
+      if (smo_chk_pkg::failures != 0)
+        fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
       if (errors == 0) $display("TEST PASSED");
       else $display("TEST FAILED: %0d errors", errors);
       $finish;

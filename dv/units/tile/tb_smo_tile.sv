@@ -706,6 +706,8 @@ module tb_smo_tile #(
     if (cfg_gap_check != 0 && lsym_gaps != 0)
       fail($sformatf("%0d gaps inside runs of layer-symbol tiles", lsym_gaps));
     $display("finished at cycle %0d", cycle);
+    if (smo_chk_pkg::failures != 0)
+      fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -1307,6 +1307,8 @@ module tb_smo_wr_dma
       run_random(24, 5, 1);
     end
 
+    if (smo_chk_pkg::failures != 0)
+      fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (errors != 0) begin
       $display("TEST FAILED: %0d mismatches", errors);
     end else if (written.size() == 0) begin

@@ -1,4 +1,5 @@
 rtl/smo_pkg.sv
+rtl/smo_chk_pkg.sv
 rtl/smo_wr_dma_pkg.sv
 -f rtl/macros/macros.f
 rtl/smo_ram_1r1w.sv
