@@ -26,6 +26,7 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "class", "test"]
 PROOF_COLUMNS = ["id", "proof", "reason"]
 LINT_LIST = "rtl/smo_uplink.f"
 RESULT_LINE = re.compile(r"^(PASS\*?|FAIL|KNOWN-FAIL)\s+(\S+)\s+[\d.]+ s(.*)$")
+FAILED_VERDICT = re.compile(r"^\s*TEST FAILED", re.MULTILINE)
 
 sys.path.insert(0, str(ROOT / "dv"))
 import run_tests  # noqa: E402
@@ -155,12 +156,17 @@ def failing_logs(copy, results):
 
 
 def checker_kill(copy, results, expect):
-    """A checker row is killed only when a failing test's log holds the text of its check."""
+    """A checker row is killed only when a failing test's log holds the text of its check and the testbench's own
+    TEST FAILED verdict. The runner fails a test on the check's error line alone, so the verdict line shows that
+    the testbench took the check into account."""
     for verdict, name, _ in results:
         log = copy / "build" / "tests" / f"{name}.log"
-        if verdict == "FAIL" and log.exists() and expect in log.read_text(errors="replace"):
-            return "killed", f"{name}: log holds '{expect}'"
-    return "survived", f"no failing test reports '{expect}'"
+        if verdict != "FAIL" or not log.exists():
+            continue
+        text = log.read_text(errors="replace")
+        if expect in text and FAILED_VERDICT.search(text):
+            return "killed", f"{name}: log holds '{expect}' and TEST FAILED"
+    return "survived", f"no failing test reports '{expect}' with a TEST FAILED verdict"
 
 
 def run_mutant(row, baseline, jobs, expect=None):

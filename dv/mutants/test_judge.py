@@ -119,6 +119,25 @@ def main():
         print(f"FAIL runner closing lines: {run.stdout.splitlines()[-2:]}, exit code {run.returncode}")
     expect("runner's lines of that run", [(v, n, r) for n, (v, r) in results.items()], {}, "not-run")
 
+    # A checker row needs its check's text and the testbench's TEST FAILED in one failing log
+    check = "smo_seq: array busy flag does not match the array operation"
+    with tempfile.TemporaryDirectory() as name:
+        copy = Path(name)
+        (copy / "build" / "tests").mkdir(parents=True)
+        cases = [("check and TEST FAILED", f"ERROR: {check}\nTEST FAILED: 1 errors in 9 checks\n", "FAIL", "killed"),
+                 ("check beside TEST PASSED", f"ERROR: {check}\nTEST PASSED\n", "FAIL", "survived"),
+                 ("TEST FAILED without the check", "ERROR: wrong value\nTEST FAILED: 1 errors\n", "FAIL",
+                  "survived"),
+                 ("check in a passing test", f"ERROR: {check}\nTEST FAILED\n", "PASS", "survived")]
+        for title, text, verdict, wanted in cases:
+            (copy / "build" / "tests" / "t.log").write_text(text)
+            got, reason = run_mutants.checker_kill(copy, [(verdict, "t", "")], check)
+            if got == wanted:
+                print(f"ok   checker row, {title}: {got}")
+            else:
+                failures += 1
+                print(f"FAIL checker row, {title}: {got} ({reason[:80]}), expected {wanted}")
+
     print("TEST PASSED" if failures == 0 else f"TEST FAILED: {failures} runs judged wrongly")
     return 1 if failures else 0
 
