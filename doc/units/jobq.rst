@@ -238,26 +238,28 @@ Synthesis
 ---------
 
 ``make synth UNIT=smo_jobq`` (uplink file list) and ``make synth UNIT=smo_jobq BUILD=precoder`` (ASAP7 slow
-corner, 480 MHz) give these figures.
+corner, 480 MHz) give these figures, on the RTL of release 1.0.1 with its RELEASE_PATCH field.
 
 =========================  =====================================  =====================================
 Figure                     uplink build                           precoder build
 =========================  =====================================  =====================================
-cells                      61,432                                 62,470
+cells                      61,413                                 62,360
 registers                  13,076                                 13,250
-worst slack, ideal clocks  -20 ps                                 +44 ps
-worst slack, layout est.   +80 ps                                 +65 ps
+area                       10,222 um2                             10,342 um2
+worst slack, ideal clocks  -20 ps                                 -40 ps
+worst slack, layout est.   +98 ps                                 +47 ps
 SRAM macros                2 fakeregfile_64x64, 8,192 bits        2 fakeregfile_64x64, 8,192 bits
 real multipliers           0                                      0
 =========================  =====================================  =====================================
 
 In both builds the worst path with ideal clocks starts at the input ``seq_jobq_array_busy``, which the unit's
 constraints give 30% of the period as input delay, and ends in bit 31 of the PERF_ARRAY counter. It misses by 20 ps
-in the uplink build and meets by 44 ps in the precoder build, so the mapping of that counter differs between the
-runs. At the top level the input comes from a register in smo_seq. Two paths that missed in earlier runs were
+in the uplink build and by 40 ps in the precoder build. Before the release field was added the precoder build met
+it by 44 ps, so the mapping of that counter moves from run to run. After layout both builds meet setup at the slow
+corner with margin (``make pnr UNIT=smo_jobq``, ``make pnr UNIT=smo_jobq BUILD=precoder``). At the top level the input comes from a register in smo_seq. Two paths that missed in earlier runs were
 shortened: the completion entry's cycle count is now a per-slot counter instead of a subtract and add behind the
 slot select (it was at -50 ps in the uplink build), and the compare that finds the UE lanes in use moved one cycle
-ahead of the UE checks (-51 ps in the precoder build). The precoding logic adds 1,038 cells and 174 registers, most of
+ahead of the UE checks (-51 ps in the precoder build). The precoding logic adds 947 cells and 174 registers, most of
 them the precoding fields of the ldl configuration register (100 bits) and alpha and the output shift of both
 descriptor slots (72 bits).
 
