@@ -124,7 +124,9 @@ Checker rows
 A row of class ``checker`` shows that a checker assertion fires. It is written by hand rather than drawn, and it
 changes either the stimulus of a testbench or one line of a copy of the RTL. ``dv/mutants/checker_rows.tsv``
 gives for each such row a text that the log of a failing test must hold, so the row is killed only by the check it
-names and not by any other failure of the test.
+names and not by any other failure of the test. The same log must also hold the testbench's own ``TEST FAILED``
+line. The test runner fails a test on the check's error line alone, so the verdict line shows that the testbench
+counted the check (see ``dv/tests/README.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -142,6 +144,9 @@ names and not by any other failure of the test.
    * - m41
      - smo_tb_axi_chk ``a_aw_page`` (bursts across 4 KiB)
      - smo_wr_dma_out writes an LLR run that crosses 4 KiB as one burst
+   * - m63
+     - smo_seq_chk ``a_array_busy``
+     - smo_seq_issue sets ``seq_jobq_array_busy`` on ``MARK`` operations too
 
 Running
 -------
@@ -217,6 +222,12 @@ case in which rows peak in the imaginary part of the last used column, the part 
 killed on the first PRB of eight layers, where it reads a layer flag out of range and sends unknown values. With
 the new case, ``python3 dv/mutants/run_mutants.py -j 1 m57 m25 m55 m58 m56`` killed m25, m55, m57 and m58 with
 ``ldl_seed1`` and m56 survived.
+
+Once a checker row also needed the ``TEST FAILED`` line, the checker rows m39 to m41 and the new row m63 were run
+with ``python3 dv/mutants/run_mutants.py -j 2 m39 m40 m41 m63``, through the environment that ``make mutants``
+sets, and all four were killed. The fault of m63 is seen by ``a_array_busy`` alone. On the commit before the
+checkers counted their failures, the same fault in a scratch copy left ``seq_random_rowan`` printing
+``TEST PASSED`` beside eight failures of that assertion, and only the runner failed the test.
 
 Every survivor, m14, m20, m42, m51, m53 and m56, is proved equivalent with eqy, and none is waived. The proofs and
 their controls are described in :doc:`formal`, and ``make formal`` runs them. They were not run together with a
@@ -538,3 +549,8 @@ The reason below is the first failing check the run printed.
      - data
      - killed
      - ``ssor_directed_birch``, ``a_sum_fits``
+   * - m63
+     - seq
+     - checker
+     - killed
+     - ``seq_random_rowan``, ``a_array_busy`` and the testbench's ``TEST FAILED``

@@ -165,8 +165,8 @@ def checker_kill(copy, results, expect):
             continue
         text = log.read_text(errors="replace")
         if expect in text and FAILED_VERDICT.search(text):
-            return "killed", f"{name}: log holds '{expect}' and TEST FAILED"
-    return "survived", f"no failing test reports '{expect}' with a TEST FAILED verdict"
+            return "killed", f"{name}: log holds '{expect}' and a failed verdict"
+    return "survived", f"no failing test reports '{expect}' with a failed verdict"
 
 
 def run_mutant(row, baseline, jobs, expect=None):

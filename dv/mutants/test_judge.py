@@ -119,14 +119,15 @@ def main():
         print(f"FAIL runner closing lines: {run.stdout.splitlines()[-2:]}, exit code {run.returncode}")
     expect("runner's lines of that run", [(v, n, r) for n, (v, r) in results.items()], {}, "not-run")
 
-    # A checker row needs its check's text and the testbench's TEST FAILED in one failing log
+    # A checker row needs its check's text and the testbench's failed verdict in one failing log. The titles
+    # avoid the verdict words, which the runner reads in this test's own log.
     check = "smo_seq: array busy flag does not match the array operation"
     with tempfile.TemporaryDirectory() as name:
         copy = Path(name)
         (copy / "build" / "tests").mkdir(parents=True)
-        cases = [("check and TEST FAILED", f"ERROR: {check}\nTEST FAILED: 1 errors in 9 checks\n", "FAIL", "killed"),
-                 ("check beside TEST PASSED", f"ERROR: {check}\nTEST PASSED\n", "FAIL", "survived"),
-                 ("TEST FAILED without the check", "ERROR: wrong value\nTEST FAILED: 1 errors\n", "FAIL",
+        cases = [("check and a failed verdict", f"ERROR: {check}\nTEST FAILED: 1 errors in 9 checks\n", "FAIL", "killed"),
+                 ("check beside a passing verdict", f"ERROR: {check}\nTEST PASSED\n", "FAIL", "survived"),
+                 ("failed verdict without the check", "ERROR: wrong value\nTEST FAILED: 1 errors\n", "FAIL",
                   "survived"),
                  ("check in a passing test", f"ERROR: {check}\nTEST FAILED\n", "PASS", "survived")]
         for title, text, verdict, wanted in cases:
