@@ -269,8 +269,8 @@ accumulators and the Gram shift chain are one resource, and two kinds of pass us
 
 A Gram pass whose PRB drops before its readout has no readout shifts. The front abandons the PRB at its
 readout state (see "Errors"), so that Gram pass ends with its last ``GRAM`` operation, and smo_ssor may open a
-pass from the next cycle on. Nothing reads those Gram sums, and the first product of the next pass restarts
-every accumulator.
+pass once the front has left that state. Nothing reads those Gram sums, and the first product of the next pass
+restarts every accumulator.
 
 smo_ssor offers one operation at a time on ``ssor_seq_op``, and a granted operation goes onto ``seq_cmac_op``
 in the cycle of its grant. The operations of the engine and the apply are chosen at the select stage and reach the
