@@ -16,7 +16,7 @@ import ssor_fixed  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 MODEL_DIR = ROOT / "dv" / "model"
-MODEL_SOURCES = ["smo_mem.c", "smo_arith.c", "smo_model.c", "smo_ssor_model.c"]
+MODEL_SOURCES = ["smo_mem.c", "smo_arith.c", "smo_model.c", "smo_ssor_model.c", "smo_tp_model.c"]
 PORTS = 32
 LAYERS = 8
 INT16_MAX = 32767

@@ -22,7 +22,9 @@ import ssor_fixed  # noqa: E402
 ROOT = Path(__file__).resolve().parent.parent.parent
 MODEL_DIR = ROOT / "dv" / "model"
 CASE_DIR = ROOT / "dv" / "tests" / "cases"
-MODEL_SOURCES = ["smo_mem.c", "smo_arith.c", "smo_model.c", "smo_ssor_model.c", "smo_prec_model.c"]
+MODEL_SOURCES = [
+    "smo_mem.c", "smo_arith.c", "smo_model.c", "smo_ssor_model.c", "smo_tp_model.c", "smo_prec_model.c"
+]
 STATUS_NAMES = ["OK", "DESC_ERROR", "FETCH_ERROR", "READ_ERROR", "WRITE_ERROR", "UNSUPPORTED"]
 
 PORTS = 32

@@ -19,7 +19,7 @@ import weight_checks  # noqa: E402
 
 ROOT = case_image.ROOT
 MODEL_DIR = ROOT / "dv" / "model"
-MODEL_SOURCES = ["smo_mem.c", "smo_arith.c", "smo_model.c", "smo_ssor_model.c"]
+MODEL_SOURCES = ["smo_mem.c", "smo_arith.c", "smo_model.c", "smo_ssor_model.c", "smo_tp_model.c"]
 STATUS_NAMES = ["OK", "DESC_ERROR", "FETCH_ERROR", "READ_ERROR", "WRITE_ERROR", "UNSUPPORTED"]
 
 

@@ -297,7 +297,8 @@ void smo_m_rows(int layers, const float m[SMO_LAYERS][SMO_LAYERS][2], const int 
 
 /* Modulation constants: d_Q, c_Q = 4 d_Q, e_Q = 2 d_Q and dd_Q, the value nearest d_Q^2 */
 
-static int qm_index(int qm) { return qm == 2 ? 0 : qm == 4 ? 1 : qm == 6 ? 2 : 3; }
+/* pi/2-BPSK (code 1) takes the QPSK constants */
+static int qm_index(int qm) { return qm <= 2 ? 0 : qm == 4 ? 1 : qm == 6 ? 2 : 3; }
 
 static const uint32_t d_q_bits[4] = {0x3F3504F3u, 0x3EA1E89Bu, 0x3E1E01B3u, 0x3D9D130Eu};
 static const uint32_t c_q_bits[4] = {0x403504F3u, 0x3FA1E89Bu, 0x3F1E01B3u, 0x3E9D130Eu};
@@ -306,10 +307,19 @@ static const uint32_t dd_q_bits[4] = {0x3F000000u, 0x3DCCCCCDu, 0x3CC30C31u, 0x3
 
 float smo_half_spacing(int qm) { return bits_float(d_q_bits[qm_index(qm)]); }
 
+float smo_llr_constant(int qm) { return bits_float(c_q_bits[qm_index(qm)]); }
+
+float smo_beta_constant(int qm) { return bits_float(e_q_bits[qm_index(qm)]); }
+
 /* Factorization, scalars and the scaled inverse of one PRB */
 
 void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *col_shift, const int *qm,
                  uint16_t llr_scale, smo_ldl_out_t *out) {
+  smo_ldl_prb_tp(layers, gram, e, col_shift, qm, llr_scale, 0, out);
+}
+
+void smo_ldl_prb_tp(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *col_shift, const int *qm,
+                    uint16_t llr_scale, uint32_t tp_rows, smo_ldl_out_t *out) {
   cfloat_t s[SMO_LAYERS][SMO_LAYERS];
   cfloat_t neg[SMO_LAYERS][SMO_LAYERS];
   cfloat_t z[SMO_LAYERS][SMO_LAYERS];
@@ -402,6 +412,7 @@ void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, con
     out->sinr[i] = fmul(u, ra);
     kq = out->erased[i] ? 0.0f : fmul(bits_float(c_q_bits[q]), llr_s);
     out->lambda[i] = fmul(kq, ra);
+    if ((tp_rows >> i) & 1) out->lambda[i] = out->erased[i] ? 0.0f : bits_float(SMO_TP_T1_BITS);
     product = fmul(fmul(out->lambda[i], u), bits_float(e_q_bits[q]));
     rounded = floor((double)product + 0.5);
     out->beta[i] = rounded > 262143.0 ? 262143u : (uint32_t)rounded;

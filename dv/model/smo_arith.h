@@ -26,6 +26,9 @@ typedef struct {
 /* The floor sits this many powers of four below the median port */
 #define SMO_NOISE_FLOOR_STEPS 3
 
+/* Phase-1 scale of a transform-precoded row, 2^13 */
+#define SMO_TP_T1_BITS 0x46000000u
+
 /* Factorization result of one PRB */
 typedef struct {
   int layers;
@@ -56,6 +59,8 @@ float smo_recip(float m);
 float smo_rsqrt(float f);
 float smo_table_entry(int which, int index);
 float smo_half_spacing(int qm);
+float smo_llr_constant(int qm);
+float smo_beta_constant(int qm);
 float smo_fadd(float a, float b);
 void smo_range_error(const char *what, long value);
 unsigned long smo_range_error_count(void);
@@ -66,6 +71,8 @@ void smo_m_rows(int layers, const float m[SMO_LAYERS][SMO_LAYERS][2], const int 
 
 void smo_ldl_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *col_shift, const int *qm,
                  uint16_t llr_scale, smo_ldl_out_t *out);
+void smo_ldl_prb_tp(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *col_shift, const int *qm,
+                    uint16_t llr_scale, uint32_t tp_rows, smo_ldl_out_t *out);
 void smo_weights_prb(const smo_ldl_out_t *ldl, const smo_whiten_t *whiten, int16_t hw[SMO_PORTS][SMO_LAYERS][2],
                      const int *col_shift, smo_weights_t *out);
 

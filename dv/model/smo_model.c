@@ -7,6 +7,7 @@
 #include "smo_model.h"
 #include "smo_ssor_model.h"
 #include "smo_prec_model.h"
+#include "smo_tp_model.h"
 
 #define ADDR_MASK 0xFFFFFFFFFFFFull
 #define BASE_MASK 0xFFFFFFFFFFC0ull
@@ -39,8 +40,15 @@ enum {
   RULE_OMEGA = 14,
   RULE_SWEEPS = 15,
   RULE_NO_SYMBOL = 16,
-  RULE_JOB_TYPE = 17
+  RULE_JOB_TYPE = 17,
+  RULE_TP_LAYERS = 21,
+  RULE_BPSK_WITHOUT_TP = 22,
+  RULE_TP_SIZE = 23,
+  RULE_TP_SCRATCH = 24,
+  RULE_TP_RUN = 25
 };
+
+enum { JOB_TP = 2 };
 
 typedef struct {
   uint64_t iq_base;
@@ -59,6 +67,8 @@ typedef struct {
   int sweeps;
   int omega;
   uint16_t llr_scale;
+  uint64_t scratch_base;
+  uint32_t scratch_size;
 } desc_t;
 
 typedef struct {
@@ -72,6 +82,7 @@ typedef struct {
   uint64_t llr_base;
   int prb_total;
   int n_layers;
+  int tp;
   int qm[8];
 } ue_t;
 
@@ -98,7 +109,7 @@ typedef struct {
   uint32_t llr_bytes;
   uint32_t report_count;
   int n_ranges;
-  range_t ranges[MAX_UES + 1];
+  range_t ranges[2 * MAX_UES + 1];
   int n_prbs;
   prb_stat_t *prbs;
 } job_t;
@@ -110,10 +121,16 @@ typedef struct {
   uint64_t err_sum;
   uint32_t re_count;
   int qm;
+  int tp;
+  float tp_sinr;
 } record_acc_t;
 
 /* Precoding jobs of the precoder build go to smo_prec_model.c once it is installed */
 smo_prec_hook_t smo_prec_hook;
+
+/* Release 1.0.1 behaviour unless the testbench asks for a later release; only 1.1 on runs job type 2 */
+static int release_major = 1;
+static int release_minor = 0;
 
 static job_t **jobs;
 static int job_count;
@@ -159,15 +176,20 @@ static void parse_desc(const uint8_t *b, desc_t *d) {
   d->sweeps = (b[0x3C] >> 4) & 7;
   d->omega = b[0x3D];
   d->llr_scale = get16(b + 0x3E);
+  d->scratch_base = 0;
+  d->scratch_size = 0;
 }
 
-static void parse_ue(const uint8_t *b, ue_t *u) {
+static int tp_release(void) { return release_major > 1 || (release_major == 1 && release_minor >= 1); }
+
+static void parse_ue(const uint8_t *b, int tp_job, ue_t *u) {
   uint32_t qm = get32(b + 0xC);
   int v;
 
   u->llr_base = get64(b) & BASE_MASK;
   u->prb_total = get16(b + 8);
   u->n_layers = b[0xA];
+  u->tp = tp_job ? b[0xB] & 1 : 0;
   for (v = 0; v < 8; v++) u->qm[v] = (qm >> (4 * v)) & 0xF;
 }
 
@@ -190,12 +212,25 @@ static uint32_t check_desc(const desc_t *d) {
   if (d->ssor && d->omega == 0) mask |= 1u << RULE_OMEGA;
   if (d->ssor && (d->sweeps == 0 || d->sweeps > 4)) mask |= 1u << RULE_SWEEPS;
   if (d->symbol_mask == 0) mask |= 1u << RULE_NO_SYMBOL;
-  if (d->job_type >= 2) mask |= 1u << RULE_JOB_TYPE;
+  if (d->job_type == 3 || (d->job_type == JOB_TP && !tp_release())) mask |= 1u << RULE_JOB_TYPE;
   return mask;
 }
 
-static uint32_t check_ues(const ue_t *ues, int n_ues) {
+static int data_symbol_count(const desc_t *d) {
+  int l, count = 0;
+
+  for (l = 0; l < SYMBOLS; l++) count += (d->symbol_mask >> l) & 1;
+  return count;
+}
+
+/* Bytes of a TP UE's scratch area, 0 for a size without a plan */
+static uint64_t tp_area_bytes(const desc_t *d, const ue_t *u) {
+  return 2 * (uint64_t)data_symbol_count(d) * (uint64_t)smo_tp_symbol_bytes(u->prb_total);
+}
+
+static uint32_t check_ues(const desc_t *d, const ue_t *ues, int n_ues) {
   uint32_t mask = 0;
+  uint64_t scratch_end = 0;
   int total = 0;
   int u, v;
 
@@ -203,17 +238,33 @@ static uint32_t check_ues(const ue_t *ues, int n_ues) {
     if (ues[u].n_layers == 0 || ues[u].n_layers > 8) mask |= 1u << RULE_UE_LAYERS;
     for (v = 0; v < ues[u].n_layers && v < 8; v++) {
       int qm = ues[u].qm[v];
+      if (qm == 1 && d->job_type == JOB_TP && !ues[u].tp) {
+        mask |= 1u << RULE_BPSK_WITHOUT_TP;
+        continue;
+      }
+      if (qm == 1 && ues[u].tp && v == 0) continue;
       if (qm != 2 && qm != 4 && qm != 6 && qm != 8) mask |= 1u << RULE_MODULATION;
     }
     total += ues[u].n_layers;
+    if (!ues[u].tp) continue;
+    if (ues[u].n_layers != 1) mask |= 1u << RULE_TP_LAYERS;
+    if (!smo_tp_size(ues[u].prb_total)) {
+      mask |= 1u << RULE_TP_SIZE;
+      continue;
+    }
+    scratch_end += tp_area_bytes(d, &ues[u]);
+    if (scratch_end > d->scratch_size) mask |= 1u << RULE_TP_SCRATCH;
   }
   if (total > MAX_UE_LAYERS) mask |= 1u << RULE_TOTAL_LAYERS;
   return mask;
 }
 
 static uint32_t check_groups(const group_t *groups, int n_groups, const ue_t *ues, int n_ues) {
+  int run_end[MAX_UES];
   uint32_t mask = 0;
   int g, i, k;
+
+  for (i = 0; i < MAX_UES; i++) run_end[i] = -1;
 
   for (g = 0; g < n_groups; g++) {
     const group_t *gr = &groups[g];
@@ -232,6 +283,9 @@ static uint32_t check_groups(const group_t *groups, int n_groups, const ue_t *ue
       for (k = 0; k < i; k++)
         if (gr->ue[k] == gr->ue[i]) mask |= 1u << RULE_UE_REPEATED;
       layers += ues[gr->ue[i]].n_layers;
+      if (!ues[gr->ue[i]].tp) continue;
+      if (run_end[gr->ue[i]] >= 0 && gr->first_prb != run_end[gr->ue[i]]) mask |= 1u << RULE_TP_RUN;
+      run_end[gr->ue[i]] = gr->first_prb + gr->prb_count;
     }
     if (layers > 8) mask |= 1u << RULE_GROUP_LAYERS;
   }
@@ -256,7 +310,17 @@ typedef struct {
   int qm;
   int record;
   int byte_offset;
+  int tp;
 } layer_ctx_t;
+
+/* Phase-1 words and per-PRB statistics of a TP UE */
+typedef struct {
+  int16_t *words;
+  float a[SMO_TP_MAX_PRB];
+  float g[SMO_TP_MAX_PRB];
+  float v[SMO_TP_MAX_PRB];
+  int erased[SMO_TP_MAX_PRB];
+} tp_ue_t;
 
 static void load_channel(const desc_t *d, int prb, int layers, int16_t h[SMO_PORTS][SMO_LAYERS][2], int *eh) {
   uint8_t raw[1024];
@@ -296,6 +360,62 @@ static int32_t shift_out(int64_t acc, int s) {
   return (int32_t)smo_sat(acc * ((int64_t)1 << -s), 18);
 }
 
+/* Scratch bytes of a TP UE: the phase-1 words and, when M2 > 1, the first pass's output */
+static void place_scratch(range_t *r, int prbs, int n_symbols, int64_t symbol_bytes, const int16_t *values,
+                          int symbol, int second_half) {
+  int k, part;
+
+  for (k = 0; k < 12 * prbs; k++) {
+    uint64_t at = (uint64_t)(second_half * n_symbols + symbol) * (uint64_t)symbol_bytes +
+                  (uint64_t)smo_tp_sample_offset(prbs, k);
+    for (part = 0; part < 2; part++) {
+      uint16_t word = (uint16_t)values[2 * k + part];
+      r->bytes[at + 2 * part] = (uint8_t)word;
+      r->bytes[at + 2 * part + 1] = (uint8_t)(word >> 8);
+      r->written[at + 2 * part] = 1;
+      r->written[at + 2 * part + 1] = 1;
+    }
+  }
+}
+
+/* Phase 2 of one TP UE: scalars, both IDFT passes of every data symbol, LLRs and EVM */
+static void run_phase2(job_t *job, const desc_t *d, const ue_t *ue, int ue_index, tp_ue_t *tp, record_acc_t *acc,
+                       range_t *scratch, int n_symbols) {
+  const smo_tp_size_t *size = smo_tp_size(ue->prb_total);
+  int m = 12 * ue->prb_total;
+  int qm = ue->qm[0];
+  int64_t symbol_bytes = smo_tp_symbol_bytes(ue->prb_total);
+  int32_t *x = (int32_t *)calloc((size_t)2 * m, sizeof(int32_t));
+  int16_t *w = (int16_t *)calloc((size_t)2 * m, sizeof(int16_t));
+  smo_tp_scalars_t scalars;
+  int l, n, b;
+
+  if (d->ssor)
+    smo_tp_scalars_ssor(ue->prb_total, tp->g, tp->v, tp->erased, qm, d->llr_scale, &scalars);
+  else
+    smo_tp_scalars_exact(ue->prb_total, tp->a, tp->erased, qm, d->llr_scale, &scalars);
+  acc->tp_sinr = scalars.sinr;
+
+  for (l = 0; l < n_symbols; l++) {
+    const int16_t *q = tp->words + (size_t)2 * m * l;
+    place_scratch(scratch, ue->prb_total, n_symbols, symbol_bytes, q, l, 0);
+    if (!smo_tp_idft(ue->prb_total, scalars.x0, scalars.el, q, x, w))
+      smo_range_error("no IDFT plan for the TP size", ue->prb_total);
+    if (size->m2 > 1) place_scratch(scratch, ue->prb_total, n_symbols, symbol_bytes, w, l, 1);
+    for (n = 0; n < m; n++) {
+      int8_t llr[8];
+      int sample, count = smo_tp_demap(qm, scalars.beta, n, x[2 * n], x[2 * n + 1], llr, &sample);
+      uint8_t *out = job->ranges[ue_index].bytes + ((uint64_t)l * m + n) * (uint64_t)count;
+      for (b = 0; b < count; b++) out[b] = (uint8_t)llr[b];
+      if (sample < 0) continue;
+      acc->err_sum += (uint64_t)sample;
+      acc->re_count++;
+    }
+  }
+  free(x);
+  free(w);
+}
+
 static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, const ue_t *ues) {
   uint32_t noise[SMO_PORTS];
   uint8_t raw[128];
@@ -304,6 +424,7 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
   int record_start[MAX_UES];
   int ue_bytes[MAX_UES];
   int ue_prbs_done[MAX_UES];
+  tp_ue_t *tp[MAX_UES];
   int data_symbols[SYMBOLS];
   int n_symbols = 0;
   int total_prbs = 0;
@@ -335,6 +456,12 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
     r->bytes = (uint8_t *)calloc(r->size ? r->size : 1, 1);
     job->llr_bytes += (uint32_t)r->size;
     ue_prbs_done[u] = 0;
+    tp[u] = NULL;
+    if (ues[u].tp) {
+      tp[u] = (tp_ue_t *)calloc(1, sizeof(tp_ue_t));
+      tp[u]->words = (int16_t *)calloc((size_t)n_symbols * 24 * ues[u].prb_total, sizeof(int16_t));
+      acc[record_start[u]].tp = 1;
+    }
   }
 
   for (g = 0; g < d->n_groups; g++) total_prbs += groups[g].prb_count;
@@ -345,6 +472,7 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
     const group_t *gr = &groups[g];
     layer_ctx_t layer[SMO_LAYERS];
     int qm[SMO_LAYERS];
+    uint32_t tp_rows = 0;
     int layers = 0;
     int prb, i, s;
 
@@ -356,8 +484,10 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
         layer[layers].qm = ues[u].qm[v];
         layer[layers].record = record_start[u] + v;
         layer[layers].byte_offset = offset;
+        layer[layers].tp = ues[u].tp;
         qm[layers] = ues[u].qm[v];
         offset += ues[u].qm[v];
+        if (ues[u].tp) tp_rows |= 1u << layers;
         layers++;
       }
     }
@@ -370,6 +500,7 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
       smo_weights_t weights;
       int col_shift[SMO_LAYERS];
       prb_stat_t *stat = &job->prbs[seq];
+      float noise_stat[SMO_LAYERS];
       int eh, j, sym;
 
       /* Channel, whitening and Gram */
@@ -398,15 +529,24 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
 
       /* Factorization or SSOR inverse, and per-layer statistics */
       if (d->ssor)
-        smo_ssor_prb(layers, gram, eh + whiten.kmin, col_shift, qm, d->llr_scale, d->sweeps, d->omega, &ldl);
+        smo_ssor_prb_tp(layers, gram, eh + whiten.kmin, col_shift, qm, d->llr_scale, d->sweeps, d->omega, tp_rows,
+                        noise_stat, &ldl);
       else
-        smo_ldl_prb(layers, gram, eh + whiten.kmin, col_shift, qm, d->llr_scale, &ldl);
+        smo_ldl_prb_tp(layers, gram, eh + whiten.kmin, col_shift, qm, d->llr_scale, tp_rows, &ldl);
       stat->layers = layers;
       for (i = 0; i < layers; i++) {
         stat->erased[i] = (uint8_t)ldl.erased[i];
         stat->sinr_bits[i] = ldl.erased[i] ? 0 : float_bits(ldl.sinr[i]);
         stat->beta[i] = ldl.beta[i];
-        if (!ldl.erased[i]) {
+        if (layer[i].tp) {
+          tp_ue_t *t = tp[layer[i].ue];
+          int at = ue_prbs_done[layer[i].ue];
+          t->erased[at] = ldl.erased[i];
+          t->a[at] = ldl.a[i];
+          t->g[at] = ldl.erased[i] ? 0.0f : ldl.gain[i];
+          t->v[at] = d->ssor && !ldl.erased[i] ? noise_stat[i] : 0.0f;
+          if (!ldl.erased[i]) acc[layer[i].record].prb_count++;
+        } else if (!ldl.erased[i]) {
           record_acc_t *a = &acc[layer[i].record];
           a->sinr_sum = smo_fadd(a->sinr_sum, ldl.sinr[i]);
           a->prb_count++;
@@ -452,6 +592,15 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
             xre = shift_out(are, shift);
             xim = shift_out(aim, shift);
 
+            /* A TP layer stores its estimate for phase 2 and is demapped there */
+            if (lc->tp) {
+              int16_t *word = tp[lc->ue]->words +
+                              2 * ((size_t)sym * 12 * ues[lc->ue].prb_total + 12 * (size_t)ue_prbs_done[lc->ue] + k);
+              word[0] = ldl.erased[i] ? 0 : (int16_t)smo_sat(xre, 16);
+              word[1] = ldl.erased[i] ? 0 : (int16_t)smo_sat(xim, 16);
+              continue;
+            }
+
             half = smo_llr_axis(lc->qm, ldl.beta[i], xre, llr_re);
             smo_llr_axis(lc->qm, ldl.beta[i], xim, llr_im);
             pos = ((uint64_t)sym * 12 * ues[lc->ue].prb_total + 12 * (uint64_t)ue_prbs_done[lc->ue] + k) *
@@ -476,6 +625,24 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
     }
   }
 
+  /* Phase 2, one TP UE at a time in UE order */
+  {
+    uint64_t scratch_offset = 0;
+    for (u = 0; u < d->n_ues; u++) {
+      range_t *r;
+      if (!tp[u]) continue;
+      r = &job->ranges[job->n_ranges++];
+      r->base = (d->scratch_base + scratch_offset) & ADDR_MASK;
+      r->size = tp_area_bytes(d, &ues[u]);
+      r->bytes = (uint8_t *)calloc(r->size, 1);
+      r->written = (uint8_t *)calloc(r->size, 1);
+      scratch_offset += r->size;
+      run_phase2(job, d, &ues[u], u, tp[u], &acc[record_start[u]], r, n_symbols);
+      free(tp[u]->words);
+      free(tp[u]);
+    }
+  }
+
   /* Report records */
   {
     range_t *r = &job->ranges[job->n_ranges++];
@@ -484,7 +651,8 @@ static void run_datapath(job_t *job, const desc_t *d, const group_t *groups, con
     r->size = 16ull * job->report_count;
     r->bytes = (uint8_t *)calloc(r->size ? r->size : 1, 1);
     for (i = 0; i < job->report_count; i++) {
-      put32(r->bytes + 16 * i, float_bits(smo_report_sinr(acc[i].sinr_sum, acc[i].prb_count)));
+      float sinr = acc[i].tp ? acc[i].tp_sinr : smo_report_sinr(acc[i].sinr_sum, acc[i].prb_count);
+      put32(r->bytes + 16 * i, float_bits(sinr));
       put32(r->bytes + 16 * i + 4, float_bits(smo_report_mse(acc[i].err_sum, acc[i].re_count, acc[i].qm)));
       put32(r->bytes + 16 * i + 8, acc[i].re_count);
       put32(r->bytes + 16 * i + 12, acc[i].prb_count);
@@ -528,9 +696,14 @@ static void run_job(job_t *job, uint64_t desc_addr, int precoder_build) {
     return;
   }
   if (!mask) {
-    smo_mem_read(d.ue_base, raw, (size_t)d.n_ues * 16);
-    for (i = 0; i < d.n_ues; i++) parse_ue(raw + 16 * i, &ues[i]);
-    mask = check_ues(ues, d.n_ues);
+    int tp_job = d.job_type == JOB_TP;
+    smo_mem_read(d.ue_base, raw, (size_t)(d.n_ues + tp_job) * 16);
+    for (i = 0; i < d.n_ues; i++) parse_ue(raw + 16 * i, tp_job, &ues[i]);
+    if (tp_job) {
+      d.scratch_base = get64(raw + 16 * d.n_ues) & BASE_MASK;
+      d.scratch_size = get32(raw + 16 * d.n_ues + 8);
+    }
+    mask = check_ues(&d, ues, d.n_ues);
   }
   if (!mask) {
     smo_mem_read(d.group_base, raw, (size_t)d.n_groups * 16);
@@ -643,6 +816,11 @@ int smo_model_weight(int handle, int seq_prb, int layer, int port, int *re, int 
   *re = job->prbs[seq_prb].weight[layer][port][0];
   *im = job->prbs[seq_prb].weight[layer][port][1];
   return 1;
+}
+
+void smo_model_set_release(int major, int minor) {
+  release_major = major;
+  release_minor = minor;
 }
 
 void smo_model_retire(int handle) {

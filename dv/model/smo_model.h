@@ -28,6 +28,7 @@ int smo_model_stat(int handle, int seq_prb, int layer, int *sinr_bits, int *eras
 int smo_model_beta(int handle, int seq_prb, int layer, int *beta);
 int smo_model_weight(int handle, int seq_prb, int layer, int port, int *re, int *im);
 void smo_model_retire(int handle);
+void smo_model_set_release(int major, int minor);
 
 #ifdef __cplusplus
 }

@@ -64,6 +64,12 @@ package smo_model_dpi;
   );
   import "DPI-C" function void smo_model_retire(int handle);
 
+  // release the model follows; 1.0.1 behaviour by default, which rejects job type 2
+  import "DPI-C" function void smo_model_set_release(
+    int major,
+    int minor
+  );
+
   // precoding path, linked in the precoder build only
   import "DPI-C" function void smo_prec_model_install(int on);
 

@@ -102,6 +102,12 @@ static int unbiased_exponent(float v) {
   return (int)((bits >> 23) & 0xFF) - 127;
 }
 
+static float bits_to_float(uint32_t bits) {
+  float v;
+  memcpy(&v, &bits, 4);
+  return v;
+}
+
 static float wide_to_float(wide_t v) {
   if (wide_bits(v) > 62) ssor_error("statistic sum too wide", wide_bits(v));
   return (float)(int64_t)v;
@@ -300,6 +306,12 @@ int smo_ssor_stage(int stage, int i, int j, int *re, int *im, int *e) {
 
 void smo_ssor_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *col_shift, const int *qm,
                   uint16_t llr_scale, int sweeps, int omega, smo_ldl_out_t *out) {
+  smo_ssor_prb_tp(layers, gram, e, col_shift, qm, llr_scale, sweeps, omega, 0, NULL, out);
+}
+
+void smo_ssor_prb_tp(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, const int *col_shift,
+                     const int *qm, uint16_t llr_scale, int sweeps, int omega, uint32_t tp_rows, float *noise,
+                     smo_ldl_out_t *out) {
   int n = layers;
   int t[N_MAX] = {0};
   int32_t r[N_MAX] = {0};
@@ -437,12 +449,14 @@ void smo_ssor_prb(int layers, smo_cint_t gram[SMO_LAYERS][SMO_LAYERS], int e, co
     int32_t cm;
 
     out->erased[i] = g[i] < ldexpf(1.0f, -10) || v[i] <= 0.0f;
+    if (noise) noise[i] = out->erased[i] ? 0.0f : v[i];
     if (out->erased[i]) continue;
     rv = smo_recip(v[i]);
     gr = fmul(g[i], rv);
     out->sinr[i] = fmul(g[i], gr);
     kq = fmul(c_q, llr_s);
     lambda = fmul(kq, gr);
+    if ((tp_rows >> i) & 1) lambda = bits_to_float(SMO_TP_T1_BITS);
     product_beta = fmul(fmul(lambda, g[i]), e_q);
     rounded = floor((double)product_beta + 0.5);
     out->beta[i] = rounded > 262143.0 ? 262143u : (uint32_t)rounded;

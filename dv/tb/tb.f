@@ -6,6 +6,7 @@ dv/model/smo_mem.c
 dv/model/smo_arith.c
 dv/model/smo_model.c
 dv/model/smo_ssor_model.c
+dv/model/smo_tp_model.c
 dv/model/smo_prec_absent.c
 dv/tb/smo_tb_axi_if.sv
 dv/tb/smo_tb_axil_if.sv

@@ -8,7 +8,7 @@ import subprocess
 import numpy as np
 
 MODEL_DIR = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-MODEL_SOURCES = ["smo_mem.c", "smo_arith.c", "smo_model.c", "smo_ssor_model.c"]
+MODEL_SOURCES = ["smo_mem.c", "smo_arith.c", "smo_model.c", "smo_ssor_model.c", "smo_tp_model.c"]
 CFLAGS = ["-std=c99", "-O2", "-ffp-contract=off", "-Wall", "-Wextra", "-fPIC", "-shared"]
 
 DESC_ADDR = 0x0000_1000
