@@ -247,6 +247,34 @@ def check_twiddles(model, rng, log):
     return failures == 0
 
 
+def check_shifts(model, prbs, m1, m2, el, words, log):
+    """The first leaf of every panel shifts by the words' bit length plus its guard, and single-leaf passes end
+    with the scales of the arithmetic's example."""
+    if m2 == 1:
+        return 0
+    failures = 0
+    first = plan_steps(parse_plan(SPEC_PLANS[prbs][0]))[0][1]
+    single = SPEC_PLANS[prbs][0].isdigit() and SPEC_PLANS[prbs][1].isdigit()
+    panel_shift = []
+    for g in range((m1 + 15) // 16):
+        columns = [k1 + m1 * k2 for k1 in range(16 * g, min(16 * g + 16, m1)) for k2 in range(m2)]
+        largest = int(np.max(np.abs(words[columns]))) if columns else 0
+        shifts, sigma = model.trace(g)
+        want = largest.bit_length() + leaf_guard(first)
+        panel_shift.append(shifts[0])
+        if shifts[0] != want or (single and sigma != el - 1 - want):
+            log("size %d panel %d: first shift %d (want %d), scale %d" % (prbs, g, shifts[0], want, sigma))
+            failures += 1
+    if single:
+        for n2 in range(m2):
+            _, sigma = model.trace(4 + n2)
+            if sigma + 13 != 26 + el - max(panel_shift):
+                log("size %d vector %d: S %d, the example gives %d" % (prbs, n2, sigma + 13,
+                                                                       26 + el - max(panel_shift)))
+                failures += 1
+    return failures
+
+
 def check_idft(model, rng, log):
     failures = 0
     compared = 0
@@ -279,6 +307,7 @@ def check_idft(model, rng, log):
                 log("size %d: saturated output, lambda too large for the check" % n)
                 failures += 1
                 continue
+            failures += check_shifts(model, n, m1, m2, el, words, log)
             bound = idft_bound(model, n, m1, m2, x0, el)
             error = np.abs(got - want)
             compared += m
@@ -311,6 +340,16 @@ def check_examples(model, log):
     if (x0, el) != (8733, 10) or list(x[0::2]) != [14] * 12 or any(x[1::2]):
         log("one-PRB example: x0 %d eL %d x %s" % (x0, el, list(x[0::2])))
         failures += 1
+    # The cap of lambda_TP per modulation, QPSK's for pi/2-BPSK
+    caps = {1: 0x47B504F3, 2: 0x47B504F3, 4: 0x4786EC81, 6: 0x476D028C, 8: 0x475E85A9}
+    a = (ctypes.c_float * 4)(*([1e-4] * 4))
+    erased = (ctypes.c_int * 4)(*([0] * 4))
+    for qm, cap in caps.items():
+        model.lib.smo_tp_scalars_exact(4, a, erased, qm, 65535, ctypes.byref(s))
+        if float_bits(s.lam) != cap:
+            log("qm %d: lambda_TP 0x%08x at 40 dB and llr_scale 65535, the cap is 0x%08x" %
+                (qm, float_bits(s.lam), cap))
+            failures += 1
     log("worked examples: %d failures" % failures)
     return failures == 0
 
