@@ -479,7 +479,8 @@ def send_tp_job(model, rng, job, tp_ue, amplitude, port_snr_db, identical=False)
                          amplitude / ROOT2)
             if identical:
                 h[:, :] = h[:, :1]
-            channels[prb] = (h, members)
+            iq = np.zeros((len(job.symbols), 12, 32), dtype=np.complex128)
+            channels[prb] = (h, members, iq)
             job.write_channel(model, prb, h)
             for l, sym in enumerate(job.symbols):
                 s = np.zeros((12, layers), dtype=np.complex128)
@@ -493,7 +494,8 @@ def send_tp_job(model, rng, job, tp_ue, amplitude, port_snr_db, identical=False)
                     column += job.ues[u][0]
                 noise = (rng.standard_normal((12, 32)) + 1j * rng.standard_normal((12, 32))) * math.sqrt(
                     variance[0] / 2)
-                job.write_iq(model, prb, sym, quantize(s @ h.T + noise))
+                iq[l] = quantize(s @ h.T + noise)
+                job.write_iq(model, prb, sym, iq[l])
     return bits, channels, variance, tp_prbs
 
 
