@@ -127,6 +127,26 @@ module tb_smo_model_dpi;
     smo_model_retire(handle);
     expect_equal("retired job", smo_model_expect(64'h0800_0000, value), 0);
 
+    // The same UE transform-precoded, rejected by release 1.0.1 and run by 1.1
+    write_job(1, 2);
+    write_bytes(64'h200B, 1, 1);
+    write_bytes(64'h2010, 64'h0900_0000, 8);
+    write_bytes(64'h2018, 256, 4);
+    handle = smo_model_job(64'h1000, 0, 0);
+    smo_model_cpl(handle, status, detail, llr_bytes, report_count);
+    expect_equal("status of a TP job in release 1.0.1", status, 1);
+    expect_equal("detail of a TP job in release 1.0.1", detail, 17);
+    smo_model_retire(handle);
+    smo_model_set_release(1, 1);
+    handle = smo_model_job(64'h1000, 0, 0);
+    smo_model_cpl(handle, status, detail, llr_bytes, report_count);
+    expect_equal("status of a TP job in release 1.1", status, 0);
+    expect_equal("llr_bytes of a TP job", llr_bytes, 48);
+    expect_equal("scratch byte expected", smo_model_expect(64'h0900_0000 + 95, value), 1);
+    expect_equal("padding of the scratch row", smo_model_expect(64'h0900_0000 + 96, value), 0);
+    smo_model_retire(handle);
+    smo_model_set_release(1, 0);
+
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
     $finish;
