@@ -30,6 +30,7 @@ int smo_model_weight(int handle, int seq_prb, int layer, int port, int *re, int 
 int smo_model_scale(int handle, int seq_prb, int layer, float *lambda, float *gain);
 int smo_model_x(int handle, int seq_prb, int symbol, int subcarrier, int layer, double *x_re, double *x_im);
 void smo_model_retire(int handle);
+void smo_model_set_release(int major, int minor);
 
 #ifdef __cplusplus
 }
