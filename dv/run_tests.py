@@ -2,7 +2,6 @@
 """Run the tests listed in dv/**/tests.list and report one line per test."""
 
 import argparse
-import concurrent.futures
 import fnmatch
 import os
 import re
@@ -37,6 +36,82 @@ START_FAILURE = re.compile(
 FAIL_LINE = re.compile(
     r"TEST FAILED|%Error|%Fatal|\bERROR\b|\bFATAL\b|(^|\s)Error:|[Aa]ssertion (failed|failure)|AssertFail"
 )
+
+
+class Slots:
+    """Slots for our programs: tokens of the jobserver of the make that started us, else a count of our own.
+
+    Under make -j every recipe has one slot that needs no token. With own=True our first program runs on it and
+    every further one takes a token, which goes back to make as soon as that program ends. The fifo is read
+    without blocking and tried again later, so a waiting runner never holds up make.
+    """
+
+    def __init__(self, limit, own=True):
+        self.limit = max(1, limit)
+        self.own_free = own
+        self.held = 0
+        self.lock = threading.Lock()
+        self.fifo = jobserver_fifo()
+
+    def take(self):
+        """A slot, or None when none is free now; it goes back by give()."""
+        with self.lock:
+            if self.held >= self.limit:
+                return None
+            if self.fifo is None:
+                slot = "counted"
+            elif self.own_free:
+                self.own_free = False
+                slot = "own"
+            else:
+                try:
+                    slot = os.read(self.fifo, 1)
+                except BlockingIOError:
+                    return None
+                if not slot:
+                    return None
+            self.held += 1
+            return slot
+
+    def wait(self, stop=None):
+        """A slot once one is free, or None if stop is set first."""
+        while stop is None or not stop.is_set():
+            slot = self.take()
+            if slot is not None:
+                return slot
+            time.sleep(0.2)
+        return None
+
+    def give(self, slot):
+        with self.lock:
+            self.held -= 1
+            if slot == "own":
+                self.own_free = True
+            elif isinstance(slot, bytes):
+                os.write(self.fifo, slot)
+
+
+def jobserver_fifo():
+    """The jobserver that MAKEFLAGS names as fifo:PATH, opened non-blocking for this process, or None."""
+    for word in shlex.split(os.environ.get("MAKEFLAGS", "")):
+        if word.startswith("--jobserver-auth=fifo:"):
+            try:
+                return os.open(word.split(":", 1)[1], os.O_RDWR | os.O_NONBLOCK)
+            except OSError:
+                return None
+    return None
+
+
+def earlier_seconds(path):
+    """Seconds of each test in a results file of an earlier run, for the order of this one."""
+    seconds = {}
+    if path is None or not path.is_file():
+        return seconds
+    for line in path.read_text(errors="replace").splitlines():
+        match = re.match(r"^(PASS\*?|FAIL|KNOWN-FAIL)\s+(\S+)\s+([\d.]+) s", line)
+        if match and float(match.group(3)) > 0:
+            seconds[match.group(2)] = float(match.group(3))
+    return seconds
 
 
 def committed_tree():
@@ -268,6 +343,8 @@ def main():
                         help="after the first test that fails (not by a time-out), start no test and stop the rest")
     parser.add_argument("--file", type=Path, action="append", default=[],
                         help="read only this list, from the repository root, instead of every dv/**/tests.list")
+    parser.add_argument("--order", type=Path,
+                        help="results file of an earlier run; its longest tests start first (default: --results)")
     args = parser.parse_args()
 
     if args.file:
@@ -298,6 +375,9 @@ def main():
         return 0
 
     LOG_DIR.mkdir(parents=True, exist_ok=True)
+    # Longest first, so that no long test starts last. A test that an earlier run did not time is taken to need
+    # its whole time-out.
+    earlier = earlier_seconds(args.order or args.results)
     for stale in (args.summary, args.results):
         if stale and stale.exists():
             stale.unlink()
@@ -335,11 +415,18 @@ def main():
 
     stop = threading.Event() if args.stop_on_fail else None
     running = {}
+    slots = Slots(args.jobs)
 
-    def task(test):
+    def task(test, slot):
         # A test that is not run stays FAIL; only a finished run can pass
         test.verdict = "FAIL"
-        test.verdict, test.reason, test.seconds = run_one(test, args.seed, stop, running)
+        try:
+            test.verdict, test.reason, test.seconds = run_one(test, args.seed, stop, running)
+        except Exception as error:  # a crash of the runner around one test fails that test
+            test.verdict, test.reason = "FAIL", f"not run: runner error {error!r}"
+        finally:
+            if slot is not None:
+                slots.give(slot)
         report(test)
         if stop is not None and test.verdict == "FAIL" and not test.known_fail and \
                 not test.reason.startswith(("timed out", "not run")):
@@ -350,9 +437,15 @@ def main():
                 except ProcessLookupError:
                     pass
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for future in [pool.submit(task, test) for test in runnable]:
-            future.result()
+    threads = []
+    for test in sorted(runnable, key=lambda t: earlier.get(t.name, t.timeout), reverse=True):
+        # After a stop the rest need no slot, since run_one returns at once
+        slot = slots.wait(stop)
+        thread = threading.Thread(target=task, args=(test, slot))
+        thread.start()
+        threads.append(thread)
+    for thread in threads:
+        thread.join()
 
     passed = sum(1 for t in tests if t.verdict == "PASS")
     failed = sum(1 for t in tests if t.verdict == "FAIL" and not t.known_fail)
