@@ -151,7 +151,10 @@ on an unchanged copy, because a test that fails without the mutant cannot kill i
 run every listed test on the same commit, with nothing changed or untracked in the checkout, as in ``make ci``,
 those results stand for the baseline's test runs. ``make test`` writes them to ``build/tests/results.txt``
 headed by the commit, and any other run of the runner (a pattern, a seed, a changed checkout) heads the file
-``none``, so the baseline runs its own tests. The lint of each unit is always run again. Then for each row it extracts
+``none``, so the baseline runs its own tests. The lint of each unit is always run again, the units side by side.
+With those results the rows start in the order of the seconds their named tests took in ``make test``, longest
+first, and the runner in each copy starts the longest of its tests first by the same seconds, so that the rows
+that survive and run their whole glob are not the last to start. Then for each row it extracts
 the committed tree into ``build/mutants/ID/``, puts the new text on the line (on the nearest copy of the old text
 if the line has moved), and lints the unit's top module with Verilator, from the uplink file list. A mutant that
 does not lint is a build error. Otherwise the named test glob runs in the copy through the project's test runner,

@@ -96,11 +96,13 @@ def lint(copy, log, top="smo_top"):
     return None if result.returncode == 0 else f"does not build (lint, see {log.relative_to(ROOT)})"
 
 
-def run_test(copy, pattern, log, jobs, stop_on_fail=False):
+def run_test(copy, pattern, log, jobs, stop_on_fail=False, order=None):
     """Runs the test glob with the project's runner in the copy; returns the runner's result lines."""
     command = [sys.executable, "dv/run_tests.py", "-j", str(jobs), pattern]
     if stop_on_fail:
         command.append("--stop-on-fail")
+    if order is not None:
+        command += ["--order", str(order)]
     with open(log, "w") as out:
         subprocess.run(command, cwd=copy, stdout=out, stderr=subprocess.STDOUT)
     results = []
@@ -163,7 +165,7 @@ def checker_kill(copy, results, expect):
     return "survived", f"no failing test reports '{expect}'"
 
 
-def run_mutant(row, baseline, jobs, expect=None):
+def run_mutant(row, baseline, jobs, expect=None, order=None):
     copy = WORK / row["id"]
     copy_repository(copy)
     problem = apply(row, copy)
@@ -178,7 +180,8 @@ def run_mutant(row, baseline, jobs, expect=None):
         return "not-run", f"test {row['test']} fails without the mutant"
     # A row is killed by its first failing test, so the rest of its glob is not run. A checker row runs the
     # whole glob, because only the failure of its named check kills it.
-    results = run_test(copy, row["test"], WORK / f"{row['id']}.log", jobs, stop_on_fail=row["class"] != "checker")
+    results = run_test(copy, row["test"], WORK / f"{row['id']}.log", jobs, stop_on_fail=row["class"] != "checker",
+                       order=order)
     verdict, reason = judge(results, failing_logs(copy, results))
     if row["class"] == "checker":
         if expect is None:
@@ -218,8 +221,19 @@ def run_baseline(units, patterns, jobs, earlier=None):
     copy = WORK / "baseline"
     copy_repository(copy)
     outcome = {}
+    slots = run_tests.Slots(jobs)
+
+    def lint_unit(unit):
+        slot = slots.wait()
+        try:
+            return lint(copy, WORK / f"baseline_{unit}.lint.log", f"smo_{unit}") is None
+        finally:
+            slots.give(slot)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        clean = dict(zip(sorted(units), pool.map(lint_unit, sorted(units))))
     for unit in sorted(units):
-        outcome[f"lint {unit}"] = lint(copy, WORK / f"baseline_{unit}.lint.log", f"smo_{unit}") is None
+        outcome[f"lint {unit}"] = clean[unit]
         print(f"baseline lint {unit:8} {'clean' if outcome[f'lint {unit}'] else 'FAILS'}", flush=True)
     source = "" if earlier is None else ", from make test on this commit"
     for pattern in sorted(patterns):
@@ -286,8 +300,17 @@ def main():
     earlier = earlier_results(args.baseline_results)
     baseline = run_baseline({r["unit"] for r in rows}, {r["test"] for r in rows}, os.cpu_count() or 2, earlier)
     results = {}
+    # Rows whose tests took longest in make test start first, and each copy runs its tests longest first
+    order = args.baseline_results.resolve() if earlier is not None else None
+    seconds = run_tests.earlier_seconds(order)
+
+    def cost(row):
+        globs = [word for word in row["test"].split(",") if word]
+        return sum(value for name, value in seconds.items() if any(fnmatch.fnmatchcase(name, g) for g in globs))
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_mutant, row, baseline, 2, checks.get(row["id"])): row for row in rows}
+        futures = {pool.submit(run_mutant, row, baseline, 2, checks.get(row["id"]), order): row
+                   for row in sorted(rows, key=cost, reverse=True)}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             try:
