@@ -71,7 +71,11 @@ module from the first copy as gold and from the second as gate. Both sides are r
 same parameters.
 
 Every proof runs in a folder of its own named after its row, with its control inside, so two proofs that run at
-once never share a folder, even where they name the same control.
+once never share a folder. Within one ``make formal`` a control whose job is exactly the same for several rows (the
+same top, black boxes, unmatched nets, build and time-out) runs once, for the first row that reaches it, and the
+other rows take its verdict and name its log. m20, m51 and m53 share the job and the control m54 in this way, so
+m54 runs once where it ran three times. m14 and m42 both take m16 as control, but their jobs box different modules,
+so each runs its own. A proof started by hand always runs its control itself.
 
 eqy matches the nets of the same name in gold and gate, and we collect every matched net and port into one
 partition. Its sby strategy proves that partition with ABC, latch correspondence first and then PDR. Registers
@@ -90,7 +94,9 @@ that the job can fail and the other build differs in one parameter, and a second
 longest proofs. An undecided partition, a time-out or a tool error fails the proof.
 ``make formal`` runs all the proofs at once through ``dv/mutants/run_equivalence_proofs.py``, and fails unless
 each ends in PASS within 30 minutes. The jobs of one proof (each build, and the control) also run side by side,
-each in its own folder. Beside one other checker run, the m42 proof took 249 seconds that way (237, 246 and 248 seconds for
+each in its own folder. Under ``make -j``, as in ``make ci``, every job first waits for a slot of make's jobserver
+and so shares the cores with the other steps. The seconds printed for a job count from its start, but note that
+the 30 minutes of a proof include the time its jobs waited for their slots. Beside one other checker run, the m42 proof took 249 seconds that way (237, 246 and 248 seconds for
 its three jobs), where one after the other they had taken 831 seconds under load.
 
 The scope of each job is kept small to hold its time. After a generic gate mapping, smo_jobq with only its

@@ -3,7 +3,11 @@
 
 import argparse
 import concurrent.futures
+import fcntl
+import hashlib
 import io
+import json
+import os
 import shutil
 import subprocess
 import sys
@@ -175,6 +179,28 @@ def run_eqy(row, folder, precoder, timeout, scope):
     return f"undecided (exit {code}; {detail})", seconds
 
 
+def shared_control(key, log, run):
+    """The outcome of a control job and the log it was run into.
+
+    make formal names a fresh folder in SMO_CONTROL_CACHE, and there a control whose job is exactly the same for
+    several rows (m20, m51 and m53 share m54's) runs once, for the first row that asks, and the others read its
+    verdict. Outside make formal every control runs.
+    """
+    folder = os.environ.get("SMO_CONTROL_CACHE")
+    if not folder:
+        return run(), log
+    path = Path(folder) / hashlib.sha256(key.encode()).hexdigest()[:20]
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path.with_suffix(".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if path.exists():
+            verdict, seconds, first_log = json.loads(path.read_text())
+            return (verdict, seconds), Path(first_log)
+        outcome = run()
+        path.write_text(json.dumps([*outcome, str(log)]))
+        return outcome, log
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("mutant", help="row id in dv/mutants/mutants.tsv")
@@ -213,22 +239,34 @@ def main():
     # it in one parameter. Running it twice would add a quarter to the job queue's proofs, which are the longest.
     jobs = [(build, args.mutant, "PASS") for build in builds] + [(builds[0], args.control, "FAIL")]
 
-    # The jobs run side by side, each in its own folder, because the longest proof sets make formal's time
+    # The jobs run side by side, each in its own folder, because the longest proof sets make formal's time. Under
+    # make -j each job waits for a slot of make's, and its time is counted from its start.
+    slots = run_mutants.run_tests.Slots(len(jobs), own=False)
+
+    def run_eqy_on_slot(row_id, folder, precoder):
+        slot = slots.wait()
+        try:
+            return run_eqy(rows[row_id], folder, precoder, args.timeout, scope)
+        finally:
+            slots.give(slot)
+
     def run_job(job):
-        build, row_id, _ = job
+        build, row_id, wanted = job
         folder = WORK / args.mutant / build / row_id
         precoder = None if build == "both" else build == "precoder"
-        return run_eqy(rows[row_id], folder, precoder, args.timeout, scope)
+        if wanted == "PASS":
+            return run_eqy_on_slot(row_id, folder, precoder), folder / "eqy.log"
+        key = json.dumps([row_id, build, scope, args.timeout], sort_keys=True)
+        return shared_control(key, folder / "eqy.log", lambda: run_eqy_on_slot(row_id, folder, precoder))
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(jobs)) as pool:
         outcomes = list(pool.map(run_job, jobs))
 
     ok = True
-    for (build, row_id, wanted), (verdict, seconds) in zip(jobs, outcomes):
-        folder = WORK / args.mutant / build / row_id
+    for (build, row_id, wanted), ((verdict, seconds), log) in zip(jobs, outcomes):
         role = "mutant" if wanted == "PASS" else "control"
-        print(f"{role} {row_id} ({build}): eqy {verdict} in {seconds:.0f} s "
-              f"(log {(folder / 'eqy.log').relative_to(ROOT)})", flush=True)
+        print(f"{role} {row_id} ({build}): eqy {verdict} in {seconds:.0f} s (log {log.relative_to(ROOT)})",
+              flush=True)
         ok = ok and verdict == wanted
     print("PASS" if ok else "FAIL")
     return 0 if ok else 1

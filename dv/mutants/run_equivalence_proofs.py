@@ -3,7 +3,9 @@
 
 import argparse
 import concurrent.futures
+import os
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -37,6 +39,10 @@ def main():
         rows = [row for row in rows if row["id"] in args.ids]
 
     LOGS.mkdir(parents=True, exist_ok=True)
+    # Controls that several rows share run once in this batch (prove_survivor.shared_control)
+    controls = LOGS / "equivalence" / "controls"
+    shutil.rmtree(controls, ignore_errors=True)
+    os.environ["SMO_CONTROL_CACHE"] = str(controls)
 
     def prove(row):
         command = shlex.split(row["proof"])
