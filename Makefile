@@ -40,22 +40,61 @@ include tools/tools.mk
 
 all: lint test elab
 
+# CI runs its steps side by side under one make -j, whose jobserver hands out the JOBS slots. The test runner,
+# SymbiYosys and the equivalence proofs take a slot for every program they start. Mutants wait for make test,
+# because its results are their baseline. Each step writes build/ci/<step>.log, printed in this order at the end.
+CI_STEPS := lint elab test coverage formal mutants
+CI_DIR := build/ci
+CI_TARGETS := $(addprefix ci-,$(CI_STEPS))
+.PHONY: $(CI_TARGETS)
+
 ci:
-	status=0; \
-	$(MAKE) --no-print-directory lint || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
-	$(MAKE) --no-print-directory elab || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; \
-	$(MAKE) --no-print-directory coverage || status=1; \
-	$(MAKE) --no-print-directory formal || status=1; \
+	@rm -rf $(CI_DIR)
+	@mkdir -p $(CI_DIR)
+	@date +%s > $(CI_DIR)/start
+	@echo "ci: $(CI_STEPS) side by side on $(JOBS) slots"
+	+@$(MAKE) --no-print-directory -j $(JOBS) --jobserver-style=fifo $(CI_TARGETS) || echo "ci: make of the steps failed"
+	@status=0; \
+	for step in $(CI_STEPS); do \
+		echo "==== make $$step"; \
+		cat $(CI_DIR)/$$step.log 2>/dev/null || echo "ci: make $$step left no log"; \
+		grep -q '^passed ' $(CI_DIR)/$$step.status 2>/dev/null || status=1; \
+	done; \
+	echo "==== ci steps (seconds from the start of make ci)"; \
+	printf '%-10s %-8s %7s %7s %7s %9s\n' step verdict start end wall CPU; \
+	for step in $(CI_STEPS); do \
+		if [ -f $(CI_DIR)/$$step.status ]; then \
+			awk -v step=$$step -v origin=$$(cat $(CI_DIR)/start) \
+				'{ printf "%-10s %-8s %7d %7d %7.0f %9.0f\n", step, $$1, $$2 - origin, $$3 - origin, $$4, $$5 + $$6 }' \
+				$(CI_DIR)/$$step.status; \
+		else \
+			printf '%-10s %-8s\n' $$step "not run"; \
+		fi; \
+	done; \
 	exit $$status
 
-# Plain file lists for synthesis and the rule check: no checkers, no macro models
+# One step of make ci: its make target with the wall and CPU time that bash measures (children included). The
+# recipe itself always succeeds, so that the other steps go on, and the verdict is read from the status file.
+ci-mutants: ci-test
+
+$(CI_TARGETS): ci-%:
+	+@TIMEFORMAT='%R %U %S'; start=$$(date +%s); \
+	if { time $(MAKE) --no-print-directory -Otarget $* > $(CI_DIR)/$*.log 2>&1; } 2> $(CI_DIR)/$*.time; then \
+		verdict=passed; \
+	else \
+		verdict=failed; \
+	fi; \
+	echo "$$verdict $$start $$(date +%s) $$(tail -n 1 $(CI_DIR)/$*.time)" > $(CI_DIR)/$*.status; \
+	awk -v step=$* '{ printf "ci: make %s %s after %.0f s, %.0f CPU-seconds\n", step, $$1, $$4, $$5 + $$6 }' \
+		$(CI_DIR)/$*.status
+
+# Plain file lists for synthesis and the rule check: no checkers, no macro models. Each is written beside
+# and renamed, because make ci reads it in lint and elab at the same time.
 .PRECIOUS: build/design/%.f
 build/design/%.f: FORCE
 	@test -f "$(LIST_$*)" || { echo "file list '$(LIST_$*)' of build '$*' is missing"; exit 1; }
 	@mkdir -p $(@D)
-	grep -v -E '_chk\.sv|rtl/macros/' $(LIST_$*) > $@
+	grep -v -E '_chk\.sv|rtl/macros/' $(LIST_$*) > $@.$$$$ && mv $@.$$$$ $@
 
 # Formatting is checked first, on every RTL and testbench file
 lint: format-check $(addprefix lint-,$(BUILDS))
@@ -374,9 +413,9 @@ $(COV_DIR)/%.dat: $(COV_DIR)/obj/Vtb_top
 		&& grep -qx 'TEST PASSED' $(COV_DIR)/$*.log && ! grep -q -E 'TEST FAILED|%Error' $(COV_DIR)/$*.log \
 		|| { rm -f $@; echo "coverage: top_$* failed, see $(COV_DIR)/$*.log"; exit 1; }
 
-# Builds and tests run side by side under one make with JOBS slots
+# Builds and tests run side by side under one make with JOBS slots, or on the slots of make ci
 coverage:
-	$(MAKE) --no-print-directory -j $(JOBS) coverage-report
+	$(MAKE) --no-print-directory $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j $(JOBS)) coverage-report
 
 coverage-report: $(addprefix $(COV_DIR)/,$(addsuffix .dat,$(COV_TESTS))) \
 		$(addprefix $(COV_DIR)/precoder/,$(addsuffix .dat,$(COV_TESTS_PRECODER)))
