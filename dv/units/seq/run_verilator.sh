@@ -7,11 +7,17 @@ rm -rf "$build"
 mkdir -p "$build"
 
 # The model's largest file kept the C++ compiler busy for over 45 minutes at its default optimization, so
-# the model is compiled without it. Each case still runs in a few seconds.
+# the model is compiled without it. Each case still runs in a few seconds. The two builds take most of this
+# test's time and are the longest step of make test, so they run side by side.
+builds=()
 for precoder in 0 1; do
   verilator --binary --timing --assert --top-module tb_smo_seq "-GPRECODER=$precoder" -Mdir "$build/p$precoder" \
     -f dv/units/seq/seq.f -j 2 -Wno-fatal -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-    > "$build/build_p$precoder.log" 2>&1 || { tail -n 40 "$build/build_p$precoder.log"; exit 1; }
+    > "$build/build_p$precoder.log" 2>&1 &
+  builds+=($!)
+done
+for precoder in 0 1; do
+  wait "${builds[$precoder]}" || { tail -n 40 "$build/build_p$precoder.log"; exit 1; }
 done
 
 # One line a test: name, build, seed, known-fail or expected to pass, plusargs
