@@ -43,6 +43,7 @@ all: lint test elab
 # CI runs its steps side by side under one make -j, whose jobserver hands out the JOBS slots. The test runner,
 # SymbiYosys and the equivalence proofs take a slot for every program they start. Mutants wait for make test,
 # because its results are their baseline. Each step writes build/ci/<step>.log, printed in this order at the end.
+# The runner reads only a fifo jobserver, which needs GNU make 4.4 or later.
 CI_STEPS := lint elab test coverage formal mutants
 CI_DIR := build/ci
 CI_TARGETS := $(addprefix ci-,$(CI_STEPS))
