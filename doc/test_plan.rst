@@ -159,18 +159,18 @@ Running in CI
 -------------
 
 ``make ci``, the command of ``.ci/run``, runs lint, elab, test, coverage, formal and mutants at the same time under
-one ``make -j JOBS``. The steps share make's jobserver (GNU make 4.4 or later): the test runner, SymbiYosys and every eqy job of the
-equivalence proofs take a slot for each program they start, so the cores stay busy and no more than ``JOBS``
-programs run at once. make test starts its longest tests first, and mutants start once make test has ended,
-because its results file is their baseline. Each step writes ``build/ci/<step>.log``. Once every step has ended,
-make ci prints the logs in the order above and then a table of each step's verdict, start and end (seconds from
-its own start), wall time and CPU-seconds, and ``.ci/run`` repeats the runner's closing line last. A step that
-fails fails make ci, but the other steps still run to their end.
+one ``make -j JOBS``, and the steps share make's jobserver (GNU make 4.4 or later). The test runner, SymbiYosys and
+every eqy job of the equivalence proofs take a slot for each program they start, so the cores stay busy without
+running many more programs than ``JOBS``. make test starts its longest tests first, and mutants start once make
+test has ended, because its results file is their baseline. Each step writes ``build/ci/<step>.log``. Once every
+step has ended, make ci prints the logs in the order above and then a table of each step's verdict, start and end
+(seconds from the start of make ci), wall time and CPU-seconds. ``.ci/run`` then repeats the runner's closing line
+last. A step that fails fails make ci, but the other steps still run to their end.
 
-Some programs use more than their one slot: the two Verilator builds of make coverage compile with ``JOBS``/2
-jobs each, the design rule check runs with ``JOBS`` threads per build, and the Verilator unit tests compile with
-two to four jobs each (``seq_verilator`` builds its two models at once). For a few minutes near the start of
-make ci more programs therefore run than there are cores.
+Some programs use more than their one slot. The two Verilator builds of make coverage compile with ``JOBS``/2 jobs
+each, the design rule check runs with ``JOBS`` threads per build, and the Verilator unit tests compile with two to
+four jobs each (``seq_verilator`` builds its two models at once). For a few minutes near the start of make ci more
+programs therefore run than there are cores.
 
 Soak
 ----
