@@ -167,10 +167,10 @@ step has ended, make ci prints the logs in the order above and then a table of e
 (seconds from the start of make ci), wall time and CPU-seconds. ``.ci/run`` then repeats the runner's closing line
 last. A step that fails fails make ci, but the other steps still run to their end.
 
-Some programs use more than their one slot. The two Verilator builds of make coverage compile with ``JOBS``/2 jobs
-each, the design rule check runs with ``JOBS`` threads per build, and the Verilator unit tests compile with two to
-four jobs each (``seq_verilator`` builds its two models at once). For a few minutes near the start of make ci more
-programs therefore run than there are cores.
+Verilator sees the jobserver too, so its builds (the two of make coverage and those of the Verilator unit tests)
+compile on slots of the same pool instead of their own ``-j``. Some programs still use more than one slot: the
+design rule check runs with ``JOBS`` threads per build, and ``seq_verilator`` builds its two models at once on the
+one slot of its test. For a short time more programs can therefore run than there are cores.
 
 Soak
 ----
