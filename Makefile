@@ -46,7 +46,9 @@ all: lint test elab
 # The runner reads only a fifo jobserver, which needs GNU make 4.4 or later.
 CI_STEPS := lint elab test coverage formal mutants
 CI_DIR := build/ci
-CI_TARGETS := $(addprefix ci-,$(CI_STEPS))
+# formal starts first, because the time limits of its proofs and SymbiYosys tasks run from their start, waits for
+# slots included, while a test's limit runs only once the test has its slot
+CI_TARGETS := $(addprefix ci-,formal $(filter-out formal,$(CI_STEPS)))
 .PHONY: $(CI_TARGETS)
 
 ci:

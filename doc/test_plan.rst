@@ -161,8 +161,10 @@ Running in CI
 ``make ci``, the command of ``.ci/run``, runs lint, elab, test, coverage, formal and mutants at the same time under
 one ``make -j JOBS``, and the steps share make's jobserver (GNU make 4.4 or later). The test runner, SymbiYosys and
 every eqy job of the equivalence proofs take a slot for each program they start, so the cores stay busy without
-running many more programs than ``JOBS``. make test starts its longest tests first, and mutants start once make
-test has ended, because its results file is their baseline. Each step writes ``build/ci/<step>.log``. Once every
+running many more programs than ``JOBS``. formal is started first, because the time limits of its proofs and
+SymbiYosys tasks run from their start, the wait for slots included, while a test's limit runs from the moment the
+test has its slot. make test starts its longest tests first, and mutants start once make test has ended, because
+its results file is their baseline. Each step writes ``build/ci/<step>.log``. Once every
 step has ended, make ci prints the logs in the order above and then a table of each step's verdict, start and end
 (seconds from the start of make ci), wall time and CPU-seconds. ``.ci/run`` then repeats the runner's closing line
 last. A step that fails fails make ci, but the other steps still run to their end.

@@ -5,6 +5,7 @@ import argparse
 import fnmatch
 import os
 import re
+import select
 import shlex
 import signal
 import subprocess
@@ -79,7 +80,12 @@ class Slots:
             slot = self.take()
             if slot is not None:
                 return slot
-            time.sleep(0.2)
+            # Wake as soon as a token comes back, as make's own waiting recipes do. A sleep between tries lost
+            # nearly every token to them, and a proof waiting that way ran out of its time before it started.
+            if self.fifo is None:
+                time.sleep(0.2)
+            else:
+                select.select([self.fifo], [], [], 0.2)
         return None
 
     def give(self, slot):
