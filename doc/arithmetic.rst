@@ -101,15 +101,32 @@ cap that erases a PRB in which a kept layer has ``A_ii (A^-1)_ii`` above 2^12, t
 diagonal ``a_i = (A^-1)_ii`` formed as a sum of positive terms and clamped to ``[1/A_ii, 1]``, ``U_i = 1 - a_i``,
 ``SINR_i = U_i / a_i``, and the per-layer constants.
 
-The LLR-domain scale of layer i is ``lambda_i = c_Q * s / a_i`` with ``s = llr_scale / 256`` and ``c_Q = 4 d_Q``,
-where ``d_Q`` is half the spacing of the unit-energy constellation: 1/sqrt(2), 1/sqrt(10), 1/sqrt(42) and 1/sqrt(170)
-for QPSK, 16-QAM, 64-QAM and 256-QAM. The breakpoint spacing is ``beta_i = 2 * d_Q * lambda_i * U_i``, rounded to an
-unsigned 18-bit integer. The factorization unit hands the array ``M = diag(lambda) A^-1`` with column j scaled by
-``2^-c_j``, as 16-bit mantissas ``M16`` with one exponent ``em_i`` per row, so that
-``M_ij * 2^-c_j = M16_ij * 2^-em_i``, and ``beta_i``. An erased layer has a zero row, zero beta, zero lambda and
-``em_i = 0``. The smo_gram item carries the eight ``c_j`` with the Gram entries.
+The LLR-domain scale of layer i is ``lambda_i = min(c_Q * s / a_i, Lmax_Q)`` with ``s = llr_scale / 256`` and
+``c_Q = 4 d_Q``, where ``d_Q`` is half the spacing of the unit-energy constellation: 1/sqrt(2), 1/sqrt(10),
+1/sqrt(42) and 1/sqrt(170) for QPSK, 16-QAM, 64-QAM and 256-QAM. The breakpoint spacing is
+``beta_i = 2 * d_Q * lambda_i * U_i``, rounded to an unsigned 18-bit integer and clamped at 2^18 - 1.
 
-A worked case: one QPSK layer with ``a = 1/1001`` (30 dB) and ``llr_scale = 256`` gives
+The cap ``Lmax_Q = 2^16 / ((2^m - 1) d_Q)``, with ``m = Qm / 2`` bits per axis, keeps x and beta on the same scale
+when the layer is strong. It is applied to lambda before beta and row i of M are formed from it, so both scale down
+together. Because ``U_i < 1`` the cap bounds ``beta_i`` by ``2^17 / (2^m - 1)``, which is 131072, 43690.7, 18724.6 and
+8738.1 for the four modulations, and puts the outermost constellation point ``(2^m - 1) beta_i / 2`` at 2^16 or below,
+half of the range of x. It is reached where ``c_Q s / a_i > Lmax_Q``, that is where ``1 / a_i`` (about 1 + SINR)
+exceeds ``2^15 (2^m + 1) / (3 s)``. With ``llr_scale`` 256 that is above 45.2 dB for QPSK, 47.4 dB for 16-QAM, 49.9 dB
+for 64-QAM and 52.7 dB for 256-QAM, and ``llr_scale`` 65535 lowers each figure by 24.1 dB. At the cap ``beta_i / 2``,
+the smallest LLR magnitude at a constellation point, is about 4,360 or more, which is 34 times the LLR limit of 127.
+The cap therefore changes only LLRs that saturate at +-127 anyway, except for samples that noise has carried to within
+about 1/34 of a half spacing of a decision boundary.
+
+The cap changes lambda alone. ``a_i``, ``U_i``, the reported SINR and the report formulas keep their values, and the
+EVM samples use the beta of the capped lambda. Precoding jobs have no cap (doc/precoder.rst). :doc:`ldl` gives the
+binary32 steps, the bit patterns of ``Lmax_Q`` and an example.
+
+The factorization unit hands the array ``M = diag(lambda) A^-1`` with column j scaled by ``2^-c_j``, as 16-bit
+mantissas ``M16`` with one exponent ``em_i`` per row, so that ``M_ij * 2^-c_j = M16_ij * 2^-em_i``, and ``beta_i``. An
+erased layer has a zero row, zero beta, zero lambda and ``em_i = 0``. The smo_gram item carries the eight ``c_j`` with
+the Gram entries.
+
+A worked case: one QPSK layer with ``a = 1/1001`` (30 dB) and ``llr_scale = 256`` is below the cap and gives
 ``lambda = 2.83 * 1001``, ``U = 1000/1001`` and ``beta = 2 * 0.707 * lambda * U = 4000``.
 
 Weights
@@ -140,25 +157,29 @@ For each subcarrier of each data symbol, ``acc_i = sum over p of Wc_ip * Ym_p`` 
 ``lambda_i * (A^-1 H'^H R^-1/2 y)_i`` in LLR LSBs, and a constellation point of layer i lies at an odd multiple of
 ``beta_i / 2``.
 
-``S_i`` is a per-layer value and can have either sign. In a kept row of a detection job the diagonal
-``M_ii = lambda_i a_i`` is ``c_Q * s`` up to rounding, from 2^-9.7 (256-QAM, ``llr_scale`` 1) to 2^9.5 (QPSK,
-``llr_scale`` 65535), and the scaled diagonal ``M_ii * 2^-c_i`` is at least 2^-24.7, so ``Emax_i >= -25`` and
-``em_i <= 39``. No entry of the row is larger than the diagonal times ``sqrt(a_j / a_i) <= sqrt(A_ii)``, ``A_ii`` is
-below 2^36 + 1 and the column scaling only makes entries smaller, so ``Emax_i <= 27`` and ``em_i >= -13``. The
-signed 8-bit field of ``em_i`` holds both. With ``eh``, ``kmin`` and ``ey`` from 0 to 15 and ``sw_i`` from 0 to 19,
-``S_i`` lies from -32 to 99, which the sequencer's 10-bit signed shift holds.
+``S_i`` is a per-layer value and can have either sign. In a kept row of a detection job the diagonal ``M_ii = lambda_i
+a_i`` is ``c_Q * s`` up to rounding, from 2^-9.7 (256-QAM, ``llr_scale`` 1) to 2^9.5 (QPSK, ``llr_scale`` 65535), or
+``Lmax_Q a_i`` where the cap acts. The whitened column keeps ``A_ii`` below ``2^(36 - 2 c_i) + 1``, so a capped
+diagonal gives ``M_ii * 2^-c_i`` of about ``Lmax_Q 2^(c_i - 36)`` or more, which is at least 2^-20.3. The scaled
+diagonal ``M_ii * 2^-c_i`` is therefore at least 2^-24.7 in both cases, so ``Emax_i >= -25`` and ``em_i <= 39``. No
+entry of the row is larger than the diagonal times ``sqrt(a_j / a_i) <= sqrt(A_ii)``, ``A_ii`` is below 2^36 + 1 and
+the column scaling only makes entries smaller, so ``Emax_i <= 27`` and ``em_i >= -13``. The signed 8-bit field of
+``em_i`` holds both. With ``eh``, ``kmin`` and ``ey`` from 0 to 15 and ``sw_i`` from 0 to 19, ``S_i`` lies from -32 to
+99, which the sequencer's 10-bit signed shift holds.
 
-A negative ``S_i`` is the normal case for strong signals. For example, full-scale channel and IQ tiles
-(``eh = ey = 0``), ``kmin = 0``, QPSK and ``llr_scale`` 256 give ``em_i = 13`` for a row whose largest entry is its
-diagonal (``c_Q = 2.83``), and with ``Hw`` near full scale ``sw_i`` is about 15, so ``S_i`` is about -2 and ``x_i``
-is ``acc_i`` shifted left. Every ``acc_i`` is below 2^36 in magnitude (32 ports of products below 2^31), so
-``x_i = 0`` for ``S_i >= 37``, and any nonzero ``acc_i`` saturates to +-131071 for ``S_i <= -18``. The saturation
-to 18 bits is symmetric and applies to I and Q separately.
+The cap moves ``S_i`` up for strong layers. For example, take full-scale channel and IQ tiles (``eh = ey = 0``),
+``kmin = 0`` and one QPSK layer at ``llr_scale`` 256 whose whitened column is near full scale, so that ``A_00`` is
+near 2^34. Without the cap ``M_00`` would be ``c_Q = 2.83`` with ``em_0 = 13``, and with ``sw_0`` about 15 that gives
+``S_0`` about -2, so ``x_0`` would be ``acc_0`` shifted left and far beyond the range of x. With the cap ``M_00 =
+Lmax_Q a_0`` is about 2^-17.5, ``em_0`` is about 32 and ``S_0`` about 17, and a symbol lands near ``lambda_0 d_Q =
+65,536``. Every ``acc_i`` is below 2^36 in magnitude (32 ports of products below 2^31), so ``x_i = 0`` for ``S_i >=
+37``, and any nonzero ``acc_i`` saturates to +-131071 for ``S_i <= -18``. The saturation to 18 bits is symmetric and
+applies to I and Q separately.
 
-An erased layer, and a row at or above L, has a zero row of ``M16`` with ``em_i = 0``, so ``P_i = 0``,
-``sw_i = 0``, ``acc_i = 0`` and ``x_i = 0``, and ``S_i = eh + 2*kmin + ey`` is not negative. In a PRB of one layer M
-is the single entry ``M_00 = c_Q * s``, and ``em_0 = 14 - floor(log2(M_00)) + c_0``, 13 for QPSK at ``llr_scale``
-256 when the whitened column reaches half of full scale (``c_0 = 0``).
+An erased layer, and a row at or above L, has a zero row of ``M16`` with ``em_i = 0``, so ``P_i = 0``, ``sw_i = 0``,
+``acc_i = 0`` and ``x_i = 0``, and ``S_i = eh + 2*kmin + ey`` is not negative. In a PRB of one layer M is the single
+entry ``M_00 = min(c_Q * s, Lmax_Q a_0)`` up to rounding, and ``em_0 = 14 - floor(log2(M_00)) + c_0``, 13 for QPSK at
+``llr_scale`` 256 below the cap when the whitened column reaches half of full scale (``c_0 = 0``).
 
 LLRs
 ----
@@ -172,6 +193,27 @@ metric of level t is ``M(t) = t^2 * beta - 4 * t * x``, an exact integer, and th
 
 which is an exact integer, saturated to ``[-127, 127]``. This is the max-log LLR, positive for bit 0. For QPSK it
 reduces to ``LLR = x``. For the sign bit of 16-QAM it is x inside ``|x| <= beta`` and ``2x - beta * sign(x)`` beyond.
+
+Because ``M(t) = beta (t - 2x/beta)^2 - 4x^2/beta``, each minimum is taken at the level of its set nearest to ``2x /
+beta``, and the sign of every LLR is set by the bits of the level nearest to ``2x / beta``. The decision boundaries
+lie at ``j * beta`` for integers ``|j| <= 2^(m-1) - 1``. Next to the boundary between levels ``2j - 1`` and ``2j + 1``
+the LLR of a bit that the two levels do not share is ``+-(x - j beta)``, in the units of x.
+
+The cap is what keeps the signs when x saturates. With ``beta <= 2^17 / (2^m - 1)`` the largest boundary ``(2^(m-1) -
+1) beta`` is below 2^16, so a value that ``sat_18`` takes to +-131071 lies beyond every boundary, on the same side as
+the value before saturation. Both then pick the outermost level of that side and every LLR keeps its sign. Take the
+256-QAM layer of the example in :doc:`ldl` (``a_i = 2^-20``, 60.2 dB, ``llr_scale`` 256). Without the cap it would
+have ``beta = 49345``. A symbol on the outermost level would then sit at ``15 * beta / 2 = 370,088`` and saturate to
+131071, which lies between ``2 beta`` and ``3 beta`` and is decided as level 5. Level 5 carries the bits 0, 0, 0, 0
+and level 15 the bits 0, 1, 1, 1 (b0, b2, b4, b6 on I), so three of the four LLRs of the axis come out at +-127 with
+the wrong sign. With the cap ``beta = 8738``, the outermost level sits at 65,535 and the largest boundary at 61,166,
+so saturation cannot change a decision. The 18-bit clamp of beta stays. It can only be reached by a QPSK layer in SSOR
+mode, whose gain can exceed 1 (:doc:`ssor`), and a QPSK LLR is x with no boundary other than 0.
+
+What saturation leaves alone is the rounding. x is rounded by up to 1/2 and beta by up to 1/2, which moves the
+boundary ``j beta`` by up to ``j / 2``. A sample within about ``(j + 1) / 2`` of a boundary (up to 4 for the boundary
+at ``7 beta`` of 256-QAM) can therefore get the opposite sign to the max-log LLR of the unrounded x and beta, whatever
+the SINR. Such an LLR is small, a few units of x at most.
 
 EVM samples
 -----------

@@ -239,7 +239,7 @@ value                       definition
 ``SINR_i``                  ``fp(U_i * ra_i)``
 ``s``                       ``llr_scale / 256``, exact
 ``k_i``                     ``fp(c_Q * s)``, or +0 when layer ``i`` is erased
-``lambda_i``                ``fp(k_i * ra_i)``
+``lambda_i``                ``min(fp(k_i * ra_i), Lmax_Q)``
 ``beta_i``                  ``min(2^18 - 1, round_half_up(fp(fp(lambda_i * U_i) * e_Q)))``
 =========================== ====================================================================================
 
@@ -253,11 +253,27 @@ constant    QPSK           16-QAM         64-QAM         256-QAM
 ``c_Q``     0x403504F3     0x3FA1E89B     0x3F1E01B3     0x3E9D130E
 ``e_Q``     0x3FB504F3     0x3F21E89B     0x3E9E01B3     0x3E1D130E
 ``dd_Q``    0x3F000000     0x3DCCCCCD     0x3CC30C31     0x3BC0C0C1
+``Lmax_Q``  0x47B504F3     0x4786EC81     0x476D028C     0x475E85A9
 =========== ============== ============== ============== ==============
 
 ``d_Q`` is the binary32 value nearest to ``1/sqrt(2)``, ``1/sqrt(10)``, ``1/sqrt(42)`` and ``1/sqrt(170)``,
 ``c_Q = 4 d_Q`` and ``e_Q = 2 d_Q`` (both exact), and ``dd_Q`` is the binary32 value nearest to ``d_Q^2``
 (1/2, 1/10, 1/42, 1/170), used by smo_sinr.
+
+``Lmax_Q`` is the cap on the LLR scale (:doc:`arithmetic` explains it). It is the binary32 value nearest to
+``2^16 / ((2^m - 1) d)`` with ``m = Qm / 2`` and ``d`` the exact half spacing, which gives 92681.8984375,
+69081.0078125, 60674.546875 and 56965.66015625. Note that the binary32 ``d_Q`` in place of ``d`` would give
+0x476D028B for 64-QAM, so a model should take the bit patterns of the table. The minimum in ``lambda_i`` is a
+compare of two non-negative binary32 values, which is a compare of their bit patterns as unsigned integers, and
+it adds no rounding. The cap holds for detection jobs only. A precoding job forms its ``lambda_i`` as
+doc/precoder.rst defines, without it.
+
+For example, take a 256-QAM layer with ``a_i = 2^-20`` (0x35800000, an SINR of 60.2 dB) and ``llr_scale`` 256,
+so ``s = 1``. Then ``U_i = 1 - 2^-20`` (0x3F7FFFF0), ``ra_i = 1048572.0`` (0x497FFFC0) and
+``k_i = c_Q = 0.306786`` (0x3E9D130E). The product ``fp(k_i * ra_i)`` is 321687.21875 (0x489D12E7), above
+``Lmax_Q``, so ``lambda_i`` is 56965.66015625 (0x475E85A9). Then ``fp(lambda_i * U_i) = 56965.60546875``
+(0x475E859B), ``fp(56965.60546875 * e_Q) = 8738.125`` (0x46088880) and ``beta_i = 8738``. Without the cap the
+same steps would give ``beta_i = 49345``.
 
 Rows of M
 ---------

@@ -209,14 +209,17 @@ value        definition
 ``gr_i``     ``fp(g_i * rv_i)``
 ``SINR_i``   ``fp(g_i * gr_i)``
 ``k_i``      ``fp(c_Q * s)`` with ``s = llr_scale / 256``
-``lambda_i`` ``fp(k_i * gr_i)``
+``lambda_i`` ``min(fp(k_i * gr_i), Lmax_Q)``
 ``beta_i``   ``min(2^18 - 1, round_half_up(fp(fp(lambda_i * g_i) * e_Q)))``
 ``ia_i``     ``recip(gr_i)``
 ``c_i``      ``fp(lambda_i * rf_i)``
 ============ =====================================================================================
 
-The constants ``c_Q`` and ``e_Q`` are those of :doc:`ldl`. The statistic of layer i is ``sinr = SINR_i``,
-``gain = g_i`` and ``inv_diag = ia_i`` (``v_i / g_i``, which is ``a_i`` for the exact inverse).
+The constants ``c_Q``, ``e_Q`` and ``Lmax_Q`` are those of :doc:`ldl`, and the cap on lambda is the one of exact
+mode (:doc:`arithmetic`), applied before beta and ``c_i`` are formed. The bound it puts on beta carries a factor
+``g_i``, which can exceed 1 slightly here, and the argument of :doc:`arithmetic` that saturation keeps the signs of
+the LLRs holds for ``g_i`` below 2.14 (256-QAM), 2.33 (64-QAM) and 3 (16-QAM). The statistic of layer i is
+``sinr = SINR_i``, ``gain = g_i`` and ``inv_diag = ia_i`` (``v_i / g_i``, which is ``a_i`` for the exact inverse).
 
 Rows of M
 ---------
