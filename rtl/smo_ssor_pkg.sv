@@ -200,15 +200,16 @@ package smo_ssor_pkg;
   } ssor_sop_e;
 
   typedef enum logic [3:0] {
-    SSOR_OPD_REG   = 4'd0,
-    SSOR_OPD_AMDG  = 4'd1,
-    SSOR_OPD_RF    = 4'd2,
-    SSOR_OPD_CAPZ  = 4'd3,
-    SSOR_OPD_CAPV  = 4'd4,
-    SSOR_OPD_ONE   = 4'd5,
-    SSOR_OPD_CQ    = 4'd6,
-    SSOR_OPD_EQ    = 4'd7,
-    SSOR_OPD_SCALE = 4'd8
+    SSOR_OPD_REG    = 4'd0,
+    SSOR_OPD_AMDG   = 4'd1,
+    SSOR_OPD_RF     = 4'd2,
+    SSOR_OPD_CAPZ   = 4'd3,
+    SSOR_OPD_CAPV   = 4'd4,
+    SSOR_OPD_ONE    = 4'd5,
+    SSOR_OPD_CQ     = 4'd6,
+    SSOR_OPD_EQ     = 4'd7,
+    SSOR_OPD_SCALE  = 4'd8,
+    SSOR_OPD_LAMBDA = 4'd9
   } ssor_opd_e;
 
   typedef struct packed {
@@ -268,6 +269,15 @@ package smo_ssor_pkg;
       SMO_MOD_16QAM: return 32'h3F21E89B;
       SMO_MOD_64QAM: return 32'h3E9E01B3;
       default: return 32'h3E1D130E;
+    endcase
+  endfunction
+
+  function automatic smo_fp32_t ssor_lambda_limit(input smo_mod_e mod);
+    unique case (mod)
+      SMO_MOD_QPSK: return 32'h47B504F3;
+      SMO_MOD_16QAM: return 32'h4786EC81;
+      SMO_MOD_64QAM: return 32'h476D028C;
+      default: return 32'h475E85A9;
     endcase
   endfunction
 

@@ -79,7 +79,7 @@ module smo_ssor_scalar
       input smo_fp32_t [SMO_LAYERS-1:0][SSOR_SREGS-1:0] regs,
       input smo_fp32_t [SMO_LAYERS-1:0] am_diag, input smo_fp32_t [SMO_LAYERS-1:0] r,
       input smo_fp32_t [1:0][SMO_LAYERS-1:0] caps, input smo_layer_ctx_t [SMO_LAYERS-1:0] ctx,
-      input smo_fp32_t llr_scale);
+      input smo_fp32_t llr_scale, input smo_fp32_t lambda);
     unique case (operand.kind)
       SSOR_OPD_REG: return regs[lane][operand.index];
       SSOR_OPD_AMDG: return am_diag[lane];
@@ -89,6 +89,7 @@ module smo_ssor_scalar
       SSOR_OPD_CQ: return ssor_cq(ctx[lane].mod);
       SSOR_OPD_EQ: return ssor_eq(ctx[lane].mod);
       SSOR_OPD_SCALE: return llr_scale;
+      SSOR_OPD_LAMBDA: return lambda;
       default: return FP_ONE;
     endcase
   endfunction
@@ -115,22 +116,49 @@ module smo_ssor_scalar
   );
 
   assign layer = layer_q[SMO_LAYER_W-1:0];
+
+  // Lambda's register keeps the service's product, and the cap is applied where lambda is read, by the
+  // products of beta and c. Both values are non-negative, so the bit patterns compare as integers.
+  smo_fp32_t lambda_product;
+  smo_fp32_t lambda_limit;
+  smo_fp32_t lambda_capped;
+
+  assign lambda_product = sreg_q[layer][SSOR_SR_LAM];
+  assign lambda_limit = ssor_lambda_limit(ctl_scalar_layer_ctx[layer].mod);
+  assign lambda_capped = lambda_product > lambda_limit ? lambda_limit : lambda_product;
+
   assign remote = instr.op inside {SSOR_SOP_MUL, SSOR_SOP_ADD, SSOR_SOP_RECIP, SSOR_SOP_RSQRT};
   assign finish = instr.op inside {SSOR_SOP_EARLY, SSOR_SOP_LATE};
   assign layers_done = layer_q == ctl_scalar_prb.layers;
   assign skip = instr.live && erased_q[layer];
   assign operand_a = fetch(
-      instr.a, layer, sreg_q, am_fp_q, rf_fp_q, ctl_scalar_cap, ctl_scalar_layer_ctx, scale_fp_q
+      instr.a,
+      layer,
+      sreg_q,
+      am_fp_q,
+      rf_fp_q,
+      ctl_scalar_cap,
+      ctl_scalar_layer_ctx,
+      scale_fp_q,
+      lambda_capped
   );
   assign operand_b = fetch(
-      instr.b, layer, sreg_q, am_fp_q, rf_fp_q, ctl_scalar_cap, ctl_scalar_layer_ctx, scale_fp_q
+      instr.b,
+      layer,
+      sreg_q,
+      am_fp_q,
+      rf_fp_q,
+      ctl_scalar_cap,
+      ctl_scalar_layer_ctx,
+      scale_fp_q,
+      lambda_capped
   );
 
   // Issue: one layer a cycle, remote operations when the request register and a tag are free
   assign req_free = !ssor_ldl_req_valid || ssor_ldl_req_ready;
   assign can_issue = state_q == SC_RUN && !finish && !layers_done &&
-      !(instr.a.kind == SSOR_OPD_REG && busy_q[layer][instr.a.index]) &&
-      !(instr.b.kind == SSOR_OPD_REG && busy_q[layer][instr.b.index]);
+      !(instr.a.kind inside {SSOR_OPD_REG, SSOR_OPD_LAMBDA} && busy_q[layer][instr.a.index]) &&
+      !(instr.b.kind inside {SSOR_OPD_REG, SSOR_OPD_LAMBDA} && busy_q[layer][instr.b.index]);
   assign issue = can_issue && (skip || !remote || (req_free && pending_q < 5'(TAGS)));
 
   always_ff @(posedge clk or negedge rst_n) begin

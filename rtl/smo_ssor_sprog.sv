@@ -15,6 +15,9 @@ module smo_ssor_sprog
     return '{kind: SSOR_OPD_REG, index: index};
   endfunction
 
+  // Lambda capped at the modulation's limit, read from its register once the product is back
+  localparam ssor_operand_t LAMBDA = '{kind: SSOR_OPD_LAMBDA, index: SSOR_SR_LAM};
+
   function automatic ssor_operand_t opd(input ssor_opd_e kind);
     return '{kind: kind, index: '0};
   endfunction
@@ -44,8 +47,8 @@ module smo_ssor_sprog
       5'd10: instr = op(SSOR_SOP_MUL, 1'b1, reg_of(SSOR_SR_K), reg_of(SSOR_SR_GR), SSOR_SR_LAM);
       5'd11: instr = op(SSOR_SOP_MUL, 1'b1, reg_of(SSOR_SR_G), reg_of(SSOR_SR_GR), SSOR_SR_SINR);
       5'd12: instr = op(SSOR_SOP_RECIP, 1'b1, reg_of(SSOR_SR_GR), NOTHING, SSOR_SR_IA);
-      5'd13: instr = op(SSOR_SOP_MUL, 1'b1, reg_of(SSOR_SR_LAM), reg_of(SSOR_SR_G), SSOR_SR_T3);
-      5'd14: instr = op(SSOR_SOP_MUL, 1'b1, reg_of(SSOR_SR_LAM), opd(SSOR_OPD_RF), SSOR_SR_C);
+      5'd13: instr = op(SSOR_SOP_MUL, 1'b1, LAMBDA, reg_of(SSOR_SR_G), SSOR_SR_T3);
+      5'd14: instr = op(SSOR_SOP_MUL, 1'b1, LAMBDA, opd(SSOR_OPD_RF), SSOR_SR_C);
       5'd15: instr = op(SSOR_SOP_MUL, 1'b1, reg_of(SSOR_SR_T3), opd(SSOR_OPD_EQ), SSOR_SR_T4);
       5'd16: instr = op(SSOR_SOP_BETA, 1'b1, reg_of(SSOR_SR_T4), NOTHING, SSOR_SR_T4);
       5'd17: instr = op(SSOR_SOP_LATE, 1'b0, NOTHING, NOTHING, '0);
