@@ -203,6 +203,12 @@ Each layer has six registers. A register is reused once every operation that rea
 results the output needs (gain, SINR, ``inv_diag``, ``c`` and beta) stay in theirs until the PRB leaves, so the
 output reads the scalar registers directly. The last local step turns beta into its integer in place.
 
+The cap on lambda is applied where lambda is read. Its register keeps the service's product, and the two products
+that use it (``lambda_i g_i`` for beta and ``c_i``) read it through an operand that compares it with the
+modulation's ``Lmax_Q`` and takes the smaller. Lambda is never negative, so the bit patterns compare as unsigned
+integers. The operand is formed in the issue cycle like the others, and the scoreboard waits for lambda's register
+as it does for a register operand, so the cap costs a 32-bit compare, a select and four constants, and no cycle.
+
 Ports
 -----
 
