@@ -213,7 +213,9 @@ mode, whose gain can exceed 1 (:doc:`ssor`), and a QPSK LLR is x with no boundar
 What saturation leaves alone is the rounding. x is rounded by up to 1/2 and beta by up to 1/2, which moves the
 boundary ``j beta`` by up to ``j / 2``. A sample within about ``(j + 1) / 2`` of a boundary (up to 4 for the boundary
 at ``7 beta`` of 256-QAM) can therefore get the opposite sign to the max-log LLR of the unrounded x and beta, whatever
-the SINR. Such an LLR is small, a few units of x at most.
+the SINR. Such an LLR is small, a few units of x at most. Where beta is below 1/2, as for 256-QAM at a small
+``llr_scale`` and a low SINR, it rounds to 0, and the LLRs of the layer, which are then all of that size, can differ
+in sign from the reference anywhere.
 
 EVM samples
 -----------
