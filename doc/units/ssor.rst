@@ -274,17 +274,25 @@ and ``A'_ii`` and one shifter a part   37,802     28,411      +1                
 and bit lengths in the readout         37,346     28,291      +15                 -120
 and chain 0's slots for the ports      37,343     27,925      -3                  -159
 and the sum's carry select             37,343     27,931      +44                 -150
+the same RTL, run again (60487c0)      37,343     28,047      +60                 -94
+and the cap on lambda                  37,343     28,025      +60                 -163
 =====================================  =========  ==========  ==================  ===============
 
-Flops are 39% of the area in each run, and the area is still above the specification's limit of half of
-smo_cmac's (:doc:`../known_issues`). By the layout estimate the worst path of the first five runs was the
-64-bit exact sum of the readout, between -3 and +15 ps. With the carry select it is the bit length of ``A'_ii``
-into the load's layer shifts (+44 ps). Under ideal
-clocks the worst path moves from run to run, and is now the rounding of the readout (-150 ps).
+The last two rows were run one after the other with ``JOBS=3``. Run again, the RTL of the row above them gives
+116 um2 more than it did, so differences of that size come from the run and not from the RTL. The cap on lambda
+itself is too small to show. Flops are 39% of the area in each run, and the area is still above the
+specification's limit of half of smo_cmac's (:doc:`../known_issues`).
 
-The changes of the last four rows are meant to leave every output bit and cycle as it was. The unit tests still
-match the model bit for bit with the same cycle counts, and ``make eq UNIT=smo_ssor`` proves each netlist equal
-to its own RTL, but no proof compares the RTL before and after them.
+By the layout estimate the worst path of the first five runs was the 64-bit exact sum of the readout, between -3
+and +15 ps. With the carry select it is the bit length of ``A'_ii`` into the load's layer shifts (+44 ps), and in
+the last two runs a path from the row counter into the first stage of the readout (+60 ps). Under ideal clocks the
+worst path moves from run to run. It was the rounding of the readout (-150 ps and -94 ps), and with the cap it is
+the Gram input into the capture of the load (-163 ps), which the cap does not touch.
+
+The changes from ``A'_ii`` to the carry select are meant to leave every output bit and cycle as it was. The unit
+tests still match the model bit for bit with the same cycle counts, and ``make eq UNIT=smo_ssor`` proves each of
+those netlists equal to its own RTL, but no proof compares the RTL before and after them. The cap changes outputs
+on purpose and leaves the cycle counts below as they were.
 
 Measured figures
 ----------------
@@ -369,6 +377,6 @@ Known limits
   context is slower than the two of the earlier design (954 cycles a PRB), which the specification gives up for
   area.
 * The synthesized area is above the specification's half of smo_cmac, and timing under ideal clocks misses by
-  150 ps (see :doc:`../known_issues`).
+  163 ps in the last run (see :doc:`../known_issues`).
 * The exact sums are 64 bits wide. The model's widest sum over 300 random PRBs was 57 bits. A wider one would
   saturate or lose bits instead of matching the model, and the testbench would report it.
