@@ -272,8 +272,9 @@ For example, take a 256-QAM layer with ``a_i = 2^-20`` (0x35800000, an SINR of 6
 so ``s = 1``. Then ``U_i = 1 - 2^-20`` (0x3F7FFFF0), ``ra_i = 1048572.0`` (0x497FFFC0) and
 ``k_i = c_Q = 0.306786`` (0x3E9D130E). The product ``fp(k_i * ra_i)`` is 321687.21875 (0x489D12E7), above
 ``Lmax_Q``, so ``lambda_i`` is 56965.66015625 (0x475E85A9). Then ``fp(lambda_i * U_i) = 56965.60546875``
-(0x475E859B), ``fp(56965.60546875 * e_Q) = 8738.125`` (0x46088880) and ``beta_i = 8738``. Without the cap the
-same steps would give ``beta_i = 49345``.
+(0x475E859B), ``fp(56965.60546875 * e_Q) = 8738.125`` (0x46088880) and ``beta_i = 8738``. Row i of M is formed
+from the same capped value, so ``M_ii = fp(lambda_i * a_i)`` is 56965.66015625 * 2^-20. Without the cap the same
+steps would give ``beta_i = 49345``.
 
 Rows of M
 ---------
