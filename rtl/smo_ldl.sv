@@ -49,6 +49,29 @@ module smo_ldl
   localparam int GRAM_LAT = 5;
   localparam logic [31:0] FP_ONE = 32'h3F80_0000;
 
+  // Local reset release. The reset reaches some 27,000 flops here, so it is taken from a register of its own
+  // to give the recovery path a full cycle. The unit leaves reset one edge after its neighbours, and its ready
+  // outputs stay low for that edge.
+  logic rst_local_n;
+
+  smo_rst_stage u_rst_stage (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_stage_n(rst_local_n)
+  );
+
+  logic cfg_ready;
+  logic gram_ready;
+  logic sinr_req_ready;
+  logic ssor_req_ready;
+  logic prec_req_ready;
+
+  assign jobq_ldl_cfg_ready = cfg_ready && rst_local_n;
+  assign seq_ldl_gram_ready = gram_ready && rst_local_n;
+  assign sinr_ldl_req_ready = sinr_req_ready && rst_local_n;
+  assign ssor_ldl_req_ready = ssor_req_ready && rst_local_n;
+  assign prec_ldl_req_ready = prec_req_ready && rst_local_n;
+
   // ---------------------------------------------------------------------------------------------------------
   // PRB context, held for the program and the output
 
@@ -103,43 +126,119 @@ module smo_ldl
     end
   end
 
-  function automatic logic [63:0] rf_read(input ldl_addr_t addr);
-    logic [5:0] index;
-    logic [2:0] layer;
-    index = addr.index[5:0];
-    layer = addr.index[2:0];
-    unique case (addr.bank)
-      LDL_BANK_S: return bank_s_q[index];
-      LDL_BANK_N: return bank_n_q[index];
-      LDL_BANK_P: return bank_p_q[index];
-      LDL_BANK_B: return bank_b_q[index];
-      LDL_BANK_LAYER: return {32'd0, bank_layer_q[addr.index]};
-      default: begin
-        if (addr.index == 7'(LDL_CONST_ONE)) return {32'd0, FP_ONE};
-        // A precoding PRB reads one for c_Q and the LLR scale, so its lambda is recip(a) exactly
-        if (addr.index[6:3] == 4'(LDL_CONST_CQ >> 3)) begin
-          if (erased[layer]) return 64'd0;
-          return {32'd0, prb_precode_q ? FP_ONE : ldl_const_cq(layer_ctx_q[layer].mod)};
-        end
-        if (addr.index[6:3] == 4'(LDL_CONST_EQ >> 3))
-          return {32'd0, ldl_const_eq(layer_ctx_q[layer].mod)};
-        if (addr.index == 7'(LDL_CONST_SCALE)) begin
-          return {32'd0, prb_precode_q ? FP_ONE : whiten_prog_scale_q[prb_slot_q]};
-        end
-        return 64'd0;
-      end
+  // Views of the register file. Every port reads, writes or tests only the entries its operations can name:
+  // a lane's accumulator comes from its own columns, its varying operand and its destination from its own
+  // rows and columns, and the reciprocal unit reads diagonals and scalars only. The program places each
+  // operation on the lane of its column, so no entry outside a view is ever addressed through it.
+  typedef enum logic [2:0] {
+    VIEW_ALL,
+    VIEW_ACC,
+    VIEW_LANE,
+    VIEW_PRIVATE,
+    VIEW_RECIP
+  } rf_view_e;
+
+  function automatic logic view_tri(input rf_view_e view, input int lane, input int index);
+    unique case (view)
+      VIEW_ACC: return ldl_lane_col_entry(lane, index);
+      VIEW_LANE: return ldl_lane_entry(lane, index);
+      VIEW_PRIVATE: return 1'b0;
+      VIEW_RECIP: return ldl_diag_entry(index);
+      default: return 1'b1;
     endcase
   endfunction
 
-  function automatic logic rf_pending(input ldl_addr_t addr);
-    unique case (addr.bank)
-      LDL_BANK_S: return pend_s_q[addr.index[5:0]];
-      LDL_BANK_N: return pend_n_q[addr.index[5:0]];
-      LDL_BANK_P: return pend_p_q[addr.index[5:0]];
-      LDL_BANK_B: return pend_b_q[addr.index[5:0]];
-      LDL_BANK_LAYER: return pend_layer_q[addr.index];
-      default: return 1'b0;
+  function automatic logic view_layer(input rf_view_e view, input int lane, input int index);
+    unique case (view)
+      VIEW_ACC: return 1'b0;
+      VIEW_LANE, VIEW_PRIVATE: return (index % SMO_LAYERS) % LDL_LANES == lane;
+      default: return 1'b1;
     endcase
+  endfunction
+
+  function automatic logic [63:0] rf_read(input rf_view_e view, input int lane,
+                                          input ldl_addr_t addr);
+    logic [63:0] value;
+    logic [ 2:0] layer;
+    value = '0;
+    layer = addr.index[2:0];
+    unique case (addr.bank)
+      LDL_BANK_S: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) value = bank_s_q[entry];
+        end
+      end
+      LDL_BANK_N: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) value = bank_n_q[entry];
+        end
+      end
+      LDL_BANK_P: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) value = bank_p_q[entry];
+        end
+      end
+      LDL_BANK_B: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) value = bank_b_q[entry];
+        end
+      end
+      LDL_BANK_LAYER: begin
+        for (int entry = 0; entry < LDL_SCALARS; entry++) begin
+          if (view_layer(view, lane, entry) && addr.index == 7'(entry))
+            value = {32'd0, bank_layer_q[entry]};
+        end
+      end
+      default: begin
+        if (addr.index == 7'(LDL_CONST_ONE)) value = {32'd0, FP_ONE};
+        // A precoding PRB reads one for c_Q and the LLR scale, so its lambda is recip(a) exactly
+        if (addr.index[6:3] == 4'(LDL_CONST_CQ >> 3)) begin
+          value = (erased[layer]) ?
+              64'd0 : {32'd0, prb_precode_q ? FP_ONE : ldl_const_cq(layer_ctx_q[layer].mod)};
+        end
+        if (addr.index[6:3] == 4'(LDL_CONST_EQ >> 3))
+          value = {32'd0, ldl_const_eq(layer_ctx_q[layer].mod)};
+        if (addr.index == 7'(LDL_CONST_SCALE)) begin
+          value = {32'd0, prb_precode_q ? FP_ONE : whiten_prog_scale_q[prb_slot_q]};
+        end
+      end
+    endcase
+    return value;
+  endfunction
+
+  function automatic logic rf_pending(input rf_view_e view, input int lane, input ldl_addr_t addr);
+    logic pending;
+    pending = 1'b0;
+    unique case (addr.bank)
+      LDL_BANK_S: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pending = pend_s_q[entry];
+        end
+      end
+      LDL_BANK_N: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pending = pend_n_q[entry];
+        end
+      end
+      LDL_BANK_P: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pending = pend_p_q[entry];
+        end
+      end
+      LDL_BANK_B: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pending = pend_b_q[entry];
+        end
+      end
+      LDL_BANK_LAYER: begin
+        for (int entry = 0; entry < LDL_SCALARS; entry++) begin
+          if (view_layer(view, lane, entry) && addr.index == 7'(entry))
+            pending = pend_layer_q[entry];
+        end
+      end
+      default: ;
+    endcase
+    return pending;
   endfunction
 
   // ---------------------------------------------------------------------------------------------------------
@@ -152,7 +251,7 @@ module smo_ldl
 
   smo_ldl_prog u_prog (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_local_n),
       .start(prog_start),
       .layers(layers_q),
       .advance(fire),
@@ -163,16 +262,17 @@ module smo_ldl
   always_comb begin
     logic ready;
     ready = group_q.valid && ctrl_compute;
+    if (rf_pending(VIEW_ALL, 0, group_q.shared)) ready = 1'b0;
     for (int lane = 0; lane < LDL_LANES; lane++) begin
       if (group_q.lane[lane].valid) begin
         if (rf_pending(
-                group_q.lane[lane].c
+                VIEW_ACC, lane, group_q.lane[lane].c
             ) || rf_pending(
-                group_q.lane[lane].a
+                VIEW_PRIVATE, lane, group_q.lane[lane].a
             ) || rf_pending(
-                group_q.lane[lane].b
+                VIEW_LANE, lane, group_q.lane[lane].b
             ) || rf_pending(
-                group_q.lane[lane].dst
+                VIEW_LANE, lane, group_q.lane[lane].dst
             )) begin
           ready = 1'b0;
         end
@@ -180,13 +280,13 @@ module smo_ldl
     end
     if (group_q.recip.valid) begin
       if (rf_pending(
-              group_q.recip.src
+              VIEW_RECIP, 0, group_q.recip.src
           ) || rf_pending(
-              group_q.recip.aux
+              VIEW_RECIP, 0, group_q.recip.aux
           ) || rf_pending(
-              group_q.recip.dst
+              VIEW_RECIP, 0, group_q.recip.dst
           ) || rf_pending(
-              group_q.recip.side
+              VIEW_RECIP, 0, group_q.recip.side
           )) begin
         ready = 1'b0;
       end
@@ -222,11 +322,15 @@ module smo_ldl
   logic           [ LDL_LANES-1:0][63:0] lane_z;
   ldl_lane_tag_t  [ LDL_LANES-1:0]       lane_done;
 
+  logic           [          63:0]       rf_shared;
+
   always_comb begin
+    rf_shared = rf_read(VIEW_ALL, 0, group_q.shared);
     for (int lane = 0; lane < LDL_LANES; lane++) begin
-      rf_lane_c[lane] = rf_read(group_q.lane[lane].c);
-      rf_lane_a[lane] = rf_read(group_q.lane[lane].a);
-      rf_lane_b[lane] = rf_read(group_q.lane[lane].b);
+      rf_lane_c[lane] = rf_read(VIEW_ACC, lane, group_q.lane[lane].c);
+      rf_lane_a[lane] = group_q.lane[lane].a_shared ? rf_shared :
+          rf_read(VIEW_PRIVATE, lane, group_q.lane[lane].a);
+      rf_lane_b[lane] = rf_read(VIEW_LANE, lane, group_q.lane[lane].b);
     end
   end
 
@@ -234,7 +338,7 @@ module smo_ldl
       .LANE_LAT(LANE_LAT)
   ) u_lanes (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_local_n),
       .fire(fire),
       .group_lane(group_q.lane),
       .rf_lane_c(rf_lane_c),
@@ -299,8 +403,8 @@ module smo_ldl
 
   always_ff @(posedge clk) begin
     if (fire && group_q.recip.valid) begin
-      recip_src_q   <= rf_read(group_q.recip.src) [31:0];
-      recip_aux_q   <= rf_read(group_q.recip.aux) [31:0];
+      recip_src_q   <= rf_read(VIEW_RECIP, 0, group_q.recip.src) [31:0];
+      recip_aux_q   <= rf_read(VIEW_RECIP, 0, group_q.recip.aux) [31:0];
       recip_pre_q   <= group_q.recip.pre;
       recip_rsqrt_q <= 1'b0;
       recip_side_q  <= group_q.recip.side;
@@ -312,8 +416,8 @@ module smo_ldl
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_local_n) begin
+    if (!rst_local_n) begin
       for (int stage = 0; stage <= RECIP_LAT; stage++) begin
         recip_tag_q[stage] <= '0;
       end
@@ -359,9 +463,9 @@ module smo_ldl
       .PRECODER(PRECODER)
   ) u_whiten (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_local_n),
       .jobq_ldl_cfg_valid(jobq_ldl_cfg_valid),
-      .jobq_ldl_cfg_ready(jobq_ldl_cfg_ready),
+      .jobq_ldl_cfg_ready(cfg_ready),
       .jobq_ldl_cfg(jobq_ldl_cfg),
       .ldl_seq_whiten_valid(ldl_seq_whiten_valid),
       .ldl_seq_whiten_ready(ldl_seq_whiten_ready),
@@ -393,19 +497,19 @@ module smo_ldl
       .RECIP_LAT(RECIP_LAT)
   ) u_service (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_local_n),
       .sinr_ldl_req_valid(sinr_ldl_req_valid),
-      .sinr_ldl_req_ready(sinr_ldl_req_ready),
+      .sinr_ldl_req_ready(sinr_req_ready),
       .sinr_ldl_req(sinr_ldl_req),
       .ldl_sinr_rsp_valid(ldl_sinr_rsp_valid),
       .ldl_sinr_rsp(ldl_sinr_rsp),
       .ssor_ldl_req_valid(ssor_ldl_req_valid),
-      .ssor_ldl_req_ready(ssor_ldl_req_ready),
+      .ssor_ldl_req_ready(ssor_req_ready),
       .ssor_ldl_req(ssor_ldl_req),
       .ldl_ssor_rsp_valid(ldl_ssor_rsp_valid),
       .ldl_ssor_rsp(ldl_ssor_rsp),
       .prec_ldl_req_valid(prec_ldl_req_valid),
-      .prec_ldl_req_ready(prec_ldl_req_ready),
+      .prec_ldl_req_ready(prec_req_ready),
       .prec_ldl_req(prec_ldl_req),
       .ldl_prec_rsp_valid(ldl_prec_rsp_valid),
       .ldl_prec_rsp(ldl_prec_rsp),
@@ -444,9 +548,8 @@ module smo_ldl
       .GRAM_LAT(GRAM_LAT)
   ) u_gram (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_local_n),
       .gram_accept(gram_accept),
-      .gram_first(gram_first),
       .load_layers_q(load_layers_q),
       .load_diag_addend(load_diag_addend),
       .seq_ldl_gram(seq_ldl_gram),
@@ -477,50 +580,113 @@ module smo_ldl
     retired_ops += 3'(recip_tag_q[RECIP_LAT].valid && recip_tag_q[RECIP_LAT].kind == RECIP_TO_RF);
   end
 
-  task automatic rf_write(input ldl_addr_t addr, input logic [63:0] value);
+  task automatic rf_write(input rf_view_e view, input int lane, input ldl_addr_t addr,
+                          input logic [63:0] value);
     unique case (addr.bank)
-      LDL_BANK_S: bank_s_q[addr.index[5:0]] <= value;
-      LDL_BANK_N: bank_n_q[addr.index[5:0]] <= value;
-      LDL_BANK_P: bank_p_q[addr.index[5:0]] <= value;
-      LDL_BANK_B: bank_b_q[addr.index[5:0]] <= value;
-      LDL_BANK_LAYER: bank_layer_q[addr.index] <= value[31:0];
+      LDL_BANK_S: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) bank_s_q[entry] <= value;
+        end
+      end
+      LDL_BANK_N: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) bank_n_q[entry] <= value;
+        end
+      end
+      LDL_BANK_P: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) bank_p_q[entry] <= value;
+        end
+      end
+      LDL_BANK_B: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) bank_b_q[entry] <= value;
+        end
+      end
+      LDL_BANK_LAYER: begin
+        for (int entry = 0; entry < LDL_SCALARS; entry++) begin
+          if (view_layer(view, lane, entry) && addr.index == 7'(entry)) begin
+            bank_layer_q[entry] <= value[31:0];
+          end
+        end
+      end
       default: ;
     endcase
   endtask
 
+  // LLR-scale cap of a detection PRB, applied as lambda is written so that beta and M are formed from it.
+  // lambda is a positive number or +0, so the compare is on the bit patterns.
+  logic [LDL_LANES-1:0][63:0] lane_result;
+
+  always_comb begin
+    for (int lane = 0; lane < LDL_LANES; lane++) begin
+      logic [31:0] lambda_max;
+      lambda_max = ldl_const_lambda_max(layer_ctx_q[lane_done[lane].dst.index[2:0]].mod);
+      lane_result[lane] = lane_z[lane];
+      if (!prb_precode_q && lane_done[lane].dst.bank == LDL_BANK_LAYER &&
+          lane_done[lane].dst.index[6:3] == LDL_SC_LAM && lane_z[lane][30:0] > lambda_max[30:0]) begin
+        lane_result[lane] = {32'd0, lambda_max};
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (gram_rf_valid) begin
-      rf_write(ldl_tri_addr(LDL_BANK_S, {1'b0, gram_rf_row}, {1'b0, gram_rf_col}), gram_rf_value);
+      rf_write(VIEW_ALL, 0, ldl_tri_addr(LDL_BANK_S, {1'b0, gram_rf_row}, {1'b0, gram_rf_col}),
+               gram_rf_value);
       if (gram_rf_diag) begin
-        rf_write(ldl_scalar_addr(LDL_SC_DIAG, {1'b0, gram_rf_row}), {32'd0, gram_rf_value[31:0]});
+        rf_write(VIEW_ALL, 0, ldl_scalar_addr(LDL_SC_DIAG, {1'b0, gram_rf_row}), {
+                 32'd0, gram_rf_value[31:0]});
       end
     end
     for (int lane = 0; lane < LDL_LANES; lane++) begin
       if (lane_done[lane].valid && !lane_done[lane].service) begin
-        rf_write(lane_done[lane].dst, lane_z[lane]);
+        rf_write(VIEW_LANE, lane, lane_done[lane].dst, lane_result[lane]);
       end
     end
     if (recip_tag_q[RECIP_LAT].valid && recip_tag_q[RECIP_LAT].kind == RECIP_TO_RF) begin
-      rf_write(recip_tag_q[RECIP_LAT].dst, {32'd0, recip_result});
+      rf_write(VIEW_RECIP, 0, recip_tag_q[RECIP_LAT].dst, {32'd0, recip_result});
     end
     if (recip_tag_q[0].valid && recip_tag_q[0].kind == RECIP_TO_RF && recip_pre_q == LDL_PRE_CLAMP) begin
-      rf_write(recip_side_q, {32'd0, recip_operand});
+      rf_write(VIEW_RECIP, 0, recip_side_q, {32'd0, recip_operand});
     end
   end
 
-  task automatic pend_update(input ldl_addr_t addr, input logic value);
+  task automatic pend_update(input rf_view_e view, input int lane, input ldl_addr_t addr,
+                             input logic value);
     unique case (addr.bank)
-      LDL_BANK_S: pend_s_q[addr.index[5:0]] <= value;
-      LDL_BANK_N: pend_n_q[addr.index[5:0]] <= value;
-      LDL_BANK_P: pend_p_q[addr.index[5:0]] <= value;
-      LDL_BANK_B: pend_b_q[addr.index[5:0]] <= value;
-      LDL_BANK_LAYER: pend_layer_q[addr.index] <= value;
+      LDL_BANK_S: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pend_s_q[entry] <= value;
+        end
+      end
+      LDL_BANK_N: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pend_n_q[entry] <= value;
+        end
+      end
+      LDL_BANK_P: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pend_p_q[entry] <= value;
+        end
+      end
+      LDL_BANK_B: begin
+        for (int entry = 0; entry < LDL_TRI; entry++) begin
+          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pend_b_q[entry] <= value;
+        end
+      end
+      LDL_BANK_LAYER: begin
+        for (int entry = 0; entry < LDL_SCALARS; entry++) begin
+          if (view_layer(view, lane, entry) && addr.index == 7'(entry))
+            pend_layer_q[entry] <= value;
+        end
+      end
       default: ;
     endcase
   endtask
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge rst_local_n) begin
+    if (!rst_local_n) begin
       pend_s_q <= '0;
       pend_n_q <= '0;
       pend_p_q <= '0;
@@ -534,31 +700,33 @@ module smo_ldl
 
       // Clear on write
       if (gram_rf_valid) begin
-        pend_update(ldl_tri_addr(LDL_BANK_S, {1'b0, gram_rf_row}, {1'b0, gram_rf_col}), 1'b0);
+        pend_update(VIEW_ALL, 0, ldl_tri_addr(LDL_BANK_S, {1'b0, gram_rf_row}, {1'b0, gram_rf_col}),
+                    1'b0);
         if (gram_rf_diag) begin
-          pend_update(ldl_scalar_addr(LDL_SC_DIAG, {1'b0, gram_rf_row}), 1'b0);
+          pend_update(VIEW_ALL, 0, ldl_scalar_addr(LDL_SC_DIAG, {1'b0, gram_rf_row}), 1'b0);
         end
       end
       for (int lane = 0; lane < LDL_LANES; lane++) begin
         if (lane_done[lane].valid && !lane_done[lane].service) begin
-          pend_update(lane_done[lane].dst, 1'b0);
+          pend_update(VIEW_LANE, lane, lane_done[lane].dst, 1'b0);
         end
       end
       if (recip_tag_q[RECIP_LAT].valid && recip_tag_q[RECIP_LAT].kind == RECIP_TO_RF) begin
-        pend_update(recip_tag_q[RECIP_LAT].dst, 1'b0);
+        pend_update(VIEW_RECIP, 0, recip_tag_q[RECIP_LAT].dst, 1'b0);
       end
       if (recip_tag_q[0].valid && recip_tag_q[0].kind == RECIP_TO_RF && recip_pre_q == LDL_PRE_CLAMP) begin
-        pend_update(recip_side_q, 1'b0);
+        pend_update(VIEW_RECIP, 0, recip_side_q, 1'b0);
       end
 
       // Set on issue
       if (fire) begin
         for (int lane = 0; lane < LDL_LANES; lane++) begin
-          if (group_q.lane[lane].valid) pend_update(group_q.lane[lane].dst, 1'b1);
+          if (group_q.lane[lane].valid) pend_update(VIEW_LANE, lane, group_q.lane[lane].dst, 1'b1);
         end
         if (group_q.recip.valid) begin
-          pend_update(group_q.recip.dst, 1'b1);
-          if (group_q.recip.pre == LDL_PRE_CLAMP) pend_update(group_q.recip.side, 1'b1);
+          pend_update(VIEW_RECIP, 0, group_q.recip.dst, 1'b1);
+          if (group_q.recip.pre == LDL_PRE_CLAMP)
+            pend_update(VIEW_RECIP, 0, group_q.recip.side, 1'b1);
         end
       end
 
@@ -590,9 +758,9 @@ module smo_ldl
       .PRECODER(PRECODER)
   ) u_ctrl (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_local_n),
       .seq_ldl_gram_valid(seq_ldl_gram_valid),
-      .seq_ldl_gram_ready(seq_ldl_gram_ready),
+      .seq_ldl_gram_ready(gram_ready),
       .seq_ldl_gram(seq_ldl_gram),
       .whiten_prog_precode_q(whiten_prog_precode_q),
       .whiten_prog_ceiling_ready_q(whiten_prog_ceiling_ready_q),
@@ -629,15 +797,19 @@ module smo_ldl
   logic [ SMO_LAYERS-1:0][31:0] rf_out_inv_diag;
   logic [ SMO_LAYERS-1:0][31:0] rf_out_sinr;
 
-  function automatic ldl_addr_t m_addr(input logic [3:0] row, input logic [3:0] col);
-    if (row < col) return ldl_tri_addr(LDL_BANK_N, row, col);
-    if (row > col) return ldl_tri_addr(LDL_BANK_P, col, row);
-    return ldl_tri_addr((col == 4'(layers_q) - 4'd1) ? LDL_BANK_P : LDL_BANK_B, row, col);
-  endfunction
-
+  // Row i of M: N above the diagonal, P below it and on the diagonal of the last layer, B on the others
   always_comb begin
     for (int col = 0; col < SMO_LAYERS; col++) begin
-      rf_out_row[col] = rf_read(m_addr({1'b0, out_rf_row}, 4'(col)));
+      rf_out_row[col] = '0;
+      for (int row = 0; row < SMO_LAYERS; row++) begin
+        if (out_rf_row == SMO_LAYER_W'(row)) begin
+          if (row < col) rf_out_row[col] = bank_n_q[ldl_tri(4'(row), 4'(col))];
+          else if (row > col) rf_out_row[col] = bank_p_q[ldl_tri(4'(col), 4'(row))];
+          else if (4'(col) == 4'(layers_q) - 4'd1)
+            rf_out_row[col] = bank_p_q[ldl_tri(4'(col), 4'(col))];
+          else rf_out_row[col] = bank_b_q[ldl_tri(4'(col), 4'(col))];
+        end
+      end
     end
     for (int layer = 0; layer < SMO_LAYERS; layer++) begin
       rf_out_beta[layer] = bank_layer_q[int'(LDL_SC_T2)*8+layer];
@@ -649,7 +821,7 @@ module smo_ldl
 
   smo_ldl_out u_out (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_n(rst_local_n),
       .ctrl_out_start(ctrl_output),
       .ctrl_out_clear(ctrl_drain),
       .layers_q(layers_q),

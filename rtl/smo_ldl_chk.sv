@@ -233,8 +233,8 @@ module smo_ldl_chk
   always_comb begin
     cq_read = 1'b0;
     for (int lane = 0; lane < LDL_LANES; lane++) begin
-      if (smo_ldl.group_q.lane[lane].valid && smo_ldl.group_q.lane[lane].a.bank == LDL_BANK_CONST &&
-          smo_ldl.group_q.lane[lane].a.index[6:3] == 4'(LDL_CONST_CQ >> 3)) begin
+      if (smo_ldl.group_q.lane[lane].valid && smo_ldl.group_q.lane[lane].b.bank == LDL_BANK_CONST &&
+          smo_ldl.group_q.lane[lane].b.index[6:3] == 4'(LDL_CONST_CQ >> 3)) begin
         cq_read = 1'b1;
       end
     end

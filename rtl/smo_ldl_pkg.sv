@@ -74,6 +74,7 @@ package smo_ldl_pkg;
     ldl_addr_t c;
     ldl_addr_t a;
     ldl_addr_t b;
+    logic      a_shared;
     logic      conj_a;
     logic      conj_b;
     logic      subtract;
@@ -89,8 +90,10 @@ package smo_ldl_pkg;
     logic [SMO_LAYER_W-1:0] layer;
   } ldl_recip_op_t;
 
+  // A group stays in one row of its phase, so the operand that follows the row is read once for every lane
   typedef struct packed {
     logic                         valid;
+    ldl_addr_t                    shared;
     ldl_lane_op_t [LDL_LANES-1:0] lane;
     ldl_recip_op_t                recip;
   } ldl_group_t;
@@ -136,6 +139,42 @@ package smo_ldl_pkg;
   function automatic ldl_addr_t ldl_tri_addr(input ldl_bank_e bank, input logic [3:0] row,
                                              input logic [3:0] col);
     return '{bank: bank, index: {1'b0, ldl_tri(row, col)}};
+  endfunction
+
+  // Row and column of an upper-triangle index
+  function automatic int ldl_tri_row(input int index);
+    int base;
+    base = 0;
+    for (int row = 0; row < SMO_LAYERS; row++) begin
+      if (index >= base && index < base + SMO_LAYERS - row) return row;
+      base += SMO_LAYERS - row;
+    end
+    return 0;
+  endfunction
+
+  function automatic int ldl_tri_col(input int index);
+    int base;
+    base = 0;
+    for (int row = 0; row < SMO_LAYERS; row++) begin
+      if (index >= base && index < base + SMO_LAYERS - row) return row + index - base;
+      base += SMO_LAYERS - row;
+    end
+    return 0;
+  endfunction
+
+  // Lane banks. A lane's operation always has the column of its destination equal to the lane modulo 4, so a
+  // lane reads its accumulator from the entries of its own columns and its varying operand and destination
+  // from the entries with its row or column.
+  function automatic logic ldl_lane_col_entry(input int lane, input int index);
+    return ldl_tri_col(index) % LDL_LANES == lane;
+  endfunction
+
+  function automatic logic ldl_lane_entry(input int lane, input int index);
+    return ldl_tri_row(index) % LDL_LANES == lane || ldl_tri_col(index) % LDL_LANES == lane;
+  endfunction
+
+  function automatic logic ldl_diag_entry(input int index);
+    return ldl_tri_row(index) == ldl_tri_col(index);
   endfunction
 
   // Layer indices are four bits wide in the program, and only layers 0 to 7 address a scalar
@@ -233,6 +272,16 @@ package smo_ldl_pkg;
       SMO_MOD_16QAM: return 32'h3FA1_E89B;
       SMO_MOD_64QAM: return 32'h3F1E_01B3;
       default: return 32'h3E9D_130E;
+    endcase
+  endfunction
+
+  // Cap of lambda in a detection PRB, 2^16 / ((2^m - 1) d_Q) with m bits per axis
+  function automatic logic [31:0] ldl_const_lambda_max(input smo_mod_e modulation);
+    unique case (modulation)
+      SMO_MOD_QPSK: return 32'h47B5_04F3;
+      SMO_MOD_16QAM: return 32'h4786_EC81;
+      SMO_MOD_64QAM: return 32'h476D_028C;
+      default: return 32'h475E_85A9;
     endcase
   endfunction
 

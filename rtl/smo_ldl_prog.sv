@@ -152,49 +152,50 @@ module smo_ldl_prog
     op = '0;
     op.valid = 1'b1;
     op.c = ldl_const_addr(LDL_CONST_ZERO);
+    op.a = ldl_const_addr(LDL_CONST_ZERO);
     unique case (phase)
       LDL_PH_BACC: begin
         op.dst = ldl_tri_addr(LDL_BANK_B, row, other);
         op.c = (other + 4'd1 == k) ? ldl_tri_addr(LDL_BANK_P, row, other) :
             ldl_tri_addr(LDL_BANK_B, row, other);
-        op.a = ldl_tri_addr(LDL_BANK_P, row, k);
+        op.a_shared = 1'b1;
         op.b = ldl_tri_addr(LDL_BANK_N, other, k);
         op.conj_b = 1'b1;
       end
       LDL_PH_NROW: begin
         op.dst = ldl_tri_addr(LDL_BANK_N, col, other);
-        op.a = ldl_tri_addr(LDL_BANK_S, col, other);
-        op.b = ldl_tri_addr(LDL_BANK_P, col, col);
+        op.a_shared = 1'b1;
+        op.b = ldl_tri_addr(LDL_BANK_S, col, other);
         op.subtract = 1'b1;
       end
       LDL_PH_PCOMP: begin
         op.dst = ldl_tri_addr(LDL_BANK_P, other, col);
-        op.a   = ldl_tri_addr(LDL_BANK_N, other, col);
-        op.b   = ldl_tri_addr(LDL_BANK_P, col, col);
+        op.a_shared = 1'b1;
+        op.b = ldl_tri_addr(LDL_BANK_N, other, col);
       end
       LDL_PH_UPD: begin
         op.dst = ldl_tri_addr(LDL_BANK_S, row, other);
         op.c = op.dst;
-        op.a = ldl_tri_addr(LDL_BANK_S, col, row);
+        op.a_shared = 1'b1;
         op.conj_a = 1'b1;
         op.b = ldl_tri_addr(LDL_BANK_N, col, other);
       end
       LDL_PH_ZUPD: begin
         op.dst = ldl_tri_addr(LDL_BANK_N, row, other);
-        op.c   = op.dst;
-        op.a   = ldl_tri_addr(LDL_BANK_N, row, col);
-        op.b   = ldl_tri_addr(LDL_BANK_N, col, other);
+        op.c = op.dst;
+        op.a_shared = 1'b1;
+        op.b = ldl_tri_addr(LDL_BANK_N, col, other);
       end
       LDL_PH_K: begin
         op.dst = ldl_scalar_addr(LDL_SC_K, other);
-        op.a   = ldl_const_addr(LDL_CONST_CQ + 6'(other));
-        op.b   = ldl_const_addr(LDL_CONST_SCALE);
+        op.a_shared = 1'b1;
+        op.b = ldl_const_addr(LDL_CONST_CQ + 6'(other));
       end
       LDL_PH_U: begin
         op.dst = ldl_scalar_addr(LDL_SC_U, other);
         op.c = ldl_const_addr(LDL_CONST_ONE);
-        op.a = ldl_scalar_addr(LDL_SC_GAIN, other);
-        op.b = ldl_const_addr(LDL_CONST_ONE);
+        op.a_shared = 1'b1;
+        op.b = ldl_scalar_addr(LDL_SC_GAIN, other);
         op.subtract = 1'b1;
       end
       LDL_PH_LAM: begin
@@ -219,14 +220,14 @@ module smo_ldl_prog
       end
       LDL_PH_MUP: begin
         op.dst = ldl_tri_addr(LDL_BANK_N, row, other);
-        op.a   = b_addr(4'(x), y);
-        op.b   = ldl_scalar_addr(LDL_SC_LAM, row);
+        op.a_shared = 1'b1;
+        op.b = b_addr(4'(x), y);
       end
       LDL_PH_MLO: begin
         op.dst = ldl_tri_addr(LDL_BANK_P, other, row);
-        op.a = b_addr(4'(y), x);
-        op.conj_a = 1'b1;
-        op.b = ldl_scalar_addr(LDL_SC_LAM, row);
+        op.a_shared = 1'b1;
+        op.b = b_addr(4'(y), x);
+        op.conj_b = 1'b1;
       end
       LDL_PH_MDG: begin
         op.dst = b_addr(4'(y), y);
@@ -236,6 +237,22 @@ module smo_ldl_prog
       default: op.valid = 1'b0;
     endcase
     return op;
+  endfunction
+
+  // Operand that is the same for every operation of a row. Products commute bit for bit in binary32, so the
+  // phases whose row operand was b take it as a.
+  function automatic ldl_addr_t shared_addr(input ldl_phase_e phase, input logic [3:0] col,
+                                            input logic [3:0] row);
+    unique case (phase)
+      LDL_PH_BACC: return ldl_tri_addr(LDL_BANK_P, row, col - 4'd1);
+      LDL_PH_NROW, LDL_PH_PCOMP: return ldl_tri_addr(LDL_BANK_P, col, col);
+      LDL_PH_UPD: return ldl_tri_addr(LDL_BANK_S, col, row);
+      LDL_PH_ZUPD: return ldl_tri_addr(LDL_BANK_N, row, col);
+      LDL_PH_K: return ldl_const_addr(LDL_CONST_SCALE);
+      LDL_PH_U: return ldl_const_addr(LDL_CONST_ONE);
+      LDL_PH_MUP, LDL_PH_MLO: return ldl_scalar_addr(LDL_SC_LAM, row);
+      default: return ldl_const_addr(LDL_CONST_ZERO);
+    endcase
   endfunction
 
   function automatic ldl_recip_op_t recip_op(input ldl_phase_e phase, input logic [3:0] col,
@@ -313,53 +330,24 @@ module smo_ldl_prog
   bounds_t          bounds_q;
   bounds_t          bounds_d;
 
-  // Lane positions. Each of the five steps of a group is placed from x_q and y_q directly rather than from the
-  // step before: rows x_q to x_q + 4 with their bounds, the step at which each row starts, and for step k the
-  // last row that starts at or before k. Row lengths are clamped to 1 .. 5, because only five steps are looked
-  // at, and an empty row then fails the bound test on its first step as it would in a walk.
-  localparam int STEPS = LDL_LANES + 1;
-
-  typedef logic [4:0] step_t;
-
-  coord_t step_x [STEPS];
-  coord_t step_y [STEPS];
-  logic   step_in[STEPS];
+  // Lane positions. A group takes up to four steps of the current row, and each operation goes to the lane
+  // given by its column modulo 4, which is the lane whose bank holds its destination. The bounds of the next
+  // row are formed beside, so a row that ends the phase moves to the next phase in the same cycle.
+  coord_t           step_y      [LDL_LANES];
+  logic             step_in     [LDL_LANES];
+  coord_t           x_limit;
+  coord_t           row_hi;
+  coord_t           next_row_lo;
+  coord_t           next_row_hi;
 
   always_comb begin
-    coord_t row_lo   [STEPS];
-    coord_t row_hi   [STEPS];
-    step_t  row_start[STEPS];
-    coord_t step_hi;
-    coord_t length;
-
-    for (int row = 0; row < STEPS; row++) begin
-      row_lo[row] = (row == 0) ? y_q :
-          y_lo_of(bounds_q.y_lo_mode, bounds_q.y_lo, x_q + coord_t'(row));
-      row_hi[row] =
-          y_hi_of(bounds_q.y_hi_mode, bounds_q.y_hi_limit, bounds_q.y_hi, x_q + coord_t'(row));
-    end
-
-    row_start[0] = '0;
-    for (int row = 1; row < STEPS; row++) begin
-      length = row_hi[row-1] - row_lo[row-1] + 6'sd1;
-      if (length < 6'sd1) length = 6'sd1;
-      if (length > 6'sd5) length = 6'sd5;
-      row_start[row] = row_start[row-1] + step_t'(length);
-    end
-
-    for (int step = 0; step < STEPS; step++) begin
-      step_x[step] = x_q;
-      step_y[step] = y_q + coord_t'(step);
-      step_hi = row_hi[0];
-      for (int row = 1; row <= step; row++) begin
-        if (row_start[row] <= step_t'(step)) begin
-          step_x[step] = x_q + coord_t'(row);
-          step_y[step] = row_lo[row] + coord_t'(step_t'(step) - row_start[row]);
-          step_hi = row_hi[row];
-        end
-      end
-      step_in[step] = (step_x[step] <= limit_of(bounds_q.x_hi_mode, bounds_q.x_hi)) &&
-          (step_y[step] <= step_hi);
+    x_limit = limit_of(bounds_q.x_hi_mode, bounds_q.x_hi);
+    row_hi = y_hi_of(bounds_q.y_hi_mode, bounds_q.y_hi_limit, bounds_q.y_hi, x_q);
+    next_row_lo = y_lo_of(bounds_q.y_lo_mode, bounds_q.y_lo, x_q + 6'sd1);
+    next_row_hi = y_hi_of(bounds_q.y_hi_mode, bounds_q.y_hi_limit, bounds_q.y_hi, x_q + 6'sd1);
+    for (int step = 0; step < LDL_LANES; step++) begin
+      step_y[step]  = y_q + coord_t'(step);
+      step_in[step] = (x_q <= x_limit) && (step_y[step] <= row_hi);
     end
     step_in[0] = step_in[0] && (x_q >= bounds_q.x_lo) &&
         (y_q >= y_lo_of(bounds_q.y_lo_mode, bounds_q.y_lo, x_q));
@@ -373,24 +361,28 @@ module smo_ldl_prog
     logic [3:0] col_next;
     bounds_t bounds_next;
     int unsigned slots;
+    coord_t y_after;
 
     group_d = '0;
     group_d.valid = (phase_q != LDL_PH_DONE);
+    group_d.shared = ldl_const_addr(LDL_CONST_ZERO);
     slots = bounds_q.recip ? 1 : LDL_LANES;
 
     in_phase = step_in[0];
     taken = 0;
-    for (int unsigned lane = 0; lane < LDL_LANES; lane++) begin
-      if (lane < slots && in_phase) begin
+    for (int unsigned step = 0; step < LDL_LANES; step++) begin
+      if (step < slots && in_phase && step_in[step]) begin
         if (bounds_q.recip) begin
-          group_d.recip = recip_op(phase_q, col_q, step_y[lane]);
+          group_d.recip = recip_op(phase_q, col_q, step_y[step]);
         end else begin
-          group_d.lane[lane] = lane_op(phase_q, col_q, step_x[lane], step_y[lane]);
+          group_d.lane[step_y[step][1:0]] = lane_op(phase_q, col_q, x_q, step_y[step]);
         end
-        taken = 3'(lane + 1);
-        in_phase = step_in[lane+1];
+        taken = 3'(step + 1);
+      end else begin
+        in_phase = 1'b0;
       end
     end
+    if (!bounds_q.recip && step_in[0]) group_d.shared = shared_addr(phase_q, col_q, 4'(x_q));
 
     // The next phase depends on registers only, so it is ready in parallel with the lane positions above
     phase_col = next_phase(phase_q, col_q);
@@ -398,11 +390,18 @@ module smo_ldl_prog
     col_next = phase_col[3:0];
     bounds_next = phase_bounds(phase_next, col_next);
 
+    y_after = y_q + coord_t'(taken);
     phase_d = phase_q;
     col_d = col_q;
     bounds_d = bounds_q;
-    x_d = step_x[taken];
-    y_d = step_y[taken];
+    x_d = x_q;
+    y_d = y_after;
+    in_phase = step_in[0];
+    if (in_phase && y_after > row_hi) begin
+      x_d = x_q + 6'sd1;
+      y_d = next_row_lo;
+      in_phase = (x_q + 6'sd1 <= x_limit) && (next_row_lo <= next_row_hi);
+    end
     if (!in_phase && phase_q != LDL_PH_DONE) begin
       phase_d = phase_next;
       col_d = col_next;

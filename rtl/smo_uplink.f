@@ -7,6 +7,7 @@ rtl/smo_rd_dma_pkg.sv
 rtl/smo_seq_pkg.sv
 rtl/smo_wr_dma_pkg.sv
 rtl/smo_rst_sync.sv
+rtl/smo_rst_stage.sv
 rtl/smo_ram_1r1w.sv
 rtl/smo_ram_1rw.sv
 rtl/smo_fifo.sv

@@ -1,5 +1,6 @@
 rtl/smo_pkg.sv
 rtl/smo_ldl_pkg.sv
+rtl/smo_rst_stage.sv
 rtl/smo_ldl_table.sv
 rtl/smo_ldl_fmul.sv
 rtl/smo_ldl_fadd.sv
