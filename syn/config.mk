@@ -29,16 +29,6 @@ export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 
-# smo_ldl at 50% did not route: global routing asked for 89% of every layer's
-# derated tracks, with 78% of the die above what detailed routing can fill
-# (GRT-0116, the same in both builds). Its wires are long for its cells (6.1 m
-# over 319,000 nets), so it gets a core of 30% and a placement density to match;
-# its cell area is unchanged.
-ifeq ($(UNIT),smo_ldl)
-export CORE_UTILIZATION = 30
-export PLACE_DENSITY = 0.45
-endif
-
 # The SDC gives every data port a driver and a load, so the ports get no
 # buffers of their own, which on the small units would take more area than
 # their logic.
