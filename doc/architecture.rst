@@ -376,3 +376,8 @@ Reset
 ``rst_n`` resets every flop that holds control state. Its release is synchronized by ``smo_rst_sync``, so the block
 accepts its first transfer on the third clock edge after ``rst_n`` rises. There is one clock domain and no partial
 reset.
+
+smo_ldl's reset reaches some 27,000 flops, and a routed tree that large used up the cycle from the synchronizer's
+output. The unit therefore releases its reset through ``smo_rst_stage``, one more register behind the
+synchronizer, so that the recovery path starts at a register of its own and has a full cycle. smo_ldl leaves reset
+one edge after the other units and keeps its ready outputs low until then (:doc:`interface`).

@@ -83,6 +83,13 @@ two rising edges of ``clk`` after it rises, every ready and valid output of both
 no transfer is accepted. The first transfer can be accepted at the third rising edge after ``rst_n`` rises. After
 reset every register holds its reset value, both rings are empty and no job is held.
 
+Inside the block the factorization unit (smo_ldl) leaves reset one rising edge after the other units, because it
+takes its release from a register of its own behind the synchronizer. Its ready outputs stay low until then, so
+it can first take a job configuration, a Gram entry or a scalar request at the fourth rising edge after ``rst_n``
+rises. Nothing changes at the ports of the block. The first transfer is still accepted at the third rising edge,
+and no job can reach smo_ldl that early, because its configuration follows a doorbell write and the fetch of its
+descriptor from memory.
+
 An AXI manager cannot abandon transactions, so the block must be reset together with the memory fabric it talks
 to, or once ``STATUS.IDLE`` is set. Software reaches idle by clearing ``CTRL.ENABLE`` and waiting for the jobs
 already fetched to complete. A reset with transactions in flight leaves those transactions to the fabric's reset.

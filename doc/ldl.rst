@@ -336,3 +336,43 @@ At the end of the job, with ``fp( )`` of an integer the conversion with round to
 * ``re_count = nre_r`` and ``prb_count = np_r``,
 
 where ``dd_Q`` is the constant of the record's modulation.
+
+Wiring of the factorization unit
+--------------------------------
+
+The operations above name their operands anywhere in the upper triangles and the per-layer scalars, so a unit
+that let every lane read every entry for each of its three operands would need a register file of 22 read ports
+a bank (four lanes of three operands, two for the reciprocal unit and eight for the output rows) and 54 for the
+scalars. That is what the first smo_ldl did. Its layout at the common 50% utilization did not route, and the
+cause was this operand network.
+
+The run was ``make pnr UNIT=smo_ldl`` on the RTL before the change, with the unit's own lower utilization taken
+out of the flow settings. Its figures:
+
+====================================================== ==================================================
+figure                                                 value
+====================================================== ==================================================
+cells, area after synthesis                            238,782, 32,723 um2
+AND-OR cells of the read multiplexers (AO32, AO221,    111,247
+AO332)
+utilization after the clock tree                       59.7%
+global routing demand, all layers                      88.7% of the derated tracks (83.5% on M2 to 92.6%
+                                                       on M7)
+die area above what detailed routing can fill          78%, up to 158% of capacity at one spot
+global route wirelength                                6.09 m over 318,988 nets
+result                                                 stopped at global routing (congestion)
+====================================================== ==================================================
+
+We traced every net of the congestion report to the registers it feeds, on the placement of that run, with a
+one-off script that is not part of the project. Of the 40,260 nets through the 20,000 most crowded gcell edges
+in the report, those named by synthesis (18,593) fed the lane operand registers in 88% of their crossings (``b``
+36%, ``a`` 35%, the accumulator ``c`` 17%) and the reciprocal unit's operand registers in another 4%. On a
+sample of 40,000 nets, 54% of the placed wirelength fed the lane operand registers and 25% went into the write
+decode of the banks. The longest nets (150 to 177 um) were operand selects from the group register into the lane
+operand registers and write enables from the lanes' result tags into the banks.
+
+The unit now banks its register file by lane (doc/units/ldl.rst, "Register file"). Each lane reads and writes
+only the entries of its own rows and columns, the accumulator only those of its own columns, and the operand that
+all operations of a row share is read once for the group. On the same 50% configuration the banked unit asked
+global routing for 46% of the tracks, with 9.4% of the die above capacity at most 111%, and 2.14 m of wire over
+195,704 nets (``make pnr UNIT=smo_ldl``).

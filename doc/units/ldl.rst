@@ -17,14 +17,20 @@ rounded to 16 bits against its own exponent and sent, together with the per-laye
 The program lives in ``smo_ldl_prog``. It walks the phases of doc/ldl.rst column by column and hands out one group
 a cycle: up to four independent complex multiply-accumulates of the same phase, or one reciprocal. The loop
 bounds of the current phase are kept in a register, with the bounds that follow the row index or the layer
-count picked by a mode, and the bounds of the next phase are formed from registers only. The positions of a
-group's operations are not walked one from the other. We form the bounds of the next five rows side by side,
-the step at which each row starts (row lengths clamped to 1 to 5), and place each of the five steps (four
-operations and the start of the next group) in the last row that starts at or before it. The issue
-logic in ``smo_ldl`` checks every source and destination of the group against a scoreboard (one pending bit per
-register) and issues the whole group or nothing. Operations that can fill the reciprocal latency of column j (the
+count picked by a mode, and the bounds of the next phase are formed from registers only. A group takes up to four
+consecutive steps of one row of its phase and never runs into the next row. The bounds of the next row are formed
+beside those of the current one, so a row that ends its phase moves the program to the next phase in the same
+cycle. Each operation goes to the lane given by its column modulo 4 (the column of its destination, ``y`` of the
+walk), and the operand that every operation of a row shares is named once for the whole group (see `Register
+file`_). The issue logic in ``smo_ldl`` checks every source and destination of the group against a scoreboard
+(one pending bit per register) and issues the whole group or nothing. Operations that can fill the reciprocal latency of column j (the
 accumulation terms of the inverse that use column j-1, and the inverse of the factor) are placed right after the
 reciprocal of pivot j, so they run while the next pivot is on its way.
+
+In a detection PRB the lane result that writes ``lambda_i`` is compared with the cap ``Lmax_Q`` of the layer's
+modulation and replaced by it when larger, before anything reads it. The four constants sit beside ``c_Q`` and
+``e_Q`` in ``smo_ldl_pkg``, and the compare is one of 31-bit patterns, because ``lambda_i`` is positive or +0. A
+precoding PRB writes its ``lambda_i`` unchanged.
 
 The next PRB's Gram entries are accepted while the current PRB's rows are being sent, because M is kept in
 registers that the load does not touch. The same holds for the eight column shifts ``c_j`` that every Gram entry
@@ -98,7 +104,7 @@ row 7                     waits for the last statistic                does not w
 The reliability test, the erasure of layers up to the last unreliable pivot, Z, B, the rows of M, their
 exponents ``em_i`` and ``M16`` are those of a detection PRB. An erased layer reads a ``c_Q`` of zero and so gets ``lambda_i`` = +0, as in
 a detection PRB. The program still computes ``U``, SINR, ``T`` and ``T2`` of a precoding PRB, and the output
-drops them. Because the program is unchanged, a precoding PRB of eight layers takes 415 cycles, one fewer than a
+drops them. Because the program is unchanged, a precoding PRB of eight layers takes 424 cycles, one fewer than a
 detection PRB, since its row 7 has no statistics to wait for.
 
 Each configuration overwrites its slot's type and alpha, so the job queue must not configure a slot while PRBs
@@ -174,7 +180,8 @@ unit                      contents                                              
 ========================= ======================================================================== =========
 ``smo_ldl_cmac`` (x4)     four binary32 multipliers, two adders for the product, two to accumulate  9
 ``smo_ldl_recip``         256-entry seed table, three multipliers and one adder (Newton step)      14
-Gram load path            integer to binary32, scaling by 2^-2E, +1 on the diagonal                5
+Gram load path            input register, integer to binary32, scaling by 2^-2E, +1 on the         6
+                          diagonal
 ========================= ======================================================================== =========
 
 The binary32 multiplier (``smo_ldl_fmul``) has three stages: two 24x12 partial products, their sum, then
@@ -244,6 +251,45 @@ waiting, and the whitening issues 32 operations a job. Responses have no ready a
 each other, so there is no cycle of waits and the arbitration cannot deadlock. The checker asserts that a
 buffered request never waits more than 15 cycles in which the unit it needs is free.
 
+Register file
+-------------
+
+The four banks of 36 complex entries and the 80 per-layer scalars are flops. In the first form of the unit every
+lane could read every entry for each of its three operands, and synthesis built each bank with 22 read ports (12
+lane operands, two for the reciprocal unit and eight for the output) and the scalars with 54. That network of
+multiplexers was most of the unit's cells and, after placement, most of its wires (doc/ldl.rst, "Wiring of the
+factorization unit").
+
+The register file is now banked by the lane that reads it. Because a group stays in one row and a lane takes the
+columns ``y`` with ``y mod 4`` equal to its number, every operand of a lane's operation lies in a known part of the
+file. Each port has a view, a constant mask of the entries it can name, and synthesis drops every entry outside it.
+
+=================================== =============================================================================
+port                                view
+=================================== =============================================================================
+lane accumulator ``c``              upper-triangle entries whose column is the lane modulo 4, and the constants
+lane operand ``b`` and destination  entries whose row or column is the lane modulo 4, the scalars of the layers
+                                    that are the lane modulo 4, and the constants
+lane operand ``a``                  the shared operand of the group, or in the scalar phases the lane's own
+                                    layers' scalars
+shared operand (one for the group)  every entry
+reciprocal source and destination   diagonal entries, every scalar and the constants
+output row                          the fixed entries of each column of M
+=================================== =============================================================================
+
+The shared operand is the one that stays the same along a row: ``P_row,k`` in the accumulation of B, the
+reciprocal pivot ``P_jj`` in the row of the factor and in P, ``S_j,row`` in the update, ``N_row,j`` in the inverse
+of the factor, ``lambda_row`` in the rows of M, and the LLR scale and 1.0 in the ``K`` and ``U`` phases. Where that
+operand was the second factor of the product in doc/ldl.rst we hand it over as the first. A binary32 product
+commutes bit for bit, and so do the two sums of the complex product, so no result changes. For example, in the
+update of column ``j = 1`` the group for row 3 and columns 3 to 6 reads ``conj(S_1,3)`` once for all four lanes,
+and lanes 3, 0, 1 and 2 read ``N_1,3`` to ``N_1,6`` from their own entries and accumulate into ``S_3,3`` to
+``S_3,6``.
+
+Groups that stop at the end of a row cost nine cycles on an eight-layer PRB (425 cycles from the first Gram entry
+to the last row of M, against 416 before, of which the Gram input register is one), well inside the budget of
+576 (`Measured figures`_).
+
 Storage
 -------
 
@@ -267,7 +313,11 @@ precoding, 2 x 64 + 64          alpha and ``recip(alpha)``   192
 Registers
 ---------
 
-``make synth UNIT=smo_ldl`` gives 26,498 registers for the uplink build. We sorted them by the instance names of
+The table below is from the unit before the register file was banked (26,498 registers). The banked unit has
+26,653 (``make synth UNIT=smo_ldl``), with the Gram input register, the shared operand's address in the group
+register and the local reset stage among the additions. Its registers were not sorted into the groups again.
+
+``make synth UNIT=smo_ldl`` gave 26,498 registers for the uplink build. We sorted them by the instance names of
 the netlist (``build/synth/smo_ldl/netlist.v``) into these groups.
 
 =============================== ======== =================================================================
@@ -308,6 +358,11 @@ keeps 25 bits of each part instead of 32, 112 flops fewer. The unit had 26,536 b
 Area
 ----
 
+Banking the register file took the unit from 32,722 um2 (238,782 cells) to 21,887 um2 (150,763 cells) in the
+uplink build, and from 32,969 um2 to 22,094 um2 (151,920 cells) in the precoder build (``make synth UNIT=smo_ldl``,
+``make synth UNIT=smo_ldl BUILD=precoder``). The first figure is the run of the same day on the RTL before the
+change. The cap on lambda, the Gram input register and the reset stage are part of the new figures.
+
 Cell area of the unit synthesized alone at the slow corner, before and after the column shifts. Both columns
 are runs of the same day, the first on the RTL before the change.
 
@@ -328,7 +383,7 @@ Measured figures
 ================================================ =============== ==============================================
 figure                                           value           how measured
 ================================================ =============== ==============================================
-cycles from first Gram entry to last row of M,   416             ``tb_ldl`` (``dv/units/ldl/tests.list``),
+cycles from first Gram entry to last row of M,   425             ``tb_ldl`` (``dv/units/ldl/tests.list``),
 8 layers, Gram at one entry a cycle, no stalls                   printed at the end of every run
 per-PRB budget (apply of the previous PRB)       576             the schedule of :doc:`../architecture`,
                                                                  checked by ``tb_ldl``
@@ -341,7 +396,7 @@ largest ``g_max`` of a PRB with no erased layer  2137            ``tb_ldl`` seed
 largest relative error of ``recip``              3.85e-6         ``tb_ldl``, all 2^23 mantissas of the model
 worst SINR error of a kept layer against a       0.0095 dB       ``tb_ldl`` seeds 1 to 3
 double-precision inverse of the same A
-cycles from first Gram entry to last row of M,   415             ``make test T='ldl_precoder_seed*'``, where
+cycles from first Gram entry to last row of M,   424             ``make test T='ldl_precoder_seed*'``, where
 precoding PRB, 8 layers, no stalls                               row 7 does not wait for statistics
 worst scaled residual of ``A_a A_a^-1 - I``,     7.8e-6          ``make test T='ldl_precoder_seed*'``, i.i.d.
 precoding                                                        and correlated channels
@@ -499,6 +554,12 @@ Known limits
   ``recip(alpha)``. A planted bug that
   clamps at 1.0 instead is therefore not caught. The pivot floor at alpha is reached by the case of layers one
   LSB apart at 70 dB with alpha 10 dB, where ``a_pivot_floor`` catches a floor at 1.0.
+* With the banked register file, synthesis at the slow corner gives -296 ps with ideal clocks (-35 ps by the
+  layout estimate) for the uplink build and -231 ps (+52 ps) for the precoder build (``make synth UNIT=smo_ldl``,
+  ``BUILD=precoder``). All twenty worst paths of the uplink build run from a lane's ``b`` operand register into the
+  partial products of its multipliers. In the precoder build twelve of the twenty start at a lane's ``a`` or ``b``
+  operand register and eight in the reciprocal unit's Newton step. The banking changed none of that logic. The figures of the layout are in
+  the README. The bullets below are of the unit before the banking.
 * Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth
   UNIT=smo_ldl``) of the unit with the column shifts reports a worst slack of -224 ps with ideal clocks (+8 ps by
   the layout estimate), 238,264 cells, 26,498 registers and 38 multipliers of 24x12. The worst paths are a lane
