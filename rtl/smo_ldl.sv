@@ -138,55 +138,97 @@ module smo_ldl
     VIEW_RECIP
   } rf_view_e;
 
-  function automatic logic view_tri(input rf_view_e view, input int lane, input int index);
+  localparam ldl_tri_mask_t TRI_COL_MASK = ldl_lane_col_mask();
+  localparam ldl_tri_mask_t TRI_LANE_MASK = ldl_lane_mask();
+  localparam logic [LDL_TRI-1:0] TRI_DIAG_MASK = ldl_diag_mask();
+
+  // Entries a port can name, and the pending bits that one access hits
+  typedef struct packed {
+    logic [LDL_TRI-1:0]     s;
+    logic [LDL_TRI-1:0]     n;
+    logic [LDL_TRI-1:0]     p;
+    logic [LDL_TRI-1:0]     b;
+    logic [LDL_SCALARS-1:0] layer;
+  } pend_vec_t;
+
+  function automatic logic [LDL_LANES-1:0][LDL_SCALARS-1:0] layer_lane_mask();
+    logic [LDL_LANES-1:0][LDL_SCALARS-1:0] mask;
+    for (int lane = 0; lane < LDL_LANES; lane++) begin
+      for (int index = 0; index < LDL_SCALARS; index++)
+      mask[lane][index] = (index % LDL_LANES == lane);
+    end
+    return mask;
+  endfunction
+
+  localparam logic [LDL_LANES-1:0][LDL_SCALARS-1:0] LAYER_LANE_MASK = layer_lane_mask();
+
+  function automatic logic [LDL_TRI-1:0] tri_view(input rf_view_e view, input int lane);
     unique case (view)
-      VIEW_ACC: return ldl_lane_col_entry(lane, index);
-      VIEW_LANE: return ldl_lane_entry(lane, index);
-      VIEW_PRIVATE: return 1'b0;
-      VIEW_RECIP: return ldl_diag_entry(index);
-      default: return 1'b1;
+      VIEW_ACC: return TRI_COL_MASK[lane];
+      VIEW_LANE: return TRI_LANE_MASK[lane];
+      VIEW_PRIVATE: return '0;
+      VIEW_RECIP: return TRI_DIAG_MASK;
+      default: return '1;
     endcase
   endfunction
 
-  function automatic logic view_layer(input rf_view_e view, input int lane, input int index);
+  function automatic logic [LDL_SCALARS-1:0] layer_view(input rf_view_e view, input int lane);
     unique case (view)
-      VIEW_ACC: return 1'b0;
-      VIEW_LANE, VIEW_PRIVATE: return (index % SMO_LAYERS) % LDL_LANES == lane;
-      default: return 1'b1;
+      VIEW_ACC: return '0;
+      VIEW_LANE, VIEW_PRIVATE: return LAYER_LANE_MASK[lane];
+      default: return '1;
     endcase
+  endfunction
+
+  function automatic pend_vec_t pend_hit(input rf_view_e view, input int lane,
+                                         input ldl_addr_t addr);
+    pend_vec_t hit;
+    hit = '0;
+    unique case (addr.bank)
+      LDL_BANK_S: hit.s = (LDL_TRI'(1) << addr.index) & tri_view(view, lane);
+      LDL_BANK_N: hit.n = (LDL_TRI'(1) << addr.index) & tri_view(view, lane);
+      LDL_BANK_P: hit.p = (LDL_TRI'(1) << addr.index) & tri_view(view, lane);
+      LDL_BANK_B: hit.b = (LDL_TRI'(1) << addr.index) & tri_view(view, lane);
+      LDL_BANK_LAYER: hit.layer = (LDL_SCALARS'(1) << addr.index) & layer_view(view, lane);
+      default: ;
+    endcase
+    return hit;
   endfunction
 
   function automatic logic [63:0] rf_read(input rf_view_e view, input int lane,
                                           input ldl_addr_t addr);
     logic [63:0] value;
-    logic [ 2:0] layer;
+    logic [2:0] layer;
+    logic [LDL_TRI-1:0] tri_mask;
+    logic [LDL_SCALARS-1:0] layer_mask;
+    tri_mask = tri_view(view, lane);
+    layer_mask = layer_view(view, lane);
     value = '0;
     layer = addr.index[2:0];
     unique case (addr.bank)
       LDL_BANK_S: begin
         for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) value = bank_s_q[entry];
+          if (tri_mask[entry] && addr.index == 7'(entry)) value = bank_s_q[entry];
         end
       end
       LDL_BANK_N: begin
         for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) value = bank_n_q[entry];
+          if (tri_mask[entry] && addr.index == 7'(entry)) value = bank_n_q[entry];
         end
       end
       LDL_BANK_P: begin
         for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) value = bank_p_q[entry];
+          if (tri_mask[entry] && addr.index == 7'(entry)) value = bank_p_q[entry];
         end
       end
       LDL_BANK_B: begin
         for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) value = bank_b_q[entry];
+          if (tri_mask[entry] && addr.index == 7'(entry)) value = bank_b_q[entry];
         end
       end
       LDL_BANK_LAYER: begin
         for (int entry = 0; entry < LDL_SCALARS; entry++) begin
-          if (view_layer(view, lane, entry) && addr.index == 7'(entry))
-            value = {32'd0, bank_layer_q[entry]};
+          if (layer_mask[entry] && addr.index == 7'(entry)) value = {32'd0, bank_layer_q[entry]};
         end
       end
       default: begin
@@ -207,38 +249,9 @@ module smo_ldl
   endfunction
 
   function automatic logic rf_pending(input rf_view_e view, input int lane, input ldl_addr_t addr);
-    logic pending;
-    pending = 1'b0;
-    unique case (addr.bank)
-      LDL_BANK_S: begin
-        for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pending = pend_s_q[entry];
-        end
-      end
-      LDL_BANK_N: begin
-        for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pending = pend_n_q[entry];
-        end
-      end
-      LDL_BANK_P: begin
-        for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pending = pend_p_q[entry];
-        end
-      end
-      LDL_BANK_B: begin
-        for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pending = pend_b_q[entry];
-        end
-      end
-      LDL_BANK_LAYER: begin
-        for (int entry = 0; entry < LDL_SCALARS; entry++) begin
-          if (view_layer(view, lane, entry) && addr.index == 7'(entry))
-            pending = pend_layer_q[entry];
-        end
-      end
-      default: ;
-    endcase
-    return pending;
+    pend_vec_t hit;
+    hit = pend_hit(view, lane, addr);
+    return |{hit.s & pend_s_q, hit.n & pend_n_q, hit.p & pend_p_q, hit.b & pend_b_q, hit.layer & pend_layer_q};
   endfunction
 
   // ---------------------------------------------------------------------------------------------------------
@@ -582,30 +595,34 @@ module smo_ldl
 
   task automatic rf_write(input rf_view_e view, input int lane, input ldl_addr_t addr,
                           input logic [63:0] value);
+    logic [LDL_TRI-1:0] tri_mask;
+    logic [LDL_SCALARS-1:0] layer_mask;
+    tri_mask   = tri_view(view, lane);
+    layer_mask = layer_view(view, lane);
     unique case (addr.bank)
       LDL_BANK_S: begin
         for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) bank_s_q[entry] <= value;
+          if (tri_mask[entry] && addr.index == 7'(entry)) bank_s_q[entry] <= value;
         end
       end
       LDL_BANK_N: begin
         for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) bank_n_q[entry] <= value;
+          if (tri_mask[entry] && addr.index == 7'(entry)) bank_n_q[entry] <= value;
         end
       end
       LDL_BANK_P: begin
         for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) bank_p_q[entry] <= value;
+          if (tri_mask[entry] && addr.index == 7'(entry)) bank_p_q[entry] <= value;
         end
       end
       LDL_BANK_B: begin
         for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) bank_b_q[entry] <= value;
+          if (tri_mask[entry] && addr.index == 7'(entry)) bank_b_q[entry] <= value;
         end
       end
       LDL_BANK_LAYER: begin
         for (int entry = 0; entry < LDL_SCALARS; entry++) begin
-          if (view_layer(view, lane, entry) && addr.index == 7'(entry)) begin
+          if (layer_mask[entry] && addr.index == 7'(entry)) begin
             bank_layer_q[entry] <= value[31:0];
           end
         end
@@ -652,38 +669,47 @@ module smo_ldl
     end
   end
 
-  task automatic pend_update(input rf_view_e view, input int lane, input ldl_addr_t addr,
-                             input logic value);
-    unique case (addr.bank)
-      LDL_BANK_S: begin
-        for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pend_s_q[entry] <= value;
-        end
+
+  pend_vec_t pend_clear;
+  pend_vec_t pend_set;
+
+  always_comb begin
+    pend_clear = '0;
+    pend_set   = '0;
+
+    // Clear on write
+    if (gram_rf_valid) begin
+      pend_clear |= pend_hit(
+          VIEW_ALL, 0, ldl_tri_addr(LDL_BANK_S, {1'b0, gram_rf_row}, {1'b0, gram_rf_col})
+      );
+      if (gram_rf_diag) begin
+        pend_clear |= pend_hit(VIEW_ALL, 0, ldl_scalar_addr(LDL_SC_DIAG, {1'b0, gram_rf_row}));
       end
-      LDL_BANK_N: begin
-        for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pend_n_q[entry] <= value;
-        end
+    end
+    for (int lane = 0; lane < LDL_LANES; lane++) begin
+      if (lane_done[lane].valid && !lane_done[lane].service) begin
+        pend_clear |= pend_hit(VIEW_LANE, lane, lane_done[lane].dst);
       end
-      LDL_BANK_P: begin
-        for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pend_p_q[entry] <= value;
-        end
+    end
+    if (recip_tag_q[RECIP_LAT].valid && recip_tag_q[RECIP_LAT].kind == RECIP_TO_RF) begin
+      pend_clear |= pend_hit(VIEW_RECIP, 0, recip_tag_q[RECIP_LAT].dst);
+    end
+    if (recip_tag_q[0].valid && recip_tag_q[0].kind == RECIP_TO_RF && recip_pre_q == LDL_PRE_CLAMP) begin
+      pend_clear |= pend_hit(VIEW_RECIP, 0, recip_side_q);
+    end
+
+    // Set on issue
+    if (fire) begin
+      for (int lane = 0; lane < LDL_LANES; lane++) begin
+        if (group_q.lane[lane].valid) pend_set |= pend_hit(VIEW_LANE, lane, group_q.lane[lane].dst);
       end
-      LDL_BANK_B: begin
-        for (int entry = 0; entry < LDL_TRI; entry++) begin
-          if (view_tri(view, lane, entry) && addr.index == 7'(entry)) pend_b_q[entry] <= value;
-        end
+      if (group_q.recip.valid) begin
+        pend_set |= pend_hit(VIEW_RECIP, 0, group_q.recip.dst);
+        if (group_q.recip.pre == LDL_PRE_CLAMP)
+          pend_set |= pend_hit(VIEW_RECIP, 0, group_q.recip.side);
       end
-      LDL_BANK_LAYER: begin
-        for (int entry = 0; entry < LDL_SCALARS; entry++) begin
-          if (view_layer(view, lane, entry) && addr.index == 7'(entry))
-            pend_layer_q[entry] <= value;
-        end
-      end
-      default: ;
-    endcase
-  endtask
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_local_n) begin
     if (!rst_local_n) begin
@@ -698,37 +724,11 @@ module smo_ldl
     end else begin
       in_flight_q <= in_flight_q + 7'(fired_ops) - 7'(retired_ops);
 
-      // Clear on write
-      if (gram_rf_valid) begin
-        pend_update(VIEW_ALL, 0, ldl_tri_addr(LDL_BANK_S, {1'b0, gram_rf_row}, {1'b0, gram_rf_col}),
-                    1'b0);
-        if (gram_rf_diag) begin
-          pend_update(VIEW_ALL, 0, ldl_scalar_addr(LDL_SC_DIAG, {1'b0, gram_rf_row}), 1'b0);
-        end
-      end
-      for (int lane = 0; lane < LDL_LANES; lane++) begin
-        if (lane_done[lane].valid && !lane_done[lane].service) begin
-          pend_update(VIEW_LANE, lane, lane_done[lane].dst, 1'b0);
-        end
-      end
-      if (recip_tag_q[RECIP_LAT].valid && recip_tag_q[RECIP_LAT].kind == RECIP_TO_RF) begin
-        pend_update(VIEW_RECIP, 0, recip_tag_q[RECIP_LAT].dst, 1'b0);
-      end
-      if (recip_tag_q[0].valid && recip_tag_q[0].kind == RECIP_TO_RF && recip_pre_q == LDL_PRE_CLAMP) begin
-        pend_update(VIEW_RECIP, 0, recip_side_q, 1'b0);
-      end
-
-      // Set on issue
-      if (fire) begin
-        for (int lane = 0; lane < LDL_LANES; lane++) begin
-          if (group_q.lane[lane].valid) pend_update(VIEW_LANE, lane, group_q.lane[lane].dst, 1'b1);
-        end
-        if (group_q.recip.valid) begin
-          pend_update(VIEW_RECIP, 0, group_q.recip.dst, 1'b1);
-          if (group_q.recip.pre == LDL_PRE_CLAMP)
-            pend_update(VIEW_RECIP, 0, group_q.recip.side, 1'b1);
-        end
-      end
+      pend_s_q <= (pend_s_q & ~pend_clear.s) | pend_set.s;
+      pend_n_q <= (pend_n_q & ~pend_clear.n) | pend_set.n;
+      pend_p_q <= (pend_p_q & ~pend_clear.p) | pend_set.p;
+      pend_b_q <= (pend_b_q & ~pend_clear.b) | pend_set.b;
+      pend_layer_q <= (pend_layer_q & ~pend_clear.layer) | pend_set.layer;
 
       // Every entry of the new PRB's A is pending until its conversion is written
       if (gram_first) begin

@@ -227,6 +227,75 @@ module smo_ldl_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    ldl_seq_minv_valid && smo_ldl.prb_precode_q |-> ldl_seq_minv.beta == '0);
 
+  // Every operand and destination of a lane lies in that lane's bank, because the register file gives a lane
+  // no path to other entries and such an access would read zero or write nowhere
+  function automatic logic in_lane_view(input int lane, input ldl_addr_t addr,
+                                        input logic column_only);
+    unique case (addr.bank)
+      LDL_BANK_S, LDL_BANK_N, LDL_BANK_P, LDL_BANK_B: begin
+        if (addr.index >= 7'(LDL_TRI)) return 1'b0;
+        return column_only ? ldl_lane_col_entry(
+            lane, int'(addr.index)
+        ) : ldl_lane_entry(
+            lane, int'(addr.index)
+        );
+      end
+      LDL_BANK_LAYER: return !column_only && int'(addr.index[2:0]) % LDL_LANES == lane;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  logic lane_view_ok;
+
+  always_comb begin
+    lane_view_ok = 1'b1;
+    for (int lane = 0; lane < LDL_LANES; lane++) begin
+      if (smo_ldl.group_q.lane[lane].valid) begin
+        if (!in_lane_view(
+                lane, smo_ldl.group_q.lane[lane].c, 1'b1
+            ) || !in_lane_view(
+                lane, smo_ldl.group_q.lane[lane].b, 1'b0
+            ) || !in_lane_view(
+                lane, smo_ldl.group_q.lane[lane].dst, 1'b0
+            )) begin
+          lane_view_ok = 1'b0;
+        end
+        if (!smo_ldl.group_q.lane[lane].a_shared &&
+            smo_ldl.group_q.lane[lane].a.bank inside {LDL_BANK_S, LDL_BANK_N, LDL_BANK_P, LDL_BANK_B}) begin
+          lane_view_ok = 1'b0;
+        end
+        if (!smo_ldl.group_q.lane[lane].a_shared && !in_lane_view(
+                lane, smo_ldl.group_q.lane[lane].a, 1'b0
+            )) begin
+          lane_view_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_lane_view :
+  assert property (@(posedge clk) disable iff (!rst_n) smo_ldl.group_q.valid |-> lane_view_ok);
+
+  // The reciprocal unit reads and writes only diagonal entries and scalars
+  function automatic logic in_recip_view(input ldl_addr_t addr);
+    if (addr.bank inside {LDL_BANK_S, LDL_BANK_N, LDL_BANK_P, LDL_BANK_B}) begin
+      return addr.index < 7'(LDL_TRI) && ldl_diag_entry(int'(addr.index));
+    end
+    return 1'b1;
+  endfunction
+
+  a_recip_view :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   smo_ldl.group_q.recip.valid |-> in_recip_view(
+      smo_ldl.group_q.recip.src
+  ) && in_recip_view(
+      smo_ldl.group_q.recip.aux
+  ) && in_recip_view(
+      smo_ldl.group_q.recip.dst
+  ) && in_recip_view(
+      smo_ldl.group_q.recip.side
+  ));
+
   // A c_Q constant is read only once the gain test of every layer has landed
   logic cq_read;
 

@@ -177,6 +177,32 @@ package smo_ldl_pkg;
     return ldl_tri_row(index) == ldl_tri_col(index);
   endfunction
 
+  // The same views as constant masks, one bit an entry, for the register file's ports
+  typedef logic [LDL_LANES-1:0][LDL_TRI-1:0] ldl_tri_mask_t;
+
+  function automatic ldl_tri_mask_t ldl_lane_col_mask();
+    ldl_tri_mask_t mask;
+    for (int lane = 0; lane < LDL_LANES; lane++) begin
+      for (int index = 0; index < LDL_TRI; index++)
+      mask[lane][index] = ldl_lane_col_entry(lane, index);
+    end
+    return mask;
+  endfunction
+
+  function automatic ldl_tri_mask_t ldl_lane_mask();
+    ldl_tri_mask_t mask;
+    for (int lane = 0; lane < LDL_LANES; lane++) begin
+      for (int index = 0; index < LDL_TRI; index++) mask[lane][index] = ldl_lane_entry(lane, index);
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [LDL_TRI-1:0] ldl_diag_mask();
+    logic [LDL_TRI-1:0] mask;
+    for (int index = 0; index < LDL_TRI; index++) mask[index] = ldl_diag_entry(index);
+    return mask;
+  endfunction
+
   // Layer indices are four bits wide in the program, and only layers 0 to 7 address a scalar
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ldl_addr_t ldl_scalar_addr(input ldl_scalar_e kind, input logic [3:0] layer);
