@@ -154,7 +154,8 @@ Modules
 -------
 
 ``smo_ldl`` holds the register file with its scoreboard, the issue logic and the reciprocal unit's operand and
-tag pipeline. The other parts are modules of their own.
+tag pipeline, and takes its reset release from ``smo_rst_stage`` (doc/architecture.rst, "Reset"). Its ready outputs
+stay low while that stage holds the unit in reset. The other parts are modules of their own.
 
 ========================= ==========================================================================
 module                    contents
@@ -444,7 +445,11 @@ takes alpha as the floor. ``a_row_exponent`` checks that every row of M that is 
 detection PRB that is not zero has ``em_i`` from -13 to 39, the range doc/arithmetic.rst derives for any column
 shifts. On the input, ``a_gram_shift_stable`` checks that every Gram entry of a PRB carries the shifts of its first
 entry, and ``a_gram_shift_unused_zero`` that the shifts at and above the layer count are zero. ``a_whiten_floor`` checks, when a detection job's whitening
-item is valid, that no port's ``k_p`` lies below the floor and that ``kmin`` is at or above it.
+item is valid, that no port's ``k_p`` lies below the floor and that ``kmin`` is at or above it. ``a_lane_view``
+checks that every operand and destination of a waiting group lies in the view of its lane, and ``a_recip_view``
+that the reciprocal unit names only diagonal entries and scalars. An access outside a view would read zero or
+write nowhere, because the register file has no path for it. A scratch copy of the RTL that placed each operation
+on the lane of its step instead of its column failed ``ldl_seed1`` on ``a_lane_view``.
 
 Testbench
 ---------
