@@ -444,3 +444,105 @@ that reading found two faults. A third came up when the sequencer was designed.
      - ``seq_*`` (the checker's ``a_gram_shift_rule``), ``ldl_*`` and ``ssor_*`` with shifts drawn 0 to 15,
        ``model_check``, ``model_ssor_numpy``
      - Pass, apart from the two ``ldl_*`` tests of an alpha below its range (known issue)
+
+Review of the transform-precoding plan
+--------------------------------------
+
+Transform precoding (DFT-s-OFDM) detects a single-layer UE in two phases: the ordinary PRB-major pass writes its
+equalized symbols to a scratch area, and a second phase takes the IDFT of each data symbol on the array in two
+passes through memory and demaps in the time domain. The plan was worked through with the requirements, the plan
+and the interface, arithmetic and factorization specifications before its specification was written, and that
+reading found the first six rows. The rest came from the cycle model and the two bit-accurate models written from
+the specification. Transform precoding has no RTL yet, so a row names the model test that covers it, and its top-level test is
+still to be written with the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 20 12
+
+   * - Case
+     - Severity
+     - Fix
+     - Test or run
+     - Result
+   * - A TP UE on PRBs 0 to 49 and CP-OFDM groups on 50 to 272. When phase 2 starts after PRB 49, about 240 beats
+       of later PRBs wait in the 320-beat reorder buffer behind a head that needs the array, which phase 2 holds,
+       so its scratch reads can neither reserve space nor pass them. Deadlock
+     - serious
+     - Phase 2 runs at the end of the job's PRB stream and takes its place in the read stream. No scratch beat is
+       read before its writes' responses, and no channel or IQ read of a later job goes out before phase 2's last
+       scratch read (:doc:`interface`, "Order of work")
+     - Top-level test of a TP UE on the low PRBs beside CP-OFDM groups, to be written with the RTL
+     - Not run
+   * - Exact mode, a 256-QAM TP UE on 100 PRBs, 90 at 30 dB and 10 where two identical CP-OFDM columns erase the
+       TP layer. An erased statistic carries ``a(p) = 0``, so the mean reports 30.5 dB against the true 9.5 dB and
+       lambda comes out 112 times too large, and a fixed row scale bypasses the zero row of an erased layer
+     - serious
+     - An erased PRB's TP row is zero and counts as ``a(p) = 1`` (``g = v = 0`` in SSOR), and the mean runs over all
+       N PRBs (:doc:`arithmetic`)
+     - ``gen_tp_erased_prbs``, ``gen_tp_model_erased_prbs``, ``model_tp``
+     - Pass: 9.499 dB reference, 9.50 dB reported, delivered 0.030 dB below
+   * - A release 1.0 driver leaves the UE entry's reserved byte nonzero, which 1.0 allows. A 2-layer UE would get a
+       descriptor error, and a 1-layer UE would become TP and write scratch at an address software never gave
+     - serious
+     - TP is opt-in by job type 2, which release 1.0 rejects. Only that type reads the TP byte and the scratch
+       entry, and RELEASE_MINOR rises with it
+     - ``model_tp`` (1.0 jobs with every reserved byte set, byte for byte against the clean job, and type 2 in
+       release 1.0.1)
+     - Pass
+   * - A TP UE on PRBs 0 to 99 and a read error on the IQ of PRB 40. The rest of the job's tiles are dropped, so
+       the UE's last PRB never comes and the ring stops, and a phase 2 run anyway would take the IDFT of 60% stale
+       scratch
+     - serious
+     - A read error cancels the job's phase 2. No LLR of a TP UE is written, its record holds its counts with SINR
+       0, and the job completes with a read error (:doc:`interface`, "Errors and reset")
+     - Top-level read-error tests in both phases, to be written with the RTL. The C model does not yet give the
+       READ_ERROR record of a TP UE (:doc:`known_issues`)
+     - Not run
+   * - The plan assumed 64 useful MACs a cycle for the IDFT, but the array takes and gives at most eight samples a
+       cycle, so every stage of a 3,240-point IDFT takes at least 405 cycles, and smo_demap takes only two symbols
+       a cycle. Phase 2 did not fit the budget
+     - serious
+     - Phase 1 of a single-layer UE is budgeted at its own rate, phase 2 runs in matrix-vector mode at the full
+       lane rate with the plans of the cycle model, and the demapper is fed from a buffer overlapped with the
+       array's work
+     - ``gen_tp_cycle_model``
+     - Pass in the model: 233,236 of 240,000 cycles, array busy 95.5%. Not measured on the block
+   * - The scratch traffic was given as under 1 GB/s
+     - minor
+     - Corrected to about 622 KB a slot for the full-carrier job, 1.24 GB/s over the slot and about 4.7 GB/s
+       while phase 2 runs, within the port
+     - None, a figure of the plan
+     - Corrected
+   * - With N = 270 both factors of M exceed 32, and a short IDFT above 32 points as one exact product does not
+       fit the array's four weight registers
+     - serious
+     - Each pass runs in the cycle model's stages, and the arithmetic rounds after every product and twiddle step
+     - ``gen_tp_cycle_model`` (every plan against ``numpy.fft``)
+     - Pass
+   * - Pass 2 stalls, because the next panel cannot fill while the demapper drains the current one
+     - serious
+     - The last step runs at the demapper's pace, four rows at a time, with the next panel's other steps between
+       its operations
+     - ``gen_tp_cycle_model``
+     - Pass in the model
+   * - At 30 dB per port (43 to 46 dB after the IDFT) the first specified roundings delivered a TP SINR 0.83 dB
+       (i.i.d.) and 0.97 dB (rho 0.7) below the reference at 243 PRBs. Each unit-twiddle step cost about 61 dB
+       below the signal
+     - serious
+     - Unit twiddles at full 16-bit scale, leaf guards one bit smaller, UE twiddles scaled into [2^14, 2^15)
+       (:doc:`arithmetic`, "Error budget")
+     - ``gen_tp_model_end_to_end_rayleigh_30db``, ``gen_tp_model_end_to_end_corr07_30db``,
+       ``gen_tp_model_exact_phase1_30db``
+     - Pass: 0.141, 0.138 and 0.065 dB
+   * - A TP UE with every PRB erased in exact mode. ``fp(N * recip(N))`` is below 1 for all 53 sizes, so the clamp
+       of a-bar never acts and the SINR comes out 1e-6 to 4e-6 instead of 0
+     - minor
+     - A UE with every PRB erased has a-bar = 1 exactly
+     - ``gen_tp_model_all_prbs_erased``, ``model_tp_erased_ue_record``
+     - Pass in the NumPy model
+   * - Seed names of the TP SINR points shared their first eight characters, so every point drew the same channels
+     - minor
+     - The tests hash the whole name
+     - ``gen_tp_sinr_rayleigh``, ``gen_tp_sinr_corr07``
+     - Pass

@@ -37,12 +37,22 @@ Failing tests
   for gaps of 40, 50, 55 and 60 dB (200 PRBs a gap), so the specified 0 to 30 dB range is not touched. One
   exponent per channel column in smo_tile would keep the weak column's bits. It was not built. Every RTL output
   of these cases equals the reference model's bit for bit.
-* The ``_snr60`` variants above also show a limit of the LLR scaling: with the strong layers at about 75 dB SINR
-  and ``llr_scale`` 512, ``beta`` stops at its 18-bit limit (262,143) and 1,948 of 5,616 LLRs of 256-QAM layers
-  come out at +-127 with the wrong sign, in the model and the RTL alike (``make test T='*_snr60*'``). ``beta``
-  grows as
-  ``8 d_Q^2 s SINR``, so 256-QAM reaches the limit near 64.5 dB SINR at ``llr_scale`` 512, far above the
-  specified 30 dB. A host that expects such SINRs must lower ``llr_scale``.
+* With the cap on lambda the ``_snr60`` variants above have no LLR at +-127 against the transmitted bit (0 of
+  5,616 in each, against 1,948 and 1,896 before the cap, ``make test T='*_snr60*'``). They still fail for the weak
+  layer above and for the 16-bit weights at about 75 dB. Worst SINR statistic, weight SINR and report above the
+  weight SINR: 0.58, 0.40 and 0.45 dB, with a dead port 1.16, 1.09 and 1.72 dB, SSOR 2.36, 2.65 and 1.52 dB, SSOR
+  with a dead port 1.71, 2.62 and 2.00 dB.
+* ``top_case_llr_signs_30to80db_scale1`` and its ``ssor_``, ``_precoder`` and ``model_case_`` twins: 33 LLRs of
+  256-QAM layers near 40 dB, where ``beta`` is only 1.4 to 2.5, have the sign opposite to the max-log LLR of the
+  unrounded x and beta (reference values up to 2.55). The cap is not the cause. ``beta`` is an integer, so its
+  rounding moves the breakpoint ``j * beta`` by up to ``j/2`` LSB, 3.5 LSB at ``7 * beta``. Over nine values of
+  ``llr_scale`` and SINR from -20 to 81 dB, 886 of 224,312 256-QAM LLRs are affected, the largest reference value
+  4.44, and some lie inside 0 to 30 dB at ``llr_scale`` 256 (284 LLRs, and 58 in the existing
+  ``ssor_noise_quiet_port_20db``). QPSK, 16-QAM and 64-QAM have none (``python3 dv/gen/scaling_signs_sweep.py``).
+  A fix needs fraction bits on ``beta`` between smo_ldl, smo_ssor, smo_seq and smo_demap. It was not built.
+* ``top_case_ssor_llr_signs_30to80db_scale256`` and ``_scale65535``, their ``_precoder`` and ``model_case_``
+  twins: SSOR reports the 80 dB layers up to 4.5 dB below MMSE (7.6 dB at ``llr_scale`` 1), past its 1 dB, far
+  outside the specified 0 to 30 dB. The 70 dB layers are within 0.83 dB, and every LLR sign passes.
 * ``model_case_ssor_noise_quiet_port_20db``: one port with noise 20 dB below the others, eight layers at 20 dB,
   rho 0.7, SSOR with two sweeps. The weights deliver up to 42.9 dB below MMSE, and the reported SINR is as low
   as what they deliver (within 0.21 dB, ``make test T=model_case_ssor_noise_quiet_port_20db``), so the LLRs are
@@ -59,17 +69,6 @@ Failing tests
   ``make test T='ldl_prec*_tiny_alpha'``). Rule 18 now requires ``1 <= alpha < 2^64``, so the block never gives
   smo_ldl such an alpha. The same near-dependent cases at alpha 1, the smallest value allowed, pass bit-exact. The
   tests stay as a record of the unit's behaviour outside the range.
-
-* ``seq_release_wait_passes_lime`` (``+mode=release_wait +late_passes``, seed 101): in an SSOR job an error on the
-  first IQ word of one PRB comes just after the front has taken the next PRB ahead, while smo_ssor still runs its
-  product passes for the PRB with the error. The front drops the next PRB at its readout and issues no readout
-  shifts for its Gram pass, and smo_ssor's next products are granted at once. smo_seq_chk takes the engine's Gram
-  pass to last until its eighth readout shift, so it expects no SSOR product there, and
-  ``a_ssor_outside_engine_pass`` fires on each of those products (``make test T=seq_release_wait_passes_lime``).
-  No data is wrong in this case. The stand-in finds every readout row of those passes right, because the first
-  product of a pass restarts every accumulator. The front and the checker disagree on when a dropped Gram pass
-  ends, and neither has been changed. With smo_ssor's passes finished before the error, ``seq_release_wait_yew``
-  drives the same release case and passes.
 
 Precision
 ---------
@@ -565,6 +564,25 @@ Verification
   happening is the rule that a test writes only to paths of its own (``dv/tests/README.rst``), which was checked by
   reading every ``tests.list`` line and the scripts it calls, and not by a tool.
 
+* smo_seq_chk cannot see that the front dropped a Gram pass. It fails any other use of the accumulators at once
+  during a Gram pass's 32 operations and its eight readout shifts, and a use in the wait between them only at the
+  readout that follows (``a_gram_readout_intact``), so a run that ends in that wait reports nothing.
+* Under Verilator the first failed check stops the run at its ``$error`` with no verdict line unless
+  ``+verilator+error+limit+N`` is given. The test runner fails such a run. ``make gate`` and ``make gate-unit``
+  have not been run since the gate stand-ins gained the shared failure count.
+* ``ssor_corrections.seed_value`` reads only the first eight characters of a seed name, as ``noise_floor`` does,
+  so ``ssor_corrections.py --points`` with several points draws the same channels at every point.
+  ``gen_ssor_squarings_corr07_30db`` runs one point and is not affected.
+* ``make ci`` runs its six steps side by side under one ``make -j``. Under load the 30-minute limit of each
+  equivalence proof of ``make formal`` and the time-out of each SymbiYosys task also count the time spent
+  waiting for a slot. One ``make ci JOBS=8`` on a machine at a load average of 30 to 60 failed formal on such
+  time-outs (``rd_dma_rob_prove`` and the six equivalence proofs). The limits were left as they are.
+* ``seq_verilator`` builds its two models at once, so its peak memory is about 1.9 GB for each compiler. In one
+  ``make test JOBS=3`` beside other jobs its compiler was killed for lack of memory. ``ldl_precoder_verilator``
+  took 724 s of its 900 s limit in the same run.
+* On a fresh clone the test runner has no earlier results to order the tests by, so it orders them by their
+  time-outs, and the four full-slot tests tie with ``seq_verilator`` at 3,600 s.
+
 Sign-off steps not yet run
 --------------------------
 
@@ -650,3 +668,34 @@ smo_prec   precoder  12,601  11     3,252-65,287   3-6 s        ``make gate-unit
 smo_tile   uplink    49,866  6      7,792-43,735   2-5 s        ``make gate-unit UNIT=smo_tile``
 smo_tile   precoder  46,330  4      7,718-30,394   2-3 s        ``make gate-unit UNIT=smo_tile BUILD=precoder``
 =========  ========  ======  =====  =============  ===========  ===============================================
+
+Features not yet built
+----------------------
+
+* Transform precoding (DFT-s-OFDM) is specified for release 1.1 (:doc:`interface`, :doc:`arithmetic`,
+  :doc:`units/idft`) and modelled bit-accurately in C (``dv/model/smo_tp_model.c``) and NumPy
+  (``dv/gen/tp_model.py``), with a double-precision reference (``dv/gen/tp_reference.py``) and a cycle and storage
+  model of phase 2 (``dv/gen/tp_cycle_model.py``). It has no RTL, so release 1.0.1 completes a job of type 2 with
+  DESC_ERROR and detail 17, and none of its targets is measured on the block. The figures below are the models'.
+* The cycle model puts the full-carrier TP job at 233,236 cycles against the specification's 240,000 at 720
+  cycles of latency, a margin of 2.8% (``make test T=gen_tp_cycle_model``). Every cycle per PRB above its 630
+  costs 270 cycles of that margin. It leaves out tile-buffer bank conflicts, 4 KiB burst splits, SSOR mode and TP
+  UEs that share a job with other UEs. For N of 5 PRBs or fewer the specification adds a twiddle step of at most
+  8 cycles per symbol that the cycle model does not count.
+* smo_idft's state, about 35 Kibit of flops and eight twiddle rotation lanes, is a count by hand in
+  :doc:`units/idft` with no synthesis figure. The twiddle step runs as the array's WHITEN product with a complex
+  column operand, which has not been tried on smo_cmac's RTL.
+* The TP scratch layout and the split and plan tables follow the cycle model. A change of a split changes the
+  scratch size that software allocates.
+* SSOR-mode TP needs each TP PRB's ``v`` in the statistic of smo_ssor and one scalar multiply per TP PRB for
+  ``g^2``. No unit design has either yet.
+* The error budget of the TP IDFT assumes frequency-domain blocks of a Gaussian-like spread. A strongly peaked or
+  sparse spectrum loses more bits in the leaf steps, and no test measures such signals. The rule that no step
+  saturates is derived on paper and checked on random, corner and constant words only
+  (``make test T=gen_tp_model_idft_no_saturation``).
+* The C model does not give the READ_ERROR record of a TP UE. In ``model_tp_numpy`` the exact-mode ``a(p)`` of
+  both models comes from the C model's factorization, and the NumPy model covers exact-mode phase 1 only for a
+  TP layer alone in its PRB, so those parts are not checked independently.
+* TP cases must be drawn at a full scale of 0.125 or less and fail on any clipped part. At the generator's
+  default of 0.25 a faded port clips now and then, which moved the delivered TP SINR by 0.48 dB in one trial at
+  30 dB (169 of 5.8 million parts).

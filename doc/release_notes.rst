@@ -1,5 +1,45 @@
+Release notes
+=============
+
+Release 1.0.1
+-------------
+
+Release 1.0.1 fixes faults found in release 1.0 and adds no feature. Jobs run as in 1.0 except where a fix below
+changes an output, and every fix has its row in :doc:`design_review` and its test or run.
+
+* smo_ldl is laid out on the configuration every other unit uses and meets setup and hold at both corners. Its
+  register file is banked by the lane that reads it, so no lane reads the whole file, its reset is released from a
+  local stage behind the block's synchronizer, and its Gram input is registered before the conversion
+  (:doc:`ldl`, :doc:`units/ldl`). The routed core is now smaller than the array's. The factorization unit leaves
+  reset one cycle after the other units, which changes nothing at the block's ports (:doc:`interface`).
+* lambda is capped per modulation in exact and SSOR mode, so that x and beta scale together and a saturated x
+  keeps every LLR's sign. At a high SINR with a large ``llr_scale`` release 1.0 wrote LLRs at +-127 with the wrong
+  sign (:doc:`arithmetic`).
+* BUILD gains RELEASE_PATCH in bits 31:24, which reads 1.
+* Every testbench's verdict follows every error it saw, a bound checker's assertion included. The sequencer's
+  checker ends a dropped Gram pass where the engine does, so ``seq_release_wait_passes_lime`` passes.
+* ``make ci`` runs its six steps side by side, the tests longest first, and the sign-off figures of every unit
+  moved from the README to :doc:`signoff`.
+
+The specification, the models and the phase-2 plan of transform precoding (DFT-s-OFDM), the first feature of
+release 1.1, are in this tree, but its RTL is not, so release 1.0.1 completes a job of type 2 with DESC_ERROR and
+detail 17 as release 1.0 does (:doc:`known_issues`, "Features not yet built").
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 36 36
+
+   * - Register
+     - Offset
+     - Uplink build
+     - Precoder build
+   * - BUILD, release 1.0.1
+     - 0x004
+     - 0x01010000
+     - 0x01010001
+
 Release 1.0
-===========
+-----------
 
 Release 1.0 is the soft-output MMSE MIMO detector for a 32-port, 8-layer 5G NR uplink, built from one top,
 ``smo_top``, in two builds. The uplink build (``PRECODER = 0``) detects in exact mode and in SSOR mode. The
@@ -9,7 +49,7 @@ and factorization unit, and runs detection and precoding jobs from one descripto
 ``sw/include/smo_regs.h``.
 
 Telling the build
------------------
+~~~~~~~~~~~~~~~~~
 
 The ID register identifies the block, and BUILD gives the release and the build. BUILD holds RELEASE_MAJOR in bits
 23:16 and RELEASE_MINOR in bits 15:8, and its bit 0 is set in the precoder build. The header names the fields
@@ -37,7 +77,7 @@ The uplink build completes a precoding job UNSUPPORTED with detail 1, so a drive
 it queues one.
 
 Contents
---------
+~~~~~~~~
 
 Both builds contain:
 
@@ -60,7 +100,7 @@ the SRAM macros in ``rtl/macros/macros.f``. The build lists also hold the bound 
 ending in ``_chk.sv``), which synthesis leaves out.
 
 Measured figures
-----------------
+~~~~~~~~~~~~~~~~
 
 The figures below are copied from :doc:`signoff`, where every measured figure of the release is listed. The
 requirement stands beside each one.
@@ -161,7 +201,7 @@ requirement stands beside each one.
      - ``make eq UNIT=<unit>`` (``BUILD=precoder``)
 
 What 1.0 does not meet
-----------------------
+~~~~~~~~~~~~~~~~~~~~~~
 
 The layout is not signed off, because smo_ldl misses setup at the slow corner in both builds. Every miss is listed in
 :doc:`known_issues` under the headings below, with its figure and the make target that measured it. The failing

@@ -6,9 +6,11 @@ symbols, and a max-log demapper writes 8-bit LLRs in NR codeword order, ready fo
 driven by 64-byte job descriptors in a ring in memory, a doorbell register over AXI4-Lite, and one 512-bit AXI4
 manager for all data.
 
-This tree is release 1.0, which the BUILD register reports (0x00010000 in the uplink build, 0x00010001 in the
+This tree is release 1.0.1, which the BUILD register reports (0x01010000 in the uplink build, 0x01010001 in the
 precoder build). What the release contains and misses is in `doc/release_notes.rst`, and the sign-off figures of
 every unit (synthesis, area, layout at both corners, equivalence, gate-level runs) are in `doc/signoff.rst`.
+Transform precoding (DFT-s-OFDM), the first feature of release 1.1, is specified (`doc/interface.rst`,
+`doc/arithmetic.rst`, `doc/units/idft.rst`) and modelled, but not yet built in RTL.
 
 ```
  AXI4-Lite --> smo_jobq --PRB commands--> smo_rd_dma ==AR/R==> memory
