@@ -157,20 +157,16 @@ float smo_tp_lambda_cap(int qm) {
 void smo_tp_start(float lambda, int m, int *x0, int *el) {
   float lam_m = fmul(lambda, rsqrt_any((float)m));
   float lam_c = fmul(lam_m, bits_float(SMO_TP_KINV_BITS));
-  int p;
+  int start;
 
   if (lam_c == 0.0f) {
     *x0 = 0;
     *el = 0;
     return;
   }
-  p = unbiased_exponent(lam_c);
-  *x0 = (int)floor(ldexp((double)lam_c, 13 - p) + 0.5);
-  *el = 13 - p;
-  if (*x0 == 1 << 14) {
-    *x0 = 1 << 13;
-    *el = 12 - p;
-  }
+  *el = 14 - unbiased_exponent(lam_m);
+  start = (int)floor(ldexp((double)lam_c, *el) + 0.5);
+  *x0 = start > SMO_TP_UNIT_START ? SMO_TP_UNIT_START : start;
 }
 
 static void finish_scalars(int prbs, int qm, uint16_t llr_scale, float mubar, float ratio, smo_tp_scalars_t *out) {
@@ -190,12 +186,18 @@ static void finish_scalars(int prbs, int qm, uint16_t llr_scale, float mubar, fl
 void smo_tp_scalars_exact(int prbs, const float *a, const int *erased, int qm, uint16_t llr_scale,
                           smo_tp_scalars_t *out) {
   float asum = 0.0f, rn, abar;
-  int p;
+  int p, kept = 0;
 
-  for (p = 0; p < prbs; p++) asum = fadd(asum, erased[p] ? 1.0f : a[p]);
+  for (p = 0; p < prbs; p++) {
+    asum = fadd(asum, erased[p] ? 1.0f : a[p]);
+    if (!erased[p]) kept++;
+  }
   rn = smo_recip((float)prbs);
   abar = fmul(asum, rn);
-  if (abar > 1.0f) abar = 1.0f;
+
+  /* With every PRB erased, abar is set to 1 rather than formed, because recip(N) lies below 1/N and the mean of
+     N ones would report a SINR of a few millionths */
+  if (abar > 1.0f || !kept) abar = 1.0f;
   finish_scalars(prbs, qm, llr_scale, fsub(1.0f, abar), smo_recip(abar), out);
 }
 
@@ -363,7 +365,7 @@ int smo_tp_trace(int block, int *shifts, int *sigma) {
   return trace_steps[block];
 }
 
-static int leaf_guard(int r) { return r == 2 ? 2 : r <= 5 ? 3 : r <= 11 ? 4 : 5; }
+static int leaf_guard(int r) { return r == 2 ? 1 : r <= 5 ? 2 : r <= 11 ? 3 : 4; }
 
 /* A block: count vectors of one length, stored one after the other, with one scale */
 typedef struct {
@@ -405,8 +407,8 @@ static void leaf_step(block_t *b, int r, int last) {
       }
       out_re[n] = last ? sre : smo_rnd(sre, shift);
       out_im[n] = last ? sim : smo_rnd(sim, shift);
-      if (!last && (llabs(out_re[n]) > (1 << 14) || llabs(out_im[n]) > (1 << 14)))
-        smo_range_error("IDFT leaf output above 2^14", (long)(llabs(out_re[n]) > llabs(out_im[n]) ? out_re[n]
+      if (!last && out_re[n] * out_re[n] + out_im[n] * out_im[n] > (1ll << 30))
+        smo_range_error("IDFT leaf output above 2^15", (long)(llabs(out_re[n]) > llabs(out_im[n]) ? out_re[n]
                                                                                                      : out_im[n]));
     }
     memcpy(vre, out_re, (size_t)r * sizeof(int64_t));
@@ -474,7 +476,6 @@ static void run_plan(const plan_t *plan, block_t *b, const pass_ctx_t *ctx, int 
   part.re = b->re;
   part.im = b->im;
   part.count = b->count * f;
-  part.sigma = part.sigma - (plan->kind == PLAN_SPLIT ? 1 : 0);
   run_plan(plan->second, &part, ctx, last);
   b->sigma = part.sigma;
 

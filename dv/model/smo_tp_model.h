@@ -13,7 +13,7 @@ extern "C" {
 #define SMO_TP_MAX_M (12 * SMO_TP_MAX_PRB)
 
 /* Unit twiddle start value and the rotation's inverse gain */
-#define SMO_TP_UNIT_START 9949
+#define SMO_TP_UNIT_START 19897
 #define SMO_TP_KINV_BITS 0x3F1B74EEu
 
 typedef struct {

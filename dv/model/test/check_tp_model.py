@@ -17,13 +17,13 @@ SCRATCH_ADDR = 0x4000_0000
 TP_SIZES = sorted({2 ** a * 3 ** b * 5 ** c for a in range(9) for b in range(6) for c in range(4)
                    if 2 ** a * 3 ** b * 5 ** c <= 270})
 CORDIC_GAIN = math.prod(math.sqrt(1.0 + 2.0 ** (-2 * i)) for i in range(16))
-LEAF_GUARD = {2: 2, 3: 3, 4: 3, 5: 3}
+LEAF_GUARD = {2: 1, 3: 2, 4: 2, 5: 2}
 ROOT2 = math.sqrt(2.0)
 
 # Twiddle error against the ideal rotation, in units of the twiddle: the last step's angle error (atan 2^-15 plus
-# M/2^33 of a turn) at a magnitude below 27,000 gives 0.9, sixteen truncating shifts at 1/16 each turned by a gain
+# M/2^33 of a turn) at a magnitude below 32,767 gives 1.1, sixteen truncating shifts at 1/16 each turned by a gain
 # below 1.65 give 2.4, and the final rounding 0.71
-TWIDDLE_BOUND = 4.0
+TWIDDLE_BOUND = 4.2
 
 
 def float_bits(value):
@@ -134,7 +134,7 @@ def plan_points(node):
 
 
 def leaf_guard(q):
-    return LEAF_GUARD.get(q, 4 if q <= 11 else 5)
+    return LEAF_GUARD.get(q, 3 if q <= 11 else 4)
 
 
 def propagate(steps, shifts, error, magnitude, last):
@@ -142,7 +142,7 @@ def propagate(steps, shifts, error, magnitude, last):
     leaves = iter(shifts)
     for index, (kind, q) in enumerate(steps):
         if kind == "twiddle":
-            error = (error * (2 ** 14 + TWIDDLE_BOUND) + magnitude * TWIDDLE_BOUND) / 2 ** 15 + ROOT2 / 2
+            error = (error * (2 ** 15 + TWIDDLE_BOUND) + magnitude * TWIDDLE_BOUND) / 2 ** 15 + ROOT2 / 2
             continue
         shift = next(leaves)
         if last and index == len(steps) - 1:
@@ -152,7 +152,7 @@ def propagate(steps, shifts, error, magnitude, last):
         magnitude = ROOT2 * 2 ** (shift - leaf_guard(q))
         spread = q * (error * (2 ** 14 + ROOT2 / 2) + (magnitude + error) * ROOT2 / 2)
         error = spread / 2 ** shift + ROOT2 / 2
-        magnitude = ROOT2 * 2 ** 14
+        magnitude = 2 ** 15
     return error
 
 
@@ -183,7 +183,7 @@ def idft_bound(model, prbs, m1, m2, x0, el):
     for g in range(groups):
         shifts, sigma = model.trace(g)
         error = propagate(pass1, shifts, 0.0, ROOT2 * 32768, False)
-        magnitude = ROOT2 * (2 ** 14 if m2 > 1 else 32768)
+        magnitude = 2 ** 15 if m2 > 1 else ROOT2 * 32768
         error = (error * (twiddle_magnitude + TWIDDLE_BOUND) + magnitude * TWIDDLE_BOUND) / 2 ** 15 + ROOT2 / 2
         panel_error.append(error)
         panel_sigma.append(sigma)
@@ -225,7 +225,7 @@ def check_sizes(model, log):
 def check_twiddles(model, rng, log):
     failures = 0
     examples = [((3240, 13972, 1000), (-8287, 21464)), ((3240, 13972, 0), (23009, 0)),
-                ((3240, 9949, 180), (15395, 5603)), ((12, 8733, 0), (14381, 0))]
+                ((3240, 19897, 180), (30790, 11206)), ((12, 17465, 0), (28761, 0))]
     for args, want in examples:
         if model.twiddle(*args) != want:
             log("twiddle %s gives %s, the arithmetic's example %s" % (args, model.twiddle(*args), want))
@@ -235,8 +235,8 @@ def check_twiddles(model, rng, log):
     worst = 0.0
     for n in TP_SIZES:
         m = 12 * n
-        for start in (9949, int(rng.integers(8192, 16384))):
-            ideal = 16384.0 if start == 9949 else start * CORDIC_GAIN
+        for start in (19897, int(rng.integers(9949, 19898))):
+            ideal = start * CORDIC_GAIN
             for j in range(m):
                 re, im = model.twiddle(m, start, j)
                 error = abs(complex(re, im) - ideal * np.exp(2j * math.pi * j / m))
@@ -333,11 +333,26 @@ def check_examples(model, log):
     if got != want:
         log("scalars example: %s, the arithmetic gives %s" % (got, want))
         failures += 1
+    # The sums depend on where the erased PRBs lie
+    erased = (ctypes.c_int * 100)(*([0] * 40 + [1] * 10 + [0] * 50))
+    model.lib.smo_tp_scalars_exact(100, a, erased, 8, 4096, ctypes.byref(s))
+    got = (float_bits(s.lam), s.beta, s.x0, s.el, round(s.sinr, 6))
+    want = (0x42429771, 7, 13972, 14, 8.910795)
+    if got != want:
+        log("scalars example, PRBs 40 to 49 erased: %s, the arithmetic gives %s" % (got, want))
+        failures += 1
+
+    erased = (ctypes.c_int * 100)(*([1] * 100))
+    model.lib.smo_tp_scalars_exact(100, a, erased, 8, 4096, ctypes.byref(s))
+    if (s.sinr, s.mubar, s.beta) != (0.0, 0.0, 0):
+        log("every PRB erased: SINR %g, mubar %g, beta %d, the arithmetic gives zeros" % (s.sinr, s.mubar, s.beta))
+        failures += 1
+
     x0, el = model.start(bits_float(0x4242975D), 12)
     words = np.zeros(24)
     words[0] = 8192
     ok, x, _ = model.idft(1, x0, el, words)
-    if (x0, el) != (8733, 10) or list(x[0::2]) != [14] * 12 or any(x[1::2]):
+    if (x0, el) != (17465, 11) or list(x[0::2]) != [14] * 12 or any(x[1::2]):
         log("one-PRB example: x0 %d eL %d x %s" % (x0, el, list(x[0::2])))
         failures += 1
     # The cap of lambda_TP per modulation, QPSK's for pi/2-BPSK
