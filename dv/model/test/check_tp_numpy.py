@@ -64,11 +64,33 @@ def check_scalars(model, rng, count, log):
     return failures == 0
 
 
+def check_start(model, log):
+    """x0 and eL for lambdas whose lam_m lies just below a power of two, where x0 is held at 19897."""
+    failures = capped = compared = 0
+    for n, _, _ in model.sizes():
+        centre = np.float32(np.float32(2.0) / tp_model.rsqrt(tp_model.to_f32(tp_model.SUBCARRIERS * n)))
+        for power in (-3, 0, 4, 9, 14):
+            bits = np.float32(np.ldexp(centre, power)).view(np.uint32)
+            for offset in range(-48, 49):
+                lam = np.uint32(int(bits) + offset).view(np.float32)
+                _, lam_c, x0, el = tp_model.twiddle_scale(lam, n)
+                got = model.start(float(lam), 12 * n)
+                compared += 1
+                if np.floor(np.ldexp(np.float64(lam_c), el) + 0.5) > tp_model.UNIT_START:
+                    capped += 1
+                if got != (x0, el):
+                    failures += 1
+                    if failures <= 5:
+                        log("start of %d PRBs, lambda %r: C %s, NumPy %s" % (n, float(lam), got, (x0, el)))
+    log("start: %d lambdas near the cap of x0, %d of them capped, %d differences" % (compared, capped, failures))
+    return failures == 0 and capped > 0
+
+
 def check_twiddles(model, rng, log):
     failures = 0
     for n, _, _ in model.sizes():
         m = 12 * n
-        for start in (tp_model.UNIT_START, int(rng.integers(1 << 13, 1 << 14))):
+        for start in (tp_model.UNIT_START, int(rng.integers(9949, tp_model.UNIT_START + 1))):
             phases = np.arange(m)
             want_re, want_im = tp_model.twiddle(phases, m, start)
             got = np.array([model.twiddle(m, start, int(j)) for j in phases])
@@ -226,6 +248,7 @@ def main():
     results = {
         "twiddles": check_twiddles(model, rng, print),
         "scalars": check_scalars(model, rng, args.scalars, print),
+        "start": check_start(model, print),
         "idft": check_idft(model, rng, args.symbols, print),
         "demap": check_demap(model, rng, print),
         "jobs": check_jobs(model, ldl_lib, rng, print),
