@@ -540,7 +540,7 @@ still to be written with the RTL.
      - minor
      - A UE with every PRB erased has a-bar = 1 exactly
      - ``gen_tp_model_all_prbs_erased``, ``model_tp_erased_ue_record``
-     - Pass in the NumPy model
+     - Pass in both models
    * - Seed names of the TP SINR points shared their first eight characters, so every point drew the same channels
      - minor
      - The tests hash the whole name

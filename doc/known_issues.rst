@@ -696,6 +696,9 @@ Features not yet built
 * The C model does not give the READ_ERROR record of a TP UE. In ``model_tp_numpy`` the exact-mode ``a(p)`` of
   both models comes from the C model's factorization, and the NumPy model covers exact-mode phase 1 only for a
   TP layer alone in its PRB, so those parts are not checked independently.
+* ``model_tp`` alone misses a wrong 2-point leaf guard, a wrong start value of the unit twiddle and a missing cap
+  on ``x0``, each planted in a copy of the C model. Only ``model_tp_numpy``, the bit-for-bit comparison with the
+  NumPy model, catches them, and both models were written from the same text.
 * TP cases must be drawn at a full scale of 0.125 or less and fail on any clipped part. At the generator's
   default of 0.25 a faded port clips now and then, which moved the delivered TP SINR by 0.48 dB in one trial at
   30 dB (169 of 5.8 million parts).
