@@ -315,7 +315,7 @@ Registers
 ---------
 
 The table below is from the unit before the register file was banked (26,498 registers). The banked unit has
-26,653 (``make synth UNIT=smo_ldl``), with the Gram input register, the shared operand's address in the group
+26,652 (``make synth UNIT=smo_ldl``), with the Gram input register, the shared operand's address in the group
 register and the local reset stage among the additions. Its registers were not sorted into the groups again.
 
 ``make synth UNIT=smo_ldl`` gave 26,498 registers for the uplink build. We sorted them by the instance names of
@@ -359,10 +359,10 @@ keeps 25 bits of each part instead of 32, 112 flops fewer. The unit had 26,536 b
 Area
 ----
 
-Banking the register file took the unit from 32,722 um2 (238,782 cells) to 21,887 um2 (150,763 cells) in the
-uplink build, and from 32,969 um2 to 22,094 um2 (151,920 cells) in the precoder build (``make synth UNIT=smo_ldl``,
+Banking the register file took the unit from 32,722 um2 (238,782 cells) to 21,913 um2 (150,843 cells) in the
+uplink build, and from 32,969 um2 to 22,154 um2 (152,672 cells) in the precoder build (``make synth UNIT=smo_ldl``,
 ``make synth UNIT=smo_ldl BUILD=precoder``). The first figure is the run of the same day on the RTL before the
-change. The cap on lambda, the Gram input register and the reset stage are part of the new figures.
+change. The layout was made from an earlier text of the same logic, which gave 21,887 um2 and 22,094 um2. The cap on lambda, the Gram input register and the reset stage are part of the new figures.
 
 Cell area of the unit synthesized alone at the slow corner, before and after the column shifts. Both columns
 are runs of the same day, the first on the RTL before the change.
@@ -559,11 +559,13 @@ Known limits
   ``recip(alpha)``. A planted bug that
   clamps at 1.0 instead is therefore not caught. The pivot floor at alpha is reached by the case of layers one
   LSB apart at 70 dB with alpha 10 dB, where ``a_pivot_floor`` catches a floor at 1.0.
-* With the banked register file, synthesis at the slow corner gives -296 ps with ideal clocks (-35 ps by the
-  layout estimate) for the uplink build and -231 ps (+52 ps) for the precoder build (``make synth UNIT=smo_ldl``,
-  ``BUILD=precoder``). All twenty worst paths of the uplink build run from a lane's ``b`` operand register into the
-  partial products of its multipliers. In the precoder build twelve of the twenty start at a lane's ``a`` or ``b``
-  operand register and eight in the reciprocal unit's Newton step. The banking changed none of that logic. The figures of the layout are in
+* With the banked register file, synthesis at the slow corner gives -237 ps with ideal clocks (+20 ps by the
+  layout estimate) for the uplink build and -212 ps (-11 ps) for the precoder build (``make synth UNIT=smo_ldl``,
+  ``BUILD=precoder``). Most of the twenty worst paths of both builds run from a lane's ``a`` or ``b`` operand
+  register into the partial products of its multipliers, and the rest lie in the reciprocal unit's seed and Newton
+  step. The banking changed none of that logic. An earlier text of the same logic gave -296 ps (-35 ps) and
+  -231 ps (+52 ps), which shows how far these paths move from one run to the next. The routed uplink unit meets
+  setup (README, layout table). The figures of the layout are in
   the README. The bullets below are of the unit before the banking.
 * Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth
   UNIT=smo_ldl``) of the unit with the column shifts reports a worst slack of -224 ps with ideal clocks (+8 ps by
