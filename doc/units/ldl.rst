@@ -562,8 +562,9 @@ Known limits
 * With the banked register file, synthesis at the slow corner gives -237 ps with ideal clocks (+20 ps by the
   layout estimate) for the uplink build and -212 ps (-11 ps) for the precoder build (``make synth UNIT=smo_ldl``,
   ``BUILD=precoder``). Most of the twenty worst paths of both builds run from a lane's ``a`` or ``b`` operand
-  register into the partial products of its multipliers, and the rest lie in the reciprocal unit's seed and Newton
-  step. The banking changed none of that logic. An earlier text of the same logic gave -296 ps (-35 ps) and
+  register into the partial products of its multipliers, and the rest lie in the reciprocal unit's seed and, in
+  the precoder build, from its result tag into the whitening factors ``wp``. The banking changed none of that
+  logic. An earlier text of the same logic gave -296 ps (-35 ps) and
   -231 ps (+52 ps), which shows how far these paths move from one run to the next. The routed uplink unit meets
   setup (README, layout table). The figures of the layout are in
   the README. The bullets below are of the unit before the banking.
