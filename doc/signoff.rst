@@ -248,10 +248,12 @@ Layout
 The uplink top holds about 1.33 million cells, far past the 40,000 up to which a block is laid out whole, so
 ``make pnr`` lays out the units one at a time, each from its own netlist of ``make synth UNIT=...``, with one flow
 configuration (``syn/config.mk``) and the synthesis constraints (``syn/smo.sdc``: 480 MHz, 50 ps uncertainty, input
-delays of 5% / 30% and output delays of 2% / 30% of the period as minimum / maximum). The core is sized for 50%
-utilization of the synthesized area (the flow has no default), except smo_ldl's: at 50% its global routing asked
-for 89% of every layer's tracks and found 78% of the die over capacity, so it gets a core for 30% and a placement
-density of 0.45 (``syn/config.mk``). The register files are placed as macros. Timing is signed off on extracted
+delays of 5% / 30% and output delays of 2% / 30% of the period as minimum / maximum). The core of every unit is sized
+for 50% utilization of the synthesized area (the flow has no default). smo_ldl once needed a core for 30% and a
+placement density of 0.45, because at 50% its global routing asked for 89% of every layer's tracks and found 78%
+of the die over capacity. The cause was the operand network of its register file (:doc:`ldl`, "Wiring of the
+factorization unit"). With the register file banked by lane it is laid out on the same configuration as every
+other unit, and that override is gone. The register files are placed as macros. Timing is signed off on extracted
 parasitics at the slow corner (WC: SS libraries, 0.63 V, 100 C) and the fast corner (BC: FF libraries, 0.77 V,
 25 C), both for setup and for hold, and rst_n is timed (recovery and removal) from the clock tree on, once placement
 has buffered it. The wiring between the units and smo_top's own reset synchronizer are not laid out. The tools that
