@@ -148,13 +148,16 @@ Area by unit
 ------------
 
 Cell and macro area of each unit synthesized alone at the slow corner, and its share of all the units of the same
-build. smo_seq, smo_ldl and smo_ssor were synthesized on their RTL with the column shifts. The other rows were run
-by ``make synth-units`` or alone on RTL that has not changed since. The whole top comes to 171,077 um2 in the uplink
-build (``make synth`` on cb48699) and 175,591 um2 in the precoder build (``make synth BUILD=precoder`` on cb48699).
-Its netlist is flat, so the report gives no area by unit. Before the smo_ssor rebuild the whole uplink top came to
-201,943 um2, of which the old smo_ssor was 59,071 um2. The units alone leave out the top's own logic and the
-optimization across unit boundaries. The array is 28.7% of the uplink build's units, and smo_ssor is third at
-16.1%, above the specification's limit of half the array's area (:doc:`known_issues`).
+build. smo_ldl, smo_ssor and smo_jobq were synthesized on the RTL of release 1.0.1 (the banked register file of
+smo_ldl, the cap on lambda, RELEASE_PATCH), and smo_seq on its RTL with the column shifts. The other rows were run
+by ``make synth-units`` or alone on RTL that has not changed since. smo_ssor's RTL of release 1.0 synthesized again
+beside the cap gave 28,047 um2 against the 27,931 of its earlier run, so differences of that size come from the
+run, not the RTL. The whole top came to 171,077 um2 in the uplink build (``make synth`` on cb48699) and 175,591 um2
+in the precoder build (``make synth BUILD=precoder`` on cb48699), before the banked smo_ldl. Its netlist is flat,
+so the report gives no area by unit. The units alone leave out the top's own logic and the optimization across
+unit boundaries. Banking smo_ldl's register file took it from 32,722 um2 to 21,913 um2 (uplink) and from
+32,969 um2 to 22,154 um2 (precoder build). smo_ssor, now the second largest unit, stays above the specification's
+limit of half the array's area (:doc:`known_issues`).
 
 .. list-table::
    :header-rows: 1
@@ -164,56 +167,56 @@ optimization across unit boundaries. The array is 28.7% of the uplink build's un
      - Precoder build (um2, share)
      - Measured by
    * - smo_cmac
-     - 49,877 (28.7%)
-     - 49,694 (27.9%)
+     - 49,877 (30.6%)
+     - 49,694 (29.7%)
      - ``make synth UNIT=smo_cmac``, ``make synth UNIT=smo_cmac BUILD=precoder``
-   * - smo_ldl
-     - 32,655 (18.8%)
-     - 32,969 (18.5%)
-     - ``make synth UNIT=smo_ldl``, ``make synth UNIT=smo_ldl BUILD=precoder``
    * - smo_ssor
-     - 27,931 (16.1%)
-     - 27,931 (15.7%)
+     - 28,025 (17.2%)
+     - 28,025 (16.7%)
      - ``make synth UNIT=smo_ssor`` (no ``PRECODER`` parameter, the same in both builds)
+   * - smo_ldl
+     - 21,913 (13.5%)
+     - 22,154 (13.2%)
+     - ``make synth UNIT=smo_ldl``, ``make synth UNIT=smo_ldl BUILD=precoder``
    * - smo_rd_dma
-     - 14,351 (8.3%)
-     - 14,354 (8.1%)
+     - 14,351 (8.8%)
+     - 14,354 (8.6%)
      - ``make synth UNIT=smo_rd_dma``, ``make synth UNIT=smo_rd_dma BUILD=precoder``
    * - smo_jobq
-     - 10,221 (5.9%)
-     - 10,342 (5.8%)
+     - 10,222 (6.3%)
+     - 10,342 (6.2%)
      - ``make synth UNIT=smo_jobq``, ``make synth UNIT=smo_jobq BUILD=precoder``
    * - smo_seq
-     - 10,070 (5.8%)
-     - 11,184 (6.3%)
+     - 10,070 (6.2%)
+     - 11,184 (6.7%)
      - ``make synth UNIT=smo_seq``, ``make synth UNIT=smo_seq BUILD=precoder``
    * - smo_sinr
-     - 9,123 (5.3%)
-     - 9,123 (5.1%)
+     - 9,123 (5.6%)
+     - 9,123 (5.5%)
      - ``make synth UNIT=smo_sinr`` (no ``PRECODER`` parameter, the same in both builds)
    * - smo_wr_dma
-     - 8,434 (4.9%)
-     - 8,471 (4.8%)
+     - 8,434 (5.2%)
+     - 8,471 (5.1%)
      - ``make synth UNIT=smo_wr_dma``, ``make synth UNIT=smo_wr_dma BUILD=precoder``
    * - smo_tile
-     - 6,836 (3.9%)
-     - 6,842 (3.8%)
+     - 6,836 (4.2%)
+     - 6,842 (4.1%)
      - ``make synth UNIT=smo_tile``, ``make synth UNIT=smo_tile BUILD=precoder``
    * - smo_demap
-     - 4,014 (2.3%)
-     - 4,014 (2.3%)
+     - 4,014 (2.5%)
+     - 4,014 (2.4%)
      - ``make synth UNIT=smo_demap`` (no ``PRECODER`` parameter, the same in both builds)
    * - smo_prec
      - not in this build
-     - 3,145 (1.8%)
+     - 3,145 (1.9%)
      - ``make synth UNIT=smo_prec``
    * - smo_stat_mux
      - 15 (under 0.1%)
      - 15 (under 0.1%)
      - ``make synth UNIT=smo_stat_mux`` (no ``PRECODER`` parameter, the same in both builds)
    * - All units
-     - 173,527 (100%)
-     - 178,084 (100%)
+     - 162,880 (100%)
+     - 167,363 (100%)
      - the sum of the rows above
 
 The column shifts changed three units. Before them (the specification's commit 67febaf, synthesized again for
@@ -273,7 +276,8 @@ routing took 6.6 ps of hold back at BC after that repair had met it by 0.1 ps, s
 Each row below is one run of ``make pnr UNIT=<unit>`` (``BUILD=precoder`` where given) under the configuration of
 the commit in the last column: 654fc68 is the first configuration, 2a4fa4e adds a second hold repair after the clock
 tree (``syn/hold_first.tcl``), aff9743 adds the port latency and 7c3b6ee the 10 ps hold margin; fc2a302 and 7e8a181
-only add the latency figures of smo_ssor and smo_seq, and 940c314 gives smo_ldl its smaller utilization. The units
+only add the latency figures of smo_ssor and smo_seq, 940c314 gives smo_ldl its smaller utilization, and 3b10009
+takes that back, so every unit is laid out on one configuration from then on. The units
 of the earlier configurations were signed off before the port latency and are not run again, because their RTL has
 not changed since. Slacks are the worst over all endpoints, with the total negative slack after the slash where
 there is one. Power is the flow's estimate at its default switching activity. Run time and peak memory are those of
@@ -339,6 +343,50 @@ fast corner is met by every unit.
      - proved
      - 1:34:25, 12.9 GB
      - 940c314
+   * - smo_ldl (third attempt, banked register file, RTL of c57362c)
+     - +103.8
+     - +6.4
+     - +46.8
+     - 43,706, 57.4%
+     - 189,763, 0
+     - 44.7 / 73.6
+     - all, 0, 0
+     - no answer (exit 2), see :doc:`known_issues`
+     - 2:09:32, 5.55 GB
+     - 3b10009
+   * - smo_ldl (fourth run, final RTL)
+     - FINAL_UP_SETUP
+     - FINAL_UP_HOLD
+     - FINAL_UP_HOLDWC
+     - FINAL_UP_CORE
+     - FINAL_UP_CELLS
+     - FINAL_UP_POWER
+     - FINAL_UP_ROUTED
+     - FINAL_UP_EQ
+     - FINAL_UP_TIME
+     - FINAL_UP_COMMIT
+   * - smo_ssor (cap on lambda)
+     - +141.0
+     - +5.5
+     - +57.9
+     - 55,891, 58.6%
+     - 261,807, 0
+     - 29.3 / 47.3
+     - all, 0, 0
+     - proved by ``make pnr-eq UNIT=smo_ssor`` in 2:39, after the check of the layout run was stopped for memory
+     - layout steps 68 minutes under load
+     - 85714d2
+   * - smo_jobq (RELEASE_PATCH)
+     - +307.2
+     - +7.3
+     - +34.1
+     - 20,424, 58.3%
+     - 81,839, 2
+     - 16.7 / 23.7
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 6:37, 1.89 GB
+     - bcdbfd0
    * - smo_seq
      - +341.3
      - +8.2
@@ -504,6 +552,28 @@ fast corner is met by every unit.
      - proved, macros as black boxes
      - 4:36, 2.01 GB
      - 98a9325 and a 10 ps hold margin, as 7c3b6ee
+   * - smo_ldl, precoder build (third attempt, final RTL)
+     - +141.4
+     - +5.5
+     - +42.2
+     - 44,261, 57.8%
+     - 194,224, 0
+     - 49.2 / 81.2
+     - all, 0, 0
+     - FINAL_P_EQ
+     - FINAL_P_TIME
+     - e6be44e
+   * - smo_jobq, precoder build (RELEASE_PATCH)
+     - +239.6
+     - +7.7
+     - +38.7
+     - 20,656, 58.4%
+     - 83,700, 2
+     - 20.0 / 29.2
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 14:57, 1.99 GB
+     - bcdbfd0
    * - smo_wr_dma, precoder build
      - +325.3
      - +4.2

@@ -71,10 +71,10 @@ of its layout beside the array's routed core. The notes to the figures are in `d
 | Unit | Cells, uplink (um2) | Share of the array's | Cells, precoder build (um2) | Share of the array's | Routed core, uplink (um2) | Share of the array's |
 |---|---|---|---|---|---|---|
 | smo_cmac | 49,877 | 100.0% | 49,694 | 100.0% | 99,554 | 100.0% |
-| smo_ldl | 32,655 | 65.5% | 32,969 | 66.3% | 108,950 | 109.4% |
-| smo_ssor | 27,931 | 56.0% | 27,931 | 56.2% | 55,980 | 56.2% |
+| smo_ssor | 28,025 | 56.2% | 28,025 | 56.4% | 55,891 | 56.1% |
+| smo_ldl | 21,913 | 43.9% | 22,154 | 44.6% | 43,706 | 43.9% |
 | smo_rd_dma | 14,351 | 28.8% | 14,354 | 28.9% | 28,962 | 29.1% |
-| smo_jobq | 10,221 | 20.5% | 10,342 | 20.8% | 20,424 | 20.5% |
+| smo_jobq | 10,222 | 20.5% | 10,342 | 20.8% | 20,424 | 20.5% |
 | smo_seq | 10,070 | 20.2% | 11,184 | 22.5% | 20,055 | 20.1% |
 | smo_sinr | 9,123 | 18.3% | 9,123 | 18.4% | 18,188 | 18.3% |
 | smo_wr_dma | 8,434 | 16.9% | 8,471 | 17.0% | 17,304 | 17.4% |
