@@ -445,6 +445,88 @@ that reading found two faults. A third came up when the sequencer was designed.
        ``model_check``, ``model_ssor_numpy``
      - Pass, apart from the two ``ldl_*`` tests of an alpha below its range (known issue)
 
+Review of release 1.0
+---------------------
+
+Release 1.0 was read again after it landed, against its own figures and the requirements, and that reading found
+the faults below. They are fixed in release 1.0.1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 20 12
+
+   * - Case
+     - Severity
+     - Fix
+     - Test or run
+     - Result
+   * - smo_ldl did not route on a core for 50% of its cells. With a core for 30% it routed, but its routed core
+       (108,950 um2) was larger than the array's (99,554 um2) for 32,655 um2 of cells. Every lane could read every
+       entry of the register file (22 read ports a bank, 54 for the scalars), and the lane operand registers took
+       88% of the crossings of the most crowded edges
+     - serious
+     - The register file is banked by the lane that reads it, each operation of a row goes to lane ``column mod 4``,
+       and the operand that every operation of a row shares is read once for the group (:doc:`ldl`, "Wiring of
+       the factorization unit"). 425 cycles a PRB against the budget of 576
+     - ``make pnr UNIT=smo_ldl``, ``make pnr UNIT=smo_ldl BUILD=precoder`` on the common configuration,
+       ``ldl_*``
+     - Routed with 46% of the tracks, core 43,706 um2 (uplink) and 44,261 um2 (precoder build). Setup and hold
+       met. Proofs in :doc:`signoff`
+   * - smo_ldl missed reset recovery from ``rst_n`` by 117.7 ps at the slow corner, because its reset tree spanned
+       the whole unit
+     - serious
+     - smo_ldl takes its reset release from a local register stage behind the block's synchronizer
+       (``smo_rst_stage``), so the recovery path starts at a register and has a whole cycle. It leaves reset one
+       cycle after the other units, with its ready outputs low until then (:doc:`interface`)
+     - ``make pnr UNIT=smo_ldl``, ``top_reset*``, ``ldl_*`` (mid-run resets)
+     - Pass, setup met at WC
+   * - smo_ldl missed setup from the input ``seq_ldl_gram`` by 33.5 ps (precoder build) and between the group
+       register and a lane's accumulator operand by 21.2 ps (uplink)
+     - serious
+     - The Gram entry is registered at the input before its conversion, and the banked lane views shorten the
+       operand paths
+     - ``make pnr UNIT=smo_ldl BUILD=precoder``, ``make pnr UNIT=smo_ldl``
+     - Pass: +141.4 ps and +103.8 ps
+   * - At a high SINR with a large ``llr_scale``, ``beta`` stopped at its 18-bit clamp while x did not scale with
+       it, so LLRs came out at +-127 with the wrong sign (1,948 of 5,616 256-QAM LLRs in the ``_snr60`` cases).
+       Wherever x saturates while ``beta`` does not, an inner bit is decided against the wrong level
+     - serious
+     - lambda is capped per modulation at ``2^16 / ((2^m - 1) d_Q)`` before ``beta`` and the row of M are formed,
+       in exact and SSOR mode, so a saturated x stays beyond every breakpoint on its own side (:doc:`arithmetic`)
+     - ``top_case_*llr_signs_30to80db_*`` (both builds, exact and SSOR), ``gen_scaling_signs_selftest``,
+       ``gen_ssor_lambda_cap``, ``model_check``, ``ldl_*``, ``ssor_*``, ``*_snr60*``
+     - Pass at ``llr_scale`` 256 and 65535, 0 of 12,960 wrong against 1,859 and 3,384 without the cap. Integer
+       rounding of small ``beta`` at ``llr_scale`` 1 and SSOR at 80 dB stay in :doc:`known_issues`
+   * - ``seq_release_wait_passes_lime``: smo_seq's checker took a dropped Gram pass to last until its eighth
+       readout shift and fired on smo_ssor's products that the engine rightly granted after the drop
+     - minor
+     - The engine follows the specification, which drops a failing PRB at its next step, so the checker was
+       changed: a pass ends at its last operation, and a use of the accumulators before its readout is checked at
+       that readout (``a_gram_readout_intact``)
+     - ``seq_release_wait_passes_lime``, ``seq_*``, the top-level SSOR tests, two faults planted in copies
+     - Pass
+   * - The sequencer testbench printed TEST PASSED when only a checker assertion had fired
+     - serious
+     - Every checker assertion and gate stand-in check counts into one failure count (``smo_chk_pkg``), and every
+       testbench that prints a verdict fails it when the count is not zero. A checker row of the mutant table
+       counts as caught only if its log holds both the check's text and TEST FAILED
+     - Checker row m63 (a deliberate test bug in a copy, seen by ``a_array_busy`` alone), m39 to m41,
+       ``mutants_judge_selftest``
+     - Pass
+   * - ``make ci`` ran its six steps one after another and took 2,895 s on 8 cores, past the half hour the
+       requirements aim at
+     - minor
+     - The steps run side by side under one ``make -j``, formal first, the tests longest first, mutants once the
+       tests have given their baseline, and a proof that three mutant rows shared runs once
+     - ``.ci/run`` on a clean clone (:doc:`signoff`, "CI run time")
+     - See :doc:`signoff`
+   * - The README held every unit's layout run, the area tables and the run histories
+     - minor
+     - The sign-off figures moved to :doc:`signoff`, and the README keeps the key figures and every unit's area
+       beside the array's
+     - None, a document
+     - Done
+
 Review of the transform-precoding plan
 --------------------------------------
 
