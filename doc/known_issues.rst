@@ -237,7 +237,13 @@ netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
   the byte counters.
 * smo_jobq misses by 20 ps alone in the uplink build (``make synth UNIT=smo_jobq``), from the input
   ``seq_jobq_array_busy`` (given 30% of the period as input delay) into the PERF_ARRAY counter. At the top level that
-  input comes from a register of smo_seq. Two other paths of about 50 ps were fixed during the precoder work.
+  input comes from a register of smo_seq. Two other paths of about 50 ps were fixed during the precoder work. With
+  RELEASE_PATCH the precoder build's run gives -40 ps on the same counter (+44 ps before, ``make synth UNIT=smo_jobq
+  BUILD=precoder``), and both builds meet setup after layout.
+* With its register file banked, smo_ldl gives -237 ps under ideal clocks (+20 ps by the layout estimate) in the
+  uplink build and -212 ps (-11 ps) in the precoder build (``make synth UNIT=smo_ldl``, ``BUILD=precoder``), from a
+  lane's operand registers into its multipliers and in the reciprocal's seed and Newton step, logic the banking did
+  not change. Both builds meet setup after layout.
 * smo_rd_dma misses by 14 ps in the issue stage's address into the free count (``make synth-units``). Its run
   alone (``make synth UNIT=smo_rd_dma``) gave +41 ps.
 * smo_sinr's worst path is inside the binary32 adder it shares with smo_ldl.
