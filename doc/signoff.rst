@@ -613,5 +613,41 @@ Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 CI run time
 -----------
 
-On a clean clone with an empty HOME (8 cores, beside other jobs) ``.ci/run`` passed in 2,807 s on 6463c11 (test 21
-minutes, mutants 8.5, coverage 9, formal 7.5, the rest 3) and in 2,895 s on bc02fbd.
+``make ci`` runs its six steps side by side under one ``make -j``. On a clean clone with an empty HOME, on 8 cores
+that also ran a layout and an equivalence check of smo_ldl, ``.ci/run`` passed in 1,763 s on 7e403dc, within the
+half hour that the requirements aim at. The steps of that run, in seconds from the start of ``make ci``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Start
+     - End
+     - CPU-seconds
+   * - lint
+     - 0
+     - 60
+     - 45
+   * - elab
+     - 0
+     - 2
+     - 1
+   * - test (530 passed, 0 failed, 45 known to fail)
+     - 0
+     - 1,062
+     - 4,046
+   * - coverage
+     - 0
+     - 742
+     - 1,002
+   * - formal
+     - 0
+     - 703
+     - 1,031
+   * - mutants (62 passed, 0 failed)
+     - 1,062
+     - 1,750
+     - 3,271
+
+Before, with the steps one after another, ``.ci/run`` passed in 2,807 s on 6463c11 (test 21 minutes, mutants
+8.5, coverage 9, formal 7.5, the rest 3) and in 2,895 s on bc02fbd.
