@@ -470,8 +470,8 @@ the faults below. They are fixed in release 1.0.1.
        the factorization unit"). 425 cycles a PRB against the budget of 576
      - ``make pnr UNIT=smo_ldl``, ``make pnr UNIT=smo_ldl BUILD=precoder`` on the common configuration,
        ``ldl_*``
-     - Routed with 46% of the tracks, core 43,706 um2 (uplink) and 44,261 um2 (precoder build). Setup and hold
-       met. Proofs in :doc:`signoff`
+     - Routed with 46% of the tracks, core 43,729 um2 (uplink) and 44,261 um2 (precoder build), setup and hold
+       met. The equivalence checks gave no answer (:doc:`known_issues`)
    * - smo_ldl missed reset recovery from ``rst_n`` by 117.7 ps at the slow corner, because its reset tree spanned
        the whole unit
      - serious

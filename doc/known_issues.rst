@@ -359,42 +359,24 @@ Layout
   ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[32]`` has +123.8 ps, and its tree is 129 ps later at WC than at
   BC, so counted with the slow corner's latency that path would be about 5 ps short. Whether the sequencer's real
   logic in front of that input leaves the 30% input delay's margin has not been timed at the top.
-* smo_ldl misses setup at the slow corner after two attempts, in both builds (``make pnr UNIT=smo_ldl``, with
-  ``BUILD=precoder``). The first attempt, on a core for 50% of the synthesized area (59.7% after the clock tree),
-  stopped at global routing: the router found 78% (uplink) and 85% (precoder build) of the die over the capacity
-  detailed routing can fill, up to 158% near one spot. The second attempt gives the unit a core for 30% and a
-  placement density of 0.45 (``syn/config.mk``). Global routing then asked for 67% of the tracks, every net was
-  routed with no DRC or antenna violation and hold was met at both corners (+0.3 ps at BC, so routing took nearly
-  all of the 10 ps margin). Setup at WC is the best figure and misses:
-
-  - Uplink build: -117.7 ps, total -1,071.6 ps. The nine worst endpoints are reset recovery from ``rst_n`` into
-    ``u_ctrl`` (``layers_q``, ``load_layers_q``, ``col_shift_q``) at -117.7 to -116.5 ps and into
-    ``u_service.srv_req_q[22]`` at -51.5 ps, because the reset tree now spans a core of 330 um. Between registers
-    the worst are ``u_prog.group_q[202]`` into ``u_lanes.lane_c_q[3][30]`` at -21.2 ps and ``recip_src_q[5]`` into
-    the reciprocal seed ``u_recip.seed_s1`` at -18.7 to -4.6 ps. At 50% the clock-tree stage had +49 ps on its
-    estimates, 70 ps more than the routed figure of the sparser core.
-  - Precoder build: -33.5 ps, total -51.7 ps, all from the input ``seq_ldl_gram[0]`` into
-    ``u_gram.gram_mag_q[0]`` bits 37, 38 and 35 (-33.5, -10.8 and -7.4 ps). Register paths meet setup.
-
-  The routed clock trees are 374 / 222 ps (uplink) and 386 / 239 ps (precoder build) at WC / BC, against the
-  190 ps that ``syn/smo.sdc`` takes from the 50% core. A third attempt was not made. What would likely close it: a
-  core between 30% and 50%, a reset input registered or buffered at the unit's edge, and a register on the Gram
-  input's magnitude path in smo_ldl's RTL.
-* Both routed netlists of smo_ldl are proved equal to the RTL, in the same mode as every other routed unit, which
-  needs no reset: each start state of the routed netlist behaves as some start state of the RTL. The precoder
-  build's proof came only on a second run. The check of its first run found no partner for 768 registers (merged,
-  constant or unmatched, the netlist holding 26,837 registers against the RTL's 27,605) and gave no answer after
-  32 minutes of its hour. Those folders were lost, and ``make pnr UNIT=smo_ldl BUILD=precoder PNR_CORES=4 JOBS=4``
-  was run again on the RTL and layout configuration of 940c314. It gave the same layout figures to the last digit
-  in 41:48 at a peak of 12.9 GB, and its check proved the routed netlist equal in 256 s. ``make pnr-eq
-  UNIT=smo_ldl BUILD=precoder JOBS=4`` proved it again in 235 s. Why the first check gave no answer is not known,
-  because its netlist and log are gone.
-* A second check of that routed netlist compares the designs only after ``rst_n`` has been held low for two clock
-  cycles from any start state of both, the shortest reset that smo_top's synchronizer gives a unit
-  (``make pnr-eq UNIT=smo_ldl BUILD=precoder EQ_MODE=reset EQ_RESET_CYCLES=2 EQ_BUDGET=3000 JOBS=4``). It gave no
-  answer (exit 2): the search used its 3,000 s without finding how the 768 registers relate, at a peak of 15.7 GB.
-  It is not counted as a pass. Its claim, behaviour after a reset, differs from the one proved above, and the
-  reset values of smo_ldl rest on simulation, as for every unit. The checker's lines are in ``tools/README.rst``.
+* smo_ldl is laid out on the common configuration since its register file was banked, and meets setup and hold
+  at both corners in both builds (:doc:`signoff`). The first layout of the banked unit (RTL of c57362c) met setup
+  by 103.8 ps, but its check against the RTL gave no answer (exit 2), and the RTL then changed in form (the lane
+  views written as constant masks, e6be44e), so the uplink build was laid out again on the final RTL.
+* The banked smo_ldl is not proved equal to its RTL, neither its synthesized netlist nor either routed netlist.
+  Every check gave no answer (exit 2), because no relation between the registers was found, and none found a
+  difference: ``make eq UNIT=smo_ldl`` in 17:31, the check of ``make pnr UNIT=smo_ldl`` on the final RTL in 531 s and
+  ``make pnr-eq UNIT=smo_ldl BUILD=precoder`` in 33:34, and, with ``rst_n`` held for three cycles so that the local reset stage has
+  released, ``make pnr-eq UNIT=smo_ldl EQ_MODE=reset EQ_RESET_CYCLES=3 EQ_BUDGET=1500`` in 24:43 at 7.9 GB
+  (``BUILD=precoder`` the same, in 24:50 at 6.7 GB). The checker names registers of the banked views that synthesis merged or found constant, which the
+  default mode cannot pair from a free start state. The unit's logic rests on the ldl unit tests and every
+  top-level test, which compare it with the models bit for bit, and the layouts' logic on the synthesized netlist
+  of the same RTL. A check with a larger budget or one by one over the banks was not run.
+* ``syn/smo.sdc`` keeps 190 ps as smo_ldl's port latency, taken from the unit before the banking. Its new clock
+  trees give 171.9 to 180 ps at the fast corner, so its inputs are timed about 10 ps generously for hold. The
+  figure was not taken again with ``make pnr-latency UNIT=smo_ldl``.
+* Mutant rows for the RTL changed in release 1.0.1 (smo_ldl's banked register file, the cap in smo_ldl and
+  smo_ssor) were not drawn. The existing rows on moved lines were kept valid, and the table's run passes.
 * The port latency figures come from the clock-tree stage. The routed trees are 30 to 45 ps faster at the fast
   corner (smo_rd_dma 142 ps routed against 174 ps in the SDC), so the figures are somewhat generous to hold at
   the inputs. Routed figures (``6_clock_latency.rpt``) would be closer; they were not used.

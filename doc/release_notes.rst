@@ -10,7 +10,8 @@ changes an output, and every fix has its row in :doc:`design_review` and its tes
 * smo_ldl is laid out on the configuration every other unit uses and meets setup and hold at both corners. Its
   register file is banked by the lane that reads it, so no lane reads the whole file, its reset is released from a
   local stage behind the block's synchronizer, and its Gram input is registered before the conversion
-  (:doc:`ldl`, :doc:`units/ldl`). The routed core is now smaller than the array's. The factorization unit leaves
+  (:doc:`ldl`, :doc:`units/ldl`). The routed core is now less than half of the array's. Its netlists have no equivalence verdict yet
+  (:doc:`known_issues`). The factorization unit leaves
   reset one cycle after the other units, which changes nothing at the block's ports (:doc:`interface`).
 * lambda is capped per modulation in exact and SSOR mode, so that x and beta scale together and a saturated x
   keeps every LLR's sign. At a high SINR with a large ``llr_scale`` release 1.0 wrote LLRs at +-127 with the wrong

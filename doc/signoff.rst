@@ -355,16 +355,16 @@ fast corner is met by every unit.
      - 2:09:32, 5.55 GB
      - 3b10009
    * - smo_ldl (fourth run, final RTL)
-     - FINAL_UP_SETUP
-     - FINAL_UP_HOLD
-     - FINAL_UP_HOLDWC
-     - FINAL_UP_CORE
-     - FINAL_UP_CELLS
-     - FINAL_UP_POWER
-     - FINAL_UP_ROUTED
-     - FINAL_UP_EQ
-     - FINAL_UP_TIME
-     - FINAL_UP_COMMIT
+     - +150.6
+     - +6.8
+     - +6.8WC
+     - 43,729, 58.1%
+     - 192,050, 0
+     - 49.9 / 82.4
+     - all, 0, 0
+     - no answer (exit 2) in the default mode and with ``rst_n`` held for three cycles, see :doc:`known_issues`
+     - 37:43, 5.7 GB for synthesis, layout and check, beside the CI run
+     - 6a34061
    * - smo_ssor (cap on lambda)
      - +141.0
      - +5.5
@@ -560,8 +560,8 @@ fast corner is met by every unit.
      - 194,224, 0
      - 49.2 / 81.2
      - all, 0, 0
-     - FINAL_P_EQ
-     - FINAL_P_TIME
+     - no answer (exit 2) in the default mode and with ``rst_n`` held for three cycles, see :doc:`known_issues`
+     - the check alone (``make pnr-eq``) 33:34, 4.4 GB
      - e6be44e
    * - smo_jobq, precoder build (RELEASE_PATCH)
      - +239.6

@@ -57,8 +57,8 @@ Transform precoding (DFT-s-OFDM), the first feature of release 1.1, is specified
 | SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | 28.547 KiB / 32.547 KiB | `make synth`, `make synth BUILD=precoder` on cb48699 |
 | Real 16x16 multipliers in the array, both builds | exactly 256 | 256 | `make synth`, `make synth BUILD=precoder` on cb48699 |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.5% of lines, 95.8% of branches, 187 of 187 bins | `make coverage` |
-| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation | no negative slack, no violation | met by every unit of both builds but smo_ldl (setup at WC -117.7 ps uplink, -33.5 ps precoder build) | `make pnr UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
-| Netlists equal to their RTL, synthesized and routed, every unit | proved | proved for every unit of both builds | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>` |
+| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit of both builds; smo_ldl +150.6 ps (uplink) and +141.4 ps (precoder build) at WC | `make pnr UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
+| Netlists equal to their RTL, synthesized and routed, every unit | proved | proved for every unit of both builds but smo_ldl of release 1.0.1, whose checks gave no answer and found no difference (`doc/known_issues.rst`) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
 Every target with its figure, the corner cases among them, and the synthesis, layout and equivalence rows of every
 unit are in `doc/signoff.rst`.
@@ -72,7 +72,7 @@ of its layout beside the array's routed core. The notes to the figures are in `d
 |---|---|---|---|---|---|---|
 | smo_cmac | 49,877 | 100.0% | 49,694 | 100.0% | 99,554 | 100.0% |
 | smo_ssor | 28,025 | 56.2% | 28,025 | 56.4% | 55,891 | 56.1% |
-| smo_ldl | 21,913 | 43.9% | 22,154 | 44.6% | 43,706 | 43.9% |
+| smo_ldl | 21,913 | 43.9% | 22,154 | 44.6% | 43,729 | 43.9% |
 | smo_rd_dma | 14,351 | 28.8% | 14,354 | 28.9% | 28,962 | 29.1% |
 | smo_jobq | 10,222 | 20.5% | 10,342 | 20.8% | 20,424 | 20.5% |
 | smo_seq | 10,070 | 20.2% | 11,184 | 22.5% | 20,055 | 20.1% |
@@ -126,5 +126,5 @@ and their versions, are listed in `tools/README.rst`.
 ## Known issues
 
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
-headline misses are smo_ldl's setup at the slow corner and its routed core, larger than the array's, and SSOR's
-speed and area.
+headline misses are SSOR's speed and area, LLR signs near a decision boundary when `beta` is small at the lowest
+`llr_scale` values, no equivalence verdict for the banked smo_ldl, and transform precoding, which is specified and modelled but not built.
