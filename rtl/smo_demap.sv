@@ -141,6 +141,14 @@ module smo_demap
   assign seq_demap_ready = run_q && (llr_credit_q < CREDIT_W'(LLR_DEPTH))
       && (evm_credit_q < CREDIT_W'(EVM_DEPTH));
   assign accept = seq_demap_valid && seq_demap_ready;
+
+  // TP items are not demapped yet, and no job of release 1.0.1 makes one
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tp_fields_unused;
+  assign tp_fields_unused = ^{seq_demap.p1_end, seq_demap.tp_sample, seq_demap.tp_bpsk, seq_demap.tp_odd,
+                              seq_demap.tp_run_first, seq_demap.tp_run_last, seq_demap.tp_addr,
+                              seq_demap.lane[0].tp, seq_demap.lane[1].tp};
+  /* verilator lint_on UNUSEDSIGNAL */
   assign llr_pop = demap_wr_llr_valid && demap_wr_llr_ready;
   assign evm_pop = demap_sinr_evm_valid && demap_sinr_evm_ready;
 
@@ -497,11 +505,18 @@ module smo_demap
     llr_item.last_re = tag.last_re;
     llr_item.last_symbol = tag.last_symbol;
     llr_item.last_prb = tag.last_prb;
+    llr_item.p1_end = 1'b0;
+    llr_item.tp_sample = 1'b0;
+    llr_item.tp_bpsk = 1'b0;
+    llr_item.tp_run_first = 1'b0;
+    llr_item.tp_run_last = 1'b0;
+    llr_item.tp_addr = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       llr_item.lane[lane].valid = stage_lane_q[LLR_LAST_STAGE][lane].valid;
+      llr_item.lane[lane].tp = 1'b0;
       llr_item.lane[lane].layer = stage_lane_q[LLR_LAST_STAGE][lane].layer;
-      llr_item.lane[lane].mod   = stage_lane_q[LLR_LAST_STAGE][lane].mod;
-      llr_item.lane[lane].llr   = stage_lane_q[LLR_LAST_STAGE][lane].valid ? lane_llr_s7[lane] : '0;
+      llr_item.lane[lane].mod = stage_lane_q[LLR_LAST_STAGE][lane].mod;
+      llr_item.lane[lane].llr = stage_lane_q[LLR_LAST_STAGE][lane].valid ? lane_llr_s7[lane] : '0;
     end
   end
 

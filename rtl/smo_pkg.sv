@@ -111,6 +111,13 @@ package smo_pkg;
 
   typedef smo_cint16_t [SMO_SAMPLES_PER_WORD-1:0] smo_word8_t;
 
+  // Transform precoding: factors of M are at most 64, x0 at most 19897
+  localparam int unsigned SMO_TP_FACTOR_W = 7;
+  localparam int unsigned SMO_TP_SIZE_IDX_W = 6;
+  localparam int unsigned SMO_TP_X0_W = 15;
+  localparam int unsigned SMO_TP_EL_W = 6;
+  localparam int unsigned SMO_TP_ACK_W = 20;
+
   // Modulation, job type and status codes
   typedef enum logic [1:0] {
     SMO_MOD_QPSK   = 2'd0,
@@ -121,7 +128,8 @@ package smo_pkg;
 
   typedef enum logic [1:0] {
     SMO_JOB_DETECT  = 2'd0,
-    SMO_JOB_PRECODE = 2'd1
+    SMO_JOB_PRECODE = 2'd1,
+    SMO_JOB_TP      = 2'd2
   } smo_job_type_e;
 
   typedef enum logic [7:0] {
@@ -155,7 +163,12 @@ package smo_pkg;
     SMO_RULE_JOB_TYPE       = 8'd17,
     SMO_RULE_ALPHA          = 8'd18,
     SMO_RULE_PRECODE_SSOR   = 8'd19,
-    SMO_RULE_GRID_STRIDE    = 8'd20
+    SMO_RULE_GRID_STRIDE    = 8'd20,
+    SMO_RULE_TP_LAYERS      = 8'd21,
+    SMO_RULE_BPSK_NOT_TP    = 8'd22,
+    SMO_RULE_TP_SIZE        = 8'd23,
+    SMO_RULE_TP_SCRATCH     = 8'd24,
+    SMO_RULE_TP_RUN         = 8'd25
   } smo_rule_e;
 
   // Unsupported-job detail
@@ -198,11 +211,18 @@ package smo_pkg;
 
   typedef struct packed {
     logic [SMO_LAYERS-1:0][3:0] qm;
-    logic [7:0]                 reserved;
+    logic [7:0]                 tp;
     logic [7:0]                 n_layers;
     logic [15:0]                prb_total;
     logic [63:0]                llr_base;
   } smo_ue_t;
+
+  // Scratch entry of a TP job, entry n_ues of the UE table
+  typedef struct packed {
+    logic [31:0] reserved;
+    logic [31:0] size;
+    logic [63:0] base;
+  } smo_scratch_t;
 
   typedef struct packed {
     logic [31:0] prb_count;
@@ -254,17 +274,29 @@ package smo_pkg;
 
   // Per-layer context of one PRB (layer order of the group)
   typedef struct packed {
+    logic                    tp;
     logic [2:0]              ue_slot;
     smo_mod_e                mod;
     logic [SMO_REPORT_W-1:0] report_idx;
   } smo_layer_ctx_t;
 
-  // Per-UE LLR run context of one PRB (UE order of the group)
+  // Place of a TP UE's PRB in its scratch layout: k = k1 + M1 k2 of the PRB's first subcarrier
+  typedef struct packed {
+    logic                       tp;
+    logic [SMO_TP_FACTOR_W-2:0] k1;
+    logic [SMO_TP_FACTOR_W-2:0] k2;
+    logic [SMO_TP_FACTOR_W-1:0] m1;
+    logic [SMO_TP_FACTOR_W-1:0] m2;
+  } smo_tp_ctx_t;
+
+  // Per-UE LLR run context of one PRB (UE order of the group). For a TP UE run_addr is the start of
+  // its scratch area and sym_stride the area's bytes per data symbol (H).
   typedef struct packed {
     logic        valid;
     smo_addr_t   run_addr;
     logic [17:0] sym_stride;
     logic [6:0]  bytes_per_re;
+    smo_tp_ctx_t tp;
   } smo_ue_ctx_t;
 
   // PRB command, also the end-of-job marker when eoj is set
@@ -274,6 +306,7 @@ package smo_pkg;
     smo_slot_t                       slot;
     logic                            ssor;
     logic                            precode;
+    logic                            phase2;
     logic                            job_first;
     logic                            job_last;
     logic [SMO_PRB_W-1:0]            prb;
@@ -397,6 +430,7 @@ package smo_pkg;
   // smo_seq -> smo_demap: two layer values a cycle in the LLR domain, or an end-of-job marker
   typedef struct packed {
     logic                      valid;
+    logic                      tp;
     logic [SMO_LAYER_W-1:0]    layer;
     logic [SMO_REPORT_W-1:0]   report_idx;
     smo_mod_e                  mod;
@@ -405,9 +439,19 @@ package smo_pkg;
     logic signed [SMO_X_W-1:0] x_re;
   } smo_dm_lane_t;
 
+  // Items of a TP job beside the PRB-major values: p1_end marks the end of the job's PRB stream, and a
+  // tp_sample item carries time samples n (lane 0) and n + 1 (lane 1) of one TP UE, tp_odd giving the
+  // parity of n and tp_addr the LLR byte address of lane 0's sample.
   typedef struct packed {
     logic                 eoj;
     smo_status_e          eoj_status;
+    logic                 p1_end;
+    logic                 tp_sample;
+    logic                 tp_bpsk;
+    logic                 tp_odd;
+    logic                 tp_run_first;
+    logic                 tp_run_last;
+    smo_addr_t            tp_addr;
     smo_slot_t            slot;
     logic [SMO_PRB_W-1:0] prb;
     logic [SMO_SYM_W-1:0] data_symbol;
@@ -419,8 +463,10 @@ package smo_pkg;
   } smo_dm_in_t;
 
   // smo_demap -> smo_wr_dma: LLRs of up to two layers of one RE
+  // A tp lane carries a TP layer's phase-1 word in bytes 0 to 3 (I then Q, as in memory)
   typedef struct packed {
     logic                      valid;
+    logic                      tp;
     logic [SMO_LAYER_W-1:0]    layer;
     smo_mod_e                  mod;
     logic [7:0][SMO_LLR_W-1:0] llr;
@@ -429,6 +475,12 @@ package smo_pkg;
   typedef struct packed {
     logic                 eoj;
     smo_status_e          eoj_status;
+    logic                 p1_end;
+    logic                 tp_sample;
+    logic                 tp_bpsk;
+    logic                 tp_run_first;
+    logic                 tp_run_last;
+    smo_addr_t            tp_addr;
     smo_slot_t            slot;
     logic [SMO_PRB_W-1:0] prb;
     logic [SMO_SYM_W-1:0] data_symbol;
@@ -513,6 +565,53 @@ package smo_pkg;
     smo_status_e status;
     logic [31:0] llr_bytes;
   } smo_job_done_t;
+
+  // smo_jobq -> smo_idft: one TP UE of a job, in UE order after the job's last PRB command
+  typedef struct packed {
+    smo_slot_t                    slot;
+    logic                         last;
+    logic [SMO_UE_W-1:0]          ue;
+    logic [SMO_REPORT_W-1:0]      report_idx;
+    logic [SMO_TP_SIZE_IDX_W-1:0] size;
+    logic [SMO_SYM_W-1:0]         n_symbols;
+    smo_mod_e                     mod;
+    logic                         bpsk;
+    smo_addr_t                    area;
+    smo_addr_t                    llr_base;
+  } smo_tp_cmd_t;
+
+  // smo_sinr -> smo_idft: the scalars of one TP UE, in UE order, once its last PRB is in
+  typedef struct packed {
+    smo_slot_t              slot;
+    logic [SMO_UE_W-1:0]    ue;
+    logic [SMO_TP_X0_W-1:0] x0;
+    logic [SMO_TP_EL_W-1:0] el;
+    logic [SMO_BETA_W-1:0]  beta;
+  } smo_tp_scal_t;
+
+  // smo_seq -> smo_idft: the job's PRB stream has left the array; cancel when the job has failed
+  typedef struct packed {
+    smo_slot_t slot;
+    logic      cancel;
+  } smo_tp_go_t;
+
+  // smo_idft -> smo_rd_dma: a scratch read of whole beats, or with empty set only the end of the job's
+  // phase-2 reads. last marks the job's last phase-2 request.
+  typedef struct packed {
+    smo_slot_t  slot;
+    logic       last;
+    logic       empty;
+    smo_addr_t  addr;
+    logic [5:0] beats_m1;
+  } smo_scr_rd_req_t;
+
+  // smo_rd_dma -> smo_idft: scratch beats in request order
+  typedef struct packed {
+    smo_slot_t slot;
+    logic      err;
+    logic      last;
+    smo_beat_t data;
+  } smo_scr_rd_beat_t;
 
   // Register map (byte offsets)
   localparam logic [SMO_AXIL_ADDR_W-1:0] SMO_REG_ID = 12'h000;
