@@ -53,40 +53,40 @@ Phase 2 touches most units, and these are the links between them. The item types
 size table (M, M1, M2, column groups, beats per symbol and ``R_M`` of each of the 53 sizes) is the generated
 ``rtl/smo_tp_sizes_pkg.sv``, and every stream is valid/ready unless the table says otherwise.
 
-==========================  ====================  ==================================================================
-link                        item                  use
-==========================  ====================  ==================================================================
-jobq to every unit          ``smo_prb_cmd_t``     ``phase2`` is set on every command of a TP job with a TP UE. A TP
-                                                  layer has ``layer[i].tp`` set, and its UE's context holds the
-                                                  scratch area in ``run_addr``, H in ``sym_stride`` and the place
-                                                  of the PRB's first subcarrier (k1, k2, M1, M2) in ``tp``
-jobq to idft                ``smo_tp_cmd_t``      one per TP UE, in UE order, after the job's last PRB command
-sinr to idft                ``smo_tp_scal_t``     ``x0``, ``eL`` and ``beta_TP`` of each TP UE, in UE order, once
-                                                  the UE's last PRB is in
-seq to demap                ``smo_dm_in_t``       a lane with ``tp`` set is a phase-1 estimate, and ``p1_end`` marks
-                                                  the end of the job's PRB stream after its last value
-demap to wr_dma             ``smo_llr_t``         a ``tp`` lane carries the phase-1 word, which the write DMA writes
-                                                  to its place in the scratch area, and ``p1_end`` passes through
-seq to idft                 ``smo_tp_go_t``       the job's PRB stream has left the array (``cancel`` after a read
-                                                  error in phase 1)
-wr_dma to idft              level signals         ``wr_idft_p1_done[slot]`` once every phase-1 write before
-                                                  ``p1_end`` has its response, and ``wr_idft_ack_beats[slot]``, the
-                                                  intermediate beats whose write responses have arrived
-idft to rd_dma              ``smo_scr_rd_req_t``  scratch reads, each issued only after the writes it depends on
-                                                  have their responses, and one request with ``last`` at the end
-rd_dma to idft              ``smo_scr_rd_beat_t`` scratch beats in request order, ``err`` on a failed read
-idft to wr_dma              ``smo_grid_beat_t``   intermediate-area beats, whole beats, address and length on the
-                                                  first beat of each burst
-idft to seq                 ``smo_cmac_op_t``     array operations while phase 2 holds the array, passed to the array
-                                                  unchanged, with the results of ``cmac_seq_res`` back
-idft to seq to demap        ``smo_dm_in_t``       ``tp_sample`` items, two consecutive time samples each, with the
-                                                  UE's ``beta_TP`` in the lanes and the LLR address of lane 0
-idft to seq                 done                  phase 2 of the job has handed its last sample and released the
-                                                  array, so the job's end-of-job marker may follow
-idft and tile               word port             one read (data a cycle later) and one write of a
-                                                  ``smo_word8_t`` a cycle, at word addresses 0 to 159, while
-                                                  ``idft_tile_own`` is set
-==========================  ====================  ==================================================================
+==========================  ======================  ==================================================================
+link                        item                    use
+==========================  ======================  ==================================================================
+jobq to every unit          ``smo_prb_cmd_t``       ``phase2`` is set on every command of a TP job with a TP UE. A TP
+                                                    layer has ``layer[i].tp`` set, and its UE's context holds the
+                                                    scratch area in ``run_addr``, H in ``sym_stride`` and the place
+                                                    of the PRB's first subcarrier (k1, k2, M1, M2) in ``tp``
+jobq to idft                ``smo_tp_cmd_t``        one per TP UE, in UE order, after the job's last PRB command
+sinr to idft                ``smo_tp_scal_t``       ``x0``, ``eL`` and ``beta_TP`` of each TP UE, in UE order, once
+                                                    the UE's last PRB is in
+seq to demap                ``smo_dm_in_t``         a lane with ``tp`` set is a phase-1 estimate, and ``p1_end`` marks
+                                                    the end of the job's PRB stream after its last value
+demap to wr_dma             ``smo_llr_t``           a ``tp`` lane carries the phase-1 word, which the write DMA writes
+                                                    to its place in the scratch area, and ``p1_end`` passes through
+seq to idft                 ``smo_tp_go_t``         the job's PRB stream has left the array (``cancel`` after a read
+                                                    error in phase 1)
+wr_dma to idft              level signals           ``wr_idft_p1_done[slot]`` once every phase-1 write before
+                                                    ``p1_end`` has its response, and ``wr_idft_ack_beats[slot]``, the
+                                                    intermediate beats whose write responses have arrived
+idft to rd_dma              ``smo_scr_rd_req_t``    scratch reads, each issued only after the writes it depends on
+                                                    have their responses, and one request with ``last`` at the end
+rd_dma to idft              ``smo_scr_rd_beat_t``   scratch beats in request order, ``err`` on a failed read
+idft to wr_dma              ``smo_grid_beat_t``     intermediate-area beats, whole beats, address and length on the
+                                                    first beat of each burst
+idft to seq                 ``smo_cmac_op_t``       array operations while phase 2 holds the array, passed to the array
+                                                    unchanged, with the results of ``cmac_seq_res`` back
+idft to seq to demap        ``smo_dm_in_t``         ``tp_sample`` items, two consecutive time samples each, with the
+                                                    UE's ``beta_TP`` in the lanes and the LLR address of lane 0
+idft to seq                 done                    phase 2 of the job has handed its last sample and released the
+                                                    array, so the job's end-of-job marker may follow
+idft and tile               word port               one read (data a cycle later) and one write of a
+                                                    ``smo_word8_t`` a cycle, at word addresses 0 to 159, while
+                                                    ``idft_tile_own`` is set
+==========================  ======================  ==================================================================
 
 The order of events in a TP job is then as follows. smo_rd_dma issues the job's channel and IQ reads as for any
 detection job and, when it reaches the end-of-job command of a job with ``phase2`` set, holds that command and
