@@ -8,6 +8,7 @@ rtl/smo_ssor_pkg.sv
 rtl/smo_rd_dma_pkg.sv
 rtl/smo_seq_pkg.sv
 rtl/smo_wr_dma_pkg.sv
+rtl/smo_idft_tw_pkg.sv
 rtl/smo_rst_sync.sv
 rtl/smo_rst_stage.sv
 rtl/smo_ram_1r1w.sv
@@ -18,6 +19,8 @@ rtl/smo_cmac.sv
 rtl/smo_cmac_cell.sv
 rtl/smo_cmac_tree.sv
 rtl/smo_demap.sv
+rtl/smo_idft_phase.sv
+rtl/smo_idft_tw.sv
 rtl/smo_jobq.sv
 rtl/smo_jobq_cpl.sv
 rtl/smo_jobq_gen.sv
@@ -70,6 +73,8 @@ rtl/smo_prec.sv
 rtl/smo_top.sv
 rtl/smo_cmac_chk.sv
 rtl/smo_demap_chk.sv
+rtl/smo_idft_phase_chk.sv
+rtl/smo_idft_tw_chk.sv
 rtl/smo_fifo_chk.sv
 rtl/smo_jobq_chk.sv
 rtl/smo_ldl_chk.sv

@@ -1,0 +1,120 @@
+// Phase keeper of smo_idft. Lane c holds a phase index j_c below M and its binary angle a_c = j_c R_M mod
+// 2^32 for the twiddle generator, and every change to them is a modular add of a pair (d, d R_M), so the
+// angles stay exact without a multiplier. A load puts c times the step into lane c by a tree of such adds
+// and keeps eight times the step as the stride, and a step or a stride adds its pair to every lane.
+module smo_idft_phase
+  import smo_pkg::*;
+  import smo_tp_sizes_pkg::*;
+  import smo_idft_tw_pkg::*;
+(
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       size_valid,
+    input  logic               [SMO_TP_SIZE_IDX_W-1:0] size_index,
+    input  smo_idft_phase_op_e                         op,
+    input  smo_idft_phase_t                            op_step,
+    output smo_idft_phase_t    [SMO_IDFT_TW_LANES-1:0] lane,
+    output smo_idft_phase_t                            stride,
+    output smo_idft_phase_t                            unit,
+    output smo_idft_phase_t                            modulus
+);
+
+  localparam int unsigned LANES = SMO_IDFT_TW_LANES;
+  localparam int unsigned PHASE_W = SMO_IDFT_PHASE_W;
+  localparam int unsigned ANGLE_W = SMO_IDFT_ANGLE_W;
+
+  // (a + b) mod (M, M R_M), for a and b below M
+  function automatic smo_idft_phase_t add_mod(input smo_idft_phase_t a, input smo_idft_phase_t b,
+                                              input smo_idft_phase_t m);
+    logic            [PHASE_W:0] sum;
+    logic            [PHASE_W:0] over;
+    smo_idft_phase_t             r;
+    sum  = {1'b0, a.phase} + {1'b0, b.phase};
+    over = sum - {1'b0, m.phase};
+    if (!over[PHASE_W]) begin
+      r.phase = over[PHASE_W-1:0];
+      r.angle = a.angle + b.angle - m.angle;
+    end else begin
+      r.phase = sum[PHASE_W-1:0];
+      r.angle = a.angle + b.angle;
+    end
+    return r;
+  endfunction
+
+  smo_tp_size_t                                    size_entry;
+  logic            [SMO_TP_SIZES-1:0][ANGLE_W-1:0] wrap_angle;
+  logic                                            unused_size;
+  smo_idft_phase_t                                 unit_q;
+  smo_idft_phase_t                                 modulus_q;
+  smo_idft_phase_t [         LANES:0]              multiple;
+  smo_idft_phase_t [       LANES-1:0]              lane_next;
+  smo_idft_phase_t [       LANES-1:0]              lane_q;
+  smo_idft_phase_t                                 stride_q;
+
+  // Size of the UE, with M R_M mod 2^32 of every size a constant of elaboration
+  assign size_entry = smo_tp_size_at(size_index);
+  assign unused_size = ^{size_entry.prbs, size_entry.m1, size_entry.m2, size_entry.groups,
+                         size_entry.half_beats};
+
+  for (genvar i = 0; i < SMO_TP_SIZES; i++) begin : g_wrap
+    localparam smo_tp_size_t ENTRY = smo_tp_size_at(SMO_TP_SIZE_W'(i));
+    assign wrap_angle[i] = ANGLE_W'(64'(ENTRY.m) * 64'(ENTRY.angle_step));
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_q    <= '0;
+      modulus_q <= '0;
+    end else if (size_valid) begin
+      unit_q.phase    <= PHASE_W'(1);
+      unit_q.angle    <= size_entry.angle_step;
+      modulus_q.phase <= size_entry.m;
+      modulus_q.angle <= wrap_angle[size_index];
+    end
+  end
+
+  // Multiples of the step, three adds deep
+  assign multiple[0] = '0;
+  assign multiple[1] = op_step;
+  assign multiple[2] = add_mod(multiple[1], multiple[1], modulus_q);
+  assign multiple[3] = add_mod(multiple[2], multiple[1], modulus_q);
+  assign multiple[4] = add_mod(multiple[2], multiple[2], modulus_q);
+  assign multiple[5] = add_mod(multiple[4], multiple[1], modulus_q);
+  assign multiple[6] = add_mod(multiple[4], multiple[2], modulus_q);
+  assign multiple[7] = add_mod(multiple[4], multiple[3], modulus_q);
+  assign multiple[8] = add_mod(multiple[4], multiple[4], modulus_q);
+
+  // Lanes
+  always_comb begin
+    for (int unsigned c = 0; c < LANES; c++) begin
+      case (op)
+        SMO_IDFT_PHASE_LOAD:   lane_next[c] = multiple[c];
+        SMO_IDFT_PHASE_STEP:   lane_next[c] = add_mod(lane_q[c], op_step, modulus_q);
+        SMO_IDFT_PHASE_STRIDE: lane_next[c] = add_mod(lane_q[c], stride_q, modulus_q);
+        default:               lane_next[c] = lane_q[c];
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_q <= '0;
+    end else if (op != SMO_IDFT_PHASE_HOLD) begin
+      lane_q <= lane_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stride_q <= '0;
+    end else if (op == SMO_IDFT_PHASE_LOAD) begin
+      stride_q <= multiple[LANES];
+    end
+  end
+
+  assign lane    = lane_q;
+  assign stride  = stride_q;
+  assign unit    = unit_q;
+  assign modulus = modulus_q;
+
+endmodule
