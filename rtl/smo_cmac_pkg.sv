@@ -24,7 +24,7 @@ package smo_cmac_pkg;
   //   GRAM   : conj(A) * B, A = row bus, accumulate in every CMAC first..last
   //   WSIZE  : A * conj(B), A = row bus, accumulate, OR of magnitudes per row at last
   //   WLOAD  : as WSIZE, at last write sat16(rnd(acc, row_shift)) into reg_sel
-  //   WHITEN : A = row bus, B = (scale, 0), sat16(rnd(A * B, 15)) of the diagonal out
+  //   WHITEN : A = row bus, B = column bus (complex), sat16(rnd(A * B, 15)) of the diagonal out
   //   WSCALE : A = reg, B = (scale, 0), sat16(rnd(A * B, 15)) written back into reg_sel
   //   MARK   : no multiply, the tag follows the APPLY path to the sum output
   // Precoder build only. In TLOAD and TSCALE the rounding shift of CMAC (i, c) is row_shift[c].

@@ -29,8 +29,9 @@ Mode              Operation
                   whose bit length is that of the largest.
 ``WLOAD``         As ``WSIZE``, and at ``last`` ``sat16(rnd(Wm, row_shift[i]))`` is written into register
                   ``reg_sel``.
-``WHITEN``        A = row bus (``Hm``), B = ``(wp, 0)``. The diagonal CMAC (c, c) puts
-                  ``sat16(rnd(Hm * wp, 15))`` on ``white[c]``.
+``WHITEN``        A = row bus, B = column bus, a full complex operand. The diagonal CMAC (c, c) puts
+                  ``sat16(rnd(A * B, 15))`` on ``white[c]``. The whitening sends ``(Hm, (wp, 0))`` and a
+                  twiddle step of phase 2 sends ``(x, TW)``.
 ``WSCALE``        A = register ``reg_sel``, B = ``(wp, 0)``, result ``sat16(rnd(W16 * wp, 15))`` written back.
 ``MARK``          No multiply. The tag follows the apply path to the sum output, so markers stay in order
                   with apply results.
@@ -144,7 +145,12 @@ precoder modes count as idle there too.
 The testbench ``dv/units/cmac/tb_smo_cmac.sv`` checks every mode against its own model of the arithmetic
 specification (whitening, Gram, weight sizing and loading with a saturating row, column scaling and apply),
 with operands that include full scale and -32768, random idle gaps, apply operations interleaved with the Gram
-pass, markers, and a reset in mid-traffic followed by an operation in the first cycle after it. Only a ``WLOAD``
+pass, markers, and a reset in mid-traffic followed by an operation in the first cycle after it. Every round
+also sends 16 ``WHITEN`` words with random complex operands on both buses, the first of them a corner word of
+-32768 and full scale in which both parts of the product saturate at both limits. These pass with the array as
+it was, because the cell always forms the full complex product and ``WHITEN`` conjugates neither operand. They
+fail on a copy of the array that drops the imaginary part of the column operand in ``WHITEN``, which the
+whitening words alone do not catch. Only a ``WLOAD``
 with ``last`` set uses ``row_shift``, so every other operation carries a random one. A load that took its
 shift from an earlier operation, for example across an idle gap, then shows up in the apply results. Every
 white, sum and Gram result is also checked at its latency from the table above, and an operation that reads a

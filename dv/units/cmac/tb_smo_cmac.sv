@@ -29,6 +29,8 @@ module tb_smo_cmac #(
   int unsigned    cycle;
   int unsigned    gap_percent;
   int unsigned    ghost_percent;
+  int unsigned    white_complex;
+  int unsigned    white_saturated;
 
   // Expected results, in issue order per result kind
   cvec_t          white_expect    [              $];
@@ -391,6 +393,66 @@ module tb_smo_cmac #(
     white_expect.push_back(e);
     white_tag_expect.push_back(tag);
     issue(o);
+  endtask
+
+  // Whitening with a complex column operand, as a twiddle step uses it: sat16(rnd(row * col, 15)) with the
+  // full complex product. The corner word puts -32768 and full scale on both buses, so that each part
+  // saturates at both limits and a product of -32768 by -32768 is formed.
+  localparam longint HI = 32767;
+  localparam longint LO = -32768;
+  localparam longint CORNER_ROW_RE[COLS] = '{LO, LO, HI, HI, LO, HI, 0, -HI};
+  localparam longint CORNER_ROW_IM[COLS] = '{LO, LO, HI, LO, HI, 0, LO, HI};
+  localparam longint CORNER_COL_RE[COLS] = '{LO, LO, LO, LO, LO, HI, LO, HI};
+  localparam longint CORNER_COL_IM[COLS] = '{LO, HI, LO, LO, HI, LO, 0, -HI};
+
+  // Parts of the corner word above +32767 and below -32767 before saturation: re+, re-, im+, im-
+  logic [3:0] corner_limits;
+
+  task automatic whiten_complex_op(input int tag, input logic corner);
+    smo_cmac_op_t o = idle_op();
+    cvec_t e;
+    o.valid = 1'b1;
+    o.mode  = SMO_CMAC_WHITEN;
+    o.first = 1'b1;
+    o.last  = 1'b1;
+    o.tag   = SMO_CMAC_TAG_W'(tag);
+    for (int c = 0; c < COLS; c++) begin
+      cplx_t h;
+      cplx_t t;
+      cplx_t r;
+      if (corner) begin
+        h.re = CORNER_ROW_RE[c];
+        h.im = CORNER_ROW_IM[c];
+        t.re = CORNER_COL_RE[c];
+        t.im = CORNER_COL_IM[c];
+      end else begin
+        h = rand_cplx16();
+        t = rand_cplx16();
+      end
+      o.row_data[c] = pack(h);
+      o.col_data[c] = pack(t);
+      r.re = rnd(cmul(h, t).re, SMO_CMAC_SCALE_SHIFT);
+      r.im = rnd(cmul(h, t).im, SMO_CMAC_SCALE_SHIFT);
+      e[c].re = sat(r.re, 16);
+      e[c].im = sat(r.im, 16);
+      if (e[c] != r) white_saturated++;
+      if (corner) begin
+        corner_limits |= {r.im < -32767, r.im > 32767, r.re < -32767, r.re > 32767};
+      end
+    end
+    white_expect.push_back(e);
+    white_tag_expect.push_back(tag);
+    white_complex++;
+    issue(o);
+  endtask
+
+  task automatic run_whiten_complex(input int words);
+    whiten_complex_op(6000, 1'b1);
+    ghost();
+    for (int n = 1; n < words; n++) begin
+      whiten_complex_op(6000 + n, 1'b0);
+      ghost();
+    end
   endtask
 
   task automatic run_whiten(input int words);
@@ -1003,6 +1065,9 @@ module tb_smo_cmac #(
     int rounds;
     errors = 0;
     checks = 0;
+    white_complex = 0;
+    white_saturated = 0;
+    corner_limits = '0;
     cycle = 0;
     gap_percent = 0;
     op = '0;
@@ -1025,6 +1090,7 @@ module tb_smo_cmac #(
       automatic int layers = $urandom_range(1, 8);
       gap_percent = (r % 2 == 0) ? 0 : 30;
       run_whiten(16);
+      run_whiten_complex(16);
       run_gram(layers, r == 1);
       run_weights(layers, 12, r == 2);
       if (PRECODER) run_precode($urandom_range(1, 8), r == 1, r == 3);
@@ -1091,6 +1157,14 @@ module tb_smo_cmac #(
                  shifts_used[mode].num());
       end
     end
+
+    if (corner_limits != '1)
+      fail($sformatf("corner whitening word reached limits %4b only", corner_limits));
+    if (white_complex == 0 || white_saturated == 0)
+      fail($sformatf(
+           "%0d complex whitening words, %0d of them saturating", white_complex, white_saturated));
+    $display("complex whitening: %0d words, %0d lanes with a saturated part", white_complex,
+             white_saturated);
 
     if (smo_chk_pkg::failures != 0)
       fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
