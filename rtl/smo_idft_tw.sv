@@ -23,7 +23,6 @@ module smo_idft_tw
 
   localparam int unsigned LANES = SMO_IDFT_TW_LANES;
   localparam int unsigned STAGES = SMO_IDFT_ROT_STAGES;
-  localparam int unsigned PER_STAGE = SMO_IDFT_ROT_STEPS_PER_STAGE;
   localparam int unsigned XY_W = SMO_IDFT_ROT_XY_W;
   localparam int unsigned Z_W = SMO_IDFT_ROT_Z_W;
   localparam int unsigned REST_W = SMO_IDFT_ANGLE_W - SMO_IDFT_QUARTER_W;
@@ -58,6 +57,28 @@ module smo_idft_tw
     return r;
   endfunction
 
+  // Steps i and i + 1. The second step is formed for both directions while the first step's angle settles,
+  // and the sign of that angle then picks one. Its angle is taken from z with both step angles at once, so
+  // that none of the three angle adds waits for another.
+  function automatic smo_idft_rot_t rotate_pair(input smo_idft_rot_t v, input int unsigned i);
+    smo_idft_rot_t first;
+    smo_idft_rot_t up;
+    smo_idft_rot_t down;
+    first  = rotate(v, i);
+    up.x   = first.x - (first.y >>> (i + 1));
+    up.y   = first.y + (first.x >>> (i + 1));
+    down.x = first.x + (first.y >>> (i + 1));
+    down.y = first.y - (first.x >>> (i + 1));
+    if (!v.z[Z_W-1]) begin
+      up.z   = v.z - (SMO_IDFT_ROT_ANGLE[i] + SMO_IDFT_ROT_ANGLE[i+1]);
+      down.z = v.z - (SMO_IDFT_ROT_ANGLE[i] - SMO_IDFT_ROT_ANGLE[i+1]);
+    end else begin
+      up.z   = v.z + (SMO_IDFT_ROT_ANGLE[i] - SMO_IDFT_ROT_ANGLE[i+1]);
+      down.z = v.z + (SMO_IDFT_ROT_ANGLE[i] + SMO_IDFT_ROT_ANGLE[i+1]);
+    end
+    return first.z[Z_W-1] ? down : up;
+  endfunction
+
   // rnd(v, 4), which the start value's bound keeps within 16 bits
   function automatic logic signed [SMO_IQ_W-1:0] round_part(input logic signed [XY_W-1:0] v);
     return SMO_IQ_W'((v + ROUND_HALF) >>> IN_SHIFT);
@@ -81,12 +102,7 @@ module smo_idft_tw
     for (genvar l = 0; l < LANES; l++) begin : g_lane
       smo_idft_rot_t turned;
 
-      always_comb begin
-        turned = rot_s[s-1][l];
-        for (int unsigned k = 0; k < PER_STAGE; k++) begin
-          turned = rotate(turned, (s - 1) * PER_STAGE + k);
-        end
-      end
+      assign turned = rotate_pair(rot_s[s-1][l], 2 * (s - 1));
 
       always_ff @(posedge clk) begin
         if (valid_s[s-1] && lane_s[s-1][l]) begin

@@ -13,8 +13,7 @@ package smo_idft_tw_pkg;
 
   // Rotation: 16 shift-and-add steps, two to a pipeline stage
   localparam int unsigned SMO_IDFT_ROT_STEPS = 16;
-  localparam int unsigned SMO_IDFT_ROT_STEPS_PER_STAGE = 2;
-  localparam int unsigned SMO_IDFT_ROT_STAGES = SMO_IDFT_ROT_STEPS / SMO_IDFT_ROT_STEPS_PER_STAGE;
+  localparam int unsigned SMO_IDFT_ROT_STAGES = SMO_IDFT_ROT_STEPS / 2;
   localparam int unsigned SMO_IDFT_ROT_XY_W = 20;
   localparam int unsigned SMO_IDFT_ROT_Z_W = 31;
   localparam int unsigned SMO_IDFT_ROT_IN_SHIFT = 4;
