@@ -119,8 +119,8 @@ with one twiddle step over the vector otherwise.
 
 A twiddle step multiplies eight samples a cycle by eight twiddles. It is a ``WHITEN`` with the samples on the row
 bus and the twiddles on the column bus, so the diagonal CMAC (c, c) gives ``sat16(rnd(x_c * t_c, 15))`` on
-``white[c]``. The datapath already forms the full complex product (``WHITEN`` just has a zero imaginary part on
-the column bus), so we expect no change to the array, but this has not been checked on the RTL.
+``white[c]``. The array needed no change for it, because its cells always form the full complex product, and
+the cmac testbench checks ``WHITEN`` with random complex operands on both buses (:doc:`cmac`).
 
 The weights come from a constant table of short-IDFT columns. A weight register is loaded by a ``WLOAD`` over
 eight one-hot column words: step j puts column j of the matrix on the row bus and ``(2^s, 0)`` on lane j of the
@@ -255,11 +255,12 @@ gather                 one vector (up to 64 samples) in, words in the order of t
 scatter                one vector's results in, written back in place, two banks        4,096
 drain turn             16 vectors' word w in, 8 beats of 16 columns out (pass 1) or     8,192
                        16-sample runs to smo_demap (pass 2), two banks
-twiddle pipeline       eight lanes of phase index, angle and rotation (estimate)        about 7,700
+twiddle units          smo_idft_tw and smo_idft_phase, by ``make synth``               4,713 + 421
 panel exponents        one per pass-1 column group and symbol                           about 300
 =====================  ==============================================================  ==============
 
-That is about 35 Kibit of flops, counted here and not synthesized. Pass 1 needs no address list, because the
+That is about 33 Kibit of flops. Only the twiddle units' figure comes from synthesis, and the rest are counted
+here. Pass 1 needs no address list, because the
 fill of the next panel writes each word in the order and at the address that the twiddle step of the current panel
 has just read. The fill turn could be smo_seq's transposer (two 8 x 8 banks), which phase 2 leaves idle. It
 takes one word a cycle, so a 60-beat panel would fill in 120 cycles, about as long as the twiddle step it must
@@ -276,20 +277,105 @@ Twiddle pipeline
 ----------------
 
 Twiddles are ``W_M^(-j)`` for an exact phase index j mod M. Inside a short IDFT of P points a twiddle
-``W_P^(-x)`` is ``W_M^(-x M/P)``, so one generator with modulus M serves every step. For the twiddle step of
-pass 1, lane c of the operation for vector k1 and word w has ``j = (8w + c) k1 mod M``. The lanes keep ``c k1 mod
-M`` and step it by adding c and subtracting M when the sum reaches M, and the word base ``8w k1 mod M`` is stepped
-the same way, so every index is exact and formed by adds and compares only.
+``W_P^(-x)`` is ``W_M^(-x M/P)``, so one generator with modulus M serves every step. Two small units make
+them: the phase keeper ``smo_idft_phase`` holds the phase indices of eight lanes with their binary angles, and
+the twiddle generator ``smo_idft_tw`` turns eight angles a cycle into twiddles, bit for bit as the twiddle
+generator of :doc:`../arithmetic`. Both are in the uplink and precoder file lists, and their widths, latency and
+types are in ``rtl/smo_idft_tw_pkg.sv``.
 
-Beside each index the pipeline keeps the binary angle ``a = j R_M mod 2^32``, where ``R_M`` is ``2^32 / M``
-rounded, one constant per size in the planner's table. Every add of d to j adds ``d R_M`` to a, and every
-subtraction of M subtracts ``M R_M``, and those steps are themselves kept by adds, so a stays exactly ``j R_M``
-without a multiplier. Its angle error is at most ``M/2`` units of 2^-32 of a turn, 2.4e-6 radians at M = 3240.
-The nearest quarter turn is taken from a rounded by 2^29, and a shift-and-add rotation of 16 stages turns the
-remaining angle, at most an eighth of a turn either way, into cos and sin, with the rotation's gain taken out of
-its start vector. There is no divider, no multiplier and no table of
-M-th roots. The pipeline gives eight twiddles a cycle, one per lane, because a twiddle step takes eight samples a
-cycle. The bit-exact rotation is defined in :doc:`../arithmetic`.
+Phase keeper
+~~~~~~~~~~~~
+
+Lane c of the keeper holds a pair ``(j_c, a_c)`` with ``j_c < M`` and ``a_c = j_c R_M mod 2^32``. The keeper
+changes a pair only by a modular add: it adds ``(d, d R_M)`` and, when the index reaches M, subtracts
+``(M, M R_M)``, so the angle stays exact without a multiplier. ``R_M`` comes from the size table, and
+``M R_M mod 2^32`` of each of the 53 sizes is a product of two constants that is evaluated at elaboration.
+
+==============  =========  ========================  ==================================================
+port            direction  type                      use
+==============  =========  ========================  ==================================================
+``size_valid``  in         ``logic``                 take the size of ``size_index``
+``size_index``  in         ``logic [5:0]``           index into the size table (``smo_tp_cmd_t.size``)
+``op``          in         ``smo_idft_phase_op_e``   operation of this cycle, ``HOLD`` when idle
+``op_step``     in         ``smo_idft_phase_t``      the pair ``(d, d R_M mod 2^32)`` of a load or step
+``lane``        out        ``smo_idft_phase_t`` x 8   the lanes' pairs
+``stride``      out        ``smo_idft_phase_t``      eight times the step of the last load
+``unit``        out        ``smo_idft_phase_t``      ``(1, R_M)`` of the size
+``modulus``     out        ``smo_idft_phase_t``      ``(M, M R_M mod 2^32)`` of the size
+==============  =========  ========================  ==================================================
+
+==========  ===================================================================================
+operation   effect, one cycle later
+==========  ===================================================================================
+``LOAD``    lane c gets ``c * op_step`` and the stride gets ``8 * op_step``, both mod M
+``STEP``    every lane adds ``op_step``
+``STRIDE``  every lane adds the stride
+``HOLD``    nothing
+==========  ===================================================================================
+
+A load forms the eight multiples by a tree of modular adds three deep (2 = 1 + 1, 4 = 2 + 2, 7 = 4 + 3 and so on).
+Every output is a register. ``op_step`` must be below M with its exact angle, no operation may come in the
+cycle of a size load, and after a size load the first operation must be a ``LOAD``. The bound checker asserts
+all three, and it asserts that every lane and the stride hold an exact pair below M.
+
+Alone, the keeper has 421 registers and 732.6 um2, and meets 480 MHz by the layout estimate with 0 ps to spare
+and misses by 127 ps under ideal clocks (``make synth UNIT=smo_idft_phase``). Its worst path runs from the
+``op`` and ``op_step`` ports, which the constraints take as arriving 30% into the cycle (625 ps),
+through the load's three adds into the lanes. ``op_step`` should therefore come straight from a register of the planner.
+
+In the twiddle step of pass 1, lane c of word w of vector k1 needs ``j = (8w + c) k1 mod M``. The planner keeps
+``(k1, k1 R_M)`` by adding ``unit`` once a vector (k1 stays below M1, so it never wraps), loads it at the start
+of the vector and issues a ``STRIDE`` with each word. Because ``n2 k1`` stays below M in pass 1, no lane wraps
+there. For example, with M = 3240 (M1 = 54, M2 = 60) and k1 = 53 the load gives lane 1 the pair
+(53, 70,257,171) and the stride (424, 562,057,368), and after seven strides lane 3 holds n2 = 59, the pair
+(3127, 4,145,173,089). A wrap subtracts ``M R_M mod 2^32`` = 4,294,966,680 from the angle, which for this
+size is the same as adding 616.
+
+Inside a ``F * S`` split of P points the index of entry ``(nf, ks)`` is ``nf ks (M/P) mod M``, so the planner
+loads ``nf (M/P)`` for the row and strides along ks. The pair ``(M/P, (M/P) R_M mod 2^32)`` of each split is a
+constant of the planner's table, formed at elaboration like the keeper's ``M R_M``.
+
+Twiddle generator
+~~~~~~~~~~~~~~~~~
+
+The generator takes one request a cycle and gives its result ``SMO_IDFT_TW_LAT`` = 9 cycles later, with no
+handshake. Lane c turns ``(start, 0)`` by ``angle[c]``, a lane whose ``lane_valid`` bit is clear gives zero,
+and the tag travels with the request.
+
+==============  =========  ===========================  ===========================================
+port            direction  type                         use
+==============  =========  ===========================  ===========================================
+``req_valid``   in         ``logic``                    a request in this cycle
+``angle``       in         ``logic [7:0][31:0]``        binary angle of each lane, ``a = j R_M mod 2^32``
+``start``       in         ``logic [14:0]``             ``x0`` of the UE, or 19897 for a unit twiddle
+``lane_valid``  in         ``logic [7:0]``              lanes that carry a twiddle
+``req_tag``     in         ``logic [TAG_W-1:0]``        returned with the result
+``res_valid``   out        ``logic``                    a result in this cycle
+``twiddle``     out        ``smo_cint16_t [7:0]``       the twiddles
+``res_tag``     out        ``logic [TAG_W-1:0]``        the request's tag
+==============  =========  ===========================  ===========================================
+
+The nearest quarter turn and the rest of the angle need no arithmetic beyond a 2-bit add: h is the top two bits
+of a plus bit 29, and r is the low 30 bits of a read as a signed number. Eight stages of two shift-and-add steps
+follow, then a stage that rounds by 4 bits and applies the quarter turns. In each stage the second step is formed
+for both directions while the first step's angle settles, and the sign of that angle picks one, which shortened
+the worst path by 7 ps only (below). The bound checker asserts the fixed latency, a start of at most 19897 and
+that no part of a twiddle exceeds 32,766 in magnitude.
+
+The twiddles of an operation are requested 9 cycles ahead of it, so the keeper's lanes advance in step with the
+twiddle step's words and the generator runs a fixed distance ahead of the array.
+
+====================================  ==========  ===========  ===============  ===========
+``make synth UNIT=smo_idft_tw``       registers   area (um2)   layout estimate  ideal clocks
+====================================  ==========  ===========  ===============  ===========
+as built, two steps a stage           4,713       5,005.7      +40 ps           -297 ps
+two steps a stage, one after other    4,713       5,445.1      +67 ps           -304 ps
+one step a stage (latency 17)         9,169       6,641.4      +27 ps           -323 ps
+====================================  ==========  ===========  ===============  ===========
+
+The worst paths under ideal clocks are the 31-bit angle adds and the 20-bit X and Y adds of a stage, which
+synthesis builds as ripple-carry chains behind the sign bit's unbuffered fan-out. One step a stage did not help,
+because a single 31-bit ripple add behind that fan-out already takes the cycle, and it doubled the registers.
 
 Memory traffic
 --------------
@@ -407,10 +493,9 @@ Open risks
 
 * The margin is 6,764 cycles (2.8%). Phase 1 is 73% of the job, so each cycle per PRB above the model's 630 costs
   270.
-* About 35 Kibit of new flops, and eight rotation lanes, have no synthesis figure yet.
-* A twiddle step as a ``WHITEN`` with a complex column operand has not been tried on the array's RTL. It
-  inherits the whitening's rounding by 15 bits, so an arithmetic that rounds twiddle products by another shift
-  needs that shift added to the array's whitening output.
+* About 28 Kibit of new flops have no synthesis figure yet. The twiddle units have one (see "Twiddle pipeline").
+* A twiddle step inherits the whitening's rounding by 15 bits, so an arithmetic that rounds twiddle products by
+  another shift needs that shift added to the array's whitening output.
 * The arithmetic specification must follow the plans of the table, with a rounding after every product and
   twiddle step. Every split of M = 3240 has a factor above 32, and a product of more than 32 points cannot run
   as one exact matrix product at a useful rate on this array: each group of eight outputs accumulates over more
