@@ -22,6 +22,7 @@ module smo_idft_phase
   localparam int unsigned LANES = SMO_IDFT_TW_LANES;
   localparam int unsigned PHASE_W = SMO_IDFT_PHASE_W;
   localparam int unsigned ANGLE_W = SMO_IDFT_ANGLE_W;
+  localparam int unsigned SIZE_SLOTS = 2 ** SMO_TP_SIZE_IDX_W;
 
   // (a + b) mod (M, M R_M), for a and b below M
   function automatic smo_idft_phase_t add_mod(input smo_idft_phase_t a, input smo_idft_phase_t b,
@@ -41,22 +42,23 @@ module smo_idft_phase
     return r;
   endfunction
 
-  smo_tp_size_t                                    size_entry;
-  logic            [SMO_TP_SIZES-1:0][ANGLE_W-1:0] wrap_angle;
-  logic                                            unused_size;
-  smo_idft_phase_t                                 unit_q;
-  smo_idft_phase_t                                 modulus_q;
-  smo_idft_phase_t [         LANES:0]              multiple;
-  smo_idft_phase_t [       LANES-1:0]              lane_next;
-  smo_idft_phase_t [       LANES-1:0]              lane_q;
-  smo_idft_phase_t                                 stride_q;
+  smo_tp_size_t                                  size_entry;
+  logic            [SIZE_SLOTS-1:0][ANGLE_W-1:0] wrap_angle;
+  logic                                          unused_size;
+  smo_idft_phase_t                               unit_q;
+  smo_idft_phase_t                               modulus_q;
+  smo_idft_phase_t [       LANES:0]              multiple;
+  smo_idft_phase_t [     LANES-1:0]              lane_next;
+  smo_idft_phase_t [     LANES-1:0]              lane_q;
+  smo_idft_phase_t                               stride_q;
 
   // Size of the UE, with M R_M mod 2^32 of every size a constant of elaboration
   assign size_entry = smo_tp_size_at(size_index);
   assign unused_size = ^{size_entry.prbs, size_entry.m1, size_entry.m2, size_entry.groups,
                          size_entry.half_beats};
 
-  for (genvar i = 0; i < SMO_TP_SIZES; i++) begin : g_wrap
+  // Indices past the last size give zero, as the size table does
+  for (genvar i = 0; i < SIZE_SLOTS; i++) begin : g_wrap
     localparam smo_tp_size_t ENTRY = smo_tp_size_at(SMO_TP_SIZE_W'(i));
     assign wrap_angle[i] = ANGLE_W'(64'(ENTRY.m) * 64'(ENTRY.angle_step));
   end

@@ -2,11 +2,13 @@
 // synthesized.
 module smo_idft_phase_chk
   import smo_pkg::*;
+  import smo_tp_sizes_pkg::*;
   import smo_idft_tw_pkg::*;
 (
     input logic                                       clk,
     input logic                                       rst_n,
     input logic                                       size_valid,
+    input logic               [SMO_TP_SIZE_IDX_W-1:0] size_index,
     input smo_idft_phase_op_e                         op,
     input smo_idft_phase_t                            op_step,
     input smo_idft_phase_t    [SMO_IDFT_TW_LANES-1:0] lane,
@@ -41,6 +43,13 @@ module smo_idft_phase_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft_phase: unknown operation");
+  end
+
+  a_size_known :
+  assert property (@(posedge clk) disable iff (!rst_n) size_valid |-> 32'(size_index) < SMO_TP_SIZES)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft_phase: size index %0d past the table", size_index);
   end
 
   a_sized_first :

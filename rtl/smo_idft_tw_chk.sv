@@ -2,9 +2,7 @@
 module smo_idft_tw_chk
   import smo_pkg::*;
   import smo_idft_tw_pkg::*;
-#(
-    parameter int unsigned TAG_W = 8
-) (
+(
     input logic                                                      clk,
     input logic                                                      rst_n,
     input logic                                                      req_valid,
@@ -86,4 +84,4 @@ module smo_idft_tw_chk
 
 endmodule
 
-bind smo_idft_tw smo_idft_tw_chk #(.TAG_W(TAG_W)) u_chk (.*);
+bind smo_idft_tw smo_idft_tw_chk u_chk (.*);
