@@ -318,8 +318,8 @@ Every output is a register. ``op_step`` must be below M with its exact angle, no
 cycle of a size load, and after a size load the first operation must be a ``LOAD``. The bound checker asserts
 all three, and it asserts that every lane and the stride hold an exact pair below M.
 
-Alone, the keeper has 421 registers and 732.6 um2, and meets 480 MHz by the layout estimate with 0 ps to spare
-and misses by 127 ps under ideal clocks (``make synth UNIT=smo_idft_phase``). Its worst path runs from the
+Alone, the keeper has 421 registers and 725.0 um2, and meets 480 MHz by the layout estimate with 7 ps to spare
+and misses by 138 ps under ideal clocks (``make synth UNIT=smo_idft_phase``). Its worst path runs from the
 ``op`` and ``op_step`` ports, which the constraints take as arriving 30% into the cycle (625 ps),
 through the load's three adds into the lanes. ``op_step`` should therefore come straight from a register of the planner.
 
@@ -376,6 +376,26 @@ one step a stage (latency 17)         9,169       6,641.4      +27 ps           
 The worst paths under ideal clocks are the 31-bit angle adds and the 20-bit X and Y adds of a stage, which
 synthesis builds as ripple-carry chains behind the sign bit's unbuffered fan-out. One step a stage did not help,
 because a single 31-bit ripple add behind that fan-out already takes the cycle, and it doubled the registers.
+
+The testbench ``dv/units/idft_tw/tb_smo_idft_tw.sv`` drives the generator from the keeper's lanes and checks
+every twiddle against ``smo_tp_twiddle`` of the C model and every lane of the keeper against its own count of
+the phase indices, with ``R_M`` from the model. It also checks each result's tag and latency, that a lane with
+``lane_valid`` clear gives zero, and that the model reports no value outside its 20-bit and 31-bit ranges.
+
+===============================  ==================================================================================
+test                             stimulus
+===============================  ==================================================================================
+``idft_tw_named_spec``           the worked examples of :doc:`../arithmetic`: ``TW(1000)`` and ``TW(0)`` of
+                                 M = 3240 with x0 = 13972, ``TW1(180)`` of M = 3240 and ``TW(0)`` of M = 12 with
+                                 x0 = 17465, against the values the specification gives
+``idft_tw_sweep_small_birch``    every phase index of the sizes N = 1 to 120 with the starts 19897, 9949, 13972
+                                 and 17465, requests back to back
+``idft_tw_sweep_large_cedar``    the same for N = 125 to 270, with random gaps between requests
+``idft_tw_random_hazel``         20,000 random loads, steps and strides on random sizes, random lane masks and
+                                 starts (0, 19897 and 9949 to 19897), random gaps
+``idft_tw_reset_owl``            as the random test, with a reset while requests are in flight (six with this
+                                 seed), none of which may come out, and the keeper cleared by it
+===============================  ==================================================================================
 
 Memory traffic
 --------------
