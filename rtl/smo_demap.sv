@@ -4,6 +4,8 @@
 // at 2^(m-2)*beta - |x|. The EVM path takes the hard decision from the level-0 terms, divides the
 // error by beta with restoring steps and squares it by table. The pipeline never stalls, because
 // the input is admitted only while both output FIFOs have a free entry for everything in flight.
+// Transform-precoded items ride the same pipeline: a phase-1 lane leaves as its saturated 16-bit
+// word, a pi/2-BPSK sample as one LLR byte from the sum or difference of its axes.
 module smo_demap
   import smo_pkg::*;
 (
@@ -37,6 +39,10 @@ module smo_demap
   localparam int unsigned EVM_FIFO_W = $bits(smo_evm_t);
   localparam int unsigned FIFO_COUNT_W = 5;
   localparam logic [SMO_LLR_W-1:0] LLR_MAX = 8'sd127;
+  localparam int unsigned WORD_W = 2 * SMO_IQ_W;
+  localparam int unsigned SUM_X_W = SMO_X_W + 1;
+  localparam logic signed [SMO_X_W-1:0] WORD_MAX = 32767;
+  localparam logic signed [SUM_X_W-1:0] SOFT_MAX = 127;
 
   // Item stage numbers: s1 input, s2 beta multiples, s3..s6 the four fold levels. The LLR item is
   // pushed from s7 logic; the EVM item from s11 logic after six division steps in s5..s10.
@@ -60,8 +66,20 @@ module smo_demap
     logic                 last_prb;
   } item_tag_t;
 
+  // Item fields of a TP job, needed only as far as the LLR item
+  typedef struct packed {
+    logic      p1_end;
+    logic      tp_sample;
+    logic      tp_bpsk;
+    logic      tp_run_first;
+    logic      tp_run_last;
+    smo_addr_t tp_addr;
+  } tp_tag_t;
+
   typedef struct packed {
     logic                    valid;
+    logic                    tp;
+    logic                    bpsk;
     logic [SMO_LAYER_W-1:0]  layer;
     smo_mod_e                mod;
     logic                    evm;
@@ -95,6 +113,17 @@ module smo_demap
   endfunction
 
   localparam logic [63:0][SQ_W-1:0] SQUARE = square_table();
+
+  // Phase-1 word of one axis, saturated to +-32767
+  function automatic logic [SMO_IQ_W-1:0] sat_word(input logic signed [SMO_X_W-1:0] x);
+    if (x > WORD_MAX) begin
+      return SMO_IQ_W'(WORD_MAX);
+    end else if (x < -WORD_MAX) begin
+      return SMO_IQ_W'(-WORD_MAX);
+    end else begin
+      return SMO_IQ_W'(x);
+    end
+  endfunction
 
   // Relu of v clamped to the term width
   function automatic term_t clamp_term(input val_t v);
@@ -142,20 +171,13 @@ module smo_demap
       && (evm_credit_q < CREDIT_W'(EVM_DEPTH));
   assign accept = seq_demap_valid && seq_demap_ready;
 
-  // TP items are not demapped yet, and no job of release 1.0.1 makes one
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic tp_fields_unused;
-  assign tp_fields_unused = ^{seq_demap.p1_end, seq_demap.tp_sample, seq_demap.tp_bpsk, seq_demap.tp_odd,
-                              seq_demap.tp_run_first, seq_demap.tp_run_last, seq_demap.tp_addr,
-                              seq_demap.lane[0].tp, seq_demap.lane[1].tp};
-  /* verilator lint_on UNUSEDSIGNAL */
   assign llr_pop = demap_wr_llr_valid && demap_wr_llr_ready;
   assign evm_pop = demap_sinr_evm_valid && demap_sinr_evm_ready;
 
   always_comb begin
     accept_evm = seq_demap.eoj;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (seq_demap.lane[lane].valid && seq_demap.lane[lane].beta != '0) begin
+      if (seq_demap.lane[lane].valid && !seq_demap.lane[lane].tp && seq_demap.lane[lane].beta != '0) begin
         accept_evm = 1'b1;
       end
     end
@@ -184,6 +206,8 @@ module smo_demap
   lane_tag_t [EVM_LAST_STAGE:1][LANES-1:0] stage_lane_q;
   item_tag_t                               in_tag;
   lane_tag_t [       LANES-1:0]            in_lane;
+  tp_tag_t   [LLR_LAST_STAGE:1]            stage_tp_q;
+  tp_tag_t                                 in_tp;
 
   always_comb begin
     in_tag.eoj = seq_demap.eoj;
@@ -195,11 +219,20 @@ module smo_demap
     in_tag.last_re = seq_demap.last_re;
     in_tag.last_symbol = seq_demap.last_symbol;
     in_tag.last_prb = seq_demap.last_prb;
+    in_tp.p1_end = seq_demap.p1_end;
+    in_tp.tp_sample = seq_demap.tp_sample;
+    in_tp.tp_bpsk = seq_demap.tp_bpsk;
+    in_tp.tp_run_first = seq_demap.tp_run_first;
+    in_tp.tp_run_last = seq_demap.tp_run_last;
+    in_tp.tp_addr = seq_demap.tp_addr;
     for (int lane = 0; lane < LANES; lane++) begin
       in_lane[lane].valid = seq_demap.lane[lane].valid;
+      in_lane[lane].tp = seq_demap.lane[lane].tp;
+      in_lane[lane].bpsk = seq_demap.tp_sample && seq_demap.tp_bpsk;
       in_lane[lane].layer = seq_demap.lane[lane].layer;
       in_lane[lane].mod = seq_demap.lane[lane].mod;
-      in_lane[lane].evm = seq_demap.lane[lane].valid && seq_demap.lane[lane].beta != '0;
+      in_lane[lane].evm = seq_demap.lane[lane].valid && !seq_demap.lane[lane].tp
+          && seq_demap.lane[lane].beta != '0;
       in_lane[lane].report_idx = seq_demap.lane[lane].report_idx;
     end
   end
@@ -218,11 +251,17 @@ module smo_demap
     if (accept) begin
       stage_tag_q[1]  <= in_tag;
       stage_lane_q[1] <= in_lane;
+      stage_tp_q[1]   <= in_tp;
     end
     for (int stage = 2; stage <= EVM_LAST_STAGE; stage++) begin
       if (stage_valid_q[stage-1]) begin
         stage_tag_q[stage]  <= stage_tag_q[stage-1];
         stage_lane_q[stage] <= stage_lane_q[stage-1];
+      end
+    end
+    for (int stage = 2; stage <= LLR_LAST_STAGE; stage++) begin
+      if (stage_valid_q[stage-1]) begin
+        stage_tp_q[stage] <= stage_tp_q[stage-1];
       end
     end
   end
@@ -237,13 +276,52 @@ module smo_demap
     mults_t mults;
     mults_t mults_s2_q;
     logic [SMO_BETA_W-1:0] beta_q[2:EVM_LAST_STAGE];
+    logic odd_s1_q;
 
-    // Input registers
+    // Input registers. Lane 1 holds the sample after lane 0's, so its parity is the other one.
     always_ff @(posedge clk) begin
       if (accept) begin
         beta_s1_q <= seq_demap.lane[lane].beta;
         x_s1_q[0] <= seq_demap.lane[lane].x_re;
         x_s1_q[1] <= seq_demap.lane[lane].x_im;
+        odd_s1_q  <= seq_demap.tp_odd ^ 1'(lane);
+      end
+    end
+
+    // pi/2-BPSK soft bit and the phase-1 word
+    logic signed [SUM_X_W-1:0] bpsk_sum;
+    logic [WORD_W-1:0] direct;
+    logic [WORD_W-1:0] direct_q[2:LLR_LAST_STAGE];
+    logic [AXES-1:0] flip_s2_q;
+
+    always_comb begin
+      logic [SMO_LLR_W-1:0] bpsk_llr;
+      bpsk_sum = odd_s1_q ? SUM_X_W'(x_s1_q[1]) - SUM_X_W'(x_s1_q[0])
+                          : SUM_X_W'(x_s1_q[1]) + SUM_X_W'(x_s1_q[0]);
+      if (bpsk_sum > SOFT_MAX) begin
+        bpsk_llr = LLR_MAX;
+      end else if (bpsk_sum < -SOFT_MAX) begin
+        bpsk_llr = -LLR_MAX;
+      end else begin
+        bpsk_llr = SMO_LLR_W'(bpsk_sum);
+      end
+      direct = stage_lane_q[1][lane].bpsk ?
+          WORD_W'(bpsk_llr) : {sat_word(x_s1_q[1]), sat_word(x_s1_q[0])};
+    end
+
+    always_ff @(posedge clk) begin
+      if (stage_valid_q[1]) begin
+        direct_q[2]  <= direct;
+        flip_s2_q[0] <= odd_s1_q ^ bpsk_sum[SUM_X_W-1];
+        flip_s2_q[1] <= bpsk_sum[SUM_X_W-1];
+      end
+    end
+
+    for (genvar stage = 3; stage <= LLR_LAST_STAGE; stage++) begin : g_direct_pipe
+      always_ff @(posedge clk) begin
+        if (stage_valid_q[stage-1]) begin
+          direct_q[stage] <= direct_q[stage-1];
+        end
       end
     end
 
@@ -402,7 +480,9 @@ module smo_demap
       end
 
       // EVM: distance to the nearest level from the level-0 terms. The region r counts the
-      // breakpoints j*beta strictly below |x|, so a tie takes the level nearer zero.
+      // breakpoints j*beta strictly below |x|, so a tie takes the level nearer zero. A pi/2-BPSK
+      // sample takes its level from the soft bit instead, so x is turned by the level's sign and
+      // may end up negative.
       val_t near_s3_q;
       logic [DIV_W-1:0] error_s4_q;
 
@@ -418,6 +498,9 @@ module smo_demap
                 ) && !diff[VAL_W-1] && diff != '0) begin
               above = diff;
             end
+          end
+          if (stage_lane_q[2][lane].bpsk) begin
+            above = flip_s2_q[axis] ? -value_q[2] : value_q[2];
           end
           near_s3_q <= above;
         end
@@ -475,6 +558,9 @@ module smo_demap
         lane_llr_s7[lane][2*lvl*SMO_LLR_W+:SMO_LLR_W] = llr_axis_s7[0][lvl];
         lane_llr_s7[lane][(2*lvl+1)*SMO_LLR_W+:SMO_LLR_W] = llr_axis_s7[1][lvl];
       end
+      if (stage_lane_q[LLR_LAST_STAGE][lane].tp || stage_lane_q[LLR_LAST_STAGE][lane].bpsk) begin
+        lane_llr_s7[lane] = (SMO_LLR_W * 8)'(direct_q[LLR_LAST_STAGE]);
+      end
     end
     assign lane_err_sq_s11[lane] = SMO_EVM_SQ_W'(square_s11[0]) + SMO_EVM_SQ_W'(square_s11[1]);
   end
@@ -505,15 +591,15 @@ module smo_demap
     llr_item.last_re = tag.last_re;
     llr_item.last_symbol = tag.last_symbol;
     llr_item.last_prb = tag.last_prb;
-    llr_item.p1_end = 1'b0;
-    llr_item.tp_sample = 1'b0;
-    llr_item.tp_bpsk = 1'b0;
-    llr_item.tp_run_first = 1'b0;
-    llr_item.tp_run_last = 1'b0;
-    llr_item.tp_addr = '0;
+    llr_item.p1_end = stage_tp_q[LLR_LAST_STAGE].p1_end;
+    llr_item.tp_sample = stage_tp_q[LLR_LAST_STAGE].tp_sample;
+    llr_item.tp_bpsk = stage_tp_q[LLR_LAST_STAGE].tp_bpsk;
+    llr_item.tp_run_first = stage_tp_q[LLR_LAST_STAGE].tp_run_first;
+    llr_item.tp_run_last = stage_tp_q[LLR_LAST_STAGE].tp_run_last;
+    llr_item.tp_addr = stage_tp_q[LLR_LAST_STAGE].tp_addr;
     for (int lane = 0; lane < LANES; lane++) begin
       llr_item.lane[lane].valid = stage_lane_q[LLR_LAST_STAGE][lane].valid;
-      llr_item.lane[lane].tp = 1'b0;
+      llr_item.lane[lane].tp = stage_lane_q[LLR_LAST_STAGE][lane].tp;
       llr_item.lane[lane].layer = stage_lane_q[LLR_LAST_STAGE][lane].layer;
       llr_item.lane[lane].mod = stage_lane_q[LLR_LAST_STAGE][lane].mod;
       llr_item.lane[lane].llr = stage_lane_q[LLR_LAST_STAGE][lane].valid ? lane_llr_s7[lane] : '0;

@@ -112,13 +112,19 @@ module smo_demap_chk
     $error("smo_demap: assertion failed");
   end
 
-  // LLR bytes: symmetric range, zero beyond Qm and in invalid lanes
+  // LLR bytes: symmetric range, zero beyond Qm and in invalid lanes. A phase-1 word takes four
+  // bytes of any value, a pi/2-BPSK sample one byte.
   function automatic logic llr_item_ok(smo_llr_t item);
     for (int lane = 0; lane < 2; lane++) begin
       int bits;
       bits = 2 * (int'(item.lane[lane].mod) + 1);
+      if (item.lane[lane].tp) begin
+        bits = 4;
+      end else if (item.tp_sample && item.tp_bpsk) begin
+        bits = 1;
+      end
       for (int b = 0; b < 8; b++) begin
-        if (item.lane[lane].llr[b] == 8'h80) return 1'b0;
+        if (!item.lane[lane].tp && item.lane[lane].llr[b] == 8'h80) return 1'b0;
         if ((!item.lane[lane].valid || b >= bits) && item.lane[lane].llr[b] != '0) return 1'b0;
       end
     end
@@ -127,6 +133,22 @@ module smo_demap_chk
 
   a_llr_bytes :
   assert property (demap_wr_llr_valid |-> llr_item_ok(demap_wr_llr))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
+
+  // The end of phase 1 carries no value, and a time sample is no phase-1 estimate
+  a_p1_end_empty :
+  assert property (seq_demap_valid && seq_demap.p1_end |-> !seq_demap.lane[0].valid
+                   && !seq_demap.lane[1].valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_demap: assertion failed");
+  end
+  a_sample_not_phase1 :
+  assert property (seq_demap_valid && seq_demap.tp_sample |-> !seq_demap.lane[0].tp
+                   && !seq_demap.lane[1].tp)
   else begin
     smo_chk_pkg::failed();
     $error("smo_demap: assertion failed");

@@ -6,3 +6,6 @@ rtl/smo_fifo.sv
 rtl/smo_demap.sv
 rtl/smo_demap_chk.sv
 dv/units/demap/tb_smo_demap.sv
+dv/model/smo_arith.c
+dv/model/smo_tp_model.c
+dv/units/demap/demap_model.c

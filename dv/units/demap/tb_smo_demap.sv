@@ -36,6 +36,34 @@ module tb_smo_demap;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  // Time-domain demapper of a TP UE (dv/model/smo_tp_model.c): LLR bytes packed little-endian,
+  // and the EVM sample or -1
+  import "DPI-C" function int demap_model_tp(
+    input int qm,
+    input int beta,
+    input int n,
+    input int xre,
+    input int xim,
+    output longint llr,
+    output int sample
+  );
+
+  // Phase-1 word of one axis
+  function automatic logic [15:0] sat_word(longint x);
+    if (x > 32767) return 16'sd32767;
+    if (x < -32767) return -16'sd32767;
+    return 16'(x);
+  endfunction
+
+  // Bits per sample of a TP lane: one for pi/2-BPSK
+  function automatic int tp_qm(smo_dm_in_t item, int lane);
+    return item.tp_bpsk ? 1 : 2 * (int'(item.lane[lane].mod) + 1);
+  endfunction
+
+  function automatic int tp_n(smo_dm_in_t item, int lane);
+    return int'(item.tp_odd) + lane;
+  endfunction
+
   // Reference model written from the labelling of TS 38.211 section 5.1
 
   // PAM level of an axis label: bit k of the label is b(2k) on the I axis, b(2k+1) on Q
@@ -119,6 +147,12 @@ module tb_smo_demap;
     result.last_re = item.last_re;
     result.last_symbol = item.last_symbol;
     result.last_prb = item.last_prb;
+    result.p1_end = item.p1_end;
+    result.tp_sample = item.tp_sample;
+    result.tp_bpsk = item.tp_bpsk;
+    result.tp_run_first = item.tp_run_first;
+    result.tp_run_last = item.tp_run_last;
+    result.tp_addr = item.tp_addr;
     for (int lane = 0; lane < 2; lane++) begin
       int bits;
       int llr_i[4];
@@ -127,9 +161,31 @@ module tb_smo_demap;
       int q_q;
       bits = int'(item.lane[lane].mod) + 1;
       result.lane[lane].valid = item.lane[lane].valid;
+      result.lane[lane].tp = item.lane[lane].tp;
       result.lane[lane].layer = item.lane[lane].layer;
       result.lane[lane].mod = item.lane[lane].mod;
-      if (item.lane[lane].valid) begin
+      if (item.lane[lane].valid && item.lane[lane].tp) begin
+        result.lane[lane].llr = 64'({
+          sat_word(longint'(item.lane[lane].x_im)), sat_word(longint'(item.lane[lane].x_re))
+        });
+      end else if (item.lane[lane].valid && item.tp_sample) begin
+        longint llr_word;
+        int sample;
+        void'(demap_model_tp(
+            tp_qm(
+                item, lane
+            ),
+            int'(item.lane[lane].beta),
+            tp_n(
+                item, lane
+            ),
+            int'(item.lane[lane].x_re),
+            int'(item.lane[lane].x_im),
+            llr_word,
+            sample
+        ));
+        result.lane[lane].llr = llr_word;
+      end else if (item.lane[lane].valid) begin
         model_axis(bits, longint'(item.lane[lane].x_re), longint'(item.lane[lane].beta), llr_i,
                    q_i);
         model_axis(bits, longint'(item.lane[lane].x_im), longint'(item.lane[lane].beta), llr_q,
@@ -158,7 +214,30 @@ module tb_smo_demap;
       int q_q;
       bits = int'(item.lane[lane].mod) + 1;
       result.lane[lane].report_idx = item.lane[lane].report_idx;
-      if (item.lane[lane].valid && item.lane[lane].beta != 0) begin
+      if (item.lane[lane].valid && item.lane[lane].tp) begin
+        // A phase-1 estimate gives no EVM sample
+      end else if (item.lane[lane].valid && item.tp_sample) begin
+        longint llr_word;
+        int sample;
+        void'(demap_model_tp(
+            tp_qm(
+                item, lane
+            ),
+            int'(item.lane[lane].beta),
+            tp_n(
+                item, lane
+            ),
+            int'(item.lane[lane].x_re),
+            int'(item.lane[lane].x_im),
+            llr_word,
+            sample
+        ));
+        if (sample >= 0) begin
+          result.lane[lane].valid = 1'b1;
+          result.lane[lane].err_sq = SMO_EVM_SQ_W'(sample);
+          any = 1'b1;
+        end
+      end else if (item.lane[lane].valid && item.lane[lane].beta != 0) begin
         model_axis(bits, longint'(item.lane[lane].x_re), longint'(item.lane[lane].beta), llr_i,
                    q_i);
         model_axis(bits, longint'(item.lane[lane].x_im), longint'(item.lane[lane].beta), llr_q,
@@ -327,6 +406,79 @@ module tb_smo_demap;
     end
   endtask
 
+  // TP traffic: phase-1 lanes beside ordinary ones, the end of phase 1, and time samples of QAM
+  // and pi/2-BPSK UEs, with the worked example of the pi/2-BPSK rule first
+  task automatic add_tp_sample(bit bpsk, smo_mod_e mod, bit odd, longint beta, longint x_re,
+                               longint x_im);
+    smo_dm_in_t item;
+    item = blank_item();
+    item.tp_sample = 1'b1;
+    item.tp_bpsk = bpsk;
+    item.tp_odd = odd;
+    item.tp_run_first = 1'($urandom_range(0, 1));
+    item.tp_run_last = 1'($urandom_range(0, 1));
+    item.tp_addr = {$urandom(), $urandom()};
+    for (int lane = 0; lane < 2; lane++) begin
+      item.lane[lane].valid = 1'b1;
+      item.lane[lane].layer = SMO_LAYER_W'($urandom_range(0, 7));
+      item.lane[lane].report_idx = SMO_REPORT_W'($urandom_range(0, 63));
+      item.lane[lane].mod = mod;
+      item.lane[lane].beta = SMO_BETA_W'(beta);
+      item.lane[lane].x_re = clip_x(x_re);
+      item.lane[lane].x_im = clip_x(x_im);
+    end
+    stim_q.push_back(item);
+  endtask
+
+  task automatic build_tp(int count);
+    add_tp_sample(1'b1, SMO_MOD_QPSK, 1'b0, 100, 40, -25);
+    add_tp_sample(1'b1, SMO_MOD_QPSK, 1'b1, 100, 40, -25);
+    for (int n = 0; n < count; n++) begin
+      smo_dm_in_t item;
+      int shape;
+      shape = $urandom_range(0, 99);
+      item  = blank_item();
+      if (shape < 3) begin
+        item.eoj = 1'b1;
+        item.eoj_status = smo_status_e'($urandom_range(0, 5));
+      end else if (shape < 8) begin
+        item.p1_end = 1'b1;
+      end else if (shape < 45) begin
+        // A PRB item with phase-1 lanes, some at the limits of sat_16
+        for (int lane = 0; lane < 2; lane++) begin
+          longint beta;
+          longint range_x;
+          item.lane[lane].valid = $urandom_range(0, 9) != 0;
+          item.lane[lane].tp = $urandom_range(0, 1);
+          item.lane[lane].layer = SMO_LAYER_W'($urandom_range(0, 7));
+          item.lane[lane].report_idx = SMO_REPORT_W'($urandom_range(0, 63));
+          item.lane[lane].mod = smo_mod_e'($urandom_range(0, 3));
+          beta = $urandom_range(0, 4) == 0 ? 0 : $urandom_range(1, 262143);
+          range_x = $urandom_range(0, 1) ? 131072 : 33000;
+          item.lane[lane].beta = SMO_BETA_W'(beta);
+          item.lane[lane].x_re = clip_x(longint'($urandom_range(0, 2 * range_x)) - range_x);
+          item.lane[lane].x_im = clip_x(longint'($urandom_range(0, 2 * range_x)) - range_x);
+        end
+      end else begin
+        bit bpsk;
+        smo_mod_e mod;
+        longint beta;
+        longint range_x;
+        bpsk = $urandom_range(0, 2) == 0;
+        mod = bpsk ? SMO_MOD_QPSK : smo_mod_e'($urandom_range(0, 3));
+        beta = $urandom_range(0, 9) == 0 ?
+            0 : ($urandom_range(0, 1) ? $urandom_range(1, 300) : $urandom_range(1, 262143));
+        range_x = (longint'(1) << (int'(mod) + 1)) * (beta + 1) + 20;
+        if ($urandom_range(0, 9) == 0 || range_x > 131072) range_x = 131072;
+        add_tp_sample(bpsk, mod, 1'($urandom_range(0, 1)), beta, longint'($urandom_range(
+                      0, 2 * range_x)) - range_x, longint'($urandom_range(0, 2 * range_x
+                      )) - range_x);
+        continue;
+      end
+      stim_q.push_back(item);
+    end
+  endtask
+
   // Driver: valid is held until the item is taken
   bit driving;
 
@@ -489,6 +641,27 @@ module tb_smo_demap;
       ready_percent = 20;
       gap_percent   = 0;
       build_random(4000);
+      wait_drain();
+    end
+
+    // TP items at full rate, then with gaps and backpressure
+    if (phase == "tp") begin
+      int unsigned start_cycle;
+      int unsigned items;
+      build_tp(20000);
+      items = stim_q.size();
+      start_cycle = cycle;
+      driving = 1'b1;
+      wait_drain();
+      if (cycle - start_cycle > items + 40) begin
+        $display("TEST FAILED: %0d TP items took %0d cycles at full rate", items,
+                 cycle - start_cycle);
+        errors++;
+      end
+      $display("tp: %0d items in %0d cycles", items, cycle - start_cycle);
+      ready_percent = 50;
+      gap_percent   = 30;
+      build_tp(10000);
       wait_drain();
     end
 
