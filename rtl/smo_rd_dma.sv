@@ -3,7 +3,8 @@
 // order through a 320-beat reorder buffer. After a data read error of a job,
 // its remaining reads are dropped and its end-of-job marker reports it. In
 // the precoder build a precoding PRB reads 6-beat layer-symbol tiles in place
-// of its IQ tiles.
+// of its IQ tiles. The end-of-job of a transform-precoded job follows its
+// scratch reads, whose beats go to smo_idft.
 module smo_rd_dma
   import smo_pkg::*;
   import smo_rd_dma_pkg::*;
@@ -42,7 +43,13 @@ module smo_rd_dma
     output smo_slot_t rd_jobq_abort,
     output logic rd_tile_data_valid,
     input logic rd_tile_data_ready,
-    output smo_rd_data_t rd_tile_data
+    output smo_rd_data_t rd_tile_data,
+    input logic idft_rd_scr_req_valid,
+    output logic idft_rd_scr_req_ready,
+    input smo_scr_rd_req_t idft_rd_scr_req,
+    output logic rd_idft_scr_beat_valid,
+    input logic rd_idft_scr_beat_ready,
+    output smo_scr_rd_beat_t rd_idft_scr_beat
 );
 
   // Command entries
@@ -107,6 +114,9 @@ module smo_rd_dma
       .store_plan_idx(store_tail_q),
       .plan_store_write(plan_store_write),
       .top_plan_drop(slot_drop_q),
+      .idft_rd_scr_req_valid(idft_rd_scr_req_valid),
+      .idft_rd_scr_req_ready(idft_rd_scr_req_ready),
+      .idft_rd_scr_req(idft_rd_scr_req),
       .plan_top_take_valid(plan_top_take_valid),
       .plan_top_take_slot(plan_top_take_slot),
       .plan_top_take_eoj(plan_top_take_eoj),
@@ -226,9 +236,13 @@ module smo_rd_dma
       if (plan_top_eoj_valid) begin
         slot_busy_q[plan_top_eoj_slot] <= 1'b0;
       end
+      // A job that reads scratch stays busy until its end-of-job is planned, even with no PRB
       if (plan_top_take_valid) begin
         if (plan_top_take_eoj) begin
           slot_open_q[plan_top_take_slot] <= 1'b0;
+          if (jobq_rd_cmd.phase2) begin
+            slot_busy_q[plan_top_take_slot] <= 1'b1;
+          end
         end else begin
           slot_busy_q[plan_top_take_slot] <= 1'b1;
           slot_open_q[plan_top_take_slot] <= 1'b1;
@@ -277,11 +291,18 @@ module smo_rd_dma
     end
   end
 
-  // Output steering: control beats to jobq, the rest to tile, silent
-  // markers are dropped here
+  // Output steering: control beats to jobq, scratch beats to idft, the rest
+  // to tile, silent markers are dropped here
   assign out_ctl = rd_kind_is_ctl(rob_top_out.kind);
   assign top_rob_out_ready = rob_top_out.silent
-      || (out_ctl ? rd_jobq_ctl_beat_ready : rd_tile_data_ready);
+      || (out_ctl ? rd_jobq_ctl_beat_ready
+                  : (rob_top_out.scr ? rd_idft_scr_beat_ready : rd_tile_data_ready));
+
+  assign rd_idft_scr_beat_valid = rob_top_out_valid && !rob_top_out.silent && rob_top_out.scr;
+  assign rd_idft_scr_beat.slot = rob_top_out.slot;
+  assign rd_idft_scr_beat.err = rob_top_out.err;
+  assign rd_idft_scr_beat.last = rob_top_out.last;
+  assign rd_idft_scr_beat.data = rob_top_out.data;
 
   assign rd_jobq_ctl_beat_valid = rob_top_out_valid && !rob_top_out.silent && out_ctl;
   assign rd_jobq_ctl_beat.slot = rob_top_out.slot;
@@ -297,7 +318,8 @@ module smo_rd_dma
     end
   end
 
-  assign rd_tile_data_valid = rob_top_out_valid && !rob_top_out.silent && !out_ctl;
+  assign rd_tile_data_valid = rob_top_out_valid && !rob_top_out.silent && !out_ctl
+      && !rob_top_out.scr;
   assign rd_tile_data.kind = rob_top_out.kind;
   assign rd_tile_data.err = rob_top_out.err;
   assign rd_tile_data.first = rob_top_out.first;

@@ -38,7 +38,13 @@ module smo_rd_dma_chk
     input logic                                    rob_issue_meta_ready,
     input logic                                    issue_rob_alloc_valid,
     input smo_rd_alloc_t                           issue_rob_alloc,
-    input logic             [SMO_AXI_READ_IDS-1:0] rob_issue_id_busy
+    input logic             [SMO_AXI_READ_IDS-1:0] rob_issue_id_busy,
+    input logic                                    idft_rd_scr_req_valid,
+    input logic                                    idft_rd_scr_req_ready,
+    input smo_scr_rd_req_t                         idft_rd_scr_req,
+    input logic                                    rd_idft_scr_beat_valid,
+    input logic                                    rd_idft_scr_beat_ready,
+    input smo_scr_rd_beat_t                        rd_idft_scr_beat
 );
 
   localparam int unsigned MAX_LEN = RD_MAX_BURST - 1;
@@ -743,6 +749,41 @@ module smo_rd_dma_chk
       smo_chk_pkg::failed();
       $error("smo_rd_dma: assertion failed");
     end
+  end
+
+  // Scratch requests and beats hold until taken, and an empty request is always the last
+  a_scr_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_rd_scr_req_valid && !idft_rd_scr_req_ready |=> idft_rd_scr_req_valid
+      && $stable(
+      idft_rd_scr_req
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
+  a_scr_empty_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_rd_scr_req_valid && idft_rd_scr_req.empty |-> idft_rd_scr_req.last)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
+  a_scr_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_idft_scr_beat_valid && !rd_idft_scr_beat_ready |=> rd_idft_scr_beat_valid
+      && $stable(
+      rd_idft_scr_beat
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
+  a_scr_beat_not_tile :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rd_idft_scr_beat_valid && rd_tile_data_valid))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
   end
 
 endmodule

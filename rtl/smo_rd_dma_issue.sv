@@ -98,14 +98,14 @@ module smo_rd_dma_issue
   assign issue_rob_meta = load_req.meta;
 
   // Burst length: the rest of the request, one tile, or up to the page end
-  assign page_left = 7'd64 - 7'(cur_addr_q[RD_PAGE_BEATS_W-1:0]);
+  assign page_left = (RD_BEATS_W + 1)'(64) - (RD_BEATS_W + 1)'(cur_addr_q[RD_PAGE_BEATS_W-1:0]);
 
   always_comb begin
     burst_len = cur_remain_q;
     if (burst_len > MAX_BURST) begin
       burst_len = MAX_BURST;
     end
-    if (7'(burst_len) > page_left) begin
+    if ((RD_BEATS_W + 1)'(burst_len) > page_left) begin
       burst_len = RD_BEATS_W'(page_left);
     end
   end

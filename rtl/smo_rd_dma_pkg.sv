@@ -6,7 +6,7 @@ package smo_rd_dma_pkg;
   localparam int unsigned RD_CMD_IDX_W = $clog2(RD_CMD_ENTRIES);
   localparam int unsigned RD_ROB_IDX_W = $clog2(SMO_ROB_BEATS);
   localparam int unsigned RD_ROB_CNT_W = $clog2(SMO_ROB_BEATS + 1);
-  localparam int unsigned RD_BEATS_W = 6;
+  localparam int unsigned RD_BEATS_W = 7;
   localparam int unsigned RD_MAX_BURST = SMO_IQ_TILE_BEATS;
   localparam int unsigned RD_META_DEPTH = 32;
   localparam int unsigned RD_OUT_DEPTH = 4;
@@ -14,10 +14,11 @@ package smo_rd_dma_pkg;
   localparam int unsigned RD_PAGE_BEATS_W = 6;
 
   // One request in release order: a control read, a channel read, an IQ
-  // tile, an end-of-job marker, or a silent marker that only frees a
-  // command entry.
+  // tile, a scratch read (an IQ read with scr set), an end-of-job marker, or
+  // a silent marker that only frees a command entry.
   typedef struct packed {
     smo_rd_kind_e            kind;
+    logic                    scr;
     logic                    silent;
     logic                    retire;
     smo_slot_t               slot;
@@ -44,6 +45,7 @@ package smo_rd_dma_pkg;
   // Item leaving the reorder buffer
   typedef struct packed {
     smo_rd_kind_e            kind;
+    logic                    scr;
     logic                    silent;
     logic                    retire;
     logic                    err;

@@ -2,41 +2,47 @@
 // requests in release order. The channel of each command is requested at
 // once, and the IQ tiles of a command wait until the channel of the next one
 // (or its end-of-job) has been requested. One request leaves per cycle.
+// The end-of-job of a job with phase 2 waits while the job's scratch reads
+// are planned, up to the request marked last.
 module smo_rd_dma_plan
   import smo_pkg::*;
   import smo_rd_dma_pkg::*;
 #(
     parameter bit PRECODER = 1'b0
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic                            jobq_rd_cmd_valid,
-    output logic                            jobq_rd_cmd_ready,
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               jobq_rd_cmd_valid,
+    output logic                               jobq_rd_cmd_ready,
     // The planner reads only the addressing fields, the store keeps the rest
     /* verilator lint_off UNUSEDSIGNAL */
-    input  smo_prb_cmd_t                    jobq_rd_cmd,
+    input  smo_prb_cmd_t                       jobq_rd_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            store_plan_free,
-    input  logic         [RD_CMD_IDX_W-1:0] store_plan_idx,
-    output logic                            plan_store_write,
-    input  logic         [   SMO_SLOTS-1:0] top_plan_drop,
-    output logic                            plan_top_take_valid,
-    output smo_slot_t                       plan_top_take_slot,
-    output logic                            plan_top_take_eoj,
-    output logic                            plan_top_eoj_valid,
-    output smo_slot_t                       plan_top_eoj_slot,
-    output logic                            plan_issue_req_valid,
-    input  logic                            plan_issue_req_ready,
-    output smo_rd_req_t                     plan_issue_req
+    input  logic                               store_plan_free,
+    input  logic            [RD_CMD_IDX_W-1:0] store_plan_idx,
+    output logic                               plan_store_write,
+    input  logic            [   SMO_SLOTS-1:0] top_plan_drop,
+    input  logic                               idft_rd_scr_req_valid,
+    output logic                               idft_rd_scr_req_ready,
+    input  smo_scr_rd_req_t                    idft_rd_scr_req,
+    output logic                               plan_top_take_valid,
+    output smo_slot_t                          plan_top_take_slot,
+    output logic                               plan_top_take_eoj,
+    output logic                               plan_top_eoj_valid,
+    output smo_slot_t                          plan_top_eoj_slot,
+    output logic                               plan_issue_req_valid,
+    input  logic                               plan_issue_req_ready,
+    output smo_rd_req_t                        plan_issue_req
 );
 
   localparam int unsigned IQ_STRIDE_W = 26;
   localparam bit PREC = PRECODER;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PLAN_IDLE,
     PLAN_CHAN,
     PLAN_IQ,
+    PLAN_SCR,
     PLAN_EOJ
   } plan_state_e;
 
@@ -58,6 +64,11 @@ module smo_rd_dma_plan
   logic        [   IQ_STRIDE_W-1:0] cur_iq_stride_q;
   logic        [   SMO_SYMBOLS-1:0] cur_mask_q;
   logic                             cur_lsym_q;
+  logic                             cur_phase2_q;
+
+  // Scratch requests
+  logic                             scr_take;
+  logic                             scr_end;
 
   // Command whose IQ tiles are due
   logic                             pend_valid_q;
@@ -101,6 +112,11 @@ module smo_rd_dma_plan
   assign pend_tile_beats = pend_lsym_q ? RD_BEATS_W'(SMO_LSYM_TILE_BEATS)
                                        : RD_BEATS_W'(SMO_IQ_TILE_BEATS);
 
+  // Scratch requests pass straight to the request register
+  assign idft_rd_scr_req_ready = state_q == PLAN_SCR && out_free;
+  assign scr_take = idft_rd_scr_req_valid && idft_rd_scr_req_ready;
+  assign scr_end = scr_take && idft_rd_scr_req.last;
+
   always_comb begin
     emit = 1'b0;
     emit_req = '0;
@@ -127,6 +143,14 @@ module smo_rd_dma_plan
         emit_req.meta.data_symbol = pend_data_symbol_q;
         emit_req.addr = pend_addr_q;
       end
+      PLAN_SCR: begin
+        emit = scr_take && !idft_rd_scr_req.empty;
+        emit_req.meta.kind = SMO_RD_IQ;
+        emit_req.meta.scr = 1'b1;
+        emit_req.meta.slot = idft_rd_scr_req.slot;
+        emit_req.meta.beats = RD_BEATS_W'(idft_rd_scr_req.beats_m1) + 1'b1;
+        emit_req.addr = idft_rd_scr_req.addr[SMO_AXI_ADDR_W-1:6];
+      end
       PLAN_EOJ: begin
         emit = out_free;
         emit_req.meta.kind = SMO_RD_EOJ;
@@ -149,8 +173,10 @@ module smo_rd_dma_plan
     end else begin
       unique case (state_q)
         PLAN_IDLE: begin
-          if (take) begin
-            state_q <= !jobq_rd_cmd.eoj ? PLAN_CHAN : (pend_valid_q ? PLAN_IQ : PLAN_EOJ);
+          if (take && !jobq_rd_cmd.eoj) begin
+            state_q <= PLAN_CHAN;
+          end else if (take) begin
+            state_q <= pend_valid_q ? PLAN_IQ : (jobq_rd_cmd.phase2 ? PLAN_SCR : PLAN_EOJ);
           end
         end
         PLAN_CHAN: begin
@@ -159,8 +185,15 @@ module smo_rd_dma_plan
           end
         end
         PLAN_IQ: begin
-          if (iq_step && iq_done) begin
-            state_q <= cur_eoj_q ? PLAN_EOJ : PLAN_IDLE;
+          if (iq_step && iq_done && cur_eoj_q) begin
+            state_q <= cur_phase2_q ? PLAN_SCR : PLAN_EOJ;
+          end else if (iq_step && iq_done) begin
+            state_q <= PLAN_IDLE;
+          end
+        end
+        PLAN_SCR: begin
+          if (scr_end) begin
+            state_q <= PLAN_EOJ;
           end
         end
         PLAN_EOJ: begin
@@ -185,6 +218,7 @@ module smo_rd_dma_plan
       cur_iq_stride_q <= '0;
       cur_mask_q <= '0;
       cur_lsym_q <= 1'b0;
+      cur_phase2_q <= 1'b0;
     end else if (take) begin
       cur_slot_q <= jobq_rd_cmd.slot;
       cur_eoj_q <= jobq_rd_cmd.eoj;
@@ -195,6 +229,7 @@ module smo_rd_dma_plan
       cur_iq_stride_q <= jobq_rd_cmd.iq_stride[31:6];
       cur_mask_q <= jobq_rd_cmd.symbol_mask;
       cur_lsym_q <= PREC && jobq_rd_cmd.precode;
+      cur_phase2_q <= jobq_rd_cmd.phase2;
     end
   end
 

@@ -361,6 +361,7 @@ module smo_rd_dma_rob
     if (fire_s0) begin
       item_data_s1 <= !zero_item;
       item_s1.kind <= meta_head.kind;
+      item_s1.scr <= meta_head.scr;
       item_s1.silent <= meta_head.silent;
       item_s1.retire <= meta_head.retire && (zero_item || last_beat);
       item_s1.err <= !zero_item && head_err;

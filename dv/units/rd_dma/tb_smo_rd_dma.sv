@@ -25,11 +25,20 @@ module tb_smo_rd_dma #(
   int unsigned cfg_directed = 0;
   int unsigned cfg_perf_limit = 0;
   int unsigned cfg_prec_pct = 0;
+  int unsigned cfg_tp_pct = 0;
+  int unsigned cfg_scr_ready_pct = 80;
+  int unsigned cfg_scr_valid_pct = 70;
+  int unsigned cfg_scr_err_only = 0;
+  int unsigned cfg_scr_ahead = 0;
+  int unsigned cfg_scr_ignore_err = 0;
 
   localparam int unsigned IDLE_LIMIT = 20000;
   localparam int unsigned AR_AFTER_ERROR_LIMIT = 6;
+
   localparam int unsigned ABORT_WINDOW = 16;
   localparam logic [3:0] CTL_REGION = 4'hF;
+  // Scratch areas of a job's region are at bits 35:32 = 2
+  localparam logic [3:0] SCR_AREA = 4'h2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -70,6 +79,12 @@ module tb_smo_rd_dma #(
   logic rd_tile_data_valid;
   logic rd_tile_data_ready;
   smo_rd_data_t rd_tile_data;
+  logic idft_rd_scr_req_valid;
+  logic idft_rd_scr_req_ready;
+  smo_scr_rd_req_t idft_rd_scr_req;
+  logic rd_idft_scr_beat_valid;
+  logic rd_idft_scr_beat_ready;
+  smo_scr_rd_beat_t rd_idft_scr_beat;
 
   smo_rd_dma #(
       .PRECODER(PRECODER)
@@ -106,7 +121,13 @@ module tb_smo_rd_dma #(
       .rd_jobq_abort(rd_jobq_abort),
       .rd_tile_data_valid(rd_tile_data_valid),
       .rd_tile_data_ready(rd_tile_data_ready),
-      .rd_tile_data(rd_tile_data)
+      .rd_tile_data(rd_tile_data),
+      .idft_rd_scr_req_valid(idft_rd_scr_req_valid),
+      .idft_rd_scr_req_ready(idft_rd_scr_req_ready),
+      .idft_rd_scr_req(idft_rd_scr_req),
+      .rd_idft_scr_beat_valid(rd_idft_scr_beat_valid),
+      .rd_idft_scr_beat_ready(rd_idft_scr_beat_ready),
+      .rd_idft_scr_beat(rd_idft_scr_beat)
   );
 
   task automatic fail(string msg);
@@ -155,6 +176,7 @@ module tb_smo_rd_dma #(
     bit enabled;
     job = job_of(addr);
     enabled = job < 0 ? ctl_err_en : (job_err_en.exists(job) && job_err_en[job]);
+    if (cfg_scr_err_only != 0 && (job < 0 || addr[35:32] != SCR_AREA)) enabled = 1'b0;
     return enabled && (mix32({16'h5A5A, addr[47:6], 6'h0}) % 1000) < cfg_err_permille;
   endfunction
 
@@ -191,6 +213,8 @@ module tb_smo_rd_dma #(
   int job_outstanding[int];
   longint job_err_cycle[int];
   int job_ar_after_err[int];
+  // Jobs whose stub sent a scratch request after it had seen a failed scratch beat of the job
+  bit scr_cut[int];
 
   function automatic int find_burst(int id);
     foreach (bursts[i]) begin
@@ -213,6 +237,14 @@ module tb_smo_rd_dma #(
         if (page_off > 4096)
           fail($sformatf("burst %h len %0d crosses 4 KiB", m_axi_araddr, m_axi_arlen));
         if (id_busy[m_axi_arid]) fail($sformatf("ID %0d reused while outstanding", m_axi_arid));
+        if (job_of(
+                m_axi_araddr
+            ) >= 0 && m_axi_araddr[35:32] == SCR_AREA && scr_cut.exists(
+                job_of(m_axi_araddr)
+            )) begin
+          fail($sformatf("job %0d read scratch after its scratch read error", job_of(m_axi_araddr)
+               ));
+        end
         if (ar_check && job_of(m_axi_araddr) >= 0) begin
           if (exp_ars.size() == 0) begin
             fail($sformatf("data burst %h len %0d with none expected", m_axi_araddr, m_axi_arlen));
@@ -249,6 +281,7 @@ module tb_smo_rd_dma #(
           if (job_err_cycle.exists(burst.job)) begin
             job_ar_after_err[burst.job] = job_ar_after_err.exists(burst.job) ?
                 job_ar_after_err[burst.job] + 1 : 1;
+
           end
         end
       end
@@ -316,6 +349,18 @@ module tb_smo_rd_dma #(
   } exp_tile_t;
 
   typedef struct {smo_rd_ctl_req_t req;} exp_ctl_t;
+
+  // Scratch requests of a TP job, and the beats expected from them in order
+  typedef struct {
+    longint addr;
+    int     beats;
+    int     job;
+  } exp_scr_t;
+
+  smo_scr_rd_req_t scr_plan[int][$];
+  exp_scr_t exp_scrs[$];
+  int scr_beat_idx = 0;
+  int scr_inflight = 0;
 
   smo_prb_cmd_t cmd_log[int];
   int cmd_job[int];
@@ -394,6 +439,19 @@ module tb_smo_rd_dma #(
     end else begin
       if (last_prb_cmd >= 0) push_iq_tiles(last_prb_cmd);
       last_prb_cmd = -1;
+      // Phase 2 reads come after the last IQ tile and before the end-of-job
+      if (cmd.phase2 && scr_plan.exists(job)) begin
+        for (int r = 0; r < scr_plan[job].size(); r++) begin
+          if (!scr_plan[job][r].empty) begin
+            exp_scr_t entry;
+            entry.addr  = longint'({scr_plan[job][r].addr[47:6], 6'h0});
+            entry.beats = int'(scr_plan[job][r].beats_m1) + 1;
+            entry.job   = job;
+            exp_scrs.push_back(entry);
+            push_bursts(entry.addr, entry.beats);
+          end
+        end
+      end
       tile.kind = SMO_RD_EOJ;
       tile.cmd_id = cmd_id;
       tile.addr = 0;
@@ -410,6 +468,7 @@ module tb_smo_rd_dma #(
     int           job;
     smo_slot_t    slot;
     bit           precode;
+    bit           tp;
     int           n_prb;
     smo_prb_cmd_t cmds[$];
   } job_t;
@@ -425,6 +484,31 @@ module tb_smo_rd_dma #(
   longint job_abort_cycle[int];
   longint cmd_taken = 0;
 
+  // Scratch reads of one TP job: up to six whole-beat requests, some across a 4 KiB boundary and
+  // up to 64 beats long, then the last one, which may be empty
+  function automatic void make_scr_plan(int job);
+    logic [47:0] area;
+    int count;
+    scr_plan[job] = {};
+    area = (48'(job + 1) << 36) + (48'(SCR_AREA) << 32);
+    count = $urandom_range(6);
+    for (int r = 0; r <= count; r++) begin
+      smo_scr_rd_req_t req;
+      req = '0;
+      req.slot = smo_slot_t'(job % 2);
+      req.last = r == count;
+      req.empty = r == count && chance(40);
+      if (chance(30)) begin
+        req.addr = area + 48'($urandom_range(255)) * 4096 - 48'($urandom_range(63, 1)) * 64;
+      end else begin
+        req.addr = area + 48'($urandom_range(32'hFFFFF)) * 64;
+      end
+      req.addr = req.addr | 48'($urandom_range(63) * (r % 2));
+      req.beats_m1 = chance(30) ? 6'd63 : 6'($urandom_range(63));
+      scr_plan[job].push_back(req);
+    end
+  endfunction
+
   function automatic void make_jobs(int count, bit perf);
     for (int j = 0; j < count; j++) begin
       job_t job;
@@ -437,6 +521,8 @@ module tb_smo_rd_dma #(
       job.job = job_base + j;
       job.slot = smo_slot_t'(j % 2);
       job.precode = cfg_prec_pct != 0 && chance(cfg_prec_pct);
+      job.tp = cfg_tp_pct != 0 && chance(cfg_tp_pct);
+      if (job.tp) make_scr_plan(job.job);
       job.n_prb = perf ?
           int'(cfg_perf_prbs) : ($urandom_range(9) == 0 ? 0 : $urandom_range(cfg_max_prb, 1));
       region = 48'(job.job + 1) << 36;
@@ -474,6 +560,7 @@ module tb_smo_rd_dma #(
       end
       eoj.eoj = 1'b1;
       eoj.slot = job.slot;
+      eoj.phase2 = job.tp;
       eoj.eoj_status = chance(20) ? SMO_ST_FETCH_ERROR : SMO_ST_OK;
       job.cmds.push_back(eoj);
       jobs.push_back(job);
@@ -507,6 +594,7 @@ module tb_smo_rd_dma #(
       eoj = '0;
       eoj.eoj = 1'b1;
       eoj.slot = jobs[0].slot;
+      eoj.phase2 = jobs[0].tp;
       jobs[0].cmds.push_back(eoj);
     end
     while (jobs[1].cmds.size() > 1) void'(jobs[1].cmds.pop_front());
@@ -561,6 +649,7 @@ module tb_smo_rd_dma #(
     eoj = '0;
     eoj.eoj = 1'b1;
     eoj.slot = job.slot;
+    eoj.phase2 = job.tp;
     eoj.precode = 1'b1;
     job.cmds.push_back(eoj);
     jobs[index] = job;
@@ -728,6 +817,15 @@ module tb_smo_rd_dma #(
               void'(exp_tiles.pop_front());
             end
           end
+          // Every scratch beat of the job comes before its end-of-job, all of them unless it failed
+          if (exp_scrs.size() > 0 && exp_scrs[0].job == job) begin
+            if (!job_err_seen.exists(job)) begin
+              fail($sformatf("end-of-job of job %0d before its scratch beats", job));
+            end
+            if (scr_beat_idx != 0) fail("end-of-job inside a scratch read");
+            while (exp_scrs.size() > 0 && exp_scrs[0].job == job) void'(exp_scrs.pop_front());
+            scr_inflight = 0;
+          end
           cmd = cmd_log[exp_tiles[0].cmd_id];
           if (job_err_seen.exists(job) && cmd.eoj_status == SMO_ST_OK) begin
             cmd.eoj_status = SMO_ST_READ_ERROR;
@@ -788,6 +886,100 @@ module tb_smo_rd_dma #(
     end
   end
 
+  // smo_idft stub: the scratch requests of each TP job in job order. After a bad scratch beat of
+  // its job it sends only an empty last request, as smo_idft does, unless SCR_IGNORE_ERR is set.
+  int scr_job_idx = 0;
+  int scr_req_idx = 0;
+  bit scr_bad[int];
+  int scr_sent_empty_after_err = 0;
+
+  function automatic bit scr_may_send();
+    return cfg_scr_ahead == 0 || scr_inflight < int'(cfg_scr_ahead) ||
+        job_err_seen.exists(jobs[scr_job_idx].job);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idft_rd_scr_req_valid <= 1'b0;
+    end else begin
+      if (idft_rd_scr_req_valid && idft_rd_scr_req_ready) begin
+        if (!idft_rd_scr_req.empty) scr_inflight++;
+        // With one request at a time, every earlier request has returned in full by now
+        if (!idft_rd_scr_req.empty && cfg_scr_ahead == 1 && scr_bad.exists(
+                jobs[scr_job_idx].job
+            )) begin
+          scr_cut[jobs[scr_job_idx].job] = 1'b1;
+        end
+        if (idft_rd_scr_req.last) begin
+          scr_job_idx++;
+          scr_req_idx = 0;
+        end else begin
+          scr_req_idx++;
+        end
+      end
+      if (!idft_rd_scr_req_valid || idft_rd_scr_req_ready) begin
+        idft_rd_scr_req_valid <= 1'b0;
+        while (scr_job_idx < jobs.size() && !jobs[scr_job_idx].tp) scr_job_idx++;
+        // A job that has failed anywhere is cancelled, and its dropped reads return nothing
+        if (scr_job_idx < jobs.size() && chance(cfg_scr_valid_pct) && scr_may_send()) begin
+          int job;
+          smo_scr_rd_req_t req;
+          job = jobs[scr_job_idx].job;
+          req = scr_plan[job][scr_req_idx];
+          if ((scr_bad.exists(job) || job_err_seen.exists(job)) && cfg_scr_ignore_err == 0) begin
+            req.last  = 1'b1;
+            req.empty = 1'b1;
+            scr_sent_empty_after_err++;
+          end
+          idft_rd_scr_req_valid <= 1'b1;
+          idft_rd_scr_req <= req;
+        end
+      end
+    end
+  end
+
+  // Scratch beats: the expected ones in request order, or a prefix of them when the job failed
+  longint scr_beats = 0;
+  longint scr_bad_beats = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_idft_scr_beat_ready <= 1'b0;
+    end else begin
+      if (rd_idft_scr_beat_valid && rd_idft_scr_beat_ready) begin
+        last_progress = cycle;
+        if (exp_scrs.size() == 0) begin
+          fail("scratch beat with none expected");
+        end else begin
+          exp_scr_t  entry;
+          smo_addr_t addr;
+          entry = exp_scrs[0];
+          addr  = smo_addr_t'(entry.addr + longint'(scr_beat_idx) * 64);
+          scr_beats++;
+          if (rd_idft_scr_beat.data !== mem_beat(addr))
+            fail($sformatf("scratch beat data at %h", addr));
+          if (rd_idft_scr_beat.err !== mem_err(addr))
+            fail($sformatf("scratch beat err at %h", addr));
+          if (rd_idft_scr_beat.slot !== smo_slot_t'(entry.job % 2)) fail("scratch beat slot");
+          if (rd_idft_scr_beat.last !== (scr_beat_idx == entry.beats - 1))
+            fail("scratch beat last");
+          if (rd_idft_scr_beat.err) begin
+            job_err_seen[entry.job] = 1'b1;
+            scr_bad[entry.job] = 1'b1;
+            scr_bad_beats++;
+          end
+          scr_beat_idx++;
+          if (scr_beat_idx == entry.beats) begin
+            scr_beat_idx = 0;
+            scr_inflight--;
+            void'(exp_scrs.pop_front());
+          end
+        end
+      end
+      rd_idft_scr_beat_ready <= chance(cfg_scr_ready_pct);
+    end
+  end
+
   // Reset, phases, watchdog and end of test
   task automatic clear_env();
     bursts.delete();
@@ -795,6 +987,11 @@ module tb_smo_rd_dma #(
     exp_tiles.delete();
     exp_ctls.delete();
     exp_ars.delete();
+    exp_scrs.delete();
+    scr_job_idx  = 0;
+    scr_req_idx  = 0;
+    scr_beat_idx = 0;
+    scr_inflight = 0;
     jobs.delete();
     job_outstanding.delete();
     send_job = 0;
@@ -807,6 +1004,7 @@ module tb_smo_rd_dma #(
 
   function automatic bit done();
     return send_job == jobs.size() && exp_tiles.size() == 0 && exp_ctls.size() == 0
+        && exp_scrs.size() == 0 && scr_job_idx >= jobs.size()
         && ctl_left == 0 && bursts.size() == 0 && !jobq_rd_ctl_req_valid;
   endfunction
 
@@ -842,6 +1040,12 @@ module tb_smo_rd_dma #(
     void'($value$plusargs("DIRECTED=%d", cfg_directed));
     void'($value$plusargs("PERF_LIMIT=%d", cfg_perf_limit));
     void'($value$plusargs("PREC_PCT=%d", cfg_prec_pct));
+    void'($value$plusargs("TP_PCT=%d", cfg_tp_pct));
+    void'($value$plusargs("SCR_READY_PCT=%d", cfg_scr_ready_pct));
+    void'($value$plusargs("SCR_VALID_PCT=%d", cfg_scr_valid_pct));
+    void'($value$plusargs("SCR_ERR_ONLY=%d", cfg_scr_err_only));
+    void'($value$plusargs("SCR_AHEAD=%d", cfg_scr_ahead));
+    void'($value$plusargs("SCR_IGNORE_ERR=%d", cfg_scr_ignore_err));
     ctl_err_en = cfg_err_permille != 0;
     ar_check   = cfg_err_permille == 0 && cfg_reset_at == 0;
 
@@ -887,7 +1091,7 @@ module tb_smo_rd_dma #(
 
     while (!done()) @(posedge clk);
     repeat (20) @(posedge clk);
-    if (m_axi_arvalid || rd_tile_data_valid || rd_jobq_ctl_beat_valid)
+    if (m_axi_arvalid || rd_tile_data_valid || rd_jobq_ctl_beat_valid || rd_idft_scr_beat_valid)
       fail("activity after the end");
     if (ar_beats != r_beats && cfg_reset_at == 0)
       fail($sformatf("%0d beats requested, %0d returned", ar_beats, r_beats));
@@ -900,6 +1104,10 @@ module tb_smo_rd_dma #(
              job_err_seen.num(), job_aborts.num(), jobs_cut, ctl_done);
     $display("beats following a beat of the same ID in the cycle before: %0d", r_same_id_runs);
     $display("layer-symbol beats released %0d, %0d of them bad", lsym_beats, lsym_bad_beats);
+    $display("scratch beats released %0d, %0d of them bad, empty last requests after an error %0d",
+             scr_beats, scr_bad_beats, scr_sent_empty_after_err);
+    if (cfg_tp_pct != 0 && scr_beats == 0) fail("no scratch beat was read");
+    if (cfg_scr_err_only != 0 && scr_bad_beats == 0) fail("no scratch read failed");
     if (r_beats >= 1000 && r_same_id_runs == 0)
       fail("no two beats of one ID in consecutive cycles, so the pointer bypass was not exercised");
     if (cfg_perf != 0) begin
