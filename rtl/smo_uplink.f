@@ -64,6 +64,7 @@ rtl/smo_tile.sv
 rtl/smo_wr_dma.sv
 rtl/smo_wr_dma_out.sv
 rtl/smo_wr_dma_pack.sv
+rtl/smo_wr_dma_tp.sv
 rtl/smo_prec_norm.sv
 rtl/smo_prec_grid.sv
 rtl/smo_prec.sv

@@ -4,6 +4,9 @@
 // slot's outstanding bursts through a FIFO of response tags. A job is reported done once its LLR
 // end-of-job item, its report done item and every response of its slot have arrived. The precoder
 // build adds grid bursts from smo_prec, which are written as they come and counted like runs.
+// Transform-precoded jobs add phase-1 pieces, smo_idft's intermediate-area bursts and LLR runs of
+// time samples through smo_wr_dma_tp, and we tell smo_idft when phase 1 has landed and how many
+// intermediate beats have their responses.
 module smo_wr_dma
   import smo_pkg::*;
   import smo_wr_dma_pkg::*;
@@ -50,6 +53,11 @@ module smo_wr_dma
     input logic prec_wr_grid_valid,
     output logic prec_wr_grid_ready,
     input smo_grid_beat_t prec_wr_grid,
+    input logic idft_wr_grid_valid,
+    output logic idft_wr_grid_ready,
+    input smo_grid_beat_t idft_wr_grid,
+    output logic [SMO_SLOTS-1:0] wr_idft_p1_done,
+    output logic [SMO_SLOTS-1:0][SMO_TP_ACK_W-1:0] wr_idft_ack_beats,
     output logic wr_jobq_cpl_resp_valid,
     output logic wr_jobq_cpl_resp,
     output logic wr_jobq_done_valid,
@@ -76,6 +84,8 @@ module smo_wr_dma
   } w_entry_t;
 
   typedef struct packed {
+    logic idft;
+    logic [TAG_BEATS_W-1:0] beats_m1;
     logic cpl;
     smo_slot_t slot;
   } tag_t;
@@ -120,6 +130,12 @@ module smo_wr_dma
   logic [STAGE_ADDR_W-1:0] stage_wr_addr;
   smo_beat_t stage_wr_data;
   stage_ptr_t free_ptr;
+  logic piece_valid;
+  logic piece_ready;
+  wr_piece_t piece;
+  logic tp_item_valid;
+  logic tp_item_ready;
+  logic tp_idle;
 
   assign seq_wr_cmd_ready = cmd_ready && run_q;
 
@@ -141,7 +157,50 @@ module smo_wr_dma
       .stage_wr_en(stage_wr_en),
       .stage_wr_addr(stage_wr_addr),
       .stage_wr_data(stage_wr_data),
-      .free_ptr(free_ptr)
+      .free_ptr(free_ptr),
+      .piece_valid(piece_valid),
+      .piece_ready(piece_ready),
+      .piece(piece),
+      .tp_item_valid(tp_item_valid),
+      .tp_item_ready(tp_item_ready),
+      .tp_idle(tp_idle)
+  );
+
+  // TP writer, which also passes the grid bursts on
+  logic xb_valid;
+  logic xb_ready;
+  wr_xb_t xb;
+  logic p1_mark_valid;
+  smo_slot_t p1_mark_slot;
+  logic prec_ready;
+  logic idft_ready;
+
+  assign prec_wr_grid_ready = prec_ready && run_q;
+  assign idft_wr_grid_ready = idft_ready && run_q;
+
+  smo_wr_dma_tp #(
+      .PRECODER(PRECODER)
+  ) u_tp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .item_valid(tp_item_valid),
+      .item_ready(tp_item_ready),
+      .item(llr),
+      .piece_valid(piece_valid),
+      .piece_ready(piece_ready),
+      .piece(piece),
+      .idft_wr_grid_valid(idft_wr_grid_valid && run_q),
+      .idft_wr_grid_ready(idft_ready),
+      .idft_wr_grid(idft_wr_grid),
+      .prec_wr_grid_valid(prec_wr_grid_valid && run_q),
+      .prec_wr_grid_ready(prec_ready),
+      .prec_wr_grid(prec_wr_grid),
+      .xb_valid(xb_valid),
+      .xb_ready(xb_ready),
+      .xb(xb),
+      .p1_mark_valid(p1_mark_valid),
+      .p1_mark_slot(p1_mark_slot),
+      .idle(tp_idle)
   );
 
   // Contexts and tokens between the packer and the writer
@@ -225,15 +284,11 @@ module smo_wr_dma
   logic [RUN_BYTES_W-1:0] llr_bytes;
   logic rpt_ready;
   logic cpl_ready;
-  logic grid_ready;
 
-  assign sinr_wr_rpt_ready  = rpt_ready && run_q;
-  assign jobq_wr_cpl_ready  = cpl_ready && run_q;
-  assign prec_wr_grid_ready = grid_ready && run_q;
+  assign sinr_wr_rpt_ready = rpt_ready && run_q;
+  assign jobq_wr_cpl_ready = cpl_ready && run_q;
 
-  smo_wr_dma_out #(
-      .PRECODER(PRECODER)
-  ) u_out (
+  smo_wr_dma_out u_out (
       .clk(clk),
       .rst_n(rst_n),
       .tok_valid(tok_valid),
@@ -252,9 +307,9 @@ module smo_wr_dma
       .jobq_wr_cpl_valid(jobq_wr_cpl_valid && run_q),
       .jobq_wr_cpl_ready(cpl_ready),
       .jobq_wr_cpl(jobq_wr_cpl),
-      .prec_wr_grid_valid(prec_wr_grid_valid && run_q),
-      .prec_wr_grid_ready(grid_ready),
-      .prec_wr_grid(prec_wr_grid),
+      .xb_valid(xb_valid),
+      .xb_ready(xb_ready),
+      .xb(xb),
       .aw_push(aw_push),
       .aw_room(aw_room),
       .aw_addr(aw_in.addr),
@@ -263,6 +318,8 @@ module smo_wr_dma
       .tag_room(tag_room),
       .tag_cpl(tag_in.cpl),
       .tag_slot(tag_in.slot),
+      .tag_idft(tag_in.idft),
+      .tag_beats_m1(tag_in.beats_m1),
       .w_push(w_push),
       .w_room(w_room),
       .w_data(w_in.data),
@@ -414,6 +471,9 @@ module smo_wr_dma
   logic [SMO_SLOTS-1:0] wr_error_q;
   smo_status_e [SMO_SLOTS-1:0] eoj_status_q;
   logic [SMO_SLOTS-1:0][31:0] llr_bytes_q;
+  logic [SMO_SLOTS-1:0] p1_seen_q;
+  logic [SMO_SLOTS-1:0][OUT_CNT_W-1:0] p1_wait_q;
+  logic [SMO_SLOTS-1:0][SMO_TP_ACK_W-1:0] ack_beats_q;
   logic [SMO_SLOTS-1:0] slot_done;
   logic done_go;
   smo_slot_t done_slot;
@@ -470,6 +530,51 @@ module smo_wr_dma
       end
     end
   end
+
+  // Phase 1 has landed once every write issued before the end-of-phase-1 mark has its response.
+  // Responses come in issue order, so we count the slot's writes outstanding at the mark down.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_seen_q   <= '0;
+      p1_wait_q   <= '0;
+      ack_beats_q <= '0;
+    end else begin
+      for (int s = 0; s < SMO_SLOTS; s++) begin
+        logic issue;
+        logic retire;
+        logic finish;
+        logic mark;
+        issue  = tag_push && !tag_in.cpl && tag_in.slot == smo_slot_t'(s);
+        retire = tag_pop && !tag_out.cpl && tag_out.slot == smo_slot_t'(s);
+        finish = done_go && done_slot == smo_slot_t'(s);
+        mark   = p1_mark_valid && p1_mark_slot == smo_slot_t'(s);
+        if (mark) begin
+          p1_seen_q[s] <= 1'b1;
+          p1_wait_q[s] <= outstanding_q[s] + OUT_CNT_W'(issue) - OUT_CNT_W'(retire);
+        end else begin
+          if (finish) begin
+            p1_seen_q[s] <= 1'b0;
+          end
+          if (retire && p1_wait_q[s] != '0) begin
+            p1_wait_q[s] <= p1_wait_q[s] - 1'b1;
+          end
+        end
+        if (finish) begin
+          ack_beats_q[s] <= '0;
+        end else if (retire && tag_out.idft) begin
+          ack_beats_q[s] <= ack_beats_q[s] + SMO_TP_ACK_W'(tag_out.beats_m1) + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < SMO_SLOTS; s++) begin
+      wr_idft_p1_done[s] = p1_seen_q[s] && p1_wait_q[s] == '0;
+    end
+  end
+
+  assign wr_idft_ack_beats = ack_beats_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -32,6 +32,9 @@ module smo_wr_dma_chk
     input logic prec_wr_grid_valid,
     input logic prec_wr_grid_ready,
     input smo_grid_beat_t prec_wr_grid,
+    input logic idft_wr_grid_valid,
+    input logic idft_wr_grid_ready,
+    input smo_grid_beat_t idft_wr_grid,
     input logic wr_jobq_done_valid,
     input smo_job_done_t wr_jobq_done,
     input logic aw_push,
@@ -384,7 +387,7 @@ module smo_wr_dma_chk
   smo_slot_t                         acc_done_slot;
 
   assign acc_b_fire = m_axi_bvalid && m_axi_bready;
-  assign acc_tag_out = acc_burst_t'(u_tag_fifo.out_data);
+  assign acc_tag_out = acc_burst_t'(u_tag_fifo.out_data[$bits(acc_burst_t)-1:0]);
   // BRESP and the completion response are not ports of this checker, so we
   // reach them through the unit's module name
   assign acc_b_error = smo_wr_dma.m_axi_bresp[1];
@@ -596,6 +599,56 @@ module smo_wr_dma_chk
   assert property (u_out.tag_push && !u_out.tag_cpl
                    |-> !(acc_eoj_q[u_out.tag_slot] && acc_rpt_q[u_out.tag_slot])
                    || acc_finish[u_out.tag_slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
+
+  // Intermediate-area bursts: held until taken, whole aligned bursts of at most 16 beats inside
+  // 4 KiB, each beat of a burst in one piece
+  logic idft_in_burst_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idft_in_burst_q <= 1'b0;
+    end else if (idft_wr_grid_valid && idft_wr_grid_ready) begin
+      idft_in_burst_q <= !idft_wr_grid.last;
+    end
+  end
+
+  a_idft_held :
+  assert property (idft_wr_grid_valid && !idft_wr_grid_ready |=> idft_wr_grid_valid && $stable(
+      idft_wr_grid
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
+  a_idft_first :
+  assert property (idft_wr_grid_valid |-> idft_wr_grid.first == !idft_in_burst_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
+  a_idft_burst :
+  assert property (idft_wr_grid_valid && idft_wr_grid.first |-> idft_wr_grid.len <= 8'd15
+                   && idft_wr_grid.addr[5:0] == '0
+                   && ({1'b0, idft_wr_grid.addr[11:6]} + {3'b0, idft_wr_grid.len[3:0]}) < 7'd64)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
+
+  // TP items: a time sample item carries lane 0, and phase-2 items come between PRBs
+  a_tp_sample_lane :
+  assert property (demap_wr_llr_valid && demap_wr_llr.tp_sample |-> demap_wr_llr.lane[0].valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: assertion failed");
+  end
+  a_tp_item_idle :
+  assert property (u_pack.llr_valid && (u_pack.llr.tp_sample || u_pack.llr.p1_end)
+                   |-> u_pack.state_q == u_pack.PACK_IDLE)
   else begin
     smo_chk_pkg::failed();
     $error("smo_wr_dma: assertion failed");

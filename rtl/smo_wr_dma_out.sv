@@ -1,14 +1,13 @@
 // Burst writer of smo_wr_dma: turns staged runs, report beats and completion entries into AW and
 // W entries. A run is read from staging one word a beat and shifted to its memory alignment, so
 // each 64-byte beat combines the word just read with the one before it. A run that crosses a 4 KiB
-// boundary is sent as two bursts, each with its own response tag. In the precoder build, grid
-// bursts from smo_prec are passed through beat by beat and take turns with the runs.
+// boundary is sent as two bursts, each with its own response tag. Bursts that come whole from
+// smo_wr_dma_tp (grid bursts, intermediate-area bursts, TP LLR bursts and phase-1 pieces) are
+// passed through beat by beat and take turns with the runs.
 module smo_wr_dma_out
   import smo_pkg::*;
   import smo_wr_dma_pkg::*;
-#(
-    parameter bit PRECODER = 1'b0
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic tok_valid,
@@ -30,12 +29,9 @@ module smo_wr_dma_out
     input logic jobq_wr_cpl_valid,
     output logic jobq_wr_cpl_ready,
     input smo_cpl_wr_t jobq_wr_cpl,
-    input logic prec_wr_grid_valid,
-    output logic prec_wr_grid_ready,
-    // A grid beat's first flag is known from the writer's state
-    /* verilator lint_off UNUSEDSIGNAL */
-    input smo_grid_beat_t prec_wr_grid,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic xb_valid,
+    output logic xb_ready,
+    input wr_xb_t xb,
     output logic aw_push,
     input logic aw_room,
     output smo_addr_t aw_addr,
@@ -44,6 +40,8 @@ module smo_wr_dma_out
     input logic tag_room,
     output logic tag_cpl,
     output smo_slot_t tag_slot,
+    output logic tag_idft,
+    output logic [TAG_BEATS_W-1:0] tag_beats_m1,
     output logic w_push,
     input logic w_room,
     output smo_beat_t w_data,
@@ -63,7 +61,6 @@ module smo_wr_dma_out
   localparam int unsigned BYTES = SMO_BEAT_BYTES;
   localparam int unsigned BEAT_W = 4;
   localparam int unsigned UE_W = 4;
-  localparam bit PREC = PRECODER;
 
   typedef enum logic [2:0] {
     OUT_IDLE,
@@ -128,31 +125,28 @@ module smo_wr_dma_out
   assign rpt_done_valid = rpt_done_go;
   assign rpt_done_slot = sinr_wr_rpt.slot;
 
-  // Grid bursts. Ready does not look at the grid beat itself: in OUT_IDLE the
-  // beat on the port must be a first beat, and smo_wr_dma_chk checks that.
-  assign grid_valid = PREC && prec_wr_grid_valid;
-  assign grid_start_ready = PREC && state_q == OUT_IDLE && !jobq_wr_cpl_valid
+  // Whole bursts. Ready does not look at the beat itself: in OUT_IDLE the beat
+  // on the port is a first beat, which smo_wr_dma_tp keeps by holding a source
+  // until its last beat.
+  assign grid_valid = xb_valid;
+  assign grid_start_ready = state_q == OUT_IDLE && !jobq_wr_cpl_valid
       && !sinr_wr_rpt_valid && single_room && (grid_turn || !tok_want);
-  assign prec_wr_grid_ready = grid_start_ready || (PREC && state_q == OUT_GRID && w_room);
-  assign grid_fire = grid_valid && prec_wr_grid_ready;
+  assign xb_ready = grid_start_ready || (state_q == OUT_GRID && w_room);
+  assign grid_fire = grid_valid && xb_ready;
   assign grid_start = grid_fire && state_q == OUT_IDLE;
 
-  // Grid bursts and LLR tokens take turns when both wait
-  if (PREC) begin : g_grid_turn
-    logic grid_turn_q;
+  // Whole bursts and LLR tokens take turns when both wait
+  logic grid_turn_q;
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        grid_turn_q <= 1'b0;
-      end else if (grid_start || tok_take) begin
-        grid_turn_q <= tok_take;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_turn_q <= 1'b0;
+    end else if (grid_start || tok_take) begin
+      grid_turn_q <= tok_take;
     end
-
-    assign grid_turn = grid_turn_q;
-  end else begin : g_no_grid_turn
-    assign grid_turn = 1'b0;
   end
+
+  assign grid_turn = grid_turn_q;
 
   // UE scan
   // The stride of the scanned UE is read from the context when the symbol ends
@@ -217,7 +211,7 @@ module smo_wr_dma_out
           if (tok_take && !tok.eoj) begin
             state_q <= (tok.words == '0) ? OUT_NEXT : OUT_SCAN;
             ue_q <= '0;
-          end else if (grid_start && !prec_wr_grid.last) begin
+          end else if (grid_start && !xb.last) begin
             state_q <= OUT_GRID;
           end
         end
@@ -242,9 +236,8 @@ module smo_wr_dma_out
         OUT_NEXT: begin
           state_q <= OUT_IDLE;
         end
-        // The uplink build leaves this unused state at once, as its default branch does
         OUT_GRID: begin
-          if (!PREC || (grid_fire && prec_wr_grid.last)) begin
+          if (grid_fire && xb.last) begin
             state_q <= OUT_IDLE;
           end
         end
@@ -320,12 +313,14 @@ module smo_wr_dma_out
 
   // AW entries of the run's bursts
   always_comb begin
-    aw_push  = 1'b0;
-    aw_addr  = run_addr_q;
-    aw_len   = SMO_AXI_LEN_W'(part_beats_q - 1'b1);
+    aw_push = 1'b0;
+    aw_addr = run_addr_q;
+    aw_len = SMO_AXI_LEN_W'(part_beats_q - 1'b1);
     tag_push = 1'b0;
-    tag_cpl  = 1'b0;
+    tag_cpl = 1'b0;
     tag_slot = tok_q.slot;
+    tag_idft = 1'b0;
+    tag_beats_m1 = '0;
     if (cpl_go) begin
       aw_push  = 1'b1;
       aw_addr  = jobq_wr_cpl.addr;
@@ -339,11 +334,13 @@ module smo_wr_dma_out
       tag_push = 1'b1;
       tag_slot = sinr_wr_rpt.slot;
     end else if (grid_start) begin
-      aw_push  = 1'b1;
-      aw_addr  = prec_wr_grid.addr;
-      aw_len   = prec_wr_grid.len;
+      aw_push = 1'b1;
+      aw_addr = xb.addr;
+      aw_len = xb.len;
       tag_push = 1'b1;
-      tag_slot = prec_wr_grid.slot;
+      tag_slot = xb.slot;
+      tag_idft = xb.idft;
+      tag_beats_m1 = TAG_BEATS_W'(xb.len);
     end else if (beat_issue && beat_first_part) begin
       aw_push  = 1'b1;
       tag_push = 1'b1;
@@ -355,43 +352,36 @@ module smo_wr_dma_out
     end
   end
 
-  // Byte counts: a run's length, or 64 for each grid beat. A grid beat is
-  // counted a cycle after its handshake to keep the grid ready path out of the
-  // slot byte adders. It never meets a run's count, because OUT_GEOM follows
-  // OUT_SCAN and a grid beat is taken only in OUT_IDLE or OUT_GRID.
+  // Byte counts: a run's length, or the LLR bytes of a whole-burst beat. Such a
+  // beat is counted a cycle after its handshake to keep the ready path out of
+  // the slot byte adders. It never meets a run's count, because OUT_GEOM follows
+  // OUT_SCAN and a whole-burst beat is taken only in OUT_IDLE or OUT_GRID.
   logic run_count;
   logic grid_count;
-  smo_slot_t grid_count_slot;
+  logic grid_count_q;
+  smo_slot_t grid_count_slot_q;
+  logic [6:0] grid_count_bytes_q;
 
-  if (PREC) begin : g_grid_count
-    logic grid_count_q;
-    smo_slot_t grid_count_slot_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        grid_count_q <= 1'b0;
-      end else begin
-        grid_count_q <= grid_fire;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_count_q <= 1'b0;
+    end else begin
+      grid_count_q <= grid_fire && xb.bytes != '0;
     end
-
-    always_ff @(posedge clk) begin
-      if (grid_fire) begin
-        grid_count_slot_q <= prec_wr_grid.slot;
-      end
-    end
-
-    assign grid_count = grid_count_q;
-    assign grid_count_slot = grid_count_slot_q;
-  end else begin : g_no_grid_count
-    assign grid_count = 1'b0;
-    assign grid_count_slot = '0;
   end
 
+  always_ff @(posedge clk) begin
+    if (grid_fire) begin
+      grid_count_slot_q  <= xb.slot;
+      grid_count_bytes_q <= xb.bytes;
+    end
+  end
+
+  assign grid_count = grid_count_q;
   assign run_count = state_q == OUT_GEOM;
   assign llr_bytes_valid = run_count || grid_count;
-  assign llr_bytes_slot = grid_count ? grid_count_slot : tok_q.slot;
-  assign llr_bytes = grid_count ? RUN_BYTES_W'(BYTES) : run_bytes_q;
+  assign llr_bytes_slot = grid_count ? grid_count_slot_q : tok_q.slot;
+  assign llr_bytes = grid_count ? RUN_BYTES_W'(grid_count_bytes_q) : run_bytes_q;
 
   // Beat in flight: strobes and last flag travel with the staging read
   always_ff @(posedge clk or negedge rst_n) begin
@@ -446,9 +436,9 @@ module smo_wr_dma_out
       w_strb = sinr_wr_rpt.strb;
       w_last = 1'b1;
     end else if (grid_fire) begin
-      w_data = prec_wr_grid.data;
-      w_strb = '1;
-      w_last = prec_wr_grid.last;
+      w_data = xb.data;
+      w_strb = xb.strb;
+      w_last = xb.last;
     end
   end
 

@@ -2,7 +2,9 @@
 // The bytes of one UE arrive in run order (RE by RE, its layers in order), so each UE has one
 // 64-byte accumulator that fills at its own pointer and is written to staging whenever a word
 // completes. A finished run leaves its last partial word pending, flushed when the write port is
-// free. Each (PRB, data symbol) becomes one token once all its runs are staged.
+// free. Each (PRB, data symbol) becomes one token once all its runs are staged. A TP UE has no
+// run: its phase-1 samples gather in its accumulator and leave as pieces of one beat, and the items
+// of phase 2 pass on to smo_wr_dma_tp.
 module smo_wr_dma_pack
   import smo_pkg::*;
   import smo_wr_dma_pkg::*;
@@ -27,13 +29,22 @@ module smo_wr_dma_pack
     output logic stage_wr_en,
     output logic [STAGE_ADDR_W-1:0] stage_wr_addr,
     output smo_beat_t stage_wr_data,
-    input stage_ptr_t free_ptr
+    input stage_ptr_t free_ptr,
+    output logic piece_valid,
+    input logic piece_ready,
+    output wr_piece_t piece,
+    output logic tp_item_valid,
+    input logic tp_item_ready,
+    input logic tp_idle
 );
 
   localparam int unsigned UES = SMO_GROUP_UES;
   localparam int unsigned LANES = 2;
   localparam int unsigned BYTES = SMO_BEAT_BYTES;
   localparam int unsigned BYTE_W = 6;
+  localparam int unsigned COL_W = 4;
+  localparam int unsigned ROW_W = 9;
+  localparam logic [SMO_RE_W-1:0] LAST_RE = SMO_RE_W'(SMO_RE_PER_PRB - 1);
 
   typedef logic [BYTES-1:0][7:0] word_bytes_t;
 
@@ -102,9 +113,12 @@ module smo_wr_dma_pack
     ctx_next.slot = cmd_q.slot;
     for (int u = 0; u < UES; u++) begin
       logic [RUN_BYTES_W-1:0] bytes;
-      bytes = (RUN_BYTES_W'(cmd_q.ue[u].bytes_per_re) << 3)
-          + (RUN_BYTES_W'(cmd_q.ue[u].bytes_per_re) << 2);
-      ctx_next.ue[u].valid = cmd_q.ue[u].valid;
+      logic run;
+      run = cmd_q.ue[u].valid && !cmd_q.ue[u].tp.tp;
+      // A TP UE has no run, so its byte count is zero
+      bytes = run ? (RUN_BYTES_W'(cmd_q.ue[u].bytes_per_re) << 3)
+          + (RUN_BYTES_W'(cmd_q.ue[u].bytes_per_re) << 2) : '0;
+      ctx_next.ue[u].valid = run;
       ctx_next.ue[u].run_addr = cmd_q.ue[u].run_addr;
       ctx_next.ue[u].sym_stride = cmd_q.ue[u].sym_stride;
       ctx_next.ue[u].run_bytes = bytes;
@@ -115,7 +129,8 @@ module smo_wr_dma_pack
     ctx_next.sym_words = running;
   end
 
-  assign start_prb = state_q == PACK_IDLE && llr_valid && !llr.eoj && cmd_valid_q && ctx_ready;
+  assign start_prb = state_q == PACK_IDLE && llr_valid && !llr.eoj && !llr.p1_end && !llr.tp_sample
+      && cmd_valid_q && ctx_ready;
   assign ctx_valid = start_prb;
   assign ctx = ctx_next;
 
@@ -125,7 +140,7 @@ module smo_wr_dma_pack
       sym_words_q <= ctx_next.sym_words;
       layer_ue_q <= cmd_q.layer_ue;
       for (int u = 0; u < UES; u++) begin
-        ue_valid_q[u]  <= cmd_q.ue[u].valid;
+        ue_valid_q[u]  <= ctx_next.ue[u].valid;
         run_bytes_q[u] <= ctx_next.ue[u].run_bytes;
         word_base_q[u] <= ctx_next.ue[u].word_base;
       end
@@ -148,8 +163,16 @@ module smo_wr_dma_pack
   wr_tok_t tok_q;
   logic [LANES-1:0] lane_done_q;
 
+  // Phase-1 place of each TP UE: the scratch beat base of the current data symbol, H, the PRB's
+  // first (k1, k2) with M1 and M2, and the first column of the open piece
+  smo_tp_ctx_t [UES-1:0] tp_ctx_q;
+  smo_addr_t [UES-1:0] tp_base_q;
+  logic [UES-1:0][17:0] tp_stride_q;
+  logic [UES-1:0][COL_W-1:0] tp_first_q;
+
   // Lane decode
   logic [LANES-1:0] lane_act;
+  logic [LANES-1:0] tp_lane;
   logic [LANES-1:0] lane_use;
   logic [LANES-1:0][2:0] lane_ue;
   logic [LANES-1:0][3:0] lane_qm;
@@ -161,7 +184,8 @@ module smo_wr_dma_pack
     logic [BYTE_W:0] end0;
     logic [BYTE_W:0] end1_alone;
     for (int l = 0; l < LANES; l++) begin
-      lane_act[l] = !llr.eoj && llr.lane[l].valid && !lane_done_q[l];
+      lane_act[l] = !llr.eoj && llr.lane[l].valid && !llr.lane[l].tp && !lane_done_q[l];
+      tp_lane[l]  = !llr.eoj && llr.lane[l].valid && llr.lane[l].tp && !lane_done_q[l];
       lane_ue[l]  = layer_ue_q[llr.lane[l].layer];
       lane_qm[l]  = {1'b0, 2'(llr.lane[l].mod), 1'b0} + 4'd2;
     end
@@ -172,7 +196,8 @@ module smo_wr_dma_pack
     // Two different UEs completing a word at once take two cycles, lane 0 first
     end0 = {1'b0, lane_ptr[0]} + (BYTE_W + 1)'(lane_qm[0]);
     end1_alone = {1'b0, pos_q[lane_ue[1]][BYTE_W-1:0]} + (BYTE_W + 1)'(lane_qm[1]);
-    split = lane_act[0] && lane_act[1] && !same_ue && end0[BYTE_W] && end1_alone[BYTE_W];
+    split = (lane_act[0] && lane_act[1] && !same_ue && end0[BYTE_W] && end1_alone[BYTE_W])
+        || (tp_lane[0] && tp_lane[1]);
     lane_use[0] = lane_act[0];
     lane_use[1] = lane_act[1] && !split;
   end
@@ -242,6 +267,53 @@ module smo_wr_dma_pack
         + stage_ptr_t'(pos_q[wrap_ue][RUN_BYTES_W-1:BYTE_W]));
   end
 
+  // Phase-1 sample: sample k = 12 j + re of the UE's allocation sits at (k1, k2), and a piece
+  // ends at the PRB's last RE, at the end of a row and at the end of a column group
+  logic tp_go;
+  logic tp_sel;
+  logic [2:0] tp_ue;
+  logic [SMO_TP_FACTOR_W-2:0] tp_k1;
+  logic tp_piece_first;
+  logic tp_piece_last;
+  logic [COL_W-1:0] tp_col;
+  logic [COL_W-1:0] tp_first_col;
+  smo_addr_t tp_beat_addr;
+  logic [3:0][7:0] tp_word;
+
+  always_comb begin
+    // The lane's tp flag already names a TP UE
+    /* verilator lint_off UNUSEDSIGNAL */
+    smo_tp_ctx_t place;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [SMO_TP_FACTOR_W-1:0] sum;
+    logic wrap;
+    logic [SMO_TP_FACTOR_W-2:0] k2;
+    logic [ROW_W-1:0] row;
+    tp_sel = !tp_lane[0];
+    tp_go = tp_lane[0] || (tp_lane[1] && !split);
+    tp_ue = lane_ue[tp_sel];
+    place = tp_ctx_q[tp_ue];
+    sum = SMO_TP_FACTOR_W'(place.k1) + SMO_TP_FACTOR_W'(llr.re);
+    wrap = sum >= place.m1;
+    tp_k1 = (SMO_TP_FACTOR_W - 1)'(wrap ? sum - place.m1 : sum);
+    k2 = place.k2 + (SMO_TP_FACTOR_W - 1)'(wrap);
+    unique case (tp_k1[5:4])
+      2'd0: row = '0;
+      2'd1: row = ROW_W'(place.m2);
+      2'd2: row = ROW_W'(place.m2) << 1;
+      default: row = (ROW_W'(place.m2) << 1) + ROW_W'(place.m2);
+    endcase
+    row = row + ROW_W'(k2);
+    tp_beat_addr = tp_base_q[tp_ue] + (smo_addr_t'(row) << 6);
+    tp_col = tp_k1[COL_W-1:0];
+    tp_piece_first = llr.re == '0 || tp_col == '0;
+    tp_piece_last = llr.re == LAST_RE || SMO_TP_FACTOR_W'(tp_k1) + 1'b1 == place.m1 || tp_col == '1;
+    tp_first_col = tp_piece_first ? tp_col : tp_first_q[tp_ue];
+    for (int b = 0; b < 4; b++) begin
+      tp_word[b] = llr.lane[tp_sel].llr[b];
+    end
+  end
+
   // Item flow
   logic any_act;
   logic pend_block;
@@ -303,6 +375,9 @@ module smo_wr_dma_pack
     if (wrap_any && !sym_room_q) begin
       proceed = 1'b0;
     end
+    if (tp_go && tp_piece_last && !piece_ready) begin
+      proceed = 1'b0;
+    end
     if (sym_active_q && (all_done || prb_last) && tok_wait_q) begin
       proceed = 1'b0;
     end
@@ -312,12 +387,15 @@ module smo_wr_dma_pack
     end
   end
 
-  assign consume   = proceed && !split;
+  assign consume = proceed && !split;
   assign sym_close = proceed && sym_active_q && (all_done || prb_last);
   assign tok_merge = consume && prb_last && !sym_active_q && tok_wait_q;
   assign tok_empty = consume && prb_last && !sym_active_q && !tok_wait_q;
-  assign eoj_take  = llr_valid && llr.eoj && state_q == PACK_IDLE && !tok_wait_q && tok_ready;
-  assign llr_ready = consume || eoj_take;
+  // The end-of-job waits until the TP writer has handed on every burst of the job
+  assign eoj_take = llr_valid && llr.eoj && state_q == PACK_IDLE && !tok_wait_q && tok_ready
+      && tp_idle;
+  assign tp_item_valid = llr_valid && (llr.p1_end || llr.tp_sample) && state_q == PACK_IDLE;
+  assign llr_ready = consume || eoj_take || (tp_item_valid && tp_item_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -451,8 +529,44 @@ module smo_wr_dma_pack
             acc_q[u][p] <= lane_image[1][p];
           end
         end
+      end else if (proceed && tp_go && tp_ue == 3'(u)) begin
+        for (int b = 0; b < 4; b++) begin
+          acc_q[u][4*tp_col+b] <= tp_word[b];
+        end
       end
     end
+  end
+
+  // TP places: loaded with the PRB, and the base moves on by H after each symbol's last RE
+  always_ff @(posedge clk) begin
+    if (start_prb) begin
+      for (int u = 0; u < UES; u++) begin
+        tp_ctx_q[u] <= cmd_q.ue[u].tp;
+        tp_base_q[u] <= cmd_q.ue[u].run_addr;
+        tp_stride_q[u] <= cmd_q.ue[u].sym_stride;
+      end
+    end else if (proceed && tp_go) begin
+      tp_first_q[tp_ue] <= tp_first_col;
+      if (llr.re == LAST_RE) begin
+        tp_base_q[tp_ue] <= tp_base_q[tp_ue] + smo_addr_t'(tp_stride_q[tp_ue]);
+      end
+    end
+  end
+
+  // A piece carries the columns from its first to this sample's
+  always_comb begin
+    word_bytes_t bytes;
+    logic [BYTES-1:0] upto;
+    bytes = acc_q[tp_ue];
+    for (int b = 0; b < 4; b++) begin
+      bytes[4*tp_col+b] = tp_word[b];
+    end
+    upto = {BYTES{1'b1}} >> (BYTES - 4 - 4 * int'(tp_col));
+    piece_valid = proceed && tp_go && tp_piece_last;
+    piece.slot = slot_q;
+    piece.addr = tp_beat_addr | smo_addr_t'({tp_first_col, 2'b00});
+    piece.strb = upto & ({BYTES{1'b1}} << (4 * tp_first_col));
+    piece.data = smo_beat_t'(bytes);
   end
 
   // Staging write: a completed word takes the port, else a pending final word

@@ -10,6 +10,7 @@ package smo_wr_dma_pkg;
   localparam int unsigned RUN_WORDS_W = 4;
   localparam int unsigned SYM_WORDS_W = 5;
   localparam int unsigned SYM_OFFSET_W = 22;
+  localparam int unsigned TAG_BEATS_W = 4;
 
   typedef logic [STAGE_PTR_W-1:0] stage_ptr_t;
 
@@ -40,5 +41,27 @@ package smo_wr_dma_pkg;
     logic [SYM_WORDS_W-1:0]   words;
     logic                     last_prb;
   } wr_tok_t;
+
+  // One beat written on its own: a phase-1 piece of a TP UE
+  typedef struct packed {
+    smo_slot_t slot;
+    smo_addr_t addr;
+    smo_strb_t strb;
+    smo_beat_t data;
+  } wr_piece_t;
+
+  // One beat of a burst that the writer passes through: a grid burst, an intermediate-area burst,
+  // a TP LLR burst or a phase-1 piece. addr and len are read on the first beat, bytes counts LLR
+  // bytes, and idft marks the beats that smo_idft waits for.
+  typedef struct packed {
+    smo_slot_t                slot;
+    logic                     last;
+    logic                     idft;
+    smo_addr_t                addr;
+    logic [SMO_AXI_LEN_W-1:0] len;
+    logic [6:0]               bytes;
+    smo_strb_t                strb;
+    smo_beat_t                data;
+  } wr_xb_t;
 
 endpackage

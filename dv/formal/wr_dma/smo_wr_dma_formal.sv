@@ -44,32 +44,41 @@ module smo_wr_dma_formal
   } burst_t;
 
   // Unit under proof
-  logic                              m_axi_awvalid;
-  logic          [ SMO_AXI_ID_W-1:0] m_axi_awid;
-  smo_addr_t                         m_axi_awaddr;
-  logic          [SMO_AXI_LEN_W-1:0] m_axi_awlen;
-  logic          [              2:0] m_axi_awsize;
-  logic          [              1:0] m_axi_awburst;
-  logic                              m_axi_awlock;
-  logic          [              3:0] m_axi_awcache;
-  logic          [              2:0] m_axi_awprot;
-  logic          [              3:0] m_axi_awqos;
-  logic                              m_axi_wvalid;
-  smo_beat_t                         m_axi_wdata;
-  smo_strb_t                         m_axi_wstrb;
-  logic                              m_axi_wlast;
-  logic                              m_axi_bready;
-  logic                              seq_wr_cmd_ready;
-  logic                              demap_wr_llr_ready;
-  logic                              sinr_wr_rpt_ready;
-  logic                              jobq_wr_cpl_ready;
-  logic                              prec_wr_grid_ready;
-  logic                              wr_jobq_cpl_resp_valid;
-  logic                              wr_jobq_cpl_resp;
-  logic                              wr_jobq_done_valid;
-  smo_job_done_t                     wr_jobq_done;
+  logic                                                m_axi_awvalid;
+  logic          [ SMO_AXI_ID_W-1:0]                   m_axi_awid;
+  smo_addr_t                                           m_axi_awaddr;
+  logic          [SMO_AXI_LEN_W-1:0]                   m_axi_awlen;
+  logic          [              2:0]                   m_axi_awsize;
+  logic          [              1:0]                   m_axi_awburst;
+  logic                                                m_axi_awlock;
+  logic          [              3:0]                   m_axi_awcache;
+  logic          [              2:0]                   m_axi_awprot;
+  logic          [              3:0]                   m_axi_awqos;
+  logic                                                m_axi_wvalid;
+  smo_beat_t                                           m_axi_wdata;
+  smo_strb_t                                           m_axi_wstrb;
+  logic                                                m_axi_wlast;
+  logic                                                m_axi_bready;
+  logic                                                seq_wr_cmd_ready;
+  logic                                                demap_wr_llr_ready;
+  logic                                                sinr_wr_rpt_ready;
+  logic                                                jobq_wr_cpl_ready;
+  logic                                                prec_wr_grid_ready;
+  logic                                                wr_jobq_cpl_resp_valid;
+  logic                                                wr_jobq_cpl_resp;
+  logic                                                wr_jobq_done_valid;
+  smo_job_done_t                                       wr_jobq_done;
+  // Phase-1 and acknowledge levels are outside this proof
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                idft_wr_grid_ready;
+  logic          [    SMO_SLOTS-1:0]                   wr_idft_p1_done;
+  logic          [    SMO_SLOTS-1:0][SMO_TP_ACK_W-1:0] wr_idft_ack_beats;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // The precoder build: grid bursts reach the accounting through the same cut
+  // The precoder build: grid bursts reach the accounting through the same cut, and so do the
+  // bursts of transform-precoded jobs, which the cut TP writer hands to the cut writer. A tag's
+  // fields beyond the burst's slot and kind only feed the intermediate-beat count, which this
+  // proof leaves out.
   smo_wr_dma #(
       .PRECODER(1'b1)
   ) u_dut (
@@ -110,6 +119,11 @@ module smo_wr_dma_formal
       .prec_wr_grid_valid    (prec_wr_grid_valid),
       .prec_wr_grid_ready    (prec_wr_grid_ready),
       .prec_wr_grid          (prec_wr_grid),
+      .idft_wr_grid_valid    (1'b0),
+      .idft_wr_grid_ready    (idft_wr_grid_ready),
+      .idft_wr_grid          ('0),
+      .wr_idft_p1_done       (wr_idft_p1_done),
+      .wr_idft_ack_beats     (wr_idft_ack_beats),
       .wr_jobq_cpl_resp_valid(wr_jobq_cpl_resp_valid),
       .wr_jobq_cpl_resp      (wr_jobq_cpl_resp),
       .wr_jobq_done_valid    (wr_jobq_done_valid),
@@ -385,8 +399,9 @@ module smo_wr_dma_formal
     always_comb begin
       if (rst_n && k < 32'(queue_count_q)) begin
         a_tag_entry :
-        assert (u_dut.u_tag_fifo.g_flops.mem_q[INDEX_W'((32'(queue_head_q) + k)
-            % WRITES)] == queue_q[INDEX_W'((32'(queue_head_q) + k) % WRITES)]);
+        assert (u_dut.u_tag_fifo.g_flops.mem_q[INDEX_W'((32'(queue_head_q)+k)%WRITES)][$bits(
+            burst_t
+        )-1:0] == queue_q[INDEX_W'((32'(queue_head_q)+k)%WRITES)]);
       end
     end
   end

@@ -17,7 +17,7 @@ smtbmc bitwuzla
 
 [script]
 exec -expect-return 0 -- python3 resize_pkg.py smo_pkg.sv small/smo_pkg.sv SMO_AXI_MAX_WRITES=4 SMO_AXI_DATA_W=8
-read_slang --top smo_wr_dma_formal --blackboxed-module smo_wr_dma_pack --blackboxed-module smo_wr_dma_out small/smo_pkg.sv smo_wr_dma_pkg.sv smo_wr_dma_formal.sv smo_wr_dma.sv smo_wr_dma_pack.sv smo_wr_dma_out.sv smo_skid.sv smo_fifo.sv smo_ram_1r1w.sv
+read_slang --top smo_wr_dma_formal --blackboxed-module smo_wr_dma_pack --blackboxed-module smo_wr_dma_out --blackboxed-module smo_wr_dma_tp small/smo_pkg.sv smo_wr_dma_pkg.sv smo_wr_dma_formal.sv smo_wr_dma.sv smo_wr_dma_pack.sv smo_wr_dma_out.sv smo_wr_dma_tp.sv smo_skid.sv smo_fifo.sv smo_ram_1r1w.sv
 cutpoint -blackbox
 prep -top smo_wr_dma_formal
 
@@ -29,6 +29,7 @@ dv/formal/wr_dma/smo_wr_dma_formal.sv
 rtl/smo_wr_dma.sv
 rtl/smo_wr_dma_pack.sv
 rtl/smo_wr_dma_out.sv
+rtl/smo_wr_dma_tp.sv
 rtl/smo_skid.sv
 rtl/smo_fifo.sv
 rtl/smo_ram_1r1w.sv

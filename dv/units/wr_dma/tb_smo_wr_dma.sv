@@ -46,6 +46,11 @@ module tb_smo_wr_dma
   logic prec_wr_grid_valid;
   logic prec_wr_grid_ready;
   smo_grid_beat_t prec_wr_grid;
+  logic idft_wr_grid_valid;
+  logic idft_wr_grid_ready;
+  smo_grid_beat_t idft_wr_grid;
+  logic [SMO_SLOTS-1:0] wr_idft_p1_done;
+  logic [SMO_SLOTS-1:0][SMO_TP_ACK_W-1:0] wr_idft_ack_beats;
   logic wr_jobq_cpl_resp_valid;
   logic wr_jobq_cpl_resp;
   logic wr_jobq_done_valid;
@@ -489,6 +494,368 @@ module tb_smo_wr_dma
     next_job_for_slot[slot].push_back(job);
   endtask
 
+  // Transform-precoded jobs. Phase-1 words go to their places in the UE's scratch area, which we
+  // take from the specification's formula, smo_idft's intermediate-area bursts go out after
+  // wr_idft_p1_done, and the LLR runs of the time samples are cut at random lengths (up to 64
+  // samples, so up to nine beats) and come in random order. Sizes (N, M1, M2) of the specification's table, some with M1 not a multiple of
+  // 16 and some with M2 = 1.
+  localparam int TP_SIZES = 16;
+  localparam int TP_N[TP_SIZES] = '{1, 2, 3, 5, 6, 8, 9, 10, 12, 15, 16, 18, 20, 25, 32, 40};
+  localparam int TP_M1[TP_SIZES] = '{12, 24, 36, 60, 12, 16, 9, 15, 12, 15, 16, 9, 15, 15, 48, 30};
+  localparam int TP_M2[TP_SIZES] = '{1, 1, 1, 1, 6, 6, 12, 8, 12, 12, 12, 24, 16, 20, 8, 16};
+  localparam int KIND_P1 = 1;
+  localparam int KIND_MID = 2;
+
+  bit tp_job[int];
+  int exp_kind[longint];
+  smo_grid_beat_t idft_q[int][$];
+  int p1_out[int];
+  int p1_bytes_exp[int];
+  int p1_bytes_written[int];
+  int p1_bursts_exp[int];
+  int p1_bursts_seen[int];
+  int tb_ack[int];
+  bit p1_end_taken[int];
+  bit scratch_err_only = 1'b0;
+
+  // Byte offset of sample k of a data symbol in the phase-1 area, interface section "Scratch area"
+  function automatic longint tp_offset(int m1, int m2, int k);
+    int k1;
+    int k2;
+    k1 = k % m1;
+    k2 = k / m1;
+    return 64 * longint'(m2 * (k1 / 16) + k2) + 4 * (k1 % 16);
+  endfunction
+
+  // Pieces of the 12 samples of PRB j: a new one at the first sample, at k1 = 0 and at k1 mod 16 = 0
+  function automatic int tp_pieces(int m1, int j);
+    int count;
+    count = 0;
+    for (int re = 0; re < 12; re++) begin
+      int k1;
+      k1 = (12 * j + re) % m1;
+      if (re == 0 || k1 % 16 == 0) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic make_tp_job(int n_tp, bit with_other, int size, int n_sym, bit bpsk, int qm);
+    int job;
+    int slot;
+    int n;
+    int m1;
+    int m2;
+    int m;
+    longint h;
+    int tp_qm;
+    longint area[];
+    longint tp_llr[];
+    int other_layers;
+    int other_qm[];
+    int other_bytes;
+    longint other_base;
+    int positions[$];
+    int n_layers;
+    int layer_owner[8];
+    int layer_off[8];
+    job_t entry;
+    job = jobs.size();
+    slot = force_slot >= 0 ? force_slot : job % 2;
+    entry = '{
+        slot: slot,
+        eoj_status: SMO_ST_OK,
+        llr_bytes: 0,
+        report_beats: 0,
+        write_error: 0,
+        outstanding: 0,
+        eoj_sent: 0,
+        rpt_done_sent: 0,
+        done: 0,
+        cpl_addr: 0,
+        precode: 0
+    };
+    n = TP_N[size];
+    m1 = TP_M1[size];
+    m2 = TP_M2[size];
+    m = 12 * n;
+    h = 64 * longint'(m2) * ((m1 + 15) / 16);
+    tp_qm = bpsk ? 1 : qm;
+    tp_job[job] = 1'b1;
+    p1_out[job] = 0;
+    p1_bytes_exp[job] = 0;
+    p1_bytes_written[job] = 0;
+    p1_bursts_exp[job] = 0;
+    p1_bursts_seen[job] = 0;
+    tb_ack[job] = 0;
+    p1_end_taken[job] = 1'b0;
+    area = new[n_tp];
+    tp_llr = new[n_tp];
+    for (int t = 0; t < n_tp; t++) begin
+      area[t]   = alloc(2 * n_sym * h, 64);
+      tp_llr[t] = alloc(longint'(m) * n_sym * tp_qm, 64);
+    end
+    other_layers = with_other ? $urandom_range(1, 8 - n_tp) : 0;
+    other_qm = new[other_layers];
+    other_bytes = 0;
+    for (int v = 0; v < other_layers; v++) begin
+      other_qm[v] = 2 * $urandom_range(1, 4);
+      other_bytes += other_qm[v];
+    end
+    other_base = with_other ? alloc(longint'(n_sym) * 12 * n * other_bytes, 64) : 0;
+    // UE places in the group: TP UEs are 0 to n_tp-1, the other UE is n_tp
+    for (int i = 0; i < n_tp + (with_other ? 1 : 0); i++) positions.push_back(i);
+    positions.shuffle();
+    n_layers = 0;
+    foreach (positions[i]) begin
+      if (positions[i] < n_tp) begin
+        layer_owner[n_layers] = i;
+        layer_off[n_layers]   = 0;
+        n_layers++;
+      end else begin
+        int offset;
+        offset = 0;
+        for (int v = 0; v < other_layers; v++) begin
+          layer_owner[n_layers] = i;
+          layer_off[n_layers]   = offset;
+          offset += other_qm[v];
+          n_layers++;
+        end
+      end
+    end
+    if ($test$plusargs("debug")) begin
+      $display(
+          "job %0d TP, slot %0d, %0d TP UEs of N %0d (M1 %0d M2 %0d), other %0d layers, %0d syms",
+          job, slot, n_tp, n, m1, m2, other_layers, n_sym);
+    end
+    cmd_q[job]  = {};
+    llr_q[job]  = {};
+    rpt_q[job]  = {};
+    idft_q[job] = {};
+    for (int j = 0; j < n; j++) begin
+      smo_prb_cmd_t cmd;
+      int items;
+      cmd = '0;
+      cmd.slot = 1'(slot);
+      cmd.prb = SMO_PRB_W'(j);
+      cmd.phase2 = 1'b1;
+      cmd.n_layers = SMO_LAYER_CNT_W'(n_layers);
+      foreach (positions[i]) begin
+        int u;
+        u = positions[i];
+        cmd.ue[i].valid = 1'b1;
+        if (u < n_tp) begin
+          cmd.ue[i].run_addr = area[u];
+          cmd.ue[i].sym_stride = 18'(h);
+          cmd.ue[i].bytes_per_re = 7'(4);
+          cmd.ue[i].tp.tp = 1'b1;
+          cmd.ue[i].tp.k1 = 6'((12 * j) % m1);
+          cmd.ue[i].tp.k2 = 6'((12 * j) / m1);
+          cmd.ue[i].tp.m1 = 7'(m1);
+          cmd.ue[i].tp.m2 = 7'(m2);
+        end else begin
+          cmd.ue[i].run_addr = other_base + longint'(12 * j) * other_bytes;
+          cmd.ue[i].sym_stride = 18'(12 * n * other_bytes);
+          cmd.ue[i].bytes_per_re = 7'(other_bytes);
+        end
+      end
+      for (int k = 0; k < n_layers; k++) begin
+        cmd.layer[k].ue_slot = 3'(layer_owner[k]);
+        cmd.layer[k].tp = positions[layer_owner[k]] < n_tp;
+        cmd.layer[k].mod = SMO_MOD_QPSK;
+      end
+      cmd_q[job].push_back(cmd);
+      for (int l = 0; l < n_sym; l++) begin
+        p1_bursts_exp[job] += n_tp * tp_pieces(m1, j);
+      end
+      items = (n_layers + 1) / 2;
+      for (int l = 0; l < n_sym; l++) begin
+        for (int k = 0; k < 12; k++) begin
+          for (int q = 0; q < items; q++) begin
+            smo_llr_t item;
+            item = '0;
+            item.slot = 1'(slot);
+            item.prb = SMO_PRB_W'(j);
+            item.data_symbol = SMO_SYM_W'(l);
+            item.re = SMO_RE_W'(k);
+            item.last_re = q == items - 1;
+            item.last_symbol = k == 11 && q == items - 1;
+            item.last_prb = l == n_sym - 1 && k == 11 && q == items - 1;
+            for (int lane = 0; lane < 2; lane++) begin
+              int c;
+              c = 2 * q + lane;
+              item.lane[lane].layer = 3'(c);
+              for (int b = 0; b < 8; b++) item.lane[lane].llr[b] = 8'($urandom);
+              if (c < n_layers) begin
+                int u;
+                longint addr;
+                u = positions[layer_owner[c]];
+                item.lane[lane].valid = 1'b1;
+                if (u < n_tp) begin
+                  item.lane[lane].tp = 1'b1;
+                  item.lane[lane].mod = smo_mod_e'($urandom_range(0, 3));
+                  addr = area[u] + longint'(l) * h + tp_offset(m1, m2, 12 * j + k);
+                  for (int b = 0; b < 4; b++) begin
+                    expect_byte(addr + b, item.lane[lane].llr[b], job);
+                    exp_kind[addr+b] = KIND_P1;
+                  end
+                  p1_bytes_exp[job] += 4;
+                end else begin
+                  int v;
+                  v = c;
+                  foreach (positions[i]) if (positions[i] < n_tp && i < layer_owner[c]) v--;
+                  item.lane[lane].mod = smo_mod_e'(other_qm[v] / 2 - 1);
+                  addr = other_base + (longint'(l) * 12 * n + 12 * j + k) * other_bytes
+                      + layer_off[c];
+                  for (int b = 0; b < other_qm[v]; b++) begin
+                    expect_byte(addr + b, item.lane[lane].llr[b], job);
+                  end
+                end
+              end
+            end
+            llr_q[job].push_back(item);
+          end
+        end
+      end
+      entry.llr_bytes += 12 * other_bytes * n_sym;
+    end
+    begin
+      smo_llr_t item;
+      item = '0;
+      item.slot = 1'(slot);
+      item.p1_end = 1'b1;
+      llr_q[job].push_back(item);
+    end
+    // Intermediate area: whole beats in bursts of 1 to 16 that stay inside 4 KiB
+    if (m2 > 1) begin
+      for (int t = 0; t < n_tp; t++) begin
+        longint addr;
+        longint stop;
+        addr = area[t] + longint'(n_sym) * h;
+        stop = addr + longint'(n_sym) * h;
+        while (addr < stop) begin
+          int most;
+          int beats;
+          most = int'((4096 - (addr % 4096)) / 64);
+          if (most > 16) most = 16;
+          if (most > int'((stop - addr) / 64)) most = int'((stop - addr) / 64);
+          beats = $urandom_range(1, most);
+          for (int k = 0; k < beats; k++) begin
+            smo_grid_beat_t beat;
+            beat = '0;
+            beat.slot = 1'(slot);
+            beat.first = k == 0;
+            beat.last = k == beats - 1;
+            beat.addr = k == 0 ? addr : {$urandom, $urandom};
+            beat.len = k == 0 ? SMO_AXI_LEN_W'(beats - 1) : 8'($urandom);
+            for (int b = 0; b < 64; b++) begin
+              beat.data[8*b+:8] = 8'($urandom);
+              expect_byte(addr + 64 * k + b, beat.data[8*b+:8], job);
+              exp_kind[addr+64*k+b] = KIND_MID;
+            end
+            idft_q[job].push_back(beat);
+          end
+          addr += 64 * beats;
+        end
+      end
+    end
+    // Time samples: runs of 1 to 24 samples in random order, two samples an item
+    for (int t = 0; t < n_tp; t++) begin
+      for (int l = 0; l < n_sym; l++) begin
+        int starts [$];
+        int lengths[$];
+        int order  [$];
+        int at;
+        at = 0;
+        while (at < m) begin
+          int len;
+          len = $urandom_range(0, 1) ? 16 : $urandom_range(1, $urandom_range(0, 3) == 0 ? 64 : 24);
+          if (len > m - at) len = m - at;
+          starts.push_back(at);
+          lengths.push_back(len);
+          order.push_back(order.size());
+          at += len;
+        end
+        order.shuffle();
+        foreach (order[r]) begin
+          int first;
+          int len;
+          first = starts[order[r]];
+          len   = lengths[order[r]];
+          for (int s = 0; s < len; s += 2) begin
+            smo_llr_t item;
+            item = '0;
+            item.slot = 1'(slot);
+            item.tp_sample = 1'b1;
+            item.tp_bpsk = bpsk;
+            item.tp_run_first = s == 0;
+            item.tp_run_last = s + 2 >= len;
+            item.tp_addr = tp_llr[t] + (longint'(l) * m + first + s) * tp_qm;
+            for (int lane = 0; lane < 2; lane++) begin
+              item.lane[lane].mod = bpsk ? SMO_MOD_QPSK : smo_mod_e'(qm / 2 - 1);
+              for (int b = 0; b < 8; b++) item.lane[lane].llr[b] = 8'($urandom);
+              if (s + lane < len) begin
+                item.lane[lane].valid = 1'b1;
+                for (int b = 0; b < tp_qm; b++) begin
+                  expect_byte(item.tp_addr + lane * tp_qm + b, item.lane[lane].llr[b], job);
+                end
+                entry.llr_bytes += tp_qm;
+              end
+            end
+            llr_q[job].push_back(item);
+          end
+        end
+      end
+    end
+    begin
+      smo_llr_t item;
+      item = '0;
+      item.eoj = 1'b1;
+      item.eoj_status = SMO_ST_OK;
+      item.slot = 1'(slot);
+      llr_q[job].push_back(item);
+    end
+    begin
+      int records;
+      longint base;
+      records = n_tp + other_layers;
+      base = alloc(16 * records, 64);
+      for (int beat = 0; beat * 4 < records; beat++) begin
+        smo_rpt_wr_t rpt;
+        rpt = '0;
+        rpt.slot = 1'(slot);
+        rpt.addr = base + 64 * beat;
+        for (int b = 0; b < 64; b++) begin
+          rpt.data[8*b+:8] = 8'($urandom);
+          if (beat * 64 + b < 16 * records) begin
+            rpt.strb[b] = 1'b1;
+            expect_byte(rpt.addr + b, rpt.data[8*b+:8], job);
+          end
+        end
+        rpt_q[job].push_back(rpt);
+        entry.report_beats++;
+      end
+      begin
+        smo_rpt_wr_t rpt;
+        rpt = '0;
+        rpt.done = 1'b1;
+        rpt.slot = 1'(slot);
+        rpt_q[job].push_back(rpt);
+      end
+    end
+    entry.cpl_addr = alloc(64, 64);
+    jobs.push_back(entry);
+    next_job_for_slot[slot].push_back(job);
+  endtask
+
+  task automatic random_tp_job();
+    int size;
+    bit bpsk;
+    size = $urandom_range(0, TP_SIZES - 1);
+    bpsk = $urandom_range(0, 3) == 0;
+    make_tp_job($urandom_range(1, 2), $urandom_range(0, 1), size, $urandom_range(1, 3), bpsk,
+                2 * $urandom_range(1, 4));
+  endtask
+
   // Drivers release a job's items only while the job holds its slot
   int cmd_job;
   int llr_job;
@@ -515,6 +882,11 @@ module tb_smo_wr_dma
 
   function automatic bit job_started(int job);
     return job >= 0 && slot_job[jobs[job].slot] == job;
+  endfunction
+
+  // Time samples of a TP job follow the end of its phase 1
+  function automatic bit samples_due(int job);
+    return !llr_q[job][0].tp_sample || wr_idft_p1_done[jobs[job].slot];
   endfunction
 
   // The end-of-job item of a precoding job follows its last grid beat
@@ -547,6 +919,7 @@ module tb_smo_wr_dma
       if (demap_wr_llr_valid && demap_wr_llr_ready) begin
         last_progress <= cycle;
         if (demap_wr_llr.eoj) jobs[slot_job[demap_wr_llr.slot]].eoj_sent = 1;
+        if (demap_wr_llr.p1_end) p1_end_taken[slot_job[demap_wr_llr.slot]] = 1;
       end
       if (!demap_wr_llr_valid || demap_wr_llr_ready) begin
         demap_wr_llr_valid <= 1'b0;
@@ -555,6 +928,8 @@ module tb_smo_wr_dma
         if (driving && llr_order.size() > 0 && job_started(
                 llr_order[0]
             ) && grid_done(
+                llr_order[0]
+            ) && samples_due(
                 llr_order[0]
             ) && $urandom_range(
                 0, 99
@@ -727,6 +1102,7 @@ module tb_smo_wr_dma
     int len;
     int job;
     int beats_seen;
+    int kind;
   } burst_t;
 
   burst_t aw_log[$];
@@ -738,6 +1114,8 @@ module tb_smo_wr_dma
   longint resp_time[$];
   logic [1:0] resp_code[$];
   int resp_job[$];
+  int resp_kind[$];
+  int resp_beats[$];
   longint last_resp_time;
   int aw_trace_addr[$];
   bit hold_resp = 1'b0;
@@ -773,6 +1151,13 @@ module tb_smo_wr_dma
       burst.len = int'(m_axi_awlen);
       burst.job = owner(longint'(m_axi_awaddr));
       burst.beats_seen = 0;
+      burst.kind = exp_kind.exists(longint'(m_axi_awaddr)) ? exp_kind[longint'(m_axi_awaddr)] : 0;
+      if (burst.kind == KIND_P1) begin
+        p1_out[burst.job]++;
+        p1_bursts_seen[burst.job]++;
+        if (m_axi_awlen != 0)
+          fail($sformatf("phase-1 piece at %h of %0d beats", m_axi_awaddr, m_axi_awlen + 1));
+      end
       if (burst.job == -1000000) fail($sformatf("AW to unexpected address %h", m_axi_awaddr));
       else if (burst.job >= 0) jobs[burst.job].outstanding++;
       aw_log.push_back(burst);
@@ -808,6 +1193,9 @@ module tb_smo_wr_dma
                    ));
             end
             written[addr] = 1;
+            if (exp_kind.exists(addr) && exp_kind[addr] == KIND_P1) begin
+              p1_bytes_written[exp_job[addr]]++;
+            end
           end
         end
         if (m_axi_wlast != (w_pending[0].beats_seen == w_pending[0].len)) fail("WLAST");
@@ -818,6 +1206,7 @@ module tb_smo_wr_dma
           longint when;
           done_burst = w_pending.pop_front();
           code = ($urandom_range(0, 999) < err_per_mille) ? 2'b10 : 2'b00;
+          if (scratch_err_only && done_burst.kind == 0) code = 2'b00;
           if (code != 0 && done_burst.job >= 0) jobs[done_burst.job].write_error = 1;
           when = cycle + $urandom_range(lat_min, lat_max);
           if (when <= last_resp_time) when = last_resp_time + 1;
@@ -825,6 +1214,8 @@ module tb_smo_wr_dma
           resp_time.push_back(when);
           resp_code.push_back(code);
           resp_job.push_back(done_burst.job);
+          resp_kind.push_back(done_burst.kind);
+          resp_beats.push_back(done_burst.len + 1);
         end
       end
     end
@@ -839,6 +1230,10 @@ module tb_smo_wr_dma
         int job;
         job = resp_job.pop_front();
         if (job >= 0) job_last_b[job] = cycle;
+        if (resp_kind[0] == KIND_P1) p1_out[job]--;
+        if (resp_kind[0] == KIND_MID) tb_ack[job] += resp_beats[0];
+        void'(resp_kind.pop_front());
+        void'(resp_beats.pop_front());
         void'(resp_time.pop_front());
         void'(resp_code.pop_front());
         outstanding--;
@@ -918,12 +1313,130 @@ module tb_smo_wr_dma
     end
   end
 
+  // smo_idft stub: a job's intermediate beats once its phase 1 has landed
+  int idft_order[$];
+
+  always @(posedge clk) begin
+    if (in_reset) begin
+      idft_wr_grid_valid <= 1'b0;
+    end else begin
+      if (idft_wr_grid_valid && idft_wr_grid_ready) last_progress <= cycle;
+      if (!idft_wr_grid_valid || idft_wr_grid_ready) begin
+        idft_wr_grid_valid <= 1'b0;
+        while (idft_order.size() > 0 && idft_q[idft_order[0]].size() == 0)
+        void'(idft_order.pop_front());
+        if (driving && idft_order.size() > 0 && job_started(
+                idft_order[0]
+            ) && wr_idft_p1_done[jobs[idft_order[0]].slot] && $urandom_range(
+                0, 99
+            ) >= gap_pct) begin
+          idft_wr_grid <= idft_q[idft_order[0]].pop_front();
+          idft_wr_grid_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Phase-1 and acknowledge levels, sampled between clock edges: p1_done only once the job's
+  // end of phase 1 is in and every phase-1 byte has been written and acknowledged, and the
+  // acknowledged count equal to the intermediate beats whose responses we sent
+  always @(negedge clk) begin
+    if (!in_reset) begin
+      for (int s = 0; s < 2; s++) begin
+        int job;
+        job = slot_job[s];
+        if (job >= 0 && !jobs[job].eoj_sent) begin
+          if (!tp_job.exists(job)) begin
+            if (wr_idft_p1_done[s]) fail($sformatf("p1_done for job %0d without phase 1", job));
+            if (wr_idft_ack_beats[s] != 0) fail($sformatf("ack count for job %0d", job));
+          end else begin
+            if (wr_idft_p1_done[s] && (!p1_end_taken[job] || p1_out[job] != 0
+                || p1_bytes_written[job] != p1_bytes_exp[job])) begin
+              fail($sformatf(
+                   "job %0d p1_done with end %0b, %0d phase-1 bursts out, %0d of %0d bytes",
+                   job,
+                   p1_end_taken[job],
+                   p1_out[job],
+                   p1_bytes_written[job],
+                   p1_bytes_exp[job]
+                   ));
+            end
+            if (int'(wr_idft_ack_beats[s]) != tb_ack[job]) begin
+              fail($sformatf(
+                   "job %0d acknowledged beats %0d, expected %0d",
+                   job,
+                   wr_idft_ack_beats[s],
+                   tb_ack[job]
+                   ));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Piece counts per job, and what the TP jobs exercised
+  task automatic check_tp_jobs();
+    int pieces;
+    int mid_beats;
+    int p1_bytes;
+    pieces = 0;
+    mid_beats = 0;
+    p1_bytes = 0;
+    foreach (tp_job[job]) begin
+      if (p1_bursts_seen[job] != p1_bursts_exp[job]) begin
+        fail($sformatf(
+             "job %0d wrote %0d phase-1 bursts, expected %0d pieces",
+             job,
+             p1_bursts_seen[job],
+             p1_bursts_exp[job]
+             ));
+      end
+      pieces += p1_bursts_seen[job];
+      mid_beats += tb_ack[job];
+      p1_bytes += p1_bytes_written[job];
+    end
+    $display(
+        "tp: %0d TP jobs, %0d phase-1 pieces with %0d bytes, %0d intermediate beats acknowledged",
+        tp_job.num(), pieces, p1_bytes, mid_beats);
+    if (tp_job.num() == 0 || pieces == 0 || mid_beats == 0) fail("TP jobs exercised nothing");
+  endtask
+
+  task automatic run_tp_random(int count, int tp_pct);
+    int first;
+    first = jobs.size();
+    for (int j = 0; j < count; j++) begin
+      if ($urandom_range(0, 99) < tp_pct) random_tp_job();
+      else if (PRECODER && $urandom_range(0, 1) == 0) make_prec_job($urandom_range(1, 3), 2);
+      else random_job(3, 0);
+    end
+    start_jobs(first);
+    wait_jobs();
+    final_checks("tp");
+    check_tp_jobs();
+  endtask
+
+  // Every size once, each with a second TP UE and another UE beside it
+  task automatic run_tp_sizes();
+    int first;
+    first = jobs.size();
+    for (int size = 0; size < TP_SIZES; size++) begin
+      make_tp_job(1 + size % 2, size % 3 != 0, size, 1 + size % 3, size % 4 == 1,
+                  2 + 2 * (size % 4));
+    end
+    start_jobs(first);
+    wait_jobs();
+    final_checks("tp sizes");
+    check_tp_jobs();
+  endtask
+
   task automatic start_jobs(int first);
     for (int j = first; j < jobs.size(); j++) begin
       cmd_order.push_back(j);
       llr_order.push_back(j);
       rpt_order.push_back(j);
       if (jobs[j].precode) grid_order.push_back(j);
+      if (tp_job.exists(j)) idft_order.push_back(j);
     end
     for (int s = 0; s < 2; s++) begin
       if (slot_job[s] < 0 && next_job_for_slot[s].size() > 0) begin
@@ -952,6 +1465,19 @@ module tb_smo_wr_dma
     rpt_order.delete();
     grid_order.delete();
     grid_q.delete();
+    idft_order.delete();
+    idft_q.delete();
+    tp_job.delete();
+    exp_kind.delete();
+    p1_out.delete();
+    p1_bytes_exp.delete();
+    p1_bytes_written.delete();
+    p1_bursts_exp.delete();
+    p1_bursts_seen.delete();
+    tb_ack.delete();
+    p1_end_taken.delete();
+    resp_kind.delete();
+    resp_beats.delete();
     grid_left.delete();
     grid_beats_taken = 0;
     grid_waits_for_token = 0;
@@ -1264,6 +1790,8 @@ module tb_smo_wr_dma
     jobq_wr_cpl_valid = 1'b0;
     prec_wr_grid_valid = 1'b0;
     prec_wr_grid = '0;
+    idft_wr_grid_valid = 1'b0;
+    idft_wr_grid = '0;
     m_axi_bvalid = 1'b0;
     m_axi_bresp = '0;
     m_axi_bid = '0;
@@ -1279,6 +1807,13 @@ module tb_smo_wr_dma
       run_rate_case(12);
     end else if (test_name == "finish") begin
       run_finish_case();
+    end else if (test_name == "tp") begin
+      run_tp_random(20, 70);
+    end else if (test_name == "tp_sizes") begin
+      run_tp_sizes();
+    end else if (test_name == "tp_scratch_errors") begin
+      scratch_err_only = 1'b1;
+      run_tp_random(16, 100);
     end else if (test_name == "prec") begin
       run_prec_random(16, 1'b0);
     end else if (test_name == "prec_mixed") begin

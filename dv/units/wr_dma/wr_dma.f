@@ -7,6 +7,7 @@ rtl/smo_fifo.sv
 rtl/smo_skid.sv
 rtl/smo_wr_dma_pack.sv
 rtl/smo_wr_dma_out.sv
+rtl/smo_wr_dma_tp.sv
 rtl/smo_wr_dma.sv
 rtl/smo_wr_dma_chk.sv
 dv/units/wr_dma/tb_smo_wr_dma.sv
