@@ -145,7 +145,7 @@ module smo_wr_dma_tp
   logic cur_valid_q;
   logic flush_q;
   logic [BEAT_ADDR_W-1:0] cur_beat_q;
-  window_t cur_data_q;
+  logic [BYTES-1:0][7:0] cur_data_q;
   logic [BYTES-1:0] cur_strb_q;
   logic [6:0] cur_bytes_q;
   smo_addr_t next_q;
@@ -221,7 +221,7 @@ module smo_wr_dma_tp
     end
     placed = item_window << (8 * offset);
     placed_mask = item_window_mask << offset;
-    merged = item.tp_run_first ? '0 : cur_data_q;
+    merged = item.tp_run_first ? '0 : window_t'({{BYTES{8'h00}}, cur_data_q});
     merged_strb = item.tp_run_first ? '0 : {{BYTES{1'b0}}, cur_strb_q};
     for (int b = 0; b < 2 * BYTES; b++) begin
       if (placed_mask[b]) begin
@@ -246,7 +246,7 @@ module smo_wr_dma_tp
     push_final = item.tp_run_last && !(crosses && item_end != 7'd64);
     if (flush_q) begin
       beat_push = beat_room && burst_room;
-      beat_in.data = smo_beat_t'(cur_data_q[BYTES-1:0]);
+      beat_in.data = smo_beat_t'(cur_data_q);
       beat_in.strb = cur_strb_q;
       beat_in.bytes = cur_bytes_q;
       push_beat = cur_beat_q;
@@ -310,12 +310,12 @@ module smo_wr_dma_tp
     if (sample_take) begin
       if (crosses) begin
         cur_beat_q  <= start[SMO_AXI_ADDR_W-1:6] + 1'b1;
-        cur_data_q  <= window_t'({{BYTES{8'h00}}, merged[2*BYTES-1:BYTES]});
+        cur_data_q  <= merged[2*BYTES-1:BYTES];
         cur_strb_q  <= merged_strb[2*BYTES-1:BYTES];
         cur_bytes_q <= item_end - 7'd64;
       end else begin
         cur_beat_q  <= start[SMO_AXI_ADDR_W-1:6];
-        cur_data_q  <= merged;
+        cur_data_q  <= merged[BYTES-1:0];
         cur_strb_q  <= merged_strb[BYTES-1:0];
         cur_bytes_q <= low_bytes;
       end
