@@ -30,6 +30,33 @@ q_re^2 + q_im^2.
 Example: 16-QAM with beta = 10 and x = 13 gives b0 = 13 + (13 - 10) = 16 and b2 = 10 - 13 = -3.
 The nearest level is t = 3, e = 26 - 30 = -4 and q = floor(128/10) = 12.
 
+Transform-precoded items
+------------------------
+
+A TP job adds three kinds of item, and they all go down the same pipeline in order.
+
+* A lane with ``tp`` set is a phase-1 estimate. Its LLR bytes 0 to 3 carry ``sat_16(x)`` of I and then
+  of Q, each as a little-endian int16 as in memory, the lane keeps its ``tp`` flag, and it gives no EVM
+  sample.
+* An item with ``p1_end`` has no lane. It goes to smo_wr_dma only.
+* An item with ``tp_sample`` holds two consecutive time samples of one TP UE, n in lane 0 and n + 1 in
+  lane 1, with the UE's ``beta_TP``. A QAM sample is demapped exactly like a layer value. A pi/2-BPSK
+  sample (``tp_bpsk``) gives one LLR byte, ``sat(w)`` to [-127, 127], where ``w = x_I + x_Q`` for even n
+  and ``x_Q - x_I`` for odd n. Lane 0 has the parity ``tp_odd`` and lane 1 the other one.
+
+The item's ``tp_sample``, ``tp_bpsk``, ``tp_run_first``, ``tp_run_last`` and ``tp_addr`` pass to the
+LLR item. The phase-1 word and the pi/2-BPSK byte are formed in stage 1 and carried to the LLR item in
+a 32-bit register per lane and stage, because they skip the fold levels.
+
+The EVM sample of a pi/2-BPSK lane takes its level from the sign of w instead of the nearest-level
+search. The level is (1, 1) for even n and (-1, 1) for odd n, negated when w is negative, so we turn
+each axis by its level's sign in stage 2, and the error ``|2 t x - beta|`` and the division are those
+of QPSK. For example, at an even n the value x = (40, -25) gives w = 15, an LLR of 15 and the level
+(1, 1). At an odd n the same x gives w = -65, an LLR of -65 and the level (1, -1).
+
+The unit still takes two values a cycle, which is the rate smo_idft hands samples at, so it needs no
+input buffer for phase 2.
+
 Ports
 -----
 
@@ -39,8 +66,8 @@ handshake are valid, ready and payload.
 ======================  ====  ==================================================================================
 port                    dir   use
 ======================  ====  ==================================================================================
-``seq_demap*``          in    two equalized layer values a cycle with beta, modulation and tags, and end-of-job
-                              items
+``seq_demap*``          in    two equalized layer values a cycle with beta, modulation and tags, end-of-job
+                              items, and the phase-1 lanes, ``p1_end`` items and time samples of TP jobs
 ``demap_wr_llr*``       out   the LLRs of each item, with the same tags, to smo_wr_dma
 ``demap_sinr_evm*``     out   one quantized EVM sample for each lane with a nonzero beta, to smo_sinr
 ======================  ====  ==================================================================================
@@ -70,7 +97,9 @@ Assertions
 smo_demap_chk checks valid and payload stability on the input and both outputs, that a FIFO
 push always finds room, that each credit counter equals the items in flight plus those queued,
 that LLR bytes never read -128 and are zero above Qm and on invalid lanes, and that an EVM
-sample is at most 2 * 63^2, zero on an invalid lane, and that an EVM item is never empty.
+sample is at most 2 * 63^2, zero on an invalid lane, and that an EVM item is never empty. A phase-1
+word may hold any value in its four bytes, and a pi/2-BPSK sample uses one byte. On the input it
+checks that a ``p1_end`` item has no valid lane and that a time-sample item has no phase-1 lane.
 
 Verification
 ------------
@@ -84,6 +113,12 @@ modulations in one item, invalid and erased lanes and end-of-job items, with 30%
 40% and 80% backpressure and a reset in mid-traffic with an item waiting in the first cycle
 after it.
 
+The TP test takes its expected LLR bytes and EVM samples of time samples from ``smo_tp_demap`` of
+the C model (``dv/model/smo_tp_model.c``, called through ``dv/units/demap/demap_model.c``), and the
+phase-1 words from ``sat_16``. It mixes phase-1 lanes at and beyond the limits of ``sat_16`` with
+ordinary lanes, ``p1_end`` items, end-of-job items, and QAM and pi/2-BPSK samples of both parities
+with random beta, starting with the example above.
+
 =====================  ========================================================
 test                   result (``make test T='demap*'``)
 =====================  ========================================================
@@ -91,13 +126,17 @@ demap_sweep            23,013 items in 23,025 cycles at full rate, all equal
 demap_random           random items, reset, heavy backpressure, all equal
 demap_all              both, about 55,000 items
 demap_random_init      as demap_random from a random start state
+demap_tp_mixed         20,002 TP items in 20,013 cycles at full rate, then
+                       10,000 with gaps and backpressure, all equal
 =====================  ========================================================
 
 Known limits
 ------------
 
 Synthesis at 480 MHz on the ASAP7 slow corner (``make synth UNIT=smo_demap``, also run by ``make
-synth-units``) gives 27,625 cells and 6,219 registers. The clock is met by the layout estimate with 24 ps to
+synth-units``) gave 27,625 cells and 6,219 registers before the transform-precoding items were added.
+The unit has not been synthesized since, so the figures below do not include the phase-1 word, the
+pi/2-BPSK soft bit or the tags that now travel to stage 7. The clock is met by the layout estimate with 24 ps to
 spare and missed by 31 ps with ideal clocks, where nets are not yet buffered.
 
 The first synthesis missed by 91 ps with ideal clocks, in the nearest-level search of the EVM, which took

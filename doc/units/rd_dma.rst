@@ -77,6 +77,35 @@ six bursts of a job went out after its first bad beat reached the unit (the limi
 a sticky per-slot flag records a bad data beat, and the job's end-of-job marker has ``eoj_status`` raised from OK
 to READ_ERROR. A control read error goes to jobq in ``err`` and does not touch the data path.
 
+Scratch reads of transform-precoded jobs
+----------------------------------------
+
+Phase 2 of a TP job reads its scratch area through the unit. The end-of-job command of a job with
+``phase2`` set does not go straight to the end-of-job request. Once the job's last IQ tiles are
+requested, the planner stays in a scratch state and takes smo_idft's requests on ``idft_rd_scr_req``, one a
+cycle, each as one request of whole beats (``beats_m1 + 1``, up to 64) that the issue side splits at 4 KiB and
+at 24 beats as usual. Its beats go back on ``rd_idft_scr_beat`` in the buffer's release order, with
+``err`` from the response and ``last`` on the request's last beat. The request marked ``last`` ends the
+state, and a request with ``empty`` set (always with ``last``) reads nothing. Only then is the end-of-job
+requested, so its marker follows every scratch beat of the job and no channel or IQ read of a later job
+is issued before the last scratch read. Control reads of later jobs still go out meanwhile.
+
+A scratch request is an IQ request with a ``scr`` flag, which only steers its beats at the output. A bad
+scratch beat therefore opens the slot's drop window like any data read: scratch requests of the job that
+have not started are thrown away, and the job's end-of-job marker carries READ_ERROR. No abort goes
+to smo_jobq, because the job's end-of-job command has already been taken. A job with ``phase2`` set
+keeps its slot busy from its end-of-job command on, so this holds also for a TP job without a PRB.
+
+For example, a request of 64 beats at 0x10_0F80 reads 2 beats up to the page end, then 24, 24 and 14.
+
+======================  ====  ============================================================================
+port                    dir   use
+======================  ====  ============================================================================
+``idft_rd_scr_req*``    in    ``smo_scr_rd_req_t``, scratch reads of smo_idft, taken only while the job's
+                              end-of-job command waits
+``rd_idft_scr_beat*``   out   ``smo_scr_rd_beat_t``, their beats in request order
+======================  ====  ============================================================================
+
 Ports
 -----
 
@@ -93,6 +122,8 @@ port                            dir   use
 ``rd_jobq_abort*``              out   valid only, one pulse with the slot when a data read of a job fails
 ``rd_tile_data*``               out   channel, IQ and layer-symbol beats and end-of-job markers, in request
                                       order
+``idft_rd_scr_req*``            in    scratch reads of smo_idft
+``rd_idft_scr_beat*``           out   scratch beats, in request order
 ==============================  ====  ==========================================================================
 
 Pipeline and latency
@@ -115,8 +146,8 @@ storage                          contents                                      b
 reorder buffer, smo_ram_1r1w     512 x 320, beat data                          163,840
 per-slot valid and error bits    320 + 320, flops                              640
 command store                    4 x 927, flops                                3,708
-request list, smo_fifo           32 x 22, flops                                704
-output queue, smo_fifo           4 x 532, flops                                2,128
+request list, smo_fifo           32 x 24, flops                                768
+output queue, smo_fifo           4 x 533, flops                                2,132
 read ID table                    32 x (9 + 1 + 1) + 32 busy bits, flops        384
 R write stage                    beat, ID, error, pointer, RAM write address   537
 RAM read address                 copy of the head, flops                       9
@@ -156,6 +187,9 @@ test                                        result                              
 
 Synthesis
 ---------
+
+These runs are from before the scratch reads were added, which widened the request length to 7 bits and
+added a planner state, and they were not repeated.
 
 ``make synth UNIT=smo_rd_dma`` gives 36,258 cells and 40 fakeregfile_64x64 (20 KiB). Worst slack is +4 ps by the
 layout estimate and +41 ps with ideal clocks and no buffering, on the burst address step of the issue side.
@@ -223,6 +257,32 @@ rd_dma_ctl_errors_finch    300 control reads among short jobs, errors on control
                            to 60, so that a control read error next to a data read error is common
 ========================== ===============================================================================
 
+The TP tests give a job ``phase2`` with the chance ``+TP_PCT`` and a list of up to seven scratch requests
+of 1 to 64 beats, some across a page end, the last one empty in 40% of the jobs. A stub of smo_idft sends
+them in job order. Every scratch beat is compared with the memory and its ``last`` flag, the data bursts on
+AR with the model's list (scratch reads after the job's last IQ tile, before any read of the next job),
+and the end-of-job marker must follow every scratch beat of its job unless the job failed, when the beats
+may stop at a request boundary. With ``+SCR_AHEAD=1`` the stub keeps one request in flight, so a bad beat
+comes back before the next request, and with ``+SCR_IGNORE_ERR=1`` it goes on sending after a bad beat.
+The test then fails on any scratch read of the job issued after a request the stub sent once it had seen
+the bad beat.
+
+=================================== =========================================================================
+test                                contents
+=================================== =========================================================================
+rd_dma_tp_scratch_pages             70% TP jobs, no errors, ARs compared with the model
+rd_dma_tp_scratch_backpressure      the same with heavy backpressure, the stub and the scratch port slow
+rd_dma_tp_scratch_errors            errors in 60% of the jobs, two requests in flight
+rd_dma_tp_scratch_only_errors       errors on scratch reads only, one request in flight, the stub sending
+                                    only the empty last request after a bad beat
+rd_dma_tp_scratch_drop_after_error  errors on scratch reads only, the stub going on after a bad beat
+rd_dma_prec_tp_mixed_heron          precoder build, precoding, detection and TP jobs
+=================================== =========================================================================
+
+On a copy of the design, the drop after error test failed when scratch requests were not thrown away in
+the drop window, and ``rd_dma_tp_scratch_pages`` failed when the end-of-job did not wait for the
+scratch requests.
+
 The precoder build has its own list, built with ``PRECODER = 1``. A job is a precoding job with the chance
 ``+PREC_PCT``, and jobs alternate between the two slots, so precoding and detection jobs are in flight together.
 
@@ -253,6 +313,7 @@ Limits
 * The command store holds four commands, so short PRBs (one or two data symbols) keep about three PRBs in
   flight. That is enough for the rate the datapath reaches on such jobs, but it was not measured.
 * Up to six bursts of a failing job can still go out after its first bad beat (requests already taken are
-  finished).
+  finished). This holds for scratch requests too: a scratch request whose first burst has gone out is read to
+  its end after a bad beat.
 * The unit relies on jobq issuing a control read only when it can take all of its beats, as the interface
   requires. A stalled control beat at the buffer head stops all data behind it.

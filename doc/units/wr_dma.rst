@@ -5,12 +5,13 @@ The write DMA is the block's only AXI4 write manager. It writes the LLR runs of 
 (UE, PRB, data symbol), the report beats from smo_sinr and the completion entries from
 smo_jobq, counts the outstanding responses of each job slot, and tells smo_jobq when a job's
 writes are all acknowledged. In the precoder build (``PRECODER = 1``) it also writes the output
-grid of precoding jobs, which smo_prec hands over as ready-made bursts.
+grid of precoding jobs, which smo_prec hands over as ready-made bursts. In both builds it writes
+the scratch area and the LLRs of transform-precoded (TP) UEs, described in their own section below.
 
 Operation
 ---------
 
-The unit has three parts.
+The unit has four parts.
 
 ``smo_wr_dma_pack`` pairs each command on ``seq_wr_cmd`` with the LLR items of that PRB, up to
 the item with ``last_prb``. The command is first taken into a register, where the next one waits
@@ -31,6 +32,10 @@ address kept in a register of its own, and shifted to the memory alignment, so b
 words i and i-1. The run is one burst with exact strobes, or two bursts if it crosses a 4 KiB
 boundary. Neighbouring runs that share a beat go out as separate bursts with disjoint strobes.
 
+``smo_wr_dma_tp`` writes what a TP job adds and hands the writer whole bursts, which the writer
+passes through beat by beat. It merges them with smo_prec's grid bursts, so the writer has one port
+for every burst that comes ready-made (see Transform-precoded jobs).
+
 The top level holds the queues (AW, W, a 128-entry FIFO of response tags), the staging RAM and the
 per-slot accounting. The first W beat of a burst waits until its AW has been accepted.
 
@@ -50,7 +55,8 @@ Grid bursts
 -----------
 
 smo_prec sends each grid burst whole on ``prec_wr_grid``. The port exists in both builds and is
-held not ready in the uplink build, where none of its logic is generated.
+held not ready in the uplink build. smo_wr_dma_tp passes the port on to the writer, choosing it
+only in the precoder build, and the writer takes whole bursts from there in both builds.
 
 ======================  ======  ===================================================================
 port                    dir     use
@@ -69,8 +75,8 @@ Every beat is written with all 64 strobes set, and WLAST is the beat's ``last`` 
 ``awid`` 0, 64-byte size and INCR, as for every other write.
 
 The writer never reads ``first``. It takes the beat offered in its idle state as the start of a
-burst, because smo_prec is the only source and frames its bursts itself, and a framing error
-inside the block has no status to go to. We rely on the checker instead. Its ``a_grid_first``
+burst, because smo_wr_dma_tp keeps a source until that source's last beat and smo_prec frames its
+bursts itself, and a framing error inside the block has no status to go to. We rely on the checker instead. Its ``a_grid_first``
 keeps its own burst flag, set by a taken beat without ``last`` and cleared by a taken beat with
 ``last``, which is exactly when the writer enters and leaves its grid state. It then asserts on
 every offered beat that ``first`` is set exactly when that flag is clear. A beat that the writer
@@ -97,8 +103,8 @@ pops one, because responses of one ID return in order. A slot's counter counts i
 grid bursts. ``wr_jobq_done`` pulses for a slot once its LLR end-of-job item has passed the writer,
 its report ``done`` item has arrived and its counter is zero. The status is the end-of-job
 status, or WRITE_ERROR if that is OK and a response of the slot was SLVERR or DECERR. llr_bytes
-is the sum of 12*B_u over the runs written, plus 64 for every grid beat taken (counted a cycle
-after the beat, see Synthesis). A completion entry's response gives one ``wr_jobq_cpl_resp`` pulse
+is the sum of 12*B_u over the runs written, plus 64 for every grid beat taken and the LLR bytes of
+every TP beat (counted a cycle after the beat, see Synthesis). A completion entry's response gives one ``wr_jobq_cpl_resp`` pulse
 (1 for an error).
 
 A precoding job ends the same way. Its end-of-job item still comes through smo_demap, and smo_seq
@@ -122,6 +128,52 @@ A PRB cut short by a read error ends with an empty item with ``last_prb``. The r
 complete by then are written. The partly filled symbol is dropped and its staging words are
 released without a write.
 
+Transform-precoded jobs
+-----------------------
+
+A TP job brings three kinds of write besides its LLR runs of ordinary UEs, and each is a burst of its
+own with only its bytes strobed.
+
+*Phase-1 pieces.* A TP UE of a PRB command (``ue[i].tp.tp`` set) has no run. Its ``run_addr`` is the
+UE's scratch area and ``sym_stride`` is H, the area's bytes per data symbol, and ``tp`` gives the place
+(k1, k2) of the PRB's first subcarrier with M1 and M2. The packer takes the UE's phase-1 lanes (lane
+``tp`` set, the word in bytes 0 to 3) into the UE's own accumulator, which no run uses. Sample
+``k = 12 j + re`` sits at ``k1 + re``, less M1 with k2 one higher when that reaches M1, and its word
+goes to ``base + 64 * (M2 * floor(k1 / 16) + k2) + 4 * (k1 mod 16)``, where ``base`` starts at the area
+and grows by H after the last RE of each data symbol. The group's M2 multiple is a choice of 0, M2,
+2 M2 and 3 M2, so there is no multiplier. A piece closes at RE 11, at the row end (k1 + 1 = M1) and at
+the end of a column group (k1 mod 16 = 15), so the 12 samples of a PRB and symbol make at most three
+pieces. Each piece is one beat at the address of its first byte, with the strobes of its samples. For
+example, N = 9 has M1 = 9 and M2 = 12. Its PRB 2 starts at k = 24, that is k1 = 6 and k2 = 2, so its
+samples make the pieces k1 = 6 to 8 of row 2 and k1 = 0 to 8 of row 3. When both lanes of an item
+carry phase-1 samples, lane 0 goes in the first cycle and lane 1 in the next.
+
+*Intermediate-area bursts.* smo_idft sends them whole on ``idft_wr_grid``, as smo_prec sends grid
+bursts: at most 16 beats, aligned, inside 4 KiB, every byte strobed. The unit does not split them.
+
+*LLR runs of time samples.* The items of phase 2 come after the job's PRB stream, while the packer is
+idle, and go to smo_wr_dma_tp. A ``tp_sample`` item carries Qm bytes of lane 0 at ``tp_addr`` (one byte
+for pi/2-BPSK) and Qm bytes of lane 1 after them. ``tp_run_first`` opens a run at ``tp_addr`` and the
+next items continue where the last one ended, until ``tp_run_last``. The bytes gather in an open beat,
+which is queued when it fills or the run ends, and a burst closes at the end of the run, at four beats
+and before a 4 KiB boundary. Its address is that of its first byte. When the last item of a run also
+starts a new beat, that beat is queued in the next cycle and the port waits for it. The LLR bytes are
+counted as the beats leave, so ``llr_bytes`` holds them and no scratch byte.
+
+smo_wr_dma_tp hands the writer one burst at a time and keeps a source until its last beat. It picks a
+new one in this order: pieces, grid bursts, intermediate-area bursts, LLR runs.
+
+*Levels for smo_idft.* The end of phase 1 (an item with ``p1_end``) is marked only once every earlier
+piece has gone to the writer. At the mark we take the slot's count of outstanding writes, and every
+response of the slot counts it down. Responses come in issue order, so ``wr_idft_p1_done`` rises
+exactly when every write issued before the mark has its response. Each response tag also holds
+whether its burst was an intermediate-area burst, and its length, so ``wr_idft_ack_beats`` counts the
+intermediate beats whose responses have arrived. Both are cleared when the job is decided done.
+
+A TP job's end-of-job item waits in the packer until smo_wr_dma_tp is empty, so every scratch and LLR
+burst of the job holds a tag before the item reaches the writer, and the job is reported done only
+when all of them have responses. A write error on any of them gives WRITE_ERROR as for any write.
+
 Ports
 -----
 
@@ -138,6 +190,10 @@ port                                        dir   use
 ``sinr_wr_rpt*``                            in    report beats and the job's ``done`` item
 ``jobq_wr_cpl*``                            in    completion entries
 ``prec_wr_grid*``                           in    grid bursts of smo_prec, precoder build only
+``idft_wr_grid*``                           in    intermediate-area bursts of smo_idft
+``wr_idft_p1_done``                         out   level per slot: the job's phase-1 writes have their
+                                                  responses
+``wr_idft_ack_beats``                       out   level per slot: intermediate beats acknowledged
 ``wr_jobq_cpl_resp*``                       out   valid only, the response of each completion entry, with its
                                                   error bit
 ``wr_jobq_done*``                           out   valid only, a job slot done, with its status and byte count
@@ -152,7 +208,10 @@ storage                   size
 staging RAM               32 words of 64 bytes (smo_ram_1r1w, 12 fakeregfile_32x46)
 UE accumulators           8 x 512 bits of flops
 W queue                   4 x 577 bits of flops
-response tags             128 x 2 bits of flops
+response tags             128 x 7 bits of flops
+TP places                 8 x 97 bits of flops (k1, k2, M1, M2, base, H, first column)
+phase-1 pieces            2 x 625 bits of flops
+TP LLR beats and bursts   4 x 583 and 4 x 57 bits of flops, open beat 512 + 64 + 7 bits
 PRB contexts, tokens      2 x 694 and 4 x 32 bits of flops
 command register          617 bits of flops (the fields of one PRB command in use)
 staging write register    512 + 5 + 1 bits of flops
@@ -179,7 +238,10 @@ checks that a beat has ``first`` exactly when no burst is open, that a first bea
 slot does not change within a burst, that no staged LLR beat is in flight when a grid beat is taken,
 that a grid beat's byte count never comes with a run's, and that the port is never ready in the uplink
 build. It also keeps its own job state per slot, ended in the decision cycle, and checks each done pulse
-against it (see :doc:`../formal`).
+against it (see :doc:`../formal`). For TP jobs it checks that intermediate-area bursts hold until taken,
+have ``first`` exactly when no burst of the port is open and are whole aligned bursts of at most 16 beats
+inside 4 KiB, that a time-sample item has lane 0 valid, and that phase-2 items reach the packer only while
+it is idle.
 
 Verification
 ------------
@@ -253,6 +315,39 @@ end-of-job item or byte count of B cannot reach the writer in that cycle from th
 without breaking the rule that the next job's LLR items wait for the done pulse. The proof covers
 those two.
 
+The TP tests place every phase-1 byte by the interface's formula
+``area + l * H + 64 * (M2 * floor(k1 / 16) + k2) + 4 * (k1 mod 16)``, written in the testbench from
+k1 = k mod M1 and k2 = k div M1, and every LLR byte of a time sample at ``llr_base + (l * M + n) * Qm``.
+Sizes come from the interface's table: 16 of them, among them M1 = 9 and 15 (not multiples of 16) and
+M2 = 1. A job holds one or two TP UEs, with or without another UE in the same PRBs, one to three data
+symbols, QPSK to 256-QAM or pi/2-BPSK. Runs of time samples are 1 to 64 samples long, in random order,
+and smo_idft's stub sends the intermediate area in bursts of 1 to 16 beats once ``wr_idft_p1_done`` is
+set. The scoreboard checks every byte and strobe as above, and beside it the testbench checks, between
+clock edges, that ``wr_idft_p1_done`` is set only once the job's ``p1_end`` item is in and every
+phase-1 byte is written and acknowledged, that ``wr_idft_ack_beats`` equals the intermediate beats it
+has acknowledged, and at the end that each job wrote exactly as many phase-1 bursts as the pieces that
+the rule above gives, each of one beat.
+
+=========================  ==================================================================
+test                       what it covers
+=========================  ==================================================================
+wr_dma_tp_sizes            the 16 sizes once each
+wr_dma_tp_random           20 jobs, 70% of them TP
+wr_dma_tp_errors           3% write errors with heavy backpressure
+wr_dma_tp_scratch_error    0.3% write errors on scratch writes only, so single failed
+                           pieces or intermediate bursts decide the status
+wr_dma_tp_slow_aw          AWREADY 5%, so pieces wait when ``p1_end`` arrives
+wr_dma_tp_sizes_slow_aw    the 16 sizes with AWREADY 3%
+wr_dma_tp_fast_memory      1 to 40 cycle responses
+wr_dma_prec_tp_mixed       precoder build, TP, precoding and detection jobs, 1% errors
+=========================  ==================================================================
+
+On copies of the design, the tests failed for each of these deliberate faults: no piece end at a
+column group, the base not moving on by H, the phase-1 mark without waiting for the pieces, the
+phase-1 count taken as zero, one beat too few per acknowledged burst, no burst close before 4 KiB,
+no four-beat limit on a run's burst (a stall), the end-of-job not waiting for the TP writer, and
+errors of intermediate bursts ignored (``wr_dma_tp_scratch_error`` only).
+
 Measured with ``make test T='wr_dma_rate'``: 6,913 LLR items taken in 7,778 cycles, 648 cycles
 per PRB against the 650 the array takes, with at most 112 bursts outstanding.
 
@@ -278,12 +373,22 @@ Known limits
   each RE in lane order, and on data symbols of a PRB being consecutive from 0.
 - The writer takes the beat offered in its idle state as the first beat of a burst and does not
   read ``first``. A sender that broke the framing would produce a wrong AW, which only the checker
-  (``a_grid_first``) would catch.
+  (``a_grid_first``, and ``a_idft_first`` for smo_idft) would catch.
+- smo_wr_dma_tp takes the LLR runs of one TP UE at a time. A run must end with ``tp_run_last``
+  before the next ``tp_run_first``, and a time-sample item must have lane 0 valid. smo_idft sends
+  its samples that way, and the checker asserts the second rule only.
+- An intermediate-area burst longer than 16 beats would be counted wrongly in
+  ``wr_idft_ack_beats``, because a tag keeps four bits of the length. The checker's ``a_idft_burst``
+  fires on such a burst.
+- The phase-1 rate was not measured. A PRB with two TP UEs takes one extra cycle for every item whose
+  two lanes both carry phase-1 samples.
 
 Synthesis
 ---------
 
-The latest runs of both builds, each with the 12 fakeregfile_32x46 of the staging RAM:
+The latest runs of both builds, each with the 12 fakeregfile_32x46 of the staging RAM, from before
+the transform-precoding additions. Those were not synthesized, so the figures below do not include
+smo_wr_dma_tp, the TP places of the packer or the wider response tags:
 
 =============================================  =======  =========  ===============  ============
 run                                            cells    registers  layout estimate  ideal clocks
