@@ -751,7 +751,8 @@ module smo_rd_dma_chk
     end
   end
 
-  // Scratch requests and beats hold until taken, and an empty request is always the last
+  // Scratch requests and beats hold until taken, an empty request is always the last, and a
+  // request belongs to the job whose end-of-job waits
   a_scr_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       idft_rd_scr_req_valid && !idft_rd_scr_req_ready |=> idft_rd_scr_req_valid
@@ -765,6 +766,13 @@ module smo_rd_dma_chk
   a_scr_empty_last :
   assert property (@(posedge clk) disable iff (!rst_n)
       idft_rd_scr_req_valid && idft_rd_scr_req.empty |-> idft_rd_scr_req.last)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
+  a_scr_req_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_rd_scr_req_valid && idft_rd_scr_req_ready |-> idft_rd_scr_req.slot == u_plan.cur_slot_q)
   else begin
     smo_chk_pkg::failed();
     $error("smo_rd_dma: assertion failed");

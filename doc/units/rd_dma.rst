@@ -226,7 +226,9 @@ Checker
   tile, markers only between tiles, and each IQ tile follows the channel of its own PRB or of the next one;
 * bookkeeping: a beat lands only in an empty reserved slot, reserved plus filled slots stay within 320, the
   request list and output queue are never pushed full, the command store is never overfilled, an ID is handed
-  out only while free, and an abort comes with its slot's drop window.
+  out only while free, and an abort comes with its slot's drop window;
+* scratch port: requests and beats hold until taken, an ``empty`` request has ``last``, a request is taken
+  only for the slot whose end-of-job waits, and no beat goes to smo_idft and smo_tile in the same cycle.
 
 Testbench
 ---------
