@@ -340,6 +340,8 @@ wr_dma_tp_slow_aw          AWREADY 5%, so pieces wait when ``p1_end`` arrives
 wr_dma_tp_sizes_slow_aw    the 16 sizes with AWREADY 3%
 wr_dma_tp_fast_memory      1 to 40 cycle responses
 wr_dma_prec_tp_mixed       precoder build, TP, precoding and detection jobs, 1% errors
+wr_dma_tp_rate             one 256-QAM TP UE of 40 PRBs and two symbols, runs of 16 samples,
+                           at full rate, at most one extra cycle a run
 =========================  ==================================================================
 
 On copies of the design, the tests failed for each of these deliberate faults: no piece end at a
@@ -347,6 +349,9 @@ column group, the base not moving on by H, the phase-1 mark without waiting for 
 phase-1 count taken as zero, one beat too few per acknowledged burst, no burst close before 4 KiB,
 no four-beat limit on a run's burst (a stall), the end-of-job not waiting for the TP writer, and
 errors of intermediate bursts ignored (``wr_dma_tp_scratch_error`` only).
+
+Measured with ``make test T='wr_dma_tp_rate'``: 480 time-sample items taken in 528 cycles for 60
+runs, 1.82 samples a cycle against the two a cycle that smo_demap delivers.
 
 Measured with ``make test T='wr_dma_rate'``: 6,913 LLR items taken in 7,778 cycles, 648 cycles
 per PRB against the 650 the array takes, with at most 112 bursts outstanding.
@@ -380,7 +385,9 @@ Known limits
 - An intermediate-area burst longer than 16 beats would be counted wrongly in
   ``wr_idft_ack_beats``, because a tag keeps four bits of the length. The checker's ``a_idft_burst``
   fires on such a burst.
-- The phase-1 rate was not measured. A PRB with two TP UEs takes one extra cycle for every item whose
+- Time samples are taken at 1.82 a cycle in ``wr_dma_tp_rate``, below smo_demap's two, because a run
+  whose last item starts a new beat costs a cycle and a new burst waits for the writer's idle state.
+  The phase-1 rate was not measured. A PRB with two TP UEs takes one extra cycle for every item whose
   two lanes both carry phase-1 samples.
 
 Synthesis

@@ -517,6 +517,10 @@ module tb_smo_wr_dma
   int tb_ack[int];
   bit p1_end_taken[int];
   bit scratch_err_only = 1'b0;
+  bit tp_runs_of_16 = 1'b0;
+  int tp_samples_taken;
+  int tp_first_cycle;
+  int tp_last_cycle;
 
   // Byte offset of sample k of a data symbol in the phase-1 area, interface section "Scratch area"
   function automatic longint tp_offset(int m1, int m2, int k);
@@ -769,6 +773,7 @@ module tb_smo_wr_dma
         while (at < m) begin
           int len;
           len = $urandom_range(0, 1) ? 16 : $urandom_range(1, $urandom_range(0, 3) == 0 ? 64 : 24);
+          if (tp_runs_of_16) len = 16;
           if (len > m - at) len = m - at;
           starts.push_back(at);
           lengths.push_back(len);
@@ -920,6 +925,11 @@ module tb_smo_wr_dma
         last_progress <= cycle;
         if (demap_wr_llr.eoj) jobs[slot_job[demap_wr_llr.slot]].eoj_sent = 1;
         if (demap_wr_llr.p1_end) p1_end_taken[slot_job[demap_wr_llr.slot]] = 1;
+        if (demap_wr_llr.tp_sample) begin
+          if (tp_samples_taken == 0) tp_first_cycle = cycle;
+          tp_last_cycle = cycle;
+          tp_samples_taken++;
+        end
       end
       if (!demap_wr_llr_valid || demap_wr_llr_ready) begin
         demap_wr_llr_valid <= 1'b0;
@@ -1416,6 +1426,29 @@ module tb_smo_wr_dma
     check_tp_jobs();
   endtask
 
+  // Phase-2 rate: one 256-QAM TP UE of 40 PRBs, two data symbols, runs of 16 samples in random
+  // order, no gaps and no backpressure. Each item must take one cycle, and a run at most one more.
+  task automatic run_tp_rate();
+    int runs;
+    tp_runs_of_16 = 1'b1;
+    tp_samples_taken = 0;
+    make_tp_job(1, 1'b0, TP_SIZES - 1, 2, 1'b0, 8);
+    runs = 2 * 12 * TP_N[TP_SIZES-1] / 16;
+    start_jobs(0);
+    wait_jobs();
+    final_checks("tp rate");
+    $display("tp rate: %0d time-sample items taken in %0d cycles, %0d runs", tp_samples_taken,
+             tp_last_cycle - tp_first_cycle + 1, runs);
+    if (tp_last_cycle - tp_first_cycle + 1 > tp_samples_taken + runs) begin
+      fail($sformatf(
+           "tp rate: %0d cycles for %0d items in %0d runs",
+           tp_last_cycle - tp_first_cycle + 1,
+           tp_samples_taken,
+           runs
+           ));
+    end
+  endtask
+
   // Every size once, each with a second TP UE and another UE beside it
   task automatic run_tp_sizes();
     int first;
@@ -1809,6 +1842,8 @@ module tb_smo_wr_dma
       run_finish_case();
     end else if (test_name == "tp") begin
       run_tp_random(20, 70);
+    end else if (test_name == "tp_rate") begin
+      run_tp_rate();
     end else if (test_name == "tp_sizes") begin
       run_tp_sizes();
     end else if (test_name == "tp_scratch_errors") begin
