@@ -350,8 +350,10 @@ phase-1 count taken as zero, one beat too few per acknowledged burst, no burst c
 no four-beat limit on a run's burst (a stall), the end-of-job not waiting for the TP writer, and
 errors of intermediate bursts ignored (``wr_dma_tp_scratch_error`` only).
 
-Measured with ``make test T='wr_dma_tp_rate'``: 480 time-sample items taken in 528 cycles for 60
-runs, 1.82 samples a cycle against the two a cycle that smo_demap delivers.
+Measured with ``make test T='wr_dma_tp_rate'``: 480 time-sample items taken in 480 cycles for 60
+runs, the two samples a cycle that smo_demap delivers. The test sends the samples after the last
+intermediate beat, as pass 2 follows pass 1. In an earlier run of the same test that sent both at
+once, the LLR beats waited behind the intermediate bursts and the items took 528 cycles.
 
 Measured with ``make test T='wr_dma_rate'``: 6,913 LLR items taken in 7,778 cycles, 648 cycles
 per PRB against the 650 the array takes, with at most 112 bursts outstanding.
@@ -385,9 +387,9 @@ Known limits
 - An intermediate-area burst longer than 16 beats would be counted wrongly in
   ``wr_idft_ack_beats``, because a tag keeps four bits of the length. The checker's ``a_idft_burst``
   fires on such a burst.
-- Time samples are taken at 1.82 a cycle in ``wr_dma_tp_rate``, below smo_demap's two, because a run
-  whose last item starts a new beat costs a cycle and a new burst waits for the writer's idle state.
-  The phase-1 rate was not measured. A PRB with two TP UEs takes one extra cycle for every item whose
+- A run whose last item starts a new beat costs one extra cycle, and LLR runs wait while
+  intermediate-area bursts are offered. The rate test has aligned runs and no intermediate bursts
+  at the same time. The phase-1 rate was not measured. A PRB with two TP UEs takes one extra cycle for every item whose
   two lanes both carry phase-1 samples.
 
 Synthesis

@@ -889,8 +889,12 @@ module tb_smo_wr_dma
     return job >= 0 && slot_job[jobs[job].slot] == job;
   endfunction
 
-  // Time samples of a TP job follow the end of its phase 1
+  // Time samples of a TP job follow the end of its phase 1, and in the rate test also its last
+  // intermediate beat, as pass 2 follows pass 1
   function automatic bit samples_due(int job);
+    if (tp_runs_of_16 && llr_q[job][0].tp_sample && (idft_q[job].size() != 0 || idft_wr_grid_valid)) begin
+      return 1'b0;
+    end
     return !llr_q[job][0].tp_sample || wr_idft_p1_done[jobs[job].slot];
   endfunction
 
