@@ -189,6 +189,26 @@ module smo_top
   logic prec_wr_grid_ready;
   smo_grid_beat_t prec_wr_grid;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Phase-2 links of smo_idft, tied off until it is in
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic idft_rd_scr_req_valid;
+  logic idft_rd_scr_req_ready;
+  smo_scr_rd_req_t idft_rd_scr_req;
+  logic rd_idft_scr_beat_valid;
+  logic rd_idft_scr_beat_ready;
+  smo_scr_rd_beat_t rd_idft_scr_beat;
+  logic idft_wr_grid_valid;
+  logic idft_wr_grid_ready;
+  smo_grid_beat_t idft_wr_grid;
+  logic [SMO_SLOTS-1:0] wr_idft_p1_done;
+  logic [SMO_SLOTS-1:0][SMO_TP_ACK_W-1:0] wr_idft_ack_beats;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign idft_rd_scr_req_valid = 1'b0;
+  assign idft_rd_scr_req = '0;
+  assign rd_idft_scr_beat_ready = 1'b1;
+  assign idft_wr_grid_valid = 1'b0;
+  assign idft_wr_grid = '0;
 
   // Reset synchronizer
   smo_rst_sync u_rst_sync (
@@ -286,7 +306,13 @@ module smo_top
       .rd_jobq_abort(rd_jobq_abort),
       .rd_tile_data_valid(rd_tile_data_valid),
       .rd_tile_data_ready(rd_tile_data_ready),
-      .rd_tile_data(rd_tile_data)
+      .rd_tile_data(rd_tile_data),
+      .idft_rd_scr_req_valid(idft_rd_scr_req_valid),
+      .idft_rd_scr_req_ready(idft_rd_scr_req_ready),
+      .idft_rd_scr_req(idft_rd_scr_req),
+      .rd_idft_scr_beat_valid(rd_idft_scr_beat_valid),
+      .rd_idft_scr_beat_ready(rd_idft_scr_beat_ready),
+      .rd_idft_scr_beat(rd_idft_scr_beat)
   );
 
   // Tile gather
@@ -547,6 +573,11 @@ module smo_top
       .prec_wr_grid_valid(prec_wr_grid_valid),
       .prec_wr_grid_ready(prec_wr_grid_ready),
       .prec_wr_grid(prec_wr_grid),
+      .idft_wr_grid_valid(idft_wr_grid_valid),
+      .idft_wr_grid_ready(idft_wr_grid_ready),
+      .idft_wr_grid(idft_wr_grid),
+      .wr_idft_p1_done(wr_idft_p1_done),
+      .wr_idft_ack_beats(wr_idft_ack_beats),
       .wr_jobq_cpl_resp_valid(wr_jobq_cpl_resp_valid),
       .wr_jobq_cpl_resp(wr_jobq_cpl_resp),
       .wr_jobq_done_valid(wr_jobq_done_valid),
