@@ -6,7 +6,9 @@
 module smo_jobq
   import smo_pkg::*;
 #(
-    parameter bit PRECODER = 1'b0
+    parameter bit PRECODER = 1'b0,
+    parameter logic [7:0] RELEASE_MINOR = smo_jobq_pkg::JOBQ_RELEASE_MINOR,
+    parameter logic [7:0] RELEASE_PATCH = smo_jobq_pkg::JOBQ_RELEASE_PATCH
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,6 +41,9 @@ module smo_jobq
     output logic jobq_rd_cmd_valid,
     input logic jobq_rd_cmd_ready,
     output smo_prb_cmd_t jobq_rd_cmd,
+    output logic jobq_idft_cmd_valid,
+    input logic idft_jobq_cmd_ready,
+    output smo_tp_cmd_t jobq_idft_cmd,
     input logic rd_jobq_abort_valid,
     input smo_slot_t rd_jobq_abort,
     output logic jobq_ldl_cfg_valid,
@@ -78,7 +83,9 @@ module smo_jobq
   logic        [                 1:0] cpl_jobs_held;
 
   smo_jobq_regs #(
-      .PRECODER(PRECODER)
+      .PRECODER(PRECODER),
+      .RELEASE_MINOR(RELEASE_MINOR),
+      .RELEASE_PATCH(RELEASE_PATCH)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),
@@ -147,7 +154,8 @@ module smo_jobq
   logic                                                                        val_busy;
 
   smo_jobq_val #(
-      .PRECODER(PRECODER)
+      .PRECODER(PRECODER),
+      .RELEASE_MINOR(RELEASE_MINOR)
   ) u_val (
       .clk(clk),
       .rst_n(rst_n),
@@ -237,6 +245,9 @@ module smo_jobq
       .jobq_rd_cmd_valid(jobq_rd_cmd_valid),
       .jobq_rd_cmd_ready(jobq_rd_cmd_ready),
       .jobq_rd_cmd(jobq_rd_cmd),
+      .jobq_idft_cmd_valid(jobq_idft_cmd_valid),
+      .idft_jobq_cmd_ready(idft_jobq_cmd_ready),
+      .jobq_idft_cmd(jobq_idft_cmd),
       .jobq_ldl_cfg_valid(jobq_ldl_cfg_valid),
       .jobq_ldl_cfg_ready(jobq_ldl_cfg_ready),
       .jobq_ldl_cfg(jobq_ldl_cfg),

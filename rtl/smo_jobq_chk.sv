@@ -20,6 +20,9 @@ module smo_jobq_chk
     input logic                                  jobq_rd_cmd_valid,
     input logic                                  jobq_rd_cmd_ready,
     input smo_prb_cmd_t                          jobq_rd_cmd,
+    input logic                                  jobq_idft_cmd_valid,
+    input logic                                  idft_jobq_cmd_ready,
+    input smo_tp_cmd_t                           jobq_idft_cmd,
     input logic                                  jobq_ldl_cfg_valid,
     input logic                                  jobq_ldl_cfg_ready,
     input smo_job_cfg_t                          jobq_ldl_cfg,
@@ -84,6 +87,14 @@ module smo_jobq_chk
   a_cmd_held :
   assert property (jobq_rd_cmd_valid && !jobq_rd_cmd_ready |=> jobq_rd_cmd_valid && $stable(
       jobq_rd_cmd
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
+  a_idft_cmd_held :
+  assert property (jobq_idft_cmd_valid && !idft_jobq_cmd_ready |=> jobq_idft_cmd_valid && $stable(
+      jobq_idft_cmd
   ))
   else begin
     smo_chk_pkg::failed();
@@ -184,6 +195,9 @@ module smo_jobq_chk
   logic [SMO_SLOTS-1:0] open_q;
   logic [SMO_SLOTS-1:0] ssor_q;
   logic [SMO_SLOTS-1:0] prec_q;
+  logic [SMO_SLOTS-1:0] tp_q;
+  logic [SMO_SLOTS-1:0] tp_sent_q;
+  logic [SMO_SLOTS-1:0] tp_last_q;
   logic                 cpl_req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -195,6 +209,9 @@ module smo_jobq_chk
       open_q    <= '0;
       ssor_q    <= '0;
       prec_q    <= '0;
+      tp_q      <= '0;
+      tp_sent_q <= '0;
+      tp_last_q <= '0;
       cpl_req_q <= 1'b0;
     end else begin
       if (gen_start) begin
@@ -206,8 +223,9 @@ module smo_jobq_chk
       end
       if (jobq_ldl_cfg_valid && jobq_ldl_cfg_ready) begin
         ldl_q[jobq_ldl_cfg.slot]  <= 1'b1;
-        ssor_q[jobq_ldl_cfg.slot] <= jobq_ldl_cfg.ssor && jobq_ldl_cfg.job_type == SMO_JOB_DETECT;
+        ssor_q[jobq_ldl_cfg.slot] <= jobq_ldl_cfg.ssor && jobq_ldl_cfg.job_type != SMO_JOB_PRECODE;
         prec_q[jobq_ldl_cfg.slot] <= jobq_ldl_cfg.job_type == SMO_JOB_PRECODE;
+        tp_q[jobq_ldl_cfg.slot]   <= jobq_ldl_cfg.job_type == SMO_JOB_TP;
       end
       if (jobq_sinr_cfg_valid && jobq_sinr_cfg_ready) begin
         sinr_q[jobq_sinr_cfg.slot] <= 1'b1;
@@ -215,9 +233,15 @@ module smo_jobq_chk
       if (jobq_rd_cmd_valid && jobq_rd_cmd_ready) begin
         open_q[jobq_rd_cmd.slot] <= !jobq_rd_cmd.eoj;
         if (jobq_rd_cmd.eoj) begin
-          ldl_q[jobq_rd_cmd.slot]  <= 1'b0;
-          sinr_q[jobq_rd_cmd.slot] <= 1'b0;
+          ldl_q[jobq_rd_cmd.slot]     <= 1'b0;
+          sinr_q[jobq_rd_cmd.slot]    <= 1'b0;
+          tp_sent_q[jobq_rd_cmd.slot] <= 1'b0;
+          tp_last_q[jobq_rd_cmd.slot] <= 1'b0;
         end
+      end
+      if (jobq_idft_cmd_valid && idft_jobq_cmd_ready) begin
+        tp_sent_q[jobq_idft_cmd.slot] <= 1'b1;
+        tp_last_q[jobq_idft_cmd.slot] <= jobq_idft_cmd.last;
       end
       if (jobq_wr_cpl_valid && jobq_wr_cpl_ready) begin
         cpl_req_q <= 1'b1;
@@ -259,6 +283,41 @@ module smo_jobq_chk
   // The end-of-job command carries its job's type too
   a_cmd_precode :
   assert property (jobq_rd_cmd_valid |-> jobq_rd_cmd.precode == prec_q[jobq_rd_cmd.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
+
+  // TP commands: only in a TP job with phase 2, after its last PRB command has been
+  // taken, and the last one before the end-of-job command
+  a_phase2_tp_job :
+  assert property (jobq_rd_cmd_valid && jobq_rd_cmd.phase2 |-> tp_q[jobq_rd_cmd.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
+  a_tp_cmd_tp_job :
+  assert property (jobq_idft_cmd_valid |-> tp_q[jobq_idft_cmd.slot] && ldl_q[jobq_idft_cmd.slot] &&
+      !tp_last_q[jobq_idft_cmd.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
+  a_tp_cmd_after_prbs :
+  assert property (jobq_idft_cmd_valid |-> !(jobq_rd_cmd_valid && !jobq_rd_cmd.eoj &&
+      jobq_rd_cmd.slot == jobq_idft_cmd.slot))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
+  a_no_prb_after_tp :
+  assert property (jobq_rd_cmd_valid && !jobq_rd_cmd.eoj |-> !tp_sent_q[jobq_rd_cmd.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
+  a_eoj_after_tp :
+  assert property (jobq_rd_cmd_valid && jobq_rd_cmd.eoj && jobq_rd_cmd.phase2 |-> tp_last_q[jobq_rd_cmd.slot])
   else begin
     smo_chk_pkg::failed();
     $error("smo_jobq: assertion failed");

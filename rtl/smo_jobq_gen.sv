@@ -4,10 +4,13 @@
 // registers (a read is issued only for a free entry, so its beat is taken on
 // arrival). A loader builds the next group's context from the UE records while
 // the current group issues one command per PRB, and the end-of-job command
-// closes the job. LLR run addresses come from per-UE running offsets.
+// closes the job. LLR run addresses come from per-UE running offsets. A TP job
+// sends one command per TP UE to smo_idft between its last PRB command and its
+// end-of-job command.
 module smo_jobq_gen
   import smo_pkg::*;
   import smo_jobq_pkg::*;
+  import smo_tp_sizes_pkg::*;
 #(
     parameter bit PRECODER = 1'b0,
     parameter int unsigned GROUP_BEATS = 4
@@ -35,6 +38,9 @@ module smo_jobq_gen
     output logic jobq_rd_cmd_valid,
     input logic jobq_rd_cmd_ready,
     output smo_prb_cmd_t jobq_rd_cmd,
+    output logic jobq_idft_cmd_valid,
+    input logic idft_jobq_cmd_ready,
+    output smo_tp_cmd_t jobq_idft_cmd,
     output logic jobq_ldl_cfg_valid,
     input logic jobq_ldl_cfg_ready,
     output smo_job_cfg_t jobq_ldl_cfg,
@@ -54,21 +60,25 @@ module smo_jobq_gen
   localparam logic [JOBQ_IQ_OFFSET_W-1:0] IQ_PRB_STEP = JOBQ_IQ_OFFSET_W'(SMO_IQ_TILE_BYTES);
   localparam logic [JOBQ_IQ_OFFSET_W-1:0] LSYM_PRB_STEP = JOBQ_IQ_OFFSET_W'(SMO_LSYM_TILE_BYTES);
   localparam bit PREC = PRECODER;
+  localparam int unsigned TP_PLACE_W = 2 * (SMO_TP_FACTOR_W - 1);
 
   // Context of one group: static part built by the loader
   typedef struct packed {
-    logic [SMO_PRB_W-1:0]                        first_prb;
-    logic [SMO_PRB_W-1:0]                        prb_count;
-    logic [JOBQ_IQ_OFFSET_W-1:0]                 iq_offset;
-    logic [JOBQ_IQ_OFFSET_W-1:0]                 lsym_offset;
-    logic                                        last_group;
-    logic [SMO_LAYER_CNT_W-1:0]                  n_layers;
-    smo_layer_ctx_t [SMO_LAYERS-1:0]             layer;
-    logic [SMO_GROUP_UES-1:0]                    ue_valid;
-    logic [SMO_GROUP_UES-1:0][SMO_UE_W-1:0]      ue_index;
-    logic [SMO_GROUP_UES-1:0][JOBQ_BASE_W-1:0]   llr_base;
-    logic [SMO_GROUP_UES-1:0][JOBQ_STRIDE_W-1:0] sym_stride;
-    logic [SMO_GROUP_UES-1:0][JOBQ_BPR_W-1:0]    bytes_per_re;
+    logic [SMO_PRB_W-1:0]                          first_prb;
+    logic [SMO_PRB_W-1:0]                          prb_count;
+    logic [JOBQ_IQ_OFFSET_W-1:0]                   iq_offset;
+    logic [JOBQ_IQ_OFFSET_W-1:0]                   lsym_offset;
+    logic                                          last_group;
+    logic [SMO_LAYER_CNT_W-1:0]                    n_layers;
+    smo_layer_ctx_t [SMO_LAYERS-1:0]               layer;
+    logic [SMO_GROUP_UES-1:0]                      ue_valid;
+    logic [SMO_GROUP_UES-1:0][SMO_UE_W-1:0]        ue_index;
+    logic [SMO_GROUP_UES-1:0][JOBQ_BASE_W-1:0]     llr_base;
+    logic [SMO_GROUP_UES-1:0][JOBQ_STRIDE_W-1:0]   sym_stride;
+    logic [SMO_GROUP_UES-1:0][JOBQ_BPR_W-1:0]      bytes_per_re;
+    logic [SMO_GROUP_UES-1:0]                      tp;
+    logic [SMO_GROUP_UES-1:0][SMO_TP_FACTOR_W-1:0] m1;
+    logic [SMO_GROUP_UES-1:0][SMO_TP_FACTOR_W-1:0] m2;
   } group_ctx_t;
 
   // Job state
@@ -95,6 +105,8 @@ module smo_jobq_gen
   logic                          start;
   smo_slot_t                     start_slot;
   logic                          prec_job;
+  logic                          phase2_job;
+  logic        [  SMO_SYM_W-1:0] job_symbols;
   logic                          direction_hold;
 
   assign job_chan_base = val_job[slot_q].chan_base;
@@ -106,11 +118,20 @@ module smo_jobq_gen
   assign job_n_groups = val_job[slot_q].n_groups;
   assign beats_total = 5'((job_n_groups + 7'd3) >> 2);
   assign prec_job = PREC && val_job[slot_q].job_type == SMO_JOB_PRECODE;
+  assign phase2_job = val_job[slot_q].tp_mask != '0;
+
+  always_comb begin
+    job_symbols = '0;
+    for (int symbol = 0; symbol < SMO_SYMBOLS; symbol++) begin
+      job_symbols = job_symbols + SMO_SYM_W'(job_symbol_mask[symbol]);
+    end
+  end
 
   // At a change of direction the job's commands wait until the job before it, in
-  // the other slot, has been reported done, so the datapath never mixes the two
+  // the other slot, has been reported done, so the datapath never mixes the two.
+  // TP jobs are detection jobs here.
   assign direction_hold = PREC && core_slot_datapath[!slot_q] &&
-      val_job[!slot_q].job_type != val_job[slot_q].job_type;
+      (val_job[!slot_q].job_type == SMO_JOB_PRECODE) != (val_job[slot_q].job_type == SMO_JOB_PRECODE);
 
   // Job selection, the older one first
   always_comb begin
@@ -290,8 +311,35 @@ module smo_jobq_gen
       groups_loaded_q < job_n_groups;
   assign entry_pop = load_start && (entry_lane_q == 2'(LANES - 1) || load_last_group);
 
-  assign gen_ue_rd_en = load_active_q && load_issue_q < load_group_q.n_ue;
-  assign gen_ue_rd_addr = {slot_q, load_group_q.ue[load_issue_q[SMO_LAYER_W-1:0]]};
+  typedef enum logic [1:0] {
+    TP_IDLE,
+    TP_SCAN,
+    TP_READ,
+    TP_SEND
+  } tp_state_e;
+
+  tp_state_e                      tp_state_q;
+  logic                           tp_done_q;
+  logic         [SMO_MAX_UES-1:0] tp_left_q;
+  logic                           tp_cmd_valid_q;
+  smo_tp_cmd_t                    tp_cmd_q;
+  smo_tp_cmd_t                    tp_next;
+  logic                           tp_go;
+  logic                           tp_last;
+
+  logic                           load_rd_en;
+  logic                           tp_rd_en;
+  logic         [   SMO_UE_W-1:0] tp_ue_q;
+  smo_tp_size_t                   load_size;
+  logic         [JOBQ_BASE_W-1:0] load_area;
+
+  // The TP command reads take the record port only once the loader is done
+  assign load_rd_en = load_active_q && load_issue_q < load_group_q.n_ue;
+  assign gen_ue_rd_en = load_rd_en || tp_rd_en;
+  assign gen_ue_rd_addr = tp_rd_en ? {slot_q, tp_ue_q} :
+      {slot_q, load_group_q.ue[load_issue_q[SMO_LAYER_W-1:0]]};
+  assign load_size = smo_tp_size_at(gen_ue_rd_data.tp_size);
+  assign load_area = val_job[slot_q].scratch_base + (JOBQ_BASE_W'(gen_ue_rd_data.area) << 1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -312,9 +360,9 @@ module smo_jobq_gen
       groups_loaded_q  <= '0;
       next_valid_q     <= 1'b0;
     end else begin
-      load_ret_valid_q <= gen_ue_rd_en;
+      load_ret_valid_q <= load_rd_en;
       load_ret_index_q <= load_issue_q;
-      if (gen_ue_rd_en) begin
+      if (load_rd_en) begin
         load_issue_q <= load_issue_q + 1'b1;
       end
       if (activate) begin
@@ -342,13 +390,17 @@ module smo_jobq_gen
         layers_end = (SMO_LAYER_CNT_W + 1)'(load_layers_q) + (SMO_LAYER_CNT_W + 1)'(gen_ue_rd_data.n_layers);
         next_q.ue_valid[ue_pos]     <= 1'b1;
         next_q.ue_index[ue_pos]     <= load_group_q.ue[ue_pos];
-        next_q.llr_base[ue_pos]     <= gen_ue_rd_data.llr_base;
+        next_q.llr_base[ue_pos]     <= gen_ue_rd_data.tp ? load_area : gen_ue_rd_data.llr_base;
         next_q.sym_stride[ue_pos]   <= gen_ue_rd_data.sym_stride;
         next_q.bytes_per_re[ue_pos] <= gen_ue_rd_data.bytes_per_re;
+        next_q.tp[ue_pos]           <= gen_ue_rd_data.tp;
+        next_q.m1[ue_pos]           <= gen_ue_rd_data.tp ? load_size.m1 : '0;
+        next_q.m2[ue_pos]           <= gen_ue_rd_data.tp ? load_size.m2 : '0;
         for (int layer = 0; layer < SMO_LAYERS; layer++) begin
           logic [SMO_LAYER_CNT_W-1:0] ue_layer;
           ue_layer = SMO_LAYER_CNT_W'(layer) - load_layers_q;
           if (SMO_LAYER_CNT_W'(layer) >= load_layers_q && ue_layer < gen_ue_rd_data.n_layers) begin
+            next_q.layer[layer].tp <= gen_ue_rd_data.tp;
             next_q.layer[layer].ue_slot <= ue_pos;
             next_q.layer[layer].mod <= gen_ue_rd_data.mod[ue_layer[SMO_LAYER_W-1:0]];
             next_q.layer[layer].report_idx <= gen_ue_rd_data.report_base + SMO_REPORT_W'(ue_layer);
@@ -375,6 +427,7 @@ module smo_jobq_gen
   logic         [   SMO_GROUP_UES-1:0][JOBQ_OFFSET_W-1:0] cur_offset_q;
   logic         [   SMO_GROUP_UES-1:0][       STEP_W-1:0] cur_step_q;
   logic         [     SMO_MAX_UES-1:0][JOBQ_OFFSET_W-1:0] run_offset_q;
+  logic         [   SMO_GROUP_UES-1:0][JOBQ_OFFSET_W-1:0] cur_offset_next;
   logic                                                   issue;
   logic                                                   issue_last;
   logic                                                   cmd_free;
@@ -387,7 +440,33 @@ module smo_jobq_gen
   assign issue = active_q && !stop_q && cur_valid_q && cfg_done && cmd_free && !direction_hold;
   assign issue_last = cur_left_q == SMO_PRB_W'(1);
   assign load_eoj   = active_q && (all_issued_q || stop_q) && !eoj_loaded_q && cfg_done && cmd_free &&
-      !direction_hold;
+      !direction_hold && (!phase2_job || tp_done_q);
+
+  // The offset of a TP UE holds its place {k2, k1} instead, and k grows by 12 a PRB.
+  // M1 is at least 9, so k1 + 12 wraps at most twice.
+  function automatic logic [JOBQ_OFFSET_W-1:0] tp_place_next(input logic [TP_PLACE_W-1:0] place,
+                                                             input logic [SMO_TP_FACTOR_W-1:0] m1);
+    logic [  SMO_TP_FACTOR_W:0] k1;
+    logic [SMO_TP_FACTOR_W-2:0] k2;
+    k1 = (SMO_TP_FACTOR_W + 1)'(place[SMO_TP_FACTOR_W-2:0]) + (SMO_TP_FACTOR_W + 1)'(SMO_RE_PER_PRB);
+    k2 = place[2*(SMO_TP_FACTOR_W-1)-1:SMO_TP_FACTOR_W-1];
+    if (k1 >= {m1, 1'b0}) begin
+      k1 = k1 - {m1, 1'b0};
+      k2 = k2 + (SMO_TP_FACTOR_W - 1)'(2);
+    end else if (k1 >= {1'b0, m1}) begin
+      k1 = k1 - {1'b0, m1};
+      k2 = k2 + 1'b1;
+    end
+    return JOBQ_OFFSET_W'({k2, k1[SMO_TP_FACTOR_W-2:0]});
+  endfunction
+
+  always_comb begin
+    for (int ue = 0; ue < SMO_GROUP_UES; ue++) begin
+      cur_offset_next[ue] = cur_q.tp[ue] ?
+          tp_place_next(cur_offset_q[ue][TP_PLACE_W-1:0], cur_q.m1[ue]) :
+          cur_offset_q[ue] + JOBQ_OFFSET_W'(cur_step_q[ue]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -415,9 +494,7 @@ module smo_jobq_gen
       cur_prb_q       <= cur_prb_q + 1'b1;
       cur_left_q      <= cur_left_q - 1'b1;
       cur_iq_offset_q <= cur_iq_offset_q + (prec_job ? LSYM_PRB_STEP : IQ_PRB_STEP);
-      for (int ue = 0; ue < SMO_GROUP_UES; ue++) begin
-        cur_offset_q[ue] <= cur_offset_q[ue] + JOBQ_OFFSET_W'(cur_step_q[ue]);
-      end
+      cur_offset_q    <= cur_offset_next;
       if (issue_last) begin
         cur_valid_q <= 1'b0;
       end
@@ -433,7 +510,7 @@ module smo_jobq_gen
     end else if (issue && issue_last) begin
       for (int ue = 0; ue < SMO_GROUP_UES; ue++) begin
         if (cur_q.ue_valid[ue]) begin
-          run_offset_q[cur_q.ue_index[ue]] <= cur_offset_q[ue] + JOBQ_OFFSET_W'(cur_step_q[ue]);
+          run_offset_q[cur_q.ue_index[ue]] <= cur_offset_next[ue];
         end
       end
     end
@@ -446,8 +523,9 @@ module smo_jobq_gen
   always_comb begin
     prb_cmd = '0;
     prb_cmd.slot = slot_q;
-    prb_cmd.ssor = val_job[slot_q].ssor && val_job[slot_q].job_type == SMO_JOB_DETECT;
+    prb_cmd.ssor = val_job[slot_q].ssor && val_job[slot_q].job_type != SMO_JOB_PRECODE;
     prb_cmd.precode = prec_job;
+    prb_cmd.phase2 = phase2_job;
     prb_cmd.eoj_status = SMO_ST_OK;
     prb_cmd.job_first = first_cmd_q;
     prb_cmd.job_last = issue_last && cur_q.last_group;
@@ -469,6 +547,14 @@ module smo_jobq_gen
         prb_cmd.ue[ue].run_addr = {cur_q.llr_base[ue], 6'd0} + SMO_AXI_ADDR_W'(cur_offset_q[ue]);
         prb_cmd.ue[ue].sym_stride = cur_q.sym_stride[ue];
         prb_cmd.ue[ue].bytes_per_re = cur_q.bytes_per_re[ue];
+        if (cur_q.tp[ue]) begin
+          prb_cmd.ue[ue].run_addr = {cur_q.llr_base[ue], 6'd0};
+          prb_cmd.ue[ue].tp.tp = 1'b1;
+          prb_cmd.ue[ue].tp.k1 = cur_offset_q[ue][SMO_TP_FACTOR_W-2:0];
+          prb_cmd.ue[ue].tp.k2 = cur_offset_q[ue][2*(SMO_TP_FACTOR_W-1)-1:SMO_TP_FACTOR_W-1];
+          prb_cmd.ue[ue].tp.m1 = cur_q.m1[ue];
+          prb_cmd.ue[ue].tp.m2 = cur_q.m2[ue];
+        end
       end
     end
     eoj_cmd = '0;
@@ -476,6 +562,7 @@ module smo_jobq_gen
     eoj_cmd.eoj_status = stop_status_q;
     eoj_cmd.slot = slot_q;
     eoj_cmd.precode = prec_job;
+    eoj_cmd.phase2 = phase2_job;
     eoj_cmd.port_mask = job_port_mask;
     eoj_cmd.symbol_mask = job_symbol_mask;
     eoj_cmd.iq_stride = job_iq_stride;
@@ -497,16 +584,93 @@ module smo_jobq_gen
   end
 
   assign jobq_rd_cmd_valid = cmd_valid_q;
-  assign jobq_rd_cmd       = cmd_q;
-  assign gen_eoj           = cmd_valid_q && jobq_rd_cmd_ready && cmd_q.eoj;
-  assign gen_eoj_slot      = cmd_q.slot;
-  assign gen_eoj_status    = cmd_q.eoj_status;
+  assign jobq_rd_cmd = cmd_q;
+  assign gen_eoj = cmd_valid_q && jobq_rd_cmd_ready && cmd_q.eoj;
+  assign gen_eoj_slot = cmd_q.slot;
+  assign gen_eoj_status = cmd_q.eoj_status;
+
+  // TP commands, one per TP UE in UE order once the last PRB command has been taken.
+  // A job that stops early sends them too, so smo_idft sees every TP UE of a job
+  // whose end-of-job command has phase2 set.
+
+  assign tp_go = active_q && phase2_job && (all_issued_q || stop_q) && !tp_done_q && tp_state_q == TP_IDLE &&
+      !cmd_valid_q && !load_active_q && cfg_done && !direction_hold;
+  assign tp_rd_en = tp_state_q == TP_SCAN && tp_left_q[tp_ue_q];
+  assign tp_last = (tp_left_q & ~(SMO_MAX_UES'(1) << tp_ue_q)) == '0;
+
+  always_comb begin
+    tp_next            = '0;
+    tp_next.slot       = slot_q;
+    tp_next.last       = tp_last;
+    tp_next.ue         = tp_ue_q;
+    tp_next.report_idx = gen_ue_rd_data.report_base;
+    tp_next.size       = gen_ue_rd_data.tp_size;
+    tp_next.n_symbols  = job_symbols;
+    tp_next.mod        = gen_ue_rd_data.mod[0];
+    tp_next.bpsk       = gen_ue_rd_data.bpsk;
+    tp_next.area       = {load_area, 6'd0};
+    tp_next.llr_base   = {gen_ue_rd_data.llr_base, 6'd0};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_state_q     <= TP_IDLE;
+      tp_done_q      <= 1'b0;
+      tp_left_q      <= '0;
+      tp_ue_q        <= '0;
+      tp_cmd_valid_q <= 1'b0;
+      tp_cmd_q       <= '0;
+    end else if (start) begin
+      tp_state_q <= TP_IDLE;
+      tp_done_q  <= 1'b0;
+      tp_left_q  <= val_job[start_slot].tp_mask;
+      tp_ue_q    <= '0;
+    end else begin
+      unique case (tp_state_q)
+        TP_IDLE: begin
+          if (tp_go) begin
+            tp_state_q <= TP_SCAN;
+          end
+        end
+        TP_SCAN: begin
+          if (tp_left_q[tp_ue_q]) begin
+            tp_state_q <= TP_READ;
+          end else begin
+            tp_ue_q <= tp_ue_q + 1'b1;
+          end
+        end
+        TP_READ: begin
+          tp_cmd_valid_q <= 1'b1;
+          tp_cmd_q       <= tp_next;
+          tp_state_q     <= TP_SEND;
+        end
+        TP_SEND: begin
+          if (idft_jobq_cmd_ready) begin
+            tp_cmd_valid_q     <= 1'b0;
+            tp_left_q[tp_ue_q] <= 1'b0;
+            tp_ue_q            <= tp_ue_q + 1'b1;
+            if (tp_cmd_q.last) begin
+              tp_done_q  <= 1'b1;
+              tp_state_q <= TP_IDLE;
+            end else begin
+              tp_state_q <= TP_SCAN;
+            end
+          end
+        end
+        default: tp_state_q <= TP_IDLE;
+      endcase
+    end
+  end
+
+  assign jobq_idft_cmd_valid = tp_cmd_valid_q;
+  assign jobq_idft_cmd       = tp_cmd_q;
 
   // Group positions come from the current-group counters, beat tags are known
   logic unused_gen;
 
   assign unused_gen = ^{gen_beat.slot, gen_beat.kind, gen_beat.last, load_group_q.first_prb, load_group_q.prb_count,
-                        cur_q.first_prb, cur_q.prb_count, cur_q.iq_offset, cur_q.lsym_offset};
+                        cur_q.first_prb, cur_q.prb_count, cur_q.iq_offset, cur_q.lsym_offset, load_size.prbs,
+                        load_size.m, load_size.groups, load_size.half_beats, load_size.angle_step};
 
   // Job control
   logic abort_hit;

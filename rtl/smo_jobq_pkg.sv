@@ -11,6 +11,10 @@ package smo_jobq_pkg;
   localparam int unsigned JOBQ_PTR_W = SMO_RING_LOG2_MAX + 1;
   localparam int unsigned JOBQ_UE_ADDR_W = $clog2(SMO_SLOTS * SMO_MAX_UES);
 
+  // Scratch areas of TP UEs in 128-byte units, at most 32 x 2 x 14 x 15,360 bytes
+  localparam int unsigned JOBQ_AREA_W = 17;
+  localparam int unsigned JOBQ_HALF_SUM_W = 13;
+
   // Release in BUILD
   localparam logic [7:0] JOBQ_RELEASE_MAJOR = 8'd1;
   localparam logic [7:0] JOBQ_RELEASE_MINOR = 8'd0;
@@ -18,12 +22,16 @@ package smo_jobq_pkg;
 
   // Per-UE context kept for the PRB command generator
   typedef struct packed {
-    logic [JOBQ_BASE_W-1:0]     llr_base;
-    logic [JOBQ_STRIDE_W-1:0]   sym_stride;
-    logic [JOBQ_BPR_W-1:0]      bytes_per_re;
-    logic [SMO_REPORT_W-1:0]    report_base;
-    logic [SMO_LAYER_CNT_W-1:0] n_layers;
-    smo_mod_e [SMO_LAYERS-1:0]  mod;
+    logic                         tp;
+    logic                         bpsk;
+    logic [SMO_TP_SIZE_IDX_W-1:0] tp_size;
+    logic [JOBQ_AREA_W-1:0]       area;
+    logic [JOBQ_BASE_W-1:0]       llr_base;
+    logic [JOBQ_STRIDE_W-1:0]     sym_stride;
+    logic [JOBQ_BPR_W-1:0]        bytes_per_re;
+    logic [SMO_REPORT_W-1:0]      report_base;
+    logic [SMO_LAYER_CNT_W-1:0]   n_layers;
+    smo_mod_e [SMO_LAYERS-1:0]    mod;
   } smo_jobq_ue_rec_t;
 
   // Descriptor fields a job slot keeps after validation
@@ -44,6 +52,8 @@ package smo_jobq_pkg;
     smo_fp32_t                  alpha;
     logic [SMO_OUT_SHIFT_W-1:0] out_shift;
     logic [SMO_REPORT_W:0]      report_count;
+    logic [JOBQ_BASE_W-1:0]     scratch_base;
+    logic [SMO_MAX_UES-1:0]     tp_mask;
   } smo_jobq_job_t;
 
   // Group entry as the generator keeps it

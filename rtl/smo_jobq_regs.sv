@@ -7,7 +7,9 @@ module smo_jobq_regs
   import smo_pkg::*;
   import smo_jobq_pkg::*;
 #(
-    parameter bit PRECODER = 1'b0
+    parameter bit PRECODER = 1'b0,
+    parameter logic [7:0] RELEASE_MINOR = JOBQ_RELEASE_MINOR,
+    parameter logic [7:0] RELEASE_PATCH = JOBQ_RELEASE_PATCH
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
@@ -499,7 +501,7 @@ module smo_jobq_regs
   logic [SMO_AXIL_DATA_W-1:0] build_value;
 
   assign rd_word = s_axil_araddr[SMO_AXIL_ADDR_W-1:2];
-  assign build_value = {JOBQ_RELEASE_PATCH, JOBQ_RELEASE_MAJOR, JOBQ_RELEASE_MINOR, 7'd0, PRECODER};
+  assign build_value = {RELEASE_PATCH, JOBQ_RELEASE_MAJOR, RELEASE_MINOR, 7'd0, PRECODER};
 
   always_comb begin
     rd_value  = '0;

@@ -9,8 +9,10 @@
 module smo_jobq_val
   import smo_pkg::*;
   import smo_jobq_pkg::*;
+  import smo_tp_sizes_pkg::*;
 #(
-    parameter bit PRECODER = 1'b0
+    parameter bit PRECODER = 1'b0,
+    parameter logic [7:0] RELEASE_MINOR = JOBQ_RELEASE_MINOR
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,12 +46,14 @@ module smo_jobq_val
 
   localparam int unsigned LANES = SMO_BEAT_BYTES / SMO_UE_BYTES;
   localparam int unsigned TOTAL_W = 14;
+  localparam bit TP = RELEASE_MINOR != 8'd0;
 
   typedef enum logic [3:0] {
     VAL_IDLE,
     VAL_DESC,
     VAL_UE_REQ,
     VAL_UE,
+    VAL_SCRATCH,
     VAL_GROUP_REQ,
     VAL_GROUP,
     VAL_TOTALS,
@@ -59,29 +63,33 @@ module smo_jobq_val
     VAL_FINISH
   } val_state_e;
 
-  val_state_e                         state_q;
-  smo_slot_t                          next_slot_q;
-  smo_slot_t                          slot_q;
-  logic             [JOBQ_BASE_W-1:0] ue_base_q;
-  logic             [JOBQ_BASE_W-1:0] noise_base_q;
-  logic             [            7:0] n_ues_q;
-  logic             [            7:0] n_groups_q;
-  logic                               job_fail;
-  smo_status_e                        fail_status;
-  logic             [            7:0] fail_detail_q;
-  logic                               datapath_q;
-  logic                               noise_read_q;
-  logic                               precode_q;
-  logic                               multi_symbol_q;
-  logic             [            4:0] beat_count_q;
-  logic             [            4:0] beats_m1_q;
+  val_state_e                                          state_q;
+  smo_slot_t                                           next_slot_q;
+  smo_slot_t                                           slot_q;
+  logic             [JOBQ_BASE_W-1:0]                  ue_base_q;
+  logic             [JOBQ_BASE_W-1:0]                  noise_base_q;
+  logic             [            7:0]                  n_ues_q;
+  logic             [            7:0]                  n_groups_q;
+  logic                                                job_fail;
+  smo_status_e                                         fail_status;
+  logic             [            7:0]                  fail_detail_q;
+  logic                                                datapath_q;
+  logic                                                noise_read_q;
+  logic                                                precode_q;
+  logic                                                tp_q;
+  logic             [  SMO_SYM_W-1:0]                  tp_symbols_q;
+  logic                                                multi_symbol_q;
+  logic             [            4:0]                  beat_count_q;
+  logic             [            4:0]                  beats_m1_q;
 
   // Input beat register
-  logic                               beat_valid_q;
-  smo_rd_ctl_beat_t                   beat_q;
-  logic             [            4:0] beat_index_q;
-  logic                               beat_last_q;
-  logic             [      LANES-1:0] beat_ue_present_q;
+  logic                                                beat_valid_q;
+  smo_rd_ctl_beat_t                                    beat_q;
+  logic             [            4:0]                  beat_index_q;
+  logic                                                beat_last_q;
+  logic             [      LANES-1:0]                  beat_ue_present_q;
+  logic             [      LANES-1:0]                  beat_scratch_q;
+  logic             [      LANES-1:0][SMO_TP_SIZE_W:0] beat_size_q;
 
   // The UE lanes in use are found here, a cycle ahead, to keep the compare off the
   // path through the layer sums of the UE checks
@@ -92,6 +100,8 @@ module smo_jobq_val
       beat_index_q      <= '0;
       beat_last_q       <= 1'b0;
       beat_ue_present_q <= '0;
+      beat_scratch_q    <= '0;
+      beat_size_q       <= '0;
       beat_count_q      <= '0;
     end else begin
       beat_valid_q <= val_beat_valid;
@@ -101,6 +111,8 @@ module smo_jobq_val
         beat_last_q  <= beat_count_q == beats_m1_q;
         for (int lane = 0; lane < LANES; lane++) begin
           beat_ue_present_q[lane] <= {beat_count_q, 2'(lane)} < 7'(n_ues_q);
+          beat_scratch_q[lane] <= tp_q && {beat_count_q, 2'(lane)} == 7'(n_ues_q);
+          beat_size_q[lane] <= TP ? smo_tp_size_find(val_beat.data[lane*128+64+:16]) : '0;
         end
         beat_count_q <= (beat_count_q == beats_m1_q) ? '0 : beat_count_q + 1'b1;
       end
@@ -113,62 +125,96 @@ module smo_jobq_val
   logic      [7:0] desc_rule;
   logic            desc_unsupported;
   logic            desc_precode;
+  logic            desc_tp;
   logic            desc_multi_symbol;
 
   assign desc = smo_desc_t'(beat_q.data);
 
+  // Data symbols of the job
+  logic [SMO_SYM_W-1:0] desc_symbols;
+
+  always_comb begin
+    desc_symbols = '0;
+    for (int symbol = 0; symbol < SMO_SYMBOLS; symbol++) begin
+      desc_symbols = desc_symbols + SMO_SYM_W'(desc.symbol_mask[symbol]);
+    end
+  end
+
   smo_jobq_val_desc #(
-      .PRECODER(PRECODER)
+      .PRECODER(PRECODER),
+      .TP(TP)
   ) u_desc (
       .desc_val_desc(desc),
       .desc_val_rule_fail(desc_rule_fail),
       .desc_val_rule(desc_rule),
       .desc_val_unsupported(desc_unsupported),
       .desc_val_precode(desc_precode),
+      .desc_val_tp(desc_tp),
       .desc_val_multi_symbol(desc_multi_symbol)
   );
 
   // UE table checks, four UEs a beat
-  logic     [SMO_MAX_UES-1:0][SMO_LAYER_CNT_W-1:0] ue_layers_q;
-  logic     [SMO_MAX_UES-1:0][        SMO_PRB_W:0] ue_prb_total_q;
-  logic     [SMO_MAX_UES-1:0][     JOBQ_BPR_W-1:0] ue_bpr_q;
-  logic     [SMO_MAX_UES-1:0][   SMO_REPORT_W-1:0] ue_report_base_q;
-  logic     [SMO_MAX_UES-1:0][    JOBQ_BASE_W-1:0] ue_llr_base_q;
-  smo_mod_e [SMO_MAX_UES-1:0][     SMO_LAYERS-1:0] ue_mod_q;
-  logic     [    TOTAL_W-1:0]                      ue_total_q;
+  logic     [    SMO_MAX_UES-1:0][SMO_LAYER_CNT_W-1:0] ue_layers_q;
+  logic     [    SMO_MAX_UES-1:0][        SMO_PRB_W:0] ue_prb_total_q;
+  logic     [    SMO_MAX_UES-1:0][     JOBQ_BPR_W-1:0] ue_bpr_q;
+  logic     [    SMO_MAX_UES-1:0][   SMO_REPORT_W-1:0] ue_report_base_q;
+  logic     [    SMO_MAX_UES-1:0][    JOBQ_BASE_W-1:0] ue_llr_base_q;
+  smo_mod_e [    SMO_MAX_UES-1:0][     SMO_LAYERS-1:0] ue_mod_q;
+  logic     [        TOTAL_W-1:0]                      ue_total_q;
 
-  smo_ue_t  [      LANES-1:0]                      ue_lane;
-  logic     [      LANES-1:0]                      ue_present;
-  logic     [      LANES-1:0]                      ue_bad_layers;
-  logic     [      LANES-1:0]                      ue_bad_mod;
-  logic     [      LANES-1:0][     JOBQ_BPR_W-1:0] ue_bpr;
-  logic     [      LANES-1:0][        TOTAL_W-1:0] ue_base;
-  smo_mod_e [      LANES-1:0][     SMO_LAYERS-1:0] ue_mod;
-  logic     [    TOTAL_W-1:0]                      ue_total_next;
-  logic                                            ue_bad_total;
+  smo_ue_t  [          LANES-1:0]                      ue_lane;
+  logic     [          LANES-1:0]                      ue_present;
+  logic     [          LANES-1:0]                      ue_bad_layers;
+  logic     [          LANES-1:0]                      ue_bad_mod;
+  logic     [          LANES-1:0]                      ue_tp;
+  logic     [          LANES-1:0]                      ue_bpsk;
+  logic     [          LANES-1:0]                      ue_bpsk_not_tp;
+  logic     [          LANES-1:0]                      ue_bad_tp_layers;
+  logic     [          LANES-1:0]                      ue_bad_tp_size;
+  logic     [          LANES-1:0][                8:0] ue_half_beats;
+  logic     [JOBQ_HALF_SUM_W-1:0]                      half_sum_q;
+  logic     [JOBQ_HALF_SUM_W-1:0]                      half_sum_next;
+  logic     [          LANES-1:0][     JOBQ_BPR_W-1:0] ue_bpr;
+  logic     [          LANES-1:0][        TOTAL_W-1:0] ue_base;
+  smo_mod_e [          LANES-1:0][     SMO_LAYERS-1:0] ue_mod;
+  logic     [        TOTAL_W-1:0]                      ue_total_next;
+  logic                                                ue_bad_total;
 
   always_comb begin
     ue_total_next = ue_total_q;
+    half_sum_next = half_sum_q;
     for (int lane = 0; lane < LANES; lane++) begin
       ue_lane[lane] = smo_ue_t'(beat_q.data[lane*128+:128]);
       ue_present[lane] = beat_ue_present_q[lane];
       ue_bad_layers[lane] = ue_lane[lane].n_layers == 8'd0 || ue_lane[lane].n_layers > 8'(SMO_LAYERS);
+      ue_tp[lane] = tp_q && ue_lane[lane].tp[0];
+      ue_bpsk[lane] = ue_tp[lane] && ue_lane[lane].qm[0] == 4'd1;
       ue_bad_mod[lane] = 1'b0;
+      ue_bpsk_not_tp[lane] = 1'b0;
       ue_bpr[lane] = '0;
       for (int layer = 0; layer < SMO_LAYERS; layer++) begin
         logic [3:0] qm;
         qm = ue_lane[lane].qm[layer];
-        ue_mod[lane][layer] = smo_mod_e'(qm[2:1] - 2'd1);
+        // pi/2-BPSK takes the QPSK constants downstream
+        ue_mod[lane][layer] = (tp_q && qm == 4'd1) ? SMO_MOD_QPSK : smo_mod_e'(qm[2:1] - 2'd1);
         if (8'(layer) < ue_lane[lane].n_layers) begin
-          if (qm != 4'd2 && qm != 4'd4 && qm != 4'd6 && qm != 4'd8) begin
+          if (tp_q && qm == 4'd1 && !ue_tp[lane]) begin
+            ue_bpsk_not_tp[lane] = 1'b1;
+          end else if (!(layer == 0 && ue_bpsk[lane]) && qm != 4'd2 && qm != 4'd4 && qm != 4'd6 &&
+                       qm != 4'd8) begin
             ue_bad_mod[lane] = 1'b1;
           end
           ue_bpr[lane] = ue_bpr[lane] + JOBQ_BPR_W'(qm);
         end
       end
+      ue_bad_tp_layers[lane] = ue_tp[lane] && ue_lane[lane].n_layers != 8'd1;
+      ue_bad_tp_size[lane] = ue_tp[lane] && !beat_size_q[lane][SMO_TP_SIZE_W];
+      ue_half_beats[lane] = (ue_tp[lane] && beat_size_q[lane][SMO_TP_SIZE_W]) ?
+          smo_tp_size_at(beat_size_q[lane][SMO_TP_SIZE_W-1:0]).half_beats : '0;
       ue_base[lane] = ue_total_next;
       if (ue_present[lane]) begin
         ue_total_next = ue_total_next + TOTAL_W'(ue_lane[lane].n_layers);
+        half_sum_next = half_sum_next + JOBQ_HALF_SUM_W'(ue_half_beats[lane]);
       end
     end
     ue_bad_total = ue_total_next > TOTAL_W'(SMO_MAX_UE_LAYERS);
@@ -187,6 +233,12 @@ module smo_jobq_val
       ue_lane_rule = SMO_RULE_UE_LAYERS;
     end else if (!precode_q && |(ue_present & ue_bad_mod)) begin
       ue_lane_rule = SMO_RULE_MODULATION;
+    end else if (|(ue_present & ue_bpsk_not_tp)) begin
+      ue_lane_rule = SMO_RULE_BPSK_NOT_TP;
+    end else if (|(ue_present & ue_bad_tp_layers)) begin
+      ue_lane_rule = SMO_RULE_TP_LAYERS;
+    end else if (|(ue_present & ue_bad_tp_size)) begin
+      ue_lane_rule = SMO_RULE_TP_SIZE;
     end else if (ue_bad_total) begin
       ue_lane_rule = SMO_RULE_TOTAL_LAYERS;
     end else begin
@@ -220,6 +272,78 @@ module smo_jobq_val
     end
   end
 
+  // TP fields of each UE and the job's scratch entry
+  logic         [SMO_MAX_UES-1:0]                        ue_tp_q;
+  logic         [SMO_MAX_UES-1:0]                        ue_bpsk_q;
+  logic         [SMO_MAX_UES-1:0][SMO_TP_SIZE_IDX_W-1:0] ue_size_q;
+  logic         [           31:0]                        scratch_size_q;
+  logic         [JOBQ_BASE_W-1:0]                        scratch_base_q;
+
+  smo_scratch_t [      LANES-1:0]                        scratch_lane;
+
+  assign scratch_lane = beat_q.data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ue_tp_q        <= '0;
+      ue_bpsk_q      <= '0;
+      ue_size_q      <= '0;
+      scratch_size_q <= '0;
+      scratch_base_q <= '0;
+    end else if (state_q == VAL_DESC) begin
+      ue_tp_q <= '0;
+    end else if (ue_beat && !beat_q.err) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [SMO_UE_W-1:0] ue;
+        ue = {beat_index_q[2:0], 2'(lane)};
+        if (ue_present[lane]) begin
+          ue_tp_q[ue]   <= ue_tp[lane];
+          ue_bpsk_q[ue] <= ue_bpsk[lane];
+          ue_size_q[ue] <= beat_size_q[lane][SMO_TP_SIZE_W-1:0];
+        end
+        if (beat_scratch_q[lane]) begin
+          scratch_size_q <= scratch_lane[lane].size;
+          scratch_base_q <= scratch_lane[lane].base[SMO_AXI_ADDR_W-1:6];
+        end
+      end
+    end
+  end
+
+  // Rule 24: the areas end at 128 * L * (sum of half_beats), formed one bit of L a step
+  logic [            2:0] scratch_step_q;
+  logic [JOBQ_AREA_W-1:0] scratch_acc_q;
+  logic [JOBQ_AREA_W-1:0] scratch_addend_q;
+  logic [  SMO_SYM_W-1:0] scratch_mult_q;
+  logic                   scratch_check;
+  logic                   scratch_fail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scratch_step_q   <= '0;
+      scratch_acc_q    <= '0;
+      scratch_addend_q <= '0;
+      scratch_mult_q   <= '0;
+    end else if (state_q != VAL_SCRATCH) begin
+      scratch_step_q <= '0;
+    end else begin
+      scratch_step_q <= scratch_step_q + 1'b1;
+      if (scratch_step_q == '0) begin
+        scratch_acc_q    <= '0;
+        scratch_addend_q <= JOBQ_AREA_W'(half_sum_q);
+        scratch_mult_q   <= tp_symbols_q;
+      end else begin
+        if (scratch_mult_q[0]) begin
+          scratch_acc_q <= scratch_acc_q + scratch_addend_q;
+        end
+        scratch_addend_q <= scratch_addend_q << 1;
+        scratch_mult_q   <= scratch_mult_q >> 1;
+      end
+    end
+  end
+
+  assign scratch_check = state_q == VAL_SCRATCH && scratch_step_q == 3'(SMO_SYM_W + 1);
+  assign scratch_fail  = {8'd0, scratch_acc_q, 7'd0} > scratch_size_q;
+
   // Group table checks
   logic        g1_valid_q;
   logic        g1_last_q;
@@ -243,6 +367,7 @@ module smo_jobq_val
       .val_group_n_groups(n_groups_q[6:0]),
       .val_group_n_ues(n_ues_q),
       .val_group_ue_layers(ue_layers_q),
+      .val_group_ue_tp(ue_tp_q),
       .val_group_ue_prb_total(ue_prb_total_q),
       .group_val_valid(g1_valid_q),
       .group_val_last(g1_last_q),
@@ -270,6 +395,10 @@ module smo_jobq_val
       .val_walk_layers(ue_layers_q),
       .val_walk_report_base(ue_report_base_q),
       .val_walk_llr_base(ue_llr_base_q),
+      .val_walk_tp(ue_tp_q),
+      .val_walk_bpsk(ue_bpsk_q),
+      .val_walk_size(ue_size_q),
+      .val_walk_symbols(tp_symbols_q),
       .walk_val_active(walk_active_q),
       .walk_val_report_mod(report_mod_q),
       .walk_ue_wr_en(val_ue_wr_en),
@@ -321,6 +450,8 @@ module smo_jobq_val
     end else if (state_q == VAL_TOTALS) begin
       // A precoding job writes no report records
       job_q[slot_q].report_count <= precode_q ? '0 : ue_total_q[SMO_REPORT_W:0];
+      job_q[slot_q].tp_mask <= ue_tp_q;
+      job_q[slot_q].scratch_base <= scratch_base_q;
     end
   end
 
@@ -345,16 +476,25 @@ module smo_jobq_val
       read_error_q  <= 1'b0;
       fail_detail_q <= '0;
       ue_total_q    <= '0;
+      half_sum_q    <= '0;
     end else if (state_q == VAL_DESC) begin
       rule_fail_q   <= 1'b0;
       read_error_q  <= 1'b0;
       fail_detail_q <= '0;
       ue_total_q    <= '0;
+      half_sum_q    <= '0;
+    end else if (scratch_check) begin
+      // A beat lost to a read error leaves the sum short, so the rule is left to the clean table
+      if (!job_fail && scratch_fail) begin
+        rule_fail_q   <= 1'b1;
+        fail_detail_q <= SMO_RULE_TP_SCRATCH;
+      end
     end else if (ue_beat) begin
       if (beat_q.err) begin
         read_error_q <= 1'b1;
       end else begin
         ue_total_q <= ue_total_next;
+        half_sum_q <= half_sum_next;
         if (ue_lane_fail && !rule_fail_q) begin
           rule_fail_q   <= 1'b1;
           fail_detail_q <= ue_lane_rule;
@@ -428,7 +568,8 @@ module smo_jobq_val
         val_req_valid = 1'b1;
         val_req.kind  = SMO_RD_UE;
         val_req.addr  = {ue_base_q, 6'd0};
-        req_beats_m1  = 5'((n_ues_q - 8'd1) >> 2);
+        // A TP job's scratch entry follows the last UE entry
+        req_beats_m1  = tp_q ? 5'(n_ues_q >> 2) : 5'((n_ues_q - 8'd1) >> 2);
       end
       VAL_GROUP_REQ: begin
         val_req_valid = !job_fail;
@@ -464,6 +605,8 @@ module smo_jobq_val
       datapath_q     <= 1'b0;
       noise_read_q   <= 1'b0;
       precode_q      <= 1'b0;
+      tp_q           <= 1'b0;
+      tp_symbols_q   <= '0;
       multi_symbol_q <= 1'b0;
     end else begin
       if (val_req_valid && val_req_grant) begin
@@ -486,6 +629,8 @@ module smo_jobq_val
             datapath_q     <= 1'b0;
             noise_read_q   <= 1'b0;
             precode_q      <= desc_precode;
+            tp_q           <= desc_tp;
+            tp_symbols_q   <= desc_symbols;
             multi_symbol_q <= desc_multi_symbol;
             if (beat_q.err || desc_rule_fail || desc_unsupported) begin
               state_q <= VAL_FINISH;
@@ -501,6 +646,11 @@ module smo_jobq_val
         end
         VAL_UE: begin
           if (pass_end) begin
+            state_q <= tp_q ? VAL_SCRATCH : VAL_GROUP_REQ;
+          end
+        end
+        VAL_SCRATCH: begin
+          if (scratch_check) begin
             state_q <= VAL_GROUP_REQ;
           end
         end
@@ -612,6 +762,11 @@ module smo_jobq_val
   // Beats are counted here, and the slot of a beat is always the job's own
   logic unused_val;
 
-  assign unused_val = ^{regs_desc_head[JOBQ_RING_W], beat_q.slot, beat_q.last};
+  assign unused_val = ^{regs_desc_head[JOBQ_RING_W], beat_q.slot, beat_q.last, scratch_lane[0].reserved,
+                        scratch_lane[1].reserved, scratch_lane[2].reserved, scratch_lane[3].reserved,
+                        scratch_lane[0].base[63:SMO_AXI_ADDR_W], scratch_lane[1].base[63:SMO_AXI_ADDR_W],
+                        scratch_lane[2].base[63:SMO_AXI_ADDR_W], scratch_lane[3].base[63:SMO_AXI_ADDR_W],
+                        scratch_lane[0].base[5:0], scratch_lane[1].base[5:0], scratch_lane[2].base[5:0],
+                        scratch_lane[3].base[5:0]};
 
 endmodule

@@ -2,13 +2,15 @@
 module smo_jobq_val_desc
   import smo_pkg::*;
 #(
-    parameter bit PRECODER = 1'b0
+    parameter bit PRECODER = 1'b0,
+    parameter bit TP = 1'b0
 ) (
     input smo_desc_t desc_val_desc,
     output logic desc_val_rule_fail,
     output logic [7:0] desc_val_rule,
     output logic desc_val_unsupported,
     output logic desc_val_precode,
+    output logic desc_val_tp,
     output logic desc_val_multi_symbol
 );
 
@@ -17,12 +19,14 @@ module smo_jobq_val_desc
   localparam logic [7:0] ALPHA_EXP_MAX = 8'd190;
 
   logic                   precode;
+  logic                   tp_job;
   logic                   alpha_bad;
   logic [SMO_SYMBOLS-1:0] symbols;
 
   // Alpha must lie in [1, 2^64): sign clear, exponent field 127 to 190. The range
   // also keeps out zero, subnormals, infinities and NaNs.
   assign precode = desc_val_desc.mode.job_type == SMO_JOB_PRECODE;
+  assign tp_job = desc_val_desc.mode.job_type == SMO_JOB_TP;
   assign alpha_bad = desc_val_desc.noise_base[31] || desc_val_desc.noise_base[30:23] < ALPHA_EXP_MIN ||
       desc_val_desc.noise_base[30:23] > ALPHA_EXP_MAX;
   assign symbols = desc_val_desc.symbol_mask[SMO_SYMBOLS-1:0];
@@ -42,7 +46,7 @@ module smo_jobq_val_desc
       desc_val_rule = SMO_RULE_SWEEPS;
     end else if (symbols == '0) begin
       desc_val_rule = SMO_RULE_NO_SYMBOL;
-    end else if (desc_val_desc.mode.job_type[1]) begin
+    end else if (desc_val_desc.mode.job_type == 2'd3 || (tp_job && !TP)) begin
       desc_val_rule = SMO_RULE_JOB_TYPE;
     end else if (PREC && precode && alpha_bad) begin
       desc_val_rule = SMO_RULE_ALPHA;
@@ -56,6 +60,7 @@ module smo_jobq_val_desc
   // Without the precoder a precoding job stops after the descriptor rules
   assign desc_val_unsupported = !PREC && precode;
   assign desc_val_precode = PREC && precode;
+  assign desc_val_tp = TP && tp_job;
   assign desc_val_multi_symbol = PREC && (symbols & (symbols - 1'b1)) != '0;
 
   // Addresses and the fields of later steps are not checked here

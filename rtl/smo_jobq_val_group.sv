@@ -1,8 +1,8 @@
 // Group table checks of the validation pass.
 // Stage 1 checks the four entries of a beat against the per-group rules and
 // looks up the layer counts of their UEs, stage 2 adds up the layers of each
-// group and the PRBs of each UE. Rule 12 compares those PRB sums with the UE
-// table once the pass is over.
+// group and the PRBs of each UE and follows the PRB run of each TP UE. Rule 12
+// compares those PRB sums with the UE table once the pass is over.
 module smo_jobq_val_group
   import smo_pkg::*;
 (
@@ -16,6 +16,7 @@ module smo_jobq_val_group
     input logic [6:0] val_group_n_groups,
     input logic [7:0] val_group_n_ues,
     input logic [SMO_MAX_UES-1:0][SMO_LAYER_CNT_W-1:0] val_group_ue_layers,
+    input logic [SMO_MAX_UES-1:0] val_group_ue_tp,
     input logic [SMO_MAX_UES-1:0][SMO_PRB_W:0] val_group_ue_prb_total,
     output logic group_val_valid,
     output logic group_val_last,
@@ -107,6 +108,8 @@ module smo_jobq_val_group
   logic [LANES-1:0][  SMO_MAX_UES-1:0]                      g1_listed_q;
   logic [LANES-1:0][SMO_GROUP_UES-1:0][SMO_LAYER_CNT_W-1:0] g1_layers_q;
   logic [LANES-1:0][    SMO_PRB_W-1:0]                      g1_count_q;
+  logic [LANES-1:0][      SMO_PRB_W:0]                      g1_first_q;
+  logic [LANES-1:0][      SMO_PRB_W:0]                      g1_end_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,6 +122,8 @@ module smo_jobq_val_group
       g1_listed_q  <= '0;
       g1_layers_q  <= '0;
       g1_count_q   <= '0;
+      g1_first_q   <= '0;
+      g1_end_q     <= '0;
     end else begin
       g1_valid_q <= val_group_beat;
       if (val_group_beat) begin
@@ -131,6 +136,9 @@ module smo_jobq_val_group
         g1_layers_q  <= grp_layers;
         for (int lane = 0; lane < LANES; lane++) begin
           g1_count_q[lane] <= grp_lane[lane].prb_count[SMO_PRB_W-1:0];
+          // Any PRB past 1023 breaks rule 6 as well, so the low bits are enough for rule 25
+          g1_first_q[lane] <= grp_lane[lane].first_prb[SMO_PRB_W:0];
+          g1_end_q[lane]   <= grp_end[lane][SMO_PRB_W:0];
         end
       end
     end
@@ -152,6 +160,11 @@ module smo_jobq_val_group
   logic [            7:0]              g2_rule;
   logic [SMO_MAX_UES-1:0][SMO_PRB_W:0] prb_sum_q;
   logic [SMO_MAX_UES-1:0][SMO_PRB_W:0] prb_sum_next;
+  logic [SMO_MAX_UES-1:0][SMO_PRB_W:0] run_end_q;
+  logic [SMO_MAX_UES-1:0][SMO_PRB_W:0] run_end_next;
+  logic [SMO_MAX_UES-1:0]              run_open_q;
+  logic [SMO_MAX_UES-1:0]              run_open_next;
+  logic                                run_fail;
 
   always_comb begin
     g2_fail = 1'b0;
@@ -181,15 +194,41 @@ module smo_jobq_val_group
         end
       end
     end
+
+    // Rule 25: a TP UE's next group starts where its last one ended
+    run_fail = 1'b0;
+    for (int ue = 0; ue < SMO_MAX_UES; ue++) begin
+      run_end_next[ue]  = run_end_q[ue];
+      run_open_next[ue] = run_open_q[ue];
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (val_group_ue_tp[ue] && g1_present_q[lane] && g1_listed_q[lane][ue]) begin
+          if (run_open_next[ue] && g1_first_q[lane] != run_end_next[ue]) begin
+            run_fail = 1'b1;
+          end
+          run_end_next[ue]  = g1_end_q[lane];
+          run_open_next[ue] = 1'b1;
+        end
+      end
+    end
+    if (run_fail && !g2_fail) begin
+      g2_fail = 1'b1;
+      g2_rule = SMO_RULE_TP_RUN;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prb_sum_q <= '0;
+      prb_sum_q  <= '0;
+      run_end_q  <= '0;
+      run_open_q <= '0;
     end else if (val_group_clear) begin
-      prb_sum_q <= '0;
+      prb_sum_q  <= '0;
+      run_end_q  <= '0;
+      run_open_q <= '0;
     end else if (g1_valid_q && !g1_err_q) begin
-      prb_sum_q <= prb_sum_next;
+      prb_sum_q  <= prb_sum_next;
+      run_end_q  <= run_end_next;
+      run_open_q <= run_open_next;
     end
   end
 

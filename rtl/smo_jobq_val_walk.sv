@@ -2,10 +2,13 @@
 // Once the UE table has passed, we visit the UEs in order, nine cycles each.
 // Eight steps form prb_total * bytes_per_re / 2 one multiplier bit a step and
 // the report modulation of each layer, and the ninth writes the UE record that
-// the PRB command generator reads.
+// the PRB command generator reads. For a TP UE the same steps form the size of
+// its scratch area, L * half_beats in 128-byte units, and the areas are laid
+// out one after the other in UE order.
 module smo_jobq_val_walk
   import smo_pkg::*;
   import smo_jobq_pkg::*;
+  import smo_tp_sizes_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -18,6 +21,10 @@ module smo_jobq_val_walk
     input logic [SMO_MAX_UES-1:0][SMO_LAYER_CNT_W-1:0] val_walk_layers,
     input logic [SMO_MAX_UES-1:0][SMO_REPORT_W-1:0] val_walk_report_base,
     input logic [SMO_MAX_UES-1:0][JOBQ_BASE_W-1:0] val_walk_llr_base,
+    input logic [SMO_MAX_UES-1:0] val_walk_tp,
+    input logic [SMO_MAX_UES-1:0] val_walk_bpsk,
+    input logic [SMO_MAX_UES-1:0][SMO_TP_SIZE_IDX_W-1:0] val_walk_size,
+    input logic [SMO_SYM_W-1:0] val_walk_symbols,
     output logic walk_val_active,
     output smo_mod_e [SMO_SLOTS-1:0][SMO_MAX_UE_LAYERS-1:0] walk_val_report_mod,
     output logic walk_ue_wr_en,
@@ -27,26 +34,33 @@ module smo_jobq_val_walk
 
   // The next UE's fields are loaded on the last step of the one before, so the
   // 32-way selection stays off the adder path.
-  logic                           walk_active_q;
-  logic     [       SMO_UE_W-1:0] walk_ue_q;
-  logic     [                3:0] walk_step_q;
-  logic     [  JOBQ_STRIDE_W-1:0] walk_acc_q;
-  logic     [  JOBQ_STRIDE_W-1:0] walk_addend_q;
-  logic     [                5:0] walk_multiplier_q;
-  logic     [     JOBQ_BPR_W-1:0] walk_bpr_q;
-  smo_mod_e [     SMO_LAYERS-1:0] walk_mod_q;
-  logic     [SMO_LAYER_CNT_W-1:0] walk_layers_q;
-  logic     [   SMO_REPORT_W-1:0] walk_report_base_q;
-  logic     [    JOBQ_BASE_W-1:0] walk_llr_base_q;
-  logic                           walk_last_ue;
-  logic                           walk_load;
-  logic     [       SMO_UE_W-1:0] walk_load_ue;
-  logic     [                2:0] walk_layer;
+  logic                             walk_active_q;
+  logic     [         SMO_UE_W-1:0] walk_ue_q;
+  logic     [                  3:0] walk_step_q;
+  logic     [    JOBQ_STRIDE_W-1:0] walk_acc_q;
+  logic     [    JOBQ_STRIDE_W-1:0] walk_addend_q;
+  logic     [                  5:0] walk_multiplier_q;
+  logic     [       JOBQ_BPR_W-1:0] walk_bpr_q;
+  smo_mod_e [       SMO_LAYERS-1:0] walk_mod_q;
+  logic     [  SMO_LAYER_CNT_W-1:0] walk_layers_q;
+  logic     [     SMO_REPORT_W-1:0] walk_report_base_q;
+  logic     [      JOBQ_BASE_W-1:0] walk_llr_base_q;
+  logic                             walk_tp_q;
+  logic                             walk_bpsk_q;
+  logic     [SMO_TP_SIZE_IDX_W-1:0] walk_size_q;
+  logic     [                  8:0] walk_half_beats_q;
+  logic     [      JOBQ_AREA_W-1:0] walk_area_q;
+  logic     [                  8:0] load_half_beats;
+  logic                             walk_last_ue;
+  logic                             walk_load;
+  logic     [         SMO_UE_W-1:0] walk_load_ue;
+  logic     [                  2:0] walk_layer;
 
   assign walk_layer   = walk_step_q[2:0];
   assign walk_last_ue = 8'(walk_ue_q) == val_walk_n_ues - 8'd1;
   assign walk_load    = val_walk_start || (walk_active_q && walk_step_q == 4'd8);
   assign walk_load_ue = val_walk_start ? '0 : walk_ue_q + 1'b1;
+  assign load_half_beats = smo_tp_size_at(val_walk_size[walk_load_ue]).half_beats;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,9 +71,22 @@ module smo_jobq_val_walk
       walk_layers_q      <= '0;
       walk_report_base_q <= '0;
       walk_llr_base_q    <= '0;
+      walk_tp_q          <= 1'b0;
+      walk_bpsk_q        <= 1'b0;
+      walk_size_q        <= '0;
+      walk_half_beats_q  <= '0;
     end else if (walk_load) begin
-      walk_addend_q      <= JOBQ_STRIDE_W'(val_walk_prb_total[walk_load_ue][SMO_PRB_W-1:0]);
-      walk_multiplier_q  <= val_walk_bpr[walk_load_ue][JOBQ_BPR_W-1:1];
+      if (val_walk_tp[walk_load_ue]) begin
+        walk_addend_q     <= JOBQ_STRIDE_W'(load_half_beats);
+        walk_multiplier_q <= 6'(val_walk_symbols);
+      end else begin
+        walk_addend_q     <= JOBQ_STRIDE_W'(val_walk_prb_total[walk_load_ue][SMO_PRB_W-1:0]);
+        walk_multiplier_q <= val_walk_bpr[walk_load_ue][JOBQ_BPR_W-1:1];
+      end
+      walk_tp_q          <= val_walk_tp[walk_load_ue];
+      walk_bpsk_q        <= val_walk_bpsk[walk_load_ue];
+      walk_size_q        <= val_walk_size[walk_load_ue];
+      walk_half_beats_q  <= load_half_beats;
       walk_bpr_q         <= val_walk_bpr[walk_load_ue];
       walk_mod_q         <= val_walk_mod[walk_load_ue];
       walk_layers_q      <= val_walk_layers[walk_load_ue];
@@ -100,7 +127,19 @@ module smo_jobq_val_walk
     end
   end
 
-  // UE record write, stride = 12 * prb_total * bytes_per_re = 24 * product
+  // Start of the next TP UE's area
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_area_q <= '0;
+    end else if (val_walk_start) begin
+      walk_area_q <= '0;
+    end else if (walk_active_q && walk_step_q == 4'd8 && walk_tp_q) begin
+      walk_area_q <= walk_area_q + JOBQ_AREA_W'(walk_acc_q);
+    end
+  end
+
+  // UE record write, stride = 12 * prb_total * bytes_per_re = 24 * product. A TP
+  // UE writes no LLR in phase 1, and its stride is H, the bytes of one symbol.
   assign walk_ue_wr_en   = walk_active_q && walk_step_q == 4'd8;
   assign walk_ue_wr_addr = {val_walk_slot, walk_ue_q};
   always_comb begin
@@ -108,9 +147,17 @@ module smo_jobq_val_walk
     walk_ue_wr_data.llr_base     = walk_llr_base_q;
     walk_ue_wr_data.sym_stride   = (walk_acc_q << 4) + (walk_acc_q << 3);
     walk_ue_wr_data.bytes_per_re = walk_bpr_q;
-    walk_ue_wr_data.report_base  = walk_report_base_q;
-    walk_ue_wr_data.n_layers     = walk_layers_q;
-    walk_ue_wr_data.mod          = walk_mod_q;
+    walk_ue_wr_data.tp           = walk_tp_q;
+    walk_ue_wr_data.bpsk         = walk_bpsk_q;
+    walk_ue_wr_data.tp_size      = walk_size_q;
+    walk_ue_wr_data.area         = walk_area_q;
+    if (walk_tp_q) begin
+      walk_ue_wr_data.sym_stride   = JOBQ_STRIDE_W'(walk_half_beats_q) << 6;
+      walk_ue_wr_data.bytes_per_re = '0;
+    end
+    walk_ue_wr_data.report_base = walk_report_base_q;
+    walk_ue_wr_data.n_layers    = walk_layers_q;
+    walk_ue_wr_data.mod         = walk_mod_q;
   end
 
   // Report modulation table of the slot
