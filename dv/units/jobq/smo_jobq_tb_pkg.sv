@@ -5,6 +5,71 @@ package smo_jobq_tb_pkg;
   localparam int MAX_GROUPS = 64;
   localparam int MAX_UES = 32;
 
+  // Transform-precoding sizes from the scratch-area table of the interface specification:
+  // N, M1, M2 and H, the bytes of one data symbol
+  localparam int TP_SIZES = 53;
+  localparam int TP_SIZE_TABLE[TP_SIZES][4] = '{
+      '{1, 12, 1, 64},
+      '{2, 24, 1, 128},
+      '{3, 36, 1, 192},
+      '{4, 48, 1, 192},
+      '{5, 60, 1, 256},
+      '{6, 12, 6, 384},
+      '{8, 16, 6, 384},
+      '{9, 9, 12, 768},
+      '{10, 15, 8, 512},
+      '{12, 12, 12, 768},
+      '{15, 15, 12, 768},
+      '{16, 16, 12, 768},
+      '{18, 9, 24, 1536},
+      '{20, 15, 16, 1024},
+      '{24, 12, 24, 1536},
+      '{25, 15, 20, 1280},
+      '{27, 9, 36, 2304},
+      '{30, 15, 24, 1536},
+      '{32, 48, 8, 1536},
+      '{36, 36, 12, 2304},
+      '{40, 30, 16, 2048},
+      '{45, 36, 15, 2880},
+      '{48, 36, 16, 3072},
+      '{50, 40, 15, 2880},
+      '{54, 54, 12, 3072},
+      '{60, 48, 15, 2880},
+      '{64, 48, 16, 3072},
+      '{72, 36, 24, 4608},
+      '{75, 60, 15, 3840},
+      '{80, 60, 16, 4096},
+      '{81, 36, 27, 5184},
+      '{90, 36, 30, 5760},
+      '{96, 48, 24, 4608},
+      '{100, 30, 40, 5120},
+      '{108, 54, 24, 6144},
+      '{120, 48, 30, 5760},
+      '{125, 50, 30, 7680},
+      '{128, 64, 24, 6144},
+      '{135, 54, 30, 7680},
+      '{144, 36, 48, 9216},
+      '{150, 60, 30, 7680},
+      '{160, 48, 40, 7680},
+      '{162, 54, 36, 9216},
+      '{180, 36, 60, 11520},
+      '{192, 48, 48, 9216},
+      '{200, 60, 40, 10240},
+      '{216, 54, 48, 12288},
+      '{225, 45, 60, 11520},
+      '{240, 60, 48, 12288},
+      '{243, 54, 54, 13824},
+      '{250, 50, 60, 15360},
+      '{256, 48, 64, 12288},
+      '{270, 54, 60, 15360}
+  };
+
+  // Row of a PRB count in the table, -1 when it is not 2^a 3^b 5^c
+  function automatic int tp_size_index(int prbs);
+    for (int k = 0; k < TP_SIZES; k++) if (TP_SIZE_TABLE[k][0] == prbs) return k;
+    return -1;
+  endfunction
+
   class job_c;
     int id;
     // Descriptor
@@ -37,6 +102,10 @@ package smo_jobq_tb_pkg;
     int u_prb_total[MAX_UES];
     int u_layers[MAX_UES];
     int u_qm[MAX_UES][8];
+    // TP jobs: the whole tp byte of each UE entry, and the scratch entry
+    int u_tp[MAX_UES];
+    longint scratch_base;
+    longint scratch_size;
     int unsigned noise[32];
     // Injected faults (beat addresses with a read error live in the testbench)
     int abort_after;
@@ -49,6 +118,9 @@ package smo_jobq_tb_pkg;
     bit exp_datapath;
     bit exp_reads[8];
     smo_prb_cmd_t exp_cmds[$];
+    smo_tp_cmd_t exp_tp_cmds[$];
+    bit exp_phase2;
+    smo_prb_cmd_t got_cmds[$];
     bit [7:0] exp_mod_free[$];
     int report_count;
     // Seen
@@ -56,6 +128,7 @@ package smo_jobq_tb_pkg;
     longint t_desc;
     bit reads_seen[8];
     int cmds_seen;
+    int tp_cmds_seen;
     bit eoj_seen;
     int eoj_status;
     bit ldl_seen;
@@ -87,6 +160,9 @@ package smo_jobq_tb_pkg;
       out_shift = 4'hA;
       noise_ignored = 0;
       llr_bytes = $urandom;
+      scratch_base = 64'h0000_5000_0000_0000 + longint'(id) * 64'h100_0000;
+      scratch_size = 0;
+      for (int u = 0; u < MAX_UES; u++) u_tp[u] = 2 * $urandom_range(0, 127);
       for (int p = 0; p < 32; p++) begin
         noise[p] = $urandom;
       end

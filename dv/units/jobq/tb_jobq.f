@@ -1,4 +1,5 @@
 rtl/smo_pkg.sv
+rtl/smo_tp_sizes_pkg.sv
 rtl/smo_chk_pkg.sv
 rtl/smo_jobq_pkg.sv
 -f rtl/macros/macros.f

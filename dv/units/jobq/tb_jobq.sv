@@ -5,6 +5,10 @@ module tb_jobq;
   import smo_jobq_tb_pkg::*;
 
   parameter bit PRECODER = 1'b0;
+  // 0 for release 1.0.1 (the product until transform precoding runs at the top), 1 for release 1.1
+  parameter logic [7:0] RELEASE_MINOR = 8'd0;
+  localparam logic [7:0] RELEASE_PATCH = (RELEASE_MINOR == 8'd0) ? 8'd1 : 8'd0;
+  localparam bit TP = RELEASE_MINOR != 8'd0;
 
   // Clock, reset and cycle count
   logic clk = 1'b0;
@@ -65,6 +69,9 @@ module tb_jobq;
   logic                                     jobq_rd_cmd_valid;
   logic                                     jobq_rd_cmd_ready = 0;
   smo_prb_cmd_t                             jobq_rd_cmd;
+  logic                                     jobq_idft_cmd_valid;
+  logic                                     idft_jobq_cmd_ready = 0;
+  smo_tp_cmd_t                              jobq_idft_cmd;
   logic                                     rd_jobq_abort_valid = 0;
   smo_slot_t                                rd_jobq_abort = 0;
   logic                                     jobq_ldl_cfg_valid;
@@ -83,7 +90,9 @@ module tb_jobq;
   logic                                     seq_jobq_array_busy = 0;
 
   smo_jobq #(
-      .PRECODER(PRECODER)
+      .PRECODER(PRECODER),
+      .RELEASE_MINOR(RELEASE_MINOR),
+      .RELEASE_PATCH(RELEASE_PATCH)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -116,6 +125,9 @@ module tb_jobq;
       .jobq_rd_cmd_valid(jobq_rd_cmd_valid),
       .jobq_rd_cmd_ready(jobq_rd_cmd_ready),
       .jobq_rd_cmd(jobq_rd_cmd),
+      .jobq_idft_cmd_valid(jobq_idft_cmd_valid),
+      .idft_jobq_cmd_ready(idft_jobq_cmd_ready),
+      .jobq_idft_cmd(jobq_idft_cmd),
       .rd_jobq_abort_valid(rd_jobq_abort_valid),
       .rd_jobq_abort(rd_jobq_abort),
       .jobq_ldl_cfg_valid(jobq_ldl_cfg_valid),
@@ -190,13 +202,38 @@ module tb_jobq;
     return j.u_qm[u][v];
   endfunction
 
+  // A UE of a TP job with bit 0 of its tp byte set; only release 1.1 runs TP jobs
+  function automatic bit tp_ue(job_c j, int u);
+    return TP && j.job_type == 2 && j.u_tp[u][0];
+  endfunction
+
+  function automatic int data_symbols(job_c j);
+    return $countones(j.symbol_mask & 16'h3FFF);
+  endfunction
+
+  // Scratch bytes of one data symbol of a TP UE (H), 0 for a size outside the table
+  function automatic longint tp_symbol_bytes(job_c j, int u);
+    int k;
+    k = tp_size_index(j.u_prb_total[u]);
+    return (k < 0) ? 0 : longint'(TP_SIZE_TABLE[k][3]);
+  endfunction
+
+  function automatic smo_mod_e mod_of_qm(int q);
+    return (q == 1) ? SMO_MOD_QPSK : smo_mod_e'(q / 2 - 1);
+  endfunction
+
   function automatic void model(job_c j);
-    int step_rules [$];
-    bit step_error;
-    int total;
+    int     step_rules [      $];
+    bit     step_error;
+    int     total;
+    bit     tp_job;
+    longint area       [MAX_UES];
     j.exp_details.delete();
     j.exp_cmds.delete();
+    j.exp_tp_cmds.delete();
+    j.exp_phase2 = 0;
     j.exp_mod_free.delete();
+    tp_job = TP && j.job_type == 2;
     foreach (j.exp_reads[k]) j.exp_reads[k] = 0;
     j.exp_datapath = 0;
     j.report_count = 0;
@@ -211,7 +248,7 @@ module tb_jobq;
     if (j.ssor && j.omega == 0) step_rules.push_back(14);
     if (j.ssor && (j.sweeps == 0 || j.sweeps > 4)) step_rules.push_back(15);
     if ((j.symbol_mask & 16'h3FFF) == 0) step_rules.push_back(16);
-    if (j.job_type >= 2) step_rules.push_back(17);
+    if (j.job_type == 3 || (j.job_type == 2 && !TP)) step_rules.push_back(17);
     // Rules 18 and 19 exist only where precoding jobs run
     if (PRECODER && j.job_type == 1) begin
       int exponent;
@@ -231,11 +268,11 @@ module tb_jobq;
       j.exp_details.push_back(1);
       return;
     end
-    // UE table: errored beats are left out
+    // UE table: errored beats are left out. A TP job reads the scratch entry (entry n_ues) with it.
     j.exp_reads[SMO_RD_UE] = 1;
     step_error = 0;
     total = 0;
-    for (int b = 0; b < (j.n_ues + 3) / 4; b++) begin
+    for (int b = 0; b < (j.n_ues + tp_job + 3) / 4; b++) begin
       if (beat_bad(j.ue_base + 64 * b)) begin
         step_error = 1;
         continue;
@@ -245,11 +282,29 @@ module tb_jobq;
         for (int v = 0; v < j.u_layers[u] && v < 8; v++) begin
           int q;
           q = j.u_qm[u][v];
-          if (j.job_type == 0 && q != 2 && q != 4 && q != 6 && q != 8) step_rules.push_back(11);
+          if (q == 1 && tp_job && !tp_ue(j, u)) step_rules.push_back(22);
+          else if (q == 1 && tp_ue(j, u) && v == 0) continue;
+          else if (j.job_type != 1 && q != 2 && q != 4 && q != 6 && q != 8)
+            step_rules.push_back(11);
+        end
+        if (tp_ue(j, u)) begin
+          if (j.u_layers[u] != 1) step_rules.push_back(21);
+          if (tp_size_index(j.u_prb_total[u]) < 0) step_rules.push_back(23);
         end
         total += j.u_layers[u];
       end
       if (total > 64) step_rules.push_back(13);
+    end
+    // Rule 24 over the whole table: the areas follow each other from scratch_base
+    if (tp_job && !step_error) begin
+      longint area_end;
+      area_end = 0;
+      for (int u = 0; u < j.n_ues; u++) begin
+        area[u] = area_end;
+        if (!tp_ue(j, u) || tp_size_index(j.u_prb_total[u]) < 0) continue;
+        area_end += 2 * data_symbols(j) * tp_symbol_bytes(j, u);
+        if (area_end > (j.scratch_size & 64'hFFFF_FFFF)) step_rules.push_back(24);
+      end
     end
     if (step_rules.size() != 0) begin
       j.exp_status  = SMO_ST_DESC_ERROR;
@@ -265,8 +320,10 @@ module tb_jobq;
     begin
       int prev_end;
       int prb_sum  [MAX_UES];
+      int run_end  [MAX_UES];
       prev_end = 0;
       foreach (prb_sum[u]) prb_sum[u] = 0;
+      foreach (run_end[u]) run_end[u] = -1;
       for (int b = 0; b < (j.n_groups + 3) / 4; b++) begin
         if (beat_bad(j.group_base + 64 * b)) begin
           step_error = 1;
@@ -282,8 +339,14 @@ module tb_jobq;
           for (int e = 0; e < j.g_nue[g] && e < 8; e++) begin
             if (j.g_ue[g][e] >= j.n_ues) step_rules.push_back(7);
             else begin
-              layer_sum += j.u_layers[j.g_ue[g][e]];
-              prb_sum[j.g_ue[g][e]] += j.g_count[g];
+              int u;
+              u = j.g_ue[g][e];
+              layer_sum += j.u_layers[u];
+              prb_sum[u] += j.g_count[g];
+              if (tp_ue(j, u)) begin
+                if (run_end[u] >= 0 && j.g_first[g] != run_end[u]) step_rules.push_back(25);
+                run_end[u] = j.g_first[g] + j.g_count[g];
+              end
             end
             for (int o = 0; o < e; o++) if (j.g_ue[g][o] == j.g_ue[g][e]) step_rules.push_back(8);
           end
@@ -301,7 +364,7 @@ module tb_jobq;
         return;
       end
       // Rule 12 for a detection job, rule 20 for a precoding job with more than one symbol
-      if (j.job_type == 0) begin
+      if (j.job_type != 1) begin
         for (int u = 0; u < j.n_ues; u++) begin
           if (j.u_prb_total[u] != prb_sum[u]) step_rules.push_back(12);
         end
@@ -316,7 +379,7 @@ module tb_jobq;
       end
     end
     // Noise table
-    if (j.job_type == 0) begin
+    if (j.job_type != 1) begin
       j.exp_reads[SMO_RD_NOISE] = 1;
       if (beat_bad(j.noise_base) || beat_bad(j.noise_base + 64)) begin
         j.exp_status = SMO_ST_READ_ERROR;
@@ -326,7 +389,8 @@ module tb_jobq;
     // Datapath
     j.exp_datapath = 1;
     j.exp_reads[SMO_RD_GROUP_GEN] = 1;
-    j.report_count = (j.job_type == 0) ? total : 0;
+    j.report_count = (j.job_type != 1) ? total : 0;
+    for (int u = 0; u < j.n_ues; u++) if (tp_ue(j, u)) j.exp_phase2 = 1;
     j.exp_status = SMO_ST_OK;
     if (j.write_error) j.exp_status = SMO_ST_WRITE_ERROR;
     begin
@@ -352,7 +416,8 @@ module tb_jobq;
           c = '0;
           c.slot = 0;
           c.eoj_status = SMO_ST_OK;
-          c.ssor = 1'(j.ssor && j.job_type == 0);
+          c.ssor = 1'(j.ssor && j.job_type != 1);
+          c.phase2 = j.exp_phase2;
           c.precode = j.job_type == 1;
           c.job_first = cmd_index == 0;
           c.job_last = cmd_index == cmd_total - 1;
@@ -371,8 +436,23 @@ module tb_jobq;
             u   = j.g_ue[g][e];
             bpr = 0;
             for (int v = 0; v < j.u_layers[u]; v++) bpr += j.u_qm[u][v];
-            // A precoding command carries no LLR runs
-            if (j.job_type == 0) begin
+            // A precoding command carries no LLR runs. A TP UE's run is its scratch area,
+            // with subcarrier k = 12 * (its PRBs before this one) placed as k1 + M1 k2.
+            if (tp_ue(j, u)) begin
+              int k;
+              int row;
+              k = 12 * prbs_done[u];
+              row = tp_size_index(j.u_prb_total[u]);
+              c.ue[e].valid = 1'b1;
+              c.ue[e].run_addr = SMO_AXI_ADDR_W'((j.scratch_base & 64'hFFFF_FFFF_FFC0) + area[u]);
+              c.ue[e].sym_stride = 18'(tp_symbol_bytes(j, u));
+              c.ue[e].bytes_per_re = '0;
+              c.ue[e].tp.tp = 1'b1;
+              c.ue[e].tp.k1 = 6'(k % TP_SIZE_TABLE[row][1]);
+              c.ue[e].tp.k2 = 6'(k / TP_SIZE_TABLE[row][1]);
+              c.ue[e].tp.m1 = 7'(TP_SIZE_TABLE[row][1]);
+              c.ue[e].tp.m2 = 7'(TP_SIZE_TABLE[row][2]);
+            end else if (j.job_type != 1) begin
               c.ue[e].valid = 1'b1;
               c.ue[e].run_addr = SMO_AXI_ADDR_W'((j.u_llr[u] & 64'hFFFF_FFFF_FFC0) +
                   longint'(12 * prbs_done[u]) * bpr);
@@ -383,8 +463,11 @@ module tb_jobq;
               int q;
               q = j.u_qm[u][v];
               c.layer[layer].ue_slot = 3'(e);
-              // A precoding job ignores qm, so a layer whose qm is not a modulation has no expected mod
-              if (q == 2 || q == 4 || q == 6 || q == 8) c.layer[layer].mod = smo_mod_e'(q / 2 - 1);
+              c.layer[layer].tp = tp_ue(j, u);
+              // A precoding job ignores qm, so a layer whose qm is not a modulation has no expected mod.
+              // pi/2-BPSK (code 1) goes on as QPSK.
+              if (q == 2 || q == 4 || q == 6 || q == 8 || (q == 1 && tp_ue(j, u)))
+                c.layer[layer].mod = mod_of_qm(q);
               else mod_free[layer] = 1'b1;
               c.layer[layer].report_idx = SMO_REPORT_W'(report_base[u] + v);
               layer++;
@@ -396,6 +479,31 @@ module tb_jobq;
           cmd_index++;
           for (int e = 0; e < j.g_nue[g]; e++) prbs_done[j.g_ue[g][e]]++;
         end
+      end
+    end
+    // TP commands, one per TP UE in UE order
+    begin
+      int rb;
+      int last_tp;
+      rb = 0;
+      last_tp = -1;
+      for (int u = 0; u < j.n_ues; u++) if (tp_ue(j, u)) last_tp = u;
+      for (int u = 0; u < j.n_ues; u++) begin
+        if (tp_ue(j, u)) begin
+          smo_tp_cmd_t t;
+          t = '0;
+          t.last = u == last_tp;
+          t.ue = SMO_UE_W'(u);
+          t.report_idx = SMO_REPORT_W'(rb);
+          t.size = SMO_TP_SIZE_IDX_W'(tp_size_index(j.u_prb_total[u]));
+          t.n_symbols = SMO_SYM_W'(data_symbols(j));
+          t.mod = mod_of_qm(j.u_qm[u][0]);
+          t.bpsk = j.u_qm[u][0] == 1;
+          t.area = SMO_AXI_ADDR_W'((j.scratch_base & 64'hFFFF_FFFF_FFC0) + area[u]);
+          t.llr_base = SMO_AXI_ADDR_W'(j.u_llr[u] & 64'hFFFF_FFFF_FFC0);
+          j.exp_tp_cmds.push_back(t);
+        end
+        rb += j.u_layers[u];
       end
     end
     // A read error on the re-read group table
@@ -448,8 +556,16 @@ module tb_jobq;
       mem_write(a, j.u_llr[u], 8);
       mem_write(a + 8, j.u_prb_total[u], 2);
       mem_write(a + 10, j.u_layers[u], 1);
-      mem_write(a + 11, $urandom, 1);
+      // Other job types treat the tp byte as reserved
+      mem_write(a + 11, (j.job_type == 2) ? j.u_tp[u] : $urandom, 1);
       mem_write(a + 12, qm, 4);
+    end
+    if (j.job_type == 2) begin
+      longint a;
+      a = j.ue_base + 16 * j.n_ues;
+      mem_write(a, j.scratch_base | 64'hFFFF_0000_0000_0000 * $urandom_range(0, 1), 8);
+      mem_write(a + 8, j.scratch_size, 4);
+      mem_write(a + 12, $urandom, 4);
     end
     for (int p = 0; p < 32; p++) mem_write(j.noise_base + 4 * p, j.noise[p], 4);
   endfunction
@@ -544,7 +660,8 @@ module tb_jobq;
             fail($sformatf("job %0d: unexpected control read kind %0d", j.id, r.kind));
           case (r.kind)
             SMO_RD_UE:
-            if (r.addr != SMO_AXI_ADDR_W'(j.ue_base) || r.beats_m1 != 5'((j.n_ues - 1) / 4))
+            if (r.addr != SMO_AXI_ADDR_W'(j.ue_base) ||
+                r.beats_m1 != 5'((j.n_ues + (TP && j.job_type == 2) - 1) / 4))
               fail($sformatf("job %0d: UE read addr 0x%012x beats %0d", j.id, r.addr, r.beats_m1 + 1
                    ));
             SMO_RD_GROUP_VAL:
@@ -621,6 +738,16 @@ module tb_jobq;
       if (c.precode != (PRECODER && j.job_type == 1))
         fail($sformatf("job %0d: end-of-job command with precode %0d", j.id, c.precode));
       if (c.precode) precode_eojs_checked++;
+      if (c.phase2 != j.exp_phase2)
+        fail($sformatf("job %0d: end-of-job command with phase2 %0d", j.id, c.phase2));
+      if (j.tp_cmds_seen != j.exp_tp_cmds.size())
+        fail($sformatf(
+             "job %0d: end-of-job after %0d of %0d TP commands",
+             j.id,
+             j.tp_cmds_seen,
+             j.exp_tp_cmds.size()
+             ));
+      if (c.phase2) phase2_eojs_checked++;
       j.eoj_seen   = 1;
       j.eoj_status = c.eoj_status;
       if (!j.aborted && j.exp_status != SMO_ST_FETCH_ERROR && j.cmds_seen != j.exp_cmds.size())
@@ -637,6 +764,9 @@ module tb_jobq;
       fail($sformatf("job %0d: more commands than PRBs", j.id));
       return;
     end
+    if (j.tp_cmds_seen != 0) fail($sformatf("job %0d: PRB command after a TP command", j.id));
+    j.got_cmds.push_back(c);
+    for (int u = 0; u < 8; u++) if (c.ue[u].tp.tp) tp_ctx_checked++;
     if (j.aborted) begin
       j.cmds_after_abort++;
       if (j.cmds_after_abort > 2)
@@ -663,6 +793,7 @@ module tb_jobq;
       if (c.layer != e.layer) $display("  layer %x, expected %x", c.layer, e.layer);
       for (int u = 0; u < 8; u++)
       if (c.ue[u] != e.ue[u]) $display("  ue %0d: %x, expected %x", u, c.ue[u], e.ue[u]);
+      if (c.phase2 != e.phase2) $display("  phase2 %0d, expected %0d", c.phase2, e.phase2);
       if (c.job_first != e.job_first || c.job_last != e.job_last)
         $display(
             "  first/last %b%b expected %b%b", c.job_first, c.job_last, e.job_first, e.job_last
@@ -694,8 +825,10 @@ module tb_jobq;
       int e;
       int qm;
       int byte_offset;
-      e = c.layer[layer].ue_slot;
+      e  = c.layer[layer].ue_slot;
       qm = 2 * (int'(c.layer[layer].mod) + 1);
+      // A TP layer writes scratch words in phase 1, not LLRs
+      if (c.layer[layer].tp) continue;
 
       // A UE's layers follow each other in its RE, in command order
       byte_offset = ue_bytes[e];
@@ -728,7 +861,7 @@ module tb_jobq;
       bpr = 0;
       for (int v = 0; v < j.u_layers[u]; v++) bpr += j.u_qm[u][v];
       base = j.u_llr[u] & 64'hFFFF_FFFF_FFC0;
-      size = longint'(n_symbols) * 12 * j.u_prb_total[u] * bpr;
+      size = tp_ue(j, u) ? 0 : longint'(n_symbols) * 12 * j.u_prb_total[u] * bpr;
       expected += size;
       foreach (placement_bytes[a]) begin
         if (a >= base && a < base + size) placement_bytes[a] = 2;
@@ -749,7 +882,8 @@ module tb_jobq;
   int cmd_ready_pct = 70;
 
   // Direction rule: the first command of a job comes only after every earlier job of the
-  // other type has been reported done. Same-type neighbours may overlap.
+  // other direction has been reported done. Same-direction neighbours (detection and TP
+  // jobs count as one direction) may overlap.
   int direction_changes = 0;
   int same_type_overlaps = 0;
 
@@ -762,7 +896,7 @@ module tb_jobq;
       if (e == j) break;
       if (!e.ldl_seen) continue;
       last = e;
-      if (e.job_type != j.job_type && !e.done_seen)
+      if ((e.job_type == 1) != (j.job_type == 1) && !e.done_seen)
         fail($sformatf(
              "job %0d (type %0d): command before job %0d (type %0d) was reported done",
              j.id,
@@ -771,8 +905,9 @@ module tb_jobq;
              e.job_type
              ));
     end
-    if (last != null && last.job_type != j.job_type) direction_changes++;
-    if (last != null && last.job_type == j.job_type && !last.done_seen) same_type_overlaps++;
+    if (last != null && (last.job_type == 1) != (j.job_type == 1)) direction_changes++;
+    if (last != null && (last.job_type == 1) == (j.job_type == 1) && !last.done_seen)
+      same_type_overlaps++;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -808,7 +943,7 @@ module tb_jobq;
         else begin
           if (j.ldl_seen) fail($sformatf("job %0d: second ldl configuration", j.id));
           j.ldl_seen = 1;
-          if (j.job_type == 0 && (jobq_ldl_cfg.job_type != 2'(j.job_type) ||
+          if (j.job_type != 1 && (jobq_ldl_cfg.job_type != 2'(j.job_type) ||
               jobq_ldl_cfg.llr_scale != 16'(j.llr_scale) || jobq_ldl_cfg.port_mask != j.port_mask ||
               jobq_ldl_cfg.ssor != 1'(j.ssor) || jobq_ldl_cfg.sweeps != 3'(j.sweeps) ||
               jobq_ldl_cfg.omega != 8'(j.omega) || jobq_ldl_cfg.alpha != 0 || jobq_ldl_cfg.out_shift != 0 ||
@@ -824,7 +959,7 @@ module tb_jobq;
             fail($sformatf("job %0d: ldl configuration of a precoding job differs", j.id));
           if (j.job_type == 1) prec_cfgs_checked++;
           for (int p = 0; p < 32; p++) begin
-            if (j.job_type == 0 && jobq_ldl_cfg.noise_var[p] != j.noise[p])
+            if (j.job_type != 1 && jobq_ldl_cfg.noise_var[p] != j.noise[p])
               fail($sformatf(
                    "job %0d: noise of port %0d is 0x%08x, expected 0x%08x",
                    j.id,
@@ -852,9 +987,9 @@ module tb_jobq;
                  j.report_count
                  ));
           r = 0;
-          for (int u = 0; u < j.n_ues && j.job_type == 0; u++) begin
+          for (int u = 0; u < j.n_ues && j.job_type != 1; u++) begin
             for (int v = 0; v < j.u_layers[u]; v++) begin
-              if (jobq_sinr_cfg.report_mod[r] != smo_mod_e'(j.u_qm[u][v] / 2 - 1))
+              if (jobq_sinr_cfg.report_mod[r] != mod_of_qm(j.u_qm[u][v]))
                 fail($sformatf("job %0d: report %0d modulation differs", j.id, r));
               r++;
             end
@@ -868,11 +1003,11 @@ module tb_jobq;
         if (j == null || !j.exp_datapath) fail("PRB command for a job that has no datapath");
         else begin
           check_cmd(j, jobq_rd_cmd);
-          if (!jobq_rd_cmd.eoj && placement_check && j.job_type == 0) placement_add(j, jobq_rd_cmd);
+          if (!jobq_rd_cmd.eoj && placement_check && j.job_type != 1) placement_add(j, jobq_rd_cmd);
           if (jobq_rd_cmd.eoj) begin
             done_entry_t d;
             smo_status_e s;
-            if (placement_check && !j.aborted && j.exp_status != SMO_ST_FETCH_ERROR && j.job_type == 0)
+            if (placement_check && !j.aborted && j.exp_status != SMO_ST_FETCH_ERROR && j.job_type != 1)
               placement_finish(j);
             else placement_bytes.delete();
             // rd_dma upgrades a job with a data read error, wr_dma adds write errors
@@ -919,6 +1054,46 @@ module tb_jobq;
         j = slot_job[d.slot];
         if (j != null) j.done_sent = 1;
       end
+    end
+  end
+
+  // smo_idft stand-in: TP commands under random backpressure, each against the model
+  int idft_ready_pct = 60;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idft_jobq_cmd_ready <= 1'b0;
+    end else begin
+      if (jobq_idft_cmd_valid && idft_jobq_cmd_ready) begin
+        job_c j;
+        smo_tp_cmd_t t;
+        j = slot_job[jobq_idft_cmd.slot];
+        t = jobq_idft_cmd;
+        if (j == null || !j.exp_datapath) fail("TP command for a job that has no datapath");
+        else if (j.eoj_seen) fail($sformatf("job %0d: TP command after its end-of-job", j.id));
+        else if (j.tp_cmds_seen >= j.exp_tp_cmds.size())
+          fail($sformatf("job %0d: more TP commands than TP UEs", j.id));
+        else begin
+          smo_tp_cmd_t e;
+          e = j.exp_tp_cmds[j.tp_cmds_seen];
+          e.slot = smo_slot_t'(slot_of(j));
+          if (!j.aborted && j.exp_status != SMO_ST_FETCH_ERROR && j.cmds_seen != j.exp_cmds.size())
+            fail($sformatf(
+                 "job %0d: TP command after %0d of %0d PRB commands",
+                 j.id,
+                 j.cmds_seen,
+                 j.exp_cmds.size()
+                 ));
+          if (t !== e) begin
+            fail($sformatf("job %0d TP command %0d differs from the model", j.id, j.tp_cmds_seen));
+            $display("  got      %p", t);
+            $display("  expected %p", e);
+          end
+          j.tp_cmds_seen++;
+          tp_cmds_checked++;
+        end
+      end
+      idft_jobq_cmd_ready <= $urandom_range(0, 99) < idft_ready_pct;
     end
   end
 
@@ -986,6 +1161,9 @@ module tb_jobq;
   int precode_cmds_checked = 0;
   int precode_eojs_checked = 0;
   int prec_cfgs_checked = 0;
+  int tp_cmds_checked = 0;
+  int tp_ctx_checked = 0;
+  int phase2_eojs_checked = 0;
 
   function automatic void check_completion(job_c j, smo_cpl_t entry, smo_addr_t addr);
     bit detail_ok;
@@ -1144,7 +1322,7 @@ module tb_jobq;
 
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "regs";
-    $display("test %s, PRECODER %0d", test_name, PRECODER);
+    $display("test %s, PRECODER %0d, RELEASE_MINOR %0d", test_name, PRECODER, RELEASE_MINOR);
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -1155,6 +1333,8 @@ module tb_jobq;
         "%0d completions checked (%0d OK), %0d PRB commands checked, %0d with the SSOR flag, %0d precoding, %0d precoding end-of-job commands",
         entries_checked, entries_ok, cmds_checked, ssor_cmds_checked, precode_cmds_checked,
         precode_eojs_checked);
+    $display("%0d TP commands, %0d TP UE contexts and %0d phase-2 end-of-job commands checked",
+             tp_cmds_checked, tp_ctx_checked, phase2_eojs_checked);
     if (entries_checked == 0 && test_name != "regs") fail("no completion entry was checked");
     if (smo_chk_pkg::failures != 0)
       fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));

@@ -81,8 +81,8 @@ endtask
 task automatic test_regs();
   int unsigned value;
   reg_expect(SMO_REG_ID, SMO_ID_VALUE);
-  // Release 1.0 in bits 23:8
-  reg_expect(SMO_REG_BUILD, 32'h0101_0000 | PRECODER);
+  // The specification's values: 0x01010000 for release 1.0.1, 0x00010100 for release 1.1
+  reg_expect(SMO_REG_BUILD, (TP ? 32'h0001_0100 : 32'h0101_0000) | PRECODER);
   reg_expect(SMO_REG_CTRL, 0);
   reg_expect(SMO_REG_STATUS, 1);
   for (int a = 12'h010; a <= 12'h078; a += 4) begin
@@ -776,6 +776,20 @@ task automatic test_random(input int jobs);
       j.omega  = $urandom_range(0, 3);
       j.sweeps = $urandom_range(0, 6);
     end
+    // Release 1.1: TP jobs, some broken or with faults
+    if (TP && $urandom_range(0, 3) == 0) begin
+      j = tp_random_job(3, 5, 25);
+      case ($urandom_range(0, 9))
+        0: j.scratch_size = tp_scratch_need(j) - $urandom_range(1, 200);
+        1: j.abort_after = $urandom_range(0, 5);
+        2: j.write_error = 1;
+        3: j.u_qm[$urandom_range(0, j.n_ues-1)][0] = 1;
+        4: read_error_at[(j.ue_base+64*$urandom_range(0, j.n_ues/4))>>6] = 1;
+        5: j.u_prb_total[$urandom_range(0, j.n_ues-1)] += 1;
+        6: gen_error_at[j.group_base>>6] = 1;
+        default: ;
+      endcase
+    end
     wait_ring_space();
     post_job(j);
     if ($urandom_range(0, 2) == 0) doorbell();
@@ -843,8 +857,15 @@ always @(posedge clk) begin
     fail("an output is active in reset");
 end
 
+`include "tb_jobq_tp_tests.svh"
+
 task automatic run_test(input string name);
   case (name)
+    "tp_rules": test_tp_rules();
+    "tp_none": test_tp_none();
+    "tp_shared": test_tp_shared();
+    "tp_errors": test_tp_errors();
+    "tp_off": test_tp_off();
     "regs": test_regs();
     "rules": test_rules();
     "prb": test_prb();
