@@ -3,6 +3,7 @@
 module tb_jobq;
   import smo_pkg::*;
   import smo_jobq_tb_pkg::*;
+  import smo_model_dpi::*;
 
   parameter bit PRECODER = 1'b0;
   // 0 for release 1.0.1 (the product until transform precoding runs at the top), 1 for release 1.1
@@ -159,6 +160,7 @@ module tb_jobq;
       beat = mem.exists(a >> 6) ? mem[a>>6] : '0;
       beat[(a&63)*8+:8] = 8'(value >> (8 * b));
       mem[a>>6] = beat;
+      smo_mem_wr8(a, 8'(value >> (8 * b)));
     end
   endfunction
 
@@ -1229,11 +1231,68 @@ module tb_jobq;
     reg_write(SMO_REG_CTRL, 1);
   endtask
 
+  // The validation outcome of the testbench model against the C reference model, for detection and TP
+  // jobs whose descriptor and tables read without error. The C model has no read errors, and its
+  // precoding path is not linked here.
+  int c_model_checked = 0;
+
+  function automatic bit tables_clean(job_c j);
+    longint d;
+    d = desc_base + 64 * (j.desc_index & ((1 << desc_size) - 1));
+    if (beat_bad(d)) return 0;
+    for (int b = 0; b < 9; b++) if (beat_bad(j.ue_base + 64 * b)) return 0;
+    for (int b = 0; b < 16; b++) if (beat_bad(j.group_base + 64 * b)) return 0;
+    return !beat_bad(j.noise_base) && !beat_bad(j.noise_base + 64);
+  endfunction
+
+  function automatic void c_model_check(job_c j);
+    int handle;
+    int status;
+    int detail;
+    int llr_bytes;
+    int reports;
+    longint d;
+    if (j.job_type == 1 || !tables_clean(j)) return;
+    d = desc_base + 64 * (j.desc_index & ((1 << desc_size) - 1));
+    smo_model_set_release(1, RELEASE_MINOR);
+    handle = smo_model_job(d, 0, PRECODER);
+    smo_model_cpl(handle, status, detail, llr_bytes, reports);
+    if (status == SMO_ST_DESC_ERROR || j.exp_status == SMO_ST_DESC_ERROR) begin
+      bit same;
+      same = status == j.exp_status;
+      // Both sets of the TP rules must agree. The two models differ on whether an invalid UE index
+      // listed twice also breaks rule 8, which either may report.
+      foreach (j.exp_details[k])
+      if (j.exp_details[k] >= 21 && smo_model_detail_ok(handle, j.exp_details[k]) == 0) same = 0;
+      for (int rule = 21; rule <= 25; rule++)
+      if (smo_model_detail_ok(handle, rule) != 0 && !(rule inside {j.exp_details})) same = 0;
+      if (!same || !(detail inside {j.exp_details}))
+        fail($sformatf(
+             "job %0d: the C model gives status %0d detail %0d, the testbench model %0d %p",
+             j.id,
+             status,
+             detail,
+             j.exp_status,
+             j.exp_details
+             ));
+    end else if (status != SMO_ST_OK || !j.exp_datapath) begin
+      fail($sformatf(
+           "job %0d: the C model gives status %0d, the testbench model %0d",
+           j.id,
+           status,
+           j.exp_status
+           ));
+    end
+    c_model_checked++;
+    smo_model_retire(handle);
+  endfunction
+
   // Put a job in the ring (no doorbell)
   function automatic void post_job(job_c j);
     j.desc_index = sw_tail;
     store_job(j, sw_tail & ((1 << desc_size) - 1));
     model(j);
+    if (TP) c_model_check(j);
     sw_tail = (sw_tail + 1) & ((2 << desc_size) - 1);
     ring_jobs.push_back(j);
     fetch_queue.push_back(j);
@@ -1335,6 +1394,7 @@ module tb_jobq;
         precode_eojs_checked);
     $display("%0d TP commands, %0d TP UE contexts and %0d phase-2 end-of-job commands checked",
              tp_cmds_checked, tp_ctx_checked, phase2_eojs_checked);
+    $display("%0d validation outcomes compared with the C model", c_model_checked);
     if (entries_checked == 0 && test_name != "regs") fail("no completion entry was checked");
     if (smo_chk_pkg::failures != 0)
       fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
