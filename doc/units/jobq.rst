@@ -11,16 +11,17 @@ Module                   Job
 =======================  ==============================================================================
 ``smo_jobq_regs``        AXI4-Lite port, register file, ring pointers, doorbell and CPL_HEAD checks,
                          interrupt causes, ERR_LOG, PERF_BUSY and PERF_ARRAY
-``smo_jobq_val``         Descriptor fetch, UE table checks, noise read, the last rule (12 or 20), pass
-                         sequencing and the job's status
+``smo_jobq_val``         Descriptor fetch, UE table checks (with rules 21 to 24 and the scratch entry of a
+                         TP job), noise read, the last rule (12 or 20), pass sequencing and the job's
+                         status
 ``smo_jobq_val_desc``    Descriptor rules 1, 2 and 14 to 19 in the documented order, inside
                          ``smo_jobq_val``
-``smo_jobq_val_group``   Group table checks (two stages), the PRB totals of rule 12 and the end of the
-                         last group for rule 20, inside ``smo_jobq_val``
-``smo_jobq_val_walk``    The walk that derives the per-UE records and the report modulations, inside
-                         ``smo_jobq_val``
+``smo_jobq_val_group``   Group table checks (two stages), the runs of TP UEs for rule 25, the PRB totals of
+                         rule 12 and the end of the last group for rule 20, inside ``smo_jobq_val``
+``smo_jobq_val_walk``    The walk that derives the per-UE records, the scratch areas of TP UEs and the
+                         report modulations, inside ``smo_jobq_val``
 ``smo_jobq_gen``         ldl and sinr configurations, group table re-read, PRB and end-of-job commands,
-                         the hold at a change of direction
+                         TP commands, the hold at a change of direction
 ``smo_jobq_cpl``         Slot tracking, completion entries, CPL_TAIL advance, fatal halt
 ``smo_jobq``             Connects the parts, the UE record RAM and the control read arbiter
 =======================  ==============================================================================
@@ -157,6 +158,77 @@ before it that failed validation has no datapath work and does not hold the next
 still overlap as before: the second one's commands follow the first one's end-of-job command without waiting for
 its done pulse.
 
+Transform-precoded jobs
+-----------------------
+
+Job type 2 is built behind the parameter ``RELEASE_MINOR`` of ``smo_jobq``, which also gives BUILD its
+RELEASE_MINOR field. ``RELEASE_PATCH`` fills bits 31:24 the same way. The defaults come from ``smo_jobq_pkg``
+(``JOBQ_RELEASE_MINOR`` 0 and ``JOBQ_RELEASE_PATCH`` 1, release 1.0.1), and there a type 2 job fails rule 17 at
+the descriptor exactly as before, with no table read and no command. The TP logic is then constant and
+synthesis removes it. With ``RELEASE_MINOR = 1`` (release 1.1, BUILD 0x00010100 plus PRECODER, so
+``RELEASE_PATCH`` must be 0) a TP job runs as described here. Everything else about a TP job is that of a
+detection job, SSOR mode included, and TP jobs are detection jobs for the change of direction.
+
+Validation
+~~~~~~~~~~
+
+The UE table of a TP job is read as ``ceil((n_ues + 1)/4)`` beats. The lane that holds entry ``n_ues`` is found a
+cycle ahead, like the lanes in use, and gives ``scratch_base`` and ``scratch_size``. The lookup of prb_total in the
+size table (``smo_tp_size_find``) also runs in that earlier cycle, on the beat as it arrives. A UE is a TP UE when
+bit 0 of its ``tp`` byte is set, and only in a TP job. The UE step then adds these rules.
+
+==========  ==============================================================================================
+Rule        Check
+==========  ==============================================================================================
+11          code 1 (pi/2-BPSK) passes in layer 0 of a TP UE. A TP UE with code 1 in a later layer also
+            breaks rule 21
+22          code 1 in a layer below n_layers of a UE without the TP flag. Such a layer is not flagged under
+            rule 11 as well
+21          a TP UE with n_layers other than 1
+23          a TP UE whose prb_total is not one of the 53 sizes
+24          the areas of all TP UEs end beyond ``scratch_size``
+==========  ==============================================================================================
+
+The areas follow each other, so rule 24 holds for every UE exactly when it holds for the last one, and we check
+the total once. Over the UE beats the validator adds up ``half_beats`` (H / 64) of every TP UE whose size is in the
+table. After the last beat a short state, ``VAL_SCRATCH``, forms ``L * sum`` one bit of L a step (L, the data
+symbol count, has four bits, so this takes six cycles) and compares ``128 * L * sum`` with ``scratch_size``. No
+multiplier is built. When a UE beat had a read error, rule 24 is not evaluated, because the sum would be short,
+and the job completes FETCH_ERROR unless another rule broke. Within the UE step the rules are reported in the order
+10, 11, 22, 21, 23, 13 and then 24.
+
+Rule 25 is part of the group step. Stage 2 of the group checks keeps, per UE, the end of the last group that listed
+it and whether one has. For each TP UE the four groups of a beat are taken in order, and a group that lists the UE
+must start where the previous one ended. Only the low ten bits of first_prb and of the group end are compared, which
+is enough because a group past PRB 1023 breaks rule 6 in the same step. Rule 25 ranks after the other group rules of
+the same beat.
+
+Records and commands
+~~~~~~~~~~~~~~~~~~~~
+
+The walk writes a TP UE's record with ``bytes_per_re`` 0, ``sym_stride = H = 64 * half_beats``, the TP and BPSK
+flags, the size index and the UE's area offset from ``scratch_base`` in 128-byte units. The areas are laid out in UE
+order, and the walk forms each one's size ``L * half_beats`` in the same eight shift-and-add steps that form the
+LLR stride of other UEs. A UE of code 1 gets the modulation QPSK in its record and in the report modulations.
+
+A job with at least one TP UE (its ``tp_mask`` is not zero) sets ``phase2`` on every PRB command and on its
+end-of-job command. The loader turns a TP UE's record into a context with its area address
+(``scratch_base + 128 * offset``) in place of the LLR base, its M1 and M2 from ``smo_tp_size_at`` and the ``tp``
+flag of its layer. For a TP UE the PRB command carries ``run_addr`` = area, ``sym_stride`` = H,
+``bytes_per_re`` 0 and ``tp = {1, k1, k2, M1, M2}`` of the PRB's first subcarrier ``k = 12 j``, where j counts the
+UE's PRBs before this one. The running offset that other UEs use for their LLR runs holds ``{k2, k1}`` for a TP UE
+and steps ``k1`` by 12 with at most two subtractions of M1 (M1 is at least 9), so there is no divider. The
+32-entry register file hands it from group to group as for any UE. For example, the 9-PRB UE (M1 = 9, M2 = 12)
+has ``(k1, k2)`` = (0, 0), (3, 1), (6, 2) and (0, 4) on its first four PRBs.
+
+Once the last PRB command has been taken, the generator walks the UEs of ``tp_mask`` in UE order, reads each TP
+UE's record through the loader's port and sends one ``smo_tp_cmd_t`` on ``jobq_idft_cmd``: size index, ``n_symbols
+= L``, modulation, the BPSK flag, area, LLR base, report index, UE index and ``last`` on the last TP UE. The
+end-of-job command follows the last of them. A job that stops early (a GROUP_GEN read error or an abort) still
+sends all its TP commands before its end-of-job command, so smo_idft sees one command per TP UE of every job whose
+end-of-job command has ``phase2`` set. The walk takes three cycles per TP UE plus one per other UE below the last
+TP UE, on top of the wait for ``idft_jobq_cmd_ready``.
+
 Registers and software rules
 ----------------------------
 
@@ -188,6 +260,8 @@ port                      dir   use
 ``jobq_rd_ctl_req*``      out   control reads (descriptor, UE table, group table in both passes, noise table)
 ``rd_jobq_ctl_beat*``     in    the beats of those reads in request order, with their error flag
 ``jobq_rd_cmd*``          out   one PRB command per PRB of a valid job, then its end-of-job command
+``jobq_idft_cmd*``        out   one ``smo_tp_cmd_t`` per TP UE of a TP job, in UE order, between its last PRB
+                                command and its end-of-job command (ready is ``idft_jobq_cmd_ready``)
 ``rd_jobq_abort*``        in    valid only, one pulse with the slot of a job whose data read failed
 ``jobq_ldl_cfg*``         out   the job's settings (type, SSOR settings, llr_scale, alpha, grid fields, port
                                 mask and noise variances), also watched by smo_ssor and smo_prec
@@ -225,9 +299,9 @@ Storage
 ==========================  ================  ==========================================================
 Storage                     Size              Kind
 ==========================  ================  ==========================================================
-UE records, 2 slots x 32    64 x 93 bits      ``smo_ram_1r1w``
-validation scratch per UE   32 x 79 bits      flops, for the job being checked
-descriptor fields           2 x 326 bits      flops
+UE records, 2 slots x 32    64 x 118 bits     ``smo_ram_1r1w``
+validation scratch per UE   32 x 87 bits      flops, for the job being checked
+descriptor fields           2 x 400 bits      flops
 noise tables                2 x 1,024 bits    flops
 report modulations          2 x 128 bits      flops
 group entry registers       4 x 248 bits      flops
@@ -238,7 +312,9 @@ Synthesis
 ---------
 
 ``make synth UNIT=smo_jobq`` (uplink file list) and ``make synth UNIT=smo_jobq BUILD=precoder`` (ASAP7 slow
-corner, 480 MHz) give these figures, on the RTL of release 1.0.1 with its RELEASE_PATCH field.
+corner, 480 MHz) give these figures, on the RTL of release 1.0.1 with its RELEASE_PATCH field. They were not
+taken again after the TP logic was added. With the default ``RELEASE_MINOR`` of 0 that logic is constant, and the
+wider UE record (118 bits) still fits the same two macros.
 
 =========================  =====================================  =====================================
 Figure                     uplink build                           precoder build
@@ -282,6 +358,11 @@ job (set only for an SSOR detection job), and so does the ``precode`` flag (set 
 alpha inside the range of rule 18. ``a_direction`` checks the change of direction: no command of a job is
 valid while the other slot holds a job of the other type that has started and has not had its done pulse.
 Completion requests never start into a full ring or after the halt, and STATUS.IDLE implies that no slot is held.
+For TP jobs it checks that ``phase2`` appears only on commands of a job whose ldl configuration has type 2, that
+a TP command is held until taken, belongs to a TP job whose configuration has gone out, comes only once no PRB
+command of its job waits in the command register and never after the job's ``last`` one, that no PRB command of a
+job follows one of its TP commands, and that the end-of-job command of a job with ``phase2`` follows its TP command
+with ``last``.
 
 Verification
 ------------
@@ -338,6 +419,28 @@ Test                    What it checks
                         start before the same-type job ahead of it is done
 ``jobq_*_precoder_*``   The regs, rules, prb, ssor, errors, random, precode and direction tests in the
                         precoder build (``PRECODER=1``), where BUILD reads 0x01010001 and precoding jobs run
+``jobq_tp_rules_*``     Release 1.1. A base TP job of five UEs (a QPSK TP UE of 6 PRBs and a pi/2-BPSK TP UE
+                        of 9 PRBs, M1 = 9, sharing their groups) passes, then each of rules 21 to 25 alone:
+                        21 (two layers), 22 (code 1 in layer 0, in layer 2, and with tp byte 0xFE), 11 (code
+                        1 in a type 0 job, code 3 on a TP UE), 23 (11 PRBs, while 10 pass), 24 (one byte
+                        short, the exact size with address bits 63:48 and 5:0 set passes, a zero size), 25 (a
+                        gap inside one table beat and a UE listed again in the next beat, while a run across
+                        the beat boundary passes). With four UEs the scratch entry is alone in the second
+                        beat, where rule 24 still applies and a read error gives FETCH_ERROR. Rule 21 beside
+                        a read error, and rules 1 and 12, come out as for a detection job
+``jobq_tp_none_*``      Twelve detection jobs (some SSOR) run as type 0 and again as type 2 with no TP flag,
+                        bits 7:1 of tp set and a zero scratch size. The two command streams must be equal
+``jobq_tp_shared_*``    24 random TP jobs with one to four TP UEs on runs that may overlap, cut into groups
+                        at every run end and at random places and shared with other UEs' layers, some in
+                        SSOR mode, under random backpressure on the TP commands
+``jobq_tp_errors_*``    Aborts, GROUP_GEN read errors and write errors in random TP jobs. All TP commands
+                        still come before the end-of-job command
+``jobq_tp_off_*``       Release 1.0.1 (RELEASE_MINOR 0): BUILD reads 0x01010000 plus PRECODER, TP jobs
+                        valid in release 1.1 fail rule 17 with no table read, type 0 and 1 jobs still run
+``jobq_*_tp_*``         The regs, rules, random, prb and ssor tests in the release 1.1 build. The random test
+                        then makes about one job in four a random TP job, with a short scratch size, an
+                        abort, a write error, code 1 on a random UE, a UE table read error, a PRB total off
+                        by one or a re-read error
 ``jobq_regs_header``    Compiles ``sw/include/smo_regs.h`` with the C compiler (C11, warnings as errors)
                         and checks the grid_stride view and the precoding helpers against values worked
                         out from the interface specification
@@ -346,7 +449,7 @@ Test                    What it checks
                         offsets, ID, interrupt bits and release of ``smo_pkg`` and ``smo_jobq_pkg``
 ======================  ==============================================================================
 
-``make test T='jobq*'`` runs all 32 listed tests (30 under the simulator). The testbench also builds in Verilator
+``make test T='jobq*'`` runs all 50 listed tests (48 under the simulator). The testbench also builds in Verilator
 with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``. The ``-Wno-fatal`` is needed for
 the testbench's own width warnings, and with the default optimization the largest generated file did not finish
 compiling in 25 minutes. With ``-GPRECODER=1`` the current testbench passed the regs, rules, ssor, errors and prb
@@ -374,12 +477,26 @@ proved equivalent with eqy in both builds (``dv/mutants/prove_survivor.py``, see
 flag and the command it feeds (``prb_cmd``) are left unmatched and smo_jobq_val is a black box, and for m42 the
 grant is left unmatched and smo_jobq_gen is a black box. Both proofs use m16 as the control that must fail.
 
+For the TP tests the testbench model adds rules 21 to 25, the UE read of ``ceil((n_ues + 1)/4)`` beats, the
+scratch areas from the size table of the interface specification (N, M1, M2 and H, written into the testbench
+package), the TP fields of every PRB command with ``k1 = k mod M1`` and ``k2 = k div M1``, and the TP commands. An
+smo_idft stand-in takes the TP commands under random backpressure and compares each with the model. The LLR
+placement check leaves out TP layers, which write no LLR in phase 1. In the release 1.1 runs the testbench also
+writes every table into the memory store of the C reference model (``dv/model``) and runs each detection or TP job
+through it whose descriptor and tables read without error. The C model's status must match, its detail must be
+among the testbench model's, and the two must agree on which of rules 21 to 25 break. The Verilator build of the
+testbench described above was not repeated after the TP tests were added.
+
 Known limits
 ------------
 
 * Completions are written one at a time, so each job's retirement waits for the previous entry's write response.
 * Validation handles one job at a time, and the walk adds up to 288 cycles for 32 UEs, mostly hidden behind the
-  group and noise reads.
+  group and noise reads. A TP job adds six cycles for rule 24 before its group read.
+* The TP commands of a job take three cycles per TP UE and one per other UE below the last TP UE, after the last PRB
+  command has been taken. The end-of-job command waits for them.
+* Rule 24 is not evaluated when a UE beat of the job had a read error, so such a job completes FETCH_ERROR even
+  when its scratch area is too small, unless another UE rule broke.
 * A change of direction costs the previous job's whole drain, from its end-of-job command to its done pulse,
   because the first command of the next job waits for that pulse. Jobs of the same type are not held.
 * The cases of a read and a write to one register in the same cycle, and reads overlapping writes, are not tested.
