@@ -427,7 +427,8 @@ Test                    What it checks
                         gap inside one table beat and a UE listed again in the next beat, while a run across
                         the beat boundary passes). With four UEs the scratch entry is alone in the second
                         beat, where rule 24 still applies and a read error gives FETCH_ERROR. Rule 21 beside
-                        a read error, and rules 1 and 12, come out as for a detection job
+                        a read error, and rules 1 and 12, come out as for a detection job. Each failing case
+                        must break exactly its one rule in the testbench model
 ``jobq_tp_none_*``      Twelve detection jobs (some SSOR) run as type 0 and again as type 2 with no TP flag,
                         bits 7:1 of tp set and a zero scratch size. The two command streams must be equal
 ``jobq_tp_shared_*``    24 random TP jobs with one to four TP UEs on runs that may overlap, cut into groups
@@ -435,6 +436,9 @@ Test                    What it checks
                         SSOR mode, under random backpressure on the TP commands
 ``jobq_tp_errors_*``    Aborts, GROUP_GEN read errors and write errors in random TP jobs. All TP commands
                         still come before the end-of-job command
+``jobq_tp_mixed_*``     Sixteen jobs alternating TP and plain detection (and precoding in the precoder
+                        build) with done pulses 50 to 400 cycles after the end-of-job. At least one TP
+                        job and plain detection job must overlap, which a hold at that change would stop
 ``jobq_tp_off_*``       Release 1.0.1 (RELEASE_MINOR 0): BUILD reads 0x01010000 plus PRECODER, TP jobs
                         valid in release 1.1 fail rule 17 with no table read, type 0 and 1 jobs still run
 ``jobq_*_tp_*``         The regs, rules, random, prb and ssor tests in the release 1.1 build. The random test
@@ -449,7 +453,7 @@ Test                    What it checks
                         offsets, ID, interrupt bits and release of ``smo_pkg`` and ``smo_jobq_pkg``
 ======================  ==============================================================================
 
-``make test T='jobq*'`` runs all 50 listed tests (48 under the simulator). The testbench also builds in Verilator
+``make test T='jobq*'`` runs all 52 listed tests (50 under the simulator). The testbench also builds in Verilator
 with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``. The ``-Wno-fatal`` is needed for
 the testbench's own width warnings, and with the default optimization the largest generated file did not finish
 compiling in 25 minutes. With ``-GPRECODER=1`` the current testbench passed the regs, rules, ssor, errors and prb

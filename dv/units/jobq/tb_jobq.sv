@@ -888,6 +888,7 @@ module tb_jobq;
   // jobs count as one direction) may overlap.
   int direction_changes = 0;
   int same_type_overlaps = 0;
+  int tp_detect_overlaps = 0;
 
   function automatic void direction_check(job_c j);
     job_c last;
@@ -910,6 +911,8 @@ module tb_jobq;
     if (last != null && (last.job_type == 1) != (j.job_type == 1)) direction_changes++;
     if (last != null && (last.job_type == 1) == (j.job_type == 1) && !last.done_seen)
       same_type_overlaps++;
+    if (last != null && last.job_type != 1 && j.job_type != 1 && last.job_type != j.job_type && !last.done_seen)
+      tp_detect_overlaps++;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin

@@ -866,6 +866,7 @@ task automatic run_test(input string name);
     "tp_shared": test_tp_shared();
     "tp_errors": test_tp_errors();
     "tp_off": test_tp_off();
+    "tp_mixed": test_tp_mixed();
     "regs": test_regs();
     "rules": test_rules();
     "prb": test_prb();

@@ -188,6 +188,14 @@ function automatic job_c tp_random_job(int max_tp, int max_other, int max_size_r
   return j;
 endfunction
 
+// The case must break exactly the one rule it means to
+function automatic void expect_alone(job_c j, int detail, string what);
+  expect_outcome(j, SMO_ST_DESC_ERROR, detail, what);
+  foreach (j.exp_details[k])
+  if (j.exp_details[k] != detail)
+    fail($sformatf("%s: the case breaks rule %0d as well", what, j.exp_details[k]));
+endfunction
+
 // Rules 21 to 25 one at a time, with the cases next to each rule that must pass
 task automatic test_tp_rules();
   job_c j;
@@ -201,32 +209,33 @@ task automatic test_tp_rules();
   // Rule 21: a TP UE with two layers
   j = tp_base_job();
   j.u_layers[1] = 2;
+  j.u_qm[1][1] = 4;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 21, "rule 21");
+  expect_alone(j, 21, "rule 21");
 
   // Rule 22: code 1 on a UE without the TP flag, in layer 0, in a later layer, and with tp bits 7:1 set
   j = tp_base_job();
   j.u_qm[2][0] = 1;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 22, "rule 22, layer 0");
+  expect_alone(j, 22, "rule 22, layer 0");
   j = tp_base_job();
   j.u_qm[4][2] = 1;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 22, "rule 22, layer 2");
+  expect_alone(j, 22, "rule 22, layer 2");
   j = tp_base_job();
   j.u_tp[0] = 8'hFE;
   j.u_qm[0][1] = 1;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 22, "rule 22, tp byte 0xFE");
+  expect_alone(j, 22, "rule 22, tp byte 0xFE");
   // Code 1 is a modulation only in TP jobs, and code 3 never
   j = tp_base_job();
   j.job_type = 0;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 11, "code 1 in a type 0 job");
+  expect_alone(j, 11, "code 1 in a type 0 job");
   j = tp_base_job();
   j.u_qm[1][0] = 3;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 11, "code 3 on a TP UE");
+  expect_alone(j, 11, "code 3 on a TP UE");
 
   // Rule 23: UE 3 over 11 PRBs, and over 10, which passes
   j = tp_base_job();
@@ -234,7 +243,7 @@ task automatic test_tp_rules();
   tp_fill_totals(j);
   j.scratch_size = 64'hFFFF_FFFF;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 23, "rule 23, 11 PRBs");
+  expect_alone(j, 23, "rule 23, 11 PRBs");
   j = tp_base_job();
   j.g_count[3] = 3;
   tp_fill_totals(j);
@@ -246,7 +255,7 @@ task automatic test_tp_rules();
   j = tp_base_job();
   j.scratch_size = tp_scratch_need(j) - 1;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 24, "rule 24");
+  expect_alone(j, 24, "rule 24");
   j = tp_base_job();
   j.scratch_size = tp_scratch_need(j);
   j.scratch_base |= 64'hA5A5_0000_0000_003F;
@@ -256,20 +265,20 @@ task automatic test_tp_rules();
   j.scratch_size = 0;
   j.symbol_mask = 14'h0001;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 24, "rule 24, empty scratch area");
+  expect_alone(j, 24, "rule 24, empty scratch area");
 
   // Rule 25: a gap in UE 3's run inside one table beat, and UE 1 listed again in the next beat
   j = tp_base_job();
   j.g_first[3] = 13;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 25, "rule 25, same beat");
+  expect_alone(j, 25, "rule 25, same beat");
   j = tp_base_job();
   j.g_ue[4][2] = 1;
   j.g_nue[4] = 3;
   tp_fill_totals(j);
   j.scratch_size = 64'hFFFF_FFFF;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 25, "rule 25, next beat");
+  expect_alone(j, 25, "rule 25, next beat");
   // UE 3 on a run that is contiguous across the beat boundary (10 PRBs) passes
   j = tp_base_job();
   j.g_count[3] = 1;
@@ -297,7 +306,7 @@ task automatic test_tp_rules();
   tp_fill_totals(j);
   j.scratch_size = tp_scratch_need(j) - 64;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 24, "four UEs, rule 24");
+  expect_alone(j, 24, "four UEs, rule 24");
   j = tp_base_job();
   j.n_ues = 4;
   j.g_nue[2] = 1;
@@ -310,20 +319,21 @@ task automatic test_tp_rules();
   // A broken rule in the clean beat outranks the read error
   j = tp_base_job();
   j.u_layers[1] = 2;
+  j.u_qm[1][1] = 4;
   read_error_at[(j.ue_base+64)>>6] = 1;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 21, "rule 21 beside a read error");
+  expect_alone(j, 21, "rule 21 beside a read error");
   read_error_at.delete();
 
   // Rules of the earlier steps still come first
   j = tp_base_job();
   j.n_groups = 0;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 1, "rule 1 on a TP job");
+  expect_alone(j, 1, "rule 1 on a TP job");
   j = tp_base_job();
   j.u_prb_total[2] += 1;
   run_one(j);
-  expect_outcome(j, SMO_ST_DESC_ERROR, 12, "rule 12 on a TP job");
+  expect_alone(j, 12, "rule 12 on a TP job");
 endtask
 
 // A type 2 job without a TP UE gives the commands of the same job as type 0
@@ -409,6 +419,33 @@ task automatic test_tp_errors();
     doorbell();
   end
   service(200000, 12);
+endtask
+
+// TP and plain detection jobs alternating, with long done delays. A TP job is a detection job for
+// the change of direction, so each one's commands may start before the other type's job is done.
+task automatic test_tp_mixed();
+  setup_rings(3, 3);
+  done_min = 50;
+  done_max = 400;
+  for (int n = 0; n < 16; n++) begin
+    job_c j;
+    if (n % 2 == 0) j = tp_random_job(2, 3, 12);
+    else begin
+      j = new(next_job_id++);
+      j.randomize_valid(4, 6, 3);
+      j.job_type = (n % 4 == 3 && PRECODER) ? 1 : 0;
+      j.llr_scale = (j.job_type == 1) ? 6552 : j.llr_scale;
+    end
+    wait_ring_space();
+    post_job(j);
+    expect_outcome(j, (j.job_type == 1) ? precode_status() : SMO_ST_OK, (j.job_type == 1) ? precode_detail() : 0,
+                   "mixed job");
+    doorbell();
+  end
+  service(200000, 16);
+  wait_idle(20000);
+  $display("%0d TP and detection jobs overlapped", tp_detect_overlaps);
+  if (tp_detect_overlaps == 0) fail("no TP job and detection job overlapped in the datapath");
 endtask
 
 // Release 1.0.1: a TP job, valid in release 1.1, stops at the descriptor with rule 17
