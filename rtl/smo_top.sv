@@ -168,6 +168,12 @@ module smo_top
   logic demap_wr_llr_valid;
   logic demap_wr_llr_ready;
   smo_llr_t demap_wr_llr;
+
+  // Phase-2 commands, taken at once until smo_idft is in
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic jobq_idft_cmd_valid;
+  smo_tp_cmd_t jobq_idft_cmd;
+  /* verilator lint_on UNUSEDSIGNAL */
   // Precoder links, unused in the uplink build
   /* verilator lint_off UNUSEDSIGNAL */
   logic seq_prec_norm_valid;
@@ -252,6 +258,9 @@ module smo_top
       .jobq_rd_cmd_valid(jobq_rd_cmd_valid),
       .jobq_rd_cmd_ready(jobq_rd_cmd_ready),
       .jobq_rd_cmd(jobq_rd_cmd),
+      .jobq_idft_cmd_valid(jobq_idft_cmd_valid),
+      .idft_jobq_cmd_ready(1'b1),
+      .jobq_idft_cmd(jobq_idft_cmd),
       .rd_jobq_abort_valid(rd_jobq_abort_valid),
       .rd_jobq_abort(rd_jobq_abort),
       .jobq_ldl_cfg_valid(jobq_ldl_cfg_valid),
