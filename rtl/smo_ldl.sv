@@ -633,15 +633,23 @@ module smo_ldl
 
   // LLR-scale cap of a detection PRB, applied as lambda is written so that beta and M are formed from it.
   // lambda is a positive number or +0, so the compare is on the bit patterns.
+  // A transform-precoded layer takes the fixed scale instead, or +0 when erased. Its K is already +0 then, but
+  // the scale does not pass through the product, so the erasure is read here. It is settled before K issues.
   logic [LDL_LANES-1:0][63:0] lane_result;
 
   always_comb begin
     for (int lane = 0; lane < LDL_LANES; lane++) begin
+      logic [2:0] layer;
       logic [31:0] lambda_max;
-      lambda_max = ldl_const_lambda_max(layer_ctx_q[lane_done[lane].dst.index[2:0]].mod);
+      logic lambda_write;
+      layer = lane_done[lane].dst.index[2:0];
+      lambda_max = ldl_const_lambda_max(layer_ctx_q[layer].mod);
+      lambda_write = !prb_precode_q && lane_done[lane].dst.bank == LDL_BANK_LAYER &&
+          lane_done[lane].dst.index[6:3] == LDL_SC_LAM;
       lane_result[lane] = lane_z[lane];
-      if (!prb_precode_q && lane_done[lane].dst.bank == LDL_BANK_LAYER &&
-          lane_done[lane].dst.index[6:3] == LDL_SC_LAM && lane_z[lane][30:0] > lambda_max[30:0]) begin
+      if (lambda_write && layer_ctx_q[layer].tp) begin
+        lane_result[lane] = {32'd0, erased[layer] ? 32'd0 : LDL_TP_SCALE};
+      end else if (lambda_write && lane_z[lane][30:0] > lambda_max[30:0]) begin
         lane_result[lane] = {32'd0, lambda_max};
       end
     end
@@ -812,7 +820,7 @@ module smo_ldl
       end
     end
     for (int layer = 0; layer < SMO_LAYERS; layer++) begin
-      rf_out_beta[layer] = bank_layer_q[int'(LDL_SC_T2)*8+layer];
+      rf_out_beta[layer] = layer_ctx_q[layer].tp ? 32'd0 : bank_layer_q[int'(LDL_SC_T2)*8+layer];
       rf_out_gain[layer] = bank_layer_q[int'(LDL_SC_U)*8+layer];
       rf_out_inv_diag[layer] = bank_layer_q[int'(LDL_SC_GAIN)*8+layer];
       rf_out_sinr[layer] = bank_layer_q[int'(LDL_SC_SINR)*8+layer];

@@ -202,6 +202,7 @@ module smo_ldl_out
         ldl_sinr_stat.erased <= erased[stat_index_q[2:0]];
         ldl_sinr_stat.gain <= erased[stat_index_q[2:0]] ? 32'd0 : rf_out_gain[stat_index_q[2:0]];
         ldl_sinr_stat.inv_diag <= erased[stat_index_q[2:0]] ? 32'd0 : rf_out_inv_diag[stat_index_q[2:0]];
+        ldl_sinr_stat.noise <= 32'd0;
         ldl_sinr_stat.sinr <= erased[stat_index_q[2:0]] ? 32'd0 : rf_out_sinr[stat_index_q[2:0]];
         stat_index_q <= stat_index_q + 1'b1;
       end else if (ldl_sinr_stat_ready) begin

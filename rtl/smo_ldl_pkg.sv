@@ -320,6 +320,9 @@ package smo_ldl_pkg;
     endcase
   endfunction
 
+  // Phase-1 scale of a transform-precoded row, 2^13
+  localparam logic [31:0] LDL_TP_SCALE = 32'h4600_0000;
+
   // Column shifts c_j of a PRB
   typedef logic [SMO_LAYERS-1:0][SMO_EXP_W-1:0] ldl_col_shift_t;
 

@@ -19,3 +19,5 @@ rtl/smo_ldl.sv
 rtl/smo_ldl_chk.sv
 dv/units/ldl/tb_ldl.sv
 dv/units/ldl/ldl_model.c
+dv/units/ldl/ldl_tp_model.c
+dv/model/smo_arith.c

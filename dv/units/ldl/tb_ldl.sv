@@ -44,6 +44,23 @@ module tb_ldl #(
     output real residual,
     output real g_max
   );
+  import "DPI-C" function void ldl_tp_model_prb(
+    input int n,
+    input int e,
+    input longint gram[72],
+    input int col_shift[8],
+    input int mods[8],
+    input int llr_scale,
+    input int tp_rows,
+    output int m16[128],
+    output int em[8],
+    output int beta[8],
+    output int erased[8],
+    output int sinr_bits[8],
+    output int gain_bits[8],
+    output int invd_bits[8],
+    output int lambda_bits[8]
+  );
   import "DPI-C" function int ldl_model_int_to_fp(input longint value);
   import "DPI-C" function int ldl_model_fp_of_db(
     input real level_db,
@@ -178,6 +195,18 @@ module tb_ldl #(
   int last_m16[128];
   int kept_em_min = 127;
   int kept_em_max = -128;
+
+  // Transform-precoded rows: the spec's range of em for a kept row, and the outcomes seen
+  localparam int TP_EM_LOW = 1;
+  localparam int TP_EM_HIGH = 52;
+  localparam int TP_SCALE_BITS = 32'h4600_0000;
+  int tp_em_min = 127;
+  int tp_em_max = -128;
+  int tp_kept_rows = 0;
+  int tp_kept_beside_erased = 0;
+  int tp_erased_pivot = 0;
+  int tp_erased_whole = 0;
+  int tp_scale_zero_rows = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -585,8 +614,70 @@ module tb_ldl #(
     end
   endtask
 
+  // A PRB with transform-precoded rows takes its expected values from the block's C model. Its other rows and
+  // every statistic must also match the testbench's own model, which knows nothing of TP.
+  task automatic expect_tp_rows(input int n, input int e, input longint gram[72],
+                                input int shift[8], input int mods[8], input int llr_scale,
+                                input int tp_rows, inout int m16[128], inout int em[8],
+                                inout int beta[8], inout int erased[8], inout int sinr_bits[8],
+                                inout int gain_bits[8], inout int invd_bits[8]);
+    int c_m16[128];
+    int c_em[8];
+    int c_beta[8];
+    int c_erased[8];
+    int c_sinr[8];
+    int c_gain[8];
+    int c_invd[8];
+    int c_lambda[8];
+    bit whole;
+    ldl_tp_model_prb(n, e, gram, shift, mods, llr_scale, tp_rows, c_m16, c_em, c_beta, c_erased,
+                     c_sinr, c_gain, c_invd, c_lambda);
+    whole = n > 0;
+    for (int layer = 0; layer < n; layer++) whole &= (c_erased[layer] != 0);
+    for (int row = 0; row < 8; row++) begin
+      automatic bit tp = tp_rows[row];
+      automatic
+      bit
+      same = c_erased[row] == erased[row] && c_sinr[row] == sinr_bits[row] &&
+          c_gain[row] == gain_bits[row] && c_invd[row] == invd_bits[row];
+      if (!tp) begin
+        same &= c_em[row] == em[row] && c_beta[row] == beta[row];
+        for (int part = 0; part < 16; part++) same &= c_m16[row*16+part] == m16[row*16+part];
+      end
+      if (!same) fail($sformatf("row %0d: the C model and the testbench model differ", row));
+      if (tp && row < n) begin
+        automatic bit zero_row = 1'b1;
+        for (int part = 0; part < 16; part++) zero_row &= c_m16[row*16+part] == 0;
+        if (c_lambda[row] != (c_erased[row] != 0 ? 0 : TP_SCALE_BITS))
+          fail($sformatf("TP row %0d: model lambda %h", row, c_lambda[row]));
+        if (c_erased[row] != 0) begin
+          if (!zero_row || c_em[row] != 0) fail($sformatf("erased TP row %0d is not zero", row));
+          if (whole) tp_erased_whole++;
+          else tp_erased_pivot++;
+        end else begin
+          tp_kept_rows++;
+          if (erased[0] != 0) tp_kept_beside_erased++;
+          if (llr_scale == 0) tp_scale_zero_rows++;
+          if (c_em[row] < tp_em_min) tp_em_min = c_em[row];
+          if (c_em[row] > tp_em_max) tp_em_max = c_em[row];
+          if (c_em[row] < TP_EM_LOW || c_em[row] > TP_EM_HIGH)
+            fail($sformatf(
+                 "TP row %0d: em %0d outside %0d to %0d", row, c_em[row], TP_EM_LOW, TP_EM_HIGH));
+        end
+      end
+    end
+    m16 = c_m16;
+    em = c_em;
+    erased = c_erased;
+    sinr_bits = c_sinr;
+    gain_bits = c_gain;
+    invd_bits = c_invd;
+    for (int row = 0; row < 8; row++) beta[row] = tp_rows[row] ? 0 : c_beta[row];
+  endtask
+
   task automatic send_prb(input smo_slot_t slot, input int prb, input int n, input int kind,
-                          input int snr_db, input int seed, input int llr_scale);
+                          input int snr_db, input int seed, input int llr_scale,
+                          input int tp_rows = 0);
     longint gram[72];
     int e;
     int mods[8];
@@ -614,11 +705,16 @@ module tb_ldl #(
       mods[layer] = $urandom_range(0, 3);
       if (fixed_mod >= 0) mods[layer] = fixed_mod;
       ctx[layer] = '0;
+      ctx[layer].tp = tp_rows[layer];
       ctx[layer].mod = smo_mod_e'(mods[layer]);
       ctx[layer].report_idx = 6'($urandom_range(0, 63));
     end
     ldl_model_prb(n, e, gram, shift, mods, slot_scale[slot], m16, em, beta, erased, sinr_bits,
                   gain_bits, invd_bits, residual, min_pivot, g_max);
+    if (tp_rows != 0) begin
+      expect_tp_rows(n, e, gram, shift, mods, slot_scale[slot], tp_rows, m16, em, beta, erased,
+                     sinr_bits, gain_bits, invd_bits);
+    end
     check_row_peaks(n, m16, em, $sformatf("PRB %0d kind %0d", prb, kind));
     last_em  = em;
     last_m16 = m16;
@@ -704,6 +800,7 @@ module tb_ldl #(
       stat.erased = erased[layer][0];
       stat.gain = gain_bits[layer];
       stat.inv_diag = invd_bits[layer];
+      stat.noise = '0;
       stat.sinr = sinr_bits[layer];
       exp_stats.push_back(stat);
     end
@@ -1017,6 +1114,101 @@ module tb_ldl #(
       service_on = 1'b0;
       $display("three-layer PRBs: %0d kept, %0d erased whole", kept_prbs, erased_prbs);
       if (kept_prbs == 0 || erased_prbs == 0) fail("three-layer cases missed either outcome");
+      finish_test();
+    end
+
+    // Transform-precoded rows in exact mode: one TP layer, or two, at every position beside up to seven others,
+    // erasure by an unreliable pivot and by the gain cap, a job of LLR scale 0, and the cycles of an eight-layer
+    // PRB with and without a TP row
+    if ($test$plusargs("tp")) begin
+      directed_only = 1'b1;
+      service_on = 1'b1;
+      send_cfg(1'b0, 32'hFFFF_FFFF, 256, 0);
+      send_cfg(1'b1, int'($urandom()), int'($urandom_range(1, 65535)), 1);
+      for (int n = 1; n <= 8; n++) begin
+        for (int rep = 0; rep < 4; rep++) begin
+          automatic int kind = (rep == 3 && n >= 2) ? 5 : rep % 2;
+          automatic int tp_layer = (n + 3 * rep) % n;
+          automatic int tp_rows = 1 << tp_layer;
+          if (rep == 2 && n >= 2) tp_rows |= 1 << ((tp_layer + 1) % n);
+          send_prb(smo_slot_t'(rep % 2), 200 + 4 * n + rep, n, kind, int'($urandom_range(0, 30)),
+                   seed_base * 31 + 4 * n + rep, slot_scale[rep%2], tp_rows);
+        end
+      end
+      wait_idle();
+
+      // Column shifts all 0, all 15 and spread, with the TP layer alone at 0 and 30 dB and beside others
+      send_cfg(1'b0, 32'hFFFF_FFFF, 256, 0);
+      for (int mode = SHIFT_ZERO; mode <= SHIFT_SPREAD; mode++) begin
+        shift_mode = shift_mode_e'(mode);
+        for (int snr = 0; snr <= 30; snr += 30) begin
+          send_prb(1'b0, 240 + mode * 4 + snr / 15, 1, 0, snr, seed_base * 37 + mode * 4 + snr, 256,
+                   1);
+          send_prb(1'b0, 241 + mode * 4 + snr / 15, 6, 1, snr, seed_base * 37 + mode * 4 + snr + 1,
+                   256, 1 << 5);
+        end
+      end
+      shift_mode = SHIFT_RANDOM;
+      wait_idle();
+
+      // Layers 0 and 1 identical with tiny noise: their pivots erase them, so a TP layer at 0 or 1 gets a
+      // zero row and one at 2 is kept beside them
+      for (int n = 2; n <= 8; n += 2) begin
+        for (int snr = 30; snr <= 40; snr += 10) begin
+          send_prb(1'b0, 260 + n + snr / 10, n, 2, snr, seed_base * 41 + n + snr, 256,
+                   1 << (snr == 30 ? 0 : 1));
+          if (n >= 3)
+            send_prb(1'b0, 280 + n + snr / 10, n, 2, snr, seed_base * 43 + n + snr, 256, 1 << 2);
+        end
+      end
+      for (int n = 2; n <= 8; n += 3)
+      send_prb(1'b0, 300 + n, n, 3, 0, seed_base * 47 + n, 256, 1 << (n - 1));
+      wait_idle();
+
+      // Three layers close to dependent: from about 25 dB the gain cap erases the whole PRB, whatever the row
+      for (int snr = 20; snr <= 50; snr += 10) begin
+        for (int n = 3; n <= 5; n++) begin
+          send_prb(1'b0, 320 + snr + n, n, 4, snr, seed_base * 53 + snr + n, 256, 1 << (n - 1));
+        end
+      end
+      wait_idle();
+
+      // LLR scale 0 zeroes every other row, and the TP row keeps its scale
+      send_cfg(1'b1, 32'hFFFF_FFFF, 0, 0);
+      for (int n = 1; n <= 8; n += 3)
+      send_prb(1'b1, 380 + n, n, 1, 15, seed_base * 59 + n, 0, 1 << (n / 2));
+      wait_idle();
+      $display(
+          "TP rows: %0d kept (%0d beside erased layers, %0d at LLR scale 0), %0d erased by a pivot,",
+          tp_kept_rows, tp_kept_beside_erased, tp_scale_zero_rows, tp_erased_pivot);
+      $display("%0d erased with the whole PRB, em of kept TP rows %0d to %0d (range %0d to %0d)",
+               tp_erased_whole, tp_em_min, tp_em_max, TP_EM_LOW, TP_EM_HIGH);
+      if (tp_kept_beside_erased == 0 || tp_scale_zero_rows == 0 || tp_erased_pivot == 0 ||
+          tp_erased_whole == 0)
+        fail("a TP outcome did not occur");
+
+      // The TP row adds no cycle
+      service_on = 1'b0;
+      gap_percent = 0;
+      stall_percent = 0;
+      send_cfg(1'b1, 32'hFFFF_FFFF, 1000, 0);
+      wait_idle();
+      repeat (10) @(posedge clk);
+      for (int rep = 0; rep < 2; rep++) begin
+        int plain_cycles;
+        send_prb(1'b1, 390 + rep, 8, rep, 30, seed_base * 61 + rep, 1000);
+        wait_idle();
+        plain_cycles = last_cycles;
+        send_prb(1'b1, 392 + rep, 8, rep, 30, seed_base * 61 + rep, 1000, 1 << (3 + 4 * rep));
+        wait_idle();
+        $display("cycles of an eight-layer PRB, no stalls: %0d without a TP row, %0d with one",
+                 plain_cycles, last_cycles);
+        if (last_cycles != plain_cycles || last_cycles > PRB_BUDGET_CYCLES)
+          fail($sformatf("PRB with a TP row took %0d cycles, %0d without", last_cycles, plain_cycles
+               ));
+      end
+      gap_percent   = 30;
+      stall_percent = 30;
       finish_test();
     end
 
