@@ -244,7 +244,8 @@ module smo_ssor_chk
   a_erased_stat_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ssor_sinr_stat_valid && ssor_sinr_stat.erased
-                   |-> ssor_sinr_stat.sinr == '0 && ssor_sinr_stat.gain == '0 && ssor_sinr_stat.inv_diag == '0)
+                   |-> ssor_sinr_stat.sinr == '0 && ssor_sinr_stat.gain == '0 && ssor_sinr_stat.inv_diag == '0
+                       && ssor_sinr_stat.noise == '0)
   else begin
     smo_chk_pkg::failed();
     $error("smo_ssor: assertion failed");

@@ -62,6 +62,7 @@ module smo_ssor_out
     if (!ctl_out_res[stat_layer].erased) begin
       stat.gain = ctl_out_res[stat_layer].gain;
       stat.inv_diag = ctl_out_res[stat_layer].inv_diag;
+      stat.noise = ctl_out_res[stat_layer].noise;
       stat.sinr = ctl_out_res[stat_layer].sinr;
     end
   end
@@ -78,7 +79,7 @@ module smo_ssor_out
     minv.exponent = ctl_out_em[row];
     minv.erased = SMO_LAYER_CNT_W'(row) < ctl_out_layers && ctl_out_res[row].erased;
     if (row_kept) begin
-      minv.beta = ctl_out_res[row].beta;
+      minv.beta = ctl_out_layer_ctx[row].tp ? '0 : ctl_out_res[row].beta;
       for (int unsigned col = 0; col < SMO_LAYERS; col++) begin
         if (SMO_LAYER_CNT_W'(col) < ctl_out_layers) minv.value[col] = ctl_out_m[row][col];
       end

@@ -227,22 +227,25 @@ package smo_ssor_pkg;
   } ssor_sinstr_t;
 
   // Scalar registers of a layer. A register is reused once every operation that reads it has been issued;
-  // G, SINR, IA, C and T4 stay until the PRB leaves.
+  // G, V, SINR, IA, C and T4 stay until the PRB leaves. T4 and C take the registers of their own operands.
   localparam logic [SSOR_SREG_W-1:0] SSOR_SR_Y = 3'd0;
   localparam logic [SSOR_SREG_W-1:0] SSOR_SR_G = 3'd0;
   localparam logic [SSOR_SREG_W-1:0] SSOR_SR_Q = 3'd1;
   localparam logic [SSOR_SREG_W-1:0] SSOR_SR_V = 3'd1;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_SINR = 3'd1;
   localparam logic [SSOR_SREG_W-1:0] SSOR_SR_TG = 3'd2;
   localparam logic [SSOR_SREG_W-1:0] SSOR_SR_RV = 3'd2;
   localparam logic [SSOR_SREG_W-1:0] SSOR_SR_IA = 3'd2;
   localparam logic [SSOR_SREG_W-1:0] SSOR_SR_TV = 3'd3;
   localparam logic [SSOR_SREG_W-1:0] SSOR_SR_K = 3'd3;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_T3 = 3'd3;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_SINR = 3'd3;
   localparam logic [SSOR_SREG_W-1:0] SSOR_SR_GR = 3'd4;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_C = 3'd4;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_T3 = 3'd4;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_T4 = 3'd4;
   localparam logic [SSOR_SREG_W-1:0] SSOR_SR_LAM = 3'd5;
-  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_T4 = 3'd5;
+  localparam logic [SSOR_SREG_W-1:0] SSOR_SR_C = 3'd5;
+
+  // Phase-1 scale of a transform-precoded layer, 2^13
+  localparam smo_fp32_t SSOR_TP_SCALE = 32'h4600_0000;
 
   // Per-layer results of a PRB
   typedef struct packed {
@@ -250,6 +253,7 @@ package smo_ssor_pkg;
     logic [SMO_BETA_W-1:0] beta;
     smo_fp32_t             gain;
     smo_fp32_t             inv_diag;
+    smo_fp32_t             noise;
     smo_fp32_t             sinr;
   } ssor_layer_res_t;
 

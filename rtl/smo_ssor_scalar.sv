@@ -119,13 +119,16 @@ module smo_ssor_scalar
 
   // Lambda's register keeps the service's product, and the cap is applied where lambda is read, by the
   // products of beta and c. Both values are non-negative, so the bit patterns compare as integers.
+  // A transform-precoded layer reads the fixed scale instead. An erased layer skips both products, so the
+  // scale needs no erasure test here.
   smo_fp32_t lambda_product;
   smo_fp32_t lambda_limit;
   smo_fp32_t lambda_capped;
 
   assign lambda_product = sreg_q[layer][SSOR_SR_LAM];
   assign lambda_limit = ssor_lambda_limit(ctl_scalar_layer_ctx[layer].mod);
-  assign lambda_capped = lambda_product > lambda_limit ? lambda_limit : lambda_product;
+  assign lambda_capped = ctl_scalar_layer_ctx[layer].tp ? SSOR_TP_SCALE :
+      lambda_product > lambda_limit ? lambda_limit : lambda_product;
 
   assign remote = instr.op inside {SSOR_SOP_MUL, SSOR_SOP_ADD, SSOR_SOP_RECIP, SSOR_SOP_RSQRT};
   assign finish = instr.op inside {SSOR_SOP_EARLY, SSOR_SOP_LATE};
@@ -308,6 +311,7 @@ module smo_ssor_scalar
         scalar_ctl_res[l].beta = sreg_q[l][SSOR_SR_T4][SMO_BETA_W-1:0];
         scalar_ctl_res[l].gain = sreg_q[l][SSOR_SR_G];
         scalar_ctl_res[l].inv_diag = sreg_q[l][SSOR_SR_IA];
+        scalar_ctl_res[l].noise = sreg_q[l][SSOR_SR_V];
         scalar_ctl_res[l].sinr = sreg_q[l][SSOR_SR_SINR];
       end
     end

@@ -200,14 +200,24 @@ an erased layer are skipped. A request's tag is the index of a 16-entry table th
 register of the result, so the responses may come back in any order.
 
 Each layer has six registers. A register is reused once every operation that reads it has been issued, and the
-results the output needs (gain, SINR, ``inv_diag``, ``c`` and beta) stay in theirs until the PRB leaves, so the
-output reads the scalar registers directly. The last local step turns beta into its integer in place.
+results the output needs (gain, noise, SINR, ``inv_diag``, ``c`` and beta) stay in theirs until the PRB leaves,
+so the output reads the scalar registers directly. The last local step turns beta into its integer in place.
+To keep ``v_i`` for the statistic without a seventh register, SINR takes the register of ``K``, the two products
+of beta take that of ``gr_i`` (the second one writing over its own operand), and ``c_i`` takes lambda's. Every
+operation reads the same values as before, so no result or cycle changes.
 
 The cap on lambda is applied where lambda is read. Its register keeps the service's product, and the two products
 that use it (``lambda_i g_i`` for beta and ``c_i``) read it through an operand that compares it with the
 modulation's ``Lmax_Q`` and takes the smaller. Lambda is never negative, so the bit patterns compare as unsigned
 integers. The operand is formed in the issue cycle like the others, and the scoreboard waits for lambda's register
 as it does for a register operand, so the cap costs a 32-bit compare, a select and four constants, and no cycle.
+
+The same operand gives a transform-precoded layer (``tp`` in its layer context) the fixed scale ``T1 = 2^13``
+(binary32 0x46000000) in place of its capped lambda, so ``c_i = fp(T1 * rf_i)`` as doc/arithmetic.rst requires
+for phase 1, and its row of M follows as for any layer. An erased TP layer skips both products like any erased
+layer, and its row leaves as zeros. The TP row leaves with beta 0, because phase 2 demaps with the UE's own
+``beta_TP``, and its statistic is that of any layer. Every statistic of an SSOR PRB now carries ``v_i`` in its
+``noise`` field (+0 for an erased layer), which smo_sinr needs for the mean of a TP UE.
 
 Ports
 -----
@@ -253,14 +263,15 @@ readout pipeline                  pass queue and records, operands, shifted and 
 readout buffer                    64 entries of two 18-bit parts, a sticky bit and a 10-bit   3,098
                                   leading bit, the row tops
 rounding                          row exponents, selected parts and shifts, result row        723
-issue, output and control         operation register, steps, output registers, PRB header     1,454
+issue, output and control         operation register, steps, output registers, PRB header     1,486
                                   and values with the layer and column shifts, job settings,
                                   capture pipeline
-total                                                                                         39,982
+total                                                                                         40,014
 ================================  ==========================================================  ========
 
 That is 4.88 KiB against the specification's 6 KiB. The column shifts take 64 of these bits, 32 for the PRB
-waiting in the capture and 32 for the PRB in the context. ``A'_ii`` is not registered, because the capture does
+waiting in the capture and 32 for the PRB in the context, and the ``noise`` field of the statistic adds 32 to the
+output registers. ``A'_ii`` is not registered, because the capture does
 not change from the last entry of a PRB until the last row of ``Am`` is selected, so the load forms it from the
 capture in the cycles that need it.
 
@@ -278,7 +289,8 @@ the same RTL, run again (60487c0)      37,343     28,047      +60               
 and the cap on lambda                  37,343     28,025      +60                 -163
 =====================================  =========  ==========  ==================  ===============
 
-The last two rows were run one after the other with ``JOBS=3``. Run again, the RTL of the row above them gives
+The last two rows were run one after the other with ``JOBS=3``. The TP scale and the ``noise`` field of the
+statistic came later and have not been synthesized. Run again, the RTL of the row above them gives
 116 um2 more than it did, so differences of that size come from the run and not from the RTL. The cap on lambda
 itself is too small to show. Flops are 39% of the area in each run, and the area is still above the
 specification's limit of half of smo_cmac's (:doc:`../known_issues`).
@@ -368,7 +380,20 @@ test                          what it runs
 ``ssor_verilator``            the testbench built in Verilator (``--binary --timing --assert``) on one random run
 ``ssor_tiny_omega_poplar``    12 PRBs of four correlated layers at omega 1 (1/128), every sweep count. Here N4 is
                               zero with an exponent of 64 or more, which the unit rounds to zero mantissas
+``ssor_tp_rows_aspen``        40 random PRBs as in ``ssor_random_hazel``, most with a transform-precoded layer at
+                              each position in turn and some with two, and every fifth a zero-power or
+                              identical-column case with the TP layer on the zero-power layer or beside it
 ============================  ==================================================================================
+
+Every statistic is checked with its ``noise`` field, against the ``v_i`` of the model (+0 for an erased layer).
+In ``ssor_tp_rows_aspen`` the expected values of a PRB with TP rows come from the block's C model
+(``smo_ssor_prb_tp`` in ``dv/model/smo_ssor_model.c``), loaded by the generator. The generator also forms each TP
+row again from the intermediates of ``dv/gen/ssor_fixed.py`` as ``dv/gen/tp_model.py`` does, checks that both
+models agree on every row and statistic, and stops the test if they do not. A TP row must leave with beta 0.
+The run had 36 kept TP rows (3 beside an erased layer) with ``em_i`` from 6 to 28 and 2 TP rows erased by the
+gain test beside kept layers. Three scratch copies of the RTL were run on the same cases as deliberate test bugs:
+the TP scale replaced by 2^12, beta not zeroed on a TP row and ``noise`` read from the wrong register. All three
+failed.
 
 Known limits
 ------------

@@ -72,6 +72,7 @@ module tb_ssor;
   int prb_exp[MAX_PRBS];
   int prb_mod[MAX_PRBS][8];
   int prb_report[MAX_PRBS][8];
+  int prb_tp[MAX_PRBS];
   logic [SMO_LAYERS-1:0][SMO_EXP_W-1:0] prb_col_shift[MAX_PRBS];
   longint gram_re[MAX_PRBS][36];
   longint gram_im[MAX_PRBS][36];
@@ -82,6 +83,7 @@ module tb_ssor;
   int exp_gain[MAX_PRBS][8];
   int exp_inv[MAX_PRBS][8];
   int exp_sinr[MAX_PRBS][8];
+  int exp_noise[MAX_PRBS][8];
 
   int errors = 0;
   longint cycle = 0;
@@ -147,10 +149,14 @@ module tb_ssor;
             prb_exp[index]
         );
         if (count != 9) fail("prb line");
+        prb_tp[index] = 0;
         for (int l = 0; l < 8; l++) begin
           count = $fscanf(fd, "%d %d", prb_mod[index][l], prb_report[index][l]);
           if (count != 2) fail("prb layer context");
         end
+      end else if (word == "t") begin
+        count = $fscanf(fd, "%h", prb_tp[index]);
+        if (count != 1) fail("TP line");
       end else if (word == "c") begin
         count = $fscanf(fd, "%h", prb_col_shift[index]);
         if (count != 1) fail("column shift line");
@@ -168,9 +174,14 @@ module tb_ssor;
       end else if (word == "s") begin
         count = $fscanf(fd, "%d", value);
         count += $fscanf(
-            fd, "%h %h %h", exp_gain[index][value], exp_inv[index][value], exp_sinr[index][value]
+            fd,
+            "%h %h %h %h",
+            exp_gain[index][value],
+            exp_inv[index][value],
+            exp_sinr[index][value],
+            exp_noise[index][value]
         );
-        if (count != 4) fail("statistic line");
+        if (count != 5) fail("statistic line");
       end else begin
         fail($sformatf("unknown word '%s' in the case file", word));
         break;
@@ -335,6 +346,7 @@ module tb_ssor;
           for (int l = 0; l < 8; l++) begin
             seq_ssor_gram.layer[l].mod <= smo_mod_e'(prb_mod[i][l]);
             seq_ssor_gram.layer[l].report_idx <= SMO_REPORT_W'(prb_report[i][l]);
+            seq_ssor_gram.layer[l].tp <= prb_tp[i][l];
           end
           seq_ssor_gram.exponent <= (SMO_EXP_W + 1)'(prb_exp[i]);
           seq_ssor_gram.col_shift <= prb_col_shift[i];
@@ -535,19 +547,22 @@ module tb_ssor;
           if (check_values && (ssor_sinr_stat.erased != exp_erased[p][l][0] ||
                                ssor_sinr_stat.gain != exp_gain[p][l] ||
                                ssor_sinr_stat.inv_diag != exp_inv[p][l] ||
-                               ssor_sinr_stat.sinr != exp_sinr[p][l]))
+                               ssor_sinr_stat.sinr != exp_sinr[p][l] ||
+                               ssor_sinr_stat.noise != exp_noise[p][l]))
             fail($sformatf(
-                 "PRB %0d layer %0d: statistic %0d %h %h %h, expected %0d %h %h %h",
+                 "PRB %0d layer %0d: statistic %0d %h %h %h %h, expected %0d %h %h %h %h",
                  p,
                  l,
                  ssor_sinr_stat.erased,
                  ssor_sinr_stat.gain,
                  ssor_sinr_stat.inv_diag,
                  ssor_sinr_stat.sinr,
+                 ssor_sinr_stat.noise,
                  exp_erased[p][l],
                  exp_gain[p][l],
                  exp_inv[p][l],
-                 exp_sinr[p][l]
+                 exp_sinr[p][l],
+                 exp_noise[p][l]
                  ));
           if (l == prb_layers[p] - 1) begin
             stat_next <= 0;
