@@ -111,6 +111,28 @@ Each configuration overwrites its slot's type and alpha, so the job queue must n
 of the previous job on that slot are still in smo_ldl. The LLR scale already relies on this, and a new job only
 takes a slot after the job before it on that slot has completed.
 
+Transform-precoded rows
+-----------------------
+
+A layer whose context has ``tp`` set is the layer of a transform-precoded UE. Phase 1 needs its row of M at the
+fixed scale ``T1 = 2^13`` (binary32 0x46000000) in place of ``lambda_i`` (doc/arithmetic.rst, "Phase 1"). We
+keep the program as it is and change what is written for that layer's lambda. Where the lane result that writes
+``lambda_i`` is compared with ``Lmax_Q``, a TP layer takes T1 instead, so T1 is never capped, or +0 when the
+layer is erased. The phases that form M then read it like any other lambda, and the row leaves with its own
+exponent. The erasure has to be read here because T1 does not pass through the product ``K * ra`` that zeroes
+the lambda of other erased layers. Every cap test has landed before the ``K`` phase issues (see `Assertions`_),
+so the erased flags are final when the first lambda is written.
+
+The row of a TP layer leaves with ``beta`` 0, because phase 2 demaps with the UE's own ``beta_TP``. Its statistic
+is that of any layer, so smo_sinr finds ``a_i`` in ``inv_diag`` and the erased flag of the PRB. The statistic's
+``noise`` field is +0 in exact mode.
+
+T1 is a power of two, so every entry of the row is an entry of ``A^-1`` moved up by 13 powers of two, and so is
+the row's largest part. For example, a TP layer alone with ``a_0`` near 0.6 and ``c_0 = 0`` has ``M_00`` near
+4,915, ``em_0 = 2`` and ``M16_00`` near 19,661. The change costs a select on each lane's result and one on each
+layer's beta, and no cycle. An eight-layer PRB with a TP row takes 425 cycles, as without one
+(``make test T='ldl_tp_rows'``).
+
 Whitening
 ---------
 
@@ -517,6 +539,26 @@ same factorization code as the detection model. The precoding cases are:
 * a detection job and a precoding job on the two slots, their PRBs alternating,
 * four 8-layer PRBs twice each for the cycle count, idle and with all three ports at full rate,
 * a precoding PRB and a detection PRB after the reset.
+
+``ldl_tp_rows`` and ``ldl_precoder_tp_rows`` (``+tp``) run exact-mode PRBs with transform-precoded rows. Their
+expected values come from the block's C model (``smo_ldl_prb_tp`` in ``dv/model/smo_arith.c``, called through
+``ldl_tp_model.c``), and the testbench also checks that the C model and ``ldl_model.c`` agree on every other row
+and on every statistic. A TP row must leave with ``beta`` 0. The cases are:
+
+* one TP layer at each position of PRBs of 1 to 8 layers, and two TP layers in some of them, on i.i.d., correlated
+  and spread channels at 0 to 30 dB, on two slots with different LLR scales,
+* a TP layer alone and beside five others with the column shifts all 0, all 15 and spread, at 0 and 30 dB,
+* layers 0 and 1 one LSB apart at 30 and 40 dB, with the TP layer at 0 or 1 (erased by a pivot) or at 2 (kept
+  beside the erased layers), and identical columns at 2^30 with the TP layer last,
+* three layers close to dependent at 20 to 50 dB, where the gain cap erases the whole PRB from about 25 dB,
+* a job of LLR scale 0, where every other row is zero and the TP row keeps its scale,
+* two eight-layer PRBs at full rate with and without a TP row, whose cycle counts must be equal.
+
+The run fails unless a TP row was kept beside erased layers, kept at LLR scale 0, erased by a pivot and erased
+with the whole PRB, and it fails on a kept TP row with ``em_i`` outside 1 to 52. On seeds 8 and 9 there were 63
+kept TP rows, 6 erased by a pivot and 14 erased with the whole PRB, and the kept rows had ``em_i`` from 4 to 32
+and from 6 to 32. Three scratch copies of the RTL were run on ``ldl_tp_rows`` as deliberate test bugs: T1 replaced
+by 2^12, the erasure not read (T1 on an erased row) and beta not zeroed on a TP row. All three failed.
 
 Every alpha of these cases lies in the valid range of 1 to 2^64. ``ldl_precoder_alpha_one`` runs 24 PRBs of
 near-dependent layers (layers one LSB apart and three layers close to dependent, 3 to 8 layers) at alpha 1.0
