@@ -417,6 +417,34 @@ module smo_ldl_chk
     $error("smo_ldl: assertion failed");
   end
 
+  // The lambda of a transform-precoded layer is written only once every cap test has landed, because it reads
+  // the erased flags directly, and its row leaves with beta 0
+  logic [LDL_LANES-1:0] tp_lambda_write;
+
+  always_comb begin
+    for (int lane = 0; lane < LDL_LANES; lane++) begin
+      tp_lambda_write[lane] = smo_ldl.lane_done[lane].valid && !smo_ldl.lane_done[lane].service &&
+          !smo_ldl.prb_precode_q && smo_ldl.lane_done[lane].dst.bank == LDL_BANK_LAYER &&
+          smo_ldl.lane_done[lane].dst.index[6:3] == LDL_SC_LAM &&
+          smo_ldl.layer_ctx_q[smo_ldl.lane_done[lane].dst.index[2:0]].tp;
+    end
+  end
+
+  a_tp_lambda_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   |tp_lambda_write |-> (smo_ldl.pend_layer_q[int'(LDL_SC_GAIN)*8+:8] == '0))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
+  a_tp_beta_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ldl_seq_minv_valid && smo_ldl.layer_ctx_q[ldl_seq_minv.row].tp |-> ldl_seq_minv.beta == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ldl: assertion failed");
+  end
+
   // The last row of a detection PRB leaves only after smo_sinr has taken the PRB's last statistic
   logic                      stats_in_q;
   smo_slot_t                 stats_slot_q;

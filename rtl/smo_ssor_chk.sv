@@ -241,6 +241,14 @@ module smo_ssor_chk
     smo_chk_pkg::failed();
     $error("smo_ssor: assertion failed");
   end
+  a_tp_beta_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ssor_seq_minv_valid && smo_ssor.header_q.layer[ssor_seq_minv.row].tp
+                   |-> ssor_seq_minv.beta == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_ssor: assertion failed");
+  end
   a_erased_stat_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ssor_sinr_stat_valid && ssor_sinr_stat.erased

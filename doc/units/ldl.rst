@@ -454,7 +454,9 @@ it checks that the pivot after the floor is at least one (``a_pivot_floor``) and
 test of the raw pivot, which also marks a zero, negative or subnormal pivot (``a_pivot_reliability``). At every
 clamp of a gain it recomputes the gain cap as an exponent difference (``a_gain_cap``), and it checks that no
 ``c_Q`` constant is read while the cap test of some layer is still to come (``a_erasure_settled``). The program
-guarantees the latter by running the ``U`` phase, which reads every clamped gain, ahead of the ``K`` phase. These
+guarantees the latter by running the ``U`` phase, which reads every clamped gain, ahead of the ``K`` phase.
+``a_tp_lambda_settled`` checks the same for the lambda of a transform-precoded layer, which reads the erased flags
+when it is written, and ``a_tp_beta_zero`` that the row of such a layer leaves with beta 0. These
 assertions run in the unit and in every top-level test. On the service
 ports it checks that the responses of each port follow the order of its requests (``a_rsp_in_order``) and that
 no buffered request waits more than 15 cycles of a free unit (``a_service_no_starve``), on the smo_prec port too

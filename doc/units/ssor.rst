@@ -341,7 +341,8 @@ to last, then exactly eight shifts with free on the eighth). It also checks that
 the unit takes a readout row, that the readout queue neither overflows nor takes a row without a step, that the
 aligned terms of every exact sum fit in 64 bits (``a_sum_fits``), that every step reads only slots in the reach
 of its ports (``a_port_reach``), that no scalar response arrives without a request in flight and no more than
-16 are in flight, that rows leave in order, that erased rows and statistics are zero, that every row exponent
+16 are in flight, that rows leave in order, that erased rows and statistics are zero, that the row of a
+transform-precoded layer has beta 0 (``a_tp_beta_zero``), that every row exponent
 of M fits its signed 8-bit field while the rows leave (``a_em_fits``), and (``a_last_row_after_stats``) that row
 7 is valid only after the last statistic of the same slot and PRB has been taken.
 
