@@ -43,7 +43,7 @@ module tb_smo_stat_mux;
     smo_layer_stat_t item;
     group_ssor = $urandom_range(0, 1);
     for (int l = 0; l < layers; l++) begin
-      item = smo_layer_stat_t'({$urandom, $urandom, $urandom, $urandom});
+      item = smo_layer_stat_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
       item.layer = SMO_LAYER_W'(l);
       item.last = l == layers - 1;
       group.push_back(item);
