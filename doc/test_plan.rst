@@ -102,7 +102,9 @@ SSOR arithmetic
 2 x 2 matrix, textbook sweeps, extreme omega values, the squaring count, identical columns, correlated layers),
 ``model_ssor_numpy`` compares the C reference model with it bit for bit on 400 random PRBs with column shifts from
 0 to 15, ``gen_ssor_column_shifts`` checks the shift rule and that a shift only scales its column of M, and
-``ssor_*`` run smo_ssor against vectors written by the NumPy model.
+``ssor_*`` run smo_ssor against vectors written by the NumPy model. ``ssor_tp_rows_aspen`` takes the expected
+values of its PRBs with transform-precoded rows from the C model and checks them against the NumPy model, and
+``ldl_tp_rows`` and ``ldl_precoder_tp_rows`` run such PRBs through smo_ldl against the C model.
 
 Whitening
 ---------
