@@ -521,7 +521,8 @@ favoured one would starve another. The runs give 500 and 500 responses with two 
 three. ``ldl_service_recip`` runs these cases alone. A reset is applied in the middle of a PRB, and the first
 transfer after it is a configuration in the first cycle. The tests (``make test T='ldl_*'``) pass under the
 simulator on seeds 1 to 3, and ``ldl_verilator`` builds the same testbench in Verilator (``--binary --timing
---assert``) and passes on seeds 1 to 3.
+--assert``) and passes on seeds 1 to 3, and on the transform-precoded cases of seed 8 (seed 9 in the precoder
+build).
 
 The precoder build of the testbench (``params=PRECODER=1``, the ``ldl_precoder_*`` tests) runs all of the above
 with the smo_prec port busy whenever the other two are, and then precoding jobs. Three quarters of the smo_prec

@@ -379,6 +379,7 @@ test                          what it runs
 ``ssor_single_layer_cedar``   24 PRBs of one layer at full rate: passes of a single operation follow each other
                               as closely as the readout buffer allows
 ``ssor_verilator``            the testbench built in Verilator (``--binary --timing --assert``) on one random run
+                              and one with transform-precoded rows
 ``ssor_tiny_omega_poplar``    12 PRBs of four correlated layers at omega 1 (1/128), every sweep count. Here N4 is
                               zero with an exponent of 64 or more, which the unit rounds to zero mantissas
 ``ssor_tp_rows_aspen``        40 random PRBs as in ``ssor_random_hazel``, most with a transform-precoded layer at

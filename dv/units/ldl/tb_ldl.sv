@@ -636,10 +636,12 @@ module tb_ldl #(
     for (int layer = 0; layer < n; layer++) whole &= (c_erased[layer] != 0);
     for (int row = 0; row < 8; row++) begin
       automatic bit tp = tp_rows[row];
-      automatic
-      bit
-      same = c_erased[row] == erased[row] && c_sinr[row] == sinr_bits[row] &&
-          c_gain[row] == gain_bits[row] && c_invd[row] == invd_bits[row];
+      automatic bit same = c_erased[row] == erased[row];
+      // The testbench model leaves the statistics at and above n unwritten
+      if (row < n) begin
+        same &= c_sinr[row] == sinr_bits[row] && c_gain[row] == gain_bits[row];
+        same &= c_invd[row] == invd_bits[row];
+      end
       if (!tp) begin
         same &= c_em[row] == em[row] && c_beta[row] == beta[row];
         for (int part = 0; part < 16; part++) same &= c_m16[row*16+part] == m16[row*16+part];
