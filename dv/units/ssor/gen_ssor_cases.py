@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
-"""Writes the PRBs of one smo_ssor test and the expected outputs of the bit-accurate model."""
+"""Writes the PRBs of one smo_ssor test and their expected outputs: from the bit-accurate model, and from the C
+model for PRBs with transform-precoded rows."""
 import argparse
+import ctypes
 import os
 import sys
 from pathlib import Path
@@ -102,8 +104,7 @@ def expected(model, prb):
 def c_model_prb(lib, prb, tp_rows):
     """Expected outputs of a PRB with transform-precoded rows, from the block's C model. The block sends beta 0
     for a TP row."""
-    from noise_floor import Cint, LdlOut  # noqa: E402
-    import ctypes  # noqa: E402
+    from noise_floor import Cint, LdlOut
     gram = ((Cint * LAYERS) * LAYERS)()
     for i in range(LAYERS):
         for j in range(i, LAYERS):
