@@ -336,12 +336,18 @@ package smo_pkg;
     logic [SMO_PORTS-1:0][SMO_VAR_W-1:0] noise_var;
   } smo_job_cfg_t;
 
-  // smo_jobq -> smo_sinr: per-job report configuration
+  // smo_jobq -> smo_sinr: per-job report configuration. The record of a TP UE has report_tp set, with the
+  // UE's index and its size index (smo_tp_sizes_pkg) beside it; pi/2-BPSK is given as QPSK in report_mod.
   typedef struct packed {
-    smo_slot_t                        slot;
-    smo_addr_t                        report_base;
-    logic [SMO_REPORT_W:0]            report_count;
-    smo_mod_e [SMO_MAX_UE_LAYERS-1:0] report_mod;
+    smo_slot_t                                           slot;
+    smo_addr_t                                           report_base;
+    logic [SMO_REPORT_W:0]                               report_count;
+    smo_mod_e [SMO_MAX_UE_LAYERS-1:0]                    report_mod;
+    logic                                                ssor;
+    logic [15:0]                                         llr_scale;
+    logic [SMO_MAX_UE_LAYERS-1:0]                        report_tp;
+    logic [SMO_MAX_UE_LAYERS-1:0][SMO_UE_W-1:0]          report_ue;
+    logic [SMO_MAX_UE_LAYERS-1:0][SMO_TP_SIZE_IDX_W-1:0] report_size;
   } smo_rpt_cfg_t;
 
   // smo_ldl -> smo_seq: per-job whitening factors, factor of port p = wp * 2^-(15 + kmin)
