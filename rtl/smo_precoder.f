@@ -50,6 +50,7 @@ rtl/smo_seq_gram.sv
 rtl/smo_seq_prec.sv
 rtl/smo_seq_eng.sv
 rtl/smo_seq_issue.sv
+rtl/smo_sinr_tp.sv
 rtl/smo_sinr.sv
 rtl/smo_stat_mux.sv
 rtl/smo_ssor_prog.sv
@@ -77,6 +78,7 @@ rtl/smo_rd_dma_chk.sv
 rtl/smo_prec_chk.sv
 rtl/smo_seq_chk.sv
 rtl/smo_sinr_chk.sv
+rtl/smo_sinr_tp_chk.sv
 rtl/smo_stat_mux_chk.sv
 rtl/smo_ssor_chk.sv
 rtl/smo_tile_chk.sv

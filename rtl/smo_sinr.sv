@@ -2,7 +2,8 @@
 // a PRB count fed by the layer statistics of smo_ldl, and an error sum and RE count fed two lanes a cycle by
 // the EVM samples of smo_demap. The end-of-job item on the EVM stream starts the slot's report, whose
 // divisions run on smo_ldl's scalar service for up to four records at a time; the records leave four to a
-// 64-byte beat, followed by a done item.
+// 64-byte beat, followed by a done item. The record of a TP UE takes its SINR from smo_sinr_tp, which also
+// sends the UE's scalars to smo_idft.
 module smo_sinr
   import smo_pkg::*;
 (
@@ -13,7 +14,7 @@ module smo_sinr
     input smo_rpt_cfg_t jobq_sinr_cfg,
     input logic ldl_sinr_stat_valid,
     output logic ldl_sinr_stat_ready,
-    // The PRB, layer, gain and inverse-diagonal fields serve the testbench monitor only
+    // The PRB and layer fields serve the testbench monitor only
     /* verilator lint_off UNUSEDSIGNAL */
     input smo_layer_stat_t ldl_sinr_stat,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,7 +28,10 @@ module smo_sinr
     input smo_ldl_pkg::smo_scalar_rsp_t ldl_sinr_rsp,
     output logic sinr_wr_rpt_valid,
     input logic sinr_wr_rpt_ready,
-    output smo_rpt_wr_t sinr_wr_rpt
+    output smo_rpt_wr_t sinr_wr_rpt,
+    output logic sinr_idft_scal_valid,
+    input logic idft_sinr_scal_ready,
+    output smo_tp_scal_t sinr_idft_scal
 );
 
   import smo_ldl_pkg::*;
@@ -47,6 +51,7 @@ module smo_sinr
   localparam logic [1:0] OP_SINR = 2'd0;
   localparam logic [1:0] OP_MSE = 2'd1;
   localparam logic [1:0] OP_RECIP_RE = 2'd2;
+  localparam logic [1:0] OP_TP = 2'd3;
 
   // Operation flags of a report entry
   localparam int unsigned F_RECIP_PRB = 0;
@@ -127,19 +132,30 @@ module smo_sinr
 
   typedef struct packed {
     logic             valid;
+    logic             summed;
     smo_slot_t        slot;
     logic [REC_W-1:0] record;
   } add_tag_t;
 
-  fp_t      [SMO_SLOTS-1:0][RECORDS-1:0]           sinr_sum_q;
-  logic     [SMO_SLOTS-1:0][RECORDS-1:0][NP_W-1:0] prb_count_q;
-  add_tag_t [ ADD_STAGES:0]                        add_tag_q;
-  fp_t                                             stat_sinr_s1;
-  fp_t                                             add_sum_s4;
-  fp_t                                             sum_read_s1;
-  logic     [     NP_W-1:0]                        count_read_s1;
-  logic                                            stat_hazard;
-  logic                                            stat_take;
+  fp_t       [SMO_SLOTS-1:0][RECORDS-1:0]           sinr_sum_q;
+  logic      [SMO_SLOTS-1:0][RECORDS-1:0][NP_W-1:0] prb_count_q;
+  add_tag_t  [ ADD_STAGES:0]                        add_tag_q;
+  fp_t                                              stat_sinr_s1;
+  fp_t                                              add_sum_s4;
+  fp_t                                              sum_read_s1;
+  logic      [     NP_W-1:0]                        count_read_s1;
+  logic                                             stat_hazard;
+  logic                                             stat_take;
+  logic                                             stat_tp;
+  logic                                             tp_stat_valid;
+  logic                                             tp_stat_ready;
+  logic                                             tp_sum_write;
+  logic      [    REC_W-1:0]                        tp_sum_write_record;
+  fp_t                                              tp_sum_write_value;
+  logic      [    REC_W-1:0]                        tp_sum_record;
+  fp_t                                              tp_sum_value;
+  logic                                             tp_own_valid;
+  smo_slot_t                                        tp_own_slot;
 
   // Hold a statistic while an earlier add of the same record is still in the adder
   always_comb begin
@@ -152,7 +168,10 @@ module smo_sinr
     end
   end
 
-  assign ldl_sinr_stat_ready = !stat_hazard;
+  // A TP record's statistic also goes to smo_sinr_tp, and its SINR is not summed here
+  assign stat_tp = slot_cfg_q[ldl_sinr_stat.slot].report_tp[ldl_sinr_stat.report_idx];
+  assign tp_stat_valid = ldl_sinr_stat_valid && stat_tp && !stat_hazard;
+  assign ldl_sinr_stat_ready = !stat_hazard && (!stat_tp || tp_stat_ready);
   assign stat_take = ldl_sinr_stat_valid && ldl_sinr_stat_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -160,6 +179,7 @@ module smo_sinr
       add_tag_q <= '0;
     end else begin
       add_tag_q[0].valid  <= stat_take && !ldl_sinr_stat.erased;
+      add_tag_q[0].summed <= !stat_tp;
       add_tag_q[0].slot   <= ldl_sinr_stat.slot;
       add_tag_q[0].record <= ldl_sinr_stat.report_idx;
       for (int unsigned stage = 1; stage <= ADD_STAGES; stage++) begin
@@ -175,6 +195,7 @@ module smo_sinr
   end
 
   assign sum_read_s1   = sinr_sum_q[add_tag_q[0].slot][add_tag_q[0].record];
+  assign tp_sum_value  = sinr_sum_q[tp_own_slot][tp_sum_record];
   assign count_read_s1 = prb_count_q[add_tag_q[0].slot][add_tag_q[0].record];
 
   smo_ldl_fadd u_sum_add (
@@ -195,9 +216,13 @@ module smo_sinr
               && add_tag_q[0].record == REC_W'(record)) begin
             prb_count_q[slot][record] <= count_read_s1 + 1'b1;
           end
-          if (add_tag_q[ADD_STAGES].valid && add_tag_q[ADD_STAGES].slot == smo_slot_t'(slot)
+          if (add_tag_q[ADD_STAGES].valid && add_tag_q[ADD_STAGES].summed
+              && add_tag_q[ADD_STAGES].slot == smo_slot_t'(slot)
               && add_tag_q[ADD_STAGES].record == REC_W'(record)) begin
             sinr_sum_q[slot][record] <= add_sum_s4;
+          end
+          if (tp_sum_write && tp_own_slot == smo_slot_t'(slot) && tp_sum_write_record == REC_W'(record)) begin
+            sinr_sum_q[slot][record] <= tp_sum_write_value;
           end
         end
       end
@@ -348,6 +373,7 @@ module smo_sinr
   typedef struct packed {
     logic               valid;
     logic [ENTRY_W-1:0] entry;
+    logic               tp;
     fp_t                total;
     logic [NP_W-1:0]    prbs;
     logic [ESUM_W-1:0]  err;
@@ -379,6 +405,8 @@ module smo_sinr
 
   rpt_state_e                rpt_state_q;
   smo_slot_t                 rpt_slot_q;
+  logic                      rpt_read_error_q;
+  logic                      load_tp;
   logic        [COUNT_W-1:0] rpt_count_q;
   logic        [COUNT_W-1:0] rpt_load_q;
   logic        [COUNT_W-1:0] rpt_retire_q;
@@ -403,12 +431,15 @@ module smo_sinr
     end
   end
 
-  assign rpt_start = rpt_state_q == RPT_IDLE && queue_valid_q[0] && !slot_adding;
+  // It also waits while smo_sinr_tp still works on the slot
+  assign rpt_start = rpt_state_q == RPT_IDLE && queue_valid_q[0] && !slot_adding
+      && !(tp_own_valid && tp_own_slot == queue_q[0].slot);
   assign queue_pop = rpt_start;
   assign start_write = queue_q[0].status inside {SMO_ST_OK, SMO_ST_READ_ERROR, SMO_ST_WRITE_ERROR}
       && slot_cfg_q[queue_q[0].slot].report_count != '0;
 
   assign load_entry = rpt_load_q[ENTRY_W-1:0];
+  assign load_tp = slot_cfg_q[rpt_slot_q].report_tp[rpt_load_q[REC_W-1:0]];
   assign load_go = rpt_state_q == RPT_RUN && rpt_load_q != rpt_count_q && !entry_q[load_entry].busy;
   assign retire_entry = rpt_retire_q[ENTRY_W-1:0];
   assign retire_last = rpt_retire_q + 1'b1 == rpt_count_q;
@@ -445,6 +476,7 @@ module smo_sinr
     if (!rst_n) begin
       rpt_state_q <= RPT_IDLE;
       rpt_slot_q <= '0;
+      rpt_read_error_q <= 1'b0;
       rpt_count_q <= '0;
       rpt_load_q <= '0;
       rpt_retire_q <= '0;
@@ -457,10 +489,16 @@ module smo_sinr
       if (load_go) begin
         load_s1.valid <= 1'b1;
         load_s1.entry <= load_entry;
+        load_s1.tp <= load_tp;
         load_s1.total <= sinr_sum_q[rpt_slot_q][rpt_load_q[REC_W-1:0]];
         load_s1.prbs <= prb_count_q[rpt_slot_q][rpt_load_q[REC_W-1:0]];
         load_s1.err <= err_sum_q[rpt_slot_q][rpt_load_q[REC_W-1:0]];
         load_s1.res <= re_count_q[rpt_slot_q][rpt_load_q[REC_W-1:0]];
+        // After a read error a TP record keeps only its PRB count
+        if (load_tp && rpt_read_error_q) begin
+          load_s1.total <= '0;
+          load_s1.res   <= '0;
+        end
         load_s1.modulation <= slot_cfg_q[rpt_slot_q].report_mod[rpt_load_q[REC_W-1:0]];
         rpt_load_q <= rpt_load_q + 1'b1;
       end
@@ -468,12 +506,13 @@ module smo_sinr
       unique case (rpt_state_q)
         RPT_IDLE: begin
           if (rpt_start) begin
-            rpt_slot_q   <= queue_q[0].slot;
-            rpt_count_q  <= slot_cfg_q[queue_q[0].slot].report_count;
-            rpt_addr_q   <= {slot_cfg_q[queue_q[0].slot].report_base[SMO_AXI_ADDR_W-1:6], 6'd0};
-            rpt_load_q   <= '0;
+            rpt_slot_q <= queue_q[0].slot;
+            rpt_read_error_q <= queue_q[0].status == SMO_ST_READ_ERROR;
+            rpt_count_q <= slot_cfg_q[queue_q[0].slot].report_count;
+            rpt_addr_q <= {slot_cfg_q[queue_q[0].slot].report_base[SMO_AXI_ADDR_W-1:6], 6'd0};
+            rpt_load_q <= '0;
             rpt_retire_q <= '0;
-            rpt_state_q  <= start_write ? RPT_RUN : RPT_DONE;
+            rpt_state_q <= start_write ? RPT_RUN : RPT_DONE;
           end
         end
         RPT_RUN: begin
@@ -558,9 +597,15 @@ module smo_sinr
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  choice_t               choice;
-  logic    [ENTRY_W-1:0] choice_entry;
-  logic                  req_load;
+  choice_t                       choice;
+  logic            [ENTRY_W-1:0] choice_entry;
+  logic                          req_load;
+  logic                          req_free;
+  logic                          tp_req_valid;
+  logic                          tp_req_take;
+  smo_scalar_req_t               tp_req;
+  logic                          rsp_report;
+  logic                          tp_rsp_valid;
 
   always_comb begin
     choice = '0;
@@ -577,12 +622,18 @@ module smo_sinr
     end
   end
 
-  assign req_load = choice.valid && (!sinr_ldl_req_valid || sinr_ldl_req_ready);
+  // smo_sinr_tp goes first, because smo_idft waits for its scalars
+  assign req_free = !sinr_ldl_req_valid || sinr_ldl_req_ready;
+  assign tp_req_take = tp_req_valid && req_free;
+  assign req_load = choice.valid && req_free && !tp_req_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sinr_ldl_req_valid <= 1'b0;
       sinr_ldl_req <= '0;
+    end else if (tp_req_take) begin
+      sinr_ldl_req_valid <= 1'b1;
+      sinr_ldl_req <= tp_req;
     end else if (req_load) begin
       sinr_ldl_req_valid <= 1'b1;
       sinr_ldl_req <= choice.req;
@@ -594,6 +645,8 @@ module smo_sinr
   // Entry control
   logic [ENTRY_W-1:0] rsp_entry;
   assign rsp_entry = ldl_sinr_rsp.tag[3:2];
+  assign rsp_report = ldl_sinr_rsp_valid && ldl_sinr_rsp.tag[1:0] != OP_TP;
+  assign tp_rsp_valid = ldl_sinr_rsp_valid && ldl_sinr_rsp.tag[1:0] == OP_TP;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -612,8 +665,8 @@ module smo_sinr
           entry_q[entry].loaded <= 1'b1;
           entry_q[entry].issued <= '0;
           entry_q[entry].done   <= '0;
-          // An empty count gives a zero result without any operation
-          if (load_s1.prbs == '0) begin
+          // An empty count gives a zero result without any operation, and a TP record has its SINR
+          if (load_s1.prbs == '0 || load_s1.tp) begin
             entry_q[entry].issued[F_RECIP_PRB] <= 1'b1;
             entry_q[entry].issued[F_SINR] <= 1'b1;
             entry_q[entry].done[F_RECIP_PRB] <= 1'b1;
@@ -631,7 +684,7 @@ module smo_sinr
         if (req_load && choice_entry == ENTRY_W'(entry)) begin
           entry_q[entry].issued <= entry_q[entry].issued | choice.flag;
         end
-        if (ldl_sinr_rsp_valid && rsp_entry == ENTRY_W'(entry)) begin
+        if (rsp_report && rsp_entry == ENTRY_W'(entry)) begin
           unique case (ldl_sinr_rsp.tag[1:0])
             OP_SINR: begin
               if (entry_q[entry].issued[F_SINR]) entry_q[entry].done[F_SINR] <= 1'b1;
@@ -665,10 +718,10 @@ module smo_sinr
             32'(load_s1.res)
         ) + {1'b0, 8'd10, 23'd0};
         entry_data_q[entry].dd <= dd_of(load_s1.modulation);
-        entry_data_q[entry].sinr <= '0;
+        entry_data_q[entry].sinr <= load_s1.tp ? load_s1.total : '0;
         entry_data_q[entry].mse <= '0;
       end
-      if (ldl_sinr_rsp_valid && rsp_entry == ENTRY_W'(entry)) begin
+      if (rsp_report && rsp_entry == ENTRY_W'(entry)) begin
         unique case (ldl_sinr_rsp.tag[1:0])
           OP_SINR: begin
             if (entry_q[entry].issued[F_SINR]) entry_data_q[entry].sinr <= ldl_sinr_rsp.result;
@@ -683,6 +736,37 @@ module smo_sinr
       end
     end
   end
+
+  // ---------------------------------------------------------------------------------------------------------
+  // Scalars of the TP UEs
+
+  smo_sinr_tp u_tp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_take(cfg_take),
+      .cfg(jobq_sinr_cfg),
+      .slot_cfg(slot_cfg_q),
+      .eoj_push(queue_push),
+      .eoj_slot(evm_s1.slot),
+      .tp_stat_valid(tp_stat_valid),
+      .tp_stat_ready(tp_stat_ready),
+      .tp_stat(ldl_sinr_stat),
+      .tp_req_valid(tp_req_valid),
+      .tp_req_take(tp_req_take),
+      .tp_req(tp_req),
+      .tp_rsp_valid(tp_rsp_valid),
+      .tp_rsp(ldl_sinr_rsp),
+      .tp_sum_record(tp_sum_record),
+      .tp_sum_value(tp_sum_value),
+      .tp_sum_write(tp_sum_write),
+      .tp_sum_write_record(tp_sum_write_record),
+      .tp_sum_write_value(tp_sum_write_value),
+      .tp_own_valid(tp_own_valid),
+      .tp_own_slot(tp_own_slot),
+      .sinr_idft_scal_valid(sinr_idft_scal_valid),
+      .idft_sinr_scal_ready(idft_sinr_scal_ready),
+      .sinr_idft_scal(sinr_idft_scal)
+  );
 
   // ---------------------------------------------------------------------------------------------------------
   // Report output: beats, then the done item

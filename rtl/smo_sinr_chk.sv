@@ -30,7 +30,10 @@ module smo_sinr_chk
     input logic slot_adding,
     input logic retire_go,
     input logic [SMO_REPORT_W:0] rpt_retire_q,
-    input logic [SMO_REPORT_W:0] rpt_count_q
+    input logic [SMO_REPORT_W:0] rpt_count_q,
+    input logic sinr_idft_scal_valid,
+    input logic idft_sinr_scal_ready,
+    input smo_tp_scal_t sinr_idft_scal
 );
 
   logic cfg_take;
@@ -121,7 +124,8 @@ module smo_sinr_chk
   end
   a_req_op :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   sinr_ldl_req_valid |-> sinr_ldl_req.op inside {SMO_SCALAR_MUL, SMO_SCALAR_RECIP})
+                   sinr_ldl_req_valid && sinr_ldl_req.tag[1:0] != 2'd3
+                   |-> sinr_ldl_req.op inside {SMO_SCALAR_MUL, SMO_SCALAR_RECIP})
   else begin
     smo_chk_pkg::failed();
     $error("smo_sinr: assertion failed");
@@ -158,6 +162,18 @@ module smo_sinr_chk
     smo_chk_pkg::failed();
     $error("smo_sinr: assertion failed");
   end
+
+  // TP scalars hold until taken
+  a_scal_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sinr_idft_scal_valid && !idft_sinr_scal_ready |=> sinr_idft_scal_valid && $stable(
+      sinr_idft_scal
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: assertion failed");
+  end
+
   a_cfg_not_reporting :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_take |-> !slot_report_q[jobq_sinr_cfg.slot])
   else begin

@@ -1,8 +1,11 @@
 rtl/smo_pkg.sv
+rtl/smo_tp_sizes_pkg.sv
 rtl/smo_chk_pkg.sv
 rtl/smo_ldl_pkg.sv
 rtl/smo_ldl_fadd.sv
+rtl/smo_sinr_tp.sv
 rtl/smo_sinr.sv
 rtl/smo_sinr_chk.sv
+rtl/smo_sinr_tp_chk.sv
 dv/units/sinr/tb_smo_sinr.sv
 dv/units/sinr/sinr_model.c

@@ -46,6 +46,9 @@ module tb_smo_sinr;
   logic sinr_wr_rpt_valid;
   logic sinr_wr_rpt_ready = 1'b0;
   smo_rpt_wr_t sinr_wr_rpt;
+  logic sinr_idft_scal_valid;
+  logic idft_sinr_scal_ready = 1'b0;
+  smo_tp_scal_t sinr_idft_scal;
 
   smo_sinr dut (.*);
 
