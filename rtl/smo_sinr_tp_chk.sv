@@ -5,6 +5,10 @@ module smo_sinr_tp_chk
     input logic clk,
     input logic rst_n,
     input logic order_push,
+    // Only the slot of the configuration is read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input smo_rpt_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic release_go,
     input logic [1:0] order_valid_q,
     input logic [4:0] chain_step_q,
@@ -45,7 +49,7 @@ module smo_sinr_tp_chk
     $error("smo_sinr_tp: assertion failed");
   end
 
-  // Items of one slot leave in UE order
+  // Items of one job leave in UE order
   logic [SMO_SLOTS-1:0] sent_q;
   logic [SMO_SLOTS-1:0][SMO_UE_W-1:0] last_ue_q;
 
@@ -58,7 +62,7 @@ module smo_sinr_tp_chk
         sent_q[sinr_idft_scal.slot] <= 1'b1;
         last_ue_q[sinr_idft_scal.slot] <= sinr_idft_scal.ue;
       end
-      if (release_go) sent_q <= '0;
+      if (order_push) sent_q[cfg.slot] <= 1'b0;
     end
   end
 
@@ -73,4 +77,7 @@ module smo_sinr_tp_chk
 
 endmodule
 
-bind smo_sinr_tp smo_sinr_tp_chk u_chk (.*);
+bind smo_sinr_tp smo_sinr_tp_chk u_chk (
+    .*,
+    .chain_step_q(5'(chain_step_q))
+);

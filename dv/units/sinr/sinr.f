@@ -9,3 +9,6 @@ rtl/smo_sinr_chk.sv
 rtl/smo_sinr_tp_chk.sv
 dv/units/sinr/tb_smo_sinr.sv
 dv/units/sinr/sinr_model.c
+dv/units/sinr/sinr_tp_model.c
+dv/model/smo_arith.c
+dv/model/smo_tp_model.c

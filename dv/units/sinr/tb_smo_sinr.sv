@@ -12,6 +12,24 @@ module tb_smo_sinr;
     input int b
   );
   import "DPI-C" function int sinr_model_recip(input int a);
+  import "DPI-C" function int sinr_model_rsqrt(input int a);
+  import "DPI-C" function void sinr_tp_clear();
+  import "DPI-C" function void sinr_tp_push(
+    input int a,
+    input int g,
+    input int v,
+    input int erased
+  );
+  import "DPI-C" function int sinr_tp_expect(
+    input  int ssor,
+    input  int qm,
+    input  int llr_scale,
+    output int sinr,
+    output int lambda,
+    output int beta,
+    output int x0,
+    output int el
+  );
   import "DPI-C" function void sinr_model_record(
     input  int sum,
     input  int prbs,
@@ -98,8 +116,14 @@ module tb_smo_sinr;
   typedef struct {
     int job;
     int stats_before;
+    int scal_before;
     smo_evm_t evm;
   } evm_item_t;
+
+  typedef struct {
+    int job;
+    smo_tp_scal_t scal;
+  } scal_item_t;
 
   typedef struct {
     int job;
@@ -115,6 +139,10 @@ module tb_smo_sinr;
   int stats_total[int];
   int stats_taken[int];
   int eoj_cycle[int];
+  scal_item_t scal_exp_q[$];
+  int scal_taken[int];
+  int scal_checked = 0;
+  int tp_records_checked = 0;
 
   // Record mapping of a PRB: how each layer picks its record
   typedef enum int {
@@ -168,7 +196,8 @@ module tb_smo_sinr;
     end
     cfg_q.push_back(cfg);
     cfg_job_q.push_back(id);
-    cfg_taken[id] = 1'b0;
+    cfg_taken[id]  = 1'b0;
+    scal_taken[id] = 0;
 
     for (int prb = 0; prb < n_prbs && count > 0; prb++) begin
       int n = $urandom_range(1, 8);
@@ -319,6 +348,342 @@ module tb_smo_sinr;
   endtask
 
   // ---------------------------------------------------------------------------------------------------------
+  // TP jobs: n_tp TP records among ordinary ones, each on its own run of PRBs. The expected scalars and SINR
+  // come from smo_tp_model.c. erase_mode 0 erases a PRB now and then, 1 every PRB, 2 PRBs 0 to 9 and 3 PRBs 40
+  // to 49 of the run, the last two with a(p) = 0x3A83126F as in the worked case. erase_mode 4 erases nothing
+  // and gives a(p) = v(p) = 2^-20, which takes lambda above its cap. cut_prb > 0 ends the statistics there, as
+  // a read error in phase 1 does.
+
+  localparam int TP_MAX = 8;
+
+  int tp_size_knob = -1;
+  int tp_ssor_knob = -1;
+  int tp_mod_knob = -1;
+  int tp_ues_knob = -1;
+
+  function automatic int random_fp(input int low, input int high);
+    int unsigned value = $urandom();
+    value[31] = 1'b0;
+    value[30:23] = 8'($urandom_range(low, high));
+    return int'(value);
+  endfunction
+
+  task automatic make_tp_job(input smo_slot_t slot, input int n_tp, input bit ssor,
+                             input smo_status_e status, input int size_index, input int erase_mode,
+                             input int modulation, input int llr_scale, input int cut_prb,
+                             input bit bpsk_all);
+    int id = jobs_made;
+    smo_rpt_cfg_t cfg;
+    int count;
+    int tp_record[TP_MAX];
+    int tp_prbs[TP_MAX];
+    int tp_start[TP_MAX];
+    int tp_seen[TP_MAX];
+    int tp_kept[TP_MAX];
+    int tp_sinr[TP_MAX];
+    bit tp_complete[TP_MAX];
+    bit tp_bpsk[TP_MAX];
+    int a_val[TP_MAX][$];
+    int g_val[TP_MAX][$];
+    int v_val[TP_MAX][$];
+    bit e_val[TP_MAX][$];
+    int sum[RECORDS];
+    int prbs[RECORDS];
+    int err[RECORDS];
+    int res[RECORDS];
+    int tp_of[RECORDS];
+    int stats = 0;
+    int scal_count = 0;
+    int last_prb = 0;
+    smo_addr_t base;
+
+    jobs_made++;
+    count = n_tp + $urandom_range(0, 6);
+    if (count > RECORDS) count = RECORDS;
+    cfg = '0;
+    cfg.slot = slot;
+    base = 48'({$urandom(), $urandom()});
+    cfg.report_base = base;
+    cfg.report_count = 7'(count);
+    cfg.ssor = ssor;
+    cfg.llr_scale = 16'(llr_scale);
+    for (int record = 0; record < RECORDS; record++) begin
+      cfg.report_mod[record] = smo_mod_e'((modulation >= 0) ? modulation : $urandom_range(0, 3));
+      sum[record] = 0;
+      prbs[record] = 0;
+      err[record] = 0;
+      res[record] = 0;
+      tp_of[record] = -1;
+    end
+
+    // TP records in ascending order, with ascending UE indices
+    begin
+      int picked = 0;
+      int ue = $urandom_range(0, 3);
+      for (int record = 0; record < count && picked < n_tp; record++) begin
+        if (count - record == n_tp - picked || $urandom_range(0, 2) == 0) begin
+          int index = (size_index >= 0) ? size_index : $urandom_range(0, 52);
+          smo_tp_sizes_pkg::smo_tp_size_t size = smo_tp_sizes_pkg::smo_tp_size_at(6'(index));
+          tp_record[picked] = record;
+          tp_of[record] = picked;
+          tp_prbs[picked] = int'(size.prbs);
+          tp_start[picked] = $urandom_range(0, 40);
+          tp_seen[picked] = 0;
+          tp_kept[picked] = 0;
+          tp_bpsk[picked] = bpsk_all ||
+              (cfg.report_mod[record] == SMO_MOD_QPSK && $urandom_range(0, 1) == 1);
+          if (tp_bpsk[picked]) cfg.report_mod[record] = SMO_MOD_QPSK;
+          cfg.report_tp[record]   = 1'b1;
+          cfg.report_ue[record]   = 5'(ue);
+          cfg.report_size[record] = 6'(index);
+          ue += $urandom_range(1, 3);
+          if (tp_start[picked] + tp_prbs[picked] > last_prb)
+            last_prb = tp_start[picked] + tp_prbs[picked];
+          picked++;
+        end
+      end
+    end
+    cfg_q.push_back(cfg);
+    cfg_job_q.push_back(id);
+    cfg_taken[id]  = 1'b0;
+    scal_taken[id] = 0;
+
+    // Statistics, PRB by PRB
+    for (int prb = 0; prb < last_prb; prb++) begin
+      int layer_record[8];
+      int layers = 0;
+      if (cut_prb > 0 && prb >= cut_prb) break;
+      for (int tp = 0; tp < n_tp; tp++) begin
+        if (prb >= tp_start[tp] && prb < tp_start[tp] + tp_prbs[tp] && layers < 8) begin
+          layer_record[layers] = tp_record[tp];
+          layers++;
+        end
+      end
+      if (count > n_tp) begin
+        int extra = $urandom_range(0, 8 - layers);
+        for (int index = 0; index < extra; index++) begin
+          int record = $urandom_range(0, count - 1);
+          if (tp_of[record] < 0) begin
+            layer_record[layers] = record;
+            layers++;
+          end
+        end
+      end
+      // Shuffle the layers of the PRB
+      for (int index = layers - 1; index > 0; index--) begin
+        int other = $urandom_range(0, index);
+        int keep = layer_record[index];
+        layer_record[index] = layer_record[other];
+        layer_record[other] = keep;
+      end
+      for (int layer = 0; layer < layers; layer++) begin
+        stat_item_t item;
+        int record = layer_record[layer];
+        int tp = tp_of[record];
+        bit erased;
+        item.job = id;
+        item.stat = '0;
+        item.stat.slot = slot;
+        item.stat.prb = 9'(prb);
+        item.stat.layer = 3'(layer);
+        item.stat.report_idx = 6'(record);
+        item.stat.last = (layer == layers - 1);
+        if (tp >= 0) begin
+          int run = prb - tp_start[tp];
+          unique case (erase_mode)
+            1: erased = 1'b1;
+            2: erased = run < 10;
+            3: erased = run >= 40 && run < 50;
+            default: erased = ($urandom_range(0, 9) == 0);
+          endcase
+          item.stat.erased = erased;
+          if (!erased) begin
+            item.stat.sinr = random_sinr();
+            if (ssor) begin
+              item.stat.gain = random_fp(117, 127);
+              item.stat.inv_diag = (erase_mode == 4) ? 32'h3580_0000 : random_fp(100, 126);
+            end else begin
+              item.stat.gain = random_fp(120, 126);
+              unique case (erase_mode)
+                2, 3: item.stat.inv_diag = 32'h3A83_126F;
+                4: item.stat.inv_diag = 32'h3580_0000;
+                default: item.stat.inv_diag = random_fp(105, 126);
+              endcase
+            end
+            tp_kept[tp]++;
+            prbs[record]++;
+          end
+          a_val[tp].push_back(int'(item.stat.inv_diag));
+          g_val[tp].push_back(int'(item.stat.gain));
+          v_val[tp].push_back(int'(item.stat.inv_diag));
+          e_val[tp].push_back(erased);
+          tp_seen[tp]++;
+        end else begin
+          erased = ($urandom_range(0, 9) == 0);
+          item.stat.erased = erased;
+          if (!erased) begin
+            item.stat.sinr = random_sinr();
+            item.stat.gain = $urandom();
+            item.stat.inv_diag = $urandom();
+            sum[record] = sinr_model_add(sum[record], item.stat.sinr);
+            prbs[record]++;
+          end
+        end
+        stat_q.push_back(item);
+        stats++;
+
+        // One sample per kept ordinary layer
+        if (tp < 0 && !erased && $urandom_range(0, 1) == 1) begin
+          evm_item_t sample;
+          sample.job = id;
+          sample.stats_before = stats;
+          sample.scal_before = 0;
+          sample.evm = '0;
+          sample.evm.slot = slot;
+          sample.evm.lane[0].valid = 1'b1;
+          sample.evm.lane[0].report_idx = 6'(record);
+          sample.evm.lane[0].err_sq = 13'(random_err_sq());
+          err[record] += int'(sample.evm.lane[0].err_sq);
+          res[record]++;
+          evm_q.push_back(sample);
+        end
+      end
+    end
+
+    // Expected scalars: records in UE order up to the first one whose statistics were cut short
+    for (int tp = 0; tp < n_tp; tp++) begin
+      int sinr_bits, lambda_bits, beta, x0, el;
+      tp_complete[tp] = tp_seen[tp] == tp_prbs[tp];
+      tp_sinr[tp] = 0;
+      if (!tp_complete[tp]) break;
+      sinr_tp_clear();
+      for (int index = 0; index < tp_prbs[tp]; index++) begin
+        sinr_tp_push(a_val[tp][index], g_val[tp][index], v_val[tp][index], int'(e_val[tp][index]));
+      end
+      if (sinr_tp_expect(
+              int'(ssor),
+              tp_bpsk[tp] ? 1 : 2 * (int'(cfg.report_mod[tp_record[tp]]) + 1),
+              llr_scale,
+              sinr_bits,
+              lambda_bits,
+              beta,
+              x0,
+              el
+          ) == 0) begin
+        fail($sformatf("job %0d: the model has no size of %0d PRBs", id, tp_prbs[tp]));
+      end
+      tp_sinr[tp] = sinr_bits;
+      begin
+        scal_item_t want;
+        want.job = id;
+        want.scal = '0;
+        want.scal.slot = slot;
+        want.scal.ue = cfg.report_ue[tp_record[tp]];
+        want.scal.x0 = 15'(x0);
+        want.scal.el = 6'(el);
+        want.scal.beta = 18'(beta);
+        if (el < 0 || el > 63) fail($sformatf("job %0d: model eL %0d outside six bits", id, el));
+        scal_exp_q.push_back(want);
+        scal_count++;
+      end
+
+      // Worked cases of the specification
+      if (erase_mode inside {2, 3} && tp_prbs[tp] == 100 && !ssor && llr_scale == 4096
+          && cfg.report_mod[tp_record[tp]] == SMO_MOD_256QAM) begin
+        if (beta != 7 || x0 != 13972 || el != 14)
+          fail($sformatf("worked case: model beta %0d x0 %0d eL %0d", beta, x0, el));
+        if (lambda_bits != ((erase_mode == 2) ? 32'h4242_975D : 32'h4242_9771))
+          fail($sformatf("worked case: model lambda %h", lambda_bits));
+      end
+
+      // Phase 2 samples: one data symbol of M samples, two a cycle, when beta is nonzero
+      if (beta != 0) begin
+        for (int pair = 0; pair < 6 * tp_prbs[tp]; pair++) begin
+          evm_item_t sample;
+          sample.job = id;
+          sample.stats_before = stats;
+          sample.scal_before = scal_count;
+          sample.evm = '0;
+          sample.evm.slot = slot;
+          for (int lane = 0; lane < 2; lane++) begin
+            sample.evm.lane[lane].valid = 1'b1;
+            sample.evm.lane[lane].report_idx = 6'(tp_record[tp]);
+            sample.evm.lane[lane].err_sq = 13'(random_err_sq());
+            err[tp_record[tp]] += int'(sample.evm.lane[lane].err_sq);
+            res[tp_record[tp]]++;
+          end
+          evm_q.push_back(sample);
+        end
+      end
+    end
+
+    // End of job, once the scalars have been taken
+    begin
+      evm_item_t item;
+      item.job = id;
+      item.stats_before = stats;
+      item.scal_before = scal_count;
+      item.evm = '0;
+      item.evm.eoj = 1'b1;
+      item.evm.eoj_status = status;
+      item.evm.slot = slot;
+      evm_q.push_back(item);
+    end
+    stats_total[id] = stats;
+    stats_taken[id] = 0;
+
+    // Expected beats, then the done item
+    if (status != SMO_ST_FETCH_ERROR && count > 0) begin
+      for (int beat = 0; beat < (count + 3) / 4; beat++) begin
+        out_item_t out;
+        out.job = id;
+        out.item = '0;
+        out.item.slot = slot;
+        out.item.addr = {base[47:6], 6'd0} + 48'(64 * beat);
+        for (int index = 0; index < 4; index++) begin
+          int record = 4 * beat + index;
+          if (record < count) begin
+            int sinr_bits;
+            int mse_bits;
+            smo_report_t rec;
+            if (tp_of[record] >= 0) begin
+              sinr_model_record(0, 0, err[record], res[record], int'(cfg.report_mod[record]),
+                                sinr_bits, mse_bits);
+              rec.sinr = tp_sinr[tp_of[record]];
+              rec.mse = mse_bits;
+              rec.re_count = res[record];
+              if (status == SMO_ST_READ_ERROR) begin
+                rec.sinr = 0;
+                rec.mse = 0;
+                rec.re_count = 0;
+              end
+              tp_records_checked++;
+            end else begin
+              sinr_model_record(sum[record], prbs[record], err[record], res[record],
+                                int'(cfg.report_mod[record]), sinr_bits, mse_bits);
+              rec.sinr = sinr_bits;
+              rec.mse = mse_bits;
+              rec.re_count = res[record];
+            end
+            rec.prb_count = prbs[record];
+            out.item.data[128*index+:128] = rec;
+            out.item.strb[16*index+:16] = '1;
+          end
+        end
+        exp_q.push_back(out);
+      end
+    end
+    begin
+      out_item_t out;
+      out.job = id;
+      out.item = '0;
+      out.item.done = 1'b1;
+      out.item.slot = slot;
+      exp_q.push_back(out);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------------------------------------
   // Drivers with random gaps; statistics and samples of a job wait for its configuration, and the end-of-job
   // item waits for every statistic of the job
 
@@ -365,7 +730,7 @@ module tb_smo_sinr;
       demap_sinr_evm_valid <= 1'b0;
     end else if (!demap_sinr_evm_valid || (rst_n && demap_sinr_evm_ready)) begin
       if (evm_q.size() > 0 && cfg_taken[evm_q[0].job] && stats_taken[evm_q[0].job] >= evm_q[0].stats_before
-          && $urandom_range(
+          && scal_taken[evm_q[0].job] >= evm_q[0].scal_before && $urandom_range(
               0, 99
           ) >= gap) begin
         automatic evm_item_t item = evm_q.pop_front();
@@ -444,6 +809,39 @@ module tb_smo_sinr;
   end
 
   // ---------------------------------------------------------------------------------------------------------
+  // TP scalars: random ready, in-order comparison
+
+  always @(posedge clk) idft_sinr_scal_ready <= ($urandom_range(0, 99) >= stall);
+
+  always @(posedge clk) begin
+    if (rst_n && sinr_idft_scal_valid && idft_sinr_scal_ready) begin
+      if (scal_exp_q.size() == 0) begin
+        fail("TP scalars without a TP record");
+      end else begin
+        automatic scal_item_t want = scal_exp_q.pop_front();
+        scal_taken[want.job]++;
+        scal_checked++;
+        if (sinr_idft_scal !== want.scal) begin
+          fail($sformatf(
+               "job %0d: TP scalars slot %0d ue %0d x0 %0d eL %0d beta %0d, expected %0d %0d %0d %0d %0d",
+               want.job,
+               sinr_idft_scal.slot,
+               sinr_idft_scal.ue,
+               sinr_idft_scal.x0,
+               sinr_idft_scal.el,
+               sinr_idft_scal.beta,
+               want.scal.slot,
+               want.scal.ue,
+               want.scal.x0,
+               want.scal.el,
+               want.scal.beta
+               ));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------------------
   // Scalar service stub: random ready, each result after a random latency (2 to 40 cycles unless set), out of
   // order
 
@@ -489,6 +887,7 @@ module tb_smo_sinr;
           SMO_SCALAR_MUL:   entry.result = sinr_model_mul(sinr_ldl_req.a, sinr_ldl_req.b);
           SMO_SCALAR_ADD:   entry.result = sinr_model_add(sinr_ldl_req.a, sinr_ldl_req.b);
           SMO_SCALAR_RECIP: entry.result = sinr_model_recip(sinr_ldl_req.a);
+          SMO_SCALAR_RSQRT: entry.result = sinr_model_rsqrt(sinr_ldl_req.a);
           default: begin
             fail($sformatf("service op %0d", sinr_ldl_req.op));
             entry.result = 0;
@@ -512,6 +911,39 @@ module tb_smo_sinr;
     while (!slot_free[slot]) @(posedge clk);
     slot_free[slot] = 1'b0;
     make_job(slot, count, status, n_prbs, symbols_max, evm_only, stat_only);
+  endtask
+
+  task automatic next_tp_job(input int n_tp, input bit ssor, input smo_status_e status,
+                             input int size_index, input int erase_mode, input int modulation,
+                             input int llr_scale, input int cut_prb, input bit bpsk_all);
+    smo_slot_t slot = smo_slot_t'(jobs_made % SMO_SLOTS);
+    while (!slot_free[slot]) @(posedge clk);
+    slot_free[slot] = 1'b0;
+    make_tp_job(slot, n_tp, ssor, status, size_index, erase_mode, modulation, llr_scale, cut_prb,
+                bpsk_all);
+  endtask
+
+  task automatic random_tp_job();
+    int n_tp = (tp_ues_knob > 0) ? tp_ues_knob : $urandom_range(1, 4);
+    bit ssor = (tp_ssor_knob >= 0) ? 1'(tp_ssor_knob) : 1'($urandom_range(0, 1));
+    int erase_mode = ($urandom_range(0, 9) == 0) ? 1 : 0;
+    int llr_scale;
+    smo_status_e status = SMO_ST_OK;
+    int cut_prb = 0;
+    unique case ($urandom_range(
+        0, 3
+    ))
+      0: llr_scale = 256;
+      1: llr_scale = 4096;
+      2: llr_scale = 1024;
+      default: llr_scale = $urandom_range(1, 65535);
+    endcase
+    if ($urandom_range(0, 7) == 0) begin
+      status = SMO_ST_READ_ERROR;
+      if ($urandom_range(0, 1) == 1) cut_prb = $urandom_range(1, 60);
+    end
+    next_tp_job(n_tp, ssor, status, tp_size_knob, erase_mode, tp_mod_knob, llr_scale, cut_prb,
+                $urandom_range(0, 7) == 0);
   endtask
 
   task automatic random_job();
@@ -555,6 +987,7 @@ module tb_smo_sinr;
     stat_q.delete();
     evm_q.delete();
     exp_q.delete();
+    scal_exp_q.delete();
     slot_free[0] = 1'b1;
     slot_free[1] = 1'b1;
     repeat (3) @(negedge clk);
@@ -572,6 +1005,10 @@ module tb_smo_sinr;
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("srv_latency_min=%d", srv_latency_min));
     void'($value$plusargs("srv_latency_max=%d", srv_latency_max));
+    void'($value$plusargs("tp_size=%d", tp_size_knob));
+    void'($value$plusargs("tp_ssor=%d", tp_ssor_knob));
+    void'($value$plusargs("tp_mod=%d", tp_mod_knob));
+    void'($value$plusargs("tp_ues=%d", tp_ues_knob));
     if (mode == "full_rate") begin
       gap = 0;
       stall = 0;
@@ -593,6 +1030,42 @@ module tb_smo_sinr;
         next_job(8, SMO_ST_FETCH_ERROR, 2, 1, -1, -1);
         next_job(3, SMO_ST_OK, 1, 1, 1, 2);
         next_job(1, SMO_ST_OK, 1, 1, -1, -1);
+      end
+      "tp_directed": begin
+        // Worked cases of the specification, then the special cases in both modes
+        next_tp_job(1, 1'b0, SMO_ST_OK, 33, 2, 3, 4096, 0, 1'b0);
+        next_tp_job(1, 1'b0, SMO_ST_OK, 33, 3, 3, 4096, 0, 1'b0);
+        next_tp_job(1, 1'b0, SMO_ST_OK, 17, 1, 2, 4096, 0, 1'b0);
+        next_tp_job(1, 1'b1, SMO_ST_OK, 17, 1, 1, 4096, 0, 1'b0);
+        next_tp_job(2, 1'b0, SMO_ST_OK, -1, 0, -1, 2048, 0, 1'b0);
+        next_tp_job(2, 1'b1, SMO_ST_OK, -1, 0, -1, 2048, 0, 1'b0);
+        next_tp_job(1, 1'b0, SMO_ST_OK, 52, 0, 3, 256, 0, 1'b0);
+        next_tp_job(1, 1'b1, SMO_ST_OK, 0, 0, 0, 256, 0, 1'b0);
+        for (int modulation = 0; modulation < 4; modulation++) begin
+          next_tp_job(1, 1'b0, SMO_ST_OK, -1, 0, modulation, 1024, 0, 1'b0);
+          next_tp_job(1, 1'b1, SMO_ST_OK, -1, 0, modulation, 1024, 0, 1'b0);
+        end
+        next_tp_job(2, 1'b0, SMO_ST_OK, -1, 0, 0, 512, 0, 1'b1);
+        next_tp_job(2, 1'b1, SMO_ST_OK, -1, 0, 0, 512, 0, 1'b1);
+        next_tp_job(3, 1'b0, SMO_ST_READ_ERROR, 20, 0, -1, 4096, 0, 1'b0);
+        next_tp_job(3, 1'b1, SMO_ST_READ_ERROR, 20, 0, -1, 4096, 25, 1'b0);
+        next_tp_job(1, 1'b0, SMO_ST_OK, 1, 0, -1, 4096, 0, 1'b0);
+        next_tp_job(1, 1'b0, SMO_ST_OK, -1, 4, 3, 65535, 0, 1'b0);
+        next_tp_job(1, 1'b1, SMO_ST_OK, -1, 4, 2, 65535, 0, 1'b0);
+        next_tp_job(1, 1'b0, SMO_ST_OK, -1, 4, 0, 65535, 0, 1'b1);
+      end
+      "tp": begin
+        for (int job = 0; job < jobs; job++) begin
+          if ($urandom_range(0, 2) == 0) random_job();
+          else random_tp_job();
+          if (reset_at > 0 && job == jobs / 2) begin
+            while (cycle < reset_at) @(posedge clk);
+            apply_reset();
+            random_tp_job();
+            while (!jobq_sinr_cfg_valid) @(negedge clk);
+            rst_n = 1'b1;
+          end
+        end
       end
       "full_rate": begin
         for (int job = 0; job < jobs; job++) next_job(64, SMO_ST_OK, max_prbs, max_symbols, -1, -1);
@@ -620,6 +1093,9 @@ module tb_smo_sinr;
     if (srv_pending.size() != 0) fail("service responses still pending");
     if (sinr_wr_rpt_valid) fail("report item left at the output");
     if (records_checked == 0) fail("no record checked");
+    if (scal_exp_q.size() != 0) fail($sformatf("%0d TP scalar items missing", scal_exp_q.size()));
+    if (mode inside {"tp", "tp_directed"} && (scal_checked == 0 || tp_records_checked == 0))
+      fail("no TP scalars or TP record checked");
     if (mode == "full_rate" && evm_stalls != 0)
       fail($sformatf("EVM input stalled %0d cycles at full rate", evm_stalls));
     $display(
@@ -627,6 +1103,7 @@ module tb_smo_sinr;
         jobs_done, jobs_dropped, beats_checked, records_checked, zero_records, srv_requests);
     $display("EVM input stalls %0d; worst cycles from end-of-job item to done item %0d",
              evm_stalls, report_cycles_worst);
+    $display("TP scalar items %0d, TP records %0d", scal_checked, tp_records_checked);
     if (smo_chk_pkg::failures != 0)
       fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (errors == 0) $display("TEST PASSED");
