@@ -420,7 +420,7 @@ package smo_pkg;
     smo_cint16_t [SMO_LAYERS-1:0] value;
   } smo_minv_row_t;
 
-  // smo_ldl -> smo_sinr: per-layer statistics of one PRB
+  // smo_ldl -> smo_sinr: per-layer statistics of one PRB. noise is v_i of an SSOR PRB, +0 in exact mode.
   typedef struct packed {
     smo_slot_t               slot;
     logic [SMO_PRB_W-1:0]    prb;
@@ -430,6 +430,7 @@ package smo_pkg;
     logic                    erased;
     smo_fp32_t               gain;
     smo_fp32_t               inv_diag;
+    smo_fp32_t               noise;
     smo_fp32_t               sinr;
   } smo_layer_stat_t;
 
