@@ -20,7 +20,8 @@ module smo_sinr_tp
     input smo_slot_t eoj_slot,
     input logic tp_stat_valid,
     output logic tp_stat_ready,
-    // The PRB, layer, last and SINR fields are not used for a TP record
+    // The PRB, layer, last and SINR fields are not used for a TP record, nor the noise in exact mode or the
+    // inverse diagonal in SSOR mode
     /* verilator lint_off UNUSEDSIGNAL */
     input smo_layer_stat_t tp_stat,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -286,7 +287,8 @@ module smo_sinr_tp
     if (stat_take) begin
       acc_record_q <= tp_stat.report_idx;
       acc_gain_q   <= tp_stat.gain;
-      acc_other_q  <= (tp_stat.erased && !own_cfg.ssor) ? FP_ONE : tp_stat.inv_diag;
+      if (own_cfg.ssor) acc_other_q <= tp_stat.noise;
+      else acc_other_q <= tp_stat.erased ? FP_ONE : tp_stat.inv_diag;
     end
     if (acc_rsp && acc_step_q == ACC_SQUARE) acc_square_q <= clean(tp_rsp.result);
   end

@@ -501,7 +501,8 @@ module tb_smo_sinr;
             item.stat.sinr = random_sinr();
             if (ssor) begin
               item.stat.gain = random_fp(117, 127);
-              item.stat.inv_diag = (erase_mode == 4) ? 32'h3580_0000 : random_fp(100, 126);
+              item.stat.inv_diag = random_fp(100, 126);
+              item.stat.noise = (erase_mode == 4) ? 32'h3580_0000 : random_fp(100, 126);
             end else begin
               item.stat.gain = random_fp(120, 126);
               unique case (erase_mode)
@@ -515,7 +516,7 @@ module tb_smo_sinr;
           end
           a_val[tp].push_back(int'(item.stat.inv_diag));
           g_val[tp].push_back(int'(item.stat.gain));
-          v_val[tp].push_back(int'(item.stat.inv_diag));
+          v_val[tp].push_back(int'(item.stat.noise));
           e_val[tp].push_back(erased);
           tp_seen[tp]++;
         end else begin
