@@ -45,11 +45,15 @@ module smo_sinr_tp
   localparam int unsigned RECORDS = SMO_MAX_UE_LAYERS;
   localparam int unsigned REC_W = SMO_REPORT_W;
   localparam int unsigned SEEN_W = SMO_PRB_W;
+  localparam int unsigned STAT_DEPTH = SMO_LAYERS;
+  localparam int unsigned STAT_COUNT_W = $clog2(STAT_DEPTH + 1);
 
-  // Service tags: bits 1:0 are 3 for this unit, bit 2 tells the two sequencers apart
+  // Service tags: bits 1:0 are 3 for this unit, bits 3:2 tell the chain and the statistic's operations apart
   localparam logic [1:0] OP_TP = 2'd3;
   localparam logic [1:0] SEQ_ACC = 2'd0;
   localparam logic [1:0] SEQ_CHAIN = 2'd1;
+  localparam logic [1:0] SEQ_ACC_G = 2'd2;
+  localparam logic [1:0] SEQ_ACC_V = 2'd3;
 
   localparam smo_fp32_t FP_ONE = 32'h3F80_0000;
   localparam smo_fp32_t FP_KINV = 32'h3F1B_74EE;
@@ -194,65 +198,141 @@ module smo_sinr_tp
   // ---------------------------------------------------------------------------------------------------------
   // Per-record sums of the owning job. asum or gsum lives in smo_sinr's SINR sum of the record.
 
-  typedef enum logic [2:0] {
-    ACC_IDLE   = 3'd0,
-    ACC_A      = 3'd1,
-    ACC_SQUARE = 3'd2,
-    ACC_Q      = 3'd3,
-    ACC_G      = 3'd4,
-    ACC_V      = 3'd5
-  } acc_step_e;
+  // Operations of one statistic: the exact-mode add, or in SSOR mode the square of g, its add, and the adds of
+  // g and v, which go out back to back while the square is on its way
+  localparam int unsigned ACC_A = 0;
+  localparam int unsigned ACC_SQUARE = 1;
+  localparam int unsigned ACC_Q = 2;
+  localparam int unsigned ACC_G = 3;
+  localparam int unsigned ACC_V = 4;
+  localparam int unsigned ACC_OPS = 5;
 
-  logic            [RECORDS-1:0][SEEN_W-1:0] seen_q;
-  logic            [RECORDS-1:0]             kept_q;
-  fp_t             [RECORDS-1:0]             qsum_q;
-  fp_t             [RECORDS-1:0]             vsum_q;
-  acc_step_e                                 acc_step_q;
-  logic                                      acc_wait_q;
-  logic            [  REC_W-1:0]             acc_record_q;
-  fp_t                                       acc_gain_q;
-  fp_t                                       acc_other_q;
-  fp_t                                       acc_square_q;
-  logic                                      stat_take;
-  logic                                      acc_rsp;
-  logic                                      acc_done;
-  logic                                      acc_offer;
-  smo_scalar_req_t                           acc_req;
+  // A statistic as queued: other is a(p) in exact mode (1.0 when erased) and v(p) in SSOR mode
+  typedef struct packed {
+    logic [REC_W-1:0] record;
+    logic             erased;
+    fp_t              gain;
+    fp_t              other;
+  } stat_entry_t;
 
-  assign tp_stat_ready = own_live_q && !abandon_q && tp_stat.slot == order_q[0] && acc_step_q == ACC_IDLE;
-  assign stat_take = tp_stat_valid && tp_stat_ready;
-  assign acc_rsp = tp_rsp_valid && tp_rsp.tag[3:2] == SEQ_ACC;
-  assign acc_offer = acc_step_q != ACC_IDLE && !acc_wait_q && !abandon_q;
+  logic            [     RECORDS-1:0][SEEN_W-1:0] seen_q;
+  logic            [     RECORDS-1:0]             kept_q;
+  fp_t             [     RECORDS-1:0]             qsum_q;
+  fp_t             [     RECORDS-1:0]             vsum_q;
+  logic            [     ACC_OPS-1:0]             acc_need_q;
+  logic            [     ACC_OPS-1:0]             acc_issued_q;
+  logic            [     ACC_OPS-1:0]             acc_done_q;
+  logic            [     ACC_OPS-1:0]             acc_pick;
+  logic            [     ACC_OPS-1:0]             acc_answer;
+  logic            [       REC_W-1:0]             acc_record_q;
+  fp_t                                            acc_gain_q;
+  fp_t                                            acc_other_q;
+  fp_t                                            acc_square_q;
+  logic                                           acc_idle;
+  logic                                           stat_accept;
+  logic                                           queue_in_ready;
+  stat_entry_t                                    queue_in;
+  logic                                           queue_out_valid;
+  stat_entry_t                                    queue_out;
+  logic            [STAT_COUNT_W-1:0]             queue_count;
+  logic                                           entry_take;
+  logic                                           acc_rsp;
+  logic                                           acc_done;
+  logic                                           acc_offer;
+  smo_scalar_req_t                                acc_req;
 
-  // A statistic finishes at its last response, or at once for an erased one in SSOR mode
-  assign acc_done = (stat_take && tp_stat.erased && own_cfg.ssor)
-      || (acc_rsp && acc_step_q inside {ACC_A, ACC_V});
+  // Statistics queue ahead of the service, so smo_ldl's PRB never waits for the sums of its TP layers
+  assign stat_accept   = own_live_q && !abandon_q && tp_stat.slot == order_q[0];
+  assign tp_stat_ready = stat_accept && queue_in_ready;
+
+  always_comb begin
+    queue_in.record = tp_stat.report_idx;
+    queue_in.erased = tp_stat.erased;
+    queue_in.gain   = tp_stat.gain;
+    if (own_cfg.ssor) queue_in.other = tp_stat.noise;
+    else queue_in.other = tp_stat.erased ? FP_ONE : tp_stat.inv_diag;
+  end
+
+  smo_fifo #(
+      .WIDTH($bits(stat_entry_t)),
+      .DEPTH(STAT_DEPTH)
+  ) u_stat_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(tp_stat_valid && stat_accept),
+      .in_ready(queue_in_ready),
+      .in_data(queue_in),
+      .out_valid(queue_out_valid),
+      .out_ready(acc_idle),
+      .out_data(queue_out),
+      .count(queue_count)
+  );
+
+  // After an end-of-job item the queue drains without operations
+  assign acc_idle = acc_need_q == '0;
+  assign entry_take = queue_out_valid && acc_idle;
+  assign acc_rsp = tp_rsp_valid && tp_rsp.tag[3:2] != SEQ_CHAIN;
+
+  // The response's operation follows from its tag, and tag 0 from what is still open
+  always_comb begin
+    acc_answer = '0;
+    if (acc_rsp) begin
+      unique case (tp_rsp.tag[3:2])
+        SEQ_ACC_G: acc_answer[ACC_G] = 1'b1;
+        SEQ_ACC_V: acc_answer[ACC_V] = 1'b1;
+        default: begin
+          if (acc_need_q[ACC_A]) acc_answer[ACC_A] = 1'b1;
+          else if (acc_done_q[ACC_SQUARE]) acc_answer[ACC_Q] = 1'b1;
+          else acc_answer[ACC_SQUARE] = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // The sum of g * g waits for its square
+  always_comb begin
+    acc_pick = '0;
+    for (int op = ACC_OPS - 1; op >= 0; op--) begin
+      if (acc_need_q[op] && !acc_issued_q[op] && (op != ACC_Q || acc_done_q[ACC_SQUARE])) begin
+        acc_pick = '0;
+        acc_pick[op] = 1'b1;
+      end
+    end
+  end
+
+  assign acc_offer = acc_pick != '0 && !abandon_q;
+
+  // A statistic finishes with its last response, or at once for an erased one in SSOR mode
+  assign acc_done = (entry_take && queue_out.erased && own_cfg.ssor)
+      || (acc_rsp && (acc_done_q | acc_answer) == acc_need_q);
 
   always_comb begin
     acc_req = '0;
     acc_req.tag = {SEQ_ACC, OP_TP};
     acc_req.op = SMO_SCALAR_ADD;
-    unique case (acc_step_q)
-      ACC_A: begin
+    unique case (1'b1)
+      acc_pick[ACC_A]: begin
         acc_req.a = tp_sum_value;
         acc_req.b = acc_other_q;
       end
-      ACC_SQUARE: begin
+      acc_pick[ACC_SQUARE]: begin
         acc_req.op = SMO_SCALAR_MUL;
         acc_req.a  = acc_gain_q;
         acc_req.b  = acc_gain_q;
       end
-      ACC_Q: begin
+      acc_pick[ACC_Q]: begin
         acc_req.a = qsum_q[acc_record_q];
         acc_req.b = acc_square_q;
       end
-      ACC_G: begin
-        acc_req.a = tp_sum_value;
-        acc_req.b = acc_gain_q;
+      acc_pick[ACC_G]: begin
+        acc_req.tag = {SEQ_ACC_G, OP_TP};
+        acc_req.a   = tp_sum_value;
+        acc_req.b   = acc_gain_q;
       end
-      ACC_V: begin
-        acc_req.a = vsum_q[acc_record_q];
-        acc_req.b = acc_other_q;
+      acc_pick[ACC_V]: begin
+        acc_req.tag = {SEQ_ACC_V, OP_TP};
+        acc_req.a   = vsum_q[acc_record_q];
+        acc_req.b   = acc_other_q;
       end
       default: ;
     endcase
@@ -260,37 +340,32 @@ module smo_sinr_tp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_step_q <= ACC_IDLE;
-      acc_wait_q <= 1'b0;
+      acc_need_q   <= '0;
+      acc_issued_q <= '0;
+      acc_done_q   <= '0;
     end else begin
-      if (stat_take) begin
-        if (!own_cfg.ssor) acc_step_q <= ACC_A;
-        else if (!tp_stat.erased) acc_step_q <= ACC_SQUARE;
+      if (entry_take && !abandon_q) begin
+        acc_issued_q <= '0;
+        acc_done_q   <= '0;
+        if (!own_cfg.ssor) acc_need_q <= ACC_OPS'(1) << ACC_A;
+        else if (!queue_out.erased) acc_need_q <= ~(ACC_OPS'(1) << ACC_A);
       end
-      if (acc_offer && tp_req_take && !chain_offer) acc_wait_q <= 1'b1;
-      if (acc_rsp) begin
-        acc_wait_q <= 1'b0;
-        unique case (acc_step_q)
-          ACC_SQUARE: acc_step_q <= ACC_Q;
-          ACC_Q: acc_step_q <= ACC_G;
-          ACC_G: acc_step_q <= ACC_V;
-          default: acc_step_q <= ACC_IDLE;
-        endcase
-        if (abandon_q) acc_step_q <= ACC_IDLE;
-      end
-      if (abandon_q && !acc_wait_q) acc_step_q <= ACC_IDLE;
+      if (acc_offer && tp_req_take && !chain_offer) acc_issued_q <= acc_issued_q | acc_pick;
+      if (acc_rsp) acc_done_q <= acc_done_q | acc_answer;
+      if (acc_done) acc_need_q <= '0;
+
+      // After an end-of-job item, nothing new goes out and the unit waits for what is in flight
+      if (abandon_q && (acc_issued_q & ~acc_done_q & ~acc_answer) == '0) acc_need_q <= '0;
     end
   end
 
-  // An erased PRB counts as a(p) = 1 in exact mode
   always_ff @(posedge clk) begin
-    if (stat_take) begin
-      acc_record_q <= tp_stat.report_idx;
-      acc_gain_q   <= tp_stat.gain;
-      if (own_cfg.ssor) acc_other_q <= tp_stat.noise;
-      else acc_other_q <= tp_stat.erased ? FP_ONE : tp_stat.inv_diag;
+    if (entry_take) begin
+      acc_record_q <= queue_out.record;
+      acc_gain_q   <= queue_out.gain;
+      acc_other_q  <= queue_out.other;
     end
-    if (acc_rsp && acc_step_q == ACC_SQUARE) acc_square_q <= clean(tp_rsp.result);
+    if (acc_answer[ACC_SQUARE]) acc_square_q <= clean(tp_rsp.result);
   end
 
   // Counts are cleared when a job takes the unit; the sums of a record when its first statistic arrives
@@ -302,21 +377,21 @@ module smo_sinr_tp
       seen_q <= '0;
       kept_q <= '0;
     end else begin
-      if (stat_take && !tp_stat.erased) kept_q[tp_stat.report_idx] <= 1'b1;
+      if (entry_take && !queue_out.erased) kept_q[queue_out.record] <= 1'b1;
       if (acc_done) begin
-        if (stat_take) seen_q[tp_stat.report_idx] <= seen_q[tp_stat.report_idx] + 1'b1;
+        if (entry_take) seen_q[queue_out.record] <= seen_q[queue_out.record] + 1'b1;
         else seen_q[acc_record_q] <= seen_q[acc_record_q] + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stat_take && seen_q[tp_stat.report_idx] == '0) begin
-      qsum_q[tp_stat.report_idx] <= '0;
-      vsum_q[tp_stat.report_idx] <= '0;
+    if (entry_take && seen_q[queue_out.record] == '0) begin
+      qsum_q[queue_out.record] <= '0;
+      vsum_q[queue_out.record] <= '0;
     end
-    if (acc_rsp && acc_step_q == ACC_Q) qsum_q[acc_record_q] <= clean(tp_rsp.result);
-    if (acc_rsp && acc_step_q == ACC_V) vsum_q[acc_record_q] <= clean(tp_rsp.result);
+    if (acc_answer[ACC_Q]) qsum_q[acc_record_q] <= clean(tp_rsp.result);
+    if (acc_answer[ACC_V]) vsum_q[acc_record_q] <= clean(tp_rsp.result);
   end
 
   // ---------------------------------------------------------------------------------------------------------
@@ -545,7 +620,7 @@ module smo_sinr_tp
   end
 
   // SINR_TP goes to the record, the sums of the statistics go back to theirs
-  assign tp_sum_write = (acc_rsp && acc_step_q inside {ACC_A, ACC_G})
+  assign tp_sum_write = acc_answer[ACC_A] || acc_answer[ACC_G]
       || (chain_rsp && chain_step_q == CH_SINR);
   assign tp_sum_write_record = (chain_rsp && chain_step_q == CH_SINR) ? chain_record : acc_record_q;
   assign tp_sum_write_value = result;
@@ -556,8 +631,8 @@ module smo_sinr_tp
   assign tp_sum_record = chain_offer ? chain_record : acc_record_q;
 
   // The unit lets go once nothing is in flight
-  assign release_go = own_live_q && acc_step_q == ACC_IDLE && chain_step_q == CH_SCAN && !chain_wait_q
-      && (abandon_q || chain_end);
+  assign release_go = own_live_q && acc_idle && queue_count == '0 && chain_step_q == CH_SCAN
+      && !chain_wait_q && (abandon_q || chain_end);
 
   // ---------------------------------------------------------------------------------------------------------
   // Output to smo_idft

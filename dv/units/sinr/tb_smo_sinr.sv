@@ -143,6 +143,12 @@ module tb_smo_sinr;
   int scal_taken[int];
   int scal_checked = 0;
   int tp_records_checked = 0;
+  int last_stat_cycle[int];
+  int stat_spacing = 0;
+  bit paced_check = 1'b0;
+  int stat_hold_until = 0;
+  int tp_latency_worst = 0;
+  int tp_stat_stalls = 0;
 
   // Record mapping of a PRB: how each layer picks its record
   typedef enum int {
@@ -686,7 +692,8 @@ module tb_smo_sinr;
 
   // ---------------------------------------------------------------------------------------------------------
   // Drivers with random gaps; statistics and samples of a job wait for its configuration, and the end-of-job
-  // item waits for every statistic of the job
+  // item waits for every statistic of the job. With paced_check a job's statistics also wait for the TP scalars
+  // of the jobs before it, as phase 2 of a job comes before the next job's PRBs.
 
   int cfg_job_now;
   int stat_job_now;
@@ -708,11 +715,20 @@ module tb_smo_sinr;
   end
 
   always @(posedge clk) begin
-    if (rst_n && ldl_sinr_stat_valid && ldl_sinr_stat_ready) stats_taken[stat_job_now]++;
+    if (rst_n && ldl_sinr_stat_valid && ldl_sinr_stat_ready) begin
+      stats_taken[stat_job_now]++;
+      last_stat_cycle[stat_job_now] = cycle;
+      if (ldl_sinr_stat.last) stat_hold_until = cycle + stat_spacing;
+    end
+    if (rst_n && dut.tp_stat_valid && !dut.tp_stat_ready) tp_stat_stalls++;
     if (flush) begin
       ldl_sinr_stat_valid <= 1'b0;
     end else if (!ldl_sinr_stat_valid || (rst_n && ldl_sinr_stat_ready)) begin
-      if (stat_q.size() > 0 && cfg_taken[stat_q[0].job] && $urandom_range(0, 99) >= gap) begin
+      if (stat_q.size() > 0 && cfg_taken[stat_q[0].job] && cycle >= stat_hold_until
+          && !(paced_check && scal_exp_q.size() > 0 && scal_exp_q[0].job < stat_q[0].job)
+          && $urandom_range(
+              0, 99
+          ) >= gap) begin
         automatic stat_item_t item = stat_q.pop_front();
         ldl_sinr_stat <= item.stat;
         stat_job_now <= item.job;
@@ -822,6 +838,9 @@ module tb_smo_sinr;
         automatic scal_item_t want = scal_exp_q.pop_front();
         scal_taken[want.job]++;
         scal_checked++;
+        if (stats_taken[want.job] == stats_total[want.job]
+            && cycle - last_stat_cycle[want.job] > tp_latency_worst)
+          tp_latency_worst = cycle - last_stat_cycle[want.job];
         if (sinr_idft_scal !== want.scal) begin
           fail($sformatf(
                "job %0d: TP scalars slot %0d ue %0d x0 %0d eL %0d beta %0d, expected %0d %0d %0d %0d %0d",
@@ -1010,6 +1029,8 @@ module tb_smo_sinr;
     void'($value$plusargs("tp_ssor=%d", tp_ssor_knob));
     void'($value$plusargs("tp_mod=%d", tp_mod_knob));
     void'($value$plusargs("tp_ues=%d", tp_ues_knob));
+    void'($value$plusargs("stat_spacing=%d", stat_spacing));
+    paced_check = $test$plusargs("paced_check");
     if (mode == "full_rate") begin
       gap = 0;
       stall = 0;
@@ -1097,6 +1118,12 @@ module tb_smo_sinr;
     if (scal_exp_q.size() != 0) fail($sformatf("%0d TP scalar items missing", scal_exp_q.size()));
     if (mode inside {"tp", "tp_directed"} && (scal_checked == 0 || tp_records_checked == 0))
       fail("no TP scalars or TP record checked");
+    // At the PRB rate a statistic waits only while its job takes the unit, two cycles at most
+    if (paced_check && tp_stat_stalls > 2 * jobs_made)
+      fail(
+          $sformatf(
+          "TP statistics stalled %0d cycles at one PRB per %0d cycles", tp_stat_stalls, stat_spacing
+          ));
     if (mode == "full_rate" && evm_stalls != 0)
       fail($sformatf("EVM input stalled %0d cycles at full rate", evm_stalls));
     $display(
@@ -1105,6 +1132,9 @@ module tb_smo_sinr;
     $display("EVM input stalls %0d; worst cycles from end-of-job item to done item %0d",
              evm_stalls, report_cycles_worst);
     $display("TP scalar items %0d, TP records %0d", scal_checked, tp_records_checked);
+    $display(
+        "worst cycles from a job's last statistic to a TP scalar item taken %0d; TP statistic stalls %0d",
+        tp_latency_worst, tp_stat_stalls);
     if (smo_chk_pkg::failures != 0)
       fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (errors == 0) $display("TEST PASSED");
