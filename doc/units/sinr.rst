@@ -5,7 +5,9 @@ smo_sinr builds the report records of a job: one 16-byte record per UE layer wit
 where the layer was kept, the mean squared error of its hard decisions, and the two counts. It sums what
 smo_ldl and smo_demap send during the job and, when the job's end-of-job item arrives, turns the sums into
 records through smo_ldl's scalar service. The arithmetic is the one of doc/ldl.rst (section "Report
-arithmetic"), bit for bit.
+arithmetic"), bit for bit. For a transform-precoded (TP) UE, its submodule smo_sinr_tp also forms the UE's
+scalars during the job and sends them to smo_idft, as doc/arithmetic.rst defines them (sections "Scalars of a TP
+UE" and "Report of a TP UE").
 
 Operation
 ---------
@@ -73,6 +75,69 @@ Special cases:
 * A slot's accumulators are cleared when its configuration is taken and again when its done item is sent.
   ``jobq_sinr_cfg_ready`` is low for a slot whose report is still running.
 
+Transform-precoded UEs
+----------------------
+
+A TP UE has one layer and so one record, which has ``report_tp`` set in the report configuration, together
+with the UE's index and its size index in ``rtl/smo_tp_sizes_pkg.sv``. The configuration also brings the job's
+``ssor`` bit and ``llr_scale``. Records in UE order are in record order, so smo_sinr_tp walks the records of a
+job in order and sends one ``smo_tp_scal_t`` item per TP record on ``sinr_idft_scal``.
+
+A statistic of a TP record still counts in ``np_r``, but its SINR is not summed. It goes into a queue of eight
+entries instead, and from there one at a time to the scalar service:
+
+============ ============================================== =====================================
+mode         operations of one statistic                    kept in
+============ ============================================== =====================================
+exact        ``asum = fp(asum + a)``, a = 1.0 when erased   ``ssum_r`` of the record
+SSOR         ``fp(g * g)``, then ``qsum``, and beside it    ``ssum_r`` (gsum), ``qsum_r``,
+             ``gsum`` and ``vsum``; nothing when erased     ``vsum_r``
+============ ============================================== =====================================
+
+In SSOR mode ``g`` comes from the statistic's ``gain`` and ``v`` from its ``noise`` field. The gsum and vsum adds
+go out right behind the square, so an SSOR statistic takes about two service latencies. The queue holds a PRB's
+statistics, so smo_ldl and smo_ssor never wait for it at the PRB rate.
+
+When a record has all N statistics in, and the records before it have been sent, smo_sinr_tp runs its chain, one
+operation at a time:
+
+========== ==================================================================================================
+mode       operations, in order
+========== ==================================================================================================
+exact      ``rN = RECIP(fp(N))``, ``abar = MUL(asum, rN)``, clamped to 1.0 and set to 1.0 when every PRB
+           was erased, ``mubar = ADD(1.0, -abar)``, ``ratio = RECIP(abar)``
+SSOR       ``rN``, ``mubar = MUL(gsum, rN)``, ``MUL(qsum, rN)``, ``MUL(mubar, mubar)``, their difference
+           (negative results become +0), ``MUL(vsum, rN)``, ``npi`` as the sum of the last two,
+           ``ratio = MUL(mubar, RECIP(npi))``
+both       ``SINR_TP = MUL(mubar, ratio)``, ``k = MUL(c_Q, s)``, ``lambda = MUL(k, ratio)`` capped at
+           ``Lmax_Q``, ``MUL(lambda, mubar)``, ``MUL(that, e_Q)`` rounded to beta, ``RSQRT(fp(M))``,
+           ``lam_m = MUL(lambda, that)``, ``lam_c = MUL(lam_m, KINV)``
+========== ==================================================================================================
+
+A subtraction is an ``ADD`` with the sign of ``b`` flipped, and a zero result of either sign is kept as +0.
+``SINR_TP`` overwrites ``ssum_r``, where the report takes it as it stands. beta, ``eL = 141 - e`` (e the biased
+exponent of ``lam_m``) and x0 follow from the binary32 words by shifts and compares, with no multiply.
+For example, the worked case of doc/arithmetic.rst ends with ``lam_m`` at exponent 127 and ``lam_c = 0.85278696``
+at exponent 126, so eL is 14, the mantissa of ``lam_c`` is shifted right by 10 and rounded, and x0 is 13972.
+
+pi/2-BPSK records come as QPSK in ``report_mod``, which gives them QPSK's constants and ``dd_Q``.
+
+Scalar service tags of smo_sinr_tp have bits 1:0 set to 3. Bits 3:2 are 1 for the chain, 0 for the exact add,
+the square and the qsum add (never two of them in flight), 2 for the gsum add and 3 for the vsum add. The request
+register of smo_sinr gives smo_sinr_tp the first turn, because smo_idft waits for its scalars.
+
+One job owns smo_sinr_tp at a time, in the order of the configurations. It clears the counts of the TP records
+when it takes over, and lets go once its last TP record is sent. A report waits while its job owns the unit.
+A read error can cut a job's statistics short, and then its end-of-job item arrives while some TP record is
+still incomplete. The job gives up the rest of its records at that point: nothing new goes to the service, the
+queue drains, the operations in flight return, and no item is sent for the records left. A statistic of the
+next job waits meanwhile. In normal operation that never happens, because the next job's PRBs follow phase 2,
+which needs every scalar of the job before.
+
+The report of a TP record takes ``sinr`` from ``ssum_r`` and ``mse`` and ``re_count`` from the EVM samples of
+phase 2 as for any record, so ``re_count`` is ``M L`` when beta is nonzero and 0 otherwise. After a read error
+the record has ``sinr``, ``mse`` and ``re_count`` zero and keeps ``prb_count``.
+
 Ports
 -----
 
@@ -88,6 +153,7 @@ port                  dir   use
 ``sinr_ldl_req*``     out   requests to smo_ldl's scalar service
 ``ldl_sinr_rsp*``     in    valid only, the responses to those requests
 ``sinr_wr_rpt*``      out   report beats, then the job's ``done`` item, to smo_wr_dma
+``sinr_idft_scal*``   out   x0, eL and beta of each TP UE, in UE order, to smo_idft
 ====================  ====  ====================================================================================
 
 Storage
@@ -100,9 +166,14 @@ array                           contents              bits
 =============================== ===================== =======
 SINR sums, 2 x 64 x (32 + 10)   ``ssum``, ``np``      2 x 2,688
 EVM sums, 2 x 64 x (29 + 16)    ``esum``, ``nre``     2 x 2,880
-slot configuration, 2 x 184     base, count, modes    368
+slot configuration, 2 x 969     base, count, modes,   1,938
+                                TP records
 report entries, 4 x 358         operands and results  1,432
 beat assembly, 512 + 64         data and strobes      576
+TP counts, 64 x (9 + 1)         statistics in, kept   640
+TP sums, 64 x 32 each           ``qsum``, ``vsum``    2 x 2,048
+TP statistic queue, 8 x 71      record, flags, values 568
+TP chain and output             operands, result      about 320
 =============================== ===================== =======
 
 Assertions
@@ -112,7 +183,9 @@ Assertions
 tag is never reused while in flight and every response answers a request, that no statistic or sample of a
 slot arrives after the slot's end-of-job item, that a report starts only when the slot's adds are done, that
 the report queue never overflows, that beats are aligned with strobes on whole records, and that every done
-item answers an end-of-job item.
+item answers an end-of-job item. ``smo_sinr_tp_chk`` checks that the TP item holds until taken, that at most
+two jobs wait for smo_sinr_tp, that eL fits its six bits, that a nonzero x0 lies from 9949 to 19897, and that
+the items of a job leave in UE order.
 
 Testbench
 ---------
@@ -124,7 +197,18 @@ the slots, and a slot is configured again only after its done item, so jobs run 
 record indices. The expected records come from ``sinr_model.c``, written from doc/ldl.rst, which also serves
 as the scalar-service stub (random ready, results after a random latency, out of order). Every input has
 random gaps and the report output random ready. One test resets the unit in the middle of traffic, with a
-configuration waiting at the input in the first cycle after reset. The tests are listed in
+configuration waiting at the input in the first cycle after reset.
+
+TP jobs put one to eight TP records among ordinary ones, each on a run of N PRBs of a random or given size,
+with random erased PRBs, every PRB erased, or the erased PRBs and ``a(p)`` of the worked cases of
+doc/arithmetic.rst. The expected scalars and ``SINR_TP`` come from ``smo_tp_scalars_exact`` and
+``smo_tp_scalars_ssor`` of the C model (``dv/model/smo_tp_model.c``), through ``sinr_tp_model.c``, and the
+worked cases are also checked against the beta, x0, eL and lambda that doc/arithmetic.rst states. The stub
+answers ``RSQRT`` with the C model's ``smo_rsqrt``. Phase 2 is stood in for by one data symbol of EVM samples per
+TP record with a nonzero beta, sent only after the job's scalar items have been taken, and the end-of-job item
+waits for them too. Read-error jobs come with and without statistics cut short. The paced tests send a PRB's
+statistics every 560 cycles, let a job's statistics start only once the scalars of the jobs before it are
+taken, and fail when a TP statistic waits more than two cycles per job. The tests are listed in
 ``dv/units/sinr/tests.list`` and run under the simulator and in Verilator (``--binary --timing --assert``).
 
 Measured figures
@@ -140,7 +224,14 @@ worst slack at 480 MHz, slow corner, ideal clocks    -120 ps       ``make synth 
                                                                    layout estimate)
 cells, registers                                     62,376,       ``make synth UNIT=smo_sinr``
                                                      13,984
+cycles from the last statistic to the TP item taken, 268           ``sinr_tp_carrier_pine``, N = 270, exact
+one TP UE                                                          mode, service latency 12 to 20 cycles
+TP statistic stalls with up to eight TP layers a PRB 1             ``sinr_tp_paced_rowan`` (SSOR) and
+                                                                   ``sinr_tp_paced_larch`` (exact)
 ==================================================== ============= =============================================
+
+The slack and the cell counts were measured before smo_sinr_tp was added, and synthesis has not been run on the
+unit since.
 
 Known limits
 ------------
@@ -156,3 +247,19 @@ Known limits
 * A report of 64 records takes about 700 cycles with a 12 to 20 cycle service. A job that is shorter than
   its predecessor's report therefore waits for the report before its slot is free again.
 * The accumulators do not saturate. Their widths cover the largest job of the specification only.
+* After a read error that cuts a TP job's statistics short, smo_sinr_tp sends no item for the TP records left
+  incomplete, and for none after the first of them. smo_idft must not wait for those items in a cancelled
+  job, and an item already offered stays at the output until it is taken.
+* A statistic of a later job waits while an earlier job still owns smo_sinr_tp. That happens only after a
+  read error cut the earlier job short, until that job's end-of-job item arrives. It relies on that item
+  never waiting for the later job's statistics, which holds for the flow of doc/units/seq.rst but has not been
+  run at the top level.
+* eL is sent in six bits. The checker fails on an eL above 63, which needs ``lam_m`` below 2^-49. Exact mode
+  cannot get there for ``llr_scale`` of 1 or more (eL is at most 30), and SSOR mode only with a mean gain or
+  an SINR far outside the specification's range. No test reaches it.
+* The clamp of the SSOR spread at +0 is not reached by any test. A search of constant and two-valued gains
+  in binary32 found no case where the difference rounds below zero, and a copy of the unit without the
+  clamp passes every test.
+* Chains run one at a time at about 250 cycles each in exact mode and 400 in SSOR mode (12 to 20 cycle
+  service), so a job with many TP UEs that end on the same PRB hands smo_idft its later scalars that much
+  later.
