@@ -106,6 +106,12 @@ SSOR arithmetic
 values of its PRBs with transform-precoded rows from the C model and checks them against the NumPy model, and
 ``ldl_tp_rows`` and ``ldl_precoder_tp_rows`` run such PRBs through smo_ldl against the C model.
 
+The scalars of a TP UE (x0, eL, beta and ``SINR_TP``) and its report record are checked by ``sinr_tp_*``
+against ``smo_tp_scalars_exact`` and ``smo_tp_scalars_ssor`` of the C model, in both modes, with one to eight
+TP UEs a job, random sizes among the 53, every modulation and pi/2-BPSK, all-erased UEs, lambda above its cap
+and read errors. ``sinr_tp_directed_aspen`` also checks the C model's values for the two worked cases of
+:doc:`arithmetic` against the figures given there.
+
 Whitening
 ---------
 
