@@ -1,8 +1,8 @@
 // Scalars of the TP UEs of a job. We sum each TP record's per-PRB statistics on smo_ldl's scalar service as they
 // arrive, and once a record has all N of them we run its chain of binary32 operations (mean, SINR, lambda,
 // beta, then x0 and eL of the twiddle start) and hand the result to smo_idft. Chains run one at a time in record
-// order, which is the UE order. One job owns the unit at a time, in configuration order; it lets go when its
-// last TP record has been sent, or when its end-of-job item arrives first after a read error.
+// order, which is the UE order. One job owns the unit at a time, in configuration order, and lets go when its
+// last TP record has been sent or, after a read error, when its end-of-job item arrives first.
 module smo_sinr_tp
   import smo_pkg::*;
   import smo_ldl_pkg::*;
@@ -143,7 +143,7 @@ module smo_sinr_tp
   logic         [          1:0] order_valid_q;
   logic         [SMO_SLOTS-1:0] ended_q;
   logic                         own_live_q;
-  logic                         abandon_q;
+  logic                         own_ended;
   logic                         release_go;
   logic                         order_push;
   logic                         chain_offer;
@@ -155,7 +155,7 @@ module smo_sinr_tp
   assign tp_own_valid = order_valid_q[0];
   assign tp_own_slot = order_q[0];
   assign own_cfg = slot_cfg[order_q[0]];
-  assign abandon_q = ended_q[order_q[0]];
+  assign own_ended = ended_q[order_q[0]];
 
   // A job that ends before its TP records are all in gives up the rest of them
   always_ff @(posedge clk or negedge rst_n) begin
@@ -242,7 +242,7 @@ module smo_sinr_tp
   smo_scalar_req_t                                acc_req;
 
   // Statistics queue ahead of the service, so smo_ldl's PRB never waits for the sums of its TP layers
-  assign stat_accept   = own_live_q && !abandon_q && tp_stat.slot == order_q[0];
+  assign stat_accept   = own_live_q && !own_ended && tp_stat.slot == order_q[0];
   assign tp_stat_ready = stat_accept && queue_in_ready;
 
   always_comb begin
@@ -300,7 +300,7 @@ module smo_sinr_tp
     end
   end
 
-  assign acc_offer = acc_pick != '0 && !abandon_q;
+  assign acc_offer = acc_pick != '0 && !own_ended;
 
   // A statistic finishes with its last response, or at once for an erased one in SSOR mode
   assign acc_done = (entry_take && queue_out.erased && own_cfg.ssor)
@@ -344,7 +344,7 @@ module smo_sinr_tp
       acc_issued_q <= '0;
       acc_done_q   <= '0;
     end else begin
-      if (entry_take && !abandon_q) begin
+      if (entry_take && !own_ended) begin
         acc_issued_q <= '0;
         acc_done_q   <= '0;
         if (!own_cfg.ssor) acc_need_q <= ACC_OPS'(1) << ACC_A;
@@ -355,7 +355,7 @@ module smo_sinr_tp
       if (acc_done) acc_need_q <= '0;
 
       // After an end-of-job item, nothing new goes out and the unit waits for what is in flight
-      if (abandon_q && (acc_issued_q & ~acc_done_q & ~acc_answer) == '0) acc_need_q <= '0;
+      if (own_ended && (acc_issued_q & ~acc_done_q & ~acc_answer) == '0) acc_need_q <= '0;
     end
   end
 
@@ -453,11 +453,11 @@ module smo_sinr_tp
   assign result = clean(tp_rsp.result);
   assign chain_rsp = tp_rsp_valid && tp_rsp.tag[3:2] == SEQ_CHAIN;
   assign chain_end = chain_ptr_q == own_cfg.report_count;
-  assign chain_skip = chain_step_q == CH_SCAN && own_live_q && !abandon_q && !chain_end
+  assign chain_skip = chain_step_q == CH_SCAN && own_live_q && !own_ended && !chain_end
       && !own_cfg.report_tp[chain_record];
-  assign chain_start = chain_step_q == CH_SCAN && own_live_q && !abandon_q && !chain_end
+  assign chain_start = chain_step_q == CH_SCAN && own_live_q && !own_ended && !chain_end
       && own_cfg.report_tp[chain_record] && seen_q[chain_record] == size.prbs;
-  assign chain_offer = !(chain_step_q inside {CH_SCAN, CH_SEND}) && !chain_wait_q && !abandon_q;
+  assign chain_offer = !(chain_step_q inside {CH_SCAN, CH_SEND}) && !chain_wait_q && !own_ended;
 
   // s = llr_scale / 256, exact
   always_comb begin
@@ -586,10 +586,10 @@ module smo_sinr_tp
           CH_LAM_M: chain_step_q <= CH_LAM_C;
           default: chain_step_q <= CH_SEND;
         endcase
-        if (abandon_q) chain_step_q <= CH_SCAN;
+        if (own_ended) chain_step_q <= CH_SCAN;
       end
-      if (abandon_q && !chain_wait_q) chain_step_q <= CH_SCAN;
-      if (chain_step_q == CH_SEND && !abandon_q && (!sinr_idft_scal_valid || idft_sinr_scal_ready)) begin
+      if (own_ended && !chain_wait_q) chain_step_q <= CH_SCAN;
+      if (chain_step_q == CH_SEND && !own_ended && (!sinr_idft_scal_valid || idft_sinr_scal_ready)) begin
         chain_step_q <= CH_SCAN;
         chain_ptr_q  <= chain_ptr_q + 1'b1;
       end
@@ -632,7 +632,7 @@ module smo_sinr_tp
 
   // The unit lets go once nothing is in flight
   assign release_go = own_live_q && acc_idle && queue_count == '0 && chain_step_q == CH_SCAN
-      && !chain_wait_q && (abandon_q || chain_end);
+      && !chain_wait_q && (own_ended || chain_end);
 
   // ---------------------------------------------------------------------------------------------------------
   // Output to smo_idft
@@ -652,7 +652,7 @@ module smo_sinr_tp
     if (!rst_n) begin
       sinr_idft_scal_valid <= 1'b0;
       sinr_idft_scal <= '0;
-    end else if (chain_step_q == CH_SEND && own_live_q && !abandon_q
+    end else if (chain_step_q == CH_SEND && own_live_q && !own_ended
                  && (!sinr_idft_scal_valid || idft_sinr_scal_ready)) begin
       sinr_idft_scal_valid <= 1'b1;
       sinr_idft_scal <= scal_next;
