@@ -108,8 +108,8 @@ values of its PRBs with transform-precoded rows from the C model and checks them
 
 The scalars of a TP UE (x0, eL, beta and ``SINR_TP``) and its report record are checked by ``sinr_tp_*``
 against ``smo_tp_scalars_exact`` and ``smo_tp_scalars_ssor`` of the C model, in both modes, with one to eight
-TP UEs a job, random sizes among the 53, every modulation and pi/2-BPSK, all-erased UEs, lambda above its cap
-and read errors. ``sinr_tp_directed_aspen`` also checks the C model's values for the two worked cases of
+TP UEs a job, random sizes among the 53, every modulation and pi/2-BPSK, all-erased UEs, lambda above its cap,
+an SSOR spread that rounds below zero and read errors. ``sinr_tp_directed_aspen`` also checks the C model's values for the two worked cases of
 :doc:`arithmetic` against the figures given there.
 
 Whitening

@@ -201,7 +201,8 @@ configuration waiting at the input in the first cycle after reset.
 
 TP jobs put one to eight TP records among ordinary ones, each on a run of N PRBs of a random or given size,
 with random erased PRBs, every PRB erased, or the erased PRBs and ``a(p)`` of the worked cases of
-doc/arithmetic.rst. The expected scalars and ``SINR_TP`` come from ``smo_tp_scalars_exact`` and
+doc/arithmetic.rst. Two directed cases reach the clamps: ``a(p) = v(p) = 2^-20`` takes lambda above
+``Lmax_Q``, and ``g = 0x3E217C74`` on all of 160 PRBs gives an SSOR spread that rounds to -7.45e-9. The expected scalars and ``SINR_TP`` come from ``smo_tp_scalars_exact`` and
 ``smo_tp_scalars_ssor`` of the C model (``dv/model/smo_tp_model.c``), through ``sinr_tp_model.c``, and the
 worked cases are also checked against the beta, x0, eL and lambda that doc/arithmetic.rst states. The stub
 answers ``RSQRT`` with the C model's ``smo_rsqrt``. Phase 2 is stood in for by one data symbol of EVM samples per
@@ -257,9 +258,6 @@ Known limits
 * eL is sent in six bits. The checker fails on an eL above 63, which needs ``lam_m`` below 2^-49. Exact mode
   cannot get there for ``llr_scale`` of 1 or more (eL is at most 30), and SSOR mode only with a mean gain or
   an SINR far outside the specification's range. No test reaches it.
-* The clamp of the SSOR spread at +0 is not reached by any test. A search of constant and two-valued gains
-  in binary32 found no case where the difference rounds below zero, and a copy of the unit without the
-  clamp passes every test.
 * Chains run one at a time at about 250 cycles each in exact mode and 400 in SSOR mode (12 to 20 cycle
   service), so a job with many TP UEs that end on the same PRB hands smo_idft its later scalars that much
   later.

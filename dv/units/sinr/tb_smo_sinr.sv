@@ -357,7 +357,8 @@ module tb_smo_sinr;
   // TP jobs: n_tp TP records among ordinary ones, each on its own run of PRBs. The expected scalars and SINR
   // come from smo_tp_model.c. erase_mode 0 erases a PRB now and then, 1 every PRB, 2 PRBs 0 to 9 and 3 PRBs 40
   // to 49 of the run, the last two with a(p) = 0x3A83126F as in the worked case. erase_mode 4 erases nothing
-  // and gives a(p) = v(p) = 2^-20, which takes lambda above its cap. cut_prb > 0 ends the statistics there, as
+  // and gives a(p) = v(p) = 2^-20, which takes lambda above its cap. erase_mode 5 erases nothing and gives every
+  // PRB g = 0x3E217C74, whose spread over 160 PRBs rounds below zero. cut_prb > 0 ends the statistics there, as
   // a read error in phase 1 does.
 
   localparam int TP_MAX = 8;
@@ -500,13 +501,14 @@ module tb_smo_sinr;
             1: erased = 1'b1;
             2: erased = run < 10;
             3: erased = run >= 40 && run < 50;
+            4, 5: erased = 1'b0;
             default: erased = ($urandom_range(0, 9) == 0);
           endcase
           item.stat.erased = erased;
           if (!erased) begin
             item.stat.sinr = random_sinr();
             if (ssor) begin
-              item.stat.gain = random_fp(117, 127);
+              item.stat.gain = (erase_mode == 5) ? 32'h3E21_7C74 : random_fp(117, 127);
               item.stat.inv_diag = random_fp(100, 126);
               item.stat.noise = (erase_mode == 4) ? 32'h3580_0000 : random_fp(100, 126);
             end else begin
@@ -1075,6 +1077,7 @@ module tb_smo_sinr;
         next_tp_job(1, 1'b0, SMO_ST_OK, -1, 4, 3, 65535, 0, 1'b0);
         next_tp_job(1, 1'b1, SMO_ST_OK, -1, 4, 2, 65535, 0, 1'b0);
         next_tp_job(1, 1'b0, SMO_ST_OK, -1, 4, 0, 65535, 0, 1'b1);
+        next_tp_job(1, 1'b1, SMO_ST_OK, 41, 5, -1, 1024, 0, 1'b0);
       end
       "tp": begin
         for (int job = 0; job < jobs; job++) begin
