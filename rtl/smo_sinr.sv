@@ -154,7 +154,7 @@ module smo_sinr
   fp_t                                              tp_sum_write_value;
   logic      [    REC_W-1:0]                        tp_sum_record;
   fp_t                                              tp_sum_value;
-  logic                                             tp_own_valid;
+  logic      [SMO_SLOTS-1:0]                        tp_busy;
   smo_slot_t                                        tp_own_slot;
 
   // Hold a statistic while an earlier add of the same record is still in the adder
@@ -433,7 +433,7 @@ module smo_sinr
 
   // It also waits while smo_sinr_tp still works on the slot
   assign rpt_start = rpt_state_q == RPT_IDLE && queue_valid_q[0] && !slot_adding
-      && !(tp_own_valid && tp_own_slot == queue_q[0].slot);
+      && !tp_busy[queue_q[0].slot];
   assign queue_pop = rpt_start;
   assign start_write = queue_q[0].status inside {SMO_ST_OK, SMO_ST_READ_ERROR, SMO_ST_WRITE_ERROR}
       && slot_cfg_q[queue_q[0].slot].report_count != '0;
@@ -761,7 +761,7 @@ module smo_sinr
       .tp_sum_write(tp_sum_write),
       .tp_sum_write_record(tp_sum_write_record),
       .tp_sum_write_value(tp_sum_write_value),
-      .tp_own_valid(tp_own_valid),
+      .tp_busy(tp_busy),
       .tp_own_slot(tp_own_slot),
       .sinr_idft_scal_valid(sinr_idft_scal_valid),
       .idft_sinr_scal_ready(idft_sinr_scal_ready),

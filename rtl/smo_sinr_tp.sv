@@ -35,7 +35,7 @@ module smo_sinr_tp
     output logic tp_sum_write,
     output logic [SMO_REPORT_W-1:0] tp_sum_write_record,
     output smo_fp32_t tp_sum_write_value,
-    output logic tp_own_valid,
+    output logic [SMO_SLOTS-1:0] tp_busy,
     output smo_slot_t tp_own_slot,
     output logic sinr_idft_scal_valid,
     input logic idft_sinr_scal_ready,
@@ -152,7 +152,13 @@ module smo_sinr_tp
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign order_push = cfg_take && (cfg.report_tp != '0);
-  assign tp_own_valid = order_valid_q[0];
+  // A job's report waits until the job has left the unit, also when it still waits behind another one
+  always_comb begin
+    tp_busy = '0;
+    for (int unsigned entry = 0; entry < 2; entry++) begin
+      if (order_valid_q[entry]) tp_busy[order_q[entry]] = 1'b1;
+    end
+  end
   assign tp_own_slot = order_q[0];
   assign own_cfg = slot_cfg[order_q[0]];
   assign own_ended = ended_q[order_q[0]];

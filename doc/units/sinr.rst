@@ -126,8 +126,9 @@ Scalar service tags of smo_sinr_tp have bits 1:0 set to 3. Bits 3:2 are 1 for th
 the square and the qsum add (never two of them in flight), 2 for the gsum add and 3 for the vsum add. The request
 register of smo_sinr gives smo_sinr_tp the first turn, because smo_idft waits for its scalars.
 
-One job owns smo_sinr_tp at a time, in the order of the configurations. It clears the counts of the TP records
-when it takes over, and lets go once its last TP record is sent. A report waits while its job owns the unit.
+One job owns smo_sinr_tp at a time, in the order of the configurations, and at most one more waits. The owner
+clears the counts of the TP records when it takes over, and lets go once its last TP record is sent. A report
+waits while its job owns the unit or waits for it.
 A read error can cut a job's statistics short, and then its end-of-job item arrives while some TP record is
 still incomplete. The job gives up the rest of its records at that point: nothing new goes to the service, the
 queue drains, the operations in flight return, and no item is sent for the records left. A statistic of the
