@@ -220,7 +220,7 @@ Measured figures
 figure                                               value         how measured
 ==================================================== ============= =============================================
 EVM input stalls at two samples a cycle              0             ``sinr_full_rate_swift`` (``make test``)
-cycles from end-of-job item to done item, 64         731           ``sinr_full_rate_swift``, service latency
+cycles from end-of-job item to done item, 64         718           ``sinr_full_rate_swift``, service latency
 records, no backpressure                                           12 to 20 cycles
 worst slack at 480 MHz, slow corner, ideal clocks    -120 ps       ``make synth UNIT=smo_sinr`` (+2 ps by the
                                                                    layout estimate)
