@@ -169,6 +169,12 @@ module smo_top
   logic demap_wr_llr_ready;
   smo_llr_t demap_wr_llr;
 
+  // TP scalars, taken at once until smo_idft is in
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sinr_idft_scal_valid;
+  smo_tp_scal_t sinr_idft_scal;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Phase-2 commands, taken at once until smo_idft is in
   /* verilator lint_off UNUSEDSIGNAL */
   logic jobq_idft_cmd_valid;
@@ -523,7 +529,10 @@ module smo_top
       .ldl_sinr_rsp(ldl_sinr_rsp),
       .sinr_wr_rpt_valid(sinr_wr_rpt_valid),
       .sinr_wr_rpt_ready(sinr_wr_rpt_ready),
-      .sinr_wr_rpt(sinr_wr_rpt)
+      .sinr_wr_rpt(sinr_wr_rpt),
+      .sinr_idft_scal_valid(sinr_idft_scal_valid),
+      .idft_sinr_scal_ready(1'b1),
+      .sinr_idft_scal(sinr_idft_scal)
   );
 
   // LLR demapper
