@@ -22,6 +22,10 @@ class smo_tb_wr_burst;
   bit [1:0] resp;
   int job_index = -1;
   smo_tb_region_e region;
+
+  // Beats of a scratch burst, for the ordering rule of phase 2
+  longint unsigned beat_addr[$];
+  bit [63:0] beat_strb[$];
 endclass
 
 // Error on bursts that start in [low, high): skip the first `skip` of them, then fail `count`
@@ -178,6 +182,7 @@ class smo_tb_axi_mem;
     if (r_valid_q && vif.rready) begin
       smo_tb_rd_burst burst = rd_q[rd_current][0];
       read_beats++;
+      if (burst.beat == burst.err_beat) sb.on_read_error_delivered(burst.addr);
       burst.beat++;
       if (burst.beat > burst.len) begin
         void'(rd_q[rd_current].pop_front());

@@ -11,10 +11,11 @@ typedef enum int {
   SMO_TB_REGION_LLR,
   SMO_TB_REGION_REPORT,
   SMO_TB_REGION_CPL,
-  SMO_TB_REGION_GRID
+  SMO_TB_REGION_GRID,
+  SMO_TB_REGION_SCRATCH
 } smo_tb_region_e;
 
-localparam int SMO_TB_REGIONS = 11;
+localparam int SMO_TB_REGIONS = 12;
 
 localparam longint unsigned SMO_TB_ADDR_MASK = 64'h0000_FFFF_FFFF_FFC0;
 
@@ -34,12 +35,53 @@ function automatic int smo_tb_popcount(longint unsigned value);
   return count;
 endfunction
 
+// Transform-precoding sizes of the interface specification: N, M1 and M2
+localparam int SMO_TB_TP_SIZES = 53;
+localparam int SMO_TB_TP_PRBS[SMO_TB_TP_SIZES] = '{
+    1, 2, 3, 4, 5, 6, 8, 9, 10, 12, 15, 16, 18, 20, 24, 25, 27, 30, 32, 36, 40, 45, 48, 50, 54, 60, 64,
+    72, 75, 80, 81, 90, 96, 100, 108, 120, 125, 128, 135, 144, 150, 160, 162, 180, 192, 200, 216, 225,
+    240, 243, 250, 256, 270
+};
+localparam int SMO_TB_TP_M1[SMO_TB_TP_SIZES] = '{
+    12, 24, 36, 48, 60, 12, 16, 9, 15, 12, 15, 16, 9, 15, 12, 15, 9, 15, 48, 36, 30, 36, 36, 40, 54, 48,
+    48, 36, 60, 60, 36, 36, 48, 30, 54, 48, 50, 64, 54, 36, 60, 48, 54, 36, 48, 60, 54, 45, 60, 54, 50,
+    48, 54
+};
+localparam int SMO_TB_TP_M2[SMO_TB_TP_SIZES] = '{
+    1, 1, 1, 1, 1, 6, 6, 12, 8, 12, 12, 12, 24, 16, 24, 20, 36, 24, 8, 12, 16, 15, 16, 15, 12, 15, 16,
+    24, 15, 16, 27, 30, 24, 40, 24, 30, 30, 24, 30, 48, 30, 40, 36, 60, 48, 40, 48, 60, 48, 54, 60, 64,
+    60
+};
+
+function automatic int smo_tb_tp_index(int prbs);
+  for (int i = 0; i < SMO_TB_TP_SIZES; i++) if (SMO_TB_TP_PRBS[i] == prbs) return i;
+  return -1;
+endfunction
+
+// Bytes of one data symbol in a scratch half (H), 0 for a size outside the table
+function automatic longint unsigned smo_tb_tp_symbol_bytes(int prbs);
+  int i = smo_tb_tp_index(prbs);
+  if (i < 0) return 0;
+  return 64 * 64'(SMO_TB_TP_M2[i]) * 64'((SMO_TB_TP_M1[i] + 15) / 16);
+endfunction
+
+// Byte offset of allocation subcarrier k within a scratch half of one data symbol
+function automatic longint unsigned smo_tb_tp_sample_offset(int prbs, int k);
+  int i = smo_tb_tp_index(prbs);
+  int m1 = SMO_TB_TP_M1[i];
+  int m2 = SMO_TB_TP_M2[i];
+  int k1 = k % m1;
+  int k2 = k / m1;
+  return 64 * 64'(m2 * (k1 / 16) + k2) + 4 * 64'(k1 % 16);
+endfunction
+
 class smo_tb_ue;
   longint unsigned llr_base;
   int prb_total;
   int n_layers;
   int qm[8];
   byte unsigned reserved;
+  bit tp;
 
   function int bytes_per_re();
     int total = 0;
@@ -78,6 +120,11 @@ class smo_tb_job;
   smo_tb_ue ues[$];
   smo_tb_group groups[$];
   bit [31:0] noise[32];
+
+  // Scratch entry of a TP job (entry n_ues of the UE table)
+  longint unsigned scratch_base;
+  int unsigned scratch_size;
+  int unsigned scratch_reserved;
 
   // Data generation
   int chan_shift[32];
@@ -120,6 +167,48 @@ class smo_tb_job;
     mode[2] = 1'b0;
     noise_base = {noise_base[63:36], 4'(out_shift), alpha_bits};
     llr_scale = 16'(grid_stride_units);
+  endfunction
+
+  // Transform-precoded detection job (job type 2)
+  function bit is_tp_job();
+    return mode[1:0] == 2'd2;
+  endfunction
+
+  function void set_tp_job();
+    mode[1:0] = 2'd2;
+  endfunction
+
+  function bit is_tp_ue(int u);
+    return is_tp_job() && ues[u].tp;
+  endfunction
+
+  function int ue_table_beats();
+    return (n_ues + (is_tp_job() ? 1 : 0) + 3) / 4;
+  endfunction
+
+  // Scratch area of a TP UE: 2 L H bytes, one after the other in UE order
+  function longint unsigned scratch_area_bytes(int u);
+    if (!is_tp_ue(u)) return 0;
+    return 2 * 64'(data_symbols()) * smo_tb_tp_symbol_bytes(ues[u].prb_total);
+  endfunction
+
+  function longint unsigned scratch_offset(int u);
+    longint unsigned offset = 0;
+    for (int i = 0; i < u; i++) offset += scratch_area_bytes(i);
+    return offset;
+  endfunction
+
+  function longint unsigned scratch_total();
+    return scratch_offset(ues.size());
+  endfunction
+
+  // Scratch bytes an OK job writes: every phase-1 word, and the first pass's output when M2 > 1
+  function longint unsigned scratch_written_bytes(int u);
+    int i;
+    if (!is_tp_ue(u)) return 0;
+    i = smo_tb_tp_index(ues[u].prb_total);
+    if (i < 0) return 0;
+    return 64'(data_symbols()) * 48 * 64'(ues[u].prb_total) * ((SMO_TB_TP_M2[i] > 1) ? 2 : 1);
   endfunction
 
   function bit [31:0] alpha_bits();
@@ -214,8 +303,14 @@ class smo_tb_job;
       smo_tb_wr_mem(entry, ues[u].llr_base, 8);
       smo_tb_wr_mem(entry + 8, 64'(ues[u].prb_total), 2);
       smo_tb_wr_mem(entry + 10, 64'(ues[u].n_layers), 1);
-      smo_tb_wr_mem(entry + 11, 64'(ues[u].reserved), 1);
+      smo_tb_wr_mem(entry + 11, 64'(ues[u].reserved | 8'(ues[u].tp)), 1);
       smo_tb_wr_mem(entry + 12, 64'(qm_word), 4);
+    end
+    if (is_tp_job()) begin
+      longint unsigned entry = base(ue_base) + 16 * ues.size();
+      smo_tb_wr_mem(entry, scratch_base, 8);
+      smo_tb_wr_mem(entry + 8, 64'(scratch_size), 4);
+      smo_tb_wr_mem(entry + 12, 64'(scratch_reserved), 4);
     end
     foreach (groups[g]) begin
       longint unsigned entry = base(group_base) + 16 * g;
@@ -337,8 +432,16 @@ class smo_tb_job;
       ue.llr_base  = smo_tb_rd_mem(entry, 8);
       ue.prb_total = int'(smo_tb_rd_mem(entry + 8, 2));
       ue.n_layers  = int'(smo_tb_rd_mem(entry + 10, 1));
+      ue.reserved  = 8'(smo_tb_rd_mem(entry + 11, 1));
+      ue.tp        = ue.reserved[0];
       for (int v = 0; v < 8; v++) ue.qm[v] = int'(qm_word[4*v+:4]);
       ues.push_back(ue);
+    end
+    if (is_tp_job() && n_ues <= SMO_MAX_UES) begin
+      longint unsigned entry = base(ue_base) + 16 * n_ues;
+      scratch_base = smo_tb_rd_mem(entry, 8);
+      scratch_size = 32'(smo_tb_rd_mem(entry + 8, 4));
+      scratch_reserved = 32'(smo_tb_rd_mem(entry + 12, 4));
     end
     for (int g = 0; g < n_groups && g < SMO_MAX_GROUPS; g++) begin
       smo_tb_group group = new();
@@ -546,8 +649,9 @@ class smo_tb_job_builder;
     job.n_groups = job.groups.size();
     foreach (job.ues[u]) job.ues[u].llr_base = alloc(job.llr_length(u), rng.chance(30));
     job.report_base = alloc(16 * job.total_layers());
-    job.ue_base = alloc(16 * job.n_ues);
+    job.ue_base = alloc(16 * (job.n_ues + (job.is_tp_job() ? 1 : 0)));
     job.group_base = alloc(16 * job.n_groups);
+    if (job.is_tp_job()) place_scratch(job);
     job.noise_base = alloc(128);
     job.chan_base = alloc(64'(SMO_MAX_PRB) * SMO_CHAN_PRB_BYTES);
     job.iq_stride = SMO_MAX_PRB * SMO_IQ_TILE_BYTES + 64 * rng.range(0, 8);
@@ -560,6 +664,13 @@ class smo_tb_job_builder;
       foreach (job.ues[u])
       job.ues[u].llr_base |= {16'(rng.range(0, 65535)), 42'd0, 6'(rng.range(0, 63))};
     end
+  endfunction
+
+  // Scratch areas of every TP UE back to back; scratch_spare adds room after them (negative takes it away)
+  function void place_scratch(smo_tb_job job, int scratch_spare = 0);
+    longint unsigned total = job.scratch_total();
+    job.scratch_base = alloc(total + 64);
+    job.scratch_size = 32'(longint'(total) + scratch_spare);
   endfunction
 
   // A precoding job ignores llr_base, prb_total and qm, so they hold whatever the test left there

@@ -3,6 +3,9 @@ package smo_tb_pkg;
   import smo_pkg::*;
   import smo_model_dpi::*;
 
+  // Bytes per data symbol of a TP size in the model, against which the testbench checks its own table
+  import "DPI-C" function longint smo_tp_symbol_bytes(int prbs);
+
   `include "smo_tb_base.svh"
   `include "smo_tb_job.svh"
   `include "smo_tb_axi_mem.svh"
@@ -14,4 +17,5 @@ package smo_tb_pkg;
   `include "smo_tb_env.svh"
   `include "smo_tb_tests.svh"
   `include "smo_tb_cover_tests.svh"
+  `include "smo_tb_tp_tests.svh"
 endpackage

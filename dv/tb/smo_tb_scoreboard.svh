@@ -47,21 +47,59 @@ class smo_tb_sb_job;
   longint unsigned last_response_cycle;
   bit other_direction_started;
 
-  // Address ranges of the job
+  // Transform precoding: scratch traffic, the TP UEs' bytes and the errors that touch them
+  int scratch_writes_open[longint unsigned];
+  bit [63:0] scratch_responded[longint unsigned];
+  bit [63:0] scratch_expected[longint unsigned];
+  longint unsigned scratch_good_bytes;
+  longint unsigned scratch_pad_bytes;
+  longint unsigned tp_llr_bytes_seen;
+  longint unsigned unspecified_bytes;
+  longint unsigned unspecified_scratch_bytes;
+  longint unsigned last_scratch_read_cycle;
+  int scratch_reads;
+  bit phase1_read_failed;
+  bit scratch_read_failed;
+  bit scratch_error_delivered;
+  bit scratch_write_failed;
+  bit tp_record[int];
+
+  // Address ranges of the job; range_ue names the UE of an LLR buffer or scratch area
   longint unsigned range_low[$];
   longint unsigned range_high[$];
   smo_tb_region_e range_kind[$];
+  int range_ue[$];
 
-  function void add_range(longint unsigned low, longint unsigned length, smo_tb_region_e kind);
+  function void add_range(longint unsigned low, longint unsigned length, smo_tb_region_e kind,
+                          int ue = -1);
     if (length == 0) return;
     range_low.push_back(low);
     range_high.push_back(low + length);
     range_kind.push_back(kind);
+    range_ue.push_back(ue);
   endfunction
 
   function smo_tb_region_e region_of(longint unsigned addr);
     foreach (range_low[i]) if (addr >= range_low[i] && addr < range_high[i]) return range_kind[i];
     return SMO_TB_REGION_NONE;
+  endfunction
+
+  function int ue_of(longint unsigned addr);
+    foreach (range_low[i]) if (addr >= range_low[i] && addr < range_high[i]) return range_ue[i];
+    return -1;
+  endfunction
+
+  function bit tp_job();
+    return plan.is_tp_job();
+  endfunction
+
+  // Offset of a scratch byte in its UE's area, and whether it lies in the intermediate half
+  function bit scratch_second_half(longint unsigned addr);
+    int u = ue_of(addr);
+    longint unsigned area;
+    if (u < 0) return 0;
+    area = plan.base(plan.scratch_base) + plan.scratch_offset(u);
+    return addr - area >= plan.scratch_area_bytes(u) / 2;
   endfunction
 
   function int expected_status();
@@ -92,6 +130,9 @@ class smo_tb_sb_job;
     int rule = model_detail;
     if (model_status == 5) return kind == SMO_TB_REGION_DESC;
     if (model_status != 1) begin
+      if (kind == SMO_TB_REGION_SCRATCH)
+        return model_status == 0 && !fetch_failed_early && !noise_failed && !phase1_read_failed &&
+            !scratch_error_delivered;
       if (fetch_failed_early && kind inside {SMO_TB_REGION_NOISE, SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ})
         return 0;
       if (noise_failed && (kind == SMO_TB_REGION_CHAN || kind == SMO_TB_REGION_IQ)) return 0;
@@ -100,7 +141,7 @@ class smo_tb_sb_job;
     case (kind)
       SMO_TB_REGION_DESC: return 1;
       SMO_TB_REGION_UE: return !(rule inside {1, 2, 14, 15, 16, 17, 18, 19});
-      SMO_TB_REGION_GROUP: return rule inside {3, 4, 5, 6, 7, 8, 9, 12, 20};
+      SMO_TB_REGION_GROUP: return rule inside {3, 4, 5, 6, 7, 8, 9, 12, 20, 25};
       default: return 0;
     endcase
   endfunction
@@ -111,7 +152,7 @@ class smo_tb_sb_job;
     int report_base_index[$];
     int total = 0;
     add_range(desc_addr, 64, SMO_TB_REGION_DESC);
-    add_range(p.base(p.ue_base), 64 * ((p.n_ues + 3) / 4), SMO_TB_REGION_UE);
+    add_range(p.base(p.ue_base), 64 * p.ue_table_beats(), SMO_TB_REGION_UE);
     add_range(p.base(p.group_base), 64 * ((p.n_groups + 3) / 4), SMO_TB_REGION_GROUP);
     if (precode()) begin
       build_grid_ranges();
@@ -123,10 +164,15 @@ class smo_tb_sb_job;
     if (model_status inside {1, 5}) return;
     foreach (p.ues[u]) begin
       report_base_index.push_back(total);
+      if (p.is_tp_ue(u)) tp_record[total] = 1;
       total += p.ues[u].n_layers;
-      add_range(p.base(p.ues[u].llr_base), p.llr_length(u), SMO_TB_REGION_LLR);
+      add_range(p.base(p.ues[u].llr_base), p.llr_length(u), SMO_TB_REGION_LLR, u);
     end
     add_range(p.base(p.report_base), 16 * total, SMO_TB_REGION_REPORT);
+    if (p.is_tp_job() && model_status == 0)
+      foreach (p.ues[u])
+      add_range(p.base(p.scratch_base) + p.scratch_offset(u), p.scratch_area_bytes(u),
+                SMO_TB_REGION_SCRATCH, u);
 
     // PRB order and report index of each (PRB, layer)
     foreach (p.groups[g]) begin
@@ -361,6 +407,7 @@ class smo_tb_scoreboard;
                   kind.name(),
                   addr
                   ));
+    if (kind == SMO_TB_REGION_SCRATCH) check_scratch_read(job, addr, len);
     if (err) begin
       case (kind)
         SMO_TB_REGION_DESC, SMO_TB_REGION_UE, SMO_TB_REGION_GROUP:
@@ -368,6 +415,8 @@ class smo_tb_scoreboard;
         default: job.injected_status = smo_tb_status_merge(job.injected_status, 3);
       endcase
       if (kind == SMO_TB_REGION_NOISE) job.noise_failed = 1;
+      if (kind inside {SMO_TB_REGION_NOISE, SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ}) job.phase1_read_failed = 1;
+      if (kind == SMO_TB_REGION_SCRATCH) job.scratch_read_failed = 1;
 
       // A table that fails during validation ends the job before its noise; the group table's second pass does not
       if (kind inside {SMO_TB_REGION_DESC, SMO_TB_REGION_UE}) job.fetch_failed_early = 1;
@@ -378,6 +427,68 @@ class smo_tb_scoreboard;
           "memory: read error injected on %s burst at %h of job %0d", kind.name(), addr, job.number
           ));
     end
+  endfunction
+
+  // Bytes of a scratch beat that the model expects the job to have written
+  function bit [63:0] scratch_expected_mask(smo_tb_sb_job job, longint unsigned beat);
+    bit [63:0] mask = '0;
+    if (job.scratch_expected.exists(beat)) return job.scratch_expected[beat];
+    for (int b = 0; b < 64; b++) begin
+      byte unsigned value;
+      mask[b] = smo_model_expect(longint'(beat + b), value) != 0;
+    end
+    job.scratch_expected[beat] = mask;
+    return mask;
+  endfunction
+
+  // Ordering rule of phase 2: a scratch beat is read only after every write to it has its response, and no
+  // later job has read channel or IQ data before the job's last scratch read
+  function void check_scratch_read(smo_tb_sb_job job, longint unsigned addr, int len);
+    job.scratch_reads++;
+    job.last_scratch_read_cycle = smo_tb_cycle;
+    if (addr[5:0] != 0)
+      smo_tb_fail($sformatf("job %0d scratch read at %h is not beat aligned", job.number, addr));
+    foreach (pending[k])
+    if (pending[k].number > job.number && pending[k].first_data_cycle != 0)
+      smo_tb_fail($sformatf(
+                  "job %0d reads scratch at %h after job %0d read channel or IQ data at cycle %0d",
+                  job.number,
+                  addr,
+                  pending[k].number,
+                  pending[k].first_data_cycle
+                  ));
+    for (int b = 0; b <= len; b++) begin
+      longint unsigned beat = (addr & ~64'h3F) + 64 * b;
+      bit [63:0] missing;
+      if (job.region_of(beat) != SMO_TB_REGION_SCRATCH) begin
+        smo_tb_fail($sformatf("job %0d scratch read burst at %h runs out of its area at %h", job.number, addr,
+                              beat));
+        continue;
+      end
+      if (job.scratch_writes_open.exists(beat) && job.scratch_writes_open[beat] > 0)
+        smo_tb_fail($sformatf(
+                    "job %0d reads scratch beat %h with %0d writes to it unanswered",
+                    job.number,
+                    beat,
+                    job.scratch_writes_open[beat]
+                    ));
+      missing = scratch_expected_mask(job, beat) &
+          ~(job.scratch_responded.exists(beat) ? job.scratch_responded[beat] : 64'd0);
+      if (missing != 0)
+        smo_tb_fail($sformatf(
+                    "job %0d reads scratch beat %h before bytes %h of it were written and answered",
+                    job.number,
+                    beat,
+                    missing
+                    ));
+    end
+  endfunction
+
+  // The block has seen the failed beat of a scratch read, so it must issue no further scratch read
+  function void on_read_error_delivered(longint unsigned addr);
+    smo_tb_region_e kind;
+    int i = job_at(addr, kind);
+    if (i >= 0 && kind == SMO_TB_REGION_SCRATCH) pending[i].scratch_error_delivered = 1;
   endfunction
 
   // AW channel
@@ -402,9 +513,10 @@ class smo_tb_scoreboard;
       return;
     end
     i = job_at(addr, kind);
-    if (i < 0 || !(kind inside {SMO_TB_REGION_LLR, SMO_TB_REGION_REPORT, SMO_TB_REGION_GRID})) begin
+    if (i < 0 || !(kind inside {SMO_TB_REGION_LLR, SMO_TB_REGION_REPORT, SMO_TB_REGION_GRID,
+                                SMO_TB_REGION_SCRATCH})) begin
       smo_tb_fail($sformatf(
-                  "write burst at %h (%0d beats) outside every LLR buffer, report area, grid and ring",
+                  "write burst at %h (%0d beats) outside every LLR buffer, report area, grid, scratch area and ring",
                   burst.addr,
                   burst.len + 1
                   ));
@@ -445,7 +557,13 @@ class smo_tb_scoreboard;
                   ),
                   pending[i].noise_failed ? " after a noise read error" : ""
                   ));
-    if (kind inside {SMO_TB_REGION_LLR, SMO_TB_REGION_GRID} && !pending[i].writes_llrs())
+    if (kind == SMO_TB_REGION_SCRATCH) scratch_write_issued(pending[i], burst);
+    if (kind == SMO_TB_REGION_LLR && pending[i].plan.is_tp_ue(pending[i].ue_of(addr)) &&
+        pending[i].phase1_read_failed)
+      smo_tb_fail($sformatf(
+                  "job %0d writes TP LLRs at %h after a read error before phase 2", pending[i].number, burst.addr
+                  ));
+    if (kind inside {SMO_TB_REGION_LLR, SMO_TB_REGION_GRID, SMO_TB_REGION_SCRATCH} && !pending[i].writes_llrs())
       smo_tb_fail($sformatf(
                   "job %0d writes %s at %h although it stopped before its data",
                   pending[i].number,
@@ -463,6 +581,24 @@ class smo_tb_scoreboard;
                   pending[i].number
                   ));
     end
+  endfunction
+
+  // Scratch write: beats it covers, whole beats in the intermediate area, nothing there after a phase-1 error
+  function void scratch_write_issued(smo_tb_sb_job job, smo_tb_wr_burst burst);
+    longint unsigned addr = burst.addr & ~64'h3F;
+    if (job.scratch_second_half(addr)) begin
+      if (burst.addr[5:0] != 0)
+        smo_tb_fail($sformatf(
+                    "job %0d intermediate-area burst at %h is not beat aligned", job.number, burst.addr));
+      if (job.phase1_read_failed)
+        smo_tb_fail($sformatf(
+                    "job %0d runs phase 2 (write at %h) after a read error before it", job.number, burst.addr));
+    end
+    for (int b = 0; b <= burst.len; b++) begin
+      longint unsigned beat = addr + 64 * b;
+      job.scratch_writes_open[beat] = (job.scratch_writes_open.exists(beat) ? job.scratch_writes_open[beat] : 0) + 1;
+    end
+    if (burst.err) job.scratch_write_failed = 1;
   endfunction
 
   function smo_tb_sb_job find_job(int number);
@@ -522,6 +658,13 @@ class smo_tb_scoreboard;
     job.written[addr] = mask | strb;
     if (burst.region == SMO_TB_REGION_GRID && strb != '1)
       smo_tb_fail($sformatf("job %0d grid beat %h written with strobes %h", job.number, addr, strb));
+    if (burst.region == SMO_TB_REGION_SCRATCH) begin
+      burst.beat_addr.push_back(addr);
+      burst.beat_strb.push_back(strb);
+      if (job.scratch_second_half(addr) && strb != '1)
+        smo_tb_fail($sformatf(
+                    "job %0d intermediate-area beat %h written with strobes %h", job.number, addr, strb));
+    end
     for (int b = 0; b < 64; b++) begin
       byte unsigned   expected;
       byte unsigned   seen;
@@ -531,18 +674,42 @@ class smo_tb_scoreboard;
       kind = job.region_of(addr + b);
       if (kind inside {SMO_TB_REGION_LLR, SMO_TB_REGION_GRID}) job.llr_bytes_seen++;
       else if (kind == SMO_TB_REGION_REPORT) job.report_bytes_seen++;
-      else begin
+      else if (kind == SMO_TB_REGION_SCRATCH) begin
+        check_scratch_byte(job, addr + b, seen);
+        continue;
+      end else begin
         smo_tb_fail($sformatf("job %0d writes byte %h outside its buffers", job.number, addr + b));
         continue;
       end
+      if (kind == SMO_TB_REGION_LLR && job.plan.is_tp_ue(job.ue_of(addr + b))) job.tp_llr_bytes_seen++;
       bytes_checked++;
       if (smo_model_expect(longint'(addr + b), expected) == 0) begin
         smo_tb_fail($sformatf(
                     "job %0d writes byte %h that the model does not expect", job.number, addr + b));
         continue;
       end
+
+      // A TP UE's record after a read error has sinr, mse and re_count zero
+      if (kind == SMO_TB_REGION_REPORT && job.injected_status == 3 && job.tp_job()) begin
+        longint unsigned offset = addr + b - job.plan.base(job.plan.report_base);
+        if (job.tp_record.exists(int'(offset / 16)) && offset % 16 < 12 && seen != 0)
+          smo_tb_fail($sformatf(
+                      "job %0d TP record %0d byte %0d is %02h after a read error, expected 0",
+                      job.number,
+                      offset / 16,
+                      offset % 16,
+                      seen
+                      ));
+      end
+
       // Reports of a job cut short hold partial means
       if (kind == SMO_TB_REGION_REPORT && job.injected_status inside {2, 3}) continue;
+
+      // After a failed scratch write the TP UE's LLRs and record are not specified, but still written once
+      if (seen != expected && job.scratch_write_failed && tp_byte(job, addr + b, kind)) begin
+        job.unspecified_bytes++;
+        continue;
+      end
       if (seen != expected)
         smo_tb_fail($sformatf(
                     "job %0d %s byte %h is %02h, model %02h",
@@ -556,6 +723,31 @@ class smo_tb_scoreboard;
     end
   endfunction
 
+  // A byte of a TP UE's LLR buffer or record
+  function bit tp_byte(smo_tb_sb_job job, longint unsigned addr, smo_tb_region_e kind);
+    if (kind == SMO_TB_REGION_LLR) return job.plan.is_tp_ue(job.ue_of(addr));
+    if (kind == SMO_TB_REGION_REPORT)
+      return job.tp_record.exists(int'((addr - job.plan.base(job.plan.report_base)) / 16));
+    return 0;
+  endfunction
+
+  // Scratch byte: the model's phase-1 word or first-pass output; the padding of an intermediate beat goes
+  // unchecked because the specification has those beats written whole
+  function void check_scratch_byte(smo_tb_sb_job job, longint unsigned addr, byte unsigned seen);
+    byte unsigned expected;
+    if (smo_model_expect(longint'(addr), expected) == 0) begin
+      if (job.scratch_second_half(addr)) job.scratch_pad_bytes++;
+      else smo_tb_fail($sformatf("job %0d writes scratch byte %h that the model does not expect", job.number, addr));
+      return;
+    end
+    bytes_checked++;
+    if (seen == expected) job.scratch_good_bytes++;
+    else if (job.scratch_write_failed) job.unspecified_scratch_bytes++;
+    else
+      smo_tb_fail($sformatf(
+                  "job %0d scratch byte %h is %02h, model %02h", job.number, addr, seen, expected));
+  endfunction
+
   function void on_write_response(smo_tb_wr_burst burst);
     smo_tb_sb_job job;
     if (burst.region == SMO_TB_REGION_CPL) begin
@@ -564,6 +756,13 @@ class smo_tb_scoreboard;
     end
     job = find_job(burst.job_index);
     if (job == null) return;
+    if (burst.region == SMO_TB_REGION_SCRATCH) begin
+      for (int b = 0; b <= burst.len; b++) job.scratch_writes_open[(burst.addr & ~64'h3F) + 64 * b]--;
+      foreach (burst.beat_addr[k])
+      job.scratch_responded[burst.beat_addr[k]] = (job.scratch_responded.exists(
+          burst.beat_addr[k]
+      ) ? job.scratch_responded[burst.beat_addr[k]] : 64'd0) | burst.beat_strb[k];
+    end
     job.outstanding--;
     job.last_response_cycle = smo_tb_cycle;
   endfunction
@@ -676,13 +875,15 @@ class smo_tb_scoreboard;
                       job.model_llr_bytes,
                       job.model_report_count
                       ));
-        if (job.good_bytes != 64'(job.model_bytes))
+        if (job.good_bytes + job.unspecified_bytes != 64'(job.model_bytes))
           smo_tb_fail($sformatf(
-                      "job %0d wrote %0d correct bytes, model expects %0d",
+                      "job %0d wrote %0d correct bytes (%0d more not specified), model expects %0d",
                       job.number,
                       job.good_bytes,
+                      job.unspecified_bytes,
                       job.model_bytes
                       ));
+        if (job.tp_job()) check_scratch_total(job);
         if (stats_watched && job.stat_seen.num() != job.expected_stats)
           smo_tb_fail($sformatf(
                       "job %0d gave %0d SINR stats, expected %0d",
@@ -740,6 +941,28 @@ class smo_tb_scoreboard;
                 llr_bytes,
                 report_count,
                 cycles
+                ));
+  endfunction
+
+  // Every phase-1 word and first-pass output written once, and the padding only in whole intermediate beats
+  function void check_scratch_total(smo_tb_sb_job job);
+    longint unsigned expected = 0;
+    foreach (job.plan.ues[u]) expected += job.plan.scratch_written_bytes(u);
+    if (job.scratch_good_bytes + job.unspecified_scratch_bytes != expected)
+      smo_tb_fail($sformatf(
+                  "job %0d wrote %0d scratch bytes as the model gives (%0d more not specified), expected %0d",
+                  job.number,
+                  job.scratch_good_bytes,
+                  job.unspecified_scratch_bytes,
+                  expected
+                  ));
+    smo_tb_note($sformatf(
+                "job %0d scratch: %0d bytes checked, %0d padding bytes, %0d reads, last read at cycle %0d",
+                job.number,
+                job.scratch_good_bytes,
+                job.scratch_pad_bytes,
+                job.scratch_reads,
+                job.last_scratch_read_cycle
                 ));
   endfunction
 

@@ -3,6 +3,7 @@ module tb_top;
   import smo_pkg::*;
   import smo_tb_pkg::*;
   import smo_model_dpi::smo_prec_model_install;
+  import smo_model_dpi::smo_model_set_release;
 
   parameter bit PRECODER = 1'b0;
 
@@ -160,6 +161,7 @@ module tb_top;
     smo_tb_test test;
     string name;
     longint unsigned seed;
+    int model_minor;
     cfg  = new();
     name = "smoke";
     // The simulator's seed picks the stimulus unless +seed is given
@@ -172,11 +174,15 @@ module tb_top;
     cfg.seed = seed;
     test = smo_tb_make_test(name);
     if (test == null) test = smo_tb_make_cover_test(name);
+    if (test == null) test = smo_tb_make_tp_test(name);
     if (test == null) begin
       $display("TEST FAILED: no test named %s", name);
       $fatal(1, "unknown test");
     end
     if (PRECODER) smo_prec_model_install(1);
+
+    // Model release for case images of later releases; the TP tests choose 1.1 themselves
+    if ($value$plusargs("model_minor=%d", model_minor)) smo_model_set_release(1, model_minor);
     test.configure(cfg);
     void'($value$plusargs("watchdog=%d", cfg.watchdog_cycles));
     env = new(cfg, axi, axil, int'(PRECODER));
