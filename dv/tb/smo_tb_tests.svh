@@ -765,6 +765,7 @@ class smo_tb_test_case extends smo_tb_test;
   string image;
   string llr_dump;
   string grid_dump;
+  string report_dump;
   int jobs;
   int expect_status[int];
   int expect_detail[int];
@@ -840,6 +841,7 @@ class smo_tb_test_case extends smo_tb_test;
     env.doorbell();
     env.wait_completed(jobs);
     if ($value$plusargs("llr_dump=%s", llr_dump)) dump_llrs(llr_dump);
+    if ($value$plusargs("report_dump=%s", report_dump)) dump_reports(report_dump);
     if ($value$plusargs("grid_dump=%s", grid_dump)) dump_grids(grid_dump);
   endtask
 
@@ -863,6 +865,19 @@ class smo_tb_test_case extends smo_tb_test;
     end
     if (ranges == 0) smo_tb_fail("grid dump asked for, but no precoding job completed");
     smo_tb_note($sformatf("%0d grid ranges written to %s", ranges, path));
+  endfunction
+
+  // Report records of every detection job as the block left them
+  function void dump_reports(string path);
+    int append = 0;
+    foreach (env.sb.finished[j]) begin
+      smo_tb_job plan = env.sb.finished[j].plan;
+      if (plan.is_precode()) continue;
+      if (smo_mem_dump(path, longint'(plan.base(plan.report_base)), longint'(16 * plan.total_layers()), append) < 0)
+        smo_tb_fail($sformatf("cannot write the report dump %s", path));
+      append = 1;
+    end
+    smo_tb_note($sformatf("report records of %0d jobs written to %s", env.sb.finished.size(), path));
   endfunction
 
   // LLR buffers as the block left them, for the NumPy checks
