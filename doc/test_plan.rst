@@ -161,6 +161,84 @@ precoding flow against its own model, ``ldl_precoder_*`` and ``ldl_prec_model_xc
 alpha and the third scalar port, ``wr_dma_prec_*`` the grid port, and the jobq, rd_dma and tile testbenches their
 precoding cases. The test lists name each.
 
+Transform precoding
+-------------------
+
+TP jobs (job type 2) are checked at the top level against the reference model at release 1.1, which the TP tests
+select with ``smo_model_set_release``. Until the block runs job type 2 it rejects every TP job with DESC_ERROR and
+detail 17, so every test that runs one is listed with ``expect=known-fail`` and fails at its first completion entry.
+The tests are the ones that will check the TP path once it lands, and none of them was weakened to pass today.
+
+In a TP job the scoreboard adds the scratch areas of the TP UEs to the job's regions and checks, besides every LLR
+and report byte:
+
+* every phase-1 word and first-pass output against the model, each byte once, and after an OK job exactly the bytes
+  of the interface specification (``12 N L`` words per half, the intermediate half only when ``M2 > 1``),
+* that no phase-1 byte outside the model's places is written, and that intermediate beats carry all 64 strobes.
+  The padding places ``k1 >= M1`` of an intermediate beat are counted but not compared,
+* the ordering rule of phase 2 at the memory: no scratch read of a beat while a write to it is unanswered or
+  before every byte the model expects in it has been written and answered, and no channel or IQ read of a later
+  job before the TP job's last scratch read,
+* after a read error before phase 2, no intermediate write and no TP LLR, and after the failed beat of a scratch
+  read, no further scratch read. A TP record written after a read error must have sinr, mse and re_count zero,
+* after a failed scratch write, that the TP UE's LLRs and record are still written exactly once (their values are
+  not compared, as the specification leaves them open).
+
+The ordering checker lives in the scoreboard class rather than in concurrent assertions, because it keeps the
+state of every scratch beat by address. The bursts of the phase-1 pieces and of the LLR runs are not checked for
+their shape.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Tests
+     - Purpose
+   * - ``top_tp_size_001`` to ``top_tp_size_270`` and their ``_precoder`` twins
+     - One TP UE of 1, 2, 3, 5, 25, 27, 64, 75, 128, 243 and 270 PRBs, cut into up to four groups, bit exact with
+       the model
+   * - ``top_tp_mod_*``, ``top_tp_ssor_*`` and the ``_precoder`` twins
+     - pi/2-BPSK, QPSK, 16-, 64- and 256-QAM in exact mode over 12 PRBs, and in SSOR mode over 45 PRBs
+   * - ``top_tp_shared``, ``top_tp_shared_ssor``, ``top_tp_two_ues``, ``top_tp_low_prbs`` and the ``_precoder``
+       twins
+     - A TP UE sharing its groups with CP-OFDM UEs of other modulations, two TP UEs (QPSK and pi/2-BPSK) in one
+       job, and a TP UE on the lowest PRBs beside CP-OFDM groups above it
+   * - ``top_tp_ring_wrap``, ``top_tp_beside_ssor``, ``top_tp_beside_precode_precoder``
+     - Back-to-back TP jobs on rings of four descriptors and two completion entries, and TP jobs on one doorbell
+       with an SSOR detection job or a precoding job in the other slot
+   * - ``top_tp_erased_prbs``, ``top_tp_erased_prbs_ssor``, ``top_tp_all_prbs_erased``
+     - Four of the TP UE's 20 PRBs erased (the model must agree), and every PRB erased, which must give zero LLRs
+       and a zero record
+   * - ``top_tp_rule_21`` to ``top_tp_rule_25``
+     - One TP rule broken each: DESC_ERROR with the rule as detail, no data or scratch read, then a clean TP job
+   * - ``top_tp_error_before``, ``_after``, ``_scratch_read``, ``_scratch_write``, ``_reset``
+     - A read error on an IQ tile of a PRB before and after the TP UE's last PRB, a read error on a scratch read, a
+       write error on a scratch write (WRITE_ERROR), and a reset once phase 2 has read scratch, with an access in
+       the first cycle after it. A clean job follows each
+   * - ``top_tp_full_carrier``, ``top_tp_full_carrier_precoder``
+     - One 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode, against 240,000 cycles from the
+       doorbell to the interrupt with the test memory, printing PERF_ARRAY as a share of them
+   * - ``model_case_tp_accuracy_*``, ``top_case_tp_accuracy_*``
+     - An exact and an SSOR TP job (two sweeps) on the same data, a QPSK TP UE spread by a DFT beside a 2-layer
+       16-QAM UE, from 0 to 30 dB of TP SINR on i.i.d. and rho 0.7 channels and eight sizes from 25 to 270 PRBs.
+       The reported SINR must lie within 0.25 dB of the double-precision reference and the delivered SINR, measured
+       from the QPSK LLRs, within 0.25 dB plus three standard errors. SSOR must lie within 1 dB of exact mode
+   * - ``top_tp_release10_reserved_set``, ``_model11``, ``_precoder``
+     - A release 1.0 job in exact and SSOR mode with every reserved and ignored byte set, the UE entries' ``tp``
+       byte and the 16 bytes after the UE table included, against the model at 1.0 and at 1.1. These pass now
+   * - ``top_tp_scoreboard_selftest``
+     - The scoreboard's TP checks fed traffic made up from the model, each planted fault of which must be
+       reported: a scratch read before its write response or of a beat never written, a phase-1 padding byte, a
+       wrong or repeated byte, an intermediate beat without all strobes, a TP LLR written twice or outside its
+       buffer, a scratch read after a later job's channel read, phase 2 after a phase-1 read error, a scratch read
+       after a failed one
+
+The accuracy sweep's checker ``dv/gen/tp_case.py`` was tried on two copies of the model with planted bugs, which
+are deliberate test bugs and no part of the model. A reported SINR 10% high and a conjugated twiddle in the first
+pass were both caught. A twiddle one phase step off was not, because an angle error of 2 pi / M moves the
+delivered SINR by less than the sweep's bound, so the bit-exact comparison of the LLRs is what covers such a fault
+in the block.
+
 Running in CI
 -------------
 

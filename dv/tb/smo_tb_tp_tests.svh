@@ -200,6 +200,7 @@ class smo_tb_test_tp_shared extends smo_tb_test_tp;
 
   virtual task run();
     smo_tb_job job;
+    int none[$];
     case (shape)
       // TP 16-QAM over 30 PRBs in two groups, a 3-layer UE in both and a 1-layer UE in the second
       "shared": begin
@@ -219,8 +220,8 @@ class smo_tb_test_tp_shared extends smo_tb_test_tp;
       // Finding 28: the TP UE on the lowest PRBs, CP-OFDM groups above it
       "low_prbs": begin
         job = tp_job(0, 24, 6, 16'h2201, 2);
-        void'(add_ue(job, 4, '{2, 4, 6, 8, 0, 0, 0, 0}, {}));
-        void'(add_ue(job, 2, '{8, 8, 0, 0, 0, 0, 0, 0}, {}));
+        void'(add_ue(job, 4, '{2, 4, 6, 8, 0, 0, 0, 0}, none));
+        void'(add_ue(job, 2, '{8, 8, 0, 0, 0, 0, 0, 0}, none));
         add_group(job, 24, 5, {1});
         add_group(job, 31, 7, {1, 2});
         add_group(job, 60, 3, {2});
