@@ -223,6 +223,9 @@ their shape.
        16-QAM UE, from 0 to 30 dB of TP SINR on i.i.d. and rho 0.7 channels and eight sizes from 25 to 270 PRBs.
        The reported SINR must lie within 0.25 dB of the double-precision reference and the delivered SINR, measured
        from the QPSK LLRs, within 0.25 dB plus three standard errors. SSOR must lie within 1 dB of exact mode
+   * - ``top_tp_random_a``, ``_b``, ``top_tp_random_precoder``
+     - Random TP jobs beside CP-OFDM UEs in both modes, type 2 jobs without a TP UE (which must run as type 0)
+       and type 0 jobs, under backpressure
    * - ``top_tp_release10_reserved_set``, ``_model11``, ``_precoder``
      - A release 1.0 job in exact and SSOR mode with every reserved and ignored byte set, the UE entries' ``tp``
        byte and the 16 bytes after the UE table included, against the model at 1.0 and at 1.1. These pass now

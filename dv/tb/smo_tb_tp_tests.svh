@@ -315,6 +315,84 @@ class smo_tb_test_tp_beside extends smo_tb_test_tp;
   endtask
 endclass
 
+// Random TP jobs of every modulation beside CP-OFDM UEs, type 2 jobs without a TP UE and type 0 jobs, under
+// backpressure
+class smo_tb_test_tp_random extends smo_tb_test_tp;
+  int jobs = 8;
+  int backpressure = 70;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    super.configure(cfg);
+    void'($value$plusargs("jobs=%d", jobs));
+    void'($value$plusargs("backpressure=%d", backpressure));
+    cfg.backpressure(backpressure);
+    cfg.watchdog_cycles = 100_000 + 60_000 * jobs;
+  endfunction
+
+  // A type 2 job whose UEs all lack the TP flag, which must run as the same job of type 0
+  function smo_tb_job no_tp_ue_job();
+    smo_tb_job_shape s = shape();
+    smo_tb_job job = builder().random_job(s);
+    job.set_tp_job();
+    foreach (job.ues[u]) job.ues[u].reserved[0] = 1'b0;
+    builder().finalize(job, s.junk_fields);
+    job.scratch_base = rng().next64();
+    job.scratch_size = rng().next32();
+    job.scratch_reserved = rng().next32();
+    builder().write(job);
+    return job;
+  endfunction
+
+  function smo_tb_job random_tp_job();
+    int prbs = random_tp_size(32);
+    int qm_codes[5] = '{1, 2, 4, 6, 8};
+    bit [15:0] mask = '0;
+    int groups;
+    int layers = 1;
+    smo_tb_job job;
+    while (smo_tb_popcount(64'(mask[13:0])) < rng().range(1, 3)) mask[rng().range(0, 13)] = 1'b1;
+    groups = rng().range(1, (prbs < 3) ? prbs : 3);
+    job = tp_job(rng().range(0, SMO_MAX_PRB - prbs - 10), prbs, qm_codes[rng().range(0, 4)], mask, groups);
+    for (int k = rng().range(0, 2); k > 0; k--) begin
+      int list[$];
+      int ue_layers = rng().range(1, 3);
+      int qm[8] = '{0, 0, 0, 0, 0, 0, 0, 0};
+      for (int v = 0; v < ue_layers; v++) qm[v] = 2 * rng().range(1, 4);
+      for (int g = 0; g < job.groups.size(); g++) if (rng().chance(60)) list.push_back(g);
+      if (list.size() == 0) list.push_back(0);
+      layers += ue_layers;
+      void'(add_ue(job, ue_layers, qm, list));
+    end
+    if (job.ues.size() > 1 && rng().chance(50)) add_group(job, job.prb_end() + rng().range(0, 5), rng().range(1, 4), {1});
+    if (rng().chance(30)) random_ssor(job);
+    if (rng().chance(50)) begin
+      job.ues[0].reserved = 8'(rng().range(0, 255)) & 8'hFE;
+      job.scratch_reserved = rng().next32();
+      job.symbol_mask[15:14] = 2'(rng().range(0, 3));
+      job.mode[7] = 1'b1;
+    end
+    job.llr_scale = 16'(rng().range(64, 2048));
+    return tp_placed(job, 64 * rng().range(0, 4));
+  endfunction
+
+  virtual task run();
+    env.init_block();
+    for (int i = 0; i < jobs; i++) begin
+      int pick = rng().range(0, 99);
+      smo_tb_job job;
+      if (pick < 50) job = random_tp_job();
+      else if (pick < 65) job = no_tp_ue_job();
+      else begin
+        job = random_job();
+        if (rng().chance(40)) random_ssor(job);
+      end
+      env.submit(job, 0);
+      if (rng().chance(30)) env.regs.wait_cycles(rng().range(0, 3000));
+    end
+    env.wait_completed(jobs);
+  endtask
+endclass
+
 // Finding 29: erased PRBs in a TP UE's run, or every PRB of it erased
 class smo_tb_test_tp_erased extends smo_tb_test_tp;
   bit all_prbs;
@@ -772,7 +850,12 @@ function automatic smo_tb_test smo_tb_make_tp_test(string name);
   smo_tb_test_tp_error error;
   smo_tb_test_tp_full_carrier full_carrier;
   smo_tb_test_tp_scoreboard scoreboard;
+  smo_tb_test_tp_random random;
   case (name)
+    "tp_random": begin
+      random = new();
+      return random;
+    end
     "tp_scoreboard": begin
       scoreboard = new();
       return scoreboard;
