@@ -16,11 +16,12 @@ class smo_tb_test_tp extends smo_tb_test;
   // One TP UE of one layer over prbs PRBs from first_prb, cut into `groups` consecutive groups
   function smo_tb_job tp_job(int first_prb, int prbs, int qm, bit [15:0] symbol_mask, int groups = 1);
     smo_tb_job job = builder().simple_job(first_prb, prbs, 1, 2, symbol_mask);
+    smo_tb_ue ue = job.ues[0];
     int start = first_prb;
     int left = prbs;
     job.set_tp_job();
-    job.ues[0].tp = 1'b1;
-    job.ues[0].qm = '{qm, 0, 0, 0, 0, 0, 0, 0};
+    ue.tp = 1'b1;
+    ue.qm = '{qm, 0, 0, 0, 0, 0, 0, 0};
     if (groups > prbs) groups = prbs;
     job.groups.delete();
     for (int g = 0; g < groups; g++) begin
@@ -453,17 +454,19 @@ class smo_tb_test_tp_reserved extends smo_tb_test;
 
   function smo_tb_job reserved_job(bit ssor);
     smo_tb_job job = env.builder.simple_job(30, 6, 3, 4, 16'hC000 | 16'h0104);
+    smo_tb_ue first = job.ues[0];
     smo_tb_ue second = new();
+    smo_tb_group both = job.groups[0];
     smo_tb_group group = new();
     second.n_layers = 2;
     second.qm = '{8, 2, 15, 15, 15, 15, 15, 15};
     second.reserved = 8'hFF;
-    job.ues[0].qm = '{2, 6, 8, 15, 15, 15, 15, 15};
-    job.ues[0].reserved = 8'hFF;
+    first.qm = '{2, 6, 8, 15, 15, 15, 15, 15};
+    first.reserved = 8'hFF;
     job.ues.push_back(second);
-    job.groups[0].ue = '{0, 1, 255, 255, 255, 255, 255, 255};
-    job.groups[0].n_ue = 2;
-    job.groups[0].reserved = '{8'hFF, 8'hFF, 8'hFF};
+    both.ue = '{0, 1, 255, 255, 255, 255, 255, 255};
+    both.n_ue = 2;
+    both.reserved = '{8'hFF, 8'hFF, 8'hFF};
     group.first_prb = 40;
     group.prb_count = 3;
     group.n_ue = 1;
@@ -514,10 +517,7 @@ class smo_tb_test_tp_rule extends smo_tb_test_tp;
     int spare = 0;
     void'(add_ue(job, 2, '{4, 6, 0, 0, 0, 0, 0, 0}, {1}));
     case (rule)
-      21: begin
-        job.ues[0].n_layers = 2;
-        job.ues[0].qm = '{2, 2, 0, 0, 0, 0, 0, 0};
-      end
+      21: set_ue(job.ues[0], 2, '{2, 2, 0, 0, 0, 0, 0, 0});
       22: job.ues[1].qm[0] = 1;
       23: begin
         job.groups[0].prb_count = 3;
