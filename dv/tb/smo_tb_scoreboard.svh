@@ -558,8 +558,8 @@ class smo_tb_scoreboard;
                   pending[i].noise_failed ? " after a noise read error" : ""
                   ));
     if (kind == SMO_TB_REGION_SCRATCH) scratch_write_issued(pending[i], burst);
-    if (kind == SMO_TB_REGION_LLR && pending[i].plan.is_tp_ue(pending[i].ue_of(addr)) &&
-        pending[i].phase1_read_failed)
+    if (kind == SMO_TB_REGION_LLR && pending[i].phase1_read_failed && pending[i].tp_job() &&
+        pending[i].plan.is_tp_ue(pending[i].ue_of(addr)))
       smo_tb_fail($sformatf(
                   "job %0d writes TP LLRs at %h after a read error before phase 2", pending[i].number, burst.addr
                   ));
@@ -681,7 +681,8 @@ class smo_tb_scoreboard;
         smo_tb_fail($sformatf("job %0d writes byte %h outside its buffers", job.number, addr + b));
         continue;
       end
-      if (kind == SMO_TB_REGION_LLR && job.plan.is_tp_ue(job.ue_of(addr + b))) job.tp_llr_bytes_seen++;
+      if (kind == SMO_TB_REGION_LLR && job.tp_job() && job.plan.is_tp_ue(job.ue_of(addr + b)))
+        job.tp_llr_bytes_seen++;
       bytes_checked++;
       if (smo_model_expect(longint'(addr + b), expected) == 0) begin
         smo_tb_fail($sformatf(
