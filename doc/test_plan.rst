@@ -184,9 +184,10 @@ and report byte:
 * after a failed scratch write, that the TP UE's LLRs and record are still written exactly once (their values are
   not compared, as the specification leaves them open).
 
-The ordering checker lives in the scoreboard class rather than in concurrent assertions, because it keeps the
-state of every scratch beat by address. The bursts of the phase-1 pieces and of the LLR runs are not checked for
-their shape.
+The strobed bytes of every phase-1 burst and of every burst of TP LLRs must form one run without a gap, since each
+piece and each run has bursts of its own. That a PRB's words go out in at most three pieces is not checked. The
+ordering checker lives in the scoreboard class rather than in concurrent assertions, because it keeps the state of
+every scratch beat by address.
 
 .. list-table::
    :header-rows: 1
@@ -232,9 +233,9 @@ their shape.
    * - ``top_tp_scoreboard_selftest``
      - The scoreboard's TP checks fed traffic made up from the model, each planted fault of which must be
        reported: a scratch read before its write response or of a beat never written, a phase-1 padding byte, a
-       wrong or repeated byte, an intermediate beat without all strobes, a TP LLR written twice or outside its
-       buffer, a scratch read after a later job's channel read, phase 2 after a phase-1 read error, a scratch read
-       after a failed one
+       wrong or repeated byte, a phase-1 burst of two pieces, an intermediate beat without all strobes, a TP LLR
+       written twice or outside its buffer, a TP LLR burst of two runs, a scratch read after a later job's
+       channel read, phase 2 after a phase-1 read error, a scratch read after a failed one
 
 The accuracy sweep's checker ``dv/gen/tp_case.py`` was tried on two copies of the model with planted bugs, which
 are deliberate test bugs and no part of the model. A reported SINR 10% high and a conjugated twiddle in the first

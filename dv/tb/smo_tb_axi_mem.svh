@@ -23,9 +23,10 @@ class smo_tb_wr_burst;
   int job_index = -1;
   smo_tb_region_e region;
 
-  // Beats of a scratch burst, for the ordering rule of phase 2
+  // Beats of a scratch burst, for the ordering rule of phase 2, and the byte that continues its run
   longint unsigned beat_addr[$];
   bit [63:0] beat_strb[$];
+  longint unsigned run_next;
 endclass
 
 // Error on bursts that start in [low, high): skip the first `skip` of them, then fail `count`

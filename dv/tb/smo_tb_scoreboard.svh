@@ -664,7 +664,10 @@ class smo_tb_scoreboard;
       if (job.scratch_second_half(addr) && strb != '1)
         smo_tb_fail($sformatf(
                     "job %0d intermediate-area beat %h written with strobes %h", job.number, addr, strb));
+      else if (!job.scratch_second_half(addr)) check_one_run(job, burst, addr, strb, "phase-1");
     end
+    if (burst.region == SMO_TB_REGION_LLR && job.tp_job() && job.plan.is_tp_ue(job.ue_of(addr)))
+      check_one_run(job, burst, addr, strb, "TP LLR");
     for (int b = 0; b < 64; b++) begin
       byte unsigned   expected;
       byte unsigned   seen;
@@ -721,6 +724,28 @@ class smo_tb_scoreboard;
                     expected
                     ));
       else job.good_bytes++;
+    end
+  endfunction
+
+  // A phase-1 piece or a run of TP LLRs is written by bursts of its own, so the strobed bytes of such a burst
+  // follow each other without a gap
+  function void check_one_run(smo_tb_sb_job job, smo_tb_wr_burst burst, longint unsigned addr, bit [63:0] strb,
+                              string what);
+    for (int b = 0; b < 64; b++) begin
+      if (!strb[b]) continue;
+      if (burst.run_next != 0 && addr + b != burst.run_next) begin
+        smo_tb_fail($sformatf(
+                    "job %0d %s burst at %h writes byte %h after a gap (next in its run %h)",
+                    job.number,
+                    what,
+                    burst.addr,
+                    addr + b,
+                    burst.run_next
+                    ));
+        burst.run_next = 0;
+        return;
+      end
+      burst.run_next = addr + b + 1;
     end
   endfunction
 

@@ -777,6 +777,12 @@ class smo_tb_test_tp_scoreboard extends smo_tb_test_tp;
     env.sb.on_write_beat(burst, area, data, strb);
     expect_mismatches(1, count, "phase-1 beat written twice");
     env.sb.on_write_response(burst);
+    data = model_beat(area + 192, strb);
+    count = int'(smo_tb_fail_count);
+    burst = write_burst(sb_job, area + 192, 0);
+    env.sb.on_write_beat(burst, area + 192, data, 64'h0000_0000_FF00_00FF);
+    expect_mismatches(1, count, "phase-1 burst of two pieces");
+    env.sb.on_write_response(burst);
 
     // Intermediate beats are written whole; the padding goes unchecked
     data = model_beat(area + half, strb);
@@ -807,9 +813,20 @@ class smo_tb_test_tp_scoreboard extends smo_tb_test_tp;
     count = int'(smo_tb_fail_count);
     burst = write_burst(sb_job, llr + job.llr_length(0) + 4096, 0);
     expect_mismatches(1, count, "TP LLR burst past every buffer");
-    if (sb_job.tp_llr_bytes_seen != 65) begin
+    data = model_beat(llr + 64, strb);
+    count = int'(smo_tb_fail_count);
+    burst = write_burst(sb_job, llr + 64, 1);
+    env.sb.on_write_beat(burst, llr + 64, data, 64'hFFFF_FFFF_0000_0000);
+    env.sb.on_write_beat(burst, llr + 128, model_beat(llr + 128, strb), 64'h0000_0000_FFFF_FFFF);
+    expect_mismatches(0, count, "TP LLR run across a beat boundary");
+    data = model_beat(llr + 192, strb);
+    count = int'(smo_tb_fail_count);
+    burst = write_burst(sb_job, llr + 192, 0);
+    env.sb.on_write_beat(burst, llr + 192, data, 64'h0000_FFFF_0000_FFFF);
+    expect_mismatches(1, count, "TP LLR burst of two runs");
+    if (sb_job.tp_llr_bytes_seen != 65 + 64 + 32) begin
       problems++;
-      $display("TP scoreboard selftest: %0d TP LLR bytes counted, expected 65", sb_job.tp_llr_bytes_seen);
+      $display("TP scoreboard selftest: %0d TP LLR bytes counted, expected 161", sb_job.tp_llr_bytes_seen);
     end
 
     // A later job's data read, then a scratch read of the TP job
