@@ -195,6 +195,8 @@ every scratch beat by address.
 
    * - Tests
      - Purpose
+   * - ``top_tp_build``, ``top_tp_build_precoder``
+     - BUILD reads release 1.1 in each build, and one small TP job runs
    * - ``top_tp_size_001`` to ``top_tp_size_270`` and their ``_precoder`` twins
      - One TP UE of 1, 2, 3, 5, 25, 27, 64, 75, 128, 243 and 270 PRBs, cut into up to four groups, bit exact with
        the model

@@ -394,6 +394,18 @@ class smo_tb_test_tp_random extends smo_tb_test_tp;
   endtask
 endclass
 
+// BUILD of release 1.1, then one small TP job
+class smo_tb_test_tp_build extends smo_tb_test_tp;
+  virtual task run();
+    smo_tb_job job = tp_job(7, 2, 2, 16'h0010, 1);
+    env.regs.expect_reg(SMO_REG_BUILD, 32'h0001_0100 | 32'(env.precoder_build));
+    void'(tp_placed(job));
+    env.init_block();
+    env.submit(job, 0);
+    env.wait_completed(1);
+  endtask
+endclass
+
 // Finding 29: erased PRBs in a TP UE's run, or every PRB of it erased
 class smo_tb_test_tp_erased extends smo_tb_test_tp;
   bit all_prbs;
@@ -868,7 +880,12 @@ function automatic smo_tb_test smo_tb_make_tp_test(string name);
   smo_tb_test_tp_full_carrier full_carrier;
   smo_tb_test_tp_scoreboard scoreboard;
   smo_tb_test_tp_random random;
+  smo_tb_test_tp_build build;
   case (name)
+    "tp_build": begin
+      build = new();
+      return build;
+    end
     "tp_random": begin
       random = new();
       return random;
