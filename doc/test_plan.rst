@@ -214,10 +214,11 @@ every scratch beat by address.
        and a zero record
    * - ``top_tp_rule_21`` to ``top_tp_rule_25``
      - One TP rule broken each: DESC_ERROR with the rule as detail, no data or scratch read, then a clean TP job
-   * - ``top_tp_error_before``, ``_after``, ``_scratch_read``, ``_scratch_write``, ``_reset``
-     - A read error on an IQ tile of a PRB before and after the TP UE's last PRB, a read error on a scratch read, a
-       write error on a scratch write (WRITE_ERROR), and a reset once phase 2 has read scratch, with an access in
-       the first cycle after it. A clean job follows each
+   * - ``top_tp_error_before``, ``_after``, ``_scratch_read``, ``_scratch_write``, ``_scratch_read_pass2``,
+       ``_scratch_write_pass1``, ``_reset``
+     - A read error on an IQ tile of a PRB before and after the TP UE's last PRB, a read error on a scratch read
+       of either pass, a write error on a phase-1 or a first-pass scratch write (WRITE_ERROR), and a reset once
+       phase 2 has read scratch, with an access in the first cycle after it. A clean job follows each
    * - ``top_tp_full_carrier``, ``top_tp_full_carrier_precoder``
      - One 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode, against 240,000 cycles from the
        doorbell to the interrupt with the test memory, printing PERF_ARRAY as a share of them

@@ -577,9 +577,11 @@ class smo_tb_test_tp_error extends smo_tb_test_tp;
     return rule;
   endfunction
 
-  function smo_tb_err_rule scratch_rule(smo_tb_job job, int skip);
+  // Bursts in the scratch area of UE 0, or in its intermediate half only
+  function smo_tb_err_rule scratch_rule(smo_tb_job job, int skip, bit intermediate = 0);
     longint unsigned area = job.base(job.scratch_base);
-    smo_tb_err_rule rule = new(area, area + job.scratch_total(), skip, 1);
+    longint unsigned half = job.scratch_area_bytes(0) / 2;
+    smo_tb_err_rule rule = new(intermediate ? area + half : area, area + 2 * half, skip, 1);
     return rule;
   endfunction
 
@@ -618,6 +620,15 @@ class smo_tb_test_tp_error extends smo_tb_test_tp;
       end
       "scratch_write": begin
         rule = scratch_rule(job, rng().range(0, 20));
+        env.mem.wr_rules.push_back(rule);
+        status = 4;
+      end
+      "scratch_read_pass2": begin
+        rule = scratch_rule(job, rng().range(0, 6), 1);
+        env.mem.rd_rules.push_back(rule);
+      end
+      "scratch_write_pass1": begin
+        rule = scratch_rule(job, rng().range(0, 6), 1);
         env.mem.wr_rules.push_back(rule);
         status = 4;
       end
