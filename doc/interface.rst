@@ -705,8 +705,9 @@ The phase-1 area holds the estimate of allocation subcarrier k (0 to M-1, the UE
 Every sample of it is written once, an erased PRB's samples as zero, and after a job that completes OK it holds
 exactly the phase-1 words of :doc:`arithmetic`. The intermediate area holds the first pass's output ``w(k1, n2)``
 of data symbol l at the same offset from ``area + L * H + l * H``, with n2 in place of k2. It is written only when
-``M2 > 1``. When M1 is not a multiple of 16, the places of ``k1 >= M1`` in the last group are never written.
-Software must not rely on the intermediate area or those places after the job.
+``M2 > 1``. When M1 is not a multiple of 16, the places of ``k1 >= M1`` in the last group of the phase-1 area
+are never written. In the intermediate area they are written, because its beats go out whole, and their values are
+not specified. Software must not rely on the intermediate area or on those places after the job.
 
 =====  ====  ====  ==========
 N      M1    M2    H (bytes)
