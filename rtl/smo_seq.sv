@@ -5,7 +5,10 @@
 // choose each cycle's array operation: the engine first, then a slot left
 // for smo_ssor, then the apply. No IQ word reaches the array before its PRB's
 // W is complete. In the precoder build a precoding PRB's apply sends its port
-// sums to smo_prec, paced by credits, instead of to smo_demap.
+// sums to smo_prec, paced by credits, instead of to smo_demap. After the
+// last PRB of a transform-precoded job we mark the end of phase 1 and hand
+// the drained array to smo_idft until it reports the job done, and its time
+// samples join the stream to smo_demap ahead of the job's end-of-job item.
 module smo_seq
   import smo_pkg::*;
 #(
@@ -66,7 +69,20 @@ module smo_seq
     output smo_prec_out_t seq_prec_out,
     input logic prec_seq_credit,
     input logic prec_seq_eoj_done,
-    output logic seq_jobq_array_busy
+    output logic seq_jobq_array_busy,
+    // smo_idft; unconnected inputs read as an idle unit
+    output logic seq_idft_go_valid,
+    input logic idft_seq_go_ready = 1'b0,
+    output smo_tp_go_t seq_idft_go,
+    input logic idft_seq_busy = 1'b0,
+    output logic seq_idft_op_ready,
+    input smo_cmac_pkg::smo_cmac_op_t idft_seq_op = '0,
+    input logic idft_seq_sample_valid = 1'b0,
+    output logic seq_idft_sample_ready,
+    input smo_dm_in_t idft_seq_sample = '0,
+    input logic idft_seq_done_valid = 1'b0,
+    output logic seq_idft_done_ready,
+    input smo_slot_t idft_seq_done = '0
 );
 
   import smo_cmac_pkg::*;
@@ -157,6 +173,33 @@ module smo_seq
   logic                                                                          credit_spend;
   smo_seq_tag_t                                                                  res_fields;
 
+  // Phase 2
+  smo_chan_tile_t   [                1:0]                                        eng_chan_tiles;
+  smo_cmac_res_t                                                                 own_res;
+  logic                                                                          eng_idle;
+  logic                                                                          issue_idle;
+  logic                                                                          idft_grant_q;
+  logic                                                                          idft_grant;
+  logic                                                                          seq_quiet;
+  logic             [ SMO_CMAC_SUM_LAT:1]                                        own_op_line_q;
+  logic             [ SMO_CMAC_SUM_LAT:1]                                        idft_op_line_q;
+  logic             [      SMO_SLOTS-1:0]                                        p1_pend_q;
+  logic             [      SMO_SLOTS-1:0]                                        p1_sent_q;
+  logic             [      SMO_SLOTS-1:0]                                        p1_start;
+  logic             [      SMO_SLOTS-1:0]                                        p1_fail;
+  logic             [      SMO_SLOTS-1:0]                                        p1_cancel_q;
+  logic             [      SMO_SLOTS-1:0]                                        idft_done_q;
+  logic                                                                          p1_mark;
+  smo_slot_t                                                                     p1_slot;
+  logic                                                                          p1_flight_q;
+  logic                                                                          p1_res;
+  logic                                                                          eoj_phase2;
+  logic                                                                          out_demap_valid;
+  logic                                                                          out_demap_ready;
+  smo_dm_in_t                                                                    out_demap;
+  logic                                                                          sample_pick;
+  logic                                                                          sample_hold_q;
+
   // Whitening factors
   assign ldl_seq_whiten_ready = !white_valid_q[ldl_seq_whiten.slot];
 
@@ -200,6 +243,14 @@ module smo_seq
     end
   end
 
+  // While phase 2 holds or asks for the array the engine takes no new channel tile
+  always_comb begin
+    eng_chan_tiles = tile_seq_chan;
+    for (int b = 0; b < 2; b++) begin
+      eng_chan_tiles[b].valid = tile_seq_chan[b].valid && !idft_seq_busy;
+    end
+  end
+
   // Weight-formation engine
   smo_seq_eng #(
       .SSOR_PRBS(SSOR_PRBS),
@@ -207,7 +258,7 @@ module smo_seq
   ) u_eng (
       .clk                      (clk),
       .rst_n                    (rst_n),
-      .tile_seq_chan            (tile_seq_chan),
+      .tile_seq_chan            (eng_chan_tiles),
       .seq_tile_chan_rd_en      (seq_tile_chan_rd_en),
       .seq_tile_chan_rd_buf     (seq_tile_chan_rd_buf),
       .seq_tile_chan_rd_col     (seq_tile_chan_rd_col),
@@ -238,7 +289,7 @@ module smo_seq
       .prec_seq_scale_valid     (prec_seq_scale_valid),
       .prec_seq_scale_ready     (prec_seq_scale_ready),
       .prec_seq_scale           (prec_seq_scale),
-      .cmac_seq_res             (cmac_seq_res),
+      .cmac_seq_res             (own_res),
       .gram_changes             (gram_changes),
       .white_valid              (white_valid_q),
       .white_wp                 (wp_q),
@@ -257,6 +308,7 @@ module smo_seq
       .eng_handoff              (eng_handoff),
       .eng_drop_q               (eng_drop_q),
       .eng_prec_q               (eng_prec_q),
+      .eng_idle                 (eng_idle),
       .eng_sel                  (eng_sel),
       .eng_slot_q               (eng_slot_q),
       .eng_layers_q             (eng_layers_q),
@@ -347,7 +399,8 @@ module smo_seq
         drop_set[tile_seq_iq.slot] = 1'b1;
         if (!(apply_active_q && apply_slot_q == tile_seq_iq.slot) &&
             !eng_gram_open[tile_seq_iq.slot] && !eng_issue && !ssor_reserve &&
-            result_gap_q == '0 && free_items >= FREE_W'(1) && (!eoj_prec || credit_ok)) begin
+            result_gap_q == '0 && free_items >= FREE_W'(1) && (!eoj_prec || credit_ok) &&
+            !idft_grant_q && (!eoj_phase2 || idft_done_q[tile_seq_iq.slot])) begin
           iq_take = 1'b1;
           iq_mark = 1'b1;
           white_clear[tile_seq_iq.slot] = 1'b1;
@@ -374,7 +427,7 @@ module smo_seq
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       result_gap_q <= '0;
-    end else if (iq_mark || close_mark ||
+    end else if (iq_mark || close_mark || p1_mark ||
                  (iq_apply && !apply_prec_q && tile_seq_iq.word == 2'(WORDS - 1))) begin
       result_gap_q <= 2'(SMO_SEQ_ITEMS_PER_RE - 1);
     end else if (result_gap_q != '0) begin
@@ -382,7 +435,7 @@ module smo_seq
     end
   end
 
-  assign reserve_items = iq_mark || (close_mark && !apply_prec_q) ? 3'd1 :
+  assign reserve_items = iq_mark || p1_mark || (close_mark && !apply_prec_q) ? 3'd1 :
       (iq_apply && !apply_prec_q && tile_seq_iq.word == '0) ? 3'(SMO_SEQ_ITEMS_PER_RE) : 3'd0;
 
   // Precoding: job type per slot, credits and the output to smo_prec. The
@@ -390,7 +443,7 @@ module smo_seq
   // from the first channel tile of each job, and a job's end-of-job item
   // clears it unless the next job of the slot has shown its first tile
   // already.
-  assign res_fields = smo_seq_tag_t'(cmac_seq_res.tag);
+  assign res_fields = smo_seq_tag_t'(own_res.tag);
 
   if (PREC) begin : g_prec
     logic [SMO_SLOTS-1:0][1:0] slot_jobs_q;
@@ -439,13 +492,13 @@ module smo_seq
       if (!rst_n) begin
         seq_prec_out_valid <= 1'b0;
       end else begin
-        seq_prec_out_valid <= cmac_seq_res.valid && res_fields.prec;
+        seq_prec_out_valid <= own_res.valid && res_fields.prec;
       end
     end
 
     always_ff @(posedge clk) begin
       // The fields in order, eoj first and the port sums last
-      if (cmac_seq_res.valid && res_fields.prec) begin
+      if (own_res.valid && res_fields.prec) begin
         seq_prec_out <= {
           res_fields.kind == SMO_SEQ_TAG_EOJ,
           res_fields.kind == SMO_SEQ_TAG_CLOSE,
@@ -460,7 +513,7 @@ module smo_seq
     end
 
     // Port sums and closing markers leave on the precoding path only
-    assign out_res_valid = cmac_seq_res.valid &&
+    assign out_res_valid = own_res.valid &&
         !(res_fields.prec && res_fields.kind != SMO_SEQ_TAG_EOJ);
 
     /* verilator lint_off UNUSEDSIGNAL */
@@ -476,7 +529,7 @@ module smo_seq
     assign credits_q = '0;
     assign seq_prec_out_valid = 1'b0;
     assign seq_prec_out = '0;
-    assign out_res_valid = cmac_seq_res.valid;
+    assign out_res_valid = own_res.valid;
 
     /* verilator lint_off UNUSEDSIGNAL */
     // the uplink build leaves the precoding inputs unread
@@ -524,6 +577,13 @@ module smo_seq
         sel_tag.prec = eoj_prec;
         sel_tag.slot = tile_seq_iq.slot;
         sel_tag.eoj_status = tile_seq_iq.cmd.eoj_status;
+      end else if (p1_mark) begin
+        sel.op.valid = 1'b1;
+        sel.op.mode = SMO_CMAC_MARK;
+        sel_tag.kind = SMO_SEQ_TAG_P1_END;
+        sel_tag.prec = 1'b0;
+        sel_tag.slot = p1_slot;
+        sel_tag.cancel = p1_cancel_q[p1_slot];
       end
     end
     sel.op.tag = sel_tag;
@@ -542,6 +602,9 @@ module smo_seq
       .ssor_acc_busy        (ssor_acc_busy),
       .tile_seq_chan_rd_data(tile_seq_chan_rd_data),
       .gram_changes_q       (gram_changes),
+      .idft_grant           (idft_grant),
+      .idft_op              (idft_seq_op),
+      .issue_idle           (issue_idle),
       .ssor_seq_op_valid    (ssor_seq_op_valid),
       .seq_ssor_op_ready    (seq_ssor_op_ready),
       .ssor_seq_op          (ssor_seq_op),
@@ -556,17 +619,17 @@ module smo_seq
       .clk             (clk),
       .rst_n           (rst_n),
       .res_valid       (out_res_valid),
-      .res_tag         (cmac_seq_res.tag),
-      .res_row_sum     (cmac_seq_res.row_sum),
+      .res_tag         (own_res.tag),
+      .res_row_sum     (own_res.row_sum),
       .out_ctx         (out_ctx_q),
       .reserve_items   (reserve_items),
       .free_items      (free_items),
       .wr_cmd_load     (wr_cmd_load),
       .wr_cmd_data     (tile_seq_iq.cmd),
       .wr_cmd_free     (wr_cmd_free),
-      .seq_demap_valid (seq_demap_valid),
-      .seq_demap_ready (seq_demap_ready),
-      .seq_demap       (seq_demap),
+      .seq_demap_valid (out_demap_valid),
+      .seq_demap_ready (out_demap_ready),
+      .seq_demap       (out_demap),
       .seq_wr_cmd_valid(seq_wr_cmd_valid),
       .seq_wr_cmd_ready(seq_wr_cmd_ready),
       .seq_wr_cmd      (seq_wr_cmd),
@@ -574,10 +637,146 @@ module smo_seq
       .out_idle        (out_idle)
   );
 
+  // End of phase 1. A job with phase 2 ends its PRB stream with the apply of
+  // its last PRB. A failed job may never bring that PRB, so its first dropped
+  // tile or its end-of-job item starts the marker instead, with cancel set.
+  assign eoj_phase2 = tile_seq_iq.eoj && tile_seq_iq.cmd.phase2;
+
+  always_comb begin
+    p1_start = '0;
+    p1_fail  = '0;
+    if (apply_end && tile_seq_iq.cmd.phase2 && tile_seq_iq.cmd.job_last) begin
+      p1_start[tile_seq_iq.slot] = 1'b1;
+    end
+    if ((chan_take || chan_skip) && chan.err && chan.cmd.phase2) begin
+      p1_fail[chan.cmd.slot] = 1'b1;
+    end
+    if (tile_seq_iq_valid && tile_seq_iq.cmd.phase2 &&
+        (tile_seq_iq.eoj || tile_seq_iq.err || iq_drop_q[tile_seq_iq.slot])) begin
+      p1_fail[tile_seq_iq.slot] = 1'b1;
+    end
+  end
+
+  for (genvar s = 0; s < SMO_SLOTS; s++) begin : g_phase1
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        p1_pend_q[s]   <= 1'b0;
+        p1_sent_q[s]   <= 1'b0;
+        p1_cancel_q[s] <= 1'b0;
+        idft_done_q[s] <= 1'b0;
+      end else if (iq_mark && tile_seq_iq.slot == s) begin
+        p1_pend_q[s]   <= 1'b0;
+        p1_sent_q[s]   <= 1'b0;
+        p1_cancel_q[s] <= 1'b0;
+        idft_done_q[s] <= 1'b0;
+      end else begin
+        if ((p1_start[s] || p1_fail[s]) && !p1_sent_q[s]) begin
+          p1_pend_q[s] <= 1'b1;
+        end
+        if (p1_fail[s] && !p1_sent_q[s] && !p1_pend_q[s]) begin
+          p1_cancel_q[s] <= 1'b1;
+        end
+        if (p1_mark && p1_slot == s) begin
+          p1_pend_q[s] <= 1'b0;
+          p1_sent_q[s] <= 1'b1;
+        end
+        if (idft_seq_done_valid && seq_idft_done_ready && idft_seq_done == s) begin
+          idft_done_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The marker goes through the array behind the last apply word of its
+  // slot, and the go item leaves once it comes out
+  assign p1_slot = p1_pend_q[0] ? 1'b0 : 1'b1;
+  assign p1_mark = p1_pend_q[p1_slot] && !idft_grant_q && !idft_seq_busy && !p1_flight_q &&
+      !seq_idft_go_valid && !(apply_active_q && apply_slot_q == p1_slot) && !eng_issue &&
+      !ssor_reserve && result_gap_q == '0 && free_items >= FREE_W'(1) && !iq_apply && !close_mark &&
+      !iq_mark;
+  assign p1_res = own_res.valid && res_fields.kind == SMO_SEQ_TAG_P1_END;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_flight_q <= 1'b0;
+      seq_idft_go_valid <= 1'b0;
+    end else begin
+      if (p1_mark || p1_res) begin
+        p1_flight_q <= p1_mark;
+      end
+      if (p1_res || (seq_idft_go_valid && idft_seq_go_ready)) begin
+        seq_idft_go_valid <= p1_res;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_res) begin
+      seq_idft_go.slot   <= res_fields.slot;
+      seq_idft_go.cancel <= res_fields.cancel;
+    end
+  end
+
+  assign seq_idft_done_ready = !idft_done_q[idft_seq_done];
+
+  // Array grant. Phase 2 gets the array once none of our own operations is
+  // in the pipeline or the array and none can start, and keeps it while busy.
+  assign seq_quiet = eng_idle && issue_idle && !apply_active_q && !sel.op.valid &&
+      !sel.op.gram_shift && !ssor_seq_op_valid && own_op_line_q == '0 && p1_pend_q == '0 &&
+      !p1_flight_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idft_grant_q   <= 1'b0;
+      own_op_line_q  <= '0;
+      idft_op_line_q <= '0;
+    end else begin
+      idft_grant_q <= idft_seq_busy && (idft_grant_q || seq_quiet);
+      own_op_line_q <= {
+        own_op_line_q[SMO_CMAC_SUM_LAT-1:1],
+        !idft_grant && (seq_cmac_op.valid || seq_cmac_op.gram_shift)
+      };
+      idft_op_line_q <= {
+        idft_op_line_q[SMO_CMAC_SUM_LAT-1:1],
+        idft_grant && (seq_cmac_op.valid || seq_cmac_op.gram_shift)
+      };
+    end
+  end
+
+  // Our own operations stay blocked for one cycle after busy falls
+  assign idft_grant = idft_grant_q && idft_seq_busy;
+  assign seq_idft_op_ready = idft_grant;
+
+  // Results of phase 2's operations go to smo_idft only, each result port
+  // masked at its own latency
+  always_comb begin
+    own_res = cmac_seq_res;
+    own_res.valid = cmac_seq_res.valid && !idft_op_line_q[SMO_CMAC_SUM_LAT];
+    own_res.white_valid = cmac_seq_res.white_valid && !idft_op_line_q[SMO_CMAC_WHITE_LAT];
+    own_res.size_valid = cmac_seq_res.size_valid && !idft_op_line_q[SMO_CMAC_SIZE_LAT];
+    own_res.gram_valid = cmac_seq_res.gram_valid && !idft_op_line_q[SMO_CMAC_GRAM_LAT];
+  end
+
+  // Phase-2 samples join the stream to smo_demap only when none of our own
+  // items is on its way, and a sample once offered stays until taken
+  assign sample_pick = idft_seq_sample_valid && (out_idle || sample_hold_q);
+  assign seq_demap_valid = sample_pick || out_demap_valid;
+  assign seq_demap = sample_pick ? idft_seq_sample : out_demap;
+  assign out_demap_ready = seq_demap_ready && !sample_pick;
+  assign seq_idft_sample_ready = seq_demap_ready && sample_pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_hold_q <= 1'b0;
+    end else begin
+      sample_hold_q <= sample_pick && !seq_demap_ready;
+    end
+  end
+
   /* verilator lint_off UNUSEDSIGNAL */
-  // the output idle flag is read by the checker only
+  // the phase-2 results stay with smo_idft
   logic unused_signals;
-  assign unused_signals = ^{out_idle, tile_seq_iq, chan};
+  assign unused_signals = ^{tile_seq_iq, chan, own_res};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

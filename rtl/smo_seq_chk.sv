@@ -35,6 +35,19 @@ module smo_seq_chk
     input logic                                              tile_seq_iq_ready,
     input smo_iq_word_t                                      tile_seq_iq,
     input smo_cmac_op_t                                      seq_cmac_op,
+    input smo_cmac_op_t                                      idft_seq_op,
+    input logic                                              idft_grant,
+    input logic                                              issue_idle,
+    input logic                                              idft_seq_busy,
+    input logic                                              eng_idle,
+    input logic                                              seq_idft_go_valid,
+    input logic                                              idft_seq_go_ready,
+    input smo_tp_go_t                                        seq_idft_go,
+    input logic                                              idft_seq_sample_valid,
+    input logic                                              seq_idft_sample_ready,
+    input logic                                              idft_seq_done_valid,
+    input logic                                              seq_idft_done_ready,
+    input smo_slot_t                                         idft_seq_done,
     input smo_cmac_res_t                                     cmac_seq_res,
     input logic                                              iq_apply,
     input logic                                              apply_active_q,
@@ -57,6 +70,10 @@ module smo_seq_chk
 );
 
   localparam int unsigned OPEN_W = 16;
+
+  // Operations of phase 2 belong to smo_idft, so the rules below see only our own
+  smo_cmac_op_t own_op;
+  assign own_op = idft_grant ? '0 : seq_cmac_op;
 
   logic                                  weights_ready_q;
   logic         [              2:0]      scale_age_q;
@@ -149,12 +166,12 @@ module smo_seq_chk
       weights_ready_q <= 1'b0;
       scale_seen_q <= 1'b0;
       scale_age_q <= '0;
-    end else if (seq_cmac_op.valid &&
-                 (seq_cmac_op.mode == SMO_CMAC_WLOAD || seq_cmac_op.mode == SMO_CMAC_TLOAD)) begin
+    end else if (own_op.valid &&
+                 (own_op.mode == SMO_CMAC_WLOAD || own_op.mode == SMO_CMAC_TLOAD)) begin
       weights_ready_q <= 1'b0;
       scale_seen_q <= 1'b0;
-    end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_WSCALE &&
-                 seq_cmac_op.reg_sel == 2'(SMO_CMAC_REGS - 1)) begin
+    end else if (own_op.valid && own_op.mode == SMO_CMAC_WSCALE &&
+                 own_op.reg_sel == 2'(SMO_CMAC_REGS - 1)) begin
       scale_seen_q <= 1'b1;
       scale_age_q  <= '0;
     end else if (scale_seen_q && !weights_ready_q) begin
@@ -169,13 +186,13 @@ module smo_seq_chk
     if (!rst_n) begin
       prec_weights_q <= 1'b0;
       tscaled_q <= '0;
-    end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_TLOAD) begin
+    end else if (own_op.valid && own_op.mode == SMO_CMAC_TLOAD) begin
       prec_weights_q <= 1'b1;
       tscaled_q <= '0;
-    end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_WLOAD) begin
+    end else if (own_op.valid && own_op.mode == SMO_CMAC_WLOAD) begin
       prec_weights_q <= 1'b0;
-    end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_TSCALE) begin
-      tscaled_q[seq_cmac_op.reg_sel] <= 1'b1;
+    end else if (own_op.valid && own_op.mode == SMO_CMAC_TSCALE) begin
+      tscaled_q[own_op.reg_sel] <= 1'b1;
     end
   end
 
@@ -183,8 +200,7 @@ module smo_seq_chk
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tscale_age_q[k] <= '0;
-      end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_TSCALE &&
-                   seq_cmac_op.reg_sel == k) begin
+      end else if (own_op.valid && own_op.mode == SMO_CMAC_TSCALE && own_op.reg_sel == k) begin
         tscale_age_q[k] <= '0;
       end else if (tscale_age_q[k] != '1) begin
         tscale_age_q[k] <= tscale_age_q[k] + 1'b1;
@@ -193,12 +209,12 @@ module smo_seq_chk
   end
 
   assign prec_apply_ok = tscaled_q == '1 &&
-      32'(tscale_age_q[seq_cmac_op.reg_sel]) + 1 >= SMO_CMAC_TSCALE_WR_LAT;
+      32'(tscale_age_q[own_op.reg_sel]) + 1 >= SMO_CMAC_TSCALE_WR_LAT;
 
   // No IQ word enters the array before its PRB's weights are complete
   a_weights_before_apply :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_APPLY |->
+      own_op.valid && own_op.mode == SMO_CMAC_APPLY |->
       (prec_weights_q ? prec_apply_ok : weights_ready_q))
   else begin
     smo_chk_pkg::failed();
@@ -336,11 +352,11 @@ module smo_seq_chk
   assign ssor_take = ssor_seq_op_valid && seq_ssor_op_ready;
   assign ssor_acc_take = ssor_take && ssor_seq_op.accumulate;
   assign ssor_shift_take = ssor_take && !ssor_seq_op.accumulate && ssor_seq_op.shift;
-  assign cmac_accumulates = seq_cmac_op.valid && (seq_cmac_op.mode == SMO_CMAC_GRAM ||
-      seq_cmac_op.mode == SMO_CMAC_WSIZE || seq_cmac_op.mode == SMO_CMAC_WLOAD ||
-      seq_cmac_op.mode == SMO_CMAC_TLOAD || seq_cmac_op.mode == SMO_CMAC_NORM);
+  assign cmac_accumulates = own_op.valid && (own_op.mode == SMO_CMAC_GRAM ||
+      own_op.mode == SMO_CMAC_WSIZE || own_op.mode == SMO_CMAC_WLOAD ||
+      own_op.mode == SMO_CMAC_TLOAD || own_op.mode == SMO_CMAC_NORM);
   assign eng_acc_op = cmac_accumulates && !ssor_acc_take;
-  assign eng_shift = seq_cmac_op.gram_shift && !ssor_shift_take;
+  assign eng_shift = own_op.gram_shift && !ssor_shift_take;
 
   a_ssor_op_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -354,10 +370,10 @@ module smo_seq_chk
 
   a_ssor_op_on_array :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ssor_acc_take |-> seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_GRAM &&
-      seq_cmac_op.first == ssor_seq_op.first && seq_cmac_op.last == ssor_seq_op.last &&
-      seq_cmac_op.row_data == ssor_seq_op.row_data && seq_cmac_op.col_data == ssor_seq_op.col_data &&
-      !seq_cmac_op.gram_shift)
+      ssor_acc_take |-> own_op.valid && own_op.mode == SMO_CMAC_GRAM &&
+      own_op.first == ssor_seq_op.first && own_op.last == ssor_seq_op.last &&
+      own_op.row_data == ssor_seq_op.row_data && own_op.col_data == ssor_seq_op.col_data &&
+      !own_op.gram_shift)
   else begin
     smo_chk_pkg::failed();
     $error("smo_seq: granted SSOR operation is not the array operation of its cycle");
@@ -365,7 +381,7 @@ module smo_seq_chk
 
   a_ssor_shift_on_array :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ssor_shift_take |-> seq_cmac_op.gram_shift && !cmac_accumulates)
+      ssor_shift_take |-> own_op.gram_shift && !cmac_accumulates)
   else begin
     smo_chk_pkg::failed();
     $error("smo_seq: granted SSOR shift is not on the array in its cycle");
@@ -373,7 +389,7 @@ module smo_seq_chk
 
   // A shift never rides on an operation that accumulates, as the shift would win
   a_shift_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) seq_cmac_op.gram_shift |-> !cmac_accumulates)
+  assert property (@(posedge clk) disable iff (!rst_n) own_op.gram_shift |-> !cmac_accumulates)
   else begin
     smo_chk_pkg::failed();
     $error("smo_seq: Gram shift on an accumulating operation");
@@ -390,7 +406,7 @@ module smo_seq_chk
   // operation and the first readout shift we therefore only note any other
   // use of the accumulators, and fail it when the readout does follow.
   assign acc_intrusion = ssor_acc_take || ssor_shift_take ||
-      (eng_acc_op && seq_cmac_op.mode != SMO_CMAC_GRAM);
+      (eng_acc_op && own_op.mode != SMO_CMAC_GRAM);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -409,9 +425,9 @@ module smo_seq_chk
       end
 
       // Gram pass: operations, wait, readout
-      if (eng_acc_op && seq_cmac_op.mode == SMO_CMAC_GRAM) begin
-        eng_gram_ops_q <= !seq_cmac_op.last;
-        eng_gram_wait_q <= seq_cmac_op.last;
+      if (eng_acc_op && own_op.mode == SMO_CMAC_GRAM) begin
+        eng_gram_ops_q <= !own_op.last;
+        eng_gram_wait_q <= own_op.last;
         eng_gram_readout_q <= 1'b0;
         eng_gram_touched_q <= 1'b0;
         eng_shifts_q <= '0;
@@ -423,8 +439,8 @@ module smo_seq_chk
         eng_gram_touched_q <= 1'b1;
       end
 
-      if (eng_acc_op && seq_cmac_op.mode != SMO_CMAC_GRAM) begin
-        eng_weight_pass_q <= !seq_cmac_op.last;
+      if (eng_acc_op && own_op.mode != SMO_CMAC_GRAM) begin
+        eng_weight_pass_q <= !own_op.last;
       end
     end
   end
@@ -457,7 +473,7 @@ module smo_seq_chk
   // The engine's Gram pass and its weight passes never overlap
   a_engine_passes_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      eng_acc_op |-> (seq_cmac_op.mode == SMO_CMAC_GRAM ? !eng_weight_pass_q :
+      eng_acc_op |-> (own_op.mode == SMO_CMAC_GRAM ? !eng_weight_pass_q :
                       !eng_gram_ops_q && !eng_gram_readout_q))
   else begin
     smo_chk_pkg::failed();
@@ -483,8 +499,8 @@ module smo_seq_chk
       // A part times 2^n leaves 16 bits where its bits 15 to 15 - n are not all equal
       pass_changes[j] = '0;
       for (int n = 1; n < SMO_IQ_W; n++) begin
-        if (seq_cmac_op.row_data[j].re[SMO_IQ_W-1-n] != seq_cmac_op.row_data[j].re[SMO_IQ_W-1] ||
-            seq_cmac_op.row_data[j].im[SMO_IQ_W-1-n] != seq_cmac_op.row_data[j].im[SMO_IQ_W-1])
+        if (own_op.row_data[j].re[SMO_IQ_W-1-n] != own_op.row_data[j].re[SMO_IQ_W-1] ||
+            own_op.row_data[j].im[SMO_IQ_W-1-n] != own_op.row_data[j].im[SMO_IQ_W-1])
           pass_changes[j][SMO_IQ_W-1-n] = 1'b1;
       end
     end
@@ -493,9 +509,9 @@ module smo_seq_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_changes_q <= '0;
-    end else if (eng_acc_op && seq_cmac_op.mode == SMO_CMAC_GRAM) begin
+    end else if (eng_acc_op && own_op.mode == SMO_CMAC_GRAM) begin
       for (int j = 0; j < SMO_LAYERS; j++) begin
-        pass_changes_q[j] <= (seq_cmac_op.first ? '0 : pass_changes_q[j]) | pass_changes[j];
+        pass_changes_q[j] <= (own_op.first ? '0 : pass_changes_q[j]) | pass_changes[j];
       end
     end
   end
@@ -571,8 +587,8 @@ module smo_seq_chk
   if (!PRECODER) begin : g_uplink
     a_prec_modes :
     assert property (@(posedge clk) disable iff (!rst_n)
-        seq_cmac_op.valid |-> seq_cmac_op.mode != SMO_CMAC_TLOAD &&
-        seq_cmac_op.mode != SMO_CMAC_NORM && seq_cmac_op.mode != SMO_CMAC_TSCALE)
+        own_op.valid |-> own_op.mode != SMO_CMAC_TLOAD &&
+        own_op.mode != SMO_CMAC_NORM && own_op.mode != SMO_CMAC_TSCALE)
     else begin
       smo_chk_pkg::failed();
       $error("smo_seq: precoding array mode in the uplink build");
@@ -590,9 +606,9 @@ module smo_seq_chk
   // Framing: NORM reads registers 0 to 3 as one pass, TSCALE is one operation a register
   a_norm_framing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_NORM |->
-      seq_cmac_op.first == (seq_cmac_op.reg_sel == '0) &&
-      seq_cmac_op.last == (seq_cmac_op.reg_sel == 2'(SMO_CMAC_REGS - 1)))
+      own_op.valid && own_op.mode == SMO_CMAC_NORM |->
+      own_op.first == (own_op.reg_sel == '0) &&
+      own_op.last == (own_op.reg_sel == 2'(SMO_CMAC_REGS - 1)))
   else begin
     smo_chk_pkg::failed();
     $error("smo_seq: NORM operation framed wrongly");
@@ -600,8 +616,8 @@ module smo_seq_chk
 
   a_tscale_framing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_TSCALE |-> seq_cmac_op.first &&
-      seq_cmac_op.last)
+      own_op.valid && own_op.mode == SMO_CMAC_TSCALE |-> own_op.first &&
+      own_op.last)
   else begin
     smo_chk_pkg::failed();
     $error("smo_seq: TSCALE operation without first and last");
@@ -612,8 +628,8 @@ module smo_seq_chk
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         load_age_q[k] <= '1;
-      end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_TLOAD && seq_cmac_op.last &&
-                   seq_cmac_op.reg_sel == k) begin
+      end else if (own_op.valid && own_op.mode == SMO_CMAC_TLOAD && own_op.last &&
+                   own_op.reg_sel == k) begin
         load_age_q[k] <= '0;
       end else if (load_age_q[k] != '1) begin
         load_age_q[k] <= load_age_q[k] + 1'b1;
@@ -623,9 +639,9 @@ module smo_seq_chk
 
   a_norm_after_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-      seq_cmac_op.valid && (seq_cmac_op.mode == SMO_CMAC_NORM ||
-      seq_cmac_op.mode == SMO_CMAC_TSCALE) |->
-      32'(load_age_q[seq_cmac_op.reg_sel]) + 1 >= SMO_CMAC_TLOAD_WR_LAT)
+      own_op.valid && (own_op.mode == SMO_CMAC_NORM ||
+      own_op.mode == SMO_CMAC_TSCALE) |->
+      32'(load_age_q[own_op.reg_sel]) + 1 >= SMO_CMAC_TLOAD_WR_LAT)
   else begin
     smo_chk_pkg::failed();
     $error("smo_seq: register read before its transposed load landed");
@@ -634,9 +650,9 @@ module smo_seq_chk
   // Credits: never spent without one, never more than the start value, and
   // the operations that make items for smo_prec, counted on the array, never
   // exceed the credits given back plus the start value
-  assign op_tag = smo_seq_tag_t'(seq_cmac_op.tag);
-  assign prec_item_op = seq_cmac_op.valid && op_tag.prec &&
-      (seq_cmac_op.mode == SMO_CMAC_APPLY || seq_cmac_op.mode == SMO_CMAC_MARK);
+  assign op_tag = smo_seq_tag_t'(own_op.tag);
+  assign prec_item_op = own_op.valid && op_tag.prec &&
+      (own_op.mode == SMO_CMAC_APPLY || own_op.mode == SMO_CMAC_MARK);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -763,7 +779,7 @@ module smo_seq_chk
         prec_eoj_taken_q[s] <= 1'b0;
       end else if (tile_seq_iq_valid && tile_seq_iq_ready && tile_seq_iq.eoj && tile_seq_iq.slot == s) begin
         prec_eoj_taken_q[s] <= tile_seq_iq.cmd.precode;
-      end else if (seq_demap_valid && seq_demap_ready && seq_demap.eoj && seq_demap.slot == s) begin
+      end else if (seq_demap_valid && seq_demap_ready && seq_demap.eoj && seq_demap.slot == smo_slot_t'(s)) begin
         prec_eoj_taken_q[s] <= 1'b0;
       end
     end
@@ -785,7 +801,92 @@ module smo_seq_chk
     $error("smo_seq: write command for a precoding PRB");
   end
 
+  // Phase 2
+  logic [SMO_SLOTS-1:0] go_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_sent_q <= '0;
+    end else begin
+      for (int s = 0; s < SMO_SLOTS; s++) begin
+        if (seq_idft_go_valid && idft_seq_go_ready && seq_idft_go.slot == smo_slot_t'(s)) begin
+          go_sent_q[s] <= 1'b1;
+        end else if (seq_demap_valid && seq_demap_ready && seq_demap.eoj && seq_demap.slot == smo_slot_t'(s)) begin
+          go_sent_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_idft_op_passed :
+  assert property (@(posedge clk) disable iff (!rst_n) idft_grant |-> seq_cmac_op == idft_seq_op)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: phase-2 operation changed on its way to the array");
+  end
+
+  a_idft_grant_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) idft_grant |-> issue_idle && !seq_ssor_op_ready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: own operation in flight while phase 2 holds the array");
+  end
+
+  // The next job's first channel tile comes after phase 2's scratch reads, so
+  // the engine and the apply hold nothing when phase 2 asks for the array
+  a_busy_rise_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      idft_seq_busy
+  ) |-> eng_idle && !apply_active_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: phase 2 asked for the array while a PRB was in the engine or the apply");
+  end
+
+  a_go_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_idft_go_valid && !idft_seq_go_ready |=> seq_idft_go_valid && $stable(
+      seq_idft_go
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: go item dropped or changed before it was taken");
+  end
+
+  a_p1_end_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_demap_valid && seq_demap.p1_end |-> !seq_demap.eoj && !seq_demap.lane[0].valid &&
+      !seq_demap.lane[1].valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: phase-1 end item with a valid lane or eoj");
+  end
+
+  a_done_after_go :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_seq_done_valid && seq_idft_done_ready |-> go_sent_q[idft_seq_done])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: phase-2 done item of a slot without a go item");
+  end
+
+  a_sample_in_phase2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_seq_sample_valid && seq_idft_sample_ready |-> go_sent_q != '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: phase-2 sample while no job is in phase 2");
+  end
+
+  a_busy_after_go :
+  assert property (@(posedge clk) disable iff (!rst_n) idft_grant |-> go_sent_q != '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: array granted to phase 2 while no job is in phase 2");
+  end
+
 endmodule
+
 
 bind smo_seq smo_seq_chk #(
     .SSOR_PRBS(SSOR_PRBS),

@@ -73,6 +73,7 @@ module smo_seq_eng
     output logic eng_handoff,
     output logic eng_drop_q,
     output logic eng_prec_q,
+    output logic eng_idle,
     output smo_seq_issue_t eng_sel,
     // context of the PRB being prepared
     output smo_slot_t eng_slot_q,
@@ -318,6 +319,7 @@ module smo_seq_eng
   assign eng_issue = back_holds_issue || (front_whiten_go && !front_prec) || front_gram_go;
   assign eng_acc_claim = front_claim || back_weight_pass || prec_acc_claim;
   assign eng_handoff = back_q == BACK_SCALE_WAIT;
+  assign eng_idle = front_q == FRONT_CHAN && held_q == '0 && open_q == '0 && back_q == BACK_WAIT_M;
 
   // Column scaling starts straight after the load. Register k was last
   // written (3 - k) * L selects before register 3, so it may be scaled once

@@ -26,6 +26,10 @@ module smo_seq_issue
     input  logic                                          ssor_seq_op_valid,
     output logic                                          seq_ssor_op_ready,
     input  smo_ssor_op_t                                  ssor_seq_op,
+    // phase 2 holds the array
+    input  logic                                          idft_grant,
+    input  smo_cmac_op_t                                  idft_op,
+    output logic                                          issue_idle,
     // array
     output smo_cmac_op_t                                  seq_cmac_op,
     output logic                                          seq_jobq_array_busy
@@ -176,8 +180,9 @@ module smo_seq_issue
   // while the array is otherwise idle.
   assign slot_empty = !op_valid_q && !op_shift_q;
   assign pass_open_ok = !eng_acc_claim && !issue_accumulates && !issue_shift_q;
-  assign seq_ssor_op_ready = op_reserved_q || (slot_empty && (ssor_owner_q || pass_open_ok)) ||
-      (ssor_owner_q && !op_accumulates && !op_shift_q && !ssor_seq_op.accumulate);
+  assign seq_ssor_op_ready = !idft_grant && (op_reserved_q ||
+      (slot_empty && (ssor_owner_q || pass_open_ok)) ||
+      (ssor_owner_q && !op_accumulates && !op_shift_q && !ssor_seq_op.accumulate));
   assign ssor_take = ssor_seq_op_valid && seq_ssor_op_ready;
   assign ssor_acc_grant = ssor_take && ssor_seq_op.accumulate;
   assign ssor_shift_grant = ssor_take && !ssor_seq_op.accumulate && ssor_seq_op.shift;
@@ -200,7 +205,13 @@ module smo_seq_issue
     if (ssor_shift_grant) begin
       seq_cmac_op.gram_shift = 1'b1;
     end
+    if (idft_grant) begin
+      seq_cmac_op = idft_op;
+    end
   end
+
+  assign issue_idle = !issue_valid_q && !issue_shift_q && !issue_reserved_q && !op_valid_q &&
+      !op_shift_q && !op_reserved_q && !ssor_owner_q;
 
   assign seq_jobq_array_busy = seq_cmac_op.valid && seq_cmac_op.mode != SMO_CMAC_MARK;
 

@@ -166,6 +166,9 @@ module smo_seq_out
         item.eoj = 1'b1;
         item.eoj_status = stage_q.tag.eoj_status;
       end
+      SMO_SEQ_TAG_P1_END: begin
+        item.p1_end = 1'b1;
+      end
       SMO_SEQ_TAG_CLOSE: begin
         item.last_re = 1'b1;
         item.last_symbol = 1'b1;
@@ -180,6 +183,7 @@ module smo_seq_out
           int unsigned layer;
           layer = 2 * int'(stage_q.item) + n;
           item.lane[n].valid = layer < int'(stage_ctx.n_layers);
+          item.lane[n].tp = item.lane[n].valid && stage_ctx.layer[layer].tp;
           item.lane[n].layer = SMO_LAYER_W'(layer);
           item.lane[n].report_idx = stage_ctx.layer[layer].report_idx;
           item.lane[n].mod = stage_ctx.layer[layer].mod;

@@ -8,15 +8,18 @@ package smo_seq_pkg;
   localparam int unsigned SMO_SEQ_ITEMS_PER_RE = SMO_LAYERS / 2;
 
   typedef enum logic [1:0] {
-    SMO_SEQ_TAG_RE    = 2'd0,
-    SMO_SEQ_TAG_CLOSE = 2'd1,
-    SMO_SEQ_TAG_EOJ   = 2'd2
+    SMO_SEQ_TAG_RE     = 2'd0,
+    SMO_SEQ_TAG_CLOSE  = 2'd1,
+    SMO_SEQ_TAG_EOJ    = 2'd2,
+    SMO_SEQ_TAG_P1_END = 2'd3
   } smo_seq_tag_kind_e;
 
   // Operation tag as seq packs it; col and word name a whitened or sized word.
-  // A precoding result carries its OFDM symbol in symbol.
+  // A precoding result carries its OFDM symbol in symbol, and a phase-1 end marker
+  // carries the cancel bit of its job's go item.
   typedef struct packed {
-    logic [2:0]             spare;
+    logic [1:0]             spare;
+    logic                   cancel;
     logic                   prec;
     logic [SMO_SYM_W-1:0]   symbol;
     smo_seq_tag_kind_e      kind;

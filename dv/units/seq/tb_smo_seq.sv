@@ -79,6 +79,19 @@ module tb_smo_seq #(
   logic prec_seq_eoj_done;
   smo_cacc_t [SMO_SAMPLES_PER_WORD-1:0] prec_out_sums;
 
+  logic seq_idft_go_valid;
+  logic idft_seq_go_ready;
+  smo_tp_go_t seq_idft_go;
+  logic idft_seq_busy;
+  logic seq_idft_op_ready;
+  smo_cmac_op_t idft_seq_op;
+  logic idft_seq_sample_valid;
+  logic seq_idft_sample_ready;
+  smo_dm_in_t idft_seq_sample;
+  logic idft_seq_done_valid;
+  logic seq_idft_done_ready;
+  smo_slot_t idft_seq_done;
+
   logic ssor_start;
   logic ssor_start_at_reset;
   logic ssor_busy;
@@ -222,6 +235,25 @@ module tb_smo_seq #(
   int eoj_done_due[$];
   bit apply_kind[$];
   int apply_word_expect[$];
+
+  // Transform-precoded jobs: one layer of each PRB is the TP layer, and a stand-in for smo_idft runs phase 2
+  int tp_job_pct;
+  int tp_seed = 1;
+  bit job_tp[MAX_JOBS];
+  bit job_released[MAX_JOBS];
+  int job_p1_end[MAX_JOBS];
+  int job_go[MAX_JOBS];
+  bit job_cancel[MAX_JOBS];
+  bit job_done[MAX_JOBS];
+  int job_samples_sent[MAX_JOBS];
+  int job_samples_seen[MAX_JOBS];
+  smo_dm_in_t sample_expect[$];
+  int tp_lanes_seen;
+  int idft_ops_passed;
+  int idft_results_masked;
+  int idft_grant_cycles;
+  int idft_wait_max;
+  int tp_cancels;
 
   initial begin
     clk = 1'b0;
@@ -432,6 +464,7 @@ module tb_smo_seq #(
             int i = 2 * q + n;
             int s = prb_em[g][i] + prb_eh[g] + 2 * job_kmin[job] + ey_of(g, d) - sw[i];
             it.lane[n].valid = i < prb_layers[g];
+            it.lane[n].tp = i < prb_layers[g] && prb_cmd[g].layer[i].tp;
             it.lane[n].layer = SMO_LAYER_W'(i);
             it.lane[n].report_idx = prb_cmd[g].layer[i].report_idx;
             it.lane[n].mod = prb_cmd[g].layer[i].mod;
@@ -484,6 +517,15 @@ module tb_smo_seq #(
     return prec_job_pct > 0 && $urandom_range(0, 99) < prec_job_pct;
   endfunction
 
+  function automatic int tp_draw(input int low, input int high);
+    int unsigned value = $random(tp_seed);
+    return low + int'(value % (high - low + 1));
+  endfunction
+
+  function automatic int tp_word();
+    return $random(tp_seed);
+  endfunction
+
   function automatic bit ssor_job();
     return ssor_job_pct > 0 && $urandom_range(0, 99) < ssor_job_pct;
   endfunction
@@ -496,6 +538,7 @@ module tb_smo_seq #(
     job_prec[job] = prec;
     job_kmin[job] = prec ? 0 : $urandom_range(0, 3);
     job_bad[job]  = err_kind != 0;
+    job_tp[job]   = tp_job_pct > 0 && !prec && tp_draw(0, 99) < tp_job_pct;
     for (int p = 0; p < PORTS; p++) begin
       job_wp[job][p] = ($urandom_range(0, 7) == 0) ?
           0 : (($urandom_range(0, 3) == 0) ? 32767 : $urandom_range(1, 32767));
@@ -523,6 +566,7 @@ module tb_smo_seq #(
       prb_sym0[g] = $urandom_range(0, SMO_SYMBOLS - syms);
       prb_cmd[g].job_first = n == 0;
       prb_cmd[g].job_last = n == prbs - 1;
+      prb_cmd[g].phase2 = job_tp[job];
       prb_cmd[g].prb = SMO_PRB_W'(prb_num[g]);
       prb_cmd[g].n_layers = SMO_LAYER_CNT_W'(l);
       for (int i = 0; i < SMO_LAYERS; i++) begin
@@ -531,6 +575,7 @@ module tb_smo_seq #(
         prb_erased[g][i] = i < l && $urandom_range(0, 9) == 0;
         prb_beta[g][i] = (i < l && !prb_erased[g][i]) ? $urandom_range(1, 262143) : 0;
       end
+      if (job_tp[job]) prb_cmd[g].layer[tp_draw(0, l-1)].tp = 1'b1;
       for (int j = 0; j < SMO_LAYERS; j++) begin
         col_size[j] = 0;
         if (size_draw(0, 7) != 0) begin
@@ -709,6 +754,7 @@ module tb_smo_seq #(
     it.cmd.eoj = 1'b1;
     it.cmd.slot = smo_slot_t'(job_slot[job]);
     it.cmd.eoj_status = job_bad[job] ? SMO_ST_READ_ERROR : SMO_ST_OK;
+    it.cmd.phase2 = job_tp[job];
     while (iq_queue.size() >= 96) @(posedge clk);
     iq_queue.push_back(it);
   endtask
@@ -732,6 +778,10 @@ module tb_smo_seq #(
         for (int d = 0; d < prb_syms[g]; d++) push_iq(g, d);
       end
       push_eoj(job);
+      // smo_rd_dma issues no read of a later job before phase 2's last scratch read
+      if (job_tp[job]) begin
+        while (!job_released[job]) @(posedge clk);
+      end
     end
   endtask
 
@@ -995,6 +1045,8 @@ module tb_smo_seq #(
     if (!rst_n) begin
       pass_ops = 0;
       apply_words = 0;
+    end else if (seq_idft_op_ready) begin
+      // the stand-in of smo_idft checks the operations of phase 2
     end else if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_APPLY && apply_kind.size() > 0 &&
                  apply_kind[0]) begin
       // a transposed apply word: one register, first and last both set
@@ -1315,7 +1367,9 @@ module tb_smo_seq #(
       end
       if (seq_demap_valid && seq_demap_ready) begin
         automatic smo_dm_in_t it = seq_demap;
-        if (it.eoj) begin
+        if (it.tp_sample || it.p1_end) begin
+          tp_item(it);
+        end else if (it.eoj) begin
           automatic int job = -1;
           for (int n = 0; n < job_count; n++) begin
             if (job_slot[n] == int'(it.slot) && eoj_seen[n] == 0 && job < 0) job = n;
@@ -1333,6 +1387,21 @@ module tb_smo_seq #(
                 fail("end-of-job item of a precoding job passed before its grid-written pulse");
             end
             if (segments_open != 0) fail("end-of-job inside an open PRB");
+            if (job_tp[job]) begin
+              checks++;
+              if (job_p1_end[job] != 1)
+                fail($sformatf(
+                     "job %0d: end-of-job after %0d phase-1 end items", job, job_p1_end[job]));
+              if (!job_done[job])
+                fail($sformatf("job %0d: end-of-job before phase 2 was done", job));
+              if (job_samples_seen[job] != job_samples_sent[job])
+                fail($sformatf(
+                     "job %0d: end-of-job after %0d of %0d phase-2 samples",
+                     job,
+                     job_samples_seen[job],
+                     job_samples_sent[job]
+                     ));
+            end
           end
         end else begin
           automatic int g = -1;
@@ -1341,6 +1410,9 @@ module tb_smo_seq #(
                 g < 0)
               g = n;
           end
+          if (g >= 0 && job_p1_end[prb_job[g]] != 0)
+            fail($sformatf("PRB %0d item after its phase-1 end", g));
+          if (it.lane[0].tp || it.lane[1].tp) tp_lanes_seen++;
           if (g < 0) begin
             fail($sformatf("item of unknown PRB %0d", it.prb));
           end else if (prb_cmd[g].precode) begin
@@ -1391,6 +1463,246 @@ module tb_smo_seq #(
     if (rst_n && prec_seq_eoj_done) eoj_done_seen <= eoj_done_seen + 1;
   end
 
+  // Items of phase 1's end and phase-2 samples at the demapper
+  task automatic tp_item(input smo_dm_in_t it);
+    int job = -1;
+    for (int n = 0; n < job_count; n++) begin
+      if (job < 0 && job_slot[n] == int'(it.slot) && eoj_seen[n] == 0) job = n;
+    end
+    checks++;
+    if (job < 0 || !job_tp[job]) begin
+      fail("phase-1 end item or phase-2 sample of a job without phase 2");
+    end else if (it.p1_end) begin
+      smo_dm_in_t want = '0;
+      want.p1_end = 1'b1;
+      want.slot = it.slot;
+      want.prb = it.prb;
+      job_p1_end[job]++;
+      if (it != want) fail($sformatf("phase-1 end item %h", it));
+      if (segments_open != 0) fail("phase-1 end item inside an open PRB");
+      if (job_samples_seen[job] != 0) fail("phase-1 end item after a phase-2 sample");
+      if (!job_bad[job]) begin
+        for (int g = job_first_prb[job]; g <= job_last_prb[job]; g++) begin
+          for (int d = 0; d < prb_syms[g]; d++) begin
+            for (int re = 0; re < SMO_RE_PER_PRB; re++) begin
+              for (int q = 0; q < 4; q++) begin
+                if (!seen_item.exists(item_key(g, d, re, q))) begin
+                  fail($sformatf(
+                       "job %0d: phase-1 end before PRB %0d sym %0d re %0d item %0d",
+                       job,
+                       g,
+                       d,
+                       re,
+                       q
+                       ));
+                  return;
+                end
+              end
+            end
+          end
+        end
+      end
+    end else begin
+      if (job_p1_end[job] == 0) fail("phase-2 sample before the phase-1 end item");
+      if (sample_expect.size() == 0) begin
+        fail("phase-2 sample that the stand-in did not send");
+      end else begin
+        smo_dm_in_t want = sample_expect.pop_front();
+        if (it != want) fail($sformatf("phase-2 sample %h, expected %h", it, want));
+      end
+      job_samples_seen[job]++;
+    end
+  endtask
+
+  // Stand-in for smo_idft. After a go item it waits, asks for the array,
+  // issues operations that read no register written in phase 2 and sends
+  // samples, then lets go of the array and reports done. A cancelled job
+  // gets its done item without any of that.
+  typedef enum int {
+    IDFT_IDLE,
+    IDFT_WAIT,
+    IDFT_RUN,
+    IDFT_TAIL,
+    IDFT_DONE
+  } idft_state_e;
+
+  idft_state_e idft_state;
+  int idft_job;
+  int idft_delay;
+  int idft_ops_left;
+  int idft_samples_left;
+  int idft_busy_cycle;
+  bit idft_granted;
+  int idft_white_due[$];
+
+  function automatic smo_cmac_op_t idft_random_op();
+    smo_cmac_op_t op = '0;
+    op.valid = tp_draw(0, 4) != 0;
+    case (tp_draw(
+        0, 3
+    ))
+      0: op.mode = SMO_CMAC_APPLY;
+      1: op.mode = SMO_CMAC_WHITEN;
+      2: op.mode = SMO_CMAC_WSIZE;
+      default: op.mode = SMO_CMAC_MARK;
+    endcase
+    op.first = op.mode == SMO_CMAC_WHITEN || tp_draw(0, 1) == 0;
+    op.last = op.mode == SMO_CMAC_WHITEN || tp_draw(0, 1) == 0;
+    op.reg_sel = 2'(tp_draw(0, 3));
+    for (int k = 0; k < SMO_CMAC_ROWS; k++) begin
+      op.row_data[k]  = smo_cint16_t'(32'(tp_word()));
+      op.row_shift[k] = 5'(tp_draw(0, 31));
+    end
+    for (int c = 0; c < SMO_CMAC_COLS; c++) op.col_data[c] = smo_cint16_t'(32'(tp_word()));
+    op.tag = smo_cmac_tag_t'({16'(tp_draw(0, 65535)), 32'(tp_word())});
+    return op;
+  endfunction
+
+  function automatic smo_dm_in_t idft_random_sample(input int job);
+    smo_dm_in_t it = '0;
+    it.tp_sample = 1'b1;
+    it.slot = smo_slot_t'(job_slot[job]);
+    it.tp_bpsk = tp_draw(0, 1) == 1;
+    it.tp_odd = tp_draw(0, 1) == 1;
+    it.tp_run_first = tp_draw(0, 3) == 0;
+    it.tp_run_last = tp_draw(0, 3) == 0;
+    it.tp_addr = smo_addr_t'({32'(tp_word()), 32'(tp_word())});
+    for (int n = 0; n < 2; n++) begin
+      it.lane[n].valid = 1'b1;
+      it.lane[n].tp = 1'b1;
+      it.lane[n].mod = smo_mod_e'(tp_draw(0, 3));
+      it.lane[n].beta = SMO_BETA_W'(tp_draw(0, 262143));
+      it.lane[n].x_re = SMO_X_W'(tp_draw(0, 262143));
+      it.lane[n].x_im = SMO_X_W'(tp_draw(0, 262143));
+    end
+    return it;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idft_state = IDFT_IDLE;
+      idft_white_due.delete();
+      idft_seq_go_ready <= 1'b0;
+      idft_seq_busy <= 1'b0;
+      idft_seq_op <= '0;
+      idft_seq_sample_valid <= 1'b0;
+      idft_seq_sample <= '0;
+      idft_seq_done_valid <= 1'b0;
+      idft_seq_done <= '0;
+    end else begin
+      // phase-2 operations reach the array unchanged, and its results stay out of our own paths
+      if (seq_idft_op_ready) begin
+        idft_grant_cycles++;
+        if (seq_cmac_op != idft_seq_op) fail("phase-2 operation changed on its way to the array");
+        if (seq_tile_chan_rd_en) fail("channel read while phase 2 holds the array");
+        if (seq_cmac_op.valid && seq_cmac_op.mode == SMO_CMAC_WHITEN)
+          idft_white_due.push_back(cycle + SMO_CMAC_WHITE_LAT);
+        if (seq_cmac_op.valid) idft_ops_passed++;
+      end
+      while (idft_white_due.size() > 0 && idft_white_due[0] < int'(cycle))
+      void'(idft_white_due.pop_front());
+      if (idft_white_due.size() > 0 && idft_white_due[0] == int'(cycle)) begin
+        if (cmac_seq_res.white_valid) idft_results_masked++;
+        else fail("no whitening result of a phase-2 operation");
+        if (seq_tile_chan_wr_en) fail("phase-2 whitening result written to the tile");
+      end
+      if (seq_idft_op_ready && !idft_seq_busy) fail("array granted to a stand-in that is not busy");
+
+      // samples
+      if (idft_seq_sample_valid && seq_idft_sample_ready) idft_seq_sample_valid <= 1'b0;
+
+      unique case (idft_state)
+        IDFT_IDLE: begin
+          idft_seq_go_ready <= tp_job_pct > 0 && tp_draw(0, 3) != 0;
+          if (seq_idft_go_valid && idft_seq_go_ready) begin
+            idft_job = -1;
+            for (int n = 0; n < job_count; n++) begin
+              if (idft_job < 0 && job_tp[n] && job_go[n] == 0 && job_slot[n] == int'(seq_idft_go.slot))
+                idft_job = n;
+            end
+            idft_seq_go_ready <= 1'b0;
+            checks++;
+            if (idft_job < 0) begin
+              fail("go item of a job without phase 2");
+            end else begin
+              job_go[idft_job]++;
+              job_cancel[idft_job] = seq_idft_go.cancel;
+              if (seq_idft_go.cancel != job_bad[idft_job])
+                fail($sformatf("job %0d: go item with cancel %0b", idft_job, seq_idft_go.cancel));
+              if (seq_idft_go.cancel) begin
+                tp_cancels++;
+                job_released[idft_job] = 1'b1;
+                idft_delay = tp_draw(0, 30);
+                idft_state = IDFT_TAIL;
+              end else begin
+                idft_delay = tp_draw(0, 20);
+                idft_state = IDFT_WAIT;
+              end
+            end
+          end
+        end
+        IDFT_WAIT: begin
+          if (idft_delay > 0) begin
+            idft_delay--;
+          end else begin
+            idft_seq_busy <= 1'b1;
+            idft_busy_cycle = cycle;
+            idft_granted = 1'b0;
+            // its scratch reads are out, so the next job's reads follow
+            job_released[idft_job] = 1'b1;
+            idft_ops_left = tp_draw(10, 60);
+            idft_samples_left = tp_draw(4, 30);
+            idft_seq_op <= idft_random_op();
+            idft_state = IDFT_RUN;
+          end
+        end
+        IDFT_RUN: begin
+          if (seq_idft_op_ready && !idft_granted) begin
+            idft_granted = 1'b1;
+            if (int'(cycle) - idft_busy_cycle > idft_wait_max)
+              idft_wait_max = cycle - idft_busy_cycle;
+          end
+          if (seq_idft_op_ready && idft_seq_op.valid) idft_ops_left--;
+          if (seq_idft_op_ready) idft_seq_op <= idft_ops_left > 0 ? idft_random_op() : '0;
+          if (!idft_seq_sample_valid || seq_idft_sample_ready) begin
+            if (idft_samples_left > 0 && tp_draw(0, 2) == 0) begin
+              automatic smo_dm_in_t it = idft_random_sample(idft_job);
+              idft_seq_sample_valid <= 1'b1;
+              idft_seq_sample <= it;
+              sample_expect.push_back(it);
+              job_samples_sent[idft_job]++;
+              idft_samples_left--;
+            end
+          end
+          if (idft_ops_left == 0 && idft_samples_left == 0 &&
+              (!idft_seq_sample_valid || seq_idft_sample_ready)) begin
+            idft_seq_busy <= 1'b0;
+            idft_seq_op   <= '0;
+            idft_delay = tp_draw(0, 10);
+            idft_state = IDFT_TAIL;
+          end
+        end
+        IDFT_TAIL: begin
+          if (idft_delay > 0) begin
+            idft_delay--;
+          end else begin
+            idft_seq_done_valid <= 1'b1;
+            idft_seq_done <= smo_slot_t'(job_slot[idft_job]);
+            idft_state = IDFT_DONE;
+          end
+        end
+        IDFT_DONE: begin
+          if (idft_seq_done_valid && seq_idft_done_ready) begin
+            idft_seq_done_valid <= 1'b0;
+            job_done[idft_job] = 1'b1;
+            idft_state = IDFT_IDLE;
+          end
+        end
+        default: idft_state = IDFT_IDLE;
+      endcase
+    end
+  end
+
   // Every item of a good job arrived
   task automatic check_complete();
     for (int job = 0; job < job_count; job++) begin
@@ -1418,6 +1730,18 @@ module tb_smo_seq #(
         end
       end
     end
+    for (int job = 0; job < job_count; job++) begin
+      if (job_tp[job] && (job_p1_end[job] != 1 || job_go[job] != 1 || !job_done[job]))
+        fail($sformatf(
+             "job %0d: %0d phase-1 end items, %0d go items, done %0b",
+             job,
+             job_p1_end[job],
+             job_go[job],
+             job_done[job]
+             ));
+    end
+    if (sample_expect.size() != 0)
+      fail($sformatf("%0d phase-2 samples never arrived", sample_expect.size()));
     if (pass_ops != 0) fail($sformatf("%s pass left open", pass_mode.name()));
     if (apply_words != 0) fail("apply of an RE left open");
     if (cmds_seen != segments_seen)
@@ -1445,7 +1769,16 @@ module tb_smo_seq #(
     for (int n = 0; n < MAX_JOBS; n++) begin
       eoj_seen[n] = 0;
       prec_eoj_out[n] = 0;
+      job_tp[n] = 1'b0;
+      job_released[n] = 1'b0;
+      job_p1_end[n] = 0;
+      job_go[n] = 0;
+      job_cancel[n] = 1'b0;
+      job_done[n] = 1'b0;
+      job_samples_sent[n] = 0;
+      job_samples_seen[n] = 0;
     end
+    sample_expect.delete();
     for (int n = 0; n < MAX_PRB; n++) begin
       wn_ready[n]   = 1'b0;
       norm_done[n]  = 1'b0;
@@ -1478,7 +1811,7 @@ module tb_smo_seq #(
       @(posedge clk);
       if (iq_queue.size() == 0 && !seq_demap_valid && minv_pending_prb.size() == 0 &&
           ssor_pending_prb.size() == 0 && !ssor_busy && scale_due.size() == 0 &&
-          credit_due.size() == 0 && eoj_done_due.size() == 0)
+          credit_due.size() == 0 && eoj_done_due.size() == 0 && idft_state == IDFT_IDLE)
         idle++;
       else idle = 0;
     end
@@ -1515,6 +1848,8 @@ module tb_smo_seq #(
     ssor_start_at_reset = 1'b0;
     if (!$value$plusargs("ssor_jobs=%d", ssor_job_pct)) ssor_job_pct = 0;
     if (!$value$plusargs("prec_jobs=%d", prec_job_pct)) prec_job_pct = 0;
+    if (!$value$plusargs("tp_jobs=%d", tp_job_pct)) tp_job_pct = 0;
+    tp_seed = seed + 7;
     if (prec_job_pct > 0 && !PRECODER) fail("precoding jobs need PRECODER=1");
     if (!$value$plusargs("credit_min=%d", credit_min)) credit_min = 0;
     if (!$value$plusargs("credit_max=%d", credit_max)) credit_max = 150;
@@ -1810,6 +2145,18 @@ module tb_smo_seq #(
       if (eoj_hold_cycles == 0) fail("no precoding end-of-job item waited for its pulse");
     end
 
+    if (tp_job_pct > 0) begin
+      $display(
+          "tp: %0d TP lane items, %0d phase-2 operations passed in %0d granted cycles, %0d cancels",
+          tp_lanes_seen, idft_ops_passed, idft_grant_cycles, tp_cancels);
+      $display(
+          "tp: %0d phase-2 whitening results kept from the tile, longest wait for the array %0d cycles",
+          idft_results_masked, idft_wait_max);
+      if (tp_lanes_seen == 0) fail("no TP lane in a run with TP jobs");
+      if (idft_ops_passed == 0 || (mode == "errors" && tp_cancels == 0))
+        fail("phase 2 never ran in a run with TP jobs");
+      if (mode != "errors" && idft_results_masked == 0) fail("no phase-2 whitening result");
+    end
     $display("seq: output shifts below zero %0d, at or below -%0d %0d, above %0d %0d",
              shifts_negative, SMO_X_W, shifts_saturating, SMO_ACC_W, shifts_to_zero);
     begin
