@@ -7,11 +7,13 @@
 // buffers are emitted in arrival order with end-of-job items between them.
 // In the precoder build a precoding PRB's layer-symbol tile (6 beats, one
 // subcarrier per half beat) is kept unmasked with exponent 0, and each
-// subcarrier's word is sent four times.
+// subcarrier's word is sent four times. Phase 2 of a transform-precoded job
+// borrows the five RAMs through a word port while the tile holds nothing.
 module smo_tile
   import smo_pkg::*;
 #(
-    parameter bit PRECODER = 1'b0
+    parameter bit PRECODER = 1'b0,
+    localparam int unsigned WORD_ADDR_W = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,7 +35,15 @@ module smo_tile
     input logic seq_tile_chan_release_buf,
     output logic tile_seq_iq_valid,
     input logic tile_seq_iq_ready,
-    output smo_iq_word_t tile_seq_iq
+    output smo_iq_word_t tile_seq_iq,
+    output logic tile_idft_idle,
+    input logic idft_tile_own = 1'b0,
+    input logic idft_tile_rd_en = 1'b0,
+    input logic [WORD_ADDR_W-1:0] idft_tile_rd_addr = '0,
+    output smo_word8_t tile_idft_rd_data,
+    input logic idft_tile_wr_en = 1'b0,
+    input logic [WORD_ADDR_W-1:0] idft_tile_wr_addr = '0,
+    input smo_word8_t idft_tile_wr_data = '0
 );
 
   localparam int unsigned HALF_W = SMO_AXI_DATA_W / 2;
@@ -51,6 +61,12 @@ module smo_tile
   localparam int unsigned CHAN_BEAT_W = SMO_LAYER_W + 1;
   localparam int unsigned IQ_BEAT_W = $clog2(SMO_IQ_TILE_BEATS);
   localparam bit PREC = PRECODER;
+  // Word port: address bits 7:5 name the RAM (channel banks 0 and 1, then IQ
+  // banks 0 to 2) and bits 4:0 its row
+  localparam int unsigned ROW_W = 5;
+  localparam int unsigned RAM_SEL_W = WORD_ADDR_W - ROW_W;
+  localparam int unsigned CHAN_RAM_FIRST = 0;
+  localparam int unsigned IQ_RAM_FIRST = 2;
 
   typedef struct packed {
     logic                 eoj;
@@ -112,13 +128,19 @@ module smo_tile
   logic         [      MAG_W-1:0] in_magnitude;
   logic         [SMO_PORTS/2-1:0] in_port_mask;
 
+  // Phase 2's ownership stops beats at the input. Beats already in the slice
+  // still go in, so that a tile cut at the slice can complete.
+  logic                           in_slice_ready;
+
+  assign rd_tile_data_ready = in_slice_ready && !idft_tile_own;
+
   smo_skid #(
       .WIDTH($bits(smo_rd_data_t))
   ) u_in_skid (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rd_tile_data_valid),
-      .in_ready(rd_tile_data_ready),
+      .in_valid(rd_tile_data_valid && !idft_tile_own),
+      .in_ready(in_slice_ready),
       .in_data(rd_tile_data),
       .out_valid(in_valid),
       .out_ready(in_ready),
@@ -156,6 +178,12 @@ module smo_tile
   end
 
   assign in_magnitude = beat_magnitude(in_masked);
+
+  // Word port of phase 2
+  logic word_port_on;
+  logic [RAM_SEL_W-1:0] rd_ram;
+  logic [RAM_SEL_W-1:0] wr_ram;
+  logic [RAM_SEL_W-1:0] rd_ram_q;
 
   // Channel buffers
   logic [BUFS-1:0] chan_valid_q;
@@ -209,8 +237,8 @@ module smo_tile
       && !chan_valid_q[chan_fill_q] && !seq_tile_chan_wr_en;
   assign iq_take = in_valid && in_beat.kind == SMO_RD_IQ && !iq_full_q[iq_fill_q];
   assign eoj_take = in_valid && in_beat.kind == SMO_RD_EOJ && !iq_full_q[iq_fill_q];
-  assign in_ready = chan_take || iq_take || eoj_take
-      || (in_valid && !(in_beat.kind inside {SMO_RD_CHAN, SMO_RD_IQ, SMO_RD_EOJ}));
+  assign in_ready = chan_take || iq_take || eoj_take || (in_valid &&
+      !(in_beat.kind inside {SMO_RD_CHAN, SMO_RD_IQ, SMO_RD_EOJ}));
   assign chan_done = chan_take && in_beat.last;
   assign iq_done = iq_take && in_beat.last;
 
@@ -284,11 +312,16 @@ module smo_tile
   // Channel RAM: bank k holds the words with word[0] = k, so one beat fills
   // both banks at {buffer, column, word[1]}
   assign chan_wr_addr = {chan_fill_q, chan_beat[CHAN_BEAT_W-1:1], chan_beat[0]};
-  assign chan_rd_addr = {seq_tile_chan_rd_buf, seq_tile_chan_rd_col, seq_tile_chan_rd_word[1]};
+  assign chan_rd_addr = word_port_on ? idft_tile_rd_addr[ROW_W-1:0] :
+      {seq_tile_chan_rd_buf, seq_tile_chan_rd_col, seq_tile_chan_rd_word[1]};
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
-      if (seq_tile_chan_wr_en) begin
+      if (word_port_on) begin
+        chan_bank_wr_en[bank]   = idft_tile_wr_en && wr_ram == RAM_SEL_W'(CHAN_RAM_FIRST + bank);
+        chan_bank_wr_addr[bank] = idft_tile_wr_addr[ROW_W-1:0];
+        chan_bank_wr_data[bank] = idft_tile_wr_data;
+      end else if (seq_tile_chan_wr_en) begin
         chan_bank_wr_en[bank] = seq_tile_chan_wr_word[0] == bank[0];
         chan_bank_wr_addr[bank] = {
           seq_tile_chan_wr_buf, seq_tile_chan_wr_col, seq_tile_chan_wr_word[1]
@@ -299,7 +332,9 @@ module smo_tile
         chan_bank_wr_addr[bank] = chan_wr_addr;
         chan_bank_wr_data[bank] = in_masked[bank*HALF_W+:HALF_W];
       end
-      chan_bank_rd_en[bank] = seq_tile_chan_rd_en && seq_tile_chan_rd_word[0] == bank[0];
+      chan_bank_rd_en[bank] = word_port_on ? idft_tile_rd_en &&
+          rd_ram == RAM_SEL_W'(CHAN_RAM_FIRST + bank) :
+          seq_tile_chan_rd_en && seq_tile_chan_rd_word[0] == bank[0];
     end
   end
 
@@ -371,7 +406,11 @@ module smo_tile
   always_comb begin
     for (int bank = 0; bank < IQ_BANKS; bank++) begin
       iq_bank_wr_en[bank] = iq_take && (iq_wr_bank == bank[1:0] || iq_odd_bank == bank[1:0]);
-      if (iq_odd_bank == bank[1:0]) begin
+      if (word_port_on) begin
+        iq_bank_wr_en[bank]   = idft_tile_wr_en && wr_ram == RAM_SEL_W'(IQ_RAM_FIRST + bank);
+        iq_bank_wr_addr[bank] = idft_tile_wr_addr[ROW_W-1:0];
+        iq_bank_wr_data[bank] = idft_tile_wr_data;
+      end else if (iq_odd_bank == bank[1:0]) begin
         iq_bank_wr_addr[bank] = {iq_fill_q, iq_odd_offset};
         iq_bank_wr_data[bank] = in_masked[HALF_W+:HALF_W];
       end else begin
@@ -466,11 +505,12 @@ module smo_tile
   assign iq_rd_step = !iq_rd_lsym || iq_rd_sub_q == 2'd3;
   assign iq_rd_last = iq_rd_eoj || iq_rd_word_q == IQ_WORD_W'(IQ_WORDS - 1);
   assign iq_rd_fire = iq_unread_q[iq_out_buf_q] && 32'(out_count) + 32'(out_push_s1) < OUT_DEPTH;
-  assign iq_rd_addr = {iq_out_buf_q, iq_rd_offset_q};
+  assign iq_rd_addr = word_port_on ? idft_tile_rd_addr[ROW_W-1:0] : {iq_out_buf_q, iq_rd_offset_q};
 
   always_comb begin
     for (int bank = 0; bank < IQ_BANKS; bank++) begin
-      iq_bank_rd_en[bank] = iq_rd_fire && !iq_rd_eoj && iq_rd_bank_q == bank[1:0];
+      iq_bank_rd_en[bank] = word_port_on ? idft_tile_rd_en && rd_ram == RAM_SEL_W'(IQ_RAM_FIRST + bank) :
+          iq_rd_fire && !iq_rd_eoj && iq_rd_bank_q == bank[1:0];
     end
   end
 
@@ -581,6 +621,30 @@ module smo_tile
         iq_unread_q[iq_fill_q] <= 1'b1;
       end
     end
+  end
+
+  // Word port. The buffers are idle when no tile is held or half filled and
+  // the input slice is empty, and they stay idle while phase 2 owns them.
+  assign tile_idft_idle = chan_valid_q == '0 && iq_full_q == '0 && iq_unread_q == '0 &&
+      chan_beat_q == '0 && iq_beat_q == '0 && !out_push_s1 && !out_valid && !in_valid;
+  assign word_port_on = idft_tile_own && tile_idft_idle;
+  assign rd_ram = idft_tile_rd_addr[WORD_ADDR_W-1:ROW_W];
+  assign wr_ram = idft_tile_wr_addr[WORD_ADDR_W-1:ROW_W];
+
+  always_ff @(posedge clk) begin
+    if (word_port_on && idft_tile_rd_en) begin
+      rd_ram_q <= rd_ram;
+    end
+  end
+
+  always_comb begin
+    unique case (rd_ram_q)
+      RAM_SEL_W'(CHAN_RAM_FIRST): tile_idft_rd_data = chan_bank_rd_data[0];
+      RAM_SEL_W'(CHAN_RAM_FIRST + 1): tile_idft_rd_data = chan_bank_rd_data[1];
+      RAM_SEL_W'(IQ_RAM_FIRST): tile_idft_rd_data = iq_bank_rd_data[0];
+      RAM_SEL_W'(IQ_RAM_FIRST + 1): tile_idft_rd_data = iq_bank_rd_data[1];
+      default: tile_idft_rd_data = iq_bank_rd_data[2];
+    endcase
   end
 
   assign head_meta = iq_meta_q[out_head.buffer];

@@ -27,7 +27,13 @@ module smo_tile_chk
     input logic                 eoj_take,
     input logic                 last_symbol,
     input logic                 out_push_s1,
-    input logic                 out_in_ready
+    input logic                 out_in_ready,
+    input logic                 tile_idft_idle,
+    input logic                 idft_tile_own,
+    input logic                 idft_tile_rd_en,
+    input logic           [7:0] idft_tile_rd_addr,
+    input logic                 idft_tile_wr_en,
+    input logic           [7:0] idft_tile_wr_addr
 );
 
   localparam int unsigned TAG_W = 1 + SMO_PRB_W;
@@ -230,6 +236,50 @@ module smo_tile_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_tile: assertion failed");
+  end
+
+  // Word port of phase 2
+  localparam int unsigned WORDS = 160;
+
+  a_word_port_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_tile_rd_en || idft_tile_wr_en |-> idft_tile_own && tile_idft_idle)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: word port used while the buffers are not idle and owned");
+  end
+
+  a_word_port_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!idft_tile_rd_en || 32'(idft_tile_rd_addr) < WORDS) &&
+      (!idft_tile_wr_en || 32'(idft_tile_wr_addr) < WORDS))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: word port address beyond the buffers");
+  end
+
+  a_owned_no_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) idft_tile_own |-> !rd_tile_data_ready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: beat taken while phase 2 owns the buffers");
+  end
+
+  a_owned_stays_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_tile_own && tile_idft_idle |=> !idft_tile_own || tile_idft_idle)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: buffers left idle while phase 2 owns them");
+  end
+
+  a_owned_no_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_tile_own && tile_idft_idle |-> !tile_seq_chan[0].valid && !tile_seq_chan[1].valid &&
+      !tile_seq_iq_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_tile: tile shown to seq while phase 2 owns the buffers");
   end
 
 endmodule

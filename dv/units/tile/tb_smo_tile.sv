@@ -22,6 +22,8 @@ module tb_smo_tile #(
   int unsigned cfg_prec_pct = 0;
   int unsigned cfg_full_mask = 0;
   int unsigned cfg_gap_check = 0;
+  int unsigned cfg_phase2_pct = 0;
+  int unsigned cfg_phase2_late_pct = 0;
 
   localparam int unsigned IDLE_LIMIT = 5000;
   localparam int unsigned CHAN_BITS = SMO_LAYERS * SMO_PORTS * 32;
@@ -54,6 +56,14 @@ module tb_smo_tile #(
   logic tile_seq_iq_valid;
   logic tile_seq_iq_ready;
   smo_iq_word_t tile_seq_iq;
+  logic tile_idft_idle;
+  logic idft_tile_own;
+  logic idft_tile_rd_en;
+  logic [7:0] idft_tile_rd_addr;
+  smo_word8_t tile_idft_rd_data;
+  logic idft_tile_wr_en;
+  logic [7:0] idft_tile_wr_addr;
+  smo_word8_t idft_tile_wr_data;
 
   smo_tile #(
       .PRECODER(PRECODER)
@@ -78,7 +88,15 @@ module tb_smo_tile #(
       .seq_tile_chan_release_buf(seq_tile_chan_release_buf),
       .tile_seq_iq_valid(tile_seq_iq_valid),
       .tile_seq_iq_ready(tile_seq_iq_ready),
-      .tile_seq_iq(tile_seq_iq)
+      .tile_seq_iq(tile_seq_iq),
+      .tile_idft_idle(tile_idft_idle),
+      .idft_tile_own(idft_tile_own),
+      .idft_tile_rd_en(idft_tile_rd_en),
+      .idft_tile_rd_addr(idft_tile_rd_addr),
+      .tile_idft_rd_data(tile_idft_rd_data),
+      .idft_tile_wr_en(idft_tile_wr_en),
+      .idft_tile_wr_addr(idft_tile_wr_addr),
+      .idft_tile_wr_data(idft_tile_wr_data)
   );
 
   task automatic fail(string msg);
@@ -332,6 +350,12 @@ module tb_smo_tile #(
       if (p > 0) push_iq(cmds[p-1]);
     end
     if (n_prb > 0) push_iq(cmds[n_prb-1]);
+    // Phase 2 of the job borrows the buffers once its tiles have gone in, ahead of its end-of-job
+    // beat. A late one asks once that beat is taken too, which smo_rd_dma's order rules out, so that
+    // a beat may still wait in the input slice when the buffers are asked for.
+    if (cfg_phase2_pct != 0 && chance(cfg_phase2_pct)) begin
+      phase2_at.push_back(drive_q.size() + int'(chance(cfg_phase2_late_pct)));
+    end
     for (int w = 0; w < ($bits(smo_prb_cmd_t) + 31) / 32; w++) eoj[w*32+:32] = $urandom;
     eoj.eoj  = 1'b1;
     eoj.slot = smo_slot_t'(job_count % 2);
@@ -617,6 +641,152 @@ module tb_smo_tile #(
     end
   end
 
+
+  // Stand-in for smo_idft: once every beat ahead of a phase-2 point is taken it
+  // asks for the buffers, writes all 160 words in a random order with random
+  // reads beside the writes, reads every word back and lets go. Expected words
+  // come from its own copy of what it wrote.
+  typedef enum {
+    P2_IDLE,
+    P2_WAIT,
+    P2_WRITE,
+    P2_READ,
+    P2_DRAIN
+  } phase2_state_e;
+
+  typedef struct {
+    longint due;
+    int addr;
+    smo_word8_t want;
+  } word_check_t;
+
+  localparam int unsigned TILE_WORDS = 160;
+
+  int phase2_at[$];
+  int beats_taken;
+  phase2_state_e p2_state;
+  smo_word8_t word_model[TILE_WORDS];
+  bit word_known[TILE_WORDS];
+  int word_order[$];
+  int p2_index;
+  word_check_t word_checks[$];
+  int phase2_runs = 0;
+  int word_reads_checked = 0;
+  int same_word_pairs = 0;
+  int owned_beats_offered = 0;
+  longint own_asked_at;
+  longint own_wait_max = 0;
+
+  function automatic smo_word8_t random_word();
+    smo_word8_t value;
+    for (int k = 0; k < 8; k++) value[k] = 32'($urandom);
+    return value;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      p2_state = P2_IDLE;
+      beats_taken = 0;
+      word_checks.delete();
+      idft_tile_own <= 1'b0;
+      idft_tile_rd_en <= 1'b0;
+      idft_tile_wr_en <= 1'b0;
+      idft_tile_rd_addr <= '0;
+      idft_tile_wr_addr <= '0;
+      idft_tile_wr_data <= '0;
+    end else begin
+      if (rd_tile_data_valid && rd_tile_data_ready) beats_taken++;
+
+      // read data one cycle after the read
+      if (word_checks.size() > 0 && word_checks[0].due == cycle) begin
+        word_check_t c = word_checks.pop_front();
+        word_reads_checked++;
+        if (tile_idft_rd_data !== c.want)
+          fail($sformatf("word %0d read %h, expected %h", c.addr, tile_idft_rd_data, c.want));
+      end
+
+      // nothing goes in or out while phase 2 owns the buffers
+      if (idft_tile_own) begin
+        if (rd_tile_data_valid) owned_beats_offered++;
+        if (rd_tile_data_ready) fail("input ready while phase 2 owns the buffers");
+        if (tile_idft_idle && (tile_seq_chan[0].valid || tile_seq_chan[1].valid || tile_seq_iq_valid))
+          fail("tile shown to seq while phase 2 owns the buffers");
+      end
+
+      idft_tile_rd_en <= 1'b0;
+      idft_tile_wr_en <= 1'b0;
+      unique case (p2_state)
+        P2_IDLE: begin
+          if (phase2_at.size() > 0 && beats_taken >= phase2_at[0]) begin
+            idft_tile_own <= 1'b1;
+            own_asked_at = cycle;
+            p2_state = P2_WAIT;
+          end
+        end
+        P2_WAIT: begin
+          if (idft_tile_own && tile_idft_idle) begin
+            if (cycle - own_asked_at > own_wait_max) own_wait_max = cycle - own_asked_at;
+            word_order.delete();
+            for (int a = 0; a < int'(TILE_WORDS); a++) word_order.push_back(a);
+            word_order.shuffle();
+            // then rewrites of words already written, so that a read can meet a write of its own word
+            for (int n = 0; n < int'(TILE_WORDS) / 2; n++)
+            word_order.push_back($urandom_range(TILE_WORDS - 1));
+            for (int a = 0; a < int'(TILE_WORDS); a++) word_known[a] = 1'b0;
+            p2_state = P2_WRITE;
+          end
+        end
+        P2_WRITE: begin
+          if (word_order.size() == 0) begin
+            p2_index = 0;
+            p2_state = P2_READ;
+          end else begin
+            automatic bit write = chance(80);
+            automatic bit read = chance(60);
+            automatic int waddr = word_order[0];
+            automatic int raddr = $urandom_range(TILE_WORDS - 1);
+            if (write && read && chance(20)) raddr = waddr;
+            if (read && word_known[raddr]) begin
+              // a write of the same word in this cycle is not seen yet
+              word_checks.push_back('{cycle + 2, raddr, word_model[raddr]});
+              idft_tile_rd_en   <= 1'b1;
+              idft_tile_rd_addr <= 8'(raddr);
+              if (write && raddr == waddr) same_word_pairs++;
+            end
+            if (write) begin
+              automatic smo_word8_t value = random_word();
+              void'(word_order.pop_front());
+              idft_tile_wr_en   <= 1'b1;
+              idft_tile_wr_addr <= 8'(waddr);
+              idft_tile_wr_data <= value;
+              word_model[waddr] = value;
+              word_known[waddr] = 1'b1;
+            end
+          end
+        end
+        P2_READ: begin
+          if (p2_index == int'(TILE_WORDS)) begin
+            p2_state = P2_DRAIN;
+          end else if (chance(85)) begin
+            word_checks.push_back('{cycle + 2, p2_index, word_model[p2_index]});
+            idft_tile_rd_en   <= 1'b1;
+            idft_tile_rd_addr <= 8'(p2_index);
+            p2_index++;
+          end
+        end
+        P2_DRAIN: begin
+          if (word_checks.size() == 0) begin
+            idft_tile_own <= 1'b0;
+            void'(phase2_at.pop_front());
+            phase2_runs++;
+            p2_state = P2_IDLE;
+          end
+        end
+        default: p2_state = P2_IDLE;
+      endcase
+    end
+  end
+
   // Watchdog and phases
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -632,7 +802,7 @@ module tb_smo_tile #(
 
   function automatic bit done();
     return drive_q.size() == 0 && chan_exp_q.size() == 0 && iq_exp_q.size() == 0
-        && !rd_tile_data_valid;
+        && !rd_tile_data_valid && phase2_at.size() == 0;
   endfunction
 
   initial begin
@@ -650,6 +820,8 @@ module tb_smo_tile #(
     void'($value$plusargs("PREC_PCT=%d", cfg_prec_pct));
     void'($value$plusargs("FULL_MASK=%d", cfg_full_mask));
     void'($value$plusargs("GAP_CHECK=%d", cfg_gap_check));
+    void'($value$plusargs("PHASE2_PCT=%d", cfg_phase2_pct));
+    void'($value$plusargs("PHASE2_LATE_PCT=%d", cfg_phase2_late_pct));
 
     for (int j = 0; j < int'(cfg_jobs); j++) make_job();
     repeat (5) @(posedge clk);
@@ -664,6 +836,7 @@ module tb_smo_tile #(
       chan_exp_q.delete();
       iq_exp_q.delete();
       formed.delete();
+      phase2_at.delete();
       job_count = 0;
       // Small values, so that the tile's exponent is well above 0
       if (cfg_reset_no_first != 0) begin
@@ -705,6 +878,15 @@ module tb_smo_tile #(
     if (cfg_gap_check != 0 && lsym_words == 0) fail("no layer-symbol words to measure the rate on");
     if (cfg_gap_check != 0 && lsym_gaps != 0)
       fail($sformatf("%0d gaps inside runs of layer-symbol tiles", lsym_gaps));
+    if (cfg_phase2_pct != 0) begin
+      $display(
+          "phase 2: %0d runs, %0d word reads checked, %0d reads beside a write of the same word",
+          phase2_runs, word_reads_checked, same_word_pairs);
+      $display("phase 2: %0d cycles of beats offered while owned, longest wait for idle %0d cycles",
+               owned_beats_offered, own_wait_max);
+      if (phase2_runs == 0 || same_word_pairs == 0 || owned_beats_offered == 0)
+        fail("phase 2 never ran, never read a word it wrote in the same cycle, or met no beat");
+    end
     $display("finished at cycle %0d", cycle);
     if (smo_chk_pkg::failures != 0)
       fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
