@@ -257,6 +257,98 @@ carries it.
 ``seq_jobq_array_busy`` counts ``TLOAD``, ``NORM``, ``TSCALE`` and the transposed applies like every other
 multiplying operation. The channel copy uses no array cycle and is not counted.
 
+Transform-precoded jobs
+-----------------------
+
+In a transform-precoded (TP) job with a TP UE every PRB command has ``phase2`` set, and the TP layer has ``tp``
+set in its layer context. Phase 1 runs through smo_seq like any detection PRB. The TP layer's row of M already
+carries the fixed phase-1 scale (smo_ldl and smo_ssor put it into the row and its exponent), so our arithmetic
+does not change. The output stage copies the layer's ``tp`` bit into ``lane.tp`` of every item, and smo_demap
+writes those values to the scratch area instead of demapping them.
+
+End of phase 1
+~~~~~~~~~~~~~~
+
+Once the last IQ word of the PRB with ``job_last`` has been applied, we send a ``MARK`` through the array with a
+tag kind of its own. It comes out behind the PRB's last sums and becomes a ``p1_end`` item for smo_demap, with
+no valid lane, ``eoj`` clear, the slot and PRB set and status OK. In the cycle the marker leaves the array a go
+item (``smo_tp_go_t``) is loaded for smo_idft and held until taken. Only one marker is in flight at a time, and
+the next one also waits while a go item is still held.
+
+A job that fails may never bring its last PRB, because smo_rd_dma throws away the slot's later PRB commands after
+a read error. For such a job the marker starts at the first sign of the failure that we see: a channel tile with
+``err``, an IQ word with ``err`` or one dropped after it, or the job's end-of-job item when nothing came before
+it. The go item then has ``cancel`` set. The marker still waits for a PRB of its slot in the apply to close, so
+the ``p1_end`` item follows the closing item. For example, when an IQ tile of PRB 3 of a five-PRB job has a bad
+beat, smo_demap gets PRBs 0 to 2, the closing item of PRB 3 and then ``p1_end``, and smo_idft gets a go item
+with ``cancel`` set. Each job sends one marker. Its flags are cleared when the job's end-of-job item is taken.
+
+Array grant
+~~~~~~~~~~~
+
+While ``idft_seq_busy`` is high the engine sees both channel buffers as empty, so it takes no tile. The array
+is granted (``seq_idft_op_ready``, from a register) once our own work has drained:
+
+* the engine holds no PRB and no apply is active;
+* the select stage and the issue pipeline are empty;
+* smo_ssor neither holds the accumulators nor offers an operation;
+* no ``p1_end`` marker is waiting or in flight;
+* none of our operations has been on the array for the last 8 cycles, the sum latency and the longest.
+
+From then on ``idft_seq_op`` goes onto ``seq_cmac_op`` unchanged in every cycle, and ``seq_ssor_op_ready``
+stays low. Ready falls in the cycle busy falls, and our own operations stay blocked for one cycle more. The
+results of phase 2's operations belong to smo_idft, which takes them from the array's result port. We shift a
+bit for every phase-2 operation through an 8-cycle delay line and mask each valid of ``cmac_seq_res`` at its own
+latency (sums 8, whitening 5, sizing 7, Gram readout 5) before the engine, the output stage and the precoding
+path see it. With the engine idle the sizing and Gram masks change nothing, but they keep a phase-2 result out
+of the engine whatever its state. ``seq_jobq_array_busy`` counts phase 2's operations like our own.
+
+Samples and the end of the job
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A phase-2 sample goes to ``seq_demap`` unchanged when the output stage is empty (no held result, nothing in its
+pipeline or FIFO and no space reserved). Once offered it stays there until smo_demap takes it, and our own items
+wait behind it. In phase 2 the output stage is empty anyway, so the merge costs no cycle.
+
+The end-of-job item of a job with ``phase2`` is taken from the IQ stream only after smo_idft's done item for
+its slot, so it reaches smo_demap after the last sample. A done item is taken at once unless its slot holds
+one already. Jobs of type 0 and 1 never set ``phase2``, and without ``idft_seq_busy`` every new condition is
+constant, so they run exactly as before. ``top_smoke``, ``top_random_small_a`` and ``top_full_slot_one_ue``
+print the same cycle counts as on the commit before the change.
+
+Rules for the neighbours
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+* smo_idft raises ``idft_seq_busy`` before its first scratch read and keeps it high until its last operation
+  is on the array. Because smo_rd_dma issues no read of a later job before phase 2's last scratch read, the
+  engine and the apply hold nothing when busy rises, and the checker asserts this (``a_busy_rise_idle``). A
+  later job's PRB in the apply at that point would wait for IQ words behind the held end-of-job item, and the
+  grant would never come.
+* smo_jobq sets ``phase2`` on the end-of-job command as well as on the PRB commands.
+* A job whose PRB stream stops short without a bad data beat (a fetch error of its group table, or a read error
+  of its noise table) shows smo_seq nothing but its end-of-job item. smo_rd_dma must then pass that item on
+  without waiting for a scratch read, because smo_seq starts the marker, and with it the cancelled go item, only
+  when the item arrives.
+
+============================  =====  ================  ==================================================
+Port                          Dir    Type              Use
+============================  =====  ================  ==================================================
+``seq_idft_go_valid``         out    logic             go item of a job with ``phase2``
+``idft_seq_go_ready``         in     logic
+``seq_idft_go``               out    smo_tp_go_t       slot and ``cancel``
+``idft_seq_busy``             in     logic             smo_idft asks for the array and keeps it
+``seq_idft_op_ready``         out    logic             the array is granted; no handshake per operation
+``idft_seq_op``               in     smo_cmac_op_t     passed to ``seq_cmac_op`` while granted
+``idft_seq_sample_valid``     in     logic             time samples for smo_demap
+``seq_idft_sample_ready``     out    logic
+``idft_seq_sample``           in     smo_dm_in_t       passed to ``seq_demap`` unchanged
+``idft_seq_done_valid``       in     logic             phase 2 of the slot's job is done
+``seq_idft_done_ready``       out    logic
+``idft_seq_done``             in     smo_slot_t
+============================  =====  ================  ==================================================
+
+The inputs default to an idle smo_idft, so a top level that leaves them unconnected behaves as before.
+
 Array arbitration
 -----------------
 
@@ -398,7 +490,8 @@ Gram buffer (36 entries, 2.9 Kibit), the PRB context of each channel buffer with
 (4 bits, 8 in the precoder build) and the output FIFO (20 items, 3.3 Kibit, through ``smo_fifo``). The precoder
 build adds the norms and the readout row before the add (2 x 8 x 37 bits), ``q`` and ``t`` (8 x 20 bits), the
 registered ``seq_prec_out`` item (662 bits), the credit count, the job type of each slot, one more bit a FIFO
-entry and the pulse count of the end-of-job hold.
+entry and the pulse count of the end-of-job hold. Transform precoding adds two 8-bit delay lines for the result masks, four
+flags per slot (marker pending, marker sent, cancel, done), the go item and a few single flags, about 30 flops.
 
 Checks
 ------
@@ -484,6 +577,23 @@ Assertion                                 Rule
 ``a_eoj_prec_routed``                     an end-of-job item taken with ``precode`` set has sent its
                                           ``eoj`` item to smo_prec before it reaches smo_demap
 ``a_no_prec_write_cmd``                   no write command of a precoding PRB
+========================================  ==========================================================
+
+For transform precoding the checker asserts the rules below. Every rule above that looks at ``seq_cmac_op``
+sees no operation in the cycles the array is granted to smo_idft, apart from ``a_array_busy``.
+
+========================================  ==========================================================
+Assertion                                 Rule
+========================================  ==========================================================
+``a_idft_op_passed``                      a granted cycle's ``seq_cmac_op`` is ``idft_seq_op``
+``a_idft_grant_alone``                    while granted the issue pipeline is empty and smo_ssor gets
+                                          no grant
+``a_busy_rise_idle``                      busy rises only while the engine and the apply hold nothing
+``a_busy_after_go``                       the array is granted only while a go item is out
+``a_go_stable``                           handshake of ``seq_idft_go``
+``a_p1_end_empty``                        a ``p1_end`` item has no valid lane and no ``eoj``
+``a_done_after_go``                       a done item is taken only for a slot with a go item out
+``a_sample_in_phase2``                    a sample is taken only while a go item is out
 ========================================  ==========================================================
 
 The weights scoreboard of "Schedule invariant" treats ``TLOAD`` as ``WLOAD`` and ``TSCALE`` as ``WSCALE``
@@ -617,6 +727,39 @@ builds it for both builds and runs every ``tb_smo_seq`` test of ``tests.list`` w
 prints whether it still fails. The model is compiled without C++ optimization, because its largest
 file kept the compiler busy for more than 45 minutes on the shared machine at the default level.
 
+With ``+tp_jobs=N`` (percent) a job is a TP job: ``phase2`` is set on its commands and its end-of-job item,
+and one random layer of each PRB is the TP layer. These choices and all of the stand-in's draws come from a random
+stream of their own, so the other tests' stimulus is unchanged. The demap stub checks ``lane.tp`` with every
+other field of each item, and it fails the test on a PRB item after its job's ``p1_end`` item, on a ``p1_end``
+item before every item of a good job has arrived, and on an end-of-job item of a TP job that comes before
+smo_idft's done item or before all its samples. A stand-in for smo_idft takes the go item with random
+backpressure and checks ``cancel`` against the job's error. For a good job it waits 0 to 20 cycles, raises busy
+and lets the stream bring the next job's tiles from then on, as smo_rd_dma would. It then issues 10 to 60 random
+``APPLY``, ``WHITEN``, ``WSIZE`` and ``MARK`` operations while granted (random operands and tags, none that
+writes a weight register, so the array's own checker stays quiet) and sends 4 to 30 random samples with
+random gaps. It checks that every granted cycle puts its operation on the array, that seq reads no channel word
+meanwhile, and that no phase-2 whitening result reaches the tile. A phase-2 result that reached our own paths
+would show as a demap item of no PRB or a tile write. Samples are compared with what the stand-in sent, in
+order. A cancelled job gets its done item after 0 to 30 cycles without busy.
+
+In a scratch copy of the RTL, planted faults in the transform-precoding logic gave these results:
+
+=======================================================  ==============================================
+Planted fault                                            Result
+=======================================================  ==============================================
+whitening results of phase 2 not masked                  ``seq_tp_random_heath`` fails (tile writes)
+sum results of phase 2 not masked                        ``seq_tp_random_heath`` fails (demap items of no
+                                                         PRB, then the watchdog)
+end-of-job item not held for done                        ``seq_tp_random_heath`` fails
+``lane.tp`` never set                                    ``seq_tp_random_heath`` fails (items)
+channel tiles not hidden from the engine while busy      ``seq_tp_random_heath`` ends at the watchdog
+``cancel`` never set                                     ``seq_tp_errors_gorse`` fails (go item)
+sizing results of phase 2 not masked                     passes, because the engine is idle while granted
+grant without the engine and apply terms                 passes ``seq_tp_random_heath`` and
+                                                         ``seq_tp_ssor_mixed_broom``, because the stand-in
+                                                         raises busy only with an idle engine
+=======================================================  ==============================================
+
 ================================  =======================================================================
 Test                              What it checks
 ================================  =======================================================================
@@ -670,6 +813,13 @@ Test                              What it checks
 ``seq_prec_errors_mixed_willow``  precoder build, as ``seq_errors_slow_ldl_willow`` with the two jobs cut
                                   by an error precoding jobs
 ``seq_prec_uplink_alder``         precoder build, ``seq_full_rate_alder`` unchanged
+``seq_tp_random_heath``           as ``seq_random_rowan`` with 60% of the jobs TP jobs; fails unless some
+                                  TP lane, phase-2 operation and phase-2 whitening result was seen
+``seq_tp_errors_gorse``           as ``seq_errors_aspen`` with every job a TP job, so the two jobs cut by
+                                  an error get cancelled go items; fails unless both a cancel and a
+                                  granted phase 2 occur
+``seq_tp_ssor_mixed_broom``       random jobs, half TP and half SSOR
+``seq_tp_prec_mixed_furze``       precoder build, TP, precoding and exact jobs mixed
 ================================  =======================================================================
 
 In a scratch copy of the RTL, planted faults in the run-ahead were caught as follows. Run-ahead for every mode
@@ -817,3 +967,11 @@ Known limits
   the rest of a pass before the apply. This has not been measured on its own.
 * A use of the accumulators between a Gram pass and its readout is reported at the readout, not in the cycle
   it happens (``a_gram_readout_intact``), and a run that ends in that wait reports nothing.
+* The transform-precoding ports are not yet connected in smo_top, and smo_jobq still rejects TP jobs, so the
+  TP paths of smo_seq run only in the unit testbench, against a stand-in for smo_idft.
+* The grant's terms for the engine and the apply are not exercised by any test, because the stand-in raises busy
+  only with an idle engine (see the planted faults above). They protect against a neighbour that breaks the
+  hand-over rules, which ``a_busy_rise_idle`` would report.
+* The grant, the result masks and the sample merge have not been synthesized. They add a multiplexer on
+  ``seq_cmac_op`` and on ``seq_demap``, and ``seq_idft_sample_ready`` follows ``seq_demap_ready`` in the same
+  cycle.

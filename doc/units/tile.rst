@@ -66,6 +66,43 @@ test                                            result                          
 
 With ``PRECODER = 0`` the ``precode`` bit is ignored and every IQ tile is 24 beats.
 
+Word port for phase 2
+---------------------
+
+Phase 2 of a transform-precoded job keeps its panels in the tile buffers, which hold nothing at that time. The
+five RAMs (two channel banks and three IQ banks, 32 rows each) are offered to smo_idft as 160 words of eight
+samples (``smo_word8_t``), one read and one write a cycle.
+
+=========  ===================  ======  ======================================
+Words      RAM                  Rows    Address bits
+=========  ===================  ======  ======================================
+0-31       channel bank 0       0-31    7:5 give the RAM, 4:0 the row
+32-63      channel bank 1       0-31
+64-95      IQ bank 0            0-31
+96-127     IQ bank 1            0-31
+128-159    IQ bank 2            0-31
+=========  ===================  ======  ======================================
+
+For example, word 100 is row 4 of IQ bank 1. Addresses 160 to 255 are not used, and the checker fails on them.
+A word is stored and returned as written, without the exponent shift or the layer-count zeroing of seq's
+channel reads.
+
+The handshake works as follows. smo_idft raises ``idft_tile_own``, and from that cycle no beat enters the input
+slice (``rd_tile_data_ready`` is low). Beats already in the slice still go in, so a tile that was cut at the slice
+completes. ``tile_idft_idle`` is high when no channel or IQ tile is held, no tile is half filled, no IQ word is
+queued for seq and the input slice is empty. The port is live in the cycles where own and idle are both high,
+and once they are, the buffers stay idle until own falls, because nothing can enter. Seq sees no channel tile
+and no IQ word meanwhile. In a TP job the tile is idle long before phase 2 starts, because phase 1's last IQ
+words have been applied by then, and the job's end-of-job beat comes after phase 2's last scratch read. That beat
+waits at the input until own falls. smo_idft must keep own high from before its first scratch read until it no
+longer needs the buffers, and not raise it again for the same job, because an end-of-job beat taken in between
+would be held by seq until phase 2 is done, and the buffers would never be idle again.
+
+Each RAM has a read port and a write port of its own, so a read and a write in the same cycle both take effect,
+at any two addresses. The only pair that conflicts is a read and a write of the same word in one cycle: the read
+returns the word as it was before the write, and the new word is read from the next cycle on. Read data is on
+``tile_idft_rd_data`` in the cycle after ``idft_tile_rd_en`` and holds until the next read.
+
 Why the stream never stalls for good
 ------------------------------------
 
@@ -104,7 +141,15 @@ port                          dir   use
 ``seq_tile_chan_wr_*``        in    the sequencer's write of a channel buffer word
 ``seq_tile_chan_release*``    in    a pulse that frees the channel buffer named by ``seq_tile_chan_release_buf``
 ``tile_seq_iq*``              out   IQ or layer-symbol words with their exponent, and end-of-job items
+``tile_idft_idle``            out   no tile held or half filled, no IQ word queued, input slice empty
+``idft_tile_own``             in    smo_idft asks for the buffers and keeps them; no beat is taken while high
+``idft_tile_rd_en``           in    read of word ``idft_tile_rd_addr`` (0 to 159)
+``tile_idft_rd_data``         out   the word read, in the next cycle
+``idft_tile_wr_*``            in    write of a word (enable, address 0 to 159, data)
 ============================  ====  ============================================================================
+
+The inputs of the word port default to an unused port, so a top level that leaves them unconnected behaves as
+before.
 
 Storage
 -------
@@ -150,6 +195,9 @@ Checker
 * IQ words come in RE and word order, with ``last`` on word 47
 * end-of-job items come only between tiles
 * the output queue is never pushed when full
+* the word port is used only while the buffers are owned and idle, and only at addresses below 160
+* no beat is taken while ``idft_tile_own`` is high
+* owned buffers stay idle, and seq sees no tile meanwhile
 
 In the precoder build it also asserts that a layer-symbol word has exponent 0 and that words 1 to 3 of a
 subcarrier carry the samples of word 0.
@@ -193,6 +241,31 @@ tile_prec_backpressure_crane      as tile_backpressure_crane with 60% of the job
 tile_prec_reset_stork             reset in mid-traffic with precoding and detection jobs
 ================================= ========================================================================
 
+With ``+PHASE2_PCT`` (percent) a job gets a phase 2. A stand-in for smo_idft raises own once every beat of the
+job before its end-of-job beat has been taken by the tile, waits for idle, writes all 160 words in a random
+order and then 80 random words again, with a read of a random written word beside 60% of the writes, and reads
+every word back. One read in five beside a write names the word being written. Expected words come from the
+stand-in's own copy, taken before the write of the same cycle. While it owns the buffers it fails the test on
+``rd_tile_data_ready`` or on a tile shown to seq, and the beat stream goes on offering beats. With
+``+PHASE2_LATE_PCT`` some phase-2 starts come one beat later, after the end-of-job beat has entered, which
+smo_rd_dma's order rules out. The job's tiles that follow phase 2 are checked against the model as usual, over
+RAMs that phase 2 has written.
+
+================================= ========================================================================
+test                              contents
+================================= ========================================================================
+tile_phase2_words_wren            phase 2 in 70% of the jobs, 40% of them late
+tile_phase2_full_rate_kite        phase 2 in every job, no gaps on input, output or seq reads
+tile_phase2_reset_lark            phase 2 in 60% of the jobs and a reset in mid-traffic
+tile_prec_phase2_plover           precoder build, half of the jobs precoding, phase 2 in 60% of them
+================================= ========================================================================
+
+Each of them fails unless phase 2 ran, some read met a write of its own word, and beats were offered while
+the buffers were owned. In a scratch copy of the RTL, a wrong read select (IQ bank 2 for bank 1), the write
+address taken from the read address, and ``rd_tile_data_ready`` left on while owned each failed
+``tile_phase2_words_wren``. Leaving the input slice out of the idle condition failed it too, on
+``a_owned_stays_idle``, but only through the late starts.
+
 All run under the simulator and build with Verilator (``--binary --timing --assert``).
 
 Synthesis
@@ -224,3 +297,7 @@ Limits
 * The channel read path puts a 16-bit shifter after the RAM output in the same cycle. It met timing in the
   estimate above, but is worth watching after placement.
 * A seq read and write of the same word in one cycle returns the old data.
+* The word port adds a multiplexer, selected by own and idle, on the read address of the channel banks, which
+  is on the channel read path that met timing narrowly, and on the IQ read and write ports. It has not been
+  synthesized.
+* The word port is not yet connected in smo_top, so it runs only in the unit testbench.
