@@ -25,7 +25,15 @@ module smo_tile
     input logic seq_tile_chan_release_buf,
     output logic tile_seq_iq_valid,
     input logic tile_seq_iq_ready,
-    output smo_iq_word_t tile_seq_iq
+    output smo_iq_word_t tile_seq_iq,
+    output logic tile_idft_idle,
+    input logic idft_tile_own = 1'b0,
+    input logic idft_tile_rd_en = 1'b0,
+    input logic [7:0] idft_tile_rd_addr = '0,
+    output smo_word8_t tile_idft_rd_data,
+    input logic idft_tile_wr_en = 1'b0,
+    input logic [7:0] idft_tile_wr_addr = '0,
+    input smo_word8_t idft_tile_wr_data = '0
 );
 
   // The netlist holds one build only
@@ -58,11 +66,23 @@ module smo_tile
       .seq_tile_chan_release_buf(seq_tile_chan_release_buf),
       .tile_seq_iq_valid        (tile_seq_iq_valid),
       .tile_seq_iq_ready        (tile_seq_iq_ready),
-      .tile_seq_iq              (tile_seq_iq)
+      .tile_seq_iq              (tile_seq_iq),
+      .tile_idft_idle           (tile_idft_idle),
+      .idft_tile_own            (idft_tile_own),
+      .idft_tile_rd_en          (idft_tile_rd_en),
+      .idft_tile_rd_addr        (idft_tile_rd_addr),
+      .tile_idft_rd_data        (tile_idft_rd_data),
+      .idft_tile_wr_en          (idft_tile_wr_en),
+      .idft_tile_wr_addr        (idft_tile_wr_addr),
+      .idft_tile_wr_data        (idft_tile_wr_data)
   );
 
-  wire [3:0] controls = {
-    rd_tile_data_ready, tile_seq_chan[1].valid, tile_seq_chan[0].valid, tile_seq_iq_valid
+  wire [4:0] controls = {
+    rd_tile_data_ready,
+    tile_seq_chan[1].valid,
+    tile_seq_chan[0].valid,
+    tile_seq_iq_valid,
+    tile_idft_idle
   };
 
   wire [1:0] chan_status_unknown = {
