@@ -699,7 +699,7 @@ module tb_smo_tile #(
 
       // read data one cycle after the read
       if (word_checks.size() > 0 && word_checks[0].due == cycle) begin
-        word_check_t c = word_checks.pop_front();
+        automatic word_check_t c = word_checks.pop_front();
         word_reads_checked++;
         if (tile_idft_rd_data !== c.want)
           fail($sformatf("word %0d read %h, expected %h", c.addr, tile_idft_rd_data, c.want));
