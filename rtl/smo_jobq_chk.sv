@@ -2,6 +2,7 @@
 module smo_jobq_chk
   import smo_pkg::*;
   import smo_jobq_pkg::*;
+  import smo_tp_sizes_pkg::*;
 (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -318,6 +319,32 @@ module smo_jobq_chk
   end
   a_eoj_after_tp :
   assert property (jobq_rd_cmd_valid && jobq_rd_cmd.eoj && jobq_rd_cmd.phase2 |-> tp_last_q[jobq_rd_cmd.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: assertion failed");
+  end
+
+  // TP records of the sinr configuration: only within the count, with an index
+  // of the size table, and UE and size zero elsewhere. ssor and llr_scale are
+  // given only to a job with a TP record.
+  logic sinr_records_ok;
+
+  always_comb begin
+    sinr_records_ok = jobq_sinr_cfg.report_tp != '0 || (!jobq_sinr_cfg.ssor && jobq_sinr_cfg.llr_scale == '0);
+    for (int record = 0; record < SMO_MAX_UE_LAYERS; record++) begin
+      if (jobq_sinr_cfg.report_tp[record]) begin
+        if ((SMO_REPORT_W + 1)'(record) >= jobq_sinr_cfg.report_count ||
+            jobq_sinr_cfg.report_size[record] >= SMO_TP_SIZE_IDX_W'(SMO_TP_SIZES)) begin
+          sinr_records_ok = 1'b0;
+        end
+      end else if (jobq_sinr_cfg.report_ue[record] != '0 || jobq_sinr_cfg.report_size[record] != '0) begin
+        sinr_records_ok = 1'b0;
+      end
+    end
+  end
+
+  a_sinr_tp_records :
+  assert property (jobq_sinr_cfg_valid |-> sinr_records_ok)
   else begin
     smo_chk_pkg::failed();
     $error("smo_jobq: assertion failed");

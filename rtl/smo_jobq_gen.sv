@@ -5,6 +5,7 @@
 // arrival). A loader builds the next group's context from the UE records while
 // the current group issues one command per PRB, and the end-of-job command
 // closes the job. LLR run addresses come from per-UE running offsets. A TP job
+// first fills the TP records of its sinr configuration from the UE records, and
 // sends one command per TP UE to smo_idft between its last PRB command and its
 // end-of-job command.
 module smo_jobq_gen
@@ -144,13 +145,17 @@ module smo_jobq_gen
   assign gen_busy       = active_q;
 
   // Configuration outputs
-  logic         ldl_valid_q;
-  smo_job_cfg_t ldl_q;
-  logic         sinr_valid_q;
-  smo_rpt_cfg_t sinr_q;
-  smo_job_cfg_t ldl_next;
-  smo_rpt_cfg_t sinr_next;
-
+  logic                        ldl_valid_q;
+  smo_job_cfg_t                ldl_q;
+  logic                        sinr_valid_q;
+  smo_rpt_cfg_t                sinr_q;
+  smo_job_cfg_t                ldl_next;
+  smo_rpt_cfg_t                sinr_next;
+  logic                        start_phase2;
+  logic                        report_scan;
+  logic                        report_write;
+  logic                        report_done;
+  logic         [SMO_UE_W-1:0] tp_ue_q;
 
   always_comb begin
     ldl_next = '0;
@@ -177,27 +182,40 @@ module smo_jobq_gen
       sinr_next.report_mod[record] = ((SMO_REPORT_W + 1)'(record) < val_job[start_slot].report_count) ?
           val_report_mod[start_slot][record] : SMO_MOD_QPSK;
     end
+    if (start_phase2) begin
+      sinr_next.ssor      = val_job[start_slot].ssor;
+      sinr_next.llr_scale = val_job[start_slot].llr_scale;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ldl_valid_q  <= 1'b0;
-      ldl_q        <= '0;
+      ldl_valid_q <= 1'b0;
+      ldl_q       <= '0;
+    end else if (start) begin
+      ldl_valid_q <= 1'b1;
+      ldl_q       <= ldl_next;
+    end else if (jobq_ldl_cfg_ready) begin
+      ldl_valid_q <= 1'b0;
+    end
+  end
+
+  // A TP job holds its sinr configuration back until the report scan has
+  // written the record of every TP UE into it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       sinr_valid_q <= 1'b0;
       sinr_q       <= '0;
-    end else begin
-      if (start) begin
-        ldl_valid_q <= 1'b1;
-        ldl_q       <= ldl_next;
-      end else if (jobq_ldl_cfg_ready) begin
-        ldl_valid_q <= 1'b0;
-      end
-      if (start) begin
-        sinr_valid_q <= 1'b1;
-        sinr_q       <= sinr_next;
-      end else if (jobq_sinr_cfg_ready) begin
-        sinr_valid_q <= 1'b0;
-      end
+    end else if (start) begin
+      sinr_valid_q <= !start_phase2;
+      sinr_q       <= sinr_next;
+    end else if (report_write) begin
+      sinr_valid_q                                   <= report_done;
+      sinr_q.report_tp[gen_ue_rd_data.report_base]   <= 1'b1;
+      sinr_q.report_ue[gen_ue_rd_data.report_base]   <= tp_ue_q;
+      sinr_q.report_size[gen_ue_rd_data.report_base] <= gen_ue_rd_data.tp_size;
+    end else if (jobq_sinr_cfg_ready) begin
+      sinr_valid_q <= 1'b0;
     end
   end
 
@@ -205,7 +223,7 @@ module smo_jobq_gen
   assign jobq_ldl_cfg        = ldl_q;
   assign jobq_sinr_cfg_valid = sinr_valid_q;
   assign jobq_sinr_cfg       = sinr_q;
-  assign cfg_done            = !ldl_valid_q && !sinr_valid_q;
+  assign cfg_done            = !ldl_valid_q && !sinr_valid_q && !report_scan;
 
   // Group table re-read into entry registers
   smo_jobq_group_t [GROUP_BEATS-1:0][LANES-1:0] entry_q;
@@ -308,14 +326,16 @@ module smo_jobq_gen
   assign head_group = entry_q[entry_rd_q][entry_lane_q];
   assign load_last_group = groups_loaded_q == job_n_groups - 7'd1;
   assign load_start = active_q && !stop_q && !load_active_q && !next_valid_q && entry_count_q != '0 &&
-      groups_loaded_q < job_n_groups;
+      groups_loaded_q < job_n_groups && !report_scan;
   assign entry_pop = load_start && (entry_lane_q == 2'(LANES - 1) || load_last_group);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     TP_IDLE,
     TP_SCAN,
     TP_READ,
-    TP_SEND
+    TP_SEND,
+    TP_REPORT_SCAN,
+    TP_REPORT_WRITE
   } tp_state_e;
 
   tp_state_e                      tp_state_q;
@@ -329,11 +349,11 @@ module smo_jobq_gen
 
   logic                           load_rd_en;
   logic                           tp_rd_en;
-  logic         [   SMO_UE_W-1:0] tp_ue_q;
   smo_tp_size_t                   load_size;
   logic         [JOBQ_BASE_W-1:0] load_area;
 
-  // The TP command reads take the record port only once the loader is done
+  // The report scan holds the loader off the record port, and the TP command
+  // reads take it only once the loader is done
   assign load_rd_en = load_active_q && load_issue_q < load_group_q.n_ue;
   assign gen_ue_rd_en = load_rd_en || tp_rd_en;
   assign gen_ue_rd_addr = tp_rd_en ? {slot_q, tp_ue_q} :
@@ -595,8 +615,14 @@ module smo_jobq_gen
 
   assign tp_go = active_q && phase2_job && (all_issued_q || stop_q) && !tp_done_q && tp_state_q == TP_IDLE &&
       !cmd_valid_q && !load_active_q && cfg_done && !direction_hold;
-  assign tp_rd_en = tp_state_q == TP_SCAN && tp_left_q[tp_ue_q];
+  assign tp_rd_en = (tp_state_q == TP_SCAN || tp_state_q == TP_REPORT_SCAN) && tp_left_q[tp_ue_q];
   assign tp_last = (tp_left_q & ~(SMO_MAX_UES'(1) << tp_ue_q)) == '0;
+
+  // Report scan at the job start, one read per TP UE
+  assign start_phase2 = val_job[start_slot].tp_mask != '0;
+  assign report_scan = tp_state_q == TP_REPORT_SCAN || tp_state_q == TP_REPORT_WRITE;
+  assign report_write = tp_state_q == TP_REPORT_WRITE;
+  assign report_done = report_write && tp_last;
 
   always_comb begin
     tp_next            = '0;
@@ -621,12 +647,30 @@ module smo_jobq_gen
       tp_cmd_valid_q <= 1'b0;
       tp_cmd_q       <= '0;
     end else if (start) begin
-      tp_state_q <= TP_IDLE;
+      tp_state_q <= start_phase2 ? TP_REPORT_SCAN : TP_IDLE;
       tp_done_q  <= 1'b0;
       tp_left_q  <= val_job[start_slot].tp_mask;
       tp_ue_q    <= '0;
     end else begin
       unique case (tp_state_q)
+        TP_REPORT_SCAN: begin
+          if (tp_left_q[tp_ue_q]) begin
+            tp_state_q <= TP_REPORT_WRITE;
+          end else begin
+            tp_ue_q <= tp_ue_q + 1'b1;
+          end
+        end
+        TP_REPORT_WRITE: begin
+          if (tp_last) begin
+            tp_state_q <= TP_IDLE;
+            tp_left_q  <= val_job[slot_q].tp_mask;
+            tp_ue_q    <= '0;
+          end else begin
+            tp_state_q         <= TP_REPORT_SCAN;
+            tp_left_q[tp_ue_q] <= 1'b0;
+            tp_ue_q            <= tp_ue_q + 1'b1;
+          end
+        end
         TP_IDLE: begin
           if (tp_go) begin
             tp_state_q <= TP_SCAN;
