@@ -991,16 +991,73 @@ module tb_jobq;
                  jobq_sinr_cfg.report_count,
                  j.report_count
                  ));
+          // The record of a TP UE carries its UE and size index, and pi/2-BPSK reads as QPSK.
+          // Records past the count are QPSK, and only a job with a TP UE gets ssor and llr_scale.
           r = 0;
           for (int u = 0; u < j.n_ues && j.job_type != 1; u++) begin
             for (int v = 0; v < j.u_layers[u]; v++) begin
+              bit tp;
+              tp = tp_ue(j, u);
               if (jobq_sinr_cfg.report_mod[r] != mod_of_qm(j.u_qm[u][v]))
                 fail($sformatf("job %0d: report %0d modulation differs", j.id, r));
+              if (jobq_sinr_cfg.report_tp[r] != tp ||
+                  jobq_sinr_cfg.report_ue[r] != (tp ? SMO_UE_W'(u) : '0) ||
+                  jobq_sinr_cfg.report_size[r] != (tp ? SMO_TP_SIZE_IDX_W'(tp_size_index(
+                      j.u_prb_total[u]
+                  )) : '0))
+                fail($sformatf(
+                     "job %0d: report %0d has TP flag %0d, UE %0d and size %0d, expected %0d, %0d and %0d",
+                     j.id,
+                     r,
+                     jobq_sinr_cfg.report_tp[r],
+                     jobq_sinr_cfg.report_ue[r],
+                     jobq_sinr_cfg.report_size[r],
+                     tp,
+                     tp ? u : 0,
+                     tp ? tp_size_index(
+                         j.u_prb_total[u]
+                     ) : 0
+                     ));
+              if (tp) begin
+                tp_records_checked++;
+                if (j.u_qm[u][0] == 1) bpsk_records_checked++;
+              end
               r++;
             end
           end
+          for (; r < SMO_MAX_UE_LAYERS; r++) begin
+            if (jobq_sinr_cfg.report_mod[r] != SMO_MOD_QPSK || jobq_sinr_cfg.report_tp[r] ||
+                jobq_sinr_cfg.report_ue[r] != '0 || jobq_sinr_cfg.report_size[r] != '0)
+              fail($sformatf("job %0d: unused report %0d is not QPSK with zero TP fields", j.id, r
+                   ));
+          end
+          if (jobq_sinr_cfg.ssor != (j.exp_phase2 && j.ssor != 0) ||
+              jobq_sinr_cfg.llr_scale != (j.exp_phase2 ? 16'(j.llr_scale) : 16'd0))
+            fail($sformatf(
+                 "job %0d: sinr ssor %0d and llr_scale %0d, expected %0d and %0d",
+                 j.id,
+                 jobq_sinr_cfg.ssor,
+                 jobq_sinr_cfg.llr_scale,
+                 j.exp_phase2 && j.ssor != 0,
+                 j.exp_phase2 ? 16'(j.llr_scale) : 16'd0
+                 ));
+          if (j.exp_phase2 && j.ssor != 0) ssor_tp_cfgs_checked++;
+          j.got_sinr = jobq_sinr_cfg;
         end
       end
+      // Cycles from the ldl configuration to the sinr one, both valid for the first time
+      if (jobq_ldl_cfg_valid && !ldl_valid_last) begin
+        job_c j;
+        j = slot_job[jobq_ldl_cfg.slot];
+        if (j != null) j.ldl_valid_cyc = cyc;
+      end
+      if (jobq_sinr_cfg_valid && !sinr_valid_last) begin
+        job_c j;
+        j = slot_job[jobq_sinr_cfg.slot];
+        if (j != null) j.sinr_gap = cyc - j.ldl_valid_cyc;
+      end
+      ldl_valid_last  = jobq_ldl_cfg_valid;
+      sinr_valid_last = jobq_sinr_cfg_valid;
       // PRB commands
       if (jobq_rd_cmd_valid && jobq_rd_cmd_ready) begin
         job_c j;
@@ -1169,6 +1226,11 @@ module tb_jobq;
   int tp_cmds_checked = 0;
   int tp_ctx_checked = 0;
   int phase2_eojs_checked = 0;
+  int tp_records_checked = 0;
+  int bpsk_records_checked = 0;
+  int ssor_tp_cfgs_checked = 0;
+  bit ldl_valid_last = 0;
+  bit sinr_valid_last = 0;
 
   function automatic void check_completion(job_c j, smo_cpl_t entry, smo_addr_t addr);
     bit detail_ok;
@@ -1397,6 +1459,8 @@ module tb_jobq;
         precode_eojs_checked);
     $display("%0d TP commands, %0d TP UE contexts and %0d phase-2 end-of-job commands checked",
              tp_cmds_checked, tp_ctx_checked, phase2_eojs_checked);
+    $display("%0d TP report records (%0d pi/2-BPSK) and %0d SSOR TP report configurations checked",
+             tp_records_checked, bpsk_records_checked, ssor_tp_cfgs_checked);
     $display("%0d validation outcomes compared with the C model", c_model_checked);
     if (entries_checked == 0 && test_name != "regs") fail("no completion entry was checked");
     if (smo_chk_pkg::failures != 0)

@@ -867,6 +867,7 @@ task automatic run_test(input string name);
     "tp_errors": test_tp_errors();
     "tp_off": test_tp_off();
     "tp_mixed": test_tp_mixed();
+    "tp_report": test_tp_report();
     "regs": test_regs();
     "rules": test_rules();
     "prb": test_prb();

@@ -448,6 +448,113 @@ task automatic test_tp_mixed();
   if (tp_detect_overlaps == 0) fail("no TP job and detection job overlapped in the datapath");
 endtask
 
+// 32 UEs, of which only the first and the last are TP UEs: UE 0 pi/2-BPSK over 5 PRBs, UE 31
+// 256-QAM over 16 PRBs, and UEs 1 to 30 with two layers each in groups of four
+function automatic job_c tp_wide_job();
+  job_c j;
+  j = new(next_job_id++);
+  j.job_type = 2;
+  j.n_ues = 32;
+  for (int u = 0; u < 32; u++) begin
+    bit tp;
+    tp = u == 0 || u == 31;
+    j.u_tp[u] = 2 * $urandom_range(0, 127) + (tp ? 1 : 0);
+    j.u_layers[u] = tp ? 1 : 2;
+    for (int v = 0; v < 8; v++) j.u_qm[u][v] = (v < j.u_layers[u]) ? 2 * (1 + (u + v) % 4) : 15;
+    j.u_llr[u] = 64'h0000_4000_0000_0000 + longint'(j.id) * 64'h100_0000 + longint'(u) * 64'h10_0000;
+  end
+  j.u_qm[0][0] = 1;
+  j.u_qm[31][0] = 8;
+  j.n_groups = 10;
+  j.g_first = '{default: 0};
+  for (int g = 0; g < 8; g++) begin
+    j.g_first[g] = g;
+    j.g_count[g] = 1;
+    j.g_nue[g] = (g == 7) ? 2 : 4;
+    for (int e = 0; e < j.g_nue[g]; e++) j.g_ue[g][e] = 1 + 4 * g + e;
+  end
+  j.g_first[8] = 8;
+  j.g_count[8] = 5;
+  j.g_nue[8] = 1;
+  j.g_ue[8][0] = 0;
+  j.g_first[9] = 13;
+  j.g_count[9] = 16;
+  j.g_nue[9] = 1;
+  j.g_ue[9][0] = 31;
+  tp_fill_totals(j);
+  j.symbol_mask = 14'h3FFF;
+  j.scratch_size = tp_scratch_need(j);
+  return j;
+endfunction
+
+// Expected TP records written out from the interface specification. Size indices count the
+// 53 sizes from 0 (N = 5 is 4, 6 is 5, 9 is 7 and 16 is 11).
+function automatic void expect_tp_records(job_c j, int count, int records[$], int ues[$], int sizes[$],
+                                          smo_mod_e mods[$], bit ssor, string what);
+  smo_rpt_cfg_t c;
+  logic [SMO_MAX_UE_LAYERS-1:0] tp_records;
+  c = j.got_sinr;
+  tp_records = '0;
+  foreach (records[k]) tp_records[records[k]] = 1'b1;
+  if (!j.sinr_seen) begin
+    fail($sformatf("%s: no sinr configuration", what));
+    return;
+  end
+  if (c.report_count != 7'(count) || c.report_tp != tp_records || c.ssor != ssor ||
+      c.llr_scale != ((records.size() != 0) ? 16'(j.llr_scale) : 16'd0))
+    fail($sformatf("%s: count %0d, TP records 0x%016x, ssor %0d, llr_scale 0x%04x", what, c.report_count,
+                   c.report_tp, c.ssor, c.llr_scale));
+  foreach (records[k]) begin
+    if (c.report_ue[records[k]] != SMO_UE_W'(ues[k]) ||
+        c.report_size[records[k]] != SMO_TP_SIZE_IDX_W'(sizes[k]) || c.report_mod[records[k]] != mods[k])
+      fail($sformatf("%s: record %0d has UE %0d, size %0d and modulation %0d", what, records[k],
+                     c.report_ue[records[k]], c.report_size[records[k]], c.report_mod[records[k]]));
+  end
+endfunction
+
+// The report configuration of TP jobs, in exact and SSOR mode, against values written out by hand.
+// The sinr configuration of a TP job comes (last TP UE + 1) + (TP UEs) cycles after the ldl one.
+task automatic test_tp_report();
+  job_c j;
+  int no_records[$];
+  smo_mod_e no_mods[$];
+  setup_rings(2, 2);
+  for (int pass = 0; pass < 4; pass++) begin
+    j = tp_base_job();
+    j.llr_scale = 16'h1234 + pass;
+    if (pass % 2 == 1) begin
+      j.ssor   = 1;
+      j.sweeps = 3;
+      j.omega  = 77;
+    end
+    ready_pct = (pass >= 2) ? 20 : 70;
+    run_one(j);
+    expect_outcome(j, SMO_ST_OK, 0, "base TP job");
+    expect_tp_records(j, 8, '{2, 4}, '{1, 3}, '{5, 7}, '{SMO_MOD_QPSK, SMO_MOD_QPSK}, pass % 2,
+                      $sformatf("base TP job, pass %0d", pass));
+    if (j.sinr_gap != 6) fail($sformatf("base TP job: sinr configuration %0d cycles after the ldl one", j.sinr_gap));
+  end
+  ready_pct = 70;
+  for (int pass = 0; pass < 2; pass++) begin
+    j = tp_wide_job();
+    j.ssor = pass;
+    j.sweeps = pass;
+    j.omega = 200 * pass;
+    run_one(j);
+    expect_outcome(j, SMO_ST_OK, 0, "32 UEs");
+    expect_tp_records(j, 62, '{0, 61}, '{0, 31}, '{4, 11}, '{SMO_MOD_QPSK, SMO_MOD_256QAM}, pass,
+                      $sformatf("32 UEs, pass %0d", pass));
+    if (j.sinr_gap != 34) fail($sformatf("32 UEs: sinr configuration %0d cycles after the ldl one", j.sinr_gap));
+  end
+  // As a type 0 job, with UE 3 on QPSK, the tp bytes are ignored and no record is a TP one
+  j = tp_base_job();
+  j.job_type = 0;
+  j.u_qm[3][0] = 2;
+  run_one(j);
+  expect_outcome(j, SMO_ST_OK, 0, "base job as type 0");
+  expect_tp_records(j, 8, no_records, no_records, no_records, no_mods, 0, "base job as type 0");
+endtask
+
 // Release 1.0.1: a TP job, valid in release 1.1, stops at the descriptor with rule 17
 task automatic test_tp_off();
   setup_rings(2, 2);
