@@ -51,7 +51,7 @@ UE's layers in order as they arrive.
 
 A validated job waits for the generator, which takes the older of the waiting jobs. It loads the ldl configuration
 (with the noise table) and the sinr configuration (report base, count and the modulation of every record) into
-their output registers. PRB commands start once both have been taken. The group table is read again one beat at a
+their output registers. A record past the count gets the modulation QPSK. PRB commands start once both have been taken. The group table is read again one beat at a
 time (kind GROUP_GEN) into four entry registers, and a read is issued only when an entry is free for its beat. A
 loader turns the next group into a context (one UE record read a cycle, its layers appended in group order) while
 the current group issues one command per PRB. A one-PRB group therefore never waits for its own table read or its
@@ -129,7 +129,8 @@ ldl configuration           ``job_type`` 1, ``ssor`` 0, ``alpha = noise_base[31:
                             ``out_shift = noise_base[35:32]``, ``grid_base = report_base`` (bits 5:0 clear),
                             ``grid_stride = llr_scale``, ``port_mask``. ``sweeps``, ``omega``, ``llr_scale``
                             and ``noise_var`` are zero
-sinr configuration          ``report_base`` as given, ``report_count`` 0, every report modulation QPSK
+sinr configuration          ``report_base`` as given, ``report_count`` 0, every report modulation QPSK,
+                            no TP record, ``ssor`` and ``llr_scale`` zero
 PRB command                 ``precode`` 1, ``ssor`` 0, ``chan_addr = chan_base + 1024 * prb``,
                             ``iq_addr = iq_base + 384 * prb``, ``iq_stride``, ``symbol_mask``, ``port_mask``,
                             ``n_layers`` and the layer contexts as for detection, UE run contexts zero
@@ -221,6 +222,22 @@ and steps ``k1`` by 12 with at most two subtractions of M1 (M1 is at least 9), s
 32-entry register file hands it from group to group as for any UE. For example, the 9-PRB UE (M1 = 9, M2 = 12)
 has ``(k1, k2)`` = (0, 0), (3, 1), (6, 2) and (0, 4) on its first four PRBs.
 
+The sinr configuration of a job with a TP UE carries the job's ``ssor`` bit and ``llr_scale`` as the
+descriptor gives them, and for the record of each TP UE ``report_tp`` set, ``report_ue`` (the UE's index) and
+``report_size`` (the size index that the UE record keeps). Every other record has these three fields zero, and a
+job without a TP UE (any job of type 0 or 1, a TP job whose UEs all have bit 0 of ``tp`` clear, and every job
+when ``RELEASE_MINOR`` is 0) gets the configuration of release 1.0.1, with ``ssor`` and ``llr_scale`` zero too.
+The report modulation of a pi/2-BPSK UE is QPSK.
+
+We keep no copy of these fields per slot or per record in the validator. At the job start the generator loads
+the configuration as usual but holds its valid back, and a report scan walks the UEs of ``tp_mask`` through the
+loader's port: one cycle for each UE up to the last TP UE, plus one for each TP UE, in which the record read the
+cycle before sets the three fields at its ``report_base``. The configuration is then offered. For example, TP UEs
+1 and 3 give six cycles between the ldl and the sinr configuration becoming valid, and TP UEs 0 and 31 give 34.
+The loader waits for the scan, because the port is shared and PRB commands wait for the configuration anyway.
+The register holds one copy of the fields, 785 bits, and the scan adds one state bit. With ``RELEASE_MINOR`` 0
+all of it is constant and synthesis removes it.
+
 Once the last PRB command has been taken, the generator walks the UEs of ``tp_mask`` in UE order, reads each TP
 UE's record through the loader's port and sends one ``smo_tp_cmd_t`` on ``jobq_idft_cmd``: size index, ``n_symbols
 = L``, modulation, the BPSK flag, area, LLR base, report index, UE index and ``last`` on the last TP UE. The
@@ -265,7 +282,8 @@ port                      dir   use
 ``rd_jobq_abort*``        in    valid only, one pulse with the slot of a job whose data read failed
 ``jobq_ldl_cfg*``         out   the job's settings (type, SSOR settings, llr_scale, alpha, grid fields, port
                                 mask and noise variances), also watched by smo_ssor and smo_prec
-``jobq_sinr_cfg*``        out   the report configuration of a job (base, record count, modulation per record)
+``jobq_sinr_cfg*``        out   the report configuration of a job (base, record count, modulation per record,
+                                the TP records and the job's ``ssor`` and ``llr_scale``)
 ``jobq_wr_cpl*``          out   completion entries with their addresses
 ``wr_jobq_cpl_resp*``     in    valid only, the write response of each completion entry, with its error bit
 ``wr_jobq_done*``         in    valid only, a job slot done, with its status and byte count
@@ -283,6 +301,8 @@ Step                                      Cycles
 descriptor beat to UE read request        3 (beat register, check, request register)
 UE or group beat checked                  1 (UE), 2 (group), one beat a cycle
 UE walk                                   9 per UE, beside the group pass
+report scan of a job with a TP UE         1 per UE up to the last TP UE plus 1 per TP UE, between the
+                                          ldl and the sinr configuration
 PRB commands within a group               one a cycle while rd_dma takes them
 gap between groups                        one cycle, once the loader has the next group (n_ue + 2 cycles)
 end-of-job to completion request          ``wr_jobq_done`` plus 1
@@ -304,6 +324,7 @@ validation scratch per UE   32 x 87 bits      flops, for the job being checked
 descriptor fields           2 x 400 bits      flops
 noise tables                2 x 1,024 bits    flops
 report modulations          2 x 128 bits      flops
+sinr TP fields              785 bits          flops, in the sinr configuration register
 group entry registers       4 x 248 bits      flops
 run offsets                 32 x 18 bits      flops
 ==========================  ================  ==========================================================
@@ -362,7 +383,9 @@ For TP jobs it checks that ``phase2`` appears only on commands of a job whose ld
 a TP command is held until taken, belongs to a TP job whose configuration has gone out, comes only once no PRB
 command of its job waits in the command register and never after the job's ``last`` one, that no PRB command of a
 job follows one of its TP commands, and that the end-of-job command of a job with ``phase2`` follows its TP command
-with ``last``.
+with ``last``. ``a_sinr_tp_records`` checks the sinr configuration: a TP record lies below ``report_count`` and has
+a size index below 53, every other record has ``report_ue`` and ``report_size`` zero, and ``ssor`` and
+``llr_scale`` are zero when no record is a TP one.
 
 Verification
 ------------
@@ -439,6 +462,11 @@ Test                    What it checks
 ``jobq_tp_mixed_*``     Sixteen jobs alternating TP and plain detection (and precoding in the precoder
                         build) with done pulses 50 to 400 cycles after the end-of-job. At least one TP
                         job and plain detection job must overlap, which a hold at that change would stop
+``jobq_tp_report_*``    The sinr configuration of the base TP job four times (exact and SSOR, fast and slow
+                        ready) and of a job of 32 UEs whose TP UEs are UE 0 (pi/2-BPSK, 5 PRBs) and UE 31
+                        (16 PRBs), compared with values written out from the interface specification, and
+                        the cycles between the ldl and the sinr configuration (6 and 34). The base job as
+                        type 0 must have no TP record
 ``jobq_tp_off_*``       Release 1.0.1 (RELEASE_MINOR 0): BUILD reads 0x01010000 plus PRECODER, TP jobs
                         valid in release 1.1 fail rule 17 with no table read, type 0 and 1 jobs still run
 ``jobq_*_tp_*``         The regs, rules, random, prb and ssor tests in the release 1.1 build. The random test
@@ -453,7 +481,7 @@ Test                    What it checks
                         offsets, ID, interrupt bits and release of ``smo_pkg`` and ``smo_jobq_pkg``
 ======================  ==============================================================================
 
-``make test T='jobq*'`` runs all 52 listed tests (50 under the simulator). The testbench also builds in Verilator
+``make test T='jobq*'`` runs all 54 listed tests (52 under the simulator). The testbench also builds in Verilator
 with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``. The ``-Wno-fatal`` is needed for
 the testbench's own width warnings, and with the default optimization the largest generated file did not finish
 compiling in 25 minutes. With ``-GPRECODER=1`` the current testbench passed the regs, rules, ssor, errors and prb
@@ -485,7 +513,11 @@ For the TP tests the testbench model adds rules 21 to 25, the UE read of ``ceil(
 scratch areas from the size table of the interface specification (N, M1, M2 and H, written into the testbench
 package), the TP fields of every PRB command with ``k1 = k mod M1`` and ``k2 = k div M1``, and the TP commands. An
 smo_idft stand-in takes the TP commands under random backpressure and compares each with the model. The LLR
-placement check leaves out TP layers, which write no LLR in phase 1. In the release 1.1 runs the testbench also
+placement check leaves out TP layers, which write no LLR in phase 1. Every field of every sinr configuration is
+checked in every test: for each record the modulation and, for a TP UE, ``report_tp``, ``report_ue`` and the row
+of its size in the table, zero TP fields elsewhere, QPSK past the count, and ``ssor`` and ``llr_scale`` from the
+descriptor only in a job with a TP UE. The release 1.0.1 runs therefore check that every configuration is that of
+release 1.0.1. In the release 1.1 runs the testbench also
 writes every table into the memory store of the C reference model (``dv/model``) and runs each detection or TP job
 through it whose descriptor and tables read without error. The C model's status must match, its detail must be
 among the testbench model's, and the two must agree on which of rules 21 to 25 break. The Verilator build of the
@@ -497,6 +529,8 @@ Known limits
 * Completions are written one at a time, so each job's retirement waits for the previous entry's write response.
 * Validation handles one job at a time, and the walk adds up to 288 cycles for 32 UEs, mostly hidden behind the
   group and noise reads. A TP job adds six cycles for rule 24 before its group read.
+* The sinr configuration of a job with a TP UE, and with it the job's first PRB command, waits for the report
+  scan, which takes one cycle per UE up to the last TP UE plus one per TP UE (at most 64 cycles).
 * The TP commands of a job take three cycles per TP UE and one per other UE below the last TP UE, after the last PRB
   command has been taken. The end-of-job command waits for them.
 * Rule 24 is not evaluated when a UE beat of the job had a read error, so such a job completes FETCH_ERROR even
