@@ -169,6 +169,17 @@ module smo_top
   logic demap_wr_llr_ready;
   smo_llr_t demap_wr_llr;
 
+  // Phase-2 links of smo_seq and smo_tile, idle until smo_idft is in
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic seq_idft_go_valid;
+  smo_tp_go_t seq_idft_go;
+  logic seq_idft_op_ready;
+  logic seq_idft_sample_ready;
+  logic seq_idft_done_ready;
+  logic tile_idft_idle;
+  smo_word8_t tile_idft_rd_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // TP scalars, taken at once until smo_idft is in
   /* verilator lint_off UNUSEDSIGNAL */
   logic sinr_idft_scal_valid;
@@ -354,7 +365,15 @@ module smo_top
       .seq_tile_chan_release_buf(seq_tile_chan_release_buf),
       .tile_seq_iq_valid(tile_seq_iq_valid),
       .tile_seq_iq_ready(tile_seq_iq_ready),
-      .tile_seq_iq(tile_seq_iq)
+      .tile_seq_iq(tile_seq_iq),
+      .tile_idft_idle(tile_idft_idle),
+      .idft_tile_own(1'b0),
+      .idft_tile_rd_en(1'b0),
+      .idft_tile_rd_addr('0),
+      .tile_idft_rd_data(tile_idft_rd_data),
+      .idft_tile_wr_en(1'b0),
+      .idft_tile_wr_addr('0),
+      .idft_tile_wr_data('0)
   );
 
   // Array sequencer
@@ -416,7 +435,19 @@ module smo_top
       .seq_prec_out(seq_prec_out),
       .prec_seq_credit(prec_seq_credit),
       .prec_seq_eoj_done(prec_seq_eoj_done),
-      .seq_jobq_array_busy(seq_jobq_array_busy)
+      .seq_jobq_array_busy(seq_jobq_array_busy),
+      .seq_idft_go_valid(seq_idft_go_valid),
+      .idft_seq_go_ready(1'b1),
+      .seq_idft_go(seq_idft_go),
+      .idft_seq_busy(1'b0),
+      .seq_idft_op_ready(seq_idft_op_ready),
+      .idft_seq_op('0),
+      .idft_seq_sample_valid(1'b0),
+      .seq_idft_sample_ready(seq_idft_sample_ready),
+      .idft_seq_sample('0),
+      .idft_seq_done_valid(1'b0),
+      .seq_idft_done_ready(seq_idft_done_ready),
+      .idft_seq_done('0)
   );
 
   // Complex-MAC array
