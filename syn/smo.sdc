@@ -20,6 +20,7 @@ array set register_latency {
   smo_prec 130
   smo_rd_dma 174
   smo_seq 129
+  smo_sinr 138
   smo_ssor 183
   smo_tile 177
   smo_wr_dma 136
@@ -28,7 +29,12 @@ array set register_latency {
 # Measured on: smo_jobq, smo_rd_dma and smo_tile uplink (WC 207, 290 and
 # 302 ps), smo_cmac, smo_prec and smo_wr_dma precoder (WC 370, 209 and 234 ps),
 # smo_ssor on its RTL before the column shifts (WC 305 ps), smo_seq and
-# smo_ldl uplink after them (WC 214 and 326 ps)
+# smo_ldl uplink after them (WC 214 and 326 ps), smo_sinr with its TP
+# scalars (WC 225 ps)
+
+# We gave smo_sinr its figure once its worst setup path came to run from an
+# input (ldl_sinr_rsp into the TP scalars) with less margin than the latency
+# of its own tree.
 
 # Synthesis returns the design as an object, the layout tools by its name
 set design [current_design]
