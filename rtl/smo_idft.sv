@@ -1,0 +1,1222 @@
+// Phase 2 of a transform-precoded UE: the M-point IDFT of each data symbol in two passes through the
+// scratch area, and the hand-over of the time samples to the demapper. Pass 1 takes panels of sixteen
+// vectors into the tile buffers and runs each step of its plan over the whole panel, pass 2 runs one
+// vector of M1 points at a time in the gather register. Leaf products are APPLY operations and twiddle
+// steps WHITEN operations on the array, with the twiddles from the rotation pipeline.
+module smo_idft
+  import smo_pkg::*;
+  import smo_cmac_pkg::*;
+  import smo_tp_sizes_pkg::*;
+  import smo_idft_plans_pkg::*;
+  import smo_idft_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic        jobq_idft_cmd_valid,
+    output logic        idft_jobq_cmd_ready,
+    input  smo_tp_cmd_t jobq_idft_cmd,
+
+    input  logic         sinr_idft_scal_valid,
+    output logic         idft_sinr_scal_ready,
+    input  smo_tp_scal_t sinr_idft_scal,
+
+    input  logic       seq_idft_go_valid,
+    output logic       idft_seq_go_ready,
+    input  smo_tp_go_t seq_idft_go,
+
+    output logic          idft_seq_op_valid,
+    input  logic          seq_idft_op_ready,
+    output smo_cmac_op_t  idft_seq_op,
+    input  smo_cmac_res_t cmac_idft_res,
+    output logic          idft_seq_busy,
+
+    output logic       idft_seq_sample_valid,
+    input  logic       seq_idft_sample_ready,
+    output smo_dm_in_t idft_seq_sample,
+
+    output logic      idft_seq_done_valid,
+    input  logic      seq_idft_done_ready,
+    output smo_slot_t idft_seq_done,
+
+    input logic [SMO_SLOTS-1:0]                   wr_idft_p1_done,
+    input logic [SMO_SLOTS-1:0][SMO_TP_ACK_W-1:0] wr_idft_ack_beats,
+
+    output logic           idft_wr_beat_valid,
+    input  logic           wr_idft_beat_ready,
+    output smo_grid_beat_t idft_wr_beat,
+
+    output logic            idft_rd_req_valid,
+    input  logic            rd_idft_req_ready,
+    output smo_scr_rd_req_t idft_rd_req,
+
+    input  logic             rd_idft_beat_valid,
+    output logic             idft_rd_beat_ready,
+    input  smo_scr_rd_beat_t rd_idft_beat,
+
+    output logic                            idft_tile_own,
+    input  logic                            tile_idft_idle,
+    output logic                            idft_tile_rd_en,
+    output logic [SMO_IDFT_TILE_ADDR_W-1:0] idft_tile_rd_addr,
+    input  smo_word8_t                      tile_idft_rd_data,
+    output logic                            idft_tile_wr_en,
+    output logic [SMO_IDFT_TILE_ADDR_W-1:0] idft_tile_wr_addr,
+    output smo_word8_t                      idft_tile_wr_data
+);
+
+  localparam int unsigned LANES = SMO_SAMPLES_PER_WORD;
+  localparam int unsigned BEAT_LANES = SMO_BEAT_BYTES / 4;
+  localparam int unsigned OUT_W = 8;
+  localparam int unsigned SIG_W = SMO_IDFT_SIGMA_W;
+
+  typedef enum logic [4:0] {
+    S_IDLE,
+    S_CMD,
+    S_FENCE,
+    S_SETUP,
+    S_WLOAD,
+    S_WWAIT,
+    S_FILL,
+    S_TURN,
+    S_VLOAD,
+    S_VRUN,
+    S_VWAIT,
+    S_VSTORE,
+    S_STEP_END,
+    S_DRAIN_RD,
+    S_DRAIN_WR,
+    S_P2_ACK,
+    S_P2_READ,
+    S_EMIT,
+    S_FINISH,
+    S_DONE
+  } state_e;
+
+  typedef enum logic [1:0] {
+    EMIT_RUN,
+    EMIT_PAIR,
+    EMIT_SINGLE
+  } emit_e;
+
+  state_e state_q;
+
+  // Job and UE
+  logic go_held_q;
+  logic cancel_q;
+  logic failed_q;
+  smo_slot_t slot_q;
+  smo_tp_cmd_t cmd_q;
+  smo_tp_scal_t scal_q;
+  smo_tp_size_t size_q;
+  smo_idft_size_plan_t plan_q;
+  logic [3:0] qm_q;
+  logic [SMO_TP_ACK_W-1:0] sent_q;
+  logic own_q;
+  smo_addr_t panel_addr_q;
+
+  // Addresses kept by adds
+  logic [SMO_SYM_W:0] setup_count_q;
+  smo_addr_t mid_base_q;
+  smo_addr_t sym_base_q;
+  smo_addr_t row_base_q;
+  smo_addr_t wr_addr_q;
+  smo_addr_t llr_sym_q;
+  smo_addr_t llr_row_q;
+  logic [23:0] llr_m_q;
+  logic [23:0] llr_m2_q;
+  logic [12:0] stride_q;
+
+  // Loop counters
+  logic pass2_q;
+  logic [SMO_SYM_W-1:0] sym_q;
+  logic [1:0] group_q;
+  logic [4:0] vec_q;
+  logic [4:0] count_q;
+  logic [6:0] row_q;
+  logic [6:0] beat_q;
+  logic [3:0] word_q;
+  logic [4:0] col_q;
+  logic [3:0] wload_q;
+  logic [2:0] step_q;
+  logic pre_q;
+
+  // Current step
+  smo_idft_run_e kind_q;
+  smo_idft_step_t entry_q;
+  logic exact_q;
+  logic [4:0] shift_q;
+  logic signed [SIG_W-1:0] sigma_q;
+  logic signed [SIG_W:0] out_shift;
+  logic [SMO_IDFT_MAG_W-1:0] or_cur_q;
+  logic [SMO_IDFT_MAG_W-1:0] or_next_q;
+  logic [SMO_IDFT_LIST_W-1:0] list_q;
+  logic [1:0] quarter_q;
+  logic [OUT_W-1:0] outstanding_q;
+  logic issue_done_q;
+
+  // Panel scales
+  logic signed [SIG_W-1:0] panel_sigma_q[SMO_SYMBOLS][SMO_IDFT_GROUPS];
+  logic signed [SIG_W-1:0] sym_min_q[SMO_SYMBOLS];
+
+  // Storage
+  smo_cint16_t vec_q_data[SMO_IDFT_VEC];
+  smo_idft_x_t x_q[2][SMO_IDFT_VEC];
+  smo_cint16_t turn_q[LANES][SMO_IDFT_PANEL];
+
+  // Tile read pipeline
+  logic tile_rd_q;
+  logic [2:0] tile_word_q;
+  logic [3:0] tile_col_q;
+
+  // Phase walker
+  logic [11:0] walk_x_q;
+  logic [31:0] walk_a_q;
+  logic [11:0] walk_xinc_q;
+  logic [31:0] walk_ainc_q;
+  logic [6:0] walk_ks_q;
+  logic [6:0] walk_nf_q;
+  logic [11:0] vec_j_q;
+  logic [31:0] vec_a_q;
+  logic [7:0][31:0] tw_angle_q;
+  logic [7:0] tw_mask_q;
+  logic [SMO_IDFT_LIST_W-1:0] tw_base_q;
+
+  // Reads
+  logic rq_active_q;
+  logic rq_last_q;
+  smo_addr_t rq_addr_q;
+  smo_addr_t rq_run_q;
+  logic [6:0] rq_left_q;
+  logic [6:0] rq_len_q;
+  logic [2:0] rq_runs_q;
+  logic [12:0] rq_stride_q;
+
+  // Samples
+  emit_e emit_kind_q;
+  logic [6:0] emit_n1_q;
+  logic [11:0] emit_n_q;
+  smo_addr_t emit_addr_q;
+
+  smo_cmac_op_t op_q;
+  smo_cmac_op_t op_d;
+
+  logic [6:0] m1;
+  logic [6:0] m2;
+  logic [6:0] points;
+  logic [3:0] vec_words;
+  logic [2:0] groups;
+  logic [4:0] plan_id;
+  logic [2:0] plan_steps;
+  logic [SMO_IDFT_LIST_W-1:0] walk_last;
+
+  assign m1 = size_q.m1;
+  assign m2 = size_q.m2;
+  assign groups = size_q.groups;
+  assign points = pass2_q ? m1 : m2;
+  assign vec_words = 4'((points + 7'd7) >> 3);
+  assign plan_id = pass2_q ? plan_q.pass2.plan : plan_q.pass1.plan;
+  assign plan_steps = pass2_q ? plan_q.pass2.steps : plan_q.pass1.steps;
+  assign walk_last = SMO_IDFT_LIST_W'(points) - 1'b1;
+  assign out_shift = (SIG_W + 1)'(sigma_q) + (SIG_W + 1)'(27);
+
+  function automatic logic [SMO_IDFT_POS_W-1:0] position(input logic [SMO_IDFT_LIST_W-1:0] i);
+    if (kind_q == SMO_IDFT_RUN_UE0) begin
+      return i[SMO_IDFT_POS_W-1:0];
+    end
+    return smo_idft_position(plan_id, step_q, i[SMO_IDFT_POS_W-1:0]);
+  endfunction
+
+  function automatic smo_idft_run_e kind_at(input logic pass2, input logic pre, input logic [2:0] step,
+                                            input smo_idft_step_t entry);
+    if (pass2 && pre) begin
+      return SMO_IDFT_RUN_UE0;
+    end
+    if (!pass2 && step == plan_q.pass1.steps) begin
+      return SMO_IDFT_RUN_UE;
+    end
+    return entry.kind == SMO_IDFT_STEP_TWIDDLE ? SMO_IDFT_RUN_UNIT : SMO_IDFT_RUN_LEAF;
+  endfunction
+
+  // Twiddle pipeline
+  logic tw_req;
+  logic tw_req_d;
+  logic tw_res_valid;
+  smo_cint16_t [LANES-1:0] tw_res;
+  logic [SMO_IDFT_TAG_W-1:0] tw_res_tag;
+  smo_idft_tag_t tw_tag;
+  logic [LANES-1:0][31:0] tw_angle;
+  logic [SMO_TP_X0_W-1:0] tw_start;
+
+  assign tw_tag.base = tw_base_q;
+  assign tw_tag.mask = tw_mask_q;
+  assign tw_start = kind_q == SMO_IDFT_RUN_UNIT ? SMO_IDFT_UNIT_START : scal_q.x0;
+  assign tw_angle = tw_angle_q;
+
+  smo_idft_tw #(
+      .TAG_W(SMO_IDFT_TAG_W)
+  ) u_tw (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .req_valid (tw_req),
+      .angle     (tw_angle),
+      .start     (tw_start),
+      .lane_valid(tw_mask_q),
+      .req_tag   (tw_tag),
+      .res_valid (tw_res_valid),
+      .twiddle   (tw_res),
+      .res_tag   (tw_res_tag)
+  );
+
+  // Walker step
+  logic walk_emit;
+  logic walk_end;
+  logic [SMO_IDFT_LIST_W-1:0] walk_i;
+  assign walk_i = list_q;
+  assign walk_emit = state_q == S_VRUN && kind_q != SMO_IDFT_RUN_LEAF && !issue_done_q;
+  assign walk_end = walk_emit && list_q == walk_last;
+  assign tw_req_d = walk_emit && (list_q[2:0] == 3'd7 || walk_end);
+
+  // Leaf issue
+  logic leaf_issue;
+  logic leaf_big;
+  logic [SMO_IDFT_LIST_W-1:0] leaf_next;
+  assign leaf_big = entry_q.q > 5'd8;
+  assign leaf_issue = state_q == S_VRUN && kind_q == SMO_IDFT_RUN_LEAF && !issue_done_q &&
+      seq_idft_op_ready;
+  assign leaf_next = list_q + SMO_IDFT_LIST_W'(entry_q.width);
+
+  // Results
+  smo_idft_tag_t sum_tag;
+  smo_idft_tag_t white_tag;
+  logic sum_in;
+  logic white_in;
+  assign sum_tag = smo_idft_tag_t'(cmac_idft_res.tag[SMO_IDFT_TAG_W-1:0]);
+  assign white_tag = smo_idft_tag_t'(cmac_idft_res.white_tag[SMO_IDFT_TAG_W-1:0]);
+  assign sum_in = cmac_idft_res.valid && outstanding_q != '0;
+  assign white_in = cmac_idft_res.white_valid && outstanding_q != '0;
+
+  // Operation to the array
+  always_comb begin
+    smo_idft_tag_t tag;
+    op_d = '0;
+    tag = '0;
+    if (state_q == S_WLOAD) begin
+      op_d.valid = (pass2_q ? plan_q.pass2.reg_leaf[quarter_q] : plan_q.pass1.reg_leaf[quarter_q]) != '0;
+      op_d.mode = SMO_CMAC_WLOAD;
+      op_d.first = wload_q[2:0] == 3'd0;
+      op_d.last = wload_q[2:0] == 3'd7;
+      op_d.reg_sel = quarter_q;
+      op_d.row_data = smo_idft_weight_column(
+          pass2_q ? plan_q.pass2.reg_leaf[quarter_q] : plan_q.pass1.reg_leaf[quarter_q],
+          (pass2_q ? plan_q.pass2.reg_leaf[quarter_q] : plan_q.pass1.reg_leaf[quarter_q]) >= 4'd7 ?
+              quarter_q : 2'd0,
+          wload_q[2:0]);
+      op_d.col_data[wload_q[2:0]].re = 16'sd1;
+    end else if (leaf_issue) begin
+      op_d.valid = 1'b1;
+      op_d.mode = SMO_CMAC_APPLY;
+      if (leaf_big) begin
+        op_d.first = !quarter_q[0];
+        op_d.last = quarter_q[0];
+        op_d.reg_sel = quarter_q;
+        for (int c = 0; c < LANES; c++) begin
+          if (5'({quarter_q[0], 3'(c)}) < entry_q.q) begin
+            op_d.col_data[c] = vec_q_data[position(SMO_IDFT_LIST_W'({quarter_q[0], 3'(c)}))];
+          end
+          if (5'({quarter_q[1], 3'(c)}) < entry_q.q) begin
+            tag.mask[c] = quarter_q[0];
+          end
+        end
+        tag.base = SMO_IDFT_LIST_W'({quarter_q[1], 3'd0});
+      end else begin
+        op_d.first = 1'b1;
+        op_d.last = 1'b1;
+        op_d.reg_sel = entry_q.reg_sel;
+        for (int c = 0; c < LANES; c++) begin
+          if (4'(c) < entry_q.width && list_q + SMO_IDFT_LIST_W'(c) < SMO_IDFT_LIST_W'(points)) begin
+            op_d.col_data[c] = vec_q_data[position(list_q+SMO_IDFT_LIST_W'(c))];
+            tag.mask[c] = 1'b1;
+          end
+        end
+        tag.base = list_q;
+      end
+      op_d.tag = SMO_CMAC_TAG_W'(tag);
+    end else if (tw_res_valid) begin
+      tag = smo_idft_tag_t'(tw_res_tag);
+      op_d.valid = 1'b1;
+      op_d.mode = SMO_CMAC_WHITEN;
+      op_d.first = 1'b1;
+      op_d.last = 1'b1;
+      for (int c = 0; c < LANES; c++) begin
+        if (tag.mask[c]) begin
+          op_d.row_data[c] = vec_q_data[position(tag.base+SMO_IDFT_LIST_W'(c))];
+          op_d.col_data[c] = tw_res[c];
+        end
+      end
+      op_d.tag = SMO_CMAC_TAG_W'(tag);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_q <= '0;
+    end else begin
+      op_q <= op_d;
+    end
+  end
+
+  assign idft_seq_op_valid = op_q.valid;
+  assign idft_seq_op = op_q;
+
+  // Outstanding results
+  logic out_inc;
+  logic out_dec_sum;
+  logic out_dec_white;
+  assign out_inc = (leaf_issue && (!leaf_big || quarter_q[0])) || tw_req;
+  assign out_dec_sum = sum_in;
+  assign out_dec_white = white_in;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + OUT_W'(out_inc) - OUT_W'(out_dec_sum) - OUT_W'(out_dec_white);
+    end
+  end
+
+  // Vector register and time samples
+  logic beat_take;
+  logic fill_take;
+  logic load_take;
+  assign beat_take = rd_idft_beat_valid && idft_rd_beat_ready;
+  assign fill_take = beat_take && state_q == S_FILL && !failed_q && !rd_idft_beat.err;
+  assign load_take = beat_take && state_q == S_P2_READ && !failed_q && !rd_idft_beat.err;
+
+  logic [5:0] align_shift;
+  assign align_shift = m2 == 7'd1 ? 6'd0 :
+      6'(panel_sigma_q[sym_q][beat_q[1:0]] - sym_min_q[sym_q]);
+
+  always_ff @(posedge clk) begin
+    if (tile_rd_q && state_q == S_VLOAD) begin
+      for (int i = 0; i < LANES; i++) begin
+        vec_q_data[{tile_word_q, 3'(i)}] <= tile_idft_rd_data[i];
+      end
+    end
+    if (load_take) begin
+      for (int c = 0; c < BEAT_LANES; c++) begin
+        smo_cint16_t word;
+        word = rd_idft_beat.data[32*c+:32];
+        vec_q_data[{beat_q[1:0], 4'(c)}].re <= smo_idft_align(word.re, align_shift);
+        vec_q_data[{beat_q[1:0], 4'(c)}].im <= smo_idft_align(word.im, align_shift);
+      end
+    end
+    if (sum_in && !exact_q) begin
+      for (int r = 0; r < LANES; r++) begin
+        if (sum_tag.mask[r]) begin
+          vec_q_data[position(sum_tag.base+SMO_IDFT_LIST_W'(r))].re <=
+              smo_idft_round(cmac_idft_res.row_sum[r].re, shift_q);
+          vec_q_data[position(sum_tag.base+SMO_IDFT_LIST_W'(r))].im <=
+              smo_idft_round(cmac_idft_res.row_sum[r].im, shift_q);
+        end
+      end
+    end
+    if (sum_in && exact_q) begin
+      for (int r = 0; r < LANES; r++) begin
+        if (sum_tag.mask[r]) begin
+          x_q[m2 == 7'd1 ? 1'b0 : row_q[0]][position(sum_tag.base+SMO_IDFT_LIST_W'(r))].re <=
+              smo_idft_out(cmac_idft_res.row_sum[r].re, out_shift);
+          x_q[m2 == 7'd1 ? 1'b0 : row_q[0]][position(sum_tag.base+SMO_IDFT_LIST_W'(r))].im <=
+              smo_idft_out(cmac_idft_res.row_sum[r].im, out_shift);
+        end
+      end
+    end
+    if (white_in) begin
+      for (int c = 0; c < LANES; c++) begin
+        if (white_tag.mask[c]) begin
+          vec_q_data[position(white_tag.base+SMO_IDFT_LIST_W'(c))] <= cmac_idft_res.white[c];
+        end
+      end
+    end
+  end
+
+  // Magnitudes of what each step writes, for the shift of the next
+  logic [SMO_IDFT_MAG_W-1:0] or_in;
+  always_comb begin
+    or_in = '0;
+    if (sum_in && !exact_q) begin
+      for (int r = 0; r < LANES; r++) begin
+        if (sum_tag.mask[r]) begin
+          smo_cint16_t rounded;
+          rounded.re = smo_idft_round(cmac_idft_res.row_sum[r].re, shift_q);
+          rounded.im = smo_idft_round(cmac_idft_res.row_sum[r].im, shift_q);
+          or_in = or_in | smo_idft_mag(rounded);
+        end
+      end
+    end
+    if (white_in) begin
+      for (int c = 0; c < LANES; c++) begin
+        if (white_tag.mask[c]) begin
+          or_in = or_in | smo_idft_mag(cmac_idft_res.white[c]);
+        end
+      end
+    end
+    if (fill_take) begin
+      for (int c = 0; c < BEAT_LANES; c++) begin
+        if (5'(c) < count_q) begin
+          or_in = or_in | smo_idft_mag(rd_idft_beat.data[32*c+:32]);
+        end
+      end
+    end
+    if (load_take) begin
+      for (int c = 0; c < BEAT_LANES; c++) begin
+        if (7'({beat_q[1:0], 4'(c)}) < m1) begin
+          smo_cint16_t word;
+          smo_cint16_t aligned;
+          word = rd_idft_beat.data[32*c+:32];
+          aligned.re = smo_idft_align(word.re, align_shift);
+          aligned.im = smo_idft_align(word.im, align_shift);
+          or_in = or_in | smo_idft_mag(aligned);
+        end
+      end
+    end
+  end
+
+  // Turn register: eight rows of a panel in, sixteen vector words out, and back for the drain
+  always_ff @(posedge clk) begin
+    if (fill_take) begin
+      for (int c = 0; c < BEAT_LANES; c++) begin
+        turn_q[beat_q[2:0]][c] <= rd_idft_beat.data[32*c+:32];
+      end
+    end
+    if (tile_rd_q && state_q == S_DRAIN_RD) begin
+      for (int i = 0; i < LANES; i++) begin
+        turn_q[i][tile_col_q] <= 5'(tile_col_q) < count_q ? tile_idft_rd_data[i] : '0;
+      end
+    end
+  end
+
+  // Tile port
+  logic [6:0] beat_before;
+  logic [2:0] turn_word;
+  assign beat_before = beat_q - 7'd1;
+  assign turn_word = beat_before[5:3];
+
+  always_comb begin
+    idft_tile_rd_en = 1'b0;
+    idft_tile_rd_addr = '0;
+    idft_tile_wr_en = 1'b0;
+    idft_tile_wr_addr = '0;
+    idft_tile_wr_data = '0;
+    case (state_q)
+      S_VLOAD: begin
+        idft_tile_rd_en = word_q < vec_words;
+        idft_tile_rd_addr = {vec_q[3:0], word_q[2:0]};
+      end
+      S_DRAIN_RD: begin
+        idft_tile_rd_en = !col_q[4];
+        idft_tile_rd_addr = {col_q[3:0], word_q[2:0]};
+      end
+      S_TURN: begin
+        idft_tile_wr_en = 1'b1;
+        idft_tile_wr_addr = {col_q[3:0], turn_word};
+        for (int i = 0; i < LANES; i++) begin
+          idft_tile_wr_data[i] = turn_q[i][col_q[3:0]];
+        end
+      end
+      S_VSTORE: begin
+        idft_tile_wr_en = 1'b1;
+        idft_tile_wr_addr = {vec_q[3:0], word_q[2:0]};
+        for (int i = 0; i < LANES; i++) begin
+          idft_tile_wr_data[i] = vec_q_data[(kind_q == SMO_IDFT_RUN_UE) ?
+              position(SMO_IDFT_LIST_W'({word_q[2:0], 3'(i)})) : {word_q[2:0], 3'(i)}];
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // Write beats of the intermediate area, one beat a burst
+  always_comb begin
+    idft_wr_beat_valid = state_q == S_DRAIN_WR;
+    idft_wr_beat = '0;
+    idft_wr_beat.slot = slot_q;
+    idft_wr_beat.first = 1'b1;
+    idft_wr_beat.last = 1'b1;
+    idft_wr_beat.addr = wr_addr_q;
+    for (int c = 0; c < BEAT_LANES; c++) begin
+      idft_wr_beat.data[32*c+:32] = turn_q[beat_q[2:0]][c];
+    end
+  end
+
+  // Reads
+  logic [6:0] rq_room;
+  logic [6:0] rq_beats;
+  assign rq_room = 7'd64 - 7'(rq_addr_q[11:6]);
+  assign rq_beats = rq_left_q > rq_room ? rq_room : rq_left_q;
+
+  always_comb begin
+    idft_rd_req_valid = rq_active_q || rq_last_q;
+    idft_rd_req = '0;
+    idft_rd_req.slot = slot_q;
+    idft_rd_req.last = rq_last_q;
+    idft_rd_req.empty = rq_last_q;
+    idft_rd_req.addr = rq_last_q ? '0 : rq_addr_q;
+    idft_rd_req.beats_m1 = rq_last_q ? '0 : 6'(rq_beats - 7'd1);
+  end
+
+  assign idft_rd_beat_ready = state_q == S_FILL || state_q == S_P2_READ || failed_q ||
+      state_q == S_IDLE;
+
+  // Samples
+  always_comb begin
+    idft_seq_sample_valid = state_q == S_EMIT;
+    idft_seq_sample = '0;
+    idft_seq_sample.tp_sample = 1'b1;
+    idft_seq_sample.tp_bpsk = cmd_q.bpsk;
+    idft_seq_sample.tp_odd = emit_n_q[0];
+    idft_seq_sample.tp_run_first = emit_kind_q != EMIT_RUN || emit_n1_q == '0;
+    idft_seq_sample.tp_run_last = emit_kind_q != EMIT_RUN || emit_n1_q + 7'd2 >= m1;
+    idft_seq_sample.tp_addr = emit_addr_q;
+    idft_seq_sample.slot = slot_q;
+    idft_seq_sample.data_symbol = sym_q;
+    for (int l = 0; l < 2; l++) begin
+      idft_seq_sample.lane[l].report_idx = cmd_q.report_idx;
+      idft_seq_sample.lane[l].mod = cmd_q.mod;
+      idft_seq_sample.lane[l].beta = scal_q.beta;
+    end
+    idft_seq_sample.lane[0].valid = 1'b1;
+    idft_seq_sample.lane[1].valid = emit_kind_q != EMIT_SINGLE;
+    case (emit_kind_q)
+      EMIT_RUN: begin
+        idft_seq_sample.lane[0].x_re = x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
+        idft_seq_sample.lane[0].x_im = x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
+        idft_seq_sample.lane[1].x_re =
+            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q + 7'd1))].re;
+        idft_seq_sample.lane[1].x_im =
+            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q + 7'd1))].im;
+      end
+      EMIT_PAIR: begin
+        idft_seq_sample.lane[0].x_re = x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
+        idft_seq_sample.lane[0].x_im = x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
+        idft_seq_sample.lane[1].x_re = x_q[1][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
+        idft_seq_sample.lane[1].x_im = x_q[1][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
+      end
+      default: begin
+        idft_seq_sample.lane[0].x_re = x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
+        idft_seq_sample.lane[0].x_im = x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
+      end
+    endcase
+  end
+
+  // Handshakes taken by the control
+  assign idft_seq_go_ready = state_q == S_IDLE && !go_held_q;
+  assign idft_jobq_cmd_ready = state_q == S_CMD && (cancel_q || sinr_idft_scal_valid);
+  assign idft_sinr_scal_ready = state_q == S_CMD && !cancel_q && jobq_idft_cmd_valid;
+  assign idft_seq_done_valid = state_q == S_DONE && !rq_last_q;
+  assign idft_seq_done = slot_q;
+  assign idft_seq_busy = go_held_q;
+  assign idft_tile_own = own_q;
+
+  // Control
+  logic [SMO_TP_ACK_W-1:0] acked;
+  assign acked = wr_idft_ack_beats[slot_q];
+
+  function automatic smo_idft_step_t step_entry(input logic pass2, input logic [2:0] step);
+    return smo_idft_step(cmd_q.size, pass2, step);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= S_IDLE;
+      go_held_q <= 1'b0;
+      cancel_q <= 1'b0;
+      failed_q <= 1'b0;
+      slot_q <= '0;
+      cmd_q <= '0;
+      scal_q <= '0;
+      size_q <= '0;
+      plan_q <= '0;
+      qm_q <= '0;
+      sent_q <= '0;
+      setup_count_q <= '0;
+      mid_base_q <= '0;
+      sym_base_q <= '0;
+      row_base_q <= '0;
+      wr_addr_q <= '0;
+      llr_sym_q <= '0;
+      llr_row_q <= '0;
+      llr_m_q <= '0;
+      llr_m2_q <= '0;
+      stride_q <= '0;
+      pass2_q <= 1'b0;
+      sym_q <= '0;
+      group_q <= '0;
+      vec_q <= '0;
+      count_q <= '0;
+      row_q <= '0;
+      beat_q <= '0;
+      word_q <= '0;
+      col_q <= '0;
+      wload_q <= '0;
+      step_q <= '0;
+      pre_q <= 1'b0;
+      kind_q <= SMO_IDFT_RUN_LEAF;
+      entry_q <= '0;
+      exact_q <= 1'b0;
+      shift_q <= '0;
+      sigma_q <= '0;
+      tw_req <= 1'b0;
+      own_q <= 1'b0;
+      panel_addr_q <= '0;
+      or_cur_q <= '0;
+      or_next_q <= '0;
+      list_q <= '0;
+      quarter_q <= '0;
+      issue_done_q <= 1'b0;
+      tile_rd_q <= 1'b0;
+      tile_word_q <= '0;
+      tile_col_q <= '0;
+      walk_x_q <= '0;
+      walk_a_q <= '0;
+      walk_xinc_q <= '0;
+      walk_ainc_q <= '0;
+      walk_ks_q <= '0;
+      walk_nf_q <= '0;
+      vec_j_q <= '0;
+      vec_a_q <= '0;
+      tw_angle_q <= '0;
+      tw_mask_q <= '0;
+      tw_base_q <= '0;
+      rq_active_q <= 1'b0;
+      rq_last_q <= 1'b0;
+      rq_addr_q <= '0;
+      rq_run_q <= '0;
+      rq_left_q <= '0;
+      rq_len_q <= '0;
+      rq_runs_q <= '0;
+      rq_stride_q <= '0;
+      emit_kind_q <= EMIT_RUN;
+      emit_n1_q <= '0;
+      emit_n_q <= '0;
+      emit_addr_q <= '0;
+      for (int s = 0; s < SMO_SYMBOLS; s++) begin
+        sym_min_q[s] <= '0;
+        for (int g = 0; g < SMO_IDFT_GROUPS; g++) begin
+          panel_sigma_q[s][g] <= '0;
+        end
+      end
+    end else begin
+      or_next_q <= or_next_q | or_in;
+      tw_req <= tw_req_d;
+
+      // Read requests
+      if (idft_rd_req_valid && rd_idft_req_ready) begin
+        if (rq_last_q) begin
+          rq_last_q <= 1'b0;
+        end else if (rq_left_q == rq_beats) begin
+          if (rq_runs_q == 3'd1) begin
+            rq_active_q <= 1'b0;
+          end
+          rq_runs_q <= rq_runs_q - 3'd1;
+          rq_run_q <= rq_run_q + smo_addr_t'(rq_stride_q);
+          rq_addr_q <= rq_run_q + smo_addr_t'(rq_stride_q);
+          rq_left_q <= rq_len_q;
+        end else begin
+          rq_left_q <= rq_left_q - rq_beats;
+          rq_addr_q <= rq_addr_q + smo_addr_t'({rq_beats, 6'd0});
+        end
+      end
+
+      // A failed read stops every later read
+      if (beat_take && rd_idft_beat.err && state_q != S_IDLE) begin
+        failed_q <= 1'b1;
+        cancel_q <= 1'b1;
+        rq_active_q <= 1'b0;
+      end
+
+      // Tile read pipeline
+      tile_rd_q <= idft_tile_rd_en;
+      tile_word_q <= idft_tile_rd_addr[2:0];
+      tile_col_q <= idft_tile_rd_addr[6:3];
+
+      // Phase walker
+      if (walk_emit) begin
+        tw_angle_q[list_q[2:0]] <= walk_a_q;
+        tw_mask_q <= (list_q[2:0] == 3'd0 ? 8'd0 : tw_mask_q) | (8'd1 << list_q[2:0]);
+        if (list_q[2:0] == 3'd0) begin
+          tw_base_q <= list_q;
+        end
+        list_q <= list_q + 1'b1;
+        if (walk_end) begin
+          issue_done_q <= 1'b1;
+        end
+        if ((kind_q == SMO_IDFT_RUN_UNIT && walk_ks_q == entry_q.s - 7'd1)) begin
+          walk_ks_q <= '0;
+          walk_x_q <= '0;
+          walk_a_q <= '0;
+          if (walk_nf_q == entry_q.f - 7'd1) begin
+            walk_nf_q <= '0;
+            walk_xinc_q <= '0;
+            walk_ainc_q <= '0;
+          end else begin
+            walk_nf_q <= walk_nf_q + 7'd1;
+            walk_xinc_q <= walk_xinc_q + 12'd1;
+            walk_ainc_q <= walk_ainc_q + entry_q.d;
+          end
+        end else begin
+          logic [12:0] x_next;
+          x_next = 13'(walk_x_q) + 13'(walk_xinc_q);
+          walk_ks_q <= walk_ks_q + 7'd1;
+          if (kind_q == SMO_IDFT_RUN_UNIT ? x_next >= 13'(entry_q.p) : x_next >= 13'(size_q.m)) begin
+            walk_x_q <= 12'(x_next - (kind_q == SMO_IDFT_RUN_UNIT ? 13'(entry_q.p) : 13'(size_q.m)));
+            walk_a_q <= walk_a_q + walk_ainc_q - (kind_q == SMO_IDFT_RUN_UNIT ? entry_q.pd : plan_q.mr);
+          end else begin
+            walk_x_q <= x_next[11:0];
+            walk_a_q <= walk_a_q + walk_ainc_q;
+          end
+        end
+      end
+
+      // Leaf issue
+      if (leaf_issue) begin
+        if (leaf_big) begin
+          quarter_q <= quarter_q + 2'd1;
+          if (quarter_q == 2'd3) begin
+            issue_done_q <= 1'b1;
+          end
+        end else begin
+          list_q <= leaf_next;
+          if (leaf_next >= SMO_IDFT_LIST_W'(points)) begin
+            issue_done_q <= 1'b1;
+          end
+        end
+      end
+
+      case (state_q)
+        S_IDLE: begin
+          failed_q <= 1'b0;
+          if (seq_idft_go_valid && idft_seq_go_ready) begin
+            go_held_q <= 1'b1;
+            cancel_q <= seq_idft_go.cancel;
+            slot_q <= seq_idft_go.slot;
+            sent_q <= '0;
+            state_q <= S_CMD;
+          end
+        end
+
+        S_CMD: begin
+          if (jobq_idft_cmd_valid && idft_jobq_cmd_ready) begin
+            cmd_q <= jobq_idft_cmd;
+            scal_q <= sinr_idft_scal;
+            size_q <= smo_tp_size_at(jobq_idft_cmd.size);
+            plan_q <= smo_idft_size_plan(jobq_idft_cmd.size);
+            qm_q <= smo_idft_qm(jobq_idft_cmd.mod, jobq_idft_cmd.bpsk);
+            if (cancel_q) begin
+              state_q <= jobq_idft_cmd.last ? S_FINISH : S_CMD;
+            end else begin
+              state_q <= S_FENCE;
+            end
+          end
+        end
+
+        S_FENCE: begin
+          own_q <= 1'b1;
+          if (wr_idft_p1_done[slot_q] && tile_idft_idle && seq_idft_op_ready) begin
+            setup_count_q <= '0;
+            mid_base_q <= cmd_q.area;
+            llr_m_q <= smo_idft_times_qm(24'(size_q.m), qm_q);
+            llr_m2_q <= smo_idft_times_qm(24'(size_q.m2), qm_q);
+            stride_q <= {size_q.m2, 6'd0};
+            state_q <= S_SETUP;
+          end
+        end
+
+        S_SETUP: begin
+          if (setup_count_q == {1'b0, cmd_q.n_symbols}) begin
+            pass2_q <= !plan_q.pass1_used;
+            quarter_q <= '0;
+            wload_q <= '0;
+            state_q <= S_WLOAD;
+          end else begin
+            setup_count_q <= setup_count_q + 1'b1;
+            mid_base_q <= mid_base_q + smo_addr_t'({size_q.half_beats, 6'd0});
+          end
+        end
+
+        S_WLOAD: begin
+          // Registers without a leaf are skipped a whole column load at a time
+          if ((pass2_q ? plan_q.pass2.reg_leaf[quarter_q] : plan_q.pass1.reg_leaf[quarter_q]) == '0) begin
+            wload_q <= '0;
+            quarter_q <= quarter_q + 2'd1;
+            if (quarter_q == 2'd3) begin
+              wload_q <= '0;
+              state_q <= S_WWAIT;
+            end
+          end else begin
+            wload_q <= wload_q + 4'd1;
+            if (wload_q[2:0] == 3'd7) begin
+              quarter_q <= quarter_q + 2'd1;
+              wload_q <= '0;
+              if (quarter_q == 2'd3) begin
+                state_q <= S_WWAIT;
+              end
+            end
+          end
+        end
+
+        S_WWAIT: begin
+          wload_q <= wload_q + 4'd1;
+          if (wload_q == 4'(SMO_IDFT_WLOAD_WAIT)) begin
+            sym_q <= '0;
+            group_q <= '0;
+            row_q <= '0;
+            vec_j_q <= '0;
+            vec_a_q <= '0;
+            sym_base_q <= pass2_q && plan_q.pass1_used ? mid_base_q : cmd_q.area;
+            row_base_q <= pass2_q && plan_q.pass1_used ? mid_base_q : cmd_q.area;
+            wr_addr_q <= mid_base_q;
+            llr_sym_q <= cmd_q.llr_base;
+            llr_row_q <= cmd_q.llr_base;
+            if (pass2_q) begin
+              state_q <= plan_q.pass1_used ? S_P2_ACK : S_P2_READ;
+              if (!plan_q.pass1_used) begin
+                start_p2_read(cmd_q.area);
+              end
+            end else begin
+              panel_addr_q <= cmd_q.area;
+              start_panel(cmd_q.area, 2'd0);
+            end
+          end
+        end
+
+        S_FILL: begin
+          if (failed_q) begin
+            state_q <= S_FINISH;
+          end else if (fill_take) begin
+            beat_q <= beat_q + 7'd1;
+            if (beat_q[2:0] == 3'd7 || beat_q == m2 - 7'd1) begin
+              col_q <= '0;
+              state_q <= S_TURN;
+            end
+          end
+        end
+
+        S_TURN: begin
+          col_q <= col_q + 5'd1;
+          if (col_q == 5'd15) begin
+            if (beat_q == m2) begin
+              or_cur_q <= or_next_q | or_in;
+              or_next_q <= '0;
+              sigma_q <= '0;
+              step_q <= '0;
+              begin_step(1'b0, 1'b0, 3'd0);
+              restart_vector('0, '0);
+              vec_q <= '0;
+              word_q <= '0;
+              state_q <= S_VLOAD;
+            end else begin
+              state_q <= S_FILL;
+            end
+          end
+        end
+
+        S_VLOAD: begin
+          if (idft_tile_rd_en) begin
+            word_q <= word_q + 4'd1;
+          end
+          if (tile_rd_q && tile_word_q == 3'(vec_words - 4'd1)) begin
+            state_q <= S_VRUN;
+          end
+        end
+
+        S_VRUN: begin
+          if (issue_done_q) begin
+            state_q <= S_VWAIT;
+          end
+        end
+
+        S_VWAIT: begin
+          if (outstanding_q == '0 && !op_q.valid) begin
+            if (pass2_q) begin
+              state_q <= S_STEP_END;
+            end else begin
+              word_q <= '0;
+              state_q <= S_VSTORE;
+            end
+          end
+        end
+
+        S_VSTORE: begin
+          word_q <= word_q + 4'd1;
+          if (word_q == vec_words - 4'd1) begin
+            word_q <= '0;
+            vec_q <= vec_q + 5'd1;
+            if (kind_q == SMO_IDFT_RUN_UE) begin
+              vec_j_q <= vec_j_q + 12'd1;
+              vec_a_q <= vec_a_q + size_q.angle_step;
+            end
+            if (vec_q + 5'd1 == count_q) begin
+              state_q <= S_STEP_END;
+            end else begin
+              restart_vector(kind_q == SMO_IDFT_RUN_UE ? vec_j_q + 12'd1 : '0,
+                             kind_q == SMO_IDFT_RUN_UE ? vec_a_q + size_q.angle_step : '0);
+              state_q <= S_VLOAD;
+            end
+          end
+        end
+
+        S_STEP_END: begin
+          // Every result of the step is in: its magnitudes set the next shift
+          or_cur_q <= or_next_q;
+          or_next_q <= '0;
+          if (kind_q == SMO_IDFT_RUN_LEAF) begin
+            sigma_q <= sigma_q + SIG_W'(14) - (exact_q ? '0 : SIG_W'(shift_q));
+          end else if (kind_q != SMO_IDFT_RUN_UNIT) begin
+            sigma_q <= sigma_q + SIG_W'(scal_q.el) - SIG_W'(15);
+          end
+          if (!pass2_q && kind_q == SMO_IDFT_RUN_UE) begin
+            panel_sigma_q[sym_q][group_q] <= sigma_q + SIG_W'(scal_q.el) - SIG_W'(15);
+            if (group_q == 2'd0 || sigma_q + SIG_W'(scal_q.el) - SIG_W'(15) < sym_min_q[sym_q]) begin
+              sym_min_q[sym_q] <= sigma_q + SIG_W'(scal_q.el) - SIG_W'(15);
+            end
+            word_q <= '0;
+            col_q <= '0;
+            state_q <= S_DRAIN_RD;
+          end else if (pass2_q && exact_q) begin
+            start_emit();
+          end else begin
+            logic pre_next;
+            logic [2:0] step_next;
+            pre_next = 1'b0;
+            step_next = pre_q ? 3'd0 : step_q + 3'd1;
+            pre_q <= 1'b0;
+            step_q <= step_next;
+            begin_step(pass2_q, pre_next, step_next);
+            vec_q <= '0;
+            word_q <= '0;
+            if (pass2_q) begin
+              restart_vector('0, '0);
+              state_q <= S_VRUN;
+            end else begin
+              restart_vector(step_next == plan_q.pass1.steps ? vec_j_first() : '0,
+                             step_next == plan_q.pass1.steps ? vec_a_first() : '0);
+              state_q <= S_VLOAD;
+            end
+          end
+        end
+
+        S_DRAIN_RD: begin
+          if (!col_q[4]) begin
+            col_q <= col_q + 5'd1;
+          end
+          if (tile_rd_q && tile_col_q == 4'd15) begin
+            beat_q <= '0;
+            state_q <= S_DRAIN_WR;
+          end
+        end
+
+        S_DRAIN_WR: begin
+          if (wr_idft_beat_ready) begin
+            sent_q <= sent_q + 1'b1;
+            wr_addr_q <= wr_addr_q + smo_addr_t'(SMO_BEAT_BYTES);
+            beat_q <= beat_q + 7'd1;
+            if (beat_q[2:0] == 3'd7 || {word_q[2:0], beat_q[2:0]} == 6'(m2 - 7'd1)) begin
+              word_q <= word_q + 4'd1;
+              col_q <= '0;
+              if ({word_q[2:0], beat_q[2:0]} == 6'(m2 - 7'd1)) begin
+                next_panel();
+              end else begin
+                state_q <= S_DRAIN_RD;
+              end
+            end
+          end
+        end
+
+        S_P2_ACK: begin
+          if ($signed(acked - sent_q) >= 0) begin
+            start_p2_read(mid_base_q);
+          end
+        end
+
+        S_P2_READ: begin
+          if (failed_q) begin
+            state_q <= S_FINISH;
+          end else if (load_take) begin
+            beat_q <= beat_q + 7'd1;
+            if (beat_q == 7'(groups) - 7'd1) begin
+              or_cur_q <= or_next_q | or_in;
+              or_next_q <= '0;
+              sigma_q <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
+              pre_q <= m2 == 7'd1;
+              step_q <= '0;
+              begin_step(1'b1, m2 == 7'd1, 3'd0);
+              restart_vector('0, '0);
+              state_q <= S_VRUN;
+            end
+          end
+        end
+
+        S_EMIT: begin
+          if (seq_idft_sample_ready) begin
+            if (emit_kind_q == EMIT_RUN) begin
+              emit_n1_q <= emit_n1_q + 7'd2;
+              emit_n_q <= emit_n_q + 12'd2;
+              emit_addr_q <= emit_addr_q + smo_addr_t'({qm_q, 1'b0});
+            end else begin
+              emit_n1_q <= emit_n1_q + 7'd1;
+              emit_n_q <= emit_n_q + 12'(m2);
+              emit_addr_q <= emit_addr_q + smo_addr_t'(llr_m2_q);
+            end
+            if (emit_kind_q == EMIT_RUN ? emit_n1_q + 7'd2 >= m1 : emit_n1_q + 7'd1 == m1) begin
+              next_row();
+            end
+          end
+        end
+
+        S_FINISH: begin
+          if (outstanding_q == '0 && !op_q.valid && !rq_active_q && !rq_last_q) begin
+            if (!cmd_q.last) begin
+              state_q <= S_CMD;
+            end else begin
+              rq_last_q <= 1'b1;
+              state_q <= S_DONE;
+            end
+          end
+        end
+
+        S_DONE: begin
+          if (idft_seq_done_valid && seq_idft_done_ready) begin
+            go_held_q <= 1'b0;
+            own_q <= 1'b0;
+            cancel_q <= 1'b0;
+            state_q <= S_IDLE;
+          end
+        end
+
+        default: state_q <= S_IDLE;
+      endcase
+    end
+  end
+
+  // First UE phase index and angle of the panel's first vector
+  function automatic logic [11:0] vec_j_first();
+    return vec_j_q;
+  endfunction
+
+  function automatic logic [31:0] vec_a_first();
+    return vec_a_q;
+  endfunction
+
+  task automatic begin_step(input logic pass2, input logic pre, input logic [2:0] step);
+    smo_idft_step_t entry;
+    smo_idft_run_e kind;
+    entry = step_entry(pass2, step);
+    kind = kind_at(pass2, pre, step, entry);
+    entry_q <= entry;
+    kind_q <= kind;
+    exact_q <= pass2 && !pre && step == plan_q.pass2.steps - 3'd1;
+    shift_q <= smo_idft_bits(or_next_q | or_in) + 5'(entry.guard);
+  endtask
+
+  task automatic restart_vector(input logic [11:0] xinc, input logic [31:0] ainc);
+    list_q <= '0;
+    quarter_q <= '0;
+    issue_done_q <= 1'b0;
+    walk_x_q <= '0;
+    walk_a_q <= '0;
+    walk_ks_q <= '0;
+    walk_nf_q <= '0;
+    walk_xinc_q <= xinc;
+    walk_ainc_q <= ainc;
+  endtask
+
+  task automatic start_panel(input smo_addr_t addr, input logic [1:0] group);
+    rq_active_q <= 1'b1;
+    rq_addr_q <= addr;
+    rq_run_q <= addr;
+    rq_left_q <= m2;
+    rq_len_q <= m2;
+    rq_runs_q <= 3'd1;
+    rq_stride_q <= '0;
+    count_q <= (m1 - {group, 4'd0}) > 7'd16 ? 5'd16 : 5'(m1 - {group, 4'd0});
+    beat_q <= '0;
+    or_next_q <= '0;
+    state_q <= S_FILL;
+  endtask
+
+  task automatic start_p2_read(input smo_addr_t addr);
+    rq_active_q <= 1'b1;
+    rq_addr_q <= addr;
+    rq_run_q <= addr;
+    rq_left_q <= 7'd1;
+    rq_len_q <= 7'd1;
+    rq_runs_q <= groups;
+    rq_stride_q <= stride_q;
+    beat_q <= '0;
+    or_next_q <= '0;
+    state_q <= S_P2_READ;
+  endtask
+
+  task automatic next_panel();
+    if (3'(group_q) + 3'd1 < groups) begin
+      group_q <= group_q + 2'd1;
+      panel_addr_q <= panel_addr_q + smo_addr_t'({m2, 6'd0});
+      start_panel(panel_addr_q + smo_addr_t'({m2, 6'd0}), group_q + 2'd1);
+    end else if (sym_q != cmd_q.n_symbols - 1'b1) begin
+      sym_q <= sym_q + 1'b1;
+      group_q <= '0;
+      vec_j_q <= '0;
+      vec_a_q <= '0;
+      panel_addr_q <= panel_addr_q + smo_addr_t'({m2, 6'd0});
+      start_panel(panel_addr_q + smo_addr_t'({m2, 6'd0}), 2'd0);
+    end else begin
+      pass2_q <= 1'b1;
+      quarter_q <= '0;
+      wload_q <= '0;
+      state_q <= S_WLOAD;
+    end
+  endtask
+
+  task automatic start_emit();
+    emit_n1_q <= '0;
+    if (m2 == 7'd1) begin
+      emit_kind_q <= EMIT_RUN;
+      emit_n_q <= '0;
+      emit_addr_q <= llr_sym_q;
+      state_q <= S_EMIT;
+    end else if (row_q[0]) begin
+      emit_kind_q <= EMIT_PAIR;
+      emit_n_q <= 12'(row_q) - 12'd1;
+      emit_addr_q <= llr_row_q - smo_addr_t'(qm_q);
+      state_q <= S_EMIT;
+    end else if (row_q == m2 - 7'd1) begin
+      emit_kind_q <= EMIT_SINGLE;
+      emit_n_q <= 12'(row_q);
+      emit_addr_q <= llr_row_q;
+      state_q <= S_EMIT;
+    end else begin
+      next_row();
+    end
+  endtask
+
+  // Next vector of pass 2, or the next symbol
+  task automatic next_row();
+    if (row_q != m2 - 7'd1) begin
+      row_q <= row_q + 7'd1;
+      llr_row_q <= llr_row_q + smo_addr_t'(qm_q);
+      row_base_q <= row_base_q + smo_addr_t'(SMO_BEAT_BYTES);
+      start_p2_read(row_base_q + smo_addr_t'(SMO_BEAT_BYTES));
+    end else if (sym_q != cmd_q.n_symbols - 1'b1) begin
+      sym_q <= sym_q + 1'b1;
+      row_q <= '0;
+      llr_sym_q <= llr_sym_q + smo_addr_t'(llr_m_q);
+      llr_row_q <= llr_sym_q + smo_addr_t'(llr_m_q);
+      sym_base_q <= sym_base_q + smo_addr_t'({size_q.half_beats, 6'd0});
+      row_base_q <= sym_base_q + smo_addr_t'({size_q.half_beats, 6'd0});
+      start_p2_read(sym_base_q + smo_addr_t'({size_q.half_beats, 6'd0}));
+    end else begin
+      state_q <= S_FINISH;
+    end
+  endtask
+
+endmodule
