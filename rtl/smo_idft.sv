@@ -54,14 +54,14 @@ module smo_idft
     output logic             idft_rd_beat_ready,
     input  smo_scr_rd_beat_t rd_idft_beat,
 
-    output logic                            idft_tile_own,
-    input  logic                            tile_idft_idle,
-    output logic                            idft_tile_rd_en,
-    output logic [SMO_IDFT_TILE_ADDR_W-1:0] idft_tile_rd_addr,
-    input  smo_word8_t                      tile_idft_rd_data,
-    output logic                            idft_tile_wr_en,
-    output logic [SMO_IDFT_TILE_ADDR_W-1:0] idft_tile_wr_addr,
-    output smo_word8_t                      idft_tile_wr_data
+    output logic                                  idft_tile_own,
+    input  logic                                  tile_idft_idle,
+    output logic                                  idft_tile_rd_en,
+    output logic       [SMO_IDFT_TILE_ADDR_W-1:0] idft_tile_rd_addr,
+    input  smo_word8_t                            tile_idft_rd_data,
+    output logic                                  idft_tile_wr_en,
+    output logic       [SMO_IDFT_TILE_ADDR_W-1:0] idft_tile_wr_addr,
+    output smo_word8_t                            idft_tile_wr_data
 );
 
   localparam int unsigned LANES = SMO_SAMPLES_PER_WORD;
@@ -147,7 +147,6 @@ module smo_idft
   logic [4:0] shift_q;
   logic signed [SIG_W-1:0] sigma_q;
   logic signed [SIG_W:0] out_shift;
-  logic [SMO_IDFT_MAG_W-1:0] or_cur_q;
   logic [SMO_IDFT_MAG_W-1:0] or_next_q;
   logic [SMO_IDFT_LIST_W-1:0] list_q;
   logic [1:0] quarter_q;
@@ -219,22 +218,23 @@ module smo_idft
   assign walk_last = SMO_IDFT_LIST_W'(points) - 1'b1;
   assign out_shift = (SIG_W + 1)'(sigma_q) + (SIG_W + 1)'(27);
 
-  function automatic logic [SMO_IDFT_POS_W-1:0] position(input logic [SMO_IDFT_LIST_W-1:0] i);
+  // The list index of a full vector reaches 64 only as an end mark, so its top bit is dropped
+  function automatic logic [SMO_IDFT_POS_W-1:0] position(input logic [SMO_IDFT_POS_W-1:0] index);
     if (kind_q == SMO_IDFT_RUN_UE0) begin
-      return i[SMO_IDFT_POS_W-1:0];
+      return index;
     end
-    return smo_idft_position(plan_id, step_q, i[SMO_IDFT_POS_W-1:0]);
+    return smo_idft_position(plan_id, step_q, index);
   endfunction
 
-  function automatic smo_idft_run_e kind_at(input logic pass2, input logic pre, input logic [2:0] step,
-                                            input smo_idft_step_t entry);
+  function automatic smo_idft_run_e kind_at(
+      input logic pass2, input logic pre, input logic [2:0] step, input smo_idft_step_e entry_kind);
     if (pass2 && pre) begin
       return SMO_IDFT_RUN_UE0;
     end
     if (!pass2 && step == plan_q.pass1.steps) begin
       return SMO_IDFT_RUN_UE;
     end
-    return entry.kind == SMO_IDFT_STEP_TWIDDLE ? SMO_IDFT_RUN_UNIT : SMO_IDFT_RUN_LEAF;
+    return entry_kind == SMO_IDFT_STEP_TWIDDLE ? SMO_IDFT_RUN_UNIT : SMO_IDFT_RUN_LEAF;
   endfunction
 
   // Twiddle pipeline
@@ -270,11 +270,9 @@ module smo_idft
   // Walker step
   logic walk_emit;
   logic walk_end;
-  logic [SMO_IDFT_LIST_W-1:0] walk_i;
-  assign walk_i = list_q;
   assign walk_emit = state_q == S_VRUN && kind_q != SMO_IDFT_RUN_LEAF && !issue_done_q;
-  assign walk_end = walk_emit && list_q == walk_last;
-  assign tw_req_d = walk_emit && (list_q[2:0] == 3'd7 || walk_end);
+  assign walk_end  = walk_emit && list_q == walk_last;
+  assign tw_req_d  = walk_emit && (list_q[2:0] == 3'd7 || walk_end);
 
   // Leaf issue
   logic leaf_issue;
@@ -299,7 +297,7 @@ module smo_idft
   always_comb begin
     smo_idft_tag_t tag;
     op_d = '0;
-    tag = '0;
+    tag  = '0;
     if (state_q == S_WLOAD) begin
       op_d.valid = (pass2_q ? plan_q.pass2.reg_leaf[quarter_q] : plan_q.pass1.reg_leaf[quarter_q]) != '0;
       op_d.mode = SMO_CMAC_WLOAD;
@@ -307,21 +305,22 @@ module smo_idft
       op_d.last = wload_q[2:0] == 3'd7;
       op_d.reg_sel = quarter_q;
       op_d.row_data = smo_idft_weight_column(
-          pass2_q ? plan_q.pass2.reg_leaf[quarter_q] : plan_q.pass1.reg_leaf[quarter_q],
-          (pass2_q ? plan_q.pass2.reg_leaf[quarter_q] : plan_q.pass1.reg_leaf[quarter_q]) >= 4'd7 ?
+        pass2_q ? plan_q.pass2.reg_leaf[quarter_q] : plan_q.pass1.reg_leaf[quarter_q],
+        (pass2_q ? plan_q.pass2.reg_leaf[quarter_q] : plan_q.pass1.reg_leaf[quarter_q]) >= 4'd7 ?
               quarter_q : 2'd0,
-          wload_q[2:0]);
+        wload_q[2:0]
+      );
       op_d.col_data[wload_q[2:0]].re = 16'sd1;
     end else if (leaf_issue) begin
       op_d.valid = 1'b1;
-      op_d.mode = SMO_CMAC_APPLY;
+      op_d.mode  = SMO_CMAC_APPLY;
       if (leaf_big) begin
         op_d.first = !quarter_q[0];
         op_d.last = quarter_q[0];
         op_d.reg_sel = quarter_q;
         for (int c = 0; c < LANES; c++) begin
           if (5'({quarter_q[0], 3'(c)}) < entry_q.q) begin
-            op_d.col_data[c] = vec_q_data[position(SMO_IDFT_LIST_W'({quarter_q[0], 3'(c)}))];
+            op_d.col_data[c] = vec_q_data[position({2'b00, quarter_q[0], 3'(c)})];
           end
           if (5'({quarter_q[1], 3'(c)}) < entry_q.q) begin
             tag.mask[c] = quarter_q[0];
@@ -334,7 +333,7 @@ module smo_idft
         op_d.reg_sel = entry_q.reg_sel;
         for (int c = 0; c < LANES; c++) begin
           if (4'(c) < entry_q.width && list_q + SMO_IDFT_LIST_W'(c) < SMO_IDFT_LIST_W'(points)) begin
-            op_d.col_data[c] = vec_q_data[position(list_q+SMO_IDFT_LIST_W'(c))];
+            op_d.col_data[c] = vec_q_data[position(6'(list_q+SMO_IDFT_LIST_W'(c)))];
             tag.mask[c] = 1'b1;
           end
         end
@@ -349,7 +348,7 @@ module smo_idft
       op_d.last = 1'b1;
       for (int c = 0; c < LANES; c++) begin
         if (tag.mask[c]) begin
-          op_d.row_data[c] = vec_q_data[position(tag.base+SMO_IDFT_LIST_W'(c))];
+          op_d.row_data[c] = vec_q_data[position(6'(tag.base+SMO_IDFT_LIST_W'(c)))];
           op_d.col_data[c] = tw_res[c];
         end
       end
@@ -388,13 +387,14 @@ module smo_idft
   logic beat_take;
   logic fill_take;
   logic load_take;
+  logic beat_own;
   assign beat_take = rd_idft_beat_valid && idft_rd_beat_ready;
-  assign fill_take = beat_take && state_q == S_FILL && !failed_q && !rd_idft_beat.err;
-  assign load_take = beat_take && state_q == S_P2_READ && !failed_q && !rd_idft_beat.err;
+  assign beat_own = go_held_q && rd_idft_beat.slot == slot_q;
+  assign fill_take = beat_take && beat_own && state_q == S_FILL && !failed_q && !rd_idft_beat.err;
+  assign load_take = beat_take && beat_own && state_q == S_P2_READ && !failed_q && !rd_idft_beat.err;
 
   logic [5:0] align_shift;
-  assign align_shift = m2 == 7'd1 ? 6'd0 :
-      6'(panel_sigma_q[sym_q][beat_q[1:0]] - sym_min_q[sym_q]);
+  assign align_shift = m2 == 7'd1 ? 6'd0 : 6'(panel_sigma_q[sym_q][beat_q[1:0]] - sym_min_q[sym_q]);
 
   always_ff @(posedge clk) begin
     if (tile_rd_q && state_q == S_VLOAD) begin
@@ -413,27 +413,39 @@ module smo_idft
     if (sum_in && !exact_q) begin
       for (int r = 0; r < LANES; r++) begin
         if (sum_tag.mask[r]) begin
-          vec_q_data[position(sum_tag.base+SMO_IDFT_LIST_W'(r))].re <=
-              smo_idft_round(cmac_idft_res.row_sum[r].re, shift_q);
-          vec_q_data[position(sum_tag.base+SMO_IDFT_LIST_W'(r))].im <=
-              smo_idft_round(cmac_idft_res.row_sum[r].im, shift_q);
+          vec_q_data[position(
+              6'(sum_tag.base+SMO_IDFT_LIST_W'(r))
+          )].re <= smo_idft_round(
+              cmac_idft_res.row_sum[r].re, shift_q
+          );
+          vec_q_data[position(
+              6'(sum_tag.base+SMO_IDFT_LIST_W'(r))
+          )].im <= smo_idft_round(
+              cmac_idft_res.row_sum[r].im, shift_q
+          );
         end
       end
     end
     if (sum_in && exact_q) begin
       for (int r = 0; r < LANES; r++) begin
         if (sum_tag.mask[r]) begin
-          x_q[m2 == 7'd1 ? 1'b0 : row_q[0]][position(sum_tag.base+SMO_IDFT_LIST_W'(r))].re <=
-              smo_idft_out(cmac_idft_res.row_sum[r].re, out_shift);
-          x_q[m2 == 7'd1 ? 1'b0 : row_q[0]][position(sum_tag.base+SMO_IDFT_LIST_W'(r))].im <=
-              smo_idft_out(cmac_idft_res.row_sum[r].im, out_shift);
+          x_q[m2==7'd1?1'b0 : row_q[0]][position(
+              6'(sum_tag.base+SMO_IDFT_LIST_W'(r))
+          )].re <= smo_idft_out(
+              cmac_idft_res.row_sum[r].re, out_shift
+          );
+          x_q[m2==7'd1?1'b0 : row_q[0]][position(
+              6'(sum_tag.base+SMO_IDFT_LIST_W'(r))
+          )].im <= smo_idft_out(
+              cmac_idft_res.row_sum[r].im, out_shift
+          );
         end
       end
     end
     if (white_in) begin
       for (int c = 0; c < LANES; c++) begin
         if (white_tag.mask[c]) begin
-          vec_q_data[position(white_tag.base+SMO_IDFT_LIST_W'(c))] <= cmac_idft_res.white[c];
+          vec_q_data[position(6'(white_tag.base+SMO_IDFT_LIST_W'(c)))] <= cmac_idft_res.white[c];
         end
       end
     end
@@ -442,11 +454,16 @@ module smo_idft
   // Magnitudes of what each step writes, for the shift of the next
   logic [SMO_IDFT_MAG_W-1:0] or_in;
   always_comb begin
+    smo_cint16_t rounded;
+    smo_cint16_t word;
+    smo_cint16_t aligned;
+    rounded = '0;
+    word = '0;
+    aligned = '0;
     or_in = '0;
     if (sum_in && !exact_q) begin
       for (int r = 0; r < LANES; r++) begin
         if (sum_tag.mask[r]) begin
-          smo_cint16_t rounded;
           rounded.re = smo_idft_round(cmac_idft_res.row_sum[r].re, shift_q);
           rounded.im = smo_idft_round(cmac_idft_res.row_sum[r].im, shift_q);
           or_in = or_in | smo_idft_mag(rounded);
@@ -470,8 +487,6 @@ module smo_idft
     if (load_take) begin
       for (int c = 0; c < BEAT_LANES; c++) begin
         if (7'({beat_q[1:0], 4'(c)}) < m1) begin
-          smo_cint16_t word;
-          smo_cint16_t aligned;
           word = rd_idft_beat.data[32*c+:32];
           aligned.re = smo_idft_align(word.re, align_shift);
           aligned.im = smo_idft_align(word.im, align_shift);
@@ -499,36 +514,38 @@ module smo_idft
   logic [6:0] beat_before;
   logic [2:0] turn_word;
   assign beat_before = beat_q - 7'd1;
-  assign turn_word = beat_before[5:3];
+  assign turn_word   = beat_before[5:3];
+  logic unused_beat;
+  assign unused_beat = ^{beat_before[6], beat_before[2:0]};
 
   always_comb begin
-    idft_tile_rd_en = 1'b0;
+    idft_tile_rd_en   = 1'b0;
     idft_tile_rd_addr = '0;
-    idft_tile_wr_en = 1'b0;
+    idft_tile_wr_en   = 1'b0;
     idft_tile_wr_addr = '0;
     idft_tile_wr_data = '0;
     case (state_q)
       S_VLOAD: begin
-        idft_tile_rd_en = word_q < vec_words;
-        idft_tile_rd_addr = {vec_q[3:0], word_q[2:0]};
+        idft_tile_rd_en   = word_q < vec_words;
+        idft_tile_rd_addr = {1'b0, vec_q[3:0], word_q[2:0]};
       end
       S_DRAIN_RD: begin
-        idft_tile_rd_en = !col_q[4];
-        idft_tile_rd_addr = {col_q[3:0], word_q[2:0]};
+        idft_tile_rd_en   = !col_q[4];
+        idft_tile_rd_addr = {1'b0, col_q[3:0], word_q[2:0]};
       end
       S_TURN: begin
-        idft_tile_wr_en = 1'b1;
-        idft_tile_wr_addr = {col_q[3:0], turn_word};
+        idft_tile_wr_en   = 1'b1;
+        idft_tile_wr_addr = {1'b0, col_q[3:0], turn_word};
         for (int i = 0; i < LANES; i++) begin
           idft_tile_wr_data[i] = turn_q[i][col_q[3:0]];
         end
       end
       S_VSTORE: begin
-        idft_tile_wr_en = 1'b1;
-        idft_tile_wr_addr = {vec_q[3:0], word_q[2:0]};
+        idft_tile_wr_en   = 1'b1;
+        idft_tile_wr_addr = {1'b0, vec_q[3:0], word_q[2:0]};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = vec_q_data[(kind_q == SMO_IDFT_RUN_UE) ?
-              position(SMO_IDFT_LIST_W'({word_q[2:0], 3'(i)})) : {word_q[2:0], 3'(i)}];
+          idft_tile_wr_data[i] = vec_q_data[(kind_q==SMO_IDFT_RUN_UE)?
+                                            position({word_q[2:0], 3'(i)}) : {word_q[2:0], 3'(i)}];
         end
       end
       default: ;
@@ -551,7 +568,7 @@ module smo_idft
   // Reads
   logic [6:0] rq_room;
   logic [6:0] rq_beats;
-  assign rq_room = 7'd64 - 7'(rq_addr_q[11:6]);
+  assign rq_room  = 7'd64 - 7'(rq_addr_q[11:6]);
   assign rq_beats = rq_left_q > rq_room ? rq_room : rq_left_q;
 
   always_comb begin
@@ -564,8 +581,9 @@ module smo_idft
     idft_rd_req.beats_m1 = rq_last_q ? '0 : 6'(rq_beats - 7'd1);
   end
 
-  assign idft_rd_beat_ready = state_q == S_FILL || state_q == S_P2_READ || failed_q ||
-      state_q == S_IDLE;
+  // After a failed read the beats still in flight are taken and dropped, and so is any late beat of
+  // an earlier job, which comes ahead of every beat of this one
+  assign idft_rd_beat_ready = state_q == S_FILL || state_q == S_P2_READ || failed_q || !beat_own;
 
   // Samples
   always_comb begin
@@ -588,30 +606,47 @@ module smo_idft
     idft_seq_sample.lane[1].valid = emit_kind_q != EMIT_SINGLE;
     case (emit_kind_q)
       EMIT_RUN: begin
-        idft_seq_sample.lane[0].x_re = x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
-        idft_seq_sample.lane[0].x_im = x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
+        idft_seq_sample.lane[0].x_re =
+            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
+        idft_seq_sample.lane[0].x_im =
+            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
         idft_seq_sample.lane[1].x_re =
-            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q + 7'd1))].re;
+            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q+7'd1))].re;
         idft_seq_sample.lane[1].x_im =
-            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q + 7'd1))].im;
+            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q+7'd1))].im;
       end
       EMIT_PAIR: begin
-        idft_seq_sample.lane[0].x_re = x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
-        idft_seq_sample.lane[0].x_im = x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
-        idft_seq_sample.lane[1].x_re = x_q[1][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
-        idft_seq_sample.lane[1].x_im = x_q[1][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
+        idft_seq_sample.lane[0].x_re =
+            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
+        idft_seq_sample.lane[0].x_im =
+            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
+        idft_seq_sample.lane[1].x_re =
+            x_q[1][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
+        idft_seq_sample.lane[1].x_im =
+            x_q[1][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
       end
       default: begin
-        idft_seq_sample.lane[0].x_re = x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
-        idft_seq_sample.lane[0].x_im = x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
+        idft_seq_sample.lane[0].x_re =
+            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
+        idft_seq_sample.lane[0].x_im =
+            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
       end
     endcase
   end
 
   // Handshakes taken by the control
   assign idft_seq_go_ready = state_q == S_IDLE && !go_held_q;
-  assign idft_jobq_cmd_ready = state_q == S_CMD && (cancel_q || sinr_idft_scal_valid);
-  assign idft_sinr_scal_ready = state_q == S_CMD && !cancel_q && jobq_idft_cmd_valid;
+  // A cancelled job takes its commands alone and drops whatever scalars of its slot still come. Scalars
+  // come in job order, so one of another slot while a command waits is a late one of a failed job.
+  logic scal_match;
+  logic scal_drop;
+  assign scal_match = sinr_idft_scal.slot == jobq_idft_cmd.slot;
+  assign scal_drop = sinr_idft_scal_valid && state_q != S_IDLE &&
+      ((cancel_q && sinr_idft_scal.slot == slot_q) ||
+       (state_q == S_CMD && !cancel_q && jobq_idft_cmd_valid && !scal_match));
+  assign idft_jobq_cmd_ready = state_q == S_CMD && (cancel_q || (sinr_idft_scal_valid && scal_match));
+  assign idft_sinr_scal_ready = (state_q == S_CMD && !cancel_q && jobq_idft_cmd_valid && scal_match) ||
+      scal_drop;
   assign idft_seq_done_valid = state_q == S_DONE && !rq_last_q;
   assign idft_seq_done = slot_q;
   assign idft_seq_busy = go_held_q;
@@ -668,7 +703,6 @@ module smo_idft
       tw_req <= 1'b0;
       own_q <= 1'b0;
       panel_addr_q <= '0;
-      or_cur_q <= '0;
       or_next_q <= '0;
       list_q <= '0;
       quarter_q <= '0;
@@ -718,7 +752,7 @@ module smo_idft
             rq_active_q <= 1'b0;
           end
           rq_runs_q <= rq_runs_q - 3'd1;
-          rq_run_q <= rq_run_q + smo_addr_t'(rq_stride_q);
+          rq_run_q  <= rq_run_q + smo_addr_t'(rq_stride_q);
           rq_addr_q <= rq_run_q + smo_addr_t'(rq_stride_q);
           rq_left_q <= rq_len_q;
         end else begin
@@ -728,16 +762,16 @@ module smo_idft
       end
 
       // A failed read stops every later read
-      if (beat_take && rd_idft_beat.err && state_q != S_IDLE) begin
+      if (beat_take && beat_own && rd_idft_beat.err) begin
         failed_q <= 1'b1;
         cancel_q <= 1'b1;
         rq_active_q <= 1'b0;
       end
 
       // Tile read pipeline
-      tile_rd_q <= idft_tile_rd_en;
+      tile_rd_q   <= idft_tile_rd_en;
       tile_word_q <= idft_tile_rd_addr[2:0];
-      tile_col_q <= idft_tile_rd_addr[6:3];
+      tile_col_q  <= idft_tile_rd_addr[6:3];
 
       // Phase walker
       if (walk_emit) begin
@@ -752,14 +786,14 @@ module smo_idft
         end
         if ((kind_q == SMO_IDFT_RUN_UNIT && walk_ks_q == entry_q.s - 7'd1)) begin
           walk_ks_q <= '0;
-          walk_x_q <= '0;
-          walk_a_q <= '0;
+          walk_x_q  <= '0;
+          walk_a_q  <= '0;
           if (walk_nf_q == entry_q.f - 7'd1) begin
-            walk_nf_q <= '0;
+            walk_nf_q   <= '0;
             walk_xinc_q <= '0;
             walk_ainc_q <= '0;
           end else begin
-            walk_nf_q <= walk_nf_q + 7'd1;
+            walk_nf_q   <= walk_nf_q + 7'd1;
             walk_xinc_q <= walk_xinc_q + 12'd1;
             walk_ainc_q <= walk_ainc_q + entry_q.d;
           end
@@ -806,11 +840,11 @@ module smo_idft
 
         S_CMD: begin
           if (jobq_idft_cmd_valid && idft_jobq_cmd_ready) begin
-            cmd_q <= jobq_idft_cmd;
+            cmd_q  <= jobq_idft_cmd;
             scal_q <= sinr_idft_scal;
             size_q <= smo_tp_size_at(jobq_idft_cmd.size);
             plan_q <= smo_idft_size_plan(jobq_idft_cmd.size);
-            qm_q <= smo_idft_qm(jobq_idft_cmd.mod, jobq_idft_cmd.bpsk);
+            qm_q   <= smo_idft_qm(jobq_idft_cmd.mod, jobq_idft_cmd.bpsk);
             if (cancel_q) begin
               state_q <= jobq_idft_cmd.last ? S_FINISH : S_CMD;
             end else begin
@@ -833,10 +867,10 @@ module smo_idft
 
         S_SETUP: begin
           if (setup_count_q == {1'b0, cmd_q.n_symbols}) begin
-            pass2_q <= !plan_q.pass1_used;
+            pass2_q   <= !plan_q.pass1_used;
             quarter_q <= '0;
-            wload_q <= '0;
-            state_q <= S_WLOAD;
+            wload_q   <= '0;
+            state_q   <= S_WLOAD;
           end else begin
             setup_count_q <= setup_count_q + 1'b1;
             mid_base_q <= mid_base_q + smo_addr_t'({size_q.half_beats, 6'd0});
@@ -846,7 +880,7 @@ module smo_idft
         S_WLOAD: begin
           // Registers without a leaf are skipped a whole column load at a time
           if ((pass2_q ? plan_q.pass2.reg_leaf[quarter_q] : plan_q.pass1.reg_leaf[quarter_q]) == '0) begin
-            wload_q <= '0;
+            wload_q   <= '0;
             quarter_q <= quarter_q + 2'd1;
             if (quarter_q == 2'd3) begin
               wload_q <= '0;
@@ -856,7 +890,7 @@ module smo_idft
             wload_q <= wload_q + 4'd1;
             if (wload_q[2:0] == 3'd7) begin
               quarter_q <= quarter_q + 2'd1;
-              wload_q <= '0;
+              wload_q   <= '0;
               if (quarter_q == 2'd3) begin
                 state_q <= S_WWAIT;
               end
@@ -895,7 +929,7 @@ module smo_idft
           end else if (fill_take) begin
             beat_q <= beat_q + 7'd1;
             if (beat_q[2:0] == 3'd7 || beat_q == m2 - 7'd1) begin
-              col_q <= '0;
+              col_q   <= '0;
               state_q <= S_TURN;
             end
           end
@@ -905,14 +939,13 @@ module smo_idft
           col_q <= col_q + 5'd1;
           if (col_q == 5'd15) begin
             if (beat_q == m2) begin
-              or_cur_q <= or_next_q | or_in;
               or_next_q <= '0;
               sigma_q <= '0;
               step_q <= '0;
               begin_step(1'b0, 1'b0, 3'd0);
               restart_vector('0, '0);
-              vec_q <= '0;
-              word_q <= '0;
+              vec_q   <= '0;
+              word_q  <= '0;
               state_q <= S_VLOAD;
             end else begin
               state_q <= S_FILL;
@@ -940,7 +973,7 @@ module smo_idft
             if (pass2_q) begin
               state_q <= S_STEP_END;
             end else begin
-              word_q <= '0;
+              word_q  <= '0;
               state_q <= S_VSTORE;
             end
           end
@@ -950,7 +983,7 @@ module smo_idft
           word_q <= word_q + 4'd1;
           if (word_q == vec_words - 4'd1) begin
             word_q <= '0;
-            vec_q <= vec_q + 5'd1;
+            vec_q  <= vec_q + 5'd1;
             if (kind_q == SMO_IDFT_RUN_UE) begin
               vec_j_q <= vec_j_q + 12'd1;
               vec_a_q <= vec_a_q + size_q.angle_step;
@@ -967,7 +1000,6 @@ module smo_idft
 
         S_STEP_END: begin
           // Every result of the step is in: its magnitudes set the next shift
-          or_cur_q <= or_next_q;
           or_next_q <= '0;
           if (kind_q == SMO_IDFT_RUN_LEAF) begin
             sigma_q <= sigma_q + SIG_W'(14) - (exact_q ? '0 : SIG_W'(shift_q));
@@ -979,20 +1011,20 @@ module smo_idft
             if (group_q == 2'd0 || sigma_q + SIG_W'(scal_q.el) - SIG_W'(15) < sym_min_q[sym_q]) begin
               sym_min_q[sym_q] <= sigma_q + SIG_W'(scal_q.el) - SIG_W'(15);
             end
-            word_q <= '0;
-            col_q <= '0;
+            word_q  <= '0;
+            col_q   <= '0;
             state_q <= S_DRAIN_RD;
           end else if (pass2_q && exact_q) begin
             start_emit();
           end else begin
             logic pre_next;
             logic [2:0] step_next;
-            pre_next = 1'b0;
+            pre_next  = 1'b0;
             step_next = pre_q ? 3'd0 : step_q + 3'd1;
-            pre_q <= 1'b0;
+            pre_q  <= 1'b0;
             step_q <= step_next;
             begin_step(pass2_q, pre_next, step_next);
-            vec_q <= '0;
+            vec_q  <= '0;
             word_q <= '0;
             if (pass2_q) begin
               restart_vector('0, '0);
@@ -1010,7 +1042,7 @@ module smo_idft
             col_q <= col_q + 5'd1;
           end
           if (tile_rd_q && tile_col_q == 4'd15) begin
-            beat_q <= '0;
+            beat_q  <= '0;
             state_q <= S_DRAIN_WR;
           end
         end
@@ -1022,7 +1054,7 @@ module smo_idft
             beat_q <= beat_q + 7'd1;
             if (beat_q[2:0] == 3'd7 || {word_q[2:0], beat_q[2:0]} == 6'(m2 - 7'd1)) begin
               word_q <= word_q + 4'd1;
-              col_q <= '0;
+              col_q  <= '0;
               if ({word_q[2:0], beat_q[2:0]} == 6'(m2 - 7'd1)) begin
                 next_panel();
               end else begin
@@ -1044,7 +1076,6 @@ module smo_idft
           end else if (load_take) begin
             beat_q <= beat_q + 7'd1;
             if (beat_q == 7'(groups) - 7'd1) begin
-              or_cur_q <= or_next_q | or_in;
               or_next_q <= '0;
               sigma_q <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
               pre_q <= m2 == 7'd1;
@@ -1079,7 +1110,7 @@ module smo_idft
               state_q <= S_CMD;
             end else begin
               rq_last_q <= 1'b1;
-              state_q <= S_DONE;
+              state_q   <= S_DONE;
             end
           end
         end
@@ -1109,11 +1140,11 @@ module smo_idft
 
   task automatic begin_step(input logic pass2, input logic pre, input logic [2:0] step);
     smo_idft_step_t entry;
-    smo_idft_run_e kind;
+    smo_idft_run_e  kind;
     entry = step_entry(pass2, step);
-    kind = kind_at(pass2, pre, step, entry);
+    kind  = kind_at(pass2, pre, step, entry.kind);
     entry_q <= entry;
-    kind_q <= kind;
+    kind_q  <= kind;
     exact_q <= pass2 && !pre && step == plan_q.pass2.steps - 3'd1;
     shift_q <= smo_idft_bits(or_next_q | or_in) + 5'(entry.guard);
   endtask
@@ -1170,10 +1201,10 @@ module smo_idft
       panel_addr_q <= panel_addr_q + smo_addr_t'({m2, 6'd0});
       start_panel(panel_addr_q + smo_addr_t'({m2, 6'd0}), 2'd0);
     end else begin
-      pass2_q <= 1'b1;
+      pass2_q   <= 1'b1;
       quarter_q <= '0;
-      wload_q <= '0;
-      state_q <= S_WLOAD;
+      wload_q   <= '0;
+      state_q   <= S_WLOAD;
     end
   endtask
 
@@ -1218,5 +1249,10 @@ module smo_idft
       state_q <= S_FINISH;
     end
   endtask
+
+  // Fields that phase 2 does not use
+  logic unused_fields;
+  assign unused_fields = ^{cmac_idft_res, rd_idft_beat.last, cmd_q.ue, cmd_q.slot,
+      scal_q.ue, size_q.prbs, entry_q.kind, entry_q.copies, entry_q.guard};
 
 endmodule

@@ -4,36 +4,36 @@ module smo_idft_chk
   import smo_cmac_pkg::*;
   import smo_idft_plans_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   idft_seq_op_valid,
-    input logic                                   seq_idft_op_ready,
-    input logic                                   idft_seq_busy,
-    input logic                                   idft_rd_req_valid,
-    input logic                                   rd_idft_req_ready,
-    input smo_scr_rd_req_t                        idft_rd_req,
-    input logic                                   idft_wr_beat_valid,
-    input logic                                   wr_idft_beat_ready,
-    input smo_grid_beat_t                         idft_wr_beat,
-    input logic                                   idft_seq_sample_valid,
-    input logic                                   seq_idft_sample_ready,
-    input smo_dm_in_t                             idft_seq_sample,
-    input logic                                   idft_seq_done_valid,
-    input logic                                   seq_idft_done_ready,
-    input smo_slot_t                              idft_seq_done,
-    input logic               [SMO_SLOTS-1:0]     wr_idft_p1_done,
-    input logic [SMO_SLOTS-1:0][SMO_TP_ACK_W-1:0] wr_idft_ack_beats,
-    input logic                                   idft_tile_own,
-    input logic                                   idft_tile_rd_en,
-    input logic                                   idft_tile_wr_en,
-    input logic               [            7:0]   idft_tile_rd_addr,
-    input logic               [            7:0]   idft_tile_wr_addr,
-    input smo_slot_t                              slot_q,
-    input logic               [SMO_TP_ACK_W-1:0]  sent_q,
-    input logic                                   pass2_q,
-    input smo_idft_size_plan_t                    plan_q,
-    input smo_addr_t                              mid_base_q,
-    input logic                                   failed_q
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     idft_seq_op_valid,
+    input logic                                                     seq_idft_op_ready,
+    input logic                                                     idft_seq_busy,
+    input logic                                                     idft_rd_req_valid,
+    input logic                                                     rd_idft_req_ready,
+    input smo_scr_rd_req_t                                          idft_rd_req,
+    input logic                                                     idft_wr_beat_valid,
+    input logic                                                     wr_idft_beat_ready,
+    input smo_grid_beat_t                                           idft_wr_beat,
+    input logic                                                     idft_seq_sample_valid,
+    input logic                                                     seq_idft_sample_ready,
+    input smo_dm_in_t                                               idft_seq_sample,
+    input logic                                                     idft_seq_done_valid,
+    input logic                                                     seq_idft_done_ready,
+    input smo_slot_t                                                idft_seq_done,
+    input logic                [   SMO_SLOTS-1:0]                   wr_idft_p1_done,
+    input logic                [   SMO_SLOTS-1:0][SMO_TP_ACK_W-1:0] wr_idft_ack_beats,
+    input logic                                                     idft_tile_own,
+    input logic                                                     idft_tile_rd_en,
+    input logic                                                     idft_tile_wr_en,
+    input logic                [             7:0]                   idft_tile_rd_addr,
+    input logic                [             7:0]                   idft_tile_wr_addr,
+    input smo_slot_t                                                slot_q,
+    input logic                [SMO_TP_ACK_W-1:0]                   sent_q,
+    input logic                                                     pass2_q,
+    input smo_idft_size_plan_t                                      plan_q,
+    input smo_addr_t                                                mid_base_q,
+    input logic                                                     failed_q
 );
 
   localparam int unsigned TILE_WORDS = 160;
@@ -62,8 +62,9 @@ module smo_idft_chk
   end
 
   a_intermediate_fenced :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      intermediate_read |-> $signed(wr_idft_ack_beats[slot_q] - sent_q) >= 0)
+  assert property (@(posedge clk) disable iff (!rst_n) intermediate_read |-> $signed(
+      wr_idft_ack_beats[slot_q] - sent_q
+  ) >= 0)
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: intermediate read before the pass-1 writes have their responses");
@@ -97,7 +98,9 @@ module smo_idft_chk
   // Handshakes hold
   a_rd_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idft_rd_req_valid && !rd_idft_req_ready |=> idft_rd_req_valid && $stable(idft_rd_req))
+      idft_rd_req_valid && !rd_idft_req_ready |=> idft_rd_req_valid && $stable(
+      idft_rd_req
+  ))
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: read request dropped or changed before it was taken");
@@ -105,7 +108,9 @@ module smo_idft_chk
 
   a_wr_beat_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idft_wr_beat_valid && !wr_idft_beat_ready |=> idft_wr_beat_valid && $stable(idft_wr_beat))
+      idft_wr_beat_valid && !wr_idft_beat_ready |=> idft_wr_beat_valid && $stable(
+      idft_wr_beat
+  ))
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: write beat dropped or changed before it was taken");
@@ -113,7 +118,9 @@ module smo_idft_chk
 
   a_sample_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idft_seq_sample_valid && !seq_idft_sample_ready |=> idft_seq_sample_valid && $stable(idft_seq_sample))
+      idft_seq_sample_valid && !seq_idft_sample_ready |=> idft_seq_sample_valid && $stable(
+      idft_seq_sample
+  ))
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: sample dropped or changed before it was taken");
@@ -121,7 +128,9 @@ module smo_idft_chk
 
   a_done_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idft_seq_done_valid && !seq_idft_done_ready |=> idft_seq_done_valid && $stable(idft_seq_done))
+      idft_seq_done_valid && !seq_idft_done_ready |=> idft_seq_done_valid && $stable(
+      idft_seq_done
+  ))
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: done dropped or changed before it was taken");

@@ -56,8 +56,8 @@ package smo_idft_pkg;
   endfunction
 
   // rnd(u, f) for 1 <= f, into 16 bits; the leaf guards keep the result in range
-  function automatic logic signed [SMO_IQ_W-1:0] smo_idft_round(input logic signed [SMO_ACC_W-1:0] u,
-                                                                input logic [4:0] f);
+  function automatic logic signed [SMO_IQ_W-1:0] smo_idft_round(
+      input logic signed [SMO_ACC_W-1:0] u, input logic [4:0] f);
     logic signed [SMO_ACC_W-1:0] t;
     t = u >>> (f - 5'd1);
     t = t + SMO_ACC_W'(1);
@@ -82,8 +82,8 @@ package smo_idft_pkg;
   endfunction
 
   // Time-domain value of an exact sum at scale s
-  function automatic logic signed [SMO_X_W-1:0] smo_idft_out(input logic signed [SMO_ACC_W-1:0] acc,
-                                                             input logic signed [SMO_IDFT_SIGMA_W:0] s);
+  function automatic logic signed [SMO_X_W-1:0] smo_idft_out(
+      input logic signed [SMO_ACC_W-1:0] acc, input logic signed [SMO_IDFT_SIGMA_W:0] s);
     localparam int unsigned WIDE = 64;
     logic signed [WIDE-1:0] t;
     logic [5:0] amount;

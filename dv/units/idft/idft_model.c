@@ -4,7 +4,7 @@
 
 #include "../../model/smo_tp_model.h"
 
-#define SYMBOLS 14
+#define SYMBOLS 28
 
 static int16_t words[2 * SMO_TP_MAX_M];
 static int32_t x[SYMBOLS][2 * SMO_TP_MAX_M];

@@ -3,28 +3,42 @@
 module smo_idft_tw
   import smo_pkg::*;
 #(
-    parameter int unsigned TAG_W = 16,
+    parameter int unsigned TAG_W   = 16,
     parameter int unsigned LATENCY = 20
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     req_valid,
-    input  logic        [7:0][31:0]  angle,
-    input  logic        [14:0]       start,
-    input  logic        [7:0]        lane_valid,
-    input  logic        [TAG_W-1:0]  req_tag,
-    output logic                     res_valid,
-    output smo_cint16_t [7:0]        twiddle,
-    output logic        [TAG_W-1:0]  res_tag
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          req_valid,
+    input  logic        [      7:0][31:0] angle,
+    input  logic        [     14:0]       start,
+    input  logic        [      7:0]       lane_valid,
+    input  logic        [TAG_W-1:0]       req_tag,
+    output logic                          res_valid,
+    output smo_cint16_t [      7:0]       twiddle,
+    output logic        [TAG_W-1:0]       res_tag
 );
 
   localparam int STEP_ANGLE[16] = '{
-      536870912, 316933406, 167458907, 85004756, 42667331, 21354465, 10679838, 5340245,
-      2670163, 1335087, 667544, 333772, 166886, 83443, 41722, 20861
+      536870912,
+      316933406,
+      167458907,
+      85004756,
+      42667331,
+      21354465,
+      10679838,
+      5340245,
+      2670163,
+      1335087,
+      667544,
+      333772,
+      166886,
+      83443,
+      41722,
+      20861
   };
 
   logic                    valid_q[LATENCY];
-  smo_cint16_t [7:0]       value_q[LATENCY];
+  smo_cint16_t [      7:0] value_q[LATENCY];
   logic        [TAG_W-1:0] tag_q  [LATENCY];
 
   function automatic smo_cint16_t rotate(input logic [31:0] a, input logic [14:0] x0);
@@ -38,17 +52,17 @@ module smo_idft_tw
     x = 16 * longint'(x0);
     y = 0;
     for (int i = 0; i < 16; i++) begin
-      d = z >= 0 ? 1 : -1;
+      d  = z >= 0 ? 1 : -1;
       xn = x - d * (y >>> i);
       yn = y + d * (x >>> i);
-      z = z - d * STEP_ANGLE[i];
-      x = xn;
-      y = yn;
+      z  = z - d * STEP_ANGLE[i];
+      x  = xn;
+      y  = yn;
     end
     tr = (x + 8) >>> 4;
     ti = (y + 8) >>> 4;
     for (int q = 0; q < quarter; q++) begin
-      t = tr;
+      t  = tr;
       tr = -ti;
       ti = t;
     end

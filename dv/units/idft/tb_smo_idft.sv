@@ -79,8 +79,46 @@ module tb_smo_idft;
 
   smo_idft u_dut (.*);
 
-  // Stand-in for the sequencer's pass-through
-  assign seq_idft_op_ready = 1'b1;
+  int errors = 0;
+  int checked = 0;
+  int seed = 1;
+  int cycle = 0;
+  int job_start = 0;
+
+  function automatic void fail(input string what);
+    errors++;
+    if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, what);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle - job_start > WATCHDOG) begin
+      $display("ERROR: watchdog, job not done after %0d cycles", WATCHDOG);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // Stand-in for the sequencer: the array is handed over some cycles after go and taken back at done
+  logic array_held;
+  int   hand_over;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      array_held <= 1'b0;
+      hand_over  <= 0;
+    end else begin
+      if (seq_idft_go_valid && idft_seq_go_ready) hand_over <= 1 + $urandom_range(12);
+      else if (hand_over > 1) hand_over <= hand_over - 1;
+      else if (hand_over == 1) begin
+        hand_over  <= 0;
+        array_held <= 1'b1;
+      end
+      if (idft_seq_done_valid && seq_idft_done_ready) array_held <= 1'b0;
+      if (idft_seq_op_valid && !array_held)
+        fail("array operation before the array was handed over");
+    end
+  end
+  assign seq_idft_op_ready = array_held;
   assign seq_cmac_op = (idft_seq_op_valid && seq_idft_op_ready) ? idft_seq_op : '0;
 
   smo_cmac #(
@@ -92,38 +130,52 @@ module tb_smo_idft;
       .cmac_seq_res(cmac_idft_res)
   );
 
-  // Tile buffers
+  // Tile buffers, 160 words
   smo_word8_t tile[TILE_WORDS];
   always @(posedge clk) begin
     if (idft_tile_rd_en) begin
-      if (!idft_tile_own || idft_tile_rd_addr >= TILE_WORDS) fail("tile read outside the buffers or not owned");
+      if (!idft_tile_own || idft_tile_rd_addr >= TILE_WORDS)
+        fail("tile read outside the buffers or not owned");
       tile_idft_rd_data <= tile[idft_tile_rd_addr];
     end else begin
       tile_idft_rd_data <= 'x;
     end
     if (idft_tile_wr_en) begin
-      if (!idft_tile_own || idft_tile_wr_addr >= TILE_WORDS) fail("tile write outside the buffers or not owned");
+      if (!idft_tile_own || idft_tile_wr_addr >= TILE_WORDS)
+        fail("tile write outside the buffers or not owned");
       tile[idft_tile_wr_addr] <= idft_tile_wr_data;
     end
   end
   assign tile_idft_idle = 1'b1;
 
-  int errors = 0;
-  int checked = 0;
-  int seed = 1;
-  int cycle = 0;
-
-  function automatic void fail(input string what);
-    errors++;
-    if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, what);
-  endfunction
+  // UEs of the job under test
+  localparam int UES = 2;
+  int ue_count;
+  int ue_prbs[UES];
+  int ue_m[UES];
+  int ue_m1[UES];
+  int ue_m2[UES];
+  int ue_h[UES];
+  int ue_qm[UES];
+  int ue_symbols[UES];
+  longint ue_area[UES];
+  longint ue_llr[UES];
+  smo_mod_e ue_mod[UES];
+  logic ue_bpsk[UES];
+  logic [SMO_BETA_W-1:0] ue_beta[UES];
+  logic [5:0] ue_report[UES];
+  int exp_re[UES][14][3240];
+  int exp_im[UES][14][3240];
+  bit seen[UES][14][3240];
+  int samples;
+  bit done_seen;
+  bit job_slot;
 
   always @(posedge clk) begin
-    cycle <= cycle + 1;
-    if (cycle > WATCHDOG) begin
-      $display("ERROR: watchdog after %0d cycles", cycle);
-      $display("TEST FAILED");
-      $finish;
+    if (rst_n && idft_seq_done_valid && seq_idft_done_ready) begin
+      if (done_seen) fail("second done in one job");
+      if (idft_seq_done != job_slot) fail("done of another slot");
+      done_seen = 1'b1;
     end
   end
 
@@ -132,6 +184,8 @@ module tb_smo_idft;
   typedef struct {
     longint beat;
     int     due;
+    bit     err;
+    bit     slot;
   } pending_t;
   pending_t writes[$];
   pending_t reads[$];
@@ -143,12 +197,67 @@ module tb_smo_idft;
   int latency_max = 40;
   int ready_percent = 80;
   int ack_count;
+  int error_beat = -1;
+  bit read_failed;
+  bit p1_done;
+
+  // Pass-1 words against the model's w(k1, n2)
+  function automatic void check_intermediate(input longint addr, input bit [511:0] data);
+    longint offset;
+    int u, symbol, beat, group, n2;
+    u = -1;
+    for (int i = 0; i < ue_count; i++) begin
+      offset = addr - ue_area[i] - longint'(ue_symbols[i]) * ue_h[i];
+      if (offset >= 0 && offset < longint'(ue_symbols[i]) * ue_h[i]) u = i;
+    end
+    if (u < 0) begin
+      fail($sformatf("intermediate write at %0h outside every area", addr));
+      return;
+    end
+    offset = addr - ue_area[u] - longint'(ue_symbols[u]) * ue_h[u];
+    symbol = int'(offset / ue_h[u]);
+    beat = int'((offset % ue_h[u]) / 64);
+    group = beat / ue_m2[u];
+    n2 = beat % ue_m2[u];
+    for (int c = 0; c < 16; c++) begin
+      int k1, k;
+      k1 = 16 * group + c;
+      k  = k1 + ue_m1[u] * n2;
+      if (k1 < ue_m1[u]) begin
+        if (data[32*c+:16] != 16'(idft_tb_w(
+                u * 14 + symbol, k, 0
+            )) || data[32*c+16+:16] != 16'(idft_tb_w(
+                u * 14 + symbol, k, 1
+            ))) begin
+          fail($sformatf(
+               "N=%0d symbol %0d w(%0d, %0d) = (%0d, %0d), model (%0d, %0d)",
+               ue_prbs[u],
+               symbol,
+               k1,
+               n2,
+               $signed(
+                   data[32*c+:16]
+               ),
+               $signed(
+                   data[32*c+16+:16]
+               ),
+               idft_tb_w(
+                   u * 14 + symbol, k, 0
+               ),
+               idft_tb_w(
+                   u * 14 + symbol, k, 1
+               )
+               ));
+        end
+      end
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
       // Write beats, responses in order
       if (idft_wr_beat_valid && wr_idft_beat_ready) begin
-        longint beat;
+        longint   beat;
         pending_t entry;
         beat = longint'(idft_wr_beat.addr) >>> 6;
         if (!idft_wr_beat.first || !idft_wr_beat.last || idft_wr_beat.len != 0)
@@ -157,6 +266,8 @@ module tb_smo_idft;
         mem[beat] = idft_wr_beat.data;
         check_intermediate(idft_wr_beat.addr, idft_wr_beat.data);
         entry.beat = beat;
+        entry.err  = 1'b0;
+        if (idft_wr_beat.slot != job_slot) fail("write of another slot");
         entry.due = cycle + 1 + $urandom_range(latency_max);
         if (entry.due <= last_write_due) entry.due = last_write_due + 1;
         last_write_due = entry.due;
@@ -167,20 +278,25 @@ module tb_smo_idft;
         void'(writes.pop_front());
         ack_count++;
       end
-      // Read requests, beats in order
+      // Read requests, beats in order, no read after a failed one
       if (idft_rd_req_valid && rd_idft_req_ready) begin
         if (last_requests != 0) fail("read request after the last one");
+        if (!p1_done && !idft_rd_req.empty) fail("read before the phase-1 writes were done");
         if (idft_rd_req.last) begin
           last_requests++;
           if (!idft_rd_req.empty) fail("last request expected empty");
         end else begin
           longint first;
+          if (read_failed) fail("read after a failed read");
           first = longint'(idft_rd_req.addr) >>> 6;
           if (idft_rd_req.addr[5:0] != 0) fail("read not aligned");
           if ((first & 63) + idft_rd_req.beats_m1 >= 64) fail("read crosses 4 KiB");
           for (int b = 0; b <= idft_rd_req.beats_m1; b++) begin
             pending_t entry;
             entry.beat = first + b;
+            entry.err  = read_count + reads.size() == error_beat;
+            entry.slot = idft_rd_req.slot;
+            if (idft_rd_req.slot != job_slot) fail("read of another slot");
             entry.due = cycle + 1 + $urandom_range(latency_max);
             if (entry.due <= last_read_due) entry.due = last_read_due + 1;
             last_read_due = entry.due;
@@ -189,6 +305,7 @@ module tb_smo_idft;
         end
       end
       if (rd_idft_beat_valid && idft_rd_beat_ready) begin
+        if (reads[0].err) read_failed = 1'b1;
         void'(reads.pop_front());
         read_count++;
       end
@@ -200,6 +317,8 @@ module tb_smo_idft;
     rd_idft_beat = '0;
     if (rd_idft_beat_valid) begin
       rd_idft_beat.data = mem.exists(reads[0].beat) ? mem[reads[0].beat] : '0;
+      rd_idft_beat.err  = reads[0].err;
+      rd_idft_beat.slot = reads[0].slot;
     end
   end
 
@@ -207,8 +326,8 @@ module tb_smo_idft;
   always @(posedge clk) begin
     if (rst_n && rd_idft_beat_valid && idft_rd_beat_ready) begin
       foreach (writes[i]) begin
-        if (writes[i].beat == reads[0].beat) fail($sformatf("beat %0h read before its write response",
-                                                           reads[0].beat << 6));
+        if (writes[i].beat == reads[0].beat)
+          fail($sformatf("beat %0h read before its write response", reads[0].beat << 6));
       end
     end
   end
@@ -217,57 +336,60 @@ module tb_smo_idft;
     rd_idft_req_ready <= $urandom_range(99) < ready_percent;
     wr_idft_beat_ready <= $urandom_range(99) < ready_percent;
     seq_idft_sample_ready <= $urandom_range(99) < ready_percent;
+    seq_idft_done_ready <= $urandom_range(99) < ready_percent;
   end
-  assign seq_idft_done_ready = 1'b1;
   always_comb begin
     wr_idft_ack_beats = '0;
-    wr_idft_ack_beats[0] = SMO_TP_ACK_W'(ack_count);
+    wr_idft_ack_beats[job_slot] = SMO_TP_ACK_W'(ack_count);
+    wr_idft_p1_done[job_slot] = p1_done;
   end
 
-  // Expected samples of the UE under test
-  int exp_re[14][3240];
-  int exp_im[14][3240];
-  bit seen[14][3240];
-  int ue_prbs;
-  int ue_m;
-  int ue_qm;
-  int ue_symbols;
-  longint ue_llr;
-  smo_mod_e ue_mod;
-  logic ue_bpsk;
-  logic [SMO_BETA_W-1:0] ue_beta;
-  int samples;
-
+  // Samples against the model, each exactly once
   always @(posedge clk) begin
     if (rst_n && idft_seq_sample_valid && seq_idft_sample_ready) begin
       longint offset;
-      int index, symbol, n;
-      offset = longint'(idft_seq_sample.tp_addr) - ue_llr;
-      if (offset < 0 || offset % ue_qm != 0) begin
-        fail($sformatf("sample address %0h off the LLR buffer", idft_seq_sample.tp_addr));
+      int u, index, symbol, n;
+      u = -1;
+      for (int i = 0; i < ue_count; i++) begin
+        offset = longint'(idft_seq_sample.tp_addr) - ue_llr[i];
+        if (offset >= 0 && offset < longint'(ue_m[i]) * ue_symbols[i] * ue_qm[i]) u = i;
+      end
+      if (idft_seq_sample.slot != job_slot) fail("sample of another slot");
+      if (u < 0 || (longint'(idft_seq_sample.tp_addr) - ue_llr[u]) % ue_qm[u] != 0) begin
+        fail($sformatf("sample address %0h off every LLR buffer", idft_seq_sample.tp_addr));
       end else begin
-        index = int'(offset / ue_qm);
-        symbol = index / ue_m;
-        n = index % ue_m;
-        if (symbol >= ue_symbols) fail("sample beyond the last symbol");
+        offset = longint'(idft_seq_sample.tp_addr) - ue_llr[u];
+        index = int'(offset / ue_qm[u]);
+        symbol = index / ue_m[u];
+        n = index % ue_m[u];
         if (idft_seq_sample.data_symbol != symbol) fail("data_symbol differs from the address");
         if (idft_seq_sample.tp_odd != n[0]) fail("tp_odd differs from n");
-        if (!idft_seq_sample.tp_sample || idft_seq_sample.tp_bpsk != ue_bpsk) fail("item flags");
+        if (!idft_seq_sample.tp_sample || idft_seq_sample.tp_bpsk != ue_bpsk[u]) fail("item flags");
+        if (!idft_seq_sample.lane[0].valid) fail("lane 0 not valid");
         for (int l = 0; l < 2; l++) begin
-          if (idft_seq_sample.lane[l].valid && symbol < ue_symbols) begin
-            if (n + l >= ue_m) begin
+          if (idft_seq_sample.lane[l].valid) begin
+            if (n + l >= ue_m[u]) begin
               fail("lane beyond M");
             end else begin
-              if (seen[symbol][n+l]) fail($sformatf("sample %0d of symbol %0d twice", n + l, symbol));
-              seen[symbol][n+l] = 1'b1;
+              if (seen[u][symbol][n+l])
+                fail($sformatf("sample %0d of symbol %0d twice", n + l, symbol));
+              seen[u][symbol][n+l] = 1'b1;
               samples++;
-              if (idft_seq_sample.lane[l].beta != ue_beta || idft_seq_sample.lane[l].mod != ue_mod)
-                fail("lane beta or mod");
-              if (idft_seq_sample.lane[l].x_re != exp_re[symbol][n+l] ||
-                  idft_seq_sample.lane[l].x_im != exp_im[symbol][n+l]) begin
-                fail($sformatf("N=%0d symbol %0d x(%0d) = (%0d, %0d), model (%0d, %0d)", ue_prbs, symbol,
-                               n + l, idft_seq_sample.lane[l].x_re, idft_seq_sample.lane[l].x_im,
-                               exp_re[symbol][n+l], exp_im[symbol][n+l]));
+              if (idft_seq_sample.lane[l].beta != ue_beta[u] || idft_seq_sample.lane[l].mod != ue_mod[u] ||
+                  idft_seq_sample.lane[l].report_idx != ue_report[u] || idft_seq_sample.lane[l].tp)
+                fail("lane beta, mod, report index or tp");
+              if (idft_seq_sample.lane[l].x_re != exp_re[u][symbol][n+l] ||
+                  idft_seq_sample.lane[l].x_im != exp_im[u][symbol][n+l]) begin
+                fail($sformatf(
+                     "N=%0d symbol %0d x(%0d) = (%0d, %0d), model (%0d, %0d)",
+                     ue_prbs[u],
+                     symbol,
+                     n + l,
+                     idft_seq_sample.lane[l].x_re,
+                     idft_seq_sample.lane[l].x_im,
+                     exp_re[u][symbol][n+l],
+                     exp_im[u][symbol][n+l]
+                     ));
               end else begin
                 checked++;
               end
@@ -278,174 +400,218 @@ module tb_smo_idft;
     end
   end
 
-  // Pass-1 words against the model's w(k1, n2)
-  longint ue_area;
-  int ue_m1;
-  int ue_m2;
-  int ue_h;
-  function automatic void check_intermediate(input longint addr, input bit [511:0] data);
-    longint offset;
-    int symbol, beat, group, n2;
-    offset = addr - ue_area - longint'(ue_symbols) * ue_h;
-    if (offset < 0 || offset >= longint'(ue_symbols) * ue_h) begin
-      fail($sformatf("intermediate write at %0h outside the area", addr));
-      return;
-    end
-    symbol = int'(offset / ue_h);
-    beat = int'((offset % ue_h) / 64);
-    group = beat / ue_m2;
-    n2 = beat % ue_m2;
-    for (int c = 0; c < 16; c++) begin
-      int k1;
-      k1 = 16 * group + c;
-      if (k1 < ue_m1) begin
-        if (data[32*c+:16] != 16'(idft_tb_w(symbol, k1 + ue_m1 * n2, 0)) ||
-            data[32*c+16+:16] != 16'(idft_tb_w(symbol, k1 + ue_m1 * n2, 1))) begin
-          fail($sformatf("N=%0d symbol %0d w(%0d, %0d) = (%0d, %0d), model (%0d, %0d)", ue_prbs, symbol, k1, n2,
-                         $signed(data[32*c+:16]), $signed(data[32*c+16+:16]),
-                         idft_tb_w(symbol, k1 + ue_m1 * n2, 0), idft_tb_w(symbol, k1 + ue_m1 * n2, 1)));
-        end
-      end
-    end
-  endfunction
-
-  // One job with one TP UE of a size
-  task automatic run_size(input int index, input int symbols, input int amplitude);
+  // Phase-1 words of one UE into memory and its expected samples from the model
+  task automatic setup_ue(input int u, input int index, input int symbols, input int amplitude,
+                          input longint area, input longint llr);
     smo_tp_size_t size;
-    int x0, el, m1, m2, groups, h, start_cycle, qm_code;
-    longint area;
+    int qm_code;
     size = smo_tp_size_at(6'(index));
-    m1 = int'(size.m1);
-    m2 = int'(size.m2);
-    groups = int'(size.groups);
-    h = int'(size.half_beats) * 64;
-    ue_prbs = int'(size.prbs);
-    ue_m = int'(size.m);
-    ue_symbols = symbols;
-    x0 = $urandom_range(19897, 9949);
-    el = $urandom_range(13, 4);
+    ue_m1[u] = int'(size.m1);
+    ue_m2[u] = int'(size.m2);
+    ue_h[u] = int'(size.half_beats) * 64;
+    ue_prbs[u] = int'(size.prbs);
+    ue_m[u] = int'(size.m);
+    ue_symbols[u] = symbols;
     qm_code = $urandom_range(4);
-    ue_bpsk = qm_code == 4;
-    ue_mod = ue_bpsk ? SMO_MOD_QPSK : smo_mod_e'(qm_code);
-    ue_qm = ue_bpsk ? 1 : (qm_code == 0 ? 2 : qm_code == 1 ? 4 : qm_code == 2 ? 6 : 8);
-    ue_beta = SMO_BETA_W'($urandom);
-    area = AREA_BASE + 64 * longint'($urandom_range(200));
-    ue_llr = LLR_BASE + longint'($urandom_range(4095));
-    mem.delete();
-    samples = 0;
-    ue_area = area;
-    ue_m1 = m1;
-    ue_m2 = m2;
-    ue_h = h;
-
-    // Phase-1 words, the unwritten places of the last group left random
+    ue_bpsk[u] = qm_code == 4;
+    ue_mod[u] = ue_bpsk[u] ? SMO_MOD_QPSK : smo_mod_e'(qm_code);
+    ue_qm[u] = ue_bpsk[u] ? 1 : (qm_code == 0 ? 2 : qm_code == 1 ? 4 : qm_code == 2 ? 6 : 8);
+    ue_beta[u] = SMO_BETA_W'($urandom);
+    ue_report[u] = 6'($urandom);
+    ue_area[u] = area;
+    ue_llr[u] = llr;
     for (int l = 0; l < symbols; l++) begin
-      for (int b = 0; b < h / 64; b++) begin
+      // Phase-1 words, with the places of the last group that phase 1 never writes left random
+      for (int b = 0; b < ue_h[u] / 64; b++) begin
         bit [511:0] junk;
         for (int w = 0; w < 16; w++) junk[32*w+:32] = $urandom;
-        mem[(area+l*h)/64+b] = junk;
+        mem[(area+l*ue_h[u])/64+b] = junk;
       end
-      for (int k = 0; k < ue_m; k++) begin
+      for (int k = 0; k < ue_m[u]; k++) begin
         int k1, k2, re, im;
         longint addr;
-        k1 = k % m1;
-        k2 = k / m1;
+        k1 = k % ue_m1[u];
+        k2 = k / ue_m1[u];
         re = $urandom_range(2 * amplitude) - amplitude;
         im = $urandom_range(2 * amplitude) - amplitude;
         if ($urandom_range(63) == 0) re = $urandom_range(1) ? 32767 : -32768;
-        addr = area + l * h + 64 * (m2 * (k1 / 16) + k2) + 4 * (k1 % 16);
+        addr = area + l * ue_h[u] + 64 * (ue_m2[u] * (k1 / 16) + k2) + 4 * (k1 % 16);
         mem[addr/64][32*((addr%64)/4)+:32] = {16'(im), 16'(re)};
         idft_tb_word(k, re, im);
       end
-      if (idft_tb_run(ue_prbs, x0, el, l) == 0) fail("model has no plan");
-      for (int n = 0; n < ue_m; n++) begin
-        exp_re[l][n] = idft_tb_x(l, n, 0);
-        exp_im[l][n] = idft_tb_x(l, n, 1);
-        seen[l][n] = 1'b0;
+    end
+  endtask
+
+  // The model's samples of every symbol of a UE, from the words now in memory
+  task automatic expect_ue(input int u, input int x0, input int el);
+    for (int l = 0; l < ue_symbols[u]; l++) begin
+      for (int k = 0; k < ue_m[u]; k++) begin
+        longint addr;
+        bit [31:0] word;
+        int k1, k2;
+        k1   = k % ue_m1[u];
+        k2   = k / ue_m1[u];
+        addr = ue_area[u] + l * ue_h[u] + 64 * (ue_m2[u] * (k1 / 16) + k2) + 4 * (k1 % 16);
+        word = mem[addr/64][32*((addr%64)/4)+:32];
+        idft_tb_word(k, int'($signed(word[15:0])), int'($signed(word[31:16])));
+      end
+      if (idft_tb_run(ue_prbs[u], x0, el, u * 14 + l) == 0) fail("model has no plan");
+      for (int n = 0; n < ue_m[u]; n++) begin
+        exp_re[u][l][n] = idft_tb_x(u * 14 + l, n, 0);
+        exp_im[u][l][n] = idft_tb_x(u * 14 + l, n, 1);
+        seen[u][l][n]   = 1'b0;
       end
     end
+  endtask
 
+  // One job of one or two TP UEs; with cancel set phase 2 does nothing, and error_at names the read beat
+  // that fails (-1 for none)
+  task automatic run_job(input int count, input int index[UES], input int symbols,
+                         input int amplitude, input bit cancel, input int error_at);
+    int x0[UES], el[UES], start;
+    longint area;
+    bit [1:0] sent;
+    // Beats of an earlier job all come out before this one starts, and jobs take turns at the slots
+    while (reads.size() != 0 || writes.size() != 0) @(posedge clk);
+    job_slot  = !job_slot;
+    ack_count = 0;
+    ue_count  = count;
+    mem.delete();
+    samples = 0;
+    area = AREA_BASE + 64 * longint'($urandom_range(200));
+    for (int u = 0; u < count; u++) begin
+      setup_ue(u, index[u], symbols, amplitude, area,
+               LLR_BASE + 64'h10_0000 * u + longint'($urandom_range(4095)));
+      x0[u] = $urandom_range(19897, 9949);
+      el[u] = $urandom_range(13, 4);
+      expect_ue(u, x0[u], el[u]);
+      area = area + 2 * longint'(symbols) * ue_h[u];
+    end
     write_count = 0;
     read_count = 0;
     last_requests = 0;
-    start_cycle = cycle;
+    error_beat = error_at;
+    if (error_at >= 0) begin
+      int total;
+      total = 0;
+      for (int u = 0; u < count; u++) total += symbols * (ue_h[u] / 64) * (ue_m2[u] > 1 ? 2 : 1);
+      error_beat = error_at % total;
+    end
+    read_failed = 1'b0;
+    start = cycle;
+    job_start = cycle;
+    done_seen = 1'b0;
     fork
-      begin
+      for (int u = 0; u < count; u++) begin
+        repeat ($urandom_range(3)) @(posedge clk);
         jobq_idft_cmd <= '0;
-        jobq_idft_cmd.slot <= '0;
-        jobq_idft_cmd.last <= 1'b1;
-        jobq_idft_cmd.report_idx <= 6'd5;
-        jobq_idft_cmd.size <= 6'(index);
+        jobq_idft_cmd.slot <= job_slot;
+        jobq_idft_cmd.last <= u == count - 1;
+        jobq_idft_cmd.ue <= 5'(u);
+        jobq_idft_cmd.report_idx <= ue_report[u];
+        jobq_idft_cmd.size <= 6'(index[u]);
         jobq_idft_cmd.n_symbols <= SMO_SYM_W'(symbols);
-        jobq_idft_cmd.mod <= ue_mod;
-        jobq_idft_cmd.bpsk <= ue_bpsk;
-        jobq_idft_cmd.area <= smo_addr_t'(area);
-        jobq_idft_cmd.llr_base <= smo_addr_t'(ue_llr);
+        jobq_idft_cmd.mod <= ue_mod[u];
+        jobq_idft_cmd.bpsk <= ue_bpsk[u];
+        jobq_idft_cmd.area <= smo_addr_t'(ue_area[u]);
+        jobq_idft_cmd.llr_base <= smo_addr_t'(ue_llr[u]);
         jobq_idft_cmd_valid <= 1'b1;
         do @(posedge clk); while (!idft_jobq_cmd_ready);
         jobq_idft_cmd_valid <= 1'b0;
       end
-      begin
-        repeat ($urandom_range(5)) @(posedge clk);
-        sinr_idft_scal <= '0;
-        sinr_idft_scal.x0 <= 15'(x0);
-        sinr_idft_scal.el <= 6'(el);
-        sinr_idft_scal.beta <= ue_beta;
-        sinr_idft_scal_valid <= 1'b1;
-        do @(posedge clk); while (!idft_sinr_scal_ready);
-        sinr_idft_scal_valid <= 1'b0;
+      // A cancelled job sends no scalars
+      if (!cancel) begin
+        for (int u = 0; u < count; u++) begin
+          repeat ($urandom_range(5)) @(posedge clk);
+          sinr_idft_scal <= '0;
+          sinr_idft_scal.slot <= job_slot;
+          sinr_idft_scal.ue <= 5'(u);
+          sinr_idft_scal.x0 <= 15'(x0[u]);
+          sinr_idft_scal.el <= 6'(el[u]);
+          sinr_idft_scal.beta <= ue_beta[u];
+          sinr_idft_scal_valid <= 1'b1;
+          do @(posedge clk); while (!idft_sinr_scal_ready);
+          sinr_idft_scal_valid <= 1'b0;
+        end
       end
       begin
         repeat ($urandom_range(5)) @(posedge clk);
         seq_idft_go <= '0;
+        seq_idft_go.slot <= job_slot;
+        seq_idft_go.cancel <= cancel;
         seq_idft_go_valid <= 1'b1;
         do @(posedge clk); while (!idft_seq_go_ready);
         seq_idft_go_valid <= 1'b0;
       end
       begin
-        repeat ($urandom_range(20)) @(posedge clk);
-        wr_idft_p1_done <= 2'b01;
+        repeat ($urandom_range(60)) @(posedge clk);
+        p1_done <= 1'b1;
       end
     join
-    do @(posedge clk); while (!(idft_seq_done_valid && seq_idft_done_ready));
-    wr_idft_p1_done <= '0;
+    while (!done_seen) @(posedge clk);
+    p1_done <= 1'b0;
     @(posedge clk);
+    if (idft_seq_busy || idft_tile_own) fail("array or tile buffers still held after done");
 
     if (last_requests != 1) fail("no last read request");
-    if (write_count != (m2 > 1 ? symbols * groups * m2 : 0))
-      fail($sformatf("%0d intermediate writes, expected %0d", write_count, symbols * groups * m2));
-    for (int l = 0; l < symbols; l++) begin
-      for (int n = 0; n < ue_m; n++) begin
-        if (!seen[l][n]) begin
-          fail($sformatf("N=%0d sample %0d of symbol %0d never handed over", ue_prbs, n, l));
-          break;
+    if (cancel || error_at >= 0) begin
+      if (cancel && (read_count != 0 || samples != 0 || write_count != 0))
+        fail("cancelled job read or wrote");
+      if (error_at >= 0 && !read_failed) fail("the failing read never came");
+    end else begin
+      int expected;
+      expected = 0;
+      for (int u = 0; u < count; u++) begin
+        if (ue_m2[u] > 1) expected += symbols * (ue_h[u] / 64);
+      end
+      if (write_count != expected)
+        fail($sformatf("%0d intermediate writes, expected %0d", write_count, expected));
+      for (int u = 0; u < count; u++) begin
+        for (int l = 0; l < symbols; l++) begin
+          for (int n = 0; n < ue_m[u]; n++) begin
+            if (!seen[u][l][n]) begin
+              fail($sformatf("N=%0d sample %0d of symbol %0d never handed over", ue_prbs[u], n, l));
+              break;
+            end
+          end
         end
       end
     end
-    $display("N=%0d M=%0d %0dx%0d: %0d symbols, %0d samples, %0d cycles, %0d cycles a symbol", ue_prbs, ue_m, m1,
-             m2, symbols, samples, cycle - start_cycle, (cycle - start_cycle) / symbols);
+    for (int u = 0; u < count; u++) begin
+      $display("N=%0d M=%0d %0dx%0d: %0d symbols, %0d cycles a symbol%s%s", ue_prbs[u], ue_m[u],
+               ue_m1[u], ue_m2[u], symbols, (cycle - start) / (symbols * count),
+               count > 1 ? " (two UEs)" : "",
+               cancel ? " (cancelled)" : error_at >= 0 ? " (read error)" : "");
+    end
   endtask
 
   string sizes;
+  string job;
   int symbols = 2;
   int amplitude = 12000;
 
   initial begin
-    int list[$];
+    int list  [  $];
+    int value;
+    int pair  [UES];
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     void'($value$plusargs("symbols=%d", symbols));
     void'($value$plusargs("amplitude=%d", amplitude));
     void'($value$plusargs("latency=%d", latency_max));
     void'($value$plusargs("ready=%d", ready_percent));
+    if (!$value$plusargs("job=%s", job)) job = "single";
     if (!$value$plusargs("sizes=%s", sizes)) sizes = "all";
     if (sizes == "all") begin
       for (int i = 0; i < 53; i++) list.push_back(i);
     end else begin
-      int value = 0;
+      value = 0;
       for (int c = 0; c <= sizes.len(); c++) begin
         if (c == sizes.len() || sizes[c] == ",") begin
-          list.push_back(int'(smo_tp_size_find(16'(value))) & 63);
+          logic [6:0] found;
+          found = smo_tp_size_find(16'(value));
+          if (!found[6]) fail($sformatf("%0d PRBs is not a size", value));
+          list.push_back(int'(found[5:0]));
           value = 0;
         end else begin
           value = value * 10 + (sizes[c] - "0");
@@ -455,14 +621,27 @@ module tb_smo_idft;
     jobq_idft_cmd_valid = 1'b0;
     sinr_idft_scal_valid = 1'b0;
     seq_idft_go_valid = 1'b0;
-    wr_idft_p1_done = '0;
+    p1_done = 1'b0;
     ack_count = 0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
-    foreach (list[i]) run_size(list[i], symbols, amplitude);
+    foreach (list[i]) begin
+      pair[0] = list[i];
+      pair[1] = list[(i+1)%list.size()];
+      case (job)
+        "single": run_job(1, pair, symbols, amplitude, 1'b0, -1);
+        "pair":   run_job(2, pair, symbols, amplitude, 1'b0, -1);
+        "cancel": run_job(2, pair, symbols, amplitude, 1'b1, -1);
+        "error":  run_job(2, pair, symbols, amplitude, 1'b0, $urandom_range(1 << 20));
+        default:  fail({"unknown job ", job});
+      endcase
+      // Every kind of job is followed by an ordinary one, which must not notice it
+      if (job != "single" && job != "pair") run_job(1, pair, 1, amplitude, 1'b0, -1);
+    end
     if (checked == 0) fail("no sample checked");
-    if (smo_chk_pkg::failures != 0) fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
+    if (smo_chk_pkg::failures != 0)
+      fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     $display("%0d samples checked bit-exact, %0d errors", checked, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
