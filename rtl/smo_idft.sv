@@ -396,6 +396,34 @@ module smo_idft
   logic [5:0] align_shift;
   assign align_shift = m2 == 7'd1 ? 6'd0 : 6'(panel_sigma_q[sym_q][beat_q[1:0]] - sym_min_q[sym_q]);
 
+  // Pass-2 words aligned to the symbol's smallest scale
+  smo_cint16_t aligned_word[BEAT_LANES];
+  always_comb begin
+    for (int c = 0; c < BEAT_LANES; c++) begin
+      aligned_word[c].re = smo_idft_align(rd_idft_beat.data[32*c+:16], align_shift);
+      aligned_word[c].im = smo_idft_align(rd_idft_beat.data[32*c+16+:16], align_shift);
+    end
+  end
+
+  // Results by lane: the storage position each writes and its value
+  logic x_bank;
+  logic [SMO_IDFT_POS_W-1:0] sum_pos[LANES];
+  logic [SMO_IDFT_POS_W-1:0] white_pos[LANES];
+  smo_cint16_t sum_rounded[LANES];
+  smo_idft_x_t sum_out[LANES];
+  assign x_bank = m2 != 7'd1 && row_q[0];
+
+  always_comb begin
+    for (int r = 0; r < LANES; r++) begin
+      sum_pos[r] = position(6'(sum_tag.base + SMO_IDFT_LIST_W'(r)));
+      white_pos[r] = position(6'(white_tag.base + SMO_IDFT_LIST_W'(r)));
+      sum_rounded[r].re = smo_idft_round(cmac_idft_res.row_sum[r].re, shift_q);
+      sum_rounded[r].im = smo_idft_round(cmac_idft_res.row_sum[r].im, shift_q);
+      sum_out[r].re = smo_idft_out(cmac_idft_res.row_sum[r].re, out_shift);
+      sum_out[r].im = smo_idft_out(cmac_idft_res.row_sum[r].im, out_shift);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (tile_rd_q && state_q == S_VLOAD) begin
       for (int i = 0; i < LANES; i++) begin
@@ -404,49 +432,18 @@ module smo_idft
     end
     if (load_take) begin
       for (int c = 0; c < BEAT_LANES; c++) begin
-        smo_cint16_t word;
-        word = rd_idft_beat.data[32*c+:32];
-        vec_q_data[{beat_q[1:0], 4'(c)}].re <= smo_idft_align(word.re, align_shift);
-        vec_q_data[{beat_q[1:0], 4'(c)}].im <= smo_idft_align(word.im, align_shift);
+        vec_q_data[{beat_q[1:0], 4'(c)}] <= aligned_word[c];
       end
     end
-    if (sum_in && !exact_q) begin
-      for (int r = 0; r < LANES; r++) begin
-        if (sum_tag.mask[r]) begin
-          vec_q_data[position(
-              6'(sum_tag.base+SMO_IDFT_LIST_W'(r))
-          )].re <= smo_idft_round(
-              cmac_idft_res.row_sum[r].re, shift_q
-          );
-          vec_q_data[position(
-              6'(sum_tag.base+SMO_IDFT_LIST_W'(r))
-          )].im <= smo_idft_round(
-              cmac_idft_res.row_sum[r].im, shift_q
-          );
-        end
+    for (int r = 0; r < LANES; r++) begin
+      if (sum_in && !exact_q && sum_tag.mask[r]) begin
+        vec_q_data[sum_pos[r]] <= sum_rounded[r];
       end
-    end
-    if (sum_in && exact_q) begin
-      for (int r = 0; r < LANES; r++) begin
-        if (sum_tag.mask[r]) begin
-          x_q[m2==7'd1?1'b0 : row_q[0]][position(
-              6'(sum_tag.base+SMO_IDFT_LIST_W'(r))
-          )].re <= smo_idft_out(
-              cmac_idft_res.row_sum[r].re, out_shift
-          );
-          x_q[m2==7'd1?1'b0 : row_q[0]][position(
-              6'(sum_tag.base+SMO_IDFT_LIST_W'(r))
-          )].im <= smo_idft_out(
-              cmac_idft_res.row_sum[r].im, out_shift
-          );
-        end
+      if (sum_in && exact_q && sum_tag.mask[r]) begin
+        x_q[x_bank][sum_pos[r]] <= sum_out[r];
       end
-    end
-    if (white_in) begin
-      for (int c = 0; c < LANES; c++) begin
-        if (white_tag.mask[c]) begin
-          vec_q_data[position(6'(white_tag.base+SMO_IDFT_LIST_W'(c)))] <= cmac_idft_res.white[c];
-        end
+      if (white_in && white_tag.mask[r]) begin
+        vec_q_data[white_pos[r]] <= cmac_idft_res.white[r];
       end
     end
   end
@@ -454,44 +451,21 @@ module smo_idft
   // Magnitudes of what each step writes, for the shift of the next
   logic [SMO_IDFT_MAG_W-1:0] or_in;
   always_comb begin
-    smo_cint16_t rounded;
-    smo_cint16_t word;
-    smo_cint16_t aligned;
-    rounded = '0;
-    word = '0;
-    aligned = '0;
     or_in = '0;
-    if (sum_in && !exact_q) begin
-      for (int r = 0; r < LANES; r++) begin
-        if (sum_tag.mask[r]) begin
-          rounded.re = smo_idft_round(cmac_idft_res.row_sum[r].re, shift_q);
-          rounded.im = smo_idft_round(cmac_idft_res.row_sum[r].im, shift_q);
-          or_in = or_in | smo_idft_mag(rounded);
-        end
+    for (int r = 0; r < LANES; r++) begin
+      if (sum_in && !exact_q && sum_tag.mask[r]) begin
+        or_in = or_in | smo_idft_mag(sum_rounded[r]);
+      end
+      if (white_in && white_tag.mask[r]) begin
+        or_in = or_in | smo_idft_mag(cmac_idft_res.white[r]);
       end
     end
-    if (white_in) begin
-      for (int c = 0; c < LANES; c++) begin
-        if (white_tag.mask[c]) begin
-          or_in = or_in | smo_idft_mag(cmac_idft_res.white[c]);
-        end
+    for (int c = 0; c < BEAT_LANES; c++) begin
+      if (fill_take && 5'(c) < count_q) begin
+        or_in = or_in | smo_idft_mag(rd_idft_beat.data[32*c+:32]);
       end
-    end
-    if (fill_take) begin
-      for (int c = 0; c < BEAT_LANES; c++) begin
-        if (5'(c) < count_q) begin
-          or_in = or_in | smo_idft_mag(rd_idft_beat.data[32*c+:32]);
-        end
-      end
-    end
-    if (load_take) begin
-      for (int c = 0; c < BEAT_LANES; c++) begin
-        if (7'({beat_q[1:0], 4'(c)}) < m1) begin
-          word = rd_idft_beat.data[32*c+:32];
-          aligned.re = smo_idft_align(word.re, align_shift);
-          aligned.im = smo_idft_align(word.im, align_shift);
-          or_in = or_in | smo_idft_mag(aligned);
-        end
+      if (load_take && 7'({beat_q[1:0], 4'(c)}) < m1) begin
+        or_in = or_in | smo_idft_mag(aligned_word[c]);
       end
     end
   end
@@ -1252,7 +1226,7 @@ module smo_idft
 
   // Fields that phase 2 does not use
   logic unused_fields;
-  assign unused_fields = ^{cmac_idft_res, rd_idft_beat.last, cmd_q.ue, cmd_q.slot,
+  assign unused_fields = ^{cmac_idft_res, rd_idft_beat.last, cmd_q.ue, cmd_q.slot, scal_q.slot,
       scal_q.ue, size_q.prbs, entry_q.kind, entry_q.copies, entry_q.guard};
 
 endmodule

@@ -9,6 +9,8 @@ rtl/smo_rd_dma_pkg.sv
 rtl/smo_seq_pkg.sv
 rtl/smo_wr_dma_pkg.sv
 rtl/smo_idft_tw_pkg.sv
+rtl/smo_idft_plans_pkg.sv
+rtl/smo_idft_pkg.sv
 rtl/smo_rst_sync.sv
 rtl/smo_rst_stage.sv
 rtl/smo_ram_1r1w.sv
@@ -19,6 +21,7 @@ rtl/smo_cmac.sv
 rtl/smo_cmac_cell.sv
 rtl/smo_cmac_tree.sv
 rtl/smo_demap.sv
+rtl/smo_idft.sv
 rtl/smo_idft_phase.sv
 rtl/smo_idft_tw.sv
 rtl/smo_jobq.sv
@@ -73,6 +76,7 @@ rtl/smo_prec.sv
 rtl/smo_top.sv
 rtl/smo_cmac_chk.sv
 rtl/smo_demap_chk.sv
+rtl/smo_idft_chk.sv
 rtl/smo_idft_phase_chk.sv
 rtl/smo_idft_tw_chk.sv
 rtl/smo_fifo_chk.sv
