@@ -8,6 +8,7 @@ module smo_idft
   import smo_cmac_pkg::*;
   import smo_tp_sizes_pkg::*;
   import smo_idft_plans_pkg::*;
+  import smo_idft_tw_pkg::*;
   import smo_idft_pkg::*;
 (
     input logic clk,
@@ -168,17 +169,12 @@ module smo_idft
   logic [3:0] tile_col_q;
 
   // Phase walker
-  logic [11:0] walk_x_q;
-  logic [31:0] walk_a_q;
-  logic [11:0] walk_xinc_q;
-  logic [31:0] walk_ainc_q;
-  logic [6:0] walk_ks_q;
+  logic walk_lanes_q;
+  logic [6:0] walk_left_q;
   logic [6:0] walk_nf_q;
+  smo_idft_phase_t walk_step_q;
   logic [11:0] vec_j_q;
   logic [31:0] vec_a_q;
-  logic [7:0][31:0] tw_angle_q;
-  logic [7:0] tw_mask_q;
-  logic [SMO_IDFT_LIST_W-1:0] tw_base_q;
 
   // Reads
   logic rq_active_q;
@@ -206,7 +202,6 @@ module smo_idft
   logic [2:0] groups;
   logic [4:0] plan_id;
   logic [2:0] plan_steps;
-  logic [SMO_IDFT_LIST_W-1:0] walk_last;
 
   assign m1 = size_q.m1;
   assign m2 = size_q.m2;
@@ -215,7 +210,6 @@ module smo_idft
   assign vec_words = 4'((points + 7'd7) >> 3);
   assign plan_id = pass2_q ? plan_q.pass2.plan : plan_q.pass1.plan;
   assign plan_steps = pass2_q ? plan_q.pass2.steps : plan_q.pass1.steps;
-  assign walk_last = SMO_IDFT_LIST_W'(points) - 1'b1;
   assign out_shift = (SIG_W + 1)'(sigma_q) + (SIG_W + 1)'(27);
 
   // The list index of a full vector reaches 64 only as an end mark, so its top bit is dropped
@@ -237,20 +231,80 @@ module smo_idft
     return entry_kind == SMO_IDFT_STEP_TWIDDLE ? SMO_IDFT_RUN_UNIT : SMO_IDFT_RUN_LEAF;
   endfunction
 
-  // Twiddle pipeline
+  // Twiddle walk: each row of a twiddle step loads its phase step into the eight lanes of the phase
+  // keeper, which then give eight angles a cycle, striding by eight entries along the row
+  logic walk_on;
   logic tw_req;
-  logic tw_req_d;
-  logic tw_res_valid;
+  logic [3:0] walk_count;
+  logic [7:0] walk_mask;
+  logic walk_more;
+  logic walk_next_row;
+  smo_idft_phase_op_e phase_op;
+  smo_idft_phase_t phase_step;
+  smo_idft_phase_t walk_next_step;
+  smo_idft_phase_t [LANES-1:0] phase_lane;
+  smo_idft_phase_t phase_stride;
+  smo_idft_phase_t phase_unit;
+  smo_idft_phase_t phase_modulus;
+
+  assign walk_on = state_q == S_VRUN && kind_q != SMO_IDFT_RUN_LEAF && !issue_done_q;
+  assign tw_req = walk_on && walk_lanes_q;
+  assign walk_count = walk_left_q > 7'd8 ? 4'd8 : 4'(walk_left_q);
+  assign walk_mask = walk_left_q >= 7'd8 ? 8'hff : 8'((9'd1 << walk_left_q[2:0]) - 9'd1);
+  assign walk_more = list_q + SMO_IDFT_LIST_W'(walk_count) < SMO_IDFT_LIST_W'(points);
+  assign walk_next_row = walk_left_q <= 7'd8;
+
+  always_comb begin
+    walk_next_step = walk_step_q;
+    if (walk_nf_q == entry_q.f - 7'd1) begin
+      walk_next_step = '0;
+    end else begin
+      walk_next_step.phase = walk_step_q.phase + entry_q.jstep;
+      walk_next_step.angle = walk_step_q.angle + entry_q.d;
+    end
+  end
+
+  always_comb begin
+    phase_op   = SMO_IDFT_PHASE_HOLD;
+    phase_step = walk_step_q;
+    if (walk_on && !walk_lanes_q) begin
+      phase_op = SMO_IDFT_PHASE_LOAD;
+    end else if (tw_req && !walk_next_row) begin
+      phase_op = SMO_IDFT_PHASE_STRIDE;
+    end else if (tw_req && walk_more) begin
+      phase_op   = SMO_IDFT_PHASE_LOAD;
+      phase_step = walk_next_step;
+    end
+  end
+
+  smo_idft_phase u_phase (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .size_valid(state_q == S_SETUP),
+      .size_index(cmd_q.size),
+      .op        (phase_op),
+      .op_step   (phase_step),
+      .lane      (phase_lane),
+      .stride    (phase_stride),
+      .unit      (phase_unit),
+      .modulus   (phase_modulus)
+  );
+
   smo_cint16_t [LANES-1:0] tw_res;
+  logic tw_res_valid;
   logic [SMO_IDFT_TAG_W-1:0] tw_res_tag;
   smo_idft_tag_t tw_tag;
   logic [LANES-1:0][31:0] tw_angle;
   logic [SMO_TP_X0_W-1:0] tw_start;
 
-  assign tw_tag.base = tw_base_q;
-  assign tw_tag.mask = tw_mask_q;
+  assign tw_tag.base = list_q;
+  assign tw_tag.mask = walk_mask;
   assign tw_start = kind_q == SMO_IDFT_RUN_UNIT ? SMO_IDFT_UNIT_START : scal_q.x0;
-  assign tw_angle = tw_angle_q;
+  always_comb begin
+    for (int c = 0; c < LANES; c++) begin
+      tw_angle[c] = phase_lane[c].angle;
+    end
+  end
 
   smo_idft_tw #(
       .TAG_W(SMO_IDFT_TAG_W)
@@ -260,19 +314,12 @@ module smo_idft
       .req_valid (tw_req),
       .angle     (tw_angle),
       .start     (tw_start),
-      .lane_valid(tw_mask_q),
+      .lane_valid(walk_mask),
       .req_tag   (tw_tag),
       .res_valid (tw_res_valid),
       .twiddle   (tw_res),
       .res_tag   (tw_res_tag)
   );
-
-  // Walker step
-  logic walk_emit;
-  logic walk_end;
-  assign walk_emit = state_q == S_VRUN && kind_q != SMO_IDFT_RUN_LEAF && !issue_done_q;
-  assign walk_end  = walk_emit && list_q == walk_last;
-  assign tw_req_d  = walk_emit && (list_q[2:0] == 3'd7 || walk_end);
 
   // Leaf issue
   logic leaf_issue;
@@ -674,7 +721,6 @@ module smo_idft
       exact_q <= 1'b0;
       shift_q <= '0;
       sigma_q <= '0;
-      tw_req <= 1'b0;
       own_q <= 1'b0;
       panel_addr_q <= '0;
       or_next_q <= '0;
@@ -684,17 +730,12 @@ module smo_idft
       tile_rd_q <= 1'b0;
       tile_word_q <= '0;
       tile_col_q <= '0;
-      walk_x_q <= '0;
-      walk_a_q <= '0;
-      walk_xinc_q <= '0;
-      walk_ainc_q <= '0;
-      walk_ks_q <= '0;
+      walk_lanes_q <= 1'b0;
+      walk_left_q <= '0;
       walk_nf_q <= '0;
+      walk_step_q <= '0;
       vec_j_q <= '0;
       vec_a_q <= '0;
-      tw_angle_q <= '0;
-      tw_mask_q <= '0;
-      tw_base_q <= '0;
       rq_active_q <= 1'b0;
       rq_last_q <= 1'b0;
       rq_addr_q <= '0;
@@ -715,7 +756,6 @@ module smo_idft
       end
     end else begin
       or_next_q <= or_next_q | or_in;
-      tw_req <= tw_req_d;
 
       // Read requests
       if (idft_rd_req_valid && rd_idft_req_ready) begin
@@ -747,41 +787,21 @@ module smo_idft
       tile_word_q <= idft_tile_rd_addr[2:0];
       tile_col_q  <= idft_tile_rd_addr[6:3];
 
-      // Phase walker
-      if (walk_emit) begin
-        tw_angle_q[list_q[2:0]] <= walk_a_q;
-        tw_mask_q <= (list_q[2:0] == 3'd0 ? 8'd0 : tw_mask_q) | (8'd1 << list_q[2:0]);
-        if (list_q[2:0] == 3'd0) begin
-          tw_base_q <= list_q;
-        end
-        list_q <= list_q + 1'b1;
-        if (walk_end) begin
-          issue_done_q <= 1'b1;
-        end
-        if ((kind_q == SMO_IDFT_RUN_UNIT && walk_ks_q == entry_q.s - 7'd1)) begin
-          walk_ks_q <= '0;
-          walk_x_q  <= '0;
-          walk_a_q  <= '0;
-          if (walk_nf_q == entry_q.f - 7'd1) begin
-            walk_nf_q   <= '0;
-            walk_xinc_q <= '0;
-            walk_ainc_q <= '0;
-          end else begin
-            walk_nf_q   <= walk_nf_q + 7'd1;
-            walk_xinc_q <= walk_xinc_q + 12'd1;
-            walk_ainc_q <= walk_ainc_q + entry_q.d;
-          end
+      // Twiddle walk
+      if (walk_on && !walk_lanes_q) begin
+        walk_lanes_q <= 1'b1;
+        walk_left_q  <= kind_q == SMO_IDFT_RUN_UNIT ? entry_q.s : points;
+      end else if (tw_req) begin
+        list_q <= list_q + SMO_IDFT_LIST_W'(walk_count);
+        if (!walk_next_row) begin
+          walk_left_q <= walk_left_q - 7'd8;
+        end else if (walk_more) begin
+          walk_left_q <= entry_q.s;
+          walk_step_q <= walk_next_step;
+          walk_nf_q   <= walk_nf_q == entry_q.f - 7'd1 ? '0 : walk_nf_q + 7'd1;
         end else begin
-          logic [12:0] x_next;
-          x_next = 13'(walk_x_q) + 13'(walk_xinc_q);
-          walk_ks_q <= walk_ks_q + 7'd1;
-          if (kind_q == SMO_IDFT_RUN_UNIT ? x_next >= 13'(entry_q.p) : x_next >= 13'(size_q.m)) begin
-            walk_x_q <= 12'(x_next - (kind_q == SMO_IDFT_RUN_UNIT ? 13'(entry_q.p) : 13'(size_q.m)));
-            walk_a_q <= walk_a_q + walk_ainc_q - (kind_q == SMO_IDFT_RUN_UNIT ? entry_q.pd : plan_q.mr);
-          end else begin
-            walk_x_q <= x_next[11:0];
-            walk_a_q <= walk_a_q + walk_ainc_q;
-          end
+          walk_lanes_q <= 1'b0;
+          issue_done_q <= 1'b1;
         end
       end
 
@@ -1123,16 +1143,15 @@ module smo_idft
     shift_q <= smo_idft_bits(or_next_q | or_in) + 5'(entry.guard);
   endtask
 
-  task automatic restart_vector(input logic [11:0] xinc, input logic [31:0] ainc);
+  // The first row's phase step is k1 of the vector for the UE's twiddles and zero otherwise
+  task automatic restart_vector(input logic [11:0] phase, input logic [31:0] angle);
     list_q <= '0;
     quarter_q <= '0;
     issue_done_q <= 1'b0;
-    walk_x_q <= '0;
-    walk_a_q <= '0;
-    walk_ks_q <= '0;
+    walk_lanes_q <= 1'b0;
     walk_nf_q <= '0;
-    walk_xinc_q <= xinc;
-    walk_ainc_q <= ainc;
+    walk_step_q.phase <= phase;
+    walk_step_q.angle <= angle;
   endtask
 
   task automatic start_panel(input smo_addr_t addr, input logic [1:0] group);
@@ -1226,7 +1245,7 @@ module smo_idft
 
   // Fields that phase 2 does not use
   logic unused_fields;
-  assign unused_fields = ^{cmac_idft_res, rd_idft_beat.last, cmd_q.ue, cmd_q.slot, scal_q.slot,
-      scal_q.ue, size_q.prbs, entry_q.kind, entry_q.copies, entry_q.guard};
+  assign unused_fields = ^{cmac_idft_res, rd_idft_beat.last, cmd_q.ue, cmd_q.slot, scal_q.slot, scal_q.ue,
+      size_q.prbs, entry_q.kind, entry_q.copies, entry_q.guard, phase_stride, phase_unit, phase_modulus};
 
 endmodule

@@ -10,7 +10,6 @@ package smo_idft_pkg;
   localparam int unsigned SMO_IDFT_MAG_W = SMO_IQ_W + 1;
   localparam int unsigned SMO_IDFT_SIGMA_W = 8;
   localparam int unsigned SMO_IDFT_GROUPS = 4;
-  localparam logic [SMO_TP_X0_W-1:0] SMO_IDFT_UNIT_START = 15'd19897;
   localparam int unsigned SMO_IDFT_WLOAD_WAIT = SMO_IDFT_PANEL / 2;
 
   // What the current step does with each list entry

@@ -208,7 +208,8 @@ def emit():
         "  } smo_idft_step_e;",
         "",
         "  // One step of a pass. A leaf step runs products of q points, copies at a time, from weight register",
-        "  // reg (all four above 8 points). A twiddle step walks an f by s grid with angle step d, and pd is p d.",
+        "  // reg (all four above 8 points). A twiddle step walks rows of s entries, f rows to a grid, and the",
+        "  // phase step of row nf is nf (jstep, d), with jstep = M / (f s) and d = jstep R_M mod 2^32.",
         "  typedef struct packed {",
         "    smo_idft_step_e kind;",
         "    logic [4:0]     q;",
@@ -218,9 +219,8 @@ def emit():
         "    logic [1:0]     reg_sel;",
         "    logic [6:0]     f;",
         "    logic [6:0]     s;",
-        "    logic [6:0]     p;",
+        "    logic [11:0]    jstep;",
         "    logic [31:0]    d;",
-        "    logic [31:0]    pd;",
         "  } smo_idft_step_t;",
         "",
         "  // A pass: its plan, its step count and the leaf code (0 for none) in each weight register",
@@ -230,12 +230,11 @@ def emit():
         "    logic [3:0][3:0] reg_leaf;",
         "  } smo_idft_pass_t;",
         "",
-        "  // Pass 1 (none when m2 is 1) and pass 2 of a size, and m r_m of the UE's twiddle",
+        "  // Pass 1 (none when m2 is 1) and pass 2 of a size",
         "  typedef struct packed {",
         "    logic           pass1_used;",
         "    smo_idft_pass_t pass1;",
         "    smo_idft_pass_t pass2;",
-        "    logic [31:0]    mr;",
         "  } smo_idft_size_plan_t;",
         "",
         "  function automatic smo_idft_size_plan_t smo_idft_size_plan(input logic [5:0] index);",
@@ -257,10 +256,8 @@ def emit():
         return f"'{{5'd{texts.index(text)}, 3'd{len(steps)}, {{{packed}}}}}"
 
     for index, prbs, size, m1, m2, first, second in rows:
-        mr = (size * rotation_constant(size)) & 0xFFFFFFFF
         p1 = pass_entry(first) if first is not None else "'0"
-        lines.append(f"      6'd{index}: entry = '{{1'b{int(first is not None)}, {p1}, {pass_entry(second)}, "
-                     f"32'd{mr}}};")
+        lines.append(f"      6'd{index}: entry = '{{1'b{int(first is not None)}, {p1}, {pass_entry(second)}}};")
     lines += ["      default: entry = '0;", "    endcase", "    return entry;", "  endfunction", ""]
 
     lines += [
@@ -285,13 +282,13 @@ def emit():
                     copies = LANES // q if q <= LANES else 1
                     width = copies * q if q <= LANES else 8
                     value = (f"'{{SMO_IDFT_STEP_LEAF, 5'd{q}, 3'd{copies}, 4'd{width}, 3'd{leaf_guard(q)}, "
-                             f"2'd{regs[q]}, 7'd0, 7'd0, 7'd0, 32'd0, 32'd0}}")
+                             f"2'd{regs[q]}, 7'd0, 7'd0, 12'd0, 32'd0}}")
                 else:
                     f, s = step[1], step[2]
-                    d = ((size // (f * s)) * r_m) & 0xFFFFFFFF
-                    pd = (f * s * d) & 0xFFFFFFFF
+                    jstep = size // (f * s)
+                    d = (jstep * r_m) & 0xFFFFFFFF
                     value = (f"'{{SMO_IDFT_STEP_TWIDDLE, 5'd0, 3'd0, 4'd0, 3'd0, 2'd0, 7'd{f}, 7'd{s}, "
-                             f"7'd{f * s}, 32'd{d}, 32'd{pd}}}")
+                             f"12'd{jstep}, 32'd{d}}}")
                 lines.append(f"      {key}: entry = {value};")
     lines += ["      default: entry = '0;", "    endcase", "    return entry;", "  endfunction", ""]
 

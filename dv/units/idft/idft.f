@@ -10,6 +10,8 @@ rtl/smo_cmac_tree.sv
 rtl/smo_cmac.sv
 rtl/smo_cmac_chk.sv
 rtl/smo_idft_tw.sv
+rtl/smo_idft_phase.sv
+rtl/smo_idft_phase_chk.sv
 rtl/smo_idft_tw_chk.sv
 rtl/smo_idft.sv
 rtl/smo_idft_chk.sv
