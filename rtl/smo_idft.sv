@@ -87,7 +87,8 @@ module smo_idft
     S_DRAIN_RD,
     S_DRAIN_WR,
     S_P2_ACK,
-    S_P2_READ,
+    S_P2_FILL,
+    S_P2_HALF,
     S_EMIT,
     S_FINISH,
     S_DONE
@@ -113,19 +114,15 @@ module smo_idft
   logic [3:0] qm_q;
   logic [SMO_TP_ACK_W-1:0] sent_q;
   logic own_q;
-  smo_addr_t panel_addr_q;
 
   // Addresses kept by adds
   logic [SMO_SYM_W:0] setup_count_q;
   smo_addr_t mid_base_q;
-  smo_addr_t sym_base_q;
-  smo_addr_t row_base_q;
   smo_addr_t wr_addr_q;
   smo_addr_t llr_sym_q;
   smo_addr_t llr_row_q;
   logic [23:0] llr_m_q;
   logic [23:0] llr_m2_q;
-  logic [12:0] stride_q;
 
   // Loop counters
   logic pass2_q;
@@ -176,15 +173,12 @@ module smo_idft
   logic [11:0] vec_j_q;
   logic [31:0] vec_a_q;
 
-  // Reads
-  logic rq_active_q;
-  logic rq_last_q;
-  smo_addr_t rq_addr_q;
-  smo_addr_t rq_run_q;
-  logic [6:0] rq_left_q;
-  logic [6:0] rq_len_q;
-  logic [2:0] rq_runs_q;
-  logic [12:0] rq_stride_q;
+  // Pass-2 panel of up to sixteen rows, filled column group by column group
+  logic [6:0] panel_row_q;
+  logic [4:0] panel_rows_q;
+  logic [4:0] fill_row_q;
+  logic [1:0] fill_group_q;
+  smo_cint16_t [LANES-1:0] half_q;
 
   // Samples
   emit_e emit_kind_q;
@@ -434,14 +428,16 @@ module smo_idft
   logic beat_take;
   logic fill_take;
   logic load_take;
+  logic tile_or;
   logic beat_own;
   assign beat_take = rd_idft_beat_valid && idft_rd_beat_ready;
   assign beat_own = go_held_q && rd_idft_beat.slot == slot_q;
   assign fill_take = beat_take && beat_own && state_q == S_FILL && !failed_q && !rd_idft_beat.err;
-  assign load_take = beat_take && beat_own && state_q == S_P2_READ && !failed_q && !rd_idft_beat.err;
+  assign load_take = beat_take && beat_own && state_q == S_P2_FILL && !failed_q && !rd_idft_beat.err;
+  assign tile_or = tile_rd_q && state_q == S_VLOAD && pass2_q;
 
   logic [5:0] align_shift;
-  assign align_shift = m2 == 7'd1 ? 6'd0 : 6'(panel_sigma_q[sym_q][beat_q[1:0]] - sym_min_q[sym_q]);
+  assign align_shift = m2 == 7'd1 ? 6'd0 : 6'(panel_sigma_q[sym_q][fill_group_q] - sym_min_q[sym_q]);
 
   // Pass-2 words aligned to the symbol's smallest scale
   smo_cint16_t aligned_word[BEAT_LANES];
@@ -477,11 +473,6 @@ module smo_idft
         vec_q_data[{tile_word_q, 3'(i)}] <= tile_idft_rd_data[i];
       end
     end
-    if (load_take) begin
-      for (int c = 0; c < BEAT_LANES; c++) begin
-        vec_q_data[{beat_q[1:0], 4'(c)}] <= aligned_word[c];
-      end
-    end
     for (int r = 0; r < LANES; r++) begin
       if (sum_in && !exact_q && sum_tag.mask[r]) begin
         vec_q_data[sum_pos[r]] <= sum_rounded[r];
@@ -511,8 +502,20 @@ module smo_idft
       if (fill_take && 5'(c) < count_q) begin
         or_in = or_in | smo_idft_mag(rd_idft_beat.data[32*c+:32]);
       end
-      if (load_take && 7'({beat_q[1:0], 4'(c)}) < m1) begin
-        or_in = or_in | smo_idft_mag(aligned_word[c]);
+    end
+    // A pass-2 vector is a block of its own, so its shift comes from its words as they load
+    for (int i = 0; i < LANES; i++) begin
+      if (tile_or && 7'({tile_word_q, 3'(i)}) < m1) begin
+        or_in = or_in | smo_idft_mag(tile_idft_rd_data[i]);
+      end
+    end
+  end
+
+  // The second half of a pass-2 beat waits a cycle for the tile's write port
+  always_ff @(posedge clk) begin
+    if (load_take) begin
+      for (int i = 0; i < LANES; i++) begin
+        half_q[i] <= aligned_word[LANES+i];
       end
     end
   end
@@ -561,6 +564,18 @@ module smo_idft
           idft_tile_wr_data[i] = turn_q[i][col_q[3:0]];
         end
       end
+      S_P2_FILL: begin
+        idft_tile_wr_en   = load_take;
+        idft_tile_wr_addr = {1'b0, fill_row_q[3:0], fill_group_q, 1'b0};
+        for (int i = 0; i < LANES; i++) begin
+          idft_tile_wr_data[i] = aligned_word[i];
+        end
+      end
+      S_P2_HALF: begin
+        idft_tile_wr_en   = 1'b1;
+        idft_tile_wr_addr = {1'b0, fill_row_q[3:0], fill_group_q, 1'b1};
+        idft_tile_wr_data = half_q;
+      end
       S_VSTORE: begin
         idft_tile_wr_en   = 1'b1;
         idft_tile_wr_addr = {1'b0, vec_q[3:0], word_q[2:0]};
@@ -587,24 +602,41 @@ module smo_idft
   end
 
   // Reads
-  logic [6:0] rq_room;
-  logic [6:0] rq_beats;
-  assign rq_room  = 7'd64 - 7'(rq_addr_q[11:6]);
-  assign rq_beats = rq_left_q > rq_room ? rq_room : rq_left_q;
+  logic rd_start;
+  logic rd_close;
+  logic rd_busy;
+  logic rd_stop;
+  smo_addr_t rd_base;
+  assign rd_stop = beat_take && beat_own && rd_idft_beat.err;
 
-  always_comb begin
-    idft_rd_req_valid = rq_active_q || rq_last_q;
-    idft_rd_req = '0;
-    idft_rd_req.slot = slot_q;
-    idft_rd_req.last = rq_last_q;
-    idft_rd_req.empty = rq_last_q;
-    idft_rd_req.addr = rq_last_q ? '0 : rq_addr_q;
-    idft_rd_req.beats_m1 = rq_last_q ? '0 : 6'(rq_beats - 7'd1);
-  end
+  smo_idft_rd u_rd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .start            (rd_start),
+      .pass2            (pass2_q),
+      .base             (rd_base),
+      .symbols          (cmd_q.n_symbols),
+      .half_beats       (size_q.half_beats),
+      .m2               (size_q.m2),
+      .groups           (size_q.groups),
+      .slot             (slot_q),
+      .beat_taken       (beat_take && beat_own),
+      .stop             (rd_stop),
+      .close            (rd_close),
+      .busy             (rd_busy),
+      .idft_rd_req_valid(idft_rd_req_valid),
+      .rd_idft_req_ready(rd_idft_req_ready),
+      .idft_rd_req      (idft_rd_req)
+  );
 
-  // After a failed read the beats still in flight are taken and dropped, and so is any late beat of
-  // an earlier job, which comes ahead of every beat of this one
-  assign idft_rd_beat_ready = state_q == S_FILL || state_q == S_P2_READ || failed_q || !beat_own;
+  assign rd_start = (state_q == S_WWAIT && wload_q == 4'(SMO_IDFT_WLOAD_WAIT) && !pass2_q) ||
+      (state_q == S_P2_ACK && (!plan_q.pass1_used || $signed(
+      acked - sent_q
+  ) >= 0));
+  assign rd_base = pass2_q && plan_q.pass1_used ? mid_base_q : cmd_q.area;
+  assign rd_close = state_q == S_FINISH && cmd_q.last && outstanding_q == '0 && !op_q.valid && !rd_busy;
+
+  assign idft_rd_beat_ready = state_q == S_FILL || state_q == S_P2_FILL || failed_q || !beat_own;
 
   // Samples
   always_comb begin
@@ -668,7 +700,7 @@ module smo_idft
   assign idft_jobq_cmd_ready = state_q == S_CMD && (cancel_q || (sinr_idft_scal_valid && scal_match));
   assign idft_sinr_scal_ready = (state_q == S_CMD && !cancel_q && jobq_idft_cmd_valid && scal_match) ||
       scal_drop;
-  assign idft_seq_done_valid = state_q == S_DONE && !rq_last_q;
+  assign idft_seq_done_valid = state_q == S_DONE && !rd_busy;
   assign idft_seq_done = slot_q;
   assign idft_seq_busy = go_held_q;
   assign idft_tile_own = own_q;
@@ -696,14 +728,11 @@ module smo_idft
       sent_q <= '0;
       setup_count_q <= '0;
       mid_base_q <= '0;
-      sym_base_q <= '0;
-      row_base_q <= '0;
       wr_addr_q <= '0;
       llr_sym_q <= '0;
       llr_row_q <= '0;
       llr_m_q <= '0;
       llr_m2_q <= '0;
-      stride_q <= '0;
       pass2_q <= 1'b0;
       sym_q <= '0;
       group_q <= '0;
@@ -722,7 +751,6 @@ module smo_idft
       shift_q <= '0;
       sigma_q <= '0;
       own_q <= 1'b0;
-      panel_addr_q <= '0;
       or_next_q <= '0;
       list_q <= '0;
       quarter_q <= '0;
@@ -736,14 +764,10 @@ module smo_idft
       walk_step_q <= '0;
       vec_j_q <= '0;
       vec_a_q <= '0;
-      rq_active_q <= 1'b0;
-      rq_last_q <= 1'b0;
-      rq_addr_q <= '0;
-      rq_run_q <= '0;
-      rq_left_q <= '0;
-      rq_len_q <= '0;
-      rq_runs_q <= '0;
-      rq_stride_q <= '0;
+      panel_row_q <= '0;
+      panel_rows_q <= '0;
+      fill_row_q <= '0;
+      fill_group_q <= '0;
       emit_kind_q <= EMIT_RUN;
       emit_n1_q <= '0;
       emit_n_q <= '0;
@@ -757,29 +781,10 @@ module smo_idft
     end else begin
       or_next_q <= or_next_q | or_in;
 
-      // Read requests
-      if (idft_rd_req_valid && rd_idft_req_ready) begin
-        if (rq_last_q) begin
-          rq_last_q <= 1'b0;
-        end else if (rq_left_q == rq_beats) begin
-          if (rq_runs_q == 3'd1) begin
-            rq_active_q <= 1'b0;
-          end
-          rq_runs_q <= rq_runs_q - 3'd1;
-          rq_run_q  <= rq_run_q + smo_addr_t'(rq_stride_q);
-          rq_addr_q <= rq_run_q + smo_addr_t'(rq_stride_q);
-          rq_left_q <= rq_len_q;
-        end else begin
-          rq_left_q <= rq_left_q - rq_beats;
-          rq_addr_q <= rq_addr_q + smo_addr_t'({rq_beats, 6'd0});
-        end
-      end
-
       // A failed read stops every later read
       if (beat_take && beat_own && rd_idft_beat.err) begin
         failed_q <= 1'b1;
         cancel_q <= 1'b1;
-        rq_active_q <= 1'b0;
       end
 
       // Tile read pipeline
@@ -854,7 +859,6 @@ module smo_idft
             mid_base_q <= cmd_q.area;
             llr_m_q <= smo_idft_times_qm(24'(size_q.m), qm_q);
             llr_m2_q <= smo_idft_times_qm(24'(size_q.m2), qm_q);
-            stride_q <= {size_q.m2, 6'd0};
             state_q <= S_SETUP;
           end
         end
@@ -900,19 +904,13 @@ module smo_idft
             row_q <= '0;
             vec_j_q <= '0;
             vec_a_q <= '0;
-            sym_base_q <= pass2_q && plan_q.pass1_used ? mid_base_q : cmd_q.area;
-            row_base_q <= pass2_q && plan_q.pass1_used ? mid_base_q : cmd_q.area;
             wr_addr_q <= mid_base_q;
             llr_sym_q <= cmd_q.llr_base;
             llr_row_q <= cmd_q.llr_base;
             if (pass2_q) begin
-              state_q <= plan_q.pass1_used ? S_P2_ACK : S_P2_READ;
-              if (!plan_q.pass1_used) begin
-                start_p2_read(cmd_q.area);
-              end
+              state_q <= S_P2_ACK;
             end else begin
-              panel_addr_q <= cmd_q.area;
-              start_panel(cmd_q.area, 2'd0);
+              start_panel(2'd0);
             end
           end
         end
@@ -953,6 +951,14 @@ module smo_idft
           end
           if (tile_rd_q && tile_word_q == 3'(vec_words - 4'd1)) begin
             state_q <= S_VRUN;
+            if (pass2_q) begin
+              or_next_q <= '0;
+              sigma_q <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
+              pre_q <= m2 == 7'd1;
+              step_q <= '0;
+              begin_step(1'b1, m2 == 7'd1, 3'd0);
+              restart_vector('0, '0);
+            end
           end
         end
 
@@ -1018,12 +1024,12 @@ module smo_idft
             pre_q  <= 1'b0;
             step_q <= step_next;
             begin_step(pass2_q, pre_next, step_next);
-            vec_q  <= '0;
-            word_q <= '0;
             if (pass2_q) begin
               restart_vector('0, '0);
               state_q <= S_VRUN;
             end else begin
+              vec_q  <= '0;
+              word_q <= '0;
               restart_vector(step_next == plan_q.pass1.steps ? vec_j_first() : '0,
                              step_next == plan_q.pass1.steps ? vec_a_first() : '0);
               state_q <= S_VLOAD;
@@ -1059,24 +1065,28 @@ module smo_idft
         end
 
         S_P2_ACK: begin
-          if ($signed(acked - sent_q) >= 0) begin
-            start_p2_read(mid_base_q);
+          if (!plan_q.pass1_used || $signed(acked - sent_q) >= 0) begin
+            start_p2_panel('0);
           end
         end
 
-        S_P2_READ: begin
+        S_P2_FILL: begin
           if (failed_q) begin
             state_q <= S_FINISH;
           end else if (load_take) begin
-            beat_q <= beat_q + 7'd1;
-            if (beat_q == 7'(groups) - 7'd1) begin
-              or_next_q <= '0;
-              sigma_q <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
-              pre_q <= m2 == 7'd1;
-              step_q <= '0;
-              begin_step(1'b1, m2 == 7'd1, 3'd0);
-              restart_vector('0, '0);
-              state_q <= S_VRUN;
+            state_q <= S_P2_HALF;
+          end
+        end
+
+        S_P2_HALF: begin
+          state_q <= S_P2_FILL;
+          if (fill_row_q + 5'd1 < panel_rows_q) begin
+            fill_row_q <= fill_row_q + 5'd1;
+          end else begin
+            fill_row_q   <= '0;
+            fill_group_q <= fill_group_q + 2'd1;
+            if (3'(fill_group_q) + 3'd1 == groups) begin
+              start_p2_vector('0);
             end
           end
         end
@@ -1099,13 +1109,8 @@ module smo_idft
         end
 
         S_FINISH: begin
-          if (outstanding_q == '0 && !op_q.valid && !rq_active_q && !rq_last_q) begin
-            if (!cmd_q.last) begin
-              state_q <= S_CMD;
-            end else begin
-              rq_last_q <= 1'b1;
-              state_q   <= S_DONE;
-            end
+          if (outstanding_q == '0 && !op_q.valid && !rd_busy) begin
+            state_q <= cmd_q.last ? S_DONE : S_CMD;
           end
         end
 
@@ -1154,51 +1159,45 @@ module smo_idft
     walk_step_q.angle <= angle;
   endtask
 
-  task automatic start_panel(input smo_addr_t addr, input logic [1:0] group);
-    rq_active_q <= 1'b1;
-    rq_addr_q <= addr;
-    rq_run_q <= addr;
-    rq_left_q <= m2;
-    rq_len_q <= m2;
-    rq_runs_q <= 3'd1;
-    rq_stride_q <= '0;
+  task automatic start_panel(input logic [1:0] group);
     count_q <= (m1 - {group, 4'd0}) > 7'd16 ? 5'd16 : 5'(m1 - {group, 4'd0});
     beat_q <= '0;
     or_next_q <= '0;
     state_q <= S_FILL;
   endtask
 
-  task automatic start_p2_read(input smo_addr_t addr);
-    rq_active_q <= 1'b1;
-    rq_addr_q <= addr;
-    rq_run_q <= addr;
-    rq_left_q <= 7'd1;
-    rq_len_q <= 7'd1;
-    rq_runs_q <= groups;
-    rq_stride_q <= stride_q;
-    beat_q <= '0;
-    or_next_q <= '0;
-    state_q <= S_P2_READ;
-  endtask
-
   task automatic next_panel();
     if (3'(group_q) + 3'd1 < groups) begin
       group_q <= group_q + 2'd1;
-      panel_addr_q <= panel_addr_q + smo_addr_t'({m2, 6'd0});
-      start_panel(panel_addr_q + smo_addr_t'({m2, 6'd0}), group_q + 2'd1);
+      start_panel(group_q + 2'd1);
     end else if (sym_q != cmd_q.n_symbols - 1'b1) begin
-      sym_q <= sym_q + 1'b1;
+      sym_q   <= sym_q + 1'b1;
       group_q <= '0;
       vec_j_q <= '0;
       vec_a_q <= '0;
-      panel_addr_q <= panel_addr_q + smo_addr_t'({m2, 6'd0});
-      start_panel(panel_addr_q + smo_addr_t'({m2, 6'd0}), 2'd0);
+      start_panel(2'd0);
     end else begin
       pass2_q   <= 1'b1;
       quarter_q <= '0;
       wload_q   <= '0;
       state_q   <= S_WLOAD;
     end
+  endtask
+
+  // Pass 2 fills the tile buffers with up to sixteen rows, then runs them one vector at a time
+  task automatic start_p2_panel(input logic [6:0] row);
+    panel_row_q <= row;
+    panel_rows_q <= m2 - row > 7'd16 ? 5'd16 : 5'(m2 - row);
+    fill_row_q <= '0;
+    fill_group_q <= '0;
+    state_q <= S_P2_FILL;
+  endtask
+
+  task automatic start_p2_vector(input logic [4:0] vector);
+    vec_q <= vector;
+    word_q <= '0;
+    or_next_q <= '0;
+    state_q <= S_VLOAD;
   endtask
 
   task automatic start_emit();
@@ -1223,21 +1222,20 @@ module smo_idft
     end
   endtask
 
-  // Next vector of pass 2, or the next symbol
+  // Next vector of pass 2, the next panel or the next symbol
   task automatic next_row();
-    if (row_q != m2 - 7'd1) begin
-      row_q <= row_q + 7'd1;
-      llr_row_q <= llr_row_q + smo_addr_t'(qm_q);
-      row_base_q <= row_base_q + smo_addr_t'(SMO_BEAT_BYTES);
-      start_p2_read(row_base_q + smo_addr_t'(SMO_BEAT_BYTES));
+    row_q <= row_q + 7'd1;
+    llr_row_q <= llr_row_q + smo_addr_t'(qm_q);
+    if (vec_q + 5'd1 < panel_rows_q) begin
+      start_p2_vector(vec_q + 5'd1);
+    end else if (panel_row_q + 7'd16 < m2) begin
+      start_p2_panel(panel_row_q + 7'd16);
     end else if (sym_q != cmd_q.n_symbols - 1'b1) begin
       sym_q <= sym_q + 1'b1;
       row_q <= '0;
       llr_sym_q <= llr_sym_q + smo_addr_t'(llr_m_q);
       llr_row_q <= llr_sym_q + smo_addr_t'(llr_m_q);
-      sym_base_q <= sym_base_q + smo_addr_t'({size_q.half_beats, 6'd0});
-      row_base_q <= sym_base_q + smo_addr_t'({size_q.half_beats, 6'd0});
-      start_p2_read(sym_base_q + smo_addr_t'({size_q.half_beats, 6'd0}));
+      start_p2_panel('0);
     end else begin
       state_q <= S_FINISH;
     end

@@ -21,6 +21,7 @@ rtl/smo_cmac.sv
 rtl/smo_cmac_cell.sv
 rtl/smo_cmac_tree.sv
 rtl/smo_demap.sv
+rtl/smo_idft_rd.sv
 rtl/smo_idft.sv
 rtl/smo_idft_phase.sv
 rtl/smo_idft_tw.sv

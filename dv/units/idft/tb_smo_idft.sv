@@ -87,7 +87,8 @@ module tb_smo_idft;
 
   function automatic void fail(input string what);
     errors++;
-    if (errors < 20) $display("ERROR at cycle %0d: %s", cycle, what);
+    if (errors < 20 || (errors < 100000 && $test$plusargs("all_errors")))
+      $display("ERROR at cycle %0d: %s", cycle, what);
   endfunction
 
   always @(posedge clk) begin
@@ -195,6 +196,7 @@ module tb_smo_idft;
   int last_write_due;
   int last_read_due;
   int latency_max = 40;
+  bit latency_fixed;
   int ready_percent = 80;
   int ack_count;
   int error_beat = -1;
@@ -268,7 +270,7 @@ module tb_smo_idft;
         entry.beat = beat;
         entry.err  = 1'b0;
         if (idft_wr_beat.slot != job_slot) fail("write of another slot");
-        entry.due = cycle + 1 + $urandom_range(latency_max);
+        entry.due = cycle + 1 + (latency_fixed ? latency_max : $urandom_range(latency_max));
         if (entry.due <= last_write_due) entry.due = last_write_due + 1;
         last_write_due = entry.due;
         writes.push_back(entry);
@@ -297,7 +299,7 @@ module tb_smo_idft;
             entry.err  = read_count + reads.size() == error_beat;
             entry.slot = idft_rd_req.slot;
             if (idft_rd_req.slot != job_slot) fail("read of another slot");
-            entry.due = cycle + 1 + $urandom_range(latency_max);
+            entry.due = cycle + 1 + (latency_fixed ? latency_max : $urandom_range(latency_max));
             if (entry.due <= last_read_due) entry.due = last_read_due + 1;
             last_read_due = entry.due;
             reads.push_back(entry);
@@ -599,6 +601,7 @@ module tb_smo_idft;
     void'($value$plusargs("symbols=%d", symbols));
     void'($value$plusargs("amplitude=%d", amplitude));
     void'($value$plusargs("latency=%d", latency_max));
+    latency_fixed = $test$plusargs("fixed_latency");
     void'($value$plusargs("ready=%d", ready_percent));
     if (!$value$plusargs("job=%s", job)) job = "single";
     if (!$value$plusargs("sizes=%s", sizes)) sizes = "all";
