@@ -83,13 +83,13 @@ module smo_idft
     S_VRUN,
     S_VWAIT,
     S_VSTORE,
+    S_VTAIL,
     S_STEP_END,
     S_DRAIN_RD,
     S_DRAIN_WR,
     S_P2_ACK,
     S_P2_FILL,
     S_P2_HALF,
-    S_EMIT,
     S_FINISH,
     S_DONE
   } state_e;
@@ -162,6 +162,7 @@ module smo_idft
 
   // Tile read pipeline
   logic tile_rd_q;
+  logic tile_load_q;
   logic [2:0] tile_word_q;
   logic [3:0] tile_col_q;
 
@@ -181,6 +182,8 @@ module smo_idft
   smo_cint16_t [LANES-1:0] half_q;
 
   // Samples
+  logic emit_on_q;
+  logic [SMO_SYM_W-1:0] emit_sym_q;
   emit_e emit_kind_q;
   logic [6:0] emit_n1_q;
   logic [11:0] emit_n_q;
@@ -321,7 +324,7 @@ module smo_idft
   logic [SMO_IDFT_LIST_W-1:0] leaf_next;
   assign leaf_big = entry_q.q > 5'd8;
   assign leaf_issue = state_q == S_VRUN && kind_q == SMO_IDFT_RUN_LEAF && !issue_done_q &&
-      seq_idft_op_ready;
+      seq_idft_op_ready && !(exact_q && emit_on_q);
   assign leaf_next = list_q + SMO_IDFT_LIST_W'(entry_q.width);
 
   // Results
@@ -468,7 +471,7 @@ module smo_idft
   end
 
   always_ff @(posedge clk) begin
-    if (tile_rd_q && state_q == S_VLOAD) begin
+    if (tile_load_q) begin
       for (int i = 0; i < LANES; i++) begin
         vec_q_data[{tile_word_q, 3'(i)}] <= tile_idft_rd_data[i];
       end
@@ -535,6 +538,9 @@ module smo_idft
   end
 
   // Tile port
+  logic store_swap;
+  assign store_swap = kind_q != SMO_IDFT_RUN_UE && vec_q + 5'd1 < count_q;
+
   logic [6:0] beat_before;
   logic [2:0] turn_word;
   assign beat_before = beat_q - 7'd1;
@@ -577,6 +583,9 @@ module smo_idft
         idft_tile_wr_data = half_q;
       end
       S_VSTORE: begin
+        // The next vector loads word by word behind the store
+        idft_tile_rd_en   = store_swap;
+        idft_tile_rd_addr = {1'b0, 4'(vec_q + 5'd1), word_q[2:0]};
         idft_tile_wr_en   = 1'b1;
         idft_tile_wr_addr = {1'b0, vec_q[3:0], word_q[2:0]};
         for (int i = 0; i < LANES; i++) begin
@@ -634,13 +643,14 @@ module smo_idft
       acked - sent_q
   ) >= 0));
   assign rd_base = pass2_q && plan_q.pass1_used ? mid_base_q : cmd_q.area;
-  assign rd_close = state_q == S_FINISH && cmd_q.last && outstanding_q == '0 && !op_q.valid && !rd_busy;
+  assign rd_close = state_q == S_FINISH && cmd_q.last && outstanding_q == '0 && !op_q.valid && !rd_busy &&
+      !emit_on_q;
 
   assign idft_rd_beat_ready = state_q == S_FILL || state_q == S_P2_FILL || failed_q || !beat_own;
 
   // Samples
   always_comb begin
-    idft_seq_sample_valid = state_q == S_EMIT;
+    idft_seq_sample_valid = emit_on_q;
     idft_seq_sample = '0;
     idft_seq_sample.tp_sample = 1'b1;
     idft_seq_sample.tp_bpsk = cmd_q.bpsk;
@@ -649,7 +659,7 @@ module smo_idft
     idft_seq_sample.tp_run_last = emit_kind_q != EMIT_RUN || emit_n1_q + 7'd2 >= m1;
     idft_seq_sample.tp_addr = emit_addr_q;
     idft_seq_sample.slot = slot_q;
-    idft_seq_sample.data_symbol = sym_q;
+    idft_seq_sample.data_symbol = emit_sym_q;
     for (int l = 0; l < 2; l++) begin
       idft_seq_sample.lane[l].report_idx = cmd_q.report_idx;
       idft_seq_sample.lane[l].mod = cmd_q.mod;
@@ -756,6 +766,7 @@ module smo_idft
       quarter_q <= '0;
       issue_done_q <= 1'b0;
       tile_rd_q <= 1'b0;
+      tile_load_q <= 1'b0;
       tile_word_q <= '0;
       tile_col_q <= '0;
       walk_lanes_q <= 1'b0;
@@ -768,6 +779,8 @@ module smo_idft
       panel_rows_q <= '0;
       fill_row_q <= '0;
       fill_group_q <= '0;
+      emit_on_q <= 1'b0;
+      emit_sym_q <= '0;
       emit_kind_q <= EMIT_RUN;
       emit_n1_q <= '0;
       emit_n_q <= '0;
@@ -789,8 +802,25 @@ module smo_idft
 
       // Tile read pipeline
       tile_rd_q   <= idft_tile_rd_en;
+      tile_load_q <= idft_tile_rd_en && (state_q == S_VLOAD || state_q == S_VSTORE);
       tile_word_q <= idft_tile_rd_addr[2:0];
       tile_col_q  <= idft_tile_rd_addr[6:3];
+
+      // Samples
+      if (emit_on_q && seq_idft_sample_ready) begin
+        if (emit_kind_q == EMIT_RUN) begin
+          emit_n1_q <= emit_n1_q + 7'd2;
+          emit_n_q <= emit_n_q + 12'd2;
+          emit_addr_q <= emit_addr_q + smo_addr_t'({qm_q, 1'b0});
+        end else begin
+          emit_n1_q <= emit_n1_q + 7'd1;
+          emit_n_q <= emit_n_q + 12'(m2);
+          emit_addr_q <= emit_addr_q + smo_addr_t'(llr_m2_q);
+        end
+        if (emit_kind_q == EMIT_RUN ? emit_n1_q + 7'd2 >= m1 : emit_n1_q + 7'd1 == m1) begin
+          emit_on_q <= 1'b0;
+        end
+      end
 
       // Twiddle walk
       if (walk_on && !walk_lanes_q) begin
@@ -962,6 +992,10 @@ module smo_idft
           end
         end
 
+        S_VTAIL: begin
+          state_q <= S_VRUN;
+        end
+
         S_VRUN: begin
           if (issue_done_q) begin
             state_q <= S_VWAIT;
@@ -993,7 +1027,7 @@ module smo_idft
             end else begin
               restart_vector(kind_q == SMO_IDFT_RUN_UE ? vec_j_q + 12'd1 : '0,
                              kind_q == SMO_IDFT_RUN_UE ? vec_a_q + size_q.angle_step : '0);
-              state_q <= S_VLOAD;
+              state_q <= store_swap ? S_VTAIL : S_VLOAD;
             end
           end
         end
@@ -1091,25 +1125,8 @@ module smo_idft
           end
         end
 
-        S_EMIT: begin
-          if (seq_idft_sample_ready) begin
-            if (emit_kind_q == EMIT_RUN) begin
-              emit_n1_q <= emit_n1_q + 7'd2;
-              emit_n_q <= emit_n_q + 12'd2;
-              emit_addr_q <= emit_addr_q + smo_addr_t'({qm_q, 1'b0});
-            end else begin
-              emit_n1_q <= emit_n1_q + 7'd1;
-              emit_n_q <= emit_n_q + 12'(m2);
-              emit_addr_q <= emit_addr_q + smo_addr_t'(llr_m2_q);
-            end
-            if (emit_kind_q == EMIT_RUN ? emit_n1_q + 7'd2 >= m1 : emit_n1_q + 7'd1 == m1) begin
-              next_row();
-            end
-          end
-        end
-
         S_FINISH: begin
-          if (outstanding_q == '0 && !op_q.valid && !rd_busy) begin
+          if (outstanding_q == '0 && !op_q.valid && !rd_busy && !emit_on_q) begin
             state_q <= cmd_q.last ? S_DONE : S_CMD;
           end
         end
@@ -1200,26 +1217,27 @@ module smo_idft
     state_q <= S_VLOAD;
   endtask
 
+  // The samples go out while the next vector runs; only its exact step waits for them
   task automatic start_emit();
-    emit_n1_q <= '0;
+    emit_n1_q  <= '0;
+    emit_sym_q <= sym_q;
     if (m2 == 7'd1) begin
+      emit_on_q <= 1'b1;
       emit_kind_q <= EMIT_RUN;
       emit_n_q <= '0;
       emit_addr_q <= llr_sym_q;
-      state_q <= S_EMIT;
     end else if (row_q[0]) begin
+      emit_on_q <= 1'b1;
       emit_kind_q <= EMIT_PAIR;
       emit_n_q <= 12'(row_q) - 12'd1;
       emit_addr_q <= llr_row_q - smo_addr_t'(qm_q);
-      state_q <= S_EMIT;
     end else if (row_q == m2 - 7'd1) begin
+      emit_on_q <= 1'b1;
       emit_kind_q <= EMIT_SINGLE;
       emit_n_q <= 12'(row_q);
       emit_addr_q <= llr_row_q;
-      state_q <= S_EMIT;
-    end else begin
-      next_row();
     end
+    next_row();
   endtask
 
   // Next vector of pass 2, the next panel or the next symbol
