@@ -4,9 +4,10 @@ smo_idft
 smo_idft runs phase 2 of a transform-precoded (TP) UE: the unnormalized M-point IDFT of each data symbol, M = 12N,
 taken on the array in two passes through the scratch area, and the hand-over of the time-domain samples to
 smo_demap. It owns no multiplier. It plans the passes, moves panels of samples between memory and the idle tile
-buffers, issues the array's operations and generates the twiddles. This document gives the design as the cycle
-and storage model (``dv/gen/tp_cycle_model.py``) settles it. No RTL exists yet, so every figure below is the
-model's and none is measured.
+buffers, issues the array's operations and generates the twiddles. This document first gives the design as the
+cycle and storage model (``dv/gen/tp_cycle_model.py``) settles it, and every figure in those sections is the
+model's. The RTL is simpler than the model in a few places and slower than it. The section "The RTL" describes
+what was built, and "Measured" gives its figures.
 
 Dataflow
 --------
@@ -401,6 +402,166 @@ It leaves out:
 * modulations other than 256-QAM, which give the same number of LLR runs with fewer beats, so they are not
   slower in the model;
 * the arithmetic of each step, which is :doc:`../arithmetic`'s.
+
+The RTL
+-------
+
+The unit is ``rtl/smo_idft.sv`` with its read walker ``rtl/smo_idft_rd.sv``, its package
+``rtl/smo_idft_pkg.sv`` and the bound checker ``rtl/smo_idft_chk.sv``. It instantiates the twiddle generator
+``smo_idft_tw`` and the phase keeper ``smo_idft_phase``. The plans live in ``rtl/smo_idft_plans_pkg.sv``, which
+``rtl/gen/gen_idft_plans.py`` writes from the plans of ``dv/gen/tp_model.py``. Everything else is hand-written.
+
+Plan table
+~~~~~~~~~~
+
+The generator flattens each of the 18 distinct plans into a list of steps that work in place on one vector of up
+to 64 storage positions. Vector entry k starts at position k. A leaf step lists its products one after the other,
+each as the q positions of its inputs, and its outputs go back to the same positions in output order. A twiddle
+step lists its positions row by row (F rows of S entries for each ``F * S`` split), so row nf has the phase step
+``nf M / (F S)``. One more list gives the position of each output of the plan. For example, the 12-point leaf of
+N = 1 has one step whose list is 0 to 11, and ``3 x 8`` lists the 3-point products first, with the inputs of
+product ks at positions ``(8 kf + 3 ks) mod 24``.
+
+Per size the table holds the plan of each pass, its step count, the leaf held in each weight register, and per
+step the leaf size, the copies a word takes, the rounding guard, the register, and for a twiddle step F, S,
+``M / (F S)`` and its angle ``M / (F S) * R_M mod 2^32``. ``gen_idft_plans.py --check`` runs the flattened steps
+bit for bit on random words of all 53 sizes and compares every x(n) with ``tp_model.idft``.
+
+Step engine
+~~~~~~~~~~~
+
+One vector at a time sits in the gather register (64 samples of 16-bit I and Q). A leaf step of up to eight
+points issues one ``APPLY`` per word of ``floor(8 / q)`` products, gathering the inputs by their positions, and
+each row sum comes back eight cycles later with a tag that names its list entries. The sum is rounded by the
+step's shift and written back to its position, and its magnitude goes into the OR that sets the next step's
+shift. A leaf of 9 to 16 points takes four ``APPLY`` operations on the four registers, issued back to back.
+The weights are loaded at the start of each pass by ``WLOAD`` over eight one-hot column words with a row shift
+of zero, so the registers hold the leaf coefficients exactly.
+
+A twiddle step walks the rows of its list. For each row it loads the row's phase step into the phase keeper and
+then sends one request of eight lanes a cycle to the twiddle generator, striding along the row. Each result
+comes back with its tag and goes to the array as a ``WHITEN`` with the gathered samples on the row bus and the
+twiddles on the column bus. The UE's twiddle after pass 1 is the same walk over one row per vector with the
+phase step k1, and the ``TW(0)`` step ahead of a lone pass 2 walks with a phase step of zero.
+
+A step starts only when every result of the one before it is in. Note that this relies on smo_seq keeping
+``seq_idft_op_ready`` high while phase 2 holds the array, because twiddle results go to the array in the cycle
+they arrive. The checker asserts it.
+
+Passes
+~~~~~~
+
+Pass 1 takes a column group of one symbol at a time into the tile buffers, vector c at words ``8c`` to
+``8c + 7``. Its beats go through a turn register of eight rows, which is written out as sixteen vector words
+every eight rows. Each step then runs vector by vector, loading a vector from the tile buffers, issuing its
+operations, waiting for its results and storing it back, with the next vector loading behind the store. After
+the UE's twiddle the vector is stored in n2 order, read back sixteen vectors at a time into the turn register,
+and written to the intermediate area.
+
+Pass 2 starts once ``wr_idft_ack_beats`` has reached the count of intermediate beats the UE sent. It fills up to
+sixteen rows of every column group into the tile buffers, aligned to the symbol's smallest scale on the way in,
+and runs them one vector at a time. The last leaf gives exact sums, which are scaled to ``x(n)`` as they return
+and kept in one of two sample banks by the parity of n2. The samples go out while the next vector runs.
+
+============================  =========================================================================
+M2                            items to smo_demap
+============================  =========================================================================
+1                             one run of M1 samples, two consecutive samples an item
+even                          the pair of vectors n2 and n2 + 1 gives items (n, n + 1) for every n1,
+                              each item a run of its own
+odd                           as even, and the last vector's samples go one an item with lane 1 clear
+============================  =========================================================================
+
+The read walker issues the pass's reads ahead of the unit by up to 128 beats, which the read DMA's reorder
+buffer holds until the unit takes them. Pass 1 reads each symbol's half of the scratch area as one run, and
+pass 2 reads a panel's rows of each column group as one run. Every request is cut at 4 KiB and at 64 beats.
+The intermediate writes go out one beat a burst.
+
+Errors and cancelled jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a scratch beat with ``err`` the walker stops and the unit takes and drops every later beat of its slot.
+It then takes the commands of the job's remaining TP UEs without running them, lets its issued operations
+finish and sends the closing request. A job whose ``smo_tp_go_t`` has ``cancel`` set goes the same way from the
+start. In both cases the unit drops any scalars of the job's slot that still arrive, and a scalar of another slot
+that waits beside a command is dropped as a late one of a failed job, because smo_sinr sends scalars in job
+order. Beats of another slot are taken and dropped at any time, for the same reason.
+
+Storage
+~~~~~~~
+
+The new flops of the unit, counted from the RTL and not synthesized, are about 12 Kibit (the gather register
+2,048, two sample banks 4,608, the turn register 4,096, half a beat 256, panel scales 560 and the operation
+register about 600), beside the twiddle pipeline's. Phase 2 adds no SRAM. The tile buffers hold at most 128 words
+of a panel.
+
+Testbench
+---------
+
+``dv/units/idft/tb_smo_idft.sv`` runs the unit on the real smo_cmac, smo_idft_tw and smo_idft_phase, behind a
+stand-in for smo_seq that hands the array over some cycles after ``smo_tp_go_t`` and takes it back at done. It
+has a model of the 160 tile words and a memory with random read and write latencies and random ready on every
+port, which checks the ordering rule on every scratch beat it returns, that no read crosses 4 KiB, that reads
+follow ``wr_idft_p1_done`` and that nothing is read after the closing request. The phase-1 words are random
+(one part in 64 at full scale), and the places of the last column group that phase 1 never writes hold random
+values. Every intermediate beat is compared with the C model's ``w(k1, n2)`` and every sample with its ``x(n)``,
+address, ``tp_odd``, symbol, beta and modulation, and each sample must come exactly once. Jobs alternate between
+the two slots, and the modulation, ``x0``, ``eL`` and the areas are random.
+
+=================================  ============================================================================
+test                               stimulus
+=================================  ============================================================================
+``idft_all_sizes_birch``           all 53 sizes, two symbols each
+``idft_all_sizes_full_scale_fir``  all 53 sizes at full scale, ready 35%, latency up to 300
+``idft_full_carrier_larch``        N = 1, 64, 243 and 270 with 12 symbols on ideal memory, for the cycle
+                                   figures
+``idft_full_carrier_far_oak``      the same with every latency at 720 cycles
+``idft_two_ues_rowan``             jobs of two TP UEs, every size
+``idft_cancel_alder``              cancelled jobs of two UEs, each followed by an ordinary job
+``idft_read_error_spruce``         a failed scratch read at a random beat of a two-UE job, every size, each
+                                   followed by an ordinary job
+``idft_random_init_hawk``          five sizes from random flop values
+``gen_idft_plans_model``           the flattened plans of all 53 sizes against the NumPy model
+``gen_idft_plans_current``         the committed table is what the generator writes
+=================================  ============================================================================
+
+All run with ``make test T='idft_* gen_idft_plans_*'``. Every size is bit-exact with the C model in every
+test that runs it.
+
+Measured
+--------
+
+Cycles a data symbol in steady state, from the start of a UE's phase 2 to its done, divided by the symbols
+(``make test T=idft_full_carrier_larch`` for ideal memory, ``idft_full_carrier_far_oak`` for a latency of 720
+cycles). The model's figure is that of the table above.
+
+=====  ===========  ===============  =========
+N      ideal        720 cycles       model
+=====  ===========  ===============  =========
+1      46           108              42
+64     3,458        3,635            not given
+243    18,705       18,884           4,976
+270    16,426       16,604           4,640
+=====  ===========  ===============  =========
+
+For the full carrier that is about 199,000 cycles of phase 2 against the model's 56,000, so the job would take
+about 375,000 cycles against the specification's 240,000. Of a full-carrier symbol on ideal memory, pass 1
+takes about 8,700 cycles and pass 2 about 7,900. The largest part of both is the wait for each step's last
+results, about 5,700 cycles together, and the next is the issue of the operations, about 5,400.
+
+Known limits
+------------
+
+* The unit misses the full-carrier target by a factor of about 3.6 in phase 2. A step waits for its results
+  before the next one starts, and pass 1 moves every vector between the tile buffers and the gather register
+  around each step. Interleaving two vectors in pass 2, and two banks of the gather register as the model
+  assumes, are the next steps.
+* For M2 above 1 every LLR run is two samples long, so the write DMA sees one run for every two samples
+  (19,440 runs for the full carrier against the model's 54 a panel).
+* The intermediate writes are bursts of one beat.
+* The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job and that smo_sinr
+  sends no scalar of a failed job after its end-of-job. Neither was checked beside those units.
+* No synthesis figure exists for the unit.
 
 Open risks
 ----------
