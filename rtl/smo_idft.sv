@@ -90,9 +90,18 @@ module smo_idft
     S_P2_ACK,
     S_P2_FILL,
     S_P2_HALF,
+    S_P2_LOAD,
+    S_P2_RUN,
     S_FINISH,
     S_DONE
   } state_e;
+
+  typedef enum logic [1:0] {
+    CTX_IDLE,
+    CTX_READY,
+    CTX_ISSUE,
+    CTX_WAIT
+  } ctx_e;
 
   typedef enum logic [1:0] {
     EMIT_RUN,
@@ -135,20 +144,27 @@ module smo_idft
   logic [3:0] word_q;
   logic [4:0] col_q;
   logic [3:0] wload_q;
-  logic [2:0] step_q;
-  logic pre_q;
+  logic [2:0] step_q[2];
+  logic pre_q[2];
 
-  // Current step
-  smo_idft_run_e kind_q;
-  smo_idft_step_t entry_q;
-  logic exact_q;
-  logic [4:0] shift_q;
-  logic signed [SIG_W-1:0] sigma_q;
-  logic signed [SIG_W:0] out_shift;
-  logic [SMO_IDFT_MAG_W-1:0] or_next_q;
+  // Step of each context. Pass 1 runs context 0 alone, and pass 2 runs a pair of vectors, one in each
+  // context, so that one issues while the other waits for its results.
+  smo_idft_run_e kind_q[2];
+  smo_idft_step_t entry_q[2];
+  logic exact_q[2];
+  logic [4:0] shift_q[2];
+  logic signed [SIG_W-1:0] sigma_q[2];
+  logic [SMO_IDFT_MAG_W-1:0] or_next_q[2];
+  logic [OUT_W-1:0] outstanding_q[2];
+  ctx_e ctx_q[2];
+  logic pair_q;
+  logic act_q;
+  logic load_ctx_q;
+  logic issue_on_q;
+
+  // Issue of the active context's step
   logic [SMO_IDFT_LIST_W-1:0] list_q;
   logic [1:0] quarter_q;
-  logic [OUT_W-1:0] outstanding_q;
   logic issue_done_q;
 
   // Panel scales
@@ -156,7 +172,7 @@ module smo_idft
   logic signed [SIG_W-1:0] sym_min_q[SMO_SYMBOLS];
 
   // Storage
-  smo_cint16_t vec_q_data[SMO_IDFT_VEC];
+  smo_cint16_t vec_q_data[2][SMO_IDFT_VEC];
   smo_idft_x_t x_q[2][SMO_IDFT_VEC];
   smo_cint16_t turn_q[LANES][SMO_IDFT_PANEL];
 
@@ -207,14 +223,15 @@ module smo_idft
   assign vec_words = 4'((points + 7'd7) >> 3);
   assign plan_id = pass2_q ? plan_q.pass2.plan : plan_q.pass1.plan;
   assign plan_steps = pass2_q ? plan_q.pass2.steps : plan_q.pass1.steps;
-  assign out_shift = (SIG_W + 1)'(sigma_q) + (SIG_W + 1)'(27);
 
-  // The list index of a full vector reaches 64 only as an end mark, so its top bit is dropped
-  function automatic logic [SMO_IDFT_POS_W-1:0] position(input logic [SMO_IDFT_POS_W-1:0] index);
-    if (kind_q == SMO_IDFT_RUN_UE0) begin
+  // Storage position of list entry index in the step of a context. The list index of a full vector reaches
+  // 64 only as an end mark, so its top bit is dropped.
+  function automatic logic [SMO_IDFT_POS_W-1:0] position(input logic ctx,
+                                                         input logic [SMO_IDFT_POS_W-1:0] index);
+    if (kind_q[ctx] == SMO_IDFT_RUN_UE0) begin
       return index;
     end
-    return smo_idft_position(plan_id, step_q, index);
+    return smo_idft_position(plan_id, step_q[ctx], index);
   endfunction
 
   function automatic smo_idft_run_e kind_at(
@@ -244,7 +261,9 @@ module smo_idft
   smo_idft_phase_t phase_unit;
   smo_idft_phase_t phase_modulus;
 
-  assign walk_on = state_q == S_VRUN && kind_q != SMO_IDFT_RUN_LEAF && !issue_done_q;
+  logic issuing;
+  assign issuing = state_q == S_VRUN || (state_q == S_P2_RUN && issue_on_q);
+  assign walk_on = issuing && kind_q[act_q] != SMO_IDFT_RUN_LEAF && !issue_done_q;
   assign tw_req = walk_on && walk_lanes_q;
   assign walk_count = walk_left_q > 7'd8 ? 4'd8 : 4'(walk_left_q);
   assign walk_mask = walk_left_q >= 7'd8 ? 8'hff : 8'((9'd1 << walk_left_q[2:0]) - 9'd1);
@@ -253,11 +272,11 @@ module smo_idft
 
   always_comb begin
     walk_next_step = walk_step_q;
-    if (walk_nf_q == entry_q.f - 7'd1) begin
+    if (walk_nf_q == entry_q[act_q].f - 7'd1) begin
       walk_next_step = '0;
     end else begin
-      walk_next_step.phase = walk_step_q.phase + entry_q.jstep;
-      walk_next_step.angle = walk_step_q.angle + entry_q.d;
+      walk_next_step.phase = walk_step_q.phase + entry_q[act_q].jstep;
+      walk_next_step.angle = walk_step_q.angle + entry_q[act_q].d;
     end
   end
 
@@ -294,9 +313,10 @@ module smo_idft
   logic [LANES-1:0][31:0] tw_angle;
   logic [SMO_TP_X0_W-1:0] tw_start;
 
+  assign tw_tag.ctx = act_q;
   assign tw_tag.base = list_q;
   assign tw_tag.mask = walk_mask;
-  assign tw_start = kind_q == SMO_IDFT_RUN_UNIT ? SMO_IDFT_UNIT_START : scal_q.x0;
+  assign tw_start = kind_q[act_q] == SMO_IDFT_RUN_UNIT ? SMO_IDFT_UNIT_START : scal_q.x0;
   always_comb begin
     for (int c = 0; c < LANES; c++) begin
       tw_angle[c] = phase_lane[c].angle;
@@ -322,10 +342,12 @@ module smo_idft
   logic leaf_issue;
   logic leaf_big;
   logic [SMO_IDFT_LIST_W-1:0] leaf_next;
-  assign leaf_big = entry_q.q > 5'd8;
-  assign leaf_issue = state_q == S_VRUN && kind_q == SMO_IDFT_RUN_LEAF && !issue_done_q &&
-      seq_idft_op_ready && !(exact_q && emit_on_q);
-  assign leaf_next = list_q + SMO_IDFT_LIST_W'(entry_q.width);
+  // A twiddle result of the other context takes the array first. A leaf above 8 points never meets one,
+  // because its plans have no twiddle step and a lone pass 2 runs one context.
+  assign leaf_big = entry_q[act_q].q > 5'd8;
+  assign leaf_issue = issuing && kind_q[act_q] == SMO_IDFT_RUN_LEAF && !issue_done_q &&
+      seq_idft_op_ready && !tw_res_valid;
+  assign leaf_next = list_q + SMO_IDFT_LIST_W'(entry_q[act_q].width);
 
   // Results
   smo_idft_tag_t sum_tag;
@@ -334,8 +356,8 @@ module smo_idft
   logic white_in;
   assign sum_tag = smo_idft_tag_t'(cmac_idft_res.tag[SMO_IDFT_TAG_W-1:0]);
   assign white_tag = smo_idft_tag_t'(cmac_idft_res.white_tag[SMO_IDFT_TAG_W-1:0]);
-  assign sum_in = cmac_idft_res.valid && outstanding_q != '0;
-  assign white_in = cmac_idft_res.white_valid && outstanding_q != '0;
+  assign sum_in = cmac_idft_res.valid && outstanding_q[sum_tag.ctx] != '0;
+  assign white_in = cmac_idft_res.white_valid && outstanding_q[white_tag.ctx] != '0;
 
   // Operation to the array
   always_comb begin
@@ -363,10 +385,10 @@ module smo_idft
         op_d.last = quarter_q[0];
         op_d.reg_sel = quarter_q;
         for (int c = 0; c < LANES; c++) begin
-          if (5'({quarter_q[0], 3'(c)}) < entry_q.q) begin
-            op_d.col_data[c] = vec_q_data[position({2'b00, quarter_q[0], 3'(c)})];
+          if (5'({quarter_q[0], 3'(c)}) < entry_q[act_q].q) begin
+            op_d.col_data[c] = vec_q_data[act_q][position(act_q, {2'b00, quarter_q[0], 3'(c)})];
           end
-          if (5'({quarter_q[1], 3'(c)}) < entry_q.q) begin
+          if (5'({quarter_q[1], 3'(c)}) < entry_q[act_q].q) begin
             tag.mask[c] = quarter_q[0];
           end
         end
@@ -374,15 +396,16 @@ module smo_idft
       end else begin
         op_d.first = 1'b1;
         op_d.last = 1'b1;
-        op_d.reg_sel = entry_q.reg_sel;
+        op_d.reg_sel = entry_q[act_q].reg_sel;
         for (int c = 0; c < LANES; c++) begin
-          if (4'(c) < entry_q.width && list_q + SMO_IDFT_LIST_W'(c) < SMO_IDFT_LIST_W'(points)) begin
-            op_d.col_data[c] = vec_q_data[position(6'(list_q+SMO_IDFT_LIST_W'(c)))];
+          if (4'(c) < entry_q[act_q].width && list_q + SMO_IDFT_LIST_W'(c) < SMO_IDFT_LIST_W'(points)) begin
+            op_d.col_data[c] = vec_q_data[act_q][position(act_q, 6'(list_q+SMO_IDFT_LIST_W'(c)))];
             tag.mask[c] = 1'b1;
           end
         end
         tag.base = list_q;
       end
+      tag.ctx  = act_q;
       op_d.tag = SMO_CMAC_TAG_W'(tag);
     end else if (tw_res_valid) begin
       tag = smo_idft_tag_t'(tw_res_tag);
@@ -392,7 +415,8 @@ module smo_idft
       op_d.last = 1'b1;
       for (int c = 0; c < LANES; c++) begin
         if (tag.mask[c]) begin
-          op_d.row_data[c] = vec_q_data[position(6'(tag.base+SMO_IDFT_LIST_W'(c)))];
+          op_d.row_data[c] =
+              vec_q_data[tag.ctx][position(tag.ctx, 6'(tag.base+SMO_IDFT_LIST_W'(c)))];
           op_d.col_data[c] = tw_res[c];
         end
       end
@@ -421,9 +445,13 @@ module smo_idft
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outstanding_q <= '0;
+      outstanding_q[0] <= '0;
+      outstanding_q[1] <= '0;
     end else begin
-      outstanding_q <= outstanding_q + OUT_W'(out_inc) - OUT_W'(out_dec_sum) - OUT_W'(out_dec_white);
+      for (int k = 0; k < 2; k++) begin
+        outstanding_q[k] <= outstanding_q[k] + OUT_W'(out_inc && act_q == 1'(k)) -
+            OUT_W'(out_dec_sum && sum_tag.ctx == 1'(k)) - OUT_W'(out_dec_white && white_tag.ctx == 1'(k));
+      end
     end
   end
 
@@ -437,7 +465,7 @@ module smo_idft
   assign beat_own = go_held_q && rd_idft_beat.slot == slot_q;
   assign fill_take = beat_take && beat_own && state_q == S_FILL && !failed_q && !rd_idft_beat.err;
   assign load_take = beat_take && beat_own && state_q == S_P2_FILL && !failed_q && !rd_idft_beat.err;
-  assign tile_or = tile_rd_q && state_q == S_VLOAD && pass2_q;
+  assign tile_or = tile_load_q && pass2_q;
 
   logic [5:0] align_shift;
   assign align_shift = m2 == 7'd1 ? 6'd0 : 6'(panel_sigma_q[sym_q][fill_group_q] - sym_min_q[sym_q]);
@@ -451,20 +479,25 @@ module smo_idft
     end
   end
 
-  // Results by lane: the storage position each writes and its value
-  logic x_bank;
+  // Results by lane: the storage position each writes and its value. The exact sums of context k go to
+  // sample bank k, which holds the even rows n2 in context 0 and the odd ones in context 1.
+  logic sum_ctx;
+  logic sum_exact;
+  logic signed [SIG_W:0] out_shift;
   logic [SMO_IDFT_POS_W-1:0] sum_pos[LANES];
   logic [SMO_IDFT_POS_W-1:0] white_pos[LANES];
   smo_cint16_t sum_rounded[LANES];
   smo_idft_x_t sum_out[LANES];
-  assign x_bank = m2 != 7'd1 && row_q[0];
+  assign sum_ctx   = sum_tag.ctx;
+  assign sum_exact = exact_q[sum_ctx];
+  assign out_shift = (SIG_W + 1)'(sigma_q[sum_ctx]) + (SIG_W + 1)'(27);
 
   always_comb begin
     for (int r = 0; r < LANES; r++) begin
-      sum_pos[r] = position(6'(sum_tag.base + SMO_IDFT_LIST_W'(r)));
-      white_pos[r] = position(6'(white_tag.base + SMO_IDFT_LIST_W'(r)));
-      sum_rounded[r].re = smo_idft_round(cmac_idft_res.row_sum[r].re, shift_q);
-      sum_rounded[r].im = smo_idft_round(cmac_idft_res.row_sum[r].im, shift_q);
+      sum_pos[r] = position(sum_ctx, 6'(sum_tag.base + SMO_IDFT_LIST_W'(r)));
+      white_pos[r] = position(white_tag.ctx, 6'(white_tag.base + SMO_IDFT_LIST_W'(r)));
+      sum_rounded[r].re = smo_idft_round(cmac_idft_res.row_sum[r].re, shift_q[sum_ctx]);
+      sum_rounded[r].im = smo_idft_round(cmac_idft_res.row_sum[r].im, shift_q[sum_ctx]);
       sum_out[r].re = smo_idft_out(cmac_idft_res.row_sum[r].re, out_shift);
       sum_out[r].im = smo_idft_out(cmac_idft_res.row_sum[r].im, out_shift);
     end
@@ -473,43 +506,44 @@ module smo_idft
   always_ff @(posedge clk) begin
     if (tile_load_q) begin
       for (int i = 0; i < LANES; i++) begin
-        vec_q_data[{tile_word_q, 3'(i)}] <= tile_idft_rd_data[i];
+        vec_q_data[load_ctx_q][{tile_word_q, 3'(i)}] <= tile_idft_rd_data[i];
       end
     end
     for (int r = 0; r < LANES; r++) begin
-      if (sum_in && !exact_q && sum_tag.mask[r]) begin
-        vec_q_data[sum_pos[r]] <= sum_rounded[r];
+      if (sum_in && !sum_exact && sum_tag.mask[r]) begin
+        vec_q_data[sum_ctx][sum_pos[r]] <= sum_rounded[r];
       end
-      if (sum_in && exact_q && sum_tag.mask[r]) begin
-        x_q[x_bank][sum_pos[r]] <= sum_out[r];
+      if (sum_in && sum_exact && sum_tag.mask[r]) begin
+        x_q[sum_ctx][sum_pos[r]] <= sum_out[r];
       end
       if (white_in && white_tag.mask[r]) begin
-        vec_q_data[white_pos[r]] <= cmac_idft_res.white[r];
+        vec_q_data[white_tag.ctx][white_pos[r]] <= cmac_idft_res.white[r];
       end
     end
   end
 
-  // Magnitudes of what each step writes, for the shift of the next
-  logic [SMO_IDFT_MAG_W-1:0] or_in;
+  // Magnitudes of what each step writes, for the shift of the next, by context
+  logic [SMO_IDFT_MAG_W-1:0] or_in[2];
   always_comb begin
-    or_in = '0;
+    or_in[0] = '0;
+    or_in[1] = '0;
     for (int r = 0; r < LANES; r++) begin
-      if (sum_in && !exact_q && sum_tag.mask[r]) begin
-        or_in = or_in | smo_idft_mag(sum_rounded[r]);
+      if (sum_in && !sum_exact && sum_tag.mask[r]) begin
+        or_in[sum_ctx] = or_in[sum_ctx] | smo_idft_mag(sum_rounded[r]);
       end
       if (white_in && white_tag.mask[r]) begin
-        or_in = or_in | smo_idft_mag(cmac_idft_res.white[r]);
+        or_in[white_tag.ctx] = or_in[white_tag.ctx] | smo_idft_mag(cmac_idft_res.white[r]);
       end
     end
     for (int c = 0; c < BEAT_LANES; c++) begin
       if (fill_take && 5'(c) < count_q) begin
-        or_in = or_in | smo_idft_mag(rd_idft_beat.data[32*c+:32]);
+        or_in[0] = or_in[0] | smo_idft_mag(rd_idft_beat.data[32*c+:32]);
       end
     end
     // A pass-2 vector is a block of its own, so its shift comes from its words as they load
     for (int i = 0; i < LANES; i++) begin
       if (tile_or && 7'({tile_word_q, 3'(i)}) < m1) begin
-        or_in = or_in | smo_idft_mag(tile_idft_rd_data[i]);
+        or_in[load_ctx_q] = or_in[load_ctx_q] | smo_idft_mag(tile_idft_rd_data[i]);
       end
     end
   end
@@ -537,9 +571,17 @@ module smo_idft
     end
   end
 
-  // Tile port
+  // Tile port. After the UE's twiddle a vector is stored in output order.
+  logic [SMO_IDFT_POS_W-1:0] store_pos[LANES];
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      store_pos[i] = kind_q[0] == SMO_IDFT_RUN_UE ?
+          position(1'b0, {word_q[2:0], 3'(i)}) : {word_q[2:0], 3'(i)};
+    end
+  end
+
   logic store_swap;
-  assign store_swap = kind_q != SMO_IDFT_RUN_UE && vec_q + 5'd1 < count_q;
+  assign store_swap = kind_q[0] != SMO_IDFT_RUN_UE && vec_q + 5'd1 < count_q;
 
   logic [6:0] beat_before;
   logic [2:0] turn_word;
@@ -558,6 +600,10 @@ module smo_idft
       S_VLOAD: begin
         idft_tile_rd_en   = word_q < vec_words;
         idft_tile_rd_addr = {1'b0, vec_q[3:0], word_q[2:0]};
+      end
+      S_P2_LOAD: begin
+        idft_tile_rd_en   = word_q < vec_words;
+        idft_tile_rd_addr = {1'b0, 4'(vec_q + 5'(load_ctx_q)), word_q[2:0]};
       end
       S_DRAIN_RD: begin
         idft_tile_rd_en   = !col_q[4];
@@ -589,8 +635,7 @@ module smo_idft
         idft_tile_wr_en   = 1'b1;
         idft_tile_wr_addr = {1'b0, vec_q[3:0], word_q[2:0]};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = vec_q_data[(kind_q==SMO_IDFT_RUN_UE)?
-                                            position({word_q[2:0], 3'(i)}) : {word_q[2:0], 3'(i)}];
+          idft_tile_wr_data[i] = vec_q_data[0][store_pos[i]];
         end
       end
       default: ;
@@ -611,6 +656,8 @@ module smo_idft
   end
 
   // Reads
+  logic [SMO_TP_ACK_W-1:0] acked;
+  assign acked = wr_idft_ack_beats[slot_q];
   logic rd_start;
   logic rd_close;
   logic rd_busy;
@@ -643,8 +690,9 @@ module smo_idft
       acked - sent_q
   ) >= 0));
   assign rd_base = pass2_q && plan_q.pass1_used ? mid_base_q : cmd_q.area;
-  assign rd_close = state_q == S_FINISH && cmd_q.last && outstanding_q == '0 && !op_q.valid && !rd_busy &&
-      !emit_on_q;
+  logic quiet;
+  assign quiet = outstanding_q[0] == '0 && outstanding_q[1] == '0 && !op_q.valid && !emit_on_q;
+  assign rd_close = state_q == S_FINISH && cmd_q.last && quiet && !rd_busy;
 
   assign idft_rd_beat_ready = state_q == S_FILL || state_q == S_P2_FILL || failed_q || !beat_own;
 
@@ -716,8 +764,6 @@ module smo_idft
   assign idft_tile_own = own_q;
 
   // Control
-  logic [SMO_TP_ACK_W-1:0] acked;
-  assign acked = wr_idft_ack_beats[slot_q];
 
   function automatic smo_idft_step_t step_entry(input logic pass2, input logic [2:0] step);
     return smo_idft_step(cmd_q.size, pass2, step);
@@ -753,15 +799,22 @@ module smo_idft
       word_q <= '0;
       col_q <= '0;
       wload_q <= '0;
-      step_q <= '0;
-      pre_q <= 1'b0;
-      kind_q <= SMO_IDFT_RUN_LEAF;
-      entry_q <= '0;
-      exact_q <= 1'b0;
-      shift_q <= '0;
-      sigma_q <= '0;
+      for (int k = 0; k < 2; k++) begin
+        step_q[k] <= '0;
+        pre_q[k] <= 1'b0;
+        kind_q[k] <= SMO_IDFT_RUN_LEAF;
+        entry_q[k] <= '0;
+        exact_q[k] <= 1'b0;
+        shift_q[k] <= '0;
+        sigma_q[k] <= '0;
+        or_next_q[k] <= '0;
+        ctx_q[k] <= CTX_IDLE;
+      end
+      pair_q <= 1'b0;
+      act_q <= 1'b0;
+      load_ctx_q <= 1'b0;
+      issue_on_q <= 1'b0;
       own_q <= 1'b0;
-      or_next_q <= '0;
       list_q <= '0;
       quarter_q <= '0;
       issue_done_q <= 1'b0;
@@ -792,7 +845,8 @@ module smo_idft
         end
       end
     end else begin
-      or_next_q <= or_next_q | or_in;
+      or_next_q[0] <= or_next_q[0] | or_in[0];
+      or_next_q[1] <= or_next_q[1] | or_in[1];
 
       // A failed read stops every later read
       if (beat_take && beat_own && rd_idft_beat.err) begin
@@ -801,10 +855,10 @@ module smo_idft
       end
 
       // Tile read pipeline
-      tile_rd_q   <= idft_tile_rd_en;
-      tile_load_q <= idft_tile_rd_en && (state_q == S_VLOAD || state_q == S_VSTORE);
+      tile_rd_q <= idft_tile_rd_en;
+      tile_load_q <= idft_tile_rd_en && (state_q == S_VLOAD || state_q == S_VSTORE || state_q == S_P2_LOAD);
       tile_word_q <= idft_tile_rd_addr[2:0];
-      tile_col_q  <= idft_tile_rd_addr[6:3];
+      tile_col_q <= idft_tile_rd_addr[6:3];
 
       // Samples
       if (emit_on_q && seq_idft_sample_ready) begin
@@ -825,15 +879,15 @@ module smo_idft
       // Twiddle walk
       if (walk_on && !walk_lanes_q) begin
         walk_lanes_q <= 1'b1;
-        walk_left_q  <= kind_q == SMO_IDFT_RUN_UNIT ? entry_q.s : points;
+        walk_left_q  <= kind_q[act_q] == SMO_IDFT_RUN_UNIT ? entry_q[act_q].s : points;
       end else if (tw_req) begin
         list_q <= list_q + SMO_IDFT_LIST_W'(walk_count);
         if (!walk_next_row) begin
           walk_left_q <= walk_left_q - 7'd8;
         end else if (walk_more) begin
-          walk_left_q <= entry_q.s;
+          walk_left_q <= entry_q[act_q].s;
           walk_step_q <= walk_next_step;
-          walk_nf_q   <= walk_nf_q == entry_q.f - 7'd1 ? '0 : walk_nf_q + 7'd1;
+          walk_nf_q   <= walk_nf_q == entry_q[act_q].f - 7'd1 ? '0 : walk_nf_q + 7'd1;
         end else begin
           walk_lanes_q <= 1'b0;
           issue_done_q <= 1'b1;
@@ -961,10 +1015,12 @@ module smo_idft
           col_q <= col_q + 5'd1;
           if (col_q == 5'd15) begin
             if (beat_q == m2) begin
-              or_next_q <= '0;
-              sigma_q <= '0;
-              step_q <= '0;
-              begin_step(1'b0, 1'b0, 3'd0);
+              or_next_q[0] <= '0;
+              sigma_q[0] <= '0;
+              step_q[0] <= '0;
+              act_q <= 1'b0;
+              load_ctx_q <= 1'b0;
+              begin_step(1'b0, 1'b0, 1'b0, 3'd0);
               restart_vector('0, '0);
               vec_q   <= '0;
               word_q  <= '0;
@@ -981,14 +1037,6 @@ module smo_idft
           end
           if (tile_rd_q && tile_word_q == 3'(vec_words - 4'd1)) begin
             state_q <= S_VRUN;
-            if (pass2_q) begin
-              or_next_q <= '0;
-              sigma_q <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
-              pre_q <= m2 == 7'd1;
-              step_q <= '0;
-              begin_step(1'b1, m2 == 7'd1, 3'd0);
-              restart_vector('0, '0);
-            end
           end
         end
 
@@ -1003,13 +1051,9 @@ module smo_idft
         end
 
         S_VWAIT: begin
-          if (outstanding_q == '0 && !op_q.valid) begin
-            if (pass2_q) begin
-              state_q <= S_STEP_END;
-            end else begin
-              word_q  <= '0;
-              state_q <= S_VSTORE;
-            end
+          if (outstanding_q[0] == '0 && !op_q.valid) begin
+            word_q  <= '0;
+            state_q <= S_VSTORE;
           end
         end
 
@@ -1018,56 +1062,38 @@ module smo_idft
           if (word_q == vec_words - 4'd1) begin
             word_q <= '0;
             vec_q  <= vec_q + 5'd1;
-            if (kind_q == SMO_IDFT_RUN_UE) begin
+            if (kind_q[0] == SMO_IDFT_RUN_UE) begin
               vec_j_q <= vec_j_q + 12'd1;
               vec_a_q <= vec_a_q + size_q.angle_step;
             end
             if (vec_q + 5'd1 == count_q) begin
               state_q <= S_STEP_END;
             end else begin
-              restart_vector(kind_q == SMO_IDFT_RUN_UE ? vec_j_q + 12'd1 : '0,
-                             kind_q == SMO_IDFT_RUN_UE ? vec_a_q + size_q.angle_step : '0);
+              restart_vector(kind_q[0] == SMO_IDFT_RUN_UE ? vec_j_q + 12'd1 : '0,
+                             kind_q[0] == SMO_IDFT_RUN_UE ? vec_a_q + size_q.angle_step : '0);
               state_q <= store_swap ? S_VTAIL : S_VLOAD;
             end
           end
         end
 
         S_STEP_END: begin
-          // Every result of the step is in: its magnitudes set the next shift
-          or_next_q <= '0;
-          if (kind_q == SMO_IDFT_RUN_LEAF) begin
-            sigma_q <= sigma_q + SIG_W'(14) - (exact_q ? '0 : SIG_W'(shift_q));
-          end else if (kind_q != SMO_IDFT_RUN_UNIT) begin
-            sigma_q <= sigma_q + SIG_W'(scal_q.el) - SIG_W'(15);
-          end
-          if (!pass2_q && kind_q == SMO_IDFT_RUN_UE) begin
-            panel_sigma_q[sym_q][group_q] <= sigma_q + SIG_W'(scal_q.el) - SIG_W'(15);
-            if (group_q == 2'd0 || sigma_q + SIG_W'(scal_q.el) - SIG_W'(15) < sym_min_q[sym_q]) begin
-              sym_min_q[sym_q] <= sigma_q + SIG_W'(scal_q.el) - SIG_W'(15);
+          // Every result of the panel's step is in, so its magnitudes set the next shift
+          end_step(1'b0);
+          if (kind_q[0] == SMO_IDFT_RUN_UE) begin
+            panel_sigma_q[sym_q][group_q] <= sigma_q[0] + SIG_W'(scal_q.el) - SIG_W'(15);
+            if (group_q == 2'd0 || sigma_q[0] + SIG_W'(scal_q.el) - SIG_W'(15) < sym_min_q[sym_q]) begin
+              sym_min_q[sym_q] <= sigma_q[0] + SIG_W'(scal_q.el) - SIG_W'(15);
             end
             word_q  <= '0;
             col_q   <= '0;
             state_q <= S_DRAIN_RD;
-          end else if (pass2_q && exact_q) begin
-            start_emit();
           end else begin
-            logic pre_next;
-            logic [2:0] step_next;
-            pre_next  = 1'b0;
-            step_next = pre_q ? 3'd0 : step_q + 3'd1;
-            pre_q  <= 1'b0;
-            step_q <= step_next;
-            begin_step(pass2_q, pre_next, step_next);
-            if (pass2_q) begin
-              restart_vector('0, '0);
-              state_q <= S_VRUN;
-            end else begin
-              vec_q  <= '0;
-              word_q <= '0;
-              restart_vector(step_next == plan_q.pass1.steps ? vec_j_first() : '0,
-                             step_next == plan_q.pass1.steps ? vec_a_first() : '0);
-              state_q <= S_VLOAD;
-            end
+            advance_step(1'b0);
+            vec_q  <= '0;
+            word_q <= '0;
+            restart_vector(step_q[0] + 3'd1 == plan_q.pass1.steps ? vec_j_q : '0,
+                           step_q[0] + 3'd1 == plan_q.pass1.steps ? vec_a_q : '0);
+            state_q <= S_VLOAD;
           end
         end
 
@@ -1120,13 +1146,69 @@ module smo_idft
             fill_row_q   <= '0;
             fill_group_q <= fill_group_q + 2'd1;
             if (3'(fill_group_q) + 3'd1 == groups) begin
-              start_p2_vector('0);
+              start_p2_pair('0);
             end
           end
         end
 
+        S_P2_LOAD: begin
+          if (idft_tile_rd_en) begin
+            word_q <= word_q + 4'd1;
+          end
+          if (tile_load_q && tile_word_q == 3'(vec_words - 4'd1)) begin
+            or_next_q[load_ctx_q] <= '0;
+            sigma_q[load_ctx_q] <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
+            pre_q[load_ctx_q] <= m2 == 7'd1;
+            step_q[load_ctx_q] <= '0;
+            ctx_q[load_ctx_q] <= CTX_READY;
+            begin_step(load_ctx_q, 1'b1, m2 == 7'd1, 3'd0);
+            word_q <= '0;
+            if (!load_ctx_q && pair_q) begin
+              load_ctx_q <= 1'b1;
+            end else begin
+              state_q <= S_P2_RUN;
+            end
+          end
+        end
+
+        S_P2_RUN: begin
+          logic start_ok[2];
+          logic end_ok  [2];
+          logic go;
+          logic pick;
+          // A step of a context ends once its issue is over and its last result is in
+          for (int k = 0; k < 2; k++) begin
+            end_ok[k]   = ctx_q[k] == CTX_WAIT && outstanding_q[k] == '0;
+            start_ok[k] = ctx_q[k] == CTX_READY && !(exact_q[k] && emit_on_q);
+          end
+          if (end_ok[0]) begin
+            p2_step_end(1'b0);
+          end else if (end_ok[1]) begin
+            p2_step_end(1'b1);
+          end
+
+          // Issue goes to the other context when both are ready
+          if (issue_on_q && issue_done_q) begin
+            ctx_q[act_q] <= CTX_WAIT;
+          end
+          go   = !issue_on_q || issue_done_q;
+          pick = start_ok[!act_q] ? !act_q : act_q;
+          if (go && start_ok[pick]) begin
+            act_q <= pick;
+            ctx_q[pick] <= CTX_ISSUE;
+            issue_on_q <= 1'b1;
+            restart_vector('0, '0);
+          end else if (go) begin
+            issue_on_q <= 1'b0;
+          end
+
+          if (ctx_q[0] == CTX_IDLE && ctx_q[1] == CTX_IDLE && !issue_on_q) begin
+            start_emit();
+          end
+        end
+
         S_FINISH: begin
-          if (outstanding_q == '0 && !op_q.valid && !rd_busy && !emit_on_q) begin
+          if (quiet && !rd_busy) begin
             state_q <= cmd_q.last ? S_DONE : S_CMD;
           end
         end
@@ -1145,24 +1227,44 @@ module smo_idft
     end
   end
 
-  // First UE phase index and angle of the panel's first vector
-  function automatic logic [11:0] vec_j_first();
-    return vec_j_q;
-  endfunction
-
-  function automatic logic [31:0] vec_a_first();
-    return vec_a_q;
-  endfunction
-
-  task automatic begin_step(input logic pass2, input logic pre, input logic [2:0] step);
+  task automatic begin_step(input logic ctx, input logic pass2, input logic pre,
+                            input logic [2:0] step);
     smo_idft_step_t entry;
     smo_idft_run_e  kind;
     entry = step_entry(pass2, step);
     kind  = kind_at(pass2, pre, step, entry.kind);
-    entry_q <= entry;
-    kind_q  <= kind;
-    exact_q <= pass2 && !pre && step == plan_q.pass2.steps - 3'd1;
-    shift_q <= smo_idft_bits(or_next_q | or_in) + 5'(entry.guard);
+    entry_q[ctx] <= entry;
+    kind_q[ctx]  <= kind;
+    exact_q[ctx] <= pass2 && !pre && step == plan_q.pass2.steps - 3'd1;
+    shift_q[ctx] <= smo_idft_bits(or_next_q[ctx] | or_in[ctx]) + 5'(entry.guard);
+  endtask
+
+  // Scale after a step whose results are all in
+  task automatic end_step(input logic ctx);
+    or_next_q[ctx] <= '0;
+    if (kind_q[ctx] == SMO_IDFT_RUN_LEAF) begin
+      sigma_q[ctx] <= sigma_q[ctx] + SIG_W'(14) - (exact_q[ctx] ? '0 : SIG_W'(shift_q[ctx]));
+    end else if (kind_q[ctx] != SMO_IDFT_RUN_UNIT) begin
+      sigma_q[ctx] <= sigma_q[ctx] + SIG_W'(scal_q.el) - SIG_W'(15);
+    end
+  endtask
+
+  task automatic advance_step(input logic ctx);
+    logic [2:0] step_next;
+    step_next = pre_q[ctx] ? 3'd0 : step_q[ctx] + 3'd1;
+    pre_q[ctx]  <= 1'b0;
+    step_q[ctx] <= step_next;
+    begin_step(ctx, pass2_q, 1'b0, step_next);
+  endtask
+
+  task automatic p2_step_end(input logic ctx);
+    end_step(ctx);
+    if (exact_q[ctx]) begin
+      ctx_q[ctx] <= CTX_IDLE;
+    end else begin
+      advance_step(ctx);
+      ctx_q[ctx] <= CTX_READY;
+    end
   endtask
 
   // The first row's phase step is k1 of the vector for the UE's twiddles and zero otherwise
@@ -1179,7 +1281,7 @@ module smo_idft
   task automatic start_panel(input logic [1:0] group);
     count_q <= (m1 - {group, 4'd0}) > 7'd16 ? 5'd16 : 5'(m1 - {group, 4'd0});
     beat_q <= '0;
-    or_next_q <= '0;
+    or_next_q[0] <= '0;
     state_q <= S_FILL;
   endtask
 
@@ -1210,42 +1312,35 @@ module smo_idft
     state_q <= S_P2_FILL;
   endtask
 
-  task automatic start_p2_vector(input logic [4:0] vector);
+  task automatic start_p2_pair(input logic [4:0] vector);
     vec_q <= vector;
+    pair_q <= vector + 5'd1 < panel_rows_q;
+    load_ctx_q <= 1'b0;
     word_q <= '0;
-    or_next_q <= '0;
-    state_q <= S_VLOAD;
+    or_next_q[0] <= '0;
+    or_next_q[1] <= '0;
+    state_q <= S_P2_LOAD;
   endtask
 
-  // The samples go out while the next vector runs; only its exact step waits for them
+  // The samples of a pair go out while the next pair runs; only its exact steps wait for them
   task automatic start_emit();
-    emit_n1_q  <= '0;
+    emit_on_q <= 1'b1;
+    emit_n1_q <= '0;
     emit_sym_q <= sym_q;
-    if (m2 == 7'd1) begin
-      emit_on_q <= 1'b1;
-      emit_kind_q <= EMIT_RUN;
-      emit_n_q <= '0;
-      emit_addr_q <= llr_sym_q;
-    end else if (row_q[0]) begin
-      emit_on_q <= 1'b1;
-      emit_kind_q <= EMIT_PAIR;
-      emit_n_q <= 12'(row_q) - 12'd1;
-      emit_addr_q <= llr_row_q - smo_addr_t'(qm_q);
-    end else if (row_q == m2 - 7'd1) begin
-      emit_on_q <= 1'b1;
-      emit_kind_q <= EMIT_SINGLE;
-      emit_n_q <= 12'(row_q);
-      emit_addr_q <= llr_row_q;
-    end
-    next_row();
+    emit_n_q <= 12'(row_q);
+    emit_addr_q <= m2 == 7'd1 ? llr_sym_q : llr_row_q;
+    emit_kind_q <= m2 == 7'd1 ? EMIT_RUN : pair_q ? EMIT_PAIR : EMIT_SINGLE;
+    next_pair();
   endtask
 
-  // Next vector of pass 2, the next panel or the next symbol
-  task automatic next_row();
-    row_q <= row_q + 7'd1;
-    llr_row_q <= llr_row_q + smo_addr_t'(qm_q);
-    if (vec_q + 5'd1 < panel_rows_q) begin
-      start_p2_vector(vec_q + 5'd1);
+  // Next pair of pass 2, the next panel or the next symbol
+  task automatic next_pair();
+    logic [4:0] next_vec;
+    next_vec = vec_q + (pair_q ? 5'd2 : 5'd1);
+    row_q <= row_q + (pair_q ? 7'd2 : 7'd1);
+    llr_row_q <= llr_row_q + (pair_q ? smo_addr_t'({qm_q, 1'b0}) : smo_addr_t'(qm_q));
+    if (next_vec < panel_rows_q) begin
+      start_p2_pair(next_vec);
     end else if (panel_row_q + 7'd16 < m2) begin
       start_p2_panel(panel_row_q + 7'd16);
     end else if (sym_q != cmd_q.n_symbols - 1'b1) begin
@@ -1262,6 +1357,7 @@ module smo_idft
   // Fields that phase 2 does not use
   logic unused_fields;
   assign unused_fields = ^{cmac_idft_res, rd_idft_beat.last, cmd_q.ue, cmd_q.slot, scal_q.slot, scal_q.ue,
-      size_q.prbs, entry_q.kind, entry_q.copies, entry_q.guard, phase_stride, phase_unit, phase_modulus};
+      size_q.prbs, entry_q[0].kind, entry_q[0].copies, entry_q[0].guard, entry_q[1].kind, entry_q[1].copies,
+      entry_q[1].guard, phase_stride, phase_unit, phase_modulus};
 
 endmodule

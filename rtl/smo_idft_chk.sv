@@ -33,7 +33,10 @@ module smo_idft_chk
     input logic                                                     pass2_q,
     input smo_idft_size_plan_t                                      plan_q,
     input smo_addr_t                                                mid_base_q,
-    input logic                                                     failed_q
+    input logic                                                     failed_q,
+    input logic                                                     leaf_issue,
+    input logic                                                     leaf_big,
+    input logic                [             1:0]                   quarter_q
 );
 
   localparam int unsigned TILE_WORDS = 160;
@@ -93,6 +96,16 @@ module smo_idft_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: tile word address beyond the buffers");
+  end
+
+  // The four operations of a leaf above 8 points go out back to back, because each reads its inputs from
+  // positions that the first results overwrite eight cycles later
+  a_big_leaf_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leaf_issue && leaf_big && quarter_q != 2'd3 |=> leaf_issue)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: operations of a leaf above 8 points not back to back");
   end
 
   // Handshakes hold

@@ -20,8 +20,10 @@ package smo_idft_pkg;
     SMO_IDFT_RUN_UE0  = 2'd3
   } smo_idft_run_e;
 
-  // Tag of an array operation or twiddle request: its lanes are list entries base to base + 7
+  // Tag of an array operation or twiddle request: its lanes are list entries base to base + 7 of the
+  // step of context ctx
   typedef struct packed {
+    logic                       ctx;
     logic [SMO_IDFT_LIST_W-1:0] base;
     logic [7:0]                 mask;
   } smo_idft_tag_t;
