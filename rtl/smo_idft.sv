@@ -79,11 +79,8 @@ module smo_idft
     S_WWAIT,
     S_FILL,
     S_TURN,
-    S_VLOAD,
-    S_VRUN,
-    S_VWAIT,
-    S_VSTORE,
-    S_VTAIL,
+    S_PAIR_LOAD,
+    S_PAIR_STORE,
     S_STEP_END,
     S_DRAIN_RD,
     S_DRAIN_WR,
@@ -91,7 +88,7 @@ module smo_idft
     S_P2_FILL,
     S_P2_HALF,
     S_P2_LOAD,
-    S_P2_RUN,
+    S_RUN,
     S_FINISH,
     S_DONE
   } state_e;
@@ -160,6 +157,11 @@ module smo_idft
   logic pair_q;
   logic act_q;
   logic load_ctx_q;
+  logic store_prev_q;
+  logic [11:0] ue_j_q[2];
+  logic [31:0] ue_a_q[2];
+  logic [11:0] ue_cur_j_q;
+  logic [31:0] ue_cur_a_q;
   logic issue_on_q;
 
   // Issue of the active context's step
@@ -262,7 +264,7 @@ module smo_idft
   smo_idft_phase_t phase_modulus;
 
   logic issuing;
-  assign issuing = state_q == S_VRUN || (state_q == S_P2_RUN && issue_on_q);
+  assign issuing = state_q == S_RUN && issue_on_q;
   assign walk_on = issuing && kind_q[act_q] != SMO_IDFT_RUN_LEAF && !issue_done_q;
   assign tw_req = walk_on && walk_lanes_q;
   assign walk_count = walk_left_q > 7'd8 ? 4'd8 : 4'(walk_left_q);
@@ -571,17 +573,15 @@ module smo_idft
     end
   end
 
-  // Tile port. After the UE's twiddle a vector is stored in output order.
+  // Tile port. After the UE's twiddle a vector is stored in output order. A load that replaces the
+  // pair before it stores that pair word by word ahead of the load, which is safe only in storage order.
   logic [SMO_IDFT_POS_W-1:0] store_pos[LANES];
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
       store_pos[i] = kind_q[0] == SMO_IDFT_RUN_UE ?
-          position(1'b0, {word_q[2:0], 3'(i)}) : {word_q[2:0], 3'(i)};
+          position(load_ctx_q, {word_q[2:0], 3'(i)}) : {word_q[2:0], 3'(i)};
     end
   end
-
-  logic store_swap;
-  assign store_swap = kind_q[0] != SMO_IDFT_RUN_UE && vec_q + 5'd1 < count_q;
 
   logic [6:0] beat_before;
   logic [2:0] turn_word;
@@ -597,9 +597,14 @@ module smo_idft
     idft_tile_wr_addr = '0;
     idft_tile_wr_data = '0;
     case (state_q)
-      S_VLOAD: begin
-        idft_tile_rd_en   = word_q < vec_words;
-        idft_tile_rd_addr = {1'b0, vec_q[3:0], word_q[2:0]};
+      S_PAIR_LOAD: begin
+        idft_tile_rd_en   = (!load_ctx_q || pair_q) && word_q < vec_words;
+        idft_tile_rd_addr = {1'b0, 4'(vec_q + 5'(load_ctx_q)), word_q[2:0]};
+        idft_tile_wr_en   = store_prev_q && word_q < vec_words;
+        idft_tile_wr_addr = {1'b0, 4'(vec_q - 5'd2 + 5'(load_ctx_q)), word_q[2:0]};
+        for (int i = 0; i < LANES; i++) begin
+          idft_tile_wr_data[i] = vec_q_data[load_ctx_q][{word_q[2:0], 3'(i)}];
+        end
       end
       S_P2_LOAD: begin
         idft_tile_rd_en   = word_q < vec_words;
@@ -628,14 +633,11 @@ module smo_idft
         idft_tile_wr_addr = {1'b0, fill_row_q[3:0], fill_group_q, 1'b1};
         idft_tile_wr_data = half_q;
       end
-      S_VSTORE: begin
-        // The next vector loads word by word behind the store
-        idft_tile_rd_en   = store_swap;
-        idft_tile_rd_addr = {1'b0, 4'(vec_q + 5'd1), word_q[2:0]};
+      S_PAIR_STORE: begin
         idft_tile_wr_en   = 1'b1;
-        idft_tile_wr_addr = {1'b0, vec_q[3:0], word_q[2:0]};
+        idft_tile_wr_addr = {1'b0, 4'(vec_q + 5'(load_ctx_q)), word_q[2:0]};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = vec_q_data[0][store_pos[i]];
+          idft_tile_wr_data[i] = vec_q_data[load_ctx_q][store_pos[i]];
         end
       end
       default: ;
@@ -813,6 +815,13 @@ module smo_idft
       pair_q <= 1'b0;
       act_q <= 1'b0;
       load_ctx_q <= 1'b0;
+      store_prev_q <= 1'b0;
+      ue_j_q[0] <= '0;
+      ue_j_q[1] <= '0;
+      ue_a_q[0] <= '0;
+      ue_a_q[1] <= '0;
+      ue_cur_j_q <= '0;
+      ue_cur_a_q <= '0;
       issue_on_q <= 1'b0;
       own_q <= 1'b0;
       list_q <= '0;
@@ -855,10 +864,10 @@ module smo_idft
       end
 
       // Tile read pipeline
-      tile_rd_q <= idft_tile_rd_en;
-      tile_load_q <= idft_tile_rd_en && (state_q == S_VLOAD || state_q == S_VSTORE || state_q == S_P2_LOAD);
+      tile_rd_q   <= idft_tile_rd_en;
+      tile_load_q <= idft_tile_rd_en && (state_q == S_PAIR_LOAD || state_q == S_P2_LOAD);
       tile_word_q <= idft_tile_rd_addr[2:0];
-      tile_col_q <= idft_tile_rd_addr[6:3];
+      tile_col_q  <= idft_tile_rd_addr[6:3];
 
       // Samples
       if (emit_on_q && seq_idft_sample_ready) begin
@@ -1016,62 +1025,49 @@ module smo_idft
           if (col_q == 5'd15) begin
             if (beat_q == m2) begin
               or_next_q[0] <= '0;
+              or_next_q[1] <= '0;
               sigma_q[0] <= '0;
               step_q[0] <= '0;
-              act_q <= 1'b0;
-              load_ctx_q <= 1'b0;
+              step_q[1] <= '0;
               begin_step(1'b0, 1'b0, 1'b0, 3'd0);
-              restart_vector('0, '0);
-              vec_q   <= '0;
-              word_q  <= '0;
-              state_q <= S_VLOAD;
+              begin_step(1'b1, 1'b0, 1'b0, 3'd0);
+              start_p1_pair('0, 1'b0);
             end else begin
               state_q <= S_FILL;
             end
           end
         end
 
-        S_VLOAD: begin
-          if (idft_tile_rd_en) begin
+        S_PAIR_LOAD: begin
+          // A lone last vector still stores the second vector of the pair before it
+          if (word_q < vec_words) begin
             word_q <= word_q + 4'd1;
           end
-          if (tile_rd_q && tile_word_q == 3'(vec_words - 4'd1)) begin
-            state_q <= S_VRUN;
+          if (load_ctx_q && !pair_q) begin
+            if (word_q == vec_words - 4'd1) begin
+              state_q <= S_RUN;
+            end
+          end else if (tile_load_q && tile_word_q == 3'(vec_words - 4'd1)) begin
+            ctx_q[load_ctx_q] <= CTX_READY;
+            word_q <= '0;
+            if (!load_ctx_q && (pair_q || store_prev_q)) begin
+              load_ctx_q <= 1'b1;
+            end else begin
+              state_q <= S_RUN;
+            end
           end
         end
 
-        S_VTAIL: begin
-          state_q <= S_VRUN;
-        end
-
-        S_VRUN: begin
-          if (issue_done_q) begin
-            state_q <= S_VWAIT;
-          end
-        end
-
-        S_VWAIT: begin
-          if (outstanding_q[0] == '0 && !op_q.valid) begin
-            word_q  <= '0;
-            state_q <= S_VSTORE;
-          end
-        end
-
-        S_VSTORE: begin
+        S_PAIR_STORE: begin
           word_q <= word_q + 4'd1;
           if (word_q == vec_words - 4'd1) begin
             word_q <= '0;
-            vec_q  <= vec_q + 5'd1;
-            if (kind_q[0] == SMO_IDFT_RUN_UE) begin
-              vec_j_q <= vec_j_q + 12'd1;
-              vec_a_q <= vec_a_q + size_q.angle_step;
-            end
-            if (vec_q + 5'd1 == count_q) begin
-              state_q <= S_STEP_END;
+            if (!load_ctx_q && pair_q) begin
+              load_ctx_q <= 1'b1;
+            end else if (vec_q + (pair_q ? 5'd2 : 5'd1) < count_q) begin
+              start_p1_pair(vec_q + (pair_q ? 5'd2 : 5'd1), 1'b0);
             end else begin
-              restart_vector(kind_q[0] == SMO_IDFT_RUN_UE ? vec_j_q + 12'd1 : '0,
-                             kind_q[0] == SMO_IDFT_RUN_UE ? vec_a_q + size_q.angle_step : '0);
-              state_q <= store_swap ? S_VTAIL : S_VLOAD;
+              state_q <= S_STEP_END;
             end
           end
         end
@@ -1079,7 +1075,10 @@ module smo_idft
         S_STEP_END: begin
           // Every result of the panel's step is in, so its magnitudes set the next shift
           end_step(1'b0);
+          or_next_q[1] <= '0;
           if (kind_q[0] == SMO_IDFT_RUN_UE) begin
+            vec_j_q <= ue_cur_j_q;
+            vec_a_q <= ue_cur_a_q;
             panel_sigma_q[sym_q][group_q] <= sigma_q[0] + SIG_W'(scal_q.el) - SIG_W'(15);
             if (group_q == 2'd0 || sigma_q[0] + SIG_W'(scal_q.el) - SIG_W'(15) < sym_min_q[sym_q]) begin
               sym_min_q[sym_q] <= sigma_q[0] + SIG_W'(scal_q.el) - SIG_W'(15);
@@ -1089,11 +1088,8 @@ module smo_idft
             state_q <= S_DRAIN_RD;
           end else begin
             advance_step(1'b0);
-            vec_q  <= '0;
-            word_q <= '0;
-            restart_vector(step_q[0] + 3'd1 == plan_q.pass1.steps ? vec_j_q : '0,
-                           step_q[0] + 3'd1 == plan_q.pass1.steps ? vec_a_q : '0);
-            state_q <= S_VLOAD;
+            advance_step(1'b1);
+            start_p1_pair('0, 1'b0);
           end
         end
 
@@ -1166,12 +1162,12 @@ module smo_idft
             if (!load_ctx_q && pair_q) begin
               load_ctx_q <= 1'b1;
             end else begin
-              state_q <= S_P2_RUN;
+              state_q <= S_RUN;
             end
           end
         end
 
-        S_P2_RUN: begin
+        S_RUN: begin
           logic start_ok[2];
           logic end_ok  [2];
           logic go;
@@ -1182,9 +1178,9 @@ module smo_idft
             start_ok[k] = ctx_q[k] == CTX_READY && !(exact_q[k] && emit_on_q);
           end
           if (end_ok[0]) begin
-            p2_step_end(1'b0);
+            ctx_step_end(1'b0);
           end else if (end_ok[1]) begin
-            p2_step_end(1'b1);
+            ctx_step_end(1'b1);
           end
 
           // Issue goes to the other context when both are ready
@@ -1197,13 +1193,18 @@ module smo_idft
             act_q <= pick;
             ctx_q[pick] <= CTX_ISSUE;
             issue_on_q <= 1'b1;
-            restart_vector('0, '0);
+            restart_vector(kind_q[pick] == SMO_IDFT_RUN_UE ? ue_j_q[pick] : '0,
+                           kind_q[pick] == SMO_IDFT_RUN_UE ? ue_a_q[pick] : '0);
           end else if (go) begin
             issue_on_q <= 1'b0;
           end
 
           if (ctx_q[0] == CTX_IDLE && ctx_q[1] == CTX_IDLE && !issue_on_q) begin
-            start_emit();
+            if (pass2_q) begin
+              start_emit();
+            end else begin
+              p1_pair_done();
+            end
           end
         end
 
@@ -1234,9 +1235,12 @@ module smo_idft
     entry = step_entry(pass2, step);
     kind  = kind_at(pass2, pre, step, entry.kind);
     entry_q[ctx] <= entry;
-    kind_q[ctx]  <= kind;
+    kind_q[ctx] <= kind;
     exact_q[ctx] <= pass2 && !pre && step == plan_q.pass2.steps - 3'd1;
-    shift_q[ctx] <= smo_idft_bits(or_next_q[ctx] | or_in[ctx]) + 5'(entry.guard);
+    // A pass-1 block is the whole panel, over both contexts
+    shift_q[ctx] <= smo_idft_bits(
+        pass2 ? or_next_q[ctx] | or_in[ctx] : or_next_q[0] | or_next_q[1] | or_in[0] | or_in[1]
+    ) + 5'(entry.guard);
   endtask
 
   // Scale after a step whose results are all in
@@ -1257,13 +1261,50 @@ module smo_idft
     begin_step(ctx, pass2_q, 1'b0, step_next);
   endtask
 
-  task automatic p2_step_end(input logic ctx);
-    end_step(ctx);
-    if (exact_q[ctx]) begin
+  // A pass-2 vector goes on to its next step, and a pass-1 vector waits for the rest of its panel
+  task automatic ctx_step_end(input logic ctx);
+    if (!pass2_q) begin
+      ctx_q[ctx] <= CTX_IDLE;
+    end else if (exact_q[ctx]) begin
+      end_step(ctx);
       ctx_q[ctx] <= CTX_IDLE;
     end else begin
+      end_step(ctx);
       advance_step(ctx);
       ctx_q[ctx] <= CTX_READY;
+    end
+  endtask
+
+  // Pass 1 loads a pair of a panel's vectors, and stores the pair before it on the way when it may
+  // The UE's phase step of each vector is its k1, counted from the panel's first vector at a step's start
+  task automatic start_p1_pair(input logic [4:0] vector, input logic store_prev);
+    logic [11:0] j;
+    logic [31:0] a;
+    logic two;
+    j   = vector == '0 ? vec_j_q : ue_cur_j_q;
+    a   = vector == '0 ? vec_a_q : ue_cur_a_q;
+    two = vector + 5'd1 < count_q;
+    vec_q <= vector;
+    pair_q <= two;
+    load_ctx_q <= 1'b0;
+    store_prev_q <= store_prev;
+    word_q <= '0;
+    ue_j_q[0] <= j;
+    ue_a_q[0] <= a;
+    ue_j_q[1] <= j + 12'd1;
+    ue_a_q[1] <= a + size_q.angle_step;
+    ue_cur_j_q <= two ? j + 12'd2 : j + 12'd1;
+    ue_cur_a_q <= two ? a + size_q.angle_step + size_q.angle_step : a + size_q.angle_step;
+    state_q <= S_PAIR_LOAD;
+  endtask
+
+  task automatic p1_pair_done();
+    if (kind_q[0] == SMO_IDFT_RUN_UE || vec_q + (pair_q ? 5'd2 : 5'd1) >= count_q) begin
+      load_ctx_q <= 1'b0;
+      word_q <= '0;
+      state_q <= S_PAIR_STORE;
+    end else begin
+      start_p1_pair(vec_q + 5'd2, 1'b1);
     end
   endtask
 
