@@ -73,9 +73,13 @@ module smo_idft_chk
     $error("smo_idft: intermediate read before the pass-1 writes have their responses");
   end
 
-  // No read after a failed one but the closing request
+  // No read after a failed one but the closing request and one that was already offered
   a_no_read_after_error :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req_take && failed_q |-> idft_rd_req.last)
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_take && failed_q && !(($past(
+      idft_rd_req_valid
+  ) && !$past(
+      rd_idft_req_ready
+  ))) |-> idft_rd_req.last)
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: scratch read after a failed read");

@@ -33,6 +33,7 @@ module smo_idft_rd
 
   logic active_q;
   logic close_q;
+  logic stopping_q;
   logic pass2_q;
   smo_slot_t slot_q;
   smo_addr_t addr_q;
@@ -96,6 +97,7 @@ module smo_idft_rd
     if (!rst_n) begin
       active_q <= 1'b0;
       close_q <= 1'b0;
+      stopping_q <= 1'b0;
       pass2_q <= 1'b0;
       slot_q <= '0;
       addr_q <= '0;
@@ -179,8 +181,12 @@ module smo_idft_rd
         end
       end
 
-      if (stop) begin
-        active_q <= 1'b0;
+      // A request already offered stays until it is taken, and then the walk ends
+      if (stop && idft_rd_req_valid && !close_q && !rd_idft_req_ready) begin
+        stopping_q <= 1'b1;
+      end else if (stop || (stopping_q && take)) begin
+        active_q   <= 1'b0;
+        stopping_q <= 1'b0;
       end
     end
   end

@@ -201,6 +201,8 @@ module tb_smo_idft;
   int ack_count;
   int error_beat = -1;
   bit read_failed;
+  bit req_held;
+  always @(posedge clk) req_held <= idft_rd_req_valid && !rd_idft_req_ready;
   bit p1_done;
 
   // Pass-1 words against the model's w(k1, n2)
@@ -289,7 +291,7 @@ module tb_smo_idft;
           if (!idft_rd_req.empty) fail("last request expected empty");
         end else begin
           longint first;
-          if (read_failed) fail("read after a failed read");
+          if (read_failed && !req_held) fail("read after a failed read");
           first = longint'(idft_rd_req.addr) >>> 6;
           if (idft_rd_req.addr[5:0] != 0) fail("read not aligned");
           if ((first & 63) + idft_rd_req.beats_m1 >= 64) fail("read crosses 4 KiB");
