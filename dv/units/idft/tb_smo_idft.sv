@@ -29,7 +29,7 @@ module tb_smo_idft;
 
   localparam longint AREA_BASE = 64'h0010_0000;
   localparam longint LLR_BASE = 64'h0800_0000;
-  localparam int WATCHDOG = 4_000_000;
+  localparam int WATCHDOG = 1_000_000;
   localparam int TILE_WORDS = 160;
 
   logic clk = 1'b0;
@@ -175,7 +175,7 @@ module tb_smo_idft;
   always @(posedge clk) begin
     if (rst_n && idft_seq_done_valid && seq_idft_done_ready) begin
       if (done_seen) fail("second done in one job");
-      if (idft_seq_done != job_slot) fail("done of another slot");
+      if (idft_seq_done !== job_slot) fail("done of another slot");
       done_seen = 1'b1;
     end
   end
@@ -228,9 +228,9 @@ module tb_smo_idft;
       k1 = 16 * group + c;
       k  = k1 + ue_m1[u] * n2;
       if (k1 < ue_m1[u]) begin
-        if (data[32*c+:16] != 16'(idft_tb_w(
+        if (data[32*c+:16] !== 16'(idft_tb_w(
                 u * 14 + symbol, k, 0
-            )) || data[32*c+16+:16] != 16'(idft_tb_w(
+            )) || data[32*c+16+:16] !== 16'(idft_tb_w(
                 u * 14 + symbol, k, 1
             ))) begin
           fail($sformatf(
@@ -264,14 +264,14 @@ module tb_smo_idft;
         longint   beat;
         pending_t entry;
         beat = longint'(idft_wr_beat.addr) >>> 6;
-        if (!idft_wr_beat.first || !idft_wr_beat.last || idft_wr_beat.len != 0)
+        if (idft_wr_beat.first !== 1'b1 || idft_wr_beat.last !== 1'b1 || idft_wr_beat.len !== 0)
           fail("write burst is not one beat");
-        if (idft_wr_beat.addr[5:0] != 0) fail("write beat not aligned");
+        if (idft_wr_beat.addr[5:0] !== 0) fail("write beat not aligned");
         mem[beat] = idft_wr_beat.data;
         check_intermediate(idft_wr_beat.addr, idft_wr_beat.data);
         entry.beat = beat;
         entry.err  = 1'b0;
-        if (idft_wr_beat.slot != job_slot) fail("write of another slot");
+        if (idft_wr_beat.slot !== job_slot) fail("write of another slot");
         entry.due = cycle + 1 + (latency_fixed ? latency_max : $urandom_range(latency_max));
         if (entry.due <= last_write_due) entry.due = last_write_due + 1;
         last_write_due = entry.due;
@@ -300,7 +300,7 @@ module tb_smo_idft;
             entry.beat = first + b;
             entry.err  = read_count + reads.size() == error_beat;
             entry.slot = idft_rd_req.slot;
-            if (idft_rd_req.slot != job_slot) fail("read of another slot");
+            if (idft_rd_req.slot !== job_slot) fail("read of another slot");
             entry.due = cycle + 1 + (latency_fixed ? latency_max : $urandom_range(latency_max));
             if (entry.due <= last_read_due) entry.due = last_read_due + 1;
             last_read_due = entry.due;
@@ -348,6 +348,17 @@ module tb_smo_idft;
     wr_idft_p1_done[job_slot] = p1_done;
   end
 
+  // Handshakes and the tile port are never unknown after reset
+  always @(posedge clk) begin
+    if (rst_n && $isunknown(
+            {idft_jobq_cmd_ready, idft_sinr_scal_ready, idft_seq_go_ready, idft_seq_op_valid,
+                             idft_seq_busy, idft_seq_sample_valid, idft_seq_done_valid, idft_wr_beat_valid,
+                             idft_rd_req_valid, idft_rd_beat_ready, idft_tile_own, idft_tile_rd_en,
+                             idft_tile_wr_en}
+        ))
+      fail("unknown value on a handshake or the tile port");
+  end
+
   // Samples against the model, each exactly once
   always @(posedge clk) begin
     if (rst_n && idft_seq_sample_valid && seq_idft_sample_ready) begin
@@ -358,7 +369,7 @@ module tb_smo_idft;
         offset = longint'(idft_seq_sample.tp_addr) - ue_llr[i];
         if (offset >= 0 && offset < longint'(ue_m[i]) * ue_symbols[i] * ue_qm[i]) u = i;
       end
-      if (idft_seq_sample.slot != job_slot) fail("sample of another slot");
+      if (idft_seq_sample.slot !== job_slot) fail("sample of another slot");
       if (u < 0 || (longint'(idft_seq_sample.tp_addr) - ue_llr[u]) % ue_qm[u] != 0) begin
         fail($sformatf("sample address %0h off every LLR buffer", idft_seq_sample.tp_addr));
       end else begin
@@ -366,10 +377,12 @@ module tb_smo_idft;
         index = int'(offset / ue_qm[u]);
         symbol = index / ue_m[u];
         n = index % ue_m[u];
-        if (idft_seq_sample.data_symbol != symbol) fail("data_symbol differs from the address");
-        if (idft_seq_sample.tp_odd != n[0]) fail("tp_odd differs from n");
-        if (!idft_seq_sample.tp_sample || idft_seq_sample.tp_bpsk != ue_bpsk[u]) fail("item flags");
-        if (!idft_seq_sample.lane[0].valid) fail("lane 0 not valid");
+        if (idft_seq_sample.data_symbol !== symbol) fail("data_symbol differs from the address");
+        if (idft_seq_sample.tp_odd !== n[0]) fail("tp_odd differs from n");
+        if (idft_seq_sample.tp_sample !== 1'b1 || idft_seq_sample.tp_bpsk !== ue_bpsk[u])
+          fail("item flags");
+        if (idft_seq_sample.lane[0].valid !== 1'b1) fail("lane 0 not valid");
+        if ($isunknown(idft_seq_sample.lane[1].valid)) fail("lane 1 valid unknown");
         for (int l = 0; l < 2; l++) begin
           if (idft_seq_sample.lane[l].valid) begin
             if (n + l >= ue_m[u]) begin
@@ -379,11 +392,11 @@ module tb_smo_idft;
                 fail($sformatf("sample %0d of symbol %0d twice", n + l, symbol));
               seen[u][symbol][n+l] = 1'b1;
               samples++;
-              if (idft_seq_sample.lane[l].beta != ue_beta[u] || idft_seq_sample.lane[l].mod != ue_mod[u] ||
-                  idft_seq_sample.lane[l].report_idx != ue_report[u] || idft_seq_sample.lane[l].tp)
+              if (idft_seq_sample.lane[l].beta !== ue_beta[u] || idft_seq_sample.lane[l].mod !== ue_mod[u] ||
+                  idft_seq_sample.lane[l].report_idx !== ue_report[u] || idft_seq_sample.lane[l].tp !== 1'b0)
                 fail("lane beta, mod, report index or tp");
-              if (idft_seq_sample.lane[l].x_re != exp_re[u][symbol][n+l] ||
-                  idft_seq_sample.lane[l].x_im != exp_im[u][symbol][n+l]) begin
+              if (idft_seq_sample.lane[l].x_re !== exp_re[u][symbol][n+l] ||
+                  idft_seq_sample.lane[l].x_im !== exp_im[u][symbol][n+l]) begin
                 fail($sformatf(
                      "N=%0d symbol %0d x(%0d) = (%0d, %0d), model (%0d, %0d)",
                      ue_prbs[u],
@@ -400,6 +413,31 @@ module tb_smo_idft;
             end
           end
         end
+      end
+    end
+  end
+
+  // Scalars go out in order from a queue of their own, so that a late one can outlive its job
+  smo_tp_scal_t scal_queue[$];
+  bit scal_late[$];
+  int late_dropped;
+  initial begin
+    sinr_idft_scal_valid = 1'b0;
+    sinr_idft_scal = '0;
+    forever begin
+      @(posedge clk);
+      if (scal_queue.size() != 0) begin
+        if (scal_late[0]) begin
+          while (!done_seen) @(posedge clk);
+        end
+        repeat ($urandom_range(5)) @(posedge clk);
+        sinr_idft_scal <= scal_queue[0];
+        sinr_idft_scal_valid <= 1'b1;
+        do @(posedge clk); while (!idft_sinr_scal_ready);
+        sinr_idft_scal_valid <= 1'b0;
+        if (scal_late[0]) late_dropped++;
+        void'(scal_queue.pop_front());
+        void'(scal_late.pop_front());
       end
     end
   end
@@ -471,7 +509,8 @@ module tb_smo_idft;
   // One job of one or two TP UEs; with cancel set phase 2 does nothing, and error_at names the read beat
   // that fails (-1 for none)
   task automatic run_job(input int count, input int index[UES], input int symbols,
-                         input int amplitude, input bit cancel, input int error_at);
+                         input int amplitude, input bit cancel, input int error_at,
+                         input bit late = 1'b0);
     int x0[UES], el[UES], start;
     longint area;
     bit [1:0] sent;
@@ -523,19 +562,19 @@ module tb_smo_idft;
         do @(posedge clk); while (!idft_jobq_cmd_ready);
         jobq_idft_cmd_valid <= 1'b0;
       end
-      // A cancelled job sends no scalars
+      // A cancelled job sends no scalars. With late set, the last UE's scalars of a failed job come only
+      // after its done, as smo_sinr may send them, and the next job must drop them.
       if (!cancel) begin
         for (int u = 0; u < count; u++) begin
-          repeat ($urandom_range(5)) @(posedge clk);
-          sinr_idft_scal <= '0;
-          sinr_idft_scal.slot <= job_slot;
-          sinr_idft_scal.ue <= 5'(u);
-          sinr_idft_scal.x0 <= 15'(x0[u]);
-          sinr_idft_scal.el <= 6'(el[u]);
-          sinr_idft_scal.beta <= ue_beta[u];
-          sinr_idft_scal_valid <= 1'b1;
-          do @(posedge clk); while (!idft_sinr_scal_ready);
-          sinr_idft_scal_valid <= 1'b0;
+          smo_tp_scal_t scal;
+          scal = '0;
+          scal.slot = job_slot;
+          scal.ue = 5'(u);
+          scal.x0 = 15'(x0[u]);
+          scal.el = 6'(el[u]);
+          scal.beta = ue_beta[u];
+          scal_queue.push_back(scal);
+          scal_late.push_back(late && u == count - 1);
         end
       end
       begin
@@ -624,7 +663,8 @@ module tb_smo_idft;
       end
     end
     jobq_idft_cmd_valid = 1'b0;
-    sinr_idft_scal_valid = 1'b0;
+    jobq_idft_cmd = '0;
+    seq_idft_go = '0;
     seq_idft_go_valid = 1'b0;
     p1_done = 1'b0;
     ack_count = 0;
@@ -639,12 +679,15 @@ module tb_smo_idft;
         "pair":   run_job(2, pair, symbols, amplitude, 1'b0, -1);
         "cancel": run_job(2, pair, symbols, amplitude, 1'b1, -1);
         "error":  run_job(2, pair, symbols, amplitude, 1'b0, $urandom_range(1 << 20));
+        "late":   run_job(2, pair, symbols, amplitude, 1'b0, 0, 1'b1);
         default:  fail({"unknown job ", job});
       endcase
       // Every kind of job is followed by an ordinary one, which must not notice it
       if (job != "single" && job != "pair") run_job(1, pair, 1, amplitude, 1'b0, -1);
     end
     if (checked == 0) fail("no sample checked");
+    if (job == "late" && late_dropped == 0) fail("no late scalar was sent");
+    if (scal_queue.size() != 0) fail("scalars left that were never taken");
     if (smo_chk_pkg::failures != 0)
       fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     $display("%0d samples checked bit-exact, %0d errors", checked, errors);

@@ -1,0 +1,56 @@
+#!/usr/bin/env python3
+"""Deliberate test bugs in a copy of smo_idft: each must make the unit testbench fail."""
+import os
+import shutil
+import subprocess
+import sys
+import tempfile
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[3]
+SIM = "poppy sim -f dv/units/idft/idft.f --top tb_smo_idft --seed 41 +seed=41 +sizes=1,6,9,45,81,270 +symbols=2"
+
+# name, text in rtl/smo_idft.sv, its replacement, extra plusargs
+BUGS = [
+    ("pass 2 reads ahead of the acknowledgements",
+     "(state_q == S_P2_ACK && (!plan_q.pass1_used || $signed(", "(state_q == S_P2_ACK && (1'b1 || $signed(", ""),
+    ("leaf shift one bit larger", "+ 5'(entry.guard);", "+ 5'(entry.guard) + 5'd1;", ""),
+    ("unit twiddles start from x0", "SMO_IDFT_UNIT_START : scal_q.x0", "scal_q.x0 : scal_q.x0", ""),
+    ("exact step does not wait for the samples",
+     "start_ok[k] = ctx_q[k] == CTX_READY && !(exact_q[k] && emit_on_q);", "start_ok[k] = ctx_q[k] == CTX_READY;",
+     "+ready=30"),
+    ("pass-2 alignment shift dropped", "6'(panel_sigma_q[sym_q][fill_group_q] - sym_min_q[sym_q])", "6'd0", ""),
+    ("odd rows of a pair in the even bank", "x_q[sum_ctx][sum_pos[r]] <= sum_out[r];",
+     "x_q[1'b0][sum_pos[r]] <= sum_out[r];", ""),
+    ("late scalar of a failed job not dropped",
+     "(state_q == S_CMD && !cancel_q && jobq_idft_cmd_valid && !scal_match));", "1'b0);", "+job=late"),
+]
+
+
+def main():
+    caught = 0
+    with tempfile.TemporaryDirectory() as work:
+        for part in ("rtl", "dv"):
+            shutil.copytree(ROOT / part, Path(work) / part)
+        target = Path(work) / "rtl" / "smo_idft.sv"
+        original = (ROOT / "rtl" / "smo_idft.sv").read_text()
+        for name, text, bug, extra in BUGS:
+            if original.count(text) != 1:
+                print(f"NOT APPLIED  {name}: the text is not in the RTL once")
+                continue
+            target.write_text(original.replace(text, bug))
+            run = subprocess.run(f"{SIM} {extra}", shell=True, cwd=work, capture_output=True, text=True,
+                                 env=dict(os.environ), timeout=1800)
+            log = run.stdout + run.stderr
+            first = next((line for line in log.splitlines() if "ERROR" in line), "")
+            if "TEST FAILED" in log or first:
+                caught += 1
+                print(f"caught       {name}: {first.strip()[:110]}")
+            else:
+                print(f"NOT CAUGHT   {name}")
+    print("TEST PASSED" if caught == len(BUGS) else f"TEST FAILED: {len(BUGS) - caught} not caught")
+    return 0 if caught == len(BUGS) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
