@@ -430,13 +430,15 @@ bit for bit on random words of all 53 sizes and compares every x(n) with ``tp_mo
 Step engine
 ~~~~~~~~~~~
 
-One vector at a time sits in the gather register (64 samples of 16-bit I and Q). A leaf step of up to eight
-points issues one ``APPLY`` per word of ``floor(8 / q)`` products, gathering the inputs by their positions, and
-each row sum comes back eight cycles later with a tag that names its list entries. The sum is rounded by the
-step's shift and written back to its position, and its magnitude goes into the OR that sets the next step's
-shift. A leaf of 9 to 16 points takes four ``APPLY`` operations on the four registers, issued back to back.
-The weights are loaded at the start of each pass by ``WLOAD`` over eight one-hot column words with a row shift
-of zero, so the registers hold the leaf coefficients exactly.
+A vector sits in one bank of the gather register (two banks of 64 samples of 16-bit I and Q), and each bank
+has a context of its own: the step, its shift, its scale, the OR of its results and the count of its
+outstanding results. A leaf step of up to eight points issues one ``APPLY`` per word of ``floor(8 / q)``
+products, gathering the inputs by their positions, and each row sum comes back eight cycles later with a tag
+that names the context and the list entries. The sum is rounded by the step's shift and written back to its
+position, and its magnitude goes into the OR that sets the next step's shift. A leaf of 9 to 16 points takes
+four ``APPLY`` operations on the four registers, issued back to back. The weights are loaded at the start of
+each pass by ``WLOAD`` over eight one-hot column words with a row shift of zero, so the registers hold the leaf
+coefficients exactly.
 
 A twiddle step walks the rows of its list. For each row it loads the row's phase step into the phase keeper and
 then sends one request of eight lanes a cycle to the twiddle generator, striding along the row. Each result
@@ -444,7 +446,9 @@ comes back with its tag and goes to the array as a ``WHITEN`` with the gathered 
 twiddles on the column bus. The UE's twiddle after pass 1 is the same walk over one row per vector with the
 phase step k1, and the ``TW(0)`` step ahead of a lone pass 2 walks with a phase step of zero.
 
-A step starts only when every result of the one before it is in. Note that this relies on smo_seq keeping
+The two contexts take turns at the array. While one waits for the results of a step, the other issues its
+own, and a context starts its next step only when every result of its last one is in. A twiddle result takes
+the array ahead of a leaf operation of the other context. Note that this relies on smo_seq keeping
 ``seq_idft_op_ready`` high while phase 2 holds the array, because twiddle results go to the array in the cycle
 they arrive. The checker asserts it.
 
@@ -453,23 +457,25 @@ Passes
 
 Pass 1 takes a column group of one symbol at a time into the tile buffers, vector c at words ``8c`` to
 ``8c + 7``. Its beats go through a turn register of eight rows, which is written out as sixteen vector words
-every eight rows. Each step then runs vector by vector, loading a vector from the tile buffers, issuing its
-operations, waiting for its results and storing it back, with the next vector loading behind the store. After
-the UE's twiddle the vector is stored in n2 order, read back sixteen vectors at a time into the turn register,
-and written to the intermediate area.
+every eight rows. Each step then runs over the panel two vectors at a time, one in each context. A pair is
+loaded from the tile buffers while the pair before it is stored, word by word, and the step's shift comes from
+the OR of both contexts over the whole panel. After the UE's twiddle each vector is stored in n2 order, read
+back sixteen vectors at a time into the turn register, and written to the intermediate area.
 
 Pass 2 starts once ``wr_idft_ack_beats`` has reached the count of intermediate beats the UE sent. It fills up to
 sixteen rows of every column group into the tile buffers, aligned to the symbol's smallest scale on the way in,
-and runs them one vector at a time. The last leaf gives exact sums, which are scaled to ``x(n)`` as they return
-and kept in one of two sample banks by the parity of n2. The samples go out while the next vector runs.
+and runs them two rows at a time, row n2 in context 0 and n2 + 1 in context 1. Each vector is a block of its
+own. The last leaf gives exact sums, which are scaled to ``x(n)`` as they return and kept in the sample bank of
+their context. The samples of a pair go out while the next pair runs, and only the last step of the next pair
+waits for them.
 
 ============================  =========================================================================
 M2                            items to smo_demap
 ============================  =========================================================================
 1                             one run of M1 samples, two consecutive samples an item
-even                          the pair of vectors n2 and n2 + 1 gives items (n, n + 1) for every n1,
+even                          the pair of rows n2 and n2 + 1 gives items (n, n + 1) for every n1,
                               each item a run of its own
-odd                           as even, and the last vector's samples go one an item with lane 1 clear
+odd                           as even, and the last row's samples go one an item with lane 1 clear
 ============================  =========================================================================
 
 The read walker issues the pass's reads ahead of the unit by up to 128 beats, which the read DMA's reorder
@@ -481,19 +487,21 @@ Errors and cancelled jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 After a scratch beat with ``err`` the walker stops and the unit takes and drops every later beat of its slot.
-It then takes the commands of the job's remaining TP UEs without running them, lets its issued operations
-finish and sends the closing request. A job whose ``smo_tp_go_t`` has ``cancel`` set goes the same way from the
-start. In both cases the unit drops any scalars of the job's slot that still arrive, and a scalar of another slot
-that waits beside a command is dropped as a late one of a failed job, because smo_sinr sends scalars in job
-order. Beats of another slot are taken and dropped at any time, for the same reason.
+A request that was already offered stays until it is taken, as the handshake requires, so at most one read
+follows the failed beat. The unit then takes the commands of the job's remaining TP UEs without running them,
+lets its issued operations finish and sends the closing request. A job whose ``smo_tp_go_t`` has ``cancel``
+set goes the same way from the start. In both cases the unit drops any scalars of the job's slot that still
+arrive, and a scalar of another slot that waits beside a command is dropped as a late one of a failed job,
+because smo_sinr sends scalars in job order. Beats of another slot are taken and dropped at any time, for the
+same reason.
 
 Storage
 ~~~~~~~
 
-The new flops of the unit, counted from the RTL and not synthesized, are about 12 Kibit (the gather register
-2,048, two sample banks 4,608, the turn register 4,096, half a beat 256, panel scales 560 and the operation
-register about 600), beside the twiddle pipeline's. Phase 2 adds no SRAM. The tile buffers hold at most 128 words
-of a panel.
+The new flops of the unit, counted from the RTL and not synthesized, are about 15 Kibit (the two banks of the
+gather register 4,096, two sample banks 4,608, the turn register 4,096, half a beat 256, panel scales 560, the
+operation register about 600 and the two contexts about 300), beside the twiddle pipeline's. Phase 2 adds no
+SRAM. The tile buffers hold at most 128 words of a panel.
 
 Testbench
 ---------
@@ -502,11 +510,13 @@ Testbench
 stand-in for smo_seq that hands the array over some cycles after ``smo_tp_go_t`` and takes it back at done. It
 has a model of the 160 tile words and a memory with random read and write latencies and random ready on every
 port, which checks the ordering rule on every scratch beat it returns, that no read crosses 4 KiB, that reads
-follow ``wr_idft_p1_done`` and that nothing is read after the closing request. The phase-1 words are random
-(one part in 64 at full scale), and the places of the last column group that phase 1 never writes hold random
-values. Every intermediate beat is compared with the C model's ``w(k1, n2)`` and every sample with its ``x(n)``,
-address, ``tp_odd``, symbol, beta and modulation, and each sample must come exactly once. Jobs alternate between
-the two slots, and the modulation, ``x0``, ``eL`` and the areas are random.
+follow ``wr_idft_p1_done`` and that nothing but an offered request is read after a failed beat or after the
+closing request. The phase-1 words are random (one part in 64 at full scale), and the places of the last column
+group that phase 1 never writes hold random values. Every intermediate beat is compared with the C model's
+``w(k1, n2)`` and every sample with its ``x(n)``, address, ``tp_odd``, symbol, beta and modulation, all with
+four-state compares, and each sample must come exactly once. No handshake may be unknown after reset. Jobs
+alternate between the two slots, scalars come from a queue of their own, and the modulation, ``x0``, ``eL`` and
+the areas are random.
 
 =================================  ============================================================================
 test                               stimulus
@@ -520,13 +530,31 @@ test                               stimulus
 ``idft_cancel_alder``              cancelled jobs of two UEs, each followed by an ordinary job
 ``idft_read_error_spruce``         a failed scratch read at a random beat of a two-UE job, every size, each
                                    followed by an ordinary job
+``idft_late_scalar_heron``         a job that fails at its first read, whose last scalars come after its done,
+                                   followed by a job on the other slot
 ``idft_random_init_hawk``          five sizes from random flop values
+``idft_planted_bugs``              the deliberate test bugs below, in a copy of the unit
 ``gen_idft_plans_model``           the flattened plans of all 53 sizes against the NumPy model
 ``gen_idft_plans_current``         the committed table is what the generator writes
 =================================  ============================================================================
 
 All run with ``make test T='idft_* gen_idft_plans_*'``. Every size is bit-exact with the C model in every
 test that runs it.
+
+``dv/units/idft/planted_bugs.py`` puts each of these deliberate test bugs into a copy of ``rtl/smo_idft.sv``
+and runs the testbench on six sizes. These are test bugs, not options of the unit, and each one must be caught.
+
+=============================================  ==================================================================
+deliberate test bug                            caught by
+=============================================  ==================================================================
+pass 2 reads before the acknowledgements       the checker's ``a_intermediate_fenced``
+leaf shift one bit larger                      the intermediate words against ``w(k1, n2)``
+unit twiddles start from x0                    the samples against ``x(n)``
+last step does not wait for the samples        the samples against ``x(n)`` with ready at 30%
+pass-2 alignment shift dropped                 the samples against ``x(n)``
+odd rows of a pair in the even bank            an unknown sample against ``x(n)``
+late scalar of a failed job not dropped        the testbench's cycle watchdog
+=============================================  ==================================================================
 
 Measured
 --------
@@ -538,29 +566,29 @@ cycles). The model's figure is that of the table above.
 =====  ===========  ===============  =========
 N      ideal        720 cycles       model
 =====  ===========  ===============  =========
-1      46           108              42
-64     3,458        3,635            not given
-243    18,705       18,884           4,976
-270    16,426       16,604           4,640
+1      51           109              42
+64     2,580        2,761            720
+243    14,605       14,785           4,976
+270    12,693       12,872           4,640
 =====  ===========  ===============  =========
 
-For the full carrier that is about 199,000 cycles of phase 2 against the model's 56,000, so the job would take
-about 375,000 cycles against the specification's 240,000. Of a full-carrier symbol on ideal memory, pass 1
-takes about 8,700 cycles and pass 2 about 7,900. The largest part of both is the wait for each step's last
-results, about 5,700 cycles together, and the next is the issue of the operations, about 5,400.
+For the full carrier that is about 154,000 cycles of phase 2 at 720 cycles of latency against the model's
+55,680. With the model's other parts of the job unchanged, the job would take about 332,000 cycles against the
+specification's 240,000. That sum mixes the model's phase 1 with the unit's phase 2, and no top-level run has
+measured it. Of a full-carrier symbol on ideal memory, pass 1 takes about 7,900 cycles and pass 2 about 5,000.
+In pass 1 the pairs spend about 1,900 cycles loading, 600 storing and 3,700 in their steps.
 
 Known limits
 ------------
 
-* The unit misses the full-carrier target by a factor of about 3.6 in phase 2. A step waits for its results
-  before the next one starts, and pass 1 moves every vector between the tile buffers and the gather register
-  around each step. Interleaving two vectors in pass 2, and two banks of the gather register as the model
-  assumes, are the next steps.
+* The unit misses the full-carrier target by a factor of about 2.8 in phase 2. Each pair of vectors still
+  waits for its loads and stores, and a step's results, before the next step starts, where the model streams
+  vectors through the array without a pause.
 * For M2 above 1 every LLR run is two samples long, so the write DMA sees one run for every two samples
   (19,440 runs for the full carrier against the model's 54 a panel).
 * The intermediate writes are bursts of one beat.
-* The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job and that smo_sinr
-  sends no scalar of a failed job after its end-of-job. Neither was checked beside those units.
+* The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. That was not
+  checked beside smo_jobq.
 * No synthesis figure exists for the unit.
 
 Open risks
