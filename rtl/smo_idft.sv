@@ -120,6 +120,7 @@ module smo_idft
   logic [3:0] qm_q;
   logic [SMO_TP_ACK_W-1:0] sent_q;
   logic own_q;
+  logic [3:0] burst_left_q;
 
   // Addresses kept by adds
   logic [SMO_SYM_W:0] setup_count_q;
@@ -644,14 +645,27 @@ module smo_idft
     endcase
   end
 
-  // Write beats of the intermediate area, one beat a burst
+  // Write beats of the intermediate area. The rows of a drain group are consecutive beats, which go out as
+  // one burst, or two where they cross 4 KiB.
+  logic [6:0] drain_rows;
+  logic [6:0] drain_left;
+  logic [6:0] drain_room;
+  logic [6:0] drain_len;
+  logic drain_first;
+  assign drain_rows  = m2 - {word_q[3:0], 3'd0} > 7'd8 ? 7'd8 : m2 - {word_q[3:0], 3'd0};
+  assign drain_left  = drain_rows - 7'(beat_q[2:0]);
+  assign drain_room  = 7'd64 - 7'(wr_addr_q[11:6]);
+  assign drain_len   = (drain_left > drain_room ? drain_room : drain_left) - 7'd1;
+  assign drain_first = burst_left_q == '0;
+
   always_comb begin
     idft_wr_beat_valid = state_q == S_DRAIN_WR;
     idft_wr_beat = '0;
     idft_wr_beat.slot = slot_q;
-    idft_wr_beat.first = 1'b1;
-    idft_wr_beat.last = 1'b1;
+    idft_wr_beat.first = drain_first;
+    idft_wr_beat.last = drain_first ? drain_len == '0 : burst_left_q == 4'd1;
     idft_wr_beat.addr = wr_addr_q;
+    idft_wr_beat.len = drain_first ? SMO_AXI_LEN_W'(drain_len) : '0;
     for (int c = 0; c < BEAT_LANES; c++) begin
       idft_wr_beat.data[32*c+:32] = turn_q[beat_q[2:0]][c];
     end
@@ -824,6 +838,7 @@ module smo_idft
       ue_cur_a_q <= '0;
       issue_on_q <= 1'b0;
       own_q <= 1'b0;
+      burst_left_q <= '0;
       list_q <= '0;
       quarter_q <= '0;
       issue_done_q <= 1'b0;
@@ -1105,6 +1120,7 @@ module smo_idft
 
         S_DRAIN_WR: begin
           if (wr_idft_beat_ready) begin
+            burst_left_q <= drain_first ? 4'(drain_len) : burst_left_q - 4'd1;
             sent_q <= sent_q + 1'b1;
             wr_addr_q <= wr_addr_q + smo_addr_t'(SMO_BEAT_BYTES);
             beat_q <= beat_q + 7'd1;

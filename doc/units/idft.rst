@@ -481,7 +481,7 @@ odd                           as even, and the last row's samples go one an item
 The read walker issues the pass's reads ahead of the unit by up to 128 beats, which the read DMA's reorder
 buffer holds until the unit takes them. Pass 1 reads each symbol's half of the scratch area as one run, and
 pass 2 reads a panel's rows of each column group as one run. Every request is cut at 4 KiB and at 64 beats.
-The intermediate writes go out one beat a burst.
+The intermediate writes go out eight rows a burst, as the drain reads them, and a burst is cut at 4 KiB.
 
 Errors and cancelled jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -511,7 +511,8 @@ stand-in for smo_seq that hands the array over some cycles after ``smo_tp_go_t``
 has a model of the 160 tile words and a memory with random read and write latencies and random ready on every
 port, which checks the ordering rule on every scratch beat it returns, that no read crosses 4 KiB, that reads
 follow ``wr_idft_p1_done`` and that nothing but an offered request is read after a failed beat or after the
-closing request. The phase-1 words are random (one part in 64 at full scale), and the places of the last column
+closing request. It takes write bursts as the write DMA does, at most 128 outstanding, and checks their framing,
+length and 4 KiB rule. The phase-1 words are random (one part in 64 at full scale), and the places of the last column
 group that phase 1 never writes hold random values. Every intermediate beat is compared with the C model's
 ``w(k1, n2)`` and every sample with its ``x(n)``, address, ``tp_odd``, symbol, beta and modulation, all with
 four-state compares, and each sample must come exactly once. No handshake may be unknown after reset. Jobs
@@ -586,7 +587,6 @@ Known limits
   vectors through the array without a pause.
 * For M2 above 1 every LLR run is two samples long, so the write DMA sees one run for every two samples
   (19,440 runs for the full carrier against the model's 54 a panel).
-* The intermediate writes are bursts of one beat.
 * The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. That was not
   checked beside smo_jobq.
 * No synthesis figure exists for the unit.

@@ -187,6 +187,7 @@ module tb_smo_idft;
     int     due;
     bit     err;
     bit     slot;
+    bit     last;
   } pending_t;
   pending_t writes[$];
   pending_t reads[$];
@@ -196,6 +197,15 @@ module tb_smo_idft;
   int last_write_due;
   int last_read_due;
   int latency_max = 40;
+  longint burst_addr;
+  int burst_len;
+  int burst_index;
+  int burst_due;
+  bit burst_open;
+  int bursts;
+  int total_writes;
+  // The write DMA keeps at most 128 bursts outstanding
+  int bursts_open;
   bit latency_fixed;
   int ready_percent = 80;
   int ack_count;
@@ -259,26 +269,47 @@ module tb_smo_idft;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Write beats, responses in order
+      // Write bursts: address and length on the first beat, at most 16 beats, never across 4 KiB, one
+      // response for the whole burst, in order
       if (idft_wr_beat_valid && wr_idft_beat_ready) begin
         longint   beat;
         pending_t entry;
-        beat = longint'(idft_wr_beat.addr) >>> 6;
-        if (idft_wr_beat.first !== 1'b1 || idft_wr_beat.last !== 1'b1 || idft_wr_beat.len !== 0)
-          fail("write burst is not one beat");
-        if (idft_wr_beat.addr[5:0] !== 0) fail("write beat not aligned");
+        if (idft_wr_beat.first === 1'b1) begin
+          if (burst_open) fail("write burst opened before the last one closed");
+          burst_addr  = longint'(idft_wr_beat.addr);
+          burst_len   = int'(idft_wr_beat.len);
+          burst_index = 0;
+          burst_open  = 1'b1;
+          if (idft_wr_beat.addr[5:0] !== 0) fail("write burst not aligned");
+          if (burst_len > 15) fail("write burst longer than 16 beats");
+          if (((burst_addr >>> 6) & 63) + burst_len >= 64) fail("write burst crosses 4 KiB");
+          burst_due = cycle + 1 + (latency_fixed ? latency_max : $urandom_range(latency_max));
+          if (burst_due <= last_write_due) burst_due = last_write_due + 1;
+          last_write_due = burst_due;
+          bursts++;
+        end else if (idft_wr_beat.first !== 1'b0 || !burst_open) begin
+          fail("write beat outside a burst");
+        end
+        if (idft_wr_beat.last !== (burst_index == burst_len))
+          fail("write last flag off the burst length");
+        beat = (burst_addr >>> 6) + burst_index;
         mem[beat] = idft_wr_beat.data;
-        check_intermediate(idft_wr_beat.addr, idft_wr_beat.data);
+        check_intermediate(beat << 6, idft_wr_beat.data);
+        burst_index++;
+        if (idft_wr_beat.last === 1'b1) burst_open = 1'b0;
         entry.beat = beat;
         entry.err  = 1'b0;
+        entry.slot = job_slot;
         if (idft_wr_beat.slot !== job_slot) fail("write of another slot");
-        entry.due = cycle + 1 + (latency_fixed ? latency_max : $urandom_range(latency_max));
-        if (entry.due <= last_write_due) entry.due = last_write_due + 1;
-        last_write_due = entry.due;
+        entry.due  = burst_due;
+        entry.last = idft_wr_beat.last === 1'b1;
+        if (idft_wr_beat.first === 1'b1) bursts_open++;
         writes.push_back(entry);
         write_count++;
+        total_writes++;
       end
       while (writes.size() != 0 && writes[0].due <= cycle) begin
+        if (writes[0].last) bursts_open--;
         void'(writes.pop_front());
         ack_count++;
       end
@@ -338,7 +369,9 @@ module tb_smo_idft;
 
   always @(posedge clk) begin
     rd_idft_req_ready <= $urandom_range(99) < ready_percent;
-    wr_idft_beat_ready <= $urandom_range(99) < ready_percent;
+    wr_idft_beat_ready <= $urandom_range(
+        99
+    ) < ready_percent && bursts_open < SMO_AXI_MAX_WRITES - 1;
     seq_idft_sample_ready <= $urandom_range(99) < ready_percent;
     seq_idft_done_ready <= $urandom_range(99) < ready_percent;
   end
@@ -686,6 +719,8 @@ module tb_smo_idft;
       if (job != "single" && job != "pair") run_job(1, pair, 1, amplitude, 1'b0, -1);
     end
     if (checked == 0) fail("no sample checked");
+    if (total_writes != 0 && bursts >= total_writes) fail("no write burst longer than one beat");
+    $display("%0d intermediate beats in %0d bursts", total_writes, bursts);
     if (job == "late" && late_dropped == 0) fail("no late scalar was sent");
     if (scal_queue.size() != 0) fail("scalars left that were never taken");
     if (smo_chk_pkg::failures != 0)
