@@ -69,6 +69,8 @@ module smo_idft
   localparam int unsigned BEAT_LANES = SMO_BEAT_BYTES / 4;
   localparam int unsigned OUT_W = 8;
   localparam int unsigned SIG_W = SMO_IDFT_SIGMA_W;
+  // Pass-2 rows whose samples go out together, as runs of this many consecutive n
+  localparam int unsigned GROUP_ROWS = 8;
 
   typedef enum logic [4:0] {
     S_IDLE,
@@ -102,8 +104,7 @@ module smo_idft
 
   typedef enum logic [1:0] {
     EMIT_RUN,
-    EMIT_PAIR,
-    EMIT_SINGLE
+    EMIT_GROUP
   } emit_e;
 
   state_e state_q;
@@ -176,7 +177,7 @@ module smo_idft
 
   // Storage
   smo_cint16_t vec_q_data[2][SMO_IDFT_VEC];
-  smo_idft_x_t x_q[2][SMO_IDFT_VEC];
+  smo_idft_x_t x_q[GROUP_ROWS][SMO_IDFT_VEC];
   smo_cint16_t turn_q[LANES][SMO_IDFT_PANEL];
 
   // Tile read pipeline
@@ -207,6 +208,13 @@ module smo_idft
   logic [6:0] emit_n1_q;
   logic [11:0] emit_n_q;
   smo_addr_t emit_addr_q;
+  logic [2:0] emit_i_q;
+  logic [3:0] emit_rows_q;
+  logic [11:0] emit_run_n_q;
+  smo_addr_t emit_run_addr_q;
+  logic [2:0] bank_q[2];
+  logic [11:0] group_n_q;
+  smo_addr_t group_addr_q;
 
   smo_cmac_op_t op_q;
   smo_cmac_op_t op_d;
@@ -517,7 +525,7 @@ module smo_idft
         vec_q_data[sum_ctx][sum_pos[r]] <= sum_rounded[r];
       end
       if (sum_in && sum_exact && sum_tag.mask[r]) begin
-        x_q[sum_ctx][sum_pos[r]] <= sum_out[r];
+        x_q[bank_q[sum_ctx]][sum_pos[r]] <= sum_out[r];
       end
       if (white_in && white_tag.mask[r]) begin
         vec_q_data[white_tag.ctx][white_pos[r]] <= cmac_idft_res.white[r];
@@ -712,15 +720,23 @@ module smo_idft
 
   assign idft_rd_beat_ready = state_q == S_FILL || state_q == S_P2_FILL || failed_q || !beat_own;
 
-  // Samples
+  // Samples: a lone pass 2 gives one run a symbol, and otherwise every n1 gives a run over the rows of a group
+  logic [SMO_IDFT_POS_W-1:0] emit_pos;
+  logic [SMO_IDFT_POS_W-1:0] emit_pos_next;
+  logic emit_two;
+  assign emit_pos = smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q));
+  assign emit_pos_next = smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q + 7'd1));
+  assign emit_two = emit_kind_q == EMIT_RUN || 4'(emit_i_q) + 4'd1 < emit_rows_q;
+
   always_comb begin
     idft_seq_sample_valid = emit_on_q;
     idft_seq_sample = '0;
     idft_seq_sample.tp_sample = 1'b1;
     idft_seq_sample.tp_bpsk = cmd_q.bpsk;
     idft_seq_sample.tp_odd = emit_n_q[0];
-    idft_seq_sample.tp_run_first = emit_kind_q != EMIT_RUN || emit_n1_q == '0;
-    idft_seq_sample.tp_run_last = emit_kind_q != EMIT_RUN || emit_n1_q + 7'd2 >= m1;
+    idft_seq_sample.tp_run_first = emit_kind_q == EMIT_RUN ? emit_n1_q == '0 : emit_i_q == '0;
+    idft_seq_sample.tp_run_last = emit_kind_q == EMIT_RUN ? emit_n1_q + 7'd2 >= m1 :
+        4'(emit_i_q) + 4'd2 >= emit_rows_q;
     idft_seq_sample.tp_addr = emit_addr_q;
     idft_seq_sample.slot = slot_q;
     idft_seq_sample.data_symbol = emit_sym_q;
@@ -730,35 +746,20 @@ module smo_idft
       idft_seq_sample.lane[l].beta = scal_q.beta;
     end
     idft_seq_sample.lane[0].valid = 1'b1;
-    idft_seq_sample.lane[1].valid = emit_kind_q != EMIT_SINGLE;
-    case (emit_kind_q)
-      EMIT_RUN: begin
-        idft_seq_sample.lane[0].x_re =
-            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
-        idft_seq_sample.lane[0].x_im =
-            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
-        idft_seq_sample.lane[1].x_re =
-            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q+7'd1))].re;
-        idft_seq_sample.lane[1].x_im =
-            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q+7'd1))].im;
+    idft_seq_sample.lane[1].valid = emit_two;
+    if (emit_kind_q == EMIT_RUN) begin
+      idft_seq_sample.lane[0].x_re = x_q[0][emit_pos].re;
+      idft_seq_sample.lane[0].x_im = x_q[0][emit_pos].im;
+      idft_seq_sample.lane[1].x_re = x_q[0][emit_pos_next].re;
+      idft_seq_sample.lane[1].x_im = x_q[0][emit_pos_next].im;
+    end else begin
+      idft_seq_sample.lane[0].x_re = x_q[emit_i_q][emit_pos].re;
+      idft_seq_sample.lane[0].x_im = x_q[emit_i_q][emit_pos].im;
+      if (emit_two) begin
+        idft_seq_sample.lane[1].x_re = x_q[emit_i_q+3'd1][emit_pos].re;
+        idft_seq_sample.lane[1].x_im = x_q[emit_i_q+3'd1][emit_pos].im;
       end
-      EMIT_PAIR: begin
-        idft_seq_sample.lane[0].x_re =
-            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
-        idft_seq_sample.lane[0].x_im =
-            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
-        idft_seq_sample.lane[1].x_re =
-            x_q[1][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
-        idft_seq_sample.lane[1].x_im =
-            x_q[1][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
-      end
-      default: begin
-        idft_seq_sample.lane[0].x_re =
-            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].re;
-        idft_seq_sample.lane[0].x_im =
-            x_q[0][smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q))].im;
-      end
-    endcase
+    end
   end
 
   // Handshakes taken by the control
@@ -862,6 +863,14 @@ module smo_idft
       emit_n1_q <= '0;
       emit_n_q <= '0;
       emit_addr_q <= '0;
+      emit_i_q <= '0;
+      emit_rows_q <= '0;
+      emit_run_n_q <= '0;
+      emit_run_addr_q <= '0;
+      bank_q[0] <= '0;
+      bank_q[1] <= '0;
+      group_n_q <= '0;
+      group_addr_q <= '0;
       for (int s = 0; s < SMO_SYMBOLS; s++) begin
         sym_min_q[s] <= '0;
         for (int g = 0; g < SMO_IDFT_GROUPS; g++) begin
@@ -890,13 +899,23 @@ module smo_idft
           emit_n1_q <= emit_n1_q + 7'd2;
           emit_n_q <= emit_n_q + 12'd2;
           emit_addr_q <= emit_addr_q + smo_addr_t'({qm_q, 1'b0});
+          if (emit_n1_q + 7'd2 >= m1) begin
+            emit_on_q <= 1'b0;
+          end
+        end else if (4'(emit_i_q) + 4'd2 < emit_rows_q) begin
+          emit_i_q <= emit_i_q + 3'd2;
+          emit_n_q <= emit_n_q + 12'd2;
+          emit_addr_q <= emit_addr_q + smo_addr_t'({qm_q, 1'b0});
         end else begin
+          emit_i_q <= '0;
           emit_n1_q <= emit_n1_q + 7'd1;
-          emit_n_q <= emit_n_q + 12'(m2);
-          emit_addr_q <= emit_addr_q + smo_addr_t'(llr_m2_q);
-        end
-        if (emit_kind_q == EMIT_RUN ? emit_n1_q + 7'd2 >= m1 : emit_n1_q + 7'd1 == m1) begin
-          emit_on_q <= 1'b0;
+          emit_n_q <= emit_run_n_q + 12'(m2);
+          emit_run_n_q <= emit_run_n_q + 12'(m2);
+          emit_addr_q <= emit_run_addr_q + smo_addr_t'(llr_m2_q);
+          emit_run_addr_q <= emit_run_addr_q + smo_addr_t'(llr_m2_q);
+          if (emit_n1_q + 7'd1 == m1) begin
+            emit_on_q <= 1'b0;
+          end
         end
       end
 
@@ -1158,7 +1177,7 @@ module smo_idft
             fill_row_q   <= '0;
             fill_group_q <= fill_group_q + 2'd1;
             if (3'(fill_group_q) + 3'd1 == groups) begin
-              start_p2_pair('0);
+              start_p2_pair('0, row_q, llr_row_q);
             end
           end
         end
@@ -1369,9 +1388,16 @@ module smo_idft
     state_q <= S_P2_FILL;
   endtask
 
-  task automatic start_p2_pair(input logic [4:0] vector);
+  task automatic start_p2_pair(input logic [4:0] vector, input logic [6:0] row,
+                               input smo_addr_t row_addr);
     vec_q <= vector;
     pair_q <= vector + 5'd1 < panel_rows_q;
+    bank_q[0] <= vector[2:0];
+    bank_q[1] <= vector[2:0] + 3'd1;
+    if (vector[2:0] == '0) begin
+      group_n_q <= 12'(row);
+      group_addr_q <= row_addr;
+    end
     load_ctx_q <= 1'b0;
     word_q <= '0;
     or_next_q[0] <= '0;
@@ -1379,14 +1405,23 @@ module smo_idft
     state_q <= S_P2_LOAD;
   endtask
 
-  // The samples of a pair go out while the next pair runs; only its exact steps wait for them
+  // The samples of a group go out while the next pairs run; only their exact steps wait for them
+  // A group's samples go out once its last pair is done
   task automatic start_emit();
-    emit_on_q <= 1'b1;
-    emit_n1_q <= '0;
-    emit_sym_q <= sym_q;
-    emit_n_q <= 12'(row_q);
-    emit_addr_q <= m2 == 7'd1 ? llr_sym_q : llr_row_q;
-    emit_kind_q <= m2 == 7'd1 ? EMIT_RUN : pair_q ? EMIT_PAIR : EMIT_SINGLE;
+    logic [4:0] next_vec;
+    next_vec = vec_q + (pair_q ? 5'd2 : 5'd1);
+    if (m2 == 7'd1 || next_vec[2:0] == '0 || next_vec >= panel_rows_q) begin
+      emit_on_q <= 1'b1;
+      emit_n1_q <= '0;
+      emit_i_q <= '0;
+      emit_sym_q <= sym_q;
+      emit_kind_q <= m2 == 7'd1 ? EMIT_RUN : EMIT_GROUP;
+      emit_rows_q <= 4'(next_vec - {vec_q[4:3], 3'd0});
+      emit_n_q <= m2 == 7'd1 ? '0 : group_n_q;
+      emit_run_n_q <= group_n_q;
+      emit_addr_q <= m2 == 7'd1 ? llr_sym_q : group_addr_q;
+      emit_run_addr_q <= group_addr_q;
+    end
     next_pair();
   endtask
 
@@ -1397,7 +1432,8 @@ module smo_idft
     row_q <= row_q + (pair_q ? 7'd2 : 7'd1);
     llr_row_q <= llr_row_q + (pair_q ? smo_addr_t'({qm_q, 1'b0}) : smo_addr_t'(qm_q));
     if (next_vec < panel_rows_q) begin
-      start_p2_pair(next_vec);
+      start_p2_pair(next_vec, row_q + (pair_q ? 7'd2 : 7'd1),
+                    llr_row_q + (pair_q ? smo_addr_t'({qm_q, 1'b0}) : smo_addr_t'(qm_q)));
     end else if (panel_row_q + 7'd16 < m2) begin
       start_p2_panel(panel_row_q + 7'd16);
     end else if (sym_q != cmd_q.n_symbols - 1'b1) begin

@@ -465,18 +465,22 @@ back sixteen vectors at a time into the turn register, and written to the interm
 Pass 2 starts once ``wr_idft_ack_beats`` has reached the count of intermediate beats the UE sent. It fills up to
 sixteen rows of every column group into the tile buffers, aligned to the symbol's smallest scale on the way in,
 and runs them two rows at a time, row n2 in context 0 and n2 + 1 in context 1. Each vector is a block of its
-own. The last leaf gives exact sums, which are scaled to ``x(n)`` as they return and kept in the sample bank of
-their context. The samples of a pair go out while the next pair runs, and only the last step of the next pair
-waits for them.
+own. The last leaf gives exact sums, which are scaled to ``x(n)`` as they return and kept in eight sample
+banks, one for each row of a group of eight rows of the panel. Once a group is done its samples go out while
+the next pairs run, and only the last step of those pairs waits for them, because it writes the same banks.
 
 ============================  =========================================================================
 M2                            items to smo_demap
 ============================  =========================================================================
 1                             one run of M1 samples, two consecutive samples an item
-even                          the pair of rows n2 and n2 + 1 gives items (n, n + 1) for every n1,
-                              each item a run of its own
-odd                           as even, and the last row's samples go one an item with lane 1 clear
+above 1                       for every n1 of a group, one run over the group's rows (n = M2 n1 + n2
+                              for consecutive n2), two samples an item, and lane 1 clear in the last
+                              item of a run of odd length
 ============================  =========================================================================
+
+A group has eight rows except at the end of a panel, so the full carrier gives runs of eight samples
+(4,860 runs in 12 symbols). Runs of two, one for each pair of rows, took about 400 cycles less a symbol but
+would give the write DMA four times as many bursts.
 
 The read walker issues the pass's reads ahead of the unit by up to 128 beats, which the read DMA's reorder
 buffer holds until the unit takes them. Pass 1 reads each symbol's half of the scratch area as one run, and
@@ -498,9 +502,9 @@ same reason.
 Storage
 ~~~~~~~
 
-The new flops of the unit, counted from the RTL and not synthesized, are about 15 Kibit (the two banks of the
-gather register 4,096, two sample banks 4,608, the turn register 4,096, half a beat 256, panel scales 560, the
-operation register about 600 and the two contexts about 300), beside the twiddle pipeline's. Phase 2 adds no
+The new flops of the unit, counted from the RTL and not synthesized, are about 28 Kibit (the two banks of the
+gather register 4,096, eight sample banks 18,432, the turn register 4,096, half a beat 256, panel scales 560,
+the operation register about 600 and the two contexts about 300), beside the twiddle pipeline's. Phase 2 adds no
 SRAM. The tile buffers hold at most 128 words of a panel.
 
 Testbench
@@ -515,7 +519,8 @@ closing request. It takes write bursts as the write DMA does, at most 128 outsta
 length and 4 KiB rule. The phase-1 words are random (one part in 64 at full scale), and the places of the last column
 group that phase 1 never writes hold random values. Every intermediate beat is compared with the C model's
 ``w(k1, n2)`` and every sample with its ``x(n)``, address, ``tp_odd``, symbol, beta and modulation, all with
-four-state compares, and each sample must come exactly once. No handshake may be unknown after reset. Jobs
+four-state compares, and each sample must come exactly once. Every item must continue its run where the item
+before it ended, from ``tp_run_first`` to ``tp_run_last``. No handshake may be unknown after reset. Jobs
 alternate between the two slots, scalars come from a queue of their own, and the modulation, ``x0``, ``eL`` and
 the areas are random.
 
@@ -553,7 +558,7 @@ leaf shift one bit larger                      the intermediate words against ``
 unit twiddles start from x0                    the samples against ``x(n)``
 last step does not wait for the samples        the samples against ``x(n)`` with ready at 30%
 pass-2 alignment shift dropped                 the samples against ``x(n)``
-odd rows of a pair in the even bank            an unknown sample against ``x(n)``
+second row of a pair in the first row's bank   an unknown sample against ``x(n)``
 late scalar of a failed job not dropped        the testbench's cycle watchdog
 =============================================  ==================================================================
 
@@ -568,25 +573,27 @@ cycles). The model's figure is that of the table above.
 N      ideal        720 cycles       model
 =====  ===========  ===============  =========
 1      51           109              42
-64     2,580        2,761            720
-243    14,605       14,785           4,976
-270    12,693       12,872           4,640
+64     2,758        2,939            720
+243    14,966       15,146           4,976
+270    13,102       13,280           4,640
 =====  ===========  ===============  =========
 
-For the full carrier that is about 154,000 cycles of phase 2 at 720 cycles of latency against the model's
-55,680. With the model's other parts of the job unchanged, the job would take about 332,000 cycles against the
+For the full carrier that is about 159,000 cycles of phase 2 at 720 cycles of latency against the model's
+55,680. With the model's other parts of the job unchanged, the job would take about 337,000 cycles against the
 specification's 240,000. That sum mixes the model's phase 1 with the unit's phase 2, and no top-level run has
-measured it. Of a full-carrier symbol on ideal memory, pass 1 takes about 7,900 cycles and pass 2 about 5,000.
-In pass 1 the pairs spend about 1,900 cycles loading, 600 storing and 3,700 in their steps.
+measured it. Of a full-carrier symbol on ideal memory, pass 1 takes about 7,900 cycles and pass 2 about 5,400.
+In pass 1 the pairs spend about 1,900 cycles loading, 600 storing and 3,700 in their steps. The test memory
+keeps the write DMA's limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the
+testbench, so the figures leave out the write DMA's time for them.
 
 Known limits
 ------------
 
-* The unit misses the full-carrier target by a factor of about 2.8 in phase 2. Each pair of vectors still
+* The unit misses the full-carrier target by a factor of about 2.9 in phase 2. Each pair of vectors still
   waits for its loads and stores, and a step's results, before the next step starts, where the model streams
   vectors through the array without a pause.
-* For M2 above 1 every LLR run is two samples long, so the write DMA sees one run for every two samples
-  (19,440 runs for the full carrier against the model's 54 a panel).
+* For M2 above 1 an LLR run is at most eight samples long (4,860 runs for the full carrier against the
+  model's 54 runs of 16 a panel, which is 2,592).
 * The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. That was not
   checked beside smo_jobq.
 * No synthesis figure exists for the unit.

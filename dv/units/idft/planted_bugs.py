@@ -20,8 +20,8 @@ BUGS = [
      "start_ok[k] = ctx_q[k] == CTX_READY && !(exact_q[k] && emit_on_q);", "start_ok[k] = ctx_q[k] == CTX_READY;",
      "+ready=30"),
     ("pass-2 alignment shift dropped", "6'(panel_sigma_q[sym_q][fill_group_q] - sym_min_q[sym_q])", "6'd0", ""),
-    ("odd rows of a pair in the even bank", "x_q[sum_ctx][sum_pos[r]] <= sum_out[r];",
-     "x_q[1'b0][sum_pos[r]] <= sum_out[r];", ""),
+    ("second row of a pair in the first row's bank", "x_q[bank_q[sum_ctx]][sum_pos[r]] <= sum_out[r];",
+     "x_q[bank_q[1'b0]][sum_pos[r]] <= sum_out[r];", ""),
     ("late scalar of a failed job not dropped",
      "(state_q == S_CMD && !cancel_q && jobq_idft_cmd_valid && !scal_match));", "1'b0);", "+job=late"),
 ]

@@ -392,6 +392,31 @@ module tb_smo_idft;
       fail("unknown value on a handshake or the tile port");
   end
 
+  // Runs of the write DMA: an item with tp_run_first opens a run at its address, and every later item
+  // continues where the one before it ended, up to the item with tp_run_last
+  bit run_open;
+  longint run_next;
+  int runs;
+  always @(posedge clk) begin
+    if (rst_n && idft_seq_sample_valid && seq_idft_sample_ready) begin
+      int qm;
+      qm = 1;
+      for (int i = 0; i < ue_count; i++) begin
+        if (longint'(idft_seq_sample.tp_addr) >= ue_llr[i] &&
+            longint'(idft_seq_sample.tp_addr) < ue_llr[i] + longint'(ue_m[i]) * ue_symbols[i] * ue_qm[i])
+          qm = ue_qm[i];
+      end
+      if (idft_seq_sample.tp_run_first === 1'b1) begin
+        if (run_open) fail("run opened before the last one closed");
+        runs++;
+      end else if (!run_open || longint'(idft_seq_sample.tp_addr) != run_next) begin
+        fail("item does not continue its run");
+      end
+      run_open = idft_seq_sample.tp_run_last !== 1'b1;
+      run_next = longint'(idft_seq_sample.tp_addr) + qm * (idft_seq_sample.lane[1].valid === 1'b1 ? 2 : 1);
+    end
+  end
+
   // Samples against the model, each exactly once
   always @(posedge clk) begin
     if (rst_n && idft_seq_sample_valid && seq_idft_sample_ready) begin
@@ -720,7 +745,9 @@ module tb_smo_idft;
     end
     if (checked == 0) fail("no sample checked");
     if (total_writes != 0 && bursts >= total_writes) fail("no write burst longer than one beat");
-    $display("%0d intermediate beats in %0d bursts", total_writes, bursts);
+    $display("%0d intermediate beats in %0d bursts, %0d samples in %0d runs", total_writes, bursts,
+             checked, runs);
+    if (run_open) fail("a run never closed");
     if (job == "late" && late_dropped == 0) fail("no late scalar was sent");
     if (scal_queue.size() != 0) fail("scalars left that were never taken");
     if (smo_chk_pkg::failures != 0)
