@@ -71,6 +71,10 @@ module smo_idft
   localparam int unsigned SIG_W = SMO_IDFT_SIGMA_W;
   // Pass-2 rows whose samples go out together, as runs of this many consecutive n
   localparam int unsigned GROUP_ROWS = 8;
+  // Contexts: pass 2 runs a pair of rows in contexts 0 and 1, and pass 1 two pairs of vectors in all four, so
+  // that one pair loads and stores while the other runs
+  localparam int unsigned CTXS = 4;
+  localparam int unsigned CTX_W = $clog2(CTXS);
 
   typedef enum logic [4:0] {
     S_IDLE,
@@ -81,8 +85,6 @@ module smo_idft
     S_WWAIT,
     S_FILL,
     S_TURN,
-    S_PAIR_LOAD,
-    S_PAIR_STORE,
     S_STEP_END,
     S_DRAIN_RD,
     S_DRAIN_WR,
@@ -94,6 +96,13 @@ module smo_idft
     S_FINISH,
     S_DONE
   } state_e;
+
+  typedef enum logic [1:0] {
+    SLOT_EMPTY,
+    SLOT_BUSY,
+    SLOT_RUN,
+    SLOT_DONE
+  } slot_e;
 
   typedef enum logic [1:0] {
     CTX_IDLE,
@@ -143,25 +152,41 @@ module smo_idft
   logic [3:0] word_q;
   logic [4:0] col_q;
   logic [3:0] wload_q;
-  logic [2:0] step_q[2];
-  logic pre_q[2];
+  logic [2:0] step_q[CTXS];
+  logic pre_q[CTXS];
 
   // Step of each context. Pass 1 runs context 0 alone, and pass 2 runs a pair of vectors, one in each
   // context, so that one issues while the other waits for its results.
-  smo_idft_run_e kind_q[2];
-  smo_idft_step_t entry_q[2];
-  logic exact_q[2];
-  logic [4:0] shift_q[2];
-  logic signed [SIG_W-1:0] sigma_q[2];
-  logic [SMO_IDFT_MAG_W-1:0] or_next_q[2];
-  logic [OUT_W-1:0] outstanding_q[2];
-  ctx_e ctx_q[2];
+  smo_idft_run_e kind_q[CTXS];
+  smo_idft_step_t entry_q[CTXS];
+  logic exact_q[CTXS];
+  logic [4:0] shift_q[CTXS];
+  logic signed [SIG_W-1:0] sigma_q[CTXS];
+  logic [SMO_IDFT_MAG_W-1:0] or_next_q[CTXS];
+  logic [OUT_W-1:0] outstanding_q[CTXS];
+  ctx_e ctx_q[CTXS];
   logic pair_q;
-  logic act_q;
-  logic load_ctx_q;
-  logic store_prev_q;
-  logic [11:0] ue_j_q[2];
-  logic [31:0] ue_a_q[2];
+  logic [CTX_W-1:0] act_q;
+  logic [CTX_W-1:0] load_ctx_q;
+  logic [CTX_W-1:0] tile_bank_q;
+
+  // Pass-1 pair slots and the tile engine that loads and stores them
+  slot_e pslot_q[2];
+  logic [4:0] pslot_vec_q[2];
+  logic pslot_two_q[2];
+  logic eng_on_q;
+  logic eng_slot_q;
+  logic eng_half_q;
+  logic eng_load_q;
+  logic eng_store_q;
+  logic [4:0] eng_load_vec_q;
+  logic [4:0] eng_store_vec_q;
+  logic eng_load_two_q;
+  logic eng_store_two_q;
+  logic [4:0] next_vec_q;
+  logic [4:0] stored_q;
+  logic [11:0] ue_j_q[CTXS];
+  logic [31:0] ue_a_q[CTXS];
   logic [11:0] ue_cur_j_q;
   logic [31:0] ue_cur_a_q;
   logic issue_on_q;
@@ -176,7 +201,7 @@ module smo_idft
   logic signed [SIG_W-1:0] sym_min_q[SMO_SYMBOLS];
 
   // Storage
-  smo_cint16_t vec_q_data[2][SMO_IDFT_VEC];
+  smo_cint16_t vec_q_data[CTXS][SMO_IDFT_VEC];
   smo_idft_x_t x_q[GROUP_ROWS][SMO_IDFT_VEC];
   smo_cint16_t turn_q[LANES][SMO_IDFT_PANEL];
 
@@ -212,7 +237,7 @@ module smo_idft
   logic [3:0] emit_rows_q;
   logic [11:0] emit_run_n_q;
   smo_addr_t emit_run_addr_q;
-  logic [2:0] bank_q[2];
+  logic [2:0] bank_q[CTXS];
   logic [11:0] group_n_q;
   smo_addr_t group_addr_q;
 
@@ -237,7 +262,7 @@ module smo_idft
 
   // Storage position of list entry index in the step of a context. The list index of a full vector reaches
   // 64 only as an end mark, so its top bit is dropped.
-  function automatic logic [SMO_IDFT_POS_W-1:0] position(input logic ctx,
+  function automatic logic [SMO_IDFT_POS_W-1:0] position(input logic [CTX_W-1:0] ctx,
                                                          input logic [SMO_IDFT_POS_W-1:0] index);
     if (kind_q[ctx] == SMO_IDFT_RUN_UE0) begin
       return index;
@@ -456,12 +481,14 @@ module smo_idft
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outstanding_q[0] <= '0;
-      outstanding_q[1] <= '0;
+      for (int k = 0; k < CTXS; k++) begin
+        outstanding_q[k] <= '0;
+      end
     end else begin
-      for (int k = 0; k < 2; k++) begin
-        outstanding_q[k] <= outstanding_q[k] + OUT_W'(out_inc && act_q == 1'(k)) -
-            OUT_W'(out_dec_sum && sum_tag.ctx == 1'(k)) - OUT_W'(out_dec_white && white_tag.ctx == 1'(k));
+      for (int k = 0; k < CTXS; k++) begin
+        outstanding_q[k] <= outstanding_q[k] + OUT_W'(out_inc && act_q == CTX_W'(k)) -
+            OUT_W'(out_dec_sum && sum_tag.ctx == CTX_W'(k)) -
+            OUT_W'(out_dec_white && white_tag.ctx == CTX_W'(k));
       end
     end
   end
@@ -492,7 +519,7 @@ module smo_idft
 
   // Results by lane: the storage position each writes and its value. The exact sums of context k go to
   // sample bank k, which holds the even rows n2 in context 0 and the odd ones in context 1.
-  logic sum_ctx;
+  logic [CTX_W-1:0] sum_ctx;
   logic sum_exact;
   logic signed [SIG_W:0] out_shift;
   logic [SMO_IDFT_POS_W-1:0] sum_pos[LANES];
@@ -517,7 +544,7 @@ module smo_idft
   always_ff @(posedge clk) begin
     if (tile_load_q) begin
       for (int i = 0; i < LANES; i++) begin
-        vec_q_data[load_ctx_q][{tile_word_q, 3'(i)}] <= tile_idft_rd_data[i];
+        vec_q_data[tile_bank_q][{tile_word_q, 3'(i)}] <= tile_idft_rd_data[i];
       end
     end
     for (int r = 0; r < LANES; r++) begin
@@ -534,10 +561,11 @@ module smo_idft
   end
 
   // Magnitudes of what each step writes, for the shift of the next, by context
-  logic [SMO_IDFT_MAG_W-1:0] or_in[2];
+  logic [SMO_IDFT_MAG_W-1:0] or_in[CTXS];
   always_comb begin
-    or_in[0] = '0;
-    or_in[1] = '0;
+    for (int k = 0; k < CTXS; k++) begin
+      or_in[k] = '0;
+    end
     for (int r = 0; r < LANES; r++) begin
       if (sum_in && !sum_exact && sum_tag.mask[r]) begin
         or_in[sum_ctx] = or_in[sum_ctx] | smo_idft_mag(sum_rounded[r]);
@@ -554,7 +582,7 @@ module smo_idft
     // A pass-2 vector is a block of its own, so its shift comes from its words as they load
     for (int i = 0; i < LANES; i++) begin
       if (tile_or && 7'({tile_word_q, 3'(i)}) < m1) begin
-        or_in[load_ctx_q] = or_in[load_ctx_q] | smo_idft_mag(tile_idft_rd_data[i]);
+        or_in[tile_bank_q] = or_in[tile_bank_q] | smo_idft_mag(tile_idft_rd_data[i]);
       end
     end
   end
@@ -582,13 +610,24 @@ module smo_idft
     end
   end
 
+  // Tile engine of pass 1. A swap stores the pair that is done and loads the next into the same banks
+  // word by word, which is safe because each word is stored before its new value arrives.
+  logic [CTX_W-1:0] eng_bank;
+  logic eng_read;
+  logic eng_write;
+  assign eng_bank = {eng_slot_q, eng_half_q};
+  assign eng_read = state_q == S_RUN && !pass2_q && eng_on_q && eng_load_q &&
+      (!eng_half_q || eng_load_two_q) && word_q < vec_words;
+  assign eng_write = state_q == S_RUN && !pass2_q && eng_on_q && eng_store_q &&
+      (!eng_half_q || eng_store_two_q) && word_q < vec_words;
+
   // Tile port. After the UE's twiddle a vector is stored in output order. A load that replaces the
   // pair before it stores that pair word by word ahead of the load, which is safe only in storage order.
   logic [SMO_IDFT_POS_W-1:0] store_pos[LANES];
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
       store_pos[i] = kind_q[0] == SMO_IDFT_RUN_UE ?
-          position(load_ctx_q, {word_q[2:0], 3'(i)}) : {word_q[2:0], 3'(i)};
+          position(eng_bank, {word_q[2:0], 3'(i)}) : {word_q[2:0], 3'(i)};
     end
   end
 
@@ -606,13 +645,14 @@ module smo_idft
     idft_tile_wr_addr = '0;
     idft_tile_wr_data = '0;
     case (state_q)
-      S_PAIR_LOAD: begin
-        idft_tile_rd_en   = (!load_ctx_q || pair_q) && word_q < vec_words;
-        idft_tile_rd_addr = {1'b0, 4'(vec_q + 5'(load_ctx_q)), word_q[2:0]};
-        idft_tile_wr_en   = store_prev_q && word_q < vec_words;
-        idft_tile_wr_addr = {1'b0, 4'(vec_q - 5'd2 + 5'(load_ctx_q)), word_q[2:0]};
+      S_RUN: begin
+        // Pass 1 loads and stores pairs of vectors here while the other pair runs
+        idft_tile_rd_en   = eng_read;
+        idft_tile_rd_addr = {1'b0, 4'(eng_load_vec_q + 5'(eng_half_q)), word_q[2:0]};
+        idft_tile_wr_en   = eng_write;
+        idft_tile_wr_addr = {1'b0, 4'(eng_store_vec_q + 5'(eng_half_q)), word_q[2:0]};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = vec_q_data[load_ctx_q][{word_q[2:0], 3'(i)}];
+          idft_tile_wr_data[i] = vec_q_data[eng_bank][store_pos[i]];
         end
       end
       S_P2_LOAD: begin
@@ -641,13 +681,6 @@ module smo_idft
         idft_tile_wr_en   = 1'b1;
         idft_tile_wr_addr = {1'b0, fill_row_q[3:0], fill_group_q, 1'b1};
         idft_tile_wr_data = half_q;
-      end
-      S_PAIR_STORE: begin
-        idft_tile_wr_en   = 1'b1;
-        idft_tile_wr_addr = {1'b0, 4'(vec_q + 5'(load_ctx_q)), word_q[2:0]};
-        for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = vec_q_data[load_ctx_q][store_pos[i]];
-        end
       end
       default: ;
     endcase
@@ -816,7 +849,10 @@ module smo_idft
       word_q <= '0;
       col_q <= '0;
       wload_q <= '0;
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < CTXS; k++) begin
+        ue_j_q[k] <= '0;
+        ue_a_q[k] <= '0;
+        bank_q[k] <= '0;
         step_q[k] <= '0;
         pre_q[k] <= 1'b0;
         kind_q[k] <= SMO_IDFT_RUN_LEAF;
@@ -828,13 +864,26 @@ module smo_idft
         ctx_q[k] <= CTX_IDLE;
       end
       pair_q <= 1'b0;
-      act_q <= 1'b0;
-      load_ctx_q <= 1'b0;
-      store_prev_q <= 1'b0;
-      ue_j_q[0] <= '0;
-      ue_j_q[1] <= '0;
-      ue_a_q[0] <= '0;
-      ue_a_q[1] <= '0;
+      act_q <= '0;
+      load_ctx_q <= '0;
+      tile_bank_q <= '0;
+      for (int k = 0; k < 2; k++) begin
+        pslot_q[k] <= SLOT_EMPTY;
+        pslot_vec_q[k] <= '0;
+        pslot_two_q[k] <= 1'b0;
+      end
+      eng_on_q <= 1'b0;
+      eng_slot_q <= 1'b0;
+      eng_half_q <= 1'b0;
+      eng_load_q <= 1'b0;
+      eng_store_q <= 1'b0;
+      eng_load_vec_q <= '0;
+      eng_store_vec_q <= '0;
+      eng_load_two_q <= 1'b0;
+      eng_store_two_q <= 1'b0;
+      next_vec_q <= '0;
+      stored_q <= '0;
+
       ue_cur_j_q <= '0;
       ue_cur_a_q <= '0;
       issue_on_q <= 1'b0;
@@ -867,8 +916,7 @@ module smo_idft
       emit_rows_q <= '0;
       emit_run_n_q <= '0;
       emit_run_addr_q <= '0;
-      bank_q[0] <= '0;
-      bank_q[1] <= '0;
+
       group_n_q <= '0;
       group_addr_q <= '0;
       for (int s = 0; s < SMO_SYMBOLS; s++) begin
@@ -878,8 +926,9 @@ module smo_idft
         end
       end
     end else begin
-      or_next_q[0] <= or_next_q[0] | or_in[0];
-      or_next_q[1] <= or_next_q[1] | or_in[1];
+      for (int k = 0; k < CTXS; k++) begin
+        or_next_q[k] <= or_next_q[k] | or_in[k];
+      end
 
       // A failed read stops every later read
       if (beat_take && beat_own && rd_idft_beat.err) begin
@@ -889,7 +938,8 @@ module smo_idft
 
       // Tile read pipeline
       tile_rd_q   <= idft_tile_rd_en;
-      tile_load_q <= idft_tile_rd_en && (state_q == S_PAIR_LOAD || state_q == S_P2_LOAD);
+      tile_load_q <= eng_read || (idft_tile_rd_en && state_q == S_P2_LOAD);
+      tile_bank_q <= eng_read ? eng_bank : load_ctx_q;
       tile_word_q <= idft_tile_rd_addr[2:0];
       tile_col_q  <= idft_tile_rd_addr[6:3];
 
@@ -1058,58 +1108,25 @@ module smo_idft
           col_q <= col_q + 5'd1;
           if (col_q == 5'd15) begin
             if (beat_q == m2) begin
-              or_next_q[0] <= '0;
-              or_next_q[1] <= '0;
               sigma_q[0] <= '0;
-              step_q[0] <= '0;
-              step_q[1] <= '0;
-              begin_step(1'b0, 1'b0, 1'b0, 3'd0);
-              begin_step(1'b1, 1'b0, 1'b0, 3'd0);
-              start_p1_pair('0, 1'b0);
+              for (int k = 0; k < CTXS; k++) begin
+                or_next_q[k] <= '0;
+                step_q[k] <= '0;
+                begin_step(CTX_W'(k), 1'b0, 1'b0, 3'd0);
+              end
+              start_p1_step();
             end else begin
               state_q <= S_FILL;
             end
           end
         end
 
-        S_PAIR_LOAD: begin
-          // A lone last vector still stores the second vector of the pair before it
-          if (word_q < vec_words) begin
-            word_q <= word_q + 4'd1;
-          end
-          if (load_ctx_q && !pair_q) begin
-            if (word_q == vec_words - 4'd1) begin
-              state_q <= S_RUN;
-            end
-          end else if (tile_load_q && tile_word_q == 3'(vec_words - 4'd1)) begin
-            ctx_q[load_ctx_q] <= CTX_READY;
-            word_q <= '0;
-            if (!load_ctx_q && (pair_q || store_prev_q)) begin
-              load_ctx_q <= 1'b1;
-            end else begin
-              state_q <= S_RUN;
-            end
-          end
-        end
-
-        S_PAIR_STORE: begin
-          word_q <= word_q + 4'd1;
-          if (word_q == vec_words - 4'd1) begin
-            word_q <= '0;
-            if (!load_ctx_q && pair_q) begin
-              load_ctx_q <= 1'b1;
-            end else if (vec_q + (pair_q ? 5'd2 : 5'd1) < count_q) begin
-              start_p1_pair(vec_q + (pair_q ? 5'd2 : 5'd1), 1'b0);
-            end else begin
-              state_q <= S_STEP_END;
-            end
-          end
-        end
-
         S_STEP_END: begin
           // Every result of the panel's step is in, so its magnitudes set the next shift
-          end_step(1'b0);
-          or_next_q[1] <= '0;
+          end_step('0);
+          for (int k = 1; k < CTXS; k++) begin
+            or_next_q[k] <= '0;
+          end
           if (kind_q[0] == SMO_IDFT_RUN_UE) begin
             vec_j_q <= ue_cur_j_q;
             vec_a_q <= ue_cur_a_q;
@@ -1121,9 +1138,10 @@ module smo_idft
             col_q   <= '0;
             state_q <= S_DRAIN_RD;
           end else begin
-            advance_step(1'b0);
-            advance_step(1'b1);
-            start_p1_pair('0, 1'b0);
+            for (int k = 0; k < CTXS; k++) begin
+              advance_step(CTX_W'(k));
+            end
+            start_p1_step();
           end
         end
 
@@ -1194,8 +1212,8 @@ module smo_idft
             ctx_q[load_ctx_q] <= CTX_READY;
             begin_step(load_ctx_q, 1'b1, m2 == 7'd1, 3'd0);
             word_q <= '0;
-            if (!load_ctx_q && pair_q) begin
-              load_ctx_q <= 1'b1;
+            if (load_ctx_q == '0 && pair_q) begin
+              load_ctx_q <= CTX_W'(1);
             end else begin
               state_q <= S_RUN;
             end
@@ -1203,28 +1221,38 @@ module smo_idft
         end
 
         S_RUN: begin
-          logic start_ok[2];
-          logic end_ok  [2];
+          logic start_ok[CTXS];
+          logic end_ok[CTXS];
           logic go;
-          logic pick;
+          logic found;
+          logic [CTX_W-1:0] pick;
           // A step of a context ends once its issue is over and its last result is in
-          for (int k = 0; k < 2; k++) begin
+          for (int k = 0; k < CTXS; k++) begin
             end_ok[k]   = ctx_q[k] == CTX_WAIT && outstanding_q[k] == '0;
             start_ok[k] = ctx_q[k] == CTX_READY && !(exact_q[k] && emit_on_q);
           end
-          if (end_ok[0]) begin
-            ctx_step_end(1'b0);
-          end else if (end_ok[1]) begin
-            ctx_step_end(1'b1);
+          found = 1'b0;
+          for (int k = 0; k < CTXS; k++) begin
+            if (end_ok[k] && !found) begin
+              ctx_step_end(CTX_W'(k));
+              found = 1'b1;
+            end
           end
 
-          // Issue goes to the other context when both are ready
+          // Issue goes round the contexts that are ready
           if (issue_on_q && issue_done_q) begin
             ctx_q[act_q] <= CTX_WAIT;
           end
-          go   = !issue_on_q || issue_done_q;
-          pick = start_ok[!act_q] ? !act_q : act_q;
-          if (go && start_ok[pick]) begin
+          go = !issue_on_q || issue_done_q;
+          found = 1'b0;
+          pick = act_q;
+          for (int i = 1; i <= CTXS; i++) begin
+            if (!found && start_ok[CTX_W'(act_q+CTX_W'(i))]) begin
+              pick  = CTX_W'(act_q + CTX_W'(i));
+              found = 1'b1;
+            end
+          end
+          if (go && found) begin
             act_q <= pick;
             ctx_q[pick] <= CTX_ISSUE;
             issue_on_q <= 1'b1;
@@ -1234,12 +1262,12 @@ module smo_idft
             issue_on_q <= 1'b0;
           end
 
-          if (ctx_q[0] == CTX_IDLE && ctx_q[1] == CTX_IDLE && !issue_on_q) begin
-            if (pass2_q) begin
+          if (pass2_q) begin
+            if (ctx_q[0] == CTX_IDLE && ctx_q[1] == CTX_IDLE && !issue_on_q) begin
               start_emit();
-            end else begin
-              p1_pair_done();
             end
+          end else begin
+            p1_slots();
           end
         end
 
@@ -1263,7 +1291,16 @@ module smo_idft
     end
   end
 
-  task automatic begin_step(input logic ctx, input logic pass2, input logic pre,
+  // A pass-1 block is the whole panel, over every context
+  logic [SMO_IDFT_MAG_W-1:0] panel_or;
+  always_comb begin
+    panel_or = '0;
+    for (int k = 0; k < CTXS; k++) begin
+      panel_or = panel_or | or_next_q[k] | or_in[k];
+    end
+  end
+
+  task automatic begin_step(input logic [CTX_W-1:0] ctx, input logic pass2, input logic pre,
                             input logic [2:0] step);
     smo_idft_step_t entry;
     smo_idft_run_e  kind;
@@ -1272,14 +1309,11 @@ module smo_idft
     entry_q[ctx] <= entry;
     kind_q[ctx] <= kind;
     exact_q[ctx] <= pass2 && !pre && step == plan_q.pass2.steps - 3'd1;
-    // A pass-1 block is the whole panel, over both contexts
-    shift_q[ctx] <= smo_idft_bits(
-        pass2 ? or_next_q[ctx] | or_in[ctx] : or_next_q[0] | or_next_q[1] | or_in[0] | or_in[1]
-    ) + 5'(entry.guard);
+    shift_q[ctx] <= smo_idft_bits(pass2 ? or_next_q[ctx] | or_in[ctx] : panel_or) + 5'(entry.guard);
   endtask
 
   // Scale after a step whose results are all in
-  task automatic end_step(input logic ctx);
+  task automatic end_step(input logic [CTX_W-1:0] ctx);
     or_next_q[ctx] <= '0;
     if (kind_q[ctx] == SMO_IDFT_RUN_LEAF) begin
       sigma_q[ctx] <= sigma_q[ctx] + SIG_W'(14) - (exact_q[ctx] ? '0 : SIG_W'(shift_q[ctx]));
@@ -1288,7 +1322,7 @@ module smo_idft
     end
   endtask
 
-  task automatic advance_step(input logic ctx);
+  task automatic advance_step(input logic [CTX_W-1:0] ctx);
     logic [2:0] step_next;
     step_next = pre_q[ctx] ? 3'd0 : step_q[ctx] + 3'd1;
     pre_q[ctx]  <= 1'b0;
@@ -1297,7 +1331,7 @@ module smo_idft
   endtask
 
   // A pass-2 vector goes on to its next step, and a pass-1 vector waits for the rest of its panel
-  task automatic ctx_step_end(input logic ctx);
+  task automatic ctx_step_end(input logic [CTX_W-1:0] ctx);
     if (!pass2_q) begin
       ctx_q[ctx] <= CTX_IDLE;
     end else if (exact_q[ctx]) begin
@@ -1310,36 +1344,108 @@ module smo_idft
     end
   endtask
 
-  // Pass 1 loads a pair of a panel's vectors, and stores the pair before it on the way when it may
-  // The UE's phase step of each vector is its k1, counted from the panel's first vector at a step's start
-  task automatic start_p1_pair(input logic [4:0] vector, input logic store_prev);
-    logic [11:0] j;
-    logic [31:0] a;
-    logic two;
-    j   = vector == '0 ? vec_j_q : ue_cur_j_q;
-    a   = vector == '0 ? vec_a_q : ue_cur_a_q;
-    two = vector + 5'd1 < count_q;
-    vec_q <= vector;
-    pair_q <= two;
-    load_ctx_q <= 1'b0;
-    store_prev_q <= store_prev;
-    word_q <= '0;
-    ue_j_q[0] <= j;
-    ue_a_q[0] <= a;
-    ue_j_q[1] <= j + 12'd1;
-    ue_a_q[1] <= a + size_q.angle_step;
-    ue_cur_j_q <= two ? j + 12'd2 : j + 12'd1;
-    ue_cur_a_q <= two ? a + size_q.angle_step + size_q.angle_step : a + size_q.angle_step;
-    state_q <= S_PAIR_LOAD;
+  // Pass 1 starts each step of a panel with both slots empty and the walk at the panel's first vector
+  task automatic start_p1_step();
+    for (int k = 0; k < 2; k++) begin
+      pslot_q[k] <= SLOT_EMPTY;
+    end
+    eng_on_q <= 1'b0;
+    next_vec_q <= '0;
+    stored_q <= '0;
+    ue_cur_j_q <= vec_j_q;
+    ue_cur_a_q <= vec_a_q;
+    state_q <= S_RUN;
   endtask
 
-  task automatic p1_pair_done();
-    if (kind_q[0] == SMO_IDFT_RUN_UE || vec_q + (pair_q ? 5'd2 : 5'd1) >= count_q) begin
-      load_ctx_q <= 1'b0;
-      word_q <= '0;
-      state_q <= S_PAIR_STORE;
+  // Pair slots of pass 1: a slot whose vectors are done is stored, and loaded with the next pair on the way
+  // unless the UE's twiddle reorders the store; an empty slot is loaded. The step ends once every vector of
+  // the panel is stored.
+  task automatic p1_slots();
+    logic start;
+    logic take;
+    logic load;
+    logic two;
+    for (int k = 0; k < 2; k++) begin
+      if (pslot_q[k] == SLOT_RUN && ctx_q[2*k] == CTX_IDLE && (!pslot_two_q[k] || ctx_q[2*k+1] == CTX_IDLE)) begin
+        pslot_q[k] <= SLOT_DONE;
+      end
+    end
+
+    if (eng_on_q) begin
+      eng_step();
     end else begin
-      start_p1_pair(vec_q + 5'd2, 1'b1);
+      start = 1'b0;
+      take  = 1'b0;
+      for (int k = 0; k < 2; k++) begin
+        if (!start && pslot_q[k] == SLOT_DONE) begin
+          start = 1'b1;
+          take  = 1'(k);
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (!start && pslot_q[k] == SLOT_EMPTY && next_vec_q < count_q) begin
+          start = 1'b1;
+          take  = 1'(k);
+        end
+      end
+      load = next_vec_q < count_q && (pslot_q[take] == SLOT_EMPTY || kind_q[0] != SMO_IDFT_RUN_UE);
+      two  = next_vec_q + 5'd1 < count_q;
+      if (start) begin
+        eng_on_q <= 1'b1;
+        eng_slot_q <= take;
+        eng_half_q <= 1'b0;
+        word_q <= '0;
+        eng_store_q <= pslot_q[take] == SLOT_DONE;
+        eng_store_vec_q <= pslot_vec_q[take];
+        eng_store_two_q <= pslot_two_q[take];
+        eng_load_q <= load;
+        eng_load_vec_q <= next_vec_q;
+        eng_load_two_q <= two;
+        pslot_q[take] <= SLOT_BUSY;
+        if (load) begin
+          pslot_vec_q[take] <= next_vec_q;
+          pslot_two_q[take] <= two;
+          next_vec_q <= next_vec_q + (two ? 5'd2 : 5'd1);
+          ue_j_q[{take, 1'b0}] <= ue_cur_j_q;
+          ue_a_q[{take, 1'b0}] <= ue_cur_a_q;
+          ue_j_q[{take, 1'b1}] <= ue_cur_j_q + 12'd1;
+          ue_a_q[{take, 1'b1}] <= ue_cur_a_q + size_q.angle_step;
+          ue_cur_j_q <= ue_cur_j_q + (two ? 12'd2 : 12'd1);
+          ue_cur_a_q <= ue_cur_a_q + size_q.angle_step + (two ? size_q.angle_step : '0);
+        end
+      end else if (stored_q == count_q && pslot_q[0] == SLOT_EMPTY && pslot_q[1] == SLOT_EMPTY) begin
+        state_q <= S_STEP_END;
+      end
+    end
+  endtask
+
+  // One cycle of the tile engine. A half that loads ends with its last word in, one that only stores with its
+  // last word out.
+  task automatic eng_step();
+    logic loads;
+    logic stores;
+    logic half_end;
+    logic more;
+    loads  = eng_load_q && (!eng_half_q || eng_load_two_q);
+    stores = eng_store_q && (!eng_half_q || eng_store_two_q);
+    if (word_q < vec_words) begin
+      word_q <= word_q + 4'd1;
+    end
+    half_end = loads ? tile_load_q && tile_word_q == 3'(vec_words - 4'd1) :
+        stores && word_q == vec_words - 4'd1;
+    more = !eng_half_q && ((eng_load_q && eng_load_two_q) || (eng_store_q && eng_store_two_q));
+    if (half_end) begin
+      if (loads) begin
+        ctx_q[eng_bank] <= CTX_READY;
+      end
+      if (more) begin
+        eng_half_q <= 1'b1;
+        word_q <= '0;
+      end else begin
+        eng_on_q <= 1'b0;
+        stored_q <= stored_q + (eng_store_q ? (eng_store_two_q ? 5'd2 : 5'd1) : 5'd0);
+        pslot_q[eng_slot_q] <= eng_load_q ? SLOT_RUN : SLOT_EMPTY;
+      end
     end
   endtask
 
@@ -1398,7 +1504,7 @@ module smo_idft
       group_n_q <= 12'(row);
       group_addr_q <= row_addr;
     end
-    load_ctx_q <= 1'b0;
+    load_ctx_q <= '0;
     word_q <= '0;
     or_next_q[0] <= '0;
     or_next_q[1] <= '0;

@@ -23,7 +23,7 @@ package smo_idft_pkg;
   // Tag of an array operation or twiddle request: its lanes are list entries base to base + 7 of the
   // step of context ctx
   typedef struct packed {
-    logic                       ctx;
+    logic [1:0]                 ctx;
     logic [SMO_IDFT_LIST_W-1:0] base;
     logic [7:0]                 mask;
   } smo_idft_tag_t;
