@@ -430,7 +430,7 @@ bit for bit on random words of all 53 sizes and compares every x(n) with ``tp_mo
 Step engine
 ~~~~~~~~~~~
 
-A vector sits in one bank of the gather register (two banks of 64 samples of 16-bit I and Q), and each bank
+A vector sits in one bank of the gather register (four banks of 64 samples of 16-bit I and Q), and each bank
 has a context of its own: the step, its shift, its scale, the OR of its results and the count of its
 outstanding results. A leaf step of up to eight points issues one ``APPLY`` per word of ``floor(8 / q)``
 products, gathering the inputs by their positions, and each row sum comes back eight cycles later with a tag
@@ -446,8 +446,8 @@ comes back with its tag and goes to the array as a ``WHITEN`` with the gathered 
 twiddles on the column bus. The UE's twiddle after pass 1 is the same walk over one row per vector with the
 phase step k1, and the ``TW(0)`` step ahead of a lone pass 2 walks with a phase step of zero.
 
-The two contexts take turns at the array. While one waits for the results of a step, the other issues its
-own, and a context starts its next step only when every result of its last one is in. A twiddle result takes
+The contexts take turns at the array. While one waits for the results of a step, another issues its own, and
+a context starts its next step only when every result of its last one is in. A twiddle result takes
 the array ahead of a leaf operation of the other context. Note that this relies on smo_seq keeping
 ``seq_idft_op_ready`` high while phase 2 holds the array, because twiddle results go to the array in the cycle
 they arrive. The checker asserts it.
@@ -457,10 +457,11 @@ Passes
 
 Pass 1 takes a column group of one symbol at a time into the tile buffers, vector c at words ``8c`` to
 ``8c + 7``. Its beats go through a turn register of eight rows, which is written out as sixteen vector words
-every eight rows. Each step then runs over the panel two vectors at a time, one in each context. A pair is
-loaded from the tile buffers while the pair before it is stored, word by word, and the step's shift comes from
-the OR of both contexts over the whole panel. After the UE's twiddle each vector is stored in n2 order, read
-back sixteen vectors at a time into the turn register, and written to the intermediate area.
+every eight rows. Each step then runs over the panel in pairs of vectors, with two pairs in the four contexts.
+While one pair runs, the tile engine stores the other pair once it is done and loads the next pair into the
+same banks, word by word, and the step's shift comes from the OR of every context over the whole panel. After
+the UE's twiddle each vector is stored in n2 order, with no load beside it, then read back sixteen vectors at a
+time into the turn register and written to the intermediate area.
 
 Pass 2 starts once ``wr_idft_ack_beats`` has reached the count of intermediate beats the UE sent. It fills up to
 sixteen rows of every column group into the tile buffers, aligned to the symbol's smallest scale on the way in,
@@ -502,9 +503,9 @@ same reason.
 Storage
 ~~~~~~~
 
-The new flops of the unit, counted from the RTL and not synthesized, are about 28 Kibit (the two banks of the
-gather register 4,096, eight sample banks 18,432, the turn register 4,096, half a beat 256, panel scales 560,
-the operation register about 600 and the two contexts about 300), beside the twiddle pipeline's. Phase 2 adds no
+The new flops of the unit, counted from the RTL and not synthesized, are about 32 Kibit (the four banks of the
+gather register 8,192, eight sample banks 18,432, the turn register 4,096, half a beat 256, panel scales 560,
+the operation register about 600 and the four contexts about 600), beside the twiddle pipeline's. Phase 2 adds no
 SRAM. The tile buffers hold at most 128 words of a panel.
 
 Testbench
@@ -573,25 +574,27 @@ cycles). The model's figure is that of the table above.
 N      ideal        720 cycles       model
 =====  ===========  ===============  =========
 1      51           109              42
-64     2,758        2,939            720
-243    14,966       15,146           4,976
-270    13,102       13,280           4,640
+64     2,053        2,234            720
+243    10,766       10,946           4,976
+270    10,201       10,379           4,640
 =====  ===========  ===============  =========
 
-For the full carrier that is about 159,000 cycles of phase 2 at 720 cycles of latency against the model's
-55,680. With the model's other parts of the job unchanged, the job would take about 337,000 cycles against the
+For the full carrier that is about 125,000 cycles of phase 2 at 720 cycles of latency against the model's
+55,680. With the model's other parts of the job unchanged, the job would take about 302,000 cycles against the
 specification's 240,000. That sum mixes the model's phase 1 with the unit's phase 2, and no top-level run has
-measured it. Of a full-carrier symbol on ideal memory, pass 1 takes about 7,900 cycles and pass 2 about 5,400.
-In pass 1 the pairs spend about 1,900 cycles loading, 600 storing and 3,700 in their steps. The test memory
+measured it. Of a full-carrier symbol on ideal memory, pass 1 takes about 5,000 cycles and pass 2 about 5,400.
+Pass 2 loads its pairs one after the other (about 500 cycles) and waits for the samples of each group before
+the next group's last steps, where pass 1 hides its loads behind the other pair. The test memory
 keeps the write DMA's limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the
 testbench, so the figures leave out the write DMA's time for them.
 
 Known limits
 ------------
 
-* The unit misses the full-carrier target by a factor of about 2.9 in phase 2. Each pair of vectors still
-  waits for its loads and stores, and a step's results, before the next step starts, where the model streams
-  vectors through the array without a pause.
+* The unit misses the full-carrier target by a factor of about 2.2 in phase 2. A vector still waits for a
+  step's results before its next step, the pass-1 panel waits for all of a step before the next, and pass 2
+  loads its pairs without overlap, where the model streams vectors through the array without a pause.
+  Running pass 2 on the pair slots of pass 1 is the next step.
 * For M2 above 1 an LLR run is at most eight samples long (4,860 runs for the full carrier against the
   model's 54 runs of 16 a panel, which is 2,592).
 * The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. That was not
