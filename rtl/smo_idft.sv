@@ -91,7 +91,6 @@ module smo_idft
     S_P2_ACK,
     S_P2_FILL,
     S_P2_HALF,
-    S_P2_LOAD,
     S_RUN,
     S_FINISH,
     S_DONE
@@ -137,7 +136,6 @@ module smo_idft
   smo_addr_t mid_base_q;
   smo_addr_t wr_addr_q;
   smo_addr_t llr_sym_q;
-  smo_addr_t llr_row_q;
   logic [23:0] llr_m_q;
   logic [23:0] llr_m2_q;
 
@@ -145,9 +143,7 @@ module smo_idft
   logic pass2_q;
   logic [SMO_SYM_W-1:0] sym_q;
   logic [1:0] group_q;
-  logic [4:0] vec_q;
   logic [4:0] count_q;
-  logic [6:0] row_q;
   logic [6:0] beat_q;
   logic [3:0] word_q;
   logic [4:0] col_q;
@@ -165,9 +161,7 @@ module smo_idft
   logic [SMO_IDFT_MAG_W-1:0] or_next_q[CTXS];
   logic [OUT_W-1:0] outstanding_q[CTXS];
   ctx_e ctx_q[CTXS];
-  logic pair_q;
   logic [CTX_W-1:0] act_q;
-  logic [CTX_W-1:0] load_ctx_q;
   logic [CTX_W-1:0] tile_bank_q;
 
   // Pass-1 pair slots and the tile engine that loads and stores them
@@ -238,8 +232,14 @@ module smo_idft
   logic [11:0] emit_run_n_q;
   smo_addr_t emit_run_addr_q;
   logic [2:0] bank_q[CTXS];
-  logic [11:0] group_n_q;
-  smo_addr_t group_addr_q;
+  // Pass-2 group of rows whose samples are being collected: its first vector of the panel, the rows done, and
+  // the n2 and LLR address of its first row
+  logic [4:0] coll_vec_q;
+  logic [4:0] coll_done_q;
+  logic [11:0] coll_n_q;
+  smo_addr_t coll_addr_q;
+  smo_addr_t coll_span_q;
+  logic [1:0] ctx_group_q[CTXS];
 
   smo_cmac_op_t op_q;
   smo_cmac_op_t op_d;
@@ -616,7 +616,7 @@ module smo_idft
   logic eng_read;
   logic eng_write;
   assign eng_bank = {eng_slot_q, eng_half_q};
-  assign eng_read = state_q == S_RUN && !pass2_q && eng_on_q && eng_load_q &&
+  assign eng_read = state_q == S_RUN && eng_on_q && eng_load_q &&
       (!eng_half_q || eng_load_two_q) && word_q < vec_words;
   assign eng_write = state_q == S_RUN && !pass2_q && eng_on_q && eng_store_q &&
       (!eng_half_q || eng_store_two_q) && word_q < vec_words;
@@ -654,10 +654,6 @@ module smo_idft
         for (int i = 0; i < LANES; i++) begin
           idft_tile_wr_data[i] = vec_q_data[eng_bank][store_pos[i]];
         end
-      end
-      S_P2_LOAD: begin
-        idft_tile_rd_en   = word_q < vec_words;
-        idft_tile_rd_addr = {1'b0, 4'(vec_q + 5'(load_ctx_q)), word_q[2:0]};
       end
       S_DRAIN_RD: begin
         idft_tile_rd_en   = !col_q[4];
@@ -836,15 +832,12 @@ module smo_idft
       mid_base_q <= '0;
       wr_addr_q <= '0;
       llr_sym_q <= '0;
-      llr_row_q <= '0;
       llr_m_q <= '0;
       llr_m2_q <= '0;
       pass2_q <= 1'b0;
       sym_q <= '0;
       group_q <= '0;
-      vec_q <= '0;
       count_q <= '0;
-      row_q <= '0;
       beat_q <= '0;
       word_q <= '0;
       col_q <= '0;
@@ -853,6 +846,7 @@ module smo_idft
         ue_j_q[k] <= '0;
         ue_a_q[k] <= '0;
         bank_q[k] <= '0;
+        ctx_group_q[k] <= '0;
         step_q[k] <= '0;
         pre_q[k] <= 1'b0;
         kind_q[k] <= SMO_IDFT_RUN_LEAF;
@@ -863,9 +857,7 @@ module smo_idft
         or_next_q[k] <= '0;
         ctx_q[k] <= CTX_IDLE;
       end
-      pair_q <= 1'b0;
       act_q <= '0;
-      load_ctx_q <= '0;
       tile_bank_q <= '0;
       for (int k = 0; k < 2; k++) begin
         pslot_q[k] <= SLOT_EMPTY;
@@ -917,8 +909,11 @@ module smo_idft
       emit_run_n_q <= '0;
       emit_run_addr_q <= '0;
 
-      group_n_q <= '0;
-      group_addr_q <= '0;
+      coll_vec_q <= '0;
+      coll_done_q <= '0;
+      coll_n_q <= '0;
+      coll_addr_q <= '0;
+      coll_span_q <= '0;
       for (int s = 0; s < SMO_SYMBOLS; s++) begin
         sym_min_q[s] <= '0;
         for (int g = 0; g < SMO_IDFT_GROUPS; g++) begin
@@ -938,8 +933,8 @@ module smo_idft
 
       // Tile read pipeline
       tile_rd_q   <= idft_tile_rd_en;
-      tile_load_q <= eng_read || (idft_tile_rd_en && state_q == S_P2_LOAD);
-      tile_bank_q <= eng_read ? eng_bank : load_ctx_q;
+      tile_load_q <= eng_read;
+      tile_bank_q <= eng_bank;
       tile_word_q <= idft_tile_rd_addr[2:0];
       tile_col_q  <= idft_tile_rd_addr[6:3];
 
@@ -1078,12 +1073,12 @@ module smo_idft
           if (wload_q == 4'(SMO_IDFT_WLOAD_WAIT)) begin
             sym_q <= '0;
             group_q <= '0;
-            row_q <= '0;
             vec_j_q <= '0;
             vec_a_q <= '0;
             wr_addr_q <= mid_base_q;
             llr_sym_q <= cmd_q.llr_base;
-            llr_row_q <= cmd_q.llr_base;
+            coll_n_q <= '0;
+            coll_addr_q <= cmd_q.llr_base;
             if (pass2_q) begin
               state_q <= S_P2_ACK;
             end else begin
@@ -1195,27 +1190,7 @@ module smo_idft
             fill_row_q   <= '0;
             fill_group_q <= fill_group_q + 2'd1;
             if (3'(fill_group_q) + 3'd1 == groups) begin
-              start_p2_pair('0, row_q, llr_row_q);
-            end
-          end
-        end
-
-        S_P2_LOAD: begin
-          if (idft_tile_rd_en) begin
-            word_q <= word_q + 4'd1;
-          end
-          if (tile_load_q && tile_word_q == 3'(vec_words - 4'd1)) begin
-            or_next_q[load_ctx_q] <= '0;
-            sigma_q[load_ctx_q] <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
-            pre_q[load_ctx_q] <= m2 == 7'd1;
-            step_q[load_ctx_q] <= '0;
-            ctx_q[load_ctx_q] <= CTX_READY;
-            begin_step(load_ctx_q, 1'b1, m2 == 7'd1, 3'd0);
-            word_q <= '0;
-            if (load_ctx_q == '0 && pair_q) begin
-              load_ctx_q <= CTX_W'(1);
-            end else begin
-              state_q <= S_RUN;
+              start_p2_run();
             end
           end
         end
@@ -1228,8 +1203,10 @@ module smo_idft
           logic [CTX_W-1:0] pick;
           // A step of a context ends once its issue is over and its last result is in
           for (int k = 0; k < CTXS; k++) begin
-            end_ok[k]   = ctx_q[k] == CTX_WAIT && outstanding_q[k] == '0;
-            start_ok[k] = ctx_q[k] == CTX_READY && !(exact_q[k] && emit_on_q);
+            end_ok[k] = ctx_q[k] == CTX_WAIT && outstanding_q[k] == '0;
+            // The last step of a pass-2 row writes its group's sample bank, so it waits for the samples before
+            start_ok[k] = ctx_q[k] == CTX_READY &&
+                !(exact_q[k] && (emit_on_q || ctx_group_q[k] != coll_vec_q[4:3]));
           end
           found = 1'b0;
           for (int k = 0; k < CTXS; k++) begin
@@ -1262,13 +1239,7 @@ module smo_idft
             issue_on_q <= 1'b0;
           end
 
-          if (pass2_q) begin
-            if (ctx_q[0] == CTX_IDLE && ctx_q[1] == CTX_IDLE && !issue_on_q) begin
-              start_emit();
-            end
-          end else begin
-            p1_slots();
-          end
+          run_slots();
         end
 
         S_FINISH: begin
@@ -1357,17 +1328,28 @@ module smo_idft
     state_q <= S_RUN;
   endtask
 
-  // Pair slots of pass 1: a slot whose vectors are done is stored, and loaded with the next pair on the way
-  // unless the UE's twiddle reorders the store; an empty slot is loaded. The step ends once every vector of
-  // the panel is stored.
-  task automatic p1_slots();
+  // Pair slots. In pass 1 a slot whose vectors are done is stored, and loaded with the next pair on the way
+  // unless the UE's twiddle reorders the store, and the step ends once every vector of the panel is stored. In
+  // pass 2 a done slot adds its rows to the group being collected and empties, and the panel ends once every
+  // row has been loaded and is done. An empty slot is loaded in both.
+  task automatic run_slots();
     logic start;
     logic take;
     logic load;
     logic two;
+    logic done_seen;
+    logic [4:0] limit;
+    limit = pass2_q ? panel_rows_q : count_q;
+    done_seen = 1'b0;
     for (int k = 0; k < 2; k++) begin
       if (pslot_q[k] == SLOT_RUN && ctx_q[2*k] == CTX_IDLE && (!pslot_two_q[k] || ctx_q[2*k+1] == CTX_IDLE)) begin
-        pslot_q[k] <= SLOT_DONE;
+        if (!pass2_q) begin
+          pslot_q[k] <= SLOT_DONE;
+        end else if (!done_seen) begin
+          done_seen = 1'b1;
+          pslot_q[k] <= SLOT_EMPTY;
+          collect(pslot_two_q[k]);
+        end
       end
     end
 
@@ -1383,13 +1365,13 @@ module smo_idft
         end
       end
       for (int k = 0; k < 2; k++) begin
-        if (!start && pslot_q[k] == SLOT_EMPTY && next_vec_q < count_q) begin
+        if (!start && pslot_q[k] == SLOT_EMPTY && next_vec_q < limit) begin
           start = 1'b1;
           take  = 1'(k);
         end
       end
-      load = next_vec_q < count_q && (pslot_q[take] == SLOT_EMPTY || kind_q[0] != SMO_IDFT_RUN_UE);
-      two  = next_vec_q + 5'd1 < count_q;
+      load = next_vec_q < limit && (pslot_q[take] == SLOT_EMPTY || kind_q[0] != SMO_IDFT_RUN_UE);
+      two  = next_vec_q + 5'd1 < limit;
       if (start) begin
         eng_on_q <= 1'b1;
         eng_slot_q <= take;
@@ -1412,9 +1394,17 @@ module smo_idft
           ue_a_q[{take, 1'b1}] <= ue_cur_a_q + size_q.angle_step;
           ue_cur_j_q <= ue_cur_j_q + (two ? 12'd2 : 12'd1);
           ue_cur_a_q <= ue_cur_a_q + size_q.angle_step + (two ? size_q.angle_step : '0);
+          bank_q[{take, 1'b0}] <= next_vec_q[2:0];
+          bank_q[{take, 1'b1}] <= next_vec_q[2:0] + 3'd1;
+          ctx_group_q[{take, 1'b0}] <= next_vec_q[4:3];
+          ctx_group_q[{take, 1'b1}] <= 2'((next_vec_q + 5'd1) >> 3);
         end
-      end else if (stored_q == count_q && pslot_q[0] == SLOT_EMPTY && pslot_q[1] == SLOT_EMPTY) begin
-        state_q <= S_STEP_END;
+      end else if (pslot_q[0] == SLOT_EMPTY && pslot_q[1] == SLOT_EMPTY && !done_seen) begin
+        if (!pass2_q && stored_q == count_q) begin
+          state_q <= S_STEP_END;
+        end else if (pass2_q && next_vec_q == limit) begin
+          p2_panel_end();
+        end
       end
     end
   endtask
@@ -1437,6 +1427,14 @@ module smo_idft
     if (half_end) begin
       if (loads) begin
         ctx_q[eng_bank] <= CTX_READY;
+      end
+      // A pass-2 row is a block of its own, which starts at the symbol's smallest scale
+      if (loads && pass2_q) begin
+        or_next_q[eng_bank] <= '0;
+        sigma_q[eng_bank] <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
+        pre_q[eng_bank] <= m2 == 7'd1;
+        step_q[eng_bank] <= '0;
+        begin_step(eng_bank, 1'b1, m2 == 7'd1, 3'd0);
       end
       if (more) begin
         eng_half_q <= 1'b1;
@@ -1494,59 +1492,58 @@ module smo_idft
     state_q <= S_P2_FILL;
   endtask
 
-  task automatic start_p2_pair(input logic [4:0] vector, input logic [6:0] row,
-                               input smo_addr_t row_addr);
-    vec_q <= vector;
-    pair_q <= vector + 5'd1 < panel_rows_q;
-    bank_q[0] <= vector[2:0];
-    bank_q[1] <= vector[2:0] + 3'd1;
-    if (vector[2:0] == '0) begin
-      group_n_q <= 12'(row);
-      group_addr_q <= row_addr;
+  task automatic start_p2_run();
+    for (int k = 0; k < 2; k++) begin
+      pslot_q[k] <= SLOT_EMPTY;
     end
-    load_ctx_q <= '0;
-    word_q <= '0;
-    or_next_q[0] <= '0;
-    or_next_q[1] <= '0;
-    state_q <= S_P2_LOAD;
+    eng_on_q <= 1'b0;
+    next_vec_q <= '0;
+    coll_vec_q <= '0;
+    coll_done_q <= '0;
+    coll_span_q <= '0;
+    state_q <= S_RUN;
   endtask
 
-  // The samples of a group go out while the next pairs run; only their exact steps wait for them
-  // A group's samples go out once its last pair is done
-  task automatic start_emit();
-    logic [4:0] next_vec;
-    next_vec = vec_q + (pair_q ? 5'd2 : 5'd1);
-    if (m2 == 7'd1 || next_vec[2:0] == '0 || next_vec >= panel_rows_q) begin
+  // A done pair of rows joins its group. Once the group is whole its samples go out, as a run for every n1
+  // over the group's rows, and the next group is collected.
+  task automatic collect(input logic two);
+    logic [4:0] rows;
+    logic [4:0] done;
+    smo_addr_t span;
+    rows = panel_rows_q - coll_vec_q > 5'd8 ? 5'd8 : panel_rows_q - coll_vec_q;
+    done = coll_done_q + (two ? 5'd2 : 5'd1);
+    span = coll_span_q + (two ? smo_addr_t'({qm_q, 1'b0}) : smo_addr_t'(qm_q));
+    if (done >= rows) begin
       emit_on_q <= 1'b1;
       emit_n1_q <= '0;
       emit_i_q <= '0;
       emit_sym_q <= sym_q;
       emit_kind_q <= m2 == 7'd1 ? EMIT_RUN : EMIT_GROUP;
-      emit_rows_q <= 4'(next_vec - {vec_q[4:3], 3'd0});
-      emit_n_q <= m2 == 7'd1 ? '0 : group_n_q;
-      emit_run_n_q <= group_n_q;
-      emit_addr_q <= m2 == 7'd1 ? llr_sym_q : group_addr_q;
-      emit_run_addr_q <= group_addr_q;
+      emit_rows_q <= 4'(rows);
+      emit_n_q <= m2 == 7'd1 ? '0 : coll_n_q;
+      emit_run_n_q <= coll_n_q;
+      emit_addr_q <= coll_addr_q;
+      emit_run_addr_q <= coll_addr_q;
+      coll_vec_q <= coll_vec_q + 5'd8;
+      coll_done_q <= '0;
+      coll_span_q <= '0;
+      coll_n_q <= coll_n_q + 12'(rows);
+      coll_addr_q <= coll_addr_q + span;
+    end else begin
+      coll_done_q <= done;
+      coll_span_q <= span;
     end
-    next_pair();
   endtask
 
-  // Next pair of pass 2, the next panel or the next symbol
-  task automatic next_pair();
-    logic [4:0] next_vec;
-    next_vec = vec_q + (pair_q ? 5'd2 : 5'd1);
-    row_q <= row_q + (pair_q ? 7'd2 : 7'd1);
-    llr_row_q <= llr_row_q + (pair_q ? smo_addr_t'({qm_q, 1'b0}) : smo_addr_t'(qm_q));
-    if (next_vec < panel_rows_q) begin
-      start_p2_pair(next_vec, row_q + (pair_q ? 7'd2 : 7'd1),
-                    llr_row_q + (pair_q ? smo_addr_t'({qm_q, 1'b0}) : smo_addr_t'(qm_q)));
-    end else if (panel_row_q + 7'd16 < m2) begin
+  // Next panel of pass 2, the next symbol, or the end of the pass
+  task automatic p2_panel_end();
+    if (panel_row_q + 7'd16 < m2) begin
       start_p2_panel(panel_row_q + 7'd16);
     end else if (sym_q != cmd_q.n_symbols - 1'b1) begin
       sym_q <= sym_q + 1'b1;
-      row_q <= '0;
       llr_sym_q <= llr_sym_q + smo_addr_t'(llr_m_q);
-      llr_row_q <= llr_sym_q + smo_addr_t'(llr_m_q);
+      coll_n_q <= '0;
+      coll_addr_q <= llr_sym_q + smo_addr_t'(llr_m_q);
       start_p2_panel('0);
     end else begin
       state_q <= S_FINISH;
