@@ -465,10 +465,11 @@ time into the turn register and written to the intermediate area.
 
 Pass 2 starts once ``wr_idft_ack_beats`` has reached the count of intermediate beats the UE sent. It fills up to
 sixteen rows of every column group into the tile buffers, aligned to the symbol's smallest scale on the way in,
-and runs them two rows at a time, row n2 in context 0 and n2 + 1 in context 1. Each vector is a block of its
-own. The last leaf gives exact sums, which are scaled to ``x(n)`` as they return and kept in eight sample
-banks, one for each row of a group of eight rows of the panel. Once a group is done its samples go out while
-the next pairs run, and only the last step of those pairs waits for them, because it writes the same banks.
+and runs them in pairs of rows on the same two pair slots, the tile engine loading the next pair while the other
+runs. Each vector is a block of its own. The last leaf gives exact sums, which are scaled to ``x(n)`` as they
+return and kept in eight sample banks, one for each row of a group of eight rows of the panel. Once every pair
+of a group is done its samples go out while the next pairs run. The last step of a row waits until its group is
+the one being collected and no samples are going out, because it writes the same banks.
 
 ============================  =========================================================================
 M2                            items to smo_demap
@@ -558,8 +559,9 @@ pass 2 reads before the acknowledgements       the checker's ``a_intermediate_fe
 leaf shift one bit larger                      the intermediate words against ``w(k1, n2)``
 unit twiddles start from x0                    the samples against ``x(n)``
 last step does not wait for the samples        the samples against ``x(n)`` with ready at 30%
+last step of the next group does not wait      the samples against ``x(n)``
 pass-2 alignment shift dropped                 the samples against ``x(n)``
-second row of a pair in the first row's bank   an unknown sample against ``x(n)``
+second row of a pair in the first row's bank   the samples against ``x(n)``
 late scalar of a failed job not dropped        the testbench's cycle watchdog
 =============================================  ==================================================================
 
@@ -573,28 +575,28 @@ cycles). The model's figure is that of the table above.
 =====  ===========  ===============  =========
 N      ideal        720 cycles       model
 =====  ===========  ===============  =========
-1      51           109              42
-64     2,053        2,234            720
-243    10,766       10,946           4,976
-270    10,201       10,379           4,640
+1      53           110              42
+64     1,793        1,974            720
+243    9,690        9,870            4,976
+270    9,003        9,181            4,640
 =====  ===========  ===============  =========
 
-For the full carrier that is about 125,000 cycles of phase 2 at 720 cycles of latency against the model's
-55,680. With the model's other parts of the job unchanged, the job would take about 302,000 cycles against the
+For the full carrier that is about 110,000 cycles of phase 2 at 720 cycles of latency against the model's
+55,680. With the model's other parts of the job unchanged, the job would take about 288,000 cycles against the
 specification's 240,000. That sum mixes the model's phase 1 with the unit's phase 2, and no top-level run has
-measured it. Of a full-carrier symbol on ideal memory, pass 1 takes about 5,000 cycles and pass 2 about 5,400.
-Pass 2 loads its pairs one after the other (about 500 cycles) and waits for the samples of each group before
-the next group's last steps, where pass 1 hides its loads behind the other pair. The test memory
+measured it. Of a full-carrier symbol on ideal memory, pass 1 takes about 5,000 cycles and pass 2 about 4,200.
+In pass 1 about 1,500 of them go to the fill, the turn register and the drain, which use the tile port one
+after the other, and in pass 2 about 500 to the fill of its panels. The test memory
 keeps the write DMA's limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the
 testbench, so the figures leave out the write DMA's time for them.
 
 Known limits
 ------------
 
-* The unit misses the full-carrier target by a factor of about 2.2 in phase 2. A vector still waits for a
-  step's results before its next step, the pass-1 panel waits for all of a step before the next, and pass 2
-  loads its pairs without overlap, where the model streams vectors through the array without a pause.
-  Running pass 2 on the pair slots of pass 1 is the next step.
+* The unit misses the full-carrier target by a factor of about 2 in phase 2. A vector still waits for a
+  step's results before its next step, a pass-1 panel waits for all of a step before the next, and the fills,
+  turns and drains do not overlap the array, where the model streams vectors through the array without a
+  pause. A second bank of the turn register, as the model has, is the next step.
 * For M2 above 1 an LLR run is at most eight samples long (4,860 runs for the full carrier against the
   model's 54 runs of 16 a panel, which is 2,592).
 * The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. That was not
