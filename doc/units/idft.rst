@@ -4,9 +4,10 @@ smo_idft
 smo_idft runs phase 2 of a transform-precoded (TP) UE: the unnormalized M-point IDFT of each data symbol, M = 12N,
 taken on the array in two passes through the scratch area, and the hand-over of the time-domain samples to
 smo_demap. It owns no multiplier. It plans the passes, moves panels of samples between memory and the idle tile
-buffers, issues the array's operations and generates the twiddles. This document gives the design as the cycle
-and storage model (``dv/gen/tp_cycle_model.py``) settles it. No RTL exists yet, so every figure below is the
-model's and none is measured.
+buffers, issues the array's operations and generates the twiddles. This document first gives the design as the
+cycle and storage model (``dv/gen/tp_cycle_model.py``) settles it, and every figure in those sections is the
+model's. The RTL is simpler than the model in a few places and slower than it. The section "The RTL" describes
+what was built, and "Measured" gives its figures.
 
 Dataflow
 --------
@@ -507,6 +508,206 @@ It leaves out:
 * modulations other than 256-QAM, which give the same number of LLR runs with fewer beats, so they are not
   slower in the model;
 * the arithmetic of each step, which is :doc:`../arithmetic`'s.
+
+The RTL
+-------
+
+The unit is ``rtl/smo_idft.sv`` with its read walker ``rtl/smo_idft_rd.sv``, its package
+``rtl/smo_idft_pkg.sv`` and the bound checker ``rtl/smo_idft_chk.sv``. It instantiates the twiddle generator
+``smo_idft_tw`` and the phase keeper ``smo_idft_phase``. The plans live in ``rtl/smo_idft_plans_pkg.sv``, which
+``rtl/gen/gen_idft_plans.py`` writes from the plans of ``dv/gen/tp_model.py``. Everything else is hand-written.
+
+Plan table
+~~~~~~~~~~
+
+The generator flattens each of the 18 distinct plans into a list of steps that work in place on one vector of up
+to 64 storage positions. Vector entry k starts at position k. A leaf step lists its products one after the other,
+each as the q positions of its inputs, and its outputs go back to the same positions in output order. A twiddle
+step lists its positions row by row (F rows of S entries for each ``F * S`` split), so row nf has the phase step
+``nf M / (F S)``. One more list gives the position of each output of the plan. For example, the 12-point leaf of
+N = 1 has one step whose list is 0 to 11, and ``3 x 8`` lists the 3-point products first, with the inputs of
+product ks at positions ``(8 kf + 3 ks) mod 24``.
+
+Per size the table holds the plan of each pass, its step count, the leaf held in each weight register, and per
+step the leaf size, the copies a word takes, the rounding guard, the register, and for a twiddle step F, S,
+``M / (F S)`` and its angle ``M / (F S) * R_M mod 2^32``. ``gen_idft_plans.py --check`` runs the flattened steps
+bit for bit on random words of all 53 sizes and compares every x(n) with ``tp_model.idft``.
+
+Step engine
+~~~~~~~~~~~
+
+A vector sits in one bank of the gather register (four banks of 64 samples of 16-bit I and Q), and each bank
+has a context of its own: the step, its shift, its scale, the OR of its results and the count of its
+outstanding results. A leaf step of up to eight points issues one ``APPLY`` per word of ``floor(8 / q)``
+products, gathering the inputs by their positions, and each row sum comes back eight cycles later with a tag
+that names the context and the list entries. The sum is rounded by the step's shift and written back to its
+position, and its magnitude goes into the OR that sets the next step's shift. A leaf of 9 to 16 points takes
+four ``APPLY`` operations on the four registers, issued back to back. The weights are loaded at the start of
+each pass by ``WLOAD`` over eight one-hot column words with a row shift of zero, so the registers hold the leaf
+coefficients exactly.
+
+A twiddle step walks the rows of its list. For each row it loads the row's phase step into the phase keeper and
+then sends one request of eight lanes a cycle to the twiddle generator, striding along the row. Each result
+comes back with its tag and goes to the array as a ``WHITEN`` with the gathered samples on the row bus and the
+twiddles on the column bus. The UE's twiddle after pass 1 is the same walk over one row per vector with the
+phase step k1, and the ``TW(0)`` step ahead of a lone pass 2 walks with a phase step of zero.
+
+The contexts take turns at the array. While one waits for the results of a step, another issues its own, and
+a context starts its next step only when every result of its last one is in. A twiddle result takes
+the array ahead of a leaf operation of the other context. Note that this relies on smo_seq keeping
+``seq_idft_op_ready`` high while phase 2 holds the array, because twiddle results go to the array in the cycle
+they arrive. The checker asserts it.
+
+Passes
+~~~~~~
+
+Pass 1 takes a column group of one symbol at a time into the tile buffers, vector c at words ``8c`` to
+``8c + 7``. Its beats go through a turn register of eight rows, which is written out as sixteen vector words
+every eight rows. Each step then runs over the panel in pairs of vectors, with two pairs in the four contexts.
+While one pair runs, the tile engine stores the other pair once it is done and loads the next pair into the
+same banks, word by word, and the step's shift comes from the OR of every context over the whole panel. After
+the UE's twiddle each vector is stored in n2 order, with no load beside it, then read back sixteen vectors at a
+time into the turn register and written to the intermediate area.
+
+Pass 2 starts once ``wr_idft_ack_beats`` has reached the count of intermediate beats the UE sent. It fills up to
+sixteen rows of every column group into the tile buffers, aligned to the symbol's smallest scale on the way in,
+and runs them in pairs of rows on the same two pair slots, the tile engine loading the next pair while the other
+runs. Each vector is a block of its own. The last leaf gives exact sums, which are scaled to ``x(n)`` as they
+return and kept in eight sample banks, one for each row of a group of eight rows of the panel. Once every pair
+of a group is done its samples go out while the next pairs run. The last step of a row waits until its group is
+the one being collected and no samples are going out, because it writes the same banks.
+
+============================  =========================================================================
+M2                            items to smo_demap
+============================  =========================================================================
+1                             one run of M1 samples, two consecutive samples an item
+above 1                       for every n1 of a group, one run over the group's rows (n = M2 n1 + n2
+                              for consecutive n2), two samples an item, and lane 1 clear in the last
+                              item of a run of odd length
+============================  =========================================================================
+
+A group has eight rows except at the end of a panel, so the full carrier gives runs of eight samples
+(4,860 runs in 12 symbols). Runs of two, one for each pair of rows, took about 400 cycles less a symbol but
+would give the write DMA four times as many bursts.
+
+The read walker issues the pass's reads ahead of the unit by up to 128 beats, which the read DMA's reorder
+buffer holds until the unit takes them. Pass 1 reads each symbol's half of the scratch area as one run, and
+pass 2 reads a panel's rows of each column group as one run. Every request is cut at 4 KiB and at 64 beats.
+The intermediate writes go out eight rows a burst, as the drain reads them, and a burst is cut at 4 KiB.
+
+Errors and cancelled jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a scratch beat with ``err`` the walker stops and the unit takes and drops every later beat of its slot.
+A request that was already offered stays until it is taken, as the handshake requires, so at most one read
+follows the failed beat. The unit then takes the commands of the job's remaining TP UEs without running them,
+lets its issued operations finish and sends the closing request. A job whose ``smo_tp_go_t`` has ``cancel``
+set goes the same way from the start. In both cases the unit drops any scalars of the job's slot that still
+arrive, and a scalar of another slot that waits beside a command is dropped as a late one of a failed job,
+because smo_sinr sends scalars in job order. Beats of another slot are taken and dropped at any time, for the
+same reason.
+
+Storage
+~~~~~~~
+
+The new flops of the unit, counted from the RTL and not synthesized, are about 32 Kibit (the four banks of the
+gather register 8,192, eight sample banks 18,432, the turn register 4,096, half a beat 256, panel scales 560,
+the operation register about 600 and the four contexts about 600), beside the twiddle pipeline's. Phase 2 adds no
+SRAM. The tile buffers hold at most 128 words of a panel.
+
+Testbench
+---------
+
+``dv/units/idft/tb_smo_idft.sv`` runs the unit on the real smo_cmac, smo_idft_tw and smo_idft_phase, behind a
+stand-in for smo_seq that hands the array over some cycles after ``smo_tp_go_t`` and takes it back at done. It
+has a model of the 160 tile words and a memory with random read and write latencies and random ready on every
+port, which checks the ordering rule on every scratch beat it returns, that no read crosses 4 KiB, that reads
+follow ``wr_idft_p1_done`` and that nothing but an offered request is read after a failed beat or after the
+closing request. It takes write bursts as the write DMA does, at most 128 outstanding, and checks their framing,
+length and 4 KiB rule. The phase-1 words are random (one part in 64 at full scale), and the places of the last column
+group that phase 1 never writes hold random values. Every intermediate beat is compared with the C model's
+``w(k1, n2)`` and every sample with its ``x(n)``, address, ``tp_odd``, symbol, beta and modulation, all with
+four-state compares, and each sample must come exactly once. Every item must continue its run where the item
+before it ended, from ``tp_run_first`` to ``tp_run_last``. No handshake may be unknown after reset. Jobs
+alternate between the two slots, scalars come from a queue of their own, and the modulation, ``x0``, ``eL`` and
+the areas are random.
+
+=================================  ============================================================================
+test                               stimulus
+=================================  ============================================================================
+``idft_all_sizes_birch``           all 53 sizes, two symbols each
+``idft_all_sizes_full_scale_fir``  all 53 sizes at full scale, ready 35%, latency up to 300
+``idft_full_carrier_larch``        N = 1, 64, 243 and 270 with 12 symbols on ideal memory, for the cycle
+                                   figures
+``idft_full_carrier_far_oak``      the same with every latency at 720 cycles
+``idft_two_ues_rowan``             jobs of two TP UEs, every size
+``idft_cancel_alder``              cancelled jobs of two UEs, each followed by an ordinary job
+``idft_read_error_spruce``         a failed scratch read at a random beat of a two-UE job, every size, each
+                                   followed by an ordinary job
+``idft_late_scalar_heron``         a job that fails at its first read, whose last scalars come after its done,
+                                   followed by a job on the other slot
+``idft_random_init_hawk``          five sizes from random flop values
+``idft_planted_bugs``              the deliberate test bugs below, in a copy of the unit
+``gen_idft_plans_model``           the flattened plans of all 53 sizes against the NumPy model
+``gen_idft_plans_current``         the committed table is what the generator writes
+=================================  ============================================================================
+
+All run with ``make test T='idft_* gen_idft_plans_*'``. Every size is bit-exact with the C model in every
+test that runs it.
+
+``dv/units/idft/planted_bugs.py`` puts each of these deliberate test bugs into a copy of ``rtl/smo_idft.sv``
+and runs the testbench on six sizes. These are test bugs, not options of the unit, and each one must be caught.
+
+=============================================  ==================================================================
+deliberate test bug                            caught by
+=============================================  ==================================================================
+pass 2 reads before the acknowledgements       the checker's ``a_intermediate_fenced``
+leaf shift one bit larger                      the intermediate words against ``w(k1, n2)``
+unit twiddles start from x0                    the samples against ``x(n)``
+last step does not wait for the samples        the samples against ``x(n)`` with ready at 30%
+last step of the next group does not wait      the samples against ``x(n)``
+pass-2 alignment shift dropped                 the samples against ``x(n)``
+second row of a pair in the first row's bank   the samples against ``x(n)``
+late scalar of a failed job not dropped        the testbench's cycle watchdog
+=============================================  ==================================================================
+
+Measured
+--------
+
+Cycles a data symbol in steady state, from the start of a UE's phase 2 to its done, divided by the symbols
+(``make test T=idft_full_carrier_larch`` for ideal memory, ``idft_full_carrier_far_oak`` for a latency of 720
+cycles). The model's figure is that of the table above.
+
+=====  ===========  ===============  =========
+N      ideal        720 cycles       model
+=====  ===========  ===============  =========
+1      53           110              42
+64     1,793        1,974            720
+243    9,690        9,870            4,976
+270    9,003        9,181            4,640
+=====  ===========  ===============  =========
+
+For the full carrier that is about 110,000 cycles of phase 2 at 720 cycles of latency against the model's
+55,680. With the model's other parts of the job unchanged, the job would take about 288,000 cycles against the
+specification's 240,000. That sum mixes the model's phase 1 with the unit's phase 2, and no top-level run has
+measured it. Of a full-carrier symbol on ideal memory, pass 1 takes about 5,000 cycles and pass 2 about 4,200.
+In pass 1 about 1,500 of them go to the fill, the turn register and the drain, which use the tile port one
+after the other, and in pass 2 about 500 to the fill of its panels. The test memory
+keeps the write DMA's limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the
+testbench, so the figures leave out the write DMA's time for them.
+
+Known limits
+------------
+
+* The unit misses the full-carrier target by a factor of about 2 in phase 2. A vector still waits for a
+  step's results before its next step, a pass-1 panel waits for all of a step before the next, and the fills,
+  turns and drains do not overlap the array, where the model streams vectors through the array without a
+  pause. A second bank of the turn register, as the model has, is the next step.
+* For M2 above 1 an LLR run is at most eight samples long (4,860 runs for the full carrier against the
+  model's 54 runs of 16 a panel, which is 2,592).
+* The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. That was not
+  checked beside smo_jobq.
+* No synthesis figure exists for the unit.
 
 Open risks
 ----------
