@@ -96,7 +96,7 @@ module smo_idft_chk
 
   a_tile_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!idft_tile_rd_en || idft_tile_rd_addr < TILE_WORDS) && (!idft_tile_wr_en || idft_tile_wr_addr < TILE_WORDS))
+      (!idft_tile_rd_en || 32'(idft_tile_rd_addr) < TILE_WORDS) && (!idft_tile_wr_en || 32'(idft_tile_wr_addr) < TILE_WORDS))
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: tile word address beyond the buffers");

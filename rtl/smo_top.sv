@@ -169,28 +169,50 @@ module smo_top
   logic demap_wr_llr_ready;
   smo_llr_t demap_wr_llr;
 
-  // Phase-2 links of smo_seq and smo_tile, idle until smo_idft is in
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic seq_idft_go_valid;
-  smo_tp_go_t seq_idft_go;
-  logic seq_idft_op_ready;
-  logic seq_idft_sample_ready;
-  logic seq_idft_done_ready;
-  logic tile_idft_idle;
-  smo_word8_t tile_idft_rd_data;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // TP scalars, taken at once until smo_idft is in
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic sinr_idft_scal_valid;
-  smo_tp_scal_t sinr_idft_scal;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Phase-2 commands, taken at once until smo_idft is in
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Phase-2 links
   logic jobq_idft_cmd_valid;
+  logic idft_jobq_cmd_ready;
   smo_tp_cmd_t jobq_idft_cmd;
+  logic sinr_idft_scal_valid;
+  logic idft_sinr_scal_ready;
+  smo_tp_scal_t sinr_idft_scal;
+  logic seq_idft_go_valid;
+  logic idft_seq_go_ready;
+  smo_tp_go_t seq_idft_go;
+  logic idft_seq_busy;
+  logic seq_idft_op_ready;
+  smo_cmac_pkg::smo_cmac_op_t idft_seq_op;
+  // The operation's own valid field is what smo_seq reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic idft_seq_op_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic idft_seq_sample_valid;
+  logic seq_idft_sample_ready;
+  smo_dm_in_t idft_seq_sample;
+  logic idft_seq_done_valid;
+  logic seq_idft_done_ready;
+  smo_slot_t idft_seq_done;
+  logic tile_idft_idle;
+  logic idft_tile_own;
+  logic idft_tile_rd_en;
+  logic [7:0] idft_tile_rd_addr;
+  smo_word8_t tile_idft_rd_data;
+  logic idft_tile_wr_en;
+  logic [7:0] idft_tile_wr_addr;
+  smo_word8_t idft_tile_wr_data;
+  logic idft_rd_scr_req_valid;
+  logic idft_rd_scr_req_ready;
+  smo_scr_rd_req_t idft_rd_scr_req;
+  logic rd_idft_scr_beat_valid;
+  logic rd_idft_scr_beat_ready;
+  smo_scr_rd_beat_t rd_idft_scr_beat;
+  logic idft_wr_grid_valid;
+  logic idft_wr_grid_ready;
+  smo_grid_beat_t idft_wr_grid;
+  logic [SMO_SLOTS-1:0] wr_idft_p1_done;
+  logic [SMO_SLOTS-1:0][SMO_TP_ACK_W-1:0] wr_idft_ack_beats;
+
+
   // Precoder links, unused in the uplink build
   /* verilator lint_off UNUSEDSIGNAL */
   logic seq_prec_norm_valid;
@@ -212,26 +234,6 @@ module smo_top
   logic prec_wr_grid_ready;
   smo_grid_beat_t prec_wr_grid;
   /* verilator lint_on UNUSEDSIGNAL */
-  // Phase-2 links of smo_idft, tied off until it is in
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic idft_rd_scr_req_valid;
-  logic idft_rd_scr_req_ready;
-  smo_scr_rd_req_t idft_rd_scr_req;
-  logic rd_idft_scr_beat_valid;
-  logic rd_idft_scr_beat_ready;
-  smo_scr_rd_beat_t rd_idft_scr_beat;
-  logic idft_wr_grid_valid;
-  logic idft_wr_grid_ready;
-  smo_grid_beat_t idft_wr_grid;
-  logic [SMO_SLOTS-1:0] wr_idft_p1_done;
-  logic [SMO_SLOTS-1:0][SMO_TP_ACK_W-1:0] wr_idft_ack_beats;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign idft_rd_scr_req_valid = 1'b0;
-  assign idft_rd_scr_req = '0;
-  assign rd_idft_scr_beat_ready = 1'b1;
-  assign idft_wr_grid_valid = 1'b0;
-  assign idft_wr_grid = '0;
 
   // Reset synchronizer
   smo_rst_sync u_rst_sync (
@@ -276,7 +278,7 @@ module smo_top
       .jobq_rd_cmd_ready(jobq_rd_cmd_ready),
       .jobq_rd_cmd(jobq_rd_cmd),
       .jobq_idft_cmd_valid(jobq_idft_cmd_valid),
-      .idft_jobq_cmd_ready(1'b1),
+      .idft_jobq_cmd_ready(idft_jobq_cmd_ready),
       .jobq_idft_cmd(jobq_idft_cmd),
       .rd_jobq_abort_valid(rd_jobq_abort_valid),
       .rd_jobq_abort(rd_jobq_abort),
@@ -367,13 +369,13 @@ module smo_top
       .tile_seq_iq_ready(tile_seq_iq_ready),
       .tile_seq_iq(tile_seq_iq),
       .tile_idft_idle(tile_idft_idle),
-      .idft_tile_own(1'b0),
-      .idft_tile_rd_en(1'b0),
-      .idft_tile_rd_addr('0),
+      .idft_tile_own(idft_tile_own),
+      .idft_tile_rd_en(idft_tile_rd_en),
+      .idft_tile_rd_addr(idft_tile_rd_addr),
       .tile_idft_rd_data(tile_idft_rd_data),
-      .idft_tile_wr_en(1'b0),
-      .idft_tile_wr_addr('0),
-      .idft_tile_wr_data('0)
+      .idft_tile_wr_en(idft_tile_wr_en),
+      .idft_tile_wr_addr(idft_tile_wr_addr),
+      .idft_tile_wr_data(idft_tile_wr_data)
   );
 
   // Array sequencer
@@ -437,17 +439,17 @@ module smo_top
       .prec_seq_eoj_done(prec_seq_eoj_done),
       .seq_jobq_array_busy(seq_jobq_array_busy),
       .seq_idft_go_valid(seq_idft_go_valid),
-      .idft_seq_go_ready(1'b1),
+      .idft_seq_go_ready(idft_seq_go_ready),
       .seq_idft_go(seq_idft_go),
-      .idft_seq_busy(1'b0),
+      .idft_seq_busy(idft_seq_busy),
       .seq_idft_op_ready(seq_idft_op_ready),
-      .idft_seq_op('0),
-      .idft_seq_sample_valid(1'b0),
+      .idft_seq_op(idft_seq_op),
+      .idft_seq_sample_valid(idft_seq_sample_valid),
       .seq_idft_sample_ready(seq_idft_sample_ready),
-      .idft_seq_sample('0),
-      .idft_seq_done_valid(1'b0),
+      .idft_seq_sample(idft_seq_sample),
+      .idft_seq_done_valid(idft_seq_done_valid),
       .seq_idft_done_ready(seq_idft_done_ready),
-      .idft_seq_done('0)
+      .idft_seq_done(idft_seq_done)
   );
 
   // Complex-MAC array
@@ -562,8 +564,53 @@ module smo_top
       .sinr_wr_rpt_ready(sinr_wr_rpt_ready),
       .sinr_wr_rpt(sinr_wr_rpt),
       .sinr_idft_scal_valid(sinr_idft_scal_valid),
-      .idft_sinr_scal_ready(1'b1),
+      .idft_sinr_scal_ready(idft_sinr_scal_ready),
       .sinr_idft_scal(sinr_idft_scal)
+  );
+
+  // Phase 2 of transform-precoded UEs
+  smo_idft u_idft (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .jobq_idft_cmd_valid(jobq_idft_cmd_valid),
+      .idft_jobq_cmd_ready(idft_jobq_cmd_ready),
+      .jobq_idft_cmd(jobq_idft_cmd),
+      .sinr_idft_scal_valid(sinr_idft_scal_valid),
+      .idft_sinr_scal_ready(idft_sinr_scal_ready),
+      .sinr_idft_scal(sinr_idft_scal),
+      .seq_idft_go_valid(seq_idft_go_valid),
+      .idft_seq_go_ready(idft_seq_go_ready),
+      .seq_idft_go(seq_idft_go),
+      .idft_seq_op_valid(idft_seq_op_valid),
+      .seq_idft_op_ready(seq_idft_op_ready),
+      .idft_seq_op(idft_seq_op),
+      .cmac_idft_res(cmac_seq_res),
+      .idft_seq_busy(idft_seq_busy),
+      .idft_seq_sample_valid(idft_seq_sample_valid),
+      .seq_idft_sample_ready(seq_idft_sample_ready),
+      .idft_seq_sample(idft_seq_sample),
+      .idft_seq_done_valid(idft_seq_done_valid),
+      .seq_idft_done_ready(seq_idft_done_ready),
+      .idft_seq_done(idft_seq_done),
+      .wr_idft_p1_done(wr_idft_p1_done),
+      .wr_idft_ack_beats(wr_idft_ack_beats),
+      .idft_wr_beat_valid(idft_wr_grid_valid),
+      .wr_idft_beat_ready(idft_wr_grid_ready),
+      .idft_wr_beat(idft_wr_grid),
+      .idft_rd_req_valid(idft_rd_scr_req_valid),
+      .rd_idft_req_ready(idft_rd_scr_req_ready),
+      .idft_rd_req(idft_rd_scr_req),
+      .rd_idft_beat_valid(rd_idft_scr_beat_valid),
+      .idft_rd_beat_ready(rd_idft_scr_beat_ready),
+      .rd_idft_beat(rd_idft_scr_beat),
+      .idft_tile_own(idft_tile_own),
+      .tile_idft_idle(tile_idft_idle),
+      .idft_tile_rd_en(idft_tile_rd_en),
+      .idft_tile_rd_addr(idft_tile_rd_addr),
+      .tile_idft_rd_data(tile_idft_rd_data),
+      .idft_tile_wr_en(idft_tile_wr_en),
+      .idft_tile_wr_addr(idft_tile_wr_addr),
+      .idft_tile_wr_data(idft_tile_wr_data)
   );
 
   // LLR demapper
