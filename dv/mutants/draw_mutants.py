@@ -25,11 +25,26 @@ SHARES = {
     "wr_dma": (1, 2),
     "ssor": (2, 2),
     "prec": (2, 2),
+    "idft": (2, 1),
+    "idft_rd": (1, 1),
+    "idft_tw": (1, 1),
+    "idft_phase": (1, 1),
+    "sinr_tp": (1, 1),
+    "wr_dma_tp": (1, 1),
 }
 
 # Test glob that runs a unit's own tests; a unit without a testbench of its own would be listed here with a
 # top-level test
-TESTS = {}
+IDFT_SIMS = ("idft_all_sizes_*,idft_full_carrier_*,idft_two_ues_rowan,idft_cancel_alder,idft_read_error_spruce,"
+             "idft_late_scalar_heron,idft_random_init_hawk")
+TESTS = {
+    "idft": IDFT_SIMS,
+    "idft_rd": IDFT_SIMS,
+    "idft_tw": "idft_tw_*",
+    "idft_phase": "idft_tw_*",
+    "sinr_tp": "sinr_tp_*",
+    "wr_dma_tp": "wr_dma_tp_*,wr_dma_prec_tp_mixed",
+}
 
 HEADER = [
     "# Deliberate test bugs: one-line RTL faults that the named test must catch. They are applied to a copy",
@@ -250,7 +265,15 @@ def main():
                         help="draw a unit's share again after its RTL changed; round 2 and on skip drawn lines")
     parser.add_argument("--changed-since", metavar="COMMIT",
                         help="with a later round, draw only from lines added or rewritten since COMMIT")
+    parser.add_argument("--share", metavar="C+D", help="control and data faults of this draw, instead of the unit's share")
+    parser.add_argument("--tests", metavar="GLOBS", help="tests named in the drawn rows, instead of the unit's glob")
     args = parser.parse_args()
+    share = None
+    if args.share:
+        match = re.fullmatch(r"(\d+)\+(\d+)", args.share)
+        if not match:
+            sys.exit("--share takes control+data, for example 1+1")
+        share = (int(match.group(1)), int(match.group(2)))
     if args.changed_since and args.round == 1:
         sys.exit("--changed-since needs a later round")
     changed = changed_lines(args.changed_since) if args.changed_since else None
@@ -274,7 +297,7 @@ def main():
             sys.exit(f"{unit}: its own tests do not pass, so it is not drawn")
         pool = candidates(unit)
         drawn_lines = {f"{r['file']}:{r['line']}" for r in rows}
-        for klass, count in zip(("control", "data"), SHARES[unit]):
+        for klass, count in zip(("control", "data"), share or SHARES[unit]):
             if args.round > 1:
                 pool[klass] = [line for line in pool[klass] if line not in drawn_lines]
             if changed is not None:
@@ -293,7 +316,7 @@ def main():
                 added.append({
                     "id": f"m{next_id:02d}", "unit": unit, "file": file, "line": number,
                     "old": line.strip(), "new": new.strip(), "class": klass,
-                    "test": TESTS.get(unit, f"{unit}_*"), "operator": operator,
+                    "test": args.tests or TESTS.get(unit, f"{unit}_*"), "operator": operator,
                 })
                 next_id += 1
         done.append(name)
