@@ -139,6 +139,30 @@ covers both builds. A first m14 job left only ``first_cmd_q`` unmatched and fail
      - smo_ldl_out alone, one job for both builds
      - none
      - m55
+   * - m68
+     - smo_idft_rd alone, one job for both builds
+     - ``row_q``, ``next_row`` and ``rows``
+     - m67
+   * - m71
+     - smo_idft_phase alone, one job for both builds
+     - none
+     - m72
+   * - m76
+     - smo_wr_dma_tp alone
+     - none
+     - m75
+   * - m79
+     - smo_rd_dma, with smo_rd_dma_issue and the RAM boxed
+     - none
+     - m08
+   * - m80
+     - as for m79
+     - ``u_plan.cur_phase2_q``
+     - m08
+   * - m84
+     - smo_demap alone, one job for both builds
+     - none
+     - m04
 
 In the ``make formal`` of a clean-clone ``make ci`` on commit 627d3b7 (8 cores, beside other jobs, load average
 14 to 20), the six proofs ran at once beside the SymbiYosys jobs, each proof with its jobs side by side, and
@@ -187,6 +211,15 @@ In the ``make formal`` of a clean-clone ``make ci`` on commit 627d3b7 (8 cores, 
 
 Before the jobs of one proof ran side by side, one ``make formal JOBS=2`` with the load average falling from about
 22 to 4 passed in 831 seconds, all of it the m42 proof's three jobs one after the other.
+
+The six proofs of the transform-precoding rows were run one at a time by hand, each with its jobs side by side, at
+a load average of about 30. Every job of m68, m71, m79 and m80 took under 40 seconds, those of m76 under 60 and those of
+m84 under 2 minutes (96 seconds, its control 112), and each control failed with a trace. A first control for m79 and m80, m10 (the read QoS tied to
+ones), passed, because a port driven by a constant is not among the nets that eqy compares. m08 in the reorder
+buffer took its place, so the read DMA's proofs keep the reorder buffer and box only its RAM. The demap control
+m83 indexes a lane out of range, which eqy's frontend refuses, so m04 is the control there. Two survivors have no
+proof and are waived. For m78 the job queue's UE record RAM would have to be unboxed, and its macro model does not
+elaborate in eqy's frontend. For m86 eqy on smo_seq finds a difference with smo_idft's busy flag as a free input.
 
 The SymbiYosys miters that these proofs replace took 309 to 679 seconds for m14 and 270 to 489 seconds for m20 in
 earlier runs on this machine, and every eqy job of those rows took less.
@@ -361,5 +394,6 @@ What is not covered
 * The proofs count time in clock cycles and see reset once a cycle, so a reset pulse that starts and ends
   between two edges is not covered.
 * The other units (job queue, tile, array, sequencer, factorization, SINR, demapper) have no formal proofs of
-  their properties. The eqy proofs only show six one-line changes equivalent to the design, two of the job
-  queue, three of the sequencer and one of smo_ldl_out.
+  their properties. The eqy proofs only show twelve one-line changes equivalent to the design, two of the job
+  queue, three of the sequencer, one of smo_ldl_out, two of the read DMA and one each of smo_demap, smo_idft_rd,
+  smo_idft_phase and smo_wr_dma_tp.

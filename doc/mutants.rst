@@ -3,8 +3,9 @@ Mutants
 
 A mutant is a deliberate test bug: one line of a unit's RTL changed by a fixed operator, applied to a copy of
 the repository and run against the test that should catch it. The design itself never carries a mutant. We
-keep them across the units in ``dv/mutants/mutants.tsv``: 30 were drawn at first, and the shares of the SSOR unit
-and smo_prec were added when their own tests first passed. A mutant is killed when its test fails, and every
+keep them across the units in ``dv/mutants/mutants.tsv``: 30 were drawn at first, the shares of the SSOR unit
+and smo_prec were added when their own tests first passed, and transform precoding added 25 on its new units and
+on the lines it changed. A mutant is killed when its test fails, and every
 survivor needs either a new test or a proof that the change is equivalent.
 
 Drawing
@@ -47,8 +48,8 @@ line the same way. Declarations, comments and assertions are never drawn.
      - ``[i]`` becomes ``[i + 1]``, a constant index moves by one
 
 The shares of the first draw add up to 15 control and 15 data mutants, and the SSOR and smo_prec shares add two
-of each. Every unit has a testbench of its own, and a unit's
-rows name its own tests.
+of each. The units of phase 2 and the two ``_tp`` files added 7 control and 6 data rows, and the later rounds for
+transform precoding 6 and 6. Every unit has a testbench of its own, and a unit's rows name its own tests.
 
 .. list-table::
    :header-rows: 1
@@ -61,15 +62,15 @@ rows name its own tests.
    * - ``jobq``
      - 3
      - 1
-     - yes, twice
+     - yes, three times
    * - ``rd_dma``
      - 3
      - 1
-     - yes
+     - yes, twice
    * - ``tile``
      - 2
      - 1
-     - yes
+     - yes, twice
    * - ``cmac``
      - 1
      - 2
@@ -77,15 +78,15 @@ rows name its own tests.
    * - ``ldl``
      - 1
      - 3
-     - yes, twice
+     - yes, three times
    * - ``seq``
      - 2
      - 2
-     - yes, three times
+     - yes, four times
    * - ``demap``
      - 1
      - 2
-     - yes
+     - yes, twice
    * - ``sinr``
      - 1
      - 1
@@ -97,11 +98,35 @@ rows name its own tests.
    * - ``ssor``
      - 2
      - 2
-     - yes, later, twice
+     - yes, later, three times
    * - ``prec``
      - 2
      - 2
      - yes, later
+   * - ``idft``
+     - 2
+     - 1
+     - yes
+   * - ``idft_rd``
+     - 1
+     - 1
+     - yes
+   * - ``idft_tw``
+     - 1
+     - 1
+     - yes
+   * - ``idft_phase``
+     - 1
+     - 1
+     - yes
+   * - ``sinr_tp``
+     - 1
+     - 1
+     - yes
+   * - ``wr_dma_tp``
+     - 1
+     - 1
+     - yes
 
 The table is committed before any run. Later draws only add rows, and a row leaves the table only when it does
 not build or its line is gone. When a unit's RTL changes after its draw, ``draw_mutants.py --round N UNIT`` draws
@@ -109,6 +134,19 @@ the unit's share again. The seed string then ends in ``-roundN``, lines that alr
 the header lists the unit as ``UNIT@N``. The job queue and the sequencer have a second round (m42 to m49), drawn
 after the end-of-job command gained the job type and BUILD the release. The sequencer, smo_ldl and smo_ssor were
 drawn once more (m51 to m62) on the lines that the column shifts changed.
+
+Transform precoding gave rows m64 to m88. The four files of phase 2 (smo_idft, smo_idft_rd, smo_idft_tw and
+smo_idft_phase) and the new files of the report unit and the write DMA (smo_sinr_tp and smo_wr_dma_tp) are units of
+one file each, with shares of their own. Later draws of ``sinr`` and ``wr_dma`` therefore no longer read the
+``_tp`` files. The seven older units that transform precoding changed were drawn again with ``--changed-since
+8e14882``, which keeps only the lines added or rewritten since that commit. To keep ``make mutants`` short, these
+rounds take a share given with ``--share`` instead of the unit's own: one control and one data line each, and a
+single line for smo_ldl (control) and smo_ssor (data, as none of its changed lines is a control line). Their rows
+name the unit's transform-precoding tests, given with ``--tests`` (``jobq_*tp*``, ``rd_dma_*tp*``,
+``tile_*phase2*``, ``demap_tp_mixed``, ``seq_tp_*``, ``ldl_*tp*`` and ``ssor_tp_rows_aspen``). The rows of the
+new units name their testbench's simulations. Those of smo_idft and smo_idft_rd leave out ``idft_planted_bugs``,
+which plants bugs of its own in further copies, and the rows of smo_idft_phase run the twiddle testbench, which
+holds the phase keeper.
 
 When the line of a row is rewritten, the row is moved to the line that now does the same job, with the same
 operator. Rows m20 and m21 moved this way when the sequencer's output context changed, and rows m09 (read DMA)
@@ -232,9 +270,27 @@ sets, and all four were killed. The fault of m63 is seen by ``a_array_busy`` alo
 checkers counted their failures, the same fault in a scratch copy left ``seq_random_rowan`` printing
 ``TEST PASSED`` beside eight failures of that assertion, and only the runner failed the test.
 
-Every survivor, m14, m20, m42, m51, m53 and m56, is proved equivalent with eqy, and none is waived. The proofs and
-their controls are described in :doc:`formal`, and ``make formal`` runs them. They were not run together with a
-``make mutants`` after the change, so the table below gives each survivor's result as proved equivalent.
+The 25 rows of transform precoding, m64 to m88, were run on the commit that drew them with
+``python3 dv/mutants/run_mutants.py -j 2`` and the row ids, through the environment that ``make mutants`` sets.
+17 were killed and eight survived: m68, m71, m76, m78, m79, m80, m84 and m86. Three of the survivors widen a part
+select by one bit at the top, which the assignment then drops (m71, m76 and m79). Four change the reset value of a
+register that is loaded before it is read (m68, m78, m80 and m86), and m84 moves the bound of a saturation to the
+value that the saturation returns anyway. Six are proved equivalent. m78 and m86 are equivalent by reading but have
+no proof, so both are waived (``dv/mutants/waived.tsv`` and :doc:`known_issues`). m78 sits in front of the job
+queue's UE record RAM, whose write data eqy compares in every cycle while the RAM is boxed, and the RAM's macro
+model does not elaborate in eqy's frontend. m86 only delays smo_seq's array grant in the first cycles after reset,
+when smo_idft cannot yet be busy, and eqy on smo_seq, where that busy flag is a free input, finds a difference.
+Note that two waived rows are the most that ``make mutants`` allows, so a further survivor needs a test or a proof.
+
+The run took 159 seconds on 4 of the 8 cores, beside other jobs at a load average of 24 to 30. Of these, 61 seconds
+were the baseline (the lint of the 13 units and the runs of the 11 test globs on the unchanged copy) and 98 seconds
+the 25 rows. In ``make mutants`` after ``make test`` on the same commit the baseline takes its test results from
+``make test``, so the rows add about 100 seconds plus the lint of the six new units at ``-j 2``. ``make mutants``
+itself was not run with the new rows, and neither was ``make formal`` with the new proofs.
+
+Every other survivor, m14, m20, m42, m51, m53 and m56, is proved equivalent with eqy. The proofs and their controls
+are described in :doc:`formal`, and ``make formal`` runs them. They were not run together with a ``make mutants``
+after the change, so the table below gives each survivor's result as proved equivalent.
 
 The reason below is the first failing check the run printed.
 
@@ -557,3 +613,128 @@ The reason below is the first failing check the run printed.
      - checker
      - killed
      - ``seq_random_rowan``, ``a_array_busy`` and the testbench's ``TEST FAILED``
+   * - m64
+     - idft
+     - control
+     - killed
+     - ``idft_all_sizes_birch``, cycle watchdog (job not done)
+   * - m65
+     - idft
+     - control
+     - killed
+     - ``idft_all_sizes_full_scale_fir``, cycle watchdog (job not done)
+   * - m66
+     - idft
+     - data
+     - killed
+     - ``idft_all_sizes_full_scale_fir``, sample flag ``tp_odd`` does not match the sample's index n
+   * - m67
+     - idft_rd
+     - control
+     - killed
+     - ``idft_all_sizes_full_scale_fir``, smo_idft_chk, scratch read before the phase-1 writes have their responses
+   * - m68
+     - idft_rd
+     - data
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
+   * - m69
+     - idft_tw
+     - control
+     - killed
+     - ``idft_tw_sweep_small_birch``, wrong tag (tag 1, expected 0)
+   * - m70
+     - idft_tw
+     - data
+     - killed
+     - ``idft_tw_named_spec``, wrong twiddle (M 3240, lane 0)
+   * - m71
+     - idft_phase
+     - control
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
+   * - m72
+     - idft_phase
+     - data
+     - killed
+     - ``idft_tw_named_spec``, wrong phase (M 3240, lane 3)
+   * - m73
+     - sinr_tp
+     - control
+     - killed
+     - ``sinr_tp_directed_aspen``, cycle watchdog
+   * - m74
+     - sinr_tp
+     - data
+     - killed
+     - ``sinr_tp_directed_aspen``, cycle watchdog
+   * - m75
+     - wr_dma_tp
+     - control
+     - killed
+     - ``wr_dma_tp_random``, smo_wr_dma_chk ``a_aw_len``
+   * - m76
+     - wr_dma_tp
+     - data
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
+   * - m77
+     - jobq
+     - control
+     - killed
+     - ``jobq_tp_rules_precoder_rowan``, PRB command differs from the model (job 1 command 1)
+   * - m78
+     - jobq
+     - data
+     - waived
+     - equivalent by reading, no proof (``dv/mutants/waived.tsv``)
+   * - m79
+     - rd_dma
+     - control
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
+   * - m80
+     - rd_dma
+     - data
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
+   * - m81
+     - tile
+     - control
+     - killed
+     - ``tile_phase2_full_rate_kite``, wrong word read (word 16)
+   * - m82
+     - tile
+     - data
+     - killed
+     - ``tile_phase2_full_rate_kite``, unknown IQ data (RE 0 word 0)
+   * - m83
+     - demap
+     - control
+     - killed
+     - ``demap_tp_mixed``, smo_demap_chk ``a_llr_bytes`` and LLR mismatches
+   * - m84
+     - demap
+     - data
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
+   * - m85
+     - seq
+     - control
+     - killed
+     - ``seq_tp_errors_gorse``, go item with cancel 0 (job 1), also smo_seq_chk
+   * - m86
+     - seq
+     - data
+     - waived
+     - equivalent by reading, no proof (``dv/mutants/waived.tsv``)
+   * - m87
+     - ldl
+     - control
+     - killed
+     - ``ldl_precoder_tp_rows``, wrong value (row 0 of PRB 204)
+   * - m88
+     - ssor
+     - data
+     - killed
+     - ``ssor_tp_rows_aspen``, wrong value (statistic of layer 0)

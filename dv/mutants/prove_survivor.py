@@ -28,18 +28,26 @@ UNITS = {
     "jobq": {"top": "smo_jobq", "boxed": ["smo_ram_1r1w"]},
     "ldl": {"top": "smo_ldl", "boxed": ["smo_ldl_prog", "smo_ldl_lanes", "smo_ldl_clamp", "smo_ldl_recip",
                                         "smo_ldl_whiten", "smo_ldl_service", "smo_ldl_gram", "smo_ldl_ctrl"]},
+    "rd_dma": {"top": "smo_rd_dma", "boxed": ["smo_rd_dma_issue", "smo_ram_1r1w"]},
+    "demap": {"top": "smo_demap", "boxed": [], "builds": ["both"]},
+    "idft_rd": {"top": "smo_idft_rd", "boxed": [], "builds": ["both"]},
+    "idft_phase": {"top": "smo_idft_phase", "boxed": [], "builds": ["both"]},
+    "wr_dma_tp": {"top": "smo_wr_dma_tp", "boxed": []},
 }
 
 # Rows that need less than the whole unit. The job queue's generator and validator are both large, so each row
 # boxes the one it does not touch. The top of smo_ldl holds wide banks that took over ten minutes to turn into
 # gates, so m56 is proved on smo_ldl_out, which smo_ldl instantiates once. Equal ports there give an equal smo_ldl,
-# and as smo_ldl_out has no PRECODER parameter one job covers both builds.
+# and as smo_ldl_out has no PRECODER parameter one job covers both builds, as for smo_demap, smo_idft_rd and
+# smo_idft_phase. The read DMA keeps its reorder buffer, where its control m08 lies, and boxes only its RAM.
 # unmatched lists nets that the row changes where the change is never seen. eqy would otherwise compare them
 # directly, so they are left unmatched and the proof has to show that the difference stays hidden.
 ROWS = {
     "m14": {"boxed": ["smo_ram_1r1w", "smo_jobq_val"], "unmatched": ["u_gen.first_cmd_q", "u_gen.prb_cmd"]},
     "m42": {"boxed": ["smo_ram_1r1w", "smo_jobq_gen"], "unmatched": ["val_req_grant", "u_val.val_req_grant"]},
     "m56": {"top": "smo_ldl_out", "boxed": [], "builds": ["both"]},
+    "m68": {"unmatched": ["row_q", "next_row", "rows"]},
+    "m80": {"unmatched": ["u_plan.cur_phase2_q"]},
 }
 
 # Every matched net and port of the unit is grouped into one partition. One partition per net bit made thousands
