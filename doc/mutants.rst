@@ -281,12 +281,17 @@ queue's UE record RAM, whose write data eqy compares in every cycle while the RA
 model does not elaborate in eqy's frontend. m86 only delays smo_seq's array grant in the first cycles after reset,
 when smo_idft cannot yet be busy, and eqy on smo_seq, where that busy flag is a free input, finds a difference.
 Note that two waived rows are the most that ``make mutants`` allows, so a further survivor needs a test or a proof.
+Once the proofs and the waivers were committed, a second run of the same rows ended with ``23 passed, 0 failed``
+(17 killed, 6 proved equivalent, 2 waived). A row runs two of its tests at once, so the test that fails first can
+change between runs. In the second run m64, m66, m73, m77 and m85 were first caught by another test of their glob.
+The table gives the first run.
 
-The run took 159 seconds on 4 of the 8 cores, beside other jobs at a load average of 24 to 30. Of these, 61 seconds
-were the baseline (the lint of the 13 units and the runs of the 11 test globs on the unchanged copy) and 98 seconds
-the 25 rows. In ``make mutants`` after ``make test`` on the same commit the baseline takes its test results from
-``make test``, so the rows add about 100 seconds plus the lint of the six new units at ``-j 2``. ``make mutants``
-itself was not run with the new rows, and neither was ``make formal`` with the new proofs.
+The two runs took 159 and 169 seconds on 4 of the 8 cores, beside other jobs at a load average of 24 to 30. Of
+these, 61 and 59 seconds were the baseline (the lint of the 13 units and the runs of the 11 test globs on the
+unchanged copy), and 98 and 110 seconds the 25 rows. In ``make mutants`` after ``make test`` on the same commit
+the baseline takes its test results from ``make test``, so the rows add about 100 to 110 seconds at ``-j 2``, plus
+the lint of the six new units. ``make mutants`` itself was not run with the new rows, and neither was ``make
+formal`` with the new proofs, which were run one at a time by hand (see :doc:`formal`).
 
 Every other survivor, m14, m20, m42, m51, m53 and m56, is proved equivalent with eqy. The proofs and their controls
 are described in :doc:`formal`, and ``make formal`` runs them. They were not run together with a ``make mutants``
