@@ -148,7 +148,7 @@ new units name their testbench's simulations. Those of smo_idft and smo_idft_rd 
 which plants bugs of its own in further copies, and the rows of smo_idft_phase run the twiddle testbench, which
 holds the phase keeper.
 Before each draw, the six new units ran the same tests as their rows, and the seven older units their whole glob
-(``UNIT_*``), and every one passed.
+(``UNIT_*``). Every test passed, apart from the two known-fail tests of smo_ldl, which failed as listed.
 
 When the line of a row is rewritten, the row is moved to the line that now does the same job, with the same
 operator. Rows m20 and m21 moved this way when the sequencer's output context changed, and rows m09 (read DMA)
