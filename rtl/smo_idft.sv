@@ -185,6 +185,15 @@ module smo_idft
   logic [31:0] ue_cur_a_q;
   logic issue_on_q;
 
+  // Step of the current pass-1 panel, which every vector starts from as it loads. On the plan's last step
+  // each vector goes straight on to the UE's twiddle in its own bank.
+  logic p1_last_q;
+  logic [2:0] p1_step_q;
+  smo_idft_step_t p1_entry_q;
+  smo_idft_run_e p1_kind_q;
+  logic [4:0] p1_shift_q;
+  logic [3:0] tw_flight_q;
+
   // Issue of the active context's step
   logic [SMO_IDFT_LIST_W-1:0] list_q;
   logic [1:0] quarter_q;
@@ -378,12 +387,20 @@ module smo_idft
   logic leaf_issue;
   logic leaf_big;
   logic [SMO_IDFT_LIST_W-1:0] leaf_next;
-  // A twiddle result of the other context takes the array first. A leaf above 8 points never meets one,
-  // because its plans have no twiddle step and a lone pass 2 runs one context.
+  // A twiddle result of the other context takes the array first. A leaf above 8 points starts only with no
+  // twiddle in flight, because its four operations must go out back to back.
   assign leaf_big = entry_q[act_q].q > 5'd8;
   assign leaf_issue = issuing && kind_q[act_q] == SMO_IDFT_RUN_LEAF && !issue_done_q &&
-      seq_idft_op_ready && !tw_res_valid;
+      seq_idft_op_ready && !tw_res_valid && !(leaf_big && quarter_q == 2'd0 && tw_flight_q != '0);
   assign leaf_next = list_q + SMO_IDFT_LIST_W'(entry_q[act_q].width);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tw_flight_q <= '0;
+    end else begin
+      tw_flight_q <= tw_flight_q + 4'(tw_req) - 4'(tw_res_valid);
+    end
+  end
 
   // Results
   smo_idft_tag_t sum_tag;
@@ -626,8 +643,7 @@ module smo_idft
   logic [SMO_IDFT_POS_W-1:0] store_pos[LANES];
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      store_pos[i] = kind_q[0] == SMO_IDFT_RUN_UE ?
-          position(eng_bank, {word_q[2:0], 3'(i)}) : {word_q[2:0], 3'(i)};
+      store_pos[i] = p1_last_q ? position(eng_bank, {word_q[2:0], 3'(i)}) : {word_q[2:0], 3'(i)};
     end
   end
 
@@ -879,6 +895,11 @@ module smo_idft
       ue_cur_j_q <= '0;
       ue_cur_a_q <= '0;
       issue_on_q <= 1'b0;
+      p1_last_q <= 1'b0;
+      p1_step_q <= '0;
+      p1_entry_q <= '0;
+      p1_kind_q <= SMO_IDFT_RUN_LEAF;
+      p1_shift_q <= '0;
       own_q <= 1'b0;
       burst_left_q <= '0;
       list_q <= '0;
@@ -1118,16 +1139,21 @@ module smo_idft
 
         S_STEP_END: begin
           // Every result of the panel's step is in, so its magnitudes set the next shift
+          logic signed [SIG_W-1:0] panel_sigma;
+          panel_sigma = sigma_q[0] + SIG_W'(scal_q.el) - SIG_W'(15);
+          if (p1_kind_q == SMO_IDFT_RUN_LEAF) begin
+            panel_sigma = panel_sigma + SIG_W'(14) - SIG_W'(p1_shift_q);
+          end
           end_step('0);
           for (int k = 1; k < CTXS; k++) begin
             or_next_q[k] <= '0;
           end
-          if (kind_q[0] == SMO_IDFT_RUN_UE) begin
+          if (p1_last_q) begin
             vec_j_q <= ue_cur_j_q;
             vec_a_q <= ue_cur_a_q;
-            panel_sigma_q[sym_q][group_q] <= sigma_q[0] + SIG_W'(scal_q.el) - SIG_W'(15);
-            if (group_q == 2'd0 || sigma_q[0] + SIG_W'(scal_q.el) - SIG_W'(15) < sym_min_q[sym_q]) begin
-              sym_min_q[sym_q] <= sigma_q[0] + SIG_W'(scal_q.el) - SIG_W'(15);
+            panel_sigma_q[sym_q][group_q] <= panel_sigma;
+            if (group_q == 2'd0 || panel_sigma < sym_min_q[sym_q]) begin
+              sym_min_q[sym_q] <= panel_sigma;
             end
             word_q  <= '0;
             col_q   <= '0;
@@ -1274,13 +1300,22 @@ module smo_idft
   task automatic begin_step(input logic [CTX_W-1:0] ctx, input logic pass2, input logic pre,
                             input logic [2:0] step);
     smo_idft_step_t entry;
-    smo_idft_run_e  kind;
+    smo_idft_run_e kind;
+    logic [4:0] shift;
     entry = step_entry(pass2, step);
     kind  = kind_at(pass2, pre, step, entry.kind);
+    shift = smo_idft_bits(pass2 ? or_next_q[ctx] | or_in[ctx] : panel_or) + 5'(entry.guard);
     entry_q[ctx] <= entry;
-    kind_q[ctx] <= kind;
+    kind_q[ctx]  <= kind;
     exact_q[ctx] <= pass2 && !pre && step == plan_q.pass2.steps - 3'd1;
-    shift_q[ctx] <= smo_idft_bits(pass2 ? or_next_q[ctx] | or_in[ctx] : panel_or) + 5'(entry.guard);
+    shift_q[ctx] <= shift;
+    if (!pass2) begin
+      p1_last_q  <= step == plan_q.pass1.steps - 3'd1;
+      p1_step_q  <= step;
+      p1_entry_q <= entry;
+      p1_kind_q  <= kind;
+      p1_shift_q <= shift;
+    end
   endtask
 
   // Scale after a step whose results are all in
@@ -1301,9 +1336,15 @@ module smo_idft
     begin_step(ctx, pass2_q, 1'b0, step_next);
   endtask
 
-  // A pass-2 vector goes on to its next step, and a pass-1 vector waits for the rest of its panel
+  // A pass-2 vector goes on to its next step, and a pass-1 vector waits for the rest of its panel, except
+  // after the plan's last step, where it goes on to the UE's twiddle
   task automatic ctx_step_end(input logic [CTX_W-1:0] ctx);
-    if (!pass2_q) begin
+    if (!pass2_q && p1_last_q && kind_q[ctx] != SMO_IDFT_RUN_UE) begin
+      step_q[ctx]  <= plan_q.pass1.steps;
+      entry_q[ctx] <= step_entry(1'b0, plan_q.pass1.steps);
+      kind_q[ctx]  <= SMO_IDFT_RUN_UE;
+      ctx_q[ctx]   <= CTX_READY;
+    end else if (!pass2_q) begin
       ctx_q[ctx] <= CTX_IDLE;
     end else if (exact_q[ctx]) begin
       end_step(ctx);
@@ -1370,7 +1411,7 @@ module smo_idft
           take  = 1'(k);
         end
       end
-      load = next_vec_q < limit && (pslot_q[take] == SLOT_EMPTY || kind_q[0] != SMO_IDFT_RUN_UE);
+      load = next_vec_q < limit && (pslot_q[take] == SLOT_EMPTY || pass2_q || !p1_last_q);
       two  = next_vec_q + 5'd1 < limit;
       if (start) begin
         eng_on_q <= 1'b1;
@@ -1427,6 +1468,12 @@ module smo_idft
     if (half_end) begin
       if (loads) begin
         ctx_q[eng_bank] <= CTX_READY;
+      end
+      if (loads && !pass2_q) begin
+        step_q[eng_bank]  <= p1_step_q;
+        entry_q[eng_bank] <= p1_entry_q;
+        kind_q[eng_bank]  <= p1_kind_q;
+        shift_q[eng_bank] <= p1_shift_q;
       end
       // A pass-2 row is a block of its own, which starts at the symbol's smallest scale
       if (loads && pass2_q) begin
