@@ -90,7 +90,6 @@ module smo_idft
     S_DRAIN_WR,
     S_P2_ACK,
     S_P2_FILL,
-    S_P2_HALF,
     S_RUN,
     S_FINISH,
     S_DONE
@@ -222,9 +221,14 @@ module smo_idft
   logic [11:0] vec_j_q;
   logic [31:0] vec_a_q;
 
-  // Pass-2 panel of up to sixteen rows, filled column group by column group
+  // Pass-2 panel of up to sixteen rows, and the fill of the next one, column group by column group
   logic [6:0] panel_row_q;
   logic [4:0] panel_rows_q;
+  logic fill_on_q;
+  logic fill_ready_q;
+  logic fill_half_q;
+  logic [SMO_SYM_W-1:0] fill_sym_q;
+  logic [4:0] fill_rows_q;
   logic [4:0] fill_row_q;
   logic [1:0] fill_group_q;
   smo_cint16_t [LANES-1:0] half_q;
@@ -514,16 +518,17 @@ module smo_idft
   logic beat_take;
   logic fill_take;
   logic load_take;
+  logic fill_open;
   logic tile_or;
   logic beat_own;
   assign beat_take = rd_idft_beat_valid && idft_rd_beat_ready;
-  assign beat_own = go_held_q && rd_idft_beat.slot == slot_q;
+  assign beat_own  = go_held_q && rd_idft_beat.slot == slot_q;
   assign fill_take = beat_take && beat_own && state_q == S_FILL && !failed_q && !rd_idft_beat.err;
-  assign load_take = beat_take && beat_own && state_q == S_P2_FILL && !failed_q && !rd_idft_beat.err;
-  assign tile_or = tile_load_q && pass2_q;
+  assign load_take = beat_take && beat_own && fill_open && !failed_q && !rd_idft_beat.err;
+  assign tile_or   = tile_load_q && pass2_q;
 
   logic [5:0] align_shift;
-  assign align_shift = m2 == 7'd1 ? 6'd0 : 6'(panel_sigma_q[sym_q][fill_group_q] - sym_min_q[sym_q]);
+  assign align_shift = m2 == 7'd1 ? 6'd0 : 6'(panel_sigma_q[fill_sym_q][fill_group_q] - sym_min_q[fill_sym_q]);
 
   // Pass-2 words aligned to the symbol's smallest scale
   smo_cint16_t aligned_word[BEAT_LANES];
@@ -682,20 +687,17 @@ module smo_idft
           idft_tile_wr_data[i] = turn_q[i][col_q[3:0]];
         end
       end
-      S_P2_FILL: begin
-        idft_tile_wr_en   = load_take;
-        idft_tile_wr_addr = {1'b0, fill_row_q[3:0], fill_group_q, 1'b0};
-        for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = aligned_word[i];
-        end
-      end
-      S_P2_HALF: begin
-        idft_tile_wr_en   = 1'b1;
-        idft_tile_wr_addr = {1'b0, fill_row_q[3:0], fill_group_q, 1'b1};
-        idft_tile_wr_data = half_q;
-      end
       default: ;
     endcase
+
+    // Pass 2 writes no word in its run, so the next panel fills beside it
+    if (load_take || fill_half_q) begin
+      idft_tile_wr_en   = 1'b1;
+      idft_tile_wr_addr = {1'b0, fill_row_q[3:0], fill_group_q, fill_half_q};
+      for (int i = 0; i < LANES; i++) begin
+        idft_tile_wr_data[i] = fill_half_q ? half_q[i] : aligned_word[i];
+      end
+    end
   end
 
   // Write beats of the intermediate area. The rows of a drain group are consecutive beats, which go out as
@@ -763,7 +765,13 @@ module smo_idft
   assign quiet = outstanding_q[0] == '0 && outstanding_q[1] == '0 && !op_q.valid && !emit_on_q;
   assign rd_close = state_q == S_FINISH && cmd_q.last && quiet && !rd_busy;
 
-  assign idft_rd_beat_ready = state_q == S_FILL || state_q == S_P2_FILL || failed_q || !beat_own;
+  // A row of the next panel fills only into words whose row of the running panel has been loaded
+  logic [4:0] loaded_rows;
+  logic fill_free;
+  assign loaded_rows = eng_on_q && eng_load_q ? eng_load_vec_q : next_vec_q;
+  assign fill_free = state_q != S_RUN || fill_row_q >= panel_rows_q || fill_row_q < loaded_rows;
+  assign fill_open = fill_on_q && !fill_half_q && fill_free && (state_q == S_P2_FILL || (state_q == S_RUN && pass2_q));
+  assign idft_rd_beat_ready = state_q == S_FILL || fill_open || failed_q || !beat_own;
 
   // Samples: a lone pass 2 gives one run a symbol, and otherwise every n1 gives a run over the rows of a group
   logic [SMO_IDFT_POS_W-1:0] emit_pos;
@@ -917,6 +925,11 @@ module smo_idft
       vec_a_q <= '0;
       panel_row_q <= '0;
       panel_rows_q <= '0;
+      fill_on_q <= 1'b0;
+      fill_ready_q <= 1'b0;
+      fill_half_q <= 1'b0;
+      fill_sym_q <= '0;
+      fill_rows_q <= '0;
       fill_row_q <= '0;
       fill_group_q <= '0;
       emit_on_q <= 1'b0;
@@ -950,6 +963,23 @@ module smo_idft
       if (beat_take && beat_own && rd_idft_beat.err) begin
         failed_q <= 1'b1;
         cancel_q <= 1'b1;
+      end
+
+      // Pass-2 fill, two tile words a beat
+      if (load_take) begin
+        fill_half_q <= 1'b1;
+      end else if (fill_half_q) begin
+        fill_half_q <= 1'b0;
+        if (fill_row_q + 5'd1 < fill_rows_q) begin
+          fill_row_q <= fill_row_q + 5'd1;
+        end else begin
+          fill_row_q   <= '0;
+          fill_group_q <= fill_group_q + 2'd1;
+          if (3'(fill_group_q) + 3'd1 == groups) begin
+            fill_on_q <= 1'b0;
+            fill_ready_q <= 1'b1;
+          end
+        end
       end
 
       // Tile read pipeline
@@ -1196,28 +1226,18 @@ module smo_idft
 
         S_P2_ACK: begin
           if (!plan_q.pass1_used || $signed(acked - sent_q) >= 0) begin
-            start_p2_panel('0);
+            panel_row_q  <= '0;
+            panel_rows_q <= panel_rows(7'd0);
+            start_fill(sym_q, 7'd0);
+            state_q <= S_P2_FILL;
           end
         end
 
         S_P2_FILL: begin
           if (failed_q) begin
             state_q <= S_FINISH;
-          end else if (load_take) begin
-            state_q <= S_P2_HALF;
-          end
-        end
-
-        S_P2_HALF: begin
-          state_q <= S_P2_FILL;
-          if (fill_row_q + 5'd1 < panel_rows_q) begin
-            fill_row_q <= fill_row_q + 5'd1;
-          end else begin
-            fill_row_q   <= '0;
-            fill_group_q <= fill_group_q + 2'd1;
-            if (3'(fill_group_q) + 3'd1 == groups) begin
-              start_p2_run();
-            end
+          end else if (fill_ready_q) begin
+            start_p2_run();
           end
         end
 
@@ -1530,16 +1550,27 @@ module smo_idft
     end
   endtask
 
-  // Pass 2 fills the tile buffers with up to sixteen rows, then runs them one vector at a time
-  task automatic start_p2_panel(input logic [6:0] row);
-    panel_row_q <= row;
-    panel_rows_q <= m2 - row > 7'd16 ? 5'd16 : 5'(m2 - row);
+  // Pass 2 fills the tile buffers with up to sixteen rows and runs them two at a time, while the rows of the
+  // next panel fill into the words of rows already loaded
+  function automatic logic [4:0] panel_rows(input logic [6:0] row);
+    return m2 - row > 7'd16 ? 5'd16 : 5'(m2 - row);
+  endfunction
+
+  task automatic start_fill(input logic [SMO_SYM_W-1:0] sym, input logic [6:0] row);
+    fill_on_q <= 1'b1;
+    fill_sym_q <= sym;
+    fill_rows_q <= panel_rows(row);
     fill_row_q <= '0;
     fill_group_q <= '0;
-    state_q <= S_P2_FILL;
   endtask
 
   task automatic start_p2_run();
+    fill_ready_q <= 1'b0;
+    if (panel_row_q + 7'd16 < m2) begin
+      start_fill(sym_q, panel_row_q + 7'd16);
+    end else if (sym_q != cmd_q.n_symbols - 1'b1) begin
+      start_fill(sym_q + 1'b1, 7'd0);
+    end
     for (int k = 0; k < 2; k++) begin
       pslot_q[k] <= SLOT_EMPTY;
     end
@@ -1585,13 +1616,17 @@ module smo_idft
   // Next panel of pass 2, the next symbol, or the end of the pass
   task automatic p2_panel_end();
     if (panel_row_q + 7'd16 < m2) begin
-      start_p2_panel(panel_row_q + 7'd16);
+      panel_row_q <= panel_row_q + 7'd16;
+      panel_rows_q <= panel_rows(panel_row_q + 7'd16);
+      state_q <= S_P2_FILL;
     end else if (sym_q != cmd_q.n_symbols - 1'b1) begin
       sym_q <= sym_q + 1'b1;
       llr_sym_q <= llr_sym_q + smo_addr_t'(llr_m_q);
       coll_n_q <= '0;
       coll_addr_q <= llr_sym_q + smo_addr_t'(llr_m_q);
-      start_p2_panel('0);
+      panel_row_q <= '0;
+      panel_rows_q <= panel_rows(7'd0);
+      state_q <= S_P2_FILL;
     end else begin
       state_q <= S_FINISH;
     end

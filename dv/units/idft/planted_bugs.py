@@ -20,7 +20,7 @@ BUGS = [
      "!(exact_q[k] && (emit_on_q || ctx_group_q[k] != coll_vec_q[4:3]));", "1'b1;", "+ready=30"),
     ("last step of the next group's rows does not wait for its group",
      "(emit_on_q || ctx_group_q[k] != coll_vec_q[4:3])", "emit_on_q", ""),
-    ("pass-2 alignment shift dropped", "6'(panel_sigma_q[sym_q][fill_group_q] - sym_min_q[sym_q])", "6'd0", ""),
+    ("pass-2 alignment shift dropped", "6'(panel_sigma_q[fill_sym_q][fill_group_q] - sym_min_q[fill_sym_q])", "6'd0", ""),
     ("second row of a pair in the first row's bank", "x_q[bank_q[sum_ctx]][sum_pos[r]] <= sum_out[r];",
      "x_q[bank_q[1'b0]][sum_pos[r]] <= sum_out[r];", ""),
     ("late scalar of a failed job not dropped",
