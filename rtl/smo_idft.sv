@@ -294,6 +294,41 @@ module smo_idft
     return entry_kind == SMO_IDFT_STEP_TWIDDLE ? SMO_IDFT_RUN_UNIT : SMO_IDFT_RUN_LEAF;
   endfunction
 
+  // Issue goes round the contexts that are ready, and the next one is picked in the cycle of the last
+  // operation of the one before, so that the array gets no gap between them
+  logic issuing;
+  logic issue_last;
+  logic issue_free;
+  logic pick_go;
+  logic [CTX_W-1:0] pick;
+  smo_idft_phase_t pick_step;
+  logic start_ok[CTXS];
+  assign issuing = state_q == S_RUN && issue_on_q;
+  assign issue_free = state_q == S_RUN && (!issue_on_q || issue_done_q || issue_last);
+
+  always_comb begin
+    logic found;
+    for (int k = 0; k < CTXS; k++) begin
+      // The last step of a pass-2 row writes its group's sample bank, so it waits for the samples before
+      start_ok[k] = ctx_q[k] == CTX_READY &&
+          !(exact_q[k] && (emit_on_q || ctx_group_q[k] != coll_vec_q[4:3]));
+    end
+    found = 1'b0;
+    pick  = act_q;
+    for (int i = 1; i <= CTXS; i++) begin
+      if (!found && start_ok[CTX_W'(act_q+CTX_W'(i))]) begin
+        pick  = CTX_W'(act_q + CTX_W'(i));
+        found = 1'b1;
+      end
+    end
+    pick_go   = issue_free && found;
+    pick_step = '0;
+    if (kind_q[pick] == SMO_IDFT_RUN_UE) begin
+      pick_step.phase = ue_j_q[pick];
+      pick_step.angle = ue_a_q[pick];
+    end
+  end
+
   // Twiddle walk: each row of a twiddle step loads its phase step into the eight lanes of the phase
   // keeper, which then give eight angles a cycle, striding by eight entries along the row
   logic walk_on;
@@ -310,8 +345,6 @@ module smo_idft
   smo_idft_phase_t phase_unit;
   smo_idft_phase_t phase_modulus;
 
-  logic issuing;
-  assign issuing = state_q == S_RUN && issue_on_q;
   assign walk_on = issuing && kind_q[act_q] != SMO_IDFT_RUN_LEAF && !issue_done_q;
   assign tw_req = walk_on && walk_lanes_q;
   assign walk_count = walk_left_q > 7'd8 ? 4'd8 : 4'(walk_left_q);
@@ -332,13 +365,15 @@ module smo_idft
   always_comb begin
     phase_op   = SMO_IDFT_PHASE_HOLD;
     phase_step = walk_step_q;
-    if (walk_on && !walk_lanes_q) begin
-      phase_op = SMO_IDFT_PHASE_LOAD;
-    end else if (tw_req && !walk_next_row) begin
+    if (tw_req && !walk_next_row) begin
       phase_op = SMO_IDFT_PHASE_STRIDE;
     end else if (tw_req && walk_more) begin
       phase_op   = SMO_IDFT_PHASE_LOAD;
       phase_step = walk_next_step;
+    end else if (pick_go && kind_q[pick] != SMO_IDFT_RUN_LEAF) begin
+      // The first row of a picked twiddle step loads in the cycle of its pick
+      phase_op   = SMO_IDFT_PHASE_LOAD;
+      phase_step = pick_step;
     end
   end
 
@@ -397,6 +432,8 @@ module smo_idft
   assign leaf_issue = issuing && kind_q[act_q] == SMO_IDFT_RUN_LEAF && !issue_done_q &&
       seq_idft_op_ready && !tw_res_valid && !(leaf_big && quarter_q == 2'd0 && tw_flight_q != '0);
   assign leaf_next = list_q + SMO_IDFT_LIST_W'(entry_q[act_q].width);
+  assign issue_last = (leaf_issue && (leaf_big ? quarter_q == 2'd3 : leaf_next >= SMO_IDFT_LIST_W'(points))) ||
+      (tw_req && walk_next_row && !walk_more);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1016,10 +1053,7 @@ module smo_idft
       end
 
       // Twiddle walk
-      if (walk_on && !walk_lanes_q) begin
-        walk_lanes_q <= 1'b1;
-        walk_left_q  <= kind_q[act_q] == SMO_IDFT_RUN_UNIT ? entry_q[act_q].s : points;
-      end else if (tw_req) begin
+      if (tw_req) begin
         list_q <= list_q + SMO_IDFT_LIST_W'(walk_count);
         if (!walk_next_row) begin
           walk_left_q <= walk_left_q - 7'd8;
@@ -1242,17 +1276,11 @@ module smo_idft
         end
 
         S_RUN: begin
-          logic start_ok[CTXS];
           logic end_ok[CTXS];
-          logic go;
           logic found;
-          logic [CTX_W-1:0] pick;
           // A step of a context ends once its issue is over and its last result is in
           for (int k = 0; k < CTXS; k++) begin
             end_ok[k] = ctx_q[k] == CTX_WAIT && outstanding_q[k] == '0;
-            // The last step of a pass-2 row writes its group's sample bank, so it waits for the samples before
-            start_ok[k] = ctx_q[k] == CTX_READY &&
-                !(exact_q[k] && (emit_on_q || ctx_group_q[k] != coll_vec_q[4:3]));
           end
           found = 1'b0;
           for (int k = 0; k < CTXS; k++) begin
@@ -1262,26 +1290,15 @@ module smo_idft
             end
           end
 
-          // Issue goes round the contexts that are ready
-          if (issue_on_q && issue_done_q) begin
+          if (issue_on_q && (issue_done_q || issue_last)) begin
             ctx_q[act_q] <= CTX_WAIT;
           end
-          go = !issue_on_q || issue_done_q;
-          found = 1'b0;
-          pick = act_q;
-          for (int i = 1; i <= CTXS; i++) begin
-            if (!found && start_ok[CTX_W'(act_q+CTX_W'(i))]) begin
-              pick  = CTX_W'(act_q + CTX_W'(i));
-              found = 1'b1;
-            end
-          end
-          if (go && found) begin
+          if (pick_go) begin
             act_q <= pick;
             ctx_q[pick] <= CTX_ISSUE;
             issue_on_q <= 1'b1;
-            restart_vector(kind_q[pick] == SMO_IDFT_RUN_UE ? ue_j_q[pick] : '0,
-                           kind_q[pick] == SMO_IDFT_RUN_UE ? ue_a_q[pick] : '0);
-          end else if (go) begin
+            restart_vector();
+          end else if (issue_free) begin
             issue_on_q <= 1'b0;
           end
 
@@ -1515,14 +1532,14 @@ module smo_idft
   endtask
 
   // The first row's phase step is k1 of the vector for the UE's twiddles and zero otherwise
-  task automatic restart_vector(input logic [11:0] phase, input logic [31:0] angle);
+  task automatic restart_vector();
     list_q <= '0;
     quarter_q <= '0;
     issue_done_q <= 1'b0;
-    walk_lanes_q <= 1'b0;
+    walk_lanes_q <= kind_q[pick] != SMO_IDFT_RUN_LEAF;
+    walk_left_q <= kind_q[pick] == SMO_IDFT_RUN_UNIT ? entry_q[pick].s : points;
     walk_nf_q <= '0;
-    walk_step_q.phase <= phase;
-    walk_step_q.angle <= angle;
+    walk_step_q <= pick_step;
   endtask
 
   task automatic start_panel(input logic [1:0] group);
