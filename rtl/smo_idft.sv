@@ -71,6 +71,10 @@ module smo_idft
   localparam int unsigned SIG_W = SMO_IDFT_SIGMA_W;
   // Pass-2 rows whose samples go out together, as runs of this many consecutive n
   localparam int unsigned GROUP_ROWS = 8;
+  // Sample banks, a ring of one and a half groups, so that the first half of a group can finish its rows while
+  // the group before it goes out
+  localparam int unsigned X_BANKS = 12;
+  localparam int unsigned X_BANK_W = $clog2(X_BANKS);
   // Contexts: pass 2 runs a pair of rows in contexts 0 and 1, and pass 1 two pairs of vectors in all four, so
   // that one pair loads and stores while the other runs
   localparam int unsigned CTXS = 4;
@@ -204,7 +208,7 @@ module smo_idft
 
   // Storage
   smo_cint16_t vec_q_data[CTXS][SMO_IDFT_VEC];
-  smo_idft_x_t x_q[GROUP_ROWS][SMO_IDFT_VEC];
+  smo_idft_x_t x_q[X_BANKS][SMO_IDFT_VEC];
   smo_cint16_t turn_q[LANES][SMO_IDFT_PANEL];
 
   // Tile read pipeline
@@ -244,10 +248,13 @@ module smo_idft
   logic [3:0] emit_rows_q;
   logic [11:0] emit_run_n_q;
   smo_addr_t emit_run_addr_q;
-  logic [2:0] bank_q[CTXS];
+  logic [X_BANK_W-1:0] emit_bank_q;
+  logic [X_BANK_W-1:0] bank_q[CTXS];
+  logic ctx_late_q[CTXS];
   // Pass-2 group of rows whose samples are being collected: its first vector of the panel, the rows done, and
   // the n2 and LLR address of its first row
   logic [4:0] coll_vec_q;
+  logic [X_BANK_W-1:0] coll_bank_q;
   logic [4:0] coll_done_q;
   logic [11:0] coll_n_q;
   smo_addr_t coll_addr_q;
@@ -256,6 +263,13 @@ module smo_idft
 
   smo_cmac_op_t op_q;
   smo_cmac_op_t op_d;
+
+  function automatic logic [X_BANK_W-1:0] ring(input logic [X_BANK_W-1:0] base,
+                                               input logic [3:0] offset);
+    logic [X_BANK_W:0] sum;
+    sum = (X_BANK_W + 1)'(base) + (X_BANK_W + 1)'(offset);
+    return sum >= (X_BANK_W + 1)'(X_BANKS) ? X_BANK_W'(sum - (X_BANK_W + 1)'(X_BANKS)) : X_BANK_W'(sum);
+  endfunction
 
   logic [6:0] m1;
   logic [6:0] m2;
@@ -303,15 +317,23 @@ module smo_idft
   logic [CTX_W-1:0] pick;
   smo_idft_phase_t pick_step;
   logic start_ok[CTXS];
+  logic overlap_ok[CTXS];
+  always_comb begin
+    for (int k = 0; k < CTXS; k++) begin
+      overlap_ok[k] = !ctx_late_q[k] && panel_rows_q - {coll_vec_q[4:3], 3'd0} > 5'd4;
+    end
+  end
   assign issuing = state_q == S_RUN && issue_on_q;
   assign issue_free = state_q == S_RUN && (!issue_on_q || issue_done_q || issue_last);
 
   always_comb begin
     logic found;
     for (int k = 0; k < CTXS; k++) begin
-      // The last step of a pass-2 row writes its group's sample bank, so it waits for the samples before
+      // The last step of a pass-2 row writes its sample bank, so it waits until its group is the one being
+      // collected. While the group before goes out, only the first four rows of a group of more than four may
+      // run it, because the rest share that group's banks and a group must not be complete before it is out.
       start_ok[k] = ctx_q[k] == CTX_READY &&
-          !(exact_q[k] && (emit_on_q || ctx_group_q[k] != coll_vec_q[4:3]));
+          !(exact_q[k] && (ctx_group_q[k] != coll_vec_q[4:3] || (emit_on_q && !overlap_ok[k])));
     end
     found = 1'b0;
     pick  = act_q;
@@ -838,16 +860,16 @@ module smo_idft
     idft_seq_sample.lane[0].valid = 1'b1;
     idft_seq_sample.lane[1].valid = emit_two;
     if (emit_kind_q == EMIT_RUN) begin
-      idft_seq_sample.lane[0].x_re = x_q[0][emit_pos].re;
-      idft_seq_sample.lane[0].x_im = x_q[0][emit_pos].im;
-      idft_seq_sample.lane[1].x_re = x_q[0][emit_pos_next].re;
-      idft_seq_sample.lane[1].x_im = x_q[0][emit_pos_next].im;
+      idft_seq_sample.lane[0].x_re = x_q[emit_bank_q][emit_pos].re;
+      idft_seq_sample.lane[0].x_im = x_q[emit_bank_q][emit_pos].im;
+      idft_seq_sample.lane[1].x_re = x_q[emit_bank_q][emit_pos_next].re;
+      idft_seq_sample.lane[1].x_im = x_q[emit_bank_q][emit_pos_next].im;
     end else begin
-      idft_seq_sample.lane[0].x_re = x_q[emit_i_q][emit_pos].re;
-      idft_seq_sample.lane[0].x_im = x_q[emit_i_q][emit_pos].im;
+      idft_seq_sample.lane[0].x_re = x_q[ring(emit_bank_q, 4'(emit_i_q))][emit_pos].re;
+      idft_seq_sample.lane[0].x_im = x_q[ring(emit_bank_q, 4'(emit_i_q))][emit_pos].im;
       if (emit_two) begin
-        idft_seq_sample.lane[1].x_re = x_q[emit_i_q+3'd1][emit_pos].re;
-        idft_seq_sample.lane[1].x_im = x_q[emit_i_q+3'd1][emit_pos].im;
+        idft_seq_sample.lane[1].x_re = x_q[ring(emit_bank_q, 4'(emit_i_q)+4'd1)][emit_pos].re;
+        idft_seq_sample.lane[1].x_im = x_q[ring(emit_bank_q, 4'(emit_i_q)+4'd1)][emit_pos].im;
       end
     end
   end
@@ -907,6 +929,7 @@ module smo_idft
         ue_j_q[k] <= '0;
         ue_a_q[k] <= '0;
         bank_q[k] <= '0;
+        ctx_late_q[k] <= 1'b0;
         ctx_group_q[k] <= '0;
         step_q[k] <= '0;
         pre_q[k] <= 1'b0;
@@ -981,6 +1004,8 @@ module smo_idft
       emit_run_addr_q <= '0;
 
       coll_vec_q <= '0;
+      coll_bank_q <= '0;
+      emit_bank_q <= '0;
       coll_done_q <= '0;
       coll_n_q <= '0;
       coll_addr_q <= '0;
@@ -1472,8 +1497,10 @@ module smo_idft
           ue_a_q[{take, 1'b1}] <= ue_cur_a_q + size_q.angle_step;
           ue_cur_j_q <= ue_cur_j_q + (two ? 12'd2 : 12'd1);
           ue_cur_a_q <= ue_cur_a_q + size_q.angle_step + (two ? size_q.angle_step : '0);
-          bank_q[{take, 1'b0}] <= next_vec_q[2:0];
-          bank_q[{take, 1'b1}] <= next_vec_q[2:0] + 3'd1;
+          bank_q[{take, 1'b0}] <= row_bank(next_vec_q);
+          bank_q[{take, 1'b1}] <= row_bank(next_vec_q + 5'd1);
+          ctx_late_q[{take, 1'b0}] <= next_vec_q[2];
+          ctx_late_q[{take, 1'b1}] <= 1'((next_vec_q + 5'd1) >> 2);
           ctx_group_q[{take, 1'b0}] <= next_vec_q[4:3];
           ctx_group_q[{take, 1'b1}] <= 2'((next_vec_q + 5'd1) >> 3);
         end
@@ -1599,6 +1626,13 @@ module smo_idft
     state_q <= S_RUN;
   endtask
 
+  // Sample bank of a pass-2 row, in the group being collected or the one after it
+  function automatic logic [X_BANK_W-1:0] row_bank(input logic [4:0] row);
+    logic [X_BANK_W-1:0] base;
+    base = row[4:3] == coll_vec_q[4:3] ? coll_bank_q : ring(coll_bank_q, 4'(GROUP_ROWS));
+    return ring(base, 4'(row[2:0]));
+  endfunction
+
   // A done pair of rows joins its group. Once the group is whole its samples go out, as a run for every n1
   // over the group's rows, and the next group is collected.
   task automatic collect(input logic two);
@@ -1620,6 +1654,8 @@ module smo_idft
       emit_addr_q <= coll_addr_q;
       emit_run_addr_q <= coll_addr_q;
       coll_vec_q <= coll_vec_q + 5'd8;
+      coll_bank_q <= ring(coll_bank_q, 4'(GROUP_ROWS));
+      emit_bank_q <= coll_bank_q;
       coll_done_q <= '0;
       coll_span_q <= '0;
       coll_n_q <= coll_n_q + 12'(rows);
