@@ -209,7 +209,7 @@ module smo_idft
   // Storage
   smo_cint16_t vec_q_data[CTXS][SMO_IDFT_VEC];
   smo_idft_x_t x_q[X_BANKS][SMO_IDFT_VEC];
-  smo_cint16_t turn_q[LANES][SMO_IDFT_PANEL];
+  smo_cint16_t turn_q[2][LANES][SMO_IDFT_PANEL];
 
   // Tile read pipeline
   logic tile_rd_q;
@@ -677,16 +677,17 @@ module smo_idft
     end
   end
 
-  // Turn register: eight rows of a panel in, sixteen vector words out, and back for the drain
+  // Turn register: eight rows of a panel in, sixteen vector words out, and back for the drain. The drain
+  // alternates its two banks, reading the next sixteen words while the rows before go out.
   always_ff @(posedge clk) begin
     if (fill_take) begin
       for (int c = 0; c < BEAT_LANES; c++) begin
-        turn_q[beat_q[2:0]][c] <= rd_idft_beat.data[32*c+:32];
+        turn_q[0][beat_q[2:0]][c] <= rd_idft_beat.data[32*c+:32];
       end
     end
     if (tile_rd_q && state_q == S_DRAIN_RD) begin
       for (int i = 0; i < LANES; i++) begin
-        turn_q[i][tile_col_q] <= 5'(tile_col_q) < count_q ? tile_idft_rd_data[i] : '0;
+        turn_q[word_q[0]][i][tile_col_q] <= 5'(tile_col_q) < count_q ? tile_idft_rd_data[i] : '0;
       end
     end
   end
@@ -743,7 +744,7 @@ module smo_idft
         idft_tile_wr_en   = 1'b1;
         idft_tile_wr_addr = {1'b0, col_q[3:0], turn_word};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = turn_q[i][col_q[3:0]];
+          idft_tile_wr_data[i] = turn_q[0][i][col_q[3:0]];
         end
       end
       default: ;
@@ -761,19 +762,22 @@ module smo_idft
 
   // Write beats of the intermediate area. The rows of a drain group are consecutive beats, which go out as
   // one burst, or two where they cross 4 KiB.
+  logic drain_on_q;
+  logic drain_held_q;
+  logic [3:0] drain_word_q;
   logic [6:0] drain_rows;
   logic [6:0] drain_left;
   logic [6:0] drain_room;
   logic [6:0] drain_len;
   logic drain_first;
-  assign drain_rows  = m2 - {word_q[3:0], 3'd0} > 7'd8 ? 7'd8 : m2 - {word_q[3:0], 3'd0};
+  assign drain_rows  = m2 - {drain_word_q, 3'd0} > 7'd8 ? 7'd8 : m2 - {drain_word_q, 3'd0};
   assign drain_left  = drain_rows - 7'(beat_q[2:0]);
   assign drain_room  = 7'd64 - 7'(wr_addr_q[11:6]);
   assign drain_len   = (drain_left > drain_room ? drain_room : drain_left) - 7'd1;
   assign drain_first = burst_left_q == '0;
 
   always_comb begin
-    idft_wr_beat_valid = state_q == S_DRAIN_WR;
+    idft_wr_beat_valid = drain_on_q;
     idft_wr_beat = '0;
     idft_wr_beat.slot = slot_q;
     idft_wr_beat.first = drain_first;
@@ -781,7 +785,7 @@ module smo_idft
     idft_wr_beat.addr = wr_addr_q;
     idft_wr_beat.len = drain_first ? SMO_AXI_LEN_W'(drain_len) : '0;
     for (int c = 0; c < BEAT_LANES; c++) begin
-      idft_wr_beat.data[32*c+:32] = turn_q[beat_q[2:0]][c];
+      idft_wr_beat.data[32*c+:32] = turn_q[drain_word_q[0]][beat_q[2:0]][c];
     end
   end
 
@@ -970,6 +974,9 @@ module smo_idft
       p1_shift_q <= '0;
       own_q <= 1'b0;
       burst_left_q <= '0;
+      drain_on_q <= 1'b0;
+      drain_held_q <= 1'b0;
+      drain_word_q <= '0;
       list_q <= '0;
       quarter_q <= '0;
       issue_done_q <= 1'b0;
@@ -1025,6 +1032,17 @@ module smo_idft
       if (beat_take && beat_own && rd_idft_beat.err) begin
         failed_q <= 1'b1;
         cancel_q <= 1'b1;
+      end
+
+      // Intermediate beats of the drain
+      if (drain_on_q && wr_idft_beat_ready) begin
+        burst_left_q <= drain_first ? 4'(drain_len) : burst_left_q - 4'd1;
+        sent_q <= sent_q + 1'b1;
+        wr_addr_q <= wr_addr_q + smo_addr_t'(SMO_BEAT_BYTES);
+        beat_q <= beat_q + 7'd1;
+        if (beat_q[2:0] == 3'd7 || {drain_word_q[2:0], beat_q[2:0]} == 6'(m2 - 7'd1)) begin
+          drain_on_q <= 1'b0;
+        end
       end
 
       // Pass-2 fill, two tile words a beat
@@ -1259,27 +1277,25 @@ module smo_idft
           if (!col_q[4]) begin
             col_q <= col_q + 5'd1;
           end
-          if (tile_rd_q && tile_col_q == 4'd15) begin
-            beat_q  <= '0;
-            state_q <= S_DRAIN_WR;
+          // A word read in full goes out once the rows before it are out, and the next word is read meanwhile
+          if ((tile_rd_q && tile_col_q == 4'd15) || drain_held_q) begin
+            drain_held_q <= drain_on_q;
+            if (!drain_on_q) begin
+              drain_on_q   <= 1'b1;
+              drain_word_q <= word_q;
+              beat_q       <= '0;
+              word_q       <= word_q + 4'd1;
+              col_q        <= '0;
+              if ({word_q[2:0], 3'd0} + 7'd8 >= m2) begin
+                state_q <= S_DRAIN_WR;
+              end
+            end
           end
         end
 
         S_DRAIN_WR: begin
-          if (wr_idft_beat_ready) begin
-            burst_left_q <= drain_first ? 4'(drain_len) : burst_left_q - 4'd1;
-            sent_q <= sent_q + 1'b1;
-            wr_addr_q <= wr_addr_q + smo_addr_t'(SMO_BEAT_BYTES);
-            beat_q <= beat_q + 7'd1;
-            if (beat_q[2:0] == 3'd7 || {word_q[2:0], beat_q[2:0]} == 6'(m2 - 7'd1)) begin
-              word_q <= word_q + 4'd1;
-              col_q  <= '0;
-              if ({word_q[2:0], beat_q[2:0]} == 6'(m2 - 7'd1)) begin
-                next_panel();
-              end else begin
-                state_q <= S_DRAIN_RD;
-              end
-            end
+          if (!drain_on_q) begin
+            next_panel();
           end
         end
 
