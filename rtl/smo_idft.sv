@@ -173,7 +173,8 @@ module smo_idft
   logic pslot_two_q[2];
   logic eng_on_q;
   logic eng_slot_q;
-  logic eng_half_q;
+  logic [1:0] eng_phase_q;
+  logic eng_lag_q;
   logic eng_load_q;
   logic eng_store_q;
   logic [4:0] eng_load_vec_q;
@@ -692,23 +693,33 @@ module smo_idft
     end
   end
 
-  // Tile engine of pass 1. A swap stores the pair that is done and loads the next into the same banks
-  // word by word, which is safe because each word is stored before its new value arrives.
-  logic [CTX_W-1:0] eng_bank;
+  // Tile engine. A swap stores the pair that is done and loads the next into the same banks in phases of
+  // one vector each. In storage order a vector is stored and loaded in the same phase, which is safe because
+  // each word is stored before its new value arrives. After the UE's twiddle a vector is stored in output
+  // order, so its load lags by a phase and runs beside the store of the second vector.
+  logic [1:0] eng_store_half;
+  logic [1:0] eng_load_half;
+  logic eng_stores;
+  logic eng_loads;
+  logic [CTX_W-1:0] eng_store_bank;
+  logic [CTX_W-1:0] eng_load_bank;
   logic eng_read;
   logic eng_write;
-  assign eng_bank = {eng_slot_q, eng_half_q};
-  assign eng_read = state_q == S_RUN && eng_on_q && eng_load_q &&
-      (!eng_half_q || eng_load_two_q) && word_q < vec_words;
-  assign eng_write = state_q == S_RUN && !pass2_q && eng_on_q && eng_store_q &&
-      (!eng_half_q || eng_store_two_q) && word_q < vec_words;
+  assign eng_store_half = eng_phase_q;
+  assign eng_load_half = eng_phase_q - 2'(eng_lag_q);
+  assign eng_stores = eng_store_q && (eng_store_half == 2'd0 || (eng_store_half == 2'd1 && eng_store_two_q));
+  assign eng_loads = eng_load_q && eng_phase_q >= 2'(eng_lag_q) &&
+      (eng_load_half == 2'd0 || (eng_load_half == 2'd1 && eng_load_two_q));
+  assign eng_store_bank = {eng_slot_q, eng_store_half[0]};
+  assign eng_load_bank = {eng_slot_q, eng_load_half[0]};
+  assign eng_read = state_q == S_RUN && eng_on_q && eng_loads && word_q < vec_words;
+  assign eng_write = state_q == S_RUN && !pass2_q && eng_on_q && eng_stores && word_q < vec_words;
 
-  // Tile port. After the UE's twiddle a vector is stored in output order. A load that replaces the
-  // pair before it stores that pair word by word ahead of the load, which is safe only in storage order.
   logic [SMO_IDFT_POS_W-1:0] store_pos[LANES];
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      store_pos[i] = p1_last_q ? position(eng_bank, {word_q[2:0], 3'(i)}) : {word_q[2:0], 3'(i)};
+      store_pos[i] = p1_last_q ?
+          position(eng_store_bank, {word_q[2:0], 3'(i)}) : {word_q[2:0], 3'(i)};
     end
   end
 
@@ -729,11 +740,11 @@ module smo_idft
       S_RUN: begin
         // Pass 1 loads and stores pairs of vectors here while the other pair runs
         idft_tile_rd_en   = eng_read;
-        idft_tile_rd_addr = {1'b0, 4'(eng_load_vec_q + 5'(eng_half_q)), word_q[2:0]};
+        idft_tile_rd_addr = {1'b0, 4'(eng_load_vec_q + 5'(eng_load_half[0])), word_q[2:0]};
         idft_tile_wr_en   = eng_write;
-        idft_tile_wr_addr = {1'b0, 4'(eng_store_vec_q + 5'(eng_half_q)), word_q[2:0]};
+        idft_tile_wr_addr = {1'b0, 4'(eng_store_vec_q + 5'(eng_store_half[0])), word_q[2:0]};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = vec_q_data[eng_bank][store_pos[i]];
+          idft_tile_wr_data[i] = vec_q_data[eng_store_bank][store_pos[i]];
         end
       end
       S_DRAIN_RD: begin
@@ -954,7 +965,8 @@ module smo_idft
       end
       eng_on_q <= 1'b0;
       eng_slot_q <= 1'b0;
-      eng_half_q <= 1'b0;
+      eng_phase_q <= '0;
+      eng_lag_q <= 1'b0;
       eng_load_q <= 1'b0;
       eng_store_q <= 1'b0;
       eng_load_vec_q <= '0;
@@ -1065,7 +1077,7 @@ module smo_idft
       // Tile read pipeline
       tile_rd_q   <= idft_tile_rd_en;
       tile_load_q <= eng_read;
-      tile_bank_q <= eng_bank;
+      tile_bank_q <= eng_load_bank;
       tile_word_q <= idft_tile_rd_addr[2:0];
       tile_col_q  <= idft_tile_rd_addr[6:3];
 
@@ -1489,12 +1501,13 @@ module smo_idft
           take  = 1'(k);
         end
       end
-      load = next_vec_q < limit && (pslot_q[take] == SLOT_EMPTY || pass2_q || !p1_last_q);
+      load = next_vec_q < limit;
       two  = next_vec_q + 5'd1 < limit;
       if (start) begin
         eng_on_q <= 1'b1;
         eng_slot_q <= take;
-        eng_half_q <= 1'b0;
+        eng_phase_q <= '0;
+        eng_lag_q <= !pass2_q && p1_last_q && pslot_q[take] == SLOT_DONE && load;
         word_q <= '0;
         eng_store_q <= pslot_q[take] == SLOT_DONE;
         eng_store_vec_q <= pslot_vec_q[take];
@@ -1530,41 +1543,40 @@ module smo_idft
     end
   endtask
 
-  // One cycle of the tile engine. A half that loads ends with its last word in, one that only stores with its
+  // One cycle of the tile engine. A phase that loads ends with its last word in, one that only stores with its
   // last word out.
   task automatic eng_step();
-    logic loads;
-    logic stores;
-    logic half_end;
-    logic more;
-    loads  = eng_load_q && (!eng_half_q || eng_load_two_q);
-    stores = eng_store_q && (!eng_half_q || eng_store_two_q);
+    logic phase_end;
+    logic [1:0] last_phase;
     if (word_q < vec_words) begin
       word_q <= word_q + 4'd1;
     end
-    half_end = loads ? tile_load_q && tile_word_q == 3'(vec_words - 4'd1) :
-        stores && word_q == vec_words - 4'd1;
-    more = !eng_half_q && ((eng_load_q && eng_load_two_q) || (eng_store_q && eng_store_two_q));
-    if (half_end) begin
-      if (loads) begin
-        ctx_q[eng_bank] <= CTX_READY;
+    phase_end = eng_loads ? tile_load_q && tile_word_q == 3'(vec_words - 4'd1) :
+        eng_stores && word_q == vec_words - 4'd1;
+    last_phase = eng_store_q ? 2'(eng_store_two_q) : 2'd0;
+    if (eng_load_q && 2'(eng_lag_q) + 2'(eng_load_two_q) > last_phase) begin
+      last_phase = 2'(eng_lag_q) + 2'(eng_load_two_q);
+    end
+    if (phase_end) begin
+      if (eng_loads) begin
+        ctx_q[eng_load_bank] <= CTX_READY;
       end
-      if (loads && !pass2_q) begin
-        step_q[eng_bank]  <= p1_step_q;
-        entry_q[eng_bank] <= p1_entry_q;
-        kind_q[eng_bank]  <= p1_kind_q;
-        shift_q[eng_bank] <= p1_shift_q;
+      if (eng_loads && !pass2_q) begin
+        step_q[eng_load_bank]  <= p1_step_q;
+        entry_q[eng_load_bank] <= p1_entry_q;
+        kind_q[eng_load_bank]  <= p1_kind_q;
+        shift_q[eng_load_bank] <= p1_shift_q;
       end
       // A pass-2 row is a block of its own, which starts at the symbol's smallest scale
-      if (loads && pass2_q) begin
-        or_next_q[eng_bank] <= '0;
-        sigma_q[eng_bank] <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
-        pre_q[eng_bank] <= m2 == 7'd1;
-        step_q[eng_bank] <= '0;
-        begin_step(eng_bank, 1'b1, m2 == 7'd1, 3'd0);
+      if (eng_loads && pass2_q) begin
+        or_next_q[eng_load_bank] <= '0;
+        sigma_q[eng_load_bank] <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
+        pre_q[eng_load_bank] <= m2 == 7'd1;
+        step_q[eng_load_bank] <= '0;
+        begin_step(eng_load_bank, 1'b1, m2 == 7'd1, 3'd0);
       end
-      if (more) begin
-        eng_half_q <= 1'b1;
+      if (eng_phase_q < last_phase) begin
+        eng_phase_q <= eng_phase_q + 2'd1;
         word_q <= '0;
       end else begin
         eng_on_q <= 1'b0;
