@@ -174,6 +174,7 @@ module smo_idft
   logic eng_on_q;
   logic eng_slot_q;
   logic [1:0] eng_phase_q;
+  logic eng_store_out_q;
   logic eng_lag_q;
   logic eng_load_q;
   logic eng_store_q;
@@ -182,7 +183,8 @@ module smo_idft
   logic eng_load_two_q;
   logic eng_store_two_q;
   logic [4:0] next_vec_q;
-  logic [4:0] stored_q;
+  logic [4:0] done_vec_q;
+  logic pslot_out_q[2];
   logic [11:0] ue_j_q[CTXS];
   logic [31:0] ue_a_q[CTXS];
   logic [11:0] ue_cur_j_q;
@@ -718,7 +720,7 @@ module smo_idft
   logic [SMO_IDFT_POS_W-1:0] store_pos[LANES];
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      store_pos[i] = p1_last_q ?
+      store_pos[i] = eng_store_out_q ?
           position(eng_store_bank, {word_q[2:0], 3'(i)}) : {word_q[2:0], 3'(i)};
     end
   end
@@ -962,10 +964,12 @@ module smo_idft
         pslot_q[k] <= SLOT_EMPTY;
         pslot_vec_q[k] <= '0;
         pslot_two_q[k] <= 1'b0;
+        pslot_out_q[k] <= 1'b0;
       end
       eng_on_q <= 1'b0;
       eng_slot_q <= 1'b0;
       eng_phase_q <= '0;
+      eng_store_out_q <= 1'b0;
       eng_lag_q <= 1'b0;
       eng_load_q <= 1'b0;
       eng_store_q <= 1'b0;
@@ -974,7 +978,7 @@ module smo_idft
       eng_load_two_q <= 1'b0;
       eng_store_two_q <= 1'b0;
       next_vec_q <= '0;
-      stored_q <= '0;
+      done_vec_q <= '0;
 
       ue_cur_j_q <= '0;
       ue_cur_a_q <= '0;
@@ -1249,7 +1253,7 @@ module smo_idft
                 step_q[k] <= '0;
                 begin_step(CTX_W'(k), 1'b0, 1'b0, 3'd0);
               end
-              start_p1_step();
+              start_p1_step(1'b0);
             end else begin
               state_q <= S_FILL;
             end
@@ -1258,13 +1262,15 @@ module smo_idft
 
         S_STEP_END: begin
           // Every result of the panel's step is in, so its magnitudes set the next shift
+          logic signed [SIG_W-1:0] step_sigma;
           logic signed [SIG_W-1:0] panel_sigma;
-          panel_sigma = sigma_q[0] + SIG_W'(scal_q.el) - SIG_W'(15);
+          step_sigma = sigma_q[0];
           if (p1_kind_q == SMO_IDFT_RUN_LEAF) begin
-            panel_sigma = panel_sigma + SIG_W'(14) - SIG_W'(p1_shift_q);
+            step_sigma = step_sigma + SIG_W'(14) - SIG_W'(p1_shift_q);
           end
-          end_step('0);
-          for (int k = 1; k < CTXS; k++) begin
+          panel_sigma = step_sigma + SIG_W'(scal_q.el) - SIG_W'(15);
+          sigma_q[0] <= step_sigma;
+          for (int k = 0; k < CTXS; k++) begin
             or_next_q[k] <= '0;
           end
           if (p1_last_q) begin
@@ -1281,7 +1287,7 @@ module smo_idft
             for (int k = 0; k < CTXS; k++) begin
               advance_step(CTX_W'(k));
             end
-            start_p1_step();
+            start_p1_step(1'b1);
           end
         end
 
@@ -1446,14 +1452,17 @@ module smo_idft
     end
   endtask
 
-  // Pass 1 starts each step of a panel with both slots empty and the walk at the panel's first vector
-  task automatic start_p1_step();
+  // Pass 1 starts each step of a panel with the walk at the panel's first vector. The last pairs of the step
+  // before may still wait for their stores, which the first loads of the step take with them.
+  task automatic start_p1_step(input logic keep_done);
     for (int k = 0; k < 2; k++) begin
-      pslot_q[k] <= SLOT_EMPTY;
+      if (!keep_done || pslot_q[k] != SLOT_DONE) begin
+        pslot_q[k] <= SLOT_EMPTY;
+      end
     end
     eng_on_q <= 1'b0;
     next_vec_q <= '0;
-    stored_q <= '0;
+    done_vec_q <= '0;
     ue_cur_j_q <= vec_j_q;
     ue_cur_a_q <= vec_a_q;
     state_q <= S_RUN;
@@ -1469,13 +1478,17 @@ module smo_idft
     logic load;
     logic two;
     logic done_seen;
+    logic [4:0] done_vec;
+    logic step_over;
     logic [4:0] limit;
     limit = pass2_q ? panel_rows_q : count_q;
     done_seen = 1'b0;
+    done_vec = done_vec_q;
     for (int k = 0; k < 2; k++) begin
       if (pslot_q[k] == SLOT_RUN && ctx_q[2*k] == CTX_IDLE && (!pslot_two_q[k] || ctx_q[2*k+1] == CTX_IDLE)) begin
         if (!pass2_q) begin
           pslot_q[k] <= SLOT_DONE;
+          done_vec = done_vec + (pslot_two_q[k] ? 5'd2 : 5'd1);
         end else if (!done_seen) begin
           done_seen = 1'b1;
           pslot_q[k] <= SLOT_EMPTY;
@@ -1484,8 +1497,18 @@ module smo_idft
       end
     end
 
+    done_vec_q <= done_vec;
+    // A step before the last ends once every result is in and the engine is idle, with one pair at most still
+    // to store. That pair is stored beside the first load of the next step, which never loads it again in a
+    // panel of three pairs or more.
+    step_over = !pass2_q && !p1_last_q && done_vec_q == count_q && count_q > 5'd4 &&
+        pslot_q[0] inside {SLOT_EMPTY, SLOT_DONE} && pslot_q[1] inside {SLOT_EMPTY, SLOT_DONE} &&
+        !(pslot_q[0] == SLOT_DONE && pslot_q[1] == SLOT_DONE);
+
     if (eng_on_q) begin
       eng_step();
+    end else if (step_over) begin
+      state_q <= S_STEP_END;
     end else begin
       start = 1'b0;
       take  = 1'b0;
@@ -1507,7 +1530,8 @@ module smo_idft
         eng_on_q <= 1'b1;
         eng_slot_q <= take;
         eng_phase_q <= '0;
-        eng_lag_q <= !pass2_q && p1_last_q && pslot_q[take] == SLOT_DONE && load;
+        eng_store_out_q <= pslot_out_q[take];
+        eng_lag_q <= !pass2_q && pslot_out_q[take] && pslot_q[take] == SLOT_DONE && load;
         word_q <= '0;
         eng_store_q <= pslot_q[take] == SLOT_DONE;
         eng_store_vec_q <= pslot_vec_q[take];
@@ -1519,6 +1543,7 @@ module smo_idft
         if (load) begin
           pslot_vec_q[take] <= next_vec_q;
           pslot_two_q[take] <= two;
+          pslot_out_q[take] <= !pass2_q && p1_last_q;
           next_vec_q <= next_vec_q + (two ? 5'd2 : 5'd1);
           ue_j_q[{take, 1'b0}] <= ue_cur_j_q;
           ue_a_q[{take, 1'b0}] <= ue_cur_a_q;
@@ -1534,13 +1559,22 @@ module smo_idft
           ctx_group_q[{take, 1'b1}] <= 2'((next_vec_q + 5'd1) >> 3);
         end
       end else if (pslot_q[0] == SLOT_EMPTY && pslot_q[1] == SLOT_EMPTY && !done_seen) begin
-        if (!pass2_q && stored_q == count_q) begin
+        if (!pass2_q && done_vec_q == count_q) begin
           state_q <= S_STEP_END;
         end else if (pass2_q && next_vec_q == limit) begin
           p2_panel_end();
         end
       end
     end
+  endtask
+
+  // A pass-1 vector in its bank starts the panel's step
+  task automatic arm_p1(input logic [CTX_W-1:0] ctx);
+    ctx_q[ctx]   <= CTX_READY;
+    step_q[ctx]  <= p1_step_q;
+    entry_q[ctx] <= p1_entry_q;
+    kind_q[ctx]  <= p1_kind_q;
+    shift_q[ctx] <= p1_shift_q;
   endtask
 
   // One cycle of the tile engine. A phase that loads ends with its last word in, one that only stores with its
@@ -1558,17 +1592,12 @@ module smo_idft
       last_phase = 2'(eng_lag_q) + 2'(eng_load_two_q);
     end
     if (phase_end) begin
-      if (eng_loads) begin
-        ctx_q[eng_load_bank] <= CTX_READY;
-      end
       if (eng_loads && !pass2_q) begin
-        step_q[eng_load_bank]  <= p1_step_q;
-        entry_q[eng_load_bank] <= p1_entry_q;
-        kind_q[eng_load_bank]  <= p1_kind_q;
-        shift_q[eng_load_bank] <= p1_shift_q;
+        arm_p1(eng_load_bank);
       end
       // A pass-2 row is a block of its own, which starts at the symbol's smallest scale
       if (eng_loads && pass2_q) begin
+        ctx_q[eng_load_bank] <= CTX_READY;
         or_next_q[eng_load_bank] <= '0;
         sigma_q[eng_load_bank] <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
         pre_q[eng_load_bank] <= m2 == 7'd1;
@@ -1580,7 +1609,6 @@ module smo_idft
         word_q <= '0;
       end else begin
         eng_on_q <= 1'b0;
-        stored_q <= stored_q + (eng_store_q ? (eng_store_two_q ? 5'd2 : 5'd1) : 5'd0);
         pslot_q[eng_slot_q] <= eng_load_q ? SLOT_RUN : SLOT_EMPTY;
       end
     end

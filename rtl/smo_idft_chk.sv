@@ -102,6 +102,15 @@ module smo_idft_chk
     $error("smo_idft: tile word address beyond the buffers");
   end
 
+  // A word is never read in the cycle it is written, because the read would give its old value
+  a_tile_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_tile_rd_en && idft_tile_wr_en |-> idft_tile_rd_addr != idft_tile_wr_addr)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: tile word read in the cycle it is written");
+  end
+
   // The four operations of a leaf above 8 points go out back to back, because each reads its inputs from
   // positions that the first results overwrite eight cycles later
   a_big_leaf_whole :
