@@ -198,7 +198,7 @@ module smo_idft
   smo_idft_step_t p1_entry_q;
   smo_idft_run_e p1_kind_q;
   logic [4:0] p1_shift_q;
-  logic [3:0] tw_flight_q;
+  logic [SMO_IDFT_TW_LAT-1:0] tw_history_q;
 
   // Issue of the active context's step
   logic [SMO_IDFT_LIST_W-1:0] list_q;
@@ -221,7 +221,10 @@ module smo_idft
   logic [3:0] tile_col_q;
 
   // Phase walker
-  logic walk_lanes_q;
+  logic walk_on_q;
+  logic walk_done_q;
+  logic [CTX_W-1:0] walk_act_q;
+  logic [SMO_IDFT_LIST_W-1:0] walk_list_q;
   logic [6:0] walk_left_q;
   logic [6:0] walk_nf_q;
   smo_idft_phase_t walk_step_q;
@@ -311,13 +314,17 @@ module smo_idft
     return entry_kind == SMO_IDFT_STEP_TWIDDLE ? SMO_IDFT_RUN_UNIT : SMO_IDFT_RUN_LEAF;
   endfunction
 
-  // Issue goes round the contexts that are ready, and the next one is picked in the cycle of the last
-  // operation of the one before, so that the array gets no gap between them
+  // Leaf products and twiddle walks issue side by side, each from a context of its own. Each goes round the
+  // contexts that are ready for it, and picks the next one in the cycle of the last operation before it.
   logic issuing;
   logic issue_last;
   logic issue_free;
   logic pick_go;
   logic [CTX_W-1:0] pick;
+  logic walk_last;
+  logic walk_free;
+  logic walk_pick_go;
+  logic [CTX_W-1:0] walk_pick;
   smo_idft_phase_t pick_step;
   logic start_ok[CTXS];
   logic overlap_ok[CTXS];
@@ -328,9 +335,11 @@ module smo_idft
   end
   assign issuing = state_q == S_RUN && issue_on_q;
   assign issue_free = state_q == S_RUN && (!issue_on_q || issue_done_q || issue_last);
+  assign walk_free = state_q == S_RUN && (!walk_on_q || walk_done_q || walk_last);
 
   always_comb begin
     logic found;
+    logic walk_found;
     for (int k = 0; k < CTXS; k++) begin
       // The last step of a pass-2 row writes its sample bank, so it waits until its group is the one being
       // collected. While the group before goes out, only the first four rows of a group of more than four may
@@ -341,16 +350,27 @@ module smo_idft
     found = 1'b0;
     pick  = act_q;
     for (int i = 1; i <= CTXS; i++) begin
-      if (!found && start_ok[CTX_W'(act_q+CTX_W'(i))]) begin
+      if (!found && start_ok[CTX_W'(act_q+CTX_W'(i))] &&
+          kind_q[CTX_W'(act_q+CTX_W'(i))] == SMO_IDFT_RUN_LEAF) begin
         pick  = CTX_W'(act_q + CTX_W'(i));
         found = 1'b1;
       end
     end
-    pick_go   = issue_free && found;
+    pick_go = issue_free && found;
+    walk_found = 1'b0;
+    walk_pick = walk_act_q;
+    for (int i = 1; i <= CTXS; i++) begin
+      if (!walk_found && start_ok[CTX_W'(walk_act_q+CTX_W'(i))] &&
+          kind_q[CTX_W'(walk_act_q+CTX_W'(i))] != SMO_IDFT_RUN_LEAF) begin
+        walk_pick  = CTX_W'(walk_act_q + CTX_W'(i));
+        walk_found = 1'b1;
+      end
+    end
+    walk_pick_go = walk_free && walk_found;
     pick_step = '0;
-    if (kind_q[pick] == SMO_IDFT_RUN_UE) begin
-      pick_step.phase = ue_j_q[pick];
-      pick_step.angle = ue_a_q[pick];
+    if (kind_q[walk_pick] == SMO_IDFT_RUN_UE) begin
+      pick_step.phase = ue_j_q[walk_pick];
+      pick_step.angle = ue_a_q[walk_pick];
     end
   end
 
@@ -370,20 +390,21 @@ module smo_idft
   smo_idft_phase_t phase_unit;
   smo_idft_phase_t phase_modulus;
 
-  assign walk_on = issuing && kind_q[act_q] != SMO_IDFT_RUN_LEAF && !issue_done_q;
-  assign tw_req = walk_on && walk_lanes_q;
+  assign walk_on = state_q == S_RUN && walk_on_q && !walk_done_q;
+  assign tw_req = walk_on;
+  assign walk_last = tw_req && walk_next_row && !walk_more;
   assign walk_count = walk_left_q > 7'd8 ? 4'd8 : 4'(walk_left_q);
   assign walk_mask = walk_left_q >= 7'd8 ? 8'hff : 8'((9'd1 << walk_left_q[2:0]) - 9'd1);
-  assign walk_more = list_q + SMO_IDFT_LIST_W'(walk_count) < SMO_IDFT_LIST_W'(points);
+  assign walk_more = walk_list_q + SMO_IDFT_LIST_W'(walk_count) < SMO_IDFT_LIST_W'(points);
   assign walk_next_row = walk_left_q <= 7'd8;
 
   always_comb begin
     walk_next_step = walk_step_q;
-    if (walk_nf_q == entry_q[act_q].f - 7'd1) begin
+    if (walk_nf_q == entry_q[walk_act_q].f - 7'd1) begin
       walk_next_step = '0;
     end else begin
-      walk_next_step.phase = walk_step_q.phase + entry_q[act_q].jstep;
-      walk_next_step.angle = walk_step_q.angle + entry_q[act_q].d;
+      walk_next_step.phase = walk_step_q.phase + entry_q[walk_act_q].jstep;
+      walk_next_step.angle = walk_step_q.angle + entry_q[walk_act_q].d;
     end
   end
 
@@ -395,7 +416,7 @@ module smo_idft
     end else if (tw_req && walk_more) begin
       phase_op   = SMO_IDFT_PHASE_LOAD;
       phase_step = walk_next_step;
-    end else if (pick_go && kind_q[pick] != SMO_IDFT_RUN_LEAF) begin
+    end else if (walk_pick_go) begin
       // The first row of a picked twiddle step loads in the cycle of its pick
       phase_op   = SMO_IDFT_PHASE_LOAD;
       phase_step = pick_step;
@@ -422,10 +443,10 @@ module smo_idft
   logic [LANES-1:0][31:0] tw_angle;
   logic [SMO_TP_X0_W-1:0] tw_start;
 
-  assign tw_tag.ctx = act_q;
-  assign tw_tag.base = list_q;
+  assign tw_tag.ctx = walk_act_q;
+  assign tw_tag.base = walk_list_q;
   assign tw_tag.mask = walk_mask;
-  assign tw_start = kind_q[act_q] == SMO_IDFT_RUN_UNIT ? SMO_IDFT_UNIT_START : scal_q.x0;
+  assign tw_start = kind_q[walk_act_q] == SMO_IDFT_RUN_UNIT ? SMO_IDFT_UNIT_START : scal_q.x0;
   always_comb begin
     for (int c = 0; c < LANES; c++) begin
       tw_angle[c] = phase_lane[c].angle;
@@ -451,20 +472,19 @@ module smo_idft
   logic leaf_issue;
   logic leaf_big;
   logic [SMO_IDFT_LIST_W-1:0] leaf_next;
-  // A twiddle result of the other context takes the array first. A leaf above 8 points starts only with no
-  // twiddle in flight, because its four operations must go out back to back.
+  // A twiddle result takes the array first. A leaf above 8 points starts only when no twiddle result can come
+  // in its four cycles, because its operations must go out back to back.
   assign leaf_big = entry_q[act_q].q > 5'd8;
   assign leaf_issue = issuing && kind_q[act_q] == SMO_IDFT_RUN_LEAF && !issue_done_q &&
-      seq_idft_op_ready && !tw_res_valid && !(leaf_big && quarter_q == 2'd0 && tw_flight_q != '0);
+      seq_idft_op_ready && !tw_res_valid && !(leaf_big && quarter_q == 2'd0 && tw_history_q[SMO_IDFT_TW_LAT-1-:4] != '0);
   assign leaf_next = list_q + SMO_IDFT_LIST_W'(entry_q[act_q].width);
-  assign issue_last = (leaf_issue && (leaf_big ? quarter_q == 2'd3 : leaf_next >= SMO_IDFT_LIST_W'(points))) ||
-      (tw_req && walk_next_row && !walk_more);
+  assign issue_last = leaf_issue && (leaf_big ? quarter_q == 2'd3 : leaf_next >= SMO_IDFT_LIST_W'(points));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tw_flight_q <= '0;
+      tw_history_q <= '0;
     end else begin
-      tw_flight_q <= tw_flight_q + 4'(tw_req) - 4'(tw_res_valid);
+      tw_history_q <= {tw_history_q[SMO_IDFT_TW_LAT-2:0], tw_req};
     end
   end
 
@@ -558,7 +578,7 @@ module smo_idft
   logic out_inc;
   logic out_dec_sum;
   logic out_dec_white;
-  assign out_inc = (leaf_issue && (!leaf_big || quarter_q[0])) || tw_req;
+  assign out_inc = leaf_issue && (!leaf_big || quarter_q[0]);
   assign out_dec_sum = sum_in;
   assign out_dec_white = white_in;
 
@@ -569,7 +589,8 @@ module smo_idft
       end
     end else begin
       for (int k = 0; k < CTXS; k++) begin
-        outstanding_q[k] <= outstanding_q[k] + OUT_W'(out_inc && act_q == CTX_W'(k)) -
+        outstanding_q[k] <= outstanding_q[k] + OUT_W'(out_inc && act_q == CTX_W'(k)) +
+            OUT_W'(tw_req && walk_act_q == CTX_W'(k)) -
             OUT_W'(out_dec_sum && sum_tag.ctx == CTX_W'(k)) -
             OUT_W'(out_dec_white && white_tag.ctx == CTX_W'(k));
       end
@@ -838,7 +859,8 @@ module smo_idft
   ) >= 0));
   assign rd_base = pass2_q && plan_q.pass1_used ? mid_base_q : cmd_q.area;
   logic quiet;
-  assign quiet = outstanding_q[0] == '0 && outstanding_q[1] == '0 && !op_q.valid && !emit_on_q;
+  assign quiet = outstanding_q[0] == '0 && outstanding_q[1] == '0 && outstanding_q[2] == '0 &&
+      outstanding_q[3] == '0 && !op_q.valid && !emit_on_q;
   assign rd_close = state_q == S_FINISH && cmd_q.last && quiet && !rd_busy;
 
   // A row of the next panel fills only into words whose row of the running panel has been loaded
@@ -1000,7 +1022,10 @@ module smo_idft
       tile_load_q <= 1'b0;
       tile_word_q <= '0;
       tile_col_q <= '0;
-      walk_lanes_q <= 1'b0;
+      walk_on_q <= 1'b0;
+      walk_done_q <= 1'b0;
+      walk_act_q <= '0;
+      walk_list_q <= '0;
       walk_left_q <= '0;
       walk_nf_q <= '0;
       walk_step_q <= '0;
@@ -1113,16 +1138,15 @@ module smo_idft
 
       // Twiddle walk
       if (tw_req) begin
-        list_q <= list_q + SMO_IDFT_LIST_W'(walk_count);
+        walk_list_q <= walk_list_q + SMO_IDFT_LIST_W'(walk_count);
         if (!walk_next_row) begin
           walk_left_q <= walk_left_q - 7'd8;
         end else if (walk_more) begin
-          walk_left_q <= entry_q[act_q].s;
+          walk_left_q <= entry_q[walk_act_q].s;
           walk_step_q <= walk_next_step;
-          walk_nf_q   <= walk_nf_q == entry_q[act_q].f - 7'd1 ? '0 : walk_nf_q + 7'd1;
+          walk_nf_q   <= walk_nf_q == entry_q[walk_act_q].f - 7'd1 ? '0 : walk_nf_q + 7'd1;
         end else begin
-          walk_lanes_q <= 1'b0;
-          issue_done_q <= 1'b1;
+          walk_done_q <= 1'b1;
         end
       end
 
@@ -1352,13 +1376,26 @@ module smo_idft
           if (issue_on_q && (issue_done_q || issue_last)) begin
             ctx_q[act_q] <= CTX_WAIT;
           end
+          if (walk_on_q && (walk_done_q || walk_last)) begin
+            ctx_q[walk_act_q] <= CTX_WAIT;
+          end
           if (pick_go) begin
             act_q <= pick;
             ctx_q[pick] <= CTX_ISSUE;
             issue_on_q <= 1'b1;
-            restart_vector();
+            list_q <= '0;
+            quarter_q <= '0;
+            issue_done_q <= 1'b0;
           end else if (issue_free) begin
             issue_on_q <= 1'b0;
+          end
+          if (walk_pick_go) begin
+            walk_act_q <= walk_pick;
+            ctx_q[walk_pick] <= CTX_ISSUE;
+            walk_on_q <= 1'b1;
+            start_walk();
+          end else if (walk_free) begin
+            walk_on_q <= 1'b0;
           end
 
           run_slots();
@@ -1615,13 +1652,11 @@ module smo_idft
   endtask
 
   // The first row's phase step is k1 of the vector for the UE's twiddles and zero otherwise
-  task automatic restart_vector();
-    list_q <= '0;
-    quarter_q <= '0;
-    issue_done_q <= 1'b0;
-    walk_lanes_q <= kind_q[pick] != SMO_IDFT_RUN_LEAF;
-    walk_left_q <= kind_q[pick] == SMO_IDFT_RUN_UNIT ? entry_q[pick].s : points;
-    walk_nf_q <= '0;
+  task automatic start_walk();
+    walk_done_q <= 1'b0;
+    walk_list_q <= '0;
+    walk_left_q <= kind_q[walk_pick] == SMO_IDFT_RUN_UNIT ? entry_q[walk_pick].s : points;
+    walk_nf_q   <= '0;
     walk_step_q <= pick_step;
   endtask
 
