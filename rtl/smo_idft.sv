@@ -79,6 +79,7 @@ module smo_idft
   // that one pair loads and stores while the other runs
   localparam int unsigned CTXS = 4;
   localparam int unsigned CTX_W = $clog2(CTXS);
+  localparam int unsigned FILL_BANK = 2;
 
   typedef enum logic [4:0] {
     S_IDLE,
@@ -90,8 +91,7 @@ module smo_idft
     S_FILL,
     S_TURN,
     S_STEP_END,
-    S_DRAIN_RD,
-    S_DRAIN_WR,
+    S_DRAIN,
     S_P2_ACK,
     S_P2_FILL,
     S_RUN,
@@ -212,10 +212,24 @@ module smo_idft
   // Storage
   smo_cint16_t vec_q_data[CTXS][SMO_IDFT_VEC];
   smo_idft_x_t x_q[X_BANKS][SMO_IDFT_VEC];
-  smo_cint16_t turn_q[2][LANES][SMO_IDFT_PANEL];
+  smo_cint16_t turn_q[3][LANES][SMO_IDFT_PANEL];
+
+  // Drain reader and writer
+  logic drain_on_q;
+  logic drain_held_q;
+  logic [3:0] drain_word_q;
+  logic [2:0] drain_beat_q;
+  logic drain_busy;
+  logic drain_rd_on_q;
+  logic drain_rd_q;
+  logic [3:0] drain_rd_word_q;
+  logic [4:0] drain_col_q;
+  logic [4:0] drain_count_q;
+  logic drain_read;
+  assign drain_read = drain_rd_on_q && !drain_col_q[4];
+  assign drain_busy = drain_rd_on_q || drain_on_q;
 
   // Tile read pipeline
-  logic tile_rd_q;
   logic tile_load_q;
   logic [2:0] tile_word_q;
   logic [3:0] tile_col_q;
@@ -702,16 +716,17 @@ module smo_idft
   end
 
   // Turn register: eight rows of a panel in, sixteen vector words out, and back for the drain. The drain
-  // alternates its two banks, reading the next sixteen words while the rows before go out.
+  // alternates banks 0 and 1, reading the next sixteen words while the rows before go out, and runs beside
+  // the fill of the next panel, which has bank 2.
   always_ff @(posedge clk) begin
     if (fill_take) begin
       for (int c = 0; c < BEAT_LANES; c++) begin
-        turn_q[0][beat_q[2:0]][c] <= rd_idft_beat.data[32*c+:32];
+        turn_q[FILL_BANK][beat_q[2:0]][c] <= rd_idft_beat.data[32*c+:32];
       end
     end
-    if (tile_rd_q && state_q == S_DRAIN_RD) begin
+    if (drain_rd_q) begin
       for (int i = 0; i < LANES; i++) begin
-        turn_q[word_q[0]][i][tile_col_q] <= 5'(tile_col_q) < count_q ? tile_idft_rd_data[i] : '0;
+        turn_q[drain_rd_word_q[0]][i][tile_col_q] <= 5'(tile_col_q) < drain_count_q ? tile_idft_rd_data[i] : '0;
       end
     end
   end
@@ -748,8 +763,11 @@ module smo_idft
 
   logic [6:0] beat_before;
   logic [2:0] turn_word;
+  logic turn_go;
   assign beat_before = beat_q - 7'd1;
-  assign turn_word   = beat_before[5:3];
+  assign turn_word = beat_before[5:3];
+  // A word of the next panel is written only once the drain has read the word there
+  assign turn_go = state_q == S_TURN && (!drain_rd_on_q || drain_rd_word_q > {1'b0, turn_word});
   logic unused_beat;
   assign unused_beat = ^{beat_before[6], beat_before[2:0]};
 
@@ -770,19 +788,21 @@ module smo_idft
           idft_tile_wr_data[i] = vec_q_data[eng_store_bank][store_pos[i]];
         end
       end
-      S_DRAIN_RD: begin
-        idft_tile_rd_en   = !col_q[4];
-        idft_tile_rd_addr = {1'b0, col_q[3:0], word_q[2:0]};
-      end
       S_TURN: begin
-        idft_tile_wr_en   = 1'b1;
+        idft_tile_wr_en   = turn_go;
         idft_tile_wr_addr = {1'b0, col_q[3:0], turn_word};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = turn_q[0][i][col_q[3:0]];
+          idft_tile_wr_data[i] = turn_q[FILL_BANK][i][col_q[3:0]];
         end
       end
       default: ;
     endcase
+
+    // The drain of a panel reads while the next panel fills, which writes only
+    if (drain_read) begin
+      idft_tile_rd_en   = 1'b1;
+      idft_tile_rd_addr = {1'b0, drain_col_q[3:0], drain_rd_word_q[2:0]};
+    end
 
     // Pass 2 writes no word in its run, so the next panel fills beside it
     if (load_take || fill_half_q) begin
@@ -796,16 +816,13 @@ module smo_idft
 
   // Write beats of the intermediate area. The rows of a drain group are consecutive beats, which go out as
   // one burst, or two where they cross 4 KiB.
-  logic drain_on_q;
-  logic drain_held_q;
-  logic [3:0] drain_word_q;
   logic [6:0] drain_rows;
   logic [6:0] drain_left;
   logic [6:0] drain_room;
   logic [6:0] drain_len;
   logic drain_first;
   assign drain_rows  = m2 - {drain_word_q, 3'd0} > 7'd8 ? 7'd8 : m2 - {drain_word_q, 3'd0};
-  assign drain_left  = drain_rows - 7'(beat_q[2:0]);
+  assign drain_left  = drain_rows - 7'(drain_beat_q);
   assign drain_room  = 7'd64 - 7'(wr_addr_q[11:6]);
   assign drain_len   = (drain_left > drain_room ? drain_room : drain_left) - 7'd1;
   assign drain_first = burst_left_q == '0;
@@ -819,7 +836,7 @@ module smo_idft
     idft_wr_beat.addr = wr_addr_q;
     idft_wr_beat.len = drain_first ? SMO_AXI_LEN_W'(drain_len) : '0;
     for (int c = 0; c < BEAT_LANES; c++) begin
-      idft_wr_beat.data[32*c+:32] = turn_q[drain_word_q[0]][beat_q[2:0]][c];
+      idft_wr_beat.data[32*c+:32] = turn_q[drain_word_q[0]][drain_beat_q][c];
     end
   end
 
@@ -860,7 +877,7 @@ module smo_idft
   assign rd_base = pass2_q && plan_q.pass1_used ? mid_base_q : cmd_q.area;
   logic quiet;
   assign quiet = outstanding_q[0] == '0 && outstanding_q[1] == '0 && outstanding_q[2] == '0 &&
-      outstanding_q[3] == '0 && !op_q.valid && !emit_on_q;
+      outstanding_q[3] == '0 && !op_q.valid && !emit_on_q && !drain_busy;
   assign rd_close = state_q == S_FINISH && cmd_q.last && quiet && !rd_busy;
 
   // A row of the next panel fills only into words whose row of the running panel has been loaded
@@ -1015,10 +1032,15 @@ module smo_idft
       drain_on_q <= 1'b0;
       drain_held_q <= 1'b0;
       drain_word_q <= '0;
+      drain_beat_q <= '0;
+      drain_rd_on_q <= 1'b0;
+      drain_rd_q <= 1'b0;
+      drain_rd_word_q <= '0;
+      drain_col_q <= '0;
+      drain_count_q <= '0;
       list_q <= '0;
       quarter_q <= '0;
       issue_done_q <= 1'b0;
-      tile_rd_q <= 1'b0;
       tile_load_q <= 1'b0;
       tile_word_q <= '0;
       tile_col_q <= '0;
@@ -1075,13 +1097,33 @@ module smo_idft
         cancel_q <= 1'b1;
       end
 
+      // Drain: a word read in full goes out once the rows before it are out, and the next word is read
+      // meanwhile
+      drain_rd_q <= drain_read;
+      if (drain_read) begin
+        drain_col_q <= drain_col_q + 5'd1;
+      end
+      if ((drain_rd_q && tile_col_q == 4'd15) || drain_held_q) begin
+        drain_held_q <= drain_on_q;
+        if (!drain_on_q) begin
+          drain_on_q <= 1'b1;
+          drain_word_q <= drain_rd_word_q;
+          drain_beat_q <= '0;
+          drain_rd_word_q <= drain_rd_word_q + 4'd1;
+          drain_col_q <= '0;
+          if ({drain_rd_word_q[2:0], 3'd0} + 7'd8 >= m2) begin
+            drain_rd_on_q <= 1'b0;
+          end
+        end
+      end
+
       // Intermediate beats of the drain
       if (drain_on_q && wr_idft_beat_ready) begin
         burst_left_q <= drain_first ? 4'(drain_len) : burst_left_q - 4'd1;
         sent_q <= sent_q + 1'b1;
         wr_addr_q <= wr_addr_q + smo_addr_t'(SMO_BEAT_BYTES);
-        beat_q <= beat_q + 7'd1;
-        if (beat_q[2:0] == 3'd7 || {drain_word_q[2:0], beat_q[2:0]} == 6'(m2 - 7'd1)) begin
+        drain_beat_q <= drain_beat_q + 3'd1;
+        if (drain_beat_q == 3'd7 || {drain_word_q[2:0], drain_beat_q} == 6'(m2 - 7'd1)) begin
           drain_on_q <= 1'b0;
         end
       end
@@ -1104,7 +1146,6 @@ module smo_idft
       end
 
       // Tile read pipeline
-      tile_rd_q   <= idft_tile_rd_en;
       tile_load_q <= eng_read;
       tile_bank_q <= eng_load_bank;
       tile_word_q <= idft_tile_rd_addr[2:0];
@@ -1268,8 +1309,10 @@ module smo_idft
         end
 
         S_TURN: begin
-          col_q <= col_q + 5'd1;
-          if (col_q == 5'd15) begin
+          if (turn_go) begin
+            col_q <= col_q + 5'd1;
+          end
+          if (turn_go && col_q == 5'd15) begin
             if (beat_q == m2) begin
               sigma_q[0] <= '0;
               for (int k = 0; k < CTXS; k++) begin
@@ -1304,9 +1347,11 @@ module smo_idft
             if (group_q == 2'd0 || panel_sigma < sym_min_q[sym_q]) begin
               sym_min_q[sym_q] <= panel_sigma;
             end
-            word_q  <= '0;
-            col_q   <= '0;
-            state_q <= S_DRAIN_RD;
+            drain_rd_on_q <= 1'b1;
+            drain_rd_word_q <= '0;
+            drain_col_q <= '0;
+            drain_count_q <= count_q;
+            next_panel();
           end else begin
             for (int k = 0; k < CTXS; k++) begin
               advance_step(CTX_W'(k));
@@ -1315,29 +1360,13 @@ module smo_idft
           end
         end
 
-        S_DRAIN_RD: begin
-          if (!col_q[4]) begin
-            col_q <= col_q + 5'd1;
-          end
-          // A word read in full goes out once the rows before it are out, and the next word is read meanwhile
-          if ((tile_rd_q && tile_col_q == 4'd15) || drain_held_q) begin
-            drain_held_q <= drain_on_q;
-            if (!drain_on_q) begin
-              drain_on_q   <= 1'b1;
-              drain_word_q <= word_q;
-              beat_q       <= '0;
-              word_q       <= word_q + 4'd1;
-              col_q        <= '0;
-              if ({word_q[2:0], 3'd0} + 7'd8 >= m2) begin
-                state_q <= S_DRAIN_WR;
-              end
-            end
-          end
-        end
-
-        S_DRAIN_WR: begin
-          if (!drain_on_q) begin
-            next_panel();
+        S_DRAIN: begin
+          // Pass 2 reads what the last drain writes, so it starts once the drain is out
+          if (!drain_busy) begin
+            pass2_q   <= 1'b1;
+            quarter_q <= '0;
+            wload_q   <= '0;
+            state_q   <= S_WLOAD;
           end
         end
 
@@ -1678,10 +1707,7 @@ module smo_idft
       vec_a_q <= '0;
       start_panel(2'd0);
     end else begin
-      pass2_q   <= 1'b1;
-      quarter_q <= '0;
-      wload_q   <= '0;
-      state_q   <= S_WLOAD;
+      state_q <= S_DRAIN;
     end
   endtask
 
