@@ -1,10 +1,13 @@
 // Scratch reads of one pass of smo_idft. Pass 1 reads the phase-1 area as one run, and pass 2 reads, for each
 // symbol and panel of sixteen rows, one run of the panel's rows in every column group. Requests run ahead of
-// the beats that smo_idft has taken by up to AHEAD beats, which the read DMA's reorder buffer holds.
+// the beats that smo_idft has taken by up to AHEAD beats, which the read DMA's reorder buffer holds. A request
+// that does not fit in what is left of AHEAD is cut to it once at least MIN_PIECE beats are free, so that
+// the walk keeps its lead at long latencies.
 module smo_idft_rd
   import smo_pkg::*;
 #(
-    parameter int unsigned AHEAD = 128
+    parameter int unsigned AHEAD = 128,
+    parameter int unsigned MIN_PIECE = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,7 +55,12 @@ module smo_idft_rd
   logic [CREDIT_W-1:0] credit_q;
 
   logic [6:0] room;
+  logic [CREDIT_W-1:0] space;
+  logic [6:0] piece;
+  logic [6:0] fit;
   logic [6:0] beats;
+  logic held_q;
+  logic [6:0] held_beats_q;
   logic [6:0] rows;
   logic [6:0] next_row;
   logic take;
@@ -60,7 +68,11 @@ module smo_idft_rd
   smo_addr_t stride;
 
   assign room = 7'd64 - 7'(addr_q[11:6]);
-  assign beats = left_q > RUN_W'(room) ? room : 7'(left_q);
+  assign piece = left_q > RUN_W'(room) ? room : 7'(left_q);
+  assign space = CREDIT_W'(AHEAD) - credit_q;
+  assign fit = CREDIT_W'(piece) > space ? 7'(space) : piece;
+  // An offered request keeps its length until it is taken
+  assign beats = held_q ? held_beats_q : fit;
   assign stride = smo_addr_t'({m2_q, 6'd0});
   assign next_row = row_q + 7'(PANEL_ROWS);
   assign rows = m2_q - next_row > 7'(PANEL_ROWS) ? 7'(PANEL_ROWS) : m2_q - next_row;
@@ -68,7 +80,7 @@ module smo_idft_rd
   assign run_end = take && !close_q && RUN_W'(beats) == left_q;
 
   assign idft_rd_req_valid = close_q ||
-      (active_q && CREDIT_W'(credit_q) + CREDIT_W'(beats) <= CREDIT_W'(AHEAD));
+      (active_q && (held_q || (fit != '0 && (fit == piece || fit >= 7'(MIN_PIECE)))));
   assign busy = active_q || close_q;
 
   always_comb begin
@@ -79,6 +91,16 @@ module smo_idft_rd
     if (!close_q) begin
       idft_rd_req.addr = addr_q;
       idft_rd_req.beats_m1 = 6'(beats - 7'd1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q <= 1'b0;
+      held_beats_q <= '0;
+    end else begin
+      held_q <= idft_rd_req_valid && !rd_idft_req_ready && !close_q;
+      held_beats_q <= beats;
     end
   end
 
