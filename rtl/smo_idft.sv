@@ -150,6 +150,7 @@ module smo_idft
   logic [6:0] beat_q;
   logic [3:0] word_q;
   logic [4:0] col_q;
+  logic [3:0] turn_grp_q;
   logic [3:0] wload_q;
   logic [2:0] step_q[CTXS];
   logic pre_q[CTXS];
@@ -212,7 +213,7 @@ module smo_idft
   // Storage
   smo_cint16_t vec_q_data[CTXS][SMO_IDFT_VEC];
   smo_idft_x_t x_q[X_BANKS][SMO_IDFT_VEC];
-  smo_cint16_t turn_q[3][LANES][SMO_IDFT_PANEL];
+  smo_cint16_t turn_q[4][LANES][SMO_IDFT_PANEL];
 
   // Drain reader and writer
   logic drain_on_q;
@@ -614,15 +615,16 @@ module smo_idft
   // Vector register and time samples
   logic beat_take;
   logic fill_take;
+  logic fill_ahead;
   logic load_take;
   logic fill_open;
   logic tile_or;
   logic beat_own;
   assign beat_take = rd_idft_beat_valid && idft_rd_beat_ready;
-  assign beat_own  = go_held_q && rd_idft_beat.slot == slot_q;
-  assign fill_take = beat_take && beat_own && state_q == S_FILL && !failed_q && !rd_idft_beat.err;
+  assign beat_own = go_held_q && rd_idft_beat.slot == slot_q;
+  assign fill_take = beat_take && beat_own && (state_q == S_FILL || fill_ahead) && !failed_q && !rd_idft_beat.err;
   assign load_take = beat_take && beat_own && fill_open && !failed_q && !rd_idft_beat.err;
-  assign tile_or   = tile_load_q && pass2_q;
+  assign tile_or = tile_load_q && pass2_q;
 
   logic [5:0] align_shift;
   assign align_shift = m2 == 7'd1 ? 6'd0 : 6'(panel_sigma_q[fill_sym_q][fill_group_q] - sym_min_q[fill_sym_q]);
@@ -717,11 +719,12 @@ module smo_idft
 
   // Turn register: eight rows of a panel in, sixteen vector words out, and back for the drain. The drain
   // alternates banks 0 and 1, reading the next sixteen words while the rows before go out, and runs beside
-  // the fill of the next panel, which has bank 2.
+  // the fill of the next panel. The fill alternates banks 2 and 3, taking the next eight rows while the rows
+  // before are written to the tile buffers.
   always_ff @(posedge clk) begin
     if (fill_take) begin
       for (int c = 0; c < BEAT_LANES; c++) begin
-        turn_q[FILL_BANK][beat_q[2:0]][c] <= rd_idft_beat.data[32*c+:32];
+        turn_q[FILL_BANK+32'(beat_q[3])][beat_q[2:0]][c] <= rd_idft_beat.data[32*c+:32];
       end
     end
     if (drain_rd_q) begin
@@ -761,15 +764,10 @@ module smo_idft
     end
   end
 
-  logic [6:0] beat_before;
-  logic [2:0] turn_word;
   logic turn_go;
-  assign beat_before = beat_q - 7'd1;
-  assign turn_word = beat_before[5:3];
+  assign fill_ahead = state_q == S_TURN && beat_q < m2 && beat_q[6:3] == turn_grp_q + 4'd1;
   // A word of the next panel is written only once the drain has read the word there
-  assign turn_go = state_q == S_TURN && (!drain_rd_on_q || drain_rd_word_q > {1'b0, turn_word});
-  logic unused_beat;
-  assign unused_beat = ^{beat_before[6], beat_before[2:0]};
+  assign turn_go = state_q == S_TURN && (!drain_rd_on_q || drain_rd_word_q > turn_grp_q);
 
   always_comb begin
     idft_tile_rd_en   = 1'b0;
@@ -790,9 +788,9 @@ module smo_idft
       end
       S_TURN: begin
         idft_tile_wr_en   = turn_go;
-        idft_tile_wr_addr = {1'b0, col_q[3:0], turn_word};
+        idft_tile_wr_addr = {1'b0, col_q[3:0], turn_grp_q[2:0]};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = turn_q[FILL_BANK][i][col_q[3:0]];
+          idft_tile_wr_data[i] = turn_q[FILL_BANK+32'(turn_grp_q[0])][i][col_q[3:0]];
         end
       end
       default: ;
@@ -886,7 +884,7 @@ module smo_idft
   assign loaded_rows = eng_on_q && eng_load_q ? eng_load_vec_q : next_vec_q;
   assign fill_free = state_q != S_RUN || fill_row_q >= panel_rows_q || fill_row_q < loaded_rows;
   assign fill_open = fill_on_q && !fill_half_q && fill_free && (state_q == S_P2_FILL || (state_q == S_RUN && pass2_q));
-  assign idft_rd_beat_ready = state_q == S_FILL || fill_open || failed_q || !beat_own;
+  assign idft_rd_beat_ready = state_q == S_FILL || fill_ahead || fill_open || failed_q || !beat_own;
 
   // Samples: a lone pass 2 gives one run a symbol, and otherwise every n1 gives a run over the rows of a group
   logic [SMO_IDFT_POS_W-1:0] emit_pos;
@@ -980,6 +978,7 @@ module smo_idft
       beat_q <= '0;
       word_q <= '0;
       col_q <= '0;
+      turn_grp_q <= '0;
       wload_q <= '0;
       for (int k = 0; k < CTXS; k++) begin
         ue_j_q[k] <= '0;
@@ -1126,6 +1125,10 @@ module smo_idft
         if (drain_beat_q == 3'd7 || {drain_word_q[2:0], drain_beat_q} == 6'(m2 - 7'd1)) begin
           drain_on_q <= 1'b0;
         end
+      end
+
+      if (fill_take) begin
+        beat_q <= beat_q + 7'd1;
       end
 
       // Pass-2 fill, two tile words a beat
@@ -1299,21 +1302,25 @@ module smo_idft
         S_FILL: begin
           if (failed_q) begin
             state_q <= S_FINISH;
-          end else if (fill_take) begin
-            beat_q <= beat_q + 7'd1;
-            if (beat_q[2:0] == 3'd7 || beat_q == m2 - 7'd1) begin
-              col_q   <= '0;
-              state_q <= S_TURN;
-            end
+          end else if (fill_take && (beat_q[2:0] == 3'd7 || beat_q == m2 - 7'd1)) begin
+            col_q <= '0;
+            turn_grp_q <= 4'(beat_q[6:3]);
+            state_q <= S_TURN;
           end
         end
 
         S_TURN: begin
+          logic [6:0] beats_in;
+          beats_in = beat_q + 7'(fill_take);
           if (turn_go) begin
             col_q <= col_q + 5'd1;
           end
           if (turn_go && col_q == 5'd15) begin
-            if (beat_q == m2) begin
+            if ({turn_grp_q[2:0], 3'd0} + 7'd8 < m2 && (beats_in == m2 || 4'(beats_in[6:3]) > turn_grp_q + 4'd1)) begin
+              // The next eight rows came in while these went out
+              col_q <= '0;
+              turn_grp_q <= turn_grp_q + 4'd1;
+            end else if ({turn_grp_q[2:0], 3'd0} + 7'd8 >= m2) begin
               sigma_q[0] <= '0;
               for (int k = 0; k < CTXS; k++) begin
                 or_next_q[k] <= '0;
