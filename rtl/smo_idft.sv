@@ -195,6 +195,7 @@ module smo_idft
   // Step of the current pass-1 panel, which every vector starts from as it loads. On the plan's last step
   // each vector goes straight on to the UE's twiddle in its own bank.
   logic p1_last_q;
+  logic p1_fuse_q;
   logic [2:0] p1_step_q;
   smo_idft_step_t p1_entry_q;
   smo_idft_run_e p1_kind_q;
@@ -688,7 +689,8 @@ module smo_idft
       or_in[k] = '0;
     end
     for (int r = 0; r < LANES; r++) begin
-      if (sum_in && !sum_exact && sum_tag.mask[r]) begin
+      // The shift after a pass-1 leaf followed by its twiddle comes from the twiddle's results alone
+      if (sum_in && !sum_exact && sum_tag.mask[r] && (pass2_q || !p1_fuse_q)) begin
         or_in[sum_ctx] = or_in[sum_ctx] | smo_idft_mag(sum_rounded[r]);
       end
       if (white_in && white_tag.mask[r]) begin
@@ -1022,6 +1024,7 @@ module smo_idft
       ue_cur_a_q <= '0;
       issue_on_q <= 1'b0;
       p1_last_q <= 1'b0;
+      p1_fuse_q <= 1'b0;
       p1_step_q <= '0;
       p1_entry_q <= '0;
       p1_kind_q <= SMO_IDFT_RUN_LEAF;
@@ -1361,7 +1364,8 @@ module smo_idft
             next_panel();
           end else begin
             for (int k = 0; k < CTXS; k++) begin
-              advance_step(CTX_W'(k));
+              step_q[k] <= p1_step_q + (p1_fuse_q ? 3'd2 : 3'd1);
+              begin_step(CTX_W'(k), 1'b0, 1'b0, p1_step_q + (p1_fuse_q ? 3'd2 : 3'd1));
             end
             start_p1_step(1'b1);
           end
@@ -1479,10 +1483,13 @@ module smo_idft
     exact_q[ctx] <= pass2 && !pre && step == plan_q.pass2.steps - 3'd1;
     shift_q[ctx] <= shift;
     if (!pass2) begin
-      p1_last_q  <= step == plan_q.pass1.steps - 3'd1;
-      p1_step_q  <= step;
+      p1_last_q <= step == plan_q.pass1.steps - 3'd1;
+      p1_fuse_q <= step == plan_q.pass1.steps - 3'd1 || step_entry(
+          1'b0, step + 3'd1
+      ).kind == SMO_IDFT_STEP_TWIDDLE;
+      p1_step_q <= step;
       p1_entry_q <= entry;
-      p1_kind_q  <= kind;
+      p1_kind_q <= kind;
       p1_shift_q <= shift;
     end
   endtask
@@ -1505,13 +1512,16 @@ module smo_idft
     begin_step(ctx, pass2_q, 1'b0, step_next);
   endtask
 
-  // A pass-2 vector goes on to its next step, and a pass-1 vector waits for the rest of its panel, except
-  // after the plan's last step, where it goes on to the UE's twiddle
+  // A pass-2 vector goes on to its next step, and a pass-1 vector waits for the rest of its panel. A twiddle
+  // step needs no shift, so a pass-1 vector goes straight on to a twiddle step that follows its leaf, the
+  // UE's twiddle after the plan's last step included.
   task automatic ctx_step_end(input logic [CTX_W-1:0] ctx);
-    if (!pass2_q && p1_last_q && kind_q[ctx] != SMO_IDFT_RUN_UE) begin
-      step_q[ctx]  <= plan_q.pass1.steps;
-      entry_q[ctx] <= step_entry(1'b0, plan_q.pass1.steps);
-      kind_q[ctx]  <= SMO_IDFT_RUN_UE;
+    smo_idft_step_t entry;
+    entry = step_entry(1'b0, p1_step_q + 3'd1);
+    if (!pass2_q && p1_fuse_q && step_q[ctx] == p1_step_q) begin
+      step_q[ctx]  <= p1_step_q + 3'd1;
+      entry_q[ctx] <= entry;
+      kind_q[ctx]  <= kind_at(1'b0, 1'b0, p1_step_q + 3'd1, entry.kind);
       ctx_q[ctx]   <= CTX_READY;
     end else if (!pass2_q) begin
       ctx_q[ctx] <= CTX_IDLE;
