@@ -79,7 +79,6 @@ module smo_idft
   // that one pair loads and stores while the other runs
   localparam int unsigned CTXS = 4;
   localparam int unsigned CTX_W = $clog2(CTXS);
-  localparam int unsigned FILL_BANK = 2;
 
   typedef enum logic [4:0] {
     S_IDLE,
@@ -726,12 +725,14 @@ module smo_idft
   always_ff @(posedge clk) begin
     if (fill_take) begin
       for (int c = 0; c < BEAT_LANES; c++) begin
-        turn_q[FILL_BANK+32'(beat_q[3])][beat_q[2:0]][c] <= rd_idft_beat.data[32*c+:32];
+        turn_q[{1'b1, beat_q[3]}][beat_q[2:0]][c] <= rd_idft_beat.data[32*c+:32];
       end
     end
     if (drain_rd_q) begin
       for (int i = 0; i < LANES; i++) begin
-        turn_q[drain_rd_word_q[0]][i][tile_col_q] <= 5'(tile_col_q) < drain_count_q ? tile_idft_rd_data[i] : '0;
+        turn_q[{
+          1'b0, drain_rd_word_q[0]
+        }][i][tile_col_q] <= 5'(tile_col_q) < drain_count_q ? tile_idft_rd_data[i] : '0;
       end
     end
   end
@@ -792,7 +793,7 @@ module smo_idft
         idft_tile_wr_en   = turn_go;
         idft_tile_wr_addr = {1'b0, col_q[3:0], turn_grp_q[2:0]};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = turn_q[FILL_BANK+32'(turn_grp_q[0])][i][col_q[3:0]];
+          idft_tile_wr_data[i] = turn_q[{1'b1, turn_grp_q[0]}][i][col_q[3:0]];
         end
       end
       default: ;
@@ -836,7 +837,7 @@ module smo_idft
     idft_wr_beat.addr = wr_addr_q;
     idft_wr_beat.len = drain_first ? SMO_AXI_LEN_W'(drain_len) : '0;
     for (int c = 0; c < BEAT_LANES; c++) begin
-      idft_wr_beat.data[32*c+:32] = turn_q[drain_word_q[0]][drain_beat_q][c];
+      idft_wr_beat.data[32*c+:32] = turn_q[{1'b0, drain_word_q[0]}][drain_beat_q][c];
     end
   end
 
