@@ -91,7 +91,7 @@ module smo_idft
     S_TURN,
     S_STEP_END,
     S_DRAIN,
-    S_P2_ACK,
+    S_P2_START,
     S_P2_FILL,
     S_RUN,
     S_FINISH,
@@ -130,6 +130,9 @@ module smo_idft
   smo_idft_size_plan_t plan_q;
   logic [3:0] qm_q;
   logic [SMO_TP_ACK_W-1:0] sent_q;
+  // Intermediate beats sent by the end of the symbol that the read walk is to read next in pass 2
+  logic [SMO_TP_ACK_W-1:0] fence_mark_q;
+  logic fence_ok_q;
   logic own_q;
   logic [3:0] burst_left_q;
 
@@ -845,6 +848,8 @@ module smo_idft
   logic [SMO_TP_ACK_W-1:0] acked;
   assign acked = wr_idft_ack_beats[slot_q];
   logic rd_start;
+  logic rd_fence_ok;
+  logic rd_sym_next;
   logic rd_close;
   logic rd_busy;
   logic rd_stop;
@@ -857,6 +862,10 @@ module smo_idft
       .start            (rd_start),
       .pass2            (pass2_q),
       .base             (rd_base),
+      .chain            (plan_q.pass1_used),
+      .chain_base       (mid_base_q),
+      .fence_ok         (rd_fence_ok),
+      .sym_next         (rd_sym_next),
       .symbols          (cmd_q.n_symbols),
       .half_beats       (size_q.half_beats),
       .m2               (size_q.m2),
@@ -871,11 +880,24 @@ module smo_idft
       .idft_rd_req      (idft_rd_req)
   );
 
+  // The walk of pass 1 goes on into pass 2, whose reads of a symbol wait for the write responses of that
+  // symbol's intermediate beats. A lone pass 2 starts its own walk.
   assign rd_start = (state_q == S_WWAIT && wload_q == 4'(SMO_IDFT_WLOAD_WAIT) && !pass2_q) ||
-      (state_q == S_P2_ACK && (!plan_q.pass1_used || $signed(
-      acked - sent_q
-  ) >= 0));
-  assign rd_base = pass2_q && plan_q.pass1_used ? mid_base_q : cmd_q.area;
+      (state_q == S_P2_START && !plan_q.pass1_used);
+  assign rd_base = cmd_q.area;
+  assign rd_fence_ok = fence_ok_q;
+
+  // The fence is a register, taken against the mark of the next cycle, so that no request depends on the
+  // response count within a cycle
+  logic [SMO_TP_ACK_W-1:0] fence_mark_next;
+  always_comb begin
+    fence_mark_next = fence_mark_q;
+    if (rd_start && !pass2_q) begin
+      fence_mark_next = sent_q + SMO_TP_ACK_W'(size_q.half_beats);
+    end else if (rd_sym_next) begin
+      fence_mark_next = fence_mark_q + SMO_TP_ACK_W'(size_q.half_beats);
+    end
+  end
   logic quiet;
   assign quiet = outstanding_q[0] == '0 && outstanding_q[1] == '0 && outstanding_q[2] == '0 &&
       outstanding_q[3] == '0 && !op_q.valid && !emit_on_q && !drain_busy;
@@ -968,6 +990,8 @@ module smo_idft
       plan_q <= '0;
       qm_q <= '0;
       sent_q <= '0;
+      fence_mark_q <= '0;
+      fence_ok_q <= 1'b0;
       setup_count_q <= '0;
       mid_base_q <= '0;
       wr_addr_q <= '0;
@@ -1119,6 +1143,9 @@ module smo_idft
           end
         end
       end
+
+      fence_mark_q <= fence_mark_next;
+      fence_ok_q   <= $signed(acked - fence_mark_next) >= 0;
 
       // Intermediate beats of the drain
       if (drain_on_q && wr_idft_beat_ready) begin
@@ -1296,7 +1323,7 @@ module smo_idft
             coll_n_q <= '0;
             coll_addr_q <= cmd_q.llr_base;
             if (pass2_q) begin
-              state_q <= S_P2_ACK;
+              state_q <= S_P2_START;
             end else begin
               start_panel(2'd0);
             end
@@ -1382,13 +1409,11 @@ module smo_idft
           end
         end
 
-        S_P2_ACK: begin
-          if (!plan_q.pass1_used || $signed(acked - sent_q) >= 0) begin
-            panel_row_q  <= '0;
-            panel_rows_q <= panel_rows(7'd0);
-            start_fill(sym_q, 7'd0);
-            state_q <= S_P2_FILL;
-          end
+        S_P2_START: begin
+          panel_row_q  <= '0;
+          panel_rows_q <= panel_rows(7'd0);
+          start_fill(sym_q, 7'd0);
+          state_q <= S_P2_FILL;
         end
 
         S_P2_FILL: begin

@@ -29,8 +29,7 @@ module smo_idft_chk
     input logic                [             7:0]                   idft_tile_rd_addr,
     input logic                [             7:0]                   idft_tile_wr_addr,
     input smo_slot_t                                                slot_q,
-    input logic                [SMO_TP_ACK_W-1:0]                   sent_q,
-    input logic                                                     pass2_q,
+    input logic                [SMO_TP_ACK_W-1:0]                   fence_mark_q,
     input smo_idft_size_plan_t                                      plan_q,
     input smo_addr_t                                                mid_base_q,
     input logic                                                     failed_q,
@@ -44,7 +43,7 @@ module smo_idft_chk
   logic rd_req_take;
   logic intermediate_read;
   assign rd_req_take = idft_rd_req_valid && rd_idft_req_ready;
-  assign intermediate_read = idft_rd_req_valid && !idft_rd_req.empty && pass2_q && plan_q.pass1_used &&
+  assign intermediate_read = idft_rd_req_valid && !idft_rd_req.empty && plan_q.pass1_used &&
       idft_rd_req.addr >= mid_base_q;
 
   // Array operations only while phase 2 holds the array, which takes each one
@@ -55,7 +54,8 @@ module smo_idft_chk
     $error("smo_idft: array operation while phase 2 does not hold the array");
   end
 
-  // Ordering rule: phase-1 words after their write responses, pass-2 reads after every pass-1 response
+  // Ordering rule: phase-1 words after their write responses, and the pass-2 reads of a symbol after the
+  // responses of its intermediate beats
   a_p1_fenced :
   assert property (@(posedge clk) disable iff (!rst_n)
       idft_rd_req_valid && !idft_rd_req.empty |-> wr_idft_p1_done[slot_q])
@@ -66,7 +66,7 @@ module smo_idft_chk
 
   a_intermediate_fenced :
   assert property (@(posedge clk) disable iff (!rst_n) intermediate_read |-> $signed(
-      wr_idft_ack_beats[slot_q] - sent_q
+      wr_idft_ack_beats[slot_q] - fence_mark_q
   ) >= 0)
   else begin
     smo_chk_pkg::failed();

@@ -1,5 +1,7 @@
-// Scratch reads of one pass of smo_idft. Pass 1 reads the phase-1 area as one run, and pass 2 reads, for each
-// symbol and panel of sixteen rows, one run of the panel's rows in every column group. Requests run ahead of
+// Scratch reads of smo_idft. Pass 1 reads the phase-1 area as one run, and pass 2 reads, for each symbol and
+// panel of sixteen rows, one run of the panel's rows in every column group. With chain set the pass-2 walk
+// follows the pass-1 walk at once, and reads a symbol only while fence_ok says that its intermediate beats
+// have their write responses. Requests run ahead of
 // the beats that smo_idft has taken by up to AHEAD beats, which the read DMA's reorder buffer holds. A request
 // that does not fit in what is left of AHEAD is cut to it once at least MIN_PIECE beats are free, so that
 // the walk keeps its lead at long latencies.
@@ -15,6 +17,10 @@ module smo_idft_rd
     input  logic                      start,
     input  logic                      pass2,
     input  smo_addr_t                 base,
+    input  logic                      chain,
+    input  smo_addr_t                 chain_base,
+    input  logic                      fence_ok,
+    output logic                      sym_next,
     input  logic      [SMO_SYM_W-1:0] symbols,
     input  logic      [          8:0] half_beats,
     input  logic      [          6:0] m2,
@@ -35,6 +41,9 @@ module smo_idft_rd
   localparam int unsigned PANEL_ROWS = 16;
 
   logic active_q;
+  logic chain_q;
+  logic fenced_q;
+  smo_addr_t chain_base_q;
   logic close_q;
   logic stopping_q;
   logic pass2_q;
@@ -79,8 +88,9 @@ module smo_idft_rd
   assign take = idft_rd_req_valid && rd_idft_req_ready;
   assign run_end = take && !close_q && RUN_W'(beats) == left_q;
 
-  assign idft_rd_req_valid = close_q ||
-      (active_q && (held_q || (fit != '0 && (fit == piece || fit >= 7'(MIN_PIECE)))));
+  assign idft_rd_req_valid = close_q || (active_q && (held_q ||
+      ((!fenced_q || fence_ok) && fit != '0 && (fit == piece || fit >= 7'(MIN_PIECE)))));
+  assign sym_next = run_end && pass2_q && 3'(group_q + 3'd1) == groups_q && next_row >= m2_q;
   assign busy = active_q || close_q;
 
   always_comb begin
@@ -118,6 +128,9 @@ module smo_idft_rd
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q <= 1'b0;
+      chain_q <= 1'b0;
+      fenced_q <= 1'b0;
+      chain_base_q <= '0;
       close_q <= 1'b0;
       stopping_q <= 1'b0;
       pass2_q <= 1'b0;
@@ -138,6 +151,9 @@ module smo_idft_rd
     end else begin
       if (start) begin
         active_q <= 1'b1;
+        chain_q <= chain;
+        fenced_q <= 1'b0;
+        chain_base_q <= chain_base;
         pass2_q <= pass2;
         slot_q <= slot;
         addr_q <= base;
@@ -170,7 +186,18 @@ module smo_idft_rd
         addr_q <= addr_q + smo_addr_t'({beats, 6'd0});
         left_q <= RUN_W'(half_beats_q);
         sym_q  <= sym_q + 1'b1;
-        if (sym_q + 1'b1 == symbols_q) begin
+        if (sym_q + 1'b1 == symbols_q && chain_q) begin
+          // The pass-2 walk starts at the intermediate area
+          pass2_q <= 1'b1;
+          fenced_q <= 1'b1;
+          sym_q <= '0;
+          addr_q <= chain_base_q;
+          sym_base_q <= chain_base_q;
+          panel_base_q <= chain_base_q;
+          run_base_q <= chain_base_q;
+          left_q <= RUN_W'(m2_q > 7'(PANEL_ROWS) ? 7'(PANEL_ROWS) : m2_q);
+          panel_rows_q <= m2_q > 7'(PANEL_ROWS) ? 7'(PANEL_ROWS) : m2_q;
+        end else if (sym_q + 1'b1 == symbols_q) begin
           active_q <= 1'b0;
         end
       end else if (run_end) begin

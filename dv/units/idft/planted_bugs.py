@@ -12,8 +12,7 @@ SIM = "poppy sim -f dv/units/idft/idft.f --top tb_smo_idft --seed 41 +seed=41 +s
 
 # name, text in rtl/smo_idft.sv, its replacement, extra plusargs
 BUGS = [
-    ("pass 2 reads ahead of the acknowledgements",
-     "(state_q == S_P2_ACK && (!plan_q.pass1_used || $signed(", "(state_q == S_P2_ACK && (1'b1 || $signed(", ""),
+    ("pass 2 reads ahead of the acknowledgements", "$signed(acked - fence_mark_next) >= 0;", "1'b1;", ""),
     ("leaf shift one bit larger", "+ 5'(entry.guard);", "+ 5'(entry.guard) + 5'd1;", ""),
     ("unit twiddles start from x0", "SMO_IDFT_UNIT_START : scal_q.x0", "scal_q.x0 : scal_q.x0", ""),
     ("exact step does not wait for the samples",
