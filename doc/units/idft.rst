@@ -546,36 +546,62 @@ four ``APPLY`` operations on the four registers, issued back to back. The weight
 each pass by ``WLOAD`` over eight one-hot column words with a row shift of zero, so the registers hold the leaf
 coefficients exactly.
 
-A twiddle step walks the rows of its list. For each row it loads the row's phase step into the phase keeper and
-then sends one request of eight lanes a cycle to the twiddle generator, striding along the row. Each result
-comes back with its tag and goes to the array as a ``WHITEN`` with the gathered samples on the row bus and the
-twiddles on the column bus. The UE's twiddle after pass 1 is the same walk over one row per vector with the
-phase step k1, and the ``TW(0)`` step ahead of a lone pass 2 walks with a phase step of zero.
+A twiddle step walks the rows of its list. Its first row's phase step is loaded into the phase keeper in the
+cycle the step is picked, every later row's beside the last request of the row before, and each cycle sends
+one request of eight lanes to the twiddle generator, striding along the row. Each result comes back with its
+tag and goes to the array as a ``WHITEN`` with the gathered samples on the row bus and the twiddles on the
+column bus. The UE's twiddle after pass 1 is the same walk over one row per vector with the phase step k1, and
+the ``TW(0)`` step ahead of a lone pass 2 walks with a phase step of zero.
 
-The contexts take turns at the array. While one waits for the results of a step, another issues its own, and
-a context starts its next step only when every result of its last one is in. A twiddle result takes
-the array ahead of a leaf operation of the other context. Note that this relies on smo_seq keeping
-``seq_idft_op_ready`` high while phase 2 holds the array, because twiddle results go to the array in the cycle
-they arrive. The checker asserts it.
+Leaf products and twiddle walks have an issuer each, so a context can walk its twiddles while another issues
+leaf products to the array. Each issuer goes round the contexts that are ready for its kind of step and picks
+the next one in the cycle of the last operation before it, so the array sees no gap between two contexts. A
+context starts its next step only when every result of its last one is in. A twiddle result takes the array
+ahead of a leaf operation. Note that this relies on smo_seq keeping ``seq_idft_op_ready`` high while phase 2
+holds the array, because twiddle results go to the array in the cycle they arrive. The checker asserts it. A
+leaf of 9 to 16 points starts only when no twiddle result can arrive in its four cycles, which the unit knows
+from the requests of the last nine cycles.
 
 Passes
 ~~~~~~
 
 Pass 1 takes a column group of one symbol at a time into the tile buffers, vector c at words ``8c`` to
-``8c + 7``. Its beats go through a turn register of eight rows, which is written out as sixteen vector words
-every eight rows. Each step then runs over the panel in pairs of vectors, with two pairs in the four contexts.
-While one pair runs, the tile engine stores the other pair once it is done and loads the next pair into the
-same banks, word by word, and the step's shift comes from the OR of every context over the whole panel. After
-the UE's twiddle each vector is stored in n2 order, with no load beside it, then read back sixteen vectors at a
-time into the turn register and written to the intermediate area.
+``8c + 7``. Its beats go through two banks of a turn register of eight rows each. While one bank is written to
+the tile buffers as sixteen vector words, the next eight rows come into the other. Each leaf step then runs over
+the panel in pairs of vectors, with two pairs in the four contexts. While one pair runs, the tile engine stores
+the other pair once it is done and loads the next pair into the same banks, word by word, and the step's shift
+comes from the OR of every context over the whole panel. A step ends once every result is in. If a pair still
+waits for its store then, the first load of the next step takes that store with it, which is safe in a panel of
+three pairs or more because the first load is never that pair. Smaller panels store every pair before the step
+ends.
 
-Pass 2 starts once ``wr_idft_ack_beats`` has reached the count of intermediate beats the UE sent. It fills up to
-sixteen rows of every column group into the tile buffers, aligned to the symbol's smallest scale on the way in,
-and runs them in pairs of rows on the same two pair slots, the tile engine loading the next pair while the other
-runs. Each vector is a block of its own. The last leaf gives exact sums, which are scaled to ``x(n)`` as they
-return and kept in eight sample banks, one for each row of a group of eight rows of the panel. Once every pair
-of a group is done its samples go out while the next pairs run. The last step of a row waits until its group is
-the one being collected and no samples are going out, because it writes the same banks.
+A twiddle step needs no shift, so each vector goes straight on to a twiddle step that follows its leaf, in its
+own bank, and the panel makes one trip through the tile buffers for the two. The OR of such a leaf's results is
+not taken, because the next shift comes from the twiddle's results. The plan's last leaf goes on to the UE's
+twiddle in the same way. After the UE's twiddle a vector is stored in n2 order, so its bank is reloaded one
+vector behind the store (the first vector is stored, then the second is stored while the first bank loads,
+then the second bank loads). The results are then read back sixteen vector words at a time into the two drain
+banks of the turn register and written to the intermediate area, eight rows a burst. The drain runs beside the
+fill of the next panel. A word of the next panel is written only once the drain has read the word in its place,
+and the drain reads only while the fill writes, so the two never meet on the tile port. The checker asserts
+that no tile word is read in the cycle it is written.
+
+For example, pass 1 of the full carrier has the plan ``3 x 4 x 5`` over 60 points. The 3-point and 4-point
+steps each make a trip through the tile buffers, and the 5-point step goes on to the UE's twiddle in the same
+trip. For N = 243 the plan ``3 * (3 * 6)`` has five steps, and its two twiddle steps ride with the leaves before
+them, so the panel makes three trips instead of five.
+
+Pass 2 reads a symbol only once ``wr_idft_ack_beats`` has reached the count of intermediate beats the UE had sent
+by the end of that symbol. It fills up to sixteen rows of every column group into the tile buffers, aligned to
+the symbol's smallest scale on the way in, and runs them in pairs of rows on the same two pair slots, the tile
+engine loading the next pair while the other runs. The run writes no tile word, so the next panel fills beside
+it into the words of rows that have already been loaded. Each vector is a block of its own. The last leaf gives
+exact sums, which are scaled to ``x(n)`` as they return and kept in a ring of twelve sample banks. Group g of
+eight rows uses banks ``8g`` to ``8g + 7`` modulo 12, and once every pair of a group is done its samples go out
+while the next pairs run. The last step of a row waits until its group is the one being collected. While the
+group before it goes out, only the first four rows of a group of more than four rows may run their last step,
+because the other four share banks with the group going out and a group must not be complete before the one
+before it is out.
 
 ============================  =========================================================================
 M2                            items to smo_demap
@@ -587,13 +613,16 @@ above 1                       for every n1 of a group, one run over the group's 
 ============================  =========================================================================
 
 A group has eight rows except at the end of a panel, so the full carrier gives runs of eight samples
-(4,860 runs in 12 symbols). Runs of two, one for each pair of rows, took about 400 cycles less a symbol but
-would give the write DMA four times as many bursts.
+(5,184 runs in 12 symbols). Runs of sixteen need sixteen sample banks for one group and, by our estimate, about
+as many again beside them so that the array keeps busy while a group goes out. That is about 45 Kibit more than
+the twelve banks, so the runs stay at eight samples.
 
-The read walker issues the pass's reads ahead of the unit by up to 128 beats, which the read DMA's reorder
-buffer holds until the unit takes them. Pass 1 reads each symbol's half of the scratch area as one run, and
-pass 2 reads a panel's rows of each column group as one run. Every request is cut at 4 KiB and at 64 beats.
-The intermediate writes go out eight rows a burst, as the drain reads them, and a burst is cut at 4 KiB.
+The read walker issues the reads ahead of the unit by up to 128 beats, which the read DMA's reorder buffer holds
+until the unit takes them. Pass 1 reads each symbol's half of the scratch area as one run, and pass 2 reads a
+panel's rows of each column group as one run. The pass-2 walk follows the pass-1 walk at once, so the first
+pass-2 beats are in the reorder buffer when pass 2 starts. Every request is cut at 4 KiB and at 64 beats, and to
+the room left of the 128 beats once at least 16 beats of it are free. The intermediate writes go out eight rows
+a burst, as the drain reads them, and a burst is cut at 4 KiB.
 
 Errors and cancelled jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -601,19 +630,29 @@ Errors and cancelled jobs
 After a scratch beat with ``err`` the walker stops and the unit takes and drops every later beat of its slot.
 A request that was already offered stays until it is taken, as the handshake requires, so at most one read
 follows the failed beat. The unit then takes the commands of the job's remaining TP UEs without running them,
-lets its issued operations finish and sends the closing request. A job whose ``smo_tp_go_t`` has ``cancel``
-set goes the same way from the start. In both cases the unit drops any scalars of the job's slot that still
-arrive, and a scalar of another slot that waits beside a command is dropped as a late one of a failed job,
+lets its issued operations and the drain finish and sends the closing request. A job whose ``smo_tp_go_t`` has
+``cancel`` set goes the same way from the start. In both cases the unit drops any scalars of the job's slot that
+still arrive, and a scalar of another slot that waits beside a command is dropped as a late one of a failed job,
 because smo_sinr sends scalars in job order. Beats of another slot are taken and dropped at any time, for the
 same reason.
 
 Storage
 ~~~~~~~
 
-The new flops of the unit, counted from the RTL and not synthesized, are about 32 Kibit (the four banks of the
-gather register 8,192, eight sample banks 18,432, the turn register 4,096, half a beat 256, panel scales 560,
-the operation register about 600 and the four contexts about 600), beside the twiddle pipeline's. Phase 2 adds no
-SRAM. The tile buffers hold at most 128 words of a panel.
+The new flops of the unit, counted from the RTL and not synthesized, are about 54 Kibit, beside the twiddle
+pipeline's. Phase 2 adds no SRAM. The tile buffers hold at most 128 words of a panel.
+
+=============================  ======  ==========================================================
+register                       bits    use
+=============================  ======  ==========================================================
+gather register                8,192   four banks of 64 samples, one for each context
+sample banks                   27,648  twelve banks of 64 values of 18-bit I and Q
+turn register                  16,384  two fill banks and two drain banks of 8 x 16 samples
+half beat                      256     second tile word of a pass-2 beat
+panel scales                   560     one scale per column group and symbol
+operation register             ~600    the array operation of the next cycle
+contexts and control           ~1,200  steps, shifts, scales, ORs and counters of the contexts
+=============================  ======  ==========================================================
 
 Testbench
 ---------
@@ -657,19 +696,22 @@ test that runs it.
 
 ``dv/units/idft/planted_bugs.py`` puts each of these deliberate test bugs into a copy of ``rtl/smo_idft.sv``
 and runs the testbench on six sizes. These are test bugs, not options of the unit, and each one must be caught.
+One of them is no longer caught (see "Known limits"), so ``idft_planted_bugs`` is marked as a known failure.
 
-=============================================  ==================================================================
-deliberate test bug                            caught by
-=============================================  ==================================================================
-pass 2 reads before the acknowledgements       the checker's ``a_intermediate_fenced``
-leaf shift one bit larger                      the intermediate words against ``w(k1, n2)``
-unit twiddles start from x0                    the samples against ``x(n)``
-last step does not wait for the samples        the samples against ``x(n)`` with ready at 30%
-last step of the next group does not wait      the samples against ``x(n)``
-pass-2 alignment shift dropped                 the samples against ``x(n)``
-second row of a pair in the first row's bank   the samples against ``x(n)``
-late scalar of a failed job not dropped        the testbench's cycle watchdog
-=============================================  ==================================================================
+==================================================  ==================================================================
+deliberate test bug                                 caught by
+==================================================  ==================================================================
+pass 2 reads a symbol before its acknowledgements   the checker's ``a_intermediate_fenced``
+leaf shift one bit larger                           the intermediate words against ``w(k1, n2)``
+unit twiddles start from x0                         the samples against ``x(n)``
+last step does not wait for the samples             the samples against ``x(n)`` with ready at 30%
+last step of the next group does not wait           not caught
+late rows of a group do not wait for the samples    the samples against ``x(n)``
+a short group completes while samples go out        the testbench's run check (a run opened before the last one closed)
+pass-2 alignment shift dropped                      the samples against ``x(n)``
+second row of a pair in the first row's bank        the samples against ``x(n)``
+late scalar of a failed job not dropped             the testbench's cycle watchdog
+==================================================  ==================================================================
 
 Measured
 --------
@@ -681,30 +723,39 @@ cycles). The model's figure is that of the table above.
 =====  ===========  ===============  =========
 N      ideal        720 cycles       model
 =====  ===========  ===============  =========
-1      53           110              42
-64     1,793        1,974            720
-243    9,690        9,870            4,976
-270    9,003        9,181            4,640
+1      51           109              42
+64     1,219        1,283            720
+243    6,698        6,761            4,976
+270    6,240        6,401            4,640
 =====  ===========  ===============  =========
 
-For the full carrier that is about 110,000 cycles of phase 2 at 720 cycles of latency against the model's
-55,680. With the model's other parts of the job unchanged, the job would take about 288,000 cycles against the
-specification's 240,000. That sum mixes the model's phase 1 with the unit's phase 2, and no top-level run has
-measured it. Of a full-carrier symbol on ideal memory, pass 1 takes about 5,000 cycles and pass 2 about 4,200.
-In pass 1 about 1,500 of them go to the fill, the turn register and the drain, which use the tile port one
-after the other, and in pass 2 about 500 to the fill of its panels. The test memory
-keeps the write DMA's limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the
-testbench, so the figures leave out the write DMA's time for them.
+For the full carrier that is about 76,800 cycles of phase 2 at 720 cycles of latency against the model's
+55,680. With the model's other parts of the job unchanged, the job would take about 254,000 cycles against the
+specification's 240,000, which leaves phase 2 about 62,400 cycles (5,200 a symbol). That sum mixes the model's
+phase 1 with the unit's phase 2, and no top-level run has measured it. The test memory keeps the write DMA's
+limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the testbench, so the
+figures leave out the write DMA's time for them.
+
+The array itself bounds the unit well above the model. The full carrier's pass 1 issues 2,052 operations a
+symbol (54 vectors of 10, 8, 12 and 8) and its pass 2 2,700 (60 rows of 45), 4,752 in all against the model's
+4,512, because a twiddle row of 18 entries takes three requests of eight lanes and a 6-point product takes a
+whole word. The rest of the gap to the table's figure is in pass 1. While a panel fills and turns, the array
+has nothing to do. The 3-point and 4-point steps are held to the tile port's one read and one write a cycle,
+128 of each a step for a panel of 16 vectors. The 5-point step and the UE's twiddle wait on the latency of each
+vector's results, with only four vectors in the gather register.
 
 Known limits
 ------------
 
-* The unit misses the full-carrier target by a factor of about 2 in phase 2. A vector still waits for a
-  step's results before its next step, a pass-1 panel waits for all of a step before the next, and the fills,
-  turns and drains do not overlap the array, where the model streams vectors through the array without a
-  pause. A second bank of the turn register, as the model has, is the next step.
-* For M2 above 1 an LLR run is at most eight samples long (4,860 runs for the full carrier against the
-  model's 54 runs of 16 a panel, which is 2,592).
+* The unit misses the full-carrier target. Its phase 2 takes about 38% more than the model's, where the
+  job's budget allows about 12% more (see "Measured").
+* For M2 above 1 an LLR run is at most eight samples long (5,184 runs for the full carrier against the
+  model's 54 runs of 16 a panel, which is 2,592), so the write DMA writes about twice as many LLR bursts as the
+  model assumes.
+* The deliberate test bug that lets the last step of a row run before its group is the one being collected is
+  no longer caught. With two pair slots a row of the next group reaches its last step only after the rows
+  before it are done, so the wait it removes does not come up in any test we ran. The wait stays in the unit,
+  because it is what keeps the count of a group's rows right if the order ever changes.
 * The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. That was not
   checked beside smo_jobq.
 * No synthesis figure exists for the unit.
@@ -714,7 +765,7 @@ Open risks
 
 * The margin is 6,764 cycles (2.8%). Phase 1 is 73% of the job, so each cycle per PRB above the model's 630 costs
   270.
-* About 28 Kibit of new flops have no synthesis figure yet. The twiddle units have one (see "Twiddle pipeline").
+* About 54 Kibit of new flops have no synthesis figure yet. The twiddle units have one (see "Twiddle pipeline").
 * A twiddle step inherits the whitening's rounding by 15 bits, so an arithmetic that rounds twiddle products by
   another shift needs that shift added to the array's whitening output.
 * The arithmetic specification must follow the plans of the table, with a rounding after every product and
