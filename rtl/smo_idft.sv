@@ -176,9 +176,7 @@ module smo_idft
   logic pslot_two_q[2];
   logic eng_on_q;
   logic eng_slot_q;
-  logic [1:0] eng_phase_q;
-  logic eng_store_out_q;
-  logic eng_lag_q;
+  logic eng_half_q;
   logic eng_load_q;
   logic eng_store_q;
   logic [4:0] eng_load_vec_q;
@@ -740,35 +738,26 @@ module smo_idft
     end
   end
 
-  // Tile engine. A swap stores the pair that is done and loads the next into the same banks in phases of
-  // one vector each. In storage order a vector is stored and loaded in the same phase, which is safe because
-  // each word is stored before its new value arrives. After the UE's twiddle a vector is stored in output
-  // order, so its load lags by a phase and runs beside the store of the second vector.
-  logic [1:0] eng_store_half;
-  logic [1:0] eng_load_half;
+  // Tile engine. A swap stores the pair that is done and loads the next into the same banks, one vector after
+  // the other and word by word, which is safe because each word is stored before its new value arrives.
   logic eng_stores;
   logic eng_loads;
-  logic [CTX_W-1:0] eng_store_bank;
-  logic [CTX_W-1:0] eng_load_bank;
+  logic [CTX_W-1:0] eng_bank;
   logic eng_read;
   logic eng_write;
-  assign eng_store_half = eng_phase_q;
-  assign eng_load_half = eng_phase_q - 2'(eng_lag_q);
-  assign eng_stores = eng_store_q && (eng_store_half == 2'd0 || (eng_store_half == 2'd1 && eng_store_two_q));
-  assign eng_loads = eng_load_q && eng_phase_q >= 2'(eng_lag_q) &&
-      (eng_load_half == 2'd0 || (eng_load_half == 2'd1 && eng_load_two_q));
-  assign eng_store_bank = {eng_slot_q, eng_store_half[0]};
-  assign eng_load_bank = {eng_slot_q, eng_load_half[0]};
-  assign eng_read = state_q == S_RUN && eng_on_q && eng_loads && word_q < vec_words;
-  assign eng_write = state_q == S_RUN && !pass2_q && eng_on_q && eng_stores && word_q < vec_words;
+  assign eng_stores = eng_store_q && (!eng_half_q || eng_store_two_q);
+  assign eng_loads  = eng_load_q && (!eng_half_q || eng_load_two_q);
+  assign eng_bank   = {eng_slot_q, eng_half_q};
+  assign eng_read   = state_q == S_RUN && eng_on_q && eng_loads && word_q < vec_words;
+  assign eng_write  = state_q == S_RUN && !pass2_q && eng_on_q && eng_stores && word_q < vec_words;
 
-  logic [SMO_IDFT_POS_W-1:0] store_pos[LANES];
-  always_comb begin
-    for (int i = 0; i < LANES; i++) begin
-      store_pos[i] = eng_store_out_q ?
-          position(eng_store_bank, {word_q[2:0], 3'(i)}) : {word_q[2:0], 3'(i)};
-    end
-  end
+  // The UE's twiddle gives eight consecutive n2 of a vector a cycle, which is one tile word in output order,
+  // so each result goes straight to the tile buffers. No swap stores in that step but the one pair left from
+  // the step before, which goes out beside the step's first load, before any twiddle result.
+  logic ue_store;
+  logic [3:0] ue_store_vec;
+  assign ue_store = white_in && !pass2_q && kind_q[white_tag.ctx] == SMO_IDFT_RUN_UE;
+  assign ue_store_vec = 4'(pslot_vec_q[white_tag.ctx[1]] + 5'(white_tag.ctx[0]));
 
   logic turn_go;
   assign fill_ahead = state_q == S_TURN && beat_q < m2 && beat_q[6:3] == turn_grp_q + 4'd1;
@@ -785,11 +774,15 @@ module smo_idft
       S_RUN: begin
         // Pass 1 loads and stores pairs of vectors here while the other pair runs
         idft_tile_rd_en   = eng_read;
-        idft_tile_rd_addr = {1'b0, 4'(eng_load_vec_q + 5'(eng_load_half[0])), word_q[2:0]};
-        idft_tile_wr_en   = eng_write;
-        idft_tile_wr_addr = {1'b0, 4'(eng_store_vec_q + 5'(eng_store_half[0])), word_q[2:0]};
+        idft_tile_rd_addr = {1'b0, 4'(eng_load_vec_q + 5'(eng_half_q)), word_q[2:0]};
+        idft_tile_wr_en   = eng_write || ue_store;
+        idft_tile_wr_addr = {1'b0, 4'(eng_store_vec_q + 5'(eng_half_q)), word_q[2:0]};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = vec_q_data[eng_store_bank][store_pos[i]];
+          idft_tile_wr_data[i] = vec_q_data[eng_bank][{word_q[2:0], 3'(i)}];
+        end
+        if (ue_store) begin
+          idft_tile_wr_addr = {1'b0, ue_store_vec, white_tag.base[5:3]};
+          idft_tile_wr_data = cmac_idft_res.white;
         end
       end
       S_TURN: begin
@@ -1033,9 +1026,7 @@ module smo_idft
       end
       eng_on_q <= 1'b0;
       eng_slot_q <= 1'b0;
-      eng_phase_q <= '0;
-      eng_store_out_q <= 1'b0;
-      eng_lag_q <= 1'b0;
+      eng_half_q <= 1'b0;
       eng_load_q <= 1'b0;
       eng_store_q <= 1'b0;
       eng_load_vec_q <= '0;
@@ -1181,7 +1172,7 @@ module smo_idft
 
       // Tile read pipeline
       tile_load_q <= eng_read;
-      tile_bank_q <= eng_load_bank;
+      tile_bank_q <= eng_bank;
       tile_word_q <= idft_tile_rd_addr[2:0];
       tile_col_q  <= idft_tile_rd_addr[6:3];
 
@@ -1596,7 +1587,7 @@ module smo_idft
     for (int k = 0; k < 2; k++) begin
       if (pslot_q[k] == SLOT_RUN && ctx_q[2*k] == CTX_IDLE && (!pslot_two_q[k] || ctx_q[2*k+1] == CTX_IDLE)) begin
         if (!pass2_q) begin
-          pslot_q[k] <= SLOT_DONE;
+          pslot_q[k] <= pslot_out_q[k] ? SLOT_EMPTY : SLOT_DONE;
           done_vec = done_vec + (pslot_two_q[k] ? 5'd2 : 5'd1);
         end else if (!done_seen) begin
           done_seen = 1'b1;
@@ -1638,9 +1629,7 @@ module smo_idft
       if (start) begin
         eng_on_q <= 1'b1;
         eng_slot_q <= take;
-        eng_phase_q <= '0;
-        eng_store_out_q <= pslot_out_q[take];
-        eng_lag_q <= !pass2_q && pslot_out_q[take] && pslot_q[take] == SLOT_DONE && load;
+        eng_half_q <= 1'b0;
         word_q <= '0;
         eng_store_q <= pslot_q[take] == SLOT_DONE;
         eng_store_vec_q <= pslot_vec_q[take];
@@ -1686,35 +1675,32 @@ module smo_idft
     shift_q[ctx] <= p1_shift_q;
   endtask
 
-  // One cycle of the tile engine. A phase that loads ends with its last word in, one that only stores with its
+  // One cycle of the tile engine. A half that loads ends with its last word in, one that only stores with its
   // last word out.
   task automatic eng_step();
-    logic phase_end;
-    logic [1:0] last_phase;
+    logic half_end;
+    logic more;
     if (word_q < vec_words) begin
       word_q <= word_q + 4'd1;
     end
-    phase_end = eng_loads ? tile_load_q && tile_word_q == 3'(vec_words - 4'd1) :
+    half_end = eng_loads ? tile_load_q && tile_word_q == 3'(vec_words - 4'd1) :
         eng_stores && word_q == vec_words - 4'd1;
-    last_phase = eng_store_q ? 2'(eng_store_two_q) : 2'd0;
-    if (eng_load_q && 2'(eng_lag_q) + 2'(eng_load_two_q) > last_phase) begin
-      last_phase = 2'(eng_lag_q) + 2'(eng_load_two_q);
-    end
-    if (phase_end) begin
+    more = !eng_half_q && ((eng_load_q && eng_load_two_q) || (eng_store_q && eng_store_two_q));
+    if (half_end) begin
       if (eng_loads && !pass2_q) begin
-        arm_p1(eng_load_bank);
+        arm_p1(eng_bank);
       end
       // A pass-2 row is a block of its own, which starts at the symbol's smallest scale
       if (eng_loads && pass2_q) begin
-        ctx_q[eng_load_bank] <= CTX_READY;
-        or_next_q[eng_load_bank] <= '0;
-        sigma_q[eng_load_bank] <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
-        pre_q[eng_load_bank] <= m2 == 7'd1;
-        step_q[eng_load_bank] <= '0;
-        begin_step(eng_load_bank, 1'b1, m2 == 7'd1, 3'd0);
+        ctx_q[eng_bank] <= CTX_READY;
+        or_next_q[eng_bank] <= '0;
+        sigma_q[eng_bank] <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
+        pre_q[eng_bank] <= m2 == 7'd1;
+        step_q[eng_bank] <= '0;
+        begin_step(eng_bank, 1'b1, m2 == 7'd1, 3'd0);
       end
-      if (eng_phase_q < last_phase) begin
-        eng_phase_q <= eng_phase_q + 2'd1;
+      if (more) begin
+        eng_half_q <= 1'b1;
         word_q <= '0;
       end else begin
         eng_on_q <= 1'b0;

@@ -35,7 +35,9 @@ module smo_idft_chk
     input logic                                                     failed_q,
     input logic                                                     leaf_issue,
     input logic                                                     leaf_big,
-    input logic                [             1:0]                   quarter_q
+    input logic                [             1:0]                   quarter_q,
+    input logic                                                     eng_write,
+    input logic                                                     ue_store
 );
 
   localparam int unsigned TILE_WORDS = 160;
@@ -100,6 +102,14 @@ module smo_idft_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: tile word address beyond the buffers");
+  end
+
+  // A twiddle result of the UE goes to the tile buffers only while no swap stores
+  a_ue_store_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(eng_write && ue_store))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: UE twiddle result and swap store in the same cycle");
   end
 
   // A word is never read in the cycle it is written, because the read would give its old value
