@@ -578,10 +578,11 @@ ends.
 A twiddle step needs no shift, so each vector goes straight on to a twiddle step that follows its leaf, in its
 own bank, and the panel makes one trip through the tile buffers for the two. The OR of such a leaf's results is
 not taken, because the next shift comes from the twiddle's results. The plan's last leaf goes on to the UE's
-twiddle in the same way. After the UE's twiddle a vector is stored in n2 order, so its bank is reloaded one
-vector behind the store (the first vector is stored, then the second is stored while the first bank loads,
-then the second bank loads). The results are then read back sixteen vector words at a time into the two drain
-banks of the turn register and written to the intermediate area, eight rows a burst. The drain runs beside the
+twiddle in the same way. Each result of the UE's twiddle holds eight consecutive n2 of one vector, which is one
+tile word in output order, so it goes to the tile buffers as it returns and the pair's banks load the next pair
+without a store. The checker asserts that this never meets a store of the tile engine. The results are then
+read back sixteen vector words at a time into the two drain banks of the turn register and written to the
+intermediate area, eight rows a burst. The drain runs beside the
 fill of the next panel. A word of the next panel is written only once the drain has read the word in its place,
 and the drain reads only while the fill writes, so the two never meet on the tile port. The checker asserts
 that no tile word is read in the cycle it is written.
@@ -724,22 +725,22 @@ cycles). The model's figure is that of the table above.
 N      ideal        720 cycles       model
 =====  ===========  ===============  =========
 1      51           109              42
-64     1,219        1,283            720
-243    6,698        6,761            4,976
-270    6,240        6,401            4,640
+64     1,183        1,247            720
+243    6,556        6,619            4,976
+270    6,030        6,213            4,640
 =====  ===========  ===============  =========
 
-For the full carrier that is about 76,800 cycles of phase 2 at 720 cycles of latency against the model's
-55,680. With the model's other parts of the job unchanged, the job would take about 254,000 cycles against the
+For the full carrier that is about 74,600 cycles of phase 2 at 720 cycles of latency against the model's
+55,680. With the model's other parts of the job unchanged, the job would take about 252,000 cycles against the
 specification's 240,000, which leaves phase 2 about 62,400 cycles (5,200 a symbol). That sum mixes the model's
 phase 1 with the unit's phase 2, and no top-level run has measured it. The test memory keeps the write DMA's
 limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the testbench, so the
 figures leave out the write DMA's time for them.
 
-The array itself bounds the unit well above the model. The full carrier's pass 1 issues 2,052 operations a
+The array alone needs more cycles than the model assumes. The full carrier's pass 1 issues 2,052 operations a
 symbol (54 vectors of 10, 8, 12 and 8) and its pass 2 2,700 (60 rows of 45), 4,752 in all against the model's
 4,512, because a twiddle row of 18 entries takes three requests of eight lanes and a 6-point product takes a
-whole word. The rest of the gap to the table's figure is in pass 1. While a panel fills and turns, the array
+whole word. Most of the rest of the gap to the table's figure is in pass 1. While a panel fills and turns, the array
 has nothing to do. The 3-point and 4-point steps are held to the tile port's one read and one write a cycle,
 128 of each a step for a panel of 16 vectors. The 5-point step and the UE's twiddle wait on the latency of each
 vector's results, with only four vectors in the gather register.
@@ -747,7 +748,7 @@ vector's results, with only four vectors in the gather register.
 Known limits
 ------------
 
-* The unit misses the full-carrier target. Its phase 2 takes about 38% more than the model's, where the
+* The unit misses the full-carrier target. Its phase 2 takes about 34% more than the model's, where the
   job's budget allows about 12% more (see "Measured").
 * For M2 above 1 an LLR run is at most eight samples long (5,184 runs for the full carrier against the
   model's 54 runs of 16 a panel, which is 2,592), so the write DMA writes about twice as many LLR bursts as the
