@@ -98,11 +98,12 @@ module smo_idft
     S_DONE
   } state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SLOT_EMPTY,
     SLOT_BUSY,
     SLOT_RUN,
-    SLOT_DONE
+    SLOT_DONE,
+    SLOT_NEXT
   } slot_e;
 
   typedef enum logic [1:0] {
@@ -177,6 +178,7 @@ module smo_idft
   logic eng_on_q;
   logic eng_slot_q;
   logic eng_half_q;
+  logic eng_next_q;
   logic eng_load_q;
   logic eng_store_q;
   logic [4:0] eng_load_vec_q;
@@ -1027,6 +1029,7 @@ module smo_idft
       eng_on_q <= 1'b0;
       eng_slot_q <= 1'b0;
       eng_half_q <= 1'b0;
+      eng_next_q <= 1'b0;
       eng_load_q <= 1'b0;
       eng_store_q <= 1'b0;
       eng_load_vec_q <= '0;
@@ -1555,23 +1558,31 @@ module smo_idft
   // Pass 1 starts each step of a panel with the walk at the panel's first vector. The last pairs of the step
   // before may still wait for their stores, which the first loads of the step take with them.
   task automatic start_p1_step(input logic keep_done);
+    logic next;
+    next = 1'b0;
     for (int k = 0; k < 2; k++) begin
-      if (!keep_done || pslot_q[k] != SLOT_DONE) begin
+      if (keep_done && pslot_q[k] == SLOT_NEXT) begin
+        next = 1'b1;
+        pslot_q[k]   <= SLOT_RUN;
+        ctx_q[2*k]   <= CTX_READY;
+        ctx_q[2*k+1] <= CTX_READY;
+      end else if (!keep_done || pslot_q[k] != SLOT_DONE) begin
         pslot_q[k] <= SLOT_EMPTY;
       end
     end
     eng_on_q <= 1'b0;
-    next_vec_q <= '0;
     done_vec_q <= '0;
-    ue_cur_j_q <= vec_j_q;
-    ue_cur_a_q <= vec_a_q;
+    next_vec_q <= next ? 5'd2 : 5'd0;
+    ue_cur_j_q <= vec_j_q + (next ? 12'd2 : 12'd0);
+    ue_cur_a_q <= vec_a_q + (next ? size_q.angle_step + size_q.angle_step : '0);
     state_q <= S_RUN;
   endtask
 
-  // Pair slots. In pass 1 a slot whose vectors are done is stored, and loaded with the next pair on the way
-  // unless the UE's twiddle reorders the store, and the step ends once every vector of the panel is stored. In
-  // pass 2 a done slot adds its rows to the group being collected and empties, and the panel ends once every
-  // row has been loaded and is done. An empty slot is loaded in both.
+  // Pair slots. In pass 1 a slot whose vectors are done is stored, and loaded with the next pair on the way,
+  // except after the UE's twiddle, whose results are in the tile buffers already. Once the last pair of a step
+  // has been loaded, the first pair of the next step loads into the first slot that is done, and waits there
+  // for the step's shift. In pass 2 a done slot adds its rows to the group being collected and empties, and
+  // the panel ends once every row has been loaded and is done. An empty slot is loaded in both.
   task automatic run_slots();
     logic start;
     logic take;
@@ -1580,6 +1591,7 @@ module smo_idft
     logic done_seen;
     logic [4:0] done_vec;
     logic step_over;
+    logic preload;
     logic [4:0] limit;
     limit = pass2_q ? panel_rows_q : count_q;
     done_seen = 1'b0;
@@ -1602,8 +1614,11 @@ module smo_idft
     // to store. That pair is stored beside the first load of the next step, which never loads it again in a
     // panel of three pairs or more.
     step_over = !pass2_q && !p1_last_q && done_vec_q == count_q && count_q > 5'd4 &&
-        pslot_q[0] inside {SLOT_EMPTY, SLOT_DONE} && pslot_q[1] inside {SLOT_EMPTY, SLOT_DONE} &&
+        pslot_q[0] inside {SLOT_EMPTY, SLOT_DONE, SLOT_NEXT} &&
+        pslot_q[1] inside {SLOT_EMPTY, SLOT_DONE, SLOT_NEXT} &&
         !(pslot_q[0] == SLOT_DONE && pslot_q[1] == SLOT_DONE);
+    preload = !pass2_q && !p1_last_q && count_q > 5'd4 && next_vec_q == count_q &&
+        pslot_q[0] != SLOT_NEXT && pslot_q[1] != SLOT_NEXT;
 
     if (eng_on_q) begin
       eng_step();
@@ -1626,10 +1641,31 @@ module smo_idft
       end
       load = next_vec_q < limit;
       two  = next_vec_q + 5'd1 < limit;
-      if (start) begin
+      if (start && preload && pslot_q[take] == SLOT_DONE) begin
         eng_on_q <= 1'b1;
         eng_slot_q <= take;
         eng_half_q <= 1'b0;
+        eng_next_q <= 1'b1;
+        word_q <= '0;
+        eng_store_q <= 1'b1;
+        eng_store_vec_q <= pslot_vec_q[take];
+        eng_store_two_q <= pslot_two_q[take];
+        eng_load_q <= 1'b1;
+        eng_load_vec_q <= '0;
+        eng_load_two_q <= 1'b1;
+        pslot_q[take] <= SLOT_BUSY;
+        pslot_vec_q[take] <= '0;
+        pslot_two_q[take] <= 1'b1;
+        pslot_out_q[take] <= p1_step_q + (p1_fuse_q ? 3'd2 : 3'd1) == plan_q.pass1.steps - 3'd1;
+        ue_j_q[{take, 1'b0}] <= vec_j_q;
+        ue_a_q[{take, 1'b0}] <= vec_a_q;
+        ue_j_q[{take, 1'b1}] <= vec_j_q + 12'd1;
+        ue_a_q[{take, 1'b1}] <= vec_a_q + size_q.angle_step;
+      end else if (start) begin
+        eng_on_q <= 1'b1;
+        eng_slot_q <= take;
+        eng_half_q <= 1'b0;
+        eng_next_q <= 1'b0;
         word_q <= '0;
         eng_store_q <= pslot_q[take] == SLOT_DONE;
         eng_store_vec_q <= pslot_vec_q[take];
@@ -1687,7 +1723,7 @@ module smo_idft
         eng_stores && word_q == vec_words - 4'd1;
     more = !eng_half_q && ((eng_load_q && eng_load_two_q) || (eng_store_q && eng_store_two_q));
     if (half_end) begin
-      if (eng_loads && !pass2_q) begin
+      if (eng_loads && !pass2_q && !eng_next_q) begin
         arm_p1(eng_bank);
       end
       // A pass-2 row is a block of its own, which starts at the symbol's smallest scale
@@ -1704,7 +1740,7 @@ module smo_idft
         word_q <= '0;
       end else begin
         eng_on_q <= 1'b0;
-        pslot_q[eng_slot_q] <= eng_load_q ? SLOT_RUN : SLOT_EMPTY;
+        pslot_q[eng_slot_q] <= eng_next_q ? SLOT_NEXT : eng_load_q ? SLOT_RUN : SLOT_EMPTY;
       end
     end
   endtask

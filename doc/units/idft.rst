@@ -570,10 +570,11 @@ Pass 1 takes a column group of one symbol at a time into the tile buffers, vecto
 the tile buffers as sixteen vector words, the next eight rows come into the other. Each leaf step then runs over
 the panel in pairs of vectors, with two pairs in the four contexts. While one pair runs, the tile engine stores
 the other pair once it is done and loads the next pair into the same banks, word by word, and the step's shift
-comes from the OR of every context over the whole panel. A step ends once every result is in. If a pair still
-waits for its store then, the first load of the next step takes that store with it, which is safe in a panel of
-three pairs or more because the first load is never that pair. Smaller panels store every pair before the step
-ends.
+comes from the OR of every context over the whole panel. Once the last pair of a step has been loaded, the
+first pair of the next step is loaded beside the store of the first slot that is done and waits there for the
+next step's shift. A step ends once every result is in. If a pair still waits for its store then, the next load
+takes that store with it. Both are safe in a panel of three pairs or more, because the pairs loaded first are
+never those still waiting. Smaller panels store every pair before the step ends.
 
 A twiddle step needs no shift, so each vector goes straight on to a twiddle step that follows its leaf, in its
 own bank, and the panel makes one trip through the tile buffers for the two. The OR of such a leaf's results is
@@ -726,12 +727,12 @@ N      ideal        720 cycles       model
 =====  ===========  ===============  =========
 1      51           109              42
 64     1,183        1,247            720
-243    6,556        6,619            4,976
-270    6,030        6,213            4,640
+243    6,484        6,547            4,976
+270    5,946        6,148            4,640
 =====  ===========  ===============  =========
 
-For the full carrier that is about 74,600 cycles of phase 2 at 720 cycles of latency against the model's
-55,680. With the model's other parts of the job unchanged, the job would take about 252,000 cycles against the
+For the full carrier that is about 73,800 cycles of phase 2 at 720 cycles of latency against the model's
+55,680. With the model's other parts of the job unchanged, the job would take about 251,000 cycles against the
 specification's 240,000, which leaves phase 2 about 62,400 cycles (5,200 a symbol). That sum mixes the model's
 phase 1 with the unit's phase 2, and no top-level run has measured it. The test memory keeps the write DMA's
 limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the testbench, so the
@@ -748,7 +749,7 @@ vector's results, with only four vectors in the gather register.
 Known limits
 ------------
 
-* The unit misses the full-carrier target. Its phase 2 takes about 34% more than the model's, where the
+* The unit misses the full-carrier target. Its phase 2 takes about 32% more than the model's, where the
   job's budget allows about 12% more (see "Measured").
 * For M2 above 1 an LLR run is at most eight samples long (5,184 runs for the full carrier against the
   model's 54 runs of 16 a panel, which is 2,592), so the write DMA writes about twice as many LLR bursts as the
