@@ -8,7 +8,7 @@
 module smo_idft_rd
   import smo_pkg::*;
 #(
-    parameter int unsigned AHEAD = 128,
+    parameter int unsigned AHEAD = 192,
     parameter int unsigned MIN_PIECE = 16
 ) (
     input logic clk,

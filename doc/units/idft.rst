@@ -619,11 +619,13 @@ A group has eight rows except at the end of a panel, so the full carrier gives r
 as many again beside them so that the array keeps busy while a group goes out. That is about 45 Kibit more than
 the twelve banks, so the runs stay at eight samples.
 
-The read walker issues the reads ahead of the unit by up to 128 beats, which the read DMA's reorder buffer holds
-until the unit takes them. Pass 1 reads each symbol's half of the scratch area as one run, and pass 2 reads a
+The read walker issues the reads ahead of the unit by up to 192 beats, which the read DMA's reorder buffer of 320
+beats holds until the unit takes them. No other read goes through it during phase 2. At 720 cycles of latency
+128 beats were too few where a short panel at the end of a symbol takes its 60 beats in far less time than a full
+one. Pass 1 reads each symbol's half of the scratch area as one run, and pass 2 reads a
 panel's rows of each column group as one run. The pass-2 walk follows the pass-1 walk at once, so the first
 pass-2 beats are in the reorder buffer when pass 2 starts. Every request is cut at 4 KiB and at 64 beats, and to
-the room left of the 128 beats once at least 16 beats of it are free. The intermediate writes go out eight rows
+the room left of the 192 beats once at least 16 beats of it are free. The intermediate writes go out eight rows
 a burst, as the drain reads them, and a burst is cut at 4 KiB.
 
 Errors and cancelled jobs
@@ -728,11 +730,11 @@ N      ideal        720 cycles       model
 1      51           109              42
 64     1,183        1,247            720
 243    6,484        6,547            4,976
-270    5,946        6,148            4,640
+270    5,946        6,006            4,640
 =====  ===========  ===============  =========
 
-For the full carrier that is about 73,800 cycles of phase 2 at 720 cycles of latency against the model's
-55,680. With the model's other parts of the job unchanged, the job would take about 251,000 cycles against the
+For the full carrier that is about 72,100 cycles of phase 2 at 720 cycles of latency against the model's
+55,680. With the model's other parts of the job unchanged, the job would take about 250,000 cycles against the
 specification's 240,000, which leaves phase 2 about 62,400 cycles (5,200 a symbol). That sum mixes the model's
 phase 1 with the unit's phase 2, and no top-level run has measured it. The test memory keeps the write DMA's
 limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the testbench, so the
@@ -749,7 +751,7 @@ vector's results, with only four vectors in the gather register.
 Known limits
 ------------
 
-* The unit misses the full-carrier target. Its phase 2 takes about 32% more than the model's, where the
+* The unit misses the full-carrier target. Its phase 2 takes about 29% more than the model's, where the
   job's budget allows about 12% more (see "Measured").
 * For M2 above 1 an LLR run is at most eight samples long (5,184 runs for the full carrier against the
   model's 54 runs of 16 a panel, which is 2,592), so the write DMA writes about twice as many LLR bursts as the
