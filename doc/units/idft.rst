@@ -620,10 +620,10 @@ as many again beside them so that the array keeps busy while a group goes out. T
 the twelve banks, so the runs stay at eight samples.
 
 The read walker issues the reads ahead of the unit by up to 192 beats, which the read DMA's reorder buffer of 320
-beats holds until the unit takes them. No other read goes through it during phase 2. At 720 cycles of latency
-128 beats were too few where a short panel at the end of a symbol takes its 60 beats in far less time than a full
-one. Pass 1 reads each symbol's half of the scratch area as one run, and pass 2 reads a
-panel's rows of each column group as one run. The pass-2 walk follows the pass-1 walk at once, so the first
+beats holds until the unit takes them. No other read goes through it during phase 2. The walk needs that lead
+at 720 cycles of latency, because a short panel at the end of a symbol takes its 60 beats in far less time than
+a full one. Pass 1 reads each symbol's half of the scratch area as one run, and pass 2 reads a panel's rows of
+each column group as one run. The pass-2 walk follows the pass-1 walk at once, so the first
 pass-2 beats are in the reorder buffer when pass 2 starts. Every request is cut at 4 KiB and at 64 beats, and to
 the room left of the 192 beats once at least 16 beats of it are free. The intermediate writes go out eight rows
 a burst, as the drain reads them, and a burst is cut at 4 KiB.
