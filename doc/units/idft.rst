@@ -583,10 +583,10 @@ twiddle in the same way. Each result of the UE's twiddle holds eight consecutive
 tile word in output order, so it goes to the tile buffers as it returns and the pair's banks load the next pair
 without a store. The checker asserts that this never meets a store of the tile engine. The results are then
 read back sixteen vector words at a time into the two drain banks of the turn register and written to the
-intermediate area, eight rows a burst. The drain runs beside the
-fill of the next panel. A word of the next panel is written only once the drain has read the word in its place,
-and the drain reads only while the fill writes, so the two never meet on the tile port. The checker asserts
-that no tile word is read in the cycle it is written.
+intermediate area, eight rows a burst. The drain runs beside the fill of the next panel, the drain on the read
+port and the fill on the write port. A word of the next panel is written only once the drain has read the word
+in its place, so the drain has read everything by the time the next panel's first step needs the read port.
+The checker asserts that no tile word is read in the cycle it is written.
 
 For example, pass 1 of the full carrier has the plan ``3 x 4 x 5`` over 60 points. The 3-point and 4-point
 steps each make a trip through the tile buffers, and the 5-point step goes on to the UE's twiddle in the same
@@ -598,9 +598,9 @@ by the end of that symbol. It fills up to sixteen rows of every column group int
 the symbol's smallest scale on the way in, and runs them in pairs of rows on the same two pair slots, the tile
 engine loading the next pair while the other runs. The run writes no tile word, so the next panel fills beside
 it into the words of rows that have already been loaded. Each vector is a block of its own. The last leaf gives
-exact sums, which are scaled to ``x(n)`` as they return and kept in a ring of twelve sample banks. Group g of
-eight rows uses banks ``8g`` to ``8g + 7`` modulo 12, and once every pair of a group is done its samples go out
-while the next pairs run. The last step of a row waits until its group is the one being collected. While the
+exact sums, which are scaled to ``x(n)`` as they return and kept in a ring of twelve sample banks. The g-th
+group of eight rows in the pass uses banks ``8g`` to ``8g + 7`` modulo 12, and once every pair of a group is
+done its samples go out while the next pairs run. The last step of a row waits until its group is the one being collected. While the
 group before it goes out, only the first four rows of a group of more than four rows may run their last step,
 because the other four share banks with the group going out and a group must not be complete before the one
 before it is out.
