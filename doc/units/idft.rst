@@ -599,7 +599,7 @@ the symbol's smallest scale on the way in, and runs them in pairs of rows on the
 engine loading the next pair while the other runs. The run writes no tile word, so the next panel fills beside
 it into the words of rows that have already been loaded. Each vector is a block of its own. The last leaf gives
 exact sums, which are scaled to ``x(n)`` as they return and kept in a ring of twelve sample banks. The g-th
-group of eight rows in the pass uses banks ``8g`` to ``8g + 7`` modulo 12, and once every pair of a group is
+group of eight rows to go out uses banks ``8g`` to ``8g + 7`` modulo 12, and once every pair of a group is
 done its samples go out while the next pairs run. The last step of a row waits until its group is the one being collected. While the
 group before it goes out, only the first four rows of a group of more than four rows may run their last step,
 because the other four share banks with the group going out and a group must not be complete before the one
