@@ -701,6 +701,8 @@ test that runs it.
 ``dv/units/idft/planted_bugs.py`` puts each of these deliberate test bugs into a copy of ``rtl/smo_idft.sv``
 and runs the testbench on six sizes. These are test bugs, not options of the unit, and each one must be caught.
 One of them is no longer caught (see "Known limits"), so ``idft_planted_bugs`` is marked as a known failure.
+The sample checks are the comparison with ``x(n)``, the run order and the check that every sample comes once,
+and which of them reports first depends on the seed.
 
 ==================================================  ==================================================================
 deliberate test bug                                 caught by
@@ -708,10 +710,10 @@ deliberate test bug                                 caught by
 pass 2 reads a symbol before its acknowledgements   the checker's ``a_intermediate_fenced``
 leaf shift one bit larger                           the intermediate words against ``w(k1, n2)``
 unit twiddles start from x0                         the samples against ``x(n)``
-last step does not wait for the samples             the samples against ``x(n)`` with ready at 30%
+last step does not wait for the samples             the sample checks, with ready at 30%
 last step of the next group does not wait           not caught
 late rows of a group do not wait for the samples    the samples against ``x(n)``
-a short group completes while samples go out        the testbench's run check (a run opened before the last one closed)
+a short group completes while samples go out        the sample checks and the checker's ``a_sample_held``
 pass-2 alignment shift dropped                      the samples against ``x(n)``
 second row of a pair in the first row's bank        the samples against ``x(n)``
 late scalar of a failed job not dropped             the testbench's cycle watchdog
