@@ -1,8 +1,9 @@
 // Phase 2 of a transform-precoded UE: the M-point IDFT of each data symbol in two passes through the
 // scratch area, and the hand-over of the time samples to the demapper. Pass 1 takes panels of sixteen
-// vectors into the tile buffers and runs each step of its plan over the whole panel, pass 2 runs one
-// vector of M1 points at a time in the gather register. Leaf products are APPLY operations and twiddle
-// steps WHITEN operations on the array, with the twiddles from the rotation pipeline.
+// vectors into the tile buffers and runs each leaf step of its plan over the whole panel, with a twiddle
+// step that follows riding along, and pass 2 runs all the steps of each vector of M1 points in the gather
+// register. Leaf products are APPLY operations and twiddle steps WHITEN operations on the array, with the
+// twiddles from the rotation pipeline.
 module smo_idft
   import smo_pkg::*;
   import smo_cmac_pkg::*;
@@ -75,8 +76,8 @@ module smo_idft
   // the group before it goes out
   localparam int unsigned X_BANKS = 12;
   localparam int unsigned X_BANK_W = $clog2(X_BANKS);
-  // Contexts: pass 2 runs a pair of rows in contexts 0 and 1, and pass 1 two pairs of vectors in all four, so
-  // that one pair loads and stores while the other runs
+  // Contexts: both passes run two pairs of vectors in the four, so that one pair loads and stores while the
+  // other runs
   localparam int unsigned CTXS = 4;
   localparam int unsigned CTX_W = $clog2(CTXS);
 
@@ -158,8 +159,7 @@ module smo_idft
   logic [2:0] step_q[CTXS];
   logic pre_q[CTXS];
 
-  // Step of each context. Pass 1 runs context 0 alone, and pass 2 runs a pair of vectors, one in each
-  // context, so that one issues while the other waits for its results.
+  // Step of each context
   smo_idft_run_e kind_q[CTXS];
   smo_idft_step_t entry_q[CTXS];
   logic exact_q[CTXS];
