@@ -18,8 +18,8 @@ BUGS = [
     ("exact step does not wait for the samples",
      "!(exact_q[k] && (ctx_group_q[k] != coll_vec_q[4:3] || (emit_on_q && !overlap_ok[k])));", "1'b1;",
      "+ready=30"),
-    ("last step of the next group's rows does not wait for its group",
-     "(ctx_group_q[k] != coll_vec_q[4:3] || (emit_on_q", "(emit_on_q", ""),
+    ("next-group-wait: last step of the next group's rows does not wait for its group",
+     "(ctx_group_q[k] != coll_vec_q[4:3] || (emit_on_q && !overlap_ok[k]))", "(emit_on_q && !overlap_ok[k])", ""),
     ("late rows of a group run their last step while the group before goes out",
      "overlap_ok[k] = !ctx_late_q[k] &&", "overlap_ok[k] =", ""),
     ("a group of four rows completes while the group before goes out",
@@ -33,13 +33,22 @@ BUGS = [
 
 
 def main():
+    # A bug named by --only runs alone, and --skip leaves one out, so a bug that is known to go uncaught gets a
+    # test of its own
+    bugs = BUGS
+    if len(sys.argv) == 3 and sys.argv[1] in ("--only", "--skip"):
+        keep = sys.argv[1] == "--only"
+        bugs = [bug for bug in BUGS if (sys.argv[2] in bug[0]) == keep]
+    if not bugs:
+        print("TEST FAILED: no bug selected")
+        return 1
     caught = 0
     with tempfile.TemporaryDirectory() as work:
         for part in ("rtl", "dv"):
             shutil.copytree(ROOT / part, Path(work) / part)
         target = Path(work) / "rtl" / "smo_idft.sv"
         original = (ROOT / "rtl" / "smo_idft.sv").read_text()
-        for name, text, bug, extra in BUGS:
+        for name, text, bug, extra in bugs:
             if original.count(text) != 1:
                 print(f"NOT APPLIED  {name}: the text is not in the RTL once")
                 continue
@@ -48,14 +57,18 @@ def main():
                                  env=dict(os.environ), timeout=1800)
             log = run.stdout + run.stderr
             first = next((line for line in log.splitlines() if "ERROR" in line), "")
+            # A copy that does not build is a broken planted bug, never a catch
+            if "TEST PASSED" not in log and "TEST FAILED" not in log and not first:
+                print(f"NOT BUILT    {name}: {log.strip().splitlines()[-1][:110] if log.strip() else 'no output'}")
+                continue
             if "TEST FAILED" in log or first:
                 caught += 1
                 # The runner reads a line with the word in capitals as a failure of this script
                 print(f"caught       {name}: {first.strip().replace('ERROR', 'reported')[:110]}")
             else:
                 print(f"NOT CAUGHT   {name}")
-    print("TEST PASSED" if caught == len(BUGS) else f"TEST FAILED: {len(BUGS) - caught} not caught")
-    return 0 if caught == len(BUGS) else 1
+    print("TEST PASSED" if caught == len(bugs) else f"TEST FAILED: {len(bugs) - caught} not caught")
+    return 0 if caught == len(bugs) else 1
 
 
 if __name__ == "__main__":
