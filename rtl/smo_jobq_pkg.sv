@@ -17,8 +17,8 @@ package smo_jobq_pkg;
 
   // Release in BUILD
   localparam logic [7:0] JOBQ_RELEASE_MAJOR = 8'd1;
-  localparam logic [7:0] JOBQ_RELEASE_MINOR = 8'd0;
-  localparam logic [7:0] JOBQ_RELEASE_PATCH = 8'd1;
+  localparam logic [7:0] JOBQ_RELEASE_MINOR = 8'd1;
+  localparam logic [7:0] JOBQ_RELEASE_PATCH = 8'd0;
 
   // Per-UE context kept for the PRB command generator
   typedef struct packed {

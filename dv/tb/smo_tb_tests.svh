@@ -81,7 +81,7 @@ class smo_tb_test_smoke extends smo_tb_test;
   virtual task run();
     smo_tb_job job;
     env.regs.expect_reg(SMO_REG_ID, SMO_ID_VALUE);
-    env.regs.expect_reg(SMO_REG_BUILD, 32'h0101_0000 | 32'(env.precoder_build));
+    env.regs.expect_reg(SMO_REG_BUILD, 32'h0001_0100 | 32'(env.precoder_build));
     env.regs.expect_reg(SMO_REG_STATUS, 32'h1);
     env.init_block();
     job = placed(env.builder.simple_job(5, 1, 1, 2, SMO_TB_SLOT_SYMBOLS));
@@ -670,7 +670,7 @@ class smo_tb_test_regs extends smo_tb_test;
         SMO_REG_PERF_ARRAY
     };
     env.regs.expect_reg(SMO_REG_ID, SMO_ID_VALUE);
-    env.regs.expect_reg(SMO_REG_BUILD, 32'h0101_0000 | 32'(env.precoder_build));
+    env.regs.expect_reg(SMO_REG_BUILD, 32'h0001_0100 | 32'(env.precoder_build));
     env.regs.expect_reg(SMO_REG_STATUS, 32'h1);
     foreach (zero_regs[i]) env.regs.expect_reg(zero_regs[i], 32'h0);
 
@@ -690,12 +690,13 @@ class smo_tb_test_regs extends smo_tb_test;
     env.regs.wr(SMO_REG_ID, 32'h0);
     env.regs.expect_reg(SMO_REG_ID, SMO_ID_VALUE);
     env.regs.wr(SMO_REG_BUILD, 32'hFFFF_FFFF);
-    env.regs.expect_reg(SMO_REG_BUILD, 32'h0101_0000 | 32'(env.precoder_build));
+    env.regs.expect_reg(SMO_REG_BUILD, 32'h0001_0100 | 32'(env.precoder_build));
 
-    // Release 1.0: major in bits 23:16, minor in bits 15:8
+    // Release 1.1: major in bits 23:16, minor in bits 15:8, patch in bits 31:24
     env.regs.read(SMO_REG_BUILD, data, resp);
-    if (data[23:16] != 8'd1 || data[15:8] != 8'd0 || resp != SMO_AXI_RESP_OKAY)
-      smo_tb_fail($sformatf("BUILD reads release %0d.%0d (resp %0d), expected 1.0", data[23:16], data[15:8], resp));
+    if (data[23:16] != 8'd1 || data[15:8] != 8'd1 || data[31:24] != 8'd0 || resp != SMO_AXI_RESP_OKAY)
+      smo_tb_fail($sformatf("BUILD reads release %0d.%0d.%0d (resp %0d), expected 1.1.0", data[23:16], data[15:8],
+                            data[31:24], resp));
 
     // Unmapped offsets: SLVERR, reads return 0
     for (int k = 0; k < 6; k++) begin
@@ -1280,7 +1281,7 @@ class smo_tb_test_precoder_smoke extends smo_tb_test_precode;
   virtual task run();
     smo_tb_job job = precode_job(12, 2, 4, 16'h0124);
     void'(placed(job));
-    env.regs.expect_reg(SMO_REG_BUILD, 32'h0101_0000 | 32'(env.precoder_build));
+    env.regs.expect_reg(SMO_REG_BUILD, 32'h0001_0100 | 32'(env.precoder_build));
     env.init_block();
     env.submit(job, 0);
     env.wait_completed(1);

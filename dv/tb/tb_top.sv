@@ -181,8 +181,10 @@ module tb_top;
     end
     if (PRECODER) smo_prec_model_install(1);
 
-    // Model release for case images of later releases; the TP tests choose 1.1 themselves
-    if ($value$plusargs("model_minor=%d", model_minor)) smo_model_set_release(1, model_minor);
+    // Model release: that of the block (1.1) unless a test asks for another
+    model_minor = 1;
+    void'($value$plusargs("model_minor=%d", model_minor));
+    smo_model_set_release(1, model_minor);
     test.configure(cfg);
     void'($value$plusargs("watchdog=%d", cfg.watchdog_cycles));
     env = new(cfg, axi, axil, int'(PRECODER));
