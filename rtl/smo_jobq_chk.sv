@@ -199,6 +199,7 @@ module smo_jobq_chk
   logic [SMO_SLOTS-1:0] tp_q;
   logic [SMO_SLOTS-1:0] tp_sent_q;
   logic [SMO_SLOTS-1:0] tp_last_q;
+  logic [SMO_SLOTS-1:0] tp_pend_q;
   logic                 cpl_req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -213,6 +214,7 @@ module smo_jobq_chk
       tp_q      <= '0;
       tp_sent_q <= '0;
       tp_last_q <= '0;
+      tp_pend_q <= '0;
       cpl_req_q <= 1'b0;
     end else begin
       if (gen_start) begin
@@ -223,10 +225,12 @@ module smo_jobq_chk
         done_q[wr_jobq_done.slot] <= 1'b1;
       end
       if (jobq_ldl_cfg_valid && jobq_ldl_cfg_ready) begin
-        ldl_q[jobq_ldl_cfg.slot]  <= 1'b1;
+        ldl_q[jobq_ldl_cfg.slot] <= 1'b1;
         ssor_q[jobq_ldl_cfg.slot] <= jobq_ldl_cfg.ssor && jobq_ldl_cfg.job_type != SMO_JOB_PRECODE;
         prec_q[jobq_ldl_cfg.slot] <= jobq_ldl_cfg.job_type == SMO_JOB_PRECODE;
-        tp_q[jobq_ldl_cfg.slot]   <= jobq_ldl_cfg.job_type == SMO_JOB_TP;
+        tp_q[jobq_ldl_cfg.slot] <= jobq_ldl_cfg.job_type == SMO_JOB_TP;
+        tp_sent_q[jobq_ldl_cfg.slot] <= 1'b0;
+        tp_last_q[jobq_ldl_cfg.slot] <= 1'b0;
       end
       if (jobq_sinr_cfg_valid && jobq_sinr_cfg_ready) begin
         sinr_q[jobq_sinr_cfg.slot] <= 1'b1;
@@ -234,15 +238,19 @@ module smo_jobq_chk
       if (jobq_rd_cmd_valid && jobq_rd_cmd_ready) begin
         open_q[jobq_rd_cmd.slot] <= !jobq_rd_cmd.eoj;
         if (jobq_rd_cmd.eoj) begin
-          ldl_q[jobq_rd_cmd.slot]     <= 1'b0;
-          sinr_q[jobq_rd_cmd.slot]    <= 1'b0;
-          tp_sent_q[jobq_rd_cmd.slot] <= 1'b0;
-          tp_last_q[jobq_rd_cmd.slot] <= 1'b0;
+          ldl_q[jobq_rd_cmd.slot]  <= 1'b0;
+          sinr_q[jobq_rd_cmd.slot] <= 1'b0;
+        end
+        if (jobq_rd_cmd.phase2 && !tp_last_q[jobq_rd_cmd.slot]) begin
+          tp_pend_q[jobq_rd_cmd.slot] <= 1'b1;
         end
       end
       if (jobq_idft_cmd_valid && idft_jobq_cmd_ready) begin
         tp_sent_q[jobq_idft_cmd.slot] <= 1'b1;
         tp_last_q[jobq_idft_cmd.slot] <= jobq_idft_cmd.last;
+        if (jobq_idft_cmd.last) begin
+          tp_pend_q[jobq_idft_cmd.slot] <= 1'b0;
+        end
       end
       if (jobq_wr_cpl_valid && jobq_wr_cpl_ready) begin
         cpl_req_q <= 1'b1;
@@ -290,7 +298,8 @@ module smo_jobq_chk
   end
 
   // TP commands: only in a TP job with phase 2, after its last PRB command has been
-  // taken, and the last one before the end-of-job command
+  // taken, and the last one before the next job's configuration. They may follow the
+  // end-of-job command, which smo_rd_dma needs before the last PRB's IQ tiles.
   a_phase2_tp_job :
   assert property (jobq_rd_cmd_valid && jobq_rd_cmd.phase2 |-> tp_q[jobq_rd_cmd.slot])
   else begin
@@ -298,8 +307,7 @@ module smo_jobq_chk
     $error("smo_jobq: assertion failed");
   end
   a_tp_cmd_tp_job :
-  assert property (jobq_idft_cmd_valid |-> tp_q[jobq_idft_cmd.slot] && ldl_q[jobq_idft_cmd.slot] &&
-      !tp_last_q[jobq_idft_cmd.slot])
+  assert property (jobq_idft_cmd_valid |-> tp_q[jobq_idft_cmd.slot] && !tp_last_q[jobq_idft_cmd.slot])
   else begin
     smo_chk_pkg::failed();
     $error("smo_jobq: assertion failed");
@@ -317,8 +325,8 @@ module smo_jobq_chk
     smo_chk_pkg::failed();
     $error("smo_jobq: assertion failed");
   end
-  a_eoj_after_tp :
-  assert property (jobq_rd_cmd_valid && jobq_rd_cmd.eoj && jobq_rd_cmd.phase2 |-> tp_last_q[jobq_rd_cmd.slot])
+  a_tp_before_next_job :
+  assert property (jobq_ldl_cfg_valid |-> tp_pend_q == '0)
   else begin
     smo_chk_pkg::failed();
     $error("smo_jobq: assertion failed");

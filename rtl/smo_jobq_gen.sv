@@ -460,7 +460,7 @@ module smo_jobq_gen
   assign issue = active_q && !stop_q && cur_valid_q && cfg_done && cmd_free && !direction_hold;
   assign issue_last = cur_left_q == SMO_PRB_W'(1);
   assign load_eoj   = active_q && (all_issued_q || stop_q) && !eoj_loaded_q && cfg_done && cmd_free &&
-      !direction_hold && (!phase2_job || tp_done_q);
+      !direction_hold;
 
   // The offset of a TP UE holds its place {k2, k1} instead, and k grows by 12 a PRB.
   // M1 is at least 9, so k1 + 12 wraps at most twice.
@@ -609,12 +609,14 @@ module smo_jobq_gen
   assign gen_eoj_slot = cmd_q.slot;
   assign gen_eoj_status = cmd_q.eoj_status;
 
-  // TP commands, one per TP UE in UE order once the last PRB command has been taken.
-  // A job that stops early sends them too, so smo_idft sees every TP UE of a job
-  // whose end-of-job command has phase2 set.
+  // TP commands, one per TP UE in UE order once the end-of-job command is loaded.
+  // They must not hold that command back: smo_idft takes the first one only after
+  // the last PRB is applied, whose IQ tiles smo_rd_dma reads once the end-of-job
+  // command is in. A job that stops early sends them too, so smo_idft sees every
+  // TP UE of a job whose end-of-job command has phase2 set.
 
-  assign tp_go = active_q && phase2_job && (all_issued_q || stop_q) && !tp_done_q && tp_state_q == TP_IDLE &&
-      !cmd_valid_q && !load_active_q && cfg_done && !direction_hold;
+  assign tp_go = active_q && phase2_job && eoj_loaded_q && !tp_done_q && tp_state_q == TP_IDLE &&
+      !load_active_q && cfg_done && !direction_hold;
   assign tp_rd_en = (tp_state_q == TP_SCAN || tp_state_q == TP_REPORT_SCAN) && tp_left_q[tp_ue_q];
   assign tp_last = (tp_left_q & ~(SMO_MAX_UES'(1) << tp_ue_q)) == '0;
 
@@ -760,7 +762,7 @@ module smo_jobq_gen
         eoj_done_q <= 1'b1;
       end
       // Table beats still in flight are drained before the next job starts
-      if ((eoj_done_q || gen_eoj) && outstanding_q == '0 && !gen_beat_valid) begin
+      if ((eoj_done_q || gen_eoj) && outstanding_q == '0 && !gen_beat_valid && (!phase2_job || tp_done_q)) begin
         active_q <= 1'b0;
       end
     end

@@ -241,10 +241,13 @@ all of it is constant and synthesis removes it.
 Once the last PRB command has been taken, the generator walks the UEs of ``tp_mask`` in UE order, reads each TP
 UE's record through the loader's port and sends one ``smo_tp_cmd_t`` on ``jobq_idft_cmd``: size index, ``n_symbols
 = L``, modulation, the BPSK flag, area, LLR base, report index, UE index and ``last`` on the last TP UE. The
-end-of-job command follows the last of them. A job that stops early (a GROUP_GEN read error or an abort) still
-sends all its TP commands before its end-of-job command, so smo_idft sees one command per TP UE of every job whose
-end-of-job command has ``phase2`` set. The walk takes three cycles per TP UE plus one per other UE below the last
-TP UE, on top of the wait for ``idft_jobq_cmd_ready``.
+walk starts once the end-of-job command is loaded and does not hold it back, because smo_idft takes the first TP
+command only after the job's last PRB has been applied, and smo_rd_dma reads that PRB's IQ tiles only when the
+end-of-job command is in. The job stays active until its last TP command has been taken, so the next job's
+configuration follows it. A job that stops early (a GROUP_GEN read error or an abort) still sends all its TP
+commands, so smo_idft sees one command per TP UE of every job whose end-of-job command has ``phase2`` set. The
+walk takes three cycles per TP UE plus one per other UE below the last TP UE, on top of the wait for
+``idft_jobq_cmd_ready``.
 
 Registers and software rules
 ----------------------------
@@ -277,8 +280,8 @@ port                      dir   use
 ``jobq_rd_ctl_req*``      out   control reads (descriptor, UE table, group table in both passes, noise table)
 ``rd_jobq_ctl_beat*``     in    the beats of those reads in request order, with their error flag
 ``jobq_rd_cmd*``          out   one PRB command per PRB of a valid job, then its end-of-job command
-``jobq_idft_cmd*``        out   one ``smo_tp_cmd_t`` per TP UE of a TP job, in UE order, between its last PRB
-                                command and its end-of-job command (ready is ``idft_jobq_cmd_ready``)
+``jobq_idft_cmd*``        out   one ``smo_tp_cmd_t`` per TP UE of a TP job, in UE order, after its end-of-job
+                                command is loaded (ready is ``idft_jobq_cmd_ready``)
 ``rd_jobq_abort*``        in    valid only, one pulse with the slot of a job whose data read failed
 ``jobq_ldl_cfg*``         out   the job's settings (type, SSOR settings, llr_scale, alpha, grid fields, port
                                 mask and noise variances), also watched by smo_ssor and smo_prec
@@ -382,8 +385,8 @@ Completion requests never start into a full ring or after the halt, and STATUS.I
 For TP jobs it checks that ``phase2`` appears only on commands of a job whose ldl configuration has type 2, that
 a TP command is held until taken, belongs to a TP job whose configuration has gone out, comes only once no PRB
 command of its job waits in the command register and never after the job's ``last`` one, that no PRB command of a
-job follows one of its TP commands, and that the end-of-job command of a job with ``phase2`` follows its TP command
-with ``last``. ``a_sinr_tp_records`` checks the sinr configuration: a TP record lies below ``report_count`` and has
+job follows one of its TP commands, and that no job's configuration goes out while a job with ``phase2`` still
+owes its TP command with ``last``. ``a_sinr_tp_records`` checks the sinr configuration: a TP record lies below ``report_count`` and has
 a size index below 53, every other record has ``report_ue`` and ``report_size`` zero, and ``ssor`` and
 ``llr_scale`` are zero when no record is a TP one.
 
@@ -458,7 +461,7 @@ Test                    What it checks
                         at every run end and at random places and shared with other UEs' layers, some in
                         SSOR mode, under random backpressure on the TP commands
 ``jobq_tp_errors_*``    Aborts, GROUP_GEN read errors and write errors in random TP jobs. All TP commands
-                        still come before the end-of-job command
+                        still come, after the end-of-job command
 ``jobq_tp_mixed_*``     Sixteen jobs alternating TP and plain detection (and precoding in the precoder
                         build) with done pulses 50 to 400 cycles after the end-of-job. At least one TP
                         job and plain detection job must overlap, which a hold at that change would stop
@@ -512,7 +515,9 @@ grant is left unmatched and smo_jobq_gen is a black box. Both proofs use m16 as 
 For the TP tests the testbench model adds rules 21 to 25, the UE read of ``ceil((n_ues + 1)/4)`` beats, the
 scratch areas from the size table of the interface specification (N, M1, M2 and H, written into the testbench
 package), the TP fields of every PRB command with ``k1 = k mod M1`` and ``k2 = k div M1``, and the TP commands. An
-smo_idft stand-in takes the TP commands under random backpressure and compares each with the model. The LLR
+smo_idft stand-in takes the TP commands under random backpressure and compares each with the model. Like
+smo_idft in the top, it takes them only after the job's end-of-job command, and the job's done pulse waits for
+them, so a unit that held the end-of-job command behind its TP commands would hang. The LLR
 placement check leaves out TP layers, which write no LLR in phase 1. Every field of every sinr configuration is
 checked in every test: for each record the modulation and, for a TP UE, ``report_tp``, ``report_ue`` and the row
 of its size in the table, zero TP fields elsewhere, QPSK past the count, and ``ssor`` and ``llr_scale`` from the
@@ -531,8 +536,8 @@ Known limits
   group and noise reads. A TP job adds six cycles for rule 24 before its group read.
 * The sinr configuration of a job with a TP UE, and with it the job's first PRB command, waits for the report
   scan, which takes one cycle per UE up to the last TP UE plus one per TP UE (at most 64 cycles).
-* The TP commands of a job take three cycles per TP UE and one per other UE below the last TP UE, after the last PRB
-  command has been taken. The end-of-job command waits for them.
+* The TP commands of a job take three cycles per TP UE and one per other UE below the last TP UE, once the
+  end-of-job command is loaded. The next job's configuration waits for them.
 * Rule 24 is not evaluated when a UE beat of the job had a read error, so such a job completes FETCH_ERROR even
   when its scratch area is too small, unless another UE rule broke.
 * A change of direction costs the previous job's whole drain, from its end-of-job command to its done pulse,

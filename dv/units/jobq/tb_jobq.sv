@@ -727,6 +727,12 @@ module tb_jobq;
   int abort_pending_slot = -1;
   longint abort_due;
 
+  function automatic bit tp_cmds_complete(smo_slot_t slot);
+    job_c j;
+    j = slot_job[slot];
+    return j == null || j.tp_cmds_seen >= j.exp_tp_cmds.size();
+  endfunction
+
   function automatic void check_cmd(job_c j, smo_prb_cmd_t c);
     smo_prb_cmd_t e;
     if (j.eoj_seen) begin
@@ -742,13 +748,6 @@ module tb_jobq;
       if (c.precode) precode_eojs_checked++;
       if (c.phase2 != j.exp_phase2)
         fail($sformatf("job %0d: end-of-job command with phase2 %0d", j.id, c.phase2));
-      if (j.tp_cmds_seen != j.exp_tp_cmds.size())
-        fail($sformatf(
-             "job %0d: end-of-job after %0d of %0d TP commands",
-             j.id,
-             j.tp_cmds_seen,
-             j.exp_tp_cmds.size()
-             ));
       if (c.phase2) phase2_eojs_checked++;
       j.eoj_seen   = 1;
       j.eoj_status = c.eoj_status;
@@ -1105,7 +1104,8 @@ module tb_jobq;
       end
       // Done pulses
       wr_jobq_done_valid <= 1'b0;
-      if (dones.size() != 0 && dones[0].due <= cyc) begin
+      // smo_wr_dma reports a TP job done only after its phase 2, so after all of its TP commands
+      if (dones.size() != 0 && dones[0].due <= cyc && tp_cmds_complete(dones[0].slot)) begin
         done_entry_t d;
         job_c j;
         d = dones.pop_front();
@@ -1119,8 +1119,16 @@ module tb_jobq;
     end
   end
 
-  // smo_idft stand-in: TP commands under random backpressure, each against the model
+  // smo_idft stand-in: TP commands under random backpressure, each against the model. Like smo_idft in the
+  // top, it takes a job's TP commands only after the job's end-of-job command, because phase 2 starts once the
+  // last PRB is applied, and smo_rd_dma reads that PRB's IQ tiles only when the end-of-job command is in.
   int idft_ready_pct = 60;
+
+  function automatic bit tp_cmd_due(smo_slot_t slot);
+    job_c j;
+    j = slot_job[slot];
+    return j != null && j.eoj_seen;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1132,7 +1140,6 @@ module tb_jobq;
         j = slot_job[jobq_idft_cmd.slot];
         t = jobq_idft_cmd;
         if (j == null || !j.exp_datapath) fail("TP command for a job that has no datapath");
-        else if (j.eoj_seen) fail($sformatf("job %0d: TP command after its end-of-job", j.id));
         else if (j.tp_cmds_seen >= j.exp_tp_cmds.size())
           fail($sformatf("job %0d: more TP commands than TP UEs", j.id));
         else begin
@@ -1155,7 +1162,11 @@ module tb_jobq;
           tp_cmds_checked++;
         end
       end
-      idft_jobq_cmd_ready <= $urandom_range(0, 99) < idft_ready_pct;
+      idft_jobq_cmd_ready <= $urandom_range(
+          0, 99
+      ) < idft_ready_pct && jobq_idft_cmd_valid && tp_cmd_due(
+          jobq_idft_cmd.slot
+      );
     end
   end
 
@@ -1268,6 +1279,13 @@ module tb_jobq;
       fail($sformatf("job %0d: completed before its datapath reported done", j.id));
     if (j.exp_datapath && (!j.eoj_seen || !j.ldl_seen || !j.sinr_seen))
       fail($sformatf("job %0d: completed without its configurations and end-of-job", j.id));
+    if (j.exp_datapath && j.tp_cmds_seen != j.exp_tp_cmds.size())
+      fail($sformatf(
+           "job %0d: completed after %0d of %0d TP commands",
+           j.id,
+           j.tp_cmds_seen,
+           j.exp_tp_cmds.size()
+           ));
     if (!j.exp_datapath && (j.cmds_seen != 0 || j.eoj_seen || j.ldl_seen || j.sinr_seen))
       fail($sformatf("job %0d: a failed job reached the datapath", j.id));
     for (int k = 0; k < 8; k++) begin
