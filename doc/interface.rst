@@ -99,8 +99,8 @@ Registers
 
 All registers are 32 bits wide. Reserved bits read as 0 and ignore writes, and a write to a read-only register
 is ignored and answered OKAY. A DESC_SIZE or CPL_SIZE value above 12 is stored as 12. BUILD gives the release of
-the block in RELEASE_MAJOR, RELEASE_MINOR and RELEASE_PATCH, which read 1, 0 and 1 for release 1.0.1, so the
-uplink build reads 0x01010000 and the precoder build 0x01010001.
+the block in RELEASE_MAJOR, RELEASE_MINOR and RELEASE_PATCH, which read 1, 1 and 0 for release 1.1.0, so the
+uplink build reads 0x00010100 and the precoder build 0x00010101.
 
 .. list-table::
    :header-rows: 1
@@ -119,7 +119,7 @@ uplink build reads 0x01010000 and the precoder build 0x01010001.
    * - 0x004
      - BUILD
      - RO
-     - 0x01010000 + PRECODER
+     - 0x00010100 + PRECODER
      - bit 0 PRECODER: precoder present; bits 15:8 RELEASE_MINOR; bits 23:16 RELEASE_MAJOR; bits 31:24
        RELEASE_PATCH
    * - 0x008

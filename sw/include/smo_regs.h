@@ -35,8 +35,8 @@
 #define SMO_BUILD_MAJOR(v)    (((v) >> 16) & 0xFFu)
 #define SMO_BUILD_PATCH(v)    (((v) >> 24) & 0xFFu)
 #define SMO_RELEASE_MAJOR     1u
-#define SMO_RELEASE_MINOR     0u
-#define SMO_RELEASE_PATCH     1u
+#define SMO_RELEASE_MINOR     1u
+#define SMO_RELEASE_PATCH     0u
 #define SMO_CTRL_ENABLE       (1u << 0)
 #define SMO_STATUS_IDLE       (1u << 0)
 #define SMO_STATUS_HALTED     (1u << 1)

@@ -55,12 +55,12 @@ int main(void)
     expect(smo_grid_stride_min(273u) == 6552u, "span of a full grid");
     expect(smo_grid_stride_field(528u * 64u + 63u) == 528u, "stride field of a byte stride");
 
-    /* BUILD of the precoder build, release 1.0.1 */
-    expect(SMO_BUILD_MAJOR(0x01010001u) == SMO_RELEASE_MAJOR && SMO_RELEASE_MAJOR == 1u, "release major");
-    expect(SMO_BUILD_MINOR(0x01010001u) == SMO_RELEASE_MINOR && SMO_RELEASE_MINOR == 0u, "release minor");
-    expect(SMO_BUILD_PATCH(0x01010001u) == SMO_RELEASE_PATCH && SMO_RELEASE_PATCH == 1u, "release patch");
-    expect((0x01010001u & SMO_BUILD_PRECODER) != 0u, "precoder bit");
-    expect(SMO_BUILD_PATCH(0x01010000u) == 1u && (0x01010000u & SMO_BUILD_PRECODER) == 0u, "uplink build");
+    /* BUILD of the precoder build, release 1.1 */
+    expect(SMO_BUILD_MAJOR(0x00010101u) == SMO_RELEASE_MAJOR && SMO_RELEASE_MAJOR == 1u, "release major");
+    expect(SMO_BUILD_MINOR(0x00010101u) == SMO_RELEASE_MINOR && SMO_RELEASE_MINOR == 1u, "release minor");
+    expect(SMO_BUILD_PATCH(0x00010101u) == SMO_RELEASE_PATCH && SMO_RELEASE_PATCH == 0u, "release patch");
+    expect((0x00010101u & SMO_BUILD_PRECODER) != 0u, "precoder bit");
+    expect(SMO_BUILD_MINOR(0x00010100u) == 1u && (0x00010100u & SMO_BUILD_PRECODER) == 0u, "uplink build");
 
     if (failures == 0) printf("TEST PASSED\n");
     return failures != 0;
