@@ -806,7 +806,8 @@ module smo_idft
       scal_drop;
   assign idft_seq_done_valid = state_q == S_DONE && !rd_busy;
   assign idft_seq_done = slot_q;
-  assign idft_seq_busy = go_held_q;
+  // A cancelled job never asks for the array, because smo_seq may still hold one of its PRBs
+  assign idft_seq_busy = go_held_q && !cancel_q;
   assign idft_tile_own = own_q;
 
   // Control

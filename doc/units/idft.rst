@@ -602,7 +602,8 @@ After a scratch beat with ``err`` the walker stops and the unit takes and drops 
 A request that was already offered stays until it is taken, as the handshake requires, so at most one read
 follows the failed beat. The unit then takes the commands of the job's remaining TP UEs without running them,
 lets its issued operations finish and sends the closing request. A job whose ``smo_tp_go_t`` has ``cancel``
-set goes the same way from the start. In both cases the unit drops any scalars of the job's slot that still
+set goes the same way from the start, and it never raises ``idft_seq_busy``, because smo_seq may still hold a
+PRB of that job in its engine. In both cases the unit drops any scalars of the job's slot that still
 arrive, and a scalar of another slot that waits beside a command is dropped as a late one of a failed job,
 because smo_sinr sends scalars in job order. Beats of another slot are taken and dropped at any time, for the
 same reason.
@@ -619,7 +620,8 @@ Testbench
 ---------
 
 ``dv/units/idft/tb_smo_idft.sv`` runs the unit on the real smo_cmac, smo_idft_tw and smo_idft_phase, behind a
-stand-in for smo_seq that hands the array over some cycles after ``smo_tp_go_t`` and takes it back at done. It
+stand-in for smo_seq that hands the array over some cycles after ``smo_tp_go_t``, takes it back at done and fails
+when a cancelled job raises ``idft_seq_busy``. It
 has a model of the 160 tile words and a memory with random read and write latencies and random ready on every
 port, which checks the ordering rule on every scratch beat it returns, that no read crosses 4 KiB, that reads
 follow ``wr_idft_p1_done`` and that nothing but an offered request is read after a failed beat or after the

@@ -120,6 +120,18 @@ module tb_smo_idft;
     end
   end
   assign seq_idft_op_ready = array_held;
+
+  // smo_seq may still hold a PRB of a cancelled job, so such a job must not ask for the array
+  logic go_cancel;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_cancel <= 1'b0;
+    end else begin
+      if (seq_idft_go_valid && idft_seq_go_ready) go_cancel <= seq_idft_go.cancel;
+      else if (idft_seq_done_valid && seq_idft_done_ready) go_cancel <= 1'b0;
+      if (go_cancel && idft_seq_busy) fail("busy raised for a cancelled job");
+    end
+  end
   assign seq_cmac_op = (idft_seq_op_valid && seq_idft_op_ready) ? idft_seq_op : '0;
 
   smo_cmac #(
