@@ -38,6 +38,8 @@ class smo_tb_err_rule;
   bit [1:0] resp = SMO_AXI_RESP_SLVERR;
   int extra_latency;
   int hits;
+  // Set: the rule takes any burst that covers a byte of the range, not only one that starts in it
+  bit span;
 
   function new(longint unsigned low, longint unsigned high, int skip = 0, int count = 1);
     this.low   = low;
@@ -46,8 +48,9 @@ class smo_tb_err_rule;
     this.count = count;
   endfunction
 
-  function bit take(longint unsigned addr);
-    if (addr < low || addr >= high || count == 0) return 0;
+  function bit take(longint unsigned addr, longint unsigned bytes = 1);
+    longint unsigned last = span ? addr + bytes - 1 : addr;
+    if (last < low || addr >= high || count == 0) return 0;
     if (skip > 0) begin
       skip--;
       return 0;
@@ -163,7 +166,7 @@ class smo_tb_axi_mem;
       burst.id = int'(vif.arid);
       burst.ready_cycle = smo_tb_cycle + rng.range(cfg.rd_latency_min, cfg.rd_latency_max);
       foreach (rd_rules[i]) begin
-        if (rd_rules[i].take(burst.addr)) begin
+        if (rd_rules[i].take(burst.addr, 64'(burst.len + 1) * 64)) begin
           burst.err_beat = rng.range(0, burst.len);
           burst.err_resp = rd_rules[i].resp;
           burst.ready_cycle += rd_rules[i].extra_latency;
@@ -229,7 +232,7 @@ class smo_tb_axi_mem;
       burst.seq  = wr_seq++;
       burst.resp = SMO_AXI_RESP_OKAY;
       foreach (wr_rules[i]) begin
-        if (wr_rules[i].take(burst.addr)) begin
+        if (wr_rules[i].take(burst.addr, 64'(burst.len + 1) * 64)) begin
           burst.err  = 1;
           burst.resp = wr_rules[i].resp;
           break;

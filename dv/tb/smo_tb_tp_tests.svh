@@ -585,6 +585,18 @@ class smo_tb_test_tp_error extends smo_tb_test_tp;
     return rule;
   endfunction
 
+  // The access of one random beat of UE 0's area, or of its intermediate half only. The block chooses how it
+  // cuts its scratch bursts, so we name a beat and fail the burst that covers it rather than counting bursts.
+  function smo_tb_err_rule scratch_beat_rule(smo_tb_job job, bit intermediate);
+    longint unsigned area = job.base(job.scratch_base);
+    longint unsigned half = job.scratch_area_bytes(0) / 2;
+    longint unsigned beat = intermediate ? area + half + 64 * rng().range(0, int'(half / 64) - 1)
+                                         : area + 64 * rng().range(0, int'(2 * half / 64) - 1);
+    smo_tb_err_rule rule = new(beat, beat + 64, 0, 1);
+    rule.span = 1;
+    return rule;
+  endfunction
+
   task wait_phase2(smo_tb_sb_job sb_job, int limit);
     for (int cycle = 0; cycle < limit; cycle++) begin
       if (sb_job.scratch_reads > 0) return;
@@ -615,7 +627,7 @@ class smo_tb_test_tp_error extends smo_tb_test_tp;
         env.mem.rd_rules.push_back(rule);
       end
       "scratch_read": begin
-        rule = scratch_rule(job, rng().range(2, 12));
+        rule = scratch_beat_rule(job, 0);
         env.mem.rd_rules.push_back(rule);
       end
       "scratch_write": begin
@@ -624,11 +636,11 @@ class smo_tb_test_tp_error extends smo_tb_test_tp;
         status = 4;
       end
       "scratch_read_pass2": begin
-        rule = scratch_rule(job, rng().range(0, 6), 1);
+        rule = scratch_beat_rule(job, 1);
         env.mem.rd_rules.push_back(rule);
       end
       "scratch_write_pass1": begin
-        rule = scratch_rule(job, rng().range(0, 6), 1);
+        rule = scratch_beat_rule(job, 1);
         env.mem.wr_rules.push_back(rule);
         status = 4;
       end
