@@ -348,7 +348,39 @@ class smo_tb_scoreboard;
     return job;
   endfunction
 
+  function bit tp_data_done(smo_tb_sb_job job);
+    return job.plan.is_tp_job() && job.scratch_reads > 0;
+  endfunction
+
+  // Jobs may share their channel and IQ tables, as the TP case images do. When a TP job shares one, its reads go
+  // to the oldest job that covers them and has not begun phase 2, because a TP job reads all of its own data
+  // before its first scratch read and a later job's data waits for its last.
+  function int data_owner(longint unsigned addr, int found);
+    bit shared_tp = 0;
+    foreach (pending[i]) begin
+      if (pending[i].region_of(addr) inside {SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ} && pending[i].plan.is_tp_job())
+        shared_tp = 1;
+    end
+    if (!shared_tp) return found;
+    foreach (pending[i]) begin
+      smo_tb_region_e kind = pending[i].region_of(addr);
+      if (kind inside {SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ} && pending[i].read_allowed(kind) &&
+          !tp_data_done(pending[i]))
+        return i;
+    end
+    return found;
+  endfunction
+
   function int job_at(longint unsigned addr, output smo_tb_region_e kind, input bit want_desc = 0);
+    int found = job_at_any(addr, kind, want_desc);
+    if (found >= 0 && kind inside {SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ}) begin
+      found = data_owner(addr, found);
+      kind  = pending[found].region_of(addr);
+    end
+    return found;
+  endfunction
+
+  function int job_at_any(longint unsigned addr, output smo_tb_region_e kind, input bit want_desc);
     if (cache_index >= 0 && cache_index < pending.size()) begin
       kind = pending[cache_index].region_of(addr);
       if (kind != SMO_TB_REGION_NONE && kind != SMO_TB_REGION_DESC) return cache_index;
