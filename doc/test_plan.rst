@@ -173,9 +173,9 @@ Transform precoding
 -------------------
 
 TP jobs (job type 2) are checked at the top level against the reference model at release 1.1, which the TP tests
-select with ``smo_model_set_release``. Until the block runs job type 2 it rejects every TP job with DESC_ERROR and
-detail 17, so every test that runs one is listed with ``expect=known-fail`` and fails at its first completion entry.
-The tests are the ones that will check the TP path once it lands, and none of them was weakened to pass today.
+select with ``smo_model_set_release``. Every TP test passes in both builds except ``top_tp_full_carrier*``, which
+checks the full-carrier job against the specification's 240,000-cycle limit and is listed with
+``expect=known-fail`` (:doc:`known_issues`).
 
 In a TP job the scoreboard adds the scratch areas of the TP UEs to the job's regions and checks, besides every LLR
 and report byte:
@@ -186,7 +186,9 @@ and report byte:
   The padding places ``k1 >= M1`` of an intermediate beat are counted but not compared,
 * the ordering rule of phase 2 at the memory: no scratch read of a beat while a write to it is unanswered or
   before every byte the model expects in it has been written and answered, and no channel or IQ read of a later
-  job before the TP job's last scratch read,
+  job before the TP job's last scratch read. When jobs share their channel and IQ tables, as in the accuracy
+  cases, a read goes to the oldest job that covers it and has not begun phase 2, so a later job's read before
+  the TP job's first scratch read cannot be told from the TP job's own there,
 * after a read error before phase 2, no intermediate write and no TP LLR, and after the failed beat of a scratch
   read, no further scratch read. A TP record written after a read error must have sinr, mse and re_count zero,
 * after a failed scratch write, that the TP UE's LLRs and record are still written exactly once (their values are
@@ -226,7 +228,9 @@ every scratch beat by address.
        ``_scratch_write_pass1``, ``_reset``
      - A read error on an IQ tile of a PRB before and after the TP UE's last PRB, a read error on a scratch read
        of either pass, a write error on a phase-1 or a first-pass scratch write (WRITE_ERROR), and a reset once
-       phase 2 has read scratch, with an access in the first cycle after it. A clean job follows each
+       phase 2 has read scratch, with an access in the first cycle after it. A clean job follows each. The
+       scratch read and first-pass write errors name a random beat and fail the burst that covers it, since the
+       block chooses how it cuts its scratch bursts
    * - ``top_tp_full_carrier``, ``top_tp_full_carrier_precoder``
      - One 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode, against 240,000 cycles from the
        doorbell to the interrupt with the test memory, printing PERF_ARRAY as a share of them
@@ -240,7 +244,7 @@ every scratch beat by address.
        and type 0 jobs, under backpressure
    * - ``top_tp_release10_reserved_set``, ``_model11``, ``_precoder``
      - A release 1.0 job in exact and SSOR mode with every reserved and ignored byte set, the UE entries' ``tp``
-       byte and the 16 bytes after the UE table included, against the model at 1.0 and at 1.1. These pass now
+       byte and the 16 bytes after the UE table included, against the model at 1.0 and at 1.1
    * - ``top_tp_scoreboard_selftest``
      - The scoreboard's TP checks fed traffic made up from the model, each planted fault of which must be
        reported: a scratch read before its write response or of a beat never written, a phase-1 padding byte, a

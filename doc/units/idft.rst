@@ -89,7 +89,9 @@ idft and tile               word port               one read (data a cycle later
                                                     ``idft_tile_own`` is set
 ==========================  ======================  ==================================================================
 
-The order of events in a TP job is then as follows. smo_rd_dma issues the job's channel and IQ reads as for any
+The order of events in a TP job is then as follows. smo_jobq sends the end-of-job command right after the last PRB
+command and its TP commands after it, because smo_idft takes a TP command only when it starts that UE, long after
+smo_rd_dma needs the end-of-job command to read the last PRB's IQ tiles. smo_rd_dma issues the job's channel and IQ reads as for any
 detection job and, when it reaches the end-of-job command of a job with ``phase2`` set, holds that command and
 serves smo_idft's scratch reads until the request marked ``last``. It issues no read of a later job before that
 request, and then forwards the end-of-job marker behind the scratch beats. smo_seq applies the last PRB, sends
