@@ -709,8 +709,8 @@ Known limits
   pause. A second bank of the turn register, as the model has, is the next step.
 * For M2 above 1 an LLR run is at most eight samples long (4,860 runs for the full carrier against the
   model's 54 runs of 16 a panel, which is 2,592).
-* The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. That was not
-  checked beside smo_jobq.
+* The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. Beside smo_jobq
+  that was run only for jobs of one TP UE (``top_tp_error_before`` and ``top_tp_error_after``).
 * No synthesis figure exists for the unit.
 
 Open risks
