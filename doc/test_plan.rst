@@ -230,7 +230,8 @@ every scratch beat by address.
        of either pass, a write error on a phase-1 or a first-pass scratch write (WRITE_ERROR), and a reset once
        phase 2 has read scratch, with an access in the first cycle after it. A clean job follows each. The
        scratch read and first-pass write errors name a random beat and fail the burst that covers it, since the
-       block chooses how it cuts its scratch bursts
+       block chooses how it cuts its scratch bursts. The ``_two_tp`` runs of ``before`` and ``scratch_read`` add
+       a second TP UE, so a failed job passes two TP commands to smo_idft
    * - ``top_tp_full_carrier``, ``top_tp_full_carrier_precoder``
      - One 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode, against 240,000 cycles from the
        doorbell to the interrupt with the test memory, printing PERF_ARRAY as a share of them

@@ -710,7 +710,7 @@ Known limits
 * For M2 above 1 an LLR run is at most eight samples long (4,860 runs for the full carrier against the
   model's 54 runs of 16 a panel, which is 2,592).
 * The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. Beside smo_jobq
-  that was run only for jobs of one TP UE (``top_tp_error_before`` and ``top_tp_error_after``).
+  that was run for jobs of one and of two TP UEs (``top_tp_error_before*``, ``top_tp_error_scratch_read*``).
 * No synthesis figure exists for the unit.
 
 Open risks

@@ -613,6 +613,12 @@ class smo_tb_test_tp_error extends smo_tb_test_tp;
     int status = 3;
     void'(add_ue(job, 2, '{2, 8, 0, 0, 0, 0, 0, 0}, {1}));
     add_group(job, 50, 4, {1});
+    // A second TP UE, pi/2-BPSK on a group of its own, so a failed job has two TP commands to pass on
+    if ($test$plusargs("second_tp")) begin
+      int none[$];
+      int second = add_ue(job, 1, '{1, 0, 0, 0, 0, 0, 0, 0}, none, 1);
+      add_group(job, 60, 8, {second});
+    end
     void'(tp_placed(job));
     after = tp_job(100, 8, 2, 16'h0202, 2);
     void'(add_ue(after, 1, '{4, 0, 0, 0, 0, 0, 0, 0}, {0}));
