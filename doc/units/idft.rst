@@ -89,7 +89,9 @@ idft and tile               word port               one read (data a cycle later
                                                     ``idft_tile_own`` is set
 ==========================  ======================  ==================================================================
 
-The order of events in a TP job is then as follows. smo_rd_dma issues the job's channel and IQ reads as for any
+The order of events in a TP job is then as follows. smo_jobq sends the end-of-job command right after the last PRB
+command and its TP commands after it, because smo_idft takes a TP command only when it starts that UE, long after
+smo_rd_dma needs the end-of-job command to read the last PRB's IQ tiles. smo_rd_dma issues the job's channel and IQ reads as for any
 detection job and, when it reaches the end-of-job command of a job with ``phase2`` set, holds that command and
 serves smo_idft's scratch reads until the request marked ``last``. It issues no read of a later job before that
 request, and then forwards the end-of-job marker behind the scratch beats. smo_seq applies the last PRB, sends
@@ -635,7 +637,8 @@ After a scratch beat with ``err`` the walker stops and the unit takes and drops 
 A request that was already offered stays until it is taken, as the handshake requires, so at most one read
 follows the failed beat. The unit then takes the commands of the job's remaining TP UEs without running them,
 lets its issued operations and the drain finish and sends the closing request. A job whose ``smo_tp_go_t`` has
-``cancel`` set goes the same way from the start. In both cases the unit drops any scalars of the job's slot that
+``cancel`` set goes the same way from the start, and it never raises ``idft_seq_busy``, because smo_seq may still
+hold a PRB of that job in its engine. In both cases the unit drops any scalars of the job's slot that
 still arrive, and a scalar of another slot that waits beside a command is dropped as a late one of a failed job,
 because smo_sinr sends scalars in job order. Beats of another slot are taken and dropped at any time, for the
 same reason.
@@ -662,7 +665,8 @@ Testbench
 ---------
 
 ``dv/units/idft/tb_smo_idft.sv`` runs the unit on the real smo_cmac, smo_idft_tw and smo_idft_phase, behind a
-stand-in for smo_seq that hands the array over some cycles after ``smo_tp_go_t`` and takes it back at done. It
+stand-in for smo_seq that hands the array over some cycles after ``smo_tp_go_t``, takes it back at done and fails
+when a cancelled job raises ``idft_seq_busy``. It
 has a model of the 160 tile words and a memory with random read and write latencies and random ready on every
 port, which checks the ordering rule on every scratch beat it returns, that no read crosses 4 KiB, that reads
 follow ``wr_idft_p1_done`` and that nothing but an offered request is read after a failed beat or after the
@@ -759,11 +763,12 @@ Known limits
   model's 54 runs of 16 a panel, which is 2,592), so the write DMA writes about twice as many LLR bursts as the
   model assumes.
 * The deliberate test bug that lets the last step of a row run before its group is the one being collected is
-  no longer caught. With two pair slots a row of the next group reaches its last step only after the rows
-  before it are done, so the wait it removes does not come up in any test we ran. The wait stays in the unit,
-  because it is what keeps the count of a group's rows right if the order ever changes.
-* The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. That was not
-  checked beside smo_jobq.
+  not caught (``idft_planted_bug_group_wait``, known to fail). With two pair slots a row of the next group
+  reaches its last step only after the rows before it are done, so the wait it removes does not come up in any
+  test we ran. The wait stays in the unit, because it is what keeps the count of a group's rows right if the
+  order ever changes.
+* The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. Beside smo_jobq
+  that was run for jobs of one and of two TP UEs (``top_tp_error_before*``, ``top_tp_error_scratch_read*``).
 * No synthesis figure exists for the unit.
 
 Open risks
