@@ -158,7 +158,7 @@ synth: build/design/$(BUILD).f
 # Every unit alone, one at a time, with one line of figures each
 SYNTH_UNITS := smo_cmac smo_demap smo_jobq smo_ldl smo_rd_dma smo_seq smo_sinr smo_tile smo_wr_dma \
 	$(if $(wildcard rtl/smo_ssor.sv),smo_ssor) $(if $(wildcard rtl/smo_stat_mux.sv),smo_stat_mux) \
-	$(if $(wildcard rtl/smo_prec.sv),smo_prec)
+	$(if $(wildcard rtl/smo_prec.sv),smo_prec) $(if $(wildcard rtl/smo_idft.sv),smo_idft)
 
 synth-units:
 	@mkdir -p build/synth
