@@ -18,6 +18,9 @@ module smo_idft_chk
     input logic                                                     idft_seq_sample_valid,
     input logic                                                     seq_idft_sample_ready,
     input smo_dm_in_t                                               idft_seq_sample,
+    input logic                                                     seq_idft_go_valid,
+    input logic                                                     idft_seq_go_ready,
+    input smo_tp_go_t                                               seq_idft_go,
     input logic                                                     idft_seq_done_valid,
     input logic                                                     seq_idft_done_ready,
     input smo_slot_t                                                idft_seq_done,
@@ -58,7 +61,7 @@ module smo_idft_chk
   // Ordering rule: phase-1 words after their write responses, pass-2 reads after every pass-1 response
   a_p1_fenced :
   assert property (@(posedge clk) disable iff (!rst_n)
-      idft_rd_req_valid && !idft_rd_req.empty |-> wr_idft_p1_done[slot_q])
+      idft_rd_req_valid && !idft_rd_req.empty |-> wr_idft_p1_done[idft_rd_req.slot])
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: scratch read before the phase-1 writes have their responses");
@@ -71,6 +74,54 @@ module smo_idft_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: intermediate read before the pass-1 writes have their responses");
+  end
+
+  // The same rule from the ports alone. We keep the job's own record of the beats it wrote, each with the
+  // count of beats sent up to its last write, which the acknowledgements of its slot must reach before it is
+  // read. The record is cleared at go, as the write DMA clears its count before a job can start in the slot.
+  int unsigned wr_sent;
+  longint unsigned wr_next;
+  int unsigned wr_index[longint unsigned];
+  logic read_unacked;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_sent = 0;
+      wr_next = 0;
+      wr_index.delete();
+    end else if (seq_idft_go_valid && idft_seq_go_ready) begin
+      wr_sent = 0;
+      wr_index.delete();
+    end else if (idft_wr_beat_valid && wr_idft_beat_ready) begin
+      longint unsigned beat;
+      beat = idft_wr_beat.first ? 64'(idft_wr_beat.addr[SMO_AXI_ADDR_W-1:6]) : wr_next;
+      wr_sent = wr_sent + 1;
+      wr_index[beat] = wr_sent;
+      wr_next = beat + 1;
+    end
+  end
+
+  always_comb begin
+    longint unsigned beat;
+    read_unacked = 1'b0;
+    beat = 64'(idft_rd_req.addr[SMO_AXI_ADDR_W-1:6]);
+    if (idft_rd_req_valid && !idft_rd_req.empty) begin
+      for (int b = 0; b <= int'(idft_rd_req.beats_m1); b++) begin
+        if (wr_index.exists(
+                beat
+            ) && wr_index[beat] > int'(wr_idft_ack_beats[idft_rd_req.slot])) begin
+          read_unacked = 1'b1;
+        end
+        beat = beat + 1;
+      end
+    end
+  end
+
+  a_read_after_write_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_unacked)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: scratch read of a beat whose intermediate write has no response yet");
   end
 
   // No read after a failed one but the closing request and one that was already offered
