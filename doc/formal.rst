@@ -4,7 +4,8 @@ Formal proofs
 ``make formal`` proves, with SymbiYosys, the properties that random simulation is most likely to miss: that data
 leaves in order with nothing lost or duplicated, that a buffer slot belongs to one owner at a time, and that
 progress comes within a stated bound. It covers the shared FIFO and register slice, the read reorder buffer and the
-write DMA's job accounting, each at a small size, and it runs the proofs of the mutants proved equivalent.
+write DMA's job accounting, each at a small size, and it runs the proofs of the mutants proved equivalent. For
+smo_idft it gives a bounded proof that the unit's scratch reads keep the ordering rule of transform precoding.
 Every job lives in ``dv/formal/<unit>/`` as one ``.sby`` file and one harness module, and the target fails unless
 every task of every job ends in PASS. A failed property, an induction step that does not close, a time-out (set in
 each job, at most 30 minutes a task) or a tool error all fail it. A single job runs from the repository root as, for
@@ -20,7 +21,7 @@ a tracked item: the solver picks one word, beat or burst of its choice, and the 
 are ahead of it. The item must come out exactly when that count runs out, with its own data. Because the solver
 may pick any item and any data, this rules out reordering, loss and duplication for all of them.
 
-Every proof task is a full proof by k-induction. For that the harness also asserts invariants that tie the unit's
+Every proof task but that of smo_idft is a full proof by k-induction. For that the harness also asserts invariants that tie the unit's
 internal state to its own bookkeeping (pointers against counts, slot owners, where the tracked item sits). These
 invariants are proved together with the properties, never assumed. Every proof task has a cover task beside it
 that must reach the interesting cases (a full FIFO, a wrapped buffer, the tracked item leaving, the longest
@@ -47,6 +48,8 @@ Job and task                Size                                       Kind
                             8-bit beats, request list of 4
 ``wr_dma`` accounting       smo_wr_dma, 4 writes outstanding,          full proof, k-induction, 6
                             2 job slots, 8-bit beats
+``idft`` fences_bmc         smo_idft, one TP UE of N = 6, one data     bounded proof, depth 40
+                            symbol, step engine and fixed waits cut
 ==========================  =========================================  ==========================
 
 The number after k-induction is the induction length, which is also the depth of the base case checked from
@@ -56,9 +59,10 @@ about 210 to 270 seconds of processor time. One ``make formal JOBS=2`` on the sh
 of about 60 took 1,189 seconds, 1,113 of them in the reorder buffer's proof task, against its 1,800-second
 limit.
 
-The cover tasks run to depth 16 (FIFO and write DMA), 12 (RAM FIFO) and 20 (reorder buffer). The FIFO jobs use
-Yices, the other two Bitwuzla, which closed the reorder buffer's induction in two minutes where Yices had not
-finished after nine.
+The cover tasks run to depth 16 (FIFO and write DMA), 12 (RAM FIFO), 20 (reorder buffer) and 40 (smo_idft). The
+FIFO jobs use Yices, the reorder buffer and the write DMA Bitwuzla, which closed the reorder buffer's induction in
+two minutes where Yices had not finished after nine. The smo_idft job runs its bounded proof with ABC's ``bmc3``
+and its cover task with Yices.
 
 Equivalence of surviving mutants
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -277,6 +281,59 @@ Proved:
 * a slot whose end items are in and whose responses have all returned is reported within two cycles. The cover
   task reaches the two-cycle case, in which the other slot is reported first.
 
+Read fences of smo_idft
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness plays the job queue, smo_sinr, smo_seq with the array, the tile buffers, the read DMA and the write
+DMA's two levels. The solver picks one beat of the address space at reset. The harness counts the beats that
+the unit hands to the write port since the job's go, works out the address of each beat from the first beat of
+its burst, and notes the count at the last write to the picked beat. ``wr_idft_ack_beats`` of the job's slot is
+ours: it starts at zero at go, never falls and never passes the beats sent, and otherwise takes any value in any
+cycle. ``wr_idft_p1_done`` of the job's slot may rise in any cycle and then stays set. The levels of the other
+slot are free. The sizes come from package copies as elsewhere, with ``SMO_AXI_ADDR_W`` = 14 and
+``SMO_TP_ACK_W`` = 6, and ``dv/formal/idft/one_size.py`` rewrites the size and plan tables so that every index
+gives the entries of N = 6 (M1 = 12, M2 = 6). Without that, the tables became ROMs of 1,024 entries that the
+bit-level flow turned into some 600,000 flop bits. The environment:
+
+* starts a job at once after reset and every time the unit is idle, never cancelled, with one TP UE of N = 6,
+  one data symbol and its scratch area at 0xD80, so that the intermediate half (0xF00 to 0x107F) crosses 4 KiB
+  after four beats and both its writes and its pass-2 reads are cut there;
+* hands the array and the tile buffers over at once and keeps ``seq_idft_op_ready`` set until done;
+* returns the result tag of every operation at the array's own latencies (8 cycles for a sum, 5 for a whitened
+  word) with free data, which reaches no property once the step engine is cut (below);
+* returns scratch beats of the job's slot only for beats that were requested, at any time and with any error
+  flag, and beats of the other slot at any time;
+* takes requests, write beats, samples and done whenever it likes.
+
+Proved, in every cycle up to the depth:
+
+* a scratch read request other than the closing one is issued only while ``wr_idft_p1_done`` of the job's slot
+  is set (``a_read_after_p1``);
+* a request that covers the picked beat, after the unit has written it, is issued only once the acknowledged
+  count has reached the count at that write (``a_read_after_ack``);
+* every request carries the job's slot (``a_read_own_slot``).
+
+Cut for solver time. The unit's storage, the twiddle values and the tile and array data reach no property, and
+the tool removes them before the proof. The first pass-2 read of N = 6 comes about 275 cycles after go. On the
+uncut unit ABC's ``bmc3`` needed 37 seconds for the first 30 steps at a load average of about 36, each step
+slower than the one before, and Yices covered 42 steps in nine minutes. So the step engine (the four
+contexts, the pair slots and tile engine, the twiddle walk, the result counts and the sample collection) and the
+counters of the weight loads, the turn register and the drain are cut, and their registers take a free value in
+every cycle. A step, a weight load, a turn or a drain may then end in any cycle. The fill, the drain's write
+beats and addresses, ``sent_q`` and its fence, the read walker and the job's control stay as they are. The cut
+model can do everything the unit can and more, and with the short waits the cover task reaches a pass-2 read in
+step 36. In that trace the read covers the picked beat, and the acknowledged count has just reached the count at
+its write. Note that the bound
+counts cycles of the cut model, so it covers no trace of the real unit as long as 275 cycles. The proof shows
+that no order of events that the cut model allows within 40 cycles breaks a fence, and those orders reach pass 2.
+A full proof would need invariants that tie ``sent_q``, the walker's addresses and the states together. ABC's
+``pdr`` had not closed after three minutes on an earlier cut of the model.
+
+In one ``make formal JOBS=2`` on the shared machine, beside the equivalence proofs at a load average of 30 to
+36, the proof task took 238 seconds and the cover task 510 seconds, of which SymbiYosys reported 61 and 163
+seconds of processor time. The two tasks run side by side, so the job adds about 8.5 minutes to the SymbiYosys
+jobs, which run one after the other.
+
 Assertions in simulation
 ------------------------
 
@@ -295,6 +352,10 @@ smo_rd_dma_chk     ``a_rob_alloc_free``, ``a_rob_beat_slot``, ``a_rob_bypass_bur
                    ``a_rob_read_addr``, ``a_rob_release_order``, ``a_rob_no_extra_item``, ``a_rob_id_busy``,
                    ``a_rob_track_arrived``, ``a_rob_track_item``, ``a_rob_progress``, and the existing
                    ``a_out_room``
+smo_idft_chk       ``a_p1_fenced`` (on the read's own slot), ``a_intermediate_fenced`` (the unit's count of
+                   intermediate beats against the acknowledgements), ``a_read_after_write_ack`` (from the ports: a
+                   record of the beats written since go, each with the count at its last write, checked on every
+                   beat of every request)
 smo_wr_dma_chk     ``a_acc_response_own``, ``a_acc_count_0`` and ``_1``, ``a_acc_cpl_resp``, ``a_acc_cpl_error``,
                    ``a_acc_done_decided``, ``a_acc_done_items``, ``a_acc_done_drained``, ``a_acc_done_status``,
                    ``a_acc_done_bytes``, ``a_acc_done_soon_0`` and ``_1``, and the existing ``a_b_tagged``; for the
@@ -307,6 +368,15 @@ In the full unit ``a_rob_alloc_free`` checks the real issue side's reservation, 
 the last group of the write DMA checks in simulation the writer's contract that its proof assumes. The
 invariants that only serve the induction are not repeated in the checkers. These assertions pass in
 ``make test T='common*'``, ``T='seq*'``, ``T='rd_dma*'``, ``T='wr_dma*'`` and ``T='top*'``.
+
+smo_idft_chk is bound in the unit testbench and in every top-level test. Its fences run in the ``idft_*`` tests
+of ``dv/units/idft``, and ``a_read_after_write_ack`` fired on the testbench's deliberate test bug of pass 2
+reading ahead of the acknowledgements (with a memory latency of up to 300 cycles). While the top rejects job
+type 2, no top-level job reaches smo_idft. The memory side of the same rule is checked by the top-level
+scoreboard on every scratch read (``check_scratch_read`` in ``dv/tb/smo_tb_scoreboard.svh``): no beat is read with
+a write to it unanswered or before the bytes the model expects were written and answered, and no channel or IQ
+read of a later job comes before. Only TP jobs read scratch, so today it runs only in the ``top_tp_*`` tests,
+which are known to fail until the TP path lands.
 
 Checking the proofs
 -------------------
@@ -331,6 +401,10 @@ w1    smo_wr_dma.sv       done without waiting for the slot's responses         
 w2    smo_wr_dma.sv       a response retired in the slot of the burst being queued             FAIL, slot count
 w3    smo_wr_dma.sv       every response of a slot marked as a write error                     FAIL, slot flags
 w4    smo_wr_dma.sv       an end-of-job item dropped in its slot's decision cycle              FAIL, slot flags
+i1    smo_idft.sv         pass 2 starts its reads without waiting for the acknowledgements     FAIL, step 35
+i2    smo_idft.sv         pass 2 starts its reads with the last intermediate beat              FAIL, step 36
+                          unacknowledged
+i3    smo_idft.sv         pass 1 starts without waiting for ``wr_idft_p1_done``                FAIL, step 11
 ====  ==================  ===================================================================  ======================
 
 A further change to smo_skid (loading the main register from the input whenever a word is pushed) passed the
@@ -341,6 +415,10 @@ were applied to the changed RTL and run again, with the results in the table. In
 ``rd_dma_random_lark`` (``a_rob_beat_slot``, and for r2 a wrong control beat), and w2 and w3 failed
 ``wr_dma_random_errors`` (``a_acc_count_0``, ``a_acc_done_status``). w4 passed ``wr_dma_finish_cycle``, whose
 decision-cycle item is a report-done item, so for the end-of-job item only the proof catches it.
+
+``python3 dv/formal/idft/planted_bugs.py`` applies i1 to i3 to copies under ``build/formal/idft_bugs/`` and
+runs the proof task on each. i1 and i2 fail ``a_read_after_ack`` and i3 fails ``a_read_after_p1``, in the step
+given. i1 is also the unit testbench's own test bug of the same name.
 
 What is not covered
 -------------------
@@ -360,6 +438,13 @@ What is not covered
   The writer's one item a cycle is assumed too, and checked in simulation (``a_acc_end_items_apart``).
 * The proofs count time in clock cycles and see reset once a cycle, so a reset pulse that starts and ends
   between two edges is not covered.
+* smo_idft: the proof is bounded and holds for one size (N = 6), one data symbol, one TP UE a job, one scratch
+  area and no cancelled job. With one symbol every pass-1 read comes before the first intermediate write, so
+  pass-1 reads beside the writes of an earlier symbol are not reached. The ``last`` request, the error path after
+  the first pass-2 read and the second job are beyond the depth. The write DMA's side is assumed: that
+  ``wr_idft_ack_beats`` counts only answered beats in write order and that ``wr_idft_p1_done`` follows every
+  phase-1 write. The harness records the writes of the running job only, so an unanswered write of an earlier
+  job to the same place is outside both the proof and the checker.
 * The other units (job queue, tile, array, sequencer, factorization, SINR, demapper) have no formal proofs of
   their properties. The eqy proofs only show six one-line changes equivalent to the design, two of the job
   queue, three of the sequencer and one of smo_ldl_out.
