@@ -331,8 +331,9 @@ A full proof would need invariants that tie ``sent_q``, the walker's addresses a
 
 In one ``make formal JOBS=2`` on the shared machine, beside the equivalence proofs at a load average of 30 to
 36, the proof task took 238 seconds and the cover task 510 seconds, of which SymbiYosys reported 61 and 163
-seconds of processor time. The two tasks run side by side, so the job adds about 8.5 minutes to the SymbiYosys
-jobs, which run one after the other.
+seconds of processor time. The two tasks run side by side, and the jobs run one after the other, so the
+SymbiYosys jobs took 698 seconds in all, 512 of them this job's. That ``make formal`` passed in 700 seconds,
+because the equivalence proofs beside the jobs took as long.
 
 Assertions in simulation
 ------------------------
