@@ -70,6 +70,16 @@ Failing tests
   smo_ldl such an alpha. The same near-dependent cases at alpha 1, the smallest value allowed, pass bit-exact. The
   tests stay as a record of the unit's behaviour outside the range.
 
+* ``top_tp_full_carrier`` and ``top_tp_full_carrier_precoder``: the full-carrier TP job (one 1-layer 256-QAM TP
+  UE over 270 PRBs, 12 data symbols, exact mode) completes bit-exact with the model but takes 252,415 cycles from
+  doorbell to interrupt against the specification's 240,000, with PERF_ARRAY 225,544 (89.4%)
+  (``make test T=top_tp_full_carrier``). See "Transform precoding" below.
+* ``idft_planted_bug_group_wait``: the deliberate test bug in a copy of smo_idft that lets the last step of a
+  pass-2 row run before its group is the one being collected is not caught by the unit's tests
+  (``make test T=idft_planted_bug_group_wait``). With two pair slots a row of the next group reaches its last
+  step only after the rows before it are done, so the case it removes did not arise in any test we ran. The wait
+  stays in the unit as a guard. The other nine deliberate test bugs of ``idft_planted_bugs`` are caught.
+
 Precision
 ---------
 
@@ -510,8 +520,15 @@ Verification
   checks that every other request on both ports was answered.
 * The cmac, seq and tile testbenches draw different random sequences under Verilator than under the simulator of
   ``make test``, so a seed does not give the same run in both.
-* No mutant is waived. The six survivors m14, m20, m42, m51, m53 and m56 are proved equivalent with eqy, each with
-  a control that the same job refutes (``dv/mutants/proved_equivalent.tsv``, :doc:`formal`). In the last
+* Two mutants are waived, m78 and m86, which is the most ``make mutants`` allows (``dv/mutants/waived.tsv``). Both
+  change a reset value and are equivalent by reading, but neither has a proof. m78 sets ``walk_size_q`` of the job
+  queue's validator walk to ones. That field reaches only the UE record's write data, and every record write
+  follows the load that sets it, but with the record RAM boxed eqy compares its write data in every cycle, and the
+  RAM's macro model does not elaborate in eqy's frontend. m86 sets ``own_op_line_q`` of smo_seq to ones, which only
+  delays the array grant to phase 2 in the first cycles after reset, when smo_idft cannot yet be busy. eqy on
+  smo_seq, where that busy flag is a free input, finds a difference.
+* The twelve survivors m14, m20, m42, m51, m53, m56, m68, m71, m76, m79, m80 and m84 are proved equivalent with
+  eqy, each with a control that the same job refutes (``dv/mutants/proved_equivalent.tsv``, :doc:`formal`). In the last
   ``make mutants`` m20 was killed all the same, by ``seq_verilator``. The proof shows the change equal under the
   language's rule that a write to an index out of range does nothing, and the sequencer's Verilator build evidently
   does not ignore that write. The cause was not analysed further, and the proof row stays. The lines of m09 and m22
@@ -657,36 +674,80 @@ smo_tile   uplink    49,866  6      7,792-43,735   2-5 s        ``make gate-unit
 smo_tile   precoder  46,330  4      7,718-30,394   2-3 s        ``make gate-unit UNIT=smo_tile BUILD=precoder``
 =========  ========  ======  =====  =============  ===========  ===============================================
 
-Features not yet built
-----------------------
+Transform precoding
+-------------------
 
-* Transform precoding (DFT-s-OFDM) is specified for release 1.1 (:doc:`interface`, :doc:`arithmetic`,
-  :doc:`units/idft`) and modelled bit-accurately in C (``dv/model/smo_tp_model.c``) and NumPy
-  (``dv/gen/tp_model.py``), with a double-precision reference (``dv/gen/tp_reference.py``) and a cycle and storage
-  model of phase 2 (``dv/gen/tp_cycle_model.py``). It has no RTL, so release 1.0.1 completes a job of type 2 with
-  DESC_ERROR and detail 17, and none of its targets is measured on the block. The figures below are the models'.
-* The cycle model puts the full-carrier TP job at 233,236 cycles against the specification's 240,000 at 720
-  cycles of latency, a margin of 2.8% (``make test T=gen_tp_cycle_model``). Every cycle per PRB above its 630
-  costs 270 cycles of that margin. It leaves out tile-buffer bank conflicts, 4 KiB burst splits, SSOR mode and TP
-  UEs that share a job with other UEs. For N of 5 PRBs or fewer the specification adds a twiddle step of at most
-  8 cycles per symbol that the cycle model does not count.
-* smo_idft's state, about 35 Kibit of flops and eight twiddle rotation lanes, is a count by hand in
-  :doc:`units/idft` with no synthesis figure. The twiddle step runs as the array's WHITEN product with a complex
-  column operand, which has not been tried on smo_cmac's RTL.
-* The TP scratch layout and the split and plan tables follow the cycle model. A change of a split changes the
-  scratch size that software allocates.
-* SSOR-mode TP needs each TP PRB's ``v`` in the statistic of smo_ssor and one scalar multiply per TP PRB for
-  ``g^2``. No unit design has either yet.
+Transform precoding (DFT-s-OFDM) is built in release 1.1, in both builds, and every top-level TP test passes but
+the full-carrier cycle target. These are its misses and weaknesses.
+
+* The full-carrier TP job misses the specification's 240,000 cycles by 12,415 (252,415 cycles,
+  ``make test T=top_tp_full_carrier``). Phase 1 takes about 176,800 cycles (the cycle model gives 170,100), and
+  phase 2 about 72,100, against the model's 55,680. smo_idft runs 6,006 cycles a symbol at N = 270 and 720 cycles of
+  latency (``make test T=idft_full_carrier_far_oak``) against the model's 4,640. Its first version took 9,181 and
+  the job 290,463 cycles. After these two attempts the miss stands. By the unit's own count the array needs 4,752
+  operations a symbol at N = 270 and sits idle about 600 cycles while each pass-1 panel fills and turns. The 3- and
+  4-point steps are held to the tile port's one read and one write a cycle, and pass 2 runs about 200 cycles over
+  its operations (:doc:`units/idft`).
+* For M2 above 1 smo_idft hands over LLR runs of at most eight samples, 5,184 runs for the full carrier against the
+  model's 2,592, so the write DMA writes about twice the bursts the cycle model assumed. Sixteen-sample runs would
+  need about 45 Kibit more sample banks.
+* smo_idft holds about 54 Kibit of flops, counted from the RTL. Its synthesized area is in :doc:`signoff` where it
+  was run.
+* smo_idft_tw meets 480 MHz by the synthesis layout estimate (+40 ps) and misses it by 297 ps under ideal clocks
+  (``make synth UNIT=smo_idft_tw``), on the ripple-carry angle and X/Y adds behind the sign bit's fan-out. Two
+  attempts were made (both ways of a stage's second step, 5,005.7 um2, and one step a stage at latency 17, which was
+  dropped). smo_idft_phase meets by the estimate (+7 ps) and misses by 138 ps under ideal clocks
+  (``make synth UNIT=smo_idft_phase``).
+* The formal proof of smo_idft's read fences (``make formal``, job ``idft``) is bounded, not full. It covers one
+  TP UE of N = 6 with one data symbol, on a model whose step engine and fixed waits are cut to free values
+  (:doc:`formal`). Its bound counts cycles of that model and covers no real trace as long as the unit's first
+  pass-2 read. The rule is also asserted on smo_idft's ports by its checker in every unit and top-level test, and
+  at the memory by the top-level scoreboard in every TP test.
+* Found by reasoning: after a failed or cancelled job, smo_idft reports done without waiting for the responses of
+  intermediate writes it already issued. The job itself completes only after every write response, but a later job
+  in the other slot that reuses the same scratch bytes could read them before those writes land. No test or proof
+  covers it.
+* When jobs share their channel and IQ tables (the TP accuracy cases), the scoreboard cannot tell a later job's
+  channel or IQ read made before the TP job's first scratch read from the TP job's own. Only the TP tests with their
+  own tables check that part of the ordering rule.
+* The top-level scoreboard does not compare the padding places ``k1 >= M1`` of intermediate-area beats, whose
+  values the specification leaves open, and does not check that a PRB's phase-1 words go out in at most three
+  pieces, only that each burst writes one run of bytes.
+* ``dv/gen/tp_case.py`` missed a twiddle one phase step off, planted in a copy of the model, because 2 pi / M is too
+  small a loss to see in the SINR. A block fault of that kind is left to the bit-exact LLR checks.
+* The C models give a TP row a beta of ``round(T1 * gain * e_Q)``, while the block sends 0, as the specification
+  makes the TP row's beta unused. The unit tests expect 0, and ``smo_model_beta`` still returns the model's value
+  for a TP layer.
+* smo_sinr sends no TP scalar item for the first TP UE whose statistics a read error cut short, or for any after
+  it, and a statistic of a later job waits while a cut-short TP job still owns smo_sinr's TP path until that job's
+  end-of-job item arrives. Both are argued deadlock-free, and the top-level read-error tests pass, but no test
+  targets the second.
+* smo_sinr runs the TP scalar chains one at a time, about 250 cycles each in exact mode and 400 in SSOR mode. eL is
+  sent in six bits, and its checker fails above 63 (``lam_m`` below 2^-49), which no specified case reaches.
+* smo_jobq checks rule 24 only when every UE-table beat was read without error, so a job whose UE table has a read
+  error completes FETCH_ERROR even if its scratch area is too small. A stopped TP job still sends all its TP
+  commands, which smo_idft takes without running them. The sinr configuration of a job with a TP UE waits for a
+  scan of the UE records, at most 64 cycles.
+* smo_rd_dma reads a scratch request whose first burst has gone out to its end after a bad beat, and drops later
+  ones. smo_wr_dma keeps four bits of each intermediate burst's length in its acknowledged-beat count, so a burst
+  over 16 beats would be miscounted (its checker fires on one), and it serves LLR runs after intermediate bursts
+  (480 time-sample items took 528 cycles with both offered, ``make test T=wr_dma_tp_rate``).
 * The error budget of the TP IDFT assumes frequency-domain blocks of a Gaussian-like spread. A strongly peaked or
   sparse spectrum loses more bits in the leaf steps, and no test measures such signals. The rule that no step
   saturates is derived on paper and checked on random, corner and constant words only
   (``make test T=gen_tp_model_idft_no_saturation``).
-* The C model does not give the READ_ERROR record of a TP UE. In ``model_tp_numpy`` the exact-mode ``a(p)`` of
-  both models comes from the C model's factorization, and the NumPy model covers exact-mode phase 1 only for a
-  TP layer alone in its PRB, so those parts are not checked independently.
 * ``model_tp`` alone misses a wrong 2-point leaf guard, a wrong start value of the unit twiddle and a missing cap
   on ``x0``, each planted in a copy of the C model. Only ``model_tp_numpy``, the bit-for-bit comparison with the
-  NumPy model, catches them, and both models were written from the same text.
+  NumPy model, catches them, and both models were written from the same text. In ``model_tp_numpy`` the exact-mode
+  ``a(p)`` of both models comes from the C model's factorization.
 * TP cases must be drawn at a full scale of 0.125 or less and fail on any clipped part. At the generator's
   default of 0.25 a faded port clips now and then, which moved the delivered TP SINR by 0.48 dB in one trial at
   30 dB (169 of 5.8 million parts).
+* SSOR-mode erasure of a TP layer by ``v_i <= 0`` is never triggered by a test. ``ssor_tp_rows_aspen`` erases TP
+  layers by the gain test only.
+
+Features not yet built
+----------------------
+
+The requirements' later work goes on one feature at a time after transform precoding, each from its own
+specification. None of it is in this tree.
