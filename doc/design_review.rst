@@ -535,8 +535,8 @@ equalized symbols to a scratch area, and a second phase takes the IDFT of each d
 passes through memory and demaps in the time domain. The plan was worked through with the requirements, the plan
 and the interface, arithmetic and factorization specifications before its specification was written, and that
 reading found the first six rows. The rest came from the cycle model and the two bit-accurate models written from
-the specification. Transform precoding has no RTL yet, so a row names the model test that covers it, and its top-level test is
-still to be written with the RTL.
+the specification. The rows name the model test that first covered them and, since release 1.1, the top-level
+test that runs the case on the block.
 
 .. list-table::
    :header-rows: 1
@@ -554,23 +554,26 @@ still to be written with the RTL.
      - Phase 2 runs at the end of the job's PRB stream and takes its place in the read stream. No scratch beat is
        read before its writes' responses, and no channel or IQ read of a later job goes out before phase 2's last
        scratch read (:doc:`interface`, "Order of work")
-     - Top-level test of a TP UE on the low PRBs beside CP-OFDM groups, to be written with the RTL
-     - Not run
+     - ``top_tp_low_prbs``, ``top_tp_low_prbs_precoder``, with the ordering rule checked at the memory in every TP
+       test
+     - Pass
    * - Exact mode, a 256-QAM TP UE on 100 PRBs, 90 at 30 dB and 10 where two identical CP-OFDM columns erase the
        TP layer. An erased statistic carries ``a(p) = 0``, so the mean reports 30.5 dB against the true 9.5 dB and
        lambda comes out 112 times too large, and a fixed row scale bypasses the zero row of an erased layer
      - serious
      - An erased PRB's TP row is zero and counts as ``a(p) = 1`` (``g = v = 0`` in SSOR), and the mean runs over all
        N PRBs (:doc:`arithmetic`)
-     - ``gen_tp_erased_prbs``, ``gen_tp_model_erased_prbs``, ``model_tp``
-     - Pass: 9.499 dB reference, 9.50 dB reported, delivered 0.030 dB below
+     - ``gen_tp_erased_prbs``, ``gen_tp_model_erased_prbs``, ``model_tp``, and on the block
+       ``top_tp_erased_prbs`` (with ``_ssor`` and ``_precoder``), ``top_tp_all_prbs_erased`` (with ``_precoder``)
+     - Pass: 9.499 dB reference, 9.50 dB reported, delivered 0.030 dB below. The block is bit-exact with the model
    * - A release 1.0 driver leaves the UE entry's reserved byte nonzero, which 1.0 allows. A 2-layer UE would get a
        descriptor error, and a 1-layer UE would become TP and write scratch at an address software never gave
      - serious
      - TP is opt-in by job type 2, which release 1.0 rejects. Only that type reads the TP byte and the scratch
        entry, and RELEASE_MINOR rises with it
      - ``model_tp`` (1.0 jobs with every reserved byte set, byte for byte against the clean job, and type 2 in
-       release 1.0.1)
+       release 1.0.1), and on the block ``top_tp_release10_reserved_set`` (with ``_model11`` and ``_precoder``) and
+       one test per rule, ``top_tp_rule_21`` to ``top_tp_rule_25`` (with ``_precoder``)
      - Pass
    * - A TP UE on PRBs 0 to 99 and a read error on the IQ of PRB 40. The rest of the job's tiles are dropped, so
        the UE's last PRB never comes and the ring stops, and a phase 2 run anyway would take the IDFT of 60% stale
@@ -578,9 +581,12 @@ still to be written with the RTL.
      - serious
      - A read error cancels the job's phase 2. No LLR of a TP UE is written, its record holds its counts with SINR
        0, and the job completes with a read error (:doc:`interface`, "Errors and reset")
-     - Top-level read-error tests in both phases, to be written with the RTL. The C model does not yet give the
-       READ_ERROR record of a TP UE (:doc:`known_issues`)
-     - Not run
+     - ``top_tp_error_before``, ``top_tp_error_after``, ``top_tp_error_scratch_read``,
+       ``top_tp_error_scratch_read_pass2``, ``top_tp_error_scratch_write``, ``top_tp_error_scratch_write_pass1``,
+       ``top_tp_error_reset``, the two-TP-UE runs ``top_tp_error_before_two_tp`` and
+       ``top_tp_error_scratch_read_two_tp``, each with its ``_precoder`` twin and each followed by a job that must
+       pass. The scoreboard checks the TP record's zeros itself
+     - Pass
    * - The plan assumed 64 useful MACs a cycle for the IDFT, but the array takes and gives at most eight samples a
        cycle, so every stage of a 3,240-point IDFT takes at least 405 cycles, and smo_demap takes only two symbols
        a cycle. Phase 2 did not fit the budget
@@ -588,8 +594,9 @@ still to be written with the RTL.
      - Phase 1 of a single-layer UE is budgeted at its own rate, phase 2 runs in matrix-vector mode at the full
        lane rate with the plans of the cycle model, and the demapper is fed from a buffer overlapped with the
        array's work
-     - ``gen_tp_cycle_model``
-     - Pass in the model: 233,236 of 240,000 cycles, array busy 95.5%. Not measured on the block
+     - ``gen_tp_cycle_model``, and on the block ``top_tp_full_carrier`` (with ``_precoder``)
+     - Model 233,236 of 240,000 cycles, array busy 95.5%. On the block missed: 252,415 cycles, PERF_ARRAY 89.4%
+       (:doc:`known_issues`)
    * - The scratch traffic was given as under 1 GB/s
      - minor
      - Corrected to about 622 KB a slot for the full-carrier job, 1.24 GB/s over the slot and about 4.7 GB/s
@@ -600,7 +607,8 @@ still to be written with the RTL.
        fit the array's four weight registers
      - serious
      - Each pass runs in the cycle model's stages, and the arithmetic rounds after every product and twiddle step
-     - ``gen_tp_cycle_model`` (every plan against ``numpy.fft``)
+     - ``gen_tp_cycle_model`` (every plan against ``numpy.fft``), and smo_idft on all 53 sizes bit-exact with the
+       model, ``idft_all_sizes_birch``, ``idft_all_sizes_full_scale_fir``
      - Pass
    * - Pass 2 stalls, because the next panel cannot fill while the demapper drains the current one
      - serious
@@ -628,3 +636,130 @@ still to be written with the RTL.
      - The tests hash the whole name
      - ``gen_tp_sinr_rayleigh``, ``gen_tp_sinr_corr07``
      - Pass
+
+Review of the transform-precoding RTL
+-------------------------------------
+
+These faults were found while transform precoding was built and brought up at the top level, by the unit
+testbenches, the top-level tests, deliberate test bugs in copies, the formal job and reading. Each row names the test
+that now covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 20 12
+
+   * - Case
+     - Severity
+     - Fix
+     - Test or run
+     - Result
+   * - Every TP job hung after its channel reads. smo_jobq held the end-of-job command until smo_idft took the TP
+       commands, smo_idft took them only after the last PRB was applied, and the last PRB's IQ reads waited for the
+       end-of-job command
+     - serious
+     - smo_jobq sends the end-of-job command first and the TP commands after it
+     - ``jobq_tp_*`` (stand-in takes TP commands only after the end-of-job command), every ``top_tp_*``
+     - Pass
+   * - A TP job in SSOR mode ran without SSOR, because the SSOR flag was set only for job type 0, and a TP job behind
+       a detection job was held as a change of direction
+     - serious
+     - Both compare only whether a job is a precoding job
+     - ``jobq_tp_shared_*``, ``jobq_tp_mixed_precoder_rowan``
+     - Pass
+   * - The report configuration of a TP job carried no TP record, UE or size, so smo_sinr would have treated the TP
+       UE as an ordinary layer
+     - serious
+     - A scan of the UE records fills them before the configuration is offered, with ``a_sinr_tp_records``
+     - ``jobq_tp_report_*``, ``jobq_random_tp_*``
+     - Pass
+   * - A phase-1 read error: smo_idft raised its busy flag for a cancelled job while smo_seq still held one of its
+       PRBs
+     - moderate
+     - Busy stays low for a cancelled job
+     - ``idft_cancel_alder``, ``top_tp_error_before*``, ``top_tp_error_after*``
+     - Pass
+   * - smo_tile taken over by smo_idft while a tile's last beat sat in its input slice stayed half filled and never
+       went idle
+     - serious
+     - Ownership stops beats at the input only, and idle needs an empty slice
+     - ``tile_phase2_words_wren``
+     - Pass
+   * - smo_seq kept ``seq_idft_op_ready`` high one cycle after smo_idft's busy fell
+     - moderate
+     - Ready is the grant register and busy
+     - ``seq_tp_random_heath``
+     - Pass
+   * - A TP job with no PRB: a bad scratch beat did not open the slot's drop window in smo_rd_dma, so later scratch
+       reads were still issued
+     - moderate
+     - A job with ``phase2`` keeps its slot busy from its end-of-job command on
+     - ``rd_dma_tp_scratch_drop_after_error``
+     - Pass
+   * - smo_ssor overwrote v_i with the SINR before the statistic left, so SSOR-mode TP sums had no v
+     - moderate
+     - Scalar registers reassigned, none added
+     - ``ssor_tp_rows_aspen``, cycle totals of ``ssor_perf_alder`` unchanged
+     - Pass
+   * - A report of smo_sinr queued behind another TP job could start, and a reconfigured slot then left a stale queue
+       entry that would block its next report (found by reading)
+     - serious
+     - A report waits while its slot is queued or owns the TP path
+     - ``sinr_tp_*``
+     - Pass
+   * - The first smo_sinr TP tests reached neither the clamp of the SSOR spread nor the lambda cap, and copies
+       without either passed
+     - moderate
+     - Directed cases (g = 0x3E217C74 on 160 PRBs, a(p) = v(p) = 2^-20 at ``llr_scale`` 65535)
+     - ``sinr_tp_directed_aspen``
+     - Pass
+   * - smo_idft: an odd last vector of a pass-1 panel was left unstored (N = 9), the pass-2 stride lost its top bit
+       at M2 = 64 (N = 256) and the read run length was not reset between column groups (N = 81)
+     - serious
+     - Fixed in the walker and the store
+     - ``idft_all_sizes_birch``
+     - Pass, 53 of 53 sizes bit-exact
+   * - smo_idft's testbench compared against unknown values as a match, so a sample bank that was never written
+       passed
+     - serious
+     - Four-state compares and a check for unknown handshakes
+     - ``idft_planted_bugs``
+     - Pass
+   * - Carrying a pending store across steps in panels of two pairs or fewer let a load read a pair still being
+       stored (N = 125)
+     - serious
+     - Carry only in panels of three pairs or more, with an assertion that no tile word is read as it is written
+     - ``idft_all_sizes_birch``
+     - Pass
+   * - smo_idft phase 2 at N = 270 took 9,181 cycles a symbol, twice the cycle model's, and the full-carrier job
+       290,463 cycles
+     - serious
+     - Twiddles after their leaf in one trip, two turn banks, a ring of twelve sample banks, pass 2 straight after
+       pass 1 fenced per symbol
+     - ``idft_full_carrier_far_oak``, ``top_tp_full_carrier``
+     - Missed after two attempts: 6,006 cycles a symbol, job 252,415 of 240,000
+   * - smo_cmac's testbench never gave WHITEN a complex column operand, so a copy that drops its imaginary part
+       passed
+     - moderate
+     - Complex WHITEN words and a saturating corner word
+     - ``cmac_*``
+     - Pass
+   * - The scratch read error tests counted bursts the block never issues, so the error was mostly not injected
+     - minor
+     - The burst that covers a random beat fails
+     - ``top_tp_error_scratch_read*``, ``top_tp_error_scratch_write_pass1*``
+     - Pass
+   * - The specification had intermediate-area beats written whole and also called their padding places never written
+     - minor
+     - Those places are written with values that are not specified (:doc:`interface`)
+     - ``top_tp_scoreboard_selftest``
+     - Pass
+   * - A deliberate test bug of smo_idft did not build and was counted as not caught
+     - minor
+     - Its replacement fixed, and a copy that does not build is named as such
+     - ``idft_planted_bugs``, ``idft_planted_bug_group_wait``
+     - The fixed bug is not caught (:doc:`known_issues`)
+   * - The formal proof of the full smo_idft could not reach pass 2 within CI's budget
+     - moderate
+     - Step engine and fixed waits cut to free values, bounded proof at N = 6
+     - ``make formal`` (job ``idft``)
+     - Pass, bounded (:doc:`known_issues`)
