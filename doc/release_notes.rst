@@ -1,6 +1,46 @@
 Release notes
 =============
 
+Release 1.1
+-----------
+
+Release 1.1 adds transform precoding (DFT-s-OFDM) to detection, in both builds. A job of type 2 may hold UEs sent
+with transform precoding, each with one layer on one contiguous run of N PRBs (the 53 sizes ``2^a 3^b 5^c`` from 1
+to 270) and QPSK to 256-QAM or pi/2-BPSK. Phase 1 equalizes the TP layer per subcarrier beside every other UE's
+layers and writes its estimates to the UE's scratch area. Phase 2 follows the job's PRB stream and takes the
+M-point IDFT of each data symbol on the array in two passes through memory, then demaps in the time domain with
+the UE's own lambda and beta (:doc:`interface`, "Transform-precoded detection jobs", :doc:`arithmetic`,
+"Transform precoding"). Jobs of type 0 and 1 run exactly as in release 1.0.1, whatever their reserved bytes hold.
+
+* smo_idft is the new phase-2 unit: the pass planner with a constant table of the 53 plans, panels in the idle
+  tile buffers, short IDFTs as matrix-vector products on the array, twiddle steps as the array's WHITEN product
+  with a complex column operand, and a twiddle generator of adds and shifts (:doc:`units/idft`). It adds no
+  multiplier and no SRAM.
+* smo_jobq validates rules 21 to 25, reads the scratch entry with the UE table, lays out the scratch areas and
+  sends one phase-2 command per TP UE after the job's end-of-job command. smo_rd_dma serves the scratch reads and
+  holds every read of a later job until phase 2's last. smo_tile lends its buffers to smo_idft, smo_seq lends it
+  the array, smo_ldl and smo_ssor form the TP row at the fixed scale 2^13, smo_sinr sums the per-PRB statistics
+  and computes the UE's scalars and record, smo_demap writes the phase-1 words and demaps pi/2-BPSK, and
+  smo_wr_dma writes the scratch and the time-domain LLRs.
+* BUILD reads 0x00010100 in the uplink build and 0x00010101 in the precoder build (RELEASE_PATCH 0).
+
+Every top-level TP test passes in both builds, bit-exact with the model, except the full-carrier cycle target,
+which is missed: 252,415 cycles against 240,000 (``make test T=top_tp_full_carrier``, :doc:`known_issues`). The
+other figures and what was not run are in :doc:`signoff` and :doc:`known_issues`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 36 36
+
+   * - Register
+     - Offset
+     - Uplink build
+     - Precoder build
+   * - BUILD, release 1.1
+     - 0x004
+     - 0x00010100
+     - 0x00010101
+
 Release 1.0.1
 -------------
 
