@@ -4,9 +4,10 @@ smo_idft
 smo_idft runs phase 2 of a transform-precoded (TP) UE: the unnormalized M-point IDFT of each data symbol, M = 12N,
 taken on the array in two passes through the scratch area, and the hand-over of the time-domain samples to
 smo_demap. It owns no multiplier. It plans the passes, moves panels of samples between memory and the idle tile
-buffers, issues the array's operations and generates the twiddles. This document gives the design as the cycle
-and storage model (``dv/gen/tp_cycle_model.py``) settles it. No RTL exists yet, so every figure below is the
-model's and none is measured.
+buffers, issues the array's operations and generates the twiddles. This document first gives the design as the
+cycle and storage model (``dv/gen/tp_cycle_model.py``) settles it, and every figure in those sections is the
+model's. The RTL is simpler than the model in a few places and slower than it. The section "The RTL" describes
+what was built, and "Measured" gives its figures.
 
 Dataflow
 --------
@@ -88,7 +89,9 @@ idft and tile               word port               one read (data a cycle later
                                                     ``idft_tile_own`` is set
 ==========================  ======================  ==================================================================
 
-The order of events in a TP job is then as follows. smo_rd_dma issues the job's channel and IQ reads as for any
+The order of events in a TP job is then as follows. smo_jobq sends the end-of-job command right after the last PRB
+command and its TP commands after it, because smo_idft takes a TP command only when it starts that UE, long after
+smo_rd_dma needs the end-of-job command to read the last PRB's IQ tiles. smo_rd_dma issues the job's channel and IQ reads as for any
 detection job and, when it reaches the end-of-job command of a job with ``phase2`` set, holds that command and
 serves smo_idft's scratch reads until the request marked ``last``. It issues no read of a later job before that
 request, and then forwards the end-of-job marker behind the scratch beats. smo_seq applies the last PRB, sends
@@ -508,12 +511,272 @@ It leaves out:
   slower in the model;
 * the arithmetic of each step, which is :doc:`../arithmetic`'s.
 
+The RTL
+-------
+
+The unit is ``rtl/smo_idft.sv`` with its read walker ``rtl/smo_idft_rd.sv``, its package
+``rtl/smo_idft_pkg.sv`` and the bound checker ``rtl/smo_idft_chk.sv``. It instantiates the twiddle generator
+``smo_idft_tw`` and the phase keeper ``smo_idft_phase``. The plans live in ``rtl/smo_idft_plans_pkg.sv``, which
+``rtl/gen/gen_idft_plans.py`` writes from the plans of ``dv/gen/tp_model.py``. Everything else is hand-written.
+
+Plan table
+~~~~~~~~~~
+
+The generator flattens each of the 18 distinct plans into a list of steps that work in place on one vector of up
+to 64 storage positions. Vector entry k starts at position k. A leaf step lists its products one after the other,
+each as the q positions of its inputs, and its outputs go back to the same positions in output order. A twiddle
+step lists its positions row by row (F rows of S entries for each ``F * S`` split), so row nf has the phase step
+``nf M / (F S)``. One more list gives the position of each output of the plan. For example, the 12-point leaf of
+N = 1 has one step whose list is 0 to 11, and ``3 x 8`` lists the 3-point products first, with the inputs of
+product ks at positions ``(8 kf + 3 ks) mod 24``.
+
+Per size the table holds the plan of each pass, its step count, the leaf held in each weight register, and per
+step the leaf size, the copies a word takes, the rounding guard, the register, and for a twiddle step F, S,
+``M / (F S)`` and its angle ``M / (F S) * R_M mod 2^32``. ``gen_idft_plans.py --check`` runs the flattened steps
+bit for bit on random words of all 53 sizes and compares every x(n) with ``tp_model.idft``.
+
+Step engine
+~~~~~~~~~~~
+
+A vector sits in one bank of the gather register (four banks of 64 samples of 16-bit I and Q), and each bank
+has a context of its own: the step, its shift, its scale, the OR of its results and the count of its
+outstanding results. A leaf step of up to eight points issues one ``APPLY`` per word of ``floor(8 / q)``
+products, gathering the inputs by their positions, and each row sum comes back eight cycles later with a tag
+that names the context and the list entries. The sum is rounded by the step's shift and written back to its
+position, and its magnitude goes into the OR that sets the next step's shift. A leaf of 9 to 16 points takes
+four ``APPLY`` operations on the four registers, issued back to back. The weights are loaded at the start of
+each pass by ``WLOAD`` over eight one-hot column words with a row shift of zero, so the registers hold the leaf
+coefficients exactly.
+
+A twiddle step walks the rows of its list. Its first row's phase step is loaded into the phase keeper in the
+cycle the step is picked, every later row's beside the last request of the row before, and each cycle sends
+one request of eight lanes to the twiddle generator, striding along the row. Each result comes back with its
+tag and goes to the array as a ``WHITEN`` with the gathered samples on the row bus and the twiddles on the
+column bus. The UE's twiddle after pass 1 is the same walk over one row per vector with the phase step k1, and
+the ``TW(0)`` step ahead of a lone pass 2 walks with a phase step of zero.
+
+Leaf products and twiddle walks have an issuer each, so a context can walk its twiddles while another issues
+leaf products to the array. Each issuer goes round the contexts that are ready for its kind of step and picks
+the next one in the cycle of the last operation before it, so the array sees no gap between two contexts. A
+context starts its next step only when every result of its last one is in. A twiddle result takes the array
+ahead of a leaf operation. Note that this relies on smo_seq keeping ``seq_idft_op_ready`` high while phase 2
+holds the array, because twiddle results go to the array in the cycle they arrive. The checker asserts it. A
+leaf of 9 to 16 points starts only when no twiddle result can arrive in its four cycles, which the unit knows
+from the requests of the last nine cycles.
+
+Passes
+~~~~~~
+
+Pass 1 takes a column group of one symbol at a time into the tile buffers, vector c at words ``8c`` to
+``8c + 7``. Its beats go through two banks of a turn register of eight rows each. While one bank is written to
+the tile buffers as sixteen vector words, the next eight rows come into the other. Each leaf step then runs over
+the panel in pairs of vectors, with two pairs in the four contexts. While one pair runs, the tile engine stores
+the other pair once it is done and loads the next pair into the same banks, word by word, and the step's shift
+comes from the OR of every context over the whole panel. Once the last pair of a step has been loaded, the
+first pair of the next step is loaded beside the store of the first slot that is done and waits there for the
+next step's shift. A step ends once every result is in. If a pair still waits for its store then, the next load
+takes that store with it. Both are safe in a panel of three pairs or more, because the pairs loaded first are
+never those still waiting. Smaller panels store every pair before the step ends.
+
+A twiddle step needs no shift, so each vector goes straight on to a twiddle step that follows its leaf, in its
+own bank, and the panel makes one trip through the tile buffers for the two. The OR of such a leaf's results is
+not taken, because the next shift comes from the twiddle's results. The plan's last leaf goes on to the UE's
+twiddle in the same way. Each result of the UE's twiddle holds eight consecutive n2 of one vector, which is one
+tile word in output order, so it goes to the tile buffers as it returns and the pair's banks load the next pair
+without a store. The checker asserts that this never meets a store of the tile engine. The results are then
+read back sixteen vector words at a time into the two drain banks of the turn register and written to the
+intermediate area, eight rows a burst. The drain runs beside the fill of the next panel, the drain on the read
+port and the fill on the write port. A word of the next panel is written only once the drain has read the word
+in its place, so the drain has read everything by the time the next panel's first step needs the read port.
+The checker asserts that no tile word is read in the cycle it is written.
+
+For example, pass 1 of the full carrier has the plan ``3 x 4 x 5`` over 60 points. The 3-point and 4-point
+steps each make a trip through the tile buffers, and the 5-point step goes on to the UE's twiddle in the same
+trip. For N = 243 the plan ``3 * (3 * 6)`` has five steps, and its two twiddle steps ride with the leaves before
+them, so the panel makes three trips instead of five.
+
+Pass 2 reads a symbol only once ``wr_idft_ack_beats`` has reached the count of intermediate beats the UE had sent
+by the end of that symbol. It fills up to sixteen rows of every column group into the tile buffers, aligned to
+the symbol's smallest scale on the way in, and runs them in pairs of rows on the same two pair slots, the tile
+engine loading the next pair while the other runs. The run writes no tile word, so the next panel fills beside
+it into the words of rows that have already been loaded. Each vector is a block of its own. The last leaf gives
+exact sums, which are scaled to ``x(n)`` as they return and kept in a ring of twelve sample banks. The g-th
+group of eight rows to go out uses banks ``8g`` to ``8g + 7`` modulo 12, and once every pair of a group is
+done its samples go out while the next pairs run. The last step of a row waits until its group is the one being collected. While the
+group before it goes out, only the first four rows of a group of more than four rows may run their last step,
+because the other four share banks with the group going out and a group must not be complete before the one
+before it is out.
+
+============================  =========================================================================
+M2                            items to smo_demap
+============================  =========================================================================
+1                             one run of M1 samples, two consecutive samples an item
+above 1                       for every n1 of a group, one run over the group's rows (n = M2 n1 + n2
+                              for consecutive n2), two samples an item, and lane 1 clear in the last
+                              item of a run of odd length
+============================  =========================================================================
+
+A group has eight rows except at the end of a panel, so the full carrier gives runs of eight samples
+(5,184 runs in 12 symbols). Runs of sixteen need sixteen sample banks for one group and, by our estimate, about
+as many again beside them so that the array keeps busy while a group goes out. That is about 45 Kibit more than
+the twelve banks, so the runs stay at eight samples.
+
+The read walker issues the reads ahead of the unit by up to 192 beats, which the read DMA's reorder buffer of 320
+beats holds until the unit takes them. No other read goes through it during phase 2. The walk needs that lead
+at 720 cycles of latency, because a short panel at the end of a symbol takes its 60 beats in far less time than
+a full one. Pass 1 reads each symbol's half of the scratch area as one run, and pass 2 reads a panel's rows of
+each column group as one run. The pass-2 walk follows the pass-1 walk at once, so the first
+pass-2 beats are in the reorder buffer when pass 2 starts. Every request is cut at 4 KiB and at 64 beats, and to
+the room left of the 192 beats once at least 16 beats of it are free. The intermediate writes go out eight rows
+a burst, as the drain reads them, and a burst is cut at 4 KiB.
+
+Errors and cancelled jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After a scratch beat with ``err`` the walker stops and the unit takes and drops every later beat of its slot.
+A request that was already offered stays until it is taken, as the handshake requires, so at most one read
+follows the failed beat. The unit then takes the commands of the job's remaining TP UEs without running them,
+lets its issued operations and the drain finish and sends the closing request. A job whose ``smo_tp_go_t`` has
+``cancel`` set goes the same way from the start, and it never raises ``idft_seq_busy``, because smo_seq may still
+hold a PRB of that job in its engine. In both cases the unit drops any scalars of the job's slot that
+still arrive, and a scalar of another slot that waits beside a command is dropped as a late one of a failed job,
+because smo_sinr sends scalars in job order. Beats of another slot are taken and dropped at any time, for the
+same reason.
+
+Storage
+~~~~~~~
+
+The new flops of the unit, counted from the RTL and not synthesized, are about 54 Kibit, beside the twiddle
+pipeline's. Phase 2 adds no SRAM. The tile buffers hold at most 128 words of a panel.
+
+=============================  ======  ==========================================================
+register                       bits    use
+=============================  ======  ==========================================================
+gather register                8,192   four banks of 64 samples, one for each context
+sample banks                   27,648  twelve banks of 64 values of 18-bit I and Q
+turn register                  16,384  two fill banks and two drain banks of 8 x 16 samples
+half beat                      256     second tile word of a pass-2 beat
+panel scales                   560     one scale per column group and symbol
+operation register             ~600    the array operation of the next cycle
+contexts and control           ~1,200  steps, shifts, scales, ORs and counters of the contexts
+=============================  ======  ==========================================================
+
+Testbench
+---------
+
+``dv/units/idft/tb_smo_idft.sv`` runs the unit on the real smo_cmac, smo_idft_tw and smo_idft_phase, behind a
+stand-in for smo_seq that hands the array over some cycles after ``smo_tp_go_t``, takes it back at done and fails
+when a cancelled job raises ``idft_seq_busy``. It
+has a model of the 160 tile words and a memory with random read and write latencies and random ready on every
+port, which checks the ordering rule on every scratch beat it returns, that no read crosses 4 KiB, that reads
+follow ``wr_idft_p1_done`` and that nothing but an offered request is read after a failed beat or after the
+closing request. It takes write bursts as the write DMA does, at most 128 outstanding, and checks their framing,
+length and 4 KiB rule. The phase-1 words are random (one part in 64 at full scale), and the places of the last column
+group that phase 1 never writes hold random values. Every intermediate beat is compared with the C model's
+``w(k1, n2)`` and every sample with its ``x(n)``, address, ``tp_odd``, symbol, beta and modulation, all with
+four-state compares, and each sample must come exactly once. Every item must continue its run where the item
+before it ended, from ``tp_run_first`` to ``tp_run_last``. No handshake may be unknown after reset. Jobs
+alternate between the two slots, scalars come from a queue of their own, and the modulation, ``x0``, ``eL`` and
+the areas are random.
+
+=================================  ============================================================================
+test                               stimulus
+=================================  ============================================================================
+``idft_all_sizes_birch``           all 53 sizes, two symbols each
+``idft_all_sizes_full_scale_fir``  all 53 sizes at full scale, ready 35%, latency up to 300
+``idft_full_carrier_larch``        N = 1, 64, 243 and 270 with 12 symbols on ideal memory, for the cycle
+                                   figures
+``idft_full_carrier_far_oak``      the same with every latency at 720 cycles
+``idft_two_ues_rowan``             jobs of two TP UEs, every size
+``idft_cancel_alder``              cancelled jobs of two UEs, each followed by an ordinary job
+``idft_read_error_spruce``         a failed scratch read at a random beat of a two-UE job, every size, each
+                                   followed by an ordinary job
+``idft_late_scalar_heron``         a job that fails at its first read, whose last scalars come after its done,
+                                   followed by a job on the other slot
+``idft_random_init_hawk``          five sizes from random flop values
+``idft_planted_bugs``              the deliberate test bugs below, in a copy of the unit
+``gen_idft_plans_model``           the flattened plans of all 53 sizes against the NumPy model
+``gen_idft_plans_current``         the committed table is what the generator writes
+=================================  ============================================================================
+
+All run with ``make test T='idft_* gen_idft_plans_*'``. Every size is bit-exact with the C model in every
+test that runs it.
+
+``dv/units/idft/planted_bugs.py`` puts each of these deliberate test bugs into a copy of ``rtl/smo_idft.sv``
+and runs the testbench on six sizes. These are test bugs, not options of the unit, and each one must be caught.
+One of them is no longer caught (see "Known limits"), so ``idft_planted_bugs`` is marked as a known failure.
+The sample checks are the comparison with ``x(n)``, the run order and the check that every sample comes once,
+and which of them reports first depends on the seed.
+
+==================================================  ==================================================================
+deliberate test bug                                 caught by
+==================================================  ==================================================================
+pass 2 reads a symbol before its acknowledgements   the checker's ``a_intermediate_fenced``
+leaf shift one bit larger                           the intermediate words against ``w(k1, n2)``
+unit twiddles start from x0                         the samples against ``x(n)``
+last step does not wait for the samples             the sample checks, with ready at 30%
+last step of the next group does not wait           not caught
+late rows of a group do not wait for the samples    the samples against ``x(n)``
+a short group completes while samples go out        the sample checks and the checker's ``a_sample_held``
+pass-2 alignment shift dropped                      the samples against ``x(n)``
+second row of a pair in the first row's bank        the samples against ``x(n)``
+late scalar of a failed job not dropped             the testbench's cycle watchdog
+==================================================  ==================================================================
+
+Measured
+--------
+
+Cycles a data symbol in steady state, from the start of a UE's phase 2 to its done, divided by the symbols
+(``make test T=idft_full_carrier_larch`` for ideal memory, ``idft_full_carrier_far_oak`` for a latency of 720
+cycles). The model's figure is that of the table above.
+
+=====  ===========  ===============  =========
+N      ideal        720 cycles       model
+=====  ===========  ===============  =========
+1      51           109              42
+64     1,183        1,247            720
+243    6,484        6,547            4,976
+270    5,946        6,006            4,640
+=====  ===========  ===============  =========
+
+For the full carrier that is about 72,100 cycles of phase 2 at 720 cycles of latency against the model's
+55,680. With the model's other parts of the job unchanged, the job would take about 250,000 cycles against the
+specification's 240,000, which leaves phase 2 about 62,400 cycles (5,200 a symbol). That sum mixes the model's
+phase 1 with the unit's phase 2, and no top-level run has measured it. The test memory keeps the write DMA's
+limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the testbench, so the
+figures leave out the write DMA's time for them.
+
+The array alone needs more cycles than the model assumes. The full carrier's pass 1 issues 2,052 operations a
+symbol (54 vectors of 10, 8, 12 and 8) and its pass 2 2,700 (60 rows of 45), 4,752 in all against the model's
+4,512, because a twiddle row of 18 entries takes three requests of eight lanes and a 6-point product takes a
+whole word. Most of the rest of the gap to the table's figure is in pass 1. While a panel fills and turns, the array
+has nothing to do. The 3-point and 4-point steps are held to the tile port's one read and one write a cycle,
+128 of each a step for a panel of 16 vectors. The 5-point step and the UE's twiddle wait on the latency of each
+vector's results, with only four vectors in the gather register.
+
+Known limits
+------------
+
+* The unit misses the full-carrier target. Its phase 2 takes about 29% more than the model's, where the
+  job's budget allows about 12% more (see "Measured").
+* For M2 above 1 an LLR run is at most eight samples long (5,184 runs for the full carrier against the
+  model's 54 runs of 16 a panel, which is 2,592), so the write DMA writes about twice as many LLR bursts as the
+  model assumes.
+* The deliberate test bug that lets the last step of a row run before its group is the one being collected is
+  not caught (``idft_planted_bug_group_wait``, known to fail). With two pair slots a row of the next group
+  reaches its last step only after the rows before it are done, so the wait it removes does not come up in any
+  test we ran. The wait stays in the unit, because it is what keeps the count of a group's rows right if the
+  order ever changes.
+* The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. Beside smo_jobq
+  that was run for jobs of one and of two TP UEs (``top_tp_error_before*``, ``top_tp_error_scratch_read*``).
+* No synthesis figure exists for the unit.
+
 Open risks
 ----------
 
 * The margin is 6,764 cycles (2.8%). Phase 1 is 73% of the job, so each cycle per PRB above the model's 630 costs
   270.
-* About 28 Kibit of new flops have no synthesis figure yet. The twiddle units have one (see "Twiddle pipeline").
+* About 54 Kibit of new flops have no synthesis figure yet. The twiddle units have one (see "Twiddle pipeline").
 * A twiddle step inherits the whitening's rounding by 15 bits, so an arithmetic that rounds twiddle products by
   another shift needs that shift added to the array's whitening output.
 * The arithmetic specification must follow the plans of the table, with a rounding after every product and

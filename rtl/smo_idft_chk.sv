@@ -1,0 +1,228 @@
+// Assertions for smo_idft, attached by the bind statement at the end
+module smo_idft_chk
+  import smo_pkg::*;
+  import smo_cmac_pkg::*;
+  import smo_idft_plans_pkg::*;
+(
+    input logic                                                     clk,
+    input logic                                                     rst_n,
+    input logic                                                     idft_seq_op_valid,
+    input logic                                                     seq_idft_op_ready,
+    input logic                                                     idft_seq_busy,
+    input logic                                                     idft_rd_req_valid,
+    input logic                                                     rd_idft_req_ready,
+    input smo_scr_rd_req_t                                          idft_rd_req,
+    input logic                                                     idft_wr_beat_valid,
+    input logic                                                     wr_idft_beat_ready,
+    input smo_grid_beat_t                                           idft_wr_beat,
+    input logic                                                     idft_seq_sample_valid,
+    input logic                                                     seq_idft_sample_ready,
+    input smo_dm_in_t                                               idft_seq_sample,
+    input logic                                                     seq_idft_go_valid,
+    input logic                                                     idft_seq_go_ready,
+    input smo_tp_go_t                                               seq_idft_go,
+    input logic                                                     idft_seq_done_valid,
+    input logic                                                     seq_idft_done_ready,
+    input smo_slot_t                                                idft_seq_done,
+    input logic                [   SMO_SLOTS-1:0]                   wr_idft_p1_done,
+    input logic                [   SMO_SLOTS-1:0][SMO_TP_ACK_W-1:0] wr_idft_ack_beats,
+    input logic                                                     idft_tile_own,
+    input logic                                                     idft_tile_rd_en,
+    input logic                                                     idft_tile_wr_en,
+    input logic                [             7:0]                   idft_tile_rd_addr,
+    input logic                [             7:0]                   idft_tile_wr_addr,
+    input smo_slot_t                                                slot_q,
+    input logic                [SMO_TP_ACK_W-1:0]                   fence_mark_q,
+    input smo_idft_size_plan_t                                      plan_q,
+    input smo_addr_t                                                mid_base_q,
+    input logic                                                     failed_q,
+    input logic                                                     leaf_issue,
+    input logic                                                     leaf_big,
+    input logic                [             1:0]                   quarter_q,
+    input logic                                                     eng_write,
+    input logic                                                     ue_store
+);
+
+  localparam int unsigned TILE_WORDS = 160;
+
+  logic rd_req_take;
+  logic intermediate_read;
+  assign rd_req_take = idft_rd_req_valid && rd_idft_req_ready;
+  assign intermediate_read = idft_rd_req_valid && !idft_rd_req.empty && plan_q.pass1_used &&
+      idft_rd_req.addr >= mid_base_q;
+
+  // Array operations only while phase 2 holds the array, which takes each one
+  a_op_held :
+  assert property (@(posedge clk) disable iff (!rst_n) idft_seq_op_valid |-> idft_seq_busy && seq_idft_op_ready)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: array operation while phase 2 does not hold the array");
+  end
+
+  // Ordering rule: phase-1 words after their write responses, and the pass-2 reads of a symbol after the
+  // responses of its intermediate beats
+  a_p1_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_rd_req_valid && !idft_rd_req.empty |-> wr_idft_p1_done[idft_rd_req.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: scratch read before the phase-1 writes have their responses");
+  end
+
+  a_intermediate_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n) intermediate_read |-> $signed(
+      wr_idft_ack_beats[slot_q] - fence_mark_q
+  ) >= 0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: intermediate read before the pass-1 writes have their responses");
+  end
+
+  // The same rule from the ports alone. We keep the job's own record of the beats it wrote, each with the
+  // count of beats sent up to its last write, which the acknowledgements of its slot must reach before it is
+  // read. The record is cleared at go, as the write DMA clears its count before a job can start in the slot.
+  int unsigned wr_sent;
+  longint unsigned wr_next;
+  int unsigned wr_index[longint unsigned];
+  logic read_unacked;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_sent = 0;
+      wr_next = 0;
+      wr_index.delete();
+    end else if (seq_idft_go_valid && idft_seq_go_ready) begin
+      wr_sent = 0;
+      wr_index.delete();
+    end else if (idft_wr_beat_valid && wr_idft_beat_ready) begin
+      longint unsigned beat;
+      beat = idft_wr_beat.first ? 64'(idft_wr_beat.addr[SMO_AXI_ADDR_W-1:6]) : wr_next;
+      wr_sent = wr_sent + 1;
+      wr_index[beat] = wr_sent;
+      wr_next = beat + 1;
+    end
+  end
+
+  always_comb begin
+    longint unsigned beat;
+    read_unacked = 1'b0;
+    beat = 64'(idft_rd_req.addr[SMO_AXI_ADDR_W-1:6]);
+    if (idft_rd_req_valid && !idft_rd_req.empty) begin
+      for (int b = 0; b <= int'(idft_rd_req.beats_m1); b++) begin
+        if (wr_index.exists(
+                beat
+            ) && wr_index[beat] > int'(wr_idft_ack_beats[idft_rd_req.slot])) begin
+          read_unacked = 1'b1;
+        end
+        beat = beat + 1;
+      end
+    end
+  end
+
+  a_read_after_write_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) !read_unacked)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: scratch read of a beat whose intermediate write has no response yet");
+  end
+
+  // No read after a failed one but the closing request and one that was already offered
+  a_no_read_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_take && failed_q && !(($past(
+      idft_rd_req_valid
+  ) && !$past(
+      rd_idft_req_ready
+  ))) |-> idft_rd_req.last)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: scratch read after a failed read");
+  end
+
+  // Tile port only while owned, inside the 160 words
+  a_tile_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (idft_tile_rd_en || idft_tile_wr_en) |-> idft_tile_own)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: tile buffer access without ownership");
+  end
+
+  a_tile_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!idft_tile_rd_en || 32'(idft_tile_rd_addr) < TILE_WORDS) && (!idft_tile_wr_en || 32'(idft_tile_wr_addr) < TILE_WORDS))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: tile word address beyond the buffers");
+  end
+
+  // A twiddle result of the UE goes to the tile buffers only while no swap stores
+  a_ue_store_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(eng_write && ue_store))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: UE twiddle result and swap store in the same cycle");
+  end
+
+  // A word is never read in the cycle it is written, because the read would give its old value
+  a_tile_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_tile_rd_en && idft_tile_wr_en |-> idft_tile_rd_addr != idft_tile_wr_addr)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: tile word read in the cycle it is written");
+  end
+
+  // The four operations of a leaf above 8 points go out back to back, because each reads its inputs from
+  // positions that the first results overwrite eight cycles later
+  a_big_leaf_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leaf_issue && leaf_big && quarter_q != 2'd3 |=> leaf_issue)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: operations of a leaf above 8 points not back to back");
+  end
+
+  // Handshakes hold
+  a_rd_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_rd_req_valid && !rd_idft_req_ready |=> idft_rd_req_valid && $stable(
+      idft_rd_req
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: read request dropped or changed before it was taken");
+  end
+
+  a_wr_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_wr_beat_valid && !wr_idft_beat_ready |=> idft_wr_beat_valid && $stable(
+      idft_wr_beat
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: write beat dropped or changed before it was taken");
+  end
+
+  a_sample_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_seq_sample_valid && !seq_idft_sample_ready |=> idft_seq_sample_valid && $stable(
+      idft_seq_sample
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: sample dropped or changed before it was taken");
+  end
+
+  a_done_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_seq_done_valid && !seq_idft_done_ready |=> idft_seq_done_valid && $stable(
+      idft_seq_done
+  ))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: done dropped or changed before it was taken");
+  end
+
+endmodule
+
+bind smo_idft smo_idft_chk u_chk (.*);
