@@ -610,6 +610,338 @@ fast corner is met by every unit.
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
+Transform precoding in release 1.1
+----------------------------------
+
+Transform precoding changed the RTL of smo_ldl and smo_ssor, which form the row of a TP layer at the fixed scale,
+of smo_sinr, which holds smo_sinr_tp for the TP scalars and records, and of smo_demap, which takes the phase-1
+words and the time samples, pi/2-BPSK among them. It also changed smo_jobq, smo_rd_dma, smo_seq, smo_tile and
+smo_wr_dma, and it added smo_idft. Each unit below was synthesized, laid out at both corners and checked against
+its RTL by one run of ``make pnr UNIT=<unit>`` (``BUILD=precoder`` where given), with ``PNR_CORES=3`` and
+``JOBS=3``. The first four units were run on the RTL and the flow configuration of 2bfc5d7, and the others on
+f10eb50, on which their RTL is that of release 1.1. smo_sinr was laid out once more with its port latency (01c917d,
+see below).
+
+Neither build of the whole top synthesizes, and neither does smo_idft alone. ``make synth`` and ``make synth
+BUILD=precoder`` stop at the sample banks of smo_idft (``x_q``, 27,648 bits), and ``make synth UNIT=smo_idft``
+stops at its turn register (``turn_q``, 16,384 bits), because synthesis refuses an array of flops over 4,096
+bits, which the design keeps in a RAM wrapper (:doc:`architecture`, "Storage"). Each run names only the first
+such array it meets. ``make pnr UNIT=smo_rd_dma`` stops the same way at its command
+store (``store_cmd_q``, four commands of 1,106 bits, 4,424 bits in all). So the SRAM and the multipliers of release
+1.1 have not been measured, and neither smo_idft nor smo_rd_dma has been laid out.
+
+Synthesis
+~~~~~~~~~
+
+Each unit alone at the slow corner, synthesized as the first step of its ``make pnr`` run. The earlier area is the
+one of the table "Area by unit", and the earlier registers are those of the unit documents.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Area before / now (um2)
+     - Registers before / now
+     - Cells
+     - Multipliers, SRAM
+     - Slack, layout estimate / ideal clocks (ps)
+     - Measured by
+   * - smo_ldl
+     - 21,913 / 21,862 (-0.2%)
+     - 26,652 / 26,668
+     - 150,550
+     - 38 of 24x12, none
+     - +25 / -338
+     - ``make synth UNIT=smo_ldl``
+   * - smo_ldl, precoder build
+     - 22,154 / 22,710 (+2.5%)
+     - not recorded / 27,006
+     - 157,098
+     - 38 of 24x12, none
+     - -115 / -371
+     - ``make synth UNIT=smo_ldl BUILD=precoder``
+   * - smo_ssor
+     - 28,025 / 28,127 (+0.4%)
+     - 37,343 / 37,391
+     - 205,095
+     - none, none
+     - +87 / -84
+     - ``make synth UNIT=smo_ssor``
+   * - smo_sinr
+     - 9,123 / 14,345 (+57.2%)
+     - 13,984 / 21,270
+     - 97,106
+     - none, none
+     - +6 / -297
+     - ``make synth UNIT=smo_sinr``
+   * - smo_sinr, with its port latency
+     - 14,344
+     - 21,270
+     - 97,463
+     - none, none
+     - +4 / -297
+     - ``make synth UNIT=smo_sinr`` on 01c917d
+   * - smo_demap
+     - 4,014 / 4,873 (+21.4%)
+     - 6,219 / 7,797
+     - 33,522
+     - none, none
+     - +5 / -83
+     - ``make synth UNIT=smo_demap``
+   * - smo_jobq
+     - 10,222 / 12,462 (+21.9%)
+     - 13,076 / 15,622
+     - 76,956
+     - none, 1 KiB (2 fakeregfile_64x64)
+     - +39 / -98
+     - ``make synth UNIT=smo_jobq``
+   * - smo_wr_dma
+     - 8,434 / 13,190 (+56.4%)
+     - not recorded / 17,648
+     - 82,910
+     - none, 2.156 KiB (12 fakeregfile_32x46)
+     - +17 / -158
+     - ``make synth UNIT=smo_wr_dma``
+   * - smo_seq
+     - 10,070 / 9,261 (-8.0%)
+     - 17,889 / 15,424
+     - 61,103
+     - none, 0.898 KiB (5 fakeregfile_32x46)
+     - +15 / -90
+     - ``make synth UNIT=smo_seq``
+   * - smo_rd_dma
+     - 14,351 / stopped, see above
+     - 
+     - 
+     - 
+     - 
+     - ``make synth UNIT=smo_rd_dma``
+   * - smo_tile
+     - 6,836 / 7,715 (+12.9%)
+     - 7,596 / 8,953
+     - 37,268
+     - none, 5.391 KiB (30 fakeregfile_32x46)
+     - +26 / -115
+     - ``make synth UNIT=smo_tile``
+
+smo_ldl and smo_ssor moved by less than the spread between two runs of the same RTL, except smo_ldl of the
+precoder build, which grew by 556 um2. smo_sinr grew by 5,222 um2 with smo_sinr_tp, whose 7,286 registers are
+mostly the TP sums, counts and statistic queue of :doc:`units/sinr`. smo_wr_dma grew by 4,756 um2, smo_jobq by
+2,240 um2, smo_tile by 879 um2 and smo_demap by 859 um2. smo_seq came out 809 um2 smaller, with five register-file
+macros that it did not have before. Every unit stays below the array's 49,877 um2, the largest of the changed ones
+being smo_ssor (56.4% of it), smo_ldl (43.8%), smo_sinr (28.8%), smo_wr_dma (26.4%) and smo_jobq (25.0%). The
+storage table of :doc:`architecture` has no row for the state that transform precoding adds to these units, so
+their growth has no planned figure to be held against. smo_ssor stays above the specification's limit of half
+the array (:doc:`known_issues`).
+
+The precoder build of smo_ldl missed the clock by 115 ps by the synthesis estimate, on a lane multiplier
+(``u_lanes.lane_b_q[0]`` into ``prod_low_s1`` of ``u_mul_rr``). The same build of release 1.0.1 had -11 ps. The
+layout met that path (below), so the estimate is not a sign-off figure.
+
+Layout
+~~~~~~
+
+The columns are those of the layout table above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup, WC (ps)
+     - Hold, BC (ps)
+     - Hold, WC (ps)
+     - Core (um2), utilization
+     - Cells, macros
+     - Power WC / BC (mW)
+     - Routed, DRC, antennas
+     - Routed netlist equal to RTL
+     - Time, peak memory
+     - Config
+   * - smo_ldl
+     - +101.6
+     - +5.1
+     - +61.0
+     - 43,627, 57.5%
+     - 189,406, 0
+     - 56.1 / 92.7
+     - all, 0, 0
+     - no answer (exit 2) after 1,818 s, see below
+     - 38:06, 5.76 GB
+     - 2bfc5d7
+   * - smo_ldl, precoder build
+     - +157.6
+     - +6.1
+     - +48.3
+     - 45,324, 57.5%
+     - 195,781, 0
+     - 52.7 / 87.0
+     - all, 0, 0
+     - no answer (exit 2) after 1,966 s, see below
+     - 49:19, 4.63 GB
+     - 2bfc5d7
+   * - smo_ssor
+     - +142.4
+     - +4.8
+     - +50.5
+     - 56,121, 58.6%
+     - 262,420, 0
+     - 38.4 / 62.6
+     - all, 0, 0
+     - proved
+     - 11:08, 5.61 GB
+     - 2bfc5d7
+   * - smo_sinr (first run, no port latency)
+     - +163.1
+     - +6.7
+     - +58.5
+     - 28,613, 63.2%
+     - 141,643, 0
+     - 18.2 / 29.6
+     - all, 0, 0
+     - proved
+     - 5:17, 3.28 GB
+     - 2bfc5d7
+   * - smo_sinr (second run, port latency 138 ps)
+     - +137.0
+     - +8.1
+     - +36.0
+     - 28,613, 58.6%
+     - 128,226, 0
+     - 19.3 / 31.4
+     - all, 0, 0
+     - proved
+     - 11:28, 3.48 GB
+     - 01c917d
+   * - smo_demap
+     - +520.4
+     - +9.2
+     - +71.2
+     - 9,691, 59.9%
+     - 45,113, 0
+     - 5.01 / 8.07
+     - all, 0, 0
+     - proved
+     - 1:25, 0.91 GB
+     - 2bfc5d7
+   * - smo_jobq
+     - +382.7
+     - +5.2
+     - +30.3
+     - 24,889, 58.1%
+     - 101,194, 2
+     - 19.5 / 28.3
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 14:36, 2.39 GB
+     - f10eb50
+   * - smo_wr_dma
+     - +252.6
+     - +5.8
+     - +30.1
+     - 26,798, 61.0%
+     - 117,157, 12
+     - 55.5 / 69.8
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 15:22, 3.65 GB
+     - f10eb50
+   * - smo_seq
+     - stopped at pin placement: 12,189 pins for 11,616 places
+     - 
+     - 
+     - core for 50% of the synthesized area
+     - 
+     - 
+     - not routed
+     - not reached
+     - 0:32, 0.56 GB
+     - f10eb50
+   * - smo_tile
+     - +691.4
+     - +2.7
+     - +27.9
+     - 16,552, 59.1%
+     - 54,843, 30
+     - 93.0 / 100
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 2:28, 1.11 GB
+     - f10eb50
+
+Every unit that was routed meets setup and hold at both corners, with every net routed and no DRC or antenna
+violation. smo_seq was not routed: pin placement needs 12,189 places for its ports, and the die that the common
+core utilization gives its 9,261 um2 has 11,616 on its 563 um perimeter (585 um would be needed). The port latency
+cannot change that, and the configuration has no override by unit, so it was not laid out again.
+
+Against the last layouts, setup at WC went from +150.6 ps to +101.6 ps in smo_ldl (now inside a lane adder, from
+``shift_s1`` to ``sum_s2`` of ``g_lane[1].u_cmac.u_add_im``) and from +141.4 ps to +157.6 ps in its precoder build
+(``u_lanes.lane_b_q[2]`` into ``prod_high_s1`` of ``g_lane[2].u_cmac.u_mul_ri``). smo_ssor went from +141.0 ps to
++142.4 ps, smo_sinr from +264 ps to +137.0 ps, smo_demap from +536 ps to +520.4 ps, smo_jobq from +307.2 ps to
++382.7 ps, smo_wr_dma from +348 ps to +252.6 ps (``u_out.ue_q`` into ``u_out.run_addr_q``) and smo_tile from
++651.5 ps to +691.4 ps. The routed cores grew with the cells. smo_sinr went from 18,188 um2 to 28,613 um2 (+57.3%),
+smo_wr_dma from 17,304 um2 to 26,798 um2 (+54.9%), smo_jobq from 20,424 um2 to 24,889 um2 (+21.9%), smo_demap
+from 8,002 um2 to 9,691 um2 (+21.1%), smo_tile from 14,795 um2 to 16,552 um2 (+11.9%) and smo_ldl's precoder build
+from 44,261 um2 to 45,324 um2 (+2.4%), while smo_ldl (43,729 um2 before) and smo_ssor (55,891 um2 before) stayed
+within 0.4%. Every core is below the array's 99,554 um2. The time is that of ``/usr/bin/time -v make pnr UNIT=...`` on a
+machine shared with other jobs, at most two runs of ours at a time.
+
+smo_sinr had no port latency, because it was signed off before the port delays counted it. In its first run the
+worst setup path ran from the input ``ldl_sinr_rsp[28]`` into ``u_tp.beta_q[5]`` with +163.1 ps, which is less
+than the latency of its own tree at WC (224.7 ps by ``4_clock_latency.rpt``). A neighbour on the same tree would
+launch that input about as late, so the first run overstates that path's margin. We gave smo_sinr the fast
+corner's mean latency of that report, 138 ps, as ``syn/smo.sdc`` does for the other units, and laid it out again.
+Its worst setup path is then inside the binary32 adder (``u_sum_add``, +137.0 ps), and its worst input path is
+``ldl_sinr_stat[148]`` to ``ldl_sinr_stat_ready`` with +156.4 ps. Its tree is 89.9 ps later at WC than at BC, so
+that path keeps +66.5 ps even with the slow corner's latency. smo_demap has no figure either, and its worst input
+path (+682.3 ps) is far larger than its tree's latency (166.8 ps at WC), so it was not laid out again.
+
+smo_ssor's input ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[57]`` now sets its worst setup at +142.4 ps. Its
+tree is 126.7 ps later at WC than at BC, so counted with the slow corner's latency that path keeps about +15.7 ps,
+where release 1.0.1's layout came out about 5 ps short. smo_ldl keeps 190 ps as its port latency, and its trees now
+give 178.7 ps (uplink) and 168.3 ps (precoder build) at BC, so its inputs are timed 11 to 22 ps generously for
+hold.
+
+Equivalence
+~~~~~~~~~~~
+
+The routed netlists of smo_ssor, smo_sinr (both runs), smo_demap, smo_jobq, smo_wr_dma and smo_tile were proved
+equal to their RTL in the default mode, with the macros of smo_jobq, smo_wr_dma and smo_tile compared at their
+pins. No check of smo_ldl gave an answer, neither on the synthesized netlists nor on the routed ones. Each ended
+with exit 2 because no relation between its registers was found, and none found a difference. Wall time and
+memory are the check's own figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 12 12
+
+   * - Run
+     - Verdict
+     - Wall
+     - Memory
+   * - ``make pnr UNIT=smo_ldl``, its last step
+     - no answer (exit 2)
+     - 1,818 s
+     - 5.9 GB
+   * - ``make pnr UNIT=smo_ldl BUILD=precoder``, its last step
+     - no answer (exit 2)
+     - 1,966 s
+     - 4.8 GB
+   * - ``make eq UNIT=smo_ldl``
+     - no answer (exit 2)
+     - 1,876 s
+     - 6.0 GB
+   * - ``make eq UNIT=smo_ldl BUILD=precoder``
+     - no answer (exit 2)
+     - 2,022 s
+     - 4.8 GB
+   * - ``make pnr-eq UNIT=smo_ldl EQ_MODE=reset EQ_RESET_CYCLES=3 EQ_BUDGET=1800``
+     - no verdict, stopped by hand after 10 minutes to free memory for synthesis of the top
+     - 
+     - 
+
+The checker asked each time for the reset to be named. The check with ``rst_n`` held for three cycles gave no
+answer on release 1.0.1 (:doc:`known_issues`), and this time it was stopped before its end, so it gives no result.
+
 CI run time
 -----------
 
