@@ -12,10 +12,9 @@ WORK = ROOT / "build" / "formal" / "idft_bugs"
 
 # name, text in rtl/smo_idft.sv, its replacement
 BUGS = [
-    ("pass 2 reads ahead of the acknowledgements",
-     "(state_q == S_P2_ACK && (!plan_q.pass1_used || $signed(", "(state_q == S_P2_ACK && (1'b1 || $signed("),
+    ("pass 2 reads ahead of the acknowledgements", "$signed(acked - fence_mark_next) >= 0;", "1'b1;"),
     ("pass 2 reads with the last intermediate beat unacknowledged",
-     "acked - sent_q\n  ) >= 0));", "acked - sent_q\n  ) >= -1));"),
+     "$signed(acked - fence_mark_next) >= 0;", "$signed(acked - fence_mark_next) >= -1;"),
     ("pass 1 reads without waiting for wr_idft_p1_done",
      "if (wr_idft_p1_done[slot_q] && tile_idft_idle && seq_idft_op_ready) begin",
      "if (tile_idft_idle && seq_idft_op_ready) begin"),
