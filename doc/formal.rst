@@ -347,26 +347,39 @@ Proved, in every cycle up to the depth:
 * every request carries the job's slot (``a_read_own_slot``).
 
 Cut for solver time. The unit's storage, the twiddle values and the tile and array data reach no property, and
-the tool removes them before the proof. The first pass-2 read of N = 6 comes about 275 cycles after go. On the
-uncut unit ABC's ``bmc3`` needed 37 seconds for the first 30 steps at a load average of about 36, each step
-slower than the one before, and Yices covered 42 steps in nine minutes. So the step engine (the four
-contexts, the pair slots and tile engine, the twiddle walk, the result counts and the sample collection) and the
-counters of the weight loads, the turn register and the drain are cut, and their registers take a free value in
-every cycle. A step, a weight load, a turn or a drain may then end in any cycle. The fill, the drain's write
-beats and addresses, ``sent_q`` and its fence, the read walker and the job's control stay as they are. The cut
-model can do everything the unit can and more, and with the short waits the cover task reaches a pass-2 read in
-step 36. In that trace the read covers the picked beat, and the acknowledged count has just reached the count at
-its write. Note that the bound
-counts cycles of the cut model, so it covers no trace of the real unit as long as 275 cycles. The proof shows
-that no order of events that the cut model allows within 40 cycles breaks a fence, and those orders reach pass 2.
-A full proof would need invariants that tie ``sent_q``, the walker's addresses and the states together. ABC's
-``pdr`` had not closed after three minutes on an earlier cut of the model.
+the tool removes them before the proof. Before the unit's throughput rework the first pass-2 read of N = 6 came
+about 275 cycles after go, and on the uncut unit of that time ABC's ``bmc3`` needed 37 seconds for the first 30
+steps at a load average of about 36, each step slower than the one before, and Yices covered 42 steps in nine
+minutes. So the step engine (the four contexts, the pair slots and tile engine, the twiddle walk's row count, the
+result counts and the sample collection), the counters of the weight loads and the turn register, the count of
+vectors done in a pass-1 step and the column of the drain's tile reads are cut, and their registers take a free
+value in every cycle. A step, a weight load, a turn or the tile reads of a drain word may then end in any cycle.
 
-In one ``make formal JOBS=2`` on the shared machine, beside the equivalence proofs at a load average of 30 to
-36, the proof task took 238 seconds and the cover task 510 seconds, of which SymbiYosys reported 61 and 163
-seconds of processor time. The two tasks run side by side, and the jobs run one after the other, so the
-SymbiYosys jobs took 698 seconds in all, 512 of them this job's. That ``make formal`` passed in 700 seconds,
-because the equivalence proofs beside the jobs took as long.
+Of the drain's column count (``drain_col_q``) only the four column bits are cut. Its top bit ends the tile reads
+of a word, and it stays, because with the whole count free the reads of a word can end twice, and the drain then
+writes a word that does not exist. A run with the whole count cut failed ``a_read_after_ack`` in this way, on a
+seventh intermediate write to 0xF00.
+
+The fill, the drain's write beats and addresses, ``sent_q``, the fence mark and ``fence_ok_q``, the read walker
+(``smo_idft_rd``, with its lead and its order) and the job's control stay as they are. The walker goes from the
+pass-1 reads straight on to pass 2, so its first pass-2 request waits for the fence of the symbol and not for the
+control's state. The job counts the registers it cuts and stops with an error if a name is no longer in the
+unit. Registers that reach no property, such as the twiddle walk's phase, the slot vectors and the sample banks,
+are removed by the tool before the cut and are not in the list.
+
+The cut model can do everything the unit can and more. With the short waits the cover task reaches the first
+intermediate write in step 23 and a pass-2 read of the picked beat in step 32. In that trace the picked beat is
+the last of the six intermediate beats (0x1040), all six are acknowledged in step 30, and the walker's second
+pass-2 request, the one that starts at 4 KiB, covers it. Note that the bound counts cycles of the cut model, so
+it covers no trace of the real unit as long as its first pass-2 read. The proof shows that no order of events
+that the cut model allows within 40 cycles breaks a fence, and those orders reach pass 2. A full proof would
+need invariants that tie ``sent_q``, the walker's addresses and the states together. ABC's ``pdr`` had not
+closed after three minutes on an earlier cut of the model.
+
+The job alone, run as ``make formal`` runs it with ``JOBS=2`` (``sby -f -j 2 --prefix build/formal/idft
+dv/formal/idft/idft.sby``), passed in 183 seconds on the shared machine at a load average of 44 to 48. The proof
+task took 182 seconds and the cover task 135 seconds, side by side, of which SymbiYosys reported 148 and 77
+seconds of processor time. The job has not been timed inside a whole ``make formal``.
 
 Assertions in simulation
 ------------------------
@@ -435,9 +448,10 @@ w1    smo_wr_dma.sv       done without waiting for the slot's responses         
 w2    smo_wr_dma.sv       a response retired in the slot of the burst being queued             FAIL, slot count
 w3    smo_wr_dma.sv       every response of a slot marked as a write error                     FAIL, slot flags
 w4    smo_wr_dma.sv       an end-of-job item dropped in its slot's decision cycle              FAIL, slot flags
-i1    smo_idft.sv         pass 2 starts its reads without waiting for the acknowledgements     FAIL, step 35
-i2    smo_idft.sv         pass 2 starts its reads with the last intermediate beat              FAIL, step 36
-                          unacknowledged
+i1    smo_idft.sv         ``fence_ok_q`` always set, so pass 2 reads without waiting for the   FAIL, step 24
+                          acknowledgements
+i2    smo_idft.sv         ``fence_ok_q`` set with one beat short, so pass 2 reads with the     FAIL, step 31
+                          last intermediate beat unacknowledged
 i3    smo_idft.sv         pass 1 starts without waiting for ``wr_idft_p1_done``                FAIL, step 11
 ====  ==================  ===================================================================  ======================
 
@@ -474,8 +488,10 @@ What is not covered
   between two edges is not covered.
 * smo_idft: the proof is bounded and holds for one size (N = 6), one data symbol, one TP UE a job, one scratch
   area and no cancelled job. With one symbol every pass-1 read comes before the first intermediate write, so
-  pass-1 reads beside the writes of an earlier symbol are not reached. The ``last`` request, the error path after
-  the first pass-2 read and the second job are beyond the depth. The write DMA's side is assumed: that
+  pass-1 reads beside the writes of an earlier symbol are not reached. The ``last`` request and the second job
+  are beyond the depth, and of the error path after the first pass-2 read only its first few cycles fall within
+  it. The cut model lets a step, a weight load, a turn and a drain word's tile reads end in any cycle, which
+  includes the unit's own timing but also orders the unit never takes. The write DMA's side is assumed: that
   ``wr_idft_ack_beats`` counts only answered beats in write order and that ``wr_idft_p1_done`` follows every
   phase-1 write. The harness records the writes of the running job only, so an unanswered write of an earlier
   job to the same place is outside both the proof and the checker.

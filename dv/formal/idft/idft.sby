@@ -25,10 +25,14 @@ proc -norom
 prep -top smo_idft_formal
 # The step engine (contexts, pair slots, tile engine, twiddle walk, result counts, sample collection) and the
 # counters of the weight loads, turns and the end of a pass-1 step are cut to free values, so a step or a fixed
-# wait may end in any cycle and pass 2 comes within the depth. The drain keeps the top bit of its column count,
-# which ends the tile reads of a word, and only the column is cut: a free top bit would let a word's reads end
-# twice and drain a word that does not exist. The count stops the job when a name is no longer in the unit.
+# wait may end in any cycle and pass 2 comes within the depth. The drain's column count keeps its top bit, which
+# ends the tile reads of a word, and only the column below it is cut. With a free top bit the reads of a word
+# could end twice and drain a word that does not exist. The count stops the job when a name is no longer in the
+# unit.
 splitnets -format _ w:u_dut.drain_col_q
+# The split bits lose the name of the whole count, because with it the trace of a failed proof could not be
+# written
+setattr -unset hdlname w:u_dut.drain_col_q_*
 select -set cut w:u_dut.ctx_q w:u_dut.act_q w:u_dut.issue_on_q w:u_dut.issue_done_q w:u_dut.list_q w:u_dut.walk_left_q w:u_dut.entry_q w:u_dut.exact_q w:u_dut.kind_q w:u_dut.step_q w:u_dut.pre_q w:u_dut.outstanding_q w:u_dut.op_q
 select -set cut @cut w:u_dut.pslot_q w:u_dut.pslot_two_q w:u_dut.eng_on_q w:u_dut.eng_slot_q w:u_dut.eng_half_q w:u_dut.eng_load_q w:u_dut.eng_store_q w:u_dut.eng_load_vec_q w:u_dut.eng_load_two_q w:u_dut.eng_store_two_q w:u_dut.next_vec_q w:u_dut.done_vec_q
 select -set cut @cut w:u_dut.emit_on_q w:u_dut.ctx_group_q w:u_dut.coll_vec_q w:u_dut.coll_done_q w:u_dut.wload_q w:u_dut.col_q
