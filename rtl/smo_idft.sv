@@ -963,8 +963,10 @@ module smo_idft
       scal_drop;
   assign idft_seq_done_valid = state_q == S_DONE && !rd_busy;
   assign idft_seq_done = slot_q;
-  // A cancelled job never asks for the array, because smo_seq may still hold one of its PRBs
-  assign idft_seq_busy = go_held_q && !cancel_q;
+  // A job cancelled at its go never asks for the array, because smo_seq may still hold one of its PRBs. After a
+  // failed read we keep the array until done, because smo_seq takes it back when busy falls and the issued
+  // operations of the running panel would then never finish.
+  assign idft_seq_busy = go_held_q && (!cancel_q || failed_q);
   assign idft_tile_own = own_q;
 
   // Control

@@ -636,9 +636,11 @@ Errors and cancelled jobs
 After a scratch beat with ``err`` the walker stops and the unit takes and drops every later beat of its slot.
 A request that was already offered stays until it is taken, as the handshake requires, so at most one read
 follows the failed beat. The unit then takes the commands of the job's remaining TP UEs without running them,
-lets its issued operations and the drain finish and sends the closing request. A job whose ``smo_tp_go_t`` has
-``cancel`` set goes the same way from the start, and it never raises ``idft_seq_busy``, because smo_seq may still
-hold a PRB of that job in its engine. In both cases the unit drops any scalars of the job's slot that
+lets its issued operations and the drain finish and sends the closing request. It keeps ``idft_seq_busy`` set
+until its done, because smo_seq takes the array back as soon as busy falls, and a failed beat can come while pass 2
+still has operations of the running panel to issue (the pass-2 fill runs beside the run). A job whose
+``smo_tp_go_t`` has ``cancel`` set goes the same way from the start, and it never raises ``idft_seq_busy``, because
+smo_seq may still hold a PRB of that job in its engine. In both cases the unit drops any scalars of the job's slot that
 still arrive, and a scalar of another slot that waits beside a command is dropped as a late one of a failed job,
 because smo_sinr sends scalars in job order. Beats of another slot are taken and dropped at any time, for the
 same reason.
@@ -665,7 +667,8 @@ Testbench
 ---------
 
 ``dv/units/idft/tb_smo_idft.sv`` runs the unit on the real smo_cmac, smo_idft_tw and smo_idft_phase, behind a
-stand-in for smo_seq that hands the array over some cycles after ``smo_tp_go_t``, takes it back at done and fails
+stand-in for smo_seq that hands the array over some cycles after ``smo_tp_go_t`` and takes it back at done. Like
+smo_seq, it also takes the array back when ``idft_seq_busy`` falls, and it fails when that happens before done or
 when a cancelled job raises ``idft_seq_busy``. It
 has a model of the 160 tile words and a memory with random read and write latencies and random ready on every
 port, which checks the ordering rule on every scratch beat it returns, that no read crosses 4 KiB, that reads
@@ -691,6 +694,8 @@ test                               stimulus
 ``idft_cancel_alder``              cancelled jobs of two UEs, each followed by an ordinary job
 ``idft_read_error_spruce``         a failed scratch read at a random beat of a two-UE job, every size, each
                                    followed by an ordinary job
+``idft_read_error_pass2_yew``      a failed scratch read at a random beat of the first UE's pass 2, two-UE
+                                   jobs of every size, each followed by an ordinary job
 ``idft_late_scalar_heron``         a job that fails at its first read, whose last scalars come after its done,
                                    followed by a job on the other slot
 ``idft_random_init_hawk``          five sizes from random flop values

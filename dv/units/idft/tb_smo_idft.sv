@@ -100,7 +100,8 @@ module tb_smo_idft;
     end
   end
 
-  // Stand-in for the sequencer: the array is handed over some cycles after go and taken back at done
+  // Stand-in for the sequencer: the array is handed over some cycles after go and taken back at done. Like
+  // smo_seq it also takes the array back as soon as busy falls, so busy must stay up until done.
   logic array_held;
   int   hand_over;
   always @(posedge clk or negedge rst_n) begin
@@ -112,14 +113,18 @@ module tb_smo_idft;
       else if (hand_over > 1) hand_over <= hand_over - 1;
       else if (hand_over == 1) begin
         hand_over  <= 0;
-        array_held <= 1'b1;
+        array_held <= idft_seq_busy;
       end
       if (idft_seq_done_valid && seq_idft_done_ready) array_held <= 1'b0;
+      else if (array_held && !idft_seq_busy) begin
+        array_held <= 1'b0;
+        fail("busy fell before done while phase 2 held the array");
+      end
       if (idft_seq_op_valid && !array_held)
         fail("array operation before the array was handed over");
     end
   end
-  assign seq_idft_op_ready = array_held;
+  assign seq_idft_op_ready = array_held && idft_seq_busy;
 
   // smo_seq may still hold a PRB of a cancelled job, so such a job must not ask for the array
   logic go_cancel;
@@ -577,10 +582,10 @@ module tb_smo_idft;
   endtask
 
   // One job of one or two TP UEs; with cancel set phase 2 does nothing, and error_at names the read beat
-  // that fails (-1 for none)
+  // that fails (-1 for none). With in_pass2 set the failing beat is a random one of UE 0's pass 2 instead.
   task automatic run_job(input int count, input int index[UES], input int symbols,
                          input int amplitude, input bit cancel, input int error_at,
-                         input bit late = 1'b0);
+                         input bit late = 1'b0, input bit in_pass2 = 1'b0);
     int x0[UES], el[UES], start;
     longint area;
     bit [1:0] sent;
@@ -609,6 +614,12 @@ module tb_smo_idft;
       total = 0;
       for (int u = 0; u < count; u++) total += symbols * (ue_h[u] / 64) * (ue_m2[u] > 1 ? 2 : 1);
       error_beat = error_at % total;
+      // A lone pass 2 reads the phase-1 area once, and otherwise pass 1 reads it before
+      if (in_pass2) begin
+        int beats;
+        beats = symbols * (ue_h[0] / 64);
+        error_beat = (ue_m2[0] > 1 ? beats : 0) + $urandom_range(beats - 1);
+      end
     end
     read_failed = 1'b0;
     start = cycle;
@@ -746,11 +757,12 @@ module tb_smo_idft;
       pair[1] = list[(i+1)%list.size()];
       case (job)
         "single": run_job(1, pair, symbols, amplitude, 1'b0, -1);
-        "pair":   run_job(2, pair, symbols, amplitude, 1'b0, -1);
+        "pair": run_job(2, pair, symbols, amplitude, 1'b0, -1);
         "cancel": run_job(2, pair, symbols, amplitude, 1'b1, -1);
-        "error":  run_job(2, pair, symbols, amplitude, 1'b0, $urandom_range(1 << 20));
-        "late":   run_job(2, pair, symbols, amplitude, 1'b0, 0, 1'b1);
-        default:  fail({"unknown job ", job});
+        "error": run_job(2, pair, symbols, amplitude, 1'b0, $urandom_range(1 << 20));
+        "error_pass2": run_job(2, pair, symbols, amplitude, 1'b0, 0, 1'b0, 1'b1);
+        "late": run_job(2, pair, symbols, amplitude, 1'b0, 0, 1'b1);
+        default: fail({"unknown job ", job});
       endcase
       // Every kind of job is followed by an ordinary one, which must not notice it
       if (job != "single" && job != "pair") run_job(1, pair, 1, amplitude, 1'b0, -1);
