@@ -87,6 +87,16 @@ module smo_idft_chk
     $error("smo_idft: scratch read after a failed read");
   end
 
+  // Once phase 2 holds the array, busy stays up until done. smo_seq takes the array back when busy falls, which
+  // would strand the operations still to issue.
+  a_busy_until_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      idft_seq_busy && seq_idft_op_ready && !(idft_seq_done_valid && seq_idft_done_ready) |=> idft_seq_busy)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: busy fell before done while phase 2 held the array");
+  end
+
   // Tile port only while owned, inside the 160 words
   a_tile_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
