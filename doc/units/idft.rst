@@ -637,13 +637,13 @@ After a scratch beat with ``err`` the walker stops and the unit takes and drops 
 A request that was already offered stays until it is taken, as the handshake requires, so at most one read
 follows the failed beat. The unit then takes the commands of the job's remaining TP UEs without running them,
 lets its issued operations and the drain finish and sends the closing request. It keeps ``idft_seq_busy`` set
-until its done, because smo_seq takes the array back as soon as busy falls, and a failed beat can come while pass 2
-still has operations of the running panel to issue (the pass-2 fill runs beside the run). A job whose
-``smo_tp_go_t`` has ``cancel`` set goes the same way from the start, and it never raises ``idft_seq_busy``, because
-smo_seq may still hold a PRB of that job in its engine. In both cases the unit drops any scalars of the job's slot that
-still arrive, and a scalar of another slot that waits beside a command is dropped as a late one of a failed job,
-because smo_sinr sends scalars in job order. Beats of another slot are taken and dropped at any time, for the
-same reason.
+until done, because smo_seq takes the array back as soon as busy falls, and a failed beat can come while the
+running panel of pass 2 still has operations to issue (the next panel fills beside the run). A job whose
+``smo_tp_go_t`` has ``cancel`` set goes the same way from the start, and it never raises ``idft_seq_busy``,
+because smo_seq may still hold a PRB of that job in its engine. In both cases the unit drops any scalars of the
+job's slot that still arrive, and a scalar of another slot that waits beside a command is dropped as a late one
+of a failed job, because smo_sinr sends scalars in job order. Beats of another slot are taken and dropped at any
+time, for the same reason.
 
 Storage
 ~~~~~~~
