@@ -763,3 +763,11 @@ that now covers it.
      - Step engine and fixed waits cut to free values, bounded proof at N = 6
      - ``make formal`` (job ``idft``)
      - Pass, bounded (:doc:`known_issues`)
+   * - A failed scratch read in the middle of a pass-2 panel dropped smo_idft's busy flag, smo_seq took the array
+       back and the panel's operations never went out, so the job hung (``top_tp_error_scratch_read_pass2_precoder``)
+     - serious
+     - smo_idft keeps the array after a failed read until done, and only a job cancelled at its go keeps busy low,
+       with the checker assertion ``a_busy_until_done``
+     - ``idft_read_error_pass2_yew``, ``idft_read_error_spruce`` with a stand-in that takes the array back, every
+       ``top_tp_error_*``, and 110 further seeds of the scratch error tests
+     - Pass
