@@ -16,3 +16,7 @@ lint_off -rule SIDEEFFECT -file "rtl/smo_jobq_regs.sv"
 
 // tb_top sets the reset synchronizer's output flop to 1 when it starts at 0, by force and release
 lint_off -rule MULTIDRIVEN -file "rtl/smo_rst_sync.sv" -match "*sync_q*"
+
+// The multiples of the phase step are a chain of elements of one packed array, which the scheduler takes for a
+// combinational loop. It settles the array by iterating, so we switch off only the warning.
+lint_off -rule UNOPTFLAT -file "rtl/smo_idft_phase.sv" -match "*multiple*"
