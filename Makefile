@@ -372,6 +372,13 @@ COV_ARGS_ring_alone := +seed=804 +test=ring_alone
 COV_ARGS_reset_busy := +seed=805 +test=reset_busy
 COV_ARGS_traffic_peak := +seed=807 +test=traffic_peak
 
+# Transform precoding: every size of the directed tests, each modulation, both modes, erased PRBs, two TP UEs,
+# each fault and each TP rule, with the largest jobs first
+COV_TESTS += tp_size_270 tp_size_243 tp_size_128 tp_size_075 tp_size_064 tp_random_a tp_size_027 tp_size_025 \
+	tp_size_005 tp_size_003 tp_size_002 tp_size_001 tp_erased_prbs_ssor tp_all_prbs_erased tp_two_ues \
+	tp_error_before tp_error_after tp_error_scratch_read tp_error_scratch_read_pass2 tp_error_scratch_write \
+	tp_error_scratch_write_pass1 tp_error_reset tp_rule_21 tp_rule_22 tp_rule_23 tp_rule_24 tp_rule_25
+
 # The precoder build's logic is reached only from a testbench built with PRECODER = 1
 COV_TESTS_PRECODER := precoder_random precoder_mixed_ring precoder_read_error precoder_write_error \
 	precoder_reset_traffic precoder_grid_4k desc_rule_18 desc_rule_19 desc_rule_20 precoder_identical_columns \
@@ -389,6 +396,33 @@ COV_ARGS_precoder_identical_columns := +seed=704 +test=precoder_identical_column
 COV_ARGS_prb_mix_precoder := +seed=803 +test=prb_mix
 COV_ARGS_reset_busy_precoder := +seed=806 +test=reset_busy
 COV_ARGS_traffic_peak_precoder := +seed=808 +test=traffic_peak
+COV_ARGS_tp_size_270 := +seed=911 +test=tp_size +prbs=270 +qm=2 +groups=3 +symbols=2
+COV_ARGS_tp_size_243 := +seed=910 +test=tp_size +prbs=243 +qm=8 +groups=4 +symbols=2
+COV_ARGS_tp_size_128 := +seed=909 +test=tp_size +prbs=128 +qm=6 +groups=2 +symbols=2
+COV_ARGS_tp_size_075 := +seed=908 +test=tp_size +prbs=75 +qm=1 +groups=3 +symbols=2
+COV_ARGS_tp_size_064 := +seed=907 +test=tp_size +prbs=64 +qm=4 +groups=2 +symbols=2
+COV_ARGS_tp_random_a := +seed=1014 +test=tp_random +jobs=10 +backpressure=70
+COV_ARGS_tp_size_027 := +seed=906 +test=tp_size +prbs=27 +qm=2 +groups=3 +symbols=2
+COV_ARGS_tp_size_025 := +seed=905 +test=tp_size +prbs=25 +qm=8 +groups=2 +symbols=2
+COV_ARGS_tp_size_005 := +seed=904 +test=tp_size +prbs=5 +qm=6 +groups=1 +symbols=3
+COV_ARGS_tp_size_003 := +seed=903 +test=tp_size +prbs=3 +qm=1 +groups=2 +symbols=3
+COV_ARGS_tp_size_002 := +seed=902 +test=tp_size +prbs=2 +qm=4 +groups=1 +symbols=3
+COV_ARGS_tp_size_001 := +seed=901 +test=tp_size +prbs=1 +qm=2 +groups=1 +symbols=3
+COV_ARGS_tp_erased_prbs_ssor := +seed=973 +test=tp_erased +ssor
+COV_ARGS_tp_all_prbs_erased := +seed=974 +test=tp_erased +all
+COV_ARGS_tp_two_ues := +seed=953 +test=tp_shared +shape=two_ues
+COV_ARGS_tp_error_before := +seed=991 +test=tp_error +where=before
+COV_ARGS_tp_error_after := +seed=993 +test=tp_error +where=after
+COV_ARGS_tp_error_scratch_read := +seed=995 +test=tp_error +where=scratch_read
+COV_ARGS_tp_error_scratch_read_pass2 := +seed=1019 +test=tp_error +where=scratch_read_pass2
+COV_ARGS_tp_error_scratch_write := +seed=997 +test=tp_error +where=scratch_write
+COV_ARGS_tp_error_scratch_write_pass1 := +seed=1021 +test=tp_error +where=scratch_write_pass1
+COV_ARGS_tp_error_reset := +seed=999 +test=tp_error +where=reset
+COV_ARGS_tp_rule_21 := +seed=981 +test=tp_rule +rule=21
+COV_ARGS_tp_rule_22 := +seed=983 +test=tp_rule +rule=22
+COV_ARGS_tp_rule_23 := +seed=985 +test=tp_rule +rule=23
+COV_ARGS_tp_rule_24 := +seed=987 +test=tp_rule +rule=24
+COV_ARGS_tp_rule_25 := +seed=989 +test=tp_rule +rule=25
 
 $(COV_DIR)/obj/Vtb_top: FORCE
 	@mkdir -p $(COV_DIR)

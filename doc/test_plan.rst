@@ -425,6 +425,15 @@ The bins are defined as follows.
   runs, items, grid beats, norms or scalar requests in smo_prec.
 * The first register read and write after each reset count as ``first_cycle`` when they are presented in the
   first cycle after it.
+* A TP UE is counted when its job completes OK, by its PRB count, its modulation (``pi2_bpsk`` is pi/2-BPSK),
+  the job's mode and how many of its PRBs the SINR statistics show erased. The sizes without a directed test of
+  their own (42 of the 53) share the bin ``other``. A TP job is counted by its TP UEs and by whether CP-OFDM UEs
+  run beside them.
+* A TP fault is a failed read or write burst of a TP job, or a reset. A failed channel or IQ burst counts as
+  ``read_before_last_tp_prb`` when the PRB it starts at comes no later in the work order than the last PRB of a
+  TP UE, and as ``read_after_last_tp_prb`` otherwise. A failed scratch burst in the phase-1 half of its area is
+  a pass-1 read or a phase-1 write, one in the intermediate half a pass-2 read or a first-pass write. A reset
+  counts as ``reset_in_phase2`` when a TP job that has read scratch is still without its completion entry.
 
 .. list-table:: Cover points
    :header-rows: 1
@@ -487,6 +496,10 @@ The bins are defined as follows.
      - ``cp_rule``
      - ``rule_18``, ``rule_19``, ``rule_20``
      - ``top_desc_rule_18`` to ``top_desc_rule_20``
+   * - ``cg_desc_rule``
+     - ``cp_rule``
+     - ``rule_21``, ``rule_22``, ``rule_23``, ``rule_24``, ``rule_25``
+     - ``top_tp_rule_21`` to ``top_tp_rule_25``
    * - ``cg_desc_rule``
      - ``cp_rule``
      - ``unsupported_precode``
@@ -651,3 +664,84 @@ The bins are defined as follows.
      - ``cp_access``
      - ``read_later``, ``write_later``
      - every test, after the reset at its start
+   * - ``cg_tp_ue``
+     - ``cp_prbs``
+     - ``n001``, ``n002``, ``n003``, ``n005``, ``n025``, ``n027``, ``n064``, ``n075``, ``n128``, ``n243``,
+       ``n270``
+     - ``top_tp_size_001`` to ``top_tp_size_270``, one size each
+   * - ``cg_tp_ue``
+     - ``cp_prbs``
+     - ``other``
+     - ``top_tp_erased_prbs_ssor``, ``top_tp_two_ues``, ``top_tp_random_a``
+   * - ``cg_tp_ue``
+     - ``cp_modulation``
+     - ``pi2_bpsk``
+     - ``top_tp_size_003``, ``top_tp_size_075``
+   * - ``cg_tp_ue``
+     - ``cp_modulation``
+     - ``qpsk``, ``qam16``, ``qam64``, ``qam256``
+     - ``top_tp_size_001``, ``top_tp_size_002``, ``top_tp_size_005``, ``top_tp_size_025``
+   * - ``cg_tp_ue``
+     - ``cp_mode``
+     - ``exact``
+     - ``top_tp_size_*``
+   * - ``cg_tp_ue``
+     - ``cp_mode``
+     - ``ssor``
+     - ``top_tp_erased_prbs_ssor``
+   * - ``cg_tp_ue``
+     - ``cp_erased``
+     - ``none``
+     - ``top_tp_size_*``
+   * - ``cg_tp_ue``
+     - ``cp_erased``
+     - ``some``
+     - ``top_tp_erased_prbs_ssor``
+   * - ``cg_tp_ue``
+     - ``cp_erased``
+     - ``all``
+     - ``top_tp_all_prbs_erased``
+   * - ``cg_tp_job``
+     - ``cp_tp_ues``
+     - ``one``
+     - ``top_tp_size_*``
+   * - ``cg_tp_job``
+     - ``cp_tp_ues``
+     - ``two_or_more``
+     - ``top_tp_two_ues``
+   * - ``cg_tp_job``
+     - ``cp_neighbours``
+     - ``tp_only``
+     - ``top_tp_size_*``
+   * - ``cg_tp_job``
+     - ``cp_neighbours``
+     - ``beside_cp_ofdm``
+     - ``top_tp_error_*``, in the clean job after the fault
+   * - ``cg_tp_fault``
+     - ``cp_fault``
+     - ``read_before_last_tp_prb``
+     - ``top_tp_error_before``
+   * - ``cg_tp_fault``
+     - ``cp_fault``
+     - ``read_after_last_tp_prb``
+     - ``top_tp_error_after``
+   * - ``cg_tp_fault``
+     - ``cp_fault``
+     - ``scratch_read_pass1``
+     - ``top_tp_error_scratch_read``
+   * - ``cg_tp_fault``
+     - ``cp_fault``
+     - ``scratch_read_pass2``
+     - ``top_tp_error_scratch_read_pass2``
+   * - ``cg_tp_fault``
+     - ``cp_fault``
+     - ``scratch_write_phase1``
+     - ``top_tp_error_scratch_write``
+   * - ``cg_tp_fault``
+     - ``cp_fault``
+     - ``scratch_write_pass1``
+     - ``top_tp_error_scratch_write_pass1``
+   * - ``cg_tp_fault``
+     - ``cp_fault``
+     - ``reset_in_phase2``
+     - ``top_tp_error_reset``

@@ -30,6 +30,17 @@ typedef enum int {
   SMO_TB_PHASE_PRECODE_SYMBOLS
 } smo_tb_phase_e;
 
+// Faults a TP job can meet
+typedef enum int {
+  SMO_TB_TP_FAULT_BEFORE_LAST_PRB,
+  SMO_TB_TP_FAULT_AFTER_LAST_PRB,
+  SMO_TB_TP_FAULT_READ_PASS1,
+  SMO_TB_TP_FAULT_READ_PASS2,
+  SMO_TB_TP_FAULT_WRITE_PHASE1,
+  SMO_TB_TP_FAULT_WRITE_PASS1,
+  SMO_TB_TP_FAULT_RESET_PHASE2
+} smo_tb_tp_fault_e;
+
 // Bursts that end on a 4 KiB boundary, and 16-beat grid bursts
 typedef enum int {
   SMO_TB_CUT_NONE,
@@ -157,6 +168,11 @@ class smo_tb_cover;
       bins rule_18 = {50};
       bins rule_19 = {51};
       bins rule_20 = {52};
+      bins rule_21 = {53};
+      bins rule_22 = {54};
+      bins rule_23 = {55};
+      bins rule_24 = {56};
+      bins rule_25 = {57};
       bins unsupported_precode = {161};
     }
   endgroup
@@ -283,6 +299,50 @@ class smo_tb_cover;
     }
   endgroup
 
+  // TP UE of a job that completed OK: size in PRBs, modulation (1 is pi/2-BPSK), solve mode and erased PRBs
+  covergroup cg_tp_ue with function sample (int prbs, int qm, bit ssor, int erased);
+    cp_prbs: coverpoint prbs {
+      bins n001 = {1};
+      bins n002 = {2};
+      bins n003 = {3};
+      bins n005 = {5};
+      bins n025 = {25};
+      bins n027 = {27};
+      bins n064 = {64};
+      bins n075 = {75};
+      bins n128 = {128};
+      bins n243 = {243};
+      bins n270 = {270};
+      bins other = {
+        4, 6, 8, 9, 10, 12, 15, 16, 18, 20, 24, 30, 32, 36, 40, 45, 48, 50, 54, 60, 72, 80, 81, 90, 96, 100,
+        108, 120, 125, 135, 144, 150, 160, 162, 180, 192, 200, 216, 225, 240, 250, 256
+      };
+    }
+    cp_modulation: coverpoint qm {
+      bins pi2_bpsk = {1}; bins qpsk = {2}; bins qam16 = {4}; bins qam64 = {6}; bins qam256 = {8};
+    }
+    cp_mode: coverpoint ssor {bins exact = {0}; bins ssor = {1};}
+    cp_erased: coverpoint erased {bins none = {0}; bins some = {1}; bins all = {2};}
+  endgroup
+
+  // TP UEs of a job that completed OK, and whether CP-OFDM UEs ran beside them
+  covergroup cg_tp_job with function sample (int tp_ues, bit beside);
+    cp_tp_ues: coverpoint tp_ues {bins one = {1}; bins two_or_more = {[2 : SMO_MAX_UES]};}
+    cp_neighbours: coverpoint beside {bins tp_only = {0}; bins beside_cp_ofdm = {1};}
+  endgroup
+
+  covergroup cg_tp_fault with function sample (int fault);
+    cp_fault: coverpoint fault {
+      bins read_before_last_tp_prb = {SMO_TB_TP_FAULT_BEFORE_LAST_PRB};
+      bins read_after_last_tp_prb = {SMO_TB_TP_FAULT_AFTER_LAST_PRB};
+      bins scratch_read_pass1 = {SMO_TB_TP_FAULT_READ_PASS1};
+      bins scratch_read_pass2 = {SMO_TB_TP_FAULT_READ_PASS2};
+      bins scratch_write_phase1 = {SMO_TB_TP_FAULT_WRITE_PHASE1};
+      bins scratch_write_pass1 = {SMO_TB_TP_FAULT_WRITE_PASS1};
+      bins reset_in_phase2 = {SMO_TB_TP_FAULT_RESET_PHASE2};
+    }
+  endgroup
+
   function new();
     cg_prb_detect = new();
     cg_prb_precode = new();
@@ -301,6 +361,9 @@ class smo_tb_cover;
     cg_precode_credit = new();
     cg_reset_busy = new();
     cg_first_access = new();
+    cg_tp_ue = new();
+    cg_tp_job = new();
+    cg_tp_fault = new();
   endfunction
 
   function int layer_class(int layers);
@@ -350,12 +413,100 @@ class smo_tb_cover;
     if (status inside {SMO_ST_OK, SMO_ST_WRITE_ERROR}) sample_groups(job.plan);
     if (status == SMO_ST_OK && !job.plan.is_precode() && job.plan.is_ssor())
       cg_ssor.sample(int'(job.plan.mode[6:4]), int'(job.plan.omega));
+    if (status == SMO_ST_OK && job.plan.is_tp_job()) sample_tp(job);
     cg_cpl_ring.sample(full, wrap, back_to_back);
 
     // Both slots held: the later job's descriptor was read before the earlier job's completion entry
     if (previous != null && status == SMO_ST_OK && int'(previous.entry[7:0]) == SMO_ST_OK &&
         job.desc_read_cycle != 0 && job.desc_read_cycle < previous.entry_cycle)
       cg_mode_change.sample(4 * job_mode(previous.plan) + job_mode(job.plan));
+  endfunction
+
+  // Report index of each UE's first layer
+  function int record_of(smo_tb_job plan, int u);
+    int index = 0;
+    for (int i = 0; i < u; i++) index += plan.ues[i].n_layers;
+    return index;
+  endfunction
+
+  // PRB count and erased class (0 none, 1 some, 2 all) of a TP UE, from the SINR stats the scoreboard saw
+  function void tp_prbs(smo_tb_sb_job job, int u, output int prbs, output int erased);
+    int record = record_of(job.plan, u);
+    int seen = 0;
+    int lost = 0;
+    prbs = 0;
+    foreach (job.plan.groups[g])
+    for (int i = 0; i < job.plan.groups[g].n_ue; i++)
+    if (job.plan.groups[g].ue[i] == u) prbs += job.plan.groups[g].prb_count;
+    foreach (job.stat_seen[key]) begin
+      int g = job.prb_group[key / 8];
+      int slot = 8 * g + key % 8;
+      if (slot >= job.group_report.size() || job.group_report[slot] != record) continue;
+      seen++;
+      lost += int'(job.stat_erased[key]);
+    end
+    erased = (lost == 0) ? 0 : (lost == seen ? 2 : 1);
+  endfunction
+
+  function void sample_tp(smo_tb_sb_job job);
+    int tp_ues = 0;
+    bit beside = 0;
+    foreach (job.plan.ues[u]) begin
+      int prbs;
+      int erased;
+      if (!job.plan.is_tp_ue(u)) begin
+        beside = 1;
+        continue;
+      end
+      tp_ues++;
+      tp_prbs(job, u, prbs, erased);
+      cg_tp_ue.sample(prbs, job.plan.ues[u].qm[0], job.plan.is_ssor(), erased);
+    end
+    cg_tp_job.sample(tp_ues, beside);
+  endfunction
+
+  // Work-order position of the last PRB of any TP UE of the job
+  function int last_tp_seq(smo_tb_sb_job job);
+    int last = -1;
+    foreach (job.plan.groups[g]) begin
+      bit tp = 0;
+      int prb = job.plan.groups[g].first_prb + job.plan.groups[g].prb_count - 1;
+      for (int i = 0; i < job.plan.groups[g].n_ue; i++) tp |= job.plan.is_tp_ue(job.plan.groups[g].ue[i]);
+      if (tp && job.prb_seq.exists(prb) && job.prb_seq[prb] > last) last = job.prb_seq[prb];
+    end
+    return last;
+  endfunction
+
+  // A failed read burst of a TP job. A channel or IQ burst counts as before the TP UE's last PRB when the PRB
+  // it starts at comes no later in the work order.
+  function void tp_read_error(smo_tb_sb_job job, smo_tb_region_e kind, longint unsigned addr);
+    longint unsigned offset;
+    int prb;
+    case (kind)
+      SMO_TB_REGION_SCRATCH:
+      cg_tp_fault.sample(job.scratch_second_half(addr) ? SMO_TB_TP_FAULT_READ_PASS2 :
+                                                         SMO_TB_TP_FAULT_READ_PASS1);
+      SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ: begin
+        offset = addr - job.plan.base(kind == SMO_TB_REGION_CHAN ? job.plan.chan_base : job.plan.iq_base);
+        prb = (kind == SMO_TB_REGION_CHAN) ? int'(offset / SMO_CHAN_PRB_BYTES) :
+            int'((offset % (64'(job.plan.iq_stride) & ~64'h3F)) / SMO_IQ_TILE_BYTES);
+        if (!job.prb_seq.exists(prb)) return;
+        cg_tp_fault.sample(job.prb_seq[prb] <= last_tp_seq(job) ? SMO_TB_TP_FAULT_BEFORE_LAST_PRB :
+                                                                  SMO_TB_TP_FAULT_AFTER_LAST_PRB);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function void tp_write_error(smo_tb_sb_job job, longint unsigned addr);
+    cg_tp_fault.sample(job.scratch_second_half(addr) ? SMO_TB_TP_FAULT_WRITE_PASS1 :
+                                                       SMO_TB_TP_FAULT_WRITE_PHASE1);
+  endfunction
+
+  // A reset while a TP job that has read scratch is still without its completion entry
+  function void tp_reset(smo_tb_sb_job job);
+    if (job.tp_job() && job.scratch_reads > 0 && !job.entry_seen)
+      cg_tp_fault.sample(SMO_TB_TP_FAULT_RESET_PHASE2);
   endfunction
 
   // Read burst of a job: errors by phase, bursts that end on a page boundary

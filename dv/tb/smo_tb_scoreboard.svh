@@ -299,6 +299,7 @@ class smo_tb_scoreboard;
   endfunction
 
   function void reset();
+    foreach (pending[i]) smo_tb_cov().tp_reset(pending[i]);
     foreach (pending[i]) smo_model_retire(pending[i].handle);
     pending.delete();
     jobs_since_reset = 0;
@@ -449,6 +450,7 @@ class smo_tb_scoreboard;
       if (kind == SMO_TB_REGION_NOISE) job.noise_failed = 1;
       if (kind inside {SMO_TB_REGION_NOISE, SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ}) job.phase1_read_failed = 1;
       if (kind == SMO_TB_REGION_SCRATCH) job.scratch_read_failed = 1;
+      if (job.tp_job()) smo_tb_cov().tp_read_error(job, kind, addr);
 
       // A table that fails during validation ends the job before its noise; the group table's second pass does not
       if (kind inside {SMO_TB_REGION_DESC, SMO_TB_REGION_UE}) job.fetch_failed_early = 1;
@@ -590,6 +592,7 @@ class smo_tb_scoreboard;
                   pending[i].noise_failed ? " after a noise read error" : ""
                   ));
     if (kind == SMO_TB_REGION_SCRATCH) scratch_write_issued(pending[i], burst);
+    if (kind == SMO_TB_REGION_SCRATCH && burst.err) smo_tb_cov().tp_write_error(pending[i], addr);
     if (kind == SMO_TB_REGION_LLR && pending[i].phase1_read_failed && pending[i].tp_job() &&
         pending[i].plan.is_tp_ue(pending[i].ue_of(addr)))
       smo_tb_fail($sformatf(
