@@ -409,7 +409,8 @@ class smo_tb_test_desc_rule extends smo_tb_test;
         job.omega = 8'd128;
       end
       16: job.symbol_mask = 16'hC000;
-      17: job.mode = rng().chance(50) ? 8'h02 : 8'h03;
+      // Type 2 is a valid job type from release 1.1 on, so only type 3 breaks the rule
+      17: job.mode = 8'h03;
       default: smo_tb_fail($sformatf("no such rule %0d", rule));
     endcase
     job.write_tables();
