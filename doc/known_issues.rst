@@ -688,11 +688,15 @@ the full-carrier cycle target. These are its misses and weaknesses.
   operations a symbol at N = 270 and sits idle about 600 cycles while each pass-1 panel fills and turns. The 3- and
   4-point steps are held to the tile port's one read and one write a cycle, and pass 2 runs about 200 cycles over
   its operations (:doc:`units/idft`).
+* smo_idft does not synthesize. ``make synth UNIT=smo_idft``, and so ``make synth`` of either build, stops at the
+  flow's limit of 4,096 bits for one inferred memory: the turn banks ``turn_q`` hold 16,384 bits and the sample
+  banks ``x_q`` 27,648. Release 1.1 therefore has no synthesis figure of the whole top, so its SRAM, its count of
+  array multipliers, its area and its timing are not measured, and smo_idft has no layout or equivalence figure.
+  About 54 Kibit of flops in one unit is also past the plan's 35 Kibit, against the area this block is built for.
+  The plan put the panels in the idle tile buffers, and the turn and sample banks should go there or shrink.
 * For M2 above 1 smo_idft hands over LLR runs of at most eight samples, 5,184 runs for the full carrier against the
   model's 2,592, so the write DMA writes about twice the bursts the cycle model assumed. Sixteen-sample runs would
   need about 45 Kibit more sample banks.
-* smo_idft holds about 54 Kibit of flops, counted from the RTL. Its synthesized area is in :doc:`signoff` where it
-  was run.
 * smo_idft_tw meets 480 MHz by the synthesis layout estimate (+40 ps) and misses it by 297 ps under ideal clocks
   (``make synth UNIT=smo_idft_tw``), on the ripple-carry angle and X/Y adds behind the sign bit's fan-out. Two
   attempts were made (both ways of a stage's second step, 5,005.7 um2, and one step a stage at latency 17, which was

@@ -6,11 +6,10 @@ symbols, and a max-log demapper writes 8-bit LLRs in NR codeword order, ready fo
 driven by 64-byte job descriptors in a ring in memory, a doorbell register over AXI4-Lite, and one 512-bit AXI4
 manager for all data.
 
-This tree is release 1.0.1, which the BUILD register reports (0x01010000 in the uplink build, 0x01010001 in the
-precoder build). What the release contains and misses is in `doc/release_notes.rst`, and the sign-off figures of
-every unit (synthesis, area, layout at both corners, equivalence, gate-level runs) are in `doc/signoff.rst`.
-Transform precoding (DFT-s-OFDM), the first feature of release 1.1, is specified (`doc/interface.rst`,
-`doc/arithmetic.rst`, `doc/units/idft.rst`) and modelled, but not yet built in RTL.
+This tree is release 1.1, which the BUILD register reports (0x00010100 in the uplink build, 0x00010101 in the
+precoder build). It adds transform precoding (DFT-s-OFDM) to detection. What the release contains and misses is in
+`doc/release_notes.rst`, and the sign-off figures of every unit (synthesis, area, layout at both corners,
+equivalence, gate-level runs) are in `doc/signoff.rst`.
 
 ```
  AXI4-Lite --> smo_jobq --PRB commands--> smo_rd_dma ==AR/R==> memory
@@ -18,7 +17,8 @@ Transform precoding (DFT-s-OFDM), the first feature of release 1.1, is specified
                   |   +--job config--+        v
                   |                  |     smo_tile --> smo_seq <==> smo_cmac (8 x 8 CMAC)
                   |                  +---> smo_ldl <------'  |  <==> smo_ssor (SSOR inverse on the array)
-                  |                    (LDL^H, binary32)     v
+                  |                    (LDL^H, binary32)     |  <==> smo_idft (IDFT of TP UEs, phase 2)
+                  |                          |               v
                   |                          |           smo_demap --> smo_sinr (reports)
                   +-- done / completion -- smo_wr_dma <-------'-------------'
                                              ^   ==AW/W/B==> memory
@@ -38,6 +38,10 @@ Transform precoding (DFT-s-OFDM), the first feature of release 1.1, is specified
 - Per-column shifts of the whitened channel, per-row exponents of the weights and a noise floor at 2^-6 of the
   median port's, so a weak layer, a near UE or a dead port costs the others no precision.
 - SSOR mode for short jobs, with one to four sweeps and a relaxation factor, in both builds.
+- Transform precoding (DFT-s-OFDM) in job type 2: single-layer TP UEs on any of the 53 sizes from 1 to 270 PRBs,
+  QPSK to 256-QAM or pi/2-BPSK, equalized per subcarrier beside other UEs and then taken through an M-point IDFT
+  on the same array in two passes through a scratch area in memory, with no multiplier and no SRAM added
+  (`doc/units/idft.rst`).
 - Two builds from one top, `smo_top #(.PRECODER(0|1))`. The precoder build adds a reciprocity-based RZF downlink
   precoder on the same array and factorization unit, writing a 32-port output grid (`doc/precoder.rst`). The
   uplink build completes precoding jobs UNSUPPORTED and contains none of the precoder's logic.
@@ -54,9 +58,13 @@ Transform precoding (DFT-s-OFDM), the first feature of release 1.1, is specified
 | SSOR speed, 273 PRBs, 8 layers, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 393,936 cycles (missed) | `make test T=top_ssor_speed_2sym` |
 | Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols | at most 240,000 cycles | 230,969 cycles, array busy 91.7% | `make test T=top_precoder_full_slot` |
 | Precoding: per-layer SINR at each UE against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB | `make test T='top_case_precoder_accuracy_*'` |
-| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | 28.547 KiB / 32.547 KiB | `make synth`, `make synth BUILD=precoder` on cb48699 |
-| Real 16x16 multipliers in the array, both builds | exactly 256 | 256 | `make synth`, `make synth BUILD=precoder` on cb48699 |
-| Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.5% of lines, 95.8% of branches, 187 of 187 bins | `make coverage` |
+| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | release 1.0.1: 28.547 KiB / 32.547 KiB (release 1.1 adds no SRAM macro, but its synthesis stops at smo_idft, see Known issues) | `make synth`, `make synth BUILD=precoder` on cb48699 |
+| Real 16x16 multipliers in the array, both builds | exactly 256 | release 1.0.1: 256 (release 1.1 not synthesized) | `make synth`, `make synth BUILD=precoder` on cb48699 |
+| Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 252,415 cycles, array busy 89.4% (missed) | `make test T=top_tp_full_carrier` |
+| TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB; the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` |
+| TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
+| TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
+| Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.6% of branches, 224 of 225 bins before the rule-17 test fix (see `doc/signoff.rst`) | `make coverage` |
 | Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit of both builds; smo_ldl +150.6 ps (uplink) and +141.4 ps (precoder build) at WC | `make pnr UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
 | Netlists equal to their RTL, synthesized and routed, every unit | proved | proved for every unit of both builds but smo_ldl of release 1.0.1, whose checks gave no answer and found no difference (`doc/known_issues.rst`) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
@@ -126,5 +134,7 @@ and their versions, are listed in `tools/README.rst`.
 ## Known issues
 
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
-headline misses are SSOR's speed and area, LLR signs near a decision boundary when `beta` is small at the lowest
-`llr_scale` values, no equivalence verdict for the banked smo_ldl, and transform precoding, which is specified and modelled but not built.
+headline misses are the full-carrier TP job (252,415 of 240,000 cycles), the synthesis of smo_idft, whose flop
+memories exceed the flow's 4,096-bit limit so that release 1.1 has no synthesis, SRAM, multiplier or area figure
+of the whole top yet, SSOR's speed and area, LLR signs near a decision boundary when `beta` is small at the lowest
+`llr_scale` values, and no equivalence verdict for the banked smo_ldl.
