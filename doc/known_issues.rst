@@ -694,6 +694,19 @@ the full-carrier cycle target. These are its misses and weaknesses.
   array multipliers, its area and its timing are not measured, and smo_idft has no layout or equivalence figure.
   About 54 Kibit of flops in one unit is also past the plan's 35 Kibit, against the area this block is built for.
   The plan put the panels in the idle tile buffers, and the turn and sample banks should go there or shrink.
+* smo_seq cannot be laid out on the common configuration (``make pnr UNIT=smo_seq``). Its ports, with the array
+  operations and samples of smo_idft passing through it, need 12,189 pin places and its die edge gives 11,616.
+  Port latency, the one change the layout decision allows, cannot change that, so no second attempt was made. It
+  synthesizes to 9,261 um2 (``make synth UNIT=smo_seq``). Taking smo_idft's operations to the array beside smo_seq
+  rather than through it would remove most of those pins.
+* Release 1.1's smo_ldl is not proved equal to its RTL either. ``make eq UNIT=smo_ldl`` (1,876 s), ``make eq
+  UNIT=smo_ldl BUILD=precoder`` (2,022 s) and the checks of both ``make pnr`` runs gave no answer (exit 2), and none
+  found a difference. Its layouts met (+101.6 ps and +157.6 ps at WC, :doc:`signoff`). smo_ldl keeps 190 ps of port
+  latency in ``syn/smo.sdc`` while its trees now give 178.7 ps (uplink) and 168.3 ps (precoder build) at BC.
+* The units that gained transform precoding grew (``make synth UNIT=<unit>``): smo_sinr by 57.2% to 14,345 um2,
+  smo_wr_dma by 56.4% to 13,190 um2, smo_jobq by 21.9% to 12,462 um2, smo_demap by 21.4% to 4,873 um2 and smo_tile
+  by 12.9% to 7,715 um2. None passes the array's 49,877 um2 or its 99,554 um2 routed core, but the plan's storage
+  table has no row for transform precoding's state, so the growth is not judged against a budget.
 * For M2 above 1 smo_idft hands over LLR runs of at most eight samples, 5,184 runs for the full carrier against the
   model's 2,592, so the write DMA writes about twice the bursts the cycle model assumed. Sixteen-sample runs would
   need about 45 Kibit more sample banks.
