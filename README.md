@@ -65,8 +65,8 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.6% of branches, 224 of 225 bins before the rule-17 test fix (see `doc/signoff.rst`) | `make coverage` |
-| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit of both builds; smo_ldl +150.6 ps (uplink) and +141.4 ps (precoder build) at WC | `make pnr UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
-| Netlists equal to their RTL, synthesized and routed, every unit | proved | proved for every unit of both builds but smo_ldl of release 1.0.1, whose checks gave no answer and found no difference (`doc/known_issues.rst`) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
+| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | release 1.1: met by every unit laid out again (smo_ldl +101.6 ps uplink, +157.6 ps precoder build at WC); smo_seq cannot place its pins, smo_idft does not synthesize, smo_rd_dma and the precoder build's changed units not laid out again | `make pnr UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
+| Netlists equal to their RTL, synthesized and routed, every unit | proved | every unit laid out again in release 1.1 proved (smo_ssor, smo_sinr, smo_demap, smo_jobq, smo_wr_dma, smo_tile) but smo_ldl, whose checks gave no answer and found no difference (`doc/known_issues.rst`) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
 Every target with its figure, the corner cases among them, and the synthesis, layout and equivalence rows of every
 unit are in `doc/signoff.rst`.
@@ -74,24 +74,27 @@ unit are in `doc/signoff.rst`.
 ### Area
 
 Cell and macro area of each unit synthesized alone at the slow corner, beside the array's (smo_cmac), and the core
-of its layout beside the array's routed core. The notes to the figures are in `doc/signoff.rst`.
+of its layout beside the array's routed core. The units that changed for transform precoding carry their release
+1.1 figures. The notes to the figures are in `doc/signoff.rst`.
 
 | Unit | Cells, uplink (um2) | Share of the array's | Cells, precoder build (um2) | Share of the array's | Routed core, uplink (um2) | Share of the array's |
 |---|---|---|---|---|---|---|
 | smo_cmac | 49,877 | 100.0% | 49,694 | 100.0% | 99,554 | 100.0% |
-| smo_ssor | 28,025 | 56.2% | 28,025 | 56.4% | 55,891 | 56.1% |
-| smo_ldl | 21,913 | 43.9% | 22,154 | 44.6% | 43,729 | 43.9% |
-| smo_rd_dma | 14,351 | 28.8% | 14,354 | 28.9% | 28,962 | 29.1% |
-| smo_jobq | 10,222 | 20.5% | 10,342 | 20.8% | 20,424 | 20.5% |
-| smo_seq | 10,070 | 20.2% | 11,184 | 22.5% | 20,055 | 20.1% |
-| smo_sinr | 9,123 | 18.3% | 9,123 | 18.4% | 18,188 | 18.3% |
-| smo_wr_dma | 8,434 | 16.9% | 8,471 | 17.0% | 17,304 | 17.4% |
-| smo_tile | 6,836 | 13.7% | 6,842 | 13.8% | 14,795 | 14.9% |
-| smo_demap | 4,014 | 8.0% | 4,014 | 8.1% | 8,002 | 8.0% |
+| smo_ssor | 28,127 | 56.4% | 28,127 | 56.6% | 56,121 | 56.4% |
+| smo_ldl | 21,862 | 43.8% | 22,710 | 45.7% | 43,627 | 43.8% |
+| smo_rd_dma | 14,351 (release 1.0.1; 1.1 not yet synthesized) | 28.8% | 14,354 (1.0.1) | 28.9% | 28,962 (1.0.1) | 29.1% |
+| smo_sinr | 14,345 | 28.8% | not run | | 28,613 | 28.7% |
+| smo_wr_dma | 13,190 | 26.4% | not run | | 26,798 | 26.9% |
+| smo_jobq | 12,462 | 25.0% | not run | | 24,889 | 25.0% |
+| smo_seq | 9,261 | 18.6% | not run | | not laid out (pins, see Known issues) | |
+| smo_tile | 7,715 | 15.5% | not run | | 16,552 | 16.6% |
+| smo_demap | 4,873 | 9.8% | not run | | 9,691 | 9.7% |
+| smo_idft | does not synthesize (see Known issues); its twiddle generator alone 5,006 and phase keeper 725 | | | | not laid out | |
 | smo_prec | not in this build |  | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's |
 | smo_stat_mux | 15 | 0.0% | 15 | 0.0% | 28 | 0.0% |
 
-Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by `make pnr UNIT=<unit>`.
+Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by `make pnr UNIT=<unit>`, the twiddle
+generator and phase keeper by `make synth UNIT=smo_idft_tw` and `make synth UNIT=smo_idft_phase`.
 
 ## Using it
 
