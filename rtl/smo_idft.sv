@@ -214,9 +214,13 @@ module smo_idft
   logic signed [SIG_W-1:0] sym_min_q[SMO_SYMBOLS];
 
   // Storage
-  smo_cint16_t vec_q_data[CTXS][SMO_IDFT_VEC];
-  smo_idft_x_t x_q[X_BANKS][SMO_IDFT_VEC];
-  smo_cint16_t turn_q[4][LANES][SMO_IDFT_PANEL];
+  smo_cint16_t [SMO_IDFT_VEC-1:0] vec_data[CTXS];
+
+  // Sample and turn banks read out, one word per bank
+  smo_idft_x_t x_rd[X_BANKS];
+  smo_idft_x_t x_rd_next[X_BANKS];
+  smo_cint16_t [LANES-1:0] turn_fill_rd[2];
+  smo_cint16_t [SMO_IDFT_PANEL-1:0] turn_drain_rd[2];
 
   // Drain reader and writer
   logic drain_on_q;
@@ -543,7 +547,7 @@ module smo_idft
         op_d.reg_sel = quarter_q;
         for (int c = 0; c < LANES; c++) begin
           if (5'({quarter_q[0], 3'(c)}) < entry_q[act_q].q) begin
-            op_d.col_data[c] = vec_q_data[act_q][position(act_q, {2'b00, quarter_q[0], 3'(c)})];
+            op_d.col_data[c] = vec_data[act_q][position(act_q, {2'b00, quarter_q[0], 3'(c)})];
           end
           if (5'({quarter_q[1], 3'(c)}) < entry_q[act_q].q) begin
             tag.mask[c] = quarter_q[0];
@@ -556,7 +560,7 @@ module smo_idft
         op_d.reg_sel = entry_q[act_q].reg_sel;
         for (int c = 0; c < LANES; c++) begin
           if (4'(c) < entry_q[act_q].width && list_q + SMO_IDFT_LIST_W'(c) < SMO_IDFT_LIST_W'(points)) begin
-            op_d.col_data[c] = vec_q_data[act_q][position(act_q, 6'(list_q+SMO_IDFT_LIST_W'(c)))];
+            op_d.col_data[c] = vec_data[act_q][position(act_q, 6'(list_q+SMO_IDFT_LIST_W'(c)))];
             tag.mask[c] = 1'b1;
           end
         end
@@ -572,8 +576,7 @@ module smo_idft
       op_d.last = 1'b1;
       for (int c = 0; c < LANES; c++) begin
         if (tag.mask[c]) begin
-          op_d.row_data[c] =
-              vec_q_data[tag.ctx][position(tag.ctx, 6'(tag.base+SMO_IDFT_LIST_W'(c)))];
+          op_d.row_data[c] = vec_data[tag.ctx][position(tag.ctx, 6'(tag.base+SMO_IDFT_LIST_W'(c)))];
           op_d.col_data[c] = tw_res[c];
         end
       end
@@ -665,22 +668,29 @@ module smo_idft
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (tile_load_q) begin
-      for (int i = 0; i < LANES; i++) begin
-        vec_q_data[tile_bank_q][{tile_word_q, 3'(i)}] <= tile_idft_rd_data[i];
+  // Vector banks, one array per context to keep every inferred memory within the synthesis limit of 4,096
+  // bits. The words are read through vec_data.
+  for (genvar k = 0; k < CTXS; k++) begin : g_vec
+    smo_cint16_t data_q[SMO_IDFT_VEC];
+
+    always_ff @(posedge clk) begin
+      if (tile_load_q && tile_bank_q == CTX_W'(k)) begin
+        for (int i = 0; i < LANES; i++) begin
+          data_q[{tile_word_q, 3'(i)}] <= tile_idft_rd_data[i];
+        end
+      end
+      for (int r = 0; r < LANES; r++) begin
+        if (sum_in && !sum_exact && sum_tag.mask[r] && sum_ctx == CTX_W'(k)) begin
+          data_q[sum_pos[r]] <= sum_rounded[r];
+        end
+        if (white_in && white_tag.mask[r] && white_tag.ctx == CTX_W'(k)) begin
+          data_q[white_pos[r]] <= cmac_idft_res.white[r];
+        end
       end
     end
-    for (int r = 0; r < LANES; r++) begin
-      if (sum_in && !sum_exact && sum_tag.mask[r]) begin
-        vec_q_data[sum_ctx][sum_pos[r]] <= sum_rounded[r];
-      end
-      if (sum_in && sum_exact && sum_tag.mask[r]) begin
-        x_q[bank_q[sum_ctx]][sum_pos[r]] <= sum_out[r];
-      end
-      if (white_in && white_tag.mask[r]) begin
-        vec_q_data[white_tag.ctx][white_pos[r]] <= cmac_idft_res.white[r];
-      end
+
+    for (genvar p = 0; p < SMO_IDFT_VEC; p++) begin : g_word
+      assign vec_data[k][p] = data_q[p];
     end
   end
 
@@ -725,17 +735,30 @@ module smo_idft
   // alternates banks 0 and 1, reading the next sixteen words while the rows before go out, and runs beside
   // the fill of the next panel. The fill alternates banks 2 and 3, taking the next eight rows while the rows
   // before are written to the tile buffers.
-  always_ff @(posedge clk) begin
-    if (fill_take) begin
-      for (int c = 0; c < BEAT_LANES; c++) begin
-        turn_q[{1'b1, beat_q[3]}][beat_q[2:0]][c] <= rd_idft_beat.data[32*c+:32];
+  // Each bank is its own array to keep every inferred memory within the synthesis limit of 4,096 bits.
+  for (genvar b = 0; b < 2; b++) begin : g_turn
+    smo_cint16_t fill_q [LANES][SMO_IDFT_PANEL];
+    smo_cint16_t drain_q[LANES][SMO_IDFT_PANEL];
+
+    always_ff @(posedge clk) begin
+      if (fill_take && beat_q[3] == 1'(b)) begin
+        for (int c = 0; c < BEAT_LANES; c++) begin
+          fill_q[beat_q[2:0]][c] <= rd_idft_beat.data[32*c+:32];
+        end
+      end
+      if (drain_rd_q && drain_rd_word_q[0] == 1'(b)) begin
+        for (int i = 0; i < LANES; i++) begin
+          drain_q[i][tile_col_q] <= 5'(tile_col_q) < drain_count_q ? tile_idft_rd_data[i] : '0;
+        end
       end
     end
-    if (drain_rd_q) begin
+
+    always_comb begin
       for (int i = 0; i < LANES; i++) begin
-        turn_q[{
-          1'b0, drain_rd_word_q[0]
-        }][i][tile_col_q] <= 5'(tile_col_q) < drain_count_q ? tile_idft_rd_data[i] : '0;
+        turn_fill_rd[b][i] = fill_q[i][col_q[3:0]];
+      end
+      for (int c = 0; c < BEAT_LANES; c++) begin
+        turn_drain_rd[b][c] = drain_q[drain_beat_q][c];
       end
     end
   end
@@ -780,7 +803,7 @@ module smo_idft
         idft_tile_wr_en   = eng_write || ue_store;
         idft_tile_wr_addr = {1'b0, 4'(eng_store_vec_q + 5'(eng_half_q)), word_q[2:0]};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = vec_q_data[eng_bank][{word_q[2:0], 3'(i)}];
+          idft_tile_wr_data[i] = vec_data[eng_bank][{word_q[2:0], 3'(i)}];
         end
         if (ue_store) begin
           idft_tile_wr_addr = {1'b0, ue_store_vec, white_tag.base[5:3]};
@@ -791,7 +814,7 @@ module smo_idft
         idft_tile_wr_en   = turn_go;
         idft_tile_wr_addr = {1'b0, col_q[3:0], turn_grp_q[2:0]};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = turn_q[{1'b1, turn_grp_q[0]}][i][col_q[3:0]];
+          idft_tile_wr_data[i] = turn_fill_rd[turn_grp_q[0]][i];
         end
       end
       default: ;
@@ -835,7 +858,7 @@ module smo_idft
     idft_wr_beat.addr = wr_addr_q;
     idft_wr_beat.len = drain_first ? SMO_AXI_LEN_W'(drain_len) : '0;
     for (int c = 0; c < BEAT_LANES; c++) begin
-      idft_wr_beat.data[32*c+:32] = turn_q[{1'b0, drain_word_q[0]}][drain_beat_q][c];
+      idft_wr_beat.data[32*c+:32] = turn_drain_rd[drain_word_q[0]][c];
     end
   end
 
@@ -912,6 +935,23 @@ module smo_idft
   logic emit_two;
   assign emit_pos = smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q));
   assign emit_pos_next = smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q + 7'd1));
+
+  // Sample banks. The exact sums of a context go to its own bank of the ring, one array per bank to keep
+  // every inferred memory within the synthesis limit of 4,096 bits.
+  for (genvar b = 0; b < X_BANKS; b++) begin : g_x
+    smo_idft_x_t sample_q[SMO_IDFT_VEC];
+
+    always_ff @(posedge clk) begin
+      for (int r = 0; r < LANES; r++) begin
+        if (sum_in && sum_exact && sum_tag.mask[r] && bank_q[sum_ctx] == X_BANK_W'(b)) begin
+          sample_q[sum_pos[r]] <= sum_out[r];
+        end
+      end
+    end
+
+    assign x_rd[b] = sample_q[emit_pos];
+    assign x_rd_next[b] = sample_q[emit_pos_next];
+  end
   assign emit_two = emit_kind_q == EMIT_RUN || 4'(emit_i_q) + 4'd1 < emit_rows_q;
 
   always_comb begin
@@ -934,16 +974,16 @@ module smo_idft
     idft_seq_sample.lane[0].valid = 1'b1;
     idft_seq_sample.lane[1].valid = emit_two;
     if (emit_kind_q == EMIT_RUN) begin
-      idft_seq_sample.lane[0].x_re = x_q[emit_bank_q][emit_pos].re;
-      idft_seq_sample.lane[0].x_im = x_q[emit_bank_q][emit_pos].im;
-      idft_seq_sample.lane[1].x_re = x_q[emit_bank_q][emit_pos_next].re;
-      idft_seq_sample.lane[1].x_im = x_q[emit_bank_q][emit_pos_next].im;
+      idft_seq_sample.lane[0].x_re = x_rd[emit_bank_q].re;
+      idft_seq_sample.lane[0].x_im = x_rd[emit_bank_q].im;
+      idft_seq_sample.lane[1].x_re = x_rd_next[emit_bank_q].re;
+      idft_seq_sample.lane[1].x_im = x_rd_next[emit_bank_q].im;
     end else begin
-      idft_seq_sample.lane[0].x_re = x_q[ring(emit_bank_q, 4'(emit_i_q))][emit_pos].re;
-      idft_seq_sample.lane[0].x_im = x_q[ring(emit_bank_q, 4'(emit_i_q))][emit_pos].im;
+      idft_seq_sample.lane[0].x_re = x_rd[ring(emit_bank_q, 4'(emit_i_q))].re;
+      idft_seq_sample.lane[0].x_im = x_rd[ring(emit_bank_q, 4'(emit_i_q))].im;
       if (emit_two) begin
-        idft_seq_sample.lane[1].x_re = x_q[ring(emit_bank_q, 4'(emit_i_q)+4'd1)][emit_pos].re;
-        idft_seq_sample.lane[1].x_im = x_q[ring(emit_bank_q, 4'(emit_i_q)+4'd1)][emit_pos].im;
+        idft_seq_sample.lane[1].x_re = x_rd[ring(emit_bank_q, 4'(emit_i_q)+4'd1)].re;
+        idft_seq_sample.lane[1].x_im = x_rd[ring(emit_bank_q, 4'(emit_i_q)+4'd1)].im;
       end
     end
   end

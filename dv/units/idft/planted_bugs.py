@@ -25,8 +25,8 @@ BUGS = [
     ("a group of four rows completes while the group before goes out",
      "panel_rows_q - {coll_vec_q[4:3], 3'd0} > 5'd4;", "1'b1;", ""),
     ("pass-2 alignment shift dropped", "6'(panel_sigma_q[fill_sym_q][fill_group_q] - sym_min_q[fill_sym_q])", "6'd0", ""),
-    ("second row of a pair in the first row's bank", "x_q[bank_q[sum_ctx]][sum_pos[r]] <= sum_out[r];",
-     "x_q[bank_q[1'b0]][sum_pos[r]] <= sum_out[r];", ""),
+    ("second row of a pair in the first row's bank", "bank_q[sum_ctx] == X_BANK_W'(b)",
+     "bank_q[1'b0] == X_BANK_W'(b)", ""),
     ("late scalar of a failed job not dropped",
      "(state_q == S_CMD && !cancel_q && jobq_idft_cmd_valid && !scal_match));", "1'b0);", "+job=late"),
 ]
