@@ -732,10 +732,10 @@ module smo_idft
   end
 
   // Turn register: eight rows of a panel in, sixteen vector words out, and back for the drain. The drain
-  // alternates banks 0 and 1, reading the next sixteen words while the rows before go out, and runs beside
-  // the fill of the next panel. The fill alternates banks 2 and 3, taking the next eight rows while the rows
-  // before are written to the tile buffers.
-  // Each bank is its own array to keep every inferred memory within the synthesis limit of 4,096 bits.
+  // alternates its two banks, reading the next sixteen words while the rows before go out, and runs beside
+  // the fill of the next panel. The fill alternates its own two banks, taking the next eight rows while the
+  // rows before are written to the tile buffers. Each bank is a separate array of 4,096 bits, because
+  // synthesis refuses a larger inferred memory.
   for (genvar b = 0; b < 2; b++) begin : g_turn
     smo_cint16_t fill_q [LANES][SMO_IDFT_PANEL];
     smo_cint16_t drain_q[LANES][SMO_IDFT_PANEL];
