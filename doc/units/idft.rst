@@ -269,6 +269,11 @@ has just read. The fill turn could be smo_seq's transposer (two 8 x 8 banks), wh
 takes one word a cycle, so a 60-beat panel would fill in 120 cycles, about as long as the twiddle step it must
 hide behind. The model assumes the full rate of one beat a cycle.
 
+Synthesis refuses an inferred memory of more than 4,096 bits, so every bank is an array of its own. In the RTL
+these are four vector banks of 64 x 32 bits (one per context), twelve sample banks of 64 x 36 bits for the ring
+of exact results, and two fill and two drain turn banks of 8 x 16 x 32 bits. ``make synth UNIT=smo_idft`` lists
+them among its flop memories.
+
 Each panel of pass 1 carries one block-floating-point exponent per column group and symbol, and pass 2 aligns
 the column groups of a row to one exponent as it fills. The rounding steps are every product and every twiddle
 step, and each rounds to 16 bits. The exponent rule and the bits are those of :doc:`../arithmetic`. Note that
