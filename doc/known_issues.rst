@@ -688,12 +688,22 @@ the full-carrier cycle target. These are its misses and weaknesses.
   operations a symbol at N = 270 and sits idle about 600 cycles while each pass-1 panel fills and turns. The 3- and
   4-point steps are held to the tile port's one read and one write a cycle, and pass 2 runs about 200 cycles over
   its operations (:doc:`units/idft`).
-* smo_idft does not synthesize. ``make synth UNIT=smo_idft``, and so ``make synth`` of either build, stops at the
-  flow's limit of 4,096 bits for one inferred memory: the turn banks ``turn_q`` hold 16,384 bits and the sample
-  banks ``x_q`` 27,648. Release 1.1 therefore has no synthesis figure of the whole top, so its SRAM, its count of
-  array multipliers, its area and its timing are not measured, and smo_idft has no layout or equivalence figure.
-  About 54 Kibit of flops in one unit is also past the plan's 35 Kibit, against the area this block is built for.
-  The plan put the panels in the idle tile buffers, and the turn and sample banks should go there or shrink.
+* smo_idft is larger than the array and far from 480 MHz. Each of its vector, sample and turn banks is now an
+  array of its own of at most 4,096 bits, the flow's limit for one inferred memory, so it synthesizes: 73,177 um2,
+  147% of the array's 49,877 um2, with 60,629 registers, no multiplier and no SRAM (``make synth UNIT=smo_idft``).
+  That is a design fault against the area this block is built for. About 52 Kibit of it is bank storage, past the
+  plan's 35 Kibit, where the plan put the panels in the idle tile buffers. Its worst path runs from the array's row
+  sums through the rounding and the magnitude logic to the next step's shift, -1,777 ps by the layout estimate and
+  -2,591 ps under ideal clocks. No attempt at either was made, and smo_idft has no layout or equivalence figure.
+* Synthesis warns that smo_idft's sample-bank read by ``emit_bank_q`` (4 bits, 12 banks) and its reads of
+  ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end of their arrays. The values out of range are
+  believed unreachable by reasoning only.
+* ``make synth`` of the whole top was not run on release 1.1 after smo_idft and smo_rd_dma were split below the
+  memory limit (both stopped at it before), so release 1.1's SRAM, its count of array multipliers, its area and
+  its timing as a whole are not measured. No unit adds a RAM macro or a multiplier (each unit's ``make synth``).
+* smo_rd_dma's four stored commands grew past the memory limit with the TP fields of the PRB command, and are now
+  one register each. It synthesizes to 14,934 um2, +14 ps by the layout estimate and -189 ps under ideal clocks
+  (``make synth UNIT=smo_rd_dma``), but was not laid out again.
 * smo_seq cannot be laid out on the common configuration (``make pnr UNIT=smo_seq``). Its ports, with the array
   operations and samples of smo_idft passing through it, need 12,189 pin places and its die edge gives 11,616.
   Port latency, the one change the layout decision allows, cannot change that, so no second attempt was made. It

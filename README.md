@@ -58,8 +58,8 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | SSOR speed, 273 PRBs, 8 layers, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 393,936 cycles (missed) | `make test T=top_ssor_speed_2sym` |
 | Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols | at most 240,000 cycles | 230,969 cycles, array busy 91.7% | `make test T=top_precoder_full_slot` |
 | Precoding: per-layer SINR at each UE against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB | `make test T='top_case_precoder_accuracy_*'` |
-| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | release 1.0.1: 28.547 KiB / 32.547 KiB (release 1.1 adds no SRAM macro, but its synthesis stops at smo_idft, see Known issues) | `make synth`, `make synth BUILD=precoder` on cb48699 |
-| Real 16x16 multipliers in the array, both builds | exactly 256 | release 1.0.1: 256 (release 1.1 not synthesized) | `make synth`, `make synth BUILD=precoder` on cb48699 |
+| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | release 1.0.1: 28.547 KiB / 32.547 KiB; release 1.1 adds no RAM macro in any unit, but the whole top was not synthesized again | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=<unit>` |
+| Real 16x16 multipliers in the array, both builds | exactly 256 | release 1.0.1: 256; release 1.1 adds none in any unit, whole top not synthesized again | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=<unit>` |
 | Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 252,415 cycles, array busy 89.4% (missed) | `make test T=top_tp_full_carrier` |
 | TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB; the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` |
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
@@ -82,19 +82,19 @@ of its layout beside the array's routed core. The units that changed for transfo
 | smo_cmac | 49,877 | 100.0% | 49,694 | 100.0% | 99,554 | 100.0% |
 | smo_ssor | 28,127 | 56.4% | 28,127 | 56.6% | 56,121 | 56.4% |
 | smo_ldl | 21,862 | 43.8% | 22,710 | 45.7% | 43,627 | 43.8% |
-| smo_rd_dma | 14,351 (release 1.0.1; 1.1 not yet synthesized) | 28.8% | 14,354 (1.0.1) | 28.9% | 28,962 (1.0.1) | 29.1% |
+| smo_rd_dma | 14,934 | 29.9% | 14,354 (release 1.0.1) | 28.9% | 28,962 (release 1.0.1) | 29.1% |
 | smo_sinr | 14,345 | 28.8% | not run | | 28,613 | 28.7% |
 | smo_wr_dma | 13,190 | 26.4% | not run | | 26,798 | 26.9% |
 | smo_jobq | 12,462 | 25.0% | not run | | 24,889 | 25.0% |
 | smo_seq | 9,261 | 18.6% | not run | | not laid out (pins, see Known issues) | |
 | smo_tile | 7,715 | 15.5% | not run | | 16,552 | 16.6% |
 | smo_demap | 4,873 | 9.8% | not run | | 9,691 | 9.7% |
-| smo_idft | does not synthesize (see Known issues); its twiddle generator alone 5,006 and phase keeper 725 | | | | not laid out | |
+| smo_idft | 73,177 (past the array's, see Known issues) | 146.7% | same RTL in both builds | | not laid out | |
 | smo_prec | not in this build |  | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's |
 | smo_stat_mux | 15 | 0.0% | 15 | 0.0% | 28 | 0.0% |
 
-Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by `make pnr UNIT=<unit>`, the twiddle
-generator and phase keeper by `make synth UNIT=smo_idft_tw` and `make synth UNIT=smo_idft_phase`.
+Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by `make pnr UNIT=<unit>`. smo_idft
+includes its twiddle generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2).
 
 ## Using it
 
@@ -137,7 +137,6 @@ and their versions, are listed in `tools/README.rst`.
 ## Known issues
 
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
-headline misses are the full-carrier TP job (252,415 of 240,000 cycles), the synthesis of smo_idft, whose flop
-memories exceed the flow's 4,096-bit limit so that release 1.1 has no synthesis, SRAM, multiplier or area figure
-of the whole top yet, SSOR's speed and area, LLR signs near a decision boundary when `beta` is small at the lowest
+headline misses are the full-carrier TP job (252,415 of 240,000 cycles), smo_idft's area (73,177 um2, past the
+array's) and timing, the layout of smo_seq, no whole-top synthesis of release 1.1 yet, SSOR's speed and area, LLR signs near a decision boundary when `beta` is small at the lowest
 `llr_scale` values, and no equivalence verdict for the banked smo_ldl.
