@@ -771,3 +771,22 @@ that now covers it.
      - ``idft_read_error_pass2_yew``, ``idft_read_error_spruce`` with a stand-in that takes the array back, every
        ``top_tp_error_*``, and 110 further seeds of the scratch error tests
      - Pass
+   * - smo_idft, smo_rd_dma and the whole top did not synthesize: flop arrays of 16,384 and 27,648 bits in smo_idft
+       and four 1,106-bit stored commands in smo_rd_dma were over the flow's 4,096-bit limit for one memory
+     - serious
+     - Each bank and each stored command is an array of its own, with the same bits and cycles
+     - ``make synth UNIT=smo_idft``, ``make synth UNIT=smo_rd_dma``, ``idft_*``, ``rd_dma_*``, the idft formal job
+     - Both synthesize. smo_idft is 73,177 um2, past the array's, and misses 480 MHz by 1,777 ps (open,
+       :doc:`known_issues`)
+   * - smo_seq's ports, with smo_idft's operations and samples passing through, need more pin places than its die
+       edge has on the common configuration
+     - serious
+     - Not fixed. Taking smo_idft's operations to the array beside smo_seq would remove most of them
+     - ``make pnr UNIT=smo_seq``
+     - Open (:doc:`known_issues`)
+   * - smo_sinr, laid out with no port latency, had its worst setup path on an input (+163.1 ps), below its own
+       clock-tree latency at WC
+     - minor
+     - 138 ps of port latency from its own clock-tree report, stated in ``syn/smo.sdc``
+     - ``make pnr UNIT=smo_sinr``
+     - Pass: +137.0 ps
