@@ -8,7 +8,7 @@ import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
-SIM = "poppy sim -f dv/units/idft/idft.f --top tb_smo_idft --seed 41 +seed=41 +sizes=1,6,9,45,81,270 +symbols=2"
+PLUSARGS = "+seed=41 +sizes=1,6,9,45,81,270 +symbols=2"
 
 # name, text in rtl/smo_idft.sv, its replacement, extra plusargs
 BUGS = [
@@ -33,6 +33,10 @@ BUGS = [
 
 
 def main():
+    template = os.environ.get("SIM_CMD")
+    if not template:
+        print("TEST FAILED: SIM_CMD is not set (run the tests through make)")
+        return 1
     # A bug named by --only runs alone, and --skip leaves one out, so a bug that is known to go uncaught gets a
     # test of its own
     bugs = BUGS
@@ -53,7 +57,9 @@ def main():
                 print(f"NOT APPLIED  {name}: the text is not in the RTL once")
                 continue
             target.write_text(original.replace(text, bug))
-            run = subprocess.run(f"{SIM} {extra}", shell=True, cwd=work, capture_output=True, text=True,
+            command = template.format(files="dv/units/idft/idft.f", top="tb_smo_idft", seed=41, params="",
+                                      defines="", random_init="", plusargs=f"{PLUSARGS} {extra}")
+            run = subprocess.run(command, shell=True, cwd=work, capture_output=True, text=True,
                                  env=dict(os.environ), timeout=1800)
             log = run.stdout + run.stderr
             first = next((line for line in log.splitlines() if "ERROR" in line), "")
