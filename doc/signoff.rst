@@ -129,9 +129,8 @@ the test memory of :doc:`interface` (read and write-response latency uniform fro
      - ``make synth BUILD=precoder`` on cb48699
    * - Line, branch and functional coverage, from top-level tests of both builds
      - 90% each, and every cover bin of ``doc/test_plan.rst``
-     - 97.7% of lines, 96.6% of branches, 224 of 225 bins. ``rule_17`` was not hit, because
-       ``top_desc_rule_17`` chose job type 2, which release 1.1 accepts
-     - ``make coverage``
+     - 97.7% of lines (8,556 of 8,753), 96.6% of branches (4,545 of 4,707), 225 of 225 bins
+     - ``make coverage`` in ``.ci/run`` on 93c5677
    * - Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build
      - no negative slack after layout
      - +21 ps by the synthesis layout estimate, -198 ps unbuffered under ideal clocks
