@@ -53,7 +53,7 @@ module smo_rd_dma
 );
 
   // Command entries
-  smo_prb_cmd_t                         store_cmd              [RD_CMD_ENTRIES];
+  smo_prb_cmd_t                         store_cmd_q            [RD_CMD_ENTRIES];
   logic          [  RD_CMD_ENTRIES-1:0] store_done_q;
   logic          [    RD_CMD_IDX_W-1:0] store_head_q;
   logic          [    RD_CMD_IDX_W-1:0] store_tail_q;
@@ -182,17 +182,10 @@ module smo_rd_dma
   assign store_free   = store_count_q != (RD_CMD_IDX_W + 1)'(RD_CMD_ENTRIES);
   assign store_retire = store_count_q != '0 && store_done_q[store_head_q];
 
-  // One register an entry, because the four commands together are over the flow's limit for one memory
-  for (genvar entry = 0; entry < RD_CMD_ENTRIES; entry++) begin : g_store
-    smo_prb_cmd_t cmd_q;
-
-    always_ff @(posedge clk) begin
-      if (plan_store_write && store_tail_q == RD_CMD_IDX_W'(entry)) begin
-        cmd_q <= jobq_rd_cmd;
-      end
+  always_ff @(posedge clk) begin
+    if (plan_store_write) begin
+      store_cmd_q[store_tail_q] <= jobq_rd_cmd;
     end
-
-    assign store_cmd[entry] = cmd_q;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -319,7 +312,7 @@ module smo_rd_dma
   assign rd_jobq_ctl_beat.data = rob_top_out.data;
 
   always_comb begin
-    out_cmd = store_cmd[rob_top_out.cmd_idx];
+    out_cmd = store_cmd_q[rob_top_out.cmd_idx];
     if (rob_top_out.read_error && out_cmd.eoj_status == SMO_ST_OK) begin
       out_cmd.eoj_status = SMO_ST_READ_ERROR;
     end
