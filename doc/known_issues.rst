@@ -698,12 +698,15 @@ the full-carrier cycle target. These are its misses and weaknesses.
 * Synthesis warns that smo_idft's sample-bank read by ``emit_bank_q`` (4 bits, 12 banks) and its reads of
   ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end of their arrays. The values out of range are
   believed unreachable by reasoning only.
-* ``make synth`` of the whole top was not run on release 1.1 after smo_idft and smo_rd_dma were split below the
-  memory limit (both stopped at it before), so release 1.1's SRAM, its count of array multipliers, its area and
-  its timing as a whole are not measured. No unit adds a RAM macro or a multiplier (each unit's ``make synth``).
-* smo_rd_dma's four stored commands grew past the memory limit with the TP fields of the PRB command, and are now
-  one register each. It synthesizes to 14,934 um2, +14 ps by the layout estimate and -189 ps under ideal clocks
-  (``make synth UNIT=smo_rd_dma``), but was not laid out again.
+* smo_rd_dma does not synthesize. Its four stored PRB commands (``store_cmd_q``, 4 x 1,106 bits) grew past the
+  flow's 4,096-bit limit for one memory with the TP fields of the command (``make pnr UNIT=smo_rd_dma`` stops in
+  synthesis). Holding each command in a register of its own synthesized (14,934 um2, +14 ps by the layout estimate,
+  -189 ps under ideal clocks, ``make synth UNIT=smo_rd_dma``) and passed the unit and top-level tests, but the
+  equivalence proof of mutant m80 in ``make formal`` then ran out of its time (undecided in 1,206 s), so that change
+  was taken back. The command store must shrink, for example by keeping the per-UE TP context out of it.
+* Because smo_rd_dma stops it, ``make synth`` of the whole top does not complete on release 1.1 in either build, so
+  release 1.1's SRAM, its count of array multipliers, its area and its timing as a whole are not measured. No unit
+  that synthesizes adds a RAM macro or a multiplier (each unit's ``make synth``).
 * smo_seq cannot be laid out on the common configuration (``make pnr UNIT=smo_seq``). Its ports, with the array
   operations and samples of smo_idft passing through it, need 12,189 pin places and its die edge gives 11,616.
   Port latency, the one change the layout decision allows, cannot change that, so no second attempt was made. It

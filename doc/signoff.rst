@@ -630,15 +630,16 @@ such array it meets. ``make pnr UNIT=smo_rd_dma`` stops the same way at its comm
 store (``store_cmd_q``, four commands of 1,106 bits, 4,424 bits in all). So the SRAM and the multipliers of release
 1.1 have not been measured, and neither smo_idft nor smo_rd_dma has been laid out.
 
-After these runs each bank of smo_idft and each stored command of smo_rd_dma became an array of its own, below the
-limit, with the same bits and cycles. Both units then synthesize alone, and the whole top was not synthesized
-again.
+After these runs each bank of smo_idft became an array of its own, below the limit, with the same bits and cycles,
+and smo_idft synthesizes alone. The same change to smo_rd_dma's command store synthesized too (row below), but it
+was taken back because the equivalence proof of a mutant in ``make formal`` then ran out of time, so smo_rd_dma and
+the whole top still stop at the limit.
 
 =============  ==========  =========  ===========  ===========  ===========================
 Unit           Area (um2)  Registers  Layout est.  Ideal        Make target
 =============  ==========  =========  ===========  ===========  ===========================
 smo_idft       73,177      60,629     -1,777 ps    -2,591 ps    ``make synth UNIT=smo_idft``
-smo_rd_dma     14,934      9,969      +14 ps       -189 ps      ``make synth UNIT=smo_rd_dma``
+smo_rd_dma     14,934      9,969      +14 ps       -189 ps      ``make synth UNIT=smo_rd_dma``, taken back
 =============  ==========  =========  ===========  ===========  ===========================
 
 smo_idft has no multiplier and no SRAM, and 20 flop memories of at most 4,096 bits. Its area is 147% of the

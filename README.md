@@ -58,8 +58,8 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | SSOR speed, 273 PRBs, 8 layers, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 393,936 cycles (missed) | `make test T=top_ssor_speed_2sym` |
 | Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols | at most 240,000 cycles | 230,969 cycles, array busy 91.7% | `make test T=top_precoder_full_slot` |
 | Precoding: per-layer SINR at each UE against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB | `make test T='top_case_precoder_accuracy_*'` |
-| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | release 1.0.1: 28.547 KiB / 32.547 KiB; release 1.1 adds no RAM macro in any unit, but the whole top was not synthesized again | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=<unit>` |
-| Real 16x16 multipliers in the array, both builds | exactly 256 | release 1.0.1: 256; release 1.1 adds none in any unit, whole top not synthesized again | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=<unit>` |
+| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | release 1.0.1: 28.547 KiB / 32.547 KiB; release 1.1 adds no RAM macro in any unit that synthesizes, and the whole top stops at smo_rd_dma | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=<unit>` |
+| Real 16x16 multipliers in the array, both builds | exactly 256 | release 1.0.1: 256; release 1.1 adds none in any unit that synthesizes, whole top stops at smo_rd_dma | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=<unit>` |
 | Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 252,415 cycles, array busy 89.4% (missed) | `make test T=top_tp_full_carrier` |
 | TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB; the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` |
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
@@ -82,7 +82,7 @@ of its layout beside the array's routed core. The units that changed for transfo
 | smo_cmac | 49,877 | 100.0% | 49,694 | 100.0% | 99,554 | 100.0% |
 | smo_ssor | 28,127 | 56.4% | 28,127 | 56.6% | 56,121 | 56.4% |
 | smo_ldl | 21,862 | 43.8% | 22,710 | 45.7% | 43,627 | 43.8% |
-| smo_rd_dma | 14,934 | 29.9% | 14,354 (release 1.0.1) | 28.9% | 28,962 (release 1.0.1) | 29.1% |
+| smo_rd_dma | does not synthesize in release 1.1 (see Known issues); 14,351 in release 1.0.1 | 28.8% | 14,354 (release 1.0.1) | 28.9% | 28,962 (release 1.0.1) | 29.1% |
 | smo_sinr | 14,345 | 28.8% | not run | | 28,613 | 28.7% |
 | smo_wr_dma | 13,190 | 26.4% | not run | | 26,798 | 26.9% |
 | smo_jobq | 12,462 | 25.0% | not run | | 24,889 | 25.0% |
@@ -138,5 +138,5 @@ and their versions, are listed in `tools/README.rst`.
 
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
 headline misses are the full-carrier TP job (252,415 of 240,000 cycles), smo_idft's area (73,177 um2, past the
-array's) and timing, the layout of smo_seq, no whole-top synthesis of release 1.1 yet, SSOR's speed and area, LLR signs near a decision boundary when `beta` is small at the lowest
+array's) and timing, the layout of smo_seq, smo_rd_dma's synthesis and so no whole-top synthesis of release 1.1, SSOR's speed and area, LLR signs near a decision boundary when `beta` is small at the lowest
 `llr_scale` values, and no equivalence verdict for the banked smo_ldl.
