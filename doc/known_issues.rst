@@ -762,6 +762,12 @@ the full-carrier cycle target. These are its misses and weaknesses.
   ones. smo_wr_dma keeps four bits of each intermediate burst's length in its acknowledged-beat count, so a burst
   over 16 beats would be miscounted (its checker fires on one), and it serves LLR runs after intermediate bursts
   (480 time-sample items took 528 cycles with both offered, ``make test T=wr_dma_tp_rate``).
+* ``.ci/run`` takes 2,486 s on a clean clone with 8 free cores (``make ci``, :doc:`signoff`), over the
+  specification's 40 minutes. The test step takes 1,322 s and the mutants, which wait for its results, 1,148 s
+  after it. Transform precoding added about 190 tests and 25 mutant rows, and the surviving rows (proved equivalent
+  or waived) run every test of their lists, smo_idft's full-carrier runs among them. Shorter kill lists for the
+  surviving rows, or starting the mutants on the unit tests' results before the top-level tests end, would bring it
+  back under; neither was done.
 * The error budget of the TP IDFT assumes frequency-domain blocks of a Gaussian-like spread. A strongly peaked or
   sparse spectrum loses more bits in the leaf steps, and no test measures such signals. The rule that no step
   saturates is derived on paper and checked on random, corner and constant words only

@@ -961,8 +961,45 @@ CI run time
 -----------
 
 ``make ci`` runs its six steps side by side under one ``make -j``. On a clean clone with an empty HOME, on 8 cores
-that also ran a layout and an equivalence check of smo_ldl, ``.ci/run`` passed in 1,763 s on 7e403dc, within the
-half hour that the requirements aim at. The steps of that run, in seconds from the start of ``make ci``:
+with no other job, ``.ci/run`` of release 1.1 passed in 2,486 s (41 minutes 26 seconds) on e8c6c07, over the
+specification's 40 minutes. The steps of that run, in seconds from the start of ``make ci``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Start
+     - End
+     - CPU-seconds
+   * - lint
+     - 0
+     - 43
+     - 65
+   * - elab
+     - 0
+     - 2
+     - 5
+   * - test (717 passed, 0 failed, 48 known to fail)
+     - 0
+     - 1,322
+     - 6,943
+   * - coverage
+     - 0
+     - 753
+     - 1,586
+   * - formal
+     - 0
+     - 709
+     - 1,791
+   * - mutants (85 passed, 0 failed: 74 killed, 11 proved equivalent, 2 waived)
+     - 1,322
+     - 2,471
+     - 5,381
+
+The mutants wait for the test step's results, so the two run one after the other, and both grew with transform
+precoding: about 190 more tests and 25 more mutant rows, whose surviving rows run their whole test lists, the
+full-carrier IDFT runs among them. Release 1.0.1's run, on 8 cores that also ran a layout and an equivalence check
+of smo_ldl, passed in 1,763 s on 7e403dc:
 
 .. list-table::
    :header-rows: 1
