@@ -349,14 +349,17 @@ Storage
    * - Grid staging of smo_prec, two (PRB, symbol) runs, precoder build only
      - 3 KiB
 
-Arrays over 4,096 bits sit behind the ``smo_ram_1r1w`` and ``smo_ram_1rw`` wrappers, which map them to ASAP7 macros.
+Arrays over 4,096 bits sit behind the ``smo_ram_1r1w`` and ``smo_ram_1rw`` wrappers, which map them to ASAP7 macros. smo_ram_1rw
+returns a read word in the next cycle and holds rdata until the next read. A write leaves rdata unchanged.
 The weight registers, the whitening factors and the per-UE address counters are flops and are not counted. So is
 smo_ssor's state (41 Kbit of flops for one PRB context and the next PRB's Gram capture, in arrays of at most
 4,096 bits), because it reads its matrices by row and by column in the same cycle, which no single-port macro can
 serve. The SRAM figure of record is the sum of the wrappers' capacities
 in the synthesis report. In the precoder build the grid staging (48 words of 512 bits) maps to eight
-fakeregfile_64x64 macros, 4 KiB of capacity, so ``make synth BUILD=precoder`` reports 32.547 KiB against the uplink
-build's 28.547 KiB. The specification sets no SRAM limit for the precoder build.
+fakeregfile_64x64 macros, 4 KiB of capacity. Release 1.0.1 synthesized to 28.547 KiB (uplink) and 32.547 KiB
+(precoder build). Release 1.1 adds five fakeregfile_32x46 in smo_seq (0.898 KiB), so it holds at least 29.445 KiB
+and 33.445 KiB, lower bounds until the whole top synthesizes. The specification sets no SRAM limit for the precoder
+build.
 
 Jobs and ordering
 -----------------

@@ -53,12 +53,13 @@ downlink precoder.
 Register port
 ~~~~~~~~~~~~~
 
-The register port accepts one write and one read per cycle. Address bits 1:0 are not decoded. AW and W may arrive in either order or together, and
-B is returned once both have been taken. WSTRB is ignored, so every write writes the whole 32-bit register. An
-access to an offset not in the register table returns SLVERR. A read of it returns 0 and a write has no effect. A
-read and a write that reach the same register in the same cycle are ordered write-after-read: the read returns the
-value before the write. Reads and writes on separate channels are otherwise unordered with respect to each other,
-as AXI4-Lite allows.
+The register port accepts one write and one read per cycle. Address bits 1:0 are not decoded. AW and W may arrive in
+either order or together, and B is returned once both have been taken. A register write takes effect at the first
+clock edge after both its AW and W have been transferred, or later while two write responses wait for BREADY. WSTRB
+is ignored, so every write writes the whole 32-bit register. An access to an offset not in the register table
+returns SLVERR. A read of it returns 0 and a write has no effect. A read and a write that reach the same register in
+the same cycle are ordered write-after-read: the read returns the value before the write. Reads and writes on
+separate channels are otherwise unordered with respect to each other, as AXI4-Lite allows.
 
 Memory port
 ~~~~~~~~~~~
@@ -131,7 +132,9 @@ uplink build reads 0x00010100 and the precoder build 0x00010101.
      - STATUS
      - RO
      - 0x1
-     - bit 0 IDLE: no job held and no transaction outstanding; bit 1 HALTED; bits 3:2 number of jobs held (0 to 2)
+     - bit 0 IDLE: no job held and no transaction outstanding; bit 1 HALTED; bits 3:2 number of jobs held (0 to 2).
+       A job is held from its descriptor fetch until its completion entry is acknowledged, whatever its status,
+       refused jobs included.
    * - 0x010
      - DESC_BASE_LO
      - RW
@@ -207,7 +210,7 @@ uplink build reads 0x00010100 and the precoder build 0x00010101.
      - PERF_BUSY
      - RO
      - 0
-     - Cycles in which at least one job was held, wrapping
+     - Cycles in which at least one job was held (as STATUS counts jobs held), wrapping
    * - 0x074
      - PERF_ARRAY
      - RO
@@ -217,7 +220,7 @@ uplink build reads 0x00010100 and the precoder build 0x00010101.
      - PERF_CTRL
      - WO
      - n/a
-     - Writing 1 to bit 0 clears both performance counters
+     - Writing 1 to bit 0 clears both performance counters; reads return 0
 
 Rings
 ~~~~~
@@ -246,11 +249,12 @@ must not exceed the current one), and otherwise ignored with ``RING_ERROR`` set.
 Interrupt
 ~~~~~~~~~
 
-``IRQ_STATUS.DONE`` is set each time a completion entry has been written and acknowledged, and ``JOB_ERROR`` as
-well when that entry's status is not OK. ``RING_ERROR`` marks a rejected doorbell or CPL_HEAD write. ``FATAL`` marks
-a completion write that failed. When a cause arises in the same cycle as a write to IRQ_CLEAR for the same bit, the
-bit stays set. ``irq`` is a level and stays high while any enabled status bit is set. It is registered, so it follows
-IRQ_STATUS and IRQ_ENABLE one cycle later.
+``IRQ_STATUS.DONE`` is set each time a completion entry has been written and acknowledged, and ``JOB_ERROR`` as well
+when that entry's status is not OK. ``RING_ERROR`` marks a rejected doorbell or CPL_HEAD write. ``FATAL`` marks a
+completion write that failed. When a cause arises in the same cycle as a write to IRQ_CLEAR for the same bit, the
+bit stays set. CPL_TAIL, IRQ_STATUS and ERR_LOG take a completion at the first clock edge after the B transfer of
+its entry's write. ``irq`` is a level and stays high while any enabled status bit is set. It is registered, so it
+follows IRQ_STATUS and IRQ_ENABLE one cycle later.
 
 ``ERR_LOG`` records the first job since it was last cleared whose completion status is not OK.
 
@@ -384,8 +388,10 @@ channel column is zero on every enabled port is kept with ``beta`` 0 and a SINR 
 and ``prb_count`` but gives no EVM sample. :doc:`arithmetic` gives the exact computation.
 
 The completion entry's ``cycles`` field counts clock cycles from the cycle the block requested the descriptor read
-to the cycle it requested the completion write. ``llr_bytes`` counts LLR bytes written and ``report_count`` the
-report records written.
+to the cycle it requested the completion write. Both are counted between the block's internal requests, so it can
+differ from the AR and AW handshakes by the time either request waits inside the block. ``llr_bytes`` counts the
+LLR bytes the block issued, including those of bursts answered with an error, and ``report_count`` the report
+records written.
 
 LLR order
 ~~~~~~~~~
@@ -401,6 +407,9 @@ Qm LLRs of that resource element and layer are the bytes starting at
 in the bit order b(0) to b(Qm-1) of TS 38.211 section 5.1. One (UE, PRB, data symbol) is a contiguous run of
 ``12 * B_u`` bytes, and the runs of neighbouring PRBs of the same UE and data symbol abut. Each byte of
 ``prb_total * 12 * n_data_symbols * B_u`` is written exactly once and no other byte of the buffer is written.
+
+A UE of five to eight layers gets one stream over all its layers in this order. It is not split into the two
+codewords of TS 38.211.
 
 An LLR is a signed 8-bit value from -127 to 127, and -128 is never written. A positive value means bit 0 is more
 likely.
@@ -435,8 +444,9 @@ Writes of different (UE, PRB, data symbol) runs may be issued in any order. Runs
 beat. Each run is written by its own bursts with only its own bytes strobed, so the result is the same in any
 order. Every run is split at each 4 KiB boundary it crosses.
 
-A detection job writes its report records after its last LLR write has been issued, as 64-byte beats holding four
-records each, with only the job's records strobed. Reports are written by every detection job that completes
+A detection job writes its report records once its last LLR has been computed. Their bursts may go out before,
+among or after the job's LLR bursts. They are 64-byte beats holding four records each, with only the job's records
+strobed. Reports are written by every detection job that completes
 with OK, READ_ERROR after its noise table was read, or WRITE_ERROR. A job that completes with any other status,
 or whose noise read failed, writes no report and its completion entry has ``report_count`` 0.
 
@@ -445,7 +455,8 @@ completed. Then the block writes its completion entry at CPL_TAIL. When that wri
 advances and IRQ_STATUS is updated. Jobs therefore complete in ring order. If the completion ring is full the block
 waits, holding the job, until software advances CPL_HEAD, and the datapath then backs up behind it.
 
-Clearing ``CTRL.ENABLE`` stops the fetching of new descriptors. Jobs already fetched run to completion. A register
+Clearing ``CTRL.ENABLE`` stops the fetching of new descriptors. Jobs already fetched run to completion. A
+descriptor read that the block requested before the clear took effect still goes out, and its job runs. A register
 write during a job changes only what the register table says it changes: ring registers ignore writes while the
 block is enabled or busy, doorbells extend the work, and IRQ and ERR_LOG writes take effect at once.
 
@@ -542,7 +553,7 @@ Completion status
      - The build lacks the unit for the job; detail 1 precoding (detail 2 is no longer used)
 
 When several apply, the status is the first in the order DESC_ERROR, UNSUPPORTED, FETCH_ERROR, READ_ERROR,
-WRITE_ERROR.
+WRITE_ERROR. The detail is 0 for every status but DESC_ERROR and UNSUPPORTED.
 
 Errors
 ------
@@ -555,7 +566,10 @@ Errors
      - Outcome
    * - Descriptor or table fails validation
      - DESC_ERROR; no noise, channel or IQ read; no LLR or report written
-   * - Read error on the descriptor or a table
+   * - Read error on the UE table
+     - FETCH_ERROR. The group table may still be read, and no noise, channel or IQ read follows; no LLR or report
+       written
+   * - Read error on the descriptor or the group table
      - FETCH_ERROR. If it hits the group table during the second pass, the job's work stops there; LLRs already
        issued are written and no report is written
    * - Read error on the noise table
@@ -793,7 +807,7 @@ every rule they give DESC_ERROR with the rule as detail before anything else is 
    * - 22
      - a UE without the TP flag that has code 1 (pi/2-BPSK) in the qm of a layer below its n_layers
    * - 23
-     - a TP UE whose prb_total is not of the form ``2^a 3^b 5^c``
+     - a TP UE whose prb_total is not one of the 53 sizes ``2^a 3^b 5^c`` from 1 to 270
    * - 24
      - a TP UE with no scratch area, that is one whose area would end beyond ``scratch_base + scratch_size``
    * - 25

@@ -460,9 +460,10 @@ Performance and sizes
 * The full-slot read stream reaches 0.467 to 0.473 beats per cycle over seeds, against the plan's 0.47
   (``make test T=rd_dma_perf_full_slot``).
 * The LLR staging is 2 KiB, not the plan's 1 KiB, and the tile buffers come out at 5.39 KiB by macro granularity. The
-  uplink build's SRAM is 28.547 KiB against the specification's 32 KiB limit (``make synth``). The precoder build adds
-  4 KiB of macros for smo_prec's grid staging (32.547 KiB, ``make synth BUILD=precoder``), for which the specification
-  sets no limit.
+  uplink build's SRAM was 28.547 KiB in release 1.0.1 against the specification's 32 KiB limit (``make synth`` on
+  cb48699), and is at least 29.445 KiB in release 1.1 (a lower bound, see below). The precoder build adds 4 KiB of
+  macros for smo_prec's grid staging (32.547 KiB in release 1.0.1, at least 33.445 KiB in release 1.1), for which
+  the specification sets no limit.
 
 Verification
 ------------
@@ -706,7 +707,9 @@ the full-carrier cycle target. These are its misses and weaknesses.
   was taken back. The command store must shrink, for example by keeping the per-UE TP context out of it.
 * Because smo_rd_dma stops it, ``make synth`` of the whole top does not complete on release 1.1 in either build, so
   release 1.1's SRAM, its count of array multipliers, its area and its timing as a whole are not measured. No unit
-  that synthesizes adds a RAM macro or a multiplier (each unit's ``make synth``).
+  that synthesizes adds a multiplier (each unit's ``make synth``). smo_seq now holds five fakeregfile_32x46
+  (0.898 KiB, ``make synth UNIT=smo_seq``), so the uplink build holds at least 29.445 KiB of SRAM and the precoder
+  build at least 33.445 KiB. Both are lower bounds until the whole top synthesizes.
 * smo_seq cannot be laid out on the common configuration (``make pnr UNIT=smo_seq``). Its ports, with the array
   operations and samples of smo_idft passing through it, need 12,189 pin places and its die edge gives 11,616.
   Port latency, the one change the layout decision allows, cannot change that, so no second attempt was made. It

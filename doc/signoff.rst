@@ -113,8 +113,9 @@ the test memory of :doc:`interface` (read and write-response latency uniform fro
      - ``make test T=top_case_precoder_ue_column_shifts_0to15``
    * - SRAM of the uplink build
      - at most 32 KiB
-     - 28.547 KiB (42 fakeregfile_64x64, 42 fakeregfile_32x46)
-     - ``make synth`` on cb48699
+     - release 1.1: at least 29.445 KiB, a lower bound until the whole top synthesizes (release 1.0.1's 28.547 KiB,
+       42 fakeregfile_64x64 and 42 fakeregfile_32x46, plus smo_seq's 5 fakeregfile_32x46)
+     - ``make synth`` on cb48699, ``make synth UNIT=smo_seq``
    * - Real 16x16 multipliers in the array
      - exactly 256
      - 256, each built as a 16x8 and a 16x9 partial product (the factorization unit adds 38 of 24x12)
@@ -125,8 +126,9 @@ the test memory of :doc:`interface` (read and write-response latency uniform fro
      - ``make synth BUILD=precoder`` on cb48699
    * - SRAM of the precoder build
      - reported beside the uplink build's
-     - 32.547 KiB (42 fakeregfile_32x46, 50 fakeregfile_64x64), the uplink build's plus smo_prec's grid staging
-     - ``make synth BUILD=precoder`` on cb48699
+     - release 1.1: at least 33.445 KiB, a lower bound (release 1.0.1's 32.547 KiB, 42 fakeregfile_32x46 and 50
+       fakeregfile_64x64, plus smo_seq's 5 fakeregfile_32x46), the uplink build's plus smo_prec's grid staging
+     - ``make synth BUILD=precoder`` on cb48699, ``make synth UNIT=smo_seq``
    * - Line, branch and functional coverage, from top-level tests of both builds
      - 90% each, and every cover bin of ``doc/test_plan.rst``
      - 97.7% of lines (8,556 of 8,753), 96.6% of branches (4,545 of 4,707), 225 of 225 bins

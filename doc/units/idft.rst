@@ -483,9 +483,11 @@ N    M1 x M2  column groups  pass-1 panels             pass-2 panels            
 SRAM
 ----
 
-Phase 2 adds no SRAM. Its panels take at most 128 of the tile buffers' 160 words, so the uplink build stays at
-28.547 KiB (42 fakeregfile_64x64 and 42 fakeregfile_32x46, ``make synth`` on cb48699), 3,536 bytes under the
-specification's 32 KiB. The new state is the flops listed under "Panel addressing and buffers".
+Phase 2 adds no SRAM macro of its own. Its panels take at most 128 of the tile buffers' 160 words. The uplink
+build held 28.547 KiB in release 1.0.1 (42 fakeregfile_64x64 and 42 fakeregfile_32x46, ``make synth`` on cb48699).
+Release 1.1 adds smo_seq's five fakeregfile_32x46 (0.898 KiB), so it holds at least 29.445 KiB, 2,616 bytes under
+the specification's 32 KiB, a lower bound until the whole top synthesizes. The new state of this unit is the flops
+listed under "Panel addressing and buffers".
 
 What the model assumes and leaves out
 -------------------------------------

@@ -58,7 +58,7 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | SSOR speed, 273 PRBs, 8 layers, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 393,936 cycles (missed) | `make test T=top_ssor_speed_2sym` |
 | Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols | at most 240,000 cycles | 230,969 cycles, array busy 91.7% | `make test T=top_precoder_full_slot` |
 | Precoding: per-layer SINR at each UE against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB | `make test T='top_case_precoder_accuracy_*'` |
-| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | release 1.0.1: 28.547 KiB / 32.547 KiB; release 1.1 adds no RAM macro in any unit that synthesizes, and the whole top stops at smo_rd_dma | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=<unit>` |
+| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | release 1.1: at least 29.445 KiB / at least 33.445 KiB, lower bounds until the whole top synthesizes (release 1.0.1's 28.547 / 32.547 KiB plus smo_seq's five fakeregfile_32x46, 0.898 KiB); the whole top stops at smo_rd_dma | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=smo_seq` |
 | Real 16x16 multipliers in the array, both builds | exactly 256 | release 1.0.1: 256; release 1.1 adds none in any unit that synthesizes, whole top stops at smo_rd_dma | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=<unit>` |
 | Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 252,415 cycles, array busy 89.4% (missed) | `make test T=top_tp_full_carrier` |
 | TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB; the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` |
