@@ -46,10 +46,21 @@ if { [info exists register_latency($design)] } {
   set latency $register_latency($design)
 }
 
-set input_max [expr {0.30 * $clock_period + $latency}]
-set input_min [expr {0.05 * $clock_period + $latency}]
-set output_max [expr {0.30 * $clock_period - $latency}]
-set output_min [expr {0.02 * $clock_period - $latency}]
+# Port budgets add up across every join between units, because release 1.1
+# has no whole-top timing to time the joins themselves. A driving unit gets
+# half the period from its launching edge to its output and the receiving
+# unit the other half from its input, so a join is timed against T (less the
+# uncertainty on both sides). For hold, a unit's outputs must not change
+# before its own edge plus the uncertainty (hold_launch = 0 after that edge),
+# and its inputs are taken to change as early as that, so the two checks
+# meet on every join and a register-to-register join is timed in full.
+set half_period [expr {0.5 * $clock_period}]
+set hold_launch 0
+
+set input_max [expr {$half_period + $latency}]
+set input_min [expr {$hold_launch + $latency}]
+set output_max [expr {$half_period - $latency}]
+set output_min [expr {-$hold_launch - $latency}]
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
