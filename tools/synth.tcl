@@ -65,3 +65,32 @@ write_netlist $out_dir/netlist.v
 if {$top eq "smo_top"} {
   source [file join [file dirname [info script]] paths.tcl]
 }
+
+# Worst paths at the ports, at the period of the constraints: input to
+# output (one cycle through the unit), from inputs and to outputs
+set ports_file $out_dir/ports.txt
+set port_inputs [get_ports -quiet [lsearch -inline -all -not -exact [all_inputs -no_clocks] [get_ports $reset]]]
+set port_groups [list \
+  through [list -from $port_inputs -to [all_outputs]] \
+  from_inputs [list -from $port_inputs] \
+  to_outputs [list -to [all_outputs]]]
+set handle [open $ports_file w]
+close $handle
+foreach {name selection} $port_groups {
+  set handle [open $ports_file a]
+  puts $handle "## $name endpoints"
+  close $handle
+  report_checks -as_given {*}$selection -path_count 100000 -format end >> $ports_file
+  set handle [open $ports_file a]
+  puts $handle "## $name paths"
+  close $handle
+  report_checks -as_given {*}$selection -path_count 10 >> $ports_file
+}
+
+# Every input bit with a path through to an output, and its worst one
+set handle [open $ports_file a]
+puts $handle "## through by input"
+close $handle
+foreach port $port_inputs {
+  report_checks -as_given -from $port -to [all_outputs] -path_count 1 -format end >> $ports_file
+}

@@ -54,6 +54,43 @@ def layout_estimate(out_dir):
     raise Missing(f"cannot read the slack in FLOW-040: {note}")
 
 
+PORT_ENDPOINT = re.compile(r"^Endpoint (\S+), slack (-?[\d.]+), from (\S+)$")
+PORT_SECTIONS = ("through endpoints", "from_inputs endpoints", "to_outputs endpoints", "through by input")
+
+
+def port_paths(out_dir):
+    """Endpoint lines of each section of ports.txt as (end, slack, start) tuples."""
+    text = read(out_dir / "ports.txt")
+    sections = {}
+    current = None
+    for line in text.splitlines():
+        if line.startswith("## "):
+            current = line[3:].strip()
+            sections[current] = []
+            continue
+        if current not in PORT_SECTIONS or not line.strip() or line.strip() == "no path is found":
+            continue
+        match = PORT_ENDPOINT.match(line.strip())
+        if not match:
+            raise Missing(f"ports.txt: cannot read '{line.strip()}' in section '{current}'")
+        sections[current].append((match.group(1), float(match.group(2)), match.group(3)))
+    for name in PORT_SECTIONS:
+        if name not in sections:
+            raise Missing(f"ports.txt has no section '{name}'")
+    return sections
+
+
+def bus(name):
+    return re.sub(r"\[\d+\]$", "", name)
+
+
+def worst(paths):
+    if not paths:
+        return "none"
+    end, slack, start = min(paths, key=lambda path: path[1])
+    return f"{slack:.1f} ps ({start} to {end})"
+
+
 def macros(out_dir):
     """Count macro instances of the flat cell list and their capacity in bits."""
     text = read(out_dir / "cells.txt")
@@ -177,6 +214,7 @@ def main():
         macro_counts, macro_bits = macros(out_dir)
         memories = flop_memories(out_dir)
         products = multipliers(out_dir)
+        ports = port_paths(out_dir)
     except Missing as problem:
         print(f"synthesis summary: {problem}", file=sys.stderr)
         return 1
@@ -201,6 +239,19 @@ def main():
     lines.append(f"flop memories:        {len(memories)}")
     for memory in memories:
         lines.append(f"  {memory}")
+    into_cells = [path for path in ports["from_inputs endpoints"] if "/" in path[0]]
+    lines.append(f"from inputs:          {worst(ports['from_inputs endpoints'])}")
+    lines.append(f"  into registers:     {worst(into_cells)}")
+    lines.append(f"to outputs:           {worst(ports['to_outputs endpoints'])}")
+    lines.append(f"input to output:      {worst(ports['through endpoints'])}")
+    through = {}
+    for end, slack, start in ports["through by input"]:
+        entry = through.setdefault(bus(start), [0, slack, end])
+        entry[0] += 1
+        if slack < entry[1]:
+            entry[1:] = [slack, end]
+    for start, (bits, slack, end) in sorted(through.items()):
+        lines.append(f"  {start} ({bits} bits) to {bus(end)}: {slack:.1f} ps")
     text = "\n".join(lines) + "\n"
     (out_dir / "summary.txt").write_text(text)
     print(text, end="")
