@@ -15,6 +15,7 @@ set clock_period 2083
 # smo_top and units with no figure get none.
 array set register_latency {
   smo_cmac 228
+  smo_demap 105
   smo_jobq 126
   smo_ldl 190
   smo_prec 130
@@ -30,11 +31,15 @@ array set register_latency {
 # 302 ps), smo_cmac, smo_prec and smo_wr_dma precoder (WC 370, 209 and 234 ps),
 # smo_ssor on its RTL before the column shifts (WC 305 ps), smo_seq and
 # smo_ldl uplink after them (WC 214 and 326 ps), smo_sinr with its TP
-# scalars (WC 225 ps)
+# scalars (WC 225 ps), smo_demap with the half-period budgets (WC 169 ps)
 
 # We gave smo_sinr its figure once its worst setup path came to run from an
 # input (ldl_sinr_rsp into the TP scalars) with less margin than the latency
 # of its own tree.
+
+# smo_demap got its figure with the half-period budgets. Their input minimum
+# no longer covers its tree, so without a figure every input bit took hold
+# buffers for the whole latency (3,831 of them at the clock tree).
 
 # Synthesis returns the design as an object, the layout tools by its name
 set design [current_design]
