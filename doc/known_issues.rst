@@ -356,6 +356,12 @@ Layout
 ``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the layout table of
 :doc:`signoff` for every figure.
 
+* Under the half-period port budgets (``syn/smo.sdc`` since 07f6cfb), ``make pnr UNIT=smo_tile`` misses setup by
+  84.2 ps at WC (66.1 ps at BC) and hold by 36.9 ps at BC (23.0 ps at WC), all on one path, from the input
+  ``idft_tile_own`` straight to the output ``rd_tile_data_ready`` (configuration 7ed01fa). A path from an input to an
+  output has no time under these budgets, so the layout cannot meet it. The fix is a share of the period for that
+  join in the SDC or a register in the RTL. Every other path of the unit meets.
+
 * Before the port delays counted the clock latency at the registers, smo_rd_dma missed hold at the fast corner by
   103 ps from its input ports after two attempts, smo_jobq by 23 ps on sums wired straight into its UE record RAM,
   and smo_tile, smo_seq and smo_prec by 1 to 9 ps between registers. With the latency (``syn/smo.sdc``) and hold

@@ -252,8 +252,15 @@ Layout
 
 The uplink top holds about 1.33 million cells, far past the 40,000 up to which a block is laid out whole, so
 ``make pnr`` lays out the units one at a time, each from its own netlist of ``make synth UNIT=...``, with one flow
-configuration (``syn/config.mk``) and the synthesis constraints (``syn/smo.sdc``: 480 MHz, 50 ps uncertainty, input
-delays of 5% / 30% and output delays of 2% / 30% of the period as minimum / maximum). The core of every unit is sized
+configuration (``syn/config.mk``) and the synthesis constraints (``syn/smo.sdc``: 480 MHz and 50 ps uncertainty). The
+port delays split every join between two units in half, because there is no whole-top layout to time the joins. A
+driving unit has half the period from its edge to its output and the receiving unit the other half from its input,
+and for hold an output must stay until the driver's own edge, which is also the earliest an input may change. With
+the port latency L below, every input gets T/2 + L as its maximum and L as its minimum delay, and every output
+T/2 - L and -L. A path from an input straight to an output therefore has no time left at all (less than zero, with
+the uncertainty on both sides), unless the SDC gives those ports their own share of the period. Up to 07f6cfb the
+budgets were 30% of the period for the maximum input and output delays, and 5% (inputs) and 2% (outputs) for the
+minimum, and the rows before the half-period rows of the table below are under those. The core of every unit is sized
 for 50% utilization of the synthesized area (the flow has no default). smo_ldl once needed a core for 30% and a
 placement density of 0.45, because at 50% its global routing asked for 89% of every layer's tracks and found 78%
 of the die over capacity. The cause was the operand network of its register file (:doc:`ldl`, "Wiring of the
@@ -279,13 +286,14 @@ Each row below is one run of ``make pnr UNIT=<unit>`` (``BUILD=precoder`` where 
 the commit in the last column: 654fc68 is the first configuration, 2a4fa4e adds a second hold repair after the clock
 tree (``syn/hold_first.tcl``), aff9743 adds the port latency and 7c3b6ee the 10 ps hold margin; fc2a302 and 7e8a181
 only add the latency figures of smo_ssor and smo_seq, 940c314 gives smo_ldl its smaller utilization, and 3b10009
-takes that back, so every unit is laid out on one configuration from then on. The units
-of the earlier configurations were signed off before the port latency and are not run again, because their RTL has
-not changed since. Slacks are the worst over all endpoints, with the total negative slack after the slash where
-there is one. Power is the flow's estimate at its default switching activity. Run time and peak memory are those of
-``/usr/bin/time -v make pnr UNIT=...`` with 3 or 4 cores on a machine shared with other jobs, and include the
-equivalence check of the routed netlist. ``make pnr`` over a whole build has not been run in one call. Setup at the
-fast corner is met by every unit.
+takes that back, so every unit is laid out on one configuration from then on. 07f6cfb brings the half-period
+budgets, which change the constraints of every unit, and 7ed01fa gives smo_demap its port latency (105 ps, from
+``make pnr-latency UNIT=smo_demap``). The rows marked "half-period budgets" are the runs under them. Every row above
+them is kept as the history of its unit and no longer stands for sign-off. Slacks are the worst over all endpoints,
+with the total negative slack after the slash where there is one. Power is the flow's estimate at its default
+switching activity. Run time and peak memory are those of ``/usr/bin/time -v make pnr UNIT=...`` with 3 or 4 cores
+on a machine shared with other jobs, and include the synthesis and the equivalence check of the routed netlist.
+``make pnr`` over a whole build has not been run in one call.
 
 .. list-table::
    :header-rows: 1
@@ -609,8 +617,44 @@ fast corner is met by every unit.
      - proved, macros as black boxes
      - 3:26, 0.46 GB
      - aff9743
+   * - smo_demap (half-period budgets)
+     - +314.8
+     - +7.1
+     - +32.5
+     - 9,723, 59.9%
+     - 45,204, 0
+     - 5.01 / 8.07
+     - all, 0, 0
+     - proved
+     - 3:50, 0.86 GB
+     - 7ed01fa
+   * - smo_tile (half-period budgets)
+     - -84.2 / -84.2
+     - -36.9 / -36.9
+     - -23.0 / -23.0
+     - 16,615, 67.3%
+     - 70,155, 30
+     - 94.9 / 103
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 9:15, 1.18 GB
+     - 7ed01fa
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
+
+Under the half-period budgets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+smo_demap meets setup and hold at both corners and its routed netlist is proved equal to its RTL. Its worst setup
+path runs from its input ``seq_demap[45]`` into ``evm_credit_q[4]`` (+314.8 ps at WC), and its tree is 56.6 ps later
+at WC than at BC, so that path keeps about +258 ps with the slow corner's latency.
+
+smo_tile misses on one path only, from its input ``idft_tile_own`` straight to its output ``rd_tile_data_ready``
+(``rd_tile_data_ready = in_slice_ready && !idft_tile_own``). Under the budgets that path must arrive at least 50 ps
+after the edge for hold and at least 50 ps before it for setup, which no layout can meet. It misses setup by
+84.2 ps at WC and hold by 36.9 ps at BC. Every other path of the unit meets, with +97.4 ps of setup at WC (to the output
+``tile_seq_iq[898]``) and +5.1 ps of hold at BC. The join needs a share of the period of its own in ``syn/smo.sdc``
+or a register in the RTL.
 
 Transform precoding in release 1.1
 ----------------------------------
