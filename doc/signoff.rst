@@ -639,6 +639,17 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 9:15, 1.18 GB
      - 7ed01fa
+   * - smo_prec, precoder build (half-period budgets)
+     - +210.6
+     - +2.7
+     - +26.6
+     - 6,353, 58.6%
+     - 15,521, 8
+     - 24.6 / 26.4
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 3:02, 0.46 GB
+     - 7ed01fa
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
@@ -648,6 +659,11 @@ Under the half-period budgets
 smo_demap meets setup and hold at both corners and its routed netlist is proved equal to its RTL. Its worst setup
 path runs from its input ``seq_demap[45]`` into ``evm_credit_q[4]`` (+314.8 ps at WC), and its tree is 56.6 ps later
 at WC than at BC, so that path keeps about +258 ps with the slow corner's latency.
+
+smo_prec (precoder build) meets both corners and is proved. Its worst setup path runs from the input
+``ldl_prec_rsp[10]`` into ``u_norm.q_q[60]`` (+210.6 ps at WC, about +124 ps with the slow corner's latency, 86.2 ps
+later), and its worst hold at BC (+2.7 ps) is into a write-data pin of a register file of ``u_grid``, where routing
+took most of the 10 ps margin.
 
 smo_tile misses on one path only, from its input ``idft_tile_own`` straight to its output ``rd_tile_data_ready``
 (``rd_tile_data_ready = in_slice_ready && !idft_tile_own``). Under the budgets that path must arrive at least 50 ps
