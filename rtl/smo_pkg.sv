@@ -587,9 +587,11 @@ package smo_pkg;
     smo_addr_t                    llr_base;
   } smo_tp_cmd_t;
 
-  // smo_sinr -> smo_idft: the scalars of one TP UE, in UE order, once its last PRB is in
+  // smo_sinr -> smo_idft: the scalars of one TP UE, in UE order, once its last PRB is in. job_tag flips with
+  // every TP job of the slot, so a late item of one job never meets the next.
   typedef struct packed {
     smo_slot_t              slot;
+    logic                   job_tag;
     logic [SMO_UE_W-1:0]    ue;
     logic [SMO_TP_X0_W-1:0] x0;
     logic [SMO_TP_EL_W-1:0] el;

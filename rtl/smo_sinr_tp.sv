@@ -141,6 +141,7 @@ module smo_sinr_tp
 
   smo_slot_t    [          1:0] order_q;
   logic         [          1:0] order_valid_q;
+  logic         [SMO_SLOTS-1:0] job_tag_q;
   logic         [SMO_SLOTS-1:0] ended_q;
   logic                         own_live_q;
   logic                         own_ended;
@@ -172,6 +173,15 @@ module smo_sinr_tp
         if (cfg_take && cfg.slot == smo_slot_t'(slot)) ended_q[slot] <= 1'b0;
         else if (eoj_push && eoj_slot == smo_slot_t'(slot)) ended_q[slot] <= 1'b1;
       end
+    end
+  end
+
+  // Job tag of each slot, flipped by every job with TP records as smo_idft flips its own at each go
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_tag_q <= '0;
+    end else if (order_push) begin
+      job_tag_q[cfg.slot] <= !job_tag_q[cfg.slot];
     end
   end
 
@@ -646,6 +656,7 @@ module smo_sinr_tp
   always_comb begin
     scal_next = '0;
     scal_next.slot = order_q[0];
+    scal_next.job_tag = job_tag_q[order_q[0]];
     scal_next.ue = own_cfg.report_ue[chain_record];
     scal_next.beta = beta_q;
     if (tmp_q[30:23] != 8'd0) begin

@@ -10,6 +10,7 @@ module smo_sinr_tp_chk
     input smo_rpt_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic release_go,
+    input smo_slot_t [1:0] order_q,
     input logic [1:0] order_valid_q,
     input logic [4:0] chain_step_q,
     input logic [SMO_FP_W-1:0] tmp_q,
@@ -44,6 +45,39 @@ module smo_sinr_tp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    sinr_idft_scal_valid |-> sinr_idft_scal.x0 == '0
                    || (sinr_idft_scal.x0 >= 15'd9949 && sinr_idft_scal.x0 <= 15'd19897))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr_tp: assertion failed");
+  end
+
+  // The job tag of an item names the owning job, because no two jobs of one slot are ever in the order
+  a_one_job_a_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) &order_valid_q |-> order_q[0] != order_q[1])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr_tp: assertion failed");
+  end
+
+  // Every new item carries the tag of the last job with TP records configured in its slot, counted here
+  logic [SMO_SLOTS-1:0] cfg_tag_q;
+  logic scal_valid_q;
+  logic scal_ready_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_tag_q <= '0;
+      scal_valid_q <= 1'b0;
+      scal_ready_q <= 1'b0;
+    end else begin
+      if (order_push) cfg_tag_q[cfg.slot] <= !cfg_tag_q[cfg.slot];
+      scal_valid_q <= sinr_idft_scal_valid;
+      scal_ready_q <= idft_sinr_scal_ready;
+    end
+  end
+
+  a_item_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sinr_idft_scal_valid && (!scal_valid_q || scal_ready_q)
+                   |-> sinr_idft_scal.job_tag == cfg_tag_q[sinr_idft_scal.slot])
   else begin
     smo_chk_pkg::failed();
     $error("smo_sinr_tp: assertion failed");

@@ -81,7 +81,10 @@ Transform-precoded UEs
 A TP UE has one layer and so one record, which has ``report_tp`` set in the report configuration, together
 with the UE's index and its size index in ``rtl/smo_tp_sizes_pkg.sv``. The configuration also brings the job's
 ``ssor`` bit and ``llr_scale``. Records in UE order are in record order, so smo_sinr_tp walks the records of a
-job in order and sends one ``smo_tp_scal_t`` item per TP record on ``sinr_idft_scal``.
+job in order and sends one ``smo_tp_scal_t`` item per TP record on ``sinr_idft_scal``. Each item carries the
+job tag of its slot, one bit per slot that flips with every configuration with TP records. smo_idft flips its
+own copy at each go and so knows a late item of a failed job from one of the slot's next job
+(:doc:`idft`).
 
 A statistic of a TP record still counts in ``np_r``, but its SINR is not summed. It goes into a queue of eight
 entries instead, and from there one at a time to the scalar service:
@@ -185,8 +188,9 @@ tag is never reused while in flight and every response answers a request, that n
 slot arrives after the slot's end-of-job item, that a report starts only when the slot's adds are done, that
 the report queue never overflows, that beats are aligned with strobes on whole records, and that every done
 item answers an end-of-job item. ``smo_sinr_tp_chk`` checks that the TP item holds until taken, that at most
-two jobs wait for smo_sinr_tp, that eL fits its six bits, that a nonzero x0 lies from 9949 to 19897, and that
-the items of a job leave in UE order.
+two jobs wait for smo_sinr_tp, that eL fits its six bits, that a nonzero x0 lies from 9949 to 19897, that
+the items of a job leave in UE order, that no two jobs of one slot wait for the unit at once, and that every
+item carries the tag of the last configuration of its slot, which the checker counts itself.
 
 Testbench
 ---------
@@ -205,8 +209,9 @@ with random erased PRBs, every PRB erased, or the erased PRBs and ``a(p)`` of th
 doc/arithmetic.rst. Two directed cases reach the clamps: ``a(p) = v(p) = 2^-20`` takes lambda above
 ``Lmax_Q``, and ``g = 0x3E217C74`` on all of 160 PRBs gives an SSOR spread that rounds to -7.45e-9. The expected scalars and ``SINR_TP`` come from ``smo_tp_scalars_exact`` and
 ``smo_tp_scalars_ssor`` of the C model (``dv/model/smo_tp_model.c``), through ``sinr_tp_model.c``, and the
-worked cases are also checked against the beta, x0, eL and lambda that doc/arithmetic.rst states. The stub
-answers ``RSQRT`` with the C model's ``smo_rsqrt``. Phase 2 is stood in for by one data symbol of EVM samples per
+worked cases are also checked against the beta, x0, eL and lambda that doc/arithmetic.rst states. The
+expected job tag of each item comes from the testbench's own count of the configurations with TP records taken
+in each slot. The stub answers ``RSQRT`` with the C model's ``smo_rsqrt``. Phase 2 is stood in for by one data symbol of EVM samples per
 TP record with a nonzero beta, sent only after the job's scalar items have been taken, and the end-of-job item
 waits for them too. Read-error jobs come with and without statistics cut short. The paced tests send a PRB's
 statistics every 560 cycles, let a job's statistics start only once the scalars of the jobs before it are
@@ -251,7 +256,8 @@ Known limits
 * The accumulators do not saturate. Their widths cover the largest job of the specification only.
 * After a read error that cuts a TP job's statistics short, smo_sinr_tp sends no item for the TP records left
   incomplete, and for none after the first of them. smo_idft must not wait for those items in a cancelled
-  job, and an item already offered stays at the output until it is taken.
+  job, and an item already offered stays at the output until it is taken. smo_idft drops such an item by its
+  job tag.
 * A statistic of a later job waits while an earlier job still owns smo_sinr_tp. That happens only after a
   read error cut the earlier job short, until that job's end-of-job item arrives. It relies on that item
   never waiting for the later job's statistics, which holds for the flow of doc/units/seq.rst but has not been

@@ -701,7 +701,17 @@ module tb_smo_sinr;
   int stat_job_now;
   int evm_job_now;
 
+  // Job tag of each slot, which every configuration with TP records flips
+  bit job_tag_model[SMO_SLOTS];
+  bit job_tag_of[int];
+
+  always @(negedge rst_n) job_tag_model = '{default: 1'b0};
+
   always @(posedge clk) begin
+    if (rst_n && jobq_sinr_cfg_valid && jobq_sinr_cfg_ready && jobq_sinr_cfg.report_tp != '0) begin
+      job_tag_model[jobq_sinr_cfg.slot] = !job_tag_model[jobq_sinr_cfg.slot];
+      job_tag_of[cfg_job_now] = job_tag_model[jobq_sinr_cfg.slot];
+    end
     if (rst_n && jobq_sinr_cfg_valid && jobq_sinr_cfg_ready) cfg_taken[cfg_job_now] = 1'b1;
     if (flush) begin
       jobq_sinr_cfg_valid <= 1'b0;
@@ -838,6 +848,7 @@ module tb_smo_sinr;
         fail("TP scalars without a TP record");
       end else begin
         automatic scal_item_t want = scal_exp_q.pop_front();
+        want.scal.job_tag = job_tag_of.exists(want.job) ? job_tag_of[want.job] : 1'bx;
         scal_taken[want.job]++;
         scal_checked++;
         if (stats_taken[want.job] == stats_total[want.job]
@@ -845,13 +856,15 @@ module tb_smo_sinr;
           tp_latency_worst = cycle - last_stat_cycle[want.job];
         if (sinr_idft_scal !== want.scal) begin
           fail($sformatf(
-               "job %0d: TP scalars slot %0d ue %0d x0 %0d eL %0d beta %0d, expected %0d %0d %0d %0d %0d",
+               "job %0d: TP scalars tag %0d slot %0d ue %0d x0 %0d eL %0d beta %0d, expected %0d %0d %0d %0d %0d %0d",
                want.job,
+               sinr_idft_scal.job_tag,
                sinr_idft_scal.slot,
                sinr_idft_scal.ue,
                sinr_idft_scal.x0,
                sinr_idft_scal.el,
                sinr_idft_scal.beta,
+               want.scal.job_tag,
                want.scal.slot,
                want.scal.ue,
                want.scal.x0,
