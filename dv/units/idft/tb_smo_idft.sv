@@ -189,11 +189,13 @@ module tb_smo_idft;
   bit done_seen;
   bit job_slot;
 
+  int jobs_done;
   always @(posedge clk) begin
     if (rst_n && idft_seq_done_valid && seq_idft_done_ready) begin
       if (done_seen) fail("second done in one job");
       if (idft_seq_done !== job_slot) fail("done of another slot");
       done_seen = 1'b1;
+      jobs_done++;
     end
   end
 
@@ -225,6 +227,10 @@ module tb_smo_idft;
   int bursts_open;
   bit latency_fixed;
   int ready_percent = 80;
+  // Write ready held low for this many cycles from the first read request of each job
+  int write_stall = 0;
+  bit stall_armed;
+  int stall_until;
   int ack_count;
   int error_beat = -1;
   bit read_failed;
@@ -334,6 +340,10 @@ module tb_smo_idft;
       if (idft_rd_req_valid && rd_idft_req_ready) begin
         if (last_requests != 0) fail("read request after the last one");
         if (!p1_done && !idft_rd_req.empty) fail("read before the phase-1 writes were done");
+        if (stall_armed) begin
+          stall_armed = 1'b0;
+          stall_until = cycle + write_stall;
+        end
         if (idft_rd_req.last) begin
           last_requests++;
           if (!idft_rd_req.empty) fail("last request expected empty");
@@ -388,7 +398,7 @@ module tb_smo_idft;
     rd_idft_req_ready <= $urandom_range(99) < ready_percent;
     wr_idft_beat_ready <= $urandom_range(
         99
-    ) < ready_percent && bursts_open < SMO_AXI_MAX_WRITES - 1;
+    ) < ready_percent && bursts_open < SMO_AXI_MAX_WRITES - 1 && cycle >= stall_until;
     seq_idft_sample_ready <= $urandom_range(99) < ready_percent;
     seq_idft_done_ready <= $urandom_range(99) < ready_percent;
   end
@@ -492,9 +502,12 @@ module tb_smo_idft;
     end
   end
 
-  // Scalars go out in order from a queue of their own, so that a late one can outlive its job
+  // Scalars go out in order from a queue of their own, so that a late one can outlive its job. A late one
+  // waits until the done count reaches its entry in scal_after. The job tag of a slot flips with every job.
   smo_tp_scal_t scal_queue[$];
   bit scal_late[$];
+  int scal_after[$];
+  bit scal_tag[2];
   int late_dropped;
   initial begin
     sinr_idft_scal_valid = 1'b0;
@@ -503,7 +516,7 @@ module tb_smo_idft;
       @(posedge clk);
       if (scal_queue.size() != 0) begin
         if (scal_late[0]) begin
-          while (!done_seen) @(posedge clk);
+          while (jobs_done < scal_after[0]) @(posedge clk);
         end
         repeat ($urandom_range(5)) @(posedge clk);
         sinr_idft_scal <= scal_queue[0];
@@ -513,6 +526,7 @@ module tb_smo_idft;
         if (scal_late[0]) late_dropped++;
         void'(scal_queue.pop_front());
         void'(scal_late.pop_front());
+        void'(scal_after.pop_front());
       end
     end
   end
@@ -583,17 +597,21 @@ module tb_smo_idft;
 
   // One job of one or two TP UEs; with cancel set phase 2 does nothing, and error_at names the read beat
   // that fails (-1 for none). With in_pass2 set the failing beat is a random one of UE 0's pass 2 instead.
+  // Jobs take turns at the slots unless same_slot is set.
   task automatic run_job(input int count, input int index[UES], input int symbols,
                          input int amplitude, input bit cancel, input int error_at,
-                         input bit late = 1'b0, input bit in_pass2 = 1'b0);
+                         input bit late = 1'b0, input bit in_pass2 = 1'b0,
+                         input bit same_slot = 1'b0);
     int x0[UES], el[UES], start;
     longint area;
     bit [1:0] sent;
-    // Beats of an earlier job all come out before this one starts, and jobs take turns at the slots
+    // Beats of an earlier job all come out before this one starts
     while (reads.size() != 0 || writes.size() != 0) @(posedge clk);
-    job_slot  = !job_slot;
+    if (!same_slot) job_slot = !job_slot;
+    scal_tag[job_slot] = !scal_tag[job_slot];
+    stall_armed = write_stall != 0;
     ack_count = 0;
-    ue_count  = count;
+    ue_count = count;
     mem.delete();
     samples = 0;
     area = AREA_BASE + 64 * longint'($urandom_range(200));
@@ -643,19 +661,21 @@ module tb_smo_idft;
         do @(posedge clk); while (!idft_jobq_cmd_ready);
         jobq_idft_cmd_valid <= 1'b0;
       end
-      // A cancelled job sends no scalars. With late set, the last UE's scalars of a failed job come only
-      // after its done, as smo_sinr may send them, and the next job must drop them.
-      if (!cancel) begin
+      // A cancelled job sends no scalars unless late is set. With late set, the last UE's scalars of a failed
+      // or cancelled job come only after its done, as smo_sinr may send them, and must be dropped.
+      if (!cancel || late) begin
         for (int u = 0; u < count; u++) begin
           smo_tp_scal_t scal;
           scal = '0;
           scal.slot = job_slot;
+          scal.job_tag = scal_tag[job_slot];
           scal.ue = 5'(u);
           scal.x0 = 15'(x0[u]);
           scal.el = 6'(el[u]);
           scal.beta = ue_beta[u];
           scal_queue.push_back(scal);
           scal_late.push_back(late && u == count - 1);
+          scal_after.push_back(jobs_done + 1);
         end
       end
       begin
@@ -725,6 +745,7 @@ module tb_smo_idft;
     void'($value$plusargs("latency=%d", latency_max));
     latency_fixed = $test$plusargs("fixed_latency");
     void'($value$plusargs("ready=%d", ready_percent));
+    void'($value$plusargs("write_stall=%d", write_stall));
     if (!$value$plusargs("job=%s", job)) job = "single";
     if (!$value$plusargs("sizes=%s", sizes)) sizes = "all";
     if (sizes == "all") begin
@@ -762,6 +783,12 @@ module tb_smo_idft;
         "error": run_job(2, pair, symbols, amplitude, 1'b0, $urandom_range(1 << 20));
         "error_pass2": run_job(2, pair, symbols, amplitude, 1'b0, 0, 1'b0, 1'b1);
         "late": run_job(2, pair, symbols, amplitude, 1'b0, 0, 1'b1);
+        // A cancelled or failed job whose late scalar waits while the next job of its slot starts, with the
+        // same UEs, and no job of the other slot between them
+        "late_same_slot": begin
+          run_job(2, pair, symbols, amplitude, i % 2 == 0, i % 2 == 0 ? -1 : 0, 1'b1);
+          run_job(2, pair, symbols, amplitude, 1'b0, -1, 1'b0, 1'b0, 1'b1);
+        end
         default: fail({"unknown job ", job});
       endcase
       // Every kind of job is followed by an ordinary one, which must not notice it
@@ -772,7 +799,8 @@ module tb_smo_idft;
     $display("%0d intermediate beats in %0d bursts, %0d samples in %0d runs", total_writes, bursts,
              checked, runs);
     if (run_open) fail("a run never closed");
-    if (job == "late" && late_dropped == 0) fail("no late scalar was sent");
+    if ((job == "late" || job == "late_same_slot") && late_dropped == 0)
+      fail("no late scalar was sent");
     if (scal_queue.size() != 0) fail("scalars left that were never taken");
     if (smo_chk_pkg::failures != 0)
       fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
