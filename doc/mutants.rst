@@ -154,7 +154,8 @@ When the line of a row is rewritten, the row is moved to the line that now does 
 operator. Rows m20 and m21 moved this way when the sequencer's output context changed, and rows m09 (read DMA)
 and m22 (write DMA), which had left the table when the read DMA's pointer lookup got a pipeline stage and the write
 DMA's command was registered, are back on the rewritten lines: m09 on the slot-valid write of stage 1 of the
-reorder buffer, m22 on the run word count now formed from the registered command. Before the SSOR draw the filter of declarations was widened to cover a named type with packed
+reorder buffer, m22 on the run word count now formed from the registered command. Row m65 stays on the command
+ready of smo_idft, whose scalar match now also compares the job tag. Before the SSOR draw the filter of declarations was widened to cover a named type with packed
 dimensions (such as ``smo_fp32_t [7:0] x;``), after a dry run of that draw had picked one. The rows drawn
 before are unchanged.
 

@@ -123,6 +123,7 @@ module smo_idft
 
   // Job and UE
   logic go_held_q;
+  logic [SMO_SLOTS-1:0] job_tag_q;
   logic cancel_q;
   logic failed_q;
   smo_slot_t slot_q;
@@ -990,16 +991,18 @@ module smo_idft
 
   // Handshakes taken by the control
   assign idft_seq_go_ready = state_q == S_IDLE && !go_held_q;
-  // A cancelled job takes its commands alone and drops whatever scalars of its slot still come. Scalars
-  // come in job order, so one of another slot while a command waits is a late one of a failed job.
-  logic scal_match;
+  // Scalars of the running job go with its commands, or are dropped once the job is cancelled. A scalar that
+  // carries the tag of the last job of its slot while that job is not running here is a late one, which is
+  // dropped at once, because the next job of the slot carries the other tag. Any other scalar belongs to a job
+  // that has not started yet and waits for it.
+  logic scal_own;
+  logic scal_late;
   logic scal_drop;
-  assign scal_match = sinr_idft_scal.slot == jobq_idft_cmd.slot;
-  assign scal_drop = sinr_idft_scal_valid && state_q != S_IDLE &&
-      ((cancel_q && sinr_idft_scal.slot == slot_q) ||
-       (state_q == S_CMD && !cancel_q && jobq_idft_cmd_valid && !scal_match));
-  assign idft_jobq_cmd_ready = state_q == S_CMD && (cancel_q || (sinr_idft_scal_valid && scal_match));
-  assign idft_sinr_scal_ready = (state_q == S_CMD && !cancel_q && jobq_idft_cmd_valid && scal_match) ||
+  assign scal_own = go_held_q && sinr_idft_scal.slot == slot_q && sinr_idft_scal.job_tag == job_tag_q[slot_q];
+  assign scal_late = !scal_own && sinr_idft_scal.job_tag == job_tag_q[sinr_idft_scal.slot];
+  assign scal_drop = sinr_idft_scal_valid && (scal_late || (scal_own && cancel_q));
+  assign idft_jobq_cmd_ready = state_q == S_CMD && (cancel_q || (sinr_idft_scal_valid && scal_own));
+  assign idft_sinr_scal_ready = (state_q == S_CMD && !cancel_q && jobq_idft_cmd_valid && scal_own) ||
       scal_drop;
   assign idft_seq_done_valid = state_q == S_DONE && !rd_busy;
   assign idft_seq_done = slot_q;
@@ -1019,6 +1022,7 @@ module smo_idft
     if (!rst_n) begin
       state_q <= S_IDLE;
       go_held_q <= 1'b0;
+      job_tag_q <= '0;
       cancel_q <= 1'b0;
       failed_q <= 1'b0;
       slot_q <= '0;
@@ -1282,6 +1286,7 @@ module smo_idft
           failed_q <= 1'b0;
           if (seq_idft_go_valid && idft_seq_go_ready) begin
             go_held_q <= 1'b1;
+            job_tag_q[seq_idft_go.slot] <= !job_tag_q[seq_idft_go.slot];
             cancel_q <= seq_idft_go.cancel;
             slot_q <= seq_idft_go.slot;
             sent_q <= '0;
@@ -1912,7 +1917,7 @@ module smo_idft
 
   // Fields that phase 2 does not use
   logic unused_fields;
-  assign unused_fields = ^{cmac_idft_res, rd_idft_beat.last, cmd_q.ue, cmd_q.slot, scal_q.slot, scal_q.ue,
+  assign unused_fields = ^{cmac_idft_res, rd_idft_beat.last, cmd_q.ue, cmd_q.slot, scal_q.slot, scal_q.job_tag, scal_q.ue,
       size_q.prbs, entry_q[0].kind, entry_q[0].copies, entry_q[0].guard, entry_q[1].kind, entry_q[1].copies,
       entry_q[1].guard, phase_stride, phase_unit, phase_modulus};
 

@@ -18,6 +18,12 @@ module smo_idft_chk
     input logic                                                     idft_seq_sample_valid,
     input logic                                                     seq_idft_sample_ready,
     input smo_dm_in_t                                               idft_seq_sample,
+    input logic                                                     jobq_idft_cmd_valid,
+    input logic                                                     idft_jobq_cmd_ready,
+    input smo_tp_cmd_t                                              jobq_idft_cmd,
+    input logic                                                     sinr_idft_scal_valid,
+    input logic                                                     idft_sinr_scal_ready,
+    input smo_tp_scal_t                                             sinr_idft_scal,
     input logic                                                     seq_idft_go_valid,
     input logic                                                     idft_seq_go_ready,
     input smo_tp_go_t                                               seq_idft_go,
@@ -36,6 +42,7 @@ module smo_idft_chk
     input smo_idft_size_plan_t                                      plan_q,
     input smo_addr_t                                                mid_base_q,
     input logic                                                     failed_q,
+    input logic                                                     cancel_q,
     input logic                                                     leaf_issue,
     input logic                                                     leaf_big,
     input logic                [             1:0]                   quarter_q,
@@ -190,6 +197,56 @@ module smo_idft_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: operations of a leaf above 8 points not back to back");
+  end
+
+  // Scalars and commands of one job. We keep our own job tag of each slot, flipped at every go, and the slot
+  // of the job between its go and its done.
+  logic [SMO_SLOTS-1:0] go_tag_q;
+  logic job_on_q;
+  logic cmd_take;
+  logic scal_take;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      go_tag_q <= '0;
+      job_on_q <= 1'b0;
+    end else begin
+      if (seq_idft_go_valid && idft_seq_go_ready) begin
+        go_tag_q[seq_idft_go.slot] <= !go_tag_q[seq_idft_go.slot];
+        job_on_q <= 1'b1;
+      end else if (idft_seq_done_valid && seq_idft_done_ready) begin
+        job_on_q <= 1'b0;
+      end
+    end
+  end
+  assign cmd_take  = jobq_idft_cmd_valid && idft_jobq_cmd_ready;
+  assign scal_take = sinr_idft_scal_valid && idft_sinr_scal_ready;
+
+  a_cmd_own_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_take |-> job_on_q && jobq_idft_cmd.slot == slot_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: TP command taken outside its job");
+  end
+
+  // A command of a running job is taken together with the scalar of the same job and UE
+  a_scal_own_job :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_take && !cancel_q |-> scal_take &&
+      sinr_idft_scal.slot == slot_q && sinr_idft_scal.job_tag == go_tag_q[slot_q] &&
+      sinr_idft_scal.ue == jobq_idft_cmd.ue)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: TP command taken with a scalar of another job or UE");
+  end
+
+  // A scalar taken alone belongs to a job that has gone by here: a late one of the last job of its slot, or
+  // one of the running job once it is cancelled
+  a_scal_drop_gone :
+  assert property (@(posedge clk) disable iff (!rst_n) scal_take && !(cmd_take && !cancel_q) |->
+      sinr_idft_scal.job_tag == go_tag_q[sinr_idft_scal.slot] &&
+      (cancel_q || !job_on_q || sinr_idft_scal.slot != slot_q))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: scalar dropped that a job still needs");
   end
 
   // Handshakes hold

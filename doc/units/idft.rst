@@ -63,7 +63,7 @@ jobq to every unit          ``smo_prb_cmd_t``       ``phase2`` is set on every c
                                                     of the PRB's first subcarrier (k1, k2, M1, M2) in ``tp``
 jobq to idft                ``smo_tp_cmd_t``        one per TP UE, in UE order, after the job's last PRB command
 sinr to idft                ``smo_tp_scal_t``       ``x0``, ``eL`` and ``beta_TP`` of each TP UE, in UE order, once
-                                                    the UE's last PRB is in
+                                                    the UE's last PRB is in, with the job tag of its slot
 seq to demap                ``smo_dm_in_t``         a lane with ``tp`` set is a phase-1 estimate, and ``p1_end`` marks
                                                     the end of the job's PRB stream after its last value
 demap to wr_dma             ``smo_llr_t``           a ``tp`` lane carries the phase-1 word, which the write DMA writes
@@ -645,10 +645,34 @@ lets its issued operations and the drain finish and sends the closing request. I
 until done, because smo_seq takes the array back as soon as busy falls, and a failed beat can come while the
 running panel of pass 2 still has operations to issue (the next panel fills beside the run). A job whose
 ``smo_tp_go_t`` has ``cancel`` set goes the same way from the start, and it never raises ``idft_seq_busy``,
-because smo_seq may still hold a PRB of that job in its engine. In both cases the unit drops any scalars of the
-job's slot that still arrive, and a scalar of another slot that waits beside a command is dropped as a late one
-of a failed job, because smo_sinr sends scalars in job order. Beats of another slot are taken and dropped at any
-time, for the same reason.
+because smo_seq may still hold a PRB of that job in its engine. In both cases the unit drops the job's scalars
+that still arrive.
+
+A scalar of a failed job can come after the unit has reported the job done, and the next job of the same slot
+may then find it waiting. The slot alone cannot tell the two jobs apart, so each scalar carries a job tag. The
+unit keeps one tag bit per slot and flips it when it takes a go, and smo_sinr_tp keeps its own and flips it when
+it takes a configuration with TP records. Both count the same jobs, because every job with a TP UE brings
+exactly one of each, and so the tags of a slot agree. Scalars are then sorted as follows:
+
+=================================================  ==============================================================
+scalar                                             handling
+=================================================  ==============================================================
+slot and tag of the running job                    taken with the UE's command, or dropped once the job is
+                                                   cancelled or has failed
+tag of the last job of its slot, which is not      late, dropped at once, in any state
+running
+the other tag                                      belongs to a job that has not had its go here yet, and waits
+=================================================  ==============================================================
+
+For example, job A of slot 0 fails with the scalar of its last TP UE still in smo_sinr_tp's chain. The unit
+finishes A while the tag of slot 0 is 1, the scalar comes later with tag 1 and is dropped at once, and the next
+job of slot 0 brings tag 0. Since smo_sinr_tp serves its jobs in order, at most two jobs of a slot can have
+scalars on the way at a time, and one bit is enough. The checker keeps its own tags and asserts that a command
+is taken only together with the scalar of its own job and UE, and that a dropped scalar belongs to a job that has
+gone by or is cancelled.
+
+Scratch beats need no tag. Every beat of a job comes out of smo_rd_dma ahead of that job's end-of-job marker, and
+the unit takes and drops beats of another slot, and every beat while it holds no job.
 
 Storage
 ~~~~~~~
@@ -684,30 +708,34 @@ group that phase 1 never writes hold random values. Every intermediate beat is c
 ``w(k1, n2)`` and every sample with its ``x(n)``, address, ``tp_odd``, symbol, beta and modulation, all with
 four-state compares, and each sample must come exactly once. Every item must continue its run where the item
 before it ended, from ``tp_run_first`` to ``tp_run_last``. No handshake may be unknown after reset. Jobs
-alternate between the two slots, scalars come from a queue of their own, and the modulation, ``x0``, ``eL`` and
-the areas are random.
+alternate between the two slots unless a test keeps two on one slot. Scalars come from a queue of their own with
+the job tag of their slot, flipped at each job as smo_sinr_tp does, and a late one waits until its job is done.
+The modulation, ``x0``, ``eL`` and the areas are random.
 
-=================================  ============================================================================
-test                               stimulus
-=================================  ============================================================================
-``idft_all_sizes_birch``           all 53 sizes, two symbols each
-``idft_all_sizes_full_scale_fir``  all 53 sizes at full scale, ready 35%, latency up to 300
-``idft_full_carrier_larch``        N = 1, 64, 243 and 270 with 12 symbols on ideal memory, for the cycle
-                                   figures
-``idft_full_carrier_far_oak``      the same with every latency at 720 cycles
-``idft_two_ues_rowan``             jobs of two TP UEs, every size
-``idft_cancel_alder``              cancelled jobs of two UEs, each followed by an ordinary job
-``idft_read_error_spruce``         a failed scratch read at a random beat of a two-UE job, every size, each
-                                   followed by an ordinary job
-``idft_read_error_pass2_yew``      a failed scratch read at a random beat of the first UE's pass 2, two-UE
-                                   jobs of every size, each followed by an ordinary job
-``idft_late_scalar_heron``         a job that fails at its first read, whose last scalars come after its done,
-                                   followed by a job on the other slot
-``idft_random_init_hawk``          five sizes from random flop values
-``idft_planted_bugs``              the deliberate test bugs below, in a copy of the unit
-``gen_idft_plans_model``           the flattened plans of all 53 sizes against the NumPy model
-``gen_idft_plans_current``         the committed table is what the generator writes
-=================================  ============================================================================
+===================================  ============================================================================
+test                                 stimulus
+===================================  ============================================================================
+``idft_all_sizes_birch``             all 53 sizes, two symbols each
+``idft_all_sizes_full_scale_fir``    all 53 sizes at full scale, ready 35%, latency up to 300
+``idft_full_carrier_larch``          N = 1, 64, 243 and 270 with 12 symbols on ideal memory, for the cycle
+                                     figures
+``idft_full_carrier_far_oak``        the same with every latency at 720 cycles
+``idft_two_ues_rowan``               jobs of two TP UEs, every size
+``idft_cancel_alder``                cancelled jobs of two UEs, each followed by an ordinary job
+``idft_read_error_spruce``           a failed scratch read at a random beat of a two-UE job, every size, each
+                                     followed by an ordinary job
+``idft_read_error_pass2_yew``        a failed scratch read at a random beat of the first UE's pass 2, two-UE
+                                     jobs of every size, each followed by an ordinary job
+``idft_late_scalar_heron``           a job that fails at its first read, whose last scalars come after its done,
+                                     followed by a job on the other slot
+``idft_late_scalar_same_slot_wren``  a cancelled job, or one that fails at its first read, whose last scalar
+                                     comes after its done, followed at once by a job with the same UEs on the
+                                     same slot
+``idft_random_init_hawk``            five sizes from random flop values
+``idft_planted_bugs``                the deliberate test bugs below, in a copy of the unit
+``gen_idft_plans_model``             the flattened plans of all 53 sizes against the NumPy model
+``gen_idft_plans_current``           the committed table is what the generator writes
+===================================  ============================================================================
 
 All run with ``make test T='idft_* gen_idft_plans_*'``. Every size is bit-exact with the C model in every
 test that runs it.
@@ -779,6 +807,10 @@ Known limits
   order ever changes.
 * The cancelled path assumes that smo_jobq sends the command of every TP UE of a failed job. Beside smo_jobq
   that was run for jobs of one and of two TP UEs (``top_tp_error_before*``, ``top_tp_error_scratch_read*``).
+* The job tags of smo_idft and smo_sinr_tp are counted apart, one at each go and one at each configuration
+  with TP records. A job that brought one and not the other would leave the tags of its slot out of step for
+  good, and the next TP job of the slot would wait for its scalars forever. The unit checkers cannot see both
+  counts, so only the top-level tests would show such a job.
 * No synthesis figure exists for the unit.
 
 Open risks

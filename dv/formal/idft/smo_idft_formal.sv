@@ -282,6 +282,8 @@ module smo_idft_formal
       m_cmd_slot : assume (jobq_idft_cmd.slot == job_slot_q);
       m_cmd_area : assume (jobq_idft_cmd.area == AREA);
       m_scal_slot : assume (sinr_idft_scal.slot == job_slot_q);
+      // The first job of its slot after reset flips the tag to 1
+      m_scal_tag : assume (sinr_idft_scal.job_tag == 1'b1);
       // Acknowledgements rise, and only for beats the unit has sent
       m_ack_rise : assume (ack_next >= ack_q);
       m_ack_sent : assume (ack_next <= sent_q);

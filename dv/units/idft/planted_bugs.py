@@ -27,8 +27,8 @@ BUGS = [
     ("pass-2 alignment shift dropped", "6'(panel_sigma_q[fill_sym_q][fill_group_q] - sym_min_q[fill_sym_q])", "6'd0", ""),
     ("second row of a pair in the first row's bank", "bank_q[sum_ctx] == X_BANK_W'(b)",
      "bank_q[1'b0] == X_BANK_W'(b)", ""),
-    ("late scalar of a failed job not dropped",
-     "(state_q == S_CMD && !cancel_q && jobq_idft_cmd_valid && !scal_match));", "1'b0);", "+job=late"),
+    ("late scalar of a failed job not dropped", "(scal_late || (scal_own && cancel_q))", "(scal_own && cancel_q)",
+     "+job=late"),
 ]
 
 
