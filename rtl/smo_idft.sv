@@ -1416,28 +1416,32 @@ module smo_idft
             step_sigma = step_sigma + SIG_W'(14) - SIG_W'(p1_shift_q);
           end
           panel_sigma = step_sigma + SIG_W'(scal_q.el) - SIG_W'(15);
-          sigma_q[0] <= step_sigma;
-          for (int k = 0; k < CTXS; k++) begin
-            or_next_q[k] <= '0;
-          end
-          if (p1_last_q) begin
-            vec_j_q <= ue_cur_j_q;
-            vec_a_q <= ue_cur_a_q;
-            panel_sigma_q[sym_q][group_q] <= panel_sigma;
-            if (group_q == 2'd0 || panel_sigma < sym_min_q[sym_q]) begin
-              sym_min_q[sym_q] <= panel_sigma;
-            end
-            drain_rd_on_q <= 1'b1;
-            drain_rd_word_q <= '0;
-            drain_col_q <= '0;
-            drain_count_q <= count_q;
-            next_panel();
-          end else begin
+          // The drain of the last panel may still offer a beat from drain bank 0, where the drain of this one
+          // reads first, so the end of a panel waits until that drain is out
+          if (!(p1_last_q && drain_busy)) begin
+            sigma_q[0] <= step_sigma;
             for (int k = 0; k < CTXS; k++) begin
-              step_q[k] <= p1_step_q + (p1_fuse_q ? 3'd2 : 3'd1);
-              begin_step(CTX_W'(k), 1'b0, 1'b0, p1_step_q + (p1_fuse_q ? 3'd2 : 3'd1));
+              or_next_q[k] <= '0;
             end
-            start_p1_step(1'b1);
+            if (p1_last_q) begin
+              vec_j_q <= ue_cur_j_q;
+              vec_a_q <= ue_cur_a_q;
+              panel_sigma_q[sym_q][group_q] <= panel_sigma;
+              if (group_q == 2'd0 || panel_sigma < sym_min_q[sym_q]) begin
+                sym_min_q[sym_q] <= panel_sigma;
+              end
+              drain_rd_on_q <= 1'b1;
+              drain_rd_word_q <= '0;
+              drain_col_q <= '0;
+              drain_count_q <= count_q;
+              next_panel();
+            end else begin
+              for (int k = 0; k < CTXS; k++) begin
+                step_q[k] <= p1_step_q + (p1_fuse_q ? 3'd2 : 3'd1);
+                begin_step(CTX_W'(k), 1'b0, 1'b0, p1_step_q + (p1_fuse_q ? 3'd2 : 3'd1));
+              end
+              start_p1_step(1'b1);
+            end
           end
         end
 

@@ -43,6 +43,8 @@ module smo_idft_chk
     input smo_addr_t                                                mid_base_q,
     input logic                                                     failed_q,
     input logic                                                     cancel_q,
+    input logic                                                     drain_on_q,
+    input logic                                                     drain_rd_on_q,
     input logic                                                     leaf_issue,
     input logic                                                     leaf_big,
     input logic                [             1:0]                   quarter_q,
@@ -247,6 +249,14 @@ module smo_idft_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: scalar dropped that a job still needs");
+  end
+
+  // The drain of a panel starts only once the drain before it has sent its last beat
+  a_drain_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(drain_rd_on_q) |-> !$past(drain_on_q))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: drain started while a beat of the last one waits");
   end
 
   // Handshakes hold

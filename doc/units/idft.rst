@@ -595,6 +595,14 @@ port and the fill on the write port. A word of the next panel is written only on
 in its place, so the drain has read everything by the time the next panel's first step needs the read port.
 The checker asserts that no tile word is read in the cycle it is written.
 
+The drain of a panel starts when the panel's last step ends, and it reads its first word into drain bank 0. The
+last word of the panel before may still wait there for the write DMA, since AWREADY and WREADY can stay low for
+any time. The end of the last step is therefore held until the drain before it has sent its last beat, and the
+checker asserts that a drain never starts while the one before still offers a beat. Without a long stall that
+drain has ended well before, and the figures under "Measured" did not change with the hold. For example, in a
+job of N = 6 whose write ready stays low for 400 cycles from its first read, the second symbol's panel ends
+while the first symbol's drain still waits, and the hold keeps it there until the drain is out.
+
 For example, pass 1 of the full carrier has the plan ``3 x 4 x 5`` over 60 points. The 3-point and 4-point
 steps each make a trip through the tile buffers, and the 5-point step goes on to the UE's twiddle in the same
 trip. For N = 243 the plan ``3 * (3 * 6)`` has five steps, and its two twiddle steps ride with the leaves before
@@ -703,7 +711,8 @@ has a model of the 160 tile words and a memory with random read and write latenc
 port, which checks the ordering rule on every scratch beat it returns, that no read crosses 4 KiB, that reads
 follow ``wr_idft_p1_done`` and that nothing but an offered request is read after a failed beat or after the
 closing request. It takes write bursts as the write DMA does, at most 128 outstanding, and checks their framing,
-length and 4 KiB rule. The phase-1 words are random (one part in 64 at full scale), and the places of the last column
+length and 4 KiB rule. A test can hold its write ready low for a set number of cycles from the first read
+request of each job. The phase-1 words are random (one part in 64 at full scale), and the places of the last column
 group that phase 1 never writes hold random values. Every intermediate beat is compared with the C model's
 ``w(k1, n2)`` and every sample with its ``x(n)``, address, ``tp_odd``, symbol, beta and modulation, all with
 four-state compares, and each sample must come exactly once. Every item must continue its run where the item
@@ -731,6 +740,8 @@ test                                 stimulus
 ``idft_late_scalar_same_slot_wren``  a cancelled job, or one that fails at its first read, whose last scalar
                                      comes after its done, followed at once by a job with the same UEs on the
                                      same slot
+``idft_write_stall_cedar``           write ready held low for 400 cycles from the first read of each job, on
+                                     sizes whose last drain word sits in drain bank 0
 ``idft_random_init_hawk``            five sizes from random flop values
 ``idft_planted_bugs``                the deliberate test bugs below, in a copy of the unit
 ``gen_idft_plans_model``             the flattened plans of all 53 sizes against the NumPy model
@@ -759,6 +770,8 @@ a short group completes while samples go out        the sample checks and the ch
 pass-2 alignment shift dropped                      the samples against ``x(n)``
 second row of a pair in the first row's bank        the samples against ``x(n)``
 late scalar of a failed job not dropped             the testbench's cycle watchdog
+next panel's drain starts under a stalled beat      the checker's ``a_drain_start_idle``, with
+                                                    ``+write_stall=400``
 ==================================================  ==================================================================
 
 Measured

@@ -29,6 +29,8 @@ BUGS = [
      "bank_q[1'b0] == X_BANK_W'(b)", ""),
     ("late scalar of a failed job not dropped", "(scal_late || (scal_own && cancel_q))", "(scal_own && cancel_q)",
      "+job=late"),
+    ("next panel's drain starts under a stalled beat", "if (!(p1_last_q && drain_busy)) begin", "if (1'b1) begin",
+     "+write_stall=400"),
 ]
 
 
