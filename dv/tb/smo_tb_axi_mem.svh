@@ -29,7 +29,8 @@ class smo_tb_wr_burst;
   longint unsigned run_next;
 endclass
 
-// Error on bursts that start in [low, high): skip the first `skip` of them, then fail `count`
+// Error on bursts that start in [low, high): skip the first `skip` of them, then fail `count`. A read rule whose
+// resp is OKAY fails nothing and only delays the bursts it takes by extra_latency.
 class smo_tb_err_rule;
   longint unsigned low;
   longint unsigned high;
@@ -40,6 +41,8 @@ class smo_tb_err_rule;
   int hits;
   // Set: the rule takes any burst that covers a byte of the range, not only one that starts in it
   bit span;
+  // Set: the failed beat is the one that holds `low`, not a random beat of the burst
+  bit beat_at_low;
 
   function new(longint unsigned low, longint unsigned high, int skip = 0, int count = 1);
     this.low   = low;
@@ -61,6 +64,78 @@ class smo_tb_err_rule;
   endfunction
 endclass
 
+// Channels of the manager port that a stall window can hold
+localparam bit [4:0] SMO_TB_HOLD_AR = 5'b00001;
+localparam bit [4:0] SMO_TB_HOLD_R = 5'b00010;
+localparam bit [4:0] SMO_TB_HOLD_AW = 5'b00100;
+localparam bit [4:0] SMO_TB_HOLD_W = 5'b01000;
+localparam bit [4:0] SMO_TB_HOLD_B = 5'b10000;
+localparam bit [4:0] SMO_TB_HOLD_ALL = 5'b11111;
+
+// Stall window: the memory drives no ready and raises no valid on the held channels for `cycles` cycles. It opens
+// at a given cycle, or in the cycle after the AR or AW handshake of the first read or write burst that covers a
+// byte of [low, high). A valid already raised stays up until its handshake, as AXI requires.
+class smo_tb_stall;
+  bit [4:0] channels;
+  int unsigned cycles;
+  longint unsigned open_cycle;
+  bit armed;
+  bit on_read;
+  bit on_write;
+  longint unsigned low;
+  longint unsigned high;
+
+  // Cycles in which a held channel had a transfer waiting, per channel in the order of the masks
+  longint unsigned waited[5];
+
+  function new(bit [4:0] channels, int unsigned cycles);
+    this.channels = channels;
+    this.cycles   = cycles;
+  endfunction
+
+  function void open_at(longint unsigned cycle);
+    open_cycle = cycle;
+    armed = 1;
+  endfunction
+
+  function void open_on_read(longint unsigned low, longint unsigned high);
+    this.low  = low;
+    this.high = high;
+    on_read   = 1;
+  endfunction
+
+  function void open_on_write(longint unsigned low, longint unsigned high);
+    this.low  = low;
+    this.high = high;
+    on_write  = 1;
+  endfunction
+
+  function void burst_seen(bit write, longint unsigned addr, longint unsigned bytes);
+    if ((write ? !on_write : !on_read) || armed || addr + bytes <= low || addr >= high) return;
+    open_at(smo_tb_cycle + 1);
+    smo_tb_note($sformatf(
+                "memory: stall of %0d cycles opens after the %s at %h",
+                cycles,
+                write ? "write" : "read",
+                addr
+                ));
+  endfunction
+
+  function bit opened();
+    return armed && smo_tb_cycle >= open_cycle;
+  endfunction
+
+  function bit holds(bit [4:0] channel);
+    return armed && (channels & channel) != 0 && smo_tb_cycle >= open_cycle &&
+        smo_tb_cycle < open_cycle + cycles;
+  endfunction
+
+  function longint unsigned waited_on(bit [4:0] channel);
+    for (int c = 0; c < 5; c++) if (channel[c]) return waited[c];
+    return 0;
+  endfunction
+endclass
+
 class smo_tb_axi_mem;
   virtual smo_tb_axi_if vif;
   smo_tb_cfg cfg;
@@ -69,6 +144,7 @@ class smo_tb_axi_mem;
 
   smo_tb_err_rule rd_rules[$];
   smo_tb_err_rule wr_rules[$];
+  smo_tb_stall stalls[$];
   bit [SMO_AXI_READ_IDS-1:0] rd_id_stall;
 
   // Read state
@@ -119,6 +195,22 @@ class smo_tb_axi_mem;
     last_b_ready = 0;
   endfunction
 
+  // A stall window holds the channel; `waiting` says the other side has a transfer for it
+  function bit held(bit [4:0] channel, bit waiting);
+    bit result = 0;
+    foreach (stalls[i]) begin
+      if (!stalls[i].holds(channel)) continue;
+      result = 1;
+      if (waiting) for (int c = 0; c < 5; c++) if (channel[c]) stalls[i].waited[c]++;
+    end
+    return result;
+  endfunction
+
+  function bit read_due();
+    foreach (rd_q[id]) if (rd_q[id].size() > 0 && rd_q[id][0].ready_cycle <= smo_tb_cycle) return 1;
+    return 0;
+  endfunction
+
   task drive_idle();
     vif.arready <= 1'b0;
     vif.rvalid <= 1'b0;
@@ -165,11 +257,15 @@ class smo_tb_axi_mem;
       burst.len = int'(vif.arlen);
       burst.id = int'(vif.arid);
       burst.ready_cycle = smo_tb_cycle + rng.range(cfg.rd_latency_min, cfg.rd_latency_max);
+      foreach (stalls[i]) stalls[i].burst_seen(0, burst.addr, 64'(burst.len + 1) * 64);
       foreach (rd_rules[i]) begin
         if (rd_rules[i].take(burst.addr, 64'(burst.len + 1) * 64)) begin
-          burst.err_beat = rng.range(0, burst.len);
-          burst.err_resp = rd_rules[i].resp;
           burst.ready_cycle += rd_rules[i].extra_latency;
+          if (rd_rules[i].resp == SMO_AXI_RESP_OKAY) break;
+          burst.err_beat = rng.range(0, burst.len);
+          if (rd_rules[i].beat_at_low)
+            burst.err_beat = int'(((rd_rules[i].low & ~64'h3F) - (burst.addr & ~64'h3F)) / 64);
+          burst.err_resp = rd_rules[i].resp;
           break;
         end
       end
@@ -179,6 +275,7 @@ class smo_tb_axi_mem;
       sb.on_read_burst(burst.addr, burst.len, burst.id, burst.err_beat >= 0);
     end
     ar_ready_q = rng.chance(cfg.arready_pct);
+    if (held(SMO_TB_HOLD_AR, vif.arvalid)) ar_ready_q = 0;
     vif.arready <= ar_ready_q;
   endfunction
 
@@ -195,7 +292,11 @@ class smo_tb_axi_mem;
       end
       r_valid_q = 0;
     end
-    if (!r_valid_q && rd_pending > 0 && rng.chance(cfg.rvalid_pct)) begin
+    if (!r_valid_q && rd_pending > 0 && rng.chance(
+            cfg.rvalid_pct
+        ) && !held(
+            SMO_TB_HOLD_R, read_due()
+        )) begin
       int next = -1;
       if (rd_current >= 0 && rd_q[rd_current].size() > 0 && rd_q[rd_current][0].beat > 0 &&
           !rng.chance(
@@ -238,11 +339,13 @@ class smo_tb_axi_mem;
           break;
         end
       end
+      foreach (stalls[i]) stalls[i].burst_seen(1, burst.addr, 64'(burst.len + 1) * 64);
       aw_q.push_back(burst);
       writes_accepted++;
       sb.on_write_burst(burst);
     end
     aw_ready_q = rng.chance(cfg.awready_pct);
+    if (held(SMO_TB_HOLD_AW, vif.awvalid)) aw_ready_q = 0;
     vif.awready <= aw_ready_q;
   endfunction
 
@@ -254,6 +357,7 @@ class smo_tb_axi_mem;
       write_beats++;
     end
     w_ready_q = rng.chance(cfg.wready_pct);
+    if (held(SMO_TB_HOLD_W, vif.wvalid)) w_ready_q = 0;
     vif.wready <= w_ready_q;
   endfunction
 
@@ -287,6 +391,8 @@ class smo_tb_axi_mem;
     end
     if (!b_valid_q && b_q.size() > 0 && b_q[0].ready_cycle <= smo_tb_cycle && rng.chance(
             cfg.bvalid_pct
+        ) && !held(
+            SMO_TB_HOLD_B, 1
         )) begin
       b_valid_q = 1;
       vif.bid   <= '0;
