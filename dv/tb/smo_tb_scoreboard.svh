@@ -448,7 +448,9 @@ class smo_tb_scoreboard;
         default: job.injected_status = smo_tb_status_merge(job.injected_status, 3);
       endcase
       if (kind == SMO_TB_REGION_NOISE) job.noise_failed = 1;
-      if (kind inside {SMO_TB_REGION_NOISE, SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ}) job.phase1_read_failed = 1;
+      // The group table's second pass ends before phase 2 does, and its error stops the job's work there
+      if (kind inside {SMO_TB_REGION_GROUP, SMO_TB_REGION_NOISE, SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ})
+        job.phase1_read_failed = 1;
       if (kind == SMO_TB_REGION_SCRATCH) job.scratch_read_failed = 1;
       if (job.tp_job()) smo_tb_cov().tp_read_error(job, kind, addr);
 

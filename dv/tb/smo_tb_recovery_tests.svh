@@ -1,0 +1,113 @@
+// Top-level tests of errors and stalls, each with the jobs that follow it in the same slots
+
+// Read error on the n-th read of the beat that holds addr, on that beat exactly
+function automatic smo_tb_err_rule smo_tb_beat_error(longint unsigned addr, int read_number);
+  smo_tb_err_rule rule = new(addr & ~64'h3F, (addr & ~64'h3F) + 64, read_number - 1, 1);
+  rule.span = 1;
+  rule.beat_at_low = 1;
+  return rule;
+endfunction
+
+// Channels named in +hold, such as aw_w_b, aw, w or all
+function automatic bit [4:0] smo_tb_hold_channels(string names);
+  bit [4:0] channels = '0;
+  string name = "";
+  for (int i = 0; i <= names.len(); i++) begin
+    if (i < names.len() && names[i] != "_") begin
+      name = {name, names.substr(i, i)};
+      continue;
+    end
+    case (name)
+      "ar": channels |= SMO_TB_HOLD_AR;
+      "r": channels |= SMO_TB_HOLD_R;
+      "aw": channels |= SMO_TB_HOLD_AW;
+      "w": channels |= SMO_TB_HOLD_W;
+      "b": channels |= SMO_TB_HOLD_B;
+      "all": channels |= SMO_TB_HOLD_ALL;
+      default: smo_tb_fail($sformatf("no channel %s in +hold=%s", name, names));
+    endcase
+    name = "";
+  end
+  return channels;
+endfunction
+
+// The window must have opened and held a waiting transfer on each channel of must_wait
+function automatic void smo_tb_check_stall(smo_tb_stall stall, string what, bit [4:0] must_wait);
+  string names[5] = '{"AR", "R", "AW", "W", "B"};
+  if (!stall.opened()) begin
+    smo_tb_fail($sformatf("%s: the stall window never opened", what));
+    return;
+  end
+  for (int c = 0; c < 5; c++) begin
+    if (!stall.channels[c]) continue;
+    smo_tb_note(
+        $sformatf(
+        "%s: %s held with a transfer waiting for %0d cycles", what, names[c], stall.waited[c]));
+    if (must_wait[c] && stall.waited[c] == 0)
+      smo_tb_fail($sformatf("%s: no %s transfer waited on the stall", what, names[c]));
+  end
+endfunction
+
+// A TP job whose group table fails on its second pass, then two jobs behind it in both slots
+class smo_tb_test_tp_group_table_error extends smo_tb_test_tp;
+  bit later_beat;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    super.configure(cfg);
+    later_beat = $test$plusargs("later_beat");
+    cfg.watchdog_cycles = 300_000;
+  endfunction
+
+  // UE 0 TP 16-QAM and UE 1 two layers on PRBs 50 and 51, then six one-PRB groups of UE 1; with +two_tp UE 2,
+  // TP QPSK, joins the second group
+  function smo_tb_job failing_job();
+    smo_tb_job job = tp_job(50, 2, 4, 16'h0003, 1);
+    void'(add_ue(job, 2, '{2, 8, 0, 0, 0, 0, 0, 0}, {0}));
+    for (int g = 0; g < 6; g++) add_group(job, 53 + 2 * g, 1, {1});
+    if ($test$plusargs("two_tp")) void'(add_ue(job, 1, '{2, 0, 0, 0, 0, 0, 0, 0}, {1}, 1));
+    if ($test$plusargs("ssor")) job.set_ssor(2, 128);
+    return tp_placed(job);
+  endfunction
+
+  virtual task run();
+    smo_tb_job failing = failing_job();
+    smo_tb_job tp_after = tp_job(100, 8, 2, 16'h0003, 2);
+    smo_tb_job detect_after = random_job(3, 3, 8, 2);
+    smo_tb_sb_job sb_job;
+    smo_tb_err_rule rule;
+    longint unsigned beat = failing.base(failing.group_base) + (later_beat ? 64 : 0);
+    void'(add_ue(tp_after, 1, '{4, 0, 0, 0, 0, 0, 0, 0}, {0}));
+    void'(tp_placed(tp_after));
+    rule = smo_tb_beat_error(beat, 2);
+    env.mem.rd_rules.push_back(rule);
+    env.init_block();
+    env.queue_job(failing, 0, -1, sb_job);
+    env.queue_job(tp_after, 0, -1, sb_job);
+    env.queue_job(detect_after, 0, -1, sb_job);
+    env.doorbell();
+    env.wait_completed(3);
+    if (rule.hits != 1) smo_tb_fail("the group table error was never injected");
+    expect_entry(0, 2, "TP job whose group table failed on its second read");
+    expect_entry(1, 0, "TP job behind it");
+    expect_entry(2, 0, "detection job in the failed job's slot");
+
+    // The first beat holds the first group, so the failed job has no PRB to work on
+    if (!later_beat && env.sb.finished.size() > 0) begin
+      smo_tb_sb_job stopped = env.sb.finished[0];
+      if (stopped.reads[SMO_TB_REGION_CHAN] + stopped.reads[SMO_TB_REGION_IQ] + stopped.reads[SMO_TB_REGION_SCRATCH] != 0)
+        smo_tb_fail("the job stopped at its first group read channel, IQ or scratch data");
+      if (stopped.llr_bytes_seen != 0) smo_tb_fail("the job stopped at its first group wrote LLRs");
+    end
+  endtask
+endclass
+
+function automatic smo_tb_test smo_tb_make_recovery_test(string name);
+  smo_tb_test_tp_group_table_error group_table_error;
+  case (name)
+    "tp_group_table_error": begin
+      group_table_error = new();
+      return group_table_error;
+    end
+    default: return null;
+  endcase
+endfunction
