@@ -48,6 +48,50 @@ function automatic void smo_tb_check_stall(smo_tb_stall stall, string what, bit 
   end
 endfunction
 
+// TP job A is cut short by an IQ error on the last PRB of its second TP UE, an SSOR job takes the other slot,
+// and job C with A's shape on fresh buffers takes A's slot again
+class smo_tb_test_tp_cancel_late_scalar extends smo_tb_test_tp;
+  virtual function void configure(smo_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.watchdog_cycles = 300_000;
+  endfunction
+
+  // UE 0 TP pi/2-BPSK on PRB 50, UE 1 two layers in both groups, UE 2 TP QPSK on PRBs 61 to 66
+  function smo_tb_job two_tp_job();
+    smo_tb_job job = tp_job(50, 1, 1, 16'h0003, 1);
+    void'(add_ue(job, 2, '{4, 6, 0, 0, 0, 0, 0, 0}, {0}));
+    add_group(job, 61, 6, {1});
+    void'(add_ue(job, 1, '{2, 0, 0, 0, 0, 0, 0, 0}, {1}, 1));
+    return tp_placed(job);
+  endfunction
+
+  virtual task run();
+    smo_tb_job first = two_tp_job();
+    smo_tb_job ssor = builder().simple_job(120, 4, 4, 4, 16'h0003);
+    smo_tb_job again;
+    smo_tb_sb_job sb_job;
+    smo_tb_err_rule rule;
+    longint unsigned tile = first.base(first.iq_base) + 66 * SMO_IQ_TILE_BYTES;
+    ssor.set_ssor(2, 128);
+    void'(placed(ssor));
+    rule = smo_tb_beat_error(tile + 832, 1);
+    env.mem.rd_rules.push_back(rule);
+    env.init_block();
+    env.queue_job(first, 0, -1, sb_job);
+    env.queue_job(ssor, 0, -1, sb_job);
+    env.doorbell();
+    env.wait_completed(2);
+
+    again = two_tp_job();
+    env.submit(again, 0);
+    env.wait_completed(3);
+    if (rule.hits != 1) smo_tb_fail("the IQ error of PRB 66 was never injected");
+    expect_entry(0, 3, "TP job with the IQ error");
+    expect_entry(1, 0, "SSOR job in the other slot");
+    expect_entry(2, 0, "TP job back in the first slot");
+  endtask
+endclass
+
 // A TP job whose group table fails on its second pass, then two jobs behind it in both slots
 class smo_tb_test_tp_group_table_error extends smo_tb_test_tp;
   bit later_beat;
@@ -102,8 +146,13 @@ class smo_tb_test_tp_group_table_error extends smo_tb_test_tp;
 endclass
 
 function automatic smo_tb_test smo_tb_make_recovery_test(string name);
+  smo_tb_test_tp_cancel_late_scalar cancel_late_scalar;
   smo_tb_test_tp_group_table_error group_table_error;
   case (name)
+    "tp_cancel_late_scalar": begin
+      cancel_late_scalar = new();
+      return cancel_late_scalar;
+    end
     "tp_group_table_error": begin
       group_table_error = new();
       return group_table_error;
