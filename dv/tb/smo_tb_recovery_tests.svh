@@ -186,10 +186,50 @@ class smo_tb_test_tp_phase2_write_stall extends smo_tb_test_tp;
   endtask
 endclass
 
+// Pairs of detection jobs with the memory stalled from a cycle shortly after their doorbell, the pairs spread
+// evenly over 1,150 to 1,400 cycles
+class smo_tb_test_write_stall extends smo_tb_test;
+  string hold = "all";
+  int hold_cycles = 7_500;
+  int rounds = 6;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    void'($value$plusargs("hold=%s", hold));
+    void'($value$plusargs("hold_cycles=%d", hold_cycles));
+    void'($value$plusargs("rounds=%d", rounds));
+    cfg.fast_memory();
+    cfg.watchdog_cycles = 50_000 + 30_000 * rounds;
+  endfunction
+
+  virtual task run();
+    env.init_block();
+    for (int round = 0; round < rounds; round++) begin
+      smo_tb_job first = placed(env.builder.simple_job(10, 24, 1, 2, 16'h0007));
+      smo_tb_job second = placed(env.builder.simple_job(100, 24, 1, 2, 16'h0007));
+      smo_tb_stall stall = new(smo_tb_hold_channels(hold), hold_cycles);
+      smo_tb_sb_job sb_job;
+      int delay = 1_150 + (rounds > 1 ? 250 * round / (rounds - 1) : 0);
+      env.mem.stalls.push_back(stall);
+      env.queue_job(first, 0, -1, sb_job);
+      env.queue_job(second, 0, -1, sb_job);
+      env.doorbell();
+      stall.open_at(smo_tb_cycle + 64'(delay));
+      smo_tb_note(
+          $sformatf(
+          "stall of %0d cycles on %s from %0d cycles after the doorbell", hold_cycles, hold, delay
+          ));
+      env.wait_completed(2 * round + 2);
+      smo_tb_check_stall(stall, $sformatf("stall %0d cycles after the doorbell", delay),
+                         SMO_TB_HOLD_AW);
+    end
+  endtask
+endclass
+
 function automatic smo_tb_test smo_tb_make_recovery_test(string name);
   smo_tb_test_tp_cancel_late_scalar cancel_late_scalar;
   smo_tb_test_tp_group_table_error group_table_error;
   smo_tb_test_tp_phase2_write_stall phase2_write_stall;
+  smo_tb_test_write_stall write_stall;
   case (name)
     "tp_cancel_late_scalar": begin
       cancel_late_scalar = new();
@@ -202,6 +242,10 @@ function automatic smo_tb_test smo_tb_make_recovery_test(string name);
     "tp_phase2_write_stall": begin
       phase2_write_stall = new();
       return phase2_write_stall;
+    end
+    "write_stall": begin
+      write_stall = new();
+      return write_stall;
     end
     default: return null;
   endcase
