@@ -146,6 +146,80 @@ class smo_tb_test_tp_group_table_error extends smo_tb_test_tp;
   endtask
 endclass
 
+// Detection jobs of their own noise levels in both slots after a job stopped by a group table error before its
+// first PRB; in the precoder build with +precode_job the job in the stopped job's slot is a precoding job
+class smo_tb_test_stale_whitening extends smo_tb_test_precode;
+  int late_error = 0;
+  int late_noise = 0;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    void'($value$plusargs("late_error=%d", late_error));
+    void'($value$plusargs("late_noise=%d", late_noise));
+    cfg.watchdog_cycles = 300_000;
+  endfunction
+
+  // UE 0 two layers and UE 1 one layer over six one-PRB groups, every port at the same SNR
+  function smo_tb_job noise_job(real snr_db);
+    smo_tb_job job = env.builder.simple_job(10, 1, 2, 4, 16'h0003);
+    smo_tb_ue second = new();
+    real power = 2.0 * 8192.0 * 8192.0 / 3.0;
+    second.n_layers = 1;
+    second.qm = '{6, 0, 0, 0, 0, 0, 0, 0};
+    job.ues.push_back(second);
+    job.groups.delete();
+    for (int g = 0; g < 6; g++) begin
+      smo_tb_group group = new();
+      group.first_prb = 10 + 3 * g;
+      group.prb_count = 1;
+      group.n_ue = 2;
+      group.ue = '{0, 1, 0, 0, 0, 0, 0, 0};
+      job.groups.push_back(group);
+    end
+    for (int p = 0; p < 32; p++) job.noise[p] = 32'($rtoi(power * 10.0 ** (-snr_db / 10.0)));
+    return placed(job);
+  endfunction
+
+  virtual task run();
+    real levels[5] = '{30.0, 15.0, 0.0, 20.0, 10.0};
+    smo_tb_job jobs[5];
+    smo_tb_sb_job sb_job;
+    smo_tb_err_rule rule;
+    bit precode = $test$plusargs("precode_job");
+    if ($test$plusargs("reversed")) levels = '{0.0, 15.0, 30.0, 10.0, 20.0};
+    foreach (jobs[i]) jobs[i] = noise_job(levels[i]);
+    if (precode) jobs[2] = placed(precode_job(10, 6, 3, 16'h0003));
+    rule = smo_tb_beat_error(jobs[0].base(jobs[0].group_base), 2);
+    rule.extra_latency = late_error;
+    env.mem.rd_rules.push_back(rule);
+    if (late_noise > 0) begin
+      smo_tb_err_rule delay = new(
+          jobs[0].base(jobs[0].noise_base), jobs[0].base(jobs[0].noise_base) + 128
+      );
+      delay.resp = SMO_AXI_RESP_OKAY;
+      delay.extra_latency = late_noise;
+      env.mem.rd_rules.push_back(delay);
+    end
+    env.init_block();
+
+    env.queue_job(jobs[0], 0, -1, sb_job);
+    env.queue_job(jobs[1], 0, -1, sb_job);
+    env.doorbell();
+    env.wait_completed(2);
+
+    env.submit(jobs[2], 0);
+    env.wait_completed(3);
+
+    env.queue_job(jobs[3], 0, -1, sb_job);
+    env.queue_job(jobs[4], 0, -1, sb_job);
+    env.doorbell();
+    env.wait_completed(5);
+
+    if (rule.hits != 1) smo_tb_fail("the group table error was never injected");
+    expect_status(0, 2, "job stopped before its first PRB");
+    for (int i = 1; i < 5; i++) expect_status(i, 0, "job after the stopped job");
+  endtask
+endclass
+
 // TP jobs, one after another, whose write channels are held once phase 2 reads the job's scratch area, or once it
 // writes its intermediate area (+from_first_write)
 class smo_tb_test_tp_phase2_write_stall extends smo_tb_test_tp;
@@ -228,6 +302,7 @@ endclass
 function automatic smo_tb_test smo_tb_make_recovery_test(string name);
   smo_tb_test_tp_cancel_late_scalar cancel_late_scalar;
   smo_tb_test_tp_group_table_error group_table_error;
+  smo_tb_test_stale_whitening stale_whitening;
   smo_tb_test_tp_phase2_write_stall phase2_write_stall;
   smo_tb_test_write_stall write_stall;
   case (name)
@@ -238,6 +313,10 @@ function automatic smo_tb_test smo_tb_make_recovery_test(string name);
     "tp_group_table_error": begin
       group_table_error = new();
       return group_table_error;
+    end
+    "stale_whitening": begin
+      stale_whitening = new();
+      return stale_whitening;
     end
     "tp_phase2_write_stall": begin
       phase2_write_stall = new();
