@@ -327,6 +327,8 @@ class smo_tb_test_tp_random extends smo_tb_test_tp;
     void'($value$plusargs("jobs=%d", jobs));
     void'($value$plusargs("backpressure=%d", backpressure));
     cfg.backpressure(backpressure);
+    void'($value$plusargs("awready=%d", cfg.awready_pct));
+    void'($value$plusargs("wready=%d", cfg.wready_pct));
     cfg.watchdog_cycles = 100_000 + 60_000 * jobs;
   endfunction
 
