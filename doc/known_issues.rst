@@ -78,7 +78,7 @@ Failing tests
   pass-2 row run before its group is the one being collected is not caught by the unit's tests
   (``make test T=idft_planted_bug_group_wait``). With two pair slots a row of the next group reaches its last
   step only after the rows before it are done, so the case it removes did not arise in any test we ran. The wait
-  stays in the unit as a guard. The other nine deliberate test bugs of ``idft_planted_bugs`` are caught.
+  stays in the unit as a guard. The other ten deliberate test bugs of ``idft_planted_bugs`` are caught.
 
 Precision
 ---------
@@ -752,6 +752,12 @@ the full-carrier cycle target. These are its misses and weaknesses.
   it, and a statistic of a later job waits while a cut-short TP job still owns smo_sinr's TP path until that job's
   end-of-job item arrives. Both are argued deadlock-free, and the top-level read-error tests pass, but no test
   targets the second.
+* Found by reasoning: smo_idft and smo_sinr_tp each count the TP jobs of a slot for the job tag of the TP scalar
+  items, one at every go and one at every configuration with TP records. A job that brought one and not the other
+  would leave the two tags of its slot apart for good, and every later TP job of that slot would wait for its
+  scalars. Every job with a TP UE should bring both, because smo_jobq sends even a stopped TP job's commands and
+  smo_idft takes them only after that job's go, and the top-level TP error tests pass. No checker compares the two
+  counts, so only a hang of a top-level test would show a job that breaks it.
 * smo_sinr runs the TP scalar chains one at a time, about 250 cycles each in exact mode and 400 in SSOR mode. eL is
   sent in six bits, and its checker fails above 63 (``lam_m`` below 2^-49), which no specified case reaches.
 * smo_jobq checks rule 24 only when every UE-table beat was read without error, so a job whose UE table has a read
