@@ -659,16 +659,15 @@ that still arrive.
 A scalar of a failed job can come after the unit has reported the job done, and the next job of the same slot
 may then find it waiting. The slot alone cannot tell the two jobs apart, so each scalar carries a job tag. The
 unit keeps one tag bit per slot and flips it when it takes a go, and smo_sinr_tp keeps its own and flips it when
-it takes a configuration with TP records. Both count the same jobs, because every job with a TP UE brings
-exactly one of each, and so the tags of a slot agree. Scalars are then sorted as follows:
+it takes a configuration with TP records. Every job with a TP UE brings one of each, so both count the same
+jobs and the tags of a slot agree (see "Known limits"). Scalars are then sorted as follows:
 
 =================================================  ==============================================================
 scalar                                             handling
 =================================================  ==============================================================
 slot and tag of the running job                    taken with the UE's command, or dropped once the job is
                                                    cancelled or has failed
-tag of the last job of its slot, which is not      late, dropped at once, in any state
-running
+tag of its slot's last job, no longer running      late, dropped at once, in any state
 the other tag                                      belongs to a job that has not had its go here yet, and waits
 =================================================  ==============================================================
 
