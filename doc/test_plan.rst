@@ -30,6 +30,14 @@ Top level
      - One test per validation rule and per unsupported job type
    * - ``top_read_error_*``, ``top_fetch_error``, ``top_write_error``, ``top_cpl_full``, ``top_cpl_write_error``
      - Error paths, each confined to its own job, and a full completion ring
+   * - ``top_fetch_error_stale_whitening``, ``_reversed`` and their ``_precoder`` twins,
+       ``top_fetch_error_stale_whitening_precode_job_precoder``
+     - A detection job stopped by its group table's second read before its first PRB, then four jobs of other
+       noise levels in both slots (in the last test a precoding job in the stopped job's slot), every one
+       bit-exact
+   * - ``top_write_stall_all_7500``, ``top_write_stall_aw_long`` and their ``_precoder`` twins
+     - Every channel held for 7,500 cycles, or AW alone for 1,000, from 1,150 to 1,400 cycles after the doorbell
+       of two 24-PRB jobs: no checker fires and every byte is the model's
    * - ``top_reset_traffic``
      - Reset in mid-traffic with the memory model, and an access in the first cycle after reset
    * - ``top_ssor_smoke``, ``top_ssor_mixed_groups``, ``top_ssor_zero_port`` and their ``_precoder`` twins
@@ -232,6 +240,17 @@ every scratch beat by address.
        scratch read and first-pass write errors name a random beat and fail the burst that covers it, since the
        block chooses how it cuts its scratch bursts. The ``_two_tp`` runs of ``before`` and ``scratch_read`` add
        a second TP UE, so a failed job passes two TP commands to smo_idft
+   * - ``top_tp_cancel_late_scalar``, ``_precoder``
+     - A TP job cut short by an IQ error on the last PRB of its second TP UE, an SSOR job in the other slot, then
+       a TP job of the same shape back in the first slot, which must be bit-exact, scratch area included
+   * - ``top_tp_group_table_error_second_read``, ``_two_tp``, ``_ssor``, ``top_tp_group_table_error_later_beat``
+       and their ``_precoder`` twins
+     - A failed second read of a TP job's first or second group-table beat: FETCH_ERROR within the watchdog,
+       no scratch read or TP LLR after the error, then a TP job and a detection job behind it complete OK
+   * - ``top_tp_phase2_write_stall_aw_w_b``, ``_aw``, ``_w``, ``_w_250``, ``_aw_w_b_250`` and their
+       ``_precoder`` twins
+     - AW, W and B, or AW or W alone, held for 1,500 cycles from phase 2's first scratch read, or W or all three
+       held for 250 cycles from the first intermediate-area write: the intermediate area and the LLRs bit-exact
    * - ``top_tp_full_carrier``, ``top_tp_full_carrier_precoder``
      - One 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode, against 240,000 cycles from the
        doorbell to the interrupt with the test memory, printing PERF_ARRAY as a share of them
@@ -243,6 +262,8 @@ every scratch beat by address.
    * - ``top_tp_random_a``, ``_b``, ``top_tp_random_precoder``
      - Random TP jobs beside CP-OFDM UEs in both modes, type 2 jobs without a TP UE (which must run as type 0)
        and type 0 jobs, under backpressure
+   * - ``top_tp_random_write_stall_a`` to ``_c``, ``_precoder``
+     - The same mix with AWREADY high on 15% of the cycles and WREADY on 5%
    * - ``top_tp_release10_reserved_set``, ``_model11``, ``_precoder``
      - A release 1.0 job in exact and SSOR mode with every reserved and ignored byte set, the UE entries' ``tp``
        byte and the 16 bytes after the UE table included, against the model at 1.0 and at 1.1
