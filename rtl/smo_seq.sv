@@ -397,7 +397,10 @@ module smo_seq
     end else if (tile_seq_iq_valid) begin
       if (tile_seq_iq.eoj) begin
         drop_set[tile_seq_iq.slot] = 1'b1;
-        if (!(apply_active_q && apply_slot_q == tile_seq_iq.slot) &&
+        // The item waits for its job's whitening factors. A job stopped before
+        // its first PRB ends at once, and factors that came after the clear
+        // would be left to the slot's next job.
+        if (!(apply_active_q && apply_slot_q == tile_seq_iq.slot) && white_valid_q[tile_seq_iq.slot] &&
             !eng_gram_open[tile_seq_iq.slot] && !eng_issue && !ssor_reserve &&
             result_gap_q == '0 && free_items >= FREE_W'(1) && (!eoj_prec || credit_ok) &&
             !idft_grant_q && (!eoj_phase2 || idft_done_q[tile_seq_iq.slot])) begin

@@ -66,7 +66,10 @@ module smo_seq_chk
     input logic                                              prec_seq_credit,
     input logic                                              prec_seq_eoj_done,
     input logic            [ $clog2(SMO_PREC_CREDITS+1)-1:0] credits_q,
-    input logic                                              credit_spend
+    input logic                                              credit_spend,
+    input logic                                              ldl_seq_whiten_valid,
+    input logic                                              ldl_seq_whiten_ready,
+    input smo_whiten_t                                       ldl_seq_whiten
 );
 
   localparam int unsigned OPEN_W = 16;
@@ -82,6 +85,7 @@ module smo_seq_chk
   logic         [    SMO_SLOTS-1:0]      gram_start;
   logic         [    SMO_SLOTS-1:0]      gram_end;
   logic         [    SMO_SLOTS-1:0]      gram_open;
+  logic         [    SMO_SLOTS-1:0]      white_held_q;
   logic                                  ldl_busy_q;
   logic         [              1:0]      ssor_prbs_q;
   logic                                  ldl_end;
@@ -291,6 +295,49 @@ module smo_seq_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_seq: end-of-job item taken while a Gram of its slot waits for M");
+  end
+
+  // Whitening items and end-of-job items of a slot alternate, an item first.
+  // smo_ldl sends one item for each job that reaches the datapath, so the
+  // factors a slot holds are always those of the job holding the slot.
+  logic white_take;
+  logic eoj_take;
+
+  assign white_take = ldl_seq_whiten_valid && ldl_seq_whiten_ready;
+  assign eoj_take   = tile_seq_iq_valid && tile_seq_iq_ready && tile_seq_iq.eoj;
+
+  for (genvar s = 0; s < SMO_SLOTS; s++) begin : g_white
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        white_held_q[s] <= 1'b0;
+      end else if (white_take && ldl_seq_whiten.slot == s) begin
+        white_held_q[s] <= 1'b1;
+      end else if (eoj_take && tile_seq_iq.slot == s) begin
+        white_held_q[s] <= 1'b0;
+      end
+    end
+  end
+
+  a_whiten_before_eoj :
+  assert property (@(posedge clk) disable iff (!rst_n) eoj_take |-> white_held_q[tile_seq_iq.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: end-of-job item taken before its job's whitening factors");
+  end
+
+  a_whiten_once :
+  assert property (@(posedge clk) disable iff (!rst_n) white_take |-> !white_held_q[ldl_seq_whiten.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: second whitening item for a slot before its job ended");
+  end
+
+  a_gram_with_factors :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gram_start != '0 |-> (gram_start & ~white_held_q) == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_seq: Gram sent for a slot that holds no whitening factors of its job");
   end
 
   // Every demap item's lanes at or above the layer count are invalid and eoj items carry no lane

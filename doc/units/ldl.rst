@@ -147,6 +147,12 @@ and ``kmin`` becomes the larger of the smallest enabled ``k_p`` and ``kfloor``. 
 then issue as before, and ``wp_p`` is formed from the floored ``k_p``. The median and the floor add two cycles to
 a job's whitening, with no sort and no search over the bins.
 
+Every configuration gives exactly one whitening item, sent in the order the configurations came. smo_seq
+holds a job's end-of-job item until it has taken the job's item, so an item that is late (the job stopped
+before its first PRB, or PRBs of the other slot kept the reciprocal unit busy) is still used for its own job.
+An item waits only while smo_seq still holds the factors of the slot's previous job, which never happens
+once that job has completed.
+
 ``LDL_NOISE_FLOOR_STEPS`` is 3, in ``smo_ldl_pkg``, the value doc/ldl.rst gives. For example, 31 ports near 12000
 (``k_p = 6``) and one dead port give bins 0 to 5 of 1 and bins 6 to 15 of 32, so ``kref = 6``, ``kfloor = 3``, the
 dead port is read as ``4^3`` and ``kmin = 3``. Each port near 12000 then gets a ``wp_p`` of about 2,400 instead of

@@ -75,7 +75,13 @@ which depends on the back's state through the column-scaling margin, left 501 ps
 decode under ideal clocks (``make synth``).
 
 The whitening factors of each job slot (``wp``, ``kmin``) are kept from ``ldl_seq_whiten`` until the slot's
-end-of-job item passes. Each row of M brings its own exponent ``em_i``, which the back keeps beside the row. The
+end-of-job item passes, and that item waits until the slot holds them. smo_ldl sends one whitening item for
+every job that reaches the datapath, precoding jobs included, so the factors of a slot always belong to the
+job that holds it. The wait matters only for a job that stops before its first PRB, for example on a read
+error in the second pass over its group table. Such a job sends its end-of-job item at once, and it can
+reach us before smo_ldl has finished the factors. Without the wait the late factors would land after the
+slot was cleared and be used for the slot's next job, and every later job of the slot would then run one
+item behind. Each row of M brings its own exponent ``em_i``, which the back keeps beside the row. The
 x shift ``S_i = em_i + eh + 2*kmin + ey - sw_i`` is formed per layer when the weights are handed to the apply
 (``shift_base``, all but ``ey``), and the output stage adds the IQ tile's ``ey`` and rounds and saturates each sum
 to 18 bits as the arithmetic specification states.
@@ -250,9 +256,9 @@ from the first channel tile of the slot's latest job (taken or skipped, ``job_fi
 counts as a precoding one when either says so. This is safe because a job of the other type starts only after
 the previous job is done, so the type of a slot never changes while an earlier job of that slot is still in
 smo_seq. The end-of-job item clears the kept type again, unless the first tile of the slot's next job has already
-been seen (a skipped tile can come that early). The sequencer's unit testbench leaves ``precode`` clear on its
-end-of-job items, so there the kept type alone makes a precoding job's item. In the block the command always
-carries it.
+been seen (a skipped tile can come that early). The sequencer's unit testbench leaves ``precode`` clear on the
+end-of-job items of jobs with PRBs, so there the kept type alone makes a precoding job's item, and sets it
+for a job without a PRB. In the block the command always carries it.
 
 ``seq_jobq_array_busy`` counts ``TLOAD``, ``NORM``, ``TSCALE`` and the transposed applies like every other
 multiplying operation. The channel copy uses no array cycle and is not counted.
@@ -465,7 +471,8 @@ at its next step (its M rows are still taken if its Gram was sent). If the apply
 empty closing item ends it. The end-of-job item is forwarded after that. The drop of channel tiles ends at
 the next channel tile of that slot with ``job_first`` set.
 
-The end-of-job item of a slot waits while the engine holds a Gram of that slot in smo_ldl or smo_ssor, which is
+The end-of-job item of a slot also waits until the slot holds its job's whitening factors (see above).
+It waits while the engine holds a Gram of that slot in smo_ldl or smo_ssor, which is
 from the readout that starts the Gram send until seq takes the PRB's M row with ``last`` set, dropping or not.
 The reason is the statistics. Both units form weights for every Gram they receive and send that PRB's per-layer
 statistics to smo_sinr, and they make the last M row valid only after smo_sinr has taken all of them. Without the wait, a
@@ -500,6 +507,10 @@ Checks
 input, the weights scoreboard above, that an applied IQ word matches the apply context, the four-cycle spacing of
 sum results that the output stage needs, that output space is never overbooked, that end-of-job items carry
 no lane, and that an end-of-job item is never taken while a Gram of its slot is open (``a_eoj_after_last_row``).
+Whitening items and end-of-job items of a slot alternate, an item first: an end-of-job item is taken only
+while its slot holds factors taken since the slot's previous end-of-job item (``a_whiten_before_eoj``), a
+second item for a slot is never taken before that (``a_whiten_once``), and a Gram goes out only for a slot
+that holds such factors (``a_gram_with_factors``).
 The checker counts the open Grams of each slot from the transfers alone: the first entry of a Gram taken by
 smo_ldl or smo_ssor adds one and the M row with ``last`` taken by seq removes one, and taking the end-of-job item
 in the cycle that brings the count to zero is allowed.
@@ -820,7 +831,21 @@ Test                              What it checks
                                   granted phase 2 occur
 ``seq_tp_ssor_mixed_broom``       random jobs, half TP and half SSOR
 ``seq_tp_prec_mixed_furze``       precoder build, TP, precoding and exact jobs mixed
+``seq_early_end_holly``           four jobs without a PRB, each sending only its end-of-job item, with
+                                  the whitening item 30 to 300 cycles after that item reached the port,
+                                  each followed on its slot by a job with PRBs. A job waits for the
+                                  end-of-job item of the slot's previous job, as in the block. Fails
+                                  unless all four end-of-job items were there before their whitening
+                                  items
+``seq_ssor_early_end_juniper``    as ``seq_early_end_holly`` with every job in SSOR mode
+``seq_prec_early_end_elder``      precoder build, as ``seq_early_end_holly`` with precoding jobs, so
+                                  that an empty precoding job is followed by a detection job on its
+                                  slot and an empty detection job by a precoding job
 ================================  =======================================================================
+
+Before the end-of-job item waited for the factors, the three ``*early_end*`` tests failed on
+``a_whiten_before_eoj`` and on wrong Gram entries (and Gram exponents) of the first PRB of the next job
+of the slot in the ldl stub.
 
 In a scratch copy of the RTL, planted faults in the run-ahead were caught as follows. Run-ahead for every mode
 fails ``seq_ssor_run_ahead_spruce`` and ``seq_random_rowan`` (a Gram sent while smo_ldl holds a PRB). Taking
@@ -939,10 +964,6 @@ Known limits
 * The column shifter adds logic between the operation register and ``seq_cmac_op``. Its path has not been
   timed through smo_top into the array's operand registers.
 
-* A precoding job that issues no PRB command (stopped by a fetch error of its group table, or aborted, before
-  its first PRB) ends in smo_seq as a detection job, because the end-of-job command carries no job type. smo_prec
-  then gets no ``eoj`` item for it. Setting ``precode`` on the end-of-job command in smo_jobq would remove this.
-  No test covers it.
 * The unit tests answer the norms with ``q`` and ``t`` from a double-precision rule or at random, not from
   smo_ldl's ``RSQRT``, so the exact ``q`` and ``t`` of the specification are checked only at the top level.
 * The norm item of a precoding PRB goes out only after all eight readout rows are added, 16 cycles after the

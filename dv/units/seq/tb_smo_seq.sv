@@ -148,6 +148,17 @@ module tb_smo_seq #(
   int job_first_prb[MAX_JOBS];
   int job_last_prb[MAX_JOBS];
 
+  // Jobs whose whitening item comes late, a number of cycles after their
+  // end-of-job item reached the port
+  bit job_late_white[MAX_JOBS];
+  int job_eoj_cycle[MAX_JOBS];
+  int eoj_jobs[$];
+  int late_white_min;
+  int late_white_max;
+  int late_white_due;
+  int late_white_cases;
+  bit slot_order;
+
   // Expected items by key, and what arrived
   smo_dm_in_t expect_item[longint];
   bit seen_item[longint];
@@ -755,8 +766,11 @@ module tb_smo_seq #(
     it.cmd.slot = smo_slot_t'(job_slot[job]);
     it.cmd.eoj_status = job_bad[job] ? SMO_ST_READ_ERROR : SMO_ST_OK;
     it.cmd.phase2 = job_tp[job];
+    // A job without a PRB shows no tile, so its type comes on the item, as the job queue sets it
+    if (job_last_prb[job] < job_first_prb[job]) it.cmd.precode = job_prec[job];
     while (iq_queue.size() >= 96) @(posedge clk);
     iq_queue.push_back(it);
+    eoj_jobs.push_back(job);
   endtask
 
   // Stream order of rd_dma: the channel of PRB p+1 before the IQ of PRB p
@@ -765,6 +779,10 @@ module tb_smo_seq #(
       // a job of the other direction starts once the previous job is done
       if (job > 0 && job_prec[job] != job_prec[job-1]) begin
         while (eoj_seen[job-1] == 0) @(posedge clk);
+      end
+      // As in the block, a job may wait for the end of the slot's previous job
+      if (slot_order && job > 1) begin
+        while (eoj_seen[job-2] == 0) @(posedge clk);
       end
       for (int g = job_first_prb[job]; g <= job_last_prb[job]; g++) begin
         if (g == job_first_prb[job]) place_chan(g);
@@ -791,11 +809,15 @@ module tb_smo_seq #(
       tile_seq_iq_valid <= 1'b0;
       tile_seq_iq <= '0;
     end else begin
-      if (tile_seq_iq_valid && tile_seq_iq_ready) void'(iq_queue.pop_front());
+      if (tile_seq_iq_valid && tile_seq_iq_ready) begin
+        if (tile_seq_iq.eoj) void'(eoj_jobs.pop_front());
+        void'(iq_queue.pop_front());
+      end
       if (!tile_seq_iq_valid || tile_seq_iq_ready) begin
         if (iq_queue.size() > 0 && $urandom_range(0, 99) < iq_valid_pct) begin
           tile_seq_iq_valid <= 1'b1;
           tile_seq_iq <= iq_queue[0];
+          if (iq_queue[0].eoj && job_eoj_cycle[eoj_jobs[0]] < 0) job_eoj_cycle[eoj_jobs[0]] = cycle;
         end else begin
           tile_seq_iq_valid <= 1'b0;
         end
@@ -803,16 +825,30 @@ module tb_smo_seq #(
     end
   end
 
-  // Whitening factors, one message a job in job order
+  // Whitening factors, one message a job in job order. A late item waits
+  // until its job's end-of-job item has stood at the port for a while.
   int whiten_next;
+  function automatic bit white_due(input int job);
+    if (!job_late_white[job]) return 1'b1;
+    if (job_eoj_cycle[job] < 0) return 1'b0;
+    if (late_white_due < 0)
+      late_white_due = job_eoj_cycle[job] + $urandom_range(late_white_min, late_white_max);
+    return cycle >= late_white_due;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ldl_seq_whiten_valid <= 1'b0;
     end else begin
       if (ldl_seq_whiten_valid && ldl_seq_whiten_ready) begin
         ldl_seq_whiten_valid <= 1'b0;
+        if (job_late_white[whiten_next] && job_eoj_cycle[whiten_next] >= 0 && eoj_seen[whiten_next] == 0)
+          late_white_cases++;
         whiten_next = whiten_next + 1;
-      end else if (!ldl_seq_whiten_valid && whiten_next < job_count && $urandom_range(
+        late_white_due = -1;
+      end else if (!ldl_seq_whiten_valid && whiten_next < job_count && white_due(
+              whiten_next
+          ) && $urandom_range(
               0, 3
           ) == 0) begin
         ldl_seq_whiten_valid <= 1'b1;
@@ -1752,6 +1788,9 @@ module tb_smo_seq #(
     prb_count = 0;
     job_count = 0;
     whiten_next = 0;
+    late_white_due = -1;
+    late_white_cases = 0;
+    eoj_jobs.delete();
     gram_prb = 0;
     chan_busy[0] = 1'b0;
     chan_busy[1] = 1'b0;
@@ -1768,6 +1807,8 @@ module tb_smo_seq #(
     segments_seen = 0;
     for (int n = 0; n < MAX_JOBS; n++) begin
       eoj_seen[n] = 0;
+      job_late_white[n] = 1'b0;
+      job_eoj_cycle[n] = -1;
       prec_eoj_out[n] = 0;
       job_tp[n] = 1'b0;
       job_released[n] = 1'b0;
@@ -2016,6 +2057,40 @@ module tb_smo_seq #(
         run_stream();
       join_none
       wait_done();
+    end else if (mode == "early_end") begin
+      // Jobs stopped before their first PRB, as by a read error of the group table's second pass. Each
+      // sends only its end-of-job item, and its whitening item comes 30 to 300 cycles after that item has
+      // reached the port. The next job of the slot must be whitened by its own factors. With precoding
+      // jobs the empty jobs and the next job of their slot are of different types.
+      automatic bit prec = prec_job_pct > 0;
+      automatic bit ssor = ssor_job_pct > 0;
+      watchdog = 200000;
+      demap_ready_pct = 80;
+      cmd_ready_pct = 70;
+      iq_valid_pct = 90;
+      ldl_latency_min = 20;
+      ldl_latency_max = 200;
+      late_white_min = 30;
+      late_white_max = 300;
+      slot_order = 1'b1;
+      add_job(0, 0, 1, 0, ssor, prec);
+      job_late_white[job_count-1] = 1'b1;
+      add_job(3, 0, 2, 0, ssor);
+      add_job(3, 0, 2, 0, ssor);
+      add_job(0, 0, 1, 0, ssor);
+      job_late_white[job_count-1] = 1'b1;
+      add_job(2, 0, 2, 0, ssor, prec);
+      add_job(2, 0, 1, 0, ssor, prec);
+      add_job(0, 0, 1, 0, ssor);
+      job_late_white[job_count-1] = 1'b1;
+      add_job(0, 0, 1, 0, ssor);
+      job_late_white[job_count-1] = 1'b1;
+      add_job(2, 0, 2, 0, ssor);
+      add_job(2, 0, 1, 0, ssor);
+      fork
+        run_stream();
+      join_none
+      wait_done();
     end else begin
       demap_ready_pct = 70;
       cmd_ready_pct = 60;
@@ -2039,6 +2114,16 @@ module tb_smo_seq #(
     end
     check_complete();
 
+    if (mode == "early_end") begin
+      automatic int late_jobs = 0;
+      for (int n = 0; n < job_count; n++) late_jobs += job_late_white[n];
+      $display(
+          "seq: %0d of %0d end-of-job items stood at the port before their whitening item came",
+          late_white_cases, late_jobs);
+      if (late_white_cases < late_jobs)
+        fail("a late whitening item came before its end-of-job item");
+    end
+
     if (mode == "release_wait") begin
       $display("seq: %0d target buffers abandoned by the back while the front waited on them",
                release_wait_cases);
@@ -2048,7 +2133,7 @@ module tb_smo_seq #(
     end
 
     // reset in mid-traffic, then a fresh run whose first transfer follows reset at once
-    if (mode != "perf" && mode != "release_wait") begin
+    if (mode != "perf" && mode != "release_wait" && mode != "early_end") begin
       clear_run();
       if (mode == "run_ahead") begin
         // reset while smo_ssor holds two PRBs
@@ -2130,7 +2215,7 @@ module tb_smo_seq #(
     end
     if (ssor_job_pct > 0 && (ssor_prbs_formed == 0 || u_ssor.checks == 0))
       fail("no SSOR PRB formed in a run with SSOR jobs");
-    if (ssor_job_pct > 0 && mode != "perf" && reset_offers == 0)
+    if (ssor_job_pct > 0 && mode != "perf" && mode != "early_end" && reset_offers == 0)
       fail("no SSOR operation offered at the end of reset");
 
     if (prec_job_pct > 0) begin
