@@ -646,6 +646,20 @@ module smo_wr_dma_chk
     smo_chk_pkg::failed();
     $error("smo_wr_dma: assertion failed");
   end
+  // A token on offer to the token FIFO is neither withdrawn nor changed until taken
+  a_tok_held :
+  assert property (u_pack.tok_valid && !u_pack.tok_ready |=> u_pack.tok_valid)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: token withdrawn before it was taken");
+  end
+  a_tok_stable :
+  assert property (u_pack.tok_valid && !u_pack.tok_ready |=> $stable(u_pack.tok))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_wr_dma: token changed while on offer");
+  end
+
   a_tp_item_idle :
   assert property (u_pack.llr_valid && (u_pack.llr.tp_sample || u_pack.llr.p1_end)
                    |-> u_pack.state_q == u_pack.PACK_IDLE)

@@ -159,6 +159,7 @@ module smo_wr_dma_pack
   stage_ptr_t sym_base_q;
   stage_ptr_t alloc_ptr_q;
   logic tok_wait_q;
+  logic tok_offer_q;
   logic tok_this_prb_q;
   wr_tok_t tok_q;
   logic [LANES-1:0] lane_done_q;
@@ -333,7 +334,9 @@ module smo_wr_dma_pack
   assign any_act = lane_act != '0;
   assign pend_block = (touched & pend_q) != '0;
   assign item_valid = llr_valid && state_q == PACK_ACTIVE && !llr.eoj;
-  assign tok_push = tok_wait_q && pend_q == '0;
+  // A token goes out once its last pending word is staged. Words of the next
+  // symbol may become pending after that, so a token on offer stays on offer.
+  assign tok_push = tok_wait_q && (tok_offer_q || pend_q == '0);
   assign tok_valid = tok_push || (eoj_take && !tok_wait_q);
   assign tok = tok_wait_q ? tok_q : '{
           eoj: 1'b1,
@@ -381,8 +384,9 @@ module smo_wr_dma_pack
     if (sym_active_q && (all_done || prb_last) && tok_wait_q) begin
       proceed = 1'b0;
     end
-    // An empty PRB end may only mark a waiting token of its own PRB, and not while it leaves
-    if (!sym_active_q && prb_last && tok_wait_q && (!tok_this_prb_q || (tok_push && tok_ready))) begin
+    // An empty PRB end may only mark a waiting token of its own PRB, and only
+    // before that token is offered. Otherwise it waits and makes a token of its own.
+    if (!sym_active_q && prb_last && tok_wait_q && (!tok_this_prb_q || tok_push)) begin
       proceed = 1'b0;
     end
   end
@@ -439,6 +443,15 @@ module smo_wr_dma_pack
       tok_wait_q <= 1'b1;
     end else if (tok_push && tok_ready) begin
       tok_wait_q <= 1'b0;
+    end
+  end
+
+  // Token on offer and not taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tok_offer_q <= 1'b0;
+    end else begin
+      tok_offer_q <= tok_push && !tok_ready;
     end
   end
 

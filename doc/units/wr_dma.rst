@@ -39,6 +39,37 @@ for every burst that comes ready-made (see Transform-precoded jobs).
 The top level holds the queues (AW, W, a 128-entry FIFO of response tags), the staging RAM and the
 per-slot accounting. The first W beat of a burst waits until its AW has been accepted.
 
+Tokens
+------
+
+The packer hands each staged (PRB, data symbol) to the writer as a token, through a four-entry FIFO.
+The end-of-job item goes the same way, as a token with ``eoj`` set.
+
+==============  ======================================================================
+field           use
+==============  ======================================================================
+``eoj``         end-of-job marker, with ``eoj_status`` and ``slot``
+``slot``        job slot of the PRB
+``run_mask``    the UE positions whose runs are staged in this token
+``base``        first staging word of the symbol
+``words``       staging words of the symbol (0 for an empty token)
+``last_prb``    the PRB ends with this token, so the writer drops the PRB's context
+==============  ======================================================================
+
+A token is offered once the last partial word of its symbol is staged, and from then on it stays
+offered and unchanged until the FIFO takes it, as for every handshake of the block. The packer keeps
+going meanwhile. It fills the next symbol up to the item that would close it, and words of that symbol
+can become pending, which does not withdraw the offer.
+
+A PRB often ends with items that have no valid lane (every PRB of fewer than seven layers, and the
+empty item that closes a PRB cut by a read error). Such a PRB end marks the waiting token of its own
+PRB with ``last_prb`` only while that token is not yet offered. Once the token is offered, the PRB end
+waits until the FIFO has taken it and then makes an empty token (no runs, ``last_prb`` set). For
+example, a single-layer UE closes each symbol at the first item of RE 11. When the FIFO is full at that
+point, the last symbol of the PRB goes out as one token and the PRB end as a second, empty one. An
+empty token costs the writer two cycles, and it only arises while the FIFO is full, so the writer is
+then the bottleneck anyway.
+
 Example: one UE with eight 256-QAM layers and ``llr_base`` on a 4 KiB boundary has 768-byte
 runs. The run of PRB 5 in the first data symbol covers offsets 3,840 to 4,607 and is written as
 AWADDR base+3,840 with AWLEN 3, then base+4,096 with AWLEN 7.
@@ -212,7 +243,7 @@ response tags             128 x 7 bits of flops
 TP places                 8 x 97 bits of flops (k1, k2, M1, M2, base, H, first column)
 phase-1 pieces            2 x 625 bits of flops
 TP LLR beats and bursts   4 x 583 and 4 x 57 bits of flops, open beat 512 + 64 + 7 bits
-PRB contexts, tokens      2 x 694 and 4 x 32 bits of flops
+PRB contexts, tokens      2 x 694 and 4 x 32 bits of flops, one offer flag
 command register          617 bits of flops (the fields of one PRB command in use)
 staging write register    512 + 5 + 1 bits of flops
 ========================  =========================================================
@@ -241,7 +272,9 @@ build. It also keeps its own job state per slot, ended in the decision cycle, an
 against it (see :doc:`../formal`). For TP jobs it checks that intermediate-area bursts hold until taken,
 have ``first`` exactly when no burst of the port is open and are whole aligned bursts of at most 16 beats
 inside 4 KiB, that a time-sample item has lane 0 valid, and that phase-2 items reach the packer only while
-it is idle.
+it is idle. A token on offer to the token FIFO must stay offered and unchanged until it is taken
+(``a_tok_held``, ``a_tok_stable``). The unit testbench also binds ``smo_fifo_chk`` to every FIFO of the
+unit, so ``a_in_hold`` of the token FIFO checks the same rule from the FIFO's side.
 
 Verification
 ------------
@@ -285,7 +318,18 @@ wr_dma_random_init      random jobs from a random start state
 wr_dma_finish_cycle     report-done item of a slot's next job in the decision cycle of the
                         previous job and in the two cycles after, with the previous job
                         ending by its last response or by its own report-done item
+wr_dma_aw_stall         AWREADY low for 1,000 cycles in every 1,613, otherwise high: two
+                        jobs of three QPSK UEs over 12 PRBs of six and five data symbols
+                        (the second cut by a read error), two jobs of one single-layer QPSK
+                        UE over 24 PRBs of three symbols, and four random jobs
+wr_dma_aw_stall_random  the same jobs with 1,000 cycles in every 2,113 and random ready
 ======================  ==================================================================
+
+The two stall tests fail unless a PRB end without a lane and a completed run of the next symbol
+both meet a token on offer that the FIFO does not take. Before the offered token was kept
+unchanged, both failed on ``a_tok_held``, ``a_tok_stable`` and ``a_in_hold`` of the token FIFO, and
+``wr_dma_slow_aw`` and ``wr_dma_prec_slow_aw`` failed on ``a_in_hold`` once the FIFO checker was bound
+in the unit testbench.
 
 The tests of the precoder build (``make test T='wr_dma*'`` runs them too) have ``PRECODER=1``:
 

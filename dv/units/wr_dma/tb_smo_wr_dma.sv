@@ -68,6 +68,10 @@ module tb_smo_wr_dma
   int unsigned err_per_mille;
   int unsigned lat_min;
   int unsigned lat_max;
+  int unsigned aw_stall_at;
+  int unsigned aw_stall;
+  int unsigned aw_stall_every;
+  bit aw_stalled;
   string test_name;
 
   // Scoreboard: expected bytes, the job that owns them, and bytes already written
@@ -1136,8 +1140,18 @@ module tb_smo_wr_dma
   int unsigned job_last_b[int];
 
   always @(posedge clk) begin
-    m_axi_awready <= !in_reset && $urandom_range(0, 99) < aw_ready_pct;
+    m_axi_awready <= !in_reset && $urandom_range(0, 99) < aw_ready_pct && !aw_stalled;
     m_axi_wready  <= !in_reset && $urandom_range(0, 99) < w_ready_pct;
+  end
+
+  // AWREADY held low for aw_stall cycles from aw_stall_at, and again every
+  // aw_stall_every cycles when that is set
+  always_comb begin
+    aw_stalled = 1'b0;
+    if (aw_stall != 0 && cycle >= aw_stall_at) begin
+      if (aw_stall_every == 0) aw_stalled = cycle < aw_stall_at + aw_stall;
+      else aw_stalled = (cycle - aw_stall_at) % aw_stall_every < aw_stall;
+    end
   end
 
   function automatic int owner(longint addr);
@@ -1597,6 +1611,58 @@ module tb_smo_wr_dma
     $display("split case: %0d bursts", aw_log.size());
   endtask
 
+  // AW held low for a long stretch while the packer keeps going, so that the
+  // token FIFO fills and a token waits on offer. Single-layer UEs end each PRB
+  // with items that have no valid lane, and a job of three QPSK UEs (layers 0,
+  // 1 and 2, and 3) completes the first UE's run an item before the others.
+  // Their runs take a staging word each, and with six data symbols a PRB the
+  // packer can start the next PRB while a token waits, so it still has room.
+  int unsigned stall_prb_ends;
+  int unsigned stall_completions;
+
+  always @(posedge clk) begin
+    if (u_dut.tok_in_valid && !u_dut.tok_in_ready) begin
+      if (u_dut.u_pack.llr_valid && u_dut.u_pack.prb_last && !u_dut.u_pack.sym_active_q)
+        stall_prb_ends++;
+      if (u_dut.u_pack.proceed && u_dut.u_pack.completes != '0) stall_completions++;
+    end
+  end
+
+  task automatic run_stall_case();
+    int ue_layers[];
+    int ue_qm[][];
+    int group_ues[][];
+    int group_prbs[];
+    ue_layers = '{1, 2, 1};
+    ue_qm = new[3];
+    ue_qm[0] = '{2};
+    ue_qm[1] = '{2, 2};
+    ue_qm[2] = '{2};
+    group_ues = new[1];
+    group_ues[0] = '{0, 1, 2};
+    group_prbs = '{12};
+    make_job(3, ue_layers, ue_qm, group_ues, group_prbs, 6, -1, 0, -1);
+    make_job(3, ue_layers, ue_qm, group_ues, group_prbs, 5, 5, 3, -1);
+    ue_layers = '{1};
+    ue_qm = new[1];
+    ue_qm[0] = '{2};
+    group_ues[0] = '{0};
+    group_prbs = '{24};
+    make_job(1, ue_layers, ue_qm, group_ues, group_prbs, 3, -1, 0, -1);
+    make_job(1, ue_layers, ue_qm, group_ues, group_prbs, 3, -1, 0, -1);
+    for (int j = 0; j < 4; j++) random_job(4, 1);
+    stall_prb_ends = 0;
+    stall_completions = 0;
+    start_jobs(0);
+    wait_jobs();
+    $display(
+        "stall case: token on offer and stalled at %0d PRB ends without a lane and %0d run completions",
+        stall_prb_ends, stall_completions);
+    if (stall_prb_ends == 0) fail("stall: no empty PRB end met a token on offer");
+    if (stall_completions == 0) fail("stall: no run completed while a token was on offer");
+    final_checks("stall");
+  endtask
+
   // Rate case: eight single-layer 256-QAM UEs, items at full rate
   task automatic run_rate_case(int prbs);
     int ue_layers[];
@@ -1815,6 +1881,9 @@ module tb_smo_wr_dma
     if (!$value$plusargs("w_ready=%d", w_ready_pct)) w_ready_pct = 70;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 20;
     if (!$value$plusargs("err=%d", err_per_mille)) err_per_mille = 0;
+    if (!$value$plusargs("aw_stall=%d", aw_stall)) aw_stall = 0;
+    if (!$value$plusargs("aw_stall_at=%d", aw_stall_at)) aw_stall_at = 0;
+    if (!$value$plusargs("aw_stall_every=%d", aw_stall_every)) aw_stall_every = 0;
     lat_min = 240;
     lat_max = 720;
     if ($test$plusargs("short_latency")) begin
@@ -1842,6 +1911,8 @@ module tb_smo_wr_dma
       run_split_case();
     end else if (test_name == "rate") begin
       run_rate_case(12);
+    end else if (test_name == "stall") begin
+      run_stall_case();
     end else if (test_name == "finish") begin
       run_finish_case();
     end else if (test_name == "tp") begin

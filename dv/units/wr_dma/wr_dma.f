@@ -10,4 +10,5 @@ rtl/smo_wr_dma_out.sv
 rtl/smo_wr_dma_tp.sv
 rtl/smo_wr_dma.sv
 rtl/smo_wr_dma_chk.sv
+rtl/smo_fifo_chk.sv
 dv/units/wr_dma/tb_smo_wr_dma.sv
