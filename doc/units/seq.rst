@@ -843,9 +843,9 @@ Test                              What it checks
                                   slot and an empty detection job by a precoding job
 ================================  =======================================================================
 
-Before the end-of-job item waited for the factors, the three ``*early_end*`` tests failed on
-``a_whiten_before_eoj`` and on wrong Gram entries (and Gram exponents) of the first PRB of the next job
-of the slot in the ldl stub.
+With the end-of-job item's wait for the factors taken out of the RTL, the three ``*early_end*`` tests fail
+on ``a_whiten_before_eoj`` and on wrong Gram entries (and Gram exponents) of the first PRB of the slot's
+next job in the ldl stub.
 
 In a scratch copy of the RTL, planted faults in the run-ahead were caught as follows. Run-ahead for every mode
 fails ``seq_ssor_run_ahead_spruce`` and ``seq_random_rowan`` (a Gram sent while smo_ldl holds a PRB). Taking

@@ -326,10 +326,10 @@ wr_dma_aw_stall_random  the same jobs with 1,000 cycles in every 2,113 and rando
 ======================  ==================================================================
 
 The two stall tests fail unless a PRB end without a lane and a completed run of the next symbol
-both meet a token on offer that the FIFO does not take. Before the offered token was kept
-unchanged, both failed on ``a_tok_held``, ``a_tok_stable`` and ``a_in_hold`` of the token FIFO, and
-``wr_dma_slow_aw`` and ``wr_dma_prec_slow_aw`` failed on ``a_in_hold`` once the FIFO checker was bound
-in the unit testbench.
+both meet a token on offer that the FIFO does not take. With the earlier packer, which merged a PRB
+end into an offered token and withdrew the offer when a word became pending, both fail on
+``a_tok_held``, ``a_tok_stable`` and ``a_in_hold`` of the token FIFO, and ``wr_dma_slow_aw`` and
+``wr_dma_prec_slow_aw`` fail on ``a_in_hold``.
 
 The tests of the precoder build (``make test T='wr_dma*'`` runs them too) have ``PRECODER=1``:
 
