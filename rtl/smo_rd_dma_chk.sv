@@ -777,6 +777,32 @@ module smo_rd_dma_chk
     smo_chk_pkg::failed();
     $error("smo_rd_dma: assertion failed");
   end
+  // Last end-of-job command taken, which is the one the planner holds
+  logic eoj_failed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eoj_failed_q <= 1'b0;
+    end else if (jobq_rd_cmd_valid && jobq_rd_cmd_ready && jobq_rd_cmd.eoj) begin
+      eoj_failed_q <= jobq_rd_cmd.eoj_status != SMO_ST_OK;
+    end
+  end
+
+  // A failed job's end-of-job is never held for scratch reads, because smo_seq cancels phase 2 only
+  // once that end-of-job reaches it. Once it has gone, the closing request must read nothing.
+  a_scr_hold_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) u_plan.scr_hold |-> !eoj_failed_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: end-of-job with an error held for scratch reads");
+  end
+  a_scr_close_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_plan.scr_close && idft_rd_scr_req_valid |-> idft_rd_scr_req.empty)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: scratch read after the end-of-job");
+  end
   a_scr_beat_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       rd_idft_scr_beat_valid && !rd_idft_scr_beat_ready |=> rd_idft_scr_beat_valid

@@ -3,7 +3,7 @@
 // once, and the IQ tiles of a command wait until the channel of the next one
 // (or its end-of-job) has been requested. One request leaves per cycle.
 // The end-of-job of a job with phase 2 waits while the job's scratch reads
-// are planned, up to the request marked last.
+// are planned, up to the request marked last, unless it carries an error.
 module smo_rd_dma_plan
   import smo_pkg::*;
   import smo_rd_dma_pkg::*;
@@ -43,7 +43,8 @@ module smo_rd_dma_plan
     PLAN_CHAN,
     PLAN_IQ,
     PLAN_SCR,
-    PLAN_EOJ
+    PLAN_EOJ,
+    PLAN_CLOSE
   } plan_state_e;
 
   plan_state_e                      state_q;
@@ -65,8 +66,11 @@ module smo_rd_dma_plan
   logic        [   SMO_SYMBOLS-1:0] cur_mask_q;
   logic                             cur_lsym_q;
   logic                             cur_phase2_q;
+  logic                             cur_failed_q;
 
   // Scratch requests
+  logic                             scr_hold;
+  logic                             scr_close;
   logic                             scr_take;
   logic                             scr_end;
 
@@ -112,8 +116,11 @@ module smo_rd_dma_plan
   assign pend_tile_beats = pend_lsym_q ? RD_BEATS_W'(SMO_LSYM_TILE_BEATS)
                                        : RD_BEATS_W'(SMO_IQ_TILE_BEATS);
 
-  // Scratch requests pass straight to the request register
-  assign idft_rd_scr_req_ready = state_q == PLAN_SCR && out_free;
+  // Scratch requests pass straight to the request register. After an early
+  // end-of-job only the closing request comes, and it reads nothing.
+  assign scr_hold = state_q == PLAN_SCR;
+  assign scr_close = state_q == PLAN_CLOSE;
+  assign idft_rd_scr_req_ready = (scr_hold && out_free) || scr_close;
   assign scr_take = idft_rd_scr_req_valid && idft_rd_scr_req_ready;
   assign scr_end = scr_take && idft_rd_scr_req.last;
 
@@ -167,6 +174,9 @@ module smo_rd_dma_plan
   assign promote = (state_q == PLAN_CHAN && out_free && !pend_valid_q)
       || (state_q == PLAN_IQ && iq_step && iq_done && !cur_eoj_q);
 
+  // An end-of-job with an error status is not held for scratch reads. smo_seq
+  // cancels phase 2 only once that end-of-job reaches it, so smo_idft would
+  // never send the closing request that the hold waits for.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= PLAN_IDLE;
@@ -176,7 +186,8 @@ module smo_rd_dma_plan
           if (take && !jobq_rd_cmd.eoj) begin
             state_q <= PLAN_CHAN;
           end else if (take) begin
-            state_q <= pend_valid_q ? PLAN_IQ : (jobq_rd_cmd.phase2 ? PLAN_SCR : PLAN_EOJ);
+            state_q <= pend_valid_q ? PLAN_IQ :
+                ((jobq_rd_cmd.phase2 && jobq_rd_cmd.eoj_status == SMO_ST_OK) ? PLAN_SCR : PLAN_EOJ);
           end
         end
         PLAN_CHAN: begin
@@ -186,7 +197,7 @@ module smo_rd_dma_plan
         end
         PLAN_IQ: begin
           if (iq_step && iq_done && cur_eoj_q) begin
-            state_q <= cur_phase2_q ? PLAN_SCR : PLAN_EOJ;
+            state_q <= (cur_phase2_q && !cur_failed_q) ? PLAN_SCR : PLAN_EOJ;
           end else if (iq_step && iq_done) begin
             state_q <= PLAN_IDLE;
           end
@@ -198,6 +209,11 @@ module smo_rd_dma_plan
         end
         PLAN_EOJ: begin
           if (out_free) begin
+            state_q <= (cur_phase2_q && cur_failed_q) ? PLAN_CLOSE : PLAN_IDLE;
+          end
+        end
+        PLAN_CLOSE: begin
+          if (scr_end) begin
             state_q <= PLAN_IDLE;
           end
         end
@@ -219,6 +235,7 @@ module smo_rd_dma_plan
       cur_mask_q <= '0;
       cur_lsym_q <= 1'b0;
       cur_phase2_q <= 1'b0;
+      cur_failed_q <= 1'b0;
     end else if (take) begin
       cur_slot_q <= jobq_rd_cmd.slot;
       cur_eoj_q <= jobq_rd_cmd.eoj;
@@ -230,6 +247,7 @@ module smo_rd_dma_plan
       cur_mask_q <= jobq_rd_cmd.symbol_mask;
       cur_lsym_q <= PREC && jobq_rd_cmd.precode;
       cur_phase2_q <= jobq_rd_cmd.phase2;
+      cur_failed_q <= jobq_rd_cmd.eoj_status != SMO_ST_OK;
     end
   end
 

@@ -96,13 +96,27 @@ have not started are thrown away, and the job's end-of-job marker carries READ_E
 to smo_jobq, because the job's end-of-job command has already been taken. A job with ``phase2`` set
 keeps its slot busy from its end-of-job command on, so this holds also for a TP job without a PRB.
 
+An end-of-job command whose ``eoj_status`` is not OK is not held. smo_jobq sends FETCH_ERROR on it when a beat
+of the group table fails in the second pass, and the job's last PRB command never comes then. smo_seq cancels
+phase 2 only when it sees a bad data beat of the job or the job's end-of-job marker, and a job that stopped at
+its group table may have neither before the marker. Holding the marker for smo_idft's closing request would
+therefore wait for ever. The planner requests the marker at once after the job's last IQ tiles, and only then
+waits in a state of its own for the job's closing request, which it takes and drops. Nothing of a later job is
+planned before that request, so the planner still serves the scratch requests of one job at a time. For
+example, a TP job whose group table fails after two PRBs is released as::
+
+   CHAN(p0) CHAN(p1) IQ(p0)... IQ(p1)... EOJ(FETCH_ERROR)
+
+and smo_idft, cancelled by that marker, sends its empty last request afterwards.
+
 For example, a request of 64 beats at 0x10_0F80 reads 2 beats up to the page end, then 24, 24 and 14.
 
 ======================  ====  ============================================================================
 port                    dir   use
 ======================  ====  ============================================================================
 ``idft_rd_scr_req*``    in    ``smo_scr_rd_req_t``, scratch reads of smo_idft, taken only while the job's
-                              end-of-job command waits
+                              end-of-job command waits, or the closing request after an
+                              end-of-job with an error
 ``rd_idft_scr_beat*``   out   ``smo_scr_rd_beat_t``, their beats in request order
 ======================  ====  ============================================================================
 
@@ -228,7 +242,10 @@ Checker
   request list and output queue are never pushed full, the command store is never overfilled, an ID is handed
   out only while free, and an abort comes with its slot's drop window;
 * scratch port: requests and beats hold until taken, an ``empty`` request has ``last``, a request is taken
-  only for the slot whose end-of-job waits, and no beat goes to smo_idft and smo_tile in the same cycle.
+  only for the slot of the last end-of-job command, and no beat goes to smo_idft and smo_tile in the same cycle;
+* failed TP jobs: the planner never holds an end-of-job command whose status is not OK for scratch reads
+  (``a_scr_hold_ok``, from the status the checker records as the command is taken), and the only request it
+  takes after such an end-of-job is empty (``a_scr_close_empty``).
 
 Testbench
 ---------
@@ -261,7 +278,10 @@ rd_dma_ctl_errors_finch    300 control reads among short jobs, errors on control
 
 The TP tests give a job ``phase2`` with the chance ``+TP_PCT`` and a list of up to seven scratch requests
 of 1 to 64 beats, some across a page end, the last one empty in 40% of the jobs. A stub of smo_idft sends
-them in job order. Every scratch beat is compared with the memory and its ``last`` flag, the data bursts on
+them in job order. The end-of-job command carries FETCH_ERROR with the chance ``+FETCH_ERR_PCT`` (20% unless
+given). For such a job the stub behaves as smo_idft after a cancelled go: it sends only an empty last request,
+and only once the job's end-of-job marker or a bad data beat of the job has come out, which is when smo_seq
+would send the go. The model expects no scratch read of the job. Every scratch beat is compared with the memory and its ``last`` flag, the data bursts on
 AR with the model's list (scratch reads after the job's last IQ tile, before any read of the next job),
 and the end-of-job marker must follow every scratch beat of its job unless the job failed, when the beats
 may stop at a request boundary. With ``+SCR_AHEAD=1`` the stub keeps one request in flight, so a bad beat
@@ -279,11 +299,18 @@ rd_dma_tp_scratch_only_errors       errors on scratch reads only, one request in
                                     only the empty last request after a bad beat
 rd_dma_tp_scratch_drop_after_error  errors on scratch reads only, the stub going on after a bad beat
 rd_dma_prec_tp_mixed_heron          precoder build, precoding, detection and TP jobs
+rd_dma_tp_fetch_error_ibis          only TP jobs, 60% of them ending with FETCH_ERROR, no read errors, ARs
+                                    compared with the model
+rd_dma_tp_fetch_error_stork         only TP jobs, half of them ending with FETCH_ERROR, read errors in 60%
+                                    of the jobs, one scratch request in flight, slow tile and scratch ports
 =================================== =========================================================================
 
 On a copy of the design, the drop after error test failed when scratch requests were not thrown away in
 the drop window, and ``rd_dma_tp_scratch_pages`` failed when the end-of-job did not wait for the
-scratch requests.
+scratch requests. With the planner that held every end-of-job with ``phase2``, both FETCH_ERROR tests,
+``rd_dma_tp_scratch_pages``, ``rd_dma_tp_scratch_only_errors`` and ``rd_dma_tp_scratch_drop_after_error``
+stopped on the testbench's watchdog. With ``a_scr_hold_ok`` added to that planner,
+``rd_dma_tp_fetch_error_ibis`` failed on the assertion at the first such end-of-job.
 
 The precoder build has its own list, built with ``PRECODER = 1``. A job is a precoding job with the chance
 ``+PREC_PCT``, and jobs alternate between the two slots, so precoding and detection jobs are in flight together.

@@ -31,6 +31,7 @@ module tb_smo_rd_dma #(
   int unsigned cfg_scr_err_only = 0;
   int unsigned cfg_scr_ahead = 0;
   int unsigned cfg_scr_ignore_err = 0;
+  int unsigned cfg_fetch_err_pct = 20;
 
   localparam int unsigned IDLE_LIMIT = 20000;
   localparam int unsigned AR_AFTER_ERROR_LIMIT = 6;
@@ -439,8 +440,9 @@ module tb_smo_rd_dma #(
     end else begin
       if (last_prb_cmd >= 0) push_iq_tiles(last_prb_cmd);
       last_prb_cmd = -1;
-      // Phase 2 reads come after the last IQ tile and before the end-of-job
-      if (cmd.phase2 && scr_plan.exists(job)) begin
+      // Phase 2 reads come after the last IQ tile and before the end-of-job. An end-of-job that
+      // already carries an error cancels them.
+      if (cmd.phase2 && cmd.eoj_status == SMO_ST_OK && scr_plan.exists(job)) begin
         for (int r = 0; r < scr_plan[job].size(); r++) begin
           if (!scr_plan[job][r].empty) begin
             exp_scr_t entry;
@@ -561,7 +563,7 @@ module tb_smo_rd_dma #(
       eoj.eoj = 1'b1;
       eoj.slot = job.slot;
       eoj.phase2 = job.tp;
-      eoj.eoj_status = chance(20) ? SMO_ST_FETCH_ERROR : SMO_ST_OK;
+      eoj.eoj_status = chance(cfg_fetch_err_pct) ? SMO_ST_FETCH_ERROR : SMO_ST_OK;
       job.cmds.push_back(eoj);
       jobs.push_back(job);
     end
@@ -790,6 +792,7 @@ module tb_smo_rd_dma #(
   longint last_beat_cycle = 0;
   longint last_progress = 0;
   int eoj_seen = 0;
+  bit eoj_out[int];
   longint lsym_beats = 0;
   longint lsym_bad_beats = 0;
   int jobs_cut = 0;
@@ -807,6 +810,7 @@ module tb_smo_rd_dma #(
           smo_prb_cmd_t cmd;
           job = exp_tiles[0].job;
           eoj_seen++;
+          eoj_out[job] = 1'b1;
           if (tile_beat_idx != 0) fail("end-of-job inside a tile");
           if (exp_tiles[0].kind != SMO_RD_EOJ) begin
             if (!job_err_seen.exists(job)) begin
@@ -888,14 +892,25 @@ module tb_smo_rd_dma #(
 
   // smo_idft stub: the scratch requests of each TP job in job order. After a bad scratch beat of
   // its job it sends only an empty last request, as smo_idft does, unless SCR_IGNORE_ERR is set.
+  // A job whose end-of-job command carries FETCH_ERROR gets its go from smo_seq only at its first
+  // bad data beat or at its end-of-job marker, and then sends only the empty last request.
   int scr_job_idx = 0;
   int scr_req_idx = 0;
   bit scr_bad[int];
   int scr_sent_empty_after_err = 0;
+  int scr_fetch_error_closes = 0;
+
+  function automatic bit scr_job_cancelled();
+    return jobs[scr_job_idx].cmds[jobs[scr_job_idx].cmds.size()-1].eoj_status != SMO_ST_OK;
+  endfunction
 
   function automatic bit scr_may_send();
-    return cfg_scr_ahead == 0 || scr_inflight < int'(cfg_scr_ahead) ||
-        job_err_seen.exists(jobs[scr_job_idx].job);
+    if (scr_job_cancelled()) begin
+      return eoj_out.exists(jobs[scr_job_idx].job) || job_err_seen.exists(jobs[scr_job_idx].job);
+    end
+    return cfg_scr_ahead == 0 || scr_inflight < int'(cfg_scr_ahead) || job_err_seen.exists(
+        jobs[scr_job_idx].job
+    );
   endfunction
 
   always @(posedge clk) begin
@@ -926,7 +941,15 @@ module tb_smo_rd_dma #(
           smo_scr_rd_req_t req;
           job = jobs[scr_job_idx].job;
           req = scr_plan[job][scr_req_idx];
-          if ((scr_bad.exists(job) || job_err_seen.exists(job)) && cfg_scr_ignore_err == 0) begin
+          if (scr_job_cancelled()) begin
+            req.last  = 1'b1;
+            req.empty = 1'b1;
+            scr_fetch_error_closes++;
+          end else if ((scr_bad.exists(
+                  job
+              ) || job_err_seen.exists(
+                  job
+              )) && cfg_scr_ignore_err == 0) begin
             req.last  = 1'b1;
             req.empty = 1'b1;
             scr_sent_empty_after_err++;
@@ -1046,6 +1069,7 @@ module tb_smo_rd_dma #(
     void'($value$plusargs("SCR_ERR_ONLY=%d", cfg_scr_err_only));
     void'($value$plusargs("SCR_AHEAD=%d", cfg_scr_ahead));
     void'($value$plusargs("SCR_IGNORE_ERR=%d", cfg_scr_ignore_err));
+    void'($value$plusargs("FETCH_ERR_PCT=%d", cfg_fetch_err_pct));
     ctl_err_en = cfg_err_permille != 0;
     ar_check   = cfg_err_permille == 0 && cfg_reset_at == 0;
 
@@ -1106,7 +1130,10 @@ module tb_smo_rd_dma #(
     $display("layer-symbol beats released %0d, %0d of them bad", lsym_beats, lsym_bad_beats);
     $display("scratch beats released %0d, %0d of them bad, empty last requests after an error %0d",
              scr_beats, scr_bad_beats, scr_sent_empty_after_err);
+    $display("TP jobs ended by FETCH_ERROR %0d", scr_fetch_error_closes);
     if (cfg_tp_pct != 0 && scr_beats == 0) fail("no scratch beat was read");
+    if (cfg_tp_pct != 0 && cfg_fetch_err_pct >= 50 && scr_fetch_error_closes == 0)
+      fail("no TP job ended by FETCH_ERROR");
     if (cfg_scr_err_only != 0 && scr_bad_beats == 0) fail("no scratch read failed");
     if (r_beats >= 1000 && r_same_id_runs == 0)
       fail("no two beats of one ID in consecutive cycles, so the pointer bypass was not exercised");
