@@ -200,22 +200,24 @@ module smo_jobq_chk
   logic [SMO_SLOTS-1:0] tp_sent_q;
   logic [SMO_SLOTS-1:0] tp_last_q;
   logic [SMO_SLOTS-1:0] tp_pend_q;
+  logic [SMO_SLOTS-1:0] job_last_q;
   logic                 cpl_req_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dp_q      <= '0;
-      done_q    <= '0;
-      ldl_q     <= '0;
-      sinr_q    <= '0;
-      open_q    <= '0;
-      ssor_q    <= '0;
-      prec_q    <= '0;
-      tp_q      <= '0;
-      tp_sent_q <= '0;
-      tp_last_q <= '0;
-      tp_pend_q <= '0;
-      cpl_req_q <= 1'b0;
+      dp_q       <= '0;
+      done_q     <= '0;
+      ldl_q      <= '0;
+      sinr_q     <= '0;
+      open_q     <= '0;
+      ssor_q     <= '0;
+      prec_q     <= '0;
+      tp_q       <= '0;
+      tp_sent_q  <= '0;
+      tp_last_q  <= '0;
+      tp_pend_q  <= '0;
+      job_last_q <= '0;
+      cpl_req_q  <= 1'b0;
     end else begin
       if (gen_start) begin
         dp_q[gen_start_slot]   <= 1'b1;
@@ -231,6 +233,7 @@ module smo_jobq_chk
         tp_q[jobq_ldl_cfg.slot] <= jobq_ldl_cfg.job_type == SMO_JOB_TP;
         tp_sent_q[jobq_ldl_cfg.slot] <= 1'b0;
         tp_last_q[jobq_ldl_cfg.slot] <= 1'b0;
+        job_last_q[jobq_ldl_cfg.slot] <= 1'b0;
       end
       if (jobq_sinr_cfg_valid && jobq_sinr_cfg_ready) begin
         sinr_q[jobq_sinr_cfg.slot] <= 1'b1;
@@ -240,6 +243,9 @@ module smo_jobq_chk
         if (jobq_rd_cmd.eoj) begin
           ldl_q[jobq_rd_cmd.slot]  <= 1'b0;
           sinr_q[jobq_rd_cmd.slot] <= 1'b0;
+        end
+        if (!jobq_rd_cmd.eoj && jobq_rd_cmd.job_last) begin
+          job_last_q[jobq_rd_cmd.slot] <= 1'b1;
         end
         if (jobq_rd_cmd.phase2 && !tp_last_q[jobq_rd_cmd.slot]) begin
           tp_pend_q[jobq_rd_cmd.slot] <= 1'b1;
@@ -324,6 +330,15 @@ module smo_jobq_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_jobq: assertion failed");
+  end
+  // A job that ends with an error never sent its last PRB, so smo_seq starts no phase 2 for it
+  // and smo_rd_dma passes its end-of-job on at once
+  a_failed_eoj_no_last :
+  assert property (jobq_rd_cmd_valid && jobq_rd_cmd.eoj && jobq_rd_cmd.eoj_status != SMO_ST_OK
+      |-> !job_last_q[jobq_rd_cmd.slot])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_jobq: end-of-job with an error after the job's last PRB");
   end
   a_tp_before_next_job :
   assert property (jobq_ldl_cfg_valid |-> tp_pend_q == '0)

@@ -245,7 +245,10 @@ walk starts once the end-of-job command is loaded and does not hold it back, bec
 command only after the job's last PRB has been applied, and smo_rd_dma reads that PRB's IQ tiles only when the
 end-of-job command is in. The job stays active until its last TP command has been taken, so the next job's
 configuration follows it. A job that stops early (a GROUP_GEN read error or an abort) still sends all its TP
-commands, so smo_idft sees one command per TP UE of every job whose end-of-job command has ``phase2`` set. The
+commands, so smo_idft sees one command per TP UE of every job whose end-of-job command has ``phase2`` set. After
+a GROUP_GEN read error the end-of-job command carries FETCH_ERROR as well as ``phase2``. The job's last PRB
+command cannot have gone out then, because the last group is loaded only after every beat of the table has
+arrived. The
 walk takes three cycles per TP UE plus one per other UE below the last TP UE, on top of the wait for
 ``idft_jobq_cmd_ready``.
 
@@ -386,7 +389,9 @@ For TP jobs it checks that ``phase2`` appears only on commands of a job whose ld
 a TP command is held until taken, belongs to a TP job whose configuration has gone out, comes only once no PRB
 command of its job waits in the command register and never after the job's ``last`` one, that no PRB command of a
 job follows one of its TP commands, and that no job's configuration goes out while a job with ``phase2`` still
-owes its TP command with ``last``. ``a_sinr_tp_records`` checks the sinr configuration: a TP record lies below ``report_count`` and has
+owes its TP command with ``last``. ``a_failed_eoj_no_last`` checks that an end-of-job command whose status is
+not OK never follows the PRB command with ``job_last`` of its job, which is what lets smo_rd_dma pass such an
+end-of-job on at once (:doc:`rd_dma`). ``a_sinr_tp_records`` checks the sinr configuration: a TP record lies below ``report_count`` and has
 a size index below 53, every other record has ``report_ue`` and ``report_size`` zero, and ``ssor`` and
 ``llr_scale`` are zero when no record is a TP one.
 
