@@ -752,6 +752,13 @@ the full-carrier cycle target. These are its misses and weaknesses.
   it, and a statistic of a later job waits while a cut-short TP job still owns smo_sinr's TP path until that job's
   end-of-job item arrives. Both are argued deadlock-free, and the top-level read-error tests pass, but no test
   targets the second.
+* Found by reasoning: when a TP job stops at a read error of its group table after a TP UE's PRBs have all run,
+  smo_idft ends its cancelled path a few cycles after the go item, while smo_sinr gives up the job's TP chains
+  only when the job's end-of-job item reaches it, some tens of cycles later. A chain that ends in between sends
+  its scalar item after smo_idft's done, and only smo_idft's pairing of scalars with their job keeps it from a
+  later job. In 17 runs of the reported job shape (FETCH_ERROR on the group table's second beat, uplink,
+  precoder and SSOR), made with test variants and a probe on smo_idft's scalar port that were not committed, no
+  scalar came that late: each was dropped by the cancelled job or never sent.
 * smo_sinr runs the TP scalar chains one at a time, about 250 cycles each in exact mode and 400 in SSOR mode. eL is
   sent in six bits, and its checker fails above 63 (``lam_m`` below 2^-49), which no specified case reaches.
 * smo_jobq checks rule 24 only when every UE-table beat was read without error, so a job whose UE table has a read

@@ -94,7 +94,9 @@ command and its TP commands after it, because smo_idft takes a TP command only w
 smo_rd_dma needs the end-of-job command to read the last PRB's IQ tiles. smo_rd_dma issues the job's channel and IQ reads as for any
 detection job and, when it reaches the end-of-job command of a job with ``phase2`` set, holds that command and
 serves smo_idft's scratch reads until the request marked ``last``. It issues no read of a later job before that
-request, and then forwards the end-of-job marker behind the scratch beats. smo_seq applies the last PRB, sends
+request, and then forwards the end-of-job marker behind the scratch beats. The end-of-job command of a job
+that stopped at its group table carries FETCH_ERROR and is not held, because smo_seq cancels phase 2 only when
+that marker reaches it. smo_rd_dma then takes the job's closing request after the marker. smo_seq applies the last PRB, sends
 ``p1_end`` down to the write DMA and ``smo_tp_go_t`` to smo_idft, and hands the array to smo_idft until its done
 item. It forwards the job's end-of-job marker only after that item. smo_tile gives its buffers to smo_idft while
 ``idft_tile_own`` is set and takes no beat meanwhile, which is safe because every scratch beat lies ahead of the

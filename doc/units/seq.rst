@@ -276,9 +276,9 @@ item (``smo_tp_go_t``) is loaded for smo_idft and held until taken. Only one mar
 the next one also waits while a go item is still held.
 
 A job that fails may never bring its last PRB, because smo_rd_dma throws away the slot's later PRB commands after
-a read error. For such a job the marker starts at the first sign of the failure that we see: a channel tile with
-``err``, an IQ word with ``err`` or one dropped after it, or the job's end-of-job item when nothing came before
-it. The go item then has ``cancel`` set. The marker still waits for a PRB of its slot in the apply to close, so
+a read error, and smo_jobq sends no further PRB command after a read error of the group table. For such a job the
+marker starts at the first sign of the failure that we see: a channel tile with ``err``, an IQ word with ``err``
+or one dropped after it, or the job's end-of-job item when no such sign came before it. The go item then has ``cancel`` set. The marker still waits for a PRB of its slot in the apply to close, so
 the ``p1_end`` item follows the closing item. For example, when an IQ tile of PRB 3 of a five-PRB job has a bad
 beat, smo_demap gets PRBs 0 to 2, the closing item of PRB 3 and then ``p1_end``, and smo_idft gets a go item
 with ``cancel`` set. Each job sends one marker. Its flags are cleared when the job's end-of-job item is taken.
@@ -325,10 +325,12 @@ Rules for the neighbours
   later job's PRB in the apply at that point would wait for IQ words behind the held end-of-job item, and the
   grant would never come.
 * smo_jobq sets ``phase2`` on the end-of-job command as well as on the PRB commands.
-* A job whose PRB stream stops short without a bad data beat (a fetch error of its group table, or a read error
-  of its noise table) shows smo_seq nothing but its end-of-job item. smo_rd_dma must then pass that item on
-  without waiting for a scratch read, because smo_seq starts the marker, and with it the cancelled go item, only
-  when the item arrives.
+* A job whose PRB stream stops short without a bad data beat (a read error of its group table in the second
+  pass) shows smo_seq some or none of its PRBs, never the one with ``job_last``, and then its end-of-job item
+  with FETCH_ERROR. smo_rd_dma must pass that item on without waiting for a scratch read, because smo_seq
+  starts the marker, and with it the cancelled go item, only when the item arrives. smo_rd_dma takes
+  smo_idft's closing request of such a job after the item (:doc:`rd_dma`). A read error of the noise table
+  ends the job in validation, so nothing of it reaches smo_seq.
 
 ============================  =====  ================  ==================================================
 Port                          Dir    Type              Use
