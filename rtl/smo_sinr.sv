@@ -14,10 +14,7 @@ module smo_sinr
     input smo_rpt_cfg_t jobq_sinr_cfg,
     input logic ldl_sinr_stat_valid,
     output logic ldl_sinr_stat_ready,
-    // The PRB and layer fields serve the testbench monitor only
-    /* verilator lint_off UNUSEDSIGNAL */
     input smo_layer_stat_t ldl_sinr_stat,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic demap_sinr_evm_valid,
     output logic demap_sinr_evm_ready,
     input smo_evm_t demap_sinr_evm,
@@ -95,7 +92,7 @@ module smo_sinr
 
   logic         [SMO_SLOTS-1:0] slot_report_q;
   smo_rpt_cfg_t [SMO_SLOTS-1:0] slot_cfg_q;
-  logic         [SMO_SLOTS-1:0] slot_clear;
+  logic         [SMO_SLOTS-1:0] slot_clear_q;
   logic                         cfg_take;
   logic         [SMO_SLOTS-1:0] eoj_mark;
   logic         [SMO_SLOTS-1:0] report_release;
@@ -121,9 +118,14 @@ module smo_sinr
     end
   end
 
-  always_comb begin
-    for (int unsigned slot = 0; slot < SMO_SLOTS; slot++) begin
-      slot_clear[slot] = (cfg_take && jobq_sinr_cfg.slot == smo_slot_t'(slot)) || report_release[slot];
+  // The sums of a slot are cleared in the cycle after its report is released, and all of them after reset,
+  // so a configuration finds its slot cleared. The clear is registered because it loads some 5,800 flops, and
+  // neither the configuration input nor smo_wr_dma's ready has time for that (see syn/smo.sdc).
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_clear_q <= '1;
+    end else begin
+      slot_clear_q <= report_release;
     end
   end
 
@@ -137,51 +139,85 @@ module smo_sinr
     logic [REC_W-1:0] record;
   } add_tag_t;
 
-  fp_t       [SMO_SLOTS-1:0][RECORDS-1:0]           sinr_sum_q;
-  logic      [SMO_SLOTS-1:0][RECORDS-1:0][NP_W-1:0] prb_count_q;
-  add_tag_t  [ ADD_STAGES:0]                        add_tag_q;
-  fp_t                                              stat_sinr_s1;
-  fp_t                                              add_sum_s4;
-  fp_t                                              sum_read_s1;
-  logic      [     NP_W-1:0]                        count_read_s1;
-  logic                                             stat_hazard;
-  logic                                             stat_take;
-  logic                                             stat_tp;
-  logic                                             tp_stat_valid;
-  logic                                             tp_stat_ready;
-  logic                                             tp_sum_write;
-  logic      [    REC_W-1:0]                        tp_sum_write_record;
-  fp_t                                              tp_sum_write_value;
-  logic      [    REC_W-1:0]                        tp_sum_record;
-  fp_t                                              tp_sum_value;
-  logic      [SMO_SLOTS-1:0]                        tp_busy;
-  smo_slot_t                                        tp_own_slot;
+  fp_t             [SMO_SLOTS-1:0][RECORDS-1:0]           sinr_sum_q;
+  logic            [SMO_SLOTS-1:0][RECORDS-1:0][NP_W-1:0] prb_count_q;
+  add_tag_t        [ ADD_STAGES:0]                        add_tag_q;
+  fp_t                                                    stat_sinr_s1;
+  fp_t                                                    add_sum_s4;
+  fp_t                                                    sum_read_s1;
+  logic            [     NP_W-1:0]                        count_read_s1;
+  logic                                                   stat_hazard;
+  logic                                                   stat_take;
+  logic                                                   stat_tp;
+  logic                                                   tp_stat_valid;
+  logic                                                   tp_stat_ready;
+  logic                                                   tp_sum_write;
+  logic            [    REC_W-1:0]                        tp_sum_write_record;
+  fp_t                                                    tp_sum_write_value;
+  logic            [    REC_W-1:0]                        tp_sum_record;
+  fp_t                                                    tp_sum_value;
+  logic            [SMO_SLOTS-1:0]                        tp_busy;
+  smo_slot_t                                              tp_own_slot;
+
+  // Statistics skid register. A statistic that cannot go on at once waits here instead of at the input, so the
+  // input's ready comes from this register alone and never from the statistic offered. The ready would
+  // otherwise run from smo_ldl through smo_stat_mux and back in one cycle (see syn/smo.sdc).
+  logic                                                   stat_skid_valid_q;
+  logic                                                   stat_valid;
+  logic                                                   stat_skid_load;
+  logic                                                   stat_skid_free;
+  logic                                                   stat_go;
+  // The PRB, layer and last fields are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  smo_layer_stat_t                                        stat_skid_q;
+  smo_layer_stat_t                                        stat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ldl_sinr_stat_ready = !stat_skid_valid_q;
+  assign stat_valid = stat_skid_valid_q || ldl_sinr_stat_valid;
+  assign stat = stat_skid_valid_q ? stat_skid_q : ldl_sinr_stat;
+  assign stat_skid_load = !stat_skid_valid_q && ldl_sinr_stat_valid && !stat_go;
+  assign stat_skid_free = stat_skid_valid_q && stat_go;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_skid_valid_q <= 1'b0;
+    end else if (stat_skid_load || stat_skid_free) begin
+      stat_skid_valid_q <= stat_skid_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stat_skid_load) begin
+      stat_skid_q <= ldl_sinr_stat;
+    end
+  end
 
   // Hold a statistic while an earlier add of the same record is still in the adder
   always_comb begin
     stat_hazard = 1'b0;
     for (int unsigned stage = 0; stage < ADD_STAGES; stage++) begin
-      if (add_tag_q[stage].valid && add_tag_q[stage].slot == ldl_sinr_stat.slot
-          && add_tag_q[stage].record == ldl_sinr_stat.report_idx) begin
+      if (add_tag_q[stage].valid && add_tag_q[stage].slot == stat.slot
+          && add_tag_q[stage].record == stat.report_idx) begin
         stat_hazard = 1'b1;
       end
     end
   end
 
   // A TP record's statistic also goes to smo_sinr_tp, and its SINR is not summed here
-  assign stat_tp = slot_cfg_q[ldl_sinr_stat.slot].report_tp[ldl_sinr_stat.report_idx];
-  assign tp_stat_valid = ldl_sinr_stat_valid && stat_tp && !stat_hazard;
-  assign ldl_sinr_stat_ready = !stat_hazard && (!stat_tp || tp_stat_ready);
-  assign stat_take = ldl_sinr_stat_valid && ldl_sinr_stat_ready;
+  assign stat_tp = slot_cfg_q[stat.slot].report_tp[stat.report_idx];
+  assign tp_stat_valid = stat_valid && stat_tp && !stat_hazard;
+  assign stat_go = !stat_hazard && (!stat_tp || tp_stat_ready);
+  assign stat_take = stat_valid && stat_go;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       add_tag_q <= '0;
     end else begin
-      add_tag_q[0].valid  <= stat_take && !ldl_sinr_stat.erased;
+      add_tag_q[0].valid  <= stat_take && !stat.erased;
       add_tag_q[0].summed <= !stat_tp;
-      add_tag_q[0].slot   <= ldl_sinr_stat.slot;
-      add_tag_q[0].record <= ldl_sinr_stat.report_idx;
+      add_tag_q[0].slot   <= stat.slot;
+      add_tag_q[0].record <= stat.report_idx;
       for (int unsigned stage = 1; stage <= ADD_STAGES; stage++) begin
         add_tag_q[stage] <= add_tag_q[stage-1];
       end
@@ -190,7 +226,7 @@ module smo_sinr
 
   always_ff @(posedge clk) begin
     if (stat_take) begin
-      stat_sinr_s1 <= ldl_sinr_stat.sinr;
+      stat_sinr_s1 <= stat.sinr;
     end
   end
 
@@ -208,7 +244,7 @@ module smo_sinr
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < SMO_SLOTS; slot++) begin
       for (int unsigned record = 0; record < RECORDS; record++) begin
-        if (slot_clear[slot]) begin
+        if (slot_clear_q[slot]) begin
           sinr_sum_q[slot][record]  <= '0;
           prb_count_q[slot][record] <= '0;
         end else begin
@@ -255,8 +291,12 @@ module smo_sinr
   logic      [          1:0][  NRE_W-1:0]             re_count_new_s1;
   logic                                               evm_take;
   logic                                               queue_full;
+  logic                                               eoj_hold_q;
+  logic                                               eoj_held;
 
-  assign demap_sinr_evm_ready = !(demap_sinr_evm.eoj && queue_full);
+  // The input waits while the report queue is full, when both slots hold a job that has ended and no sample
+  // can come, and while an end-of-job item is held back (see below). Neither looks at the item offered.
+  assign demap_sinr_evm_ready = !queue_full && !eoj_hold_q && !eoj_held;
   assign evm_take = demap_sinr_evm_valid && demap_sinr_evm_ready;
 
   // Merge both lanes into lane 0 when they hit the same record
@@ -302,7 +342,7 @@ module smo_sinr
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < SMO_SLOTS; slot++) begin
       for (int unsigned record = 0; record < RECORDS; record++) begin
-        if (slot_clear[slot]) begin
+        if (slot_clear_q[slot]) begin
           err_sum_q[slot][record]  <= '0;
           re_count_q[slot][record] <= '0;
         end else if (evm_s1.valid && !evm_s1.eoj && evm_s1.slot == smo_slot_t'(slot)) begin
@@ -330,13 +370,32 @@ module smo_sinr
   logic     [1:0] queue_valid_q;
   logic           queue_pop;
   logic           queue_push;
+  pending_t       queue_item;
+  pending_t       eoj_hold_item_q;
+  logic           eoj_hold_free;
 
-  assign queue_push = evm_s1.valid && evm_s1.eoj;
+  // An end-of-job item is held back while a statistic of its slot waits in the skid register, because
+  // smo_sinr_tp takes no statistic of a job after its end. The statistic was taken at the input before the item.
+  assign eoj_held = evm_s1.valid && evm_s1.eoj && stat_skid_valid_q && stat_skid_q.slot == evm_s1.slot;
+  assign eoj_hold_free = eoj_hold_q && !(stat_skid_valid_q && stat_skid_q.slot == eoj_hold_item_q.slot);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eoj_hold_q <= 1'b0;
+      eoj_hold_item_q <= '0;
+    end else if (eoj_held || eoj_hold_free) begin
+      eoj_hold_q <= eoj_held;
+      eoj_hold_item_q <= '{slot: evm_s1.slot, status: evm_s1.status};
+    end
+  end
+
+  assign queue_push = eoj_hold_q ? eoj_hold_free : evm_s1.valid && evm_s1.eoj && !eoj_held;
+  assign queue_item = eoj_hold_q ? eoj_hold_item_q : '{slot: evm_s1.slot, status: evm_s1.status};
   assign queue_full = queue_valid_q[1] || (queue_valid_q[0] && queue_push);
 
   always_comb begin
     eoj_mark = '0;
-    if (queue_push) eoj_mark[evm_s1.slot] = 1'b1;
+    if (queue_push) eoj_mark[queue_item.slot] = 1'b1;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -351,10 +410,10 @@ module smo_sinr
       end
       if (queue_push) begin
         if (queue_pop ? !queue_valid_q[1] : !queue_valid_q[0]) begin
-          queue_q[0] <= '{slot: evm_s1.slot, status: evm_s1.status};
+          queue_q[0] <= queue_item;
           queue_valid_q[0] <= 1'b1;
         end else begin
-          queue_q[1] <= '{slot: evm_s1.slot, status: evm_s1.status};
+          queue_q[1] <= queue_item;
           queue_valid_q[1] <= 1'b1;
         end
       end
@@ -642,11 +701,30 @@ module smo_sinr
     end
   end
 
+  // Service responses are registered on arrival. smo_ldl sends them from a register, and the TP chain behind
+  // them is longer than the half period that the input is given.
+  logic            rsp_valid_q;
+  smo_scalar_rsp_t rsp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= ldl_sinr_rsp_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ldl_sinr_rsp_valid) begin
+      rsp_q <= ldl_sinr_rsp;
+    end
+  end
+
   // Entry control
   logic [ENTRY_W-1:0] rsp_entry;
-  assign rsp_entry = ldl_sinr_rsp.tag[3:2];
-  assign rsp_report = ldl_sinr_rsp_valid && ldl_sinr_rsp.tag[1:0] != OP_TP;
-  assign tp_rsp_valid = ldl_sinr_rsp_valid && ldl_sinr_rsp.tag[1:0] == OP_TP;
+  assign rsp_entry = rsp_q.tag[3:2];
+  assign rsp_report = rsp_valid_q && rsp_q.tag[1:0] != OP_TP;
+  assign tp_rsp_valid = rsp_valid_q && rsp_q.tag[1:0] == OP_TP;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -685,7 +763,7 @@ module smo_sinr
           entry_q[entry].issued <= entry_q[entry].issued | choice.flag;
         end
         if (rsp_report && rsp_entry == ENTRY_W'(entry)) begin
-          unique case (ldl_sinr_rsp.tag[1:0])
+          unique case (rsp_q.tag[1:0])
             OP_SINR: begin
               if (entry_q[entry].issued[F_SINR]) entry_q[entry].done[F_SINR] <= 1'b1;
               else entry_q[entry].done[F_RECIP_PRB] <= 1'b1;
@@ -722,16 +800,16 @@ module smo_sinr
         entry_data_q[entry].mse <= '0;
       end
       if (rsp_report && rsp_entry == ENTRY_W'(entry)) begin
-        unique case (ldl_sinr_rsp.tag[1:0])
+        unique case (rsp_q.tag[1:0])
           OP_SINR: begin
-            if (entry_q[entry].issued[F_SINR]) entry_data_q[entry].sinr <= ldl_sinr_rsp.result;
-            else entry_data_q[entry].recip_prb <= ldl_sinr_rsp.result;
+            if (entry_q[entry].issued[F_SINR]) entry_data_q[entry].sinr <= rsp_q.result;
+            else entry_data_q[entry].recip_prb <= rsp_q.result;
           end
           OP_MSE: begin
-            if (entry_q[entry].issued[F_MSE]) entry_data_q[entry].mse <= ldl_sinr_rsp.result;
-            else entry_data_q[entry].err_scaled <= ldl_sinr_rsp.result;
+            if (entry_q[entry].issued[F_MSE]) entry_data_q[entry].mse <= rsp_q.result;
+            else entry_data_q[entry].err_scaled <= rsp_q.result;
           end
-          default: entry_data_q[entry].recip_re <= ldl_sinr_rsp.result;
+          default: entry_data_q[entry].recip_re <= rsp_q.result;
         endcase
       end
     end
@@ -747,15 +825,15 @@ module smo_sinr
       .cfg(jobq_sinr_cfg),
       .slot_cfg(slot_cfg_q),
       .eoj_push(queue_push),
-      .eoj_slot(evm_s1.slot),
+      .eoj_slot(queue_item.slot),
       .tp_stat_valid(tp_stat_valid),
       .tp_stat_ready(tp_stat_ready),
-      .tp_stat(ldl_sinr_stat),
+      .tp_stat(stat),
       .tp_req_valid(tp_req_valid),
       .tp_req_take(tp_req_take),
       .tp_req(tp_req),
       .tp_rsp_valid(tp_rsp_valid),
-      .tp_rsp(ldl_sinr_rsp),
+      .tp_rsp(rsp_q),
       .tp_sum_record(tp_sum_record),
       .tp_sum_value(tp_sum_value),
       .tp_sum_write(tp_sum_write),

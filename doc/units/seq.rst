@@ -154,7 +154,10 @@ held in smo_ssor in the same way as one held in smo_ldl.
 
 In ``smo_top`` the statistics of both units pass through ``smo_stat_mux`` on their way to smo_sinr. It forwards
 a PRB's items as one group, from the first to the one with ``last`` set, and its checker asserts that the two
-sources never offer statistics at the same time.
+sources never offer statistics at the same time. The source is picked one cycle ahead into a register, whenever
+no group is open and no item waits, with smo_ldl first. Between its ports the unit is then a 2:1 mux and two AND
+gates, which fit the window that ``syn/smo.sdc`` gives it (doc/signoff.rst, "Port budgets"). A change of source
+costs one idle cycle, and a source that keeps sending loses none.
 
 Precoding PRBs
 --------------

@@ -28,8 +28,12 @@ The widths hold the largest job of the specification: 273 PRBs of 14 data symbol
 per record, and with ``err_sq`` at most 7,938 the error sum stays below 2^29.
 
 The SINR sum uses smo_sinr's own binary32 adder (``smo_ldl_fadd``, the adder of smo_ldl, so rounding and flush
-rules are the same). A statistic waits at the input while an earlier add of the same slot and record is still
-in the adder. Statistics come at most eight per PRB, so this wait costs nothing in practice.
+rules are the same). A statistic waits while an earlier add of the same slot and record is still in the adder.
+Statistics come at most eight per PRB, so this wait costs nothing in practice. A statistic that cannot go on at
+once is taken into a one-entry skid register and waits there, and the input is ready exactly when that register
+is empty. The ready therefore never depends on the statistic offered, which keeps the unit from closing a
+one-cycle loop through smo_stat_mux and smo_ldl (doc/signoff.rst, "Port budgets"). A statistic is processed in
+the same cycle as without the register, but smo_ldl sees it taken up to a few cycles earlier.
 
 The EVM path takes two lanes every cycle and never stalls on samples. When both lanes name the same record,
 their errors are added and the count goes up by two. The merged item is registered, and in the next cycle
@@ -37,8 +41,22 @@ each lane reads, adds and writes back its record.
 
 The end-of-job item passes through the same register, so every earlier sample is in its sum when the item
 reaches the report queue. Statistics of a PRB always reach smo_sinr before the PRB's apply starts, so they
-come before the job's end-of-job item, and the checker asserts this. The report of a slot also waits until
-no add of that slot is left in the adder.
+come before the job's end-of-job item, and the checker asserts this. Because the skid register takes a statistic
+early, an end-of-job item that reaches the report queue while a statistic of its slot still waits there is held
+back in a register of its own until that statistic has gone on, and the EVM input waits meanwhile. smo_sinr_tp
+takes no statistic of a job after the job's end, so the item would otherwise strand it. The report of a slot also
+waits until no add of that slot is left in the adder.
+
+The input's ready for EVM items never looks at the item offered. It is low while the report queue is full, when
+both slots hold a job that has ended and no sample can come, and while an end-of-job item is held back.
+
+The sums of a slot are cleared in the cycle after the slot's report is released, and those of both slots after
+reset, so a new configuration always finds its slot cleared. The clear is registered because it reaches some
+5,800 flops.
+
+Responses of the scalar service are registered as they arrive, before the report entries and smo_sinr_tp see
+them. This adds one cycle to every service operation, about 21 cycles to a 64-record report and about 6% to the TP
+chains of the paced tests.
 
 Report
 ------
@@ -175,6 +193,9 @@ TP counts, 64 x (9 + 1)         statistics in, kept   640
 TP sums, 64 x 32 each           ``qsum``, ``vsum``    2 x 2,048
 TP statistic queue, 8 x 71      record, flags, values 568
 TP chain and output             operands, result      about 320
+statistic skid register         slot, record, erased, 136
+                                four values
+service response register       tag, result           36
 =============================== ===================== =======
 
 Assertions
@@ -220,13 +241,13 @@ Measured figures
 figure                                               value         how measured
 ==================================================== ============= =============================================
 EVM input stalls at two samples a cycle              0             ``sinr_full_rate_swift`` (``make test``)
-cycles from end-of-job item to done item, 64         718           ``sinr_full_rate_swift``, service latency
+cycles from end-of-job item to done item, 64         739           ``sinr_full_rate_swift``, service latency
 records, no backpressure                                           12 to 20 cycles
 worst slack at 480 MHz, slow corner, ideal clocks    -120 ps       ``make synth UNIT=smo_sinr`` (+2 ps by the
                                                                    layout estimate)
 cells, registers                                     62,376,       ``make synth UNIT=smo_sinr``
                                                      13,984
-cycles from the last statistic to the TP item taken, 268           ``sinr_tp_carrier_pine``, N = 270, exact
+cycles from the last statistic to the TP item taken, 265           ``sinr_tp_carrier_pine``, N = 270, exact
 one TP UE                                                          mode, service latency 12 to 20 cycles
 TP statistic stalls with up to eight TP layers a PRB 1             ``sinr_tp_paced_rowan`` (SSOR) and
                                                                    ``sinr_tp_paced_larch`` (exact)
