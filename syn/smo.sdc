@@ -72,6 +72,37 @@ set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
+# Joins that cross smo_stat_mux in the same cycle: the statistics from smo_ldl
+# and smo_ssor on their way to smo_sinr, and smo_sinr's ready on its way back.
+# Each unit counts its share as a fraction f of the period: an input arrives
+# f T after the edge (plus L) and an output is due f T before the next one
+# (less L). smo_stat_mux is a 2:1 mux on a registered pick and two AND gates,
+# so it gets 0.1 T, and the units on either side 0.45 T each. Its register
+# inputs get the same 0.45 T.
+set join_fractions {
+  smo_ldl      output {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.55
+  smo_ldl      input  {ldl_sinr_stat_ready}                                                   0.55
+  smo_ssor     output {ssor_sinr_stat_valid ssor_sinr_stat}                                   0.55
+  smo_ssor     input  {ssor_sinr_stat_ready}                                                  0.55
+  smo_stat_mux input  {ldl_sinr_stat_valid ldl_sinr_stat ssor_sinr_stat_valid ssor_sinr_stat} 0.45
+  smo_stat_mux input  {mux_sinr_stat_ready}                                                   0.45
+  smo_stat_mux output {mux_sinr_stat_valid mux_sinr_stat ldl_sinr_stat_ready}                 0.45
+  smo_stat_mux output {ssor_sinr_stat_ready}                                                  0.45
+  smo_sinr     input  {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.55
+  smo_sinr     output {ldl_sinr_stat_ready}                                                   0.55
+}
+foreach {unit direction names fraction} $join_fractions {
+  if {$unit ne $design} {
+    continue
+  }
+  set ports [get_ports $names]
+  if {$direction eq "input"} {
+    set_input_delay -max [expr {$fraction * $clock_period + $latency}] -clock clk $ports
+  } else {
+    set_output_delay -max [expr {$fraction * $clock_period - $latency}] -clock clk $ports
+  }
+}
+
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
