@@ -87,10 +87,17 @@ foreach {name selection} $port_groups {
   report_checks -as_given {*}$selection -path_count 10 >> $ports_file
 }
 
-# Every input bit with a path through to an output, and its worst one
+# Every input bus with a path through to an output, and its worst one
+set buses {}
+foreach port $port_inputs {
+  set bus [regsub {\[[0-9]+\]$} [get_name $port] {}]
+  if {[lsearch -exact $buses $bus] < 0} {
+    lappend buses $bus
+  }
+}
 set handle [open $ports_file a]
 puts $handle "## through by input"
 close $handle
-foreach port $port_inputs {
-  report_checks -as_given -from $port -to [all_outputs] -path_count 1 -format end >> $ports_file
+foreach bus $buses {
+  report_checks -as_given -from [get_ports $bus] -to [all_outputs] -path_count 1 -format end >> $ports_file
 }

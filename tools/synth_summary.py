@@ -244,14 +244,8 @@ def main():
     lines.append(f"  into registers:     {worst(into_cells)}")
     lines.append(f"to outputs:           {worst(ports['to_outputs endpoints'])}")
     lines.append(f"input to output:      {worst(ports['through endpoints'])}")
-    through = {}
-    for end, slack, start in ports["through by input"]:
-        entry = through.setdefault(bus(start), [0, slack, end])
-        entry[0] += 1
-        if slack < entry[1]:
-            entry[1:] = [slack, end]
-    for start, (bits, slack, end) in sorted(through.items()):
-        lines.append(f"  {start} ({bits} bits) to {bus(end)}: {slack:.1f} ps")
+    for end, slack, start in sorted(ports["through by input"], key=lambda path: bus(path[2])):
+        lines.append(f"  {bus(start)} to {bus(end)}: {slack:.1f} ps")
     text = "\n".join(lines) + "\n"
     (out_dir / "summary.txt").write_text(text)
     print(text, end="")
