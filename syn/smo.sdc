@@ -72,13 +72,20 @@ set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# Joins that cross smo_stat_mux in the same cycle: the statistics from smo_ldl
-# and smo_ssor on their way to smo_sinr, and smo_sinr's ready on its way back.
-# Each unit counts its share as a fraction f of the period: an input arrives
-# f T after the edge (plus L) and an output is due f T before the next one
-# (less L). smo_stat_mux is a 2:1 mux on a registered pick and two AND gates,
-# so it gets 0.1 T, and the units on either side 0.45 T each. Its register
-# inputs get the same 0.45 T.
+# Joins that cross a unit in the same cycle. An input arrives f T after the
+# edge (plus L) and an output is due f T before the next edge (less L), so a
+# unit on such a path keeps 1 - f of the period on that port and the unit in
+# the middle the rest.
+#
+# smo_stat_mux carries the statistics from smo_ldl and smo_ssor to smo_sinr and
+# smo_sinr's ready back. It is a 2:1 mux on a registered pick and two AND
+# gates, so it gets 0.1 T and the units on either side 0.45 T each. Its
+# register inputs get the same 0.45 T.
+#
+# smo_sinr's ready for a configuration is the report flag of the slot that the
+# configuration names, one 2:1 mux. It gets 0.1 T, and smo_jobq, whose
+# configuration comes from a register and whose ready loads one flop, 0.45 T
+# on each side. The other paths from the configuration in smo_sinr get 0.55 T.
 set join_fractions {
   smo_ldl      output {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.55
   smo_ldl      input  {ldl_sinr_stat_ready}                                                   0.55
@@ -90,6 +97,10 @@ set join_fractions {
   smo_stat_mux output {ssor_sinr_stat_ready}                                                  0.45
   smo_sinr     input  {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.55
   smo_sinr     output {ldl_sinr_stat_ready}                                                   0.55
+  smo_jobq     output {jobq_sinr_cfg}                                                         0.55
+  smo_jobq     input  {jobq_sinr_cfg_ready}                                                   0.55
+  smo_sinr     input  {jobq_sinr_cfg}                                                         0.45
+  smo_sinr     output {jobq_sinr_cfg_ready}                                                   0.45
 }
 foreach {unit direction names fraction} $join_fractions {
   if {$unit ne $design} {
