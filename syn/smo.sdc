@@ -93,10 +93,19 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # 0.25 T on every port that such a path passes, and its neighbours 0.375 T.
 # smo_jobq counts the array's busy cycles into a 32-bit register and keeps its
 # 0.5 T, so the busy output of smo_seq is due at 0.5 T and smo_idft's busy,
-# which is one register, is due at 0.25 T.
+# which is one register, is due at 0.25 T. The product row into the tile's
+# write port takes under 100 ps in smo_seq and goes straight to the register
+# file's pins in smo_tile, so smo_tile gets 0.475 T and smo_seq 0.15 T there.
 #
 # smo_wr_dma's readies for the report, the completion and the IDFT grid look
-# at all three valids (up to 200 ps): 0.15 T, and 0.425 T on each side.
+# at all three valids (up to 200 ps): 0.15 T, and 0.425 T on each side. The
+# completion from smo_jobq leaves a register, so smo_jobq gets 0.3 T for it
+# and smo_wr_dma the rest of its logic behind that valid.
+# smo_rd_dma's ready for a PRB command drops commands of a failed slot, so it
+# looks at the slot and end-of-job flag offered: 0.1 T. smo_jobq sends the
+# command from a register in 0.3 T and takes 0.6 T from the ready into its
+# generator.
+#
 # smo_tile's ready to smo_rd_dma waits while smo_idft owns the tile, one gate:
 # 0.1 T. smo_idft's readies for its command and its scalars, and for the read
 # beats, take up to 240 ps: 0.15 T. smo_jobq's AXI4-Lite arready follows
@@ -117,25 +126,27 @@ set join_fractions {
   smo_sinr     input  {jobq_sinr_cfg}                                                         0.45
   smo_sinr     output {jobq_sinr_cfg_ready}                                                   0.45
 
-  smo_seq      input  {ssor_seq_op_valid ssor_seq_op idft_seq_op_valid idft_seq_op}          0.375
+  smo_seq      input  {ssor_seq_op_valid ssor_seq_op idft_seq_op}                            0.375
   smo_seq      input  {tile_seq_iq_valid tile_seq_iq idft_seq_sample_valid idft_seq_sample}  0.375
   smo_seq      input  {seq_demap_ready idft_seq_done_valid idft_seq_done}                    0.375
   smo_seq      input  {ldl_seq_whiten_valid ldl_seq_whiten cmac_seq_res}                     0.375
   smo_seq      input  {idft_seq_busy}                                                        0.25
   smo_seq      output {seq_cmac_op seq_ssor_op_ready seq_idft_op_ready tile_seq_iq_ready}    0.375
   smo_seq      output {seq_demap_valid seq_demap seq_idft_sample_ready seq_idft_done_ready}  0.375
-  smo_seq      output {ldl_seq_whiten_ready seq_tile_chan_wr_en seq_tile_chan_wr_col}        0.375
-  smo_seq      output {seq_tile_chan_wr_word seq_tile_chan_wr_data}                          0.375
+  smo_seq      output {ldl_seq_whiten_ready}                                                 0.375
+  smo_seq      output {seq_tile_chan_wr_en seq_tile_chan_wr_col}                             0.475
+  smo_seq      output {seq_tile_chan_wr_word seq_tile_chan_wr_data}                          0.475
   smo_seq      output {seq_jobq_array_busy}                                                  0.5
   smo_ssor     output {ssor_seq_op_valid ssor_seq_op}                                        0.625
   smo_ssor     input  {seq_ssor_op_ready}                                                    0.625
-  smo_idft     output {idft_seq_op_valid idft_seq_op idft_seq_sample_valid idft_seq_sample}  0.625
+  smo_idft     output {idft_seq_op idft_seq_sample_valid idft_seq_sample}                    0.625
   smo_idft     output {idft_seq_done_valid idft_seq_done}                                    0.625
   smo_idft     output {idft_seq_busy}                                                        0.75
   smo_idft     input  {seq_idft_op_ready seq_idft_sample_ready seq_idft_done_ready}          0.625
   smo_tile     output {tile_seq_iq_valid tile_seq_iq}                                        0.625
-  smo_tile     input  {tile_seq_iq_ready seq_tile_chan_wr_en seq_tile_chan_wr_col}           0.625
-  smo_tile     input  {seq_tile_chan_wr_word seq_tile_chan_wr_data}                          0.625
+  smo_tile     input  {tile_seq_iq_ready}                                                    0.625
+  smo_tile     input  {seq_tile_chan_wr_en seq_tile_chan_wr_col}                             0.525
+  smo_tile     input  {seq_tile_chan_wr_word seq_tile_chan_wr_data}                          0.525
   smo_demap    output {seq_demap_ready}                                                      0.625
   smo_demap    input  {seq_demap_valid seq_demap}                                            0.625
   smo_ldl      output {ldl_seq_whiten_valid ldl_seq_whiten}                                  0.625
@@ -143,12 +154,13 @@ set join_fractions {
   smo_cmac     output {cmac_seq_res}                                                         0.625
   smo_cmac     input  {seq_cmac_op}                                                          0.625
 
-  smo_wr_dma   input  {sinr_wr_rpt_valid sinr_wr_rpt jobq_wr_cpl_valid jobq_wr_cpl}          0.425
+  smo_wr_dma   input  {sinr_wr_rpt_valid sinr_wr_rpt}                                        0.425
+  smo_wr_dma   input  {jobq_wr_cpl_valid jobq_wr_cpl}                                        0.3
   smo_wr_dma   input  {idft_wr_grid_valid idft_wr_grid}                                      0.425
   smo_wr_dma   output {sinr_wr_rpt_ready jobq_wr_cpl_ready idft_wr_grid_ready}               0.425
   smo_sinr     output {sinr_wr_rpt_valid sinr_wr_rpt}                                        0.575
   smo_sinr     input  {sinr_wr_rpt_ready}                                                    0.575
-  smo_jobq     output {jobq_wr_cpl_valid jobq_wr_cpl}                                        0.575
+  smo_jobq     output {jobq_wr_cpl_valid jobq_wr_cpl}                                        0.7
   smo_jobq     input  {jobq_wr_cpl_ready}                                                    0.575
   smo_idft     output {idft_wr_beat_valid idft_wr_beat}                                      0.575
   smo_idft     input  {wr_idft_beat_ready}                                                   0.575
@@ -167,6 +179,11 @@ set join_fractions {
   smo_sinr     input  {idft_sinr_scal_ready}                                                 0.575
   smo_rd_dma   output {rd_idft_scr_beat_valid rd_idft_scr_beat}                              0.575
   smo_rd_dma   input  {rd_idft_scr_beat_ready}                                               0.575
+
+  smo_rd_dma   input  {jobq_rd_cmd_valid jobq_rd_cmd}                                        0.3
+  smo_rd_dma   output {jobq_rd_cmd_ready}                                                    0.6
+  smo_jobq     output {jobq_rd_cmd_valid jobq_rd_cmd}                                        0.7
+  smo_jobq     input  {jobq_rd_cmd_ready}                                                    0.4
 
   smo_jobq     input  {s_axil_rready}                                                        0.45
   smo_jobq     output {s_axil_arready}                                                       0.45
