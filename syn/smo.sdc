@@ -98,9 +98,11 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # file's pins in smo_tile, so smo_tile gets 0.475 T and smo_seq 0.15 T there.
 #
 # smo_wr_dma's readies for the report, the completion and the IDFT grid look
-# at all three valids (up to 200 ps): 0.15 T, and 0.425 T on each side. The
-# completion from smo_jobq leaves a register, so smo_jobq gets 0.3 T for it
-# and smo_wr_dma the rest of its logic behind that valid.
+# at all three valids (up to 260 ps), and its arbitration behind those valids
+# takes some 1,250 ps to its registers. The three valids and their payloads
+# leave registers in smo_sinr, smo_jobq and smo_idft, so those get 0.3 T,
+# smo_wr_dma 0.7 T into its registers and 0.275 T to its readies, and the
+# units that take the readies 0.425 T.
 # smo_rd_dma's ready for a PRB command drops commands of a failed slot, so it
 # looks at the slot and end-of-job flag offered: 0.1 T. smo_jobq sends the
 # command from a register in 0.3 T and takes 0.6 T from the ready into its
@@ -154,15 +156,14 @@ set join_fractions {
   smo_cmac     output {cmac_seq_res}                                                         0.625
   smo_cmac     input  {seq_cmac_op}                                                          0.625
 
-  smo_wr_dma   input  {sinr_wr_rpt_valid sinr_wr_rpt}                                        0.425
-  smo_wr_dma   input  {jobq_wr_cpl_valid jobq_wr_cpl}                                        0.3
-  smo_wr_dma   input  {idft_wr_grid_valid idft_wr_grid}                                      0.425
+  smo_wr_dma   input  {sinr_wr_rpt_valid sinr_wr_rpt jobq_wr_cpl_valid jobq_wr_cpl}          0.3
+  smo_wr_dma   input  {idft_wr_grid_valid idft_wr_grid}                                      0.3
   smo_wr_dma   output {sinr_wr_rpt_ready jobq_wr_cpl_ready idft_wr_grid_ready}               0.425
-  smo_sinr     output {sinr_wr_rpt_valid sinr_wr_rpt}                                        0.575
+  smo_sinr     output {sinr_wr_rpt_valid sinr_wr_rpt}                                        0.7
   smo_sinr     input  {sinr_wr_rpt_ready}                                                    0.575
   smo_jobq     output {jobq_wr_cpl_valid jobq_wr_cpl}                                        0.7
   smo_jobq     input  {jobq_wr_cpl_ready}                                                    0.575
-  smo_idft     output {idft_wr_beat_valid idft_wr_beat}                                      0.575
+  smo_idft     output {idft_wr_beat_valid idft_wr_beat}                                      0.7
   smo_idft     input  {wr_idft_beat_ready}                                                   0.575
 
   smo_tile     input  {idft_tile_own}                                                        0.45
