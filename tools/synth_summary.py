@@ -242,7 +242,9 @@ def main():
     into_cells = [path for path in ports["from_inputs endpoints"] if "/" in path[0]]
     lines.append(f"from inputs:          {worst(ports['from_inputs endpoints'])}")
     lines.append(f"  into registers:     {worst(into_cells)}")
+    from_cells = [path for path in ports["to_outputs endpoints"] if "/" in path[2]]
     lines.append(f"to outputs:           {worst(ports['to_outputs endpoints'])}")
+    lines.append(f"  from registers:     {worst(from_cells)}")
     lines.append(f"input to output:      {worst(ports['through endpoints'])}")
     for end, slack, start in sorted(ports["through by input"], key=lambda path: bus(path[2])):
         lines.append(f"  {bus(start)} to {bus(end)}: {slack:.1f} ps")
