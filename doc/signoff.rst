@@ -258,7 +258,9 @@ driving unit has half the period from its edge to its output and the receiving u
 and for hold an output must stay until the driver's own edge, which is also the earliest an input may change. With
 the port latency L below, every input gets T/2 + L as its maximum and L as its minimum delay, and every output
 T/2 - L and -L. A path from an input straight to an output therefore has no time left at all (less than zero, with
-the uncertainty on both sides), unless the SDC gives those ports their own share of the period. Up to 07f6cfb the
+the uncertainty on both sides), unless the SDC gives those ports their own share of the period. The ports on such
+paths, and a few joins whose two sides need other shares, have their own fractions of the period in ``syn/smo.sdc``
+(the join windows), with the reason for each. Those change the maximum delays only. Up to 07f6cfb the
 budgets were 30% of the period for the maximum input and output delays, and 5% (inputs) and 2% (outputs) for the
 minimum, and the rows before the half-period rows of the table below are under those. The core of every unit is sized
 for 50% utilization of the synthesized area (the flow has no default). smo_ldl once needed a core for 30% and a
@@ -288,7 +290,9 @@ tree (``syn/hold_first.tcl``), aff9743 adds the port latency and 7c3b6ee the 10 
 only add the latency figures of smo_ssor and smo_seq, 940c314 gives smo_ldl its smaller utilization, and 3b10009
 takes that back, so every unit is laid out on one configuration from then on. 07f6cfb brings the half-period
 budgets, which change the constraints of every unit, and 7ed01fa gives smo_demap its port latency (105 ps, from
-``make pnr-latency UNIT=smo_demap``). The rows marked "half-period budgets" are the runs under them. Every row above
+``make pnr-latency UNIT=smo_demap``). 16f4a29 adds the join windows, which move the budgets of every unit but
+smo_prec. The rows marked "half-period budgets" are the runs under 07f6cfb to 7ed01fa, and those marked "join
+windows" the runs from 16f4a29 on. Every row above
 them is kept as the history of its unit and no longer stands for sign-off. Slacks are the worst over all endpoints,
 with the total negative slack after the slash where there is one. Power is the flow's estimate at its default
 switching activity. Run time and peak memory are those of ``/usr/bin/time -v make pnr UNIT=...`` with 3 or 4 cores
@@ -639,6 +643,17 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 9:15, 1.18 GB
      - 7ed01fa
+   * - smo_cmac (half-period budgets)
+     - +121.5
+     - -15.1 / -6,189.9
+     - +35.7
+     - 99,844, 56.7%
+     - 427,558, 0
+     - 162 / 270
+     - all, 0, 0
+     - proved
+     - 26:02, 5.58 GB
+     - 2b43d66 (smo_cmac's constraints as 7ed01fa)
    * - smo_prec, precoder build (half-period budgets)
      - +210.6
      - +2.7
