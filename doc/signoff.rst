@@ -654,6 +654,39 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved
      - 26:02, 5.58 GB
      - 2b43d66 (smo_cmac's constraints as 7ed01fa)
+   * - smo_ssor (join windows, port latency 183 ps)
+     - +59.5
+     - -6.5 / -30.7
+     - +31.5
+     - 56,146, 58.6%
+     - 261,547, 0
+     - 36.9 / 59.9
+     - all, 0, 0
+     - proved
+     - 15:21, 5.83 GB
+     - 16f4a29
+   * - smo_cmac (join windows, second attempt)
+     - -25.0 / -531.4
+     - -17.9 / -9,514.3
+     - +30.2
+     - 98,331, 56.4%
+     - 417,289, 0
+     - 153 / 253
+     - all, 0, 0
+     - proved
+     - 18:30, 5.50 GB
+     - 16f4a29
+   * - smo_tile (join windows, second attempt)
+     - +23.1
+     - -9.4 / -1,823.0
+     - +21.1
+     - 16,601, 67.7%
+     - 72,274, 30
+     - 90.3 / 95.7
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 3:45, 1.11 GB
+     - 7084384
    * - smo_prec, precoder build (half-period budgets)
      - +210.6
      - +2.7
