@@ -687,6 +687,28 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 3:45, 1.11 GB
      - 7084384
+   * - smo_demap (join windows)
+     - +93.7
+     - +8.6
+     - +37.5
+     - 9,723, 59.9%
+     - 44,998, 0
+     - 5.01 / 8.07
+     - all, 0, 0
+     - proved
+     - 1:34, 0.86 GB
+     - 7084384
+   * - smo_ssor (join windows, second attempt, port latency 175 ps)
+     - +12.9
+     - -1.8 / -5.7
+     - +37.9
+     - 56,146, 59.1%
+     - 263,510, 0
+     - 34.6 / 56.2
+     - all, 0, 0
+     - proved
+     - 12:01, 5.54 GB
+     - 7084384
    * - smo_prec, precoder build (half-period budgets)
      - +210.6
      - +2.7
