@@ -709,6 +709,17 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved
      - 12:01, 5.54 GB
      - 7084384
+   * - smo_stat_mux (join windows)
+     - +5.5
+     - -31.8 / -3,231.0
+     - -10.2 / -796.4
+     - 36, 96.1%
+     - 363, 0
+     - 0.107 / 0.175
+     - all, 0, 0
+     - proved
+     - 0:23, 0.39 GB
+     - ec64683
    * - smo_prec, precoder build (half-period budgets)
      - +210.6
      - +2.7
