@@ -720,6 +720,17 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved
      - 0:23, 0.39 GB
      - ec64683
+   * - smo_sinr (join windows)
+     - -10.0 / -12.0
+     - -1.3 / -2.7
+     - +37.8
+     - 28,888, 61.0%
+     - 137,359, 0
+     - 20.0 / 32.4
+     - all, 0, 0
+     - proved
+     - 4:02, 3.31 GB
+     - 7296f75
    * - smo_prec, precoder build (half-period budgets)
      - +210.6
      - +2.7
