@@ -731,6 +731,17 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved
      - 4:02, 3.31 GB
      - 7296f75
+   * - smo_jobq (join windows)
+     - +6.0
+     - -2.4 / -263.9
+     - +49.0
+     - 24,820, 59.3%
+     - 104,897, 2
+     - 18.3 / 26.2
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 4:24, 2.35 GB
+     - 604c8da
    * - smo_prec, precoder build (half-period budgets)
      - +210.6
      - +2.7
