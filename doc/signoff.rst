@@ -742,6 +742,17 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 4:24, 2.35 GB
      - 604c8da
+   * - smo_wr_dma (join windows)
+     - +218.6
+     - +8.0
+     - +29.1
+     - 26,825, 64.1%
+     - 127,016, 12
+     - 58.1 / 74.0
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 5:53, 3.79 GB
+     - 196e765
    * - smo_prec, precoder build (half-period budgets)
      - +210.6
      - +2.7
