@@ -354,53 +354,76 @@ Layout
 ------
 
 ``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the layout table of
-:doc:`signoff` for every figure.
+:doc:`signoff` for every figure. Under the half-period port budgets and the join windows of ``syn/smo.sdc``, six
+units miss timing. Each line gives the best run and its configuration.
 
-* Under the half-period port budgets (``syn/smo.sdc`` since 07f6cfb), ``make pnr UNIT=smo_tile`` misses setup by
-  84.2 ps at WC (66.1 ps at BC) and hold by 36.9 ps at BC (23.0 ps at WC), all on one path, from the input
-  ``idft_tile_own`` straight to the output ``rd_tile_data_ready`` (configuration 7ed01fa). A path from an input to an
-  output has no time under these budgets, so the layout cannot meet it. The fix is a share of the period for that
-  join in the SDC or a register in the RTL. Every other path of the unit meets.
-
+* ``make pnr UNIT=smo_cmac`` misses setup at WC by 25.0 ps (total -531 ps) from the input ``seq_cmac_op[608]`` into
+  ``g_row[4].g_col[2].u_cell.a_s1[18]``, and hold at BC by 17.9 ps (total -9,514 ps) from registers to
+  ``cmac_seq_res``, worst ``g_row[6].g_col[6].u_cell.g_white.white_q[28]`` to ``cmac_seq_res[1230]`` (16f4a29,
+  second attempt). The input window of 0.625 T leaves too little for a bit of ``seq_cmac_op`` that reaches 64 cells.
+  The first attempt, at 0.5 T before the join windows, met setup by 121.5 ps and missed hold by 15.1 ps on the same
+  outputs (2b43d66).
+* ``make pnr UNIT=smo_tile`` misses hold at BC by 9.4 ps (total -1,823 ps) from ``chan_cmd_q[1][267]`` to the
+  output ``tile_seq_chan[1379]`` and on other registered outputs (7084384, second attempt). Its first attempt,
+  before the join windows, missed setup by 84.2 ps and hold by 36.9 ps on the input ``idft_tile_own`` straight to
+  the output ``rd_tile_data_ready``, which the window of that join now covers. Its tree now gives 161.7 ps at BC
+  against the 177 ps of the SDC. A run with the figure taken again was not made, because the unit has had its two
+  attempts.
+* ``make pnr UNIT=smo_ssor`` misses hold at BC by 1.8 ps (total -5.7 ps) from ``u_out.ssor_seq_minv[261]`` to the
+  output ``ssor_seq_minv[261]`` (7084384, second attempt, with its port latency taken again at 175 ps). The first
+  attempt missed by 6.5 ps at ``ssor_ldl_req[29]`` (16f4a29).
+* ``make pnr UNIT=smo_sinr`` misses setup at WC by 10.0 ps (total -12.0 ps) from the input ``ldl_sinr_stat[134]``
+  into ``stat_skid_q[148]``, and hold at BC by 1.3 ps (total -2.7 ps) from ``jobq_sinr_cfg[968]`` straight to
+  ``jobq_sinr_cfg_ready`` and on the outputs ``sinr_wr_rpt`` (7296f75). One run was made. Its tree gives 147.1 ps at
+  BC against 138 ps in the SDC, and the new figure would take 9 ps more from that input path.
+* ``make pnr UNIT=smo_jobq`` misses hold at BC by 2.4 ps (total -264 ps) from ``u_gen.sinr_q`` to the outputs
+  ``jobq_sinr_cfg`` (604c8da). One run was made. Its tree gives 142.3 ps at BC against 126 ps in the SDC, and a
+  larger figure would make those outputs miss by more.
+* ``make pnr UNIT=smo_stat_mux`` misses hold by 31.8 ps at BC (total -3,231 ps) and by 10.2 ps at WC on the paths
+  from the statistics inputs straight to ``mux_sinr_stat``, worst ``ldl_sinr_stat[120]`` to ``mux_sinr_stat[120]``
+  (ec64683). Each of those paths must be at least 50 ps long, and the hold repair found no room for more buffers
+  in a core sized for 35 um2 of cells (96.1% utilization). The port latency has no effect on these paths, so no
+  second run was made.
+* Most of these misses are hold at BC on a registered output. The minimum output delay is -L since 07f6cfb, so an
+  output must hold until L plus the uncertainty after the edge. The last hold repair meets that with 10 ps to spare
+  on global-route estimates, and the routed, extracted trees come out 5 to 23 ps faster at BC, which routing then
+  takes from every output. An SDC figure L above a unit's own tree (smo_tile) makes it worse, and one below it
+  (smo_wr_dma, 136 ps against 158.8 ps) hides it. The port latency is the only setting a unit may change, so a
+  larger hold margin or a figure from the routed tree for every unit has not been tried.
+* The port latency is the fast corner's, applied at both corners as the constraint allows one figure. At the slow
+  corner the registers' tree is 59 to 132 ps later, so an input is timed there as launched that much early.
+  smo_ssor's input ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[139]`` has +12.9 ps at WC, and its tree is 132 ps
+  later at WC than at BC, so counted with the slow corner's latency that path would be about 119 ps short.
+* smo_prec was laid out under the half-period budgets before the join windows (7ed01fa). The windows give it no
+  budget of its own, so its constraints are those of today. Its routing took most of the 10 ps hold margin on a
+  write-data pin of a ``u_grid`` register file (+2.7 ps at BC).
+* smo_seq, smo_rd_dma and smo_idft were not laid out under the new budgets. smo_seq still has 12,189 pins for 11,616
+  places (``make synth UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_rd_dma still stops in synthesis at
+  ``store_cmd_q`` (4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), and smo_idft misses 480 MHz by synthesis.
+* The precoder build was not laid out under the new budgets, except smo_prec.
 * Before the port delays counted the clock latency at the registers, smo_rd_dma missed hold at the fast corner by
   103 ps from its input ports after two attempts, smo_jobq by 23 ps on sums wired straight into its UE record RAM,
-  and smo_tile, smo_seq and smo_prec by 1 to 9 ps between registers. With the latency (``syn/smo.sdc``) and hold
-  repaired to a margin of 10 ps, every unit laid out since meets setup and hold at both corners. smo_jobq of the
-  precoder build needed the margin: its first run missed by 6.6 ps (total -16 ps) on the UE RAM's write address,
-  from ``u_val.u_walk.walk_ue_q[1]`` to ``waddr_in[1]`` of ``g_col[1]``, after the last hold repair had met it by
-  0.1 ps on global-route estimates.
-* The port latency is the fast corner's, applied at both corners as the constraint allows one figure. At the slow
-  corner the registers' tree is 70 to 150 ps later, so an input is timed there as launched that much early. Every
-  unit's worst setup from its inputs at WC is larger than that difference except smo_ssor's: its input
-  ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[32]`` has +123.8 ps, and its tree is 129 ps later at WC than at
-  BC, so counted with the slow corner's latency that path would be about 5 ps short. Whether the sequencer's real
-  logic in front of that input leaves the 30% input delay's margin has not been timed at the top.
-* smo_ldl is laid out on the common configuration since its register file was banked, and meets setup and hold
-  at both corners in both builds (:doc:`signoff`). The first layout of the banked unit (RTL of c57362c) met setup
-  by 103.8 ps, but its check against the RTL gave no answer (exit 2), and the RTL then changed in form (the lane
-  views written as constant masks, e6be44e), so the uplink build was laid out again on the final RTL.
-* The banked smo_ldl is not proved equal to its RTL, neither its synthesized netlist nor either routed netlist.
-  Every check gave no answer (exit 2), because no relation between the registers was found, and none found a
-  difference: ``make eq UNIT=smo_ldl`` in 17:31, the check of ``make pnr UNIT=smo_ldl`` on the final RTL in 531 s and
+  and smo_tile, smo_seq and smo_prec by 1 to 9 ps between registers. smo_jobq of the precoder build then needed the
+  10 ps hold margin: its first run missed by 6.6 ps on the UE RAM's write address after the last hold repair had
+  met it by 0.1 ps on global-route estimates.
+* The banked smo_ldl is not proved equal to its RTL, neither its synthesized netlist nor the routed netlists of the
+  earlier budgets. Every check gave no answer (exit 2), because no relation between the registers was found, and
+  none found a difference: ``make eq UNIT=smo_ldl`` in 17:31, the check of ``make pnr UNIT=smo_ldl`` on the final RTL in 531 s and
   ``make pnr-eq UNIT=smo_ldl BUILD=precoder`` in 33:34, and, with ``rst_n`` held for three cycles so that the local reset stage has
   released, ``make pnr-eq UNIT=smo_ldl EQ_MODE=reset EQ_RESET_CYCLES=3 EQ_BUDGET=1500`` in 24:43 at 7.9 GB
   (``BUILD=precoder`` the same, in 24:50 at 6.7 GB). The checker names registers of the banked views that synthesis merged or found constant, which the
   default mode cannot pair from a free start state. The unit's logic rests on the ldl unit tests and every
   top-level test, which compare it with the models bit for bit, and the layouts' logic on the synthesized netlist
   of the same RTL. A check with a larger budget or one by one over the banks was not run.
-* ``syn/smo.sdc`` keeps 190 ps as smo_ldl's port latency, taken from the unit before the banking. Its new clock
-  trees give 171.9 to 180 ps at the fast corner, so its inputs are timed about 10 ps generously for hold. The
-  figure was not taken again with ``make pnr-latency UNIT=smo_ldl``.
+* ``syn/smo.sdc`` keeps 190 ps as smo_ldl's port latency, taken from the unit before the banking. Its tree under
+  the join windows gives 180.0 ps at the fast corner, so its inputs are timed about 10 ps generously for hold and
+  its outputs as strictly.
 * Mutant rows for the RTL changed in release 1.0.1 (smo_ldl's banked register file, the cap in smo_ldl and
   smo_ssor) were not drawn. The existing rows on moved lines were kept valid, and the table's run passes.
-* The port latency figures come from the clock-tree stage. The routed trees are 30 to 45 ps faster at the fast
-  corner (smo_rd_dma 142 ps routed against 174 ps in the SDC), so the figures are somewhat generous to hold at
-  the inputs. Routed figures (``6_clock_latency.rpt``) would be closer; they were not used.
-* The 10 ps hold margin is nearly used up on smo_tile of the precoder build, where routing took 9.3 ps of it
-  (+0.7 ps at BC).
-* smo_cmac and smo_wr_dma of the uplink build now have latency figures in the SDC, and smo_sinr, smo_demap and
-  smo_stat_mux have none. All five were signed off before the port latency, on RTL that has not changed since, and
-  were not run again.
+* The port latency figures come from the clock-tree stage, and routed trees are faster at the fast corner. Under
+  the old budgets that was generous to hold at the inputs. Under the new ones it also costs the outputs their hold
+  (above). Routed figures (``6_clock_latency.rpt``) were not used.
+* smo_stat_mux has no port latency figure. Its two registers have a tree of 9.2 ps at BC.
 * The fast-corner Liberty files of the XOR2x2 and XNOR2x2 cells hold a non-unate timing group that the slow-corner
   files lack. The timer drops it with a warning and times those cells at the fast corner by their positive and
   negative unate groups alone.
@@ -599,8 +622,9 @@ Sign-off steps not yet run
 --------------------------
 
 * ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
-  Every unit of both builds has been laid out and signed off at both corners except smo_ldl, which is routed but
-  misses setup at the slow corner in both builds (above).
+  Under the current port budgets smo_demap, smo_wr_dma, smo_ldl and smo_prec (precoder build) meet setup and
+  hold at both corners, six units miss (above), and smo_seq, smo_rd_dma, smo_idft and the rest of the precoder
+  build were not laid out.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by
   synthesis only.

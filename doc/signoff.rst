@@ -767,24 +767,85 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
-Under the half-period budgets
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Sign-off under the half-period budgets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-smo_demap meets setup and hold at both corners and its routed netlist is proved equal to its RTL. Its worst setup
-path runs from its input ``seq_demap[45]`` into ``evm_credit_q[4]`` (+314.8 ps at WC), and its tree is 56.6 ps later
-at WC than at BC, so that path keeps about +258 ps with the slow corner's latency.
+The join windows (16f4a29) change the budgets of every unit but smo_prec, so every unit but smo_prec was laid out
+again under them. The state of each unit under the current ``syn/smo.sdc``:
 
-smo_prec (precoder build) meets both corners and is proved. Its worst setup path runs from the input
-``ldl_prec_rsp[10]`` into ``u_norm.q_q[60]`` (+210.6 ps at WC, about +124 ps with the slow corner's latency, 86.2 ps
-later), and its worst hold at BC (+2.7 ps) is into a write-data pin of a register file of ``u_grid``, where routing
-took most of the 10 ps margin.
+.. list-table::
+   :header-rows: 1
 
-smo_tile misses on one path only, from its input ``idft_tile_own`` straight to its output ``rd_tile_data_ready``
-(``rd_tile_data_ready = in_slice_ready && !idft_tile_own``). Under the budgets that path must arrive at least 50 ps
-after the edge for hold and at least 50 ps before it for setup, which no layout can meet. It misses setup by
-84.2 ps at WC and hold by 36.9 ps at BC. Every other path of the unit meets, with +97.4 ps of setup at WC (to the output
-``tile_seq_iq[898]``) and +5.1 ps of hold at BC. The join needs a share of the period of its own in ``syn/smo.sdc``
-or a register in the RTL.
+   * - Unit
+     - Result
+     - Worst path where it misses
+   * - smo_demap
+     - met, proved
+     - 
+   * - smo_wr_dma
+     - met, proved
+     - 
+   * - smo_prec, precoder build
+     - met, proved (7ed01fa, whose budgets for smo_prec are those of today)
+     - 
+   * - smo_ldl
+     - met, the check of its routed netlist not finished
+     - 
+   * - smo_ssor
+     - hold missed at BC by 1.8 ps, after two attempts
+     - ``u_out.ssor_seq_minv[261]`` to the output ``ssor_seq_minv[261]``
+   * - smo_jobq
+     - hold missed at BC by 2.4 ps
+     - ``u_gen.sinr_q[112]`` to the output ``jobq_sinr_cfg[112]``
+   * - smo_tile
+     - hold missed at BC by 9.4 ps, after two attempts
+     - ``chan_cmd_q[1][267]`` to the output ``tile_seq_chan[1379]``
+   * - smo_sinr
+     - setup missed at WC by 10.0 ps and hold at BC by 1.3 ps
+     - the input ``ldl_sinr_stat[134]`` into ``stat_skid_q[148]``, and ``jobq_sinr_cfg[968]`` straight to
+       ``jobq_sinr_cfg_ready``
+   * - smo_cmac
+     - setup missed at WC by 25.0 ps and hold at BC by 17.9 ps, after two attempts
+     - the input ``seq_cmac_op[608]`` into ``g_row[4].g_col[2].u_cell.a_s1[18]``, and
+       ``g_row[6].g_col[6].u_cell.g_white.white_q[28]`` to the output ``cmac_seq_res[1230]``
+   * - smo_stat_mux
+     - hold missed by 31.8 ps at BC and by 10.2 ps at WC
+     - the input ``ldl_sinr_stat[120]`` straight to ``mux_sinr_stat[120]``
+   * - smo_seq
+     - not laid out
+     - 12,189 pins for 11,616 places, as before (``make synth UNIT=smo_seq`` on 1092f37 gives the same ports and
+       9,245 um2)
+   * - smo_rd_dma
+     - not laid out
+     - synthesis stops at ``store_cmd_q`` (4,424 bits, over the 4,096-bit limit), ``make synth UNIT=smo_rd_dma``
+       on 1e976e8
+   * - smo_idft
+     - not laid out
+     - misses 480 MHz by synthesis (:doc:`known_issues`)
+
+Every run routed every net with no DRC or antenna violation, and every routed netlist that was checked is proved
+equal to its RTL. Most misses are hold at the fast corner on a registered output. An output must now hold until L
+plus the uncertainty after the edge, where it had 42 ps more under the old minimum of 2% of the period, so every
+output bit takes hold buffers (41,768 at the clock tree in smo_cmac alone). The last repair meets hold with 10 ps
+to spare on global-route estimates, and the routed, extracted tree comes out faster at BC than that estimate
+(from the clock-tree stage to the routed tree, smo_cmac went from 228.5 ps to 205.5 ps, smo_sinr from 147.1 ps to
+134.7 ps, smo_jobq from 142.3 ps to 130.9 ps), so the outputs launch earlier and lose more than the margin. How the
+SDC's L compares with the unit's own tree moves the same paths again. smo_wr_dma keeps 136 ps where its tree now
+gives 158.8 ps at BC, which helps its outputs, while smo_tile keeps 177 ps where its tree gives 161.7 ps. A path
+from an input straight to an output must be at least 50 ps long for hold at both corners, and smo_stat_mux, whose
+core is sized for its 35 um2 of cells, ran out of room for those buffers (96.1% utilization).
+
+Only the port latency may change between attempts. It was taken again for smo_ssor (175 ps, whose tree had changed
+since the column shifts), and the second run still missed by 1.8 ps with a tree of 185.9 ps at the clock-tree
+stage. smo_tile's second run was under the join windows, which removed its first run's input-to-output miss
+(``idft_tile_own`` to ``rd_tile_data_ready``, -84.2 ps). smo_cmac's tree is unchanged (228.5 ps against 228), and
+its input miss comes from the window of 0.625 T on ``seq_cmac_op``, whose bits each reach 64 cells. smo_sinr and
+smo_jobq had one run each, because a new latency would give up setup from their inputs for hold at their outputs
+(or the reverse) and no other setting may change. The misses are listed in :doc:`known_issues`.
+
+Setup from the inputs is timed with the fast corner's latency at both corners, so at WC an input launches later
+than timed by the difference of the two latencies (59 to 132 ps). smo_ssor's input ``seq_ssor_op_ready`` keeps
++12.9 ps at WC, about -119 ps with the slow corner's latency.
 
 Transform precoding in release 1.1
 ----------------------------------
