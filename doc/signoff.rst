@@ -753,6 +753,17 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 5:53, 3.79 GB
      - 196e765
+   * - smo_tile, precoder build (join windows)
+     - +18.8
+     - -4.7 / -51.9
+     - +40.1
+     - 16,629, 69.4%
+     - 74,638, 30
+     - 90.2 / 95.6
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 2:52, 1.13 GB
+     - 1092f37
    * - smo_prec, precoder build (half-period budgets)
      - +210.6
      - +2.7
@@ -811,6 +822,9 @@ again under them. The state of each unit under the current ``syn/smo.sdc``:
    * - smo_stat_mux
      - hold missed by 31.8 ps at BC and by 10.2 ps at WC
      - the input ``ldl_sinr_stat[120]`` straight to ``mux_sinr_stat[120]``
+   * - smo_tile, precoder build
+     - hold missed at BC by 4.7 ps
+     - ``iq_meta_q[1][329]`` to the output ``tile_seq_iq[585]``
    * - smo_seq
      - not laid out
      - 12,189 pins for 11,616 places, as before (``make synth UNIT=smo_seq`` on 1092f37 gives the same ports and
