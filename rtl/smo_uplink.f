@@ -94,3 +94,4 @@ rtl/smo_stat_mux_chk.sv
 rtl/smo_ssor_chk.sv
 rtl/smo_tile_chk.sv
 rtl/smo_wr_dma_chk.sv
+rtl/smo_top_chk.sv
