@@ -155,6 +155,8 @@ class smo_tb_test_stale_whitening extends smo_tb_test_precode;
   virtual function void configure(smo_tb_cfg cfg);
     void'($value$plusargs("late_error=%d", late_error));
     void'($value$plusargs("late_noise=%d", late_noise));
+    // A fast memory brings the failed group read back before the stopped job's whitening factors
+    if ($test$plusargs("fast")) cfg.fast_memory();
     cfg.watchdog_cycles = 300_000;
   endfunction
 
