@@ -31,10 +31,12 @@ Top level
    * - ``top_read_error_*``, ``top_fetch_error``, ``top_write_error``, ``top_cpl_full``, ``top_cpl_write_error``
      - Error paths, each confined to its own job, and a full completion ring
    * - ``top_fetch_error_stale_whitening``, ``_reversed`` and their ``_precoder`` twins,
-       ``top_fetch_error_stale_whitening_precode_job_precoder``
+       ``top_fetch_error_stale_whitening_precode_job_precoder``, and the same five with ``_fast`` after
+       ``stale_whitening``
      - A detection job stopped by its group table's second read before its first PRB, then four jobs of other
-       noise levels in both slots (in the last test a precoding job in the stopped job's slot), every one
-       bit-exact
+       noise levels in both slots (in the ``precode_job`` tests a precoding job in the stopped job's slot), every
+       one bit-exact. The ``_fast`` tests answer reads in 10 to 60 cycles, so that the stopped job's end-of-job
+       item reaches the sequencer before its whitening factors
    * - ``top_write_stall_all_7500``, ``top_write_stall_aw_long`` and their ``_precoder`` twins
      - Every channel held for 7,500 cycles, or AW alone for 1,000, from 1,150 to 1,400 cycles after the doorbell
        of two 24-PRB jobs: no checker fires and every byte is the model's
