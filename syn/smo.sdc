@@ -92,10 +92,17 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # write port). These paths take up to 370 ps in synthesis, so smo_seq gets
 # 0.25 T on every port that such a path passes, and its neighbours 0.375 T.
 # smo_jobq counts the array's busy cycles into a 32-bit register and keeps its
-# 0.5 T, so the busy output of smo_seq is due at 0.5 T and smo_idft's busy,
-# which is one register, is due at 0.25 T. The product row into the tile's
+# 0.5 T, so the busy output of smo_seq is due at 0.5 T. smo_ssor's issue logic
+# behind its grant takes some 900 ps, so the grant is due at 0.45 T. The
+# requests of smo_ssor and smo_idft and smo_idft's busy come from registers,
+# so they are due at 0.2 T (the busy at 0.15 T), which leaves smo_seq 0.25 T
+# or more from each to each of its outputs. The product row into the tile's
 # write port takes under 100 ps in smo_seq and goes straight to the register
 # file's pins in smo_tile, so smo_tile gets 0.475 T and smo_seq 0.15 T there.
+#
+# smo_cmac's results are due at 0.375 T for smo_seq, so smo_ssor and smo_idft
+# take them at that time too. smo_ldl's scalar results to smo_ssor leave a
+# register and are due at 0.35 T, for smo_ssor's logic behind them.
 #
 # smo_wr_dma's readies for the report, the completion and the IDFT grid look
 # at all three valids (up to 260 ps), and its arbitration behind those valids
@@ -128,22 +135,28 @@ set join_fractions {
   smo_sinr     input  {jobq_sinr_cfg}                                                         0.45
   smo_sinr     output {jobq_sinr_cfg_ready}                                                   0.45
 
-  smo_seq      input  {ssor_seq_op_valid ssor_seq_op idft_seq_op}                            0.375
+  smo_seq      input  {ssor_seq_op_valid ssor_seq_op idft_seq_op}                            0.2
   smo_seq      input  {tile_seq_iq_valid tile_seq_iq idft_seq_sample_valid idft_seq_sample}  0.375
   smo_seq      input  {seq_demap_ready idft_seq_done_valid idft_seq_done}                    0.375
   smo_seq      input  {ldl_seq_whiten_valid ldl_seq_whiten cmac_seq_res}                     0.375
-  smo_seq      input  {idft_seq_busy}                                                        0.25
-  smo_seq      output {seq_cmac_op seq_ssor_op_ready seq_idft_op_ready tile_seq_iq_ready}    0.375
+  smo_seq      input  {idft_seq_busy}                                                        0.15
+  smo_seq      output {seq_cmac_op seq_idft_op_ready tile_seq_iq_ready}                      0.375
+  smo_seq      output {seq_ssor_op_ready}                                                    0.55
   smo_seq      output {seq_demap_valid seq_demap seq_idft_sample_ready seq_idft_done_ready}  0.375
   smo_seq      output {ldl_seq_whiten_ready}                                                 0.375
   smo_seq      output {seq_tile_chan_wr_en seq_tile_chan_wr_col}                             0.475
   smo_seq      output {seq_tile_chan_wr_word seq_tile_chan_wr_data}                          0.475
   smo_seq      output {seq_jobq_array_busy}                                                  0.5
-  smo_ssor     output {ssor_seq_op_valid ssor_seq_op}                                        0.625
-  smo_ssor     input  {seq_ssor_op_ready}                                                    0.625
-  smo_idft     output {idft_seq_op idft_seq_sample_valid idft_seq_sample}                    0.625
+  smo_ssor     output {ssor_seq_op_valid ssor_seq_op}                                        0.8
+  smo_ssor     input  {seq_ssor_op_ready}                                                    0.45
+  smo_ssor     input  {cmac_seq_res}                                                         0.375
+  smo_ssor     input  {ldl_ssor_rsp_valid ldl_ssor_rsp}                                      0.35
+  smo_ldl      output {ldl_ssor_rsp_valid ldl_ssor_rsp}                                      0.65
+  smo_idft     output {idft_seq_op}                                                          0.8
+  smo_idft     output {idft_seq_sample_valid idft_seq_sample}                                0.625
   smo_idft     output {idft_seq_done_valid idft_seq_done}                                    0.625
-  smo_idft     output {idft_seq_busy}                                                        0.75
+  smo_idft     output {idft_seq_busy}                                                        0.85
+  smo_idft     input  {cmac_idft_res}                                                        0.375
   smo_idft     input  {seq_idft_op_ready seq_idft_sample_ready seq_idft_done_ready}          0.625
   smo_tile     output {tile_seq_iq_valid tile_seq_iq}                                        0.625
   smo_tile     input  {tile_seq_iq_ready}                                                    0.625
