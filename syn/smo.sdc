@@ -79,8 +79,10 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 #
 # smo_stat_mux carries the statistics from smo_ldl and smo_ssor to smo_sinr and
 # smo_sinr's ready back. It is a 2:1 mux on a registered pick and two AND
-# gates, so it gets 0.1 T and the units on either side 0.45 T each. Its
-# register inputs get the same 0.45 T.
+# gates, so it gets 0.1 T. The statistics and the ready leave registers, so
+# the sending units get 0.25 T, and the receiving ones 0.65 T for the hazard
+# and TP checks behind a statistic in smo_sinr and the load of the next
+# statistic in smo_ldl. smo_stat_mux's register inputs get 0.75 T.
 #
 # smo_sinr's ready for a configuration is the report flag of the slot that the
 # configuration names, one 2:1 mux. It gets 0.1 T, and smo_jobq, whose
@@ -120,16 +122,16 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # beats, take up to 240 ps: 0.15 T. smo_jobq's AXI4-Lite arready follows
 # rready, one gate, and the bus outside smo_top is given 0.45 T on each side.
 set join_fractions {
-  smo_ldl      output {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.55
-  smo_ldl      input  {ldl_sinr_stat_ready}                                                   0.55
-  smo_ssor     output {ssor_sinr_stat_valid ssor_sinr_stat}                                   0.55
-  smo_ssor     input  {ssor_sinr_stat_ready}                                                  0.55
-  smo_stat_mux input  {ldl_sinr_stat_valid ldl_sinr_stat ssor_sinr_stat_valid ssor_sinr_stat} 0.45
-  smo_stat_mux input  {mux_sinr_stat_ready}                                                   0.45
-  smo_stat_mux output {mux_sinr_stat_valid mux_sinr_stat ldl_sinr_stat_ready}                 0.45
-  smo_stat_mux output {ssor_sinr_stat_ready}                                                  0.45
-  smo_sinr     input  {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.55
-  smo_sinr     output {ldl_sinr_stat_ready}                                                   0.55
+  smo_ldl      output {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.75
+  smo_ldl      input  {ldl_sinr_stat_ready}                                                   0.35
+  smo_ssor     output {ssor_sinr_stat_valid ssor_sinr_stat}                                   0.75
+  smo_ssor     input  {ssor_sinr_stat_ready}                                                  0.35
+  smo_stat_mux input  {ldl_sinr_stat_valid ldl_sinr_stat ssor_sinr_stat_valid ssor_sinr_stat} 0.25
+  smo_stat_mux input  {mux_sinr_stat_ready}                                                   0.25
+  smo_stat_mux output {mux_sinr_stat_valid mux_sinr_stat ldl_sinr_stat_ready}                 0.65
+  smo_stat_mux output {ssor_sinr_stat_ready}                                                  0.65
+  smo_sinr     input  {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.35
+  smo_sinr     output {ldl_sinr_stat_ready}                                                   0.75
   smo_jobq     output {jobq_sinr_cfg}                                                         0.55
   smo_jobq     input  {jobq_sinr_cfg_ready}                                                   0.55
   smo_sinr     input  {jobq_sinr_cfg}                                                         0.45
