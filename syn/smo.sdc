@@ -93,8 +93,9 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # tile's ready, IDFT samples into the demapper, a product row into the tile's
 # write port). These paths take up to 370 ps in synthesis, so smo_seq gets
 # 0.25 T on every port that such a path passes, and its neighbours 0.375 T.
-# smo_jobq counts the array's busy cycles into a 32-bit register and keeps its
-# 0.5 T, so the busy output of smo_seq is due at 0.5 T. smo_ssor's issue logic
+# smo_jobq counts the array's busy cycles into a 32-bit register and gets 0.6 T
+# for it, so the busy output of smo_seq is due at 0.4 T. Only the requests of
+# smo_ssor and smo_idft reach it. smo_ssor's issue logic
 # behind its grant takes some 900 ps, so the grant is due at 0.45 T. The
 # requests of smo_ssor and smo_idft and smo_idft's busy come from registers,
 # so they are due at 0.2 T (the busy at 0.15 T), which leaves smo_seq 0.25 T
@@ -106,12 +107,12 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # take them at that time too. smo_ldl's scalar results to smo_ssor leave a
 # register and are due at 0.35 T, for smo_ssor's logic behind them.
 #
-# smo_wr_dma's readies for the report, the completion and the IDFT grid look
-# at all three valids (up to 260 ps), and its arbitration behind those valids
-# takes some 1,250 ps to its registers. The three valids and their payloads
-# leave registers in smo_sinr, smo_jobq and smo_idft, so those get 0.3 T,
-# smo_wr_dma 0.7 T into its registers and 0.275 T to its readies, and the
-# units that take the readies 0.425 T.
+# smo_wr_dma's readies for the report, the completion and the two grids look
+# at all the valids (up to 260 ps), and its arbitration behind those valids
+# takes some 1,250 ps to its registers. The valids and their payloads leave
+# registers in smo_sinr, smo_jobq, smo_idft and smo_prec, so those get 0.3 T,
+# smo_wr_dma 0.7 T into its registers and at least 0.2 T to its readies, and
+# the units that take the readies 0.425 T (smo_prec 0.5 T).
 # smo_rd_dma's ready for a PRB command drops commands of a failed slot, so it
 # looks at the slot and end-of-job flag offered: 0.1 T. smo_jobq sends the
 # command from a register in 0.3 T and takes 0.6 T from the ready into its
@@ -148,7 +149,8 @@ set join_fractions {
   smo_seq      output {ldl_seq_whiten_ready}                                                 0.375
   smo_seq      output {seq_tile_chan_wr_en seq_tile_chan_wr_col}                             0.475
   smo_seq      output {seq_tile_chan_wr_word seq_tile_chan_wr_data}                          0.475
-  smo_seq      output {seq_jobq_array_busy}                                                  0.5
+  smo_seq      output {seq_jobq_array_busy}                                                  0.6
+  smo_jobq     input  {seq_jobq_array_busy}                                                  0.4
   smo_ssor     output {ssor_seq_op_valid ssor_seq_op}                                        0.8
   smo_ssor     input  {seq_ssor_op_ready}                                                    0.45
   smo_ssor     input  {cmac_seq_res}                                                         0.375
@@ -172,13 +174,14 @@ set join_fractions {
   smo_cmac     input  {seq_cmac_op}                                                          0.625
 
   smo_wr_dma   input  {sinr_wr_rpt_valid sinr_wr_rpt jobq_wr_cpl_valid jobq_wr_cpl}          0.3
-  smo_wr_dma   input  {idft_wr_grid_valid idft_wr_grid}                                      0.3
+  smo_wr_dma   input  {idft_wr_grid_valid idft_wr_grid prec_wr_grid_valid prec_wr_grid}      0.3
   smo_wr_dma   output {sinr_wr_rpt_ready jobq_wr_cpl_ready idft_wr_grid_ready}               0.425
   smo_sinr     output {sinr_wr_rpt_valid sinr_wr_rpt}                                        0.7
   smo_sinr     input  {sinr_wr_rpt_ready}                                                    0.575
   smo_jobq     output {jobq_wr_cpl_valid jobq_wr_cpl}                                        0.7
   smo_jobq     input  {jobq_wr_cpl_ready}                                                    0.575
   smo_idft     output {idft_wr_beat_valid idft_wr_beat}                                      0.7
+  smo_prec     output {prec_wr_grid_valid prec_wr_grid}                                      0.7
   smo_idft     input  {wr_idft_beat_ready}                                                   0.575
 
   smo_tile     input  {idft_tile_own}                                                        0.45
