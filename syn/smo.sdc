@@ -103,6 +103,9 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # write port takes under 100 ps in smo_seq and goes straight to the register
 # file's pins in smo_tile, so smo_tile gets 0.475 T and smo_seq 0.15 T there.
 #
+# smo_tile's channel word leaves a register, so it is due at 0.3 T and smo_seq
+# has 0.7 T for its PRB control behind it.
+#
 # smo_cmac's results are due at 0.375 T for smo_seq, so smo_ssor and smo_idft
 # take them at that time too. smo_ldl's scalar results to smo_ssor leave a
 # register and are due at 0.35 T, for smo_ssor's logic behind them.
@@ -163,6 +166,8 @@ set join_fractions {
   smo_idft     input  {cmac_idft_res}                                                        0.375
   smo_idft     input  {seq_idft_op_ready seq_idft_sample_ready seq_idft_done_ready}          0.625
   smo_tile     output {tile_seq_iq_valid tile_seq_iq}                                        0.625
+  smo_tile     output {tile_seq_chan}                                                        0.7
+  smo_seq      input  {tile_seq_chan}                                                        0.3
   smo_tile     input  {tile_seq_iq_ready}                                                    0.625
   smo_tile     input  {seq_tile_chan_wr_en seq_tile_chan_wr_col}                             0.525
   smo_tile     input  {seq_tile_chan_wr_word seq_tile_chan_wr_data}                          0.525
