@@ -71,6 +71,19 @@ Units
    * - smo_wr_dma
      - LLR run assembly and addressing, report and completion writes, write response counting per job slot
 
+Unit boundaries
+---------------
+
+The units are synthesized and laid out one at a time, so the time of a link between two units is split between
+them. Each side gets half of the 2.083 ns period, and a unit may not pass an input to an output in the same cycle
+unless the link has a window of its own in ``syn/smo.sdc``, which the units on both sides pay for. The statistics
+through smo_stat_mux and smo_sinr's ready back through it have one, and so do the array grant and the handshakes
+that smo_seq passes straight on, the readies of smo_wr_dma and smo_idft, and a few one-gate paths. smo_sinr takes
+statistics into a skid register so that its ready never waits on the statistic offered, and registers the
+responses of the scalar service as they arrive, and smo_stat_mux picks its source one cycle ahead. A new link should leave its unit from a register and reach a register of the other unit
+within half a period, or get a window. The budgets, the windows and what they leave uncovered are in
+:doc:`signoff` ("Port budgets").
+
 The math per PRB
 ----------------
 

@@ -246,8 +246,9 @@ netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
   the writer's run address misses by 86 ps under ideal clocks after two attempts, which moved the grid handshake off
   the byte counters.
 * smo_jobq misses by 20 ps alone in the uplink build (``make synth UNIT=smo_jobq``), from the input
-  ``seq_jobq_array_busy`` (given 30% of the period as input delay) into the PERF_ARRAY counter. At the top level that
-  input comes from a register of smo_seq. Two other paths of about 50 ps were fixed during the precoder work. With
+  ``seq_jobq_array_busy`` (given 30% of the period as input delay by the earlier budgets) into the PERF_ARRAY
+  counter. At the top level that input does not come from a register of smo_seq but through its array grant in the
+  same cycle, which the budgets now share out (:doc:`signoff`, "Port budgets"). Two other paths of about 50 ps were fixed during the precoder work. With
   RELEASE_PATCH the precoder build's run gives -40 ps on the same counter (+44 ps before, ``make synth UNIT=smo_jobq
   BUILD=precoder``), and both builds meet setup after layout.
 * With its register file banked, smo_ldl gives -237 ps under ideal clocks (+20 ps by the layout estimate) in the
@@ -356,6 +357,35 @@ Layout
 ``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the layout table of
 :doc:`signoff` for every figure.
 
+* Every layout in :doc:`signoff` was timed against port budgets that did not add up: 30% of the period plus or
+  minus L on the maximum delays, and 5% (inputs) and 2% (outputs) on the minimum. A unit could take 0.7 T to its
+  output and the next another 0.7 T from its input, so 0.4 T of every join between units went unchecked, and a
+  receiver took its inputs as changing 104 ps after the edge while the driver proved only its clock-to-Q, about
+  96 ps of hold on a direct register-to-register join. Those layouts are not sign-off of the joins. No unit has yet
+  been laid out under the complementary budgets of ``syn/smo.sdc`` (:doc:`signoff`, "Port budgets"), so the
+  layout target is not claimed for release 1.1.
+* Under the new budgets, synthesis misses them in three units (:doc:`signoff`, "Budgets in synthesis"). smo_idft
+  misses 480 MHz inside by some 2,900 ps (``make synth UNIT=smo_idft``), and its tile write crosses the unit from
+  ``cmac_idft_res`` and ``rd_idft_beat`` to ``idft_tile_wr_data``, ``idft_tile_wr_addr`` and ``idft_tile_wr_en``
+  in one cycle, about 1,400 ps. No window can hold that and leave time to smo_cmac and smo_tile, so it needs the
+  tile write registered in smo_idft's RTL. smo_jobq misses by 116 ps (89 ps in the precoder build) from ``seq_jobq_array_busy``
+  into the PERF_ARRAY counter with L given back, although it has 0.6 T there, and smo_wr_dma by 65 ps from
+  ``idft_wr_grid_valid`` into ``p1_wait_q`` with 0.7 T (the precoder build meets it by 52 ps). Both meet by the
+  synthesis tool's layout estimate, and their RTL was left to the fixes under way in those units.
+* smo_rd_dma does not synthesize alone (WOPT-003: its command store of 4,424 bits is over the 4,096-bit memory
+  limit), so none of its port budgets is checked. Its path from ``jobq_rd_cmd`` to ``jobq_rd_cmd_ready`` (a
+  failed slot's commands are dropped) was found by reading the RTL and given a window of 0.1 T; whether its
+  other readies pass straight to an output was not checked.
+* The budgets leave some things uncovered (:doc:`signoff`, "What the budgets do not cover"): the wires between
+  units, up to 30 ps of a join at WC from the spread of the clock trees between the corners, the units without a
+  latency figure (smo_demap, smo_stat_mux, smo_idft), and the bus outside smo_top. Hold is counted with the
+  uncertainty on both sides, which costs hold buffers at every port.
+* The synthesis report of the paths through a unit (``ports.txt``) gives the worst path per output and per input
+  bus. That is enough to show that every path through a unit meets its window, since the worst one does, but a
+  path hidden behind a worse one at the same output is not named in it.
+* The synthesis figures are under ideal clocks, where a unit's own registers have no latency. Its inputs are
+  then timed L too early and its outputs L too late against layout, and :doc:`signoff` gives both figures.
+
 * Before the port delays counted the clock latency at the registers, smo_rd_dma missed hold at the fast corner by
   103 ps from its input ports after two attempts, smo_jobq by 23 ps on sums wired straight into its UE record RAM,
   and smo_tile, smo_seq and smo_prec by 1 to 9 ps between registers. With the latency (``syn/smo.sdc``) and hold
@@ -367,8 +397,9 @@ Layout
   corner the registers' tree is 70 to 150 ps later, so an input is timed there as launched that much early. Every
   unit's worst setup from its inputs at WC is larger than that difference except smo_ssor's: its input
   ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[32]`` has +123.8 ps, and its tree is 129 ps later at WC than at
-  BC, so counted with the slow corner's latency that path would be about 5 ps short. Whether the sequencer's real
-  logic in front of that input leaves the 30% input delay's margin has not been timed at the top.
+  BC, so counted with the slow corner's latency that path would be about 5 ps short. These figures are from the
+  earlier budgets. The budgets now give smo_ssor 0.55 T behind that input and smo_seq's grant in front of it a
+  window of its own (:doc:`signoff`, "Port budgets").
 * smo_ldl is laid out on the common configuration since its register file was banked, and meets setup and hold
   at both corners in both builds (:doc:`signoff`). The first layout of the banked unit (RTL of c57362c) met setup
   by 103.8 ps, but its check against the RTL gave no answer (exit 2), and the RTL then changed in form (the lane

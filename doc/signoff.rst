@@ -141,7 +141,7 @@ the test memory of :doc:`interface` (read and write-response latency uniform fro
      - ``make synth BUILD=precoder`` on cb48699
    * - Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below)
      - no negative slack, no violation
-     - met by every unit of both builds but smo_ldl (smo_cmac, smo_ssor, smo_seq, smo_rd_dma, smo_jobq, smo_sinr, smo_wr_dma, smo_tile, smo_demap and smo_stat_mux, and the precoder build's smo_cmac, smo_seq, smo_rd_dma, smo_jobq, smo_wr_dma, smo_tile and smo_prec); smo_ldl missed after two attempts: every net routed, no DRC or antenna violation and hold met, but setup at WC -117.7 ps (uplink, reset recovery from rst_n) and -33.5 ps (precoder build, from the input seq_ldl_gram)
+     - not met: the layouts in the table below were timed against port budgets that did not add up, and no unit has been laid out under the budgets of "Port budgets" yet (:doc:`known_issues`)
      - ``make pnr UNIT=<unit>`` (``BUILD=precoder``)
 
 Area by unit
@@ -250,8 +250,8 @@ Layout
 
 The uplink top holds about 1.33 million cells, far past the 40,000 up to which a block is laid out whole, so
 ``make pnr`` lays out the units one at a time, each from its own netlist of ``make synth UNIT=...``, with one flow
-configuration (``syn/config.mk``) and the synthesis constraints (``syn/smo.sdc``: 480 MHz, 50 ps uncertainty, input
-delays of 5% / 30% and output delays of 2% / 30% of the period as minimum / maximum). The core of every unit is sized
+configuration (``syn/config.mk``) and the synthesis constraints (``syn/smo.sdc``: 480 MHz, 50 ps uncertainty and
+the port budgets below). The core of every unit is sized
 for 50% utilization of the synthesized area (the flow has no default). smo_ldl once needed a core for 30% and a
 placement density of 0.45, because at 50% its global routing asked for 89% of every layer's tracks and found 78%
 of the die over capacity. The cause was the operand network of its register file (:doc:`ldl`, "Wiring of the
@@ -273,7 +273,294 @@ Every hold repair of the flow times both corners. The last one works on global-r
 routing took 6.6 ps of hold back at BC after that repair had met it by 0.1 ps, so hold is repaired to a margin of
 10 ps (``HOLD_SLACK_MARGIN``).
 
-Each row below is one run of ``make pnr UNIT=<unit>`` (``BUILD=precoder`` where given) under the configuration of
+Port budgets
+~~~~~~~~~~~~
+
+Release 1.1 has no whole-top synthesis or timing, because smo_rd_dma stops at the flow's memory limit, so a path
+from one unit's register to another's is timed only by the two units' own checks against their port delays. The
+budgets are therefore complementary: on every join the driving unit and the receiving unit share the period, and
+what the receiver assumes about an input is exactly what the driver proves about its output. With the period T
+(2,083 ps) and the unit's latency figure L, every data port gets:
+
+=================  =============  ============================================================================
+Delay              Value          What it means
+=================  =============  ============================================================================
+input, maximum     T/2 + L        the driving unit used at most half the period from its edge
+output, maximum    T/2 - L        the receiving unit needs at most half the period to its register
+input, minimum     L              an input may change from the neighbour's clock edge on
+output, minimum    -L             an output holds until the unit's own clock edge
+=================  =============  ============================================================================
+
+Both checks also take the 50 ps uncertainty. For setup, a register-to-register join is checked as at most
+T/2 - 50 ps in the driver and T/2 - 50 ps in the receiver, so the whole path fits T with the uncertainty counted
+twice. For hold, the driver shows that its output changes no earlier than 50 ps after its own edge, and the
+receiver shows that its registers hold for an input that changes right at the edge, so a direct join is covered
+with room to spare. For example, ``ldl_sinr_rsp`` leaves a register in smo_ldl and is registered again at the
+input of smo_sinr. Under the old budgets (inputs at 5% of the period plus L, outputs at 2% less L) smo_sinr took
+that input as changing 104 ps after the edge while smo_ldl only proved its bare clock-to-Q, so about 96 ps of hold
+went unchecked. Now smo_sinr must hold for an input that changes at the edge.
+
+L counts for the neighbouring register on the same tree. It cancels in each unit's own check as long as the
+unit's tree in layout has the latency of its figure, which holds at BC, where the figure is measured.
+
+Paths that cross a unit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A path from an input straight to an output of the same unit has no time at all under these budgets, so each must
+either be removed in the RTL or get a window of its own. A window moves the port delays on both ends of the path
+and on the neighbours' ports of the same joins, so that every chain of units still adds up to T. ``syn/smo.sdc``
+writes each port's share as a fraction f of the period: an input arrives f T after the edge (plus L) and an
+output is due f T before the next edge (less L). For example smo_ldl's statistics leave a register and are due
+by 0.25 T (f = 0.75 on its outputs), smo_stat_mux takes them at 0.25 T and must pass them on by 0.35 T (f = 0.25
+on its inputs, 0.65 on its outputs), and smo_sinr takes them at 0.35 T (f = 0.35), which leaves smo_stat_mux
+0.1 T and smo_sinr 0.65 T for its checks behind the statistic.
+
+``make synth`` lists the paths through a unit in ``ports.txt`` and its summary (``tools/README.rst``). The table
+gives every one found in the synthesis of each unit, and what was done with it. smo_rd_dma does not synthesize
+(its command store is over the memory limit), so its row comes from reading the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - Unit
+     - Path
+     - Treatment
+   * - smo_sinr
+     - ``ldl_sinr_stat*`` to ``ldl_sinr_stat_ready``: the hazard check and the TP owner of the statistic offered.
+       With smo_stat_mux's pick it closed a loop from smo_ldl's registers back to them in one cycle.
+     - removed: the ready comes from a skid register (:doc:`units/sinr`)
+   * - smo_stat_mux
+     - the pick of the source from both valids, into both readies and the output
+     - removed: the pick is registered one cycle ahead (:doc:`units/seq`)
+   * - smo_stat_mux
+     - ``*_sinr_stat*`` to ``mux_sinr_stat*`` (2:1 mux) and ``mux_sinr_stat_ready`` to ``*_sinr_stat_ready``
+       (AND)
+     - window 0.1 T; the senders (from registers) 0.25 T, the receivers 0.65 T
+   * - smo_sinr
+     - ``demap_sinr_evm.eoj`` to ``demap_sinr_evm_ready``
+     - removed: the ready does not look at the item
+   * - smo_sinr
+     - ``jobq_sinr_cfg.slot`` to ``jobq_sinr_cfg_ready``, one 2:1 mux of the slots' report flags
+     - window 0.1 T; smo_jobq 0.45 T on both ports
+   * - smo_seq
+     - the array grant: ``ssor_seq_op*``, ``idft_seq_op`` and ``idft_seq_busy`` to ``seq_cmac_op``,
+       ``seq_ssor_op_ready``, ``seq_idft_op_ready`` and ``seq_jobq_array_busy``; ``tile_seq_iq*`` to
+       ``tile_seq_iq_ready``; ``idft_seq_sample*`` and ``seq_demap_ready`` to ``seq_demap*`` and
+       ``seq_idft_sample_ready``; ``idft_seq_done`` to ``seq_idft_done_ready``; ``ldl_seq_whiten`` to
+       ``ldl_seq_whiten_ready``; ``cmac_seq_res`` to ``seq_tile_chan_wr_*`` (up to 370 ps)
+     - window at least 0.2 T; the neighbours 0.375 T on those ports, with these exceptions: smo_ssor's and
+       smo_idft's requests leave registers by 0.2 T (smo_idft's busy by 0.15 T), smo_ssor gets 0.55 T behind its
+       grant and smo_jobq 0.6 T behind the busy flag, and smo_tile gets 0.475 T on its write port (0.15 T in
+       smo_seq)
+   * - smo_wr_dma
+     - ``sinr_wr_rpt_valid``, ``jobq_wr_cpl_valid``, ``idft_wr_grid_valid`` and ``prec_wr_grid_valid`` (and the
+       report payload) to the readies of all four (up to 260 ps)
+     - window at least 0.2 T; the valids leave registers in 0.3 T, smo_wr_dma has 0.7 T behind them, and the
+       readies' receivers 0.425 T (smo_prec 0.5 T)
+   * - smo_tile
+     - ``idft_tile_own`` to ``rd_tile_data_ready``, one gate
+     - window 0.1 T; smo_idft and smo_rd_dma 0.45 T
+   * - smo_idft
+     - ``jobq_idft_cmd*``, ``sinr_idft_scal*`` and ``rd_idft_beat*`` to its three readies (up to 240 ps)
+     - window 0.15 T; smo_jobq, smo_sinr and smo_rd_dma 0.425 T
+   * - smo_idft
+     - ``cmac_idft_res`` and ``rd_idft_beat*`` to ``idft_tile_wr_data``, ``idft_tile_wr_addr`` and
+       ``idft_tile_wr_en`` (about 1,400 ps)
+     - none: longer than any window that leaves time to the array and the tile; a miss (:doc:`known_issues`)
+   * - smo_rd_dma
+     - ``jobq_rd_cmd`` (slot and end-of-job flag) to ``jobq_rd_cmd_ready``, the drop of a failed slot's commands
+     - window 0.1 T; smo_jobq sends the command by 0.3 T and has 0.6 T behind the ready; not synthesized
+   * - smo_jobq
+     - ``s_axil_rready`` to ``s_axil_arready``, one gate, on the bus outside smo_top
+     - window 0.1 T; the bus is given 0.45 T on each side
+
+smo_cmac, smo_demap, smo_ldl, smo_ssor and smo_prec have no path from an input to an output.
+
+What the budgets do not cover
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The wires between units are not laid out, and the budgets give them no share. The only room they have is the
+  uncertainty counted on both sides of a join (50 ps on setup).
+* L is the fast corner's figure, applied at both corners. At WC the trees are 70 to 150 ps slower, so each unit's
+  inputs get that much more time at WC and its outputs that much less. A join is still covered when the receiver's
+  tree gains no more than 50 ps over the driver's between the corners, and the spread of 70 to 150 ps allows up
+  to 80 ps, so up to 30 ps of a WC join is not checked.
+* A unit with no figure (smo_demap, smo_stat_mux, smo_idft) has L = 0, while its own tree in layout still delays
+  its registers. Its inputs' setup and its outputs' hold are then checked too leniently by that latency, and its
+  inputs' hold and outputs' setup too strictly. The figures come from ``make pnr-latency UNIT=...``, which has
+  not been run for these units.
+* Hold is checked with the uncertainty on each side, and a unit that passes a path straight through needs 50 ps
+  of delay on it. That costs hold buffers (in smo_stat_mux on each of its some 150 paths through) but is never
+  optimistic.
+* The AXI4 and AXI4-Lite ports of smo_top are budgeted as if the outside were a unit of this scheme. Nothing
+  checks that the system around smo_top keeps to it.
+
+Budgets in synthesis
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth UNIT=<unit>`` (``BUILD=precoder`` for the second build) on the RTL of dcb171e and the constraints of
+4948e51 gives these figures at the slow corner. Synthesis times the ports under ideal clocks, where the unit's
+registers have no latency, so an input path is timed L too early and an output path L too late. Each port
+column therefore gives the ideal figure and, after the slash, the figure with L given back (inputs) or taken
+off (outputs), which is what the layout at BC sees. The layout estimate is the synthesis tool's own figure for
+the whole unit, inner paths included, and paths straight through need no correction. "Into registers" and "from
+registers" are the worst paths that start or end at a port; a path through the unit counts only in the last
+figure. A unit meets the budgets when the corrected port figures and the path through are not negative.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 9 9 15 15 9 23
+
+   * - Unit
+     - Area (um2)
+     - Layout estimate (ps)
+     - Inputs into registers (ps)
+     - Registers to outputs (ps)
+     - Straight through (ps)
+     - Meets the budgets
+   * - smo_cmac
+     - 49,251
+     - -29
+     - -165 / +63
+     - +520 / +292
+     - none
+     - yes
+   * - smo_cmac, precoder build
+     - 49,489
+     - -32
+     - -212 / +16
+     - +645 / +417
+     - none
+     - yes
+   * - smo_demap
+     - 4,880
+     - +3
+     - +106 (no L)
+     - +250 (no L)
+     - none
+     - yes
+   * - smo_jobq
+     - 12,438
+     - +1
+     - -242 / -116
+     - +550 / +424
+     - +106
+     - no: ``seq_jobq_array_busy`` into the PERF_ARRAY counter
+   * - smo_jobq, precoder build
+     - 12,563
+     - +2
+     - -215 / -89
+     - +546 / +420
+     - +105
+     - no: the same path
+   * - smo_ldl
+     - 21,864
+     - -4
+     - -20 / +170
+     - +524 / +334
+     - none
+     - yes
+   * - smo_ldl, precoder build
+     - 22,706
+     - +18
+     - -36 / +154
+     - +509 / +319
+     - none
+     - yes
+   * - smo_seq
+     - 9,243
+     - -10
+     - -9 / +120
+     - +305 / +176
+     - +96
+     - yes
+   * - smo_seq, precoder build
+     - 10,308
+     - -2
+     - +80 / +209
+     - +312 / +183
+     - +158
+     - yes
+   * - smo_sinr
+     - 14,442
+     - -6
+     - -66 / +72
+     - +442 / +304
+     - +86
+     - yes
+   * - smo_tile
+     - 7,716
+     - +5
+     - -79 / +98
+     - +258 / +81
+     - +111
+     - yes
+   * - smo_tile, precoder build
+     - 7,755
+     - +8
+     - -67 / +110
+     - +355 / +178
+     - +113
+     - yes
+   * - smo_wr_dma
+     - 13,184
+     - +20
+     - -201 / -65
+     - +596 / +460
+     - +196
+     - no: ``idft_wr_grid_valid`` into ``p1_wait_q``
+   * - smo_wr_dma, precoder build
+     - 13,217
+     - +12
+     - -84 / +52
+     - +622 / +486
+     - +80
+     - yes
+   * - smo_ssor
+     - 28,114
+     - +71
+     - -130 / +53
+     - +401 / +218
+     - none
+     - yes
+   * - smo_stat_mux
+     - 19
+     - 0
+     - +1,258 (no L)
+     - none
+     - +88
+     - yes
+   * - smo_prec, precoder build
+     - 3,147
+     - +4
+     - -101 / +29
+     - +290 / +160
+     - none
+     - yes
+   * - smo_idft
+     - 73,245
+     - -2,147
+     - -2,958 (no L)
+     - -1,687 (no L)
+     - -1,225
+     - no: misses inside and through
+   * - smo_rd_dma
+     - not synthesized
+     -
+     -
+     -
+     -
+     - unknown: over the memory limit
+
+smo_sinr grew by 157 um2 (1.1%) with the skid register, the response register and the held end-of-job item, and
+smo_stat_mux lost 1 um2. The units' areas move by a few percent from run to run as synthesis trades time for
+area under the new port delays, so the area table above is not run again. smo_jobq and smo_wr_dma miss by the
+corrected figures, but both meet by the layout estimate, whose clock tree differs from L. Their layouts decide.
+
+Every row below was run under the earlier port budgets (inputs at 30% of the period plus L and outputs at 30%
+less L on the maximum, 5% and 2% on the minimum), so none of them covers the joins between units. Each row is one
+run of ``make pnr UNIT=<unit>`` (``BUILD=precoder`` where given) under the configuration of
 the commit in the last column: 654fc68 is the first configuration, 2a4fa4e adds a second hold repair after the clock
 tree (``syn/hold_first.tcl``), aff9743 adds the port latency and 7c3b6ee the 10 ps hold margin; fc2a302 and 7e8a181
 only add the latency figures of smo_ssor and smo_seq, 940c314 gives smo_ldl its smaller utilization, and 3b10009

@@ -328,7 +328,7 @@ all three, and it asserts that every lane and the stride hold an exact pair belo
 
 Alone, the keeper has 421 registers and 725.0 um2, and meets 480 MHz by the layout estimate with 7 ps to spare
 and misses by 138 ps under ideal clocks (``make synth UNIT=smo_idft_phase``). Its worst path runs from the
-``op`` and ``op_step`` ports, which the constraints take as arriving 30% into the cycle (625 ps),
+``op`` and ``op_step`` ports, which the constraints then took as arriving 30% into the cycle (625 ps),
 through the load's three adds into the lanes. ``op_step`` should therefore come straight from a register of the planner.
 
 In the twiddle step of pass 1, lane c of word w of vector k1 needs ``j = (8w + c) k1 mod M``. The planner keeps

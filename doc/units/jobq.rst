@@ -353,10 +353,11 @@ real multipliers           0                                      0
 =========================  =====================================  =====================================
 
 In both builds the worst path with ideal clocks starts at the input ``seq_jobq_array_busy``, which the unit's
-constraints give 30% of the period as input delay, and ends in bit 31 of the PERF_ARRAY counter. It misses by 20 ps
+constraints then gave 30% of the period as input delay, and ends in bit 31 of the PERF_ARRAY counter. It misses by 20 ps
 in the uplink build and by 40 ps in the precoder build. Before the release field was added the precoder build met
 it by 44 ps, so the mapping of that counter moves from run to run. After layout both builds meet setup at the slow
-corner with margin (``make pnr UNIT=smo_jobq``, ``make pnr UNIT=smo_jobq BUILD=precoder``). At the top level the input comes from a register in smo_seq. Two paths that missed in earlier runs were
+corner with margin (``make pnr UNIT=smo_jobq``, ``make pnr UNIT=smo_jobq BUILD=precoder``). At the top level the input comes through smo_seq's array grant in the same cycle, and the budgets give smo_jobq
+0.6 T behind it (doc/signoff.rst, "Port budgets"). Two paths that missed in earlier runs were
 shortened: the completion entry's cycle count is now a per-slot counter instead of a subtract and add behind the
 slot select (it was at -50 ps in the uplink build), and the compare that finds the UE lanes in use moved one cycle
 ahead of the UE checks (-51 ps in the precoder build). The precoding logic adds 947 cells and 174 registers, most of

@@ -65,7 +65,7 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.6% of branches, 225 of 225 bins | `make coverage` |
-| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | release 1.1: met by every unit laid out again (smo_ldl +101.6 ps uplink, +157.6 ps precoder build at WC); smo_seq cannot place its pins, smo_idft misses 480 MHz by synthesis and was not laid out, smo_rd_dma and the precoder build's changed units not laid out again | `make pnr UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
+| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | not met in release 1.1: the layouts so far were timed against port budgets that left up to 0.4 T of setup and about 96 ps of hold of every join between units unchecked, and no unit has been laid out under the complementary budgets of `syn/smo.sdc` yet; smo_idft misses 480 MHz by synthesis and has a 1,400 ps path through it, and smo_rd_dma does not synthesize (`doc/known_issues.rst`) | `make pnr UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
 | Netlists equal to their RTL, synthesized and routed, every unit | proved | every unit laid out again in release 1.1 proved (smo_ssor, smo_sinr, smo_demap, smo_jobq, smo_wr_dma, smo_tile) but smo_ldl, whose checks gave no answer and found no difference (`doc/known_issues.rst`) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
 Every target with its figure, the corner cases among them, and the synthesis, layout and equivalence rows of every
