@@ -88,23 +88,25 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # configuration names, one 2:1 mux. It gets 0.1 T, and smo_jobq, whose
 # configuration comes from a register and whose ready loads one flop, 0.45 T
 # on each side. The other paths from the configuration in smo_sinr get 0.55 T.
+#
 # smo_seq grants the array to one of its own engine, smo_ssor and smo_idft in
 # the cycle that they ask, and passes some handshakes straight on (the IQ
 # tile's ready, IDFT samples into the demapper, a product row into the tile's
-# write port). These paths take up to 370 ps in synthesis, so smo_seq gets
-# 0.25 T on every port that such a path passes, and its neighbours 0.375 T.
-# smo_jobq counts the array's busy cycles into a 32-bit register and gets 0.6 T
-# for it, so the busy output of smo_seq is due at 0.4 T. Only the requests of
-# smo_ssor and smo_idft reach it. smo_ssor's issue logic
-# behind its grant takes some 900 ps, so the grant is due at 0.45 T. The
-# requests of smo_ssor and smo_idft and smo_idft's busy come from registers,
-# so they are due at 0.2 T (the busy at 0.15 T), which leaves smo_seq 0.25 T
-# or more from each to each of its outputs. The product row into the tile's
-# write port takes under 100 ps in smo_seq and goes straight to the register
-# file's pins in smo_tile, so smo_tile gets 0.475 T and smo_seq 0.15 T there.
-#
-# smo_tile's channel word leaves a register, so it is due at 0.3 T and smo_seq
-# has 0.7 T for its PRB control behind it.
+# write port). These paths take up to 370 ps in synthesis. smo_seq gets
+# 0.25 T between the ports of such paths and its neighbours 0.375 T, but for
+# these joins:
+# - The requests of smo_ssor and smo_idft and smo_idft's busy leave registers
+#   and are due at 0.2 T (the busy at 0.15 T).
+# - smo_ssor's issue logic behind its grant takes some 900 ps, so the grant is
+#   due at 0.45 T.
+# - smo_jobq counts the array's busy cycles into a 32-bit register and gets
+#   0.6 T for it. Only the requests reach the busy output, which is due at
+#   0.4 T, 0.2 T after them.
+# - The product row into the tile's write port takes under 100 ps in smo_seq
+#   and goes straight to the register file's pins in smo_tile, so smo_tile
+#   gets 0.475 T and smo_seq 0.15 T there.
+# - smo_tile's channel word leaves a register, so it is due at 0.3 T and
+#   smo_seq has 0.7 T for its PRB control behind it.
 #
 # smo_cmac's results are due at 0.375 T for smo_seq, so smo_ssor and smo_idft
 # take them at that time too. smo_ldl's scalar results to smo_ssor leave a
@@ -116,15 +118,19 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # registers in smo_sinr, smo_jobq, smo_idft and smo_prec, so those get 0.3 T,
 # smo_wr_dma 0.7 T into its registers and at least 0.2 T to its readies, and
 # the units that take the readies 0.425 T (smo_prec 0.5 T).
+#
 # smo_rd_dma's ready for a PRB command drops commands of a failed slot, so it
 # looks at the slot and end-of-job flag offered: 0.1 T. smo_jobq sends the
 # command from a register in 0.3 T and takes 0.6 T from the ready into its
-# generator.
+# generator. smo_rd_dma does not synthesize, so this was read from its RTL.
 #
 # smo_tile's ready to smo_rd_dma waits while smo_idft owns the tile, one gate:
 # 0.1 T. smo_idft's readies for its command and its scalars, and for the read
 # beats, take up to 240 ps: 0.15 T. smo_jobq's AXI4-Lite arready follows
 # rready, one gate, and the bus outside smo_top is given 0.45 T on each side.
+#
+# smo_idft's tile write from the array's results and the read beats crosses
+# it in about 1,400 ps and has no window (see doc/known_issues.rst).
 set join_fractions {
   smo_ldl      output {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.75
   smo_ldl      input  {ldl_sinr_stat_ready}                                                   0.35
