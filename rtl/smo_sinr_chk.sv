@@ -25,6 +25,9 @@ module smo_sinr_chk
     input logic [SMO_SLOTS-1:0] slot_report_q,
     input logic [1:0] queue_valid_q,
     input logic queue_push,
+    input logic [SMO_SLOTS-1:0] eoj_mark,
+    input logic stat_skid_valid_q,
+    input smo_layer_stat_t stat_skid_q,
     input logic queue_pop,
     input logic rpt_start,
     input logic slot_adding,
@@ -161,6 +164,14 @@ module smo_sinr_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_sinr: assertion failed");
+  end
+
+  // A job's end reaches the report queue and smo_sinr_tp only after its last statistic has left the skid register
+  a_eoj_after_skid :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stat_skid_valid_q && eoj_mark[stat_skid_q.slot]))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_sinr: end-of-job item passed a statistic of its slot in the skid register");
   end
 
   // TP scalars hold until taken
