@@ -203,7 +203,8 @@ Assertions
 
 ``smo_sinr_chk`` checks that every input and output holds its valid and payload until taken, that a service
 tag is never reused while in flight and every response answers a request, that no statistic or sample of a
-slot arrives after the slot's end-of-job item, that a report starts only when the slot's adds are done, that
+slot arrives after the slot's end-of-job item, that no end-of-job item reaches the report queue while a statistic
+of its slot waits in the skid register, that a report starts only when the slot's adds are done, that
 the report queue never overflows, that beats are aligned with strobes on whole records, and that every done
 item answers an end-of-job item. ``smo_sinr_tp_chk`` checks that the TP item holds until taken, that at most
 two jobs wait for smo_sinr_tp, that eL fits its six bits, that a nonzero x0 lies from 9949 to 19897, and that
