@@ -885,6 +885,9 @@ specified). In both cases the job completes with READ_ERROR. When the job writes
 record has sinr, mse and re_count zero and ``prb_count`` as far as it was counted, and the other UEs' records
 are as for any detection job with a read error. The next job is unaffected.
 
+A read error on the group table's second pass cancels phase 2 as well. The job completes with FETCH_ERROR, no LLR
+of a TP UE is written and, as for any job with that status, no report is written.
+
 A write error on a scratch write lets the job run to its end, and it completes with WRITE_ERROR. Every LLR byte is
 still written once, but the LLRs and the record of the TP UE whose scratch write failed are not specified.
 
