@@ -792,3 +792,73 @@ that now covers it.
      - 138 ps of port latency from its own clock-tree report, stated in ``syn/smo.sdc``
      - ``make pnr UNIT=smo_sinr``
      - Pass: +137.0 ps
+
+Review of release 1.1
+---------------------
+
+Release 1.1 was read again after it landed, with runs that stalled the memory ports, failed single table beats and
+reused a failed job's slot, and its unit port budgets were added up across the joins. The faults below are fixed in
+this tree. A stream audit also bound a hold assertion to every valid/ready join between units (``smo_top_chk``) and
+found no other offered item that changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 20 12
+
+   * - Case
+     - Severity
+     - Fix
+     - Test or run
+     - Result
+   * - A TP job cut short by a read error, then an SSOR job in the other slot, then a clean TP job in the first
+       slot again: smo_sinr raised the cut job's last TP scalar after smo_idft had left that job, and smo_idft took
+       it with the next job's first TP command, because it paired scalars and commands by slot alone. The next
+       job's intermediate area was wrong from its first word
+     - serious
+     - Each TP scalar item carries a job tag of its slot, flipped at every TP job in smo_sinr_tp and at every go in
+       smo_idft. A scalar whose tag is that of its slot's finished job is dropped at once
+     - ``idft_late_scalar_same_slot_wren``, ``top_tp_cancel_late_scalar`` and its ``_precoder`` twin
+     - Pass
+   * - A TP job whose group table failed on its second read hung the block. smo_rd_dma held the job's end-of-job
+       item until smo_idft's last scratch request, and smo_idft waited for a go that only that item could bring
+     - serious
+     - smo_rd_dma holds an end-of-job for scratch reads only when its status is OK. A failed one goes out at once,
+       and the planner then waits for smo_idft's empty closing request before any command of a later job
+     - ``rd_dma_tp_fetch_error_ibis``, ``rd_dma_tp_fetch_error_stork``, the eight ``top_tp_group_table_error_*``
+     - Pass
+   * - A detection job stopped by its group table's second read before its first PRB ended in smo_seq before its
+       whitening factors came from smo_ldl, so the factors stayed in the slot and whitened the slot's next job, and
+       every later job of that slot one job late
+     - serious
+     - smo_seq passes a job's end-of-job item only once the slot holds that job's whitening factors
+     - ``seq_early_end_holly``, ``seq_ssor_early_end_juniper``, ``seq_prec_early_end_elder``,
+       ``top_fetch_error_stale_whitening_fast`` and ``_fast_precode_job_precoder``
+     - Pass
+   * - A write stall during pass 1 of phase 2 let smo_idft start the next panel's drain into the bank whose last
+       beat was still offered to the write DMA, and the intermediate area took the wrong beat
+     - serious
+     - The end of a pass-1 panel waits until the drain before it is out
+     - ``idft_write_stall_cedar``, the ten ``top_tp_phase2_write_stall_*``, ``top_tp_random_write_stall_a``
+     - Pass. The full-carrier TP job keeps its 252,415 cycles (``make test T=top_tp_full_carrier``)
+   * - An AW stall of 1,000 cycles or more made the write DMA's packer change the token it was offering: a PRB end
+       with no runs was merged into it, and a partial word of the next symbol withdrew it
+     - moderate
+     - A PRB end merges only into a token not yet offered, and a token on offer stays on offer until taken
+     - ``wr_dma_aw_stall``, ``wr_dma_aw_stall_random``, ``top_write_stall_aw_long``, ``top_write_stall_all_7500``
+       and their ``_precoder`` twins
+     - Pass
+   * - The write DMA's unit testbench did not bind the FIFO checker, so its hold assertion was never run there and
+       ``wr_dma_slow_aw`` hid the token fault above
+     - minor
+     - The testbench binds it
+     - ``wr_dma_*``
+     - Pass
+   * - The unit port budgets (input and output maximum 0.30 T each, input minimum 0.05 T, output minimum 0.02 T)
+       left 0.4 T of setup and about 96 ps of hold of every join between units unchecked, and the statistics
+       handshake ran from smo_ldl through smo_stat_mux and smo_sinr back to smo_ldl in one cycle
+     - serious
+     - Budgets of T/2 on each side of a join, hold checked from the driver's own edge on both sides, a window for
+       every path through a unit taken from its neighbours' ports, and the statistics ready of smo_sinr and the
+       source pick of smo_stat_mux taken from registers (:doc:`signoff`, "Layout")
+     - ``make synth UNIT=<unit>``, ``make pnr UNIT=<unit>``, ``sinr_*``, ``seq_stat_mux_poplar``
+     - See :doc:`signoff` and :doc:`known_issues`
