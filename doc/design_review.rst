@@ -798,8 +798,9 @@ Review of release 1.1
 
 Release 1.1 was read again after it landed, with runs that stalled the memory ports, failed single table beats and
 reused a failed job's slot, and its unit port budgets were added up across the joins. The faults below are fixed in
-this tree. A stream audit also bound a hold assertion to every valid/ready join between units (``smo_top_chk``) and
-found no other offered item that changes.
+this tree. A stream audit found a hold assertion on the driving side of every valid/ready join between units but
+one, smo_idft's array operations, which ``smo_top_chk`` now checks. None of them fired in 53 top-level tests
+weighted to stalls, errors and resets, but many of these joins never stall in any test.
 
 .. list-table::
    :header-rows: 1
