@@ -499,6 +499,12 @@ Performance and sizes
 Verification
 ------------
 
+* Many joins between units never stall in any top-level test, so their hold assertions are never put to work:
+  the demapper's input, smo_idft's samples and done items, smo_seq's go, Gram, write-command and norm items,
+  smo_ldl's and smo_ssor's results and statistics, smo_stat_mux's output, the EVM items and smo_jobq's
+  configuration and completion streams (counted over 33 tests weighted to stalls, errors and resets; heavy
+  backpressure adds only the demapper's input). smo_idft's grid writes stalled in 3 of those 33 tests. A
+  backpressure knob inside the block, for example a random ready on each join in simulation, was not built.
 * ``make coverage`` runs 37 top-level tests of the uplink build and 13 of the precoder build under Verilator and
   gives 97.5% of the lines and 95.8% of the branches of ``rtl/``, and 187 of the test plan's 187 cover bins, so no
   bin is listed as a hole. Its last run took 13 minutes of wall time on the shared machine (two builds of 4.3 and
