@@ -796,8 +796,9 @@ the full-carrier cycle target. These are its misses and weaknesses.
   items, one at every go and one at every configuration with TP records. A job that brought one and not the other
   would leave the two tags of its slot apart for good, and every later TP job of that slot would wait for its
   scalars. Every job with a TP UE should bring both, because smo_jobq sends even a stopped TP job's commands and
-  smo_idft takes them only after that job's go, and the top-level TP error tests pass. No checker compares the two
-  counts, so only a hang of a top-level test would show a job that breaks it.
+  smo_idft takes them only after that job's go, and the top-level TP error tests pass. The assertion
+  ``a_tp_tags_agree`` of smo_top_chk compares the two tags of the slot after every go, so a test that reaches
+  such a job fails at once, but nothing proves that no job can.
 * Found by reasoning: when a TP job stops at a read error of its group table after a TP UE's PRBs have all run,
   smo_idft ends its cancelled path a few cycles after the go item, while smo_sinr gives up the job's TP chains
   only when the job's end-of-job item reaches it, some tens of cycles later. A chain that ends in between sends
