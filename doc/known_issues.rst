@@ -246,8 +246,9 @@ netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
   the writer's run address misses by 86 ps under ideal clocks after two attempts, which moved the grid handshake off
   the byte counters.
 * smo_jobq misses by 20 ps alone in the uplink build (``make synth UNIT=smo_jobq``), from the input
-  ``seq_jobq_array_busy`` (given 30% of the period as input delay) into the PERF_ARRAY counter. At the top level that
-  input comes from a register of smo_seq. Two other paths of about 50 ps were fixed during the precoder work. With
+  ``seq_jobq_array_busy`` (given 30% of the period as input delay by the earlier budgets) into the PERF_ARRAY
+  counter. At the top level that input does not come from a register of smo_seq but through its array grant in the
+  same cycle, which the budgets now share out (:doc:`signoff`, "Port budgets"). Two other paths of about 50 ps were fixed during the precoder work. With
   RELEASE_PATCH the precoder build's run gives -40 ps on the same counter (+44 ps before, ``make synth UNIT=smo_jobq
   BUILD=precoder``), and both builds meet setup after layout.
 * With its register file banked, smo_ldl gives -237 ps under ideal clocks (+20 ps by the layout estimate) in the
@@ -401,6 +402,27 @@ units miss timing. Each line gives the best run and its configuration.
   places (``make synth UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_rd_dma still stops in synthesis at
   ``store_cmd_q`` (4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), and smo_idft misses 480 MHz by synthesis.
 * The precoder build was not laid out under the new budgets, except smo_prec.
+* Under the new budgets, synthesis misses them in three units (:doc:`signoff`, "Budgets in synthesis"). smo_idft
+  misses 480 MHz inside by some 2,900 ps (``make synth UNIT=smo_idft``), and its tile write crosses the unit from
+  ``cmac_idft_res`` and ``rd_idft_beat`` to ``idft_tile_wr_data``, ``idft_tile_wr_addr`` and ``idft_tile_wr_en``
+  in one cycle, about 1,400 ps. No window can hold that and leave time to smo_cmac and smo_tile, so it needs the
+  tile write registered in smo_idft's RTL. smo_jobq misses by 116 ps (89 ps in the precoder build) from ``seq_jobq_array_busy``
+  into the PERF_ARRAY counter with L given back, although it has 0.6 T there, and smo_wr_dma by 65 ps from
+  ``idft_wr_grid_valid`` into ``p1_wait_q`` with 0.7 T (the precoder build meets it by 52 ps). Both meet by the
+  synthesis tool's layout estimate, and their RTL was left to the fixes under way in those units.
+* smo_rd_dma does not synthesize alone (WOPT-003: its command store of 4,424 bits is over the 4,096-bit memory
+  limit), so none of its port budgets is checked. Its path from ``jobq_rd_cmd`` to ``jobq_rd_cmd_ready`` (a
+  failed slot's commands are dropped) was found by reading the RTL and given a window of 0.1 T; whether its
+  other readies pass straight to an output was not checked.
+* The budgets leave some things uncovered (:doc:`signoff`, "What the budgets do not cover"): the wires between
+  units, up to 30 ps of a join at WC from the spread of the clock trees between the corners, the units without a
+  latency figure (smo_stat_mux, smo_idft), and the bus outside smo_top. Hold is counted with the
+  uncertainty on both sides, which costs hold buffers at every port.
+* The synthesis report of the paths through a unit (``ports.txt``) gives the worst path per output and per input
+  bus. That is enough to show that every path through a unit meets its window, since the worst one does, but a
+  path hidden behind a worse one at the same output is not named in it.
+* The synthesis figures are under ideal clocks, where a unit's own registers have no latency. Its inputs are
+  then timed L too early and its outputs L too late against layout, and :doc:`signoff` gives both figures.
 * Before the port delays counted the clock latency at the registers, smo_rd_dma missed hold at the fast corner by
   103 ps from its input ports after two attempts, smo_jobq by 23 ps on sums wired straight into its UE record RAM,
   and smo_tile, smo_seq and smo_prec by 1 to 9 ps between registers. smo_jobq of the precoder build then needed the
@@ -497,6 +519,12 @@ Performance and sizes
 Verification
 ------------
 
+* Many joins between units never stall in any top-level test, so their hold assertions are never put to work:
+  the demapper's input, smo_idft's samples and done items, smo_seq's go, Gram, write-command and norm items,
+  smo_ldl's and smo_ssor's results and statistics, smo_stat_mux's output, the EVM items and smo_jobq's
+  configuration and completion streams (counted over 33 tests weighted to stalls, errors and resets; heavy
+  backpressure adds only the demapper's input). smo_idft's grid writes stalled in 3 of those 33 tests. A
+  backpressure knob inside the block, for example a random ready on each join in simulation, was not built.
 * ``make coverage`` runs 37 top-level tests of the uplink build and 13 of the precoder build under Verilator and
   gives 97.5% of the lines and 95.8% of the branches of ``rtl/``, and 187 of the test plan's 187 cover bins, so no
   bin is listed as a hole. Its last run took 13 minutes of wall time on the shared machine (two builds of 4.3 and
@@ -789,8 +817,9 @@ the full-carrier cycle target. These are its misses and weaknesses.
   items, one at every go and one at every configuration with TP records. A job that brought one and not the other
   would leave the two tags of its slot apart for good, and every later TP job of that slot would wait for its
   scalars. Every job with a TP UE should bring both, because smo_jobq sends even a stopped TP job's commands and
-  smo_idft takes them only after that job's go, and the top-level TP error tests pass. No checker compares the two
-  counts, so only a hang of a top-level test would show a job that breaks it.
+  smo_idft takes them only after that job's go, and the top-level TP error tests pass. The assertion
+  ``a_tp_tags_agree`` of smo_top_chk compares the two tags of the slot after every go, so a test that reaches
+  such a job fails at once, but nothing proves that no job can.
 * Found by reasoning: when a TP job stops at a read error of its group table after a TP UE's PRBs have all run,
   smo_idft ends its cancelled path a few cycles after the go item, while smo_sinr gives up the job's TP chains
   only when the job's end-of-job item reaches it, some tens of cycles later. A chain that ends in between sends

@@ -89,73 +89,101 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 #
 # smo_stat_mux carries the statistics from smo_ldl and smo_ssor to smo_sinr and
 # smo_sinr's ready back. It is a 2:1 mux on a registered pick and two AND
-# gates, so it gets 0.1 T and the units on either side 0.45 T each. Its
-# register inputs get the same 0.45 T.
+# gates, so it gets 0.1 T. The statistics and the ready leave registers, so
+# the sending units get 0.25 T, and the receiving ones 0.65 T for the hazard
+# and TP checks behind a statistic in smo_sinr and the load of the next
+# statistic in smo_ldl. smo_stat_mux's register inputs get 0.75 T.
 #
 # smo_sinr's ready for a configuration is the report flag of the slot that the
 # configuration names, one 2:1 mux. It gets 0.1 T, and smo_jobq, whose
 # configuration comes from a register and whose ready loads one flop, 0.45 T
 # on each side. The other paths from the configuration in smo_sinr get 0.55 T.
+#
 # smo_seq grants the array to one of its own engine, smo_ssor and smo_idft in
 # the cycle that they ask, and passes some handshakes straight on (the IQ
 # tile's ready, IDFT samples into the demapper, a product row into the tile's
-# write port). These paths take up to 370 ps in synthesis, so smo_seq gets
-# 0.25 T on every port that such a path passes, and its neighbours 0.375 T.
-# smo_jobq counts the array's busy cycles into a 32-bit register and keeps its
-# 0.5 T, so the busy output of smo_seq is due at 0.5 T and smo_idft's busy,
-# which is one register, is due at 0.25 T. The product row into the tile's
-# write port takes under 100 ps in smo_seq and goes straight to the register
-# file's pins in smo_tile, so smo_tile gets 0.475 T and smo_seq 0.15 T there.
+# write port). These paths take up to 370 ps in synthesis. smo_seq gets
+# 0.25 T between the ports of such paths and its neighbours 0.375 T, but for
+# these joins:
+# - The requests of smo_ssor and smo_idft and smo_idft's busy leave registers
+#   and are due at 0.2 T (the busy at 0.15 T).
+# - smo_ssor's issue logic behind its grant takes some 900 ps, so the grant is
+#   due at 0.45 T.
+# - smo_jobq counts the array's busy cycles into a 32-bit register and gets
+#   0.6 T for it. Only the requests reach the busy output, which is due at
+#   0.4 T, 0.2 T after them.
+# - The product row into the tile's write port takes under 100 ps in smo_seq
+#   and goes straight to the register file's pins in smo_tile, so smo_tile
+#   gets 0.475 T and smo_seq 0.15 T there.
+# - smo_tile's channel word leaves a register, so it is due at 0.3 T and
+#   smo_seq has 0.7 T for its PRB control behind it.
 #
-# smo_wr_dma's readies for the report, the completion and the IDFT grid look
-# at all three valids (up to 260 ps), and its arbitration behind those valids
-# takes some 1,250 ps to its registers. The three valids and their payloads
-# leave registers in smo_sinr, smo_jobq and smo_idft, so those get 0.3 T,
-# smo_wr_dma 0.7 T into its registers and 0.275 T to its readies, and the
-# units that take the readies 0.425 T.
+# smo_cmac's results are due at 0.375 T for smo_seq, so smo_ssor and smo_idft
+# take them at that time too. smo_ldl's scalar results to smo_ssor leave a
+# register and are due at 0.35 T, for smo_ssor's logic behind them.
+#
+# smo_wr_dma's readies for the report, the completion and the two grids look
+# at all the valids (up to 260 ps), and its arbitration behind those valids
+# takes some 1,250 ps to its registers. The valids and their payloads leave
+# registers in smo_sinr, smo_jobq, smo_idft and smo_prec, so those get 0.3 T,
+# smo_wr_dma 0.7 T into its registers and at least 0.2 T to its readies, and
+# the units that take the readies 0.425 T (smo_prec 0.5 T).
+#
 # smo_rd_dma's ready for a PRB command drops commands of a failed slot, so it
 # looks at the slot and end-of-job flag offered: 0.1 T. smo_jobq sends the
 # command from a register in 0.3 T and takes 0.6 T from the ready into its
-# generator.
+# generator. smo_rd_dma does not synthesize, so this was read from its RTL.
 #
 # smo_tile's ready to smo_rd_dma waits while smo_idft owns the tile, one gate:
 # 0.1 T. smo_idft's readies for its command and its scalars, and for the read
 # beats, take up to 240 ps: 0.15 T. smo_jobq's AXI4-Lite arready follows
 # rready, one gate, and the bus outside smo_top is given 0.45 T on each side.
+#
+# smo_idft's tile write from the array's results and the read beats crosses
+# it in about 1,400 ps and has no window (see doc/known_issues.rst).
 set join_fractions {
-  smo_ldl      output {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.55
-  smo_ldl      input  {ldl_sinr_stat_ready}                                                   0.55
-  smo_ssor     output {ssor_sinr_stat_valid ssor_sinr_stat}                                   0.55
-  smo_ssor     input  {ssor_sinr_stat_ready}                                                  0.55
-  smo_stat_mux input  {ldl_sinr_stat_valid ldl_sinr_stat ssor_sinr_stat_valid ssor_sinr_stat} 0.45
-  smo_stat_mux input  {mux_sinr_stat_ready}                                                   0.45
-  smo_stat_mux output {mux_sinr_stat_valid mux_sinr_stat ldl_sinr_stat_ready}                 0.45
-  smo_stat_mux output {ssor_sinr_stat_ready}                                                  0.45
-  smo_sinr     input  {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.55
-  smo_sinr     output {ldl_sinr_stat_ready}                                                   0.55
+  smo_ldl      output {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.75
+  smo_ldl      input  {ldl_sinr_stat_ready}                                                   0.35
+  smo_ssor     output {ssor_sinr_stat_valid ssor_sinr_stat}                                   0.75
+  smo_ssor     input  {ssor_sinr_stat_ready}                                                  0.35
+  smo_stat_mux input  {ldl_sinr_stat_valid ldl_sinr_stat ssor_sinr_stat_valid ssor_sinr_stat} 0.25
+  smo_stat_mux input  {mux_sinr_stat_ready}                                                   0.25
+  smo_stat_mux output {mux_sinr_stat_valid mux_sinr_stat ldl_sinr_stat_ready}                 0.65
+  smo_stat_mux output {ssor_sinr_stat_ready}                                                  0.65
+  smo_sinr     input  {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.35
+  smo_sinr     output {ldl_sinr_stat_ready}                                                   0.75
   smo_jobq     output {jobq_sinr_cfg}                                                         0.55
   smo_jobq     input  {jobq_sinr_cfg_ready}                                                   0.55
   smo_sinr     input  {jobq_sinr_cfg}                                                         0.45
   smo_sinr     output {jobq_sinr_cfg_ready}                                                   0.45
 
-  smo_seq      input  {ssor_seq_op_valid ssor_seq_op idft_seq_op}                            0.375
+  smo_seq      input  {ssor_seq_op_valid ssor_seq_op idft_seq_op}                            0.2
   smo_seq      input  {tile_seq_iq_valid tile_seq_iq idft_seq_sample_valid idft_seq_sample}  0.375
   smo_seq      input  {seq_demap_ready idft_seq_done_valid idft_seq_done}                    0.375
   smo_seq      input  {ldl_seq_whiten_valid ldl_seq_whiten cmac_seq_res}                     0.375
-  smo_seq      input  {idft_seq_busy}                                                        0.25
-  smo_seq      output {seq_cmac_op seq_ssor_op_ready seq_idft_op_ready tile_seq_iq_ready}    0.375
+  smo_seq      input  {idft_seq_busy}                                                        0.15
+  smo_seq      output {seq_cmac_op seq_idft_op_ready tile_seq_iq_ready}                      0.375
+  smo_seq      output {seq_ssor_op_ready}                                                    0.55
   smo_seq      output {seq_demap_valid seq_demap seq_idft_sample_ready seq_idft_done_ready}  0.375
   smo_seq      output {ldl_seq_whiten_ready}                                                 0.375
   smo_seq      output {seq_tile_chan_wr_en seq_tile_chan_wr_col}                             0.475
   smo_seq      output {seq_tile_chan_wr_word seq_tile_chan_wr_data}                          0.475
-  smo_seq      output {seq_jobq_array_busy}                                                  0.5
-  smo_ssor     output {ssor_seq_op_valid ssor_seq_op}                                        0.625
-  smo_ssor     input  {seq_ssor_op_ready}                                                    0.625
-  smo_idft     output {idft_seq_op idft_seq_sample_valid idft_seq_sample}                    0.625
+  smo_seq      output {seq_jobq_array_busy}                                                  0.6
+  smo_jobq     input  {seq_jobq_array_busy}                                                  0.4
+  smo_ssor     output {ssor_seq_op_valid ssor_seq_op}                                        0.8
+  smo_ssor     input  {seq_ssor_op_ready}                                                    0.45
+  smo_ssor     input  {cmac_seq_res}                                                         0.375
+  smo_ssor     input  {ldl_ssor_rsp_valid ldl_ssor_rsp}                                      0.35
+  smo_ldl      output {ldl_ssor_rsp_valid ldl_ssor_rsp}                                      0.65
+  smo_idft     output {idft_seq_op}                                                          0.8
+  smo_idft     output {idft_seq_sample_valid idft_seq_sample}                                0.625
   smo_idft     output {idft_seq_done_valid idft_seq_done}                                    0.625
-  smo_idft     output {idft_seq_busy}                                                        0.75
+  smo_idft     output {idft_seq_busy}                                                        0.85
+  smo_idft     input  {cmac_idft_res}                                                        0.375
   smo_idft     input  {seq_idft_op_ready seq_idft_sample_ready seq_idft_done_ready}          0.625
   smo_tile     output {tile_seq_iq_valid tile_seq_iq}                                        0.625
+  smo_tile     output {tile_seq_chan}                                                        0.7
+  smo_seq      input  {tile_seq_chan}                                                        0.3
   smo_tile     input  {tile_seq_iq_ready}                                                    0.625
   smo_tile     input  {seq_tile_chan_wr_en seq_tile_chan_wr_col}                             0.525
   smo_tile     input  {seq_tile_chan_wr_word seq_tile_chan_wr_data}                          0.525
@@ -167,13 +195,14 @@ set join_fractions {
   smo_cmac     input  {seq_cmac_op}                                                          0.625
 
   smo_wr_dma   input  {sinr_wr_rpt_valid sinr_wr_rpt jobq_wr_cpl_valid jobq_wr_cpl}          0.3
-  smo_wr_dma   input  {idft_wr_grid_valid idft_wr_grid}                                      0.3
+  smo_wr_dma   input  {idft_wr_grid_valid idft_wr_grid prec_wr_grid_valid prec_wr_grid}      0.3
   smo_wr_dma   output {sinr_wr_rpt_ready jobq_wr_cpl_ready idft_wr_grid_ready}               0.425
   smo_sinr     output {sinr_wr_rpt_valid sinr_wr_rpt}                                        0.7
   smo_sinr     input  {sinr_wr_rpt_ready}                                                    0.575
   smo_jobq     output {jobq_wr_cpl_valid jobq_wr_cpl}                                        0.7
   smo_jobq     input  {jobq_wr_cpl_ready}                                                    0.575
   smo_idft     output {idft_wr_beat_valid idft_wr_beat}                                      0.7
+  smo_prec     output {prec_wr_grid_valid prec_wr_grid}                                      0.7
   smo_idft     input  {wr_idft_beat_ready}                                                   0.575
 
   smo_tile     input  {idft_tile_own}                                                        0.45
