@@ -1044,6 +1044,39 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 2:52, 1.13 GB
      - 1092f37
+   * - smo_ldl (join windows)
+     - +108.4
+     - +4.4
+     - +50.2
+     - 43,515, 59.6%
+     - 197,523, 0
+     - 50.4 / 83.2
+     - all, 0, 0
+     - no answer (exit 2) after 1,480 s at 6.1 GB, see :doc:`known_issues`
+     - 30:31, 5.91 GB
+     - 7084384
+   * - smo_wr_dma, precoder build (join windows)
+     - -100.8 / -120.2
+     - -27.5 / -27.5
+     - -4.2 / -4.2
+     - 26,895, 62.0%
+     - 123,947, 12
+     - 56.1 / 70.8
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 5:55, 3.71 GB
+     - 1af1077
+   * - smo_stat_mux (join windows of a985369)
+     - +3.9
+     - -31.3 / -2,921.0
+     - -9.6 / -690.7
+     - 37, 96.1%
+     - 360, 0
+     - 0.116 / 0.189
+     - all, 0, 0
+     - proved
+     - 0:26, 0.39 GB
+     - a985369
    * - smo_prec, precoder build (half-period budgets)
      - +210.6
      - +2.7
