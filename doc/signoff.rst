@@ -1077,6 +1077,28 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved
      - 0:26, 0.39 GB
      - a985369
+   * - smo_tile (join windows of a985369)
+     - +17.1
+     - -9.3 / -3,990.7
+     - +35.6
+     - 16,559, 66.3%
+     - 66,495, 30
+     - 91.8 / 98.2
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 1:44, 1.07 GB
+     - a985369
+   * - smo_sinr (join windows of a985369)
+     - +13.7
+     - -1.6 / -1.8
+     - +50.6
+     - 28,806, 62.9%
+     - 142,267, 0
+     - 19.9 / 32.2
+     - all, 0, 0
+     - proved
+     - 3:37, 3.37 GB
+     - a985369
    * - smo_prec, precoder build (half-period budgets)
      - +210.6
      - +2.7
