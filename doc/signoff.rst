@@ -1099,6 +1099,17 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved
      - 3:37, 3.37 GB
      - a985369
+   * - smo_prec, precoder build (join windows of a985369)
+     - +187.7
+     - +3.7
+     - +16.9
+     - 6,327, 59.4%
+     - 15,913, 8
+     - 24.6 / 26.4
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 0:51, 0.46 GB
+     - dd71337 (constraints as a985369)
    * - smo_prec, precoder build (half-period budgets)
      - +210.6
      - +2.7
