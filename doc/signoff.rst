@@ -570,10 +570,13 @@ tree (``syn/hold_first.tcl``), aff9743 adds the port latency and 7c3b6ee the 10 
 only add the latency figures of smo_ssor and smo_seq, 940c314 gives smo_ldl its smaller utilization, and 3b10009
 takes that back, so every unit is laid out on one configuration from then on. 07f6cfb brings the half-period
 budgets, which change the constraints of every unit, and 7ed01fa gives smo_demap its port latency (105 ps, from
-``make pnr-latency UNIT=smo_demap``). 16f4a29 adds the join windows, which move the budgets of every unit but
-smo_prec. The rows marked "half-period budgets" are the runs under 07f6cfb to 7ed01fa, and those marked "join
-windows" the runs from 16f4a29 on. Every row above
-them is kept as the history of its unit and no longer stands for sign-off. Slacks are the worst over all endpoints,
+``make pnr-latency UNIT=smo_demap``). 16f4a29 adds the first join windows, which move the budgets of every unit
+but smo_prec, and 7084384 takes smo_ssor's latency again (175 ps). a985369 brings the windows of today ("Paths
+that cross a unit" above), which move those of smo_jobq, smo_ldl, smo_prec, smo_sinr, smo_ssor, smo_stat_mux,
+smo_tile and smo_wr_dma once more and leave smo_cmac and smo_demap as they were. The rows marked "half-period
+budgets" are the runs under 07f6cfb to 7ed01fa, those marked "join windows" the runs under 16f4a29 to 1af1077, and
+those marked "join windows of a985369" the runs under today's constraints. The rows before the half-period budgets
+are kept as the history of each unit and no longer stand for sign-off. Slacks are the worst over all endpoints,
 with the total negative slack after the slash where there is one. Power is the flow's estimate at its default
 switching activity. Run time and peak memory are those of ``/usr/bin/time -v make pnr UNIT=...`` with 3 or 4 cores
 on a machine shared with other jobs, and include the synthesis and the equivalence check of the routed netlist.
@@ -1109,6 +1112,17 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - all, 0, 0
      - proved, macros as black boxes
      - 0:51, 0.46 GB
+     - dd71337 (constraints as a985369)
+   * - smo_jobq (join windows of a985369)
+     - +16.4
+     - -1.5 / -16.3
+     - +31.6
+     - 24,820, 58.4%
+     - 103,098, 2
+     - 19.5 / 28.3
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 2:42, 2.44 GB
      - dd71337 (constraints as a985369)
    * - smo_prec, precoder build (half-period budgets)
      - +210.6
