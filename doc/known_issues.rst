@@ -355,53 +355,54 @@ Layout
 ------
 
 ``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the layout table of
-:doc:`signoff` for every figure. Under the half-period port budgets and the join windows of ``syn/smo.sdc``, six
-units miss timing. Each line gives the best run and its configuration.
+:doc:`signoff` for every figure. Under the port budgets and join windows of ``syn/smo.sdc`` (a985369), six units
+miss timing. Each line gives the latest run, which is also the best one under today's budgets, and its commit.
 
 * ``make pnr UNIT=smo_cmac`` misses setup at WC by 25.0 ps (total -531 ps) from the input ``seq_cmac_op[608]`` into
   ``g_row[4].g_col[2].u_cell.a_s1[18]``, and hold at BC by 17.9 ps (total -9,514 ps) from registers to
   ``cmac_seq_res``, worst ``g_row[6].g_col[6].u_cell.g_white.white_q[28]`` to ``cmac_seq_res[1230]`` (16f4a29,
-  second attempt). The input window of 0.625 T leaves too little for a bit of ``seq_cmac_op`` that reaches 64 cells.
-  The first attempt, at 0.5 T before the join windows, met setup by 121.5 ps and missed hold by 15.1 ps on the same
-  outputs (2b43d66).
-* ``make pnr UNIT=smo_tile`` misses hold at BC by 9.4 ps (total -1,823 ps) from ``chan_cmd_q[1][267]`` to the
-  output ``tile_seq_chan[1379]`` and on other registered outputs (7084384, second attempt). Its first attempt,
-  before the join windows, missed setup by 84.2 ps and hold by 36.9 ps on the input ``idft_tile_own`` straight to
-  the output ``rd_tile_data_ready``, which the window of that join now covers. Its tree now gives 161.7 ps at BC
-  against the 177 ps of the SDC. A run with the figure taken again was not made, because the unit has had its two
-  attempts.
-* ``make pnr UNIT=smo_ssor`` misses hold at BC by 1.8 ps (total -5.7 ps) from ``u_out.ssor_seq_minv[261]`` to the
-  output ``ssor_seq_minv[261]`` (7084384, second attempt, with its port latency taken again at 175 ps). The first
-  attempt missed by 6.5 ps at ``ssor_ldl_req[29]`` (16f4a29).
-* ``make pnr UNIT=smo_sinr`` misses setup at WC by 10.0 ps (total -12.0 ps) from the input ``ldl_sinr_stat[134]``
-  into ``stat_skid_q[148]``, and hold at BC by 1.3 ps (total -2.7 ps) from ``jobq_sinr_cfg[968]`` straight to
-  ``jobq_sinr_cfg_ready`` and on the outputs ``sinr_wr_rpt`` (7296f75). One run was made. Its tree gives 147.1 ps at
-  BC against 138 ps in the SDC, and the new figure would take 9 ps more from that input path.
-* ``make pnr UNIT=smo_jobq`` misses hold at BC by 2.4 ps (total -264 ps) from ``u_gen.sinr_q`` to the outputs
-  ``jobq_sinr_cfg`` (604c8da). One run was made. Its tree gives 142.3 ps at BC against 126 ps in the SDC, and a
-  larger figure would make those outputs miss by more.
-* ``make pnr UNIT=smo_stat_mux`` misses hold by 31.8 ps at BC (total -3,231 ps) and by 10.2 ps at WC on the paths
-  from the statistics inputs straight to ``mux_sinr_stat``, worst ``ldl_sinr_stat[120]`` to ``mux_sinr_stat[120]``
-  (ec64683). Each of those paths must be at least 50 ps long, and the hold repair found no room for more buffers
-  in a core sized for 35 um2 of cells (96.1% utilization). The port latency has no effect on these paths, so no
-  second run was made.
+  second attempt, whose budgets for smo_cmac are those of a985369). The input window of 0.625 T leaves too little
+  for a bit of ``seq_cmac_op`` that reaches 64 cells. The first attempt, at 0.5 T, met setup by 121.5 ps and missed
+  hold by 15.1 ps on the same outputs (2b43d66).
+* ``make pnr UNIT=smo_ssor`` misses setup at WC by 50.0 ps (total -360 ps) from the input ``seq_ssor_gram[83]`` into
+  ``u_load.gram_q[33]``, by 21.9 ps from ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[40]`` (0.45 T) and by
+  17.2 ps from ``u_issue.ssor_seq_op[359]`` to its output (0.8 T), and meets hold (dd71337, third run). The two runs
+  before, under the earlier windows, met setup and missed hold at BC by 6.5 ps and, with the port latency taken
+  again at 175 ps, by 1.8 ps on registered outputs (16f4a29 and 7084384).
+* ``make pnr UNIT=smo_tile`` misses hold at BC by 9.3 ps (total -3,991 ps) from ``chan_cmd_q[1][900]`` to the output
+  ``tile_seq_chan[2012]`` and on other registered outputs (a985369, third run). The second run missed by 9.4 ps
+  on the same outputs (7084384), and the first, before the join windows, missed setup by 84.2 ps and hold by
+  36.9 ps on the input ``idft_tile_own`` straight to the output ``rd_tile_data_ready``, which a window now covers.
+* ``make pnr UNIT=smo_sinr`` misses hold at BC by 1.6 ps (total -1.8 ps) from ``u_tp.sinr_idft_scal[30]`` to its
+  output (a985369, second run). The first run, under the earlier windows, also missed setup by 10.0 ps from
+  ``ldl_sinr_stat[134]`` into ``stat_skid_q[148]`` (7296f75).
+* ``make pnr UNIT=smo_jobq`` misses hold at BC by 1.5 ps (total -16.3 ps) from ``u_cpl.cpl_q[524]`` to the output
+  ``jobq_wr_cpl[524]`` (dd71337, second run). The first missed by 2.4 ps at ``jobq_sinr_cfg`` (604c8da).
+* ``make pnr UNIT=smo_stat_mux`` misses hold by 31.3 ps at BC (total -2,921 ps) and by 9.6 ps at WC on the paths
+  from the statistics inputs straight to ``mux_sinr_stat``, worst ``ldl_sinr_stat[92]`` to ``mux_sinr_stat[92]``
+  (a985369, second run, the first as bad). Each of those paths must be at least 50 ps long, and the hold repair
+  found no room for more buffers in a core sized for 35 um2 of cells (96.1% utilization). The port latency has no
+  effect on these paths.
 * Most of these misses are hold at BC on a registered output. The minimum output delay is -L since 07f6cfb, so an
   output must hold until L plus the uncertainty after the edge. The last hold repair meets that with 10 ps to spare
   on global-route estimates, and the routed, extracted trees come out 5 to 23 ps faster at BC, which routing then
-  takes from every output. An SDC figure L above a unit's own tree (smo_tile) makes it worse, and one below it
-  (smo_wr_dma, 136 ps against 158.8 ps) hides it. The port latency is the only setting a unit may change, so a
-  larger hold margin or a figure from the routed tree for every unit has not been tried.
+  takes from the outputs. A unit's tree also moves by 10 to 30 ps at BC between runs whose budgets differ, so the
+  SDC's L, which the output check takes as the launch time, is off by as much. The port latency is the only
+  setting a unit may change, so a larger hold margin or a figure from the routed tree for every unit has not been
+  tried.
 * The port latency is the fast corner's, applied at both corners as the constraint allows one figure. At the slow
-  corner the registers' tree is 59 to 132 ps later, so an input is timed there as launched that much early.
-  smo_ssor's input ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[139]`` has +12.9 ps at WC, and its tree is 132 ps
-  later at WC than at BC, so counted with the slow corner's latency that path would be about 119 ps short.
-* smo_prec was laid out under the half-period budgets before the join windows (7ed01fa). The windows give it no
-  budget of its own, so its constraints are those of today. Its routing took most of the 10 ps hold margin on a
-  write-data pin of a ``u_grid`` register file (+2.7 ps at BC).
+  corner the registers' tree is 59 to 132 ps later, so an input is timed there as launched that much early. An
+  input path whose setup slack at WC is smaller than that difference would miss against a neighbour whose tree is
+  as slow. The worst such paths are already negative in smo_ssor and smo_cmac (above).
+* smo_prec of the precoder build meets both corners under today's budgets (dd71337), with +3.7 ps of hold at BC
+  left of the 10 ps margin.
 * smo_seq, smo_rd_dma and smo_idft were not laid out under the new budgets. smo_seq still has 12,189 pins for 11,616
   places (``make synth UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_rd_dma still stops in synthesis at
   ``store_cmd_q`` (4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), and smo_idft misses 480 MHz by synthesis.
-* The precoder build was not laid out under the new budgets, except smo_prec.
+* Of the precoder build, smo_tile was laid out under the windows of 1092f37 and missed hold at BC by 4.7 ps on
+  registered outputs (``iq_meta_q[1][329]`` to ``tile_seq_iq[585]``), and smo_wr_dma under those of 1af1077, where its
+  path from ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` had no window and missed setup by 100.8 ps. Both windows
+  have changed since. smo_cmac, smo_ldl and smo_jobq of the precoder build were not laid out under the new budgets.
 * Under the new budgets, synthesis misses them in three units (:doc:`signoff`, "Budgets in synthesis"). smo_idft
   misses 480 MHz inside by some 2,900 ps (``make synth UNIT=smo_idft``), and its tile write crosses the unit from
   ``cmac_idft_res`` and ``rd_idft_beat`` to ``idft_tile_wr_data``, ``idft_tile_wr_addr`` and ``idft_tile_wr_en``
@@ -428,9 +429,10 @@ units miss timing. Each line gives the best run and its configuration.
   and smo_tile, smo_seq and smo_prec by 1 to 9 ps between registers. smo_jobq of the precoder build then needed the
   10 ps hold margin: its first run missed by 6.6 ps on the UE RAM's write address after the last hold repair had
   met it by 0.1 ps on global-route estimates.
-* The banked smo_ldl is not proved equal to its RTL, neither its synthesized netlist nor the routed netlists of the
-  earlier budgets. Every check gave no answer (exit 2), because no relation between the registers was found, and
-  none found a difference: ``make eq UNIT=smo_ldl`` in 17:31, the check of ``make pnr UNIT=smo_ldl`` on the final RTL in 531 s and
+* The banked smo_ldl is not proved equal to its RTL, neither its synthesized netlist nor any routed netlist. Every
+  check gave no answer (exit 2), because no relation between the registers was found, and none found a
+  difference: the check of ``make pnr UNIT=smo_ldl`` under the join windows (7084384) after 1,480 s at 6.1 GB,
+  ``make eq UNIT=smo_ldl`` in 17:31, the check of ``make pnr UNIT=smo_ldl`` on the final RTL in 531 s and
   ``make pnr-eq UNIT=smo_ldl BUILD=precoder`` in 33:34, and, with ``rst_n`` held for three cycles so that the local reset stage has
   released, ``make pnr-eq UNIT=smo_ldl EQ_MODE=reset EQ_RESET_CYCLES=3 EQ_BUDGET=1500`` in 24:43 at 7.9 GB
   (``BUILD=precoder`` the same, in 24:50 at 6.7 GB). The checker names registers of the banked views that synthesis merged or found constant, which the
@@ -651,8 +653,8 @@ Sign-off steps not yet run
 
 * ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
   Under the current port budgets smo_demap, smo_wr_dma, smo_ldl and smo_prec (precoder build) meet setup and
-  hold at both corners, six units miss (above), and smo_seq, smo_rd_dma, smo_idft and the rest of the precoder
-  build were not laid out.
+  hold at both corners and six units miss (above). smo_seq, smo_rd_dma and smo_idft were not laid out, and of the
+  precoder build only smo_prec was laid out under today's budgets.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by
   synthesis only.

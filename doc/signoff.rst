@@ -1124,6 +1124,39 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 2:42, 2.44 GB
      - dd71337 (constraints as a985369)
+   * - smo_ssor (join windows of a985369)
+     - -50.0 / -359.5
+     - +6.0
+     - +61.4
+     - 55,980, 60.4%
+     - 273,966, 0
+     - 45.9 / 75.1
+     - all, 0, 0
+     - not finished when this table was written
+     - layout steps 7 minutes
+     - dd71337 (constraints as a985369)
+   * - smo_ldl (join windows of a985369)
+     - +105.5
+     - +3.3
+     - +43.2
+     - 43,628, 58.8%
+     - 196,332, 0
+     - 45.3 / 74.6
+     - all, 0, 0
+     - not finished when this table was written
+     - layout steps 11 minutes
+     - ca7e05d (constraints as a985369)
+   * - smo_wr_dma (join windows of a985369)
+     - +174.4
+     - +7.3
+     - +28.6
+     - 26,789, 62.8%
+     - 124,875, 12
+     - 57.0 / 72.3
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 7:28, 3.68 GB
+     - e419d33 (constraints as a985369)
    * - smo_prec, precoder build (half-period budgets)
      - +210.6
      - +2.7
@@ -1138,11 +1171,10 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
-Sign-off under the half-period budgets
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Sign-off under the current budgets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The join windows (16f4a29) change the budgets of every unit but smo_prec, so every unit but smo_prec was laid out
-again under them. The state of each unit under the current ``syn/smo.sdc``:
+The state of each unit under the constraints of a985369, from the rows above:
 
 .. list-table::
    :header-rows: 1
@@ -1151,44 +1183,48 @@ again under them. The state of each unit under the current ``syn/smo.sdc``:
      - Result
      - Worst path where it misses
    * - smo_demap
+     - met, proved (7084384, whose budgets for smo_demap are those of a985369)
+     - 
+   * - smo_prec, precoder build
      - met, proved
      - 
    * - smo_wr_dma
      - met, proved
      - 
-   * - smo_prec, precoder build
-     - met, proved (7ed01fa, whose budgets for smo_prec are those of today)
-     - 
    * - smo_ldl
      - met, the check of its routed netlist not finished
      - 
-   * - smo_ssor
-     - hold missed at BC by 1.8 ps, after two attempts
-     - ``u_out.ssor_seq_minv[261]`` to the output ``ssor_seq_minv[261]``
-   * - smo_jobq
-     - hold missed at BC by 2.4 ps
-     - ``u_gen.sinr_q[112]`` to the output ``jobq_sinr_cfg[112]``
-   * - smo_tile
-     - hold missed at BC by 9.4 ps, after two attempts
-     - ``chan_cmd_q[1][267]`` to the output ``tile_seq_chan[1379]``
    * - smo_sinr
-     - setup missed at WC by 10.0 ps and hold at BC by 1.3 ps
-     - the input ``ldl_sinr_stat[134]`` into ``stat_skid_q[148]``, and ``jobq_sinr_cfg[968]`` straight to
-       ``jobq_sinr_cfg_ready``
+     - hold missed at BC by 1.6 ps
+     - ``u_tp.sinr_idft_scal[30]`` to the output ``sinr_idft_scal[30]``
+   * - smo_jobq
+     - hold missed at BC by 1.5 ps
+     - ``u_cpl.cpl_q[524]`` to the output ``jobq_wr_cpl[524]``
+   * - smo_tile
+     - hold missed at BC by 9.3 ps
+     - ``chan_cmd_q[1][900]`` to the output ``tile_seq_chan[2012]``
+   * - smo_ssor
+     - setup missed at WC by 50.0 ps
+     - the input ``seq_ssor_gram[83]`` into ``u_load.gram_q[33]``, also ``seq_ssor_op_ready`` into
+       ``u_issue.ssor_seq_op[40]`` (-21.9 ps) and ``u_issue.ssor_seq_op[359]`` to its output (-17.2 ps)
    * - smo_cmac
-     - setup missed at WC by 25.0 ps and hold at BC by 17.9 ps, after two attempts
+     - setup missed at WC by 25.0 ps and hold at BC by 17.9 ps (16f4a29, whose budgets for smo_cmac are those of
+       a985369)
      - the input ``seq_cmac_op[608]`` into ``g_row[4].g_col[2].u_cell.a_s1[18]``, and
        ``g_row[6].g_col[6].u_cell.g_white.white_q[28]`` to the output ``cmac_seq_res[1230]``
    * - smo_stat_mux
-     - hold missed by 31.8 ps at BC and by 10.2 ps at WC
-     - the input ``ldl_sinr_stat[120]`` straight to ``mux_sinr_stat[120]``
+     - hold missed by 31.3 ps at BC and by 9.6 ps at WC
+     - the input ``ldl_sinr_stat[92]`` straight to ``mux_sinr_stat[92]``
    * - smo_tile, precoder build
-     - hold missed at BC by 4.7 ps
+     - hold missed at BC by 4.7 ps under the windows of 1092f37
      - ``iq_meta_q[1][329]`` to the output ``tile_seq_iq[585]``
+   * - smo_wr_dma, precoder build
+     - setup missed by 100.8 ps under the windows of 1af1077
+     - ``prec_wr_grid_valid`` straight to ``prec_wr_grid_ready``, which had no window then
    * - smo_seq
      - not laid out
-     - 12,189 pins for 11,616 places, as before (``make synth UNIT=smo_seq`` on 1092f37 gives the same ports and
-       9,245 um2)
+     - 12,189 pins for 11,616 places, as before (``make synth UNIT=smo_seq`` on 1092f37 gives the same ports
+       and 9,245 um2)
    * - smo_rd_dma
      - not laid out
      - synthesis stops at ``store_cmd_q`` (4,424 bits, over the 4,096-bit limit), ``make synth UNIT=smo_rd_dma``
@@ -1196,30 +1232,34 @@ again under them. The state of each unit under the current ``syn/smo.sdc``:
    * - smo_idft
      - not laid out
      - misses 480 MHz by synthesis (:doc:`known_issues`)
+   * - smo_cmac, smo_ldl, smo_jobq, precoder build
+     - not laid out under the new budgets
+     - no time was left for them
 
-Every run routed every net with no DRC or antenna violation, and every routed netlist that was checked is proved
-equal to its RTL. Most misses are hold at the fast corner on a registered output. An output must now hold until L
-plus the uncertainty after the edge, where it had 42 ps more under the old minimum of 2% of the period, so every
-output bit takes hold buffers (41,768 at the clock tree in smo_cmac alone). The last repair meets hold with 10 ps
-to spare on global-route estimates, and the routed, extracted tree comes out faster at BC than that estimate
-(from the clock-tree stage to the routed tree, smo_cmac went from 228.5 ps to 205.5 ps, smo_sinr from 147.1 ps to
-134.7 ps, smo_jobq from 142.3 ps to 130.9 ps), so the outputs launch earlier and lose more than the margin. How the
-SDC's L compares with the unit's own tree moves the same paths again. smo_wr_dma keeps 136 ps where its tree now
-gives 158.8 ps at BC, which helps its outputs, while smo_tile keeps 177 ps where its tree gives 161.7 ps. A path
-from an input straight to an output must be at least 50 ps long for hold at both corners, and smo_stat_mux, whose
-core is sized for its 35 um2 of cells, ran out of room for those buffers (96.1% utilization).
+Every run routed every net with no DRC or antenna violation. Every routed netlist whose check ended is proved equal
+to its RTL but smo_ldl's of 7084384, whose check gave no answer (:doc:`known_issues`). The checks of the last runs
+of smo_ssor and smo_ldl had not ended when this was written. The misses fall into three kinds.
 
-Only the port latency may change between attempts. It was taken again for smo_ssor (175 ps, whose tree had changed
-since the column shifts), and the second run still missed by 1.8 ps with a tree of 185.9 ps at the clock-tree
-stage. smo_tile's second run was under the join windows, which removed its first run's input-to-output miss
-(``idft_tile_own`` to ``rd_tile_data_ready``, -84.2 ps). smo_cmac's tree is unchanged (228.5 ps against 228), and
-its input miss comes from the window of 0.625 T on ``seq_cmac_op``, whose bits each reach 64 cells. smo_sinr and
-smo_jobq had one run each, because a new latency would give up setup from their inputs for hold at their outputs
-(or the reverse) and no other setting may change. The misses are listed in :doc:`known_issues`.
+Hold at the fast corner on a registered output is the most common one. An output must now hold until L plus the
+uncertainty after the edge, where it had 42 ps more under the old minimum of 2% of the period, so every output bit
+takes hold buffers (41,768 at the clock tree in smo_cmac alone). The last repair meets hold with 10 ps to spare on
+global-route estimates, and the routed, extracted tree comes out faster at BC than that estimate (from the clock-tree
+stage to the routed tree, smo_cmac went from 228.5 ps to 205.5 ps and smo_jobq from 142.4 ps to 130.9 ps), so the
+outputs launch earlier and lose more than the margin. The tree of a unit also moves by 10 to 30 ps at BC from one
+run to the next as the budgets change (smo_tile gave 174.6, 161.7 and 188.8 ps on the same RTL), so the SDC's L,
+which the output check takes as the launch time, is off by as much. smo_wr_dma keeps 136 ps where its tree gave
+158.8 ps, which helps its outputs.
 
-Setup from the inputs is timed with the fast corner's latency at both corners, so at WC an input launches later
-than timed by the difference of the two latencies (59 to 132 ps). smo_ssor's input ``seq_ssor_op_ready`` keeps
-+12.9 ps at WC, about -119 ps with the slow corner's latency.
+Setup from an input that fans out widely is the second: ``seq_cmac_op`` into the 64 cells of the array, and
+``seq_ssor_gram`` into smo_ssor's load registers. Those are for the RTL or the windows.
+
+A path from an input straight to an output must be at least 50 ps long for hold at both corners. smo_stat_mux,
+whose core is sized for its 35 um2 of cells, ran out of room for those buffers (96.1% utilization) in both runs.
+
+Only the port latency may change between attempts. It was taken again for smo_ssor (175 ps), and the next run
+still missed by 1.8 ps at BC with a tree of 185.9 ps. The other units were run again only because their budgets
+changed. Setup from the inputs is timed with the fast corner's latency at both corners, so at WC an input launches
+later than timed by the difference of the two latencies (59 to 132 ps).
 
 Transform precoding in release 1.1
 ----------------------------------

@@ -65,8 +65,8 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.6% of branches, 225 of 225 bins | `make coverage` |
-| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | half-period port budgets with the join windows: met by smo_demap, smo_wr_dma, smo_ldl and smo_prec (precoder build); missed by smo_cmac (setup -25.0 ps WC, hold -17.9 ps BC), smo_stat_mux (hold -31.8 ps BC), smo_tile (hold -9.4 ps BC), smo_sinr (setup -10.0 ps WC, hold -1.3 ps BC), smo_jobq (hold -2.4 ps BC) and smo_ssor (hold -1.8 ps BC); every run routed with no DRC or antenna violation; smo_seq cannot place its pins, smo_rd_dma does not synthesize, smo_idft misses 480 MHz by synthesis, and the precoder build's other units were not laid out again | `make pnr UNIT=<unit>` (`BUILD=precoder`) on the commits of `doc/signoff.rst` |
-| Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the current budgets that was checked is proved (smo_demap, smo_wr_dma, smo_prec, smo_ssor, smo_cmac, smo_tile, smo_sinr, smo_jobq, smo_stat_mux); smo_ldl's earlier checks gave no answer and found no difference (`doc/known_issues.rst`) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
+| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | under the port budgets and join windows of a985369: met by smo_demap, smo_wr_dma, smo_ldl and smo_prec (precoder build); missed by smo_cmac (setup -25.0 ps WC, hold -17.9 ps BC), smo_ssor (setup -50.0 ps WC), smo_stat_mux (hold -31.3 ps BC), smo_tile (hold -9.3 ps BC), smo_sinr (hold -1.6 ps BC) and smo_jobq (hold -1.5 ps BC); every run routed with no DRC or antenna violation; smo_seq cannot place its pins, smo_rd_dma does not synthesize, smo_idft misses 480 MHz by synthesis, and smo_cmac, smo_ldl and smo_jobq of the precoder build were not laid out again | `make pnr UNIT=<unit>` (`BUILD=precoder`) on the commits of `doc/signoff.rst` |
+| Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the current budgets whose check ended is proved (smo_demap, smo_wr_dma, smo_prec, smo_cmac, smo_tile, smo_sinr, smo_jobq, smo_stat_mux) but smo_ldl's, whose checks gave no answer and found no difference (`doc/known_issues.rst`); the checks of the last smo_ssor and smo_ldl runs had not ended | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
 Every target with its figure, the corner cases among them, and the synthesis, layout and equivalence rows of every
 unit are in `doc/signoff.rst`.
@@ -80,20 +80,20 @@ of its layout beside the array's routed core. The units that changed for transfo
 | Unit | Cells, uplink (um2) | Share of the array's | Cells, precoder build (um2) | Share of the array's | Routed core, uplink (um2) | Share of the array's |
 |---|---|---|---|---|---|---|
 | smo_cmac | 49,877 | 100.0% | 49,694 | 100.0% | 98,331 | 100.0% |
-| smo_ssor | 28,127 | 56.4% | 28,127 | 56.6% | 56,146 | 57.1% |
-| smo_ldl | 21,862 | 43.8% | 22,710 | 45.7% | 43,515 | 44.3% |
+| smo_ssor | 28,127 | 56.4% | 28,127 | 56.6% | 55,980 | 56.9% |
+| smo_ldl | 21,862 | 43.8% | 22,710 | 45.7% | 43,628 | 44.4% |
 | smo_rd_dma | does not synthesize in release 1.1 (see Known issues); 14,351 in release 1.0.1 | 28.8% | 14,354 (release 1.0.1) | 28.9% | 28,962 (release 1.0.1) | 29.1% |
-| smo_sinr | 14,345 | 28.8% | not run | | 28,888 | 29.4% |
-| smo_wr_dma | 13,190 | 26.4% | not run | | 26,825 | 27.3% |
+| smo_sinr | 14,345 | 28.8% | not run | | 28,806 | 29.3% |
+| smo_wr_dma | 13,190 | 26.4% | not run | | 26,789 | 27.2% |
 | smo_jobq | 12,462 | 25.0% | not run | | 24,820 | 25.2% |
 | smo_seq | 9,261 | 18.6% | not run | | not laid out (pins, see Known issues) | |
-| smo_tile | 7,715 | 15.5% | not run | | 16,601 | 16.9% |
+| smo_tile | 7,715 | 15.5% | not run | | 16,559 | 16.8% |
 | smo_demap | 4,873 | 9.8% | not run | | 9,723 | 9.9% |
 | smo_idft | 73,177 (past the array's, see Known issues) | 146.7% | same RTL in both builds | | not laid out | |
-| smo_prec | not in this build |  | 3,145 | 6.3% | 6,353 (precoder build) | 6.4% of the precoder build's (99,163, earlier budgets) |
-| smo_stat_mux | 15 | 0.0% | 15 | 0.0% | 36 | 0.0% |
+| smo_prec | not in this build |  | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's (99,163, earlier budgets) |
+| smo_stat_mux | 15 | 0.0% | 15 | 0.0% | 37 | 0.0% |
 
-Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by `make pnr UNIT=<unit>` under the half-period port budgets (smo_rd_dma's of release 1.0.1). smo_idft
+Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by `make pnr UNIT=<unit>` under the port budgets and join windows of a985369 (smo_cmac's and smo_demap's from runs whose budgets are the same, smo_rd_dma's of release 1.0.1). smo_idft
 includes its twiddle generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2).
 
 ## Using it
