@@ -1407,7 +1407,8 @@ layout met that path (below), so the estimate is not a sign-off figure.
 Layout
 ~~~~~~
 
-The columns are those of the layout table above.
+The columns are those of the layout table above. These runs were made under the budgets before 07f6cfb, and
+their sign-off no longer stands (see "Sign-off under the current budgets").
 
 .. list-table::
    :header-rows: 1
@@ -1534,8 +1535,8 @@ The columns are those of the layout table above.
      - 2:28, 1.11 GB
      - f10eb50
 
-Every unit that was routed meets setup and hold at both corners, with every net routed and no DRC or antenna
-violation. smo_seq was not routed: pin placement needs 12,189 places for its ports, and the die that the common
+Under those budgets every unit that was routed met setup and hold at both corners, with every net routed and no
+DRC or antenna violation. smo_seq was not routed: pin placement needs 12,189 places for its ports, and the die that the common
 core utilization gives its 9,261 um2 has 11,616 on its 563 um perimeter (585 um would be needed). The port latency
 cannot change that, and the configuration has no override by unit, so it was not laid out again.
 
