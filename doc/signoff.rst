@@ -926,6 +926,17 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 9:15, 1.18 GB
      - 7ed01fa
+   * - smo_prec, precoder build (half-period budgets)
+     - +210.6
+     - +2.7
+     - +26.6
+     - 6,353, 58.6%
+     - 15,521, 8
+     - 24.6 / 26.4
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 3:02, 0.46 GB
+     - 7ed01fa
    * - smo_cmac (half-period budgets)
      - +121.5
      - -15.1 / -6,189.9
@@ -1157,17 +1168,6 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 7:28, 3.68 GB
      - e419d33 (constraints as a985369)
-   * - smo_prec, precoder build (half-period budgets)
-     - +210.6
-     - +2.7
-     - +26.6
-     - 6,353, 58.6%
-     - 15,521, 8
-     - 24.6 / 26.4
-     - all, 0, 0
-     - proved, macros as black boxes
-     - 3:02, 0.46 GB
-     - 7ed01fa
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
