@@ -356,7 +356,8 @@ Layout
 
 ``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the layout table of
 :doc:`signoff` for every figure. Under the port budgets and join windows of ``syn/smo.sdc`` (a985369), six units
-miss timing. Each line gives the latest run, which is also the best one under today's budgets, and its commit.
+miss timing in the uplink build, and smo_tile also in the precoder build. Each line gives the latest run, which is
+also the best one under today's budgets, and its commit.
 
 * ``make pnr UNIT=smo_cmac`` misses setup at WC by 25.0 ps (total -531 ps) from the input ``seq_cmac_op[608]`` into
   ``g_row[4].g_col[2].u_cell.a_s1[18]``, and hold at BC by 17.9 ps (total -9,514 ps) from registers to
@@ -399,10 +400,11 @@ miss timing. Each line gives the latest run, which is also the best one under to
 * smo_seq, smo_rd_dma and smo_idft were not laid out under the new budgets. smo_seq still has 12,189 pins for 11,616
   places (``make synth UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_rd_dma still stops in synthesis at
   ``store_cmd_q`` (4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), and smo_idft misses 480 MHz by synthesis.
-* Of the precoder build, smo_tile was laid out under the windows of 1092f37 and missed hold at BC by 4.7 ps on
-  registered outputs (``iq_meta_q[1][329]`` to ``tile_seq_iq[585]``), and smo_wr_dma under those of 1af1077, where its
-  path from ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` had no window and missed setup by 100.8 ps. Both windows
-  have changed since. smo_cmac, smo_ldl and smo_jobq of the precoder build were not laid out under the new budgets.
+* ``make pnr UNIT=smo_tile BUILD=precoder`` misses hold at BC by 5.0 ps (total -31.9 ps) from ``iq_meta_q[1][319]``
+  to the output ``tile_seq_iq[575]`` (e419d33, second run, the first under the windows of 1092f37 missed by
+  4.7 ps on the same outputs). smo_wr_dma of the precoder build was laid out under the windows of 1af1077, where
+  its path from ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` had no window and missed setup by 100.8 ps.
+  smo_cmac, smo_ldl and smo_jobq of the precoder build were not laid out under the new budgets.
 * Under the new budgets, synthesis misses them in three units (:doc:`signoff`, "Budgets in synthesis"). smo_idft
   misses 480 MHz inside by some 2,900 ps (``make synth UNIT=smo_idft``), and its tile write crosses the unit from
   ``cmac_idft_res`` and ``rd_idft_beat`` to ``idft_tile_wr_data``, ``idft_tile_wr_addr`` and ``idft_tile_wr_en``
@@ -654,7 +656,7 @@ Sign-off steps not yet run
 * ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
   Under the current port budgets smo_demap, smo_wr_dma, smo_ldl and smo_prec (precoder build) meet setup and
   hold at both corners and six units miss (above). smo_seq, smo_rd_dma and smo_idft were not laid out, and of the
-  precoder build only smo_prec was laid out under today's budgets.
+  precoder build smo_prec and smo_tile were laid out under today's budgets.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by
   synthesis only.

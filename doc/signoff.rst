@@ -1168,6 +1168,17 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 7:28, 3.68 GB
      - e419d33 (constraints as a985369)
+   * - smo_tile, precoder build (join windows of a985369)
+     - +5.3
+     - -5.0 / -31.9
+     - +39.8
+     - 16,629, 68.8%
+     - 73,356, 30
+     - 90.3 / 95.7
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 3:34, 1.16 GB
+     - e419d33 (constraints as a985369)
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
@@ -1216,8 +1227,8 @@ The state of each unit under the constraints of a985369, from the rows above:
      - hold missed by 31.3 ps at BC and by 9.6 ps at WC
      - the input ``ldl_sinr_stat[92]`` straight to ``mux_sinr_stat[92]``
    * - smo_tile, precoder build
-     - hold missed at BC by 4.7 ps under the windows of 1092f37
-     - ``iq_meta_q[1][329]`` to the output ``tile_seq_iq[585]``
+     - hold missed at BC by 5.0 ps
+     - ``iq_meta_q[1][319]`` to the output ``tile_seq_iq[575]``
    * - smo_wr_dma, precoder build
      - setup missed by 100.8 ps under the windows of 1af1077
      - ``prec_wr_grid_valid`` straight to ``prec_wr_grid_ready``, which had no window then
