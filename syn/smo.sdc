@@ -187,6 +187,7 @@ set join_fractions {
   smo_wr_dma   input  {sinr_wr_rpt_valid sinr_wr_rpt jobq_wr_cpl_valid jobq_wr_cpl}          0.3
   smo_wr_dma   input  {idft_wr_grid_valid idft_wr_grid prec_wr_grid_valid prec_wr_grid}      0.3
   smo_wr_dma   output {sinr_wr_rpt_ready jobq_wr_cpl_ready idft_wr_grid_ready}               0.425
+  smo_wr_dma   output {prec_wr_grid_ready}                                                   0.5
   smo_sinr     output {sinr_wr_rpt_valid sinr_wr_rpt}                                        0.7
   smo_sinr     input  {sinr_wr_rpt_ready}                                                    0.575
   smo_jobq     output {jobq_wr_cpl_valid jobq_wr_cpl}                                        0.7
