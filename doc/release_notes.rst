@@ -27,6 +27,19 @@ the UE's own lambda and beta (:doc:`interface`, "Transform-precoded detection jo
   the precoder build at least 33.445 KiB. Both are lower bounds until the whole top synthesizes
   (:doc:`known_issues`).
 
+This tree also carries repairs to release 1.1, with BUILD unchanged. Each has its row in :doc:`design_review`
+("Review of release 1.1") and its tests:
+
+* A late TP scalar of a cut-short TP job can no longer reach the next TP job of its slot, because TP scalar items
+  carry a job tag of their slot.
+* A TP job whose group table fails on its second read completes FETCH_ERROR instead of hanging the block.
+* A job stopped before its first PRB no longer leaves its whitening factors to the next job of its slot.
+* A write stall during phase 2 no longer changes an intermediate-area beat before the write DMA takes it.
+* The write DMA keeps a token unchanged while it offers it, under any AW stall.
+* The unit port budgets of ``syn/smo.sdc`` add up across every join between units, with a window for each path
+  through a unit, and the statistics handshake no longer runs through three units in one cycle. Not every unit
+  meets timing under these budgets yet (:doc:`signoff`, :doc:`known_issues`).
+
 Every top-level TP test passes in both builds, bit-exact with the model, except the full-carrier cycle target,
 which is missed: 252,415 cycles against 240,000 (``make test T=top_tp_full_carrier``, :doc:`known_issues`). The
 other figures and what was not run are in :doc:`signoff` and :doc:`known_issues`.
