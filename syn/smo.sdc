@@ -50,17 +50,22 @@ if { [info exists register_latency($design)] } {
 # has no whole-top timing to time the joins themselves. A driving unit gets
 # half the period from its launching edge to its output and the receiving
 # unit the other half from its input, so a join is timed against T (less the
-# uncertainty on both sides). For hold, a unit's outputs must not change
-# before its own edge plus the uncertainty (hold_launch = 0 after that edge),
-# and its inputs are taken to change as early as that, so the two checks
-# meet on every join and a register-to-register join is timed in full.
+# uncertainty on both sides).
+#
+# For hold, the receiver takes its inputs to change right at the driver's
+# edge (input_min = L) and carries the uncertainty in its own check. The
+# driver's check keeps the minimum output delay of 2% of T, so with the
+# uncertainty it proves that its outputs change no earlier than about 8 ps
+# after its edge. A join is then timed against hold plus the uncertainty
+# once. Counting the uncertainty on the driver's side as well asked 50 ps of
+# every registered output and of every path through a unit for nothing.
 set half_period [expr {0.5 * $clock_period}]
-set hold_launch 0
+set hold_output [expr {0.02 * $clock_period}]
 
 set input_max [expr {$half_period + $latency}]
-set input_min [expr {$hold_launch + $latency}]
+set input_min $latency
 set output_max [expr {$half_period - $latency}]
-set output_min [expr {-$hold_launch - $latency}]
+set output_min [expr {$hold_output - $latency}]
 
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
