@@ -36,7 +36,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 include tools/tools.mk
 
-.PHONY: all ci lint test soak elab synth synth-units eq pnr pnr-unit pnr-eq pnr-latency gate gate-unit mutants formal coverage coverage-report format format-check tool-versions clean FORCE
+.PHONY: all ci lint test soak elab synth synth-units eq pnr pnr-unit pnr-eq pnr-latency pnr-sta gate gate-unit mutants formal coverage coverage-report format format-check tool-versions clean FORCE
 
 all: lint test elab
 
@@ -241,6 +241,32 @@ pnr-latency: build/design/$(BUILD).f
 		> $(PNR_WORK)/$(PNR_NAME).latency.log 2>&1 \
 		|| { tail -n 30 $(PNR_WORK)/$(PNR_NAME).latency.log; exit 1; }
 	cat $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base/4_clock_latency.rpt
+
+# Timing of the routed result of make pnr (same UNIT and BUILD) again, at both
+# corners on its own parasitics, against syn/smo.sdc as it stands now (or
+# PNR_STA_SDC), with no stage of the layout run again. Routing, antenna and
+# power figures of the summary are those of the layout run.
+PNR_STA_SDC ?= syn/smo.sdc
+PNR_STA_REPORTS := $(PNR_WORK)/sta/$(PNR_NAME)
+PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base
+
+pnr-sta:
+	@test "$(UNIT)" != smo_top || { echo "pnr-sta: name one unit"; exit 1; }
+	@for file in $(PNR_RESULTS)/6_final.odb $(PNR_RESULTS)/6_final.spef $(PNR_REPORTS)/5_route_drc.rpt \
+			$(PNR_REPORTS)/6_finish.rpt $(SYNTH_DIR)/netlist.v; do \
+		test -f $$file || { echo "pnr-sta: $$file is missing; run make pnr UNIT=$(UNIT) BUILD=$(BUILD)"; exit 1; }; \
+	done
+	rm -rf $(PNR_STA_REPORTS)
+	mkdir -p $(PNR_STA_REPORTS)
+	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),$(UNIT),$(SYNTH_DIR),$(PNR_CORES),run \
+		RUN_SCRIPT=$(abspath syn/sta_routed.tcl) RUN_LOG_NAME_STEM=6_sta \
+		SDC_FILE=$(abspath $(PNR_STA_SDC)) REPORTS_DIR=$(abspath $(PNR_STA_REPORTS))) \
+		> $(PNR_WORK)/$(PNR_NAME).sta.log 2>&1 \
+		|| { tail -n 30 $(PNR_WORK)/$(PNR_NAME).sta.log; exit 1; }
+	grep -m 1 "^Endpoint" $(PNR_STA_REPORTS)/6_sta_probe.rpt
+	grep -m 1 "output external delay" $(PNR_STA_REPORTS)/6_sta_probe.rpt
+	cp $(PNR_REPORTS)/5_route_drc.rpt $(PNR_REPORTS)/6_finish.rpt $(PNR_STA_REPORTS)/
+	python3 syn/pnr_report.py $(PNR_STA_REPORTS) --name $(PNR_NAME) | tee $(PNR_WORK)/$(PNR_NAME).sta.txt
 
 # Gate-level runs of short top-level tests on the netlist of make synth (same BUILD), from
 # unknown values with the PDK's cell models. Too slow for ci.
