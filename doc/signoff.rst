@@ -899,6 +899,134 @@ fast corner is met by every unit.
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
+Routed units under the hold budget of 188a63e
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below were laid out under the complementary budgets of the table in "Port budgets", whose minimum output
+delay is -L, so the hold repair of every run aimed at outputs that hold 50 ps past the unit's own edge. 188a63e sets
+the minimum output delay back to 0.02 T - L and keeps the minimum input delay at L. That change only eases hold
+checks, so a routed netlist that was valid before is still valid, and we time it again rather than lay it out again.
+The routed netlists are the ones of the layout runs, and so is each one's proof of equivalence with its RTL.
+
+``make pnr-sta UNIT=<unit>`` (``BUILD=precoder`` for the second build) does this. It loads the unit's ``6_final.odb``,
+the libraries of both corners and ``syn/smo.sdc``, propagates the clock and times rst_n as the flow does from the
+clock tree on, reads the SPEF that the flow extracted (one file for both corners, as in the flow's final report) and
+runs ``syn/signoff_report.tcl``. It writes the summary of ``make pnr-unit`` to ``build/pnr/<unit>.sta.txt``. Nothing
+is placed, routed or extracted again, so the routing, DRC, antenna and power lines of that summary are the layout
+run's own. It also prints the worst hold path to an output at BC, which shows the minimum output delay that was read
+(41.66 ps for smo_stat_mux, which has no L).
+
+We checked the method against the constraints that the runs themselves were made under. With the ``syn/smo.sdc`` of
+a985369, ``make pnr-sta`` gives every figure of the smo_stat_mux and smo_jobq runs unchanged. With the SDC of
+07f6cfb it does not, because 07f6cfb has none of the join windows (smo_stat_mux then misses setup by 204.4 ps on its
+paths through).
+
+The table gives the figures of ``make pnr-sta`` (f7d4fcf) on the constraints of 188a63e, with the worst slack over all
+endpoints. "Run on" is the commit that each layout run was made on. The smo_ldl and smo_ssor runs are newer than
+dd71337 on the constraints of a985369 and are not yet recorded in a commit, and their checks of equivalence had not
+finished when their results were taken. Setup at BC is met by every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Run on
+     - Setup, WC (ps)
+     - Hold, BC (ps)
+     - Hold, WC (ps)
+     - Met
+   * - smo_cmac
+     - 16f4a29
+     - -25.0
+     - +7.2
+     - +30.2
+     - no: setup from its inputs
+   * - smo_demap
+     - 7084384
+     - +106.8
+     - -79.3
+     - -67.5
+     - no: hold from its inputs and rst_n
+   * - smo_jobq
+     - dd71337
+     - +16.4
+     - -0.2
+     - +31.6
+     - no: hold into its per-UE record macro
+   * - smo_ldl
+     - newer than dd71337
+     - +105.5
+     - +4.5
+     - +43.2
+     - yes
+   * - smo_sinr
+     - a985369
+     - +13.7
+     - +8.0
+     - +50.6
+     - yes
+   * - smo_ssor
+     - newer than dd71337
+     - -58.0
+     - +6.5
+     - +61.4
+     - no: setup from its inputs
+   * - smo_stat_mux
+     - a985369
+     - +3.9
+     - +10.3
+     - +32.1
+     - yes
+   * - smo_tile
+     - a985369
+     - +17.1
+     - +3.7
+     - +35.6
+     - yes
+   * - smo_wr_dma
+     - 196e765
+     - +218.6
+     - +8.0
+     - +29.1
+     - yes
+   * - smo_tile, precoder build
+     - 1092f37
+     - +18.8
+     - +6.7
+     - +40.1
+     - yes
+   * - smo_wr_dma, precoder build
+     - 1af1077
+     - +8.8
+     - +4.1
+     - +27.4
+     - yes
+   * - smo_prec, precoder build
+     - dd71337
+     - +187.7
+     - +6.6
+     - +16.9
+     - yes
+
+Every output hold miss of the layout runs is met now. The SDC of 188a63e differs from the ones the runs were made on
+in more than the minimum output delay, and three rows show it:
+
+* smo_demap was laid out with L = 105 ps from its own clock-tree report, and 188a63e has no figure for it. Its inputs
+  are then taken to change 105 ps earlier, and hold from them misses. With that figure added to the SDC of 188a63e,
+  ``make pnr-sta`` gives the run's own figures again (+93.7, +8.6 and +37.5 ps).
+* smo_ssor was laid out with L = 175 ps and 188a63e has 183 ps, so its inputs get 8 ps less at WC. It already missed
+  setup from the inputs in its run (by 50.0 ps).
+* smo_wr_dma of the precoder build missed setup by 100.8 ps on ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` in its
+  run, when that path had no window yet. 1356ee0 and 91b9d03 gave it one, and it is met now.
+
+smo_cmac's setup miss from ``seq_cmac_op`` is the one of its run, and its maximum port delays have not changed since.
+smo_jobq's miss of 0.2 ps is from a register to the data pins of the macro that holds its per-UE records
+(``walk_half_beats_q`` to ``wdata_in``), a path that no port delay touches. No unit has been laid out again for these
+rows.
+
+These units have no layout under the complementary budgets and were not timed again: smo_seq, smo_idft and smo_rd_dma,
+and the precoder builds of smo_cmac, smo_jobq, smo_ldl, smo_seq and smo_rd_dma.
+
 Transform precoding in release 1.1
 ----------------------------------
 
