@@ -290,14 +290,17 @@ Delay              Value          What it means
 input, maximum     T/2 + L        the driving unit used at most half the period from its edge
 output, maximum    T/2 - L        the receiving unit needs at most half the period to its register
 input, minimum     L              an input may change from the neighbour's clock edge on
-output, minimum    -L             an output holds until the unit's own clock edge
+output, minimum    0.02 T - L     an output holds until about 8 ps after the unit's own clock edge
 =================  =============  ============================================================================
 
 Both checks also take the 50 ps uncertainty. For setup, a register-to-register join is checked as at most
 T/2 - 50 ps in the driver and T/2 - 50 ps in the receiver, so the whole path fits T with the uncertainty counted
-twice. For hold, the driver shows that its output changes no earlier than 50 ps after its own edge, and the
-receiver shows that its registers hold for an input that changes right at the edge, so a direct join is covered
-with room to spare. For example, ``ldl_sinr_rsp`` leaves a register in smo_ldl and is registered again at the
+twice. For hold, the receiver shows that its registers hold, with the uncertainty, for an input that changes right
+at the driver's edge, and the driver shows that its output changes no earlier than that edge (about 8 ps after
+it, with the uncertainty against its 2% minimum output delay). A direct join is therefore checked against hold
+plus the uncertainty once. The first complementary budgets (07f6cfb) set the minimum output delay to -L, which
+counted the uncertainty on the driver's side as well and asked every registered output and every path through a
+unit to hold 50 ps past the edge. For example, ``ldl_sinr_rsp`` leaves a register in smo_ldl and is registered again at the
 input of smo_sinr. Under the old budgets (inputs at 5% of the period plus L, outputs at 2% less L) smo_sinr took
 that input as changing 104 ps after the edge while smo_ldl only proved its bare clock-to-Q, so about 96 ps of hold
 went unchecked. Now smo_sinr must hold for an input that changes at the edge.
