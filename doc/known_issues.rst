@@ -355,9 +355,12 @@ Layout
 ------
 
 ``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the layout table of
-:doc:`signoff` for every figure. Under the port budgets and join windows of ``syn/smo.sdc`` (a985369), six units
-miss timing in the uplink build, and smo_tile also in the precoder build. Each line gives the latest run, which is
-also the best one under today's budgets, and its commit.
+:doc:`signoff` for every figure. Under the port budgets and join windows of ``syn/smo.sdc`` of a985369, six units
+miss timing in the uplink build, and smo_tile also in the precoder build. Each line gives the latest run and its
+commit. 188a63e then set the minimum output delay back to 2% of the period less L, and ``make pnr-sta`` on the same
+routed units with that SDC (and smo_demap's and smo_ssor's figures of this branch) meets every hold miss below but
+smo_jobq's, which is now 0.2 ps into its per-UE record macro, a path that no port delay touches. smo_cmac's and
+smo_ssor's setup misses stay (:doc:`signoff`, "Routed units under the hold budget of 188a63e").
 
 * ``make pnr UNIT=smo_cmac`` misses setup at WC by 25.0 ps (total -531 ps) from the input ``seq_cmac_op[608]`` into
   ``g_row[4].g_col[2].u_cell.a_s1[18]``, and hold at BC by 17.9 ps (total -9,514 ps) from registers to
@@ -655,7 +658,8 @@ Sign-off steps not yet run
 
 * ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
   Under the current port budgets smo_demap, smo_wr_dma, smo_ldl and smo_prec (precoder build) meet setup and
-  hold at both corners and six units miss (above). smo_seq, smo_rd_dma and smo_idft were not laid out, and of the
+  hold at both corners, and with the hold budget of 188a63e so do smo_sinr, smo_stat_mux and smo_tile, while
+  smo_cmac, smo_ssor and smo_jobq miss (above). smo_seq, smo_rd_dma and smo_idft were not laid out, and of the
   precoder build smo_prec and smo_tile were laid out under today's budgets.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by

@@ -292,14 +292,17 @@ Delay              Value          What it means
 input, maximum     T/2 + L        the driving unit used at most half the period from its edge
 output, maximum    T/2 - L        the receiving unit needs at most half the period to its register
 input, minimum     L              an input may change from the neighbour's clock edge on
-output, minimum    -L             an output holds until the unit's own clock edge
+output, minimum    0.02 T - L     an output holds until about 8 ps after the unit's own clock edge
 =================  =============  ============================================================================
 
 Both checks also take the 50 ps uncertainty. For setup, a register-to-register join is checked as at most
 T/2 - 50 ps in the driver and T/2 - 50 ps in the receiver, so the whole path fits T with the uncertainty counted
-twice. For hold, the driver shows that its output changes no earlier than 50 ps after its own edge, and the
-receiver shows that its registers hold for an input that changes right at the edge, so a direct join is covered
-with room to spare. For example, ``ldl_sinr_rsp`` leaves a register in smo_ldl and is registered again at the
+twice. For hold, the receiver shows that its registers hold, with the uncertainty, for an input that changes right
+at the driver's edge, and the driver shows that its output changes no earlier than that edge (about 8 ps after
+it, with the uncertainty against its 2% minimum output delay). A direct join is therefore checked against hold
+plus the uncertainty once. The first complementary budgets (07f6cfb) set the minimum output delay to -L, which
+counted the uncertainty on the driver's side as well and asked every registered output and every path through a
+unit to hold 50 ps past the edge. For example, ``ldl_sinr_rsp`` leaves a register in smo_ldl and is registered again at the
 input of smo_sinr. Under the old budgets (inputs at 5% of the period plus L, outputs at 2% less L) smo_sinr took
 that input as changing 104 ps after the edge while smo_ldl only proved its bare clock-to-Q, so about 96 ps of hold
 went unchecked. Now smo_sinr must hold for an input that changes at the edge.
@@ -1182,10 +1185,12 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
-Sign-off under the current budgets
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Sign-off under the budgets of a985369
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The state of each unit under the constraints of a985369, from the rows above:
+The state of each unit under the constraints of a985369, from the rows above. These are the constraints that the
+latest runs were laid out on. 188a63e eases the minimum output delay since, and the next section times the same
+routed units again under it.
 
 .. list-table::
    :header-rows: 1
@@ -1271,6 +1276,202 @@ Only the port latency may change between attempts. It was taken again for smo_ss
 still missed by 1.8 ps at BC with a tree of 185.9 ps. The other units were run again only because their budgets
 changed. Setup from the inputs is timed with the fast corner's latency at both corners, so at WC an input launches
 later than timed by the difference of the two latencies (59 to 132 ps).
+
+Routed units under the hold budget of 188a63e
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units below were laid out under the complementary budgets of the table in "Port budgets", whose minimum output
+delay is -L, so the hold repair of every run aimed at outputs that hold 50 ps past the unit's own edge. 188a63e sets
+the minimum output delay back to 0.02 T - L and keeps the minimum input delay at L. That change only eases hold
+checks, so a routed netlist that was valid before is still valid, and we time it again rather than lay it out again.
+The routed netlists are the ones of the layout runs, and so is each one's proof of equivalence with its RTL.
+
+``make pnr-sta UNIT=<unit>`` (``BUILD=precoder`` for the second build) does this. It loads the unit's ``6_final.odb``,
+the libraries of both corners and ``syn/smo.sdc``, propagates the clock and times rst_n as the flow does from the
+clock tree on, reads the SPEF that the flow extracted (one file for both corners, as in the flow's final report) and
+runs ``syn/signoff_report.tcl``. It writes the summary of ``make pnr-unit`` to ``build/pnr/<unit>.sta.txt``. Nothing
+is placed, routed or extracted again, so the routing, DRC, antenna and power lines of that summary are the layout
+run's own. It also prints the worst hold path to an output at BC, which shows the minimum output delay that was read
+(41.66 ps for smo_stat_mux, which has no L).
+
+We checked the method against the constraints that the runs themselves were made under. With the ``syn/smo.sdc`` of
+a985369, ``make pnr-sta`` gives every figure of the smo_stat_mux and smo_jobq runs unchanged. With the SDC of
+07f6cfb it does not, because 07f6cfb has none of the join windows (smo_stat_mux then misses setup by 204.4 ps on its
+paths through).
+
+The table gives the figures of ``make pnr-sta`` (f7d4fcf) on the constraints of 188a63e, with the worst slack over all
+endpoints. "Run on" is the commit that each layout run was made on. The smo_ldl and smo_ssor runs are those of
+ca7e05d and dd71337 in the layout table, on the constraints of a985369. Setup at BC is met by every unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Run on
+     - Setup, WC (ps)
+     - Hold, BC (ps)
+     - Hold, WC (ps)
+     - Met
+   * - smo_cmac
+     - 16f4a29
+     - -25.0
+     - +7.2
+     - +30.2
+     - no: setup from its inputs
+   * - smo_demap
+     - 7084384
+     - +106.8
+     - -79.3
+     - -67.5
+     - no: hold from its inputs and rst_n
+   * - smo_jobq
+     - dd71337
+     - +16.4
+     - -0.2
+     - +31.6
+     - no: hold into its per-UE record macro
+   * - smo_ldl
+     - newer than dd71337
+     - +105.5
+     - +4.5
+     - +43.2
+     - yes
+   * - smo_sinr
+     - a985369
+     - +13.7
+     - +8.0
+     - +50.6
+     - yes
+   * - smo_ssor
+     - newer than dd71337
+     - -58.0
+     - +6.5
+     - +61.4
+     - no: setup from its inputs
+   * - smo_stat_mux
+     - a985369
+     - +3.9
+     - +10.3
+     - +32.1
+     - yes
+   * - smo_tile
+     - a985369
+     - +17.1
+     - +3.7
+     - +35.6
+     - yes
+   * - smo_wr_dma
+     - 196e765
+     - +218.6
+     - +8.0
+     - +29.1
+     - yes
+   * - smo_tile, precoder build
+     - 1092f37
+     - +18.8
+     - +6.7
+     - +40.1
+     - yes
+   * - smo_wr_dma, precoder build
+     - 1af1077
+     - +8.8
+     - +4.1
+     - +27.4
+     - yes
+   * - smo_prec, precoder build
+     - dd71337
+     - +187.7
+     - +6.6
+     - +16.9
+     - yes
+
+Every output hold miss of the layout runs is met now. The SDC of 188a63e differs from the ones the runs were made on
+in more than the minimum output delay, and three rows show it:
+
+* smo_demap was laid out with L = 105 ps from its own clock-tree report, and 188a63e has no figure for it. Its inputs
+  are then taken to change 105 ps earlier, and hold from them misses. With that figure added to the SDC of 188a63e,
+  ``make pnr-sta`` gives the run's own figures again (+93.7, +8.6 and +37.5 ps).
+* smo_ssor was laid out with L = 175 ps and 188a63e has 183 ps, so its inputs get 8 ps less at WC. It already missed
+  setup from the inputs in its run (by 50.0 ps).
+* smo_wr_dma of the precoder build missed setup by 100.8 ps on ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` in its
+  run, when that path had no window yet. 1356ee0 and 91b9d03 gave it one, and it is met now.
+
+smo_cmac's setup miss from ``seq_cmac_op`` is the one of its run, and its maximum port delays have not changed since.
+smo_jobq's miss of 0.2 ps is from a register to the data pins of the macro that holds its per-UE records
+(``walk_half_beats_q`` to ``wdata_in``), a path that no port delay touches. No unit has been laid out again for these
+rows.
+
+These units have no layout under the complementary budgets and were not timed again: smo_seq, smo_idft and smo_rd_dma,
+and the precoder builds of smo_cmac, smo_jobq, smo_ldl, smo_seq and smo_rd_dma.
+
+This branch keeps smo_demap's 105 ps and smo_ssor's 175 ps in ``syn/smo.sdc`` on top of 188a63e. With that SDC,
+``make pnr-sta`` on the latest run of each unit gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Setup, WC (ps)
+     - Hold, BC (ps)
+     - Hold, WC (ps)
+     - Met
+   * - smo_demap
+     - +93.7
+     - +8.6
+     - +37.5
+     - yes
+   * - smo_wr_dma
+     - +174.4
+     - +7.3
+     - +28.6
+     - yes
+   * - smo_ldl
+     - +105.5
+     - +4.5
+     - +43.2
+     - yes
+   * - smo_sinr
+     - +13.7
+     - +8.0
+     - +50.6
+     - yes
+   * - smo_stat_mux
+     - +3.9
+     - +10.3
+     - +32.1
+     - yes
+   * - smo_tile
+     - +17.1
+     - +3.7
+     - +35.6
+     - yes
+   * - smo_tile, precoder build (run of e419d33)
+     - +5.3
+     - +7.9
+     - +39.8
+     - yes
+   * - smo_prec, precoder build
+     - +187.7
+     - +6.6
+     - +16.9
+     - yes
+   * - smo_jobq
+     - +16.4
+     - -0.2
+     - +31.6
+     - no: hold into its per-UE record macro
+   * - smo_ssor
+     - -50.0 / -359.5
+     - +6.5
+     - +61.4
+     - no: setup from ``seq_ssor_gram[83]``
+   * - smo_cmac
+     - -25.0 / -531.4
+     - +7.2
+     - +30.2
+     - no: setup from ``seq_cmac_op[608]``
+
+smo_wr_dma of the precoder build was being laid out again when these were taken and is not in the table.
 
 Transform precoding in release 1.1
 ----------------------------------
@@ -1419,7 +1620,7 @@ Layout
 ~~~~~~
 
 The columns are those of the layout table above. These runs were made under the budgets before 07f6cfb, and
-their sign-off no longer stands (see "Sign-off under the current budgets").
+their sign-off no longer stands (see "Sign-off under the budgets of a985369").
 
 .. list-table::
    :header-rows: 1
