@@ -405,9 +405,8 @@ smo_ssor's setup misses stay (:doc:`signoff`, "Routed units under the hold budge
   ``store_cmd_q`` (4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), and smo_idft misses 480 MHz by synthesis.
 * ``make pnr UNIT=smo_tile BUILD=precoder`` misses hold at BC by 5.0 ps (total -31.9 ps) from ``iq_meta_q[1][319]``
   to the output ``tile_seq_iq[575]`` (e419d33, second run, the first under the windows of 1092f37 missed by
-  4.7 ps on the same outputs). smo_wr_dma of the precoder build was laid out under the windows of 1af1077, where
-  its path from ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` had no window and missed setup by 100.8 ps.
-  smo_cmac, smo_ldl and smo_jobq of the precoder build were not laid out under the new budgets.
+  4.7 ps on the same outputs). smo_wr_dma of the precoder build meets both corners under the windows of a985369
+  (06aa3be). smo_cmac, smo_ldl and smo_jobq of the precoder build were not laid out under the new budgets.
 * Under the new budgets, synthesis misses them in three units (:doc:`signoff`, "Budgets in synthesis"). smo_idft
   misses 480 MHz inside by some 2,900 ps (``make synth UNIT=smo_idft``), and its tile write crosses the unit from
   ``cmac_idft_res`` and ``rd_idft_beat`` to ``idft_tile_wr_data``, ``idft_tile_wr_addr`` and ``idft_tile_wr_en``
@@ -660,7 +659,7 @@ Sign-off steps not yet run
   Under the current port budgets smo_demap, smo_wr_dma, smo_ldl and smo_prec (precoder build) meet setup and
   hold at both corners, and with the hold budget of 188a63e so do smo_sinr, smo_stat_mux and smo_tile, while
   smo_cmac, smo_ssor and smo_jobq miss (above). smo_seq, smo_rd_dma and smo_idft were not laid out, and of the
-  precoder build smo_prec and smo_tile were laid out under today's budgets.
+  precoder build smo_prec, smo_tile and smo_wr_dma were laid out under these budgets.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by
   synthesis only.

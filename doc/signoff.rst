@@ -1182,6 +1182,17 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 3:34, 1.16 GB
      - e419d33 (constraints as a985369)
+   * - smo_wr_dma, precoder build (join windows of a985369)
+     - +138.2
+     - +1.1
+     - +36.9
+     - 26,966, 63.0%
+     - 126,787, 12
+     - 57.5 / 73.0
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 8:16, 3.72 GB
+     - 06aa3be (constraints as a985369)
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
@@ -1235,8 +1246,8 @@ routed units again under it.
      - hold missed at BC by 5.0 ps
      - ``iq_meta_q[1][319]`` to the output ``tile_seq_iq[575]``
    * - smo_wr_dma, precoder build
-     - setup missed by 100.8 ps under the windows of 1af1077
-     - ``prec_wr_grid_valid`` straight to ``prec_wr_grid_ready``, which had no window then
+     - met, proved
+     - 
    * - smo_seq
      - not laid out
      - 12,189 pins for 11,616 places, as before (``make synth UNIT=smo_seq`` on 1092f37 gives the same ports
@@ -1471,7 +1482,7 @@ This branch keeps smo_demap's 105 ps and smo_ssor's 175 ps in ``syn/smo.sdc`` on
      - +30.2
      - no: setup from ``seq_cmac_op[608]``
 
-smo_wr_dma of the precoder build was being laid out again when these were taken and is not in the table.
+smo_wr_dma of the precoder build, laid out again on 06aa3be, gives +138.2, +4.5 and +36.9 ps and meets both corners.
 
 Transform precoding in release 1.1
 ----------------------------------
