@@ -435,7 +435,8 @@ smo_ssor's setup misses stay (:doc:`signoff`, "Routed units under the hold budge
   met it by 0.1 ps on global-route estimates.
 * The banked smo_ldl is not proved equal to its RTL, neither its synthesized netlist nor any routed netlist. Every
   check gave no answer (exit 2), because no relation between the registers was found, and none found a
-  difference: the check of ``make pnr UNIT=smo_ldl`` under the join windows (7084384) after 1,480 s at 6.1 GB,
+  difference: the checks of ``make pnr UNIT=smo_ldl`` under the join windows after 1,480 s at 6.1 GB (7084384) and
+  2,023 s at 2.6 GB (ca7e05d),
   ``make eq UNIT=smo_ldl`` in 17:31, the check of ``make pnr UNIT=smo_ldl`` on the final RTL in 531 s and
   ``make pnr-eq UNIT=smo_ldl BUILD=precoder`` in 33:34, and, with ``rst_n`` held for three cycles so that the local reset stage has
   released, ``make pnr-eq UNIT=smo_ldl EQ_MODE=reset EQ_RESET_CYCLES=3 EQ_BUDGET=1500`` in 24:43 at 7.9 GB

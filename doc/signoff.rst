@@ -1157,8 +1157,8 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - 196,332, 0
      - 45.3 / 74.6
      - all, 0, 0
-     - not finished when this table was written
-     - layout steps 11 minutes
+     - no answer (exit 2) after 2,023 s, see :doc:`known_issues`
+     - 44:25, 5.58 GB
      - ca7e05d (constraints as a985369)
    * - smo_wr_dma (join windows of a985369)
      - +174.4
@@ -1219,7 +1219,7 @@ routed units again under it.
      - met, proved
      - 
    * - smo_ldl
-     - met, the check of its routed netlist not finished
+     - met, its check gave no answer (exit 2)
      - 
    * - smo_sinr
      - hold missed at BC by 1.6 ps
@@ -1264,8 +1264,8 @@ routed units again under it.
      - no time was left for them
 
 Every run routed every net with no DRC or antenna violation. Every routed netlist whose check ended is proved equal
-to its RTL but smo_ldl's of 7084384, whose check gave no answer (:doc:`known_issues`). The checks of the last runs
-of smo_ssor and smo_ldl had not ended when this was written. The misses fall into three kinds.
+to its RTL but smo_ldl's, whose checks gave no answer in both runs (:doc:`known_issues`). The check of the last
+smo_ssor run had not ended when this was written. The misses fall into three kinds.
 
 Hold at the fast corner on a registered output is the most common one. An output must now hold until L plus the
 uncertainty after the edge, where it had 42 ps more under the old minimum of 2% of the period, so every output bit
