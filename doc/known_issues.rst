@@ -355,58 +355,43 @@ Layout
 ------
 
 ``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the layout table of
-:doc:`signoff` for every figure. Under the port budgets and join windows of ``syn/smo.sdc`` of a985369, six units
-miss timing in the uplink build, and smo_tile also in the precoder build. Each line gives the latest run and its
-commit. 188a63e then set the minimum output delay back to 2% of the period less L, and ``make pnr-sta`` on the same
-routed units with that SDC (and smo_demap's and smo_ssor's figures of this branch) meets every hold miss below but
-smo_jobq's, which is now 0.2 ps into its per-UE record macro, a path that no port delay touches. smo_cmac's and
-smo_ssor's setup misses stay (:doc:`signoff`, "Routed units under the hold budget of 188a63e").
+:doc:`signoff` for every figure. The latest layout of each unit was made under the join windows of a985369, whose
+minimum output delay was -L, and is timed again with ``make pnr-sta`` under ``syn/smo.sdc`` as it stands (minimum
+output delay 2% of the period less L, :doc:`signoff`, "Routed units under the hold budget of 188a63e"). Under it,
+smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and, in the precoder build, smo_tile, smo_wr_dma and
+smo_prec meet setup and hold at both corners. Three units miss, each after two or more attempts:
 
-* ``make pnr UNIT=smo_cmac`` misses setup at WC by 25.0 ps (total -531 ps) from the input ``seq_cmac_op[608]`` into
-  ``g_row[4].g_col[2].u_cell.a_s1[18]``, and hold at BC by 17.9 ps (total -9,514 ps) from registers to
-  ``cmac_seq_res``, worst ``g_row[6].g_col[6].u_cell.g_white.white_q[28]`` to ``cmac_seq_res[1230]`` (16f4a29,
-  second attempt, whose budgets for smo_cmac are those of a985369). The input window of 0.625 T leaves too little
-  for a bit of ``seq_cmac_op`` that reaches 64 cells. The first attempt, at 0.5 T, met setup by 121.5 ps and missed
-  hold by 15.1 ps on the same outputs (2b43d66).
-* ``make pnr UNIT=smo_ssor`` misses setup at WC by 50.0 ps (total -360 ps) from the input ``seq_ssor_gram[83]`` into
+* smo_cmac misses setup at WC by 25.0 ps (total -531 ps) from the input ``seq_cmac_op[608]`` into
+  ``g_row[4].g_col[2].u_cell.a_s1[18]`` (layout of 16f4a29, ``make pnr UNIT=smo_cmac``). Its input window of
+  0.625 T leaves too little for a bit of ``seq_cmac_op`` that reaches all 64 cells. The first attempt, with that
+  input at 0.5 T, met setup by 121.5 ps (2b43d66). Moving time back from smo_seq's output to smo_cmac, or a
+  registered copy of the operation per row of cells, would mend it. Neither was tried.
+* smo_ssor misses setup at WC by 50.0 ps (total -360 ps) from the input ``seq_ssor_gram[83]`` into
   ``u_load.gram_q[33]``, by 21.9 ps from ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[40]`` (0.45 T) and by
-  17.2 ps from ``u_issue.ssor_seq_op[359]`` to its output (0.8 T), and meets hold (dd71337, third run). The two runs
-  before, under the earlier windows, met setup and missed hold at BC by 6.5 ps and, with the port latency taken
-  again at 175 ps, by 1.8 ps on registered outputs (16f4a29 and 7084384).
-* ``make pnr UNIT=smo_tile`` misses hold at BC by 9.3 ps (total -3,991 ps) from ``chan_cmd_q[1][900]`` to the output
-  ``tile_seq_chan[2012]`` and on other registered outputs (a985369, third run). The second run missed by 9.4 ps
-  on the same outputs (7084384), and the first, before the join windows, missed setup by 84.2 ps and hold by
-  36.9 ps on the input ``idft_tile_own`` straight to the output ``rd_tile_data_ready``, which a window now covers.
-* ``make pnr UNIT=smo_sinr`` misses hold at BC by 1.6 ps (total -1.8 ps) from ``u_tp.sinr_idft_scal[30]`` to its
-  output (a985369, second run). The first run, under the earlier windows, also missed setup by 10.0 ps from
-  ``ldl_sinr_stat[134]`` into ``stat_skid_q[148]`` (7296f75).
-* ``make pnr UNIT=smo_jobq`` misses hold at BC by 1.5 ps (total -16.3 ps) from ``u_cpl.cpl_q[524]`` to the output
-  ``jobq_wr_cpl[524]`` (dd71337, second run). The first missed by 2.4 ps at ``jobq_sinr_cfg`` (604c8da).
-* ``make pnr UNIT=smo_stat_mux`` misses hold by 31.3 ps at BC (total -2,921 ps) and by 9.6 ps at WC on the paths
-  from the statistics inputs straight to ``mux_sinr_stat``, worst ``ldl_sinr_stat[92]`` to ``mux_sinr_stat[92]``
-  (a985369, second run, the first as bad). Each of those paths must be at least 50 ps long, and the hold repair
-  found no room for more buffers in a core sized for 35 um2 of cells (96.1% utilization). The port latency has no
-  effect on these paths.
-* Most of these misses are hold at BC on a registered output. The minimum output delay is -L since 07f6cfb, so an
-  output must hold until L plus the uncertainty after the edge. The last hold repair meets that with 10 ps to spare
-  on global-route estimates, and the routed, extracted trees come out 5 to 23 ps faster at BC, which routing then
-  takes from the outputs. A unit's tree also moves by 10 to 30 ps at BC between runs whose budgets differ, so the
-  SDC's L, which the output check takes as the launch time, is off by as much. The port latency is the only
-  setting a unit may change, so a larger hold margin or a figure from the routed tree for every unit has not been
-  tried.
+  17.2 ps from ``u_issue.ssor_seq_op[359]`` to its output (0.8 T) (layout of dd71337, third run, ``make pnr
+  UNIT=smo_ssor``). The two runs before, under earlier windows, met setup.
+* smo_jobq misses hold at BC by 0.2 ps from ``walk_half_beats_q`` into the data pins of the macro that holds its
+  per-UE records, a path that no port delay touches (layout of dd71337, second run, ``make pnr-sta UNIT=smo_jobq``).
+
+Not laid out under the complementary budgets: smo_seq, which still needs 12,189 pin places for 11,616 (``make synth
+UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_rd_dma, whose synthesis still stops at ``store_cmd_q``
+(4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), smo_idft, which misses 480 MHz by synthesis, and smo_cmac,
+smo_ldl and smo_jobq of the precoder build, for which no time was left.
+
+* The layouts' hold repair aimed at the stricter output budget of -L, so their hold buffers are more than the
+  current budgets ask for. The runs under that budget missed hold at BC by 1.5 to 31.3 ps on registered outputs and
+  on smo_stat_mux's paths straight through, because the routed tree at BC comes out 5 to 23 ps faster than the
+  estimate the last repair works on, and that repair keeps only 10 ps of margin. Under the current budgets the
+  thinnest hold margins left are +3.7 ps (smo_tile) and +4.5 ps (smo_ldl and smo_wr_dma of the precoder build).
+* A unit's clock tree moves by 10 to 30 ps at BC between runs (smo_tile gave 174.6, 161.7 and 188.8 ps on the same
+  RTL), so the SDC's port latency of a unit is off by as much: smo_wr_dma keeps 136 ps where its tree gave 158.8 ps,
+  smo_jobq 126 ps against 142.4 ps and smo_ldl 190 ps against 166.8 ps.
 * The port latency is the fast corner's, applied at both corners as the constraint allows one figure. At the slow
   corner the registers' tree is 59 to 132 ps later, so an input is timed there as launched that much early. An
   input path whose setup slack at WC is smaller than that difference would miss against a neighbour whose tree is
-  as slow. The worst such paths are already negative in smo_ssor and smo_cmac (above).
-* smo_prec of the precoder build meets both corners under today's budgets (dd71337), with +3.7 ps of hold at BC
-  left of the 10 ps margin.
-* smo_seq, smo_rd_dma and smo_idft were not laid out under the new budgets. smo_seq still has 12,189 pins for 11,616
-  places (``make synth UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_rd_dma still stops in synthesis at
-  ``store_cmd_q`` (4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), and smo_idft misses 480 MHz by synthesis.
-* ``make pnr UNIT=smo_tile BUILD=precoder`` misses hold at BC by 5.0 ps (total -31.9 ps) from ``iq_meta_q[1][319]``
-  to the output ``tile_seq_iq[575]`` (e419d33, second run, the first under the windows of 1092f37 missed by
-  4.7 ps on the same outputs). smo_wr_dma of the precoder build meets both corners under the windows of a985369
-  (06aa3be). smo_cmac, smo_ldl and smo_jobq of the precoder build were not laid out under the new budgets.
+  as slow.
+* ``make pnr-sta`` reads the one SPEF that the flow extracts for both corners, as the flow's own final report does,
+  and its routing, DRC and antenna lines are those of the layout run.
 * Under the new budgets, synthesis misses them in three units (:doc:`signoff`, "Budgets in synthesis"). smo_idft
   misses 480 MHz inside by some 2,900 ps (``make synth UNIT=smo_idft``), and its tile write crosses the unit from
   ``cmac_idft_res`` and ``rd_idft_beat`` to ``idft_tile_wr_data``, ``idft_tile_wr_addr`` and ``idft_tile_wr_en``
@@ -421,8 +406,7 @@ smo_ssor's setup misses stay (:doc:`signoff`, "Routed units under the hold budge
   other readies pass straight to an output was not checked.
 * The budgets leave some things uncovered (:doc:`signoff`, "What the budgets do not cover"): the wires between
   units, up to 30 ps of a join at WC from the spread of the clock trees between the corners, the units without a
-  latency figure (smo_stat_mux, smo_idft), and the bus outside smo_top. Hold is counted with the
-  uncertainty on both sides, which costs hold buffers at every port.
+  latency figure (smo_stat_mux, smo_idft), and the bus outside smo_top.
 * The synthesis report of the paths through a unit (``ports.txt``) gives the worst path per output and per input
   bus. That is enough to show that every path through a unit meets its window, since the worst one does, but a
   path hidden behind a worse one at the same output is not named in it.

@@ -397,9 +397,9 @@ What the budgets do not cover
   registers. Its inputs' setup and its outputs' hold are then checked too leniently by that latency, and its
   inputs' hold and outputs' setup too strictly. The figures come from ``make pnr-latency UNIT=...``, which has
   not been run for these units. smo_stat_mux has two registers, whose tree has 9.2 ps at BC.
-* Hold is checked with the uncertainty on each side, and a unit that passes a path straight through needs 50 ps
-  of delay on it. That costs hold buffers (in smo_stat_mux on each of its some 150 paths through) but is never
-  optimistic.
+* Hold counts the uncertainty once per join, in the receiver's check, and the driver proves only that its output
+  changes no earlier than its own edge. A receiver whose tree at BC is faster than its figure L therefore sees its
+  inputs as launched later than they are, by the difference (up to about 20 ps between runs, :doc:`known_issues`).
 * The AXI4 and AXI4-Lite ports of smo_top are budgeted as if the outside were a unit of this scheme. Nothing
   checks that the system around smo_top keeps to it.
 
@@ -1291,8 +1291,8 @@ later than timed by the difference of the two latencies (59 to 132 ps).
 Routed units under the hold budget of 188a63e
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The units below were laid out under the complementary budgets of the table in "Port budgets", whose minimum output
-delay is -L, so the hold repair of every run aimed at outputs that hold 50 ps past the unit's own edge. 188a63e sets
+The units below were laid out under the first complementary budgets (07f6cfb, with the join windows up to a985369),
+whose minimum output delay was -L, so the hold repair of every run aimed at outputs that hold 50 ps past the unit's own edge. 188a63e sets
 the minimum output delay back to 0.02 T - L and keeps the minimum input delay at L. That change only eases hold
 checks, so a routed netlist that was valid before is still valid, and we time it again rather than lay it out again.
 The routed netlists are the ones of the layout runs, and so is each one's proof of equivalence with its RTL.
@@ -1310,9 +1310,11 @@ a985369, ``make pnr-sta`` gives every figure of the smo_stat_mux and smo_jobq ru
 07f6cfb it does not, because 07f6cfb has none of the join windows (smo_stat_mux then misses setup by 204.4 ps on its
 paths through).
 
-The table gives the figures of ``make pnr-sta`` (f7d4fcf) on the constraints of 188a63e, with the worst slack over all
-endpoints. "Run on" is the commit that each layout run was made on. The smo_ldl and smo_ssor runs are those of
-ca7e05d and dd71337 in the layout table, on the constraints of a985369. Setup at BC is met by every unit.
+The table gives ``make pnr-sta`` (f7d4fcf) on the latest layout run of each unit against ``syn/smo.sdc`` as it
+stands: 188a63e with the port latencies of smo_demap (105 ps, from its own clock-tree report) and smo_ssor (175 ps,
+taken again under the join windows). "Run on" is the commit of the layout run, whose row is in the layout table
+above. Slacks are the worst over all endpoints, with the total negative slack after the slash where there is one.
+Setup at BC is met by every unit.
 
 .. list-table::
    :header-rows: 1
@@ -1323,166 +1325,87 @@ ca7e05d and dd71337 in the layout table, on the constraints of a985369. Setup at
      - Hold, BC (ps)
      - Hold, WC (ps)
      - Met
-   * - smo_cmac
-     - 16f4a29
-     - -25.0
-     - +7.2
-     - +30.2
-     - no: setup from its inputs
    * - smo_demap
      - 7084384
-     - +106.8
-     - -79.3
-     - -67.5
-     - no: hold from its inputs and rst_n
-   * - smo_jobq
-     - dd71337
-     - +16.4
-     - -0.2
-     - +31.6
-     - no: hold into its per-UE record macro
-   * - smo_ldl
-     - newer than dd71337
-     - +105.5
-     - +4.5
-     - +43.2
-     - yes
-   * - smo_sinr
-     - a985369
-     - +13.7
-     - +8.0
-     - +50.6
-     - yes
-   * - smo_ssor
-     - newer than dd71337
-     - -58.0
-     - +6.5
-     - +61.4
-     - no: setup from its inputs
-   * - smo_stat_mux
-     - a985369
-     - +3.9
-     - +10.3
-     - +32.1
-     - yes
-   * - smo_tile
-     - a985369
-     - +17.1
-     - +3.7
-     - +35.6
-     - yes
-   * - smo_wr_dma
-     - 196e765
-     - +218.6
-     - +8.0
-     - +29.1
-     - yes
-   * - smo_tile, precoder build
-     - 1092f37
-     - +18.8
-     - +6.7
-     - +40.1
-     - yes
-   * - smo_wr_dma, precoder build
-     - 1af1077
-     - +8.8
-     - +4.1
-     - +27.4
-     - yes
-   * - smo_prec, precoder build
-     - dd71337
-     - +187.7
-     - +6.6
-     - +16.9
-     - yes
-
-Every output hold miss of the layout runs is met now. The SDC of 188a63e differs from the ones the runs were made on
-in more than the minimum output delay, and three rows show it:
-
-* smo_demap was laid out with L = 105 ps from its own clock-tree report, and 188a63e has no figure for it. Its inputs
-  are then taken to change 105 ps earlier, and hold from them misses. With that figure added to the SDC of 188a63e,
-  ``make pnr-sta`` gives the run's own figures again (+93.7, +8.6 and +37.5 ps).
-* smo_ssor was laid out with L = 175 ps and 188a63e has 183 ps, so its inputs get 8 ps less at WC. It already missed
-  setup from the inputs in its run (by 50.0 ps).
-* smo_wr_dma of the precoder build missed setup by 100.8 ps on ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` in its
-  run, when that path had no window yet. 1356ee0 and 91b9d03 gave it one, and it is met now.
-
-smo_cmac's setup miss from ``seq_cmac_op`` is the one of its run, and its maximum port delays have not changed since.
-smo_jobq's miss of 0.2 ps is from a register to the data pins of the macro that holds its per-UE records
-(``walk_half_beats_q`` to ``wdata_in``), a path that no port delay touches. No unit has been laid out again for these
-rows.
-
-These units have no layout under the complementary budgets and were not timed again: smo_seq, smo_idft and smo_rd_dma,
-and the precoder builds of smo_cmac, smo_jobq, smo_ldl, smo_seq and smo_rd_dma.
-
-This branch keeps smo_demap's 105 ps and smo_ssor's 175 ps in ``syn/smo.sdc`` on top of 188a63e. With that SDC,
-``make pnr-sta`` on the latest run of each unit gives:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Setup, WC (ps)
-     - Hold, BC (ps)
-     - Hold, WC (ps)
-     - Met
-   * - smo_demap
      - +93.7
      - +8.6
      - +37.5
      - yes
    * - smo_wr_dma
+     - e419d33
      - +174.4
      - +7.3
      - +28.6
      - yes
    * - smo_ldl
+     - ca7e05d
      - +105.5
      - +4.5
      - +43.2
      - yes
    * - smo_sinr
+     - a985369
      - +13.7
      - +8.0
      - +50.6
      - yes
    * - smo_stat_mux
+     - a985369
      - +3.9
      - +10.3
      - +32.1
      - yes
    * - smo_tile
+     - a985369
      - +17.1
      - +3.7
      - +35.6
      - yes
-   * - smo_tile, precoder build (run of e419d33)
+   * - smo_tile, precoder build
+     - e419d33
      - +5.3
      - +7.9
      - +39.8
      - yes
+   * - smo_wr_dma, precoder build
+     - 06aa3be
+     - +138.2
+     - +4.5
+     - +36.9
+     - yes
    * - smo_prec, precoder build
+     - dd71337
      - +187.7
      - +6.6
      - +16.9
      - yes
    * - smo_jobq
+     - dd71337
      - +16.4
      - -0.2
      - +31.6
-     - no: hold into its per-UE record macro
+     - no: hold from ``walk_half_beats_q`` into the data pins of its per-UE record macro, a path that no port delay touches
    * - smo_ssor
+     - dd71337
      - -50.0 / -359.5
      - +6.5
      - +61.4
-     - no: setup from ``seq_ssor_gram[83]``
+     - no: setup from the input ``seq_ssor_gram[83]`` into ``u_load.gram_q[33]``
    * - smo_cmac
+     - 16f4a29
      - -25.0 / -531.4
      - +7.2
      - +30.2
-     - no: setup from ``seq_cmac_op[608]``
+     - no: setup from the input ``seq_cmac_op[608]``, which reaches all 64 cells
 
-smo_wr_dma of the precoder build, laid out again on 06aa3be, gives +138.2, +4.5 and +36.9 ps and meets both corners.
+Every output hold miss of the layout runs is met under these constraints. smo_wr_dma of the precoder build missed
+setup by 100.8 ps on ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` in its run of 1af1077, when that path had no
+window yet, and its run of 06aa3be, with the window, meets. smo_cmac's and smo_ssor's setup misses are those of
+their runs, and their maximum port delays have not changed since. Each has had two layout attempts under the
+complementary budgets, so they stand as misses (:doc:`known_issues`). No unit was laid out again for this table.
+
+These units have no layout under the complementary budgets and were not timed again: smo_seq, smo_idft and
+smo_rd_dma, and the precoder builds of smo_cmac, smo_jobq, smo_ldl, smo_seq and smo_rd_dma.
 
 Transform precoding in release 1.1
 ----------------------------------
