@@ -74,8 +74,9 @@ unit are in `doc/signoff.rst`.
 ### Area
 
 Cell and macro area of each unit synthesized alone at the slow corner, beside the array's (smo_cmac), and the core
-of its layout beside the array's routed core. The units that changed for transform precoding carry their release
-1.1 figures. The notes to the figures are in `doc/signoff.rst`.
+of its layout beside the array's routed core. smo_sinr, smo_wr_dma, smo_jobq, smo_seq, smo_idft and smo_stat_mux
+were synthesized again on this tree's RTL, and the other units' RTL is that of their release 1.1 figures. The notes
+to the figures are in `doc/signoff.rst`.
 
 | Unit | Cells, uplink (um2) | Share of the array's | Cells, precoder build (um2) | Share of the array's | Routed core, uplink (um2) | Share of the array's |
 |---|---|---|---|---|---|---|
@@ -83,18 +84,19 @@ of its layout beside the array's routed core. The units that changed for transfo
 | smo_ssor | 28,127 | 56.4% | 28,127 | 56.6% | 55,980 | 56.9% |
 | smo_ldl | 21,862 | 43.8% | 22,710 | 45.7% | 43,628 | 44.4% |
 | smo_rd_dma | does not synthesize in release 1.1 (see Known issues); 14,351 in release 1.0.1 | 28.8% | 14,354 (release 1.0.1) | 28.9% | 28,962 (release 1.0.1) | 29.1% |
-| smo_sinr | 14,345 | 28.8% | not run | | 28,806 | 29.3% |
-| smo_wr_dma | 13,190 | 26.4% | not run | | 26,789 | 27.2% |
-| smo_jobq | 12,462 | 25.0% | not run | | 24,820 | 25.2% |
-| smo_seq | 9,261 | 18.6% | not run | | not laid out (pins, see Known issues) | |
+| smo_sinr | 14,444 | 29.0% | not run | | 28,806 | 29.3% |
+| smo_wr_dma | 13,183 | 26.4% | not run | | 26,789 | 27.2% |
+| smo_jobq | 12,438 | 24.9% | not run | | 24,820 | 25.2% |
+| smo_seq | 9,245 | 18.5% | not run | | not laid out (pins, see Known issues) | |
 | smo_tile | 7,715 | 15.5% | not run | | 16,559 | 16.8% |
 | smo_demap | 4,873 | 9.8% | not run | | 9,723 | 9.9% |
-| smo_idft | 73,177 (past the array's, see Known issues) | 146.7% | same RTL in both builds | | not laid out | |
+| smo_idft | 73,147 (past the array's, see Known issues) | 146.7% | same RTL in both builds | | not laid out | |
 | smo_prec | not in this build |  | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's (99,163, earlier budgets) |
-| smo_stat_mux | 15 | 0.0% | 15 | 0.0% | 37 | 0.0% |
+| smo_stat_mux | 19 | 0.0% | 19 | 0.0% | 37 | 0.0% |
 
-Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by `make pnr UNIT=<unit>` under the port budgets and join windows of a985369 (smo_cmac's and smo_demap's from runs whose budgets are the same, smo_rd_dma's of release 1.0.1). smo_idft
-includes its twiddle generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2).
+Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by `make pnr UNIT=<unit>` under the
+port budgets and join windows of a985369 (smo_cmac's and smo_demap's from runs whose budgets are the same,
+smo_rd_dma's of release 1.0.1). smo_idft includes its twiddle generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2).
 
 ## Using it
 
