@@ -834,7 +834,9 @@ the full-carrier cycle target. These are its misses and weaknesses.
   after it. Transform precoding added about 190 tests and 25 mutant rows, and the surviving rows (proved equivalent
   or waived) run every test of their lists, smo_idft's full-carrier runs among them. Shorter kill lists for the
   surviving rows, or starting the mutants on the unit tests' results before the top-level tests end, would bring it
-  back under; neither was done.
+  back under; neither was done. This tree adds 47 top-level and unit tests. Its ``.ci/run`` on a clean clone with an
+  empty HOME passed in 3,447 s on 188a63e (test 2,467 s, then mutants 962 s), but beside two unit layouts, their
+  equivalence checks and other simulations for most of its run, so its time with 8 free cores was not measured.
 * The error budget of the TP IDFT assumes frequency-domain blocks of a Gaussian-like spread. A strongly peaked or
   sparse spectrum loses more bits in the leaf steps, and no test measures such signals. The rule that no step
   saturates is derived on paper and checked on random, corner and constant words only

@@ -131,8 +131,8 @@ the test memory of :doc:`interface` (read and write-response latency uniform fro
      - ``make synth BUILD=precoder`` on cb48699, ``make synth UNIT=smo_seq``
    * - Line, branch and functional coverage, from top-level tests of both builds
      - 90% each, and every cover bin of ``doc/test_plan.rst``
-     - 97.7% of lines (8,556 of 8,753), 96.6% of branches (4,545 of 4,707), 225 of 225 bins
-     - ``make coverage`` in ``.ci/run`` on 93c5677
+     - 97.7% of lines (8,604 of 8,808), 96.3% of branches (4,570 of 4,745), 225 of 225 bins
+     - ``make coverage`` in ``.ci/run`` on 188a63e
    * - Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build
      - no negative slack after layout
      - +21 ps by the synthesis layout estimate, -198 ps unbuffered under ideal clocks
@@ -1760,7 +1760,12 @@ CI run time
 
 ``make ci`` runs its six steps side by side under one ``make -j``. On a clean clone with an empty HOME, on 8 cores
 with no other job, ``.ci/run`` of release 1.1 passed in 2,486 s (41 minutes 26 seconds) on e8c6c07, over the
-specification's 40 minutes. The steps of that run, in seconds from the start of ``make ci``:
+specification's 40 minutes. The tree with the repairs to release 1.1 passed ``.ci/run`` on a clean clone with an
+empty HOME in 3,447 s on 188a63e (764 passed, 0 failed, 48 known to fail; coverage 97.7% of lines, 96.3% of
+branches, 225 of 225 bins; formal 12 of 12; mutants 85 passed: 74 killed, 11 proved equivalent, 2 waived), with the
+steps lint 104 s, elab 5 s, test 2,467 s, coverage 1,868 s, formal 1,796 s and mutants 962 s after the tests. That
+run shared the 8 cores with unit layouts, equivalence checks and other simulations for most of its time, so it does
+not give the time on free cores. The steps of the release 1.1 run, in seconds from the start of ``make ci``:
 
 .. list-table::
    :header-rows: 1

@@ -64,7 +64,7 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB; the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` |
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
-| Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.6% of branches, 225 of 225 bins | `make coverage` |
+| Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.3% of branches, 225 of 225 bins | `make coverage` in `.ci/run` on 188a63e |
 | Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | layouts under the join windows of a985369, timed again with `make pnr-sta` under the hold budget of 188a63e: met by smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma (both builds) and smo_prec (precoder build); missed by smo_cmac (setup -25.0 ps WC), smo_ssor (setup -50.0 ps WC) and smo_jobq (hold -0.2 ps BC); every run routed with no DRC or antenna violation; smo_seq cannot place its pins, smo_rd_dma does not synthesize, smo_idft misses 480 MHz by synthesis, and smo_cmac, smo_ldl and smo_jobq of the precoder build have no layout under these budgets | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
 | Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the current budgets whose check ended is proved (smo_demap, smo_prec, smo_cmac, smo_tile and smo_wr_dma of both builds, smo_sinr, smo_jobq, smo_stat_mux) but smo_ldl's, whose checks gave no answer and found no difference (`doc/known_issues.rst`); the check of the last smo_ssor run had not ended | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
@@ -126,7 +126,7 @@ make test T=top_smoke
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line, branch and cover-bin coverage from top-level tests of both builds |
 | `make formal` | the proofs of `doc/formal.rst` and the eqy proof of each mutant proved equivalent |
-| `make ci` | lint, elab, test, coverage, formal and mutants side by side under one `make -j`, the test command of `.ci/run`: 2,486 s on a clean clone, over the 40 minutes (`doc/signoff.rst`) |
+| `make ci` | lint, elab, test, coverage, formal and mutants side by side under one `make -j`, the test command of `.ci/run`: 2,486 s on a clean clone for release 1.1, over the 40 minutes, and not measured on free cores since (`doc/signoff.rst`) |
 | `make synth`, `make synth-units` | synthesis at 480 MHz on ASAP7; `UNIT=` one unit, `BUILD=precoder` the other build |
 | `make eq` | equivalence of the synthesized netlist with its RTL (`UNIT=`, `BUILD=`; outside CI) |
 | `make pnr`, `make pnr-unit`, `make pnr-eq`, `make pnr-latency` | layout of the units at both corners with their sign-off figures and routed-netlist proofs, and its steps alone (outside CI, `doc/signoff.rst`) |
