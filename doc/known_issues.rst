@@ -417,6 +417,9 @@ smo_ldl and smo_jobq of the precoder build, for which no time was left.
   and smo_tile, smo_seq and smo_prec by 1 to 9 ps between registers. smo_jobq of the precoder build then needed the
   10 ps hold margin: its first run missed by 6.6 ps on the UE RAM's write address after the last hold repair had
   met it by 0.1 ps on global-route estimates.
+* The routed netlist of smo_ssor's latest layout (dd71337) is not proved equal to its RTL: ``make pnr UNIT=smo_ssor``
+  and ``make pnr-eq UNIT=smo_ssor EQ_MODE=reset EQ_RESET_CYCLES=3`` both gave no answer (exit 2), with no difference
+  found. Its two earlier layouts, on the same RTL, were proved.
 * The banked smo_ldl is not proved equal to its RTL, neither its synthesized netlist nor any routed netlist. Every
   check gave no answer (exit 2), because no relation between the registers was found, and none found a
   difference: the checks of ``make pnr UNIT=smo_ldl`` under the join windows after 1,480 s at 6.1 GB (7084384) and

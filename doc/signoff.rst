@@ -1265,7 +1265,8 @@ routed units again under it.
 
 Every run routed every net with no DRC or antenna violation. Every routed netlist whose check ended is proved equal
 to its RTL but smo_ldl's, whose checks gave no answer in both runs (:doc:`known_issues`). The check of the last
-smo_ssor run had not ended when this was written. The misses fall into three kinds.
+smo_ssor run (dd71337) gave no answer (exit 2), and so did ``make pnr-eq UNIT=smo_ssor EQ_MODE=reset
+EQ_RESET_CYCLES=3`` on it (1,200 s budget); its two earlier runs were proved. The misses fall into three kinds.
 
 Hold at the fast corner on a registered output is the most common one. An output must now hold until L plus the
 uncertainty after the edge, where it had 42 ps more under the old minimum of 2% of the period, so every output bit
