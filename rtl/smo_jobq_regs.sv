@@ -455,20 +455,38 @@ module smo_jobq_regs
   end
 
   // Performance counters, cleared by PERF_CTRL bit 0 ahead of counting
+  logic        perf_clear;
+  logic        array_busy_q;
+  logic [31:0] perf_array;
+
+  assign perf_clear = wr_perf_ctrl && w_data_q[0];
+
+  // The array's busy flag comes through smo_seq's grant in the same cycle,
+  // so we register it before the count and add it back in perf_array. A read
+  // then returns the count of every cycle before it, as without the register,
+  // and a busy cycle that meets a clear is still dropped.
+  assign perf_array = perf_array_q + 32'(array_busy_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      array_busy_q <= 1'b0;
+    end else begin
+      array_busy_q <= seq_jobq_array_busy && !perf_clear;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       perf_busy_q  <= '0;
       perf_array_q <= '0;
-    end else if (wr_perf_ctrl && w_data_q[0]) begin
+    end else if (perf_clear) begin
       perf_busy_q  <= '0;
       perf_array_q <= '0;
     end else begin
       if (core_jobs_held != 2'd0) begin
         perf_busy_q <= perf_busy_q + 1'b1;
       end
-      if (seq_jobq_array_busy) begin
-        perf_array_q <= perf_array_q + 1'b1;
-      end
+      perf_array_q <= perf_array;
     end
   end
 
@@ -538,7 +556,7 @@ module smo_jobq_regs
       word_is(rd_word, SMO_REG_IRQ_CLEAR): rd_value = '0;
       word_is(rd_word, SMO_REG_ERR_LOG): rd_value = err_log_q;
       word_is(rd_word, SMO_REG_PERF_BUSY): rd_value = perf_busy_q;
-      word_is(rd_word, SMO_REG_PERF_ARRAY): rd_value = perf_array_q;
+      word_is(rd_word, SMO_REG_PERF_ARRAY): rd_value = perf_array;
       word_is(rd_word, SMO_REG_PERF_CTRL): rd_value = '0;
       default: rd_mapped = 1'b0;
     endcase

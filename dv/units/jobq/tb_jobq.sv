@@ -618,6 +618,58 @@ module tb_jobq;
       fail($sformatf("register 0x%03x reads 0x%08x, expected 0x%08x", addr, data, value));
   endtask
 
+  // PERF_ARRAY model from the specification: busy cycles since reset or the
+  // last clear, as a read sees them in the cycle of its AR handshake. A write
+  // takes effect at the edge after both its AW and W have been transferred,
+  // and a clear drops the busy cycle it meets. Sampled mid-cycle.
+  int unsigned                       array_model;
+  int unsigned                       array_read_model[$];
+  bit                                perf_aw_held;
+  bit                                perf_w_held;
+  bit                                perf_clear_due;
+  logic        [SMO_AXIL_ADDR_W-1:0] perf_aw_addr;
+  logic        [SMO_AXIL_DATA_W-1:0] perf_w_data;
+
+  always @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      array_model = 0;
+      array_read_model.delete();
+      perf_aw_held   = 1'b0;
+      perf_w_held    = 1'b0;
+      perf_clear_due = 1'b0;
+    end else begin
+      if (s_axil_arvalid && s_axil_arready && s_axil_araddr[SMO_AXIL_ADDR_W-1:2] == SMO_REG_PERF_ARRAY[SMO_AXIL_ADDR_W-1:2])
+        array_read_model.push_back(array_model);
+
+      if (perf_clear_due) array_model = 0;
+      else if (seq_jobq_array_busy) array_model++;
+      perf_clear_due = 1'b0;
+
+      if (s_axil_awvalid && s_axil_awready) begin
+        perf_aw_held = 1'b1;
+        perf_aw_addr = s_axil_awaddr;
+      end
+      if (s_axil_wvalid && s_axil_wready) begin
+        perf_w_held = 1'b1;
+        perf_w_data = s_axil_wdata;
+      end
+      if (perf_aw_held && perf_w_held) begin
+        perf_clear_due = perf_aw_addr[SMO_AXIL_ADDR_W-1:2] == SMO_REG_PERF_CTRL[SMO_AXIL_ADDR_W-1:2] && perf_w_data[0];
+        perf_aw_held = 1'b0;
+        perf_w_held = 1'b0;
+      end
+    end
+  end
+
+  task automatic perf_array_check();
+    int unsigned data;
+    reg_read(SMO_REG_PERF_ARRAY, data);
+    if (array_read_model.size() == 0) fail("PERF_ARRAY read not seen by the model");
+    else if (data != array_read_model[0])
+      fail($sformatf("PERF_ARRAY reads %0d, expected %0d", data, array_read_model[0]));
+    if (array_read_model.size() != 0) void'(array_read_model.pop_front());
+  endtask
+
   // rd_dma stand-in: control beats in request order after a random delay
   typedef struct {
     smo_rd_ctl_beat_t beat;

@@ -169,6 +169,30 @@ task automatic test_regs();
   reg_write(SMO_REG_PERF_CTRL, 1);
   reg_expect(SMO_REG_PERF_ARRAY, 0);
   reg_expect(SMO_REG_PERF_CTRL, 0);
+  // Array counter against the model, the flag toggling through reads and clears
+  array_read_model.delete();
+  fork
+    repeat (600) begin
+      @(posedge clk);
+      seq_jobq_array_busy <= 1'($urandom_range(0, 1));
+    end
+    repeat (12) begin
+      perf_array_check();
+      if ($urandom_range(0, 2) == 0) reg_write(SMO_REG_PERF_CTRL, 1);
+      repeat ($urandom_range(0, 30)) @(posedge clk);
+    end
+  join
+  // A clear and reads in the middle of a busy run
+  @(posedge clk);
+  seq_jobq_array_busy <= 1'b1;
+  repeat (20) @(posedge clk);
+  perf_array_check();
+  reg_write(SMO_REG_PERF_CTRL, 1);
+  perf_array_check();
+  perf_array_check();
+  seq_jobq_array_busy <= 1'b0;
+  perf_array_check();
+  if (array_model == 0) fail("PERF_ARRAY model saw no busy cycle after the clear");
 endtask
 
 // One directed case per validation rule and per fetch error
