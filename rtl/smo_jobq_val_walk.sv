@@ -50,17 +50,61 @@ module smo_jobq_val_walk
   logic     [SMO_TP_SIZE_IDX_W-1:0] walk_size_q;
   logic     [                  8:0] walk_half_beats_q;
   logic     [      JOBQ_AREA_W-1:0] walk_area_q;
-  logic     [                  8:0] load_half_beats;
   logic                             walk_last_ue;
   logic                             walk_load;
-  logic     [         SMO_UE_W-1:0] walk_load_ue;
+  logic     [         SMO_UE_W-1:0] walk_next_ue;
   logic     [                  2:0] walk_layer;
 
   assign walk_layer   = walk_step_q[2:0];
   assign walk_last_ue = 8'(walk_ue_q) == val_walk_n_ues - 8'd1;
   assign walk_load    = val_walk_start || (walk_active_q && walk_step_q == 4'd8);
-  assign walk_load_ue = val_walk_start ? '0 : walk_ue_q + 1'b1;
-  assign load_half_beats = smo_tp_size_at(val_walk_size[walk_load_ue]).half_beats;
+  assign walk_next_ue = walk_ue_q + 1'b1;
+
+  // Fields of the UE to load
+  logic                             load_tp;
+  logic                             load_bpsk;
+  logic     [SMO_TP_SIZE_IDX_W-1:0] load_size;
+  logic     [                  8:0] load_half_beats;
+  logic     [        SMO_PRB_W-1:0] load_prb_total;
+  logic     [       JOBQ_BPR_W-1:0] load_bpr;
+  smo_mod_e [       SMO_LAYERS-1:0] load_mod;
+  logic     [  SMO_LAYER_CNT_W-1:0] load_layers;
+  logic     [     SMO_REPORT_W-1:0] load_report_base;
+  logic     [      JOBQ_BASE_W-1:0] load_llr_base;
+  logic     [                  8:0] first_half_beats;
+  logic     [                  8:0] next_half_beats;
+
+  // The start follows the control read's ready late in the cycle, so UE 0 and
+  // the next UE are each selected and looked up ahead of it, and the start
+  // only picks between them.
+  assign first_half_beats = smo_tp_size_at(val_walk_size[0]).half_beats;
+  assign next_half_beats  = smo_tp_size_at(val_walk_size[walk_next_ue]).half_beats;
+
+  always_comb begin
+    if (val_walk_start) begin
+      load_tp          = val_walk_tp[0];
+      load_bpsk        = val_walk_bpsk[0];
+      load_size        = val_walk_size[0];
+      load_half_beats  = first_half_beats;
+      load_prb_total   = val_walk_prb_total[0][SMO_PRB_W-1:0];
+      load_bpr         = val_walk_bpr[0];
+      load_mod         = val_walk_mod[0];
+      load_layers      = val_walk_layers[0];
+      load_report_base = val_walk_report_base[0];
+      load_llr_base    = val_walk_llr_base[0];
+    end else begin
+      load_tp          = val_walk_tp[walk_next_ue];
+      load_bpsk        = val_walk_bpsk[walk_next_ue];
+      load_size        = val_walk_size[walk_next_ue];
+      load_half_beats  = next_half_beats;
+      load_prb_total   = val_walk_prb_total[walk_next_ue][SMO_PRB_W-1:0];
+      load_bpr         = val_walk_bpr[walk_next_ue];
+      load_mod         = val_walk_mod[walk_next_ue];
+      load_layers      = val_walk_layers[walk_next_ue];
+      load_report_base = val_walk_report_base[walk_next_ue];
+      load_llr_base    = val_walk_llr_base[walk_next_ue];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,22 +120,22 @@ module smo_jobq_val_walk
       walk_size_q        <= '0;
       walk_half_beats_q  <= '0;
     end else if (walk_load) begin
-      if (val_walk_tp[walk_load_ue]) begin
+      if (load_tp) begin
         walk_addend_q     <= JOBQ_STRIDE_W'(load_half_beats);
         walk_multiplier_q <= 6'(val_walk_symbols);
       end else begin
-        walk_addend_q     <= JOBQ_STRIDE_W'(val_walk_prb_total[walk_load_ue][SMO_PRB_W-1:0]);
-        walk_multiplier_q <= val_walk_bpr[walk_load_ue][JOBQ_BPR_W-1:1];
+        walk_addend_q     <= JOBQ_STRIDE_W'(load_prb_total);
+        walk_multiplier_q <= load_bpr[JOBQ_BPR_W-1:1];
       end
-      walk_tp_q          <= val_walk_tp[walk_load_ue];
-      walk_bpsk_q        <= val_walk_bpsk[walk_load_ue];
-      walk_size_q        <= val_walk_size[walk_load_ue];
+      walk_tp_q          <= load_tp;
+      walk_bpsk_q        <= load_bpsk;
+      walk_size_q        <= load_size;
       walk_half_beats_q  <= load_half_beats;
-      walk_bpr_q         <= val_walk_bpr[walk_load_ue];
-      walk_mod_q         <= val_walk_mod[walk_load_ue];
-      walk_layers_q      <= val_walk_layers[walk_load_ue];
-      walk_report_base_q <= val_walk_report_base[walk_load_ue];
-      walk_llr_base_q    <= val_walk_llr_base[walk_load_ue];
+      walk_bpr_q         <= load_bpr;
+      walk_mod_q         <= load_mod;
+      walk_layers_q      <= load_layers;
+      walk_report_base_q <= load_report_base;
+      walk_llr_base_q    <= load_llr_base;
     end else if (walk_active_q) begin
       walk_addend_q     <= walk_addend_q << 1;
       walk_multiplier_q <= walk_multiplier_q >> 1;
