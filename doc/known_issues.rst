@@ -159,9 +159,9 @@ figures are not sign-off figures. The units laid out so far are listed under "La
      - -31 ps
      - ``make synth UNIT=smo_demap``
    * - smo_jobq, uplink / precoder
-     - +80 / +72 ps
-     - -20 / +54 ps
-     - ``make synth UNIT=smo_jobq`` (``BUILD=precoder``)
+     - +21 / +13 ps
+     - -49 / -89 ps
+     - ``make synth UNIT=smo_jobq`` (``BUILD=precoder``) on 3cec637
    * - smo_rd_dma, uplink / precoder
      - +39 / +5 ps
      - -14 / +112 ps
@@ -179,8 +179,8 @@ The smo_seq, smo_ldl and smo_ssor rows are from runs on the RTL with the column 
 rows (commit cb48699). Before the column shifts, after the two sequencer changes below (the tile read address and
 the norm sums), the top gave +49 ps and -307 ps (uplink) and +60 ps and -247 ps (precoder). Before those changes it
 gave +4 ps and -501 ps (uplink) and +16 ps and -309 ps (precoder), and smo_seq alone +7 / +28 ps and -89 / -231
-ps. The unit rows of the precoder build and the uplink rows of smo_cmac, smo_wr_dma, smo_tile and smo_jobq were
-run alone for each unit during that work. The other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink
+ps. The unit rows of the precoder build (but smo_jobq's, which gives its commit) and the uplink rows of smo_cmac,
+smo_wr_dma and smo_tile were run alone for each unit during that work. The other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink
 netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
 
 * Both builds meet 480 MHz by the layout estimate (uplink +21 ps, precoder +2 ps, both on adder-tree paths
@@ -245,12 +245,9 @@ netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
 * smo_wr_dma meets the clock alone in the uplink build (+41 ps, ``make synth UNIT=smo_wr_dma``). In the precoder build
   the writer's run address misses by 86 ps under ideal clocks after two attempts, which moved the grid handshake off
   the byte counters.
-* smo_jobq misses by 20 ps alone in the uplink build (``make synth UNIT=smo_jobq``), from the input
-  ``seq_jobq_array_busy`` (given 30% of the period as input delay by the earlier budgets) into the PERF_ARRAY
-  counter. At the top level that input does not come from a register of smo_seq but through its array grant in the
-  same cycle, which the budgets now share out (:doc:`signoff`, "Port budgets"). Two other paths of about 50 ps were fixed during the precoder work. With
-  RELEASE_PATCH the precoder build's run gives -40 ps on the same counter (+44 ps before, ``make synth UNIT=smo_jobq
-  BUILD=precoder``), and both builds meet setup after layout.
+* smo_jobq alone meets its port budgets in both builds (``make synth UNIT=smo_jobq``, ``BUILD=precoder``, on
+  3cec637). Its worst paths under ideal clocks lie inside the validator, from ``beat_ue_present_q`` into
+  ``fail_detail_q`` (-49 and -89 ps), and both layouts meet them (:doc:`units/jobq`, "Synthesis").
 * With its register file banked, smo_ldl gives -237 ps under ideal clocks (+20 ps by the layout estimate) in the
   uplink build and -212 ps (-11 ps) in the precoder build (``make synth UNIT=smo_ldl``, ``BUILD=precoder``), from a
   lane's operand registers into its multipliers and in the reciprocal's seed and Newton step, logic the banking did
@@ -299,9 +296,9 @@ netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
        - 57 s / 58 s
      * - smo_jobq
        - uplink / precoder
-       - 61,432 / 62,470
+       - 77,073 / 78,406
        - equal / equal
-       - 34 s / 34 s
+       - 47 s / 46 s, two threads, on 3cec637
      * - smo_tile
        - uplink / precoder
        - 30,973 / 30,503
@@ -359,7 +356,9 @@ Layout
 minimum output delay was -L, and is timed again with ``make pnr-sta`` under ``syn/smo.sdc`` as it stands (minimum
 output delay 2% of the period less L, :doc:`signoff`, "Routed units under the hold budget of 188a63e"). Under it,
 smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and, in the precoder build, smo_tile, smo_wr_dma and
-smo_prec meet setup and hold at both corners. Three units miss, each after two or more attempts:
+smo_prec meet setup and hold at both corners, and so does smo_jobq in both builds, laid out again on 3cec637 under
+the constraints as they stand (``make pnr UNIT=smo_jobq``, ``BUILD=precoder``). Two units miss, each after two or
+more attempts:
 
 * smo_cmac misses setup at WC by 25.0 ps (total -531 ps) from the input ``seq_cmac_op[608]`` into
   ``g_row[4].g_col[2].u_cell.a_s1[18]`` (layout of 16f4a29, ``make pnr UNIT=smo_cmac``). Its input window of
@@ -370,13 +369,11 @@ smo_prec meet setup and hold at both corners. Three units miss, each after two o
   ``u_load.gram_q[33]``, by 21.9 ps from ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[40]`` (0.45 T) and by
   17.2 ps from ``u_issue.ssor_seq_op[359]`` to its output (0.8 T) (layout of dd71337, third run, ``make pnr
   UNIT=smo_ssor``). The two runs before, under earlier windows, met setup.
-* smo_jobq misses hold at BC by 0.2 ps from ``walk_half_beats_q`` into the data pins of the macro that holds its
-  per-UE records, a path that no port delay touches (layout of dd71337, second run, ``make pnr-sta UNIT=smo_jobq``).
 
 Not laid out under the complementary budgets: smo_seq, which still needs 12,189 pin places for 11,616 (``make synth
 UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_rd_dma, whose synthesis still stops at ``store_cmd_q``
-(4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), smo_idft, which misses 480 MHz by synthesis, and smo_cmac,
-smo_ldl and smo_jobq of the precoder build, for which no time was left.
+(4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), smo_idft, which misses 480 MHz by synthesis, and smo_cmac
+and smo_ldl of the precoder build, for which no time was left.
 
 * The layouts' hold repair aimed at the stricter output budget of -L, so their hold buffers are more than the
   current budgets ask for. The runs under that budget missed hold at BC by 1.5 to 31.3 ps on registered outputs and
@@ -385,21 +382,21 @@ smo_ldl and smo_jobq of the precoder build, for which no time was left.
   thinnest hold margins left are +3.7 ps (smo_tile) and +4.5 ps (smo_ldl and smo_wr_dma of the precoder build).
 * A unit's clock tree moves by 10 to 30 ps at BC between runs (smo_tile gave 174.6, 161.7 and 188.8 ps on the same
   RTL), so the SDC's port latency of a unit is off by as much: smo_wr_dma keeps 136 ps where its tree gave 158.8 ps,
-  smo_jobq 126 ps against 142.4 ps and smo_ldl 190 ps against 166.8 ps.
+  smo_jobq 126 ps against 144.6 ps at the clock tree stage and 132.0 ps routed (149.1 and 138.8 ps in the
+  precoder build, ``make pnr UNIT=smo_jobq`` on 3cec637) and smo_ldl 190 ps against 166.8 ps.
 * The port latency is the fast corner's, applied at both corners as the constraint allows one figure. At the slow
   corner the registers' tree is 59 to 132 ps later, so an input is timed there as launched that much early. An
   input path whose setup slack at WC is smaller than that difference would miss against a neighbour whose tree is
   as slow.
 * ``make pnr-sta`` reads the one SPEF that the flow extracts for both corners, as the flow's own final report does,
   and its routing, DRC and antenna lines are those of the layout run.
-* Under the new budgets, synthesis misses them in three units (:doc:`signoff`, "Budgets in synthesis"). smo_idft
+* Under the new budgets, synthesis misses them in two units (:doc:`signoff`, "Budgets in synthesis"). smo_idft
   misses 480 MHz inside by some 2,900 ps (``make synth UNIT=smo_idft``), and its tile write crosses the unit from
   ``cmac_idft_res`` and ``rd_idft_beat`` to ``idft_tile_wr_data``, ``idft_tile_wr_addr`` and ``idft_tile_wr_en``
   in one cycle, about 1,400 ps. No window can hold that and leave time to smo_cmac and smo_tile, so it needs the
-  tile write registered in smo_idft's RTL. smo_jobq misses by 116 ps (89 ps in the precoder build) from ``seq_jobq_array_busy``
-  into the PERF_ARRAY counter with L given back, although it has 0.6 T there, and smo_wr_dma by 65 ps from
-  ``idft_wr_grid_valid`` into ``p1_wait_q`` with 0.7 T (the precoder build meets it by 52 ps). Both meet by the
-  synthesis tool's layout estimate, and their RTL was left to the fixes under way in those units.
+  tile write registered in smo_idft's RTL. smo_wr_dma misses by 65 ps from ``idft_wr_grid_valid`` into
+  ``p1_wait_q`` with 0.7 T (the precoder build meets it by 52 ps). It meets by the synthesis tool's layout
+  estimate, and its RTL was left to the fixes under way in that unit.
 * smo_rd_dma does not synthesize alone (WOPT-003: its command store of 4,424 bits is over the 4,096-bit memory
   limit), so none of its port budgets is checked. Its path from ``jobq_rd_cmd`` to ``jobq_rd_cmd_ready`` (a
   failed slot's commands are dropped) was found by reading the RTL and given a window of 0.1 T; whether its
@@ -645,9 +642,9 @@ Sign-off steps not yet run
 
 * ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
   Under the current port budgets smo_demap, smo_wr_dma, smo_ldl and smo_prec (precoder build) meet setup and
-  hold at both corners, and with the hold budget of 188a63e so do smo_sinr, smo_stat_mux and smo_tile, while
-  smo_cmac, smo_ssor and smo_jobq miss (above). smo_seq, smo_rd_dma and smo_idft were not laid out, and of the
-  precoder build smo_prec, smo_tile and smo_wr_dma were laid out under these budgets.
+  hold at both corners, and with the hold budget of 188a63e so do smo_sinr, smo_stat_mux, smo_tile and smo_jobq,
+  while smo_cmac and smo_ssor miss (above). smo_seq, smo_rd_dma and smo_idft were not laid out, and of the
+  precoder build smo_prec, smo_tile, smo_wr_dma and smo_jobq were laid out under these budgets.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by
   synthesis only.

@@ -447,20 +447,20 @@ figure. A unit meets the budgets when the corrected port figures and the path th
      - +250 (no L)
      - none
      - yes
-   * - smo_jobq
-     - 12,438
-     - +1
-     - -242 / -116
-     - +550 / +424
-     - +106
-     - no: ``seq_jobq_array_busy`` into the PERF_ARRAY counter
-   * - smo_jobq, precoder build
-     - 12,563
-     - +2
-     - -215 / -89
+   * - smo_jobq (3cec637)
+     - 12,467
+     - +21
+     - -10 / +116
+     - +549 / +423
+     - +107
+     - yes
+   * - smo_jobq, precoder build (3cec637)
+     - 12,622
+     - +13
+     - -72 / +54
      - +546 / +420
      - +105
-     - no: the same path
+     - yes
    * - smo_ldl
      - 21,864
      - -4
@@ -562,8 +562,10 @@ figure. A unit meets the budgets when the corrected port figures and the path th
 
 smo_sinr grew by 157 um2 (1.1%) with the skid register, the response register and the held end-of-job item, and
 smo_stat_mux lost 1 um2. The units' areas move by a few percent from run to run as synthesis trades time for
-area under the new port delays, so the area table above is not run again. smo_jobq and smo_wr_dma miss by the
-corrected figures, but both meet by the layout estimate, whose clock tree differs from L. Their layouts decide.
+area under the new port delays, so the area table above is not run again. smo_wr_dma misses by the corrected
+figures, but meets by the layout estimate, whose clock tree differs from L. Its layout decides. The smo_jobq rows
+were run on 3cec637 under the constraints as they stand. There the array's busy flag is registered on entry,
+and the worst input path runs from ``jobq_rd_ctl_req_ready`` into the UE walk (:doc:`units/jobq`, "Synthesis").
 
 Every row below was run under the earlier port budgets (inputs at 30% of the period plus L and outputs at 30%
 less L on the maximum, 5% and 2% on the minimum), so none of them covers the joins between units. Each row is one
@@ -578,7 +580,9 @@ but smo_prec, and 7084384 takes smo_ssor's latency again (175 ps). a985369 bring
 that cross a unit" above), which move those of smo_jobq, smo_ldl, smo_prec, smo_sinr, smo_ssor, smo_stat_mux,
 smo_tile and smo_wr_dma once more and leave smo_cmac and smo_demap as they were. The rows marked "half-period
 budgets" are the runs under 07f6cfb to 7ed01fa, those marked "join windows" the runs under 16f4a29 to 1af1077, and
-those marked "join windows of a985369" the runs under today's constraints. The rows before the half-period budgets
+those marked "join windows of a985369" the runs under today's constraints. The rows marked "hold budget of
+188a63e" are smo_jobq's runs on 3cec637 under the constraints as they stand, which for smo_jobq are those of
+188a63e. The rows before the half-period budgets
 are kept as the history of each unit and no longer stand for sign-off. Slacks are the worst over all endpoints,
 with the total negative slack after the slash where there is one. Power is the flow's estimate at its default
 switching activity. Run time and peak memory are those of ``/usr/bin/time -v make pnr UNIT=...`` with 3 or 4 cores
@@ -1193,6 +1197,28 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 8:16, 3.72 GB
      - 06aa3be (constraints as a985369)
+   * - smo_jobq (hold budget of 188a63e)
+     - +108.4
+     - +5.8
+     - +32.6
+     - 24,897, 59.8%
+     - 106,994, 2
+     - 17.9 / 25.6
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 6:08, 2.86 GB, layout and check with 2 cores from the netlist of ``make synth``
+     - 3cec637
+   * - smo_jobq, precoder build (hold budget of 188a63e)
+     - +104.8
+     - +5.7
+     - +37.6
+     - 25,222, 59.8%
+     - 108,141, 2
+     - 18.0 / 25.7
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 8:26, 2.80 GB, layout and check with 2 cores from the netlist of ``make synth``
+     - 3cec637
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
@@ -1381,11 +1407,17 @@ Setup at BC is met by every unit.
      - +16.9
      - yes
    * - smo_jobq
-     - dd71337
-     - +16.4
-     - -0.2
-     - +31.6
-     - no: hold from ``walk_half_beats_q`` into the data pins of its per-UE record macro, a path that no port delay touches
+     - 3cec637
+     - +108.4
+     - +5.8
+     - +32.6
+     - yes
+   * - smo_jobq, precoder build
+     - 3cec637
+     - +104.8
+     - +5.7
+     - +37.6
+     - yes
    * - smo_ssor
      - dd71337
      - -50.0 / -359.5
@@ -1403,10 +1435,16 @@ Every output hold miss of the layout runs is met under these constraints. smo_wr
 setup by 100.8 ps on ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` in its run of 1af1077, when that path had no
 window yet, and its run of 06aa3be, with the window, meets. smo_cmac's and smo_ssor's setup misses are those of
 their runs, and their maximum port delays have not changed since. Each has had two layout attempts under the
-complementary budgets, so they stand as misses (:doc:`known_issues`). No unit was laid out again for this table.
+complementary budgets, so they stand as misses (:doc:`known_issues`). No unit but smo_jobq was laid out again for
+this table.
 
 These units have no layout under the complementary budgets and were not timed again: smo_seq, smo_idft and
-smo_rd_dma, and the precoder builds of smo_cmac, smo_jobq, smo_ldl, smo_seq and smo_rd_dma.
+smo_rd_dma, and the precoder builds of smo_cmac, smo_ldl, smo_seq and smo_rd_dma.
+
+smo_jobq was laid out again in both builds on 3cec637, because its RTL changed, under the constraints as they
+stand, so ``make pnr-sta`` gives the figures of those runs unchanged. The worst hold path at BC of both runs is the
+feedback of a held register to its own input (``u_gen.ldl_q``), at +5.8 and +5.7 ps, and no path into the data
+pins of the macro that holds its per-UE records is among the ten worst.
 
 Transform precoding in release 1.1
 ----------------------------------

@@ -47,7 +47,9 @@ eight steps that form ``prb_total * bytes_per_re / 2`` one multiplier bit a step
 layer, and one cycle that writes the UE record. The record holds the LLR base, ``sym_stride = N_u * B_u`` (24 times
 the product, as two shifts and an add), ``B_u``, the report index of the UE's layer 0, the layer count and the
 modulation of each layer. The record keeps no byte offset per layer, because the write DMA appends the LLRs of a
-UE's layers in order as they arrive.
+UE's layers in order as they arrive. The walk starts in the cycle in which the group read is granted, and that
+grant follows ``jobq_rd_ctl_req_ready`` late in the cycle. So the fields of UE 0 and of the next UE are each
+selected, and their TP sizes looked up, ahead of the start, which only picks between the two.
 
 A validated job waits for the generator, which takes the older of the waiting jobs. It loads the ldl configuration
 (with the noise table) and the sinr configuration (report base, count and the modulation of every record) into
@@ -164,10 +166,10 @@ Transform-precoded jobs
 
 Job type 2 is built behind the parameter ``RELEASE_MINOR`` of ``smo_jobq``, which also gives BUILD its
 RELEASE_MINOR field. ``RELEASE_PATCH`` fills bits 31:24 the same way. The defaults come from ``smo_jobq_pkg``
-(``JOBQ_RELEASE_MINOR`` 0 and ``JOBQ_RELEASE_PATCH`` 1, release 1.0.1), and there a type 2 job fails rule 17 at
-the descriptor exactly as before, with no table read and no command. The TP logic is then constant and
-synthesis removes it. With ``RELEASE_MINOR = 1`` (release 1.1, BUILD 0x00010100 plus PRECODER, so
-``RELEASE_PATCH`` must be 0) a TP job runs as described here. Everything else about a TP job is that of a
+(``JOBQ_RELEASE_MINOR`` 1 and ``JOBQ_RELEASE_PATCH`` 0, release 1.1, BUILD 0x00010100 plus PRECODER), and there a
+TP job runs as described here. With ``RELEASE_MINOR = 0`` and ``RELEASE_PATCH = 1`` (release 1.0.1) a type 2 job
+fails rule 17 at the descriptor exactly as before, with no table read and no command. The TP logic is then
+constant and synthesis removes it. Everything else about a TP job is that of a
 detection job, SSOR mode included, and TP jobs are detection jobs for the change of direction.
 
 Validation
@@ -265,6 +267,10 @@ makes where the specification leaves room.
   occupancy. Otherwise it is ignored and RING_ERROR is set. The doorbell follows the specification's rule.
 * A job recorded in ERR_LOG in the same cycle as a write to ERR_LOG stays recorded. A PERF_CTRL clear wins over the
   count of the same cycle. irq is registered, one cycle after IRQ_STATUS.
+* A read of PERF_ARRAY or PERF_BUSY returns the count of every cycle before the cycle of its AR handshake. The
+  array's busy flag reaches the unit through smo_seq's grant in the same cycle, so it is registered on entry, and
+  the read returns the counter plus that register. This is also the sum the counter loads next, so the register
+  adds no lag and no adder. For example, a read whose AR handshake follows the last of 37 busy cycles returns 37.
 * The ready outputs stay low for one cycle after ``rst_n`` rises inside the unit.
 * After a completion write error the block is halted. Jobs already fetched finish their datapath, and each is then
   released without a completion entry, so STATUS returns to IDLE with HALTED set.
@@ -293,7 +299,7 @@ port                      dir   use
 ``jobq_wr_cpl*``          out   completion entries with their addresses
 ``wr_jobq_cpl_resp*``     in    valid only, the write response of each completion entry, with its error bit
 ``wr_jobq_done*``         in    valid only, a job slot done, with its status and byte count
-``seq_jobq_array_busy``   in    the array's busy flag, counted in PERF_ARRAY
+``seq_jobq_array_busy``   in    the array's busy flag, registered on entry and counted in PERF_ARRAY
 ========================  ====  ================================================================================
 
 Pipeline and latency
@@ -339,33 +345,35 @@ Synthesis
 ---------
 
 ``make synth UNIT=smo_jobq`` (uplink file list) and ``make synth UNIT=smo_jobq BUILD=precoder`` (ASAP7 slow
-corner, 480 MHz) give these figures, on the RTL of release 1.0.1 with its RELEASE_PATCH field. They were not
-taken again after the TP logic was added. With the default ``RELEASE_MINOR`` of 0 that logic is constant, and the
-wider UE record (118 bits) still fits the same two macros.
+corner, 480 MHz) give these figures on 3cec637. Both take the release 1.1 defaults, so the TP logic is built.
+"From inputs" is the worst path from an input under ideal clocks, and after the slash with the unit's port latency
+L (126 ps) given back, as the port budgets are read (:doc:`../signoff`, "Budgets in synthesis").
 
 =========================  =====================================  =====================================
 Figure                     uplink build                           precoder build
 =========================  =====================================  =====================================
-cells                      61,413                                 62,360
-registers                  13,076                                 13,250
-area                       10,222 um2                             10,342 um2
-worst slack, ideal clocks  -20 ps                                 -40 ps
-worst slack, layout est.   +98 ps                                 +47 ps
+cells                      77,073                                 78,406
+registers                  15,623                                 15,797
+area                       12,467 um2                             12,622 um2
+worst slack, ideal clocks  -49 ps                                 -89 ps
+worst slack, layout est.   +21 ps                                 +13 ps
+from inputs                -9.9 / +116.1 ps                       -71.9 / +54.1 ps
+to outputs from registers  +549.2 / +423.2 ps                     +546.2 / +420.2 ps
+straight through           +107.3 ps                              +105.3 ps
 SRAM macros                2 fakeregfile_64x64, 8,192 bits        2 fakeregfile_64x64, 8,192 bits
 real multipliers           0                                      0
 =========================  =====================================  =====================================
 
-In both builds the worst path with ideal clocks starts at the input ``seq_jobq_array_busy``, which the unit's
-constraints then gave 30% of the period as input delay, and ends in bit 31 of the PERF_ARRAY counter. It misses by 20 ps
-in the uplink build and by 40 ps in the precoder build. Before the release field was added the precoder build met
-it by 44 ps, so the mapping of that counter moves from run to run. After layout both builds meet setup at the slow
-corner with margin (``make pnr UNIT=smo_jobq``, ``make pnr UNIT=smo_jobq BUILD=precoder``). At the top level the input comes through smo_seq's array grant in the same cycle, and the budgets give smo_jobq
-0.6 T behind it (doc/signoff.rst, "Port budgets"). Two paths that missed in earlier runs were
-shortened: the completion entry's cycle count is now a per-slot counter instead of a subtract and add behind the
-slot select (it was at -50 ps in the uplink build), and the compare that finds the UE lanes in use moved one cycle
-ahead of the UE checks (-51 ps in the precoder build). The precoding logic adds 947 cells and 174 registers, most of
-them the precoding fields of the ldl configuration register (100 bits) and alpha and the output shift of both
-descriptor slots (72 bits).
+In both builds the worst path under ideal clocks lies inside the validator, from ``beat_ue_present_q`` through
+the UE checks into ``fail_detail_q``, and both layouts meet it (``make pnr UNIT=smo_jobq``, ``make pnr
+UNIT=smo_jobq BUILD=precoder``). The worst path from an input runs from ``jobq_rd_ctl_req_ready`` through the
+control read grant into the UE walk's addend, and the only path straight through is ``s_axil_rready`` to
+``s_axil_arready``. The array's busy flag has 0.6 T at the top level, and the register on entry leaves its
+counter off the input path. Two paths that missed in earlier runs were shortened as well: the completion
+entry's cycle count is a per-slot counter instead of a subtract and add behind the slot select, and the compare
+that finds the UE lanes in use moved one cycle ahead of the UE checks. The precoding logic adds 1,333 cells and
+174 registers, most of them the precoding fields of the ldl configuration register (100 bits) and alpha and the
+output shift of both descriptor slots (72 bits).
 
 Most of the registers hold per-slot job state: the two noise tables and the ldl configuration register
 (about 3,100 bits together), the validation scratch (2,500), the group contexts and the command register.
@@ -417,7 +425,10 @@ Test                    What it checks
 ======================  ==============================================================================
 ``jobq_regs_*``         Reset values, unmapped SLVERR, WSTRB ignored, ring registers locked while enabled,
                         size clamp, doorbell rules (backwards, past the end, index too large, same tail,
-                        full), CPL_HEAD rule, IRQ_CLEAR, irq output, ERR_LOG clear, PERF_ARRAY and PERF_CTRL
+                        full), CPL_HEAD rule, IRQ_CLEAR, irq output, ERR_LOG clear, PERF_ARRAY and PERF_CTRL.
+                        PERF_ARRAY is also compared with a testbench count (busy cycles since reset or the
+                        last clear, as a read sees them at its AR handshake) while the busy flag toggles at
+                        random through reads and clears, and while it stays set across a clear
 ``jobq_rules_*``        One job per validation rule (1 to 17, several rules with two cases), a good SSOR
                         job that runs, a precoding job (UNSUPPORTED 1 in the uplink build, OK in the
                         precoder build), read errors on descriptor,
@@ -549,6 +560,3 @@ Known limits
 * A change of direction costs the previous job's whole drain, from its end-of-job command to its done pulse,
   because the first command of the next job waits for that pulse. Jobs of the same type are not held.
 * The cases of a read and a write to one register in the same cycle, and reads overlapping writes, are not tested.
-* Synthesized alone, the uplink build misses 480 MHz with ideal clocks by 20 ps on the path from the input
-  ``seq_jobq_array_busy`` into the PERF_ARRAY counter (``make synth UNIT=smo_jobq``). The layout estimate of the
-  same run has +80 ps, and the precoder build meets with ideal clocks (+44 ps).
