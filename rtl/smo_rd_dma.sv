@@ -52,8 +52,14 @@ module smo_rd_dma
     output smo_scr_rd_beat_t rd_idft_scr_beat
 );
 
-  // Command entries
-  smo_prb_cmd_t                         store_cmd_q            [RD_CMD_ENTRIES];
+  // Command entries. The UE contexts have an array of their own, because
+  // four whole commands (4,424 bits) are over the 4,096 bits that synthesis
+  // takes for one inferred memory.
+  localparam int unsigned STORE_UE_W = $bits(smo_ue_ctx_t) * SMO_GROUP_UES;
+  localparam int unsigned STORE_CMD_W = $bits(smo_prb_cmd_t) - STORE_UE_W;
+
+  logic          [     STORE_CMD_W-1:0] store_cmd_q            [RD_CMD_ENTRIES];
+  logic          [      STORE_UE_W-1:0] store_ue_q             [RD_CMD_ENTRIES];
   logic          [  RD_CMD_ENTRIES-1:0] store_done_q;
   logic          [    RD_CMD_IDX_W-1:0] store_head_q;
   logic          [    RD_CMD_IDX_W-1:0] store_tail_q;
@@ -184,7 +190,8 @@ module smo_rd_dma
 
   always_ff @(posedge clk) begin
     if (plan_store_write) begin
-      store_cmd_q[store_tail_q] <= jobq_rd_cmd;
+      store_cmd_q[store_tail_q] <= jobq_rd_cmd[$bits(smo_prb_cmd_t)-1:STORE_UE_W];
+      store_ue_q[store_tail_q]  <= jobq_rd_cmd.ue;
     end
   end
 
@@ -312,7 +319,7 @@ module smo_rd_dma
   assign rd_jobq_ctl_beat.data = rob_top_out.data;
 
   always_comb begin
-    out_cmd = store_cmd_q[rob_top_out.cmd_idx];
+    out_cmd = {store_cmd_q[rob_top_out.cmd_idx], store_ue_q[rob_top_out.cmd_idx]};
     if (rob_top_out.read_error && out_cmd.eoj_status == SMO_ST_OK) begin
       out_cmd.eoj_status = SMO_ST_READ_ERROR;
     end
