@@ -34,11 +34,11 @@ module smo_rd_dma_issue
   localparam logic [RD_BEATS_W-1:0] MAX_BURST = RD_BEATS_W'(RD_MAX_BURST);
 
   logic                             load_free;
-  logic                             take_ctl;
-  logic                             take_plan;
+  logic                             plan_dropped;
+  logic                             plan_push;
+  logic                             plan_burst;
   smo_rd_req_t                      ctl_req;
   smo_rd_req_t                      load_req;
-  logic                             load_dropped;
   logic                             load_push;
   logic                             load_burst;
 
@@ -56,6 +56,10 @@ module smo_rd_dma_issue
   logic                             id_avail;
   logic        [  SMO_AXI_ID_W-1:0] id_free;
   logic                             ar_free;
+  logic                             skid_valid_q;
+  logic        [  SMO_AXI_ID_W-1:0] skid_id_q;
+  logic        [RD_BEAT_ADDR_W-1:0] skid_addr_q;
+  logic        [ SMO_AXI_LEN_W-1:0] skid_len_q;
   logic                             fire;
   logic        [  RD_ROB_IDX_W-1:0] rob_tail_q;
   logic        [    RD_ROB_IDX_W:0] rob_tail_sum;
@@ -76,23 +80,29 @@ module smo_rd_dma_issue
   // slot. Data requests of a dropped slot that have not started are thrown
   // away here, and only their command-entry release is kept.
   assign load_free = !cur_valid_q && rob_issue_meta_ready;
-  assign take_ctl = load_free && jobq_rd_ctl_req_valid;
-  assign take_plan = load_free && !jobq_rd_ctl_req_valid && plan_issue_req_valid;
   assign jobq_rd_ctl_req_ready = load_free;
   assign plan_issue_req_ready = load_free && !jobq_rd_ctl_req_valid;
 
+  // The planned request is judged from registers alone, and the control
+  // valid comes in only at the last gate and the select. A control read
+  // always has beats.
   always_comb begin
-    load_req = take_ctl ? ctl_req : plan_issue_req;
-    load_dropped = take_plan && rd_kind_is_data(plan_issue_req.meta.kind) &&
+    plan_dropped = rd_kind_is_data(plan_issue_req.meta.kind) &&
         top_issue_drop[plan_issue_req.meta.slot];
-    if (load_dropped) begin
+    load_req = plan_issue_req;
+    if (plan_dropped) begin
       load_req.meta.silent = 1'b1;
       load_req.meta.beats  = '0;
     end
+    if (jobq_rd_ctl_req_valid) begin
+      load_req = ctl_req;
+    end
   end
 
-  assign load_push = (take_ctl || take_plan) && !(load_dropped && !load_req.meta.retire);
-  assign load_burst = load_push && load_req.meta.beats != '0;
+  assign plan_push = plan_issue_req_valid && !(plan_dropped && !plan_issue_req.meta.retire);
+  assign plan_burst = plan_issue_req_valid && !plan_dropped && plan_issue_req.meta.beats != '0;
+  assign load_push = load_free && (jobq_rd_ctl_req_valid || plan_push);
+  assign load_burst = load_free && (jobq_rd_ctl_req_valid || plan_burst);
 
   assign issue_rob_meta_valid = load_push;
   assign issue_rob_meta = load_req.meta;
@@ -122,8 +132,10 @@ module smo_rd_dma_issue
     end
   end
 
+  // A burst goes out while the skid register is empty, so arready reaches
+  // only the address registers and not the reservations behind fire
   assign ar_free = !m_axi_arvalid || m_axi_arready;
-  assign fire = cur_valid_q && id_avail && ar_free && RD_ROB_CNT_W'(burst_len) <= rob_free_q;
+  assign fire = cur_valid_q && id_avail && !skid_valid_q && RD_ROB_CNT_W'(burst_len) <= rob_free_q;
 
   // Address step: a burst is shorter than a page, so the page number only
   // takes the carry of the offset sum, from an increment made beside it
@@ -202,12 +214,18 @@ module smo_rd_dma_issue
   assign issue_rob_alloc.data = cur_data_q;
   assign issue_rob_alloc.generation = cur_generation_q;
 
-  // Address channel register
+  // Address channel register and its skid register. A burst that fires
+  // while the address register is held waits in the skid register, and
+  // goes out before any later burst.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_axi_arvalid <= 1'b0;
+      skid_valid_q  <= 1'b0;
     end else if (ar_free) begin
-      m_axi_arvalid <= fire;
+      m_axi_arvalid <= skid_valid_q || fire;
+      skid_valid_q  <= 1'b0;
+    end else if (fire) begin
+      skid_valid_q <= 1'b1;
     end
   end
 
@@ -216,10 +234,26 @@ module smo_rd_dma_issue
       m_axi_arid   <= '0;
       m_axi_araddr <= '0;
       m_axi_arlen  <= '0;
-    end else if (fire) begin
+    end else if (ar_free && skid_valid_q) begin
+      m_axi_arid   <= skid_id_q;
+      m_axi_araddr <= {skid_addr_q, 6'b0};
+      m_axi_arlen  <= skid_len_q;
+    end else if (ar_free && fire) begin
       m_axi_arid   <= id_free;
       m_axi_araddr <= {cur_addr_q, 6'b0};
       m_axi_arlen  <= SMO_AXI_LEN_W'(burst_len - 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_id_q   <= '0;
+      skid_addr_q <= '0;
+      skid_len_q  <= '0;
+    end else if (!ar_free && fire) begin
+      skid_id_q   <= id_free;
+      skid_addr_q <= cur_addr_q;
+      skid_len_q  <= SMO_AXI_LEN_W'(burst_len - 1'b1);
     end
   end
 

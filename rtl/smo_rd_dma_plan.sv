@@ -118,9 +118,13 @@ module smo_rd_dma_plan
 
   // Scratch requests pass straight to the request register. After an early
   // end-of-job only the closing request comes, and it reads nothing.
+  // The ready waits for an empty request register rather than for the issue
+  // side's ready, which follows smo_jobq's control request in the same cycle.
+  // The issue side loads a request that reads at most every second cycle, so
+  // scratch reads go out no later than before.
   assign scr_hold = state_q == PLAN_SCR;
   assign scr_close = state_q == PLAN_CLOSE;
-  assign idft_rd_scr_req_ready = (scr_hold && out_free) || scr_close;
+  assign idft_rd_scr_req_ready = (scr_hold && !plan_issue_req_valid) || scr_close;
   assign scr_take = idft_rd_scr_req_valid && idft_rd_scr_req_ready;
   assign scr_end = scr_take && idft_rd_scr_req.last;
 
