@@ -19,7 +19,7 @@ array set register_latency {
   smo_jobq 126
   smo_ldl 190
   smo_prec 130
-  smo_rd_dma 174
+  smo_rd_dma 179
   smo_seq 129
   smo_sinr 138
   smo_ssor 175
@@ -27,11 +27,12 @@ array set register_latency {
   smo_wr_dma 136
 }
 
-# Measured on: smo_jobq, smo_rd_dma and smo_tile uplink (WC 207, 290 and
-# 302 ps), smo_cmac, smo_prec and smo_wr_dma precoder (WC 370, 209 and 234 ps),
-# smo_seq and smo_ldl uplink after the column shifts (WC 214 and 326 ps),
-# smo_sinr with its TP scalars (WC 225 ps), smo_demap with the half-period
-# budgets (WC 169 ps), smo_ssor with the join windows (WC 289 ps)
+# Measured on: smo_jobq and smo_tile uplink (WC 207 and 302 ps), smo_cmac,
+# smo_prec and smo_wr_dma precoder (WC 370, 209 and 234 ps), smo_seq and
+# smo_ldl uplink after the column shifts (WC 214 and 326 ps), smo_sinr with
+# its TP scalars (WC 225 ps), smo_demap with the half-period budgets (WC
+# 169 ps), smo_ssor with the join windows (WC 289 ps), smo_rd_dma uplink with
+# its command store split (WC 315 ps)
 
 # We gave smo_sinr its figure once its worst setup path came to run from an
 # input (ldl_sinr_rsp into the TP scalars) with less margin than the latency
@@ -41,6 +42,12 @@ array set register_latency {
 # tree stage of make pnr UNIT=smo_ssor, because its tree had changed since
 # the column shifts (BC 175.3 ps against 183 before). Its registered outputs
 # had lost the difference in hold at the fast corner.
+
+# smo_rd_dma's figure was taken again once the unit synthesized again, with
+# its command store in two arrays and a skid register behind its AR register
+# (BC 178.6 ps against 174 before). Its inputs into registers keep only a few
+# ps in synthesis once the latency is given back, so the figure should be
+# that of its present tree.
 
 # smo_demap got its figure with the half-period budgets. Their input minimum
 # no longer covers its tree, so without a figure every input bit took hold
@@ -137,7 +144,7 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # smo_rd_dma's ready for a PRB command drops commands of a failed slot, so it
 # looks at the slot and end-of-job flag offered: 0.1 T. smo_jobq sends the
 # command from a register in 0.3 T and takes 0.6 T from the ready into its
-# generator. smo_rd_dma does not synthesize, so this was read from its RTL.
+# generator. It is the unit's only path from an input to an output.
 #
 # smo_tile's ready to smo_rd_dma waits while smo_idft owns the tile, one gate:
 # 0.1 T. smo_idft's readies for its command and its scalars, and for the read
