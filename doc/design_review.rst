@@ -775,11 +775,13 @@ that now covers it.
    * - smo_idft, smo_rd_dma and the whole top did not synthesize: flop arrays of 16,384 and 27,648 bits in smo_idft
        and four 1,106-bit stored commands in smo_rd_dma were over the flow's 4,096-bit limit for one memory
      - serious
-     - Each bank of smo_idft is an array of its own, with the same bits and cycles. The same change to
-       smo_rd_dma was taken back, because mutant m80's equivalence proof then ran out of time
-     - ``make synth UNIT=smo_idft``, ``make synth UNIT=smo_rd_dma``, ``idft_*``, ``rd_dma_*``, the idft formal job
-     - smo_idft synthesizes, 73,177 um2, past the array's, and misses 480 MHz by 1,777 ps. smo_rd_dma and the top
-       still stop at the limit (open, :doc:`known_issues`)
+     - Each bank of smo_idft is an array of its own, with the same bits and cycles. smo_rd_dma keeps the UE
+       contexts of its stored commands in an array apart from the rest of each command
+     - ``make synth UNIT=smo_idft``, ``make synth UNIT=smo_rd_dma``, ``idft_*``, ``rd_dma_*``, the idft formal job,
+       the proofs of m79 and m80
+     - smo_idft synthesizes, 73,177 um2, past the array's, and misses 480 MHz by 1,777 ps. smo_rd_dma synthesizes
+       (14,956 um2) and is laid out in both builds. The whole top has not been synthesized since (open,
+       :doc:`known_issues`)
    * - smo_seq's ports, with smo_idft's operations and samples passing through, need more pin places than its die
        edge has on the common configuration
      - serious

@@ -163,9 +163,9 @@ figures are not sign-off figures. The units laid out so far are listed under "La
      - -20 / +54 ps
      - ``make synth UNIT=smo_jobq`` (``BUILD=precoder``)
    * - smo_rd_dma, uplink / precoder
-     - +39 / +5 ps
-     - -14 / +112 ps
-     - ``make synth UNIT=smo_rd_dma`` (``BUILD=precoder``)
+     - -14 / -40 ps
+     - -80 / +6 ps
+     - ``make synth UNIT=smo_rd_dma`` (``BUILD=precoder``) on 89651b7
    * - smo_prec
      - +23 ps
      - +46 ps
@@ -255,8 +255,10 @@ netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
   uplink build and -212 ps (-11 ps) in the precoder build (``make synth UNIT=smo_ldl``, ``BUILD=precoder``), from a
   lane's operand registers into its multipliers and in the reciprocal's seed and Newton step, logic the banking did
   not change. Both builds meet setup after layout.
-* smo_rd_dma misses by 14 ps in the issue stage's address into the free count (``make synth-units``). Its run
-  alone (``make synth UNIT=smo_rd_dma``) gave +41 ps.
+* smo_rd_dma misses by 14 ps (40 ps in the precoder build) by the layout estimate on its window from
+  ``jobq_rd_cmd`` to ``jobq_rd_cmd_ready``, and by 80 ps under ideal clocks from ``jobq_rd_ctl_req_valid`` into
+  the planner, an input that meets once its port latency is given back. Both builds meet setup and hold after
+  layout.
 * smo_sinr's worst path is inside the binary32 adder it shares with smo_ldl.
 * Each unit's netlist is proved equal to its RTL on its own, after ``make synth UNIT=...`` of the same unit and build
   (``make eq UNIT=...``, with ``BUILD=precoder`` for the units of ``PRECODER_UNITS``). The table gives the results;
@@ -287,11 +289,11 @@ netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
        - 62,376
        - equal
        - 48 s
-     * - smo_rd_dma
+     * - smo_rd_dma, on 89c0e36 with ``JOBS=2``
        - uplink / precoder
-       - 35,506 / 35,559
+       - 40,152 / 40,088
        - equal / equal
-       - 17 s / 16 s
+       - 44 s / 37 s
      * - smo_wr_dma
        - uplink / precoder
        - 50,570 / 50,767
@@ -374,18 +376,19 @@ smo_prec meet setup and hold at both corners. Three units miss, each after two o
   per-UE records, a path that no port delay touches (layout of dd71337, second run, ``make pnr-sta UNIT=smo_jobq``).
 
 Not laid out under the complementary budgets: smo_seq, which still needs 12,189 pin places for 11,616 (``make synth
-UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_rd_dma, whose synthesis still stops at ``store_cmd_q``
-(4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), smo_idft, which misses 480 MHz by synthesis, and smo_cmac,
+UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_idft, which misses 480 MHz by synthesis, and smo_cmac,
 smo_ldl and smo_jobq of the precoder build, for which no time was left.
 
 * The layouts' hold repair aimed at the stricter output budget of -L, so their hold buffers are more than the
   current budgets ask for. The runs under that budget missed hold at BC by 1.5 to 31.3 ps on registered outputs and
   on smo_stat_mux's paths straight through, because the routed tree at BC comes out 5 to 23 ps faster than the
   estimate the last repair works on, and that repair keeps only 10 ps of margin. Under the current budgets the
-  thinnest hold margins left are +3.7 ps (smo_tile) and +4.5 ps (smo_ldl and smo_wr_dma of the precoder build).
+  thinnest hold margins left are +3.2 ps (smo_rd_dma), +3.7 ps (smo_tile) and +4.5 ps (smo_ldl, and smo_rd_dma
+  and smo_wr_dma of the precoder build).
 * A unit's clock tree moves by 10 to 30 ps at BC between runs (smo_tile gave 174.6, 161.7 and 188.8 ps on the same
   RTL), so the SDC's port latency of a unit is off by as much: smo_wr_dma keeps 136 ps where its tree gave 158.8 ps,
-  smo_jobq 126 ps against 142.4 ps and smo_ldl 190 ps against 166.8 ps.
+  smo_jobq 126 ps against 142.4 ps, smo_ldl 190 ps against 166.8 ps, and smo_rd_dma 179 ps, taken at the clock
+  tree stage, against 154.0 ps (uplink) and 157.1 ps (precoder build) in its routed runs.
 * The port latency is the fast corner's, applied at both corners as the constraint allows one figure. At the slow
   corner the registers' tree is 59 to 132 ps later, so an input is timed there as launched that much early. An
   input path whose setup slack at WC is smaller than that difference would miss against a neighbour whose tree is
@@ -400,10 +403,6 @@ smo_ldl and smo_jobq of the precoder build, for which no time was left.
   into the PERF_ARRAY counter with L given back, although it has 0.6 T there, and smo_wr_dma by 65 ps from
   ``idft_wr_grid_valid`` into ``p1_wait_q`` with 0.7 T (the precoder build meets it by 52 ps). Both meet by the
   synthesis tool's layout estimate, and their RTL was left to the fixes under way in those units.
-* smo_rd_dma does not synthesize alone (WOPT-003: its command store of 4,424 bits is over the 4,096-bit memory
-  limit), so none of its port budgets is checked. Its path from ``jobq_rd_cmd`` to ``jobq_rd_cmd_ready`` (a
-  failed slot's commands are dropped) was found by reading the RTL and given a window of 0.1 T; whether its
-  other readies pass straight to an output was not checked.
 * The budgets leave some things uncovered (:doc:`signoff`, "What the budgets do not cover"): the wires between
   units, up to 30 ps of a join at WC from the spread of the clock trees between the corners, the units without a
   latency figure (smo_stat_mux, smo_idft), and the bus outside smo_top.
@@ -646,8 +645,9 @@ Sign-off steps not yet run
 * ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
   Under the current port budgets smo_demap, smo_wr_dma, smo_ldl and smo_prec (precoder build) meet setup and
   hold at both corners, and with the hold budget of 188a63e so do smo_sinr, smo_stat_mux and smo_tile, while
-  smo_cmac, smo_ssor and smo_jobq miss (above). smo_seq, smo_rd_dma and smo_idft were not laid out, and of the
-  precoder build smo_prec, smo_tile and smo_wr_dma were laid out under these budgets.
+  smo_cmac, smo_ssor and smo_jobq miss (above). smo_rd_dma meets in both builds. smo_seq and smo_idft were not
+  laid out, and of the precoder build smo_prec, smo_rd_dma, smo_tile and smo_wr_dma were laid out under these
+  budgets.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by
   synthesis only.
@@ -752,17 +752,12 @@ the full-carrier cycle target. These are its misses and weaknesses.
 * Synthesis warns that smo_idft's sample-bank read by ``emit_bank_q`` (4 bits, 12 banks) and its reads of
   ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end of their arrays. The values out of range are
   believed unreachable by reasoning only.
-* smo_rd_dma does not synthesize. Its four stored PRB commands (``store_cmd_q``, 4 x 1,106 bits) grew past the
-  flow's 4,096-bit limit for one memory with the TP fields of the command (``make pnr UNIT=smo_rd_dma`` stops in
-  synthesis). Holding each command in a register of its own synthesized (14,934 um2, +14 ps by the layout estimate,
-  -189 ps under ideal clocks, ``make synth UNIT=smo_rd_dma``) and passed the unit and top-level tests, but the
-  equivalence proof of mutant m80 in ``make formal`` then ran out of its time (undecided in 1,206 s), so that change
-  was taken back. The command store must shrink, for example by keeping the per-UE TP context out of it.
-* Because smo_rd_dma stops it, ``make synth`` of the whole top does not complete on release 1.1 in either build, so
-  release 1.1's SRAM, its count of array multipliers, its area and its timing as a whole are not measured. No unit
-  that synthesizes adds a multiplier (each unit's ``make synth``). smo_seq now holds five fakeregfile_32x46
-  (0.898 KiB, ``make synth UNIT=smo_seq``), so the uplink build holds at least 29.445 KiB of SRAM and the precoder
-  build at least 33.445 KiB. Both are lower bounds until the whole top synthesizes.
+* ``make synth`` of the whole top has not completed on release 1.1 in either build, so release 1.1's SRAM, its
+  count of array multipliers, its area and its timing as a whole are not measured. smo_rd_dma no longer stops it,
+  but the one run since (uplink, on 89651b7) was killed when the shared machine ran out of memory, 2:41 after its
+  start at 4.4 GB. No unit that synthesizes adds a multiplier (each unit's ``make synth``). smo_seq now holds five
+  fakeregfile_32x46 (0.898 KiB, ``make synth UNIT=smo_seq``), so the uplink build holds at least 29.445 KiB of
+  SRAM and the precoder build at least 33.445 KiB. Both are lower bounds until the whole top synthesizes.
 * smo_seq cannot be laid out on the common configuration (``make pnr UNIT=smo_seq``). Its ports, with the array
   operations and samples of smo_idft passing through it, need 12,189 pin places and its die edge gives 11,616.
   Port latency, the one change the layout decision allows, cannot change that, so no second attempt was made. It

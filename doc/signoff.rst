@@ -280,10 +280,10 @@ routing took 6.6 ps of hold back at BC after that repair had met it by 0.1 ps, s
 Port budgets
 ~~~~~~~~~~~~
 
-Release 1.1 has no whole-top synthesis or timing, because smo_rd_dma stops at the flow's memory limit, so a path
-from one unit's register to another's is timed only by the two units' own checks against their port delays. The
-budgets are therefore complementary: on every join the driving unit and the receiving unit share the period, and
-what the receiver assumes about an input is exactly what the driver proves about its output. With the period T
+Release 1.1 has no whole-top synthesis or timing (:doc:`known_issues`), so a path from one unit's register to
+another's is timed only by the two units' own checks against their port delays. The budgets are therefore
+complementary: on every join the driving unit and the receiving unit share the period, and what the receiver
+assumes about an input is exactly what the driver proves about its output. With the period T
 (2,083 ps) and the unit's latency figure L, every data port gets:
 
 =================  =============  ============================================================================
@@ -323,8 +323,7 @@ on its inputs, 0.65 on its outputs), and smo_sinr takes them at 0.35 T (f = 0.35
 0.1 T and smo_sinr 0.65 T for its checks behind the statistic.
 
 ``make synth`` lists the paths through a unit in ``ports.txt`` and its summary (``tools/README.rst``). The table
-gives every one found in the synthesis of each unit, and what was done with it. smo_rd_dma does not synthesize
-(its command store is over the memory limit), so its row comes from reading the RTL.
+gives every one found in the synthesis of each unit, and what was done with it.
 
 .. list-table::
    :header-rows: 1
@@ -377,7 +376,11 @@ gives every one found in the synthesis of each unit, and what was done with it. 
      - none: longer than any window that leaves time to the array and the tile; a miss (:doc:`known_issues`)
    * - smo_rd_dma
      - ``jobq_rd_cmd`` (slot and end-of-job flag) to ``jobq_rd_cmd_ready``, the drop of a failed slot's commands
-     - window 0.1 T; smo_jobq sends the command by 0.3 T and has 0.6 T behind the ready; not synthesized
+     - window 0.1 T; smo_jobq sends the command by 0.3 T and has 0.6 T behind the ready
+   * - smo_rd_dma
+     - ``jobq_rd_ctl_req_valid`` to ``idft_rd_scr_req_ready``: the scratch ready followed the issue side's ready,
+       which gives way to a control read (-90.7 ps)
+     - removed: the scratch ready waits for an empty request register (:doc:`units/rd_dma`)
    * - smo_jobq
      - ``s_axil_rready`` to ``s_axil_arready``, one gate, on the bus outside smo_top
      - window 0.1 T; the bus is given 0.45 T on each side
@@ -552,13 +555,20 @@ figure. A unit meets the budgets when the corrected port figures and the path th
      - -1,687 (no L)
      - -1,225
      - no: misses inside and through
-   * - smo_rd_dma
-     - not synthesized
-     -
-     -
-     -
-     -
-     - unknown: over the memory limit
+   * - smo_rd_dma, on 89651b7
+     - 14,956
+     - -14
+     - -80 / +99
+     - +427 / +248
+     - +76
+     - yes
+   * - smo_rd_dma, precoder build, on 89651b7
+     - 14,956
+     - -40
+     - +6 / +185
+     - +419 / +240
+     - +61
+     - yes
 
 smo_sinr grew by 157 um2 (1.1%) with the skid register, the response register and the held end-of-job item, and
 smo_stat_mux lost 1 um2. The units' areas move by a few percent from run to run as synthesis trades time for
@@ -1193,6 +1203,33 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 8:16, 3.72 GB
      - 06aa3be (constraints as a985369)
+   * - smo_rd_dma (constraints of 89651b7)
+     - +80.1
+     - +3.2
+     - +47.1
+     - 30,253, 58.7%
+     - 70,688, 40
+     - 120 / 127
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 4:15, 1.21 GB
+     - 89651b7
+   * - smo_rd_dma, precoder build (constraints of 89651b7)
+     - +69.7
+     - +4.5
+     - +39.1
+     - 30,253, 59.0%
+     - 71,894, 40
+     - 120 / 127
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 4:15, 1.21 GB
+     - 89651b7
+
+The smo_rd_dma runs were made with ``PNR_CORES=2`` and ``JOBS=2``. Their time is the wall time of ``make pnr``
+and their memory the largest peak of the flow's stages, not of ``/usr/bin/time``. Their constraints are those of
+188a63e with smo_rd_dma's port latency taken again (179 ps, from ``make pnr-latency UNIT=smo_rd_dma`` on 89c0e36).
+Their trees came out at 154.0 ps (uplink) and 157.1 ps (precoder build) at BC, 22 to 25 ps below that figure.
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
@@ -1252,10 +1289,9 @@ routed units again under it.
      - not laid out
      - 12,189 pins for 11,616 places, as before (``make synth UNIT=smo_seq`` on 1092f37 gives the same ports
        and 9,245 um2)
-   * - smo_rd_dma
-     - not laid out
-     - synthesis stops at ``store_cmd_q`` (4,424 bits, over the 4,096-bit limit), ``make synth UNIT=smo_rd_dma``
-       on 1e976e8
+   * - smo_rd_dma, both builds
+     - met, proved, laid out under the constraints of 89651b7 (rows above and below)
+     - 
    * - smo_idft
      - not laid out
      - misses 480 MHz by synthesis (:doc:`known_issues`)
@@ -1380,6 +1416,18 @@ Setup at BC is met by every unit.
      - +6.6
      - +16.9
      - yes
+   * - smo_rd_dma
+     - 89651b7
+     - +80.1
+     - +3.2
+     - +47.1
+     - yes
+   * - smo_rd_dma, precoder build
+     - 89651b7
+     - +69.7
+     - +4.5
+     - +39.1
+     - yes
    * - smo_jobq
      - dd71337
      - +16.4
@@ -1404,9 +1452,11 @@ setup by 100.8 ps on ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` in its run
 window yet, and its run of 06aa3be, with the window, meets. smo_cmac's and smo_ssor's setup misses are those of
 their runs, and their maximum port delays have not changed since. Each has had two layout attempts under the
 complementary budgets, so they stand as misses (:doc:`known_issues`). No unit was laid out again for this table.
+smo_rd_dma's rows are the figures of its own layout runs, which were made under these constraints with its
+latency of 179 ps, so ``make pnr-sta`` was not run on them.
 
-These units have no layout under the complementary budgets and were not timed again: smo_seq, smo_idft and
-smo_rd_dma, and the precoder builds of smo_cmac, smo_jobq, smo_ldl, smo_seq and smo_rd_dma.
+These units have no layout under the complementary budgets and were not timed again: smo_seq and smo_idft, and
+the precoder builds of smo_cmac, smo_jobq, smo_ldl and smo_seq.
 
 Transform precoding in release 1.1
 ----------------------------------
@@ -1420,24 +1470,23 @@ its RTL by one run of ``make pnr UNIT=<unit>`` (``BUILD=precoder`` where given),
 f10eb50, on which their RTL is that of release 1.1. smo_sinr was laid out once more with its port latency (01c917d,
 see below).
 
-Neither build of the whole top synthesizes, and neither does smo_idft alone. ``make synth`` and ``make synth
-BUILD=precoder`` stop at the sample banks of smo_idft (``x_q``, 27,648 bits), and ``make synth UNIT=smo_idft``
-stops at its turn register (``turn_q``, 16,384 bits), because synthesis refuses an array of flops over 4,096
-bits, which the design keeps in a RAM wrapper (:doc:`architecture`, "Storage"). Each run names only the first
-such array it meets. ``make pnr UNIT=smo_rd_dma`` stops the same way at its command
-store (``store_cmd_q``, four commands of 1,106 bits, 4,424 bits in all). So the SRAM and the multipliers of release
-1.1 have not been measured, and neither smo_idft nor smo_rd_dma has been laid out.
+At these runs neither build of the whole top synthesized, and neither did smo_idft alone. ``make synth`` and
+``make synth BUILD=precoder`` stopped at the sample banks of smo_idft (``x_q``, 27,648 bits), and ``make synth
+UNIT=smo_idft`` at its turn register (``turn_q``, 16,384 bits), because synthesis refuses an array of flops over
+4,096 bits, which the design keeps in a RAM wrapper (:doc:`architecture`, "Storage"). Each run names only the
+first such array it meets. ``make pnr UNIT=smo_rd_dma`` stopped the same way at its command store (four commands
+of 1,106 bits, 4,424 bits in all).
 
 After these runs each bank of smo_idft became an array of its own, below the limit, with the same bits and cycles,
-and smo_idft synthesizes alone. The same change to smo_rd_dma's command store synthesized too (row below), but it
-was taken back because the equivalence proof of a mutant in ``make formal`` then ran out of time, so smo_rd_dma and
-the whole top still stop at the limit.
+and smo_idft synthesizes alone. smo_rd_dma now keeps the UE contexts of its stored commands in an array apart
+from the rest of each command (3,232 and 1,192 bits), and it synthesizes and is laid out in both builds (layout
+table above). The whole top has not been synthesized since (:doc:`known_issues`).
 
 =============  ==========  =========  ===========  ===========  ===========================
 Unit           Area (um2)  Registers  Layout est.  Ideal        Make target
 =============  ==========  =========  ===========  ===========  ===========================
 smo_idft       73,177      60,629     -1,777 ps    -2,591 ps    ``make synth UNIT=smo_idft``
-smo_rd_dma     14,934      9,969      +14 ps       -189 ps      ``make synth UNIT=smo_rd_dma``, taken back
+smo_rd_dma     14,956      10,024     -14 ps       -80 ps       ``make synth UNIT=smo_rd_dma`` on 89651b7
 =============  ==========  =========  ===========  ===========  ===========================
 
 smo_idft has no multiplier and no SRAM, and 20 flop memories of at most 4,096 bits. Its area is 147% of the
@@ -1523,12 +1572,12 @@ one of the table "Area by unit", and the earlier registers are those of the unit
      - +15 / -90
      - ``make synth UNIT=smo_seq``
    * - smo_rd_dma
-     - 14,351 / stopped, see above
-     - 
-     - 
-     - 
-     - 
-     - ``make synth UNIT=smo_rd_dma``
+     - 14,351 / 14,956 (+4.2%)
+     - not recorded / 10,024
+     - 40,129
+     - none, 20 KiB (40 fakeregfile_64x64)
+     - -14 / -80
+     - ``make synth UNIT=smo_rd_dma`` on 89651b7
    * - smo_tile
      - 6,836 / 7,715 (+12.9%)
      - 7,596 / 8,953
@@ -1540,9 +1589,10 @@ one of the table "Area by unit", and the earlier registers are those of the unit
 smo_ldl and smo_ssor moved by less than the spread between two runs of the same RTL, except smo_ldl of the
 precoder build, which grew by 556 um2. smo_sinr grew by 5,222 um2 with smo_sinr_tp, whose 7,286 registers are
 mostly the TP sums, counts and statistic queue of :doc:`units/sinr`. smo_wr_dma grew by 4,756 um2, smo_jobq by
-2,240 um2, smo_tile by 879 um2 and smo_demap by 859 um2. smo_seq came out 809 um2 smaller, with five register-file
+2,240 um2, smo_tile by 879 um2, smo_demap by 859 um2 and smo_rd_dma by 605 um2. smo_seq came out 809 um2 smaller, with five register-file
 macros that it did not have before. Every unit stays below the array's 49,877 um2, the largest of the changed ones
-being smo_ssor (56.4% of it), smo_ldl (43.8%), smo_sinr (28.8%), smo_wr_dma (26.4%) and smo_jobq (25.0%). The
+being smo_ssor (56.4% of it), smo_ldl (43.8%), smo_rd_dma (30.0%), smo_sinr (28.8%), smo_wr_dma (26.4%) and
+smo_jobq (25.0%). The
 storage table of :doc:`architecture` has no row for the state that transform precoding adds to these units, so
 their growth has no planned figure to be held against. smo_ssor stays above the specification's limit of half
 the array (:doc:`known_issues`).

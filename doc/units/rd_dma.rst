@@ -24,9 +24,11 @@ multiplier is needed, and it takes the next command as soon as the current one h
 
 ``smo_rd_dma_issue`` merges control reads (first) and planned requests into one ordered stream, and splits each
 request into bursts of at most 24 beats that never cross a 4 KiB page. A burst goes out when a read ID is free
-(lowest free ID), all its beats can be reserved at the tail of the reorder buffer, and the AR register is free or
-being taken. Each burst writes its ID's entry: the reorder slot of its first beat, its job slot, and whether it
-reads data. The request's tags go into a 32-entry request list when the request is taken.
+(lowest free ID), all its beats can be reserved at the tail of the reorder buffer, and the skid register behind
+the AR register is empty. A burst that goes out while the memory holds AR waits in the skid register and is
+presented next, so ``m_axi_arready`` loads only these two registers and none of the reservations. Each burst
+writes its ID's entry: the reorder slot of its first beat, its job slot, and whether it reads data. The request's
+tags go into a 32-entry request list when the request is taken.
 
 ``smo_rd_dma_rob`` writes each R beat at its ID's current slot and steps that slot, so beats of different IDs may
 arrive interleaved and in any order. A beat spends one cycle in the input register, where its ID selects the slot
@@ -36,9 +38,11 @@ that is one slot behind. Such a beat takes the stepped pointer of the write stag
 example, beats a0, a1, b0, a2 of IDs a and b in four cycles in a row take their slots from the table, the
 bypass, the table and the table. A valid bit per slot tells the release side that the beat is there. The
 release side walks the request list and the buffer head together and sends one beat or one marker a cycle into a
-four-entry output queue. The PRB command (927 bits) is not stored per beat: commands wait in a four-entry command
-store, and each released item carries only its two-bit entry number. The store entry is freed when the last item
-that names it leaves the unit.
+four-entry output queue. The PRB command (1,106 bits) is not stored per beat. Commands wait in a four-entry
+command store, and each released item carries only its two-bit entry number. The store entry is freed when the
+last item that names it leaves the unit. The store keeps the eight UE contexts of each command (808 bits) in one
+array and the rest of it (298 bits) in another, because synthesis takes at most 4,096 bits in one inferred
+memory and four whole commands hold 4,424.
 
 Precoding PRBs
 --------------
@@ -82,8 +86,8 @@ Scratch reads of transform-precoded jobs
 
 Phase 2 of a TP job reads its scratch area through the unit. The end-of-job command of a job with
 ``phase2`` set does not go straight to the end-of-job request. Once the job's last IQ tiles are
-requested, the planner stays in a scratch state and takes smo_idft's requests on ``idft_rd_scr_req``, one a
-cycle, each as one request of whole beats (``beats_m1 + 1``, up to 64) that the issue side splits at 4 KiB and
+requested, the planner stays in a scratch state and takes smo_idft's requests on ``idft_rd_scr_req``
+whenever its request register is empty, each as one request of whole beats (``beats_m1 + 1``, up to 64) that the issue side splits at 4 KiB and
 at 24 beats as usual. Its beats go back on ``rd_idft_scr_beat`` in the buffer's release order, with
 ``err`` from the response and ``last`` on the request's last beat. The request marked ``last`` ends the
 state, and a request with ``empty`` set (always with ``last``) reads nothing. Only then is the end-of-job
@@ -159,7 +163,9 @@ storage                          contents                                      b
 ================================ ============================================= ==========
 reorder buffer, smo_ram_1r1w     512 x 320, beat data                          163,840
 per-slot valid and error bits    320 + 320, flops                              640
-command store                    4 x 927, flops                                3,708
+command store, UE contexts       4 x 808, flops                                3,232
+command store, rest of command   4 x 298, flops                                1,192
+AR skid register                 valid, ID, beat address, length               56
 request list, smo_fifo           32 x 24, flops                                768
 output queue, smo_fifo           4 x 533, flops                                2,132
 read ID table                    32 x (9 + 1 + 1) + 32 busy bits, flops        384
@@ -180,12 +186,11 @@ with no backpressure on the outputs.
 ====================================== ============================================================ ==========
 test                                   result                                                       target
 ====================================== ============================================================ ==========
-``make test T=rd_dma_perf_full_slot``  0.469 beats per cycle, 82,992 beats in 176,986 cycles         0.47
+``make test T=rd_dma_perf_full_slot``  0.465 beats per cycle, 82,992 beats in 178,357 cycles         0.47
 ====================================== ============================================================ ==========
 
-Over seeds 505 to 508 (``python3 dv/run_tests.py --seed N rd_dma_perf_full_slot``) the rate was 0.467 to 0.473
-beats per cycle (175,342 to 177,644 cycles), so the unit sits at the plan's 0.47 and a little under it on some
-seeds. The extra cycle of the write stage did not lower it, because the buffer is sized for the memory latency.
+Over seeds 505 to 508 (``python3 dv/run_tests.py --seed N rd_dma_perf_full_slot``) the rate was 0.464 to 0.469
+beats per cycle (176,944 to 178,969 cycles), so the unit sits a little under the plan's 0.47. The extra cycle of the write stage did not lower it, because the buffer is sized for the memory latency.
 The test fails if the full-slot read stream takes more than the specification's 220,000-cycle limit. The rate
 falls with a long-tailed latency of the same mean, as the plan states.
 
@@ -196,22 +201,44 @@ above that.
 =========================================== ====================================================== ==============
 test                                        result                                                 limit
 =========================================== ====================================================== ==============
-``make test T=rd_dma_prec_perf_full_slot``  27,300 beats in 84,873 cycles (0.322 beats per cycle)  218,000 cycles
+``make test T=rd_dma_prec_perf_full_slot``  27,300 beats in 85,726 cycles (0.318 beats per cycle)  218,000 cycles
 =========================================== ====================================================== ==============
 
 Synthesis
 ---------
 
-These runs are from before the scratch reads were added, which widened the request length to 7 bits and
-added a planner state, and they were not repeated.
+Both builds synthesize on 89651b7, as the first step of their ``make pnr`` runs:
 
-``make synth UNIT=smo_rd_dma`` gives 36,258 cells and 40 fakeregfile_64x64 (20 KiB). Worst slack is +4 ps by the
-layout estimate and +41 ps with ideal clocks and no buffering, on the burst address step of the issue side.
+============================================== ========== ====== ========= ================= ==============
+run                                            area (um2) cells  registers layout estimate   ideal clocks
+============================================== ========== ====== ========= ================= ==============
+``make synth UNIT=smo_rd_dma``                 14,956     40,129 10,024    -14 ps            -80 ps
+``make synth UNIT=smo_rd_dma BUILD=precoder``  14,956     40,026 10,026    -40 ps            +6 ps
+============================================== ========== ====== ========= ================= ==============
 
-``make synth UNIT=smo_rd_dma BUILD=precoder`` gives 35,559 cells, 8,994 registers and the same 40 macros. Worst
-slack is +5 ps by the layout estimate, from the output queue's read pointer into ``rd_tile_data``, and +112 ps with
-ideal clocks. The two flops and the length choice that the layer-symbol tiles add to the planner are not on either
-path. The uplink build was not synthesized again, because with ``PRECODER = 0`` the added logic is constant.
+Each holds 40 fakeregfile_64x64 (20 KiB) and no multiplier, and lists four flop memories: the two arrays of the
+command store, the request list and the output queue. The uplink build is 605 um2 (4.2%) larger than release
+1.0.1's 14,351 um2, having gained the command's TP fields (179 bits an entry), the scratch reads and the AR skid
+register, and it is 30.0% of the array's 49,877 um2. In both builds the layout estimate's worst path is
+``jobq_rd_cmd`` to ``jobq_rd_cmd_ready`` (below), and the layouts meet it. Under ideal clocks the worst path runs from
+``jobq_rd_ctl_req_valid`` into the planner's IQ address (uplink) or the request list (precoder build), and it
+meets once the port latency is given back (+99 ps and +185 ps).
+
+The unit's one path from an input to an output is ``jobq_rd_cmd`` (slot and end-of-job flag) to
+``jobq_rd_cmd_ready``, which drops the commands of a failed slot. It has a window of 0.1 T in ``syn/smo.sdc`` and
+meets it by 76 ps (61 ps in the precoder build). Three structures keep the other inputs out of the long paths:
+
+* The scratch ready waits for an empty request register, so ``jobq_rd_ctl_req_valid``, which takes the issue
+  side first, does not reach ``idft_rd_scr_req_ready``. The issue side loads a request that reads at most every
+  second cycle, so the scratch reads go out no later.
+* The skid register behind the AR register takes a burst that fires while AR is held, so ``m_axi_arready`` loads
+  only those two registers and not the reservations behind each burst.
+* The issue side forms the push and burst flags of a planned request from registers, and
+  ``jobq_rd_ctl_req_valid`` joins them at the last gate and at the data select. A control read always has beats.
+
+``rd_tile_data_ready``, ``rd_idft_scr_beat_ready`` and ``rd_jobq_ctl_beat_ready`` end in registers. Both builds were
+laid out at 480 MHz and meet setup and hold at both corners, with their routed netlists proved equal to the RTL
+(:doc:`../signoff`).
 
 Two structures keep the R path and the release side short. The pointer lookup has the stage of its own described
 above, so the 32-to-1 choice of the slot pointer ends in a register. Every address pin of the buffer RAM reaches

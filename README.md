@@ -58,15 +58,15 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | SSOR speed, 273 PRBs, 8 layers, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 393,936 cycles (missed) | `make test T=top_ssor_speed_2sym` |
 | Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols | at most 240,000 cycles | 230,969 cycles, array busy 91.7% | `make test T=top_precoder_full_slot` |
 | Precoding: per-layer SINR at each UE against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB | `make test T='top_case_precoder_accuracy_*'` |
-| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | release 1.1: at least 29.445 KiB / at least 33.445 KiB, lower bounds until the whole top synthesizes (release 1.0.1's 28.547 / 32.547 KiB plus smo_seq's five fakeregfile_32x46, 0.898 KiB); the whole top stops at smo_rd_dma | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=smo_seq` |
-| Real 16x16 multipliers in the array, both builds | exactly 256 | release 1.0.1: 256; release 1.1 adds none in any unit that synthesizes, whole top stops at smo_rd_dma | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=<unit>` |
+| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | release 1.1: at least 29.445 KiB / at least 33.445 KiB, lower bounds until the whole top synthesizes (release 1.0.1's 28.547 / 32.547 KiB plus smo_seq's five fakeregfile_32x46, 0.898 KiB); the whole top has not been synthesized since smo_rd_dma synthesizes (see Known issues) | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=smo_seq` |
+| Real 16x16 multipliers in the array, both builds | exactly 256 | release 1.0.1: 256; release 1.1 adds none in any unit that synthesizes, whole top not yet synthesized | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=<unit>` |
 | Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 252,415 cycles, array busy 89.4% (missed) | `make test T=top_tp_full_carrier` |
 | TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB; the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` |
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.3% of branches, 225 of 225 bins | `make coverage` in `.ci/run` on 188a63e |
-| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | layouts under the join windows of a985369, timed again with `make pnr-sta` under the hold budget of 188a63e: met by smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma (both builds) and smo_prec (precoder build); missed by smo_cmac (setup -25.0 ps WC), smo_ssor (setup -50.0 ps WC) and smo_jobq (hold -0.2 ps BC); every run routed with no DRC or antenna violation; smo_seq cannot place its pins, smo_rd_dma does not synthesize, smo_idft misses 480 MHz by synthesis, and smo_cmac, smo_ldl and smo_jobq of the precoder build have no layout under these budgets | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
-| Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the current budgets whose check ended is proved (smo_demap, smo_prec, smo_cmac, smo_tile and smo_wr_dma of both builds, smo_sinr, smo_jobq, smo_stat_mux) but smo_ldl's, whose checks gave no answer and found no difference (`doc/known_issues.rst`); the last smo_ssor run's checks gave no answer in the default mode and with rst_n held three cycles (its two earlier runs were proved) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
+| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | layouts under the join windows of a985369, timed again with `make pnr-sta` under the hold budget of 188a63e: met by smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma (both builds) and smo_prec (precoder build), and by smo_rd_dma (both builds, laid out on 89651b7); missed by smo_cmac (setup -25.0 ps WC), smo_ssor (setup -50.0 ps WC) and smo_jobq (hold -0.2 ps BC); every run routed with no DRC or antenna violation; smo_seq cannot place its pins, smo_idft misses 480 MHz by synthesis, and smo_cmac, smo_ldl and smo_jobq of the precoder build have no layout under these budgets | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
+| Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the current budgets whose check ended is proved (smo_demap, smo_prec, smo_cmac, smo_tile, smo_wr_dma and smo_rd_dma of both builds, smo_sinr, smo_jobq, smo_stat_mux) but smo_ldl's, whose checks gave no answer and found no difference (`doc/known_issues.rst`); the last smo_ssor run's checks gave no answer in the default mode and with rst_n held three cycles (its two earlier runs were proved) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
 Every target with its figure, the corner cases among them, and the synthesis, layout and equivalence rows of every
 unit are in `doc/signoff.rst`.
@@ -74,8 +74,8 @@ unit are in `doc/signoff.rst`.
 ### Area
 
 Cell and macro area of each unit synthesized alone at the slow corner, beside the array's (smo_cmac), and the core
-of its layout beside the array's routed core. smo_sinr, smo_wr_dma, smo_jobq, smo_seq, smo_idft and smo_stat_mux
-were synthesized again on this tree's RTL, and the other units' RTL is that of their release 1.1 figures. The notes
+of its layout beside the array's routed core. smo_sinr, smo_wr_dma, smo_jobq, smo_seq, smo_idft, smo_stat_mux and
+smo_rd_dma were synthesized again on this tree's RTL, and the other units' RTL is that of their release 1.1 figures. The notes
 to the figures are in `doc/signoff.rst`.
 
 | Unit | Cells, uplink (um2) | Share of the array's | Cells, precoder build (um2) | Share of the array's | Routed core, uplink (um2) | Share of the array's |
@@ -83,7 +83,7 @@ to the figures are in `doc/signoff.rst`.
 | smo_cmac | 49,877 | 100.0% | 49,694 | 100.0% | 98,331 | 100.0% |
 | smo_ssor | 28,127 | 56.4% | 28,127 | 56.6% | 55,980 | 56.9% |
 | smo_ldl | 21,862 | 43.8% | 22,710 | 45.7% | 43,628 | 44.4% |
-| smo_rd_dma | does not synthesize in release 1.1 (see Known issues); 14,351 in release 1.0.1 | 28.8% | 14,354 (release 1.0.1) | 28.9% | 28,962 (release 1.0.1) | 29.1% |
+| smo_rd_dma | 14,956 | 30.0% | 14,956 | 30.1% | 30,253 | 30.8% |
 | smo_sinr | 14,444 | 29.0% | not run | | 28,806 | 29.3% |
 | smo_wr_dma | 13,183 | 26.4% | not run | | 26,789 | 27.2% |
 | smo_jobq | 12,438 | 24.9% | not run | | 24,820 | 25.2% |
@@ -96,7 +96,7 @@ to the figures are in `doc/signoff.rst`.
 
 Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by `make pnr UNIT=<unit>` under the
 port budgets and join windows of a985369 (smo_cmac's and smo_demap's from runs whose budgets are the same,
-smo_rd_dma's of release 1.0.1). smo_idft includes its twiddle generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2).
+smo_rd_dma's under the constraints of 89651b7, its own port latency taken again). smo_idft includes its twiddle generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2).
 
 ## Using it
 
@@ -140,5 +140,5 @@ and their versions, are listed in `tools/README.rst`.
 
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
 headline misses are the full-carrier TP job (252,415 of 240,000 cycles), smo_idft's area (73,177 um2, past the
-array's) and timing, the layout of smo_seq, three units that miss setup or hold under the half-period port budgets, smo_rd_dma's synthesis and so no whole-top synthesis of release 1.1, SSOR's speed and area, LLR signs near a decision boundary when `beta` is small at the lowest
+array's) and timing, the layout of smo_seq, three units that miss setup or hold under the half-period port budgets, no whole-top synthesis of release 1.1, SSOR's speed and area, LLR signs near a decision boundary when `beta` is small at the lowest
 `llr_scale` values, and no equivalence verdict for the banked smo_ldl.
