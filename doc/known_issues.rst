@@ -754,8 +754,9 @@ the full-carrier cycle target. These are its misses and weaknesses.
   believed unreachable by reasoning only.
 * ``make synth`` of the whole top has not completed on release 1.1 in either build, so release 1.1's SRAM, its
   count of array multipliers, its area and its timing as a whole are not measured. smo_rd_dma no longer stops it,
-  but the one run since (uplink, on 89651b7) was killed when the shared machine ran out of memory, 2:41 after its
-  start at 4.4 GB. No unit that synthesizes adds a multiplier (each unit's ``make synth``). smo_seq now holds five
+  but neither of the two uplink runs since (RTL and constraints of 89651b7) ended. The first was killed when
+  the shared machine ran out of memory, at 4.4 GB after 2:41. The second was stopped by hand at 9.7 GB after
+  4:30, still growing, when less than 2 GB of the machine's memory was left for its other jobs. No unit that synthesizes adds a multiplier (each unit's ``make synth``). smo_seq now holds five
   fakeregfile_32x46 (0.898 KiB, ``make synth UNIT=smo_seq``), so the uplink build holds at least 29.445 KiB of
   SRAM and the precoder build at least 33.445 KiB. Both are lower bounds until the whole top synthesizes.
 * smo_seq cannot be laid out on the common configuration (``make pnr UNIT=smo_seq``). Its ports, with the array
