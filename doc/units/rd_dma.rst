@@ -87,8 +87,8 @@ Scratch reads of transform-precoded jobs
 Phase 2 of a TP job reads its scratch area through the unit. The end-of-job command of a job with
 ``phase2`` set does not go straight to the end-of-job request. Once the job's last IQ tiles are
 requested, the planner stays in a scratch state and takes smo_idft's requests on ``idft_rd_scr_req``
-whenever its request register is empty, each as one request of whole beats (``beats_m1 + 1``, up to 64) that the issue side splits at 4 KiB and
-at 24 beats as usual. Its beats go back on ``rd_idft_scr_beat`` in the buffer's release order, with
+whenever its request register is empty, each as one request of whole beats (``beats_m1 + 1``, up to 64)
+that the issue side splits at 4 KiB and at 24 beats as usual. Its beats go back on ``rd_idft_scr_beat`` in the buffer's release order, with
 ``err`` from the response and ``last`` on the request's last beat. The request marked ``last`` ends the
 state, and a request with ``empty`` set (always with ``last``) reads nothing. Only then is the end-of-job
 requested, so its marker follows every scratch beat of the job and no channel or IQ read of a later job
@@ -190,7 +190,9 @@ test                                   result                                   
 ====================================== ============================================================ ==========
 
 Over seeds 505 to 508 (``python3 dv/run_tests.py --seed N rd_dma_perf_full_slot``) the rate was 0.464 to 0.469
-beats per cycle (176,944 to 178,969 cycles), so the unit sits a little under the plan's 0.47. The extra cycle of the write stage did not lower it, because the buffer is sized for the memory latency.
+beats per cycle (176,944 to 178,969 cycles), so the unit sits a little under the plan's 0.47. The extra cycle of
+the write stage did not lower it, because the buffer is sized for the memory latency. These figures and the
+precoding one below are of 89c0e36.
 The test fails if the full-slot read stream takes more than the specification's 220,000-cycle limit. The rate
 falls with a long-tailed latency of the same mean, as the plan states.
 
