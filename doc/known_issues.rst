@@ -752,13 +752,14 @@ the full-carrier cycle target. These are its misses and weaknesses.
 * Synthesis warns that smo_idft's sample-bank read by ``emit_bank_q`` (4 bits, 12 banks) and its reads of
   ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end of their arrays. The values out of range are
   believed unreachable by reasoning only.
-* ``make synth`` of the whole top has not completed on release 1.1 in either build, so release 1.1's SRAM, its
-  count of array multipliers, its area and its timing as a whole are not measured. smo_rd_dma no longer stops it,
-  but neither of the two uplink runs since (RTL and constraints of 89651b7) ended. The first was killed when
-  the shared machine ran out of memory, at 4.4 GB after 2:41. The second was stopped by hand at 9.7 GB after
-  4:30, still growing, when less than 2 GB of the machine's memory was left for its other jobs. No unit that synthesizes adds a multiplier (each unit's ``make synth``). smo_seq now holds five
-  fakeregfile_32x46 (0.898 KiB, ``make synth UNIT=smo_seq``), so the uplink build holds at least 29.445 KiB of
-  SRAM and the precoder build at least 33.445 KiB. Both are lower bounds until the whole top synthesizes.
+* ``make synth`` of the whole top has not completed on release 1.1 in either build, so release 1.1's SRAM, its count
+  of array multipliers, its area and its timing as a whole are not measured. smo_rd_dma no longer stops it, but
+  neither of the two uplink runs since (RTL and constraints of 89651b7) ended. The first was killed when the shared
+  machine ran out of memory, at 4.4 GB after 2:41. The second was stopped by hand at 9.7 GB after 4:30, still
+  growing, when less than 2 GB of the machine's memory was left for its other jobs. No unit that synthesizes adds a
+  multiplier (each unit's ``make synth``). smo_seq now holds five fakeregfile_32x46 (0.898 KiB, ``make synth
+  UNIT=smo_seq``), so the uplink build holds at least 29.445 KiB of SRAM and the precoder build at least 33.445 KiB.
+  Both are lower bounds until the whole top synthesizes.
 * smo_seq cannot be laid out on the common configuration (``make pnr UNIT=smo_seq``). Its ports, with the array
   operations and samples of smo_idft passing through it, need 12,189 pin places and its die edge gives 11,616.
   Port latency, the one change the layout decision allows, cannot change that, so no second attempt was made. It

@@ -1586,16 +1586,15 @@ one of the table "Area by unit", and the earlier registers are those of the unit
      - +26 / -115
      - ``make synth UNIT=smo_tile``
 
-smo_ldl and smo_ssor moved by less than the spread between two runs of the same RTL, except smo_ldl of the
-precoder build, which grew by 556 um2. smo_sinr grew by 5,222 um2 with smo_sinr_tp, whose 7,286 registers are
-mostly the TP sums, counts and statistic queue of :doc:`units/sinr`. smo_wr_dma grew by 4,756 um2, smo_jobq by
-2,240 um2, smo_tile by 879 um2, smo_demap by 859 um2 and smo_rd_dma by 605 um2. smo_seq came out 809 um2 smaller, with five register-file
-macros that it did not have before. Every unit stays below the array's 49,877 um2, the largest of the changed ones
-being smo_ssor (56.4% of it), smo_ldl (43.8%), smo_rd_dma (30.0%), smo_sinr (28.8%), smo_wr_dma (26.4%) and
-smo_jobq (25.0%). The
-storage table of :doc:`architecture` has no row for the state that transform precoding adds to these units, so
-their growth has no planned figure to be held against. smo_ssor stays above the specification's limit of half
-the array (:doc:`known_issues`).
+smo_ldl and smo_ssor moved by less than the spread between two runs of the same RTL, except smo_ldl of the precoder
+build, which grew by 556 um2. smo_sinr grew by 5,222 um2 with smo_sinr_tp, whose 7,286 registers are mostly the TP
+sums, counts and statistic queue of :doc:`units/sinr`. smo_wr_dma grew by 4,756 um2, smo_jobq by 2,240 um2, smo_tile
+by 879 um2, smo_demap by 859 um2 and smo_rd_dma by 605 um2. smo_seq came out 809 um2 smaller, with five
+register-file macros that it did not have before. Every unit stays below the array's 49,877 um2, the largest of the
+changed ones being smo_ssor (56.4% of it), smo_ldl (43.8%), smo_rd_dma (30.0%), smo_sinr (28.8%), smo_wr_dma (26.4%)
+and smo_jobq (25.0%). The storage table of :doc:`architecture` has no row for the state that transform precoding
+adds to these units, so their growth has no planned figure to be held against. smo_ssor stays above the
+specification's limit of half the array (:doc:`known_issues`).
 
 The precoder build of smo_ldl missed the clock by 115 ps by the synthesis estimate, on a lane multiplier
 (``u_lanes.lane_b_q[0]`` into ``prod_low_s1`` of ``u_mul_rr``). The same build of release 1.0.1 had -11 ps. The

@@ -84,15 +84,15 @@ to READ_ERROR. A control read error goes to jobq in ``err`` and does not touch t
 Scratch reads of transform-precoded jobs
 ----------------------------------------
 
-Phase 2 of a TP job reads its scratch area through the unit. The end-of-job command of a job with
-``phase2`` set does not go straight to the end-of-job request. Once the job's last IQ tiles are
-requested, the planner stays in a scratch state and takes smo_idft's requests on ``idft_rd_scr_req``
-whenever its request register is empty, each as one request of whole beats (``beats_m1 + 1``, up to 64)
-that the issue side splits at 4 KiB and at 24 beats as usual. Its beats go back on ``rd_idft_scr_beat`` in
-the buffer's release order, with ``err`` from the response and ``last`` on the request's last beat. The request marked ``last`` ends the
-state, and a request with ``empty`` set (always with ``last``) reads nothing. Only then is the end-of-job
-requested, so its marker follows every scratch beat of the job and no channel or IQ read of a later job
-is issued before the last scratch read. Control reads of later jobs still go out meanwhile.
+Phase 2 of a TP job reads its scratch area through the unit. The end-of-job command of a job with ``phase2`` set
+does not go straight to the end-of-job request. Once the job's last IQ tiles are requested, the planner stays in a
+scratch state and takes smo_idft's requests on ``idft_rd_scr_req`` whenever its request register is empty, each as
+one request of whole beats (``beats_m1 + 1``, up to 64) that the issue side splits at 4 KiB and at 24 beats as
+usual. Its beats go back on ``rd_idft_scr_beat`` in the buffer's release order, with ``err`` from the response and
+``last`` on the request's last beat. The request marked ``last`` ends the state, and a request with ``empty`` set
+(always with ``last``) reads nothing. Only then is the end-of-job requested, so its marker follows every scratch
+beat of the job and no channel or IQ read of a later job is issued before the last scratch read. Control reads of
+later jobs still go out meanwhile.
 
 A scratch request is an IQ request with a ``scr`` flag, which only steers its beats at the output. A bad
 scratch beat therefore opens the slot's drop window like any data read: scratch requests of the job that
