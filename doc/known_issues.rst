@@ -357,15 +357,17 @@ Layout
 ``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the layout table of
 :doc:`signoff` for every figure. The latest layout of each unit was made under the join windows of a985369, whose
 minimum output delay was -L, and is timed again with ``make pnr-sta`` under ``syn/smo.sdc`` as it stands (minimum
-output delay 2% of the period less L, :doc:`signoff`, "Routed units under the hold budget of 188a63e"). Under it,
-smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and, in the precoder build, smo_tile, smo_wr_dma and
-smo_prec meet setup and hold at both corners. Three units miss, each after two or more attempts:
+output delay 2% of the period less L, :doc:`signoff`, "Routed units under the hold budget of 188a63e"). The
+precoder build of smo_ldl was laid out under ``syn/smo.sdc`` as it stands (31f87f1). smo_demap,
+smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and, in the precoder build, smo_tile, smo_wr_dma, smo_prec and
+smo_ldl meet setup and hold at both corners. Three units miss:
 
 * smo_cmac misses setup at WC by 25.0 ps (total -531 ps) from the input ``seq_cmac_op[608]`` into
   ``g_row[4].g_col[2].u_cell.a_s1[18]`` (layout of 16f4a29, ``make pnr UNIT=smo_cmac``). Its input window of
   0.625 T leaves too little for a bit of ``seq_cmac_op`` that reaches all 64 cells. The first attempt, with that
   input at 0.5 T, met setup by 121.5 ps (2b43d66). Moving time back from smo_seq's output to smo_cmac, or a
   registered copy of the operation per row of cells, would mend it. Neither was tried.
+
 * smo_ssor misses setup at WC by 50.0 ps (total -360 ps) from the input ``seq_ssor_gram[83]`` into
   ``u_load.gram_q[33]``, by 21.9 ps from ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[40]`` (0.45 T) and by
   17.2 ps from ``u_issue.ssor_seq_op[359]`` to its output (0.8 T) (layout of dd71337, third run, ``make pnr
@@ -375,21 +377,24 @@ smo_prec meet setup and hold at both corners. Three units miss, each after two o
 
 Not laid out under the complementary budgets: smo_seq, which still needs 12,189 pin places for 11,616 (``make synth
 UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_rd_dma, whose synthesis still stops at ``store_cmd_q``
-(4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), smo_idft, which misses 480 MHz by synthesis, and smo_cmac,
-smo_ldl and smo_jobq of the precoder build, for which no time was left.
+(4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), smo_idft, which misses 480 MHz by synthesis, and smo_cmac
+and smo_jobq of the precoder build, for which no time was left.
 
 * The layouts' hold repair aimed at the stricter output budget of -L, so their hold buffers are more than the
   current budgets ask for. The runs under that budget missed hold at BC by 1.5 to 31.3 ps on registered outputs and
   on smo_stat_mux's paths straight through, because the routed tree at BC comes out 5 to 23 ps faster than the
   estimate the last repair works on, and that repair keeps only 10 ps of margin. Under the current budgets the
-  thinnest hold margins left are +3.7 ps (smo_tile) and +4.5 ps (smo_ldl and smo_wr_dma of the precoder build).
+  thinnest hold margins left are +3.2 ps in smo_ldl of the precoder build, between two of its own registers
+  (``recip_tag_q[13][16]`` to ``recip_tag_q[14][16]``), +3.7 ps (smo_tile) and +4.5 ps (smo_ldl of the uplink build
+  and smo_wr_dma of the precoder build).
 * A unit's clock tree moves by 10 to 30 ps at BC between runs (smo_tile gave 174.6, 161.7 and 188.8 ps on the same
   RTL), so the SDC's port latency of a unit is off by as much: smo_wr_dma keeps 136 ps where its tree gave 158.8 ps,
   smo_jobq 126 ps against 142.4 ps and smo_ldl 190 ps against 166.8 ps.
 * The port latency is the fast corner's, applied at both corners as the constraint allows one figure. At the slow
   corner the registers' tree is 59 to 132 ps later, so an input is timed there as launched that much early. An
   input path whose setup slack at WC is smaller than that difference would miss against a neighbour whose tree is
-  as slow.
+  as slow. smo_ldl of the precoder build, for example, meets setup at WC by 29.2 ps from ``jobq_ldl_cfg_valid``,
+  and its routed tree is 112.5 ps later at WC than at BC.
 * ``make pnr-sta`` reads the one SPEF that the flow extracts for both corners, as the flow's own final report does,
   and its routing, DRC and antenna lines are those of the layout run.
 * Under the new budgets, synthesis misses them in three units (:doc:`signoff`, "Budgets in synthesis"). smo_idft
@@ -423,7 +428,9 @@ smo_ldl and smo_jobq of the precoder build, for which no time was left.
 * The banked smo_ldl is not proved equal to its RTL, neither its synthesized netlist nor any routed netlist. Every
   check gave no answer (exit 2), because no relation between the registers was found, and none found a
   difference: the checks of ``make pnr UNIT=smo_ldl`` under the join windows after 1,480 s at 6.1 GB (7084384) and
-  2,023 s at 2.6 GB (ca7e05d),
+  2,023 s at 2.6 GB (ca7e05d), the check of ``make pnr UNIT=smo_ldl BUILD=precoder`` under the current budgets
+  after 1,828 s at 5.7 GB (31f87f1, with ``EQ_BUDGET=2400``), which found runs in which paired registers differed
+  but none in which a port did,
   ``make eq UNIT=smo_ldl`` in 17:31, the check of ``make pnr UNIT=smo_ldl`` on the final RTL in 531 s and
   ``make pnr-eq UNIT=smo_ldl BUILD=precoder`` in 33:34, and, with ``rst_n`` held for three cycles so that the local reset stage has
   released, ``make pnr-eq UNIT=smo_ldl EQ_MODE=reset EQ_RESET_CYCLES=3 EQ_BUDGET=1500`` in 24:43 at 7.9 GB
@@ -432,8 +439,9 @@ smo_ldl and smo_jobq of the precoder build, for which no time was left.
   top-level test, which compare it with the models bit for bit, and the layouts' logic on the synthesized netlist
   of the same RTL. A check with a larger budget or one by one over the banks was not run.
 * ``syn/smo.sdc`` keeps 190 ps as smo_ldl's port latency, taken from the unit before the banking. Its tree under
-  the join windows gives 180.0 ps at the fast corner, so its inputs are timed about 10 ps generously for hold and
-  its outputs as strictly.
+  the join windows gives 180.0 ps at the fast corner, and the precoder build's under the current budgets 175.9 ps
+  at the clock tree and 170.9 ps routed, so its inputs are timed 10 to 19 ps generously for hold and its outputs
+  as strictly. The figure serves both builds, so it was left as it is.
 * Mutant rows for the RTL changed in release 1.0.1 (smo_ldl's banked register file, the cap in smo_ldl and
   smo_ssor) were not drawn. The existing rows on moved lines were kept valid, and the table's run passes.
 * The port latency figures come from the clock-tree stage, and routed trees are faster at the fast corner. Under
@@ -647,7 +655,7 @@ Sign-off steps not yet run
   Under the current port budgets smo_demap, smo_wr_dma, smo_ldl and smo_prec (precoder build) meet setup and
   hold at both corners, and with the hold budget of 188a63e so do smo_sinr, smo_stat_mux and smo_tile, while
   smo_cmac, smo_ssor and smo_jobq miss (above). smo_seq, smo_rd_dma and smo_idft were not laid out, and of the
-  precoder build smo_prec, smo_tile and smo_wr_dma were laid out under these budgets.
+  precoder build smo_prec, smo_tile, smo_wr_dma and smo_ldl were laid out under these budgets.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by
   synthesis only.

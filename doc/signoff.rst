@@ -576,12 +576,13 @@ budgets, which change the constraints of every unit, and 7ed01fa gives smo_demap
 ``make pnr-latency UNIT=smo_demap``). 16f4a29 adds the first join windows, which move the budgets of every unit
 but smo_prec, and 7084384 takes smo_ssor's latency again (175 ps). a985369 brings the windows of today ("Paths
 that cross a unit" above), which move those of smo_jobq, smo_ldl, smo_prec, smo_sinr, smo_ssor, smo_stat_mux,
-smo_tile and smo_wr_dma once more and leave smo_cmac and smo_demap as they were. The rows marked "half-period
-budgets" are the runs under 07f6cfb to 7ed01fa, those marked "join windows" the runs under 16f4a29 to 1af1077, and
-those marked "join windows of a985369" the runs under today's constraints. The rows before the half-period budgets
-are kept as the history of each unit and no longer stand for sign-off. Slacks are the worst over all endpoints,
+smo_tile and smo_wr_dma once more and leave smo_cmac and smo_demap as they were, and 188a63e sets the minimum output
+delay to 2% of the period less L. The rows marked "half-period budgets" are the runs under 07f6cfb to 7ed01fa, those
+marked "join windows" the runs under 16f4a29 to 1af1077, those marked "join windows of a985369" the runs under the
+constraints of a985369, and those marked "hold budget of 188a63e" the runs under today's. The rows before the
+half-period budgets are kept as the history of each unit and no longer stand for sign-off. Slacks are the worst over all endpoints,
 with the total negative slack after the slash where there is one. Power is the flow's estimate at its default
-switching activity. Run time and peak memory are those of ``/usr/bin/time -v make pnr UNIT=...`` with 3 or 4 cores
+switching activity. Run time and peak memory are those of ``/usr/bin/time -v make pnr UNIT=...`` with 2 to 4 cores
 on a machine shared with other jobs, and include the synthesis and the equivalence check of the routed netlist.
 ``make pnr`` over a whole build has not been run in one call.
 
@@ -1193,6 +1194,19 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 8:16, 3.72 GB
      - 06aa3be (constraints as a985369)
+   * - smo_ldl, precoder build (hold budget of 188a63e)
+     - +29.2
+     - +3.2
+     - +49.9
+     - 45,324, 58.6%
+     - 204,954, 0
+     - 44.9 / 74.0
+     - all, 0, 0
+     - no answer (exit 2) after 1,828 s at 5.7 GB, see :doc:`known_issues`
+     - 56:31, 5.44 GB
+     - 31f87f1 (constraints as 188a63e)
+
+Setup at BC is met by the run of smo_ldl of the precoder build on 31f87f1, by +364.9 ps.
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
@@ -1259,7 +1273,7 @@ routed units again under it.
    * - smo_idft
      - not laid out
      - misses 480 MHz by synthesis (:doc:`known_issues`)
-   * - smo_cmac, smo_ldl, smo_jobq, precoder build
+   * - smo_cmac, smo_jobq, precoder build
      - not laid out under the new budgets
      - no time was left for them
 
@@ -1398,15 +1412,23 @@ Setup at BC is met by every unit.
      - +7.2
      - +30.2
      - no: setup from the input ``seq_cmac_op[608]``, which reaches all 64 cells
+   * - smo_ldl, precoder build
+     - 31f87f1
+     - +29.2
+     - +3.2
+     - +49.9
+     - yes
 
 Every output hold miss of the layout runs is met under these constraints. smo_wr_dma of the precoder build missed
 setup by 100.8 ps on ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` in its run of 1af1077, when that path had no
 window yet, and its run of 06aa3be, with the window, meets. smo_cmac's and smo_ssor's setup misses are those of
 their runs, and their maximum port delays have not changed since. Each has had two layout attempts under the
-complementary budgets, so they stand as misses (:doc:`known_issues`). No unit was laid out again for this table.
+complementary budgets, so they stand as misses (:doc:`known_issues`). The precoder build of smo_ldl
+was laid out under these constraints (31f87f1), and ``make pnr-sta`` gives every figure of its run unchanged. No
+other unit was laid out again for this table.
 
 These units have no layout under the complementary budgets and were not timed again: smo_seq, smo_idft and
-smo_rd_dma, and the precoder builds of smo_cmac, smo_jobq, smo_ldl, smo_seq and smo_rd_dma.
+smo_rd_dma, and the precoder builds of smo_cmac, smo_jobq, smo_seq and smo_rd_dma.
 
 Transform precoding in release 1.1
 ----------------------------------
