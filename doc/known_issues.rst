@@ -358,7 +358,7 @@ Layout
 :doc:`signoff` for every figure. The latest layout of each unit was made under the join windows of a985369, whose
 minimum output delay was -L, and is timed again with ``make pnr-sta`` under ``syn/smo.sdc`` as it stands (minimum
 output delay 2% of the period less L, :doc:`signoff`, "Routed units under the hold budget of 188a63e"). The
-precoder build of smo_ldl was laid out under ``syn/smo.sdc`` as it stands (31f87f1). smo_demap,
+precoder builds of smo_ldl and smo_cmac were laid out under ``syn/smo.sdc`` as it stands (31f87f1). smo_demap,
 smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and, in the precoder build, smo_tile, smo_wr_dma, smo_prec and
 smo_ldl meet setup and hold at both corners. Three units miss:
 
@@ -368,6 +368,16 @@ smo_ldl meet setup and hold at both corners. Three units miss:
   input at 0.5 T, met setup by 121.5 ps (2b43d66). Moving time back from smo_seq's output to smo_cmac, or a
   registered copy of the operation per row of cells, would mend it. Neither was tried.
 
+  The precoder build misses the same way by 20.7 ps (total -49.5 ps over six endpoints), from ``seq_cmac_op[607]``
+  into ``g_row[3].g_col[2].u_cell.a_s1[13]`` (``make pnr UNIT=smo_cmac BUILD=precoder`` on 31f87f1, one attempt).
+  Ten hold buffers sit on that path around the operand mux, 334 ps of its delay at WC, and the uplink build's worst
+  path has seven. The path that asks for them is the row operand's, from its input into the same pin: at WC the
+  input is taken to launch at L while the register's tree is about 130 ps later, so that path needs some 80 ps of
+  delay there. On the routed design every hold path into that pin meets by 102 ps at BC and 212 ps at WC, so some
+  200 ps of those buffers at WC could go against a miss of 20.7 ps (``report_checks`` on the routed database, at
+  this pin only). Taking them out is an ECO on the routed database with the touched nets routed again, and it was
+  not tried. A second run of the same flow has no reason to differ, and the hold budget and the flow configuration
+  are shared by every unit, so no second attempt was made.
 * smo_ssor misses setup at WC by 50.0 ps (total -360 ps) from the input ``seq_ssor_gram[83]`` into
   ``u_load.gram_q[33]``, by 21.9 ps from ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[40]`` (0.45 T) and by
   17.2 ps from ``u_issue.ssor_seq_op[359]`` to its output (0.8 T) (layout of dd71337, third run, ``make pnr
@@ -377,8 +387,8 @@ smo_ldl meet setup and hold at both corners. Three units miss:
 
 Not laid out under the complementary budgets: smo_seq, which still needs 12,189 pin places for 11,616 (``make synth
 UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_rd_dma, whose synthesis still stops at ``store_cmd_q``
-(4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), smo_idft, which misses 480 MHz by synthesis, and smo_cmac
-and smo_jobq of the precoder build, for which no time was left.
+(4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), smo_idft, which misses 480 MHz by synthesis, and smo_jobq
+of the precoder build, for which no time was left.
 
 * The layouts' hold repair aimed at the stricter output budget of -L, so their hold buffers are more than the
   current budgets ask for. The runs under that budget missed hold at BC by 1.5 to 31.3 ps on registered outputs and
@@ -441,7 +451,8 @@ and smo_jobq of the precoder build, for which no time was left.
 * ``syn/smo.sdc`` keeps 190 ps as smo_ldl's port latency, taken from the unit before the banking. Its tree under
   the join windows gives 180.0 ps at the fast corner, and the precoder build's under the current budgets 175.9 ps
   at the clock tree and 170.9 ps routed, so its inputs are timed 10 to 19 ps generously for hold and its outputs
-  as strictly. The figure serves both builds, so it was left as it is.
+  as strictly. The figure serves both builds, so it was left as it is. smo_cmac's 228 ps is within 3.8 ps of its
+  precoder build's clock tree under the current budgets (231.8 ps), whose routed tree gives 206.8 ps.
 * Mutant rows for the RTL changed in release 1.0.1 (smo_ldl's banked register file, the cap in smo_ldl and
   smo_ssor) were not drawn. The existing rows on moved lines were kept valid, and the table's run passes.
 * The port latency figures come from the clock-tree stage, and routed trees are faster at the fast corner. Under
@@ -655,7 +666,7 @@ Sign-off steps not yet run
   Under the current port budgets smo_demap, smo_wr_dma, smo_ldl and smo_prec (precoder build) meet setup and
   hold at both corners, and with the hold budget of 188a63e so do smo_sinr, smo_stat_mux and smo_tile, while
   smo_cmac, smo_ssor and smo_jobq miss (above). smo_seq, smo_rd_dma and smo_idft were not laid out, and of the
-  precoder build smo_prec, smo_tile, smo_wr_dma and smo_ldl were laid out under these budgets.
+  precoder build smo_prec, smo_tile, smo_wr_dma, smo_ldl and smo_cmac were laid out under these budgets.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by
   synthesis only.

@@ -1205,8 +1205,24 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - no answer (exit 2) after 1,828 s at 5.7 GB, see :doc:`known_issues`
      - 56:31, 5.44 GB
      - 31f87f1 (constraints as 188a63e)
+   * - smo_cmac, precoder build (hold budget of 188a63e)
+     - -20.7 / -49.5
+     - +5.1
+     - +50.7
+     - 98,823, 56.1%
+     - 414,341, 0
+     - 155 / 257
+     - all, 0, 0
+     - proved
+     - 49:02 in three parts (below), 5.5 GB
+     - 31f87f1 (constraints as 188a63e)
 
-Setup at BC is met by the run of smo_ldl of the precoder build on 31f87f1, by +364.9 ps.
+Setup at BC is met by both precoder-build runs of 31f87f1, by +364.9 ps in smo_ldl and +269.4 ps in smo_cmac.
+smo_cmac's run stopped at the GDS merge when the disk it shared with other jobs filled up, and that also cost the
+record of ``/usr/bin/time``. Its synthesis, layout and failed merge took 30:27 from the start of ``make pnr`` to the
+last line of its log, with a peak of 5.4 GB in detailed routing by the flow's own table. The merge was then run
+again from the routed database (4:33, 2.1 GB) and the check of the routed netlist with ``make pnr-eq UNIT=smo_cmac
+BUILD=precoder`` (14:02, 5.5 GB by the checker). No stage before the merge was run again.
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
@@ -1273,9 +1289,9 @@ routed units again under it.
    * - smo_idft
      - not laid out
      - misses 480 MHz by synthesis (:doc:`known_issues`)
-   * - smo_cmac, smo_jobq, precoder build
+   * - smo_jobq, precoder build
      - not laid out under the new budgets
-     - no time was left for them
+     - no time was left for it
 
 Every run routed every net with no DRC or antenna violation. Every routed netlist whose check ended is proved equal
 to its RTL but smo_ldl's, whose checks gave no answer in both runs (:doc:`known_issues`). The check of the last
@@ -1418,17 +1434,24 @@ Setup at BC is met by every unit.
      - +3.2
      - +49.9
      - yes
+   * - smo_cmac, precoder build
+     - 31f87f1
+     - -20.7 / -49.5
+     - +5.1
+     - +50.7
+     - no: setup from the input ``seq_cmac_op[607]``, the same kind of path
 
 Every output hold miss of the layout runs is met under these constraints. smo_wr_dma of the precoder build missed
 setup by 100.8 ps on ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` in its run of 1af1077, when that path had no
 window yet, and its run of 06aa3be, with the window, meets. smo_cmac's and smo_ssor's setup misses are those of
 their runs, and their maximum port delays have not changed since. Each has had two layout attempts under the
-complementary budgets, so they stand as misses (:doc:`known_issues`). The precoder build of smo_ldl
-was laid out under these constraints (31f87f1), and ``make pnr-sta`` gives every figure of its run unchanged. No
-other unit was laid out again for this table.
+complementary budgets, so they stand as misses (:doc:`known_issues`). The precoder builds of smo_ldl and smo_cmac
+were laid out under these constraints (31f87f1), and ``make pnr-sta`` gives every figure of their runs unchanged.
+smo_cmac of the precoder build misses setup like the uplink build and has had one attempt (:doc:`known_issues`
+gives the cause and why there was no second). No other unit was laid out again for this table.
 
 These units have no layout under the complementary budgets and were not timed again: smo_seq, smo_idft and
-smo_rd_dma, and the precoder builds of smo_cmac, smo_jobq, smo_seq and smo_rd_dma.
+smo_rd_dma, and the precoder builds of smo_jobq, smo_seq and smo_rd_dma.
 
 Transform precoding in release 1.1
 ----------------------------------
