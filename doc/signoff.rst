@@ -588,14 +588,13 @@ budgets, which change the constraints of every unit, and 7ed01fa gives smo_demap
 ``make pnr-latency UNIT=smo_demap``). 16f4a29 adds the first join windows, which move the budgets of every unit
 but smo_prec, and 7084384 takes smo_ssor's latency again (175 ps). a985369 brings the windows of today ("Paths
 that cross a unit" above), which move those of smo_jobq, smo_ldl, smo_prec, smo_sinr, smo_ssor, smo_stat_mux,
-smo_tile and smo_wr_dma once more and leave smo_cmac and smo_demap as they were. The rows marked "half-period
-budgets" are the runs under 07f6cfb to 7ed01fa, those marked "join windows" the runs under 16f4a29 to 1af1077, and
-those marked "join windows of a985369" the runs under today's constraints. The rows marked "hold budget of
-188a63e" are smo_jobq's runs on 3cec637 under the constraints as they stand, which for smo_jobq are those of
-188a63e. The rows before the half-period budgets
-are kept as the history of each unit and no longer stand for sign-off. Slacks are the worst over all endpoints,
+smo_tile and smo_wr_dma once more and leave smo_cmac and smo_demap as they were, and 188a63e sets the minimum output
+delay to 2% of the period less L. The rows marked "half-period budgets" are the runs under 07f6cfb to 7ed01fa, those
+marked "join windows" the runs under 16f4a29 to 1af1077, those marked "join windows of a985369" the runs under the
+constraints of a985369, and those marked "hold budget of 188a63e" the runs under today's. The rows before the
+half-period budgets are kept as the history of each unit and no longer stand for sign-off. Slacks are the worst over all endpoints,
 with the total negative slack after the slash where there is one. Power is the flow's estimate at its default
-switching activity. Run time and peak memory are those of ``/usr/bin/time -v make pnr UNIT=...`` with 3 or 4 cores
+switching activity. Run time and peak memory are those of ``/usr/bin/time -v make pnr UNIT=...`` with 2 to 4 cores
 on a machine shared with other jobs, and include the synthesis and the equivalence check of the routed netlist.
 ``make pnr`` over a whole build has not been run in one call.
 
@@ -1256,6 +1255,35 @@ The smo_rd_dma runs were made with ``PNR_CORES=2`` and ``JOBS=2``. Their time is
 and their memory the largest peak of the flow's stages, not of ``/usr/bin/time``. Their constraints are those of
 188a63e with smo_rd_dma's port latency taken again (179 ps, from ``make pnr-latency UNIT=smo_rd_dma`` on 89c0e36).
 Their trees came out at 154.0 ps (uplink) and 157.1 ps (precoder build) at BC, 22 to 25 ps below that figure.
+   * - smo_ldl, precoder build (hold budget of 188a63e)
+     - +29.2
+     - +3.2
+     - +49.9
+     - 45,324, 58.6%
+     - 204,954, 0
+     - 44.9 / 74.0
+     - all, 0, 0
+     - no answer (exit 2) after 1,828 s at 5.7 GB, see :doc:`known_issues`
+     - 56:31, 5.44 GB
+     - 31f87f1 (constraints as 188a63e)
+   * - smo_cmac, precoder build (hold budget of 188a63e)
+     - -20.7 / -49.5
+     - +5.1
+     - +50.7
+     - 98,823, 56.1%
+     - 414,341, 0
+     - 155 / 257
+     - all, 0, 0
+     - proved
+     - 49:02 in three parts (below), 5.5 GB
+     - 31f87f1 (constraints as 188a63e)
+
+Setup at BC is met by both precoder-build runs of 31f87f1, by +364.9 ps in smo_ldl and +269.4 ps in smo_cmac.
+smo_cmac's run stopped at the GDS merge when the disk it shared with other jobs filled up, and that also cost the
+record of ``/usr/bin/time``. Its synthesis, layout and failed merge took 30:27 from the start of ``make pnr`` to the
+last line of its log, with a peak of 5.4 GB in detailed routing by the flow's own table. The merge was then run
+again from the routed database (4:33, 2.1 GB) and the check of the routed netlist with ``make pnr-eq UNIT=smo_cmac
+BUILD=precoder`` (14:02, 5.5 GB by the checker). No stage before the merge was run again.
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
 
@@ -1321,9 +1349,9 @@ routed units again under it.
    * - smo_idft
      - not laid out
      - misses 480 MHz by synthesis (:doc:`known_issues`)
-   * - smo_cmac, smo_ldl, smo_jobq, precoder build
+   * - smo_jobq, precoder build
      - not laid out under the new budgets
-     - no time was left for them
+     - no time was left for it
 
 Every run routed every net with no DRC or antenna violation. Every routed netlist whose check ended is proved equal
 to its RTL but smo_ldl's, whose checks gave no answer in both runs (:doc:`known_issues`). The check of the last
@@ -1478,6 +1506,18 @@ Setup at BC is met by every unit.
      - +7.2
      - +30.2
      - no: setup from the input ``seq_cmac_op[608]``, which reaches all 64 cells
+   * - smo_ldl, precoder build
+     - 31f87f1
+     - +29.2
+     - +3.2
+     - +49.9
+     - yes
+   * - smo_cmac, precoder build
+     - 31f87f1
+     - -20.7 / -49.5
+     - +5.1
+     - +50.7
+     - no: setup from the input ``seq_cmac_op[607]``, the same kind of path
 
 Every output hold miss of the layout runs is met under these constraints. smo_wr_dma of the precoder build missed
 setup by 100.8 ps on ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` in its run of 1af1077, when that path had no
