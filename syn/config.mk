@@ -29,6 +29,17 @@ export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 
+# A unit with many ports for its area gets a core large enough for its pins
+# instead. At 50% the die edge of smo_seq has 11,616 pin places for its 12,189
+# ports, so core_for_pins.tcl lowers the utilization until every pin has a
+# track of the pin layers (IO_PLACER_H, IO_PLACER_V), clear of the placer's
+# corners. Every other unit keeps 50%.
+export PRE_FLOORPLAN_TCL = $(CONFIG_DIR)core_for_pins.tcl
+
+# The flow clears the pin layers' variables before the floorplan, so the
+# script gets them under a name of ours.
+export CORE_PIN_LAYERS = $(IO_PLACER_H) $(IO_PLACER_V)
+
 # The SDC gives every data port a driver and a load, so the ports get no
 # buffers of their own, which on the small units would take more area than
 # their logic.
