@@ -20,7 +20,7 @@ array set register_latency {
   smo_ldl 190
   smo_prec 130
   smo_rd_dma 174
-  smo_seq 129
+  smo_seq 165
   smo_sinr 138
   smo_ssor 175
   smo_tile 177
@@ -29,9 +29,10 @@ array set register_latency {
 
 # Measured on: smo_jobq, smo_rd_dma and smo_tile uplink (WC 207, 290 and
 # 302 ps), smo_cmac, smo_prec and smo_wr_dma precoder (WC 370, 209 and 234 ps),
-# smo_seq and smo_ldl uplink after the column shifts (WC 214 and 326 ps),
-# smo_sinr with its TP scalars (WC 225 ps), smo_demap with the half-period
-# budgets (WC 169 ps), smo_ssor with the join windows (WC 289 ps)
+# smo_ldl uplink after the column shifts (WC 326 ps), smo_sinr with its TP
+# scalars (WC 225 ps), smo_demap with the half-period budgets (WC 169 ps),
+# smo_ssor with the join windows (WC 289 ps), smo_seq uplink on its die sized
+# for the pins (WC 281 ps)
 
 # We gave smo_sinr its figure once its worst setup path came to run from an
 # input (ldl_sinr_rsp into the TP scalars) with less margin than the latency
@@ -41,6 +42,10 @@ array set register_latency {
 # tree stage of make pnr UNIT=smo_ssor, because its tree had changed since
 # the column shifts (BC 175.3 ps against 183 before). Its registered outputs
 # had lost the difference in hold at the fast corner.
+
+# smo_seq's figure was taken again with make pnr-latency on its die sized for
+# the pins, because the earlier one was measured before transform precoding
+# changed the unit and its die (BC 165.2 ps against 129 before).
 
 # smo_demap got its figure with the half-period budgets. Their input minimum
 # no longer covers its tree, so without a figure every input bit took hold
