@@ -359,7 +359,7 @@ Layout
 minimum output delay was -L, and is timed again with ``make pnr-sta`` under ``syn/smo.sdc`` as it stands (minimum
 output delay 2% of the period less L, :doc:`signoff`, "Routed units under the hold budget of 188a63e"). Under it,
 smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and, in the precoder build, smo_tile, smo_wr_dma and
-smo_prec meet setup and hold at both corners. Three units miss, each after two or more attempts:
+smo_prec meet setup and hold at both corners. Four units miss, all but smo_seq after two or more attempts:
 
 * smo_cmac misses setup at WC by 25.0 ps (total -531 ps) from the input ``seq_cmac_op[608]`` into
   ``g_row[4].g_col[2].u_cell.a_s1[18]`` (layout of 16f4a29, ``make pnr UNIT=smo_cmac``). Its input window of
@@ -372,11 +372,22 @@ smo_prec meet setup and hold at both corners. Three units miss, each after two o
   UNIT=smo_ssor``). The two runs before, under earlier windows, met setup.
 * smo_jobq misses hold at BC by 0.2 ps from ``walk_half_beats_q`` into the data pins of the macro that holds its
   per-UE records, a path that no port delay touches (layout of dd71337, second run, ``make pnr-sta UNIT=smo_jobq``).
+* smo_seq misses hold in both builds on its core sized for the pins (``make pnr UNIT=smo_seq`` and ``BUILD=precoder``
+  on 648893b, one attempt each). The uplink build misses at BC by 30.7 ps (total -29.2 ns over 6,196 endpoints,
+  nearly all between its own registers, for example ``idft_op_line_q[2]`` to ``idft_op_line_q[3]``) and at WC by
+  10.6 ps from the input ``cmac_seq_res[1082]`` into ``u_eng.trans_q``. The precoder build misses at BC by 4.8 ps
+  (total -1.46 ns over 779 endpoints) from ``u_issue.issue_q[314]`` to ``u_issue.op_q[306]``. Setup is met at both
+  corners (+59.4 and +56.4 ps at WC), every net is routed with no DRC or antenna violation, and both routed netlists
+  are proved equal to the RTL. Almost every register of the unit needs hold buffers, and each of the flow's three
+  hold repairs stopped at its limit of buffers (a fifth of the cells) in both runs. The repair after global routing
+  took back its buffers at 6,413 endpoints of the uplink build, because they cost setup that it could not win back,
+  and found the rows too packed for them in the precoder build. No second attempt was made, because the port
+  latency, the only figure that may change between attempts, does not reach paths between the unit's own
+  registers. A hold repair allowed more buffers after global routing would be a change to the common flow.
 
-Not laid out under the complementary budgets: smo_seq, which still needs 12,189 pin places for 11,616 (``make synth
-UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_rd_dma, whose synthesis still stops at ``store_cmd_q``
-(4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), smo_idft, which misses 480 MHz by synthesis, and smo_cmac,
-smo_ldl and smo_jobq of the precoder build, for which no time was left.
+Not laid out under the complementary budgets: smo_rd_dma, whose synthesis still stops at ``store_cmd_q`` (4,424
+bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), smo_idft, which misses 480 MHz by synthesis, and smo_cmac, smo_ldl
+and smo_jobq of the precoder build, for which no time was left.
 
 * The layouts' hold repair aimed at the stricter output budget of -L, so their hold buffers are more than the
   current budgets ask for. The runs under that budget missed hold at BC by 1.5 to 31.3 ps on registered outputs and
@@ -646,8 +657,8 @@ Sign-off steps not yet run
 * ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
   Under the current port budgets smo_demap, smo_wr_dma, smo_ldl and smo_prec (precoder build) meet setup and
   hold at both corners, and with the hold budget of 188a63e so do smo_sinr, smo_stat_mux and smo_tile, while
-  smo_cmac, smo_ssor and smo_jobq miss (above). smo_seq, smo_rd_dma and smo_idft were not laid out, and of the
-  precoder build smo_prec, smo_tile and smo_wr_dma were laid out under these budgets.
+  smo_cmac, smo_ssor, smo_jobq and smo_seq miss (above). smo_rd_dma and smo_idft were not laid out, and of the
+  precoder build smo_prec, smo_tile, smo_wr_dma and smo_seq were laid out under these budgets.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units, among them the sequencer-to-tile path that set the uplink build's worst ideal-clock figure before, are timed by
   synthesis only.
@@ -763,11 +774,12 @@ the full-carrier cycle target. These are its misses and weaknesses.
   that synthesizes adds a multiplier (each unit's ``make synth``). smo_seq now holds five fakeregfile_32x46
   (0.898 KiB, ``make synth UNIT=smo_seq``), so the uplink build holds at least 29.445 KiB of SRAM and the precoder
   build at least 33.445 KiB. Both are lower bounds until the whole top synthesizes.
-* smo_seq cannot be laid out on the common configuration (``make pnr UNIT=smo_seq``). Its ports, with the array
-  operations and samples of smo_idft passing through it, need 12,189 pin places and its die edge gives 11,616.
-  Port latency, the one change the layout decision allows, cannot change that, so no second attempt was made. It
-  synthesizes to 9,261 um2 (``make synth UNIT=smo_seq``). Taking smo_idft's operations to the array beside smo_seq
-  rather than through it would remove most of those pins.
+* smo_seq's die is set by its pins, not its cells. Its ports, with the array operations and samples of smo_idft
+  passing through it, need 12,189 pin places, where a core for 50% of its 9,342 um2 gives 11,616, so the common
+  configuration lowers its utilization to 45.16% (``make pnr UNIT=smo_seq``). Its routed core is 20,648 um2, 21.0%
+  of the array's routed core, where its cells are 18.6% of the array's. The precoder build's 10,395 um2 just fit the
+  pins at 50% (20,741 um2). Taking smo_idft's operations to the array beside smo_seq rather than through it would
+  remove most of those pins.
 * Release 1.1's smo_ldl is not proved equal to its RTL either. ``make eq UNIT=smo_ldl`` (1,876 s), ``make eq
   UNIT=smo_ldl BUILD=precoder`` (2,022 s) and the checks of both ``make pnr`` runs gave no answer (exit 2), and none
   found a difference. Its layouts met (+101.6 ps and +157.6 ps at WC, :doc:`signoff`). smo_ldl keeps 190 ps of port

@@ -260,11 +260,95 @@ for 50% utilization of the synthesized area (the flow has no default). smo_ldl o
 placement density of 0.45, because at 50% its global routing asked for 89% of every layer's tracks and found 78%
 of the die over capacity. The cause was the operand network of its register file (:doc:`ldl`, "Wiring of the
 factorization unit"). With the register file banked by lane it is laid out on the same configuration as every
-other unit, and that override is gone. The register files are placed as macros. Timing is signed off on extracted
-parasitics at the slow corner (WC: SS libraries, 0.63 V, 100 C) and the fast corner (BC: FF libraries, 0.77 V,
-25 C), both for setup and for hold, and rst_n is timed (recovery and removal) from the clock tree on, once placement
-has buffered it. The wiring between the units and smo_top's own reset synchronizer are not laid out. The tools that
-run the flow are listed in ``tools/README.rst``.
+other unit, and that override is gone. The register files are placed as macros.
+
+A unit with many ports for its area can need more die edge for its pins than that core gives, so the floorplan
+sizes such a core for the pins instead. ``syn/core_for_pins.tcl`` runs before the floorplan and counts the unit's
+signal ports and its cell and macro area as the floorplan does. It gives every pin one track of the pin layers (M4
+on the left and right edges, M5 on the top and bottom, both at 0.048 um) and keeps the pin placer's corner
+clearance of 15 tracks, plus one, free at each end of an edge. Where the core this needs is wider than the one for
+50%, it lowers the utilization until the two are equal. Of the units laid out so far, only smo_seq's uplink build
+needs it. Its 12,189 ports ask for a core 143.82 um wide, where 50% of its 9,342 um2 gives 136.69 um, so it is
+laid out at 45.16% (12,200 pin places for 12,189 pins). Every other unit keeps 50%, as the table shows, so its
+layout stands as it was made. The widths are those that the script prints in ``make pnr UNIT=smo_seq``
+(``BUILD=precoder``), and for the other units those of the same script read alone on the floorplan input
+(``1_synth.odb``) of each unit's latest layout run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Ports
+     - Core width for 50% of the area (um)
+     - Core width for the pins (um)
+     - Utilization
+   * - smo_cmac
+     - 2,616
+     - 313.78
+     - 28.93
+     - 50
+   * - smo_ssor
+     - 4,510
+     - 236.76
+     - 51.66
+     - 50
+   * - smo_ldl
+     - 2,726
+     - 209.11
+     - 30.25
+     - 50
+   * - smo_sinr
+     - 1,962
+     - 169.97
+     - 21.08
+     - 50
+   * - smo_wr_dma, uplink / precoder build
+     - 4,427
+     - 163.82 / 164.34
+     - 50.67
+     - 50
+   * - smo_jobq
+     - 4,695
+     - 157.78
+     - 53.89
+     - 50
+   * - smo_tile, uplink / precoder build
+     - 6,316
+     - 128.90 / 129.20
+     - 73.33
+     - 50
+   * - smo_demap
+     - 501
+     - 98.72
+     - 3.56
+     - 50
+   * - smo_prec, precoder build
+     - 3,023
+     - 79.81
+     - 33.82
+     - 50
+   * - smo_stat_mux
+     - 455
+     - 6.22
+     - 3.01
+     - 50
+   * - smo_seq, precoder build
+     - 12,189
+     - 144.19
+     - 143.82
+     - 50
+   * - smo_seq
+     - 12,189
+     - 136.69
+     - 143.82
+     - 45.16
+
+smo_seq's precoder build has 1,053 um2 more cells than its uplink build, which is just enough for its pins at 50%.
+
+Timing is signed off on extracted parasitics at the slow corner (WC: SS libraries, 0.63 V, 100 C) and the fast
+corner (BC: FF libraries, 0.77 V, 25 C), both for setup and for hold, and rst_n is timed (recovery and removal)
+from the clock tree on, once placement has buffered it. The wiring between the units and smo_top's own reset
+synchronizer are not laid out. The tools that run the flow are listed in ``tools/README.rst``.
 
 The port delays of a unit also count the clock latency of the registers beside it on the same tree, because a
 neighbouring unit's register launches and captures as late as the unit's own. The figure is the mean latency at
@@ -576,14 +660,16 @@ budgets, which change the constraints of every unit, and 7ed01fa gives smo_demap
 ``make pnr-latency UNIT=smo_demap``). 16f4a29 adds the first join windows, which move the budgets of every unit
 but smo_prec, and 7084384 takes smo_ssor's latency again (175 ps). a985369 brings the windows of today ("Paths
 that cross a unit" above), which move those of smo_jobq, smo_ldl, smo_prec, smo_sinr, smo_ssor, smo_stat_mux,
-smo_tile and smo_wr_dma once more and leave smo_cmac and smo_demap as they were. The rows marked "half-period
-budgets" are the runs under 07f6cfb to 7ed01fa, those marked "join windows" the runs under 16f4a29 to 1af1077, and
-those marked "join windows of a985369" the runs under today's constraints. The rows before the half-period budgets
-are kept as the history of each unit and no longer stand for sign-off. Slacks are the worst over all endpoints,
-with the total negative slack after the slash where there is one. Power is the flow's estimate at its default
-switching activity. Run time and peak memory are those of ``/usr/bin/time -v make pnr UNIT=...`` with 3 or 4 cores
-on a machine shared with other jobs, and include the synthesis and the equivalence check of the routed netlist.
-``make pnr`` over a whole build has not been run in one call.
+smo_tile and smo_wr_dma once more and leave smo_cmac and smo_demap as they were. 188a63e eases the minimum output
+delay, and 648893b adds the core sized for the pins where the area gives too short an edge (410d499) and
+smo_seq's latency taken again (165 ps). The rows marked "half-period budgets" are the runs under 07f6cfb to
+7ed01fa, those marked "join windows" the runs under 16f4a29 to 1af1077, those marked "join windows of a985369" the
+runs under a985369 to 06aa3be, and those marked "core for its pins" smo_seq's runs under 648893b. The rows before
+the half-period budgets are kept as the history of each unit and no longer stand for sign-off. Slacks are the worst
+over all endpoints, with the total negative slack after the slash where there is one. Power is the flow's estimate
+at its default switching activity. Run time and peak memory are those of ``/usr/bin/time -v make pnr UNIT=...``
+with 3 or 4 cores on a machine shared with other jobs, and include the synthesis and the equivalence check of the
+routed netlist. ``make pnr`` over a whole build has not been run in one call.
 
 .. list-table::
    :header-rows: 1
@@ -1193,8 +1279,45 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 8:16, 3.72 GB
      - 06aa3be (constraints as a985369)
+   * - smo_seq (core for its pins, port latency 165 ps)
+     - +59.4
+     - -30.7 / -29,171.7
+     - -10.6 / -114.7
+     - 20,648, 67.3%
+     - 113,675, 5
+     - 29.7 / 39.8
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 6:06, 1.93 GB
+     - 648893b
+   * - smo_seq, precoder build (core for its pins, port latency 165 ps)
+     - +56.4
+     - -4.8 / -1,456.8
+     - +4.2
+     - 20,741, 75.0%
+     - 127,585, 5
+     - 29.9 / 40.0
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 8:57, 2.27 GB
+     - 648893b
 
 Where a unit misses, its worst paths are listed in :doc:`known_issues`.
+
+Both runs of smo_seq route every net with no DRC or antenna violation, and both routed netlists are proved equal to
+the RTL, but both miss hold. The uplink build misses at BC by 30.7 ps over 6,196 endpoints, nearly all between its
+own registers (``idft_op_line_q[2]`` to ``idft_op_line_q[3]``, with no hold buffer on the path), and at WC by 10.6
+ps over 18 endpoints from the input ``cmac_seq_res[1082]`` into ``u_eng.trans_q``. The precoder build misses at BC
+by 4.8 ps over 779 endpoints (``u_issue.issue_q[314]`` to ``u_issue.op_q[306]``). The hold check asks some 60 ps of
+every path between registers (the 50 ps uncertainty and the hold time), so nearly every register of the unit needs
+hold buffers (the repair at the clock tree of the uplink build found 15,666 endpoints short of hold). Each of the
+three hold repairs of both runs stopped at its limit of buffers, a fifth of the cells it starts from, and the repair
+after global routing in the uplink build took back its buffers at 6,413 endpoints, because they cost setup that it
+could not win back. The precoder build's repair there reports rows too packed for the buffers that hold asks (75.0%
+after routing). No second attempt was made. The port latency, the only figure that may change between attempts, does
+not reach paths between the unit's own registers, and the clock-tree stages of these runs give 156.5 ps (uplink) and
+159.8 ps (precoder build), against the 165 ps of the constraints, a lower figure that would ask more hold of every
+input.
 
 Sign-off under the budgets of a985369
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1249,9 +1372,8 @@ routed units again under it.
      - met, proved
      - 
    * - smo_seq
-     - not laid out
-     - 12,189 pins for 11,616 places, as before (``make synth UNIT=smo_seq`` on 1092f37 gives the same ports
-       and 9,245 um2)
+     - laid out under the budgets of 188a63e on a core sized for its pins (648893b, next section)
+     - 
    * - smo_rd_dma
      - not laid out
      - synthesis stops at ``store_cmd_q`` (4,424 bits, over the 4,096-bit limit), ``make synth UNIT=smo_rd_dma``
@@ -1292,10 +1414,11 @@ later than timed by the difference of the two latencies (59 to 132 ps).
 Routed units under the hold budget of 188a63e
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The units below were laid out under the first complementary budgets (07f6cfb, with the join windows up to a985369),
-whose minimum output delay was -L, so the hold repair of every run aimed at outputs that hold 50 ps past the unit's own edge. 188a63e sets
-the minimum output delay back to 0.02 T - L and keeps the minimum input delay at L. That change only eases hold
-checks, so a routed netlist that was valid before is still valid, and we time it again rather than lay it out again.
+The units below but smo_seq were laid out under the first complementary budgets (07f6cfb, with the join windows up
+to a985369), whose minimum output delay was -L, so the hold repair of every run aimed at outputs that hold 50 ps
+past the unit's own edge. 188a63e sets the minimum output delay back to 0.02 T - L and keeps the minimum input
+delay at L. That change only eases hold checks, so a routed netlist that was valid before is still valid, and we
+time it again rather than lay it out again.
 The routed netlists are the ones of the layout runs, and so is each one's proof of equivalence with its RTL.
 
 ``make pnr-sta UNIT=<unit>`` (``BUILD=precoder`` for the second build) does this. It loads the unit's ``6_final.odb``,
@@ -1312,10 +1435,10 @@ a985369, ``make pnr-sta`` gives every figure of the smo_stat_mux and smo_jobq ru
 paths through).
 
 The table gives ``make pnr-sta`` (f7d4fcf) on the latest layout run of each unit against ``syn/smo.sdc`` as it
-stands: 188a63e with the port latencies of smo_demap (105 ps, from its own clock-tree report) and smo_ssor (175 ps,
-taken again under the join windows). "Run on" is the commit of the layout run, whose row is in the layout table
-above. Slacks are the worst over all endpoints, with the total negative slack after the slash where there is one.
-Setup at BC is met by every unit.
+stands: 188a63e with the port latencies of smo_demap (105 ps, from its own clock-tree report), smo_ssor (175 ps,
+taken again under the join windows) and smo_seq (165 ps, 648893b). "Run on" is the commit of the layout run, whose
+row is in the layout table above. Slacks are the worst over all endpoints, with the total negative slack after the
+slash where there is one. Setup at BC is met by every unit.
 
 .. list-table::
    :header-rows: 1
@@ -1398,15 +1521,30 @@ Setup at BC is met by every unit.
      - +7.2
      - +30.2
      - no: setup from the input ``seq_cmac_op[608]``, which reaches all 64 cells
+   * - smo_seq
+     - 648893b
+     - +59.4
+     - -30.7 / -29,171.7
+     - -10.6 / -114.7
+     - no: hold between its own registers (``idft_op_line_q[2]`` to ``idft_op_line_q[3]``) and from the input
+       ``cmac_seq_res[1082]``
+   * - smo_seq, precoder build
+     - 648893b
+     - +56.4
+     - -4.8 / -1,456.8
+     - +4.2
+     - no: hold between its own registers (``u_issue.issue_q[314]`` to ``u_issue.op_q[306]``)
 
 Every output hold miss of the layout runs is met under these constraints. smo_wr_dma of the precoder build missed
 setup by 100.8 ps on ``prec_wr_grid_valid`` to ``prec_wr_grid_ready`` in its run of 1af1077, when that path had no
 window yet, and its run of 06aa3be, with the window, meets. smo_cmac's and smo_ssor's setup misses are those of
 their runs, and their maximum port delays have not changed since. Each has had two layout attempts under the
 complementary budgets, so they stand as misses (:doc:`known_issues`). No unit was laid out again for this table.
+smo_seq was laid out under these constraints in the first place, and ``make pnr-sta`` gives the figures of its
+runs unchanged.
 
-These units have no layout under the complementary budgets and were not timed again: smo_seq, smo_idft and
-smo_rd_dma, and the precoder builds of smo_cmac, smo_jobq, smo_ldl, smo_seq and smo_rd_dma.
+These units have no layout under the complementary budgets and were not timed again: smo_idft and smo_rd_dma, and
+the precoder builds of smo_cmac, smo_jobq, smo_ldl and smo_rd_dma.
 
 Transform precoding in release 1.1
 ----------------------------------
@@ -1685,7 +1823,8 @@ their sign-off no longer stands (see "Sign-off under the budgets of a985369").
 Under those budgets every unit that was routed met setup and hold at both corners, with every net routed and no
 DRC or antenna violation. smo_seq was not routed: pin placement needs 12,189 places for its ports, and the die that the common
 core utilization gives its 9,261 um2 has 11,616 on its 563 um perimeter (585 um would be needed). The port latency
-cannot change that, and the configuration has no override by unit, so it was not laid out again.
+cannot change that, and the configuration has no override by unit, so it was not laid out again then. The
+configuration now sizes such a core for its pins ("Layout" above).
 
 Against the last layouts, setup at WC went from +150.6 ps to +101.6 ps in smo_ldl (now inside a lane adder, from
 ``shift_s1`` to ``sum_s2`` of ``g_lane[1].u_cmac.u_add_im``) and from +141.4 ps to +157.6 ps in its precoder build

@@ -65,8 +65,8 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.3% of branches, 225 of 225 bins | `make coverage` in `.ci/run` on 188a63e |
-| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | layouts under the join windows of a985369, timed again with `make pnr-sta` under the hold budget of 188a63e: met by smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma (both builds) and smo_prec (precoder build); missed by smo_cmac (setup -25.0 ps WC), smo_ssor (setup -50.0 ps WC) and smo_jobq (hold -0.2 ps BC); every run routed with no DRC or antenna violation; smo_seq cannot place its pins, smo_rd_dma does not synthesize, smo_idft misses 480 MHz by synthesis, and smo_cmac, smo_ldl and smo_jobq of the precoder build have no layout under these budgets | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
-| Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the current budgets whose check ended is proved (smo_demap, smo_prec, smo_cmac, smo_tile and smo_wr_dma of both builds, smo_sinr, smo_jobq, smo_stat_mux) but smo_ldl's, whose checks gave no answer and found no difference (`doc/known_issues.rst`); the last smo_ssor run's checks gave no answer in the default mode and with rst_n held three cycles (its two earlier runs were proved) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
+| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | layouts under the join windows of a985369, timed again with `make pnr-sta` under the hold budget of 188a63e: met by smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma (both builds) and smo_prec (precoder build); missed by smo_cmac (setup -25.0 ps WC), smo_ssor (setup -50.0 ps WC), smo_jobq (hold -0.2 ps BC) and smo_seq, laid out under 648893b on a core sized for its pins (hold -30.7 ps BC and -10.6 ps WC, precoder build -4.8 ps BC); every run routed with no DRC or antenna violation; smo_rd_dma does not synthesize, smo_idft misses 480 MHz by synthesis, and smo_cmac, smo_ldl and smo_jobq of the precoder build have no layout under these budgets | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
+| Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the current budgets whose check ended is proved (smo_demap, smo_prec, smo_cmac, smo_tile, smo_wr_dma and smo_seq of both builds, smo_sinr, smo_jobq, smo_stat_mux) but smo_ldl's, whose checks gave no answer and found no difference (`doc/known_issues.rst`); the last smo_ssor run's checks gave no answer in the default mode and with rst_n held three cycles (its two earlier runs were proved) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
 Every target with its figure, the corner cases among them, and the synthesis, layout and equivalence rows of every
 unit are in `doc/signoff.rst`.
@@ -87,7 +87,7 @@ to the figures are in `doc/signoff.rst`.
 | smo_sinr | 14,444 | 29.0% | not run | | 28,806 | 29.3% |
 | smo_wr_dma | 13,183 | 26.4% | not run | | 26,789 | 27.2% |
 | smo_jobq | 12,438 | 24.9% | not run | | 24,820 | 25.2% |
-| smo_seq | 9,245 | 18.5% | not run | | not laid out (pins, see Known issues) | |
+| smo_seq | 9,272 | 18.6% | 10,296 | 20.7% | 20,648 (core sized for its pins) | 21.0% |
 | smo_tile | 7,715 | 15.5% | not run | | 16,559 | 16.8% |
 | smo_demap | 4,873 | 9.8% | not run | | 9,723 | 9.9% |
 | smo_idft | 73,147 (past the array's, see Known issues) | 146.7% | same RTL in both builds | | not laid out | |
@@ -96,7 +96,7 @@ to the figures are in `doc/signoff.rst`.
 
 Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by `make pnr UNIT=<unit>` under the
 port budgets and join windows of a985369 (smo_cmac's and smo_demap's from runs whose budgets are the same,
-smo_rd_dma's of release 1.0.1). smo_idft includes its twiddle generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2).
+smo_seq's under 648893b, smo_rd_dma's of release 1.0.1). smo_idft includes its twiddle generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2).
 
 ## Using it
 
@@ -140,5 +140,5 @@ and their versions, are listed in `tools/README.rst`.
 
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
 headline misses are the full-carrier TP job (252,415 of 240,000 cycles), smo_idft's area (73,177 um2, past the
-array's) and timing, the layout of smo_seq, three units that miss setup or hold under the half-period port budgets, smo_rd_dma's synthesis and so no whole-top synthesis of release 1.1, SSOR's speed and area, LLR signs near a decision boundary when `beta` is small at the lowest
+array's) and timing, four units that miss setup or hold under the half-period port budgets (smo_seq on hold), smo_rd_dma's synthesis and so no whole-top synthesis of release 1.1, SSOR's speed and area, LLR signs near a decision boundary when `beta` is small at the lowest
 `llr_scale` values, and no equivalence verdict for the banked smo_ldl.
