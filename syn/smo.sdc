@@ -122,9 +122,17 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # 0.25 T between the ports of such paths and its neighbours 0.375 T, but for
 # these joins:
 # - The requests of smo_ssor and smo_idft and smo_idft's busy leave registers
-#   and are due at 0.2 T (the busy at 0.15 T).
+#   and are due at 0.2 T (the busy at 0.15 T). smo_ssor's request gets 0.22 T,
+#   because its operation leaves a wide mux behind the register (its layout
+#   missed by 17 ps at 0.2 T).
 # - smo_ssor's issue logic behind its grant takes some 900 ps, so the grant is
-#   due at 0.45 T.
+#   due at 0.42 T (its layout missed by 22 ps at 0.45 T).
+# - smo_ssor loads the Gram matrix into some 600 registers from one valid, so
+#   the Gram is due at 0.45 T (its layout missed by 50 ps at 0.5 T). It leaves
+#   a register in smo_seq.
+# - smo_cmac spreads each bit of an operation to all 64 cells, so the
+#   operation is due at 0.4 T (its layouts missed by 25 and 21 ps at 0.375 T,
+#   and met by 121 ps at 0.5 T).
 # - smo_jobq counts the array's busy cycles into a 32-bit register and gets
 #   0.6 T for it. Only the requests reach the busy output, which is due at
 #   0.4 T, 0.2 T after them.
@@ -134,9 +142,12 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # - smo_tile's channel word leaves a register, so it is due at 0.3 T and
 #   smo_seq has 0.7 T for its PRB control behind it.
 #
-# smo_cmac's results are due at 0.375 T for smo_seq, so smo_ssor and smo_idft
-# take them at that time too. smo_ldl's scalar results to smo_ssor leave a
-# register and are due at 0.35 T, for smo_ssor's logic behind them.
+# smo_cmac's results leave a register and are due at 0.375 T for smo_seq and
+# smo_idft, and at 0.36 T for smo_ssor's format stage (its layout missed by
+# 8 ps at 0.375 T), so smo_cmac keeps 0.36 T. smo_ldl's scalar results to
+# smo_ssor leave a register and are due at 0.35 T, for smo_ssor's logic
+# behind them, and its ready for smo_ssor's scalar requests at 0.48 T (smo_ssor
+# missed by 11 ps at 0.5 T).
 #
 # smo_wr_dma's readies for the report, the completion and the two grids look
 # at all the valids (up to 260 ps), and its arbitration behind those valids
@@ -173,22 +184,28 @@ set join_fractions {
   smo_sinr     input  {jobq_sinr_cfg}                                                         0.45
   smo_sinr     output {jobq_sinr_cfg_ready}                                                   0.45
 
-  smo_seq      input  {ssor_seq_op_valid ssor_seq_op idft_seq_op}                            0.2
+  smo_seq      input  {ssor_seq_op_valid ssor_seq_op}                                        0.22
+  smo_seq      input  {idft_seq_op}                                                          0.2
   smo_seq      input  {tile_seq_iq_valid tile_seq_iq idft_seq_sample_valid idft_seq_sample}  0.375
   smo_seq      input  {seq_demap_ready idft_seq_done_valid idft_seq_done}                    0.375
   smo_seq      input  {ldl_seq_whiten_valid ldl_seq_whiten cmac_seq_res}                     0.375
   smo_seq      input  {idft_seq_busy}                                                        0.15
-  smo_seq      output {seq_cmac_op seq_idft_op_ready tile_seq_iq_ready}                      0.375
-  smo_seq      output {seq_ssor_op_ready}                                                    0.55
+  smo_seq      output {seq_cmac_op}                                                          0.4
+  smo_seq      output {seq_idft_op_ready tile_seq_iq_ready}                                  0.375
+  smo_seq      output {seq_ssor_op_ready}                                                    0.58
+  smo_seq      output {seq_ssor_gram_valid seq_ssor_gram}                                    0.55
   smo_seq      output {seq_demap_valid seq_demap seq_idft_sample_ready seq_idft_done_ready}  0.375
   smo_seq      output {ldl_seq_whiten_ready}                                                 0.375
   smo_seq      output {seq_tile_chan_wr_en seq_tile_chan_wr_col}                             0.475
   smo_seq      output {seq_tile_chan_wr_word seq_tile_chan_wr_data}                          0.475
   smo_seq      output {seq_jobq_array_busy}                                                  0.6
   smo_jobq     input  {seq_jobq_array_busy}                                                  0.4
-  smo_ssor     output {ssor_seq_op_valid ssor_seq_op}                                        0.8
-  smo_ssor     input  {seq_ssor_op_ready}                                                    0.45
-  smo_ssor     input  {cmac_seq_res}                                                         0.375
+  smo_ssor     output {ssor_seq_op_valid ssor_seq_op}                                        0.78
+  smo_ssor     input  {seq_ssor_op_ready}                                                    0.42
+  smo_ssor     input  {seq_ssor_gram_valid seq_ssor_gram}                                    0.45
+  smo_ssor     input  {ssor_ldl_req_ready}                                                   0.48
+  smo_ldl      output {ssor_ldl_req_ready}                                                   0.52
+  smo_ssor     input  {cmac_seq_res}                                                         0.36
   smo_ssor     input  {ldl_ssor_rsp_valid ldl_ssor_rsp}                                      0.35
   smo_ldl      output {ldl_ssor_rsp_valid ldl_ssor_rsp}                                      0.65
   smo_idft     output {idft_seq_op}                                                          0.8
@@ -207,8 +224,8 @@ set join_fractions {
   smo_demap    input  {seq_demap_valid seq_demap}                                            0.625
   smo_ldl      output {ldl_seq_whiten_valid ldl_seq_whiten}                                  0.625
   smo_ldl      input  {ldl_seq_whiten_ready}                                                 0.625
-  smo_cmac     output {cmac_seq_res}                                                         0.625
-  smo_cmac     input  {seq_cmac_op}                                                          0.625
+  smo_cmac     output {cmac_seq_res}                                                         0.64
+  smo_cmac     input  {seq_cmac_op}                                                          0.6
 
   smo_wr_dma   input  {sinr_wr_rpt_valid sinr_wr_rpt jobq_wr_cpl_valid jobq_wr_cpl}          0.3
   smo_wr_dma   input  {idft_wr_grid_valid idft_wr_grid prec_wr_grid_valid prec_wr_grid}      0.3
