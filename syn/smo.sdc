@@ -131,7 +131,7 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 #   the Gram is due at 0.45 T (its layout missed by 50 ps at 0.5 T). It leaves
 #   a register in smo_seq.
 # - smo_cmac spreads each bit of an operation to all 64 cells, so the
-#   operation is due at 0.4 T (its layouts missed by 25 and 21 ps at 0.375 T,
+#   operation is due at 0.6 T (its layouts missed by 25 and 21 ps at 0.625 T,
 #   and met by 121 ps at 0.5 T).
 # - smo_jobq counts the array's busy cycles into a 32-bit register and gets
 #   0.6 T for it. Only the requests reach the busy output, which is due at
