@@ -31,6 +31,7 @@ SHARES = {
     "idft_phase": (1, 1),
     "sinr_tp": (1, 1),
     "wr_dma_tp": (1, 1),
+    "stat_mux": (1, 1),
 }
 
 # Test glob that runs a unit's own tests; a unit without a testbench of its own would be listed here with a
@@ -44,6 +45,7 @@ TESTS = {
     "idft_phase": "idft_tw_*",
     "sinr_tp": "sinr_tp_*",
     "wr_dma_tp": "wr_dma_tp_*,wr_dma_prec_tp_mixed",
+    "stat_mux": "seq_stat_mux_*",
 }
 
 HEADER = [
@@ -219,6 +221,27 @@ def changed_lines(base):
     return lines
 
 
+def blamed_lines(revisions):
+    """Lines of rtl/ at HEAD last written by a commit of the range revisions (such as A..B), as file:line."""
+    listed = subprocess.run(["git", "rev-list", revisions], cwd=ROOT, capture_output=True, text=True, check=True)
+    commits = set(listed.stdout.split())
+    if not commits:
+        sys.exit(f"{revisions}: no commit in the range")
+    files = subprocess.run(["git", "ls-files", "rtl"], cwd=ROOT, capture_output=True, text=True, check=True)
+    lines = set()
+    for file in files.stdout.split():
+        if not file.endswith(".sv"):
+            continue
+        blame = subprocess.run(["git", "blame", "--porcelain", "HEAD", "--", file], cwd=ROOT, capture_output=True,
+                               text=True, check=True)
+        for text in blame.stdout.splitlines():
+            match = re.fullmatch(r"([0-9a-f]{40}) \d+ (\d+)(?: (\d+))?", text)
+            if match and match.group(1) in commits:
+                start, count = int(match.group(2)), int(match.group(3) or 1)
+                lines.update(f"{file}:{number}" for number in range(start, start + count))
+    return lines
+
+
 def shuf(items, count, source):
     with tempfile.NamedTemporaryFile("w", suffix=".txt") as listing:
         listing.write("\n".join(items) + "\n")
@@ -264,7 +287,11 @@ def main():
     parser.add_argument("--round", type=int, default=1,
                         help="draw a unit's share again after its RTL changed; round 2 and on skip drawn lines")
     parser.add_argument("--changed-since", metavar="COMMIT",
-                        help="with a later round, draw only from lines added or rewritten since COMMIT")
+                        help="draw only from lines added or rewritten since COMMIT")
+    parser.add_argument("--changed-in", metavar="RANGE",
+                        help="draw only from lines at HEAD last written by a commit of RANGE (such as A..B)")
+    parser.add_argument("--list", action="store_true",
+                        help="print each unit's candidate lines, after the filters, and draw nothing")
     parser.add_argument("--share", metavar="C+D", help="control and data faults of this draw, instead of the unit's share")
     parser.add_argument("--tests", metavar="GLOBS", help="tests named in the drawn rows, instead of the unit's glob")
     args = parser.parse_args()
@@ -274,9 +301,13 @@ def main():
         if not match:
             sys.exit("--share takes control+data, for example 1+1")
         share = (int(match.group(1)), int(match.group(2)))
-    if args.changed_since and args.round == 1:
-        sys.exit("--changed-since needs a later round")
-    changed = changed_lines(args.changed_since) if args.changed_since else None
+    if args.changed_since and args.changed_in:
+        sys.exit("give --changed-since or --changed-in, not both")
+    changed = None
+    if args.changed_since:
+        changed = changed_lines(args.changed_since)
+    elif args.changed_in:
+        changed = blamed_lines(args.changed_in)
 
     rows = read_table()
     done = drawn_units()
@@ -288,6 +319,20 @@ def main():
         # A later round is named unit@round in the table header and seeds its own draw
         name = unit if args.round == 1 else f"{unit}@{args.round}"
         suffix = "" if args.round == 1 else f"-round{args.round}"
+        pool = candidates(unit)
+        drawn_lines = {f"{r['file']}:{r['line']}" for r in rows}
+        for klass in pool:
+            if args.round > 1:
+                pool[klass] = [line for line in pool[klass] if line not in drawn_lines]
+            if changed is not None:
+                pool[klass] = [line for line in pool[klass] if line in changed]
+        if args.list:
+            for klass, lines in pool.items():
+                for pick in lines:
+                    file, number = pick.rsplit(":", 1)
+                    text = committed_text(ROOT / file).splitlines()[int(number) - 1].strip()
+                    print(f"{unit:8} {klass:8} {pick:28} {text}")
+            continue
         if name in done:
             print(f"{name}: already drawn, left as it is")
             continue
@@ -295,13 +340,7 @@ def main():
             sys.exit(f"{unit}: not drawn yet, so it has no later round")
         if not args.dry_run and not unit_tests_pass(unit):
             sys.exit(f"{unit}: its own tests do not pass, so it is not drawn")
-        pool = candidates(unit)
-        drawn_lines = {f"{r['file']}:{r['line']}" for r in rows}
         for klass, count in zip(("control", "data"), share or SHARES[unit]):
-            if args.round > 1:
-                pool[klass] = [line for line in pool[klass] if line not in drawn_lines]
-            if changed is not None:
-                pool[klass] = [line for line in pool[klass] if line in changed]
             if len(pool[klass]) < count and changed is not None:
                 print(f"{unit}: only {len(pool[klass])} changed {klass} lines for {count} faults, all are drawn")
                 count = len(pool[klass])
@@ -321,6 +360,8 @@ def main():
                 next_id += 1
         done.append(name)
 
+    if args.list:
+        return
     if args.dry_run:
         for row in added:
             print(f"{row['id']} {row['file']}:{row['line']} {row['class']} {row['operator']}\n    {row['old']}\n    {row['new']}")
