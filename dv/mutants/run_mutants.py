@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
@@ -304,7 +305,10 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
     # The baseline runs alone, before any mutant, so its tests take every core
     earlier = earlier_results(args.baseline_results)
+    start = time.monotonic()
     baseline = run_baseline({r["unit"] for r in rows}, {r["test"] for r in rows}, os.cpu_count() or 2, earlier)
+    print(f"baseline: {time.monotonic() - start:.0f} s", flush=True)
+    start = time.monotonic()
     results = {}
     # Rows whose tests took longest in make test start first, and each copy runs its tests longest first
     order = args.baseline_results.resolve() if earlier is not None else None
@@ -314,9 +318,17 @@ def main():
         globs = [word for word in row["test"].split(",") if word]
         return sum(value for name, value in seconds.items() if any(fnmatch.fnmatchcase(name, g) for g in globs))
 
+    seconds_of = {}
+
+    def timed_run(row):
+        start = time.monotonic()
+        try:
+            return run_mutant(row, baseline, 2, checks.get(row["id"]), order)
+        finally:
+            seconds_of[row["id"]] = time.monotonic() - start
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_mutant, row, baseline, 2, checks.get(row["id"]), order): row
-                   for row in sorted(rows, key=cost, reverse=True)}
+        futures = {pool.submit(timed_run, row): row for row in sorted(rows, key=cost, reverse=True)}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             try:
@@ -324,14 +336,15 @@ def main():
             except Exception as error:  # a crash of one run is that mutant's failure
                 results[row["id"]] = ("not-run", f"crashed: {error}")
             verdict, reason = results[row["id"]]
-            print(f"{row['id']} {row['unit']:7} {row['class']:8} {verdict:12} {reason[:110]}", flush=True)
+            print(f"{row['id']} {row['unit']:7} {row['class']:8} {verdict:12} {seconds_of[row['id']]:6.1f} s "
+                  f"{reason[:100]}", flush=True)
 
     passed = failed = 0
     proved_count = 0
     waived_left = []
     waived_killed = []
     with open(WORK / "results.tsv", "w") as out:
-        out.write("id\tunit\tclass\ttest\tresult\tdetail\n")
+        out.write("id\tunit\tclass\ttest\tresult\tseconds\tdetail\n")
         for row in rows:
             verdict, reason = results[row["id"]]
             # A proved survivor stands on its proof, which make formal runs
@@ -347,8 +360,10 @@ def main():
                     waived_killed.append(row["id"])
             elif verdict != "waived":
                 failed += 1
-            out.write(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['test']}\t{verdict}\t{reason}\n")
+            out.write(f"{row['id']}\t{row['unit']}\t{row['class']}\t{row['test']}\t{verdict}\t"
+                      f"{seconds_of[row['id']]:.1f}\t{reason}\n")
 
+    print(f"rows: {time.monotonic() - start:.0f} s at -j {args.jobs}", flush=True)
     counts = {}
     for verdict, _ in results.values():
         counts[verdict] = counts.get(verdict, 0) + 1
