@@ -839,9 +839,12 @@ Test                              What it checks
 ``seq_early_end_holly``           four jobs without a PRB, each sending only its end-of-job item, with
                                   the whitening item 30 to 300 cycles after that item reached the port,
                                   each followed on its slot by a job with PRBs. A job waits for the
-                                  end-of-job item of the slot's previous job, as in the block. Fails
-                                  unless all four end-of-job items were there before their whitening
-                                  items
+                                  end-of-job item of the slot's previous job, as in the block. Two jobs
+                                  with PRBs hold their end-of-job item off the port for 600 to 900
+                                  cycles, so that it passes while the other slot's next job has its
+                                  first PRB at the apply. Fails unless all four end-of-job items were
+                                  there before their whitening items, and unless both held items passed
+                                  beside the other slot's apply
 ``seq_ssor_early_end_juniper``    as ``seq_early_end_holly`` with every job in SSOR mode
 ``seq_prec_early_end_elder``      precoder build, as ``seq_early_end_holly`` with precoding jobs, so
                                   that an empty precoding job is followed by a detection job on its
@@ -850,7 +853,8 @@ Test                              What it checks
 
 With the end-of-job item's wait for the factors taken out of the RTL, the three ``*early_end*`` tests fail
 on ``a_whiten_before_eoj`` and on wrong Gram entries (and Gram exponents) of the first PRB of the slot's
-next job in the ldl stub.
+next job in the ldl stub. With the end-of-job item held back also while the other slot's PRB is applied
+(mutant m89), they hang on the watchdog, because that PRB's IQ words queue behind the item.
 
 In a scratch copy of the RTL, planted faults in the run-ahead were caught as follows. Run-ahead for every mode
 fails ``seq_ssor_run_ahead_spruce`` and ``seq_random_rowan`` (a Gram sent while smo_ldl holds a PRB). Taking

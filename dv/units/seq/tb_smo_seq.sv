@@ -159,6 +159,14 @@ module tb_smo_seq #(
   int late_white_cases;
   bit slot_order;
 
+  // Jobs whose end-of-job item reaches the port late, after the first PRB of
+  // the other slot's next job has had time to be handed to the apply
+  bit job_late_eoj[MAX_JOBS];
+  int late_eoj_min;
+  int late_eoj_max;
+  int late_eoj_due;
+  int late_eoj_cases;
+
   // Expected items by key, and what arrived
   smo_dm_in_t expect_item[longint];
   bit seen_item[longint];
@@ -810,14 +818,23 @@ module tb_smo_seq #(
       tile_seq_iq <= '0;
     end else begin
       if (tile_seq_iq_valid && tile_seq_iq_ready) begin
+        if (tile_seq_iq.eoj && job_late_eoj[eoj_jobs[0]] && u_seq.apply_active_q &&
+            u_seq.apply_slot_q != tile_seq_iq.slot)
+          late_eoj_cases++;
         if (tile_seq_iq.eoj) void'(eoj_jobs.pop_front());
         void'(iq_queue.pop_front());
       end
       if (!tile_seq_iq_valid || tile_seq_iq_ready) begin
-        if (iq_queue.size() > 0 && $urandom_range(0, 99) < iq_valid_pct) begin
+        automatic bit late = iq_queue.size() > 0 && iq_queue[0].eoj && job_late_eoj[eoj_jobs[0]];
+        if (late && late_eoj_due < 0)
+          late_eoj_due = cycle + $urandom_range(late_eoj_min, late_eoj_max);
+        if (late && cycle < late_eoj_due) begin
+          tile_seq_iq_valid <= 1'b0;
+        end else if (iq_queue.size() > 0 && $urandom_range(0, 99) < iq_valid_pct) begin
           tile_seq_iq_valid <= 1'b1;
           tile_seq_iq <= iq_queue[0];
           if (iq_queue[0].eoj && job_eoj_cycle[eoj_jobs[0]] < 0) job_eoj_cycle[eoj_jobs[0]] = cycle;
+          if (iq_queue[0].eoj) late_eoj_due = -1;
         end else begin
           tile_seq_iq_valid <= 1'b0;
         end
@@ -1790,6 +1807,8 @@ module tb_smo_seq #(
     whiten_next = 0;
     late_white_due = -1;
     late_white_cases = 0;
+    late_eoj_due = -1;
+    late_eoj_cases = 0;
     eoj_jobs.delete();
     gram_prb = 0;
     chan_busy[0] = 1'b0;
@@ -1808,6 +1827,7 @@ module tb_smo_seq #(
     for (int n = 0; n < MAX_JOBS; n++) begin
       eoj_seen[n] = 0;
       job_late_white[n] = 1'b0;
+      job_late_eoj[n] = 1'b0;
       job_eoj_cycle[n] = -1;
       prec_eoj_out[n] = 0;
       job_tp[n] = 1'b0;
@@ -2061,7 +2081,9 @@ module tb_smo_seq #(
       // Jobs stopped before their first PRB, as by a read error of the group table's second pass. Each
       // sends only its end-of-job item, and its whitening item comes 30 to 300 cycles after that item has
       // reached the port. The next job of the slot must be whitened by its own factors. With precoding
-      // jobs the empty jobs and the next job of their slot are of different types.
+      // jobs the empty jobs and the next job of their slot are of different types. Two jobs with PRBs
+      // hold their end-of-job item back until the other slot's next job has its first PRB at the apply,
+      // and the item must pass beside it.
       automatic bit prec = prec_job_pct > 0;
       automatic bit ssor = ssor_job_pct > 0;
       watchdog = 200000;
@@ -2072,10 +2094,13 @@ module tb_smo_seq #(
       ldl_latency_max = 200;
       late_white_min = 30;
       late_white_max = 300;
+      late_eoj_min = 600;
+      late_eoj_max = 900;
       slot_order = 1'b1;
       add_job(0, 0, 1, 0, ssor, prec);
       job_late_white[job_count-1] = 1'b1;
       add_job(3, 0, 2, 0, ssor);
+      job_late_eoj[job_count-1] = 1'b1;
       add_job(3, 0, 2, 0, ssor);
       add_job(0, 0, 1, 0, ssor);
       job_late_white[job_count-1] = 1'b1;
@@ -2086,6 +2111,7 @@ module tb_smo_seq #(
       add_job(0, 0, 1, 0, ssor);
       job_late_white[job_count-1] = 1'b1;
       add_job(2, 0, 2, 0, ssor);
+      job_late_eoj[job_count-1] = 1'b1;
       add_job(2, 0, 1, 0, ssor);
       fork
         run_stream();
@@ -2122,6 +2148,14 @@ module tb_smo_seq #(
           late_white_cases, late_jobs);
       if (late_white_cases < late_jobs)
         fail("a late whitening item came before its end-of-job item");
+      late_jobs = 0;
+      for (int n = 0; n < job_count; n++) late_jobs += job_late_eoj[n];
+      $display(
+          "seq: %0d of %0d late end-of-job items passed while the other slot's PRB was applied",
+          late_eoj_cases, late_jobs);
+      if (late_eoj_cases < late_jobs)
+        fail(
+            "a late end-of-job item passed before the other slot's next PRB was handed to the apply");
     end
 
     if (mode == "release_wait") begin
