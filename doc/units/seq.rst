@@ -161,9 +161,10 @@ held in smo_ssor in the same way as one held in smo_ldl.
 In ``smo_top`` the statistics of both units pass through ``smo_stat_mux`` on their way to smo_sinr. It forwards
 a PRB's items as one group, from the first to the one with ``last`` set, and its checker asserts that the two
 sources never offer statistics at the same time. The source is picked one cycle ahead into a register, whenever
-no group is open and no item waits, with smo_ldl first. Between its ports the unit is then a 2:1 mux and two AND
-gates, which fit the window that ``syn/smo.sdc`` gives it (doc/signoff.rst, "Port budgets"). A change of source
-costs one idle cycle, and a source that keeps sending loses none.
+no group is open and no item waits, with smo_ldl first, and after reset it points at smo_ldl. Between its ports
+the unit is then a 2:1 mux and two AND gates, which fit the window that ``syn/smo.sdc`` gives it
+(doc/signoff.rst, "Port budgets"). A change of source costs one idle cycle, and a source that keeps sending
+loses none.
 
 Precoding PRBs
 --------------
@@ -619,9 +620,10 @@ output stage, because precoding port sums may come every cycle.
 ``rtl/smo_stat_mux_chk.sv`` asserts that every statistic out is exactly one statistic in, unchanged, that the
 output handshake holds, that a group of one source is never cut by the other, and that the two sources never
 offer at once. ``seq_stat_mux_poplar`` (``dv/units/seq/tb_smo_stat_mux.sv``) sends 400 groups of one to
-eight statistics from randomly chosen sources, one group at a time, with gaps and backpressure, and checks that
-every statistic comes out unchanged and in order. Because the sources never overlap, the group lock itself is
-not exercised by it.
+eight statistics from randomly chosen sources, one group at a time, with gaps and backpressure, the first from
+smo_ldl. It checks that every statistic comes out unchanged and in order, and in the cycle it is offered when it
+comes from the source of the last statistic out (smo_ldl after reset), or one cycle later from the other
+source. Because the sources never overlap, the group lock itself is not exercised by it.
 
 The testbench ``dv/units/seq/tb_smo_seq.sv`` runs smo_seq with the real smo_cmac and stubs of the tile,
 smo_ldl, smo_ssor, smo_demap and smo_wr_dma. The ldl stub checks every Gram entry against the testbench's own model and

@@ -42,6 +42,8 @@ module tb_smo_stat_mux;
     int layers = $urandom_range(1, 8);
     smo_layer_stat_t item;
     group_ssor = $urandom_range(0, 1);
+    // The first group after reset comes from smo_ldl, on which the pick starts
+    if (groups_sent == 0) group_ssor = 1'b0;
     for (int l = 0; l < layers; l++) begin
       item = smo_layer_stat_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
       item.layer = SMO_LAYER_W'(l);
@@ -94,6 +96,47 @@ module tb_smo_stat_mux;
     end
   end
 
+  // Pass timing: an item newly offered by the source of the last item out, or by smo_ldl after reset, is
+  // out in the same cycle, and one from the other source a cycle later
+  bit last_ssor;
+  bit ldl_held;
+  bit ssor_held;
+  bit watching;
+  int wait_expect;
+  int wait_cycles;
+  int timed = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_ssor = 1'b0;
+      ldl_held  = 1'b0;
+      ssor_held = 1'b0;
+      watching  = 1'b0;
+    end else begin
+      if ((ldl_sinr_stat_valid && !ldl_held) || (ssor_sinr_stat_valid && !ssor_held)) begin
+        watching = 1'b1;
+        wait_expect = ssor_sinr_stat_valid != last_ssor;
+        wait_cycles = 0;
+      end
+      if (watching && mux_sinr_stat_valid) begin
+        timed++;
+        if (wait_cycles != wait_expect)
+          fail($sformatf(
+               "statistic from %s out after %0d idle cycles, expected %0d",
+               ssor_sinr_stat_valid ? "smo_ssor" : "smo_ldl",
+               wait_cycles,
+               wait_expect
+               ));
+        watching = 1'b0;
+      end else if (watching) begin
+        wait_cycles++;
+      end
+      if (mux_sinr_stat_valid && mux_sinr_stat_ready) last_ssor = ssor_sinr_stat_valid;
+      ldl_held  = ldl_sinr_stat_valid && !ldl_sinr_stat_ready;
+      ssor_held = ssor_sinr_stat_valid && !ssor_sinr_stat_ready;
+    end
+  end
+
   initial begin
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -107,11 +150,12 @@ module tb_smo_stat_mux;
     end
     repeat (10) @(posedge clk);
     if (ssor_groups == 0 || ssor_groups == GROUPS) fail("groups from one source only");
+    if (timed != checks) fail($sformatf("%0d of %0d statistics timed", timed, checks));
     if (smo_chk_pkg::failures != 0)
       fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
     if (errors == 0 && checks > 0) begin
-      $display("stat_mux: %0d statistics in %0d groups, %0d from smo_ssor", checks, GROUPS,
-               ssor_groups);
+      $display("stat_mux: %0d statistics in %0d groups, %0d from smo_ssor, each on time", checks,
+               GROUPS, ssor_groups);
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
