@@ -9,6 +9,7 @@ import io
 import json
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import tarfile
@@ -33,6 +34,7 @@ UNITS = {
     "idft_rd": {"top": "smo_idft_rd", "boxed": [], "builds": ["both"]},
     "idft_phase": {"top": "smo_idft_phase", "boxed": [], "builds": ["both"]},
     "wr_dma_tp": {"top": "smo_wr_dma_tp", "boxed": []},
+    "wr_dma": {"top": "smo_wr_dma_pack", "boxed": [], "builds": ["both"]},
 }
 
 # Rows that need less than the whole unit. The job queue's generator and validator are both large, so each row
@@ -40,14 +42,18 @@ UNITS = {
 # gates, so m56 is proved on smo_ldl_out, which smo_ldl instantiates once. Equal ports there give an equal smo_ldl,
 # and as smo_ldl_out has no PRECODER parameter one job covers both builds, as for smo_demap, smo_idft_rd and
 # smo_idft_phase. The read DMA keeps its reorder buffer, where its control m08 lies, and boxes only its RAM.
+# The write DMA's rows lie in its packer, which is proved on its own, as it too has no PRECODER parameter.
 # unmatched lists nets that the row changes where the change is never seen. eqy would otherwise compare them
-# directly, so they are left unmatched and the proof has to show that the difference stays hidden.
+# directly, so they are left unmatched and the proof has to show that the difference stays hidden. correspondence
+# swaps ABC's latch correspondence for signal correspondence (scorr) where the unmatched register keeps every
+# register pair that depends on it from being inductive, and only an internal signal pairs up.
 ROWS = {
     "m14": {"boxed": ["smo_ram_1r1w", "smo_jobq_val"], "unmatched": ["u_gen.first_cmd_q", "u_gen.prb_cmd"]},
     "m42": {"boxed": ["smo_ram_1r1w", "smo_jobq_gen"], "unmatched": ["val_req_grant", "u_val.val_req_grant"]},
     "m56": {"top": "smo_ldl_out", "boxed": [], "builds": ["both"]},
     "m68": {"unmatched": ["row_q", "next_row", "rows"]},
     "m80": {"unmatched": ["u_plan.cur_phase2_q"]},
+    "m92": {"unmatched": ["tok_offer_q"], "correspondence": "scorr"},
 }
 
 # Every matched net and port of the unit is grouped into one partition. One partition per net bit made thousands
@@ -77,7 +83,7 @@ group *
 
 [strategy pdr]
 use sby
-engine abc lcorr; pdr
+engine abc {correspondence}; pdr
 xprop off
 option vcd off
 timeout {timeout}
@@ -157,15 +163,21 @@ def run_eqy(row, folder, precoder, timeout, scope):
         top=scope["top"], parameters="" if precoder is None else f"-G PRECODER={int(precoder)}",
         boxes=" ".join(f"--blackboxed-module {name}" for name in scope["boxed"]),
         gold=" ".join(f"gold/{name}" for name in names), gate=" ".join(f"gate/{name}" for name in names),
-        unmatched="\n".join(unmatched), timeout=timeout))
+        unmatched="\n".join(unmatched), timeout=timeout, correspondence=scope.get("correspondence", "lcorr")))
 
+    # eqy runs in a session of its own, so that a time-out also stops its make, sby and prover processes, which
+    # would otherwise run on after eqy itself is killed
     start = time.monotonic()
     try:
         with open(folder / "eqy.log", "w") as log:
-            code = subprocess.run(["eqy", "-f", "-d", "eqy", "job.eqy"], cwd=folder, stdout=log,
-                                  stderr=subprocess.STDOUT, timeout=timeout + 600).returncode
-    except subprocess.TimeoutExpired:
-        return "eqy timed out", time.monotonic() - start
+            process = subprocess.Popen(["eqy", "-f", "-d", "eqy", "job.eqy"], cwd=folder, stdout=log,
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                code = process.wait(timeout=timeout + 600)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return "eqy timed out", time.monotonic() - start
     except OSError as error:
         return f"eqy not run: {error}", time.monotonic() - start
     seconds = time.monotonic() - start
