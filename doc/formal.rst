@@ -167,6 +167,10 @@ covers both builds. A first m14 job left only ``first_cmd_q`` unmatched and fail
      - smo_demap alone, one job for both builds
      - none
      - m04
+   * - m92
+     - smo_wr_dma_pack alone, one job for both builds, with ABC's ``scorr`` in place of ``lcorr``
+     - ``tok_offer_q``
+     - m91
 
 In the ``make formal`` of a clean-clone ``make ci`` on commit 627d3b7 (8 cores, beside other jobs, load average
 14 to 20), the six proofs ran at once beside the SymbiYosys jobs, each proof with its jobs side by side, and
@@ -224,6 +228,19 @@ buffer took its place, so the read DMA's proofs keep the reorder buffer and box 
 m83 indexes a lane out of range, which eqy's frontend refuses, so m04 is the control there. Two survivors have no
 proof and are waived. For m78 the job queue's UE record RAM would have to be unboxed, and its macro model does not
 elaborate in eqy's frontend. For m86 eqy on smo_seq finds a difference with smo_idft's busy flag as a free input.
+
+The proof of m92, the write DMA packer's ``tok_offer_q`` reset to one, needs signal correspondence. With
+``lcorr``, which pairs only registers, the job ran 20 minutes on its main partition without an answer and was
+stopped at its time limit. ``tok_offer_q`` differs between the two copies after every reset, so no register that
+depends on it pairs up by one-step induction, and PDR is left with most of the packer. ``scorr`` also pairs
+internal signals, among them ``tok_push``, which is equal in both copies, and the register difference then never
+reaches a pair. Run by hand, that partition passed in 41 seconds. The packer also splits into 1,058 partitions in
+all, because the frontend reads its per-UE word accumulator ``acc_q`` as a memory
+with 1,056 write ports, and eqy makes a partition of each write enable. Each starts the prover on its own. Run by hand at a load average of about 25, the proof passed in 543 seconds
+and its control m91 failed with a trace in 658 seconds, side by side. ``python3
+dv/mutants/run_equivalence_proofs.py m92``, the command that ``make formal`` runs for it, then passed in 639
+seconds (473 for the row, 632 for the control) at a load average of 10 to 20, so it is among the longest
+equivalence proofs. It has not been timed inside a whole ``make formal``.
 
 The SymbiYosys miters that these proofs replace took 309 to 679 seconds for m14 and 270 to 489 seconds for m20 in
 earlier runs on this machine, and every eqy job of those rows took less.
