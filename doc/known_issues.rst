@@ -579,8 +579,8 @@ Verification
   RAM's macro model does not elaborate in eqy's frontend. m86 sets ``own_op_line_q`` of smo_seq to ones, which only
   delays the array grant to phase 2 in the first cycles after reset, when smo_idft cannot yet be busy. eqy on
   smo_seq, where that busy flag is a free input, finds a difference.
-* The twelve survivors m14, m20, m42, m51, m53, m56, m68, m71, m76, m79, m80 and m84 are proved equivalent with
-  eqy, each with a control that the same job refutes (``dv/mutants/proved_equivalent.tsv``, :doc:`formal`). In the last
+* The thirteen survivors m14, m20, m42, m51, m53, m56, m68, m71, m76, m79, m80, m84 and m92 are proved equivalent
+  with eqy, each with a control that the same job refutes (``dv/mutants/proved_equivalent.tsv``, :doc:`formal`). In the last
   ``make mutants`` m20 was killed all the same, by ``seq_verilator``. The proof shows the change equal under the
   language's rule that a write to an index out of range does nothing, and the sequencer's Verilator build evidently
   does not ignore that write. The cause was not analysed further, and the proof row stays. The lines of m09 and m22
@@ -597,7 +597,14 @@ Verification
   627d3b7 it took about ten minutes, with the m42 proof at 524 s and the reorder buffer's proof at 9.4 minutes
   (:doc:`formal`). In an earlier run at a load average of about 25, before eqy's buffers were left out, one m14 job
   took 547 seconds and an m42 job had not finished after 12 minutes, so on a loaded machine the m42 proof can come
-  near its 30-minute limit.
+  near its 30-minute limit. The proof of m92 on the write DMA packer took 639 seconds through
+  ``dv/mutants/run_equivalence_proofs.py`` at a load average of 10 to 20, most of it in 1,058 small partitions that
+  each start the prover, and it has not been timed inside a whole ``make formal``. Under a heavy load it too can
+  come near the limit.
+* The lines that the repairs to release 1.1 changed in smo_idft and smo_rd_dma carry no mutant rows, because those
+  units were being changed again when the repairs' rows (m89 to m101) were drawn: the TP scalar match on the job
+  tag and the panel end that waits for the drain in smo_idft, and the scratch hold and close states of
+  smo_rd_dma_plan (:doc:`mutants`). Their repair tests are not yet measured by any deliberate test bug there.
 * The same clean-clone ``make ci`` (``.ci/run`` with an empty HOME on 8 cores, beside other jobs on the machine)
   passed in 4,439 s, over the requirement's hour: lint 1.5 minutes, test 22.5, elab 1, mutants 25 (12 of them the
   baseline's test runs), coverage 15 and formal 10. Since then the mutant baseline takes its test results from

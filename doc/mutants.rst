@@ -4,9 +4,10 @@ Mutants
 A mutant is a deliberate test bug: one line of a unit's RTL changed by a fixed operator, applied to a copy of
 the repository and run against the test that should catch it. The design itself never carries a mutant. We
 keep them across the units in ``dv/mutants/mutants.tsv``: 30 were drawn at first, the shares of the SSOR unit
-and smo_prec were added when their own tests first passed, and transform precoding added 25 on its new units and
-on the lines it changed. A mutant is killed when its test fails, and every
-survivor needs either a new test or a proof that the change is equivalent.
+and smo_prec were added when their own tests first passed, transform precoding added 25 on its new units and
+on the lines it changed, and the repairs to release 1.1 added 13 on the lines they changed. The table now holds
+100 rows. A mutant is killed when its test fails, and every survivor needs either a new test or a proof that the
+change is equivalent.
 
 Drawing
 -------
@@ -82,7 +83,7 @@ transform precoding 6 and 6. Every unit has a testbench of its own, and a unit's
    * - ``seq``
      - 2
      - 2
-     - yes, four times
+     - yes, five times
    * - ``demap``
      - 1
      - 2
@@ -90,11 +91,11 @@ transform precoding 6 and 6. Every unit has a testbench of its own, and a unit's
    * - ``sinr``
      - 1
      - 1
-     - yes
+     - yes, twice
    * - ``wr_dma``
      - 1
      - 2
-     - yes
+     - yes, twice
    * - ``ssor``
      - 2
      - 2
@@ -122,11 +123,15 @@ transform precoding 6 and 6. Every unit has a testbench of its own, and a unit's
    * - ``sinr_tp``
      - 1
      - 1
-     - yes
+     - yes, twice
    * - ``wr_dma_tp``
      - 1
      - 1
      - yes
+   * - ``stat_mux``
+     - 1
+     - 1
+     - yes, on its changed lines
 
 The table is committed before any run. Later draws only add rows, and a row leaves the table only when it does
 not build or its line is gone. When a unit's RTL changes after its draw, ``draw_mutants.py --round N UNIT`` draws
@@ -149,6 +154,27 @@ which plants bugs of its own in further copies, and the rows of smo_idft_phase r
 holds the phase keeper.
 Before each draw, the six new units ran the same tests as their rows, and the seven older units their whole glob
 (``UNIT_*``). Every test passed, apart from the two known-fail tests of smo_ldl, which failed as listed.
+
+The repairs to release 1.1 gave rows m89 to m101. ``--changed-in A..B`` keeps the lines at HEAD that ``git blame``
+gives to a commit of the range, and ``--list`` prints a unit's candidate lines after the filters without drawing.
+The rows were drawn with ``--changed-in e8c6c07..HEAD``, from release 1.1 to the repaired tree, which gives the
+same lines as ``--changed-since e8c6c07`` in every unit the repairs touched. Each round took two control lines and
+one data line: the sequencer (round 5), the write DMA, smo_sinr and smo_sinr_tp (round 2), and smo_stat_mux, a unit
+of its own from this draw on (round 1). The sequencer's only changed line that an operator can take is the
+end-of-job gate that now waits for the whitening factors, so it gave one row (m89). The write DMA's changed lines
+all lie in its packer. The rows name the narrowest tests that should catch them: ``seq_early_end_*`` (which
+matches ``seq_early_end_holly`` alone), ``wr_dma_aw_stall*``, ``sinr_directed_oak`` with
+``sinr_backpressure_wren``, ``sinr_tp_directed_aspen`` with ``sinr_tp_random_alder``, and ``seq_stat_mux_*``.
+Before each draw the unit's whole glob passed (``seq_*`` 32 tests, ``wr_dma_*`` 30, ``sinr_*`` 17, ``sinr_tp_*``
+10 and ``seq_stat_mux_*`` 1, with ``JOBS=2``).
+
+smo_idft, smo_rd_dma and smo_jobq were left out of this draw while their RTL is being changed, so their repaired
+lines carry no row yet. In smo_idft these are the TP scalar match on the job tag (``scal_own``, ``scal_late``,
+``scal_drop``, ``idft_sinr_scal_ready`` and the tag's reset and flip at each go) and the end of a pass-1 panel
+that waits for the drain before it (``p1_last_q && drain_busy`` and the statements under it). In
+smo_rd_dma_plan they are the scratch hold and close states (``scr_hold``, ``scr_close``,
+``idft_rd_scr_req_ready``), the state choices on a failed phase-2 end-of-job and ``cur_failed_q``. smo_jobq's
+repair changed only its checker, which is never drawn.
 
 When the line of a row is rewritten, the row is moved to the line that now does the same job, with the same
 operator. Rows m20 and m21 moved this way when the sequencer's output context changed, and rows m09 (read DMA)
@@ -299,6 +325,27 @@ formal`` with the new proofs, which were run one at a time by hand (see :doc:`fo
 Every other survivor, m14, m20, m42, m51, m53 and m56, is proved equivalent with eqy. The proofs and their controls
 are described in :doc:`formal`, and ``make formal`` runs them. They were not run together with a ``make mutants``
 after the change, so the table below gives each survivor's result as proved equivalent.
+
+The 13 rows of the repairs, m89 to m101, were first run on f77cd56, the commit after the one that drew them, with
+``python3 dv/mutants/run_mutants.py -j 2`` and the row ids, through the environment that ``make mutants`` sets. Ten
+were killed and three survived: m89, m92 and m101. m89 holds an end-of-job item while the other slot's PRB is
+applied and lets it pass beside its own slot's. ``seq_early_end_holly`` never held an item at that point, and of
+the 30 simulations of the sequencer testbench only ``seq_ssor_run_ahead_fir`` hung on it (its Verilator build,
+``seq_verilator``, was not run), so the early-end tests now hold two end-of-job items back until the other slot's
+next PRB is at the apply (:doc:`units/seq`). m101 starts smo_stat_mux's pick on smo_ssor, which delays the first
+statistic of smo_ldl after reset by a cycle, and ``seq_stat_mux_poplar`` checked values and order only. Its
+testbench now times every statistic. m92 sets the reset value of the packer's ``tok_offer_q`` to one. The register
+is read only together with ``tok_wait_q``, which reset clears, so the first clock after reset loads it from a
+``tok_push`` that is 0. It is proved equivalent with eqy (:doc:`formal`), and a rerun of the row gave ``1 passed, 0
+failed`` with the proof in the table.
+
+With the extended tests, on aea988a, the same command killed 12 of the 13 rows, and m92 survived as before. The
+rows took 5.3 to 14.4 seconds each, 130 seconds together and 60 seconds of wall time at ``-j 2``, beside other jobs
+at a load average of about 50. The baseline (the lint of five units and the eight tests of the rows) took 25
+seconds. ``make mutants`` runs four rows at once on 8 cores (``-j`` defaults to half the cores), so the 13 rows
+should add well under a minute to it, and the baseline only the lint of smo_stat_mux, as the other four units are
+linted already and the tests' results come from ``make test``. ``make mutants`` itself was not run with the new
+rows.
 
 The reason below is the first failing check the run printed.
 
@@ -746,3 +793,68 @@ The reason below is the first failing check the run printed.
      - data
      - killed
      - ``ssor_tp_rows_aspen``, wrong value (statistic of layer 0)
+   * - m89
+     - seq
+     - control
+     - killed
+     - ``seq_early_end_holly``, cycle watchdog (after the test was extended, see above)
+   * - m90
+     - wr_dma
+     - control
+     - killed
+     - ``wr_dma_aw_stall_random``, cycle watchdog
+   * - m91
+     - wr_dma
+     - control
+     - killed
+     - ``wr_dma_aw_stall``, cycle watchdog
+   * - m92
+     - wr_dma
+     - data
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
+   * - m93
+     - sinr
+     - control
+     - killed
+     - ``sinr_directed_oak``, wrong value (job 0 record 0)
+   * - m94
+     - sinr
+     - control
+     - killed
+     - ``sinr_directed_oak``, wrong value (job 0 record 0)
+   * - m95
+     - sinr
+     - data
+     - killed
+     - ``sinr_directed_oak``, wrong report (job 1 reported on slot 0)
+   * - m96
+     - sinr_tp
+     - control
+     - killed
+     - ``sinr_tp_directed_aspen``, wrong job tag of a TP scalar item (job 1), also smo_sinr_tp_chk ``a_item_tag``
+   * - m97
+     - sinr_tp
+     - control
+     - killed
+     - ``sinr_tp_directed_aspen``, smo_sinr_tp_chk ``a_item_tag``, then a wrong job tag of a TP scalar item (job 0)
+   * - m98
+     - sinr_tp
+     - data
+     - killed
+     - ``sinr_tp_directed_aspen``, smo_sinr_tp_chk ``a_item_tag``, then a wrong job tag of a TP scalar item (job 0)
+   * - m99
+     - stat_mux
+     - control
+     - killed
+     - ``seq_stat_mux_poplar``, cycle watchdog
+   * - m100
+     - stat_mux
+     - control
+     - killed
+     - ``seq_stat_mux_poplar``, smo_stat_mux_chk ``a_one_source`` and a statistic out of order
+   * - m101
+     - stat_mux
+     - data
+     - killed
+     - ``seq_stat_mux_poplar``, a statistic of smo_ldl one cycle late (after the test was extended, see above)
