@@ -342,10 +342,11 @@ failed`` with the proof in the table.
 With the extended tests, on aea988a, the same command killed 12 of the 13 rows, and m92 survived as before. The
 rows took 5.3 to 14.4 seconds each, 130 seconds together and 60 seconds of wall time at ``-j 2``, beside other jobs
 at a load average of about 50. The baseline (the lint of five units and the eight tests of the rows) took 25
-seconds. ``make mutants`` runs four rows at once on 8 cores (``-j`` defaults to half the cores), so the 13 rows
-should add well under a minute to it, and the baseline only the lint of smo_stat_mux, as the other four units are
-linted already and the tests' results come from ``make test``. ``make mutants`` itself was not run with the new
-rows.
+seconds. ``make mutants`` runs four rows at once on 8 cores (``-j`` defaults to half the cores). At that setting,
+on 5c42bcd with the proof of m92 in place and a load average of about 20, the 13 rows ended with ``13 passed, 0
+failed`` (12 killed, 1 proved equivalent) and took 23 seconds of wall time, 2.9 to 9.3 seconds each. In ``make
+mutants`` the baseline adds only the lint of smo_stat_mux, as the other four units are linted already and the
+tests' results come from ``make test``. ``make mutants`` itself was not run with the new rows.
 
 The reason below is the first failing check the run printed.
 
