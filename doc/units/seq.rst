@@ -161,9 +161,10 @@ held in smo_ssor in the same way as one held in smo_ldl.
 In ``smo_top`` the statistics of both units pass through ``smo_stat_mux`` on their way to smo_sinr. It forwards
 a PRB's items as one group, from the first to the one with ``last`` set, and its checker asserts that the two
 sources never offer statistics at the same time. The source is picked one cycle ahead into a register, whenever
-no group is open and no item waits, with smo_ldl first. Between its ports the unit is then a 2:1 mux and two AND
-gates, which fit the window that ``syn/smo.sdc`` gives it (doc/signoff.rst, "Port budgets"). A change of source
-costs one idle cycle, and a source that keeps sending loses none.
+no group is open and no item waits, with smo_ldl first, and after reset it points at smo_ldl. Between its ports
+the unit is then a 2:1 mux and two AND gates, which fit the window that ``syn/smo.sdc`` gives it
+(doc/signoff.rst, "Port budgets"). A change of source costs one idle cycle, and a source that keeps sending
+loses none.
 
 Precoding PRBs
 --------------
@@ -619,9 +620,10 @@ output stage, because precoding port sums may come every cycle.
 ``rtl/smo_stat_mux_chk.sv`` asserts that every statistic out is exactly one statistic in, unchanged, that the
 output handshake holds, that a group of one source is never cut by the other, and that the two sources never
 offer at once. ``seq_stat_mux_poplar`` (``dv/units/seq/tb_smo_stat_mux.sv``) sends 400 groups of one to
-eight statistics from randomly chosen sources, one group at a time, with gaps and backpressure, and checks that
-every statistic comes out unchanged and in order. Because the sources never overlap, the group lock itself is
-not exercised by it.
+eight statistics from randomly chosen sources, one group at a time, with gaps and backpressure, the first from
+smo_ldl. It checks that every statistic comes out unchanged and in order, and in the cycle it is offered when it
+comes from the source of the last statistic out (smo_ldl after reset), or one cycle later from the other
+source. Because the sources never overlap, the group lock itself is not exercised by it.
 
 The testbench ``dv/units/seq/tb_smo_seq.sv`` runs smo_seq with the real smo_cmac and stubs of the tile,
 smo_ldl, smo_ssor, smo_demap and smo_wr_dma. The ldl stub checks every Gram entry against the testbench's own model and
@@ -839,9 +841,12 @@ Test                              What it checks
 ``seq_early_end_holly``           four jobs without a PRB, each sending only its end-of-job item, with
                                   the whitening item 30 to 300 cycles after that item reached the port,
                                   each followed on its slot by a job with PRBs. A job waits for the
-                                  end-of-job item of the slot's previous job, as in the block. Fails
-                                  unless all four end-of-job items were there before their whitening
-                                  items
+                                  end-of-job item of the slot's previous job, as in the block. Two jobs
+                                  with PRBs hold their end-of-job item off the port for 600 to 900
+                                  cycles, so that it passes while the other slot's next job has its
+                                  first PRB at the apply. Fails unless all four end-of-job items were
+                                  there before their whitening items, and unless both held items passed
+                                  beside the other slot's apply
 ``seq_ssor_early_end_juniper``    as ``seq_early_end_holly`` with every job in SSOR mode
 ``seq_prec_early_end_elder``      precoder build, as ``seq_early_end_holly`` with precoding jobs, so
                                   that an empty precoding job is followed by a detection job on its
@@ -850,7 +855,8 @@ Test                              What it checks
 
 With the end-of-job item's wait for the factors taken out of the RTL, the three ``*early_end*`` tests fail
 on ``a_whiten_before_eoj`` and on wrong Gram entries (and Gram exponents) of the first PRB of the slot's
-next job in the ldl stub.
+next job in the ldl stub. With the end-of-job item held back also while the other slot's PRB is applied
+(mutant m89), they hang on the watchdog, because that PRB's IQ words queue behind the item.
 
 In a scratch copy of the RTL, planted faults in the run-ahead were caught as follows. Run-ahead for every mode
 fails ``seq_ssor_run_ahead_spruce`` and ``seq_random_rowan`` (a Gram sent while smo_ldl holds a PRB). Taking
