@@ -205,6 +205,13 @@ module smo_idft
   logic [4:0] p1_shift_q;
   logic [SMO_IDFT_TW_LAT-1:0] tw_history_q;
 
+  // A step's shift is set a cycle after the step begins, from the magnitudes taken then. Its first result comes
+  // back from the array long after that.
+  logic [SMO_IDFT_MAG_W-1:0] shift_or_q[CTXS];
+  logic [2:0] shift_guard_q[CTXS];
+  logic shift_load_q[CTXS];
+  logic p1_shift_load_q;
+
   // Issue of the active context's step
   logic [SMO_IDFT_LIST_W-1:0] list_q;
   logic [1:0] quarter_q;
@@ -237,6 +244,12 @@ module smo_idft
   logic drain_read;
   assign drain_read = drain_rd_on_q && !drain_col_q[4];
   assign drain_busy = drain_rd_on_q || drain_on_q;
+
+  // Items into the output slices
+  smo_dm_in_t sample;
+  logic sample_ready;
+  smo_grid_beat_t wr_beat;
+  logic wr_beat_ready;
 
   // Tile read pipeline
   logic tile_load_q;
@@ -446,13 +459,23 @@ module smo_idft
     end
   end
 
+  // The walk's operations and requests reach the phase keeper and the twiddle generator a cycle late, from
+  // registers, because the keeper's load takes most of a cycle behind its step. Both move together, so each
+  // request still meets the lanes of its own walk step.
+  smo_idft_phase_op_e phase_op_q;
+  smo_idft_phase_t phase_step_q;
+  logic tw_req_q;
+  smo_idft_tag_t tw_tag_q;
+  logic [LANES-1:0] tw_mask_q;
+  logic [SMO_TP_X0_W-1:0] tw_start_q;
+
   smo_idft_phase u_phase (
       .clk       (clk),
       .rst_n     (rst_n),
       .size_valid(state_q == S_SETUP),
       .size_index(cmd_q.size),
-      .op        (phase_op),
-      .op_step   (phase_step),
+      .op        (phase_op_q),
+      .op_step   (phase_step_q),
       .lane      (phase_lane),
       .stride    (phase_stride),
       .unit      (phase_unit),
@@ -476,16 +499,34 @@ module smo_idft
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_op_q <= SMO_IDFT_PHASE_HOLD;
+      phase_step_q <= '0;
+      tw_req_q <= 1'b0;
+      tw_tag_q <= '0;
+      tw_mask_q <= '0;
+      tw_start_q <= '0;
+    end else begin
+      phase_op_q <= phase_op;
+      phase_step_q <= phase_step;
+      tw_req_q <= tw_req;
+      tw_tag_q <= tw_tag;
+      tw_mask_q <= walk_mask;
+      tw_start_q <= tw_start;
+    end
+  end
+
   smo_idft_tw #(
       .TAG_W(SMO_IDFT_TAG_W)
   ) u_tw (
       .clk       (clk),
       .rst_n     (rst_n),
-      .req_valid (tw_req),
+      .req_valid (tw_req_q),
       .angle     (tw_angle),
-      .start     (tw_start),
-      .lane_valid(walk_mask),
-      .req_tag   (tw_tag),
+      .start     (tw_start_q),
+      .lane_valid(tw_mask_q),
+      .req_tag   (tw_tag_q),
       .res_valid (tw_res_valid),
       .twiddle   (tw_res),
       .res_tag   (tw_res_tag)
@@ -498,8 +539,8 @@ module smo_idft
   // A twiddle result takes the array first. A leaf above 8 points starts only when no twiddle result can come
   // in its four cycles, because its operations must go out back to back.
   assign leaf_big = entry_q[act_q].q > 5'd8;
-  assign leaf_issue = issuing && kind_q[act_q] == SMO_IDFT_RUN_LEAF && !issue_done_q &&
-      seq_idft_op_ready && !tw_res_valid && !(leaf_big && quarter_q == 2'd0 && tw_history_q[SMO_IDFT_TW_LAT-1-:4] != '0);
+  assign leaf_issue = issuing && kind_q[act_q] == SMO_IDFT_RUN_LEAF && !issue_done_q && !tw_res_valid &&
+      !(leaf_big && quarter_q == 2'd0 && tw_history_q[SMO_IDFT_TW_LAT-1-:4] != '0);
   assign leaf_next = list_q + SMO_IDFT_LIST_W'(entry_q[act_q].width);
   assign issue_last = leaf_issue && (leaf_big ? quarter_q == 2'd3 : leaf_next >= SMO_IDFT_LIST_W'(points));
 
@@ -507,19 +548,60 @@ module smo_idft
     if (!rst_n) begin
       tw_history_q <= '0;
     end else begin
-      tw_history_q <= {tw_history_q[SMO_IDFT_TW_LAT-2:0], tw_req};
+      tw_history_q <= {tw_history_q[SMO_IDFT_TW_LAT-2:0], tw_req_q};
     end
   end
 
-  // Results
+  // Results. The array's results arrive late in the cycle, so we register them with their context's shifts
+  // before the rounding and the writes. The magnitudes of the rounded sums are taken a cycle after their
+  // writes, and such a sum counts as in once they are. Twiddle results and exact sums count at their writes.
+  logic res_valid_q;
+  logic res_white_valid_q;
+  smo_idft_tag_t res_tag_q;
+  smo_idft_tag_t res_white_tag_q;
+  smo_idft_tag_t res_tag;
+  logic [4:0] res_round_q;
+  smo_idft_out_shift_t res_out_q;
   smo_idft_tag_t sum_tag;
   smo_idft_tag_t white_tag;
+  smo_cacc_t [LANES-1:0] row_sum_q;
+  smo_cint16_t [LANES-1:0] white_q;
   logic sum_in;
   logic white_in;
-  assign sum_tag = smo_idft_tag_t'(cmac_idft_res.tag[SMO_IDFT_TAG_W-1:0]);
-  assign white_tag = smo_idft_tag_t'(cmac_idft_res.white_tag[SMO_IDFT_TAG_W-1:0]);
-  assign sum_in = cmac_idft_res.valid && outstanding_q[sum_tag.ctx] != '0;
-  assign white_in = cmac_idft_res.white_valid && outstanding_q[white_tag.ctx] != '0;
+  smo_idft_out_shift_t out_shift_q[CTXS];
+  logic [CTX_W-1:0] sum_ctx;
+  logic sum_exact;
+  logic fold_sum_q;
+  logic [CTX_W-1:0] fold_sum_ctx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      res_valid_q <= 1'b0;
+      res_white_valid_q <= 1'b0;
+      res_tag_q <= '0;
+      res_white_tag_q <= '0;
+      res_round_q <= '0;
+      res_out_q <= '0;
+    end else begin
+      res_valid_q <= cmac_idft_res.valid;
+      res_white_valid_q <= cmac_idft_res.white_valid;
+      res_tag_q <= res_tag;
+      res_white_tag_q <= smo_idft_tag_t'(cmac_idft_res.white_tag[SMO_IDFT_TAG_W-1:0]);
+      res_round_q <= shift_q[res_tag.ctx] - 5'd1;
+      res_out_q <= out_shift_q[res_tag.ctx];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_sum_q <= cmac_idft_res.row_sum;
+    white_q   <= cmac_idft_res.white;
+  end
+
+  assign res_tag = smo_idft_tag_t'(cmac_idft_res.tag[SMO_IDFT_TAG_W-1:0]);
+  assign sum_tag = res_tag_q;
+  assign white_tag = res_white_tag_q;
+  assign sum_in = res_valid_q && outstanding_q[sum_tag.ctx] != '0;
+  assign white_in = res_white_valid_q && outstanding_q[white_tag.ctx] != '0;
 
   // Operation to the array
   always_comb begin
@@ -599,9 +681,11 @@ module smo_idft
   // Outstanding results
   logic out_inc;
   logic out_dec_sum;
+  logic out_dec_exact;
   logic out_dec_white;
   assign out_inc = leaf_issue && (!leaf_big || quarter_q[0]);
-  assign out_dec_sum = sum_in;
+  assign out_dec_sum = fold_sum_q;
+  assign out_dec_exact = sum_in && sum_exact;
   assign out_dec_white = white_in;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -613,7 +697,8 @@ module smo_idft
       for (int k = 0; k < CTXS; k++) begin
         outstanding_q[k] <= outstanding_q[k] + OUT_W'(out_inc && act_q == CTX_W'(k)) +
             OUT_W'(tw_req && walk_act_q == CTX_W'(k)) -
-            OUT_W'(out_dec_sum && sum_tag.ctx == CTX_W'(k)) -
+            OUT_W'(out_dec_sum && fold_sum_ctx_q == CTX_W'(k)) -
+            OUT_W'(out_dec_exact && sum_ctx == CTX_W'(k)) -
             OUT_W'(out_dec_white && white_tag.ctx == CTX_W'(k));
       end
     end
@@ -636,36 +721,61 @@ module smo_idft
   logic [5:0] align_shift;
   assign align_shift = m2 == 7'd1 ? 6'd0 : 6'(panel_sigma_q[fill_sym_q][fill_group_q] - sym_min_q[fill_sym_q]);
 
+  // A pass-2 beat is taken into a register with its alignment shift, and its two tile words go out in the two
+  // cycles after. The row and group move on in the first of them, so that the next beat can come in the
+  // second, and the second word keeps its address.
+  logic [BEAT_LANES-1:0][31:0] fill_beat_q;
+  logic [5:0] fill_align_q;
+  logic fill_first_q;
+  logic [SMO_IDFT_TILE_ADDR_W-1:0] fill_half_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (load_take) begin
+      fill_beat_q  <= rd_idft_beat.data;
+      fill_align_q <= align_shift;
+    end
+  end
+
   // Pass-2 words aligned to the symbol's smallest scale
   smo_cint16_t aligned_word[BEAT_LANES];
   always_comb begin
     for (int c = 0; c < BEAT_LANES; c++) begin
-      aligned_word[c].re = smo_idft_align(rd_idft_beat.data[32*c+:16], align_shift);
-      aligned_word[c].im = smo_idft_align(rd_idft_beat.data[32*c+16+:16], align_shift);
+      aligned_word[c].re = smo_idft_align(fill_beat_q[c][15:0], fill_align_q);
+      aligned_word[c].im = smo_idft_align(fill_beat_q[c][31:16], fill_align_q);
     end
   end
 
   // Results by lane: the storage position each writes and its value. The exact sums of context k go to
   // sample bank k, which holds the even rows n2 in context 0 and the odd ones in context 1.
-  logic [CTX_W-1:0] sum_ctx;
-  logic sum_exact;
-  logic signed [SIG_W:0] out_shift;
   logic [SMO_IDFT_POS_W-1:0] sum_pos[LANES];
   logic [SMO_IDFT_POS_W-1:0] white_pos[LANES];
   smo_cint16_t sum_rounded[LANES];
   smo_idft_x_t sum_out[LANES];
   assign sum_ctx   = sum_tag.ctx;
   assign sum_exact = exact_q[sum_ctx];
-  assign out_shift = (SIG_W + 1)'(sigma_q[sum_ctx]) + (SIG_W + 1)'(27);
+
+  // The shift of a context's exact sums follows its scale a cycle later, which is long before the exact step's
+  // first result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int k = 0; k < CTXS; k++) begin
+        out_shift_q[k] <= '0;
+      end
+    end else begin
+      for (int k = 0; k < CTXS; k++) begin
+        out_shift_q[k] <= smo_idft_out_shift((SIG_W + 1)'(sigma_q[k]) + (SIG_W + 1)'(27));
+      end
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < LANES; r++) begin
       sum_pos[r] = position(sum_ctx, 6'(sum_tag.base + SMO_IDFT_LIST_W'(r)));
       white_pos[r] = position(white_tag.ctx, 6'(white_tag.base + SMO_IDFT_LIST_W'(r)));
-      sum_rounded[r].re = smo_idft_round(cmac_idft_res.row_sum[r].re, shift_q[sum_ctx]);
-      sum_rounded[r].im = smo_idft_round(cmac_idft_res.row_sum[r].im, shift_q[sum_ctx]);
-      sum_out[r].re = smo_idft_out(cmac_idft_res.row_sum[r].re, out_shift);
-      sum_out[r].im = smo_idft_out(cmac_idft_res.row_sum[r].im, out_shift);
+      sum_rounded[r].re = smo_idft_round(row_sum_q[r].re, res_round_q);
+      sum_rounded[r].im = smo_idft_round(row_sum_q[r].im, res_round_q);
+      sum_out[r].re = smo_idft_out(row_sum_q[r].re, res_out_q);
+      sum_out[r].im = smo_idft_out(row_sum_q[r].im, res_out_q);
     end
   end
 
@@ -685,7 +795,7 @@ module smo_idft
           data_q[sum_pos[r]] <= sum_rounded[r];
         end
         if (white_in && white_tag.mask[r] && white_tag.ctx == CTX_W'(k)) begin
-          data_q[white_pos[r]] <= cmac_idft_res.white[r];
+          data_q[white_pos[r]] <= white_q[r];
         end
       end
     end
@@ -695,37 +805,95 @@ module smo_idft
     end
   end
 
-  // Magnitudes of what each step writes, for the shift of the next, by context
+  // Magnitudes of what each step writes, for the shift of the next, by context. The rounded sums are taken a
+  // cycle after their writes, and the words of a pass-2 row a cycle after they load.
   logic [SMO_IDFT_MAG_W-1:0] or_in[CTXS];
+  logic [SMO_IDFT_MAG_W-1:0] beat_or_q;
+  logic [LANES-1:0] fold_mask_q;
+  smo_cint16_t [LANES-1:0] fold_rounded_q;
+  logic [SMO_IDFT_MAG_W-1:0] tile_or_q[CTXS];
+  logic [SMO_IDFT_MAG_W-1:0] white_or;
+  logic [SMO_IDFT_MAG_W-1:0] tile_or_word;
+
+  always_comb begin
+    white_or = '0;
+    for (int r = 0; r < LANES; r++) begin
+      if (white_tag.mask[r]) begin
+        white_or = white_or | smo_idft_mag(white_q[r]);
+      end
+    end
+    // A pass-2 vector is a block of its own, so its shift comes from its words as they load
+    tile_or_word = '0;
+    for (int i = 0; i < LANES; i++) begin
+      if (7'({tile_word_q, 3'(i)}) < m1) begin
+        tile_or_word = tile_or_word | smo_idft_mag(tile_idft_rd_data[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fold_sum_q <= 1'b0;
+      fold_sum_ctx_q <= '0;
+      fold_mask_q <= '0;
+      for (int k = 0; k < CTXS; k++) begin
+        tile_or_q[k] <= '0;
+      end
+    end else begin
+      fold_sum_q <= sum_in && !sum_exact;
+      fold_sum_ctx_q <= sum_ctx;
+      // The shift after a pass-1 leaf followed by its twiddle comes from the twiddle's results alone
+      fold_mask_q <= sum_in && !sum_exact && (pass2_q || !p1_fuse_q) ? sum_tag.mask : '0;
+      for (int k = 0; k < CTXS; k++) begin
+        tile_or_q[k] <= tile_or && tile_bank_q == CTX_W'(k) ? tile_or_word : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < LANES; r++) begin
+      fold_rounded_q[r] <= sum_rounded[r];
+    end
+  end
+
   always_comb begin
     for (int k = 0; k < CTXS; k++) begin
       or_in[k] = '0;
     end
     for (int r = 0; r < LANES; r++) begin
-      // The shift after a pass-1 leaf followed by its twiddle comes from the twiddle's results alone
-      if (sum_in && !sum_exact && sum_tag.mask[r] && (pass2_q || !p1_fuse_q)) begin
-        or_in[sum_ctx] = or_in[sum_ctx] | smo_idft_mag(sum_rounded[r]);
-      end
-      if (white_in && white_tag.mask[r]) begin
-        or_in[white_tag.ctx] = or_in[white_tag.ctx] | smo_idft_mag(cmac_idft_res.white[r]);
+      if (fold_mask_q[r]) begin
+        or_in[fold_sum_ctx_q] = or_in[fold_sum_ctx_q] | smo_idft_mag(fold_rounded_q[r]);
       end
     end
+    if (white_in) begin
+      or_in[white_tag.ctx] = or_in[white_tag.ctx] | white_or;
+    end
+    or_in[0] = or_in[0] | beat_or_q;
+  end
+
+  // Magnitudes of a pass-1 beat join the panel's a cycle after the beat, at least sixteen cycles before the
+  // panel's first step takes them
+  logic [SMO_IDFT_MAG_W-1:0] beat_or;
+  always_comb begin
+    beat_or = '0;
     for (int c = 0; c < BEAT_LANES; c++) begin
       if (fill_take && 5'(c) < count_q) begin
-        or_in[0] = or_in[0] | smo_idft_mag(rd_idft_beat.data[32*c+:32]);
+        beat_or = beat_or | smo_idft_mag(rd_idft_beat.data[32*c+:32]);
       end
     end
-    // A pass-2 vector is a block of its own, so its shift comes from its words as they load
-    for (int i = 0; i < LANES; i++) begin
-      if (tile_or && 7'({tile_word_q, 3'(i)}) < m1) begin
-        or_in[tile_bank_q] = or_in[tile_bank_q] | smo_idft_mag(tile_idft_rd_data[i]);
-      end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_or_q <= '0;
+    end else begin
+      beat_or_q <= beat_or;
     end
   end
 
   // The second half of a pass-2 beat waits a cycle for the tile's write port
   always_ff @(posedge clk) begin
-    if (load_take) begin
+    if (fill_first_q) begin
       for (int i = 0; i < LANES; i++) begin
         half_q[i] <= aligned_word[LANES+i];
       end
@@ -790,32 +958,38 @@ module smo_idft
   // A word of the next panel is written only once the drain has read the word there
   assign turn_go = state_q == S_TURN && (!drain_rd_on_q || drain_rd_word_q > turn_grp_q);
 
+  // The tile write goes out of a register, so that no path runs from our inputs to the tile's write port. A
+  // word then lands a cycle later than we choose it, and the checker asserts that it is not read in that cycle.
+  logic tile_wr_en;
+  logic [SMO_IDFT_TILE_ADDR_W-1:0] tile_wr_addr;
+  smo_word8_t tile_wr_data;
+
   always_comb begin
-    idft_tile_rd_en   = 1'b0;
+    idft_tile_rd_en = 1'b0;
     idft_tile_rd_addr = '0;
-    idft_tile_wr_en   = 1'b0;
-    idft_tile_wr_addr = '0;
-    idft_tile_wr_data = '0;
+    tile_wr_en = 1'b0;
+    tile_wr_addr = '0;
+    tile_wr_data = '0;
     case (state_q)
       S_RUN: begin
         // Pass 1 loads and stores pairs of vectors here while the other pair runs
-        idft_tile_rd_en   = eng_read;
+        idft_tile_rd_en = eng_read;
         idft_tile_rd_addr = {1'b0, 4'(eng_load_vec_q + 5'(eng_half_q)), word_q[2:0]};
-        idft_tile_wr_en   = eng_write || ue_store;
-        idft_tile_wr_addr = {1'b0, 4'(eng_store_vec_q + 5'(eng_half_q)), word_q[2:0]};
+        tile_wr_en = eng_write || ue_store;
+        tile_wr_addr = {1'b0, 4'(eng_store_vec_q + 5'(eng_half_q)), word_q[2:0]};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = vec_data[eng_bank][{word_q[2:0], 3'(i)}];
+          tile_wr_data[i] = vec_data[eng_bank][{word_q[2:0], 3'(i)}];
         end
         if (ue_store) begin
-          idft_tile_wr_addr = {1'b0, ue_store_vec, white_tag.base[5:3]};
-          idft_tile_wr_data = cmac_idft_res.white;
+          tile_wr_addr = {1'b0, ue_store_vec, white_tag.base[5:3]};
+          tile_wr_data = white_q;
         end
       end
       S_TURN: begin
-        idft_tile_wr_en   = turn_go;
-        idft_tile_wr_addr = {1'b0, col_q[3:0], turn_grp_q[2:0]};
+        tile_wr_en   = turn_go;
+        tile_wr_addr = {1'b0, col_q[3:0], turn_grp_q[2:0]};
         for (int i = 0; i < LANES; i++) begin
-          idft_tile_wr_data[i] = turn_fill_rd[turn_grp_q[0]][i];
+          tile_wr_data[i] = turn_fill_rd[turn_grp_q[0]][i];
         end
       end
       default: ;
@@ -828,13 +1002,27 @@ module smo_idft
     end
 
     // Pass 2 writes no word in its run, so the next panel fills beside it
-    if (load_take || fill_half_q) begin
-      idft_tile_wr_en   = 1'b1;
-      idft_tile_wr_addr = {1'b0, fill_row_q[3:0], fill_group_q, fill_half_q};
+    if (fill_first_q || fill_half_q) begin
+      tile_wr_en   = 1'b1;
+      tile_wr_addr = fill_half_q ? fill_half_addr_q : {1'b0, fill_row_q[3:0], fill_group_q, 1'b0};
       for (int i = 0; i < LANES; i++) begin
-        idft_tile_wr_data[i] = fill_half_q ? half_q[i] : aligned_word[i];
+        tile_wr_data[i] = fill_half_q ? half_q[i] : aligned_word[i];
       end
     end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idft_tile_wr_en   <= 1'b0;
+      idft_tile_wr_addr <= '0;
+    end else begin
+      idft_tile_wr_en   <= tile_wr_en;
+      idft_tile_wr_addr <= tile_wr_addr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    idft_tile_wr_data <= tile_wr_data;
   end
 
   // Write beats of the intermediate area. The rows of a drain group are consecutive beats, which go out as
@@ -851,15 +1039,14 @@ module smo_idft
   assign drain_first = burst_left_q == '0;
 
   always_comb begin
-    idft_wr_beat_valid = drain_on_q;
-    idft_wr_beat = '0;
-    idft_wr_beat.slot = slot_q;
-    idft_wr_beat.first = drain_first;
-    idft_wr_beat.last = drain_first ? drain_len == '0 : burst_left_q == 4'd1;
-    idft_wr_beat.addr = wr_addr_q;
-    idft_wr_beat.len = drain_first ? SMO_AXI_LEN_W'(drain_len) : '0;
+    wr_beat = '0;
+    wr_beat.slot = slot_q;
+    wr_beat.first = drain_first;
+    wr_beat.last = drain_first ? drain_len == '0 : burst_left_q == 4'd1;
+    wr_beat.addr = wr_addr_q;
+    wr_beat.len = drain_first ? SMO_AXI_LEN_W'(drain_len) : '0;
     for (int c = 0; c < BEAT_LANES; c++) begin
-      idft_wr_beat.data[32*c+:32] = turn_drain_rd[drain_word_q[0]][c];
+      wr_beat.data[32*c+:32] = turn_drain_rd[drain_word_q[0]][c];
     end
   end
 
@@ -907,19 +1094,36 @@ module smo_idft
   assign rd_fence_ok = fence_ok_q;
 
   // The fence is a register, taken against the mark of the next cycle, so that no request depends on the
-  // response count within a cycle
+  // response count within a cycle. Each mark the next cycle can bring is compared with the count, and the
+  // events only pick the result.
   logic [SMO_TP_ACK_W-1:0] fence_mark_next;
+  logic [SMO_TP_ACK_W-1:0] mark_start;
+  logic [SMO_TP_ACK_W-1:0] mark_symbol;
+  logic fence_start;
+  logic fence_ok_next;
+  assign fence_start = rd_start && !pass2_q;
+  assign mark_start  = sent_q + SMO_TP_ACK_W'(size_q.half_beats);
+  assign mark_symbol = fence_mark_q + SMO_TP_ACK_W'(size_q.half_beats);
+  function automatic logic reached(input logic [SMO_TP_ACK_W-1:0] count,
+                                   input logic [SMO_TP_ACK_W-1:0] mark);
+    return $signed(count - mark) >= 0;
+  endfunction
+
   always_comb begin
     fence_mark_next = fence_mark_q;
-    if (rd_start && !pass2_q) begin
-      fence_mark_next = sent_q + SMO_TP_ACK_W'(size_q.half_beats);
+    fence_ok_next   = reached(acked, fence_mark_q);
+    if (fence_start) begin
+      fence_mark_next = mark_start;
+      fence_ok_next   = reached(acked, mark_start);
     end else if (rd_sym_next) begin
-      fence_mark_next = fence_mark_q + SMO_TP_ACK_W'(size_q.half_beats);
+      fence_mark_next = mark_symbol;
+      fence_ok_next   = reached(acked, mark_symbol);
     end
   end
   logic quiet;
   assign quiet = outstanding_q[0] == '0 && outstanding_q[1] == '0 && outstanding_q[2] == '0 &&
-      outstanding_q[3] == '0 && !op_q.valid && !emit_on_q && !drain_busy;
+      outstanding_q[3] == '0 && !op_q.valid && !emit_on_q && !drain_busy && !idft_seq_sample_valid &&
+      !idft_wr_beat_valid && !fill_first_q && !fill_half_q;
   assign rd_close = state_q == S_FINISH && cmd_q.last && quiet && !rd_busy;
 
   // A row of the next panel fills only into words whose row of the running panel has been loaded
@@ -927,7 +1131,7 @@ module smo_idft
   logic fill_free;
   assign loaded_rows = eng_on_q && eng_load_q ? eng_load_vec_q : next_vec_q;
   assign fill_free = state_q != S_RUN || fill_row_q >= panel_rows_q || fill_row_q < loaded_rows;
-  assign fill_open = fill_on_q && !fill_half_q && fill_free && (state_q == S_P2_FILL || (state_q == S_RUN && pass2_q));
+  assign fill_open = fill_on_q && !fill_first_q && fill_free && (state_q == S_P2_FILL || (state_q == S_RUN && pass2_q));
   assign idft_rd_beat_ready = state_q == S_FILL || fill_ahead || fill_open || failed_q || !beat_own;
 
   // Samples: a lone pass 2 gives one run a symbol, and otherwise every n1 gives a run over the rows of a group
@@ -955,37 +1159,76 @@ module smo_idft
   end
   assign emit_two = emit_kind_q == EMIT_RUN || 4'(emit_i_q) + 4'd1 < emit_rows_q;
 
+  // Samples and intermediate beats leave through register slices, because their readies come late in the
+  // cycle and their data is due early in it. A slice holds copies, so the banks behind it are free once an
+  // item is in.
+  smo_skid #(
+      .WIDTH($bits(smo_dm_in_t))
+  ) u_sample_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (emit_on_q),
+      .in_ready (sample_ready),
+      .in_data  (sample),
+      .out_valid(idft_seq_sample_valid),
+      .out_ready(seq_idft_sample_ready),
+      .out_data (idft_seq_sample)
+  );
+
+  smo_skid #(
+      .WIDTH($bits(smo_grid_beat_t))
+  ) u_beat_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (drain_on_q),
+      .in_ready (wr_beat_ready),
+      .in_data  (wr_beat),
+      .out_valid(idft_wr_beat_valid),
+      .out_ready(wr_idft_beat_ready),
+      .out_data (idft_wr_beat)
+  );
+
   always_comb begin
-    idft_seq_sample_valid = emit_on_q;
-    idft_seq_sample = '0;
-    idft_seq_sample.tp_sample = 1'b1;
-    idft_seq_sample.tp_bpsk = cmd_q.bpsk;
-    idft_seq_sample.tp_odd = emit_n_q[0];
-    idft_seq_sample.tp_run_first = emit_kind_q == EMIT_RUN ? emit_n1_q == '0 : emit_i_q == '0;
-    idft_seq_sample.tp_run_last = emit_kind_q == EMIT_RUN ? emit_n1_q + 7'd2 >= m1 :
+    sample = '0;
+    sample.tp_sample = 1'b1;
+    sample.tp_bpsk = cmd_q.bpsk;
+    sample.tp_odd = emit_n_q[0];
+    sample.tp_run_first = emit_kind_q == EMIT_RUN ? emit_n1_q == '0 : emit_i_q == '0;
+    sample.tp_run_last = emit_kind_q == EMIT_RUN ? emit_n1_q + 7'd2 >= m1 :
         4'(emit_i_q) + 4'd2 >= emit_rows_q;
-    idft_seq_sample.tp_addr = emit_addr_q;
-    idft_seq_sample.slot = slot_q;
-    idft_seq_sample.data_symbol = emit_sym_q;
+    sample.tp_addr = emit_addr_q;
+    sample.slot = slot_q;
+    sample.data_symbol = emit_sym_q;
     for (int l = 0; l < 2; l++) begin
-      idft_seq_sample.lane[l].report_idx = cmd_q.report_idx;
-      idft_seq_sample.lane[l].mod = cmd_q.mod;
-      idft_seq_sample.lane[l].beta = scal_q.beta;
+      sample.lane[l].report_idx = cmd_q.report_idx;
+      sample.lane[l].mod = cmd_q.mod;
+      sample.lane[l].beta = scal_q.beta;
     end
-    idft_seq_sample.lane[0].valid = 1'b1;
-    idft_seq_sample.lane[1].valid = emit_two;
+    sample.lane[0].valid = 1'b1;
+    sample.lane[1].valid = emit_two;
     if (emit_kind_q == EMIT_RUN) begin
-      idft_seq_sample.lane[0].x_re = x_rd[emit_bank_q].re;
-      idft_seq_sample.lane[0].x_im = x_rd[emit_bank_q].im;
-      idft_seq_sample.lane[1].x_re = x_rd_next[emit_bank_q].re;
-      idft_seq_sample.lane[1].x_im = x_rd_next[emit_bank_q].im;
+      sample.lane[0].x_re = x_rd[emit_bank_q].re;
+      sample.lane[0].x_im = x_rd[emit_bank_q].im;
+      sample.lane[1].x_re = x_rd_next[emit_bank_q].re;
+      sample.lane[1].x_im = x_rd_next[emit_bank_q].im;
     end else begin
-      idft_seq_sample.lane[0].x_re = x_rd[ring(emit_bank_q, 4'(emit_i_q))].re;
-      idft_seq_sample.lane[0].x_im = x_rd[ring(emit_bank_q, 4'(emit_i_q))].im;
+      sample.lane[0].x_re = x_rd[ring(emit_bank_q, 4'(emit_i_q))].re;
+      sample.lane[0].x_im = x_rd[ring(emit_bank_q, 4'(emit_i_q))].im;
       if (emit_two) begin
-        idft_seq_sample.lane[1].x_re = x_rd[ring(emit_bank_q, 4'(emit_i_q)+4'd1)].re;
-        idft_seq_sample.lane[1].x_im = x_rd[ring(emit_bank_q, 4'(emit_i_q)+4'd1)].im;
+        sample.lane[1].x_re = x_rd[ring(emit_bank_q, 4'(emit_i_q)+4'd1)].re;
+        sample.lane[1].x_im = x_rd[ring(emit_bank_q, 4'(emit_i_q)+4'd1)].im;
       end
+    end
+  end
+
+  // The array is ours from the first cycle that smo_seq gives us its ready, and it stays so until done, so we
+  // start on the registered ready
+  logic op_ready_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_ready_q <= 1'b0;
+    end else begin
+      op_ready_q <= seq_idft_op_ready;
     end
   end
 
@@ -998,8 +1241,20 @@ module smo_idft
   logic scal_own;
   logic scal_late;
   logic scal_drop;
-  assign scal_own = go_held_q && sinr_idft_scal.slot == slot_q && sinr_idft_scal.job_tag == job_tag_q[slot_q];
-  assign scal_late = !scal_own && sinr_idft_scal.job_tag == job_tag_q[sinr_idft_scal.slot];
+  // Both are looked up by the scalar's slot and tag in tables made from our registers, because the scalar
+  // comes late and the readies are due early
+  logic [SMO_SLOTS-1:0][1:0] scal_own_table;
+  logic [SMO_SLOTS-1:0][1:0] scal_late_table;
+  always_comb begin
+    for (int slot = 0; slot < SMO_SLOTS; slot++) begin
+      for (int tag = 0; tag < 2; tag++) begin
+        scal_own_table[slot][tag] = go_held_q && smo_slot_t'(slot) == slot_q && 1'(tag) == job_tag_q[slot_q];
+        scal_late_table[slot][tag] = !scal_own_table[slot][tag] && 1'(tag) == job_tag_q[slot];
+      end
+    end
+  end
+  assign scal_own = scal_own_table[sinr_idft_scal.slot][sinr_idft_scal.job_tag];
+  assign scal_late = scal_late_table[sinr_idft_scal.slot][sinr_idft_scal.job_tag];
   assign scal_drop = sinr_idft_scal_valid && (scal_late || (scal_own && cancel_q));
   assign idft_jobq_cmd_ready = state_q == S_CMD && (cancel_q || (sinr_idft_scal_valid && scal_own));
   assign idft_sinr_scal_ready = (state_q == S_CMD && !cancel_q && jobq_idft_cmd_valid && scal_own) ||
@@ -1008,8 +1263,42 @@ module smo_idft
   assign idft_seq_done = slot_q;
   // A job cancelled at its go never asks for the array, because smo_seq may still hold one of its PRBs. After a
   // failed read we keep the array until done, because smo_seq takes it back when busy falls and the issued
-  // operations of the running panel would then never finish.
-  assign idft_seq_busy = go_held_q && (!cancel_q || failed_q);
+  // operations of the running panel would then never finish. Busy is due early in the cycle, so it is a
+  // register of its own, set from the next values of the three flags as the control below sets them.
+  logic go_held_next;
+  logic cancel_next;
+  logic failed_next;
+  logic busy_q;
+  always_comb begin
+    go_held_next = go_held_q;
+    cancel_next  = cancel_q;
+    failed_next  = failed_q;
+    if (beat_take && beat_own && rd_idft_beat.err) begin
+      failed_next = 1'b1;
+      cancel_next = 1'b1;
+    end
+    if (state_q == S_IDLE) begin
+      failed_next = 1'b0;
+      if (seq_idft_go_valid && idft_seq_go_ready) begin
+        go_held_next = 1'b1;
+        cancel_next  = seq_idft_go.cancel;
+      end
+    end
+    if (state_q == S_DONE && idft_seq_done_valid && seq_idft_done_ready) begin
+      go_held_next = 1'b0;
+      cancel_next  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= go_held_next && (!cancel_next || failed_next);
+    end
+  end
+
+  assign idft_seq_busy = busy_q;
   assign idft_tile_own = own_q;
 
   // Control
@@ -1061,6 +1350,9 @@ module smo_idft
         entry_q[k] <= '0;
         exact_q[k] <= 1'b0;
         shift_q[k] <= '0;
+        shift_or_q[k] <= '0;
+        shift_guard_q[k] <= '0;
+        shift_load_q[k] <= 1'b0;
         sigma_q[k] <= '0;
         or_next_q[k] <= '0;
         ctx_q[k] <= CTX_IDLE;
@@ -1095,6 +1387,7 @@ module smo_idft
       p1_entry_q <= '0;
       p1_kind_q <= SMO_IDFT_RUN_LEAF;
       p1_shift_q <= '0;
+      p1_shift_load_q <= 1'b0;
       own_q <= 1'b0;
       burst_left_q <= '0;
       drain_on_q <= 1'b0;
@@ -1126,6 +1419,8 @@ module smo_idft
       fill_on_q <= 1'b0;
       fill_ready_q <= 1'b0;
       fill_half_q <= 1'b0;
+      fill_first_q <= 1'b0;
+      fill_half_addr_q <= '0;
       fill_sym_q <= '0;
       fill_rows_q <= '0;
       fill_row_q <= '0;
@@ -1155,8 +1450,22 @@ module smo_idft
         end
       end
     end else begin
+      // The last word of a pass-2 row comes in the cycle its first step begins, so it joins that step's shift
+      // and not the step's own magnitudes
       for (int k = 0; k < CTXS; k++) begin
-        or_next_q[k] <= or_next_q[k] | or_in[k];
+        or_next_q[k] <= or_next_q[k] | or_in[k] | (shift_load_q[k] ? '0 : tile_or_q[k]);
+      end
+
+      // Shifts of the steps begun in the last cycle
+      for (int k = 0; k < CTXS; k++) begin
+        shift_load_q[k] <= 1'b0;
+        if (shift_load_q[k]) begin
+          shift_q[k] <= smo_idft_bits(shift_or_q[k] | tile_or_q[k]) + 5'(shift_guard_q[k]);
+        end
+      end
+      p1_shift_load_q <= 1'b0;
+      if (p1_shift_load_q) begin
+        p1_shift_q <= smo_idft_bits(shift_or_q[0]) + 5'(shift_guard_q[0]);
       end
 
       // A failed read stops every later read
@@ -1186,10 +1495,10 @@ module smo_idft
       end
 
       fence_mark_q <= fence_mark_next;
-      fence_ok_q   <= $signed(acked - fence_mark_next) >= 0;
+      fence_ok_q   <= fence_ok_next;
 
       // Intermediate beats of the drain
-      if (drain_on_q && wr_idft_beat_ready) begin
+      if (drain_on_q && wr_beat_ready) begin
         burst_left_q <= drain_first ? 4'(drain_len) : burst_left_q - 4'd1;
         sent_q <= sent_q + 1'b1;
         wr_addr_q <= wr_addr_q + smo_addr_t'(SMO_BEAT_BYTES);
@@ -1204,10 +1513,10 @@ module smo_idft
       end
 
       // Pass-2 fill, two tile words a beat
-      if (load_take) begin
-        fill_half_q <= 1'b1;
-      end else if (fill_half_q) begin
-        fill_half_q <= 1'b0;
+      fill_first_q <= load_take;
+      fill_half_q  <= fill_first_q;
+      if (fill_first_q) begin
+        fill_half_addr_q <= {1'b0, fill_row_q[3:0], fill_group_q, 1'b1};
         if (fill_row_q + 5'd1 < fill_rows_q) begin
           fill_row_q <= fill_row_q + 5'd1;
         end else begin
@@ -1227,7 +1536,7 @@ module smo_idft
       tile_col_q  <= idft_tile_rd_addr[6:3];
 
       // Samples
-      if (emit_on_q && seq_idft_sample_ready) begin
+      if (emit_on_q && sample_ready) begin
         if (emit_kind_q == EMIT_RUN) begin
           emit_n1_q <= emit_n1_q + 7'd2;
           emit_n_q <= emit_n_q + 12'd2;
@@ -1311,7 +1620,7 @@ module smo_idft
 
         S_FENCE: begin
           own_q <= 1'b1;
-          if (wr_idft_p1_done[slot_q] && tile_idft_idle && seq_idft_op_ready) begin
+          if (wr_idft_p1_done[slot_q] && tile_idft_idle && op_ready_q) begin
             setup_count_q <= '0;
             mid_base_q <= cmd_q.area;
             llr_m_q <= smo_idft_times_qm(24'(size_q.m), qm_q);
@@ -1545,15 +1854,15 @@ module smo_idft
   task automatic begin_step(input logic [CTX_W-1:0] ctx, input logic pass2, input logic pre,
                             input logic [2:0] step);
     smo_idft_step_t entry;
-    smo_idft_run_e kind;
-    logic [4:0] shift;
+    smo_idft_run_e  kind;
     entry = step_entry(pass2, step);
     kind  = kind_at(pass2, pre, step, entry.kind);
-    shift = smo_idft_bits(pass2 ? or_next_q[ctx] | or_in[ctx] : panel_or) + 5'(entry.guard);
     entry_q[ctx] <= entry;
-    kind_q[ctx]  <= kind;
+    kind_q[ctx] <= kind;
     exact_q[ctx] <= pass2 && !pre && step == plan_q.pass2.steps - 3'd1;
-    shift_q[ctx] <= shift;
+    shift_or_q[ctx] <= pass2 ? or_next_q[ctx] | or_in[ctx] | tile_or_q[ctx] : panel_or;
+    shift_guard_q[ctx] <= entry.guard;
+    shift_load_q[ctx] <= 1'b1;
     if (!pass2) begin
       p1_last_q <= step == plan_q.pass1.steps - 3'd1;
       p1_fuse_q <= step == plan_q.pass1.steps - 3'd1 || step_entry(
@@ -1562,7 +1871,7 @@ module smo_idft
       p1_step_q <= step;
       p1_entry_q <= entry;
       p1_kind_q <= kind;
-      p1_shift_q <= shift;
+      p1_shift_load_q <= 1'b1;
     end
   endtask
 

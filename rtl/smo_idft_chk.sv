@@ -49,7 +49,9 @@ module smo_idft_chk
     input logic                                                     leaf_big,
     input logic                [             1:0]                   quarter_q,
     input logic                                                     eng_write,
-    input logic                                                     ue_store
+    input logic                                                     ue_store,
+    input logic                                                     go_held_q,
+    input logic                                                     busy_q
 );
 
   localparam int unsigned TILE_WORDS = 160;
@@ -155,6 +157,14 @@ module smo_idft_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: busy fell before done while phase 2 held the array");
+  end
+
+  // The busy register is the flag that the job's state gives
+  a_busy_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q == (go_held_q && (!cancel_q || failed_q)))
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: busy differs from the job's flags");
   end
 
   // Tile port only while owned, inside the 160 words

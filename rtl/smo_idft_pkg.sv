@@ -35,14 +35,34 @@ package smo_idft_pkg;
     logic signed [SMO_X_W-1:0] re;
   } smo_idft_x_t;
 
+  // A value with the bit length of a part's magnitude, which is all that a step's shift needs. For a negative
+  // part p the magnitude is ~p + 1, and ~p with its lowest clear bit set has the same bit length without a
+  // carry chain.
+  function automatic logic [SMO_IDFT_MAG_W-1:0] smo_idft_span(input logic signed [SMO_IQ_W-1:0] p);
+    logic [SMO_IDFT_MAG_W-1:0] wide;
+    logic [SMO_IDFT_MAG_W-1:0] span;
+    wide = SMO_IDFT_MAG_W'(p);
+    span = wide;
+    if (p[SMO_IQ_W-1]) begin
+      for (int i = 0; i < SMO_IDFT_MAG_W; i++) begin
+        span[i] = !wide[i] || (wide & ((SMO_IDFT_MAG_W'(1) << i) - SMO_IDFT_MAG_W'(1))) == '0;
+      end
+    end
+    return span;
+  endfunction
+
   function automatic logic [SMO_IDFT_MAG_W-1:0] smo_idft_mag(input smo_cint16_t v);
-    logic [SMO_IDFT_MAG_W-1:0] re_mag;
-    logic [SMO_IDFT_MAG_W-1:0] im_mag;
-    re_mag = v.re[SMO_IQ_W-1] ? SMO_IDFT_MAG_W'(-$signed({v.re[SMO_IQ_W-1], v.re})) :
-        SMO_IDFT_MAG_W'(v.re);
-    im_mag = v.im[SMO_IQ_W-1] ? SMO_IDFT_MAG_W'(-$signed({v.im[SMO_IQ_W-1], v.im})) :
-        SMO_IDFT_MAG_W'(v.im);
-    return re_mag | im_mag;
+    return smo_idft_span(v.re) | smo_idft_span(v.im);
+  endfunction
+
+  // x + carry, each bit's carry taken as an AND over the bits below it rather than rippled
+  function automatic logic [SMO_X_W-1:0] smo_idft_inc(input logic [SMO_X_W-1:0] x,
+                                                      input logic carry);
+    logic [SMO_X_W-1:0] sum;
+    for (int i = 0; i < SMO_X_W; i++) begin
+      sum[i] = x[i] ^ (carry && (x | ~((SMO_X_W'(1) << i) - SMO_X_W'(1))) == '1);
+    end
+    return sum;
   endfunction
 
   function automatic logic [4:0] smo_idft_bits(input logic [SMO_IDFT_MAG_W-1:0] v);
@@ -56,57 +76,81 @@ package smo_idft_pkg;
     return length;
   endfunction
 
-  // rnd(u, f) for 1 <= f, into 16 bits; the leaf guards keep the result in range
+  // rnd(u, f) for 1 <= f, into 16 bits, given f - 1; the leaf guards keep the result in range. The bit shifted
+  // out last rounds the rest up.
   function automatic logic signed [SMO_IQ_W-1:0] smo_idft_round(
-      input logic signed [SMO_ACC_W-1:0] u, input logic [4:0] f);
-    logic signed [SMO_ACC_W-1:0] t;
-    t = u >>> (f - 5'd1);
-    t = t + SMO_ACC_W'(1);
-    t = t >>> 1;
-    return t[SMO_IQ_W-1:0];
+      input logic signed [SMO_ACC_W-1:0] u, input logic [4:0] f_less_one);
+    logic [SMO_IQ_W:0] t;
+    t = (SMO_IQ_W + 1)'(u >>> f_less_one);
+    return SMO_IQ_W'(smo_idft_inc(SMO_X_W'(t[SMO_IQ_W:1]), t[0]));
   endfunction
 
   // Alignment of a pass-1 word to the symbol's smallest scale
   function automatic logic signed [SMO_IQ_W-1:0] smo_idft_align(input logic signed [SMO_IQ_W-1:0] w,
                                                                 input logic [5:0] s);
-    logic signed [SMO_IQ_W+1:0] t;
+    logic [SMO_IQ_W:0] t;
     if (s == '0) begin
       return w;
     end
     if (s > 6'd18) begin
       return '0;
     end
-    t = (SMO_IQ_W + 2)'(w) >>> (s - 6'd1);
-    t = t + (SMO_IQ_W + 2)'(1);
-    t = t >>> 1;
-    return t[SMO_IQ_W-1:0];
+    t = (SMO_IQ_W + 1)'((SMO_IQ_W + 2)'(w) >>> (s - 6'd1));
+    return SMO_IQ_W'(smo_idft_inc(SMO_X_W'(t[SMO_IQ_W:1]), t[0]));
   endfunction
 
-  // Time-domain value of an exact sum at scale s
-  function automatic logic signed [SMO_X_W-1:0] smo_idft_out(
-      input logic signed [SMO_ACC_W-1:0] acc, input logic signed [SMO_IDFT_SIGMA_W:0] s);
-    localparam int unsigned WIDE = 64;
-    logic signed [WIDE-1:0] t;
+  // Shift of an exact sum at scale s: right by min(s, 48), or left by min(-s, 24) when s is negative
+  typedef struct packed {
+    logic       left;
     logic [5:0] amount;
+  } smo_idft_out_shift_t;
+
+  function automatic smo_idft_out_shift_t smo_idft_out_shift(
+      input logic signed [SMO_IDFT_SIGMA_W:0] s);
+    smo_idft_out_shift_t shift;
+    shift.left = s < 0;
     if (s >= 0) begin
-      amount = (s > 9'sd48) ? 6'd48 : 6'(s);
-      t = WIDE'(acc);
-      if (amount != '0) begin
-        t = t >>> (amount - 6'd1);
-        t = t + WIDE'(1);
-        t = t >>> 1;
-      end
+      shift.amount = (s > 9'sd48) ? 6'd48 : 6'(s);
     end else begin
-      amount = (s < -9'sd24) ? 6'd24 : 6'(-s);
-      t = WIDE'(acc) <<< amount;
+      shift.amount = (s < -9'sd24) ? 6'd24 : 6'(-s);
     end
-    if (t > WIDE'(131071)) begin
+    return shift;
+  endfunction
+
+  // Time-domain value of an exact sum, sat_18(rnd(acc, s)). We shift to h and take the last bit shifted out as
+  // the carry c, so the result is h + c. Saturation is read from the bits of h above the 18-bit range, with
+  // h + c = 2^17 and -2^17 as the two edge cases.
+  function automatic logic signed [SMO_X_W-1:0] smo_idft_out(input logic signed [SMO_ACC_W-1:0] acc,
+                                                             input smo_idft_out_shift_t shift);
+    localparam int unsigned WIDE = 64;
+    localparam int unsigned TOP = SMO_X_W - 1;
+    logic signed [WIDE-1:0] wide;
+    logic signed [WIDE-1:0] h;
+    logic carry;
+    logic high_zero;
+    logic high_ones;
+    logic over;
+    logic under;
+    wide  = WIDE'(acc);
+    h     = wide;
+    carry = 1'b0;
+    if (shift.left) begin
+      h = wide <<< shift.amount;
+    end else if (shift.amount != '0) begin
+      h = wide >>> shift.amount;
+      carry = wide[shift.amount-6'd1];
+    end
+    high_zero = h[WIDE-1:TOP] == '0;
+    high_ones = h[WIDE-1:TOP] == '1;
+    over = !h[WIDE-1] && (!high_zero || (h[TOP-1:0] == '1 && carry));
+    under = h[WIDE-1] && (!high_ones || (h[TOP-1:0] == '0 && !carry));
+    if (over) begin
       return 18'sd131071;
     end
-    if (t < -WIDE'(131071)) begin
+    if (under) begin
       return -18'sd131071;
     end
-    return t[SMO_X_W-1:0];
+    return smo_idft_inc(h[SMO_X_W-1:0], carry);
   endfunction
 
   function automatic logic [3:0] smo_idft_qm(input smo_mod_e mod, input logic bpsk);

@@ -68,11 +68,12 @@ module smo_idft_rd
   logic [6:0] piece;
   logic [6:0] fit;
   logic [6:0] beats;
-  logic held_q;
-  logic [6:0] held_beats_q;
   logic [6:0] rows;
   logic [6:0] next_row;
+  logic want;
+  logic load;
   logic take;
+  logic taken_q;
   logic run_end;
   smo_addr_t stride;
 
@@ -80,37 +81,50 @@ module smo_idft_rd
   assign piece = left_q > RUN_W'(room) ? room : 7'(left_q);
   assign space = CREDIT_W'(AHEAD) - credit_q;
   assign fit = CREDIT_W'(piece) > space ? 7'(space) : piece;
-  // An offered request keeps its length until it is taken
-  assign beats = held_q ? held_beats_q : fit;
   assign stride = smo_addr_t'({m2_q, 6'd0});
   assign next_row = row_q + 7'(PANEL_ROWS);
   assign rows = m2_q - next_row > 7'(PANEL_ROWS) ? 7'(PANEL_ROWS) : m2_q - next_row;
-  assign take = idft_rd_req_valid && rd_idft_req_ready;
-  assign run_end = take && !close_q && RUN_W'(beats) == left_q;
 
-  assign idft_rd_req_valid = close_q || (active_q && (held_q ||
-      ((!fenced_q || fence_ok) && fit != '0 && (fit == piece || fit >= 7'(MIN_PIECE)))));
+  // The request goes out of a register, and the walk moves on a cycle after the port takes it, so that the
+  // ready reaches no more than the request's valid. The next request is chosen a cycle after that, on the
+  // moved walk and a fence that has seen the move, and nothing is chosen in a cycle that stops the walk.
+  smo_scr_rd_req_t req_q;
+  logic req_valid_q;
+  logic req_close_q;
+
+  assign want = (!fenced_q || fence_ok) && fit != '0 && (fit == piece || fit >= 7'(MIN_PIECE));
+  assign load = !req_valid_q && !taken_q && !stop && (close_q || (active_q && !stopping_q && want));
+  assign take = req_valid_q && rd_idft_req_ready;
+  assign beats = 7'(req_q.beats_m1) + 7'd1;
+  assign run_end = taken_q && !req_close_q && RUN_W'(beats) == left_q;
+
+  assign idft_rd_req_valid = req_valid_q;
+  assign idft_rd_req = req_q;
   assign sym_next = run_end && pass2_q && 3'(group_q + 3'd1) == groups_q && next_row >= m2_q;
-  assign busy = active_q || close_q;
-
-  always_comb begin
-    idft_rd_req = '0;
-    idft_rd_req.slot = slot_q;
-    idft_rd_req.last = close_q;
-    idft_rd_req.empty = close_q;
-    if (!close_q) begin
-      idft_rd_req.addr = addr_q;
-      idft_rd_req.beats_m1 = 6'(beats - 7'd1);
-    end
-  end
+  assign busy = active_q || close_q || req_valid_q || taken_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q <= 1'b0;
-      held_beats_q <= '0;
+      req_valid_q <= 1'b0;
+      req_close_q <= 1'b0;
+      req_q <= '0;
+      taken_q <= 1'b0;
     end else begin
-      held_q <= idft_rd_req_valid && !rd_idft_req_ready && !close_q;
-      held_beats_q <= beats;
+      taken_q <= take;
+      if (take) begin
+        req_valid_q <= 1'b0;
+      end else if (load) begin
+        req_valid_q <= 1'b1;
+        req_close_q <= close_q;
+        req_q <= '0;
+        req_q.slot <= slot_q;
+        req_q.last <= close_q;
+        req_q.empty <= close_q;
+        if (!close_q) begin
+          req_q.addr <= addr_q;
+          req_q.beats_m1 <= 6'(fit - 7'd1);
+        end
+      end
     end
   end
 
@@ -121,7 +135,7 @@ module smo_idft_rd
     end else if (start) begin
       credit_q <= '0;
     end else begin
-      credit_q <= credit_q + (take && !close_q ? CREDIT_W'(beats) : '0) - CREDIT_W'(beat_taken);
+      credit_q <= credit_q + (taken_q && !req_close_q ? CREDIT_W'(beats) : '0) - CREDIT_W'(beat_taken);
     end
   end
 
@@ -177,9 +191,11 @@ module smo_idft_rd
         slot_q  <= slot;
       end
 
-      if (take && close_q) begin
+      if (load && close_q) begin
         close_q <= 1'b0;
-      end else if (take && !run_end) begin
+      end
+
+      if (taken_q && !req_close_q && !run_end) begin
         left_q <= left_q - RUN_W'(beats);
         addr_q <= addr_q + smo_addr_t'({beats, 6'd0});
       end else if (run_end && !pass2_q) begin
@@ -231,7 +247,7 @@ module smo_idft_rd
       end
 
       // A request already offered stays until it is taken, and then the walk ends
-      if (stop && idft_rd_req_valid && !close_q && !rd_idft_req_ready) begin
+      if (stop && req_valid_q && !req_close_q && !rd_idft_req_ready) begin
         stopping_q <= 1'b1;
       end else if (stop || (stopping_q && take)) begin
         active_q   <= 1'b0;

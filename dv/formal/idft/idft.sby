@@ -19,7 +19,7 @@ fences_cover: smtbmc yices
 exec -expect-return 0 -- python3 resize_pkg.py smo_pkg.sv small/smo_pkg.sv SMO_AXI_ADDR_W=14 SMO_TP_ACK_W=6
 exec -expect-return 0 -- python3 one_size.py 5 smo_tp_sizes_pkg.sv small/smo_tp_sizes_pkg.sv
 exec -expect-return 0 -- python3 one_size.py 5 smo_idft_plans_pkg.sv small/smo_idft_plans_pkg.sv
-read_slang --top smo_idft_formal small/smo_pkg.sv smo_cmac_pkg.sv small/smo_tp_sizes_pkg.sv smo_idft_tw_pkg.sv small/smo_idft_plans_pkg.sv smo_idft_pkg.sv smo_idft_formal.sv smo_idft.sv smo_idft_rd.sv smo_idft_tw.sv smo_idft_phase.sv
+read_slang --top smo_idft_formal small/smo_pkg.sv smo_cmac_pkg.sv small/smo_tp_sizes_pkg.sv smo_idft_tw_pkg.sv small/smo_idft_plans_pkg.sv smo_idft_pkg.sv smo_idft_formal.sv smo_idft.sv smo_skid.sv smo_idft_rd.sv smo_idft_tw.sv smo_idft_phase.sv
 hierarchy -top smo_idft_formal
 proc -norom
 prep -top smo_idft_formal
@@ -52,6 +52,7 @@ rtl/smo_idft_plans_pkg.sv
 rtl/smo_idft_pkg.sv
 dv/formal/idft/smo_idft_formal.sv
 rtl/smo_idft.sv
+rtl/smo_skid.sv
 rtl/smo_idft_rd.sv
 rtl/smo_idft_tw.sv
 rtl/smo_idft_phase.sv

@@ -12,12 +12,12 @@ WORK = ROOT / "build" / "formal" / "idft_bugs"
 
 # name, text in rtl/smo_idft.sv, its replacement
 BUGS = [
-    ("pass 2 reads ahead of the acknowledgements", "$signed(acked - fence_mark_next) >= 0;", "1'b1;"),
+    ("pass 2 reads ahead of the acknowledgements", "return $signed(count - mark) >= 0;", "return 1'b1;"),
     ("pass 2 reads with the last intermediate beat unacknowledged",
-     "$signed(acked - fence_mark_next) >= 0;", "$signed(acked - fence_mark_next) >= -1;"),
+     "return $signed(count - mark) >= 0;", "return $signed(count - mark) >= -1;"),
     ("pass 1 reads without waiting for wr_idft_p1_done",
-     "if (wr_idft_p1_done[slot_q] && tile_idft_idle && seq_idft_op_ready) begin",
-     "if (tile_idft_idle && seq_idft_op_ready) begin"),
+     "if (wr_idft_p1_done[slot_q] && tile_idft_idle && op_ready_q) begin",
+     "if (tile_idft_idle && op_ready_q) begin"),
 ]
 
 

@@ -13,6 +13,7 @@ rtl/smo_idft_tw.sv
 rtl/smo_idft_phase.sv
 rtl/smo_idft_phase_chk.sv
 rtl/smo_idft_tw_chk.sv
+rtl/smo_skid.sv
 rtl/smo_idft_rd.sv
 rtl/smo_idft.sv
 rtl/smo_idft_chk.sv

@@ -12,8 +12,9 @@ PLUSARGS = "+seed=41 +sizes=1,6,9,45,81,270 +symbols=2"
 
 # name, text in rtl/smo_idft.sv, its replacement, extra plusargs
 BUGS = [
-    ("pass 2 reads ahead of the acknowledgements", "$signed(acked - fence_mark_next) >= 0;", "1'b1;", ""),
-    ("leaf shift one bit larger", "+ 5'(entry.guard);", "+ 5'(entry.guard) + 5'd1;", ""),
+    ("pass 2 reads ahead of the acknowledgements", "return $signed(count - mark) >= 0;", "return 1'b1;", ""),
+    ("leaf shift one bit larger", "shift_guard_q[ctx] <= entry.guard;", "shift_guard_q[ctx] <= entry.guard + 3'd1;",
+     ""),
     ("unit twiddles start from x0", "SMO_IDFT_UNIT_START : scal_q.x0", "scal_q.x0 : scal_q.x0", ""),
     ("exact step does not wait for the samples",
      "!(exact_q[k] && (ctx_group_q[k] != coll_vec_q[4:3] || (emit_on_q && !overlap_ok[k])));", "1'b1;",
