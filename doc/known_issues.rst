@@ -71,9 +71,10 @@ Failing tests
   tests stay as a record of the unit's behaviour outside the range.
 
 * ``top_tp_full_carrier`` and ``top_tp_full_carrier_precoder``: the full-carrier TP job (one 1-layer 256-QAM TP
-  UE over 270 PRBs, 12 data symbols, exact mode) completes bit-exact with the model but takes 252,415 cycles from
-  doorbell to interrupt against the specification's 240,000, with PERF_ARRAY 225,544 (89.4%)
-  (``make test T=top_tp_full_carrier``). See "Transform precoding" below.
+  UE over 270 PRBs, 12 data symbols, exact mode) completes bit-exact with the model but takes 254,327 cycles from
+  doorbell to interrupt against the specification's 240,000, with PERF_ARRAY 225,544 (88.7%)
+  (``make test T=top_tp_full_carrier`` on a04b41b, 254,294 in the precoder build). See "Transform precoding"
+  below.
 * ``idft_planted_bug_group_wait``: the deliberate test bug in a copy of smo_idft that lets the last step of a
   pass-2 row run before its group is the one being collected is not caught by the unit's tests
   (``make test T=idft_planted_bug_group_wait``). With two pair slots a row of the next group reaches its last
@@ -375,7 +376,8 @@ smo_prec meet setup and hold at both corners. Three units miss, each after two o
 
 Not laid out under the complementary budgets: smo_seq, which still needs 12,189 pin places for 11,616 (``make synth
 UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_rd_dma, whose synthesis still stops at ``store_cmd_q``
-(4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), smo_idft, which misses 480 MHz by synthesis, and smo_cmac,
+(4,424 bits, ``make synth UNIT=smo_rd_dma`` on 1e976e8), smo_idft, which misses 480 MHz by synthesis (-50 ps by the
+layout estimate, ``make synth UNIT=smo_idft`` on a04b41b), and smo_cmac,
 smo_ldl and smo_jobq of the precoder build, for which no time was left.
 
 * The layouts' hold repair aimed at the stricter output budget of -L, so their hold buffers are more than the
@@ -392,11 +394,9 @@ smo_ldl and smo_jobq of the precoder build, for which no time was left.
   as slow.
 * ``make pnr-sta`` reads the one SPEF that the flow extracts for both corners, as the flow's own final report does,
   and its routing, DRC and antenna lines are those of the layout run.
-* Under the new budgets, synthesis misses them in three units (:doc:`signoff`, "Budgets in synthesis"). smo_idft
-  misses 480 MHz inside by some 2,900 ps (``make synth UNIT=smo_idft``), and its tile write crosses the unit from
-  ``cmac_idft_res`` and ``rd_idft_beat`` to ``idft_tile_wr_data``, ``idft_tile_wr_addr`` and ``idft_tile_wr_en``
-  in one cycle, about 1,400 ps. No window can hold that and leave time to smo_cmac and smo_tile, so it needs the
-  tile write registered in smo_idft's RTL. smo_jobq misses by 116 ps (89 ps in the precoder build) from ``seq_jobq_array_busy``
+* Under the new budgets, synthesis misses them in two units (:doc:`signoff`, "Budgets in synthesis"). smo_idft
+  meets its port budgets and its paths through in synthesis since its tile write leaves registers, and misses
+  inside ("Transform precoding" below). smo_jobq misses by 116 ps (89 ps in the precoder build) from ``seq_jobq_array_busy``
   into the PERF_ARRAY counter with L given back, although it has 0.6 T there, and smo_wr_dma by 65 ps from
   ``idft_wr_grid_valid`` into ``p1_wait_q`` with 0.7 T (the precoder build meets it by 52 ps). Both meet by the
   synthesis tool's layout estimate, and their RTL was left to the fixes under way in those units.
@@ -734,21 +734,39 @@ Transform precoding
 Transform precoding (DFT-s-OFDM) is built in release 1.1, in both builds, and every top-level TP test passes but
 the full-carrier cycle target. These are its misses and weaknesses.
 
-* The full-carrier TP job misses the specification's 240,000 cycles by 12,415 (252,415 cycles,
-  ``make test T=top_tp_full_carrier``). Phase 1 takes about 176,800 cycles (the cycle model gives 170,100), and
-  phase 2 about 72,100, against the model's 55,680. smo_idft runs 6,006 cycles a symbol at N = 270 and 720 cycles of
-  latency (``make test T=idft_full_carrier_far_oak``) against the model's 4,640. Its first version took 9,181 and
-  the job 290,463 cycles. After these two attempts the miss stands. By the unit's own count the array needs 4,752
+* The full-carrier TP job misses the specification's 240,000 cycles by 14,327 (254,327 cycles,
+  ``make test T=top_tp_full_carrier`` on a04b41b). Phase 1 takes about 176,800 cycles (the cycle model gives
+  170,100), and phase 2 about 73,800, against the model's 55,680. smo_idft runs 6,151 cycles a symbol at N = 270
+  and 720 cycles of latency (``make test T=idft_full_carrier_far_oak``) against the model's 4,640. Its first
+  version took 9,181 and the job 290,463 cycles, and its second 6,006 and 252,640 (31f87f1). After these two
+  attempts the miss stands, and the pipeline registers that smo_idft took for 480 MHz cost the job 1,687 cycles
+  (0.7%). By the unit's own count the array needs 4,752
   operations a symbol at N = 270 and sits idle about 600 cycles while each pass-1 panel fills and turns. The 3- and
   4-point steps are held to the tile port's one read and one write a cycle, and pass 2 runs about 200 cycles over
   its operations (:doc:`units/idft`).
-* smo_idft is larger than the array and far from 480 MHz. Each of its vector, sample and turn banks is now an
-  array of its own of at most 4,096 bits, the flow's limit for one inferred memory, so it synthesizes: 73,177 um2,
-  147% of the array's 49,877 um2, with 60,629 registers, no multiplier and no SRAM (``make synth UNIT=smo_idft``).
-  That is a design fault against the area this block is built for. About 52 Kibit of it is bank storage, past the
-  plan's 35 Kibit, where the plan put the panels in the idle tile buffers. Its worst path runs from the array's row
-  sums through the rounding and the magnitude logic to the next step's shift, -1,777 ps by the layout estimate and
-  -2,591 ps under ideal clocks. No attempt at either was made, and smo_idft has no layout or equivalence figure.
+* smo_idft is larger than the array. Each of its vector, sample and turn banks is an array of its own of at most
+  4,096 bits, the flow's limit for one inferred memory, so it synthesizes: 75,355 um2, 151% of the array's 49,877
+  um2, with 64,465 registers, no multiplier and no SRAM (``make synth UNIT=smo_idft`` on a04b41b). That is a design
+  fault against the area this block is built for. About 52 Kibit of it is bank storage, past the plan's 35 Kibit,
+  where the plan put the panels in the idle tile buffers. The pipeline registers of a04b41b added 2,208 um2 and
+  3,835 registers to the 73,147 um2 and 60,630 registers of 31f87f1.
+* smo_idft misses 480 MHz by synthesis and has no layout. Two attempts at its timing (a04b41b) took it from
+  -2,345 ps by the layout estimate and -3,192 ps under ideal clocks (31f87f1, from the array's row sums through
+  the rounding and the magnitudes into the next step's shift) to -50 ps and -496 ps (``make synth
+  UNIT=smo_idft``). Every input, output and path through the unit now meets ``syn/smo.sdc`` in synthesis. These
+  paths are left:
+
+  * -50 ps by the layout estimate from ``op_q`` to the output ``idft_seq_op``. The estimate puts the unit's own
+    clock tree in front of its registers, and ``syn/smo.sdc`` gives smo_idft no port latency to make up for
+    it, so every registered output is timed that much too strictly. ``make pnr-latency UNIT=smo_idft`` has
+    not been run.
+  * -19 ps by the layout estimate from ``phase_step_q`` into the lanes of the phase keeper, through the three
+    modular adds of a load. The keeper could form the eight multiples side by side from their wrap counts,
+    which was not tried.
+  * -496 ps under ideal clocks from ``pass2_q`` through the plan table's positions into the sample slice and
+    the vector banks. The layout estimate shows nothing worse than -50 ps there.
+
+  The unit was not laid out, because it does not meet in synthesis.
 * Synthesis warns that smo_idft's sample-bank read by ``emit_bank_q`` (4 bits, 12 banks) and its reads of
   ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end of their arrays. The values out of range are
   believed unreachable by reasoning only.

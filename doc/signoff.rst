@@ -369,12 +369,11 @@ gives every one found in the synthesis of each unit, and what was done with it. 
      - ``idft_tile_own`` to ``rd_tile_data_ready``, one gate
      - window 0.1 T; smo_idft and smo_rd_dma 0.45 T
    * - smo_idft
-     - ``jobq_idft_cmd*``, ``sinr_idft_scal*`` and ``rd_idft_beat*`` to its three readies (up to 240 ps)
+     - ``jobq_idft_cmd*``, ``sinr_idft_scal*`` and ``rd_idft_beat*`` to its three readies (up to 150 ps)
      - window 0.15 T; smo_jobq, smo_sinr and smo_rd_dma 0.425 T
    * - smo_idft
-     - ``cmac_idft_res`` and ``rd_idft_beat*`` to ``idft_tile_wr_data``, ``idft_tile_wr_addr`` and
-       ``idft_tile_wr_en`` (about 1,400 ps)
-     - none: longer than any window that leaves time to the array and the tile; a miss (:doc:`known_issues`)
+     - ``cmac_idft_res`` and ``rd_idft_beat*`` to the tile's write port
+     - removed: the tile write leaves registers (:doc:`units/idft`)
    * - smo_rd_dma
      - ``jobq_rd_cmd`` (slot and end-of-job flag) to ``jobq_rd_cmd_ready``, the drop of a failed slot's commands
      - window 0.1 T; smo_jobq sends the command by 0.3 T and has 0.6 T behind the ready; not synthesized
@@ -545,13 +544,13 @@ figure. A unit meets the budgets when the corrected port figures and the path th
      - +290 / +160
      - none
      - yes
-   * - smo_idft
-     - 73,245
-     - -2,147
-     - -2,958 (no L)
-     - -1,687 (no L)
-     - -1,225
-     - no: misses inside and through
+   * - smo_idft (a04b41b)
+     - 75,355
+     - -50
+     - +16 (no L)
+     - +146 (no L)
+     - +112
+     - no: misses inside, -496 ps under ideal clocks
    * - smo_rd_dma
      - not synthesized
      -
@@ -1258,7 +1257,8 @@ routed units again under it.
        on 1e976e8
    * - smo_idft
      - not laid out
-     - misses 480 MHz by synthesis (:doc:`known_issues`)
+     - misses 480 MHz by synthesis, -50 ps by the layout estimate and -496 ps under ideal clocks (``make synth
+       UNIT=smo_idft`` on a04b41b, :doc:`known_issues`)
    * - smo_cmac, smo_ldl, smo_jobq, precoder build
      - not laid out under the new budgets
      - no time was left for them
@@ -1420,9 +1420,9 @@ its RTL by one run of ``make pnr UNIT=<unit>`` (``BUILD=precoder`` where given),
 f10eb50, on which their RTL is that of release 1.1. smo_sinr was laid out once more with its port latency (01c917d,
 see below).
 
-Neither build of the whole top synthesizes, and neither does smo_idft alone. ``make synth`` and ``make synth
-BUILD=precoder`` stop at the sample banks of smo_idft (``x_q``, 27,648 bits), and ``make synth UNIT=smo_idft``
-stops at its turn register (``turn_q``, 16,384 bits), because synthesis refuses an array of flops over 4,096
+On those runs neither build of the whole top synthesized, and neither did smo_idft alone. ``make synth`` and
+``make synth BUILD=precoder`` stopped at the sample banks of smo_idft (``x_q``, 27,648 bits), and ``make synth
+UNIT=smo_idft`` at its turn register (``turn_q``, 16,384 bits), because synthesis refuses an array of flops over 4,096
 bits, which the design keeps in a RAM wrapper (:doc:`architecture`, "Storage"). Each run names only the first
 such array it meets. ``make pnr UNIT=smo_rd_dma`` stops the same way at its command
 store (``store_cmd_q``, four commands of 1,106 bits, 4,424 bits in all). So the SRAM and the multipliers of release
@@ -1436,12 +1436,13 @@ the whole top still stop at the limit.
 =============  ==========  =========  ===========  ===========  ===========================
 Unit           Area (um2)  Registers  Layout est.  Ideal        Make target
 =============  ==========  =========  ===========  ===========  ===========================
-smo_idft       73,177      60,629     -1,777 ps    -2,591 ps    ``make synth UNIT=smo_idft``
+smo_idft       75,355      64,465     -50 ps       -496 ps      ``make synth UNIT=smo_idft`` on a04b41b
 smo_rd_dma     14,934      9,969      +14 ps       -189 ps      ``make synth UNIT=smo_rd_dma``, taken back
 =============  ==========  =========  ===========  ===========  ===========================
 
-smo_idft has no multiplier and no SRAM, and 20 flop memories of at most 4,096 bits. Its area is 147% of the
-array's, past the plan's share for it (:doc:`known_issues`).
+smo_idft has no multiplier and no SRAM, and 20 flop memories of at most 4,096 bits. Its area is 151% of the
+array's, past the plan's share for it (:doc:`known_issues`). Before its pipeline registers (a04b41b) it gave
+73,147 um2, 60,630 registers, -2,345 ps by the layout estimate and -3,192 ps under ideal clocks on 31f87f1.
 
 Synthesis
 ~~~~~~~~~

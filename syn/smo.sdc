@@ -141,11 +141,11 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 #
 # smo_tile's ready to smo_rd_dma waits while smo_idft owns the tile, one gate:
 # 0.1 T. smo_idft's readies for its command and its scalars, and for the read
-# beats, take up to 240 ps: 0.15 T. smo_jobq's AXI4-Lite arready follows
+# beats, take up to 150 ps: 0.15 T. smo_jobq's AXI4-Lite arready follows
 # rready, one gate, and the bus outside smo_top is given 0.45 T on each side.
 #
-# smo_idft's tile write from the array's results and the read beats crosses
-# it in about 1,400 ps and has no window (see doc/known_issues.rst).
+# smo_idft's tile write leaves registers, so no path crosses smo_idft into the
+# tile's write port.
 set join_fractions {
   smo_ldl      output {ldl_sinr_stat_valid ldl_sinr_stat}                                     0.75
   smo_ldl      input  {ldl_sinr_stat_ready}                                                   0.35

@@ -331,7 +331,9 @@ all three, and it asserts that every lane and the stride hold an exact pair belo
 Alone, the keeper has 421 registers and 725.0 um2, and meets 480 MHz by the layout estimate with 7 ps to spare
 and misses by 138 ps under ideal clocks (``make synth UNIT=smo_idft_phase``). Its worst path runs from the
 ``op`` and ``op_step`` ports, which the constraints then took as arriving 30% into the cycle (625 ps),
-through the load's three adds into the lanes. ``op_step`` should therefore come straight from a register of the planner.
+through the load's three adds into the lanes. ``op`` and ``op_step`` therefore come straight from registers of the
+planner. Inside smo_idft that path still misses by 19 ps by the layout estimate (``make synth UNIT=smo_idft`` on
+a04b41b).
 
 In the twiddle step of pass 1, lane c of word w of vector k1 needs ``j = (8w + c) k1 mod M``. The planner keeps
 ``(k1, k1 R_M)`` by adding ``unit`` once a vector (k1 stays below M1, so it never wraps), loads it at the start
@@ -372,8 +374,9 @@ for both directions while the first step's angle settles, and the sign of that a
 the worst path by 7 ps only (below). The bound checker asserts the fixed latency, a start of at most 19897 and
 that no part of a twiddle exceeds 32,766 in magnitude.
 
-The twiddles of an operation are requested 9 cycles ahead of it, so the keeper's lanes advance in step with the
-twiddle step's words and the generator runs a fixed distance ahead of the array.
+The twiddles of an operation are requested 10 cycles ahead of it in smo_idft (the register stage in front of
+the keeper and the generator, then the generator's 9), so the keeper's lanes advance in step with the twiddle
+step's words and the generator runs a fixed distance ahead of the array.
 
 ====================================  ==========  ===========  ===============  ===========
 ``make synth UNIT=smo_idft_tw``       registers   area (um2)   layout estimate  ideal clocks
@@ -557,21 +560,33 @@ four ``APPLY`` operations on the four registers, issued back to back. The weight
 each pass by ``WLOAD`` over eight one-hot column words with a row shift of zero, so the registers hold the leaf
 coefficients exactly.
 
+The results reach the unit late in the cycle, 0.375 T after the edge by the budgets of ``syn/smo.sdc``, so we
+register them on arrival together with the rounding and output shifts of their context, and round and write
+them in the next cycle. The magnitudes of the rounded sums join the context's OR one cycle after their
+writes, and only then does such a sum count as in. Twiddle results and exact sums count at their writes. A
+step's shift is set one cycle after the step begins, from the OR taken in that cycle, and its first result is
+back at least nine cycles later. The magnitude that goes into the OR is not the absolute value itself but a
+value of the same bit length, which is all the shift needs. A negative part p stands for ``~p + 1`` by ``~p``
+with its lowest clear bit set, so no carry chain is needed. For example, p = -8 gives ``~p`` = 7 with bit 3
+set, 15, whose bit length of 4 is that of 8.
+
 A twiddle step walks the rows of its list. Its first row's phase step is loaded into the phase keeper in the
 cycle the step is picked, every later row's beside the last request of the row before, and each cycle sends
-one request of eight lanes to the twiddle generator, striding along the row. Each result comes back with its
-tag and goes to the array as a ``WHITEN`` with the gathered samples on the row bus and the twiddles on the
-column bus. The UE's twiddle after pass 1 is the same walk over one row per vector with the phase step k1, and
+one request of eight lanes to the twiddle generator, striding along the row. The keeper's operations and the
+requests pass through one register stage together, because the keeper's load takes most of a cycle behind its
+step, so a twiddle result arrives ``SMO_IDFT_TW_LAT`` + 1 cycles after the walk sends its request. Each result
+comes back with its tag and goes to the array as a ``WHITEN`` with the gathered samples on the row bus and the
+twiddles on the column bus. The UE's twiddle after pass 1 is the same walk over one row per vector with the phase step k1, and
 the ``TW(0)`` step ahead of a lone pass 2 walks with a phase step of zero.
 
 Leaf products and twiddle walks have an issuer each, so a context can walk its twiddles while another issues
 leaf products to the array. Each issuer goes round the contexts that are ready for its kind of step and picks
 the next one in the cycle of the last operation before it, so the array sees no gap between two contexts. A
 context starts its next step only when every result of its last one is in. A twiddle result takes the array
-ahead of a leaf operation. Note that this relies on smo_seq keeping ``seq_idft_op_ready`` high while phase 2
-holds the array, because twiddle results go to the array in the cycle they arrive. The checker asserts it. A
-leaf of 9 to 16 points starts only when no twiddle result can arrive in its four cycles, which the unit knows
-from the requests of the last nine cycles.
+ahead of a leaf operation. Neither looks at ``seq_idft_op_ready``, which comes late in the cycle. A UE starts
+only a cycle after the unit has seen the ready, and smo_seq keeps it high while phase 2 holds the array, which
+the checker asserts. A leaf of 9 to 16 points starts only when no twiddle result can arrive in its four cycles,
+which the unit knows from the requests of the last nine cycles.
 
 Passes
 ~~~~~~
@@ -597,7 +612,13 @@ read back sixteen vector words at a time into the two drain banks of the turn re
 intermediate area, eight rows a burst. The drain runs beside the fill of the next panel, the drain on the read
 port and the fill on the write port. A word of the next panel is written only once the drain has read the word
 in its place, so the drain has read everything by the time the next panel's first step needs the read port.
-The checker asserts that no tile word is read in the cycle it is written.
+
+Every tile write leaves a register, so that nothing runs from the unit's inputs to the tile's write port, and a
+word lands one cycle after the unit chooses it. Each read of a word therefore has to come at least two cycles
+after the choice of its write. The reads that follow writes most closely are the first load of a pass-2 panel
+after its last fill word (two cycles), the first load of a step after the stores of a panel of two pairs or
+fewer (four cycles) and the drain's first read after the UE's twiddle (five cycles). The checker asserts that
+no tile word is read in the cycle it is written, which is the cycle such a hazard would show in.
 
 The drain of a panel starts when the panel's last step ends, and it reads its first word into drain bank 0. The
 last word of the panel before may still wait there for the write DMA, since AWREADY and WREADY can stay low for
@@ -633,6 +654,12 @@ above 1                       for every n1 of a group, one run over the group's 
                               item of a run of odd length
 ============================  =========================================================================
 
+A pass-2 beat is taken into a register with its alignment shift, and its two tile words go out in the two
+cycles after, so a beat can come every second cycle as before. Samples and intermediate beats leave through
+two-entry register slices (``smo_skid``), because their readies come late in the cycle and their data is due
+early in it. A slice holds its own copies, so the sample and drain banks behind it are free once an item is in,
+and the unit reports done only once both slices are empty.
+
 A group has eight rows except at the end of a panel, so the full carrier gives runs of eight samples
 (5,184 runs in 12 symbols). Runs of sixteen need sixteen sample banks for one group and, by our estimate, about
 as many again beside them so that the array keeps busy while a group goes out. That is about 45 Kibit more than
@@ -644,8 +671,15 @@ at 720 cycles of latency, because a short panel at the end of a symbol takes its
 a full one. Pass 1 reads each symbol's half of the scratch area as one run, and pass 2 reads a panel's rows of
 each column group as one run. The pass-2 walk follows the pass-1 walk at once, so the first
 pass-2 beats are in the reorder buffer when pass 2 starts. Every request is cut at 4 KiB and at 64 beats, and to
-the room left of the 192 beats once at least 16 beats of it are free. The intermediate writes go out eight rows
-a burst, as the drain reads them, and a burst is cut at 4 KiB.
+the room left of the 192 beats once at least 16 beats of it are free. The walker offers each request from a
+register and moves on in the cycle after the port takes it, so the read DMA's ready reaches only the request's
+valid. The next request is chosen a cycle later again, on the moved walk and on a fence that has seen the
+move, so a request goes out at most every third cycle. The shortest request is one beat (a lone pass 2 of one
+row), and the reads run ahead of the unit, so this cost one cycle a symbol at N = 270 in
+``idft_full_carrier_far_oak`` and none at the other sizes there. The fence register is
+set from the comparison of the write count with each mark that the next cycle can bring, and the walk's events
+only pick one of them. The intermediate writes go out eight rows a burst, as the drain reads them, and a burst
+is cut at 4 KiB.
 
 Errors and cancelled jobs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -688,8 +722,9 @@ the unit takes and drops beats of another slot, and every beat while it holds no
 Storage
 ~~~~~~~
 
-The new flops of the unit, counted from the RTL and not synthesized, are about 54 Kibit, beside the twiddle
-pipeline's. Phase 2 adds no SRAM. The tile buffers hold at most 128 words of a panel.
+The table counts the flops of the unit from the RTL, about 58 Kibit beside the twiddle pipeline's. Synthesis
+gives 64,465 registers for the whole unit, twiddle units included (``make synth UNIT=smo_idft`` on a04b41b).
+Phase 2 adds no SRAM. The tile buffers hold at most 128 words of a panel.
 
 =============================  ======  ==========================================================
 register                       bits    use
@@ -701,6 +736,10 @@ half beat                      256     second tile word of a pass-2 beat
 panel scales                   560     one scale per column group and symbol
 operation register             ~600    the array operation of the next cycle
 contexts and control           ~1,200  steps, shifts, scales, ORs and counters of the contexts
+result registers               ~1,700  results on arrival, rounded sums and the magnitudes a cycle
+                                       later, the captured shifts
+write and request registers    ~850    the tile write, the pass-2 beat and the read request
+output slices                  ~1,580  two items each of samples (218 bits) and beats (571 bits)
 =============================  ======  ==========================================================
 
 Testbench
@@ -787,16 +826,17 @@ cycles). The model's figure is that of the table above.
 =====  ===========  ===============  =========
 N      ideal        720 cycles       model
 =====  ===========  ===============  =========
-1      51           109              42
-64     1,183        1,247            720
-243    6,484        6,547            4,976
-270    5,946        6,006            4,640
+1      54           112              42
+64     1,234        1,297            720
+243    6,766        6,828            4,976
+270    6,090        6,151            4,640
 =====  ===========  ===============  =========
 
-For the full carrier that is about 72,100 cycles of phase 2 at 720 cycles of latency against the model's
-55,680. With the model's other parts of the job unchanged, the job would take about 250,000 cycles against the
-specification's 240,000, which leaves phase 2 about 62,400 cycles (5,200 a symbol). That sum mixes the model's
-phase 1 with the unit's phase 2, and no top-level run has measured it. The test memory keeps the write DMA's
+The figures are of a04b41b. Its result registers, the later magnitudes and the register stage of the twiddle
+walk add two to three cycles to the turnaround of every step, which costs 145 cycles a symbol at N = 270
+(6,006 before them). For the full carrier that is about 73,800 cycles of phase 2 at 720 cycles of latency
+against the model's 55,680. The whole job takes 254,327 cycles against the specification's 240,000 (``make
+test T=top_tp_full_carrier`` on a04b41b, 252,640 on 31f87f1). The test memory keeps the write DMA's
 limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the testbench, so the
 figures leave out the write DMA's time for them.
 
@@ -811,7 +851,7 @@ vector's results, with only four vectors in the gather register.
 Known limits
 ------------
 
-* The unit misses the full-carrier target. Its phase 2 takes about 29% more than the model's, where the
+* The unit misses the full-carrier target. Its phase 2 takes about 33% more than the model's, where the
   job's budget allows about 12% more (see "Measured").
 * For M2 above 1 an LLR run is at most eight samples long (5,184 runs for the full carrier against the
   model's 54 runs of 16 a panel, which is 2,592), so the write DMA writes about twice as many LLR bursts as the
@@ -827,14 +867,15 @@ Known limits
   with TP records. A job that brought one and not the other would leave the tags of its slot out of step for
   good, and the next TP job of the slot would wait for its scalars forever. The unit checkers cannot see both
   counts, so only the top-level tests would show such a job.
-* No synthesis figure exists for the unit.
+* The unit misses 480 MHz by synthesis, by 50 ps by the layout estimate and by 496 ps under ideal clocks
+  (``make synth UNIT=smo_idft`` on a04b41b), and it has no layout. The worst paths are listed in
+  :doc:`../known_issues`.
 
 Open risks
 ----------
 
 * The margin is 6,764 cycles (2.8%). Phase 1 is 73% of the job, so each cycle per PRB above the model's 630 costs
   270.
-* About 54 Kibit of new flops have no synthesis figure yet. The twiddle units have one (see "Twiddle pipeline").
 * A twiddle step inherits the whitening's rounding by 15 bits, so an arithmetic that rounds twiddle products by
   another shift needs that shift added to the array's whitening output.
 * The arithmetic specification must follow the plans of the table, with a rounding after every product and
