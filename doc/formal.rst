@@ -360,6 +360,9 @@ of a word, and it stays, because with the whole count free the reads of a word c
 writes a word that does not exist. A run with the whole count cut failed ``a_read_after_ack`` in this way, on a
 seventh intermediate write to 0xF00.
 
+The tile words that the drain reads are cut too. They reach only the data of the intermediate beats, which no
+property reads, and without the cut the beat's register slice keeps both drain banks in the model.
+
 The fill, the drain's write beats and addresses, ``sent_q``, the fence mark and ``fence_ok_q``, the read walker
 (``smo_idft_rd``, with its lead and its order) and the job's control stay as they are. The walker goes from the
 pass-1 reads straight on to pass 2, so its first pass-2 request waits for the fence of the symbol and not for the
@@ -368,18 +371,20 @@ unit. Registers that reach no property, such as the twiddle walk's phase, the sl
 are removed by the tool before the cut and are not in the list.
 
 The cut model can do everything the unit can and more. With the short waits the cover task reaches the first
-intermediate write in step 23 and a pass-2 read of the picked beat in step 32. In that trace the picked beat is
-the last of the six intermediate beats (0x1040), all six are acknowledged in step 30, and the walker's second
-pass-2 request, the one that starts at 4 KiB, covers it. Note that the bound counts cycles of the cut model, so
+pass-1 read in step 13, the first intermediate write in step 26 and a pass-2 read of the picked beat in step 38
+(a04b41b, whose result registers, output slices and registered read requests made these paths longer than the
+23 and 32 steps of before). Note that the bound counts cycles of the cut model, so
 it covers no trace of the real unit as long as its first pass-2 read. The proof shows that no order of events
 that the cut model allows within 40 cycles breaks a fence, and those orders reach pass 2. A full proof would
 need invariants that tie ``sent_q``, the walker's addresses and the states together. ABC's ``pdr`` had not
 closed after three minutes on an earlier cut of the model.
 
 The job alone, run as ``make formal`` runs it with ``JOBS=2`` (``sby -f -j 2 --prefix build/formal/idft
-dv/formal/idft/idft.sby``), passed in 183 seconds on the shared machine at a load average of 44 to 48. The proof
-task took 182 seconds and the cover task 135 seconds, side by side, of which SymbiYosys reported 148 and 77
-seconds of processor time. The job has not been timed inside a whole ``make formal``.
+dv/formal/idft/idft.sby``), passed in 132 seconds on a04b41b with the drain's tile words cut, on the shared
+machine at a load average of about 22. The proof task took 114 seconds and the cover task 131 seconds, side by
+side, of which SymbiYosys reported 99 and 178 seconds of processor time. The job has not been timed inside a
+whole ``make formal``. ``python3 dv/formal/idft/planted_bugs.py`` caught its three deliberate test bugs in
+124 seconds.
 
 Assertions in simulation
 ------------------------

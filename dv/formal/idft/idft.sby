@@ -37,7 +37,10 @@ select -set cut w:u_dut.ctx_q w:u_dut.act_q w:u_dut.issue_on_q w:u_dut.issue_don
 select -set cut @cut w:u_dut.pslot_q w:u_dut.pslot_two_q w:u_dut.eng_on_q w:u_dut.eng_slot_q w:u_dut.eng_half_q w:u_dut.eng_load_q w:u_dut.eng_store_q w:u_dut.eng_load_vec_q w:u_dut.eng_load_two_q w:u_dut.eng_store_two_q w:u_dut.next_vec_q w:u_dut.done_vec_q
 select -set cut @cut w:u_dut.emit_on_q w:u_dut.ctx_group_q w:u_dut.coll_vec_q w:u_dut.coll_done_q w:u_dut.wload_q w:u_dut.col_q
 select -set cut @cut w:u_dut.drain_col_q_0 w:u_dut.drain_col_q_1 w:u_dut.drain_col_q_2 w:u_dut.drain_col_q_3
-select -assert-count 35 @cut
+# The drain's tile words are cut as well. They reach only the data of the intermediate beats, which no property
+# reads, and the beat's register slice would otherwise keep both drain banks in the model.
+select -set cut @cut w:u_dut.turn_drain_rd
+select -assert-count 36 @cut
 cutpoint @cut
 opt_clean
 
