@@ -753,8 +753,8 @@ the full-carrier cycle target. These are its misses and weaknesses.
 * smo_idft misses 480 MHz by synthesis and has no layout. Two attempts at its timing (a04b41b) took it from
   -2,345 ps by the layout estimate and -3,192 ps under ideal clocks (31f87f1, from the array's row sums through
   the rounding and the magnitudes into the next step's shift) to -50 ps and -496 ps (``make synth
-  UNIT=smo_idft``). Every input, output and path through the unit now meets ``syn/smo.sdc`` in synthesis. These
-  paths are left:
+  UNIT=smo_idft``). Every input, output and path through the unit now meets ``syn/smo.sdc`` under ideal clocks
+  in synthesis (``ports.txt``). These paths are left:
 
   * -50 ps by the layout estimate from ``op_q`` to the output ``idft_seq_op``. The estimate puts the unit's own
     clock tree in front of its registers, and ``syn/smo.sdc`` gives smo_idft no port latency to make up for
@@ -766,7 +766,11 @@ the full-carrier cycle target. These are its misses and weaknesses.
   * -496 ps under ideal clocks from ``pass2_q`` through the plan table's positions into the sample slice and
     the vector banks. The layout estimate shows nothing worse than -50 ps there.
 
-  The unit was not laid out, because it does not meet in synthesis.
+  The unit was not laid out, because it does not meet in synthesis, so it has no port latency in
+  ``syn/smo.sdc`` either.
+* smo_idft's synthesized netlist is not proved equal to its RTL. ``make eq UNIT=smo_idft`` on a04b41b gave no
+  answer (exit 2) at its wall budget of 3,600 s, with 36,371 compare points undecided and no difference found
+  (``tools/README.rst``). Its RTL before a04b41b had no equivalence figure either.
 * Synthesis warns that smo_idft's sample-bank read by ``emit_bank_q`` (4 bits, 12 banks) and its reads of
   ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end of their arrays. The values out of range are
   believed unreachable by reasoning only.

@@ -66,7 +66,7 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.3% of branches, 225 of 225 bins | `make coverage` in `.ci/run` on 188a63e |
 | Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | layouts under the join windows of a985369, timed again with `make pnr-sta` under the hold budget of 188a63e: met by smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma (both builds) and smo_prec (precoder build); missed by smo_cmac (setup -25.0 ps WC), smo_ssor (setup -50.0 ps WC) and smo_jobq (hold -0.2 ps BC); every run routed with no DRC or antenna violation; smo_seq cannot place its pins, smo_rd_dma does not synthesize, smo_idft misses 480 MHz by synthesis (-50 ps by the layout estimate, a04b41b), and smo_cmac, smo_ldl and smo_jobq of the precoder build have no layout under these budgets | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
-| Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the current budgets whose check ended is proved (smo_demap, smo_prec, smo_cmac, smo_tile and smo_wr_dma of both builds, smo_sinr, smo_jobq, smo_stat_mux) but smo_ldl's, whose checks gave no answer and found no difference (`doc/known_issues.rst`); the last smo_ssor run's checks gave no answer in the default mode and with rst_n held three cycles (its two earlier runs were proved) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
+| Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the current budgets whose check ended is proved (smo_demap, smo_prec, smo_cmac, smo_tile and smo_wr_dma of both builds, smo_sinr, smo_jobq, smo_stat_mux) but smo_ldl's, whose checks gave no answer and found no difference (`doc/known_issues.rst`); the last smo_ssor run's checks gave no answer in the default mode and with rst_n held three cycles (its two earlier runs were proved); smo_idft's synthesized netlist gave no answer at the 3,600 s budget (a04b41b) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
 Every target with its figure, the corner cases among them, and the synthesis, layout and equivalence rows of every
 unit are in `doc/signoff.rst`.
