@@ -19,7 +19,7 @@ fences_cover: smtbmc yices
 exec -expect-return 0 -- python3 resize_pkg.py smo_pkg.sv small/smo_pkg.sv SMO_AXI_ADDR_W=14 SMO_TP_ACK_W=6
 exec -expect-return 0 -- python3 one_size.py 5 smo_tp_sizes_pkg.sv small/smo_tp_sizes_pkg.sv
 exec -expect-return 0 -- python3 one_size.py 5 smo_idft_plans_pkg.sv small/smo_idft_plans_pkg.sv
-read_slang --top smo_idft_formal small/smo_pkg.sv smo_cmac_pkg.sv small/smo_tp_sizes_pkg.sv smo_idft_tw_pkg.sv small/smo_idft_plans_pkg.sv smo_idft_pkg.sv smo_idft_formal.sv smo_idft.sv smo_idft_rd.sv smo_idft_tw.sv smo_idft_phase.sv
+read_slang --top smo_idft_formal small/smo_pkg.sv smo_cmac_pkg.sv small/smo_tp_sizes_pkg.sv smo_idft_tw_pkg.sv small/smo_idft_plans_pkg.sv smo_idft_pkg.sv smo_idft_formal.sv smo_idft.sv smo_skid.sv smo_idft_rd.sv smo_idft_tw.sv smo_idft_phase.sv
 hierarchy -top smo_idft_formal
 proc -norom
 prep -top smo_idft_formal
@@ -37,7 +37,10 @@ select -set cut w:u_dut.ctx_q w:u_dut.act_q w:u_dut.issue_on_q w:u_dut.issue_don
 select -set cut @cut w:u_dut.pslot_q w:u_dut.pslot_two_q w:u_dut.eng_on_q w:u_dut.eng_slot_q w:u_dut.eng_half_q w:u_dut.eng_load_q w:u_dut.eng_store_q w:u_dut.eng_load_vec_q w:u_dut.eng_load_two_q w:u_dut.eng_store_two_q w:u_dut.next_vec_q w:u_dut.done_vec_q
 select -set cut @cut w:u_dut.emit_on_q w:u_dut.ctx_group_q w:u_dut.coll_vec_q w:u_dut.coll_done_q w:u_dut.wload_q w:u_dut.col_q
 select -set cut @cut w:u_dut.drain_col_q_0 w:u_dut.drain_col_q_1 w:u_dut.drain_col_q_2 w:u_dut.drain_col_q_3
-select -assert-count 35 @cut
+# The drain's tile words are cut as well. They reach only the data of the intermediate beats, which no property
+# reads, and the beat's register slice would otherwise keep both drain banks in the model.
+select -set cut @cut w:u_dut.turn_drain_rd
+select -assert-count 36 @cut
 cutpoint @cut
 opt_clean
 
@@ -52,6 +55,7 @@ rtl/smo_idft_plans_pkg.sv
 rtl/smo_idft_pkg.sv
 dv/formal/idft/smo_idft_formal.sv
 rtl/smo_idft.sv
+rtl/smo_skid.sv
 rtl/smo_idft_rd.sv
 rtl/smo_idft_tw.sv
 rtl/smo_idft_phase.sv

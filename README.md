@@ -60,7 +60,7 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | Precoding: per-layer SINR at each UE against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB | `make test T='top_case_precoder_accuracy_*'` |
 | SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | release 1.1: at least 29.445 KiB / at least 33.445 KiB, lower bounds until the whole top synthesizes (release 1.0.1's 28.547 / 32.547 KiB plus smo_seq's five fakeregfile_32x46, 0.898 KiB); the whole top has not been synthesized since smo_rd_dma synthesizes (see Known issues) | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=smo_seq` |
 | Real 16x16 multipliers in the array, both builds | exactly 256 | release 1.0.1: 256; release 1.1 adds none in any unit that synthesizes, whole top not yet synthesized | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=<unit>` |
-| Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 252,415 cycles, array busy 89.4% (missed) | `make test T=top_tp_full_carrier` |
+| Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 254,327 cycles, array busy 88.7% (missed) | `make test T=top_tp_full_carrier` on a04b41b |
 | TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB; the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` |
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
@@ -90,7 +90,7 @@ to the figures are in `doc/signoff.rst`.
 | smo_seq | 9,245 | 18.5% | not run | | not laid out (pins, see Known issues) | |
 | smo_tile | 7,715 | 15.5% | not run | | 16,559 | 16.8% |
 | smo_demap | 4,873 | 9.8% | not run | | 9,723 | 9.9% |
-| smo_idft | 73,147 (past the array's, see Known issues) | 146.7% | same RTL in both builds | | not laid out | |
+| smo_idft | 75,355 (past the array's, see Known issues) | 151.1% | same RTL in both builds | | not laid out | |
 | smo_prec | not in this build |  | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's (99,163, earlier budgets) |
 | smo_stat_mux | 19 | 0.0% | 19 | 0.0% | 37 | 0.0% |
 
@@ -139,6 +139,6 @@ and their versions, are listed in `tools/README.rst`.
 ## Known issues
 
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
-headline misses are the full-carrier TP job (252,415 of 240,000 cycles), smo_idft's area (73,177 um2, past the
+headline misses are the full-carrier TP job (254,327 of 240,000 cycles), smo_idft's area (75,355 um2, past the
 array's) and timing, the layout of smo_seq, three units that miss setup or hold under the half-period port budgets, no whole-top synthesis of release 1.1, SSOR's speed and area, LLR signs near a decision boundary when `beta` is small at the lowest
 `llr_scale` values, and no equivalence verdict for the banked smo_ldl.
