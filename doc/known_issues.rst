@@ -354,40 +354,27 @@ netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
 Layout
 ------
 
-``make pnr`` lays out the units one at a time (the top is far too large to lay out whole), see the layout table of
-:doc:`signoff` for every figure. The latest layout of each unit was made under the join windows of a985369, whose
-minimum output delay was -L, and is timed again with ``make pnr-sta`` under ``syn/smo.sdc`` as it stands (minimum
-output delay 2% of the period less L, :doc:`signoff`, "Routed units under the hold budget of 188a63e"). Under it,
-smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and, in the precoder build, smo_tile, smo_wr_dma and
-smo_prec meet setup and hold at both corners, and so does smo_jobq in both builds, laid out again on 3cec637 under
-the constraints as they stand (``make pnr UNIT=smo_jobq``, ``BUILD=precoder``). Two units miss, each after two or
-more attempts:
+``make pnr`` lays out the units one at a time (the top is far too large to lay out whole). The figures of record
+are in :doc:`signoff`, "Sign-off of release 1.1". Every unit but smo_idft meets setup and hold at both corners in
+both builds, routed with no DRC or antenna violation, under ``syn/smo.sdc`` as it stands. What is weak or missing:
 
-* smo_cmac misses setup at WC by 25.0 ps (total -531 ps) from the input ``seq_cmac_op[608]`` into
-  ``g_row[4].g_col[2].u_cell.a_s1[18]`` (layout of 16f4a29, ``make pnr UNIT=smo_cmac``). Its input window of
-  0.625 T leaves too little for a bit of ``seq_cmac_op`` that reaches all 64 cells. The first attempt, with that
-  input at 0.5 T, met setup by 121.5 ps (2b43d66). Moving time back from smo_seq's output to smo_cmac, or a
-  registered copy of the operation per row of cells, would mend it. Neither was tried.
-
-  The precoder build misses the same way by 20.7 ps (total -49.5 ps over six endpoints), from ``seq_cmac_op[607]``
-  into ``g_row[3].g_col[2].u_cell.a_s1[13]`` (``make pnr UNIT=smo_cmac BUILD=precoder`` on 31f87f1, one attempt).
-  Ten hold buffers sit on that path around the operand mux, 334 ps of its delay at WC, and the uplink build's worst
-  path has seven. The path that asks for them is the row operand's, from its input into the same pin: at WC the
-  input is taken to launch at L while the register's tree is about 130 ps later, so that path needs some 80 ps of
-  delay there. On the routed design every hold path into that pin meets by 102 ps at BC and 212 ps at WC, so some
-  200 ps of those buffers at WC could go against a miss of 20.7 ps (``report_checks`` on the routed database, at
-  this pin only). Taking them out is an ECO on the routed database with the touched nets routed again, and it was
-  not tried. A second run of the same flow has no reason to differ, and the hold budget and the flow configuration
-  are shared by every unit, so no second attempt was made.
-* smo_ssor misses setup at WC by 50.0 ps (total -360 ps) from the input ``seq_ssor_gram[83]`` into
-  ``u_load.gram_q[33]``, by 21.9 ps from ``seq_ssor_op_ready`` into ``u_issue.ssor_seq_op[40]`` (0.45 T) and by
-  17.2 ps from ``u_issue.ssor_seq_op[359]`` to its output (0.8 T) (layout of dd71337, third run, ``make pnr
-  UNIT=smo_ssor``). The two runs before, under earlier windows, met setup.
-
-Not laid out under the complementary budgets: smo_seq, which still needs 12,189 pin places for 11,616 (``make synth
-UNIT=smo_seq`` on 1092f37: the same ports, 9,245 um2), smo_idft, which misses 480 MHz by synthesis (-50 ps by the
-layout estimate, ``make synth UNIT=smo_idft`` on a04b41b), and smo_cmac and smo_ldl of the precoder build, for which
-no time was left.
+* smo_idft has no layout. It misses 480 MHz in synthesis after two attempts ("Transform precoding" below), and it
+  has no port latency figure.
+* smo_cmac, smo_ssor, smo_ldl, smo_seq and most other rows are timed by ``make pnr-sta`` on layouts made under
+  earlier constraints, not by a layout run under the final ones. smo_cmac and smo_ssor meet only since 0c92c42 moved
+  time on six joins to them from smo_seq and smo_ldl. Their layouts were made under the earlier windows, in which
+  they missed setup at WC by 25.0 ps (smo_cmac, from ``seq_cmac_op[608]``), 20.7 ps (its precoder build) and
+  50.0 ps (smo_ssor, from ``seq_ssor_gram[83]``). Under the final windows they keep +27.1, +31.3 and +20.9 ps, and
+  smo_seq's precoder build keeps only +7.8 ps of the +95.9 ps its own run gave.
+* smo_seq's core is set by its pins, not its cells. Its 12,189 ports need 12,200 pin places, so the uplink build is
+  laid out at 45.16% utilization (:doc:`signoff`, "Layout"), and its routed core is 20,648 um2, 21.0% of the
+  array's routed core, where its cells are 18.6% of the array's. The precoder build's 10,296 um2 just fit the pins
+  at 50% (20,741 um2), with 39 pin places to spare. Most of the ports carry smo_idft's operations and samples
+  through smo_seq, and taking them to the array beside smo_seq would remove them. The first attempt at 50% for every
+  unit stopped at pin placement, and the second, under the hold repair's default cap of a fifth of the cells,
+  missed hold at BC by 30.7 ps (uplink) and 4.8 ps (precoder build).
+* Every pin of smo_seq's edges takes a track of its pin layer. Global routing reported 12 gcell edges over their
+  adjusted capacity, all with free tracks, and detailed routing ended with no violation.
 
 * The layouts' hold repair aimed at the stricter output budget of -L, so their hold buffers are more than the
   current budgets ask for. The runs under that budget missed hold at BC by 1.5 to 31.3 ps on registered outputs and
