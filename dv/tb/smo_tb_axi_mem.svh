@@ -84,6 +84,8 @@ class smo_tb_stall;
   bit on_write;
   longint unsigned low;
   longint unsigned high;
+  // Bursts in the range that pass before the window opens
+  int skip_bursts;
 
   // Cycles in which a held channel had a transfer waiting, per channel in the order of the masks
   longint unsigned waited[5];
@@ -112,6 +114,10 @@ class smo_tb_stall;
 
   function void burst_seen(bit write, longint unsigned addr, longint unsigned bytes);
     if ((write ? !on_write : !on_read) || armed || addr + bytes <= low || addr >= high) return;
+    if (skip_bursts > 0) begin
+      skip_bursts--;
+      return;
+    end
     open_at(smo_tb_cycle + 1);
     smo_tb_note($sformatf(
                 "memory: stall of %0d cycles opens after the %s at %h",
