@@ -15,24 +15,35 @@ class smo_tb_test_probe extends smo_tb_test_tp;
     follower = kind;
     void'($value$plusargs("other=%s", follower));
     cfg.watchdog_cycles = 400_000;
-    if ($value$plusargs("latency=%s", latency)) begin
-      case (latency)
-        "fast":  cfg.fast_memory();
-        "slow_read": begin
-          cfg.rd_latency_min = 700;
-          cfg.rd_latency_max = 1400;
-          cfg.wr_latency_min = 5;
-          cfg.wr_latency_max = 20;
-        end
-        "slow_write": begin
-          cfg.rd_latency_min = 10;
-          cfg.rd_latency_max = 60;
-          cfg.wr_latency_min = 1000;
-          cfg.wr_latency_max = 2500;
-        end
-        default: smo_tb_fail($sformatf("no latency %s", latency));
-      endcase
-    end
+    if ($value$plusargs("latency=%s", latency)) set_latency(cfg);
+  endfunction
+
+  // Memory latency: the test memory, fast, slow reads with fast writes, or slow writes with fast reads
+  function void set_latency(smo_tb_cfg cfg);
+    case (latency)
+      "test memory": ;
+      "fast": cfg.fast_memory();
+      "slow_read": begin
+        cfg.rd_latency_min = 700;
+        cfg.rd_latency_max = 1400;
+        cfg.wr_latency_min = 5;
+        cfg.wr_latency_max = 20;
+      end
+      "slow_write": begin
+        cfg.rd_latency_min = 10;
+        cfg.rd_latency_max = 60;
+        cfg.wr_latency_min = 1000;
+        cfg.wr_latency_max = 2500;
+      end
+      default: smo_tb_fail($sformatf("no latency %s", latency));
+    endcase
+  endfunction
+
+  // Job types of this build
+  function string random_kind();
+    string kinds[5] = '{"exact", "ssor", "tp", "tp_ssor", "precode"};
+    int last = (env.precoder_build != 0) ? 4 : 3;
+    return kinds[rng().range(0, last)];
   endfunction
 
   // Nine one-PRB groups on PRBs 20 to 28 and nine UEs, so that the UE and group tables take three beats each.
@@ -130,22 +141,26 @@ class smo_tb_test_probe extends smo_tb_test_tp;
 
   function bit needs(smo_tb_job job, bit tp, bit precode, bit detect, string what);
     if ((tp && !job.is_tp_job()) || (precode && !job.is_precode()) || (detect && job.is_precode())) begin
-      smo_tb_fail($sformatf("%s needs another job type than %s", what, kind));
+      smo_tb_fail($sformatf("%s does not exist in this job type", what));
       return 0;
     end
     return 1;
   endfunction
 endclass
 
-// An error of one kind at an early, middle or late point of a job, with a job of the same type behind it in the
-// other slot and one in the same slot, queued behind it (+follow=queued), once both have completed
-// (+follow=later) or once it has completed alone (+follow=idle)
+// An error of one kind at an early, middle or late point of a job, with a job behind it in the other slot and one
+// in the same slot, queued behind it (+follow=queued), once both have completed (+follow=later) or once it has
+// completed alone (+follow=idle). With +victim=1 the error hits the second job instead, while the first is in
+// the datapath.
 class smo_tb_test_probe_error extends smo_tb_test_probe;
   string hit = "iq";
   string at = "middle";
   string follow = "queued";
   string stall_hold = "";
   int stall_cycles = 1_500;
+  string third = "";
+  int victim = 0;
+  bit random_pick;
 
   virtual function void configure(smo_tb_cfg cfg);
     super.configure(cfg);
@@ -154,6 +169,56 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
     void'($value$plusargs("follow=%s", follow));
     void'($value$plusargs("stall=%s", stall_hold));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
+    third = kind;
+    void'($value$plusargs("again=%s", third));
+    void'($value$plusargs("victim=%d", victim));
+    random_pick = $test$plusargs("random");
+  endfunction
+
+  // Every choice of the test from the seed (+random)
+  function void pick();
+    string detect_hits[9] = '{
+        "desc",
+        "ue",
+        "group1",
+        "group2",
+        "noise",
+        "chan",
+        "iq",
+        "llr_write",
+        "report_write"
+    };
+    string tp_hits[5] = '{
+        "scratch_read",
+        "scratch_read_pass2",
+        "scratch_write",
+        "scratch_write_pass2",
+        "tp_llr_write"
+    };
+    string precode_hits[7] = '{"desc", "ue", "group1", "group2", "chan", "iq", "grid_write"};
+    string ats[3] = '{"early", "middle", "late"};
+    string follows[3] = '{"queued", "later", "idle"};
+    string latencies[4] = '{"test memory", "fast", "slow_read", "slow_write"};
+    string holds[6] = '{"ar", "r", "aw", "w", "b", "aw_w_b"};
+    string failing_kind;
+    kind = random_kind();
+    follower = random_kind();
+    third = rng().chance(60) ? kind : random_kind();
+    victim = rng().chance(25) ? 1 : 0;
+    failing_kind = victim == 1 ? follower : kind;
+    if (failing_kind == "precode") hit = precode_hits[rng().range(0, 6)];
+    else if (failing_kind inside {"tp", "tp_ssor"} && rng().chance(50))
+      hit = tp_hits[rng().range(0, 4)];
+    else hit = detect_hits[rng().range(0, 8)];
+    at = (hit == "desc") ? "early" : ats[rng().range(0, 2)];
+    follow = follows[rng().range(0, 2)];
+    latency = latencies[rng().range(0, 3)];
+    set_latency(env.cfg);
+    stall_hold = "";
+    if (rng().chance(30)) begin
+      stall_hold   = holds[rng().range(0, 5)];
+      stall_cycles = rng().range(200, 3000);
+    end
   endfunction
 
   function smo_tb_err_rule write_rule(longint unsigned addr);
@@ -175,7 +240,7 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
     if (hit == "grid_write" && !needs(job, 0, 1, 0, hit)) return null;
     case (hit)
       "desc": begin
-        int entry = env.desc_tail & ((1 << env.desc_log2) - 1);
+        int entry = (env.desc_tail + victim) & ((1 << env.desc_log2) - 1);
         rule   = smo_tb_beat_error(env.desc_base + 64 * entry, 1);
         status = 2;
       end
@@ -264,14 +329,22 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
   endfunction
 
   virtual task run();
-    smo_tb_job failing = probe_job(kind);
-    smo_tb_job other = probe_job(follower);
-    smo_tb_job again = probe_job(kind);
+    smo_tb_job first;
+    smo_tb_job other;
+    smo_tb_job again;
+    smo_tb_job failing;
+    string kinds[3];
     smo_tb_sb_job sb_job;
     smo_tb_err_rule rule;
     smo_tb_stall stall;
     bit write;
     int status;
+    if (random_pick) pick();
+    first   = probe_job(kind);
+    other   = probe_job(follower);
+    again   = probe_job(third);
+    failing = (victim == 1) ? other : first;
+    kinds   = '{kind, follower, third};
     env.init_block();
     rule = error_rule(failing, write, status);
     if (rule == null) return;
@@ -286,32 +359,36 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
       env.mem.stalls.push_back(stall);
     end
     smo_tb_note($sformatf(
-                "probe: %s job, %s error %s at %h, then a %s job and a %s job (%s)",
+                "probe: jobs %s, %s and %s, %s error %s at %h in job %0d (%s, %s, stall %s %0d)",
                 kind,
+                follower,
+                third,
                 hit,
                 at,
                 rule.low,
-                follower,
-                kind,
-                follow
+                victim,
+                follow,
+                latency,
+                stall_hold,
+                stall_cycles
                 ));
 
     case (follow)
       "queued": begin
-        env.queue_job(failing, 0, -1, sb_job);
+        env.queue_job(first, 0, -1, sb_job);
         env.queue_job(other, 0, -1, sb_job);
         env.queue_job(again, 0, -1, sb_job);
         env.doorbell();
       end
       "later": begin
-        env.queue_job(failing, 0, -1, sb_job);
+        env.queue_job(first, 0, -1, sb_job);
         env.queue_job(other, 0, -1, sb_job);
         env.doorbell();
         env.wait_completed(2);
         env.submit(again, 0);
       end
       "idle": begin
-        env.submit(failing, 0);
+        env.submit(first, 0);
         env.wait_completed(1);
         env.queue_job(other, 0, -1, sb_job);
         env.queue_job(again, 0, -1, sb_job);
@@ -323,12 +400,13 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
 
     if (rule.hits != 1)
       smo_tb_fail($sformatf("the %s error %s was injected %0d times", hit, at, rule.hits));
-    if (stall != null)
+    // A random stall may find nothing to hold, so only a chosen one must
+    if (stall != null && !random_pick)
       smo_tb_check_stall(stall, $sformatf("%s stall at the %s error", stall_hold, hit),
                          stall.channels);
-    expect_entry(0, status, $sformatf("%s job with the %s error %s", kind, hit, at));
-    expect_entry(1, 0, $sformatf("%s job in the other slot", follower));
-    expect_entry(2, 0, $sformatf("%s job in the failed job's slot", kind));
+    for (int i = 0; i < 3; i++)
+      expect_entry(i, i == victim ? status : 0, $sformatf(
+                   "%s job %0d%s", kinds[i], i, i == victim ? " with the error" : ""));
   endtask
 endclass
 
