@@ -21,8 +21,13 @@ class smo_tb_test_probe extends smo_tb_test_tp;
   // Memory latency: the test memory, fast, slow reads with fast writes, or slow writes with fast reads
   function void set_latency(smo_tb_cfg cfg);
     case (latency)
-      "test memory": ;
-      "fast": cfg.fast_memory();
+      "test memory": begin
+        cfg.rd_latency_min = 240;
+        cfg.rd_latency_max = 720;
+        cfg.wr_latency_min = 240;
+        cfg.wr_latency_max = 720;
+      end
+      "fast":  cfg.fast_memory();
       "slow_read": begin
         cfg.rd_latency_min = 700;
         cfg.rd_latency_max = 1400;
@@ -161,8 +166,11 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
   string third = "";
   int victim = 0;
   bit random_pick;
+  int rounds = 1;
+  string points[$];
 
   virtual function void configure(smo_tb_cfg cfg);
+    string list;
     super.configure(cfg);
     void'($value$plusargs("hit=%s", hit));
     void'($value$plusargs("at=%s", at));
@@ -173,6 +181,30 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
     void'($value$plusargs("again=%s", third));
     void'($value$plusargs("victim=%d", victim));
     random_pick = $test$plusargs("random");
+    void'($value$plusargs("rounds=%d", rounds));
+    if ($value$plusargs("points=%s", list)) begin
+      string point_name = "";
+      for (int i = 0; i <= list.len(); i++) begin
+        if (i < list.len() && list[i] != ",") begin
+          point_name = {point_name, list.substr(i, i)};
+          continue;
+        end
+        points.push_back(point_name);
+        point_name = "";
+      end
+      rounds = points.size();
+    end
+  endfunction
+
+  // One point of +points, such as iq.late
+  function void take_point(string name);
+    for (int i = 0; i < name.len(); i++) begin
+      if (name[i] != ".") continue;
+      hit = name.substr(0, i - 1);
+      at  = name.substr(i + 1, name.len() - 1);
+      return;
+    end
+    smo_tb_fail($sformatf("point %s is not ERROR.WHEN", name));
   endfunction
 
   // Every choice of the test from the seed (+random)
@@ -329,6 +361,16 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
   endfunction
 
   virtual task run();
+    env.init_block();
+    for (int round = 0; round < rounds; round++) begin
+      if (random_pick) pick();
+      else if (points.size() > 0) take_point(points[round]);
+      one_round(round);
+    end
+  endtask
+
+  // Three jobs, one of them with the error
+  task one_round(int round);
     smo_tb_job first;
     smo_tb_job other;
     smo_tb_job again;
@@ -339,17 +381,19 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
     smo_tb_stall stall;
     bit write;
     int status;
-    if (random_pick) pick();
+    int done = 3 * round;
+    int ring_entry = env.ring_pointer(env.desc_tail + victim, env.desc_log2);
     first   = probe_job(kind);
     other   = probe_job(follower);
     again   = probe_job(third);
     failing = (victim == 1) ? other : first;
     kinds   = '{kind, follower, third};
-    env.init_block();
-    rule = error_rule(failing, write, status);
+    rule    = error_rule(failing, write, status);
     if (rule == null) return;
     if (write) env.mem.wr_rules.push_back(rule);
     else env.mem.rd_rules.push_back(rule);
+    env.regs.wr(SMO_REG_ERR_LOG, 32'h0);
+    env.irq_status_seen = '0;
 
     // Stall window opened by the burst that fails
     if (stall_hold != "") begin
@@ -359,7 +403,8 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
       env.mem.stalls.push_back(stall);
     end
     smo_tb_note($sformatf(
-                "probe: jobs %s, %s and %s, %s error %s at %h in job %0d (%s, %s, stall %s %0d)",
+                "probe %0d: jobs %s, %s and %s, %s error %s at %h in job %0d (%s, %s, stall %s %0d)",
+                round,
                 kind,
                 follower,
                 third,
@@ -384,19 +429,19 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
         env.queue_job(first, 0, -1, sb_job);
         env.queue_job(other, 0, -1, sb_job);
         env.doorbell();
-        env.wait_completed(2);
+        env.wait_completed(done + 2);
         env.submit(again, 0);
       end
       "idle": begin
         env.submit(first, 0);
-        env.wait_completed(1);
+        env.wait_completed(done + 1);
         env.queue_job(other, 0, -1, sb_job);
         env.queue_job(again, 0, -1, sb_job);
         env.doorbell();
       end
       default: smo_tb_fail($sformatf("no follow pattern %s", follow));
     endcase
-    env.wait_completed(3);
+    env.wait_completed(done + 3);
 
     if (rule.hits != 1)
       smo_tb_fail($sformatf("the %s error %s was injected %0d times", hit, at, rule.hits));
@@ -404,9 +449,17 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
     if (stall != null && !random_pick)
       smo_tb_check_stall(stall, $sformatf("%s stall at the %s error", stall_hold, hit),
                          stall.channels);
-    for (int i = 0; i < 3; i++)
-      expect_entry(i, i == victim ? status : 0, $sformatf(
-                   "%s job %0d%s", kinds[i], i, i == victim ? " with the error" : ""));
+    for (int i = 0; i < 3; i++) begin
+      string what = $sformatf(
+          "%s job %0d of round %0d%s", kinds[i], i, round, i == victim ? " with the error" : ""
+      );
+      expect_entry(done + i, i == victim ? status : 0, what);
+    end
+
+    // ERR_LOG holds the failed job and its ring entry, and JOB_ERROR was raised
+    env.regs.expect_reg(SMO_REG_ERR_LOG, {1'b1, 2'b00, 13'(ring_entry), 8'd0, 8'(status)});
+    if (!env.irq_status_seen[1])
+      smo_tb_fail($sformatf("JOB_ERROR never raised in round %0d", round));
   endtask
 endclass
 
