@@ -168,6 +168,7 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
   bit random_pick;
   int rounds = 1;
   string points[$];
+  int cpl_hold = 0;
 
   virtual function void configure(smo_tb_cfg cfg);
     string list;
@@ -181,6 +182,7 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
     void'($value$plusargs("again=%s", third));
     void'($value$plusargs("victim=%d", victim));
     random_pick = $test$plusargs("random");
+    void'($value$plusargs("cpl_hold=%d", cpl_hold));
     void'($value$plusargs("rounds=%d", rounds));
     if ($value$plusargs("points=%s", list)) begin
       string point_name = "";
@@ -194,6 +196,7 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
       end
       rounds = points.size();
     end
+    cfg.watchdog_cycles = 100_000 + 200_000 * rounds;
   endfunction
 
   // One point of +points, such as iq.late
@@ -361,6 +364,8 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
   endfunction
 
   virtual task run();
+    // A completion ring of two entries that software leaves unread for a while backs the jobs up
+    if (cpl_hold > 0) env.cpl_log2 = 1;
     env.init_block();
     for (int round = 0; round < rounds; round++) begin
       if (random_pick) pick();
@@ -424,6 +429,11 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
         env.queue_job(other, 0, -1, sb_job);
         env.queue_job(again, 0, -1, sb_job);
         env.doorbell();
+        if (cpl_hold > 0) begin
+          env.service_enabled = 0;
+          env.regs.wait_cycles(cpl_hold);
+          env.service_enabled = 1;
+        end
       end
       "later": begin
         env.queue_job(first, 0, -1, sb_job);
