@@ -159,6 +159,9 @@ class smo_tb_axi_mem;
   int rd_current = -1;
   bit r_valid_q;
   bit ar_ready_q;
+  // First cycle the waiting AR was seen valid
+  longint unsigned ar_valid_cycle;
+  bit ar_waiting;
 
   // Write state
   smo_tb_wr_burst aw_q[$];
@@ -190,6 +193,7 @@ class smo_tb_axi_mem;
     rd_current = -1;
     r_valid_q  = 0;
     ar_ready_q = 0;
+    ar_waiting = 0;
     aw_q.delete();
     b_q.delete();
     w_data_q.delete();
@@ -257,6 +261,10 @@ class smo_tb_axi_mem;
   endtask
 
   function void step_read_address();
+    if (vif.arvalid && !ar_waiting) begin
+      ar_valid_cycle = smo_tb_cycle;
+      ar_waiting = 1;
+    end
     if (ar_ready_q && vif.arvalid) begin
       smo_tb_rd_burst burst = new();
       burst.addr = 64'(vif.araddr);
@@ -278,7 +286,8 @@ class smo_tb_axi_mem;
       rd_q[burst.id].push_back(burst);
       rd_pending++;
       reads_accepted++;
-      sb.on_read_burst(burst.addr, burst.len, burst.id, burst.err_beat >= 0);
+      sb.on_read_burst(burst.addr, burst.len, burst.id, burst.err_beat >= 0, ar_valid_cycle);
+      ar_waiting = 0;
     end
     ar_ready_q = rng.chance(cfg.arready_pct);
     if (held(SMO_TB_HOLD_AR, vif.arvalid)) ar_ready_q = 0;

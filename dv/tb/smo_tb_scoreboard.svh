@@ -61,6 +61,7 @@ class smo_tb_sb_job;
   bit phase1_read_failed;
   bit scratch_read_failed;
   bit scratch_error_delivered;
+  longint unsigned scratch_error_cycle;
   bit scratch_write_failed;
   bit tp_record[int];
 
@@ -404,10 +405,13 @@ class smo_tb_scoreboard;
   endfunction
 
   // AR channel
-  function void on_read_burst(longint unsigned addr, int len, int id, bit err);
+  function void on_read_burst(longint unsigned addr, int len, int id, bit err,
+                              longint unsigned valid_cycle = '1);
     smo_tb_region_e kind;
     int i = job_at(addr, kind, 1);
     smo_tb_sb_job job;
+    bit allowed;
+    bit delivered;
     if (i < 0) begin
       smo_tb_fail($sformatf("read of %0d beats at %h belongs to no pending job", len + 1, addr));
       return;
@@ -429,16 +433,32 @@ class smo_tb_scoreboard;
                   id,
                   err ? " (error)" : ""
                   ));
-    if (!job.read_allowed(kind))
+
+    // An AR already raised when the failed scratch beat came back cannot be taken back
+    delivered = job.scratch_error_delivered;
+    if (kind == SMO_TB_REGION_SCRATCH && delivered && valid_cycle <= job.scratch_error_cycle) begin
+      job.scratch_error_delivered = 0;
+      smo_tb_note($sformatf(
+                  "job %0d scratch read at %h was raised at cycle %0d, before its failed beat came back at %0d",
+                  job.number, addr, valid_cycle, job.scratch_error_cycle));
+    end
+    allowed = job.read_allowed(kind);
+    job.scratch_error_delivered = delivered;
+    if (!allowed)
       smo_tb_fail($sformatf(
-                  "job %0d (%s detail %0d) reads %s at %h",
+                  "job %0d (%s detail %0d) reads %s at %h%s",
                   job.number,
                   smo_tb_status_name(
                       job.model_status
                   ),
                   job.model_detail,
                   kind.name(),
-                  addr
+                  addr,
+                  delivered ? $sformatf(
+                      ", AR valid from cycle %0d, failed scratch beat back at %0d",
+                      valid_cycle,
+                      job.scratch_error_cycle
+                  ) : ""
                   ));
     if (kind == SMO_TB_REGION_SCRATCH) check_scratch_read(job, addr, len);
     if (err) begin
@@ -524,7 +544,10 @@ class smo_tb_scoreboard;
   function void on_read_error_delivered(longint unsigned addr);
     smo_tb_region_e kind;
     int i = job_at(addr, kind);
-    if (i >= 0 && kind == SMO_TB_REGION_SCRATCH) pending[i].scratch_error_delivered = 1;
+    if (i >= 0 && kind == SMO_TB_REGION_SCRATCH && !pending[i].scratch_error_delivered) begin
+      pending[i].scratch_error_delivered = 1;
+      pending[i].scratch_error_cycle = smo_tb_cycle;
+    end
   endfunction
 
   // AW channel
