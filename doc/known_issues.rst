@@ -70,6 +70,13 @@ Failing tests
   smo_ldl such an alpha. The same near-dependent cases at alpha 1, the smallest value allowed, pass bit-exact. The
   tests stay as a record of the unit's behaviour outside the range.
 
+* ``top_probe_error_tp_scratch_read_after_error``, and the two soak rows listed with ``expect=known-fail`` in
+  ``dv/tests/cases/soak.list``: after the failed beat of a phase-2 scratch read, the block raises the AR of one
+  more scratch read one to three cycles later, where :doc:`interface` says it issues no further read. It was seen only with every channel held for 3,000 cycles from the failing burst on, so that
+  the R beats of several bursts come back together once the stall ends, and on five of six seeds of the pass-2
+  case. With R alone held it did not happen. The job completes READ_ERROR and every job after it is bit-exact,
+  so what shows is the extra read. Either the block stops its scratch reads in the cycle the failed beat arrives,
+  or the specification gives the reaction time it allows and the scoreboard's rule follows it.
 * ``top_tp_full_carrier`` and ``top_tp_full_carrier_precoder``: the full-carrier TP job (one 1-layer 256-QAM TP
   UE over 270 PRBs, 12 data symbols, exact mode) completes bit-exact with the model but takes 252,415 cycles from
   doorbell to interrupt against the specification's 240,000, with PERF_ARRAY 225,544 (89.4%)
@@ -639,6 +646,20 @@ Verification
   took 724 s of its 900 s limit in the same run.
 * On a fresh clone the test runner has no earlier results to order the tests by, so it orders them by their
   time-outs, and the four full-slot tests tie with ``seq_verilator`` at 3,600 s.
+
+* The probes (``top_probe_*``, ``soak_probe_*``) use one small job shape, nine PRBs and two data symbols, so they
+  do not fill the block's queues, reach 128 writes or 32 reads outstanding, or run long jobs. Only the slow-write
+  latency backs the writes up. Each job gets at most one error, so two errors in one job, or in both slots at
+  once, are not probed.
+* Each of the ten ``top_probe_*`` rows of ``make test`` runs in one build only, so as to keep them within about
+  200 CPU-seconds. The full matrix of job types, errors, points and channels in both builds is in the soak list
+  only, and there the errors with a stall opened by the failing burst and the errors on a detection job beside a
+  TP job run in the uplink build only.
+* A probe's stall window must hold a transfer, or the test fails. A window on a channel with nothing waiting at
+  that phase (B while tables are read, AR for 300 cycles after a table read) holds nothing, so the soak rows pair
+  read phases with AR, R or all channels for 1,500 cycles or more, and write phases with AW, W, B or all.
+* The scoreboard does not compare the report values of a job cut short by a read or fetch error, since their
+  means cover fewer PRBs, so a stale report accumulator would show only in the jobs after it.
 
 Sign-off steps not yet run
 --------------------------

@@ -282,6 +282,47 @@ pass were both caught. A twiddle one phase step off was not, because an angle er
 delivered SINR by less than the sweep's bound, so the bit-exact comparison of the LLRs is what covers such a fault
 in the block.
 
+Probes of the error, stall and reset paths
+------------------------------------------
+
+The probes of ``dv/tb/smo_tb_probe_tests.svh`` look for the kinds of fault that the release 1.1 repairs mended,
+wherever else they might sit: an item of a job cut short that a later job of the same slot takes, a wait that
+an error closes into a circle, per-slot state that a job ended before its first PRB leaves behind, and a beat or
+token that changes while a stall holds it. They use one job shape for every job type (``dv/tb/README.rst``,
+"Probes"), so that each error point exists in each type, and every probe ends with jobs in the other slot and
+in the slot it hit, which the scoreboard checks bit for bit against the model. The test fails on a wrong status,
+on an error that was not injected, on a stall that held nothing, on a watchdog time-out and on any checker of
+the manager port or of the units.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Tests
+     - Purpose
+   * - ``top_probe_error_*``
+     - A group-table error before an SSOR job's first PRB, an IQ error on a TP job's last PRB, a phase-2 scratch
+       read error (also with every channel held from the failing burst), write errors on an LLR and a grid burst,
+       and errors on the SSOR job beside a TP job with fast memory. The failed job completes with the status the
+       specification gives and sets ERR_LOG and JOB_ERROR, and the jobs after it in both slots are bit-exact
+   * - ``top_probe_stall_tp_intermediate_aw_w_b_precoder``, ``top_probe_reset_tp_phase2``
+     - AW, W and B held for 2,000 cycles from a TP job's first intermediate-area write, and a reset in phase 2,
+       each followed by clean jobs
+   * - ``soak_probe_*`` (``make soak``)
+     - Every error kind of the specification at early, middle and late points of exact, SSOR, TP (both phases) and
+       precoding jobs in both builds, with the next jobs queued behind the failed job, rung after it, or rung once
+       it and the job beside it completed. The same with fast, slow-read and slow-write memory, on the job beside
+       a TP job, in slots shared by both directions, with a stall opened by the failing burst, with the completion
+       ring full, and the same point eight times at new beats. Stall windows of 300 to 8,000 cycles on each channel
+       at each phase of each job type, ready rates down to 3%, resets at each point of each job type, and 40 seeds
+       that draw errors, orders, latencies and stalls at random
+
+The ten rows in ``dv/tb/tests.list`` are a selection that fits about 200 CPU-seconds of ``make test``, and each
+runs in one build only. The soak list runs their job types, errors and phases in the other build as well, except
+the errors with a stall opened by the failing burst and the errors on a detection job beside a TP job, which it
+runs in the uplink build only. ``top_probe_error_tp_scratch_read_after_error`` is known to fail
+(:doc:`known_issues`).
+
 Running in CI
 -------------
 
