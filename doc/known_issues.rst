@@ -649,8 +649,8 @@ Verification
 
 * The probes (``top_probe_*``, ``soak_probe_*``) use one small job shape, nine PRBs and two data symbols, so they
   do not fill the block's queues, reach 128 writes or 32 reads outstanding, or run long jobs. Only the slow-write
-  latency backs the writes up. Each job gets at most one error, so two errors in one job, or in both slots at
-  once, are not probed.
+  latency backs the writes up. A job gets at most one error, and errors in two jobs of a round hit the same slot,
+  so two errors in one job, or jobs failing in both slots at once, are not probed.
 * Each of the ten ``top_probe_*`` rows of ``make test`` runs in one build only, so as to keep them within about
   200 CPU-seconds. The full matrix of job types, errors, points and channels in both builds is in the soak list
   only, and there the errors with a stall opened by the failing burst and the errors on a detection job beside a

@@ -313,7 +313,7 @@ the manager port or of the units.
        precoding jobs in both builds, with the next jobs queued behind the failed job, rung after it, or rung once
        it and the job beside it completed. The same with fast, slow-read and slow-write memory, on the job beside
        a TP job, in slots shared by both directions, with a stall opened by the failing burst, with the completion
-       ring full, and the same point eight times at new beats. Stall windows of 300 to 8,000 cycles on each channel
+       ring full, in two jobs of the same slot, and the same point eight times at new beats. Stall windows of 300 to 8,000 cycles on each channel
        at each phase of each job type, ready rates down to 3%, resets at each point of each job type, and 40 seeds
        that draw errors, orders, latencies and stalls at random
 

@@ -169,6 +169,8 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
   int rounds = 1;
   string points[$];
   int cpl_hold = 0;
+  string also = "";
+  int per_round = 3;
 
   virtual function void configure(smo_tb_cfg cfg);
     string list;
@@ -183,6 +185,7 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
     void'($value$plusargs("victim=%d", victim));
     random_pick = $test$plusargs("random");
     void'($value$plusargs("cpl_hold=%d", cpl_hold));
+    if ($value$plusargs("also=%s", also)) per_round = 5;
     void'($value$plusargs("rounds=%d", rounds));
     if ($value$plusargs("points=%s", list)) begin
       string point_name = "";
@@ -263,7 +266,8 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
   endfunction
 
   // The rule of the error and the status the specification gives for it
-  function smo_tb_err_rule error_rule(smo_tb_job job, output bit write, output int status);
+  function smo_tb_err_rule error_rule(smo_tb_job job, int index, output bit write,
+                                      output int status);
     smo_tb_err_rule rule;
     int last_symbol = job.data_symbols() - 1;
     int prb = 20 + point(at, 9);
@@ -275,7 +279,7 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
     if (hit == "grid_write" && !needs(job, 0, 1, 0, hit)) return null;
     case (hit)
       "desc": begin
-        int entry = (env.desc_tail + victim) & ((1 << env.desc_log2) - 1);
+        int entry = (env.desc_tail + index) & ((1 << env.desc_log2) - 1);
         rule   = smo_tb_beat_error(env.desc_base + 64 * entry, 1);
         status = 2;
       end
@@ -374,29 +378,39 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
     end
   endtask
 
-  // Three jobs, one of them with the error
+  // Three jobs, one of them with the error. With +also the third job gets an error of its own, and two more jobs
+  // follow in the other slot and in the slot of the first and third.
   task one_round(int round);
-    smo_tb_job first;
-    smo_tb_job other;
-    smo_tb_job again;
-    smo_tb_job failing;
-    string kinds[3];
+    smo_tb_job jobs[5];
+    string kinds[5];
     smo_tb_sb_job sb_job;
     smo_tb_err_rule rule;
+    smo_tb_err_rule second;
     smo_tb_stall stall;
     bit write;
+    bit second_write;
     int status;
-    int done = 3 * round;
+    int second_status;
+    int expected;
+    int done = per_round * round;
     int ring_entry = env.ring_pointer(env.desc_tail + victim, env.desc_log2);
-    first   = probe_job(kind);
-    other   = probe_job(follower);
-    again   = probe_job(third);
-    failing = (victim == 1) ? other : first;
-    kinds   = '{kind, follower, third};
-    rule    = error_rule(failing, write, status);
+    kinds = '{kind, follower, third, follower, kind};
+    for (int i = 0; i < per_round; i++) jobs[i] = probe_job(kinds[i]);
+    rule = error_rule(jobs[victim], victim, write, status);
     if (rule == null) return;
     if (write) env.mem.wr_rules.push_back(rule);
     else env.mem.rd_rules.push_back(rule);
+    if (also != "") begin
+      string first_hit = hit;
+      string first_at = at;
+      take_point(also);
+      second = error_rule(jobs[2], 2, second_write, second_status);
+      hit = first_hit;
+      at = first_at;
+      if (second == null) return;
+      if (second_write) env.mem.wr_rules.push_back(second);
+      else env.mem.rd_rules.push_back(second);
+    end
     env.regs.wr(SMO_REG_ERR_LOG, 32'h0);
     env.irq_status_seen = '0;
 
@@ -408,7 +422,7 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
       env.mem.stalls.push_back(stall);
     end
     smo_tb_note($sformatf(
-                "probe %0d: jobs %s, %s and %s, %s error %s at %h in job %0d (%s, %s, stall %s %0d)",
+                "probe %0d: jobs %s, %s and %s, %s error %s at %h in job %0d%s (%s, %s, stall %s %0d)",
                 round,
                 kind,
                 follower,
@@ -417,17 +431,17 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
                 at,
                 rule.low,
                 victim,
+                also != "" ? {", ", also, " error in job 2"} : "",
                 follow,
                 latency,
                 stall_hold,
                 stall_cycles
                 ));
 
+    // The first one or two jobs on a doorbell of their own, or all of them together
     case (follow)
       "queued": begin
-        env.queue_job(first, 0, -1, sb_job);
-        env.queue_job(other, 0, -1, sb_job);
-        env.queue_job(again, 0, -1, sb_job);
+        for (int i = 0; i < per_round; i++) env.queue_job(jobs[i], 0, -1, sb_job);
         env.doorbell();
         if (cpl_hold > 0) begin
           env.service_enabled = 0;
@@ -435,38 +449,35 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
           env.service_enabled = 1;
         end
       end
-      "later": begin
-        env.queue_job(first, 0, -1, sb_job);
-        env.queue_job(other, 0, -1, sb_job);
+      "later", "idle": begin
+        int lead = (follow == "later") ? 2 : 1;
+        for (int i = 0; i < lead; i++) env.queue_job(jobs[i], 0, -1, sb_job);
         env.doorbell();
-        env.wait_completed(done + 2);
-        env.submit(again, 0);
-      end
-      "idle": begin
-        env.submit(first, 0);
-        env.wait_completed(done + 1);
-        env.queue_job(other, 0, -1, sb_job);
-        env.queue_job(again, 0, -1, sb_job);
+        env.wait_completed(done + lead);
+        for (int i = lead; i < per_round; i++) env.queue_job(jobs[i], 0, -1, sb_job);
         env.doorbell();
       end
       default: smo_tb_fail($sformatf("no follow pattern %s", follow));
     endcase
-    env.wait_completed(done + 3);
+    env.wait_completed(done + per_round);
 
     if (rule.hits != 1)
       smo_tb_fail($sformatf("the %s error %s was injected %0d times", hit, at, rule.hits));
+    if (second != null && second.hits != 1)
+      smo_tb_fail($sformatf("the %s error was injected %0d times", also, second.hits));
     // A random stall may find nothing to hold, so only a chosen one must
     if (stall != null && !random_pick)
       smo_tb_check_stall(stall, $sformatf("%s stall at the %s error", stall_hold, hit),
                          stall.channels);
-    for (int i = 0; i < 3; i++) begin
-      string what = $sformatf(
-          "%s job %0d of round %0d%s", kinds[i], i, round, i == victim ? " with the error" : ""
-      );
-      expect_entry(done + i, i == victim ? status : 0, what);
+    for (int i = 0; i < per_round; i++) begin
+      string what = $sformatf("%s job %0d of round %0d", kinds[i], i, round);
+      expected = 0;
+      if (i == victim) expected = status;
+      if (i == 2 && second != null) expected = second_status;
+      expect_entry(done + i, expected, what);
     end
 
-    // ERR_LOG holds the failed job and its ring entry, and JOB_ERROR was raised
+    // ERR_LOG holds the first failed job and its ring entry, and JOB_ERROR was raised
     env.regs.expect_reg(SMO_REG_ERR_LOG, {1'b1, 2'b00, 13'(ring_entry), 8'd0, 8'(status)});
     if (!env.irq_status_seen[1])
       smo_tb_fail($sformatf("JOB_ERROR never raised in round %0d", round));
