@@ -70,13 +70,14 @@ Failing tests
   smo_ldl such an alpha. The same near-dependent cases at alpha 1, the smallest value allowed, pass bit-exact. The
   tests stay as a record of the unit's behaviour outside the range.
 
-* ``top_probe_error_tp_scratch_read_after_error``, and the two soak rows listed with ``expect=known-fail`` in
-  ``dv/tests/cases/soak.list``: after the failed beat of a phase-2 scratch read, the block raises the AR of one
-  more scratch read one to three cycles later, where :doc:`interface` says it issues no further read. It was seen only with every channel held for 3,000 cycles from the failing burst on, so that
-  the R beats of several bursts come back together once the stall ends, and on five of six seeds of the pass-2
-  case. With R alone held it did not happen. The job completes READ_ERROR and every job after it is bit-exact,
-  so what shows is the extra read. Either the block stops its scratch reads in the cycle the failed beat arrives,
-  or the specification gives the reaction time it allows and the scoreboard's rule follows it.
+* ``top_probe_error_tp_scratch_read_after_error``, and the three soak rows listed with ``expect=known-fail`` in
+  ``dv/tests/cases/soak.list``: after the failed beat of a phase-2 scratch read, the block still raises the AR of
+  further scratch reads, where :doc:`interface` says it issues no further read. With every channel held for
+  3,000 cycles from the failing burst on, so that the R beats of several bursts come back together once the stall
+  ends, the next AR rises one to three cycles after the failed beat (five of six seeds of the pass-2 case). With
+  AR alone held for 3,000 cycles, one seed of four gave an AR 2,406 cycles after the failed beat, behind one that
+  was already waiting when it came back. With R alone held, or AR and R, or fast memory, it did not happen in the
+  runs tried. The job completes READ_ERROR and every job after it is bit-exact, so what shows is the extra reads.
 * ``top_tp_full_carrier`` and ``top_tp_full_carrier_precoder``: the full-carrier TP job (one 1-layer 256-QAM TP
   UE over 270 PRBs, 12 data symbols, exact mode) completes bit-exact with the model but takes 252,415 cycles from
   doorbell to interrupt against the specification's 240,000, with PERF_ARRAY 225,544 (89.4%)
