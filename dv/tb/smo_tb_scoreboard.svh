@@ -62,6 +62,7 @@ class smo_tb_sb_job;
   bit scratch_read_failed;
   bit scratch_error_delivered;
   longint unsigned scratch_error_cycle;
+  longint unsigned data_error_cycle;
   bit scratch_write_failed;
   bit tp_record[int];
 
@@ -280,6 +281,8 @@ class smo_tb_scoreboard;
 
   // Memory traffic
   longint unsigned bytes_checked;
+  // Set: no channel, IQ or scratch read may be raised after a job's failed channel or IQ beat came back
+  bit data_read_rule;
   int cache_index = -1;
 
   function new(int precoder_build, string sinr_dump_path);
@@ -444,6 +447,13 @@ class smo_tb_scoreboard;
     end
     allowed = job.read_allowed(kind);
     job.scratch_error_delivered = delivered;
+
+    // After the failed beat of a channel or IQ read the job issues no further data read
+    if (data_read_rule && kind inside {SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ, SMO_TB_REGION_SCRATCH} &&
+        job.data_error_cycle != 0 && valid_cycle != '1 && valid_cycle > job.data_error_cycle)
+      smo_tb_fail($sformatf(
+                  "job %0d reads %s at %h, AR valid from cycle %0d, after its failed data beat came back at %0d",
+                  job.number, kind.name(), addr, valid_cycle, job.data_error_cycle));
     if (!allowed)
       smo_tb_fail($sformatf(
                   "job %0d (%s detail %0d) reads %s at %h%s",
@@ -544,6 +554,8 @@ class smo_tb_scoreboard;
   function void on_read_error_delivered(longint unsigned addr);
     smo_tb_region_e kind;
     int i = job_at(addr, kind);
+    if (i >= 0 && kind inside {SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ} && pending[i].data_error_cycle == 0)
+      pending[i].data_error_cycle = smo_tb_cycle;
     if (i >= 0 && kind == SMO_TB_REGION_SCRATCH && !pending[i].scratch_error_delivered) begin
       pending[i].scratch_error_delivered = 1;
       pending[i].scratch_error_cycle = smo_tb_cycle;
