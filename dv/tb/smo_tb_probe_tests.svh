@@ -379,6 +379,16 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
     end
   endtask
 
+  function void forbid_groups(smo_tb_job job, int beat);
+    int first = 20 + 4 * beat;
+    env.sb.forbid_low.push_back(channel(job, first));
+    env.sb.forbid_high.push_back(channel(job, 29));
+    for (int l = 0; l < job.data_symbols(); l++) begin
+      env.sb.forbid_low.push_back(tile(job, first, l));
+      env.sb.forbid_high.push_back(tile(job, 29, l));
+    end
+  endfunction
+
   // Three jobs, one of them with the error. With +also the third job gets an error of its own, and two more jobs
   // follow in the other slot and in the slot of the first and third.
   task one_round(int round);
@@ -401,13 +411,17 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
     if (rule == null) return;
     if (write) env.mem.wr_rules.push_back(rule);
     else env.mem.rd_rules.push_back(rule);
+    // A failed second read of a group table beat hides its groups and stops the job there, so the job must read
+    // no data of those groups or of the groups after them
+    if (hit == "group2") forbid_groups(jobs[victim], point(at, (jobs[victim].n_groups + 3) / 4));
     if (also != "") begin
       string first_hit = hit;
       string first_at = at;
       take_point(also);
       second = error_rule(jobs[2], 2, second_write, second_status);
+      if (hit == "group2") forbid_groups(jobs[2], point(at, (jobs[2].n_groups + 3) / 4));
       hit = first_hit;
-      at = first_at;
+      at  = first_at;
       if (second == null) return;
       if (second_write) env.mem.wr_rules.push_back(second);
       else env.mem.rd_rules.push_back(second);

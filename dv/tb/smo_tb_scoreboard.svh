@@ -283,6 +283,9 @@ class smo_tb_scoreboard;
   longint unsigned bytes_checked;
   // Set: no channel, IQ or scratch read may be raised after a job's failed channel or IQ beat came back
   bit data_read_rule;
+  // Address ranges that no read may touch, such as the data of groups a failed group table read hid
+  longint unsigned forbid_low[$];
+  longint unsigned forbid_high[$];
   int cache_index = -1;
 
   function new(int precoder_build, string sinr_dump_path);
@@ -421,6 +424,10 @@ class smo_tb_scoreboard;
     end
     job = pending[i];
     job.reads[kind] += len + 1;
+    foreach (forbid_low[f])
+      if (addr < forbid_high[f] && addr + 64 * longint'(len + 1) > forbid_low[f])
+        smo_tb_fail($sformatf("job %0d reads %s at %h, inside %h to %h, which it must not reach", job.number,
+                              kind.name(), addr, forbid_low[f], forbid_high[f]));
     smo_tb_cov().read_burst(kind, job.precode(), job.reads[kind] - (len + 1) < (job.plan.n_groups + 3) / 4,
                             addr, len, err);
     if (kind == SMO_TB_REGION_DESC && job.desc_read_cycle == 0) job.desc_read_cycle = smo_tb_cycle;
