@@ -314,12 +314,14 @@ the manager port or of the units.
        precoding jobs in both builds, with the next jobs queued behind the failed job, rung after it, or rung once
        it and the job beside it completed. The same with fast, slow-read and slow-write memory, on the job beside
        a TP job, in slots shared by both directions, with a stall opened by the failing burst, with the completion
-       ring full, in two jobs of the same slot, and the same point eight times at new beats. Stall windows of 300 to 8,000 cycles on each channel
-       at each phase of each job type, ready rates down to 3%, resets at each point of each job type, and 40 seeds
-       that draw errors, orders, latencies and stalls at random
+       ring full, in two jobs of the same slot, and the same point eight times at new beats. A stall window of 300
+       to 8,000 cycles at each phase of each job type, on one channel or on all five, ready rates down to 3%,
+       resets at each point of each job type, and 40 seeds that draw errors, orders, latencies and stalls at
+       random
 
-The ten rows in ``dv/tb/tests.list`` are a selection that fits about 200 CPU-seconds of ``make test``, and each
-runs in one build only. The soak list runs their job types, errors and phases in the other build as well, except
+The ten rows in ``dv/tb/tests.list`` are a selection that fits about 200 CPU-seconds of ``make test`` (188
+CPU-seconds of user and system time for ``make test T='top_probe_*' JOBS=3`` on bd16a2c, at a load average near
+18), and each runs in one build only. The soak list runs their job types, errors and phases in the other build as well, except
 the errors with a stall opened by the failing burst and the errors on a detection job beside a TP job, which it
 runs in the uplink build only. ``top_probe_error_tp_scratch_read_after_error`` and
 ``top_probe_error_exact_read_after_data_error`` are known to fail (:doc:`known_issues`). The rule that no data read
