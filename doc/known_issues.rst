@@ -70,6 +70,23 @@ Failing tests
   smo_ldl such an alpha. The same near-dependent cases at alpha 1, the smallest value allowed, pass bit-exact. The
   tests stay as a record of the unit's behaviour outside the range.
 
+* ``top_probe_error_tp_scratch_read_after_error``, and the three soak rows listed with ``expect=known-fail`` in
+  ``dv/tests/cases/soak.list``: after the failed beat of a phase-2 scratch read, the block still raises the AR of
+  further scratch reads, where :doc:`interface` says it issues no further read. With every channel held for
+  3,000 cycles from the failing burst on, so that the R beats of several bursts come back together once the stall
+  ends, the next AR rises one to three cycles after the failed beat (five of six seeds of the pass-2 case). With
+  AR alone held for 3,000 cycles, one seed of four gave an AR 2,406 cycles after the failed beat, behind one that
+  was already waiting when it came back. With R alone held, or AR and R, or fast memory, it did not happen in the
+  runs tried. The job completes READ_ERROR and every job after it is bit-exact, so what shows is the extra reads.
+* ``top_probe_error_exact_read_after_data_error`` and the four soak rows ``soak_probe_error_*_read_after_data_error``
+  listed with ``expect=known-fail``: after the failed beat of a channel or IQ read, exact, SSOR, TP and precoding
+  jobs still raise channel or IQ ARs, where :doc:`interface` says no further read is issued for the job. With AR
+  held for 3,000 cycles from the failing burst, the reads that were queued come out once AR frees, 2,300 to 2,700
+  cycles after the failed beat. An IQ error on a TP job's last PRB showed no such read in four runs. Without a stall, ``top_read_error_channel`` and
+  ``top_read_error_slow`` show an AR four cycles after the failed beat. The data is dropped, the job completes
+  READ_ERROR and every job after it is bit-exact. The scoreboard applies this rule only under
+  ``+data_read_rule`` (the probes that name it), so that those two tests keep passing until the block or the
+  specification changes. It is the same fault as the scratch reads above.
 * ``top_tp_full_carrier`` and ``top_tp_full_carrier_precoder``: the full-carrier TP job (one 1-layer 256-QAM TP
   UE over 270 PRBs, 12 data symbols, exact mode) completes bit-exact with the model but takes 254,327 cycles from
   doorbell to interrupt against the specification's 240,000, with PERF_ARRAY 225,544 (88.7%)
@@ -645,6 +662,20 @@ Verification
   took 724 s of its 900 s limit in the same run.
 * On a fresh clone the test runner has no earlier results to order the tests by, so it orders them by their
   time-outs, and the four full-slot tests tie with ``seq_verilator`` at 3,600 s.
+
+* The probes (``top_probe_*``, ``soak_probe_*``) use one small job shape, nine PRBs and two data symbols, so they
+  do not fill the block's queues, reach 128 writes or 32 reads outstanding, or run long jobs. Only the slow-write
+  latency backs the writes up. A job gets at most one error, and errors in two jobs of a round hit the same slot,
+  so two errors in one job, or jobs failing in both slots at once, are not probed.
+* Each of the ten ``top_probe_*`` rows of ``make test`` runs in one build only, so as to keep them within about
+  200 CPU-seconds. The full matrix of job types, errors, points and channels in both builds is in the soak list
+  only, and there the errors with a stall opened by the failing burst and the errors on a detection job beside a
+  TP job run in the uplink build only.
+* A probe's stall window must hold a transfer, or the test fails. A window on a channel with nothing waiting at
+  that phase (B while tables are read, AR for 300 cycles after a table read) holds nothing, so the soak rows pair
+  read phases with AR, R or all channels for 1,500 cycles or more, and write phases with AW, W, B or all.
+* The scoreboard does not compare the report values of a job cut short by a read or fetch error, since their
+  means cover fewer PRBs, so a stale report accumulator would show only in the jobs after it.
 
 Sign-off steps not yet run
 --------------------------

@@ -84,6 +84,8 @@ class smo_tb_stall;
   bit on_write;
   longint unsigned low;
   longint unsigned high;
+  // Bursts in the range that pass before the window opens
+  int skip_bursts;
 
   // Cycles in which a held channel had a transfer waiting, per channel in the order of the masks
   longint unsigned waited[5];
@@ -112,6 +114,10 @@ class smo_tb_stall;
 
   function void burst_seen(bit write, longint unsigned addr, longint unsigned bytes);
     if ((write ? !on_write : !on_read) || armed || addr + bytes <= low || addr >= high) return;
+    if (skip_bursts > 0) begin
+      skip_bursts--;
+      return;
+    end
     open_at(smo_tb_cycle + 1);
     smo_tb_note($sformatf(
                 "memory: stall of %0d cycles opens after the %s at %h",
@@ -153,6 +159,9 @@ class smo_tb_axi_mem;
   int rd_current = -1;
   bit r_valid_q;
   bit ar_ready_q;
+  // First cycle the waiting AR was seen valid
+  longint unsigned ar_valid_cycle;
+  bit ar_waiting;
 
   // Write state
   smo_tb_wr_burst aw_q[$];
@@ -184,6 +193,7 @@ class smo_tb_axi_mem;
     rd_current = -1;
     r_valid_q  = 0;
     ar_ready_q = 0;
+    ar_waiting = 0;
     aw_q.delete();
     b_q.delete();
     w_data_q.delete();
@@ -251,6 +261,10 @@ class smo_tb_axi_mem;
   endtask
 
   function void step_read_address();
+    if (vif.arvalid && !ar_waiting) begin
+      ar_valid_cycle = smo_tb_cycle;
+      ar_waiting = 1;
+    end
     if (ar_ready_q && vif.arvalid) begin
       smo_tb_rd_burst burst = new();
       burst.addr = 64'(vif.araddr);
@@ -272,7 +286,8 @@ class smo_tb_axi_mem;
       rd_q[burst.id].push_back(burst);
       rd_pending++;
       reads_accepted++;
-      sb.on_read_burst(burst.addr, burst.len, burst.id, burst.err_beat >= 0);
+      sb.on_read_burst(burst.addr, burst.len, burst.id, burst.err_beat >= 0, ar_valid_cycle);
+      ar_waiting = 0;
     end
     ar_ready_q = rng.chance(cfg.arready_pct);
     if (held(SMO_TB_HOLD_AR, vif.arvalid)) ar_ready_q = 0;

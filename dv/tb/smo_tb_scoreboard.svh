@@ -61,6 +61,8 @@ class smo_tb_sb_job;
   bit phase1_read_failed;
   bit scratch_read_failed;
   bit scratch_error_delivered;
+  longint unsigned scratch_error_cycle;
+  longint unsigned data_error_cycle;
   bit scratch_write_failed;
   bit tp_record[int];
 
@@ -279,6 +281,11 @@ class smo_tb_scoreboard;
 
   // Memory traffic
   longint unsigned bytes_checked;
+  // Set: no channel, IQ or scratch read may be raised after a job's failed channel or IQ beat came back
+  bit data_read_rule;
+  // Address ranges that no read may touch, such as the data of groups a failed group table read hid
+  longint unsigned forbid_low[$];
+  longint unsigned forbid_high[$];
   int cache_index = -1;
 
   function new(int precoder_build, string sinr_dump_path);
@@ -404,16 +411,23 @@ class smo_tb_scoreboard;
   endfunction
 
   // AR channel
-  function void on_read_burst(longint unsigned addr, int len, int id, bit err);
+  function void on_read_burst(longint unsigned addr, int len, int id, bit err,
+                              longint unsigned valid_cycle = '1);
     smo_tb_region_e kind;
     int i = job_at(addr, kind, 1);
     smo_tb_sb_job job;
+    bit allowed;
+    bit delivered;
     if (i < 0) begin
       smo_tb_fail($sformatf("read of %0d beats at %h belongs to no pending job", len + 1, addr));
       return;
     end
     job = pending[i];
     job.reads[kind] += len + 1;
+    foreach (forbid_low[f])
+      if (addr < forbid_high[f] && addr + 64 * longint'(len + 1) > forbid_low[f])
+        smo_tb_fail($sformatf("job %0d reads %s at %h, inside %h to %h, which it must not reach", job.number,
+                              kind.name(), addr, forbid_low[f], forbid_high[f]));
     smo_tb_cov().read_burst(kind, job.precode(), job.reads[kind] - (len + 1) < (job.plan.n_groups + 3) / 4,
                             addr, len, err);
     if (kind == SMO_TB_REGION_DESC && job.desc_read_cycle == 0) job.desc_read_cycle = smo_tb_cycle;
@@ -429,16 +443,39 @@ class smo_tb_scoreboard;
                   id,
                   err ? " (error)" : ""
                   ));
-    if (!job.read_allowed(kind))
+
+    // An AR already raised when the failed scratch beat came back cannot be taken back
+    delivered = job.scratch_error_delivered;
+    if (kind == SMO_TB_REGION_SCRATCH && delivered && valid_cycle <= job.scratch_error_cycle) begin
+      job.scratch_error_delivered = 0;
+      smo_tb_note($sformatf(
+                  "job %0d scratch read at %h was raised at cycle %0d, before its failed beat came back at %0d",
+                  job.number, addr, valid_cycle, job.scratch_error_cycle));
+    end
+    allowed = job.read_allowed(kind);
+    job.scratch_error_delivered = delivered;
+
+    // After the failed beat of a channel or IQ read the job issues no further data read
+    if (data_read_rule && kind inside {SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ, SMO_TB_REGION_SCRATCH} &&
+        job.data_error_cycle != 0 && valid_cycle != '1 && valid_cycle > job.data_error_cycle)
       smo_tb_fail($sformatf(
-                  "job %0d (%s detail %0d) reads %s at %h",
+                  "job %0d reads %s at %h, AR valid from cycle %0d, after its failed data beat came back at %0d",
+                  job.number, kind.name(), addr, valid_cycle, job.data_error_cycle));
+    if (!allowed)
+      smo_tb_fail($sformatf(
+                  "job %0d (%s detail %0d) reads %s at %h%s",
                   job.number,
                   smo_tb_status_name(
                       job.model_status
                   ),
                   job.model_detail,
                   kind.name(),
-                  addr
+                  addr,
+                  delivered ? $sformatf(
+                      ", AR valid from cycle %0d, failed scratch beat back at %0d",
+                      valid_cycle,
+                      job.scratch_error_cycle
+                  ) : ""
                   ));
     if (kind == SMO_TB_REGION_SCRATCH) check_scratch_read(job, addr, len);
     if (err) begin
@@ -524,7 +561,12 @@ class smo_tb_scoreboard;
   function void on_read_error_delivered(longint unsigned addr);
     smo_tb_region_e kind;
     int i = job_at(addr, kind);
-    if (i >= 0 && kind == SMO_TB_REGION_SCRATCH) pending[i].scratch_error_delivered = 1;
+    if (i >= 0 && kind inside {SMO_TB_REGION_CHAN, SMO_TB_REGION_IQ} && pending[i].data_error_cycle == 0)
+      pending[i].data_error_cycle = smo_tb_cycle;
+    if (i >= 0 && kind == SMO_TB_REGION_SCRATCH && !pending[i].scratch_error_delivered) begin
+      pending[i].scratch_error_delivered = 1;
+      pending[i].scratch_error_cycle = smo_tb_cycle;
+    end
   endfunction
 
   // AW channel
