@@ -96,8 +96,7 @@ First review
      - minor
      - Those are flops. The SRAM figure of record is the sum of the RAM wrappers' macros in the synthesis report
      - ``make synth``
-     - Met: 28.547 KiB against 32 KiB in release 1.0.1, at least 29.445 KiB in release 1.1 (a lower bound until
-       the whole top synthesizes)
+     - Met: 28.547 KiB against 32 KiB in release 1.0.1, 29.445 KiB in release 1.1 (``make synth`` on dad201c)
    * - EVM normalization is a division per sample
      - minor
      - The error is quantized against the half-spacing by six shift-and-subtract steps and squared by a table
@@ -780,14 +779,17 @@ that now covers it.
      - ``make synth UNIT=smo_idft``, ``make synth UNIT=smo_rd_dma``, ``idft_*``, ``rd_dma_*``, the idft formal job,
        the proofs of m79 and m80
      - smo_idft synthesizes, 73,177 um2, past the array's, and misses 480 MHz by 1,777 ps. smo_rd_dma synthesizes
-       (14,956 um2) and is laid out in both builds. The whole top has not been synthesized since (open,
-       :doc:`known_issues`)
+       (14,956 um2) and is laid out in both builds. The whole top synthesizes in both builds (``make synth`` on
+       dad201c)
    * - smo_seq's ports, with smo_idft's operations and samples passing through, need more pin places than its die
        edge has on the common configuration
      - serious
-     - Not fixed. Taking smo_idft's operations to the array beside smo_seq would remove most of them
-     - ``make pnr UNIT=smo_seq``
-     - Open (:doc:`known_issues`)
+     - The common configuration sizes the core for the pins where 50% utilization gives too short an edge
+       (``syn/core_for_pins.tcl``), and the hold repair after the clock tree may add buffers up to half the cell
+       count (``syn/hold_first.tcl``). The ports stay as they are
+     - ``make pnr UNIT=smo_seq``, ``BUILD=precoder``, ``make pnr-sta``
+     - Met at both corners in both builds (uplink at 45.16% utilization, core 20,648 um2), routed netlists proved
+       (:doc:`signoff`, "Sign-off of release 1.1")
    * - smo_sinr, laid out with no port latency, had its worst setup path on an input (+163.1 ps), below its own
        clock-tree latency at WC
      - minor

@@ -137,13 +137,13 @@ figures are not sign-off figures. The units laid out so far are listed under "La
      - Ideal clocks
      - Measured by
    * - smo_top, uplink build
-     - +21 ps
-     - -198 ps
-     - ``make synth`` on cb48699
+     - -70 ps
+     - -381 ps
+     - ``make synth`` on dad201c
    * - smo_top, precoder build
-     - +2 ps
-     - -270 ps
-     - ``make synth BUILD=precoder`` on cb48699
+     - -71 ps
+     - -580 ps
+     - ``make synth BUILD=precoder`` on dad201c
    * - smo_ssor
      - +44 ps
      - -150 ps
@@ -193,8 +193,9 @@ figures are not sign-off figures. The units laid out so far are listed under "La
      - +95 ps
      - ``make synth UNIT=smo_stat_mux``
 
-The smo_seq, smo_ldl and smo_ssor rows are from runs on the RTL with the column shifts, and so are the two smo_top
-rows (commit cb48699). Before the column shifts, after the two sequencer changes below (the tile read address and
+The smo_seq, smo_ldl and smo_ssor rows are from runs on the RTL with the column shifts. The two smo_top rows are
+release 1.1's (dad201c); on cb48699 the top gave +21 and +2 ps by the layout estimate and -198 and -270 ps under
+ideal clocks. Before the column shifts, after the two sequencer changes below (the tile read address and
 the norm sums), the top gave +49 ps and -307 ps (uplink) and +60 ps and -247 ps (precoder). Before those changes it
 gave +4 ps and -501 ps (uplink) and +16 ps and -309 ps (precoder), and smo_seq alone +7 / +28 ps and -89 / -231
 ps. The unit rows of the precoder build (but smo_jobq's, which gives its commit) and the uplink rows of smo_cmac,
@@ -691,10 +692,9 @@ Sign-off steps not yet run
   synthesis only.
 * The layout is checked by the router's own DRC and antenna checks. KLayout's DRC of the merged GDS and an LVS
   were not run.
-* ``make synth`` of the whole top ran out of the machine's memory at 7.7 GB when it was run for the area table,
-  so the area table of :doc:`signoff` gives each unit's share of the sum of the units, not of the top. On cb48699 it
-  finished in 18 minutes (uplink) and 15 minutes (precoder, ``make synth BUILD=precoder``) with ``JOBS=4``, at a
-  peak of 6.5 and 6.6 GB by the synthesis report, beside other jobs.
+* The area table of :doc:`signoff` gives each unit's share of the sum of the units, not of the top, because the
+  top's netlist is flat. ``make synth`` of the whole top takes about 11 GB (dad201c), and its runs were killed for
+  memory twice on a machine shared with layouts.
 * ``make gate`` runs short top-level tests on the synthesized netlist of ``make synth`` from unknown values,
   without timing. Its last runs were on commit b0b111a, with the netlists that ``make synth`` and ``make synth
   BUILD=precoder`` wrote from the RTL of cb48699. Every test passed, ran for the same number of cycles as its RTL
@@ -812,19 +812,13 @@ the full-carrier cycle target. These are its misses and weaknesses.
 * Synthesis warns that smo_idft's sample-bank read by ``emit_bank_q`` (4 bits, 12 banks) and its reads of
   ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end of their arrays. The values out of range are
   believed unreachable by reasoning only.
-* ``make synth`` of the whole top has not completed on release 1.1 in either build, so release 1.1's SRAM, its count
-  of array multipliers, its area and its timing as a whole are not measured. smo_rd_dma no longer stops it, but
-  neither of the two uplink runs since (RTL and constraints of 89651b7) ended. The first was killed when the shared
-  machine ran out of memory, at 4.4 GB after 2:41. The second was stopped by hand at 9.7 GB after 4:30, still
-  growing, when less than 2 GB of the machine's memory was left for its other jobs. No unit that synthesizes adds a
-  multiplier (each unit's ``make synth``). smo_seq now holds five fakeregfile_32x46 (0.898 KiB, ``make synth
-  UNIT=smo_seq``), so the uplink build holds at least 29.445 KiB of SRAM and the precoder build at least 33.445 KiB.
-  Both are lower bounds until the whole top synthesizes.
-* smo_seq cannot be laid out on the common configuration (``make pnr UNIT=smo_seq``). Its ports, with the array
-  operations and samples of smo_idft passing through it, need 12,189 pin places and its die edge gives 11,616.
-  Port latency, the one change the layout decision allows, cannot change that, so no second attempt was made. It
-  synthesizes to 9,261 um2 (``make synth UNIT=smo_seq``). Taking smo_idft's operations to the array beside smo_seq
-  rather than through it would remove most of those pins.
+* The whole top of release 1.1 synthesizes in both builds (``make synth``, ``make synth BUILD=precoder`` on dad201c,
+  7:46 and 6:46 at about 11 GB), and misses 480 MHz by 70 ps (uplink) and 71 ps (precoder build) by the layout
+  estimate and by 381 ps and 580 ps under ideal clocks. The first figure is the path from ``s_axil_rready`` to
+  ``s_axil_arready`` through smo_jobq, which has 0.1 T between the budgets given to the bus outside smo_top. The
+  second is inside smo_idft's twiddle generator (uplink) and smo_ssor's format stage (precoder build). The top is
+  not laid out whole, so these are synthesis figures and not sign-off. The uplink build holds 29.445 KiB of SRAM
+  against the specification's 32 KiB, and both builds hold exactly 256 real 16x16 multipliers in the array.
 * Release 1.1's smo_ldl is not proved equal to its RTL either. ``make eq UNIT=smo_ldl`` (1,876 s), ``make eq
   UNIT=smo_ldl BUILD=precoder`` (2,022 s) and the checks of both ``make pnr`` runs gave no answer (exit 2), and none
   found a difference. Its layouts met (+101.6 ps and +157.6 ps at WC, :doc:`signoff`). smo_ldl keeps 190 ps of port

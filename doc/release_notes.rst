@@ -23,9 +23,8 @@ the UE's own lambda and beta (:doc:`interface`, "Transform-precoded detection jo
   and computes the UE's scalars and record, smo_demap writes the phase-1 words and demaps pi/2-BPSK, and
   smo_wr_dma writes the scratch and the time-domain LLRs.
 * BUILD reads 0x00010100 in the uplink build and 0x00010101 in the precoder build (RELEASE_PATCH 0).
-* smo_seq now holds five fakeregfile_32x46 (0.898 KiB), so the uplink build holds at least 29.445 KiB of SRAM and
-  the precoder build at least 33.445 KiB. Both are lower bounds until the whole top synthesizes
-  (:doc:`known_issues`).
+* smo_seq now holds five fakeregfile_32x46 (0.898 KiB), so the uplink build holds 29.445 KiB of SRAM and the
+  precoder build 33.445 KiB (``make synth``, ``make synth BUILD=precoder`` on dad201c).
 
 This tree also carries repairs to release 1.1, with BUILD unchanged. Each has its row in :doc:`design_review`
 ("Review of release 1.1") and its tests:

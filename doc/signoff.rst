@@ -113,22 +113,21 @@ the test memory of :doc:`interface` (read and write-response latency uniform fro
      - ``make test T=top_case_precoder_ue_column_shifts_0to15``
    * - SRAM of the uplink build
      - at most 32 KiB
-     - release 1.1: at least 29.445 KiB, a lower bound until the whole top synthesizes (release 1.0.1's 28.547 KiB,
-       42 fakeregfile_64x64 and 42 fakeregfile_32x46, plus smo_seq's 5 fakeregfile_32x46)
-     - ``make synth`` on cb48699, ``make synth UNIT=smo_seq``
+     - 29.445 KiB: 42 fakeregfile_64x64 and 47 fakeregfile_32x46 (release 1.0.1's 28.547 KiB and smo_seq's five
+       fakeregfile_32x46)
+     - ``make synth`` on dad201c
    * - Real 16x16 multipliers in the array
      - exactly 256
      - 256, each built as a 16x8 and a 16x9 partial product (the factorization unit adds 38 of 24x12)
-     - ``make synth`` on cb48699
+     - ``make synth`` on dad201c
    * - Multipliers of the precoder build
      - equal to the uplink build's
      - 256 pairs and 38 of 24x12, the same as the uplink build
-     - ``make synth BUILD=precoder`` on cb48699
+     - ``make synth BUILD=precoder`` on dad201c
    * - SRAM of the precoder build
      - reported beside the uplink build's
-     - release 1.1: at least 33.445 KiB, a lower bound (release 1.0.1's 32.547 KiB, 42 fakeregfile_32x46 and 50
-       fakeregfile_64x64, plus smo_seq's 5 fakeregfile_32x46), the uplink build's plus smo_prec's grid staging
-     - ``make synth BUILD=precoder`` on cb48699, ``make synth UNIT=smo_seq``
+     - 33.445 KiB: 47 fakeregfile_32x46 and 50 fakeregfile_64x64, the uplink build's plus smo_prec's grid staging
+     - ``make synth BUILD=precoder`` on dad201c
    * - Line, branch and functional coverage, from top-level tests of both builds
      - 90% each, and every cover bin of ``doc/test_plan.rst``
      - 97.7% of lines (8,604 of 8,808), 96.3% of branches (4,570 of 4,745), 225 of 225 bins
@@ -155,7 +154,9 @@ smo_ldl, the cap on lambda, RELEASE_PATCH), and smo_seq on its RTL with the colu
 by ``make synth-units`` or alone on RTL that has not changed since. smo_ssor's RTL of release 1.0 synthesized again
 beside the cap gave 28,047 um2 against the 27,931 of its earlier run, so differences of that size come from the
 run, not the RTL. The whole top came to 171,077 um2 in the uplink build (``make synth`` on cb48699) and 175,591 um2
-in the precoder build (``make synth BUILD=precoder`` on cb48699), before the banked smo_ldl. Its netlist is flat,
+in the precoder build (``make synth BUILD=precoder`` on cb48699), before the banked smo_ldl. Release 1.1's whole top
+comes to 250,153 um2 (uplink) and 255,809 um2 (precoder build), ``make synth`` and ``make synth BUILD=precoder`` on
+dad201c, of which smo_idft alone is some 75,000 um2. Its netlist is flat,
 so the report gives no area by unit. The units alone leave out the top's own logic and the optimization across
 unit boundaries. Banking smo_ldl's register file took it from 32,722 um2 to 21,913 um2 (uplink) and from
 32,969 um2 to 22,154 um2 (precoder build). smo_ssor, now the second largest unit, stays above the specification's
@@ -360,6 +361,191 @@ beside both latencies (:doc:`known_issues` lists the one unit whose input margin
 Every hold repair of the flow times both corners. The last one works on global-route estimates, and on one unit
 routing took 6.6 ps of hold back at BC after that repair had met it by 0.1 ps, so hold is repaired to a margin of
 10 ps (``HOLD_SLACK_MARGIN``).
+
+The repair after the clock tree (``syn/hold_first.tcl``) may add hold buffers up to half the cell count. At the
+repair's default of a fifth, smo_seq ran out of buffers with some 10,000 ends still short of hold, because most of
+its registers are short hops between its own stages. The cap only matters where a repair reaches it. Of the
+standing layouts, that repair reached a fifth in smo_tile and smo_prec of the precoder build and in smo_rd_dma, and
+those were laid out again on this configuration.
+
+Sign-off of release 1.1
+~~~~~~~~~~~~~~~~~~~~~~~
+
+This is the table of record. Each row is the latest layout of the unit, timed against ``syn/smo.sdc`` as it stands
+(56f933e). Where the layout run was made under earlier constraints, ``make pnr-sta UNIT=<unit>`` (``BUILD=precoder``)
+timed the routed database again, and nothing was placed, routed or extracted again; otherwise the figures are those
+of ``make pnr UNIT=<unit>`` itself. "Layout run" is the commit of the run, and its row in the history tables below
+gives its core, cells, power and run time. Slacks are the worst over all endpoints, and setup at BC is met by every
+row. Routing, DRC and antenna counts and the equivalence check of the routed netlist are those of the layout run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Layout run
+     - Setup, WC (ps)
+     - Hold, BC (ps)
+     - Hold, WC (ps)
+     - Routed, DRC, antennas
+     - Routed netlist equal to RTL
+     - Timed by
+   * - smo_cmac
+     - 16f4a29
+     - +27.1
+     - +7.2
+     - +30.2
+     - all, 0, 0
+     - proved
+     - ``make pnr-sta``
+   * - smo_cmac, precoder build
+     - 31f87f1
+     - +31.3
+     - +5.1
+     - +50.7
+     - all, 0, 0
+     - proved
+     - ``make pnr-sta``
+   * - smo_ssor
+     - dd71337
+     - +20.9
+     - +6.5
+     - +61.4
+     - all, 0, 0
+     - no answer (two earlier runs of the same RTL proved)
+     - ``make pnr-sta``
+   * - smo_ldl
+     - ca7e05d
+     - +105.5
+     - +4.5
+     - +43.2
+     - all, 0, 0
+     - no answer
+     - ``make pnr-sta``
+   * - smo_ldl, precoder build
+     - 31f87f1
+     - +29.2
+     - +3.2
+     - +49.9
+     - all, 0, 0
+     - no answer
+     - ``make pnr-sta``
+   * - smo_seq
+     - bbc96a8
+     - +44.7
+     - +5.2
+     - +28.3
+     - all, 0, 0
+     - proved
+     - ``make pnr-sta``
+   * - smo_seq, precoder build
+     - 8212ed9
+     - +7.8
+     - +7.3
+     - +24.0
+     - all, 0, 0
+     - proved
+     - ``make pnr-sta``
+@RD_ROWS@
+   * - smo_jobq
+     - 3cec637
+     - +108.4
+     - +5.8
+     - +32.6
+     - all, 0, 0
+     - proved
+     - ``make pnr``
+   * - smo_jobq, precoder build
+     - 3cec637
+     - +104.8
+     - +5.7
+     - +37.6
+     - all, 0, 0
+     - proved
+     - ``make pnr``
+   * - smo_sinr
+     - a985369
+     - +13.7
+     - +8.0
+     - +50.6
+     - all, 0, 0
+     - proved
+     - ``make pnr-sta``
+   * - smo_wr_dma
+     - e419d33
+     - +174.4
+     - +7.3
+     - +28.6
+     - all, 0, 0
+     - proved
+     - ``make pnr-sta``
+   * - smo_wr_dma, precoder build
+     - 06aa3be
+     - +138.2
+     - +4.5
+     - +36.9
+     - all, 0, 0
+     - proved
+     - ``make pnr-sta``
+   * - smo_tile
+     - a985369
+     - +17.1
+     - +3.7
+     - +35.6
+     - all, 0, 0
+     - proved
+     - ``make pnr-sta``
+   * - smo_tile, precoder build
+     - bbc96a8
+     - +54.4
+     - +5.9
+     - +25.4
+     - all, 0, 0
+     - proved
+     - ``make pnr``
+   * - smo_demap
+     - 7084384
+     - +93.7
+     - +8.6
+     - +37.5
+     - all, 0, 0
+     - proved
+     - ``make pnr-sta``
+   * - smo_prec, precoder build
+     - 8212ed9
+     - +180.7
+     - +3.7
+     - +17.2
+     - all, 0, 0
+     - proved
+     - ``make pnr``
+   * - smo_stat_mux
+     - a985369
+     - +3.9
+     - +10.3
+     - +32.1
+     - all, 0, 0
+     - proved
+     - ``make pnr-sta``
+   * - smo_idft
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     - misses 480 MHz in synthesis (-50 ps by the layout estimate, -496 ps under ideal clocks, ``make synth
+       UNIT=smo_idft`` on a04b41b)
+
+Every unit but smo_idft meets setup and hold at both corners, with every net routed and no DRC or antenna
+violation. smo_cmac and smo_ssor meet because 0c92c42 moved time on six joins to them from neighbours with
+time to spare, and every join still adds up to the period ("Paths that cross a unit"). Under the windows before it,
+smo_cmac missed setup at WC by 25.0 ps (uplink) and 20.7 ps (precoder build) from ``seq_cmac_op``, and smo_ssor by
+50.0 ps from ``seq_ssor_gram``. smo_seq's two rows come from its second attempt on its core for the pins, with the
+hold repair's larger cap. The first, under the default cap, missed hold at BC by 30.7 ps (uplink) and 4.8 ps
+(precoder build). Three routed netlists are not proved equal to their RTL (:doc:`known_issues`).
+
+The table below it ("Routed units under the hold budget of 188a63e") and the layout tables that follow are the
+history of each run under the constraints of its day.
 
 Port budgets
 ~~~~~~~~~~~~

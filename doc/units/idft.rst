@@ -490,8 +490,8 @@ SRAM
 
 Phase 2 adds no SRAM macro of its own. Its panels take at most 128 of the tile buffers' 160 words. The uplink
 build held 28.547 KiB in release 1.0.1 (42 fakeregfile_64x64 and 42 fakeregfile_32x46, ``make synth`` on cb48699).
-Release 1.1 adds smo_seq's five fakeregfile_32x46 (0.898 KiB), so it holds at least 29.445 KiB, 2,616 bytes under
-the specification's 32 KiB, a lower bound until the whole top synthesizes. The new state of this unit is the flops
+Release 1.1 adds smo_seq's five fakeregfile_32x46 (0.898 KiB), so it holds 29.445 KiB, 2,616 bytes under the
+specification's 32 KiB (``make synth`` on dad201c). The new state of this unit is the flops
 listed under "Panel addressing and buffers".
 
 What the model assumes and leaves out

@@ -58,15 +58,15 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | SSOR speed, 273 PRBs, 8 layers, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 393,936 cycles (missed) | `make test T=top_ssor_speed_2sym` |
 | Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols | at most 240,000 cycles | 230,969 cycles, array busy 91.7% | `make test T=top_precoder_full_slot` |
 | Precoding: per-layer SINR at each UE against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB | `make test T='top_case_precoder_accuracy_*'` |
-| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | release 1.1: at least 29.445 KiB / at least 33.445 KiB, lower bounds until the whole top synthesizes (release 1.0.1's 28.547 / 32.547 KiB plus smo_seq's five fakeregfile_32x46, 0.898 KiB); the whole top has not been synthesized since smo_rd_dma synthesizes (see Known issues) | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=smo_seq` |
-| Real 16x16 multipliers in the array, both builds | exactly 256 | release 1.0.1: 256; release 1.1 adds none in any unit that synthesizes, whole top not yet synthesized | `make synth`, `make synth BUILD=precoder` on cb48699; `make synth UNIT=<unit>` |
+| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | 29.445 KiB (47 fakeregfile_32x46, 42 fakeregfile_64x64) / 33.445 KiB (50 fakeregfile_64x64) | `make synth`, `make synth BUILD=precoder` on dad201c |
+| Real 16x16 multipliers in the array, both builds | exactly 256 | 256 in both builds, each a 16x8 and a 16x9 partial product; the factorization unit adds 38 of 24x12 | `make synth`, `make synth BUILD=precoder` on dad201c |
 | Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 254,327 cycles, array busy 88.7% (missed) | `make test T=top_tp_full_carrier` on a04b41b |
 | TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB; the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` |
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.3% of branches, 225 of 225 bins | `make coverage` in `.ci/run` on 188a63e |
-| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | layouts under the join windows of a985369, timed again with `make pnr-sta` under the hold budget of 188a63e: met by smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma (both builds) and smo_prec (precoder build), by smo_jobq (both builds, laid out again on 3cec637) and by smo_rd_dma (both builds, laid out on 89651b7); missed by smo_cmac (setup -25.0 ps WC) and smo_ssor (setup -50.0 ps WC); every run routed with no DRC or antenna violation; smo_seq cannot place its pins, smo_idft misses 480 MHz by synthesis, and smo_cmac and smo_ldl of the precoder build have no layout under these budgets | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
-| Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the current budgets whose check ended is proved (smo_demap, smo_prec, smo_cmac, smo_tile, smo_wr_dma, smo_jobq and smo_rd_dma of both builds, smo_sinr, smo_stat_mux) but smo_ldl's, whose checks gave no answer and found no difference (`doc/known_issues.rst`); the last smo_ssor run's checks gave no answer in the default mode and with rst_n held three cycles (its two earlier runs were proved) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
+| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit in both builds but smo_idft, every run routed with no DRC or antenna violation; most rows are timed again with `make pnr-sta` under the constraints of 56f933e on layouts made under earlier ones, and smo_cmac and smo_ssor meet only with the join windows of 0c92c42; smo_idft is not laid out, it misses 480 MHz in synthesis (-50 ps by the layout estimate, -496 ps under ideal clocks, a04b41b) | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
+| Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the sign-off table proved but three, whose checks gave no answer and found no difference: smo_ldl (both builds) and the latest smo_ssor layout (its two earlier runs of the same RTL were proved); smo_idft's synthesized netlist gave no answer either (`doc/known_issues.rst`) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
 Every target with its figure, the corner cases among them, and the synthesis, layout and equivalence rows of every
 unit are in `doc/signoff.rst`.
@@ -87,16 +87,15 @@ to the figures are in `doc/signoff.rst`.
 | smo_sinr | 14,444 | 29.0% | not run | | 28,806 | 29.3% |
 | smo_wr_dma | 13,183 | 26.4% | not run | | 26,789 | 27.2% |
 | smo_jobq | 12,467 | 25.0% | 12,622 | 25.4% | 24,897 | 25.3% |
-| smo_seq | 9,245 | 18.5% | not run | | not laid out (pins, see Known issues) | |
+| smo_seq | 9,272 | 18.6% | 10,296 | 20.7% | 20,648 (core sized for its pins) | 21.0% |
 | smo_tile | 7,715 | 15.5% | not run | | 16,559 | 16.8% |
 | smo_demap | 4,873 | 9.8% | not run | | 9,723 | 9.9% |
 | smo_idft | 75,355 (past the array's, see Known issues) | 151.1% | same RTL in both builds | | not laid out | |
-| smo_prec | not in this build |  | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's (99,163, earlier budgets) |
+| smo_prec | not in this build |  | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's (98,823) |
 | smo_stat_mux | 19 | 0.0% | 19 | 0.0% | 37 | 0.0% |
 
-Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by `make pnr UNIT=<unit>` under the
-port budgets and join windows of a985369 (smo_cmac's and smo_demap's from runs whose budgets are the same,
-smo_rd_dma's under the constraints of 89651b7, its own port latency taken again, smo_jobq's cells and core on 3cec637 under today's budgets). smo_idft includes its twiddle generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2).
+Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by the layout runs of the sign-off
+table in `doc/signoff.rst` ("Sign-off of release 1.1"). smo_idft includes its twiddle generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2).
 
 ## Using it
 
@@ -140,5 +139,6 @@ and their versions, are listed in `tools/README.rst`.
 
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
 headline misses are the full-carrier TP job (254,327 of 240,000 cycles), smo_idft's area (75,355 um2, past the
-array's) and timing, the layout of smo_seq, three units that miss setup or hold under the half-period port budgets, no whole-top synthesis of release 1.1, SSOR's speed and area, LLR signs near a decision boundary when `beta` is small at the lowest
-`llr_scale` values, and no equivalence verdict for the banked smo_ldl.
+array's), its timing and so its layout, SSOR's speed and area, LLR signs near a decision boundary when `beta` is
+small at the lowest `llr_scale` values, reads that the block still issues for a job after a read error, and no
+equivalence verdict for the banked smo_ldl.
