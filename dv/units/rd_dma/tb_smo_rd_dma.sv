@@ -338,6 +338,50 @@ module tb_smo_rd_dma #(
     end
   end
 
+  // No read of a job may be raised once a bad beat of the job has been taken. A read whose AR was
+  // already raised then cannot be taken back, so each AR is judged by the cycle it first went up.
+  longint mon_cycle = 0;
+  longint ar_raised_cycle = 0;
+  bit ar_raised = 1'b0;
+  int mon_id_job[SMO_AXI_READ_IDS];
+  longint mon_err_cycle[int];
+  int ars_raised_late = 0;
+
+  always @(posedge clk) begin
+    mon_cycle++;
+    if (!rst_n) begin
+      ar_raised = 1'b0;
+      mon_err_cycle.delete();
+    end else begin
+      if (m_axi_rvalid && m_axi_rready && m_axi_rresp[1] && mon_id_job[m_axi_rid] >= 0
+          && !mon_err_cycle.exists(
+              mon_id_job[m_axi_rid]
+          )) begin
+        mon_err_cycle[mon_id_job[m_axi_rid]] = mon_cycle;
+      end
+      if (m_axi_arvalid && !ar_raised) begin
+        ar_raised = 1'b1;
+        ar_raised_cycle = mon_cycle;
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        int job;
+        job = job_of(m_axi_araddr);
+        mon_id_job[m_axi_arid] = job;
+        if (job >= 0 && mon_err_cycle.exists(job) && ar_raised_cycle > mon_err_cycle[job]) begin
+          ars_raised_late++;
+          fail($sformatf(
+               "job %0d raised a read of %h in cycle %0d, after its bad beat in cycle %0d",
+               job,
+               m_axi_araddr,
+               ar_raised_cycle,
+               mon_err_cycle[job]
+               ));
+        end
+        ar_raised = 1'b0;
+      end
+    end
+  end
+
   // Expected streams, written from the read rules of the specification
   typedef struct {
     smo_rd_kind_e kind;
@@ -481,7 +525,8 @@ module tb_smo_rd_dma #(
   int send_cmd = 0;
   bit skip_rest = 1'b0;
   int open_job[SMO_SLOTS];
-  bit job_eoj_taken[int];
+  // Time of the edge at which each job's end-of-job command was taken
+  time job_eoj_taken[int];
   int job_aborts[int];
   longint job_abort_cycle[int];
   longint cmd_taken = 0;
@@ -671,7 +716,7 @@ module tb_smo_rd_dma #(
         cmd_taken++;
         model_take_cmd(jobq_rd_cmd, job);
         if (jobq_rd_cmd.eoj) begin
-          job_eoj_taken[job] = 1'b1;
+          job_eoj_taken[job] = $time;
           if (job_err_cycle.exists(
                   job
               ) && cycle - job_err_cycle[job] > ABORT_WINDOW && !job_aborts.exists(
@@ -706,7 +751,9 @@ module tb_smo_rd_dma #(
       job = open_job[rd_jobq_abort];
       if (!job_err_cycle.exists(job))
         fail($sformatf("abort for job %0d without a read error", job));
-      if (job_eoj_taken.exists(job)) fail($sformatf("abort for job %0d after its end-of-job", job));
+      // An abort in the cycle the end-of-job is taken is still in time, whichever block runs first
+      if (job_eoj_taken.exists(job) && job_eoj_taken[job] < $time)
+        fail($sformatf("abort for job %0d after its end-of-job", job));
       if (job_aborts.exists(job)) fail($sformatf("second abort for job %0d", job));
       job_aborts[job] = 1;
       job_abort_cycle[job] = cycle;
@@ -796,6 +843,7 @@ module tb_smo_rd_dma #(
   longint lsym_beats = 0;
   longint lsym_bad_beats = 0;
   int jobs_cut = 0;
+  longint unread_beats = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -865,8 +913,13 @@ module tb_smo_rd_dma #(
             fail($sformatf(
                  "kind %0d expected %0d (tile at %h)", rd_tile_data.kind, tile.kind, tile.addr));
           end
-          if (rd_tile_data.data !== mem_beat(addr)) fail($sformatf("data beat at %h", addr));
-          if (rd_tile_data.err !== mem_err(addr)) fail($sformatf("err flag at %h", addr));
+          // A read dropped after the job's bad beat comes out as a bad beat with any data
+          if (rd_tile_data.err === 1'b1 && job_err_seen.exists(tile.job)) begin
+            if (!mem_err(addr)) unread_beats++;
+          end else begin
+            if (rd_tile_data.data !== mem_beat(addr)) fail($sformatf("data beat at %h", addr));
+            if (rd_tile_data.err !== mem_err(addr)) fail($sformatf("err flag at %h", addr));
+          end
           if (rd_tile_data.first !== (tile_beat_idx == 0)) fail("first flag");
           if (rd_tile_data.last !== (tile_beat_idx == tile.beats - 1)) fail("last flag");
           if (rd_tile_data.cmd !== cmd_log[tile.cmd_id]) fail("command on data beat");
@@ -979,10 +1032,14 @@ module tb_smo_rd_dma #(
           entry = exp_scrs[0];
           addr  = smo_addr_t'(entry.addr + longint'(scr_beat_idx) * 64);
           scr_beats++;
-          if (rd_idft_scr_beat.data !== mem_beat(addr))
-            fail($sformatf("scratch beat data at %h", addr));
-          if (rd_idft_scr_beat.err !== mem_err(addr))
-            fail($sformatf("scratch beat err at %h", addr));
+          if (rd_idft_scr_beat.err === 1'b1 && job_err_seen.exists(entry.job)) begin
+            if (!mem_err(addr)) unread_beats++;
+          end else begin
+            if (rd_idft_scr_beat.data !== mem_beat(addr))
+              fail($sformatf("scratch beat data at %h", addr));
+            if (rd_idft_scr_beat.err !== mem_err(addr))
+              fail($sformatf("scratch beat err at %h", addr));
+          end
           if (rd_idft_scr_beat.slot !== smo_slot_t'(entry.job % 2)) fail("scratch beat slot");
           if (rd_idft_scr_beat.last !== (scr_beat_idx == entry.beats - 1))
             fail("scratch beat last");
@@ -1131,6 +1188,8 @@ module tb_smo_rd_dma #(
     $display("scratch beats released %0d, %0d of them bad, empty last requests after an error %0d",
              scr_beats, scr_bad_beats, scr_sent_empty_after_err);
     $display("TP jobs ended by FETCH_ERROR %0d", scr_fetch_error_closes);
+    $display("beats not read after their job's bad beat %0d, reads raised after it %0d",
+             unread_beats, ars_raised_late);
     if (cfg_tp_pct != 0 && scr_beats == 0) fail("no scratch beat was read");
     if (cfg_tp_pct != 0 && cfg_fetch_err_pct >= 50 && scr_fetch_error_closes == 0)
       fail("no TP job ended by FETCH_ERROR");
