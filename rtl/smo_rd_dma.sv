@@ -1,7 +1,8 @@
 // Read DMA: plans channel and IQ reads from PRB commands, issues AXI4 read
 // bursts on up to 32 IDs, and returns control and data beats in request
 // order through a 320-beat reorder buffer. After a data read error of a job,
-// its remaining reads are dropped and its end-of-job marker reports it. In
+// no read of the job is raised any more, its remaining requests are dropped
+// and its end-of-job marker reports it. In
 // the precoder build a precoding PRB reads 6-beat layer-symbol tiles in place
 // of its IQ tiles. The end-of-job of a transform-precoded job follows its
 // scratch reads, whose beats go to smo_idft.
@@ -58,8 +59,8 @@ module smo_rd_dma
   localparam int unsigned STORE_UE_W = $bits(smo_ue_ctx_t) * SMO_GROUP_UES;
   localparam int unsigned STORE_CMD_W = $bits(smo_prb_cmd_t) - STORE_UE_W;
 
-  logic          [     STORE_CMD_W-1:0] store_cmd_q            [RD_CMD_ENTRIES];
-  logic          [      STORE_UE_W-1:0] store_ue_q             [RD_CMD_ENTRIES];
+  logic          [     STORE_CMD_W-1:0] store_cmd_q              [RD_CMD_ENTRIES];
+  logic          [      STORE_UE_W-1:0] store_ue_q               [RD_CMD_ENTRIES];
   logic          [  RD_CMD_ENTRIES-1:0] store_done_q;
   logic          [    RD_CMD_IDX_W-1:0] store_head_q;
   logic          [    RD_CMD_IDX_W-1:0] store_tail_q;
@@ -94,6 +95,13 @@ module smo_rd_dma
   smo_rd_alloc_t                        issue_rob_alloc;
   logic          [SMO_AXI_READ_IDS-1:0] rob_issue_id_busy;
   logic                                 rob_issue_release;
+  logic                                 rob_issue_bad_valid;
+  smo_slot_t                            rob_issue_bad_slot;
+  logic                                 rob_issue_bad_generation;
+  logic                                 issue_rob_unread_valid;
+  logic                                 rob_issue_unread_ready;
+  logic          [    SMO_AXI_ID_W-1:0] issue_rob_unread_id;
+  logic          [   SMO_AXI_LEN_W-1:0] issue_rob_unread_len;
   logic                                 rob_top_out_valid;
   logic                                 top_rob_out_ready;
   smo_rd_out_t                          rob_top_out;
@@ -155,7 +163,16 @@ module smo_rd_dma
       .issue_rob_alloc_valid(issue_rob_alloc_valid),
       .issue_rob_alloc(issue_rob_alloc),
       .rob_issue_id_busy(rob_issue_id_busy),
-      .rob_issue_release(rob_issue_release)
+      .rob_issue_release(rob_issue_release),
+      .rob_issue_bad_valid(rob_issue_bad_valid),
+      .rob_issue_bad_slot(rob_issue_bad_slot),
+      .rob_issue_bad_generation(rob_issue_bad_generation),
+      .top_issue_eoj_valid(plan_top_eoj_valid),
+      .top_issue_eoj_slot(plan_top_eoj_slot),
+      .issue_rob_unread_valid(issue_rob_unread_valid),
+      .rob_issue_unread_ready(rob_issue_unread_ready),
+      .issue_rob_unread_id(issue_rob_unread_id),
+      .issue_rob_unread_len(issue_rob_unread_len)
   );
 
   smo_rd_dma_rob u_rob (
@@ -174,6 +191,13 @@ module smo_rd_dma
       .issue_rob_alloc(issue_rob_alloc),
       .rob_issue_id_busy(rob_issue_id_busy),
       .rob_issue_release(rob_issue_release),
+      .rob_issue_bad_valid(rob_issue_bad_valid),
+      .rob_issue_bad_slot(rob_issue_bad_slot),
+      .rob_issue_bad_generation(rob_issue_bad_generation),
+      .issue_rob_unread_valid(issue_rob_unread_valid),
+      .rob_issue_unread_ready(rob_issue_unread_ready),
+      .issue_rob_unread_id(issue_rob_unread_id),
+      .issue_rob_unread_len(issue_rob_unread_len),
       .rob_top_err_valid(rob_top_err_valid),
       .rob_top_err_slot(rob_top_err_slot),
       .rob_top_err_generation(rob_top_err_generation),

@@ -180,6 +180,24 @@ module smo_rd_dma_chk
     $error("smo_rd_dma: assertion failed");
   end
 
+  // A burst that was not raised keeps its ID busy, and the ID is not open on
+  // the bus, until the last of its bad beats. Only a data burst is held back.
+  a_unread_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rob.unread_valid_q |-> rob_issue_id_busy[u_rob.unread_id_q]
+      && !ar_pending_q[u_rob.unread_id_q])
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
+  a_unread_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_issue.issue_rob_unread_valid |-> u_issue.skid_data_q && !u_rob.unread_valid_q)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_rd_dma: assertion failed");
+  end
+
   // Input streams from jobq
   a_ctl_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -411,6 +429,9 @@ module smo_rd_dma_chk
   logic                     rob_beat_last_s1_q;
   logic                     rob_alloc_free;
   logic                     rob_beat;
+  logic                     rob_unread_beat;
+  logic [ SMO_AXI_ID_W-1:0] rob_beat_id;
+  logic                     rob_beat_last;
   logic                     rob_pop;
   logic [   ROB_ITEM_W-1:0] rob_unreserved_q;
   logic [   ROB_ITEM_W-1:0] rob_items_q;
@@ -425,7 +446,11 @@ module smo_rd_dma_chk
     return RD_ROB_IDX_W'(sum >= SMO_ROB_BEATS ? sum - SMO_ROB_BEATS : sum);
   endfunction
 
-  assign rob_beat = m_axi_rvalid && m_axi_rready;
+  // A beat is one taken on R or one of a burst that was not raised
+  assign rob_unread_beat = u_rob.unread_valid_q && !(m_axi_rvalid && m_axi_rready);
+  assign rob_beat = m_axi_rvalid && m_axi_rready || rob_unread_beat;
+  assign rob_beat_id = rob_unread_beat ? u_rob.unread_id_q : m_axi_rid;
+  assign rob_beat_last = rob_unread_beat ? u_rob.unread_left_q == '0 : m_axi_rlast;
   assign rob_pop = u_rob.rob_top_out_valid && u_rob.top_rob_out_ready;
   assign rob_alloc_len = ROB_ITEM_W'(u_issue.burst_len);
   assign rob_unreserved_left = rob_unreserved_q - (issue_rob_alloc_valid ? rob_alloc_len : '0);
@@ -479,8 +504,8 @@ module smo_rd_dma_chk
         end
       end
       if (rob_beat) begin
-        rob_next_slot_q[m_axi_rid] <= rob_step(rob_next_slot_q[m_axi_rid], 1);
-        rob_remain_q[m_axi_rid] <= rob_remain_q[m_axi_rid] - 1'b1;
+        rob_next_slot_q[rob_beat_id] <= rob_step(rob_next_slot_q[rob_beat_id], 1);
+        rob_remain_q[rob_beat_id] <= rob_remain_q[rob_beat_id] - 1'b1;
       end
       if (rob_beat_s1_q) begin
         rob_filled_q[rob_beat_slot_s1_q] <= 1'b1;
@@ -495,8 +520,8 @@ module smo_rd_dma_chk
 
   always_ff @(posedge clk) begin
     if (rob_beat) begin
-      rob_beat_slot_s0_q <= rob_next_slot_q[m_axi_rid];
-      rob_beat_last_s0_q <= m_axi_rlast;
+      rob_beat_slot_s0_q <= rob_next_slot_q[rob_beat_id];
+      rob_beat_last_s0_q <= rob_beat_last;
     end
     if (rob_beat_s0_q) begin
       rob_beat_slot_s1_q <= rob_beat_slot_s0_q;
@@ -590,7 +615,7 @@ module smo_rd_dma_chk
   assign rob_track_in_burst = rob_track_busy_q && !rob_track_reserved_q && issue_rob_alloc_valid
       && rob_track_reserve_ahead_q < rob_alloc_len;
   assign rob_track_beat = rob_track_busy_q && rob_track_reserved_q && !rob_track_arrived_q
-      && rob_beat && m_axi_rid == rob_track_id_q && rob_track_index_q == '0;
+      && rob_beat && rob_beat_id == rob_track_id_q && rob_track_index_q == '0;
   assign rob_track_leaves = rob_track_busy_q && rob_pop && rob_track_out_ahead_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -618,7 +643,7 @@ module smo_rd_dma_chk
           rob_id_ahead_q[id] <= RD_BEATS_W'(rob_alloc_len);
         end else begin
           rob_id_ahead_q[id] <= rob_remain_q[id]
-              - RD_BEATS_W'(rob_beat && m_axi_rid == SMO_AXI_ID_W'(id));
+              - RD_BEATS_W'(rob_beat && rob_beat_id == SMO_AXI_ID_W'(id));
         end
       end
     end else if (rob_track_busy_q) begin
@@ -640,12 +665,12 @@ module smo_rd_dma_chk
           end else begin
             rob_id_ahead_q[id] <= RD_BEATS_W'(rob_alloc_len);
           end
-        end else if (rob_beat && m_axi_rid == SMO_AXI_ID_W'(id) && rob_id_ahead_q[id] != '0) begin
+        end else if (rob_beat && rob_beat_id == SMO_AXI_ID_W'(id) && rob_id_ahead_q[id] != '0) begin
           rob_id_ahead_q[id] <= rob_id_ahead_q[id] - 1'b1;
         end
       end
       if (rob_track_reserved_q && !rob_track_arrived_q && rob_beat
-          && m_axi_rid == rob_track_id_q) begin
+          && rob_beat_id == rob_track_id_q) begin
         if (rob_track_index_q == '0) begin
           rob_track_arrived_q <= 1'b1;
         end else begin
@@ -669,8 +694,8 @@ module smo_rd_dma_chk
       rob_track_last_q  <= rob_track_offset == u_rob.issue_rob_meta.beats - 1'b1;
     end
     if (rob_track_beat) begin
-      rob_track_data_q <= u_rob.m_axi_rdata;
-      rob_track_err_q  <= u_rob.m_axi_rresp[1];
+      rob_track_data_q <= rob_unread_beat ? u_rob.r_data_s0 : u_rob.m_axi_rdata;
+      rob_track_err_q  <= rob_unread_beat || u_rob.m_axi_rresp[1];
     end
   end
 

@@ -1,7 +1,9 @@
 // Burst issue: merges control reads and planned requests into one ordered
 // request stream, splits each request into bursts of at most one tile that
 // stay inside a 4 KiB page, and issues a burst only when a read ID is free and
-// all its beats are reserved in the reorder buffer.
+// all its beats are reserved in the reorder buffer. A data burst of a job
+// with a bad beat is not raised on AR any more but handed to the reorder
+// buffer, which fills its reserved beats as bad ones.
 module smo_rd_dma_issue
   import smo_pkg::*;
   import smo_rd_dma_pkg::*;
@@ -27,7 +29,16 @@ module smo_rd_dma_issue
     output logic                                   issue_rob_alloc_valid,
     output smo_rd_alloc_t                          issue_rob_alloc,
     input  logic            [SMO_AXI_READ_IDS-1:0] rob_issue_id_busy,
-    input  logic                                   rob_issue_release
+    input  logic                                   rob_issue_release,
+    input  logic                                   rob_issue_bad_valid,
+    input  smo_slot_t                              rob_issue_bad_slot,
+    input  logic                                   rob_issue_bad_generation,
+    input  logic                                   top_issue_eoj_valid,
+    input  smo_slot_t                              top_issue_eoj_slot,
+    output logic                                   issue_rob_unread_valid,
+    input  logic                                   rob_issue_unread_ready,
+    output logic            [    SMO_AXI_ID_W-1:0] issue_rob_unread_id,
+    output logic            [   SMO_AXI_LEN_W-1:0] issue_rob_unread_len
 );
 
   localparam logic [RD_ROB_CNT_W-1:0] ROB_BEATS = RD_ROB_CNT_W'(SMO_ROB_BEATS);
@@ -60,6 +71,16 @@ module smo_rd_dma_issue
   logic        [  SMO_AXI_ID_W-1:0] skid_id_q;
   logic        [RD_BEAT_ADDR_W-1:0] skid_addr_q;
   logic        [ SMO_AXI_LEN_W-1:0] skid_len_q;
+  smo_slot_t                        skid_slot_q;
+  logic                             skid_data_q;
+  logic                             skid_generation_q;
+  logic                             skid_bad_q;
+  logic        [   2*SMO_SLOTS-1:0] bad_seen_q;
+  logic                             cur_bad;
+  logic                             skid_bad;
+  logic                             fire_ar;
+  logic                             skid_ar;
+  logic                             skid_unread;
   logic                             fire;
   logic        [  RD_ROB_IDX_W-1:0] rob_tail_q;
   logic        [    RD_ROB_IDX_W:0] rob_tail_sum;
@@ -136,6 +157,42 @@ module smo_rd_dma_issue
   // only the address registers and not the reservations behind fire
   assign ar_free = !m_axi_arvalid || m_axi_arready;
   assign fire = cur_valid_q && id_avail && !skid_valid_q && RD_ROB_CNT_W'(burst_len) <= rob_free_q;
+
+  // Jobs with a bad beat, per slot and generation. The bad beat is seen on
+  // the R port itself, so no burst of its job is raised from the edge that
+  // takes it. A generation is cleared when the end-of-job before it is
+  // planned, for the slot's next job. By then every request of the job
+  // with that generation has left the current request, and a burst of it
+  // in the skid register keeps its own flag.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_seen_q <= '0;
+    end else begin
+      if (rob_issue_bad_valid) begin
+        bad_seen_q[{rob_issue_bad_slot, rob_issue_bad_generation}] <= 1'b1;
+      end
+      if (top_issue_eoj_valid) begin
+        bad_seen_q[{top_issue_eoj_slot, !top_issue_generation[top_issue_eoj_slot]}] <= 1'b0;
+      end
+    end
+  end
+
+  assign cur_bad = cur_data_q && (bad_seen_q[{cur_slot_q, cur_generation_q}]
+      || (rob_issue_bad_valid && rob_issue_bad_slot == cur_slot_q
+          && rob_issue_bad_generation == cur_generation_q));
+  assign skid_bad = skid_data_q && (skid_bad_q || bad_seen_q[{skid_slot_q, skid_generation_q}]
+      || (rob_issue_bad_valid && rob_issue_bad_slot == skid_slot_q
+          && rob_issue_bad_generation == skid_generation_q));
+
+  // A bad job's burst waits in the skid register until the reorder buffer
+  // takes it in place of the memory
+  assign fire_ar = fire && ar_free && !cur_bad;
+  assign skid_ar = skid_valid_q && ar_free && !skid_bad;
+  assign skid_unread = skid_valid_q && skid_bad && rob_issue_unread_ready;
+
+  assign issue_rob_unread_valid = skid_unread;
+  assign issue_rob_unread_id = skid_id_q;
+  assign issue_rob_unread_len = skid_len_q;
 
   // Address step: a burst is shorter than a page, so the page number only
   // takes the carry of the offset sum, from an increment made beside it
@@ -220,12 +277,21 @@ module smo_rd_dma_issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_axi_arvalid <= 1'b0;
-      skid_valid_q  <= 1'b0;
     end else if (ar_free) begin
-      m_axi_arvalid <= skid_valid_q || fire;
-      skid_valid_q  <= 1'b0;
-    end else if (fire) begin
-      skid_valid_q <= 1'b1;
+      m_axi_arvalid <= skid_ar || fire_ar;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= 1'b0;
+      skid_bad_q   <= 1'b0;
+    end else if (skid_valid_q) begin
+      skid_valid_q <= !(skid_ar || skid_unread);
+      skid_bad_q   <= skid_bad;
+    end else begin
+      skid_valid_q <= fire && !fire_ar;
+      skid_bad_q   <= cur_bad;
     end
   end
 
@@ -250,10 +316,22 @@ module smo_rd_dma_issue
       skid_id_q   <= '0;
       skid_addr_q <= '0;
       skid_len_q  <= '0;
-    end else if (!ar_free && fire) begin
+    end else if (fire) begin
       skid_id_q   <= id_free;
       skid_addr_q <= cur_addr_q;
       skid_len_q  <= SMO_AXI_LEN_W'(burst_len - 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_slot_q       <= '0;
+      skid_data_q       <= 1'b0;
+      skid_generation_q <= 1'b0;
+    end else if (fire) begin
+      skid_slot_q       <= cur_slot_q;
+      skid_data_q       <= cur_data_q;
+      skid_generation_q <= cur_generation_q;
     end
   end
 

@@ -3,7 +3,9 @@
 // Every beat has its place before its burst is issued, so rready stays high.
 // A beat looks up its ID's slot pointer in a stage of its own and is written
 // one cycle later. A request list in issue order tells the release side how
-// many beats each item has and which tags go with them.
+// many beats each item has and which tags go with them. A burst that the
+// issue side did not raise after a bad beat of its job gets its beats here,
+// as bad beats, in cycles with no beat on R.
 module smo_rd_dma_rob
   import smo_pkg::*;
   import smo_rd_dma_pkg::*;
@@ -26,6 +28,13 @@ module smo_rd_dma_rob
     input  smo_rd_alloc_t                        issue_rob_alloc,
     output logic          [SMO_AXI_READ_IDS-1:0] rob_issue_id_busy,
     output logic                                 rob_issue_release,
+    output logic                                 rob_issue_bad_valid,
+    output smo_slot_t                            rob_issue_bad_slot,
+    output logic                                 rob_issue_bad_generation,
+    input  logic                                 issue_rob_unread_valid,
+    output logic                                 rob_issue_unread_ready,
+    input  logic          [    SMO_AXI_ID_W-1:0] issue_rob_unread_id,
+    input  logic          [   SMO_AXI_LEN_W-1:0] issue_rob_unread_len,
     output logic                                 rob_top_err_valid,
     output smo_slot_t                            rob_top_err_slot,
     output logic                                 rob_top_err_generation,
@@ -43,6 +52,13 @@ module smo_rd_dma_rob
   logic         [       SMO_AXI_READ_IDS-1:0] id_data_q;
   logic         [       SMO_AXI_READ_IDS-1:0] id_generation_q;
   logic         [       SMO_AXI_READ_IDS-1:0] id_busy_q;
+
+  // Beats of a burst that was not raised
+  logic                                       unread_valid_q;
+  logic         [           SMO_AXI_ID_W-1:0] unread_id_q;
+  logic         [          SMO_AXI_LEN_W-1:0] unread_left_q;
+  logic                                       r_beat;
+  logic                                       unread_beat;
 
   // R intake, stage 0: input register and pointer lookup
   logic                                       r_valid_s0;
@@ -107,11 +123,39 @@ module smo_rd_dma_rob
     end
   end
 
+  assign r_beat = m_axi_rvalid && m_axi_rready;
+
+  // A bad data beat on R, with its job's slot and generation, stops the
+  // issue side from raising further bursts of that job in the same cycle
+  assign rob_issue_bad_valid = r_beat && m_axi_rresp[1] && id_data_q[m_axi_rid];
+  assign rob_issue_bad_slot = id_slot_q[m_axi_rid];
+  assign rob_issue_bad_generation = id_generation_q[m_axi_rid];
+
+  // Bursts not raised, one at a time. Their beats take the cycles that R
+  // leaves free and keep the data of the last beat taken.
+  assign rob_issue_unread_ready = !unread_valid_q;
+  assign unread_beat = unread_valid_q && !r_beat;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unread_valid_q <= 1'b0;
+      unread_id_q <= '0;
+      unread_left_q <= '0;
+    end else if (issue_rob_unread_valid) begin
+      unread_valid_q <= 1'b1;
+      unread_id_q <= issue_rob_unread_id;
+      unread_left_q <= issue_rob_unread_len;
+    end else if (unread_beat) begin
+      unread_valid_q <= unread_left_q != '0;
+      unread_left_q  <= unread_left_q - 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_valid_s0 <= 1'b0;
     end else begin
-      r_valid_s0 <= m_axi_rvalid && m_axi_rready;
+      r_valid_s0 <= r_beat || unread_beat;
     end
   end
 
@@ -120,15 +164,19 @@ module smo_rd_dma_rob
       r_id_s0   <= '0;
       r_err_s0  <= 1'b0;
       r_last_s0 <= 1'b0;
-    end else if (m_axi_rvalid && m_axi_rready) begin
+    end else if (r_beat) begin
       r_id_s0   <= m_axi_rid;
       r_err_s0  <= m_axi_rresp[1];
       r_last_s0 <= m_axi_rlast;
+    end else if (unread_beat) begin
+      r_id_s0   <= unread_id_q;
+      r_err_s0  <= 1'b1;
+      r_last_s0 <= unread_left_q == '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (m_axi_rvalid && m_axi_rready) begin
+    if (r_beat) begin
       r_data_s0 <= m_axi_rdata;
     end
   end
