@@ -78,6 +78,7 @@ module smo_rd_dma_issue
   logic        [   2*SMO_SLOTS-1:0] bad_seen_q;
   logic                             cur_bad;
   logic                             skid_bad;
+  logic                             skid_bad_known;
   logic                             fire_ar;
   logic                             skid_ar;
   logic                             skid_unread;
@@ -180,15 +181,16 @@ module smo_rd_dma_issue
   assign cur_bad = cur_data_q && (bad_seen_q[{cur_slot_q, cur_generation_q}]
       || (rob_issue_bad_valid && rob_issue_bad_slot == cur_slot_q
           && rob_issue_bad_generation == cur_generation_q));
-  assign skid_bad = skid_data_q && (skid_bad_q || bad_seen_q[{skid_slot_q, skid_generation_q}]
-      || (rob_issue_bad_valid && rob_issue_bad_slot == skid_slot_q
-          && rob_issue_bad_generation == skid_generation_q));
+  assign skid_bad_known = skid_data_q && (skid_bad_q || bad_seen_q[{skid_slot_q, skid_generation_q}]);
+  assign skid_bad = skid_bad_known || (skid_data_q && rob_issue_bad_valid
+      && rob_issue_bad_slot == skid_slot_q && rob_issue_bad_generation == skid_generation_q);
 
   // A bad job's burst waits in the skid register until the reorder buffer
-  // takes it in place of the memory
+  // takes it in place of the memory. The handover looks at registers only,
+  // to keep the R port out of the reorder buffer's unread counter.
   assign fire_ar = fire && ar_free && !cur_bad;
   assign skid_ar = skid_valid_q && ar_free && !skid_bad;
-  assign skid_unread = skid_valid_q && skid_bad && rob_issue_unread_ready;
+  assign skid_unread = skid_valid_q && skid_bad_known && rob_issue_unread_ready;
 
   assign issue_rob_unread_valid = skid_unread;
   assign issue_rob_unread_id = skid_id_q;
