@@ -1,6 +1,8 @@
 // Proof harness for smo_rd_dma_rob at a reduced size.
 // The harness plays the burst issue side and an AXI memory that returns the
-// beats of open bursts in any interleaving across IDs. It keeps its own slot
+// beats of open bursts in any interleaving across IDs. The issue side may
+// also hand an open burst to the unit to be filled with bad beats, after
+// which the memory sends no beat of it. It keeps its own slot
 // owners and picks one data beat of one request to track from the request
 // list to the output, so order, loss, duplication, slot ownership and the
 // wait after the last missing beat are all checked against it. The
@@ -29,7 +31,9 @@ module smo_rd_dma_rob_formal
     input logic                            alloc_data,
     input logic                            top_rob_out_ready,
     input logic                            track_pick,
-    input logic         [  RD_BEATS_W-1:0] track_offset
+    input logic         [  RD_BEATS_W-1:0] track_offset,
+    input logic                            unread_pick,
+    input logic         [SMO_AXI_ID_W-1:0] unread_pick_id
 );
 
   localparam int ROB_BEATS = SMO_ROB_BEATS;
@@ -40,40 +44,55 @@ module smo_rd_dma_rob_formal
   localparam int ENTRY_W = $clog2(META_DEPTH + 1);
 
   // Unit under proof
-  logic                    m_axi_rready;
-  logic                    m_axi_rlast;
-  logic                    rob_issue_meta_ready;
-  smo_rd_alloc_t           issue_rob_alloc;
-  logic          [IDS-1:0] rob_issue_id_busy;
-  logic                    rob_issue_release;
-  logic                    rob_top_err_valid;
-  smo_slot_t               rob_top_err_slot;
-  logic                    rob_top_err_generation;
-  logic                    rob_top_out_valid;
-  smo_rd_out_t             rob_top_out;
+  logic                              m_axi_rready;
+  logic                              m_axi_rlast;
+  logic                              rob_issue_meta_ready;
+  smo_rd_alloc_t                     issue_rob_alloc;
+  logic          [          IDS-1:0] rob_issue_id_busy;
+  logic                              rob_issue_release;
+  logic                              rob_top_err_valid;
+  smo_slot_t                         rob_top_err_slot;
+  logic                              rob_top_err_generation;
+  logic                              rob_top_out_valid;
+  smo_rd_out_t                       rob_top_out;
+  logic                              rob_issue_unread_ready;
+  logic          [SMO_AXI_LEN_W-1:0] unread_len;
+  // The bad beat flags go to the issue side, which is not part of the proof
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              rob_issue_bad_valid;
+  smo_slot_t                         rob_issue_bad_slot;
+  logic                              rob_issue_bad_generation;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   smo_rd_dma_rob u_dut (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .m_axi_rvalid          (m_axi_rvalid),
-      .m_axi_rready          (m_axi_rready),
-      .m_axi_rid             (m_axi_rid),
-      .m_axi_rdata           (m_axi_rdata),
-      .m_axi_rresp           (m_axi_rresp),
-      .m_axi_rlast           (m_axi_rlast),
-      .issue_rob_meta_valid  (issue_rob_meta_valid),
-      .rob_issue_meta_ready  (rob_issue_meta_ready),
-      .issue_rob_meta        (issue_rob_meta),
-      .issue_rob_alloc_valid (issue_rob_alloc_valid),
-      .issue_rob_alloc       (issue_rob_alloc),
-      .rob_issue_id_busy     (rob_issue_id_busy),
-      .rob_issue_release     (rob_issue_release),
-      .rob_top_err_valid     (rob_top_err_valid),
-      .rob_top_err_slot      (rob_top_err_slot),
-      .rob_top_err_generation(rob_top_err_generation),
-      .rob_top_out_valid     (rob_top_out_valid),
-      .top_rob_out_ready     (top_rob_out_ready),
-      .rob_top_out           (rob_top_out)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .m_axi_rvalid            (m_axi_rvalid),
+      .m_axi_rready            (m_axi_rready),
+      .m_axi_rid               (m_axi_rid),
+      .m_axi_rdata             (m_axi_rdata),
+      .m_axi_rresp             (m_axi_rresp),
+      .m_axi_rlast             (m_axi_rlast),
+      .issue_rob_meta_valid    (issue_rob_meta_valid),
+      .rob_issue_meta_ready    (rob_issue_meta_ready),
+      .issue_rob_meta          (issue_rob_meta),
+      .issue_rob_alloc_valid   (issue_rob_alloc_valid),
+      .issue_rob_alloc         (issue_rob_alloc),
+      .rob_issue_id_busy       (rob_issue_id_busy),
+      .rob_issue_release       (rob_issue_release),
+      .rob_issue_bad_valid     (rob_issue_bad_valid),
+      .rob_issue_bad_slot      (rob_issue_bad_slot),
+      .rob_issue_bad_generation(rob_issue_bad_generation),
+      .issue_rob_unread_valid  (unread_pick),
+      .rob_issue_unread_ready  (rob_issue_unread_ready),
+      .issue_rob_unread_id     (unread_pick_id),
+      .issue_rob_unread_len    (unread_len),
+      .rob_top_err_valid       (rob_top_err_valid),
+      .rob_top_err_slot        (rob_top_err_slot),
+      .rob_top_err_generation  (rob_top_err_generation),
+      .rob_top_out_valid       (rob_top_out_valid),
+      .top_rob_out_ready       (top_rob_out_ready),
+      .rob_top_out             (rob_top_out)
   );
 
   // Environment state
@@ -98,16 +117,28 @@ module smo_rd_dma_rob_formal
   logic [RD_ROB_IDX_W-1:0] beat_slot_s1_q;
   logic                    beat_last_s1_q;
   logic                    lap_q;
+  logic                    unread_q;
+  logic [SMO_AXI_ID_W-1:0] unread_id_q;
 
   logic                    meta_push;
+  logic                    r_beat;
+  logic                    unread_beat;
   logic                    beat;
+  logic [SMO_AXI_ID_W-1:0] beat_id;
+  logic                    beat_last;
   logic                    pop;
   logic [      PEND_W-1:0] item_count;
   logic [      PEND_W-1:0] unreserved_left;
   logic [      PEND_W-1:0] items_left;
 
   assign meta_push = issue_rob_meta_valid;
-  assign beat = m_axi_rvalid && m_axi_rready;
+  // A beat from the memory, or else one of the burst handed over
+  assign r_beat = m_axi_rvalid && m_axi_rready;
+  assign unread_beat = unread_q && !r_beat;
+  assign beat = r_beat || unread_beat;
+  assign beat_id = r_beat ? m_axi_rid : unread_id_q;
+  assign beat_last = remain_q[beat_id] == RD_ROB_CNT_W'(1);
+  assign unread_len = SMO_AXI_LEN_W'(remain_q[unread_pick_id] - 1'b1);
   assign pop = rob_top_out_valid && top_rob_out_ready;
   assign item_count = issue_rob_meta.beats == '0 ? PEND_W'(1) : PEND_W'(issue_rob_meta.beats);
   assign unreserved_left = unreserved_q - (issue_rob_alloc_valid ? PEND_W'(alloc_len) : '0);
@@ -138,7 +169,12 @@ module smo_rd_dma_rob_formal
           && 32'(alloc_len) + 32'(reserved_q) <= ROB_BEATS));
       m_alloc_id :
       assume (!issue_rob_alloc_valid || (!rob_issue_id_busy[alloc_id] && remain_q[alloc_id] == '0));
-      m_beat_open : assume (!m_axi_rvalid || (m_axi_rready && remain_q[m_axi_rid] != '0));
+      m_beat_open :
+      assume (!m_axi_rvalid || (m_axi_rready && remain_q[m_axi_rid] != '0
+          && !(unread_q && unread_id_q == m_axi_rid)
+          && !(unread_pick && unread_pick_id == m_axi_rid)));
+      m_unread_pick :
+      assume (!unread_pick || (rob_issue_unread_ready && remain_q[unread_pick_id] != '0));
     end
   end
 
@@ -156,6 +192,8 @@ module smo_rd_dma_rob_formal
       beat_s0_q <= 1'b0;
       beat_s1_q <= 1'b0;
       lap_q <= 1'b0;
+      unread_q <= 1'b0;
+      unread_id_q <= '0;
       for (int id = 0; id < IDS; id++) begin
         remain_q[id] <= '0;
         next_slot_q[id] <= '0;
@@ -182,8 +220,15 @@ module smo_rd_dma_rob_formal
       end
 
       if (beat) begin
-        remain_q[m_axi_rid] <= remain_q[m_axi_rid] - 1'b1;
-        next_slot_q[m_axi_rid] <= RD_ROB_IDX_W'((32'(next_slot_q[m_axi_rid]) + 1) % ROB_BEATS);
+        remain_q[beat_id] <= remain_q[beat_id] - 1'b1;
+        next_slot_q[beat_id] <= RD_ROB_IDX_W'((32'(next_slot_q[beat_id]) + 1) % ROB_BEATS);
+      end
+
+      if (unread_pick) begin
+        unread_q <= 1'b1;
+        unread_id_q <= unread_pick_id;
+      end else if (unread_beat && beat_last) begin
+        unread_q <= 1'b0;
       end
 
       if (beat_s1_q) begin
@@ -201,9 +246,9 @@ module smo_rd_dma_rob_formal
 
   always_ff @(posedge clk) begin
     if (beat) begin
-      beat_id_s0_q   <= m_axi_rid;
-      beat_slot_s0_q <= next_slot_q[m_axi_rid];
-      beat_last_s0_q <= m_axi_rlast;
+      beat_id_s0_q   <= beat_id;
+      beat_slot_s0_q <= next_slot_q[beat_id];
+      beat_last_s0_q <= beat_last;
     end
     if (beat_s0_q) begin
       beat_id_s1_q   <= beat_id_s0_q;
@@ -234,6 +279,7 @@ module smo_rd_dma_rob_formal
   logic                            track_last_q;
   smo_beat_t                       track_data_q;
   logic                            track_err_q;
+  logic                            track_unread_q;
   logic         [RD_ROB_CNT_W-1:0] id_ahead_q            [IDS];
   logic                            track_start;
   logic                            track_in_burst;
@@ -245,7 +291,7 @@ module smo_rd_dma_rob_formal
   assign track_in_burst = track_busy_q && !track_reserved_q && issue_rob_alloc_valid
       && 32'(track_reserve_ahead_q) < 32'(alloc_len);
   assign track_beat = track_busy_q && track_reserved_q && !track_arrived_q && beat
-      && m_axi_rid == track_id_q && track_index_q == '0;
+      && beat_id == track_id_q && track_index_q == '0;
   assign track_leaves = track_busy_q && pop && track_out_ahead_q == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -282,7 +328,7 @@ module smo_rd_dma_rob_formal
         if (issue_rob_alloc_valid && alloc_id == SMO_AXI_ID_W'(id)) begin
           id_ahead_q[id] <= alloc_len;
         end else begin
-          id_ahead_q[id] <= remain_q[id] - RD_ROB_CNT_W'(beat && m_axi_rid == SMO_AXI_ID_W'(id));
+          id_ahead_q[id] <= remain_q[id] - RD_ROB_CNT_W'(beat && beat_id == SMO_AXI_ID_W'(id));
         end
       end
     end else if (track_busy_q) begin
@@ -308,7 +354,7 @@ module smo_rd_dma_rob_formal
           end else begin
             id_ahead_q[id] <= alloc_len;
           end
-        end else if (beat && m_axi_rid == SMO_AXI_ID_W'(id) && id_ahead_q[id] != '0) begin
+        end else if (beat && beat_id == SMO_AXI_ID_W'(id) && id_ahead_q[id] != '0) begin
           id_ahead_q[id] <= id_ahead_q[id] - 1'b1;
         end
       end
@@ -316,7 +362,7 @@ module smo_rd_dma_rob_formal
       // Arrival, and the cycles it spends in the unit's input and write stages
       track_s0_q <= track_beat;
       track_s1_q <= track_s0_q;
-      if (track_reserved_q && !track_arrived_q && beat && m_axi_rid == track_id_q) begin
+      if (track_reserved_q && !track_arrived_q && beat && beat_id == track_id_q) begin
         if (track_index_q == '0) begin
           track_arrived_q <= 1'b1;
         end else begin
@@ -349,9 +395,11 @@ module smo_rd_dma_rob_formal
       track_first_q <= track_offset == '0;
       track_last_q  <= track_offset == issue_rob_meta.beats - 1'b1;
     end
+    // A beat handed over keeps the data of the last beat taken and is bad
     if (track_beat) begin
-      track_data_q <= m_axi_rdata;
-      track_err_q  <= m_axi_rresp[1];
+      track_data_q   <= r_beat ? m_axi_rdata : u_dut.r_data_s0;
+      track_err_q    <= r_beat ? m_axi_rresp[1] : 1'b1;
+      track_unread_q <= !r_beat;
     end
   end
 
@@ -448,6 +496,7 @@ module smo_rd_dma_rob_formal
       c_interleaved :
       cover (track_busy_q && track_arrived_q && id_ahead_q[0] != '0 && id_ahead_q[1] != '0);
       c_wrapped : cover (track_leaves && lap_q);
+      c_unread_out : cover (track_leaves && track_unread_q && !track_first_q);
       c_progress_wait :
       cover (all_there && 32'(there_age_q) == PROGRESS_LATENCY - 1 && !rob_top_out_valid);
     end
@@ -500,6 +549,12 @@ module smo_rd_dma_rob_formal
           && !beat_s0_q && !beat_s1_q && !track_busy_q && u_dut.meta_count == '0 && out_count == '0
           && !u_dut.item_valid_s1));
       a_rready : assert (m_axi_rready == up_q);
+
+      // The burst handed over, with the beats it has left
+      a_unread :
+      assert (u_dut.unread_valid_q == unread_q && rob_issue_unread_ready == !unread_q
+          && (!unread_q || (u_dut.unread_id_q == unread_id_q && remain_q[unread_id_q] != '0
+          && 32'(u_dut.unread_left_q) + 1 == 32'(remain_q[unread_id_q]))));
 
       // Input register and write stage
       a_s0_beat :
