@@ -856,6 +856,15 @@ weighted to stalls, errors and resets, but many of these joins never stall in an
      - The testbench binds it
      - ``wr_dma_*``
      - Pass
+   * - After a bad channel, IQ or scratch beat, smo_rd_dma still raised ARs of the job for 1 to 469 cycles: the
+       burst in its AR skid register, the rest of the request it was splitting, and requests taken before the drop
+       window opened two cycles after the beat
+     - minor
+     - The bad beat is looked up on the R port in the cycle it arrives, and from that edge a burst of its job is
+       not raised but filled by the reorder buffer as bad beats (:doc:`units/rd_dma`, "Read errors")
+     - ``rd_dma_no_read_after_error_egret``, ``rd_dma_prec_no_read_after_error_grebe`` and every ``rd_dma_*`` test
+       with read errors, now checked by the cycle each AR went up
+     - Pass in ``make test T='rd_dma_*'`` on d1b0719, not yet in a full ``make test``
    * - The unit port budgets (input and output maximum 0.30 T each, input minimum 0.05 T, output minimum 0.02 T)
        left 0.4 T of setup and about 96 ps of hold of every join between units unchecked, and the statistics
        handshake ran from smo_ldl through smo_stat_mux and smo_sinr back to smo_ldl in one cycle

@@ -61,7 +61,11 @@ limit.
 
 The cover tasks run to depth 16 (FIFO and write DMA), 12 (RAM FIFO), 20 (reorder buffer) and 40 (smo_idft). The
 FIFO jobs use Yices, the reorder buffer and the write DMA Bitwuzla, which closed the reorder buffer's induction in
-two minutes where Yices had not finished after nine. The smo_idft job runs its bounded proof with ABC's ``bmc3``
+two minutes where Yices had not finished after nine. The reorder buffer's harness may also hand an open burst
+back to the unit, to be filled with bad beats, after which the memory sends no beat of it. With that, the proof
+took 186 seconds of processor time on 49ef672 (``sby -f -j 2 --prefix build/formal/rd_dma
+dv/formal/rd_dma/rd_dma.sby``, beside a layout), and the cover task reaches a tracked handed-over beat at the
+output. The smo_idft job runs its bounded proof with ABC's ``bmc3``
 and its cover task with Yices.
 
 Equivalence of surviving mutants
@@ -444,6 +448,7 @@ f6    smo_skid.sv         ``in_ready`` ignores a full skid register             
 r1    smo_rd_dma_rob.sv   an ID's slot pointer wraps one slot early                            UNKNOWN, ID pointer
 r2    smo_rd_dma_rob.sv   the buffer RAM read at the next head instead of the head             UNKNOWN, tracked item
 r3    smo_rd_dma_rob.sv   no bypass: a beat right after one of its ID takes the table pointer  UNKNOWN, lookup slot
+r4    smo_rd_dma_rob.sv   the last flag of a handed-over burst's beats one beat early          UNKNOWN, input register
 w1    smo_wr_dma.sv       done without waiting for the slot's responses                        FAIL, decision ready
 w2    smo_wr_dma.sv       a response retired in the slot of the burst being queued             FAIL, slot count
 w3    smo_wr_dma.sv       every response of a slot marked as a write error                     FAIL, slot flags

@@ -639,19 +639,19 @@ figure. A unit meets the budgets when the corrected port figures and the path th
      - -1,687 (no L)
      - -1,225
      - no: misses inside and through
-   * - smo_rd_dma, on 89651b7
-     - 14,956
-     - -14
-     - -80 / +99
-     - +427 / +248
-     - +76
+   * - smo_rd_dma, on d1b0719
+     - 14,983
+     - -34
+     - +11 / +190
+     - +421 / +242
+     - +55
      - yes
-   * - smo_rd_dma, precoder build, on 89651b7
-     - 14,956
-     - -40
-     - +6 / +185
-     - +419 / +240
-     - +61
+   * - smo_rd_dma, precoder build, on d1b0719
+     - 14,986
+     - -36
+     - -45 / +134
+     - +406 / +227
+     - +48
      - yes
 
 smo_sinr grew by 157 um2 (1.1%) with the skid register, the response register and the held end-of-job item, and
@@ -1334,33 +1334,37 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 8:26, 2.80 GB, layout and check with 2 cores from the netlist of ``make synth``
      - 3cec637
-   * - smo_rd_dma (constraints of 89651b7)
-     - +80.1
-     - +3.2
-     - +47.1
-     - 30,253, 58.7%
-     - 70,688, 40
+   * - smo_rd_dma (RTL of d1b0719, constraints of 89651b7)
+     - +57.6
+     - +1.2
+     - +44.1
+     - 30,272, 58.8%
+     - 71,349, 40
      - 120 / 127
      - all, 0, 0
      - proved, macros as black boxes
-     - 4:15, 1.21 GB
-     - 89651b7
-   * - smo_rd_dma, precoder build (constraints of 89651b7)
-     - +69.7
-     - +4.5
-     - +39.1
-     - 30,253, 59.0%
-     - 71,894, 40
+     - 3:13, 1.18 GB
+     - d1b0719
+   * - smo_rd_dma, precoder build (RTL of d1b0719, constraints of 89651b7)
+     - +57.9
+     - +1.3
+     - +43.7
+     - 30,281, 58.9%
+     - 72,129, 40
      - 120 / 127
      - all, 0, 0
      - proved, macros as black boxes
-     - 4:15, 1.21 GB
-     - 89651b7
+     - 4:00, 1.18 GB
+     - d1b0719
 
 The smo_rd_dma runs were made with ``PNR_CORES=2`` and ``JOBS=2``. Their time is the wall time of ``make pnr``
 and their memory the largest peak of the flow's stages, not of ``/usr/bin/time``. Their constraints are those of
-188a63e with smo_rd_dma's port latency taken again (179 ps, from ``make pnr-latency UNIT=smo_rd_dma`` on 89c0e36).
-Their trees came out at 154.0 ps (uplink) and 157.1 ps (precoder build) at BC, 22 to 25 ps below that figure.
+188a63e with smo_rd_dma's port latency taken again (179 ps, from ``make pnr-latency UNIT=smo_rd_dma`` on 89c0e36),
+and no constraint of the unit has changed since 89651b7. They were run on d1b0719, whose RTL stops the reads of a
+job at its first bad beat. Their trees came out at 156.2 ps (uplink) and 152.7 ps (precoder build) at BC, 23 to
+26 ps below that figure. Setup at BC is met by +109.2 and +109.6 ps. In both runs the worst hold path at BC goes
+from the reorder buffer's write stage (``u_rob.r_data_s1``) into a data pin of one of its RAM macros, at +1.2 and
++1.3 ps.
    * - smo_ldl, precoder build (hold budget of 188a63e)
      - +29.2
      - +3.2
@@ -1464,7 +1468,7 @@ routed units again under it.
      - laid out under the budgets of 188a63e on a core sized for its pins (648893b, next section)
      - 
    * - smo_rd_dma, both builds
-     - met, proved, laid out under the constraints of 89651b7 (rows above and below)
+     - met, proved, laid out on d1b0719 under the constraints of 89651b7 (rows above and below)
      - 
    * - smo_idft
      - not laid out
@@ -1592,16 +1596,16 @@ slash where there is one. Setup at BC is met by every unit.
      - +16.9
      - yes
    * - smo_rd_dma
-     - 89651b7
-     - +80.1
-     - +3.2
-     - +47.1
+     - d1b0719
+     - +57.6
+     - +1.2
+     - +44.1
      - yes
    * - smo_rd_dma, precoder build
-     - 89651b7
-     - +69.7
-     - +4.5
-     - +39.1
+     - d1b0719
+     - +57.9
+     - +1.3
+     - +43.7
      - yes
    * - smo_jobq
      - 3cec637
@@ -1697,7 +1701,7 @@ table above). The whole top has not been synthesized since (:doc:`known_issues`)
 Unit           Area (um2)  Registers  Layout est.  Ideal        Make target
 =============  ==========  =========  ===========  ===========  ===========================
 smo_idft       73,177      60,629     -1,777 ps    -2,591 ps    ``make synth UNIT=smo_idft``
-smo_rd_dma     14,956      10,024     -14 ps       -80 ps       ``make synth UNIT=smo_rd_dma`` on 89651b7
+smo_rd_dma     14,983      10,046     -34 ps       +11 ps       ``make synth UNIT=smo_rd_dma`` on d1b0719
 =============  ==========  =========  ===========  ===========  ===========================
 
 smo_idft has no multiplier and no SRAM, and 20 flop memories of at most 4,096 bits. Its area is 147% of the
@@ -1783,12 +1787,12 @@ one of the table "Area by unit", and the earlier registers are those of the unit
      - +15 / -90
      - ``make synth UNIT=smo_seq``
    * - smo_rd_dma
-     - 14,351 / 14,956 (+4.2%)
-     - not recorded / 10,024
-     - 40,129
+     - 14,351 / 14,983 (+4.4%)
+     - not recorded / 10,046
+     - 40,291
      - none, 20 KiB (40 fakeregfile_64x64)
-     - -14 / -80
-     - ``make synth UNIT=smo_rd_dma`` on 89651b7
+     - -34 / +11
+     - ``make synth UNIT=smo_rd_dma`` on d1b0719
    * - smo_tile
      - 6,836 / 7,715 (+12.9%)
      - 7,596 / 8,953
@@ -1800,7 +1804,7 @@ one of the table "Area by unit", and the earlier registers are those of the unit
 smo_ldl and smo_ssor moved by less than the spread between two runs of the same RTL, except smo_ldl of the precoder
 build, which grew by 556 um2. smo_sinr grew by 5,222 um2 with smo_sinr_tp, whose 7,286 registers are mostly the TP
 sums, counts and statistic queue of :doc:`units/sinr`. smo_wr_dma grew by 4,756 um2, smo_jobq by 2,240 um2, smo_tile
-by 879 um2, smo_demap by 859 um2 and smo_rd_dma by 605 um2. smo_seq came out 809 um2 smaller, with five
+by 879 um2, smo_demap by 859 um2 and smo_rd_dma by 632 um2. smo_seq came out 809 um2 smaller, with five
 register-file macros that it did not have before. Every unit stays below the array's 49,877 um2, the largest of the
 changed ones being smo_ssor (56.4% of it), smo_ldl (43.8%), smo_rd_dma (30.0%), smo_sinr (28.8%), smo_wr_dma (26.4%)
 and smo_jobq (25.0%). The storage table of :doc:`architecture` has no row for the state that transform precoding

@@ -64,8 +64,10 @@ With ``PRECODER = 0`` the ``precode`` bit is ignored, so a command that has it s
 Read errors
 -----------
 
-An R beat with ``rresp`` SLVERR or DECERR carries ``err`` to its consumer. A data beat with an error also opens the
-drop window of its job slot, if the job's end-of-job has not been planned yet:
+An R beat with ``rresp`` SLVERR or DECERR carries ``err`` to its consumer. A bad data beat stops the reads of its
+job at once. From the clock edge that takes the beat, no AR of the job is raised. An AR that is already up stays
+up until it is taken, as AXI requires, and its beats come back as usual. The bad beat also opens the drop window
+of its job slot, if the job's end-of-job has not been planned yet:
 
 * requests of that slot that have not started are thrown away, and the pending IQ tiles are not requested;
 * further PRB commands of the slot are taken and discarded up to its end-of-job command;
@@ -76,9 +78,23 @@ Each burst records its slot's generation bit, which flips whenever an end-of-job
 bad beat of an older job on the same slot therefore does not open the window of the newer job. Its own end-of-job
 marker still reports it.
 
-A request whose first burst has gone out is finished, so a tile is never cut in half. In the testbench at most
-six bursts of a job went out after its first bad beat reached the unit (the limit the test enforces). On release,
-a sticky per-slot flag records a bad data beat, and the job's end-of-job marker has ``eoj_status`` raised from OK
+The drop window opens two cycles after the beat, and by then some bursts of the job may already hold their read
+ID and their place in the reorder buffer: the one in the skid register, the rest of the request being split, and
+requests taken in those two cycles. We stop them at the AR register instead. The reorder buffer looks up the slot
+and generation of every bad data beat on the R port in the cycle it arrives, and the issue side keeps a flag per
+slot and generation from then on. A data burst of a flagged job is not raised but goes to the skid register, and
+so does one that was waiting there. The reorder buffer then takes the burst from the skid register, one at a time,
+and writes its reserved beats itself as bad beats, in cycles with no beat on R. They keep the data of the last
+beat taken and free the read ID at the last one, so the release side finds every item it expects. For example, a
+24-beat IQ tile that fired into the skid register while the memory held AR comes out as 24 bad beats once R has
+had 24 idle cycles. The flag of a generation is cleared when the slot's end-of-job before it is planned, so the
+slot's next job starts clear. By then no request of the job that last used the generation is left in the current
+request register, but one of its bursts may still wait in the skid register, so that register keeps a flag of
+its own.
+
+The drop window and the flags together mean that a tile can be cut in half, with its second part unread. The
+consumers drop every beat of a job from its first bad one on, so this changes nothing for them. On release, a
+sticky per-slot flag records a bad data beat, and the job's end-of-job marker has ``eoj_status`` raised from OK
 to READ_ERROR. A control read error goes to jobq in ``err`` and does not touch the data path.
 
 Scratch reads of transform-precoded jobs
@@ -95,8 +111,9 @@ beat of the job and no channel or IQ read of a later job is issued before the la
 later jobs still go out meanwhile.
 
 A scratch request is an IQ request with a ``scr`` flag, which only steers its beats at the output. A bad
-scratch beat therefore opens the slot's drop window like any data read: scratch requests of the job that
-have not started are thrown away, and the job's end-of-job marker carries READ_ERROR. No abort goes
+scratch beat therefore stops the job's reads and opens the slot's drop window like any data read: no scratch
+AR of the job goes up from the edge that takes it, scratch requests of the job that have not started are
+thrown away, and the job's end-of-job marker carries READ_ERROR. No abort goes
 to smo_jobq, because the job's end-of-job command has already been taken. A job with ``phase2`` set
 keeps its slot busy from its end-of-job command on, so this holds also for a TP job without a PRB.
 
@@ -152,6 +169,8 @@ path                           cycles
 ============================== ===================================================================
 command to its channel's AR    4 (take, plan, request intake, burst issue), plus arready
 R beat to reorder buffer       3 (input register, pointer lookup, then the RAM write and the ID step)
+bad data beat to AR stop       0, no AR of the job goes up from the edge that takes the beat
+bad data beat to drop window   2
 buffer head to output          2 (RAM read, output queue), one beat a cycle
 ============================== ===================================================================
 
@@ -165,7 +184,10 @@ reorder buffer, smo_ram_1r1w     512 x 320, beat data                          1
 per-slot valid and error bits    320 + 320, flops                              640
 command store, UE contexts       4 x 808, flops                                3,232
 command store, rest of command   4 x 298, flops                                1,192
-AR skid register                 valid, ID, beat address, length               56
+AR skid register                 valid, ID, beat address, length, slot,        60
+                                 generation, data and bad flags
+bad job flags                    one per slot and generation, flops            4
+unread burst                     valid, ID, beats left, flops                  14
 request list, smo_fifo           32 x 24, flops                                768
 output queue, smo_fifo           4 x 533, flops                                2,132
 read ID table                    32 x (9 + 1 + 1) + 32 busy bits, flops        384
@@ -186,13 +208,13 @@ with no backpressure on the outputs.
 ====================================== ============================================================ ==========
 test                                   result                                                       target
 ====================================== ============================================================ ==========
-``make test T=rd_dma_perf_full_slot``  0.465 beats per cycle, 82,992 beats in 178,357 cycles         0.47
+``make test T=rd_dma_perf_full_slot``  0.464 beats per cycle, 82,992 beats in 178,894 cycles         0.47
 ====================================== ============================================================ ==========
 
 Over seeds 505 to 508 (``python3 dv/run_tests.py --seed N rd_dma_perf_full_slot``) the rate was 0.464 to 0.469
 beats per cycle (176,944 to 178,969 cycles), so the unit sits a little under the plan's 0.47. The extra cycle of
-the write stage did not lower it, because the buffer is sized for the memory latency. These figures and the
-precoding one below are of 89c0e36.
+the write stage did not lower it, because the buffer is sized for the memory latency. The seeds were run on
+89c0e36, and the figures in the tables are of d1b0719.
 The test fails if the full-slot read stream takes more than the specification's 220,000-cycle limit. The rate
 falls with a long-tailed latency of the same mean, as the plan states.
 
@@ -203,32 +225,32 @@ above that.
 =========================================== ====================================================== ==============
 test                                        result                                                 limit
 =========================================== ====================================================== ==============
-``make test T=rd_dma_prec_perf_full_slot``  27,300 beats in 85,726 cycles (0.318 beats per cycle)  218,000 cycles
+``make test T=rd_dma_prec_perf_full_slot``  27,300 beats in 85,478 cycles (0.319 beats per cycle)  218,000 cycles
 =========================================== ====================================================== ==============
 
 Synthesis
 ---------
 
-Both builds synthesize on 89651b7, as the first step of their ``make pnr`` runs:
+Both builds synthesize on d1b0719, and their ``make pnr`` runs were laid out from these netlists:
 
 ============================================== ========== ====== ========= ================= ==============
 run                                            area (um2) cells  registers layout estimate   ideal clocks
 ============================================== ========== ====== ========= ================= ==============
-``make synth UNIT=smo_rd_dma``                 14,956     40,129 10,024    -14 ps            -80 ps
-``make synth UNIT=smo_rd_dma BUILD=precoder``  14,956     40,026 10,026    -40 ps            +6 ps
+``make synth UNIT=smo_rd_dma``                 14,983     40,291 10,046    -34 ps            +11 ps
+``make synth UNIT=smo_rd_dma BUILD=precoder``  14,986     40,348 10,048    -36 ps            -45 ps
 ============================================== ========== ====== ========= ================= ==============
 
 Each holds 40 fakeregfile_64x64 (20 KiB) and no multiplier, and lists four flop memories: the two arrays of the
-command store, the request list and the output queue. The uplink build is 605 um2 (4.2%) larger than release
-1.0.1's 14,351 um2, having gained the command's TP fields (179 bits an entry), the scratch reads and the AR skid
-register, and it is 30.0% of the array's 49,877 um2. In both builds the layout estimate's worst path is
-``jobq_rd_cmd`` to ``jobq_rd_cmd_ready`` (below), and the layouts meet it. Under ideal clocks the worst path runs from
-``jobq_rd_ctl_req_valid`` into the planner's IQ address (uplink) or the request list (precoder build), and it
-meets once the port latency is given back (+99 ps and +185 ps).
+command store, the request list and the output queue. The uplink build is 632 um2 (4.4%) larger than release
+1.0.1's 14,351 um2, having gained the command's TP fields (179 bits an entry), the scratch reads, the AR skid
+register and the stop after a bad beat, and it is 30.0% of the array's 49,877 um2. In both builds the layout
+estimate's worst path is ``jobq_rd_cmd`` to ``jobq_rd_cmd_ready`` (below), and the layouts meet it. Under ideal
+clocks the worst path runs from ``jobq_rd_ctl_req_valid`` into the request list (uplink, +11 ps) or the planner's
+IQ address (precoder build, -45 ps), and it meets once the port latency is given back (+190 ps and +134 ps).
 
 The unit's one path from an input to an output is ``jobq_rd_cmd`` (slot and end-of-job flag) to
 ``jobq_rd_cmd_ready``, which drops the commands of a failed slot. It has a window of 0.1 T in ``syn/smo.sdc`` and
-meets it by 76 ps (61 ps in the precoder build). Three structures keep the other inputs out of the long paths:
+meets it by 55 ps (48 ps in the precoder build). Four structures keep the other inputs out of the long paths:
 
 * The scratch ready waits for an empty request register, so ``jobq_rd_ctl_req_valid``, which takes the issue
   side first, does not reach ``idft_rd_scr_req_ready``. The issue side loads a request that reads at most every
@@ -237,6 +259,10 @@ meets it by 76 ps (61 ps in the precoder build). Three structures keep the other
   only those two registers and not the reservations behind each burst.
 * The issue side forms the push and burst flags of a planned request from registers, and
   ``jobq_rd_ctl_req_valid`` joins them at the last gate and at the data select. A control read always has beats.
+* A bad beat on R reaches only the AR register, the skid register's valid and bad flags and the four flags of bad
+  jobs, through the 32-to-1 lookup of its ID's slot and generation. The reorder buffer takes a bad job's burst
+  from the skid register on the registered flags, one cycle later, which keeps R out of its unread counter. These
+  paths keep 76 ps or more under ideal clocks before the port latency is given back.
 
 ``rd_tile_data_ready``, ``rd_idft_scr_beat_ready`` and ``rd_jobq_ctl_beat_ready`` end in registers. Both builds were
 laid out at 480 MHz and meet setup and hold at both corners, with their routed netlists proved equal to the RTL
@@ -270,6 +296,9 @@ Checker
 * bookkeeping: a beat lands only in an empty reserved slot, reserved plus filled slots stay within 320, the
   request list and output queue are never pushed full, the command store is never overfilled, an ID is handed
   out only while free, and an abort comes with its slot's drop window;
+* unread bursts: only a data burst is handed to the reorder buffer, only while it has none, and its ID stays
+  busy and is not open on the bus until its last bad beat (``a_unread_id``, ``a_unread_data``). The model of
+  the reorder buffer above counts these beats like those from R;
 * scratch port: requests and beats hold until taken, an ``empty`` request has ``last``, a request is taken
   only for the slot of the last end-of-job command, and no beat goes to smo_idft and smo_tile in the same cycle;
 * failed TP jobs: the planner never holds an end-of-job command whose status is not OK for scratch reads
@@ -282,13 +311,16 @@ Testbench
 ``dv/units/rd_dma/tb_smo_rd_dma.sv`` holds an AXI read memory (random arready, latency per burst, out-of-order and
 interleaved beats across IDs, random rvalid gaps, SLVERR and DECERR by address), a jobq stub that sends jobs of
 random PRB commands and random control reads, and a model that writes the expected release order from the rules
-above. Every beat is compared with the memory contents, tags and command. A job with a bad beat must show a prefix
-of its expected items that holds the first bad tile, then its end-of-job with READ_ERROR. The test also checks
-that no burst of the job is still open at its end-of-job, the number of bursts after the error, and that the abort
-came when it should. When no read error or reset can cut the stream, every data burst on AR is also compared with
-the model's list of bursts (address and length, 24 beats at most, cut at each 4 KiB boundary). The command driver
-takes jobq's shortcut after an abort and sends the end-of-job at once. The stub starts a job on a slot while
-the older job of that slot may still have reads in flight, which is harder than what jobq does.
+above. Every beat is compared with the memory contents, tags and command, but a bad beat of a job after its first
+one may carry any data, because it may not have been read. A job with a bad beat must show a prefix of its expected
+items that holds the first bad tile, then its end-of-job with READ_ERROR. The test also checks that no burst of the
+job is still open at its end-of-job, and that the abort came when it should. A monitor records the cycle in which
+each AR first went up and fails every data AR of a job that went up after the cycle in which a bad beat of the job
+was taken. An AR that was up by then passes. When no read error or reset can cut the stream, every data burst on AR
+is also compared with the model's list of bursts (address and length, 24 beats at most, cut at each 4 KiB
+boundary). The command driver takes jobq's shortcut after an abort and sends the end-of-job at once. The stub
+starts a job on a slot while the older job of that slot may still have reads in flight, which is harder than what
+jobq does.
 
 ========================== ===============================================================================
 test                       contents
@@ -304,6 +336,19 @@ rd_dma_perf_full_slot      the throughput measurement above
 rd_dma_ctl_errors_finch    300 control reads among short jobs, errors on control and data reads, latency 4
                            to 60, so that a control read error next to a data read error is common
 ========================== ===============================================================================
+
+Two tests aim at the reads stopped after a bad beat. They hold ``arready`` low in 80% of the cycles with a latency
+of 4 to 60 cycles, so that bursts wait in the skid register and in the current request when a bad beat comes
+back. On d1b0719 they had 120 and 189 beats that were not read (the count is in the log).
+
+======================================= ==================================================================
+test                                    contents
+======================================= ==================================================================
+rd_dma_no_read_after_error_egret        16 jobs, 60% of them TP, errors in 70% of the jobs, two scratch
+                                        requests in flight
+rd_dma_prec_no_read_after_error_grebe   the same in the precoder build, half of the jobs precoding and
+                                        30% TP
+======================================= ==================================================================
 
 The TP tests give a job ``phase2`` with the chance ``+TP_PCT`` and a list of up to seven scratch requests
 of 1 to 64 beats, some across a page end, the last one empty in 40% of the jobs. A stub of smo_idft sends
@@ -370,8 +415,10 @@ Limits
 
 * The command store holds four commands, so short PRBs (one or two data symbols) keep about three PRBs in
   flight. That is enough for the rate the datapath reaches on such jobs, but it was not measured.
-* Up to six bursts of a failing job can still go out after its first bad beat (requests already taken are
-  finished). This holds for scratch requests too: a scratch request whose first burst has gone out is read to
-  its end after a bad beat.
+* The beats of a burst that was not raised take only the cycles with no beat on R, one burst at a time, and
+  the bursts behind it in the skid register wait for them. A job that fails while the memory streams R at every
+  cycle is slow to drain, though nothing is read for it.
+* The flags per slot and generation assume, as the drop window does, that at most one older job of a slot still
+  has reads out when a job of that slot runs. smo_jobq reuses a slot only once the job in it has completed.
 * The unit relies on jobq issuing a control read only when it can take all of its beats, as the interface
   requires. A stalled control beat at the buffer head stops all data behind it.
