@@ -73,8 +73,8 @@ module smo_rd_dma
   logic          [       SMO_SLOTS-1:0] slot_busy_q;
   logic          [       SMO_SLOTS-1:0] slot_open_q;
   logic          [       SMO_SLOTS-1:0] slot_drop_q;
-  logic          [       SMO_SLOTS-1:0] slot_generation_q;
-  logic                                 rob_top_err_generation;
+  smo_rd_gen_t   [       SMO_SLOTS-1:0] slot_generation_q;
+  smo_rd_gen_t                          rob_top_err_generation;
   logic                                 plan_top_take_valid;
   smo_slot_t                            plan_top_take_slot;
   logic                                 plan_top_take_eoj;
@@ -97,7 +97,7 @@ module smo_rd_dma
   logic                                 rob_issue_release;
   logic                                 rob_issue_bad_valid;
   smo_slot_t                            rob_issue_bad_slot;
-  logic                                 rob_issue_bad_generation;
+  smo_rd_gen_t                          rob_issue_bad_generation;
   logic                                 issue_rob_unread_valid;
   logic                                 rob_issue_unread_ready;
   logic          [    SMO_AXI_ID_W-1:0] issue_rob_unread_id;
@@ -282,14 +282,16 @@ module smo_rd_dma
     end
   end
 
-  // Each planned end-of-job flips its slot's generation. A late bad beat of
-  // an older job on the same slot carries the old generation and is ignored
-  // here; its own end-of-job still reports it.
+  // Each planned end-of-job steps its slot's two-bit generation. A late bad
+  // beat of one of the three jobs before on the same slot carries another
+  // generation and is ignored here, and its own end-of-job still reports it.
+  // smo_jobq reuses a slot only once its job has completed, but the unit
+  // testbench starts jobs while older ones of the slot still read.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_generation_q <= '0;
     end else if (plan_top_eoj_valid) begin
-      slot_generation_q[plan_top_eoj_slot] <= !slot_generation_q[plan_top_eoj_slot];
+      slot_generation_q[plan_top_eoj_slot] <= slot_generation_q[plan_top_eoj_slot] + 1'b1;
     end
   end
 

@@ -22,7 +22,7 @@ module smo_rd_dma_issue
     output logic                                   plan_issue_req_ready,
     input  smo_rd_req_t                            plan_issue_req,
     input  logic            [       SMO_SLOTS-1:0] top_issue_drop,
-    input  logic            [       SMO_SLOTS-1:0] top_issue_generation,
+    input  smo_rd_gen_t     [       SMO_SLOTS-1:0] top_issue_generation,
     output logic                                   issue_rob_meta_valid,
     input  logic                                   rob_issue_meta_ready,
     output smo_rd_meta_t                           issue_rob_meta,
@@ -32,7 +32,7 @@ module smo_rd_dma_issue
     input  logic                                   rob_issue_release,
     input  logic                                   rob_issue_bad_valid,
     input  smo_slot_t                              rob_issue_bad_slot,
-    input  logic                                   rob_issue_bad_generation,
+    input  smo_rd_gen_t                            rob_issue_bad_generation,
     input  logic                                   top_issue_eoj_valid,
     input  smo_slot_t                              top_issue_eoj_slot,
     output logic                                   issue_rob_unread_valid,
@@ -43,6 +43,7 @@ module smo_rd_dma_issue
 
   localparam logic [RD_ROB_CNT_W-1:0] ROB_BEATS = RD_ROB_CNT_W'(SMO_ROB_BEATS);
   localparam logic [RD_BEATS_W-1:0] MAX_BURST = RD_BEATS_W'(RD_MAX_BURST);
+  localparam int unsigned BAD_FLAGS = SMO_SLOTS << RD_GEN_W;
 
   logic                             load_free;
   logic                             plan_dropped;
@@ -58,7 +59,7 @@ module smo_rd_dma_issue
   logic        [    RD_BEATS_W-1:0] cur_remain_q;
   smo_slot_t                        cur_slot_q;
   logic                             cur_data_q;
-  logic                             cur_generation_q;
+  smo_rd_gen_t                      cur_generation_q;
 
   logic        [      RD_BEATS_W:0] page_left;
   logic        [ RD_PAGE_BEATS_W:0] cur_offset_sum;
@@ -73,9 +74,10 @@ module smo_rd_dma_issue
   logic        [ SMO_AXI_LEN_W-1:0] skid_len_q;
   smo_slot_t                        skid_slot_q;
   logic                             skid_data_q;
-  logic                             skid_generation_q;
+  smo_rd_gen_t                      skid_generation_q;
   logic                             skid_bad_q;
-  logic        [   2*SMO_SLOTS-1:0] bad_seen_q;
+  logic        [     BAD_FLAGS-1:0] bad_seen_q;
+  smo_rd_gen_t                      eoj_next_generation;
   logic                             cur_bad;
   logic                             skid_bad;
   logic                             skid_bad_known;
@@ -165,6 +167,8 @@ module smo_rd_dma_issue
   // planned, for the slot's next job. By then every request of the job
   // with that generation has left the current request, and a burst of it
   // in the skid register keeps its own flag.
+  assign eoj_next_generation = top_issue_generation[top_issue_eoj_slot] + 1'b1;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bad_seen_q <= '0;
@@ -173,7 +177,7 @@ module smo_rd_dma_issue
         bad_seen_q[{rob_issue_bad_slot, rob_issue_bad_generation}] <= 1'b1;
       end
       if (top_issue_eoj_valid) begin
-        bad_seen_q[{top_issue_eoj_slot, !top_issue_generation[top_issue_eoj_slot]}] <= 1'b0;
+        bad_seen_q[{top_issue_eoj_slot, eoj_next_generation}] <= 1'b0;
       end
     end
   end
@@ -222,7 +226,7 @@ module smo_rd_dma_issue
       cur_remain_q <= '0;
       cur_slot_q <= '0;
       cur_data_q <= 1'b0;
-      cur_generation_q <= 1'b0;
+      cur_generation_q <= '0;
     end else if (load_burst) begin
       cur_addr_q <= load_req.addr;
       cur_remain_q <= load_req.meta.beats;
@@ -329,7 +333,7 @@ module smo_rd_dma_issue
     if (!rst_n) begin
       skid_slot_q       <= '0;
       skid_data_q       <= 1'b0;
-      skid_generation_q <= 1'b0;
+      skid_generation_q <= '0;
     end else if (fire) begin
       skid_slot_q       <= cur_slot_q;
       skid_data_q       <= cur_data_q;

@@ -12,6 +12,10 @@ package smo_rd_dma_pkg;
   localparam int unsigned RD_OUT_DEPTH = 4;
   localparam int unsigned RD_BEAT_ADDR_W = SMO_AXI_ADDR_W - 6;
   localparam int unsigned RD_PAGE_BEATS_W = 6;
+  localparam int unsigned RD_GEN_W = 2;
+
+  // Job generation of a slot, counted at each planned end-of-job of the slot
+  typedef logic [RD_GEN_W-1:0] smo_rd_gen_t;
 
   // One request in release order: a control read, a channel read, an IQ
   // tile, a scratch read (an IQ read with scr set), an end-of-job marker, or
@@ -38,7 +42,7 @@ package smo_rd_dma_pkg;
     logic [SMO_AXI_ID_W-1:0] id;
     logic [RD_ROB_IDX_W-1:0] rob_ptr;
     smo_slot_t               slot;
-    logic                    generation;
+    smo_rd_gen_t             generation;
     logic                    data;
   } smo_rd_alloc_t;
 

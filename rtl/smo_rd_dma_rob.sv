@@ -30,14 +30,14 @@ module smo_rd_dma_rob
     output logic                                 rob_issue_release,
     output logic                                 rob_issue_bad_valid,
     output smo_slot_t                            rob_issue_bad_slot,
-    output logic                                 rob_issue_bad_generation,
+    output smo_rd_gen_t                          rob_issue_bad_generation,
     input  logic                                 issue_rob_unread_valid,
     output logic                                 rob_issue_unread_ready,
     input  logic          [    SMO_AXI_ID_W-1:0] issue_rob_unread_id,
     input  logic          [   SMO_AXI_LEN_W-1:0] issue_rob_unread_len,
     output logic                                 rob_top_err_valid,
     output smo_slot_t                            rob_top_err_slot,
-    output logic                                 rob_top_err_generation,
+    output smo_rd_gen_t                          rob_top_err_generation,
     output logic                                 rob_top_out_valid,
     input  logic                                 top_rob_out_ready,
     output smo_rd_out_t                          rob_top_out
@@ -50,7 +50,7 @@ module smo_rd_dma_rob
   logic         [           RD_ROB_IDX_W-1:0] id_ptr_q        [SMO_AXI_READ_IDS];
   smo_slot_t                                  id_slot_q       [SMO_AXI_READ_IDS];
   logic         [       SMO_AXI_READ_IDS-1:0] id_data_q;
-  logic         [       SMO_AXI_READ_IDS-1:0] id_generation_q;
+  smo_rd_gen_t  [       SMO_AXI_READ_IDS-1:0] id_generation_q;
   logic         [       SMO_AXI_READ_IDS-1:0] id_busy_q;
 
   // Beats of a burst that was not raised
@@ -270,7 +270,7 @@ module smo_rd_dma_rob
     if (!rst_n) begin
       rob_top_err_valid <= 1'b0;
       rob_top_err_slot <= '0;
-      rob_top_err_generation <= 1'b0;
+      rob_top_err_generation <= '0;
     end else begin
       rob_top_err_valid <= r_valid_s0 && r_err_s0 && id_data_q[r_id_s0];
       rob_top_err_slot <= id_slot_q[r_id_s0];

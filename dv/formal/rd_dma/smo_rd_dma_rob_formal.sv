@@ -27,7 +27,7 @@ module smo_rd_dma_rob_formal
     input logic         [SMO_AXI_ID_W-1:0] alloc_id,
     input logic         [RD_ROB_CNT_W-1:0] alloc_len,
     input smo_slot_t                       alloc_slot,
-    input logic                            alloc_generation,
+    input smo_rd_gen_t                     alloc_generation,
     input logic                            alloc_data,
     input logic                            top_rob_out_ready,
     input logic                            track_pick,
@@ -52,7 +52,7 @@ module smo_rd_dma_rob_formal
   logic                              rob_issue_release;
   logic                              rob_top_err_valid;
   smo_slot_t                         rob_top_err_slot;
-  logic                              rob_top_err_generation;
+  smo_rd_gen_t                       rob_top_err_generation;
   logic                              rob_top_out_valid;
   smo_rd_out_t                       rob_top_out;
   logic                              rob_issue_unread_ready;
@@ -61,7 +61,7 @@ module smo_rd_dma_rob_formal
   /* verilator lint_off UNUSEDSIGNAL */
   logic                              rob_issue_bad_valid;
   smo_slot_t                         rob_issue_bad_slot;
-  logic                              rob_issue_bad_generation;
+  smo_rd_gen_t                       rob_issue_bad_generation;
   /* verilator lint_on UNUSEDSIGNAL */
 
   smo_rd_dma_rob u_dut (
