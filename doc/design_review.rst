@@ -864,7 +864,7 @@ weighted to stalls, errors and resets, but many of these joins never stall in an
        not raised but filled by the reorder buffer as bad beats (:doc:`units/rd_dma`, "Read errors")
      - ``rd_dma_no_read_after_error_egret``, ``rd_dma_prec_no_read_after_error_grebe`` and every ``rd_dma_*`` test
        with read errors, now checked by the cycle each AR went up
-     - Pass in ``make test T='rd_dma_*'`` on d1b0719, not yet in a full ``make test``
+     - Pass in ``make test T='rd_dma_*'`` on 5defa48, not yet in a full ``make test``
    * - The unit port budgets (input and output maximum 0.30 T each, input minimum 0.05 T, output minimum 0.02 T)
        left 0.4 T of setup and about 96 ps of hold of every join between units unchecked, and the statistics
        handshake ran from smo_ldl through smo_stat_mux and smo_sinr back to smo_ldl in one cycle

@@ -63,7 +63,7 @@ The cover tasks run to depth 16 (FIFO and write DMA), 12 (RAM FIFO), 20 (reorder
 FIFO jobs use Yices, the reorder buffer and the write DMA Bitwuzla, which closed the reorder buffer's induction in
 two minutes where Yices had not finished after nine. The reorder buffer's harness may also hand an open burst
 back to the unit, to be filled with bad beats, after which the memory sends no beat of it. With that, the proof
-took 186 seconds of processor time on 49ef672 (``sby -f -j 2 --prefix build/formal/rd_dma
+took 165 seconds of processor time on 5defa48 (``sby -f -j 1 --prefix build/formal/rd_dma
 dv/formal/rd_dma/rd_dma.sby``, beside a layout), and the cover task reaches a tracked handed-over beat at the
 output. The smo_idft job runs its bounded proof with ABC's ``bmc3``
 and its cover task with Yices.

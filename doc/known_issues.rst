@@ -163,9 +163,9 @@ figures are not sign-off figures. The units laid out so far are listed under "La
      - -49 / -89 ps
      - ``make synth UNIT=smo_jobq`` (``BUILD=precoder``) on 3cec637
    * - smo_rd_dma, uplink / precoder
-     - -34 / -36 ps
-     - +11 / -45 ps
-     - ``make synth UNIT=smo_rd_dma`` (``BUILD=precoder``) on d1b0719
+     - -17 / -12 ps
+     - -88 / -69 ps
+     - ``make synth UNIT=smo_rd_dma`` (``BUILD=precoder``) on 5defa48
    * - smo_prec
      - +23 ps
      - +46 ps
@@ -252,10 +252,10 @@ netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
   uplink build and -212 ps (-11 ps) in the precoder build (``make synth UNIT=smo_ldl``, ``BUILD=precoder``), from a
   lane's operand registers into its multipliers and in the reciprocal's seed and Newton step, logic the banking did
   not change. Both builds meet setup after layout.
-* smo_rd_dma misses by 34 ps (36 ps in the precoder build) by the layout estimate on its window from
-  ``jobq_rd_cmd`` to ``jobq_rd_cmd_ready``, and in the precoder build by 45 ps under ideal clocks from
-  ``jobq_rd_ctl_req_valid`` into the planner, an input that meets once its port latency is given back. Both builds
-  meet setup and hold after layout.
+* smo_rd_dma misses by 17 ps (12 ps in the precoder build) by the layout estimate on its window from
+  ``jobq_rd_cmd`` to ``jobq_rd_cmd_ready``, and by 88 ps (69 ps) under ideal clocks from ``jobq_rd_ctl_req_valid``
+  into the planner, an input that meets once its port latency is given back. Both builds meet setup and hold
+  after layout.
 * smo_sinr's worst path is inside the binary32 adder it shares with smo_ldl.
 * Each unit's netlist is proved equal to its RTL on its own, after ``make synth UNIT=...`` of the same unit and build
   (``make eq UNIT=...``, with ``BUILD=precoder`` for the units of ``PRECODER_UNITS``). The table gives the results;
@@ -391,15 +391,15 @@ and smo_ldl of the precoder build, for which no time was left.
   current budgets ask for. The runs under that budget missed hold at BC by 1.5 to 31.3 ps on registered outputs and
   on smo_stat_mux's paths straight through, because the routed tree at BC comes out 5 to 23 ps faster than the
   estimate the last repair works on, and that repair keeps only 10 ps of margin. Under the current budgets the
-  thinnest hold margins left are +1.2 ps (smo_rd_dma, +1.3 ps in the precoder build, from its write stage into a
-  RAM data pin), +3.2 ps (smo_ldl of the precoder build between two of its own registers), +3.7 ps (smo_tile) and
-  +4.5 ps (smo_ldl, and smo_wr_dma of the precoder build).
+  thinnest hold margins left are +1.2 ps (smo_rd_dma, from its write stage into a RAM data pin), +3.2 ps (smo_ldl
+  of the precoder build between two of its own registers), +3.7 ps (smo_tile) and +4.5 ps (smo_ldl, and smo_wr_dma
+  of the precoder build).
 * A unit's clock tree moves by 10 to 30 ps at BC between runs (smo_tile gave 174.6, 161.7 and 188.8 ps on the same
   RTL), so the SDC's port latency of a unit is off by as much: smo_wr_dma keeps 136 ps where its tree gave 158.8 ps,
   smo_jobq 126 ps against 144.6 ps at the clock tree stage and 132.0 ps routed (149.1 and 138.8 ps in the
   precoder build, ``make pnr UNIT=smo_jobq`` on 3cec637), smo_ldl 190 ps against 166.8 ps, and smo_rd_dma 179 ps,
-  taken at the clock tree stage, against 156.2 ps (uplink) and 152.7 ps (precoder build) in its routed runs on
-  d1b0719.
+  taken at the clock tree stage, against 157.3 ps (uplink) and 152.7 ps (precoder build) in its routed runs on
+  5defa48.
 * The port latency is the fast corner's, applied at both corners as the constraint allows one figure. At the slow
   corner the registers' tree is 59 to 132 ps later, so an input is timed there as launched that much early. An
   input path whose setup slack at WC is smaller than that difference would miss against a neighbour whose tree is
@@ -843,9 +843,10 @@ the full-carrier cycle target. These are its misses and weaknesses.
 * After a bad data beat, smo_rd_dma raises no AR of the job from the edge that takes the beat, but bursts that
   already held a read ID and reorder-buffer space are filled by the unit with bad beats, one burst at a time and
   only in cycles with no beat on R. While the memory returns R beats of other jobs in every cycle, the failed job
-  and the bursts queued behind it wait. Its flags of failed jobs are kept per slot and generation, so, like its
-  drop window, they would take a late bad beat of a slot's job before last for one of the job now in the slot.
-  smo_jobq reuses a slot only after its job has completed, so this is not reached at the top level.
+  and the bursts queued behind it wait. Its flags of failed jobs are kept per slot and two-bit generation, so,
+  like its drop window, they would take a late bad beat of the fourth job before on a slot for one of the job
+  now in the slot. smo_jobq reuses a slot only after its job has completed, so this is not reached at the top
+  level.
 * smo_wr_dma keeps four bits of each intermediate burst's length in its acknowledged-beat count, so a burst
   over 16 beats would be miscounted (its checker fires on one), and it serves LLR runs after intermediate bursts
   (480 time-sample items took 528 cycles with both offered, ``make test T=wr_dma_tp_rate``).

@@ -639,19 +639,19 @@ figure. A unit meets the budgets when the corrected port figures and the path th
      - -1,687 (no L)
      - -1,225
      - no: misses inside and through
-   * - smo_rd_dma, on d1b0719
-     - 14,983
-     - -34
-     - +11 / +190
-     - +421 / +242
-     - +55
+   * - smo_rd_dma, on 5defa48
+     - 14,995
+     - -17
+     - -88 / +91
+     - +394 / +215
+     - +72
      - yes
-   * - smo_rd_dma, precoder build, on d1b0719
-     - 14,986
-     - -36
-     - -45 / +134
-     - +406 / +227
-     - +48
+   * - smo_rd_dma, precoder build, on 5defa48
+     - 14,981
+     - -12
+     - -69 / +110
+     - +407 / +228
+     - +76
      - yes
 
 smo_sinr grew by 157 um2 (1.1%) with the skid register, the response register and the held end-of-job item, and
@@ -1334,37 +1334,37 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - proved, macros as black boxes
      - 8:26, 2.80 GB, layout and check with 2 cores from the netlist of ``make synth``
      - 3cec637
-   * - smo_rd_dma (RTL of d1b0719, constraints of 89651b7)
-     - +57.6
+   * - smo_rd_dma (RTL of 5defa48, constraints of 89651b7)
+     - +76.0
      - +1.2
-     - +44.1
-     - 30,272, 58.8%
-     - 71,349, 40
-     - 120 / 127
+     - +43.2
+     - 30,291, 58.7%
+     - 70,824, 40
+     - 124 / 133
      - all, 0, 0
      - proved, macros as black boxes
-     - 3:13, 1.18 GB
-     - d1b0719
-   * - smo_rd_dma, precoder build (RTL of d1b0719, constraints of 89651b7)
-     - +57.9
-     - +1.3
-     - +43.7
-     - 30,281, 58.9%
-     - 72,129, 40
-     - 120 / 127
+     - 4:09, 1.18 GB
+     - 5defa48
+   * - smo_rd_dma, precoder build (RTL of 5defa48, constraints of 89651b7)
+     - +78.7
+     - +7.4
+     - +34.7
+     - 30,272, 58.6%
+     - 70,406, 40
+     - 125 / 136
      - all, 0, 0
      - proved, macros as black boxes
-     - 4:00, 1.18 GB
-     - d1b0719
+     - 2:52, 1.18 GB
+     - 5defa48
 
 The smo_rd_dma runs were made with ``PNR_CORES=2`` and ``JOBS=2``. Their time is the wall time of ``make pnr``
 and their memory the largest peak of the flow's stages, not of ``/usr/bin/time``. Their constraints are those of
 188a63e with smo_rd_dma's port latency taken again (179 ps, from ``make pnr-latency UNIT=smo_rd_dma`` on 89c0e36),
-and no constraint of the unit has changed since 89651b7. They were run on d1b0719, whose RTL stops the reads of a
-job at its first bad beat. Their trees came out at 156.2 ps (uplink) and 152.7 ps (precoder build) at BC, 23 to
-26 ps below that figure. Setup at BC is met by +109.2 and +109.6 ps. In both runs the worst hold path at BC goes
-from the reorder buffer's write stage (``u_rob.r_data_s1``) into a data pin of one of its RAM macros, at +1.2 and
-+1.3 ps.
+and no constraint of the unit has changed since 89651b7. They were run on 5defa48, whose RTL stops the reads of a
+job at its first bad beat. Their trees came out at 157.3 ps (uplink) and 152.7 ps (precoder build) at BC, 22 to
+26 ps below that figure. Setup at BC is met by +119.4 and +119.9 ps. The worst hold path at BC goes from the
+reorder buffer's write stage (``u_rob.r_data_s1``) into a data pin of one of its RAM macros in the uplink run
+(+1.2 ps) and from its output stage into the output queue in the precoder run (+7.4 ps).
    * - smo_ldl, precoder build (hold budget of 188a63e)
      - +29.2
      - +3.2
@@ -1468,7 +1468,7 @@ routed units again under it.
      - laid out under the budgets of 188a63e on a core sized for its pins (648893b, next section)
      - 
    * - smo_rd_dma, both builds
-     - met, proved, laid out on d1b0719 under the constraints of 89651b7 (rows above and below)
+     - met, proved, laid out on 5defa48 under the constraints of 89651b7 (rows above and below)
      - 
    * - smo_idft
      - not laid out
@@ -1596,16 +1596,16 @@ slash where there is one. Setup at BC is met by every unit.
      - +16.9
      - yes
    * - smo_rd_dma
-     - d1b0719
-     - +57.6
+     - 5defa48
+     - +76.0
      - +1.2
-     - +44.1
+     - +43.2
      - yes
    * - smo_rd_dma, precoder build
-     - d1b0719
-     - +57.9
-     - +1.3
-     - +43.7
+     - 5defa48
+     - +78.7
+     - +7.4
+     - +34.7
      - yes
    * - smo_jobq
      - 3cec637
@@ -1701,7 +1701,7 @@ table above). The whole top has not been synthesized since (:doc:`known_issues`)
 Unit           Area (um2)  Registers  Layout est.  Ideal        Make target
 =============  ==========  =========  ===========  ===========  ===========================
 smo_idft       73,177      60,629     -1,777 ps    -2,591 ps    ``make synth UNIT=smo_idft``
-smo_rd_dma     14,983      10,046     -34 ps       +11 ps       ``make synth UNIT=smo_rd_dma`` on d1b0719
+smo_rd_dma     14,995      10,087     -17 ps       -88 ps       ``make synth UNIT=smo_rd_dma`` on 5defa48
 =============  ==========  =========  ===========  ===========  ===========================
 
 smo_idft has no multiplier and no SRAM, and 20 flop memories of at most 4,096 bits. Its area is 147% of the
@@ -1787,12 +1787,12 @@ one of the table "Area by unit", and the earlier registers are those of the unit
      - +15 / -90
      - ``make synth UNIT=smo_seq``
    * - smo_rd_dma
-     - 14,351 / 14,983 (+4.4%)
-     - not recorded / 10,046
-     - 40,291
+     - 14,351 / 14,995 (+4.5%)
+     - not recorded / 10,087
+     - 40,103
      - none, 20 KiB (40 fakeregfile_64x64)
-     - -34 / +11
-     - ``make synth UNIT=smo_rd_dma`` on d1b0719
+     - -17 / -88
+     - ``make synth UNIT=smo_rd_dma`` on 5defa48
    * - smo_tile
      - 6,836 / 7,715 (+12.9%)
      - 7,596 / 8,953
@@ -1804,7 +1804,7 @@ one of the table "Area by unit", and the earlier registers are those of the unit
 smo_ldl and smo_ssor moved by less than the spread between two runs of the same RTL, except smo_ldl of the precoder
 build, which grew by 556 um2. smo_sinr grew by 5,222 um2 with smo_sinr_tp, whose 7,286 registers are mostly the TP
 sums, counts and statistic queue of :doc:`units/sinr`. smo_wr_dma grew by 4,756 um2, smo_jobq by 2,240 um2, smo_tile
-by 879 um2, smo_demap by 859 um2 and smo_rd_dma by 632 um2. smo_seq came out 809 um2 smaller, with five
+by 879 um2, smo_demap by 859 um2 and smo_rd_dma by 644 um2. smo_seq came out 809 um2 smaller, with five
 register-file macros that it did not have before. Every unit stays below the array's 49,877 um2, the largest of the
 changed ones being smo_ssor (56.4% of it), smo_ldl (43.8%), smo_rd_dma (30.0%), smo_sinr (28.8%), smo_wr_dma (26.4%)
 and smo_jobq (25.0%). The storage table of :doc:`architecture` has no row for the state that transform precoding

@@ -74,9 +74,10 @@ of its job slot, if the job's end-of-job has not been planned yet:
 * reads in flight are drained and released in order, so every beat that was requested still appears once;
 * ``rd_jobq_abort`` pulses once with the slot, provided the job's end-of-job command has not been taken yet.
 
-Each burst records its slot's generation bit, which flips whenever an end-of-job of that slot is planned. A late
-bad beat of an older job on the same slot therefore does not open the window of the newer job. Its own end-of-job
-marker still reports it.
+Each burst records its slot's generation, two bits that step whenever an end-of-job of that slot is planned. A late
+bad beat of one of the three jobs before on the same slot therefore does not open the window of the newer job. Its
+own end-of-job marker still reports it. smo_jobq reuses a slot only once its job has completed, but the unit
+testbench starts jobs while older ones of the slot still read.
 
 The drop window opens two cycles after the beat, and by then some bursts of the job may already hold their read
 ID and their place in the reorder buffer: the one in the skid register, the rest of the request being split, and
@@ -184,13 +185,14 @@ reorder buffer, smo_ram_1r1w     512 x 320, beat data                          1
 per-slot valid and error bits    320 + 320, flops                              640
 command store, UE contexts       4 x 808, flops                                3,232
 command store, rest of command   4 x 298, flops                                1,192
-AR skid register                 valid, ID, beat address, length, slot,        60
+AR skid register                 valid, ID, beat address, length, slot,        61
                                  generation, data and bad flags
-bad job flags                    one per slot and generation, flops            4
+bad job flags                    one per slot and generation, flops            8
 unread burst                     valid, ID, beats left, flops                  14
 request list, smo_fifo           32 x 24, flops                                768
 output queue, smo_fifo           4 x 533, flops                                2,132
-read ID table                    32 x (9 + 1 + 1) + 32 busy bits, flops        384
+read ID table                    32 x (9 + 1 + 1 + 2) + 32 busy bits, flops    448
+                                 (pointer, slot, data flag, generation)
 R write stage                    beat, ID, error, pointer, RAM write address   537
 RAM read address                 copy of the head, flops                       9
 ================================ ============================================= ==========
@@ -214,7 +216,7 @@ test                                   result                                   
 Over seeds 505 to 508 (``python3 dv/run_tests.py --seed N rd_dma_perf_full_slot``) the rate was 0.464 to 0.469
 beats per cycle (176,944 to 178,969 cycles), so the unit sits a little under the plan's 0.47. The extra cycle of
 the write stage did not lower it, because the buffer is sized for the memory latency. The seeds were run on
-89c0e36, and the figures in the tables are of d1b0719.
+89c0e36, and the figures in the tables are of 5defa48.
 The test fails if the full-slot read stream takes more than the specification's 220,000-cycle limit. The rate
 falls with a long-tailed latency of the same mean, as the plan states.
 
@@ -231,26 +233,26 @@ test                                        result                              
 Synthesis
 ---------
 
-Both builds synthesize on d1b0719, and their ``make pnr`` runs were laid out from these netlists:
+Both builds synthesize on 5defa48, and their ``make pnr`` runs were laid out from these netlists:
 
 ============================================== ========== ====== ========= ================= ==============
 run                                            area (um2) cells  registers layout estimate   ideal clocks
 ============================================== ========== ====== ========= ================= ==============
-``make synth UNIT=smo_rd_dma``                 14,983     40,291 10,046    -34 ps            +11 ps
-``make synth UNIT=smo_rd_dma BUILD=precoder``  14,986     40,348 10,048    -36 ps            -45 ps
+``make synth UNIT=smo_rd_dma``                 14,995     40,103 10,087    -17 ps            -88 ps
+``make synth UNIT=smo_rd_dma BUILD=precoder``  14,981     39,838 10,089    -12 ps            -69 ps
 ============================================== ========== ====== ========= ================= ==============
 
 Each holds 40 fakeregfile_64x64 (20 KiB) and no multiplier, and lists four flop memories: the two arrays of the
-command store, the request list and the output queue. The uplink build is 632 um2 (4.4%) larger than release
+command store, the request list and the output queue. The uplink build is 644 um2 (4.5%) larger than release
 1.0.1's 14,351 um2, having gained the command's TP fields (179 bits an entry), the scratch reads, the AR skid
-register and the stop after a bad beat, and it is 30.0% of the array's 49,877 um2. In both builds the layout
+register and the stop after a bad beat, and it is 30.1% of the array's 49,877 um2. In both builds the layout
 estimate's worst path is ``jobq_rd_cmd`` to ``jobq_rd_cmd_ready`` (below), and the layouts meet it. Under ideal
-clocks the worst path runs from ``jobq_rd_ctl_req_valid`` into the request list (uplink, +11 ps) or the planner's
-IQ address (precoder build, -45 ps), and it meets once the port latency is given back (+190 ps and +134 ps).
+clocks the worst path runs from ``jobq_rd_ctl_req_valid`` into the planner's IQ address, and it meets once the
+port latency is given back (+91 ps and +110 ps).
 
 The unit's one path from an input to an output is ``jobq_rd_cmd`` (slot and end-of-job flag) to
 ``jobq_rd_cmd_ready``, which drops the commands of a failed slot. It has a window of 0.1 T in ``syn/smo.sdc`` and
-meets it by 55 ps (48 ps in the precoder build). Four structures keep the other inputs out of the long paths:
+meets it by 72 ps (76 ps in the precoder build). Four structures keep the other inputs out of the long paths:
 
 * The scratch ready waits for an empty request register, so ``jobq_rd_ctl_req_valid``, which takes the issue
   side first, does not reach ``idft_rd_scr_req_ready``. The issue side loads a request that reads at most every
@@ -261,8 +263,9 @@ meets it by 55 ps (48 ps in the precoder build). Four structures keep the other 
   ``jobq_rd_ctl_req_valid`` joins them at the last gate and at the data select. A control read always has beats.
 * A bad beat on R reaches only the AR register, the skid register's valid and bad flags and the four flags of bad
   jobs, through the 32-to-1 lookup of its ID's slot and generation. The reorder buffer takes a bad job's burst
-  from the skid register on the registered flags, one cycle later, which keeps R out of its unread counter. These
-  paths keep 76 ps or more under ideal clocks before the port latency is given back.
+  from the skid register on the registered flags, one cycle later, which keeps R out of its unread counter. The
+  worst of these paths, into the skid register's valid, keeps +58 ps (uplink) and -14 ps (precoder build) under
+  ideal clocks, and +237 ps and +165 ps once the port latency is given back.
 
 ``rd_tile_data_ready``, ``rd_idft_scr_beat_ready`` and ``rd_jobq_ctl_beat_ready`` end in registers. Both builds were
 laid out at 480 MHz and meet setup and hold at both corners, with their routed netlists proved equal to the RTL
@@ -339,15 +342,15 @@ rd_dma_ctl_errors_finch    300 control reads among short jobs, errors on control
 
 Two tests aim at the reads stopped after a bad beat. They hold ``arready`` low in 80% of the cycles with a latency
 of 4 to 60 cycles, so that bursts wait in the skid register and in the current request when a bad beat comes
-back. On d1b0719 they had 120 and 189 beats that were not read (the count is in the log).
+back. On 5defa48 they had 62 and 146 beats that were not read (the count is in the log).
 
 ======================================= ==================================================================
 test                                    contents
 ======================================= ==================================================================
 rd_dma_no_read_after_error_egret        16 jobs, 60% of them TP, errors in 70% of the jobs, two scratch
                                         requests in flight
-rd_dma_prec_no_read_after_error_grebe   the same in the precoder build, half of the jobs precoding and
-                                        30% TP
+rd_dma_prec_no_read_after_error_grebe   precoder build, 20 jobs, 30% of them precoding and 60% TP, errors
+                                        in half of the jobs
 ======================================= ==================================================================
 
 The TP tests give a job ``phase2`` with the chance ``+TP_PCT`` and a list of up to seven scratch requests
@@ -418,7 +421,7 @@ Limits
 * The beats of a burst that was not raised take only the cycles with no beat on R, one burst at a time, and
   the bursts behind it in the skid register wait for them. A job that fails while the memory streams R at every
   cycle is slow to drain, though nothing is read for it.
-* The flags per slot and generation assume, as the drop window does, that at most one older job of a slot still
-  has reads out when a job of that slot runs. smo_jobq reuses a slot only once the job in it has completed.
+* The flags per slot and generation assume, as the drop window does, that at most three older jobs of a slot still
+  have reads out when a job of that slot runs. smo_jobq reuses a slot only once the job in it has completed.
 * The unit relies on jobq issuing a control read only when it can take all of its beats, as the interface
   requires. A stalled control beat at the buffer head stops all data behind it.

@@ -65,7 +65,7 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.3% of branches, 225 of 225 bins | `make coverage` in `.ci/run` on 188a63e |
-| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | layouts under the join windows of a985369, timed again with `make pnr-sta` under the hold budget of 188a63e: met by smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma (both builds) and smo_prec (precoder build), by smo_jobq (both builds, laid out again on 3cec637) and by smo_rd_dma (both builds, laid out on d1b0719 under the constraints of 89651b7); missed by smo_cmac (setup -25.0 ps WC) and smo_ssor (setup -50.0 ps WC); every run routed with no DRC or antenna violation; smo_seq cannot place its pins, smo_idft misses 480 MHz by synthesis, and smo_cmac and smo_ldl of the precoder build have no layout under these budgets | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
+| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | layouts under the join windows of a985369, timed again with `make pnr-sta` under the hold budget of 188a63e: met by smo_demap, smo_wr_dma, smo_ldl, smo_sinr, smo_stat_mux, smo_tile and smo_wr_dma (both builds) and smo_prec (precoder build), by smo_jobq (both builds, laid out again on 3cec637) and by smo_rd_dma (both builds, laid out on 5defa48 under the constraints of 89651b7); missed by smo_cmac (setup -25.0 ps WC) and smo_ssor (setup -50.0 ps WC); every run routed with no DRC or antenna violation; smo_seq cannot place its pins, smo_idft misses 480 MHz by synthesis, and smo_cmac and smo_ldl of the precoder build have no layout under these budgets | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
 | Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the current budgets whose check ended is proved (smo_demap, smo_prec, smo_cmac, smo_tile, smo_wr_dma, smo_jobq and smo_rd_dma of both builds, smo_sinr, smo_stat_mux) but smo_ldl's, whose checks gave no answer and found no difference (`doc/known_issues.rst`); the last smo_ssor run's checks gave no answer in the default mode and with rst_n held three cycles (its two earlier runs were proved) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
 Every target with its figure, the corner cases among them, and the synthesis, layout and equivalence rows of every
@@ -83,7 +83,7 @@ to the figures are in `doc/signoff.rst`.
 | smo_cmac | 49,877 | 100.0% | 49,694 | 100.0% | 98,331 | 100.0% |
 | smo_ssor | 28,127 | 56.4% | 28,127 | 56.6% | 55,980 | 56.9% |
 | smo_ldl | 21,862 | 43.8% | 22,710 | 45.7% | 43,628 | 44.4% |
-| smo_rd_dma | 14,983 | 30.0% | 14,986 | 30.2% | 30,272 | 30.8% |
+| smo_rd_dma | 14,995 | 30.1% | 14,981 | 30.1% | 30,291 | 30.8% |
 | smo_sinr | 14,444 | 29.0% | not run | | 28,806 | 29.3% |
 | smo_wr_dma | 13,183 | 26.4% | not run | | 26,789 | 27.2% |
 | smo_jobq | 12,467 | 25.0% | 12,622 | 25.4% | 24,897 | 25.3% |
@@ -96,7 +96,7 @@ to the figures are in `doc/signoff.rst`.
 
 Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by `make pnr UNIT=<unit>` under the
 port budgets and join windows of a985369 (smo_cmac's and smo_demap's from runs whose budgets are the same,
-smo_rd_dma's on d1b0719 under the constraints of 89651b7, its own port latency taken again, smo_jobq's cells and core on 3cec637 under today's budgets). smo_idft includes its twiddle generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2).
+smo_rd_dma's on 5defa48 under the constraints of 89651b7, its own port latency taken again, smo_jobq's cells and core on 3cec637 under today's budgets). smo_idft includes its twiddle generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2).
 
 ## Using it
 
