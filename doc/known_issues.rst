@@ -70,23 +70,6 @@ Failing tests
   smo_ldl such an alpha. The same near-dependent cases at alpha 1, the smallest value allowed, pass bit-exact. The
   tests stay as a record of the unit's behaviour outside the range.
 
-* ``top_probe_error_tp_scratch_read_after_error``, and the three soak rows listed with ``expect=known-fail`` in
-  ``dv/tests/cases/soak.list``: after the failed beat of a phase-2 scratch read, the block still raises the AR of
-  further scratch reads, where :doc:`interface` says it issues no further read. With every channel held for
-  3,000 cycles from the failing burst on, so that the R beats of several bursts come back together once the stall
-  ends, the next AR rises one to three cycles after the failed beat (five of six seeds of the pass-2 case). With
-  AR alone held for 3,000 cycles, one seed of four gave an AR 2,406 cycles after the failed beat, behind one that
-  was already waiting when it came back. With R alone held, or AR and R, or fast memory, it did not happen in the
-  runs tried. The job completes READ_ERROR and every job after it is bit-exact, so what shows is the extra reads.
-* ``top_probe_error_exact_read_after_data_error`` and the four soak rows ``soak_probe_error_*_read_after_data_error``
-  listed with ``expect=known-fail``: after the failed beat of a channel or IQ read, exact, SSOR, TP and precoding
-  jobs still raise channel or IQ ARs, where :doc:`interface` says no further read is issued for the job. With AR
-  held for 3,000 cycles from the failing burst, the reads that were queued come out once AR frees, 2,300 to 2,700
-  cycles after the failed beat. An IQ error on a TP job's last PRB showed no such read in four runs. Without a stall, ``top_read_error_channel`` and
-  ``top_read_error_slow`` show an AR four cycles after the failed beat. The data is dropped, the job completes
-  READ_ERROR and every job after it is bit-exact. The scoreboard applies this rule only under
-  ``+data_read_rule`` (the probes that name it), so that those two tests keep passing until the block or the
-  specification changes. It is the same fault as the scratch reads above.
 * ``top_tp_full_carrier`` and ``top_tp_full_carrier_precoder``: the full-carrier TP job (one 1-layer 256-QAM TP
   UE over 270 PRBs, 12 data symbols, exact mode) completes bit-exact with the model but takes 254,327 cycles from
   doorbell to interrupt against the specification's 240,000, with PERF_ARRAY 225,544 (88.7%)

@@ -1557,14 +1557,6 @@ on a machine shared with other jobs, and include the synthesis and the equivalen
      - 2:52, 1.18 GB
      - 5defa48
 
-The smo_rd_dma runs were made with ``PNR_CORES=2`` and ``JOBS=2``. Their time is the wall time of ``make pnr``
-and their memory the largest peak of the flow's stages, not of ``/usr/bin/time``. Their constraints are those of
-188a63e with smo_rd_dma's port latency taken again (179 ps, from ``make pnr-latency UNIT=smo_rd_dma`` on 89c0e36),
-and no constraint of the unit has changed since 89651b7. They were run on 5defa48, whose RTL stops the reads of a
-job at its first bad beat. Their trees came out at 157.3 ps (uplink) and 152.7 ps (precoder build) at BC, 22 to
-26 ps below that figure. Setup at BC is met by +119.4 and +119.9 ps. The worst hold path at BC goes from the
-reorder buffer's write stage (``u_rob.r_data_s1``) into a data pin of one of its RAM macros in the uplink run
-(+1.2 ps) and from its output stage into the output queue in the precoder run (+7.4 ps).
    * - smo_ldl, precoder build (hold budget of 188a63e)
      - +29.2
      - +3.2
@@ -1587,6 +1579,59 @@ reorder buffer's write stage (``u_rob.r_data_s1``) into a data pin of one of its
      - proved
      - 49:02 in three parts (below), 5.5 GB
      - 31f87f1 (constraints as 188a63e)
+   * - smo_seq (core for its pins, hold repair capped at half the cells)
+     - +105.8
+     - +5.2
+     - +28.3
+     - 20,648, 67.7%
+     - 117,086, 5
+     - 29.9 / 40.2
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 6:19, 2.16 GB
+     - bbc96a8
+   * - smo_seq, precoder build (core for its pins, hold repair capped at half the cells)
+     - +95.9
+     - +7.3
+     - +24.0
+     - 20,741, 75.4%
+     - 129,640, 5
+     - 29.8 / 39.9
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 5:57, 2.43 GB
+     - 8212ed9
+   * - smo_tile, precoder build (hold repair capped at half the cells)
+     - +54.4
+     - +5.9
+     - +25.4
+     - 16,629, 65.3%
+     - 66,342, 30
+     - 90.2 / 95.5
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 6:17, 1.33 GB
+     - bbc96a8
+   * - smo_prec, precoder build (hold repair capped at half the cells)
+     - +180.7
+     - +3.7
+     - +17.2
+     - 6,327, 58.2%
+     - 15,089, 8
+     - 24.5 / 26.2
+     - all, 0, 0
+     - proved, macros as black boxes
+     - 2:54, 0.53 GB
+     - 8212ed9
+
+The smo_rd_dma runs were made with ``PNR_CORES=2`` and ``JOBS=2``. Their time is the wall time of ``make pnr``
+and their memory the largest peak of the flow's stages, not of ``/usr/bin/time``. Their constraints are those of
+188a63e with smo_rd_dma's port latency taken again (179 ps, from ``make pnr-latency UNIT=smo_rd_dma`` on 89c0e36),
+and no constraint of the unit has changed since 89651b7. They were run on 5defa48, whose RTL stops the reads of a
+job at its first bad beat. Their trees came out at 157.3 ps (uplink) and 152.7 ps (precoder build) at BC, 22 to
+26 ps below that figure. Setup at BC is met by +119.4 and +119.9 ps. The worst hold path at BC goes from the
+reorder buffer's write stage (``u_rob.r_data_s1``) into a data pin of one of its RAM macros in the uplink run
+(+1.2 ps) and from its output stage into the output queue in the precoder run (+7.4 ps).
 
 Setup at BC is met by both precoder-build runs of 31f87f1, by +364.9 ps in smo_ldl and +269.4 ps in smo_cmac.
 smo_cmac's run stopped at the GDS merge when the disk it shared with other jobs filled up, and that also cost the

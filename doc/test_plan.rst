@@ -323,10 +323,10 @@ The ten rows in ``dv/tb/tests.list`` are a selection that fits about 200 CPU-sec
 CPU-seconds of user and system time for ``make test T='top_probe_*' JOBS=3`` on bd16a2c, at a load average near
 18), and each runs in one build only. The soak list runs their job types, errors and phases in the other build as well, except
 the errors with a stall opened by the failing burst and the errors on a detection job beside a TP job, which it
-runs in the uplink build only. ``top_probe_error_tp_scratch_read_after_error`` and
-``top_probe_error_exact_read_after_data_error`` are known to fail (:doc:`known_issues`). The rule that no data read
-follows a failed channel or IQ beat is checked only by the probes given ``+data_read_rule``, because with it
-``top_read_error_channel`` and ``top_read_error_slow`` fail too (an AR four cycles after the failed beat).
+runs in the uplink build only. The scoreboard checks in every test that no data read of a job is raised after its failed channel, IQ or scratch
+beat has come back, and ``top_probe_error_tp_scratch_read_after_error`` and
+``top_probe_error_exact_read_after_data_error`` hold the memory's channels so that reads queue up behind the
+failing burst.
 
 Running in CI
 -------------

@@ -368,7 +368,6 @@ class smo_tb_test_probe_error extends smo_tb_test_probe;
   endfunction
 
   virtual task run();
-    env.sb.data_read_rule = $test$plusargs("data_read_rule");
     // A completion ring of two entries that software leaves unread for a while backs the jobs up
     if (cpl_hold > 0) env.cpl_log2 = 1;
     env.init_block();

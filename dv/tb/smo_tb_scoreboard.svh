@@ -281,8 +281,8 @@ class smo_tb_scoreboard;
 
   // Memory traffic
   longint unsigned bytes_checked;
-  // Set: no channel, IQ or scratch read may be raised after a job's failed channel or IQ beat came back
-  bit data_read_rule;
+  // No channel, IQ or scratch read may be raised after a job's failed channel or IQ beat came back
+  bit data_read_rule = 1'b1;
   // Address ranges that no read may touch, such as the data of groups a failed group table read hid
   longint unsigned forbid_low[$];
   longint unsigned forbid_high[$];

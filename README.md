@@ -140,5 +140,4 @@ and their versions, are listed in `tools/README.rst`.
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
 headline misses are the full-carrier TP job (254,327 of 240,000 cycles), smo_idft's area (75,355 um2, past the
 array's), its timing and so its layout, SSOR's speed and area, LLR signs near a decision boundary when `beta` is
-small at the lowest `llr_scale` values, reads that the block still issues for a job after a read error, and no
-equivalence verdict for the banked smo_ldl.
+small at the lowest `llr_scale` values, and no equivalence verdict for the banked smo_ldl.
