@@ -576,7 +576,8 @@ Errors
      - READ_ERROR; no channel or IQ read, no LLR or report written
    * - Read error on channel or IQ data
      - The job's data from the failing beat on, in the order the block requested it, is dropped. No further read is
-       issued for the job, reads in flight drain, writes already issued complete, reports are written, and the job
+       issued for the job. From the cycle in which the failing beat is taken no AR of the job is raised, and an AR
+       raised before it completes. Reads in flight drain, writes already issued complete, reports are written, and the job
        completes with READ_ERROR. Bytes of the LLR buffer that are written hold the values they would have had
        without the error; which bytes are written is not specified. The next job is unaffected.
    * - Write error on an LLR or report write
@@ -879,7 +880,7 @@ Errors and reset
 
 A read error anywhere in a TP job (noise table, channel, IQ or scratch) cancels the job's phase 2. When it comes
 before phase 2 has started, phase 2 reads and writes nothing, so no LLR of a TP UE is written. On a scratch read
-in phase 2 the block issues no further read, the writes already issued complete, and bytes of a TP UE's buffer
+in phase 2 the block issues no further read (as for a channel or IQ read error), the writes already issued complete, and bytes of a TP UE's buffer
 that are written hold the values they would have had without the error (which bytes are written is not
 specified). In both cases the job completes with READ_ERROR. When the job writes its reports, every TP UE's
 record has sinr, mse and re_count zero and ``prb_count`` as far as it was counted, and the other UEs' records
