@@ -582,8 +582,9 @@ Verification
   delays the array grant to phase 2 in the first cycles after reset, when smo_idft cannot yet be busy. eqy on
   smo_seq, where that busy flag is a free input, finds a difference.
 * The thirteen survivors m14, m20, m42, m51, m53, m56, m68, m71, m76, m79, m80, m84 and m92 are proved equivalent
-  with eqy, each with a control that the same job refutes (``dv/mutants/proved_equivalent.tsv``, :doc:`formal`). In the last
-  ``make mutants`` m20 was killed all the same, by ``seq_verilator``. The proof shows the change equal under the
+  with eqy, each with a control that the same job refutes (``dv/mutants/proved_equivalent.tsv``, :doc:`formal`). When its tests
+  are run (``python3 dv/mutants/run_mutants.py --simulate-proved m20``; ``make mutants`` skips the tests of the
+  proved rows), m20 is killed all the same, by ``seq_verilator``, as it was in ``.ci/run`` on dbcb94c. The proof shows the change equal under the
   language's rule that a write to an index out of range does nothing, and the sequencer's Verilator build evidently
   does not ignore that write. The cause was not analysed further, and the proof row stays. The lines of m09 and m22
   were rewritten, and both rows moved to the new lines. The line of m31 (smo_ssor) is gone with the one-context

@@ -264,7 +264,9 @@ The script writes ``build/mutants/results.tsv`` and the logs of the failing test
 ``N passed, N failed``, in which only killed mutants and survivors proved equivalent pass. A survivor is proved
 equivalent when ``dv/mutants/proved_equivalent.tsv`` lists it with the command of its eqy proof. ``make formal``
 runs every one of those commands (``dv/mutants/run_equivalence_proofs.py``, see :doc:`formal`), so a row whose
-proof stops passing fails the build. A survivor that is neither killed nor proved is waived. It is listed in
+proof stops passing fails the build. No test can tell such a row from the design, so ``make mutants`` builds and
+lints it but does not run its tests, which for the proved rows of smo_ldl, smo_seq and smo_jobq took up to six
+minutes each. ``python3 dv/mutants/run_mutants.py --simulate-proved`` runs them as well. A survivor that is neither killed nor proved is waived. It is listed in
 ``dv/mutants/waived.tsv`` and in :doc:`known_issues`, each with its reason, and counted apart, as a known-fail
 test is: neither passed nor failed. At most two may be waived, and the run fails with more. The summary counts
 the survivors proved equivalent and the waived ones separately. Note that the build check is a Verilator lint, so

@@ -172,7 +172,7 @@ def checker_kill(copy, results, expect):
     return "survived", f"no failing test reports '{expect}' with a failed verdict"
 
 
-def run_mutant(row, baseline, jobs, expect=None, order=None):
+def run_mutant(row, baseline, jobs, expect=None, order=None, simulate=True):
     copy = WORK / row["id"]
     copy_repository(copy)
     problem = apply(row, copy)
@@ -185,6 +185,9 @@ def run_mutant(row, baseline, jobs, expect=None, order=None):
         return "build-error", problem
     if baseline.get(row["test"]) is not True:
         return "not-run", f"test {row['test']} fails without the mutant"
+    # A survivor proved equivalent cannot fail a test, so its tests are skipped and its proof in make formal decides
+    if not simulate:
+        return "survived", "tests not run, proved equivalent"
     # A row is killed by its first failing test, so the rest of its glob is not run. A checker row runs the
     # whole glob, because only the failure of its named check kills it.
     results = run_test(copy, row["test"], WORK / f"{row['id']}.log", jobs, stop_on_fail=row["class"] != "checker",
@@ -268,6 +271,8 @@ def main():
                         help="mutants run at once")
     parser.add_argument("--baseline-results", type=Path,
                         help="results file of make test; used for the baseline when it is of this commit")
+    parser.add_argument("--simulate-proved", action="store_true",
+                        help="run the tests of the survivors proved equivalent as well")
     args = parser.parse_args()
 
     if not os.environ.get("SIM_CMD"):
@@ -323,7 +328,8 @@ def main():
     def timed_run(row):
         start = time.monotonic()
         try:
-            return run_mutant(row, baseline, 2, checks.get(row["id"]), order)
+            return run_mutant(row, baseline, 2, checks.get(row["id"]), order,
+                              simulate=args.simulate_proved or row["id"] not in proved)
         finally:
             seconds_of[row["id"]] = time.monotonic() - start
 
