@@ -250,7 +250,7 @@ apply               4 per subcarrier          ``APPLY`` with ``first`` and ``las
 
 A precoding PRB with 8 layers and 14 symbols takes 672 apply cycles and 104 engine cycles, plus the wait for the
 normalization between the norm and the scaling. ``make test T=top_precoder_full_slot`` measures the whole slot
-(273 PRBs) at 230,969 cycles from the doorbell to the interrupt, about 846 a PRB, with the array busy in 91.7%
+(273 PRBs) at 231,390 cycles from the doorbell to the interrupt, about 848 a PRB, with the array busy in 91.6%
 of them. The specification's limit is 240,000.
 
 The read DMA requests a PRB's layer symbols as one 6-beat tile per symbol of the mask, at ``iq_addr + symbol *

@@ -44,7 +44,7 @@ First review
      - 128 outstanding writes, counted per job slot with a FIFO of slot tags. The test memory's write-response
        latency is stated in the specification
      - ``top_full_slot_eight_ues``, ``wr_dma_rate``
-     - Pass: 210,723 cycles against 220,000, and 648 of 650 cycles a PRB in ``wr_dma_rate``
+     - Pass: 210,340 cycles against 220,000, and 648 of 650 cycles a PRB in ``wr_dma_rate``
    * - Job 2's first PRB is demapped while job 1's report divisions still run, so job 2's samples land in job 1's
        sums
      - serious
@@ -80,13 +80,13 @@ First review
      - The specification states the latency distribution the target holds for (uniform 240 to 720 cycles). The
        buffer stays at 320 beats
      - ``top_full_slot_one_ue``, ``rd_dma_perf_full_slot``
-     - Pass: 200,059 cycles, and 0.469 beats a cycle in ``rd_dma_perf_full_slot``
+     - Pass: 199,771 cycles, and 0.469 beats a cycle in ``rd_dma_perf_full_slot``
    * - 2 KiB of SSOR state holds 32 REs, under half of what keeps the array busy
      - minor
      - Superseded: the settled SSOR design forms an approximate inverse per PRB and keeps no per-RE state
      - ``ssor_perf_alder``, ``top_ssor_speed_2sym`` and ``top_ssor_speed_4sym`` (see the review of the settled
        SSOR form below)
-     - Missed: SSOR takes 393,936 cycles against exact mode's 171,572 (known issue)
+     - Missed: SSOR takes 393,561 cycles against exact mode's 173,899 (known issue)
    * - An adder tree registered every second level needs two 40-bit carry-propagate adds in one 2.08 ns cycle
      - minor
      - Every level of the row trees is registered. The complex add and the accumulate have stages of their own
@@ -233,7 +233,7 @@ precoder rows were first covered by the reference model alone, and now by top-le
        measured. The budget is exact mode's own figure
      - ``top_ssor_speed_2sym`` (known to fail), ``top_ssor_speed_4sym``, ``ssor_perf_alder``,
        ``seq_ssor_run_ahead_spruce``
-     - Missed: 393,936 against 171,572 cycles at two data symbols (known issue)
+     - Missed: 393,561 against 173,899 cycles at two data symbols (known issue)
    * - The transposed apply yields 32 port samples (128 B) per subcarrier every four cycles, but the path out of
        the sequencer carries one two-lane item a cycle, so the full 14-symbol slot would take about 734,000
        cycles against 240,000
@@ -243,7 +243,7 @@ precoder rows were first covered by the reference model alone, and now by top-le
        to smo_prec's staging of two (PRB, symbol) runs (:doc:`architecture`, "The precoder build")
      - ``top_precoder_full_slot``, ``top_precoder_full_slot_eight_ues``, ``prec_full_rate_swift``,
        ``seq_prec_full_rate_linden``
-     - Pass: 230,969 cycles against 240,000
+     - Pass: 231,390 cycles against 240,000
    * - A (PRB, symbol) grid run is 24 beats, above the 16-beat write-burst limit, and some runs cross 4 KiB
      - serious
      - Each run is cut at 4 KiB and into bursts of at most 16 beats, each counted in the slot's write
@@ -595,7 +595,7 @@ test that runs the case on the block.
        lane rate with the plans of the cycle model, and the demapper is fed from a buffer overlapped with the
        array's work
      - ``gen_tp_cycle_model``, and on the block ``top_tp_full_carrier`` (with ``_precoder``)
-     - Model 233,236 of 240,000 cycles, array busy 95.5%. On the block missed: 252,415 cycles, PERF_ARRAY 89.4%
+     - Model 233,236 of 240,000 cycles, array busy 95.5%. On the block missed: 254,327 cycles, PERF_ARRAY 88.7%
        (:doc:`known_issues`)
    * - The scratch traffic was given as under 1 GB/s
      - minor
@@ -736,7 +736,7 @@ that now covers it.
      - Twiddles after their leaf in one trip, two turn banks, a ring of twelve sample banks, pass 2 straight after
        pass 1 fenced per symbol
      - ``idft_full_carrier_far_oak``, ``top_tp_full_carrier``
-     - Missed after two attempts: 6,006 cycles a symbol, job 252,415 of 240,000
+     - Missed after two attempts: 6,151 cycles a symbol, job 254,327 of 240,000
    * - smo_cmac's testbench never gave WHITEN a complex column operand, so a copy that drops its imaginary part
        passed
      - moderate
@@ -844,7 +844,8 @@ weighted to stalls, errors and resets, but many of these joins never stall in an
      - serious
      - The end of a pass-1 panel waits until the drain before it is out
      - ``idft_write_stall_cedar``, the ten ``top_tp_phase2_write_stall_*``, ``top_tp_random_write_stall_a``
-     - Pass. The full-carrier TP job keeps its 252,415 cycles (``make test T=top_tp_full_carrier``)
+     - Pass. The full-carrier TP job took 252,640 cycles after the mend (31f87f1) and takes 254,327 with smo_idft's
+       pipeline registers (``make test T=top_tp_full_carrier``)
    * - An AW stall of 1,000 cycles or more made the write DMA's packer change the token it was offering: a PRB end
        with no runs was merged into it, and a partial word of the next symbol withdrew it
      - moderate

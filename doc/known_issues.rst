@@ -463,11 +463,11 @@ Performance and sizes
        - Exact mode
        - SSOR mode, two sweeps
      * - 2
-       - 171,572 cycles
-       - 393,936 cycles
+       - 173,899 cycles
+       - 393,561 cycles
      * - 4
-       - 171,501 cycles
-       - 385,516 cycles
+       - 174,016 cycles
+       - 384,179 cycles
 
 * An exact job queued right behind an SSOR job waits for the whole SSOR job. With the 4-symbol jobs above on one
   doorbell, in the two job slots, the SSOR job completes after 384,677 cycles and the exact job after 552,160,

@@ -40,7 +40,7 @@ This tree also carries repairs to release 1.1, with BUILD unchanged. Each has it
   meets timing under these budgets yet (:doc:`signoff`, :doc:`known_issues`).
 
 Every top-level TP test passes in both builds, bit-exact with the model, except the full-carrier cycle target,
-which is missed: 252,415 cycles against 240,000 (``make test T=top_tp_full_carrier``, :doc:`known_issues`). The
+which is missed: 254,327 cycles against 240,000 (``make test T=top_tp_full_carrier``, :doc:`known_issues`). The
 other figures and what was not run are in :doc:`signoff` and :doc:`known_issues`.
 
 .. list-table::
@@ -171,15 +171,15 @@ requirement stands beside each one.
      - Measured by
    * - Full-slot detection job, one 8-layer UE, 256-QAM, doorbell to interrupt
      - at most 220,000 cycles
-     - 200,059 cycles
+     - 199,771 cycles
      - ``make test T=top_full_slot_one_ue``
    * - The same job as eight 1-layer UEs
      - at most 220,000 cycles
-     - 210,723 cycles
+     - 210,340 cycles
      - ``make test T=top_full_slot_eight_ues``
    * - Array busy during the full-slot job
      - at least 65%
-     - 96.6% (one UE), 91.7% (eight UEs)
+     - 96.8% (one UE), 91.9% (eight UEs)
      - the same two tests
    * - Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7
      - within 0.25 dB
@@ -203,7 +203,7 @@ requirement stands beside each one.
      - ``make test T='top_case_ssor_accuracy_*'``
    * - SSOR against exact mode, 273 PRBs, 2 data symbols
      - SSOR not slower than exact
-     - 393,936 against 171,572 cycles (missed)
+     - 393,561 against 173,899 cycles (missed)
      - ``make test T=top_ssor_speed_2sym``
    * - smo_ssor state
      - at most 6 KiB of flops
@@ -215,7 +215,7 @@ requirement stands beside each one.
      - ``make synth UNIT=smo_ssor``
    * - Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols
      - at most 240,000 cycles
-     - 230,969 cycles
+     - 231,390 cycles
      - ``make test T=top_precoder_full_slot``
    * - The same job as eight 1-layer UEs
      - at most 240,000 cycles

@@ -21,15 +21,15 @@ the test memory of :doc:`interface` (read and write-response latency uniform fro
      - Measured by
    * - Full-slot job, one 8-layer UE, 256-QAM, doorbell to interrupt
      - at most 220,000 cycles
-     - 200,059 cycles
+     - 199,771 cycles
      - ``make test T=top_full_slot_one_ue``
    * - Same job as eight 1-layer UEs
      - at most 220,000 cycles
-     - 210,723 cycles
+     - 210,340 cycles
      - ``make test T=top_full_slot_eight_ues``
    * - Array busy during the full-slot job
      - at least 65%
-     - 96.6% (one UE), 91.7% (eight UEs), PERF_ARRAY over the job's cycles
+     - 96.8% (one UE), 91.9% (eight UEs), PERF_ARRAY over the job's cycles
      - ``make test T=top_full_slot_one_ue``, ``make test T=top_full_slot_eight_ues``
    * - Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7
      - within 0.25 dB
@@ -73,11 +73,11 @@ the test memory of :doc:`interface` (read and write-response latency uniform fro
      - ``make test T='top_case_ssor_sweeps*'``
    * - 273 PRBs, one 8-layer UE, 256-QAM, 2 data symbols: exact / SSOR
      - SSOR not slower than exact
-     - 171,572 / 393,936 cycles (missed)
+     - 173,899 / 393,561 cycles (missed)
      - ``make test T=top_ssor_speed_2sym``
    * - The same job with 4 data symbols: exact / SSOR
      - measured
-     - 171,501 / 385,516 cycles
+     - 174,016 / 384,179 cycles
      - ``make test T=top_ssor_speed_4sym``
    * - An exact job behind a 4-symbol SSOR job in the other slot
      - measured
@@ -93,7 +93,7 @@ the test memory of :doc:`interface` (read and write-response latency uniform fro
      - ``make synth UNIT=smo_ssor``
    * - Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols, doorbell to interrupt
      - at most 240,000 cycles
-     - 230,969 cycles, array busy 91.7%
+     - 231,390 cycles, array busy 91.6%
      - ``make test T=top_precoder_full_slot``
    * - Same job as eight 1-layer UEs
      - at most 240,000 cycles
@@ -130,8 +130,8 @@ the test memory of :doc:`interface` (read and write-response latency uniform fro
      - ``make synth BUILD=precoder`` on dad201c
    * - Line, branch and functional coverage, from top-level tests of both builds
      - 90% each, and every cover bin of ``doc/test_plan.rst``
-     - 97.7% of lines (8,604 of 8,808), 96.3% of branches (4,570 of 4,745), 225 of 225 bins
-     - ``make coverage`` in ``.ci/run`` on 188a63e
+     - 97.6% of lines (8,814 of 9,027), 96.3% of branches (4,635 of 4,812), 225 of 225 bins
+     - ``make coverage`` in ``.ci/run`` on dbcb94c
    * - Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build
      - no negative slack after layout
      - +21 ps by the synthesis layout estimate, -198 ps unbuffered under ideal clocks

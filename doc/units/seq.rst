@@ -897,8 +897,8 @@ the run-ahead. Before it, the SSOR job took about 537,000 cycles at 2 data symbo
 ==================  ============  ============
 data symbols        exact         SSOR
 ==================  ============  ============
-2                   171,572       393,936
-4                   171,501       385,516
+2                   173,899       393,561
+4                   174,016       384,179
 ==================  ============  ============
 
 These are the runs of the one-context smo_ssor. With the two PRB contexts of the earlier design the SSOR job
@@ -931,7 +931,7 @@ steady state, with 95 cycles on average (103 at most) between the applies of two
 the run and no credit stall. The stub answers a norm item in 20 to 40 cycles there. The per-PRB figure is 672
 apply cycles, 64 for Gram and sizing beside the apply, and the 95 between the applies. These three figures are
 the same before and after the column shifts.
-``make test T=top_precoder_full_slot`` reports 230,969 cycles from doorbell to interrupt for the full-slot job
+``make test T=top_precoder_full_slot`` reports 231,390 cycles from doorbell to interrupt for the full-slot job
 (one group of 8 layers over 273 PRBs and 14 symbols) against the specification's 240,000, with the array busy
 91.7% of the time.
 
@@ -993,7 +993,7 @@ Known limits
   has not been looked at on its own.
 * The SSOR stand-in runs its passes before M is sent. A unit that opens passes while the engine waits to load
   the next weights would delay that load, which ``seq_ssor_free_passes_oak`` exercises but does not measure.
-* The SSOR job of ``top_ssor_speed_2sym`` takes 393,936 cycles against 171,572 in exact mode, most of it in
+* The SSOR job of ``top_ssor_speed_2sym`` takes 393,561 cycles against 173,899 in exact mode, most of it in
   smo_ssor (see "Measured").
 * Whitening and column scaling wait while smo_ssor holds the accumulators, so a column scaling can wait up to
   the rest of a pass before the apply. This has not been measured on its own.

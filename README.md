@@ -50,13 +50,13 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Full-slot job, one 8-layer UE, 256-QAM, doorbell to interrupt | at most 220,000 cycles | 200,059 cycles, array busy 96.6% | `make test T=top_full_slot_one_ue` |
-| Same job as eight 1-layer UEs | at most 220,000 cycles | 210,723 cycles, array busy 91.7% | `make test T=top_full_slot_eight_ues` |
+| Full-slot job, one 8-layer UE, 256-QAM, doorbell to interrupt | at most 220,000 cycles | 199,771 cycles, array busy 96.8% | `make test T=top_full_slot_one_ue` |
+| Same job as eight 1-layer UEs | at most 220,000 cycles | 210,340 cycles, array busy 91.9% | `make test T=top_full_slot_eight_ues` |
 | Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0005 dB | `make test T='top_case_accuracy_*'` |
 | Effective SINR of QPSK layers measured from the LLRs, 0 to 30 dB, both channel models | within 0.25 dB | within 0.082 dB | `make test T='top_case_effective_sinr_*'` |
 | SSOR, two sweeps, per-layer SINR against double-precision MMSE, 0 to 30 dB, both channel models | within 1 dB of exact mode | within 0.023 dB of MMSE | `make test T='top_case_ssor_accuracy_*'` |
-| SSOR speed, 273 PRBs, 8 layers, 2 data symbols: exact / SSOR | SSOR not slower than exact | 171,572 / 393,936 cycles (missed) | `make test T=top_ssor_speed_2sym` |
-| Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols | at most 240,000 cycles | 230,969 cycles, array busy 91.7% | `make test T=top_precoder_full_slot` |
+| SSOR speed, 273 PRBs, 8 layers, 2 data symbols: exact / SSOR | SSOR not slower than exact | 173,899 / 393,561 cycles (missed) | `make test T=top_ssor_speed_2sym` |
+| Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols | at most 240,000 cycles | 231,390 cycles, array busy 91.6% | `make test T=top_precoder_full_slot` |
 | Precoding: per-layer SINR at each UE against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB | `make test T='top_case_precoder_accuracy_*'` |
 | SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | 29.445 KiB (47 fakeregfile_32x46, 42 fakeregfile_64x64) / 33.445 KiB (50 fakeregfile_64x64) | `make synth`, `make synth BUILD=precoder` on dad201c |
 | Real 16x16 multipliers in the array, both builds | exactly 256 | 256 in both builds, each a 16x8 and a 16x9 partial product; the factorization unit adds 38 of 24x12 | `make synth`, `make synth BUILD=precoder` on dad201c |
@@ -64,7 +64,7 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB; the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` |
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
-| Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.3% of branches, 225 of 225 bins | `make coverage` in `.ci/run` on 188a63e |
+| Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.6% of lines, 96.3% of branches, 225 of 225 bins | `make coverage` in `.ci/run` on dbcb94c |
 | Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit in both builds but smo_idft, every run routed with no DRC or antenna violation; most rows are timed again with `make pnr-sta` under the constraints of 56f933e on layouts made under earlier ones, and smo_cmac and smo_ssor meet only with the join windows of 0c92c42; smo_idft is not laid out, it misses 480 MHz in synthesis (-50 ps by the layout estimate, -496 ps under ideal clocks, a04b41b) | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
 | Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the sign-off table proved but three, whose checks gave no answer and found no difference: smo_ldl (both builds) and the latest smo_ssor layout (its two earlier runs of the same RTL were proved); smo_idft's synthesized netlist gave no answer either (`doc/known_issues.rst`) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
