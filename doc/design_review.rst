@@ -867,7 +867,8 @@ weighted to stalls, errors and resets, but many of these joins never stall in an
        not raised but filled by the reorder buffer as bad beats (:doc:`units/rd_dma`, "Read errors")
      - ``rd_dma_no_read_after_error_egret``, ``rd_dma_prec_no_read_after_error_grebe`` and every ``rd_dma_*`` test
        with read errors, now checked by the cycle each AR went up
-     - Pass in ``make test T='rd_dma_*'`` on 5defa48, not yet in a full ``make test``
+     - Pass in ``make test T='rd_dma_*'`` on 5defa48 and in ``.ci/run`` on dbcb94c, where the scoreboard checks the
+       same rule in every top-level test
    * - The unit port budgets (input and output maximum 0.30 T each, input minimum 0.05 T, output minimum 0.02 T)
        left 0.4 T of setup and about 96 ps of hold of every join between units unchecked, and the statistics
        handshake ran from smo_ldl through smo_stat_mux and smo_sinr back to smo_ldl in one cycle
@@ -877,3 +878,27 @@ weighted to stalls, errors and resets, but many of these joins never stall in an
        source pick of smo_stat_mux taken from registers (:doc:`signoff`, "Layout")
      - ``make synth UNIT=<unit>``, ``make pnr UNIT=<unit>``, ``sinr_*``, ``seq_stat_mux_poplar``
      - See :doc:`signoff` and :doc:`known_issues`
+   * - Under the join windows, smo_cmac missed setup at WC from ``seq_cmac_op`` (25.0 ps, and 20.7 ps in the precoder
+       build) and smo_ssor from ``seq_ssor_gram`` and four other joins (up to 50.0 ps), each after two layout
+       attempts, while smo_seq and smo_ldl had time to spare on the same joins
+     - serious
+     - Time moved on six joins from smo_seq and smo_ldl to smo_cmac and smo_ssor, each join still adding up to the
+       period (``syn/smo.sdc``, 0c92c42)
+     - ``make pnr-sta`` on the layouts of all four units in both builds
+     - Met: smo_cmac +27.1 and +31.3 ps, smo_ssor +20.9 ps, smo_seq +44.7 and +7.8 ps, smo_ldl +105.5 and +29.2 ps
+       at WC, on layouts made under the earlier windows (:doc:`signoff`, "Sign-off of release 1.1")
+   * - smo_jobq's PERF_ARRAY counter took ``seq_jobq_array_busy`` in the same cycle, 116 ps over its budget in
+       synthesis once the port latency was given back
+     - minor
+     - The busy flag is registered on entry, and a read returns the counter plus the registered flag, so a read
+       sees every busy cycle before its AR handshake as before
+     - ``jobq_regs_*`` (PERF_ARRAY against a count written from the specification), ``make synth UNIT=smo_jobq``,
+       ``make pnr UNIT=smo_jobq`` in both builds
+     - Pass, +108.4 and +104.8 ps setup at WC in layout
+   * - smo_idft missed 480 MHz by 2,345 ps by the layout estimate, and its tile write crossed the unit from the
+       array's results in one cycle
+     - serious
+     - Registered tile write, array results and outputs, and a pipelined rounding, magnitude and shift (two
+       attempts)
+     - ``make synth UNIT=smo_idft``, ``idft_*``, ``top_tp_*``
+     - Missed: -50 ps by the layout estimate, -496 ps under ideal clocks, so not laid out (:doc:`known_issues`)
