@@ -1,7 +1,9 @@
 # Commands of the simulator, synthesis and equivalence tools, included by the Makefile
 
-# Simulator: the test runner fills in the fields in braces
-SIM_CMD := poppy sim -f {files} --top {top} --seed {seed} {params} {defines} {random_init} {plusargs}
+# Simulator: the test runner fills in the fields in braces. The tests run side by
+# side on every core, so each builds its model on one thread: with the default
+# the builds of eight tests at once spent 20 to 35% more processor time.
+SIM_CMD := poppy sim --build-threads 1 -f {files} --top {top} --seed {seed} {params} {defines} {random_init} {plusargs}
 SIM_PARAM := -pvalue+{name}={value}
 SIM_DEFINE := +define+{name}={value}
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
