@@ -351,6 +351,8 @@ def main():
                         help="read only this list, from the repository root, instead of every dv/**/tests.list")
     parser.add_argument("--order", type=Path,
                         help="results file of an earlier run; its longest tests start first (default: --results)")
+    parser.add_argument("--shortest-first", action="store_true",
+                        help="start the shortest tests of --order first, for a run that stops at its first failure")
     args = parser.parse_args()
 
     if args.file:
@@ -444,7 +446,7 @@ def main():
                     pass
 
     threads = []
-    for test in sorted(runnable, key=lambda t: earlier.get(t.name, t.timeout), reverse=True):
+    for test in sorted(runnable, key=lambda t: earlier.get(t.name, t.timeout), reverse=not args.shortest_first):
         # After a stop the rest need no slot, since run_one returns at once
         slot = slots.wait(stop)
         thread = threading.Thread(target=task, args=(test, slot))

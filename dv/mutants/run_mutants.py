@@ -105,6 +105,9 @@ def run_test(copy, pattern, log, jobs, stop_on_fail=False, order=None):
         command.append("--stop-on-fail")
     if order is not None:
         command += ["--order", str(order)]
+        # A row that a short test kills stops before its long tests start
+        if stop_on_fail:
+            command.append("--shortest-first")
     with open(log, "w") as out:
         subprocess.run(command, cwd=copy, stdout=out, stderr=subprocess.STDOUT)
     results = []
@@ -315,7 +318,7 @@ def main():
     print(f"baseline: {time.monotonic() - start:.0f} s", flush=True)
     start = time.monotonic()
     results = {}
-    # Rows whose tests took longest in make test start first, and each copy runs its tests longest first
+    # Rows whose tests took longest in make test start first, and each copy runs its tests shortest first
     order = args.baseline_results.resolve() if earlier is not None else None
     seconds = run_tests.earlier_seconds(order)
 
