@@ -875,14 +875,9 @@ the full-carrier cycle target. These are its misses and weaknesses.
 * smo_wr_dma keeps four bits of each intermediate burst's length in its acknowledged-beat count, so a burst
   over 16 beats would be miscounted (its checker fires on one), and it serves LLR runs after intermediate bursts
   (480 time-sample items took 528 cycles with both offered, ``make test T=wr_dma_tp_rate``).
-* ``.ci/run`` takes 2,486 s on a clean clone with 8 free cores (``make ci``, :doc:`signoff`), over the
-  specification's 40 minutes. The test step takes 1,322 s and the mutants, which wait for its results, 1,148 s
-  after it. Transform precoding added about 190 tests and 25 mutant rows, and the surviving rows (proved equivalent
-  or waived) run every test of their lists, smo_idft's full-carrier runs among them. Shorter kill lists for the
-  surviving rows, or starting the mutants on the unit tests' results before the top-level tests end, would bring it
-  back under; neither was done. This tree adds 47 top-level and unit tests. Its ``.ci/run`` on a clean clone with an
-  empty HOME passed in 3,447 s on 188a63e (test 2,467 s, then mutants 962 s), but beside two unit layouts, their
-  equivalence checks and other simulations for most of its run, so its time with 8 free cores was not measured.
+* ``.ci/run`` takes 1,793 s on a clean clone with an empty HOME and 8 free cores (f569247, :doc:`signoff`), under
+  the specification's 40 minutes by some ten minutes. The test step alone takes 1,638 s and the mutants wait for
+  its results, so a slower machine or more top-level tests would eat that margin first.
 * The error budget of the TP IDFT assumes frequency-domain blocks of a Gaussian-like spread. A strongly peaked or
   sparse spectrum loses more bits in the leaf steps, and no test measures such signals. The rule that no step
   saturates is derived on paper and checked on random, corner and constant words only

@@ -348,7 +348,9 @@ seconds. ``make mutants`` runs four rows at once on 8 cores (``-j`` defaults to 
 on 5c42bcd with the proof of m92 in place and a load average of about 20, the 13 rows ended with ``13 passed, 0
 failed`` (12 killed, 1 proved equivalent) and took 23 seconds of wall time, 2.9 to 9.3 seconds each. In ``make
 mutants`` the baseline adds only the lint of smo_stat_mux, as the other four units are linted already and the
-tests' results come from ``make test``. ``make mutants`` itself was not run with the new rows.
+tests' results come from ``make test``. In ``.ci/run`` on f569247 ``make mutants`` ended with ``98 passed, 0
+failed`` (85 killed, 13 proved equivalent, 2 waived) in 137 s, the rows taking 131 s at ``-j 4``, each copy
+running its tests shortest first.
 
 The reason below is the first failing check the run printed.
 

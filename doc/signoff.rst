@@ -2272,7 +2272,50 @@ CI run time
 -----------
 
 ``make ci`` runs its six steps side by side under one ``make -j``. On a clean clone with an empty HOME, on 8 cores
-with no other job, ``.ci/run`` of release 1.1 passed in 2,486 s (41 minutes 26 seconds) on e8c6c07, over the
+with no other job, ``.ci/run`` passed in 1,793 s (29 minutes 53 seconds) on f569247: 776 tests passed, 0 failed
+and 48 known to fail, coverage 97.6% of lines, 96.3% of branches and 225 of 225 bins, formal 13 of 13, and
+mutants 98 passed (85 killed, 13 proved equivalent, 2 waived). Its steps, in seconds from the start of ``make ci``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Start
+     - End
+     - CPU-seconds
+   * - lint
+     - 0
+     - 59
+     - 94
+   * - elab
+     - 0
+     - 6
+     - 6
+   * - test
+     - 0
+     - 1,638
+     - 7,486
+   * - coverage
+     - 0
+     - 884
+     - 1,869
+   * - formal
+     - 0
+     - 1,318
+     - 3,387
+   * - mutants
+     - 1,638
+     - 1,774
+     - 868
+
+Three changes brought it under the 40 minutes. Each simulation builds its model on one thread, which saves a fifth
+to a third of the processor time of a test when eight run at once. ``make mutants`` no longer runs the tests of
+the rows proved equivalent, and each copy runs its tests shortest first, so that a row killed by a short test
+does not wait for a long one. Before them, on dbcb94c, the run took 2,880 s (test 1,913 s and mutants 951 s
+after it); that run also re-ran the mutants' baseline, because a log file beside the clone made its tree differ
+from HEAD. The earlier runs below are kept for comparison.
+
+On the same kind of clean clone ``.ci/run`` of release 1.1 passed in 2,486 s (41 minutes 26 seconds) on e8c6c07, over the
 specification's 40 minutes. The tree with the repairs to release 1.1 passed ``.ci/run`` on a clean clone with an
 empty HOME in 3,447 s on 188a63e (764 passed, 0 failed, 48 known to fail; coverage 97.7% of lines, 96.3% of
 branches, 225 of 225 bins; formal 12 of 12; mutants 85 passed: 74 killed, 11 proved equivalent, 2 waived), with the

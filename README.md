@@ -125,7 +125,7 @@ make test T=top_smoke
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line, branch and cover-bin coverage from top-level tests of both builds |
 | `make formal` | the proofs of `doc/formal.rst` and the eqy proof of each mutant proved equivalent |
-| `make ci` | lint, elab, test, coverage, formal and mutants side by side under one `make -j`, the test command of `.ci/run`: 2,486 s on a clean clone for release 1.1, over the 40 minutes, and not measured on free cores since (`doc/signoff.rst`) |
+| `make ci` | lint, elab, test, coverage, formal and mutants side by side under one `make -j`, the test command of `.ci/run`, which took 1,793 s on a clean clone with an empty HOME on 8 free cores (f569247, `doc/signoff.rst`) |
 | `make synth`, `make synth-units` | synthesis at 480 MHz on ASAP7; `UNIT=` one unit, `BUILD=precoder` the other build |
 | `make eq` | equivalence of the synthesized netlist with its RTL (`UNIT=`, `BUILD=`; outside CI) |
 | `make pnr`, `make pnr-unit`, `make pnr-eq`, `make pnr-latency` | layout of the units at both corners with their sign-off figures and routed-netlist proofs, and its steps alone (outside CI, `doc/signoff.rst`) |
