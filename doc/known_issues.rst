@@ -176,18 +176,12 @@ figures are not sign-off figures. The units laid out so far are listed under "La
      - +95 ps
      - ``make synth UNIT=smo_stat_mux``
 
-The smo_seq, smo_ldl and smo_ssor rows are from runs on the RTL with the column shifts. The two smo_top rows are
-release 1.1's (dad201c); on cb48699 the top gave +21 and +2 ps by the layout estimate and -198 and -270 ps under
-ideal clocks. Before the column shifts, after the two sequencer changes below (the tile read address and
-the norm sums), the top gave +49 ps and -307 ps (uplink) and +60 ps and -247 ps (precoder). Before those changes it
-gave +4 ps and -501 ps (uplink) and +16 ps and -309 ps (precoder), and smo_seq alone +7 / +28 ps and -89 / -231
-ps. The unit rows of the precoder build (but smo_jobq's, which gives its commit) and the uplink rows of smo_cmac,
-smo_wr_dma and smo_tile were run alone for each unit during that work. The other uplink rows come from the earlier ``make synth-units`` run, on RTL whose uplink
-netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
+The smo_seq, smo_ldl and smo_ssor rows are from runs on the RTL with the column shifts, and the two smo_top rows
+from this tree's whole top (dad201c, its paths below under "Transform precoding"). The unit rows of the precoder
+build (but smo_jobq's, which gives its commit) and the uplink rows of smo_cmac, smo_wr_dma and smo_tile were run
+alone for each unit during that work. The other uplink rows come from the earlier ``make synth-units`` run, on RTL
+whose uplink netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
 
-* Both builds meet 480 MHz by the layout estimate (uplink +21 ps, precoder +2 ps, both on adder-tree paths
-  inside smo_cmac), by margins within the estimate's own error, and miss it under ideal clocks, where no net is
-  buffered yet (``make synth``, ``make synth BUILD=precoder``).
 * The uplink build's worst ideal-clock path was -501 ps, from the sequencer engine's back-buffer select through
   the whitening grant and the tile read address into the tile unit's channel read shift, with 540 ps on one
   unbuffered address net of fanout 24. The address is now chosen by the back's own read decision, which comes
@@ -207,7 +201,7 @@ netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
 * Before the column shifts the uplink build's worst ideal-clock paths were in smo_wr_dma's pack stage (-307 ps,
   from the LLR input slice into the pack registers through unbuffered nets of fanout 23, 31 and 193), and the
   precoder build's in smo_ldl's reciprocal seed (-247 ps) and smo_cmac's partial products (-177 ps).
-* On cb48699 the uplink build's worst ideal-clock path runs from a register of the sequencer's output stage into
+* On cb48699 the uplink build's worst ideal-clock path ran from a register of the sequencer's output stage into
   its output FIFO (-198 ps, through two unbuffered nets of fanout 86). Close behind are smo_cmac's partial
   products (-193 ps), smo_ssor's format stage (-193 ps from the shift select into the write data, -177 ps from
   the program counter into the queue), a multiplier of smo_ldl's lanes (-192 ps) and smo_wr_dma's pack stage
@@ -507,10 +501,9 @@ Performance and sizes
 * The full-slot read stream reaches 0.467 to 0.473 beats per cycle over seeds, against the plan's 0.47
   (``make test T=rd_dma_perf_full_slot``).
 * The LLR staging is 2 KiB, not the plan's 1 KiB, and the tile buffers come out at 5.39 KiB by macro granularity. The
-  uplink build's SRAM was 28.547 KiB in release 1.0.1 against the specification's 32 KiB limit (``make synth`` on
-  cb48699), and is at least 29.445 KiB in release 1.1 (a lower bound, see below). The precoder build adds 4 KiB of
-  macros for smo_prec's grid staging (32.547 KiB in release 1.0.1, at least 33.445 KiB in release 1.1), for which
-  the specification sets no limit.
+  uplink build holds 29.445 KiB of SRAM against the specification's 32 KiB limit, and the precoder build 33.445 KiB
+  with smo_prec's 4 KiB of grid staging, for which the specification sets no limit (``make synth`` and ``make synth
+  BUILD=precoder`` on dad201c).
 
 Verification
 ------------

@@ -158,8 +158,8 @@ ending in ``_chk.sv``), which synthesis leaves out.
 Measured figures
 ~~~~~~~~~~~~~~~~
 
-The figures below are copied from :doc:`signoff`, where every measured figure of the release is listed. The
-requirement stands beside each one.
+The figures below were measured on release 1.0, with the requirement beside each one. This tree's figures are in
+:doc:`signoff`.
 
 .. list-table::
    :header-rows: 1
@@ -171,15 +171,15 @@ requirement stands beside each one.
      - Measured by
    * - Full-slot detection job, one 8-layer UE, 256-QAM, doorbell to interrupt
      - at most 220,000 cycles
-     - 199,771 cycles
+     - 200,059 cycles
      - ``make test T=top_full_slot_one_ue``
    * - The same job as eight 1-layer UEs
      - at most 220,000 cycles
-     - 210,340 cycles
+     - 210,723 cycles
      - ``make test T=top_full_slot_eight_ues``
    * - Array busy during the full-slot job
      - at least 65%
-     - 96.8% (one UE), 91.9% (eight UEs)
+     - 96.6% (one UE), 91.7% (eight UEs)
      - the same two tests
    * - Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7
      - within 0.25 dB
@@ -203,7 +203,7 @@ requirement stands beside each one.
      - ``make test T='top_case_ssor_accuracy_*'``
    * - SSOR against exact mode, 273 PRBs, 2 data symbols
      - SSOR not slower than exact
-     - 393,561 against 173,899 cycles (missed)
+     - 393,936 against 171,572 cycles (missed)
      - ``make test T=top_ssor_speed_2sym``
    * - smo_ssor state
      - at most 6 KiB of flops
@@ -215,7 +215,7 @@ requirement stands beside each one.
      - ``make synth UNIT=smo_ssor``
    * - Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols
      - at most 240,000 cycles
-     - 231,390 cycles
+     - 230,969 cycles
      - ``make test T=top_precoder_full_slot``
    * - The same job as eight 1-layer UEs
      - at most 240,000 cycles

@@ -134,15 +134,15 @@ the test memory of :doc:`interface` (read and write-response latency uniform fro
      - ``make coverage`` in ``.ci/run`` on dbcb94c
    * - Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build
      - no negative slack after layout
-     - +21 ps by the synthesis layout estimate, -198 ps unbuffered under ideal clocks
-     - ``make synth`` on cb48699
+     - -70 ps by the synthesis layout estimate, -381 ps unbuffered under ideal clocks
+     - ``make synth`` on dad201c
    * - The same, synthesis only, precoder build
      - no negative slack after layout
-     - +2 ps by the synthesis layout estimate, -270 ps unbuffered under ideal clocks
-     - ``make synth BUILD=precoder`` on cb48699
+     - -71 ps by the synthesis layout estimate, -580 ps unbuffered under ideal clocks
+     - ``make synth BUILD=precoder`` on dad201c
    * - Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below)
      - no negative slack, no violation
-     - not met: the layouts in the table below were timed against port budgets that did not add up, and no unit has been laid out under the budgets of "Port budgets" yet (:doc:`known_issues`)
+     - met by every unit in both builds but smo_idft, which is not laid out (misses 480 MHz in synthesis, listed in :doc:`known_issues`)
      - ``make pnr UNIT=<unit>`` (``BUILD=precoder``)
 
 Area by unit
@@ -152,15 +152,13 @@ Cell and macro area of each unit synthesized alone at the slow corner, and its s
 build. smo_ldl, smo_ssor and smo_jobq were synthesized on the RTL of release 1.0.1 (the banked register file of
 smo_ldl, the cap on lambda, RELEASE_PATCH), and smo_seq on its RTL with the column shifts. The other rows were run
 by ``make synth-units`` or alone on RTL that has not changed since. smo_ssor's RTL of release 1.0 synthesized again
-beside the cap gave 28,047 um2 against the 27,931 of its earlier run, so differences of that size come from the
-run, not the RTL. The whole top came to 171,077 um2 in the uplink build (``make synth`` on cb48699) and 175,591 um2
-in the precoder build (``make synth BUILD=precoder`` on cb48699), before the banked smo_ldl. Release 1.1's whole top
-comes to 250,153 um2 (uplink) and 255,809 um2 (precoder build), ``make synth`` and ``make synth BUILD=precoder`` on
-dad201c, of which smo_idft alone is some 75,000 um2. Its netlist is flat,
-so the report gives no area by unit. The units alone leave out the top's own logic and the optimization across
-unit boundaries. Banking smo_ldl's register file took it from 32,722 um2 to 21,913 um2 (uplink) and from
-32,969 um2 to 22,154 um2 (precoder build). smo_ssor, now the second largest unit, stays above the specification's
-limit of half the array's area (:doc:`known_issues`).
+beside the cap gave 28,047 um2 against the 27,931 of its earlier run, so differences of that size come from the run,
+not the RTL. The units of this tree, smo_idft among them, are in the README's area table. The whole top comes to
+250,153 um2 (uplink) and 255,809 um2 (precoder build), ``make synth`` and ``make synth BUILD=precoder`` on dad201c,
+of which smo_idft alone is some 75,000 um2. Its netlist is flat, so the report gives no area by unit. The units
+alone leave out the top's own logic and the optimization across unit boundaries. Banking smo_ldl's register file
+took it from 32,722 um2 to 21,913 um2 (uplink) and from 32,969 um2 to 22,154 um2 (precoder build). smo_ssor, now the
+second largest unit, stays above the specification's limit of half the array's area (:doc:`known_issues`).
 
 .. list-table::
    :header-rows: 1
