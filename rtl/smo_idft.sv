@@ -205,11 +205,13 @@ module smo_idft
   logic [4:0] p1_shift_q;
   logic [SMO_IDFT_TW_LAT-1:0] tw_history_q;
 
-  // A step's shift is set a cycle after the step begins, from the magnitudes taken then. Its first result comes
-  // back from the array long after that.
+  // A step's shift is set two cycles after the step begins. A step may begin in the cycle of its last result's
+  // write, and that result's magnitude joins a cycle later. The first result of the step comes back from the
+  // array long after that.
   logic [SMO_IDFT_MAG_W-1:0] shift_or_q[CTXS];
   logic [2:0] shift_guard_q[CTXS];
   logic shift_load_q[CTXS];
+  logic shift_set_q[CTXS];
   logic p1_shift_load_q;
 
   // Issue of the active context's step
@@ -553,8 +555,8 @@ module smo_idft
   end
 
   // Results. The array's results arrive late in the cycle, so we register them with their context's shifts
-  // before the rounding and the writes. The magnitudes of the rounded sums are taken a cycle after their
-  // writes, and such a sum counts as in once they are. Twiddle results and exact sums count at their writes.
+  // before the rounding and the writes. Every result counts as in at its write, and the magnitudes of the
+  // rounded sums follow a cycle later (see the shifts below).
   logic res_valid_q;
   logic res_white_valid_q;
   smo_idft_tag_t res_tag_q;
@@ -571,7 +573,6 @@ module smo_idft
   smo_idft_out_shift_t out_shift_q[CTXS];
   logic [CTX_W-1:0] sum_ctx;
   logic sum_exact;
-  logic fold_sum_q;
   logic [CTX_W-1:0] fold_sum_ctx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -681,12 +682,18 @@ module smo_idft
   // Outstanding results
   logic out_inc;
   logic out_dec_sum;
-  logic out_dec_exact;
   logic out_dec_white;
+  logic [1:0] landing[CTXS];
   assign out_inc = leaf_issue && (!leaf_big || quarter_q[0]);
-  assign out_dec_sum = fold_sum_q;
-  assign out_dec_exact = sum_in && sum_exact;
+  assign out_dec_sum = sum_in;
   assign out_dec_white = white_in;
+
+  // Results written in this cycle, by context, so that a step can end with its last write
+  always_comb begin
+    for (int k = 0; k < CTXS; k++) begin
+      landing[k] = 2'(out_dec_sum && sum_ctx == CTX_W'(k)) + 2'(out_dec_white && white_tag.ctx == CTX_W'(k));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -697,9 +704,7 @@ module smo_idft
       for (int k = 0; k < CTXS; k++) begin
         outstanding_q[k] <= outstanding_q[k] + OUT_W'(out_inc && act_q == CTX_W'(k)) +
             OUT_W'(tw_req && walk_act_q == CTX_W'(k)) -
-            OUT_W'(out_dec_sum && fold_sum_ctx_q == CTX_W'(k)) -
-            OUT_W'(out_dec_exact && sum_ctx == CTX_W'(k)) -
-            OUT_W'(out_dec_white && white_tag.ctx == CTX_W'(k));
+            OUT_W'(landing[k]);
       end
     end
   end
@@ -833,14 +838,12 @@ module smo_idft
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fold_sum_q <= 1'b0;
       fold_sum_ctx_q <= '0;
       fold_mask_q <= '0;
       for (int k = 0; k < CTXS; k++) begin
         tile_or_q[k] <= '0;
       end
     end else begin
-      fold_sum_q <= sum_in && !sum_exact;
       fold_sum_ctx_q <= sum_ctx;
       // The shift after a pass-1 leaf followed by its twiddle comes from the twiddle's results alone
       fold_mask_q <= sum_in && !sum_exact && (pass2_q || !p1_fuse_q) ? sum_tag.mask : '0;
@@ -1353,6 +1356,7 @@ module smo_idft
         shift_or_q[k] <= '0;
         shift_guard_q[k] <= '0;
         shift_load_q[k] <= 1'b0;
+        shift_set_q[k] <= 1'b0;
         sigma_q[k] <= '0;
         or_next_q[k] <= '0;
         ctx_q[k] <= CTX_IDLE;
@@ -1450,17 +1454,22 @@ module smo_idft
         end
       end
     end else begin
-      // The last word of a pass-2 row comes in the cycle its first step begins, so it joins that step's shift
-      // and not the step's own magnitudes
+      // In the cycle after a step begins, what joins belongs to the step before (its last rounded sum) or to
+      // the row's load (its last word), so it goes to the new step's shift and not to the step's own
+      // magnitudes
       for (int k = 0; k < CTXS; k++) begin
-        or_next_q[k] <= or_next_q[k] | or_in[k] | (shift_load_q[k] ? '0 : tile_or_q[k]);
+        or_next_q[k] <= or_next_q[k] | (shift_load_q[k] ? '0 : or_in[k] | tile_or_q[k]);
       end
 
-      // Shifts of the steps begun in the last cycle
+      // Shifts of the steps begun two cycles ago
       for (int k = 0; k < CTXS; k++) begin
         shift_load_q[k] <= 1'b0;
+        shift_set_q[k]  <= shift_load_q[k];
         if (shift_load_q[k]) begin
-          shift_q[k] <= smo_idft_bits(shift_or_q[k] | tile_or_q[k]) + 5'(shift_guard_q[k]);
+          shift_or_q[k] <= shift_or_q[k] | or_in[k] | tile_or_q[k];
+        end
+        if (shift_set_q[k]) begin
+          shift_q[k] <= smo_idft_bits(shift_or_q[k]) + 5'(shift_guard_q[k]);
         end
       end
       p1_shift_load_q <= 1'b0;
@@ -1782,9 +1791,9 @@ module smo_idft
         S_RUN: begin
           logic end_ok[CTXS];
           logic found;
-          // A step of a context ends once its issue is over and its last result is in
+          // A step of a context ends once its issue is over, in the cycle its last result is written
           for (int k = 0; k < CTXS; k++) begin
-            end_ok[k] = ctx_q[k] == CTX_WAIT && outstanding_q[k] == '0;
+            end_ok[k] = ctx_q[k] == CTX_WAIT && outstanding_q[k] == OUT_W'(landing[k]);
           end
           found = 1'b0;
           for (int k = 0; k < CTXS; k++) begin
