@@ -366,6 +366,13 @@ module smo_idft
   smo_idft_phase_t pick_step;
   logic start_ok[CTXS];
   logic overlap_ok[CTXS];
+  logic end_go;
+  logic [CTX_W-1:0] end_ctx;
+  logic end_walk[CTXS];
+  smo_idft_step_t fuse_entry;
+  smo_idft_run_e fuse_kind;
+  smo_idft_run_e walk_kind;
+  logic [6:0] walk_rows;
   always_comb begin
     for (int k = 0; k < CTXS; k++) begin
       overlap_ok[k] = !ctx_late_q[k] && panel_rows_q - {coll_vec_q[4:3], 3'd0} > 5'd4;
@@ -398,15 +405,17 @@ module smo_idft
     walk_found = 1'b0;
     walk_pick = walk_act_q;
     for (int i = 1; i <= CTXS; i++) begin
-      if (!walk_found && start_ok[CTX_W'(walk_act_q+CTX_W'(i))] &&
-          kind_q[CTX_W'(walk_act_q+CTX_W'(i))] != SMO_IDFT_RUN_LEAF) begin
+      if (!walk_found && (end_walk[CTX_W'(walk_act_q+CTX_W'(i))] || (start_ok[CTX_W'(walk_act_q+CTX_W'(i))] &&
+          kind_q[CTX_W'(walk_act_q+CTX_W'(i))] != SMO_IDFT_RUN_LEAF))) begin
         walk_pick  = CTX_W'(walk_act_q + CTX_W'(i));
         walk_found = 1'b1;
       end
     end
     walk_pick_go = walk_free && walk_found;
+    walk_kind = end_walk[walk_pick] ? fuse_kind : kind_q[walk_pick];
+    walk_rows = end_walk[walk_pick] ? fuse_entry.s : entry_q[walk_pick].s;
     pick_step = '0;
-    if (kind_q[walk_pick] == SMO_IDFT_RUN_UE) begin
+    if (walk_kind == SMO_IDFT_RUN_UE) begin
       pick_step.phase = ue_j_q[walk_pick];
       pick_step.angle = ue_a_q[walk_pick];
     end
@@ -693,6 +702,31 @@ module smo_idft
     for (int k = 0; k < CTXS; k++) begin
       landing[k] = 2'(out_dec_sum && sum_ctx == CTX_W'(k)) + 2'(out_dec_white && white_tag.ctx == CTX_W'(k));
     end
+  end
+
+  // A step of a context ends once its issue is over, in the cycle its last result is written, one context a
+  // cycle. A pass-1 vector whose leaf is followed by a twiddle step may be picked for the walk in that cycle,
+  // because the walk reads the vector only at its first twiddle, about ten cycles later.
+  always_comb begin
+    logic found;
+    found   = 1'b0;
+    end_ctx = '0;
+    for (int k = 0; k < CTXS; k++) begin
+      if (!found && ctx_q[k] == CTX_WAIT && outstanding_q[k] == OUT_W'(landing[k])) begin
+        end_ctx = CTX_W'(k);
+        found   = 1'b1;
+      end
+    end
+    end_go = state_q == S_RUN && found;
+    for (int k = 0; k < CTXS; k++) begin
+      end_walk[k] = end_go && end_ctx == CTX_W'(k) && !pass2_q && p1_fuse_q && step_q[k] == p1_step_q;
+    end
+  end
+
+  // The step that a pass-1 vector goes straight on to
+  always_comb begin
+    fuse_entry = step_entry(1'b0, p1_step_q + 3'd1);
+    fuse_kind  = kind_at(1'b0, 1'b0, p1_step_q + 3'd1, fuse_entry.kind);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1789,18 +1823,8 @@ module smo_idft
         end
 
         S_RUN: begin
-          logic end_ok[CTXS];
-          logic found;
-          // A step of a context ends once its issue is over, in the cycle its last result is written
-          for (int k = 0; k < CTXS; k++) begin
-            end_ok[k] = ctx_q[k] == CTX_WAIT && outstanding_q[k] == OUT_W'(landing[k]);
-          end
-          found = 1'b0;
-          for (int k = 0; k < CTXS; k++) begin
-            if (end_ok[k] && !found) begin
-              ctx_step_end(CTX_W'(k));
-              found = 1'b1;
-            end
+          if (end_go) begin
+            ctx_step_end(end_ctx);
           end
 
           if (issue_on_q && (issue_done_q || issue_last)) begin
@@ -1906,12 +1930,10 @@ module smo_idft
   // step needs no shift, so a pass-1 vector goes straight on to a twiddle step that follows its leaf, the
   // UE's twiddle after the plan's last step included.
   task automatic ctx_step_end(input logic [CTX_W-1:0] ctx);
-    smo_idft_step_t entry;
-    entry = step_entry(1'b0, p1_step_q + 3'd1);
     if (!pass2_q && p1_fuse_q && step_q[ctx] == p1_step_q) begin
       step_q[ctx]  <= p1_step_q + 3'd1;
-      entry_q[ctx] <= entry;
-      kind_q[ctx]  <= kind_at(1'b0, 1'b0, p1_step_q + 3'd1, entry.kind);
+      entry_q[ctx] <= fuse_entry;
+      kind_q[ctx]  <= fuse_kind;
       ctx_q[ctx]   <= CTX_READY;
     end else if (!pass2_q) begin
       ctx_q[ctx] <= CTX_IDLE;
@@ -2119,7 +2141,7 @@ module smo_idft
   task automatic start_walk();
     walk_done_q <= 1'b0;
     walk_list_q <= '0;
-    walk_left_q <= kind_q[walk_pick] == SMO_IDFT_RUN_UNIT ? entry_q[walk_pick].s : points;
+    walk_left_q <= walk_kind == SMO_IDFT_RUN_UNIT ? walk_rows : points;
     walk_nf_q   <= '0;
     walk_step_q <= pick_step;
   endtask
