@@ -261,6 +261,8 @@ module smo_idft
   // Phase walker
   logic walk_on_q;
   logic walk_done_q;
+  logic walk_ahead_q;
+  logic [OUT_W-1:0] ahead_count_q;
   logic [CTX_W-1:0] walk_act_q;
   logic [SMO_IDFT_LIST_W-1:0] walk_list_q;
   logic [6:0] walk_left_q;
@@ -369,10 +371,14 @@ module smo_idft
   logic end_go;
   logic [CTX_W-1:0] end_ctx;
   logic end_walk[CTXS];
+  logic ahead_ok[CTXS];
+  logic ahead_end;
   smo_idft_step_t fuse_entry;
   smo_idft_run_e fuse_kind;
   smo_idft_run_e walk_kind;
   logic [6:0] walk_rows;
+  smo_idft_step_t walk_entry;
+  smo_idft_run_e walk_run;
   always_comb begin
     for (int k = 0; k < CTXS; k++) begin
       overlap_ok[k] = !ctx_late_q[k] && panel_rows_q - {coll_vec_q[4:3], 3'd0} > 5'd4;
@@ -380,7 +386,8 @@ module smo_idft
   end
   assign issuing = state_q == S_RUN && issue_on_q;
   assign issue_free = state_q == S_RUN && (!issue_on_q || issue_done_q || issue_last);
-  assign walk_free = state_q == S_RUN && (!walk_on_q || walk_done_q || walk_last);
+  // A walk that went ahead of its vector's leaf holds the walker until that leaf ends
+  assign walk_free = state_q == S_RUN && (!walk_on_q || walk_done_q || walk_last) && (!walk_ahead_q || ahead_end);
 
   always_comb begin
     logic found;
@@ -405,15 +412,15 @@ module smo_idft
     walk_found = 1'b0;
     walk_pick = walk_act_q;
     for (int i = 1; i <= CTXS; i++) begin
-      if (!walk_found && (end_walk[CTX_W'(walk_act_q+CTX_W'(i))] || (start_ok[CTX_W'(walk_act_q+CTX_W'(i))] &&
-          kind_q[CTX_W'(walk_act_q+CTX_W'(i))] != SMO_IDFT_RUN_LEAF))) begin
+      if (!walk_found && (end_walk[CTX_W'(walk_act_q+CTX_W'(i))] || ahead_ok[CTX_W'(walk_act_q+CTX_W'(i))] ||
+          (start_ok[CTX_W'(walk_act_q+CTX_W'(i))] && kind_q[CTX_W'(walk_act_q+CTX_W'(i))] != SMO_IDFT_RUN_LEAF))) begin
         walk_pick  = CTX_W'(walk_act_q + CTX_W'(i));
         walk_found = 1'b1;
       end
     end
     walk_pick_go = walk_free && walk_found;
-    walk_kind = end_walk[walk_pick] ? fuse_kind : kind_q[walk_pick];
-    walk_rows = end_walk[walk_pick] ? fuse_entry.s : entry_q[walk_pick].s;
+    walk_kind = end_walk[walk_pick] || ahead_ok[walk_pick] ? fuse_kind : kind_q[walk_pick];
+    walk_rows = end_walk[walk_pick] || ahead_ok[walk_pick] ? fuse_entry.s : entry_q[walk_pick].s;
     pick_step = '0;
     if (walk_kind == SMO_IDFT_RUN_UE) begin
       pick_step.phase = ue_j_q[walk_pick];
@@ -445,13 +452,17 @@ module smo_idft
   assign walk_more = walk_list_q + SMO_IDFT_LIST_W'(walk_count) < SMO_IDFT_LIST_W'(points);
   assign walk_next_row = walk_left_q <= 7'd8;
 
+  // Until its vector's leaf ends, a walk that went ahead takes its step from the panel's
+  assign walk_entry = walk_ahead_q ? fuse_entry : entry_q[walk_act_q];
+  assign walk_run   = walk_ahead_q ? fuse_kind : kind_q[walk_act_q];
+
   always_comb begin
     walk_next_step = walk_step_q;
-    if (walk_nf_q == entry_q[walk_act_q].f - 7'd1) begin
+    if (walk_nf_q == walk_entry.f - 7'd1) begin
       walk_next_step = '0;
     end else begin
-      walk_next_step.phase = walk_step_q.phase + entry_q[walk_act_q].jstep;
-      walk_next_step.angle = walk_step_q.angle + entry_q[walk_act_q].d;
+      walk_next_step.phase = walk_step_q.phase + walk_entry.jstep;
+      walk_next_step.angle = walk_step_q.angle + walk_entry.d;
     end
   end
 
@@ -503,7 +514,7 @@ module smo_idft
   assign tw_tag.ctx = walk_act_q;
   assign tw_tag.base = walk_list_q;
   assign tw_tag.mask = walk_mask;
-  assign tw_start = kind_q[walk_act_q] == SMO_IDFT_RUN_UNIT ? SMO_IDFT_UNIT_START : scal_q.x0;
+  assign tw_start = walk_run == SMO_IDFT_RUN_UNIT ? SMO_IDFT_UNIT_START : scal_q.x0;
   always_comb begin
     for (int c = 0; c < LANES; c++) begin
       tw_angle[c] = phase_lane[c].angle;
@@ -705,12 +716,23 @@ module smo_idft
   end
 
   // A step of a context ends once its issue is over, in the cycle its last result is written, one context a
-  // cycle. A pass-1 vector whose leaf is followed by a twiddle step may be picked for the walk in that cycle,
-  // because the walk reads the vector only at its first twiddle, about ten cycles later.
+  // cycle.
+  //
+  // The twiddle walk of a pass-1 vector whose leaf is followed by a twiddle step does not wait for the leaf's
+  // results, because the twiddles do not depend on them. It may start in any cycle after the leaf's last
+  // operation, and its requests are counted apart until the leaf ends. The leaf then ends ten cycles after its
+  // last operation (the array's eight, our result register and the write), and the walk's first twiddle comes
+  // eleven cycles after its start (our register stage, the generator's nine and the WHITEN's read). So the
+  // vector that the WHITEN reads is complete, and the context already holds the twiddle step, provided the
+  // leaf of the walk's context ends first among the contexts that end together.
   always_comb begin
     logic found;
     found   = 1'b0;
-    end_ctx = '0;
+    end_ctx = walk_act_q;
+    if (walk_ahead_q && ctx_q[walk_act_q] == CTX_WAIT &&
+        outstanding_q[walk_act_q] == OUT_W'(landing[walk_act_q])) begin
+      found = 1'b1;
+    end
     for (int k = 0; k < CTXS; k++) begin
       if (!found && ctx_q[k] == CTX_WAIT && outstanding_q[k] == OUT_W'(landing[k])) begin
         end_ctx = CTX_W'(k);
@@ -718,8 +740,13 @@ module smo_idft
       end
     end
     end_go = state_q == S_RUN && found;
+    ahead_end = end_go && walk_ahead_q && end_ctx == walk_act_q;
     for (int k = 0; k < CTXS; k++) begin
-      end_walk[k] = end_go && end_ctx == CTX_W'(k) && !pass2_q && p1_fuse_q && step_q[k] == p1_step_q;
+      end_walk[k] = end_go && end_ctx == CTX_W'(k) && !pass2_q && p1_fuse_q && step_q[k] == p1_step_q &&
+          !(walk_ahead_q && walk_act_q == CTX_W'(k));
+      ahead_ok[k] = state_q == S_RUN && !pass2_q && p1_fuse_q && ctx_q[k] == CTX_WAIT &&
+          kind_q[k] == SMO_IDFT_RUN_LEAF && step_q[k] == p1_step_q && !(end_go && end_ctx == CTX_W'(k)) &&
+          !(walk_ahead_q && walk_act_q == CTX_W'(k));
     end
   end
 
@@ -737,8 +764,8 @@ module smo_idft
     end else begin
       for (int k = 0; k < CTXS; k++) begin
         outstanding_q[k] <= outstanding_q[k] + OUT_W'(out_inc && act_q == CTX_W'(k)) +
-            OUT_W'(tw_req && walk_act_q == CTX_W'(k)) -
-            OUT_W'(landing[k]);
+            OUT_W'(tw_req && walk_act_q == CTX_W'(k) && (!walk_ahead_q || ahead_end)) +
+            (ahead_end && walk_act_q == CTX_W'(k) ? ahead_count_q : '0) - OUT_W'(landing[k]);
       end
     end
   end
@@ -1445,6 +1472,8 @@ module smo_idft
       tile_col_q <= '0;
       walk_on_q <= 1'b0;
       walk_done_q <= 1'b0;
+      walk_ahead_q <= 1'b0;
+      ahead_count_q <= '0;
       walk_act_q <= '0;
       walk_list_q <= '0;
       walk_left_q <= '0;
@@ -1610,9 +1639,9 @@ module smo_idft
         if (!walk_next_row) begin
           walk_left_q <= walk_left_q - 7'd8;
         end else if (walk_more) begin
-          walk_left_q <= entry_q[walk_act_q].s;
+          walk_left_q <= walk_entry.s;
           walk_step_q <= walk_next_step;
-          walk_nf_q   <= walk_nf_q == entry_q[walk_act_q].f - 7'd1 ? '0 : walk_nf_q + 7'd1;
+          walk_nf_q   <= walk_nf_q == walk_entry.f - 7'd1 ? '0 : walk_nf_q + 7'd1;
         end else begin
           walk_done_q <= 1'b1;
         end
@@ -1826,6 +1855,14 @@ module smo_idft
           if (end_go) begin
             ctx_step_end(end_ctx);
           end
+          if (walk_ahead_q && !ahead_end) begin
+            ahead_count_q <= ahead_count_q + OUT_W'(tw_req);
+          end
+          if (ahead_end) begin
+            walk_ahead_q <= 1'b0;
+            ahead_count_q <= '0;
+            ctx_q[walk_act_q] <= walk_on_q && !walk_done_q ? CTX_ISSUE : CTX_WAIT;
+          end
 
           if (issue_on_q && (issue_done_q || issue_last)) begin
             ctx_q[act_q] <= CTX_WAIT;
@@ -1845,7 +1882,11 @@ module smo_idft
           end
           if (walk_pick_go) begin
             walk_act_q <= walk_pick;
-            ctx_q[walk_pick] <= CTX_ISSUE;
+            if (ahead_ok[walk_pick]) begin
+              walk_ahead_q <= 1'b1;
+            end else begin
+              ctx_q[walk_pick] <= CTX_ISSUE;
+            end
             walk_on_q <= 1'b1;
             start_walk();
           end else if (walk_free) begin

@@ -3,6 +3,7 @@ module smo_idft_chk
   import smo_pkg::*;
   import smo_cmac_pkg::*;
   import smo_idft_plans_pkg::*;
+  import smo_idft_pkg::*;
 (
     input logic                                                     clk,
     input logic                                                     rst_n,
@@ -51,7 +52,10 @@ module smo_idft_chk
     input logic                                                     eng_write,
     input logic                                                     ue_store,
     input logic                                                     go_held_q,
-    input logic                                                     busy_q
+    input logic                                                     busy_q,
+    input logic                                                     tw_res_valid,
+    input logic                [SMO_IDFT_TAG_W-1:0]                 tw_res_tag,
+    input smo_idft_run_e                                            kind_q      [4]
 );
 
   localparam int unsigned TILE_WORDS = 160;
@@ -199,6 +203,18 @@ module smo_idft_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: tile word read in the cycle it is written");
+  end
+
+  // A twiddle result is applied only once its vector's leaf has ended, because a walk may start before the
+  // leaf's last result is in
+  smo_idft_tag_t tw_tag_in;
+  assign tw_tag_in = smo_idft_tag_t'(tw_res_tag);
+
+  a_twiddle_after_leaf :
+  assert property (@(posedge clk) disable iff (!rst_n) tw_res_valid |-> kind_q[tw_tag_in.ctx] != SMO_IDFT_RUN_LEAF)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: twiddle result for a vector whose leaf has not ended");
   end
 
   // The four operations of a leaf above 8 points go out back to back, because each reads its inputs from

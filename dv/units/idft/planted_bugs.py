@@ -32,6 +32,8 @@ BUGS = [
      "+job=late"),
     ("next panel's drain starts under a stalled beat", "if (!(p1_last_q && drain_busy)) begin", "if (1'b1) begin",
      "+write_stall=400"),
+    ("twiddle walk goes ahead of a leaf that is still issuing", "p1_fuse_q && ctx_q[k] == CTX_WAIT &&",
+     "p1_fuse_q && (ctx_q[k] == CTX_WAIT || ctx_q[k] == CTX_ISSUE) &&", ""),
 ]
 
 
