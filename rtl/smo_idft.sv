@@ -454,7 +454,7 @@ module smo_idft
 
   // Until its vector's leaf ends, a walk that went ahead takes its step from the panel's
   assign walk_entry = walk_ahead_q ? fuse_entry : entry_q[walk_act_q];
-  assign walk_run   = walk_ahead_q ? fuse_kind : kind_q[walk_act_q];
+  assign walk_run = walk_ahead_q ? fuse_kind : kind_q[walk_act_q];
 
   always_comb begin
     walk_next_step = walk_step_q;
@@ -2304,6 +2304,7 @@ module smo_idft
   logic unused_fields;
   assign unused_fields = ^{cmac_idft_res, rd_idft_beat.last, cmd_q.ue, cmd_q.slot, scal_q.slot, scal_q.job_tag, scal_q.ue,
       size_q.prbs, entry_q[0].kind, entry_q[0].copies, entry_q[0].guard, entry_q[1].kind, entry_q[1].copies,
-      entry_q[1].guard, phase_stride, phase_unit, phase_modulus};
+      entry_q[1].guard, phase_stride, phase_unit, phase_modulus, walk_entry.kind, walk_entry.q, walk_entry.copies,
+      walk_entry.width, walk_entry.guard, walk_entry.reg_sel};
 
 endmodule

@@ -562,10 +562,12 @@ coefficients exactly.
 
 The results reach the unit late in the cycle, 0.375 T after the edge by the budgets of ``syn/smo.sdc``, so we
 register them on arrival together with the rounding and output shifts of their context, and round and write
-them in the next cycle. The magnitudes of the rounded sums join the context's OR one cycle after their
-writes, and only then does such a sum count as in. Twiddle results and exact sums count at their writes. A
-step's shift is set one cycle after the step begins, from the OR taken in that cycle, and its first result is
-back at least nine cycles later. The magnitude that goes into the OR is not the absolute value itself but a
+them in the next cycle. Every result counts as in at its write, and a context's step ends in the cycle its
+last result is written, ten cycles after the step's last operation. The magnitudes of the rounded sums join the
+context's OR a cycle after their writes, so a step's shift is set two cycles after the step begins. The cycle
+after the begin adds what joins then (the last rounded sum of the step before, or the last word of a pass-2
+row's load) to the new step's shift rather than to its own OR, and the cycle after that takes the bit length.
+The step's first result is back at least nine cycles after its begin. The magnitude that goes into the OR is not the absolute value itself but a
 value of the same bit length, which is all the shift needs. A negative part p stands for ``~p + 1`` by ``~p``
 with its lowest clear bit set, so no carry chain is needed. For example, p = -8 gives ``~p`` = 7 with bit 3
 set, 15, whose bit length of 4 is that of 8.
@@ -579,10 +581,23 @@ comes back with its tag and goes to the array as a ``WHITEN`` with the gathered 
 twiddles on the column bus. The UE's twiddle after pass 1 is the same walk over one row per vector with the phase step k1, and
 the ``TW(0)`` step ahead of a lone pass 2 walks with a phase step of zero.
 
+In pass 1 the walk of a twiddle step that follows a leaf does not wait for the leaf's results, because its
+twiddles do not depend on them. The walker may take such a vector in any cycle after the leaf's last operation.
+Until the leaf ends, the walk takes its entry and kind from the panel's step, its requests are counted apart and
+added to the context's count at the end, and the walker takes no other vector. The leaf's last result is
+written ten cycles after its last operation, and the walk's first ``WHITEN`` reads the vector eleven cycles
+after the walk starts, so at least twelve after that operation. The vector is then complete and its context
+holds the twiddle step, as long as the leaf of the walk's context ends first among those that end in the same
+cycle, which the step end sees to. The checker asserts that no twiddle result reaches a vector whose leaf has
+not ended (``a_twiddle_after_leaf``). For example, with M2 = 60 the 5-point leaf of a vector issues its twelve
+operations, the walk of its UE twiddle can start the cycle after the last of them, and its eight ``WHITEN``
+operations then begin two cycles after the leaf's last result is written.
+
 Leaf products and twiddle walks have an issuer each, so a context can walk its twiddles while another issues
 leaf products to the array. Each issuer goes round the contexts that are ready for its kind of step and picks
 the next one in the cycle of the last operation before it, so the array sees no gap between two contexts. A
-context starts its next step only when every result of its last one is in. A twiddle result takes the array
+context starts its next step in the cycle its last result is written, and the walker may take a pass-1 vector
+for its twiddle step in that cycle too. A twiddle result takes the array
 ahead of a leaf operation. Neither looks at ``seq_idft_op_ready``, which comes late in the cycle. A UE starts
 only a cycle after the unit has seen the ready, and smo_seq keeps it high while phase 2 holds the array, which
 the checker asserts. A leaf of 9 to 16 points starts only when no twiddle result can arrive in its four cycles,
@@ -814,6 +829,7 @@ second row of a pair in the first row's bank        the samples against ``x(n)``
 late scalar of a failed job not dropped             the testbench's cycle watchdog
 next panel's drain starts under a stalled beat      the checker's ``a_drain_start_idle``, with
                                                     ``+write_stall=400``
+twiddle walk goes ahead of a leaf still issuing     the checker's ``a_twiddle_after_leaf``
 ==================================================  ==================================================================
 
 Measured
@@ -826,17 +842,17 @@ cycles). The model's figure is that of the table above.
 =====  ===========  ===============  =========
 N      ideal        720 cycles       model
 =====  ===========  ===============  =========
-1      54           112              42
-64     1,234        1,297            720
-243    6,766        6,828            4,976
-270    6,090        6,151            4,640
+1      52           110              42
+64     1,136        1,199            720
+243    6,244        6,306            4,976
+270    5,942        6,003            4,640
 =====  ===========  ===============  =========
 
-The figures are of a04b41b. Its result registers, the later magnitudes and the register stage of the twiddle
-walk add two to three cycles to the turnaround of every step, which costs 145 cycles a symbol at N = 270
-(6,006 before them). For the full carrier that is about 73,800 cycles of phase 2 at 720 cycles of latency
-against the model's 55,680. The whole job takes 254,327 cycles against the specification's 240,000 (``make
-test T=top_tp_full_carrier`` on a04b41b, 252,640 on 31f87f1). The test memory keeps the write DMA's
+A step ends in the cycle its last result is written and the next step's first operation goes out two cycles
+later, and a pass-1 twiddle walk starts ahead of its leaf's results, so the result registers and the later
+magnitudes add no cycle to a step's turnaround. For the full carrier phase 2 takes about 72,000 cycles at 720
+cycles of latency against the model's 55,680. The whole job takes 252,886 cycles against the specification's
+240,000 (``make test T=top_tp_full_carrier``, 252,498 in the precoder build). The test memory keeps the write DMA's
 limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the testbench, so the
 figures leave out the write DMA's time for them.
 
@@ -851,7 +867,7 @@ vector's results, with only four vectors in the gather register.
 Known limits
 ------------
 
-* The unit misses the full-carrier target. Its phase 2 takes about 33% more than the model's, where the
+* The unit misses the full-carrier target. Its phase 2 takes about 29% more than the model's, where the
   job's budget allows about 12% more (see "Measured").
 * For M2 above 1 an LLR run is at most eight samples long (5,184 runs for the full carrier against the
   model's 54 runs of 16 a panel, which is 2,592), so the write DMA writes about twice as many LLR bursts as the
