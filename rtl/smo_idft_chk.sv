@@ -210,6 +210,17 @@ module smo_idft_chk
   smo_idft_tag_t tw_tag_in;
   assign tw_tag_in = smo_idft_tag_t'(tw_res_tag);
 
+  // A walk may start the cycle after its leaf's last operation only because the twiddle generator's latency is
+  // at least the array's
+  initial begin
+    a_twiddle_latency :
+    assert (smo_idft_tw_pkg::SMO_IDFT_TW_LAT >= SMO_CMAC_SUM_LAT)
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_idft: twiddle latency below the array's");
+    end
+  end
+
   a_twiddle_after_leaf :
   assert property (@(posedge clk) disable iff (!rst_n) tw_res_valid |-> kind_q[tw_tag_in.ctx] != SMO_IDFT_RUN_LEAF)
   else begin
