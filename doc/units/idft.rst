@@ -588,8 +588,10 @@ added to the context's count at the end, and the walker takes no other vector. T
 written ten cycles after its last operation, and the walk's first ``WHITEN`` reads the vector eleven cycles
 after the walk starts, so at least twelve after that operation. The vector is then complete and its context
 holds the twiddle step, as long as the leaf of the walk's context ends first among those that end in the same
-cycle, which the step end sees to. The checker asserts that no twiddle result reaches a vector whose leaf has
-not ended (``a_twiddle_after_leaf``). For example, with M2 = 60 the 5-point leaf of a vector issues its twelve
+cycle, which the step end sees to. The margin of one cycle rests on the generator's latency of nine against
+the array's eight. The checker asserts both, that no twiddle result reaches a vector whose leaf has not ended
+(``a_twiddle_after_leaf``) and that ``SMO_IDFT_TW_LAT`` is at least ``SMO_CMAC_SUM_LAT``
+(``a_twiddle_latency``). For example, with M2 = 60 the 5-point leaf of a vector issues its twelve
 operations, the walk of its UE twiddle can start the cycle after the last of them, and its eight ``WHITEN``
 operations then begin two cycles after the leaf's last result is written.
 
