@@ -371,6 +371,7 @@ module smo_idft
   logic end_go;
   logic [CTX_W-1:0] end_ctx;
   logic end_walk[CTXS];
+  logic end_idle[CTXS];
   logic ahead_ok[CTXS];
   logic ahead_end;
   smo_idft_step_t fuse_entry;
@@ -744,6 +745,10 @@ module smo_idft
     for (int k = 0; k < CTXS; k++) begin
       end_walk[k] = end_go && end_ctx == CTX_W'(k) && !pass2_q && p1_fuse_q && step_q[k] == p1_step_q &&
           !(walk_ahead_q && walk_act_q == CTX_W'(k));
+      // A context whose step ends to idle counts as idle in that cycle, because what reads its bank next (a
+      // store, the samples or a load) comes two cycles later at the earliest
+      end_idle[k] = ctx_q[k] == CTX_IDLE || (end_go && end_ctx == CTX_W'(k) &&
+          (pass2_q ? exact_q[k] : !(p1_fuse_q && step_q[k] == p1_step_q)));
       ahead_ok[k] = state_q == S_RUN && !pass2_q && p1_fuse_q && ctx_q[k] == CTX_WAIT &&
           kind_q[k] == SMO_IDFT_RUN_LEAF && step_q[k] == p1_step_q && !(end_go && end_ctx == CTX_W'(k)) &&
           !(walk_ahead_q && walk_act_q == CTX_W'(k));
@@ -2030,7 +2035,7 @@ module smo_idft
     done_seen = 1'b0;
     done_vec = done_vec_q;
     for (int k = 0; k < 2; k++) begin
-      if (pslot_q[k] == SLOT_RUN && ctx_q[2*k] == CTX_IDLE && (!pslot_two_q[k] || ctx_q[2*k+1] == CTX_IDLE)) begin
+      if (pslot_q[k] == SLOT_RUN && end_idle[2*k] && (!pslot_two_q[k] || end_idle[2*k+1])) begin
         if (!pass2_q) begin
           pslot_q[k] <= pslot_out_q[k] ? SLOT_EMPTY : SLOT_DONE;
           done_vec = done_vec + (pslot_two_q[k] ? 5'd2 : 5'd1);
