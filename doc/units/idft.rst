@@ -615,7 +615,8 @@ the panel in pairs of vectors, with two pairs in the four contexts. While one pa
 the other pair once it is done and loads the next pair into the same banks, word by word, and the step's shift
 comes from the OR of every context over the whole panel. Once the last pair of a step has been loaded, the
 first pair of the next step is loaded beside the store of the first slot that is done and waits there for the
-next step's shift. A step ends once every result is in. If a pair still waits for its store then, the next load
+next step's shift. A pair counts as done, and its store can start, in the cycle its second context's step ends.
+A step ends once every result is in. If a pair still waits for its store then, the next load
 takes that store with it. Both are safe in a panel of three pairs or more, because the pairs loaded first are
 never those still waiting. Smaller panels store every pair before the step ends.
 
@@ -844,17 +845,17 @@ cycles). The model's figure is that of the table above.
 =====  ===========  ===============  =========
 N      ideal        720 cycles       model
 =====  ===========  ===============  =========
-1      52           110              42
-64     1,136        1,199            720
-243    6,244        6,306            4,976
-270    5,942        6,003            4,640
+1      51           109              42
+64     1,122        1,185            720
+243    6,190        6,252            4,976
+270    5,895        5,956            4,640
 =====  ===========  ===============  =========
 
 A step ends in the cycle its last result is written and the next step's first operation goes out two cycles
 later, and a pass-1 twiddle walk starts ahead of its leaf's results, so the result registers and the later
-magnitudes add no cycle to a step's turnaround. For the full carrier phase 2 takes about 72,000 cycles at 720
-cycles of latency against the model's 55,680. The whole job takes 252,886 cycles against the specification's
-240,000 (``make test T=top_tp_full_carrier``, 252,498 in the precoder build). The test memory keeps the write DMA's
+magnitudes add no cycle to a step's turnaround. For the full carrier phase 2 takes about 71,500 cycles at 720
+cycles of latency against the model's 55,680. The whole job takes 251,979 cycles against the specification's
+240,000 (``make test T=top_tp_full_carrier``, 251,900 in the precoder build). The test memory keeps the write DMA's
 limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the testbench, so the
 figures leave out the write DMA's time for them.
 
@@ -869,7 +870,7 @@ vector's results, with only four vectors in the gather register.
 Known limits
 ------------
 
-* The unit misses the full-carrier target. Its phase 2 takes about 29% more than the model's, where the
+* The unit misses the full-carrier target. Its phase 2 takes about 28% more than the model's, where the
   job's budget allows about 12% more (see "Measured").
 * For M2 above 1 an LLR run is at most eight samples long (5,184 runs for the full carrier against the
   model's 54 runs of 16 a panel, which is 2,592), so the write DMA writes about twice as many LLR bursts as the
