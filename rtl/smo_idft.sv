@@ -745,8 +745,8 @@ module smo_idft
     for (int k = 0; k < CTXS; k++) begin
       end_walk[k] = end_go && end_ctx == CTX_W'(k) && !pass2_q && p1_fuse_q && step_q[k] == p1_step_q &&
           !(walk_ahead_q && walk_act_q == CTX_W'(k));
-      // A context whose step ends to idle counts as idle in that cycle, because what reads its bank next (a
-      // store, the samples or a load) comes two cycles later at the earliest
+      // A context whose step ends to idle counts as idle in that cycle. What reads its banks next (a store,
+      // the samples or a load) does so in a later cycle, when the step's last write is in.
       end_idle[k] = ctx_q[k] == CTX_IDLE || (end_go && end_ctx == CTX_W'(k) &&
           (pass2_q ? exact_q[k] : !(p1_fuse_q && step_q[k] == p1_step_q)));
       ahead_ok[k] = state_q == S_RUN && !pass2_q && p1_fuse_q && ctx_q[k] == CTX_WAIT &&
