@@ -332,8 +332,8 @@ Alone, the keeper has 421 registers and 725.0 um2, and meets 480 MHz by the layo
 and misses by 138 ps under ideal clocks (``make synth UNIT=smo_idft_phase``). Its worst path runs from the
 ``op`` and ``op_step`` ports, which the constraints then took as arriving 30% into the cycle (625 ps),
 through the load's three adds into the lanes. ``op`` and ``op_step`` therefore come straight from registers of the
-planner. Inside smo_idft that path is not one of the two failing paths that the layout estimate of ``make synth
-UNIT=smo_idft`` reports, which are the operation output (-45 ps) and a stage of the twiddle generator (-30 ps).
+planner. Inside smo_idft that path meets by the layout estimate of ``make synth UNIT=smo_idft``, whose only failing
+path is the operation output (-43 ps).
 
 In the twiddle step of pass 1, lane c of word w of vector k1 needs ``j = (8w + c) k1 mod M``. The planner keeps
 ``(k1, k1 R_M)`` by adding ``unit`` once a vector (k1 stays below M1, so it never wraps), loads it at the start
@@ -741,7 +741,7 @@ Storage
 ~~~~~~~
 
 The table counts the flops of the unit from the RTL, about 58 Kibit beside the twiddle pipeline's. Synthesis
-gives 64,481 registers for the whole unit, twiddle units included (``make synth UNIT=smo_idft``).
+gives 64,480 registers for the whole unit, twiddle units included (``make synth UNIT=smo_idft``).
 Phase 2 adds no SRAM. The tile buffers hold at most 128 words of a panel.
 
 =============================  ======  ==========================================================
@@ -886,8 +886,9 @@ Known limits
   with TP records. A job that brought one and not the other would leave the tags of its slot out of step for
   good, and the next TP job of the slot would wait for its scalars forever. The unit checkers cannot see both
   counts, so only the top-level tests would show such a job.
-* The unit misses 480 MHz by synthesis, by 45 ps by the layout estimate and by 403 ps under ideal clocks
-  (``make synth UNIT=smo_idft``, 75,386 um2), and it has no layout. The worst paths are listed in
+* The unit misses 480 MHz by synthesis, by 43 ps by the layout estimate and by 427 ps under ideal clocks
+  (``make synth UNIT=smo_idft``, 74,820 um2), and it has no layout. Under ideal clocks the input
+  ``seq_idft_sample_ready`` misses by 18 ps into the sample slice, through its unbuffered fan-out of 117. The worst paths are listed in
   :doc:`../known_issues`.
 
 Open risks
