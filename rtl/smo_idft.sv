@@ -205,11 +205,13 @@ module smo_idft
   logic [4:0] p1_shift_q;
   logic [SMO_IDFT_TW_LAT-1:0] tw_history_q;
 
-  // A step's shift is set a cycle after the step begins, from the magnitudes taken then. Its first result comes
-  // back from the array long after that.
+  // A step's shift is set two cycles after the step begins. A step may begin in the cycle of its last result's
+  // write, and that result's magnitude joins a cycle later. The first result of the step comes back from the
+  // array long after that.
   logic [SMO_IDFT_MAG_W-1:0] shift_or_q[CTXS];
   logic [2:0] shift_guard_q[CTXS];
   logic shift_load_q[CTXS];
+  logic shift_set_q[CTXS];
   logic p1_shift_load_q;
 
   // Issue of the active context's step
@@ -259,6 +261,8 @@ module smo_idft
   // Phase walker
   logic walk_on_q;
   logic walk_done_q;
+  logic walk_ahead_q;
+  logic [OUT_W-1:0] ahead_count_q;
   logic [CTX_W-1:0] walk_act_q;
   logic [SMO_IDFT_LIST_W-1:0] walk_list_q;
   logic [6:0] walk_left_q;
@@ -364,6 +368,18 @@ module smo_idft
   smo_idft_phase_t pick_step;
   logic start_ok[CTXS];
   logic overlap_ok[CTXS];
+  logic end_go;
+  logic [CTX_W-1:0] end_ctx;
+  logic end_walk[CTXS];
+  logic end_idle[CTXS];
+  logic ahead_ok[CTXS];
+  logic ahead_end;
+  smo_idft_step_t fuse_entry;
+  smo_idft_run_e fuse_kind;
+  smo_idft_run_e walk_kind;
+  logic [6:0] walk_rows;
+  smo_idft_step_t walk_entry;
+  smo_idft_run_e walk_run;
   always_comb begin
     for (int k = 0; k < CTXS; k++) begin
       overlap_ok[k] = !ctx_late_q[k] && panel_rows_q - {coll_vec_q[4:3], 3'd0} > 5'd4;
@@ -371,7 +387,8 @@ module smo_idft
   end
   assign issuing = state_q == S_RUN && issue_on_q;
   assign issue_free = state_q == S_RUN && (!issue_on_q || issue_done_q || issue_last);
-  assign walk_free = state_q == S_RUN && (!walk_on_q || walk_done_q || walk_last);
+  // A walk that went ahead of its vector's leaf holds the walker until that leaf ends
+  assign walk_free = state_q == S_RUN && (!walk_on_q || walk_done_q || walk_last) && (!walk_ahead_q || ahead_end);
 
   always_comb begin
     logic found;
@@ -396,15 +413,17 @@ module smo_idft
     walk_found = 1'b0;
     walk_pick = walk_act_q;
     for (int i = 1; i <= CTXS; i++) begin
-      if (!walk_found && start_ok[CTX_W'(walk_act_q+CTX_W'(i))] &&
-          kind_q[CTX_W'(walk_act_q+CTX_W'(i))] != SMO_IDFT_RUN_LEAF) begin
+      if (!walk_found && (end_walk[CTX_W'(walk_act_q+CTX_W'(i))] || ahead_ok[CTX_W'(walk_act_q+CTX_W'(i))] ||
+          (start_ok[CTX_W'(walk_act_q+CTX_W'(i))] && kind_q[CTX_W'(walk_act_q+CTX_W'(i))] != SMO_IDFT_RUN_LEAF))) begin
         walk_pick  = CTX_W'(walk_act_q + CTX_W'(i));
         walk_found = 1'b1;
       end
     end
     walk_pick_go = walk_free && walk_found;
+    walk_kind = end_walk[walk_pick] || ahead_ok[walk_pick] ? fuse_kind : kind_q[walk_pick];
+    walk_rows = end_walk[walk_pick] || ahead_ok[walk_pick] ? fuse_entry.s : entry_q[walk_pick].s;
     pick_step = '0;
-    if (kind_q[walk_pick] == SMO_IDFT_RUN_UE) begin
+    if (walk_kind == SMO_IDFT_RUN_UE) begin
       pick_step.phase = ue_j_q[walk_pick];
       pick_step.angle = ue_a_q[walk_pick];
     end
@@ -434,13 +453,17 @@ module smo_idft
   assign walk_more = walk_list_q + SMO_IDFT_LIST_W'(walk_count) < SMO_IDFT_LIST_W'(points);
   assign walk_next_row = walk_left_q <= 7'd8;
 
+  // Until its vector's leaf ends, a walk that went ahead takes its step from the panel's
+  assign walk_entry = walk_ahead_q ? fuse_entry : entry_q[walk_act_q];
+  assign walk_run = walk_ahead_q ? fuse_kind : kind_q[walk_act_q];
+
   always_comb begin
     walk_next_step = walk_step_q;
-    if (walk_nf_q == entry_q[walk_act_q].f - 7'd1) begin
+    if (walk_nf_q == walk_entry.f - 7'd1) begin
       walk_next_step = '0;
     end else begin
-      walk_next_step.phase = walk_step_q.phase + entry_q[walk_act_q].jstep;
-      walk_next_step.angle = walk_step_q.angle + entry_q[walk_act_q].d;
+      walk_next_step.phase = walk_step_q.phase + walk_entry.jstep;
+      walk_next_step.angle = walk_step_q.angle + walk_entry.d;
     end
   end
 
@@ -492,7 +515,7 @@ module smo_idft
   assign tw_tag.ctx = walk_act_q;
   assign tw_tag.base = walk_list_q;
   assign tw_tag.mask = walk_mask;
-  assign tw_start = kind_q[walk_act_q] == SMO_IDFT_RUN_UNIT ? SMO_IDFT_UNIT_START : scal_q.x0;
+  assign tw_start = walk_run == SMO_IDFT_RUN_UNIT ? SMO_IDFT_UNIT_START : scal_q.x0;
   always_comb begin
     for (int c = 0; c < LANES; c++) begin
       tw_angle[c] = phase_lane[c].angle;
@@ -553,8 +576,8 @@ module smo_idft
   end
 
   // Results. The array's results arrive late in the cycle, so we register them with their context's shifts
-  // before the rounding and the writes. The magnitudes of the rounded sums are taken a cycle after their
-  // writes, and such a sum counts as in once they are. Twiddle results and exact sums count at their writes.
+  // before the rounding and the writes. Every result counts as in at its write, and the magnitudes of the
+  // rounded sums follow a cycle later (see the shifts below).
   logic res_valid_q;
   logic res_white_valid_q;
   smo_idft_tag_t res_tag_q;
@@ -571,7 +594,6 @@ module smo_idft
   smo_idft_out_shift_t out_shift_q[CTXS];
   logic [CTX_W-1:0] sum_ctx;
   logic sum_exact;
-  logic fold_sum_q;
   logic [CTX_W-1:0] fold_sum_ctx_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -681,12 +703,63 @@ module smo_idft
   // Outstanding results
   logic out_inc;
   logic out_dec_sum;
-  logic out_dec_exact;
   logic out_dec_white;
+  logic [1:0] landing[CTXS];
   assign out_inc = leaf_issue && (!leaf_big || quarter_q[0]);
-  assign out_dec_sum = fold_sum_q;
-  assign out_dec_exact = sum_in && sum_exact;
+  assign out_dec_sum = sum_in;
   assign out_dec_white = white_in;
+
+  // Results written in this cycle, by context, so that a step can end with its last write
+  always_comb begin
+    for (int k = 0; k < CTXS; k++) begin
+      landing[k] = 2'(out_dec_sum && sum_ctx == CTX_W'(k)) + 2'(out_dec_white && white_tag.ctx == CTX_W'(k));
+    end
+  end
+
+  // A step of a context ends once its issue is over, in the cycle its last result is written, one context a
+  // cycle.
+  //
+  // The twiddle walk of a pass-1 vector whose leaf is followed by a twiddle step does not wait for the leaf's
+  // results, because the twiddles do not depend on them. It may start in any cycle after the leaf's last
+  // operation, and its requests are counted apart until the leaf ends. The leaf then ends ten cycles after its
+  // last operation (the array's eight, our result register and the write), and the walk's first twiddle comes
+  // eleven cycles after its start (our register stage, the generator's nine and the WHITEN's read). So the
+  // vector that the WHITEN reads is complete, and the context already holds the twiddle step, provided the
+  // leaf of the walk's context ends first among the contexts that end together.
+  always_comb begin
+    logic found;
+    found   = 1'b0;
+    end_ctx = walk_act_q;
+    if (walk_ahead_q && ctx_q[walk_act_q] == CTX_WAIT &&
+        outstanding_q[walk_act_q] == OUT_W'(landing[walk_act_q])) begin
+      found = 1'b1;
+    end
+    for (int k = 0; k < CTXS; k++) begin
+      if (!found && ctx_q[k] == CTX_WAIT && outstanding_q[k] == OUT_W'(landing[k])) begin
+        end_ctx = CTX_W'(k);
+        found   = 1'b1;
+      end
+    end
+    end_go = state_q == S_RUN && found;
+    ahead_end = end_go && walk_ahead_q && end_ctx == walk_act_q;
+    for (int k = 0; k < CTXS; k++) begin
+      end_walk[k] = end_go && end_ctx == CTX_W'(k) && !pass2_q && p1_fuse_q && step_q[k] == p1_step_q &&
+          !(walk_ahead_q && walk_act_q == CTX_W'(k));
+      // A context whose step ends to idle counts as idle in that cycle. What reads its banks next (a store,
+      // the samples or a load) does so in a later cycle, when the step's last write is in.
+      end_idle[k] = ctx_q[k] == CTX_IDLE || (end_go && end_ctx == CTX_W'(k) &&
+          (pass2_q ? exact_q[k] : !(p1_fuse_q && step_q[k] == p1_step_q)));
+      ahead_ok[k] = state_q == S_RUN && !pass2_q && p1_fuse_q && ctx_q[k] == CTX_WAIT &&
+          kind_q[k] == SMO_IDFT_RUN_LEAF && step_q[k] == p1_step_q && !(end_go && end_ctx == CTX_W'(k)) &&
+          !(walk_ahead_q && walk_act_q == CTX_W'(k));
+    end
+  end
+
+  // The step that a pass-1 vector goes straight on to
+  always_comb begin
+    fuse_entry = step_entry(1'b0, p1_step_q + 3'd1);
+    fuse_kind  = kind_at(1'b0, 1'b0, p1_step_q + 3'd1, fuse_entry.kind);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -696,10 +769,8 @@ module smo_idft
     end else begin
       for (int k = 0; k < CTXS; k++) begin
         outstanding_q[k] <= outstanding_q[k] + OUT_W'(out_inc && act_q == CTX_W'(k)) +
-            OUT_W'(tw_req && walk_act_q == CTX_W'(k)) -
-            OUT_W'(out_dec_sum && fold_sum_ctx_q == CTX_W'(k)) -
-            OUT_W'(out_dec_exact && sum_ctx == CTX_W'(k)) -
-            OUT_W'(out_dec_white && white_tag.ctx == CTX_W'(k));
+            OUT_W'(tw_req && walk_act_q == CTX_W'(k) && (!walk_ahead_q || ahead_end)) +
+            (ahead_end && walk_act_q == CTX_W'(k) ? ahead_count_q : '0) - OUT_W'(landing[k]);
       end
     end
   end
@@ -833,14 +904,12 @@ module smo_idft
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fold_sum_q <= 1'b0;
       fold_sum_ctx_q <= '0;
       fold_mask_q <= '0;
       for (int k = 0; k < CTXS; k++) begin
         tile_or_q[k] <= '0;
       end
     end else begin
-      fold_sum_q <= sum_in && !sum_exact;
       fold_sum_ctx_q <= sum_ctx;
       // The shift after a pass-1 leaf followed by its twiddle comes from the twiddle's results alone
       fold_mask_q <= sum_in && !sum_exact && (pass2_q || !p1_fuse_q) ? sum_tag.mask : '0;
@@ -1353,6 +1422,7 @@ module smo_idft
         shift_or_q[k] <= '0;
         shift_guard_q[k] <= '0;
         shift_load_q[k] <= 1'b0;
+        shift_set_q[k] <= 1'b0;
         sigma_q[k] <= '0;
         or_next_q[k] <= '0;
         ctx_q[k] <= CTX_IDLE;
@@ -1407,6 +1477,8 @@ module smo_idft
       tile_col_q <= '0;
       walk_on_q <= 1'b0;
       walk_done_q <= 1'b0;
+      walk_ahead_q <= 1'b0;
+      ahead_count_q <= '0;
       walk_act_q <= '0;
       walk_list_q <= '0;
       walk_left_q <= '0;
@@ -1450,17 +1522,22 @@ module smo_idft
         end
       end
     end else begin
-      // The last word of a pass-2 row comes in the cycle its first step begins, so it joins that step's shift
-      // and not the step's own magnitudes
+      // In the cycle after a step begins, what joins belongs to the step before (its last rounded sum) or to
+      // the row's load (its last word), so it goes to the new step's shift and not to the step's own
+      // magnitudes
       for (int k = 0; k < CTXS; k++) begin
-        or_next_q[k] <= or_next_q[k] | or_in[k] | (shift_load_q[k] ? '0 : tile_or_q[k]);
+        or_next_q[k] <= or_next_q[k] | (shift_load_q[k] ? '0 : or_in[k] | tile_or_q[k]);
       end
 
-      // Shifts of the steps begun in the last cycle
+      // Shifts of the steps begun two cycles ago
       for (int k = 0; k < CTXS; k++) begin
         shift_load_q[k] <= 1'b0;
+        shift_set_q[k]  <= shift_load_q[k];
         if (shift_load_q[k]) begin
-          shift_q[k] <= smo_idft_bits(shift_or_q[k] | tile_or_q[k]) + 5'(shift_guard_q[k]);
+          shift_or_q[k] <= shift_or_q[k] | or_in[k] | tile_or_q[k];
+        end
+        if (shift_set_q[k]) begin
+          shift_q[k] <= smo_idft_bits(shift_or_q[k]) + 5'(shift_guard_q[k]);
         end
       end
       p1_shift_load_q <= 1'b0;
@@ -1567,9 +1644,9 @@ module smo_idft
         if (!walk_next_row) begin
           walk_left_q <= walk_left_q - 7'd8;
         end else if (walk_more) begin
-          walk_left_q <= entry_q[walk_act_q].s;
+          walk_left_q <= walk_entry.s;
           walk_step_q <= walk_next_step;
-          walk_nf_q   <= walk_nf_q == entry_q[walk_act_q].f - 7'd1 ? '0 : walk_nf_q + 7'd1;
+          walk_nf_q   <= walk_nf_q == walk_entry.f - 7'd1 ? '0 : walk_nf_q + 7'd1;
         end else begin
           walk_done_q <= 1'b1;
         end
@@ -1780,18 +1857,16 @@ module smo_idft
         end
 
         S_RUN: begin
-          logic end_ok[CTXS];
-          logic found;
-          // A step of a context ends once its issue is over and its last result is in
-          for (int k = 0; k < CTXS; k++) begin
-            end_ok[k] = ctx_q[k] == CTX_WAIT && outstanding_q[k] == '0;
+          if (end_go) begin
+            ctx_step_end(end_ctx);
           end
-          found = 1'b0;
-          for (int k = 0; k < CTXS; k++) begin
-            if (end_ok[k] && !found) begin
-              ctx_step_end(CTX_W'(k));
-              found = 1'b1;
-            end
+          if (walk_ahead_q && !ahead_end) begin
+            ahead_count_q <= ahead_count_q + OUT_W'(tw_req);
+          end
+          if (ahead_end) begin
+            walk_ahead_q <= 1'b0;
+            ahead_count_q <= '0;
+            ctx_q[walk_act_q] <= walk_on_q && !walk_done_q ? CTX_ISSUE : CTX_WAIT;
           end
 
           if (issue_on_q && (issue_done_q || issue_last)) begin
@@ -1812,7 +1887,11 @@ module smo_idft
           end
           if (walk_pick_go) begin
             walk_act_q <= walk_pick;
-            ctx_q[walk_pick] <= CTX_ISSUE;
+            if (ahead_ok[walk_pick]) begin
+              walk_ahead_q <= 1'b1;
+            end else begin
+              ctx_q[walk_pick] <= CTX_ISSUE;
+            end
             walk_on_q <= 1'b1;
             start_walk();
           end else if (walk_free) begin
@@ -1897,12 +1976,10 @@ module smo_idft
   // step needs no shift, so a pass-1 vector goes straight on to a twiddle step that follows its leaf, the
   // UE's twiddle after the plan's last step included.
   task automatic ctx_step_end(input logic [CTX_W-1:0] ctx);
-    smo_idft_step_t entry;
-    entry = step_entry(1'b0, p1_step_q + 3'd1);
     if (!pass2_q && p1_fuse_q && step_q[ctx] == p1_step_q) begin
       step_q[ctx]  <= p1_step_q + 3'd1;
-      entry_q[ctx] <= entry;
-      kind_q[ctx]  <= kind_at(1'b0, 1'b0, p1_step_q + 3'd1, entry.kind);
+      entry_q[ctx] <= fuse_entry;
+      kind_q[ctx]  <= fuse_kind;
       ctx_q[ctx]   <= CTX_READY;
     end else if (!pass2_q) begin
       ctx_q[ctx] <= CTX_IDLE;
@@ -1958,7 +2035,7 @@ module smo_idft
     done_seen = 1'b0;
     done_vec = done_vec_q;
     for (int k = 0; k < 2; k++) begin
-      if (pslot_q[k] == SLOT_RUN && ctx_q[2*k] == CTX_IDLE && (!pslot_two_q[k] || ctx_q[2*k+1] == CTX_IDLE)) begin
+      if (pslot_q[k] == SLOT_RUN && end_idle[2*k] && (!pslot_two_q[k] || end_idle[2*k+1])) begin
         if (!pass2_q) begin
           pslot_q[k] <= pslot_out_q[k] ? SLOT_EMPTY : SLOT_DONE;
           done_vec = done_vec + (pslot_two_q[k] ? 5'd2 : 5'd1);
@@ -2110,7 +2187,7 @@ module smo_idft
   task automatic start_walk();
     walk_done_q <= 1'b0;
     walk_list_q <= '0;
-    walk_left_q <= kind_q[walk_pick] == SMO_IDFT_RUN_UNIT ? entry_q[walk_pick].s : points;
+    walk_left_q <= walk_kind == SMO_IDFT_RUN_UNIT ? walk_rows : points;
     walk_nf_q   <= '0;
     walk_step_q <= pick_step;
   endtask
@@ -2232,6 +2309,7 @@ module smo_idft
   logic unused_fields;
   assign unused_fields = ^{cmac_idft_res, rd_idft_beat.last, cmd_q.ue, cmd_q.slot, scal_q.slot, scal_q.job_tag, scal_q.ue,
       size_q.prbs, entry_q[0].kind, entry_q[0].copies, entry_q[0].guard, entry_q[1].kind, entry_q[1].copies,
-      entry_q[1].guard, phase_stride, phase_unit, phase_modulus};
+      entry_q[1].guard, phase_stride, phase_unit, phase_modulus, walk_entry.kind, walk_entry.q, walk_entry.copies,
+      walk_entry.width, walk_entry.guard, walk_entry.reg_sel};
 
 endmodule

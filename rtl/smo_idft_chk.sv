@@ -3,55 +3,59 @@ module smo_idft_chk
   import smo_pkg::*;
   import smo_cmac_pkg::*;
   import smo_idft_plans_pkg::*;
+  import smo_idft_pkg::*;
 (
-    input logic                                                     clk,
-    input logic                                                     rst_n,
-    input logic                                                     idft_seq_op_valid,
-    input logic                                                     seq_idft_op_ready,
-    input logic                                                     idft_seq_busy,
-    input logic                                                     idft_rd_req_valid,
-    input logic                                                     rd_idft_req_ready,
-    input smo_scr_rd_req_t                                          idft_rd_req,
-    input logic                                                     idft_wr_beat_valid,
-    input logic                                                     wr_idft_beat_ready,
-    input smo_grid_beat_t                                           idft_wr_beat,
-    input logic                                                     idft_seq_sample_valid,
-    input logic                                                     seq_idft_sample_ready,
-    input smo_dm_in_t                                               idft_seq_sample,
-    input logic                                                     jobq_idft_cmd_valid,
-    input logic                                                     idft_jobq_cmd_ready,
-    input smo_tp_cmd_t                                              jobq_idft_cmd,
-    input logic                                                     sinr_idft_scal_valid,
-    input logic                                                     idft_sinr_scal_ready,
-    input smo_tp_scal_t                                             sinr_idft_scal,
-    input logic                                                     seq_idft_go_valid,
-    input logic                                                     idft_seq_go_ready,
-    input smo_tp_go_t                                               seq_idft_go,
-    input logic                                                     idft_seq_done_valid,
-    input logic                                                     seq_idft_done_ready,
-    input smo_slot_t                                                idft_seq_done,
-    input logic                [   SMO_SLOTS-1:0]                   wr_idft_p1_done,
-    input logic                [   SMO_SLOTS-1:0][SMO_TP_ACK_W-1:0] wr_idft_ack_beats,
-    input logic                                                     idft_tile_own,
-    input logic                                                     idft_tile_rd_en,
-    input logic                                                     idft_tile_wr_en,
-    input logic                [             7:0]                   idft_tile_rd_addr,
-    input logic                [             7:0]                   idft_tile_wr_addr,
-    input smo_slot_t                                                slot_q,
-    input logic                [SMO_TP_ACK_W-1:0]                   fence_mark_q,
-    input smo_idft_size_plan_t                                      plan_q,
-    input smo_addr_t                                                mid_base_q,
-    input logic                                                     failed_q,
-    input logic                                                     cancel_q,
-    input logic                                                     drain_on_q,
-    input logic                                                     drain_rd_on_q,
-    input logic                                                     leaf_issue,
-    input logic                                                     leaf_big,
-    input logic                [             1:0]                   quarter_q,
-    input logic                                                     eng_write,
-    input logic                                                     ue_store,
-    input logic                                                     go_held_q,
-    input logic                                                     busy_q
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input logic                                                       idft_seq_op_valid,
+    input logic                                                       seq_idft_op_ready,
+    input logic                                                       idft_seq_busy,
+    input logic                                                       idft_rd_req_valid,
+    input logic                                                       rd_idft_req_ready,
+    input smo_scr_rd_req_t                                            idft_rd_req,
+    input logic                                                       idft_wr_beat_valid,
+    input logic                                                       wr_idft_beat_ready,
+    input smo_grid_beat_t                                             idft_wr_beat,
+    input logic                                                       idft_seq_sample_valid,
+    input logic                                                       seq_idft_sample_ready,
+    input smo_dm_in_t                                                 idft_seq_sample,
+    input logic                                                       jobq_idft_cmd_valid,
+    input logic                                                       idft_jobq_cmd_ready,
+    input smo_tp_cmd_t                                                jobq_idft_cmd,
+    input logic                                                       sinr_idft_scal_valid,
+    input logic                                                       idft_sinr_scal_ready,
+    input smo_tp_scal_t                                               sinr_idft_scal,
+    input logic                                                       seq_idft_go_valid,
+    input logic                                                       idft_seq_go_ready,
+    input smo_tp_go_t                                                 seq_idft_go,
+    input logic                                                       idft_seq_done_valid,
+    input logic                                                       seq_idft_done_ready,
+    input smo_slot_t                                                  idft_seq_done,
+    input logic                [     SMO_SLOTS-1:0]                   wr_idft_p1_done,
+    input logic                [     SMO_SLOTS-1:0][SMO_TP_ACK_W-1:0] wr_idft_ack_beats,
+    input logic                                                       idft_tile_own,
+    input logic                                                       idft_tile_rd_en,
+    input logic                                                       idft_tile_wr_en,
+    input logic                [               7:0]                   idft_tile_rd_addr,
+    input logic                [               7:0]                   idft_tile_wr_addr,
+    input smo_slot_t                                                  slot_q,
+    input logic                [  SMO_TP_ACK_W-1:0]                   fence_mark_q,
+    input smo_idft_size_plan_t                                        plan_q,
+    input smo_addr_t                                                  mid_base_q,
+    input logic                                                       failed_q,
+    input logic                                                       cancel_q,
+    input logic                                                       drain_on_q,
+    input logic                                                       drain_rd_on_q,
+    input logic                                                       leaf_issue,
+    input logic                                                       leaf_big,
+    input logic                [               1:0]                   quarter_q,
+    input logic                                                       eng_write,
+    input logic                                                       ue_store,
+    input logic                                                       go_held_q,
+    input logic                                                       busy_q,
+    input logic                                                       tw_res_valid,
+    input logic                [SMO_IDFT_TAG_W-1:0]                   tw_res_tag,
+    input smo_idft_run_e                                              kind_q               [4]
 );
 
   localparam int unsigned TILE_WORDS = 160;
@@ -199,6 +203,29 @@ module smo_idft_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: tile word read in the cycle it is written");
+  end
+
+  // A twiddle result is applied only once its vector's leaf has ended, because a walk may start before the
+  // leaf's last result is in
+  smo_idft_tag_t tw_tag_in;
+  assign tw_tag_in = smo_idft_tag_t'(tw_res_tag);
+
+  // A walk may start the cycle after its leaf's last operation only because the twiddle generator's latency is
+  // at least the array's
+  initial begin
+    a_twiddle_latency :
+    assert (smo_idft_tw_pkg::SMO_IDFT_TW_LAT >= SMO_CMAC_SUM_LAT)
+    else begin
+      smo_chk_pkg::failed();
+      $error("smo_idft: twiddle latency below the array's");
+    end
+  end
+
+  a_twiddle_after_leaf :
+  assert property (@(posedge clk) disable iff (!rst_n) tw_res_valid |-> kind_q[tw_tag_in.ctx] != SMO_IDFT_RUN_LEAF)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: twiddle result for a vector whose leaf has not ended");
   end
 
   // The four operations of a leaf above 8 points go out back to back, because each reads its inputs from
