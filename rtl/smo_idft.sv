@@ -242,8 +242,10 @@ module smo_idft
   logic [4:0] drain_col_q;
   logic [4:0] drain_count_q;
   logic drain_read;
-  assign drain_read = drain_rd_on_q && !drain_col_q[4];
-  assign drain_busy = drain_rd_on_q || drain_on_q;
+  logic drain_hand;
+  logic drain_next;
+  logic [3:0] drain_rd_word;
+  logic [4:0] drain_rd_col;
 
   // Items into the output slices
   smo_dm_in_t sample;
@@ -708,13 +710,18 @@ module smo_idft
   logic beat_take;
   logic fill_take;
   logic fill_ahead;
+  logic fill_early;
+  logic [4:0] next_count;
+  logic beat_hold;
+  assign beat_hold = state_q == S_RUN || state_q == S_STEP_END;
   logic load_take;
   logic fill_open;
   logic tile_or;
   logic beat_own;
   assign beat_take = rd_idft_beat_valid && idft_rd_beat_ready;
   assign beat_own = go_held_q && rd_idft_beat.slot == slot_q;
-  assign fill_take = beat_take && beat_own && (state_q == S_FILL || fill_ahead) && !failed_q && !rd_idft_beat.err;
+  assign fill_take = beat_take && beat_own && (state_q == S_FILL || fill_ahead || fill_early) && !failed_q &&
+      !rd_idft_beat.err;
   assign load_take = beat_take && beat_own && fill_open && !failed_q && !rd_idft_beat.err;
   assign tile_or = tile_load_q && pass2_q;
 
@@ -868,16 +875,20 @@ module smo_idft
     if (white_in) begin
       or_in[white_tag.ctx] = or_in[white_tag.ctx] | white_or;
     end
-    or_in[0] = or_in[0] | beat_or_q;
+    if (!beat_hold) begin
+      or_in[0] = or_in[0] | beat_or_q;
+    end
   end
 
   // Magnitudes of a pass-1 beat join the panel's a cycle after the beat, at least sixteen cycles before the
-  // panel's first step takes them
+  // panel's first step takes them. Those of the next panel's early beats are held until that panel starts.
   logic [SMO_IDFT_MAG_W-1:0] beat_or;
+  logic [4:0] beat_count;
+  assign beat_count = fill_early ? next_count : count_q;
   always_comb begin
     beat_or = '0;
     for (int c = 0; c < BEAT_LANES; c++) begin
-      if (fill_take && 5'(c) < count_q) begin
+      if (fill_take && 5'(c) < beat_count) begin
         beat_or = beat_or | smo_idft_mag(rd_idft_beat.data[32*c+:32]);
       end
     end
@@ -887,7 +898,7 @@ module smo_idft
     if (!rst_n) begin
       beat_or_q <= '0;
     end else begin
-      beat_or_q <= beat_or;
+      beat_or_q <= (beat_hold ? beat_or_q : '0) | beat_or;
     end
   end
 
@@ -953,10 +964,29 @@ module smo_idft
   assign ue_store = white_in && !pass2_q && kind_q[white_tag.ctx] == SMO_IDFT_RUN_UE;
   assign ue_store_vec = 4'(pslot_vec_q[white_tag.ctx[1]] + 5'(white_tag.ctx[0]));
 
+  // A word read in full goes out once the rows before it are out. The next word's first read goes with that
+  // hand-over, into the bank whose rows have just gone out, so that a word takes sixteen cycles.
+  assign drain_hand = ((drain_rd_q && tile_col_q == 4'd15) || drain_held_q) && !drain_on_q;
+  assign drain_next = drain_hand && {drain_rd_word_q[2:0], 3'd0} + 7'd8 < m2;
+  assign drain_read = drain_rd_on_q && (!drain_col_q[4] || drain_next);
+  assign drain_rd_word = drain_next ? drain_rd_word_q + 4'd1 : drain_rd_word_q;
+  assign drain_rd_col = drain_next ? 5'd0 : drain_col_q;
+  assign drain_busy = drain_rd_on_q || drain_on_q;
+
   logic turn_go;
   assign fill_ahead = state_q == S_TURN && beat_q < m2 && beat_q[6:3] == turn_grp_q + 4'd1;
-  // A word of the next panel is written only once the drain has read the word there
-  assign turn_go = state_q == S_TURN && (!drain_rd_on_q || drain_rd_word_q > turn_grp_q);
+
+  // The fill banks are free while a pass-1 panel runs, so the first two banks of the next pass-1 panel come in
+  // during its last step, and that panel turns as soon as it starts
+  logic p1_more;
+  assign p1_more = 3'(group_q) + 3'd1 < groups || sym_q != cmd_q.n_symbols - 1'b1;
+  assign next_count = panel_count(3'(group_q) + 3'd1 < groups ? group_q + 2'd1 : 2'd0);
+  assign fill_early = (state_q == S_RUN || state_q == S_STEP_END) && !pass2_q && p1_last_q && p1_more &&
+      beat_q < 7'd16 && beat_q < m2;
+  // A word of the next panel is written only once the drain has read the word there, in this cycle at the
+  // latest, because the write lands a cycle after it is chosen
+  assign turn_go = state_q == S_TURN && (!drain_rd_on_q || drain_rd_word > turn_grp_q ||
+      (drain_rd_word == turn_grp_q && {1'b0, col_q[3:0]} < drain_rd_col + 5'(drain_read)));
 
   // The tile write goes out of a register, so that no path runs from our inputs to the tile's write port. A
   // word then lands a cycle later than we choose it, and the checker asserts that it is not read in that cycle.
@@ -998,7 +1028,7 @@ module smo_idft
     // The drain of a panel reads while the next panel fills, which writes only
     if (drain_read) begin
       idft_tile_rd_en   = 1'b1;
-      idft_tile_rd_addr = {1'b0, drain_col_q[3:0], drain_rd_word_q[2:0]};
+      idft_tile_rd_addr = {1'b0, drain_rd_col[3:0], drain_rd_word[2:0]};
     end
 
     // Pass 2 writes no word in its run, so the next panel fills beside it
@@ -1132,7 +1162,7 @@ module smo_idft
   assign loaded_rows = eng_on_q && eng_load_q ? eng_load_vec_q : next_vec_q;
   assign fill_free = state_q != S_RUN || fill_row_q >= panel_rows_q || fill_row_q < loaded_rows;
   assign fill_open = fill_on_q && !fill_first_q && fill_free && (state_q == S_P2_FILL || (state_q == S_RUN && pass2_q));
-  assign idft_rd_beat_ready = state_q == S_FILL || fill_ahead || fill_open || failed_q || !beat_own;
+  assign idft_rd_beat_ready = state_q == S_FILL || fill_ahead || fill_early || fill_open || failed_q || !beat_own;
 
   // Samples: a lone pass 2 gives one run a symbol, and otherwise every n1 gives a run over the rows of a group
   logic [SMO_IDFT_POS_W-1:0] emit_pos;
@@ -1478,19 +1508,18 @@ module smo_idft
       // meanwhile
       drain_rd_q <= drain_read;
       if (drain_read) begin
-        drain_col_q <= drain_col_q + 5'd1;
+        drain_col_q <= drain_rd_col + 5'd1;
       end
       if ((drain_rd_q && tile_col_q == 4'd15) || drain_held_q) begin
         drain_held_q <= drain_on_q;
-        if (!drain_on_q) begin
-          drain_on_q <= 1'b1;
-          drain_word_q <= drain_rd_word_q;
-          drain_beat_q <= '0;
-          drain_rd_word_q <= drain_rd_word_q + 4'd1;
-          drain_col_q <= '0;
-          if ({drain_rd_word_q[2:0], 3'd0} + 7'd8 >= m2) begin
-            drain_rd_on_q <= 1'b0;
-          end
+      end
+      if (drain_hand) begin
+        drain_on_q <= 1'b1;
+        drain_word_q <= drain_rd_word_q;
+        drain_beat_q <= '0;
+        drain_rd_word_q <= drain_rd_word_q + 4'd1;
+        if (!drain_next) begin
+          drain_rd_on_q <= 1'b0;
         end
       end
 
@@ -1673,6 +1702,7 @@ module smo_idft
             llr_sym_q <= cmd_q.llr_base;
             coll_n_q <= '0;
             coll_addr_q <= cmd_q.llr_base;
+            beat_q <= '0;
             if (pass2_q) begin
               state_q <= S_P2_START;
             end else begin
@@ -1703,6 +1733,7 @@ module smo_idft
               col_q <= '0;
               turn_grp_q <= turn_grp_q + 4'd1;
             end else if ({turn_grp_q[2:0], 3'd0} + 7'd8 >= m2) begin
+              beat_q <= '0;
               sigma_q[0] <= '0;
               for (int k = 0; k < CTXS; k++) begin
                 or_next_q[k] <= '0;
@@ -2115,11 +2146,22 @@ module smo_idft
     walk_step_q <= pick_step;
   endtask
 
+  function automatic logic [4:0] panel_count(input logic [1:0] group);
+    return (m1 - {group, 4'd0}) > 7'd16 ? 5'd16 : 5'(m1 - {group, 4'd0});
+  endfunction
+
+  // A panel whose first eight rows came in early turns at once
   task automatic start_panel(input logic [1:0] group);
-    count_q <= (m1 - {group, 4'd0}) > 7'd16 ? 5'd16 : 5'(m1 - {group, 4'd0});
-    beat_q <= '0;
+    logic [6:0] beats_in;
+    beats_in = beat_q + 7'(fill_take);
+    count_q <= panel_count(group);
     or_next_q[0] <= '0;
     state_q <= S_FILL;
+    if ((beats_in >= 7'd8 || beats_in == m2) && !failed_q && !rd_stop) begin
+      col_q <= '0;
+      turn_grp_q <= '0;
+      state_q <= S_TURN;
+    end
   endtask
 
   task automatic next_panel();
