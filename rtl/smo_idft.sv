@@ -186,6 +186,8 @@ module smo_idft
   logic [4:0] eng_store_vec_q;
   logic eng_load_two_q;
   logic eng_store_two_q;
+  logic eng_pre_q;
+  logic p1_pre_q;
   logic [4:0] next_vec_q;
   logic [4:0] done_vec_q;
   logic pslot_out_q[2];
@@ -255,8 +257,10 @@ module smo_idft
 
   // Tile read pipeline
   logic tile_load_q;
+  logic tile_copy_q;
   logic [2:0] tile_word_q;
   logic [3:0] tile_col_q;
+  smo_word8_t tile_load_data;
 
   // Phase walker
   logic walk_on_q;
@@ -794,7 +798,7 @@ module smo_idft
     always_ff @(posedge clk) begin
       if (tile_load_q && tile_bank_q == CTX_W'(k)) begin
         for (int i = 0; i < LANES; i++) begin
-          data_q[{tile_word_q, 3'(i)}] <= tile_idft_rd_data[i];
+          data_q[{tile_word_q, 3'(i)}] <= tile_load_data[i];
         end
       end
       for (int r = 0; r < LANES; r++) begin
@@ -953,7 +957,7 @@ module smo_idft
   assign eng_stores = eng_store_q && (!eng_half_q || eng_store_two_q);
   assign eng_loads  = eng_load_q && (!eng_half_q || eng_load_two_q);
   assign eng_bank   = {eng_slot_q, eng_half_q};
-  assign eng_read   = state_q == S_RUN && eng_on_q && eng_loads && word_q < vec_words;
+  assign eng_read   = state_q == S_RUN && eng_on_q && eng_loads && !eng_pre_q && word_q < vec_words;
   assign eng_write  = state_q == S_RUN && !pass2_q && eng_on_q && eng_stores && word_q < vec_words;
 
   // The UE's twiddle gives eight consecutive n2 of a vector a cycle, which is one tile word in output order,
@@ -974,6 +978,7 @@ module smo_idft
   assign drain_busy = drain_rd_on_q || drain_on_q;
 
   logic turn_go;
+  logic turn_copy;
   assign fill_ahead = state_q == S_TURN && beat_q < m2 && beat_q[6:3] == turn_grp_q + 4'd1;
 
   // The fill banks are free while a pass-1 panel runs, so the first two banks of the next pass-1 panel come in
@@ -987,6 +992,11 @@ module smo_idft
   // latest, because the write lands a cycle after it is chosen
   assign turn_go = state_q == S_TURN && (!drain_rd_on_q || drain_rd_word > turn_grp_q ||
       (drain_rd_word == turn_grp_q && {1'b0, col_q[3:0]} < drain_rd_col + 5'(drain_read)));
+
+  // The words of the panel's first four vectors also go into the four vector banks as they are written, so
+  // that both pair slots start the first step loaded. The word is taken from the write register.
+  assign turn_copy = turn_go && col_q[3:2] == 2'd0;
+  assign tile_load_data = tile_copy_q ? idft_tile_wr_data : tile_idft_rd_data;
 
   // The tile write goes out of a register, so that no path runs from our inputs to the tile's write port. A
   // word then lands a cycle later than we choose it, and the checker asserts that it is not read in that cycle.
@@ -1405,6 +1415,8 @@ module smo_idft
       eng_store_vec_q <= '0;
       eng_load_two_q <= 1'b0;
       eng_store_two_q <= 1'b0;
+      eng_pre_q <= 1'b0;
+      p1_pre_q <= 1'b0;
       next_vec_q <= '0;
       done_vec_q <= '0;
 
@@ -1433,6 +1445,7 @@ module smo_idft
       quarter_q <= '0;
       issue_done_q <= 1'b0;
       tile_load_q <= 1'b0;
+      tile_copy_q <= 1'b0;
       tile_word_q <= '0;
       tile_col_q <= '0;
       walk_on_q <= 1'b0;
@@ -1559,9 +1572,10 @@ module smo_idft
       end
 
       // Tile read pipeline
-      tile_load_q <= eng_read;
-      tile_bank_q <= eng_bank;
-      tile_word_q <= idft_tile_rd_addr[2:0];
+      tile_load_q <= eng_read || turn_copy;
+      tile_copy_q <= turn_copy;
+      tile_bank_q <= turn_copy ? col_q[CTX_W-1:0] : eng_bank;
+      tile_word_q <= turn_copy ? turn_grp_q[2:0] : idft_tile_rd_addr[2:0];
       tile_col_q  <= idft_tile_rd_addr[6:3];
 
       // Samples
@@ -1963,6 +1977,7 @@ module smo_idft
       end
     end
     eng_on_q <= 1'b0;
+    p1_pre_q <= !keep_done;
     done_vec_q <= '0;
     next_vec_q <= next ? 5'd2 : 5'd0;
     ue_cur_j_q <= vec_j_q + (next ? 12'd2 : 12'd0);
@@ -2038,6 +2053,7 @@ module smo_idft
         eng_slot_q <= take;
         eng_half_q <= 1'b0;
         eng_next_q <= 1'b1;
+        eng_pre_q <= 1'b0;
         word_q <= '0;
         eng_store_q <= 1'b1;
         eng_store_vec_q <= pslot_vec_q[take];
@@ -2058,6 +2074,8 @@ module smo_idft
         eng_slot_q <= take;
         eng_half_q <= 1'b0;
         eng_next_q <= 1'b0;
+        // The first four vectors of a pass-1 panel came in with its turn
+        eng_pre_q <= !pass2_q && p1_pre_q && pslot_q[take] != SLOT_DONE && next_vec_q + (two ? 5'd2 : 5'd1) <= 5'd4;
         word_q <= '0;
         eng_store_q <= pslot_q[take] == SLOT_DONE;
         eng_store_vec_q <= pslot_vec_q[take];
@@ -2111,7 +2129,7 @@ module smo_idft
     if (word_q < vec_words) begin
       word_q <= word_q + 4'd1;
     end
-    half_end = eng_loads ? tile_load_q && tile_word_q == 3'(vec_words - 4'd1) :
+    half_end = eng_loads ? eng_pre_q || (tile_load_q && tile_word_q == 3'(vec_words - 4'd1)) :
         eng_stores && word_q == vec_words - 4'd1;
     more = !eng_half_q && ((eng_load_q && eng_load_two_q) || (eng_store_q && eng_store_two_q));
     if (half_end) begin
