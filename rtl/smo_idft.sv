@@ -372,7 +372,7 @@ module smo_idft
   logic overlap_ok[CTXS];
   always_comb begin
     for (int k = 0; k < CTXS; k++) begin
-      overlap_ok[k] = !ctx_late_q[k] && panel_rows_q - {coll_vec_q[4:3], 3'd0} > 5'd4;
+      overlap_ok[k] = !ctx_late_q[k];
     end
   end
   assign issuing = state_q == S_RUN && issue_on_q;
@@ -384,8 +384,8 @@ module smo_idft
     logic walk_found;
     for (int k = 0; k < CTXS; k++) begin
       // The last step of a pass-2 row writes its sample bank, so it waits until its group is the one being
-      // collected. While the group before goes out, only the first four rows of a group of more than four may
-      // run it, because the rest share that group's banks and a group must not be complete before it is out.
+      // collected. While the group before goes out, only the first four rows of a group may run it, because the
+      // rest share that group's banks.
       start_ok[k] = ctx_q[k] == CTX_READY &&
           !(exact_q[k] && (ctx_group_q[k] != coll_vec_q[4:3] || (emit_on_q && !overlap_ok[k])));
     end
@@ -2008,7 +2008,8 @@ module smo_idft
         if (!pass2_q) begin
           pslot_q[k] <= pslot_out_q[k] ? SLOT_EMPTY : SLOT_DONE;
           done_vec = done_vec + (pslot_two_q[k] ? 5'd2 : 5'd1);
-        end else if (!done_seen) begin
+        end else if (!done_seen && !(emit_on_q && group_whole(pslot_two_q[k]))) begin
+          // A pair that would complete its group waits in its slot until the group before is out
           done_seen = 1'b1;
           pslot_q[k] <= SLOT_EMPTY;
           collect(pslot_two_q[k]);
@@ -2234,6 +2235,12 @@ module smo_idft
     logic [X_BANK_W-1:0] base;
     base = row[4:3] == coll_vec_q[4:3] ? coll_bank_q : ring(coll_bank_q, 4'(GROUP_ROWS));
     return ring(base, 4'(row[2:0]));
+  endfunction
+
+  function automatic logic group_whole(input logic two);
+    logic [4:0] rows;
+    rows = panel_rows_q - coll_vec_q > 5'd8 ? 5'd8 : panel_rows_q - coll_vec_q;
+    return coll_done_q + (two ? 5'd2 : 5'd1) >= rows;
   endfunction
 
   // A done pair of rows joins its group. Once the group is whole its samples go out, as a run for every n1
