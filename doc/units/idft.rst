@@ -593,7 +593,10 @@ Passes
 
 Pass 1 takes a column group of one symbol at a time into the tile buffers, vector c at words ``8c`` to
 ``8c + 7``. Its beats go through two banks of a turn register of eight rows each. While one bank is written to
-the tile buffers as sixteen vector words, the next eight rows come into the other. Each leaf step then runs over
+the tile buffers as sixteen vector words, the next eight rows come into the other. The banks are free while a
+panel runs, so the first sixteen rows of the next panel come in during its last step, and their magnitudes are
+held back until that panel starts. The words of the first four vectors also go into the four vector banks as
+they are written, so both pair slots are loaded when the first step starts. Each leaf step then runs over
 the panel in pairs of vectors, with two pairs in the four contexts. While one pair runs, the tile engine stores
 the other pair once it is done and loads the next pair into the same banks, word by word, and the step's shift
 comes from the OR of every context over the whole panel. Once the last pair of a step has been loaded, the
@@ -609,16 +612,21 @@ twiddle in the same way. Each result of the UE's twiddle holds eight consecutive
 tile word in output order, so it goes to the tile buffers as it returns and the pair's banks load the next pair
 without a store. The checker asserts that this never meets a store of the tile engine. The results are then
 read back sixteen vector words at a time into the two drain banks of the turn register and written to the
-intermediate area, eight rows a burst. The drain runs beside the fill of the next panel, the drain on the read
-port and the fill on the write port. A word of the next panel is written only once the drain has read the word
-in its place, so the drain has read everything by the time the next panel's first step needs the read port.
+intermediate area, eight rows a burst. The drain reads one word of the sixteen vectors a cycle, and the first
+read of the next word goes with the hand-over of the word before to the beat output, so a word takes sixteen
+cycles. The drain runs beside the turn of the next panel, the drain on the read port and the turn on the write
+port. A word of the next panel is written no earlier than the cycle in which the drain reads the word in its
+place, and it lands a cycle later, so the turn follows the drain one word behind. The drain has then read
+everything by the time the next panel's first step needs the read port. For the full carrier the drain and the
+turn of a panel take 128 cycles each, side by side.
 
 Every tile write leaves a register, so that nothing runs from the unit's inputs to the tile's write port, and a
 word lands one cycle after the unit chooses it. Each read of a word therefore has to come at least two cycles
 after the choice of its write. The reads that follow writes most closely are the first load of a pass-2 panel
 after its last fill word (two cycles), the first load of a step after the stores of a panel of two pairs or
 fewer (four cycles) and the drain's first read after the UE's twiddle (five cycles). The checker asserts that
-no tile word is read in the cycle it is written, which is the cycle such a hazard would show in.
+no tile word is read in the cycle it is written, which is the cycle such a hazard would show in. The turn's
+writes are the other way round: each comes after the drain's read of the same word, at least a cycle later.
 
 The drain of a panel starts when the panel's last step ends, and it reads its first word into drain bank 0. The
 last word of the panel before may still wait there for the write DMA, since AWREADY and WREADY can stay low for
@@ -640,10 +648,12 @@ engine loading the next pair while the other runs. The run writes no tile word, 
 it into the words of rows that have already been loaded. Each vector is a block of its own. The last leaf gives
 exact sums, which are scaled to ``x(n)`` as they return and kept in a ring of twelve sample banks. The g-th
 group of eight rows to go out uses banks ``8g`` to ``8g + 7`` modulo 12, and once every pair of a group is
-done its samples go out while the next pairs run. The last step of a row waits until its group is the one being collected. While the
-group before it goes out, only the first four rows of a group of more than four rows may run their last step,
-because the other four share banks with the group going out and a group must not be complete before the one
-before it is out.
+done its samples go out while the next pairs run. The last step of a row waits until its group is the one being
+collected. While the group before it goes out, only the first four rows of a group may run their last step,
+because the other four share banks with the group going out. A pair that would complete its group stays in its
+slot until the group before is out, because a group must not be complete before then. For example, the last
+panel of a full-carrier symbol has twelve rows, and its last four rows run their last step while the eight
+before them go out.
 
 ============================  =========================================================================
 M2                            items to smo_demap
@@ -808,7 +818,7 @@ unit twiddles start from x0                         the samples against ``x(n)``
 last step does not wait for the samples             the sample checks, with ready at 30%
 last step of the next group does not wait           not caught
 late rows of a group do not wait for the samples    the samples against ``x(n)``
-a short group completes while samples go out        the sample checks and the checker's ``a_sample_held``
+a group completes while samples go out              the sample checks and the checker's ``a_sample_held``
 pass-2 alignment shift dropped                      the samples against ``x(n)``
 second row of a pair in the first row's bank        the samples against ``x(n)``
 late scalar of a failed job not dropped             the testbench's cycle watchdog
