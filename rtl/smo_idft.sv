@@ -884,15 +884,18 @@ module smo_idft
     end
   end
 
-  // Magnitudes of a pass-1 beat join the panel's a cycle after the beat, at least sixteen cycles before the
-  // panel's first step takes them. Those of the next panel's early beats are held until that panel starts.
+  // Magnitudes of a pass-1 beat join the panel's two cycles after the beat, at least fourteen cycles before the
+  // panel's first step takes them. The beat's own handshake is applied a cycle late, because the beat's slot
+  // comes late in the cycle. Those of the next panel's early beats are held until that panel starts.
   logic [SMO_IDFT_MAG_W-1:0] beat_or;
+  logic [SMO_IDFT_MAG_W-1:0] beat_mag_q;
+  logic beat_in_q;
   logic [4:0] beat_count;
   assign beat_count = fill_early ? next_count : count_q;
   always_comb begin
     beat_or = '0;
     for (int c = 0; c < BEAT_LANES; c++) begin
-      if (fill_take && 5'(c) < beat_count) begin
+      if (5'(c) < beat_count) begin
         beat_or = beat_or | smo_idft_mag(rd_idft_beat.data[32*c+:32]);
       end
     end
@@ -900,9 +903,13 @@ module smo_idft
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_or_q <= '0;
+      beat_in_q  <= 1'b0;
+      beat_mag_q <= '0;
+      beat_or_q  <= '0;
     end else begin
-      beat_or_q <= (beat_hold ? beat_or_q : '0) | beat_or;
+      beat_in_q  <= fill_take;
+      beat_mag_q <= beat_or;
+      beat_or_q  <= (beat_hold ? beat_or_q : '0) | (beat_in_q ? beat_mag_q : '0);
     end
   end
 
@@ -1720,7 +1727,7 @@ module smo_idft
             if (pass2_q) begin
               state_q <= S_P2_START;
             end else begin
-              start_panel(2'd0);
+              start_panel(2'd0, 1'b0);
             end
           end
         end
@@ -2169,14 +2176,15 @@ module smo_idft
     return (m1 - {group, 4'd0}) > 7'd16 ? 5'd16 : 5'(m1 - {group, 4'd0});
   endfunction
 
-  // A panel whose first eight rows came in early turns at once
-  task automatic start_panel(input logic [1:0] group);
+  // A panel whose first eight rows came in early turns at once. The first panel of a UE has none, and the count
+  // of a failed UE before it may still stand until the reset beside this call.
+  task automatic start_panel(input logic [1:0] group, input logic early);
     logic [6:0] beats_in;
     beats_in = beat_q + 7'(fill_take);
     count_q <= panel_count(group);
     or_next_q[0] <= '0;
     state_q <= S_FILL;
-    if ((beats_in >= 7'd8 || beats_in == m2) && !failed_q && !rd_stop) begin
+    if (early && (beats_in >= 7'd8 || beats_in == m2) && !failed_q && !rd_stop) begin
       col_q <= '0;
       turn_grp_q <= '0;
       state_q <= S_TURN;
@@ -2186,13 +2194,13 @@ module smo_idft
   task automatic next_panel();
     if (3'(group_q) + 3'd1 < groups) begin
       group_q <= group_q + 2'd1;
-      start_panel(group_q + 2'd1);
+      start_panel(group_q + 2'd1, 1'b1);
     end else if (sym_q != cmd_q.n_symbols - 1'b1) begin
       sym_q   <= sym_q + 1'b1;
       group_q <= '0;
       vec_j_q <= '0;
       vec_a_q <= '0;
-      start_panel(2'd0);
+      start_panel(2'd0, 1'b1);
     end else begin
       state_q <= S_DRAIN;
     end
