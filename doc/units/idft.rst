@@ -595,7 +595,8 @@ Pass 1 takes a column group of one symbol at a time into the tile buffers, vecto
 ``8c + 7``. Its beats go through two banks of a turn register of eight rows each. While one bank is written to
 the tile buffers as sixteen vector words, the next eight rows come into the other. The banks are free while a
 panel runs, so the first sixteen rows of the next panel come in during its last step, and their magnitudes are
-held back until that panel starts. The words of the first four vectors also go into the four vector banks as
+held back until that panel starts. A beat's magnitudes join the panel's OR two cycles after the beat, because
+its slot comes late in the cycle, so the beat's handshake is applied from a register. The words of the first four vectors also go into the four vector banks as
 they are written, so both pair slots are loaded when the first step starts. Each leaf step then runs over
 the panel in pairs of vectors, with two pairs in the four contexts. While one pair runs, the tile engine stores
 the other pair once it is done and loads the next pair into the same banks, word by word, and the step's shift
@@ -626,7 +627,7 @@ after the choice of its write. The reads that follow writes most closely are the
 after its last fill word (two cycles), the first load of a step after the stores of a panel of two pairs or
 fewer (four cycles) and the drain's first read after the UE's twiddle (five cycles). The checker asserts that
 no tile word is read in the cycle it is written, which is the cycle such a hazard would show in. The turn's
-writes are the other way round: each comes after the drain's read of the same word, at least a cycle later.
+writes go the other way round, and each lands at least a cycle after the drain's read of the same word.
 
 The drain of a panel starts when the panel's last step ends, and it reads its first word into drain bank 0. The
 last word of the panel before may still wait there for the write DMA, since AWREADY and WREADY can stay low for
