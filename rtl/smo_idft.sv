@@ -1669,12 +1669,14 @@ module smo_idft
         end
 
         S_FENCE: begin
+          // The setup values depend on the command alone, so they are set every cycle here and the late
+          // tile_idft_idle enables only the state
           own_q <= 1'b1;
+          setup_count_q <= '0;
+          mid_base_q <= cmd_q.area;
+          llr_m_q <= smo_idft_times_qm(24'(size_q.m), qm_q);
+          llr_m2_q <= smo_idft_times_qm(24'(size_q.m2), qm_q);
           if (wr_idft_p1_done[slot_q] && tile_idft_idle && op_ready_q) begin
-            setup_count_q <= '0;
-            mid_base_q <= cmd_q.area;
-            llr_m_q <= smo_idft_times_qm(24'(size_q.m), qm_q);
-            llr_m2_q <= smo_idft_times_qm(24'(size_q.m2), qm_q);
             state_q <= S_SETUP;
           end
         end
