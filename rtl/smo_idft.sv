@@ -186,6 +186,8 @@ module smo_idft
   logic [4:0] eng_store_vec_q;
   logic eng_load_two_q;
   logic eng_store_two_q;
+  logic eng_pre_q;
+  logic p1_pre_q;
   logic [4:0] next_vec_q;
   logic [4:0] done_vec_q;
   logic pslot_out_q[2];
@@ -244,8 +246,10 @@ module smo_idft
   logic [4:0] drain_col_q;
   logic [4:0] drain_count_q;
   logic drain_read;
-  assign drain_read = drain_rd_on_q && !drain_col_q[4];
-  assign drain_busy = drain_rd_on_q || drain_on_q;
+  logic drain_hand;
+  logic drain_next;
+  logic [3:0] drain_rd_word;
+  logic [4:0] drain_rd_col;
 
   // Items into the output slices
   smo_dm_in_t sample;
@@ -255,8 +259,10 @@ module smo_idft
 
   // Tile read pipeline
   logic tile_load_q;
+  logic tile_copy_q;
   logic [2:0] tile_word_q;
   logic [3:0] tile_col_q;
+  smo_word8_t tile_load_data;
 
   // Phase walker
   logic walk_on_q;
@@ -382,7 +388,7 @@ module smo_idft
   smo_idft_run_e walk_run;
   always_comb begin
     for (int k = 0; k < CTXS; k++) begin
-      overlap_ok[k] = !ctx_late_q[k] && panel_rows_q - {coll_vec_q[4:3], 3'd0} > 5'd4;
+      overlap_ok[k] = !ctx_late_q[k];
     end
   end
   assign issuing = state_q == S_RUN && issue_on_q;
@@ -395,8 +401,8 @@ module smo_idft
     logic walk_found;
     for (int k = 0; k < CTXS; k++) begin
       // The last step of a pass-2 row writes its sample bank, so it waits until its group is the one being
-      // collected. While the group before goes out, only the first four rows of a group of more than four may
-      // run it, because the rest share that group's banks and a group must not be complete before it is out.
+      // collected. While the group before goes out, only the first four rows of a group may run it, because the
+      // rest share that group's banks.
       start_ok[k] = ctx_q[k] == CTX_READY &&
           !(exact_q[k] && (ctx_group_q[k] != coll_vec_q[4:3] || (emit_on_q && !overlap_ok[k])));
     end
@@ -779,13 +785,18 @@ module smo_idft
   logic beat_take;
   logic fill_take;
   logic fill_ahead;
+  logic fill_early;
+  logic [4:0] next_count;
+  logic beat_hold;
+  assign beat_hold = state_q == S_RUN || state_q == S_STEP_END;
   logic load_take;
   logic fill_open;
   logic tile_or;
   logic beat_own;
   assign beat_take = rd_idft_beat_valid && idft_rd_beat_ready;
   assign beat_own = go_held_q && rd_idft_beat.slot == slot_q;
-  assign fill_take = beat_take && beat_own && (state_q == S_FILL || fill_ahead) && !failed_q && !rd_idft_beat.err;
+  assign fill_take = beat_take && beat_own && (state_q == S_FILL || fill_ahead || fill_early) && !failed_q &&
+      !rd_idft_beat.err;
   assign load_take = beat_take && beat_own && fill_open && !failed_q && !rd_idft_beat.err;
   assign tile_or = tile_load_q && pass2_q;
 
@@ -858,7 +869,7 @@ module smo_idft
     always_ff @(posedge clk) begin
       if (tile_load_q && tile_bank_q == CTX_W'(k)) begin
         for (int i = 0; i < LANES; i++) begin
-          data_q[{tile_word_q, 3'(i)}] <= tile_idft_rd_data[i];
+          data_q[{tile_word_q, 3'(i)}] <= tile_load_data[i];
         end
       end
       for (int r = 0; r < LANES; r++) begin
@@ -937,16 +948,23 @@ module smo_idft
     if (white_in) begin
       or_in[white_tag.ctx] = or_in[white_tag.ctx] | white_or;
     end
-    or_in[0] = or_in[0] | beat_or_q;
+    if (!beat_hold) begin
+      or_in[0] = or_in[0] | beat_or_q;
+    end
   end
 
-  // Magnitudes of a pass-1 beat join the panel's a cycle after the beat, at least sixteen cycles before the
-  // panel's first step takes them
+  // Magnitudes of a pass-1 beat join the panel's two cycles after the beat, at least fourteen cycles before the
+  // panel's first step takes them. The beat's own handshake is applied a cycle late, because the beat's slot
+  // comes late in the cycle. Those of the next panel's early beats are held until that panel starts.
   logic [SMO_IDFT_MAG_W-1:0] beat_or;
+  logic [SMO_IDFT_MAG_W-1:0] beat_mag_q;
+  logic beat_in_q;
+  logic [4:0] beat_count;
+  assign beat_count = fill_early ? next_count : count_q;
   always_comb begin
     beat_or = '0;
     for (int c = 0; c < BEAT_LANES; c++) begin
-      if (fill_take && 5'(c) < count_q) begin
+      if (5'(c) < beat_count) begin
         beat_or = beat_or | smo_idft_mag(rd_idft_beat.data[32*c+:32]);
       end
     end
@@ -954,9 +972,13 @@ module smo_idft
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_or_q <= '0;
+      beat_in_q  <= 1'b0;
+      beat_mag_q <= '0;
+      beat_or_q  <= '0;
     end else begin
-      beat_or_q <= beat_or;
+      beat_in_q  <= fill_take;
+      beat_mag_q <= beat_or;
+      beat_or_q  <= (beat_hold ? beat_or_q : '0) | (beat_in_q ? beat_mag_q : '0);
     end
   end
 
@@ -1011,7 +1033,7 @@ module smo_idft
   assign eng_stores = eng_store_q && (!eng_half_q || eng_store_two_q);
   assign eng_loads  = eng_load_q && (!eng_half_q || eng_load_two_q);
   assign eng_bank   = {eng_slot_q, eng_half_q};
-  assign eng_read   = state_q == S_RUN && eng_on_q && eng_loads && word_q < vec_words;
+  assign eng_read   = state_q == S_RUN && eng_on_q && eng_loads && !eng_pre_q && word_q < vec_words;
   assign eng_write  = state_q == S_RUN && !pass2_q && eng_on_q && eng_stores && word_q < vec_words;
 
   // The UE's twiddle gives eight consecutive n2 of a vector a cycle, which is one tile word in output order,
@@ -1022,10 +1044,35 @@ module smo_idft
   assign ue_store = white_in && !pass2_q && kind_q[white_tag.ctx] == SMO_IDFT_RUN_UE;
   assign ue_store_vec = 4'(pslot_vec_q[white_tag.ctx[1]] + 5'(white_tag.ctx[0]));
 
+  // A word read in full goes out once the rows before it are out. The next word's first read goes with that
+  // hand-over, into the bank whose rows have just gone out, so that a word takes sixteen cycles.
+  assign drain_hand = ((drain_rd_q && tile_col_q == 4'd15) || drain_held_q) && !drain_on_q;
+  assign drain_next = drain_hand && {drain_rd_word_q[2:0], 3'd0} + 7'd8 < m2;
+  assign drain_read = drain_rd_on_q && (!drain_col_q[4] || drain_next);
+  assign drain_rd_word = drain_next ? drain_rd_word_q + 4'd1 : drain_rd_word_q;
+  assign drain_rd_col = drain_next ? 5'd0 : drain_col_q;
+  assign drain_busy = drain_rd_on_q || drain_on_q;
+
   logic turn_go;
+  logic turn_copy;
   assign fill_ahead = state_q == S_TURN && beat_q < m2 && beat_q[6:3] == turn_grp_q + 4'd1;
-  // A word of the next panel is written only once the drain has read the word there
-  assign turn_go = state_q == S_TURN && (!drain_rd_on_q || drain_rd_word_q > turn_grp_q);
+
+  // The fill banks are free while a pass-1 panel runs, so the first two banks of the next pass-1 panel come in
+  // during its last step, and that panel turns as soon as it starts
+  logic p1_more;
+  assign p1_more = 3'(group_q) + 3'd1 < groups || sym_q != cmd_q.n_symbols - 1'b1;
+  assign next_count = panel_count(3'(group_q) + 3'd1 < groups ? group_q + 2'd1 : 2'd0);
+  assign fill_early = (state_q == S_RUN || state_q == S_STEP_END) && !pass2_q && p1_last_q && p1_more &&
+      beat_q < 7'd16 && beat_q < m2;
+  // A word of the next panel is written only once the drain has read the word there, in this cycle at the
+  // latest, because the write lands a cycle after it is chosen
+  assign turn_go = state_q == S_TURN && (!drain_rd_on_q || drain_rd_word > turn_grp_q ||
+      (drain_rd_word == turn_grp_q && {1'b0, col_q[3:0]} < drain_rd_col + 5'(drain_read)));
+
+  // The words of the panel's first four vectors also go into the four vector banks as they are written, so
+  // that both pair slots start the first step loaded. The word is taken from the write register.
+  assign turn_copy = turn_go && col_q[3:2] == 2'd0;
+  assign tile_load_data = tile_copy_q ? idft_tile_wr_data : tile_idft_rd_data;
 
   // The tile write goes out of a register, so that no path runs from our inputs to the tile's write port. A
   // word then lands a cycle later than we choose it, and the checker asserts that it is not read in that cycle.
@@ -1067,7 +1114,7 @@ module smo_idft
     // The drain of a panel reads while the next panel fills, which writes only
     if (drain_read) begin
       idft_tile_rd_en   = 1'b1;
-      idft_tile_rd_addr = {1'b0, drain_col_q[3:0], drain_rd_word_q[2:0]};
+      idft_tile_rd_addr = {1'b0, drain_rd_col[3:0], drain_rd_word[2:0]};
     end
 
     // Pass 2 writes no word in its run, so the next panel fills beside it
@@ -1201,7 +1248,7 @@ module smo_idft
   assign loaded_rows = eng_on_q && eng_load_q ? eng_load_vec_q : next_vec_q;
   assign fill_free = state_q != S_RUN || fill_row_q >= panel_rows_q || fill_row_q < loaded_rows;
   assign fill_open = fill_on_q && !fill_first_q && fill_free && (state_q == S_P2_FILL || (state_q == S_RUN && pass2_q));
-  assign idft_rd_beat_ready = state_q == S_FILL || fill_ahead || fill_open || failed_q || !beat_own;
+  assign idft_rd_beat_ready = state_q == S_FILL || fill_ahead || fill_early || fill_open || failed_q || !beat_own;
 
   // Samples: a lone pass 2 gives one run a symbol, and otherwise every n1 gives a run over the rows of a group
   logic [SMO_IDFT_POS_W-1:0] emit_pos;
@@ -1445,6 +1492,8 @@ module smo_idft
       eng_store_vec_q <= '0;
       eng_load_two_q <= 1'b0;
       eng_store_two_q <= 1'b0;
+      eng_pre_q <= 1'b0;
+      p1_pre_q <= 1'b0;
       next_vec_q <= '0;
       done_vec_q <= '0;
 
@@ -1473,6 +1522,7 @@ module smo_idft
       quarter_q <= '0;
       issue_done_q <= 1'b0;
       tile_load_q <= 1'b0;
+      tile_copy_q <= 1'b0;
       tile_word_q <= '0;
       tile_col_q <= '0;
       walk_on_q <= 1'b0;
@@ -1555,19 +1605,18 @@ module smo_idft
       // meanwhile
       drain_rd_q <= drain_read;
       if (drain_read) begin
-        drain_col_q <= drain_col_q + 5'd1;
+        drain_col_q <= drain_rd_col + 5'd1;
       end
       if ((drain_rd_q && tile_col_q == 4'd15) || drain_held_q) begin
         drain_held_q <= drain_on_q;
-        if (!drain_on_q) begin
-          drain_on_q <= 1'b1;
-          drain_word_q <= drain_rd_word_q;
-          drain_beat_q <= '0;
-          drain_rd_word_q <= drain_rd_word_q + 4'd1;
-          drain_col_q <= '0;
-          if ({drain_rd_word_q[2:0], 3'd0} + 7'd8 >= m2) begin
-            drain_rd_on_q <= 1'b0;
-          end
+      end
+      if (drain_hand) begin
+        drain_on_q <= 1'b1;
+        drain_word_q <= drain_rd_word_q;
+        drain_beat_q <= '0;
+        drain_rd_word_q <= drain_rd_word_q + 4'd1;
+        if (!drain_next) begin
+          drain_rd_on_q <= 1'b0;
         end
       end
 
@@ -1607,9 +1656,10 @@ module smo_idft
       end
 
       // Tile read pipeline
-      tile_load_q <= eng_read;
-      tile_bank_q <= eng_bank;
-      tile_word_q <= idft_tile_rd_addr[2:0];
+      tile_load_q <= eng_read || turn_copy;
+      tile_copy_q <= turn_copy;
+      tile_bank_q <= turn_copy ? col_q[CTX_W-1:0] : eng_bank;
+      tile_word_q <= turn_copy ? turn_grp_q[2:0] : idft_tile_rd_addr[2:0];
       tile_col_q  <= idft_tile_rd_addr[6:3];
 
       // Samples
@@ -1696,12 +1746,14 @@ module smo_idft
         end
 
         S_FENCE: begin
+          // The setup values depend on the command alone, so they are set every cycle here and the late
+          // tile_idft_idle enables only the state
           own_q <= 1'b1;
+          setup_count_q <= '0;
+          mid_base_q <= cmd_q.area;
+          llr_m_q <= smo_idft_times_qm(24'(size_q.m), qm_q);
+          llr_m2_q <= smo_idft_times_qm(24'(size_q.m2), qm_q);
           if (wr_idft_p1_done[slot_q] && tile_idft_idle && op_ready_q) begin
-            setup_count_q <= '0;
-            mid_base_q <= cmd_q.area;
-            llr_m_q <= smo_idft_times_qm(24'(size_q.m), qm_q);
-            llr_m2_q <= smo_idft_times_qm(24'(size_q.m2), qm_q);
             state_q <= S_SETUP;
           end
         end
@@ -1750,10 +1802,11 @@ module smo_idft
             llr_sym_q <= cmd_q.llr_base;
             coll_n_q <= '0;
             coll_addr_q <= cmd_q.llr_base;
+            beat_q <= '0;
             if (pass2_q) begin
               state_q <= S_P2_START;
             end else begin
-              start_panel(2'd0);
+              start_panel(2'd0, 1'b0);
             end
           end
         end
@@ -1780,6 +1833,7 @@ module smo_idft
               col_q <= '0;
               turn_grp_q <= turn_grp_q + 4'd1;
             end else if ({turn_grp_q[2:0], 3'd0} + 7'd8 >= m2) begin
+              beat_q <= '0;
               sigma_q[0] <= '0;
               for (int k = 0; k < CTXS; k++) begin
                 or_next_q[k] <= '0;
@@ -2009,6 +2063,7 @@ module smo_idft
       end
     end
     eng_on_q <= 1'b0;
+    p1_pre_q <= !keep_done;
     done_vec_q <= '0;
     next_vec_q <= next ? 5'd2 : 5'd0;
     ue_cur_j_q <= vec_j_q + (next ? 12'd2 : 12'd0);
@@ -2039,7 +2094,8 @@ module smo_idft
         if (!pass2_q) begin
           pslot_q[k] <= pslot_out_q[k] ? SLOT_EMPTY : SLOT_DONE;
           done_vec = done_vec + (pslot_two_q[k] ? 5'd2 : 5'd1);
-        end else if (!done_seen) begin
+        end else if (!done_seen && !(emit_on_q && group_whole(pslot_two_q[k]))) begin
+          // A pair that would complete its group waits in its slot until the group before is out
           done_seen = 1'b1;
           pslot_q[k] <= SLOT_EMPTY;
           collect(pslot_two_q[k]);
@@ -2084,6 +2140,7 @@ module smo_idft
         eng_slot_q <= take;
         eng_half_q <= 1'b0;
         eng_next_q <= 1'b1;
+        eng_pre_q <= 1'b0;
         word_q <= '0;
         eng_store_q <= 1'b1;
         eng_store_vec_q <= pslot_vec_q[take];
@@ -2104,6 +2161,8 @@ module smo_idft
         eng_slot_q <= take;
         eng_half_q <= 1'b0;
         eng_next_q <= 1'b0;
+        // The first four vectors of a pass-1 panel came in with its turn
+        eng_pre_q <= !pass2_q && p1_pre_q && pslot_q[take] != SLOT_DONE && next_vec_q + (two ? 5'd2 : 5'd1) <= 5'd4;
         word_q <= '0;
         eng_store_q <= pslot_q[take] == SLOT_DONE;
         eng_store_vec_q <= pslot_vec_q[take];
@@ -2157,7 +2216,7 @@ module smo_idft
     if (word_q < vec_words) begin
       word_q <= word_q + 4'd1;
     end
-    half_end = eng_loads ? tile_load_q && tile_word_q == 3'(vec_words - 4'd1) :
+    half_end = eng_loads ? eng_pre_q || (tile_load_q && tile_word_q == 3'(vec_words - 4'd1)) :
         eng_stores && word_q == vec_words - 4'd1;
     more = !eng_half_q && ((eng_load_q && eng_load_two_q) || (eng_store_q && eng_store_two_q));
     if (half_end) begin
@@ -2192,23 +2251,35 @@ module smo_idft
     walk_step_q <= pick_step;
   endtask
 
-  task automatic start_panel(input logic [1:0] group);
-    count_q <= (m1 - {group, 4'd0}) > 7'd16 ? 5'd16 : 5'(m1 - {group, 4'd0});
-    beat_q <= '0;
+  function automatic logic [4:0] panel_count(input logic [1:0] group);
+    return (m1 - {group, 4'd0}) > 7'd16 ? 5'd16 : 5'(m1 - {group, 4'd0});
+  endfunction
+
+  // A panel whose first eight rows came in early turns at once. The first panel of a UE has none, and the count
+  // of a failed UE before it may still stand until the reset beside this call.
+  task automatic start_panel(input logic [1:0] group, input logic early);
+    logic [6:0] beats_in;
+    beats_in = beat_q + 7'(fill_take);
+    count_q <= panel_count(group);
     or_next_q[0] <= '0;
     state_q <= S_FILL;
+    if (early && (beats_in >= 7'd8 || beats_in == m2) && !failed_q && !rd_stop) begin
+      col_q <= '0;
+      turn_grp_q <= '0;
+      state_q <= S_TURN;
+    end
   endtask
 
   task automatic next_panel();
     if (3'(group_q) + 3'd1 < groups) begin
       group_q <= group_q + 2'd1;
-      start_panel(group_q + 2'd1);
+      start_panel(group_q + 2'd1, 1'b1);
     end else if (sym_q != cmd_q.n_symbols - 1'b1) begin
       sym_q   <= sym_q + 1'b1;
       group_q <= '0;
       vec_j_q <= '0;
       vec_a_q <= '0;
-      start_panel(2'd0);
+      start_panel(2'd0, 1'b1);
     end else begin
       state_q <= S_DRAIN;
     end
@@ -2251,6 +2322,12 @@ module smo_idft
     logic [X_BANK_W-1:0] base;
     base = row[4:3] == coll_vec_q[4:3] ? coll_bank_q : ring(coll_bank_q, 4'(GROUP_ROWS));
     return ring(base, 4'(row[2:0]));
+  endfunction
+
+  function automatic logic group_whole(input logic two);
+    logic [4:0] rows;
+    rows = panel_rows_q - coll_vec_q > 5'd8 ? 5'd8 : panel_rows_q - coll_vec_q;
+    return coll_done_q + (two ? 5'd2 : 5'd1) >= rows;
   endfunction
 
   // A done pair of rows joins its group. Once the group is whole its samples go out, as a run for every n1
