@@ -75,6 +75,11 @@ Failing tests
   doorbell to interrupt against the specification's 240,000, with PERF_ARRAY 225,544 (88.7%)
   (``make test T=top_tp_full_carrier`` on a04b41b, 254,294 in the precoder build). See "Transform precoding"
   below.
+* ``top_tp_full_carrier_listed``: the same job on the same seed takes 254,327 cycles against the 252,415 that the
+  miss is listed at, bit-exact with the model (``make test T=top_tp_full_carrier_listed`` on 0b491f0). smo_idft's
+  pipeline registers of a04b41b cost the cycles over the listed figure.
+* ``top_tp_full_carrier_listed_precoder``: the same in the precoder build, 254,294 cycles against 252,415
+  (``make test T=top_tp_full_carrier_listed_precoder`` on 0b491f0).
 * ``idft_planted_bug_group_wait``: the deliberate test bug in a copy of smo_idft that lets the last step of a
   pass-2 row run before its group is the one being collected is not caught by the unit's tests
   (``make test T=idft_planted_bug_group_wait``). With two pair slots a row of the next group reaches its last

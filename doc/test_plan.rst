@@ -184,8 +184,9 @@ Transform precoding
 
 TP jobs (job type 2) are checked at the top level against the reference model at release 1.1, which the TP tests
 select with ``smo_model_set_release``. Every TP test passes in both builds except ``top_tp_full_carrier*``, which
-checks the full-carrier job against the specification's 240,000-cycle limit and is listed with
-``expect=known-fail`` (:doc:`known_issues`).
+checks the full-carrier job against the specification's 240,000-cycle limit, and against the 252,415 cycles its
+miss is listed at in ``top_tp_full_carrier_listed*``. They are listed with ``expect=known-fail``
+(:doc:`known_issues`).
 
 In a TP job the scoreboard adds the scratch areas of the TP UEs to the job's regions and checks, besides every LLR
 and report byte:
@@ -256,6 +257,9 @@ every scratch beat by address.
    * - ``top_tp_full_carrier``, ``top_tp_full_carrier_precoder``
      - One 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode, against 240,000 cycles from the
        doorbell to the interrupt with the test memory, printing PERF_ARRAY as a share of them
+   * - ``top_tp_full_carrier_listed``, ``top_tp_full_carrier_listed_precoder``
+     - The same job on the same seeds against 252,415 cycles, the figure its miss is listed at, so that the miss
+       cannot grow
    * - ``model_case_tp_accuracy_*``, ``top_case_tp_accuracy_*``
      - An exact and an SSOR TP job (two sweeps) on the same data, a QPSK TP UE spread by a DFT beside a 2-layer
        16-QAM UE, from 0 to 30 dB of TP SINR on i.i.d. and rho 0.7 channels and eight sizes from 25 to 270 PRBs.

@@ -682,7 +682,8 @@ endclass
 
 // Finding 32: the full-carrier TP job (one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode)
 class smo_tb_test_tp_full_carrier extends smo_tb_test_tp;
-  localparam int unsigned CYCLE_LIMIT = 240_000;
+  // The specification's limit
+  int unsigned cycle_limit = 240_000;
 
   virtual function void configure(smo_tb_cfg cfg);
     super.configure(cfg);
@@ -713,10 +714,21 @@ class smo_tb_test_tp_full_carrier extends smo_tb_test_tp;
     env.regs.rd(SMO_REG_PERF_BUSY, busy_cycles);
     array_share = 100.0 * real'(array_cycles) / real'(cycles);
     $display("PERF tp_full_carrier doorbell_to_irq=%0d cycles (limit %0d) PERF_ARRAY=%0d PERF_BUSY=%0d array=%.1f%%",
-             cycles, CYCLE_LIMIT, array_cycles, busy_cycles, array_share);
-    if (cycles > CYCLE_LIMIT)
-      smo_tb_fail($sformatf("full-carrier TP job took %0d cycles, limit %0d", cycles, CYCLE_LIMIT));
+             cycles, cycle_limit, array_cycles, busy_cycles, array_share);
+    if (cycles > cycle_limit)
+      smo_tb_fail($sformatf("full-carrier TP job took %0d cycles, limit %0d", cycles, cycle_limit));
   endtask
+endclass
+
+// The same job, held to its listed miss so that the miss cannot grow
+class smo_tb_test_tp_full_carrier_listed extends smo_tb_test_tp_full_carrier;
+  // The figure this miss is listed at
+  localparam int unsigned LISTED_CYCLES = 252_415;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    super.configure(cfg);
+    cycle_limit = LISTED_CYCLES;
+  endfunction
 endclass
 
 // The TP checks of the scoreboard against traffic made up from the model, with no traffic from the block
@@ -909,6 +921,7 @@ function automatic smo_tb_test smo_tb_make_tp_test(string name);
   smo_tb_test_tp_rule rule;
   smo_tb_test_tp_error error;
   smo_tb_test_tp_full_carrier full_carrier;
+  smo_tb_test_tp_full_carrier_listed full_carrier_listed;
   smo_tb_test_tp_scoreboard scoreboard;
   smo_tb_test_tp_random random;
   smo_tb_test_tp_build build;
@@ -960,6 +973,10 @@ function automatic smo_tb_test smo_tb_make_tp_test(string name);
     "tp_full_carrier": begin
       full_carrier = new();
       return full_carrier;
+    end
+    "tp_full_carrier_listed": begin
+      full_carrier_listed = new();
+      return full_carrier_listed;
     end
     default: return null;
   endcase
