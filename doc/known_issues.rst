@@ -80,6 +80,11 @@ Failing tests
   pipeline registers of a04b41b cost the cycles over the listed figure.
 * ``top_tp_full_carrier_listed_precoder``: the same in the precoder build, 254,294 cycles against 252,415
   (``make test T=top_tp_full_carrier_listed_precoder`` on 0b491f0).
+* ``soak_uplink_juniper_01`` to ``_07`` and ``soak_precoder_juniper_01`` to ``_07`` (``make soak``): the same job
+  on other memory draws takes 253,833 to 255,271 cycles in the uplink build and 253,554 to 255,455 in the
+  precoder build against 252,415 (``make soak T='soak_*_juniper_*'`` on 0b491f0). The seeds of the two listed
+  tests lie below the mean of the eight draws of their build (254,741 and 254,375 cycles), so a job that just
+  meets 252,415 on them can still take about 1,000 cycles more on another draw.
 * ``idft_planted_bug_group_wait``: the deliberate test bug in a copy of smo_idft that lets the last step of a
   pass-2 row run before its group is the one being collected is not caught by the unit's tests
   (``make test T=idft_planted_bug_group_wait``). With two pair slots a row of the next group reaches its last

@@ -414,9 +414,14 @@ a lower figure means more stalls.
        ``precoder_mixed_ring`` and ``precoder_grid_4k``
      - 10
      - 7
+   * - juniper
+     - ``tp_full_carrier_listed``, the full-carrier TP job on seven other memory draws against the 252,415 cycles
+       its miss is listed at. They are known to fail (:doc:`known_issues`)
+     - 7
+     - 7
 
-The last run of ``make soak`` gave the figures below. Every run passed within its cycle watchdog and none ran
-into its time limit. A rerun repeats every cycle count, since the seeds fix the stimulus. The random-start seeds
+The last run of ``make soak`` gave the figures below, which leave out the juniper runs. Every run passed within
+its cycle watchdog and none ran into its time limit. A rerun repeats every cycle count, since the seeds fix the stimulus. The random-start seeds
 ``soak_uplink_willow_01``, ``_02`` and ``soak_precoder_willow_01`` failed the reset checks at their first clock
 edge before the testbench set the reset synchronizer at a random start (:doc:`known_issues`). They now pass with
 the cycle counts they had, and the completion entries, bytes and cycles of both builds are those of the run
