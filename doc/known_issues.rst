@@ -80,6 +80,11 @@ Failing tests
   pipeline registers of a04b41b cost the cycles over the listed figure.
 * ``top_tp_full_carrier_listed_precoder``: the same in the precoder build, 254,294 cycles against 252,415
   (``make test T=top_tp_full_carrier_listed_precoder`` on 0b491f0).
+* ``top_tp_full_carrier_listed_whole_bursts``: the same job with read bursts returned whole and every port at
+  25 dB SNR (about 40 dB of reported SINR a PRB) takes 253,799 cycles against 252,415, bit-exact with the model
+  (``make test T=top_tp_full_carrier_listed_whole_bursts`` on 0b491f0).
+* ``top_tp_full_carrier_listed_whole_bursts_precoder``: the same in the precoder build, 253,995 cycles against
+  252,415 (``make test T=top_tp_full_carrier_listed_whole_bursts_precoder`` on 0b491f0).
 * ``soak_uplink_juniper_01`` to ``_07`` and ``soak_precoder_juniper_01`` to ``_07`` (``make soak``): the same job
   on other memory draws takes 253,833 to 255,271 cycles in the uplink build and 253,554 to 255,455 in the
   precoder build against 252,415 (``make soak T='soak_*_juniper_*'`` on 0b491f0). The seeds of the two listed

@@ -260,6 +260,9 @@ every scratch beat by address.
    * - ``top_tp_full_carrier_listed``, ``top_tp_full_carrier_listed_precoder``
      - The same job on the same seeds against 252,415 cycles, the figure its miss is listed at, so that the miss
        cannot grow
+   * - ``top_tp_full_carrier_listed_whole_bursts``, ``_whole_bursts_precoder``
+     - The same against 252,415 cycles with every read burst returned whole (``interleave_pct`` 0) and every port
+       at 25 dB SNR against the channel's power
    * - ``model_case_tp_accuracy_*``, ``top_case_tp_accuracy_*``
      - An exact and an SSOR TP job (two sweeps) on the same data, a QPSK TP UE spread by a DFT beside a 2-layer
        16-QAM UE, from 0 to 30 dB of TP SINR on i.i.d. and rho 0.7 channels and eight sizes from 25 to 270 PRBs.

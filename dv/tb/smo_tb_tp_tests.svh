@@ -690,6 +690,15 @@ class smo_tb_test_tp_full_carrier extends smo_tb_test_tp;
     cfg.watchdog_cycles = 800_000;
   endfunction
 
+  // Sample shifts and noise table
+  virtual function void set_levels(smo_tb_job job);
+    for (int p = 0; p < 32; p++) begin
+      job.chan_shift[p] = 3;
+      job.iq_shift[p] = 1;
+      job.noise[p] = 32'(rng().range(200, 800));
+    end
+  endfunction
+
   virtual task run();
     smo_tb_job job = tp_job(0, 270, 8, SMO_TB_SLOT_SYMBOLS, 1);
     bit [31:0] array_cycles;
@@ -697,11 +706,7 @@ class smo_tb_test_tp_full_carrier extends smo_tb_test_tp;
     longint unsigned doorbell_cycle;
     longint unsigned cycles;
     real array_share;
-    for (int p = 0; p < 32; p++) begin
-      job.chan_shift[p] = 3;
-      job.iq_shift[p] = 1;
-      job.noise[p] = 32'(rng().range(200, 800));
-    end
+    set_levels(job);
     job.llr_scale = 16'h0200;
     void'(tp_placed(job));
     env.init_block();
@@ -728,6 +733,25 @@ class smo_tb_test_tp_full_carrier_listed extends smo_tb_test_tp_full_carrier;
   virtual function void configure(smo_tb_cfg cfg);
     super.configure(cfg);
     cycle_limit = LISTED_CYCLES;
+  endfunction
+endclass
+
+// The listed job with every read burst returned whole and every port at 25 dB SNR
+class smo_tb_test_tp_full_carrier_whole_bursts extends smo_tb_test_tp_full_carrier_listed;
+  localparam real PORT_SNR_DB = 25.0;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.interleave_pct = 0;
+  endfunction
+
+  // Noise against the power of a uniform channel sample at shift 3, after the base draws so that the rest of the
+  // stimulus keeps its values
+  virtual function void set_levels(smo_tb_job job);
+    real part = 32768.0 / 8.0;
+    real power = 2.0 * part * part / 3.0;
+    super.set_levels(job);
+    for (int p = 0; p < 32; p++) job.noise[p] = 32'($rtoi(power * 10.0 ** (-PORT_SNR_DB / 10.0)));
   endfunction
 endclass
 
@@ -922,6 +946,7 @@ function automatic smo_tb_test smo_tb_make_tp_test(string name);
   smo_tb_test_tp_error error;
   smo_tb_test_tp_full_carrier full_carrier;
   smo_tb_test_tp_full_carrier_listed full_carrier_listed;
+  smo_tb_test_tp_full_carrier_whole_bursts full_carrier_whole_bursts;
   smo_tb_test_tp_scoreboard scoreboard;
   smo_tb_test_tp_random random;
   smo_tb_test_tp_build build;
@@ -977,6 +1002,10 @@ function automatic smo_tb_test smo_tb_make_tp_test(string name);
     "tp_full_carrier_listed": begin
       full_carrier_listed = new();
       return full_carrier_listed;
+    end
+    "tp_full_carrier_whole_bursts": begin
+      full_carrier_whole_bursts = new();
+      return full_carrier_whole_bursts;
     end
     default: return null;
   endcase
