@@ -536,6 +536,18 @@ Verification
   configuration and completion streams (counted over 33 tests weighted to stalls, errors and resets; heavy
   backpressure adds only the demapper's input). smo_idft's grid writes stalled in 3 of those 33 tests. A
   backpressure knob inside the block, for example a random ready on each join in simulation, was not built.
+* The memory model returns write responses in AW order, because every write of the block uses ID 0, and holds
+  each until the one ahead of it has gone. A write's latency is then the largest of its own draw and those of the
+  writes ahead of it, not independent per burst as in the test memory of :doc:`interface`, so its mean lies above
+  480 cycles (by how much was not measured).
+* R beats of ready bursts of different IDs interleave at 25% a beat in every top-level test but
+  ``top_tp_full_carrier_listed_whole_bursts*``, which the test memory of :doc:`interface` allows. On seed 1011 the full-carrier TP job takes 254,327 cycles with interleaving and
+  253,799 with every burst whole and every port at 25 dB SNR (``make test T='top_tp_full_carrier_listed*'`` on
+  0b491f0). On the juniper seeds and the listed seeds of both builds whole bursts were 241 to 2,144 cycles faster,
+  about 820 on average. The noise level alone did not move the figure (seed 1011 gave 254,327 cycles both at the
+  test's own levels and at about 20 dB of reported SINR).
+* The full-carrier TP tests count their cycles from the response to the AXI-lite write of DESC_TAIL, a few cycles
+  after the block takes the doorbell, to the rise of ``irq``.
 * ``make coverage`` runs 37 top-level tests of the uplink build and 13 of the precoder build under Verilator and
   gives 97.5% of the lines and 95.8% of the branches of ``rtl/``, and 187 of the test plan's 187 cover bins, so no
   bin is listed as a hole. Its last run took 13 minutes of wall time on the shared machine (two builds of 4.3 and
