@@ -75,6 +75,21 @@ Failing tests
   doorbell to interrupt against the specification's 240,000, with PERF_ARRAY 225,544 (88.7%)
   (``make test T=top_tp_full_carrier`` on a04b41b, 254,294 in the precoder build). See "Transform precoding"
   below.
+* ``top_tp_full_carrier_listed``: the same job on the same seed takes 254,327 cycles against the 252,415 that the
+  miss is listed at, bit-exact with the model (``make test T=top_tp_full_carrier_listed`` on 0b491f0). smo_idft's
+  pipeline registers of a04b41b cost the cycles over the listed figure.
+* ``top_tp_full_carrier_listed_precoder``: the same in the precoder build, 254,294 cycles against 252,415
+  (``make test T=top_tp_full_carrier_listed_precoder`` on 0b491f0).
+* ``top_tp_full_carrier_listed_whole_bursts``: the same job with read bursts returned whole and every port at
+  25 dB SNR (about 40 dB of reported SINR a PRB) takes 253,799 cycles against 252,415, bit-exact with the model
+  (``make test T=top_tp_full_carrier_listed_whole_bursts`` on 0b491f0).
+* ``top_tp_full_carrier_listed_whole_bursts_precoder``: the same in the precoder build, 253,995 cycles against
+  252,415 (``make test T=top_tp_full_carrier_listed_whole_bursts_precoder`` on 0b491f0).
+* ``soak_uplink_juniper_01`` to ``_07`` and ``soak_precoder_juniper_01`` to ``_07`` (``make soak``): the same job
+  on other memory draws takes 253,833 to 255,271 cycles in the uplink build and 253,554 to 255,455 in the
+  precoder build against 252,415 (``make soak T='soak_*_juniper_*'`` on 0b491f0). The seeds of the two listed
+  tests lie below the mean of the eight draws of their build (254,741 and 254,375 cycles), so a job that just
+  meets 252,415 on them can still take about 1,000 cycles more on another draw.
 * ``idft_planted_bug_group_wait``: the deliberate test bug in a copy of smo_idft that lets the last step of a
   pass-2 row run before its group is the one being collected is not caught by the unit's tests
   (``make test T=idft_planted_bug_group_wait``). With two pair slots a row of the next group reaches its last
@@ -514,6 +529,18 @@ Verification
   configuration and completion streams (counted over 33 tests weighted to stalls, errors and resets; heavy
   backpressure adds only the demapper's input). smo_idft's grid writes stalled in 3 of those 33 tests. A
   backpressure knob inside the block, for example a random ready on each join in simulation, was not built.
+* The memory model returns write responses in AW order, because every write of the block uses ID 0, and holds
+  each until the one ahead of it has gone. A write's latency is then the largest of its own draw and those of the
+  writes ahead of it, not independent per burst as in the test memory of :doc:`interface`, so its mean lies above
+  480 cycles (by how much was not measured).
+* R beats of ready bursts of different IDs interleave at 25% a beat in every top-level test but
+  ``top_tp_full_carrier_listed_whole_bursts*``, which the test memory of :doc:`interface` allows. On seed 1011 the full-carrier TP job takes 254,327 cycles with interleaving and
+  253,799 with every burst whole and every port at 25 dB SNR (``make test T='top_tp_full_carrier_listed*'`` on
+  0b491f0). On the juniper seeds and the listed seeds of both builds whole bursts were 241 to 2,144 cycles faster,
+  about 820 on average. The noise level alone did not move the figure (seed 1011 gave 254,327 cycles both at the
+  test's own levels and at about 20 dB of reported SINR).
+* The full-carrier TP tests count their cycles from the response to the AXI-lite write of DESC_TAIL, a few cycles
+  after the block takes the doorbell, to the rise of ``irq``.
 * ``make coverage`` runs 37 top-level tests of the uplink build and 13 of the precoder build under Verilator and
   gives 97.5% of the lines and 95.8% of the branches of ``rtl/``, and 187 of the test plan's 187 cover bins, so no
   bin is listed as a hole. Its last run took 13 minutes of wall time on the shared machine (two builds of 4.3 and

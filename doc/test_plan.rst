@@ -184,8 +184,9 @@ Transform precoding
 
 TP jobs (job type 2) are checked at the top level against the reference model at release 1.1, which the TP tests
 select with ``smo_model_set_release``. Every TP test passes in both builds except ``top_tp_full_carrier*``, which
-checks the full-carrier job against the specification's 240,000-cycle limit and is listed with
-``expect=known-fail`` (:doc:`known_issues`).
+checks the full-carrier job against the specification's 240,000-cycle limit, and against the 252,415 cycles its
+miss is listed at in ``top_tp_full_carrier_listed*``. They are listed with ``expect=known-fail``
+(:doc:`known_issues`).
 
 In a TP job the scoreboard adds the scratch areas of the TP UEs to the job's regions and checks, besides every LLR
 and report byte:
@@ -256,6 +257,12 @@ every scratch beat by address.
    * - ``top_tp_full_carrier``, ``top_tp_full_carrier_precoder``
      - One 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode, against 240,000 cycles from the
        doorbell to the interrupt with the test memory, printing PERF_ARRAY as a share of them
+   * - ``top_tp_full_carrier_listed``, ``top_tp_full_carrier_listed_precoder``
+     - The same job on the same seeds against 252,415 cycles, the figure its miss is listed at, so that the miss
+       cannot grow
+   * - ``top_tp_full_carrier_listed_whole_bursts``, ``_whole_bursts_precoder``
+     - The same against 252,415 cycles with every read burst returned whole (``interleave_pct`` 0) and every port
+       at 25 dB SNR against the channel's power
    * - ``model_case_tp_accuracy_*``, ``top_case_tp_accuracy_*``
      - An exact and an SSOR TP job (two sweeps) on the same data, a QPSK TP UE spread by a DFT beside a 2-layer
        16-QAM UE, from 0 to 30 dB of TP SINR on i.i.d. and rho 0.7 channels and eight sizes from 25 to 270 PRBs.
@@ -410,9 +417,14 @@ a lower figure means more stalls.
        ``precoder_mixed_ring`` and ``precoder_grid_4k``
      - 10
      - 7
+   * - juniper
+     - ``tp_full_carrier_listed``, the full-carrier TP job on seven other memory draws against the 252,415 cycles
+       its miss is listed at. They are known to fail (:doc:`known_issues`)
+     - 7
+     - 7
 
-The last run of ``make soak`` gave the figures below. Every run passed within its cycle watchdog and none ran
-into its time limit. A rerun repeats every cycle count, since the seeds fix the stimulus. The random-start seeds
+The last run of ``make soak`` gave the figures below, which leave out the juniper runs. Every run passed within
+its cycle watchdog and none ran into its time limit. A rerun repeats every cycle count, since the seeds fix the stimulus. The random-start seeds
 ``soak_uplink_willow_01``, ``_02`` and ``soak_precoder_willow_01`` failed the reset checks at their first clock
 edge before the testbench set the reset synchronizer at a random start (:doc:`known_issues`). They now pass with
 the cycle counts they had, and the completion entries, bytes and cycles of both builds are those of the run

@@ -682,11 +682,21 @@ endclass
 
 // Finding 32: the full-carrier TP job (one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode)
 class smo_tb_test_tp_full_carrier extends smo_tb_test_tp;
-  localparam int unsigned CYCLE_LIMIT = 240_000;
+  // The specification's limit
+  int unsigned cycle_limit = 240_000;
 
   virtual function void configure(smo_tb_cfg cfg);
     super.configure(cfg);
     cfg.watchdog_cycles = 800_000;
+  endfunction
+
+  // Sample shifts and noise table
+  virtual function void set_levels(smo_tb_job job);
+    for (int p = 0; p < 32; p++) begin
+      job.chan_shift[p] = 3;
+      job.iq_shift[p] = 1;
+      job.noise[p] = 32'(rng().range(200, 800));
+    end
   endfunction
 
   virtual task run();
@@ -696,11 +706,7 @@ class smo_tb_test_tp_full_carrier extends smo_tb_test_tp;
     longint unsigned doorbell_cycle;
     longint unsigned cycles;
     real array_share;
-    for (int p = 0; p < 32; p++) begin
-      job.chan_shift[p] = 3;
-      job.iq_shift[p] = 1;
-      job.noise[p] = 32'(rng().range(200, 800));
-    end
+    set_levels(job);
     job.llr_scale = 16'h0200;
     void'(tp_placed(job));
     env.init_block();
@@ -713,10 +719,40 @@ class smo_tb_test_tp_full_carrier extends smo_tb_test_tp;
     env.regs.rd(SMO_REG_PERF_BUSY, busy_cycles);
     array_share = 100.0 * real'(array_cycles) / real'(cycles);
     $display("PERF tp_full_carrier doorbell_to_irq=%0d cycles (limit %0d) PERF_ARRAY=%0d PERF_BUSY=%0d array=%.1f%%",
-             cycles, CYCLE_LIMIT, array_cycles, busy_cycles, array_share);
-    if (cycles > CYCLE_LIMIT)
-      smo_tb_fail($sformatf("full-carrier TP job took %0d cycles, limit %0d", cycles, CYCLE_LIMIT));
+             cycles, cycle_limit, array_cycles, busy_cycles, array_share);
+    if (cycles > cycle_limit)
+      smo_tb_fail($sformatf("full-carrier TP job took %0d cycles, limit %0d", cycles, cycle_limit));
   endtask
+endclass
+
+// The same job, held to its listed miss so that the miss cannot grow
+class smo_tb_test_tp_full_carrier_listed extends smo_tb_test_tp_full_carrier;
+  // The figure this miss is listed at
+  localparam int unsigned LISTED_CYCLES = 252_415;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    super.configure(cfg);
+    cycle_limit = LISTED_CYCLES;
+  endfunction
+endclass
+
+// The listed job with every read burst returned whole and every port at 25 dB SNR
+class smo_tb_test_tp_full_carrier_whole_bursts extends smo_tb_test_tp_full_carrier_listed;
+  localparam real PORT_SNR_DB = 25.0;
+
+  virtual function void configure(smo_tb_cfg cfg);
+    super.configure(cfg);
+    cfg.interleave_pct = 0;
+  endfunction
+
+  // Noise against the power of a uniform channel sample at shift 3, after the base draws so that the rest of the
+  // stimulus keeps its values
+  virtual function void set_levels(smo_tb_job job);
+    real part = 32768.0 / 8.0;
+    real power = 2.0 * part * part / 3.0;
+    super.set_levels(job);
+    for (int p = 0; p < 32; p++) job.noise[p] = 32'($rtoi(power * 10.0 ** (-PORT_SNR_DB / 10.0)));
+  endfunction
 endclass
 
 // The TP checks of the scoreboard against traffic made up from the model, with no traffic from the block
@@ -909,6 +945,8 @@ function automatic smo_tb_test smo_tb_make_tp_test(string name);
   smo_tb_test_tp_rule rule;
   smo_tb_test_tp_error error;
   smo_tb_test_tp_full_carrier full_carrier;
+  smo_tb_test_tp_full_carrier_listed full_carrier_listed;
+  smo_tb_test_tp_full_carrier_whole_bursts full_carrier_whole_bursts;
   smo_tb_test_tp_scoreboard scoreboard;
   smo_tb_test_tp_random random;
   smo_tb_test_tp_build build;
@@ -960,6 +998,14 @@ function automatic smo_tb_test smo_tb_make_tp_test(string name);
     "tp_full_carrier": begin
       full_carrier = new();
       return full_carrier;
+    end
+    "tp_full_carrier_listed": begin
+      full_carrier_listed = new();
+      return full_carrier_listed;
+    end
+    "tp_full_carrier_whole_bursts": begin
+      full_carrier_whole_bursts = new();
+      return full_carrier_whole_bursts;
     end
     default: return null;
   endcase
