@@ -754,7 +754,10 @@ port, which checks the ordering rule on every scratch beat it returns, that no r
 follow ``wr_idft_p1_done`` and that nothing but an offered request is read after a failed beat or after the
 closing request. It takes write bursts as the write DMA does, at most 128 outstanding, and checks their framing,
 length and 4 KiB rule. A test can hold its write ready low for a set number of cycles from the first read
-request of each job. The phase-1 words are random (one part in 64 at full scale), and the places of the last column
+request of each job. The ready of the read requests, the write beats and the samples can also be set apart
+(``+read_ready``, ``+write_ready``, ``+sample_ready``), the write responses can have a latency of their own
+(``+write_latency``), and the sample and write ready can be dropped for random spells (``+sample_hold``,
+``+write_hold``). The phase-1 words are random (one part in 64 at full scale), and the places of the last column
 group that phase 1 never writes hold random values. Every intermediate beat is compared with the C model's
 ``w(k1, n2)`` and every sample with its ``x(n)``, address, ``tp_odd``, symbol, beta and modulation, all with
 four-state compares, and each sample must come exactly once. Every item must continue its run where the item
@@ -763,32 +766,46 @@ alternate between the two slots unless a test keeps two on one slot. Scalars com
 the job tag of their slot, flipped at each job as smo_sinr_tp does, and a late one waits until its job is done.
 The modulation, ``x0``, ``eL`` and the areas are random.
 
-===================================  ============================================================================
-test                                 stimulus
-===================================  ============================================================================
-``idft_all_sizes_birch``             all 53 sizes, two symbols each
-``idft_all_sizes_full_scale_fir``    all 53 sizes at full scale, ready 35%, latency up to 300
-``idft_full_carrier_larch``          N = 1, 64, 243 and 270 with 12 symbols on ideal memory, for the cycle
-                                     figures
-``idft_full_carrier_far_oak``        the same with every latency at 720 cycles
-``idft_two_ues_rowan``               jobs of two TP UEs, every size
-``idft_cancel_alder``                cancelled jobs of two UEs, each followed by an ordinary job
-``idft_read_error_spruce``           a failed scratch read at a random beat of a two-UE job, every size, each
-                                     followed by an ordinary job
-``idft_read_error_pass2_yew``        a failed scratch read at a random beat of the first UE's pass 2, two-UE
-                                     jobs of every size, each followed by an ordinary job
-``idft_late_scalar_heron``           a job that fails at its first read, whose last scalars come after its done,
-                                     followed by a job on the other slot
-``idft_late_scalar_same_slot_wren``  a cancelled job, or one that fails at its first read, whose last scalar
-                                     comes after its done, followed at once by a job with the same UEs on the
-                                     same slot
-``idft_write_stall_cedar``           write ready held low for 400 cycles from the first read of each job, on
-                                     sizes whose last drain word sits in drain bank 0
-``idft_random_init_hawk``            five sizes from random flop values
-``idft_planted_bugs``                the deliberate test bugs below, in a copy of the unit
-``gen_idft_plans_model``             the flattened plans of all 53 sizes against the NumPy model
-``gen_idft_plans_current``           the committed table is what the generator writes
-===================================  ============================================================================
+===========================================  ========================================================================
+test                                         stimulus
+===========================================  ========================================================================
+``idft_all_sizes_birch``                     all 53 sizes, two symbols each
+``idft_all_sizes_full_scale_fir``            all 53 sizes at full scale, ready 35%, latency up to 300
+``idft_full_carrier_larch``                  N = 1, 64, 243 and 270 with 12 symbols on ideal memory, for the cycle
+                                             figures
+``idft_full_carrier_far_oak``                the same with every latency at 720 cycles
+``idft_two_ues_rowan``                       jobs of two TP UEs, every size
+``idft_cancel_alder``                        cancelled jobs of two UEs, each followed by an ordinary job
+``idft_read_error_spruce``                   a failed scratch read at a random beat of a two-UE job, every size, each
+                                             followed by an ordinary job
+``idft_read_error_pass2_yew``                a failed scratch read at a random beat of the first UE's pass 2, two-UE
+                                             jobs of every size, each followed by an ordinary job
+``idft_late_scalar_heron``                   a job that fails at its first read, whose last scalars come after its done,
+                                             followed by a job on the other slot
+``idft_late_scalar_same_slot_wren``          a cancelled job, or one that fails at its first read, whose last scalar
+                                             comes after its done, followed at once by a job with the same UEs on the
+                                             same slot
+``idft_write_stall_cedar``                   write ready held low for 400 cycles from the first read of each job, on
+                                             sizes whose last drain word sits in drain bank 0
+``idft_random_init_hawk``                    five sizes from random flop values
+``idft_sample_trickle_aspen``                all sizes, sample ready 8%, ideal memory otherwise
+``idft_sample_hold_poplar``                  all sizes, sample ready dropped for up to 300 cycles at a time
+``idft_write_hold_willow``                   all sizes, write ready dropped for up to 500 cycles at a time
+``idft_write_trickle_linden``                all sizes, write ready 6%, the other ports at 100%
+``idft_slow_acks_elm``                       all sizes, three symbols, reads at no latency and write responses at up
+                                             to 1,500 cycles, so that pass 2 waits on the acknowledgements
+``idft_fast_memory_ash``                     all sizes on memory with no latency and every ready high
+``idft_two_ues_slow_maple``                  jobs of two TP UEs of different sizes, ready 35%, latency up to 300
+``idft_read_error_pass2_stalls_hornbeam``    a failed read in the first UE's pass 2, every size, with the sample and
+                                             write ready dropped at times
+``idft_read_error_slow_acks_holly``          a failed read at a random beat of a two-UE job while write responses take
+                                             up to 1,500 cycles
+``idft_full_carrier_sample_hold_oak``        N = 243 and 270, four symbols, latency 720, sample ready dropped for up to
+                                             400 cycles at a time
+``idft_planted_bugs``                        the deliberate test bugs below, in a copy of the unit
+``gen_idft_plans_model``                     the flattened plans of all 53 sizes against the NumPy model
+``gen_idft_plans_current``                   the committed table is what the generator writes
+===========================================  ========================================================================
 
 All run with ``make test T='idft_* gen_idft_plans_*'``. Every size is bit-exact with the C model in every
 test that runs it.

@@ -216,6 +216,8 @@ module tb_smo_idft;
   int last_write_due;
   int last_read_due;
   int latency_max = 40;
+  // Write responses can be given a latency of their own, so that the fence waits on them alone
+  int write_latency = -1;
   longint burst_addr;
   int burst_len;
   int burst_index;
@@ -227,6 +229,14 @@ module tb_smo_idft;
   int bursts_open;
   bit latency_fixed;
   int ready_percent = 80;
+  int read_ready_percent = -1;
+  int write_ready_percent = -1;
+  int sample_ready_percent = -1;
+  // Sample and write ready dropped for 1 to this many cycles at a time, at random gaps
+  int sample_hold = 0;
+  int write_hold = 0;
+  int sample_held_until;
+  int write_held_until;
   // Write ready held low for this many cycles from the first read request of each job
   int write_stall = 0;
   bit stall_armed;
@@ -306,7 +316,7 @@ module tb_smo_idft;
           if (idft_wr_beat.addr[5:0] !== 0) fail("write burst not aligned");
           if (burst_len > 15) fail("write burst longer than 16 beats");
           if (((burst_addr >>> 6) & 63) + burst_len >= 64) fail("write burst crosses 4 KiB");
-          burst_due = cycle + 1 + (latency_fixed ? latency_max : $urandom_range(latency_max));
+          burst_due = cycle + 1 + (latency_fixed ? write_latency : $urandom_range(write_latency));
           if (burst_due <= last_write_due) burst_due = last_write_due + 1;
           last_write_due = burst_due;
           bursts++;
@@ -395,11 +405,14 @@ module tb_smo_idft;
   end
 
   always @(posedge clk) begin
-    rd_idft_req_ready <= $urandom_range(99) < ready_percent;
-    wr_idft_beat_ready <= $urandom_range(
-        99
-    ) < ready_percent && bursts_open < SMO_AXI_MAX_WRITES - 1 && cycle >= stall_until;
-    seq_idft_sample_ready <= $urandom_range(99) < ready_percent;
+    if (sample_hold != 0 && cycle >= sample_held_until + 4 * sample_hold && $urandom_range(99) < 5)
+      sample_held_until = cycle + 1 + $urandom_range(sample_hold - 1);
+    if (write_hold != 0 && cycle >= write_held_until + 4 * write_hold && $urandom_range(99) < 5)
+      write_held_until = cycle + 1 + $urandom_range(write_hold - 1);
+    rd_idft_req_ready <= $urandom_range(99) < read_ready_percent;
+    wr_idft_beat_ready <= $urandom_range(99) < write_ready_percent &&
+        bursts_open < SMO_AXI_MAX_WRITES - 1 && cycle >= stall_until && cycle >= write_held_until;
+    seq_idft_sample_ready <= $urandom_range(99) < sample_ready_percent && cycle >= sample_held_until;
     seq_idft_done_ready <= $urandom_range(99) < ready_percent;
   end
   always_comb begin
@@ -745,6 +758,12 @@ module tb_smo_idft;
     void'($value$plusargs("latency=%d", latency_max));
     latency_fixed = $test$plusargs("fixed_latency");
     void'($value$plusargs("ready=%d", ready_percent));
+    if (!$value$plusargs("read_ready=%d", read_ready_percent)) read_ready_percent = ready_percent;
+    if (!$value$plusargs("write_ready=%d", write_ready_percent)) write_ready_percent = ready_percent;
+    if (!$value$plusargs("sample_ready=%d", sample_ready_percent)) sample_ready_percent = ready_percent;
+    if (!$value$plusargs("write_latency=%d", write_latency)) write_latency = latency_max;
+    void'($value$plusargs("sample_hold=%d", sample_hold));
+    void'($value$plusargs("write_hold=%d", write_hold));
     void'($value$plusargs("write_stall=%d", write_stall));
     if (!$value$plusargs("job=%s", job)) job = "single";
     if (!$value$plusargs("sizes=%s", sizes)) sizes = "all";
