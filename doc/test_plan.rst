@@ -266,6 +266,12 @@ every scratch beat by address.
        and type 0 jobs, under backpressure
    * - ``top_tp_random_write_stall_a`` to ``_c``, ``_precoder``
      - The same mix with AWREADY high on 15% of the cycles and WREADY on 5%
+   * - ``top_tp_random_large_back_to_back``, ``top_tp_random_large_backpressure``
+     - TP jobs of any of the 53 sizes up to 270 PRBs back to back, so that consecutive jobs differ in N, with
+       ready at 100% or at 60% on every port (the second also mixes in other jobs)
+   * - ``top_tp_random_large_write_stall``, ``_precoder``
+     - The same TP jobs with AWREADY high on 15% of the cycles and WREADY on 5%, so that the demapper's ready
+       to smo_idft is held back by the LLR writes
    * - ``top_tp_release10_reserved_set``, ``_model11``, ``_precoder``
      - A release 1.0 job in exact and SSOR mode with every reserved and ignored byte set, the UE entries' ``tp``
        byte and the 16 bytes after the UE table included, against the model at 1.0 and at 1.1

@@ -321,6 +321,8 @@ endclass
 class smo_tb_test_tp_random extends smo_tb_test_tp;
   int jobs = 8;
   int backpressure = 70;
+  int max_prbs = 32;
+  int tp_percent = 50;
 
   virtual function void configure(smo_tb_cfg cfg);
     super.configure(cfg);
@@ -329,6 +331,8 @@ class smo_tb_test_tp_random extends smo_tb_test_tp;
     cfg.backpressure(backpressure);
     void'($value$plusargs("awready=%d", cfg.awready_pct));
     void'($value$plusargs("wready=%d", cfg.wready_pct));
+    void'($value$plusargs("max_prbs=%d", max_prbs));
+    void'($value$plusargs("tp_percent=%d", tp_percent));
     cfg.watchdog_cycles = 100_000 + 60_000 * jobs;
   endfunction
 
@@ -347,7 +351,8 @@ class smo_tb_test_tp_random extends smo_tb_test_tp;
   endfunction
 
   function smo_tb_job random_tp_job();
-    int prbs = random_tp_size(32);
+    int prbs = random_tp_size(max_prbs);
+    int room = SMO_MAX_PRB - prbs;
     int qm_codes[5] = '{1, 2, 4, 6, 8};
     bit [15:0] mask = '0;
     int groups;
@@ -355,7 +360,7 @@ class smo_tb_test_tp_random extends smo_tb_test_tp;
     smo_tb_job job;
     while (smo_tb_popcount(64'(mask[13:0])) < rng().range(1, 3)) mask[rng().range(0, 13)] = 1'b1;
     groups = rng().range(1, (prbs < 3) ? prbs : 3);
-    job = tp_job(rng().range(0, SMO_MAX_PRB - prbs - 10), prbs, qm_codes[rng().range(0, 4)], mask, groups);
+    job = tp_job(rng().range(0, room > 10 ? room - 10 : 0), prbs, qm_codes[rng().range(0, 4)], mask, groups);
     for (int k = rng().range(0, 2); k > 0; k--) begin
       int list[$];
       int ue_layers = rng().range(1, 3);
@@ -366,7 +371,9 @@ class smo_tb_test_tp_random extends smo_tb_test_tp;
       layers += ue_layers;
       void'(add_ue(job, ue_layers, qm, list));
     end
-    if (job.ues.size() > 1 && rng().chance(50)) add_group(job, job.prb_end() + rng().range(0, 5), rng().range(1, 4), {1});
+    // The extra group needs up to eight PRBs above the TP run
+    if (job.ues.size() > 1 && job.prb_end() + 8 <= SMO_MAX_PRB && rng().chance(50))
+      add_group(job, job.prb_end() + rng().range(0, 5), rng().range(1, 4), {1});
     if (rng().chance(30)) random_ssor(job);
     if (rng().chance(50)) begin
       job.ues[0].reserved = 8'(rng().range(0, 255)) & 8'hFE;
@@ -383,8 +390,8 @@ class smo_tb_test_tp_random extends smo_tb_test_tp;
     for (int i = 0; i < jobs; i++) begin
       int pick = rng().range(0, 99);
       smo_tb_job job;
-      if (pick < 50) job = random_tp_job();
-      else if (pick < 65) job = no_tp_ue_job();
+      if (pick < tp_percent) job = random_tp_job();
+      else if (pick < tp_percent + 15) job = no_tp_ue_job();
       else begin
         job = random_job();
         if (rng().chance(40)) random_ssor(job);
