@@ -595,7 +595,7 @@ test that runs the case on the block.
        lane rate with the plans of the cycle model, and the demapper is fed from a buffer overlapped with the
        array's work
      - ``gen_tp_cycle_model``, and on the block ``top_tp_full_carrier`` (with ``_precoder``)
-     - Model 233,236 of 240,000 cycles, array busy 95.5%. On the block missed: 254,327 cycles, PERF_ARRAY 88.7%
+     - Model 233,236 of 240,000 cycles, array busy 95.5%. On the block missed: 250,262 cycles, PERF_ARRAY 90.1%
        (:doc:`known_issues`)
    * - The scratch traffic was given as under 1 GB/s
      - minor
@@ -736,7 +736,7 @@ that now covers it.
      - Twiddles after their leaf in one trip, two turn banks, a ring of twelve sample banks, pass 2 straight after
        pass 1 fenced per symbol
      - ``idft_full_carrier_far_oak``, ``top_tp_full_carrier``
-     - Missed after two attempts: 6,151 cycles a symbol, job 254,327 of 240,000
+     - Missed after two attempts: 5,783 cycles a symbol, job 250,262 of 240,000
    * - smo_cmac's testbench never gave WHITEN a complex column operand, so a copy that drops its imaginary part
        passed
      - moderate
@@ -844,8 +844,8 @@ weighted to stalls, errors and resets, but many of these joins never stall in an
      - serious
      - The end of a pass-1 panel waits until the drain before it is out
      - ``idft_write_stall_cedar``, the ten ``top_tp_phase2_write_stall_*``, ``top_tp_random_write_stall_a``
-     - Pass. The full-carrier TP job took 252,640 cycles after the mend (31f87f1) and takes 254,327 with smo_idft's
-       pipeline registers (``make test T=top_tp_full_carrier``)
+     - Pass. The full-carrier TP job takes 250,262 cycles with the mend (``make test T=top_tp_full_carrier`` on
+       a06d284)
    * - An AW stall of 1,000 cycles or more made the write DMA's packer change the token it was offering: a PRB end
        with no runs was merged into it, and a partial word of the next symbol withdrew it
      - moderate
@@ -901,4 +901,16 @@ weighted to stalls, errors and resets, but many of these joins never stall in an
      - Registered tile write, array results and outputs, and a pipelined rounding, magnitude and shift (two
        attempts)
      - ``make synth UNIT=smo_idft``, ``idft_*``, ``top_tp_*``
-     - Missed: -50 ps by the layout estimate, -496 ps under ideal clocks, so not laid out (:doc:`known_issues`)
+     - Missed: -38 ps by the layout estimate, -431 ps under ideal clocks on a06d284, so not laid out
+       (:doc:`known_issues`)
+   * - The pipeline registers of smo_idft added two to three cycles to every step's turnaround and took the
+       full-carrier TP job from 252,640 to 254,327 cycles, past the 252,415 at which its miss was listed
+     - serious
+     - A step ends in the cycle of its last result's write and sets its shift two cycles after it begins, a pass-1
+       twiddle walk starts ahead of its leaf's results, a pair counts as done as its step ends, a pass-1 panel
+       turns word by word beside the drain with its first rows taken early, and the first four rows of a pass-2
+       group run while the group before goes out. Every register of the pipeline stays
+     - ``top_tp_full_carrier_listed*`` (252,415 cycles), ``soak_*_juniper_*``, ``idft_full_carrier_far_oak``,
+       ``make synth UNIT=smo_idft``, the checker's ``a_twiddle_after_leaf``
+     - Pass: 250,262 and 249,876 cycles, at most 251,233 over the soak draws, 5,783 cycles a symbol; -38 / -431 ps
+       and 75,032 um2 against -50 / -496 ps and 75,355 um2 before (a06d284)

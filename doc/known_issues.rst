@@ -71,25 +71,11 @@ Failing tests
   tests stay as a record of the unit's behaviour outside the range.
 
 * ``top_tp_full_carrier`` and ``top_tp_full_carrier_precoder``: the full-carrier TP job (one 1-layer 256-QAM TP
-  UE over 270 PRBs, 12 data symbols, exact mode) completes bit-exact with the model but takes 254,327 cycles from
-  doorbell to interrupt against the specification's 240,000, with PERF_ARRAY 225,544 (88.7%)
-  (``make test T=top_tp_full_carrier`` on a04b41b, 254,294 in the precoder build). See "Transform precoding"
-  below.
-* ``top_tp_full_carrier_listed``: the same job on the same seed takes 254,327 cycles against the 252,415 that the
-  miss is listed at, bit-exact with the model (``make test T=top_tp_full_carrier_listed`` on 0b491f0). smo_idft's
-  pipeline registers of a04b41b cost the cycles over the listed figure.
-* ``top_tp_full_carrier_listed_precoder``: the same in the precoder build, 254,294 cycles against 252,415
-  (``make test T=top_tp_full_carrier_listed_precoder`` on 0b491f0).
-* ``top_tp_full_carrier_listed_whole_bursts``: the same job with read bursts returned whole and every port at
-  25 dB SNR (about 40 dB of reported SINR a PRB) takes 253,799 cycles against 252,415, bit-exact with the model
-  (``make test T=top_tp_full_carrier_listed_whole_bursts`` on 0b491f0).
-* ``top_tp_full_carrier_listed_whole_bursts_precoder``: the same in the precoder build, 253,995 cycles against
-  252,415 (``make test T=top_tp_full_carrier_listed_whole_bursts_precoder`` on 0b491f0).
-* ``soak_uplink_juniper_01`` to ``_07`` and ``soak_precoder_juniper_01`` to ``_07`` (``make soak``): the same job
-  on other memory draws takes 253,833 to 255,271 cycles in the uplink build and 253,554 to 255,455 in the
-  precoder build against 252,415 (``make soak T='soak_*_juniper_*'`` on 0b491f0). The seeds of the two listed
-  tests lie below the mean of the eight draws of their build (254,741 and 254,375 cycles), so a job that just
-  meets 252,415 on them can still take about 1,000 cycles more on another draw.
+  UE over 270 PRBs, 12 data symbols, exact mode) completes bit-exact with the model but takes 250,262 cycles from
+  doorbell to interrupt against the specification's 240,000, with PERF_ARRAY 225,544 (90.1%)
+  (``make test T=top_tp_full_carrier`` on a06d284, 249,876 in the precoder build). The tests
+  ``top_tp_full_carrier_listed*`` hold the same job to the 252,415 cycles that this miss is listed at, and pass.
+  See "Transform precoding" below.
 * ``idft_planted_bug_group_wait``: the deliberate test bug in a copy of smo_idft that lets the last step of a
   pass-2 row run before its group is the one being collected is not caught by the unit's tests
   (``make test T=idft_planted_bug_group_wait``). With two pair slots a row of the next group reaches its last
@@ -534,11 +520,9 @@ Verification
   writes ahead of it, not independent per burst as in the test memory of :doc:`interface`, so its mean lies above
   480 cycles (by how much was not measured).
 * R beats of ready bursts of different IDs interleave at 25% a beat in every top-level test but
-  ``top_tp_full_carrier_listed_whole_bursts*``, which the test memory of :doc:`interface` allows. On seed 1011 the full-carrier TP job takes 254,327 cycles with interleaving and
-  253,799 with every burst whole and every port at 25 dB SNR (``make test T='top_tp_full_carrier_listed*'`` on
-  0b491f0). On the juniper seeds and the listed seeds of both builds whole bursts were 241 to 2,144 cycles faster,
-  about 820 on average. The noise level alone did not move the figure (seed 1011 gave 254,327 cycles both at the
-  test's own levels and at about 20 dB of reported SINR).
+  ``top_tp_full_carrier_listed_whole_bursts*``, which the test memory of :doc:`interface` allows. On seed 1011 the
+  full-carrier TP job takes 250,262 cycles with interleaving and 249,363 with every burst whole and every port at
+  25 dB SNR (``make test T='top_tp_full_carrier*'`` on a06d284).
 * The full-carrier TP tests count their cycles from the response to the AXI-lite write of DESC_TAIL, a few cycles
   after the block takes the doorbell, to the rise of ``irq``.
 * ``make coverage`` runs 37 top-level tests of the uplink build and 13 of the precoder build under Verilator and
@@ -778,43 +762,39 @@ Transform precoding
 Transform precoding (DFT-s-OFDM) is built in release 1.1, in both builds, and every top-level TP test passes but
 the full-carrier cycle target. These are its misses and weaknesses.
 
-* The full-carrier TP job misses the specification's 240,000 cycles by 14,327 (254,327 cycles,
-  ``make test T=top_tp_full_carrier`` on a04b41b). Phase 1 takes about 176,800 cycles (the cycle model gives
-  170,100), and phase 2 about 73,800, against the model's 55,680. smo_idft runs 6,151 cycles a symbol at N = 270
-  and 720 cycles of latency (``make test T=idft_full_carrier_far_oak``) against the model's 4,640. Its first
-  version took 9,181 and the job 290,463 cycles, and its second 6,006 and 252,640 (31f87f1). After these two
-  attempts the miss stands, and the pipeline registers that smo_idft took for 480 MHz cost the job 1,687 cycles
-  (0.7%). By the unit's own count the array needs 4,752
-  operations a symbol at N = 270 and sits idle about 600 cycles while each pass-1 panel fills and turns. The 3- and
-  4-point steps are held to the tile port's one read and one write a cycle, and pass 2 runs about 200 cycles over
-  its operations (:doc:`units/idft`).
+* The full-carrier TP job misses the specification's 240,000 cycles by 10,262 (250,262 cycles, ``make test
+  T=top_tp_full_carrier`` on a06d284, 249,876 in the precoder build). It meets the 252,415 cycles the miss was
+  listed at, on the seeds of ``make test`` and on the seven other draws of each build in ``make soak
+  T='soak_*_juniper_*'`` (at most 251,233 cycles). Phase 1 takes about 176,800 cycles (the cycle model gives
+  170,100), and phase 2 about 69,400, against the model's 55,680. smo_idft runs 5,783 cycles a symbol at N = 270 and
+  720 cycles of latency (``make test T=idft_full_carrier_far_oak``) against the model's 4,640. By the unit's own
+  count the array needs 4,752 operations a symbol at N = 270 and sits idle about 128 cycles while each pass-1 panel
+  turns. The 3- and 4-point steps are held to the tile port's one read and one write a cycle (:doc:`units/idft`).
 * smo_idft is larger than the array. Each of its vector, sample and turn banks is an array of its own of at most
-  4,096 bits, the flow's limit for one inferred memory, so it synthesizes: 75,355 um2, 151% of the array's 49,877
-  um2, with 64,465 registers, no multiplier and no SRAM (``make synth UNIT=smo_idft`` on a04b41b). That is a design
+  4,096 bits, the flow's limit for one inferred memory, so it synthesizes: 75,032 um2, 150% of the array's 49,877
+  um2, with 64,500 registers, no multiplier and no SRAM (``make synth UNIT=smo_idft`` on a06d284). That is a design
   fault against the area this block is built for. About 52 Kibit of it is bank storage, past the plan's 35 Kibit,
-  where the plan put the panels in the idle tile buffers. The pipeline registers of a04b41b added 2,208 um2 and
-  3,835 registers to the 73,147 um2 and 60,630 registers of 31f87f1.
-* smo_idft misses 480 MHz by synthesis and has no layout. Two attempts at its timing (a04b41b) took it from
-  -2,345 ps by the layout estimate and -3,192 ps under ideal clocks (31f87f1, from the array's row sums through
-  the rounding and the magnitudes into the next step's shift) to -50 ps and -496 ps (``make synth
-  UNIT=smo_idft``). Every input, output and path through the unit now meets ``syn/smo.sdc`` under ideal clocks
-  in synthesis (``ports.txt``). These paths are left:
+  where the plan put the panels in the idle tile buffers. The unit's area moves by a few hundred um2 between
+  synthesis runs of RTL that differs by a few lines, so small changes of area are not a figure of the design.
+* smo_idft misses 480 MHz by synthesis and has no layout, after two attempts at its timing. Every input, output and
+  path through the unit meets ``syn/smo.sdc`` under ideal clocks in synthesis, in the run's report and with the
+  written netlist timed again (``make synth UNIT=smo_idft`` on a06d284). These paths are left:
 
-  * -50 ps by the layout estimate from ``op_q`` to the output ``idft_seq_op``. The estimate puts the unit's own
+  * -38 ps by the layout estimate from ``op_q`` to the output ``idft_seq_op``. The estimate puts the unit's own
     clock tree in front of its registers, and ``syn/smo.sdc`` gives smo_idft no port latency to make up for
     it, so every registered output is timed that much too strictly. ``make pnr-latency UNIT=smo_idft`` has
     not been run.
-  * -19 ps by the layout estimate from ``phase_step_q`` into the lanes of the phase keeper, through the three
+  * -3 ps by the layout estimate from ``phase_step_q`` into the lanes of the phase keeper, through the three
     modular adds of a load. The keeper could form the eight multiples side by side from their wrap counts,
     which was not tried.
-  * -496 ps under ideal clocks from ``pass2_q`` through the plan table's positions into the sample slice and
-    the vector banks. The layout estimate shows nothing worse than -50 ps there.
+  * -431 ps under ideal clocks inside the twiddle generator's rotation stages (``u_tw.rot_s``), and -428 ps into
+    the phase keeper's lanes. The layout estimate shows nothing worse than -38 ps there.
 
   The unit was not laid out, because it does not meet in synthesis, so it has no port latency in
   ``syn/smo.sdc`` either.
-* smo_idft's synthesized netlist is not proved equal to its RTL. ``make eq UNIT=smo_idft`` on a04b41b gave no
-  answer (exit 2) at its wall budget of 3,600 s, with 36,371 compare points undecided and no difference found
-  (``tools/README.rst``). Its RTL before a04b41b had no equivalence figure either.
+* smo_idft's synthesized netlist is not proved equal to its RTL. ``make eq UNIT=smo_idft`` gave no answer
+  (exit 2) at its wall budget of 3,600 s on the unit's earlier RTL (a04b41b), with 36,371 compare points
+  undecided and no difference found (``tools/README.rst``). EQ_PLACEHOLDER
 * Synthesis warns that smo_idft's sample-bank read by ``emit_bank_q`` (4 bits, 12 banks) and its reads of
   ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end of their arrays. The values out of range are
   believed unreachable by reasoning only.

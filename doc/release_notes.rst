@@ -36,11 +36,14 @@ This tree also carries repairs to release 1.1, with BUILD unchanged. Each has it
 * A write stall during phase 2 no longer changes an intermediate-area beat before the write DMA takes it.
 * The write DMA keeps a token unchanged while it offers it, under any AW stall.
 * The unit port budgets of ``syn/smo.sdc`` add up across every join between units, with a window for each path
-  through a unit, and the statistics handshake no longer runs through three units in one cycle. Not every unit
-  meets timing under these budgets yet (:doc:`signoff`, :doc:`known_issues`).
+  through a unit, and the statistics handshake no longer runs through three units in one cycle. Every unit but
+  smo_idft, which is not laid out, meets them at both corners (:doc:`signoff`, :doc:`known_issues`).
+* smo_idft keeps the pipeline registers it took for 480 MHz without the cycles they cost: a step ends with its
+  last result's write, a pass-1 panel turns beside the drain of the one before, and the full-carrier TP job takes
+  250,262 cycles, under the 252,415 at which release 1.1 listed its miss.
 
 Every top-level TP test passes in both builds, bit-exact with the model, except the full-carrier cycle target,
-which is missed: 254,327 cycles against 240,000 (``make test T=top_tp_full_carrier``, :doc:`known_issues`). The
+which is missed: 250,262 cycles against 240,000 (``make test T=top_tp_full_carrier``, :doc:`known_issues`). The
 other figures and what was not run are in :doc:`signoff` and :doc:`known_issues`.
 
 .. list-table::

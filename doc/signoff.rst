@@ -546,8 +546,8 @@ row. Routing, DRC and antenna counts and the equivalence check of the routed net
      -
      -
      -
-     - misses 480 MHz in synthesis (-50 ps by the layout estimate, -496 ps under ideal clocks, ``make synth
-       UNIT=smo_idft`` on a04b41b)
+     - misses 480 MHz in synthesis (-38 ps by the layout estimate, -431 ps under ideal clocks, ``make synth
+       UNIT=smo_idft`` on a06d284)
 
 Every unit but smo_idft meets setup and hold at both corners, with every net routed and no DRC or antenna
 violation. smo_cmac and smo_ssor meet because 0c92c42 moved time on six joins to them from neighbours with
@@ -830,13 +830,13 @@ figure. A unit meets the budgets when the corrected port figures and the path th
      - +290 / +160
      - none
      - yes
-   * - smo_idft (a04b41b)
-     - 75,355
-     - -50
-     - +16 (no L)
+   * - smo_idft (a06d284)
+     - 75,032
+     - -38
+     - +27 (no L), the written netlist timed again
      - +146 (no L)
-     - +112
-     - no: misses inside, -496 ps under ideal clocks
+     - +72
+     - no: misses inside, -431 ps under ideal clocks
    * - smo_rd_dma, on 5defa48
      - 14,995
      - -17
@@ -1715,8 +1715,8 @@ routed units again under it.
      - 
    * - smo_idft
      - not laid out
-     - misses 480 MHz by synthesis, -50 ps by the layout estimate and -496 ps under ideal clocks (``make synth
-       UNIT=smo_idft`` on a04b41b, :doc:`known_issues`)
+     - misses 480 MHz by synthesis, -38 ps by the layout estimate and -431 ps under ideal clocks (``make synth
+       UNIT=smo_idft`` on a06d284, :doc:`known_issues`)
    * - smo_jobq, precoder build
      - not laid out under the new budgets
      - no time was left for it
@@ -1944,13 +1944,12 @@ table above). The whole top has not been synthesized since (:doc:`known_issues`)
 =============  ==========  =========  ===========  ===========  ===========================
 Unit           Area (um2)  Registers  Layout est.  Ideal        Make target
 =============  ==========  =========  ===========  ===========  ===========================
-smo_idft       75,355      64,465     -50 ps       -496 ps      ``make synth UNIT=smo_idft`` on a04b41b
+smo_idft       75,032      64,500     -38 ps       -431 ps      ``make synth UNIT=smo_idft`` on a06d284
 smo_rd_dma     14,995      10,087     -17 ps       -88 ps       ``make synth UNIT=smo_rd_dma`` on 5defa48
 =============  ==========  =========  ===========  ===========  ===========================
 
-smo_idft has no multiplier and no SRAM, and 20 flop memories of at most 4,096 bits. Its area is 151% of the
-array's, past the plan's share for it (:doc:`known_issues`). Before its pipeline registers (a04b41b) it gave
-73,147 um2, 60,630 registers, -2,345 ps by the layout estimate and -3,192 ps under ideal clocks on 31f87f1.
+smo_idft has no multiplier and no SRAM, and 20 flop memories of at most 4,096 bits. Its area is 150% of the
+array's, past the plan's share for it (:doc:`known_issues`).
 
 Synthesis
 ~~~~~~~~~

@@ -183,10 +183,10 @@ Transform precoding
 -------------------
 
 TP jobs (job type 2) are checked at the top level against the reference model at release 1.1, which the TP tests
-select with ``smo_model_set_release``. Every TP test passes in both builds except ``top_tp_full_carrier*``, which
-checks the full-carrier job against the specification's 240,000-cycle limit, and against the 252,415 cycles its
-miss is listed at in ``top_tp_full_carrier_listed*``. They are listed with ``expect=known-fail``
-(:doc:`known_issues`).
+select with ``smo_model_set_release``. Every TP test passes in both builds except ``top_tp_full_carrier`` and its
+precoder twin, which check the full-carrier job against the specification's 240,000-cycle limit and are listed with
+``expect=known-fail`` (:doc:`known_issues`). ``top_tp_full_carrier_listed*`` hold the same job to the 252,415 cycles
+its miss is listed at, and pass.
 
 In a TP job the scoreboard adds the scratch areas of the TP UEs to the job's regions and checks, besides every LLR
 and report byte:
@@ -425,16 +425,17 @@ a lower figure means more stalls.
      - 7
    * - juniper
      - ``tp_full_carrier_listed``, the full-carrier TP job on seven other memory draws against the 252,415 cycles
-       its miss is listed at. They are known to fail (:doc:`known_issues`)
+       its miss is listed at. On a06d284 they take 249,431 to 251,233 cycles (uplink) and 249,386 to 251,122
+       (precoder build), ``make soak T='soak_*_juniper_*'``
      - 7
      - 7
 
-The last run of ``make soak`` gave the figures below, which leave out the juniper runs. Every run passed within
-its cycle watchdog and none ran into its time limit. A rerun repeats every cycle count, since the seeds fix the stimulus. The random-start seeds
-``soak_uplink_willow_01``, ``_02`` and ``soak_precoder_willow_01`` failed the reset checks at their first clock
-edge before the testbench set the reset synchronizer at a random start (:doc:`known_issues`). They now pass with
-the cycle counts they had, and the completion entries, bytes and cycles of both builds are those of the run
-before.
+The last run of ``make soak`` gave the figures below, which leave out the juniper runs. Every run passed within its
+cycle watchdog and none ran into its time limit. A rerun repeats every cycle count, since the seeds fix the
+stimulus. The random-start seeds ``soak_uplink_willow_01``, ``_02`` and ``soak_precoder_willow_01`` failed the reset
+checks at their first clock edge before the testbench set the reset synchronizer at a random start
+(:doc:`known_issues`). They now pass with the cycle counts they had, and the completion entries, bytes and cycles of
+both builds are those of the run before.
 
 .. list-table::
    :header-rows: 1

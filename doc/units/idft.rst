@@ -333,7 +333,7 @@ and misses by 138 ps under ideal clocks (``make synth UNIT=smo_idft_phase``). It
 ``op`` and ``op_step`` ports, which the constraints then took as arriving 30% into the cycle (625 ps),
 through the load's three adds into the lanes. ``op`` and ``op_step`` therefore come straight from registers of the
 planner. Inside smo_idft that path meets by the layout estimate of ``make synth UNIT=smo_idft``, whose only failing
-path is the operation output (-43 ps).
+path is the operation output (-38 ps, on a06d284).
 
 In the twiddle step of pass 1, lane c of word w of vector k1 needs ``j = (8w + c) k1 mod M``. The planner keeps
 ``(k1, k1 R_M)`` by adding ``unit`` once a vector (k1 stays below M1, so it never wraps), loads it at the start
@@ -561,16 +561,16 @@ each pass by ``WLOAD`` over eight one-hot column words with a row shift of zero,
 coefficients exactly.
 
 The results reach the unit late in the cycle, 0.375 T after the edge by the budgets of ``syn/smo.sdc``, so we
-register them on arrival together with the rounding and output shifts of their context, and round and write
-them in the next cycle. Every result counts as in at its write, and a context's step ends in the cycle its
-last result is written, ten cycles after the step's last operation. The magnitudes of the rounded sums join the
-context's OR a cycle after their writes, so a step's shift is set two cycles after the step begins. The cycle
-after the begin adds what joins then (the last rounded sum of the step before, or the last word of a pass-2
-row's load) to the new step's shift rather than to its own OR, and the cycle after that takes the bit length.
-The step's first result is back at least nine cycles after its begin. The magnitude that goes into the OR is not the absolute value itself but a
-value of the same bit length, which is all the shift needs. A negative part p stands for ``~p + 1`` by ``~p``
-with its lowest clear bit set, so no carry chain is needed. For example, p = -8 gives ``~p`` = 7 with bit 3
-set, 15, whose bit length of 4 is that of 8.
+register them on arrival together with the rounding and output shifts of their context, and round and write them in
+the next cycle. Every result counts as in at its write, and a context's step ends in the cycle its last result is
+written, ten cycles after the step's last operation. The magnitudes of the rounded sums join the context's OR a
+cycle after their writes, so a step's shift is set two cycles after the step begins. The cycle after the begin adds
+what joins then (the last rounded sum of the step before, or the last word of a pass-2 row's load) to the new step's
+shift rather than to its own OR, and the cycle after that takes the bit length. The step's first result is back at
+least nine cycles after its begin. The magnitude that goes into the OR is not the absolute value itself but a value
+of the same bit length, which is all the shift needs. A negative part p stands for ``~p + 1`` by ``~p`` with its
+lowest clear bit set, so no carry chain is needed. For example, p = -8 gives ``~p`` = 7 with bit 3 set, 15, whose
+bit length of 4 is that of 8.
 
 A twiddle step walks the rows of its list. Its first row's phase step is loaded into the phase keeper in the
 cycle the step is picked, every later row's beside the last request of the row before, and each cycle sends
@@ -608,21 +608,21 @@ which the unit knows from the requests of the last nine cycles.
 Passes
 ~~~~~~
 
-Pass 1 takes a column group of one symbol at a time into the tile buffers, vector c at words ``8c`` to
-``8c + 7``. Its beats go through two banks of a turn register of eight rows each. While one bank is written to
-the tile buffers as sixteen vector words, the next eight rows come into the other. The banks are free while a
-panel runs, so the first sixteen rows of the next panel come in during its last step, and their magnitudes are
-held back until that panel starts. A beat's magnitudes join the panel's OR two cycles after the beat, because
-its slot comes late in the cycle, so the beat's handshake is applied from a register. The words of the first four vectors also go into the four vector banks as
-they are written, so both pair slots are loaded when the first step starts. Each leaf step then runs over
-the panel in pairs of vectors, with two pairs in the four contexts. While one pair runs, the tile engine stores
-the other pair once it is done and loads the next pair into the same banks, word by word, and the step's shift
-comes from the OR of every context over the whole panel. Once the last pair of a step has been loaded, the
-first pair of the next step is loaded beside the store of the first slot that is done and waits there for the
-next step's shift. A pair counts as done, and its store can start, in the cycle its second context's step ends.
-A step ends once every result is in. If a pair still waits for its store then, the next load
-takes that store with it. Both are safe in a panel of three pairs or more, because the pairs loaded first are
-never those still waiting. Smaller panels store every pair before the step ends.
+Pass 1 takes a column group of one symbol at a time into the tile buffers, vector c at words ``8c`` to ``8c + 7``.
+Its beats go through two banks of a turn register of eight rows each. While one bank is written to the tile buffers
+as sixteen vector words, the next eight rows come into the other. The banks are free while a panel runs, so the
+first sixteen rows of the next panel come in during its last step, and their magnitudes are held back until that
+panel starts. A beat's magnitudes join the panel's OR two cycles after the beat, because its slot comes late in the
+cycle, so the beat's handshake is applied from a register. The words of the first four vectors also go into the four
+vector banks as they are written, so both pair slots are loaded when the first step starts. Each leaf step then runs
+over the panel in pairs of vectors, with two pairs in the four contexts. While one pair runs, the tile engine stores
+the other pair once it is done and loads the next pair into the same banks, word by word, and the step's shift comes
+from the OR of every context over the whole panel. Once the last pair of a step has been loaded, the first pair of
+the next step is loaded beside the store of the first slot that is done and waits there for the next step's shift. A
+pair counts as done, and its store can start, in the cycle its second context's step ends. A step ends once every
+result is in. If a pair still waits for its store then, the next load takes that store with it. Both are safe in a
+panel of three pairs or more, because the pairs loaded first are never those still waiting. Smaller panels store
+every pair before the step ends.
 
 A twiddle step needs no shift, so each vector goes straight on to a twiddle step that follows its leaf, in its
 own bank, and the panel makes one trip through the tile buffers for the two. The OR of such a leaf's results is
@@ -752,7 +752,7 @@ Storage
 ~~~~~~~
 
 The table counts the flops of the unit from the RTL, about 58 Kibit beside the twiddle pipeline's. Synthesis
-gives 64,480 registers for the whole unit, twiddle units included (``make synth UNIT=smo_idft``).
+gives 64,500 registers for the whole unit, twiddle units included (``make synth UNIT=smo_idft`` on a06d284).
 Phase 2 adds no SRAM. The tile buffers hold at most 128 words of a panel.
 
 =============================  ======  ==========================================================
@@ -874,31 +874,31 @@ cycles). The model's figure is that of the table above.
 N      ideal        720 cycles       model
 =====  ===========  ===============  =========
 1      51           109              42
-64     1,122        1,185            720
-243    6,190        6,252            4,976
-270    5,895        5,956            4,640
+64     1,063        1,127            720
+243    6,071        6,134            4,976
+270    5,723        5,783            4,640
 =====  ===========  ===============  =========
 
-A step ends in the cycle its last result is written and the next step's first operation goes out two cycles
-later, and a pass-1 twiddle walk starts ahead of its leaf's results, so the result registers and the later
-magnitudes add no cycle to a step's turnaround. For the full carrier phase 2 takes about 71,500 cycles at 720
-cycles of latency against the model's 55,680. The whole job takes 251,979 cycles against the specification's
-240,000 (``make test T=top_tp_full_carrier``, 251,900 in the precoder build). The test memory keeps the write DMA's
-limit of 128 outstanding bursts for the intermediate writes, but the LLR runs go to the testbench, so the
-figures leave out the write DMA's time for them.
+A step ends in the cycle its last result is written and the next step's first operation goes out two cycles later,
+and a pass-1 twiddle walk starts ahead of its leaf's results, so the result registers and the later magnitudes add
+no cycle to a step's turnaround. For the full carrier phase 2 takes about 69,400 cycles at 720 cycles of latency
+against the model's 55,680. The whole job takes 250,262 cycles against the specification's 240,000 (``make test
+T=top_tp_full_carrier`` on a06d284, 249,876 in the precoder build). The test memory keeps the write DMA's limit of
+128 outstanding bursts for the intermediate writes, but the LLR runs go to the testbench, so the figures leave out
+the write DMA's time for them.
 
-The array alone needs more cycles than the model assumes. The full carrier's pass 1 issues 2,052 operations a
-symbol (54 vectors of 10, 8, 12 and 8) and its pass 2 2,700 (60 rows of 45), 4,752 in all against the model's
-4,512, because a twiddle row of 18 entries takes three requests of eight lanes and a 6-point product takes a
-whole word. Most of the rest of the gap to the table's figure is in pass 1. While a panel fills and turns, the array
-has nothing to do. The 3-point and 4-point steps are held to the tile port's one read and one write a cycle,
-128 of each a step for a panel of 16 vectors. The 5-point step and the UE's twiddle wait on the latency of each
-vector's results, with only four vectors in the gather register.
+The array alone needs more cycles than the model assumes. The full carrier's pass 1 issues 2,052 operations a symbol
+(54 vectors of 10, 8, 12 and 8) and its pass 2 2,700 (60 rows of 45), 4,752 in all against the model's 4,512,
+because a twiddle row of 18 entries takes three requests of eight lanes and a 6-point product takes a whole word.
+Most of the rest of the gap to the table's figure is in pass 1. While a panel turns, for 128 cycles beside the drain
+of the panel before, the array has nothing to do. The 3-point and 4-point steps are held to the tile port's one read
+and one write a cycle, 128 of each a step for a panel of 16 vectors. The 5-point step and the UE's twiddle wait on
+the latency of each vector's results, with only four vectors in the gather register.
 
 Known limits
 ------------
 
-* The unit misses the full-carrier target. Its phase 2 takes about 28% more than the model's, where the
+* The unit misses the full-carrier target. Its phase 2 takes about 25% more than the model's, where the
   job's budget allows about 12% more (see "Measured").
 * For M2 above 1 an LLR run is at most eight samples long (5,184 runs for the full carrier against the
   model's 54 runs of 16 a panel, which is 2,592), so the write DMA writes about twice as many LLR bursts as the
@@ -914,10 +914,9 @@ Known limits
   with TP records. A job that brought one and not the other would leave the tags of its slot out of step for
   good, and the next TP job of the slot would wait for its scalars forever. The unit checkers cannot see both
   counts, so only the top-level tests would show such a job.
-* The unit misses 480 MHz by synthesis, by 43 ps by the layout estimate and by 427 ps under ideal clocks
-  (``make synth UNIT=smo_idft``, 74,820 um2), and it has no layout. Under ideal clocks the input
-  ``seq_idft_sample_ready`` misses by 18 ps into the sample slice, through its unbuffered fan-out of 117. The worst paths are listed in
-  :doc:`../known_issues`.
+* The unit misses 480 MHz by synthesis, by 38 ps by the layout estimate and by 431 ps under ideal clocks
+  (``make synth UNIT=smo_idft`` on a06d284, 75,032 um2), and it has no layout. Every input and output meets. The
+  worst paths are listed in :doc:`../known_issues`.
 
 Open risks
 ----------

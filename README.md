@@ -60,12 +60,12 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | Precoding: per-layer SINR at each UE against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB | `make test T='top_case_precoder_accuracy_*'` |
 | SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | 29.445 KiB (47 fakeregfile_32x46, 42 fakeregfile_64x64) / 33.445 KiB (50 fakeregfile_64x64) | `make synth`, `make synth BUILD=precoder` on dad201c |
 | Real 16x16 multipliers in the array, both builds | exactly 256 | 256 in both builds, each a 16x8 and a 16x9 partial product; the factorization unit adds 38 of 24x12 | `make synth`, `make synth BUILD=precoder` on dad201c |
-| Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 254,327 cycles, array busy 88.7% (missed) | `make test T=top_tp_full_carrier` on a04b41b |
+| Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 250,262 cycles, array busy 90.1% (missed; 249,876 in the precoder build) | `make test T=top_tp_full_carrier` on a06d284 |
 | TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB; the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` |
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.6% of lines, 96.3% of branches, 225 of 225 bins | `make coverage` in `.ci/run` on dbcb94c |
-| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit in both builds but smo_idft, every run routed with no DRC or antenna violation; most rows are timed again with `make pnr-sta` under the constraints of 56f933e on layouts made under earlier ones, and smo_cmac and smo_ssor meet only with the join windows of 0c92c42; smo_idft is not laid out, it misses 480 MHz in synthesis (-50 ps by the layout estimate, -496 ps under ideal clocks, a04b41b) | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
+| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit in both builds but smo_idft, every run routed with no DRC or antenna violation; most rows are timed again with `make pnr-sta` under the constraints of 56f933e on layouts made under earlier ones, and smo_cmac and smo_ssor meet only with the join windows of 0c92c42; smo_idft is not laid out, it misses 480 MHz in synthesis (-38 ps by the layout estimate, -431 ps under ideal clocks, a06d284) | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
 | Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the sign-off table proved but three, whose checks gave no answer and found no difference: smo_ldl (both builds) and the latest smo_ssor layout (its two earlier runs of the same RTL were proved); smo_idft's synthesized netlist gave no answer either (`doc/known_issues.rst`) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
 Every target with its figure, the corner cases among them, and the synthesis, layout and equivalence rows of every
@@ -90,7 +90,7 @@ to the figures are in `doc/signoff.rst`.
 | smo_seq | 9,272 | 18.6% | 10,296 | 20.7% | 20,648 (core sized for its pins) | 21.0% |
 | smo_tile | 7,715 | 15.5% | not run | | 16,559 | 16.8% |
 | smo_demap | 4,873 | 9.8% | not run | | 9,723 | 9.9% |
-| smo_idft | 75,355 (past the array's, see Known issues) | 151.1% | same RTL in both builds | | not laid out | |
+| smo_idft | 75,032 (past the array's, see Known issues) | 150.4% | same RTL in both builds | | not laid out | |
 | smo_prec | not in this build |  | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's (98,823) |
 | smo_stat_mux | 19 | 0.0% | 19 | 0.0% | 37 | 0.0% |
 
@@ -138,6 +138,6 @@ and their versions, are listed in `tools/README.rst`.
 ## Known issues
 
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
-headline misses are the full-carrier TP job (254,327 of 240,000 cycles), smo_idft's area (75,355 um2, past the
+headline misses are the full-carrier TP job (250,262 of 240,000 cycles), smo_idft's area (75,032 um2, past the
 array's), its timing and so its layout, SSOR's speed and area, LLR signs near a decision boundary when `beta` is
 small at the lowest `llr_scale` values, and no equivalence verdict for the banked smo_ldl.
