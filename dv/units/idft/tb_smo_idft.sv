@@ -404,15 +404,20 @@ module tb_smo_idft;
     end
   end
 
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
   always @(posedge clk) begin
+    bit write_open;
     if (sample_hold != 0 && cycle >= sample_held_until + 4 * sample_hold && $urandom_range(99) < 5)
       sample_held_until = cycle + 1 + $urandom_range(sample_hold - 1);
     if (write_hold != 0 && cycle >= write_held_until + 4 * write_hold && $urandom_range(99) < 5)
       write_held_until = cycle + 1 + $urandom_range(write_hold - 1);
     rd_idft_req_ready <= $urandom_range(99) < read_ready_percent;
-    wr_idft_beat_ready <= $urandom_range(99) < write_ready_percent &&
-        bursts_open < SMO_AXI_MAX_WRITES - 1 && cycle >= stall_until && cycle >= write_held_until;
-    seq_idft_sample_ready <= $urandom_range(99) < sample_ready_percent && cycle >= sample_held_until;
+    write_open = bursts_open < SMO_AXI_MAX_WRITES - 1 && cycle >= stall_until && cycle >= write_held_until;
+    wr_idft_beat_ready <= chance(write_ready_percent) && write_open;
+    seq_idft_sample_ready <= chance(sample_ready_percent) && cycle >= sample_held_until;
     seq_idft_done_ready <= $urandom_range(99) < ready_percent;
   end
   always_comb begin
@@ -759,8 +764,10 @@ module tb_smo_idft;
     latency_fixed = $test$plusargs("fixed_latency");
     void'($value$plusargs("ready=%d", ready_percent));
     if (!$value$plusargs("read_ready=%d", read_ready_percent)) read_ready_percent = ready_percent;
-    if (!$value$plusargs("write_ready=%d", write_ready_percent)) write_ready_percent = ready_percent;
-    if (!$value$plusargs("sample_ready=%d", sample_ready_percent)) sample_ready_percent = ready_percent;
+    if (!$value$plusargs("write_ready=%d", write_ready_percent))
+      write_ready_percent = ready_percent;
+    if (!$value$plusargs("sample_ready=%d", sample_ready_percent))
+      sample_ready_percent = ready_percent;
     if (!$value$plusargs("write_latency=%d", write_latency)) write_latency = latency_max;
     void'($value$plusargs("sample_hold=%d", sample_hold));
     void'($value$plusargs("write_hold=%d", write_hold));
