@@ -391,21 +391,18 @@ control's state. The job counts the registers it cuts and stops with an error if
 unit. Registers that reach no property, such as the twiddle walk's phase, the slot vectors and the sample banks,
 are removed by the tool before the cut and are not in the list.
 
-The cut model can do everything the unit can and more. With the short waits the cover task reaches the first
-pass-1 read in step 13, the first intermediate write in step 26 and a pass-2 read of the picked beat in step 38
-(a04b41b, whose result registers, output slices and registered read requests made these paths longer than the
-23 and 32 steps of before). Note that the bound counts cycles of the cut model, so
-it covers no trace of the real unit as long as its first pass-2 read. The proof shows that no order of events
-that the cut model allows within 40 cycles breaks a fence, and those orders reach pass 2. A full proof would
-need invariants that tie ``sent_q``, the walker's addresses and the states together. ABC's ``pdr`` had not
-closed after three minutes on an earlier cut of the model.
+The cut model can do everything the unit can and more. With the short waits the cover task reaches the first pass-1
+read in step 13, the first intermediate write in step 26 and a pass-2 read of the picked beat in step 38 (a06d284).
+Note that the bound counts cycles of the cut model, so it covers no trace of the real unit as long as its first
+pass-2 read. The proof shows that no order of events that the cut model allows within 40 cycles breaks a fence, and
+those orders reach pass 2. A full proof would need invariants that tie ``sent_q``, the walker's addresses and the
+states together. ABC's ``pdr`` had not closed after three minutes on an earlier cut of the model.
 
-The job alone, run as ``make formal`` runs it with ``JOBS=2`` (``sby -f -j 2 --prefix build/formal/idft
-dv/formal/idft/idft.sby``), passed in 132 seconds on a04b41b with the drain's tile words cut, on the shared
-machine at a load average of about 22. The proof task took 114 seconds and the cover task 131 seconds, side by
-side, of which SymbiYosys reported 99 and 178 seconds of processor time. The job has not been timed inside a
-whole ``make formal``. ``python3 dv/formal/idft/planted_bugs.py`` caught its three deliberate test bugs in
-124 seconds.
+The job alone (``sby -f -j 1 --prefix build/formal/idft dv/formal/idft/idft.sby``) passed both tasks in 120
+seconds on a06d284 with the drain's tile words cut, on one core of the shared machine. The job has not been timed
+inside a whole ``make formal``. ``python3 dv/formal/idft/planted_bugs.py`` caught its three deliberate test bugs in
+61 seconds. The proof cuts the step engine (contexts and result counts), so the step end at the last write and the
+twiddle walk ahead of its leaf rest on the unit's simulations and the checker's ``a_twiddle_after_leaf``.
 
 Assertions in simulation
 ------------------------
