@@ -1061,7 +1061,7 @@ module smo_idft
   // during its last step, and that panel turns as soon as it starts
   logic p1_more;
   assign p1_more = 3'(group_q) + 3'd1 < groups || sym_q != cmd_q.n_symbols - 1'b1;
-  assign next_count = panel_count(3'(group_q) + 3'd1 < groups ? group_q + 2'd1 : 2'd0);
+  assign next_count = panel_count(3'(group_q) + 3'd1 < groups ? group_q + 2'd1 : 2'd0, m1);
   assign fill_early = (state_q == S_RUN || state_q == S_STEP_END) && !pass2_q && p1_last_q && p1_more &&
       beat_q < 7'd16 && beat_q < m2;
   // A word of the next panel is written only once the drain has read the word there, in this cycle at the
@@ -2251,8 +2251,8 @@ module smo_idft
     walk_step_q <= pick_step;
   endtask
 
-  function automatic logic [4:0] panel_count(input logic [1:0] group);
-    return (m1 - {group, 4'd0}) > 7'd16 ? 5'd16 : 5'(m1 - {group, 4'd0});
+  function automatic logic [4:0] panel_count(input logic [1:0] group, input logic [6:0] rows);
+    return (rows - {group, 4'd0}) > 7'd16 ? 5'd16 : 5'(rows - {group, 4'd0});
   endfunction
 
   // A panel whose first eight rows came in early turns at once. The first panel of a UE has none, and the count
@@ -2260,7 +2260,7 @@ module smo_idft
   task automatic start_panel(input logic [1:0] group, input logic early);
     logic [6:0] beats_in;
     beats_in = beat_q + 7'(fill_take);
-    count_q <= panel_count(group);
+    count_q <= panel_count(group, m1);
     or_next_q[0] <= '0;
     state_q <= S_FILL;
     if (early && (beats_in >= 7'd8 || beats_in == m2) && !failed_q && !rd_stop) begin
