@@ -121,13 +121,13 @@ figures are not sign-off figures. The units laid out so far are listed under "La
      - Ideal clocks
      - Measured by
    * - smo_top, uplink build
-     - -70 ps
-     - -381 ps
-     - ``make synth`` on dad201c
+     - -69 ps
+     - -444 ps
+     - ``make synth`` on a06d284
    * - smo_top, precoder build
      - -71 ps
-     - -580 ps
-     - ``make synth BUILD=precoder`` on dad201c
+     - -456 ps
+     - ``make synth BUILD=precoder`` on a06d284
    * - smo_ssor
      - +44 ps
      - -150 ps
@@ -178,7 +178,7 @@ figures are not sign-off figures. The units laid out so far are listed under "La
      - ``make synth UNIT=smo_stat_mux``
 
 The smo_seq, smo_ldl and smo_ssor rows are from runs on the RTL with the column shifts, and the two smo_top rows
-from this tree's whole top (dad201c, its paths below under "Transform precoding"). The unit rows of the precoder
+from this tree's whole top (a06d284, its paths below under "Transform precoding"). The unit rows of the precoder
 build (but smo_jobq's, which gives its commit) and the uplink rows of smo_cmac, smo_wr_dma and smo_tile were run
 alone for each unit during that work. The other uplink rows come from the earlier ``make synth-units`` run, on RTL
 whose uplink netlist the precoder work leaves alone behind its ``PRECODER`` parameter.
@@ -798,12 +798,14 @@ the full-carrier cycle target. These are its misses and weaknesses.
 * Synthesis warns that smo_idft's sample-bank read by ``emit_bank_q`` (4 bits, 12 banks) and its reads of
   ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end of their arrays. The values out of range are
   believed unreachable by reasoning only.
-* The whole top of release 1.1 synthesizes in both builds (``make synth``, ``make synth BUILD=precoder`` on dad201c,
-  7:46 and 6:46 at about 11 GB), and misses 480 MHz by 70 ps (uplink) and 71 ps (precoder build) by the layout
-  estimate and by 381 ps and 580 ps under ideal clocks. The first figure is the path from ``s_axil_rready`` to
+* The whole top synthesizes in both builds (``make synth``, ``make synth BUILD=precoder`` on a06d284, 5:34 and
+  6:28 at about 10 to 11 GB), and misses 480 MHz by 69 ps (uplink) and 71 ps (precoder build) by the layout
+  estimate and by 444 ps and 456 ps under ideal clocks. The first figure is the path from ``s_axil_rready`` to
   ``s_axil_arready`` through smo_jobq, which has 0.1 T between the budgets given to the bus outside smo_top. The
-  second is inside smo_idft's twiddle generator (uplink) and smo_ssor's format stage (precoder build). The top is
-  not laid out whole, so these are synthesis figures and not sign-off. The uplink build holds 29.445 KiB of SRAM
+  second runs in the uplink build from smo_seq's output stage into its output FIFO (a unit whose RTL has not
+  changed since dad201c, where the top gave -381 ps), and in the precoder build from smo_idft's size register into
+  its sample slice. The top's netlist is flat, so its worst paths move between runs of nearly the same RTL. The
+  top is not laid out whole, so these are synthesis figures and not sign-off. The uplink build holds 29.445 KiB of SRAM
   against the specification's 32 KiB, and both builds hold exactly 256 real 16x16 multipliers in the array.
 * Release 1.1's smo_ldl is not proved equal to its RTL either. ``make eq UNIT=smo_ldl`` (1,876 s), ``make eq
   UNIT=smo_ldl BUILD=precoder`` (2,022 s) and the checks of both ``make pnr`` runs gave no answer (exit 2), and none

@@ -134,12 +134,12 @@ the test memory of :doc:`interface` (read and write-response latency uniform fro
      - ``make coverage`` in ``.ci/run`` on dbcb94c
    * - Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build
      - no negative slack after layout
-     - -70 ps by the synthesis layout estimate, -381 ps unbuffered under ideal clocks
-     - ``make synth`` on dad201c
+     - -69 ps by the synthesis layout estimate, -444 ps unbuffered under ideal clocks
+     - ``make synth`` on a06d284
    * - The same, synthesis only, precoder build
      - no negative slack after layout
-     - -71 ps by the synthesis layout estimate, -580 ps unbuffered under ideal clocks
-     - ``make synth BUILD=precoder`` on dad201c
+     - -71 ps by the synthesis layout estimate, -456 ps unbuffered under ideal clocks
+     - ``make synth BUILD=precoder`` on a06d284
    * - Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router DRC or antenna violation (table below)
      - no negative slack, no violation
      - met by every unit in both builds but smo_idft, which is not laid out (misses 480 MHz in synthesis, listed in :doc:`known_issues`)
@@ -154,7 +154,7 @@ smo_ldl, the cap on lambda, RELEASE_PATCH), and smo_seq on its RTL with the colu
 by ``make synth-units`` or alone on RTL that has not changed since. smo_ssor's RTL of release 1.0 synthesized again
 beside the cap gave 28,047 um2 against the 27,931 of its earlier run, so differences of that size come from the run,
 not the RTL. The units of this tree, smo_idft among them, are in the README's area table. The whole top comes to
-250,153 um2 (uplink) and 255,809 um2 (precoder build), ``make synth`` and ``make synth BUILD=precoder`` on dad201c,
+250,211 um2 (uplink) and 255,389 um2 (precoder build), ``make synth`` and ``make synth BUILD=precoder`` on a06d284,
 of which smo_idft alone is some 75,000 um2. Its netlist is flat, so the report gives no area by unit. The units
 alone leave out the top's own logic and the optimization across unit boundaries. Banking smo_ldl's register file
 took it from 32,722 um2 to 21,913 um2 (uplink) and from 32,969 um2 to 22,154 um2 (precoder build). smo_ssor, now the
