@@ -828,6 +828,25 @@ the full-carrier cycle target. These are its misses and weaknesses.
   (:doc:`formal`). Its bound counts cycles of that model and covers no real trace as long as the unit's first
   pass-2 read. The rule is also asserted on smo_idft's ports by its checker in every unit and top-level test, and
   at the memory by the top-level scoreboard in every TP test.
+* smo_idft's pass-1 panel turns beside the drain of the panel before, one word behind it, and copies the first
+  four vectors into the vector banks as it writes them. These orders are checked only by the bit-exact
+  comparisons of the unit and top-level tests and the checker's ``a_tile_no_collision``, with no assertion of
+  their own, and the formal job cuts the step engine, so the step end at the last write and the twiddle walk ahead
+  of its leaf are not proved either.
+* Found by reasoning: a pass-1 twiddle walk that starts ahead of its leaf has one cycle of margin, from the
+  twiddle generator's latency of nine against the array's eight, with no stall of the array. The checker asserts
+  both (``a_twiddle_after_leaf``, ``a_twiddle_latency``) in simulation only. The pass-2 sample read follows the
+  last write of its row with no spare cycle.
+* A fault in an early version of the panel turn, which left a failed job's beat count to the next job's first
+  panel, showed in one size pair of one seed (``idft_read_error_slow_acks_holly``), so faults of this kind depend
+  on the stimulus to be seen. No other seeds of that test were run.
+* The unit testbench of smo_idft ends with a count of the samples that matched, which reads as a pass even when
+  every sample of a symbol was wrong (the errors are counted and fail the test all the same). It starts a job only
+  once every read and write of the one before is done, so the tail of a job never overlaps the start of the next,
+  and it has no reset in the middle of a job, which only the top-level tests drive.
+* ``make test`` holds the full-carrier TP job to its listed figure on one memory draw a build. The draws of the
+  juniper soak rows spread over about 1,900 cycles, and their worst is 1,182 cycles under the listed figure
+  (``make soak T='soak_*_juniper_*'`` on a06d284).
 * Found by reasoning: after a failed or cancelled job, smo_idft reports done without waiting for the responses of
   intermediate writes it already issued. The job itself completes only after every write response, but a later job
   in the other slot that reuses the same scratch bytes could read them before those writes land. No test or proof
