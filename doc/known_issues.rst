@@ -804,8 +804,11 @@ the full-carrier cycle target. These are its misses and weaknesses.
   ``s_axil_arready`` through smo_jobq, which has 0.1 T between the budgets given to the bus outside smo_top. The
   second runs in the uplink build from smo_seq's output stage into its output FIFO (a unit whose RTL has not
   changed since dad201c, where the top gave -381 ps), and in the precoder build from smo_idft's size register into
-  its sample slice. The top's netlist is flat, so its worst paths move between runs of nearly the same RTL. The
-  top is not laid out whole, so these are synthesis figures and not sign-off. The uplink build holds 29.445 KiB of SRAM
+  its sample slice. The top's netlist is flat, so its worst paths move between runs of nearly the same RTL. On
+  0b491f0, before the latest change to smo_idft, the uplink top gave -59 and -395 ps and 249,346 um2, so the
+  whole top moved by 10 and 49 ps and 866 um2 the wrong way while smo_idft alone became smaller and faster, and
+  the worst paths lie in units that change did not touch. The top is not laid out whole, so these are synthesis
+  figures and not sign-off. The uplink build holds 29.445 KiB of SRAM
   against the specification's 32 KiB, and both builds hold exactly 256 real 16x16 multipliers in the array.
 * Release 1.1's smo_ldl is not proved equal to its RTL either. ``make eq UNIT=smo_ldl`` (1,876 s), ``make eq
   UNIT=smo_ldl BUILD=precoder`` (2,022 s) and the checks of both ``make pnr`` runs gave no answer (exit 2), and none
