@@ -47,6 +47,9 @@ UNITS = {
 # directly, so they are left unmatched and the proof has to show that the difference stays hidden. correspondence
 # swaps ABC's latch correspondence for signal correspondence (scorr) where the unmatched register keeps every
 # register pair that depends on it from being inductive, and only an internal signal pairs up.
+# m105 changes the address and length that smo_idft_rd sends with an empty request, which differ at its port, so
+# it is proved together with their only reader, the read DMA's planner, in a scope of its own (extra names its
+# file). The planner reads them only from a request that is not empty.
 ROWS = {
     "m14": {"boxed": ["smo_ram_1r1w", "smo_jobq_val"], "unmatched": ["u_gen.first_cmd_q", "u_gen.prb_cmd"]},
     "m42": {"boxed": ["smo_ram_1r1w", "smo_jobq_gen"], "unmatched": ["val_req_grant", "u_val.val_req_grant"]},
@@ -54,6 +57,10 @@ ROWS = {
     "m68": {"unmatched": ["row_q", "next_row", "rows"]},
     "m80": {"unmatched": ["u_plan.cur_phase2_q"]},
     "m92": {"unmatched": ["tok_offer_q"], "correspondence": "scorr"},
+    "m105": {"top": "smo_idft_rd_plan_scope", "extra": ["dv/mutants/scopes/smo_idft_rd_plan_scope.sv"],
+             "builds": ["uplink", "precoder"],
+             "unmatched": ["req", "u_rd.req_q", "u_rd.idft_rd_req", "u_rd.beats", "u_plan.idft_rd_scr_req",
+                           "u_plan.emit_req"]},
 }
 
 # Every matched net and port of the unit is grouped into one partition. One partition per net bit made thousands
@@ -101,16 +108,19 @@ def sources():
     return names
 
 
-def extract_rtl(target):
-    """rtl/ as committed, or as it lies where there is no repository."""
+def extract_rtl(target, extra=()):
+    """rtl/ and the scope's own files as committed, or as they lie where there is no repository."""
     target.mkdir(parents=True)
     if (ROOT / ".git").exists():
-        archive = subprocess.run(["git", "archive", "--format=tar", "HEAD", "rtl"], cwd=ROOT,
+        archive = subprocess.run(["git", "archive", "--format=tar", "HEAD", "rtl", *extra], cwd=ROOT,
                                  capture_output=True, check=True).stdout
         with tarfile.open(fileobj=io.BytesIO(archive)) as tar:
             tar.extractall(target, filter="data")
     else:
         shutil.copytree(ROOT / "rtl", target / "rtl")
+        for name in extra:
+            (target / name).parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy(ROOT / name, target / name)
 
 
 def reads_file(netlist, name):
@@ -146,7 +156,7 @@ def run_eqy(row, folder, precoder, timeout, scope):
     """Runs one eqy job of the row against the committed design; returns PASS, FAIL or why it decided nothing."""
     if folder.exists():
         shutil.rmtree(folder)
-    extract_rtl(folder / "gold")
+    extract_rtl(folder / "gold", scope.get("extra", []))
     shutil.copytree(folder / "gold", folder / "gate")
     problem = run_mutants.apply(row, folder / "gate")
     if problem:
@@ -155,7 +165,7 @@ def run_eqy(row, folder, precoder, timeout, scope):
     if changed == (folder / "gold" / row["file"]).read_text():
         return "not applied, the file did not change", 0.0
 
-    names = sources()
+    names = sources() + scope.get("extra", [])
     unmatched = []
     for net in scope.get("unmatched", []):
         unmatched += [f"gold-nomatch {net}", f"gate-nomatch {net}"]
