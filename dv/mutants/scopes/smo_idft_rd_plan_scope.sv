@@ -32,21 +32,21 @@ module smo_idft_rd_plan_scope
     output logic      req_last,
     output logic      req_empty,
 
-    input  logic                               jobq_rd_cmd_valid,
-    output logic                               jobq_rd_cmd_ready,
-    input  smo_prb_cmd_t                       jobq_rd_cmd,
-    input  logic                               store_plan_free,
-    input  logic            [RD_CMD_IDX_W-1:0] store_plan_idx,
-    output logic                               plan_store_write,
-    input  logic            [   SMO_SLOTS-1:0] top_plan_drop,
-    output logic                               plan_top_take_valid,
-    output smo_slot_t                          plan_top_take_slot,
-    output logic                               plan_top_take_eoj,
-    output logic                               plan_top_eoj_valid,
-    output smo_slot_t                          plan_top_eoj_slot,
-    output logic                               plan_issue_req_valid,
-    input  logic                               plan_issue_req_ready,
-    output smo_rd_req_t                        plan_issue_req
+    input  logic                            jobq_rd_cmd_valid,
+    output logic                            jobq_rd_cmd_ready,
+    input  smo_prb_cmd_t                    jobq_rd_cmd,
+    input  logic                            store_plan_free,
+    input  logic         [RD_CMD_IDX_W-1:0] store_plan_idx,
+    output logic                            plan_store_write,
+    input  logic         [   SMO_SLOTS-1:0] top_plan_drop,
+    output logic                            plan_top_take_valid,
+    output smo_slot_t                       plan_top_take_slot,
+    output logic                            plan_top_take_eoj,
+    output logic                            plan_top_eoj_valid,
+    output smo_slot_t                       plan_top_eoj_slot,
+    output logic                            plan_issue_req_valid,
+    input  logic                            plan_issue_req_ready,
+    output smo_rd_req_t                     plan_issue_req
 );
 
   smo_scr_rd_req_t req;
