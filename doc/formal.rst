@@ -175,6 +175,11 @@ covers both builds. A first m14 job left only ``first_cmd_q`` unmatched and fail
      - smo_wr_dma_pack alone, one job for both builds, with ABC's ``scorr`` in place of ``lcorr``
      - ``tok_offer_q``
      - m91
+   * - m105
+     - smo_idft_rd feeding smo_rd_dma_plan, in the scope ``dv/mutants/scopes/smo_idft_rd_plan_scope.sv``
+     - the request between the two (``req``, ``u_rd.req_q``, ``u_rd.idft_rd_req``, ``u_plan.idft_rd_scr_req``),
+       ``u_rd.beats`` and ``u_plan.emit_req``
+     - m106
 
 In the ``make formal`` of a clean-clone ``make ci`` on commit 627d3b7 (8 cores, beside other jobs, load average
 14 to 20), the six proofs ran at once beside the SymbiYosys jobs, each proof with its jobs side by side, and
@@ -245,6 +250,22 @@ and its control m91 failed with a trace in 658 seconds, side by side. ``python3
 dv/mutants/run_equivalence_proofs.py m92``, the command that ``make formal`` runs for it, then passed in 639
 seconds (473 for the row, 632 for the control) at a load average of 10 to 20, so it is among the longest
 equivalence proofs. It has not been timed inside a whole ``make formal``.
+
+m105 changes only the address and length of the empty request that closes smo_idft_rd's reads. Those fields
+differ at the unit's port, so a proof on smo_idft_rd alone must fail. Its only reader in the design is
+smo_rd_dma_plan, which takes them only from a request that is not empty. The proof therefore runs on a scope of
+its own, ``dv/mutants/scopes/smo_idft_rd_plan_scope.sv``, in which smo_idft_rd feeds the planner directly. The
+scope's ports are those of both units, apart from the request itself, of which only the valid, the ready, the
+slot and the ``last`` and ``empty`` flags are brought out. ``prove_survivor.py`` reads such a file beside the RTL
+when the row's scope names it under ``extra``. ``python3 dv/mutants/run_equivalence_proofs.py m105`` passed on
+374f92e: both builds in 22 and 21 seconds, and the control m106 failed with a trace in 12 seconds, at a load
+average of about 12.
+
+The survivors m104 and m108 of smo_idft have no proof. An eqy job on the whole unit for m108, with the twiddle
+generator, the phase keeper and the read walker boxed, proved 178 of its 716 partitions within two minutes, but
+the partition that holds the unit's banks (a 37 MB RTLIL file) had taken 7.5 GB and over five minutes while
+being turned into an AIG, still growing, when the job was stopped. A proof in ``make formal`` of that size was
+not pursued.
 
 The SymbiYosys miters that these proofs replace took 309 to 679 seconds for m14 and 270 to 489 seconds for m20 in
 earlier runs on this machine, and every eqy job of those rows took less.
@@ -520,6 +541,6 @@ What is not covered
   phase-1 write. The harness records the writes of the running job only, so an unanswered write of an earlier
   job to the same place is outside both the proof and the checker.
 * The other units (job queue, tile, array, sequencer, factorization, SINR, demapper) have no formal proofs of
-  their properties. The eqy proofs only show twelve one-line changes equivalent to the design, two of the job
-  queue, three of the sequencer, one of smo_ldl_out, two of the read DMA and one each of smo_demap, smo_idft_rd,
-  smo_idft_phase and smo_wr_dma_tp.
+  their properties. The eqy proofs only show fourteen one-line changes equivalent to the design, two of the job
+  queue, three of the sequencer, one of smo_ldl_out, two of the read DMA, two of smo_idft_rd and one each of
+  smo_demap, smo_idft_phase, smo_wr_dma_tp and the write DMA's packer.

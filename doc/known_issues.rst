@@ -585,8 +585,8 @@ Verification
   RAM's macro model does not elaborate in eqy's frontend. m86 sets ``own_op_line_q`` of smo_seq to ones, which only
   delays the array grant to phase 2 in the first cycles after reset, when smo_idft cannot yet be busy. eqy on
   smo_seq, where that busy flag is a free input, finds a difference.
-* The thirteen survivors m14, m20, m42, m51, m53, m56, m68, m71, m76, m79, m80, m84 and m92 are proved equivalent
-  with eqy, each with a control that the same job refutes (``dv/mutants/proved_equivalent.tsv``, :doc:`formal`). When its tests
+* The fourteen survivors m14, m20, m42, m51, m53, m56, m68, m71, m76, m79, m80, m84, m92 and m105 are proved
+  equivalent with eqy, each with a control that the same job refutes (``dv/mutants/proved_equivalent.tsv``, :doc:`formal`). When its tests
   are run (``python3 dv/mutants/run_mutants.py --simulate-proved m20``; ``make mutants`` skips the tests of the
   proved rows), m20 is killed all the same, by ``seq_verilator``, as it was in ``.ci/run`` on dbcb94c. The proof shows the change equal under the
   language's rule that a write to an index out of range does nothing, and the sequencer's Verilator build evidently
@@ -608,10 +608,19 @@ Verification
   ``dv/mutants/run_equivalence_proofs.py`` at a load average of 10 to 20, most of it in 1,058 small partitions that
   each start the prover, and it has not been timed inside a whole ``make formal``. Under a heavy load it too can
   come near the limit.
-* The lines that the repairs to release 1.1 changed in smo_idft and smo_rd_dma carry no mutant rows, because those
-  units were being changed again when the repairs' rows (m89 to m101) were drawn: the TP scalar match on the job
-  tag and the panel end that waits for the drain in smo_idft, and the scratch hold and close states of
-  smo_rd_dma_plan (:doc:`mutants`). Their repair tests are not yet measured by any deliberate test bug there.
+* The lines that the repairs to release 1.1 changed in smo_rd_dma carry no mutant rows, because the unit was
+  being changed again when the repairs' rows (m89 to m101) were drawn: the scratch hold and close states of
+  smo_rd_dma_plan (:doc:`mutants`). Its repair tests are not yet measured by any deliberate test bug there.
+  smo_idft's repaired lines were drawn later (m107 to m109).
+* Mutants m104 and m108 of smo_idft survive the unit's 22 simulations and have neither a proof nor a waiver, so
+  ``dv/mutants/run_mutants.py``, which ``make mutants`` runs, counts both as failed. Both are equivalent by reading.
+  m104 sets the reset value of ``tw_mask_q`` to ones, but the twiddle generator reads the lane enables only with a
+  request, and ``tw_req_q``, which reset clears, is loaded in the same cycle. m108 passes 1 as the ``pre`` argument
+  of ``begin_step`` at the end of a pass-1 step, and that argument is read only together with ``pass2``, which the
+  call sets to 0. An eqy job on the whole of smo_idft did not get past turning its banks into an AIG
+  (:doc:`formal`), and the two waivers that ``make mutants`` allows are taken by m78 and m86. The eight new rows
+  also sample thinly: 255 candidate lines changed in smo_idft since 31f87f1 and 19 in smo_idft_rd carry five rows
+  between them, at the units' own shares.
 * The same clean-clone ``make ci`` (``.ci/run`` with an empty HOME on 8 cores, beside other jobs on the machine)
   passed in 4,439 s, over the requirement's hour: lint 1.5 minutes, test 22.5, elab 1, mutants 25 (12 of them the
   baseline's test runs), coverage 15 and formal 10. Since then the mutant baseline takes its test results from

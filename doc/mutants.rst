@@ -5,8 +5,8 @@ A mutant is a deliberate test bug: one line of a unit's RTL changed by a fixed o
 the repository and run against the test that should catch it. The design itself never carries a mutant. We
 keep them across the units in ``dv/mutants/mutants.tsv``: 30 were drawn at first, the shares of the SSOR unit
 and smo_prec were added when their own tests first passed, transform precoding added 25 on its new units and
-on the lines it changed, and the repairs to release 1.1 added 13 on the lines they changed. The table now holds
-100 rows. A mutant is killed when its test fails, and every survivor needs either a new test or a proof that the
+on the lines it changed, the repairs to release 1.1 added 13 on the lines they changed, and the pipeline
+registers and later rework of smo_idft added 8. The table now holds 108 rows. A mutant is killed when its test fails, and every survivor needs either a new test or a proof that the
 change is equivalent.
 
 Drawing
@@ -107,11 +107,11 @@ transform precoding 6 and 6. Every unit has a testbench of its own, and a unit's
    * - ``idft``
      - 2
      - 1
-     - yes
+     - yes, three times
    * - ``idft_rd``
      - 1
      - 1
-     - yes
+     - yes, twice
    * - ``idft_tw``
      - 1
      - 1
@@ -168,13 +168,20 @@ matches ``seq_early_end_holly`` alone), ``wr_dma_aw_stall*``, ``sinr_directed_oa
 Before each draw the unit's whole glob passed (``seq_*`` 32 tests, ``wr_dma_*`` 30, ``sinr_*`` 17, ``sinr_tp_*``
 10 and ``seq_stat_mux_*`` 1, with ``JOBS=2``).
 
-smo_idft, smo_rd_dma and smo_jobq were left out of this draw while their RTL is being changed, so their repaired
-lines carry no row yet. In smo_idft these are the TP scalar match on the job tag (``scal_own``, ``scal_late``,
-``scal_drop``, ``idft_sinr_scal_ready`` and the tag's reset and flip at each go) and the end of a pass-1 panel
-that waits for the drain before it (``p1_last_q && drain_busy`` and the statements under it). In
-smo_rd_dma_plan they are the scratch hold and close states (``scr_hold``, ``scr_close``,
-``idft_rd_scr_req_ready``), the state choices on a failed phase-2 end-of-job and ``cur_failed_q``. smo_jobq's
-repair changed only its checker, which is never drawn.
+smo_idft, smo_rd_dma and smo_jobq were left out of this draw while their RTL was being changed. smo_idft's
+repaired lines were drawn later (below). smo_rd_dma's carry no row yet: in smo_rd_dma_plan they are the scratch
+hold and close states (``scr_hold``, ``scr_close``, ``idft_rd_scr_req_ready``), the state choices on a failed
+phase-2 end-of-job and ``cur_failed_q``. smo_jobq's repair changed only its checker, which is never drawn.
+
+smo_idft's pipeline registers and the rework of its step ends and panel turns gave rows m102 to m109, drawn on
+the merged tree a06d284. Rows m102 to m106 come from ``--round 2 --changed-in 31f87f1..HEAD``, which keeps the
+lines written since the pipeline registers went in (255 candidate lines in smo_idft and 19 in smo_idft_rd), with
+each unit's own share: two control lines and one data line in smo_idft, one of each in smo_idft_rd. smo_idft_tw
+and smo_idft_phase have no changed lines. Rows m107 to m109 come from ``--round 3 --changed-in e8c6c07..31f87f1``
+with smo_idft's share, and so cover the lines of its repairs to release 1.1 (the TP scalar match on the job tag
+and the end of a pass-1 panel that waits for the drain before it). All eight rows name the 22 simulations of the
+unit testbench, given with ``--tests``, and leave out ``idft_planted_bugs`` as before. Before the draw
+``make test T='idft_*' JOBS=2`` gave 28 passed, with ``idft_planted_bug_group_wait`` failing as listed.
 
 When the line of a row is rewritten, the row is moved to the line that now does the same job, with the same
 operator. Rows m20 and m21 moved this way when the sequencer's output context changed, and rows m09 (read DMA)
@@ -351,6 +358,32 @@ mutants`` the baseline adds only the lint of smo_stat_mux, as the other four uni
 tests' results come from ``make test``. In ``.ci/run`` on f569247 ``make mutants`` ended with ``98 passed, 0
 failed`` (85 killed, 13 proved equivalent, 2 waived) in 137 s, the rows taking 131 s at ``-j 4``, each copy
 running its tests shortest first.
+
+The rows of smo_idft and its helpers, m64 to m72, and the new rows m102 to m109 were run on the merged tree with
+``python3 dv/mutants/run_mutants.py -j 1`` and the row ids, through the environment that ``make mutants`` sets,
+with ``PYTHON_CPU_COUNT=2`` so that the baseline too ran two tests at once. The first run took 47 seconds of
+baseline and 150 seconds of rows. m64 to m67, m69, m70 and m72 were killed on their moved lines, and m68 and m71
+stand on their proofs. Of the new rows five were killed and three survived, m104, m105 and m108, all of them
+equivalent by reading:
+
+* m104 sets the reset value of ``tw_mask_q`` to ones. The twiddle generator takes its lane enables only with a
+  request, and ``tw_req_q``, which reset clears, is loaded in the same cycle as ``tw_mask_q``, so the reset value
+  never reaches a lane.
+* m105 loads ones into smo_idft_rd's request register before the fields are set. Every request sets its
+  address and length except the empty one that closes the reads, and smo_rd_dma_plan reads neither from an empty
+  request.
+* m108 passes 1 as the ``pre`` argument of ``begin_step`` at the end of a pass-1 step. That argument is read only
+  together with ``pass2``, which the call sets to 0. Run by hand on both copies, the synthesis tool's
+  reference writer (the input of ``make eq``) wrote the same design for the changed copy as for the unit, byte
+  for byte.
+
+m105 is proved equivalent with its reader in a scope of its own (:doc:`formal`). m104 and m108 have no proof, as
+an eqy job on the whole of smo_idft did not get past turning the unit's banks into an AIG, and no waiver, as m78
+and m86 take the two that the run allows. Both are listed in :doc:`known_issues`. A second run of the same
+rows, with the proof of m105 in place, ended with ``15 passed, 2 failed`` (12 killed, m68, m71 and m105 proved
+equivalent, m104 and m108 survived), in 87 seconds of baseline and 139 seconds of rows at a load average of 8 to
+12. In that run m64, m65 and m109 were first caught by another test of their glob. The table gives the first run.
+A third run, after ``panel_count`` of smo_idft took its row count as an argument, gave the same verdicts.
 
 The reason below is the first failing check the run printed.
 
@@ -863,3 +896,43 @@ The reason below is the first failing check the run printed.
      - data
      - killed
      - ``seq_stat_mux_poplar``, a statistic of smo_ldl one cycle late (after the test was extended, see above)
+   * - m102
+     - idft
+     - control
+     - killed
+     - ``idft_all_sizes_full_scale_fir``, wrong pass-1 beat (N = 6, w(0, 0))
+   * - m103
+     - idft
+     - control
+     - killed
+     - ``idft_all_sizes_full_scale_fir``, wrong pass-1 beat (N = 6, w(0, 0))
+   * - m104
+     - idft
+     - data
+     - survived
+     - none, equivalent by reading and not proved (:doc:`known_issues`)
+   * - m105
+     - idft_rd
+     - control
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
+   * - m106
+     - idft_rd
+     - data
+     - killed
+     - ``idft_all_sizes_full_scale_fir``, wrong sample (N = 1, x(0) = (0, 0))
+   * - m107
+     - idft
+     - control
+     - killed
+     - ``idft_all_sizes_birch``, wrong pass-1 beat (N = 6, w(0, 0))
+   * - m108
+     - idft
+     - control
+     - survived
+     - none, equivalent by reading and not proved (:doc:`known_issues`)
+   * - m109
+     - idft
+     - data
+     - killed
+     - ``idft_all_sizes_full_scale_fir``, cycle watchdog (job not done)
