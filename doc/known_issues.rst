@@ -617,10 +617,11 @@ Verification
   m104 sets the reset value of ``tw_mask_q`` to ones, but the twiddle generator reads the lane enables only with a
   request, and ``tw_req_q``, which reset clears, is loaded in the same cycle. m108 passes 1 as the ``pre`` argument
   of ``begin_step`` at the end of a pass-1 step, and that argument is read only together with ``pass2``, which the
-  call sets to 0. An eqy job on the whole of smo_idft did not get past turning its banks into an AIG
-  (:doc:`formal`), and the two waivers that ``make mutants`` allows are taken by m78 and m86. The eight new rows
-  also sample thinly: 255 candidate lines changed in smo_idft since 31f87f1 and 19 in smo_idft_rd carry five rows
-  between them, at the units' own shares.
+  call sets to 0. An eqy job on the whole of smo_idft did not get past turning its banks into an AIG, and split into
+  single nets it spends about 20 seconds on the step table in each of 48 partitions (:doc:`formal`), so neither
+  row has a proof that fits ``make formal``. The two waivers that ``make mutants`` allows are taken by m78 and m86.
+  The eight new rows also sample thinly: 255 candidate lines changed in smo_idft since 31f87f1 and 19 in smo_idft_rd
+  carry five rows between them, at the units' own shares.
 * The same clean-clone ``make ci`` (``.ci/run`` with an empty HOME on 8 cores, beside other jobs on the machine)
   passed in 4,439 s, over the requirement's hour: lint 1.5 minutes, test 22.5, elab 1, mutants 25 (12 of them the
   baseline's test runs), coverage 15 and formal 10. Since then the mutant baseline takes its test results from
