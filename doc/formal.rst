@@ -271,10 +271,12 @@ Without the ``group *`` line the same job splits into 1,208 small partitions, an
 for m104 into 1,584. Of these, 48 read the table behind ``step_entry``, which reaches each such partition as a ROM
 of 1,024 words of 77 bits, and mapping it takes about 20 seconds and 1.3 GB per partition. On two cores the m108 job
 had proved 338 partitions after four minutes and was slowing down, so neither row fits the time of ``make formal``
-this way. For m104, with ``tw_mask_q``, ``tw_req_q`` and the generator's lane and valid stages (``u_tw.lane_s``,
-``u_tw.valid_s`` and their ports) unmatched, the 274 partitions that hold the mutated register all passed in 65
-seconds. m108 leaves the elaborated netlist unchanged. After ``prep`` the two sides differ only in their source
-locations, because the constant ``pass2`` removes ``pre`` from the logic.
+this way. Mapping the memories before the compare (``memory_map`` in both read scripts) splits the unit into over
+8,500 partitions, and partitioning alone had run for four minutes at 1.8 GB when it was stopped. For m104, with
+``tw_mask_q``, ``tw_req_q`` and the generator's lane and valid stages (``u_tw.lane_s``, ``u_tw.valid_s`` and their
+ports) unmatched, the 274 partitions that hold the mutated register all passed in 65 seconds. m108 leaves the
+elaborated netlist unchanged. After ``prep`` the two sides differ only in their source locations, because the
+constant ``pass2`` removes ``pre`` from the logic.
 
 The SymbiYosys miters that these proofs replace took 309 to 679 seconds for m14 and 270 to 489 seconds for m20 in
 earlier runs on this machine, and every eqy job of those rows took less.
