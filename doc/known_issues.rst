@@ -804,7 +804,8 @@ the full-carrier cycle target. These are its misses and weaknesses.
   ``syn/smo.sdc`` either.
 * smo_idft's synthesized netlist is not proved equal to its RTL. ``make eq UNIT=smo_idft`` gave no answer
   (exit 2) at its wall budget of 3,600 s on the unit's earlier RTL (a04b41b), with 36,371 compare points
-  undecided and no difference found (``tools/README.rst``). EQ_PLACEHOLDER
+  undecided and no difference found (``tools/README.rst``). On a06d284 the same check was stopped after 40 of its
+  60 minutes, still searching, to free the machine, so this RTL has no equivalence figure.
 * Synthesis warns that smo_idft's sample-bank read by ``emit_bank_q`` (4 bits, 12 banks) and its reads of
   ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end of their arrays. The values out of range are
   believed unreachable by reasoning only.
