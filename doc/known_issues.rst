@@ -525,11 +525,9 @@ Verification
   25 dB SNR (``make test T='top_tp_full_carrier*'`` on a06d284).
 * The full-carrier TP tests count their cycles from the response to the AXI-lite write of DESC_TAIL, a few cycles
   after the block takes the doorbell, to the rise of ``irq``.
-* ``make coverage`` runs 37 top-level tests of the uplink build and 13 of the precoder build under Verilator and
-  gives 97.5% of the lines and 95.8% of the branches of ``rtl/``, and 187 of the test plan's 187 cover bins, so no
-  bin is listed as a hole. Its last run took 13 minutes of wall time on the shared machine (two builds of 4.3 and
-  5.1 minutes, the tests about 4 minutes), and an earlier run under a heavier load took 28. Before the cover
-  points it ran 20 tests, and its time then was not measured here.
+* ``make coverage`` runs top-level tests of both builds under Verilator and gives 97.7% of the lines and 96.4% of
+  the branches of ``rtl/``, and 225 of the test plan's 225 cover bins, so no bin is listed as a hole. It took 615
+  s of wall time in ``.ci/run`` on 89c2174, beside the other steps.
 * The ``page_end`` cover bins count every burst that ends on a 4 KiB boundary, so they do not tell a burst the
   block cut at the page from one whose run simply ends there. ``write_grid_16_beats`` likewise counts every
   16-beat grid burst.
@@ -613,7 +611,8 @@ Verification
   smo_rd_dma_plan (:doc:`mutants`). Its repair tests are not yet measured by any deliberate test bug there.
   smo_idft's repaired lines were drawn later (m107 to m109).
 * Mutants m104 and m108 of smo_idft survive the unit's 22 simulations and have neither a proof nor a waiver, so
-  ``dv/mutants/run_mutants.py``, which ``make mutants`` runs, counts both as failed. Both are equivalent by reading.
+  ``dv/mutants/run_mutants.py``, which ``make mutants`` runs, counts both as failed, and ``.ci/run`` fails with it
+  (``104 passed, 2 failed`` on 89c2174). Both are equivalent by reading.
   m104 sets the reset value of ``tw_mask_q`` to ones, but the twiddle generator reads the lane enables only with a
   request, and ``tw_req_q``, which reset clears, is loaded in the same cycle. m108 passes 1 as the ``pre`` argument
   of ``begin_step`` at the end of a pass-1 step, and that argument is read only together with ``pass2``, which the
@@ -910,9 +909,10 @@ the full-carrier cycle target. These are its misses and weaknesses.
 * smo_wr_dma keeps four bits of each intermediate burst's length in its acknowledged-beat count, so a burst
   over 16 beats would be miscounted (its checker fires on one), and it serves LLR runs after intermediate bursts
   (480 time-sample items took 528 cycles with both offered, ``make test T=wr_dma_tp_rate``).
-* ``.ci/run`` takes 1,793 s on a clean clone with an empty HOME and 8 free cores (f569247, :doc:`signoff`), under
-  the specification's 40 minutes by some ten minutes. The test step alone takes 1,638 s and the mutants wait for
-  its results, so a slower machine or more top-level tests would eat that margin first.
+* ``.ci/run`` takes 1,403 s on a clean clone with an empty HOME and 8 free cores (89c2174, :doc:`signoff`), under
+  the specification's 40 minutes. The test step alone takes 1,267 s and the mutants wait for its results, so a
+  slower machine or more top-level tests would eat that margin first. It fails, in ``make mutants`` alone, on the
+  two survivors m104 and m108 below.
 * The error budget of the TP IDFT assumes frequency-domain blocks of a Gaussian-like spread. A strongly peaked or
   sparse spectrum loses more bits in the leaf steps, and no test measures such signals. The rule that no step
   saturates is derived on paper and checked on random, corner and constant words only

@@ -355,9 +355,9 @@ seconds. ``make mutants`` runs four rows at once on 8 cores (``-j`` defaults to 
 on 5c42bcd with the proof of m92 in place and a load average of about 20, the 13 rows ended with ``13 passed, 0
 failed`` (12 killed, 1 proved equivalent) and took 23 seconds of wall time, 2.9 to 9.3 seconds each. In ``make
 mutants`` the baseline adds only the lint of smo_stat_mux, as the other four units are linted already and the
-tests' results come from ``make test``. In ``.ci/run`` on f569247 ``make mutants`` ended with ``98 passed, 0
-failed`` (85 killed, 13 proved equivalent, 2 waived) in 137 s, the rows taking 131 s at ``-j 4``, each copy
-running its tests shortest first.
+tests' results come from ``make test``. In ``.ci/run`` on 89c2174 ``make mutants`` ended with ``104 passed, 2
+failed`` (90 killed, 14 proved equivalent, 2 waived, m104 and m108 surviving) in 125 s, the rows taking 120 s at
+``-j 4``, each copy running its tests shortest first.
 
 The rows of smo_idft and its helpers, m64 to m72, and the new rows m102 to m109 were run on the merged tree with
 ``python3 dv/mutants/run_mutants.py -j 1`` and the row ids, through the environment that ``make mutants`` sets,

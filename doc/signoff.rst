@@ -130,8 +130,8 @@ the test memory of :doc:`interface` (read and write-response latency uniform fro
      - ``make synth BUILD=precoder`` on dad201c
    * - Line, branch and functional coverage, from top-level tests of both builds
      - 90% each, and every cover bin of ``doc/test_plan.rst``
-     - 97.6% of lines (8,814 of 9,027), 96.3% of branches (4,635 of 4,812), 225 of 225 bins
-     - ``make coverage`` in ``.ci/run`` on dbcb94c
+     - 97.7% of lines (8,872 of 9,085), 96.4% of branches (4,677 of 4,853), 225 of 225 bins
+     - ``make coverage`` in ``.ci/run`` on 89c2174
    * - Worst setup slack at 480 MHz, slow corner, synthesis only, uplink build
      - no negative slack after layout
      - -69 ps by the synthesis layout estimate, -444 ps unbuffered under ideal clocks
@@ -2269,9 +2269,10 @@ CI run time
 -----------
 
 ``make ci`` runs its six steps side by side under one ``make -j``. On a clean clone with an empty HOME, on 8 cores
-with no other job, ``.ci/run`` passed in 1,793 s (29 minutes 53 seconds) on f569247: 776 tests passed, 0 failed
-and 48 known to fail, coverage 97.6% of lines, 96.3% of branches and 225 of 225 bins, formal 13 of 13, and
-mutants 98 passed (85 killed, 13 proved equivalent, 2 waived). Its steps, in seconds from the start of ``make ci``:
+with no other job, ``.ci/run`` took 1,403 s (23 minutes 23 seconds) on 89c2174 and failed in ``make mutants`` alone:
+794 tests passed, 0 failed and 48 known to fail, coverage 97.7% of lines, 96.4% of branches and 225 of 225 bins,
+formal passed, and mutants 104 passed and 2 failed (90 killed, 14 proved equivalent, 2 waived, and m104 and m108
+of smo_idft surviving with no proof, :doc:`known_issues`). Its steps, in seconds from the start of ``make ci``:
 
 .. list-table::
    :header-rows: 1
@@ -2282,28 +2283,28 @@ mutants 98 passed (85 killed, 13 proved equivalent, 2 waived). Its steps, in sec
      - CPU-seconds
    * - lint
      - 0
-     - 59
-     - 94
+     - 35
+     - 57
    * - elab
      - 0
-     - 6
-     - 6
+     - 2
+     - 3
    * - test
      - 0
-     - 1,638
-     - 7,486
+     - 1,267
+     - 5,883
    * - coverage
      - 0
-     - 884
-     - 1,869
+     - 615
+     - 1,352
    * - formal
      - 0
-     - 1,318
-     - 3,387
+     - 941
+     - 2,605
    * - mutants
-     - 1,638
-     - 1,774
-     - 868
+     - 1,267
+     - 1,392
+     - 834
 
 Three changes brought it under the 40 minutes. Each simulation builds its model on one thread, which saves a fifth
 to a third of the processor time of a test when eight run at once. ``make mutants`` no longer runs the tests of

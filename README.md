@@ -64,7 +64,7 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 | TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB; the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` |
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
-| Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.6% of lines, 96.3% of branches, 225 of 225 bins | `make coverage` in `.ci/run` on dbcb94c |
+| Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.4% of branches, 225 of 225 bins | `make coverage` in `.ci/run` on 89c2174 |
 | Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit in both builds but smo_idft, every run routed with no DRC or antenna violation; most rows are timed again with `make pnr-sta` under the constraints of 56f933e on layouts made under earlier ones, and smo_cmac and smo_ssor meet only with the join windows of 0c92c42; smo_idft is not laid out, it misses 480 MHz in synthesis (-38 ps by the layout estimate, -431 ps under ideal clocks, a06d284) | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
 | Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the sign-off table proved but three, whose checks gave no answer and found no difference: smo_ldl (both builds) and the latest smo_ssor layout (its two earlier runs of the same RTL were proved); smo_idft's synthesized netlist gave no answer either (`doc/known_issues.rst`) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
 
@@ -125,7 +125,7 @@ make test T=top_smoke
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line, branch and cover-bin coverage from top-level tests of both builds |
 | `make formal` | the proofs of `doc/formal.rst` and the eqy proof of each mutant proved equivalent |
-| `make ci` | lint, elab, test, coverage, formal and mutants side by side under one `make -j`, the test command of `.ci/run`, which took 1,793 s on a clean clone with an empty HOME on 8 free cores (f569247, `doc/signoff.rst`) |
+| `make ci` | lint, elab, test, coverage, formal and mutants side by side under one `make -j`, the test command of `.ci/run`, which took 1,403 s on a clean clone with an empty HOME on 8 free cores and failed in `make mutants` alone, on two survivors of smo_idft without a proof (89c2174, `doc/signoff.rst`, `doc/known_issues.rst`) |
 | `make synth`, `make synth-units` | synthesis at 480 MHz on ASAP7; `UNIT=` one unit, `BUILD=precoder` the other build |
 | `make eq` | equivalence of the synthesized netlist with its RTL (`UNIT=`, `BUILD=`; outside CI) |
 | `make pnr`, `make pnr-unit`, `make pnr-eq`, `make pnr-latency` | layout of the units at both corners with their sign-off figures and routed-netlist proofs, and its steps alone (outside CI, `doc/signoff.rst`) |
