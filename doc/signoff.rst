@@ -16,7 +16,8 @@ memory of :doc:`interface` (read and write-response latency uniform from 240 to 
 The last column is the commit the figure was measured on. Where the record of the run does not name that commit,
 it gives the commit that entered the figure in the documents, marked "recorded". Those figures were not measured
 again on this tree, but every test named here ran in ``.ci/run`` on 89c2174 against its target, and each passed
-but ``top_ssor_speed_2sym`` and ``top_tp_full_carrier``, which are listed as known failures.
+but ``top_ssor_speed_2sym`` and ``top_tp_full_carrier`` (with its precoder twin among ``top_tp_*``), which are
+listed as known failures.
 
 .. list-table::
    :header-rows: 1
@@ -678,7 +679,7 @@ gives every one found in the synthesis of each unit, and what was done with it.
        ``ldl_seq_whiten_ready``; ``cmac_seq_res`` to ``seq_tile_chan_wr_*`` (up to 370 ps)
      - the neighbours get 0.375 T on those ports, with these exceptions. smo_ssor's request leaves a register by
        0.22 T and smo_idft's by 0.2 T (its busy by 0.15 T). smo_ssor gets 0.58 T behind its grant and 0.55 T
-       behind the Gram, smo_cmac 0.6 T behind the operation and smo_jobq 0.6 T behind the busy flag. smo_tile
+       behind the Gram, smo_cmac 0.4 T behind the operation and smo_jobq 0.6 T behind the busy flag. smo_tile
        gets 0.475 T on its write port, which leaves smo_seq 0.15 T there
    * - smo_wr_dma
      - ``sinr_wr_rpt_valid``, ``jobq_wr_cpl_valid``, ``idft_wr_grid_valid`` and ``prec_wr_grid_valid`` (and the
