@@ -103,8 +103,8 @@ Timing
 
 Synthesis at 480 MHz on the ASAP7 slow corner gives two figures: the synthesis tool's layout estimate, and the
 timing of the unplaced netlist under ideal clocks, in which high-fanout nets are not yet buffered. Neither is a
-sign-off figure. Every unit but smo_idft meets the clock after layout (see "Layout"), and the synthesis figures of
-those units are in :doc:`signoff`, "Budgets in synthesis". The designs below have no layout and miss in synthesis.
+sign-off figure. Every unit but smo_idft meets the clock after layout (see "Layout"), which decides, so the
+synthesis slack of a laid-out unit is not listed here. The designs below have no layout and miss in synthesis.
 
 .. list-table::
    :header-rows: 1
@@ -129,11 +129,11 @@ those units are in :doc:`signoff`, "Budgets in synthesis". The designs below hav
    * - smo_idft_tw, inside smo_idft
      - +40 ps
      - -297 ps
-     - ``make synth UNIT=smo_idft_tw``
+     - ``make synth UNIT=smo_idft_tw`` on 765729b
    * - smo_idft_phase, inside smo_idft
      - +7 ps
      - -138 ps
-     - ``make synth UNIT=smo_idft_phase``
+     - ``make synth UNIT=smo_idft_phase``, recorded at 321fe7a
 
 * The whole top's worst path by the layout estimate runs from ``s_axil_rready`` to ``s_axil_arready`` through
   smo_jobq, which has 0.1 T between the budgets given to the bus outside smo_top. Under ideal clocks the uplink
@@ -162,8 +162,8 @@ those units are in :doc:`signoff`, "Budgets in synthesis". The designs below hav
   believed unreachable by reasoning only.
 * smo_wr_dma misses its port budget in synthesis by 65 ps under ideal clocks with its port latency given back, from
   ``idft_wr_grid_valid`` into ``p1_wait_q`` with 0.7 T (``make synth UNIT=smo_wr_dma`` on the RTL of dcb171e,
-  :doc:`signoff`, "Budgets in synthesis"). It meets by the layout estimate, and its layout meets. The write DMA's
-  RTL has changed since that run (the token held on offer), and the run was not repeated.
+  read as :doc:`signoff`, "Port budgets", describes). It met by the layout estimate, and its layout meets. The
+  write DMA's RTL has changed since that run (the token held on offer), and the synthesis was not repeated.
 * The synthesis report of the paths through a unit (``ports.txt``) gives the worst path per output and per input
   bus. That is enough to show that every path through a unit meets its window, since the worst one does, but a
   path hidden behind a worse one at the same output is not named in it.
@@ -173,6 +173,8 @@ those units are in :doc:`signoff`, "Budgets in synthesis". The designs below hav
 
 Equivalence
 -----------
+
+The verdicts of every netlist are in :doc:`signoff`, "Equivalence". These are the gaps.
 
 * smo_idft's synthesized netlist has no equivalence verdict. ``make eq UNIT=smo_idft`` on a06d284 was stopped after
   40 of its 60 minutes, still searching, to free the machine. The one check run to its end, on the earlier RTL of
@@ -483,53 +485,12 @@ Sign-off steps not yet run
   between units are timed by synthesis only.
 * The layout is checked by the router's own DRC and antenna checks. KLayout's DRC of the merged GDS and an LVS
   were not run.
-* The area table of :doc:`signoff` gives each unit's share of the sum of the units, not of the top, because the
-  top's netlist is flat. ``make synth`` of the whole top takes about 10 to 11 GB (5:34 uplink, 6:28 precoder build,
-  on a06d284).
-* ``make gate`` runs short top-level tests on the synthesized netlist of ``make synth`` from unknown values,
-  without timing. Its last runs were on commit b0b111a, with the netlists that ``make synth`` and ``make synth
-  BUILD=precoder`` wrote from the RTL of cb48699, so this tree's RTL has no gate-level run of the top. Every test
-  passed, ran for the same number of cycles as its RTL run on the same seeds (``make test`` of the test named in
-  the table) and completed each job in the same cycle, and no valid, ready or interrupt output was unknown from the
-  first reset on. Longer tests, the SINR statistics inside the block (checked only through the report records in
-  memory) and the cell timing are not checked at gate level.
-
-  .. list-table::
-     :header-rows: 1
-     :widths: 22 10 12 16 40
-
-     * - Test (RTL test)
-       - Build
-       - Gate run
-       - Cycles, gate / RTL
-       - Job entries seen at cycle
-     * - ``smoke`` (``top_smoke``)
-       - uplink
-       - 168 s
-       - 4,478 / 4,478
-       - 3,948
-     * - ``ssor_smoke`` (``top_ssor_smoke``)
-       - uplink
-       - 222 s
-       - 11,917 / 11,917
-       - 8,416 and 11,070
-     * - ``smoke`` (``top_smoke_precoder``)
-       - precoder
-       - 48 s
-       - 4,931 / 4,931
-       - 4,232
-     * - ``ssor_smoke`` (``top_ssor_smoke_precoder``)
-       - precoder
-       - 94 s
-       - 11,207 / 11,207
-       - 7,955 and 10,428
-     * - ``precoder_smoke`` (``top_precoder_smoke``)
-       - precoder
-       - 68 s
-       - 4,970 / 4,970
-       - 4,207
-
-  The uplink rows are from ``make gate`` and the precoder rows from ``make gate BUILD=precoder``.
+* The whole top's netlist is flat, so its synthesis gives no area by unit, and the unit areas of :doc:`signoff`
+  leave out the top's own logic and the optimization across unit borders. ``make synth`` of the whole top takes
+  about 10 to 11 GB (5:34 uplink, 6:28 precoder build, on a06d284).
+* ``make gate`` has not been run on this tree's RTL. Its last runs read the netlists of the RTL of cb48699, from
+  before transform precoding (:doc:`signoff`, "Gate-level runs"). Longer tests, the SINR statistics inside the
+  block (checked only through the report records in memory) and the cell timing are not checked at gate level.
 * The routed netlist of the top does not exist, because the layout goes unit by unit, so no gate-level run covers
   the routed top. Two units have run their own tests on their routed netlists (below).
 * The formal proofs of ``make formal`` cover the parts listed in :doc:`formal`. The rest of the block, SSOR mode
@@ -538,22 +499,10 @@ Sign-off steps not yet run
 Gate-level runs of routed unit netlists
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gate-unit`` runs a unit's own tests on the routed netlist of ``make pnr`` from unknown values, without
-timing, with the register-file macros on their RTL models (``dv/gate/README.rst``). It was run on smo_prec and on
-both builds of smo_tile, whose netlists ``make pnr`` had just proved equal to the RTL. Every test passed, ended on
-the same cycle with the same closing figures as its RTL run, and kept every valid, ready, credit and end-of-job
-output known from the first reset on, the resets in mid-traffic included. ``prec_random_init_lark`` was not run,
-because its random start state has no meaning in a run from x. The other units' routed netlists, the cell timing
-and the checks of the bound RTL checkers are not covered at gate level. The commits of the layouts these runs read
-were not recorded.
-
-=========  ========  ======  =====  =============  ===========  ===============================================
-Unit       Build     Cells   Tests  Cycles         Time a test  Make target
-=========  ========  ======  =====  =============  ===========  ===============================================
-smo_prec   precoder  12,601  11     3,252-65,287   3-6 s        ``make gate-unit UNIT=smo_prec BUILD=precoder``
-smo_tile   uplink    49,866  6      7,792-43,735   2-5 s        ``make gate-unit UNIT=smo_tile``
-smo_tile   precoder  46,330  4      7,718-30,394   2-3 s        ``make gate-unit UNIT=smo_tile BUILD=precoder``
-=========  ========  ======  =====  =============  ===========  ===============================================
+``make gate-unit`` was run on smo_prec and on both builds of smo_tile only, on layouts made before those of the
+sign-off table (:doc:`signoff`, "Gate-level runs"). ``prec_random_init_lark`` was not run, because its random
+start state has no meaning in a run from x. The other units' routed netlists, the cell timing and the checks of
+the bound RTL checkers are not covered at gate level.
 
 Transform precoding
 -------------------
