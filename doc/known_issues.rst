@@ -289,7 +289,7 @@ Performance and sizes
   it are done, but it waits up to the SSOR job's length, 2.2 times its own job's.
 * smo_ssor's area is 28,127 um2 (``make synth UNIT=smo_ssor`` on 2bfc5d7, the first step of its ``make pnr``),
   above the specification's limit of half of smo_cmac's 49,877 um2 (24,938 um2), after two attempts at its area.
-  Its state is 39,982 bits of flops by the RTL count (4.88 KiB, within the specification's 6 KiB,
+  Its state is 40,014 bits of flops by the RTL count (4.88 KiB, within the specification's 6 KiB,
   :doc:`units/ssor`), and synthesis counts 37,391 registers. By reading, the largest part left is the write enable
   of each of the 18,432 flops of the matrix store, which synthesis builds as a multiplexer because the flow
   excludes clock gating cells. We estimate it at about 2,000 um2, which was not measured.

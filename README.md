@@ -6,10 +6,10 @@ symbols, and a max-log demapper writes 8-bit LLRs in NR codeword order, ready fo
 driven by 64-byte job descriptors in a ring in memory, a doorbell register over AXI4-Lite, and one 512-bit AXI4
 manager for all data.
 
-This tree is release 1.1, which the BUILD register reports (0x00010100 in the uplink build, 0x00010101 in the
-precoder build). It adds transform precoding (DFT-s-OFDM) to detection. What the release contains and misses is in
-`doc/release_notes.rst`, and the sign-off figures of every unit (synthesis, area, layout at both corners,
-equivalence, gate-level runs) are in `doc/signoff.rst`.
+This tree is release 1.1 with its repairs, which the BUILD register reports as 1.1 (0x00010100 in the uplink
+build, 0x00010101 in the precoder build). Release 1.1 adds transform precoding (DFT-s-OFDM) to detection. What
+each release contains and misses is in `doc/release_notes.rst`, and the sign-off figures of every unit (synthesis,
+area, layout at both corners, equivalence, gate-level runs) are in `doc/signoff.rst`.
 
 ```
  AXI4-Lite --> smo_jobq --PRB commands--> smo_rd_dma ==AR/R==> memory
@@ -48,25 +48,29 @@ equivalence, gate-level runs) are in `doc/signoff.rst`.
 
 ## Measured results
 
-| Figure | Target | Measured | Measured by |
-|---|---|---|---|
-| Full-slot job, one 8-layer UE, 256-QAM, doorbell to interrupt | at most 220,000 cycles | 199,771 cycles, array busy 96.8% | `make test T=top_full_slot_one_ue` |
-| Same job as eight 1-layer UEs | at most 220,000 cycles | 210,340 cycles, array busy 91.9% | `make test T=top_full_slot_eight_ues` |
-| Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0005 dB | `make test T='top_case_accuracy_*'` |
-| Effective SINR of QPSK layers measured from the LLRs, 0 to 30 dB, both channel models | within 0.25 dB | within 0.082 dB | `make test T='top_case_effective_sinr_*'` |
-| SSOR, two sweeps, per-layer SINR against double-precision MMSE, 0 to 30 dB, both channel models | within 1 dB of exact mode | within 0.023 dB of MMSE | `make test T='top_case_ssor_accuracy_*'` |
-| SSOR speed, 273 PRBs, 8 layers, 2 data symbols: exact / SSOR | SSOR not slower than exact | 173,899 / 393,561 cycles (missed) | `make test T=top_ssor_speed_2sym` |
-| Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols | at most 240,000 cycles | 231,390 cycles, array busy 91.6% | `make test T=top_precoder_full_slot` |
-| Precoding: per-layer SINR at each UE against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB | `make test T='top_case_precoder_accuracy_*'` |
-| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | 29.445 KiB (47 fakeregfile_32x46, 42 fakeregfile_64x64) / 33.445 KiB (50 fakeregfile_64x64) | `make synth`, `make synth BUILD=precoder` on dad201c |
-| Real 16x16 multipliers in the array, both builds | exactly 256 | 256 in both builds, each a 16x8 and a 16x9 partial product; the factorization unit adds 38 of 24x12 | `make synth`, `make synth BUILD=precoder` on dad201c |
-| Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 250,262 cycles, array busy 90.1% (missed; 249,876 in the precoder build) | `make test T=top_tp_full_carrier` on a06d284 |
-| TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB; the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` |
-| TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` |
-| TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` |
-| Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.4% of branches, 225 of 225 bins | `make coverage` in `.ci/run` on 89c2174 |
-| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit in both builds but smo_idft, every run routed with no DRC or antenna violation; most rows are timed again with `make pnr-sta` under the constraints of 56f933e on layouts made under earlier ones, and smo_cmac and smo_ssor meet only with the join windows of 0c92c42; smo_idft is not laid out, it misses 480 MHz in synthesis (-38 ps by the layout estimate, -431 ps under ideal clocks, a06d284) | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`), `doc/signoff.rst` |
-| Netlists equal to their RTL, synthesized and routed, every unit | proved | every routed netlist of the sign-off table proved but three, whose checks gave no answer and found no difference: smo_ldl (both builds) and the latest smo_ssor layout (its two earlier runs of the same RTL were proved); smo_idft's synthesized netlist gave no answer either (`doc/known_issues.rst`) | `make eq UNIT=<unit>`, `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` |
+Each figure gives the make target and the commit it was measured on. Where the record of a run does not name its
+commit, the commit that entered the figure is given as "recorded". Every test named here ran again in `.ci/run` on
+89c2174 and passed against its target, except the two listed as missed.
+
+| Figure | Target | Measured | Measured by | Commit |
+|---|---|---|---|---|
+| Full-slot job, one 8-layer UE, 256-QAM, doorbell to interrupt | at most 220,000 cycles | 199,771 cycles, array busy 96.8% | `make test T=top_full_slot_one_ue` | dbcb94c |
+| Same job as eight 1-layer UEs | at most 220,000 cycles | 210,340 cycles, array busy 91.9% | `make test T=top_full_slot_eight_ues` | dbcb94c |
+| Reported per-layer SINR against double-precision MMSE, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0005 dB | `make test T='top_case_accuracy_*'` | 7907049 (recorded) |
+| Effective SINR of QPSK layers measured from the LLRs, 0 to 30 dB, both channel models | within 0.25 dB | within 0.082 dB | `make test T='top_case_effective_sinr_*'` | 7907049 (recorded) |
+| SSOR, two sweeps, per-layer SINR against double-precision MMSE, 0 to 30 dB, both channel models | within 1 dB of exact mode | within 0.023 dB of MMSE | `make test T='top_case_ssor_accuracy_*'` | 7907049 (recorded) |
+| SSOR speed, 273 PRBs, 8 layers, 2 data symbols: exact / SSOR | SSOR not slower than exact | 173,899 / 393,561 cycles (missed) | `make test T=top_ssor_speed_2sym` | dbcb94c |
+| Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols | at most 240,000 cycles | 231,390 cycles, array busy 91.6% | `make test T=top_precoder_full_slot` | dbcb94c |
+| Precoding: per-layer SINR at each UE against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB | `make test T='top_case_precoder_accuracy_*'` | 7907049 (recorded) |
+| Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 250,262 cycles, array busy 90.1% (missed), 249,876 in the precoder build | `make test T=top_tp_full_carrier` | a06d284 |
+| TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB, the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` | 3c575ef (recorded) |
+| TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` | 3c575ef (recorded) |
+| TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` | 3c575ef (recorded) |
+| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | 29.445 KiB (47 fakeregfile_32x46, 42 fakeregfile_64x64) / 33.445 KiB (50 fakeregfile_64x64) | `make synth`, `make synth BUILD=precoder` | dad201c |
+| Real 16x16 multipliers in the array, both builds | exactly 256 | 256 in both builds, each a 16x8 and a 16x9 partial product; the factorization unit adds 38 of 24x12 | `make synth`, `make synth BUILD=precoder` | dad201c |
+| Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.4% of branches, 225 of 225 bins | `make coverage` in `.ci/run` | 89c2174 |
+| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit of both builds but smo_idft, which is not laid out because it misses 480 MHz in synthesis (-38 ps by the layout estimate, -431 ps under ideal clocks, `make synth UNIT=smo_idft` on a06d284) | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`) | per unit, `doc/signoff.rst` ("Sign-off of release 1.1") |
+| Routed netlists equal to their RTL | proved | every routed netlist of the sign-off table but three, whose checks gave no answer and found no difference: smo_ldl (both builds) and smo_ssor | `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` | per unit, `doc/signoff.rst` ("Equivalence") |
 
 Every target with its figure, the corner cases among them, and the synthesis, layout and equivalence rows of every
 unit are in `doc/signoff.rst`.
@@ -74,28 +78,29 @@ unit are in `doc/signoff.rst`.
 ### Area
 
 Cell and macro area of each unit synthesized alone at the slow corner, beside the array's (smo_cmac), and the core
-of its layout beside the array's routed core. smo_sinr, smo_wr_dma, smo_jobq, smo_seq, smo_idft, smo_stat_mux and
-smo_rd_dma were synthesized again on this tree's RTL, and the other units' RTL is that of their release 1.1 figures. The notes
-to the figures are in `doc/signoff.rst`.
+of its layout beside the array's routed core. No unit's own RTL has changed in logic since the commits of its
+figures, except that smo_idft's `panel_count` takes the row count as an argument since ae850ec, which was not
+synthesized again. The first commit of a row is that of the synthesis, the second that of the layout.
 
-| Unit | Cells, uplink (um2) | Share of the array's | Cells, precoder build (um2) | Share of the array's | Routed core, uplink (um2) | Share of the array's |
-|---|---|---|---|---|---|---|
-| smo_cmac | 49,877 | 100.0% | 49,694 | 100.0% | 98,331 | 100.0% |
-| smo_ssor | 28,127 | 56.4% | 28,127 | 56.6% | 55,980 | 56.9% |
-| smo_ldl | 21,862 | 43.8% | 22,710 | 45.7% | 43,628 | 44.4% |
-| smo_rd_dma | 14,995 | 30.1% | 14,981 | 30.1% | 30,291 | 30.8% |
-| smo_sinr | 14,444 | 29.0% | not run | | 28,806 | 29.3% |
-| smo_wr_dma | 13,183 | 26.4% | not run | | 26,789 | 27.2% |
-| smo_jobq | 12,467 | 25.0% | 12,622 | 25.4% | 24,897 | 25.3% |
-| smo_seq | 9,272 | 18.6% | 10,296 | 20.7% | 20,648 (core sized for its pins) | 21.0% |
-| smo_tile | 7,715 | 15.5% | not run | | 16,559 | 16.8% |
-| smo_demap | 4,873 | 9.8% | not run | | 9,723 | 9.9% |
-| smo_idft | 75,032 (past the array's, see Known issues) | 150.4% | same RTL in both builds | | not laid out | |
-| smo_prec | not in this build |  | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's (98,823) |
-| smo_stat_mux | 19 | 0.0% | 19 | 0.0% | 37 | 0.0% |
+| Unit | Cells, uplink (um2) | Share of the array's | Cells, precoder build (um2) | Share of the array's | Routed core, uplink (um2) | Share of the array's | Commits |
+|---|---|---|---|---|---|---|---|
+| smo_cmac | 49,877 | 100.0% | 49,694 | 100.0% | 98,331 | 100.0% | f37d354 (recorded), 16f4a29 |
+| smo_ssor | 28,127 | 56.4% | 28,127 | 56.6% | 55,980 | 56.9% | 2bfc5d7, dd71337 |
+| smo_ldl | 21,862 | 43.8% | 22,710 | 45.7% | 43,628 | 44.4% | 2bfc5d7, ca7e05d |
+| smo_rd_dma | 14,995 | 30.1% | 14,981 | 30.1% | 30,291 | 30.8% | 5defa48, 5defa48 |
+| smo_sinr | 14,444 | 29.0% | not run | | 28,806 | 29.3% | 58a0843 (recorded), a985369 |
+| smo_wr_dma | 13,183 | 26.4% | not run | | 26,789 | 27.2% | 58a0843 (recorded), e419d33 |
+| smo_jobq | 12,467 | 25.0% | 12,622 | 25.4% | 24,897 | 25.3% | 3cec637, 3cec637 |
+| smo_seq | 9,272 | 18.6% | 10,296 | 20.7% | 20,648 (core sized for its pins) | 21.0% | 648893b, bbc96a8 |
+| smo_tile | 7,715 | 15.5% | not run | | 16,559 | 16.8% | f10eb50, a985369 |
+| smo_demap | 4,873 | 9.8% | not run | | 9,723 | 9.9% | 2bfc5d7, 7084384 |
+| smo_idft | 75,032 (past the array's, see Known issues) | 150.4% | same RTL in both builds | | not laid out | | a06d284 |
+| smo_prec | not in this build | | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's (98,823, 31f87f1) | f37d354 (recorded), 8212ed9 |
+| smo_stat_mux | 19 | 0.0% | 19 | 0.0% | 37 | 0.0% | 58a0843 (recorded), a985369 |
 
 Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by the layout runs of the sign-off
-table in `doc/signoff.rst` ("Sign-off of release 1.1"). smo_idft includes its twiddle generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2).
+table (`make pnr UNIT=<unit>`, `doc/signoff.rst`, "Sign-off of release 1.1"). smo_idft includes its twiddle
+generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2), both recorded at 6a0196b.
 
 ## Using it
 
@@ -125,7 +130,7 @@ make test T=top_smoke
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line, branch and cover-bin coverage from top-level tests of both builds |
 | `make formal` | the proofs of `doc/formal.rst` and the eqy proof of each mutant proved equivalent |
-| `make ci` | lint, elab, test, coverage, formal and mutants side by side under one `make -j`, the test command of `.ci/run`, which took 1,403 s on a clean clone with an empty HOME on 8 free cores and failed in `make mutants` alone, on two survivors of smo_idft without a proof (89c2174, `doc/signoff.rst`, `doc/known_issues.rst`) |
+| `make ci` | lint, elab, test, coverage, formal and mutants side by side under one `make -j`, the test command of `.ci/run`: 1,403 s on a clean clone on 8 cores, failing in `make mutants` alone (89c2174, `doc/signoff.rst`, `doc/known_issues.rst`) |
 | `make synth`, `make synth-units` | synthesis at 480 MHz on ASAP7; `UNIT=` one unit, `BUILD=precoder` the other build |
 | `make eq` | equivalence of the synthesized netlist with its RTL (`UNIT=`, `BUILD=`; outside CI) |
 | `make pnr`, `make pnr-unit`, `make pnr-eq`, `make pnr-latency` | layout of the units at both corners with their sign-off figures and routed-netlist proofs, and its steps alone (outside CI, `doc/signoff.rst`) |
@@ -140,4 +145,5 @@ and their versions, are listed in `tools/README.rst`.
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
 headline misses are the full-carrier TP job (250,262 of 240,000 cycles), smo_idft's area (75,032 um2, past the
 array's), its timing and so its layout, SSOR's speed and area, LLR signs near a decision boundary when `beta` is
-small at the lowest `llr_scale` values, and no equivalence verdict for the banked smo_ldl.
+small at the lowest `llr_scale` values, no equivalence verdict for the banked smo_ldl, and two mutants of smo_idft
+that survive with no proof, on which `make mutants` fails.
