@@ -1,6 +1,61 @@
 Release notes
 =============
 
+This tree: release 1.1 with its repairs
+---------------------------------------
+
+This tree carries repairs to release 1.1, with BUILD unchanged. Each has its row in :doc:`design_review` ("Review
+of release 1.1") and its tests:
+
+* A late TP scalar of a cut-short TP job can no longer reach the next TP job of its slot, because TP scalar items
+  carry a job tag of their slot.
+* A TP job whose group table fails on its second read completes FETCH_ERROR instead of hanging the block.
+* A job stopped before its first PRB no longer leaves its whitening factors to the next job of its slot.
+* A write stall during phase 2 no longer changes an intermediate-area beat before the write DMA takes it.
+* The write DMA keeps a token unchanged while it offers it, under any AW stall.
+* smo_rd_dma raises no read of a job once a bad beat of that job has come back.
+* The unit port budgets of ``syn/smo.sdc`` add up across every join between units, with a window for each path
+  through a unit, and the statistics handshake no longer runs through three units in one cycle. smo_jobq registers
+  the array's busy flag before its PERF_ARRAY counter.
+* smo_rd_dma keeps the UE contexts of its stored commands in an array of their own, within the flow's limit of
+  4,096 bits for one flop array, so it synthesizes, and the whole top with it.
+* smo_idft takes pipeline registers toward 480 MHz, and its tile write leaves registers. It keeps them without
+  the cycles they cost: a step ends with its last result's write, and a pass-1 panel turns beside the drain of the
+  one before.
+
+The figures of this tree that moved from release 1.1 are below. Every other figure of this tree is in the README
+and :doc:`signoff`, and every miss in :doc:`known_issues`.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Figure
+     - This tree
+     - Measured by
+   * - Full-carrier TP job, doorbell to interrupt (target 240,000 cycles)
+     - 250,262 cycles, array busy 90.1% (missed), 249,876 in the precoder build
+     - ``make test T=top_tp_full_carrier`` on a06d284
+   * - Whole top, synthesized at 480 MHz, slow corner
+     - -69 ps (uplink) and -71 ps (precoder build) by the layout estimate, -444 ps and -456 ps under ideal clocks
+     - ``make synth``, ``make synth BUILD=precoder`` on a06d284
+   * - SRAM, uplink / precoder build (limit 32 KiB, uplink)
+     - 29.445 KiB / 33.445 KiB, release 1.0.1's and the five fakeregfile_32x46 (0.898 KiB) that smo_seq gained in
+       release 1.1
+     - ``make synth``, ``make synth BUILD=precoder`` on dad201c
+   * - smo_idft, synthesized alone
+     - 75,032 um2, -38 ps by the layout estimate, -431 ps under ideal clocks, not laid out
+     - ``make synth UNIT=smo_idft`` on a06d284
+   * - Layout of every unit at both corners
+     - met by every unit of both builds but smo_idft (:doc:`signoff`, "Sign-off of release 1.1")
+     - ``make pnr UNIT=<unit>``, ``make pnr-sta UNIT=<unit>``
+   * - Line, branch and cover-bin coverage
+     - 97.7%, 96.4%, 225 of 225 bins
+     - ``make coverage`` in ``.ci/run`` on 89c2174
+   * - ``.ci/run`` on a clean clone, 8 cores
+     - 1,403 s, failing in ``make mutants`` alone on two survivors of smo_idft
+     - ``make ci`` on 89c2174
+
 Release 1.1
 -----------
 
@@ -12,10 +67,9 @@ M-point IDFT of each data symbol on the array in two passes through memory, then
 the UE's own lambda and beta (:doc:`interface`, "Transform-precoded detection jobs", :doc:`arithmetic`,
 "Transform precoding"). Jobs of type 0 and 1 run exactly as in release 1.0.1, whatever their reserved bytes hold.
 
-* smo_idft is the new phase-2 unit: the pass planner with a constant table of the 53 plans, panels in the idle
-  tile buffers, short IDFTs as matrix-vector products on the array, twiddle steps as the array's WHITEN product
-  with a complex column operand, and a twiddle generator of adds and shifts (:doc:`units/idft`). It adds no
-  multiplier and no SRAM.
+* smo_idft is the new phase-2 unit: the pass planner with a constant table of the 53 plans, short IDFTs as
+  matrix-vector products on the array, twiddle steps as the array's WHITEN product with a complex column operand,
+  and a twiddle generator of adds and shifts (:doc:`units/idft`). It adds no multiplier and no SRAM.
 * smo_jobq validates rules 21 to 25, reads the scratch entry with the UE table, lays out the scratch areas and
   sends one phase-2 command per TP UE after the job's end-of-job command. smo_rd_dma serves the scratch reads and
   holds every read of a later job until phase 2's last. smo_tile lends its buffers to smo_idft, smo_seq lends it
@@ -23,28 +77,6 @@ the UE's own lambda and beta (:doc:`interface`, "Transform-precoded detection jo
   and computes the UE's scalars and record, smo_demap writes the phase-1 words and demaps pi/2-BPSK, and
   smo_wr_dma writes the scratch and the time-domain LLRs.
 * BUILD reads 0x00010100 in the uplink build and 0x00010101 in the precoder build (RELEASE_PATCH 0).
-* smo_seq now holds five fakeregfile_32x46 (0.898 KiB), so the uplink build holds 29.445 KiB of SRAM and the
-  precoder build 33.445 KiB (``make synth``, ``make synth BUILD=precoder`` on dad201c).
-
-This tree also carries repairs to release 1.1, with BUILD unchanged. Each has its row in :doc:`design_review`
-("Review of release 1.1") and its tests:
-
-* A late TP scalar of a cut-short TP job can no longer reach the next TP job of its slot, because TP scalar items
-  carry a job tag of their slot.
-* A TP job whose group table fails on its second read completes FETCH_ERROR instead of hanging the block.
-* A job stopped before its first PRB no longer leaves its whitening factors to the next job of its slot.
-* A write stall during phase 2 no longer changes an intermediate-area beat before the write DMA takes it.
-* The write DMA keeps a token unchanged while it offers it, under any AW stall.
-* The unit port budgets of ``syn/smo.sdc`` add up across every join between units, with a window for each path
-  through a unit, and the statistics handshake no longer runs through three units in one cycle. Every unit but
-  smo_idft, which is not laid out, meets them at both corners (:doc:`signoff`, :doc:`known_issues`).
-* smo_idft keeps the pipeline registers it took for 480 MHz without the cycles they cost: a step ends with its
-  last result's write, a pass-1 panel turns beside the drain of the one before, and the full-carrier TP job takes
-  250,262 cycles, under the 252,415 at which release 1.1 listed its miss.
-
-Every top-level TP test passes in both builds, bit-exact with the model, except the full-carrier cycle target,
-which is missed: 250,262 cycles against 240,000 (``make test T=top_tp_full_carrier``, :doc:`known_issues`). The
-other figures and what was not run are in :doc:`signoff` and :doc:`known_issues`.
 
 .. list-table::
    :header-rows: 1
@@ -59,6 +91,44 @@ other figures and what was not run are in :doc:`signoff` and :doc:`known_issues`
      - 0x00010100
      - 0x00010101
 
+Release 1.1 was measured as below. Every top-level TP test passed in both builds, bit-exact with the model, but
+the full-carrier cycle target. The detection and precoding figures were those of release 1.0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Figure
+     - Release 1.1
+     - Measured by
+   * - Full-carrier TP job, doorbell to interrupt (target 240,000 cycles)
+     - 252,415 cycles, array busy 89.4% (missed)
+     - ``make test T=top_tp_full_carrier``, recorded at f3d165c
+   * - TP SINR against the double-precision reference, 0 to 30 dB, exact mode (target 0.25 dB)
+     - reported within 0.0005 dB, delivered within 0.115 dB
+     - ``make test T='model_case_tp_accuracy_*'``, recorded at 3c575ef
+   * - smo_idft, synthesized alone
+     - 73,177 um2, past the array's, and 2,345 ps short of 480 MHz by the layout estimate
+     - ``make synth UNIT=smo_idft``, recorded at 6a0196b
+   * - Synthesis of smo_rd_dma and of the whole top
+     - stopped at smo_rd_dma's command store, a flop array over the flow's limit of 4,096 bits, so the SRAM and
+       multipliers of release 1.1 were not measured
+     - ``make synth``, ``make pnr UNIT=smo_rd_dma``
+   * - Layout
+     - met by every unit laid out again (smo_ldl +101.6 ps at WC, +157.6 ps in the precoder build); smo_seq could
+       not place its pins, and smo_idft and smo_rd_dma were not laid out
+     - ``make pnr UNIT=<unit>`` on 2bfc5d7 and f10eb50
+   * - Routed netlists equal to their RTL
+     - proved for smo_ssor, smo_sinr, smo_demap, smo_jobq, smo_wr_dma and smo_tile; smo_ldl gave no answer
+     - ``make pnr UNIT=<unit>`` on 2bfc5d7 and f10eb50
+   * - Line, branch and cover-bin coverage
+     - 97.7%, 96.6%, 225 of 225 bins
+     - ``make coverage`` in ``.ci/run`` on e8c6c07
+   * - ``.ci/run`` on a clean clone, 8 cores
+     - 2,486 s, over the 40 minutes: 717 tests passed and 48 known to fail, mutants 85 passed (74 killed,
+       11 proved equivalent, 2 waived)
+     - ``make ci`` on e8c6c07
+
 Release 1.0.1
 -------------
 
@@ -68,21 +138,18 @@ changes an output, and every fix has its row in :doc:`design_review` and its tes
 * smo_ldl is laid out on the configuration every other unit uses and meets setup and hold at both corners. Its
   register file is banked by the lane that reads it, so no lane reads the whole file, its reset is released from a
   local stage behind the block's synchronizer, and its Gram input is registered before the conversion
-  (:doc:`ldl`, :doc:`units/ldl`). The routed core is now less than half of the array's. Its netlists have no equivalence verdict yet
-  (:doc:`known_issues`). The factorization unit leaves
-  reset one cycle after the other units, which changes nothing at the block's ports (:doc:`interface`).
+  (:doc:`ldl`, :doc:`units/ldl`). The factorization unit leaves reset one cycle after the other units, which
+  changes nothing at the block's ports (:doc:`interface`).
 * lambda is capped per modulation in exact and SSOR mode, so that x and beta scale together and a saturated x
   keeps every LLR's sign. At a high SINR with a large ``llr_scale`` release 1.0 wrote LLRs at +-127 with the wrong
   sign (:doc:`arithmetic`).
 * BUILD gains RELEASE_PATCH in bits 31:24, which reads 1.
 * Every testbench's verdict follows every error it saw, a bound checker's assertion included. The sequencer's
   checker ends a dropped Gram pass where the engine does, so ``seq_release_wait_passes_lime`` passes.
-* ``make ci`` runs its six steps side by side, the tests longest first, and the sign-off figures of every unit
-  moved from the README to :doc:`signoff`.
+* ``make ci`` runs its six steps side by side, the tests longest first.
 
-The specification, the models and the phase-2 plan of transform precoding (DFT-s-OFDM), the first feature of
-release 1.1, are in this tree, but its RTL is not, so release 1.0.1 completes a job of type 2 with DESC_ERROR and
-detail 17 as release 1.0 does (:doc:`known_issues`, "Features not yet built").
+The specification, the models and the phase-2 plan of transform precoding were in release 1.0.1, but its RTL was
+not, so release 1.0.1 completes a job of type 2 with DESC_ERROR and detail 17 as release 1.0 does.
 
 .. list-table::
    :header-rows: 1
@@ -96,6 +163,32 @@ detail 17 as release 1.0 does (:doc:`known_issues`, "Features not yet built").
      - 0x004
      - 0x01010000
      - 0x01010001
+
+Release 1.0.1 was measured as below. The other figures were those of release 1.0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Figure
+     - Release 1.0.1
+     - Measured by
+   * - smo_ldl, synthesized alone, uplink / precoder build
+     - 21,913 / 22,154 um2
+     - ``make synth UNIT=smo_ldl`` (``BUILD=precoder``)
+   * - smo_ldl, layout at 480 MHz
+     - setup at WC +150.6 ps, hold at BC +6.8 ps, core 43,729 um2 (less than half of the array's); precoder build
+       +141.4 ps and +5.5 ps, core 44,261 um2; both routed with no DRC or antenna violation
+     - ``make pnr UNIT=smo_ldl`` (``BUILD=precoder``), configurations 6a34061 and e6be44e
+   * - smo_ldl's netlists equal to their RTL
+     - no answer (exit 2) from every check, no difference found
+     - ``make eq UNIT=smo_ldl``, ``make pnr-eq UNIT=smo_ldl``
+   * - SRAM of the uplink build (limit 32 KiB)
+     - 28.547 KiB
+     - ``make synth`` on cb48699
+   * - ``.ci/run`` on a clean clone, 8 cores shared with a layout and a check of smo_ldl
+     - 1,763 s: 530 tests passed and 45 known to fail, mutants 62 passed
+     - ``make ci`` on 7e403dc
 
 Release 1.0
 -----------
@@ -262,34 +355,16 @@ The figures below were measured on release 1.0, with the requirement beside each
 What 1.0 does not meet
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The layout is not signed off, because smo_ldl misses setup at the slow corner in both builds. Every miss is listed in
-:doc:`known_issues` under the headings below, with its figure and the make target that measured it. The failing
-tests are marked ``expect=known-fail``, so they run in every ``make test`` and are counted apart.
+The layout was not signed off, because smo_ldl missed setup at the slow corner in both builds. The failing tests
+were marked ``expect=known-fail`` and counted apart. Release 1.0 missed or left open:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Heading in :doc:`known_issues`
-     - What it holds
-   * - Failing tests
-     - The SSOR speed tests, and cases outside the specified conditions: a layer 60 dB below the others, a
-       rank-deficient three-layer channel under SSOR, a clipped full-scale port beside a zero port, a quiet port
-       under SSOR and a precoding alpha far below 1 given to smo_ldl alone, and one sequencer unit case in
-       which smo_seq's checker and the engine disagree on when a dropped Gram pass ends
-   * - Precision
-     - A port 20 dB or more quieter in noise than the rest, and layers spread over more than 40 dB, cost exact
-       mode more than 0.25 dB
-   * - Timing
-     - Both tops miss 480 MHz under ideal clocks after synthesis and meet it by the synthesis layout estimate
-   * - Layout
-     - smo_ldl's setup miss at WC with its worst paths, and the hold and input margins that are nearly used up
-       on other units
-   * - Performance and sizes
-     - SSOR mode is slower than exact mode, an exact job behind an SSOR job waits for all of it, and smo_ssor is
-       above its area limit
-   * - Verification
-     - Mutant survivors proved equivalent, the unreached lowest row exponent, proofs at reduced sizes and other gaps in the checks
-   * - Sign-off steps not yet run
-     - No layout of the wiring between units, no KLayout DRC or LVS, and no routed netlist of the top, so no
-       gate-level run of it
+* SSOR speed: SSOR mode is slower than exact mode, an exact job behind an SSOR job waits for all of it, and
+  smo_ssor is above its area limit (table above).
+* Cases outside the specified conditions: a layer 60 dB below the others, a rank-deficient three-layer channel
+  under SSOR, a clipped full-scale port beside a zero port, a quiet port under SSOR, and a precoding alpha far below
+  1 given to smo_ldl alone.
+* One sequencer unit case, in which smo_seq's checker and the engine disagreed on when a dropped Gram pass ends.
+* Precision: a port 20 dB or more quieter in noise than the rest, and layers spread over more than 40 dB, cost
+  exact mode more than 0.25 dB.
+* Timing: both tops missed 480 MHz under ideal clocks after synthesis and met it by the synthesis layout estimate.
+* Sign-off steps: no layout of the wiring between units, no KLayout DRC or LVS, and no routed netlist of the top.
