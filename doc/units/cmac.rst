@@ -188,28 +188,8 @@ compiles very slowly at the default optimization.
 Measured
 --------
 
-Synthesis at 480 MHz, ASAP7 slow corner, of smo_cmac alone with ``make synth UNIT=smo_cmac`` (also run by
-``make synth-units``). Synthesis does not retime (see ``tools/README.rst``). The first column is the array as it
-was before, with one ``*`` per multiplier, two product registers behind it and retiming on. The second is the
-pipeline by hand, with local control copies. The two columns after it are the two attempts at the paths that
-still failed: the weight rounding (shift decoded a stage early, saturation read before the rounding add) and
-then the complex add (subtracted products stored inverted, no control at the adders).
-
-======================  ==============  ==============  ==============  ==============
-Figure                  retimed         by hand         rounding        complex add
-======================  ==============  ==============  ==============  ==============
-real multipliers        256 of 16x16    256 pairs       256 pairs       256 pairs
-cells                   323,781         362,615         360,269         348,196
-registers               45,143          52,259          52,707          52,899
-area                    45,864 um2      50,794 um2      50,587 um2      49,811 um2
-slack, layout estimate  +6 ps           +2 ps           -12 ps          +17 ps
-slack, ideal clocks     -186 ps         -281 ps         -234 ps         -161 ps
-======================  ==============  ==============  ==============  ==============
-
-A pair is one 16x8 and one 16x9 multiplier of the word-level netlist, counted as ``tools/README.rst`` explains.
-
-With the precoder modes in, the two builds of the array measure as below (``make synth UNIT=smo_cmac`` and
-``make synth UNIT=smo_cmac BUILD=precoder``, run with ``JOBS=2``).
+Synthesis at 480 MHz, ASAP7 slow corner, of smo_cmac alone (``make synth UNIT=smo_cmac`` and ``make synth
+UNIT=smo_cmac BUILD=precoder``, with ``JOBS=2``, recorded at c423694). The RTL has not changed in logic since.
 
 ======================  ==============  ==============
 Figure                  uplink          precoder
@@ -222,39 +202,24 @@ slack, layout estimate  +31 ps          +5 ps
 slack, ideal clocks     -160 ps         -122 ps
 ======================  ==============  ==============
 
-The uplink column is exactly what the same command gives for the RTL before the precoder modes were added, run on
-the same day, so the modes add no logic there. The ``complex add`` column above came from an earlier run of that
-RTL, before the package gained the precoder modes, and we have not traced the difference. The precoder build adds
-no register, because every new select sits in front of a register that was already there. Its worst path by the
-layout estimate is the stage 3 sign flag into the carry of the complex add, as in the uplink build, and its worst
-ideal-clock path is the same sign carry (-122 ps), ahead of the accumulators and the column operand into the
-partial products.
+A pair is one 16x8 and one 16x9 multiplier of the word-level netlist, counted as ``tools/README.rst`` explains.
+The precoder build adds no register, because every new select sits in front of a register that was already
+there, and the uplink build has exactly the logic of the array without the precoder modes.
 
-A first version of the modes decoded the operand load from a list of the used modes and read the weight register
-through a wire of its own. It synthesized to 348,951 cells, +8 ps and -186 ps in the uplink build, although it
-differed only in that the operand registers no longer loaded for unused mode codes. Both were put back as they
-were.
+The multipliers are pipelined by hand (two byte partial products, then their sum) rather than retimed by
+synthesis, because the retimed array could not be proved equal to its RTL: the equivalence checker gave no answer
+within a wall budget of 2,400 s.
 
 Known limits
 ------------
 
-* The clock is met by the layout estimate with 31 ps to spare in the uplink build and 5 ps in the precoder
-  build, which is within the estimate's own error, and missed by 160 ps and 122 ps with ideal clocks, where
-  nets are not yet buffered. The worst paths there run from the column operand register into the partial
-  products, and from the stage 3 sign flags through the carry of the complex add, which synthesis builds as a
-  ripple of full adders because the estimate gives it room. These stand as the figures to beat after layout.
-  In the whole uplink build with the precoder modes in, the array sets the worst path by the layout estimate,
-  from a row tree's first-word flag into its 40-bit accumulator (+4 ps, ``make synth``). In the precoder build
-  the worst path by the estimate lies in smo_ldl (+16 ps, ``make synth BUILD=precoder``), and under ideal clocks
-  the worst paths of both builds lie in other units (see :doc:`../known_issues`). The run before the precoder work missed the estimate by 96 ps inside
-  the uplink build, from a cell's accumulate control into its accumulator.
-* Small changes to the RTL move the array's figures by tens of picoseconds in either direction without
-  changing its function, as the first version of the precoder modes showed (-186 ps against -160 ps with ideal
-  clocks). A figure of one run is therefore no finer than that.
-* The retimed array was not proved equal to its RTL. The equivalence checker gave no answer within a wall
-  budget of 2,400 s, which is why the multipliers are now pipelined by hand. With the precoder modes in, the
-  netlist of the array is proved equal to its RTL in both builds, by ``make eq UNIT=smo_cmac`` and ``make eq
-  UNIT=smo_cmac BUILD=precoder`` (each run after its ``make synth``, ``EQ_BUDGET=2400``, about 3 and 11 minutes
-  of wall time). The proof
-  does not pair the registers one to one and leaves the start state free, so it says nothing about reset
-  values, which the testbench covers. ``tools/README.rst`` explains the check.
+* Under ideal clocks the worst paths run from the column operand register into the partial products, and from the
+  stage 3 sign flags through the carry of the complex add, which synthesis builds as a ripple of full adders
+  because the layout estimate gives it room. Both builds meet 480 MHz after layout, by +27.1 ps (uplink) and
+  +31.3 ps (precoder build) of setup at WC (:doc:`../signoff`, "Sign-off of release 1.1").
+* Small changes to the RTL move the array's synthesis figures by tens of picoseconds in either direction without
+  changing its function, so a figure of one run is no finer than that.
+* The synthesized netlist is proved equal to its RTL in both builds by ``make eq UNIT=smo_cmac`` and ``make eq
+  UNIT=smo_cmac BUILD=precoder`` (each after its ``make synth``, ``EQ_BUDGET=2400``, about 3 and 11 minutes of wall
+  time). The proof does not pair the registers one to one and leaves the start state free, so it says nothing
+  about reset values, which the testbench covers. ``tools/README.rst`` explains the check.

@@ -133,14 +133,9 @@ demap_tp_mixed         20,002 TP items in 20,013 cycles at full rate, then
 Known limits
 ------------
 
-Synthesis at 480 MHz on the ASAP7 slow corner (``make synth UNIT=smo_demap``, also run by ``make
-synth-units``) gave 27,625 cells and 6,219 registers before the transform-precoding items were added.
-The unit has not been synthesized since, so the figures below do not include the phase-1 word, the
-pi/2-BPSK soft bit or the tags that now travel to stage 7. The clock is met by the layout estimate with 24 ps to
-spare and missed by 31 ps with ideal clocks, where nets are not yet buffered.
-
-The first synthesis missed by 91 ps with ideal clocks, in the nearest-level search of the EVM, which took
-``|x|`` and then subtracted each multiple of beta in one stage. We now register ``|x|`` beside ``x`` in stage
-2, so that search starts from a magnitude. The worst path left is fold level 1, from the level value through
-the negation, the subtraction of each multiple and the clamp into the terms. Carrying ``|value|`` through
-every fold level as well was tried and came out slower (-53 ps), so it was not kept.
+Synthesis at 480 MHz on the ASAP7 slow corner gives 33,522 cells, 7,797 registers and 4,873 um2 (``make synth
+UNIT=smo_demap`` on 2bfc5d7, the first step of its ``make pnr``, RTL unchanged since). It meets by the layout
+estimate with 5 ps to spare and misses by 83 ps under ideal clocks, where nets are not yet buffered. The layout
+meets, with +93.7 ps of setup at WC (:doc:`../signoff`, "Sign-off of release 1.1"). The nearest-level search of the
+EVM starts from ``|x|``, which stage 2 registers beside ``x``, so no stage takes a magnitude and subtracts the
+multiples of beta in one cycle.

@@ -158,8 +158,7 @@ lifts.
 
 Jobs alternate between the slots, so the other slot holds the job just before it in ring order, or nothing. A job
 before it that failed validation has no datapath work and does not hold the next job. Two jobs of the same type
-still overlap as before: the second one's commands follow the first one's end-of-job command without waiting for
-its done pulse.
+overlap: the second one's commands follow the first one's end-of-job command without waiting for its done pulse.
 
 Transform-precoded jobs
 -----------------------
@@ -168,7 +167,7 @@ Job type 2 is built behind the parameter ``RELEASE_MINOR`` of ``smo_jobq``, whic
 RELEASE_MINOR field. ``RELEASE_PATCH`` fills bits 31:24 the same way. The defaults come from ``smo_jobq_pkg``
 (``JOBQ_RELEASE_MINOR`` 1 and ``JOBQ_RELEASE_PATCH`` 0, release 1.1, BUILD 0x00010100 plus PRECODER), and there a
 TP job runs as described here. With ``RELEASE_MINOR = 0`` and ``RELEASE_PATCH = 1`` (release 1.0.1) a type 2 job
-fails rule 17 at the descriptor exactly as before, with no table read and no command. The TP logic is then
+fails rule 17 at the descriptor as in that release, with no table read and no command. The TP logic is then
 constant and synthesis removes it. Everything else about a TP job is that of a
 detection job, SSOR mode included, and TP jobs are detection jobs for the change of direction.
 
@@ -347,7 +346,7 @@ Synthesis
 ``make synth UNIT=smo_jobq`` (uplink file list) and ``make synth UNIT=smo_jobq BUILD=precoder`` (ASAP7 slow
 corner, 480 MHz) give these figures on 3cec637. Both take the release 1.1 defaults, so the TP logic is built.
 "From inputs" is the worst path from an input under ideal clocks, and after the slash with the unit's port latency
-L (126 ps) given back, as the port budgets are read (:doc:`../signoff`, "Budgets in synthesis").
+L (126 ps) given back, as the port budgets are read (:doc:`../signoff`, "Port budgets").
 
 =========================  =====================================  =====================================
 Figure                     uplink build                           precoder build
@@ -369,9 +368,9 @@ the UE checks into ``fail_detail_q``, and both layouts meet it (``make pnr UNIT=
 UNIT=smo_jobq BUILD=precoder``). The worst path from an input runs from ``jobq_rd_ctl_req_ready`` through the
 control read grant into the UE walk's addend, and the only path straight through is ``s_axil_rready`` to
 ``s_axil_arready``. The array's busy flag has 0.6 T at the top level, and the register on entry leaves its
-counter off the input path. Two paths that missed in earlier runs were shortened as well: the completion
-entry's cycle count is a per-slot counter instead of a subtract and add behind the slot select, and the compare
-that finds the UE lanes in use moved one cycle ahead of the UE checks. The precoding logic adds 1,333 cells and
+counter off the input path. The completion entry's cycle count is a per-slot counter rather than a subtract and
+add behind the slot select, and the compare that finds the UE lanes in use runs one cycle ahead of the UE checks,
+both to keep those paths short. The precoding logic adds 1,333 cells and
 174 registers, most of them the precoding fields of the ldl configuration register (100 bits) and alpha and the
 output shift of both descriptor slots (72 bits).
 
@@ -504,11 +503,12 @@ Test                    What it checks
 ``make test T='jobq*'`` runs all 54 listed tests (52 under the simulator). The testbench also builds in Verilator
 with ``--binary --timing --assert -Wno-fatal -CFLAGS -O0 --output-split 5000``. The ``-Wno-fatal`` is needed for
 the testbench's own width warnings, and with the default optimization the largest generated file did not finish
-compiling in 25 minutes. With ``-GPRECODER=1`` the current testbench passed the regs, rules, ssor, errors and prb
-tests with seed 11 and the random, precode and direction tests with seeds 11 and 29 (Verilator's own random
-streams, so not the same jobs as under the simulator). With ``-GPRECODER=0`` the testbench from just before rule 18
-was narrowed, a change that sits behind ``PRECODER`` in the RTL, passed all 19 uplink tests of ``tests.list``, run
-with their seed numbers as Verilator seeds.
+compiling in 25 minutes. The Verilator runs are not part of ``make test`` and were last made on the RTL and
+testbench of e4d4e6f, before transform precoding. There, with ``-GPRECODER=1``, the testbench passed the regs,
+rules, ssor, errors and prb tests with seed 11 and the random, precode and direction tests with seeds 11 and 29
+(Verilator's own random streams, so not the same jobs as under the simulator), and with ``-GPRECODER=0`` all 19
+uplink tests of its ``tests.list``, run with their seed numbers as Verilator seeds. They have not been run on this
+tree.
 
 A planted-fault check on copies of the RTL
 (completion without waiting for done, a lost run offset, a doorbell without the backwards check, a stalled control

@@ -342,12 +342,11 @@ precoding, 2 x 64 + 64          alpha and ``recip(alpha)``   192
 Registers
 ---------
 
-The table below is from the unit before the register file was banked (26,498 registers). The banked unit has
-26,652 (``make synth UNIT=smo_ldl``), with the Gram input register, the shared operand's address in the group
-register and the local reset stage among the additions. Its registers were not sorted into the groups again.
-
-``make synth UNIT=smo_ldl`` gave 26,498 registers for the uplink build. We sorted them by the instance names of
-the netlist (``build/synth/smo_ldl/netlist.v``) into these groups.
+``make synth UNIT=smo_ldl`` gives 26,668 registers for the uplink build and 27,006 for the precoder build (on
+2bfc5d7, the first step of its ``make pnr``). The groups below were sorted by the instance names of an earlier
+netlist of the uplink build (``build/synth/smo_ldl/netlist.v``, 26,498 registers before the register file was
+banked) and have not been sorted again. The banked unit adds the Gram input register, the shared operand's
+address in the group register and the local reset stage.
 
 =============================== ======== =================================================================
 group                           flops    contents
@@ -378,33 +377,16 @@ unit. The 1,536 flops that carry each lane's accumulator operand through the mul
 all three operands at issue. Every other group is used by every PRB. The register file could be smaller, because
 no step uses all four banks at once, but that would change the program and was not tried.
 
-The per-row exponent of M adds 8 flops (the row's largest exponent in stage A) and takes out the 8 of the largest
-exponent of the whole matrix and the flag that marked the lane results that were entries of M. The noise floor
-adds 100 (the prefix count and ``kref``). The last run before these changes gave 26,480. The column shifts add 64
-flops (the shifts of the loading and the running PRB) and the second maximum of stage A adds 10, while stage A
-keeps 25 bits of each part instead of 32, 112 flops fewer. The unit had 26,536 before the column shifts.
+The per-row exponent of M keeps 8 flops (the row's largest exponent in stage A), the noise floor 100 (the prefix
+count and ``kref``) and the column shifts 64 (the shifts of the loading and the running PRB), and stage A keeps 25
+bits of each part of a row.
 
 Area
 ----
 
-Banking the register file took the unit from 32,722 um2 (238,782 cells) to 21,913 um2 (150,843 cells) in the
-uplink build, and from 32,969 um2 to 22,154 um2 (152,672 cells) in the precoder build (``make synth UNIT=smo_ldl``,
-``make synth UNIT=smo_ldl BUILD=precoder``). The first figure is the run of the same day on the RTL before the
-change. The layout was made from an earlier text of the same logic, which gave 21,887 um2 and 22,094 um2. The cap on lambda, the Gram input register and the reset stage are part of the new figures.
-
-Cell area of the unit synthesized alone at the slow corner, before and after the column shifts. Both columns
-are runs of the same day, the first on the RTL before the change.
-
-=============== ==================================== ==================================== ===========================================
-build           before the column shifts             with the column shifts               measured by
-=============== ==================================== ==================================== ===========================================
-uplink          32,733 um2, 238,708 cells            32,655 um2, 238,264 cells            ``make synth UNIT=smo_ldl``
-precoder        33,109 um2, 241,664 cells            32,969 um2, 240,856 cells            ``make synth UNIT=smo_ldl BUILD=precoder``
-=============== ==================================== ==================================== ===========================================
-
-The shifts and the second maximum add 74 flops and the narrower parts of stage A save 112, and both builds come
-out slightly smaller. An earlier run of the precoder build on the RTL before the change gave 33,074 um2, 35 um2
-below this day's run, which gives an idea of the spread from run to run.
+Synthesized alone at the slow corner, the unit is 21,862 um2 (150,550 cells) in the uplink build and 22,710 um2
+(157,098 cells) in the precoder build (``make synth UNIT=smo_ldl``, ``BUILD=precoder``, on 2bfc5d7). Banking the
+register file by lane is what keeps it under half of the array's area.
 
 Measured figures
 ----------------
@@ -604,75 +586,19 @@ Known limits
   them the row check's own on the unit model's rows of NaN) and ``ldl_prec_model_xcheck_tiny_alpha`` (126 of 5,000
   PRBs differ) are kept as known-fail for that reason. The same cases at alpha 1.0, the smallest valid value, pass bit for bit (``ldl_precoder_alpha_one`` and
   ``ldl_prec_model_xcheck_alpha_one``).
-* The upper clamp of ``a_i`` at ``recip(alpha)`` is not reached by any test. In exact arithmetic ``a_i'`` is at
-  most ``1 / alpha``, and a one-off search of 200,000 PRBs of the unit model (alpha 0 to 60 dB, channel power
-  -10 to 60 dB, every channel kind), run outside the test list, found no kept layer with ``a_i'`` above
-  ``recip(alpha)``. A planted bug that
-  clamps at 1.0 instead is therefore not caught. The pivot floor at alpha is reached by the case of layers one
+* The upper clamp of ``a_i`` at ``recip(alpha)`` is reached only by ``ldl_precoder_upper_clamp``, whose inputs
+  are not Gram matrices. For a Gram matrix ``a_i'`` is at most ``1 / alpha`` in exact arithmetic, and a one-off
+  search of 200,000 PRBs of the unit model (alpha 0 to 60 dB, channel power -10 to 60 dB, every channel kind), run
+  outside the test list, found no kept layer with ``a_i'`` above ``recip(alpha)``, so no test with real channels
+  reaches it. The pivot floor at alpha is reached by the case of layers one
   LSB apart at 70 dB with alpha 10 dB, where ``a_pivot_floor`` catches a floor at 1.0.
-* With the banked register file, synthesis at the slow corner gives -237 ps with ideal clocks (+20 ps by the
-  layout estimate) for the uplink build and -212 ps (-11 ps) for the precoder build (``make synth UNIT=smo_ldl``,
-  ``BUILD=precoder``). Most of the twenty worst paths of both builds run from a lane's ``a`` or ``b`` operand
-  register into the partial products of its multipliers, and the rest lie in the reciprocal unit's seed and, in
-  the precoder build, from its result tag into the whitening factors ``wp``. The banking changed none of that
-  logic. An earlier text of the same logic gave -296 ps (-35 ps) and
-  -231 ps (+52 ps), which shows how far these paths move from one run to the next. The routed uplink unit meets
-  setup (README, layout table). The figures of the layout are in
-  the README. The bullets below are of the unit before the banking.
-* Timing at 480 MHz is not met. Synthesis at the slow corner (ASAP7 RVT SS libraries, ``make synth
-  UNIT=smo_ldl``) of the unit with the column shifts reports a worst slack of -224 ps with ideal clocks (+8 ps by
-  the layout estimate), 238,264 cells, 26,498 registers and 38 multipliers of 24x12. The worst paths are a lane
-  multiplier's partial products (-224 ps), the adders of lane 0 (-213 ps) and the Gram input conversion
-  (-211 ps). The precoder build (``BUILD=precoder``) gives -198 ps (+5 ps), 240,856 cells and 26,837 registers,
-  worst from the program's group register and then the lanes. No path of the output stage is among the twenty
-  worst of either build (down to -165 ps and -161 ps). The same script on the RTL before the column shifts gave
-  -229 ps (+8 ps) and, for the precoder build, -128 ps (+33 ps), so the precoder build's worst path with ideal
-  clocks is 70 ps worse on paths whose logic did not change. Those lane and program paths move by up to 100 ps
-  from one run to the next.
-* The first form of the column shifts kept the whole tree of maxima in stage A, behind the mask of the columns
-  and the 4-bit add. Stage A then came fifth among the worst paths of the uplink build (-182 ps with ideal
-  clocks, +3 ps by the layout estimate for the unit) and was the worst path of the precoder build by the layout
-  estimate (+25 ps) and its second worst with ideal clocks (-166 ps), from the layer count through the mask, the
-  add and the tree. Its area was 33,110 um2 and 33,334 um2. Settling the last pair of the tree in stage B, and
-  masking the shifted exponent alone, took the output stage out of the twenty worst paths of both builds.
-* The same changes with the 40-bit rounding of before gave -190 ps (+38 ps), 243,635 cells and 26,536 registers
-  for the uplink build, with the floor still four powers of four below the median, worst on the issue decision
-  into the scoreboard, and -180 ps (+6 ps), 244,354 cells for the precoder build, where the rounding of the rows
-  was the thirteenth worst path (-166 ps). Forming ``em_i`` in stage A as well moved the worst output path there
-  (-202 ps) and was dropped. The narrow rounding removes the output stage from the worst paths and about 4,000
-  cells. The lane paths that are worst now were -180 ps and better in the runs before, and they move by up to
-  100 ps from one run to the next without a change of their own logic. The run before any of these changes gave
-  -201 ps (+63 ps), 243,277 cells and 26,480 registers.
-* Before the row exponents the precoder build of the unit (``make synth UNIT=smo_ldl BUILD=precoder``) reported
-  a worst slack of -172 ps with ideal clocks (+48 ps by the layout estimate), 244,674 cells, 26,818 registers and
-  38 multipliers of 24x12.
-  Its worst paths are those of the list above: from the group register through the issue decision into the count
-  of operations in flight (-172 ps), the Gram input conversion (-135 ps), the block exponent of M into the
-  rounding of the rows (-134 ps) and the issue decision into the scoreboard bits (-104 ps). None of its twenty
-  worst paths runs through the precoding logic or the smo_prec port.
-* With the four lane positions of a group found by a chain of steps, the same script gave -246 ps (+12 ps),
-  and all twenty worst paths lay in that chain, from the x and y registers into the group register (-246 ps)
-  and into the next x, y and loop bounds (-215 ps). The retiming trial found no gain there.
-* The same script gave -141 ps (+35 ps) before the unit was split into modules and the second service port was
-  added, and -146 ps (+70 ps) with the second port alone. The split moves no logic across a register, but
-  synthesis builds the program's chain differently once the text changes. The worst paths of the unit as it
-  was are listed below. An earlier attempt at the chain, a constant table for the upper-triangle index in place
-  of its adder (bit-exact), gave -383 ps (+26 ps) and was dropped.
-* Paths of the unit before the split: the first stage of the binary32 multiplier, from a lane operand register
-  through its fanout into the 24x12 partial products (-141 ps), the issue decision into the scoreboard bits
-  (-141 ps), the block exponent of M into the rounding of the output rows (-139 ps), the loop bounds of the
-  program (-123 ps) and the normalize-and-round stage of the reciprocal unit's adder (-114 ps).
-* Two attempts with more register stages were synthesized and then dropped, because both were worse for this
-  unit. Both kept every result bit-exact and passed the unit and top-level tests. The first gave the adder four
-  stages (normalization and rounding split), the multiplier an operand register of its own, and registered the
-  block exponent: -186 ps with ideal clocks, because synthesis merged the copied operand registers back and
-  the partial products stayed the worst path, and 506 cycles a PRB. The second gave the adder five stages
-  (alignment and add split too) and the multiplier four 24x6 partial products: synthesis then retimed the unit
-  and reported -397 ps with ideal clocks (-19 ps by the layout estimate), at 553 cycles a PRB. The unit keeps
-  the three-stage multiplier and adder, so the figures above stand.
-* Earlier figures of the same paths, before retiming was enabled in synthesis: -118 ps worst slack, with the
-  Gram input conversion from the ``seq_ldl_gram`` port (-118 ps), the multiplier's first stage (-95 ps) and the
-  multipliers of the reciprocal unit (-72 ps). Two changes were made for timing then, and both keep every result:
-  the loop bounds of the program are registered (the index chain of the group generator was the worst path, at
-  -237 ps), and the lane operand registers no longer wait for the issue decision (the next worst path, at -260
-  ps, from the group through the scoreboard to the lane 3 operand).
+* Synthesis at the slow corner gives +25 ps by the layout estimate and -338 ps under ideal clocks for the uplink
+  build, and -115 ps and -371 ps for the precoder build, worst on a lane multiplier (``u_lanes.lane_b_q[0]``
+  into ``prod_low_s1`` of ``u_mul_rr``), on 2bfc5d7 (``make synth UNIT=smo_ldl``, ``BUILD=precoder``). These lane
+  and program paths move by up to 100 ps from one run to the next without a change of their own logic. Both
+  layouts meet, by +105.5 ps (uplink, ca7e05d) and +29.2 ps (precoder build, 31f87f1) of setup at WC
+  (:doc:`../signoff`, "Sign-off of release 1.1").
+* The four lane positions of a group are found in parallel, the loop bounds of the program are registered, and
+  the lane operand registers do not wait for the issue decision, each to keep the program's chain and the issue
+  path off the worst paths. Two deeper pipelines of the adder and the multiplier were tried and dropped: synthesis
+  merged or retimed the added registers, so neither was faster, and both cost cycles a PRB.

@@ -891,8 +891,8 @@ Measured
 and the array busy 93% of the run. The target is about 650 cycles, so this is a miss of about 9%.
 
 For whole jobs, ``make test T='top_ssor_speed_*'`` prints the cycles from doorbell to interrupt of one
-273-PRB, 8-layer, 256-QAM job in exact mode and then in SSOR mode with two sweeps. Exact mode is unchanged by
-the run-ahead. Before it, the SSOR job took about 537,000 cycles at 2 data symbols.
+273-PRB, 8-layer, 256-QAM job in exact mode and then in SSOR mode with two sweeps (``.ci/run`` on dbcb94c, whose
+RTL differs from this tree's in smo_idft alone).
 
 ==================  ============  ============
 data symbols        exact         SSOR
@@ -901,15 +901,7 @@ data symbols        exact         SSOR
 4                   174,016       384,179
 ==================  ============  ============
 
-These are the runs of the one-context smo_ssor. With the two PRB contexts of the earlier design the SSOR job
-took 297,425 and 313,110 cycles. Most of the SSOR time is smo_ssor's own (:doc:`ssor`). The figures below were
-taken with the earlier design. In the 2-symbol job it held two PRBs for about 870
-cycles a PRB, of which about 570 were its products and shifts and about 290 passed with no operation offered
-(readout, scalar and add-step waits). It held one PRB for about 190 cycles a PRB.
-That is the chain from the last M row of PRB p to the first Gram entry of p+2: sizing and load of p, the
-release of p's channel buffer, the arrival of channel tile p+2 in it, and the front's 64 operations and readout.
-With two channel buffers p+2 cannot be taken earlier. These splits come from a counting probe bound to smo_seq
-in a scratch run, not from a test.
+Most of the SSOR time is smo_ssor's own (:doc:`ssor`).
 
 ``make test T=seq_ssor_full_rate_birch`` reports 850 cycles per SSOR PRB of the same shape, with 144 products
 and 144 readout shifts a PRB and the array busy 96% of the run. That is the 711 of exact mode plus one cycle
@@ -929,49 +921,23 @@ Kibit of flops). Neither has been built.
 ``make test T=seq_prec_full_rate_linden`` reports 831 cycles per precoding PRB of 8 layers and 14 symbols in
 steady state, with 95 cycles on average (103 at most) between the applies of two PRBs, the array busy 88% of
 the run and no credit stall. The stub answers a norm item in 20 to 40 cycles there. The per-PRB figure is 672
-apply cycles, 64 for Gram and sizing beside the apply, and the 95 between the applies. These three figures are
-the same before and after the column shifts.
+apply cycles, 64 for Gram and sizing beside the apply, and the 95 between the applies.
 ``make test T=top_precoder_full_slot`` reports 231,390 cycles from doorbell to interrupt for the full-slot job
 (one group of 8 layers over 273 PRBs and 14 symbols) against the specification's 240,000, with the array busy
-91.7% of the time.
+91.6% of the time (dbcb94c).
 
-``make synth UNIT=smo_seq`` and ``make synth UNIT=smo_seq BUILD=precoder`` give these figures, before the
-column shifts (the specification's commit 67febaf) and after them. Neither build has a multiplier or an SRAM
-macro (the output FIFO is 20 x 163 bits of flops, 164 in the precoder build).
-
-======================================  ================  ================  ================  ================
-Figure                                  Uplink, before    Uplink, after     Precoder, before  Precoder, after
-======================================  ================  ================  ================  ================
-cells, registers                        67,619, 17,697    68,203, 17,889    73,510, 19,182    75,476, 19,378
-area (um2)                              9,845             10,070 (+2.3%)    10,872            11,184 (+2.9%)
-worst slack, layout estimate (ps)       +19               +19               +4                -15
-worst slack, ideal clocks (ps)          -296              -217              -83               -38
-tile read data to the operation         +1,323            +1,297            +1,152            +1,164
-register, ideal clocks (ps)
-======================================  ================  ================  ================  ================
-
-The worst ideal-clock path of the uplink build is the output stage into its FIFO, before and after. Its worst
-layout-estimate path was the same before and runs from the back's state to ``seq_jobq_array_busy`` after. In
-the precoder build both worst paths are the norm add of smo_seq_prec, which the column shifts do not touch.
-That add moves with unrelated changes: the same path gave +73 ps by the estimate with the column sizes ORed at
-the select stage, and -5 ps with the Gram operands registered in the engine before the OR. The slack of the
-tile read data into the operation register comes from a path report of the same synthesis runs, from those
-input ports, which we ran by hand and which ``make synth`` does not print. The new shifter's path from its
-shift register to ``seq_cmac_op`` has +444 ps with ideal clocks in the uplink build, from the same report.
-``make eq UNIT=smo_seq`` and ``make eq UNIT=smo_seq BUILD=precoder`` prove both netlists of the "after" columns
-equal to their RTL.
-
-When the precoder was added, the first run missed by 277 ps with ideal clocks on the norm add, which then took
-the array's readout row straight from its port. The readout row now passes a register first.
+``make synth UNIT=smo_seq`` gives 9,272 um2 and ``make synth UNIT=smo_seq BUILD=precoder`` 10,296 um2 (on
+648893b, the first step of its ``make pnr``). Neither build has a multiplier, and both hold five
+fakeregfile_32x46 (0.898 KiB). Both layouts meet 480 MHz, with +44.7 ps (uplink, bbc96a8) and +7.8 ps (precoder
+build, 8212ed9) of setup at WC (:doc:`../signoff`, "Sign-off of release 1.1"). The uplink core is sized for the
+unit's 12,189 pins rather than its cells. In the precoder build the array's readout row passes a register before
+the norm add of smo_seq_prec, so the add does not begin at the input port.
 
 Known limits
 ------------
 
-* The precoder build misses 480 MHz by 15 ps by the layout estimate and by 38 ps with ideal clocks in
-  ``make synth UNIT=smo_seq BUILD=precoder``, on the norm add of smo_seq_prec, and the uplink build by 217 ps
-  with ideal clocks in ``make synth UNIT=smo_seq``, on the output stage into its FIFO (see "Measured"). The
-  norm add gave +73 ps by the estimate in one of the three placements of the column-size logic that were
-  tried, and the placement kept is the one that loads no engine control net.
+* Under ideal clocks in the synthesis of the whole uplink top, the worst path runs from smo_seq's output stage
+  into its output FIFO (-444 ps, ``make synth`` on a06d284). The unit's own layout meets.
 * The column shifter adds logic between the operation register and ``seq_cmac_op``. Its path has not been
   timed through smo_top into the array's operand registers.
 
@@ -999,11 +965,9 @@ Known limits
   the rest of a pass before the apply. This has not been measured on its own.
 * A use of the accumulators between a Gram pass and its readout is reported at the readout, not in the cycle
   it happens (``a_gram_readout_intact``), and a run that ends in that wait reports nothing.
-* The transform-precoding ports are not yet connected in smo_top, and smo_jobq still rejects TP jobs, so the
-  TP paths of smo_seq run only in the unit testbench, against a stand-in for smo_idft.
 * The grant's terms for the engine and the apply are not exercised by any test, because the stand-in raises busy
   only with an idle engine (see the planted faults above). They protect against a neighbour that breaks the
   hand-over rules, which ``a_busy_rise_idle`` would report.
-* The grant, the result masks and the sample merge have not been synthesized. They add a multiplexer on
-  ``seq_cmac_op`` and on ``seq_demap``, and ``seq_idft_sample_ready`` follows ``seq_demap_ready`` in the same
-  cycle.
+* The grant, the result masks and the sample merge add a multiplexer on ``seq_cmac_op`` and on ``seq_demap``, and
+  ``seq_idft_sample_ready`` follows ``seq_demap_ready`` in the same cycle, within the window of
+  :doc:`../signoff`, "Paths that cross a unit".
