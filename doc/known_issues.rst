@@ -309,8 +309,8 @@ Performance and sizes
 * A change of direction (a detection job after a precoding job, or the reverse) waits for the previous job's whole
   drain, up to its last write response, before the next job's first PRB, as the specification requires. Its cost
   has not been measured at the top level.
-* The full-slot read stream reaches 0.467 to 0.473 beats per cycle over seeds, against the plan's 0.47
-  (``make test T=rd_dma_perf_full_slot``).
+* The full-slot read stream reaches 0.464 beats per cycle, a little under the plan's 0.47 (``make test
+  T=rd_dma_perf_full_slot`` on 5defa48, :doc:`units/rd_dma`).
 * The LLR staging is 2 KiB, not the plan's 1 KiB, and the tile buffers come out at 5.39 KiB by macro granularity. The
   uplink build holds 29.445 KiB of SRAM against the specification's 32 KiB limit, and the precoder build 33.445 KiB
   with smo_prec's 4 KiB of grid staging, for which the specification sets no limit (``make synth`` and ``make synth
@@ -603,8 +603,9 @@ cycle target. These are its misses and weaknesses.
   now in the slot. smo_jobq reuses a slot only after its job has completed, so this is not reached at the top
   level.
 * smo_wr_dma keeps four bits of each intermediate burst's length in its acknowledged-beat count, so a burst
-  over 16 beats would be miscounted (its checker fires on one), and it serves LLR runs after intermediate bursts
-  (480 time-sample items took 528 cycles with both offered, ``make test T=wr_dma_tp_rate``).
+  over 16 beats would be miscounted (its checker fires on one). It serves LLR runs after intermediate bursts, and
+  ``make test T=wr_dma_tp_rate`` offers the samples only after the last intermediate beat, so the cost of LLR
+  beats waiting behind intermediate bursts is not measured.
 * The error budget of the TP IDFT assumes frequency-domain blocks of a Gaussian-like spread. A strongly peaked or
   sparse spectrum loses more bits in the leaf steps, and no test measures such signals. The rule that no step
   saturates is derived on paper and checked on random, corner and constant words only

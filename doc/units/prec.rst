@@ -181,6 +181,6 @@ SRAM macros                                         8            ``make synth UN
 multipliers                                         0            ``make synth UNIT=smo_prec``
 =================================================== ============ ================================================
 
-The worst path at 480 MHz is the run address, ``grid_base`` plus the symbol and PRB offsets, in the cycle a run
-completes. A first version, which added 64 to the whole 48-bit beat address on every beat, missed the clock
-by 265 ps with ideal clocks in that increment.
+The synthesis figures were recorded at f0ab048, and the unit's RTL has not changed in logic since. The worst path
+at 480 MHz is the run address, ``grid_base`` plus the symbol and PRB offsets, in the cycle a run completes. The
+layout meets with +180.7 ps of setup at WC (8212ed9, :doc:`../signoff`, "Sign-off of release 1.1").

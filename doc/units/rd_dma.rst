@@ -213,10 +213,9 @@ test                                   result                                   
 ``make test T=rd_dma_perf_full_slot``  0.464 beats per cycle, 82,992 beats in 178,894 cycles         0.47
 ====================================== ============================================================ ==========
 
-Over seeds 505 to 508 (``python3 dv/run_tests.py --seed N rd_dma_perf_full_slot``) the rate was 0.464 to 0.469
-beats per cycle (176,944 to 178,969 cycles), so the unit sits a little under the plan's 0.47. The extra cycle of
-the write stage did not lower it, because the buffer is sized for the memory latency. The seeds were run on
-89c0e36, and the figures in the tables are of 5defa48.
+The table's figure is of 5defa48. Over seeds 505 to 508 (``python3 dv/run_tests.py --seed N
+rd_dma_perf_full_slot`` on 89c0e36, before the job generations of 5defa48, which were not swept) the rate was
+0.464 to 0.469 beats per cycle (176,944 to 178,969 cycles), so the unit sits a little under the plan's 0.47.
 The test fails if the full-slot read stream takes more than the specification's 220,000-cycle limit. The rate
 falls with a long-tailed latency of the same mean, as the plan states.
 
@@ -243,9 +242,9 @@ run                                            area (um2) cells  registers layou
 ============================================== ========== ====== ========= ================= ==============
 
 Each holds 40 fakeregfile_64x64 (20 KiB) and no multiplier, and lists four flop memories: the two arrays of the
-command store, the request list and the output queue. The uplink build is 644 um2 (4.5%) larger than release
-1.0.1's 14,351 um2, having gained the command's TP fields (179 bits an entry), the scratch reads, the AR skid
-register and the stop after a bad beat, and it is 30.1% of the array's 49,877 um2. In both builds the layout
+command store, the request list and the output queue. The command's TP fields (179 bits an entry), the scratch
+reads, the AR skid register and the stop after a bad beat are part of these figures, and the uplink build is
+30.1% of the array's 49,877 um2. In both builds the layout
 estimate's worst path is ``jobq_rd_cmd`` to ``jobq_rd_cmd_ready`` (below), and the layouts meet it. Under ideal
 clocks the worst path runs from ``jobq_rd_ctl_req_valid`` into the planner's IQ address, and it meets once the
 port latency is given back (+91 ps and +110 ps).

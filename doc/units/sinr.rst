@@ -249,30 +249,24 @@ figure                                               value         how measured
 EVM input stalls at two samples a cycle              0             ``sinr_full_rate_swift`` (``make test``)
 cycles from end-of-job item to done item, 64         739           ``sinr_full_rate_swift``, service latency
 records, no backpressure                                           12 to 20 cycles
-worst slack at 480 MHz, slow corner, ideal clocks    -120 ps       ``make synth UNIT=smo_sinr`` (+2 ps by the
-                                                                   layout estimate)
-cells, registers                                     62,376,       ``make synth UNIT=smo_sinr``
-                                                     13,984
+area at the slow corner                              14,444 um2    ``make synth UNIT=smo_sinr``, recorded at
+                                                                   58a0843
+worst setup slack at 480 MHz after layout, WC        +13.7 ps      ``make pnr UNIT=smo_sinr`` on a985369, timed
+                                                                   by ``make pnr-sta``
 cycles from the last statistic to the TP item taken, 265           ``sinr_tp_carrier_pine``, N = 270, exact
 one TP UE                                                          mode, service latency 12 to 20 cycles
 TP statistic stalls with up to eight TP layers a PRB 1             ``sinr_tp_paced_rowan`` (SSOR) and
                                                                    ``sinr_tp_paced_larch`` (exact)
 ==================================================== ============= =============================================
 
-The slack and the cell counts were measured before smo_sinr_tp was added, and synthesis has not been run on the
-unit since.
+The unit's RTL has not changed since either figure.
 
 Known limits
 ------------
 
-* Timing at 480 MHz is not met. The worst path is the normalize-and-round stage of the binary32 adder
-  (``smo_ldl_fadd``), which smo_sinr shares with smo_ldl. Synthesis does not retime, so the unit is built as
-  written (the figures are the same as when retiming was asked for, since its trial found no gain). Two attempts with more adder stages were synthesized, both
-  bit-exact and passing the report tests. With normalization and rounding in separate stages (four stages)
-  the worst slack was -93 ps, now in the alignment and add stage. With alignment and add split as well (five
-  stages) it was -41 ps, in the load of a report entry. Both were dropped, because the same adder made
-  smo_ldl slower in both attempts (see doc/units/ldl.rst). An adder of its own for smo_sinr, with five stages,
-  is the way to close this path without touching smo_ldl.
+* The layout meets 480 MHz with 13.7 ps of setup to spare at WC. The binary32 adder (``smo_ldl_fadd``), which
+  smo_sinr shares with smo_ldl, keeps three stages, because deeper versions made smo_ldl slower (see
+  doc/units/ldl.rst). An adder of its own for smo_sinr would free that choice.
 * A report of 64 records takes about 700 cycles with a 12 to 20 cycle service. A job that is shorter than
   its predecessor's report therefore waits for the report before its slot is free again.
 * The accumulators do not saturate. Their widths cover the largest job of the specification only.

@@ -275,36 +275,18 @@ output registers. ``A'_ii`` is not registered, because the capture does
 not change from the last entry of a PRB until the last row of ``Am`` is selected, so the load forms it from the
 capture in the cycles that need it.
 
-=====================================  =========  ==========  ==================  ===============
-``make synth UNIT=smo_ssor``           registers  area (um2)  slack, layout       slack, ideal
-                                                              estimate (ps)       clocks (ps)
-=====================================  =========  ==========  ==================  ===============
-before the column shifts (67febaf)     38,626     28,897      +1                  -276
-with the column shifts                 38,690     28,894      +4                  -202
-and ``A'_ii`` and one shifter a part   37,802     28,411      +1                  -218
-and bit lengths in the readout         37,346     28,291      +15                 -120
-and chain 0's slots for the ports      37,343     27,925      -3                  -159
-and the sum's carry select             37,343     27,931      +44                 -150
-the same RTL, run again (60487c0)      37,343     28,047      +60                 -94
-and the cap on lambda                  37,343     28,025      +60                 -163
-=====================================  =========  ==========  ==================  ===============
+Synthesized alone at the slow corner, the unit has 37,391 registers and 28,127 um2, and gives +87 ps by the layout
+estimate and -84 ps under ideal clocks (``make synth UNIT=smo_ssor`` on 2bfc5d7, the first step of its ``make
+pnr``, RTL unchanged since). The area is above the specification's limit of half of smo_cmac's
+(:doc:`../known_issues`). Two runs of the same RTL gave areas 116 um2 apart, so differences of that
+size come from the run and not from the RTL. The layout meets 480 MHz with +20.9 ps of setup at WC
+(:doc:`../signoff`, "Sign-off of release 1.1").
 
-The last two rows were run one after the other with ``JOBS=3``. The TP scale and the ``noise`` field of the
-statistic came later and have not been synthesized. Run again, the RTL of the row above them gives
-116 um2 more than it did, so differences of that size come from the run and not from the RTL. The cap on lambda
-itself is too small to show. Flops are 39% of the area in each run, and the area is still above the
-specification's limit of half of smo_cmac's (:doc:`../known_issues`).
-
-By the layout estimate the worst path of the first five runs was the 64-bit exact sum of the readout, between -3
-and +15 ps. With the carry select it is the bit length of ``A'_ii`` into the load's layer shifts (+44 ps), and in
-the last two runs a path from the row counter into the first stage of the readout (+60 ps). Under ideal clocks the
-worst path moves from run to run. It was the rounding of the readout (-150 ps and -94 ps), and with the cap it is
-the Gram input into the capture of the load (-163 ps), which the cap does not touch.
-
-The changes from ``A'_ii`` to the carry select are meant to leave every output bit and cycle as it was. The unit
-tests still match the model bit for bit with the same cycle counts, and ``make eq UNIT=smo_ssor`` proves each of
-those netlists equal to its own RTL, but no proof compares the RTL before and after them. The cap changes outputs
-on purpose and leaves the cycle counts below as they were.
+The readout keeps bit lengths rather than 64-bit magnitudes and shifts only the term at the smaller exponent,
+chain 0's matrices sit in slots that the read ports reach with fewer inputs, and the upper 24 bits of the 64-bit
+sum take a carry select. Each of these saves area or time without changing an output bit or a cycle. The unit
+tests match the model bit for bit with the same cycle counts, and ``make eq UNIT=smo_ssor`` proved each step's
+netlist equal to its own RTL, but no proof compares the RTL before and after them.
 
 Measured figures
 ----------------
@@ -400,10 +382,8 @@ failed.
 Known limits
 ------------
 
-* Cycles per PRB are above exact mode's (see above), as the specification foresees for this pass list, and one
-  context is slower than the two of the earlier design (954 cycles a PRB), which the specification gives up for
-  area.
-* The synthesized area is above the specification's half of smo_cmac, and timing under ideal clocks misses by
-  163 ps in the last run (see :doc:`../known_issues`).
+* Cycles per PRB are above exact mode's (see above), as the specification foresees for this pass list. One PRB
+  context is slower than two, which the specification gives up for area.
+* The synthesized area is above the specification's half of smo_cmac (see :doc:`../known_issues`).
 * The exact sums are 64 bits wide. The model's widest sum over 300 random PRBs was 57 bits. A wider one would
   saturate or lose bits instead of matching the model, and the testbench would report it.

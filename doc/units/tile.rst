@@ -271,20 +271,11 @@ All run under the simulator and build with Verilator (``--binary --timing --asse
 Synthesis
 ---------
 
-Both builds map the IQ and channel buffers to 30 fakeregfile_32x46 (5.39 KiB).
-
-============================================ ======== ========== =============== ============
-run                                          cells    registers  layout estimate ideal clocks
-============================================ ======== ========== =============== ============
-``make synth UNIT=smo_tile``                 30,973   7,596      +10 ps          -127 ps
-``make synth UNIT=smo_tile BUILD=precoder``  30,503   7,600      +18 ps          -95 ps
-============================================ ======== ========== =============== ============
-
-The uplink figures are the same as those of the design before the precoder changes, synthesized from the same
-commit without them, so the uplink build is unchanged. An earlier run had given +8 ps and +190 ps. In both builds
-the worst layout-estimate path is the channel read shift into ``tile_seq_chan_rd_data``, and the worst
-ideal-clock path runs from ``iq_fill_q`` through the IQ buffer's full flag and ``in_ready`` into the input slice,
-where an unbuffered inverter drives about 100 fF.
+Both builds map the IQ and channel buffers to 30 fakeregfile_32x46 (5.39 KiB). ``make synth UNIT=smo_tile`` gives
+37,268 cells, 8,953 registers and 7,715 um2, with +26 ps by the layout estimate and -115 ps under ideal clocks (on
+f10eb50, whose smo_tile RTL is this tree's). Both layouts meet 480 MHz, with +17.1 ps (uplink, a985369) and
++54.4 ps (precoder build, bbc96a8) of setup at WC and +3.7 ps and +5.9 ps of hold at BC (:doc:`../signoff`,
+"Sign-off of release 1.1").
 
 Limits
 ------
@@ -294,10 +285,7 @@ Limits
   framing rule are always overwritten by the first beat of a tile.
 * ``rd_tile_data_ready`` rises one cycle after reset (input slice), so a beat presented in the first cycle after
   reset is taken in the second. The testbench checks that it is taken, not when.
-* The channel read path puts a 16-bit shifter after the RAM output in the same cycle. It met timing in the
-  estimate above, but is worth watching after placement.
+* The channel read path puts a 16-bit shifter after the RAM output in the same cycle.
 * A seq read and write of the same word in one cycle returns the old data.
 * The word port adds a multiplexer, selected by own and idle, on the read address of the channel banks, which
-  is on the channel read path that met timing narrowly, and on the IQ read and write ports. It has not been
-  synthesized.
-* The word port is not yet connected in smo_top, so it runs only in the unit testbench.
+  is on the channel read path, and on the IQ read and write ports.

@@ -396,8 +396,8 @@ errors of intermediate bursts ignored (``wr_dma_tp_scratch_error`` only).
 
 Measured with ``make test T='wr_dma_tp_rate'``: 480 time-sample items taken in 480 cycles for 60
 runs, the two samples a cycle that smo_demap delivers. The test sends the samples after the last
-intermediate beat, as pass 2 follows pass 1. In an earlier run of the same test that sent both at
-once, the LLR beats waited behind the intermediate bursts and the items took 528 cycles.
+intermediate beat, as pass 2 follows pass 1, so it does not measure LLR beats that wait behind
+intermediate bursts offered at the same time.
 
 Measured with ``make test T='wr_dma_rate'``: 6,913 LLR items taken in 7,778 cycles, 648 cycles
 per PRB against the 650 the array takes, with at most 112 bursts outstanding.
@@ -417,9 +417,9 @@ Known limits
   same item.
 - The staging is 2 KiB where the plan budgeted 1 KiB, although its SRAM (12 macros) is the same
   as for 1 KiB with this wrapper. The accumulators are 512 bytes of flops.
-- The precoder build misses 480 MHz with ideal clocks by 86 ps, on the writer's run address (see Synthesis).
-  The uplink build met it in its latest run, but its slack moves by about 100 ps between runs of nearly the
-  same logic.
+- Its synthesis missed the port budget from ``idft_wr_grid_valid`` into ``p1_wait_q`` on earlier RTL
+  (:doc:`../known_issues`). The layouts meet. The unit's slack under ideal clocks moves by about 100 ps between
+  runs of nearly the same logic.
 - The packer relies on items of a PRB coming in data-symbol then RE order, with the layers of
   each RE in lane order, and on data symbols of a PRB being consecutive from 0.
 - The writer takes the beat offered in its idle state as the first beat of a burst and does not
@@ -439,37 +439,16 @@ Known limits
 Synthesis
 ---------
 
-The latest runs of both builds, each with the 12 fakeregfile_32x46 of the staging RAM, from before
-the transform-precoding additions. Those were not synthesized, so the figures below do not include
-smo_wr_dma_tp, the TP places of the packer or the wider response tags:
+``make synth UNIT=smo_wr_dma`` gives 13,183 um2 with the 12 fakeregfile_32x46 of the staging RAM (2.156 KiB),
+recorded at 58a0843, and the unit's RTL has not changed since. Both layouts meet 480 MHz, with +174.4 ps (uplink,
+e419d33) and +138.2 ps (precoder build, 06aa3be) of setup at WC (:doc:`../signoff`, "Sign-off of release 1.1").
+In the uplink build the grid port adds no register: no cell of that netlist reads a grid input, and
+``prec_wr_grid_ready`` is driven from a tie-low cell.
 
-=============================================  =======  =========  ===============  ============
-run                                            cells    registers  layout estimate  ideal clocks
-=============================================  =======  =========  ===============  ============
-``make synth UNIT=smo_wr_dma``                 50,570   11,269     +90 ps           +41 ps
-the same, RTL before the grid port             50,466   11,269     0 ps             -68 ps
-``make synth UNIT=smo_wr_dma BUILD=precoder``  50,767   11,284     +9 ps            -86 ps
-the same, grid bytes counted at the handshake  51,051   11,282     +47 ps           -229 ps
-=============================================  =======  =========  ===============  ============
-
-In the uplink build the grid port adds no register. No cell of that netlist reads a grid input, and
-``prec_wr_grid_ready`` is driven from a tie-low cell. The two netlists differ by 104 cells in the choice and
-size of gates (no equivalence check was run between them), and the ideal-clock slack moves by about 100 ps, on
-packer paths (``acc_q`` before, ``sym_words_q`` now) that the grid port does not touch.
-
-In the precoder build the grid port costs 15 registers and about 200 cells. Its first version missed by 229 ps
-on a path from ``sinr_wr_rpt_valid``, which decides whether a grid beat can be taken, through the byte count mux
-into the 32-bit byte adders of the slots. The 64 bytes of a grid beat are now counted a cycle after the
-handshake, which takes the grid handshake off that path. The worst path left (-86 ps) is the writer's run
-address, from ``ue_q`` through the UE select of the PRB context into the ``run_addr`` adder, followed by the
-packer's staging write registers (-48 ps). Neither has grid logic in it, and the uplink run meets 480 MHz on
-both. Nothing more was tried after the two attempts.
-
-Earlier uplink runs with retiming gave 49,911 cells, +1 ps and -36 ps, and 47,457 cells, +24 ps and -253 ps
-before the changes below. The failing paths and what was done about them:
+These choices keep the unit's long paths short:
 
 ===============================================  ============================================================
-path                                             change
+path                                             what keeps it short
 ===============================================  ============================================================
 writer's beat counter, through the address sum,  the staging read address is a register of its own, loaded
 into the address pins of the 12 staging macros   with the next address
@@ -478,13 +457,10 @@ word offsets into the context FIFO
 LLR item through the item decision into the      the staging write comes from registers a cycle later, and
 staging write and the 512-bit accumulators       the room check uses a flag for the whole symbol made a cycle
                                                  earlier
+``sinr_wr_rpt_valid`` through the byte count     the 64 bytes of a grid beat are counted a cycle after the
+into the 32-bit byte adders of the slots         handshake
 ===============================================  ============================================================
 
-What was left in those runs was the item decision into the enables of the staging write registers (-36 ps).
-Loading those registers in every cycle would take it off that path. It was not tried, because the unit had had
-its two attempts. The changes cost 1,142 registers (the command register and the staging write) and 6% of the
-area.
-
 The symbol-wide room check is stricter than a check of the one slot that completes, but it costs nothing in
-``wr_dma_rate`` (still 648 cycles per PRB). A symbol has at most 19 words, so it always finds room once the
+``wr_dma_rate`` (648 cycles per PRB). A symbol has at most 19 words, so it always finds room once the
 older symbols have been read out.
