@@ -430,12 +430,10 @@ a lower figure means more stalls.
      - 7
      - 7
 
-The last run of ``make soak`` gave the figures below, which leave out the juniper runs. Every run passed within its
-cycle watchdog and none ran into its time limit. A rerun repeats every cycle count, since the seeds fix the
-stimulus. The random-start seeds ``soak_uplink_willow_01``, ``_02`` and ``soak_precoder_willow_01`` failed the reset
-checks at their first clock edge before the testbench set the reset synchronizer at a random start
-(:doc:`known_issues`). They now pass with the cycle counts they had, and the completion entries, bytes and cycles of
-both builds are those of the run before.
+The figures below are those of the last full run of ``make soak`` on record, entered at 6cf3236, before transform
+precoding, the probe rows and the juniper rows joined the list, so they are not this tree's. No later full run of
+``make soak`` is recorded. In that run every row passed within its cycle watchdog and none ran into its time limit.
+A rerun repeats every cycle count, since the seeds fix the stimulus.
 
 .. list-table::
    :header-rows: 1

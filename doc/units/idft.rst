@@ -329,11 +329,10 @@ cycle of a size load, and after a size load the first operation must be a ``LOAD
 all three, and it asserts that every lane and the stride hold an exact pair below M.
 
 Alone, the keeper has 421 registers and 725.0 um2, and meets 480 MHz by the layout estimate with 7 ps to spare
-and misses by 138 ps under ideal clocks (``make synth UNIT=smo_idft_phase``). Its worst path runs from the
-``op`` and ``op_step`` ports, which the constraints then took as arriving 30% into the cycle (625 ps),
-through the load's three adds into the lanes. ``op`` and ``op_step`` therefore come straight from registers of the
-planner. Inside smo_idft that path meets by the layout estimate of ``make synth UNIT=smo_idft``, whose only failing
-path is the operation output (-38 ps, on a06d284).
+and misses by 138 ps under ideal clocks (``make synth UNIT=smo_idft_phase``, recorded at 321fe7a). Its worst path
+runs from the ``op`` and ``op_step`` ports through the load's three adds into the lanes, so ``op`` and ``op_step``
+come straight from registers of the planner. Inside smo_idft that path, from ``phase_step_q``, misses by 3 ps by
+the layout estimate (``make synth UNIT=smo_idft`` on a06d284, :doc:`../known_issues`).
 
 In the twiddle step of pass 1, lane c of word w of vector k1 needs ``j = (8w + c) k1 mod M``. The planner keeps
 ``(k1, k1 R_M)`` by adding ``unit`` once a vector (k1 stays below M1, so it never wraps), loads it at the start
@@ -370,25 +369,19 @@ port            direction  type                         use
 The nearest quarter turn and the rest of the angle need no arithmetic beyond a 2-bit add: h is the top two bits
 of a plus bit 29, and r is the low 30 bits of a read as a signed number. Eight stages of two shift-and-add steps
 follow, then a stage that rounds by 4 bits and applies the quarter turns. In each stage the second step is formed
-for both directions while the first step's angle settles, and the sign of that angle picks one, which shortened
-the worst path by 7 ps only (below). The bound checker asserts the fixed latency, a start of at most 19897 and
+for both directions while the first step's angle settles, and the sign of that angle picks one. The bound checker asserts the fixed latency, a start of at most 19897 and
 that no part of a twiddle exceeds 32,766 in magnitude.
 
 The twiddles of an operation are requested 10 cycles ahead of it in smo_idft (the register stage in front of
 the keeper and the generator, then the generator's 9), so the keeper's lanes advance in step with the twiddle
 step's words and the generator runs a fixed distance ahead of the array.
 
-====================================  ==========  ===========  ===============  ===========
-``make synth UNIT=smo_idft_tw``       registers   area (um2)   layout estimate  ideal clocks
-====================================  ==========  ===========  ===============  ===========
-as built, two steps a stage           4,713       5,005.7      +40 ps           -297 ps
-two steps a stage, one after other    4,713       5,445.1      +67 ps           -304 ps
-one step a stage (latency 17)         9,169       6,641.4      +27 ps           -323 ps
-====================================  ==========  ===========  ===============  ===========
-
-The worst paths under ideal clocks are the 31-bit angle adds and the 20-bit X and Y adds of a stage, which
-synthesis builds as ripple-carry chains behind the sign bit's unbuffered fan-out. One step a stage did not help,
-because a single 31-bit ripple add behind that fan-out already takes the cycle, and it doubled the registers.
+``make synth UNIT=smo_idft_tw`` gives 4,713 registers and 5,005.7 um2, +40 ps by the layout estimate and
+-297 ps under ideal clocks (on 765729b, RTL unchanged since). The worst paths under ideal clocks are the 31-bit
+angle adds and the 20-bit X and Y adds of a stage, which synthesis builds as ripple-carry chains behind the sign
+bit's unbuffered fan-out. Two attempts were made at them: the second step formed for both directions, which is
+built, and one step a stage at latency 17, which was dropped because a single 31-bit ripple add behind that
+fan-out already takes the cycle and it doubled the registers.
 
 The testbench ``dv/units/idft_tw/tb_smo_idft_tw.sv`` drives the generator from the keeper's lanes and checks
 every twiddle against ``smo_tp_twiddle`` of the C model and every lane of the keeper against its own count of
@@ -489,9 +482,8 @@ SRAM
 ----
 
 Phase 2 adds no SRAM macro of its own. Its panels take at most 128 of the tile buffers' 160 words. The uplink
-build held 28.547 KiB in release 1.0.1 (42 fakeregfile_64x64 and 42 fakeregfile_32x46, ``make synth`` on cb48699).
-Release 1.1 adds smo_seq's five fakeregfile_32x46 (0.898 KiB), so it holds 29.445 KiB, 2,616 bytes under the
-specification's 32 KiB (``make synth`` on dad201c). The new state of this unit is the flops
+build holds 29.445 KiB (42 fakeregfile_64x64 and 47 fakeregfile_32x46), 2,616 bytes under the specification's
+32 KiB (``make synth`` on dad201c). The new state of this unit is the flops
 listed under "Panel addressing and buffers".
 
 What the model assumes and leaves out
@@ -868,7 +860,7 @@ Measured
 
 Cycles a data symbol in steady state, from the start of a UE's phase 2 to its done, divided by the symbols
 (``make test T=idft_full_carrier_larch`` for ideal memory, ``idft_full_carrier_far_oak`` for a latency of 720
-cycles). The model's figure is that of the table above.
+cycles, on a06d284). The model's figure is that of the table above.
 
 =====  ===========  ===============  =========
 N      ideal        720 cycles       model
@@ -921,7 +913,7 @@ Known limits
 Open risks
 ----------
 
-* The margin is 6,764 cycles (2.8%). Phase 1 is 73% of the job, so each cycle per PRB above the model's 630 costs
+* In the cycle model the margin is 6,764 cycles (2.8%). Phase 1 is 73% of the job, so each cycle per PRB above the model's 630 costs
   270.
 * A twiddle step inherits the whitening's rounding by 15 bits, so an arithmetic that rounds twiddle products by
   another shift needs that shift added to the array's whitening output.
