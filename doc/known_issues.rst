@@ -322,8 +322,8 @@ Verification
 * Many joins between units never stall in any top-level test, so their hold assertions are never put to work:
   the demapper's input, smo_idft's samples and done items, smo_seq's go, Gram, write-command and norm items,
   smo_ldl's and smo_ssor's results and statistics, smo_stat_mux's output, the EVM items and smo_jobq's
-  configuration and completion streams (counted over 33 tests weighted to stalls, errors and resets; heavy
-  backpressure adds only the demapper's input). smo_idft's grid writes stalled in 3 of those 33 tests. A
+  configuration and completion streams (counted over 33 tests weighted to stalls, errors and resets, where
+  heavy backpressure adds only the demapper's input). smo_idft's grid writes stalled in 3 of those 33 tests. A
   backpressure knob inside the block, for example a random ready on each join in simulation, was not built.
 * The memory model returns write responses in AW order, because every write of the block uses ID 0, and holds
   each until the one ahead of it has gone. A write's latency is then the largest of its own draw and those of the

@@ -115,11 +115,12 @@ the full-carrier cycle target. The detection and precoding figures were those of
        multipliers of release 1.1 were not measured
      - ``make synth``, ``make pnr UNIT=smo_rd_dma``
    * - Layout
-     - met by every unit laid out again (smo_ldl +101.6 ps at WC, +157.6 ps in the precoder build); smo_seq could
-       not place its pins, and smo_idft and smo_rd_dma were not laid out
+     - met by every unit laid out again (smo_ldl +101.6 ps at WC, +157.6 ps in the precoder build), while smo_seq
+       could not place its pins, and smo_idft and smo_rd_dma were not laid out
      - ``make pnr UNIT=<unit>`` on 2bfc5d7 and f10eb50
    * - Routed netlists equal to their RTL
-     - proved for smo_ssor, smo_sinr, smo_demap, smo_jobq, smo_wr_dma and smo_tile; smo_ldl gave no answer
+     - proved for smo_ssor, smo_sinr, smo_demap, smo_jobq, smo_wr_dma and smo_tile, and smo_ldl's checks gave no
+       answer
      - ``make pnr UNIT=<unit>`` on 2bfc5d7 and f10eb50
    * - Line, branch and cover-bin coverage
      - 97.7%, 96.6%, 225 of 225 bins
@@ -177,8 +178,8 @@ Release 1.0.1 was measured as below. The other figures were those of release 1.0
      - 21,913 / 22,154 um2
      - ``make synth UNIT=smo_ldl`` (``BUILD=precoder``)
    * - smo_ldl, layout at 480 MHz
-     - setup at WC +150.6 ps, hold at BC +6.8 ps, core 43,729 um2 (less than half of the array's); precoder build
-       +141.4 ps and +5.5 ps, core 44,261 um2; both routed with no DRC or antenna violation
+     - setup at WC +150.6 ps, hold at BC +6.8 ps, core 43,729 um2 (less than half of the array's), and in the precoder build
+       +141.4 ps and +5.5 ps, core 44,261 um2, both routed with no DRC or antenna violation
      - ``make pnr UNIT=smo_ldl`` (``BUILD=precoder``), configurations 6a34061 and e6be44e
    * - smo_ldl's netlists equal to their RTL
      - no answer (exit 2) from every check, no difference found

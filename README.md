@@ -67,7 +67,7 @@ commit, the commit that entered the figure is given as "recorded". Every test na
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` | 3c575ef (recorded) |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` | 3c575ef (recorded) |
 | SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | 29.445 KiB (47 fakeregfile_32x46, 42 fakeregfile_64x64) / 33.445 KiB (50 fakeregfile_64x64) | `make synth`, `make synth BUILD=precoder` | dad201c |
-| Real 16x16 multipliers in the array, both builds | exactly 256 | 256 in both builds, each a 16x8 and a 16x9 partial product; the factorization unit adds 38 of 24x12 | `make synth`, `make synth BUILD=precoder` | dad201c |
+| Real 16x16 multipliers in the array, both builds | exactly 256 | 256 in both builds, each a 16x8 and a 16x9 partial product, and 38 of 24x12 in the factorization unit | `make synth`, `make synth BUILD=precoder` | dad201c |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.4% of branches, 225 of 225 bins | `make coverage` in `.ci/run` | 89c2174 |
 | Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit of both builds but smo_idft, which is not laid out because it misses 480 MHz in synthesis (-38 ps by the layout estimate, -431 ps under ideal clocks, `make synth UNIT=smo_idft` on a06d284) | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`) | per unit, `doc/signoff.rst` ("Sign-off of release 1.1") |
 | Routed netlists equal to their RTL | proved | every routed netlist of the sign-off table but three, whose checks gave no answer and found no difference: smo_ldl (both builds) and smo_ssor | `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` | per unit, `doc/signoff.rst` ("Equivalence") |
@@ -105,7 +105,7 @@ generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725
 ## Using it
 
 The specification is `doc/interface.rst` with `doc/arithmetic.rst`, `doc/ldl.rst`, `doc/ssor.rst` and, for the
-precoder build, `doc/precoder.rst`; the design is described in `doc/architecture.rst` and `doc/units/`. Software sees the block through `sw/include/smo_regs.h`.
+precoder build, `doc/precoder.rst`. The design is described in `doc/architecture.rst` and `doc/units/`. Software sees the block through `sw/include/smo_regs.h`.
 
 The tests need numpy and py3gpp 0.6.0. On a fresh clone we set up a venv under `build/` as `.ci/run` does, and
 then run the quick checks:
@@ -124,18 +124,18 @@ make test T=top_smoke
 | `make all` | lint, test and elab, the default target |
 | `make lint` | the Verible format check, then Verilator `-Wall` and slang on both builds |
 | `make format` / `make format-check` | rewrites / checks every RTL and testbench file in the Verible format |
-| `make test` | every unit and top-level test; `T='glob'` selects |
+| `make test` | every unit and top-level test, or those that `T='glob'` selects |
 | `make soak` | the named random seeds of `dv/tests/cases/soak.list` (outside CI) |
 | `make elab` | design-rule check of both builds (latches, loops, undriven and multiply driven nets) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line, branch and cover-bin coverage from top-level tests of both builds |
 | `make formal` | the proofs of `doc/formal.rst` and the eqy proof of each mutant proved equivalent |
 | `make ci` | lint, elab, test, coverage, formal and mutants side by side under one `make -j`, the test command of `.ci/run`: 1,403 s on a clean clone on 8 cores, failing in `make mutants` alone (89c2174, `doc/signoff.rst`, `doc/known_issues.rst`) |
-| `make synth`, `make synth-units` | synthesis at 480 MHz on ASAP7; `UNIT=` one unit, `BUILD=precoder` the other build |
-| `make eq` | equivalence of the synthesized netlist with its RTL (`UNIT=`, `BUILD=`; outside CI) |
+| `make synth`, `make synth-units` | synthesis at 480 MHz on ASAP7 (`UNIT=` one unit, `BUILD=precoder` the other build) |
+| `make eq` | equivalence of the synthesized netlist with its RTL (`UNIT=`, `BUILD=`, outside CI) |
 | `make pnr`, `make pnr-unit`, `make pnr-eq`, `make pnr-latency` | layout of the units at both corners with their sign-off figures and routed-netlist proofs, and its steps alone (outside CI, `doc/signoff.rst`) |
 | `make gate`, `make gate-unit` | gate-level runs from unknown values of the synthesized top and of routed units (outside CI, `dv/gate/README.rst`) |
-| `make tool-versions`, `make clean` | the tools' versions; removing `build/` |
+| `make tool-versions`, `make clean` | the tools' versions, and removing `build/` |
 
 `.ci/run` installs what the checks need, sets up the same venv and runs `make ci`. The tools that run each step,
 and their versions, are listed in `tools/README.rst`.
