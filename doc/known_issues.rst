@@ -5,7 +5,9 @@ This is the one list of what does not yet meet the specification or the requirem
 targets, features not built and weaknesses found by reasoning, review or a probe. Each entry gives the reason and,
 where there is one, the figure, the make target that measured it and the commit it was measured on. A test that
 fails and is listed here is marked ``expect=known-fail`` in its ``tests.list``, so it runs in every ``make test``
-and is counted apart. There are 48 such tests.
+and is counted apart. There are 48 such tests, and all of them ran among the 48 known failures of ``.ci/run`` on
+89c2174. Where an entry names no commit, its figures are those recorded with the entry and were not measured
+again on this tree.
 
 Failing tests
 -------------
