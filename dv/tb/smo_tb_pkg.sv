@@ -20,4 +20,5 @@ package smo_tb_pkg;
   `include "smo_tb_tp_tests.svh"
   `include "smo_tb_recovery_tests.svh"
   `include "smo_tb_probe_tests.svh"
+  `include "smo_tb_reset_tests.svh"
 endpackage

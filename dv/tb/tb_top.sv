@@ -177,6 +177,7 @@ module tb_top;
     if (test == null) test = smo_tb_make_tp_test(name);
     if (test == null) test = smo_tb_make_recovery_test(name);
     if (test == null) test = smo_tb_make_probe_test(name);
+    if (test == null) test = smo_tb_make_reset_test(name);
     if (test == null) begin
       $display("TEST FAILED: no test named %s", name);
       $fatal(1, "unknown test");
