@@ -81,6 +81,12 @@ Failing tests
   (``make test T=idft_planted_bug_group_wait``). With two pair slots a row of the next group reaches its last
   step only after the rows before it are done, so the case it removes did not arise in any test we ran. The wait
   stays in the unit as a guard. The other ten deliberate test bugs of ``idft_planted_bugs`` are caught.
+* ``top_tp_reset_first_access_third_edge`` and its ``_precoder`` twin: :doc:`interface` says the first transfer
+  is accepted at the third rising edge of ``clk`` after ``rst_n`` rises, but a register read and write raised in
+  the cycle ``rst_n`` rises are taken at the fourth. ARREADY, AWREADY and WREADY are first high there, in both
+  builds and after every reset point of ``top_tp_reset_*`` (``make test T='top_tp_reset_*'``). Either the
+  register port or the specification's count has to change. The reset check of ``tb_top`` and the other
+  ``top_tp_reset_*`` tests allow any edge from the third on, so they pass.
 
 Precision
 ---------
@@ -533,6 +539,16 @@ Verification
   16-beat grid burst.
 * A unit's busy state at a reset is judged from signals its checker reads (queues, counts, valids), picked by name
   and from the unit documents without reading the RTL, so a unit counted busy may have been waiting on another.
+* The block has one clock and one reset, so every reset test drives ``rst_n`` alone. smo_ldl's later release
+  behind its own register cannot be reset apart from the rest from the ports, and no test does so.
+* ``top_tp_reset_*`` place the reset at a transfer seen at the manager port plus a short random delay, so a state
+  inside a unit with no transfer open, such as smo_idft between two panels, is hit only where the delay happens to
+  land. They use one job shape (TP UEs of 6 and 3 PRBs, two data symbols, exact mode) on one seed each.
+* The memory model raises no R or B beat while the block is in reset, because the fabric is reset with it. RREADY
+  and BREADY are checked low in reset, but never while a beat is offered.
+* ``smo_tb_env::reset_block`` drops the scoreboard's jobs in the time step in which ``rst_n`` falls. A transfer
+  of that rising edge that the memory model handles afterwards would be reported against no job. No run has shown
+  it, and ``top_tp_reset_*`` drop their jobs half a cycle later.
 * A random-start run (``random_init=``) never begins with the output flop of ``smo_top``'s reset synchronizer at
   0. From that start the fall of ``rst_n`` gives the units no edge, and the simulator leaves their flops at random
   values up to the first rising edge of ``clk``, where ``irq`` and AXI valids were high in reset on seeds 20301,
@@ -769,7 +785,8 @@ Transform precoding
 -------------------
 
 Transform precoding (DFT-s-OFDM) is built in release 1.1, in both builds, and every top-level TP test passes but
-the full-carrier cycle target. These are its misses and weaknesses.
+the full-carrier cycle target and the first access after a reset (under "Failing tests" above). These are its
+misses and weaknesses.
 
 * The full-carrier TP job misses the specification's 240,000 cycles by 10,262 (250,262 cycles, ``make test
   T=top_tp_full_carrier`` on a06d284, 249,876 in the precoder build). It meets the 252,415 cycles the miss was
