@@ -543,7 +543,8 @@ Verification
   behind its own register cannot be reset apart from the rest from the ports, and no test does so.
 * ``top_tp_reset_*`` place the reset at a transfer seen at the manager port plus a short random delay, so a state
   inside a unit with no transfer open, such as smo_idft between two panels, is hit only where the delay happens to
-  land. They use one job shape (TP UEs of 6 and 3 PRBs, two data symbols, exact mode) on one seed each.
+  land. They use one job shape (TP UEs of 6 and 3 PRBs, two data symbols), in SSOR mode in two of them, on one
+  seed each.
 * The memory model raises no R or B beat while the block is in reset, because the fabric is reset with it. RREADY
   and BREADY are checked low in reset, but never while a beat is offered.
 * ``smo_tb_env::reset_block`` drops the scoreboard's jobs in the time step in which ``rst_n`` falls. A transfer

@@ -249,9 +249,9 @@ every scratch beat by address.
        open, reads its intermediate area, or has its completion write open or just answered, with another job in
        the other slot. A register read and write (or a doorbell) raised in the cycle ``rst_n`` rises, every
        register at its reset value and no manager-port valid before the rings are set up again, then a fresh TP
-       job, a job of the other kind and the lost job rung again, bit-exact. ``top_tp_reset_first_access_third_edge``
-       and its twin require the first accesses at the third rising edge and are known to fail
-       (:doc:`known_issues`)
+       job, a job of the other kind and the lost job rung again, bit-exact. Two of them run the TP job in SSOR
+       mode and two with fast memory. ``top_tp_reset_first_access_third_edge`` and its twin require the first
+       accesses at the third rising edge and are known to fail (:doc:`known_issues`)
    * - ``top_tp_cancel_late_scalar``, ``_precoder``
      - A TP job cut short by an IQ error on the last PRB of its second TP UE, an SSOR job in the other slot, then
        a TP job of the same shape back in the first slot, which must be bit-exact, scratch area included
