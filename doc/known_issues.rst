@@ -81,8 +81,11 @@ Failing tests
 * ``top_tp_reset_first_access_third_edge`` and its ``_precoder`` twin: :doc:`interface` says the first transfer
   is accepted at the third rising edge of ``clk`` after ``rst_n`` rises, but a register read and write raised in
   the cycle ``rst_n`` rises are taken at the fourth. ARREADY, AWREADY and WREADY are first high there, in both
-  builds and after every reset point of ``top_tp_reset_*`` (``make test T='top_tp_reset_*'``). Either the
-  register port or the specification's count has to change. The reset check of ``tb_top`` and the other
+  builds and after every reset point of ``top_tp_reset_*`` (``make test T='top_tp_reset_*'``). By reading the
+  RTL, the synchronizer releases the block's reset at the second edge, and smo_jobq_regs then holds its ready
+  outputs low for one more cycle (``ready_en_q``). Either that register or the specification's count has to
+  change, and smo_jobq is laid out, so a change of its RTL needs a new layout of both builds. It is not changed
+  in this tree. The reset check of ``tb_top`` and the other
   ``top_tp_reset_*`` tests allow any edge from the third on, so they pass.
 
 Precision
