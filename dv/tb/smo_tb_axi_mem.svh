@@ -216,6 +216,19 @@ class smo_tb_axi_mem;
     return result;
   endfunction
 
+  // The second range draws nothing unless it is in use, so that every other test keeps its stimulus
+  function int unsigned read_latency();
+    if (cfg.rd_latency_alt_pct != 0 && rng.chance(cfg.rd_latency_alt_pct))
+      return rng.range(cfg.rd_latency_alt_min, cfg.rd_latency_alt_max);
+    return rng.range(cfg.rd_latency_min, cfg.rd_latency_max);
+  endfunction
+
+  function int unsigned write_latency();
+    if (cfg.wr_latency_alt_pct != 0 && rng.chance(cfg.wr_latency_alt_pct))
+      return rng.range(cfg.wr_latency_alt_min, cfg.wr_latency_alt_max);
+    return rng.range(cfg.wr_latency_min, cfg.wr_latency_max);
+  endfunction
+
   function bit read_due();
     foreach (rd_q[id]) if (rd_q[id].size() > 0 && rd_q[id][0].ready_cycle <= smo_tb_cycle) return 1;
     return 0;
@@ -270,7 +283,7 @@ class smo_tb_axi_mem;
       burst.addr = 64'(vif.araddr);
       burst.len = int'(vif.arlen);
       burst.id = int'(vif.arid);
-      burst.ready_cycle = smo_tb_cycle + rng.range(cfg.rd_latency_min, cfg.rd_latency_max);
+      burst.ready_cycle = smo_tb_cycle + read_latency();
       foreach (stalls[i]) stalls[i].burst_seen(0, burst.addr, 64'(burst.len + 1) * 64);
       foreach (rd_rules[i]) begin
         if (rd_rules[i].take(burst.addr, 64'(burst.len + 1) * 64)) begin
@@ -388,7 +401,7 @@ class smo_tb_axi_mem;
       if (!burst.err) smo_mem_wr_beat(addr, data, strb);
       burst.beat++;
       if (burst.beat > burst.len) begin
-        longint unsigned ready = smo_tb_cycle + rng.range(cfg.wr_latency_min, cfg.wr_latency_max);
+        longint unsigned ready = smo_tb_cycle + write_latency();
         void'(aw_q.pop_front());
         if (ready < last_b_ready) ready = last_b_ready;
         last_b_ready = ready;

@@ -129,6 +129,14 @@ class smo_tb_cfg;
   int unsigned wr_latency_min = 240;
   int unsigned wr_latency_max = 720;
 
+  // Chance per burst of a latency from the second range instead, 0 for none
+  int unsigned rd_latency_alt_pct = 0;
+  int unsigned rd_latency_alt_min = 0;
+  int unsigned rd_latency_alt_max = 0;
+  int unsigned wr_latency_alt_pct = 0;
+  int unsigned wr_latency_alt_min = 0;
+  int unsigned wr_latency_alt_max = 0;
+
   // Handshake probabilities in percent per cycle
   int unsigned arready_pct = 100;
   int unsigned rvalid_pct = 100;
