@@ -870,6 +870,14 @@ the full-carrier cycle target. These are its misses and weaknesses.
 * The top-level scoreboard does not compare the padding places ``k1 >= M1`` of intermediate-area beats, whose
   values the specification leaves open, and does not check that a PRB's phase-1 words go out in at most three
   pieces, only that each burst writes one run of bytes.
+* The random TP stress (``top_tp_stress_*`` and the quince soak runs) reaches smo_idft only through the ports
+  of smo_top, so whether a twiddle walk started ahead of its leaf's results, a panel's first rows came in during
+  the last step or a group's rows ran while the group before went out in those runs is not measured, and no
+  cover point inside smo_idft counts it. The order of ARs and AWs at the port cannot show them either, because
+  with fast write responses the block issues a TP UE's pass-2 scratch reads well ahead of its first LLR write.
+* The bound of each ``top_tp_stress_*`` job is a hang check of our own, because the specification bounds only the
+  full-carrier TP job. The slowest job of each test takes 15% to 25% of its bound
+  (``make test T='top_tp_stress_*'``), so a TP job several times slower than it should be would pass.
 * ``dv/gen/tp_case.py`` missed a twiddle one phase step off, planted in a copy of the model, because 2 pi / M is too
   small a loss to see in the SINR. A block fault of that kind is left to the bit-exact LLR checks.
 * The C models give a TP row a beta of ``round(T1 * gain * e_Q)``, while the block sends 0, as the specification

@@ -279,6 +279,14 @@ every scratch beat by address.
    * - ``top_tp_random_large_write_stall``, ``_precoder``
      - The same TP jobs with AWREADY high on 15% of the cycles and WREADY on 5%, so that the demapper's ready
        to smo_idft is held back by the LLR writes
+   * - ``top_tp_stress_short_odd``, ``_short_odd_precoder``, ``_short_write_stalls``,
+       ``_mixed_latency_interleaved_precoder``, ``_slow_acks_whole_bursts``, ``_long_small_rings_precoder``,
+       ``_stacked_ues``, ``_large_short``
+     - Jobs of up to six TP UEs of every size class, on PRB runs of their own or stacked on one run, beside CP-OFDM
+       UEs, type 0, SSOR and precoding jobs, rung back to back. Memory latencies of 1 to 8 cycles, 400 to 1,000,
+       both mixed per burst, slow write responses, R beats interleaved on every beat or never, write ready at 10%
+       to 30%, and stall windows on W, R or B opened by phase-2 traffic. Every job must complete within a bound of
+       its own (``dv/tb/README.rst``)
    * - ``top_tp_release10_reserved_set``, ``_model11``, ``_precoder``
      - A release 1.0 job in exact and SSOR mode with every reserved and ignored byte set, the UE entries' ``tp``
        byte and the 16 bytes after the UE table included, against the model at 1.0 and at 1.1
