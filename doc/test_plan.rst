@@ -437,8 +437,14 @@ a lower figure means more stalls.
        (precoder build), ``make soak T='soak_*_juniper_*'``
      - 7
      - 7
+   * - quince
+     - ``tp_stress`` with 8 to 20 jobs, up to eight TP UEs a job and three data symbols, every latency profile,
+       small rings, stall windows and backpressure down to 60. They pass in 480 s of wall time one at a time
+       (``make soak T='soak_*_quince_*' SOAK_JOBS=1`` on 98393af), the slowest job at 27% of its bound
+     - 6
+     - 5
 
-The last run of ``make soak`` gave the figures below, which leave out the juniper runs. Every run passed within its
+The last run of ``make soak`` gave the figures below, which leave out the juniper and quince runs. Every run passed within its
 cycle watchdog and none ran into its time limit. A rerun repeats every cycle count, since the seeds fix the
 stimulus. The random-start seeds ``soak_uplink_willow_01``, ``_02`` and ``soak_precoder_willow_01`` failed the reset
 checks at their first clock edge before the testbench set the reset synchronizer at a random start
