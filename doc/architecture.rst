@@ -371,7 +371,7 @@ serve. The SRAM figure of record is the sum of the wrappers' capacities
 in the synthesis report. In the precoder build the grid staging (48 words of 512 bits) maps to eight
 fakeregfile_64x64 macros, 4 KiB of capacity. Release 1.0.1 synthesized to 28.547 KiB (uplink) and 32.547 KiB
 (precoder build). Release 1.1 adds five fakeregfile_32x46 in smo_seq (0.898 KiB), so it holds 29.445 KiB and
-33.445 KiB (``make synth`` and ``make synth BUILD=precoder`` on dad201c). The specification sets no SRAM limit for the precoder
+33.445 KiB (``make synth`` and ``make synth BUILD=precoder`` on 084e9f2). The specification sets no SRAM limit for the precoder
 build.
 
 Jobs and ordering

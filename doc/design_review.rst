@@ -96,7 +96,7 @@ First review
      - minor
      - Those are flops. The SRAM figure of record is the sum of the RAM wrappers' macros in the synthesis report
      - ``make synth``
-     - Met: 28.547 KiB against 32 KiB in release 1.0.1, 29.445 KiB in release 1.1 (``make synth`` on dad201c)
+     - Met: 28.547 KiB against 32 KiB in release 1.0.1, 29.445 KiB in release 1.1 (``make synth`` on 084e9f2)
    * - EVM normalization is a division per sample
      - minor
      - The error is quantized against the half-spacing by six shift-and-subtract steps and squared by a table

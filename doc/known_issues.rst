@@ -70,7 +70,7 @@ Failing tests
 * ``top_tp_full_carrier`` and ``top_tp_full_carrier_precoder``: the full-carrier TP job (one 1-layer 256-QAM TP
   UE over 270 PRBs, 12 data symbols, exact mode) completes bit-exact with the model but takes 250,262 cycles from
   doorbell to interrupt against the specification's 240,000, with PERF_ARRAY 225,544 (90.1%)
-  (``make test T=top_tp_full_carrier`` on a06d284, 249,876 in the precoder build). The tests
+  (``make test T=top_tp_full_carrier`` on 084e9f2, 249,876 in the precoder build). The tests
   ``top_tp_full_carrier_listed*`` hold the same job to the 252,415 cycles that this miss is listed at, and pass.
   See "Transform precoding" below.
 * ``idft_planted_bug_group_wait``: the deliberate test bug in a copy of smo_idft that lets the last step of a
@@ -128,15 +128,15 @@ synthesis slack of a laid-out unit is not listed here. The designs below have no
    * - smo_top, uplink build
      - -69 ps
      - -444 ps
-     - ``make synth`` on a06d284
+     - ``make synth`` on 084e9f2
    * - smo_top, precoder build
      - -71 ps
      - -456 ps
-     - ``make synth BUILD=precoder`` on a06d284
+     - ``make synth BUILD=precoder`` on 084e9f2
    * - smo_idft
      - -38 ps
      - -431 ps
-     - ``make synth UNIT=smo_idft`` on a06d284
+     - ``make synth UNIT=smo_idft`` on 084e9f2
    * - smo_idft_tw, inside smo_idft
      - +40 ps
      - -297 ps
@@ -325,7 +325,7 @@ Performance and sizes
 * The LLR staging is 2 KiB, not the plan's 1 KiB, and the tile buffers come out at 5.39 KiB by macro granularity. The
   uplink build holds 29.445 KiB of SRAM against the specification's 32 KiB limit, and the precoder build 33.445 KiB
   with smo_prec's 4 KiB of grid staging, for which the specification sets no limit (``make synth`` and ``make synth
-  BUILD=precoder`` on dad201c).
+  BUILD=precoder`` on 084e9f2).
 
 Verification
 ------------
@@ -343,7 +343,7 @@ Verification
 * R beats of ready bursts of different IDs interleave at 25% a beat in every top-level test but
   ``top_tp_full_carrier_listed_whole_bursts*``, which the test memory of :doc:`interface` allows. On seed 1011 the
   full-carrier TP job takes 250,262 cycles with interleaving and 249,363 with every burst whole and every port at
-  25 dB SNR (``make test T='top_tp_full_carrier*'`` on a06d284).
+  25 dB SNR (``make test T='top_tp_full_carrier*'`` on 084e9f2).
 * The full-carrier TP tests count their cycles from the response to the AXI-lite write of DESC_TAIL, a few cycles
   after the block takes the doorbell, to the rise of ``irq``.
 * The ``page_end`` cover bins count every burst that ends on a 4 KiB boundary, so they do not tell a burst the
@@ -509,7 +509,7 @@ Sign-off steps not yet run
   were not run.
 * The whole top's netlist is flat, so its synthesis gives no area by unit, and the unit areas of :doc:`signoff`
   leave out the top's own logic and the optimization across unit borders. ``make synth`` of the whole top takes
-  about 10 to 11 GB (5:34 uplink, 6:28 precoder build, on a06d284).
+  about 9.4 to 9.9 GB and 13 minutes a build beside other jobs (084e9f2).
 * ``make gate`` has not been run on this tree's RTL. Its last runs read the netlists of the RTL of cb48699, from
   before transform precoding (:doc:`signoff`, "Gate-level runs"). Longer tests, the SINR statistics inside the
   block (checked only through the report records in memory) and the cell timing are not checked at gate level.
@@ -534,7 +534,7 @@ cycle target and the first access after a reset (under "Failing tests" above). T
 weaknesses.
 
 * The full-carrier TP job misses the specification's 240,000 cycles by 10,262 (250,262 cycles, ``make test
-  T=top_tp_full_carrier`` on a06d284, 249,876 in the precoder build). It meets the 252,415 cycles the miss is
+  T=top_tp_full_carrier`` on 084e9f2, 249,876 in the precoder build). It meets the 252,415 cycles the miss is
   listed at, on the seeds of ``make test`` and on the seven other draws of each build in ``make soak
   T='soak_*_juniper_*'`` (at most 251,233 cycles, a06d284). Phase 1 takes about 176,800 cycles (the cycle model
   gives 170,100), and phase 2 about 69,400, against the model's 55,680. smo_idft runs 5,783 cycles a symbol at
@@ -547,7 +547,7 @@ weaknesses.
   (``make soak T='soak_*_juniper_*'`` on a06d284).
 * smo_idft is larger than the array. Each of its vector, sample and turn banks is an array of its own of at most
   4,096 bits, the flow's limit for one inferred memory, so it synthesizes: 75,032 um2, 150% of the array's 49,877
-  um2, with 64,500 registers, no multiplier and no SRAM (``make synth UNIT=smo_idft`` on a06d284). That is a design
+  um2, with 64,500 registers, no multiplier and no SRAM (``make synth UNIT=smo_idft`` on 084e9f2). That is a design
   fault against the area this block is built for. About 52 Kibit of it is bank storage, past the plan's 35 Kibit,
   where the plan put the panels in the idle tile buffers. The unit's area moves by a few hundred um2 between
   synthesis runs of RTL that differs by a few lines, so small changes of area are not a figure of the design.

@@ -35,17 +35,17 @@ and :doc:`signoff`, and every miss in :doc:`known_issues`.
      - Measured by
    * - Full-carrier TP job, doorbell to interrupt (target 240,000 cycles)
      - 250,262 cycles, array busy 90.1% (missed), 249,876 in the precoder build
-     - ``make test T=top_tp_full_carrier`` on a06d284
+     - ``make test T=top_tp_full_carrier`` on 084e9f2
    * - Whole top, synthesized at 480 MHz, slow corner
      - -69 ps (uplink) and -71 ps (precoder build) by the layout estimate, -444 ps and -456 ps under ideal clocks
-     - ``make synth``, ``make synth BUILD=precoder`` on a06d284
+     - ``make synth``, ``make synth BUILD=precoder`` on 084e9f2
    * - SRAM, uplink / precoder build (limit 32 KiB, uplink)
      - 29.445 KiB / 33.445 KiB, release 1.0.1's and the five fakeregfile_32x46 (0.898 KiB) that smo_seq gained in
        release 1.1
-     - ``make synth``, ``make synth BUILD=precoder`` on dad201c
+     - ``make synth``, ``make synth BUILD=precoder`` on 084e9f2
    * - smo_idft, synthesized alone
      - 75,032 um2, -38 ps by the layout estimate, -431 ps under ideal clocks, not laid out
-     - ``make synth UNIT=smo_idft`` on a06d284
+     - ``make synth UNIT=smo_idft`` on 084e9f2
    * - Layout of every unit at both corners
      - met by every unit of both builds but smo_idft (:doc:`signoff`, "Sign-off of release 1.1")
      - ``make pnr UNIT=<unit>``, ``make pnr-sta UNIT=<unit>``

@@ -149,7 +149,7 @@ listed as known failures.
      - at most 240,000 cycles
      - 250,262 cycles, array busy 90.1% (missed), 249,876 in the precoder build
      - ``make test T=top_tp_full_carrier``
-     - a06d284
+     - 084e9f2
    * - TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7,
        exact mode
      - within 0.25 dB
@@ -170,33 +170,33 @@ listed as known failures.
      - at most 32 KiB
      - 29.445 KiB: 42 fakeregfile_64x64 and 47 fakeregfile_32x46
      - ``make synth``
-     - dad201c
+     - 084e9f2
    * - SRAM of the precoder build
      - reported beside the uplink build's
      - 33.445 KiB: 47 fakeregfile_32x46 and 50 fakeregfile_64x64, the uplink build's plus smo_prec's grid
        staging
      - ``make synth BUILD=precoder``
-     - dad201c
+     - 084e9f2
    * - Real 16x16 multipliers in the array
      - exactly 256
      - 256, each built as a 16x8 and a 16x9 partial product (the factorization unit adds 38 of 24x12)
      - ``make synth``
-     - dad201c
+     - 084e9f2
    * - Multipliers of the precoder build
      - equal to the uplink build's
      - 256 pairs and 38 of 24x12, the same as the uplink build
      - ``make synth BUILD=precoder``
-     - dad201c
+     - 084e9f2
    * - Worst setup slack at 480 MHz, slow corner, whole top synthesized, uplink build
      - no negative slack after layout
      - -69 ps by the synthesis layout estimate, -444 ps unbuffered under ideal clocks
      - ``make synth``
-     - a06d284
+     - 084e9f2
    * - The same, precoder build
      - no negative slack after layout
      - -71 ps by the synthesis layout estimate, -456 ps unbuffered under ideal clocks
      - ``make synth BUILD=precoder``
-     - a06d284
+     - 084e9f2
    * - Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router
        DRC or antenna violation
      - no negative slack, no violation
@@ -283,7 +283,7 @@ unit is in the layout table below.
    * - smo_idft
      - 75,032
      - the same RTL
-     - a06d284
+     - 084e9f2
    * - smo_prec
      - not in this build
      - 3,145
@@ -297,12 +297,12 @@ We checked each row with ``git log`` over the unit's files and the packages it r
 on. No unit's RTL has changed since its figure but in two places. f650380 added a field to ``smo_tp_scal_t`` in
 ``smo_pkg``, which only smo_sinr and smo_idft read. ae850ec has smo_idft's ``panel_count`` take the row count as
 an argument rather than read it from the module. The netlist already followed the row count, so the change brings
-the simulation in line with it, and smo_idft was not synthesized again after it. smo_idft contains its twiddle
+the simulation in line with it. ``make synth UNIT=smo_idft`` on 084e9f2, after that change, gives the same figures. smo_idft contains its twiddle
 generator (5,006 um2 alone, ``make synth UNIT=smo_idft_tw``) and its phase keeper (725 um2), both recorded at
 6a0196b, and their RTL has not changed since.
 
 The whole top comes to 250,211 um2 (uplink) and 255,389 um2 (precoder build), ``make synth`` and ``make synth
-BUILD=precoder`` on a06d284. Its netlist is flat, so that run gives no area by unit, and the units alone leave out
+BUILD=precoder`` on 084e9f2. Its netlist is flat, so that run gives no area by unit, and the units alone leave out
 the top's own logic and the optimization across unit borders. Two runs of the same smo_ssor RTL gave areas 116 um2 apart
 (:doc:`units/ssor`), so differences of that size between runs are not a figure of the design.
 
@@ -577,7 +577,7 @@ at its default switching activity.
      -
      -
      - misses 480 MHz in synthesis: -38 ps by the layout estimate, -431 ps under ideal clocks (``make synth
-       UNIT=smo_idft`` on a06d284)
+       UNIT=smo_idft`` on 084e9f2)
 
 Every unit but smo_idft meets setup and hold at both corners in both builds, with every net routed and no DRC or
 antenna violation. smo_cmac and smo_ssor meet under the join windows that 0c92c42 gave them ("Paths that cross a

@@ -332,7 +332,7 @@ Alone, the keeper has 421 registers and 725.0 um2, and meets 480 MHz by the layo
 and misses by 138 ps under ideal clocks (``make synth UNIT=smo_idft_phase``, recorded at 321fe7a). Its worst path
 runs from the ``op`` and ``op_step`` ports through the load's three adds into the lanes, so ``op`` and ``op_step``
 come straight from registers of the planner. Inside smo_idft that path, from ``phase_step_q``, misses by 3 ps by
-the layout estimate (``make synth UNIT=smo_idft`` on a06d284, :doc:`../known_issues`).
+the layout estimate (``make synth UNIT=smo_idft`` on 084e9f2, :doc:`../known_issues`).
 
 In the twiddle step of pass 1, lane c of word w of vector k1 needs ``j = (8w + c) k1 mod M``. The planner keeps
 ``(k1, k1 R_M)`` by adding ``unit`` once a vector (k1 stays below M1, so it never wraps), loads it at the start
@@ -483,7 +483,7 @@ SRAM
 
 Phase 2 adds no SRAM macro of its own. Its panels take at most 128 of the tile buffers' 160 words. The uplink
 build holds 29.445 KiB (42 fakeregfile_64x64 and 47 fakeregfile_32x46), 2,616 bytes under the specification's
-32 KiB (``make synth`` on dad201c). The new state of this unit is the flops
+32 KiB (``make synth`` on 084e9f2). The new state of this unit is the flops
 listed under "Panel addressing and buffers".
 
 What the model assumes and leaves out
@@ -744,7 +744,7 @@ Storage
 ~~~~~~~
 
 The table counts the flops of the unit from the RTL, about 58 Kibit beside the twiddle pipeline's. Synthesis
-gives 64,500 registers for the whole unit, twiddle units included (``make synth UNIT=smo_idft`` on a06d284).
+gives 64,500 registers for the whole unit, twiddle units included (``make synth UNIT=smo_idft`` on 084e9f2).
 Phase 2 adds no SRAM. The tile buffers hold at most 128 words of a panel.
 
 =============================  ======  ==========================================================
@@ -875,7 +875,7 @@ A step ends in the cycle its last result is written and the next step's first op
 and a pass-1 twiddle walk starts ahead of its leaf's results, so the result registers and the later magnitudes add
 no cycle to a step's turnaround. For the full carrier phase 2 takes about 69,400 cycles at 720 cycles of latency
 against the model's 55,680. The whole job takes 250,262 cycles against the specification's 240,000 (``make test
-T=top_tp_full_carrier`` on a06d284, 249,876 in the precoder build). The test memory keeps the write DMA's limit of
+T=top_tp_full_carrier`` on 084e9f2, 249,876 in the precoder build). The test memory keeps the write DMA's limit of
 128 outstanding bursts for the intermediate writes, but the LLR runs go to the testbench, so the figures leave out
 the write DMA's time for them.
 
@@ -907,7 +907,7 @@ Known limits
   good, and the next TP job of the slot would wait for its scalars forever. The unit checkers cannot see both
   counts, so only the top-level tests would show such a job.
 * The unit misses 480 MHz by synthesis, by 38 ps by the layout estimate and by 431 ps under ideal clocks
-  (``make synth UNIT=smo_idft`` on a06d284, 75,032 um2), and it has no layout. Every input and output meets. The
+  (``make synth UNIT=smo_idft`` on 084e9f2, 75,032 um2), and it has no layout. Every input and output meets. The
   worst paths are listed in :doc:`../known_issues`.
 
 Open risks

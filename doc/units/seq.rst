@@ -937,7 +937,7 @@ Known limits
 ------------
 
 * Under ideal clocks in the synthesis of the whole uplink top, the worst path runs from smo_seq's output stage
-  into its output FIFO (-444 ps, ``make synth`` on a06d284). The unit's own layout meets.
+  into its output FIFO (-444 ps, ``make synth`` on 084e9f2). The unit's own layout meets.
 * The column shifter adds logic between the operation register and ``seq_cmac_op``. Its path has not been
   timed through smo_top into the array's operand registers.
 

@@ -62,12 +62,12 @@ commit, the commit that entered the figure is given as "recorded". Every test na
 | SSOR speed, 273 PRBs, 8 layers, 2 data symbols: exact / SSOR | SSOR not slower than exact | 173,899 / 393,561 cycles (missed) | `make test T=top_ssor_speed_2sym` | dbcb94c |
 | Full-slot precoding job, 273 PRBs, one 8-layer group, 14 symbols | at most 240,000 cycles | 231,390 cycles, array busy 91.6% | `make test T=top_precoder_full_slot` | dbcb94c |
 | Precoding: per-layer SINR at each UE against double-precision RZF, 0 to 30 dB, i.i.d. and rho 0.7 | within 0.25 dB | within 0.0053 dB | `make test T='top_case_precoder_accuracy_*'` | 7907049 (recorded) |
-| Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 250,262 cycles, array busy 90.1% (missed), 249,876 in the precoder build | `make test T=top_tp_full_carrier` | a06d284 |
+| Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 250,262 cycles, array busy 90.1% (missed), 249,876 in the precoder build | `make test T=top_tp_full_carrier` | 084e9f2 |
 | TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB, the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` | 3c575ef (recorded) |
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` | 3c575ef (recorded) |
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` | 3c575ef (recorded) |
-| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | 29.445 KiB (47 fakeregfile_32x46, 42 fakeregfile_64x64) / 33.445 KiB (50 fakeregfile_64x64) | `make synth`, `make synth BUILD=precoder` | dad201c |
-| Real 16x16 multipliers in the array, both builds | exactly 256 | 256 in both builds, each a 16x8 and a 16x9 partial product, and 38 of 24x12 in the factorization unit | `make synth`, `make synth BUILD=precoder` | dad201c |
+| SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | 29.445 KiB (47 fakeregfile_32x46, 42 fakeregfile_64x64) / 33.445 KiB (50 fakeregfile_64x64) | `make synth`, `make synth BUILD=precoder` | 084e9f2 |
+| Real 16x16 multipliers in the array, both builds | exactly 256 | 256 in both builds, each a 16x8 and a 16x9 partial product, and 38 of 24x12 in the factorization unit | `make synth`, `make synth BUILD=precoder` | 084e9f2 |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.4% of branches, 225 of 225 bins | `make coverage` in `.ci/run` | 89c2174 |
 | Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit of both builds but smo_idft, which is not laid out because it misses 480 MHz in synthesis (-38 ps by the layout estimate, -431 ps under ideal clocks, `make synth UNIT=smo_idft` on a06d284) | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`) | per unit, `doc/signoff.rst` ("Sign-off of release 1.1") |
 | Routed netlists equal to their RTL | proved | every routed netlist of the sign-off table but three, whose checks gave no answer and found no difference: smo_ldl (both builds) and smo_ssor | `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` | per unit, `doc/signoff.rst` ("Equivalence") |
@@ -79,8 +79,7 @@ unit are in `doc/signoff.rst`.
 
 Cell and macro area of each unit synthesized alone at the slow corner, beside the array's (smo_cmac), and the core
 of its layout beside the array's routed core. No unit's own RTL has changed in logic since the commits of its
-figures, except that smo_idft's `panel_count` takes the row count as an argument since ae850ec, which was not
-synthesized again. The first commit of a row is that of the synthesis, the second that of the layout.
+figures. The first commit of a row is that of the synthesis, the second that of the layout.
 
 | Unit | Cells, uplink (um2) | Share of the array's | Cells, precoder build (um2) | Share of the array's | Routed core, uplink (um2) | Share of the array's | Commits |
 |---|---|---|---|---|---|---|---|
@@ -94,7 +93,7 @@ synthesized again. The first commit of a row is that of the synthesis, the secon
 | smo_seq | 9,272 | 18.6% | 10,296 | 20.7% | 20,648 (core sized for its pins) | 21.0% | 648893b, bbc96a8 |
 | smo_tile | 7,715 | 15.5% | not run | | 16,559 | 16.8% | f10eb50, a985369 |
 | smo_demap | 4,873 | 9.8% | not run | | 9,723 | 9.9% | 2bfc5d7, 7084384 |
-| smo_idft | 75,032 (past the array's, see Known issues) | 150.4% | same RTL in both builds | | not laid out | | a06d284 |
+| smo_idft | 75,032 (past the array's, see Known issues) | 150.4% | same RTL in both builds | | not laid out | | 084e9f2 |
 | smo_prec | not in this build | | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's (98,823, 31f87f1) | f37d354 (recorded), 8212ed9 |
 | smo_stat_mux | 19 | 0.0% | 19 | 0.0% | 37 | 0.0% | 58a0843 (recorded), a985369 |
 
