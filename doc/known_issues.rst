@@ -536,15 +536,15 @@ weaknesses.
 * The full-carrier TP job misses the specification's 240,000 cycles by 10,262 (250,262 cycles, ``make test
   T=top_tp_full_carrier`` on 084e9f2, 249,876 in the precoder build). It meets the 252,415 cycles the miss is
   listed at, on the seeds of ``make test`` and on the seven other draws of each build in ``make soak
-  T='soak_*_juniper_*'`` (at most 251,233 cycles, a06d284). Phase 1 takes about 176,800 cycles (the cycle model
+  T='soak_*_juniper_*'`` (at most 251,510 cycles, ab3ffd9). Phase 1 takes about 176,800 cycles (the cycle model
   gives 170,100), and phase 2 about 69,400, against the model's 55,680. smo_idft runs 5,783 cycles a symbol at
   N = 270 and 720 cycles of latency (``make test T=idft_full_carrier_far_oak``) against the model's 4,640. By the
   unit's own count the array needs 4,752 operations a symbol at N = 270 and sits idle about 128 cycles while each
   pass-1 panel turns. The 3- and 4-point steps are held to the tile port's one read and one write a cycle
   (:doc:`units/idft`).
 * ``make test`` holds the full-carrier TP job to its listed figure on one memory draw a build. The draws of the
-  juniper soak rows spread over about 1,900 cycles, and their worst is 1,182 cycles under the listed figure
-  (``make soak T='soak_*_juniper_*'`` on a06d284).
+  juniper soak rows spread over about 1,850 cycles, and their worst is 905 cycles under the listed figure
+  (``make soak T='soak_*_juniper_*'`` on ab3ffd9).
 * smo_idft is larger than the array. Each of its vector, sample and turn banks is an array of its own of at most
   4,096 bits, the flow's limit for one inferred memory, so it synthesizes: 75,032 um2, 150% of the array's 49,877
   um2, with 64,500 registers, no multiplier and no SRAM (``make synth UNIT=smo_idft`` on 084e9f2). That is a design

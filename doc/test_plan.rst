@@ -442,7 +442,7 @@ a lower figure means more stalls.
      - 7
    * - juniper
      - ``tp_full_carrier_listed``, the full-carrier TP job on seven other memory draws against the 252,415 cycles
-       its miss is listed at. On a06d284 they take 249,431 to 251,233 cycles (uplink) and 249,386 to 251,122
+       its miss is listed at. On ab3ffd9 they take 249,708 to 251,510 cycles (uplink) and 249,663 to 251,399
        (precoder build), ``make soak T='soak_*_juniper_*'``
      - 7
      - 7
