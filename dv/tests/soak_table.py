@@ -35,6 +35,9 @@ def read_log(name):
         fail = FIRST_FAIL.search(line)
         if fail and not facts["first"]:
             facts["first"] = (fail.group(1) or fail.group(2)).strip()[:100]
+    # A unit testbench names no build and writes no completion entries, only its cycle count
+    if facts["build"] == "?" and facts["cycles"] is not None:
+        facts["build"] = "unit"
     return facts
 
 
@@ -61,12 +64,13 @@ def main():
         entries = facts["entries"] if facts["entries"] is not None else "-"
         print(f"{name:28} {facts['build']:9} {verdict:10} {entries:>7} {cycles:>10} {seconds:8.1f}  "
               f"{facts['first']}")
-        if verdict.startswith("PASS") and (facts["cycles"] is None or facts["entries"] is None):
+        if verdict.startswith("PASS") and (facts["cycles"] is None or
+                                           (facts["entries"] is None and facts["build"] != "unit")):
             print(f"soak: {name} passed without its cycle count or statistics line in its log")
             status = 1
 
     # Totals by build
-    for build in ("uplink", "precoder", "?"):
+    for build in ("uplink", "precoder", "unit", "?"):
         chosen = [row for row in rows if row[3]["build"] == build]
         if not chosen:
             continue

@@ -148,6 +148,42 @@ module tb_smo_idft;
       .cmac_seq_res(cmac_idft_res)
   );
 
+  // Profile of a job at the ports: array operations by kind, idle cycles while the array is held, and the
+  // cycles of the first operation, the last intermediate beat, the first sample and the done
+  int ops_apply, ops_whiten, ops_wload, ops_other, held_idle;
+  int first_op_at, last_write_at, first_sample_at, first_pass2_read_at;
+  int ops_before_pass2_read;
+  // Pass 1 by weight register: APPLY operations and the idle cycles that follow them, and the same for WHITEN
+  // (index 4)
+  int p1_ops[5], p1_idle_after[5], p1_last_kind;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (first_pass2_read_at < 0 && first_op_at >= 0 && !(idft_seq_op_valid && seq_idft_op_ready) && array_held)
+        p1_idle_after[p1_last_kind]++;
+      if (idft_seq_op_valid && seq_idft_op_ready && first_pass2_read_at < 0) begin
+        if (idft_seq_op.mode == SMO_CMAC_APPLY) p1_last_kind = int'(idft_seq_op.reg_sel);
+        else if (idft_seq_op.mode == SMO_CMAC_WHITEN) p1_last_kind = 4;
+        if (idft_seq_op.mode == SMO_CMAC_APPLY || idft_seq_op.mode == SMO_CMAC_WHITEN)
+          p1_ops[p1_last_kind]++;
+      end
+      if (idft_seq_op_valid && seq_idft_op_ready) begin
+        if (first_op_at < 0) first_op_at = cycle;
+        case (idft_seq_op.mode)
+          SMO_CMAC_APPLY: ops_apply++;
+          SMO_CMAC_WHITEN: ops_whiten++;
+          SMO_CMAC_WLOAD: ops_wload++;
+          default: ops_other++;
+        endcase
+        if (first_pass2_read_at < 0) ops_before_pass2_read++;
+      end else if (array_held && first_op_at >= 0) begin
+        held_idle++;
+      end
+      if (idft_wr_beat_valid && wr_idft_beat_ready) last_write_at = cycle;
+      if (idft_seq_sample_valid && seq_idft_sample_ready && first_sample_at < 0)
+        first_sample_at = cycle;
+    end
+  end
+
   // Tile buffers, 160 words
   smo_word8_t tile[TILE_WORDS];
   always @(posedge clk) begin
@@ -241,6 +277,12 @@ module tb_smo_idft;
   int write_stall = 0;
   bit stall_armed;
   int stall_until;
+  // Write or sample ready held low for stall_length cycles from the n-th intermediate beat or sample item
+  int stall_at_write = -1;
+  int stall_at_sample = -1;
+  int stall_length = 300;
+  int sample_items;
+  int sample_stall_until;
   int ack_count;
   int error_beat = -1;
   bit read_failed;
@@ -340,6 +382,7 @@ module tb_smo_idft;
         writes.push_back(entry);
         write_count++;
         total_writes++;
+        if (write_count == stall_at_write) stall_until = cycle + stall_length;
       end
       while (writes.size() != 0 && writes[0].due <= cycle) begin
         if (writes[0].last) bursts_open--;
@@ -377,6 +420,9 @@ module tb_smo_idft;
         end
       end
       if (rd_idft_beat_valid && idft_rd_beat_ready) begin
+        if (first_pass2_read_at < 0 && ue_m2[0] > 1 &&
+            (reads[0].beat << 6) >= ue_area[0] + longint'(ue_symbols[0]) * ue_h[0])
+          first_pass2_read_at = cycle;
         if (reads[0].err) read_failed = 1'b1;
         void'(reads.pop_front());
         read_count++;
@@ -410,6 +456,7 @@ module tb_smo_idft;
 
   always @(posedge clk) begin
     bit write_open;
+    bit sample_open;
     if (sample_hold != 0 && cycle >= sample_held_until + 4 * sample_hold && $urandom_range(99) < 5)
       sample_held_until = cycle + 1 + $urandom_range(sample_hold - 1);
     if (write_hold != 0 && cycle >= write_held_until + 4 * write_hold && $urandom_range(99) < 5)
@@ -417,8 +464,9 @@ module tb_smo_idft;
     rd_idft_req_ready <= $urandom_range(99) < read_ready_percent;
     write_open = bursts_open < SMO_AXI_MAX_WRITES - 1 && cycle >= stall_until && cycle >= write_held_until;
     wr_idft_beat_ready <= chance(write_ready_percent) && write_open;
-    seq_idft_sample_ready <= chance(sample_ready_percent) && cycle >= sample_held_until;
-    seq_idft_done_ready <= $urandom_range(99) < ready_percent;
+    sample_open = cycle >= sample_held_until && cycle >= sample_stall_until;
+    seq_idft_sample_ready <= chance(sample_ready_percent) && sample_open;
+    seq_idft_done_ready   <= $urandom_range(99) < ready_percent;
   end
   always_comb begin
     wr_idft_ack_beats = '0;
@@ -442,6 +490,36 @@ module tb_smo_idft;
   bit run_open;
   longint run_next;
   int runs;
+  // Each run covers one group of a panel's rows for one n1, or the whole symbol for M2 = 1: a run starts at a
+  // row that is a multiple of eight, and a group has eight rows except at the end of a panel of 16
+  int run_ue, run_start, run_length;
+  function automatic int group_rows(input int u, input int n2);
+    int panel_rows;
+    panel_rows = ue_m2[u] - 16 * (n2 / 16);
+    if (panel_rows > 16) panel_rows = 16;
+    return panel_rows - 8 * ((n2 % 16) / 8) > 8 ? 8 : panel_rows - 8 * ((n2 % 16) / 8);
+  endfunction
+  function automatic void check_run(input int u, input int start, input int length);
+    int n2, expected;
+    if (u < 0) return;
+    n2 = (start % ue_m[u]) % ue_m2[u];
+    if (ue_m2[u] == 1) begin
+      expected = ue_m1[u];
+      if (start % ue_m[u] != 0)
+        fail($sformatf("N=%0d run starts at n=%0d, not at 0", ue_prbs[u], start % ue_m[u]));
+    end else begin
+      expected = group_rows(u, n2);
+      if (n2 % 8 != 0) fail($sformatf("N=%0d run starts at row n2=%0d", ue_prbs[u], n2));
+    end
+    if (length != expected)
+      fail($sformatf(
+           "N=%0d run from n=%0d has %0d samples, the group has %0d",
+           ue_prbs[u],
+           start % ue_m[u],
+           length,
+           expected
+           ));
+  endfunction
   always @(posedge clk) begin
     if (rst_n && idft_seq_sample_valid && seq_idft_sample_ready) begin
       int qm;
@@ -451,12 +529,26 @@ module tb_smo_idft;
             longint'(idft_seq_sample.tp_addr) < ue_llr[i] + longint'(ue_m[i]) * ue_symbols[i] * ue_qm[i])
           qm = ue_qm[i];
       end
+      sample_items++;
+      if (sample_items == stall_at_sample) sample_stall_until = cycle + stall_length;
       if (idft_seq_sample.tp_run_first === 1'b1) begin
         if (run_open) fail("run opened before the last one closed");
         runs++;
+        run_ue = -1;
+        for (int i = 0; i < ue_count; i++) begin
+          if (longint'(idft_seq_sample.tp_addr) >= ue_llr[i] &&
+              longint'(idft_seq_sample.tp_addr) < ue_llr[i] + longint'(ue_m[i]) * ue_symbols[i] * ue_qm[i]) begin
+            run_ue = i;
+            run_start = int'((longint'(idft_seq_sample.tp_addr) - ue_llr[i]) / ue_qm[i]);
+          end
+        end
+        run_length = 0;
       end else if (!run_open || longint'(idft_seq_sample.tp_addr) != run_next) begin
         fail("item does not continue its run");
       end
+      run_length += idft_seq_sample.lane[1].valid === 1'b1 ? 2 : 1;
+      if (idft_seq_sample.tp_run_last === 1'b1 && error_beat < 0)
+        check_run(run_ue, run_start, run_length);
       run_open = idft_seq_sample.tp_run_last !== 1'b1;
       run_next = longint'(idft_seq_sample.tp_addr) + qm * (idft_seq_sample.lane[1].valid === 1'b1 ? 2 : 1);
     end
@@ -527,25 +619,37 @@ module tb_smo_idft;
   int scal_after[$];
   bit scal_tag[2];
   int late_dropped;
+  // A reset empties the queue, and the item on offer is withdrawn as smo_sinr's reset would
+  bit tb_in_reset;
   initial begin
     sinr_idft_scal_valid = 1'b0;
     sinr_idft_scal = '0;
     forever begin
       @(posedge clk);
-      if (scal_queue.size() != 0) begin
+      if (scal_queue.size() != 0 && !tb_in_reset) begin
+        int wait_cycles;
         if (scal_late[0]) begin
-          while (jobs_done < scal_after[0]) @(posedge clk);
+          while (jobs_done < scal_after[0] && !tb_in_reset) @(posedge clk);
         end
-        repeat ($urandom_range(5)) @(posedge clk);
-        sinr_idft_scal <= scal_queue[0];
-        sinr_idft_scal_valid <= 1'b1;
-        do @(posedge clk); while (!idft_sinr_scal_ready);
-        sinr_idft_scal_valid <= 1'b0;
-        if (scal_late[0]) late_dropped++;
-        void'(scal_queue.pop_front());
-        void'(scal_late.pop_front());
-        void'(scal_after.pop_front());
+        wait_cycles = $urandom_range(5);
+        while (wait_cycles > 0 && !tb_in_reset) begin
+          @(posedge clk);
+          wait_cycles--;
+        end
+        if (!tb_in_reset && scal_queue.size() != 0) begin
+          sinr_idft_scal <= scal_queue[0];
+          sinr_idft_scal_valid <= 1'b1;
+          do @(posedge clk); while (!idft_sinr_scal_ready && !tb_in_reset);
+          sinr_idft_scal_valid <= 1'b0;
+          if (!tb_in_reset) begin
+            if (scal_late[0]) late_dropped++;
+            void'(scal_queue.pop_front());
+            void'(scal_late.pop_front());
+            void'(scal_after.pop_front());
+          end
+        end
       end
+      if (tb_in_reset) sinr_idft_scal_valid <= 1'b0;
     end
   end
 
@@ -613,13 +717,117 @@ module tb_smo_idft;
     end
   endtask
 
+  // Reset of the block and its fabric in the middle of a job: the memory drops every open transfer, the
+  // neighbours withdraw their items, and the unit must come out of it idle and run the next job as new
+  bit reset_hit;
+  int resets;
+  int last_job_cycles;
+  bit quiet;
+  int sweeps;
+  task automatic reset_unit();
+    @(posedge clk);
+    rst_n <= 1'b0;
+    tb_in_reset = 1'b1;
+    jobq_idft_cmd_valid <= 1'b0;
+    seq_idft_go_valid <= 1'b0;
+    p1_done <= 1'b0;
+    repeat (3) @(posedge clk);
+    reads.delete();
+    writes.delete();
+    scal_queue.delete();
+    scal_late.delete();
+    scal_after.delete();
+    burst_open = 1'b0;
+    bursts_open = 0;
+    last_write_due = 0;
+    last_read_due = 0;
+    stall_until = 0;
+    stall_armed = 1'b0;
+    sample_stall_until = 0;
+    run_open = 1'b0;
+    read_failed = 1'b0;
+    ack_count = 0;
+    // Slots and job tags start again from reset, slot 0 first
+    job_slot = 1'b1;
+    scal_tag[0] = 1'b0;
+    scal_tag[1] = 1'b0;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    tb_in_reset = 1'b0;
+    resets++;
+    repeat (3) begin
+      @(posedge clk);
+      if (idft_seq_busy !== 1'b0 || idft_tile_own !== 1'b0 || idft_seq_op_valid !== 1'b0 ||
+          idft_seq_sample_valid !== 1'b0 || idft_seq_done_valid !== 1'b0 || idft_wr_beat_valid !== 1'b0 ||
+          idft_rd_req_valid !== 1'b0)
+        fail("unit not idle after a reset");
+    end
+  endtask
+
+  // The items that start a job: the UEs' commands, their scalars, the go and the end of the phase-1 writes
+  task automatic send_commands(input int count, input int index[UES], input int symbols);
+    for (int u = 0; u < count; u++) begin
+      repeat ($urandom_range(3)) @(posedge clk);
+      jobq_idft_cmd <= '0;
+      jobq_idft_cmd.slot <= job_slot;
+      jobq_idft_cmd.last <= u == count - 1;
+      jobq_idft_cmd.ue <= 5'(u);
+      jobq_idft_cmd.report_idx <= ue_report[u];
+      jobq_idft_cmd.size <= 6'(index[u]);
+      jobq_idft_cmd.n_symbols <= SMO_SYM_W'(symbols);
+      jobq_idft_cmd.mod <= ue_mod[u];
+      jobq_idft_cmd.bpsk <= ue_bpsk[u];
+      jobq_idft_cmd.area <= smo_addr_t'(ue_area[u]);
+      jobq_idft_cmd.llr_base <= smo_addr_t'(ue_llr[u]);
+      jobq_idft_cmd_valid <= 1'b1;
+      do @(posedge clk); while (!idft_jobq_cmd_ready);
+      jobq_idft_cmd_valid <= 1'b0;
+    end
+  endtask
+
+  // A cancelled job sends no scalars unless late is set. With late set, the last UE's scalars of a failed or
+  // cancelled job come only after its done, as smo_sinr may send them, and must be dropped.
+  task automatic queue_scalars(input int count, input int x0[UES], input int el[UES],
+                               input bit cancel, input bit late);
+    if (!cancel || late) begin
+      for (int u = 0; u < count; u++) begin
+        smo_tp_scal_t scal;
+        scal = '0;
+        scal.slot = job_slot;
+        scal.job_tag = scal_tag[job_slot];
+        scal.ue = 5'(u);
+        scal.x0 = 15'(x0[u]);
+        scal.el = 6'(el[u]);
+        scal.beta = ue_beta[u];
+        scal_queue.push_back(scal);
+        scal_late.push_back(late && u == count - 1);
+        scal_after.push_back(jobs_done + 1);
+      end
+    end
+  endtask
+
+  task automatic send_go(input bit cancel);
+    repeat ($urandom_range(5)) @(posedge clk);
+    seq_idft_go <= '0;
+    seq_idft_go.slot <= job_slot;
+    seq_idft_go.cancel <= cancel;
+    seq_idft_go_valid <= 1'b1;
+    do @(posedge clk); while (!idft_seq_go_ready);
+    seq_idft_go_valid <= 1'b0;
+  endtask
+
+  task automatic raise_p1_done();
+    repeat ($urandom_range(60)) @(posedge clk);
+    p1_done <= 1'b1;
+  endtask
+
   // One job of one or two TP UEs; with cancel set phase 2 does nothing, and error_at names the read beat
   // that fails (-1 for none). With in_pass2 set the failing beat is a random one of UE 0's pass 2 instead.
   // Jobs take turns at the slots unless same_slot is set.
   task automatic run_job(input int count, input int index[UES], input int symbols,
                          input int amplitude, input bit cancel, input int error_at,
                          input bit late = 1'b0, input bit in_pass2 = 1'b0,
-                         input bit same_slot = 1'b0);
+                         input bit same_slot = 1'b0, input int reset_at = -1);
     int x0[UES], el[UES], start;
     longint area;
     bit [1:0] sent;
@@ -658,59 +866,58 @@ module tb_smo_idft;
       end
     end
     read_failed = 1'b0;
+    sample_items = 0;
+    ops_apply = 0;
+    ops_whiten = 0;
+    ops_wload = 0;
+    ops_other = 0;
+    held_idle = 0;
+    first_op_at = -1;
+    last_write_at = -1;
+    first_sample_at = -1;
+    first_pass2_read_at = -1;
+    ops_before_pass2_read = 0;
+    foreach (p1_ops[k]) begin
+      p1_ops[k] = 0;
+      p1_idle_after[k] = 0;
+    end
+    p1_last_kind = 4;
     start = cycle;
     job_start = cycle;
     done_seen = 1'b0;
-    fork
-      for (int u = 0; u < count; u++) begin
-        repeat ($urandom_range(3)) @(posedge clk);
-        jobq_idft_cmd <= '0;
-        jobq_idft_cmd.slot <= job_slot;
-        jobq_idft_cmd.last <= u == count - 1;
-        jobq_idft_cmd.ue <= 5'(u);
-        jobq_idft_cmd.report_idx <= ue_report[u];
-        jobq_idft_cmd.size <= 6'(index[u]);
-        jobq_idft_cmd.n_symbols <= SMO_SYM_W'(symbols);
-        jobq_idft_cmd.mod <= ue_mod[u];
-        jobq_idft_cmd.bpsk <= ue_bpsk[u];
-        jobq_idft_cmd.area <= smo_addr_t'(ue_area[u]);
-        jobq_idft_cmd.llr_base <= smo_addr_t'(ue_llr[u]);
-        jobq_idft_cmd_valid <= 1'b1;
-        do @(posedge clk); while (!idft_jobq_cmd_ready);
-        jobq_idft_cmd_valid <= 1'b0;
-      end
-      // A cancelled job sends no scalars unless late is set. With late set, the last UE's scalars of a failed
-      // or cancelled job come only after its done, as smo_sinr may send them, and must be dropped.
-      if (!cancel || late) begin
-        for (int u = 0; u < count; u++) begin
-          smo_tp_scal_t scal;
-          scal = '0;
-          scal.slot = job_slot;
-          scal.job_tag = scal_tag[job_slot];
-          scal.ue = 5'(u);
-          scal.x0 = 15'(x0[u]);
-          scal.el = 6'(el[u]);
-          scal.beta = ue_beta[u];
-          scal_queue.push_back(scal);
-          scal_late.push_back(late && u == count - 1);
-          scal_after.push_back(jobs_done + 1);
+    reset_hit = 1'b0;
+    // A job with a reset runs its items beside a timer, and the rest keep the processes of the plain fork, whose
+    // places seed their random delays
+    if (reset_at < 0) begin
+      fork
+        send_commands(count, index, symbols);
+        queue_scalars(count, x0, el, cancel, late);
+        send_go(cancel);
+        raise_p1_done();
+      join
+      while (!done_seen) @(posedge clk);
+    end else begin
+      fork
+        begin
+          fork
+            send_commands(count, index, symbols);
+            queue_scalars(count, x0, el, cancel, late);
+            send_go(cancel);
+            raise_p1_done();
+          join
+          while (!done_seen) @(posedge clk);
         end
+        begin
+          repeat (reset_at) @(posedge clk);
+          reset_hit = 1'b1;
+        end
+      join_any
+      disable fork;
+      if (reset_hit) begin
+        reset_unit();
+        return;
       end
-      begin
-        repeat ($urandom_range(5)) @(posedge clk);
-        seq_idft_go <= '0;
-        seq_idft_go.slot <= job_slot;
-        seq_idft_go.cancel <= cancel;
-        seq_idft_go_valid <= 1'b1;
-        do @(posedge clk); while (!idft_seq_go_ready);
-        seq_idft_go_valid <= 1'b0;
-      end
-      begin
-        repeat ($urandom_range(60)) @(posedge clk);
-        p1_done <= 1'b1;
-      end
-    join
-    while (!done_seen) @(posedge clk);
+    end
     p1_done <= 1'b0;
     @(posedge clk);
     if (idft_seq_busy || idft_tile_own) fail("array or tile buffers still held after done");
@@ -739,6 +946,33 @@ module tb_smo_idft;
         end
       end
     end
+    last_job_cycles = cycle - start;
+    if (quiet) return;
+    // A lone pass 2 has no intermediate beats, so only its operations and idle cycles are given
+    if ($test$plusargs("profile") && ue_m2[0] == 1)
+      $display(
+          "profile N=%0d: lone pass 2, first operation %0d, first sample %0d, done %0d cycles after the start; APPLY %0d, WHITEN %0d, WLOAD %0d, other %0d; array held idle %0d cycles",
+          ue_prbs[0],
+          first_op_at - start,
+          first_sample_at - start,
+          cycle - start,
+          ops_apply,
+          ops_whiten,
+          ops_wload,
+          ops_other,
+          held_idle
+      );
+    if ($test$plusargs("profile") && ue_m2[0] > 1) begin
+      $display(
+          "profile N=%0d: first operation %0d, last intermediate beat %0d, first pass-2 beat %0d, first sample %0d, done %0d cycles after the start; APPLY %0d, WHITEN %0d, WLOAD %0d, other %0d, %0d before the first pass-2 beat; array held idle %0d cycles",
+          ue_prbs[0], first_op_at - start, last_write_at - start, first_pass2_read_at - start,
+          first_sample_at - start, cycle - start, ops_apply, ops_whiten, ops_wload, ops_other,
+          ops_before_pass2_read, held_idle);
+      $display(
+          "profile N=%0d pass 1: APPLY on registers 0 to 3 %0d %0d %0d %0d, WHITEN %0d; idle after them %0d %0d %0d %0d and %0d",
+          ue_prbs[0], p1_ops[0], p1_ops[1], p1_ops[2], p1_ops[3], p1_ops[4], p1_idle_after[0],
+          p1_idle_after[1], p1_idle_after[2], p1_idle_after[3], p1_idle_after[4]);
+    end
     for (int u = 0; u < count; u++) begin
       $display("N=%0d M=%0d %0dx%0d: %0d symbols, %0d cycles a symbol%s%s", ue_prbs[u], ue_m[u],
                ue_m1[u], ue_m2[u], symbols, (cycle - start) / (symbols * count),
@@ -751,6 +985,59 @@ module tb_smo_idft;
   string job;
   int symbols = 2;
   int amplitude = 12000;
+  int stride = 50;
+  int ues = 2;
+
+  // The reads a job of these UEs issues when nothing fails, intermediate writes and sample items of UE 0
+  function automatic int job_reads(input int count, input int index[UES]);
+    int total;
+    total = 0;
+    for (int u = 0; u < count; u++) begin
+      smo_tp_size_t size;
+      size = smo_tp_size_at(6'(index[u]));
+      total += symbols * int'(size.half_beats) * (size.m2 > 1 ? 2 : 1);
+    end
+    return total;
+  endfunction
+
+  // Sweeps: one job for each place of the event, every stride-th read beat, intermediate beat, sample item or
+  // cycle, each followed by an ordinary job that must not notice it
+  task automatic sweep(input string kind, input int index[UES]);
+    int places;
+    int reference[UES];
+    reference[0] = index[0];
+    reference[1] = index[0];
+    quiet = 1'b1;
+    run_job(ues, index, symbols, amplitude, 1'b0, -1);
+    case (kind)
+      "error":  places = job_reads(ues, index);
+      "write":  places = write_count;
+      "sample": places = sample_items;
+      default:  places = last_job_cycles;
+    endcase
+    for (int at = stride / 2; at < places; at += stride) begin
+      case (kind)
+        "error": run_job(ues, index, symbols, amplitude, 1'b0, at);
+        "write": begin
+          stall_at_write = at;
+          run_job(ues, index, symbols, amplitude, 1'b0, -1);
+          stall_at_write = -1;
+        end
+        "sample": begin
+          stall_at_sample = at;
+          run_job(ues, index, symbols, amplitude, 1'b0, -1);
+          stall_at_sample = -1;
+        end
+        default: run_job(ues, index, symbols, amplitude, 1'b0, -1, 1'b0, 1'b0, 1'b0, at);
+      endcase
+      sweeps++;
+      if (kind != "write" && kind != "sample") run_job(1, reference, 1, amplitude, 1'b0, -1);
+    end
+    quiet = 1'b0;
+    $display("N=%0d and N=%0d: %0d places of a %s event over %0d, %0d errors so far",
+             smo_tp_size_at(6'(index[0])).prbs, smo_tp_size_at(6'(index[1])).prbs,
+             (places + stride - 1 - stride / 2) / stride, kind, places, errors);
+  endtask
 
   initial begin
     int list  [  $];
@@ -772,6 +1059,9 @@ module tb_smo_idft;
     void'($value$plusargs("sample_hold=%d", sample_hold));
     void'($value$plusargs("write_hold=%d", write_hold));
     void'($value$plusargs("write_stall=%d", write_stall));
+    void'($value$plusargs("stride=%d", stride));
+    void'($value$plusargs("ues=%d", ues));
+    void'($value$plusargs("stall_length=%d", stall_length));
     if (!$value$plusargs("job=%s", job)) job = "single";
     if (!$value$plusargs("sizes=%s", sizes)) sizes = "all";
     if (sizes == "all") begin
@@ -815,10 +1105,35 @@ module tb_smo_idft;
           run_job(2, pair, symbols, amplitude, i % 2 == 0, i % 2 == 0 ? -1 : 0, 1'b1);
           run_job(2, pair, symbols, amplitude, 1'b0, -1, 1'b0, 1'b0, 1'b1);
         end
+        // Every ordered pair of the listed sizes as the two UEs of a job
+        "cross": begin
+          foreach (list[j]) begin
+            pair[1] = list[j];
+            run_job(2, pair, symbols, amplitude, 1'b0, -1);
+          end
+        end
+        // The same UE with half the symbols and then all of them: the difference is the steady-state cost of a
+        // symbol, and the rest is the start and end of the UE
+        "steady": begin
+          int half_cycles;
+          run_job(1, pair, symbols / 2, amplitude, 1'b0, -1);
+          half_cycles = last_job_cycles;
+          run_job(1, pair, symbols, amplitude, 1'b0, -1);
+          $display(
+              "N=%0d: %0d cycles a symbol in steady state, %0d cycles to start and end a UE",
+              ue_prbs[0], (last_job_cycles - half_cycles) / (symbols - symbols / 2),
+              last_job_cycles - symbols * ((last_job_cycles - half_cycles) / (symbols - symbols / 2)));
+        end
+        "error_sweep": sweep("error", pair);
+        "reset_sweep": sweep("reset", pair);
+        "write_stall_sweep": sweep("write", pair);
+        "sample_stall_sweep": sweep("sample", pair);
         default: fail({"unknown job ", job});
       endcase
       // Every kind of job is followed by an ordinary one, which must not notice it
-      if (job != "single" && job != "pair") run_job(1, pair, 1, amplitude, 1'b0, -1);
+      if (job != "single" && job != "pair" && job != "cross" && job != "steady" && job != "write_stall_sweep" &&
+          job != "sample_stall_sweep")
+        run_job(1, pair, 1, amplitude, 1'b0, -1);
     end
     if (checked == 0) fail("no sample checked");
     if (total_writes != 0 && bursts >= total_writes) fail("no write burst longer than one beat");
@@ -830,7 +1145,12 @@ module tb_smo_idft;
     if (scal_queue.size() != 0) fail("scalars left that were never taken");
     if (smo_chk_pkg::failures != 0)
       fail($sformatf("%0d checker assertions failed", smo_chk_pkg::failures));
+    if (job.len() > 6 && job.substr(job.len() - 6, job.len() - 1) == "_sweep") begin
+      if (sweeps == 0) fail("the sweep placed no event");
+      $display("%0d events placed, %0d resets", sweeps, resets);
+    end
     $display("%0d samples checked bit-exact, %0d errors", checked, errors);
+    $display("simulated %0d cycles", cycle);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
