@@ -914,3 +914,47 @@ weighted to stalls, errors and resets, but many of these joins never stall in an
        ``make synth UNIT=smo_idft``, the checker's ``a_twiddle_after_leaf``
      - Pass: 250,262 and 249,876 cycles, at most 251,233 over the soak draws, 5,783 cycles a symbol; -38 / -431 ps
        and 75,032 um2 against -50 / -496 ps and 75,355 um2 before (a06d284)
+
+Review of the overlapped steps of smo_idft
+------------------------------------------
+
+The overlap of smo_idft's steps and panel turns was worked through again with the requirements, the unit plan and
+the interface specification, and each case was then run on the unit testbench against the C model. These cases
+broke nothing: the smallest and largest sizes, sizes of one pass-1 step and of fused steps, every ordered pair of
+15 sizes as the two UEs of a job (``idft_size_pairs_sumac``), the same with write responses up to 1,500 cycles late
+(``idft_size_pairs_slow_acks_teak``), and a reset, a failed scratch read, a write stall and a sample stall placed
+in turn at every 89th cycle, 13th read beat, 9th intermediate beat and 29th sample item of two-UE jobs
+(``idft_reset_sweep_laurel``, ``idft_read_error_sweep_myrtle``, ``idft_write_stall_sweep_olive``,
+``idft_sample_stall_sweep_quince``), with a 17-cycle write stall at every intermediate beat of four sizes with
+short or odd panels (``idft_write_stall_short_sweep_sorrel``). ``make soak T='soak_idft_*'`` runs the same sweeps at
+finer strides and under held ready. A cancel reaches the unit only with the job's go, before its first read, so it
+cannot land in an overlap, and the failed read is the case that stops a job inside one. Counting the cycle budget
+of a full-carrier symbol again at the unit's ports found the two faults below, both in :doc:`units/idft`. The
+results in this section are those of ``make test T='idft_* gen_idft_plans_*'`` on this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 20 12
+
+   * - Case
+     - Severity
+     - Fix
+     - Test or run
+     - Result
+   * - smo_idft's cycles a symbol were given as the steady state, but they are a UE's whole phase 2 divided by its
+       12 symbols. At N = 270 and 720 cycles of latency the steady state is 5,685 cycles a symbol, not 5,783, and
+       at N = 1 it is 37, below the model's 42, not 109. The comparison with the model set the unit's whole phase 2
+       against the model's symbols alone (69,400 against 55,680, about 25% more), where like for like it is 22%
+     - minor
+     - The steady state has a column of its own, and phase 2 is compared with the model's 56,730, which includes its
+       start and the pass-2 weights
+     - ``idft_full_carrier_steady_walnut`` (a UE of 12 symbols against one of six)
+     - Pass: 5,685 cycles a symbol in steady state and 1,197 to start and end the UE at N = 270
+   * - The unit plan put the idle array cycles of pass 1 down to the panel turns, the 3- and 4-point steps held to
+       the tile port's 128 reads and writes a panel, and the 5-point step's latency. The 3-point step issues 160
+       operations a panel of 16 vectors, so the tile port cannot hold it, and at N = 270 it leaves about 15 cycles
+       a panel idle. Of about 860 idle cycles a symbol, about 680 follow the 5-point step and the UE's twiddle
+     - minor
+     - :doc:`units/idft` gives the idle cycles by the operation before them
+     - ``idft_full_carrier_steady_walnut`` with ``+profile``
+     - Pass: 62, 121 and 678 idle cycles a symbol after the 3-point, 4-point and 5-point steps with the twiddle

@@ -775,10 +775,11 @@ the full-carrier cycle target. These are its misses and weaknesses.
   T=top_tp_full_carrier`` on a06d284, 249,876 in the precoder build). It meets the 252,415 cycles the miss was
   listed at, on the seeds of ``make test`` and on the seven other draws of each build in ``make soak
   T='soak_*_juniper_*'`` (at most 251,233 cycles). Phase 1 takes about 176,800 cycles (the cycle model gives
-  170,100), and phase 2 about 69,400, against the model's 55,680. smo_idft runs 5,783 cycles a symbol at N = 270 and
-  720 cycles of latency (``make test T=idft_full_carrier_far_oak``) against the model's 4,640. By the unit's own
-  count the array needs 4,752 operations a symbol at N = 270 and sits idle about 128 cycles while each pass-1 panel
-  turns. The 3- and 4-point steps are held to the tile port's one read and one write a cycle (:doc:`units/idft`).
+  170,100), and phase 2 about 69,400, against the model's 56,730. smo_idft runs 5,685 cycles a symbol at N = 270 in
+  steady state at 720 cycles of latency, and takes 1,197 more to start and end the UE (``make test
+  T=idft_full_carrier_steady_walnut``), against the model's 4,640. By the unit's own count the array needs 4,752
+  operations a symbol at N = 270, and in pass 1 it sits idle about 860 cycles a symbol, most of them while the
+  panels turn and while the 5-point step waits on its results (:doc:`units/idft`).
 * smo_idft is larger than the array. Each of its vector, sample and turn banks is an array of its own of at most
   4,096 bits, the flow's limit for one inferred memory, so it synthesizes: 75,032 um2, 150% of the array's 49,877
   um2, with 64,500 registers, no multiplier and no SRAM (``make synth UNIT=smo_idft`` on a06d284). That is a design
@@ -855,8 +856,7 @@ the full-carrier cycle target. These are its misses and weaknesses.
   on the stimulus to be seen. No other seeds of that test were run.
 * The unit testbench of smo_idft ends with a count of the samples that matched, which reads as a pass even when
   every sample of a symbol was wrong (the errors are counted and fail the test all the same). It starts a job only
-  once every read and write of the one before is done, so the tail of a job never overlaps the start of the next,
-  and it has no reset in the middle of a job, which only the top-level tests drive.
+  once every read and write of the one before is done, so the tail of a job never overlaps the start of the next.
 * ``make test`` holds the full-carrier TP job to its listed figure on one memory draw a build. The draws of the
   juniper soak rows spread over about 1,900 cycles, and their worst is 1,182 cycles under the listed figure
   (``make soak T='soak_*_juniper_*'`` on a06d284).

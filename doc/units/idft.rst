@@ -793,7 +793,16 @@ four-state compares, and each sample must come exactly once. Every item must con
 before it ended, from ``tp_run_first`` to ``tp_run_last``. No handshake may be unknown after reset. Jobs
 alternate between the two slots unless a test keeps two on one slot. Scalars come from a queue of their own with
 the job tag of their slot, flipped at each job as smo_sinr_tp does, and a late one waits until its job is done.
-The modulation, ``x0``, ``eL`` and the areas are random.
+The modulation, ``x0``, ``eL`` and the areas are random. Every LLR run must cover exactly one group of rows for
+one n1, as the items table under "Passes" gives, or the whole symbol when M2 is 1.
+
+A test can also place one event at every stride-th point of a job, each time in a fresh job of the same sizes
+that is followed by an ordinary one: a reset of the unit and its memory a given number of cycles into the job, a
+failed read at a given beat, or write or sample ready held low for a set time from a given intermediate beat or
+sample item. After a reset, every valid, ``idft_seq_busy`` and ``idft_tile_own`` must be low and the next job
+must run as after power-up, with slot 0 and fresh job tags. With ``+profile`` the testbench counts each job's
+array operations by kind and the cycles in which the array is held without an operation, and splits those of
+pass 1 by the kind of operation before them.
 
 ===========================================  ========================================================================
 test                                         stimulus
@@ -831,13 +840,25 @@ test                                         stimulus
                                              up to 1,500 cycles
 ``idft_full_carrier_sample_hold_oak``        N = 243 and 270, four symbols, latency 720, sample ready dropped for up to
                                              400 cycles at a time
+``idft_size_pairs_sumac``                    every ordered pair of 15 sizes from 1 to 270 as the two UEs of a job
+``idft_size_pairs_slow_acks_teak``           every ordered pair of 11 sizes, two symbols, write responses at up to
+                                             1,500 cycles
+``idft_reset_sweep_laurel``                  a reset every 89 cycles into two-UE jobs of seven sizes
+``idft_read_error_sweep_myrtle``             a failed read at every 13th beat of two-UE jobs of ten sizes
+``idft_write_stall_sweep_olive``             write ready low for 300 cycles from every 9th intermediate beat, the same
+                                             jobs
+``idft_write_stall_short_sweep_sorrel``      write ready low for 17 cycles from every intermediate beat of N = 6, 9,
+                                             36 and 125, whose panels are short or have an odd vector
+``idft_sample_stall_sweep_quince``           sample ready low for 200 cycles from every 29th item, the same jobs
+``idft_full_carrier_steady_walnut``          N = 1, 64, 243 and 270 with 6 and then 12 symbols at latency 720, for the
+                                             steady-state figures, with ``+profile``
 ``idft_planted_bugs``                        the deliberate test bugs below, in a copy of the unit
 ``gen_idft_plans_model``                     the flattened plans of all 53 sizes against the NumPy model
 ``gen_idft_plans_current``                   the committed table is what the generator writes
 ===========================================  ========================================================================
 
 All run with ``make test T='idft_* gen_idft_plans_*'``. Every size is bit-exact with the C model in every
-test that runs it.
+test that runs it. ``make soak T='soak_idft_*'`` runs the sweeps at finer strides and under held ready, outside CI.
 
 ``dv/units/idft/planted_bugs.py`` puts each of these deliberate test bugs into a copy of ``rtl/smo_idft.sv``
 and runs the testbench on six sizes. These are test bugs, not options of the unit, and each one must be caught.
@@ -866,39 +887,47 @@ twiddle walk goes ahead of a leaf still issuing     the checker's ``a_twiddle_af
 Measured
 --------
 
-Cycles a data symbol in steady state, from the start of a UE's phase 2 to its done, divided by the symbols
-(``make test T=idft_full_carrier_larch`` for ideal memory, ``idft_full_carrier_far_oak`` for a latency of 720
-cycles). The model's figure is that of the table above.
+The first two columns give the cycles of a UE of 12 data symbols, from the start of its phase 2 to its done,
+divided by the symbols (``make test T=idft_full_carrier_larch`` for ideal memory, ``idft_full_carrier_far_oak``
+for a latency of 720 cycles). They include the start and end of the UE, which the latency of 720 cycles lengthens
+by about 700 cycles. The steady state is the difference between a UE of 12 symbols and one of six, divided by six,
+at 720 cycles (``make test T=idft_full_carrier_steady_walnut``), and it is the figure that compares with the
+model's, which is that of the table above.
 
-=====  ===========  ===============  =========
-N      ideal        720 cycles       model
-=====  ===========  ===============  =========
-1      51           109              42
-64     1,063        1,127            720
-243    6,071        6,134            4,976
-270    5,723        5,783            4,640
-=====  ===========  ===============  =========
+=====  ===========  ===============  ============  =========
+N      ideal        720 cycles       steady state  model
+=====  ===========  ===============  ============  =========
+1      51           109              37            42
+64     1,063        1,127            1,028         720
+243    6,071        6,134            6,026         4,976
+270    5,723        5,783            5,685         4,640
+=====  ===========  ===============  ============  =========
 
 A step ends in the cycle its last result is written and the next step's first operation goes out two cycles later,
 and a pass-1 twiddle walk starts ahead of its leaf's results, so the result registers and the later magnitudes add
-no cycle to a step's turnaround. For the full carrier phase 2 takes about 69,400 cycles at 720 cycles of latency
-against the model's 55,680. The whole job takes 250,262 cycles against the specification's 240,000 (``make test
-T=top_tp_full_carrier`` on a06d284, 249,876 in the precoder build). The test memory keeps the write DMA's limit of
-128 outstanding bursts for the intermediate writes, but the LLR runs go to the testbench, so the figures leave out
-the write DMA's time for them.
+no cycle to a step's turnaround. For the full carrier phase 2 takes about 69,400 cycles at 720 cycles of latency,
+1,197 of them to start and end the UE, against the model's 56,730 (55,680 for the symbols, 1,018 to start the first
+panel and 32 for the pass-2 weights). The steady state is 23% above the model's. The whole job takes 250,262
+cycles against the specification's 240,000 (``make test T=top_tp_full_carrier`` on a06d284, 249,876 in the
+precoder build). The test memory keeps the write DMA's limit of 128 outstanding bursts for the intermediate
+writes, but the LLR runs go to the testbench, so the figures leave out the write DMA's time for them.
 
 The array alone needs more cycles than the model assumes. The full carrier's pass 1 issues 2,052 operations a symbol
 (54 vectors of 10, 8, 12 and 8) and its pass 2 2,700 (60 rows of 45), 4,752 in all against the model's 4,512,
 because a twiddle row of 18 entries takes three requests of eight lanes and a 6-point product takes a whole word.
-Most of the rest of the gap to the table's figure is in pass 1. While a panel turns, for 128 cycles beside the drain
-of the panel before, the array has nothing to do. The 3-point and 4-point steps are held to the tile port's one read
-and one write a cycle, 128 of each a step for a panel of 16 vectors. The 5-point step and the UE's twiddle wait on
-the latency of each vector's results, with only four vectors in the gather register.
+Most of the rest of the gap to the table's figure is in pass 1, where the array is held without an operation
+about 860 cycles a symbol (``make test T=idft_full_carrier_steady_walnut``, which splits these cycles by the
+operation before them). About 680 of them follow the 5-point step and the UE's twiddle. They hold the panel
+turns, during which the array has nothing to do for about 128 cycles beside the drain of the panel before, and
+the waits of the 5-point step and the twiddle on the latency of each vector's results, with only four vectors in
+the gather register. The 4-point step's 128 operations a panel of 16 vectors match the tile port's one read and
+one write a cycle, and it leaves about 30 cycles a panel idle. The 3-point step is bound by its own 160 operations
+a panel and leaves only about 15 idle, at the change to the next step.
 
 Known limits
 ------------
 
-* The unit misses the full-carrier target. Its phase 2 takes about 25% more than the model's, where the
+* The unit misses the full-carrier target. Its phase 2 takes about 22% more than the model's, where the
   job's budget allows about 12% more (see "Measured").
 * For M2 above 1 an LLR run is at most eight samples long (5,184 runs for the full carrier against the
   model's 54 runs of 16 a panel, which is 2,592), so the write DMA writes about twice as many LLR bursts as the
