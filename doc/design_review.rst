@@ -925,7 +925,7 @@ broke nothing: the smallest and largest sizes, sizes of one pass-1 step and of f
 (``idft_size_pairs_slow_acks_teak``), and a reset, a failed scratch read, a write stall and a sample stall placed
 in turn at every 89th cycle, 13th read beat, 9th intermediate beat and 29th sample item of two-UE jobs
 (``idft_reset_sweep_laurel``, ``idft_read_error_sweep_myrtle``, ``idft_write_stall_sweep_olive``,
-``idft_sample_stall_sweep_quince``), with a 17-cycle write stall at every intermediate beat of four sizes with
+``idft_sample_stall_sweep_medlar``), with a 17-cycle write stall at every intermediate beat of four sizes with
 short or odd panels (``idft_write_stall_short_sweep_sorrel``). ``make soak T='soak_idft_*'`` runs the same sweeps at
 finer strides and under held ready. A cancel reaches the unit only with the job's go, before its first read, so it
 cannot land in an overlap, and the failed read is the case that stops a job inside one. Counting the cycle budget

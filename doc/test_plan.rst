@@ -429,6 +429,13 @@ a lower figure means more stalls.
        (precoder build), ``make soak T='soak_*_juniper_*'``
      - 7
      - 7
+   * - idft
+     - The smo_idft unit testbench, which has no build: a reset every 37 or 41 cycles, a failed read at every 7th
+       or 5th beat, a write stall from every 3rd intermediate beat and a sample stall from every 5th item of
+       two-UE jobs of ten sizes, some under held ready, and every ordered pair of 11 sizes under held ready. They
+       pass in 843 s of wall time one at a time (``make soak T='soak_idft_*' SOAK_JOBS=1`` on 975d4fe)
+     - 7
+     - 0
 
 The last run of ``make soak`` gave the figures below, which leave out the juniper runs. Every run passed within its
 cycle watchdog and none ran into its time limit. A rerun repeats every cycle count, since the seeds fix the

@@ -849,7 +849,7 @@ test                                         stimulus
                                              jobs
 ``idft_write_stall_short_sweep_sorrel``      write ready low for 17 cycles from every intermediate beat of N = 6, 9,
                                              36 and 125, whose panels are short or have an odd vector
-``idft_sample_stall_sweep_quince``           sample ready low for 200 cycles from every 29th item, the same jobs
+``idft_sample_stall_sweep_medlar``           sample ready low for 200 cycles from every 29th item, the same jobs
 ``idft_full_carrier_steady_walnut``          N = 1, 64, 243 and 270 with 6 and then 12 symbols at latency 720, for the
                                              steady-state figures, with ``+profile``
 ``idft_planted_bugs``                        the deliberate test bugs below, in a copy of the unit
