@@ -452,9 +452,16 @@ a lower figure means more stalls.
        (``make soak T='soak_*_quince_*' SOAK_JOBS=1`` on 98393af), the slowest job at 27% of its bound
      - 6
      - 5
+   * - idft
+     - The smo_idft unit testbench, which has no build: a reset every 37 or 41 cycles, a failed read at every 7th
+       or 5th beat, a write stall from every 3rd intermediate beat and a sample stall from every 5th item of
+       two-UE jobs of ten sizes, some under held ready, and every ordered pair of 11 sizes under held ready. They
+       pass in 843 s of wall time one at a time (``make soak T='soak_idft_*' SOAK_JOBS=1`` on 975d4fe)
+     - 7
+     - 0
 
 The figures below are those of the last full run of ``make soak`` on record, entered at 6cf3236, before
-transform precoding, the probe rows and the juniper and quince rows joined the list, so they are not this tree's.
+transform precoding, the probe rows and the juniper, quince and idft rows joined the list, so they are not this tree's.
 No later full run of ``make soak`` is recorded. In that run every row passed within its cycle watchdog and none ran into its time limit.
 A rerun repeats every cycle count, since the seeds fix the stimulus.
 
