@@ -578,6 +578,17 @@ weaknesses.
 * The unit testbench of smo_idft ends with a count of the samples that matched, which reads as a pass even when
   every sample of a symbol was wrong (the errors are counted and fail the test all the same). It starts a job only
   once every read and write of the one before is done, so the tail of a job never overlaps the start of the next.
+* The unit's review sweeps (``idft_reset_sweep_laurel``, ``idft_read_error_sweep_myrtle``,
+  ``idft_write_stall_sweep_olive``, ``idft_sample_stall_sweep_medlar`` and their soak rows) place one event every
+  so many cycles, beats or items under random latencies, so they do not try every cycle alignment. They were
+  written without the RTL and were shown to fail only on copies of the testbench with deliberate test bugs, not
+  on planted bugs in the RTL. After a reset they check the unit idle for three cycles only.
+* Pass 2 of a TP UE takes its first beat 29 cycles after the last intermediate beat of pass 1, at either memory
+  latency, so the last drain of pass 1 is not overlapped with anything. That costs a few hundred cycles a UE and
+  is not described in :doc:`units/idft`.
+* The phase split of the full-carrier job given above (about 176,800 and 69,400 cycles) is approximate. With the
+  model's start (4,866) and end (1,540) of the job it adds up to about 252,600 cycles against the 250,262 measured, and it was
+  not measured again on this tree.
 * Found by reasoning: after a failed or cancelled job, smo_idft reports done without waiting for the responses of
   intermediate writes it already issued. The job itself completes only after every write response, but a later job
   in the other slot that reuses the same scratch bytes could read them before those writes land. No test or proof
