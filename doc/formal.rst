@@ -76,7 +76,7 @@ A mutant that survives its tests and cannot be caught is proved equivalent to th
 ``python3 dv/mutants/prove_survivor.py ID --control OTHER``. The script extracts ``rtl/`` as committed into its own
 folder under ``build/formal/equivalence/ID/``, applies the row to a second copy and runs eqy with the unit's top
 module from the first copy as gold and from the second as gate. Both sides are read by the same frontend with the
-same parameters.
+same parameters. The rows of smo_idft are proved on a scope cut out of the unit instead (see below).
 
 Every proof runs in a folder of its own named after its row, with its control inside, so two proofs that run at
 once never share a folder. Within one ``make formal`` a control whose job is exactly the same for several rows (the
@@ -180,6 +180,16 @@ covers both builds. A first m14 job left only ``first_cmd_q`` unmatched and fail
      - the request between the two (``req``, ``u_rd.req_q``, ``u_rd.idft_rd_req``, ``u_plan.idft_rd_scr_req``),
        ``u_rd.beats`` and ``u_plan.emit_req``
      - m106
+   * - m104
+     - a scope cut out of smo_idft: the flops of ``tw_mask_q`` and ``tw_req_q`` and the twiddle generator's first
+       register stage (60 cells), one job for both builds
+     - ``tw_mask_q``
+     - m103
+   * - m108
+     - a scope cut out of smo_idft: the cells of the two expressions that read ``pre`` (10 cells), one job for
+       both builds
+     - none
+     - m107
 
 In the ``make formal`` of a clean-clone ``make ci`` on commit 627d3b7 (8 cores, beside other jobs, load average
 14 to 20), the six proofs ran at once beside the SymbiYosys jobs, each proof with its jobs side by side, and
@@ -261,28 +271,84 @@ when the row's scope names it under ``extra``. ``python3 dv/mutants/run_equivale
 374f92e: both builds in 22 and 21 seconds, and the control m106 failed with a trace in 12 seconds, at a load
 average of about 12.
 
-The survivors m104 and m108 of smo_idft have no proof. An eqy job on the whole unit for m108, with the twiddle
-generator, the phase keeper and the read walker boxed, proved 178 of its 716 partitions within two minutes, but
-the partition that holds the unit's banks (a 37 MB RTLIL file) had taken 7.5 GB and over five minutes while
-being turned into an AIG, still growing, when the job was stopped. A proof in ``make formal`` of that size was
-not pursued.
-
-Without the ``group *`` line the same job splits into 1,208 small partitions, and with the twiddle generator kept
-for m104 into 1,584. Of these, 48 read the table behind ``step_entry``, which reaches each such partition as a ROM
-of 1,024 words of 77 bits, and mapping it takes about 20 seconds and 1.3 GB per partition. On two cores the m108 job
-had proved 338 partitions after four minutes and was slowing down, so neither row fits the time of ``make formal``
-this way. Mapping the memories before the compare (``memory_map`` in both read scripts) splits the unit into over
-8,500 partitions, and partitioning alone had run for four minutes at 1.8 GB when it was stopped. For m104, with
-``tw_mask_q``, ``tw_req_q`` and the generator's lane and valid stages (``u_tw.lane_s``, ``u_tw.valid_s`` and their
-ports) unmatched, the 274 partitions that hold the mutated register all passed in 65 seconds. m108 leaves the
-elaborated netlist unchanged. After ``prep`` the two sides differ only in their source locations, because the
-constant ``pass2`` removes ``pre`` from the logic.
-
 The SymbiYosys miters that these proofs replace took 309 to 679 seconds for m14 and 270 to 489 seconds for m20 in
 earlier runs on this machine, and every eqy job of those rows took less.
 In an earlier run at a load average of about 25, before eqy's buffers were left out, one m14 job took 547 seconds
 and an m42 job had not finished after 12 minutes when the run was stopped. Most of a job queue job is spent
 reading the unit and turning it into gates. PDR itself took under half a minute for m14.
+
+Proofs on a scope of smo_idft
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+smo_idft is too large for an eqy job of its own within ``make formal``. Its banks and step table alone take
+gigabytes and many minutes to turn into gates. Its rows m104 and m108 are therefore proved on a scope, a small
+set of cells cut out of the elaborated unit, and the rest of the unit is shown to be the same netlist in both
+copies. ``prove_survivor.py`` does this for a row whose entry in ``ROWS`` names ``scope_cells`` (yosys selections)
+or ``scope_lines`` (lines of the row's file, given by their text), in three steps:
+
+1. Each copy is elaborated on its own with ``read_slang`` and ``prep -top smo_idft``, from ``rtl/`` at the same
+   relative path in a folder of its own, so that the names yosys generates agree between the two. The scope's
+   cells are then moved into a module of their own (``submod``). Wires with private names between the scope and
+   the rest first get public names made from their own, because ``submod`` would otherwise number them in an
+   order that changes from run to run.
+2. The rest of the unit, which we call the context, is written with the scope as a black box, so the scope's
+   ports and their directions are part of it. The two contexts must be the same netlist line for line, once
+   source locations are dropped and the module's connections are sorted (yosys writes them in no fixed order).
+   Any difference fails the job, and eqy does not run.
+3. eqy proves the gate copy's scope equal to the gold copy's, with the settings of the other proofs: registers
+   start at zero, reset is a free input, one partition, ABC's ``lcorr`` and PDR.
+
+Equal contexts fed by scopes whose outputs agree in every cycle for any inputs give equal units. In each cycle the
+scope's inputs are equal because the contexts are, so its outputs are equal, and so is the next state of the
+context. The argument holds for any choice of cells, so a poorly chosen scope can only make the proof fail. The
+scope's inputs are free in the eqy job, which means that the proof never relies on what the context drives into
+them.
+
+For m104 the two copies differ only in the reset value of ``tw_mask_q``. The scope holds the flops of
+``tw_mask_q`` and ``tw_req_q`` and every cell that ``tw_mask_q`` reaches up to the generator's first register
+stage, that is its rotation, quarter and lane-enable registers of stage 1. We end it there because the later
+stages are wide arithmetic that the prover handles slowly. ``tw_mask_q`` itself is left unmatched, and eqy shows
+that the difference never reaches a stage-1 register, as ``tw_req_q`` is 0 whenever the two copies of
+``tw_mask_q`` differ.
+
+For m108 the two copies elaborate to the same netlist, since the constant ``pass2`` removes ``pre`` from the
+logic of that call. Here step 2 carries the proof: it shows everything outside the scope to be identical, and the
+job also reports that the two scopes are the same netlist. eqy then proves the scope, the cells of the two
+expressions of ``begin_step`` and ``kind_at`` that read ``pre``, equal. For two identical netlists this adds
+nothing, but it runs so that the proof reads logic of the changed file, as every proof must.
+
+The controls m103 (``ahead_count_q`` reset to ones) and m107 (``drain_rd_word_q`` reset to ones) are rows of
+smo_idft that the tests kill. Both lie outside the scopes, so both fail at step 2, where the contexts differ in
+the one line that holds the reset value. For that reason they do not show that eqy on a scope can fail. That was
+checked by hand with deliberate test bugs in copies of smo_idft. With ``tw_req_q`` reset to 1 inside m104's scope
+the contexts were identical and eqy failed with a trace. With ``!pre`` turned into ``pre`` inside m108's scope the
+netlist changed shape, and the job failed at step 2.
+
+``python3 dv/mutants/run_equivalence_proofs.py m104 m108`` passed on 9889635, run under
+``make -j3`` so that two jobs ran at once, pinned to two cores, at a load average of about 8. The whole command
+took 176 seconds, and no process of it used more than 0.9 GB. Each job prints its peak, the largest resident size
+of any program it started:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 30 30
+
+   * - Row
+     - Row's job (one for both builds)
+     - Control
+     - Whole proof
+   * - m104
+     - PASS, 87 s, 871 MB
+     - m103 FAIL at step 2, 88 s, 846 MB
+     - 172 s
+   * - m108
+     - PASS, 84 s, 828 MB
+     - m107 FAIL at step 2, 88 s, 884 MB
+     - 176 s
+
+Nearly all of a job is the two elaborations, 36 to 40 seconds each, which run one after the other in the job's
+slot. The cut takes about 6 seconds a copy and eqy 1 to 3 seconds. These proofs have not yet been timed inside a
+whole ``make formal``.
 
 FIFO and register slice
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -552,6 +618,11 @@ What is not covered
   phase-1 write. The harness records the writes of the running job only, so an unanswered write of an earlier
   job to the same place is outside both the proof and the checker.
 * The other units (job queue, tile, array, sequencer, factorization, SINR, demapper) have no formal proofs of
-  their properties. The eqy proofs only show fourteen one-line changes equivalent to the design, two of the job
-  queue, three of the sequencer, one of smo_ldl_out, two of the read DMA, two of smo_idft_rd and one each of
-  smo_demap, smo_idft_phase, smo_wr_dma_tp and the write DMA's packer.
+  their properties. The eqy proofs only show sixteen one-line changes equivalent to the design, two of the job
+  queue, three of the sequencer, one of smo_ldl_out, two of the read DMA, two of smo_idft_rd, two of smo_idft and
+  one each of smo_demap, smo_idft_phase, smo_wr_dma_tp and the write DMA's packer.
+* The scope proofs of smo_idft compare the two contexts exactly. A row that adds or removes a cell shifts the
+  names yosys generates across the unit, so its job fails at that compare even when the change is equivalent.
+  The method suits only rows that leave the netlist outside the scope unchanged. It also relies on read_slang
+  giving the same names in two runs, which held in every run so far. A difference of that kind fails a proof and
+  never passes one.

@@ -598,7 +598,7 @@ Verification
   cycles of the start (PDR frames 3, 2 and 0), so they do not show that a difference hidden for many cycles would
   be found. The control runs in the detection build only, so the precoder build's job is not itself shown to be
   able to fail.
-* ``make formal`` runs the six equivalence proofs beside the SymbiYosys jobs. In the clean-clone ``make ci`` on
+* ``make formal`` runs the equivalence proofs beside the SymbiYosys jobs. In the clean-clone ``make ci`` on
   627d3b7 it took about ten minutes, with the m42 proof at 524 s and the reorder buffer's proof at 9.4 minutes
   (:doc:`formal`). In an earlier run at a load average of about 25, before eqy's buffers were left out, one m14 job
   took 547 seconds and an m42 job had not finished after 12 minutes, so on a loaded machine the m42 proof can come
@@ -610,17 +610,16 @@ Verification
   being changed again when the repairs' rows (m89 to m101) were drawn: the scratch hold and close states of
   smo_rd_dma_plan (:doc:`mutants`). Its repair tests are not yet measured by any deliberate test bug there.
   smo_idft's repaired lines were drawn later (m107 to m109).
-* Mutants m104 and m108 of smo_idft survive the unit's 22 simulations and have neither a proof nor a waiver, so
-  ``dv/mutants/run_mutants.py``, which ``make mutants`` runs, counts both as failed, and ``.ci/run`` fails with it
-  (``104 passed, 2 failed`` on 89c2174). Both are equivalent by reading.
-  m104 sets the reset value of ``tw_mask_q`` to ones, but the twiddle generator reads the lane enables only with a
-  request, and ``tw_req_q``, which reset clears, is loaded in the same cycle. m108 passes 1 as the ``pre`` argument
-  of ``begin_step`` at the end of a pass-1 step, and that argument is read only together with ``pass2``, which the
-  call sets to 0. An eqy job on the whole of smo_idft did not get past turning its banks into an AIG, and split into
-  single nets it spends about 20 seconds on the step table in each of 48 partitions (:doc:`formal`), so neither
-  row has a proof that fits ``make formal``. The two waivers that ``make mutants`` allows are taken by m78 and m86.
-  The eight new rows also sample thinly: 255 candidate lines changed in smo_idft since 31f87f1 and 19 in smo_idft_rd
-  carry five rows between them, at the units' own shares.
+* The proofs of m104 and m108 run on scopes cut out of smo_idft, with the rest of the unit compared as a netlist
+  (:doc:`formal`). Their controls, m103 and m107, lie outside the scopes and fail at that compare, so no control
+  in ``make formal`` shows that eqy on a scope of smo_idft can fail. Only a deliberate test bug inside m104's
+  scope, run by hand, showed it. For m108 the two copies elaborate to the same netlist, so its proof rests on the
+  compare and on the frontend, and its eqy step compares two identical scopes. The compare is exact, so a row that
+  adds or removes a cell fails it even when the change is equivalent, and it relies on read_slang naming the same
+  design alike in two runs. The m104 scope is chosen by wire names and the m108 scope by the text of two lines of
+  ``rtl/smo_idft.sv``. A job whose scope is no longer found fails.
+* The eight rows drawn on smo_idft's later rework sample thinly: 255 candidate lines changed in smo_idft since
+  31f87f1 and 19 in smo_idft_rd carry five rows between them, at the units' own shares.
 * The same clean-clone ``make ci`` (``.ci/run`` with an empty HOME on 8 cores, beside other jobs on the machine)
   passed in 4,439 s, over the requirement's hour: lint 1.5 minutes, test 22.5, elab 1, mutants 25 (12 of them the
   baseline's test runs), coverage 15 and formal 10. Since then the mutant baseline takes its test results from
@@ -911,8 +910,10 @@ the full-carrier cycle target. These are its misses and weaknesses.
   (480 time-sample items took 528 cycles with both offered, ``make test T=wr_dma_tp_rate``).
 * ``.ci/run`` takes 1,403 s on a clean clone with an empty HOME and 8 free cores (89c2174, :doc:`signoff`), under
   the specification's 40 minutes. The test step alone takes 1,267 s and the mutants wait for its results, so a
-  slower machine or more top-level tests would eat that margin first. It fails, in ``make mutants`` alone, on the
-  two survivors m104 and m108 below.
+  slower machine or more top-level tests would eat that margin first. On that commit it failed, in ``make
+  mutants`` alone, on the two survivors m104 and m108, which now have proofs (:doc:`formal`). ``.ci/run`` has not
+  been run since they were added, so the time that the two proofs add to ``make formal`` has not been measured
+  there.
 * The error budget of the TP IDFT assumes frequency-domain blocks of a Gaussian-like spread. A strongly peaked or
   sparse spectrum loses more bits in the leaf steps, and no test measures such signals. The rule that no step
   saturates is derived on paper and checked on random, corner and constant words only

@@ -364,7 +364,7 @@ The rows of smo_idft and its helpers, m64 to m72, and the new rows m102 to m109 
 with ``PYTHON_CPU_COUNT=2`` so that the baseline too ran two tests at once. The first run took 47 seconds of
 baseline and 150 seconds of rows. m64 to m67, m69, m70 and m72 were killed on their moved lines, and m68 and m71
 stand on their proofs. Of the new rows five were killed and three survived, m104, m105 and m108, all of them
-equivalent by reading:
+equivalent and now proved so with eqy:
 
 * m104 sets the reset value of ``tw_mask_q`` to ones. The twiddle generator takes its lane enables only with a
   request, and ``tw_req_q``, which reset clears, is loaded in the same cycle as ``tw_mask_q``, so the reset value
@@ -373,17 +373,17 @@ equivalent by reading:
   address and length except the empty one that closes the reads, and smo_rd_dma_plan reads neither from an empty
   request.
 * m108 passes 1 as the ``pre`` argument of ``begin_step`` at the end of a pass-1 step. That argument is read only
-  together with ``pass2``, which the call sets to 0. Run by hand on both copies, the synthesis tool's
-  reference writer (the input of ``make eq``) wrote the same design for the changed copy as for the unit, byte
-  for byte.
+  together with ``pass2``, which the call sets to 0, and both copies elaborate to the same netlist.
 
-m105 is proved equivalent with its reader in a scope of its own (:doc:`formal`). m104 and m108 have no proof, as
-an eqy job on the whole of smo_idft did not get past turning the unit's banks into an AIG, and no waiver, as m78
-and m86 take the two that the run allows. Both are listed in :doc:`known_issues`. A second run of the same
-rows, with the proof of m105 in place, ended with ``15 passed, 2 failed`` (12 killed, m68, m71 and m105 proved
-equivalent, m104 and m108 survived), in 87 seconds of baseline and 139 seconds of rows at a load average of 8 to
-12. In that run m64, m65 and m109 were first caught by another test of their glob. The table gives the first run.
-A third run, after ``panel_count`` of smo_idft took its row count as an argument, gave the same verdicts.
+m105 is proved equivalent with its reader in a scope of its own. m104 and m108 are proved on scopes cut out of
+smo_idft, with the rest of the unit shown to be the same netlist in both copies (:doc:`formal`). A second run of
+the same rows, with the proof of m105 but not yet those of m104 and m108 in place, ended with ``15 passed, 2
+failed`` (12 killed, m68, m71 and m105 proved equivalent, m104 and m108 survived), in 87 seconds of baseline and
+139 seconds of rows at a load average of 8 to 12. In that run m64, m65 and m109 were first caught by another test
+of their glob. The table gives the first run. A third run, after ``panel_count`` of smo_idft took its row count as
+an argument, gave the same verdicts. With the two proofs listed, ``python3 dv/mutants/run_mutants.py -j 1 m104
+m108`` on 9889635, through the environment that ``make mutants`` sets, ended with ``2 passed, 0 failed``
+(both proved equivalent, their tests not run) after a baseline of 57 seconds.
 
 The reason below is the first failing check the run printed.
 
@@ -909,8 +909,8 @@ The reason below is the first failing check the run printed.
    * - m104
      - idft
      - data
-     - survived
-     - none, equivalent by reading and not proved (:doc:`known_issues`)
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
    * - m105
      - idft_rd
      - control
@@ -929,8 +929,8 @@ The reason below is the first failing check the run printed.
    * - m108
      - idft
      - control
-     - survived
-     - none, equivalent by reading and not proved (:doc:`known_issues`)
+     - proved equivalent
+     - eqy proof in ``dv/mutants/proved_equivalent.tsv``
    * - m109
      - idft
      - data
