@@ -445,25 +445,23 @@ Mutants
 * The lines that the repairs to release 1.1 changed in smo_rd_dma carry no mutant rows: the scratch hold and close
   states of smo_rd_dma_plan (:doc:`mutants`). Its repair tests are not measured by any deliberate test bug there.
   smo_idft's repaired lines carry m107 to m109.
-* Mutants m104 and m108 of smo_idft survive the unit's 22 simulations and have neither a proof nor a waiver, so
-  ``dv/mutants/run_mutants.py``, which ``make mutants`` runs, counts both as failed, and ``.ci/run`` fails with it
-  (``104 passed, 2 failed`` on 89c2174). Both are equivalent by reading.
-  m104 sets the reset value of ``tw_mask_q`` to ones, but the twiddle generator reads the lane enables only with a
-  request, and ``tw_req_q``, which reset clears, is loaded in the same cycle. m108 passes 1 as the ``pre`` argument
-  of ``begin_step`` at the end of a pass-1 step, and that argument is read only together with ``pass2``, which the
-  call sets to 0. An eqy job on the whole of smo_idft did not get past turning its banks into an AIG, and split into
-  single nets it spends about 20 seconds on the step table in each of 48 partitions (:doc:`formal`), so neither
-  row has a proof that fits ``make formal``. The two waivers that ``make mutants`` allows are taken by m78 and m86.
-  The eight new rows also sample thinly: 255 candidate lines changed in smo_idft since 31f87f1 and 19 in smo_idft_rd
-  carry five rows between them, at the units' own shares.
+* The proofs of m104 and m108 run on scopes cut out of smo_idft, with the rest of the unit compared as a netlist
+  (:doc:`formal`). Their controls, m103 and m107, lie outside the scopes and fail at that compare, so no control
+  in ``make formal`` shows that eqy on a scope of smo_idft can fail. Only a deliberate test bug inside m104's
+  scope, run by hand, showed it. For m108 the two copies elaborate to the same netlist, so its proof rests on the
+  compare and on the frontend, and its eqy step compares two identical scopes. The compare is exact, so a row that
+  adds or removes a cell fails it even when the change is equivalent, and it relies on read_slang naming the same
+  design alike in two runs. The m104 scope is chosen by wire names and the m108 scope by the text of two lines of
+  ``rtl/smo_idft.sv``. A job whose scope is no longer found fails.
+* The eight rows drawn on smo_idft's later rework sample thinly: 255 candidate lines changed in smo_idft since
+  31f87f1 and 19 in smo_idft_rd carry five rows between them, at the units' own shares.
 
 Run time and limits
 ~~~~~~~~~~~~~~~~~~~
 
 * ``.ci/run`` takes 1,403 s on a clean clone with an empty HOME and 8 free cores (89c2174, :doc:`signoff`, "CI
   run time"), under the specification's 40 minutes. The test step alone takes 1,267 s and the mutants wait for its
-  results, so a slower machine or more top-level tests would eat that margin first. It fails, in ``make mutants``
-  alone, on the two survivors m104 and m108 above.
+  results, so a slower machine or more top-level tests would eat that margin first.
 * Every wall-clock limit makes a verdict depend on the machine's load: the time-out of each test in its
   ``tests.list`` (300 s unless set), the ``timeout`` of each SymbiYosys job and the 30 minutes that ``make formal``
   gives each equivalence proof. A limit that is reached fails the check and never passes it, and in ``make mutants``
@@ -644,9 +642,20 @@ weaknesses.
   now in the slot. smo_jobq reuses a slot only after its job has completed, so this is not reached at the top
   level.
 * smo_wr_dma keeps four bits of each intermediate burst's length in its acknowledged-beat count, so a burst
+<<<<<<< HEAD
   over 16 beats would be miscounted (its checker fires on one). It serves LLR runs after intermediate bursts, and
   ``make test T=wr_dma_tp_rate`` offers the samples only after the last intermediate beat, so the cost of LLR
   beats waiting behind intermediate bursts is not measured.
+=======
+  over 16 beats would be miscounted (its checker fires on one), and it serves LLR runs after intermediate bursts
+  (480 time-sample items took 528 cycles with both offered, ``make test T=wr_dma_tp_rate``).
+* ``.ci/run`` takes 1,403 s on a clean clone with an empty HOME and 8 free cores (89c2174, :doc:`signoff`), under
+  the specification's 40 minutes. The test step alone takes 1,267 s and the mutants wait for its results, so a
+  slower machine or more top-level tests would eat that margin first. On that commit it failed, in ``make
+  mutants`` alone, on the two survivors m104 and m108, which now have proofs (:doc:`formal`). ``.ci/run`` has not
+  been run since they were added, so the time that the two proofs add to ``make formal`` has not been measured
+  there.
+>>>>>>> prove-split
 * The error budget of the TP IDFT assumes frequency-domain blocks of a Gaussian-like spread. A strongly peaked or
   sparse spectrum loses more bits in the leaf steps, and no test measures such signals. The rule that no step
   saturates is derived on paper and checked on random, corner and constant words only
