@@ -642,20 +642,9 @@ weaknesses.
   now in the slot. smo_jobq reuses a slot only after its job has completed, so this is not reached at the top
   level.
 * smo_wr_dma keeps four bits of each intermediate burst's length in its acknowledged-beat count, so a burst
-<<<<<<< HEAD
   over 16 beats would be miscounted (its checker fires on one). It serves LLR runs after intermediate bursts, and
   ``make test T=wr_dma_tp_rate`` offers the samples only after the last intermediate beat, so the cost of LLR
   beats waiting behind intermediate bursts is not measured.
-=======
-  over 16 beats would be miscounted (its checker fires on one), and it serves LLR runs after intermediate bursts
-  (480 time-sample items took 528 cycles with both offered, ``make test T=wr_dma_tp_rate``).
-* ``.ci/run`` takes 1,403 s on a clean clone with an empty HOME and 8 free cores (89c2174, :doc:`signoff`), under
-  the specification's 40 minutes. The test step alone takes 1,267 s and the mutants wait for its results, so a
-  slower machine or more top-level tests would eat that margin first. On that commit it failed, in ``make
-  mutants`` alone, on the two survivors m104 and m108, which now have proofs (:doc:`formal`). ``.ci/run`` has not
-  been run since they were added, so the time that the two proofs add to ``make formal`` has not been measured
-  there.
->>>>>>> prove-split
 * The error budget of the TP IDFT assumes frequency-domain blocks of a Gaussian-like spread. A strongly peaked or
   sparse spectrum loses more bits in the leaf steps, and no test measures such signals. The rule that no step
   saturates is derived on paper and checked on random, corner and constant words only
