@@ -76,8 +76,8 @@ The RAM FIFO proof reads the ``fakeregfile_32x46`` macro through a two-state mod
 (``dv/formal/fifo/fakeregfile_32x46.sv``). The simulation model's handling of unknown enables is left out,
 because the prover has no X.
 
-Note that a full FIFO never takes a word, even in a cycle where it also hands one out, because ``in_ready`` is
-registered from the count. The cover task shows this case.
+The cover task showed that a full FIFO never takes a word, even in a cycle where it also hands one out, because
+``in_ready`` is registered from the count.
 
 Read reorder buffer
 ~~~~~~~~~~~~~~~~~~~
@@ -152,13 +152,13 @@ Read fences of smo_idft
 The harness plays the job queue, smo_sinr, smo_seq with the array, the tile buffers, the read DMA and the write
 DMA's two levels. The solver picks one beat of the address space at reset. The harness counts the beats that the
 unit hands to the write port since the job's go, works out the address of each beat from the first beat of its
-burst, and notes the count at the last write to the picked beat. ``wr_idft_ack_beats`` of the job's slot is ours.
-It starts at zero at go, never falls and never passes the beats sent, and otherwise takes any value in any cycle.
-``wr_idft_p1_done`` of the job's slot may rise in any cycle and then stays set. The levels of the other slot are
-free. The packages are copied with ``SMO_AXI_ADDR_W`` = 14 and ``SMO_TP_ACK_W`` = 6, and
-``dv/formal/idft/one_size.py`` rewrites the size and plan tables so that every index gives the entries of N = 6
-(M1 = 12, M2 = 6). Without that, the tables become ROMs of 1,024 entries that the bit-level flow turns into some
-600,000 flop bits. The environment:
+burst, and notes the count at the last write to the picked beat. The harness drives ``wr_idft_ack_beats`` of the
+job's slot itself. It starts at zero at go, never falls and never passes the beats sent, and otherwise takes any
+value in any cycle. ``wr_idft_p1_done`` of the job's slot may rise in any cycle and then stays set. The levels of
+the other slot are free. The packages are copied with ``SMO_AXI_ADDR_W`` = 14 and ``SMO_TP_ACK_W`` = 6, and
+``dv/formal/idft/one_size.py`` rewrites the size and plan tables so that every index gives the entries of N = 6 (M1
+= 12, M2 = 6). Without that, the tables become ROMs of 1,024 entries that the bit-level flow turns into some 600,000
+flop bits. The environment:
 
 * starts a job at once after reset and every time the unit is idle, never cancelled, with one TP UE of N = 6,
   one data symbol and its scratch area at 0xD80, so that the intermediate half (0xF00 to 0x107F) crosses 4 KiB
@@ -541,8 +541,8 @@ the FIFO and write DMA jobs.
 The equivalence proofs are timed in seconds of wall time from the start of each job. m14 to m56 were timed in the
 ``make formal`` of a clean-clone ``make ci`` on 627d3b7, where each row still ran its own control. m68 to m84 were
 run one at a time by hand, and the others with ``python3 dv/mutants/run_equivalence_proofs.py`` and the row ids,
-m104 and m108 under ``make -j3`` pinned to two cores. For
-m68 to m92 the commit is the one that added the proof and recorded its run.
+m104 and m108 under ``make -j3`` pinned to two cores. For m68 to m92 the commit is the one that added the proof and
+recorded its run.
 
 ====  ================  ==============  ===============================  ============  =======
 Row   Detection build   Precoder build  Control (detection build)        Whole proof   Commit
