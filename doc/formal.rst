@@ -509,7 +509,8 @@ Run times
 ---------
 
 The time of the whole ``make formal`` within the clean-clone CI run is given in :doc:`signoff` ("CI run time").
-The proofs of m104 and m108 came after that run and have been timed alone only. The figures below were all taken
+On its own, ``make formal JOBS=6`` on a clean clone of 4dd7335 on an idle machine passed in 13 minutes 25
+seconds (``16 passed, 0 failed``), the jobs of m104 and m108 taking about 245 seconds each. The figures below were all taken
 on the shared 8-core machine beside other jobs, so a quiet machine runs faster. No separate time is recorded for
 the FIFO and write DMA jobs.
 
