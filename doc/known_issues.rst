@@ -454,7 +454,8 @@ Mutants
   design alike in two runs. The m104 scope is chosen by wire names and the m108 scope by the text of two lines of
   ``rtl/smo_idft.sv``. A job whose scope is no longer found fails.
 * eqy does not compare a port that a constant drives, so a mutant that only changed such a constant would pass its
-  equivalence proof. No proved row is of that kind, but the proofs do not exclude it (:doc:`formal`).
+  equivalence proof. By their reasons in ``dv/mutants/proved_equivalent.tsv`` no proved row is of that kind, but the
+  proofs themselves do not exclude it (:doc:`formal`).
 * The eight rows drawn on smo_idft's later rework sample thinly: 255 candidate lines changed in smo_idft since
   31f87f1 and 19 in smo_idft_rd carry five rows between them, at the units' own shares.
 
