@@ -2,26 +2,30 @@ Mutants
 =======
 
 A mutant is a deliberate test bug: one line of a unit's RTL changed by a fixed operator, applied to a copy of
-the repository and run against the test that should catch it. The design itself never carries a mutant. We
-keep them across the units in ``dv/mutants/mutants.tsv``: 30 were drawn at first, the shares of the SSOR unit
-and smo_prec were added when their own tests first passed, transform precoding added 25 on its new units and
-on the lines it changed, the repairs to release 1.1 added 13 on the lines they changed, and the pipeline
-registers and later rework of smo_idft added 8. The table now holds 108 rows. A mutant is killed when its test fails, and every survivor needs either a new test or a proof that the
-change is equivalent.
+the repository and run against the tests that should catch it. The design itself never carries a mutant. Every
+row lives in one table, ``dv/mutants/mutants.tsv``, which gives its unit, file and line, the old and the new text,
+its class (control, data or checker) and the glob of the tests that must catch it. The table holds 108 rows: 56
+on control lines, 48 on data lines and 4 checker rows.
+
+A row is killed when one of its tests fails. A row that survives gets a new test or a proof by eqy that the
+change is equivalent. At most two survivors may be waived, each with a written reason.
 
 Drawing
 -------
 
-``dv/mutants/draw_mutants.py UNIT...`` draws the share of a unit once, and only after running
-``make test T='UNIT_*'`` and seeing every test of the unit pass. It reads the files ``rtl/smo_UNIT*.sv`` as
-committed, leaving out packages, checkers and generated tables. The shared blocks (FIFO, register slice, RAM
-wrappers, reset synchronizer) and ``smo_top`` are not drawn.
+``dv/mutants/draw_mutants.py UNIT...`` draws a unit's share of rows, and a unit is drawn only once every test of
+its own passes (``make test T='UNIT_*'``, known-fail tests failing as listed). It reads the committed files
+``rtl/smo_UNIT*.sv``, leaving out packages, checkers and generated tables. The shared blocks (FIFO, register
+slice, RAM wrappers, reset synchronizer) and ``smo_top`` are not drawn. smo_idft, its three helpers, smo_sinr_tp,
+smo_wr_dma_tp and smo_stat_mux are units of one file each, so a draw of ``sinr`` or ``wr_dma`` does not read the
+``_tp`` files.
 
-Each line of a unit that one of the operators below can change is a candidate. A line is a control line when it
+Every line of a unit that one of the operators below can change is a candidate. A line is a control line when it
 names a state, valid, ready, count, pointer or similar handshake or bookkeeping signal, and a data line otherwise.
 The draw picks the unit's share of control and data lines with ``shuf`` fed by a fixed random source (the seed
-string ``sotkamo-mimo-mutants`` with the unit and class appended), then picks the operator and position on the
-line the same way. Declarations, comments and assertions are never drawn.
+string ``sotkamo-mimo-mutants`` with the unit and class appended), and then the operator and its position on the
+line in the same way. Comments, assertions and declarations (including those of a named type with packed
+dimensions, such as ``smo_fp32_t [7:0] x;``) are never drawn.
 
 .. list-table::
    :header-rows: 1
@@ -48,149 +52,150 @@ line the same way. Declarations, comments and assertions are never drawn.
    * - ``index-off-by-one``
      - ``[i]`` becomes ``[i + 1]``, a constant index moves by one
 
-The shares of the first draw add up to 15 control and 15 data mutants, and the SSOR and smo_prec shares add two
-of each. The units of phase 2 and the two ``_tp`` files added 7 control and 6 data rows, and the later rounds for
-transform precoding 6 and 6. Every unit has a testbench of its own, and a unit's rows name its own tests.
+The first draw took 30 rows, 15 control and 15 data, across nine units. Each later unit
+was drawn with its own share once its tests passed. The shares are fixed in the script, and the last column
+counts the drawn rows of each unit, checker rows apart:
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 40
+   :widths: 16 16 14 54
 
    * - Unit
-     - Control
-     - Data
-     - Drawn
+     - Share (control + data)
+     - Rounds
+     - Rows (control + data)
    * - ``jobq``
+     - 3 + 1
      - 3
-     - 1
-     - yes, three times
+     - 7 + 3
    * - ``rd_dma``
-     - 3
-     - 1
-     - yes, twice
+     - 3 + 1
+     - 2
+     - 4 + 2
    * - ``tile``
+     - 2 + 1
      - 2
-     - 1
-     - yes, twice
+     - 3 + 2
    * - ``cmac``
+     - 1 + 2
      - 1
-     - 2
-     - yes
+     - 1 + 2
    * - ``ldl``
-     - 1
+     - 1 + 3
      - 3
-     - yes, three times
+     - 3 + 6
    * - ``seq``
-     - 2
-     - 2
-     - yes, five times
+     - 2 + 2
+     - 5
+     - 8 + 7
    * - ``demap``
-     - 1
+     - 1 + 2
      - 2
-     - yes, twice
+     - 2 + 3
    * - ``sinr``
-     - 1
-     - 1
-     - yes, twice
+     - 1 + 1
+     - 2
+     - 3 + 2
    * - ``wr_dma``
-     - 1
+     - 1 + 2
      - 2
-     - yes, twice
+     - 3 + 3
    * - ``ssor``
-     - 2
-     - 2
-     - yes, later, three times
+     - 2 + 2
+     - 3
+     - 4 + 5
    * - ``prec``
-     - 2
-     - 2
-     - yes, later
+     - 2 + 2
+     - 1
+     - 2 + 2
    * - ``idft``
-     - 2
-     - 1
-     - yes, three times
+     - 2 + 1
+     - 3
+     - 6 + 3
    * - ``idft_rd``
-     - 1
-     - 1
-     - yes, twice
+     - 1 + 1
+     - 2
+     - 2 + 2
    * - ``idft_tw``
+     - 1 + 1
      - 1
-     - 1
-     - yes
+     - 1 + 1
    * - ``idft_phase``
+     - 1 + 1
      - 1
-     - 1
-     - yes
+     - 1 + 1
    * - ``sinr_tp``
-     - 1
-     - 1
-     - yes, twice
+     - 1 + 1
+     - 2
+     - 3 + 2
    * - ``wr_dma_tp``
+     - 1 + 1
      - 1
-     - 1
-     - yes
+     - 1 + 1
    * - ``stat_mux``
+     - 1 + 1
      - 1
-     - 1
-     - yes, on its changed lines
+     - 2 + 1
 
-The table is committed before any run. Later draws only add rows, and a row leaves the table only when it does
-not build or its line is gone. When a unit's RTL changes after its draw, ``draw_mutants.py --round N UNIT`` draws
-the unit's share again. The seed string then ends in ``-roundN``, lines that already carry a row are left out, and
-the header lists the unit as ``UNIT@N``. The job queue and the sequencer have a second round (m42 to m49), drawn
-after the end-of-job command gained the job type and BUILD the release. The sequencer, smo_ldl and smo_ssor were
-drawn once more (m51 to m62) on the lines that the column shifts changed.
+When a unit's RTL changes after its draw, ``draw_mutants.py --round N UNIT`` draws it again. The seed string then
+ends in ``-roundN``, lines that already carry a row are left out, and the table's header lists the unit as
+``UNIT@N``. A round can be narrowed to the lines of a change: ``--changed-since COMMIT`` keeps the lines added or
+rewritten since that commit, and ``--changed-in A..B`` keeps those that ``git blame`` gives to a commit of the
+range. ``--share C+D`` replaces the unit's share, ``--tests GLOBS`` names narrower tests than the unit's glob, and
+``--list`` prints the candidate lines after the filters without drawing. The rounds so far:
 
-Transform precoding gave rows m64 to m88. The four files of phase 2 (smo_idft, smo_idft_rd, smo_idft_tw and
-smo_idft_phase) and the new files of the report unit and the write DMA (smo_sinr_tp and smo_wr_dma_tp) are units of
-one file each, with shares of their own. Later draws of ``sinr`` and ``wr_dma`` therefore no longer read the
-``_tp`` files. The seven older units that transform precoding changed were drawn again with ``--changed-since
-8e14882``, which keeps only the lines added or rewritten since that commit. To keep ``make mutants`` short, these
-rounds take a share given with ``--share`` instead of the unit's own: one control and one data line each, and a
-single line for smo_ldl (control) and smo_ssor (data, as none of its changed lines is a control line). Their rows
-name the unit's transform-precoding tests, given with ``--tests`` (``jobq_*tp*``, ``rd_dma_*tp*``,
-``tile_*phase2*``, ``demap_tp_mixed``, ``seq_tp_*``, ``ldl_*tp*`` and ``ssor_tp_rows_aspen``). The rows of the
-new units name their testbench's simulations. Those of smo_idft and smo_idft_rd leave out ``idft_planted_bugs``,
-which plants bugs of its own in further copies, and the rows of smo_idft_phase run the twiddle testbench, which
-holds the phase keeper.
-Before each draw, the six new units ran the same tests as their rows, and the seven older units their whole glob
-(``UNIT_*``). Every test passed, apart from the two known-fail tests of smo_ldl, which failed as listed.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
 
-The repairs to release 1.1 gave rows m89 to m101. ``--changed-in A..B`` keeps the lines at HEAD that ``git blame``
-gives to a commit of the range, and ``--list`` prints a unit's candidate lines after the filters without drawing.
-The rows were drawn with ``--changed-in e8c6c07..HEAD``, from release 1.1 to the repaired tree, which gives the
-same lines as ``--changed-since e8c6c07`` in every unit the repairs touched. Each round took two control lines and
-one data line: the sequencer (round 5), the write DMA, smo_sinr and smo_sinr_tp (round 2), and smo_stat_mux, a unit
-of its own from this draw on (round 1). The sequencer's only changed line that an operator can take is the
-end-of-job gate that now waits for the whitening factors, so it gave one row (m89). The write DMA's changed lines
-all lie in its packer. The rows name the narrowest tests that should catch them: ``seq_early_end_*`` (which
-matches ``seq_early_end_holly`` alone), ``wr_dma_aw_stall*``, ``sinr_directed_oak`` with
-``sinr_backpressure_wren``, ``sinr_tp_directed_aspen`` with ``sinr_tp_random_alder``, and ``seq_stat_mux_*``.
-Before each draw the unit's whole glob passed (``seq_*`` 32 tests, ``wr_dma_*`` 30, ``sinr_*`` 17, ``sinr_tp_*``
-10 and ``seq_stat_mux_*`` 1, with ``JOBS=2``).
+   * - Rows
+     - Round
+   * - m01 to m30
+     - First draw of ``cmac``, ``demap``, ``rd_dma``, ``tile``, ``jobq``, ``seq``, ``wr_dma``, ``ldl`` and ``sinr``
+   * - m31 to m38
+     - First draw of ``ssor`` and ``prec``. The line of m31 went when smo_ssor was rebuilt with one PRB context,
+       and m50 was drawn on the new RTL in its place.
+   * - m39 to m41, m63
+     - Checker rows, written by hand (see below)
+   * - m42 to m49
+     - ``jobq@2`` and ``seq@2``, after the end-of-job command gained the job type and the BUILD register gained
+       the release
+   * - m51 to m62
+     - ``seq@3``, ``ldl@2`` and ``ssor@2``, on the lines that the column shifts changed
+   * - m64 to m76
+     - Transform precoding's new units (``idft``, ``idft_rd``, ``idft_tw``, ``idft_phase``, ``sinr_tp``,
+       ``wr_dma_tp``), each with its own share
+   * - m77 to m88
+     - The seven older units that transform precoding changed, with ``--changed-since 8e14882``, a share of
+       ``1+1`` (one control line of ``ldl``, one data line of ``ssor``, as none of smo_ssor's changed lines is a
+       control line) and each unit's transform-precoding tests (``jobq_*tp*``, ``rd_dma_*tp*``,
+       ``tile_*phase2*``, ``demap_tp_mixed``, ``seq_tp_*``, ``ldl_*tp*``, ``ssor_tp_rows_aspen``)
+   * - m89 to m101
+     - The repairs to release 1.1, with ``--changed-in e8c6c07..HEAD`` and a share of ``2+1``: ``seq@5``,
+       ``wr_dma@2``, ``sinr@2``, ``sinr_tp@2`` and ``stat_mux``. The sequencer had one changed line that an
+       operator can take (m89). The rows name the narrowest tests that should catch them.
+   * - m102 to m106
+     - ``idft@2`` and ``idft_rd@2`` on a06d284, with ``--changed-in 31f87f1..HEAD``, the lines written since
+       smo_idft's pipeline registers went in
+   * - m107 to m109
+     - ``idft@3``, with ``--changed-in e8c6c07..31f87f1``, the lines of smo_idft's repairs to release 1.1 (the TP
+       scalar match on the job tag, and the end of a pass-1 panel that waits for the drain before it)
 
-smo_idft, smo_rd_dma and smo_jobq were left out of this draw while their RTL was being changed. smo_idft's
-repaired lines were drawn later (below). smo_rd_dma's carry no row yet: in smo_rd_dma_plan they are the scratch
-hold and close states (``scr_hold``, ``scr_close``, ``idft_rd_scr_req_ready``), the state choices on a failed
-phase-2 end-of-job and ``cur_failed_q``. smo_jobq's repair changed only its checker, which is never drawn.
+The rows of smo_idft and smo_idft_rd name the simulations of the unit testbench and leave out
+``idft_planted_bugs``, which plants bugs of its own in further copies. The rows of smo_idft_phase run the twiddle
+testbench, which holds the phase keeper.
 
-smo_idft's pipeline registers and the rework of its step ends and panel turns gave rows m102 to m109, drawn on
-the merged tree a06d284. Rows m102 to m106 come from ``--round 2 --changed-in 31f87f1..HEAD``, which keeps the
-lines written since the pipeline registers went in (255 candidate lines in smo_idft and 19 in smo_idft_rd), with
-each unit's own share: two control lines and one data line in smo_idft, one of each in smo_idft_rd. smo_idft_tw
-and smo_idft_phase have no changed lines. Rows m107 to m109 come from ``--round 3 --changed-in e8c6c07..31f87f1``
-with smo_idft's share, and so cover the lines of its repairs to release 1.1 (the TP scalar match on the job tag
-and the end of a pass-1 panel that waits for the drain before it). All eight rows name the 22 simulations of the
-unit testbench, given with ``--tests``, and leave out ``idft_planted_bugs`` as before. Before the draw
-``make test T='idft_*' JOBS=2`` gave 28 passed, with ``idft_planted_bug_group_wait`` failing as listed.
+Some changed lines carry no row. The repairs to release 1.1 in smo_rd_dma (in smo_rd_dma_plan, the scratch hold
+and close states ``scr_hold`` and ``scr_close``, ``idft_rd_scr_req_ready``, the state choices on a failed phase-2
+end-of-job and ``cur_failed_q``) were left out while that RTL was being changed, and have not been drawn since.
+smo_jobq's repair changed only its checker, which is never drawn.
 
-When the line of a row is rewritten, the row is moved to the line that now does the same job, with the same
-operator. Rows m20 and m21 moved this way when the sequencer's output context changed, and rows m09 (read DMA)
-and m22 (write DMA), which had left the table when the read DMA's pointer lookup got a pipeline stage and the write
-DMA's command was registered, are back on the rewritten lines: m09 on the slot-valid write of stage 1 of the
-reorder buffer, m22 on the run word count now formed from the registered command. Row m65 stays on the command
-ready of smo_idft, whose scalar match now also compares the job tag. Before the SSOR draw the filter of declarations was widened to cover a named type with packed
-dimensions (such as ``smo_fp32_t [7:0] x;``), after a dry run of that draw had picked one. The rows drawn
-before are unchanged.
+The table is committed before any run. Draws only add rows, and a row leaves the table only when it does not
+build or its line is gone. When the line of a row is rewritten, the row moves to the line that now does the same
+job, with the same operator. m09 sits on the slot-valid write of stage 1 of the read DMA's reorder buffer, and m22
+on the write DMA's run word count, which is now formed from the registered command. m20 and m21 moved with the
+sequencer's output context, and m28 followed its function into ``smo_ldl_pkg.sv``, although packages are not
+drawn. m65 stays on the command ready of smo_idft, whose scalar match now also compares the job tag.
 
 Checker rows
 ------------
@@ -199,8 +204,8 @@ A row of class ``checker`` shows that a checker assertion fires. It is written b
 changes either the stimulus of a testbench or one line of a copy of the RTL. ``dv/mutants/checker_rows.tsv``
 gives for each such row a text that the log of a failing test must hold, so the row is killed only by the check it
 names and not by any other failure of the test. The same log must also hold the testbench's own ``TEST FAILED``
-line. The test runner fails a test on the check's error line alone, so the verdict line shows that the testbench
-counted the check (see ``dv/tests/README.rst``).
+line, which shows that the testbench counted the check and did not leave the failure to the runner's scan of the
+error line (see ``dv/tests/README.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -225,21 +230,22 @@ counted the check (see ``dv/tests/README.rst``).
 Running
 -------
 
-``make mutants`` runs ``dv/mutants/run_mutants.py``. It first lints each drawn unit and runs every named test
-on an unchanged copy, because a test that fails without the mutant cannot kill it. When ``make test`` has just
-run every listed test on the same commit, with nothing changed or untracked in the checkout, as in ``make ci``,
-those results stand for the baseline's test runs. ``make test`` writes them to ``build/tests/results.txt``
-headed by the commit, and any other run of the runner (a pattern, a seed, a changed checkout) heads the file
-``none``, so the baseline runs its own tests. The lint of each unit is always run again, the units side by side.
-With those results the rows start in the order of the seconds their named tests took in ``make test``, longest
-first, and the runner in each copy starts the longest of its tests first by the same seconds, so that the rows
-that survive and run their whole glob are not the last to start. Then for each row it extracts
-the committed tree into ``build/mutants/ID/``, puts the new text on the line (on the nearest copy of the old text
-if the line has moved), and lints the unit's top module with Verilator, from the uplink file list. A mutant that
-does not lint is a build error. Otherwise the named test glob runs in the copy through the project's test runner,
-which stops the glob at its first failing test (``--stop-on-fail``), because that failure already kills the row.
-A time-out does not stop it, and a checker row runs its whole glob, since only its named check kills it. The
-result is one of:
+``make mutants`` runs ``dv/mutants/run_mutants.py``. It first lints each drawn unit, the units side by side, and
+runs every named test on an unchanged copy, because a test that fails without the mutant cannot kill it. When
+``make test`` has just run every listed test on the same commit, with nothing changed or untracked in the
+checkout, as in ``make ci``, its results stand for these test runs. ``make test`` writes them to
+``build/tests/results.txt`` headed by the commit, and any other run of the runner (a pattern, a seed, a changed
+checkout) heads the file ``none``, so the baseline runs its own tests.
+
+Then each row is run in a copy of its own. The script extracts the committed tree into ``build/mutants/ID/``, puts
+the new text on the line (on the nearest copy of the old text if the line has moved), and lints the unit's top
+module with Verilator from the uplink file list. A mutant that does not lint is a build error. Otherwise the row's
+test glob runs in the copy through the project's test runner, two tests at a time, and stops at the first failing
+test (``--stop-on-fail``), because that failure already kills the row. A checker row runs its whole glob instead,
+since only its named check kills it, and a time-out never stops a glob. ``-j`` (half the cores by default) sets
+how many rows run at once. With the results of ``make test`` at hand, the rows whose tests took longest there
+start first, and the copy of a drawn row starts its shortest tests first, so that a row killed by a short test
+stops before its long tests start. Each row ends with one of these results:
 
 .. list-table::
    :header-rows: 1
@@ -254,138 +260,82 @@ result is one of:
    * - timeout
      - A test ran out of wall-clock time, which is no kill
    * - build-error
-     - The mutated design does not lint, which is no kill; the row is removed from the table
+     - The mutated design does not lint, which is no kill, and the row is removed from the table
    * - not-run
      - The line is gone, the test fails without the mutant, or a test of the run could not start its program
 
 A test could not start its program when the runner reports it so (``not run: could not start``, see
 ``dv/tests/README.rst``), or when it exits 126 or 127 or its log holds the shell's or Python's words for it
 (``Text file busy``, ``command not found``, ``No such file or directory`` for the program, a library that does not
-load). One such test, a known-fail test included, makes the whole run not-run, even beside a failing test, because
-the fault that kept one program from starting (two tests building one path, for example) can just as well hand
-another test a half-written program and fake a kill. The baseline is judged by the same rule.
-``mutants_judge_selftest`` (``make test T=mutants_judge_selftest``) checks these verdicts, and the runner's, on
-start failures that the shell and Python make for real.
+load). One such test, a known-fail test included, makes the whole run not-run, even beside a failing test. The
+fault that kept one program from starting (two tests building one path, for example) can just as well hand another
+test a half-written program and fake a kill. The baseline is judged by the same rule. ``mutants_judge_selftest``
+(``make test T=mutants_judge_selftest``) checks these verdicts, and the runner's, on start failures that the shell
+and Python make for real.
 
-The script writes ``build/mutants/results.tsv`` and the logs of the failing tests, and closes with
-``N passed, N failed``, in which only killed mutants and survivors proved equivalent pass. A survivor is proved
-equivalent when ``dv/mutants/proved_equivalent.tsv`` lists it with the command of its eqy proof. ``make formal``
-runs every one of those commands (``dv/mutants/run_equivalence_proofs.py``, see :doc:`formal`), so a row whose
-proof stops passing fails the build. No test can tell such a row from the design, so ``make mutants`` builds and
-lints it but does not run its tests, which for the proved rows of smo_ldl, smo_seq and smo_jobq took up to six
-minutes each. ``python3 dv/mutants/run_mutants.py --simulate-proved`` runs them as well. A survivor that is neither killed nor proved is waived. It is listed in
-``dv/mutants/waived.tsv`` and in :doc:`known_issues`, each with its reason, and counted apart, as a known-fail
-test is: neither passed nor failed. At most two may be waived, and the run fails with more. The summary counts
-the survivors proved equivalent and the waived ones separately. Note that the build check is a Verilator lint, so
-a change that only the simulator refuses would be counted as a kill. The reason printed for every kill names the
-failing check, and for the rows below each reason was read.
+The script writes ``build/mutants/results.tsv`` and the logs of the failing tests, and closes with ``N passed, N
+failed``, in which only killed rows and survivors proved equivalent pass. A survivor is proved equivalent when
+``dv/mutants/proved_equivalent.tsv`` lists it with the command of its eqy proof. ``make formal`` runs every one of
+those commands (``dv/mutants/run_equivalence_proofs.py``, see :doc:`formal`), so a row whose proof stops passing
+fails the build. No test can tell such a row from the design, so ``make mutants`` builds and lints it but skips its
+tests, which for the proved rows of smo_ldl, smo_seq and smo_jobq take up to six minutes each.
+``python3 dv/mutants/run_mutants.py --simulate-proved`` runs them as well.
+
+A survivor that is neither killed nor proved is waived. It is listed in ``dv/mutants/waived.tsv`` and in
+:doc:`known_issues`, each with its reason, and counted apart as a known-fail test is: neither passed nor failed.
+The run fails with more than two waived rows, with a waiver that has no reason, or with a row that is both proved
+and waived. The summary counts the proved and the waived survivors separately.
+
+Note that the build check is a Verilator lint, so a change that only the simulator refuses would count as a kill.
+The reason printed for every kill names the failing check, and each reason in the table below was read.
 
 Results
 -------
 
-The 30 rows of the first draw were all run: 28 were killed and 2 survived as equivalent changes, m14 and m20,
-which are now proved equivalent. The SSOR rows m31 to m34 were run with
-``python3 dv/mutants/run_mutants.py m31 m32 m33 m34``: three were killed by ``ssor_directed_birch`` and m31 survived as a change that by reading was equivalent. The smo_prec rows m35 to m38 were drawn once its
-own tests passed, and ``python3 dv/mutants/run_mutants.py m35 m36 m37 m38`` killed all four with
-``prec_random_aspen``. Rows m09 and m22 on their rewritten lines, the checker rows m39 to m41 and the
-second round m42 to m49 were run with ``python3 dv/mutants/run_mutants.py -j 2`` and the row ids, through the
-environment that ``make mutants`` sets: twelve were killed and m42 survived (see below). The rows of units
-changed since the first run are run again by every ``make mutants``, and its summary, not this table, is the
-current result. smo_ssor was rebuilt with one PRB context after its rows were drawn. The line of m31 is gone, so
-that row left the table, and m50 was drawn on the new RTL to keep the unit's share. m32, m33, m34 and m50 were run
-on the rebuilt unit with ``python3 dv/mutants/run_mutants.py m32 m33 m34 m50``, and all four were killed.
+The figure of record is ``make mutants`` in ``.ci/run`` on 89c2174: ``104 passed, 2 failed`` (90 killed, 14 proved
+equivalent, 2 waived, with m104 and m108 of smo_idft surviving), in 125 s of wall time, of which the rows took
+120 s at ``-j 4``. m104 and m108 have since been proved equivalent with eqy (``dv/mutants/proved_equivalent.tsv``,
+:doc:`formal`). ``python3 dv/mutants/run_mutants.py -j 1 m104 m108`` on 9889635, run through the environment that
+``make mutants`` sets, ended with ``2 passed, 0 failed``. No whole ``make mutants`` has been recorded since. The
+verdicts of the table below add up to 90 killed, 16 proved equivalent and 2 waived.
 
-The rows m51 to m62 on the lines of the column shifts were run with ``python3 dv/mutants/run_mutants.py -j 2`` and
-the row ids: nine were killed and three survived, m51, m53 and m56. The smo_ldl testbench then gained a directed
-case in which rows peak in the imaginary part of the last used column, the part that m57 drops. m57 had been
-killed on the first PRB of eight layers, where it reads a layer flag out of range and sends unknown values. With
-the new case, ``python3 dv/mutants/run_mutants.py -j 1 m57 m25 m55 m58 m56`` killed m25, m55, m57 and m58 with
-``ldl_seed1`` and m56 survived.
+For a killed row the table names the test and the first failing check of the run recorded for it. A row runs two
+of its tests at once, so another test of its glob can fail first in another run.
 
-Once a checker row also needed the ``TEST FAILED`` line, the checker rows m39 to m41 and the new row m63 were run
-with ``python3 dv/mutants/run_mutants.py -j 2 m39 m40 m41 m63``, through the environment that ``make mutants``
-sets, and all four were killed. The fault of m63 is seen by ``a_array_busy`` alone. On the commit before the
-checkers counted their failures, the same fault in a scratch copy left ``seq_random_rowan`` printing
-``TEST PASSED`` beside eight failures of that assertion, and only the runner failed the test.
+Survivors
+---------
 
-The 25 rows of transform precoding, m64 to m88, were run on the commit that drew them with
-``python3 dv/mutants/run_mutants.py -j 2`` and the row ids, through the environment that ``make mutants`` sets.
-17 were killed and eight survived: m68, m71, m76, m78, m79, m80, m84 and m86. Three of the survivors widen a part
-select by one bit at the top, which the assignment then drops (m71, m76 and m79). Four change the reset value of a
-register that is loaded before it is read (m68, m78, m80 and m86), and m84 moves the bound of a saturation to the
-value that the saturation returns anyway. Six are proved equivalent. m78 and m86 are equivalent by reading but have
-no proof, so both are waived (``dv/mutants/waived.tsv`` and :doc:`known_issues`). m78 sits in front of the job
-queue's UE record RAM, whose write data eqy compares in every cycle while the RAM is boxed, and the RAM's macro
-model does not elaborate in eqy's frontend. m86 only delays smo_seq's array grant in the first cycles after reset,
-when smo_idft cannot yet be busy, and eqy on smo_seq, where that busy flag is a free input, finds a difference.
-Note that two waived rows are the most that ``make mutants`` allows, so a further survivor needs a test or a proof.
-Once the proofs and the waivers were committed, a second run of the same rows ended with ``23 passed, 0 failed``
-(17 killed, 6 proved equivalent, 2 waived). A row runs two of its tests at once, so the test that fails first can
-change between runs. In the second run m64, m66, m73, m77 and m85 were first caught by another test of their glob.
-The table gives the first run.
+Two rows survived their first run and are now killed by tests that were extended for them.
 
-The two runs took 159 and 169 seconds on 4 of the 8 cores, beside other jobs at a load average of 24 to 30. Of
-these, 61 and 59 seconds were the baseline (the lint of the 13 units and the runs of the 11 test globs on the
-unchanged copy), and 98 and 110 seconds the 25 rows. In ``make mutants`` after ``make test`` on the same commit
-the baseline takes its test results from ``make test``, so the rows add about 100 to 110 seconds at ``-j 2``, plus
-the lint of the six new units. ``make mutants`` itself was not run with the new rows, and neither was ``make
-formal`` with the new proofs, which were run one at a time by hand (see :doc:`formal`).
+* m89 holds an end-of-job item while the other slot's PRB is applied and lets it pass beside its own slot's. The
+  early-end tests of the sequencer now hold two end-of-job items back until the other slot's next PRB is at the
+  apply (:doc:`units/seq`), and ``seq_early_end_holly`` hangs on the fault.
+* m101 starts smo_stat_mux's pick on smo_ssor, which delays smo_ldl's first statistic after reset by a cycle.
+  ``seq_stat_mux_poplar`` now times every statistic as well as checking values and order.
 
-Every other survivor, m14, m20, m42, m51, m53 and m56, is proved equivalent with eqy. The proofs and their controls
-are described in :doc:`formal`, and ``make formal`` runs them. They were not run together with a ``make mutants``
-after the change, so the table below gives each survivor's result as proved equivalent.
+Sixteen survivors are proved equivalent with eqy, each with a control row that the same job must refute. Each
+row's reason is given in ``dv/mutants/proved_equivalent.tsv`` and the proofs in :doc:`formal`. The changes fall
+into a few kinds:
 
-The 13 rows of the repairs, m89 to m101, were first run on f77cd56, the commit after the one that drew them, with
-``python3 dv/mutants/run_mutants.py -j 2`` and the row ids, through the environment that ``make mutants`` sets. Ten
-were killed and three survived: m89, m92 and m101. m89 holds an end-of-job item while the other slot's PRB is
-applied and lets it pass beside its own slot's. ``seq_early_end_holly`` never held an item at that point, and of
-the 30 simulations of the sequencer testbench only ``seq_ssor_run_ahead_fir`` hung on it (its Verilator build,
-``seq_verilator``, was not run), so the early-end tests now hold two end-of-job items back until the other slot's
-next PRB is at the apply (:doc:`units/seq`). m101 starts smo_stat_mux's pick on smo_ssor, which delays the first
-statistic of smo_ldl after reset by a cycle, and ``seq_stat_mux_poplar`` checked values and order only. Its
-testbench now times every statistic. m92 sets the reset value of the packer's ``tok_offer_q`` to one. The register
-is read only together with ``tok_wait_q``, which reset clears, so the first clock after reset loads it from a
-``tok_push`` that is 0. It is proved equivalent with eqy (:doc:`formal`), and a rerun of the row gave ``1 passed, 0
-failed`` with the proof in the table.
+* a reset value of a register that is loaded before it is read (m14, m68, m80, m92 and m104), or a request
+  register loaded with ones before its fields are set, whose reader never takes those fields from the one request
+  that leaves them (m105)
+* a part select widened by one bit at the top, which the assignment drops again (m51, m71, m76 and m79)
+* an extra pass of a loop that writes out of range, which does nothing (m20, m53 and m56)
+* a term or bound that cannot matter: the grant's valid term in smo_jobq (m42), and the bound of a saturation
+  moved to the value that the saturation returns anyway (m84)
+* an argument that folds away, as ``begin_step`` reads ``pre`` only together with ``pass2``, which the call of
+  m108 sets to 0, so both copies elaborate to the same netlist
 
-With the extended tests, on aea988a, the same command killed 12 of the 13 rows, and m92 survived as before. The
-rows took 5.3 to 14.4 seconds each, 130 seconds together and 60 seconds of wall time at ``-j 2``, beside other jobs
-at a load average of about 50. The baseline (the lint of five units and the eight tests of the rows) took 25
-seconds. ``make mutants`` runs four rows at once on 8 cores (``-j`` defaults to half the cores). At that setting,
-on 5c42bcd with the proof of m92 in place and a load average of about 20, the 13 rows ended with ``13 passed, 0
-failed`` (12 killed, 1 proved equivalent) and took 23 seconds of wall time, 2.9 to 9.3 seconds each. In ``make
-mutants`` the baseline adds only the lint of smo_stat_mux, as the other four units are linted already and the
-tests' results come from ``make test``. In ``.ci/run`` on 89c2174 ``make mutants`` ended with ``104 passed, 2
-failed`` (90 killed, 14 proved equivalent, 2 waived, m104 and m108 surviving) in 125 s, the rows taking 120 s at
-``-j 4``, each copy running its tests shortest first.
+Two survivors are waived, m78 and m86, which is the most that ``make mutants`` allows, so a further survivor
+needs a test or a proof. Both change a reset value and are equivalent by reading, but neither has a proof.
+m78 sits in front of the job queue's UE record RAM, whose write data eqy compares in every cycle while the RAM
+is boxed, and the RAM's macro model does not elaborate in eqy's frontend. m86 only delays smo_seq's array grant
+in the first cycles after reset, when smo_idft cannot yet be busy, and eqy on smo_seq, where that busy flag is a
+free input, finds a difference. :doc:`known_issues` gives both with the limits of the proofs.
 
-The rows of smo_idft and its helpers, m64 to m72, and the new rows m102 to m109 were run on the merged tree with
-``python3 dv/mutants/run_mutants.py -j 1`` and the row ids, through the environment that ``make mutants`` sets,
-with ``PYTHON_CPU_COUNT=2`` so that the baseline too ran two tests at once. The first run took 47 seconds of
-baseline and 150 seconds of rows. m64 to m67, m69, m70 and m72 were killed on their moved lines, and m68 and m71
-stand on their proofs. Of the new rows five were killed and three survived, m104, m105 and m108, all of them
-equivalent and now proved so with eqy:
-
-* m104 sets the reset value of ``tw_mask_q`` to ones. The twiddle generator takes its lane enables only with a
-  request, and ``tw_req_q``, which reset clears, is loaded in the same cycle as ``tw_mask_q``, so the reset value
-  never reaches a lane.
-* m105 loads ones into smo_idft_rd's request register before the fields are set. Every request sets its
-  address and length except the empty one that closes the reads, and smo_rd_dma_plan reads neither from an empty
-  request.
-* m108 passes 1 as the ``pre`` argument of ``begin_step`` at the end of a pass-1 step. That argument is read only
-  together with ``pass2``, which the call sets to 0, and both copies elaborate to the same netlist.
-
-m105 is proved equivalent with its reader in a scope of its own. m104 and m108 are proved on scopes cut out of
-smo_idft, with the rest of the unit shown to be the same netlist in both copies (:doc:`formal`). A second run of
-the same rows, with the proof of m105 but not yet those of m104 and m108 in place, ended with ``15 passed, 2
-failed`` (12 killed, m68, m71 and m105 proved equivalent, m104 and m108 survived), in 87 seconds of baseline and
-139 seconds of rows at a load average of 8 to 12. In that run m64, m65 and m109 were first caught by another test
-of their glob. The table gives the first run. A third run, after ``panel_count`` of smo_idft took its row count as
-an argument, gave the same verdicts. With the two proofs listed, ``python3 dv/mutants/run_mutants.py -j 1 m104
-m108`` on 9889635, through the environment that ``make mutants`` sets, ended with ``2 passed, 0 failed``
-(both proved equivalent, their tests not run) after a baseline of 57 seconds.
-
-The reason below is the first failing check the run printed.
+Rows
+----
 
 .. list-table::
    :header-rows: 1
