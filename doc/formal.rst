@@ -418,7 +418,7 @@ always runs its control itself.
      - none
      - m107
 
-The reason each row is equivalent is given in ``proved_equivalent.tsv`` and in :doc:`mutants`. The scope of each
+The reason each row is equivalent is given in ``proved_equivalent.tsv``, and :doc:`mutants` groups the rows by kind. The scope of each
 job is kept small to hold its time. After a generic gate mapping, smo_jobq with only its generator kept is about
 40,000 cells and with only its validator about 53,000, so each row of the job queue boxes the half it does not
 touch. The control m16 (``cpl_busy`` inverted in smo_jobq_cpl) lies outside both. m14 also leaves ``prb_cmd``

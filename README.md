@@ -144,5 +144,5 @@ and their versions, are listed in `tools/README.rst`.
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
 headline misses are the full-carrier TP job (250,262 of 240,000 cycles), smo_idft's area (75,032 um2, past the
 array's), its timing and so its layout, SSOR's speed and area, LLR signs near a decision boundary when `beta` is
-small at the lowest `llr_scale` values, no equivalence verdict for the banked smo_ldl, and two mutants of smo_idft
-that survive with no proof, on which `make mutants` fails.
+small at the lowest `llr_scale` values, no equivalence verdict for the banked smo_ldl, and a register port that takes its first
+access after reset one edge later than the specification says.
