@@ -57,13 +57,17 @@ UNITS = {
 # tw_req_q and everything that tw_mask_q reaches up to the first register stage of the twiddle generator. The
 # cone stops at u_tw.lane_s and u_tw.lane_valid, which carry tw_mask_q under other names, and lane_s holds the
 # enables of every later stage as well. m108's scope holds the cells of the two expressions that read pre.
+# m92 is proved on a scope too, because its eqy job on the whole packer runs over a thousand partitions. Its
+# scope is the flops of tok_offer_q and tok_wait_q and the line of tok_push, the only reader of tok_offer_q.
 ROWS = {
     "m14": {"boxed": ["smo_ram_1r1w", "smo_jobq_val"], "unmatched": ["u_gen.first_cmd_q", "u_gen.prb_cmd"]},
     "m42": {"boxed": ["smo_ram_1r1w", "smo_jobq_gen"], "unmatched": ["val_req_grant", "u_val.val_req_grant"]},
     "m56": {"top": "smo_ldl_out", "boxed": [], "builds": ["both"]},
     "m68": {"unmatched": ["row_q", "next_row", "rows"]},
     "m80": {"unmatched": ["u_plan.cur_phase2_q"]},
-    "m92": {"unmatched": ["tok_offer_q"], "correspondence": "scorr"},
+    "m92": {"scope_cells": ["w:tok_offer_q w:tok_wait_q %u %ci1 c:* %i"],
+            "scope_lines": ["assign tok_push = tok_wait_q && (tok_offer_q || pend_q == '0);"],
+            "unmatched": ["tok_offer_q"], "correspondence": "scorr"},
     "m105": {"top": "smo_idft_rd_plan_scope", "extra": ["dv/mutants/scopes/smo_idft_rd_plan_scope.sv"],
              "builds": ["uplink", "precoder"],
              "unmatched": ["req", "u_rd.req_q", "u_rd.idft_rd_req", "u_rd.beats", "u_plan.idft_rd_scr_req",
