@@ -399,7 +399,8 @@ always runs its control itself.
      - none
      - m04
    * - m92
-     - smo_wr_dma_pack alone, one job for both builds, with ABC's ``scorr`` in place of ``lcorr``
+     - a scope cut out of smo_wr_dma_pack: the flops of ``tok_offer_q`` and ``tok_wait_q`` and the cells of
+       ``tok_push`` (5 cells), one job for both builds, with ABC's ``scorr`` in place of ``lcorr``
      - ``tok_offer_q``
      - m91
    * - m105
@@ -430,12 +431,11 @@ buffer, where their control m08 lies, and box only its RAM. The demap control is
 out of range, which eqy's frontend refuses.
 
 m92 resets the write DMA packer's ``tok_offer_q`` to one, so the register differs between the two copies after
-every reset. No register that depends on it pairs up by one-step induction, and with ``lcorr``, which pairs only
-registers, PDR is left with most of the packer and gave no answer on the main partition within 20 minutes.
-``scorr`` also pairs internal signals, among them ``tok_push``, which is equal in both copies, and the register
-difference then never reaches a pair. The packer also splits into 1,058 partitions, because the frontend reads its
-per-UE word accumulator ``acc_q`` as a memory with 1,056 write ports, and eqy makes a partition of each write
-enable. Each starts the prover on its own, which makes m92 one of the longest proofs.
+every reset. An eqy job on the whole packer splits into 1,058 partitions, because the frontend reads its per-UE
+word accumulator ``acc_q`` as a memory with 1,056 write ports, and eqy makes a partition of each write enable. So
+m92 is proved on a scope (below) that holds only the flops of ``tok_offer_q`` and ``tok_wait_q`` and the cells of
+``tok_push``, the one reader of ``tok_offer_q``. In the scope ``scorr`` pairs ``tok_push``, which is equal in both
+copies, and the register difference never reaches a pair.
 
 m105 changes only the address and length of the empty request that closes smo_idft_rd's reads. Those fields
 differ at the unit's port, so a proof on smo_idft_rd alone must fail. Their only reader in the design is
@@ -453,14 +453,15 @@ Proofs on a scope of smo_idft
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 smo_idft is too large for an eqy job of its own within ``make formal``, because its banks and step table alone
-take gigabytes and many minutes to turn into gates. Its rows m104 and m108 are therefore proved on a scope, a
+take gigabytes and many minutes to turn into gates, and the packer's job of m92 runs over a thousand partitions.
+The rows m92, m104 and m108 are therefore proved on a scope, a
 small set of cells cut out of the elaborated unit, and the rest of the unit is shown to be the same netlist in
 both copies. ``prove_survivor.py`` does this for a row whose entry in ``ROWS`` names ``scope_cells`` (yosys
 selections) or ``scope_lines`` (lines of the row's file, given by their text), in three steps:
 
-1. Each copy is elaborated on its own with ``read_slang`` and ``prep -top smo_idft``, from ``rtl/`` at the same
-   relative path in a folder of its own, so that the names yosys generates agree between the two. smo_idft has no
-   ``PRECODER`` parameter, so one job covers both builds. The scope's cells are then moved into a module of their
+1. Each copy is elaborated on its own with ``read_slang`` and ``prep`` of the unit, from ``rtl/`` at the same
+   relative path in a folder of its own, so that the names yosys generates agree between the two. Neither
+   smo_idft nor smo_wr_dma_pack has a ``PRECODER`` parameter, so one job covers both builds. The scope's cells are then moved into a module of their
    own (``submod``). Wires with private names between the scope and the rest first get public names made from
    their own, because ``submod`` would otherwise number them in an order that changes from run to run.
 2. The rest of the unit, which we call the context, is written with the scope as a black box, so the scope's ports
@@ -468,7 +469,7 @@ selections) or ``scope_lines`` (lines of the row's file, given by their text), i
    locations are dropped and the module's connections are sorted (yosys writes them in no fixed order). Any
    difference fails the job, and eqy does not run.
 3. eqy proves the gate copy's scope equal to the gold copy's, with the settings of the other proofs: registers
-   start at zero, the scope's inputs are free, one partition, ABC's ``lcorr`` and PDR.
+   start at zero, the scope's inputs are free, one partition, ABC's ``lcorr`` (``scorr`` for m92) and PDR.
 
 Equal contexts fed by scopes whose outputs agree in every cycle for any inputs give equal units. In each cycle the
 scope's inputs are equal because the contexts are, so its outputs are equal, and so is the next state of the
@@ -500,10 +501,10 @@ runs so that the proof reads logic of the changed file.
 
 The controls m103 (``ahead_count_q`` reset to ones) and m107 (``drain_rd_word_q`` reset to ones) are rows of
 smo_idft that the tests kill. Both lie outside the scopes, so both fail at step 2, where the contexts differ in the
-one line that holds the reset value. For that reason they do not show that eqy on a scope can fail. That was
-checked by hand with deliberate test bugs in copies of smo_idft. With ``tw_req_q`` reset to 1 inside m104's scope
-the contexts were identical and eqy failed with a trace. With ``!pre`` turned into ``pre`` inside m108's scope the
-netlist changed shape, and the job failed at step 2.
+one line that holds the reset value. The control of m92, m91, changes the line of ``tok_push`` itself, so it lies
+inside m92's scope. There the contexts are the same, and eqy fails on the scope with a trace, which shows in every
+``make formal`` that step 3 can fail. The same was checked by hand in smo_idft with a deliberate test bug: with
+``tw_req_q`` reset to 1 inside m104's scope the contexts were identical and eqy failed with a trace.
 
 Run times
 ---------
@@ -541,8 +542,9 @@ the FIFO and write DMA jobs.
 
 The equivalence proofs are timed in seconds of wall time from the start of each job. m14 to m56 were timed in the
 ``make formal`` of a clean-clone ``make ci`` on 627d3b7, where each row still ran its own control. m68 to m84 were
-run one at a time by hand, and the others with ``python3 dv/mutants/run_equivalence_proofs.py`` and the row ids,
-m104 and m108 under ``make -j3`` pinned to two cores. For m68 to m92 the commit is the one that added the proof and
+run one at a time by hand, m92 with ``python3 dv/mutants/prove_survivor.py m92 --control m91`` on an idle machine,
+and the others with ``python3 dv/mutants/run_equivalence_proofs.py`` and the row ids, m104 and m108 under ``make
+-j3`` pinned to two cores. For m68 to m84 the commit is the one that added the proof and
 recorded its run.
 
 ====  ================  ==============  ===============================  ============  =======
@@ -560,7 +562,7 @@ m76   PASS, under 60    PASS, under 60  m75 FAIL, under 60               not rec
 m79   PASS, under 40    PASS, under 40  m08 FAIL, under 40               not recorded  b566a16
 m80   PASS, under 40    PASS, under 40  m08 FAIL, under 40               not recorded  b566a16
 m84   PASS, 96          the same job    m04 FAIL, 112                    not recorded  b566a16
-m92   PASS, 473         the same job    m91 FAIL, 632                    639           663168e
+m92   PASS, 22, 433 MB  the same job    m91 FAIL in eqy, 23, 433 MB      23            70ddc3a
 m105  PASS, 22          PASS, 21        m106 FAIL, 12                    not recorded  374f92e
 m104  PASS, 87, 871 MB  the same job    m103 FAIL at step 2, 88, 846 MB  172           9889635
 m108  PASS, 84, 828 MB  the same job    m107 FAIL at step 2, 88, 884 MB  176           9889635

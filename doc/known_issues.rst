@@ -445,10 +445,10 @@ Mutants
 * The lines that the repairs to release 1.1 changed in smo_rd_dma carry no mutant rows: the scratch hold and close
   states of smo_rd_dma_plan (:doc:`mutants`). Its repair tests are not measured by any deliberate test bug there.
   smo_idft's repaired lines carry m107 to m109.
-* The proofs of m104 and m108 run on scopes cut out of smo_idft, with the rest of the unit compared as a netlist
-  (:doc:`formal`). Their controls, m103 and m107, lie outside the scopes and fail at that compare, so no control
-  in ``make formal`` shows that eqy on a scope of smo_idft can fail. Only a deliberate test bug inside m104's
-  scope, run by hand, showed it. For m108 the two copies elaborate to the same netlist, so its proof rests on the
+* The proofs of m92, m104 and m108 run on scopes cut out of their units, with the rest of the unit compared as a
+  netlist (:doc:`formal`). The controls of m104 and m108, m103 and m107, lie outside the scopes and fail at that
+  compare, so only m92's control m91 shows in ``make formal`` that eqy on a scope can fail. For smo_idft that was
+  shown only by hand, with a deliberate test bug inside m104's scope. For m108 the two copies elaborate to the same netlist, so its proof rests on the
   compare and on the frontend, and its eqy step compares two identical scopes. The compare is exact, so a row that
   adds or removes a cell fails it even when the change is equivalent, and it relies on read_slang naming the same
   design alike in two runs. The m104 scope is chosen by wire names and the m108 scope by the text of two lines of
