@@ -912,8 +912,8 @@ weighted to stalls, errors and resets, but many of these joins never stall in an
        group run while the group before goes out. Every register of the pipeline stays
      - ``top_tp_full_carrier_listed*`` (252,415 cycles), ``soak_*_juniper_*``, ``idft_full_carrier_far_oak``,
        ``make synth UNIT=smo_idft``, the checker's ``a_twiddle_after_leaf``
-     - Pass: 250,262 and 249,876 cycles, at most 251,233 over the soak draws, 5,783 cycles a symbol; -38 / -431 ps
-       and 75,032 um2 against -50 / -496 ps and 75,355 um2 before (a06d284)
+     - Pass: 250,262 and 249,876 cycles (084e9f2), at most 251,510 over the soak draws (ab3ffd9), 5,783 cycles a
+       symbol; -38 / -431 ps and 75,032 um2 against -50 / -496 ps and 75,355 um2 before (084e9f2)
 
 Review of the overlapped steps of smo_idft
 ------------------------------------------
