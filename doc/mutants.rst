@@ -292,12 +292,9 @@ The reason printed for every kill names the failing check, and each reason in th
 Results
 -------
 
-The figure of record is ``make mutants`` in ``.ci/run`` on 89c2174: ``104 passed, 2 failed`` (90 killed, 14 proved
-equivalent, 2 waived, with m104 and m108 of smo_idft surviving), in 125 s of wall time, of which the rows took
-120 s at ``-j 4``. m104 and m108 have since been proved equivalent with eqy (``dv/mutants/proved_equivalent.tsv``,
-:doc:`formal`). ``python3 dv/mutants/run_mutants.py -j 1 m104 m108`` on 9889635, run through the environment that
-``make mutants`` sets, ended with ``2 passed, 0 failed``. No whole ``make mutants`` has been recorded since. The
-verdicts of the table below add up to 90 killed, 16 proved equivalent and 2 waived.
+The figure of record is ``make mutants`` in ``.ci/run`` on 48a8b49: ``106 passed, 0 failed`` (90 killed, 16
+proved equivalent, 2 waived), in 157 s of wall time, of which the rows took 149 s at ``-j 4``. The verdicts of the
+table below add up to the same.
 
 For a killed row the table names the test and the first failing check of the run recorded for it. A row runs two
 of its tests at once, so another test of its glob can fail first in another run.

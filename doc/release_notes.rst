@@ -22,6 +22,8 @@ of release 1.1") and its tests:
 * smo_idft takes pipeline registers toward 480 MHz, and its tile write leaves registers. It keeps them without
   the cycles they cost: a step ends with its last result's write, and a pass-1 panel turns beside the drain of the
   one before.
+* The mutants m104 and m108 of smo_idft, and m92 of the write DMA packer, are proved equivalent with eqy on
+  scopes cut out of their units (:doc:`formal`), so ``make mutants`` passes.
 
 The figures of this tree that moved from release 1.1 are below. Every other figure of this tree is in the README
 and :doc:`signoff`, and every miss in :doc:`known_issues`.
@@ -51,10 +53,10 @@ and :doc:`signoff`, and every miss in :doc:`known_issues`.
      - ``make pnr UNIT=<unit>``, ``make pnr-sta UNIT=<unit>``
    * - Line, branch and cover-bin coverage
      - 97.7%, 96.4%, 225 of 225 bins
-     - ``make coverage`` in ``.ci/run`` on 89c2174
+     - ``make coverage`` in ``.ci/run`` on 48a8b49
    * - ``.ci/run`` on a clean clone, 8 cores
-     - 1,403 s, failing in ``make mutants`` alone on two survivors of smo_idft
-     - ``make ci`` on 89c2174
+     - 1,848 s, every step passing
+     - ``make ci`` on 48a8b49
 
 Release 1.1
 -----------
