@@ -478,8 +478,10 @@ Run time and limits
   that depends on the host's timing, since the testbenches count cycles and their watchdogs are cycle counts.
 * ``seq_verilator`` builds its two models at once, so its peak memory is about 1.9 GB for each compiler. In one
   ``make test JOBS=3`` beside other jobs its compiler was killed for lack of memory.
-* On a fresh clone the test runner has no earlier results to order the tests by, so it orders them by their
-  time-outs, and the four full-slot tests tie with ``seq_verilator`` at 3,600 s.
+* On a fresh clone ``make test`` orders the tests by the times of one full run committed in
+  ``dv/tests/cases/test_seconds.txt`` (``make test-order`` writes it from the last results). A test that is not in
+  that file starts as if it needed its whole time-out, and the file goes stale as tests change, which can only
+  make the run longer, never change a verdict.
 * The test runner and the mutant runner tell a program that could not start only by the shell's exit code 126 or
   127 and by the words of the shell, the loader or Python. A program that is overwritten while it runs rather than
   while it starts can crash with a signal instead, and the mutant runner counts that as a kill. What keeps it from
