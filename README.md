@@ -124,6 +124,7 @@ make test T=top_smoke
 | `make lint` | the Verible format check, then Verilator `-Wall` and slang on both builds |
 | `make format` / `make format-check` | rewrites / checks every RTL and testbench file in the Verible format |
 | `make test` | every unit and top-level test, or those that `T='glob'` selects |
+| `make test-order` | rewrites `dv/tests/cases/test_seconds.txt`, the test times by which a clean clone starts its longest tests first, from the last full `make test` |
 | `make soak` | the named random seeds of `dv/tests/cases/soak.list` (outside CI) |
 | `make elab` | design-rule check of both builds (latches, loops, undriven and multiply driven nets) |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
