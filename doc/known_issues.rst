@@ -6,7 +6,7 @@ targets, features not built and weaknesses found by reasoning, review or a probe
 where there is one, the figure, the make target that measured it and the commit it was measured on. A test that
 fails and is listed here is marked ``expect=known-fail`` in its ``tests.list``, so it runs in every ``make test``
 and is counted apart. There are 50 such tests, and all of them ran among the 50 known failures of ``.ci/run`` on
-48a8b49. Where an entry names no commit, its figures are those recorded with the entry and were not measured
+cd0761f. Where an entry names no commit, its figures are those recorded with the entry and were not measured
 again on this tree.
 
 Failing tests
@@ -462,11 +462,11 @@ Mutants
 Run time and limits
 ~~~~~~~~~~~~~~~~~~~
 
-* ``.ci/run`` takes 1,848 s (30 minutes 48 seconds) on a clean clone with an empty HOME and 8 free cores
-  (48a8b49, :doc:`signoff`, "CI run time"), under the requirement's 40 minutes by about 9 minutes. The test step
-  alone takes 1,676 s and the mutants wait for its results, and the machine is busy on every core for nearly the
+* ``.ci/run`` takes 1,684 s (28 minutes 4 seconds) on a clean clone with an empty HOME and 8 free cores
+  (cd0761f, :doc:`signoff`, "CI run time"), under the requirement's 40 minutes by about 12 minutes. The test step
+  alone takes 1,553 s and the mutants wait for its results, and the machine is busy on every core for nearly the
   whole run, so a machine with slower cores, or more top-level tests, would eat that margin first. A machine a
-  quarter slower would come close to the limit.
+  third slower would come within about three minutes of it.
 * Every wall-clock limit makes a verdict depend on the machine's load: the time-out of each test in its
   ``tests.list`` (300 s unless set), the ``timeout`` of each SymbiYosys job and the 30 minutes that ``make formal``
   gives each equivalence proof. A limit that is reached fails the check and never passes it, and in ``make mutants``

@@ -53,10 +53,10 @@ and :doc:`signoff`, and every miss in :doc:`known_issues`.
      - ``make pnr UNIT=<unit>``, ``make pnr-sta UNIT=<unit>``
    * - Line, branch and cover-bin coverage
      - 97.7%, 96.4%, 225 of 225 bins
-     - ``make coverage`` in ``.ci/run`` on 48a8b49
+     - ``make coverage`` in ``.ci/run`` on cd0761f
    * - ``.ci/run`` on a clean clone, 8 cores
-     - 1,848 s, every step passing
-     - ``make ci`` on 48a8b49
+     - 1,684 s, every step passing
+     - ``make ci`` on cd0761f
 
 Release 1.1
 -----------
