@@ -389,9 +389,9 @@ carries the error status to the write DMA and the job queue. The next job is una
 Reset
 -----
 
-``rst_n`` resets every flop that holds control state. Its release is synchronized by ``smo_rst_sync``, so the block
-accepts its first transfer on the third clock edge after ``rst_n`` rises. There is one clock domain and no partial
-reset.
+``rst_n`` resets every flop that holds control state. Its release is synchronized by ``smo_rst_sync``, and the
+register port holds its readies low one cycle after the synchronizer's release, so the block accepts its first
+transfer on the fourth clock edge after ``rst_n`` rises. There is one clock domain and no partial reset.
 
 smo_ldl's reset reaches some 27,000 flops, and a routed tree that large used up the cycle from the synchronizer's
 output. The unit therefore releases its reset through ``smo_rst_stage``, one more register behind the

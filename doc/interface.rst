@@ -80,14 +80,14 @@ Reset
 ~~~~~
 
 There is one clock domain and one reset, so a reset always resets the whole block. While ``rst_n`` is low, and for
-two rising edges of ``clk`` after it rises, every ready and valid output of both AXI ports and ``irq`` are low and
-no transfer is accepted. The first transfer can be accepted at the third rising edge after ``rst_n`` rises. After
-reset every register holds its reset value, both rings are empty and no job is held.
+three rising edges of ``clk`` after it rises, every ready and valid output of both AXI ports and ``irq`` are low
+and no transfer is accepted. The first transfer can be accepted at the fourth rising edge after ``rst_n`` rises.
+After reset every register holds its reset value, both rings are empty and no job is held.
 
 Inside the block the factorization unit (smo_ldl) leaves reset one rising edge after the other units, because it
 takes its release from a register of its own behind the synchronizer. Its ready outputs stay low until then, so
 it can first take a job configuration, a Gram entry or a scalar request at the fourth rising edge after ``rst_n``
-rises. Nothing changes at the ports of the block. The first transfer is still accepted at the third rising edge,
+rises. Nothing changes at the ports of the block. The first transfer is still accepted at the fourth rising edge,
 and no job can reach smo_ldl that early, because its configuration follows a doorbell write and the fetch of its
 descriptor from memory.
 

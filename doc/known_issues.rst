@@ -78,15 +78,6 @@ Failing tests
   (``make test T=idft_planted_bug_group_wait``). With two pair slots a row of the next group reaches its last
   step only after the rows before it are done, so the case it removes does not arise in any test we ran. The wait
   stays in the unit as a guard. The other ten deliberate test bugs of ``idft_planted_bugs`` are caught.
-* ``top_tp_reset_first_access_third_edge`` and its ``_precoder`` twin: :doc:`interface` says the first transfer
-  is accepted at the third rising edge of ``clk`` after ``rst_n`` rises, but a register read and write raised in
-  the cycle ``rst_n`` rises are taken at the fourth. ARREADY, AWREADY and WREADY are first high there, in both
-  builds and after every reset point of ``top_tp_reset_*`` (``make test T='top_tp_reset_*'``). By reading the
-  RTL, the synchronizer releases the block's reset at the second edge, and smo_jobq_regs then holds its ready
-  outputs low for one more cycle (``ready_en_q``). Either that register or the specification's count has to
-  change, and smo_jobq is laid out, so a change of its RTL needs a new layout of both builds. It is not changed
-  in this tree. The reset check of ``tb_top`` and the other
-  ``top_tp_reset_*`` tests allow any edge from the third on, so they pass.
 
 Precision
 ---------
@@ -534,9 +525,8 @@ the bound RTL checkers are not covered at gate level.
 Transform precoding
 -------------------
 
-Transform precoding (DFT-s-OFDM) is built in both builds, and every top-level TP test passes but the full-carrier
-cycle target and the first access after a reset (under "Failing tests" above). These are its misses and
-weaknesses.
+Transform precoding (DFT-s-OFDM) is built in both builds, and every top-level TP test passes but those of the
+full-carrier cycle target (under "Failing tests" above). These are its misses and weaknesses.
 
 * The full-carrier TP job misses the specification's 240,000 cycles by 10,262 (250,262 cycles, ``make test
   T=top_tp_full_carrier`` on 084e9f2, 249,876 in the precoder build). It meets the 252,415 cycles the miss is

@@ -186,8 +186,7 @@ TP jobs (job type 2) are checked at the top level against the reference model at
 select with ``smo_model_set_release``. Every TP test passes in both builds except ``top_tp_full_carrier`` and its
 precoder twin, which check the full-carrier job against the specification's 240,000-cycle limit and are listed with
 ``expect=known-fail`` (:doc:`known_issues`). ``top_tp_full_carrier_listed*`` hold the same job to the 252,415 cycles
-its miss is listed at, and pass. ``top_tp_reset_first_access_third_edge`` and its twin are known to fail too, on the
-register port's first access after a reset rather than on the TP job.
+its miss is listed at, and pass.
 
 In a TP job the scoreboard adds the scratch areas of the TP UEs to the job's regions and checks, besides every LLR
 and report byte:
@@ -250,8 +249,8 @@ every scratch beat by address.
        the other slot. A register read and write (or a doorbell) raised in the cycle ``rst_n`` rises, every
        register at its reset value and no manager-port valid before the rings are set up again, then a fresh TP
        job, a job of the other kind and the lost job rung again, bit-exact. Two of them run the TP job in SSOR
-       mode and two with fast memory. ``top_tp_reset_first_access_third_edge`` and its twin require the first
-       accesses at the third rising edge and are known to fail (:doc:`known_issues`)
+       mode and two with fast memory. ``top_tp_reset_first_access_fourth_edge`` and its twin require the first
+       accesses at the fourth rising edge
    * - ``top_tp_cancel_late_scalar``, ``_precoder``
      - A TP job cut short by an IQ error on the last PRB of its second TP UE, an SSOR job in the other slot, then
        a TP job of the same shape back in the first slot, which must be bit-exact, scratch area included

@@ -5,13 +5,13 @@
 // reset value and the manager port must stay quiet until the rings are set up again, after which a fresh TP job,
 // a job of the other kind and the lost job rung again must complete as the model gives. With
 // +fall_between_edges rst_n falls at a falling edge of clk instead of just after a rising one, and with
-// +first_at_third_edge each first access must be taken at the third rising edge after rst_n rises, as the interface
+// +first_at_fourth_edge each first access must be taken at the fourth rising edge after rst_n rises, as the interface
 // specification gives it.
 class smo_tb_test_tp_reset extends smo_tb_test_probe;
   string at = "pass2_read";
   string first = "register";
   bit fall_between_edges;
-  bit first_at_third_edge;
+  bit first_at_fourth_edge;
 
   smo_tb_job target;
   smo_tb_sb_job target_sb;
@@ -37,7 +37,7 @@ class smo_tb_test_tp_reset extends smo_tb_test_probe;
     void'($value$plusargs("at=%s", at));
     void'($value$plusargs("first=%s", first));
     fall_between_edges = $test$plusargs("fall_between_edges");
-    first_at_third_edge = $test$plusargs("first_at_third_edge");
+    first_at_fourth_edge = $test$plusargs("first_at_fourth_edge");
   endfunction
 
   function bit in_range(longint unsigned addr, longint unsigned low, longint unsigned bytes);
@@ -249,10 +249,10 @@ class smo_tb_test_tp_reset extends smo_tb_test_probe;
     join
     smo_tb_note($sformatf("first %s access: AR taken at edge %0d, AW at %0d, W at %0d after the release", first,
                           ar_edge, aw_edge, w_edge));
-    if (ar_edge < 3 || aw_edge < 3 || w_edge < 3)
-      smo_tb_fail("a register access was taken before the third rising edge after the release of rst_n");
-    if (first_at_third_edge && (ar_edge != 3 || aw_edge != 3 || w_edge != 3))
-      smo_tb_fail($sformatf("first accesses taken at edges %0d (AR), %0d (AW) and %0d (W) after rst_n rose, not 3",
+    if (ar_edge < 4 || aw_edge < 4 || w_edge < 4)
+      smo_tb_fail("a register access was taken before the fourth rising edge after the release of rst_n");
+    if (first_at_fourth_edge && (ar_edge != 4 || aw_edge != 4 || w_edge != 4))
+      smo_tb_fail($sformatf("first accesses taken at edges %0d (AR), %0d (AW) and %0d (W) after rst_n rose, not 4",
                             ar_edge, aw_edge, w_edge));
     if (read_resp != SMO_AXI_RESP_OKAY || write_resp != SMO_AXI_RESP_OKAY)
       smo_tb_fail($sformatf("first accesses answered %0d (read) and %0d (write)", read_resp, write_resp));

@@ -104,7 +104,7 @@ module tb_top;
   smo_tb_axi_chk u_axi_chk (.axi(axi));
   smo_tb_cover_regs u_cover_regs (.axil(axil));
 
-  // Ports quiet in reset and for two edges after it
+  // Ports quiet in reset and for three edges after it
   int unsigned edges_after_reset;
   always @(posedge clk or negedge axil.rst_n) begin
     if (!axil.rst_n) edges_after_reset <= 0;
@@ -126,7 +126,7 @@ module tb_top;
   };
 
   always @(posedge clk) begin
-    if (!axil.rst_n || edges_after_reset < 2) begin
+    if (!axil.rst_n || edges_after_reset < 3) begin
       a_reset_quiet :
       assert (quiet_outputs == '0)
       else
