@@ -5,8 +5,8 @@ This is the one list of what does not yet meet the specification or the requirem
 targets, features not built and weaknesses found by reasoning, review or a probe. Each entry gives the reason and,
 where there is one, the figure, the make target that measured it and the commit it was measured on. A test that
 fails and is listed here is marked ``expect=known-fail`` in its ``tests.list``, so it runs in every ``make test``
-and is counted apart. There are 50 such tests, and all of them ran among the 50 known failures of ``.ci/run`` on
-cd0761f. Where an entry names no commit, its figures are those recorded with the entry and were not measured
+and is counted apart. There are 48 such tests, and all of them ran among the 48 known failures of ``.ci/run`` on
+cd48e9d. Where an entry names no commit, its figures are those recorded with the entry and were not measured
 again on this tree.
 
 Failing tests
@@ -453,11 +453,11 @@ Mutants
 Run time and limits
 ~~~~~~~~~~~~~~~~~~~
 
-* ``.ci/run`` takes 1,684 s (28 minutes 4 seconds) on a clean clone with an empty HOME and 8 free cores
-  (cd0761f, :doc:`signoff`, "CI run time"), under the requirement's 40 minutes by about 12 minutes. The test step
-  alone takes 1,553 s and the mutants wait for its results, and the machine is busy on every core for nearly the
+* ``.ci/run`` takes 1,762 s (29 minutes 22 seconds) on a clean clone with an empty HOME and 8 free cores
+  (cd48e9d, :doc:`signoff`, "CI run time"), under the requirement's 40 minutes by about 11 minutes. The test step
+  alone takes 1,628 s and the mutants wait for its results, and the machine is busy on every core for nearly the
   whole run, so a machine with slower cores, or more top-level tests, would eat that margin first. A machine a
-  third slower would come within about three minutes of it.
+  third slower would come within about one minute of it.
 * Every wall-clock limit makes a verdict depend on the machine's load: the time-out of each test in its
   ``tests.list`` (300 s unless set), the ``timeout`` of each SymbiYosys job and the 30 minutes that ``make formal``
   gives each equivalence proof. A limit that is reached fails the check and never passes it, and in ``make mutants``

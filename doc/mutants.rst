@@ -292,8 +292,8 @@ The reason printed for every kill names the failing check, and each reason in th
 Results
 -------
 
-The figure of record is ``make mutants`` in ``.ci/run`` on cd0761f: ``106 passed, 0 failed`` (90 killed, 16
-proved equivalent, 2 waived), in 113 s of wall time, of which the rows took 108 s at ``-j 4``. The verdicts of the
+The figure of record is ``make mutants`` in ``.ci/run`` on cd48e9d: ``106 passed, 0 failed`` (90 killed, 16
+proved equivalent, 2 waived), in 123 s of wall time, of which the rows took 117 s at ``-j 4``. The verdicts of the
 table below add up to the same.
 
 For a killed row the table names the test and the first failing check of the run recorded for it. A row runs two

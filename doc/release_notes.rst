@@ -53,10 +53,10 @@ and :doc:`signoff`, and every miss in :doc:`known_issues`.
      - ``make pnr UNIT=<unit>``, ``make pnr-sta UNIT=<unit>``
    * - Line, branch and cover-bin coverage
      - 97.7%, 96.4%, 225 of 225 bins
-     - ``make coverage`` in ``.ci/run`` on cd0761f
+     - ``make coverage`` in ``.ci/run`` on cd48e9d
    * - ``.ci/run`` on a clean clone, 8 cores
-     - 1,684 s, every step passing
-     - ``make ci`` on cd0761f
+     - 1,762 s, every step passing
+     - ``make ci`` on cd48e9d
 
 Release 1.1
 -----------

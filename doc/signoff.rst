@@ -15,7 +15,7 @@ memory of :doc:`interface` (read and write-response latency uniform from 240 to 
 
 The last column is the commit the figure was measured on. Where the record of the run does not name that commit,
 it gives the commit that entered the figure in the documents, marked "recorded". Those figures were not measured
-again on this tree, but every test named here ran in ``.ci/run`` on cd0761f against its target, and each passed
+again on this tree, but every test named here ran in ``.ci/run`` on cd48e9d against its target, and each passed
 but ``top_ssor_speed_2sym`` and ``top_tp_full_carrier`` (with its precoder twin among ``top_tp_*``), which are
 listed as known failures.
 
@@ -218,12 +218,12 @@ listed as known failures.
      - 90% each, and every cover bin of :doc:`test_plan`
      - 97.7% of lines (8,872 of 9,085), 96.4% of branches (4,677 of 4,853), 225 of 225 bins
      - ``make coverage`` in ``.ci/run``
-     - cd0761f
+     - cd48e9d
    * - ``.ci/run`` on a clean clone, 8 cores
      - about half an hour, never over 40 minutes
-     - 1,684 s ("CI run time")
+     - 1,762 s ("CI run time")
      - ``make ci``
-     - cd0761f
+     - cd48e9d
 
 Area by unit
 ------------
@@ -801,8 +801,8 @@ CI run time
 -----------
 
 ``make ci`` runs its six steps side by side under one ``make -j``, and the mutants start once the tests have
-given their results. On a clean clone with an empty HOME, on 8 cores with no other job, ``.ci/run`` took 1,684 s
-(30 minutes 48 seconds) on cd0761f, and every step passed: 828 tests passed, 0 failed and 50 known to fail,
+given their results. On a clean clone with an empty HOME, on 8 cores with no other job, ``.ci/run`` took 1,762 s
+(29 minutes 22 seconds) on cd48e9d, and every step passed: 830 tests passed, 0 failed and 48 known to fail,
 coverage 97.7% of lines, 96.4% of branches and 225 of 225 bins, formal ``16 passed, 0 failed``, and mutants ``106
 passed, 0 failed`` (90 killed, 16 proved equivalent, 2 waived). Its steps, in seconds from the start of ``make
 ci``:
@@ -810,10 +810,10 @@ ci``:
 =========  =====  =====  ===========
 Step       Start  End    CPU-seconds
 =========  =====  =====  ===========
-lint       0      46     72
-elab       0      7      5
-test       0      1,553  7,859
-coverage   0      781    1,741
-formal     0      850    2,501
-mutants    1,553  1,665  696
+lint       0      44     68
+elab       0      3      4
+test       0      1,628  8,336
+coverage   0      839    1,753
+formal     0      892    2,614
+mutants    1,628  1,751  766
 =========  =====  =====  ===========
