@@ -190,26 +190,51 @@ eq: build/design/$(BUILD).f
 	$(call eq_cmd,$(UNIT),$<,$(if $(filter smo_top $(PRECODER_UNITS),$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR),$(EQ_DIR))
 
 # Layout under the stock flow, from syn/config.mk and syn/smo.sdc, outside CI.
-# The top is far too large to lay out whole, so make pnr takes every unit of
-# BUILD in turn, and UNIT= one unit. Each is synthesized, laid out, read by
-# syn/pnr_report.py and its routed netlist proved equal to the RTL.
+# The top is far too large to lay out whole, so make pnr lays out every unit of
+# both builds, a unit with a PRECODER parameter once in each build, and UNIT=
+# one unit of BUILD. Each is synthesized, laid out, read by syn/pnr_report.py
+# and its routed netlist proved equal to the RTL. PNR_PARALLEL units run at
+# once, each on PNR_CORES cores. make pnr fails if any unit misses.
 PNR_UNITS_uplink := $(filter-out smo_prec,$(SYNTH_UNITS))
 PNR_UNITS_precoder := $(PRECODER_UNITS) $(filter smo_prec,$(SYNTH_UNITS))
-PNR_UNITS := $(if $(filter smo_top,$(UNIT)),$(PNR_UNITS_$(BUILD)),$(UNIT))
+PNR_BUILDS := $(if $(filter command line,$(origin BUILD)),$(BUILD),$(BUILDS))
+PNR_RUNS := $(foreach build,$(PNR_BUILDS),$(addsuffix @$(build),$(PNR_UNITS_$(build))))
 PNR_CORES ?= 4
+PNR_PARALLEL ?= 2
 PNR_WORK := build/pnr
 PNR_NAME := $(notdir $(SYNTH_DIR))
 PNR_RESULTS := $(PNR_WORK)/results/asap7/$(PNR_NAME)/base
 PNR_EQ_DIR := build/eq/pnr_$(PNR_NAME)$(if $(EQ_MODE),_$(EQ_MODE))
 PNR_EQ = $(call eq_cmd,$(UNIT),build/design/$(BUILD).f,$(if $(filter $(PRECODER_UNITS),$(UNIT)),PRECODER=$(PRECODER_$(BUILD))),$(SYNTH_DIR),$(PNR_EQ_DIR),$(PNR_RESULTS)/6_final.v)
 
+# Each run leaves build/pnr/<name>.verdict, whose first word is met or missed
+PNR_VERDICT = $(PNR_WORK)/$(1)$(if $(filter precoder,$(2)),_precoder).verdict
+
+.PHONY: $(addprefix pnr-run-,$(PNR_RUNS))
+
+ifneq ($(UNIT),smo_top)
+pnr: pnr-unit
+else
 pnr:
 	@mkdir -p $(PNR_WORK)
-	status=0; \
-	for unit in $(PNR_UNITS); do \
-		$(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	@rm -f $(foreach run,$(PNR_RUNS),$(call PNR_VERDICT,$(firstword $(subst @, ,$(run))),$(lastword $(subst @, ,$(run)))))
+	@echo "pnr: $(words $(PNR_RUNS)) layouts, $(PNR_PARALLEL) at a time on $(PNR_CORES) cores each"
+	+$(MAKE) --no-print-directory -k -j $(PNR_PARALLEL) -Otarget $(addprefix pnr-run-,$(PNR_RUNS)) || true
+	@status=0; \
+	printf '%-24s %s\n' layout verdict; \
+	for run in $(PNR_RUNS); do \
+		unit=$${run%@*}; build=$${run#*@}; name=$$unit$$([ $$build = precoder ] && echo _precoder); \
+		verdict=$(PNR_WORK)/$$name.verdict; \
+		if [ -f $$verdict ]; then line=$$(cat $$verdict); else line="missed (no verdict: the run stopped early)"; fi; \
+		printf '%-24s %s\n' $$name "$$line"; \
+		case "$$line" in met*) ;; *) status=1 ;; esac; \
 	done; \
 	exit $$status
+endif
+
+$(addprefix pnr-run-,$(PNR_RUNS)): pnr-run-%:
+	+@unit=$(firstword $(subst @, ,$*)); build=$(lastword $(subst @, ,$*)); \
+	$(MAKE) --no-print-directory pnr-unit UNIT=$$unit BUILD=$$build PNR_CORES=$(PNR_CORES) JOBS=$(PNR_CORES)
 
 # Reuse the netlist of make synth where it is newer than its sources
 PNR_NETLIST = \
@@ -222,15 +247,25 @@ PNR_NETLIST = \
 
 pnr-unit: build/design/$(BUILD).f
 	@test "$(UNIT)" != smo_top || { echo "pnr-unit: name one unit, smo_top is laid out unit by unit"; exit 1; }
-	$(PNR_NETLIST)
-	rm -rf $(foreach kind,results logs reports objects,$(PNR_WORK)/$(kind)/asap7/$(PNR_NAME))
 	@mkdir -p $(PNR_WORK)
+	@echo "missed (did not finish)" > $(PNR_WORK)/$(PNR_NAME).verdict
+	@{ $(PNR_NETLIST); } || { echo "missed (synthesis failed)" > $(PNR_WORK)/$(PNR_NAME).verdict; exit 1; }
+	rm -rf $(foreach kind,results logs reports objects,$(PNR_WORK)/$(kind)/asap7/$(PNR_NAME))
 	$(call pnr_cmd,syn/config.mk,$(PNR_WORK),$(UNIT),$(SYNTH_DIR),$(PNR_CORES)) > $(PNR_WORK)/$(PNR_NAME).log 2>&1 \
-		|| { tail -n 30 $(PNR_WORK)/$(PNR_NAME).log; exit 1; }
+		|| { tail -n 30 $(PNR_WORK)/$(PNR_NAME).log; \
+			echo "missed (layout flow failed: $$(grep -m 1 -oE '^Error: .*' $(PNR_WORK)/$(PNR_NAME).log || echo see the log))" \
+			> $(PNR_WORK)/$(PNR_NAME).verdict; exit 1; }
 	status=0; \
 	python3 syn/pnr_report.py $(PNR_WORK)/reports/asap7/$(PNR_NAME)/base --name $(PNR_NAME) \
 		| tee $(PNR_WORK)/$(PNR_NAME).summary.txt || status=1; \
-	$(PNR_EQ) | tee -a $(PNR_WORK)/$(PNR_NAME).summary.txt || status=1; \
+	signoff=$$(grep -m 1 '^sign-off:' $(PNR_WORK)/$(PNR_NAME).summary.txt | sed 's/^sign-off: *//'); \
+	eq=proved; \
+	$(PNR_EQ) | tee -a $(PNR_WORK)/$(PNR_NAME).summary.txt || { status=1; eq="not proved"; }; \
+	if [ $$status = 0 ]; then \
+		echo "met (timing, routing and DRC met, routed netlist proved)" > $(PNR_WORK)/$(PNR_NAME).verdict; \
+	else \
+		echo "missed (sign-off: $${signoff:-not read}; routed netlist $$eq)" > $(PNR_WORK)/$(PNR_NAME).verdict; \
+	fi; \
 	exit $$status
 
 # The equivalence check of make pnr-unit alone, on the routed netlist that an
