@@ -47,7 +47,13 @@ EQ_RESET_CYCLES ?=
 # $(call pnr_cmd,config,work folder,top,synthesis folder,cores[,flow target])
 pnr_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 	WORK_HOME=$(abspath $(2)) UNIT=$(3) SYNTH_FOLDER=$(abspath $(4)) NUM_CORES=$(5) \
-	OPENROAD_EXE=$(shell command -v laypnr) $(or $(6),finish)
+	OPENROAD_EXE=$(shell command -v laypnr) CTS_ARGS="$(PNR_CTS_ARGS)" $(or $(6),finish)
+
+# The flow's clock tree options, with a bound on skew. Unbounded, laypnr's tree
+# builder spends skew on setup, and every hold check then pays for it: smo_seq
+# got 206 ps of skew and 11,677 hold ends that no repair could close. Within
+# 40 ps its tree came to 10.7 ps and its hold was repaired.
+PNR_CTS_ARGS := -sink_clustering_enable -repair_clock_nets -max_skew 40
 
 # Gate-level run of one top-level test on a netlist, from unknown values, with the cell models'
 # timing left out
