@@ -50,9 +50,10 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # Every hold repair (at CTS, in hold_first.tcl and after global routing)
 # times both corners. The last one works on global-route estimates, and the
-# routed wires then took up to 7 ps of hold away at the fast corner (smo_jobq
-# of the precoder build), so the flow's repairs aim 10 ps past zero.
-export HOLD_SLACK_MARGIN = 10
+# routed wires then took up to 11.3 ps of hold away at the fast corner
+# (smo_cmac of the precoder build, which missed by 1.3 ps under a margin of
+# 10), so the flow's repairs aim 20 ps past zero.
+export HOLD_SLACK_MARGIN = 20
 
 # rst_n is timed from clock tree synthesis on, once placement has buffered it
 export PRE_CTS_TCL = $(CONFIG_DIR)time_reset.tcl
