@@ -14,47 +14,28 @@ set clock_period 2083
 # so pnr_report.py prints setup from the inputs beside both latencies.
 # smo_top and units with no figure get none.
 array set register_latency {
-  smo_cmac 228
-  smo_demap 105
-  smo_jobq 126
-  smo_ldl 190
-  smo_prec 130
-  smo_rd_dma 179
-  smo_seq 165
-  smo_sinr 138
-  smo_ssor 175
-  smo_tile 177
-  smo_wr_dma 136
+  smo_cmac 231
+  smo_demap 104
+  smo_jobq 145
+  smo_ldl 175
+  smo_prec 80
+  smo_rd_dma 158
+  smo_seq 156
+  smo_sinr 152
+  smo_ssor 197
+  smo_tile 119
+  smo_wr_dma 141
 }
 
-# Measured on: smo_jobq and smo_tile uplink (WC 207 and 302 ps), smo_cmac,
-# smo_prec and smo_wr_dma precoder (WC 370, 209 and 234 ps), smo_ldl uplink
-# after the column shifts (WC 326 ps), smo_sinr with its TP scalars (WC
-# 225 ps), smo_demap with the half-period budgets (WC 169 ps), smo_ssor with
-# the join windows (WC 289 ps), smo_rd_dma uplink with its command store split
-# (WC 315 ps), smo_seq uplink on its die sized for the pins (WC 281 ps)
+# Every figure was taken with make pnr-latency under the clock tree settings of
+# 77d1c50, which bound the tree to 40 ps of skew. The figures of the earlier
+# trees, unbounded, were off by up to 58 ps. A unit that is laid out in both
+# builds takes the figure of one: smo_cmac, smo_prec and smo_wr_dma that of
+# the precoder build, every other unit that of the uplink build. smo_seq's is
+# that of its die sized for the pins.
 
-# We gave smo_sinr its figure once its worst setup path came to run from an
-# input (ldl_sinr_rsp into the TP scalars) with less margin than the latency
-# of its own tree.
-
-# smo_ssor's figure was taken again under the join windows, from the clock
-# tree stage of make pnr UNIT=smo_ssor, because its tree had changed since
-# the column shifts (BC 175.3 ps against 183 before). Its registered outputs
-# had lost the difference in hold at the fast corner.
-
-# smo_seq's figure was taken again with make pnr-latency on its die sized for
-# the pins, because the earlier one was measured before transform precoding
-# changed the unit and its die (BC 165.2 ps against 129 before).
-
-# smo_rd_dma's figure was taken again once the unit synthesized again, with
-# its command store in two arrays and a skid register behind its AR register
-# (BC 178.6 ps against 174 before). Its inputs into registers keep only a few
-# ps in synthesis once the latency is given back, so the figure should be
-# that of its present tree.
-
-# smo_demap got its figure with the half-period budgets. Their input minimum
-# no longer covers its tree, so without a figure every input bit took hold
+# smo_demap needs its figure under the half-period budgets. Their input
+# minimum does not cover its tree, so without one every input bit took hold
 # buffers for the whole latency (3,831 of them at the clock tree).
 
 # Synthesis returns the design as an object, the layout tools by its name
