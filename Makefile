@@ -232,9 +232,12 @@ pnr:
 	exit $$status
 endif
 
+# The layout flow's own makefile must run serially and stop at its first error,
+# so each run leaves the -j and -k of make pnr behind
 $(addprefix pnr-run-,$(PNR_RUNS)): pnr-run-%:
 	+@unit=$(firstword $(subst @, ,$*)); build=$(lastword $(subst @, ,$*)); \
-	$(MAKE) --no-print-directory pnr-unit UNIT=$$unit BUILD=$$build PNR_CORES=$(PNR_CORES) JOBS=$(PNR_CORES)
+	$(MAKE) --no-print-directory -j1 --no-keep-going pnr-unit UNIT=$$unit BUILD=$$build \
+		PNR_CORES=$(PNR_CORES) JOBS=$(PNR_CORES)
 
 # Reuse the netlist of make synth where it is newer than its sources
 PNR_NETLIST = \
