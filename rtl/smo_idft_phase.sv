@@ -1,7 +1,7 @@
 // Phase keeper of smo_idft. Lane c holds a phase index j_c below M and its binary angle a_c = j_c R_M mod
 // 2^32 for the twiddle generator, and every change to them is a modular add of a pair (d, d R_M), so the
-// angles stay exact without a multiplier. A load puts c times the step into lane c by a tree of such adds
-// and keeps eight times the step as the stride, and a step or a stride adds its pair to every lane.
+// angles stay exact without a multiplier. A load puts c times the step into lane c and keeps eight times
+// the step as the stride, and a step or a stride adds its pair to every lane.
 module smo_idft_phase
   import smo_pkg::*;
   import smo_tp_sizes_pkg::*;
@@ -23,6 +23,11 @@ module smo_idft_phase
   localparam int unsigned PHASE_W = SMO_IDFT_PHASE_W;
   localparam int unsigned ANGLE_W = SMO_IDFT_ANGLE_W;
   localparam int unsigned SIZE_SLOTS = 2 ** SMO_TP_SIZE_IDX_W;
+  localparam int unsigned WIDE_W = PHASE_W + 4;
+
+  // Eight times an index below M, with a sign
+  typedef logic [WIDE_W-1:0] wide_t;
+  typedef logic [ANGLE_W-1:0] angle_t;
 
   // (a + b) mod (M, M R_M), for a and b below M
   function automatic smo_idft_phase_t add_mod(input smo_idft_phase_t a, input smo_idft_phase_t b,
@@ -42,11 +47,36 @@ module smo_idft_phase
     return r;
   endfunction
 
+  // c times a pair below M, for c up to 8. The wrap count w = floor(c d / M) is the number of k below c with
+  // c d >= k M, so all compares run side by side and the angle needs one subtract of w M R_M.
+  function automatic smo_idft_phase_t times(input smo_idft_phase_t step, input int unsigned c,
+                                            input wide_t [LANES-1:0] phase_times,
+                                            input angle_t [LANES-1:0] angle_times);
+    wide_t           product;
+    wide_t           rest;
+    int unsigned     wraps;
+    smo_idft_phase_t r;
+    product = WIDE_W'(c) * WIDE_W'(step.phase);
+    r.phase = product[PHASE_W-1:0];
+    wraps   = 0;
+    for (int unsigned k = 1; k < c; k++) begin
+      rest = product - phase_times[k];
+      if (!rest[WIDE_W-1]) begin
+        r.phase = rest[PHASE_W-1:0];
+        wraps   = k;
+      end
+    end
+    r.angle = ANGLE_W'(c) * step.angle - angle_times[wraps];
+    return r;
+  endfunction
+
   smo_tp_size_t                                  size_entry;
   logic            [SIZE_SLOTS-1:0][ANGLE_W-1:0] wrap_angle;
   logic                                          unused_size;
   smo_idft_phase_t                               unit_q;
   smo_idft_phase_t                               modulus_q;
+  wide_t           [     LANES-1:0]              phase_times;
+  angle_t          [     LANES-1:0]              angle_times;
   smo_idft_phase_t [       LANES:0]              multiple;
   smo_idft_phase_t [     LANES-1:0]              lane_next;
   smo_idft_phase_t [     LANES-1:0]              lane_q;
@@ -75,16 +105,24 @@ module smo_idft_phase
     end
   end
 
-  // Multiples of the step, three adds deep
+  // Multiples of M and of M R_M, ready long before the step
+  assign phase_times[0] = '0;
+  assign angle_times[0] = '0;
+  for (genvar k = 1; k < LANES; k++) begin : g_times
+    assign phase_times[k] = WIDE_W'(k) * WIDE_W'(modulus_q.phase);
+    assign angle_times[k] = ANGLE_W'(k) * modulus_q.angle;
+  end
+
+  // Multiples of the step, each from its own wrap count
   assign multiple[0] = '0;
   assign multiple[1] = op_step;
-  assign multiple[2] = add_mod(multiple[1], multiple[1], modulus_q);
-  assign multiple[3] = add_mod(multiple[2], multiple[1], modulus_q);
-  assign multiple[4] = add_mod(multiple[2], multiple[2], modulus_q);
-  assign multiple[5] = add_mod(multiple[4], multiple[1], modulus_q);
-  assign multiple[6] = add_mod(multiple[4], multiple[2], modulus_q);
-  assign multiple[7] = add_mod(multiple[4], multiple[3], modulus_q);
-  assign multiple[8] = add_mod(multiple[4], multiple[4], modulus_q);
+  assign multiple[2] = times(op_step, 2, phase_times, angle_times);
+  assign multiple[3] = times(op_step, 3, phase_times, angle_times);
+  assign multiple[4] = times(op_step, 4, phase_times, angle_times);
+  assign multiple[5] = times(op_step, 5, phase_times, angle_times);
+  assign multiple[6] = times(op_step, 6, phase_times, angle_times);
+  assign multiple[7] = times(op_step, 7, phase_times, angle_times);
+  assign multiple[8] = times(op_step, 8, phase_times, angle_times);
 
   // Lanes
   always_comb begin
