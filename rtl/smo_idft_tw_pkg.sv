@@ -11,7 +11,7 @@ package smo_idft_tw_pkg;
   localparam int unsigned SMO_IDFT_START_W = SMO_TP_X0_W;
   localparam logic [SMO_IDFT_START_W-1:0] SMO_IDFT_UNIT_START = 15'd19897;
 
-  // Rotation: 16 shift-and-add steps, two to a pipeline stage
+  // Rotation: 16 shift-and-add steps over eight stages and the output stage
   localparam int unsigned SMO_IDFT_ROT_STEPS = 16;
   localparam int unsigned SMO_IDFT_ROT_STAGES = SMO_IDFT_ROT_STEPS / 2;
   localparam int unsigned SMO_IDFT_ROT_XY_W = 20;
@@ -19,7 +19,8 @@ package smo_idft_tw_pkg;
   localparam int unsigned SMO_IDFT_ROT_IN_SHIFT = 4;
   localparam int unsigned SMO_IDFT_QUARTER_W = 2;
 
-  // Cycles from a request to its result: the rotation stages and one for rounding and quarter turns
+  // Cycles from a request to its result: the rotation stages and the output stage, which takes the last
+  // two steps, rounds and applies the quarter turns
   localparam int unsigned SMO_IDFT_TW_LAT = SMO_IDFT_ROT_STAGES + 1;
 
   // Step angles round(2^32 atan(2^-i) / (2 pi))
@@ -42,12 +43,11 @@ package smo_idft_tw_pkg;
     31'd536870912
   };
 
-  // One lane of the rotation between stages
+  // X and Y of one lane between rotation stages
   typedef struct packed {
     logic signed [SMO_IDFT_ROT_XY_W-1:0] x;
     logic signed [SMO_IDFT_ROT_XY_W-1:0] y;
-    logic signed [SMO_IDFT_ROT_Z_W-1:0]  z;
-  } smo_idft_rot_t;
+  } smo_idft_xy_t;
 
   // Phase index and binary angle a = j R_M mod 2^32 of one lane
   typedef struct packed {
