@@ -24,6 +24,7 @@ module smo_idft_phase
   localparam int unsigned ANGLE_W = SMO_IDFT_ANGLE_W;
   localparam int unsigned SIZE_SLOTS = 2 ** SMO_TP_SIZE_IDX_W;
   localparam int unsigned WIDE_W = PHASE_W + 4;
+  localparam int unsigned WRAP_W = SMO_IDFT_WRAP_W;
 
   // Eight times an index below M, with a sign
   typedef logic [WIDE_W-1:0] wide_t;
@@ -70,47 +71,54 @@ module smo_idft_phase
     return r;
   endfunction
 
-  smo_tp_size_t                                  size_entry;
-  logic            [SIZE_SLOTS-1:0][ANGLE_W-1:0] wrap_angle;
-  logic                                          unused_size;
-  smo_idft_phase_t                               unit_q;
-  smo_idft_phase_t                               modulus_q;
-  wide_t           [     LANES-1:0]              phase_times;
-  angle_t          [     LANES-1:0]              angle_times;
-  smo_idft_phase_t [       LANES:0]              multiple;
-  smo_idft_phase_t [     LANES-1:0]              lane_next;
-  smo_idft_phase_t [     LANES-1:0]              lane_q;
-  smo_idft_phase_t                               stride_q;
+  smo_tp_size_t                                 size_entry;
+  logic            [SIZE_SLOTS-1:0][WRAP_W-1:0] wrap_angle;
+  logic                                         unused_size;
+  smo_idft_phase_t                              unit_q;
+  logic            [   PHASE_W-1:0]             modulus_phase_q;
+  logic            [    WRAP_W-1:0]             wrap_q;
+  smo_idft_phase_t                              modulus_pair;
+  wide_t           [     LANES-1:0]             phase_times;
+  angle_t          [     LANES-1:0]             angle_times;
+  smo_idft_phase_t [       LANES:0]             multiple;
+  smo_idft_phase_t [     LANES-1:0]             lane_next;
+  smo_idft_phase_t [     LANES-1:0]             lane_q;
+  smo_idft_phase_t                              stride_q;
 
   // Size of the UE, with M R_M mod 2^32 of every size a constant of elaboration
   assign size_entry = smo_tp_size_at(size_index);
   assign unused_size = ^{size_entry.prbs, size_entry.m1, size_entry.m2, size_entry.groups,
                          size_entry.half_beats};
 
-  // Indices past the last size give zero, as the size table does
+  // Indices past the last size give zero, as the size table does. M R_M mod 2^32 read as signed lies within
+  // [-2^11, 2^11) for every size, which the checker asserts, so we hold its low bits and widen it by its sign.
   for (genvar i = 0; i < SIZE_SLOTS; i++) begin : g_wrap
     localparam smo_tp_size_t ENTRY = smo_tp_size_at(SMO_TP_SIZE_W'(i));
-    assign wrap_angle[i] = ANGLE_W'(64'(ENTRY.m) * 64'(ENTRY.angle_step));
+    assign wrap_angle[i] = WRAP_W'(64'(ENTRY.m) * 64'(ENTRY.angle_step));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unit_q    <= '0;
-      modulus_q <= '0;
+      unit_q          <= '0;
+      modulus_phase_q <= '0;
+      wrap_q          <= '0;
     end else if (size_valid) begin
       unit_q.phase    <= PHASE_W'(1);
       unit_q.angle    <= size_entry.angle_step;
-      modulus_q.phase <= size_entry.m;
-      modulus_q.angle <= wrap_angle[size_index];
+      modulus_phase_q <= size_entry.m;
+      wrap_q          <= wrap_angle[size_index];
     end
   end
+
+  assign modulus_pair.phase = modulus_phase_q;
+  assign modulus_pair.angle = ANGLE_W'($signed(wrap_q));
 
   // Multiples of M and of M R_M, ready long before the step
   assign phase_times[0] = '0;
   assign angle_times[0] = '0;
   for (genvar k = 1; k < LANES; k++) begin : g_times
-    assign phase_times[k] = WIDE_W'(k) * WIDE_W'(modulus_q.phase);
-    assign angle_times[k] = ANGLE_W'(k) * modulus_q.angle;
+    assign phase_times[k] = WIDE_W'(k) * WIDE_W'(modulus_pair.phase);
+    assign angle_times[k] = ANGLE_W'(k) * modulus_pair.angle;
   end
 
   // Multiples of the step, each from its own wrap count
@@ -129,8 +137,8 @@ module smo_idft_phase
     for (int unsigned c = 0; c < LANES; c++) begin
       case (op)
         SMO_IDFT_PHASE_LOAD:   lane_next[c] = multiple[c];
-        SMO_IDFT_PHASE_STEP:   lane_next[c] = add_mod(lane_q[c], op_step, modulus_q);
-        SMO_IDFT_PHASE_STRIDE: lane_next[c] = add_mod(lane_q[c], stride_q, modulus_q);
+        SMO_IDFT_PHASE_STEP:   lane_next[c] = add_mod(lane_q[c], op_step, modulus_pair);
+        SMO_IDFT_PHASE_STRIDE: lane_next[c] = add_mod(lane_q[c], stride_q, modulus_pair);
         default:               lane_next[c] = lane_q[c];
       endcase
     end
@@ -155,6 +163,6 @@ module smo_idft_phase
   assign lane    = lane_q;
   assign stride  = stride_q;
   assign unit    = unit_q;
-  assign modulus = modulus_q;
+  assign modulus = modulus_pair;
 
 endmodule

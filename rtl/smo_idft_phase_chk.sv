@@ -38,6 +38,23 @@ module smo_idft_phase_chk
     end
   end
 
+  // The keeper holds M R_M mod 2^32 in SMO_IDFT_WRAP_W bits and widens it by its sign
+  initial begin
+    for (int i = 0; i < 2 ** SMO_TP_SIZE_IDX_W; i++) begin
+      smo_tp_size_t                        entry;
+      logic         [SMO_IDFT_ANGLE_W-1:0] wrap;
+      entry = smo_tp_size_at(SMO_TP_SIZE_W'(i));
+      wrap  = SMO_IDFT_ANGLE_W'(64'(entry.m) * 64'(entry.angle_step));
+      a_wrap_fits :
+      assert (wrap == SMO_IDFT_ANGLE_W'($signed(wrap[SMO_IDFT_WRAP_W-1:0])))
+      else begin
+        smo_chk_pkg::failed();
+        $error("smo_idft_phase: M R_M mod 2^32 of size %0d is %0d, beyond %0d bits", i,
+               $signed(wrap), SMO_IDFT_WRAP_W);
+      end
+    end
+  end
+
   a_op_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({op, size_valid}))
   else begin

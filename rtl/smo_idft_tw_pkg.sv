@@ -8,6 +8,9 @@ package smo_idft_tw_pkg;
   // Phase index, binary angle and start value
   localparam int unsigned SMO_IDFT_PHASE_W = 12;
   localparam int unsigned SMO_IDFT_ANGLE_W = 32;
+
+  // Bits that hold M R_M mod 2^32 of every size, read as signed
+  localparam int unsigned SMO_IDFT_WRAP_W = 12;
   localparam int unsigned SMO_IDFT_START_W = SMO_TP_X0_W;
   localparam logic [SMO_IDFT_START_W-1:0] SMO_IDFT_UNIT_START = 15'd19897;
 
