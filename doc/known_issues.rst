@@ -129,13 +129,13 @@ synthesis slack of a laid-out unit is not listed here. The designs below have no
      - -431 ps
      - ``make synth UNIT=smo_idft`` on 084e9f2
    * - smo_idft_tw, inside smo_idft
-     - +40 ps
-     - -297 ps
-     - ``make synth UNIT=smo_idft_tw`` on 765729b
+     - +52 ps
+     - -75 ps
+     - ``make synth UNIT=smo_idft_tw`` on 686839a
    * - smo_idft_phase, inside smo_idft
-     - +7 ps
-     - -138 ps
-     - ``make synth UNIT=smo_idft_phase``, recorded at 321fe7a
+     - +2 ps
+     - -100 ps
+     - ``make synth UNIT=smo_idft_phase`` on 364d369
 
 * The whole top's worst path by the layout estimate runs from ``s_axil_rready`` to ``s_axil_arready`` through
   smo_jobq, which has 0.1 T between the budgets given to the bus outside smo_top. Under ideal clocks the uplink
@@ -156,9 +156,13 @@ synthesis slack of a laid-out unit is not listed here. The designs below have no
   * -431 ps under ideal clocks inside the twiddle generator's rotation stages (``u_tw.rot_s``), and -428 ps into
     the phase keeper's lanes. The layout estimate shows nothing worse than -38 ps there.
 
-* smo_idft_tw misses under ideal clocks on the ripple-carry angle and X/Y adds behind the sign bit's fan-out, after
-  two attempts (both ways of a stage's second step, which is built, and one step a stage at latency 17, which was
-  dropped).
+* smo_idft_tw misses under ideal clocks on the two X and Y adds of a stage, which synthesis sizes against its
+  layout estimate, after three attempts. Both ways of a stage's second step and one step a stage at latency 17
+  came first, and the step directions settled a stage ahead of X and Y are built (:doc:`units/idft`, "Twiddle
+  generator").
+* smo_idft_phase misses under ideal clocks from its ports, which the port budget gives half the period, into its
+  lanes. Its load formed the multiples of the step by a tree of modular adds, and now forms them side by side from
+  their wrap counts. Inside smo_idft both ports come straight from registers.
 * Synthesis warns that smo_idft's sample-bank read by ``emit_bank_q`` (4 bits, 12 banks) and its reads of
   ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end of their arrays. The values out of range are
   believed unreachable by reasoning only.

@@ -294,12 +294,13 @@ unit is in the layout table below.
      - 58a0843 (recorded)
 
 We checked each row with ``git log`` over the unit's files and the packages it reads, from the commit of the row
-on. No unit's RTL has changed since its figure but in two places. f650380 added a field to ``smo_tp_scal_t`` in
+on. No unit's RTL has changed since its figure but in three places. f650380 added a field to ``smo_tp_scal_t`` in
 ``smo_pkg``, which only smo_sinr and smo_idft read. ae850ec has smo_idft's ``panel_count`` take the row count as
 an argument rather than read it from the module. The netlist already followed the row count, so the change brings
-the simulation in line with it. ``make synth UNIT=smo_idft`` on 084e9f2, after that change, gives the same figures. smo_idft contains its twiddle
-generator (5,006 um2 alone, ``make synth UNIT=smo_idft_tw``) and its phase keeper (725 um2), both recorded at
-6a0196b, and their RTL has not changed since.
+the simulation in line with it. ``make synth UNIT=smo_idft`` on 084e9f2, after that change, gives the same figures. The third is smo_idft's twiddle
+generator and phase keeper, which changed after 084e9f2. Alone they now take 4,520 um2 and 918 um2 (``make
+synth UNIT=smo_idft_tw`` on 686839a and ``make synth UNIT=smo_idft_phase`` on 364d369), where they took 5,056 um2
+and 764 um2 in the same runs on d48e022.
 
 The whole top comes to 250,211 um2 (uplink) and 255,389 um2 (precoder build), ``make synth`` and ``make synth
 BUILD=precoder`` on 084e9f2. Its netlist is flat, so that run gives no area by unit, and the units alone leave out

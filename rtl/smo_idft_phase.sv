@@ -1,7 +1,7 @@
 // Phase keeper of smo_idft. Lane c holds a phase index j_c below M and its binary angle a_c = j_c R_M mod
-// 2^32 for the twiddle generator, and every change to them is a modular add of a pair (d, d R_M), so the
-// angles stay exact without a multiplier. A load puts c times the step into lane c and keeps eight times
-// the step as the stride, and a step or a stride adds its pair to every lane.
+// 2^32 for the twiddle generator. A step or a stride adds its pair (d, d R_M) to every lane modulo
+// (M, M R_M), and a load puts c times the step into lane c and eight times it into the stride, each from
+// shifts, adds and its own wrap count, so the angles stay exact without a multiplier.
 module smo_idft_phase
   import smo_pkg::*;
   import smo_tp_sizes_pkg::*;

@@ -67,7 +67,7 @@ module smo_idft_tw
     return rotate(rotate(v, i, turns[0]), i + 1, turns[1]);
   endfunction
 
-  // Stage s holds the angle left after step 2s - 2, or the rest in stage 1. After step k that lies in
+  // From stage 2 on, stage s holds the angle left after step 2s - 2. After step k that lies in
   // [-A(k-1), A(k-1)), so it fits in 34 - 2s bits, and the adds of a stage are exact in that width.
   function automatic int unsigned rest_width(input int unsigned s);
     return s <= 1 ? REST_W : REST_W + 4 - 2 * s;

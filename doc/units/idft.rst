@@ -323,16 +323,28 @@ operation   effect, one cycle later
 ``HOLD``    nothing
 ==========  ===================================================================================
 
-A load forms the eight multiples by a tree of modular adds three deep (2 = 1 + 1, 4 = 2 + 2, 7 = 4 + 3 and so on).
-Every output is a register. ``op_step`` must be below M with its exact angle, no operation may come in the
-cycle of a size load, and after a size load the first operation must be a ``LOAD``. The bound checker asserts
-all three, and it asserts that every lane and the stride hold an exact pair below M.
+A load forms the eight multiples side by side. Because d is below M, the wrap count ``w = floor(c d / M)`` of
+lane c is the number of k below c with ``c d >= k M``. Lane c compares ``c d`` with M to ``(c - 1) M`` at once,
+takes ``c d - w M`` as its index and subtracts ``w M R_M mod 2^32`` from ``c d R_M mod 2^32`` for its angle. The
+multiples of M and of ``M R_M`` are formed from ``modulus``, long before the step arrives. With M = 3240 and
+d = 1000, for example, lane 7 finds 7000 at or above 3240 and 6480 but below 9720, so w = 2 and its index is 520.
+The stride is formed the same way with c = 8. Every output is a register. ``op_step`` must be below M with its
+exact angle, no operation may come in the cycle of a size load, and after a size load the first operation must
+be a ``LOAD``. The bound checker asserts all three, and it asserts that every lane and the stride hold an exact
+pair below M.
 
-Alone, the keeper has 421 registers and 725.0 um2, and meets 480 MHz by the layout estimate with 7 ps to spare
-and misses by 138 ps under ideal clocks (``make synth UNIT=smo_idft_phase``, recorded at 321fe7a). Its worst path
-runs from the ``op`` and ``op_step`` ports through the load's three adds into the lanes, so ``op`` and ``op_step``
-come straight from registers of the planner. Inside smo_idft that path, from ``phase_step_q``, misses by 3 ps by
-the layout estimate (``make synth UNIT=smo_idft`` on 084e9f2, :doc:`../known_issues`).
+Read as signed, ``M R_M mod 2^32`` lies in ``[-2^11, 2^11)`` for every size, so the keeper holds 12 bits of it
+and widens them by their sign. The bound checker asserts this over the whole size table at the start of a run.
+
+Alone, the keeper has 422 registers and 917.7 um2. It meets 480 MHz by the layout estimate with 2 ps to spare and
+misses by 100 ps under ideal clocks (``make synth UNIT=smo_idft_phase`` on 364d369). The same run on d48e022,
+with the tree of modular adds three deep that a load used before, gave 421 registers, 763.5 um2, -233 ps and
+-374 ps. The side-by-side compares (28 of 16 bits, where the tree had seven modular adds) cost the area. The
+worst paths now run from the ``op`` and ``op_step`` ports, which the port budget gives half the period, through
+the add of a step or a stride and through a load's compares and angle subtract into the lanes. Ideal clocks
+also leave out the clock tree that the layout estimate counts ahead of the registers driving those ports. Inside
+smo_idft both ports come straight from the registers ``phase_op_q`` and ``phase_step_q`` and have the whole
+period.
 
 In the twiddle step of pass 1, lane c of word w of vector k1 needs ``j = (8w + c) k1 mod M``. The planner keeps
 ``(k1, k1 R_M)`` by adding ``unit`` once a vector (k1 stays below M1, so it never wraps), loads it at the start
@@ -367,21 +379,34 @@ port            direction  type                         use
 ==============  =========  ===========================  ===========================================
 
 The nearest quarter turn and the rest of the angle need no arithmetic beyond a 2-bit add: h is the top two bits
-of a plus bit 29, and r is the low 30 bits of a read as a signed number. Eight stages of two shift-and-add steps
-follow, then a stage that rounds by 4 bits and applies the quarter turns. In each stage the second step is formed
-for both directions while the first step's angle settles, and the sign of that angle picks one. The bound checker asserts the fixed latency, a start of at most 19897 and
-that no part of a twiddle exceeds 32,766 in magnitude.
+of a plus bit 29, and r is the low 30 bits of a read as a signed number. X and Y then take the 16 shift-and-add
+steps: step 0 in stage 1, step 1 in stage 2, steps 2 to 13 two to a stage in stages 3 to 8, and steps 14 and 15
+in the output stage, which then rounds by 4 bits and applies the quarter turns.
+
+The direction of a step depends on the angle alone, so the angle runs a stage ahead and X and Y always turn in
+directions that a register holds. Stage 1 only holds r, because step 1 always turns against step 0: r lies in
+``[-2^29, 2^29)`` and the angle of step 0 is 2^29. From stage 2 on, each stage takes the angles of two steps off
+z in one add, whichever way the two turn, and registers the directions of the next two steps. The first of them
+is the sign of the new z. The second is the sign of the new z less the next step angle or of the new z plus it,
+both formed side by side, and the first direction picks one. For example, stage 3 takes steps 2 and 3 off z and settles the directions of steps 4 and 5
+for stage 4. After step k the angle left lies in ``[-A(k-1), A(k-1))``, where ``A(k)`` is the angle of step k,
+because no step angle is more than twice the next one. From stage 2 on, stage s therefore holds z in 34 - 2s
+bits (30 bits in stage 2, 20 bits in stage 7), and the adds of a stage are exact in that width. The bound checker asserts
+the fixed latency, a start of at most 19897 and that no part of a twiddle exceeds 32,766 in magnitude.
 
 The twiddles of an operation are requested 10 cycles ahead of it in smo_idft (the register stage in front of
 the keeper and the generator, then the generator's 9), so the keeper's lanes advance in step with the twiddle
 step's words and the generator runs a fixed distance ahead of the array.
 
-``make synth UNIT=smo_idft_tw`` gives 4,713 registers and 5,005.7 um2, +40 ps by the layout estimate and
--297 ps under ideal clocks (on 765729b, RTL unchanged since). The worst paths under ideal clocks are the 31-bit
-angle adds and the 20-bit X and Y adds of a stage, which synthesis builds as ripple-carry chains behind the sign
-bit's unbuffered fan-out. Two attempts were made at them: the second step formed for both directions, which is
-built, and one step a stage at latency 17, which was dropped because a single 31-bit ripple add behind that
-fan-out already takes the cycle and it doubled the registers.
+``make synth UNIT=smo_idft_tw`` gives 4,497 registers and 4,519.6 um2, +52 ps by the layout estimate and -75 ps
+under ideal clocks (on 686839a). The worst paths under ideal clocks are now the two 20-bit X and Y adds of a
+stage, which synthesis sizes against its layout estimate, and every input reaches the registers of stage 1
+through at most a 2-bit add and a negation. The same run on d48e022, before the angle ran ahead, gave 4,713
+registers, 5,056.3 um2, +48 ps and -285 ps. There the angle adds of a stage waited for the sign of the first
+step's angle, and synthesis built them as ripple-carry chains behind the sign bit's unbuffered fan-out. Two
+attempts came before: the second step formed for both directions, and one step a stage at latency 17, which was
+dropped because a single 31-bit ripple add behind that fan-out already took the cycle and it doubled the
+registers.
 
 The testbench ``dv/units/idft_tw/tb_smo_idft_tw.sv`` drives the generator from the keeper's lanes and checks
 every twiddle against ``smo_tp_twiddle`` of the C model and every lane of the keeper against its own count of
