@@ -125,9 +125,9 @@ synthesis slack of a laid-out unit is not listed here. The designs below have no
      - -456 ps
      - ``make synth BUILD=precoder`` on 084e9f2
    * - smo_idft
-     - -38 ps
-     - -431 ps
-     - ``make synth UNIT=smo_idft`` on 084e9f2
+     - -40 ps
+     - -404 ps
+     - ``make synth UNIT=smo_idft`` on 364d369
    * - smo_idft_tw, inside smo_idft
      - +52 ps
      - -75 ps
@@ -146,15 +146,15 @@ synthesis slack of a laid-out unit is not listed here. The designs below have no
   ``syn/smo.sdc`` under ideal clocks, in the run's report and with the written netlist timed again. These paths are
   left:
 
-  * -38 ps by the layout estimate from ``op_q`` to the output ``idft_seq_op``. The estimate puts the unit's own
+  * -40 ps by the layout estimate from ``op_q`` to the output ``idft_seq_op``. The estimate puts the unit's own
     clock tree in front of its registers, and ``syn/smo.sdc`` gives smo_idft no port latency to make up for
     it, so every registered output is timed that much too strictly. ``make pnr-latency UNIT=smo_idft`` has
     not been run.
-  * -3 ps by the layout estimate from ``phase_step_q`` into the lanes of the phase keeper, through the three
-    modular adds of a load. The keeper could form the eight multiples side by side from their wrap counts,
-    which was not tried.
-  * -431 ps under ideal clocks inside the twiddle generator's rotation stages (``u_tw.rot_s``), and -428 ps into
-    the phase keeper's lanes. The layout estimate shows nothing worse than -38 ps there.
+  * -404 ps under ideal clocks inside the twiddle generator's rotation stages (``u_tw.xy_s``), where X and Y
+    adds built as ripple chains follow a step direction's unbuffered fan-out, and -154 ps into the phase
+    keeper's lanes. By the layout estimate every path between registers has at least 19 ps to spare. The path
+    from ``phase_step_q`` into the keeper's lanes, which missed by 3 ps on 084e9f2, meets since the keeper forms
+    the multiples of a load side by side.
 
 * smo_idft_tw misses under ideal clocks on the two X and Y adds of a stage, which synthesis sizes against its
   layout estimate, after three attempts. Both ways of a stage's second step and one step a stage at latency 17

@@ -344,7 +344,8 @@ worst paths now run from the ``op`` and ``op_step`` ports, which the port budget
 the add of a step or a stride and through a load's compares and angle subtract into the lanes. Ideal clocks
 also leave out the clock tree that the layout estimate counts ahead of the registers driving those ports. Inside
 smo_idft both ports come straight from the registers ``phase_op_q`` and ``phase_step_q`` and have the whole
-period.
+period. There ``make synth UNIT=smo_idft`` on 364d369 gives every path between registers at least 19 ps by the
+layout estimate, and -154 ps into the lanes under ideal clocks, where 084e9f2 gave -3 ps and -428 ps.
 
 In the twiddle step of pass 1, lane c of word w of vector k1 needs ``j = (8w + c) k1 mod M``. The planner keeps
 ``(k1, k1 R_M)`` by adding ``unit`` once a vector (k1 stays below M1, so it never wraps), loads it at the start
@@ -406,7 +407,9 @@ registers, 5,056.3 um2, +48 ps and -285 ps. There the angle adds of a stage wait
 step's angle, and synthesis built them as ripple-carry chains behind the sign bit's unbuffered fan-out. Two
 attempts came before: the second step formed for both directions, and one step a stage at latency 17, which was
 dropped because a single 31-bit ripple add behind that fan-out already took the cycle and it doubled the
-registers.
+registers. Inside smo_idft the generator's worst path under ideal clocks is -404 ps (``make synth UNIT=smo_idft``
+on 364d369, -431 ps on 084e9f2). Synthesis builds its X and Y adds there as ripple chains behind a step
+direction's unbuffered fan-out, which the layout estimate takes as buffered.
 
 The testbench ``dv/units/idft_tw/tb_smo_idft_tw.sv`` drives the generator from the keeper's lanes and checks
 every twiddle against ``smo_tp_twiddle`` of the C model and every lane of the keeper against its own count of
