@@ -125,17 +125,17 @@ synthesis slack of a laid-out unit is not listed here. The designs below have no
      - -456 ps
      - ``make synth BUILD=precoder`` on 084e9f2
    * - smo_idft
-     - -38 ps
-     - -431 ps
-     - ``make synth UNIT=smo_idft`` on 084e9f2
+     - -40 ps
+     - -404 ps
+     - ``make synth UNIT=smo_idft`` on 364d369
    * - smo_idft_tw, inside smo_idft
-     - +40 ps
-     - -297 ps
-     - ``make synth UNIT=smo_idft_tw`` on 765729b
+     - +52 ps
+     - -75 ps
+     - ``make synth UNIT=smo_idft_tw`` on 686839a
    * - smo_idft_phase, inside smo_idft
-     - +7 ps
-     - -138 ps
-     - ``make synth UNIT=smo_idft_phase``, recorded at 321fe7a
+     - +2 ps
+     - -100 ps
+     - ``make synth UNIT=smo_idft_phase`` on 364d369
 
 * The whole top's worst path by the layout estimate runs from ``s_axil_rready`` to ``s_axil_arready`` through
   smo_jobq, which has 0.1 T between the budgets given to the bus outside smo_top. Under ideal clocks the uplink
@@ -146,19 +146,23 @@ synthesis slack of a laid-out unit is not listed here. The designs below have no
   ``syn/smo.sdc`` under ideal clocks, in the run's report and with the written netlist timed again. These paths are
   left:
 
-  * -38 ps by the layout estimate from ``op_q`` to the output ``idft_seq_op``. The estimate puts the unit's own
+  * -40 ps by the layout estimate from ``op_q`` to the output ``idft_seq_op``. The estimate puts the unit's own
     clock tree in front of its registers, and ``syn/smo.sdc`` gives smo_idft no port latency to make up for
     it, so every registered output is timed that much too strictly. ``make pnr-latency UNIT=smo_idft`` has
     not been run.
-  * -3 ps by the layout estimate from ``phase_step_q`` into the lanes of the phase keeper, through the three
-    modular adds of a load. The keeper could form the eight multiples side by side from their wrap counts,
-    which was not tried.
-  * -431 ps under ideal clocks inside the twiddle generator's rotation stages (``u_tw.rot_s``), and -428 ps into
-    the phase keeper's lanes. The layout estimate shows nothing worse than -38 ps there.
+  * -404 ps under ideal clocks inside the twiddle generator's rotation stages (``u_tw.xy_s``), where X and Y
+    adds built as ripple chains follow a step direction's unbuffered fan-out, and -154 ps into the phase
+    keeper's lanes. By the layout estimate every path between registers has at least 19 ps to spare. The path
+    from ``phase_step_q`` into the keeper's lanes, which missed by 3 ps on 084e9f2, meets since the keeper forms
+    the multiples of a load side by side.
 
-* smo_idft_tw misses under ideal clocks on the ripple-carry angle and X/Y adds behind the sign bit's fan-out, after
-  two attempts (both ways of a stage's second step, which is built, and one step a stage at latency 17, which was
-  dropped).
+* smo_idft_tw misses under ideal clocks on the two X and Y adds of a stage, which synthesis sizes against its
+  layout estimate, after three attempts. Both ways of a stage's second step and one step a stage at latency 17
+  came first, and the step directions settled a stage ahead of X and Y are built (:doc:`units/idft`, "Twiddle
+  generator").
+* smo_idft_phase misses under ideal clocks from its ports, which the port budget gives half the period, into its
+  lanes. Its load formed the multiples of the step by a tree of modular adds, and now forms them side by side from
+  their wrap counts. Inside smo_idft both ports come straight from registers.
 * Synthesis warns that smo_idft's sample-bank read by ``emit_bank_q`` (4 bits, 12 banks) and its reads of
   ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end of their arrays. The values out of range are
   believed unreachable by reasoning only.
