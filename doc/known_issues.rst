@@ -182,17 +182,14 @@ The verdicts of every netlist are in :doc:`signoff`, "Equivalence". These are th
   40 of its 60 minutes, still searching, to free the machine. The one check run to its end, on the earlier RTL of
   a04b41b, gave no answer (exit 2) at its wall budget of 3,600 s, with 36,371 compare points undecided and no
   difference found (``tools/README.rst``).
-* smo_ldl is not proved equal to its RTL, neither its synthesized netlists nor its routed ones. ``make eq
-  UNIT=smo_ldl`` (1,876 s) and ``make eq UNIT=smo_ldl BUILD=precoder`` (2,022 s) on this RTL, and the checks of the
-  sign-off layouts, ``make pnr UNIT=smo_ldl`` on ca7e05d (2,023 s, 2.6 GB) and ``make pnr UNIT=smo_ldl
-  BUILD=precoder`` on 31f87f1 (1,828 s, 5.7 GB, ``EQ_BUDGET=2400``), all gave no answer (exit 2), because no
-  relation between the registers was found. None found a difference. The precoder build's check found runs in
-  which paired registers differed, but none in which a port did. The checker names registers of the banked views
-  that synthesis merged or found constant, which the default mode cannot pair from a free start state, and no
-  check with ``rst_n`` held for three cycles (``EQ_MODE=reset EQ_RESET_CYCLES=3``) has given an answer on this
-  unit either. Its logic rests on the ldl unit tests and every top-level test, which compare it with the models
-  bit for bit, and the layouts' logic on the synthesized netlist of the same RTL. A check with a larger budget or
-  one bank at a time was not run. It takes up to about 6 GB.
+* smo_ldl's routed netlists are not proved equal to its RTL. The checks of the sign-off layouts, ``make pnr
+  UNIT=smo_ldl`` on ca7e05d (2,023 s, 2.6 GB) and ``make pnr UNIT=smo_ldl BUILD=precoder`` on 31f87f1 (1,828 s,
+  5.7 GB, ``EQ_BUDGET=2400``), gave no answer (exit 2), because no relation between the registers was found, and
+  found no difference. Both ran before the equivalence check cut out the unit's local reset stage, whose flop
+  clears some 4,600 bits asynchronously (``tools/README.rst``, "Reset stages"). With that cut, ``make eq
+  UNIT=smo_ldl`` and ``make eq UNIT=smo_ldl BUILD=precoder`` prove the synthesized netlists of this RTL
+  (:doc:`signoff`, "Equivalence"), but ``make pnr-eq`` was not run again on the routed netlists, so they stay
+  unproved. Their logic rests on the synthesized netlist of the same RTL and on the tests.
 * The routed netlist of smo_ssor's sign-off layout (dd71337) is not proved equal to its RTL: ``make pnr
   UNIT=smo_ssor`` and ``make pnr-eq UNIT=smo_ssor EQ_MODE=reset EQ_RESET_CYCLES=3`` both gave no answer (exit 2),
   with no difference found. Two earlier layouts of the same RTL were proved.

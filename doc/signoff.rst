@@ -748,10 +748,12 @@ is proved but three, and two netlists that have no routed counterpart have no pr
        budget). The two earlier layouts of the same RTL (16f4a29, 7084384) were proved
      - ``make pnr UNIT=smo_ssor``, ``make pnr-eq UNIT=smo_ssor EQ_MODE=reset EQ_RESET_CYCLES=3``, dd71337
    * - smo_ldl, routed
-     - no answer (exit 2) after 2,023 s, no difference found
+     - no answer (exit 2) after 2,023 s, no difference found, before the reset stage was cut out of the check.
+       Not checked again since
      - ``make pnr UNIT=smo_ldl``, ca7e05d
    * - smo_ldl, precoder build, routed
-     - no answer (exit 2) after 1,828 s at 5.7 GB, no difference found
+     - no answer (exit 2) after 1,828 s at 5.7 GB, no difference found, before the reset stage was cut out of
+       the check. Not checked again since
      - ``make pnr UNIT=smo_ldl BUILD=precoder``, 31f87f1
    * - smo_idft, synthesized
      - no answer (exit 2) at the wall budget of 3,600 s, 36,371 compare points undecided, 9.6 GB, no difference
@@ -761,7 +763,21 @@ is proved but three, and two netlists that have no routed counterpart have no pr
      - no answer, stopped for memory (:doc:`known_issues`)
      - ``make eq``
 
-Why smo_ldl's checks find no relation between the registers, and what else was tried, is in :doc:`known_issues`.
+smo_ldl's synthesized netlists are proved on the RTL of d48e022 with the check of 9d563c1, which cuts the
+unit's local reset stage out as a black box and proves its flop in a job of its own (``tools/README.rst``,
+"Reset stages"). Both jobs passed with two threads:
+
+=========================================  ========  ================  ==========  ==========
+Make target                                Cells     Result            Wall time   Memory
+=========================================  ========  ================  ==========  ==========
+``make eq UNIT=smo_ldl``                   150,179   proved (exit 0)   417 s       5.8 GB
+``make eq UNIT=smo_ldl BUILD=precoder``    157,552   proved (exit 0)   214 s       4.8 GB
+=========================================  ========  ================  ==========  ==========
+
+The memory is the checker's own peak, and the stage's job took about 2 s of each time. The box is compared at
+its pins alone, so the main job holds whatever the stage puts out, and the stage's job proves what it does put
+out. The routed netlists were not checked again with the cut, and :doc:`known_issues` tells why their earlier
+checks gave no answer.
 
 Gate-level runs
 ---------------
