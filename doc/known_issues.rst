@@ -188,8 +188,9 @@ The verdicts of every netlist are in :doc:`signoff`, "Equivalence". These are th
   found no difference. Both ran before the equivalence check cut out the unit's local reset stage, whose flop
   clears some 4,600 bits asynchronously (``tools/README.rst``, "Reset stages"). With that cut, ``make eq
   UNIT=smo_ldl`` and ``make eq UNIT=smo_ldl BUILD=precoder`` prove the synthesized netlists of this RTL
-  (:doc:`signoff`, "Equivalence"), but ``make pnr-eq`` was not run again on the routed netlists, so they stay
-  unproved. Their logic rests on the synthesized netlist of the same RTL and on the tests.
+  (:doc:`signoff`, "Equivalence"), but ``make pnr-eq`` was not run again on these routed netlists, so they stay
+  unproved. Two new layouts of the same RTL had their routed netlists proved with the cut, which suggests that
+  the stage was what kept the earlier checks from an answer, but that was not shown on the sign-off layouts.
 * The routed netlist of smo_ssor's sign-off layout (dd71337) is not proved equal to its RTL: ``make pnr
   UNIT=smo_ssor`` and ``make pnr-eq UNIT=smo_ssor EQ_MODE=reset EQ_RESET_CYCLES=3`` both gave no answer (exit 2),
   with no difference found. Two earlier layouts of the same RTL were proved.

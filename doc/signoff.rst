@@ -776,8 +776,14 @@ Make target                                Cells     Result            Wall time
 
 The memory is the checker's own peak, and the stage's job took about 2 s of each time. The box is compared at
 its pins alone, so the main job holds whatever the stage puts out, and the stage's job proves what it does put
-out. The routed netlists were not checked again with the cut, and :doc:`known_issues` tells why their earlier
-checks gave no answer.
+out.
+
+The routed netlists of the table of record (ca7e05d, 31f87f1) were not checked again with the cut. Two new
+layouts of the same RTL, ``make pnr UNIT=smo_ldl PNR_CORES=2 JOBS=2`` and the same with ``BUILD=precoder``, met
+sign-off by their own summaries (worst setup at WC 89.5 and 66.8 ps, 192,939 and 206,129 cells), and the check
+at their end proved both routed netlists with the cut (173 s at 5.9 GB and 141 s at 4.8 GB). The layout's tie
+cells that carry the flop's name stayed in the netlist and went into the stage's job with the flop. These
+layouts are not the ones of the table of record, and their timing was not compared with it.
 
 Gate-level runs
 ---------------
