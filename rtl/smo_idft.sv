@@ -631,6 +631,24 @@ module smo_idft
   assign sum_in = res_valid_q && outstanding_q[sum_tag.ctx] != '0;
   assign white_in = res_white_valid_q && outstanding_q[white_tag.ctx] != '0;
 
+  // Gather of an operation's samples. The context and its list entries are picked first, and the positions are
+  // then read from that one bank. A twiddle result takes the array ahead of a leaf, so it also takes the gather.
+  smo_idft_tag_t gather_tag;
+  logic [CTX_W-1:0] gather_ctx;
+  logic [SMO_IDFT_LIST_W-1:0] gather_base;
+  smo_cint16_t [SMO_IDFT_VEC-1:0] gather_bank;
+  smo_cint16_t [LANES-1:0] gathered;
+  assign gather_tag = smo_idft_tag_t'(tw_res_tag);
+  assign gather_ctx = tw_res_valid ? gather_tag.ctx : act_q;
+  assign gather_base = tw_res_valid ? gather_tag.base :
+      leaf_big ? SMO_IDFT_LIST_W'({quarter_q[0], 3'd0}) : list_q;
+  assign gather_bank = vec_data[gather_ctx];
+  always_comb begin
+    for (int c = 0; c < LANES; c++) begin
+      gathered[c] = gather_bank[position(gather_ctx, 6'(gather_base+SMO_IDFT_LIST_W'(c)))];
+    end
+  end
+
   // Operation to the array
   always_comb begin
     smo_idft_tag_t tag;
@@ -658,7 +676,7 @@ module smo_idft
         op_d.reg_sel = quarter_q;
         for (int c = 0; c < LANES; c++) begin
           if (5'({quarter_q[0], 3'(c)}) < entry_q[act_q].q) begin
-            op_d.col_data[c] = vec_data[act_q][position(act_q, {2'b00, quarter_q[0], 3'(c)})];
+            op_d.col_data[c] = gathered[c];
           end
           if (5'({quarter_q[1], 3'(c)}) < entry_q[act_q].q) begin
             tag.mask[c] = quarter_q[0];
@@ -671,7 +689,7 @@ module smo_idft
         op_d.reg_sel = entry_q[act_q].reg_sel;
         for (int c = 0; c < LANES; c++) begin
           if (4'(c) < entry_q[act_q].width && list_q + SMO_IDFT_LIST_W'(c) < SMO_IDFT_LIST_W'(points)) begin
-            op_d.col_data[c] = vec_data[act_q][position(act_q, 6'(list_q+SMO_IDFT_LIST_W'(c)))];
+            op_d.col_data[c] = gathered[c];
             tag.mask[c] = 1'b1;
           end
         end
@@ -680,18 +698,17 @@ module smo_idft
       tag.ctx  = act_q;
       op_d.tag = SMO_CMAC_TAG_W'(tag);
     end else if (tw_res_valid) begin
-      tag = smo_idft_tag_t'(tw_res_tag);
       op_d.valid = 1'b1;
-      op_d.mode = SMO_CMAC_WHITEN;
+      op_d.mode  = SMO_CMAC_WHITEN;
       op_d.first = 1'b1;
-      op_d.last = 1'b1;
+      op_d.last  = 1'b1;
       for (int c = 0; c < LANES; c++) begin
-        if (tag.mask[c]) begin
-          op_d.row_data[c] = vec_data[tag.ctx][position(tag.ctx, 6'(tag.base+SMO_IDFT_LIST_W'(c)))];
+        if (gather_tag.mask[c]) begin
+          op_d.row_data[c] = gathered[c];
           op_d.col_data[c] = tw_res[c];
         end
       end
-      op_d.tag = SMO_CMAC_TAG_W'(tag);
+      op_d.tag = SMO_CMAC_TAG_W'(gather_tag);
     end
   end
 
