@@ -878,23 +878,51 @@ module smo_idft
     end
   end
 
-  // Vector banks, one array per context to keep every inferred memory within the synthesis limit of 4,096
-  // bits. The words are read through vec_data.
-  for (genvar k = 0; k < CTXS; k++) begin : g_vec
-    smo_cint16_t data_q[SMO_IDFT_VEC];
-
-    always_ff @(posedge clk) begin
-      if (tile_load_q && tile_bank_q == CTX_W'(k)) begin
-        for (int i = 0; i < LANES; i++) begin
-          data_q[{tile_word_q, 3'(i)}] <= tile_load_data[i];
+  // Results by storage position, decoded once for the four banks. The entries of a step's list are distinct
+  // positions, so each position is hit by one lane of each kind at most.
+  logic [SMO_IDFT_VEC-1:0] sum_hit;
+  logic [SMO_IDFT_VEC-1:0] white_hit;
+  smo_cint16_t [SMO_IDFT_VEC-1:0] sum_word;
+  smo_cint16_t [SMO_IDFT_VEC-1:0] white_word;
+  always_comb begin
+    sum_hit = '0;
+    white_hit = '0;
+    sum_word = '0;
+    white_word = '0;
+    for (int p = 0; p < SMO_IDFT_VEC; p++) begin
+      for (int r = 0; r < LANES; r++) begin
+        if (sum_tag.mask[r] && sum_pos[r] == SMO_IDFT_POS_W'(p)) begin
+          sum_hit[p]  = 1'b1;
+          sum_word[p] = sum_word[p] | sum_rounded[r];
+        end
+        if (white_tag.mask[r] && white_pos[r] == SMO_IDFT_POS_W'(p)) begin
+          white_hit[p]  = 1'b1;
+          white_word[p] = white_word[p] | white_q[r];
         end
       end
-      for (int r = 0; r < LANES; r++) begin
-        if (sum_in && !sum_exact && sum_tag.mask[r] && sum_ctx == CTX_W'(k)) begin
-          data_q[sum_pos[r]] <= sum_rounded[r];
-        end
-        if (white_in && white_tag.mask[r] && white_tag.ctx == CTX_W'(k)) begin
-          data_q[white_pos[r]] <= white_q[r];
+    end
+  end
+
+  // Vector banks, one array per context to keep every inferred memory within the synthesis limit of 4,096
+  // bits. Each takes the results of its own context and the tile words it loads. The words are read through
+  // vec_data.
+  for (genvar k = 0; k < CTXS; k++) begin : g_vec
+    smo_cint16_t data_q[SMO_IDFT_VEC];
+    logic sum_write;
+    logic white_write;
+    logic tile_write;
+    assign sum_write   = sum_in && !sum_exact && sum_ctx == CTX_W'(k);
+    assign white_write = white_in && white_tag.ctx == CTX_W'(k);
+    assign tile_write  = tile_load_q && tile_bank_q == CTX_W'(k);
+
+    always_ff @(posedge clk) begin
+      for (int p = 0; p < SMO_IDFT_VEC; p++) begin
+        if (white_write && white_hit[p]) begin
+          data_q[p] <= white_word[p];
+        end else if (sum_write && sum_hit[p]) begin
+          data_q[p] <= sum_word[p];
+        end else if (tile_write && tile_word_q == 3'(p >> 3)) begin
+          data_q[p] <= tile_load_data[p%LANES];
         end
       end
     end
