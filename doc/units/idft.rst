@@ -552,6 +552,17 @@ four ``APPLY`` operations on the four registers, issued back to back. The weight
 each pass by ``WLOAD`` over eight one-hot column words with a row shift of zero, so the registers hold the leaf
 coefficients exactly.
 
+The array takes one word of gathered samples a cycle, for a ``WHITEN`` when a twiddle result is in and for the
+issuing leaf otherwise. We pick the context and its list entries first, look up their eight positions in the plan
+table and read them from that context's bank alone, so the four banks share one gather. The results go back the
+same way. The positions of the row sums and of the ``WHITEN`` results are decoded once into a word and a hit for
+each of the 64 positions, and a bank takes the word where it is hit and the result belongs to its own context. A
+``WHITEN`` result comes back three cycles sooner than an ``APPLY`` sum, so the two can arrive in the same cycle
+for different contexts, and each has its own decode. The entries of a step's list are distinct positions, so at
+most one lane of each kind hits a position. Beside these a bank takes the tile words the tile engine loads, eight
+positions at a time, and gives the engine one word of eight samples a cycle to store. The gather and the two
+kinds of results take 24 position lookups a cycle between them.
+
 The results reach the unit late in the cycle, 0.375 T after the edge by the budgets of ``syn/smo.sdc``, so we
 register them on arrival together with the rounding and output shifts of their context, and round and write them in
 the next cycle. Every result counts as in at its write, and a context's step ends in the cycle its last result is
@@ -744,8 +755,13 @@ Storage
 ~~~~~~~
 
 The table counts the flops of the unit from the RTL, about 58 Kibit beside the twiddle pipeline's. Synthesis
-gives 64,500 registers for the whole unit, twiddle units included (``make synth UNIT=smo_idft`` on 084e9f2).
-Phase 2 adds no SRAM. The tile buffers hold at most 128 words of a panel.
+gives 64,501 registers for the whole unit, twiddle units included, in 476,286 cells and 65,554 um2
+(``make synth UNIT=smo_idft`` on 014af4e). Phase 2 adds no SRAM. The tile buffers hold at most 128 words of a
+panel.
+
+Most of the unit's logic sits around these flops. The gather register has one gather of eight samples from the
+bank of the operation's context, one word read for the tile engine's stores, and in each bank a write of one
+word per position, whose word and hit are chosen once for the four banks.
 
 =============================  ======  ==========================================================
 register                       bits    use
