@@ -637,6 +637,7 @@ module smo_idft
   logic [CTX_W-1:0] gather_ctx;
   logic [SMO_IDFT_LIST_W-1:0] gather_base;
   smo_cint16_t [SMO_IDFT_VEC-1:0] gather_bank;
+  logic [LANES-1:0][SMO_IDFT_POS_W-1:0] gather_pos;
   smo_cint16_t [LANES-1:0] gathered;
   assign gather_tag = smo_idft_tag_t'(tw_res_tag);
   assign gather_ctx = tw_res_valid ? gather_tag.ctx : act_q;
@@ -645,7 +646,24 @@ module smo_idft
   assign gather_bank = vec_data[gather_ctx];
   always_comb begin
     for (int c = 0; c < LANES; c++) begin
-      gathered[c] = gather_bank[position(gather_ctx, 6'(gather_base+SMO_IDFT_LIST_W'(c)))];
+      gather_pos[c] = position(gather_ctx, 6'(gather_base + SMO_IDFT_LIST_W'(c)));
+      gathered[c]   = gather_bank[gather_pos[c]];
+    end
+  end
+
+  // Positions of each operation's results, kept until they are written, so that the results need no lookup of
+  // their own. A WHITEN's results are written SMO_CMAC_WHITE_LAT + 2 cycles after we choose it and an APPLY's
+  // sums SMO_CMAC_SUM_LAT + 2. The sums of the second quarter of a leaf above 8 points go to the entries that
+  // the first quarter gathered a cycle before.
+  localparam int unsigned POS_LINE = SMO_CMAC_SUM_LAT + 2;
+  logic [LANES-1:0][SMO_IDFT_POS_W-1:0] op_pos;
+  logic [LANES-1:0][SMO_IDFT_POS_W-1:0] pos_line_q[POS_LINE];
+  assign op_pos = leaf_issue && leaf_big && quarter_q == 2'd1 ? pos_line_q[0] : gather_pos;
+
+  always_ff @(posedge clk) begin
+    pos_line_q[0] <= op_pos;
+    for (int i = 1; i < POS_LINE; i++) begin
+      pos_line_q[i] <= pos_line_q[i-1];
     end
   end
 
@@ -869,8 +887,8 @@ module smo_idft
 
   always_comb begin
     for (int r = 0; r < LANES; r++) begin
-      sum_pos[r] = position(sum_ctx, 6'(sum_tag.base + SMO_IDFT_LIST_W'(r)));
-      white_pos[r] = position(white_tag.ctx, 6'(white_tag.base + SMO_IDFT_LIST_W'(r)));
+      sum_pos[r] = pos_line_q[SMO_CMAC_SUM_LAT+1][r];
+      white_pos[r] = pos_line_q[SMO_CMAC_WHITE_LAT+1][r];
       sum_rounded[r].re = smo_idft_round(row_sum_q[r].re, res_round_q);
       sum_rounded[r].im = smo_idft_round(row_sum_q[r].im, res_round_q);
       sum_out[r].re = smo_idft_out(row_sum_q[r].re, res_out_q);
@@ -2432,6 +2450,6 @@ module smo_idft
   assign unused_fields = ^{cmac_idft_res, rd_idft_beat.last, cmd_q.ue, cmd_q.slot, scal_q.slot, scal_q.job_tag, scal_q.ue,
       size_q.prbs, entry_q[0].kind, entry_q[0].copies, entry_q[0].guard, entry_q[1].kind, entry_q[1].copies,
       entry_q[1].guard, phase_stride, phase_unit, phase_modulus, walk_entry.kind, walk_entry.q, walk_entry.copies,
-      walk_entry.width, walk_entry.guard, walk_entry.reg_sel};
+      walk_entry.width, walk_entry.guard, walk_entry.reg_sel, sum_tag.base};
 
 endmodule
