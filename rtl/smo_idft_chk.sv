@@ -55,7 +55,15 @@ module smo_idft_chk
     input logic                                                       busy_q,
     input logic                                                       tw_res_valid,
     input logic                [SMO_IDFT_TAG_W-1:0]                   tw_res_tag,
-    input smo_idft_run_e                                              kind_q               [4]
+    input smo_idft_run_e                                              kind_q               [4],
+    input logic                [               2:0]                   step_q               [4],
+    input logic                                                       pass2_q,
+    input logic                                                       sum_in,
+    input logic                                                       white_in,
+    input smo_idft_tag_t                                              sum_tag,
+    input smo_idft_tag_t                                              white_tag,
+    input logic                [SMO_IDFT_POS_W-1:0]                   sum_pos              [8],
+    input logic                [SMO_IDFT_POS_W-1:0]                   white_pos            [8]
 );
 
   localparam int unsigned TILE_WORDS = 160;
@@ -294,6 +302,35 @@ module smo_idft_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: drain started while a beat of the last one waits");
+  end
+
+  // Every result is written to the position that its list entry has in its context's step. The unit takes the
+  // positions from the line kept since the operation's gather, and this looks them up again from the tag.
+  function automatic logic [SMO_IDFT_POS_W-1:0] entry_position(
+      input logic [1:0] ctx, input logic [SMO_IDFT_LIST_W-1:0] index);
+    if (kind_q[ctx] == SMO_IDFT_RUN_UE0) begin
+      return index[SMO_IDFT_POS_W-1:0];
+    end
+    return smo_idft_position(
+        pass2_q ? plan_q.pass2.plan : plan_q.pass1.plan, step_q[ctx], index[SMO_IDFT_POS_W-1:0]
+    );
+  endfunction
+
+  logic [7:0] result_misplaced;
+  always_comb begin
+    for (int r = 0; r < 8; r++) begin
+      result_misplaced[r] = (sum_in && sum_tag.mask[r] && sum_pos[r] !=
+                             entry_position(sum_tag.ctx, sum_tag.base + SMO_IDFT_LIST_W'(r))) ||
+          (white_in && white_tag.mask[r] &&
+           white_pos[r] != entry_position(white_tag.ctx, white_tag.base + SMO_IDFT_LIST_W'(r)));
+    end
+  end
+
+  a_result_position :
+  assert property (@(posedge clk) disable iff (!rst_n) result_misplaced == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: result written to another position than its list entry's");
   end
 
   // Handshakes hold
