@@ -554,14 +554,18 @@ coefficients exactly.
 
 The array takes one word of gathered samples a cycle, for a ``WHITEN`` when a twiddle result is in and for the
 issuing leaf otherwise. We pick the context and its list entries first, look up their eight positions in the plan
-table and read them from that context's bank alone, so the four banks share one gather. The results go back the
-same way. The positions of the row sums and of the ``WHITEN`` results are decoded once into a word and a hit for
-each of the 64 positions, and a bank takes the word where it is hit and the result belongs to its own context. A
-``WHITEN`` result comes back three cycles sooner than an ``APPLY`` sum, so the two can arrive in the same cycle
-for different contexts, and each has its own decode. The entries of a step's list are distinct positions, so at
-most one lane of each kind hits a position. Beside these a bank takes the tile words the tile engine loads, eight
-positions at a time, and gives the engine one word of eight samples a cycle to store. The gather and the two
-kinds of results take 24 position lookups a cycle between them.
+table and read them from that context's bank alone, so the four banks share one gather. The eight positions
+then move down a line of registers, and the operation's results are written to the positions it has in the line
+ten cycles later for an ``APPLY`` and seven for a ``WHITEN``. The results therefore need no lookup of their own,
+and the unit makes eight position lookups a cycle for the gather register. The checker looks each result's
+position up again from its tag and asserts that the two agree (``a_result_position``). The sums of the second quarter of a
+leaf above 8 points belong to the entries gathered by the first, so that quarter puts the first quarter's
+positions into the line again. The positions of the row sums and of the ``WHITEN`` results are decoded once into a
+word and a hit for each of the 64 positions, and a bank takes the word where it is hit and the result belongs to
+its own context. A ``WHITEN`` result comes back three cycles sooner than an ``APPLY`` sum, so the two can arrive in
+the same cycle for different contexts, and each has its own decode. The entries of a step's list are distinct
+positions, so at most one lane of each kind hits a position. Beside these a bank takes the tile words the tile
+engine loads, eight positions at a time, and gives the engine one word of eight samples a cycle to store.
 
 The results reach the unit late in the cycle, 0.375 T after the edge by the budgets of ``syn/smo.sdc``, so we
 register them on arrival together with the rounding and output shifts of their context, and round and write them in
@@ -755,8 +759,8 @@ Storage
 ~~~~~~~
 
 The table counts the flops of the unit from the RTL, about 58 Kibit beside the twiddle pipeline's. Synthesis
-gives 64,501 registers for the whole unit, twiddle units included, in 476,286 cells and 65,554 um2
-(``make synth UNIT=smo_idft`` on 014af4e). Phase 2 adds no SRAM. The tile buffers hold at most 128 words of a
+gives 64,951 registers for the whole unit, twiddle units included, in 455,932 cells and 63,526 um2
+(``make synth UNIT=smo_idft`` on 8922318). Phase 2 adds no SRAM. The tile buffers hold at most 128 words of a
 panel.
 
 Most of the unit's logic sits around these flops. The gather register has one gather of eight samples from the
@@ -772,6 +776,7 @@ turn register                  16,384  two fill banks and two drain banks of 8 x
 half beat                      256     second tile word of a pass-2 beat
 panel scales                   560     one scale per column group and symbol
 operation register             ~600    the array operation of the next cycle
+position line                  480     positions of the operations of the last ten cycles
 contexts and control           ~1,200  steps, shifts, scales, ORs and counters of the contexts
 result registers               ~1,700  results on arrival, rounded sums and the magnitudes a cycle
                                        later, the captured shifts
