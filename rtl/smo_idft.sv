@@ -631,6 +631,42 @@ module smo_idft
   assign sum_in = res_valid_q && outstanding_q[sum_tag.ctx] != '0;
   assign white_in = res_white_valid_q && outstanding_q[white_tag.ctx] != '0;
 
+  // Gather of an operation's samples. The context and its list entries are picked first, and the positions are
+  // then read from that one bank. A twiddle result takes the array ahead of a leaf, so it also takes the gather.
+  smo_idft_tag_t gather_tag;
+  logic [CTX_W-1:0] gather_ctx;
+  logic [SMO_IDFT_LIST_W-1:0] gather_base;
+  smo_cint16_t [SMO_IDFT_VEC-1:0] gather_bank;
+  logic [LANES-1:0][SMO_IDFT_POS_W-1:0] gather_pos;
+  smo_cint16_t [LANES-1:0] gathered;
+  assign gather_tag = smo_idft_tag_t'(tw_res_tag);
+  assign gather_ctx = tw_res_valid ? gather_tag.ctx : act_q;
+  assign gather_base = tw_res_valid ? gather_tag.base :
+      leaf_big ? SMO_IDFT_LIST_W'({quarter_q[0], 3'd0}) : list_q;
+  assign gather_bank = vec_data[gather_ctx];
+  always_comb begin
+    for (int c = 0; c < LANES; c++) begin
+      gather_pos[c] = position(gather_ctx, 6'(gather_base + SMO_IDFT_LIST_W'(c)));
+      gathered[c]   = gather_bank[gather_pos[c]];
+    end
+  end
+
+  // Positions of each operation's results, kept until they are written, so that the results need no lookup of
+  // their own. A WHITEN's results are written SMO_CMAC_WHITE_LAT + 2 cycles after we choose it and an APPLY's
+  // sums SMO_CMAC_SUM_LAT + 2. The sums of the second quarter of a leaf above 8 points go to the entries that
+  // the first quarter gathered a cycle before.
+  localparam int unsigned POS_LINE = SMO_CMAC_SUM_LAT + 2;
+  logic [LANES-1:0][SMO_IDFT_POS_W-1:0] op_pos;
+  logic [LANES-1:0][SMO_IDFT_POS_W-1:0] pos_line_q[POS_LINE];
+  assign op_pos = leaf_issue && leaf_big && quarter_q == 2'd1 ? pos_line_q[0] : gather_pos;
+
+  always_ff @(posedge clk) begin
+    pos_line_q[0] <= op_pos;
+    for (int i = 1; i < POS_LINE; i++) begin
+      pos_line_q[i] <= pos_line_q[i-1];
+    end
+  end
+
   // Operation to the array
   always_comb begin
     smo_idft_tag_t tag;
@@ -658,7 +694,7 @@ module smo_idft
         op_d.reg_sel = quarter_q;
         for (int c = 0; c < LANES; c++) begin
           if (5'({quarter_q[0], 3'(c)}) < entry_q[act_q].q) begin
-            op_d.col_data[c] = vec_data[act_q][position(act_q, {2'b00, quarter_q[0], 3'(c)})];
+            op_d.col_data[c] = gathered[c];
           end
           if (5'({quarter_q[1], 3'(c)}) < entry_q[act_q].q) begin
             tag.mask[c] = quarter_q[0];
@@ -671,7 +707,7 @@ module smo_idft
         op_d.reg_sel = entry_q[act_q].reg_sel;
         for (int c = 0; c < LANES; c++) begin
           if (4'(c) < entry_q[act_q].width && list_q + SMO_IDFT_LIST_W'(c) < SMO_IDFT_LIST_W'(points)) begin
-            op_d.col_data[c] = vec_data[act_q][position(act_q, 6'(list_q+SMO_IDFT_LIST_W'(c)))];
+            op_d.col_data[c] = gathered[c];
             tag.mask[c] = 1'b1;
           end
         end
@@ -680,18 +716,17 @@ module smo_idft
       tag.ctx  = act_q;
       op_d.tag = SMO_CMAC_TAG_W'(tag);
     end else if (tw_res_valid) begin
-      tag = smo_idft_tag_t'(tw_res_tag);
       op_d.valid = 1'b1;
-      op_d.mode = SMO_CMAC_WHITEN;
+      op_d.mode  = SMO_CMAC_WHITEN;
       op_d.first = 1'b1;
-      op_d.last = 1'b1;
+      op_d.last  = 1'b1;
       for (int c = 0; c < LANES; c++) begin
-        if (tag.mask[c]) begin
-          op_d.row_data[c] = vec_data[tag.ctx][position(tag.ctx, 6'(tag.base+SMO_IDFT_LIST_W'(c)))];
+        if (gather_tag.mask[c]) begin
+          op_d.row_data[c] = gathered[c];
           op_d.col_data[c] = tw_res[c];
         end
       end
-      op_d.tag = SMO_CMAC_TAG_W'(tag);
+      op_d.tag = SMO_CMAC_TAG_W'(gather_tag);
     end
   end
 
@@ -852,8 +887,8 @@ module smo_idft
 
   always_comb begin
     for (int r = 0; r < LANES; r++) begin
-      sum_pos[r] = position(sum_ctx, 6'(sum_tag.base + SMO_IDFT_LIST_W'(r)));
-      white_pos[r] = position(white_tag.ctx, 6'(white_tag.base + SMO_IDFT_LIST_W'(r)));
+      sum_pos[r] = pos_line_q[SMO_CMAC_SUM_LAT+1][r];
+      white_pos[r] = pos_line_q[SMO_CMAC_WHITE_LAT+1][r];
       sum_rounded[r].re = smo_idft_round(row_sum_q[r].re, res_round_q);
       sum_rounded[r].im = smo_idft_round(row_sum_q[r].im, res_round_q);
       sum_out[r].re = smo_idft_out(row_sum_q[r].re, res_out_q);
@@ -861,23 +896,51 @@ module smo_idft
     end
   end
 
-  // Vector banks, one array per context to keep every inferred memory within the synthesis limit of 4,096
-  // bits. The words are read through vec_data.
-  for (genvar k = 0; k < CTXS; k++) begin : g_vec
-    smo_cint16_t data_q[SMO_IDFT_VEC];
-
-    always_ff @(posedge clk) begin
-      if (tile_load_q && tile_bank_q == CTX_W'(k)) begin
-        for (int i = 0; i < LANES; i++) begin
-          data_q[{tile_word_q, 3'(i)}] <= tile_load_data[i];
+  // Results by storage position, decoded once for the four banks. The entries of a step's list are distinct
+  // positions, so each position is hit by one lane of each kind at most.
+  logic [SMO_IDFT_VEC-1:0] sum_hit;
+  logic [SMO_IDFT_VEC-1:0] white_hit;
+  smo_cint16_t [SMO_IDFT_VEC-1:0] sum_word;
+  smo_cint16_t [SMO_IDFT_VEC-1:0] white_word;
+  always_comb begin
+    sum_hit = '0;
+    white_hit = '0;
+    sum_word = '0;
+    white_word = '0;
+    for (int p = 0; p < SMO_IDFT_VEC; p++) begin
+      for (int r = 0; r < LANES; r++) begin
+        if (sum_tag.mask[r] && sum_pos[r] == SMO_IDFT_POS_W'(p)) begin
+          sum_hit[p]  = 1'b1;
+          sum_word[p] = sum_word[p] | sum_rounded[r];
+        end
+        if (white_tag.mask[r] && white_pos[r] == SMO_IDFT_POS_W'(p)) begin
+          white_hit[p]  = 1'b1;
+          white_word[p] = white_word[p] | white_q[r];
         end
       end
-      for (int r = 0; r < LANES; r++) begin
-        if (sum_in && !sum_exact && sum_tag.mask[r] && sum_ctx == CTX_W'(k)) begin
-          data_q[sum_pos[r]] <= sum_rounded[r];
-        end
-        if (white_in && white_tag.mask[r] && white_tag.ctx == CTX_W'(k)) begin
-          data_q[white_pos[r]] <= white_q[r];
+    end
+  end
+
+  // Vector banks, one array per context to keep every inferred memory within the synthesis limit of 4,096
+  // bits. Each takes the results of its own context and the tile words it loads. The words are read through
+  // vec_data.
+  for (genvar k = 0; k < CTXS; k++) begin : g_vec
+    smo_cint16_t data_q[SMO_IDFT_VEC];
+    logic sum_write;
+    logic white_write;
+    logic tile_write;
+    assign sum_write   = sum_in && !sum_exact && sum_ctx == CTX_W'(k);
+    assign white_write = white_in && white_tag.ctx == CTX_W'(k);
+    assign tile_write  = tile_load_q && tile_bank_q == CTX_W'(k);
+
+    always_ff @(posedge clk) begin
+      for (int p = 0; p < SMO_IDFT_VEC; p++) begin
+        if (white_write && white_hit[p]) begin
+          data_q[p] <= white_word[p];
+        end else if (sum_write && sum_hit[p]) begin
+          data_q[p] <= sum_word[p];
+        end else if (tile_write && tile_word_q == 3'(p >> 3)) begin
+          data_q[p] <= tile_load_data[p%LANES];
         end
       end
     end
@@ -2387,6 +2450,6 @@ module smo_idft
   assign unused_fields = ^{cmac_idft_res, rd_idft_beat.last, cmd_q.ue, cmd_q.slot, scal_q.slot, scal_q.job_tag, scal_q.ue,
       size_q.prbs, entry_q[0].kind, entry_q[0].copies, entry_q[0].guard, entry_q[1].kind, entry_q[1].copies,
       entry_q[1].guard, phase_stride, phase_unit, phase_modulus, walk_entry.kind, walk_entry.q, walk_entry.copies,
-      walk_entry.width, walk_entry.guard, walk_entry.reg_sel};
+      walk_entry.width, walk_entry.guard, walk_entry.reg_sel, sum_tag.base};
 
 endmodule
