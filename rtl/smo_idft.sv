@@ -228,9 +228,8 @@ module smo_idft
   // Storage
   smo_cint16_t [SMO_IDFT_VEC-1:0] vec_data[CTXS];
 
-  // Sample and turn banks read out, one word per bank
+  // Sample and turn banks read out
   smo_idft_x_t x_rd[X_BANKS];
-  smo_idft_x_t x_rd_next[X_BANKS];
   smo_cint16_t [LANES-1:0] turn_fill_rd[2];
   smo_cint16_t [SMO_IDFT_PANEL-1:0] turn_drain_rd[2];
 
@@ -1257,21 +1256,60 @@ module smo_idft
   assign emit_pos = smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q));
   assign emit_pos_next = smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q + 7'd1));
 
-  // Sample banks. The exact sums of a context go to its own bank of the ring, one array per bank to keep
-  // every inferred memory within the synthesis limit of 4,096 bits.
+  // Exact results by position, decoded once for all the sample banks. The positions of an operation's lanes
+  // differ, so at most one lane writes each position.
+  logic [SMO_IDFT_VEC-1:0] x_wr_pos;
+  smo_idft_x_t [SMO_IDFT_VEC-1:0] x_wr_data;
+  always_comb begin
+    for (int p = 0; p < SMO_IDFT_VEC; p++) begin
+      x_wr_pos[p]  = 1'b0;
+      x_wr_data[p] = '0;
+      for (int r = 0; r < LANES; r++) begin
+        if (sum_tag.mask[r] && sum_pos[r] == SMO_IDFT_POS_W'(p)) begin
+          x_wr_pos[p]  = 1'b1;
+          x_wr_data[p] = x_wr_data[p] | sum_out[r];
+        end
+      end
+    end
+  end
+
+  // Emit reads: lane 0 from an even bank at emit_pos, lane 1 from the odd bank beside it. A group starts at a
+  // bank that is a multiple of four, so each pair of rows sits in one pair of banks. A lone pass 2 gives one
+  // row a group, which is written into both banks of its pair, so that lane 1 can read the next sample there.
+  logic [SMO_IDFT_VEC-1:0] emit_even_sel;
+  logic [SMO_IDFT_VEC-1:0] emit_odd_sel;
+  logic [X_BANK_W-1:0] emit_row_bank;
+  assign emit_row_bank = ring(emit_bank_q, 4'(emit_i_q));
+  always_comb begin
+    for (int p = 0; p < SMO_IDFT_VEC; p++) begin
+      emit_even_sel[p] = emit_pos == SMO_IDFT_POS_W'(p);
+      emit_odd_sel[p]  = (emit_kind_q == EMIT_RUN ? emit_pos_next : emit_pos) == SMO_IDFT_POS_W'(p);
+    end
+  end
+
+  // Sample banks, the ring of exact results. Each bank has one write port of an operation's results.
   for (genvar b = 0; b < X_BANKS; b++) begin : g_x
-    smo_idft_x_t sample_q[SMO_IDFT_VEC];
+    smo_idft_x_t [SMO_IDFT_VEC-1:0] sample_q;
+    logic write;
+    logic [SMO_IDFT_VEC-1:0] sel;
+    assign write = sum_in && sum_exact && (bank_q[sum_ctx] == X_BANK_W'(b) ||
+        (b % 2 == 1 && m2 == 7'd1 && bank_q[sum_ctx] == X_BANK_W'(b - 1)));
+    assign sel = b % 2 == 0 ? emit_even_sel : emit_odd_sel;
 
     always_ff @(posedge clk) begin
-      for (int r = 0; r < LANES; r++) begin
-        if (sum_in && sum_exact && sum_tag.mask[r] && bank_q[sum_ctx] == X_BANK_W'(b)) begin
-          sample_q[sum_pos[r]] <= sum_out[r];
+      for (int p = 0; p < SMO_IDFT_VEC; p++) begin
+        if (write && x_wr_pos[p]) begin
+          sample_q[p] <= x_wr_data[p];
         end
       end
     end
 
-    assign x_rd[b] = sample_q[emit_pos];
-    assign x_rd_next[b] = sample_q[emit_pos_next];
+    always_comb begin
+      x_rd[b] = '0;
+      for (int p = 0; p < SMO_IDFT_VEC; p++) begin
+        x_rd[b] = x_rd[b] | (sel[p] ? sample_q[p] : '0);
+      end
+    end
   end
   assign emit_two = emit_kind_q == EMIT_RUN || 4'(emit_i_q) + 4'd1 < emit_rows_q;
 
@@ -1322,17 +1360,14 @@ module smo_idft
     end
     sample.lane[0].valid = 1'b1;
     sample.lane[1].valid = emit_two;
-    if (emit_kind_q == EMIT_RUN) begin
-      sample.lane[0].x_re = x_rd[emit_bank_q].re;
-      sample.lane[0].x_im = x_rd[emit_bank_q].im;
-      sample.lane[1].x_re = x_rd_next[emit_bank_q].re;
-      sample.lane[1].x_im = x_rd_next[emit_bank_q].im;
-    end else begin
-      sample.lane[0].x_re = x_rd[ring(emit_bank_q, 4'(emit_i_q))].re;
-      sample.lane[0].x_im = x_rd[ring(emit_bank_q, 4'(emit_i_q))].im;
-      if (emit_two) begin
-        sample.lane[1].x_re = x_rd[ring(emit_bank_q, 4'(emit_i_q)+4'd1)].re;
-        sample.lane[1].x_im = x_rd[ring(emit_bank_q, 4'(emit_i_q)+4'd1)].im;
+    for (int b = 0; b < X_BANKS; b += 2) begin
+      if (emit_row_bank == X_BANK_W'(b)) begin
+        sample.lane[0].x_re = x_rd[b].re;
+        sample.lane[0].x_im = x_rd[b].im;
+        if (emit_two) begin
+          sample.lane[1].x_re = x_rd[b+1].re;
+          sample.lane[1].x_im = x_rd[b+1].im;
+        end
       end
     end
   end
