@@ -286,7 +286,6 @@ module smo_idft
   logic [4:0] fill_rows_q;
   logic [4:0] fill_row_q;
   logic [1:0] fill_group_q;
-  smo_cint16_t [LANES-1:0] half_q;
 
   // Samples
   logic emit_on_q;
@@ -817,12 +816,15 @@ module smo_idft
     end
   end
 
-  // Pass-2 words aligned to the symbol's smallest scale
-  smo_cint16_t aligned_word[BEAT_LANES];
+  // Pass-2 word aligned to the symbol's smallest scale. The beat register holds until the second word is out,
+  // so each half is aligned in its own cycle.
+  smo_cint16_t [LANES-1:0] aligned_word;
   always_comb begin
-    for (int c = 0; c < BEAT_LANES; c++) begin
-      aligned_word[c].re = smo_idft_align(fill_beat_q[c][15:0], fill_align_q);
-      aligned_word[c].im = smo_idft_align(fill_beat_q[c][31:16], fill_align_q);
+    for (int i = 0; i < LANES; i++) begin
+      logic [31:0] part;
+      part = fill_half_q ? fill_beat_q[LANES+i] : fill_beat_q[i];
+      aligned_word[i].re = smo_idft_align(part[15:0], fill_align_q);
+      aligned_word[i].im = smo_idft_align(part[31:16], fill_align_q);
     end
   end
 
@@ -981,34 +983,21 @@ module smo_idft
     end
   end
 
-  // The second half of a pass-2 beat waits a cycle for the tile's write port
-  always_ff @(posedge clk) begin
-    if (fill_first_q) begin
-      for (int i = 0; i < LANES; i++) begin
-        half_q[i] <= aligned_word[LANES+i];
-      end
-    end
-  end
-
   // Turn register: eight rows of a panel in, sixteen vector words out, and back for the drain. The drain
   // alternates its two banks, reading the next sixteen words while the rows before go out, and runs beside
   // the fill of the next panel. The fill alternates its own two banks, taking the next eight rows while the
-  // rows before are written to the tile buffers. Each bank is a separate array of 4,096 bits, because
-  // synthesis refuses a larger inferred memory.
+  // rows before are written to the tile buffers. A fill bank holds whole beats and a drain bank whole tile
+  // words, so each bank takes one write a cycle.
   for (genvar b = 0; b < 2; b++) begin : g_turn
-    smo_cint16_t fill_q [LANES][SMO_IDFT_PANEL];
-    smo_cint16_t drain_q[LANES][SMO_IDFT_PANEL];
+    logic [BEAT_LANES-1:0][31:0] fill_q[LANES];
+    smo_word8_t drain_q[SMO_IDFT_PANEL];
 
     always_ff @(posedge clk) begin
       if (fill_take && beat_q[3] == 1'(b)) begin
-        for (int c = 0; c < BEAT_LANES; c++) begin
-          fill_q[beat_q[2:0]][c] <= rd_idft_beat.data[32*c+:32];
-        end
+        fill_q[beat_q[2:0]] <= rd_idft_beat.data;
       end
       if (drain_rd_q && drain_rd_word_q[0] == 1'(b)) begin
-        for (int i = 0; i < LANES; i++) begin
-          drain_q[i][tile_col_q] <= 5'(tile_col_q) < drain_count_q ? tile_idft_rd_data[i] : '0;
-        end
+        drain_q[tile_col_q] <= 5'(tile_col_q) < drain_count_q ? tile_idft_rd_data : '0;
       end
     end
 
@@ -1017,7 +1006,7 @@ module smo_idft
         turn_fill_rd[b][i] = fill_q[i][col_q[3:0]];
       end
       for (int c = 0; c < BEAT_LANES; c++) begin
-        turn_drain_rd[b][c] = drain_q[drain_beat_q][c];
+        turn_drain_rd[b][c] = drain_q[c][drain_beat_q];
       end
     end
   end
@@ -1121,7 +1110,7 @@ module smo_idft
       tile_wr_en   = 1'b1;
       tile_wr_addr = fill_half_q ? fill_half_addr_q : {1'b0, fill_row_q[3:0], fill_group_q, 1'b0};
       for (int i = 0; i < LANES; i++) begin
-        tile_wr_data[i] = fill_half_q ? half_q[i] : aligned_word[i];
+        tile_wr_data[i] = aligned_word[i];
       end
     end
   end
