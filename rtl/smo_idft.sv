@@ -327,7 +327,6 @@ module smo_idft
   logic [3:0] vec_words;
   logic [2:0] groups;
   logic [4:0] plan_id;
-  logic [2:0] plan_steps;
 
   assign m1 = size_q.m1;
   assign m2 = size_q.m2;
@@ -335,7 +334,6 @@ module smo_idft
   assign points = pass2_q ? m1 : m2;
   assign vec_words = 4'((points + 7'd7) >> 3);
   assign plan_id = pass2_q ? plan_q.pass2.plan : plan_q.pass1.plan;
-  assign plan_steps = pass2_q ? plan_q.pass2.steps : plan_q.pass1.steps;
 
   // Storage position of list entry index in the step of a context. The list index of a full vector reaches
   // 64 only as an end mark, so its top bit is dropped.
@@ -1239,30 +1237,31 @@ module smo_idft
   assign idft_rd_beat_ready = state_q == S_FILL || fill_ahead || fill_early || fill_open || failed_q || !beat_own;
 
   // Samples: a lone pass 2 gives one run a symbol, and otherwise every n1 gives a run over the rows of a group
-  logic [SMO_IDFT_POS_W-1:0] emit_pos;
-  logic [SMO_IDFT_POS_W-1:0] emit_pos_next;
+  logic [SMO_IDFT_POS_W-1:0] emit_entry;
+  logic [SMO_IDFT_POS_W-1:0] emit_entry_next;
   logic emit_two;
-  assign emit_pos = smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q));
-  assign emit_pos_next = smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q + 7'd1));
+  assign emit_entry = smo_idft_output_entry(plan_q.pass2.plan, 6'(emit_n1_q));
+  assign emit_entry_next = smo_idft_output_entry(plan_q.pass2.plan, 6'(emit_n1_q + 7'd1));
 
-  // Exact results by position, decoded once for all the sample banks. The positions of an operation's lanes
-  // differ, so at most one lane writes each position.
-  logic [SMO_IDFT_VEC-1:0] x_wr_pos;
-  smo_idft_x_t [SMO_IDFT_VEC-1:0] x_wr_data;
+  // A sample bank holds the exact results of a row by list entry of the last step, not by storage position.
+  // The lanes of an operation are consecutive entries, so entry e sits in column e mod 8 and each column takes
+  // at most one lane, rotated into place and decoded once for all the banks.
+  logic [SMO_IDFT_VEC-1:0] x_wr_entry;
+  smo_idft_x_t [LANES-1:0] x_wr_data;
   always_comb begin
-    for (int p = 0; p < SMO_IDFT_VEC; p++) begin
-      x_wr_pos[p]  = 1'b0;
-      x_wr_data[p] = '0;
-      for (int r = 0; r < LANES; r++) begin
-        if (sum_tag.mask[r] && sum_pos[r] == SMO_IDFT_POS_W'(p)) begin
-          x_wr_pos[p]  = 1'b1;
-          x_wr_data[p] = x_wr_data[p] | sum_out[r];
-        end
+    for (int c = 0; c < LANES; c++) begin
+      logic [2:0] lane;
+      logic [2:0] row;
+      lane = 3'(c) - sum_tag.base[2:0];
+      row = sum_tag.base[5:3] + 3'(3'(c) < sum_tag.base[2:0]);
+      x_wr_data[c] = sum_out[lane];
+      for (int w = 0; w < LANES; w++) begin
+        x_wr_entry[8*w+c] = sum_tag.mask[lane] && row == 3'(w);
       end
     end
   end
 
-  // Emit reads: lane 0 from an even bank at emit_pos, lane 1 from the odd bank beside it. A group starts at a
+  // Emit reads: lane 0 from an even bank at emit_entry, lane 1 from the odd bank beside it. A group starts at a
   // bank that is a multiple of four, so each pair of rows sits in one pair of banks. A lone pass 2 gives one
   // row a group, which is written into both banks of its pair, so that lane 1 can read the next sample there.
   logic [SMO_IDFT_VEC-1:0] emit_even_sel;
@@ -1271,8 +1270,8 @@ module smo_idft
   assign emit_row_bank = ring(emit_bank_q, 4'(emit_i_q));
   always_comb begin
     for (int p = 0; p < SMO_IDFT_VEC; p++) begin
-      emit_even_sel[p] = emit_pos == SMO_IDFT_POS_W'(p);
-      emit_odd_sel[p]  = (emit_kind_q == EMIT_RUN ? emit_pos_next : emit_pos) == SMO_IDFT_POS_W'(p);
+      emit_even_sel[p] = emit_entry == SMO_IDFT_POS_W'(p);
+      emit_odd_sel[p]  = (emit_kind_q == EMIT_RUN ? emit_entry_next : emit_entry) == SMO_IDFT_POS_W'(p);
     end
   end
 
@@ -1287,8 +1286,8 @@ module smo_idft
 
     always_ff @(posedge clk) begin
       for (int p = 0; p < SMO_IDFT_VEC; p++) begin
-        if (write && x_wr_pos[p]) begin
-          sample_q[p] <= x_wr_data[p];
+        if (write && x_wr_entry[p]) begin
+          sample_q[p] <= x_wr_data[p%LANES];
         end
       end
     end

@@ -310,6 +310,24 @@ def emit():
     lines += ["      default: position = i;", "    endcase", "    return position;", "  endfunction", ""]
 
     lines += [
+        "  // List entry of the last step of a pass-2 plan whose result is output n",
+        "  function automatic logic [5:0] smo_idft_output_entry(input logic [4:0] plan, input logic [5:0] n);",
+        "    logic [5:0] entry;",
+        "    entry = n;",
+        "    case ({plan, n})",
+    ]
+    for text in texts:
+        if text not in [row[6] for row in rows]:
+            continue
+        points, steps, out = plans[text]
+        last = steps[-1][-1]
+        for n, position in enumerate(out):
+            entry = last.index(position)
+            if entry != n:
+                lines.append(f"      {{5'd{texts.index(text)}, 6'd{n}}}: entry = 6'd{entry};")
+    lines += ["      default: entry = n;", "    endcase", "    return entry;", "  endfunction", ""]
+
+    lines += [
         "  // Column j of a weight register for a leaf code (leaf size index plus one) and quarter",
         "  function automatic logic [7:0][31:0] smo_idft_weight_column(input logic [3:0] leaf,",
         "                                                              input logic [1:0] quarter,",
