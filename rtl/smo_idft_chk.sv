@@ -46,6 +46,8 @@ module smo_idft_chk
     input logic                                                       cancel_q,
     input logic                                                       drain_on_q,
     input logic                                                       drain_rd_on_q,
+    input logic                [               3:0]                   coll_bank_q,
+    input logic                [               3:0]                   emit_bank_q,
     input logic                                                       leaf_issue,
     input logic                                                       leaf_big,
     input logic                [               1:0]                   quarter_q,
@@ -294,6 +296,15 @@ module smo_idft_chk
   else begin
     smo_chk_pkg::failed();
     $error("smo_idft: drain started while a beat of the last one waits");
+  end
+
+  // A group of samples starts at a bank that is a multiple of four, so that the two lanes of a sample item
+  // read the two banks of one pair
+  a_sample_bank_pair :
+  assert property (@(posedge clk) disable iff (!rst_n) coll_bank_q[1:0] == '0 && emit_bank_q[1:0] == '0)
+  else begin
+    smo_chk_pkg::failed();
+    $error("smo_idft: sample group starts at a bank that is not a multiple of four");
   end
 
   // Handshakes hold
