@@ -159,9 +159,8 @@ synthesis slack of a laid-out unit is not listed here. The designs below have no
 * smo_idft_tw misses under ideal clocks on the ripple-carry angle and X/Y adds behind the sign bit's fan-out, after
   two attempts (both ways of a stage's second step, which is built, and one step a stage at latency 17, which was
   dropped).
-* Synthesis warns that smo_idft's sample-bank read by ``emit_bank_q`` (4 bits, 12 banks) and its reads of
-  ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end of their arrays. The values out of range are
-  believed unreachable by reasoning only.
+* Synthesis warns that smo_idft's reads of ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end
+  of their arrays. The values out of range are believed unreachable by reasoning only.
 * smo_wr_dma misses its port budget in synthesis by 65 ps under ideal clocks with its port latency given back, from
   ``idft_wr_grid_valid`` into ``p1_wait_q`` with 0.7 T (``make synth UNIT=smo_wr_dma`` on the RTL of dcb171e,
   read as :doc:`signoff`, "Port budgets", describes). It met by the layout estimate, and its layout meets. The

@@ -272,9 +272,9 @@ takes one word a cycle, so a 60-beat panel would fill in 120 cycles, about as lo
 hide behind. The model assumes the full rate of one beat a cycle.
 
 Synthesis refuses an inferred memory of more than 4,096 bits, so every bank is an array of its own. In the RTL
-these are four vector banks of 64 x 32 bits (one per context), twelve sample banks of 64 x 36 bits for the ring
-of exact results, and two fill and two drain turn banks of 8 x 16 x 32 bits. ``make synth UNIT=smo_idft`` lists
-them among its flop memories.
+these are four vector banks of 64 x 32 bits (one per context), two fill turn banks of eight beats and two drain
+turn banks of sixteen tile words, which ``make synth UNIT=smo_idft`` lists among its flop memories, and twelve
+sample banks of 64 x 36 bits for the ring of exact results, which are plain registers.
 
 Each panel of pass 1 carries one block-floating-point exponent per column group and symbol, and pass 2 aligns
 the column groups of a row to one exponent as it fills. The rounding steps are every product and every twiddle
@@ -530,7 +530,8 @@ The generator flattens each of the 18 distinct plans into a list of steps that w
 to 64 storage positions. Vector entry k starts at position k. A leaf step lists its products one after the other,
 each as the q positions of its inputs, and its outputs go back to the same positions in output order. A twiddle
 step lists its positions row by row (F rows of S entries for each ``F * S`` split), so row nf has the phase step
-``nf M / (F S)``. One more list gives the position of each output of the plan. For example, the 12-point leaf of
+``nf M / (F S)``. One more list gives the position of each output of the plan, and for a pass-2 plan a last one
+gives, for each output, the entry of the last step's list that produces it. For example, the 12-point leaf of
 N = 1 has one step whose list is 0 to 11, and ``3 x 8`` lists the 3-point products first, with the inputs of
 product ks at positions ``(8 kf + 3 ks) mod 24``.
 
@@ -601,35 +602,35 @@ Passes
 ~~~~~~
 
 Pass 1 takes a column group of one symbol at a time into the tile buffers, vector c at words ``8c`` to ``8c + 7``.
-Its beats go through two banks of a turn register of eight rows each. While one bank is written to the tile buffers
-as sixteen vector words, the next eight rows come into the other. The banks are free while a panel runs, so the
-first sixteen rows of the next panel come in during its last step, and their magnitudes are held back until that
-panel starts. A beat's magnitudes join the panel's OR two cycles after the beat, because its slot comes late in the
-cycle, so the beat's handshake is applied from a register. The words of the first four vectors also go into the four
-vector banks as they are written, so both pair slots are loaded when the first step starts. Each leaf step then runs
-over the panel in pairs of vectors, with two pairs in the four contexts. While one pair runs, the tile engine stores
-the other pair once it is done and loads the next pair into the same banks, word by word, and the step's shift comes
-from the OR of every context over the whole panel. Once the last pair of a step has been loaded, the first pair of
-the next step is loaded beside the store of the first slot that is done and waits there for the next step's shift. A
-pair counts as done, and its store can start, in the cycle its second context's step ends. A step ends once every
-result is in. If a pair still waits for its store then, the next load takes that store with it. Both are safe in a
-panel of three pairs or more, because the pairs loaded first are never those still waiting. Smaller panels store
-every pair before the step ends.
+Its beats go through two banks of a turn register of eight rows each, which take a whole beat in one write. While
+one bank is written to the tile buffers as sixteen vector words, the next eight rows come into the other. The banks
+are free while a panel runs, so the first sixteen rows of the next panel come in during its last step, and their
+magnitudes are held back until that panel starts. A beat's magnitudes join the panel's OR two cycles after the
+beat, because its slot comes late in the cycle, so the beat's handshake is applied from a register. The words of
+the first four vectors also go into the four vector banks as they are written, so both pair slots are loaded when
+the first step starts. Each leaf step then runs over the panel in pairs of vectors, with two pairs in the four
+contexts. While one pair runs, the tile engine stores the other pair once it is done and loads the next pair into
+the same banks, word by word, and the step's shift comes from the OR of every context over the whole panel. Once
+the last pair of a step has been loaded, the first pair of the next step is loaded beside the store of the first
+slot that is done and waits there for the next step's shift. A pair counts as done, and its store can start, in the
+cycle its second context's step ends. A step ends once every result is in. If a pair still waits for its store
+then, the next load takes that store with it. Both are safe in a panel of three pairs or more, because the pairs
+loaded first are never those still waiting. Smaller panels store every pair before the step ends.
 
-A twiddle step needs no shift, so each vector goes straight on to a twiddle step that follows its leaf, in its
-own bank, and the panel makes one trip through the tile buffers for the two. The OR of such a leaf's results is
-not taken, because the next shift comes from the twiddle's results. The plan's last leaf goes on to the UE's
-twiddle in the same way. Each result of the UE's twiddle holds eight consecutive n2 of one vector, which is one
-tile word in output order, so it goes to the tile buffers as it returns and the pair's banks load the next pair
-without a store. The checker asserts that this never meets a store of the tile engine. The results are then
-read back sixteen vector words at a time into the two drain banks of the turn register and written to the
-intermediate area, eight rows a burst. The drain reads one word of the sixteen vectors a cycle, and the first
+A twiddle step needs no shift, so each vector goes straight on to a twiddle step that follows its leaf, in its own
+bank, and the panel makes one trip through the tile buffers for the two. The OR of such a leaf's results is not
+taken, because the next shift comes from the twiddle's results. The plan's last leaf goes on to the UE's twiddle in
+the same way. Each result of the UE's twiddle holds eight consecutive n2 of one vector, which is one tile word in
+output order, so it goes to the tile buffers as it returns and the pair's banks load the next pair without a store.
+The checker asserts that this never meets a store of the tile engine. The results are then read back sixteen vector
+words at a time into the two drain banks of the turn register and written to the intermediate area, eight rows a
+burst. The drain reads one word of the sixteen vectors a cycle and writes it whole into its bank, and the first
 read of the next word goes with the hand-over of the word before to the beat output, so a word takes sixteen
 cycles. The drain runs beside the turn of the next panel, the drain on the read port and the turn on the write
-port. A word of the next panel is written no earlier than the cycle in which the drain reads the word in its
-place, and it lands a cycle later, so the turn follows the drain one word behind. The drain has then read
-everything by the time the next panel's first step needs the read port. For the full carrier the drain and the
-turn of a panel take 128 cycles each, side by side.
+port. A word of the next panel is written no earlier than the cycle in which the drain reads the word in its place,
+and it lands a cycle later, so the turn follows the drain one word behind. The drain has then read everything by
+the time the next panel's first step needs the read port. For the full carrier the drain and the turn of a panel
+take 128 cycles each, side by side.
 
 Every tile write leaves a register, so that nothing runs from the unit's inputs to the tile's write port, and a
 word lands one cycle after the unit chooses it. Each read of a word therefore has to come at least two cycles
@@ -653,18 +654,24 @@ trip. For N = 243 the plan ``3 * (3 * 6)`` has five steps, and its two twiddle s
 them, so the panel makes three trips instead of five.
 
 Pass 2 reads a symbol only once ``wr_idft_ack_beats`` has reached the count of intermediate beats the UE had sent
-by the end of that symbol. It fills up to sixteen rows of every column group into the tile buffers, aligned to
-the symbol's smallest scale on the way in, and runs them in pairs of rows on the same two pair slots, the tile
-engine loading the next pair while the other runs. The run writes no tile word, so the next panel fills beside
-it into the words of rows that have already been loaded. Each vector is a block of its own. The last leaf gives
-exact sums, which are scaled to ``x(n)`` as they return and kept in a ring of twelve sample banks. The g-th
-group of eight rows to go out uses banks ``8g`` to ``8g + 7`` modulo 12, and once every pair of a group is
-done its samples go out while the next pairs run. The last step of a row waits until its group is the one being
-collected. While the group before it goes out, only the first four rows of a group may run their last step,
-because the other four share banks with the group going out. A pair that would complete its group stays in its
-slot until the group before is out, because a group must not be complete before then. For example, the last
-panel of a full-carrier symbol has twelve rows, and its last four rows run their last step while the eight
-before them go out.
+by the end of that symbol. It fills up to sixteen rows of every column group into the tile buffers, aligned to the
+symbol's smallest scale on the way in, and runs them in pairs of rows on the same two pair slots, the tile engine
+loading the next pair while the other runs. The run writes no tile word, so the next panel fills beside it into the
+words of rows that have already been loaded. Each vector is a block of its own. The last leaf gives exact sums,
+which are scaled to ``x(n)`` as they return and kept in a ring of twelve sample banks. The g-th group of eight rows
+to go out uses banks ``8g`` to ``8g + 7`` modulo 12, and once every pair of a group is done its samples go out
+while the next pairs run. A bank holds its row by entry of the last step's list rather than by storage position.
+The eight lanes of a result are consecutive entries, which fall into the eight columns of a bank one each, so the
+lanes are rotated into place and decoded once for all twelve banks, and each bank has a single write port. The
+samples are read in time order through the plan table's output entries. Because a group starts at a bank that is a
+multiple of four, lane 0 of an item always reads an even bank and lane 1 the odd bank beside it, and the checker
+asserts that every group starts so. A lone pass 2 has one row a group, which is written into both banks of its
+pair, so that lane 1 reads the next sample from the odd one. The last step of a row waits until its group is the
+one being collected. While the group before it goes out, only the first four rows of a group may run their last
+step, because the other four share banks with the group going out. A pair that would complete its group stays in
+its slot until the group before is out, because a group must not be complete before then. For example, the last
+panel of a full-carrier symbol has twelve rows, and its last four rows run their last step while the eight before
+them go out.
 
 ============================  =========================================================================
 M2                            items to smo_demap
@@ -675,11 +682,12 @@ above 1                       for every n1 of a group, one run over the group's 
                               item of a run of odd length
 ============================  =========================================================================
 
-A pass-2 beat is taken into a register with its alignment shift, and its two tile words go out in the two
-cycles after, so a beat can come every second cycle as before. Samples and intermediate beats leave through
-two-entry register slices (``smo_skid``), because their readies come late in the cycle and their data is due
-early in it. A slice holds its own copies, so the sample and drain banks behind it are free once an item is in,
-and the unit reports done only once both slices are empty.
+A pass-2 beat is taken into a register with its alignment shift, and its two tile words go out in the two cycles
+after, so a beat can come every second cycle. The register holds the beat until its second word is out, so each
+word is aligned in the cycle it goes out. Samples and intermediate beats leave through two-entry register slices
+(``smo_skid``), because their readies come late in the cycle and their data is due early in it. A slice holds its
+own copies, so the sample and drain banks behind it are free once an item is in, and the unit reports done only
+once both slices are empty.
 
 A group has eight rows except at the end of a panel, so the full carrier gives runs of eight samples
 (5,184 runs in 12 symbols). Runs of sixteen need sixteen sample banks for one group and, by our estimate, about
@@ -743,17 +751,18 @@ the unit takes and drops beats of another slot, and every beat while it holds no
 Storage
 ~~~~~~~
 
-The table counts the flops of the unit from the RTL, about 58 Kibit beside the twiddle pipeline's. Synthesis
-gives 64,500 registers for the whole unit, twiddle units included (``make synth UNIT=smo_idft`` on 084e9f2).
+The table counts the flops of the unit from the RTL, about 57 Kibit beside the twiddle pipeline's. Synthesis
+gives 64,245 registers for the whole unit, twiddle units included (``make synth UNIT=smo_idft`` on fdf4f06).
 Phase 2 adds no SRAM. The tile buffers hold at most 128 words of a panel.
 
 =============================  ======  ==========================================================
 register                       bits    use
 =============================  ======  ==========================================================
 gather register                8,192   four banks of 64 samples, one for each context
-sample banks                   27,648  twelve banks of 64 values of 18-bit I and Q
-turn register                  16,384  two fill banks and two drain banks of 8 x 16 samples
-half beat                      256     second tile word of a pass-2 beat
+sample banks                   27,648  twelve banks of 64 values of 18-bit I and Q, by entry of the
+                                       last step's list
+turn register                  16,384  two fill banks of eight beats and two drain banks of sixteen
+                                       tile words
 panel scales                   560     one scale per column group and symbol
 operation register             ~600    the array operation of the next cycle
 contexts and control           ~1,200  steps, shifts, scales, ORs and counters of the contexts
