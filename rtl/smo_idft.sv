@@ -228,9 +228,8 @@ module smo_idft
   // Storage
   smo_cint16_t [SMO_IDFT_VEC-1:0] vec_data[CTXS];
 
-  // Sample and turn banks read out, one word per bank
+  // Sample and turn banks read out
   smo_idft_x_t x_rd[X_BANKS];
-  smo_idft_x_t x_rd_next[X_BANKS];
   smo_cint16_t [LANES-1:0] turn_fill_rd[2];
   smo_cint16_t [SMO_IDFT_PANEL-1:0] turn_drain_rd[2];
 
@@ -287,7 +286,6 @@ module smo_idft
   logic [4:0] fill_rows_q;
   logic [4:0] fill_row_q;
   logic [1:0] fill_group_q;
-  smo_cint16_t [LANES-1:0] half_q;
 
   // Samples
   logic emit_on_q;
@@ -329,7 +327,6 @@ module smo_idft
   logic [3:0] vec_words;
   logic [2:0] groups;
   logic [4:0] plan_id;
-  logic [2:0] plan_steps;
 
   assign m1 = size_q.m1;
   assign m2 = size_q.m2;
@@ -337,7 +334,6 @@ module smo_idft
   assign points = pass2_q ? m1 : m2;
   assign vec_words = 4'((points + 7'd7) >> 3);
   assign plan_id = pass2_q ? plan_q.pass2.plan : plan_q.pass1.plan;
-  assign plan_steps = pass2_q ? plan_q.pass2.steps : plan_q.pass1.steps;
 
   // Storage position of list entry index in the step of a context. The list index of a full vector reaches
   // 64 only as an end mark, so its top bit is dropped.
@@ -853,12 +849,15 @@ module smo_idft
     end
   end
 
-  // Pass-2 words aligned to the symbol's smallest scale
-  smo_cint16_t aligned_word[BEAT_LANES];
+  // Pass-2 word aligned to the symbol's smallest scale. The beat register holds until the second word is out,
+  // so each half is aligned in its own cycle.
+  smo_cint16_t [LANES-1:0] aligned_word;
   always_comb begin
-    for (int c = 0; c < BEAT_LANES; c++) begin
-      aligned_word[c].re = smo_idft_align(fill_beat_q[c][15:0], fill_align_q);
-      aligned_word[c].im = smo_idft_align(fill_beat_q[c][31:16], fill_align_q);
+    for (int i = 0; i < LANES; i++) begin
+      logic [31:0] part;
+      part = fill_half_q ? fill_beat_q[LANES+i] : fill_beat_q[i];
+      aligned_word[i].re = smo_idft_align(part[15:0], fill_align_q);
+      aligned_word[i].im = smo_idft_align(part[31:16], fill_align_q);
     end
   end
 
@@ -1045,34 +1044,21 @@ module smo_idft
     end
   end
 
-  // The second half of a pass-2 beat waits a cycle for the tile's write port
-  always_ff @(posedge clk) begin
-    if (fill_first_q) begin
-      for (int i = 0; i < LANES; i++) begin
-        half_q[i] <= aligned_word[LANES+i];
-      end
-    end
-  end
-
   // Turn register: eight rows of a panel in, sixteen vector words out, and back for the drain. The drain
   // alternates its two banks, reading the next sixteen words while the rows before go out, and runs beside
   // the fill of the next panel. The fill alternates its own two banks, taking the next eight rows while the
-  // rows before are written to the tile buffers. Each bank is a separate array of 4,096 bits, because
-  // synthesis refuses a larger inferred memory.
+  // rows before are written to the tile buffers. A fill bank holds whole beats and a drain bank whole tile
+  // words, so each bank takes one write a cycle.
   for (genvar b = 0; b < 2; b++) begin : g_turn
-    smo_cint16_t fill_q [LANES][SMO_IDFT_PANEL];
-    smo_cint16_t drain_q[LANES][SMO_IDFT_PANEL];
+    logic [BEAT_LANES-1:0][31:0] fill_q[LANES];
+    smo_word8_t drain_q[SMO_IDFT_PANEL];
 
     always_ff @(posedge clk) begin
       if (fill_take && beat_q[3] == 1'(b)) begin
-        for (int c = 0; c < BEAT_LANES; c++) begin
-          fill_q[beat_q[2:0]][c] <= rd_idft_beat.data[32*c+:32];
-        end
+        fill_q[beat_q[2:0]] <= rd_idft_beat.data;
       end
       if (drain_rd_q && drain_rd_word_q[0] == 1'(b)) begin
-        for (int i = 0; i < LANES; i++) begin
-          drain_q[i][tile_col_q] <= 5'(tile_col_q) < drain_count_q ? tile_idft_rd_data[i] : '0;
-        end
+        drain_q[tile_col_q] <= 5'(tile_col_q) < drain_count_q ? tile_idft_rd_data : '0;
       end
     end
 
@@ -1081,7 +1067,7 @@ module smo_idft
         turn_fill_rd[b][i] = fill_q[i][col_q[3:0]];
       end
       for (int c = 0; c < BEAT_LANES; c++) begin
-        turn_drain_rd[b][c] = drain_q[drain_beat_q][c];
+        turn_drain_rd[b][c] = drain_q[c][drain_beat_q];
       end
     end
   end
@@ -1185,7 +1171,7 @@ module smo_idft
       tile_wr_en   = 1'b1;
       tile_wr_addr = fill_half_q ? fill_half_addr_q : {1'b0, fill_row_q[3:0], fill_group_q, 1'b0};
       for (int i = 0; i < LANES; i++) begin
-        tile_wr_data[i] = fill_half_q ? half_q[i] : aligned_word[i];
+        tile_wr_data[i] = aligned_word[i];
       end
     end
   end
@@ -1314,27 +1300,67 @@ module smo_idft
   assign idft_rd_beat_ready = state_q == S_FILL || fill_ahead || fill_early || fill_open || failed_q || !beat_own;
 
   // Samples: a lone pass 2 gives one run a symbol, and otherwise every n1 gives a run over the rows of a group
-  logic [SMO_IDFT_POS_W-1:0] emit_pos;
-  logic [SMO_IDFT_POS_W-1:0] emit_pos_next;
+  logic [SMO_IDFT_POS_W-1:0] emit_entry;
+  logic [SMO_IDFT_POS_W-1:0] emit_entry_next;
   logic emit_two;
-  assign emit_pos = smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q));
-  assign emit_pos_next = smo_idft_position(plan_id, plan_steps, 6'(emit_n1_q + 7'd1));
+  assign emit_entry = smo_idft_output_entry(plan_q.pass2.plan, 6'(emit_n1_q));
+  assign emit_entry_next = smo_idft_output_entry(plan_q.pass2.plan, 6'(emit_n1_q + 7'd1));
 
-  // Sample banks. The exact sums of a context go to its own bank of the ring, one array per bank to keep
-  // every inferred memory within the synthesis limit of 4,096 bits.
+  // A sample bank holds the exact results of a row by list entry of the last step, not by storage position.
+  // The lanes of an operation are consecutive entries, so entry e sits in column e mod 8 and each column takes
+  // at most one lane, rotated into place and decoded once for all the banks.
+  logic [SMO_IDFT_VEC-1:0] x_wr_entry;
+  smo_idft_x_t [LANES-1:0] x_wr_data;
+  always_comb begin
+    for (int c = 0; c < LANES; c++) begin
+      logic [2:0] lane;
+      logic [2:0] row;
+      lane = 3'(c) - sum_tag.base[2:0];
+      row = sum_tag.base[5:3] + 3'(3'(c) < sum_tag.base[2:0]);
+      x_wr_data[c] = sum_out[lane];
+      for (int w = 0; w < LANES; w++) begin
+        x_wr_entry[8*w+c] = sum_tag.mask[lane] && row == 3'(w);
+      end
+    end
+  end
+
+  // Emit reads: lane 0 from an even bank at emit_entry, lane 1 from the odd bank beside it. A group starts at a
+  // bank that is a multiple of four, so each pair of rows sits in one pair of banks. A lone pass 2 gives one
+  // row a group, which is written into both banks of its pair, so that lane 1 can read the next sample there.
+  logic [SMO_IDFT_VEC-1:0] emit_even_sel;
+  logic [SMO_IDFT_VEC-1:0] emit_odd_sel;
+  logic [X_BANK_W-1:0] emit_row_bank;
+  assign emit_row_bank = ring(emit_bank_q, 4'(emit_i_q));
+  always_comb begin
+    for (int p = 0; p < SMO_IDFT_VEC; p++) begin
+      emit_even_sel[p] = emit_entry == SMO_IDFT_POS_W'(p);
+      emit_odd_sel[p]  = (emit_kind_q == EMIT_RUN ? emit_entry_next : emit_entry) == SMO_IDFT_POS_W'(p);
+    end
+  end
+
+  // Sample banks, the ring of exact results. Each bank has one write port of an operation's results.
   for (genvar b = 0; b < X_BANKS; b++) begin : g_x
-    smo_idft_x_t sample_q[SMO_IDFT_VEC];
+    smo_idft_x_t [SMO_IDFT_VEC-1:0] sample_q;
+    logic write;
+    logic [SMO_IDFT_VEC-1:0] sel;
+    assign write = sum_in && sum_exact && (bank_q[sum_ctx] == X_BANK_W'(b) ||
+        (b % 2 == 1 && m2 == 7'd1 && bank_q[sum_ctx] == X_BANK_W'(b - 1)));
+    assign sel = b % 2 == 0 ? emit_even_sel : emit_odd_sel;
 
     always_ff @(posedge clk) begin
-      for (int r = 0; r < LANES; r++) begin
-        if (sum_in && sum_exact && sum_tag.mask[r] && bank_q[sum_ctx] == X_BANK_W'(b)) begin
-          sample_q[sum_pos[r]] <= sum_out[r];
+      for (int p = 0; p < SMO_IDFT_VEC; p++) begin
+        if (write && x_wr_entry[p]) begin
+          sample_q[p] <= x_wr_data[p%LANES];
         end
       end
     end
 
-    assign x_rd[b] = sample_q[emit_pos];
-    assign x_rd_next[b] = sample_q[emit_pos_next];
+    always_comb begin
+      x_rd[b] = '0;
+      for (int p = 0; p < SMO_IDFT_VEC; p++) begin
+        x_rd[b] = x_rd[b] | (sel[p] ? sample_q[p] : '0);
+      end
+    end
   end
   assign emit_two = emit_kind_q == EMIT_RUN || 4'(emit_i_q) + 4'd1 < emit_rows_q;
 
@@ -1385,17 +1411,14 @@ module smo_idft
     end
     sample.lane[0].valid = 1'b1;
     sample.lane[1].valid = emit_two;
-    if (emit_kind_q == EMIT_RUN) begin
-      sample.lane[0].x_re = x_rd[emit_bank_q].re;
-      sample.lane[0].x_im = x_rd[emit_bank_q].im;
-      sample.lane[1].x_re = x_rd_next[emit_bank_q].re;
-      sample.lane[1].x_im = x_rd_next[emit_bank_q].im;
-    end else begin
-      sample.lane[0].x_re = x_rd[ring(emit_bank_q, 4'(emit_i_q))].re;
-      sample.lane[0].x_im = x_rd[ring(emit_bank_q, 4'(emit_i_q))].im;
-      if (emit_two) begin
-        sample.lane[1].x_re = x_rd[ring(emit_bank_q, 4'(emit_i_q)+4'd1)].re;
-        sample.lane[1].x_im = x_rd[ring(emit_bank_q, 4'(emit_i_q)+4'd1)].im;
+    for (int b = 0; b < X_BANKS; b += 2) begin
+      if (emit_row_bank == X_BANK_W'(b)) begin
+        sample.lane[0].x_re = x_rd[b].re;
+        sample.lane[0].x_im = x_rd[b].im;
+        if (emit_two) begin
+          sample.lane[1].x_re = x_rd[b+1].re;
+          sample.lane[1].x_im = x_rd[b+1].im;
+        end
       end
     end
   end
