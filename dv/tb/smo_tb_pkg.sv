@@ -19,6 +19,7 @@ package smo_tb_pkg;
   `include "smo_tb_cover_tests.svh"
   `include "smo_tb_tp_tests.svh"
   `include "smo_tb_tp_stress_tests.svh"
+  `include "smo_tb_tp_plan_tests.svh"
   `include "smo_tb_recovery_tests.svh"
   `include "smo_tb_probe_tests.svh"
   `include "smo_tb_reset_tests.svh"

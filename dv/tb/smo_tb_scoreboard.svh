@@ -351,9 +351,19 @@ class smo_tb_scoreboard;
                   intent_detail
                   ));
     job.build_ranges();
+    note_tp_sizes(job);
     pending.push_back(job);
     cache_index = -1;
     return job;
+  endfunction
+
+  // The sizes a TP job reaches, so that a run's logs show which of the 53 its tests took
+  function void note_tp_sizes(smo_tb_sb_job job);
+    string sizes = "";
+    if (!job.plan.is_tp_job() || job.model_status != 0) return;
+    foreach (job.plan.ues[u])
+    if (job.plan.is_tp_ue(u)) sizes = {sizes, $sformatf(" %0d", job.plan.ues[u].prb_total)};
+    if (sizes != "") smo_tb_note($sformatf("job %0d: TP UEs of%s PRBs", job.number, sizes));
   endfunction
 
   function bit tp_data_done(smo_tb_sb_job job);

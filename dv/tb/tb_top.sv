@@ -176,6 +176,7 @@ module tb_top;
     if (test == null) test = smo_tb_make_cover_test(name);
     if (test == null) test = smo_tb_make_tp_test(name);
     if (test == null) test = smo_tb_make_tp_stress_test(name);
+    if (test == null) test = smo_tb_make_tp_plan_test(name);
     if (test == null) test = smo_tb_make_recovery_test(name);
     if (test == null) test = smo_tb_make_probe_test(name);
     if (test == null) test = smo_tb_make_reset_test(name);
