@@ -13,6 +13,7 @@ class smo_tb_test_tp_plan extends smo_tb_test_tp;
   bit stacked;
   bit small_first;
   int ready = 100;
+  int noise_log2;
 
   virtual function void configure(smo_tb_cfg cfg);
     string list = "";
@@ -26,6 +27,7 @@ class smo_tb_test_tp_plan extends smo_tb_test_tp;
     void'($value$plusargs("symbols=%d", symbols));
     void'($value$plusargs("groups=%d", groups_max));
     void'($value$plusargs("ssor_pct=%d", ssor_pct));
+    void'($value$plusargs("noise_log2=%d", noise_log2));
     if ($test$plusargs("ssor")) ssor_pct = 100;
     stacked = $test$plusargs("stacked");
     small_first = $test$plusargs("small_first");
@@ -98,6 +100,9 @@ class smo_tb_test_tp_plan extends smo_tb_test_tp;
   endfunction
 
   function void finish(smo_tb_job job, int turn);
+    // Noise near the channel's power, so that fewer TP LLRs saturate
+    if (noise_log2 != 0)
+      for (int p = 0; p < 32; p++) job.noise[p] = 32'(rng().range(1 << (noise_log2 - 1), 1 << noise_log2));
     if (rng().chance(ssor_pct)) random_ssor(job);
     job.llr_scale = 16'(rng().range(64, 1024));
     void'(tp_placed(job));
@@ -227,7 +232,32 @@ class smo_tb_test_tp_plan extends smo_tb_test_tp;
     env.init_block();
     foreach (jobs[i]) env.submit(jobs[i], 0);
     env.wait_completed(jobs.size());
+    note_saturated(jobs);
   endtask
+
+  // A TP LLR at +-127 or at 0 hides most errors of its time sample, so we print how many there are
+  function void note_saturated(smo_tb_job jobs[$]);
+    longint unsigned total = 0;
+    longint unsigned saturated = 0;
+    longint unsigned zero = 0;
+    foreach (jobs[j])
+    foreach (jobs[j].ues[u])
+    if (jobs[j].is_tp_ue(u)) begin
+      longint unsigned base = jobs[j].base(jobs[j].ues[u].llr_base);
+      for (longint unsigned i = 0; i < jobs[j].llr_length(u); i++) begin
+        byte unsigned value = smo_mem_rd8(base + i);
+        if (value == 8'h7F || value == 8'h81) saturated++;
+        if (value == 8'h00) zero++;
+      end
+      total += jobs[j].llr_length(u);
+    end
+    smo_tb_note($sformatf(
+                "TP LLRs: %0d bytes, %.1f%% at +-127, %.1f%% at 0",
+                total,
+                total == 0 ? 0.0 : 100.0 * real'(saturated) / real'(total),
+                total == 0 ? 0.0 : 100.0 * real'(zero) / real'(total)
+                ));
+  endfunction
 endclass
 
 function automatic smo_tb_test smo_tb_make_tp_plan_test(string name);
