@@ -553,6 +553,14 @@ full-carrier cycle target (under "Failing tests" above). These are its misses an
 * For M2 above 1 smo_idft hands over LLR runs of at most eight samples, 5,184 runs for the full carrier against the
   model's 2,592, so the write DMA writes about twice the bursts the cycle model assumed. Sixteen-sample runs would
   need about 45 Kibit more sample banks.
+* At the noise the other top-level TP tests draw (16 to 4,096 against channel and IQ parts of about 2^13), almost
+  every TP LLR sits at +-127 (12,665 of 12,720 bytes for sizes 4, 9 and 81 with ``+test=tp_plan`` on seed 1501), so
+  an error of a few LSB in one time sample changes no LLR byte. When ``M2 = 1`` only the record's mse can then show
+  it at the ports. A deliberate test bug in a copy of the model, one LSB of one time sample of N = 4 flipped, passed
+  ``top_tp_plan_m2_one``, ``top_tp_plan_small_m1_random_memory`` and ``top_tp_ring_wrap_precoder`` and failed
+  ``top_tp_plan_unsaturated_c`` (a copy of eefe5c7, :doc:`test_plan`). The ``top_tp_plan_unsaturated_*`` tests run
+  every size at a noise of 2^24 to 2^25, with 0.9% to 7.0% of the TP LLRs at +-127 and 2% to 4% at 0. The other TP
+  tests were not moved to that noise.
 * The formal proof of smo_idft's read fences (``make formal``, job ``idft``) is bounded, not full. It covers one
   TP UE of N = 6 with one data symbol, on a model whose step engine and fixed waits are cut to free values
   (:doc:`formal`). Its bound counts cycles of that model and covers no real trace as long as the unit's first

@@ -295,6 +295,32 @@ every scratch beat by address.
        both mixed per burst, slow write responses, R beats interleaved on every beat or never, write ready at 10%
        to 30%, and stall windows on W, R or B opened by phase-2 traffic. Every job must complete within a bound of
        its own (``dv/tb/README.rst``)
+   * - ``top_tp_plan_m2_one``, ``_small_m1``, ``_most_steps``, ``_long_last_panel`` and their ``_precoder``
+       twins
+     - TP jobs of one TP UE rung back to back, bit exact with the model, by the split and plan of the IDFT: every
+       size with ``M2 = 1`` (N = 4 twice), every size with M1 of 16 or less, the sizes whose plans take nine steps
+       (81, 162, 216) and those with a ``3 * (3 * 6)`` second pass (108, 135), and the longest last panels (256,
+       whose last first-pass panel holds 16 vectors of 64, 225 with 13 of 16 columns in its last group, 240 and 80
+       with 16 rows of 60 in their last second-pass panel)
+   * - ``top_tp_plan_two_sizes_full_carrier``, ``_two_sizes_stacked`` and their ``_precoder`` twins
+     - Two TP UEs of different sizes in one job: 270 and 3 PRBs on runs that fill all 273 PRBs, and 4 PRBs
+       (``M2 = 1``) on the first PRBs of an 81-PRB UE, listed first in the UE table
+   * - ``top_tp_plan_beside_ofdm_odd``, ``_odd_ssor`` and their ``_precoder`` twins
+     - A TP UE of 135 (or 225, SSOR) PRBs in three groups of odd PRB counts beside 3- and 4-layer CP-OFDM UEs,
+       eight layers in the middle group, and a 2-layer UE on an odd group of its own
+   * - ``top_tp_plan_most_steps_random_memory``, ``_small_m1_random_memory``, ``_two_sizes_random_memory`` and
+       their ``_precoder`` twins
+     - Sizes 243, 81 and 162, sizes 9, 18, 4, 27 and 6, and TP UEs of 256 and 4 PRBs in one job, with every read
+       and write answered after 1 to 1,000 cycles and each ready and valid of the memory at 50%, 35% or 60%
+   * - ``top_tp_plan_sweep_a`` to ``_c`` and their ``_precoder`` twins
+     - The 19 sizes from 32 to 250 PRBs that no other fixed top-level test runs, and 100, which only an accuracy
+       case runs, a job each and SSOR in about a third of them. With these every one of the 53 sizes runs in a
+       top-level test of fixed stimulus
+   * - ``top_tp_plan_unsaturated_a`` to ``_c`` and their ``_precoder`` twins
+     - All 53 sizes, largest and smallest in turn, with every port's noise from 2^24 to 2^25, near the power of
+       the channel samples. Then 0.9% to 7.0% of the TP LLRs sit at +-127 and 1.9% to 4.1% at 0, against 99.2% to
+       99.7% at +-127 in the other ``top_tp_plan_*`` tests, so that an error of a few LSB in one time sample
+       changes an LLR byte
    * - ``top_tp_release10_reserved_set``, ``_model11``, ``_precoder``
      - A release 1.0 job in exact and SSOR mode with every reserved and ignored byte set, the UE entries' ``tp``
        byte and the 16 bytes after the UE table included, against the model at 1.0 and at 1.1
@@ -304,6 +330,18 @@ every scratch beat by address.
        wrong or repeated byte, a phase-1 burst of two pieces, an intermediate beat without all strobes, a TP LLR
        written twice or outside its buffer, a TP LLR burst of two runs, a scratch read after a later job's
        channel read, phase 2 after a phase-1 read error, a scratch read after a failed one
+
+The ``top_tp_plan_*`` tests were tried on copies of the tree (2db6f44, and eefe5c7 for the last bug) whose model
+holds deliberate test bugs that no part of the project holds, each reaching one size only: a twiddle of the inner
+27-point split one phase step off (N = 81), the UE twiddle of one place of the 13-column last panel taken for the
+next n2 (N = 225), two time samples of N = 4 swapped, and one LSB of one time sample of N = 4 flipped. The first
+three failed ``_most_steps``, ``_most_steps_random_memory`` and ``_two_sizes_stacked`` (N = 81),
+``_long_last_panel`` (N = 225), and ``_m2_one`` and ``_small_m1_random_memory`` (N = 4), and the random tests
+whose seeds draw those sizes, while the uplink runs of ``top_tp_size_*``, ``top_tp_ssor_*``, ``top_tp_shared``,
+``top_tp_two_ues``, ``top_tp_low_prbs`` and four of ``top_tp_mod_*`` passed. The flipped LSB failed
+``top_tp_plan_unsaturated_c`` and passed ``top_tp_plan_m2_one``, ``top_tp_plan_small_m1_random_memory`` and
+``top_tp_ring_wrap_precoder``, which hold N = 4 at the usual noise (:doc:`known_issues`, "Transform precoding").
+The other new tests were not run on these copies.
 
 The accuracy sweep's checker ``dv/gen/tp_case.py`` was tried on two copies of the model with planted bugs, which
 are deliberate test bugs and no part of the model. A reported SINR 10% high and a conjugated twiddle in the first
