@@ -831,8 +831,15 @@ module smo_idft
   assign load_take = beat_take && beat_own && fill_open && !failed_q && !rd_idft_beat.err;
   assign tile_or = tile_load_q && pass2_q;
 
+  // Scale reads by symbol. A four-bit count can pass the last of the fourteen symbols, which no command
+  // reaches, and such a read is held to entry 0, so that no read leaves the arrays and gives x.
+  logic [SMO_SYM_W-1:0] scale_sym;
+  logic [SMO_SYM_W-1:0] fill_scale_sym;
+  assign scale_sym = sym_q < SMO_SYM_W'(SMO_SYMBOLS) ? sym_q : '0;
+  assign fill_scale_sym = fill_sym_q < SMO_SYM_W'(SMO_SYMBOLS) ? fill_sym_q : '0;
+
   logic [5:0] align_shift;
-  assign align_shift = m2 == 7'd1 ? 6'd0 : 6'(panel_sigma_q[fill_sym_q][fill_group_q] - sym_min_q[fill_sym_q]);
+  assign align_shift = m2 == 7'd1 ? 6'd0 : 6'(panel_sigma_q[fill_scale_sym][fill_group_q] - sym_min_q[fill_scale_sym]);
 
   // A pass-2 beat is taken into a register with its alignment shift, and its two tile words go out in the two
   // cycles after. The row and group move on in the first of them, so that the next beat can come in the
@@ -1953,7 +1960,7 @@ module smo_idft
               vec_j_q <= ue_cur_j_q;
               vec_a_q <= ue_cur_a_q;
               panel_sigma_q[sym_q][group_q] <= panel_sigma;
-              if (group_q == 2'd0 || panel_sigma < sym_min_q[sym_q]) begin
+              if (group_q == 2'd0 || panel_sigma < sym_min_q[scale_sym]) begin
                 sym_min_q[sym_q] <= panel_sigma;
               end
               drain_rd_on_q <= 1'b1;
@@ -2313,7 +2320,7 @@ module smo_idft
       if (eng_loads && pass2_q) begin
         ctx_q[eng_bank] <= CTX_READY;
         or_next_q[eng_bank] <= '0;
-        sigma_q[eng_bank] <= m2 == 7'd1 ? '0 : sym_min_q[sym_q];
+        sigma_q[eng_bank] <= m2 == 7'd1 ? '0 : sym_min_q[scale_sym];
         pre_q[eng_bank] <= m2 == 7'd1;
         step_q[eng_bank] <= '0;
         begin_step(eng_bank, 1'b1, m2 == 7'd1, 3'd0);
