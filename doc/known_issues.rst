@@ -181,10 +181,6 @@ Equivalence
 
 The verdicts of every netlist are in :doc:`signoff`, "Equivalence". These are the gaps.
 
-* smo_idft's synthesized netlist has no equivalence verdict. ``make eq UNIT=smo_idft`` on a06d284 was stopped after
-  40 of its 60 minutes, still searching, to free the machine. The one check run to its end, on the earlier RTL of
-  a04b41b, gave no answer (exit 2) at its wall budget of 3,600 s, with 36,371 compare points undecided and no
-  difference found (``tools/README.rst``).
 * smo_ldl's routed netlists are not proved equal to its RTL. The checks of the sign-off layouts, ``make pnr
   UNIT=smo_ldl`` on ca7e05d (2,023 s, 2.6 GB) and ``make pnr UNIT=smo_ldl BUILD=precoder`` on 31f87f1 (1,828 s,
   5.7 GB, ``EQ_BUDGET=2400``), gave no answer (exit 2), because no relation between the registers was found, and

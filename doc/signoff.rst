@@ -735,7 +735,7 @@ Equivalence
 The last step of ``make pnr`` proves the routed netlist (``6_final.v``) equal to the unit's RTL, and ``make
 pnr-eq UNIT=<unit>`` runs that check alone. The check is in the default mode, which leaves every register's start
 state free, so reset values rest on simulation (``tools/README.rst``). Every routed netlist of the table of record
-is proved but three, and two netlists that have no routed counterpart have no proof either.
+is proved but three, and the whole top, which has no routed counterpart, has no proof either.
 
 .. list-table::
    :header-rows: 1
@@ -756,10 +756,6 @@ is proved but three, and two netlists that have no routed counterpart have no pr
      - no answer (exit 2) after 1,828 s at 5.7 GB, no difference found, before the reset stage was cut out of
        the check. Not checked again since
      - ``make pnr UNIT=smo_ldl BUILD=precoder``, 31f87f1
-   * - smo_idft, synthesized
-     - no answer (exit 2) at the wall budget of 3,600 s, 36,371 compare points undecided, 9.6 GB, no difference
-       found. A later run was stopped after 40 of its 60 minutes without an answer
-     - ``make eq UNIT=smo_idft``, a04b41b and a06d284
    * - smo_top, synthesized
      - no answer, stopped for memory (:doc:`known_issues`)
      - ``make eq``
@@ -785,6 +781,19 @@ sign-off by their own summaries (worst setup at WC 89.5 and 66.8 ps, 192,939 and
 at their end proved both routed netlists with the cut (173 s at 5.9 GB and 141 s at 4.8 GB). The layout's tie
 cells that carry the flop's name stayed in the netlist and went into the stage's job with the flop. These
 layouts are not the ones of the table of record, and their timing was not compared with it.
+
+smo_idft's synthesized netlist is proved on the RTL of 7b639b6, whose symbol counters no longer read past the
+end of the panel scale arrays. On the RTL before it those reads gave x in the reference, and in a check stopped
+after eight minutes the induction step kept failing on the registers that they load (``sigma_q`` and
+``fill_align_q``). The check below ran with two threads on the default wall budget:
+
+=========================================  ========  ================  ==========  ==========
+Make target                                Cells     Result            Wall time   Memory
+=========================================  ========  ================  ==========  ==========
+``make eq UNIT=smo_idft``                  341,572   proved (exit 0)   559 s       12.0 GB
+=========================================  ========  ================  ==========  ==========
+
+Its routed netlist has not been checked, because smo_idft is not laid out on this RTL.
 
 Gate-level runs
 ---------------
