@@ -726,12 +726,55 @@ module smo_idft
     end
   end
 
+  // Only the operation's control fields take the reset. The data fields change every cycle and need the
+  // faster flops without one, because they leave the unit in the first fifth of the cycle.
+  logic op_valid_q;
+  smo_cmac_mode_e op_mode_q;
+  logic op_first_q;
+  logic op_last_q;
+  logic [SMO_CMAC_REG_W-1:0] op_reg_sel_q;
+  logic op_gram_shift_q;
+  smo_cint16_t [SMO_CMAC_ROWS-1:0] op_row_data_q;
+  smo_cint16_t [SMO_CMAC_COLS-1:0] op_col_data_q;
+  logic [SMO_CMAC_ROWS-1:0][SMO_CMAC_SHIFT_W-1:0] op_row_shift_q;
+  smo_cmac_tag_t op_tag_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_q <= '0;
+      op_valid_q <= 1'b0;
+      op_mode_q <= smo_cmac_mode_e'('0);
+      op_first_q <= 1'b0;
+      op_last_q <= 1'b0;
+      op_reg_sel_q <= '0;
+      op_gram_shift_q <= 1'b0;
     end else begin
-      op_q <= op_d;
+      op_valid_q <= op_d.valid;
+      op_mode_q <= op_d.mode;
+      op_first_q <= op_d.first;
+      op_last_q <= op_d.last;
+      op_reg_sel_q <= op_d.reg_sel;
+      op_gram_shift_q <= op_d.gram_shift;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    op_row_data_q <= op_d.row_data;
+    op_col_data_q <= op_d.col_data;
+    op_row_shift_q <= op_d.row_shift;
+    op_tag_q <= op_d.tag;
+  end
+
+  always_comb begin
+    op_q.valid = op_valid_q;
+    op_q.mode = op_mode_q;
+    op_q.first = op_first_q;
+    op_q.last = op_last_q;
+    op_q.reg_sel = op_reg_sel_q;
+    op_q.gram_shift = op_gram_shift_q;
+    op_q.row_data = op_row_data_q;
+    op_q.col_data = op_col_data_q;
+    op_q.row_shift = op_row_shift_q;
+    op_q.tag = op_tag_q;
   end
 
   assign idft_seq_op_valid = op_q.valid;
@@ -986,16 +1029,18 @@ module smo_idft
     if (!rst_n) begin
       fold_sum_ctx_q <= '0;
       fold_mask_q <= '0;
-      for (int k = 0; k < CTXS; k++) begin
-        tile_or_q[k] <= '0;
-      end
     end else begin
       fold_sum_ctx_q <= sum_ctx;
       // The shift after a pass-1 leaf followed by its twiddle comes from the twiddle's results alone
       fold_mask_q <= sum_in && !sum_exact && (pass2_q || !p1_fuse_q) ? sum_tag.mask : '0;
-      for (int k = 0; k < CTXS; k++) begin
-        tile_or_q[k] <= tile_or && tile_bank_q == CTX_W'(k) ? tile_or_word : '0;
-      end
+    end
+  end
+
+  // No reset here, because the tile's read data arrive late. The registers are cleared at the first edge of
+  // the reset, which holds tile_load_q low, and the reset lasts at least two edges.
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < CTXS; k++) begin
+      tile_or_q[k] <= tile_or && tile_bank_q == CTX_W'(k) ? tile_or_word : '0;
     end
   end
 
