@@ -893,8 +893,10 @@ module smo_idft
   logic [SMO_IDFT_TILE_ADDR_W-1:0] fill_half_addr_q;
 
   always_ff @(posedge clk) begin
+    if (load_take || fill_take) begin
+      fill_beat_q <= rd_idft_beat.data;
+    end
     if (load_take) begin
-      fill_beat_q  <= rd_idft_beat.data;
       fill_align_q <= align_shift;
     end
   end
@@ -1005,9 +1007,13 @@ module smo_idft
   logic [SMO_IDFT_MAG_W-1:0] beat_or_q;
   logic [LANES-1:0] fold_mask_q;
   smo_cint16_t [LANES-1:0] fold_rounded_q;
-  logic [SMO_IDFT_MAG_W-1:0] tile_or_q[CTXS];
+  logic [SMO_IDFT_MAG_W-1:0] tile_or_ctx[CTXS];
   logic [SMO_IDFT_MAG_W-1:0] white_or;
   logic [SMO_IDFT_MAG_W-1:0] tile_or_word;
+  logic tile_or_on_q;
+  logic [CTX_W-1:0] tile_or_bank_q;
+  logic [LANES-1:0] tile_or_lanes_q;
+  smo_word8_t tile_or_data_q;
 
   always_comb begin
     white_or = '0;
@@ -1019,9 +1025,12 @@ module smo_idft
     // A pass-2 vector is a block of its own, so its shift comes from its words as they load
     tile_or_word = '0;
     for (int i = 0; i < LANES; i++) begin
-      if (7'({tile_word_q, 3'(i)}) < m1) begin
-        tile_or_word = tile_or_word | smo_idft_mag(tile_idft_rd_data[i]);
+      if (tile_or_lanes_q[i]) begin
+        tile_or_word = tile_or_word | smo_idft_mag(tile_or_data_q[i]);
       end
+    end
+    for (int k = 0; k < CTXS; k++) begin
+      tile_or_ctx[k] = tile_or_on_q && tile_or_bank_q == CTX_W'(k) ? tile_or_word : '0;
     end
   end
 
@@ -1036,11 +1045,21 @@ module smo_idft
     end
   end
 
-  // No reset here, because the tile's read data arrive late. The registers are cleared at the first edge of
-  // the reset, which holds tile_load_q low, and the reset lasts at least two edges.
+  // The tile's read data arrive late in the cycle, so a loaded word is registered as it is and its magnitudes
+  // are taken in the cycle after, which is when they join the context's OR
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_or_on_q <= 1'b0;
+    end else begin
+      tile_or_on_q <= tile_or;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    for (int k = 0; k < CTXS; k++) begin
-      tile_or_q[k] <= tile_or && tile_bank_q == CTX_W'(k) ? tile_or_word : '0;
+    tile_or_bank_q <= tile_bank_q;
+    tile_or_data_q <= tile_idft_rd_data;
+    for (int i = 0; i < LANES; i++) begin
+      tile_or_lanes_q[i] <= 7'({tile_word_q, 3'(i)}) < m1;
     end
   end
 
@@ -1070,29 +1089,35 @@ module smo_idft
   // Magnitudes of a pass-1 beat join the panel's two cycles after the beat, at least fourteen cycles before the
   // panel's first step takes them. The beat's own handshake is applied a cycle late, because the beat's slot
   // comes late in the cycle. Those of the next panel's early beats are held until that panel starts.
+  // The beat's magnitudes are taken from the beat register, which holds a pass-1 beat for the cycle after it
+  // too, because the beat itself arrives late in the cycle
   logic [SMO_IDFT_MAG_W-1:0] beat_or;
-  logic [SMO_IDFT_MAG_W-1:0] beat_mag_q;
   logic beat_in_q;
+  logic [BEAT_LANES-1:0] beat_lanes_q;
   logic [4:0] beat_count;
   assign beat_count = fill_early ? next_count : count_q;
   always_comb begin
     beat_or = '0;
     for (int c = 0; c < BEAT_LANES; c++) begin
-      if (5'(c) < beat_count) begin
-        beat_or = beat_or | smo_idft_mag(rd_idft_beat.data[32*c+:32]);
+      if (beat_lanes_q[c]) begin
+        beat_or = beat_or | smo_idft_mag(fill_beat_q[c]);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < BEAT_LANES; c++) begin
+      beat_lanes_q[c] <= 5'(c) < beat_count;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_in_q  <= 1'b0;
-      beat_mag_q <= '0;
-      beat_or_q  <= '0;
+      beat_in_q <= 1'b0;
+      beat_or_q <= '0;
     end else begin
-      beat_in_q  <= fill_take;
-      beat_mag_q <= beat_or;
-      beat_or_q  <= (beat_hold ? beat_or_q : '0) | (beat_in_q ? beat_mag_q : '0);
+      beat_in_q <= fill_take;
+      beat_or_q <= (beat_hold ? beat_or_q : '0) | (beat_in_q ? beat_or : '0);
     end
   end
 
@@ -1544,12 +1569,10 @@ module smo_idft
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= 1'b0;
-    end else begin
-      busy_q <= go_held_next && (!cancel_next || failed_next);
-    end
+  // The busy flag is due at smo_seq early in the cycle, so it leaves a flop without an asynchronous clear,
+  // which is faster. It is clear from the first edge of the reset on, because the flags it follows are.
+  always_ff @(posedge clk) begin
+    busy_q <= go_held_next && (!cancel_next || failed_next);
   end
 
   assign idft_seq_busy = busy_q;
@@ -1714,7 +1737,7 @@ module smo_idft
       // the row's load (its last word), so it goes to the new step's shift and not to the step's own
       // magnitudes
       for (int k = 0; k < CTXS; k++) begin
-        or_next_q[k] <= or_next_q[k] | (shift_load_q[k] ? '0 : or_in[k] | tile_or_q[k]);
+        or_next_q[k] <= or_next_q[k] | (shift_load_q[k] ? '0 : or_in[k] | tile_or_ctx[k]);
       end
 
       // Shifts of the steps begun two cycles ago
@@ -1722,7 +1745,7 @@ module smo_idft
         shift_load_q[k] <= 1'b0;
         shift_set_q[k]  <= shift_load_q[k];
         if (shift_load_q[k]) begin
-          shift_or_q[k] <= shift_or_q[k] | or_in[k] | tile_or_q[k];
+          shift_or_q[k] <= shift_or_q[k] | or_in[k] | tile_or_ctx[k];
         end
         if (shift_set_q[k]) begin
           shift_q[k] <= smo_idft_bits(shift_or_q[k]) + 5'(shift_guard_q[k]);
@@ -2131,7 +2154,7 @@ module smo_idft
     entry_q[ctx] <= entry;
     kind_q[ctx] <= kind;
     exact_q[ctx] <= pass2 && !pre && step == plan_q.pass2.steps - 3'd1;
-    shift_or_q[ctx] <= pass2 ? or_next_q[ctx] | or_in[ctx] | tile_or_q[ctx] : panel_or;
+    shift_or_q[ctx] <= pass2 ? or_next_q[ctx] | or_in[ctx] | tile_or_ctx[ctx] : panel_or;
     shift_guard_q[ctx] <= entry.guard;
     shift_load_q[ctx] <= 1'b1;
     if (!pass2) begin
