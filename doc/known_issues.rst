@@ -117,13 +117,13 @@ synthesis slack of a laid-out unit is not listed here. The designs below have no
      - Ideal clocks
      - Measured by
    * - smo_top, uplink build
-     - -69 ps
-     - -444 ps
-     - ``make synth`` on 084e9f2
+     - -64 ps
+     - -427 ps
+     - ``make synth`` on c12b8fa
    * - smo_top, precoder build
-     - -71 ps
-     - -456 ps
-     - ``make synth BUILD=precoder`` on 084e9f2
+     - -67 ps
+     - -423 ps
+     - ``make synth BUILD=precoder`` on c12b8fa
    * - smo_idft
      - -40 ps
      - -404 ps
@@ -139,9 +139,9 @@ synthesis slack of a laid-out unit is not listed here. The designs below have no
 
 * The whole top's worst path by the layout estimate runs from ``s_axil_rready`` to ``s_axil_arready`` through
   smo_jobq, which has 0.1 T between the budgets given to the bus outside smo_top. Under ideal clocks the uplink
-  build's worst path runs from smo_seq's output stage into its output FIFO, and the precoder build's from smo_idft's
-  size register into its sample slice. The top's netlist is flat, so its worst paths move by tens of ps between
-  runs of nearly the same RTL and are not a figure of any one unit. The top is not laid out whole.
+  build's worst path runs inside smo_idft's twiddle generator (``z_s`` to ``xy_s``), and the precoder build's from
+  smo_wr_dma's LLR skid buffer into its packing stage. The top's netlist is flat, so its worst paths move by tens
+  of ps between runs of nearly the same RTL and are not a figure of any one unit. The top is not laid out whole.
 * smo_idft misses after two attempts at its timing. Every input, output and path through the unit meets
   ``syn/smo.sdc`` under ideal clocks, in the run's report and with the written netlist timed again. These paths are
   left:
@@ -502,9 +502,9 @@ Sign-off steps not yet run
   were not run.
 * The whole top's netlist is flat, so its synthesis gives no area by unit, and the unit areas of :doc:`signoff`
   leave out the top's own logic and the optimization across unit borders. ``make synth`` of the whole top takes
-  about 9.4 to 9.9 GB and 13 minutes a build beside other jobs (084e9f2).
-* ``make gate`` has not been run on this tree's RTL. Its last runs read the netlists of the RTL of cb48699, from
-  before transform precoding (:doc:`signoff`, "Gate-level runs"). Longer tests, the SINR statistics inside the
+  about 9.5 to 9.7 GB and 9 to 14 minutes a build beside other jobs (c12b8fa, ``JOBS=3``).
+* ``make gate`` runs five short tests on the synthesized top, two in the uplink build and three in the precoder
+  build (:doc:`signoff`, "Gate-level runs", last run on c12b8fa). Longer tests, the SINR statistics inside the
   block (checked only through the report records in memory) and the cell timing are not checked at gate level.
 * The routed netlist of the top does not exist, because the layout goes unit by unit, so no gate-level run covers
   the routed top. Two units have run their own tests on their routed netlists (below).

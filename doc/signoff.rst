@@ -189,14 +189,14 @@ listed as known failures.
      - 084e9f2
    * - Worst setup slack at 480 MHz, slow corner, whole top synthesized, uplink build
      - no negative slack after layout
-     - -69 ps by the synthesis layout estimate, -444 ps unbuffered under ideal clocks
+     - -64 ps by the synthesis layout estimate, -427 ps unbuffered under ideal clocks
      - ``make synth``
-     - 084e9f2
+     - c12b8fa
    * - The same, precoder build
      - no negative slack after layout
-     - -71 ps by the synthesis layout estimate, -456 ps unbuffered under ideal clocks
+     - -67 ps by the synthesis layout estimate, -423 ps unbuffered under ideal clocks
      - ``make synth BUILD=precoder``
-     - 084e9f2
+     - c12b8fa
    * - Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router
        DRC or antenna violation
      - no negative slack, no violation
@@ -211,9 +211,9 @@ listed as known failures.
    * - Synthesized netlist of the top from X in the simulator: one top-level test passes and every control output
        is known from reset on
      - passes
-     - passed in both builds, on the RTL of cb48699 ("Gate-level runs")
+     - passed in both builds ("Gate-level runs")
      - ``make gate``, ``make gate BUILD=precoder``
-     - b0b111a
+     - c12b8fa
    * - Line, branch and functional coverage, from top-level tests of both builds
      - 90% each, and every cover bin of :doc:`test_plan`
      - 97.7% of lines (8,872 of 9,085), 96.4% of branches (4,677 of 4,853), 225 of 225 bins
@@ -302,19 +302,20 @@ generator and phase keeper, which changed after 084e9f2. Alone they now take 4,5
 synth UNIT=smo_idft_tw`` on 686839a and ``make synth UNIT=smo_idft_phase`` on 364d369), where they took 5,056 um2
 and 764 um2 in the same runs on d48e022.
 
-The whole top comes to 250,211 um2 (uplink) and 255,389 um2 (precoder build), ``make synth`` and ``make synth
-BUILD=precoder`` on 084e9f2. Its netlist is flat, so that run gives no area by unit, and the units alone leave out
-the top's own logic and the optimization across unit borders. Two runs of the same smo_ssor RTL gave areas 116 um2 apart
-(:doc:`units/ssor`), so differences of that size between runs are not a figure of the design.
+The whole top comes to 221,278 um2 (uplink) and 227,162 um2 (precoder build), ``make synth`` and ``make synth
+BUILD=precoder`` on c12b8fa, where 084e9f2 gave 250,211 um2 and 255,389 um2. Its netlist is flat, so that run gives
+no area by unit, and the units alone leave out the top's own logic and the optimization across unit borders. Two
+runs of the same smo_ssor RTL gave areas 116 um2 apart (:doc:`units/ssor`), so differences of that size between
+runs are not a figure of the design.
 
 Layout
 ------
 
-The uplink top holds about 1.33 million cells, far past the 40,000 up to which a block is laid out whole, so
-``make pnr`` lays out the units one at a time. Each unit is placed and routed from its own netlist of ``make
-synth UNIT=<unit>`` with one flow configuration (``syn/config.mk`` and the hooks it names) and the synthesis
-constraints (``syn/smo.sdc``: 480 MHz, 50 ps uncertainty and the port budgets below). The register files are
-placed as macros. The wiring between the units and smo_top's own reset synchronizer are not laid out.
+The uplink top holds about 1.44 million cells (``make synth`` on c12b8fa), far past the 40,000 up to which a block
+is laid out whole, so ``make pnr`` lays out the units one at a time. Each unit is placed and routed from its own
+netlist of ``make synth UNIT=<unit>`` with one flow configuration (``syn/config.mk`` and the hooks it names) and
+the synthesis constraints (``syn/smo.sdc``: 480 MHz, 50 ps uncertainty and the port budgets below). The register
+files are placed as macros. The wiring between the units and smo_top's own reset synchronizer are not laid out.
 
 The core of a unit is sized for 50% utilization of its synthesized area. A unit with many ports for its area can
 need more die edge for its pins than that gives, so ``syn/core_for_pins.tcl`` sizes such a core for the pins
@@ -799,20 +800,22 @@ Gate-level runs
 ---------------
 
 ``make gate`` runs short top-level tests on the synthesized netlist of ``make synth`` from unknown values, without
-timing (``dv/gate/README.rst``). Its last runs were made on b0b111a with the netlists that ``make synth`` and
-``make synth BUILD=precoder`` wrote from the RTL of cb48699, before transform precoding. They have not been run on
-this tree. Every test passed, ran for the same number of cycles as its RTL run on the same seed and completed each
-job in the same cycle, and no valid, ready or interrupt output was unknown from the first reset on.
+timing (``dv/gate/README.rst``). The runs below were made on c12b8fa with ``make gate`` and ``make gate
+BUILD=precoder``, on the netlists that ``make synth`` and ``make synth BUILD=precoder`` wrote from the same commit,
+so transform precoding is in both. Every test passed and ran for the same number of cycles as its RTL run (``make
+test T=<RTL test>`` on the same commit and seeds), with each job completed in the same cycle. No valid, ready or
+interrupt output was unknown at any clock edge from the first reset on. The checker looked at every cycle of a run
+but the first, 4 of them in reset.
 
 =====================================================  ========  ========  ==================  ==================
 Test (RTL test)                                        Build     Gate run  Cycles, gate / RTL  Job entries seen
                                                                                                at cycle
 =====================================================  ========  ========  ==================  ==================
-``smoke`` (``top_smoke``)                              uplink    168 s     4,478 / 4,478       3,948
-``ssor_smoke`` (``top_ssor_smoke``)                    uplink    222 s     11,917 / 11,917     8,416 and 11,070
-``smoke`` (``top_smoke_precoder``)                     precoder  48 s      4,931 / 4,931       4,232
-``ssor_smoke`` (``top_ssor_smoke_precoder``)           precoder  94 s      11,207 / 11,207     7,955 and 10,428
-``precoder_smoke`` (``top_precoder_smoke``)            precoder  68 s      4,970 / 4,970       4,207
+``smoke`` (``top_smoke``)                              uplink    47 s      4,898 / 4,898       4,093
+``ssor_smoke`` (``top_ssor_smoke``)                    uplink    86 s      11,655 / 11,655     8,347 and 11,111
+``smoke`` (``top_smoke_precoder``)                     precoder  32 s      5,024 / 5,024       4,236
+``ssor_smoke`` (``top_ssor_smoke_precoder``)           precoder  93 s      11,322 / 11,322     8,186 and 10,837
+``precoder_smoke`` (``top_precoder_smoke``)            precoder  29 s      4,737 / 4,737       4,006
 =====================================================  ========  ========  ==================  ==================
 
 ``make gate-unit`` runs a unit's own tests on the routed netlist of ``make pnr`` in the same way, with the
