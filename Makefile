@@ -36,7 +36,7 @@ SV_FILES := $(shell find rtl dv -name '*.sv' 2>/dev/null | sort)
 
 include tools/tools.mk
 
-.PHONY: all ci lint test soak elab synth synth-units eq pnr pnr-unit pnr-eq pnr-latency pnr-sta gate gate-unit mutants formal coverage coverage-report test-order format format-check tool-versions clean FORCE
+.PHONY: all ci lint test soak elab synth synth-units eq pnr pnr-table pnr-unit pnr-eq pnr-latency pnr-sta gate gate-unit mutants formal coverage coverage-report test-order format format-check tool-versions clean FORCE
 
 all: lint test elab
 
@@ -220,17 +220,22 @@ pnr:
 	@rm -f $(foreach run,$(PNR_RUNS),$(call PNR_VERDICT,$(firstword $(subst @, ,$(run))),$(lastword $(subst @, ,$(run)))))
 	@echo "pnr: $(words $(PNR_RUNS)) layouts, $(PNR_PARALLEL) at a time on $(PNR_CORES) cores each"
 	+$(MAKE) --no-print-directory -k -j $(PNR_PARALLEL) -Otarget $(addprefix pnr-run-,$(PNR_RUNS)) || true
+	@$(MAKE) --no-print-directory pnr-table
+endif
+
+# The verdicts of the layouts of make pnr, one line each; fails unless every one is met
+pnr-table:
 	@status=0; \
 	printf '%-24s %s\n' layout verdict; \
 	for run in $(PNR_RUNS); do \
-		unit=$${run%@*}; build=$${run#*@}; name=$$unit$$([ $$build = precoder ] && echo _precoder); \
+		unit=$${run%@*}; build=$${run#*@}; name=$$unit; \
+		if [ $$build = precoder ]; then name=$${unit}_precoder; fi; \
 		verdict=$(PNR_WORK)/$$name.verdict; \
 		if [ -f $$verdict ]; then line=$$(cat $$verdict); else line="missed (no verdict: the run stopped early)"; fi; \
 		printf '%-24s %s\n' $$name "$$line"; \
 		case "$$line" in met*) ;; *) status=1 ;; esac; \
 	done; \
 	exit $$status
-endif
 
 # The layout flow's own makefile must run serially and stop at its first error,
 # so each run leaves the -j and -k of make pnr behind
