@@ -16,7 +16,7 @@ set clock_period 2083
 array set register_latency {
   smo_cmac 231
   smo_demap 104
-  smo_idft 255
+  smo_idft 233
   smo_jobq 145
   smo_ldl 175
   smo_prec 80
@@ -34,9 +34,10 @@ array set register_latency {
 # builds takes the figure of one: smo_cmac, smo_prec and smo_wr_dma that of
 # the precoder build, every other unit that of the uplink build. smo_seq's is
 # that of its die sized for the pins.
-# smo_idft's figure is the clock-tree report of a layout of the RTL of
-# 72b905c (BC 254.9 ps). Without one, every input bit took hold buffers for
-# the whole latency and every registered output lost it in setup.
+# smo_idft's figure is the clock-tree report of its layout on cb76726
+# (BC 232.5 ps). Its tree has moved by up to 24 ps between layouts of
+# nearly the same netlist (230.6, 254.9 and 232.5 ps). Without a figure,
+# every input bit took hold buffers for the whole latency.
 
 # smo_demap needs its figure under the half-period budgets. Their input
 # minimum does not cover its tree, so without one every input bit took hold
