@@ -198,6 +198,7 @@ class smo_tb_test_tp_plan extends smo_tb_test_tp;
     int own;
     int none[$];
     smo_tb_job job;
+    int tp_qm;
     if (prbs % 2 == 0 || prbs < 3) smo_tb_fail($sformatf("beside_ofdm needs an odd size of 3 or more, got %0d", prbs));
     counts[0] = odd_count(prbs - 2);
     counts[1] = odd_count(prbs - counts[0] - 1);
@@ -206,7 +207,10 @@ class smo_tb_test_tp_plan extends smo_tb_test_tp;
     job.groups.delete();
     job.set_tp_job();
     job.ues[0].tp = 1'b1;
-    job.ues[0].qm = '{qm_of(rng().range(0, 4)), 0, 0, 0, 0, 0, 0, 0};
+    tp_qm = qm_of(rng().range(0, 4));
+    for (int layer = 0; layer < 8; layer++) begin
+      job.ues[0].qm[layer] = layer == 0 ? tp_qm : 0;
+    end
     for (int g = 0; g < 3; g++) begin
       add_group(job, start, counts[g], {0});
       start += counts[g];
