@@ -106,7 +106,8 @@ Timing
 Synthesis at 480 MHz on the ASAP7 slow corner gives two figures: the synthesis tool's layout estimate, and the
 timing of the unplaced netlist under ideal clocks, in which high-fanout nets are not yet buffered. Neither is a
 sign-off figure. Every unit but smo_idft meets the clock after layout (see "Layout"), which decides, so the
-synthesis slack of a laid-out unit is not listed here. The designs below have no layout and miss in synthesis.
+synthesis slack of a laid-out unit is not listed here. The designs below are the whole top, which is not laid out,
+and smo_idft with its two generators, which miss under ideal clocks.
 
 .. list-table::
    :header-rows: 1
@@ -125,9 +126,9 @@ synthesis slack of a laid-out unit is not listed here. The designs below have no
      - -423 ps
      - ``make synth BUILD=precoder`` on c12b8fa
    * - smo_idft
-     - -40 ps
-     - -404 ps
-     - ``make synth UNIT=smo_idft`` on 364d369
+     - +3 ps
+     - -435 ps
+     - ``make synth UNIT=smo_idft`` on 9e7f2bb
    * - smo_idft_tw, inside smo_idft
      - +52 ps
      - -75 ps
@@ -142,19 +143,9 @@ synthesis slack of a laid-out unit is not listed here. The designs below have no
   build's worst path runs inside smo_idft's twiddle generator (``z_s`` to ``xy_s``), and the precoder build's from
   smo_wr_dma's LLR skid buffer into its packing stage. The top's netlist is flat, so its worst paths move by tens
   of ps between runs of nearly the same RTL and are not a figure of any one unit. The top is not laid out whole.
-* smo_idft misses after two attempts at its timing. Every input, output and path through the unit meets
-  ``syn/smo.sdc`` under ideal clocks, in the run's report and with the written netlist timed again. These paths are
-  left:
-
-  * -40 ps by the layout estimate from ``op_q`` to the output ``idft_seq_op``. The estimate puts the unit's own
-    clock tree in front of its registers, and ``syn/smo.sdc`` gives smo_idft no port latency to make up for
-    it, so every registered output is timed that much too strictly. ``make pnr-latency UNIT=smo_idft`` has
-    not been run.
-  * -404 ps under ideal clocks inside the twiddle generator's rotation stages (``u_tw.xy_s``), where X and Y
-    adds built as ripple chains follow a step direction's unbuffered fan-out, and -154 ps into the phase
-    keeper's lanes. By the layout estimate every path between registers has at least 19 ps to spare. The path
-    from ``phase_step_q`` into the keeper's lanes, which missed by 3 ps on 084e9f2, meets since the keeper forms
-    the multiples of a load side by side.
+* smo_idft meets by the layout estimate and misses under ideal clocks by 435 ps inside the twiddle generator's
+  rotation stages, where X and Y adds built as ripple chains follow a step direction's unbuffered fan-out. Its
+  layout misses by 20.9 ps on its busy output (see "Layout").
 
 * smo_idft_tw misses under ideal clocks on the two X and Y adds of a stage, which synthesis sizes against its
   layout estimate, after three attempts. Both ways of a stage's second step and one step a stage at latency 17
@@ -163,8 +154,10 @@ synthesis slack of a laid-out unit is not listed here. The designs below have no
 * smo_idft_phase misses under ideal clocks from its ports, which the port budget gives half the period, into its
   lanes. Its load formed the multiples of the step by a tree of modular adds, and now forms them side by side from
   their wrap counts. Inside smo_idft both ports come straight from registers.
-* Synthesis warns that smo_idft's reads of ``panel_sigma_q`` and ``sym_min_q`` (14 entries) can go past the end
-  of their arrays. The values out of range are believed unreachable by reasoning only.
+* smo_idft's reads of ``panel_sigma_q`` and ``sym_min_q`` (14 entries) are held to entry 0 where the symbol count
+  passes the last entry, so that no read leaves the arrays. Those counts are believed unreachable by reasoning
+  only, and no test checks that a TP job of no data symbols is refused. The log of ``make synth UNIT=smo_idft`` on
+  9e7f2bb holds no warning.
 * smo_wr_dma misses its port budget in synthesis by 65 ps under ideal clocks with its port latency given back, from
   ``idft_wr_grid_valid`` into ``p1_wait_q`` with 0.7 T (``make synth UNIT=smo_wr_dma`` on the RTL of dcb171e,
   read as :doc:`signoff`, "Port budgets", describes). It met by the layout estimate, and its layout meets. The
@@ -181,75 +174,90 @@ Equivalence
 
 The verdicts of every netlist are in :doc:`signoff`, "Equivalence". These are the gaps.
 
-* smo_ldl's routed netlists are not proved equal to its RTL. The checks of the sign-off layouts, ``make pnr
-  UNIT=smo_ldl`` on ca7e05d (2,023 s, 2.6 GB) and ``make pnr UNIT=smo_ldl BUILD=precoder`` on 31f87f1 (1,828 s,
-  5.7 GB, ``EQ_BUDGET=2400``), gave no answer (exit 2), because no relation between the registers was found, and
-  found no difference. Both ran before the equivalence check cut out the unit's local reset stage, whose flop
-  clears some 4,600 bits asynchronously (``tools/README.rst``, "Reset stages"). With that cut, ``make eq
-  UNIT=smo_ldl`` and ``make eq UNIT=smo_ldl BUILD=precoder`` prove the synthesized netlists of this RTL
-  (:doc:`signoff`, "Equivalence"), but ``make pnr-eq`` was not run again on these routed netlists, so they stay
-  unproved. Two new layouts of the same RTL had their routed netlists proved with the cut, which suggests that
-  the stage was what kept the earlier checks from an answer, but that was not shown on the sign-off layouts.
-* The routed netlist of smo_ssor's sign-off layout (dd71337) is not proved equal to its RTL: ``make pnr
-  UNIT=smo_ssor`` and ``make pnr-eq UNIT=smo_ssor EQ_MODE=reset EQ_RESET_CYCLES=3`` both gave no answer (exit 2),
-  with no difference found. Two earlier layouts of the same RTL were proved.
+* smo_ldl's netlists are proved only with its local reset stage cut out of the check, because the stage's flop
+  clears some 4,600 bits asynchronously, which the checker takes as a control hazard and which left every earlier
+  check without an answer. The cut flop is proved against its own RTL in a second job (``tools/README.rst``,
+  "Reset stages"). Both routed netlists of the sign-off table are proved that way (200 s, 5.8 GB and 212 s,
+  4.6 GB).
+* smo_idft's routed netlist is proved in 293 s, but the check takes 12.2 GB. Beside layouts it can be killed for
+  memory, which the checker reports as its guide having passed its share, and it then starts again unguided and
+  gives no answer.
 * ``make eq`` proves the synthesized netlists of smo_jobq on this tree's RTL (77,073 and 78,406 cells, 47 s and
   46 s with two threads, ``make eq UNIT=smo_jobq`` with and without ``BUILD=precoder`` on 3cec637), and smo_prec's
   RTL has not changed since its proof was recorded (8,907 cells, 5 s, ``make eq UNIT=smo_prec``, a040e57). The
   other units' ``make eq`` runs (``tools/README.rst``) were made on earlier RTL or have no recorded commit, and were
-  not repeated. Their routed netlists in the sign-off table are proved by the check in ``make pnr`` on the commit
-  of each layout run (:doc:`signoff`), except smo_ldl's and smo_ssor's above.
+  not repeated. Every routed netlist in the sign-off table is proved by the check in ``make pnr`` of its layout
+  run (:doc:`signoff`).
 * The equivalence check of the whole top (``make eq``) has no answer. It was stopped at 19 GiB of the machine's
   24 GiB after a few minutes and not run again. The units are checked one by one instead, and their results do not
   prove the top, whose netlist is synthesized flat and can differ from the units' netlists across their borders.
 * The proofs leave the start state free, so reset values rest on simulation. All of them but smo_demap's and
   smo_stat_mux's take an x of the RTL as any value, because the RTL holds x constants or reads that can pass the
   end of an array: smo_rd_dma's reorder buffer (320 entries), smo_tile's IQ bank select (three banks),
-  smo_seq's Gram buffer (36 entries) and its output FIFO (20 entries), and smo_ldl's banks. What the netlist does
+  smo_seq's Gram buffer (36 entries) and its output FIFO (20 entries), smo_ldl's banks, and x constants in
+  smo_idft. What the netlist does
   on such a read is therefore not proved.
 
 Layout
 ------
 
-``make pnr`` lays out the units one at a time (the top is far too large to lay out whole). The figures of record
-are in :doc:`signoff`, "Sign-off of release 1.1". Every unit but smo_idft meets setup and hold at both corners in
-both builds, routed with no DRC or antenna violation, under ``syn/smo.sdc`` as it stands. What is weak or missing:
+``make pnr`` lays out every unit of both builds, one unit at a time (the top is far too large to lay out whole),
+and fails unless every layout meets. The figures of record are in :doc:`signoff`, "Sign-off of release 1.1".
+Every unit but smo_idft meets setup and hold at both corners in both builds, routed with no DRC or antenna
+violation, under ``syn/smo.sdc`` as it stands. What is weak or missing:
 
-* smo_idft has no layout. It misses 480 MHz in synthesis after two attempts (see "Timing"), and it has no port
-  latency figure.
-* Most rows of the sign-off table are timed by ``make pnr-sta`` on layouts made under earlier constraints, not by a
-  layout run under the present ones. smo_cmac and smo_ssor meet only with the join windows of 0c92c42, which their
-  layouts were not made under. They keep +27.1 ps (smo_cmac), +31.3 ps (its precoder build) and +20.9 ps
-  (smo_ssor) of setup at WC, and smo_seq's precoder build keeps +7.8 ps where its own run under its own constraints
-  gave +95.9 ps.
+* smo_idft misses setup at WC by 20.9 ps on one path, from ``busy_q`` to the output ``idft_seq_busy``, so ``make
+  pnr`` fails. Its layout on 9e7f2bb routes every net with no DRC or antenna violation, meets hold at both corners
+  and its routed netlist is proved equal to its RTL. The figure is that layout timed again by ``make pnr-sta
+  UNIT=smo_idft`` against ``syn/smo.sdc`` as it stands, whose port latency for the unit (233 ps) is that layout's
+  own clock tree. The layout itself was made under 255 ps, the tree of the layout before, and under that figure it
+  met setup by 1.1 ps and missed hold at BC by 6.7 ps on registered sample outputs. The busy flag has 0.15 T after
+  the edge to reach smo_seq, and at WC the unit's tree is about 160 ps later than the BC figure that the port
+  delays count, so the path has about 100 ps for the flop, its buffers and the wire to the pin. This was the
+  third layout of the unit after its storage was cut. The first two missed setup at WC by 59 ps (operation data)
+  and 73 ps (a beat's magnitudes into a register), which the RTL now mends. ``make pnr UNIT=smo_idft`` was not run
+  again with the unit's present figure of 233 ps.
+* A unit's clock tree moves between layouts, because placement follows the constraints that count the tree's
+  latency. The port latencies of ``syn/smo.sdc`` come from ``make pnr-latency`` runs made before the figures went
+  in, and the clock-tree stage of each sign-off layout gives the figures below at BC. A figure above the tree's
+  times the unit's inputs that much generously for hold and its outputs that much generously for setup, and one
+  below it the other way round. The widest gaps are smo_rd_dma's (158 ps against 146.6 and 143.0 ps) and
+  smo_jobq's (145 ps against 134.8 and 137.2 ps). smo_idft's tree gave 230.6, 254.9 and 232.5 ps in three layouts
+  of nearly the same netlist. The routed trees (``6_clock_latency.rpt``) come out up to 22 ps faster again, and
+  were not used.
+
+  ==================  ==========  ==================================
+  Unit                Figure      Clock-tree stage, uplink / precoder
+  ==================  ==========  ==================================
+  smo_cmac            231         237.5 / 234.4
+  smo_demap           104         103.6
+  smo_jobq            145         134.8 / 137.2
+  smo_ldl             175         173.6 / 176.1
+  smo_prec            80          82.8 (precoder build)
+  smo_rd_dma          158         146.6 / 143.0
+  smo_seq             156         149.5 / 151.7
+  smo_sinr            152         147.2
+  smo_ssor            197         191.7
+  smo_tile            119         122.2 / 125.8
+  smo_wr_dma          141         140.0 / 140.5
+  smo_idft            233         232.5
+  ==================  ==========  ==================================
+
 * smo_seq's core is set by its pins, not its cells. Its 12,189 ports need 12,200 pin places, so the uplink build is
   laid out at 45.16% utilization (:doc:`signoff`, "Layout"), and its routed core is 20,648 um2, 21.0% of the
-  array's routed core, where its cells are 18.6% of the array's. The precoder build's 10,296 um2 just fit the pins
-  at 50% (20,741 um2), with 39 pin places to spare. Most of the ports carry smo_idft's operations and samples
-  through smo_seq, and taking them to the array beside smo_seq would remove them.
-* Every pin of smo_seq's edges takes a track of its pin layer. Global routing reported 12 gcell edges over their
-  adjusted capacity, all with free tracks, and detailed routing ended with no violation.
-* The thinnest hold margins at BC are +1.2 ps (smo_rd_dma, from its write stage into a RAM data pin), +3.2 ps
-  (smo_ldl of the precoder build, between two of its own registers), +3.7 ps (smo_tile, and smo_prec of the precoder build) and +4.5 ps (smo_ldl, and
-  smo_wr_dma of the precoder build). The last hold repair meets hold with 10 ps of margin on global-route
-  estimates, and the routed tree at BC comes out 5 to 23 ps faster than that estimate.
-* A unit's clock tree moves by 10 to 30 ps at BC between runs (smo_tile's gave 161.7 to 188.8 ps over three runs
-  of the same RTL), so the SDC's port latency of a unit is off by as much. Against their sign-off layouts, smo_jobq
-  keeps 126 ps where its tree gives 144.6 ps at the clock tree stage and 132.0 ps routed (149.1 and 138.8 ps in the
-  precoder build, ``make pnr UNIT=smo_jobq`` on 3cec637), smo_rd_dma 179 ps against 157.3 ps (uplink) and
-  152.7 ps (precoder build) routed on 5defa48, and smo_ldl 190 ps against 175.9 ps at the clock tree and 170.9 ps
-  routed in the precoder build (31f87f1), so smo_ldl's inputs are timed up to 19 ps generously for hold and its
-  outputs as strictly. smo_cmac's 228 ps is within 3.8 ps of its precoder build's clock tree (231.8 ps, 31f87f1),
-  whose routed tree gives 206.8 ps. Each figure serves both builds, so they were left as they are. They come from
-  the clock-tree stage, and the routed figures (``6_clock_latency.rpt``) were not used.
+  array's routed core, where its cells are 18.6% of the array's. Most of the ports carry smo_idft's operations and
+  samples through smo_seq, and taking them to the array beside smo_seq would remove them.
+* The thinnest margins are +2.0 ps of setup at WC (smo_ldl) and +3.6 ps (smo_ssor), and +4.6 ps (smo_rd_dma of the
+  precoder build) and +5.6 ps (smo_cmac of the precoder build) of hold at BC. The hold repairs aim 20 ps past zero
+  on global-route estimates, and routing took up to 11.3 ps of that back at BC under the earlier margin of 10 ps.
+* The clock trees are built with their skew bounded to 40 ps (``tools/README.rst``, "Layout"). Unbounded, smo_seq's
+  tree came to 206 ps of skew and its hold could not be repaired. The bound changed every unit's tree, so every
+  unit was laid out again and its port latency taken again.
 * The port latency is the fast corner's, applied at both corners as the constraint allows one figure. At the slow
-  corner the registers' tree is 59 to 132 ps later, so an input is timed there as launched that much early. An
-  input path whose setup slack at WC is smaller than that difference would miss against a neighbour whose tree is
-  as slow. smo_ldl of the precoder build, for example, meets setup at WC by 29.2 ps from ``jobq_ldl_cfg_valid``,
-  and its routed tree is 112.5 ps later at WC than at BC.
-* smo_stat_mux and smo_idft have no port latency figure. smo_stat_mux's two registers have a tree of 9.2 ps at BC.
-* ``make pnr-sta`` reads the one SPEF that the flow extracts for both corners, as the flow's own final report does,
-  and its routing, DRC and antenna lines are those of the layout run.
+  corner the registers' tree is 60 to 160 ps later, so an input is timed there as launched that much early, and a
+  registered output as leaving that much late. An input path whose setup slack at WC is smaller than that
+  difference would miss against a neighbour whose tree is as slow.
+* smo_stat_mux has no port latency figure. Its two registers have a tree of 9.3 ps at BC.
 * The budgets leave some things uncovered (:doc:`signoff`, "What the budgets do not cover"): the wires between
   units, up to 30 ps of a join at WC from the spread of the clock trees between the corners, the units without a
   latency figure, and the bus outside smo_top.
@@ -494,8 +502,11 @@ Probes
 Sign-off steps not yet run
 --------------------------
 
-* ``make pnr`` was run one unit at a time (``make pnr UNIT=<unit>``), never in one call over a whole build.
-  smo_idft was not laid out.
+* The sign-off layouts come from one run of ``make pnr`` on 16ced73, which laid out every unit of both builds but
+  smo_idft, whose run was stopped because its RTL was being changed, and from ``make pnr UNIT=smo_ldl`` (both
+  builds, 300bfe7) and ``make pnr UNIT=smo_idft`` (9e7f2bb). ``make pnr`` was not run again in one call on this
+  tree. Only smo_idft's RTL, its port latency and the equivalence script's handling of smo_ldl's reset stage have
+  changed since those runs.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
   between units are timed by synthesis only.
 * The layout is checked by the router's own DRC and antenna checks. KLayout's DRC of the merged GDS and an LVS
@@ -537,13 +548,14 @@ full-carrier cycle target (under "Failing tests" above). These are its misses an
 * ``make test`` holds the full-carrier TP job to its listed figure on one memory draw a build. The draws of the
   juniper soak rows spread over about 1,850 cycles, and their worst is 905 cycles under the listed figure
   (``make soak T='soak_*_juniper_*'`` on ab3ffd9).
-* smo_idft is larger than the array. Each of its vector, sample and turn banks is an array of its own of at most
-  4,096 bits, the flow's limit for one inferred memory, so it synthesizes: 75,032 um2, 150% of the array's 49,877
-  um2, with 64,500 registers, no multiplier and no SRAM (``make synth UNIT=smo_idft`` on 084e9f2). That is a design
-  fault against the area this block is built for. About 52 Kibit of it is bank storage, past the plan's 35 Kibit,
-  where the plan put the panels in the idle tile buffers. The unit's area moves by a few hundred um2 between
-  synthesis runs of RTL that differs by a few lines, so small changes of area are not a figure of the design.
-* smo_idft misses 480 MHz in synthesis and has no layout and no port latency (see "Timing" and "Layout").
+* smo_idft holds more state than the plan. Its vector, sample and turn banks are flops, each an array of its own of
+  at most 4,096 bits, the flow's limit for one inferred memory, and the unit has 64,702 registers, past the
+  plan's 35 Kibit, where the plan put the panels in the idle tile buffers. Its area is 47,629 um2, 95.5% of the
+  array's 49,877 um2, with no multiplier and no SRAM (``make synth UNIT=smo_idft`` on 9e7f2bb), since each bank
+  takes one write and the operation's gather and the results' positions are decoded once. Its routed core is
+  95,140 um2, 96.8% of the array's. The unit's area moves by a few hundred um2 between synthesis runs of RTL that
+  differs by a few lines, so small changes of area are not a figure of the design.
+* smo_idft misses 480 MHz after layout by 20.9 ps (see "Layout").
 * The plan's storage table has no row for the state that transform precoding adds to smo_sinr, smo_wr_dma,
   smo_jobq, smo_demap and smo_tile, so their areas are judged against no budget. Each stays below the array's
   (README, "Area").
