@@ -24,6 +24,17 @@ of release 1.1") and its tests:
   one before.
 * The mutants m104 and m108 of smo_idft, and m92 of the write DMA packer, are proved equivalent with eqy on
   scopes cut out of their units (:doc:`formal`), so ``make mutants`` passes.
+* ``make pnr`` lays out every unit of both builds in one call and fails if any layout misses. The clock trees are
+  built with their skew bounded to 40 ps and hold is repaired 20 ps past zero, for every unit alike, and each
+  unit's port latency is that of its tree under the bound. On the tree before, smo_seq's hold repair gave up and
+  smo_cmac of the precoder build missed hold at BC by 1.3 ps. Both now meet.
+* smo_idft holds its banks behind one write each and gathers an operation's samples once, which takes it from
+  75,032 to 47,629 um2, below the array's, and lets it route. Its twiddle generator and phase keeper have
+  shorter paths, the data registers that leave it early in the cycle have no reset, and the magnitudes of late inputs
+  are taken from registers. It has a port latency, and its layout misses setup at WC by 20.9 ps on its busy
+  flag (:doc:`known_issues`, "Layout").
+* smo_ldl's netlists and smo_idft's are proved equal to their RTL, smo_ldl's with its local reset stage cut out
+  of the check and proved apart.
 
 The figures of this tree that moved from release 1.1 are below. Every other figure of this tree is in the README
 and :doc:`signoff`, and every miss in :doc:`known_issues`.
@@ -39,18 +50,19 @@ and :doc:`signoff`, and every miss in :doc:`known_issues`.
      - 250,262 cycles, array busy 90.1% (missed), 249,876 in the precoder build
      - ``make test T=top_tp_full_carrier`` on 084e9f2
    * - Whole top, synthesized at 480 MHz, slow corner
-     - -69 ps (uplink) and -71 ps (precoder build) by the layout estimate, -444 ps and -456 ps under ideal clocks
-     - ``make synth``, ``make synth BUILD=precoder`` on 084e9f2
+     - -64 ps (uplink) and -67 ps (precoder build) by the layout estimate, -427 ps and -423 ps under ideal clocks
+     - ``make synth``, ``make synth BUILD=precoder`` on c12b8fa
    * - SRAM, uplink / precoder build (limit 32 KiB, uplink)
      - 29.445 KiB / 33.445 KiB, release 1.0.1's and the five fakeregfile_32x46 (0.898 KiB) that smo_seq gained in
        release 1.1
      - ``make synth``, ``make synth BUILD=precoder`` on 084e9f2
    * - smo_idft, synthesized alone
-     - 75,032 um2, -38 ps by the layout estimate, -431 ps under ideal clocks, not laid out
-     - ``make synth UNIT=smo_idft`` on 084e9f2
+     - 47,629 um2, +3 ps by the layout estimate, -435 ps under ideal clocks
+     - ``make synth UNIT=smo_idft`` on 9e7f2bb
    * - Layout of every unit at both corners
-     - met by every unit of both builds but smo_idft (:doc:`signoff`, "Sign-off of release 1.1")
-     - ``make pnr UNIT=<unit>``, ``make pnr-sta UNIT=<unit>``
+     - met by every unit of both builds but smo_idft, -20.9 ps of setup at WC (:doc:`signoff`, "Sign-off of
+       release 1.1")
+     - ``make pnr`` on 16ced73, ``make pnr UNIT=smo_idft`` on 9e7f2bb, ``make pnr-sta UNIT=smo_idft``
    * - Line, branch and cover-bin coverage
      - 97.7%, 96.4%, 225 of 225 bins
      - ``make coverage`` in ``.ci/run`` on cd48e9d

@@ -200,13 +200,14 @@ listed as known failures.
    * - Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router
        DRC or antenna violation
      - no negative slack, no violation
-     - met by every unit of both builds but smo_idft, which is not laid out ("Sign-off of release 1.1")
-     - ``make pnr UNIT=<unit>``, ``make pnr-sta UNIT=<unit>`` (``BUILD=precoder``)
-     - per unit, in that table
+     - met by every unit of both builds but smo_idft, which misses setup at WC by 20.9 ps ("Sign-off of release
+       1.1")
+     - ``make pnr``, ``make pnr UNIT=<unit>``, ``make pnr-sta UNIT=smo_idft``
+     - 16ced73, per unit in that table
    * - Routed netlists equal to their RTL
      - proved
-     - proved for every routed netlist but three, whose checks gave no answer ("Equivalence")
-     - ``make pnr UNIT=<unit>``, ``make pnr-eq UNIT=<unit>``
+     - proved for every routed netlist of the table of record ("Equivalence")
+     - ``make pnr``, ``make pnr UNIT=<unit>``
      - per unit
    * - Synthesized netlist of the top from X in the simulator: one top-level test passes and every control output
        is known from reset on
@@ -281,9 +282,9 @@ unit is in the layout table below.
      - not run
      - 2bfc5d7
    * - smo_idft
-     - 75,032
+     - 47,629
      - the same RTL
-     - 084e9f2
+     - 9e7f2bb
    * - smo_prec
      - not in this build
      - 3,145
@@ -312,10 +313,16 @@ Layout
 ------
 
 The uplink top holds about 1.44 million cells (``make synth`` on c12b8fa), far past the 40,000 up to which a block
-is laid out whole, so ``make pnr`` lays out the units one at a time. Each unit is placed and routed from its own
-netlist of ``make synth UNIT=<unit>`` with one flow configuration (``syn/config.mk`` and the hooks it names) and
-the synthesis constraints (``syn/smo.sdc``: 480 MHz, 50 ps uncertainty and the port budgets below). The register
-files are placed as macros. The wiring between the units and smo_top's own reset synchronizer are not laid out.
+is laid out whole, so ``make pnr`` lays out the units one at a time: every unit of the uplink build, and in the
+precoder build smo_prec and each unit whose RTL takes the ``PRECODER`` parameter (smo_cmac, smo_jobq, smo_ldl,
+smo_rd_dma, smo_seq, smo_tile and smo_wr_dma). The other units are the same RTL in both builds and are laid out
+once. That is 20 layouts, ``PNR_PARALLEL`` (2) at a time on ``PNR_CORES`` (4) cores each. Each unit is placed and
+routed from its own netlist of ``make synth UNIT=<unit>`` with one flow configuration (``syn/config.mk``, the
+hooks it names and the clock tree options of ``tools/tools.mk``) and the synthesis constraints (``syn/smo.sdc``:
+480 MHz, 50 ps uncertainty and the port budgets below), and its routed netlist is proved equal to its RTL. Each
+layout leaves a verdict, and ``make pnr`` ends with the table of them (``make pnr-table``) and fails unless every
+one is met. The register files are placed as macros. The wiring between the units and smo_top's own reset
+synchronizer are not laid out.
 
 The core of a unit is sized for 50% utilization of its synthesized area. A unit with many ports for its area can
 need more die edge for its pins than that gives, so ``syn/core_for_pins.tcl`` sizes such a core for the pins
@@ -323,13 +330,13 @@ instead. It gives every signal port one track of the pin layers (M4 on the left 
 bottom, both at 0.048 um) and keeps the pin placer's corner clearance of 15 tracks, plus one, free at each end of
 an edge. Where that core is wider than the one for 50%, it lowers the utilization until the two are equal. Only
 the uplink build of smo_seq needs it, and it is laid out at 45.16% (12,200 pin places for its 12,189 ports). The
-widths are those the script prints in ``make pnr UNIT=smo_seq`` (``BUILD=precoder``), and for the other units
-those of the same script run on the floorplan input (``1_synth.odb``) of the layout in the table of record.
+widths are those the script prints in the layouts of the table of record, for smo_idft in its layout on 9e7f2bb.
 
 =====================================  ======  ========================  ========================  ===========
 Unit                                   Ports   Core width for 50% (um)   Core width for pins (um)  Utilization
 =====================================  ======  ========================  ========================  ===========
 smo_cmac                               2,616   313.78                    28.93                     50
+smo_idft                               4,741   308.64                    54.44                     50
 smo_ssor                               4,510   236.76                    51.66                     50
 smo_ldl                                2,726   209.11                    30.25                     50
 smo_sinr                               1,962   169.97                    21.08                     50
@@ -345,32 +352,32 @@ smo_seq                                12,189  136.69                    143.82 
 
 Timing is signed off on extracted parasitics at the slow corner (WC: SS libraries, 0.63 V, 100 C) and the fast
 corner (BC: FF libraries, 0.77 V, 25 C), for setup and for hold, and rst_n is timed (recovery and removal) from
-the clock tree on, once placement has buffered it. Every hold repair of the flow times both corners. The last one
-works on global-route estimates, and on one unit routing took 6.6 ps of hold back at BC after that repair had met
-it by 0.1 ps, so hold is repaired to a margin of 10 ps (``HOLD_SLACK_MARGIN``). The repair after the clock tree
-(``syn/hold_first.tcl``) may add hold buffers up to half the cell count. At the repair's default of a fifth,
-smo_seq ran out of buffers with some 10,000 ends still short of hold, because most of its registers are short hops
-between its own stages.
+the clock tree on, once placement has buffered it. The clock tree's skew is bounded to 40 ps, because unbounded
+the tree builder gave smo_seq 206 ps of skew and 11,677 hold ends that no repair closed. Every hold repair of the
+flow times both corners. The last one works on global-route estimates, and routing took up to 11.3 ps of hold
+back at BC after it (smo_cmac of the precoder build, under a margin of 10 ps), so hold is repaired to a margin of
+20 ps (``HOLD_SLACK_MARGIN``). The repair after the clock tree (``syn/hold_first.tcl``) may add hold buffers up to
+half the cell count.
 
 Sign-off of release 1.1
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-This is the table of record. Each row is the latest layout of the unit. "Laid out on" gives the commit of the run,
-the flow configuration it ran under and the constraints it was placed and routed under. Every row is timed
-against ``syn/smo.sdc`` of 56f933e, which is the SDC of this tree (dad201c changed only its comments). The rows
-marked ``make pnr-sta`` were laid out under earlier constraints, and ``make pnr-sta UNIT=<unit>`` timed the routed
-database again under 56f933e's at both corners without placing, routing or extracting anything again. The rows
-marked ``make pnr`` are the layout run's own figures, because the unit's constraints in the SDC of its run are
-those of 56f933e. Core, power, routing, DRC, antennas and the check of the routed netlist are always the layout
-run's. Slacks are the worst over all endpoints, and setup at BC is met by every row. Power is the flow's estimate
-at its default switching activity.
+This is the table of record. Every row but three comes from one run of ``make pnr`` on 16ced73, and is timed by
+that run against ``syn/smo.sdc`` of 48d0821, whose figures for these units are those of this tree. smo_ldl's rows
+come from ``make pnr UNIT=smo_ldl`` (``BUILD=precoder``) on 300bfe7, with the same configuration and constraints
+and the equivalence check that cuts out its reset stage. smo_idft's row is its layout on 9e7f2bb, made under a
+port latency of 255 ps, timed again by ``make pnr-sta UNIT=smo_idft`` under this tree's 233 ps, the figure of
+that layout's own tree. Under 255 ps the same layout met setup at WC by 1.1 ps and missed hold at BC by 6.7 ps.
+Core, power, routing, DRC, antennas and the check of the routed netlist are the layout runs' own. Slacks are the
+worst over all endpoints, and setup at BC is met by every row. Power is the flow's estimate at its default
+switching activity. The last column is the mean latency at the registers of the routed tree.
 
 .. list-table::
    :header-rows: 1
    :widths: 13 15 7 7 7 11 9 8 12 11
 
    * - Unit
-     - Laid out on (configuration, constraints)
+     - Laid out on
      - Setup, WC (ps)
      - Hold, BC (ps)
      - Hold, WC (ps)
@@ -378,222 +385,217 @@ at its default switching activity.
      - Power WC / BC (mW)
      - Routed, DRC, antennas
      - Routed netlist equal to RTL
-     - Timed by
+     - Clock latency WC / BC (ps)
    * - smo_cmac
-     - 16f4a29 (3b10009, 16f4a29)
-     - +27.1
-     - +7.2
-     - +30.2
-     - 98,331, 56.4%
-     - 153 / 253
+     - 16ced73
+     - +29.3
+     - +8.8
+     - +44.9
+     - 98,314, 58.9%
+     - 169 / 281
      - all, 0, 0
      - proved
-     - ``make pnr-sta``
+     - 346.7 / 210.8
    * - smo_cmac, precoder build
-     - 31f87f1 (3b10009, ba8e9ca)
-     - +31.3
-     - +5.1
-     - +50.7
-     - 98,823, 56.1%
-     - 155 / 257
+     - 16ced73
+     - +21.8
+     - +5.6
+     - +49.7
+     - 98,840, 58.7%
+     - 177 / 293
      - all, 0, 0
      - proved
-     - ``make pnr-sta``
+     - 350.3 / 210.4
    * - smo_ssor
-     - dd71337 (3b10009, a985369)
-     - +20.9
-     - +6.5
-     - +61.4
-     - 55,980, 60.4%
-     - 45.9 / 75.1
+     - 16ced73
+     - +3.6
+     - +12.5
+     - +71.0
+     - 56,108, 62.6%
+     - 39.9 / 65
      - all, 0, 0
-     - no answer
-     - ``make pnr-sta``
+     - proved
+     - 310.8 / 186.3
    * - smo_ldl
-     - ca7e05d (3b10009, a985369)
-     - +105.5
-     - +4.5
-     - +43.2
-     - 43,628, 58.8%
-     - 45.3 / 74.6
+     - 300bfe7
+     - +2.0
+     - +13.2
+     - +56.8
+     - 43,616, 60.8%
+     - 56.6 / 93.6
      - all, 0, 0
-     - no answer
-     - ``make pnr-sta``
+     - proved
+     - 285.8 / 168.0
    * - smo_ldl, precoder build
-     - 31f87f1 (3b10009, ba8e9ca)
-     - +29.2
-     - +3.2
-     - +49.9
-     - 45,324, 58.6%
-     - 44.9 / 74.0
+     - 300bfe7
+     - +60.5
+     - +11.0
+     - +57.5
+     - 45,428, 61.0%
+     - 56.5 / 93.3
      - all, 0, 0
-     - no answer
-     - ``make pnr-sta``
+     - proved
+     - 290.4 / 171.9
    * - smo_seq
-     - bbc96a8 (bbc96a8, 648893b)
-     - +44.7
-     - +5.2
-     - +28.3
-     - 20,648, 67.7%
-     - 29.9 / 40.2
+     - 16ced73
+     - +114.0
+     - +7.7
+     - +48.3
+     - 20,648, 71.6%
+     - 30.3 / 40.8
      - all, 0, 0
      - proved
-     - ``make pnr-sta``
+     - 217.9 / 134.0
    * - smo_seq, precoder build
-     - 8212ed9 (bbc96a8, 8212ed9)
-     - +7.8
-     - +7.3
-     - +24.0
-     - 20,741, 75.4%
-     - 29.8 / 39.9
+     - 16ced73
+     - +51.2
+     - +13.5
+     - +34.8
+     - 20,679, 78.9%
+     - 32 / 43.4
      - all, 0, 0
      - proved
-     - ``make pnr-sta``
+     - 235.4 / 139.8
    * - smo_rd_dma
-     - 5defa48 (bbc96a8, 56f933e)
-     - +76.0
-     - +1.2
-     - +43.2
-     - 30,291, 58.7%
-     - 124 / 133
+     - 16ced73
+     - +72.2
+     - +14.8
+     - +51.8
+     - 30,291, 61.3%
+     - 124 / 134
      - all, 0, 0
      - proved
-     - ``make pnr``
+     - 231.9 / 139.0
    * - smo_rd_dma, precoder build
-     - 5defa48 (bbc96a8, 56f933e)
-     - +78.7
-     - +7.4
-     - +34.7
-     - 30,272, 58.6%
-     - 125 / 136
+     - 16ced73
+     - +78.2
+     - +4.6
+     - +37.8
+     - 30,272, 60.1%
+     - 123 / 132
      - all, 0, 0
      - proved
-     - ``make pnr``
+     - 216.8 / 126.6
    * - smo_jobq
-     - 3cec637 (3b10009, ba8e9ca)
-     - +108.4
-     - +5.8
-     - +32.6
-     - 24,897, 59.8%
+     - 16ced73
+     - +81.1
+     - +9.5
+     - +34.8
+     - 24,880, 62.0%
      - 17.9 / 25.6
      - all, 0, 0
      - proved
-     - ``make pnr``
+     - 206.1 / 124.9
    * - smo_jobq, precoder build
-     - 3cec637 (3b10009, ba8e9ca)
-     - +104.8
-     - +5.7
-     - +37.6
-     - 25,222, 59.8%
-     - 18.0 / 25.7
+     - 16ced73
+     - +80.5
+     - +15.4
+     - +47.0
+     - 25,145, 62.1%
+     - 18 / 25.8
      - all, 0, 0
      - proved
-     - ``make pnr``
+     - 206.5 / 126.8
    * - smo_sinr
-     - a985369 (3b10009, a985369)
-     - +13.7
-     - +8.0
-     - +50.6
-     - 28,806, 62.9%
-     - 19.9 / 32.2
+     - 16ced73
+     - +65.7
+     - +16.6
+     - +49.7
+     - 28,806, 65.8%
+     - 19.7 / 32
      - all, 0, 0
      - proved
-     - ``make pnr-sta``
+     - 223.3 / 136.5
    * - smo_wr_dma
-     - e419d33 (3b10009, a985369)
-     - +174.4
-     - +7.3
-     - +28.6
-     - 26,789, 62.8%
-     - 57.0 / 72.3
+     - 16ced73
+     - +179.2
+     - +13.4
+     - +50.2
+     - 26,736, 66.1%
+     - 61.5 / 79.5
      - all, 0, 0
      - proved
-     - ``make pnr-sta``
+     - 216.1 / 132.4
    * - smo_wr_dma, precoder build
-     - 06aa3be (3b10009, a985369)
-     - +138.2
-     - +4.5
-     - +36.9
-     - 26,966, 63.0%
-     - 57.5 / 73.0
+     - 16ced73
+     - +168.9
+     - +16.7
+     - +46.0
+     - 26,913, 66.4%
+     - 51.6 / 63.2
      - all, 0, 0
      - proved
-     - ``make pnr-sta``
+     - 219.7 / 132.1
    * - smo_tile
-     - a985369 (3b10009, a985369)
-     - +17.1
-     - +3.7
-     - +35.6
-     - 16,559, 66.3%
-     - 91.8 / 98.2
+     - 16ced73
+     - +63.5
+     - +11.9
+     - +31.2
+     - 16,559, 68.7%
+     - 90.8 / 96.5
      - all, 0, 0
      - proved
-     - ``make pnr-sta``
+     - 197.6 / 115.4
    * - smo_tile, precoder build
-     - bbc96a8 (bbc96a8, 648893b)
-     - +54.4
-     - +5.9
-     - +25.4
-     - 16,629, 65.3%
-     - 90.2 / 95.5
+     - 16ced73
+     - +53.5
+     - +13.7
+     - +45.3
+     - 16,601, 69.8%
+     - 92.9 / 99.9
      - all, 0, 0
      - proved
-     - ``make pnr``
+     - 206.2 / 119.2
    * - smo_demap
-     - 7084384 (3b10009, 7084384)
-     - +93.7
-     - +8.6
-     - +37.5
-     - 9,723, 59.9%
-     - 5.01 / 8.07
+     - 16ced73
+     - +107.7
+     - +15.2
+     - +57.8
+     - 9,723, 64.5%
+     - 5.03 / 8.08
      - all, 0, 0
      - proved
-     - ``make pnr-sta``
+     - 153.3 / 94.3
    * - smo_prec, precoder build
-     - 8212ed9 (bbc96a8, 8212ed9)
-     - +180.7
-     - +3.7
-     - +17.2
-     - 6,327, 58.2%
-     - 24.5 / 26.2
+     - 16ced73
+     - +153.5
+     - +17.6
+     - +49.1
+     - 6,327, 61.6%
+     - 24.6 / 26.4
      - all, 0, 0
      - proved
-     - ``make pnr``
+     - 128.5 / 76.4
    * - smo_stat_mux
-     - a985369 (3b10009, a985369)
-     - +3.9
-     - +10.3
-     - +32.1
-     - 37, 96.1%
-     - 0.116 / 0.189
+     - 16ced73
+     - +54.4
+     - +20.0
+     - +54.8
+     - 37, 91.0%
+     - 0.118 / 0.191
      - all, 0, 0
      - proved
-     - ``make pnr-sta``
+     - 18.3 / 9.6
    * - smo_idft
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - misses 480 MHz in synthesis: -38 ps by the layout estimate, -431 ps under ideal clocks (``make synth
-       UNIT=smo_idft`` on 084e9f2)
+     - 9e7f2bb, timed again under b0ac97d
+     - -20.9
+     - +8.7
+     - +34.6
+     - 95,140, 64.4%
+     - 65.5 / 106
+     - all, 0, 0
+     - proved
+     - 373.8 / 217.3
 
 Every unit but smo_idft meets setup and hold at both corners in both builds, with every net routed and no DRC or
-antenna violation. smo_cmac and smo_ssor meet under the join windows that 0c92c42 gave them ("Paths that cross a
-unit"), on layouts made under the earlier windows, in which they missed setup at WC by 25.0 ps (smo_cmac), 20.7
-ps (its precoder build) and 50.0 ps (smo_ssor).
-
-The configuration of this tree is that of bbc96a8. The rows laid out under 3b10009 ran before
-``syn/core_for_pins.tcl`` (410d499) and before the hold repair's cap went from a fifth to half the cells
-(bbc96a8). The core script leaves every one of those units at 50%, as the width table shows, and the cap only
-matters where a repair reaches it. Among the layouts made under the old cap it was reached in smo_tile and
-smo_prec of the precoder build and in smo_rd_dma, and those three were laid out again under bbc96a8.
+antenna violation, and every routed netlist is proved equal to its RTL. smo_idft misses setup at WC by 20.9 ps
+from ``busy_q`` to its output ``idft_seq_busy`` (:doc:`known_issues`, "Layout"), so ``make pnr`` fails.
 
 ``git log`` over each laid-out unit's files and the packages it reads shows no change since the commit of its
-layout, so every routed netlist of the table is of this tree's RTL. No ECO script or patch stays in the tree.
+layout, so every routed netlist of the table is of this tree's RTL. Since 16ced73, ``syn/smo.sdc`` has changed
+only in smo_idft's figure, and the equivalence script only in its handling of smo_ldl's reset stage. ``make pnr``
+was not run again in one call on this tree, and ``make pnr UNIT=smo_idft`` not under the present figure. No ECO
+script or patch stays in the tree.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -720,10 +722,9 @@ What the budgets do not cover
   tree gains no more than 50 ps over the driver's between the corners, and the spread of 70 to 150 ps allows up
   to 80 ps, so up to 30 ps of a WC join is not checked. The sign-off report prints setup from the inputs beside
   both latencies.
-* A unit with no figure (smo_stat_mux, smo_idft) has L = 0, while its own tree in layout still delays its
-  registers. Its inputs' setup and its outputs' hold are then checked too leniently by that latency, and its
-  inputs' hold and outputs' setup too strictly. ``make pnr-latency`` has not been run for these units.
-  smo_stat_mux has two registers, whose tree has 9.2 ps at BC.
+* A unit with no figure (smo_stat_mux) has L = 0, while its own tree in layout still delays its registers. Its
+  inputs' setup and its outputs' hold are then checked too leniently by that latency, and its inputs' hold and
+  outputs' setup too strictly. smo_stat_mux has two registers, whose tree has 9.3 ps at BC.
 * Hold counts the uncertainty once per join, in the receiver's check, and the driver proves only that its output
   changes no earlier than its own edge. A receiver whose tree at BC is faster than its figure L therefore sees its
   inputs as launched later than they are, by the difference (up to about 20 ps between runs, :doc:`known_issues`).
@@ -736,7 +737,8 @@ Equivalence
 The last step of ``make pnr`` proves the routed netlist (``6_final.v``) equal to the unit's RTL, and ``make
 pnr-eq UNIT=<unit>`` runs that check alone. The check is in the default mode, which leaves every register's start
 state free, so reset values rest on simulation (``tools/README.rst``). Every routed netlist of the table of record
-is proved but three, and the whole top, which has no routed counterpart, has no proof either.
+is proved, smo_ldl's with its reset stage cut out as below. The whole top, which has no routed counterpart, has no
+proof.
 
 .. list-table::
    :header-rows: 1
@@ -745,18 +747,6 @@ is proved but three, and the whole top, which has no routed counterpart, has no 
    * - Netlist
      - Result
      - Make target, commit
-   * - smo_ssor, routed
-     - no answer (exit 2), no difference found, and no answer with ``rst_n`` held for three cycles (1,200 s
-       budget). The two earlier layouts of the same RTL (16f4a29, 7084384) were proved
-     - ``make pnr UNIT=smo_ssor``, ``make pnr-eq UNIT=smo_ssor EQ_MODE=reset EQ_RESET_CYCLES=3``, dd71337
-   * - smo_ldl, routed
-     - no answer (exit 2) after 2,023 s, no difference found, before the reset stage was cut out of the check.
-       Not checked again since
-     - ``make pnr UNIT=smo_ldl``, ca7e05d
-   * - smo_ldl, precoder build, routed
-     - no answer (exit 2) after 1,828 s at 5.7 GB, no difference found, before the reset stage was cut out of
-       the check. Not checked again since
-     - ``make pnr UNIT=smo_ldl BUILD=precoder``, 31f87f1
    * - smo_top, synthesized
      - no answer, stopped for memory (:doc:`known_issues`)
      - ``make eq``
@@ -776,12 +766,9 @@ The memory is the checker's own peak, and the stage's job took about 2 s of each
 its pins alone, so the main job holds whatever the stage puts out, and the stage's job proves what it does put
 out.
 
-The routed netlists of the table of record (ca7e05d, 31f87f1) were not checked again with the cut. Two new
-layouts of the same RTL, ``make pnr UNIT=smo_ldl PNR_CORES=2 JOBS=2`` and the same with ``BUILD=precoder``, met
-sign-off by their own summaries (worst setup at WC 89.5 and 66.8 ps, 192,939 and 206,129 cells), and the check
-at their end proved both routed netlists with the cut (173 s at 5.9 GB and 141 s at 4.8 GB). The layout's tie
-cells that carry the flop's name stayed in the netlist and went into the stage's job with the flop. These
-layouts are not the ones of the table of record, and their timing was not compared with it.
+The routed netlists of smo_ldl's rows in the table of record are proved with the cut in the same way (200 s at
+5.8 GB and 212 s at 4.6 GB, ``make pnr UNIT=smo_ldl`` and ``BUILD=precoder`` on 300bfe7). The layout's tie cells
+that carry the flop's name stay in the netlist and go into the stage's job with the flop.
 
 smo_idft's synthesized netlist is proved on the RTL of 7b639b6, whose symbol counters no longer read past the
 end of the panel scale arrays. On the RTL before it those reads gave x in the reference, and in a check stopped
@@ -794,7 +781,8 @@ Make target                                Cells     Result            Wall time
 ``make eq UNIT=smo_idft``                  341,572   proved (exit 0)   559 s       12.0 GB
 =========================================  ========  ================  ==========  ==========
 
-Its routed netlist has not been checked, because smo_idft is not laid out on this RTL.
+Its routed netlist, of the layout on 9e7f2bb, is proved by the check of that ``make pnr UNIT=smo_idft`` run (293 s
+at 12.2 GB, two threads).
 
 Gate-level runs
 ---------------

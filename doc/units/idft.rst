@@ -649,7 +649,9 @@ Its beats go through two banks of a turn register of eight rows each, which take
 one bank is written to the tile buffers as sixteen vector words, the next eight rows come into the other. The banks
 are free while a panel runs, so the first sixteen rows of the next panel come in during its last step, and their
 magnitudes are held back until that panel starts. A beat's magnitudes join the panel's OR two cycles after the
-beat, because its slot comes late in the cycle, so the beat's handshake is applied from a register. The words of
+beat, because its slot comes late in the cycle, so the beat's handshake is applied from a register. For the
+same reason the magnitudes are taken in the cycle after the beat from the beat register, which holds every beat
+that comes in, not only those of pass 2. The words of
 the first four vectors also go into the four vector banks as they are written, so both pair slots are loaded when
 the first step starts. Each leaf step then runs over the panel in pairs of vectors, with two pairs in the four
 contexts. While one pair runs, the tile engine stores the other pair once it is done and loads the next pair into
@@ -700,7 +702,9 @@ Pass 2 reads a symbol only once ``wr_idft_ack_beats`` has reached the count of i
 by the end of that symbol. It fills up to sixteen rows of every column group into the tile buffers, aligned to the
 symbol's smallest scale on the way in, and runs them in pairs of rows on the same two pair slots, the tile engine
 loading the next pair while the other runs. The run writes no tile word, so the next panel fills beside it into the
-words of rows that have already been loaded. Each vector is a block of its own. The last leaf gives exact sums,
+words of rows that have already been loaded. Each vector is a block of its own, so its first shift comes from
+its words as they load. The tile's read data arrive late in the cycle, so a loaded word is kept in a register of
+its own and its magnitudes join the context's OR from there a cycle later. The last leaf gives exact sums,
 which are scaled to ``x(n)`` as they return and kept in a ring of twelve sample banks. The g-th group of eight rows
 to go out uses banks ``8g`` to ``8g + 7`` modulo 12, and once every pair of a group is done its samples go out
 while the next pairs run. A bank holds its row by entry of the last step's list rather than by storage position.
@@ -795,7 +799,8 @@ Storage
 ~~~~~~~
 
 The table counts the flops of the unit from the RTL, about 57 Kibit beside the twiddle pipeline's. Synthesis
-gives FIGURES for the whole unit, twiddle units included. Phase 2 adds no SRAM. The tile buffers hold at most 128
+gives 64,702 registers for the whole unit, twiddle units included, in 340,602 cells and 47,629 um2 (``make synth
+UNIT=smo_idft`` on 9e7f2bb). Phase 2 adds no SRAM. The tile buffers hold at most 128
 words of a panel.
 
 Most of the unit's logic sits around these flops. The gather register has one gather of eight samples from the
@@ -811,12 +816,14 @@ sample banks                   27,648  twelve banks of 64 values of 18-bit I and
 turn register                  16,384  two fill banks of eight beats and two drain banks of sixteen
                                        tile words
 panel scales                   560     one scale per column group and symbol
-operation register             ~600    the array operation of the next cycle
+operation register             ~600    the array operation of the next cycle, only its control fields
+                                       with a reset
 position line                  480     positions of the operations of the last ten cycles
 contexts and control           ~1,200  steps, shifts, scales, ORs and counters of the contexts
 result registers               ~1,700  results on arrival, rounded sums and the magnitudes a cycle
                                        later, the captured shifts
-write and request registers    ~850    the tile write, the pass-2 beat and the read request
+write and request registers    ~850    the tile write, the beat and the read request
+loaded tile word               ~270    a pass-2 word for its magnitudes, with its lanes and context
 output slices                  ~1,580  two items each of samples (218 bits) and beats (571 bits)
 =============================  ======  ==========================================================
 
@@ -992,9 +999,10 @@ Known limits
   with TP records. A job that brought one and not the other would leave the tags of its slot out of step for
   good, and the next TP job of the slot would wait for its scalars forever. The unit checkers cannot see both
   counts, so only the top-level tests would show such a job.
-* The unit misses 480 MHz by synthesis, by 38 ps by the layout estimate and by 431 ps under ideal clocks
-  (``make synth UNIT=smo_idft`` on 084e9f2, 75,032 um2), and it has no layout. Every input and output meets. The
-  worst paths are listed in :doc:`../known_issues`.
+* The unit misses 480 MHz after layout by 20.9 ps at WC, on its busy flag to smo_seq, which has 0.15 T after the
+  edge while the unit's own clock tree at WC is about 160 ps later than the BC latency that its port delays count
+  (:doc:`../known_issues`, "Layout"). By synthesis it meets by the layout estimate (+3 ps) and misses by 435 ps
+  under ideal clocks inside the twiddle generator.
 
 Open risks
 ----------

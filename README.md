@@ -65,12 +65,12 @@ cd48e9d and passed against its target, except the two listed as missed.
 | Full-carrier TP job, one 1-layer 256-QAM TP UE over 270 PRBs, 12 data symbols, exact mode | at most 240,000 cycles | 250,262 cycles, array busy 90.1% (missed), 249,876 in the precoder build | `make test T=top_tp_full_carrier` | 084e9f2 |
 | TP SINR delivered and reported against the double-precision reference, 0 to 30 dB, i.i.d. and rho 0.7, exact mode | within 0.25 dB | reported within 0.0005 dB, delivered within 0.115 dB, the block bit-exact with the model | `make test T='model_case_tp_accuracy_*'`, `make test T='top_case_tp_accuracy_*'` | 3c575ef (recorded) |
 | TP, SSOR with two sweeps against exact mode | within 1 dB | delivered within 0.054 dB, reported within 0.018 dB | `make test T='model_case_tp_accuracy_*'` | 3c575ef (recorded) |
-| TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes (unit), 11 sizes and every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` | 3c575ef (recorded) |
+| TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes at the unit and at the top, every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` | 3c575ef (recorded), `top_tp_plan_*` on 71c2d85 |
 | SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | 29.445 KiB (47 fakeregfile_32x46, 42 fakeregfile_64x64) / 33.445 KiB (50 fakeregfile_64x64) | `make synth`, `make synth BUILD=precoder` | 084e9f2 |
 | Real 16x16 multipliers in the array, both builds | exactly 256 | 256 in both builds, each a 16x8 and a 16x9 partial product, and 38 of 24x12 in the factorization unit | `make synth`, `make synth BUILD=precoder` | 084e9f2 |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.4% of branches, 225 of 225 bins | `make coverage` in `.ci/run` | cd48e9d |
-| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit of both builds but smo_idft, which is not laid out because it misses 480 MHz in synthesis (-38 ps by the layout estimate, -431 ps under ideal clocks, `make synth UNIT=smo_idft` on a06d284) | `make pnr UNIT=<unit>`, `make pnr-sta UNIT=<unit>` (`BUILD=precoder`) | per unit, `doc/signoff.rst` ("Sign-off of release 1.1") |
-| Routed netlists equal to their RTL | proved | every routed netlist of the sign-off table but three, whose checks gave no answer and found no difference: smo_ldl (both builds) and smo_ssor | `make pnr UNIT=<unit>`, `make pnr-eq UNIT=<unit>` | per unit, `doc/signoff.rst` ("Equivalence") |
+| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit of both builds but smo_idft, which misses setup at WC by 20.9 ps on its busy output | `make pnr` (16ced73), `make pnr UNIT=smo_idft` (9e7f2bb) with `make pnr-sta UNIT=smo_idft` | per unit, `doc/signoff.rst` ("Sign-off of release 1.1") |
+| Routed netlists equal to their RTL | proved | every routed netlist of the sign-off table, smo_ldl's with its reset stage cut out and proved apart | `make pnr`, `make pnr UNIT=<unit>` | per unit, `doc/signoff.rst` ("Equivalence") |
 
 Every target with its figure, the corner cases among them, and the synthesis, layout and equivalence rows of every
 unit are in `doc/signoff.rst`.
@@ -83,23 +83,38 @@ figures. The first commit of a row is that of the synthesis, the second that of 
 
 | Unit | Cells, uplink (um2) | Share of the array's | Cells, precoder build (um2) | Share of the array's | Routed core, uplink (um2) | Share of the array's | Commits |
 |---|---|---|---|---|---|---|---|
-| smo_cmac | 49,877 | 100.0% | 49,694 | 100.0% | 98,331 | 100.0% | f37d354 (recorded), 16f4a29 |
-| smo_ssor | 28,127 | 56.4% | 28,127 | 56.6% | 55,980 | 56.9% | 2bfc5d7, dd71337 |
-| smo_ldl | 21,862 | 43.8% | 22,710 | 45.7% | 43,628 | 44.4% | 2bfc5d7, ca7e05d |
-| smo_rd_dma | 14,995 | 30.1% | 14,981 | 30.1% | 30,291 | 30.8% | 5defa48, 5defa48 |
-| smo_sinr | 14,444 | 29.0% | not run | | 28,806 | 29.3% | 58a0843 (recorded), a985369 |
-| smo_wr_dma | 13,183 | 26.4% | not run | | 26,789 | 27.2% | 58a0843 (recorded), e419d33 |
-| smo_jobq | 12,467 | 25.0% | 12,622 | 25.4% | 24,897 | 25.3% | 3cec637, 3cec637 |
-| smo_seq | 9,272 | 18.6% | 10,296 | 20.7% | 20,648 (core sized for its pins) | 21.0% | 648893b, bbc96a8 |
-| smo_tile | 7,715 | 15.5% | not run | | 16,559 | 16.8% | f10eb50, a985369 |
-| smo_demap | 4,873 | 9.8% | not run | | 9,723 | 9.9% | 2bfc5d7, 7084384 |
-| smo_idft | 75,032 (past the array's, see Known issues) | 150.4% | same RTL in both builds | | not laid out | | 084e9f2 |
-| smo_prec | not in this build | | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's (98,823, 31f87f1) | f37d354 (recorded), 8212ed9 |
-| smo_stat_mux | 19 | 0.0% | 19 | 0.0% | 37 | 0.0% | 58a0843 (recorded), a985369 |
+| smo_cmac | 49,877 | 100.0% | 49,694 | 100.0% | 98,314 | 100.0% | f37d354 (recorded), 16ced73 |
+| smo_ssor | 28,127 | 56.4% | 28,127 | 56.6% | 56,108 | 57.1% | 2bfc5d7, 16ced73 |
+| smo_ldl | 21,862 | 43.8% | 22,710 | 45.7% | 43,616 | 44.4% | 2bfc5d7, 300bfe7 |
+| smo_rd_dma | 14,995 | 30.1% | 14,981 | 30.1% | 30,291 | 30.8% | 5defa48, 16ced73 |
+| smo_sinr | 14,444 | 29.0% | not run | | 28,806 | 29.3% | 58a0843 (recorded), 16ced73 |
+| smo_wr_dma | 13,183 | 26.4% | not run | | 26,736 | 27.2% | 58a0843 (recorded), 16ced73 |
+| smo_jobq | 12,467 | 25.0% | 12,622 | 25.4% | 24,880 | 25.3% | 3cec637, 16ced73 |
+| smo_seq | 9,272 | 18.6% | 10,296 | 20.7% | 20,648 (core sized for its pins) | 21.0% | 648893b, 16ced73 |
+| smo_tile | 7,715 | 15.5% | not run | | 16,559 | 16.8% | f10eb50, 16ced73 |
+| smo_demap | 4,873 | 9.8% | not run | | 9,723 | 9.9% | 2bfc5d7, 16ced73 |
+| smo_idft | 47,629 | 95.5% | same RTL in both builds | | 95,140 | 96.8% | 9e7f2bb, 9e7f2bb |
+| smo_prec | not in this build | | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's (98,840) | f37d354 (recorded), 16ced73 |
+| smo_stat_mux | 19 | 0.0% | 19 | 0.0% | 37 | 0.0% | 58a0843 (recorded), 16ced73 |
 
 Cell areas are by `make synth UNIT=<unit>` (`BUILD=precoder`), routed cores by the layout runs of the sign-off
-table (`make pnr UNIT=<unit>`, `doc/signoff.rst`, "Sign-off of release 1.1"). smo_idft includes its twiddle
-generator (5,006 um2 alone, `make synth UNIT=smo_idft_tw`) and phase keeper (725 um2), both recorded at 6a0196b.
+table (`make pnr`, `doc/signoff.rst`, "Sign-off of release 1.1"). smo_idft includes its twiddle generator (4,520
+um2 alone, `make synth UNIT=smo_idft_tw` on 686839a) and phase keeper (918 um2, `make synth UNIT=smo_idft_phase` on
+364d369).
+
+### Layout
+
+The top is far past the 40,000 cells up to which the requirements lay a block out whole, so `make pnr` lays it
+out unit by unit at full size: every unit of the uplink build, and again in the precoder build smo_prec and each
+unit that takes the `PRECODER` parameter. The other units are the same RTL in both builds and are laid out once.
+Each of the 20 layouts synthesizes its unit alone, places and routes it on the one configuration of
+`syn/config.mk` and `syn/smo.sdc`, checks setup and hold at both corners, routing, DRC and antennas, and proves
+the routed netlist equal to the unit's RTL. `make pnr` runs `PNR_PARALLEL` layouts at a time (2) on `PNR_CORES`
+cores each (4), prints a verdict per layout (`make pnr-table` prints them again) and fails unless every one is
+met. `make pnr UNIT=<unit>` (`BUILD=precoder`) lays out one unit. On 16ced73 the 19 layouts other than smo_idft
+took 2 h 36 min of wall time on 8 cores shared with other runs, and smo_idft took 19 minutes on its own. It fails, because
+smo_idft misses setup at WC by 20.9 ps (`doc/known_issues.rst`, "Layout"). The wiring between the units and the
+top's reset synchronizer are not laid out (`doc/signoff.rst`, "Layout").
 
 ## Using it
 
@@ -133,7 +148,7 @@ make test T=top_smoke
 | `make ci` | lint, elab, test, coverage, formal and mutants side by side under one `make -j`, the test command of `.ci/run`: 1,762 s (29 min 22 s) on a clean clone with an empty HOME on 8 free cores, every step passing (cd48e9d, `doc/signoff.rst`) |
 | `make synth`, `make synth-units` | synthesis at 480 MHz on ASAP7 (`UNIT=` one unit, `BUILD=precoder` the other build) |
 | `make eq` | equivalence of the synthesized netlist with its RTL (`UNIT=`, `BUILD=`, outside CI) |
-| `make pnr`, `make pnr-unit`, `make pnr-eq`, `make pnr-latency` | layout of the units at both corners with their sign-off figures and routed-netlist proofs, and its steps alone (outside CI, `doc/signoff.rst`) |
+| `make pnr`, `make pnr-unit`, `make pnr-eq`, `make pnr-latency`, `make pnr-table` | layout of every unit of both builds at both corners with their sign-off figures and routed-netlist proofs, and its steps alone (outside CI, see "Layout" below) |
 | `make gate`, `make gate-unit` | gate-level runs from unknown values of the synthesized top and of routed units (outside CI, `dv/gate/README.rst`) |
 | `make tool-versions`, `make clean` | the tools' versions, and removing `build/` |
 
@@ -143,7 +158,6 @@ and their versions, are listed in `tools/README.rst`.
 ## Known issues
 
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
-headline misses are the full-carrier TP job (250,262 of 240,000 cycles), smo_idft's area (75,032 um2, past the
-array's), its timing and so its layout, SSOR's speed and area, LLR signs near a decision boundary when `beta` is
-small at the lowest `llr_scale` values, no equivalence verdict for the banked smo_ldl, and a register port that takes its first
-access after reset one edge later than the specification says.
+headline misses are the full-carrier TP job (250,262 of 240,000 cycles), smo_idft's layout (setup at WC missed by
+20.9 ps on its busy output, so `make pnr` fails) and its state (64,702 registers, past the plan's), SSOR's speed
+and area, and LLR signs near a decision boundary when `beta` is small at the lowest `llr_scale` values.
