@@ -6,7 +6,7 @@ targets, features not built and weaknesses found by reasoning, review or a probe
 where there is one, the figure, the make target that measured it and the commit it was measured on. A test that
 fails and is listed here is marked ``expect=known-fail`` in its ``tests.list``, so it runs in every ``make test``
 and is counted apart. There are 48 such tests, and all of them ran among the 48 known failures of ``.ci/run`` on
-cd48e9d. Where an entry names no commit, its figures are those recorded with the entry and were not measured
+71c2d85. Where an entry names no commit, its figures are those recorded with the entry and were not measured
 again on this tree.
 
 Failing tests
@@ -458,11 +458,13 @@ Mutants
 Run time and limits
 ~~~~~~~~~~~~~~~~~~~
 
-* ``.ci/run`` takes 1,762 s (29 minutes 22 seconds) on a clean clone with an empty HOME and 8 free cores
-  (cd48e9d, :doc:`signoff`, "CI run time"), under the requirement's 40 minutes by about 11 minutes. The test step
-  alone takes 1,628 s and the mutants wait for its results, and the machine is busy on every core for nearly the
-  whole run, so a machine with slower cores, or more top-level tests, would eat that margin first. A machine a
-  third slower would come within about one minute of it.
+* ``.ci/run`` took 2,643 s (44 minutes 3 seconds) on a clean clone with an empty HOME and 8 free cores (71c2d85,
+  :doc:`signoff`, "CI run time"), past the requirement's 40 minutes by 4 minutes, where it took 1,762 s on
+  cd48e9d. Every test that both runs share took 44% longer, and a model-only test alone on the idle machine took
+  a quarter longer than in the loaded run of 747d65c, so most of the rise is this machine's slower cores. The 34
+  ``top_tp_plan_*`` tests added since take 1,032 s of test time, about 2 minutes of the run. The machine is busy
+  on every core for nearly the whole run, and the test step alone takes 2,471 s, so only less work would bring
+  the run under 40 minutes here. Nothing was taken out of CI to make it.
 * Every wall-clock limit makes a verdict depend on the machine's load: the time-out of each test in its
   ``tests.list`` (300 s unless set), the ``timeout`` of each SymbiYosys job and the 30 minutes that ``make formal``
   gives each equivalence proof. A limit that is reached fails the check and never passes it, and in ``make mutants``

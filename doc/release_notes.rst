@@ -64,11 +64,11 @@ and :doc:`signoff`, and every miss in :doc:`known_issues`.
        release 1.1")
      - ``make pnr`` on 16ced73, ``make pnr UNIT=smo_idft`` on 9e7f2bb, ``make pnr-sta UNIT=smo_idft``
    * - Line, branch and cover-bin coverage
-     - 97.7%, 96.4%, 225 of 225 bins
-     - ``make coverage`` in ``.ci/run`` on cd48e9d
+     - 97.7%, 96.3%, 225 of 225 bins
+     - ``make coverage`` in ``.ci/run`` on 71c2d85
    * - ``.ci/run`` on a clean clone, 8 cores
-     - 1,762 s, every step passing
-     - ``make ci`` on cd48e9d
+     - 2,643 s, every step passing, past the 40 minutes (:doc:`known_issues`)
+     - ``make ci`` on 71c2d85
 
 Release 1.1
 -----------

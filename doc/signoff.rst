@@ -824,19 +824,24 @@ CI run time
 -----------
 
 ``make ci`` runs its six steps side by side under one ``make -j``, and the mutants start once the tests have
-given their results. On a clean clone with an empty HOME, on 8 cores with no other job, ``.ci/run`` took 1,762 s
-(29 minutes 22 seconds) on cd48e9d, and every step passed: 830 tests passed, 0 failed and 48 known to fail,
-coverage 97.7% of lines, 96.4% of branches and 225 of 225 bins, formal ``16 passed, 0 failed``, and mutants ``106
-passed, 0 failed`` (90 killed, 16 proved equivalent, 2 waived). Its steps, in seconds from the start of ``make
-ci``:
+given their results. On a clean clone with an empty HOME, on 8 cores with no other job, ``.ci/run`` took 2,643 s
+(44 minutes 3 seconds) on 71c2d85, past the requirements' 40 minutes, and every step passed: 864 tests passed, 0
+failed and 48 known to fail, coverage 97.7% of lines, 96.3% of branches and 225 of 225 bins, formal ``16 passed, 0
+failed``, and mutants ``106 passed, 0 failed`` (90 killed, 16 proved equivalent, 2 waived). Its steps, in seconds
+from the start of ``make ci``:
 
 =========  =====  =====  ===========
 Step       Start  End    CPU-seconds
 =========  =====  =====  ===========
-lint       0      44     68
-elab       0      3      4
-test       0      1,628  8,336
-coverage   0      839    1,753
-formal     0      892    2,614
-mutants    1,628  1,751  766
+lint       0      56     89
+elab       0      3      5
+test       0      2,471  14,016
+coverage   0      1,100  2,165
+formal     0      901    3,338
+mutants    2,471  2,625  978
 =========  =====  =====  ===========
+
+The run on cd48e9d took 1,762 s with 8,336 CPU-seconds of tests. The 878 tests that both runs share took 44% more
+time each on this run, and a model-only test took 10.2 s alone on an idle machine against the 8.1 s it took in
+the full run of 747d65c, so this machine runs the same work about a third slower. The 34 tests added since
+(``top_tp_plan_*``) took 1,032 s of it.

@@ -50,7 +50,7 @@ area, layout at both corners, equivalence, gate-level runs) are in `doc/signoff.
 
 Each figure gives the make target and the commit it was measured on. Where the record of a run does not name its
 commit, the commit that entered the figure is given as "recorded". Every test named here ran again in `.ci/run` on
-cd48e9d and passed against its target, except the two listed as missed.
+71c2d85 and passed against its target, except the two listed as missed.
 
 | Figure | Target | Measured | Measured by | Commit |
 |---|---|---|---|---|
@@ -68,7 +68,7 @@ cd48e9d and passed against its target, except the two listed as missed.
 | TP LLRs, every size of the IDFT path | bit-exact with the model | 53 of 53 sizes at the unit and at the top, every modulation at the top, both builds | `make test T='idft_all_sizes_*'`, `make test T='top_tp_*'` | 3c575ef (recorded), `top_tp_plan_*` on 71c2d85 |
 | SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | 29.445 KiB (47 fakeregfile_32x46, 42 fakeregfile_64x64) / 33.445 KiB (50 fakeregfile_64x64) | `make synth`, `make synth BUILD=precoder` | 084e9f2 |
 | Real 16x16 multipliers in the array, both builds | exactly 256 | 256 in both builds, each a 16x8 and a 16x9 partial product, and 38 of 24x12 in the factorization unit | `make synth`, `make synth BUILD=precoder` | 084e9f2 |
-| Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.4% of branches, 225 of 225 bins | `make coverage` in `.ci/run` | cd48e9d |
+| Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.3% of branches, 225 of 225 bins | `make coverage` in `.ci/run` | 71c2d85 |
 | Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit of both builds but smo_idft, which misses setup at WC by 20.9 ps on its busy output | `make pnr` (16ced73), `make pnr UNIT=smo_idft` (9e7f2bb) with `make pnr-sta UNIT=smo_idft` | per unit, `doc/signoff.rst` ("Sign-off of release 1.1") |
 | Routed netlists equal to their RTL | proved | every routed netlist of the sign-off table, smo_ldl's with its reset stage cut out and proved apart | `make pnr`, `make pnr UNIT=<unit>` | per unit, `doc/signoff.rst` ("Equivalence") |
 
@@ -145,7 +145,7 @@ make test T=top_smoke
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
 | `make coverage` | line, branch and cover-bin coverage from top-level tests of both builds |
 | `make formal` | the proofs of `doc/formal.rst` and the eqy proof of each mutant proved equivalent |
-| `make ci` | lint, elab, test, coverage, formal and mutants side by side under one `make -j`, the test command of `.ci/run`: 1,762 s (29 min 22 s) on a clean clone with an empty HOME on 8 free cores, every step passing (cd48e9d, `doc/signoff.rst`) |
+| `make ci` | lint, elab, test, coverage, formal and mutants side by side under one `make -j`, the test command of `.ci/run`: 2,643 s (44 min 3 s) on a clean clone with an empty HOME on 8 free cores, every step passing, past the 40 minutes (71c2d85, `doc/signoff.rst`, `doc/known_issues.rst`) |
 | `make synth`, `make synth-units` | synthesis at 480 MHz on ASAP7 (`UNIT=` one unit, `BUILD=precoder` the other build) |
 | `make eq` | equivalence of the synthesized netlist with its RTL (`UNIT=`, `BUILD=`, outside CI) |
 | `make pnr`, `make pnr-unit`, `make pnr-eq`, `make pnr-latency`, `make pnr-table` | layout of every unit of both builds at both corners with their sign-off figures and routed-netlist proofs, and its steps alone (outside CI, see "Layout" below) |
