@@ -105,7 +105,7 @@ Timing
 
 Synthesis at 480 MHz on the ASAP7 slow corner gives two figures: the synthesis tool's layout estimate, and the
 timing of the unplaced netlist under ideal clocks, in which high-fanout nets are not yet buffered. Neither is a
-sign-off figure. Every unit but smo_idft meets the clock after layout (see "Layout"), which decides, so the
+sign-off figure. Every unit meets the clock after layout (see "Layout"), which decides, so the
 synthesis slack of a laid-out unit is not listed here. The designs below are the whole top, which is not laid out,
 and smo_idft with its two generators, which miss under ideal clocks.
 
@@ -145,7 +145,7 @@ and smo_idft with its two generators, which miss under ideal clocks.
   of ps between runs of nearly the same RTL and are not a figure of any one unit. The top is not laid out whole.
 * smo_idft meets by the layout estimate and misses under ideal clocks by 435 ps inside the twiddle generator's
   rotation stages, where X and Y adds built as ripple chains follow a step direction's unbuffered fan-out. Its
-  layout misses by 20.9 ps on its busy output (see "Layout").
+  layout meets (see "Layout").
 
 * smo_idft_tw misses under ideal clocks on the two X and Y adds of a stage, which synthesis sizes against its
   layout estimate, after three attempts. Both ways of a stage's second step and one step a stage at latency 17
@@ -203,20 +203,15 @@ Layout
 
 ``make pnr`` lays out every unit of both builds, one unit at a time (the top is far too large to lay out whole),
 and fails unless every layout meets. The figures of record are in :doc:`signoff`, "Sign-off of release 1.1".
-Every unit but smo_idft meets setup and hold at both corners in both builds, routed with no DRC or antenna
-violation, under ``syn/smo.sdc`` as it stands. What is weak or missing:
+Every unit meets setup and hold at both corners in both builds, routed with no DRC or antenna violation, under
+``syn/smo.sdc`` as it stands. What is weak or missing:
 
-* smo_idft misses setup at WC by 20.9 ps on one path, from ``busy_q`` to the output ``idft_seq_busy``, so ``make
-  pnr`` fails. Its layout on 9e7f2bb routes every net with no DRC or antenna violation, meets hold at both corners
-  and its routed netlist is proved equal to its RTL. The figure is that layout timed again by ``make pnr-sta
-  UNIT=smo_idft`` against ``syn/smo.sdc`` as it stands, whose port latency for the unit (233 ps) is that layout's
-  own clock tree. The layout itself was made under 255 ps, the tree of the layout before, and under that figure it
-  met setup by 1.1 ps and missed hold at BC by 6.7 ps on registered sample outputs. The busy flag has 0.15 T after
-  the edge to reach smo_seq, and at WC the unit's tree is about 160 ps later than the BC figure that the port
-  delays count, so the path has about 100 ps for the flop, its buffers and the wire to the pin. This was the
-  third layout of the unit after its storage was cut. The first two missed setup at WC by 59 ps (operation data)
-  and 73 ps (a beat's magnitudes into a register), which the RTL now mends. ``make pnr UNIT=smo_idft`` was not run
-  again with the unit's present figure of 233 ps.
+* smo_idft meets with little margin. Its layout of c51e90e under its present port latency of 233 ps met setup at
+  WC by 6.2 ps and hold at BC by 10.9 ps (``make pnr UNIT=smo_idft``), and its tree came to 235.7 ps at BC. The
+  layout before, of the same RTL under 255 ps, missed hold at BC by 6.7 ps, and the same layout timed again under
+  233 ps missed setup at WC by 20.9 ps, on the busy flag, which has 0.15 T after the edge to reach smo_seq while
+  the unit's tree at WC is about 160 ps later than the BC figure. A tree that moves by 20 ps can take either
+  margin, so the unit's verdict rests on its port latency being that of its own tree.
 * A unit's clock tree moves between layouts, because placement follows the constraints that count the tree's
   latency. The port latencies of ``syn/smo.sdc`` come from ``make pnr-latency`` runs made before the figures went
   in, and the clock-tree stage of each sign-off layout gives the figures below at BC. A figure above the tree's
@@ -506,7 +501,7 @@ Sign-off steps not yet run
 
 * The sign-off layouts come from one run of ``make pnr`` on 16ced73, which laid out every unit of both builds but
   smo_idft, whose run was stopped because its RTL was being changed, and from ``make pnr UNIT=smo_ldl`` (both
-  builds, 300bfe7) and ``make pnr UNIT=smo_idft`` (9e7f2bb). ``make pnr`` was not run again in one call on this
+  builds, 300bfe7) and ``make pnr UNIT=smo_idft`` (c51e90e). ``make pnr`` was not run again in one call on this
   tree. Only smo_idft's RTL, its port latency and the equivalence script's handling of smo_ldl's reset stage have
   changed since those runs.
 * No layout covers the wiring between the units or smo_top's own logic (its reset synchronizer), so the paths
@@ -555,9 +550,9 @@ full-carrier cycle target (under "Failing tests" above). These are its misses an
   plan's 35 Kibit, where the plan put the panels in the idle tile buffers. Its area is 47,629 um2, 95.5% of the
   array's 49,877 um2, with no multiplier and no SRAM (``make synth UNIT=smo_idft`` on 9e7f2bb), since each bank
   takes one write and the operation's gather and the results' positions are decoded once. Its routed core is
-  95,140 um2, 96.8% of the array's. The unit's area moves by a few hundred um2 between synthesis runs of RTL that
+  95,641 um2, 97.3% of the array's. The unit's area moves by a few hundred um2 between synthesis runs of RTL that
   differs by a few lines, so small changes of area are not a figure of the design.
-* smo_idft misses 480 MHz after layout by 20.9 ps (see "Layout").
+* smo_idft meets 480 MHz after layout by 6.2 ps of setup at WC (see "Layout").
 * The plan's storage table has no row for the state that transform precoding adds to smo_sinr, smo_wr_dma,
   smo_jobq, smo_demap and smo_tile, so their areas are judged against no budget. Each stays below the array's
   (README, "Area").

@@ -31,8 +31,8 @@ of release 1.1") and its tests:
 * smo_idft holds its banks behind one write each and gathers an operation's samples once, which takes it from
   75,032 to 47,629 um2, below the array's, and lets it route. Its twiddle generator and phase keeper have
   shorter paths, the data registers that leave it early in the cycle have no reset, and the magnitudes of late inputs
-  are taken from registers. It has a port latency, and its layout misses setup at WC by 20.9 ps on its busy
-  flag (:doc:`known_issues`, "Layout").
+  are taken from registers. It has a port latency, and its layout meets, by 6.2 ps of setup at WC
+  (:doc:`known_issues`, "Layout").
 * smo_ldl's netlists and smo_idft's are proved equal to their RTL, smo_ldl's with its local reset stage cut out
   of the check and proved apart.
 
@@ -60,9 +60,8 @@ and :doc:`signoff`, and every miss in :doc:`known_issues`.
      - 47,629 um2, +3 ps by the layout estimate, -435 ps under ideal clocks
      - ``make synth UNIT=smo_idft`` on 9e7f2bb
    * - Layout of every unit at both corners
-     - met by every unit of both builds but smo_idft, -20.9 ps of setup at WC (:doc:`signoff`, "Sign-off of
-       release 1.1")
-     - ``make pnr`` on 16ced73, ``make pnr UNIT=smo_idft`` on 9e7f2bb, ``make pnr-sta UNIT=smo_idft``
+     - met by every unit of both builds (:doc:`signoff`, "Sign-off of release 1.1")
+     - ``make pnr`` on 16ced73, ``make pnr UNIT=smo_idft`` on c51e90e
    * - Line, branch and cover-bin coverage
      - 97.7%, 96.3%, 225 of 225 bins
      - ``make coverage`` in ``.ci/run`` on 71c2d85

@@ -200,9 +200,8 @@ listed as known failures.
    * - Layout of each unit at 480 MHz: setup and hold at the slow and fast corners, every net routed, no router
        DRC or antenna violation
      - no negative slack, no violation
-     - met by every unit of both builds but smo_idft, which misses setup at WC by 20.9 ps ("Sign-off of release
-       1.1")
-     - ``make pnr``, ``make pnr UNIT=<unit>``, ``make pnr-sta UNIT=smo_idft``
+     - met by every unit of both builds ("Sign-off of release 1.1")
+     - ``make pnr``, ``make pnr UNIT=<unit>``
      - 16ced73, per unit in that table
    * - Routed netlists equal to their RTL
      - proved
@@ -365,9 +364,9 @@ Sign-off of release 1.1
 This is the table of record. Every row but three comes from one run of ``make pnr`` on 16ced73, and is timed by
 that run against ``syn/smo.sdc`` of 48d0821, whose figures for these units are those of this tree. smo_ldl's rows
 come from ``make pnr UNIT=smo_ldl`` (``BUILD=precoder``) on 300bfe7, with the same configuration and constraints
-and the equivalence check that cuts out its reset stage. smo_idft's row is its layout on 9e7f2bb, made under a
-port latency of 255 ps, timed again by ``make pnr-sta UNIT=smo_idft`` under this tree's 233 ps, the figure of
-that layout's own tree. Under 255 ps the same layout met setup at WC by 1.1 ps and missed hold at BC by 6.7 ps.
+and the equivalence check that cuts out its reset stage. smo_idft's row is ``make pnr UNIT=smo_idft`` on
+c51e90e, under this tree's port latency of 233 ps, whose tree came to 235.7 ps at BC. Its layout before, of the
+same RTL under 255 ps, missed hold at BC by 6.7 ps, and timed again under 233 ps missed setup at WC by 20.9 ps.
 Core, power, routing, DRC, antennas and the check of the routed netlist are the layout runs' own. Slacks are the
 worst over all endpoints, and setup at BC is met by every row. Power is the flow's estimate at its default
 switching activity. The last column is the mean latency at the registers of the routed tree.
@@ -577,24 +576,24 @@ switching activity. The last column is the mean latency at the registers of the 
      - proved
      - 18.3 / 9.6
    * - smo_idft
-     - 9e7f2bb, timed again under b0ac97d
-     - -20.9
-     - +8.7
-     - +34.6
-     - 95,140, 64.4%
-     - 65.5 / 106
+     - c51e90e
+     - +6.2
+     - +10.9
+     - +71.7
+     - 95,641, 66.8%
+     - 70.1 / 113
      - all, 0, 0
      - proved
-     - 373.8 / 217.3
+     - 378.1 / 222.0
 
-Every unit but smo_idft meets setup and hold at both corners in both builds, with every net routed and no DRC or
-antenna violation, and every routed netlist is proved equal to its RTL. smo_idft misses setup at WC by 20.9 ps
-from ``busy_q`` to its output ``idft_seq_busy`` (:doc:`known_issues`, "Layout"), so ``make pnr`` fails.
+Every unit meets setup and hold at both corners in both builds, with every net routed and no DRC or antenna
+violation, and every routed netlist is proved equal to its RTL. smo_idft meets by 6.2 ps of setup at WC, on a
+margin that its tree's movement between layouts can take (:doc:`known_issues`, "Layout").
 
 ``git log`` over each laid-out unit's files and the packages it reads shows no change since the commit of its
 layout, so every routed netlist of the table is of this tree's RTL. Since 16ced73, ``syn/smo.sdc`` has changed
 only in smo_idft's figure, and the equivalence script only in its handling of smo_ldl's reset stage. ``make pnr``
-was not run again in one call on this tree, and ``make pnr UNIT=smo_idft`` not under the present figure. No ECO
+was not run again in one call on this tree. No ECO
 script or patch stays in the tree.
 
 Port budgets
@@ -781,8 +780,8 @@ Make target                                Cells     Result            Wall time
 ``make eq UNIT=smo_idft``                  341,572   proved (exit 0)   559 s       12.0 GB
 =========================================  ========  ================  ==========  ==========
 
-Its routed netlist, of the layout on 9e7f2bb, is proved by the check of that ``make pnr UNIT=smo_idft`` run (293 s
-at 12.2 GB, two threads).
+Its routed netlist, of the layout on c51e90e, is proved by the check of that ``make pnr UNIT=smo_idft`` run (245 s
+at 13.8 GB, eight threads).
 
 Gate-level runs
 ---------------

@@ -999,8 +999,8 @@ Known limits
   with TP records. A job that brought one and not the other would leave the tags of its slot out of step for
   good, and the next TP job of the slot would wait for its scalars forever. The unit checkers cannot see both
   counts, so only the top-level tests would show such a job.
-* The unit misses 480 MHz after layout by 20.9 ps at WC, on its busy flag to smo_seq, which has 0.15 T after the
-  edge while the unit's own clock tree at WC is about 160 ps later than the BC latency that its port delays count
+* The unit meets 480 MHz after layout by only 6.2 ps at WC. Its busy flag to smo_seq has 0.15 T after the edge
+  while the unit's own clock tree at WC is about 160 ps later than the BC latency that its port delays count
   (:doc:`../known_issues`, "Layout"). By synthesis it meets by the layout estimate (+3 ps) and misses by 435 ps
   under ideal clocks inside the twiddle generator.
 

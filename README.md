@@ -69,7 +69,7 @@ commit, the commit that entered the figure is given as "recorded". Every test na
 | SRAM of the uplink build / precoder build | at most 32 KiB (uplink) | 29.445 KiB (47 fakeregfile_32x46, 42 fakeregfile_64x64) / 33.445 KiB (50 fakeregfile_64x64) | `make synth`, `make synth BUILD=precoder` | 084e9f2 |
 | Real 16x16 multipliers in the array, both builds | exactly 256 | 256 in both builds, each a 16x8 and a 16x9 partial product, and 38 of 24x12 in the factorization unit | `make synth`, `make synth BUILD=precoder` | 084e9f2 |
 | Line, branch and functional coverage, top-level tests of both builds | 90% each, every cover bin | 97.7% of lines, 96.3% of branches, 225 of 225 bins | `make coverage` in `.ci/run` | 71c2d85 |
-| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit of both builds but smo_idft, which misses setup at WC by 20.9 ps on its busy output | `make pnr` (16ced73), `make pnr UNIT=smo_idft` (9e7f2bb) with `make pnr-sta UNIT=smo_idft` | per unit, `doc/signoff.rst` ("Sign-off of release 1.1") |
+| Layout of every unit at 480 MHz, setup and hold at WC and BC, routed with no DRC or antenna violation, one configuration | no negative slack, no violation | met by every unit of both builds, smo_idft by 6.2 ps of setup at WC | `make pnr` (16ced73), `make pnr UNIT=smo_ldl` (300bfe7), `make pnr UNIT=smo_idft` (c51e90e) | per unit, `doc/signoff.rst` ("Sign-off of release 1.1") |
 | Routed netlists equal to their RTL | proved | every routed netlist of the sign-off table, smo_ldl's with its reset stage cut out and proved apart | `make pnr`, `make pnr UNIT=<unit>` | per unit, `doc/signoff.rst` ("Equivalence") |
 
 Every target with its figure, the corner cases among them, and the synthesis, layout and equivalence rows of every
@@ -93,7 +93,7 @@ figures. The first commit of a row is that of the synthesis, the second that of 
 | smo_seq | 9,272 | 18.6% | 10,296 | 20.7% | 20,648 (core sized for its pins) | 21.0% | 648893b, 16ced73 |
 | smo_tile | 7,715 | 15.5% | not run | | 16,559 | 16.8% | f10eb50, 16ced73 |
 | smo_demap | 4,873 | 9.8% | not run | | 9,723 | 9.9% | 2bfc5d7, 16ced73 |
-| smo_idft | 47,629 | 95.5% | same RTL in both builds | | 95,140 | 96.8% | 9e7f2bb, 9e7f2bb |
+| smo_idft | 47,629 | 95.5% | same RTL in both builds | | 95,641 | 97.3% | 9e7f2bb, c51e90e |
 | smo_prec | not in this build | | 3,145 | 6.3% | 6,327 (precoder build) | 6.4% of the precoder build's (98,840) | f37d354 (recorded), 16ced73 |
 | smo_stat_mux | 19 | 0.0% | 19 | 0.0% | 37 | 0.0% | 58a0843 (recorded), 16ced73 |
 
@@ -112,8 +112,8 @@ Each of the 20 layouts synthesizes its unit alone, places and routes it on the o
 the routed netlist equal to the unit's RTL. `make pnr` runs `PNR_PARALLEL` layouts at a time (2) on `PNR_CORES`
 cores each (4), prints a verdict per layout (`make pnr-table` prints them again) and fails unless every one is
 met. `make pnr UNIT=<unit>` (`BUILD=precoder`) lays out one unit. On 16ced73 the 19 layouts other than smo_idft
-took 2 h 36 min of wall time on 8 cores shared with other runs, and smo_idft took 19 minutes on its own. It fails, because
-smo_idft misses setup at WC by 20.9 ps (`doc/known_issues.rst`, "Layout"). The wiring between the units and the
+took 2 h 36 min of wall time on 8 cores shared with other runs, and smo_idft took about 20 minutes on its own.
+Every unit meets, smo_idft by 6.2 ps (`doc/known_issues.rst`, "Layout"). The wiring between the units and the
 top's reset synchronizer are not laid out (`doc/signoff.rst`, "Layout").
 
 ## Using it
@@ -158,6 +158,6 @@ and their versions, are listed in `tools/README.rst`.
 ## Known issues
 
 Every failing test, missed target and known weakness is in `doc/known_issues.rst`, the one list of them. The
-headline misses are the full-carrier TP job (250,262 of 240,000 cycles), smo_idft's layout (setup at WC missed by
-20.9 ps on its busy output, so `make pnr` fails) and its state (64,702 registers, past the plan's), SSOR's speed
+headline misses are the full-carrier TP job (250,262 of 240,000 cycles), the CI run time on this machine (44 minutes),
+smo_idft's state (64,702 registers, past the plan's) and its thin layout margin, SSOR's speed
 and area, and LLR signs near a decision boundary when `beta` is small at the lowest `llr_scale` values.
